@@ -1,0 +1,421 @@
+package bdc_pkg;
+
+  // each build uses only part of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+
+  // block shape
+  localparam int unsigned RINGS = 2;
+  localparam int unsigned PORTS = 4;
+  localparam int unsigned PORT_W = 2;
+  localparam int unsigned COPIES = 2;
+
+  // system time
+  localparam int unsigned NS_W = 64;
+  localparam int unsigned FRAC_W = 32;
+  localparam int unsigned RATE_W = 32;
+  localparam int unsigned EPOCH_W = 8;
+  localparam int unsigned TICK_NS = 2;
+  localparam logic [FRAC_W-1:0] TICK_FRAC = 32'd357913941;
+  localparam int unsigned TICK_REMAINDER = 4;
+  localparam int unsigned TICK_MODULUS = 12;
+
+  // 500 ppm of 25/12 ns in units of 2^-32 ns, rounded down
+  localparam int signed RATE_LIMIT = 4473924;
+
+  // gmii counts
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned GMII_PERIOD_NS = 8;
+  localparam int unsigned SKEW_W = 24;
+
+  // frame stream
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned WORD_BYTES = 4;
+  localparam int unsigned LEN_W = 16;
+  localparam int unsigned REPORT_ID_W = 8;
+
+  // tags, slots and descriptors
+  localparam int unsigned TAG_W = 10;
+  localparam int unsigned GEN_W = 4;
+  localparam int unsigned SLOT_W = 6;
+  localparam int unsigned DESC_W = 9;
+  localparam int unsigned CYCLE_W = 32;
+  localparam int unsigned WIRE_CYCLE_W = 16;
+  localparam int unsigned HOP_W = 16;
+  localparam int unsigned WKC_W = 16;
+  localparam int unsigned NODE_W = 9;
+  localparam int unsigned DG_LEN_W = 11;
+
+  // process images
+  localparam int unsigned LINE_W = 128;
+  localparam int unsigned LINE_BYTES = 16;
+  localparam int unsigned IMAGE_ADDR_W = 14;
+  localparam int unsigned IMAGE_LINE_W = 10;
+
+  // wire format, byte offsets from the destination address
+  localparam int unsigned ETH_HEADER_BYTES = 14;
+  localparam int unsigned FB_HEADER_OFFSET = 14;
+  localparam int unsigned FB_HEADER_BYTES = 8;
+  localparam int unsigned DG_AREA_OFFSET = 22;
+  localparam int unsigned DG_HEADER_BYTES = 10;
+  localparam int unsigned WKC_BYTES = 2;
+  localparam int unsigned MIN_FRAME_BYTES = 60;
+  localparam int unsigned MAX_FRAME_BYTES = 1514;
+  localparam int unsigned FCS_BYTES = 4;
+  localparam int unsigned PREAMBLE_BYTES = 8;
+  localparam int unsigned IFG_BYTES = 12;
+
+  // build-time configuration
+  typedef struct packed {
+    int unsigned tags;
+    int unsigned reserved_tags;
+    int unsigned slots;
+    int unsigned descriptors;
+    int unsigned image_bytes;
+    int unsigned rx_buffer_bytes;
+    int unsigned tx_memory_bytes;
+    int unsigned mac_fifo_depth;
+    int unsigned nodes;
+    int unsigned acyclic_slots;
+    int unsigned acyclic_slot_bytes;
+    int unsigned dma_outstanding;
+    int unsigned error_log_depth;
+    int unsigned map_window;
+  } bdc_cfg_t;
+
+  localparam bdc_cfg_t BDC_CFG_DEFAULT = '{
+      tags: 1024,
+      reserved_tags: 16,
+      slots: 64,
+      descriptors: 512,
+      image_bytes: 16384,
+      rx_buffer_bytes: 65536,
+      tx_memory_bytes: 8192,
+      mac_fifo_depth: 32,
+      nodes: 256,
+      acyclic_slots: 8,
+      acyclic_slot_bytes: 2048,
+      dma_outstanding: 8,
+      error_log_depth: 32,
+      map_window: 32
+  };
+
+  // time
+  typedef struct packed {
+    logic [NS_W-1:0]   ns;
+    logic [FRAC_W-1:0] frac;
+  } bdc_time_t;
+
+  // system time of the start of one gmii count, with the measured period
+  typedef struct packed {
+    logic                     valid;
+    logic [COUNT_W-1:0]       count;
+    bdc_time_t                at;
+    logic signed [SKEW_W-1:0] skew;
+  } bdc_time_map_t;
+
+  typedef struct packed {
+    logic             step;
+    logic [NS_W-1:0]  step_ns;
+    logic             rate_valid;
+    logic signed [RATE_W-1:0] rate;
+  } bdc_time_ctrl_t;
+
+  // frame stream words, byte n in bits [8n+7:8n]
+  typedef struct packed {
+    logic [WORD_W-1:0] data;
+    logic [2:0]        bytes;
+    logic              sof;
+    logic              eof;
+  } bdc_word_t;
+
+  typedef struct packed {
+    bdc_word_t              word;
+    logic                   timed;
+    logic [COUNT_W-1:0]     launch_count;
+    logic [REPORT_ID_W-1:0] id;
+  } bdc_mac_tx_t;
+
+  typedef struct packed {
+    logic [REPORT_ID_W-1:0] id;
+    logic                   launched;
+    logic                   late;
+    logic                   aborted;
+    logic [COUNT_W-1:0]     sfd_count;
+  } bdc_mac_tx_report_t;
+
+  typedef struct packed {
+    logic fcs_error;
+    logic runt;
+    logic oversize;
+    logic rx_error;
+    logic truncated;
+    logic overflow;
+  } bdc_rx_status_t;
+
+  typedef struct packed {
+    bdc_word_t          word;
+    bdc_rx_status_t     status;
+    logic [COUNT_W-1:0] sfd_count;
+  } bdc_mac_rx_t;
+
+  typedef struct packed {
+    logic [31:0] frames_out;
+    logic [31:0] bytes_out;
+    logic [31:0] frames_in;
+    logic [31:0] bytes_in;
+    logic [31:0] fcs_errors;
+    logic [31:0] runts;
+    logic [31:0] oversize;
+    logic [31:0] rx_errors;
+    logic [31:0] aborted;
+    logic [31:0] overflows;
+    logic [31:0] late;
+  } bdc_mac_stats_t;
+
+  // fieldbus header tag word
+  typedef struct packed {
+    logic             ring;
+    logic             copy;
+    logic [GEN_W-1:0] gen;
+    logic [TAG_W-1:0] tag;
+  } bdc_wire_tag_t;
+
+  typedef enum logic [7:0] {
+    CMD_NOP      = 8'h00,
+    CMD_POS_RD   = 8'h01,
+    CMD_POS_WR   = 8'h02,
+    CMD_POS_RW   = 8'h03,
+    CMD_CFG_RD   = 8'h04,
+    CMD_CFG_WR   = 8'h05,
+    CMD_CFG_RW   = 8'h06,
+    CMD_BC_RD    = 8'h07,
+    CMD_BC_WR    = 8'h08,
+    CMD_BC_RW    = 8'h09,
+    CMD_LOG_RD   = 8'h0A,
+    CMD_LOG_WR   = 8'h0B,
+    CMD_LOG_RW   = 8'h0C,
+    CMD_REF_TIME = 8'h0D,
+    CMD_LATCH    = 8'h0E
+  } bdc_cmd_e;
+
+  // frame table
+  typedef enum logic {
+    CLASS_FAST = 1'b0,
+    CLASS_SLOW = 1'b1
+  } bdc_cycle_class_e;
+
+  typedef struct packed {
+    logic             valid;
+    bdc_cycle_class_e cycle_class;
+    logic [31:0]      offset_ns;
+    logic [DESC_W-1:0] first_desc;
+    logic [DESC_W:0]  desc_count;
+  } bdc_slot_t;
+
+  typedef struct packed {
+    bdc_cmd_e                command;
+    logic [31:0]             address;
+    logic [DG_LEN_W-1:0]     out_len;
+    logic [DG_LEN_W-1:0]     in_len;
+    logic [IMAGE_ADDR_W-1:0] out_offset;
+    logic [IMAGE_ADDR_W-1:0] in_offset;
+    logic [WKC_W-1:0]        expected_wkc;
+  } bdc_desc_t;
+
+  typedef enum logic [1:0] {
+    TABLE_SLOT = 2'd0,
+    TABLE_DESC = 2'd1
+  } bdc_table_kind_e;
+
+  typedef struct packed {
+    bdc_table_kind_e   kind;
+    logic              write;
+    logic [DESC_W-1:0] index;
+    bdc_slot_t         slot;
+    bdc_desc_t         desc;
+  } bdc_table_req_t;
+
+  typedef struct packed {
+    bdc_slot_t slot;
+    bdc_desc_t desc;
+  } bdc_table_rsp_t;
+
+  // run-time ring settings, held by the registers
+  typedef struct packed {
+    logic                enable;
+    logic [15:0]         ethertype;
+    logic [47:0]         source_mac;
+    logic [47:0]         destination_mac;
+    logic [NODE_W-1:0]   node_count;
+    logic [NS_W-1:0]     start_ns;
+    logic [31:0]         fast_cycle_ns;
+    logic [15:0]         slow_multiple;
+    logic [31:0]         lead_ns;
+    logic [31:0]         guard_ns;
+    logic [31:0]         timeout_normal_ns;
+    logic [31:0]         timeout_broken_ns;
+  } bdc_ring_ctrl_t;
+
+  // scheduler to builder
+  typedef struct packed {
+    logic [SLOT_W-1:0]  slot;
+    logic [CYCLE_W-1:0] cycle;
+    logic               bank;
+    logic [NS_W-1:0]    launch_ns;
+    logic [COUNT_W-1:0] launch_count;
+    logic [COPIES-1:0]  copies;
+    logic               broken;
+    logic [EPOCH_W-1:0] epoch;
+  } bdc_build_req_t;
+
+  // builder to transmit mux
+  typedef struct packed {
+    logic [15:0]        base;
+    logic [LEN_W-1:0]   bytes;
+    logic [TAG_W-1:0]   tag;
+    logic [GEN_W-1:0]   gen;
+    logic [COPIES-1:0]  copies;
+    logic               timed;
+    logic [COUNT_W-1:0] launch_count;
+    logic [SLOT_W-1:0]  slot;
+    logic [CYCLE_W-1:0] cycle;
+  } bdc_launch_t;
+
+  typedef enum logic [1:0] {
+    KIND_CYCLIC  = 2'd0,
+    KIND_ACYCLIC = 2'd1,
+    KIND_DC      = 2'd2
+  } bdc_frame_kind_e;
+
+  // tag record as held by the tracker
+  typedef struct packed {
+    bdc_frame_kind_e    kind;
+    logic [SLOT_W-1:0]  slot;
+    logic [CYCLE_W-1:0] cycle;
+    logic               bank;
+    logic [NS_W-1:0]    launch_ns;
+    logic [EPOCH_W-1:0] epoch;
+    logic [COPIES-1:0]  expected;
+    logic [COPIES-1:0]  returned;
+    logic               broken;
+    logic               forwarded;
+  } bdc_tag_rec_t;
+
+  typedef struct packed {
+    bdc_frame_kind_e    kind;
+    logic [SLOT_W-1:0]  slot;
+    logic [CYCLE_W-1:0] cycle;
+    logic               bank;
+    logic [NS_W-1:0]    launch_ns;
+    logic [EPOCH_W-1:0] epoch;
+    logic [COPIES-1:0]  expected;
+    logic               broken;
+  } bdc_tag_alloc_req_t;
+
+  typedef struct packed {
+    logic             ok;
+    logic [TAG_W-1:0] tag;
+    logic [GEN_W-1:0] gen;
+  } bdc_tag_alloc_rsp_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [GEN_W-1:0] gen;
+  } bdc_tag_lookup_req_t;
+
+  typedef struct packed {
+    logic         valid;
+    bdc_tag_rec_t rec;
+  } bdc_tag_lookup_rsp_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]  tag;
+    logic [GEN_W-1:0]  gen;
+    logic [COPIES-1:0] returned;
+    logic              complete;
+    logic              forwarded;
+  } bdc_tag_update_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [GEN_W-1:0] gen;
+    logic             lost;
+    bdc_tag_rec_t     rec;
+  } bdc_tag_retire_t;
+
+  // process image access, one 128-bit line
+  typedef struct packed {
+    logic                    write;
+    logic [IMAGE_LINE_W-1:0] line;
+    logic [LINE_W-1:0]       wdata;
+    logic [LINE_BYTES-1:0]   strobe;
+  } bdc_image_req_t;
+
+  typedef struct packed {
+    logic [LINE_W-1:0] rdata;
+  } bdc_image_rsp_t;
+
+  // per-frame status word
+  typedef struct packed {
+    logic [15:0]       reserved;
+    logic [NODE_W-1:0] hop;
+    logic              wkc_short;
+    logic              length_error;
+    logic              merged;
+    logic              not_launched;
+    logic              lost;
+    logic              returned_s;
+    logic              returned_p;
+  } bdc_frame_status_t;
+
+  // redundancy events
+  typedef enum logic [2:0] {
+    EVENT_LINK_DOWN   = 3'd0,
+    EVENT_LINK_UP     = 3'd1,
+    EVENT_WRONG_PORT  = 3'd2,
+    EVENT_SHORT_HOP   = 3'd3,
+    EVENT_TRUNCATED   = 3'd4,
+    EVENT_MISSING     = 3'd5,
+    EVENT_WKC_SHORT   = 3'd6
+  } bdc_event_kind_e;
+
+  typedef struct packed {
+    bdc_event_kind_e   kind;
+    logic              copy;
+    logic [TAG_W-1:0]  tag;
+    logic [HOP_W-1:0]  hop;
+  } bdc_event_t;
+
+  // error log
+  typedef enum logic [7:0] {
+    ERR_NONE          = 8'h00,
+    ERR_RX_FCS        = 8'h01,
+    ERR_RX_TRUNCATED  = 8'h02,
+    ERR_RX_OVERSIZE   = 8'h03,
+    ERR_RX_RUNT       = 8'h04,
+    ERR_RX_OVERFLOW   = 8'h05,
+    ERR_BUFFER_FULL   = 8'h06,
+    ERR_UNKNOWN_TAG   = 8'h07,
+    ERR_STALE_GEN     = 8'h08,
+    ERR_LENGTH        = 8'h09,
+    ERR_STRUCTURE     = 8'h0A,
+    ERR_WKC_SHORT     = 8'h0B,
+    ERR_LOST          = 8'h0C,
+    ERR_NOT_LAUNCHED  = 8'h0D,
+    ERR_TAGS_EXHAUSTED = 8'h0E,
+    ERR_BUILD_LATE    = 8'h0F,
+    ERR_TX_LATE       = 8'h10,
+    ERR_TX_ABORTED    = 8'h11
+  } bdc_error_code_e;
+
+  typedef struct packed {
+    bdc_error_code_e  code;
+    logic             ring;
+    logic [PORT_W-1:0] port;
+    logic [TAG_W-1:0] tag;
+    logic [NS_W-1:0]  time_ns;
+  } bdc_error_t;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage
