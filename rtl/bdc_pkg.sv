@@ -25,7 +25,7 @@ package bdc_pkg;
   // gmii counts
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned GMII_PERIOD_NS = 8;
-  localparam int unsigned SKEW_W = 24;
+  localparam int unsigned SKEW_W = 28;
 
   // frame stream
   localparam int unsigned WORD_W = 32;
