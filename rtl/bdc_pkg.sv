@@ -281,6 +281,26 @@ package bdc_pkg;
     logic [CYCLE_W-1:0] cycle;
   } bdc_launch_t;
 
+  // transmit mux to tracker, return processor and dc engine, one per copy
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    logic [GEN_W-1:0]   gen;
+    logic               copy;
+    logic               launched;
+    logic               late;
+    logic               aborted;
+    logic [COUNT_W-1:0] sfd_count;
+    logic [SLOT_W-1:0]  slot;
+    logic [CYCLE_W-1:0] cycle;
+  } bdc_launch_report_t;
+
+  // scheduler cycle events
+  typedef struct packed {
+    logic [CYCLE_W-1:0] cycle;
+    logic               slow_boundary;
+    logic               bank;
+  } bdc_cycle_event_t;
+
   typedef enum logic [1:0] {
     KIND_CYCLIC  = 2'd0,
     KIND_ACYCLIC = 2'd1,
