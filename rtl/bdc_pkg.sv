@@ -425,7 +425,14 @@ package bdc_pkg;
     ERR_TAGS_EXHAUSTED = 8'h0E,
     ERR_BUILD_LATE    = 8'h0F,
     ERR_TX_LATE       = 8'h10,
-    ERR_TX_ABORTED    = 8'h11
+    ERR_TX_ABORTED    = 8'h11,
+    ERR_RX_ERROR      = 8'h12,
+    ERR_LINK_DOWN     = 8'h13,
+    ERR_DMA_AXI       = 8'h14,
+    ERR_DMA_DESCRIPTOR = 8'h15,
+    ERR_DMA_TOO_LONG  = 8'h16,
+    ERR_DMA_GATE_TIMEOUT = 8'h17,
+    ERR_DC_FAILED     = 8'h18
   } bdc_error_code_e;
 
   typedef struct packed {
