@@ -113,12 +113,34 @@ package bdc_pkg;
     logic signed [SKEW_W-1:0] skew;
   } bdc_time_map_t;
 
+  // step is relative and signed, load is absolute, load wins over step
   typedef struct packed {
     logic             step;
     logic [NS_W-1:0]  step_ns;
     logic             rate_valid;
     logic signed [RATE_W-1:0] rate;
+    logic             load;
+    logic [NS_W-1:0]  load_ns;
   } bdc_time_ctrl_t;
+
+  // time map conversions
+  typedef struct packed {
+    logic [COUNT_W-1:0] count;
+  } bdc_count_to_time_req_t;
+
+  typedef struct packed {
+    logic      ok;
+    bdc_time_t at;
+  } bdc_count_to_time_rsp_t;
+
+  typedef struct packed {
+    logic [NS_W-1:0] ns;
+  } bdc_time_to_count_req_t;
+
+  typedef struct packed {
+    logic               ok;
+    logic [COUNT_W-1:0] count;
+  } bdc_time_to_count_rsp_t;
 
   // frame stream words, byte n in bits [8n+7:8n]
   typedef struct packed {
@@ -240,6 +262,13 @@ package bdc_pkg;
     bdc_desc_t desc;
   } bdc_table_rsp_t;
 
+  // table read by a unit, slot or descriptor of one bank
+  typedef struct packed {
+    bdc_table_kind_e   kind;
+    logic              bank;
+    logic [DESC_W-1:0] index;
+  } bdc_table_read_t;
+
   // run-time ring settings, held by the registers
   typedef struct packed {
     logic                enable;
@@ -279,6 +308,7 @@ package bdc_pkg;
     logic [COUNT_W-1:0] launch_count;
     logic [SLOT_W-1:0]  slot;
     logic [CYCLE_W-1:0] cycle;
+    logic [NS_W-1:0]    launch_ns;
   } bdc_launch_t;
 
   // transmit mux to tracker, return processor and dc engine, one per copy
@@ -292,6 +322,7 @@ package bdc_pkg;
     logic [COUNT_W-1:0] sfd_count;
     logic [SLOT_W-1:0]  slot;
     logic [CYCLE_W-1:0] cycle;
+    logic               no_tag;
   } bdc_launch_report_t;
 
   // scheduler cycle events
