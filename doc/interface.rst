@@ -1,0 +1,1960 @@
+Interface
+=========
+
+Barito-DC is seen from outside as four GMII ports, three AXI ports, four sync
+outputs, four latch inputs and one interrupt. Software configures the block and
+reads its status through the AXI4-Lite register port. The application cores
+reach the process images of both rings through the AXI4 subordinate port. The
+block fetches acyclic frames from system memory and writes them back through
+the AXI4 manager port. This page defines everything that can be observed at
+these pins. The wire format of frames and the registers of the nodes are given
+in "Fieldbus protocol", and the units behind the pins in "Architecture".
+
+Ring r (0 or 1) uses GMII port 2r as its primary port (P) and port 2r+1 as its
+secondary port (S). Throughout this page p is a port number (0 to 3), r a ring
+number and k = 2r+i the number of sync output or latch input i of ring r.
+System time is a 64-bit count of nanoseconds with a 32-bit fraction, and every
+time in a register is system time unless stated otherwise.
+
+Ports
+-----
+
+Clocks and resets
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - core clock, 480 MHz (period 25/12 ns)
+   * - ``rst_n``
+     - in
+     - 1
+     - core reset
+   * - ``gmii_tx_clk``
+     - in
+     - 1
+     - transmit clock, 125 MHz, shared by the four transmitters
+   * - ``gmii_tx_rst_n``
+     - in
+     - 1
+     - transmit domain reset
+   * - ``gmii_rx_clk[3:0]``
+     - in
+     - 4
+     - receive clock of port p, 125 MHz from its PHY
+   * - ``gmii_rx_rst_n[3:0]``
+     - in
+     - 4
+     - receive domain reset of port p
+
+Every reset is active low. It is asserted asynchronously and released
+synchronously to its own clock inside the block.
+
+GMII
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 14 48
+
+   * - Port
+     - Dir
+     - Width
+     - Domain
+     - Meaning
+   * - ``gmii_txd[3:0][7:0]``
+     - out
+     - 4 x 8
+     - transmit
+     - transmit data of port p
+   * - ``gmii_tx_en[3:0]``
+     - out
+     - 4
+     - transmit
+     - transmit enable of port p
+   * - ``gmii_tx_er[3:0]``
+     - out
+     - 4
+     - transmit
+     - transmit error of port p
+   * - ``gmii_rxd[3:0][7:0]``
+     - in
+     - 4 x 8
+     - receive p
+     - receive data of port p
+   * - ``gmii_rx_dv[3:0]``
+     - in
+     - 4
+     - receive p
+     - receive data valid of port p
+   * - ``gmii_rx_er[3:0]``
+     - in
+     - 4
+     - receive p
+     - receive error of port p
+   * - ``link_up[3:0]``
+     - in
+     - 4
+     - asynchronous
+     - link status of port p from its PHY, high when the link is up
+
+AXI4-Lite register port
+~~~~~~~~~~~~~~~~~~~~~~~
+
+All signals are in the core domain. The port is a subordinate with 32-bit data
+and a 16-bit byte address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_axil_awaddr``
+     - in
+     - 16
+     - write address
+   * - ``s_axil_awprot``
+     - in
+     - 3
+     - write protection, ignored
+   * - ``s_axil_awvalid``
+     - in
+     - 1
+     - write address valid
+   * - ``s_axil_awready``
+     - out
+     - 1
+     - write address ready
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - write data
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - write byte strobes
+   * - ``s_axil_wvalid``
+     - in
+     - 1
+     - write data valid
+   * - ``s_axil_wready``
+     - out
+     - 1
+     - write data ready
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - write response, OKAY or SLVERR
+   * - ``s_axil_bvalid``
+     - out
+     - 1
+     - write response valid
+   * - ``s_axil_bready``
+     - in
+     - 1
+     - write response ready
+   * - ``s_axil_araddr``
+     - in
+     - 16
+     - read address
+   * - ``s_axil_arprot``
+     - in
+     - 3
+     - read protection, ignored
+   * - ``s_axil_arvalid``
+     - in
+     - 1
+     - read address valid
+   * - ``s_axil_arready``
+     - out
+     - 1
+     - read address ready
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - read data
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - read response, OKAY or SLVERR
+   * - ``s_axil_rvalid``
+     - out
+     - 1
+     - read data valid
+   * - ``s_axil_rready``
+     - in
+     - 1
+     - read data ready
+
+AXI4 image port
+~~~~~~~~~~~~~~~
+
+All signals are in the core domain. The port is a subordinate with 128-bit
+data, a 32-bit byte address and a 4-bit ID.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_axi_awid``
+     - in
+     - 4
+     - write ID
+   * - ``s_axi_awaddr``
+     - in
+     - 32
+     - write address
+   * - ``s_axi_awlen``
+     - in
+     - 8
+     - beats in the burst, minus one
+   * - ``s_axi_awsize``
+     - in
+     - 3
+     - bytes per beat, as a power of two
+   * - ``s_axi_awburst``
+     - in
+     - 2
+     - burst type
+   * - ``s_axi_awlock``
+     - in
+     - 1
+     - exclusive access, treated as a normal access
+   * - ``s_axi_awcache``
+     - in
+     - 4
+     - memory type, ignored
+   * - ``s_axi_awprot``
+     - in
+     - 3
+     - protection, ignored
+   * - ``s_axi_awvalid``
+     - in
+     - 1
+     - write address valid
+   * - ``s_axi_awready``
+     - out
+     - 1
+     - write address ready
+   * - ``s_axi_wdata``
+     - in
+     - 128
+     - write data
+   * - ``s_axi_wstrb``
+     - in
+     - 16
+     - write byte strobes
+   * - ``s_axi_wlast``
+     - in
+     - 1
+     - last beat of the burst
+   * - ``s_axi_wvalid``
+     - in
+     - 1
+     - write data valid
+   * - ``s_axi_wready``
+     - out
+     - 1
+     - write data ready
+   * - ``s_axi_bid``
+     - out
+     - 4
+     - response ID
+   * - ``s_axi_bresp``
+     - out
+     - 2
+     - write response
+   * - ``s_axi_bvalid``
+     - out
+     - 1
+     - write response valid
+   * - ``s_axi_bready``
+     - in
+     - 1
+     - write response ready
+   * - ``s_axi_arid``
+     - in
+     - 4
+     - read ID
+   * - ``s_axi_araddr``
+     - in
+     - 32
+     - read address
+   * - ``s_axi_arlen``
+     - in
+     - 8
+     - beats in the burst, minus one
+   * - ``s_axi_arsize``
+     - in
+     - 3
+     - bytes per beat, as a power of two
+   * - ``s_axi_arburst``
+     - in
+     - 2
+     - burst type
+   * - ``s_axi_arlock``
+     - in
+     - 1
+     - exclusive access, treated as a normal access
+   * - ``s_axi_arcache``
+     - in
+     - 4
+     - memory type, ignored
+   * - ``s_axi_arprot``
+     - in
+     - 3
+     - protection, ignored
+   * - ``s_axi_arvalid``
+     - in
+     - 1
+     - read address valid
+   * - ``s_axi_arready``
+     - out
+     - 1
+     - read address ready
+   * - ``s_axi_rid``
+     - out
+     - 4
+     - read data ID
+   * - ``s_axi_rdata``
+     - out
+     - 128
+     - read data
+   * - ``s_axi_rresp``
+     - out
+     - 2
+     - read response of the beat
+   * - ``s_axi_rlast``
+     - out
+     - 1
+     - last beat of the burst
+   * - ``s_axi_rvalid``
+     - out
+     - 1
+     - read data valid
+   * - ``s_axi_rready``
+     - in
+     - 1
+     - read data ready
+
+AXI4 DMA port
+~~~~~~~~~~~~~
+
+All signals are in the core domain. The port is a manager with 128-bit data, a
+64-bit byte address and a 4-bit ID. Its signals are those of the image port
+with the prefix ``m_axi_`` and the directions reversed, except that
+``m_axi_awaddr`` and ``m_axi_araddr`` are 64 bits wide.
+
+Sync, latch and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 14 48
+
+   * - Port
+     - Dir
+     - Width
+     - Domain
+     - Meaning
+   * - ``sync_out[3:0]``
+     - out
+     - 4
+     - core
+     - bit k is sync output i of ring r, active high
+   * - ``latch_in[3:0]``
+     - in
+     - 4
+     - asynchronous
+     - bit k is latch input i of ring r
+   * - ``irq``
+     - out
+     - 1
+     - core
+     - interrupt, level, active high
+
+Interface timing
+----------------
+
+GMII transmit
+~~~~~~~~~~~~~
+
+All transmit outputs change on the rising edge of ``gmii_tx_clk``. A frame is
+sent as seven preamble bytes (0x55), the SFD (0xD5), the frame from its
+destination address through its padding, and the four FCS bytes.
+``gmii_tx_en`` is high from the first preamble byte through the last FCS byte.
+Frames on one port are separated by at least 12 idle byte times (96 ns) with
+``gmii_tx_en`` low. A frame shorter than 60 bytes before the FCS is padded with
+zeros to 60 bytes, so the shortest frame on the wire takes 84 byte times
+including preamble and gap.
+
+``gmii_tx_er`` is low except when a frame in progress is cut short by a core
+reset or a transmit underrun. The transmitter then drives ``gmii_tx_er`` high
+with ``gmii_tx_en`` for one byte and drops ``gmii_tx_en`` on the next. The
+frame is counted as aborted. No frame is cut short by a reset of the transmit
+domain itself, because the outputs then go low at once.
+
+The launch time of a cyclic frame is the time at which its first preamble byte
+is driven. It is met on the ``gmii_tx_clk`` edge nearest to it, so the first
+preamble byte starts within ±4 ns of the launch time plus the error of the
+transmit time map (about 0.1 ns). The egress timestamp is the system time of
+the edge that drives the first byte after the SFD, plus the port's
+``PORT_TX_LATENCY``. For a cyclic frame that edge comes exactly 64 ns after
+the edge of the first preamble byte.
+
+GMII receive
+~~~~~~~~~~~~
+
+The receiver samples its inputs on the rising edge of its own
+``gmii_rx_clk[p]``. A frame starts when ``gmii_rx_dv`` rises and ends when it
+falls. It may begin with any number of preamble bytes from zero to seven
+before the SFD. Bytes before the first 0xD5 are discarded, and a frame without
+an SFD is ignored. Frames separated by a single idle byte are received
+correctly.
+
+The receiver checks each frame as follows, and a frame that fails any check
+is dropped, counted and logged (see Error log).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Failing frame
+   * - FCS
+     - CRC-32 over destination address to FCS does not match
+   * - runt
+     - fewer than 64 bytes from destination address through FCS
+   * - oversize
+     - more than 1,518 bytes from destination address through FCS
+   * - receive error
+     - ``gmii_rx_er`` high in any byte while ``gmii_rx_dv`` is high
+   * - overflow
+     - the frame did not fit the port's FIFO or receive buffer
+
+``gmii_rx_er`` while ``gmii_rx_dv`` is low is ignored. The ingress timestamp is
+the system time of the ``gmii_rx_clk[p]`` edge that samples the first byte
+after the SFD, minus the port's ``PORT_RX_LATENCY``.
+
+Link status
+~~~~~~~~~~~
+
+``link_up[p]`` passes through a two-stage synchronizer in the core domain. A
+level held for at least three core cycles is seen. The core treats port p as up
+only while the synchronized ``link_up[p]`` is high, receive domain p is out of
+reset and ready (see Resets), the transmit domain is ready, and bit p of
+``BDC_CONTROL.PORT_ENABLE`` is set. Every change of this effective link state
+is shown in ``BDC_STATUS.LINK`` and raises the ``LINK`` interrupt cause, and a
+fall also logs ``ERR_LINK_DOWN``.
+
+AXI4-Lite
+~~~~~~~~~
+
+The port has one write and one read in progress at most. It accepts the next
+write address only after the response of the previous write has been taken
+(``s_axil_bvalid`` and ``s_axil_bready`` both high), and the next read address
+only after the previous read data have been taken. The write address and write
+data may arrive in either order or together. Address bits [1:0] are ignored.
+
+The response comes within 128 core cycles after the access has been accepted
+(write address and data both taken, or read address taken), provided the
+manager holds ``s_axil_bready`` or ``s_axil_rready`` high. A write has taken
+effect by the cycle in which its response becomes valid, and a read value is
+sampled between the read address handshake and the cycle its response becomes
+valid. The block executes at most one register access per core cycle. When a
+read and a write are in progress together their order is free, as in the AXI
+protocol, and a manager that needs them ordered waits for the write response
+before it issues the read.
+
+Every write must have all four byte strobes set. The response is SLVERR and
+the write has no effect in these cases:
+
+- the address is not mapped;
+- any byte strobe is clear;
+- every field of the register is read-only (RO);
+- a rule given with the register refuses the write (a value out of range, a
+  setting that is fixed while its ring is enabled, a table window that is busy).
+
+A read of an unmapped address returns zero with SLVERR. Write-only (WO)
+fields and reserved bits read as zero, and writes to reserved bits and to RO
+fields of a register that also holds writable fields are ignored. Reads have
+no side effect, except the two listed in Register map.
+
+AXI4 image port
+~~~~~~~~~~~~~~~
+
+The port accepts INCR bursts of 1 to 256 beats and WRAP bursts of 2, 4, 8 or
+16 beats, with any size from 1 to 16 bytes per beat. A FIXED burst gets SLVERR
+and has no effect. A burst must not cross a 4 KiB boundary, and the outcome of
+one that does is not defined. A write with narrow beats or with clear byte
+strobes is carried out by read-modify-write of the 128-bit line, which the
+manager sees only as latency. The lock, cache and protection signals are
+ignored, so an exclusive access gets OKAY and never EXOKAY.
+
+Up to four read bursts and four write bursts are accepted at once. Each
+channel completes its bursts in the order it accepted them, for every ID, and
+the read data of two bursts are never interleaved. A write response is given
+after the last beat has been written, and a read burst accepted after that
+response returns the written data. Otherwise the order between a read and a
+write is free, whether they have the same ID or not, as in the AXI protocol.
+With full-width INCR bursts and no back-pressure the port moves one beat per
+core cycle in each direction.
+
+The responses per address range are given in Process images. A read burst
+gets a response per beat. A write burst gets one response, and a write burst
+of which any beat falls outside an output image writes nothing: its response
+is DECERR when a beat falls into an unmapped range and SLVERR otherwise.
+
+A swap of an image waits until every burst accepted on that image has
+finished, and from the moment a swap is due the port accepts no new burst on
+that image until the swap is done. A burst therefore sees exactly one bank. A
+manager that stalls the read data or write data of an accepted burst delays
+the swap of that image. A delayed output swap can leave the first frames of
+the cycle not launched, and a delayed input swap holds back the returns of
+the next cycle in the receive buffers, which may then overflow.
+
+AXI4 DMA port
+~~~~~~~~~~~~~
+
+The DMA issues INCR bursts of full 16-byte beats (``AxSIZE`` 4), of 1 to 16
+beats, that never cross a 4 KiB boundary. It uses ID 0 for every read and
+every write, so it relies on responses in order. ``AxLOCK`` is 0, ``AxCACHE``
+is 0b0011 and ``AxPROT`` is 0b010 on every request. At most eight read bursts
+and eight write bursts are outstanding. Write data beats are never sent ahead
+of their write address. All manager valid signals are low while the core is in
+reset. The DMA's transfers are listed in DMA descriptors.
+
+Sync outputs
+~~~~~~~~~~~~
+
+Sync output k pulses once in every fast cycle of ring r, or once in every slow
+cycle when ``SYNC_CTRL.SLOW`` is set. With B the system time of the cycle
+boundary, the output rises on the first core clock edge at which the system
+time is at least B + ``SYNC_PHASE`` and falls on the first edge at which it is
+at least B + ``SYNC_PHASE`` + ``SYNC_WIDTH``. Each edge therefore comes within
+one core period (2.083 ns) after its programmed time, plus the fixed delay of
+the output path. The output is low while the ring is not running, while
+``SYNC_CTRL.ENABLE`` is clear, when ``SYNC_WIDTH`` is zero, and when
+``SYNC_PHASE`` is not below the cycle length. A width that reaches the next
+pulse holds the output high. New settings take effect at the next boundary.
+
+Latch inputs
+~~~~~~~~~~~~
+
+``latch_in[k]`` passes through a two-stage synchronizer. A level must be held
+for at least three core cycles (6.25 ns) to be seen, and a shorter pulse may be
+missed. An enabled edge records the nanosecond part of the system time of the
+core clock edge that first samples the new level, less the synchronizer's
+fixed delay. The recorded time t satisfies t_edge ≤ t ≤ t_edge + 4.17 ns,
+where t_edge is the time of the edge at the pin, so the resolution is one core
+period. Every input has its own rising and falling record, so edges on
+several inputs in the same core cycle are all recorded, with the same time.
+The record is held until software clears it (see Sync and latch).
+
+Interrupt
+~~~~~~~~~
+
+``irq`` is high while any bit of ``IRQ_STATUS`` is set whose bit in
+``IRQ_ENABLE`` is set. It is driven from a register and follows a change of
+either within two core cycles.
+
+Resets
+------
+
+Each clock domain can be reset on its own. While the logic behind a port is in
+reset, that port accepts no transfer. The outcome of a reset of one domain
+alone is given below. An asynchronous FIFO between the core and a GMII domain
+is flushed on both sides when either side is reset, and the frames in it are
+lost.
+
+Core reset
+~~~~~~~~~~
+
+While ``rst_n`` is low every ready output of both AXI subordinates is low,
+``s_axil_bvalid``, ``s_axil_rvalid``, ``s_axi_bvalid`` and ``s_axi_rvalid``
+are low, every valid and ready output of the DMA port is low, ``irq`` and
+``sync_out`` are low, and the transmitters send idle. A frame in progress on a
+transmitter when the core reset is asserted is cut short with ``gmii_tx_er``
+as described under GMII transmit. Frames received while the core is in reset
+are dropped.
+
+Every register returns to its reset value. After release the block clears
+both banks of the process images, the frame status words, both banks of the
+frame tables, the DC node tables, the error log and the tag free lists, which
+takes 1,024 core cycles. Both AXI subordinates keep their readies low until
+this clear has ended, and accept their first transfer no later than the
+1,100th rising edge of ``clk`` after ``rst_n`` rises. Both rings and the DMA
+are then disabled, and nothing is transmitted until software enables a ring.
+
+Transmit reset
+~~~~~~~~~~~~~~
+
+While ``gmii_tx_rst_n`` is low all four transmitters drive ``gmii_tx_en``,
+``gmii_tx_er`` and ``gmii_txd`` low. Frames queued for the transmitters are
+discarded. Every cyclic frame whose launch time falls from the assertion of
+the reset until the transmit domain is ready again is not launched. Its status
+word has ``NOT_LAUNCHED`` set and ``ERR_NOT_LAUNCHED`` is logged. A copy whose
+transmission was cut off by the reset is treated as not launched on that port,
+so no copy is expected from it. Acyclic frames wait at the gate while the
+transmitters are in reset, and their gate-wait time keeps running.
+
+The transmit domain is ready no later than 256 ``gmii_tx_clk`` cycles
+(2.048 µs) after ``gmii_tx_rst_n`` rises, once its time map is valid again.
+``BDC_STATUS.TX_READY`` shows it. A cyclic frame whose launch time is at least
+2.048 µs after the release is launched normally. A frame whose launch time
+falls earlier is either launched on time or not launched, and is never
+launched late.
+
+Receive reset
+~~~~~~~~~~~~~
+
+While ``gmii_rx_rst_n[p]`` is low the receiver of port p ignores its inputs,
+and the core treats port p as link down. A frame that the port was receiving
+is ended as truncated, which logs ``ERR_RX_TRUNCATED`` and is reported to the
+ring as a truncated return on that port.
+
+Port p is ready again no later than 256 ``gmii_rx_clk[p]`` cycles (2.048 µs)
+after ``gmii_rx_rst_n[p]`` rises, once its time map is valid again.
+``BDC_STATUS.RX_READY`` shows it. A frame whose ``gmii_rx_dv`` rises after the
+port is ready is received normally. A frame that starts earlier, or is in
+progress at the release, is dropped without a count or a log record. The port
+then counts as link up again if ``link_up[p]`` is high, and its ring treats
+this as a link that has come back (see Redundancy in "Architecture").
+
+Register map
+------------
+
+The register port decodes a 16-bit byte address into the groups below. Every
+register is 32 bits wide and aligned to four bytes. Offsets in the group
+tables are relative to the group base. An address outside every listed
+register is unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Base
+     - Size
+     - Group
+   * - 0x0000
+     - 0x100
+     - identification, global control, port latencies
+   * - 0x0100
+     - 0x100
+     - time base
+   * - 0x0200
+     - 0x100
+     - servo
+   * - 0x0300
+     - 0x100
+     - sync and latch
+   * - 0x0400
+     - 0x100
+     - interrupts
+   * - 0x0500
+     - 0x100
+     - error log
+   * - 0x0600
+     - 0x100
+     - DMA
+   * - 0x4000
+     - 0x4000
+     - ring 0
+   * - 0x8000
+     - 0x4000
+     - ring 1
+
+The access types are: RW, read and write; RO, read only; W1C, read, and write
+one to clear; WO, write only, reads as zero. Only two reads have a side
+effect: a read of ``TIME_NS_LO`` takes the time snapshot, and a read of
+``ERR_POP`` removes the oldest error record.
+
+Identification and global control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``BDC_ID``
+     - RO
+     - 0x42444300
+     - [31:0] block identifier
+   * - 0x004
+     - ``BDC_VERSION``
+     - RO
+     - 0x00010000
+     - [31:16] major version, [15:0] minor version
+   * - 0x008
+     - ``BDC_CONFIG0``
+     - RO
+     - 0x20884042
+     - [3:0] rings, [7:4] ports, [15:8] slots per ring, [19:16] acyclic
+       slots, [23:20] outstanding DMA reads, [31:24] error log depth
+   * - 0x00C
+     - ``BDC_CONFIG1``
+     - RO
+     - 0x04000200
+     - [15:0] datagram descriptors per ring, [31:16] tags per ring
+   * - 0x010
+     - ``BDC_CONTROL``
+     - RW
+     - 0x0000000F
+     - [3:0] ``PORT_ENABLE``, one bit per port. A port whose bit is clear
+       sends idle, drops what it receives and counts as link down.
+   * - 0x014
+     - ``BDC_STATUS``
+     - RO
+     - 0x00000000
+     - [3:0] ``LINK``, effective link state per port; [7:4] ``RX_READY``,
+       receive domain p out of reset and ready; [8] ``TX_READY``, transmit
+       domain out of reset and ready
+   * - 0x018
+     - ``BDC_SCRATCH``
+     - RW
+     - 0x00000000
+     - [31:0] free for software, no effect
+   * - 0x040 + 8p
+     - ``PORT_TX_LATENCY[p]``
+     - RW
+     - 0x00000000
+     - [23:0] added to every egress timestamp of port p, unsigned, in units
+       of 1/256 ns
+   * - 0x044 + 8p
+     - ``PORT_RX_LATENCY[p]``
+     - RW
+     - 0x00000000
+     - [23:0] subtracted from every ingress timestamp of port p, unsigned, in
+       units of 1/256 ns
+
+The reset values of ``BDC_CONFIG0`` and ``BDC_CONFIG1`` are those of the
+default configuration. A build with another configuration reads its own
+values. ``BDC_STATUS`` reads as zero only until the GMII domains are ready.
+
+Time base
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``TIME_NS_LO``
+     - RO
+     - 0x00000000
+     - [31:0] bits [31:0] of the nanosecond count. The read takes the
+       snapshot and returns its low word.
+   * - 0x004
+     - ``TIME_NS_HI``
+     - RO
+     - 0x00000000
+     - [31:0] bits [63:32] of the snapshot's nanosecond count
+   * - 0x008
+     - ``TIME_FRAC``
+     - RO
+     - 0x00000000
+     - [31:0] fraction of the snapshot, in units of 2^-32 ns
+   * - 0x00C
+     - ``TIME_EPOCH``
+     - RO
+     - 0x00000000
+     - [7:0] step epoch of the snapshot
+   * - 0x010
+     - ``TIME_LOAD_LO``
+     - RW
+     - 0x00000000
+     - [31:0] bits [31:0] of the time to load
+   * - 0x014
+     - ``TIME_LOAD_HI``
+     - RW
+     - 0x00000000
+     - [31:0] bits [63:32] of the time to load
+   * - 0x018
+     - ``TIME_STEP_LO``
+     - RW
+     - 0x00000000
+     - [31:0] bits [31:0] of the step, signed, in ns
+   * - 0x01C
+     - ``TIME_STEP_HI``
+     - RW
+     - 0x00000000
+     - [31:0] bits [63:32] of the step
+   * - 0x020
+     - ``TIME_CMD``
+     - WO
+     - 0x00000000
+     - [0] ``LOAD``, [1] ``STEP``
+   * - 0x024
+     - ``TIME_RATE``
+     - RW
+     - 0x00000000
+     - [31:0] rate correction, signed, in units of 2^-32 ns per core tick
+
+The snapshot holds the nanosecond count, the fraction and the epoch of one
+core cycle, the cycle in which the read of ``TIME_NS_LO`` is executed, and
+keeps them until the next such read. Software reads ``TIME_NS_LO`` first and
+then any of the other three.
+
+The time advances every core tick by 2 ns and 357,913,941 fraction units, plus
+one fraction unit on every tick on which the modulo-12 remainder, increased by
+4, reaches 12 or more, plus ``TIME_RATE``. ``LOAD`` sets the nanosecond count
+to ``TIME_LOAD``, and the fraction and the remainder to zero. ``STEP`` adds
+``TIME_STEP`` to the nanosecond count and leaves the fraction. Either command
+is applied between two ticks, before the write response, and increments the
+step epoch (modulo 256). A write with both bits set is refused. A software
+command and a servo step that fall on the same tick are resolved in favour of
+the software command, and the servo's step is dropped.
+
+While the servo is enabled ``TIME_RATE`` reads the servo's output and a write
+to it is refused. A write of a value outside ±4,473,924 (500 ppm of the
+nominal step) is refused.
+
+Servo
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``SERVO_CTRL``
+     - RW
+     - 0x00000004
+     - [0] ``ENABLE``; [1] ``REF_RING``, ring whose reference node is tracked;
+       [2] ``STEP_ENABLE``, allow the servo to step the time
+   * - 0x004
+     - ``SERVO_KP``
+     - RW
+     - 0x00000000
+     - [15:0] ``MANTISSA``, unsigned; [21:16] ``SHIFT``
+   * - 0x008
+     - ``SERVO_KI``
+     - RW
+     - 0x00000000
+     - [15:0] ``MANTISSA``, unsigned; [21:16] ``SHIFT``
+   * - 0x00C
+     - ``SERVO_CLAMP``
+     - RW
+     - 0x00444444
+     - [31:0] integrator limit, unsigned, in rate units
+   * - 0x010
+     - ``SERVO_STEP_THRESHOLD``
+     - RW
+     - 0x00002710
+     - [31:0] offset above which the servo steps, unsigned, in ns
+   * - 0x014
+     - ``SERVO_STATUS``
+     - RO
+     - 0x00000000
+     - [0] ``RUNNING``, enabled and at least one sample taken; [1] ``HOLD``,
+       no sample in the last completed cycle of the reference ring;
+       [2] ``SETTLING``, fewer than three samples since the start or the last
+       step
+   * - 0x018
+     - ``SERVO_OFFSET``
+     - RO
+     - 0x00000000
+     - [31:0] median offset of the last update, signed, in units of 1/256 ns
+   * - 0x01C
+     - ``SERVO_INTEGRATOR``
+     - RO
+     - 0x00000000
+     - [31:0] integrator, signed, in rate units
+   * - 0x020
+     - ``SERVO_SAMPLES``
+     - RO
+     - 0x00000000
+     - [31:0] samples taken
+   * - 0x024
+     - ``SERVO_DISCARDS``
+     - RO
+     - 0x00000000
+     - [31:0] samples discarded because their frame was launched before the
+       last step
+   * - 0x028
+     - ``SERVO_STEPS``
+     - RO
+     - 0x00000000
+     - [31:0] steps applied by the servo
+
+The servo takes at most one sample per completed cycle of the reference ring.
+A sample is the reference node's time less the main device's time at the same
+instant, taken modulo 2^32 ns as a signed value, in units of 1/256 ns and
+saturated to 32 bits. The update uses e, the median of the last three samples
+(or the latest sample while ``SETTLING``):
+
+- if ``STEP_ENABLE`` is set and \|e\| exceeds ``SERVO_STEP_THRESHOLD``, the
+  time is stepped by e rounded to whole ns, the integrator is cleared, the
+  sample history restarts and ``SERVO_STEPS`` increments;
+- otherwise the integrator becomes I + round(``KI.MANTISSA`` × e /
+  2^``KI.SHIFT``), clamped to ±``SERVO_CLAMP``, and the rate becomes
+  round(``KP.MANTISSA`` × e / 2^``KP.SHIFT``) + I, clamped to ±4,473,924.
+
+Every rounding is to nearest, ties to even. A positive rate makes the main
+device's time run faster. When a cycle completes without a sample the rate is
+held. Changes to the gains take effect at the next update, and clearing
+``ENABLE`` holds the last rate.
+
+Sync and latch
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000 + 0x10k
+     - ``SYNC_CTRL[k]``
+     - RW
+     - 0x00000000
+     - [0] ``ENABLE``; [1] ``SLOW``, pulse once per slow cycle
+   * - 0x004 + 0x10k
+     - ``SYNC_PHASE[k]``
+     - RW
+     - 0x00000000
+     - [31:0] delay of the rising edge after the cycle boundary, in ns
+   * - 0x008 + 0x10k
+     - ``SYNC_WIDTH[k]``
+     - RW
+     - 0x00000000
+     - [31:0] pulse width, in ns
+   * - 0x080 + 0x20k
+     - ``LATCH_CTRL[k]``
+     - RW
+     - 0x00000000
+     - [0] ``RISE``, record rising edges; [1] ``FALL``, record falling edges
+   * - 0x084 + 0x20k
+     - ``LATCH_STATUS[k]``
+     - W1C
+     - 0x00000000
+     - [0] ``RISE_VALID``; [1] ``FALL_VALID``; [2] ``RISE_MISSED``, a rising
+       edge came while ``RISE_VALID`` was set; [3] ``FALL_MISSED``
+   * - 0x088 + 0x20k
+     - ``LATCH_RISE_LO[k]``
+     - RO
+     - 0x00000000
+     - [31:0] bits [31:0] of the rising edge time, in ns
+   * - 0x08C + 0x20k
+     - ``LATCH_RISE_HI[k]``
+     - RO
+     - 0x00000000
+     - [31:0] bits [63:32] of the rising edge time
+   * - 0x090 + 0x20k
+     - ``LATCH_FALL_LO[k]``
+     - RO
+     - 0x00000000
+     - [31:0] bits [31:0] of the falling edge time, in ns
+   * - 0x094 + 0x20k
+     - ``LATCH_FALL_HI[k]``
+     - RO
+     - 0x00000000
+     - [31:0] bits [63:32] of the falling edge time
+
+An enabled edge that arrives while its ``VALID`` bit is clear records its time
+and sets ``VALID``. The time is then held, so the two words read together. An
+edge that arrives while ``VALID`` is set is not recorded and sets ``MISSED``.
+Every recorded edge raises the ``LATCH`` interrupt cause.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``IRQ_STATUS``
+     - W1C
+     - 0x00000000
+     - one bit per cause, set by the cause
+   * - 0x004
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x00000000
+     - one bit per cause
+   * - 0x008
+     - ``IRQ_FORCE``
+     - WO
+     - 0x00000000
+     - writing one sets the cause bit in ``IRQ_STATUS``
+   * - 0x00C
+     - ``IRQ_PENDING``
+     - RO
+     - 0x00000000
+     - ``IRQ_STATUS`` and ``IRQ_ENABLE``
+
+A cause sets its bit whether it is enabled or not. When a cause occurs in the
+same cycle as a write that clears its bit, the bit stays set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - ``RING0_CYCLE``
+     - a cycle of ring 0 completes and its input image swaps
+   * - 1
+     - ``RING1_CYCLE``
+     - the same for ring 1
+   * - 2
+     - ``RING0_FRAME_ERROR``
+     - a completed cycle of ring 0 has a frame with ``LOST``,
+       ``NOT_LAUNCHED``, ``WKC_SHORT`` or ``LENGTH_ERROR`` in its status
+   * - 3
+     - ``RING1_FRAME_ERROR``
+     - the same for ring 1
+   * - 4
+     - ``RING0_BREAK``
+     - ring 0 enters broken mode
+   * - 5
+     - ``RING1_BREAK``
+     - the same for ring 1
+   * - 6
+     - ``RING0_HEALED``
+     - ring 0 returns to normal mode
+   * - 7
+     - ``RING1_HEALED``
+     - the same for ring 1
+   * - 8
+     - ``RING0_TABLE``
+     - a table commit of ring 0 ends (``BUSY`` clears) or is rejected
+   * - 9
+     - ``RING1_TABLE``
+     - the same for ring 1
+   * - 10
+     - ``RING0_DC``
+     - the DC engine of ring 0 finishes its measurement or fails
+   * - 11
+     - ``RING1_DC``
+     - the same for ring 1
+   * - 12
+     - ``LINK``
+     - the effective link state of any port changes
+   * - 13
+     - ``ERROR``
+     - an error is logged, or dropped because the log is full
+   * - 14
+     - ``ERROR_OVERFLOW``
+     - an error record is dropped because the log is full
+   * - 15
+     - ``DMA_DONE``
+     - a completion is written for a descriptor with its ``IRQ`` flag set
+   * - 16
+     - ``DMA_ERROR``
+     - a descriptor completes with ``LOST``, ``REJECTED`` or ``ERROR``
+   * - 17
+     - ``DMA_HALTED``
+     - the DMA halts on an error
+   * - 18
+     - ``SERVO_STEP``
+     - the servo steps the time
+   * - 19
+     - ``SERVO_HOLD``
+     - the servo enters hold
+   * - 20
+     - ``LATCH``
+     - any latch input records an edge
+
+Bits [31:21] are reserved.
+
+Error log
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ERR_POP``
+     - RO
+     - 0x00000000
+     - [7:0] ``CODE``; [9:8] ``PORT``; [12] ``RING``; [25:16] ``TAG``;
+       [31] ``VALID``. The read removes the oldest record and returns it.
+   * - 0x004
+     - ``ERR_TIME_LO``
+     - RO
+     - 0x00000000
+     - [31:0] bits [31:0] of the time of the record last popped, in ns
+   * - 0x008
+     - ``ERR_TIME_HI``
+     - RO
+     - 0x00000000
+     - [31:0] bits [63:32] of the same time
+   * - 0x00C
+     - ``ERR_COUNT``
+     - RO
+     - 0x00000000
+     - [5:0] ``COUNT``, records held (0 to 32); [16] ``OVERFLOW``, a record
+       has been dropped since the last clear
+   * - 0x010
+     - ``ERR_DROPPED``
+     - RO
+     - 0x00000000
+     - [15:0] records dropped since the last clear, saturating
+   * - 0x014
+     - ``ERR_CTRL``
+     - WO
+     - 0x00000000
+     - [0] ``CLEAR_OVERFLOW``, clears ``OVERFLOW`` and ``ERR_DROPPED``;
+       [1] ``FLUSH``, removes every record
+
+The log is a FIFO of 32 records, each with the fields of ``bdc_error_t``. A
+read of ``ERR_POP`` when the log is empty returns zero (``VALID`` clear, code
+``ERR_NONE``), removes nothing and leaves ``ERR_TIME`` unchanged. Otherwise it
+returns the oldest record with ``VALID`` set and copies its time into
+``ERR_TIME_LO`` and ``ERR_TIME_HI``. A new record that finds the log full is
+dropped, and the records already held are kept.
+
+The time of a record is the system time at which the core logged the error. It
+is never earlier than the event and is meant for ordering, not for
+measurement. When several units log in the same cycle the records enter in a
+fixed order that this page leaves free, and none is lost unless the log is
+full. Every record raises the ``ERROR`` cause. ``PORT`` and ``TAG`` are zero
+where the table below gives them no meaning.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - Code
+     - Name
+     - Logged when, and the meaning of ``PORT`` and ``TAG``
+   * - 0x01
+     - ``ERR_RX_FCS``
+     - a received frame has a bad FCS; port of arrival
+   * - 0x02
+     - ``ERR_RX_TRUNCATED``
+     - a frame is cut short by a link loss, a receive reset or a receive
+       FIFO flush; port of arrival
+   * - 0x03
+     - ``ERR_RX_OVERSIZE``
+     - a received frame is longer than 1,518 bytes; port of arrival
+   * - 0x04
+     - ``ERR_RX_RUNT``
+     - a received frame is shorter than 64 bytes; port of arrival
+   * - 0x05
+     - ``ERR_RX_OVERFLOW``
+     - a received frame did not fit the MAC's FIFO; port of arrival
+   * - 0x06
+     - ``ERR_BUFFER_FULL``
+     - a copy found its receive buffer full and was dropped; port of
+       arrival, tag of the copy if its header had arrived
+   * - 0x07
+     - ``ERR_UNKNOWN_TAG``
+     - a copy carries a tag that is not in flight, or a ring number other
+       than its port's; port of arrival, tag of the copy
+   * - 0x08
+     - ``ERR_STALE_GEN``
+     - a copy's generation differs from its tag's; port of arrival, tag
+   * - 0x09
+     - ``ERR_LENGTH``
+     - a copy's length differs from the length sent; port of arrival, tag
+   * - 0x0A
+     - ``ERR_STRUCTURE``
+     - a copy's datagram headers differ from those sent; port of arrival,
+       tag
+   * - 0x0B
+     - ``ERR_WKC_SHORT``
+     - a frame retires with a datagram whose summed WKC is below its
+       expected WKC; P port of the ring, tag
+   * - 0x0C
+     - ``ERR_LOST``
+     - a frame reaches its deadline before every expected copy has
+       returned; P port of the ring, tag
+   * - 0x0D
+     - ``ERR_NOT_LAUNCHED``
+     - a cyclic frame is not launched because no port of its ring can
+       transmit (transmit domain in reset or not ready, no link); P port of
+       the ring
+   * - 0x0E
+     - ``ERR_TAGS_EXHAUSTED``
+     - a cyclic frame is not launched because the free list is empty; P port
+       of the ring
+   * - 0x0F
+     - ``ERR_BUILD_LATE``
+     - a cyclic frame is not launched because it was not built by its
+       launch time; P port of the ring, tag
+   * - 0x10
+     - ``ERR_TX_LATE``
+     - a timed copy reached its transmitter after its launch count; port
+       of launch, tag
+   * - 0x11
+     - ``ERR_TX_ABORTED``
+     - a copy was cut short on the wire; port of launch, tag
+   * - 0x12
+     - ``ERR_RX_ERROR``
+     - a received frame had ``gmii_rx_er`` set; port of arrival
+   * - 0x13
+     - ``ERR_LINK_DOWN``
+     - the effective link of a port falls; that port
+   * - 0x14
+     - ``ERR_DMA_AXI``
+     - the DMA port got SLVERR or DECERR; ``TAG`` holds bits [9:0] of the
+       descriptor index, ``RING`` the descriptor's ring
+   * - 0x15
+     - ``ERR_DMA_DESCRIPTOR``
+     - a DMA descriptor is malformed; descriptor index as above
+   * - 0x16
+     - ``ERR_DMA_TOO_LONG``
+     - an acyclic frame cannot fit its ring's largest gap; descriptor index
+   * - 0x17
+     - ``ERR_DMA_GATE_TIMEOUT``
+     - an acyclic frame waited at the gate longer than
+       ``DMA_GATE_TIMEOUT``; descriptor index
+   * - 0x18
+     - ``ERR_DC_FAILED``
+     - the DC engine of a ring fails; P port of the ring, ``TAG`` holds the
+       failure reason of ``DC_STATUS``
+
+A frame that is not launched logs exactly one record, with the first reason in
+the order ``ERR_TAGS_EXHAUSTED``, ``ERR_BUILD_LATE``, ``ERR_NOT_LAUNCHED``.
+A received frame that fails several checks logs one record, with the first
+failing check in the order ``ERR_RX_OVERFLOW``, ``ERR_RX_ERROR``,
+``ERR_RX_TRUNCATED``, ``ERR_RX_OVERSIZE``, ``ERR_RX_RUNT``, ``ERR_RX_FCS``.
+
+DMA
+~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``DMA_CTRL``
+     - RW
+     - 0x00000002
+     - [0] ``ENABLE``, fetch posted descriptors; [1] ``HALT_ON_ERROR``, halt
+       after a failed descriptor instead of skipping it
+   * - 0x004
+     - ``DMA_CMD``
+     - WO
+     - 0x00000000
+     - [0] ``RESTART``, leave the halted state
+   * - 0x008
+     - ``DMA_BASE_LO``
+     - RW
+     - 0x00000000
+     - [31:0] bits [31:0] of the descriptor ring address; bits [5:0] must be
+       zero
+   * - 0x00C
+     - ``DMA_BASE_HI``
+     - RW
+     - 0x00000000
+     - [31:0] bits [63:32] of the descriptor ring address
+   * - 0x010
+     - ``DMA_SIZE``
+     - RW
+     - 0x00000004
+     - [4:0] ``LOG2_ENTRIES``, the ring holds 2^n descriptors, n from 1 to 16
+   * - 0x014
+     - ``DMA_TAIL``
+     - RW
+     - 0x00000000
+     - [15:0] index one past the last descriptor posted by software
+   * - 0x018
+     - ``DMA_HEAD``
+     - RO
+     - 0x00000000
+     - [15:0] index of the oldest descriptor without a completion
+   * - 0x01C
+     - ``DMA_FETCH``
+     - RO
+     - 0x00000000
+     - [15:0] index of the next descriptor to fetch
+   * - 0x020
+     - ``DMA_GATE_TIMEOUT``
+     - RW
+     - 0x000F4240
+     - [31:0] longest wait of an acyclic frame at the gate, in ns; zero
+       turns the limit off
+   * - 0x024
+     - ``DMA_STATUS``
+     - RO
+     - 0x00000004
+     - [0] ``RUNNING``, enabled and not halted; [1] ``HALTED``; [2] ``IDLE``,
+       no descriptor between ``DMA_HEAD`` and ``DMA_FETCH``; [7:4] reads
+       outstanding; [11:8] acyclic slots held by ring 0; [15:12] acyclic
+       slots held by ring 1
+   * - 0x028
+     - ``DMA_COMPLETED``
+     - RO
+     - 0x00000000
+     - [31:0] completions written
+   * - 0x02C
+     - ``DMA_FAILED``
+     - RO
+     - 0x00000000
+     - [31:0] completions written with ``LOST``, ``REJECTED`` or ``ERROR``
+   * - 0x030
+     - ``DMA_ERROR_INDEX``
+     - RO
+     - 0x00000000
+     - [15:0] index of the last descriptor that failed
+
+Indices count modulo the ring size 2^n, and a write of ``DMA_TAIL`` of 2^n
+or more is refused. The ring is empty when ``DMA_TAIL`` equals ``DMA_HEAD``,
+so software keeps at most 2^n − 1 descriptors posted and only moves
+``DMA_TAIL`` forward. ``DMA_BASE_LO``, ``DMA_BASE_HI`` and ``DMA_SIZE`` are
+refused while ``ENABLE`` is set or ``IDLE`` is clear, and so is a base with any
+of bits [5:0] set. A write to ``DMA_SIZE`` sets ``DMA_HEAD``, ``DMA_FETCH`` and
+``DMA_TAIL`` to zero. The behaviour of the DMA is described in DMA
+descriptors.
+
+Ring windows
+~~~~~~~~~~~~
+
+Ring r occupies 0x4000 bytes from 0x4000 × (r + 1). The offsets below are
+relative to that base.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Offset
+     - Size
+     - Contents
+   * - 0x0000
+     - 0x080
+     - ring settings, image and table control, ring status
+   * - 0x0080
+     - 0x040
+     - redundancy
+   * - 0x00C0
+     - 0x040
+     - DC engine
+   * - 0x0100
+     - 0x040
+     - statistics of port 2r (P)
+   * - 0x0140
+     - 0x040
+     - statistics of port 2r+1 (S)
+   * - 0x0400
+     - 0x200
+     - slot window, 64 entries of 8 bytes
+   * - 0x1000
+     - 0x1000
+     - DC node window, 256 entries of 16 bytes
+   * - 0x2000
+     - 0x2000
+     - descriptor window, 512 entries of 16 bytes
+
+Ring settings and status
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 8 12 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``RING_CTRL``
+     - RW
+     - 0x00000000
+     - [0] ``ENABLE``
+   * - 0x004
+     - ``RING_ETHERTYPE``
+     - RW
+     - 0x000088B5
+     - [15:0] EtherType of every frame of the ring
+   * - 0x008
+     - ``RING_SRC_MAC_LO``
+     - RW
+     - 0x00000000
+     - [31:0] source address bytes 2 to 5
+   * - 0x00C
+     - ``RING_SRC_MAC_HI``
+     - RW
+     - 0x00000000
+     - [15:0] source address bytes 0 and 1
+   * - 0x010
+     - ``RING_DST_MAC_LO``
+     - RW
+     - 0xFFFFFFFF
+     - [31:0] destination address bytes 2 to 5
+   * - 0x014
+     - ``RING_DST_MAC_HI``
+     - RW
+     - 0x0000FFFF
+     - [15:0] destination address bytes 0 and 1
+   * - 0x018
+     - ``RING_NODES``
+     - RW
+     - 0x00000000
+     - [8:0] N, the number of nodes on the ring, 1 to 256
+   * - 0x020
+     - ``RING_START_LO``
+     - RW
+     - 0x00000000
+     - [31:0] bits [31:0] of the time of cycle 0's boundary, in ns
+   * - 0x024
+     - ``RING_START_HI``
+     - RW
+     - 0x00000000
+     - [31:0] bits [63:32] of the same time
+   * - 0x028
+     - ``RING_FAST_CYCLE``
+     - RW
+     - 0x000F4240
+     - [31:0] fast cycle length in ns, 31,250 to 1,000,000
+   * - 0x02C
+     - ``RING_SLOW_MULTIPLE``
+     - RW
+     - 0x00000001
+     - [15:0] slow cycle length in fast cycles, at least 1, with a slow cycle
+       of at most 10,000,000 ns
+   * - 0x030
+     - ``RING_LEAD``
+     - RW
+     - 0x00002710
+     - [31:0] lead time in ns, below the fast cycle length
+   * - 0x034
+     - ``RING_GUARD``
+     - RW
+     - 0x000003E8
+     - [31:0] guard band in ns, below the fast cycle length
+   * - 0x038
+     - ``RING_TIMEOUT_NORMAL``
+     - RW
+     - 0x0007A120
+     - [31:0] deadline after launch of a frame launched in normal mode, in
+       ns, at least 1
+   * - 0x03C
+     - ``RING_TIMEOUT_BROKEN``
+     - RW
+     - 0x000F4240
+     - [31:0] deadline after launch of a frame launched in broken mode, and
+       after forwarding, in ns, at least 1
+   * - 0x040
+     - ``RING_OUTPUT_COMMIT``
+     - WO
+     - 0x00000000
+     - [0] ``COMMIT``, swap the output image at the next swap point
+   * - 0x044
+     - ``RING_IMAGE_STATUS``
+     - RO
+     - 0x00000000
+     - [0] ``COMMIT_PENDING``; [1] ``OUTPUT_BANK``, bank read by the frame
+       builder; [2] ``INPUT_BANK``, bank read by the image port
+   * - 0x048
+     - ``RING_INPUT_SWAPS``
+     - RO
+     - 0x00000000
+     - [31:0] input swaps since reset, which is also the number of cycles
+       completed
+   * - 0x04C
+     - ``RING_INPUT_CYCLE``
+     - RO
+     - 0x00000000
+     - [31:0] number of the cycle whose inputs and status words are visible
+   * - 0x050
+     - ``RING_TABLE_COMMIT``
+     - WO
+     - 0x00000000
+     - [0] ``COMMIT``, make the shadow table active at the next slow cycle
+   * - 0x054
+     - ``RING_TABLE_STATUS``
+     - RO
+     - 0x00000000
+     - [0] ``BUSY``, the table windows are locked; [1] ``PENDING``, a commit
+       waits for its swap; [2] ``ACTIVE_BANK``; [3] ``REJECTED``, the last
+       commit was rejected; [11:8] ``REASON`` of the rejection
+   * - 0x058
+     - ``RING_GAP_P``
+     - RO
+     - 0x00000000
+     - [31:0] largest gap between cyclic frames on port 2r in the active
+       table, in ns
+   * - 0x05C
+     - ``RING_GAP_S``
+     - RO
+     - 0x00000000
+     - [31:0] the same for port 2r+1
+   * - 0x060
+     - ``RING_STATUS``
+     - RO
+     - 0x00000000
+     - [0] ``RUNNING``, cycles are being launched; [1] ``DRAINING``,
+       disabled with frames still in flight; [2] ``BROKEN``; [3] ``P_LINK``;
+       [4] ``S_LINK``
+   * - 0x064
+     - ``RING_CYCLE``
+     - RO
+     - 0x00000000
+     - [31:0] number of the cycle of the latest build request
+   * - 0x068
+     - ``RING_HOPS``
+     - RO
+     - 0x00000000
+     - [8:0] hop count of the latest copy that returned on S in normal
+       mode; [31] ``VALID``
+   * - 0x06C
+     - ``RING_FRAMES_LOST``
+     - RO
+     - 0x00000000
+     - [31:0] frames retired with ``LOST``
+   * - 0x070
+     - ``RING_NOT_LAUNCHED``
+     - RO
+     - 0x00000000
+     - [31:0] frames with ``NOT_LAUNCHED``
+   * - 0x074
+     - ``RING_DROPPED``
+     - RO
+     - 0x00000000
+     - [31:0] copies dropped as stale, unknown or late
+   * - 0x078
+     - ``RING_STATS_CLEAR``
+     - WO
+     - 0x00000000
+     - [0] clear the statistics of port P; [1] those of port S; [2] clear
+       ``RING_FRAMES_LOST``, ``RING_NOT_LAUNCHED`` and ``RING_DROPPED``
+
+The source and destination addresses are sent in the order byte 0 first. For
+the address 02:00:5E:10:20:30, ``HI`` holds 0x0200 and ``LO`` holds
+0x5E102030.
+
+``RING_ETHERTYPE``, the MAC addresses, ``RING_NODES``, ``RING_START``,
+``RING_FAST_CYCLE``, ``RING_SLOW_MULTIPLE`` and ``RING_LEAD`` are refused
+while ``ENABLE`` is set or the ring is draining. ``RING_GUARD`` and the
+timeouts can be written at any time and apply to the next gate decision and
+the next launch.
+
+Cycle n of the ring has its boundary at ``RING_START`` + n × ``RING_FAST_CYCLE``,
+and a slow cycle begins at every n that is a multiple of
+``RING_SLOW_MULTIPLE``. Setting ``ENABLE`` is refused when a setting above is
+out of its range or a valid slot of the active table has an offset that is not
+below the cycle length of its class. Otherwise the ring starts with the
+smallest n that begins a slow cycle and whose build time (boundary minus
+``RING_LEAD``) is later than the write. Cycle numbers are 32 bits wide and wrap.
+
+Clearing ``ENABLE`` stops build requests at once. Frames already built are
+launched, frames in flight retire normally, and the ring is draining until
+its last tag has retired and its last cycle has completed. Setting ``ENABLE``
+while draining is refused.
+
+``RING_OUTPUT_COMMIT`` marks the output back bank for the next swap point of
+the ring, which is the build time of the next cycle. Without a commit the
+output banks do not swap and the builder reads the same front bank again. A
+commit counts every AXI write whose response was given before the commit was
+written. ``COMMIT_PENDING`` is set by the commit and cleared at the swap, and a
+second commit while it is set has no further effect.
+
+Table commit
+~~~~~~~~~~~~
+
+The slot and descriptor windows show the shadow bank. A write to
+``RING_TABLE_COMMIT`` sets ``BUSY`` and ``PENDING`` and starts a check of the
+shadow. A failing check sets ``REJECTED`` and ``REASON``, clears ``BUSY`` and
+``PENDING`` and raises the ``TABLE`` cause, and the banks stay as they were. A
+commit that passes clears ``REJECTED``. The banks swap at the first build
+request of the next slow cycle, or at once when the ring is not running, and
+``PENDING`` clears. The old active bank, now the shadow, stays ``BUSY`` until
+no frame built from it is in flight. The active bank is then copied into it,
+so that the shadow starts equal to the active table, and ``BUSY`` clears and
+raises the ``TABLE`` cause.
+
+While ``BUSY`` is set every read and write of the slot and descriptor windows
+is refused with SLVERR, and so is a commit. The check computes ``RING_GAP_P``
+and ``RING_GAP_S`` for the new table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Reason
+     - Name
+     - The shadow is rejected when
+   * - 1
+     - ``SLOT0``
+     - slot 0 is not valid, not of the fast class, or has a nonzero offset
+   * - 2
+     - ``ORDER``
+     - the offsets of the valid slots of one class do not strictly increase
+       with the slot index
+   * - 3
+     - ``OFFSET``
+     - a valid slot's offset is not below the cycle length of its class
+   * - 4
+     - ``RANGE``
+     - a valid slot's ``FIRST_DESC`` + ``DESC_COUNT`` exceeds 512
+   * - 5
+     - ``LENGTH``
+     - a valid slot's frame is longer than 1,514 bytes, or slot 0's
+       longer than 1,258 bytes
+   * - 6
+     - ``IMAGE``
+     - a descriptor of a valid slot has ``OUT_OFFSET`` + ``OUT_LEN`` above
+       16,384 or ``IN_OFFSET`` + ``IN_LEN`` + 2 above 16,384
+   * - 7
+     - ``COMMAND``
+     - a descriptor of a valid slot has a read command with a nonzero
+       ``OUT_LEN``, or a write or NOP command with a nonzero ``IN_LEN``
+
+Reasons are checked in the order of the table and the first is reported. The
+length of a slot's frame before the FCS is 22 bytes plus, for each of its
+descriptors, 12 bytes and the datagram's data length. Slot 0 keeps 256 bytes
+for the datagrams that the block adds to the system frame.
+
+Slot window
+~~~~~~~~~~~
+
+Slot s (0 to 63) is at 0x400 + 8s and carries the fields of ``bdc_slot_t``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [31:0]
+     - ``OFFSET_NS``, launch time after the cycle boundary of the slot's
+       class
+   * - 1
+     - [8:0]
+     - ``FIRST_DESC``, index of the slot's first descriptor
+   * - 1
+     - [25:16]
+     - ``DESC_COUNT``, number of descriptors, 0 to 512
+   * - 1
+     - [30]
+     - ``CLASS``, 0 fast (``CLASS_FAST``), 1 slow (``CLASS_SLOW``)
+   * - 1
+     - [31]
+     - ``VALID``
+
+A fast slot launches in every cycle n at the boundary of n plus its offset. A
+slow slot launches in every cycle n that begins a slow cycle, at the boundary
+of n plus its offset, and belongs to the fast cycle in which its launch time
+falls. Invalid slots launch nothing.
+
+Descriptor window
+~~~~~~~~~~~~~~~~~
+
+Descriptor d (0 to 511) is at 0x2000 + 16d and carries the fields of
+``bdc_desc_t``. The descriptors of a slot make up its datagrams, in index
+order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [31:0]
+     - ``ADDRESS``, datagram address (see "Fieldbus protocol")
+   * - 1
+     - [7:0]
+     - ``COMMAND``, a value of ``bdc_cmd_e``
+   * - 1
+     - [31:16]
+     - ``EXPECTED_WKC``
+   * - 2
+     - [13:0]
+     - ``OUT_OFFSET``, byte offset of the datagram's outputs in the output
+       image
+   * - 2
+     - [26:16]
+     - ``OUT_LEN``, output bytes
+   * - 3
+     - [13:0]
+     - ``IN_OFFSET``, byte offset of the datagram's inputs in the input image
+   * - 3
+     - [26:16]
+     - ``IN_LEN``, input bytes
+
+A write of word 1 with a command that is not a value of ``bdc_cmd_e``, or that
+is ``CMD_REF_TIME`` or ``CMD_LATCH``, is refused, because those two are kept
+for the block's own datagrams. Each word is written on its own and leaves the
+other words of the entry unchanged.
+
+The data of a datagram on the wire are its outputs (``OUT_LEN`` bytes from
+``OUT_OFFSET`` of the output front bank) followed by ``IN_LEN`` bytes of
+zero. A read command sends only the input part and a write or NOP command only
+the output part. On return the input part is written to ``IN_OFFSET`` of the
+input back bank, and the datagram's summed WKC to the two bytes that follow it,
+low byte first.
+
+Redundancy
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x080
+     - ``RED_CTRL``
+     - RW
+     - 0x00000005
+     - [0] ``DETECT``, enter broken mode on a break event; [1]
+       ``FORCE_BROKEN``, run in broken mode regardless of events; [2]
+       ``HEAL``, open healed ports and return to normal mode
+   * - 0x084
+     - ``RED_STATUS``
+     - RO
+     - 0x00000000
+     - [0] ``BROKEN``; [1] ``HEALING``, both nodes at the break are being
+       opened; [2] ``POSITION_VALID``; [24:16] ``POSITION`` k, the break lies
+       between node k and node k+1
+   * - 0x088
+     - ``RED_EVENTS``
+     - W1C
+     - 0x00000000
+     - [6:0] one bit per value of ``bdc_event_kind_e``, set when that event
+       is seen
+   * - 0x08C
+     - ``RED_BREAKS``
+     - RO
+     - 0x00000000
+     - [31:0] entries into broken mode
+   * - 0x090
+     - ``RED_HEALS``
+     - RO
+     - 0x00000000
+     - [31:0] returns to normal mode
+
+``POSITION`` is valid from the first returned copy that gives it, at most two
+cycles after the break, until the ring returns to normal mode. A break in the
+first segment gives 0 and one in the last segment gives N.
+
+DC engine
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0C0
+     - ``DC_CTRL``
+     - RW
+     - 0x00000001
+     - [0] ``REF_TIME``, send the reference time in every system frame once a
+       measurement has finished
+   * - 0x0C4
+     - ``DC_CMD``
+     - WO
+     - 0x00000000
+     - [0] ``START``, run a measurement; [1] ``ABORT``, stop it
+   * - 0x0C8
+     - ``DC_ROUNDS``
+     - RW
+     - 0x00001804
+     - [2:0] ``LOG2_ROUNDS``, 2^n latch rounds, n from 0 to 4; [13:8]
+       ``LOG2_BASELINE``, rate baseline of 2^m ns, m from 24 to 30
+   * - 0x0CC
+     - ``DC_STATUS``
+     - RO
+     - 0x00000000
+     - [2:0] ``STATE``; [8:4] ``ROUND``, rounds done; [16] ``DONE``, results
+       valid; [17] ``FAILED``; [27:24] ``REASON``
+   * - 0x0D0
+     - ``DC_REF_DELAY``
+     - RO
+     - 0x00000000
+     - [31:0] path delay from the main device to the reference node along the
+       copy that reaches it, in units of 1/256 ns
+
+``START`` is refused while the ring is not running or the engine is not idle,
+done or failed. It clears ``DONE`` and ``FAILED``. ``ABORT`` ends a measurement
+and sets ``FAILED`` with reason 4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - State
+     - Name
+     - Meaning
+   * - 0
+     - idle
+     - no measurement since reset
+   * - 1
+     - latching
+     - sending latch rounds
+   * - 2
+     - reading
+     - reading the nodes' latch times and forwarding times
+   * - 3
+     - computing
+     - computing delays and offsets
+   * - 4
+     - writing
+     - writing offsets and delays to the nodes
+   * - 5
+     - running
+     - measurement done, reference time sent each cycle
+   * - 6
+     - failed
+     - the measurement failed
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Reason
+     - Failure
+   * - 1
+     - a latch, read or write frame of the engine was lost
+   * - 2
+     - a frame of the engine returned with a hop count other than N, or a
+       WKC below its expected value
+   * - 3
+     - the ring entered broken mode during the measurement
+   * - 4
+     - aborted by software
+
+DC node window
+~~~~~~~~~~~~~~
+
+Entry j (0 to 255) at 0x1000 + 16j holds the results for node j+1 and is
+read-only. The entries are defined while ``DONE`` is set. Entries at or beyond
+N read as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [31:0]
+     - ``SEGMENT_DELAY``, delay of the segment from node j (the main device
+       for j = 0) to node j+1, in units of 1/256 ns
+   * - 1
+     - [31:0]
+     - ``PATH_DELAY``, delay from the main device to node j+1 as written to
+       the node, in units of 1/256 ns
+   * - 2
+     - [31:0]
+     - ``OFFSET``, offset written to node j+1, in ns modulo 2^32
+   * - 3
+     - [0]
+     - ``VALID``
+   * - 3
+     - [1]
+     - ``VIA_S``, the node lies past the break and its delay is taken
+       through port S
+
+Port statistics
+~~~~~~~~~~~~~~~
+
+The statistics of port 2r are at 0x100 and those of port 2r+1 at 0x140 of the
+ring window. Every counter is 32 bits, read-only, reset to zero, and wraps.
+They follow the fields of ``bdc_mac_stats_t``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x00
+     - ``FRAMES_OUT``
+     - frames transmitted, aborted ones included
+   * - 0x04
+     - ``BYTES_OUT``
+     - bytes transmitted from destination address through FCS
+   * - 0x08
+     - ``FRAMES_IN``
+     - frames received with an SFD, failing ones included
+   * - 0x0C
+     - ``BYTES_IN``
+     - bytes received from destination address through FCS
+   * - 0x10
+     - ``FCS_ERRORS``
+     - frames with a bad FCS
+   * - 0x14
+     - ``RUNTS``
+     - frames shorter than 64 bytes
+   * - 0x18
+     - ``OVERSIZE``
+     - frames longer than 1,518 bytes
+   * - 0x1C
+     - ``RX_ERRORS``
+     - frames with ``gmii_rx_er``
+   * - 0x20
+     - ``ABORTED``
+     - transmitted frames cut short with ``gmii_tx_er``
+   * - 0x24
+     - ``OVERFLOWS``
+     - received frames dropped because the FIFO was full
+   * - 0x28
+     - ``LATE``
+     - timed copies that reached the transmitter after their launch count
+       and were not sent
+
+A frame is counted within 1 µs after its last byte on the wire. A frame that
+fails several checks increments the counter of the first failing check only,
+in the order given under Error log.
