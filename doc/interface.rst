@@ -1516,16 +1516,10 @@ Ring settings and status
        waits for its swap; [2] ``ACTIVE_BANK``; [3] ``REJECTED``, the last
        commit was rejected; [11:8] ``REASON`` of the rejection
    * - 0x058
-     - ``RING_GAP_P``
+     - ``RING_GAP``
      - RO
-     - 0x00000000
-     - [31:0] largest gap between cyclic frames on port 2r in the active
-       table, in ns
-   * - 0x05C
-     - ``RING_GAP_S``
-     - RO
-     - 0x00000000
-     - [31:0] the same for port 2r+1
+     - 0xFFFFFFFF
+     - [31:0] largest gap between cyclic frames of the active table, in ns
    * - 0x060
      - ``RING_STATUS``
      - RO
@@ -1579,10 +1573,11 @@ the next launch.
 Cycle n of the ring has its boundary at ``RING_START`` + n × ``RING_FAST_CYCLE``,
 and a slow cycle begins at every n that is a multiple of
 ``RING_SLOW_MULTIPLE``. Setting ``ENABLE`` is refused when a setting above is
-out of its range or a valid slot of the active table has an offset that is not
-below the cycle length of its class. Otherwise the ring starts with the
-smallest n that begins a slow cycle and whose build time (boundary minus
-``RING_LEAD``) is later than the write. Cycle numbers are 32 bits wide and wrap.
+out of its range, when slot 0 of the active table is not valid, or when a valid
+slot of the active table has an offset that is not below the cycle length of
+its class. Otherwise the ring starts with the smallest n that begins a slow
+cycle and whose build time (boundary minus ``RING_LEAD``) is later than the
+write. Cycle numbers are 32 bits wide and wrap.
 
 Clearing ``ENABLE`` stops build requests at once. Frames already built are
 launched, frames in flight retire normally, and the ring is draining until
@@ -1611,8 +1606,16 @@ so that the shadow starts equal to the active table, and ``BUSY`` clears and
 raises the ``TABLE`` cause.
 
 While ``BUSY`` is set every read and write of the slot and descriptor windows
-is refused with SLVERR, and so is a commit. The check computes ``RING_GAP_P``
-and ``RING_GAP_S`` for the new table.
+is refused with SLVERR, and so is a commit.
+
+The check also computes ``RING_GAP`` for the new table, which takes effect at
+the swap. It is the longest interval in one slow cycle, including the wrap to
+the next, from the end of a cyclic frame (its last FCS byte followed by 12
+idle bytes) to the launch of the next cyclic frame. Every cyclic frame counts,
+including the fast slots repeated in each fast cycle. P and S carry the same
+cyclic launches in broken mode, so one value serves both ports. A table with
+slot 0 alone gives the fast cycle length less that frame's time on the wire.
+``RING_GAP`` reads 0xFFFFFFFF until a table has been committed.
 
 .. list-table::
    :header-rows: 1
@@ -1958,3 +1961,480 @@ They follow the fields of ``bdc_mac_stats_t``.
 A frame is counted within 1 µs after its last byte on the wire. A frame that
 fails several checks increments the counter of the first failing check only,
 in the order given under Error log.
+
+Process images
+--------------
+
+The image port decodes a 32-bit byte address. Ring r has a window of 64 KiB at
+0x0001_0000 × r. Image bytes are little-endian on the bus, so byte a of an
+image is carried on byte lane a mod 16, and the bytes of a datagram lie in the
+image in the order they have on the wire.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 32 32
+
+   * - Offset
+     - Size
+     - Read
+     - Write
+   * - 0x0000
+     - 16 KiB
+     - output image, back bank
+     - output image, back bank
+   * - 0x4000
+     - 16 KiB
+     - input image, front bank
+     - SLVERR
+   * - 0x8000
+     - 256 bytes
+     - frame status words, one per slot
+     - SLVERR
+   * - 0x8100
+     - 4 bytes
+     - ``STATUS_CYCLE``
+     - SLVERR
+   * - 0x8104
+     - 4 bytes
+     - ``INPUT_SWAPS``
+     - SLVERR
+   * - 0x8108
+     - 8 bytes
+     - zero
+     - SLVERR
+   * - 0x8110
+     - to 0xFFFF
+     - DECERR, data zero
+     - DECERR
+
+Addresses from 0x0002_0000 upward answer DECERR. A read of a DECERR range or a
+FIXED burst returns zero data.
+
+The cores write outputs into the back bank, and a read of the output image
+returns the latest value written. At the ring's swap point, the build time of
+each cycle, the output banks swap if software has committed since the last
+swap (see ``RING_OUTPUT_COMMIT``). A write whose burst was accepted before the
+swap became due is part of that swap, and one accepted later goes to the next.
+After a swap the block brings the new back bank up to date with the lines
+written in the cycle before, so the back bank always holds every write.
+
+The input image and the status words show the last completed cycle. They swap
+together when a cycle completes, that is, when the pacer has passed the
+cycle's last slot and every frame launched in it has retired.
+``STATUS_CYCLE`` is the number of that cycle and ``INPUT_SWAPS`` counts the
+swaps since reset. They read the same as ``RING_INPUT_CYCLE`` and
+``RING_INPUT_SWAPS`` and belong to the input image for the purpose of the
+swap.
+
+Reads are coherent within one burst. To read several bursts of one cycle,
+software reads ``INPUT_SWAPS``, then the data, then ``INPUT_SWAPS`` again, all
+through this port. The data belong to one cycle when the two counts are equal.
+The registers on the AXI4-Lite port are not ordered with this port and cannot
+serve this purpose.
+
+For every datagram of a completed frame the input part is written at
+``IN_OFFSET`` and the summed WKC at ``IN_OFFSET`` + ``IN_LEN``. For a frame
+that is lost or not launched, these bytes are written with zero in the same
+cycle. A slot that launched no frame in a cycle (an invalid slot, or a slow
+slot outside its fast cycle) leaves its input areas and its status word as they
+were.
+
+Frame status word
+~~~~~~~~~~~~~~~~~
+
+Slot s has its status word at 0x8000 + 4s. It carries the fields of
+``bdc_frame_status_t``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [0]
+     - ``RETURNED_P``
+     - a copy was accepted on port 2r
+   * - [1]
+     - ``RETURNED_S``
+     - a copy was accepted on port 2r+1
+   * - [2]
+     - ``LOST``
+     - the deadline passed before every expected copy had returned
+   * - [3]
+     - ``NOT_LAUNCHED``
+     - no copy of the frame was launched
+   * - [4]
+     - ``MERGED``
+     - two partial copies were merged
+   * - [5]
+     - ``LENGTH_ERROR``
+     - a copy failed the length or structure check and was dropped
+   * - [6]
+     - ``WKC_SHORT``
+     - a datagram's summed WKC is below its ``EXPECTED_WKC``
+   * - [15:7]
+     - ``HOP``
+     - hop count of the accepted copy, or the sum of both for a merged frame,
+       saturating at 511
+   * - [31:16]
+     - reserved
+     - zero
+
+A frame is good when ``RETURNED_P`` or ``RETURNED_S`` is set and ``LOST``,
+``NOT_LAUNCHED``, ``LENGTH_ERROR`` and ``WKC_SHORT`` are clear. The data of a
+frame that is not good are never presented as good: a lost or not launched
+frame has zero inputs and WKCs, and a frame with ``WKC_SHORT`` or
+``LENGTH_ERROR`` keeps the data that arrived, with the flag set beside them.
+
+Merging copies
+~~~~~~~~~~~~~~
+
+A frame launched in normal mode expects one copy, on S. A frame launched in
+broken mode expects a copy on each port with link. A copy whose hop count
+equals N completes the frame on its own. It replaces whatever an earlier
+partial copy of the frame wrote, and a copy that arrives after it is dropped.
+Otherwise the frame completes when every expected copy has returned, and the
+two partial copies merge by datagram:
+
+- the first copy writes the input part and WKC of every datagram;
+- for the second, a datagram whose WKC is zero is skipped, a datagram whose
+  first-copy WKC is zero is written, and a datagram processed by both copies is
+  ORed into the input part;
+- the WKCs of the two copies are summed.
+
+The result does not depend on which copy arrives first.
+
+DMA descriptors
+---------------
+
+Software posts acyclic and mailbox frames in a ring of 2^n entries in system
+memory, starting at ``DMA_BASE``. Entry i is 64 bytes at ``DMA_BASE`` + 64i.
+Its first 32 bytes are the descriptor, which software writes and the block
+only reads. Its last 32 bytes are the completion, which the block writes when
+it has finished with the descriptor. Every field is little-endian.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 20 56
+
+   * - Byte
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - [63:0]
+     - ``BUFFER``
+     - address of the frame's datagram area, 16-byte aligned
+   * - 8
+     - [15:0]
+     - ``LENGTH``
+     - bytes in the datagram area, 1 to 1,492
+   * - 10
+     - [0]
+     - ``RING``
+     - ring of the frame
+   * - 10
+     - [1]
+     - ``MAILBOX``
+     - the frame is a mailbox frame
+   * - 10
+     - [2]
+     - ``IRQ``
+     - raise ``DMA_DONE`` when the completion is written
+   * - 10
+     - [7:3]
+     - reserved
+     - must be zero
+   * - 11
+     - [7:0]
+     - reserved
+     - must be zero
+   * - 12
+     - [15:0]
+     - ``EXPECTED_WKC``
+     - expected sum of the WKCs of all datagrams, zero for no check
+   * - 14
+     - [15:0]
+     - reserved
+     - must be zero
+   * - 16
+     - 16 bytes
+     - ``USER``
+     - ignored and never written by the block
+
+The buffer holds the datagrams in the layout of "Fieldbus protocol". The block
+adds the Ethernet header, the fieldbus header with a tag from the ring's
+reserved tags, the padding and the FCS, and sends the frame through the
+acyclic gate of its ring. When the frame returns, its datagram area is written
+back over the buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 20 56
+
+   * - Byte
+     - Bits
+     - Field
+     - Meaning
+   * - 32
+     - [0]
+     - ``DONE``
+     - set in every completion
+   * - 32
+     - [3:1]
+     - ``RESULT``
+     - outcome, in the table below
+   * - 32
+     - [7:4]
+     - ``DETAIL``
+     - reason for ``REJECTED`` or ``ERROR``
+   * - 32
+     - [8]
+     - ``RETURNED_P``
+     - a copy returned on port 2r
+   * - 32
+     - [9]
+     - ``RETURNED_S``
+     - a copy returned on port 2r+1
+   * - 32
+     - [10]
+     - ``MERGED``
+     - two partial copies were merged
+   * - 32
+     - [11]
+     - ``BROKEN``
+     - the frame was launched in broken mode
+   * - 32
+     - [24:16]
+     - ``HOP``
+     - as in the frame status word
+   * - 36
+     - [15:0]
+     - ``WKC_SUM``
+     - sum of the WKCs of all datagrams, modulo 2^16
+   * - 38
+     - [15:0]
+     - ``WKC_FIRST``
+     - WKC of the first datagram
+   * - 40
+     - [63:0]
+     - ``EGRESS_NS``
+     - egress timestamp of the copy launched on P, or on S when none was
+       launched on P, in ns
+   * - 48
+     - [63:0]
+     - ``INGRESS_NS``
+     - ingress timestamp of the first copy accepted, in ns
+   * - 56
+     - [9:0]
+     - ``TAG``
+     - tag of the frame
+   * - 56
+     - [13:10]
+     - ``GEN``
+     - generation of the tag
+   * - 56
+     - 8 bytes, other bits
+     - reserved
+     - zero
+
+Fields that do not apply to a result are zero. Software clears ``DONE`` before
+it posts an entry again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 12 60
+
+   * - Result
+     - Name
+     - Detail
+     - Meaning
+   * - 1
+     - ``RETURNED``
+     - 0
+     - the frame returned and was written back
+   * - 2
+     - ``LOST``
+     - 0
+     - the frame reached its deadline, and the buffer is unchanged
+   * - 3
+     - ``WKC_SHORT``
+     - 0
+     - the frame returned and was written back, and ``WKC_SUM`` is below
+       ``EXPECTED_WKC``
+   * - 4
+     - ``REJECTED``
+     - 1
+     - the frame cannot fit its ring's largest gap (``TOO_LONG``)
+   * - 4
+     - ``REJECTED``
+     - 2
+     - the frame waited at the gate longer than ``DMA_GATE_TIMEOUT``
+       (``GATE_TIMEOUT``)
+   * - 5
+     - ``ERROR``
+     - 1
+     - the descriptor read got an error response (``DESCRIPTOR_READ``)
+   * - 5
+     - ``ERROR``
+     - 2
+     - the descriptor is malformed (``MALFORMED``)
+   * - 5
+     - ``ERROR``
+     - 3
+     - a buffer read got an error response (``BUFFER_READ``)
+   * - 5
+     - ``ERROR``
+     - 4
+     - a write-back got an error response (``BUFFER_WRITE``), and the buffer
+       may be partly written
+
+Transfers
+~~~~~~~~~
+
+For each descriptor the DMA issues these transfers in this order:
+
+1. a read of two beats at ``DMA_BASE`` + 64i;
+2. reads of the buffer, ⌈``LENGTH``/16⌉ beats in bursts of at most 16 beats;
+3. after the frame has returned, writes of the same beats, whose strobes cover
+   exactly ``LENGTH`` bytes;
+4. once every write of step 3 has had its response, a write of two beats with
+   all strobes set at ``DMA_BASE`` + 64i + 32.
+
+Descriptors are fetched and given their slots in index order. A descriptor
+waits while no acyclic slot is free or its ring already holds six, and those
+after it wait too. At most eight descriptors lie between ``DMA_HEAD`` and
+``DMA_FETCH``. Completions are written in index order, so a completion waits
+for those of every earlier descriptor, and ``DMA_HEAD`` advances when the
+response to a completion write has arrived. When software sees ``DONE``, the
+completion and the written-back buffer are both in memory.
+
+The frames of one ring pass the gate in index order. Acyclic frames of a ring
+may be in flight together, within the slot limit. A mailbox frame is released
+to the gate only when no earlier mailbox frame of its ring is in flight, so
+the mailbox frames of one ring are exchanged one at a time and in order.
+
+Errors
+~~~~~~
+
+A descriptor is malformed when ``LENGTH`` is zero or above 1,492, when
+``BUFFER`` has any of bits [3:0] set, or when a reserved field is not zero.
+A malformed descriptor, an error response to its descriptor read or to a
+buffer read, and a rejected frame are completed without launching anything.
+The slot of a frame is freed when its completion result is known.
+
+While the ring is running, a frame is rejected as ``TOO_LONG`` as soon as it
+is fetched when its time on the wire plus ``RING_GUARD`` exceeds
+``RING_GAP``. Its time on the wire is 8 ns for each byte of preamble, frame,
+FCS and gap, that is 8 × (8 + max(60, 22 + ``LENGTH``) + 4 + 12) ns. A frame
+is rejected as ``GATE_TIMEOUT`` when it has been ready at the gate for longer
+than ``DMA_GATE_TIMEOUT`` without being released. A released frame that
+reaches its deadline is ``LOST``.
+
+Every result other than ``RETURNED`` logs one record: ``ERR_DMA_AXI`` for
+details 1, 3 and 4, ``ERR_DMA_DESCRIPTOR`` for ``MALFORMED``,
+``ERR_DMA_TOO_LONG``, ``ERR_DMA_GATE_TIMEOUT``, ``ERR_LOST`` for ``LOST`` and
+``ERR_WKC_SHORT`` for ``WKC_SHORT``. An error response to a completion write
+logs ``ERR_DMA_AXI`` and the descriptor still counts as completed. ``LOST``,
+``REJECTED``, ``ERROR`` and an error response to a completion write raise
+``DMA_ERROR``, increment ``DMA_FAILED`` and set ``DMA_ERROR_INDEX``.
+``WKC_SHORT`` counts as a normal completion.
+
+With ``HALT_ON_ERROR`` clear the DMA skips a failed descriptor and carries on.
+With it set, a failure sets ``HALTED`` and raises ``DMA_HALTED``. The DMA then
+fetches no further descriptor, and every descriptor already fetched goes on to
+its completion. ``RESTART`` clears ``HALTED`` and fetching resumes at
+``DMA_FETCH``, so the failed descriptor is not fetched again. ``RESTART``
+while the DMA is not halted has no effect. Clearing ``ENABLE`` stops fetching
+in the same way without a failure, and descriptors already fetched complete.
+
+Meeting points
+--------------
+
+Where two requests can meet on one address or resource, the outcome is given
+below. Where it says the order is free, a test accepts either order, and the
+reference model must allow both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Requests
+     - Outcome
+   * - AXI write to the output image and output swap in the same cycle
+     - The swap goes first. A burst accepted before the swap became due
+       finishes in the old back bank before the swap, and one accepted later
+       waits and writes the new back bank.
+   * - AXI read of the input image or status words and input swap
+     - A burst accepted before the swap became due is read from the old front
+       bank and the swap waits for it. One accepted later waits and reads the
+       new front bank.
+   * - two AXI writes to the same image byte
+     - The burst accepted first writes first, whatever the IDs, and the later
+       value remains.
+   * - AXI read and AXI write of the same image byte, both in progress
+     - The order is free, unless the read was accepted after the write's
+       response, in which case it returns the written value.
+   * - output commit and the output swap point in the same cycle
+     - The commit takes effect at the first swap point after the cycle in
+       which it is executed. A commit whose write response came before the
+       swap point is always used by it.
+   * - AXI-Lite read and write of one register, both in progress
+     - The order is free. A read issued after the write's response returns
+       the written value.
+   * - table write to the shadow and table commit
+     - The register port executes writes one at a time in the order issued.
+       A table write that precedes the commit is part of the commit. One that
+       follows it is refused with SLVERR while ``BUSY`` is set.
+   * - table commit while frames built from the old bank are in flight
+     - The swap happens at the next slow cycle. The old bank stays ``BUSY``
+       until its last frame has retired and the copy has finished. Returns of
+       those frames are checked against the bank recorded at their build.
+   * - two copies of one tag accepted on P and S in the same cycle
+     - The order is free and the merged result is the same either way. When
+       both have hop count N, the copy from P is used and the copy from S is
+       dropped.
+   * - a copy accepted in the cycle its tag's deadline expires
+     - The deadline wins. The tag retires as lost and the copy is dropped
+       and counted in ``RING_DROPPED``. A tag never retires before its
+       deadline, and a copy accepted before retirement counts even if its SFD
+       came after the deadline.
+   * - acyclic frame and the next cyclic launch on a port
+     - The acyclic frame is released only if max(now, end of the port's
+       current frame) plus its time on the wire plus ``RING_GUARD`` is at or
+       before the port's next cyclic launch, on every port it launches on.
+       Otherwise it waits. A cyclic launch is never delayed.
+   * - several acyclic frames of one ring ready at the gate
+     - Forwarded frames go first, then DC engine frames, then DMA frames, each
+       kind in its own order.
+   * - statistics read and statistics clear
+     - The register port executes them one at a time in a free order. The
+       read returns either the count before the clear or the count of events
+       since it.
+   * - counter event and statistics clear in the same cycle
+     - The clear goes first and the event is counted after it.
+   * - error log pop and new record in the same cycle
+     - Both take effect. A pop of an empty log returns empty and the new
+       record stays. A new record that arrives when the log is full is kept
+       if a pop takes place in the same cycle.
+   * - several error records in the same cycle
+     - All are kept unless the log fills. Their order is free.
+   * - ``IRQ_STATUS`` write-one-to-clear and a new cause in the same cycle
+     - The new cause wins and the bit stays set.
+   * - ``LATCH_STATUS`` clear and a new edge in the same cycle
+     - The new edge is recorded and ``VALID`` stays set.
+   * - time load or step and time snapshot in the same cycle
+     - The snapshot holds the time and epoch before the command, and the next
+       snapshot shows the new time with the incremented epoch.
+   * - software time command and servo step on the same tick
+     - The software command is applied and the servo step is dropped.
+   * - DMA restart while a descriptor is being fetched
+     - Fetches in progress complete normally and are never repeated.
+       ``RESTART`` resumes at ``DMA_FETCH``. A restart while not halted has no
+       effect.
+   * - DMA halt while frames of earlier descriptors are in flight
+     - They run to completion and their completions are written in order.
+   * - two datagrams of one cycle with overlapping input areas
+     - The order of the writes is free, and the overlapping bytes hold the
+       value of one of them.
