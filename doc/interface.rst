@@ -1552,7 +1552,8 @@ Ring settings and status
      - ``RING_DROPPED``
      - RO
      - 0x00000000
-     - [31:0] copies dropped as stale, unknown or late
+     - [31:0] copies dropped with ``ERR_UNKNOWN_TAG`` or ``ERR_STALE_GEN``,
+       and copies that arrived after their frame had completed
    * - 0x078
      - ``RING_STATS_CLEAR``
      - WO
@@ -1826,6 +1827,11 @@ DC engine
      - 0x00000000
      - [31:0] path delay from the main device to the reference node along the
        copy that reaches it, in units of 1/256 ns
+   * - 0x0D4
+     - ``DC_LAST_SEGMENT``
+     - RO
+     - 0x00000000
+     - [31:0] delay of segment N, from node N to port S, in units of 1/256 ns
 
 ``START`` is refused while the ring is not running or the engine is not idle,
 done or failed. It clears ``DONE`` and ``FAILED``. ``ABORT`` ends a measurement
@@ -1881,7 +1887,8 @@ DC node window
 
 Entry j (0 to 255) at 0x1000 + 16j holds the results for node j+1 and is
 read-only. The entries are defined while ``DONE`` is set. Entries at or beyond
-N read as zero.
+N read as zero. The delay of segment N, from node N to port S, is in
+``DC_LAST_SEGMENT``.
 
 .. list-table::
    :header-rows: 1
@@ -1892,22 +1899,22 @@ N read as zero.
      - Field
    * - 0
      - [31:0]
-     - ``SEGMENT_DELAY``, delay of the segment from node j (the main device
+     - ``SEGMENT_DELAY``, delay of segment j, from node j (the main device
        for j = 0) to node j+1, in units of 1/256 ns
    * - 1
      - [31:0]
-     - ``PATH_DELAY``, delay from the main device to node j+1 as written to
-       the node, in units of 1/256 ns
+     - ``PATH_DELAY``, value written to the node's DELAY register, in units
+       of 1/256 ns
    * - 2
      - [31:0]
-     - ``OFFSET``, offset written to node j+1, in ns modulo 2^32
+     - ``OFFSET_LO``, bits [31:0] of the value written to the node's OFFSET
+       register, in ns
    * - 3
-     - [0]
-     - ``VALID``
-   * - 3
-     - [1]
-     - ``VIA_S``, the node lies past the break and its delay is taken
-       through port S
+     - [31:0]
+     - ``OFFSET_HI``, bits [63:32] of the same value
+
+While the ring is broken, ``PATH_DELAY`` of every node past the break (node
+``POSITION`` + 1 to N) is the delay through port S.
 
 Port statistics
 ~~~~~~~~~~~~~~~
@@ -2091,7 +2098,10 @@ Merging copies
 ~~~~~~~~~~~~~~
 
 A frame launched in normal mode expects one copy, on S. A frame launched in
-broken mode expects a copy on each port with link. A copy whose hop count
+broken mode expects a copy on each port with link. A copy that is not sent,
+because it reached its transmitter late or was cut off by a reset, is no
+longer expected, and a frame none of whose copies is sent has
+``NOT_LAUNCHED`` set. A copy whose hop count
 equals N completes the frame on its own. It replaces whatever an earlier
 partial copy of the frame wrote, and a copy that arrives after it is dropped.
 Otherwise the frame completes when every expected copy has returned, and the
@@ -2396,8 +2406,8 @@ reference model must allow both.
        both have hop count N, the copy from P is used and the copy from S is
        dropped.
    * - a copy accepted in the cycle its tag's deadline expires
-     - The deadline wins. The tag retires as lost and the copy is dropped
-       and counted in ``RING_DROPPED``. A tag never retires before its
+     - The deadline wins. The tag retires as lost, and the copy is dropped,
+       logged as ``ERR_UNKNOWN_TAG`` and counted in ``RING_DROPPED``. A tag never retires before its
        deadline, and a copy accepted before retirement counts even if its SFD
        came after the deadline.
    * - acyclic frame and the next cyclic launch on a port

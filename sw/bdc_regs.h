@@ -403,6 +403,7 @@
 #define BDC_DC_STATUS_REASON_SHIFT 24
 #define BDC_DC_STATUS_REASON_MASK 0x0F000000u
 #define BDC_DC_REF_DELAY(r) (BDC_RING_BASE(r) + 0x0D0u)
+#define BDC_DC_LAST_SEGMENT(r) (BDC_RING_BASE(r) + 0x0D4u)
 
 #define BDC_DC_STATE_IDLE 0u
 #define BDC_DC_STATE_LATCHING 1u
@@ -472,8 +473,10 @@
 
 /* dc node window, 256 entries of four words */
 #define BDC_DC_NODE_WORD(r, j, w) (BDC_RING_BASE(r) + 0x1000u + 16u * (uint32_t)(j) + 4u * (uint32_t)(w))
-#define BDC_DC_NODE_W3_VALID_MASK 0x00000001u
-#define BDC_DC_NODE_W3_VIA_S_MASK 0x00000002u
+#define BDC_DC_NODE_SEGMENT_DELAY 0u
+#define BDC_DC_NODE_PATH_DELAY 1u
+#define BDC_DC_NODE_OFFSET_LO 2u
+#define BDC_DC_NODE_OFFSET_HI 3u
 
 /* image port */
 #define BDC_IMG_RING_BASE(r) (0x10000u * (uint32_t)(r))
