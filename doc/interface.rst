@@ -679,8 +679,8 @@ register is unmapped.
      - 0x4000
      - ring 1
 
-The access types are: RW, read and write; RO, read only; W1C, read, and write
-one to clear; WO, write only, reads as zero. Only two reads have a side
+The access types are RW (read and write), RO (read only), W1C (read, and write
+one to clear) and WO (write only, reads as zero). Only two reads have a side
 effect: a read of ``TIME_NS_LO`` takes the time snapshot, and a read of
 ``ERR_POP`` removes the oldest error record.
 
@@ -1162,97 +1162,117 @@ where the table below gives them no meaning.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 26 66
+   :widths: 8 26 40 26
 
    * - Code
      - Name
-     - Logged when, and the meaning of ``PORT`` and ``TAG``
+     - Logged when
+     - ``PORT`` and ``TAG``
    * - 0x01
      - ``ERR_RX_FCS``
-     - a received frame has a bad FCS; port of arrival
+     - a received frame has a bad FCS
+     - port of arrival
    * - 0x02
      - ``ERR_RX_TRUNCATED``
      - a frame is cut short by a link loss, a receive reset or a receive
-       FIFO flush; port of arrival
+       FIFO flush
+     - port of arrival
    * - 0x03
      - ``ERR_RX_OVERSIZE``
-     - a received frame is longer than 1,518 bytes; port of arrival
+     - a received frame is longer than 1,518 bytes
+     - port of arrival
    * - 0x04
      - ``ERR_RX_RUNT``
-     - a received frame is shorter than 64 bytes; port of arrival
+     - a received frame is shorter than 64 bytes
+     - port of arrival
    * - 0x05
      - ``ERR_RX_OVERFLOW``
-     - a received frame did not fit the MAC's FIFO; port of arrival
+     - a received frame did not fit the MAC's FIFO
+     - port of arrival
    * - 0x06
      - ``ERR_BUFFER_FULL``
-     - a copy found its receive buffer full and was dropped; port of
-       arrival, tag of the copy if its header had arrived
+     - a copy found its receive buffer full and was dropped
+     - port of arrival, tag of the copy if its header had arrived
    * - 0x07
      - ``ERR_UNKNOWN_TAG``
      - a copy carries a tag that is not in flight, or a ring number other
-       than its port's; port of arrival, tag of the copy
+       than its port's
+     - port of arrival, tag of the copy
    * - 0x08
      - ``ERR_STALE_GEN``
-     - a copy's generation differs from its tag's; port of arrival, tag
+     - a copy's generation differs from its tag's
+     - port of arrival, tag
    * - 0x09
      - ``ERR_LENGTH``
-     - a copy's length differs from the length sent; port of arrival, tag
+     - a copy's length differs from the length sent
+     - port of arrival, tag
    * - 0x0A
      - ``ERR_STRUCTURE``
-     - a copy's datagram headers differ from those sent; port of arrival,
-       tag
+     - a copy's datagram headers differ from those sent
+     - port of arrival, tag
    * - 0x0B
      - ``ERR_WKC_SHORT``
      - a frame retires with a datagram whose summed WKC is below its
-       expected WKC; P port of the ring, tag
+       expected WKC
+     - P port of the ring, tag
    * - 0x0C
      - ``ERR_LOST``
      - a frame reaches its deadline before every expected copy has
-       returned; P port of the ring, tag
+       returned
+     - P port of the ring, tag
    * - 0x0D
      - ``ERR_NOT_LAUNCHED``
      - a cyclic frame is not launched because no port of its ring can
-       transmit (transmit domain in reset or not ready, no link); P port of
-       the ring
+       transmit (transmit domain in reset or not ready, no link)
+     - P port of the ring
    * - 0x0E
      - ``ERR_TAGS_EXHAUSTED``
-     - a cyclic frame is not launched because the free list is empty; P port
-       of the ring
+     - a cyclic frame is not launched because the free list is empty
+     - P port of the ring
    * - 0x0F
      - ``ERR_BUILD_LATE``
      - a cyclic frame is not launched because it was not built by its
-       launch time; P port of the ring, tag
+       launch time
+     - P port of the ring, tag
    * - 0x10
      - ``ERR_TX_LATE``
-     - a timed copy reached its transmitter after its launch count; port
-       of launch, tag
+     - a timed copy reached its transmitter after its launch count
+     - port of launch, tag
    * - 0x11
      - ``ERR_TX_ABORTED``
-     - a copy was cut short on the wire; port of launch, tag
+     - a copy was cut short on the wire
+     - port of launch, tag
    * - 0x12
      - ``ERR_RX_ERROR``
-     - a received frame had ``gmii_rx_er`` set; port of arrival
+     - a received frame had ``gmii_rx_er`` set
+     - port of arrival
    * - 0x13
      - ``ERR_LINK_DOWN``
-     - the effective link of a port falls; that port
+     - the effective link of a port falls
+     - that port
    * - 0x14
      - ``ERR_DMA_AXI``
-     - the DMA port got SLVERR or DECERR; ``TAG`` holds bits [9:0] of the
-       descriptor index, ``RING`` the descriptor's ring
+     - the DMA port got SLVERR or DECERR
+     - ``TAG`` holds bits [9:0] of the descriptor index, ``RING`` the
+       descriptor's ring
    * - 0x15
      - ``ERR_DMA_DESCRIPTOR``
-     - a DMA descriptor is malformed; descriptor index as above
+     - a DMA descriptor is malformed
+     - descriptor index as above
    * - 0x16
      - ``ERR_DMA_TOO_LONG``
-     - an acyclic frame cannot fit its ring's largest gap; descriptor index
+     - an acyclic frame cannot fit its ring's largest gap
+     - descriptor index
    * - 0x17
      - ``ERR_DMA_GATE_TIMEOUT``
      - an acyclic frame waited at the gate longer than
-       ``DMA_GATE_TIMEOUT``; descriptor index
+       ``DMA_GATE_TIMEOUT``
+     - descriptor index
    * - 0x18
      - ``ERR_DC_FAILED``
-     - the DC engine of a ring fails; P port of the ring, ``TAG`` holds the
-       failure reason of ``DC_STATUS``
+     - the DC engine of a ring fails
+     - P port of the ring, ``TAG`` holds the failure reason of
+       ``DC_STATUS``
 
 A frame that is not launched logs exactly one record, with the first reason in
 the order ``ERR_TAGS_EXHAUSTED``, ``ERR_BUILD_LATE``, ``ERR_NOT_LAUNCHED``.
@@ -2101,8 +2121,8 @@ A frame launched in normal mode expects one copy, on S. A frame launched in
 broken mode expects a copy on each port with link. A copy that is not sent,
 because it reached its transmitter late or was cut off by a reset, is no
 longer expected, and a frame none of whose copies is sent has
-``NOT_LAUNCHED`` set. A copy whose hop count
-equals N completes the frame on its own. It replaces whatever an earlier
+``NOT_LAUNCHED`` set. A copy whose hop count equals N completes the frame on
+its own. It replaces whatever an earlier
 partial copy of the frame wrote, and a copy that arrives after it is dropped.
 Otherwise the frame completes when every expected copy has returned, and the
 two partial copies merge by datagram:
@@ -2407,9 +2427,9 @@ reference model must allow both.
        dropped.
    * - a copy accepted in the cycle its tag's deadline expires
      - The deadline wins. The tag retires as lost, and the copy is dropped,
-       logged as ``ERR_UNKNOWN_TAG`` and counted in ``RING_DROPPED``. A tag never retires before its
-       deadline, and a copy accepted before retirement counts even if its SFD
-       came after the deadline.
+       logged as ``ERR_UNKNOWN_TAG`` and counted in ``RING_DROPPED``. A tag
+       never retires before its deadline, and a copy accepted before
+       retirement counts even if its SFD came after the deadline.
    * - acyclic frame and the next cyclic launch on a port
      - The acyclic frame is released only if max(now, end of the port's
        current frame) plus its time on the wire plus ``RING_GUARD`` is at or
