@@ -1,0 +1,803 @@
+Architecture
+============
+
+Barito-DC is the main device of two fieldbus rings. It keeps one system time,
+launches every cyclic frame of a ring at an exact system-time offset, tracks
+each frame by a tag until it returns, checks and merges the returns into
+double-buffered process images, and hands the images to the application cores
+over AXI. It measures the ring, writes every node's offset and delay and sends
+the reference time in every fast cycle. When a cable breaks, each frame is
+launched on both ports of the ring and the two returned copies are merged.
+
+The wire format and the node behaviour are defined in "Fieldbus protocol", and
+everything visible at the pins and registers in "Interface". This page fixes
+the units, what passes between them, the clock domains, the memories, and the
+rules for ordering, flow control, redundancy and errors, with the budgets that
+follow from them.
+
+.. code-block:: text
+
+              AXI4-Lite          AXI4 images          AXI4 DMA
+                  |                   |                   |
+              bdc_regs          bdc_image_port         bdc_dma
+           (error log, irq)           |                   |
+                  |          +--------+--------+   acyclic slots
+     bdc_servo -> bdc_timebase        |        |          |
+                  |     \      bdc_ring[0]  bdc_ring[1] <-+
+                  |   bdc_sync_io   scheduler, builder, transmit mux,
+                  |                 receive buffers, return processor,
+             time maps              tag tracker, redundancy, DC engine,
+                  |                 image memory
+                  |                 |      |        |      |
+                  +------------ bdc_mac[0] [1]  bdc_mac[2] [3]
+                                    |      |        |      |
+                                   P0     S0       P1     S1
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Unit
+     - Instances
+     - Role
+   * - ``bdc_mac``
+     - 4
+     - GMII transmit and receive, preamble, SFD and CRC-32, launch on a
+       transmit count, SFD counts, statistics, link synchronizer, one
+       asynchronous FIFO each way
+   * - ``bdc_timebase``
+     - 1
+     - system time, rate correction, steps, time maps of the GMII domains
+   * - ``bdc_servo``
+     - 1
+     - PI loop of the main device against the reference node
+   * - ``bdc_sync_io``
+     - 1
+     - two sync outputs and two latch inputs per ring
+   * - ``bdc_ring``
+     - 2
+     - one ring, built from the units below
+   * - ``bdc_sched``
+     - 1 per ring
+     - frame table with shadow bank, cycle boundaries, pacer, acyclic gate
+   * - ``bdc_frame_builder``
+     - 1 per ring
+     - builds frames from descriptors and the output image into the transmit
+       frame memory
+   * - ``bdc_tx_mux``
+     - 1 per port
+     - chooses cyclic, acyclic or forwarded frames, patches the per-copy header
+       fields and streams the frame to the MAC
+   * - ``bdc_rx_buffer``
+     - 1 per port
+     - stores each received frame whole, with a main queue and a forwarded
+       queue
+   * - ``bdc_return_proc``
+     - 1 per ring
+     - checks returns, merges copies, writes inputs and status words, hands
+       partial copies to forwarding
+   * - ``bdc_tag_tracker``
+     - 1 per ring
+     - 1,024 tags, launch records, deadlines, retirement, cycle completion
+   * - ``bdc_redundancy``
+     - 1 per ring
+     - break detection, mode, expected copies, break position, healing
+   * - ``bdc_dc_engine``
+     - 1 per ring
+     - latch rounds, delay computation, offset and delay writes, reference time
+   * - ``bdc_image_mem``
+     - 1 per ring
+     - output and input images, two banks each, swaps and copy
+   * - ``bdc_image_port``
+     - 1
+     - AXI4 subordinate onto the images of both rings
+   * - ``bdc_dma``
+     - 1
+     - acyclic descriptor ring, AXI4 manager, acyclic slot memory
+   * - ``bdc_regs``
+     - 1
+     - AXI4-Lite registers, table access, error log, interrupt
+
+A unit with more than about 600 lines of logic is split into submodules. The
+configuration struct, the widths and the structs that pass between units are
+in ``bdc_pkg``.
+
+Clock domains and resets
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 18 34
+
+   * - Domain
+     - Clock
+     - Reset
+     - Contents
+   * - core
+     - ``clk``, 480 MHz (25/12 ns)
+     - ``rst_n``
+     - everything except the GMII front ends, including the three AXI ports,
+       the sync and latch pins and the interrupt
+   * - transmit
+     - ``gmii_tx_clk``, 125 MHz, shared
+     - ``gmii_tx_rst_n``
+     - the four MAC transmitters
+   * - receive p
+     - ``gmii_rx_clk[p]``, 125 MHz from PHY p
+     - ``gmii_rx_rst_n[p]``
+     - MAC receiver p
+
+Every reset is asserted asynchronously and released through a reset
+synchronizer in its own domain. Each MAC joins the core through one
+asynchronous FIFO per direction, and either side's reset flushes both sides of
+the FIFO. Link status and latch inputs pass through synchronizer wrappers, and
+GMII counts cross as Gray code.
+
+A reset of one domain alone has the outcome below. The exact timing is given in
+"Interface", section Resets.
+
+Core reset
+  Every AXI ready is low and the transmitters send idle, cutting a frame in
+  progress short with a transmit error. All core state returns to reset, the
+  RAMs are cleared after release, and both rings and the DMA come up
+  disabled. Nodes keep their own state, so software clears OUTPUT_CYCLE in
+  every node before it restarts cyclic operation.
+
+Transmit reset
+  The four transmitters go quiet at once. Queued frames are discarded, and
+  every cyclic launch that falls inside the reset, or before the transmit map
+  is valid again, is recorded as not launched. A copy cut off by the reset
+  counts as not launched on that port, so nothing is expected from it and its
+  truncated return is no break event. Acyclic frames wait at the gate.
+
+Receive reset
+  The receiver drops its input, and a frame in progress ends as truncated. The
+  port cannot receive, so copies expected on it during the reset are lost and
+  flagged. Because the cable is intact, the redundancy manager does not count
+  this as a break event. Launches continue on the port, and the ring keeps its
+  mode. When the receiver is ready again the port receives normally.
+
+Ports and rings
+---------------
+
+Ring r uses port 2r as its primary port (P) and port 2r+1 as its secondary
+port (S). In normal mode every frame is launched on P, processed by nodes 1 to
+N and returned on S. In broken mode every frame is launched in the same
+transmit slot on each port whose link is up, and the copies are merged. N is a
+register per ring. The hop count of the last intact return is shown beside
+it, so software can check the ring it configured.
+
+Transmit path
+-------------
+
+The pacer of each ring knows the next cyclic launch. At the ring's lead time
+before it, the pacer hands the builder a build request (slot, cycle number,
+table bank, launch time, copies, mode, step epoch). The builder takes a tag
+from the tracker, reads the slot's descriptors from that bank and the outputs
+from the front bank of the output image, and writes the whole frame into the
+ring's transmit frame memory. It writes the fieldbus header with C set and the
+low 16 bits of the fast cycle number, and a system frame with the reference
+time datagram first, at byte 22. A frame not complete at its launch time is not
+launched, and its status says so. A cyclic frame never starts late.
+
+The pacer converts the launch time to the nearest transmit count through the
+transmit map. The count travels with the frame's first word through the FIFO,
+and the MAC starts the preamble on it. The egress timestamp is the system time
+of that count plus the fixed latency to the SFD. For the reference time
+datagram the builder writes this same value, the system time of the launch
+SFD, into the data.
+
+``bdc_tx_mux`` serves one port from three sources: the ring's transmit frame
+memory, the DMA's acyclic slot memory and, for forwarding, the other port's
+receive buffer. It patches a few fixed bytes as the frame streams past, and the
+MAC computes the FCS over the result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Frame
+     - Patch
+   * - S copy of a dual launch
+     - copy bit set; reference time datagram as set for the S copy
+   * - P copy of a dual launch
+     - reference time datagram as set for the P copy
+   * - forwarded frame
+     - F set; a reference time datagram becomes NOP
+   * - any other frame
+     - none
+
+The DC engine sets, per ring and per copy, whether the reference time datagram
+goes out as REF_TIME with the source's address, as REF_TIME with address
+0xFFFF, or as NOP (see DC engine). The datagram keeps its lengths when it
+becomes NOP, so the frame layout does not change.
+
+An acyclic frame (DMA, DC engine or forwarded) carries no count and starts as
+soon as the gate releases it. The gate releases a frame only if its end on the
+wire plus the guard band falls at or before the port's next cyclic launch, and
+in broken mode on every port it launches on. Forwarded frames go first, then DC
+engine frames, then DMA frames. The gate is the only path for non-cyclic
+traffic, so a full acyclic queue cannot delay a cyclic launch.
+
+Receive path
+------------
+
+The MAC receiver checks preamble, SFD, FCS and length and marks the frame with
+its SFD count. ``bdc_rx_buffer`` stores the frame whole with its status and
+passes it on only once it is complete, so data never reach an image before the
+FCS has been checked. A frame with a bad FCS, or one cut short, is reported to
+the redundancy manager as a truncated return on that port and dropped. A copy
+whose generation differs from its tag's is stale, and is counted and dropped.
+
+``bdc_return_proc`` serves the buffers of both ports of its ring. It looks the
+tag up, checks ring, tag state, length and datagram structure against the
+slot's descriptors in the bank recorded for the tag, and sums and checks the
+WKCs. Cyclic data go to the input image, DC engine frames to the DC engine and
+acyclic frames back into their slot for the DMA.
+
+Only the oldest incomplete cycle is written into the input back bank. A return
+of a later cycle waits at the head of its queue while the other queues keep
+being served.
+
+Forwarded queue
+~~~~~~~~~~~~~~~
+
+A forwarded frame returns on S behind copies of later cycles that S launched
+after the break, and the cycle it belongs to cannot complete without it. Each
+receive buffer therefore keeps, beside its main queue, a forwarded queue that
+holds the start of every stored frame with F set. The return processor serves
+the head of the forwarded queue even while the head of the main queue waits.
+The frame stays in place in the buffer memory and is marked done, and the main
+queue skips it when it reaches it, so the memory remains one ring buffer and
+its space is freed in arrival order. Forwarded frames leave S in the order
+they returned to P, which is their launch order, and come back in that order,
+so one queue per port keeps them in cycle order.
+
+Receive buffer size
+~~~~~~~~~~~~~~~~~~~
+
+In broken mode a cycle completes only when both copies of each of its frames
+have returned. The early port's copies of later cycles wait in its buffer for
+as long as the other copy takes, which is the copy skew. The longest copy
+flight on a ring is that of the copy that crosses the whole ring twice when the
+break is next to the other end, R_f + R_r, where R_f is the forward time of the
+ring (P to S through every node's processing path) and R_r its return time (S to
+P through every node's pass-through path). The skew never exceeds it.
+
+The requirement's flight of 16 cycles at the 31.25 µs minimum is 500 µs. At
+full line rate a port delivers one byte per 8 ns, so 500 µs of returns is at
+most 62,500 bytes. A frame is stored with an 8-byte status word in place of its
+FCS, which is less than its 24 bytes of FCS, preamble and gap on the wire, so a
+buffer never fills faster than one byte per 8 ns. Each receive buffer holds
+64 KiB, which covers 65,536 x 8 ns = 524 µs of full-rate traffic.
+
+A ring is supported when R_f + R_r is at most 500 µs. The example ring used on
+this page has 256 nodes with a forward time of 1,000 ns, a return time of
+500 ns and 100 ns segments. Its R_f is 257 x 100 + 256 x 1,000 = 281.7 µs, its
+R_r is 257 x 100 + 256 x 500 = 153.7 µs, and R_f + R_r = 435.4 µs.
+
+A copy that finds its buffer full is dropped, ``ERR_BUFFER_FULL`` is logged,
+and its frame is flagged and never passed as good. That happens only when the
+early port receives more than 64 KiB while a cycle waits, that is, a skew
+above 524 µs of full-rate traffic.
+
+Tags, loss and cycle completion
+-------------------------------
+
+Every frame that enters a ring takes a tag from a free list, whether cyclic,
+acyclic or from the DC engine. Sixteen tags are kept for non-cyclic frames.
+The two copies of a dual launch share one tag, and a forwarded frame keeps its
+own. The generation increments each time a tag is reused. If no tag is free, a
+cyclic frame is not launched and is recorded as lost. The tracker keeps per
+tag the kind and slot, the cycle number, the table bank, the launch time, the
+step epoch, the mode at launch, the copies expected and returned, and whether
+the frame was forwarded.
+
+The copies expected are set at launch by the redundancy manager. Nothing is
+expected from a port whose link is down or on which the frame was not
+launched. A copy whose hop count equals N completes the frame on arrival, and a
+copy that returns after that is dropped.
+
+A tag retires exactly once, when every expected copy has returned or when its
+deadline passes. The deadline is the launch time plus the ring's timeout for
+the mode at launch. A forwarded frame gets a new deadline, its forwarding time
+plus the broken timeout. A frame launched in normal mode whose deadline comes
+due while the ring is broken is extended once, to its launch time plus the
+broken timeout, because a frame caught by the break returns only after a
+broken-mode flight. Deadlines go into a per-ring FIFO in the order they are
+set, and only its head is compared with the time. An entry whose tag has
+retired, or whose tag now has a later deadline, is discarded. A deadline that
+falls out of order is honoured late, never early.
+
+A cycle is closed when the pacer has passed its last slot, and complete when it
+is closed and every frame launched in it has retired. Cycles complete in order.
+On completion the input image swaps, the status words of the cycle's frames
+become visible with it, and an interrupt can be raised. A lost frame's input
+areas and WKCs are written with zero in the back bank before the swap.
+
+Tag budget
+~~~~~~~~~~
+
+A cyclic tag is held from the build request until retirement, that is, for
+the lead time, the flight and the time the return waits for its cycle.
+1,024 - 16 = 1,008 tags serve cyclic frames. With F frames a fast cycle and a
+tag life of C cycles, F x C must not exceed 1,008.
+
+The requirement pairs 64 frames a cycle with 16 cycles of flight, which is
+1,024 tags and leaves none for the reserved ones. With the reservation, 16
+cycles hold for up to 63 frames a cycle (63 x 16 = 1,008), and 64 frames a
+cycle allow a tag life of 15.75 cycles. 64 frames fit a port only in a fast
+cycle of at least 64 x 672 ns = 43 µs, where 15.75 cycles are 677 µs, longer
+than the 500 µs that the receive buffers allow. At the 31.25 µs minimum a port
+carries at most 46 frames, and 1,008 / 46 = 21.9 cycles. The tags therefore
+never limit a ring before the receive buffers do.
+
+Timeouts
+~~~~~~~~
+
+RING_TIMEOUT_NORMAL must cover the forward time of the ring plus the reception
+of the longest frame and the return processing: R_f + 12.3 µs + 2 µs, rounded
+up. A shorter value loses intact frames, and a longer one holds a cycle open
+longer after a frame is really lost. For the example ring it is 296 µs.
+
+RING_TIMEOUT_BROKEN must cover the longest copy flight, R_f + R_r, plus the
+same 14.3 µs, because the break position is not known when a frame is launched.
+For the example ring it is 450 µs. Both must stay at or below 500 µs, because
+the returns of later cycles wait in the receive buffers until a lost frame's
+deadline has passed. The reset value of RING_TIMEOUT_BROKEN (1 ms) is above
+this and is meant to be set by software.
+
+Redundancy
+----------
+
+Detection
+~~~~~~~~~
+
+A break is suspected on any of these events: a port's link goes down, a copy
+returns on the port it was launched from, a copy returns with a hop count below
+N, a truncated return, a missing return, or a WKC shortfall on a partial copy.
+Events caused by the block's own resets are excluded (see Clock domains and
+resets). On the first event the ring enters broken mode, and every frame
+launched from then on goes out on each port with link.
+
+The break position is the hop count k of a P copy, which puts the break in
+segment k, between node k and node k+1. Without a P copy it is N minus the
+hop count of an S copy. It is reported within two cycles.
+
+Forwarding
+~~~~~~~~~~
+
+Frames launched on P alone before detection that return partial on P are
+forwarded out of S, where nodes k+1 to N complete them. These are the caught
+frames. A forwarded frame is sent as received, with F set and its reference
+time datagram turned into NOP, so that nodes past the break take no stale
+time. It keeps its tag and gets a new deadline. A caught frame that cannot be
+forwarded before its deadline is lost and flagged.
+
+Nodes past the break may already have applied the outputs of later cycles,
+carried by copies launched on S after detection. The cycle number in the
+header makes them skip the forwarded frame's outputs, while they still insert
+their inputs and add to the WKCs, so the frame completes its cycle without
+taking any drive back to an older setpoint.
+
+Break cost bound
+~~~~~~~~~~~~~~~~
+
+A break costs only the cycle it occurs in when every caught frame can be
+forwarded and returned within the 500 µs flight budget. With the break in
+segment k, frames are caught over a window W from the first launch that
+reaches the break after it happened until detection. W is the P copy's flight
+for that break plus about 13.3 µs to receive and check the first partial
+return, so at most R_f + R_r + 13.3 µs.
+
+Let ρ be the share of each fast cycle that cyclic frames take on a port, and u
+the share of S in which a forwarded frame can start and end a guard band
+before the next cyclic launch. The caught frames return to P at up to rate ρ
+and leave S at rate u, so for ρ above u a backlog of (ρ - u) x W builds up and
+drains in (ρ - u) x W / u. A caught frame crosses the ring once partly on each
+side, so its flight is at most R_f + R_r, plus up to one fast cycle T of
+waiting for a gap that fits it, plus the backlog. The bound is
+
+   R_f + R_r + T + max(0, ρ - u) x W / u  <=  500 µs,
+
+and the largest gap of the schedule on S must exceed the longest cyclic frame
+plus the guard band, or that frame can never be forwarded.
+
+For the example ring at T = 31.25 µs, R_f + R_r + T = 466.7 µs and W is at most
+448.7 µs. At ρ = 0.45 with u = 0.50 there is no backlog and the bound holds.
+At ρ = 0.6 with u = 0.35 the backlog term alone is 0.25 x 448.7 / 0.35 =
+320 µs, so a break in the part of that ring next to S costs several cycles. A
+break next to P catches few frames (W is small) and stays within the bound at
+either load.
+
+Merging
+~~~~~~~
+
+Copies merge by tag in the input image. The first copy writes all of its
+datagrams. For the second, a datagram whose WKC is zero is skipped, one whose
+first-copy WKC is zero overwrites, and one processed by both copies is ORed
+in, which is exact because inputs are sent as zero. The WKCs are summed.
+
+Positions count along each copy's own path, so in broken mode a
+position-addressed datagram names different nodes in the two copies. When
+both copies return a nonzero WKC for such a datagram, the frame is flagged as
+a structure fault and the ORed data are not passed as good. Cyclic and DC
+engine traffic therefore uses configured and logical addresses.
+
+Healing
+~~~~~~~
+
+While broken, the redundancy manager reads the port status of nodes k and
+k+1 in every system frame. Healing is seen when port 1 of node k and port 0 of
+node k+1 both report link (for k = 0 or k = N the main device's own port
+stands in for the missing node). Both ports are still closed, so the ring
+runs on in broken mode until the manager opens them.
+
+The nodes process frames only from port 0 to port 1, so after healing every
+frame is launched on P and nodes k+1 to N are reached through the repaired
+segment instead of from S. Let s_P be the time from a launch SFD on P to the
+SFD at port 0 of node k, and s_S the time from a launch SFD on S to the SFD at
+port 1 of node k+1, both from the DC node table. A copy from S leaves port 1 of
+node k+1 at s_S + r_(k+1) + f_(k+1) after launch, and a frame through the
+repaired segment at s_P + f_k + d_k + f_(k+1). The change-over is safe when the
+new path is not shorter than the old one:
+
+   s_P + f_k  >=  s_S + r_(k+1),
+
+taking the repaired segment's delay d_k as zero because it has not been
+measured. Then the last copies from S leave node k+1 before the first frames
+through the repaired segment arrive, in every cycle alignment.
+
+When the condition holds, the manager chooses a fast-cycle boundary t0 and
+writes both nodes an opening time:
+
+- from t0 every frame is launched on P alone, and nothing is launched on S;
+- node k opens port 1 at t0 + s_P - 336 ns, in its own system time;
+- node k+1 opens port 0 at t0 + s_S - 336 ns.
+
+The first frame from t0 is slot 0 at the boundary. Consecutive SFDs on one
+path are at least 672 ns apart, so an opening time half that before the
+first frame of the new path falls between the last frame of the old path and
+the first of the new one with ample margin for the 20 ns of node time error.
+Node k turns back every frame launched before t0 and passes every later one,
+and node k+1 turns back every copy from S. The frames launched from t0 are
+expected on S, with hop count N. Copies launched before t0 return and merge as
+usual. The ring is in normal mode from t0, and the manager confirms from the
+port status that both ports opened. A port that did not open shows up as a new
+break.
+
+When the condition fails, the nodes past the break would be reached earlier
+by the difference Δ = s_S + r_(k+1) - s_P - f_k. Their old stream (copies
+from S of the cycles launched in the Δ before the change) and their new stream
+(frames of the cycles launched in the Δ after it) would then have to leave
+node k+1 through port 1 in the same Δ. At a cyclic load ρ that is 2ρ of the
+line rate, and on-the-fly nodes cannot hold a frame back. The ring therefore
+stays in broken mode with both links up and every cycle complete, and the
+manager reports that the break has healed but is held. Software can order the
+change-over anyway. The manager then stops launching on S at a boundary t1 and
+opens node k only at the first boundary t2 at which a frame through the
+repaired segment reaches node k+1 after the last copy from S has left it, and
+node k+1 as above. The frames of the cycles from t1 up to t2, ceil(Δ / T)
+cycles, reach only nodes 1 to k and are flagged ``WKC_SHORT``.
+
+In the worked case of a break in segment 1 whose copies from S reach node 2
+100 µs after the frames from P reach node 1, Δ is about 100 µs, so healing is
+held, and an ordered change-over at T = 31.25 µs flags 4 cycles. Breaks nearer
+S than P by path time heal without loss. In the example ring the condition
+holds from k = 91 (for k = 91, s_P + f_k = 91 x 100 + 91 x 1,000 = 100.1 µs
+against s_S + r_(k+1) = 165 x 100 + 165 x 500 = 99.0 µs, while k = 90 gives
+99.0 µs against 99.6 µs).
+
+The time at healing is handled as at a break (see DC engine). Before t0 the DC
+engine sets HOLD in nodes k+1 to N through their copies from S and waits for
+the writes' WKCs. After t0 it measures the ring in normal mode, writes the new
+delays of nodes k+1 to N and then clears their HOLD.
+
+Servo
+-----
+
+The servo takes one sample a cycle. The reference node (node 1 of the selected
+ring) writes into the reference time datagram its time minus its delay, which
+is its view of the instant the frame left the main device. The sample is that
+value against the egress timestamp of the copy that reached the reference
+node. A sample from a frame launched before the last step is discarded, and
+after a step the median history and the integrator restart from the first new
+sample.
+
+The servo applies a median of three, steps the time when the offset passes
+the threshold, and otherwise runs the PI loop with gains of a 16-bit mantissa
+and a shift, with the integrator clamped for anti-windup. Every right shift
+rounds to nearest, ties to even. It holds its last rate when samples stop,
+including while the reference node's delay is being rewritten after a break or
+a healing that changed its path. The servo runs once a cycle, so one
+multiplier shared over several core cycles is enough. The other ring gets the
+main device's own time in a REF_TIME datagram with address 0xFFFF.
+
+DC engine
+---------
+
+Measurement
+~~~~~~~~~~~
+
+A latch round sends a latch frame on P and, when it has arrived at S, a
+second one back from S. Every node latches the first at port 0 and the second
+at port 1 in its own time, and the main device timestamps all four ends, so it
+stands as node 0 and node N+1 of the delay formula in "Fieldbus protocol".
+
+The node clocks run up to ±100 ppm off and L_j spans up to a whole round trip,
+so each L_j is first brought onto the main device's time scale. The engine
+estimates each node's rate from its port 0 latches of the first and last rounds
+against the P egress timestamps of the same frames, over a baseline of at least
+10 ms chosen as a power of two nanoseconds so that the ratio is a shift, and
+scales L_j with one multiply. Sixteen rounds are summed and shifted with
+rounding. The engine reads the latches, forward and return times with
+configured-address reads, and each node's system time, then computes and
+writes every node's offset and delay. From then on it sends the reference time
+in every system frame.
+
+Delays and the reference time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A node's DELAY is its path delay from the launch at the main device, along the
+copy that reaches it. In normal mode that is the path from P. The DC node table
+(256 entries per ring) keeps each segment's delay and each node's forward and
+return times, so the engine can compute the path from either port without a
+new measurement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - State
+     - P copy
+     - S copy
+   * - normal
+     - REF_TIME, source node 1
+     - none
+   * - broken, new delays not yet written
+     - REF_TIME, source node 1 if k is at least 1
+     - NOP
+   * - broken, new delays written
+     - REF_TIME, source node 1 if k is at least 1
+     - REF_TIME, source node 1 if k is 0, otherwise 0xFFFF
+
+At a break the path of nodes k+1 to N changes, and a copy from S reaches them
+in the first cycle after detection, long before their new delays can be
+written. A node that added its old delay would be wrong by up to the whole
+ring. The S copy therefore carries the reference time as NOP until the engine
+has written the new delays of nodes k+1 to N, computed from the table, and
+has seen every write return with its WKC. Those nodes take no sample
+meanwhile and keep their last rate. Nodes 1 to k keep their path and their
+time. When k is 0 the reference node itself is past the break, and the main
+device's servo holds its last rate until the reference node's new delay is
+written.
+
+In broken mode the nodes past the break get the main device's time (address
+0xFFFF) unless the reference node is among them. The servo keeps that time
+within 10 ns RMS of the reference node.
+
+At healing the same frame reaches both groups, so the withholding is done per
+node with HOLD, as described under Healing. The engine's frames go through the
+acyclic gate. A measurement fails if the ring breaks during it.
+
+Scheduler and table
+-------------------
+
+Each ring has 64 slots. Each slot has a class, an offset and a range of
+datagram descriptors. The fast cycle is 31.25 µs to 1 ms, and the slow cycle
+an integer multiple of it up to 10 ms. Slots are kept sorted by offset within
+each class, so the pacer steps through them and never searches. Slot 0 is the
+system frame. It launches at offset zero of every fast cycle and carries,
+ahead of the descriptors that software gives it, the reference time datagram
+and any datagrams that the DC engine and the redundancy manager have queued.
+
+The table has an active and a shadow bank. Software edits the shadow and
+requests a commit. The banks swap at the first build request of the next slow
+cycle, that is, at its boundary minus the lead time, and the pacer starts the
+new bank's lists from their first slots. The bank is recorded in each tag at
+build time, and returns are checked against it. The old bank becomes writable
+only when the tracker reports that none of its frames is outstanding, and
+until then the shadow reports busy. On every commit the scheduler also
+computes each port's largest gap between cyclic frames, which the DMA uses to
+reject an acyclic frame that could never be sent and which bounds forwarding.
+
+Process images
+--------------
+
+Each ring has 16 KiB of outputs and 16 KiB of inputs, each in two banks of
+128-bit lines on single-port SRAM macros. The cores write the output back bank
+and the builder reads the output front bank. The return processor writes the
+input back bank and the cores read the input front bank. Partial AXI writes
+use read-modify-write, because the macros have no write mask.
+
+Outputs
+~~~~~~~
+
+The output banks swap only after software commits. Software writes a cycle's
+outputs, waits for the write responses and writes RING_OUTPUT_COMMIT. The
+commit is taken at the next swap point, the build time of the next fast cycle
+(boundary minus lead). Without a commit the builder reads the same front bank
+again and the back bank stays writable, so a cycle in which software is
+late repeats the previous outputs whole rather than mixing old and new ones.
+
+A swap waits until every burst accepted on the output image has ended, and
+from the moment the swap is due no new burst is accepted on that image until
+it is done. Every burst therefore lands entirely in one bank. A manager that
+stalls its write data delays the swap and can leave the first frames of the
+cycle not launched, which their status shows.
+
+After a swap, a copy engine brings the new back bank up to date with the lines
+written in the cycle before, at most 1,024 lines in 2.1 µs. An access to a
+line the copy has not reached, from a core or from the builder, has that line
+copied first, and the next swap waits until the copy has finished.
+
+Inputs
+~~~~~~
+
+The input banks swap at cycle completion. The swap waits until every read
+burst accepted on the input image has ended, and accepts no new one until it is
+done, so a burst reads one cycle. Returns of the next cycle wait in the receive
+buffers meanwhile. An input swap counter increments with each swap and is
+readable through the image port. Software reads it before and after reading a
+cycle's inputs over several bursts, and the data belong to one cycle when the
+two values are equal. The same copy rule as for outputs applies to the return
+processor's writes after an input swap.
+
+Acyclic DMA
+-----------
+
+Software posts descriptors to a ring of them in system memory. The DMA fetches
+descriptors and frames with up to eight outstanding AXI reads into an acyclic
+slot memory of eight 2 KiB slots shared by both rings, at most six of them
+held by one ring. A slot holds its frame from fetch through launch and return,
+so the acyclic frames in flight are bounded by the slots. A returned frame is
+merged in its slot, written back to its buffer, and its descriptor gets a
+completion status (returned, lost, WKC, timestamps). A frame longer than its
+ring's largest gap, a frame that waits at the gate past a programmed time, AXI
+error responses, malformed descriptors and lost frames each mark the
+descriptor, free the slot, log an error and raise the interrupt. The DMA then
+skips or halts as configured, and restarts on command.
+
+Registers and errors
+--------------------
+
+The AXI4-Lite port reaches the configuration, the table shadows, status,
+statistics, the error log and the interrupt controller. Every error defined in
+"Interface" logs a record (code, ring, port, tag, system time) in a FIFO and
+sets a cause bit, and one interrupt line ORs the enabled causes.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Memory
+     - Size
+     - Use
+   * - process images
+     - 2 rings x (16 + 16 KiB) x 2 banks = 128 KiB
+     - one port per bank, banks swapped
+   * - receive buffers
+     - 4 x 64 KiB = 256 KiB
+     - written from the MAC, read by the return processor and for forwarding
+   * - forwarded queues
+     - 4 x 1,024 start addresses
+     - one per receive buffer
+   * - transmit frame memory
+     - 2 x 8 KiB
+     - written by the builder, read by two port streams
+   * - tag records, free list, deadline FIFO
+     - 2 x 1,024 entries each
+     - one lookup and one update per frame event
+   * - frame table
+     - 2 rings x 2 banks x (64 slots + 512 descriptors)
+     - read by the builder and the return processor
+   * - DC node table
+     - 2 x 256 entries
+     - sequential
+   * - acyclic slots
+     - 8 x 2 KiB
+     - DMA, transmit and return
+
+A forwarded queue has an entry for every frame that its buffer can hold
+(65,536 / 72 bytes for the shortest frame is 910), so it never fills before the
+buffer does. Arrays over 4,096 bits sit
+behind the RAM wrapper, which maps them to the ASAP7 SRAM macros, single-port
+with no write mask.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Quantity
+     - Figure
+   * - core cycle
+     - 2.083 ns, so no path longer than a 32-bit add
+   * - line rate per port
+     - one byte per 8 ns, 125 MB/s
+   * - shortest frame on the wire
+     - 84 bytes with preamble and gap, 672 ns
+   * - frames per 31.25 µs fast cycle on one port
+     - at most 46
+   * - builder and return processor width
+     - 32 bits per core cycle, 1.92 GB/s
+   * - flight budget
+     - 500 µs, 16 fast cycles at 31.25 µs
+   * - supported ring
+     - R_f + R_r at most 500 µs
+   * - receive buffer
+     - 64 KiB, 524 µs of full-rate returns
+   * - cyclic tags
+     - 1,008 per ring, 63 frames a cycle over 16 cycles
+   * - image copy after a swap
+     - at most 1,024 lines, 2.1 µs
+   * - delay measurement rate baseline
+     - at least 10 ms, so under 1 ppm and 0.3 ns over a 280 µs span
+
+Launch accuracy
+~~~~~~~~~~~~~~~
+
+The requirement is that every cyclic frame starts within one 8 ns slot of its
+offset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Contribution
+     - Figure
+   * - choice of the nearest transmit clock edge
+     - ±4 ns
+   * - transmit time map
+     - about 0.1 ns
+   * - transmit latency of the port
+     - fixed, removed by PORT_TX_LATENCY
+   * - total
+     - within ±4.1 ns of the offset
+
+This holds only if the port is idle and the frame is built when the launch
+comes. The gate keeps every acyclic frame a guard band clear of the next
+launch, and the guard band must be at least the 96 ns gap plus one 8 ns
+transmit period plus the FIFO crossing, so 112 ns. The lead time must cover
+building the longest frame, 1,514 bytes at 4 bytes per core cycle (0.8 µs),
+plus the image and table reads.
+
+Timestamp accuracy
+~~~~~~~~~~~~~~~~~~
+
+The requirement is one 8 ns period plus a fixed, calibrated latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Contribution
+     - Figure
+   * - SFD sampled on the GMII clock
+     - one 8 ns period
+   * - time map of the GMII domain
+     - about 0.1 ns
+   * - receive or transmit latency of the port
+     - fixed, removed by the port's latency register
+
+A single observation of a Gray-coded count carries one core cycle of
+synchronizer uncertainty, which would add 2.08 ns. The 480 MHz and 125 MHz
+clocks beat through 25 phases every 200 ns, 1/12 ns apart, so each map takes
+the earliest-arriving estimate over a window of transitions and tracks the
+domain's rate, which leaves about 0.1 ns. A receive clock comes from the link
+partner and may run 100 ppm off the core, which the map's rate term follows.
+
+In the delay measurement a segment takes four timestamps, each within one
+8 ns period, and two cable crossings with 2 ns of jitter. The average over 16
+rounds removes the quantization only if the phase of neighbouring clocks moves
+between rounds. Two neighbouring oscillators closer than about 0.8 ppm move
+less than one period over the 10 ms baseline and keep part of their quantization
+error in the average.
