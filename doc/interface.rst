@@ -447,7 +447,9 @@ is dropped, counted and logged (see Error log).
    * - overflow
      - the frame did not fit the port's FIFO or receive buffer
 
-``gmii_rx_er`` while ``gmii_rx_dv`` is low is ignored. The ingress timestamp is
+A frame that passes these checks but carries an EtherType other than its
+ring's ``RING_ETHERTYPE`` is counted in ``FRAMES_IN`` and dropped without a
+log record. ``gmii_rx_er`` while ``gmii_rx_dv`` is low is ignored. The ingress timestamp is
 the system time of the ``gmii_rx_clk[p]`` edge that samples the first byte
 after the SFD, minus the port's ``PORT_RX_LATENCY``.
 
@@ -503,7 +505,8 @@ The port accepts INCR bursts of 1 to 256 beats and WRAP bursts of 2, 4, 8 or
 and has no effect. A burst must not cross a 4 KiB boundary, and the outcome of
 one that does is not defined. A write with narrow beats or with clear byte
 strobes is carried out by read-modify-write of the 128-bit line, which the
-manager sees only as latency. The lock, cache and protection signals are
+manager sees only as latency. In a narrow read beat the byte lanes outside
+the beat are not defined. The lock, cache and protection signals are
 ignored, so an exclusive access gets OKAY and never EXOKAY.
 
 Up to four read bursts and four write bursts are accepted at once. Each
@@ -722,7 +725,8 @@ Identification and global control
      - RW
      - 0x0000000F
      - [3:0] ``PORT_ENABLE``, one bit per port. A port whose bit is clear
-       sends idle, drops what it receives and counts as link down.
+       sends idle once any frame in progress has ended, drops what it
+       receives and counts as link down.
    * - 0x014
      - ``BDC_STATUS``
      - RO
@@ -1759,6 +1763,27 @@ the output part. On return the input part is written to ``IN_OFFSET`` of the
 input back bank, and the datagram's summed WKC to the two bytes that follow it,
 low byte first.
 
+System frame
+~~~~~~~~~~~~
+
+Slot 0 is the system frame. The block places its own datagrams in it ahead of
+the datagrams of slot 0's descriptors, in this order:
+
+1. while ``DC_CTRL.REF_TIME`` is set and the DC engine is running (state 5),
+   one REF_TIME datagram as defined in "Fieldbus protocol". On the ring
+   selected by ``SERVO_CTRL.REF_RING`` its address holds ``REF_ADDRESS`` and
+   its data are zero. On the other ring its address holds 0xFFFF and its data
+   the frame's egress timestamp, which is known before launch because a
+   cyclic frame starts on its launch count;
+2. the datagrams that the DC engine and the redundancy manager have queued for
+   this cycle, at most 236 bytes together.
+
+The block's datagrams take at most the 256 bytes that slot 0 keeps for them.
+Their returned data and WKCs are consumed by the block and never reach the
+input image. They do not count toward ``WKC_SHORT`` and ``LENGTH_ERROR`` of
+slot 0, except that a returned system frame whose block datagrams differ in
+structure from those sent fails the structure check like any other.
+
 Redundancy
 ~~~~~~~~~~
 
@@ -1823,7 +1848,8 @@ DC engine
      - RW
      - 0x00000001
      - [0] ``REF_TIME``, send the reference time in every system frame once a
-       measurement has finished
+       measurement has finished; [31:16] ``REF_ADDRESS``, configured address
+       of node 1
    * - 0x0C4
      - ``DC_CMD``
      - WO
