@@ -2161,6 +2161,23 @@ two partial copies merge by datagram:
 
 The result does not depend on which copy arrives first.
 
+Limits of redundancy
+~~~~~~~~~~~~~~~~~~~~
+
+A break costs at most the frames of the cycle in which it occurs, and the next
+cycle is complete, when both of these hold:
+
+- in broken mode, the two copies of a frame reach their ports no more than
+  16 KiB of the later port's received traffic apart (131 µs at full line
+  rate), because each receive buffer holds 16 KiB;
+- the frames that were launched on P alone before the break was detected, and
+  returned partial, fit the idle time of S through the acyclic gate before
+  their broken-mode deadlines.
+
+A copy that finds its receive buffer full is dropped and logs
+``ERR_BUFFER_FULL``, and a caught frame that cannot be forwarded in time is
+lost. Either way the frame is flagged and never passed as good.
+
 DMA descriptors
 ---------------
 
