@@ -363,10 +363,11 @@ with the bitwise complement of the correct FCS, so that every later receiver
 rejects it. If a frame stops before its end (the link is lost mid-frame), the
 node appends at once the complement of the FCS of the bytes sent so far.
 
-The path of each frame through a node is fixed at its SFD. If a frame arrives
-for the processing path while another frame is still in it, the later frame is
-discarded whole, nothing of it is sent, and the node counts it in
-ERROR_COUNTERS.
+The path of each frame through a node is fixed at its SFD. If a frame needs
+the processing path or a port's transmitter while another frame is still using
+it, the later frame is discarded whole, nothing of it is sent, and the node
+counts it in ERROR_COUNTERS. The main device schedules its launches and port
+openings so that this never happens in normal operation.
 
 Output cycle
 ~~~~~~~~~~~~
@@ -594,8 +595,8 @@ that frame. Reset values marked "design" are fixed when the node is built.
      - RO
      - ERROR_COUNTERS
      - [7:0] frames received with a bad FCS or receive error, [15:8] frames
-       cut short, [23:16] frames discarded because the processing path was
-       busy; each saturates at 255
+       cut short, [23:16] frames discarded because their path was busy; each
+       saturates at 255
      - 0
    * - 0x0010
      - 64
