@@ -154,10 +154,12 @@ module bdc_async_fifo #(
   ))
   else $error("bdc_async_fifo: output changed while stalled");
 
-  assert property (@(posedge wr_clk) !wr_side_rst_n |-> !in_ready)
+  // a reset that starts at time zero without an edge takes effect at the
+  // first clock, so the check begins one edge later
+  assert property (@(posedge wr_clk) !wr_side_rst_n [* 2] |-> !in_ready)
   else $error("bdc_async_fifo: ready in reset");
 
-  assert property (@(posedge rd_clk) !rd_side_rst_n |-> !out_valid)
+  assert property (@(posedge rd_clk) !rd_side_rst_n [* 2] |-> !out_valid)
   else $error("bdc_async_fifo: valid in reset");
 `endif
 

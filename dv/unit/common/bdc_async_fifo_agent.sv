@@ -73,6 +73,8 @@ module bdc_async_fifo_agent #(
 
   initial begin
     transfers = 0;
+    wr_edges_in_reset = 0;
+    rd_edges_in_reset = 0;
     side_resets = 0;
     first_cycle_writes = 0;
     errors = 0;
@@ -86,6 +88,10 @@ module bdc_async_fifo_agent #(
 
   // resets of each side alone and of both, asserted anywhere in a cycle
   initial begin
+    // resets fall after time zero, so a random start state sees the edge
+    wr_rst_n = 1'b1;
+    rd_rst_n = 1'b1;
+    #0.01;
     wr_rst_n = 1'b0;
     rd_rst_n = 1'b0;
     wait (seed != 0);
@@ -131,14 +137,21 @@ module bdc_async_fifo_agent #(
   logic both_high_settled;
   logic ambiguous_release;
 
+  // a reset made inside the FIFO may start low without an edge, so the
+  // in-reset checks begin at the second edge of a reset
+  int unsigned wr_edges_in_reset;
+  int unsigned rd_edges_in_reset;
+
   assign both_high = wr_rst_n && rd_rst_n;
   assign #0.05 both_high_settled = both_high;
 
   always @(posedge wr_clk) begin
+    if (both_high) wr_edges_in_reset <= 0;
     if (!both_high) begin
       edges_since_release <= 0;
+      wr_edges_in_reset   <= wr_edges_in_reset + 1;
       ambiguous_release   <= 1'b0;
-      if (!both_high_settled && in_ready !== 1'b0) begin
+      if (!both_high_settled && wr_edges_in_reset > 0 && in_ready !== 1'b0) begin
         $error("async fifo %0d: in_ready %b while a side is in reset", STREAM, in_ready);
         errors++;
       end
@@ -179,8 +192,10 @@ module bdc_async_fifo_agent #(
   end
 
   always @(posedge rd_clk) begin
+    if (both_high) rd_edges_in_reset <= 0;
     if (!both_high) begin
-      if (!both_high_settled && out_valid !== 1'b0) begin
+      rd_edges_in_reset <= rd_edges_in_reset + 1;
+      if (!both_high_settled && rd_edges_in_reset > 0 && out_valid !== 1'b0) begin
         $error("async fifo %0d: out_valid %b while a side is in reset", STREAM, out_valid);
         errors++;
       end

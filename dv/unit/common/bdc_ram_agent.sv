@@ -60,6 +60,7 @@ module bdc_ram_agent #(
 
   initial begin
     reads = 0;
+    check_next = 1'b0;
     collisions = 0;
     errors = 0;
     for (int i = 0; i < DEPTH; i++) model_written[i] = 1'b0;

@@ -118,7 +118,8 @@ module bdc_ram_tb;
     int unsigned total;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     state = tb_seed(seed, 98);
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #0.01 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
 

@@ -167,7 +167,8 @@ module bdc_sync_tb;
     release_time = 0.0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     state = tb_seed(seed, 97);
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #0.01 rst_n = 1'b0;
     #5.3 rst_n = 1'b1;
 
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
