@@ -1,0 +1,205 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD := build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+RUMUR ?= rumur
+MODEL_CC ?= gcc
+WAIVERS := rtl/bdc_waivers.vlt
+
+# shipped builds, each a file list rtl/<name>.f whose top module is <name>
+BUILDS :=
+
+# lint-only groups, each with <group>_FILES and <group>_TOP
+LINT_GROUPS := COMMON
+COMMON_FILES := dv/unit/common/bdc_common_lint.f
+COMMON_TOP := bdc_common_lint_top
+
+# units whose own tests pass, so their mutants run in ci
+MUTANT_UNITS := common
+
+# tests register themselves: <test>_FILES, _TOP, _SEEDS, _PLUSARGS
+TESTS :=
+include $(wildcard dv/unit/*/tests.mk) $(wildcard dv/tb/tests.mk)
+include tools/bdc_tools.mk
+
+# TEST=name runs one test, SIMS picks the simulators
+TEST ?=
+SIMS ?= verilator sim4
+SELECTED_TESTS := $(if $(TEST),$(filter $(TEST),$(TESTS)),$(TESTS))
+
+VERILATOR_SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign unique \
+  --x-initial unique -j 2
+VERILATOR_ERROR_PATTERN := ^%(Error|Fatal)|Assertion failed
+KNOWN_FAILURES := dv/known_failures.txt
+
+LINT_NAMES := $(BUILDS) $(LINT_GROUPS)
+files_of = $(if $(filter $(1),$(BUILDS)),rtl/$(1).f,$($(1)_FILES))
+top_of = $(if $(filter $(1),$(BUILDS)),$(1),$($(1)_TOP))
+
+.PHONY: help lint test elab model mutants ci clean FORCE
+
+help:
+	@echo "make lint      Verilator -Wall and slang on every build and lint group"
+	@echo "make test      every test on every seed under Verilator and the simulator"
+	@echo "               (TEST=name for one test, SIMS=verilator or SIMS=sim4)"
+	@echo "make elab      synthesis lint of every build and lint group"
+	@echo "make model     protocol models in dv/protocol_model"
+	@echo "make mutants   mutants of the units in MUTANT_UNITS"
+	@echo "make ci        lint, test, elab and mutants, with one summary line"
+	@echo "builds: $(if $(BUILDS),$(BUILDS),none yet)   lint groups: $(LINT_GROUPS)"
+	@echo "tests: $(TESTS)"
+
+# summary of result files, each holding a status and a name; a missing file fails
+define summarize
+	@pass=0; fail=0; known=0; \
+	for file in $(2); do \
+	  if [ -s $$file ]; then read status name < $$file; \
+	  else status=fail; name="$$file (no result)"; fi; \
+	  printf '%-6s %s\n' "$$status" "$$name"; \
+	  case $$status in pass) pass=$$((pass + 1));; known) known=$$((known + 1));; \
+	    *) fail=$$((fail + 1));; esac; \
+	done; \
+	if [ -z "$(strip $(2))" ]; then echo "$(1): nothing to check"; fail=$$((fail + 1)); fi; \
+	if [ $$known -gt 0 ]; then echo "$(1): $$known known failing, listed in $(KNOWN_FAILURES)"; fi; \
+	echo "$(1): $$pass passed, $$fail failed"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+endef
+
+# lint
+LINT_RESULTS := $(foreach name,$(LINT_NAMES),$(BUILD)/lint/$(name).verilator.result \
+  $(BUILD)/lint/$(name).slang.result)
+
+lint:
+	@mkdir -p $(BUILD)/lint
+	@rm -f $(BUILD)/lint/*.result
+	@$(MAKE) --no-print-directory -j$(JOBS) $(LINT_RESULTS)
+	$(call summarize,lint,$(LINT_RESULTS))
+
+$(BUILD)/lint/%.verilator.result: FORCE
+	@log=$(BUILD)/lint/$*.verilator.log; \
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(call files_of,$*) \
+	  --top-module $(call top_of,$*) > $$log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ] && ! grep -Eq '^%(Warning|Error)' $$log; then status=pass; \
+	else status=fail; cat $$log; fi; \
+	echo "$$status lint-verilator-$*" > $@
+
+$(BUILD)/lint/%.slang.result: FORCE
+	@log=$(BUILD)/lint/$*.slang.log; \
+	$(SLANG) -Wextra -f $(call files_of,$*) --top $(call top_of,$*) > $$log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -q 'Build succeeded: 0 errors, 0 warnings' $$log; then status=pass; \
+	else status=fail; cat $$log; fi; \
+	echo "$$status lint-slang-$*" > $@
+
+# elaboration by the synthesis lint
+ELAB_RESULTS := $(foreach name,$(LINT_NAMES),$(BUILD)/elab/$(name).result)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@rm -f $(BUILD)/elab/*.result
+	@$(MAKE) --no-print-directory -j$(JOBS) $(ELAB_RESULTS)
+	$(call summarize,elab,$(ELAB_RESULTS))
+
+$(BUILD)/elab/%.result: FORCE
+	@log=$(BUILD)/elab/$*.log; \
+	$(call ELAB_RUN,$(call files_of,$*),$(call top_of,$*)) > $$log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ] && ! grep -Eq '$(ELAB_ERROR_PATTERN)' $$log; then status=pass; \
+	else status=fail; cat $$log; fi; \
+	echo "$$status elab-$*" > $@
+
+# tests, one result per test, simulator and seed: <test>.<simulator>.<seed>
+TEST_RESULTS := $(foreach test,$(SELECTED_TESTS),$(foreach sim,$(SIMS),\
+  $(foreach seed,$($(test)_SEEDS),$(BUILD)/test/$(test).$(sim).$(seed).result)))
+test_of = $(word 1,$(subst ., ,$(1)))
+sim_of = $(word 2,$(subst ., ,$(1)))
+seed_of = $(word 3,$(subst ., ,$(1)))
+verilator_build = $(if $(filter verilator,$(call sim_of,$(1))),\
+  $(BUILD)/test/$(call test_of,$(1))/verilator/built)
+
+test:
+	@mkdir -p $(BUILD)/test
+	@rm -f $(addprefix $(BUILD)/test/,$(foreach test,$(SELECTED_TESTS),$(test).*.result))
+	@$(MAKE) --no-print-directory -j$(JOBS) $(TEST_RESULTS)
+	$(call summarize,test,$(TEST_RESULTS))
+
+$(BUILD)/test/%/verilator/built: FORCE
+	@mkdir -p $(@D); rm -f $@; \
+	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $($*_VERILATOR_FLAGS) $(WAIVERS) -f $($*_FILES) \
+	  --top-module $($*_TOP) -Mdir $(@D) -o sim > $(BUILD)/test/$*.verilator.build.log 2>&1; \
+	then touch $@; else cat $(BUILD)/test/$*.verilator.build.log; fi
+
+# pass needs exit status 0, a PASS line, and no error or FAIL line
+.SECONDEXPANSION:
+$(BUILD)/test/%.result: $$(call verilator_build,$$*) FORCE
+	@test=$(call test_of,$*); sim=$(call sim_of,$*); seed=$(call seed_of,$*); \
+	log=$(BUILD)/test/$*.log; \
+	if [ $$sim = verilator ]; then \
+	  pattern='$(VERILATOR_ERROR_PATTERN)'; \
+	  if [ -f $(BUILD)/test/$$test/verilator/built ]; then \
+	    $(BUILD)/test/$$test/verilator/sim +seed=$$seed +verilator+seed+$$seed \
+	      +verilator+rand+reset+2 $($(call test_of,$*)_PLUSARGS) > $$log 2>&1; \
+	    echo $$? > $$log.rc; \
+	  else echo "build failed" > $$log; echo 1 > $$log.rc; fi; \
+	else \
+	  pattern='$(SIM4_ERROR_PATTERN)'; \
+	  $(call SIM4_RUN,$($(call test_of,$*)_FILES),$($(call test_of,$*)_TOP),$$seed,\
+	    +seed=$$seed $($(call test_of,$*)_PLUSARGS)) > $$log 2>&1; \
+	  echo $$? > $$log.rc; \
+	fi; \
+	if [ "$$(cat $$log.rc)" = 0 ] && grep -q '^PASS' $$log && ! grep -Eq "$$pattern|^FAIL" $$log; \
+	then status=pass; \
+	elif grep -Eq "^$$test( |$$)" $(KNOWN_FAILURES); then status=known; \
+	else status=fail; fi; \
+	echo "$$status $$test $$sim seed $$seed" > $@
+
+# protocol models: a run past five minutes fails
+MODELS := $(wildcard dv/protocol_model/*.m)
+MODEL_RESULTS := $(patsubst dv/protocol_model/%.m,$(BUILD)/model/%.result,$(MODELS))
+
+model:
+	@mkdir -p $(BUILD)/model
+	@rm -f $(BUILD)/model/*.result
+	@$(MAKE) --no-print-directory -j$(JOBS) $(MODEL_RESULTS)
+	$(call summarize,model,$(MODEL_RESULTS))
+
+$(BUILD)/model/%.result: dv/protocol_model/%.m FORCE
+	@log=$(BUILD)/model/$*.log; \
+	if $(RUMUR) --output $(BUILD)/model/$*.c $< > $$log 2>&1 && \
+	  $(MODEL_CC) -std=c11 -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread \
+	    >> $$log 2>&1 && \
+	  timeout 300 $(BUILD)/model/$* >> $$log 2>&1 && \
+	  grep -q 'No error found' $$log && ! grep -qi 'deadlock' $$log; then status=pass; \
+	else status=fail; tail -40 $$log; fi; \
+	echo "$$status model-$*" > $@
+
+# mutants of the units whose tests pass
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	$(PYTHON) dv/mutants/bdc_mutants.py run --units "$(MUTANT_UNITS)" --jobs $(JOBS)
+
+# every step runs, and the last line sums them
+CI_STEPS := lint test elab mutants
+
+ci:
+	@mkdir -p $(BUILD)/ci; pass=0; fail=0; \
+	for step in $(CI_STEPS); do \
+	  echo "== $$step"; \
+	  $(MAKE) --no-print-directory $$step 2>&1 | tee $(BUILD)/ci/$$step.log; rc=$$?; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci/$$step.log | tail -1); \
+	  if [ -z "$$line" ]; then echo "$$step: no summary"; fail=$$((fail + 1)); \
+	  else set -- $$line; pass=$$((pass + $$1)); fail=$$((fail + $$3)); fi; \
+	  if [ $$rc -ne 0 ] && [ -n "$$line" ] && [ "$$3" = 0 ]; then \
+	    echo "$$step: exited $$rc"; fail=$$((fail + 1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
