@@ -457,12 +457,12 @@ Link status
 ~~~~~~~~~~~
 
 ``link_up[p]`` passes through a two-stage synchronizer in the core domain. A
-level held for at least three core cycles is seen. The core treats port p as up
-only while the synchronized ``link_up[p]`` is high, receive domain p is out of
-reset and ready (see Resets), the transmit domain is ready, and bit p of
-``BDC_CONTROL.PORT_ENABLE`` is set. Every change of this effective link state
-is shown in ``BDC_STATUS.LINK`` and raises the ``LINK`` interrupt cause, and a
-fall also logs ``ERR_LINK_DOWN``.
+level held for at least three core cycles is seen. The effective link of port p
+is up while the synchronized ``link_up[p]`` is high and bit p of
+``BDC_CONTROL.PORT_ENABLE`` is set. It is shown in ``BDC_STATUS.LINK`` and is
+the link that the redundancy manager uses. Every change raises the ``LINK``
+interrupt cause, and a fall also logs ``ERR_LINK_DOWN``. A reset of a GMII
+domain does not change the effective link (see Resets).
 
 AXI4-Lite
 ~~~~~~~~~
@@ -613,7 +613,7 @@ discarded. Every cyclic frame whose launch time falls from the assertion of
 the reset until the transmit domain is ready again is not launched. Its status
 word has ``NOT_LAUNCHED`` set and ``ERR_NOT_LAUNCHED`` is logged. A copy whose
 transmission was cut off by the reset is treated as not launched on that port,
-so no copy is expected from it. Acyclic frames wait at the gate while the
+so no copy is expected from it, and its truncated return is no break event. Acyclic frames wait at the gate while the
 transmitters are in reset, and their gate-wait time keeps running.
 
 The transmit domain is ready no later than 256 ``gmii_tx_clk`` cycles
@@ -627,17 +627,17 @@ Receive reset
 ~~~~~~~~~~~~~
 
 While ``gmii_rx_rst_n[p]`` is low the receiver of port p ignores its inputs,
-and the core treats port p as link down. A frame that the port was receiving
-is ended as truncated, which logs ``ERR_RX_TRUNCATED`` and is reported to the
-ring as a truncated return on that port.
+and the core treats the port as unable to receive. A frame that the port was
+receiving is ended as truncated and logs ``ERR_RX_TRUNCATED``. Copies expected
+on the port during the reset do not arrive, so their frames are lost at their
+deadlines and flagged. The cable is intact, so none of this is a break event.
+Launches continue on the port and the ring keeps its mode.
 
 Port p is ready again no later than 256 ``gmii_rx_clk[p]`` cycles (2.048 µs)
 after ``gmii_rx_rst_n[p]`` rises, once its time map is valid again.
 ``BDC_STATUS.RX_READY`` shows it. A frame whose ``gmii_rx_dv`` rises after the
 port is ready is received normally. A frame that starts earlier, or is in
-progress at the release, is dropped without a count or a log record. The port
-then counts as link up again if ``link_up[p]`` is high, and its ring treats
-this as a link that has come back (see Redundancy in "Architecture").
+progress at the release, is dropped without a count or a log record.
 
 Register map
 ------------
@@ -1492,7 +1492,8 @@ Ring settings and status
      - ``RING_GUARD``
      - RW
      - 0x000003E8
-     - [31:0] guard band in ns, below the fast cycle length
+     - [31:0] guard band in ns, at least 112 and below the fast cycle
+       length
    * - 0x038
      - ``RING_TIMEOUT_NORMAL``
      - RW
@@ -1593,7 +1594,13 @@ the address 02:00:5E:10:20:30, ``HI`` holds 0x0200 and ``LO`` holds
 ``RING_FAST_CYCLE``, ``RING_SLOW_MULTIPLE`` and ``RING_LEAD`` are refused
 while ``ENABLE`` is set or the ring is draining. ``RING_GUARD`` and the
 timeouts can be written at any time and apply to the next gate decision and
-the next launch.
+the next launch. A write of ``RING_GUARD`` below 112 is refused.
+
+The deadline of a frame is its launch time plus the timeout for the mode at
+launch. A frame launched in normal mode whose deadline comes due while the
+ring is broken is extended once, to its launch time plus
+``RING_TIMEOUT_BROKEN``. A forwarded frame gets the deadline of its forwarding
+time plus ``RING_TIMEOUT_BROKEN``.
 
 Cycle n of the ring has its boundary at ``RING_START`` + n × ``RING_FAST_CYCLE``,
 and a slow cycle begins at every n that is a multiple of
@@ -1770,19 +1777,21 @@ Slot 0 is the system frame. The block places its own datagrams in it ahead of
 the datagrams of slot 0's descriptors, in this order:
 
 1. while ``DC_CTRL.REF_TIME`` is set and the DC engine is running (state 5),
-   one REF_TIME datagram as defined in "Fieldbus protocol". On the ring
-   selected by ``SERVO_CTRL.REF_RING`` its address holds ``REF_ADDRESS`` and
-   its data are zero. On the other ring its address holds 0xFFFF and its data
-   the frame's egress timestamp, which is known before launch because a
-   cyclic frame starts on its launch count;
+   one REF_TIME datagram at byte 22, as defined in "Fieldbus protocol". Its
+   data hold the egress timestamp of the copy, in ns. Its address holds
+   ``REF_ADDRESS`` (node 1 as the time source) on the ring selected by
+   ``SERVO_CTRL.REF_RING`` and 0xFFFF on the other ring. In broken mode each
+   copy carries the form given in "Architecture", section DC engine, and a
+   copy that must not carry the time has the datagram as NOP with its lengths
+   kept;
 2. the datagrams that the DC engine and the redundancy manager have queued for
    this cycle, at most 236 bytes together.
 
 The block's datagrams take at most the 256 bytes that slot 0 keeps for them.
 Their returned data and WKCs are consumed by the block and never reach the
-input image. They do not count toward ``WKC_SHORT`` and ``LENGTH_ERROR`` of
-slot 0, except that a returned system frame whose block datagrams differ in
-structure from those sent fails the structure check like any other.
+input image. They do not count toward ``WKC_SHORT`` of slot 0, but a returned
+system frame whose block datagrams differ in structure from those sent fails
+the structure check like any other.
 
 Redundancy
 ~~~~~~~~~~
@@ -1808,8 +1817,9 @@ Redundancy
      - RO
      - 0x00000000
      - [0] ``BROKEN``; [1] ``HEALING``, both nodes at the break are being
-       opened; [2] ``POSITION_VALID``; [24:16] ``POSITION`` k, the break lies
-       between node k and node k+1
+       opened; [2] ``POSITION_VALID``; [3] ``HELD``, the break has healed but
+       the change-over would be unsafe; [24:16] ``POSITION`` k, the break lies
+       in segment k, between node k and node k+1
    * - 0x088
      - ``RED_EVENTS``
      - W1C
@@ -1826,10 +1836,23 @@ Redundancy
      - RO
      - 0x00000000
      - [31:0] returns to normal mode
+   * - 0x094
+     - ``RED_CMD``
+     - WO
+     - 0x00000000
+     - [0] ``CHANGE_OVER``, return to normal mode although ``HELD`` is set
 
 ``POSITION`` is valid from the first returned copy that gives it, at most two
 cycles after the break, until the ring returns to normal mode. A break in the
 first segment gives 0 and one in the last segment gives N.
+
+With ``HEAL`` set the manager opens the healed ports and returns the ring to
+normal mode without losing a cycle when the change-over is safe, as defined
+in "Architecture", section Healing. When it is not, the ring stays broken with
+``HELD`` set and every cycle complete. ``CHANGE_OVER`` then orders the
+change-over, and the frames of the cycles that reach only part of the ring
+during it are flagged ``WKC_SHORT``. ``CHANGE_OVER`` is refused while
+``HELD`` is clear.
 
 DC engine
 ~~~~~~~~~
@@ -2122,7 +2145,8 @@ Slot s has its status word at 0x8000 + 4s. It carries the fields of
      - two partial copies were merged
    * - [5]
      - ``LENGTH_ERROR``
-     - a copy failed the length or structure check and was dropped
+     - a copy failed the length or structure check and was dropped, or both
+       copies processed a datagram with a position command
    * - [6]
      - ``WKC_SHORT``
      - a datagram's summed WKC is below its ``EXPECTED_WKC``
@@ -2159,24 +2183,23 @@ two partial copies merge by datagram:
   ORed into the input part;
 - the WKCs of the two copies are summed.
 
-The result does not depend on which copy arrives first.
+The result does not depend on which copy arrives first. Positions count along
+each copy's own path, so when both copies return a nonzero WKC for a datagram
+with a position command (POS_RD, POS_WR, POS_RW), the frame gets
+``LENGTH_ERROR``, ``ERR_STRUCTURE`` is logged, and the ORed data are not
+passed as good.
 
 Limits of redundancy
 ~~~~~~~~~~~~~~~~~~~~
 
-A break costs at most the frames of the cycle in which it occurs, and the next
-cycle is complete, when both of these hold:
-
-- in broken mode, the two copies of a frame reach their ports no more than
-  16 KiB of the later port's received traffic apart (131 µs at full line
-  rate), because each receive buffer holds 16 KiB;
-- the frames that were launched on P alone before the break was detected, and
-  returned partial, fit the idle time of S through the acyclic gate before
-  their broken-mode deadlines.
-
-A copy that finds its receive buffer full is dropped and logs
-``ERR_BUFFER_FULL``, and a caught frame that cannot be forwarded in time is
-lost. Either way the frame is flagged and never passed as good.
+Each receive buffer holds 64 KiB, so in broken mode the two copies of a frame
+may reach their ports up to 64 KiB of the early port's received traffic apart
+(524 µs at full line rate). A copy that finds its buffer full is dropped and
+logs ``ERR_BUFFER_FULL``. A break costs only the cycle it occurs in when the
+frames caught by it can be forwarded within the bound given in
+"Architecture", section Break cost bound, and a caught frame that cannot be
+forwarded before its deadline is lost. Either way the frame is flagged and
+never passed as good.
 
 DMA descriptors
 ---------------
