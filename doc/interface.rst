@@ -1721,6 +1721,10 @@ slow slot launches in every cycle n that begins a slow cycle, at the boundary
 of n plus its offset, and belongs to the fast cycle in which its launch time
 falls. Invalid slots launch nothing.
 
+The commit check does not look for frames that overlap on the wire. A cyclic
+copy whose launch count comes while its port is still sending an earlier frame
+is not sent and logs ``ERR_TX_LATE``, because a cyclic frame never starts late.
+
 Descriptor window
 ~~~~~~~~~~~~~~~~~
 
