@@ -436,60 +436,58 @@ node k+1 both report link (for k = 0 or k = N the main device's own port
 stands in for the missing node). Both ports are still closed, so the ring
 runs on in broken mode until the manager opens them.
 
-The nodes process frames only from port 0 to port 1, so after healing every
-frame is launched on P and nodes k+1 to N are reached through the repaired
-segment instead of from S. Let s_P be the time from a launch SFD on P to the
-SFD at port 0 of node k, and s_S the time from a launch SFD on S to the SFD at
-port 1 of node k+1, both from the DC node table. A copy from S leaves port 1 of
-node k+1 at s_S + r_(k+1) + f_(k+1) after launch, and a frame through the
-repaired segment at s_P + f_k + d_k + f_(k+1). The change-over is safe when the
-new path is not shorter than the old one:
+Every copy is processed in its own launch direction (see "Fieldbus protocol",
+section Node processing), so the ring can run with either port as its only
+launching port. The manager uses this to choose a direction in which every
+node sees its new frames arrive after its old ones. No node then has to send
+two streams out of one port, which an on-the-fly node could not do.
 
-   s_P + f_k  >=  s_S + r_(k+1),
+Let s_P be the time from a launch SFD on P to the SFD at port 0 of node k, and
+s_S the time from a launch SFD on S to the SFD at port 1 of node k+1, both
+from the DC node table. The repaired segment's delay d_k is taken as zero
+because it has not been measured, which only adds margin.
 
-taking the repaired segment's delay d_k as zero because it has not been
-measured. Then the last copies from S leave node k+1 before the first frames
-through the repaired segment arrive, in every cycle alignment.
+- When s_P + f_k >= s_S + r_(k+1), the manager heals to normal mode. From a
+  fast-cycle boundary t0 every frame is launched on P alone. Nodes k+1 to N,
+  which were reached from S, are then reached through the repaired segment no
+  earlier than before, so the last S copies leave node k+1 through port 1
+  before the first frames from P arrive at it.
+- Otherwise the manager heals to reversed mode. From t0 every frame is launched
+  on S alone as an S copy, processed by nodes N down to 1 and expected back on
+  P with hop count N. Nodes 1 to k, which were reached from P, are then
+  reached through the repaired segment later than before, so the last P
+  copies leave node k through port 0 before the first frames from S arrive at
+  it.
 
-When the condition holds, the manager chooses a fast-cycle boundary t0 and
-writes both nodes an opening time:
+The opening times are written to both nodes before t0:
 
-- from t0 every frame is launched on P alone, and nothing is launched on S;
 - node k opens port 1 at t0 + s_P - 336 ns, in its own system time;
 - node k+1 opens port 0 at t0 + s_S - 336 ns.
 
-The first frame from t0 is slot 0 at the boundary. Consecutive SFDs on one
-path are at least 672 ns apart, so an opening time half that before the
-first frame of the new path falls between the last frame of the old path and
-the first of the new one with ample margin for the 20 ns of node time error.
-Node k turns back every frame launched before t0 and passes every later one,
-and node k+1 turns back every copy from S. The frames launched from t0 are
-expected on S, with hop count N. Copies launched before t0 return and merge as
-usual. The ring is in normal mode from t0, and the manager confirms from the
-port status that both ports opened. A port that did not open shows up as a new
-break.
+Consecutive SFDs on one path are at least 672 ns apart, so each opening time
+falls between the last frame launched before t0 and the first launched from
+it, with ample margin for the 20 ns of node time error. Frames launched before
+t0 are turned back as before, and their copies return and merge as usual. The
+frames from t0 are expected on one port with hop count N. The manager confirms
+from the port status that both ports opened, and a port that did not open
+shows up as a new break.
 
-When the condition fails, the nodes past the break would be reached earlier
-by the difference Δ = s_S + r_(k+1) - s_P - f_k. Their old stream (copies
-from S of the cycles launched in the Δ before the change) and their new stream
-(frames of the cycles launched in the Δ after it) would then have to leave
-node k+1 through port 1 in the same Δ. At a cyclic load ρ that is 2ρ of the
-line rate, and on-the-fly nodes cannot hold a frame back. The ring therefore
-stays in broken mode with both links up and every cycle complete, and the
-manager reports that the break has healed but is held. Software can order the
-change-over anyway. The manager then stops launching on S at a boundary t1 and
-opens node k only at the first boundary t2 at which a frame through the
-repaired segment reaches node k+1 after the last copy from S has left it, and
-node k+1 as above. The frames of the cycles from t1 up to t2, ceil(Δ / T)
-cycles, reach only nodes 1 to k and are flagged ``WKC_SHORT``.
+In reversed mode the ring is complete and every cycle is complete, with S and
+P exchanging roles for launch and return. The DC engine writes every node the
+delay of its path from S. The ring returns to launching on P only at a
+fast-cycle boundary preceded by an idle time, after the cycle's last cyclic
+launch, at least as long as the largest difference between a node's path time
+from S and from P. The scheduler knows that idle time from the table. When the
+table leaves no such idle time the ring stays in reversed mode, which loses
+nothing, and software can order the return, which flags at most
+ceil(Δ / T) cycles as ``WKC_SHORT`` for a path difference Δ and fast cycle T.
 
 In the worked case of a break in segment 1 whose copies from S reach node 2
-100 µs after the frames from P reach node 1, Δ is about 100 µs, so healing is
-held, and an ordered change-over at T = 31.25 µs flags 4 cycles. Breaks nearer
-S than P by path time heal without loss. In the example ring the condition
-holds from k = 91 (for k = 91, s_P + f_k = 91 x 100 + 91 x 1,000 = 100.1 µs
-against s_S + r_(k+1) = 165 x 100 + 165 x 500 = 99.0 µs, while k = 90 gives
-99.0 µs against 99.6 µs).
+100 µs after the frames from P reach node 1, s_P + f_1 is far below
+s_S + r_2, so the ring heals to reversed mode and no cycle is lost. With the
+example ring the choice switches at k = 91 (for k = 91, s_P + f_k = 91 x 100 +
+91 x 1,000 = 100.1 µs against s_S + r_(k+1) = 165 x 100 + 165 x 500 = 99.0 µs,
+so the ring heals to normal mode).
 
 The time at healing is handled as at a break (see DC engine). Before t0 the DC
 engine sets HOLD in nodes k+1 to N through their copies from S and waits for

@@ -170,14 +170,11 @@ column names the test or run that covers the finding once it exists.
        still turns back the copies from S, and both streams must leave its
        port 1 at 120% of line rate, damaging about three cycles.
      - high
-     - Partly fixed. The change-over to P alone, with both ports opened at
-       times computed so that no frame straddles them, is made when the path
-       through the repaired segment is not shorter than the path from S.
-       Otherwise the ring is held in broken mode, which loses nothing, and an
-       ordered change-over flags ceil(Δ / T) cycles. The suggested single
-       launch port does not work because nodes process only from port 0 to
-       port 1, and a loss-free change-over for breaks nearer P needs
-       processing in the launch direction, a protocol change not taken.
+     - Fixed in the protocol and the healing rule. Each copy is processed in
+       its own launch direction, and at healing the ring launches from the
+       one port for which every node sees its new frames arrive after its
+       old ones: P (normal mode) or S (reversed mode). Opening times are
+       computed so that no frame straddles them.
      - not yet covered
    * - S1
      - 64 frames a cycle over 16 cycles take all 1,024 tags and leave none for

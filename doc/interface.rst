@@ -1821,8 +1821,8 @@ Redundancy
      - RO
      - 0x00000000
      - [0] ``BROKEN``; [1] ``HEALING``, both nodes at the break are being
-       opened; [2] ``POSITION_VALID``; [3] ``HELD``, the break has healed but
-       the change-over would be unsafe; [24:16] ``POSITION`` k, the break lies
+       opened; [2] ``POSITION_VALID``; [3] ``REVERSED``, the ring launches on S
+       and expects its frames back on P; [24:16] ``POSITION`` k, the break lies
        in segment k, between node k and node k+1
    * - 0x088
      - ``RED_EVENTS``
@@ -1844,19 +1844,22 @@ Redundancy
      - ``RED_CMD``
      - WO
      - 0x00000000
-     - [0] ``CHANGE_OVER``, return to normal mode although ``HELD`` is set
+     - [0] ``RETURN``, return a reversed ring to launching on P at the next
+       fast-cycle boundary
 
 ``POSITION`` is valid from the first returned copy that gives it, at most two
 cycles after the break, until the ring returns to normal mode. A break in the
 first segment gives 0 and one in the last segment gives N.
 
-With ``HEAL`` set the manager opens the healed ports and returns the ring to
-normal mode without losing a cycle when the change-over is safe, as defined
-in "Architecture", section Healing. When it is not, the ring stays broken with
-``HELD`` set and every cycle complete. ``CHANGE_OVER`` then orders the
-change-over, and the frames of the cycles that reach only part of the ring
-during it are flagged ``WKC_SHORT``. ``CHANGE_OVER`` is refused while
-``HELD`` is clear.
+With ``HEAL`` set the manager opens the healed ports and ends broken mode
+without losing a cycle, as defined in "Architecture", section Healing. It
+heals to normal mode, or to reversed mode with ``REVERSED`` set when the
+nodes before the break would otherwise be reached earlier than before. A
+reversed ring goes back to launching on P by itself at the first fast-cycle
+boundary whose preceding idle time allows it. ``RETURN`` orders the return at
+the next boundary instead, and the frames of the cycles that reach only part
+of the ring during it are flagged ``WKC_SHORT``. ``RETURN`` is ignored while
+``REVERSED`` is clear.
 
 DC engine
 ~~~~~~~~~

@@ -351,10 +351,16 @@ without processing.
 Node processing
 ---------------
 
-A node processes frames that arrive on port 0 and sends them out of port 1.
-Frames that arrive on port 1 are passed to port 0 without being processed.
+A node processes a frame in the direction given by its copy bit. A frame with
+copy 0 (a P copy, and every frame that the main device forwards) is processed
+while it travels from port 0 to port 1. A frame with copy 1 (an S copy) is
+processed while it travels from port 1 to port 0. A frame travelling the other
+way is passed without being processed. In normal mode the main device launches
+P copies only, so every node processes each frame on its way from P to S.
 Processing means incrementing the hop count, carrying out the datagrams and
-sending the frame on with a new FCS. Passing changes no byte.
+sending the frame on with a new FCS. Passing changes no byte. A frame takes
+the same time through a node whether it is processed or passed: FORWARD_TIME
+from port 0 to port 1 and RETURN_TIME from port 1 to port 0.
 
 A node holds back the writes of a frame until its last byte. If the received
 FCS is bad, or the receiver reports an error, the node discards the writes,
@@ -403,13 +409,14 @@ node. A port can carry frames out only while it has link and is open. A port
 that cannot is said to be looped, and the node turns back the frames that would
 leave through it.
 
-- A processed frame that cannot leave through port 1 is turned back into port
-  0's path, as if it had arrived on port 1, and leaves through port 0 without
-  further processing.
-- A frame arriving on port 1 that cannot leave through port 0 is turned back
-  into the processing path, as if it had arrived on port 0, and is processed and
-  sent out of port 1.
+- A frame that cannot leave through port 1 is turned back into the path from
+  port 1 to port 0, as if it had arrived on port 1, and leaves through port 0.
+- A frame that cannot leave through port 0 is turned back into the path from
+  port 0 to port 1, as if it had arrived on port 0, and leaves through port 1.
 - A frame that would have to be turned back at both ports is dropped.
+
+A turned-back frame is processed on the one of its two legs through the node
+that matches its copy bit, so no node processes a frame twice.
 
 A turned-back frame behaves as if the port's transmitter were cabled to its
 own receiver with a cable of zero length. A frame turned back at port 1
@@ -419,10 +426,13 @@ turned back at port 0 leaves port 1 after its return time plus its forward
 time.
 
 With a break in segment k (0 to N), a frame launched on P is processed by
-nodes 1 to k, turned back by node k and returned to P with hop count k. A frame
-launched on S passes nodes N down to k+1 unprocessed, is turned back into
-processing by node k+1 and is processed by nodes k+1 to N, and returns to S
-with hop count N - k. Every node is processed by exactly one of the two copies.
+nodes 1 to k, turned back by node k, passes nodes k to 1 unprocessed and
+returns to P with hop count k. A frame launched on S is processed by nodes N
+down to k+1, turned back by node k+1, passes nodes k+1 to N unprocessed and
+returns to S with hop count N - k. Every node is processed by exactly one of
+the two copies. A P copy that the main device forwards out of S after a break
+passes nodes N down to k+1, is turned back by node k+1 and is processed by
+nodes k+1 to N on its way back to S.
 For example, with N = 5 and a break in segment 2, the P copy returns with hop
 count 2 and the S copy with hop count 3.
 
@@ -435,9 +445,9 @@ repaired cable does not join the two halves of a broken ring at an instant the
 main device did not choose.
 
 A closed port with link still accepts the frames that it receives. A frame
-arriving on a closed port 0 is processed and sent out of port 1, and one
-arriving on a closed port 1 is passed to port 0. Only the sending side of a
-closed port is looped.
+arriving on a closed port 0 travels on to port 1, and one arriving on a
+closed port 1 travels on to port 0, each processed or passed by its copy bit.
+Only the sending side of a closed port is looped.
 
 The main device opens a port with a timed opening. It writes OPENING_TIME, in
 the node's own system time, and then sets the port's ARM bit in PORT_CONTROL.
@@ -459,8 +469,9 @@ system time is its local time plus OFFSET. The SFD of a frame at a port is the
 instant at which the first byte after the SFD crosses the port's media
 interface, and every time in this protocol (latches, forward and return times,
 delays and the reference time) refers to that instant. A node's SFD for a
-datagram is the SFD of its frame at port 0, or, for a frame turned back into
-processing at port 0, the instant it would have arrived there.
+datagram is the SFD at the port where the frame's processing leg begins
+(port 0 for a P copy, port 1 for an S copy), or, for a frame turned back into
+its processing leg, the instant it would have arrived at that port.
 
 DELAY is the propagation time from the SFD of the frame's launch at the main
 device to the node's SFD, along the path of the copy that the node processes.
