@@ -17,6 +17,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/bdc_mutants.csv"
 SEED_FILE = ROOT / "dv/mutants/bdc_mutants.seed"
 WAIVERS = ROOT / "dv/mutants/bdc_mutant_waivers.txt"
+REMOVED = ROOT / "dv/mutants/bdc_mutants_removed.csv"
 WORK = ROOT / "build/mutants"
 HEADER_NOTE = ("# Deliberate test bugs: each row is a one-line fault that is applied to a copy "
                "of the RTL, never to the product, and must be caught by the named test.")
@@ -193,12 +194,14 @@ def test_for(path, choices):
 
 def draw(arguments):
     rows = read_table()
-    if any(row["unit"] == arguments.unit for row in rows):
-        sys.exit(f"unit {arguments.unit} already has rows; later draws only add other units")
+    removed = list(csv.DictReader(
+        line for line in REMOVED.open() if not line.startswith("#"))) if REMOVED.exists() else []
+    # a line drawn before, kept or removed, is never drawn again
+    used = {(row["file"], row["old"]) for row in rows + removed}
     pools = {"control": [], "data": []}
     for path in unit_files(arguments.unit):
         for number, text, kind in candidate_lines(path):
-            if mutate(text, 0)[0] is not None:
+            if (path, text.strip()) not in used and mutate(text, 0)[0] is not None:
                 pools[kind].append(f"{path}:{number}")
     if not pools["control"] and not pools["data"]:
         sys.exit(f"unit {arguments.unit} has no candidate lines")
@@ -209,7 +212,7 @@ def draw(arguments):
     drawn = [(entry, "control") for entry in shuf(pools["control"], control_count)]
     drawn += [(entry, "data") for entry in shuf(pools["data"], data_count)]
 
-    next_id = 1 + max((int(row["id"]) for row in rows), default=0)
+    next_id = 1 + max((int(row["id"]) for row in rows + removed), default=0)
     for entry, kind in drawn:
         path, number = entry.rsplit(":", 1)
         text = (ROOT / path).read_text().splitlines()[int(number) - 1]
