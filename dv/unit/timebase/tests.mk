@@ -1,0 +1,13 @@
+TESTS += timebase_exact timebase_map
+
+timebase_exact_FILES := dv/unit/timebase/bdc_timebase_tb.f
+timebase_exact_TOP := bdc_timebase_tb
+timebase_exact_SEEDS := 1 2
+timebase_exact_PLUSARGS := +test=exact
+timebase_exact_UNIT := timebase
+
+timebase_map_FILES := dv/unit/timebase/bdc_timebase_tb.f
+timebase_map_TOP := bdc_timebase_tb
+timebase_map_SEEDS := 1 2 3
+timebase_map_PLUSARGS := +test=map
+timebase_map_UNIT := timebase
