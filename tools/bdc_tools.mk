@@ -16,3 +16,6 @@ ELAB_ERROR_PATTERN := ^(ERROR|Error|Warning)
 # $(1) file list, $(2) top
 ELAB_RUN = gatesyn lint --top $(2) --rules chip --no-latches --blackbox $(ELAB_CLOCK_GATE) \
   $(addprefix --ours ,$(shell cat $(ELAB_MODELS))) -f $(1)
+
+# installed tools that the flow needs
+TOOLS_REQUIRED := $(SIM4_TOOL) $(ELAB_TOOL)
