@@ -42,9 +42,10 @@ LINT_NAMES := $(BUILDS) $(LINT_GROUPS)
 files_of = $(if $(filter $(1),$(BUILDS)),rtl/$(1).f,$($(1)_FILES))
 top_of = $(if $(filter $(1),$(BUILDS)),$(1),$($(1)_TOP))
 
-.PHONY: help lint test elab model mutants ci clean FORCE
+.PHONY: help check-tools lint test elab model mutants ci clean FORCE
 
 help:
+	@echo "make check-tools  every tool that ci needs is on PATH"
 	@echo "make lint      Verilator -Wall and slang on every build and lint group"
 	@echo "make test      every test on every seed under Verilator and the simulator"
 	@echo "               (TEST=name for one test, SIMS=verilator or SIMS=sim4)"
@@ -54,6 +55,15 @@ help:
 	@echo "make ci        lint, test, elab and mutants, with one summary line"
 	@echo "builds: $(if $(BUILDS),$(BUILDS),none yet)   lint groups: $(LINT_GROUPS)"
 	@echo "tests: $(TESTS)"
+
+# every tool the ci steps call must be on PATH
+check-tools:
+	@missing=0; \
+	for tool in $(VERILATOR) $(SLANG) $(TOOLS_REQUIRED) $(PYTHON) shuf; do \
+	  if command -v $$tool > /dev/null; then echo "found   $$tool"; \
+	  else echo "missing $$tool"; missing=$$((missing + 1)); fi; \
+	done; \
+	[ $$missing -eq 0 ]
 
 # summary of result files, each holding a status and a name; a missing file fails
 define summarize
@@ -132,7 +142,7 @@ $(BUILD)/test/%/verilator/built: FORCE
 	@mkdir -p $(@D); rm -f $@; \
 	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $($*_VERILATOR_FLAGS) $(WAIVERS) -f $($*_FILES) \
 	  --top-module $($*_TOP) -Mdir $(@D) -o sim > $(BUILD)/test/$*.verilator.build.log 2>&1; \
-	then touch $@; else cat $(BUILD)/test/$*.verilator.build.log; fi
+	then touch $@; else cat $(BUILD)/test/$*.verilator.build.log || true; fi
 
 # pass needs exit status 0, a PASS line, and no error or FAIL line
 .SECONDEXPANSION:
@@ -181,7 +191,8 @@ $(BUILD)/model/%.result: dv/protocol_model/%.m FORCE
 # mutants of the units whose tests pass
 mutants:
 	@mkdir -p $(BUILD)/mutants
-	$(PYTHON) dv/mutants/bdc_mutants.py run --units "$(MUTANT_UNITS)" --jobs $(JOBS)
+	$(PYTHON) dv/mutants/bdc_mutants.py run --units "$(MUTANT_UNITS)" --jobs $(JOBS) \
+	  --work $(BUILD)/mutants
 
 # every step runs, and the last line sums them
 CI_STEPS := lint test elab mutants

@@ -225,9 +225,9 @@ def draw(arguments):
     write_table(rows)
 
 
-def run_one(row, jobs):
+def run_one(row, jobs, work):
     identifier = row["id"]
-    folder = WORK / str(identifier)
+    folder = work / str(identifier)
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
     for name in COPIED:
@@ -288,7 +288,7 @@ def run(arguments):
     waivers = read_waivers()
     workers = max(1, arguments.jobs // 2)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        results = list(pool.map(lambda row: run_one(row, 2), rows))
+        results = list(pool.map(lambda row: run_one(row, 2, arguments.work.resolve()), rows))
 
     passed = failed = 0
     for row, (status, detail) in zip(rows, results):
@@ -317,6 +317,7 @@ def main():
     running.add_argument("ids", nargs="*")
     running.add_argument("--units", help="only rows of these units, separated by spaces")
     running.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    running.add_argument("--work", type=Path, default=WORK, help="folder for the copies")
     arguments = parser.parse_args()
     if arguments.command == "draw":
         draw(arguments)
