@@ -1,0 +1,810 @@
+module bdc_sched #(
+    parameter bdc_pkg::bdc_cfg_t Cfg = bdc_pkg::BDC_CFG_DEFAULT,
+    parameter type table_req_t = bdc_pkg::bdc_table_req_t,
+    parameter type table_rsp_t = bdc_pkg::bdc_table_rsp_t,
+    parameter type table_read_t = bdc_pkg::bdc_table_read_t,
+    parameter type build_req_t = bdc_pkg::bdc_build_req_t,
+    parameter type cycle_event_t = bdc_pkg::bdc_cycle_event_t,
+    parameter type map_t = bdc_pkg::bdc_time_map_t
+) (
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    // the ring settings also serve the builder and the tracker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bdc_pkg::bdc_ring_ctrl_t                        ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    [   bdc_pkg::NS_W-1:0] now_ns,
+    input  map_t                                           tx_map,
+    input  logic                    [ bdc_pkg::COPIES-1:0] launch_copies,
+    input  logic                                           broken,
+    input  logic                    [bdc_pkg::EPOCH_W-1:0] epoch,
+    // register access
+    input  logic                                           table_req_valid,
+    output logic                                           table_req_ready,
+    input  table_req_t                                     table_req,
+    output logic                                           table_rsp_valid,
+    output table_rsp_t                                     table_rsp,
+    // builder read
+    input  logic                                           build_read_valid,
+    output logic                                           build_read_ready,
+    input  table_read_t                                    build_read,
+    output logic                                           build_data_valid,
+    output table_rsp_t                                     build_data,
+    // return processor read
+    input  logic                                           return_read_valid,
+    output logic                                           return_read_ready,
+    input  table_read_t                                    return_read,
+    output logic                                           return_data_valid,
+    output table_rsp_t                                     return_data,
+    // build requests
+    output logic                                           build_req_valid,
+    input  logic                                           build_req_ready,
+    output build_req_t                                     build_req,
+    input  logic                                           build_done,
+    // cycle events
+    output logic                                           cycle_closed_valid,
+    output cycle_event_t                                   cycle_closed,
+    output logic                                           cycle_swap_valid,
+    output cycle_event_t                                   cycle_swap,
+    // next cyclic launch per copy port
+    output logic                    [ bdc_pkg::COPIES-1:0] next_launch_valid,
+    output logic                    [   bdc_pkg::NS_W-1:0] next_launch_ns    [bdc_pkg::COPIES],
+    // errors
+    output logic                                           table_error_valid,
+    output logic                    [ bdc_pkg::SLOT_W-1:0] table_error_slot,
+    output logic                                           launch_unmapped
+);
+
+  import bdc_pkg::*;
+
+  localparam int unsigned SlotAddressWidth = SLOT_W + 1;
+  localparam int unsigned DescAddressWidth = DESC_W + 1;
+  localparam int unsigned SlotDepth = 2 * Cfg.slots;
+  localparam int unsigned DescDepth = 2 * Cfg.descriptors;
+  localparam int unsigned SlotWidth = $bits(bdc_slot_t);
+  localparam int unsigned DescWidth = $bits(bdc_desc_t);
+  localparam int unsigned PendingDepth = 4;
+  localparam int unsigned LaunchQueueDepth = 32;
+  localparam int unsigned PendingCountWidth = $clog2(PendingDepth + 1);
+  localparam int unsigned LaunchCountWidth = $clog2(LaunchQueueDepth + 1);
+  localparam int unsigned DoneWidth = 16;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]  slot;
+    logic [CYCLE_W-1:0] cycle;
+    logic [NS_W-1:0]    launch_ns;
+    logic [COPIES-1:0]  copies;
+    logic               broken;
+    logic [EPOCH_W-1:0] epoch;
+  } pending_t;
+
+  // Both banks share each array, with the bank as the top address bit. The
+  // plain table runs from bank 0 and writes land there directly.
+  logic edit_bank;
+  logic run_bank;
+
+  assign edit_bank = 1'b0;
+  assign run_bank  = 1'b0;
+
+  // ---------------------------------------------------------------------
+  // table copies
+
+  // Each reader has its own copy of the arrays, all written together, so
+  // every read port has a fixed latency of one cycle and needs no arbiter.
+  // The registers read back through the return processor's copy.
+  localparam int unsigned SlotCopies = 4;
+  localparam int unsigned SlotFast = 0;
+  localparam int unsigned SlotSlow = 1;
+  localparam int unsigned SlotBuild = 2;
+  localparam int unsigned SlotReturn = 3;
+  localparam int unsigned DescCopies = 2;
+  localparam int unsigned DescBuild = 0;
+  localparam int unsigned DescReturn = 1;
+
+  logic                        slot_write;
+  logic                        desc_write;
+  logic [SlotAddressWidth-1:0] slot_write_address;
+  logic [DescAddressWidth-1:0] desc_write_address;
+  logic                        slot_read          [SlotCopies];
+  logic [SlotAddressWidth-1:0] slot_read_address  [SlotCopies];
+  logic [       SlotWidth-1:0] slot_read_data     [SlotCopies];
+  logic                        desc_read          [DescCopies];
+  logic [DescAddressWidth-1:0] desc_read_address  [DescCopies];
+  logic [       DescWidth-1:0] desc_read_data     [DescCopies];
+
+  assign table_req_ready = !return_read_valid || table_req.write;
+  assign slot_write = table_req_valid && table_req_ready && table_req.write &&
+      table_req.kind == TABLE_SLOT;
+  assign desc_write = table_req_valid && table_req_ready && table_req.write &&
+      table_req.kind == TABLE_DESC;
+  assign slot_write_address = {edit_bank, table_req.index[SLOT_W-1:0]};
+  assign desc_write_address = {edit_bank, table_req.index};
+
+  for (genvar c = 0; c < SlotCopies; c++) begin : g_slot_copy
+    bdc_ram_1r1w #(
+        .DEPTH(SlotDepth),
+        .WIDTH(SlotWidth)
+    ) u_slots (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .read (slot_read[c]),
+        .raddr(slot_read_address[c]),
+        .rdata(slot_read_data[c]),
+        .write(slot_write),
+        .waddr(slot_write_address),
+        .wdata(table_req.slot)
+    );
+  end
+
+  for (genvar c = 0; c < DescCopies; c++) begin : g_desc_copy
+    bdc_ram_1r1w #(
+        .DEPTH(DescDepth),
+        .WIDTH(DescWidth)
+    ) u_descs (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .read (desc_read[c]),
+        .raddr(desc_read_address[c]),
+        .rdata(desc_read_data[c]),
+        .write(desc_write),
+        .waddr(desc_write_address),
+        .wdata(table_req.desc)
+    );
+  end
+
+  // builder port
+  logic build_read_fire;
+  logic build_read_slot_q;
+
+  assign build_read_ready = 1'b1;
+  assign build_read_fire = build_read_valid && build_read_ready;
+  assign slot_read[SlotBuild] = build_read_fire && build_read.kind == TABLE_SLOT;
+  assign slot_read_address[SlotBuild] = {build_read.bank, build_read.index[SLOT_W-1:0]};
+  assign desc_read[DescBuild] = build_read_fire && build_read.kind == TABLE_DESC;
+  assign desc_read_address[DescBuild] = {build_read.bank, build_read.index};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_data_valid  <= 1'b0;
+      build_read_slot_q <= 1'b0;
+    end else begin
+      build_data_valid  <= build_read_fire;
+      build_read_slot_q <= build_read.kind == TABLE_SLOT;
+    end
+  end
+
+  always_comb begin
+    build_data = '0;
+    if (build_read_slot_q) begin
+      build_data.slot = bdc_slot_t'(slot_read_data[SlotBuild]);
+    end else begin
+      build_data.desc = bdc_desc_t'(desc_read_data[DescBuild]);
+    end
+  end
+
+  // return processor port, shared with register reads
+  logic return_fire;
+  logic register_read_fire;
+  logic shared_read;
+  logic shared_slot;
+  logic [DESC_W-1:0] shared_index;
+  logic shared_bank;
+  logic return_data_pending_q;
+  logic register_data_pending_q;
+  logic shared_slot_q;
+  table_rsp_t shared_data;
+
+  assign return_read_ready = 1'b1;
+  assign return_fire = return_read_valid && return_read_ready;
+  assign register_read_fire = table_req_valid && table_req_ready && !table_req.write;
+  assign shared_read = return_fire || register_read_fire;
+  assign shared_slot = return_fire ? return_read.kind == TABLE_SLOT : table_req.kind == TABLE_SLOT;
+  assign shared_index = return_fire ? return_read.index : table_req.index;
+  assign shared_bank = return_fire ? return_read.bank : edit_bank;
+  assign slot_read[SlotReturn] = shared_read && shared_slot;
+  assign slot_read_address[SlotReturn] = {shared_bank, shared_index[SLOT_W-1:0]};
+  assign desc_read[DescReturn] = shared_read && !shared_slot;
+  assign desc_read_address[DescReturn] = {shared_bank, shared_index};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_data_pending_q <= 1'b0;
+      register_data_pending_q <= 1'b0;
+      shared_slot_q <= 1'b0;
+    end else begin
+      return_data_pending_q <= return_fire;
+      register_data_pending_q <= register_read_fire;
+      shared_slot_q <= shared_slot;
+    end
+  end
+
+  always_comb begin
+    shared_data = '0;
+    if (shared_slot_q) begin
+      shared_data.slot = bdc_slot_t'(slot_read_data[SlotReturn]);
+    end else begin
+      shared_data.desc = bdc_desc_t'(desc_read_data[DescReturn]);
+    end
+  end
+
+  assign return_data_valid = return_data_pending_q;
+  assign return_data = shared_data;
+  assign table_rsp_valid = register_data_pending_q;
+  assign table_rsp = shared_data;
+
+  // ---------------------------------------------------------------------
+  // run control
+
+  typedef enum logic [1:0] {
+    RUN_IDLE,
+    RUN_SLOW_LENGTH,
+    RUN_START,
+    RUN_ACTIVE
+  } run_e;
+
+  run_e            run_q;
+  logic [NS_W-1:0] start_ns_q;
+  logic [    31:0] fast_ns_q;
+  logic [    15:0] slow_multiple_q;
+  logic [    31:0] lead_ns_q;
+  logic [    31:0] slow_ns_q;
+  logic [    15:0] slow_steps_q;
+  logic            running;
+  logic            cursor_start;
+
+  // The slow cycle length is summed one fast cycle a step, to avoid a
+  // multiplier. Settings are taken when the ring is enabled.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= RUN_IDLE;
+      start_ns_q <= '0;
+      fast_ns_q <= '0;
+      slow_multiple_q <= '0;
+      lead_ns_q <= '0;
+      slow_ns_q <= '0;
+      slow_steps_q <= '0;
+    end else if (!ctrl.enable) begin
+      run_q <= RUN_IDLE;
+    end else begin
+      case (run_q)
+        RUN_IDLE: begin
+          start_ns_q <= ctrl.start_ns;
+          fast_ns_q <= ctrl.fast_cycle_ns;
+          slow_multiple_q <= (ctrl.slow_multiple == '0) ? 16'd1 : ctrl.slow_multiple;
+          lead_ns_q <= ctrl.lead_ns;
+          slow_ns_q <= '0;
+          slow_steps_q <= '0;
+          run_q <= RUN_SLOW_LENGTH;
+        end
+        RUN_SLOW_LENGTH: begin
+          slow_ns_q <= slow_ns_q + fast_ns_q;
+          slow_steps_q <= slow_steps_q + 1'b1;
+          if (slow_steps_q + 1'b1 == slow_multiple_q) begin
+            run_q <= RUN_START;
+          end
+        end
+        RUN_START: begin
+          run_q <= RUN_ACTIVE;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign running = ctrl.enable && (run_q == RUN_START || run_q == RUN_ACTIVE);
+  assign cursor_start = ctrl.enable && run_q == RUN_START;
+
+  // ---------------------------------------------------------------------
+  // fast and slow lists
+
+  logic               fast_valid;
+  logic               fast_ready;
+  logic               fast_boundary;
+  logic               fast_build;
+  logic [ SLOT_W-1:0] fast_slot;
+  logic [CYCLE_W-1:0] fast_cycle;
+  logic [   NS_W-1:0] fast_launch_ns;
+  logic [   NS_W-1:0] fast_lead_ns;
+  logic               fast_error_valid;
+  logic [ SLOT_W-1:0] fast_error_slot;
+  logic               slow_valid;
+  logic               slow_ready;
+  logic               slow_boundary;
+  logic               slow_build;
+  logic [ SLOT_W-1:0] slow_slot;
+  // slow items take the cycle of the fast boundary before them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CYCLE_W-1:0] slow_cycle;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [   NS_W-1:0] slow_launch_ns;
+  logic [   NS_W-1:0] slow_lead_ns;
+  logic               slow_error_valid;
+  logic [ SLOT_W-1:0] slow_error_slot;
+
+  bdc_sched_cursor #(
+      .Cfg(Cfg)
+  ) u_fast (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (running),
+      .start         (cursor_start),
+      .cycle_class   (CLASS_FAST),
+      .bank          (run_bank),
+      .start_ns      (start_ns_q),
+      .period_ns     (fast_ns_q),
+      .lead_ns       (lead_ns_q),
+      .slot_read     (slot_read[SlotFast]),
+      .slot_address  (slot_read_address[SlotFast]),
+      .slot_data     (bdc_slot_t'(slot_read_data[SlotFast])),
+      .item_valid    (fast_valid),
+      .item_ready    (fast_ready),
+      .item_boundary (fast_boundary),
+      .item_build    (fast_build),
+      .item_slot     (fast_slot),
+      .item_cycle    (fast_cycle),
+      .item_launch_ns(fast_launch_ns),
+      .item_lead_ns  (fast_lead_ns),
+      .error_valid   (fast_error_valid),
+      .error_slot    (fast_error_slot)
+  );
+
+  bdc_sched_cursor #(
+      .Cfg(Cfg)
+  ) u_slow (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (running),
+      .start         (cursor_start),
+      .cycle_class   (CLASS_SLOW),
+      .bank          (run_bank),
+      .start_ns      (start_ns_q),
+      .period_ns     (slow_ns_q),
+      .lead_ns       (lead_ns_q),
+      .slot_read     (slot_read[SlotSlow]),
+      .slot_address  (slot_read_address[SlotSlow]),
+      .slot_data     (bdc_slot_t'(slot_read_data[SlotSlow])),
+      .item_valid    (slow_valid),
+      .item_ready    (slow_ready),
+      .item_boundary (slow_boundary),
+      .item_build    (slow_build),
+      .item_slot     (slow_slot),
+      .item_cycle    (slow_cycle),
+      .item_launch_ns(slow_launch_ns),
+      .item_lead_ns  (slow_lead_ns),
+      .error_valid   (slow_error_valid),
+      .error_slot    (slow_error_slot)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_error_valid <= 1'b0;
+      table_error_slot  <= '0;
+    end else begin
+      table_error_valid <= fast_error_valid || slow_error_valid;
+      table_error_slot  <= fast_error_valid ? fast_error_slot : slow_error_slot;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // merge in launch order
+
+  typedef struct packed {
+    logic               boundary;
+    logic               build;
+    logic               slow_boundary;
+    logic [SLOT_W-1:0]  slot;
+    logic [CYCLE_W-1:0] cycle;
+    logic [NS_W-1:0]    launch_ns;
+    logic [NS_W-1:0]    lead_ns;
+  } next_t;
+
+  logic                         compare_valid_q;
+  logic                         fast_high_less_q;
+  logic                         high_equal_q;
+  logic                         fast_low_not_greater_q;
+  logic                         pick_fast;
+  logic                         select;
+  logic                         pop_fast;
+  logic                         pop_slow;
+  logic                         next_valid_q;
+  next_t                        next_q;
+  logic                         fire;
+  logic                         next_free;
+  logic         [  CYCLE_W-1:0] cycle_q;
+  logic         [         15:0] slow_position_q;
+  logic         [         15:0] slow_position_next;
+  logic                         closing;
+  logic                         closed_pending_q;
+  cycle_event_t                 closed_event_q;
+  logic         [DoneWidth-1:0] closed_target_q;
+  logic         [DoneWidth-1:0] fired_count_q;
+  logic         [DoneWidth-1:0] resolved_count_q;
+  logic                         resolved_all;
+
+  // The 64-bit order compare is split into registered halves. A pop makes
+  // the next compare wait one cycle for the new heads.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compare_valid_q <= 1'b0;
+      fast_high_less_q <= 1'b0;
+      high_equal_q <= 1'b0;
+      fast_low_not_greater_q <= 1'b0;
+    end else begin
+      compare_valid_q <= running && fast_valid && slow_valid && !pop_fast && !pop_slow;
+      fast_high_less_q <= fast_launch_ns[NS_W-1:32] < slow_launch_ns[NS_W-1:32];
+      high_equal_q <= fast_launch_ns[NS_W-1:32] == slow_launch_ns[NS_W-1:32];
+      fast_low_not_greater_q <= fast_launch_ns[31:0] <= slow_launch_ns[31:0];
+    end
+  end
+
+  assign pick_fast = fast_high_less_q || (high_equal_q && fast_low_not_greater_q);
+  assign next_free = !next_valid_q || fire;
+
+  // a cycle closes when the next boundary is chosen with its work done
+  assign closing = pick_fast && fast_boundary && fast_cycle != '0;
+  assign select = running && compare_valid_q && fast_valid && slow_valid && next_free &&
+      !(closing && closed_pending_q);
+  assign pop_fast = select && pick_fast;
+  assign pop_slow = select && !pick_fast;
+  assign fast_ready = pop_fast;
+  assign slow_ready = pop_slow;
+
+  always_comb begin
+    slow_position_next = slow_position_q + 1'b1;
+    if (fast_cycle == '0 || slow_position_next == slow_multiple_q) begin
+      slow_position_next = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= 1'b0;
+      next_q <= '0;
+      cycle_q <= '0;
+      slow_position_q <= '0;
+    end else if (!running) begin
+      next_valid_q <= 1'b0;
+      cycle_q <= '0;
+      slow_position_q <= '0;
+    end else begin
+      if (fire) begin
+        next_valid_q <= 1'b0;
+      end
+      if (pop_fast) begin
+        next_valid_q <= 1'b1;
+        next_q.boundary <= fast_boundary;
+        next_q.build <= fast_build;
+        next_q.slow_boundary <= fast_boundary && slow_position_next == '0;
+        next_q.slot <= fast_slot;
+        next_q.cycle <= fast_boundary ? fast_cycle : cycle_q;
+        next_q.launch_ns <= fast_launch_ns;
+        next_q.lead_ns <= fast_lead_ns;
+        if (fast_boundary) begin
+          cycle_q <= fast_cycle;
+          slow_position_q <= slow_position_next;
+        end
+      end else if (pop_slow && !slow_boundary) begin
+        // the slow list's own boundary only paces it and is dropped here
+        next_valid_q <= 1'b1;
+        next_q.boundary <= 1'b0;
+        next_q.build <= slow_build;
+        next_q.slow_boundary <= 1'b0;
+        next_q.slot <= slow_slot;
+        next_q.cycle <= cycle_q;
+        next_q.launch_ns <= slow_launch_ns;
+        next_q.lead_ns <= slow_lead_ns;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // lead point
+
+  logic lead_valid_q;
+  logic now_high_greater_q;
+  logic now_high_equal_q;
+  logic now_low_not_less_q;
+  logic lead_reached;
+  logic pending_room;
+  logic launch_room;
+  logic fire_build;
+  logic swap_allowed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_valid_q <= 1'b0;
+      now_high_greater_q <= 1'b0;
+      now_high_equal_q <= 1'b0;
+      now_low_not_less_q <= 1'b0;
+    end else begin
+      lead_valid_q <= running && next_valid_q && !fire;
+      now_high_greater_q <= now_ns[NS_W-1:32] > next_q.lead_ns[NS_W-1:32];
+      now_high_equal_q <= now_ns[NS_W-1:32] == next_q.lead_ns[NS_W-1:32];
+      now_low_not_less_q <= now_ns[31:0] >= next_q.lead_ns[31:0];
+    end
+  end
+
+  assign lead_reached = lead_valid_q && next_valid_q &&
+      (now_high_greater_q || (now_high_equal_q && now_low_not_less_q));
+
+  // The output image swaps between the last image read of one cycle and the
+  // first of the next, so a boundary waits until every earlier request is done.
+  assign swap_allowed = !next_q.boundary || resolved_all;
+  assign fire_build = next_q.build;
+  assign fire = running && lead_reached && swap_allowed &&
+      (!fire_build || (pending_room && launch_room));
+
+  // ---------------------------------------------------------------------
+  // transmit count and build request
+
+  logic                               pending_in_ready;
+  logic                               pending_valid;
+  pending_t                           pending_in;
+  pending_t                           pending_out;
+  logic       [PendingCountWidth-1:0] pending_count;
+  logic                               request_in_ready;
+  build_req_t                         request_in;
+  logic       [PendingCountWidth-1:0] request_count;
+
+  assign pending_room = 32'(pending_count) + 32'(request_count) < PendingDepth;
+
+  assign pending_in.slot = next_q.slot;
+  assign pending_in.cycle = next_q.cycle;
+  assign pending_in.launch_ns = next_q.launch_ns;
+  assign pending_in.copies = launch_copies;
+  assign pending_in.broken = broken;
+  assign pending_in.epoch = epoch;
+
+  logic                                 count_req_valid;
+  bdc_time_to_count_req_t               count_req;
+  logic                                 count_rsp_valid;
+  bdc_time_to_count_rsp_t               count_rsp;
+  logic                   [COUNT_W-1:0] count_rsp_count;
+  logic                                 count_rsp_ok;
+
+  assign count_req_valid = fire && fire_build;
+  assign count_req.ns = next_q.launch_ns;
+  assign count_rsp_count = count_rsp.count;
+  assign count_rsp_ok = count_rsp.ok;
+
+  bdc_time_to_count #(
+      .map_t(map_t),
+      .req_t(bdc_time_to_count_req_t),
+      .rsp_t(bdc_time_to_count_rsp_t)
+  ) u_count (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .map      (tx_map),
+      .req_valid(count_req_valid),
+      .req      (count_req),
+      .rsp_valid(count_rsp_valid),
+      .rsp      (count_rsp)
+  );
+
+  bdc_fifo #(
+      .data_t(pending_t),
+      .DEPTH (PendingDepth)
+  ) u_pending (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (!running),
+      .in_valid (fire && fire_build),
+      .in_ready (pending_in_ready),
+      .in_data  (pending_in),
+      .out_valid(pending_valid),
+      .out_ready(count_rsp_valid),
+      .out_data (pending_out),
+      .count    (pending_count)
+  );
+
+  always_comb begin
+    request_in = '0;
+    request_in.slot = pending_out.slot;
+    request_in.cycle = pending_out.cycle;
+    request_in.bank = run_bank;
+    request_in.launch_ns = pending_out.launch_ns;
+    request_in.launch_count = count_rsp_count;
+    request_in.copies = pending_out.copies;
+    request_in.broken = pending_out.broken;
+    request_in.epoch = pending_out.epoch;
+  end
+
+  bdc_fifo #(
+      .data_t(build_req_t),
+      .DEPTH (PendingDepth)
+  ) u_requests (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (!running),
+      .in_valid (count_rsp_valid && pending_valid && count_rsp_ok),
+      .in_ready (request_in_ready),
+      .in_data  (request_in),
+      .out_valid(build_req_valid),
+      .out_ready(build_req_ready),
+      .out_data (build_req),
+      .count    (request_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_unmapped <= 1'b0;
+    end else begin
+      launch_unmapped <= count_rsp_valid && pending_valid && !count_rsp_ok;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // cycle events
+
+  // An unmapped launch never reaches the builder, so it resolves here.
+  assign resolved_all = fired_count_q == resolved_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fired_count_q <= '0;
+      resolved_count_q <= '0;
+      closed_pending_q <= 1'b0;
+      closed_event_q <= '0;
+      closed_target_q <= '0;
+      cycle_closed_valid <= 1'b0;
+      cycle_closed <= '0;
+      cycle_swap_valid <= 1'b0;
+      cycle_swap <= '0;
+    end else begin
+      cycle_closed_valid <= 1'b0;
+      cycle_swap_valid   <= 1'b0;
+      if (!running) begin
+        fired_count_q <= '0;
+        resolved_count_q <= '0;
+        closed_pending_q <= 1'b0;
+      end else begin
+        fired_count_q <= fired_count_q + DoneWidth'(fire && fire_build);
+        resolved_count_q <= resolved_count_q + DoneWidth'(build_done) +
+            DoneWidth'(count_rsp_valid && pending_valid && !count_rsp_ok);
+
+        if (select && closing) begin
+          closed_pending_q <= 1'b1;
+          closed_event_q.cycle <= fast_cycle - 1'b1;
+          closed_event_q.slow_boundary <= slow_position_next == '0;
+          closed_event_q.bank <= run_bank;
+          closed_target_q <= fired_count_q + DoneWidth'(fire && fire_build);
+        end else if (closed_pending_q && resolved_count_q == closed_target_q) begin
+          closed_pending_q <= 1'b0;
+          cycle_closed_valid <= 1'b1;
+          cycle_closed <= closed_event_q;
+        end
+
+        if (fire && next_q.boundary) begin
+          cycle_swap_valid <= 1'b1;
+          cycle_swap.cycle <= next_q.cycle;
+          cycle_swap.slow_boundary <= next_q.slow_boundary;
+          cycle_swap.bank <= run_bank;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // next cyclic launch per port
+
+  logic [COPIES-1:0] launch_queue_ready;
+  logic [COPIES-1:0] launch_queue_valid;
+  logic [COPIES-1:0] launch_queue_pop;
+  logic [NS_W-1:0] launch_queue_head[COPIES];
+  logic [LaunchCountWidth-1:0] launch_queue_count[COPIES];
+  logic [COPIES-1:0] head_high_passed_q;
+  logic [COPIES-1:0] head_high_equal_q;
+  logic [COPIES-1:0] head_low_passed_q;
+  logic [COPIES-1:0] head_compare_valid_q;
+
+  always_comb begin
+    launch_room = 1'b1;
+    for (int c = 0; c < COPIES; c++) begin
+      if (launch_copies[c] && !(32'(launch_queue_count[c]) + 1 < LaunchQueueDepth)) begin
+        launch_room = 1'b0;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_port
+    bdc_fifo #(
+        .data_t(logic [NS_W-1:0]),
+        .DEPTH (LaunchQueueDepth)
+    ) u_launches (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (!running),
+        .in_valid (fire && fire_build && launch_copies[c]),
+        .in_ready (launch_queue_ready[c]),
+        .in_data  (next_q.launch_ns),
+        .out_valid(launch_queue_valid[c]),
+        .out_ready(launch_queue_pop[c]),
+        .out_data (launch_queue_head[c]),
+        .count    (launch_queue_count[c])
+    );
+
+    // a launch leaves the queue once its time has passed
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_compare_valid_q[c] <= 1'b0;
+        head_high_passed_q[c] <= 1'b0;
+        head_high_equal_q[c] <= 1'b0;
+        head_low_passed_q[c] <= 1'b0;
+      end else begin
+        head_compare_valid_q[c] <= launch_queue_valid[c] && !launch_queue_pop[c];
+        head_high_passed_q[c] <= now_ns[NS_W-1:32] > launch_queue_head[c][NS_W-1:32];
+        head_high_equal_q[c] <= now_ns[NS_W-1:32] == launch_queue_head[c][NS_W-1:32];
+        head_low_passed_q[c] <= now_ns[31:0] > launch_queue_head[c][31:0];
+      end
+    end
+
+    assign launch_queue_pop[c] = head_compare_valid_q[c] && launch_queue_valid[c] &&
+        (head_high_passed_q[c] || (head_high_equal_q[c] && head_low_passed_q[c]));
+
+    // A launch not yet requested may still go out on either port, because
+    // the copies are taken at the lead point.
+    always_comb begin
+      // a disabled ring reports a launch in the far future, kept positive so
+      // that a signed difference from now still sees it ahead
+      if (!ctrl.enable) begin
+        next_launch_valid[c] = 1'b1;
+        next_launch_ns[c] = {1'b0, {(NS_W - 1) {1'b1}}};
+      end else if (launch_queue_valid[c]) begin
+        next_launch_valid[c] = 1'b1;
+        next_launch_ns[c] = launch_queue_head[c];
+      end else if (next_valid_q) begin
+        next_launch_valid[c] = 1'b1;
+        next_launch_ns[c] = next_q.launch_ns;
+      end else begin
+        next_launch_valid[c] = 1'b0;
+        next_launch_ns[c] = '0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {table_req_valid, build_read_valid, return_read_valid, build_req_ready, build_done}
+  ))
+  else $error("bdc_sched: unknown control input");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   build_req_valid && !build_req_ready ##1 running |->
+                   build_req_valid && $stable(
+      build_req
+  ))
+  else $error("bdc_sched: build request changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) count_rsp_valid |-> pending_valid)
+  else $error("bdc_sched: count response without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   count_rsp_valid && count_rsp_ok |-> request_in_ready)
+  else $error("bdc_sched: build request queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fire && fire_build |-> pending_in_ready)
+  else $error("bdc_sched: pending queue overflow");
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_launch_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     fire && fire_build && launch_copies[c] |-> launch_queue_ready[c])
+    else $error("bdc_sched: launch queue overflow");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   table_req_valid && !table_req_ready ##1 1 |-> table_req_valid)
+  else $error("bdc_sched: table request withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n) build_read_valid |-> !$isunknown(build_read))
+  else $error("bdc_sched: unknown builder read");
+
+  assert property (@(posedge clk) disable iff (!rst_n) running && build_done |->
+                   resolved_count_q != fired_count_q)
+  else $error("bdc_sched: build done without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> next_valid_q)
+  else $error("bdc_sched: fire without an item");
+`endif
+
+endmodule

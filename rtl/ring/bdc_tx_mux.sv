@@ -1,0 +1,483 @@
+module bdc_tx_mux #(
+    parameter bdc_pkg::bdc_cfg_t Cfg = bdc_pkg::BDC_CFG_DEFAULT,
+    parameter type launch_t = bdc_pkg::bdc_launch_t,
+    parameter type launch_report_t = bdc_pkg::bdc_launch_report_t,
+    parameter type mac_tx_t = bdc_pkg::bdc_mac_tx_t,
+    parameter type mac_report_t = bdc_pkg::bdc_mac_tx_report_t,
+    localparam int unsigned FrameWords = Cfg.tx_memory_bytes / bdc_pkg::WORD_BYTES,
+    localparam int unsigned FrameAddressWidth = $clog2(FrameWords)
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   copy,
+    input  logic           [    bdc_pkg::NS_W-1:0] now_ns,
+    input  logic           [                 31:0] guard_ns,
+    // cyclic frames from the builder
+    input  logic                                   launch_valid,
+    output logic                                   launch_ready,
+    // each port takes its own launches, so the copies mask is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  launch_t                                launch,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // transmit frame memory
+    output logic                                   frame_read_valid,
+    input  logic                                   frame_read_ready,
+    output logic           [FrameAddressWidth-1:0] frame_read_address,
+    input  logic                                   frame_data_valid,
+    input  logic           [  bdc_pkg::WORD_W-1:0] frame_data,
+    output logic                                   frame_release,
+    // MAC
+    output logic                                   mac_valid,
+    input  logic                                   mac_ready,
+    output mac_tx_t                                mac_tx,
+    input  logic                                   mac_report_valid,
+    output logic                                   mac_report_ready,
+    input  mac_report_t                            mac_report,
+    // launch reports
+    output logic                                   report_valid,
+    input  logic                                   report_ready,
+    output launch_report_t                         report,
+    // acyclic gate
+    input  logic                                   next_launch_valid,
+    input  logic           [    bdc_pkg::NS_W-1:0] next_launch_ns,
+    input  logic                                   gate_req_valid,
+    input  logic           [   bdc_pkg::LEN_W-1:0] gate_req_bytes,
+    output logic                                   gate_rsp_valid,
+    output logic                                   gate_rsp_open,
+    input  logic                                   gate_commit_valid,
+    output logic                                   gate_commit_ready,
+    input  logic           [   bdc_pkg::LEN_W-1:0] gate_commit_bytes
+);
+
+  import bdc_pkg::*;
+
+  localparam int unsigned PendingDepth = 8;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+  localparam int unsigned FrameWordsWidth = LEN_W - 1;
+  localparam int unsigned WireWidth = 19;
+  localparam int unsigned TagWordIndex = FB_HEADER_OFFSET / WORD_BYTES;
+  localparam int unsigned CopyBit = 8 * (FB_HEADER_OFFSET % WORD_BYTES) + 14;
+
+  // acyclic and forwarded frames join the cyclic source here
+  typedef enum logic [1:0] {
+    SOURCE_CYCLIC,
+    SOURCE_ACYCLIC,
+    SOURCE_FORWARD
+  } source_e;
+
+  typedef struct packed {
+    source_e                source;
+    logic [TAG_W-1:0]       tag;
+    logic [GEN_W-1:0]       gen;
+    logic [SLOT_W-1:0]      slot;
+    logic [CYCLE_W-1:0]     cycle;
+    logic [REPORT_ID_W-1:0] id;
+  } pending_t;
+
+  // wire time of a frame, padded, with FCS, preamble and gap
+  function automatic logic [WireWidth-1:0] wire_ns(input logic [LEN_W-1:0] bytes);
+    logic [LEN_W-1:0] padded;
+    padded = (bytes < LEN_W'(MIN_FRAME_BYTES)) ? LEN_W'(MIN_FRAME_BYTES) : bytes;
+    return {padded + LEN_W'(FCS_BYTES + PREAMBLE_BYTES + IFG_BYTES), 3'b000};
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // frame stream
+
+  logic                             active_q;
+  logic     [FrameAddressWidth-1:0] base_q;
+  logic     [  FrameWordsWidth-1:0] words_q;
+  logic     [                  1:0] tail_bytes_q;
+  logic     [  FrameWordsWidth-1:0] read_index_q;
+  logic     [  FrameWordsWidth-1:0] return_index_q;
+  logic                             timed_q;
+  logic     [          COUNT_W-1:0] launch_count_q;
+  logic     [      REPORT_ID_W-1:0] id_q;
+  logic                             inflight_q;
+  logic     [    OutCountWidth-1:0] out_count;
+  logic                             out_ready;
+  logic                             pending_ready;
+  logic                             updating;
+  logic                             start;
+  logic                             last_return;
+  logic                             read_fire;
+  mac_tx_t                          out_word;
+  pending_t                         pending_in;
+  logic                             pending_valid;
+  pending_t                         pending_out;
+
+  assign start = !active_q && launch_valid && pending_ready && !updating;
+  assign launch_ready = start;
+
+  assign frame_read_valid = active_q && read_index_q != words_q &&
+      (32'(out_count) + 32'(inflight_q) < OutDepth);
+  assign frame_read_address = base_q + FrameAddressWidth'(read_index_q);
+  assign read_fire = frame_read_valid && frame_read_ready;
+  assign last_return = frame_data_valid && return_index_q == words_q - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      base_q <= '0;
+      words_q <= '0;
+      tail_bytes_q <= '0;
+      read_index_q <= '0;
+      return_index_q <= '0;
+      timed_q <= 1'b0;
+      launch_count_q <= '0;
+      id_q <= '0;
+      inflight_q <= 1'b0;
+      frame_release <= 1'b0;
+    end else begin
+      frame_release <= 1'b0;
+      inflight_q <= read_fire;
+      if (start) begin
+        active_q <= 1'b1;
+        base_q <= launch.base[FrameAddressWidth+1:2];
+        words_q <= FrameWordsWidth'((launch.bytes + LEN_W'(WORD_BYTES - 1)) >> 2);
+        tail_bytes_q <= launch.bytes[1:0];
+        read_index_q <= '0;
+        return_index_q <= '0;
+        timed_q <= launch.timed;
+        launch_count_q <= launch.launch_count;
+      end else begin
+        if (read_fire) begin
+          read_index_q <= read_index_q + 1'b1;
+        end
+        if (frame_data_valid) begin
+          return_index_q <= return_index_q + 1'b1;
+        end
+        if (last_return) begin
+          active_q <= 1'b0;
+          id_q <= id_q + 1'b1;
+          frame_release <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // the S copy differs from the stored frame in its copy bit only
+  always_comb begin
+    out_word = '0;
+    out_word.word.data = frame_data;
+    if (return_index_q == FrameWordsWidth'(TagWordIndex)) begin
+      out_word.word.data[CopyBit] = copy;
+    end
+    out_word.word.bytes = 3'd4;
+    if (return_index_q == words_q - 1'b1 && tail_bytes_q != '0) begin
+      out_word.word.bytes = {1'b0, tail_bytes_q};
+    end
+    out_word.word.sof = return_index_q == '0;
+    out_word.word.eof = return_index_q == words_q - 1'b1;
+    out_word.timed = timed_q;
+    out_word.launch_count = launch_count_q;
+    out_word.id = id_q;
+  end
+
+  bdc_fifo #(
+      .data_t(mac_tx_t),
+      .DEPTH (OutDepth)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (frame_data_valid),
+      .in_ready (out_ready),
+      .in_data  (out_word),
+      .out_valid(mac_valid),
+      .out_ready(mac_ready),
+      .out_data (mac_tx),
+      .count    (out_count)
+  );
+
+  // ---------------------------------------------------------------------
+  // reports
+
+  always_comb begin
+    pending_in.source = SOURCE_CYCLIC;
+    pending_in.tag = launch.tag;
+    pending_in.gen = launch.gen;
+    pending_in.slot = launch.slot;
+    pending_in.cycle = launch.cycle;
+    pending_in.id = id_q;
+  end
+
+  logic [$clog2(PendingDepth+1)-1:0] pending_count;
+
+  bdc_fifo #(
+      .data_t(pending_t),
+      .DEPTH (PendingDepth)
+  ) u_pending (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (start),
+      .in_ready (pending_ready),
+      .in_data  (pending_in),
+      .out_valid(pending_valid),
+      .out_ready(report_valid && report_ready),
+      .out_data (pending_out),
+      .count    (pending_count)
+  );
+
+  assign report_valid = mac_report_valid && pending_valid && pending_out.source == SOURCE_CYCLIC;
+  assign mac_report_ready = report_ready && pending_valid;
+
+  always_comb begin
+    report = '0;
+    report.tag = pending_out.tag;
+    report.gen = pending_out.gen;
+    report.copy = copy;
+    report.launched = mac_report.launched;
+    report.late = mac_report.late;
+    report.aborted = mac_report.aborted;
+    report.sfd_count = mac_report.sfd_count;
+    report.slot = pending_out.slot;
+    report.cycle = pending_out.cycle;
+    report.no_tag = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------
+  // busy-until time
+
+  logic [     NS_W-1:0] busy_q;
+  logic [          3:0] update_stage_q;
+  logic                 update_start;
+  logic [     NS_W-1:0] update_base;
+  logic [    LEN_W-1:0] update_bytes;
+  logic [     NS_W-1:0] update_base_q;
+  logic [WireWidth-1:0] update_wire_q;
+  logic                 busy_high_greater_q;
+  logic                 busy_high_equal_q;
+  logic                 busy_low_not_less_q;
+  logic [     NS_W-1:0] update_from_q;
+  logic [         32:0] update_low_q;
+
+  assign updating = update_stage_q != '0;
+  assign gate_commit_ready = !updating && !start;
+  assign update_start = start || (gate_commit_valid && gate_commit_ready);
+  assign update_base = start ? launch.launch_ns : now_ns;
+  assign update_bytes = start ? launch.bytes : gate_commit_bytes;
+
+  // max of busy and base, then the wire time added a half at a time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+      update_stage_q <= '0;
+      update_base_q <= '0;
+      update_wire_q <= '0;
+      busy_high_greater_q <= 1'b0;
+      busy_high_equal_q <= 1'b0;
+      busy_low_not_less_q <= 1'b0;
+      update_from_q <= '0;
+      update_low_q <= '0;
+    end else begin
+      update_stage_q <= {update_stage_q[2:0], update_start};
+      if (update_start) begin
+        update_base_q <= update_base;
+        update_wire_q <= wire_ns(update_bytes);
+      end
+      if (update_stage_q[0]) begin
+        busy_high_greater_q <= busy_q[NS_W-1:32] > update_base_q[NS_W-1:32];
+        busy_high_equal_q   <= busy_q[NS_W-1:32] == update_base_q[NS_W-1:32];
+        busy_low_not_less_q <= busy_q[31:0] >= update_base_q[31:0];
+      end
+      if (update_stage_q[1]) begin
+        update_from_q <= (busy_high_greater_q || (busy_high_equal_q && busy_low_not_less_q)) ?
+            busy_q : update_base_q;
+      end
+      if (update_stage_q[2]) begin
+        update_low_q <= {1'b0, update_from_q[31:0]} + 33'(update_wire_q);
+      end
+      if (update_stage_q[3]) begin
+        busy_q <= {update_from_q[NS_W-1:32] + 32'(update_low_q[32]), update_low_q[31:0]};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // acyclic gate
+
+  // The times are taken relative to now, so each stage holds one 32-bit
+  // add. A decision made while the busy time is being updated is refused.
+  logic                 g1_valid_q;
+  logic [    LEN_W-1:0] g1_bytes_q;
+  logic [     NS_W-1:0] g1_now_q;
+  logic                 g1_next_valid_q;
+  logic [     NS_W-1:0] g1_next_q;
+  logic [     NS_W-1:0] g1_busy_q;
+  logic [         31:0] g1_guard_q;
+  logic                 g1_updating_q;
+
+  logic                 g2_valid_q;
+  logic                 g2_next_valid_q;
+  logic                 g2_updating_q;
+  logic [WireWidth-1:0] g2_wire_q;
+  logic [         31:0] g2_guard_q;
+  logic [         32:0] g2_next_low_q;
+  logic [         31:0] g2_next_high_q;
+  logic [         31:0] g2_next_high_borrow_q;
+  logic [         32:0] g2_busy_low_q;
+  logic [         31:0] g2_busy_high_q;
+  logic [         31:0] g2_busy_high_borrow_q;
+
+  logic                 g3_valid_q;
+  logic                 g3_next_valid_q;
+  logic                 g3_updating_q;
+  logic [WireWidth-1:0] g3_wire_q;
+  logic [         31:0] g3_guard_q;
+  logic [         31:0] g3_next_q;
+  logic [         31:0] g3_busy_q;
+
+  logic                 g4_valid_q;
+  logic                 g4_allowed_q;
+  logic [         32:0] g4_end_q;
+  logic [         32:0] g4_room_q;
+
+  logic [         31:0] next_high;
+  logic [         31:0] busy_high;
+
+  assign next_high = g2_next_low_q[32] ? g2_next_high_borrow_q : g2_next_high_q;
+  assign busy_high = g2_busy_low_q[32] ? g2_busy_high_borrow_q : g2_busy_high_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g1_valid_q <= 1'b0;
+      g1_bytes_q <= '0;
+      g1_now_q <= '0;
+      g1_next_valid_q <= 1'b0;
+      g1_next_q <= '0;
+      g1_busy_q <= '0;
+      g1_guard_q <= '0;
+      g1_updating_q <= 1'b0;
+      g2_valid_q <= 1'b0;
+      g2_next_valid_q <= 1'b0;
+      g2_updating_q <= 1'b0;
+      g2_wire_q <= '0;
+      g2_guard_q <= '0;
+      g2_next_low_q <= '0;
+      g2_next_high_q <= '0;
+      g2_next_high_borrow_q <= '0;
+      g2_busy_low_q <= '0;
+      g2_busy_high_q <= '0;
+      g2_busy_high_borrow_q <= '0;
+      g3_valid_q <= 1'b0;
+      g3_next_valid_q <= 1'b0;
+      g3_updating_q <= 1'b0;
+      g3_wire_q <= '0;
+      g3_guard_q <= '0;
+      g3_next_q <= '0;
+      g3_busy_q <= '0;
+      g4_valid_q <= 1'b0;
+      g4_allowed_q <= 1'b0;
+      g4_end_q <= '0;
+      g4_room_q <= '0;
+      gate_rsp_valid <= 1'b0;
+      gate_rsp_open <= 1'b0;
+    end else begin
+      // sample
+      g1_valid_q <= gate_req_valid;
+      g1_bytes_q <= gate_req_bytes;
+      g1_now_q <= now_ns;
+      g1_next_valid_q <= next_launch_valid;
+      g1_next_q <= next_launch_ns;
+      g1_busy_q <= busy_q;
+      g1_guard_q <= guard_ns;
+      g1_updating_q <= updating || update_start;
+
+      // differences from now, both borrows prepared
+      g2_valid_q <= g1_valid_q;
+      g2_next_valid_q <= g1_next_valid_q;
+      g2_updating_q <= g1_updating_q;
+      g2_wire_q <= wire_ns(g1_bytes_q);
+      g2_guard_q <= g1_guard_q;
+      g2_next_low_q <= {1'b0, g1_next_q[31:0]} - {1'b0, g1_now_q[31:0]};
+      g2_next_high_q <= g1_next_q[NS_W-1:32] - g1_now_q[NS_W-1:32];
+      g2_next_high_borrow_q <= g1_next_q[NS_W-1:32] + ~g1_now_q[NS_W-1:32];
+      g2_busy_low_q <= {1'b0, g1_busy_q[31:0]} - {1'b0, g1_now_q[31:0]};
+      g2_busy_high_q <= g1_busy_q[NS_W-1:32] - g1_now_q[NS_W-1:32];
+      g2_busy_high_borrow_q <= g1_busy_q[NS_W-1:32] + ~g1_now_q[NS_W-1:32];
+
+      // saturate to 32 bits, a time already passed counts as zero
+      g3_valid_q <= g2_valid_q;
+      g3_next_valid_q <= g2_next_valid_q;
+      g3_updating_q <= g2_updating_q;
+      g3_wire_q <= g2_wire_q;
+      g3_guard_q <= g2_guard_q;
+      if (next_high == '0) begin
+        g3_next_q <= g2_next_low_q[31:0];
+      end else begin
+        g3_next_q <= next_high[31] ? '0 : '1;
+      end
+      if (busy_high == '0) begin
+        g3_busy_q <= g2_busy_low_q[31:0];
+      end else begin
+        g3_busy_q <= busy_high[31] ? '0 : '1;
+      end
+
+      // predicted end and room before the guard band
+      g4_valid_q <= g3_valid_q;
+      g4_allowed_q <= g3_next_valid_q && !g3_updating_q;
+      g4_end_q <= {1'b0, g3_busy_q} + 33'(g3_wire_q);
+      g4_room_q <= {1'b0, g3_next_q} - {1'b0, g3_guard_q};
+
+      gate_rsp_valid <= g4_valid_q;
+      gate_rsp_open <= g4_valid_q && g4_allowed_q && !g4_room_q[32] && g4_end_q <= g4_room_q;
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        launch_valid,
+        frame_read_ready,
+        frame_data_valid,
+        mac_ready,
+        mac_report_valid,
+        report_ready,
+        gate_req_valid,
+        gate_commit_valid
+      }
+  ))
+  else $error("bdc_tx_mux: unknown control input");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   frame_read_valid && !frame_read_ready |=>
+                   frame_read_valid && $stable(
+      frame_read_address
+  ))
+  else $error("bdc_tx_mux: frame read withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n) frame_data_valid |-> inflight_q && out_ready)
+  else $error("bdc_tx_mux: frame data without a read");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   launch_valid && start |-> launch.bytes != '0 && launch.base[1:0] == 2'b00)
+  else $error("bdc_tx_mux: launch of an empty or unaligned frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n) mac_report_valid |-> pending_valid)
+  else $error("bdc_tx_mux: MAC report without a frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mac_report_valid && pending_valid |-> mac_report.id == pending_out.id)
+  else $error("bdc_tx_mux: MAC report out of order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   report_valid && !report_ready |=> report_valid && $stable(
+      report
+  ))
+  else $error("bdc_tx_mux: report changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gate_commit_valid && !gate_commit_ready |=> gate_commit_valid)
+  else $error("bdc_tx_mux: gate commit withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n) update_start |-> !updating)
+  else $error("bdc_tx_mux: busy time updates overlap");
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_count) <= PendingDepth)
+  else $error("bdc_tx_mux: pending count past depth");
+`endif
+
+endmodule
