@@ -1,0 +1,1286 @@
+// The models compute in longint from narrower fields, which widens on purpose.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
+module bdc_ring_tx_tb;
+
+  import bdc_pkg::*;
+
+  `include "bdc_common_tb_random.svh"
+
+  localparam bdc_cfg_t Cfg = BDC_CFG_DEFAULT;
+  localparam int unsigned FrameWords = Cfg.tx_memory_bytes / WORD_BYTES;
+  localparam int unsigned FrameAddressWidth = $clog2(FrameWords);
+  localparam int unsigned ImageBytes = Cfg.image_bytes;
+  localparam int unsigned Watchdog = 3_000_000;
+  localparam logic RingIndex = 1'b1;
+
+  // request timing, in core cycles after the lead point: two for the split
+  // compare, seven for the count conversion and two for the queues
+  localparam int unsigned RequestSlackCycles = 12;
+  // a frame handed over later than this before its launch is not launched
+  localparam longint LaunchMarginNs = 256;
+  localparam int unsigned GateLatency = 5;
+  localparam int unsigned GateUpdateCycles = 4;
+
+  // ---------------------------------------------------------------------
+  // clock, reset and system time
+
+  logic          clk;
+  logic          rst_n;
+  longint        cycle_count;
+  logic   [63:0] now_ns;
+  int            tick_remainder;
+  int            seed;
+  logic   [31:0] state;
+  int            errors;
+  longint        timing_exempt_until;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.0415 clk = ~clk;
+  end
+
+  // 25/12 ns a tick, kept exact
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (tick_remainder == 11) begin
+      now_ns <= now_ns + 3;
+      tick_remainder <= 0;
+    end else begin
+      now_ns <= now_ns + 2;
+      tick_remainder <= tick_remainder + 1;
+    end
+  end
+
+  function automatic int unsigned random_below(int unsigned limit);
+    return (limit == 0) ? 0 : tb_random(state) % limit;
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $display("FAIL %0t cycle %0d: %s", $time, cycle_count, message);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // design
+
+  bdc_ring_ctrl_t                             ctrl;
+  bdc_time_map_t                              tx_map;
+  logic               [           COPIES-1:0] launch_copies;
+  logic                                       broken;
+
+  logic                                       table_req_valid;
+  logic                                       table_req_ready;
+  bdc_table_req_t                             table_req;
+  logic                                       table_rsp_valid;
+  bdc_table_rsp_t                             table_rsp;
+  logic                                       build_read_valid;
+  logic                                       build_read_ready;
+  bdc_table_read_t                            build_read;
+  logic                                       build_data_valid;
+  bdc_table_rsp_t                             build_data;
+  logic                                       return_read_valid;
+  logic                                       return_read_ready;
+  bdc_table_read_t                            return_read;
+  logic                                       return_data_valid;
+  bdc_table_rsp_t                             return_data;
+  logic                                       build_req_valid;
+  logic                                       build_req_ready;
+  bdc_build_req_t                             build_req;
+  logic                                       build_done;
+  logic                                       cycle_closed_valid;
+  bdc_cycle_event_t                           cycle_closed;
+  logic                                       cycle_swap_valid;
+  bdc_cycle_event_t                           cycle_swap;
+  logic               [           COPIES-1:0] next_launch_valid;
+  logic               [             NS_W-1:0] next_launch_ns       [COPIES];
+  logic                                       table_error_valid;
+  logic               [           SLOT_W-1:0] table_error_slot;
+  logic                                       launch_unmapped;
+
+  logic                                       tag_req_valid;
+  logic                                       tag_req_ready;
+  bdc_tag_alloc_req_t                         tag_req;
+  logic                                       tag_rsp_valid;
+  bdc_tag_alloc_rsp_t                         tag_rsp;
+  logic                                       image_req_valid;
+  logic                                       image_req_ready;
+  bdc_image_req_t                             image_req;
+  logic                                       image_rsp_valid;
+  bdc_image_rsp_t                             image_rsp;
+  logic               [           COPIES-1:0] launch_valid;
+  logic               [           COPIES-1:0] launch_ready;
+  bdc_launch_t                                launch               [COPIES];
+  logic                                       builder_report_valid;
+  logic                                       builder_report_ready;
+  bdc_launch_report_t                         builder_report;
+  logic               [           COPIES-1:0] frame_read_valid;
+  logic               [           COPIES-1:0] frame_read_ready;
+  logic               [FrameAddressWidth-1:0] frame_read_address   [COPIES];
+  logic               [           COPIES-1:0] frame_data_valid;
+  logic               [           WORD_W-1:0] frame_data;
+  logic               [           COPIES-1:0] frame_release;
+  logic                                       frame_too_long;
+
+  logic               [           COPIES-1:0] mac_valid;
+  logic               [           COPIES-1:0] mac_ready;
+  bdc_mac_tx_t                                mac_tx               [COPIES];
+  logic               [           COPIES-1:0] mac_report_valid;
+  logic               [           COPIES-1:0] mac_report_ready;
+  bdc_mac_tx_report_t                         mac_report           [COPIES];
+  logic               [           COPIES-1:0] mux_report_valid;
+  logic               [           COPIES-1:0] mux_report_ready;
+  bdc_launch_report_t                         mux_report           [COPIES];
+  logic               [           COPIES-1:0] gate_req_valid;
+  logic               [            LEN_W-1:0] gate_req_bytes       [COPIES];
+  logic               [           COPIES-1:0] gate_rsp_valid;
+  logic               [           COPIES-1:0] gate_rsp_open;
+  logic               [           COPIES-1:0] gate_commit_valid;
+  logic               [           COPIES-1:0] gate_commit_ready;
+  logic               [            LEN_W-1:0] gate_commit_bytes    [COPIES];
+
+  bdc_sched #(
+      .Cfg(Cfg)
+  ) u_sched (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctrl              (ctrl),
+      .now_ns            (now_ns),
+      .tx_map            (tx_map),
+      .launch_copies     (launch_copies),
+      .broken            (broken),
+      .epoch             (8'd3),
+      .table_req_valid   (table_req_valid),
+      .table_req_ready   (table_req_ready),
+      .table_req         (table_req),
+      .table_rsp_valid   (table_rsp_valid),
+      .table_rsp         (table_rsp),
+      .build_read_valid  (build_read_valid),
+      .build_read_ready  (build_read_ready),
+      .build_read        (build_read),
+      .build_data_valid  (build_data_valid),
+      .build_data        (build_data),
+      .return_read_valid (return_read_valid),
+      .return_read_ready (return_read_ready),
+      .return_read       (return_read),
+      .return_data_valid (return_data_valid),
+      .return_data       (return_data),
+      .build_req_valid   (build_req_valid),
+      .build_req_ready   (build_req_ready),
+      .build_req         (build_req),
+      .build_done        (build_done),
+      .cycle_closed_valid(cycle_closed_valid),
+      .cycle_closed      (cycle_closed),
+      .cycle_swap_valid  (cycle_swap_valid),
+      .cycle_swap        (cycle_swap),
+      .next_launch_valid (next_launch_valid),
+      .next_launch_ns    (next_launch_ns),
+      .table_error_valid (table_error_valid),
+      .table_error_slot  (table_error_slot),
+      .launch_unmapped   (launch_unmapped)
+  );
+
+  bdc_frame_builder #(
+      .Cfg(Cfg)
+  ) u_builder (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ring              (RingIndex),
+      .ctrl              (ctrl),
+      .now_ns            (now_ns),
+      .build_req_valid   (build_req_valid),
+      .build_req_ready   (build_req_ready),
+      .build_req         (build_req),
+      .build_done        (build_done),
+      .tag_req_valid     (tag_req_valid),
+      .tag_req_ready     (tag_req_ready),
+      .tag_req           (tag_req),
+      .tag_rsp_valid     (tag_rsp_valid),
+      .tag_rsp           (tag_rsp),
+      .table_read_valid  (build_read_valid),
+      .table_read_ready  (build_read_ready),
+      .table_read        (build_read),
+      .table_data_valid  (build_data_valid),
+      .table_data        (build_data),
+      .image_req_valid   (image_req_valid),
+      .image_req_ready   (image_req_ready),
+      .image_req         (image_req),
+      .image_rsp_valid   (image_rsp_valid),
+      .image_rsp         (image_rsp),
+      .launch_valid      (launch_valid),
+      .launch_ready      (launch_ready),
+      .launch            (launch),
+      .report_valid      (builder_report_valid),
+      .report_ready      (builder_report_ready),
+      .report            (builder_report),
+      .frame_read_valid  (frame_read_valid),
+      .frame_read_ready  (frame_read_ready),
+      .frame_read_address(frame_read_address),
+      .frame_data_valid  (frame_data_valid),
+      .frame_data        (frame_data),
+      .frame_release     (frame_release),
+      .frame_too_long    (frame_too_long)
+  );
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_mux
+    bdc_tx_mux #(
+        .Cfg(Cfg)
+    ) u_mux (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .copy              (c == 1),
+        .now_ns            (now_ns),
+        .guard_ns          (ctrl.guard_ns),
+        .launch_valid      (launch_valid[c]),
+        .launch_ready      (launch_ready[c]),
+        .launch            (launch[c]),
+        .frame_read_valid  (frame_read_valid[c]),
+        .frame_read_ready  (frame_read_ready[c]),
+        .frame_read_address(frame_read_address[c]),
+        .frame_data_valid  (frame_data_valid[c]),
+        .frame_data        (frame_data),
+        .frame_release     (frame_release[c]),
+        .mac_valid         (mac_valid[c]),
+        .mac_ready         (mac_ready[c]),
+        .mac_tx            (mac_tx[c]),
+        .mac_report_valid  (mac_report_valid[c]),
+        .mac_report_ready  (mac_report_ready[c]),
+        .mac_report        (mac_report[c]),
+        .report_valid      (mux_report_valid[c]),
+        .report_ready      (mux_report_ready[c]),
+        .report            (mux_report[c]),
+        .next_launch_valid (next_launch_valid[c]),
+        .next_launch_ns    (next_launch_ns[c]),
+        .gate_req_valid    (gate_req_valid[c]),
+        .gate_req_bytes    (gate_req_bytes[c]),
+        .gate_rsp_valid    (gate_rsp_valid[c]),
+        .gate_rsp_open     (gate_rsp_open[c]),
+        .gate_commit_valid (gate_commit_valid[c]),
+        .gate_commit_ready (gate_commit_ready[c]),
+        .gate_commit_bytes (gate_commit_bytes[c])
+    );
+  end
+
+  // ---------------------------------------------------------------------
+  // table and image models
+
+  bdc_slot_t       slot_model         [      Cfg.slots];
+  bdc_desc_t       desc_model         [Cfg.descriptors];
+  logic      [7:0] image_model        [     ImageBytes];
+  longint          fast_ns;
+  longint          slow_multiple;
+  longint          lead_ns;
+  longint          start_ns;
+  longint          map_base_ns;
+  bit              slot_error_expected[      Cfg.slots];
+
+  function automatic longint frame_length(int slot);
+    longint length = DG_AREA_OFFSET;
+    for (int i = 0; i < slot_model[slot].desc_count; i++) begin
+      bdc_desc_t d = desc_model[(slot_model[slot].first_desc+i)%Cfg.descriptors];
+      length += DG_HEADER_BYTES + d.out_len + d.in_len + WKC_BYTES;
+    end
+    return length;
+  endfunction
+
+  // Launch times sit on a 3 us grid, fast slots on grid points of the fast
+  // cycle and slow slots on points that no fast slot uses.
+  task automatic make_tables(bit with_order_error);
+    localparam longint GridNs = 3000;
+    int grid_points;
+    int fast_points[$];
+    int slow_points[$];
+    int index_order[$];
+    int fast_slots[$];
+    int slow_slots[$];
+    bit used[64];
+
+    for (int s = 0; s < Cfg.slots; s++) begin
+      slot_model[s] = '0;
+      slot_error_expected[s] = 1'b0;
+    end
+    for (int d = 0; d < Cfg.descriptors; d++) begin
+      desc_model[d] = '0;
+      desc_model[d].command = bdc_cmd_e'(random_below(15));
+      desc_model[d].address = tb_random(state);
+      desc_model[d].out_len = DG_LEN_W'(random_below(4) == 0 ? 0 : random_below(48));
+      desc_model[d].in_len = DG_LEN_W'(random_below(3) == 0 ? 0 : random_below(24));
+      desc_model[d].out_offset = IMAGE_ADDR_W'(random_below(ImageBytes));
+      desc_model[d].in_offset = IMAGE_ADDR_W'(random_below(ImageBytes));
+      desc_model[d].expected_wkc = 16'(random_below(4));
+    end
+
+    grid_points = int'((fast_ns - 2500) / GridNs) + 1;
+    for (int g = 1; g < grid_points; g++) begin
+      if (random_below(2) == 0) fast_points.push_back(g);
+    end
+    for (int m = 0; m < slow_multiple; m++) begin
+      for (int g = 1; g < grid_points; g++) begin
+        bit taken = 1'b0;
+        foreach (fast_points[f]) if (fast_points[f] == g) taken = 1'b1;
+        if (!taken && random_below(3) == 0) slow_points.push_back(m * 1000 + g);
+      end
+    end
+    while (fast_points.size() + slow_points.size() > Cfg.slots - 8) begin
+      if (slow_points.size() > 0) void'(slow_points.pop_back());
+      else void'(fast_points.pop_back());
+    end
+
+    // slot indices, each class in offset order, classes mixed
+    for (int s = 1; s < Cfg.slots; s++) used[s] = 1'b0;
+    for (int i = 0; i < fast_points.size() + slow_points.size(); i++) begin
+      int s;
+      do s = 1 + random_below(Cfg.slots - 1); while (used[s]);
+      used[s] = 1'b1;
+      index_order.push_back(s);
+    end
+    index_order.sort();
+    begin
+      int fi = 0;
+      int si = 0;
+      foreach (index_order[i]) begin
+        bit pick_fast;
+        if (fi == fast_points.size()) pick_fast = 1'b0;
+        else if (si == slow_points.size()) pick_fast = 1'b1;
+        else pick_fast = random_below(2) == 0;
+        if (pick_fast) begin
+          fast_slots.push_back(index_order[i]);
+          slot_model[index_order[i]].cycle_class = CLASS_FAST;
+          slot_model[index_order[i]].offset_ns   = 32'(longint'(fast_points[fi]) * GridNs);
+          fi++;
+        end else begin
+          int point = slow_points[si];
+          slow_slots.push_back(index_order[i]);
+          slot_model[index_order[i]].cycle_class = CLASS_SLOW;
+          slot_model[index_order[i]].offset_ns =
+              32'(longint'(point / 1000) * fast_ns + longint'(point % 1000) * GridNs);
+          si++;
+        end
+        slot_model[index_order[i]].valid = 1'b1;
+      end
+    end
+
+    // slot 0 is the system frame
+    slot_model[0].valid = 1'b1;
+    slot_model[0].cycle_class = CLASS_FAST;
+    slot_model[0].offset_ns = 32'd12345;
+    for (int s = 0; s < Cfg.slots; s++) begin
+      slot_model[s].first_desc = DESC_W'(random_below(Cfg.descriptors));
+      slot_model[s].desc_count = (DESC_W + 1)'(random_below(4));
+    end
+
+    // slot 0 reads the image, so an image stall always holds it up
+    slot_model[0].desc_count = (DESC_W + 1)'(1 + random_below(3));
+    desc_model[slot_model[0].first_desc].out_len = DG_LEN_W'(1 + random_below(47));
+
+    // an invalid slot with a bad offset must be ignored, not flagged
+    for (int s = 1; s < Cfg.slots; s++) begin
+      if (!slot_model[s].valid) begin
+        slot_model[s].offset_ns = 32'hffff_ffff;
+        break;
+      end
+    end
+
+    // two fast slots out of order, the later one is flagged and skipped
+    if (with_order_error && fast_slots.size() >= 2) begin
+      int a = fast_slots[0];
+      int b = fast_slots[1];
+      logic [31:0] offset = slot_model[a].offset_ns;
+      slot_model[a].offset_ns = slot_model[b].offset_ns;
+      slot_model[b].offset_ns = offset;
+      slot_error_expected[b]  = 1'b1;
+    end
+  endtask
+
+  task automatic write_tables();
+    for (int s = 0; s < Cfg.slots; s++) begin
+      table_write(TABLE_SLOT, s, slot_model[s], '0);
+    end
+    for (int d = 0; d < Cfg.descriptors; d++) begin
+      table_write(TABLE_DESC, d, '0, desc_model[d]);
+    end
+  endtask
+
+  // the register side drives on the falling edge
+  task automatic table_write(bdc_table_kind_e kind, int index, bdc_slot_t slot, bdc_desc_t desc);
+    @(negedge clk);
+    table_req_valid = 1'b1;
+    table_req.kind  = kind;
+    table_req.write = 1'b1;
+    table_req.index = DESC_W'(index);
+    table_req.slot  = slot;
+    table_req.desc  = desc;
+    #0.1;
+    while (!table_req_ready) @(negedge clk);
+    @(posedge clk);
+    @(negedge clk);
+    table_req_valid = 1'b0;
+    if (random_below(3) == 0) @(negedge clk);
+  endtask
+
+  // register reads share the return processor's copy and yield to it
+  task automatic table_check(int reads);
+    for (int i = 0; i < reads; i++) begin
+      bdc_table_kind_e kind = random_below(2) == 0 ? TABLE_SLOT : TABLE_DESC;
+      int index = (kind == TABLE_SLOT) ? random_below(Cfg.slots) : random_below(Cfg.descriptors);
+      @(negedge clk);
+      table_req_valid = 1'b1;
+      table_req.kind  = kind;
+      table_req.write = 1'b0;
+      table_req.index = DESC_W'(index);
+      // let the ready settle after the new request
+      #0.1;
+      while (!table_req_ready) begin
+        @(negedge clk);
+        #0.1;
+      end
+      @(posedge clk);
+      @(negedge clk);
+      table_req_valid = 1'b0;
+      if (!table_rsp_valid) fail("no register read response one cycle after the request");
+      else if (kind == TABLE_SLOT && table_rsp.slot !== slot_model[index])
+        fail($sformatf("register read of slot %0d differs", index));
+      else if (kind == TABLE_DESC && table_rsp.desc !== desc_model[index])
+        fail($sformatf("register read of descriptor %0d differs", index));
+    end
+  endtask
+
+  // return processor port, random reads under register traffic
+  logic            return_expect_valid;
+  bdc_table_read_t return_expect;
+  int              return_reads;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      return_read_valid   <= 1'b0;
+      return_expect_valid <= 1'b0;
+    end else begin
+      if (return_expect_valid) begin
+        if (!return_data_valid) fail("no return processor read response");
+        else if (return_expect.kind == TABLE_SLOT &&
+                 return_data.slot !== slot_model[return_expect.index[SLOT_W-1:0]])
+          fail("return processor slot read differs");
+        else if (return_expect.kind == TABLE_DESC &&
+                 return_data.desc !== desc_model[return_expect.index])
+          fail("return processor descriptor read differs");
+        return_reads++;
+      end
+      return_expect_valid <= return_read_valid && return_read_ready;
+      return_expect <= return_read;
+      return_read_valid <= tables_written && random_below(4) == 0;
+      return_read.kind <= random_below(2) == 0 ? TABLE_SLOT : TABLE_DESC;
+      return_read.bank <= 1'b0;
+      return_read.index <= DESC_W'(random_below(Cfg.descriptors));
+      if (random_below(2) == 0) return_read.index <= DESC_W'(random_below(Cfg.slots));
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // expected schedule
+
+  typedef struct {
+    int     slot;
+    longint cycle;
+    longint launch_ns;
+  } expected_request_t;
+
+  expected_request_t expected_requests      [$];
+  longint            expected_launches      [$];
+  longint            expected_cycle_requests[longint];
+  bit                tables_written;
+  bit                checking;
+
+  // The lists follow the table rules: a slot is taken when its offset is
+  // above the last one taken in its class and inside its cycle.
+  task automatic make_schedule(int cycles);
+    int                fast_list[$];
+    int                slow_list[$];
+    longint            previous;
+    expected_request_t all      [$];
+
+    previous = 0;
+    for (int s = 1; s < Cfg.slots; s++) begin
+      if (slot_model[s].valid && slot_model[s].cycle_class == CLASS_FAST) begin
+        if (slot_model[s].offset_ns > previous && slot_model[s].offset_ns < fast_ns) begin
+          fast_list.push_back(s);
+          previous = slot_model[s].offset_ns;
+        end
+      end
+    end
+    previous = 0;
+    for (int s = 1; s < Cfg.slots; s++) begin
+      if (slot_model[s].valid && slot_model[s].cycle_class == CLASS_SLOW) begin
+        if (slot_model[s].offset_ns > previous &&
+            slot_model[s].offset_ns < fast_ns * slow_multiple) begin
+          slow_list.push_back(s);
+          previous = slot_model[s].offset_ns;
+        end
+      end
+    end
+
+    for (longint k = 0; k < cycles; k++) begin
+      longint boundary = start_ns + k * fast_ns;
+      all.push_back('{0, k, boundary});
+      foreach (fast_list[i])
+      all.push_back('{fast_list[i], k, boundary + slot_model[fast_list[i]].offset_ns});
+      if (k % slow_multiple == 0) begin
+        foreach (slow_list[i]) begin
+          longint offset = slot_model[slow_list[i]].offset_ns;
+          all.push_back('{slow_list[i], k + offset / fast_ns, boundary + offset});
+        end
+      end
+    end
+    all.sort(x) with (x.launch_ns);
+    expected_requests = all;
+    expected_launches.delete();
+    expected_cycle_requests.delete();
+    foreach (all[i]) begin
+      expected_launches.push_back(all[i].launch_ns);
+      if (expected_cycle_requests.exists(all[i].cycle)) expected_cycle_requests[all[i].cycle]++;
+      else expected_cycle_requests[all[i].cycle] = 1;
+    end
+  endtask
+
+  function automatic logic [COUNT_W-1:0] expected_count(longint launch_ns);
+    return COUNT_W'((launch_ns - map_base_ns + 4) >> 3);
+  endfunction
+
+  // transmit map one count behind now, no skew
+  always @(posedge clk) begin
+    longint count;
+    count = (longint'(now_ns) - map_base_ns) >>> 3;
+    tx_map.valid <= 1'b1;
+    tx_map.count <= COUNT_W'(count);
+    tx_map.at.ns <= 64'(map_base_ns + count * 8);
+    tx_map.at.frac <= '0;
+    tx_map.skew <= '0;
+  end
+
+  // ---------------------------------------------------------------------
+  // build requests and cycle events
+
+  longint requests_seen;
+  longint request_lead_slack_max;
+  longint previous_request_lead;
+  longint cycle_requests_seen        [longint];
+  longint last_closed;
+  longint last_swap;
+  longint closed_events;
+  int     table_errors_seen;
+  int     table_errors_expected_seen;
+  logic   build_req_valid_q;
+
+  always @(posedge clk) begin
+    if (!rst_n || !checking) begin
+      build_req_valid_q <= 1'b0;
+    end else begin
+      build_req_valid_q <= build_req_valid && !build_req_ready;
+      if (build_req_valid && !build_req_valid_q) begin
+        expected_request_t e;
+        longint lead_point;
+        longint slack;
+        if (expected_requests.size() == 0) begin
+          fail("build request past the end of the expected schedule");
+        end else begin
+          e = expected_requests.pop_front();
+          if (build_req.slot != SLOT_W'(e.slot) || build_req.cycle != CYCLE_W'(e.cycle) ||
+              build_req.launch_ns != 64'(e.launch_ns))
+            fail($sformatf(
+                 "build request slot %0d cycle %0d launch %0d, expected %0d %0d %0d",
+                 build_req.slot,
+                 build_req.cycle,
+                 build_req.launch_ns,
+                 e.slot,
+                 e.cycle,
+                 e.launch_ns
+                 ));
+          if (build_req.launch_count != expected_count(e.launch_ns))
+            fail($sformatf(
+                 "launch count %0d, expected %0d",
+                 build_req.launch_count,
+                 expected_count(
+                     e.launch_ns
+                 )
+                 ));
+          if (build_req.bank != 1'b0 || build_req.epoch != 8'd3 ||
+              !(build_req.copies inside {2'b01, 2'b11}) || build_req.broken != build_req.copies[1])
+            fail("build request bank, epoch or copies wrong");
+          lead_point = e.launch_ns - lead_ns;
+          slack = longint'(now_ns) - lead_point;
+          // a boundary waits for the build before it, which shares its lead window
+          if (slack < 0 || (slack > longint'(RequestSlackCycles) * 25 / 12 + 1 &&
+                            !(e.slot == 0 && lead_point - previous_request_lead < 2000) &&
+                            longint'(now_ns) > timing_exempt_until))
+            fail($sformatf("build request %0d ns after its lead point", slack));
+          if (slack > request_lead_slack_max) request_lead_slack_max = slack;
+          previous_request_lead = lead_point;
+          if (cycle_requests_seen.exists(e.cycle)) cycle_requests_seen[e.cycle]++;
+          else cycle_requests_seen[e.cycle] = 1;
+          if (e.cycle <= last_closed) fail("build request of a closed cycle");
+          requests_seen++;
+        end
+      end
+
+      if (cycle_closed_valid) begin
+        automatic longint k = longint'(cycle_closed.cycle);
+        if (k != last_closed + 1) fail($sformatf("cycle %0d closed after %0d", k, last_closed));
+        if (!cycle_requests_seen.exists(
+                k
+            ) || !expected_cycle_requests.exists(
+                k
+            ) || cycle_requests_seen[k] != expected_cycle_requests[k])
+          fail($sformatf("cycle %0d closed before all its requests", k));
+        if (cycle_closed.slow_boundary != ((k + 1) % slow_multiple == 0))
+          fail("closed event slow flag wrong");
+        if (last_swap != k + 1 - 1) fail("closed event not between its swaps");
+        last_closed = k;
+        closed_events++;
+      end
+
+      if (cycle_swap_valid) begin
+        automatic longint k = longint'(cycle_swap.cycle);
+        automatic longint slack = longint'(now_ns) - (start_ns + k * fast_ns - lead_ns);
+        if (k != last_swap + 1) fail($sformatf("swap of cycle %0d after %0d", k, last_swap));
+        if (cycle_swap.slow_boundary != (k % slow_multiple == 0)) fail("swap slow flag wrong");
+        if (slack < 0 || (slack > 2000 && longint'(now_ns) > timing_exempt_until))
+          fail($sformatf("swap %0d ns after its point", slack));
+        last_swap = k;
+      end
+
+      if (table_error_valid) begin
+        table_errors_seen++;
+        if (!slot_error_expected[table_error_slot])
+          fail($sformatf("table error on slot %0d", table_error_slot));
+        else table_errors_expected_seen++;
+      end
+      if (launch_unmapped) fail("launch outside the transmit map");
+      if (frame_too_long) fail("frame reported too long");
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // tag tracker model
+
+  typedef struct {
+    bit                 live;
+    bit                 ok;
+    logic [GEN_W-1:0]   gen;
+    int                 slot;
+    longint             cycle;
+    longint             launch_ns;
+    logic [COPIES-1:0]  expected;
+    logic [COPIES-1:0]  reported;
+    logic [COUNT_W-1:0] count;
+  } tag_record_t;
+
+  tag_record_t             tag_records   [1 << TAG_W];
+  logic        [GEN_W-1:0] tag_generation[1 << TAG_W];
+  int                      free_tags     [         $];
+  typedef struct {
+    longint             due;
+    bdc_tag_alloc_rsp_t rsp;
+  } tag_response_t;
+  tag_response_t tag_responses   [$];
+  bit            exhaust_tags;
+  int            tag_pool;
+  longint        no_tag_expected;
+  longint        no_tag_seen;
+  longint        tags_retired;
+
+  // Requests without a tag are kept by cycle and slot until their report.
+  int            untagged        [string];
+
+  task automatic reset_tracker();
+    free_tags.delete();
+    for (int t = 0; t < tag_pool; t++) begin
+      free_tags.push_back(t);
+      tag_records[t].live = 1'b0;
+    end
+    tag_responses.delete();
+    untagged.delete();
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_req_ready <= 1'b0;
+      tag_rsp_valid <= 1'b0;
+    end else begin
+      tag_req_ready <= random_below(3) != 0;
+      tag_rsp_valid <= 1'b0;
+      if (tag_responses.size() > 0 && tag_responses[0].due <= cycle_count) begin
+        tag_rsp_valid <= 1'b1;
+        tag_rsp <= tag_responses[0].rsp;
+        void'(tag_responses.pop_front());
+      end
+      if (tag_req_valid && tag_req_ready) begin
+        tag_response_t r;
+        r.due = cycle_count + 1 + random_below(4);
+        r.rsp = '0;
+        if (tag_req.kind != KIND_CYCLIC || !(tag_req.expected inside {2'b01, 2'b11}))
+          fail("tag request kind or copies wrong");
+        if (exhaust_tags || free_tags.size() == 0) begin
+          r.rsp.ok = 1'b0;
+          untagged[$sformatf("%0d.%0d", tag_req.cycle, tag_req.slot)] =
+              $countones(tag_req.expected);
+          no_tag_expected += $countones(tag_req.expected);
+        end else begin
+          automatic int t = free_tags.pop_front();
+          tag_generation[t] = tag_generation[t] + 1'b1;
+          r.rsp.ok = 1'b1;
+          r.rsp.tag = TAG_W'(t);
+          r.rsp.gen = tag_generation[t];
+          tag_records[t].live = 1'b1;
+          tag_records[t].gen = tag_generation[t];
+          tag_records[t].slot = tag_req.slot;
+          tag_records[t].cycle = tag_req.cycle;
+          tag_records[t].launch_ns = tag_req.launch_ns;
+          tag_records[t].expected = tag_req.expected;
+          tag_records[t].reported = '0;
+          tag_records[t].count = expected_count(tag_req.launch_ns);
+        end
+        tag_responses.push_back(r);
+      end
+    end
+  end
+
+  // every copy of a tag is reported once, then the tag retires
+  task automatic take_report(bdc_launch_report_t r, bit from_builder);
+    if (r.no_tag) begin
+      string key = $sformatf("%0d.%0d", r.cycle, r.slot);
+      if (!from_builder || !untagged.exists(key) || untagged[key] == 0)
+        fail("report without a tag that was not refused one");
+      else untagged[key]--;
+      no_tag_seen++;
+      return;
+    end
+    if (!tag_records[r.tag].live || tag_records[r.tag].gen != r.gen) begin
+      fail($sformatf("report for tag %0d generation %0d not in flight", r.tag, r.gen));
+      return;
+    end
+    if (tag_records[r.tag].reported[r.copy] || !tag_records[r.tag].expected[r.copy])
+      fail($sformatf("copy %0d of tag %0d reported twice or unexpected", r.copy, r.tag));
+    if (r.slot != SLOT_W'(tag_records[r.tag].slot) || r.cycle != CYCLE_W'(tag_records[r.tag].cycle))
+      fail("report slot or cycle wrong");
+    tag_records[r.tag].reported[r.copy] = 1'b1;
+    if (tag_records[r.tag].reported == tag_records[r.tag].expected) begin
+      tag_records[r.tag].live = 1'b0;
+      free_tags.push_back(int'(r.tag));
+      tags_retired++;
+    end
+  endtask
+
+  longint late_reports;
+  longint launched_reports;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      builder_report_ready <= 1'b0;
+      mux_report_ready <= '0;
+    end else begin
+      builder_report_ready <= random_below(4) != 0;
+      mux_report_ready <= COPIES'(tb_random(state));
+      if (builder_report_valid && builder_report_ready && checking) begin
+        if (builder_report.launched) fail("builder reported a launch");
+        if (!builder_report.no_tag) begin
+          if (!builder_report.late) fail("builder report neither late nor without a tag");
+          // it must really have missed its deadline
+          if (longint'(now_ns) < longint'(builder_report.late ? 0 : 0) +
+              tag_records[builder_report.tag].launch_ns - LaunchMarginNs)
+            fail("frame reported late before its deadline");
+          late_reports++;
+        end
+        take_report(builder_report, 1'b1);
+      end
+      for (int c = 0; c < COPIES; c++) begin
+        if (mux_report_valid[c] && mux_report_ready[c] && checking) begin
+          if (!mux_report[c].launched || mux_report[c].late || mux_report[c].aborted)
+            fail("transmit report not launched");
+          if (mux_report[c].copy != 1'(c)) fail("transmit report copy wrong");
+          if (tag_records[mux_report[c].tag].live &&
+              mux_report[c].sfd_count != tag_records[mux_report[c].tag].count)
+            fail("transmit report SFD count wrong");
+          launched_reports++;
+          take_report(mux_report[c], 1'b0);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // output image, in-order responses with random latency and backpressure
+
+  typedef struct {
+    longint       due;
+    logic [127:0] line;
+  } image_response_t;
+  image_response_t image_responses[$];
+  bit              image_stall;
+  longint          image_reads;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      image_req_ready <= 1'b0;
+      image_rsp_valid <= 1'b0;
+      image_responses.delete();
+    end else begin
+      image_req_ready <= !image_stall && random_below(4) != 0;
+      image_rsp_valid <= 1'b0;
+      if (image_responses.size() > 0 && image_responses[0].due <= cycle_count) begin
+        image_rsp_valid <= 1'b1;
+        image_rsp.rdata <= image_responses[0].line;
+        void'(image_responses.pop_front());
+      end
+      if (image_req_valid && image_req_ready) begin
+        image_response_t  r;
+        automatic longint due = cycle_count + 1 + random_below(5);
+        if (image_responses.size() > 0 && image_responses[$].due >= due)
+          due = image_responses[$].due + 1;
+        r.due = due;
+        if (image_req.write) fail("builder wrote the image");
+        for (int b = 0; b < 16; b++) r.line[8*b+:8] = image_model[32'(image_req.line)*16+b];
+        image_responses.push_back(r);
+        image_reads++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // MAC models and the independent frame model
+
+  function automatic void model_frame(int tag, bit copy, ref logic [7:0] bytes[$]);
+    tag_record_t        r = tag_records[tag];
+    bdc_slot_t          s = slot_model[r.slot];
+    logic        [15:0] tag_word = {RingIndex, copy, r.gen, TAG_W'(tag)};
+    int                 area = 0;
+    bytes.delete();
+    for (int i = 5; i >= 0; i--) bytes.push_back(ctrl.destination_mac[8*i+:8]);
+    for (int i = 5; i >= 0; i--) bytes.push_back(ctrl.source_mac[8*i+:8]);
+    bytes.push_back(ctrl.ethertype[15:8]);
+    bytes.push_back(ctrl.ethertype[7:0]);
+    bytes.push_back(tag_word[7:0]);
+    bytes.push_back(tag_word[15:8]);
+    bytes.push_back(8'h00);
+    bytes.push_back(8'h00);
+    for (int i = 0; i < s.desc_count; i++) begin
+      bdc_desc_t d = desc_model[(s.first_desc+i)%Cfg.descriptors];
+      area += 12 + d.out_len + d.in_len;
+    end
+    bytes.push_back(8'(area));
+    bytes.push_back({1'b1, 1'b0, 3'b000, 3'(area >> 8)});
+    bytes.push_back(8'(r.cycle));
+    bytes.push_back(8'(r.cycle >> 8));
+    for (int i = 0; i < s.desc_count; i++) begin
+      bdc_desc_t d = desc_model[(s.first_desc+i)%Cfg.descriptors];
+      bytes.push_back(d.command);
+      bytes.push_back((i == s.desc_count - 1) ? 8'h00 : 8'h80);
+      for (int b = 0; b < 4; b++) bytes.push_back(d.address[8*b+:8]);
+      bytes.push_back(8'(d.out_len));
+      bytes.push_back(8'(d.out_len >> 8));
+      bytes.push_back(8'(d.in_len));
+      bytes.push_back(8'(d.in_len >> 8));
+      for (int b = 0; b < d.out_len; b++) bytes.push_back(image_model[(d.out_offset+b)%ImageBytes]);
+      for (int b = 0; b < d.in_len + 2; b++) bytes.push_back(8'h00);
+    end
+    while (bytes.size() < MIN_FRAME_BYTES) bytes.push_back(8'h00);
+  endfunction
+
+  longint frames_checked;
+  longint frames_dual;
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_mac
+    logic [7:0] received[$];
+    logic [COUNT_W-1:0] frame_count;
+    logic [REPORT_ID_W-1:0] frame_id;
+    longint first_word_ns;
+    typedef struct {
+      longint             due;
+      bdc_mac_tx_report_t report;
+    } mac_response_t;
+    mac_response_t responses[$];
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        mac_ready[c] <= 1'b0;
+        mac_report_valid[c] <= 1'b0;
+        received.delete();
+        responses.delete();
+      end else begin
+        mac_ready[c] <= random_below(8) != 0;
+        if (mac_report_valid[c] && mac_report_ready[c]) begin
+          mac_report_valid[c] <= 1'b0;
+          void'(responses.pop_front());
+        end else if (!mac_report_valid[c] && responses.size() > 0 &&
+                     responses[0].due <= cycle_count) begin
+          mac_report_valid[c] <= 1'b1;
+          mac_report[c] <= responses[0].report;
+        end
+
+        if (mac_valid[c] && mac_ready[c]) begin
+          automatic bdc_word_t w = mac_tx[c].word;
+          if (w.sof) begin
+            if (received.size() != 0) fail("start of frame inside a frame");
+            received.delete();
+            frame_count = mac_tx[c].launch_count;
+            frame_id = mac_tx[c].id;
+            first_word_ns = longint'(now_ns);
+            if (!mac_tx[c].timed) fail("cyclic frame not timed");
+          end else if (mac_tx[c].launch_count != frame_count || mac_tx[c].id != frame_id) begin
+            fail("launch count or id changed inside a frame");
+          end
+          if (w.bytes == 0 || w.bytes > 4 || (!w.eof && w.bytes != 4)) fail("bad word byte count");
+          for (int b = 0; b < int'(w.bytes); b++) received.push_back(w.data[8*b+:8]);
+          if (w.eof) begin
+            automatic logic [15:0] tag_word = {received[15], received[14]};
+            automatic int tag = int'(tag_word[TAG_W-1:0]);
+            logic [7:0] expected[$];
+            mac_response_t response;
+            if (!tag_records[tag].live || tag_records[tag].gen != tag_word[13:10]) begin
+              fail($sformatf("port %0d sent tag %0d that is not in flight", c, tag));
+            end else begin
+              if (!tag_records[tag].expected[c]) fail("frame sent on a port not in its copies");
+              model_frame(tag, 1'(c), expected);
+              if (expected.size() != received.size()) begin
+                fail(
+                    $sformatf(
+                    "port %0d frame of %0d bytes, expected %0d", c, received.size(), expected.size()
+                    ));
+              end else begin
+                foreach (expected[i]) begin
+                  if (expected[i] !== received[i]) begin
+                    fail($sformatf(
+                         "port %0d tag %0d byte %0d is %h, expected %h",
+                         c,
+                         tag,
+                         i,
+                         received[i],
+                         expected[i]
+                         ));
+                    break;
+                  end
+                end
+              end
+              if (frame_count != tag_records[tag].count)
+                fail($sformatf(
+                     "frame launch count %0d, expected %0d", frame_count, tag_records[tag].count));
+              if (first_word_ns > tag_records[tag].launch_ns)
+                fail("first word reached the MAC after the launch time");
+              if (c == 1) frames_dual++;
+              frames_checked++;
+            end
+            response.due = cycle_count + 2 + random_below(30);
+            response.report = '0;
+            response.report.id = frame_id;
+            response.report.launched = 1'b1;
+            response.report.sfd_count = frame_count;
+            responses.push_back(response);
+            received.delete();
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // acyclic gate
+
+  longint busy_model[COPIES];
+  longint last_update[COPIES];
+  longint gate_opens;
+  longint gate_closes;
+  longint gate_near_open;
+  longint gate_near_close;
+  longint export_checks;
+
+  typedef struct {
+    longint due;
+    bit     open;
+    longint margin;
+  } gate_expect_t;
+
+  function automatic longint wire_ns(longint bytes);
+    if (bytes < MIN_FRAME_BYTES) bytes = MIN_FRAME_BYTES;
+    return (bytes + FCS_BYTES + PREAMBLE_BYTES + IFG_BYTES) * GMII_PERIOD_NS;
+  endfunction
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_gate
+    gate_expect_t expects[$];
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        gate_req_valid[c] <= 1'b0;
+        gate_commit_valid[c] <= 1'b0;
+        expects.delete();
+        busy_model[c]  = 0;
+        last_update[c] = -100;
+      end else begin
+        // busy-until model, launches at their time and commits at now
+        if (launch_valid[c] && launch_ready[c]) begin
+          automatic longint base = longint'(launch[c].launch_ns);
+          busy_model[c] = ((busy_model[c] > base) ? busy_model[c] : base) +
+              wire_ns(launch[c].bytes);
+          last_update[c] = cycle_count;
+        end
+        if (gate_commit_valid[c] && gate_commit_ready[c]) begin
+          automatic longint base = longint'(now_ns);
+          busy_model[c] = ((busy_model[c] > base) ? busy_model[c] : base) +
+              wire_ns(gate_commit_bytes[c]);
+          last_update[c] = cycle_count;
+          gate_commit_valid[c] <= 1'b0;
+        end else if (!gate_commit_valid[c] && checking && random_below(3000) == 0) begin
+          gate_commit_valid[c] <= 1'b1;
+          gate_commit_bytes[c] <= LEN_W'(60 + random_below(200));
+        end
+
+        if (gate_rsp_valid[c]) begin
+          if (expects.size() == 0 || expects[0].due != cycle_count) begin
+            fail("gate response at the wrong time");
+          end else begin
+            if (gate_rsp_open[c] != expects[0].open)
+              fail($sformatf(
+                   "port %0d gate %s, expected %s (margin %0d ns)",
+                   c,
+                   gate_rsp_open[c] ? "open" : "closed",
+                   expects[0].open ? "open" : "closed",
+                   expects[0].margin
+                   ));
+            if (expects[0].open) gate_opens++;
+            else gate_closes++;
+            if (expects[0].margin >= -16 && expects[0].margin < 0) gate_near_close++;
+            if (expects[0].margin >= 0 && expects[0].margin < 16) gate_near_open++;
+          end
+          void'(expects.pop_front());
+        end else if (expects.size() > 0 && expects[0].due < cycle_count) begin
+          fail("gate response missing");
+          void'(expects.pop_front());
+        end
+
+        // the expectation uses what the gate samples with the request
+        if (gate_req_valid[c]) begin
+          gate_expect_t e;
+          automatic longint now = longint'(now_ns);
+          automatic longint start = (busy_model[c] > now) ? busy_model[c] : now;
+          e.due = cycle_count + GateLatency;
+          if (!next_launch_valid[c]) begin
+            e.margin = -100000;
+          end else if (next_launch_ns[c] == {1'b0, {63{1'b1}}}) begin
+            e.margin = 100000;
+          end else begin
+            e.margin = longint'(next_launch_ns[c]) - longint'(ctrl.guard_ns) - start -
+                wire_ns(gate_req_bytes[c]);
+          end
+          // a request while the busy time is being updated is refused
+          e.open = e.margin >= 0 && (cycle_count - last_update[c] > GateUpdateCycles);
+          expects.push_back(e);
+        end
+
+        gate_req_valid[c] <= 1'b0;
+        if (checking && random_below(40) == 0) begin
+          longint bytes;
+          automatic longint now = longint'(now_ns);
+          automatic longint start = (busy_model[c] > now) ? busy_model[c] : now;
+          automatic longint room = longint'(next_launch_ns[c]) - longint'(ctrl.guard_ns) - start;
+          // half the requests are aimed at the edge of the guard band
+          if (random_below(
+                  2
+              ) == 0 && next_launch_valid[c] && room > wire_ns(
+                  60
+              ) && room < 20000) begin
+            bytes = room / 8 - 24 + longint'(random_below(2));
+          end else begin
+            bytes = 40 + random_below(1500);
+          end
+          if (bytes > MAX_FRAME_BYTES) bytes = MAX_FRAME_BYTES;
+          gate_req_valid[c] <= 1'b1;
+          gate_req_bytes[c] <= LEN_W'(bytes);
+        end
+      end
+    end
+  end
+
+  // the exported next launch is never later than the true next launch on P
+  always @(posedge clk) begin
+    if (rst_n && checking && ctrl.enable) begin
+      while (expected_launches.size() > 0 && expected_launches[0] < longint'(now_ns)) begin
+        void'(expected_launches.pop_front());
+      end
+      if (next_launch_valid[0] && expected_launches.size() > 0) begin
+        if (longint'(next_launch_ns[0]) > expected_launches[0])
+          fail($sformatf(
+               "next launch %0d exported, true next %0d", next_launch_ns[0], expected_launches[0]));
+        export_checks++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // sequence
+
+  task automatic configure();
+    fast_ns = (random_below(3) == 0) ? 31250 : 40000 + 1000 * random_below(20);
+    slow_multiple = 2 + random_below(3);
+    lead_ns = 4000 + 500 * random_below(8);
+    ctrl = '0;
+    ctrl.ethertype = 16'h88a4 ^ 16'(random_below(256));
+    ctrl.source_mac = {16'h0200, tb_random(state)};
+    ctrl.destination_mac = {16'h0100 + 16'(random_below(256)), tb_random(state)};
+    ctrl.node_count = 9'd16;
+    ctrl.fast_cycle_ns = 32'(fast_ns);
+    ctrl.slow_multiple = 16'(slow_multiple);
+    ctrl.lead_ns = 32'(lead_ns);
+    ctrl.guard_ns = 32'd400 + 32'(random_below(400));
+    for (int b = 0; b < ImageBytes; b++) image_model[b] = 8'(tb_random(state));
+  endtask
+
+  task automatic start_ring(int cycles);
+    longint ahead = lead_ns + 20000;
+    start_ns = longint'(now_ns) + ahead;
+    ctrl.start_ns = 64'(start_ns);
+    make_schedule(cycles);
+    cycle_requests_seen.delete();
+    last_closed = -1;
+    last_swap = -1;
+    previous_request_lead = 0;
+    checking = 1'b1;
+    ctrl.enable = 1'b1;
+  endtask
+
+  task automatic run_until(longint until_ns);
+    while (longint'(now_ns) < until_ns) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    ctrl.enable = 1'b0;
+    repeat (3000) @(posedge clk);
+  endtask
+
+  task automatic check_retired();
+    for (int t = 0; t < tag_pool; t++) begin
+      if (tag_records[t].live) begin
+        fail($sformatf("tag %0d never retired", t));
+        break;
+      end
+    end
+    foreach (untagged[k])
+      if (untagged[k] != 0) fail($sformatf("refused request %s never reported", k));
+  endtask
+
+  longint stall_late_before;
+  longint launched_before;
+  longint phase_end;
+  longint stall_boundary;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    state = tb_seed(seed, 0);
+    errors = 0;
+    rst_n = 1'b0;
+    now_ns = 64'd1_000_000 + 64'(tb_random(state) % 100000);
+    map_base_ns = 1_000_000 - 64'(tb_random(state) % 8);
+    tick_remainder = 0;
+    cycle_count = 0;
+    checking = 1'b0;
+    tables_written = 1'b0;
+    exhaust_tags = 1'b0;
+    image_stall = 1'b0;
+    launch_copies = 2'b01;
+    broken = 1'b0;
+    tag_pool = 64;
+    timing_exempt_until = 0;
+    table_req_valid = 1'b0;
+    table_req = '0;
+    for (int c = 0; c < COPIES; c++) begin
+      gate_req_bytes[c] = '0;
+      gate_commit_bytes[c] = '0;
+    end
+    configure();
+    reset_tracker();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // a write in the first cycle after reset
+    table_write(TABLE_SLOT, 63, '0, '0);
+    make_tables(seed % 2 == 1);
+    write_tables();
+    tables_written = 1'b1;
+    table_check(40);
+
+    // normal traffic
+    start_ring(200);
+    phase_end = start_ns + 3 * slow_multiple * fast_ns;
+    run_until(phase_end);
+    table_check(10);
+
+    // both ports, then back to normal
+    launch_copies = 2'b11;
+    broken = 1'b1;
+    run_until(phase_end + 2 * fast_ns);
+    launch_copies = 2'b01;
+    broken = 1'b0;
+    phase_end += 3 * fast_ns;
+    run_until(phase_end);
+
+    // tags run out for one fast cycle
+    exhaust_tags = 1'b1;
+    run_until(phase_end + fast_ns);
+    exhaust_tags = 1'b0;
+    phase_end += 2 * fast_ns;
+    run_until(phase_end);
+    if (no_tag_seen == 0) fail("no frame reported without a tag");
+
+    // the image stalls past a lead time, so a build misses its launch
+    stall_late_before = late_reports;
+    launched_before = launched_reports;
+    // the stall starts just before a boundary's lead point, so slot 0 is caught
+    stall_boundary = start_ns + ((phase_end - start_ns) / fast_ns + 1) * fast_ns;
+    run_until(stall_boundary - lead_ns - 1000);
+    image_stall = 1'b1;
+    run_until(stall_boundary + 5000);
+    image_stall = 1'b0;
+    timing_exempt_until = longint'(now_ns) + 2 * lead_ns + 10000;
+    phase_end = stall_boundary + 2 * fast_ns;
+    run_until(phase_end);
+    if (late_reports == stall_late_before) fail("image stall made no frame late");
+    if (launched_reports == launched_before) fail("no frame launched after the stall");
+
+    // reset in mid-traffic, then run again on the same tables
+    run_until(phase_end + fast_ns / 3);
+    checking = 1'b0;
+    rst_n <= 1'b0;
+    ctrl.enable = 1'b0;
+    repeat (4) @(posedge clk);
+    reset_tracker();
+    rst_n <= 1'b1;
+    table_write(TABLE_DESC, 0, '0, desc_model[0]);
+    table_check(5);
+    start_ring(200);
+    phase_end = start_ns + 2 * slow_multiple * fast_ns;
+    run_until(phase_end);
+    drain();
+    checking = 1'b0;
+    check_retired();
+
+    if (closed_events < 4) fail("too few cycle-closed events");
+    if (gate_near_open == 0 || gate_near_close == 0)
+      fail("gate never decided within 16 ns of the guard band on both sides");
+    if (frames_dual == 0) fail("no frame on the S port");
+    if (seed % 2 == 1 && table_errors_expected_seen == 0) fail("order error not flagged");
+
+    $display("frames %0d (S %0d), requests %0d, closed %0d, late %0d, untagged %0d",
+             frames_checked, frames_dual, requests_seen, closed_events, late_reports, no_tag_seen);
+    $display("gate open %0d closed %0d, near edge open %0d closed %0d, export checks %0d",
+             gate_opens, gate_closes, gate_near_open, gate_near_close, export_checks);
+    $display("request slack max %0d ns, return reads %0d, image reads %0d, tags retired %0d",
+             request_lead_slack_max, return_reads, image_reads, tags_retired);
+    if (errors == 0) $display("PASS bdc_ring_tx_tb seed %0d", seed);
+    else $display("FAIL bdc_ring_tx_tb seed %0d: %0d errors", seed, errors);
+    $finish;
+  end
+
+  initial begin
+    wait (cycle_count == Watchdog);
+    $display("FAIL bdc_ring_tx_tb: watchdog at %0d cycles", Watchdog);
+    $finish;
+  end
+
+endmodule
