@@ -16,3 +16,4 @@ double-buffered process images and an acyclic DMA.
    verification_plan
    tag_protocol
    common
+   ring

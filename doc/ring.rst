@@ -1,0 +1,308 @@
+Ring transmit path
+==================
+
+Each ring launches its cyclic frames through three units. ``bdc_sched`` holds
+the frame table, keeps the cycle boundaries and paces the frames, issuing a
+build request a programmed lead time before each launch. ``bdc_frame_builder``
+takes a tag from the tracker, assembles the frame from the descriptors and the
+output image into the ring's transmit frame memory, and hands it to the
+transmit muxes. One ``bdc_tx_mux`` per port streams the frame to its MAC,
+turns the MAC's reports into launch reports and holds the acyclic gate of the
+port.
+
+Every unit runs on the core clock ``clk`` with the asynchronous reset
+``rst_n``. Every valid/ready pair transfers on a cycle with both high, and a
+sender holds its valid and payload until the transfer. A response marked
+"no ready" below is presented for one cycle and must be taken.
+All times are system time in nanoseconds.
+
+Scheduler
+---------
+
+Frame table
+~~~~~~~~~~~
+
+The table has 64 slots (``bdc_slot_t``) and 512 datagram descriptors
+(``bdc_desc_t``) per bank. The bank is the top address bit of every table
+array. In this version the table is plain: registers write bank 0 directly, and
+every build request, tag record and cycle event carries bank 0.
+
+Every reader has its own copy of the arrays, and a register write updates all
+copies in the same cycle. The slot array has four copies (fast list, slow
+list, builder, return processor) and the descriptor array two (builder,
+return processor). Register reads share the return processor's copy and yield
+to it. The copies cost area, but give each read port a fixed latency of one
+cycle with no arbiter and no search, and keep the pacer's reads off the ports
+that the builder and return processor need at line rate. Each copy is a
+``bdc_ram_1r1w`` behind the RAM wrapper, so writes never block a read.
+
+Slot 0 is the system frame. It launches at offset zero of every fast cycle
+whatever its programmed class and offset, and only its valid bit and
+descriptor range are used. Every other valid slot belongs to the fast or the
+slow list by its class. Software keeps each list sorted by offset, in slot
+index order. The scheduler checks the order as it walks the list: a slot whose
+offset is not above the last slot taken from its list, or is not below its
+cycle length, is skipped and flagged with ``table_error_valid`` and the slot
+index. A slow slot at offset zero is therefore flagged, because it would
+collide with slot 0.
+
+Cycles and pacing
+~~~~~~~~~~~~~~~~~
+
+When ``ctrl.enable`` rises, the scheduler takes ``start_ns``,
+``fast_cycle_ns``, ``slow_multiple`` and ``lead_ns`` from the ring settings,
+and later changes are ignored until the ring is enabled again. It first adds
+up the slow cycle length, one fast cycle a step (``slow_multiple`` steps), and
+then starts the lists. Fast boundary k lies at ``start_ns`` + k x
+``fast_cycle_ns`` and every ``slow_multiple``-th fast boundary, starting with
+boundary 0, is also a slow boundary. Both are kept by accumulation.
+``start_ns`` must lie at least ``lead_ns`` plus the slow cycle summation
+(``slow_multiple`` core cycles) after the enable, or the first frames are
+requested late.
+
+Each list is walked by its own cursor, one slot a cycle, with the launch time
+(boundary plus offset) and the lead point (launch time minus ``lead_ns``)
+computed in 32-bit halves. A merge passes the two cursors' frames on in order
+of launch time, the fast list first on a tie. A frame is requested when
+system time reaches its lead point. Its launch count comes from
+``bdc_time_to_count`` on the transmit map (``tx_map``), seven cycles later. The
+copies, broken flag and step epoch are taken from ``launch_copies``,
+``broken`` and ``epoch`` at the lead point. A frame whose launch count has no
+valid conversion is dropped and flagged with ``launch_unmapped``.
+
+Every frame carries the number of the fast cycle in which it launches, slow
+frames included.
+
+The output image swaps between the last image read of one cycle and the first
+of the next. Slot 0's request and the swap event of a cycle are therefore
+held until every earlier request has been reported done by the builder
+(``build_done``). They are late only when the builder is still busy with an
+earlier frame at the lead point.
+
+Cycle events
+~~~~~~~~~~~~
+
+Both events carry ``bdc_cycle_event_t`` and have no ready.
+
+=======================  ==========================================================
+Event                    Meaning
+=======================  ==========================================================
+``cycle_swap``           The lead point of fast boundary k has passed and every
+                         earlier request is done. ``cycle`` is k and
+                         ``slow_boundary`` is set when k starts a slow cycle.
+                         This is the swap point of the output image.
+``cycle_closed``         The pacer has passed the last frame of cycle k and every
+                         request of it is done, so each has a tag or has been
+                         reported without one. ``slow_boundary`` is set when k is
+                         the last fast cycle of its slow cycle. Cycle k closes
+                         after the swap of k and before the swap of k+1.
+=======================  ==========================================================
+
+Next cyclic launch
+~~~~~~~~~~~~~~~~~~
+
+For each copy port, ``next_launch_ns`` is the earliest launch that has been
+requested for that port and whose time has not yet passed. When there is none,
+it is the launch time of the frame waiting for its lead point, for either port,
+because its copies are only fixed at the lead point. ``next_launch_valid`` is
+low while no frame is known, which closes the gate. A disabled ring reports
+2^63 - 1. The value is never later than the true next launch on the port, and
+may lag the time by up to two cycles.
+
+Ports
+~~~~~
+
+===========================  =====  ================================================
+Port                         Dir    Use
+===========================  =====  ================================================
+``ctrl``                     in     ring settings (``bdc_ring_ctrl_t``)
+``now_ns``                   in     system time
+``tx_map``                   in     transmit map of the ring's P port
+``launch_copies``            in     copies of a frame requested now
+``broken``, ``epoch``        in     recorded in each build request
+``table_req_*``              in     register access, valid/ready, ``bdc_table_req_t``
+``table_rsp_*``              out    register read data, one cycle after the
+                                    transfer, no ready
+``build_read_*``             in     builder read, ``bdc_table_read_t``, always ready
+``build_data_*``             out    ``bdc_table_rsp_t`` one cycle after the read
+``return_read_*``            in     return processor read, always ready
+``return_data_*``            out    ``bdc_table_rsp_t`` one cycle after the read
+``build_req_*``              out    build requests, valid/ready, ``bdc_build_req_t``
+``build_done``               in     pulse per build request done by the builder
+``cycle_swap_*``             out    swap event, no ready
+``cycle_closed_*``           out    closed event, no ready
+``next_launch_valid``,       out    per copy port, for the acyclic gate
+``next_launch_ns``
+``table_error_*``            out    slot out of order or out of its cycle, pulse
+``launch_unmapped``          out    launch without a valid count, pulse
+===========================  =====  ================================================
+
+A register write is always accepted. A register read is refused in a cycle
+with a return processor read. A read response holds only the slot or the
+descriptor, by the kind of the read, and zero in the other field.
+
+Timing
+~~~~~~
+
+A build request leaves the scheduler 11 to 12 core cycles (at most 25 ns)
+after system time reaches its lead point: two cycles for the split compare,
+seven for the count conversion and two for the queues. Up to four requests
+can wait for the builder. With more waiting, the pacer stops and later
+requests are late. Each port queue holds 30 requested launches, so
+``lead_ns`` must stay under 30 minimum frames (20 us).
+
+Frame builder
+-------------
+
+The builder works through its build requests in order, in four stages that
+overlap across frames: tag allocation with the slot read, descriptor fetch,
+image line requests and frame assembly. Assembly writes 32 bits a cycle into
+the transmit frame memory (``Cfg.tx_memory_bytes``, 2,048 words), which
+covers back-to-back minimum frames on both ports of the ring many times over.
+
+Each request first sends one ``bdc_tag_alloc_req_t`` (kind cyclic, slot,
+cycle, bank, launch time, epoch, expected copies, broken) and reads the slot.
+A response without ``ok`` gives no frame. The builder then reports one
+``bdc_launch_report_t`` per copy with ``no_tag`` set and ``launched``
+clear.
+
+A frame is written whole from a word boundary, and frames follow each other
+round the memory with wrap-around. Assembly starts only when 379 words (a
+1,514-byte frame) are free. It writes the Ethernet and fieldbus header with
+copy P and hop count zero, each datagram header, the output bytes from the
+image at any byte alignment, zero for every input byte and WKC, and zero
+padding to 60 bytes. The header word holding the area length is written again
+at the end, once the length is known. A frame that grows past 1,514 bytes is
+not written past that point, is not launched, is reported with ``aborted``
+set and is flagged by ``frame_too_long``.
+
+A frame must be complete 256 ns before its launch time, which covers the
+transmit mux, the MAC FIFO and the clock crossing. A frame completed later is
+not launched. It is reported with ``late`` set, one report per copy, with its
+tag, and the tracker retires the tag through its normal path. Otherwise the
+builder writes one ``bdc_launch_t`` to each mux in the frame's copies. Every
+request ends with one ``build_done`` pulse, in request order, after its image
+reads.
+
+The memory space of a frame is freed when every copy has been released by
+its mux. Each mux releases its frames in order, so a count of releases per
+port is enough.
+
+=============================  =====  ==============================================
+Port                           Dir    Use
+=============================  =====  ==============================================
+``ring``                       in     ring index, sent in the tag word
+``ctrl``                       in     addresses and EtherType
+``now_ns``                     in     system time, for the launch deadline
+``build_req_*``                in     build requests, valid/ready
+``build_done``                 out    pulse per request done
+``tag_req_*``                  out    tag allocation, valid/ready
+``tag_rsp_*``                  in     allocation response, no ready
+``table_read_*``               out    slot and descriptor reads, valid/ready
+``table_data_*``               in     read data, no ready
+``image_req_*``                out    output image line reads, valid/ready
+``image_rsp_*``                in     line data, no ready
+``launch_valid/ready/launch``  out    one ``bdc_launch_t`` port per copy
+``report_*``                   out    frames not launched, valid/ready
+``frame_read_*``               in     one memory read port per copy, word address
+``frame_data_*``               out    read data one cycle after the transfer
+``frame_release``              in     pulse per copy of a frame streamed or dropped
+``frame_too_long``             out    pulse per frame past 1,514 bytes
+=============================  =====  ==============================================
+
+The units around the builder must keep these rules.
+
+- The tracker answers each accepted allocation with exactly one response, at
+  least one cycle after the request and in order. Only one allocation is
+  outstanding at a time.
+- The table answers a read exactly one cycle after it is accepted.
+- The image memory reads the front bank of the output image and answers every
+  read in request order, at any latency, with no ready. The builder never has
+  more than eight reads outstanding. A swap applies to reads accepted after the
+  swap event.
+- The two memory read ports are served round robin, one word a cycle in all.
+
+Transmit mux
+------------
+
+The mux takes one launch at a time and reads its words from the frame memory,
+at most four ahead of the MAC. Each word goes to the MAC as ``bdc_mac_tx_t``
+with the launch count, ``timed`` set and a sequence number as ``id``. The mux
+of the S port sets the copy bit of the tag word (bit 14 of bytes 14-15). The
+frame's memory is released as soon as its last word has been read, because the
+words then sit in the mux and the MAC FIFO.
+
+The MAC reports its frames in order. Each report is matched to its frame by
+``id`` and turned into a ``bdc_launch_report_t`` with the frame's tag, slot and
+cycle, the port's copy, ``launched``, ``late``, ``aborted`` and the SFD count.
+
+The mux has a source select in which only the cyclic source is wired. The
+acyclic and forwarding sources join it there.
+
+Acyclic gate
+~~~~~~~~~~~~
+
+The mux keeps the port's busy-until time. A cyclic launch moves it to the
+later of itself and the launch time, plus the frame's wire time. A committed
+acyclic frame moves it to the later of itself and the time of the commit,
+plus the frame's wire time. The wire time of a frame of n bytes without FCS is
+(max(n, 60) + 24) x 8 ns, which counts the FCS, the preamble with SFD and the
+gap.
+
+A request (``gate_req_valid`` with the frame length) is answered
+``gate_rsp_open`` exactly five cycles later, from the values sampled in the
+request cycle. The gate opens when all of these hold:
+
+- ``next_launch_valid`` is set,
+- max(busy-until, now) + wire time + ``guard_ns`` is not after
+  ``next_launch_ns``,
+- no launch or commit was accepted in the request cycle or the four cycles
+  before it, while the busy-until time is updated.
+
+A source that was told open commits the frame with ``gate_commit_*``
+(valid/ready) when it releases it. ``guard_ns`` must cover the time from the
+commit to the start of the frame on the wire.
+
+==========================  =====  ===============================================
+Port                        Dir    Use
+==========================  =====  ===============================================
+``copy``                    in     0 on the P port, 1 on the S port
+``now_ns``, ``guard_ns``    in     system time and guard band
+``launch_*``                in     cyclic frames from the builder, valid/ready
+``frame_read_*``            out    frame memory reads, valid/ready
+``frame_data_*``            in     read data one cycle after the transfer
+``frame_release``           out    pulse when a frame has been read
+``mac_valid/ready/mac_tx``  out    words to the MAC
+``mac_report_*``            in     MAC reports, valid/ready
+``report_*``                out    launch reports, valid/ready
+``next_launch_*``           in     from the scheduler
+``gate_req_*``              in     gate requests, one a cycle, no ready
+``gate_rsp_*``              out    decision five cycles later
+``gate_commit_*``           in     frame released through the gate, valid/ready
+==========================  =====  ===============================================
+
+Verification
+------------
+
+The unit testbench ``bdc_ring_tx_tb`` (``make test TEST=ring_tx``) connects the
+scheduler, the builder and both muxes to models of the tag tracker, the output
+image, the transmit map and two MACs. It writes a random table of fast and
+slow slots, descriptors and image, and checks every frame byte against its own
+frame model, every build request and launch count against its own schedule,
+the request time against the lead point, every cycle event, every report, and
+every gate decision against the rule above. Its phases cover dual launches,
+tag exhaustion, an image stall that makes a frame late, and a reset in
+mid-traffic with a table access in the first cycle after it. Every handshake
+into the units has random backpressure, and a cycle watchdog ends a hung run.
+
+Known limits
+------------
+
+- A frame that misses its deadline is still assembled to the end before it is
+  dropped, which can delay the frames behind it.
+- A step of system time is not handled. After a forward step the frames whose
+  lead points were passed are requested at once and are late, and after a
+  backward step the pacer waits.
+- The shadow bank and the commit of table edits are not built yet, so a
+  table edit lands at once.
+- The acyclic and forwarding sources of the mux are not wired.
