@@ -1,0 +1,5 @@
++incdir+dv/models
+rtl/bdc_pkg.sv
+dv/models/bdc_model_pkg.sv
+dv/models/bdc_gmii_phy_model.sv
+dv/models/bdc_ring_model.sv

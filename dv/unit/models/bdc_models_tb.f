@@ -1,0 +1,8 @@
++incdir+dv/models
++incdir+dv/unit/models
+rtl/bdc_pkg.sv
+dv/models/bdc_model_pkg.sv
+dv/models/bdc_gmii_phy_model.sv
+dv/models/bdc_ring_model.sv
+dv/unit/models/bdc_models_main.sv
+dv/unit/models/bdc_models_tb.sv

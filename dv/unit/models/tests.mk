@@ -1,0 +1,7 @@
+TESTS += models
+
+models_FILES := dv/unit/models/bdc_models_tb.f
+models_TOP := bdc_models_tb
+models_SEEDS := 1 2
+models_PLUSARGS :=
+models_UNIT := models
