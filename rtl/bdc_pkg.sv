@@ -285,6 +285,30 @@ package bdc_pkg;
     logic [31:0]         timeout_broken_ns;
   } bdc_ring_ctrl_t;
 
+  // ring state and events, to the registers; the events are one-cycle pulses
+  typedef struct packed {
+    logic                running;
+    logic                draining;
+    logic                broken;
+    logic [CYCLE_W-1:0]  cycle;
+    logic                hops_valid;
+    logic [NODE_W-1:0]   hops;
+    logic                commit_pending;
+    logic                output_bank;
+    logic                input_bank;
+    logic                table_busy;
+    logic                table_pending;
+    logic                table_bank;
+    logic                input_swap;
+    logic [CYCLE_W-1:0]  input_cycle;
+    logic                frame_error;
+    logic                break_event;
+    logic                healed;
+    logic                frame_lost;
+    logic                not_launched;
+    logic                copy_dropped;
+  } bdc_ring_status_t;
+
   // scheduler to builder
   typedef struct packed {
     logic [SLOT_W-1:0]  slot;
