@@ -17,3 +17,4 @@ double-buffered process images and an acyclic DMA.
    tag_protocol
    common
    ring
+   regs
