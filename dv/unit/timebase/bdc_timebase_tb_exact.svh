@@ -146,9 +146,11 @@ endtask
 function automatic longint random_rate(ref logic [31:0] state);
   logic [31:0] pick;
   pick = xorshift(state);
-  case (pick % 8)
+  case (pick % 10)
     0: return RateLimit;
     1: return -RateLimit;
+    8: return RateLimit + 1;
+    9: return -RateLimit - 1;
     2: return RateLimit + 1 + (draw(state, 1000));
     3: return -RateLimit - 1 - (draw(state, 1000));
     4: return 64'sh7fff_ffff;

@@ -78,6 +78,10 @@ always @(negedge clk) begin
       if (!domain_rst_n[d] && now_fs - domain_reset_fs[d] > 12_000_000 && m.valid)
         fail($sformatf("domain %0d map valid in its reset", d));
       if (m.valid && (!map_seen[d].valid || m.count != map_seen[d].count)) begin
+        // a map after a step must start from a count seen after the step
+        if (domain_count_log[d][slot(longint'(m.count))] == m.count
+            && domain_fs_log[d][slot(longint'(m.count))] < jump_fs - 20_000_000)
+          fail($sformatf("domain %0d map from before a step, count %0d", d, m.count));
         if (count_error(d, m.count, {m.at.ns, m.at.frac}, error_ps)) begin
           map_samples++;
           map_sum += error_ps;
@@ -269,6 +273,17 @@ always @(negedge clk) begin
   end
 end
 
+function automatic bdc_time_map_t random_map(ref logic [31:0] state);
+  bdc_time_map_t map;
+  map.valid = draw(state, 16) != 0;
+  map.count = xorshift(state);
+  map.at.ns = {xorshift(state), xorshift(state)};
+  map.at.frac = xorshift(state);
+  if (draw(state, 8) == 0) map.skew = SKEW_W'(xorshift(state));
+  else map.skew = SKEW_W'(draw(state, 1 << 26) - (1 << 25));
+  return map;
+endfunction
+
 // random requests at falling edges
 task automatic issue_requests(ref logic [31:0] state, input bit first_cycle);
   int d;
@@ -279,6 +294,7 @@ task automatic issue_requests(ref logic [31:0] state, input bit first_cycle);
   real offset;
   logic [BufferBits-1:0] index;
   bit past;
+  bdc_time_map_t synthetic;
 
   // count to time
   d = int'(draw(state, longint'(Domains)));
@@ -294,11 +310,19 @@ task automatic issue_requests(ref logic [31:0] state, input bit first_cycle);
                                              : COUNT_W'(1 << 14) - COUNT_W'(8) + COUNT_W'(pick[3:0]));
     default: n = xorshift(state);
   endcase
+  // some requests take a made-up map with a skew far beyond the PHYs'
+  synthetic = random_map(state);
+  if (!first_cycle && draw(state, 4) == 0) begin
+    n = synthetic.count + COUNT_W'(draw(state, 2 * (1 << 14) + 200) - (1 << 14) - 100);
+    past = 1'b0;
+  end else begin
+    synthetic = domain_map[d];
+  end
   if (first_cycle || draw(state, 3) == 0) begin
-    c2t_map = domain_map[d];
+    c2t_map = synthetic;
     c2t_req.count = n;
     c2t_req_valid = 1'b1;
-    c2t_queue.push_back('{d, n, domain_map[d], core_edges + CountToTimeLatency, past});
+    c2t_queue.push_back('{d, n, synthetic, core_edges + CountToTimeLatency, past});
   end else begin
     c2t_req_valid = 1'b0;
   end
@@ -324,11 +348,18 @@ task automatic issue_requests(ref logic [31:0] state, input bit first_cycle);
                                               : NS_W'(1 << 17) - NS_W'(pick[1:0]));
     default: ns = {xorshift(state), xorshift(state)};
   endcase
+  synthetic = random_map(state);
+  if (!first_cycle && draw(state, 4) == 0) begin
+    ns = synthetic.at.ns + NS_W'(draw(state, 2 * (1 << 17) + 200) - (1 << 17) - 100);
+    past = 1'b0;
+  end else begin
+    synthetic = domain_map[d];
+  end
   if (first_cycle || draw(state, 3) == 0) begin
-    t2c_map = domain_map[d];
+    t2c_map = synthetic;
     t2c_req.ns = ns;
     t2c_req_valid = 1'b1;
-    t2c_queue.push_back('{d, ns, domain_map[d], core_edges + TimeToCountLatency, past,
+    t2c_queue.push_back('{d, ns, synthetic, core_edges + TimeToCountLatency, past,
                           first_cycle});
   end else begin
     t2c_req_valid = 1'b0;
@@ -413,6 +444,7 @@ task automatic run_map();
     converge_waiting[d] = 1'b0;
   end
   epoch_seen = '0;
+  jump_fs = 0;
 
   core_reset(4, 0.3);
   map_monitor = 1'b1;
@@ -449,6 +481,7 @@ task automatic run_map();
   drive_requests = 1'b0;
   core_reset(20, 0.77);
   epoch_seen = '0;
+  jump_fs = 0;
   for (int d = 0; d < Domains; d++) begin
     converge_waiting[d] = 1'b1;
     converge_start_fs[d] = core_posedge_fs + 1_100_000;
