@@ -303,6 +303,10 @@ Known limits
 - A step of system time is not handled. After a forward step the frames whose
   lead points were passed are requested at once and are late, and after a
   backward step the pacer waits.
+- The ring must stay disabled until the builder has finished the requests it
+  holds (a few microseconds) before it is enabled again, because a late
+  ``build_done`` of an old request would hold the first boundary of the new
+  run.
 - The shadow bank and the commit of table edits are not built yet, so a
   table edit lands at once.
 - The acyclic and forwarding sources of the mux are not wired.
