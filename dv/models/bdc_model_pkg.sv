@@ -52,5 +52,6 @@ package bdc_model_pkg;
   `include "bdc_node_registers.svh"
   `include "bdc_node_update.svh"
   `include "bdc_node_model.svh"
+  `include "bdc_axi_burst.svh"
 
 endpackage

@@ -47,6 +47,8 @@ module bdc_models_tb;
   );
 
 
+  bdc_models_axi_tb u_axi ();
+
   initial begin
     tx_clk = 1'b0;
     forever #4 tx_clk = !tx_clk;
@@ -89,6 +91,13 @@ module bdc_models_tb;
     if (selected("latch")) test_latch_example();
     if (selected("delay")) test_delay_and_sync();
     if (selected("ring256")) test_ring256();
+    if (selected("axi")) begin
+      int unsigned axi_checks;
+      int unsigned axi_failures;
+      u_axi.run(seed, axi_checks, axi_failures);
+      checks += axi_checks;
+      failures += axi_failures;
+    end
 
     if (failures == 0) $display("PASS bdc_models_tb seed %0d checks %0d", seed, checks);
     else $display("FAIL bdc_models_tb seed %0d failures %0d of %0d checks", seed, failures, checks);

@@ -1,0 +1,257 @@
+module bdc_axi_memory_model #(
+    parameter int unsigned ADDR_W = 64,
+    parameter int unsigned DATA_W = 128,
+    parameter int unsigned ID_W = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [    ID_W-1:0] awid,
+    input  logic [  ADDR_W-1:0] awaddr,
+    input  logic [         7:0] awlen,
+    input  logic [         2:0] awsize,
+    input  logic [         1:0] awburst,
+    input  logic                awvalid,
+    output logic                awready,
+    input  logic [  DATA_W-1:0] wdata,
+    input  logic [DATA_W/8-1:0] wstrb,
+    input  logic                wlast,
+    input  logic                wvalid,
+    output logic                wready,
+    output logic [    ID_W-1:0] bid,
+    output logic [         1:0] bresp,
+    output logic                bvalid,
+    input  logic                bready,
+    input  logic [    ID_W-1:0] arid,
+    input  logic [  ADDR_W-1:0] araddr,
+    input  logic [         7:0] arlen,
+    input  logic [         2:0] arsize,
+    input  logic [         1:0] arburst,
+    input  logic                arvalid,
+    output logic                arready,
+    output logic [    ID_W-1:0] rid,
+    output logic [  DATA_W-1:0] rdata,
+    output logic [         1:0] rresp,
+    output logic                rlast,
+    output logic                rvalid,
+    input  logic                rready
+);
+
+  import bdc_model_pkg::*;
+
+  localparam int unsigned Lanes = DATA_W / 8;
+
+  typedef struct {
+    logic [ID_W-1:0]   id;
+    logic [ADDR_W-1:0] address;
+    logic [7:0]        len;
+    logic [2:0]        size;
+    logic [1:0]        burst;
+    longint unsigned   due;
+  } burst_t;
+
+  // settings
+  int unsigned     ready_percent = 70;
+  int unsigned     valid_percent = 80;
+  int unsigned     read_latency = 8;
+  int unsigned     write_latency = 4;
+  int unsigned     max_reads = 8;
+  bit              check_4k = 1'b1;
+
+  // statistics and protocol errors
+  int unsigned     errors;
+  int unsigned     writes;
+  int unsigned     reads;
+  int unsigned     most_reads_open;
+
+  byte unsigned    memory      [longint unsigned];
+  longint unsigned error_low   [$];
+  longint unsigned error_high  [$];
+  logic [1:0]      error_code  [$];
+  bdc_model_random random = new(1, 42);
+
+  burst_t          aw_open     [$];
+  logic [DATA_W-1:0] w_data    [$];
+  logic [Lanes-1:0]  w_strobe  [$];
+  bit                w_last    [$];
+  burst_t          b_queue     [$];
+  logic [1:0]      b_code      [$];
+  burst_t          ar_open     [$];
+  longint unsigned cycle;
+  int unsigned     read_beat;
+
+  function automatic void set_seed(int unsigned seed);
+    random = new(seed, 42);
+  endfunction
+
+  // bytes in [low, high] answer with code, and writes to them are dropped
+  function automatic void add_error(longint unsigned low, longint unsigned high, logic [1:0] code);
+    error_low.push_back(low);
+    error_high.push_back(high);
+    error_code.push_back(code);
+  endfunction
+
+  function automatic logic [1:0] code_at(longint unsigned address);
+    foreach (error_low[i]) if (address >= error_low[i] && address <= error_high[i]) return error_code[i];
+    return AXI_OKAY;
+  endfunction
+
+  function automatic byte unsigned peek(longint unsigned address);
+    return memory.exists(address) ? memory[address] : 8'h00;
+  endfunction
+
+  function automatic void poke(longint unsigned address, byte unsigned value);
+    memory[address] = value;
+  endfunction
+
+  function automatic void protocol_error(string what);
+    errors++;
+    $display("FAIL bdc_axi_memory_model: %s", what);
+  endfunction
+
+  function automatic void check_burst(burst_t burst, string kind);
+    longint unsigned first;
+    longint unsigned last;
+    if (burst.burst == AXI_BURST_WRAP && !(burst.len inside {8'd1, 8'd3, 8'd7, 8'd15}))
+      protocol_error($sformatf("%s wrapping burst of %0d beats", kind, burst.len + 1));
+    if (burst.burst == 2'b11) protocol_error($sformatf("%s reserved burst type", kind));
+    if (longint'(1) << burst.size > Lanes) protocol_error($sformatf("%s size %0d wider than the bus", kind, burst.size));
+    first = axi_beat_address(burst.address, burst.len, burst.size, burst.burst, 0);
+    last = axi_beat_address(burst.address, burst.len, burst.size, burst.burst, burst.len);
+    if (check_4k && burst.burst == AXI_BURST_INCR && first >> 12 != last >> 12)
+      protocol_error($sformatf("%s burst at %h crosses 4 KiB", kind, burst.address));
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready <= 1'b0;
+      arready <= 1'b0;
+      bvalid <= 1'b0;
+      rvalid <= 1'b0;
+      rlast <= 1'b0;
+      aw_open.delete();
+      w_data.delete();
+      w_strobe.delete();
+      w_last.delete();
+      b_queue.delete();
+      b_code.delete();
+      ar_open.delete();
+      read_beat = 0;
+    end else begin
+      cycle++;
+
+      // accepted requests
+      if (awvalid && awready) begin
+        burst_t burst;
+        burst.id = awid;
+        burst.address = awaddr;
+        burst.len = awlen;
+        burst.size = awsize;
+        burst.burst = awburst;
+        burst.due = 0;
+        check_burst(burst, "write");
+        aw_open.push_back(burst);
+      end
+      if (wvalid && wready) begin
+        w_data.push_back(wdata);
+        w_strobe.push_back(wstrb);
+        w_last.push_back(wlast);
+      end
+      if (arvalid && arready) begin
+        burst_t burst;
+        burst.id = arid;
+        burst.address = araddr;
+        burst.len = arlen;
+        burst.size = arsize;
+        burst.burst = arburst;
+        burst.due = cycle + read_latency;
+        check_burst(burst, "read");
+        ar_open.push_back(burst);
+        if (ar_open.size() > most_reads_open) most_reads_open = ar_open.size();
+      end
+
+      // a write burst completes once all its beats are in
+      if (aw_open.size() > 0 && w_data.size() > aw_open[0].len) begin
+        burst_t burst;
+        logic [1:0] code;
+        burst = aw_open.pop_front();
+        code = AXI_OKAY;
+        for (int unsigned beat = 0; beat <= burst.len; beat++) begin
+          logic [DATA_W-1:0] data;
+          logic [Lanes-1:0] strobe;
+          int unsigned first;
+          int unsigned last;
+          longint unsigned address;
+          data = w_data.pop_front();
+          strobe = w_strobe.pop_front();
+          if (w_last.pop_front() != (beat == burst.len)) protocol_error($sformatf("wlast wrong on beat %0d", beat));
+          axi_beat_lanes(burst.address, burst.len, burst.size, burst.burst, beat, Lanes, first, last);
+          address = axi_beat_address(burst.address, burst.len, burst.size, burst.burst, beat);
+          address = address - address % Lanes;
+          for (int unsigned lane = 0; lane < Lanes; lane++) begin
+            if (!strobe[lane]) continue;
+            if (lane < first || lane > last) protocol_error($sformatf("strobe on lane %0d outside the beat", lane));
+            if (code_at(address + lane) != AXI_OKAY) code = code_at(address + lane);
+            else memory[address+lane] = data[8*lane+:8];
+          end
+        end
+        burst.due = cycle + write_latency;
+        b_queue.push_back(burst);
+        b_code.push_back(code);
+        writes++;
+      end
+
+      // write responses in order
+      if (bvalid && bready) bvalid <= 1'b0;
+      if ((!bvalid || bready) && b_queue.size() > 0 && b_queue[0].due <= cycle && random.below(100) < valid_percent) begin
+        burst_t burst;
+        burst = b_queue.pop_front();
+        bid <= burst.id;
+        bresp <= b_code.pop_front();
+        bvalid <= 1'b1;
+      end
+
+      // read data in order, one burst at a time
+      if (rvalid && rready) begin
+        rvalid <= 1'b0;
+        if (rlast) begin
+          void'(ar_open.pop_front());
+          reads++;
+          read_beat = 0;
+        end else begin
+          read_beat++;
+        end
+      end
+      if ((!rvalid || rready) && ar_open.size() > 0 && ar_open[0].due <= cycle && random.below(100) < valid_percent)
+      begin
+        burst_t burst;
+        longint unsigned address;
+        int unsigned first;
+        int unsigned last;
+        logic [DATA_W-1:0] data;
+        logic [1:0] code;
+        burst = ar_open[0];
+        axi_beat_lanes(burst.address, burst.len, burst.size, burst.burst, read_beat, Lanes, first, last);
+        address = axi_beat_address(burst.address, burst.len, burst.size, burst.burst, read_beat);
+        address = address - address % Lanes;
+        data = '0;
+        code = AXI_OKAY;
+        for (int unsigned lane = first; lane <= last; lane++) begin
+          if (code_at(address + lane) != AXI_OKAY) code = code_at(address + lane);
+          else data[8*lane+:8] = peek(address + lane);
+        end
+        rid <= burst.id;
+        rdata <= data;
+        rresp <= code;
+        rlast <= read_beat == burst.len;
+        rvalid <= 1'b1;
+      end
+
+      awready <= random.below(100) < ready_percent;
+      wready <= random.below(100) < ready_percent;
+      arready <= ar_open.size() < max_reads && random.below(100) < ready_percent;
+    end
+  end
+
+endmodule
