@@ -1,0 +1,36 @@
+rtl/bdc_pkg.sv
+rtl/common/bdc_reset_sync.sv
+rtl/common/bdc_sync_bit.sv
+rtl/common/bdc_sync_gray.sv
+rtl/common/bdc_clock_gate.sv
+rtl/common/bdc_ram_sp_macro.sv
+rtl/common/bdc_ram_sp_tiled.sv
+rtl/common/bdc_ram_sp.sv
+rtl/common/bdc_ram_1r1w_macro.sv
+rtl/common/bdc_ram_1r1w_tiled.sv
+rtl/common/bdc_ram_1r1w.sv
+rtl/common/bdc_fifo.sv
+rtl/common/bdc_async_fifo.sv
+rtl/time/bdc_gmii_counter.sv
+rtl/time/bdc_time_map.sv
+rtl/time/bdc_count_to_time.sv
+rtl/time/bdc_time_to_count.sv
+rtl/time/bdc_timebase.sv
+rtl/mac/bdc_mac_crc32.sv
+rtl/mac/bdc_mac_tx.sv
+rtl/mac/bdc_mac_rx.sv
+rtl/mac/bdc_mac_rx_out.sv
+rtl/mac/bdc_mac_stats.sv
+rtl/mac/bdc_mac.sv
+rtl/ring/bdc_sched_cursor.sv
+rtl/ring/bdc_sched.sv
+rtl/ring/bdc_frame_builder.sv
+rtl/ring/bdc_tx_mux.sv
+rtl/ring/bdc_ring.sv
+rtl/host/bdc_regs_global.sv
+rtl/host/bdc_regs_time.sv
+rtl/host/bdc_regs_irq.sv
+rtl/host/bdc_regs_error_log.sv
+rtl/host/bdc_regs_ring.sv
+rtl/host/bdc_regs.sv
+rtl/top/bdc_top.sv

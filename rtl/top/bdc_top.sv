@@ -1,0 +1,450 @@
+module bdc_top #(
+    parameter bdc_pkg::bdc_cfg_t Cfg = bdc_pkg::BDC_CFG_DEFAULT
+) (
+    // clocks and resets
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           gmii_tx_clk,
+    input  logic                           gmii_tx_rst_n,
+    input  logic [bdc_pkg::PORTS-1:0]      gmii_rx_clk,
+    input  logic [bdc_pkg::PORTS-1:0]      gmii_rx_rst_n,
+    // GMII
+    output logic [bdc_pkg::PORTS-1:0][7:0] gmii_txd,
+    output logic [bdc_pkg::PORTS-1:0]      gmii_tx_en,
+    output logic [bdc_pkg::PORTS-1:0]      gmii_tx_er,
+    input  logic [bdc_pkg::PORTS-1:0][7:0] gmii_rxd,
+    input  logic [bdc_pkg::PORTS-1:0]      gmii_rx_dv,
+    input  logic [bdc_pkg::PORTS-1:0]      gmii_rx_er,
+    input  logic [bdc_pkg::PORTS-1:0]      link_up,
+    // AXI4-Lite register port
+    input  logic [              15:0]      s_axil_awaddr,
+    input  logic [               2:0]      s_axil_awprot,
+    input  logic                           s_axil_awvalid,
+    output logic                           s_axil_awready,
+    input  logic [              31:0]      s_axil_wdata,
+    input  logic [               3:0]      s_axil_wstrb,
+    input  logic                           s_axil_wvalid,
+    output logic                           s_axil_wready,
+    output logic [               1:0]      s_axil_bresp,
+    output logic                           s_axil_bvalid,
+    input  logic                           s_axil_bready,
+    input  logic [              15:0]      s_axil_araddr,
+    input  logic [               2:0]      s_axil_arprot,
+    input  logic                           s_axil_arvalid,
+    output logic                           s_axil_arready,
+    output logic [              31:0]      s_axil_rdata,
+    output logic [               1:0]      s_axil_rresp,
+    output logic                           s_axil_rvalid,
+    input  logic                           s_axil_rready,
+    // AXI4 image port; its unit is not in this build
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [               3:0]      s_axi_awid,
+    input  logic [              31:0]      s_axi_awaddr,
+    input  logic [               7:0]      s_axi_awlen,
+    input  logic [               2:0]      s_axi_awsize,
+    input  logic [               1:0]      s_axi_awburst,
+    input  logic                           s_axi_awlock,
+    input  logic [               3:0]      s_axi_awcache,
+    input  logic [               2:0]      s_axi_awprot,
+    input  logic                           s_axi_awvalid,
+    output logic                           s_axi_awready,
+    input  logic [             127:0]      s_axi_wdata,
+    input  logic [              15:0]      s_axi_wstrb,
+    input  logic                           s_axi_wlast,
+    input  logic                           s_axi_wvalid,
+    output logic                           s_axi_wready,
+    output logic [               3:0]      s_axi_bid,
+    output logic [               1:0]      s_axi_bresp,
+    output logic                           s_axi_bvalid,
+    input  logic                           s_axi_bready,
+    input  logic [               3:0]      s_axi_arid,
+    input  logic [              31:0]      s_axi_araddr,
+    input  logic [               7:0]      s_axi_arlen,
+    input  logic [               2:0]      s_axi_arsize,
+    input  logic [               1:0]      s_axi_arburst,
+    input  logic                           s_axi_arlock,
+    input  logic [               3:0]      s_axi_arcache,
+    input  logic [               2:0]      s_axi_arprot,
+    input  logic                           s_axi_arvalid,
+    output logic                           s_axi_arready,
+    output logic [               3:0]      s_axi_rid,
+    output logic [             127:0]      s_axi_rdata,
+    output logic [               1:0]      s_axi_rresp,
+    output logic                           s_axi_rlast,
+    output logic                           s_axi_rvalid,
+    input  logic                           s_axi_rready,
+    // AXI4 DMA port; its unit is not in this build
+    output logic [               3:0]      m_axi_awid,
+    output logic [              63:0]      m_axi_awaddr,
+    output logic [               7:0]      m_axi_awlen,
+    output logic [               2:0]      m_axi_awsize,
+    output logic [               1:0]      m_axi_awburst,
+    output logic                           m_axi_awlock,
+    output logic [               3:0]      m_axi_awcache,
+    output logic [               2:0]      m_axi_awprot,
+    output logic                           m_axi_awvalid,
+    input  logic                           m_axi_awready,
+    output logic [             127:0]      m_axi_wdata,
+    output logic [              15:0]      m_axi_wstrb,
+    output logic                           m_axi_wlast,
+    output logic                           m_axi_wvalid,
+    input  logic                           m_axi_wready,
+    input  logic [               3:0]      m_axi_bid,
+    input  logic [               1:0]      m_axi_bresp,
+    input  logic                           m_axi_bvalid,
+    output logic                           m_axi_bready,
+    output logic [               3:0]      m_axi_arid,
+    output logic [              63:0]      m_axi_araddr,
+    output logic [               7:0]      m_axi_arlen,
+    output logic [               2:0]      m_axi_arsize,
+    output logic [               1:0]      m_axi_arburst,
+    output logic                           m_axi_arlock,
+    output logic [               3:0]      m_axi_arcache,
+    output logic [               2:0]      m_axi_arprot,
+    output logic                           m_axi_arvalid,
+    input  logic                           m_axi_arready,
+    input  logic [               3:0]      m_axi_rid,
+    input  logic [             127:0]      m_axi_rdata,
+    input  logic [               1:0]      m_axi_rresp,
+    input  logic                           m_axi_rlast,
+    input  logic                           m_axi_rvalid,
+    output logic                           m_axi_rready,
+    // sync, latch and interrupt; the sync and latch unit is not in this build
+    output logic [bdc_pkg::PORTS-1:0]      sync_out,
+    input  logic [bdc_pkg::PORTS-1:0]      latch_in,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                           irq
+);
+
+  import bdc_pkg::*;
+
+  localparam int unsigned RingErrors = COPIES;
+  localparam int unsigned ErrorInputs = RINGS * RingErrors;
+
+  // resets, released in their own domains
+  logic             core_rst_n;
+  logic             tx_rst_n;
+  logic [PORTS-1:0] rx_rst_n;
+
+  bdc_reset_sync #(
+      .STAGES(2)
+  ) u_core_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sync_rst_n(core_rst_n)
+  );
+
+  bdc_reset_sync #(
+      .STAGES(2)
+  ) u_tx_reset (
+      .clk       (gmii_tx_clk),
+      .rst_n     (gmii_tx_rst_n),
+      .sync_rst_n(tx_rst_n)
+  );
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_rx_reset
+    bdc_reset_sync #(
+        .STAGES(2)
+    ) u_rx_reset (
+        .clk       (gmii_rx_clk[p]),
+        .rst_n     (gmii_rx_rst_n[p]),
+        .sync_rst_n(rx_rst_n[p])
+    );
+  end
+
+  // time base with the gmii counters and their maps
+  bdc_time_t                    system_time;
+  logic           [EPOCH_W-1:0] epoch;
+  bdc_time_ctrl_t               time_ctrl;
+  logic           [COUNT_W-1:0] tx_count;
+  bdc_time_map_t                tx_map;
+  logic           [COUNT_W-1:0] rx_count    [PORTS];
+  bdc_time_map_t                rx_map      [PORTS];
+  // the rate is read back by the servo, which is not in this build
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed    [ RATE_W-1:0] rate;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bdc_timebase #(
+      .Cfg   (Cfg),
+      .ctrl_t(bdc_time_ctrl_t),
+      .map_t (bdc_time_map_t)
+  ) u_timebase (
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .ctrl         (time_ctrl),
+      .system_time  (system_time),
+      .epoch        (epoch),
+      .rate         (rate),
+      .gmii_tx_clk  (gmii_tx_clk),
+      .gmii_tx_rst_n(tx_rst_n),
+      .gmii_tx_count(tx_count),
+      .tx_map       (tx_map),
+      .gmii_rx_clk  (gmii_rx_clk),
+      .gmii_rx_rst_n(rx_rst_n),
+      .gmii_rx_count(rx_count),
+      .rx_map       (rx_map)
+  );
+
+  // port MACs
+  logic               [PORTS-1:0] mac_tx_valid;
+  logic               [PORTS-1:0] mac_tx_ready;
+  bdc_mac_tx_t                    mac_tx              [PORTS];
+  logic               [PORTS-1:0] mac_report_valid;
+  // the MAC's report has no ready, so the transmit mux's ready is not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               [PORTS-1:0] mac_report_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bdc_mac_tx_report_t             mac_report          [PORTS];
+  logic               [PORTS-1:0] mac_link;
+  logic               [PORTS-1:0] mac_tx_domain_ready;
+  bdc_mac_stats_t                 mac_stats           [PORTS];
+  logic               [PORTS-1:0] stats_clear;
+  // received frames are taken and dropped until the receive buffers exist
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               [PORTS-1:0] mac_rx_valid;
+  bdc_mac_rx_t                    mac_rx              [PORTS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_mac
+    bdc_mac #(
+        .Cfg     (Cfg),
+        .tx_t    (bdc_mac_tx_t),
+        .report_t(bdc_mac_tx_report_t),
+        .rx_t    (bdc_mac_rx_t),
+        .stats_t (bdc_mac_stats_t)
+    ) u_mac (
+        .clk            (clk),
+        .rst_n          (core_rst_n),
+        .tx_valid       (mac_tx_valid[p]),
+        .tx_ready       (mac_tx_ready[p]),
+        .tx_word        (mac_tx[p]),
+        .report_valid   (mac_report_valid[p]),
+        .report         (mac_report[p]),
+        .rx_valid       (mac_rx_valid[p]),
+        .rx_ready       (1'b1),
+        .rx_word        (mac_rx[p]),
+        .link_up_core   (mac_link[p]),
+        .tx_domain_ready(mac_tx_domain_ready[p]),
+        .stats          (mac_stats[p]),
+        .stats_clear    (stats_clear[p]),
+        .gmii_tx_clk    (gmii_tx_clk),
+        .gmii_tx_rst_n  (tx_rst_n),
+        .tx_count       (tx_count),
+        .gmii_txd       (gmii_txd[p]),
+        .gmii_tx_en     (gmii_tx_en[p]),
+        .gmii_tx_er     (gmii_tx_er[p]),
+        .gmii_rx_clk    (gmii_rx_clk[p]),
+        .gmii_rx_rst_n  (rx_rst_n[p]),
+        .rx_count       (rx_count[p]),
+        .gmii_rxd       (gmii_rxd[p]),
+        .gmii_rx_dv     (gmii_rx_dv[p]),
+        .gmii_rx_er     (gmii_rx_er[p]),
+        .link_up        (link_up[p])
+    );
+  end
+
+  // domain readiness as software sees it
+  logic             tx_ready;
+  logic [PORTS-1:0] rx_ready;
+
+  assign tx_ready = tx_map.valid && &mac_tx_domain_ready;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_rx_ready
+    assign rx_ready[p] = rx_map[p].valid;
+  end
+
+  // rings
+  bdc_ring_ctrl_t                     ring_ctrl       [      RINGS];
+  bdc_ring_status_t                   ring_status     [      RINGS];
+  logic             [      RINGS-1:0] table_req_valid;
+  logic             [      RINGS-1:0] table_req_ready;
+  bdc_table_req_t                     table_req       [      RINGS];
+  logic             [      RINGS-1:0] table_rsp_valid;
+  bdc_table_rsp_t                     table_rsp       [      RINGS];
+  logic             [ErrorInputs-1:0] error_valid;
+  bdc_error_t                         error_record    [ErrorInputs];
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring
+    logic               [    COPIES-1:0] ring_tx_valid;
+    bdc_mac_tx_t                         ring_tx           [    COPIES];
+    logic               [    COPIES-1:0] ring_report_ready;
+    bdc_mac_tx_report_t                  ring_report       [    COPIES];
+    logic               [RingErrors-1:0] ring_error_valid;
+    bdc_error_t                          ring_error        [RingErrors];
+
+    assign mac_tx_valid[2*r+1:2*r] = ring_tx_valid;
+    assign mac_tx[2*r] = ring_tx[0];
+    assign mac_tx[2*r+1] = ring_tx[1];
+    assign mac_report_ready[2*r+1:2*r] = ring_report_ready;
+    assign ring_report[0] = mac_report[2*r];
+    assign ring_report[1] = mac_report[2*r+1];
+    assign error_valid[RingErrors*r+:RingErrors] = ring_error_valid;
+
+    for (genvar e = 0; e < RingErrors; e++) begin : g_error
+      assign error_record[RingErrors*r+e] = ring_error[e];
+    end
+
+    bdc_ring #(
+        .Cfg         (Cfg),
+        .ctrl_t      (bdc_ring_ctrl_t),
+        .status_t    (bdc_ring_status_t),
+        .table_req_t (bdc_table_req_t),
+        .table_rsp_t (bdc_table_rsp_t),
+        .map_t       (bdc_time_map_t),
+        .mac_tx_t    (bdc_mac_tx_t),
+        .mac_report_t(bdc_mac_tx_report_t),
+        .error_t     (bdc_error_t)
+    ) u_ring (
+        .clk             (clk),
+        .rst_n           (core_rst_n),
+        .ring            (1'(r)),
+        .ctrl            (ring_ctrl[r]),
+        .status          (ring_status[r]),
+        .now_ns          (system_time.ns),
+        .epoch           (epoch),
+        .tx_map          (tx_map),
+        .table_req_valid (table_req_valid[r]),
+        .table_req_ready (table_req_ready[r]),
+        .table_req       (table_req[r]),
+        .table_rsp_valid (table_rsp_valid[r]),
+        .table_rsp       (table_rsp[r]),
+        .mac_tx_valid    (ring_tx_valid),
+        .mac_tx_ready    (mac_tx_ready[2*r+1:2*r]),
+        .mac_tx          (ring_tx),
+        .mac_report_valid(mac_report_valid[2*r+1:2*r]),
+        .mac_report_ready(ring_report_ready),
+        .mac_report      (ring_report),
+        .error_valid     (ring_error_valid),
+        .error_record    (ring_error)
+    );
+  end
+
+  // registers
+  // Port enables, latencies and output commits have no consumer until the
+  // MAC gains an enable and the tracker and image memory are built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             init_done;
+  logic [PORTS-1:0] port_enable;
+  logic [PORTS-1:0] link;
+  logic [     23:0] tx_latency    [PORTS];
+  logic [     23:0] rx_latency    [PORTS];
+  logic [RINGS-1:0] output_commit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bdc_regs #(
+      .Cfg          (Cfg),
+      .ring_ctrl_t  (bdc_ring_ctrl_t),
+      .ring_status_t(bdc_ring_status_t),
+      .stats_t      (bdc_mac_stats_t),
+      .table_req_t  (bdc_table_req_t),
+      .table_rsp_t  (bdc_table_rsp_t),
+      .time_ctrl_t  (bdc_time_ctrl_t),
+      .error_t      (bdc_error_t),
+      .ERROR_INPUTS (ErrorInputs)
+  ) u_regs (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awprot  (s_axil_awprot),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arprot  (s_axil_arprot),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .init_done      (init_done),
+      .system_time    (system_time),
+      .epoch          (epoch),
+      .time_ctrl      (time_ctrl),
+      .link_up        (mac_link),
+      .rx_ready       (rx_ready),
+      .tx_ready       (tx_ready),
+      .port_enable    (port_enable),
+      .link           (link),
+      .tx_latency     (tx_latency),
+      .rx_latency     (rx_latency),
+      .stats          (mac_stats),
+      .stats_clear    (stats_clear),
+      .ring_ctrl      (ring_ctrl),
+      .ring_status    (ring_status),
+      .output_commit  (output_commit),
+      .table_req_valid(table_req_valid),
+      .table_req_ready(table_req_ready),
+      .table_req      (table_req),
+      .table_rsp_valid(table_rsp_valid),
+      .table_rsp      (table_rsp),
+      .error_valid    (error_valid),
+      .error_record   (error_record),
+      .irq            (irq)
+  );
+
+  // image port not built: no transfer is accepted
+  assign s_axi_awready = 1'b0;
+  assign s_axi_wready = 1'b0;
+  assign s_axi_bid = '0;
+  assign s_axi_bresp = '0;
+  assign s_axi_bvalid = 1'b0;
+  assign s_axi_arready = 1'b0;
+  assign s_axi_rid = '0;
+  assign s_axi_rdata = '0;
+  assign s_axi_rresp = '0;
+  assign s_axi_rlast = 1'b0;
+  assign s_axi_rvalid = 1'b0;
+
+  // DMA not built: the manager stays idle
+  assign m_axi_awid = '0;
+  assign m_axi_awaddr = '0;
+  assign m_axi_awlen = '0;
+  assign m_axi_awsize = '0;
+  assign m_axi_awburst = '0;
+  assign m_axi_awlock = 1'b0;
+  assign m_axi_awcache = '0;
+  assign m_axi_awprot = '0;
+  assign m_axi_awvalid = 1'b0;
+  assign m_axi_wdata = '0;
+  assign m_axi_wstrb = '0;
+  assign m_axi_wlast = 1'b0;
+  assign m_axi_wvalid = 1'b0;
+  assign m_axi_bready = 1'b0;
+  assign m_axi_arid = '0;
+  assign m_axi_araddr = '0;
+  assign m_axi_arlen = '0;
+  assign m_axi_arsize = '0;
+  assign m_axi_arburst = '0;
+  assign m_axi_arlock = 1'b0;
+  assign m_axi_arcache = '0;
+  assign m_axi_arprot = '0;
+  assign m_axi_arvalid = 1'b0;
+  assign m_axi_rready = 1'b0;
+
+  // sync and latch unit not built
+  assign sync_out = '0;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+                   !(m_axi_awvalid || m_axi_wvalid || m_axi_arvalid))
+  else $error("bdc_top: DMA manager active");
+
+  assert property (@(posedge clk) disable iff (!core_rst_n) !$isunknown(
+      {irq, s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid}
+  ))
+  else $error("bdc_top: unknown register port control");
+
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready &&
+                   !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !irq)
+  else $error("bdc_top: register port active in core reset");
+`endif
+
+endmodule
