@@ -1,0 +1,9 @@
+rtl/bdc_pkg.sv
+rtl/common/bdc_ram_1r1w_macro.sv
+rtl/common/bdc_ram_1r1w_tiled.sv
+rtl/common/bdc_ram_1r1w.sv
+rtl/common/bdc_fifo.sv
+rtl/host/bdc_image_port_burst.sv
+rtl/host/bdc_image_port_read.sv
+rtl/host/bdc_image_port_write.sv
+rtl/host/bdc_image_port.sv
