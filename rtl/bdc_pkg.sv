@@ -180,6 +180,14 @@ package bdc_pkg;
     logic [COUNT_W-1:0] sfd_count;
   } bdc_mac_rx_t;
 
+  // stored frame at the head of a receive buffer queue, base is a word address
+  typedef struct packed {
+    logic [15:0]        base;
+    logic [LEN_W-1:0]   bytes;
+    bdc_rx_status_t     status;
+    logic [COUNT_W-1:0] sfd_count;
+  } bdc_rx_desc_t;
+
   typedef struct packed {
     logic [31:0] frames_out;
     logic [31:0] bytes_out;
