@@ -1,0 +1,13 @@
+TESTS += top_smoke top_ready
+
+top_smoke_FILES := dv/unit/top_smoke/bdc_top_smoke_tb.f
+top_smoke_TOP := bdc_top_smoke_tb
+top_smoke_SEEDS := 1 2
+top_smoke_PLUSARGS := +test=smoke
+top_smoke_UNIT := top
+
+top_ready_FILES := dv/unit/top_smoke/bdc_top_smoke_tb.f
+top_ready_TOP := bdc_top_smoke_tb
+top_ready_SEEDS := 1
+top_ready_PLUSARGS := +test=ready
+top_ready_UNIT := top
