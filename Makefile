@@ -14,6 +14,7 @@ WAIVERS := rtl/bdc_waivers.vlt
 # shipped builds, each a file list rtl/<name>.f whose top module is <name>
 BUILDS :=
 BUILDS += bdc_timebase
+BUILDS += bdc_mac
 BUILDS += bdc_top
 
 # lint-only groups, each with <group>_FILES and <group>_TOP
