@@ -16,5 +16,6 @@ double-buffered process images and an acyclic DMA.
    verification_plan
    tag_protocol
    common
+   mac
    ring
    regs

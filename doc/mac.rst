@@ -1,0 +1,228 @@
+Port MAC
+========
+
+``bdc_mac`` joins one GMII port to the core. Its transmitter sends frames from
+the core with preamble, SFD and FCS, and starts a timed frame on an exact
+transmit count. Its receiver finds the SFD, stamps it with the receive count,
+strips and checks the FCS, and passes the frame to the core with a status.
+Each direction crosses into the core through its own asynchronous FIFO of
+``Cfg.mac_fifo_depth`` words (32 by default), and the transmit reports cross
+through a FIFO of four entries. Statistics are counted in the core domain.
+The block has four instances.
+
+The unit is split into ``bdc_mac_tx`` (transmit domain), ``bdc_mac_rx``
+(receive domain), ``bdc_mac_rx_out`` (receive output stage in the core
+domain), ``bdc_mac_stats`` and ``bdc_mac_crc32``. The shipped build is
+``rtl/bdc_mac.f``.
+
+Ports
+-----
+
+The word, report, receive and statistics types are type parameters
+(``tx_t``, ``report_t``, ``rx_t``, ``stats_t``) with the package structs as
+defaults.
+
+===================  =====  ==========================  ==========================================
+Signal               Dir    Type                        Description
+===================  =====  ==========================  ==========================================
+clk                  in     1                           core clock
+rst_n                in     1                           core reset
+tx_valid             in     1                           transmit word offered
+tx_ready             out    1                           transmit word taken
+tx_word              in     ``bdc_mac_tx_t``            transmit word, timing fields read at sof
+report_valid         out    1                           one report per frame, no back-pressure
+report               out    ``bdc_mac_tx_report_t``     frame outcome and SFD count
+rx_valid             out    1                           receive word offered
+rx_ready             in     1                           receive word taken
+rx_word              out    ``bdc_mac_rx_t``            receive word, status and count at eof
+link_up_core         out    1                           link status, low while the receiver is reset
+tx_domain_ready      out    1                           transmit side out of reset
+stats                out    ``bdc_mac_stats_t``         counters
+stats_clear          in     1                           clear every counter
+gmii_tx_clk          in     1                           transmit clock, 125 MHz
+gmii_tx_rst_n        in     1                           transmit reset
+tx_count             in     32                          shared transmit count
+gmii_txd             out    8                           transmit data
+gmii_tx_en           out    1                           transmit enable
+gmii_tx_er           out    1                           transmit error
+gmii_rx_clk          in     1                           receive clock from the PHY
+gmii_rx_rst_n        in     1                           receive reset
+rx_count             in     32                          receive count of this PHY clock
+gmii_rxd             in     8                           receive data
+gmii_rx_dv           in     1                           receive data valid
+gmii_rx_er           in     1                           receive error
+link_up              in     1                           link status from the PHY, asynchronous
+===================  =====  ==========================  ==========================================
+
+Transmit
+--------
+
+A frame is a run of words from one with ``sof`` to one with ``eof``. Every
+word but the last carries four bytes. The core gives 60 to 1514 bytes and
+must push at least one word every eight core cycles once the first word of a
+frame is in, so the FIFO never runs dry under a frame.
+
+The transmitter looks at a new frame only when the port is idle. An untimed
+frame starts as soon as twelve idle bytes have passed since the previous
+frame. On the wire a frame is seven bytes of ``0x55``, the SFD ``0xD5``, the
+frame bytes, and the FCS (CRC-32, least significant byte first), followed by
+at least twelve idle bytes.
+
+A timed frame has its first preamble byte on ``gmii_txd`` in the transmit
+cycle whose ``tx_count`` equals ``launch_count``, so its SFD is on the pins at
+``launch_count + 7``. The start is decided one cycle earlier, which gives a
+minimum start latency of one count. The frame is late, discarded whole and
+reported late when the signed difference ``launch_count - tx_count`` at the
+idle port is below one, or when it reaches one before twelve idle bytes have
+passed. A late frame is taken from the FIFO at one word per transmit cycle.
+
+If the next word of a started frame is not in the FIFO when it is needed, the
+frame ends with one byte sent with ``gmii_tx_en`` and ``gmii_tx_er`` both
+set, the rest of its words are discarded, and it is reported aborted.
+
+Every frame taken from the FIFO gives exactly one report, after its last byte
+left the pins or after its last word was discarded. Exactly one of
+``launched``, ``late`` and ``aborted`` is set. ``sfd_count`` is the transmit
+count of the SFD cycle for launched and aborted frames, and
+``launch_count + 7`` for late frames. Reports come in FIFO order.
+
+Receive
+-------
+
+The receiver takes a preamble of one to seven bytes of ``0x55`` followed by
+``0xD5``. Any other start (no preamble, eight or more preamble bytes, another
+byte, or ``gmii_rx_er`` in the preamble) is ignored until ``gmii_rx_dv``
+falls. Every byte after the SFD belongs to the frame until ``gmii_rx_dv``
+falls or the link is lost. The last four bytes are the FCS, which is checked
+and not delivered. ``sfd_count`` is the ``rx_count`` of the cycle in which the
+SFD was on ``gmii_rxd``, and every word of the frame carries it.
+
+The status is valid in the word with ``eof`` and zero in the others. Its
+flags are set as follows, where length counts the bytes after the SFD
+including the FCS.
+
+================  ===================================================================
+Flag              Set when
+================  ===================================================================
+fcs_error         the CRC over the frame fails, or length is below four
+runt              length is below 64
+oversize          length is above 1518; only the first 1514 bytes are delivered
+rx_error          ``gmii_rx_er`` was set in any byte of the frame
+truncated         the link was lost, or the receive side was reset, during the frame
+overflow          the receive FIFO had no room; the rest of the frame was dropped
+================  ===================================================================
+
+A frame whose length is four or less is delivered as one byte of zero with
+its flags. ``link_up`` passes through a two-stage synchronizer and the data
+through two register stages, so a link lost in the same cycle as
+``gmii_rx_dv`` falls still marks the frame truncated. While the link is down
+the pins are ignored.
+
+A data word is written to the FIFO only if one entry stays free after it, so
+the end word of a frame always has room once any of its words is in. When the
+FIFO is full, the remaining data words of the frame are dropped and its end
+word carries ``overflow``. A frame that finds the FIFO full from its first
+word to its end leaves no trace.
+
+Statistics
+----------
+
+The counters are 32 bits wide, wrap, and count in the core domain from the
+receive words the core takes and from the reports.
+
+==============  ==========================================================
+Counter         Counts
+==============  ==========================================================
+frames_out      reports with ``launched``
+bytes_out       frame bytes (without FCS) of those frames
+frames_in       received frames with no status flag
+bytes_in        delivered bytes of those frames
+fcs_errors      received frames with ``fcs_error``
+runts           received frames with ``runt``
+oversize        received frames with ``oversize``
+rx_errors       received frames with ``rx_error``
+aborted         reports with ``aborted``
+overflows       received frames with ``overflow``
+late            reports with ``late``
+==============  ==========================================================
+
+A truncated frame has no counter of its own. An event reaches its counter one
+core cycle after the handshake or report. ``stats_clear`` zeroes every
+counter, and an increment that reaches a counter in the same cycle as the
+clear is kept.
+
+Latencies
+---------
+
+The transmit and receive counts need no correction inside the MAC: the
+reported transmit ``sfd_count`` and the SFD on ``gmii_txd`` are in the same
+transmit cycle, and the receive ``sfd_count`` is the count of the cycle in
+which the SFD was on ``gmii_rxd``. The time base calibrates only what lies
+outside the block. The figures below were measured by ``make test
+TEST=mac_unit``.
+
+==================================================  ======================
+Path                                                Figure
+==================================================  ======================
+timed start to ``tx_count``                         exactly ``launch_count``
+SFD on ``gmii_txd`` to reported count               0 counts
+SFD on ``gmii_rxd`` to stamped count                0 counts
+push of a 60-byte untimed frame to its report        293 to 296 core cycles
+``gmii_tx_rst_n`` released to first word taken      3 core cycles
+``rst_n`` released to first word taken              3 core cycles
+==================================================  ======================
+
+The report of a launched frame follows its last FCS byte, so the push to
+report figure grows by one transmit cycle (3.84 core cycles) per frame byte.
+
+Resets
+------
+
+Each domain can be reset alone. No port takes a transfer while the logic
+behind it is in reset.
+
+=================  ===================================================================
+Reset              Effect
+=================  ===================================================================
+``gmii_tx_rst_n``  The transmitter sends idle at once, cutting a frame in progress
+                   without an error byte. Both transmit FIFOs are flushed, and no
+                   report is given for the frames they held. ``tx_ready`` and
+                   ``tx_domain_ready`` are low. Words of a frame that the core goes on
+                   pushing after the release without ``sof`` are discarded.
+``gmii_rx_rst_n``  The receiver drops its input and the receive FIFO is flushed.
+                   ``link_up_core`` is low. A frame that the core had begun to take
+                   is closed with one zero byte and ``truncated``. A frame whose
+                   preamble starts in the first receive cycle after the release is
+                   received.
+``rst_n``          Both GMII sides are reset through synchronizers in their own
+                   domains, every FIFO is flushed, the counters clear, and the
+                   transmitter sends idle. The receive side leaves reset two receive
+                   edges after ``rst_n`` rises, so a frame that starts at the release
+                   loses up to two preamble bytes and is received if its preamble
+                   has three bytes or more.
+=================  ===================================================================
+
+A reset does not keep the inter-frame gap: a frame can follow a frame cut by a
+transmit reset with fewer than twelve idle bytes.
+
+Verification
+------------
+
+The unit testbench ``bdc_mac_tb`` holds its own CRC-32 (a most significant
+bit first form on reversed bytes) and a receive model that predicts payload
+and status. It sends every frame length from 60 to 1514 bytes in random order
+with random preambles and gaps, mixed with runts, oversize frames, FCS errors,
+``gmii_rx_er``, link loss and ignored preambles, while the core side applies
+random back-pressure. The transmit side is checked byte for byte on the pins,
+including preamble, SFD, FCS and gap, for random untimed frames and timed
+frames, and every report is checked. Directed cases cover exact launches on
+the twelve-byte gap, late frames (one byte short of the gap, count passed,
+count half the counter away, overlap with a long frame), an underrun, a
+receive overflow, both sides of the statistics clear, and a reset of each
+domain alone mid-frame followed by a frame at once. The core clock is
+2.0833 ns, the transmit clock 8 ns and the receive clock 8 ns off by a
+per-seed amount within 100 ppm. ``tx_count`` starts near its wrap.
+
+The testbench does not reach counter wrap, and does not check the exact
+boundary of the minimum start latency, because the FIFO crossing time is not
+fixed to a cycle.
