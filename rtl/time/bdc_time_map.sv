@@ -1,6 +1,7 @@
 module bdc_time_map #(
     parameter bdc_pkg::bdc_cfg_t Cfg = bdc_pkg::BDC_CFG_DEFAULT,
     parameter type map_t = bdc_pkg::bdc_time_map_t,
+    parameter int unsigned FIRST_SHIFT = 7,
     parameter int unsigned BASELINE_SHIFT = 14
 ) (
     input  logic                                clk,
@@ -19,8 +20,10 @@ module bdc_time_map #(
   localparam int unsigned SkewW = bdc_pkg::SKEW_W;
   localparam int unsigned Window = Cfg.map_window;
   localparam int unsigned IndexW = $clog2(Window + 1);
+  localparam int unsigned WindowShift = $clog2(Window);
   localparam int unsigned BaselineWindows = (1 << BASELINE_SHIFT) / Window;
   localparam int unsigned BaselineW = $clog2(BaselineWindows);
+  localparam int unsigned ShiftW = 4;
 
   // Residuals run in units of 2^-16 ns. The calibration is two core ticks of
   // synchronizer and capture delay plus 1/50 of a tick, the mean of the
@@ -28,7 +31,6 @@ module bdc_time_map #(
   localparam int unsigned ResidualShift = 16;
   localparam logic [18:0] Calibration = 19'd275797;
   localparam logic signed [HalfW-1:0] ResidualFloor = -(32'sd4 <<< ResidualShift);
-  localparam logic [HalfW-1:0] BaselineNs = bdc_pkg::GMII_PERIOD_NS << BASELINE_SHIFT;
 
   // arrival of a new count
   logic [CountW-1:0] seen_q;
@@ -393,34 +395,46 @@ module bdc_time_map #(
   assign map.at    = map_at;
   assign map.skew  = map_skew;
 
-  // period over a baseline of 2^BASELINE_SHIFT counts
-  logic                 baseline_run;
-  logic [BaselineW-1:0] baseline_windows;
-  logic [    HalfW-1:0] anchor_frac;
-  logic [    HalfW-1:0] anchor_ns;
-  logic                 baseline_end;
+  // Period over a baseline that doubles from 2^FIRST_SHIFT counts up to
+  // 2^BASELINE_SHIFT counts on one anchor, so the map is usable soon after a
+  // reset and reaches full accuracy later. At full length the anchor moves on.
+  logic                  baseline_run;
+  logic [BaselineW:0]    baseline_windows;
+  logic [BaselineW:0]    baseline_target;
+  logic [ShiftW-1:0]     baseline_shift;
+  logic                  baseline_full;
+  logic [   HalfW-1:0]   anchor_frac;
+  logic [   HalfW-1:0]   anchor_ns;
+  logic                  baseline_end;
 
-  assign baseline_end = publish_ok && hold_joined && baseline_run
-                        && (baseline_windows == BaselineW'(BaselineWindows - 1));
+  assign baseline_target = (BaselineW + 1)'(1) << (baseline_shift - ShiftW'(WindowShift));
+  assign baseline_full   = baseline_shift == ShiftW'(BASELINE_SHIFT);
+  assign baseline_end    = publish_ok && hold_joined && baseline_run
+                           && (baseline_windows + 1'b1 == baseline_target);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       baseline_run     <= 1'b0;
       baseline_windows <= '0;
+      baseline_shift   <= ShiftW'(FIRST_SHIFT);
       anchor_frac      <= '0;
       anchor_ns        <= '0;
     end else if (!domain_up) begin
-      baseline_run <= 1'b0;
+      baseline_run   <= 1'b0;
+      baseline_shift <= ShiftW'(FIRST_SHIFT);
     end else if (publish) begin
-      if (publish_ok) begin
-        baseline_run     <= 1'b1;
-        baseline_windows <= (hold_joined && baseline_run) ? baseline_windows + 1'b1 : '0;
-        if (!(hold_joined && baseline_run) || baseline_end) begin
-          anchor_frac <= i_frac;
-          anchor_ns   <= j_ns_lo;
-        end
-      end else begin
+      if (!publish_ok) begin
         baseline_run <= 1'b0;
+      end else if (!(hold_joined && baseline_run) || (baseline_end && baseline_full)) begin
+        baseline_run     <= 1'b1;
+        baseline_windows <= '0;
+        anchor_frac      <= i_frac;
+        anchor_ns        <= j_ns_lo;
+      end else begin
+        baseline_windows <= baseline_windows + 1'b1;
+        if (baseline_end) begin
+          baseline_shift <= baseline_shift + 1'b1;
+        end
       end
     end else if (jump_next) begin
       baseline_run <= 1'b0;
@@ -432,17 +446,22 @@ module bdc_time_map #(
   logic                    q1_borrow;
   logic [       HalfW-1:0] q1_now_ns;
   logic [       HalfW-1:0] q1_anchor_ns;
+  logic [      ShiftW-1:0] q1_shift;
   logic                    q2_valid;
   logic [       HalfW-1:0] q2_ns;
-  logic [HalfW-1:BASELINE_SHIFT] q2_frac;
+  logic [       HalfW-1:0] q2_frac;
   logic                    q2_round_carry;
+  logic [      ShiftW-1:0] q2_shift;
   logic                    q3_valid;
   logic [       HalfW-1:0] q3_ns;
-  logic [HalfW-1:BASELINE_SHIFT] q3_frac;
+  logic [       HalfW-1:0] q3_frac;
   logic                    q3_round_carry;
+  logic [      ShiftW-1:0] q3_shift;
   logic                    q4_valid;
-  logic [2*HalfW-1:BASELINE_SHIFT] q4_deviation;
-  logic                    q4_fits;
+  logic [     2*HalfW-1:0] q4_deviation;
+  logic [      ShiftW-1:0] q4_shift;
+  logic                    q5_valid;
+  logic signed [2*HalfW-1:0] q5_skew;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -451,41 +470,59 @@ module bdc_time_map #(
       q1_borrow      <= 1'b0;
       q1_now_ns      <= '0;
       q1_anchor_ns   <= '0;
+      q1_shift       <= '0;
       q2_valid       <= 1'b0;
       q2_ns          <= '0;
       q2_frac        <= '0;
       q2_round_carry <= 1'b0;
+      q2_shift       <= '0;
       q3_valid       <= 1'b0;
       q3_ns          <= '0;
       q3_frac        <= '0;
       q3_round_carry <= 1'b0;
+      q3_shift       <= '0;
       q4_valid       <= 1'b0;
       q4_deviation   <= '0;
+      q4_shift       <= '0;
+      q5_valid       <= 1'b0;
+      q5_skew        <= '0;
     end else begin
       q1_valid <= baseline_end;
       if (baseline_end) begin
         {q1_borrow, q1_frac} <= {1'b0, i_frac} - {1'b0, anchor_frac};
         q1_now_ns    <= j_ns_lo;
         q1_anchor_ns <= anchor_ns;
+        q1_shift     <= baseline_shift;
       end
+
+      // half a unit of the result for rounding
       q2_valid <= q1_valid && domain_up;
       q2_ns <= q1_now_ns - q1_anchor_ns - HalfW'(q1_borrow);
-      {q2_round_carry, q2_frac} <= {1'b0, q1_frac[HalfW-1:BASELINE_SHIFT]}
-                                   + (HalfW - BASELINE_SHIFT + 1)'(q1_frac[BASELINE_SHIFT-1]);
+      {q2_round_carry, q2_frac} <= {1'b0, q1_frac} + ((HalfW + 1)'(1) << (q1_shift - 1'b1));
+      q2_shift <= q1_shift;
+
+      // less the nominal length of the baseline
       q3_valid <= q2_valid && domain_up;
-      q3_ns <= q2_ns - BaselineNs;
+      q3_ns <= q2_ns - (bdc_pkg::GMII_PERIOD_NS << q2_shift);
       q3_frac <= q2_frac;
       q3_round_carry <= q2_round_carry;
+      q3_shift <= q2_shift;
+
       q4_valid <= q3_valid && domain_up;
       q4_deviation <= {q3_ns + HalfW'(q3_round_carry), q3_frac};
+      q4_shift <= q3_shift;
+
+      q5_valid <= q4_valid && domain_up;
+      q5_skew <= $signed(q4_deviation) >>> q4_shift;
     end
   end
 
-  // the deviation must fit the skew field once shifted
-  logic [2*HalfW-BASELINE_SHIFT-SkewW:0] q4_top;
+  // the period deviation must fit the skew field
+  logic [2*HalfW-SkewW:0] q5_top;
+  logic                   q5_fits;
 
-  assign q4_top  = q4_deviation[2*HalfW-1:BASELINE_SHIFT+SkewW-1];
-  assign q4_fits = (q4_top == '0) || (q4_top == '1);
+  assign q5_top  = q5_skew[2*HalfW-1:SkewW-1];
+  assign q5_fits = (q5_top == '0) || (q5_top == '1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -494,9 +531,9 @@ module bdc_time_map #(
     end else if (!domain_up) begin
       skew       <= '0;
       skew_valid <= 1'b0;
-    end else if (q4_valid) begin
-      if (q4_fits) begin
-        skew       <= q4_deviation[BASELINE_SHIFT+SkewW-1:BASELINE_SHIFT];
+    end else if (q5_valid) begin
+      if (q5_fits) begin
+        skew       <= q5_skew[SkewW-1:0];
         skew_valid <= 1'b1;
       end else begin
         skew_valid <= 1'b0;
@@ -506,7 +543,8 @@ module bdc_time_map #(
 
 `ifndef SYNTHESIS
   initial begin
-    assert (Window >= 25 && (1 << $clog2(Window)) == Window && Window <= (1 << BASELINE_SHIFT))
+    assert (Window >= 25 && (1 << WindowShift) == Window && Window <= (1 << FIRST_SHIFT)
+            && FIRST_SHIFT <= BASELINE_SHIFT && BASELINE_SHIFT < 16)
     else $fatal(1, "bdc_time_map: map_window must be a power of two from 32 up to the baseline");
   end
 

@@ -35,6 +35,9 @@ longint jump_fs;
 bit     rejoin_waiting[Domains];
 bit     converge_waiting[Domains];
 longint converge_start_fs[Domains];
+longint settle_start_fs[Domains];
+longint settling_checks;
+real    settling_worst_ps;
 longint domain_reset_fs[Domains];
 real    converge_worst_ns;
 real    rejoin_worst_ns;
@@ -56,6 +59,10 @@ longint t2c_true_checks;
 longint t2c_true_near;
 longint first_cycle_checks;
 
+function automatic bit settled(input int d);
+  return real'(core_posedge_fs - settle_start_fs[d]) / 1.0e6 > SettleNs;
+endfunction
+
 // new maps, convergence and invalidation
 always @(negedge clk) begin
   bdc_time_map_t m;
@@ -71,6 +78,7 @@ always @(negedge clk) begin
         if (domain_map[d].valid) fail($sformatf("domain %0d map valid across a step", d));
         if (domain_rst_n[d] && !converge_waiting[d]) rejoin_waiting[d] = 1'b1;
         if (converge_waiting[d]) converge_start_fs[d] = now_fs;
+        if (!settled(d)) settle_start_fs[d] = now_fs;
       end
     end
     for (int d = 0; d < Domains; d++) begin
@@ -135,6 +143,7 @@ always @(negedge clk) begin
   units_t expected;
   bit ok;
   real error_ps;
+  real distance;
   if (!rst_n) begin
     c2t_queue.delete();
   end else if (reset_seen) begin
@@ -153,7 +162,17 @@ always @(negedge clk) begin
           if ({c2t_rsp.at.ns, c2t_rsp.at.frac} != expected)
             fail($sformatf("count-to-time %h expected %h", {c2t_rsp.at.ns, c2t_rsp.at.frac},
                            expected));
-          if (entry.past && count_error(entry.domain, entry.count,
+          // until the full baseline the bound grows with the distance from the map
+          if (entry.past && !settled(entry.domain) && count_error(entry.domain, entry.count,
+              {c2t_rsp.at.ns, c2t_rsp.at.frac}, error_ps)) begin
+            settling_checks++;
+            distance = real'($signed(entry.count - entry.map.count));
+            if (magnitude(error_ps) - SettlingPsPerCount * magnitude(distance) > settling_worst_ps)
+              settling_worst_ps = magnitude(error_ps) - SettlingPsPerCount * magnitude(distance);
+            if (magnitude(error_ps) > MapBoundPs + SettlingPsPerCount * magnitude(distance))
+              fail($sformatf("domain %0d settling timestamp error %0.1f ps at distance %0.0f",
+                             entry.domain, error_ps, distance));
+          end else if (entry.past && count_error(entry.domain, entry.count,
                                         {c2t_rsp.at.ns, c2t_rsp.at.frac}, error_ps)) begin
             c2t_samples++;
             c2t_sum += error_ps;
@@ -217,6 +236,7 @@ always @(negedge clk) begin
   real distance_ps;
   real best_ps;
   real own_ps;
+  real allowed_ps;
   if (!rst_n) begin
     t2c_queue.delete();
   end else if (reset_seen) begin
@@ -259,7 +279,11 @@ always @(negedge clk) begin
               t2c_true_checks++;
               if (nearest != t2c_rsp.count) begin
                 t2c_true_near++;
-                if (own_ps - best_ps > 2.0 * MapBoundPs)
+                allowed_ps = 2.0 * MapBoundPs;
+                if (!settled(entry.domain))
+                  allowed_ps += 2.0 * SettlingPsPerCount
+                                * magnitude(real'($signed(t2c_rsp.count - entry.map.count)));
+                if (own_ps - best_ps > allowed_ps)
                   fail($sformatf("time-to-count %0d, true nearest %0d by %0.1f ps",
                                  t2c_rsp.count, nearest, own_ps - best_ps));
               end
@@ -414,6 +438,7 @@ task automatic domain_release(input int d);
   domain_rst_n[d] = 1'b1;
   converge_waiting[d] = 1'b1;
   converge_start_fs[d] = domain_posedge_fs[d] + 4_000_000;
+  settle_start_fs[d] = converge_start_fs[d];
 endtask
 
 task automatic domain_reset(input int d, input real hold_ns);
@@ -485,6 +510,7 @@ task automatic run_map();
   for (int d = 0; d < Domains; d++) begin
     converge_waiting[d] = 1'b1;
     converge_start_fs[d] = core_posedge_fs + 1_100_000;
+    settle_start_fs[d] = converge_start_fs[d];
     rejoin_waiting[d] = 1'b0;
     map_seen[d] = '0;
   end
@@ -509,6 +535,8 @@ task automatic run_map();
   $display("bdc_timebase_tb: timestamp error over %0d counts: worst %0.1f ps, rms %0.1f ps, mean %0.1f ps",
            c2t_samples, c2t_worst_ps, $sqrt(c2t_sum_sq / real'(c2t_samples)),
            c2t_sum / real'(c2t_samples));
+  $display("bdc_timebase_tb: timestamp error before the full baseline, %0d counts: worst %0.1f ps beyond %0.2f ps per count of distance",
+           settling_checks, settling_worst_ps, SettlingPsPerCount);
   $display("bdc_timebase_tb: count-to-time exact %0d rejected %0d", c2t_exact_checks, c2t_rejects);
   $display("bdc_timebase_tb: time-to-count exact %0d near midpoint %0d rejected %0d true %0d true near %0d",
            t2c_exact_checks, t2c_ties, t2c_rejects, t2c_true_checks, t2c_true_near);
