@@ -18,4 +18,5 @@ double-buffered process images and an acyclic DMA.
    common
    mac
    ring
+   receive
    regs
