@@ -16,6 +16,7 @@ double-buffered process images and an acyclic DMA.
    verification_plan
    tag_protocol
    common
+   timebase
    mac
    ring
    receive

@@ -17,7 +17,7 @@ module bdc_timebase_tb;
   localparam real ConvergeBoundNs = 194.0 * 8.0 * 1.000101 + 24.0 * 25.0 / 12.0;
   localparam real SettleNs = 16_450.0 * 8.0 * 1.000101 + 24.0 * 25.0 / 12.0;
   localparam real SettlingPsPerCount = 84.0 / 128.0;
-  localparam real RejoinBoundNs = 600.0;
+  localparam real RejoinBoundNs = 34.0 * 8.0 * 1.000101 + 16.0 * 25.0 / 12.0;
   localparam real TieBoundPs = 10.0;
   localparam real CoreHalfFs = 25.0e6 / 24.0;
 
