@@ -163,7 +163,9 @@ Both helpers take one request in any cycle and answer it after a fixed
 latency, with no ready. The map is sampled together with the request, so the
 answer uses one coherent map even if a new one is published meanwhile. While
 ``rst_n`` is low no request is taken and ``rsp_valid`` is low. No stage holds
-more than one 32-bit add or one 16x16 multiply.
+more than one 32-bit add or one 16x16 multiply. The first stage subtracts the
+map from the request, so ``req`` and ``map`` should come straight from
+registers.
 
 ==============  =====  ==============  ===========================================
 Port            Dir    Type            Description
