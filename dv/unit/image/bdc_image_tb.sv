@@ -12,6 +12,8 @@ module bdc_image_tb;
   localparam int Slots = 64;
   localparam int History = 16;
   localparam int FirstTransferEdges = 1100;
+  // an access to a line the copy has not reached waits for that line only
+  localparam longint ReturnLatencyBound = 32;
 
   typedef bdc_image_tb_burst burst_t;
 
@@ -347,8 +349,8 @@ module bdc_image_tb;
   int             writes_open;
   int             reads_open;
 
-  logic   [127:0] builder_expect       [Rings] [$];
-  logic   [127:0] return_expect        [Rings] [$];
+  logic   [127:0] builder_expect       [Rings] [    $];
+  logic   [127:0] return_expect        [Rings] [    $];
   int             fill_lines           [Rings];
   int             fill_next            [Rings];
   int             swap_timer           [Rings];
@@ -368,6 +370,14 @@ module bdc_image_tb;
   longint         swaps_waiting_copy;
   longint         resets_done;
   longint         first_cycle_tries;
+  longint         builder_wait_max;
+  longint         builder_latency_max;
+  longint         copy_cycles_max;
+  longint         builder_wait         [Rings];
+  longint         builder_sent         [Rings] [    $];
+  longint         return_sent          [Rings] [    $];
+  longint         return_latency_max;
+  longint         copy_run             [    2] [Rings];
 
   longint         release_edges;
   bit             first_accept_seen;
@@ -515,6 +525,11 @@ module bdc_image_tb;
     reads_open = 0;
     for (int r = 0; r < Rings; r++) begin
       builder_expect[r].delete();
+      builder_sent[r].delete();
+      return_sent[r].delete();
+      builder_wait[r] = 0;
+      copy_run[0][r]  = 0;
+      copy_run[1][r]  = 0;
       return_expect[r].delete();
       swap_timer[r]  = swap_min + int'(draw(5, swap_max - swap_min + 1));
       input_timer[r] = input_swap_min + int'(draw(6, input_swap_max - input_swap_min + 1));

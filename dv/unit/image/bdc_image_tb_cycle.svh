@@ -321,6 +321,24 @@
 
       // frame builder and return processor of each ring
       for (int r = 0; r < Rings; r++) begin
+        // builder wait outside swaps, latency and copy length
+        if (builder_req_valid[r] && !builder_req_ready[r] && !out_due[r] && (&image_ready)) begin
+          builder_wait[r]++;
+          if (builder_wait[r] > builder_wait_max) builder_wait_max = builder_wait[r];
+        end else begin
+          builder_wait[r] = 0;
+        end
+        if (builder_rsp_valid[r] && builder_sent[r].size() != 0) begin
+          longint latency;
+          latency = cycle - builder_sent[r].pop_front();
+          if (latency > builder_latency_max) builder_latency_max = latency;
+        end
+        copy_run[0][r] = output_copy_busy[r] ? copy_run[0][r] + 1 : 0;
+        copy_run[1][r] = input_copy_busy[r] ? copy_run[1][r] + 1 : 0;
+        for (int image = 0; image < 2; image++) begin
+          if (copy_run[image][r] > copy_cycles_max) copy_cycles_max = copy_run[image][r];
+        end
+
         if (builder_rsp_valid[r]) begin
           if (builder_expect[r].size() == 0) begin
             fail("builder response without a request");
@@ -338,6 +356,7 @@
           first_transfer("builder");
           if (out_due[r]) fail($sformatf("ring %0d builder read taken while the swap is due", r));
           builder_expect[r].push_back(model_line(out_front[r], int'(builder_req[r].line)));
+          builder_sent[r].push_back(cycle);
           builder_req_valid[r] <= 1'b0;
         end
         if (!builder_req_valid[r] || builder_req_ready[r]) begin
@@ -359,6 +378,14 @@
             logic [127:0] expected;
             expected = return_expect[r].pop_front();
             return_checks++;
+            if (return_sent[r].size() != 0) begin
+              longint latency;
+              latency = cycle - return_sent[r].pop_front();
+              if (latency > return_latency_max) return_latency_max = latency;
+              if (latency > ReturnLatencyBound) begin
+                fail($sformatf("ring %0d input back read took %0d cycles", r, latency));
+              end
+            end
             if (return_rsp[r].rdata !== expected) begin
               fail($sformatf("ring %0d input back line 0x%h, model 0x%h", r,
                              return_rsp[r].rdata, expected));
@@ -377,6 +404,7 @@
             end
           end else begin
             return_expect[r].push_back(model_line(in_back[r], line));
+            return_sent[r].push_back(cycle);
           end
           return_req_valid[r] <= 1'b0;
         end

@@ -286,6 +286,10 @@
              output_swaps, input_swaps_seen, swaps_skipped);
     $display("bdc_image_tb: %0d swaps over a burst, %0d swaps behind a copy, %0d accesses during a copy",
              swaps_mid_burst, swaps_waiting_copy, accesses_during_copy);
+    $display("bdc_image_tb: builder wait at most %0d cycles outside swaps, latency at most %0d",
+             builder_wait_max, builder_latency_max);
+    $display("bdc_image_tb: longest copy %0d cycles, input back read latency at most %0d",
+             copy_cycles_max, return_latency_max);
     $display("bdc_image_tb: %0d resets, %0d accesses in the first cycle after reset", resets_done,
              first_cycle_tries);
 
