@@ -19,5 +19,6 @@ double-buffered process images and an acyclic DMA.
    timebase
    mac
    ring
+   image
    receive
    regs
