@@ -35,7 +35,8 @@ report               out    ``bdc_mac_tx_report_t``     frame outcome and SFD co
 rx_valid             out    1                           receive word offered
 rx_ready             in     1                           receive word taken
 rx_word              out    ``bdc_mac_rx_t``            receive word, status and count at eof
-link_up_core         out    1                           link status, low while the receiver is reset
+link_up_core         out    1                           link status as the PHY gives it
+rx_domain_ready      out    1                           receive side out of reset
 tx_domain_ready      out    1                           transmit side out of reset
 stats                out    ``bdc_mac_stats_t``         counters
 stats_clear          in     1                           clear every counter
@@ -190,7 +191,8 @@ Reset              Effect
                    ``tx_domain_ready`` are low. Words of a frame that the core goes on
                    pushing after the release without ``sof`` are discarded.
 ``gmii_rx_rst_n``  The receiver drops its input and the receive FIFO is flushed.
-                   ``link_up_core`` is low. A frame that the core had begun to take
+                   ``rx_domain_ready`` is low and ``link_up_core`` is unchanged, because a
+                   receive reset is not a link event. A frame that the core had begun to take
                    is closed with one zero byte and ``truncated``. A frame whose
                    preamble starts in the first receive cycle after the release is
                    received.

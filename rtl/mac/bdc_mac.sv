@@ -17,6 +17,7 @@ module bdc_mac #(
     input  logic                           rx_ready,
     output rx_t                            rx_word,
     output logic                           link_up_core,
+    output logic                           rx_domain_ready,
     output logic                           tx_domain_ready,
     output stats_t                         stats,
     input  logic                           stats_clear,
@@ -124,7 +125,9 @@ module bdc_mac #(
       .sync_out(link_core)
   );
 
-  assign link_up_core = link_core && rx_domain_up;
+  // a receive reset is not a link event, so the link is reported as the phy gives it
+  assign link_up_core = link_core;
+  assign rx_domain_ready = rx_domain_up;
   assign tx_domain_ready = tx_domain_up;
 
   // the fill levels of these fifos are not needed
@@ -281,7 +284,7 @@ module bdc_mac #(
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {tx_ready, report_valid, rx_valid, link_up_core, tx_domain_ready}
+      {tx_ready, report_valid, rx_valid, link_up_core, rx_domain_ready, tx_domain_ready}
   ))
   else $error("bdc_mac: unknown core control output");
 
@@ -292,9 +295,6 @@ module bdc_mac #(
 
   assert property (@(posedge clk) disable iff (!rst_n) !tx_domain_up |-> !tx_ready)
   else $error("bdc_mac: transmit fifo ready while the transmit side is in reset");
-
-  assert property (@(posedge clk) disable iff (!rst_n) !rx_domain_up |-> !link_up_core)
-  else $error("bdc_mac: link up while the receive side is in reset");
 
   assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> !$isunknown(report))
   else $error("bdc_mac: unknown report");

@@ -198,6 +198,7 @@ module bdc_top #(
   bdc_mac_tx_report_t             mac_report          [PORTS];
   logic               [PORTS-1:0] mac_link;
   logic               [PORTS-1:0] mac_tx_domain_ready;
+  logic               [PORTS-1:0] mac_rx_domain_ready;
   bdc_mac_stats_t                 mac_stats           [PORTS];
   logic               [PORTS-1:0] stats_clear;
   // received frames are taken and dropped until the receive buffers exist
@@ -225,6 +226,7 @@ module bdc_top #(
         .rx_ready       (1'b1),
         .rx_word        (mac_rx[p]),
         .link_up_core   (mac_link[p]),
+        .rx_domain_ready(mac_rx_domain_ready[p]),
         .tx_domain_ready(mac_tx_domain_ready[p]),
         .stats          (mac_stats[p]),
         .stats_clear    (stats_clear[p]),
@@ -251,7 +253,7 @@ module bdc_top #(
   assign tx_ready = tx_map.valid && &mac_tx_domain_ready;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_rx_ready
-    assign rx_ready[p] = rx_map[p].valid;
+    assign rx_ready[p] = rx_map[p].valid && mac_rx_domain_ready[p];
   end
 
   // rings

@@ -30,6 +30,7 @@ module bdc_mac_tb;
   logic                      rx_ready;
   bdc_mac_rx_t               rx_word;
   logic                      link_up_core;
+  logic                      rx_domain_ready;
   logic                      tx_domain_ready;
   bdc_mac_stats_t            stats;
   logic                      stats_clear;
@@ -63,6 +64,7 @@ module bdc_mac_tb;
       .rx_ready       (rx_ready),
       .rx_word        (rx_word),
       .link_up_core   (link_up_core),
+      .rx_domain_ready(rx_domain_ready),
       .tx_domain_ready(tx_domain_ready),
       .stats          (stats),
       .stats_clear    (stats_clear),
@@ -652,8 +654,10 @@ module bdc_mac_tb;
 
   // link status as the core sees it
   int link_low_cycles;
+  int rx_down_cycles;
   always @(posedge clk) begin
     if (!link_up_core) link_low_cycles++;
+    if (!rx_domain_ready) rx_down_cycles++;
   end
 
   task automatic check_stats(input string where);
@@ -854,6 +858,7 @@ module bdc_mac_tb;
     rx_expect first;
     rx_symbol_t reset_symbol;
     int low_before;
+    int down_before;
 
     wait_rx_done();
     cut = stream_frame(RX_GOOD, 1200, 7, 1'b1);
@@ -862,6 +867,7 @@ module bdc_mac_tb;
     rx_expected.push_back(cut);
     wait_rx_stream(600);
     low_before = link_low_cycles;
+    down_before = rx_down_cycles;
 
     // reset mid-frame, then a frame with the shortest preamble on the first cycle after it
     rx_stream.delete();
@@ -872,8 +878,10 @@ module bdc_mac_tb;
     rx_expected.push_back(first);
     stream_idle(20);
     wait_rx_done();
-    if (link_low_cycles == low_before)
-      fail("link stayed up in the core while the receive side was in reset");
+    if (rx_down_cycles == down_before)
+      fail("receive side reported ready while it was in reset");
+    if (link_low_cycles != low_before)
+      fail("a receive reset changed the link seen by the core");
   endtask
 
   task automatic tx_reset_case();
@@ -1012,6 +1020,7 @@ module bdc_mac_tb;
     tx_release_cycle = -1;
     rx_frame_index = 0;
     link_low_cycles = 0;
+    rx_down_cycles = 0;
     begin
       rx_symbol_t held;
       held = symbol(1'b0, 8'h00);
