@@ -16,7 +16,7 @@ function automatic longint unsigned axi_beat_address(longint unsigned start, int
   case (burst)
     AXI_BURST_FIXED: return start;
     AXI_BURST_WRAP: begin
-      span = bytes * (len + 1);
+      span = bytes * (64'(len) + 1);
       lower = start - start % span;
       return lower + (start - lower + bytes * beat) % span;
     end
@@ -32,6 +32,6 @@ function automatic void axi_beat_lanes(longint unsigned start, int unsigned len,
   longint unsigned bytes;
   address = axi_beat_address(start, len, size, burst, beat);
   bytes = longint'(1) << size;
-  first = int'(address % lanes);
-  last = int'((address - address % bytes) % lanes + bytes - 1);
+  first = int'(address % 64'(lanes));
+  last = int'((address - address % bytes) % 64'(lanes) + bytes - 1);
 endfunction

@@ -179,12 +179,12 @@ module bdc_axi_master_bfm #(
         ticket = reads_open[found].ticket;
         read_data[ticket].push_back(rdata);
         read_response[ticket].push_back(rresp);
-        if (rlast != (read_data[ticket].size() == reads_open[found].len + 1)) begin
+        if (rlast != (read_data[ticket].size() == int'(reads_open[found].len) + 1)) begin
           errors++;
           $display("FAIL bdc_axi_master_bfm: rlast %0d on beat %0d of %0d", rlast, read_data[ticket].size(),
-                   reads_open[found].len + 1);
+                   int'(reads_open[found].len) + 1);
         end
-        if (rlast || read_data[ticket].size() == reads_open[found].len + 1) begin
+        if (rlast || read_data[ticket].size() == int'(reads_open[found].len) + 1) begin
           read_done[ticket] = 1'b1;
           reads_open.delete(found);
         end
@@ -209,7 +209,7 @@ module bdc_axi_master_bfm #(
     foreach (data[i]) begin
       w_data.push_back(data[i]);
       w_strobe.push_back(strobe[i]);
-      w_last.push_back(i == len);
+      w_last.push_back(i == int'(len));
     end
     do @(posedge clk); while (!write_response.exists(ticket));
     if (write_response[ticket] != expected) begin
@@ -254,7 +254,7 @@ module bdc_axi_master_bfm #(
       int unsigned last;
       beat_t beat;
       strobe_t lanes;
-      axi_beat_lanes(address, 255, size, AXI_BURST_INCR, beats, Lanes, first, last);
+      axi_beat_lanes(64'(address), 255, int'(size), AXI_BURST_INCR, beats, Lanes, first, last);
       beat = '0;
       lanes = '0;
       for (int unsigned lane = first; lane <= last && used < bytes.size(); lane++) begin
@@ -279,7 +279,7 @@ module bdc_axi_master_bfm #(
     while (taken < count) begin
       int unsigned first;
       int unsigned last;
-      axi_beat_lanes(address, 255, size, AXI_BURST_INCR, beats, Lanes, first, last);
+      axi_beat_lanes(64'(address), 255, int'(size), AXI_BURST_INCR, beats, Lanes, first, last);
       taken += last - first + 1;
       beats++;
     end
@@ -289,7 +289,7 @@ module bdc_axi_master_bfm #(
     foreach (data[beat]) begin
       int unsigned first;
       int unsigned last;
-      axi_beat_lanes(address, 255, size, AXI_BURST_INCR, beat, Lanes, first, last);
+      axi_beat_lanes(64'(address), 255, int'(size), AXI_BURST_INCR, beat, Lanes, first, last);
       for (int unsigned lane = first; lane <= last && bytes.size() < count; lane++) bytes.push_back(data[beat][8*lane+:8]);
       if (responses[beat] != AXI_OKAY) response = responses[beat];
     end

@@ -115,9 +115,9 @@ module bdc_axi_memory_model #(
     if (burst.burst == AXI_BURST_WRAP && !(burst.len inside {8'd1, 8'd3, 8'd7, 8'd15}))
       protocol_error($sformatf("%s wrapping burst of %0d beats", kind, burst.len + 1));
     if (burst.burst == 2'b11) protocol_error($sformatf("%s reserved burst type", kind));
-    if (longint'(1) << burst.size > Lanes) protocol_error($sformatf("%s size %0d wider than the bus", kind, burst.size));
-    first = axi_beat_address(burst.address, burst.len, burst.size, burst.burst, 0);
-    last = axi_beat_address(burst.address, burst.len, burst.size, burst.burst, burst.len);
+    if (longint'(1) << burst.size > 64'(Lanes)) protocol_error($sformatf("%s size %0d wider than the bus", kind, burst.size));
+    first = axi_beat_address(64'(burst.address), int'(burst.len), int'(burst.size), burst.burst, 0);
+    last = axi_beat_address(64'(burst.address), int'(burst.len), int'(burst.size), burst.burst, int'(burst.len));
     if (check_4k && burst.burst == AXI_BURST_INCR && first >> 12 != last >> 12)
       protocol_error($sformatf("%s burst at %h crosses 4 KiB", kind, burst.address));
   endfunction
@@ -165,7 +165,7 @@ module bdc_axi_memory_model #(
         burst.len = arlen;
         burst.size = arsize;
         burst.burst = arburst;
-        burst.due = cycle + read_latency;
+        burst.due = cycle + 64'(read_latency);
         check_burst(burst, "read");
         ar_open.push_back(burst);
         if (ar_open.size() > most_reads_open) most_reads_open = ar_open.size();
@@ -185,18 +185,18 @@ module bdc_axi_memory_model #(
           longint unsigned address;
           data = w_data.pop_front();
           strobe = w_strobe.pop_front();
-          if (w_last.pop_front() != (beat == burst.len)) protocol_error($sformatf("wlast wrong on beat %0d", beat));
-          axi_beat_lanes(burst.address, burst.len, burst.size, burst.burst, beat, Lanes, first, last);
-          address = axi_beat_address(burst.address, burst.len, burst.size, burst.burst, beat);
-          address = address - address % Lanes;
+          if (w_last.pop_front() != (beat == int'(burst.len))) protocol_error($sformatf("wlast wrong on beat %0d", beat));
+          axi_beat_lanes(64'(burst.address), int'(burst.len), int'(burst.size), burst.burst, beat, Lanes, first, last);
+          address = axi_beat_address(64'(burst.address), int'(burst.len), int'(burst.size), burst.burst, beat);
+          address = address - address % 64'(Lanes);
           for (int unsigned lane = 0; lane < Lanes; lane++) begin
             if (!strobe[lane]) continue;
             if (lane < first || lane > last) protocol_error($sformatf("strobe on lane %0d outside the beat", lane));
-            if (code_at(address + lane) != AXI_OKAY) code = code_at(address + lane);
-            else memory[address+lane] = data[8*lane+:8];
+            if (code_at(address + 64'(lane)) != AXI_OKAY) code = code_at(address + 64'(lane));
+            else memory[address+64'(lane)] = data[8*lane+:8];
           end
         end
-        burst.due = cycle + write_latency;
+        burst.due = cycle + 64'(write_latency);
         b_queue.push_back(burst);
         b_code.push_back(code);
         writes++;
@@ -232,19 +232,19 @@ module bdc_axi_memory_model #(
         logic [DATA_W-1:0] data;
         logic [1:0] code;
         burst = ar_open[0];
-        axi_beat_lanes(burst.address, burst.len, burst.size, burst.burst, read_beat, Lanes, first, last);
-        address = axi_beat_address(burst.address, burst.len, burst.size, burst.burst, read_beat);
-        address = address - address % Lanes;
+        axi_beat_lanes(64'(burst.address), int'(burst.len), int'(burst.size), burst.burst, read_beat, Lanes, first, last);
+        address = axi_beat_address(64'(burst.address), int'(burst.len), int'(burst.size), burst.burst, read_beat);
+        address = address - address % 64'(Lanes);
         data = '0;
         code = AXI_OKAY;
         for (int unsigned lane = first; lane <= last; lane++) begin
-          if (code_at(address + lane) != AXI_OKAY) code = code_at(address + lane);
-          else data[8*lane+:8] = peek(address + lane);
+          if (code_at(address + 64'(lane)) != AXI_OKAY) code = code_at(address + 64'(lane));
+          else data[8*lane+:8] = peek(address + 64'(lane));
         end
         rid <= burst.id;
         rdata <= data;
         rresp <= code;
-        rlast <= read_beat == burst.len;
+        rlast <= read_beat == int'(burst.len);
         rvalid <= 1'b1;
       end
 

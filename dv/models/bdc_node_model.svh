@@ -15,6 +15,7 @@ class bdc_node_model;
   local logic [7:0]     cut_frames;
   local logic [7:0]     busy_frames;
   local real            busy_until;
+  local real            transmit_until [2];
   local real            integral;
   local bit             have_sample;
   local real            last_sample_own;
@@ -39,6 +40,8 @@ class bdc_node_model;
     cut_frames = '0;
     busy_frames = '0;
     busy_until = -1.0;
+    transmit_until[0] = -1.0;
+    transmit_until[1] = -1.0;
   endfunction
 
   // register bytes as stored
@@ -279,11 +282,21 @@ class bdc_node_model;
     have_sample = 1'b1;
   endfunction
 
+  // a frame leaving through a port whose transmitter is still busy is discarded
+  function bit claim_transmitter(int port, real start, int unsigned wire_bytes);
+    if (start < transmit_until[port]) begin
+      if (busy_frames != 8'hFF) busy_frames++;
+      return 1'b0;
+    end
+    transmit_until[port] = start + GMII_PERIOD * wire_bytes;
+    return 1'b1;
+  endfunction
+
   // frame visit
 
   // a frame arrived with its sfd at port at the given time; processing is
-  // set when it takes the processing path, whose sfd is processing_at;
-  // returns zero when the node discards the frame
+  // set when one of its legs through the node is processed, and that leg
+  // begins at processing_at; returns zero when the node discards the frame
   function bit visit(bdc_model_frame frame, int port, real arrival, bit processing, real processing_at,
                      int visit_index);
     bdc_node_update update;
@@ -433,7 +446,7 @@ class bdc_node_model;
                                              int unsigned out_offset, int unsigned out_len, logic [15:0] wkc_in,
                                              longint stamp);
     longint own;
-    longint reference;
+    longint source_time;
     if (out_len < 8) return 16'd0;
     own = stamp + time_offset();
     if (source != REF_TIME_MAIN && source == configured_address()) begin
@@ -444,11 +457,11 @@ class bdc_node_model;
     end
     if (source != REF_TIME_MAIN && wkc_in == 0) return 16'd0;
     if (hold()) return 16'd0;
-    reference = 0;
-    for (int i = 7; i >= 0; i--) reference = (reference << 8) | longint'(frame.data[out_offset+i]);
+    source_time = 0;
+    for (int i = 7; i >= 0; i--) source_time = (source_time << 8) | longint'(frame.data[out_offset+i]);
     update.sample_valid = 1'b1;
     update.sample_own = real'(own);
-    update.sample_error = real'(own - reference) - delay_ns();
+    update.sample_error = real'(own - source_time) - delay_ns();
     return 16'd1;
   endfunction
 

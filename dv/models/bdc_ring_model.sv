@@ -224,7 +224,10 @@ module bdc_ring_model #(
       int port;
       bdc_node_model current;
       bit processing;
+      bit turned;
       real processing_at;
+      real first_leg;
+      logic [15:0] copy;
       int out_port;
       real out_at;
 
@@ -242,30 +245,24 @@ module bdc_ring_model #(
         return;
       end
 
-      // the path through the node is fixed at its sfd
+      // the path through the node is fixed at its sfd; a frame is processed
+      // on the leg that matches its copy bit, port 0 to 1 for a P copy
       index = toward_s ? segment + 1 : segment;
       port = toward_s ? 0 : 1;
       current = nodes[index];
       if (arrival > $realtime) #(arrival - $realtime);
       current.settle(arrival);
       current.check_opening(arrival);
-      if (port == 0) begin
-        processing = 1'b1;
-        processing_at = arrival;
-        out_port = current.port_usable(1, arrival) ? 1 : 0;
-        out_at = arrival + current.forward_ns + (out_port == 0 ? current.return_ns : 0.0);
-      end else begin
-        processing = !current.port_usable(0, arrival);
-        processing_at = arrival + current.return_ns;
-        out_port = processing ? 1 : 0;
-        out_at = arrival + current.return_ns + (processing ? current.forward_ns : 0.0);
-      end
+      turned = !current.port_usable(1 - port, arrival);
+      out_port = turned ? port : 1 - port;
+      first_leg = port == 0 ? current.forward_ns : current.return_ns;
+      out_at = arrival + first_leg + (turned ? (port == 0 ? current.return_ns : current.forward_ns) : 0.0);
+      copy = frame.tag_word() >> 14;
+      processing = copy[0] == port[0] || turned;
+      processing_at = copy[0] == port[0] ? arrival : arrival + first_leg;
       node_visits++;
-      if (!current.port_usable(out_port, arrival)) begin
-        frames_dropped++;
-        return;
-      end
-      if (!current.visit(frame, port, arrival, processing, processing_at, visit_index)) begin
+      if (!current.port_usable(out_port, arrival) || !current.claim_transmitter(out_port, out_at, frame.wire_bytes())
+          || !current.visit(frame, port, arrival, processing, processing_at, visit_index)) begin
         frames_dropped++;
         return;
       end

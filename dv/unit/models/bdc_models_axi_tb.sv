@@ -199,7 +199,7 @@ module bdc_models_axi_tb;
     bdc_model_random random;
     longint unsigned region;
     random = new(seed, 300 + id);
-    region = 32'h0001_0000 * (id + 1);
+    region = 64'h0001_0000 * (64'(id) + 1);
     for (int n = 0; n < 30; n++) begin
       longint unsigned address;
       int unsigned size;
@@ -209,11 +209,11 @@ module bdc_models_axi_tb;
       logic [1:0] response;
       size = random.below(5);
       count = 1 + random.below(120);
-      address = region + random.below(4096 - 256);
-      if ((address % 4096) + count + 16 > 4096) address = address - count - 16;
+      address = region + 64'(random.below(4096 - 256));
+      if ((address % 4096) + 64'(count) + 16 > 4096) address = address - 64'(count) - 16;
       for (int unsigned i = 0; i < count; i++) data.push_back(8'(random.next()));
       u_master.write_bytes(4'(id), 32'(address), data, 3'(size));
-      foreach (data[i]) shadow[address+i] = data[i];
+      foreach (data[i]) shadow[address+64'(i)] = data[i];
       u_master.read_bytes(4'(id), 32'(address), count, 3'(random.below(5)), back, response);
       check(back == data && response == AXI_OKAY, $sformatf("manager %0d burst %0d at %h read back", id, n, address));
     end
@@ -265,11 +265,11 @@ module bdc_models_axi_tb;
     check(back == expected, "narrow write");
 
     // error responses at chosen addresses
-    u_memory.add_error(32'h7000, 32'h70FF, AXI_SLVERR);
-    u_memory.add_error(32'h8000, 32'h80FF, AXI_DECERR);
+    u_memory.add_error(64'h7000, 64'h70FF, AXI_SLVERR);
+    u_memory.add_error(64'h8000, 64'h80FF, AXI_DECERR);
     narrow = '{8'h01, 8'h02};
     u_master.write_bytes(4'd7, 32'h7010, narrow, 3'd4, AXI_SLVERR);
-    check(u_memory.peek(32'h7010) == 8'h00, "write in an error range took effect");
+    check(u_memory.peek(64'h7010) == 8'h00, "write in an error range took effect");
     u_master.read(4'd7, 32'h70F0, 8'd1, 3'd4, AXI_BURST_INCR, data, responses);
     check(responses.size() == 2 && responses[0] == AXI_SLVERR && responses[1] == AXI_OKAY,
           "read across the end of an error range");
@@ -279,7 +279,7 @@ module bdc_models_axi_tb;
     check(u_memory.errors == 0, $sformatf("%0d protocol errors at the AXI memory", u_memory.errors));
 
     // register manager: partial strobes and an error
-    u_lite_memory.add_error(16'h0F00, 16'h0F03, AXI_SLVERR);
+    u_lite_memory.add_error(64'h0F00, 64'h0F03, AXI_SLVERR);
     for (int n = 0; n < 40; n++) begin
       logic [15:0] where;
       logic [31:0] value;

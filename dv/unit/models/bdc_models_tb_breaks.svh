@@ -4,19 +4,22 @@ endfunction
 
 // a broadcast read sent on send_port must come back on receive_port with
 // hops processed, or not at all when receive_port is negative
-task automatic expect_path(string what, int send_port, int receive_port, int hops);
+task automatic expect_path(string what, int send_port, int receive_port, int hops, bit forwarded = 1'b0);
   bdc_model_frame returned;
+  bdc_model_frame frame;
   bdc_model_datagram datagrams[$];
   real sent_at;
   datagrams.push_back(type_read());
   if (receive_port < 0) begin
     u_main.flush();
-    u_main.send(send_port, build_frame(header(), datagrams), sent_at);
+    frame = build_frame(header(), datagrams);
+    set_copy(frame, send_port == 1);
+    u_main.send(send_port, frame, sent_at);
     #(ring_timeout());
     check(u_main.received[0].size() == 0 && u_main.received[1].size() == 0, $sformatf("%s: a frame came back", what));
     return;
   end
-  round_trip(what, send_port, receive_port, datagrams, hops, returned);
+  round_trip(what, send_port, receive_port, datagrams, hops, returned, header(), forwarded);
   check_wkc(what, returned, 0, hops);
 endtask
 
@@ -30,7 +33,8 @@ task automatic test_breaks();
   u_ring.configure(count, seed);
   assign_addresses();
   expect_path("intact", 0, 1, count);
-  expect_path("intact from S", 1, 0, 0);
+  expect_path("intact, S copy", 1, 0, count);
+  expect_path("intact, forwarded P copy on S", 1, 0, 0, 1'b1);
 
   for (int unsigned k = 0; k <= count; k++) begin
     string where;
@@ -40,13 +44,16 @@ task automatic test_breaks();
     check(link_up[0] == (k != 0) && link_up[1] == (k != count), $sformatf("%s: link state", where));
     expect_path({where, " from P"}, 0, k == 0 ? -1 : 0, k);
     expect_path({where, " from S"}, 1, k == count ? -1 : 1, count - k);
+    if (k > 0 && k < count) expect_path({where, " forwarded P copy on S"}, 1, 1, count - k, 1'b1);
 
-    // reference node 1 seen only through S
+    // reference node 1 seen only through S, where it is processed last
     if (k == 0) begin
       datagrams = {};
       datagrams.push_back(write(CMD_REF_TIME, 32'(AddressBase + 1), bytes_of(0, 8)));
+      datagrams.push_back(write(CMD_REF_TIME, 32'h0000_FFFF, bytes_of(0, 8)));
       round_trip("reference time through S", 1, 1, datagrams, count, returned);
-      check_wkc("reference time through S", returned, 0, count);
+      check_wkc("reference time from node 1 through S", returned, 0, 1);
+      check_wkc("main device reference time through S", returned, 1, count);
     end
 
     // link back, ports still closed
@@ -57,7 +64,7 @@ task automatic test_breaks();
       expect_path({where, " healed, closed, from S"}, 1, 1, count);
     end else if (k == count) begin
       expect_path({where, " healed, closed, from P"}, 0, 0, count);
-      expect_path({where, " healed, closed, from S"}, 1, 0, 0);
+      expect_path({where, " healed, closed, from S"}, 1, 0, count);
     end else begin
       expect_path({where, " healed, closed, from P"}, 0, 0, k);
       expect_path({where, " healed, closed, from S"}, 1, 1, count - k);
@@ -68,7 +75,7 @@ task automatic test_breaks();
 
       // the closed port 1 of node k accepts what node k+1 sends it
       u_ring.open_port(k + 1, 0, 0);
-      expect_path({where, " one side open, from S"}, 1, 0, 0);
+      expect_path({where, " one side open, from S"}, 1, 0, count);
       expect_path({where, " one side open, from P"}, 0, 0, k);
     end
 

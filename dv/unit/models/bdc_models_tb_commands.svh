@@ -76,8 +76,8 @@ task automatic test_commands();
   datagrams = {};
   for (int unsigned j = 1; j <= 4; j++) begin
     bytes_t window;
-    window = bytes_of(32'h0001_0000 + 4 * (j - 1), 4);
-    window = {window, bytes_of(4, 2), bytes_of(NODE_PROCESS_DATA + 'h100, 2), bytes_of(3, 1)};
+    window = bytes_of(64'h0001_0000 + 64'(4 * j - 4), 4);
+    window = {window, bytes_of(4, 2), bytes_of(64'(NODE_PROCESS_DATA + 'h100), 2), bytes_of(3, 1)};
     datagrams.push_back(write(CMD_CFG_WR, address(NODE_MAPPING_WINDOW, AddressBase + 16'(j)), window));
   end
   round_trip("windows", 0, 1, datagrams, 4, returned);

@@ -50,21 +50,29 @@ function automatic real ring_timeout();
   return 20000.0 + 2000.0 * u_ring.node_count;
 endfunction
 
-// sends on one port and waits for the frame on another; null when none came
+// sets the copy bit of the tag word, 1 for an S copy
+function automatic void set_copy(bdc_model_frame frame, bit copy);
+  frame.put16(TAG_OFFSET, {frame.tag_word()[15], copy, frame.tag_word()[13:0]});
+endfunction
+
+// sends on one port and waits for the frame on another; null when none came;
+// a frame sent on S is an S copy unless forwarded is set
 task automatic exchange(int send_port, int receive_port, bdc_model_frame frame, output bdc_model_frame returned,
-                        output real sent_at);
+                        output real sent_at, input bit forwarded = 1'b0);
   u_main.flush();
+  set_copy(frame, send_port == 1 && !forwarded);
   u_main.send(send_port, frame, sent_at);
   u_main.receive(receive_port, ring_timeout(), returned);
 endtask
 
 // a frame that must come back on receive_port with hop count hops
 task automatic round_trip(string what, int send_port, int receive_port, bdc_model_datagram datagrams[$], int hops,
-                          output bdc_model_frame returned, input bdc_model_header_t head = header());
+                          output bdc_model_frame returned, input bdc_model_header_t head = header(),
+                          input bit forwarded = 1'b0);
   real sent_at;
   bdc_model_frame frame;
   frame = build_frame(head, datagrams);
-  exchange(send_port, receive_port, frame, returned, sent_at);
+  exchange(send_port, receive_port, frame, returned, sent_at, forwarded);
   check(returned != null, $sformatf("%s: no frame on port %0d", what, receive_port));
   if (returned == null) return;
   check(returned.fcs_ok, $sformatf("%s: bad FCS", what));
@@ -90,7 +98,7 @@ task automatic assign_addresses();
     bdc_model_datagram datagrams[$];
     bdc_model_frame returned;
     for (int unsigned j = first; j <= u_ring.node_count && j < first + 64; j++)
-      datagrams.push_back(write(CMD_POS_WR, address(NODE_CONFIGURED_ADDRESS, 16'(j - 1)), bytes_of(AddressBase + j, 2)));
+      datagrams.push_back(write(CMD_POS_WR, address(NODE_CONFIGURED_ADDRESS, 16'(j - 1)), bytes_of(64'(AddressBase) + 64'(j), 2)));
     round_trip("assign addresses", 0, 1, datagrams, u_ring.node_count, returned);
     foreach (datagrams[k]) check_wkc("assign addresses", returned, k, 1);
   end

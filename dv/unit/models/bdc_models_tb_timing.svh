@@ -19,9 +19,12 @@ task automatic latch_round(real start_at, output real launch_p, output real arri
        && returned.wkc(0) == 16'(u_ring.node_count);
   if (returned == null) return;
   arrive_s = returned.sfd_time;
+  frame = build_frame(header(), datagrams);
+  set_copy(frame, 1'b1);
   u_main.send(1, frame, launch_s, tx_edge(arrive_s + 2000.0) - 64.0);
   u_main.receive(0, ring_timeout(), returned);
-  ok = ok && returned != null && returned.fcs_ok && returned.hop() == 16'd0 && returned.wkc(0) == 16'd0;
+  ok = ok && returned != null && returned.fcs_ok && returned.hop() == 16'(u_ring.node_count)
+       && returned.wkc(0) == 16'(u_ring.node_count);
   if (returned == null) return;
   arrive_p = returned.sfd_time;
 endtask
@@ -85,9 +88,11 @@ task automatic test_latch_example();
     u_main.receive(1, ring_timeout(), returned);
     check(returned != null && returned.hop() == 16'd3 && returned.wkc(0) == 16'd3, "first latch frame on S");
     arrive_s = returned == null ? 0.0 : returned.sfd_time;
+    frame = build_frame(header(), datagrams);
+    set_copy(frame, 1'b1);
     u_main.send(1, frame, launch_s, launch_p + 10000.0 - 64.0);
     u_main.receive(0, ring_timeout(), returned);
-    check(returned != null && returned.hop() == 16'd0 && returned.wkc(0) == 16'd0, "second latch frame on P");
+    check(returned != null && returned.hop() == 16'd3 && returned.wkc(0) == 16'd3, "second latch frame on P");
     arrive_p = returned == null ? 0.0 : returned.sfd_time;
   end
   check(launch_p == first_sfd && launch_s == first_sfd + 10000.0, "latch launches off their slots");
