@@ -628,9 +628,13 @@ stalls its write data delays the swap and can leave the first frames of the
 cycle not launched, which their status shows.
 
 After a swap, a copy engine brings the new back bank up to date with the lines
-written in the cycle before, at most 1,024 lines in 2.1 µs. An access to a
-line the copy has not reached, from a core or from the builder, has that line
-copied first, and the next swap waits until the copy has finished.
+written in the cycle before, at most 1,024 lines. The copy takes one core cycle
+a line (2.14 µs for 1,024 lines) and shares the front bank with the builder, so
+it takes up to 4.3 µs while the builder reads at full rate. An access to a
+line of the back bank that the copy has not reached, from a core or from the
+return processor, has that line copied first, and the next swap waits until
+the copy has finished. The builder reads the front bank, which is the copy's
+source, so its reads need no interlock.
 
 Inputs
 ~~~~~~
@@ -736,7 +740,7 @@ Budgets
    * - cyclic tags
      - 1,008 per ring, 63 frames a cycle over 16 cycles
    * - image copy after a swap
-     - at most 1,024 lines, 2.1 µs
+     - at most 1,024 lines, 2.14 µs alone and 4.3 µs beside the builder
    * - delay measurement rate baseline
      - at least 10 ms, so under 1 ppm and 0.3 ns over a 280 µs span
 
