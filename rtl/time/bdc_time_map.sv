@@ -84,7 +84,12 @@ module bdc_time_map #(
   logic                 b_joined;
   logic [   IndexW-1:0] b_index;
   logic [   CountW-1:0] b_count;
-  bdc_pkg::bdc_time_t   b_time;
+  logic [    HalfW-1:0] b_arrival;
+
+  // full time of the window's first arrival, and a copy for publishing taken
+  // at its last arrival, before the next window can overwrite it
+  bdc_pkg::bdc_time_t   base_time;
+  bdc_pkg::bdc_time_t   hold_time;
   logic [   EpochW-1:0] b_epoch;
 
   // An arrival out of sequence only restarts tracking. Its time is not a
@@ -106,7 +111,9 @@ module bdc_time_map #(
       b_joined   <= 1'b0;
       b_index    <= '0;
       b_count    <= '0;
-      b_time     <= '0;
+      b_arrival  <= '0;
+      base_time  <= '0;
+      hold_time  <= '0;
       b_epoch    <= '0;
     end else begin
       b_valid <= a_valid && a_in_sequence && domain_up;
@@ -130,7 +137,13 @@ module bdc_time_map #(
             rejoin   <= 1'b1;
           end
           b_count <= a_count;
-          b_time  <= a_time;
+          b_arrival <= {a_time.ns[15:0], a_time.frac[HalfW-1:ResidualShift]};
+          if (a_first) begin
+            base_time <= a_time;
+          end
+          if (index == IndexW'(Window - 1)) begin
+            hold_time <= base_time;
+          end
           b_epoch <= a_epoch;
         end
       end
@@ -146,7 +159,7 @@ module bdc_time_map #(
   logic        [IndexW-1:0] c_index;
   logic signed [     18:0] c_product;
   logic        [CountW-1:0] c_count;
-  bdc_pkg::bdc_time_t      c_time;
+  logic        [ HalfW-1:0] c_arrival;
   logic        [EpochW-1:0] c_epoch;
 
   assign skew_coarse = 12'(skew >>> ResidualShift);
@@ -159,7 +172,7 @@ module bdc_time_map #(
       c_index   <= '0;
       c_product <= '0;
       c_count   <= '0;
-      c_time    <= '0;
+      c_arrival <= '0;
       c_epoch   <= '0;
     end else begin
       c_valid <= b_valid && domain_up;
@@ -169,7 +182,7 @@ module bdc_time_map #(
         c_index   <= b_index;
         c_product <= 19'($signed({1'b0, b_index}) * skew_coarse);
         c_count   <= b_count;
-        c_time    <= b_time;
+        c_arrival <= b_arrival;
         c_epoch   <= b_epoch;
       end
     end
@@ -183,7 +196,6 @@ module bdc_time_map #(
   logic        [ HalfW-1:0] d_delay;
   logic        [ HalfW-1:0] d_arrival;
   logic        [CountW-1:0] d_count;
-  bdc_pkg::bdc_time_t       d_time;
   logic        [EpochW-1:0] d_epoch;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -195,7 +207,6 @@ module bdc_time_map #(
       d_delay   <= '0;
       d_arrival <= '0;
       d_count   <= '0;
-      d_time    <= '0;
       d_epoch   <= '0;
     end else begin
       d_valid <= c_valid && domain_up;
@@ -204,9 +215,8 @@ module bdc_time_map #(
         d_joined  <= c_joined;
         d_last    <= c_index == IndexW'(Window);
         d_delay   <= HalfW'({c_index, Calibration}) + HalfW'(c_product);
-        d_arrival <= {c_time.ns[15:0], c_time.frac[HalfW-1:ResidualShift]};
+        d_arrival <= c_arrival;
         d_count   <= c_count;
-        d_time    <= c_time;
         d_epoch   <= c_epoch;
       end
     end
@@ -216,13 +226,11 @@ module bdc_time_map #(
   logic        [ HalfW-1:0] base_arrival;
   logic        [ HalfW-1:0] base_delay;
   logic        [CountW-1:0] base_count;
-  bdc_pkg::bdc_time_t       base_time;
   logic                     base_joined;
   logic [EpochW-1:0]        base_epoch;
 
   logic        [ HalfW-1:0] hold_delay;
   logic        [CountW-1:0] hold_count;
-  bdc_pkg::bdc_time_t       hold_time;
   logic                     hold_joined;
   logic [EpochW-1:0]        hold_epoch;
 
@@ -237,12 +245,10 @@ module bdc_time_map #(
       base_arrival   <= '0;
       base_delay     <= '0;
       base_count     <= '0;
-      base_time      <= '0;
       base_joined    <= 1'b0;
       base_epoch     <= '0;
       hold_delay     <= '0;
       hold_count     <= '0;
-      hold_time      <= '0;
       hold_joined    <= 1'b0;
       hold_epoch     <= '0;
       e_valid        <= 1'b0;
@@ -259,7 +265,6 @@ module bdc_time_map #(
           base_arrival   <= d_arrival;
           base_delay     <= d_delay;
           base_count     <= d_count;
-          base_time      <= d_time;
           base_joined    <= d_joined;
           base_epoch     <= d_epoch;
           e_arrival_step <= '0;
@@ -272,7 +277,6 @@ module bdc_time_map #(
         if (d_last) begin
           hold_delay  <= base_delay;
           hold_count  <= base_count;
-          hold_time   <= base_time;
           hold_joined <= base_joined;
           hold_epoch  <= base_epoch;
         end
