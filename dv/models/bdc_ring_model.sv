@@ -53,6 +53,7 @@ module bdc_ring_model #(
   int unsigned    reference_node = 1;
   logic [15:0]    ethertype = 16'h88B5;
   bit             configured;
+  bdc_model_return_hook return_hook;
 
   // statistics
   int unsigned    frames_carried;
@@ -239,6 +240,10 @@ module bdc_ring_model #(
       end
       if (toward_s ? segment == node_count : segment == 0) begin
         frame.arrival_visit = visit_index;
+        if (return_hook != null && !return_hook.alter(frame, toward_s ? 1 : 0)) begin
+          frames_lost++;
+          return;
+        end
         if (toward_s) u_phy_s.deliver(frame, arrival);
         else u_phy_p.deliver(frame, arrival);
         frames_returned++;
