@@ -1,0 +1,384 @@
+Verification plan
+=================
+
+The block is verified against "Fieldbus protocol" and "Interface" by
+self-checking SystemVerilog testbenches built from modules with tasks. Every
+test runs under Verilator in timing mode with assertions on, and under the
+four-state simulator, on fixed seeds, and prints one PASS line. Expected values
+come from the reference model, from an independent model in the testbench, or
+from figures worked by hand from the specification, never from the design. A
+testbench that cannot run, times out on its cycle watchdog or reaches no PASS
+line fails.
+
+In the tables below, *exists* means that the test is in the repository and
+runs in ``make test``, and *planned* means that it is not written yet.
+
+Testbench architecture
+----------------------
+
+The top-level testbench instantiates ``bdc_top`` with the models of
+``dv/models`` around it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Model
+     - Role at top level
+   * - ``bdc_ring_model`` (two)
+     - nodes of ring 0 on ports 0 and 1 and of ring 1 on ports 2 and 3, each
+       with its two ``bdc_gmii_phy_model`` and N+1 cables
+   * - ``bdc_axil_master_bfm``
+     - host on the register port, with random back-pressure
+   * - ``bdc_axi_master_bfm``
+     - application cores on the image port, several bursts outstanding
+   * - ``bdc_axi_memory_model``
+     - system memory behind the DMA port, with latency, back-pressure and
+       error ranges
+   * - clock and reset generator
+     - core clock of 25/12 ns, the shared transmit clock, four receive clocks
+       from the PHYs with offset and wander, and each reset on its own
+   * - sync and latch monitor
+     - edge times of ``sync_out`` and stimulus on ``latch_in``
+
+The ring model carries every frame that the block sends through its nodes as
+a transaction with the true time of each hop, and hands the returned frame to
+the PHY at its computed SFD time. The nodes keep their registers, mapping
+windows, output cycle, ports and drifting clocks, and the model reports the
+true system time of every node at any instant. Breaks, healing and timed
+openings act at the instant they are called, including inside a frame. The
+models, their interfaces and their limits are described in the README of
+``dv/models``.
+
+Reference model
+---------------
+
+One transaction-level reference model (planned, ``dv/ref``) predicts what the
+block must do from the register writes, the image writes and the frames that
+come back from the ring model. It is written from the specification by an
+engineer who has not read the RTL, and keeps:
+
+- the frame table of each ring with its shadow bank and commit rule, and from
+  it the launch time, slot and datagrams of every cyclic frame;
+- the output image per cycle as committed, and so the expected bytes of every
+  frame the block sends;
+- the input image and status words of every completed cycle, from the
+  returned copies, their merge by tag and the WKC sums;
+- the tag state, so that every tag retires exactly once;
+- the expected error log records and interrupt causes.
+
+The reference model does not time the ring. Launch times, sync edges and the
+node times are checked against the specification's figures by the monitors,
+using the true times that the ring model reports.
+
+Tests
+-----
+
+Unit tests
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - Checks
+     - Status
+   * - ``common_fifo``, ``common_async_fifo``
+     - FIFO wrappers under random traffic and resets, flush on either reset
+     - exists
+   * - ``common_ram``, ``common_ram_macro``
+     - RAM wrappers, flop and macro mapping
+     - exists
+   * - ``common_sync``
+     - bit and Gray-code synchronizers
+     - exists
+   * - ``timebase_exact``, ``timebase_map``
+     - time step of 25/12 ns with the modulo-12 remainder, rate and step,
+       time maps for the GMII domains
+     - exists
+   * - ``mac_unit``
+     - port MAC, timed transmit, receive checks, statistics, clock crossings
+     - exists
+   * - ``ring_tx``
+     - scheduler, frame builder and transmit mux against an independent
+       frame model
+     - exists
+   * - ``rx_buffer``
+     - receive buffer against its own model
+     - exists
+   * - ``image_directed``, ``image_random``, ``image_short``
+     - process image banks, swaps and the copy engine
+     - exists
+   * - ``servo_real``
+     - servo against a double-precision model over 2,000 updates, with the
+       fixed-point error bounded
+     - planned
+   * - ``tag_tracker``
+     - allocation, generations, deadlines, retirement exactly once, full free
+       list
+     - planned
+   * - ``return_proc``
+     - return checks, merge of two copies, stale and unknown tags
+     - planned
+   * - ``dc_engine``
+     - latch rounds, rate estimate, delay formula, offset and delay writes
+     - planned
+   * - ``dma``
+     - descriptor ring, eight outstanding reads, completion writeback, error
+       recovery, against ``bdc_axi_memory_model``
+     - planned
+
+Model self-test
+~~~~~~~~~~~~~~~
+
+``models`` (exists) runs the models of ``dv/models`` against a testbench frame
+generator that plays the main device on both ports of a ring, with no RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Group
+     - Checks, against values worked by hand from the specification
+   * - ``commands``
+     - hop count, WKC, read and write data of every command on four nodes:
+       position, configured and broadcast reads, writes and read-writes
+       (which return the value before the frame), parts of zero length,
+       logical windows with partial hits, reserved codes, read-only
+       registers, REF_TIME from the main device and from a source node, HOLD,
+       and a frame of another EtherType
+   * - ``cyclic``
+     - output cycle rule, including equal, older, 2^15 apart and cleared
+       valid bit
+   * - ``breaks``
+     - a break in each segment of a six-node ring, including the first
+       (reference node reached only through S), with the hop counts on both
+       ports, S copies and forwarded P copies, healed links with closed
+       ports, a closed port that still accepts, PORT_STATUS, and a timed
+       opening before and after its time
+   * - ``mid_frame``
+     - a break inside a passing frame: truncated return with a bad FCS,
+       writes kept before the cut and dropped after it, node error counters,
+       and a cut in the cable into S that ends the frame with no FCS
+   * - ``phy``
+     - each injected receive error (bad FCS, rx_er, truncation, runt,
+       oversize) and the PHY's checks of FCS and gap on the transmit side
+   * - ``latch``
+     - the worked example of "Fieldbus protocol", with node 2's time
+       wrapping between its two latches
+   * - ``delay``
+     - 16 latch rounds on eight nodes with ±100 ppm oscillators, wander,
+       2 ns jitter and two nodes wrapping 2^32, rate-corrected delays within
+       ±3 ns of each true segment delay, then 300 cycles of reference time
+       with every node within ±20 ns of node 1 over the last 200
+   * - ``ring256``
+     - 200 frames through 256 nodes, hop count and WKC 256, and a break at
+       segment 100
+   * - ``axi``
+     - four AXI managers with their own IDs against the AXI memory with a
+       shadow of every byte, wrapping and narrow bursts, error ranges, and
+       the AXI4-Lite manager with partial strobes and an error
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - Checks
+     - Status
+   * - ``top_smoke``, ``top_ready``
+     - register reset values and access, readiness after reset
+     - exists
+   * - ``top_cycle``
+     - one ring end to end: table, launch, return, input image and status
+       words against the reference model
+     - planned
+   * - ``top_commands``
+     - every command in cyclic and acyclic frames through the nodes
+     - planned
+   * - ``top_launch``
+     - launch offset of every cyclic frame, with the acyclic queue full
+     - planned
+   * - ``top_sync``
+     - distributed clocks from reset: delay measurement, offsets, servo,
+       sync outputs and latch inputs
+     - planned
+   * - ``top_break``
+     - a break at random instants in every segment, mid-frame, position,
+       flags and the next cycle's WKCs, then healing
+     - planned
+   * - ``top_errors``
+     - every receive error kind on every port, lost frames, error log and
+       interrupts
+     - planned
+   * - ``top_resets``
+     - each reset alone in mid-traffic, and an access in the first cycle
+       after it ends
+     - planned
+   * - ``top_table``
+     - table commits with frames in flight, rejected commits
+     - planned
+   * - ``top_dma``
+     - acyclic and mailbox frames, gate and guard band, gate-wait timeout,
+       AXI errors, full slots
+     - planned
+   * - ``top_random``
+     - random traffic on both rings, image port and DMA at once, against the
+       reference model
+     - planned
+
+Cover points
+------------
+
+Each cover point is a condition that a test must reach and check. Where a
+point is marked covered, the named test reaches it and checks the outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 44 20
+
+   * - Cover point
+     - Reached by
+     - Status
+   * - every command code, and a reserved code
+     - ``models`` (``commands``); ``top_commands``
+     - models covered, top planned
+   * - each receive error kind: FCS, runt, oversize, rx_er, truncation,
+       overflow
+     - ``models`` (``phy``) for the injection; ``top_errors``
+     - models covered except overflow, top planned
+   * - each reset alone in mid-traffic (core, transmit, each receive), and
+       an access in the first cycle after it
+     - ``top_resets``
+     - planned
+   * - a break in each segment, including the first
+     - ``models`` (``breaks``); ``top_break``
+     - models covered, top planned
+   * - a break mid-frame
+     - ``models`` (``mid_frame``); ``top_break``
+     - models covered, top planned
+   * - node time wrapping during the latch sequence
+     - ``models`` (``latch``, ``delay``); ``top_sync``
+     - models covered, top planned
+   * - a table swap with frames in flight
+     - ``top_table``
+     - planned
+   * - an acyclic frame that would end inside the guard band
+     - ``top_dma``
+     - planned
+   * - full free list
+     - ``tag_tracker``; ``top_random``
+     - planned
+   * - full receive buffer
+     - ``top_break`` with a break next to one end of a long ring
+     - planned
+   * - R1 node rates in the delay measurement
+     - ``models`` (``delay``) for the method; ``dc_engine``, ``top_sync``
+     - method covered, RTL planned
+   * - R2 table swap at the first build request
+     - ``top_table``
+     - planned
+   * - R3 and C4 copy skew against the receive buffers
+     - ``top_break``
+     - planned
+   * - R4 free-list allocation, generations, two timeouts
+     - ``tag_tracker``
+     - planned
+   * - R5 break in the first or last segment
+     - ``models`` (``breaks``); ``top_break``
+     - models covered, top planned
+   * - R6 step epoch in servo samples
+     - ``servo_real``; ``top_sync``
+     - planned
+   * - R7 access to a line the copy has not reached
+     - ``image_directed``
+     - exists (image unit)
+   * - R8 cycle closed only after its last slot
+     - ``top_cycle`` on a four-node ring
+     - planned
+   * - R9 acyclic frame longer than every gap
+     - ``top_dma``
+     - planned
+   * - R10 and S6 forwarding through the idle time of S
+     - ``top_break``
+     - planned
+   * - R11 time map error
+     - ``timebase_map``
+     - exists (time base unit)
+   * - C1 forwarded frame older than applied outputs
+     - ``models`` (``cyclic``); ``top_break``
+     - models covered, top planned
+   * - C2 output commit and swap waiting for bursts
+     - ``image_*``; ``top_cycle``
+     - planned at top
+   * - C3 reference time as NOP until new delays are written
+     - ``top_break``
+     - planned
+   * - C5 forwarded frames behind later copies
+     - ``rx_buffer``; ``top_break``
+     - planned at top
+   * - C6 healing from one launch port
+     - ``models`` (``breaks``) for the node rules; ``top_break``
+     - models covered, top planned
+
+Targets
+-------
+
+The targets are those of the requirements. The figures are measured only by
+the tests named here, and none has been measured on the block yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Target
+     - Measurement
+     - Test
+   * - sync, nodes within ±20 ns of the reference node
+     - after convergence, at every cycle boundary of 200 cycles, the ring
+       model's ``time_error`` of every node; nodes at ±100 ppm with
+       0.1 ppm/s wander, 8 ns timestamps and 2 ns jitter
+     - ``top_sync`` (planned)
+   * - sync, main device within 10 ns RMS
+     - the block's system time at the ``sync_out`` edge against the
+       reference node's true time at that edge, RMS over the same 200 cycles
+     - ``top_sync`` (planned)
+   * - delay within ±3 ns after 16 rounds
+     - ``SEGMENT_DELAY`` of every entry of the DC node window against the
+       ring model's ``segment_delay``
+     - ``top_sync`` (planned)
+   * - launch within one 8 ns slot of its offset
+     - the PHY's SFD time less 64 ns against the boundary plus the slot's
+       offset in system time, for every cyclic frame, with the DMA queue kept
+       full
+     - ``top_launch`` (planned)
+   * - break costs at most its own cycle
+     - a break at a random instant, then the status words of every cycle:
+       only the cycle of the break flagged and never good, the next complete
+       with WKCs equal to the reference model's, the position within two
+       cycles, and no cycle lost at healing
+     - ``top_break`` (planned)
+
+The model self-test exercises the same measurements without the block, so a
+fault in a model is found before it is blamed on the RTL. Its figures check
+the models only. With the node-side loop of the ring model, the worst node of
+``make test TEST=models`` stayed 6.9 ns (seed 1) and 7.3 ns (seed 2) from
+node 1 over 200 cycles, about 2 ns RMS, in both simulators.
+
+Known limits of the method
+--------------------------
+
+- A frame is carried through the ring model once it has been received whole.
+  When the ring's loop time is shorter than the frame's time on the wire, the
+  return starts late, and ``late_starts`` of the PHY counts it. Tests that
+  check return times use rings whose loop is longer than their frames.
+- Finding S7 applies to the models as it does to the block: a node whose
+  oscillator is within about 1 ppm of the main device keeps nearly the same
+  timestamp phase in every round, so averaging 16 rounds does not remove its
+  quantization error, and a segment next to it can be several ns off. The
+  ``delay`` group draws its oscillators from the seed and does not force such
+  a node.
