@@ -29,6 +29,7 @@ MUTANT_UNITS := common sched frame_builder tx_mux timebase mac image_mem image_p
 TESTS :=
 include $(wildcard dv/unit/*/tests.mk) $(wildcard dv/tb/tests.mk)
 include tools/bdc_tools.mk
+include tools/bdc_synth.mk syn/bdc_units.mk
 
 # TEST=name runs one test, SIMS picks the simulators
 TEST ?=
@@ -44,7 +45,8 @@ LINT_NAMES := $(BUILDS) $(LINT_GROUPS)
 files_of = $(if $(filter $(1),$(BUILDS)),rtl/$(1).f,$($(1)_FILES))
 top_of = $(if $(filter $(1),$(BUILDS)),$(1),$($(1)_TOP))
 
-.PHONY: help check-tools lint test elab model mutants ci clean FORCE
+.PHONY: help check-tools lint test elab model mutants ci synth synth-units clean FORCE
+.PHONY: formal
 
 help:
 	@echo "make check-tools  every tool that ci needs is on PATH"
@@ -54,7 +56,10 @@ help:
 	@echo "make elab      synthesis lint of every build and lint group"
 	@echo "make model     protocol models in dv/protocol_model"
 	@echo "make mutants   mutants of the units in MUTANT_UNITS"
+	@echo "make formal    every proof in dv/formal"
 	@echo "make ci        lint, test, elab and mutants, with one summary line"
+	@echo "make synth     synthesis of the whole block at the slow corner, into build/synth"
+	@echo "make synth-units  each unit of SYNTH_UNITS synthesized alone"
 	@echo "builds: $(if $(BUILDS),$(BUILDS),none yet)   lint groups: $(LINT_GROUPS)"
 	@echo "tests: $(TESTS)"
 
@@ -190,6 +195,27 @@ $(BUILD)/model/%.result: dv/protocol_model/%.m FORCE
 	else status=fail; tail -40 $$log; fi; \
 	echo "$$status model-$*" > $@
 
+# formal proofs, one folder each; a failed, undecided or timed-out proof fails
+SBY ?= sby
+FORMAL_LIMIT ?= 1800
+FORMAL_PROOFS := $(wildcard dv/formal/*.sby)
+FORMAL_RESULTS := $(patsubst dv/formal/%.sby,$(BUILD)/formal/%.result,$(FORMAL_PROOFS))
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@rm -f $(BUILD)/formal/*.result
+	@$(MAKE) --no-print-directory -j$(JOBS) $(FORMAL_RESULTS)
+	$(call summarize,formal,$(FORMAL_RESULTS))
+
+$(BUILD)/formal/%.result: dv/formal/%.sby FORCE
+	@log=$(BUILD)/formal/$*.log; start=$$(date +%s); \
+	timeout $(FORMAL_LIMIT) $(SBY) -f -d $(BUILD)/formal/$* $< > $$log 2>&1; rc=$$?; \
+	end=$$(date +%s); \
+	if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $$log; then status=pass; \
+	else status=fail; tail -20 $$log; fi; \
+	echo "formal $*: $$status after $$((end - start)) s, exit $$rc"; \
+	echo "$$status formal-$*" > $@
+
 # mutants of the units whose tests pass
 mutants:
 	@mkdir -p $(BUILD)/mutants
@@ -212,6 +238,47 @@ ci:
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+# synthesis at the slow corner; a run passes when every clock has a timed path and the
+# estimate of the layout, which counts the buffers that layout adds, misses no clock. The
+# per-clock slack of the netlist before any repair is reported beside it.
+# $(1) name, $(2) top, $(3) file list, $(4) constraints, $(5) folder, $(6) threads
+define synth_result
+	@mkdir -p $(strip $(5)); log=$(strip $(5))/synth.log; \
+	$(call SYNTH_RUN,$(2),$(3),$(4),$(strip $(5)),$(6)) > $$log 2>&1; rc=$$?; \
+	{ echo "$(1): top $(2), constraints $(4)"; grep -E '$(SYNTH_ESTIMATE_PATTERN)' $$log; \
+	  cat $(strip $(5))/$(2).results.txt $(strip $(5))/$(2).clocks.txt; } > $(strip $(5))/summary.txt 2>&1; \
+	if [ $$rc -eq 0 ] && ! grep -Eq '$(SYNTH_ERROR_PATTERN)' $$log && \
+	  grep -Eq '$(SYNTH_RESULT_PATTERN)' $$log && ! grep -Eq '$(SYNTH_MISSED_PATTERN)' $$log && [ -s $(strip $(5))/$(2).clocks.txt ] && \
+	  awk 'NR > 1 { seen = 1; if ($$3 == "untimed") bad = 1 } \
+	    END { exit !(seen && !bad) }' $(strip $(5))/$(2).clocks.txt; then status=pass; \
+	else status=fail; fi; \
+	echo "$$status synth-$(1)" > $@
+endef
+
+SYNTH_UNIT_RESULTS := $(foreach unit,$(SYNTH_UNITS),$(BUILD)/synth/units/$(unit).result)
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	@rm -f $(BUILD)/synth/$(SYNTH_TOP).result
+	@$(MAKE) --no-print-directory $(BUILD)/synth/$(SYNTH_TOP).result
+	@cat $(BUILD)/synth/$(SYNTH_TOP)/summary.txt
+	$(call summarize,synth,$(BUILD)/synth/$(SYNTH_TOP).result)
+
+synth-units:
+	@mkdir -p $(BUILD)/synth/units
+	@rm -f $(SYNTH_UNIT_RESULTS)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(SYNTH_UNIT_RESULTS)
+	@cat $(foreach unit,$(SYNTH_UNITS),$(BUILD)/synth/units/$(unit)/summary.txt)
+	$(call summarize,synth-units,$(SYNTH_UNIT_RESULTS))
+
+$(BUILD)/synth/$(SYNTH_TOP).result: FORCE
+	$(call synth_result,$(SYNTH_TOP),$(SYNTH_TOP),$(SYNTH_TOP_FILES),$(SYNTH_TOP_SDC),\
+	  $(BUILD)/synth/$(SYNTH_TOP),$(JOBS))
+
+$(BUILD)/synth/units/%.result: FORCE
+	$(call synth_result,$*,$(or $($*_SYNTH_TOP),$*),$($*_SYNTH_FILES),$($*_SYNTH_SDC),\
+	  $(BUILD)/synth/units/$*,1)
 
 clean:
 	rm -rf $(BUILD)

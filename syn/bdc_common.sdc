@@ -1,0 +1,40 @@
+# times in ps, as in the ASAP7 libraries
+
+set core_period 2083
+set gmii_period 8000
+
+# The wrapper build has a second clock for the crossings, which stands for a gmii clock
+# and takes the name of the shared transmit clock.
+create_clock -name clk -period $core_period [get_ports clk]
+create_clock -name gmii_tx_clk -period $gmii_period [get_ports other_clk]
+set_clock_uncertainty 50 [all_clocks]
+
+# every crossing goes through the synchronizer and fifo wrappers
+set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks gmii_tx_clk]
+
+set unit_inputs {}
+foreach port [all_inputs] {
+  if {[lsearch -exact {clk rst_n other_clk other_rst_n} [get_full_name $port]] < 0} {
+    lappend unit_inputs $port
+  }
+}
+set_input_delay -clock clk -max [expr {0.5 * $core_period}] $unit_inputs
+set_input_delay -clock clk -min [expr {0.05 * $core_period}] $unit_inputs
+set unit_outputs {}
+foreach port [all_outputs] {
+  if {[get_full_name $port] ne "gated_clk"} {
+    lappend unit_outputs $port
+  }
+}
+set_output_delay -clock clk -max [expr {0.5 * $core_period}] $unit_outputs
+set_output_delay -clock clk -min [expr {-0.05 * $core_period}] $unit_outputs
+
+# resets
+set_input_delay -clock clk -max [expr {0.5 * $core_period}] [get_ports rst_n]
+set_input_delay -clock clk -min 0 [get_ports rst_n]
+set_input_delay -clock gmii_tx_clk -max [expr {0.5 * $gmii_period}] [get_ports other_rst_n]
+set_input_delay -clock gmii_tx_clk -min 0 [get_ports other_rst_n]
+
+# Resets are asserted asynchronously and released by reset synchronizers, so these ports
+# have no timing relation to any clock.
+set_false_path -from [get_ports {rst_n other_rst_n}]

@@ -1,0 +1,70 @@
+# times in ps, as in the ASAP7 libraries
+
+set core_period 2083
+set gmii_period 8000
+set ports 4
+set count_width 32
+
+# clocks, named as in the top
+create_clock -name clk -period $core_period [get_ports clk]
+create_clock -name gmii_tx_clk -period $gmii_period [get_ports gmii_tx_clk]
+for {set port 0} {$port < $ports} {incr port} {
+  create_clock -name gmii_rx_clk$port -period $gmii_period [get_ports "gmii_rx_clk\[$port\]"]
+}
+set_clock_uncertainty 50 [all_clocks]
+
+# every crossing goes through the synchronizer wrappers
+set_clock_groups -asynchronous \
+  -group [get_clocks clk] \
+  -group [get_clocks gmii_tx_clk] \
+  -group [get_clocks gmii_rx_clk0] \
+  -group [get_clocks gmii_rx_clk1] \
+  -group [get_clocks gmii_rx_clk2] \
+  -group [get_clocks gmii_rx_clk3]
+
+proc bdc_ports_matching {ports pattern} {
+  set matched {}
+  foreach port $ports {
+    if {[regexp $pattern [get_full_name $port]]} {
+      lappend matched $port
+    }
+  }
+  return $matched
+}
+
+# core side: controls from the registers, time and maps to the ring
+set core_inputs [bdc_ports_matching [all_inputs] {^ctrl}]
+set_input_delay -clock clk -max [expr {0.5 * $core_period}] $core_inputs
+set_input_delay -clock clk -min [expr {0.05 * $core_period}] $core_inputs
+set core_outputs [bdc_ports_matching [all_outputs] {^(system_time|epoch|rate|tx_map|rx_map)}]
+set_output_delay -clock clk -max [expr {0.5 * $core_period}] $core_outputs
+set_output_delay -clock clk -min [expr {-0.05 * $core_period}] $core_outputs
+
+# free-running counts, read by the mac in the same gmii domain
+set tx_count [bdc_ports_matching [all_outputs] {^gmii_tx_count}]
+set_output_delay -clock gmii_tx_clk -max [expr {0.5 * $gmii_period}] $tx_count
+set_output_delay -clock gmii_tx_clk -min [expr {-0.05 * $gmii_period}] $tx_count
+for {set port 0} {$port < $ports} {incr port} {
+  set rx_count {}
+  for {set bit 0} {$bit < $count_width} {incr bit} {
+    lappend rx_count [get_ports "gmii_rx_count\[[expr {$port * $count_width + $bit}]\]"]
+  }
+  set_output_delay -clock gmii_rx_clk$port -max [expr {0.5 * $gmii_period}] $rx_count
+  set_output_delay -clock gmii_rx_clk$port -min [expr {-0.05 * $gmii_period}] $rx_count
+}
+
+# resets
+set_input_delay -clock clk -max [expr {0.5 * $core_period}] [get_ports rst_n]
+set_input_delay -clock clk -min 0 [get_ports rst_n]
+set_input_delay -clock gmii_tx_clk -max [expr {0.5 * $gmii_period}] [get_ports gmii_tx_rst_n]
+set_input_delay -clock gmii_tx_clk -min 0 [get_ports gmii_tx_rst_n]
+for {set port 0} {$port < $ports} {incr port} {
+  set_input_delay -clock gmii_rx_clk$port -max [expr {0.5 * $gmii_period}] \
+    [get_ports "gmii_rx_rst_n\[$port\]"]
+  set_input_delay -clock gmii_rx_clk$port -min 0 [get_ports "gmii_rx_rst_n\[$port\]"]
+}
+
+# Resets are asserted asynchronously and released by reset synchronizers in the top, so
+# these ports have no timing relation to any clock.
+set_false_path -from [concat [get_ports rst_n] [get_ports gmii_tx_rst_n] \
+  [bdc_ports_matching [all_inputs] {^gmii_rx_rst_n}]]

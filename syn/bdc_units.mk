@@ -1,0 +1,53 @@
+# units synthesized alone: <unit>_SYNTH_TOP, _SYNTH_FILES and _SYNTH_SDC
+
+SYNTH_UNITS :=
+
+SYNTH_UNITS += common
+common_SYNTH_TOP := bdc_common_lint_top
+common_SYNTH_FILES := dv/unit/common/bdc_common_lint.f
+common_SYNTH_SDC := syn/bdc_common.sdc
+
+SYNTH_UNITS += bdc_mac
+bdc_mac_SYNTH_FILES := rtl/bdc_mac.f
+bdc_mac_SYNTH_SDC := syn/bdc_mac.sdc
+
+SYNTH_UNITS += bdc_timebase
+bdc_timebase_SYNTH_FILES := rtl/bdc_timebase.f
+bdc_timebase_SYNTH_SDC := syn/bdc_timebase.sdc
+
+SYNTH_UNITS += bdc_count_to_time
+bdc_count_to_time_SYNTH_FILES := rtl/bdc_timebase.f
+bdc_count_to_time_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_time_to_count
+bdc_time_to_count_SYNTH_FILES := rtl/bdc_timebase.f
+bdc_time_to_count_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_sched
+bdc_sched_SYNTH_FILES := rtl/bdc_ring_tx.f
+bdc_sched_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_frame_builder
+bdc_frame_builder_SYNTH_FILES := rtl/bdc_ring_tx.f
+bdc_frame_builder_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_tx_mux
+bdc_tx_mux_SYNTH_FILES := rtl/bdc_ring_tx.f
+bdc_tx_mux_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_regs
+bdc_regs_SYNTH_FILES := rtl/bdc_top.f
+bdc_regs_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_image_mem
+bdc_image_mem_SYNTH_FILES := rtl/bdc_image_mem.f
+bdc_image_mem_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_image_port
+bdc_image_port_SYNTH_FILES := rtl/bdc_image_port.f
+bdc_image_port_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+# the whole block
+SYNTH_TOP := bdc_top
+SYNTH_TOP_FILES := rtl/bdc_top.f
+SYNTH_TOP_SDC := syn/bdc_top.sdc
