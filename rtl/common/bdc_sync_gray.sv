@@ -42,8 +42,14 @@ module bdc_sync_gray #(
   end
 
 `ifndef SYNTHESIS
-  // the source may step by one at most, so one gray bit flips per edge
-  assert property (@(posedge src_clk) disable iff (!src_rst_n) $onehot0(src_gray ^ $past(src_gray)))
+  // The source may step by one at most, so one gray bit flips per edge. A
+  // reset that starts at time zero without an edge takes effect at the first
+  // clock, so the check begins one edge after the release.
+  assert property (@(posedge src_clk) disable iff (!src_rst_n) $past(
+      src_rst_n
+  ) |-> $onehot0(
+      src_gray ^ $past(src_gray)
+  ))
   else $error("bdc_sync_gray: source count moved by more than one");
 
   assert property (@(posedge src_clk) disable iff (!src_rst_n) !$isunknown(src_count))
