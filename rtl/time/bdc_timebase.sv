@@ -260,8 +260,10 @@ module bdc_timebase #(
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
+    // the map calibration counts on exactly two synchronizer stages
     bdc_sync_gray #(
-        .WIDTH(bdc_pkg::COUNT_W)
+        .WIDTH (bdc_pkg::COUNT_W),
+        .STAGES(2)
     ) u_count_sync (
         .src_clk  (domain_clk[d]),
         .src_rst_n(domain_rst_n[d]),

@@ -207,11 +207,21 @@ module bdc_timebase_tb;
   int     domain_generation[Domains];
   logic [COUNT_W-1:0] domain_latest[Domains];
   logic   domain_running[Domains];
+  logic   domain_fresh[Domains];
+  longint domain_edges[Domains];
+  int     fresh_checks;
 
   for (genvar d = 0; d < Domains; d++) begin : g_gmii_log
+    always @(posedge domain_clk[d]) domain_edges[d] = domain_rst_n[d] ? domain_edges[d] + 1 : 0;
+
     always @(negedge domain_clk[d]) begin
       logic [COUNT_W-1:0] n;
       n = domain_count[d];
+      if (domain_rst_n[d] && domain_fresh[d] && domain_edges[d] == 1) begin
+        domain_fresh[d] = 1'b0;
+        if (n != 1) fail($sformatf("domain %0d count %0d in the first cycle after reset", d, n));
+        fresh_checks++;
+      end
       if (domain_rst_n[d] && n != 0) begin
         domain_fs_log[d][slot(longint'(n))] = domain_posedge_fs[d];
         domain_count_log[d][slot(longint'(n))] = n;
@@ -280,6 +290,7 @@ module bdc_timebase_tb;
   initial begin
     int value;
     failures = 0;
+    fresh_checks = 0;
     reset_seen = 1'b0;
     map_monitor = 1'b0;
     drive_requests = 1'b0;
@@ -307,6 +318,8 @@ module bdc_timebase_tb;
     for (int d = 0; d < Domains; d++) begin
       domain_generation[d] = 0;
       domain_running[d] = 1'b0;
+      domain_fresh[d] = 1'b0;
+      domain_edges[d] = 0;
       domain_latest[d] = '0;
       domain_ppm[d] = 0.0;
     end

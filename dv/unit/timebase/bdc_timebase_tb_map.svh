@@ -25,6 +25,7 @@ endfunction
 t2c_entry_t t2c_queue[$];
 
 bit     map_monitor;
+int     first_cycle_domain;
 bit     reset_seen;
 
 always @(negedge rst_n) reset_seen = 1'b1;
@@ -390,12 +391,29 @@ task automatic issue_requests(ref logic [31:0] state, input bit first_cycle);
   end
 endtask
 
+// both helpers on the map of a domain whose reset has just ended
+task automatic issue_domain_requests(ref logic [31:0] state, input int d);
+  c2t_map = domain_map[d];
+  c2t_req.count = domain_latest[d];
+  c2t_req_valid = 1'b1;
+  c2t_queue.push_back('{d, domain_latest[d], domain_map[d], core_edges + CountToTimeLatency,
+                        1'b0});
+  t2c_map = domain_map[d];
+  t2c_req.ns = system_time.ns + NS_W'(draw(state, 1000));
+  t2c_req_valid = 1'b1;
+  t2c_queue.push_back('{d, t2c_req.ns, domain_map[d], core_edges + TimeToCountLatency, 1'b0,
+                        1'b1});
+endtask
+
 task automatic request_driver();
   logic [31:0] state;
   state = seed_stream(3);
   forever begin
     @(negedge clk);
-    if (drive_requests && rst_n) begin
+    if (drive_requests && rst_n && first_cycle_domain >= 0) begin
+      issue_domain_requests(state, first_cycle_domain);
+      first_cycle_domain = -1;
+    end else if (drive_requests && rst_n) begin
       issue_requests(state, 1'b0);
     end else begin
       c2t_req_valid = 1'b0;
@@ -436,6 +454,8 @@ endtask
 task automatic domain_release(input int d);
   @(negedge domain_clk[d]);
   domain_rst_n[d] = 1'b1;
+  domain_fresh[d] = 1'b1;
+  if (drive_requests) first_cycle_domain = d;
   converge_waiting[d] = 1'b1;
   converge_start_fs[d] = domain_posedge_fs[d] + 4_000_000;
   settle_start_fs[d] = converge_start_fs[d];
@@ -470,6 +490,7 @@ task automatic run_map();
   end
   epoch_seen = '0;
   jump_fs = 0;
+  first_cycle_domain = -1;
 
   core_reset(4, 0.3);
   map_monitor = 1'b1;
@@ -543,6 +564,6 @@ task automatic run_map();
   $display("bdc_timebase_tb: convergence worst %0.1f ns, return after step worst %0.1f ns",
            converge_worst_ns, rejoin_worst_ns);
   if (map_samples < 1000 || c2t_samples < 5000 || t2c_true_checks < 5000
-      || c2t_rejects < 100 || t2c_rejects < 100 || first_cycle_checks != 1)
+      || c2t_rejects < 100 || t2c_rejects < 100 || first_cycle_checks < 2 || fresh_checks < 6)
     fail("too few measurements");
 endtask
