@@ -24,7 +24,7 @@ of 25/12 ns) is clamped to that limit.
 The published value is ``system_time``, and every reader sees the same
 coherent value in the same cycle. It is zero in reset and advances by one tick
 on every rising edge of ``clk`` from the first edge after ``rst_n`` rises.
-Both halves of the nanosecond count wrap modulo 2^64.
+The nanosecond count wraps modulo 2^64.
 
 The counter is a recurrence, so it is split into the fraction and two 32-bit
 halves of the nanosecond count. Each part adds the registered carry of the
@@ -49,8 +49,9 @@ Field           Width  Meaning
 ``load_ns``     64     time to load, in ns
 ==============  =====  ===================================================
 
-A step adds to the nanosecond count and keeps the fraction, the remainder and
-the rate. A load also clears the fraction and the remainder. When ``load`` and
+A step adds to the nanosecond count and keeps the fraction and the remainder.
+A load sets the nanosecond count and clears the fraction and the remainder.
+Neither changes the rate. When ``load`` and
 ``step`` are asserted together the load is taken and the step is dropped.
 Every step and load increments ``epoch`` (modulo 256) in the cycle in which
 ``system_time`` first shows it. A new rate shows on the ``rate`` output in
