@@ -1,0 +1,168 @@
+module bdc_tx_gate_formal (
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              copy,
+    input logic                        [  bdc_pkg::NS_W-1:0] now_ns,
+    input logic                        [               31:0] guard_ns,
+    input logic                                              launch_valid,
+    input bdc_pkg::bdc_launch_t                              launch,
+    input logic                                              frame_read_ready,
+    input logic                                              frame_data_valid,
+    input logic                        [bdc_pkg::WORD_W-1:0] frame_data,
+    input logic                                              mac_ready,
+    input logic                                              mac_report_valid,
+    input bdc_pkg::bdc_mac_tx_report_t                       mac_report,
+    input logic                                              report_ready,
+    input logic                                              next_launch_valid,
+    input logic                        [  bdc_pkg::NS_W-1:0] next_launch_ns,
+    input logic                                              gate_req_valid,
+    input logic                        [ bdc_pkg::LEN_W-1:0] gate_req_bytes,
+    input logic                                              gate_commit_valid,
+    input logic                        [ bdc_pkg::LEN_W-1:0] gate_commit_bytes
+);
+
+  import bdc_pkg::*;
+
+  localparam bdc_cfg_t Cfg = BDC_CFG_DEFAULT;
+  localparam int unsigned FrameAddressWidth = $clog2(Cfg.tx_memory_bytes / WORD_BYTES);
+
+  logic                                       launch_ready;
+  logic                                       frame_read_valid;
+  logic               [FrameAddressWidth-1:0] frame_read_address;
+  logic                                       frame_release;
+  logic                                       mac_valid;
+  bdc_mac_tx_t                                mac_tx;
+  logic                                       mac_report_ready;
+  logic                                       report_valid;
+  bdc_launch_report_t                         report;
+  logic                                       gate_rsp_valid;
+  logic                                       gate_rsp_open;
+  logic                                       gate_commit_ready;
+  logic                                       launch_accept;
+  logic                                       commit_accept;
+
+  assign launch_accept = launch_valid && launch_ready;
+  assign commit_accept = gate_commit_valid && gate_commit_ready;
+
+  bdc_tx_mux #(
+      .Cfg(Cfg)
+  ) u_mux (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .copy              (copy),
+      .now_ns            (now_ns),
+      .guard_ns          (guard_ns),
+      .launch_valid      (launch_valid),
+      .launch_ready      (launch_ready),
+      .launch            (launch),
+      .frame_read_valid  (frame_read_valid),
+      .frame_read_ready  (frame_read_ready),
+      .frame_read_address(frame_read_address),
+      .frame_data_valid  (frame_data_valid),
+      .frame_data        (frame_data),
+      .frame_release     (frame_release),
+      .mac_valid         (mac_valid),
+      .mac_ready         (mac_ready),
+      .mac_tx            (mac_tx),
+      .mac_report_valid  (mac_report_valid),
+      .mac_report_ready  (mac_report_ready),
+      .mac_report        (mac_report),
+      .report_valid      (report_valid),
+      .report_ready      (report_ready),
+      .report            (report),
+      .next_launch_valid (next_launch_valid),
+      .next_launch_ns    (next_launch_ns),
+      .gate_req_valid    (gate_req_valid),
+      .gate_req_bytes    (gate_req_bytes),
+      .gate_rsp_valid    (gate_rsp_valid),
+      .gate_rsp_open     (gate_rsp_open),
+      .gate_commit_valid (gate_commit_valid),
+      .gate_commit_ready (gate_commit_ready),
+      .gate_commit_bytes (gate_commit_bytes)
+  );
+
+  bdc_tx_gate_check u_check (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .now_ns           (now_ns),
+      .guard_ns         (guard_ns),
+      .launch_accept    (launch_accept),
+      .launch_ns        (launch.launch_ns),
+      .launch_bytes     (launch.bytes),
+      .commit_accept    (commit_accept),
+      .commit_bytes     (gate_commit_bytes),
+      .next_launch_valid(next_launch_valid),
+      .next_launch_ns   (next_launch_ns),
+      .gate_req_valid   (gate_req_valid),
+      .gate_req_bytes   (gate_req_bytes),
+      .gate_rsp_valid   (gate_rsp_valid),
+      .gate_rsp_open    (gate_rsp_open)
+  );
+
+
+  // The busy-until pipeline of the mux is tied to the checker's own busy
+  // time, so the induction does not start from unreachable states.
+  logic [ NS_W-1:0] before_ns;
+  logic [ NS_W-1:0] base_ns;
+  logic [LEN_W-1:0] update_bytes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      before_ns <= '0;
+      base_ns <= '0;
+      update_bytes <= '0;
+    end else if (launch_accept || commit_accept) begin
+      before_ns <= u_check.busy_ns;
+      base_ns <= launch_accept ? launch.launch_ns : now_ns;
+      update_bytes <= launch_accept ? launch.bytes : gate_commit_bytes;
+    end
+  end
+
+  logic [NS_W-1:0] from_ns;
+
+  assign from_ns = (before_ns >= base_ns) ? before_ns : base_ns;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert ((u_mux.update_stage_q & (u_mux.update_stage_q - 1'b1)) == '0);
+      assert (u_check.recent_update == u_mux.update_stage_q);
+      assert (u_mux.update_stage_q != '0 || u_mux.busy_q == u_check.busy_ns);
+      assert (u_mux.update_stage_q == '0 || u_mux.busy_q == before_ns);
+      assert (u_mux.update_stage_q == '0 || u_check.busy_ns == from_ns + u_check.wire_ns(
+          update_bytes
+      ));
+      assert (!u_mux.update_stage_q[0] || (u_mux.update_base_q == base_ns &&
+              19'(u_mux.update_wire_q) == 19'(u_check.wire_ns(
+          update_bytes
+      ))));
+      assert (!u_mux.update_stage_q[1] || (u_mux.busy_high_greater_q ==
+              (before_ns[NS_W-1:32] > base_ns[NS_W-1:32]) && u_mux.busy_high_equal_q ==
+              (before_ns[NS_W-1:32] == base_ns[NS_W-1:32]) && u_mux.busy_low_not_less_q ==
+              (before_ns[31:0] >= base_ns[31:0]) && u_mux.update_wire_q ==
+              19'(u_check.wire_ns(
+          update_bytes
+      ))));
+      assert (!u_mux.update_stage_q[2] || (u_mux.update_from_q == from_ns &&
+              u_mux.update_wire_q == 19'(u_check.wire_ns(
+          update_bytes
+      ))));
+      assert (!u_mux.update_stage_q[3] || (u_mux.update_from_q == from_ns &&
+              u_mux.update_low_q == {1'b0, from_ns[31:0]} + 33'(u_check.wire_ns(
+          update_bytes
+      ))));
+    end
+  end
+
+  // one reset at the start, since both sides clear their busy time alike
+  logic start_q = 1'b1;
+
+  always_ff @(posedge clk) start_q <= 1'b0;
+
+  always_comb begin
+    assume (rst_n == !start_q);
+    assume (launch.bytes <= LEN_W'(MAX_FRAME_BYTES));
+    assume (gate_req_bytes <= LEN_W'(MAX_FRAME_BYTES));
+    assume (gate_commit_bytes <= LEN_W'(MAX_FRAME_BYTES));
+  end
+
+endmodule

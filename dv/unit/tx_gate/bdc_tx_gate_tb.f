@@ -1,0 +1,4 @@
++incdir+dv/unit/common
+-f rtl/bdc_ring_tx.f
+dv/formal/bdc_tx_gate_check.sv
+dv/unit/tx_gate/bdc_tx_gate_tb.sv

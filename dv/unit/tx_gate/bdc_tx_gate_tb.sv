@@ -1,0 +1,232 @@
+// The stimulus counts in longint from narrower fields, which widens on purpose.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
+module bdc_tx_gate_tb;
+
+  import bdc_pkg::*;
+
+  `include "bdc_common_tb_random.svh"
+
+  localparam bdc_cfg_t Cfg = BDC_CFG_DEFAULT;
+  localparam int unsigned FrameAddressWidth = $clog2(Cfg.tx_memory_bytes / WORD_BYTES);
+  localparam longint RunCycles = 200_000;
+
+  logic          clk;
+  logic          rst_n;
+  longint        cycle_count;
+  logic   [63:0] now_ns;
+  int            tick_remainder;
+  int            seed;
+  logic   [31:0] state;
+  int            opens;
+  int            closes;
+  int            launches;
+  int            commits;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.0415 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (tick_remainder == 11) begin
+      now_ns <= now_ns + 3;
+      tick_remainder <= 0;
+    end else begin
+      now_ns <= now_ns + 2;
+      tick_remainder <= tick_remainder + 1;
+    end
+  end
+
+  function automatic int unsigned random_below(int unsigned limit);
+    return (limit == 0) ? 0 : tb_random(state) % limit;
+  endfunction
+
+  logic                                       launch_valid;
+  logic                                       launch_ready;
+  bdc_launch_t                                launch;
+  logic                                       frame_read_valid;
+  logic                                       frame_read_ready;
+  logic               [FrameAddressWidth-1:0] frame_read_address;
+  logic                                       frame_data_valid;
+  logic               [           WORD_W-1:0] frame_data;
+  logic                                       frame_release;
+  logic                                       mac_valid;
+  logic                                       mac_ready;
+  bdc_mac_tx_t                                mac_tx;
+  logic                                       mac_report_valid;
+  logic                                       mac_report_ready;
+  bdc_mac_tx_report_t                         mac_report;
+  logic                                       report_valid;
+  logic                                       report_ready;
+  bdc_launch_report_t                         report;
+  logic                                       next_launch_valid;
+  logic               [             NS_W-1:0] next_launch_ns;
+  logic                                       gate_req_valid;
+  logic               [            LEN_W-1:0] gate_req_bytes;
+  logic                                       gate_rsp_valid;
+  logic                                       gate_rsp_open;
+  logic                                       gate_commit_valid;
+  logic                                       gate_commit_ready;
+  logic               [            LEN_W-1:0] gate_commit_bytes;
+  logic               [                 31:0] guard_ns;
+
+  bdc_tx_mux #(
+      .Cfg(Cfg)
+  ) u_mux (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .copy              (1'b1),
+      .now_ns            (now_ns),
+      .guard_ns          (guard_ns),
+      .launch_valid      (launch_valid),
+      .launch_ready      (launch_ready),
+      .launch            (launch),
+      .frame_read_valid  (frame_read_valid),
+      .frame_read_ready  (frame_read_ready),
+      .frame_read_address(frame_read_address),
+      .frame_data_valid  (frame_data_valid),
+      .frame_data        (frame_data),
+      .frame_release     (frame_release),
+      .mac_valid         (mac_valid),
+      .mac_ready         (mac_ready),
+      .mac_tx            (mac_tx),
+      .mac_report_valid  (mac_report_valid),
+      .mac_report_ready  (mac_report_ready),
+      .mac_report        (mac_report),
+      .report_valid      (report_valid),
+      .report_ready      (report_ready),
+      .report            (report),
+      .next_launch_valid (next_launch_valid),
+      .next_launch_ns    (next_launch_ns),
+      .gate_req_valid    (gate_req_valid),
+      .gate_req_bytes    (gate_req_bytes),
+      .gate_rsp_valid    (gate_rsp_valid),
+      .gate_rsp_open     (gate_rsp_open),
+      .gate_commit_valid (gate_commit_valid),
+      .gate_commit_ready (gate_commit_ready),
+      .gate_commit_bytes (gate_commit_bytes)
+  );
+
+  bdc_tx_gate_check u_check (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .now_ns           (now_ns),
+      .guard_ns         (guard_ns),
+      .launch_accept    (launch_valid && launch_ready),
+      .launch_ns        (launch.launch_ns),
+      .launch_bytes     (launch.bytes),
+      .commit_accept    (gate_commit_valid && gate_commit_ready),
+      .commit_bytes     (gate_commit_bytes),
+      .next_launch_valid(next_launch_valid),
+      .next_launch_ns   (next_launch_ns),
+      .gate_req_valid   (gate_req_valid),
+      .gate_req_bytes   (gate_req_bytes),
+      .gate_rsp_valid   (gate_rsp_valid),
+      .gate_rsp_open    (gate_rsp_open)
+  );
+
+  // frame memory, MAC and its reports
+  int          report_ids [$];
+  logic [15:0] open_bytes [$];
+  logic [15:0] asked_bytes[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_data_valid <= 1'b0;
+      mac_report_valid <= 1'b0;
+      report_ids.delete();
+      open_bytes.delete();
+    end else begin
+      frame_data_valid <= frame_read_valid && frame_read_ready;
+      frame_data <= tb_random(state);
+      if (mac_valid && mac_ready && mac_tx.word.eof) report_ids.push_back(mac_tx.id);
+      if (mac_report_valid && mac_report_ready) void'(report_ids.pop_front());
+      mac_report_valid <= report_ids.size() > 0 &&
+          !(mac_report_valid && mac_report_ready && report_ids.size() == 1);
+      if (report_ids.size() > 0) begin
+        mac_report <= '0;
+        mac_report.id <= (mac_report_valid && mac_report_ready) ?
+            ((report_ids.size() > 1) ? report_ids[1] : '0) : report_ids[0];
+        mac_report.launched <= 1'b1;
+      end
+    end
+    frame_read_ready <= random_below(4) != 0;
+    mac_ready <= random_below(4) != 0;
+    report_ready <= random_below(4) != 0;
+  end
+
+  // launches, next launch, gate requests and commits of opened frames
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      launch_valid <= 1'b0;
+      gate_req_valid <= 1'b0;
+      gate_commit_valid <= 1'b0;
+      next_launch_valid <= 1'b0;
+    end else begin
+      if (launch_valid && launch_ready) launches++;
+      if (!launch_valid || launch_ready) begin
+        launch_valid <= random_below(3000) == 0;
+        launch <= '0;
+        launch.base <= 16'(random_below(256) * 4);
+        launch.bytes <= LEN_W'(60 + random_below(1455));
+        launch.launch_ns <= now_ns + random_below(5_000);
+        launch.timed <= 1'b1;
+      end
+
+      if (random_below(512) == 0) begin
+        next_launch_valid <= random_below(8) != 0;
+        next_launch_ns <= now_ns + random_below(60_000) - 64'd2_000;
+      end
+
+      gate_req_valid <= random_below(6) == 0;
+      gate_req_bytes <= LEN_W'(random_below(4) == 0 ? random_below(60) : 60 + random_below(1455));
+      asked_bytes.push_back(gate_req_valid ? gate_req_bytes : '0);
+      if (asked_bytes.size() > 6) void'(asked_bytes.pop_front());
+
+      if (gate_rsp_valid) begin
+        if (gate_rsp_open) opens++;
+        else closes++;
+      end
+      if (gate_commit_valid && gate_commit_ready) begin
+        commits++;
+        gate_commit_valid <= 1'b0;
+      end
+      if (gate_rsp_valid && gate_rsp_open && !gate_commit_valid && random_below(2) == 0) begin
+        gate_commit_valid <= 1'b1;
+        gate_commit_bytes <= asked_bytes[0];
+      end
+      if (random_below(2000) == 0) guard_ns <= 112 + random_below(4000);
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    state = tb_seed(seed, 7);
+    cycle_count = 0;
+    now_ns = 64'hFFFF_FFFF - 64'd300_000 + random_below(1000);
+    tick_remainder = 0;
+    guard_ns = 1000;
+    opens = 0;
+    closes = 0;
+    launches = 0;
+    commits = 0;
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait (cycle_count == RunCycles);
+    $display("gate answers: %0d open, %0d closed, %0d commits, %0d launches", opens, closes,
+             commits, launches);
+    if (opens == 0 || closes == 0 || commits == 0 || launches == 0) begin
+      $display("FAIL bdc_tx_gate_tb seed %0d: a decision or update was never made", seed);
+    end else begin
+      $display("PASS bdc_tx_gate_tb seed %0d", seed);
+    end
+    $finish;
+  end
+
+endmodule
