@@ -235,6 +235,10 @@ words then sit in the mux and the MAC FIFO.
 The MAC reports its frames in order. Each report is matched to its frame by
 ``id`` and turned into a ``bdc_launch_report_t`` with the frame's tag, slot and
 cycle, the port's copy, ``launched``, ``late``, ``aborted`` and the SFD count.
+The MAC's reports have no backpressure, so the mux takes every one of them
+(``mac_report_ready`` is held high) into a queue of eight, which is as deep as
+its queue of frames handed to the MAC and not yet reported. A stalled
+``report_ready`` therefore delays the launch reports but loses none of them.
 
 The mux has a source select in which only the cyclic source is wired. The
 acyclic and forwarding sources join it there.
@@ -273,7 +277,7 @@ Port                        Dir    Use
 ``frame_data_*``            in     read data one cycle after the transfer
 ``frame_release``           out    pulse when a frame has been read
 ``mac_valid/ready/mac_tx``  out    words to the MAC
-``mac_report_*``            in     MAC reports, valid/ready
+``mac_report_*``            in     MAC reports, always taken
 ``report_*``                out    launch reports, valid/ready
 ``next_launch_*``           in     from the scheduler
 ``gate_req_*``              in     gate requests, one a cycle, no ready

@@ -221,18 +221,42 @@ module bdc_tx_mux #(
       .count    (pending_count)
   );
 
-  assign report_valid = mac_report_valid && pending_valid && pending_out.source == SOURCE_CYCLIC;
-  assign mac_report_ready = report_ready && pending_valid;
+  // The MAC's reports have no backpressure, so they are queued here. Every
+  // report belongs to a frame still in the pending queue, so a queue as deep
+  // as the pending one cannot overflow.
+  logic                                     queued_valid;
+  logic                                     queued_ready;
+  mac_report_t                              queued;
+  logic        [$clog2(PendingDepth+1)-1:0] queued_count;
+
+  bdc_fifo #(
+      .data_t(mac_report_t),
+      .DEPTH (PendingDepth)
+  ) u_mac_reports (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (mac_report_valid),
+      .in_ready (queued_ready),
+      .in_data  (mac_report),
+      .out_valid(queued_valid),
+      .out_ready(report_valid && report_ready),
+      .out_data (queued),
+      .count    (queued_count)
+  );
+
+  assign mac_report_ready = 1'b1;
+  assign report_valid = queued_valid && pending_valid && pending_out.source == SOURCE_CYCLIC;
 
   always_comb begin
     report = '0;
     report.tag = pending_out.tag;
     report.gen = pending_out.gen;
     report.copy = copy;
-    report.launched = mac_report.launched;
-    report.late = mac_report.late;
-    report.aborted = mac_report.aborted;
-    report.sfd_count = mac_report.sfd_count;
+    report.launched = queued.launched;
+    report.late = queued.late;
+    report.aborted = queued.aborted;
+    report.sfd_count = queued.sfd_count;
     report.slot = pending_out.slot;
     report.cycle = pending_out.cycle;
     report.no_tag = 1'b0;
@@ -459,8 +483,14 @@ module bdc_tx_mux #(
   assert property (@(posedge clk) disable iff (!rst_n) mac_report_valid |-> pending_valid)
   else $error("bdc_tx_mux: MAC report without a frame");
 
+  assert property (@(posedge clk) disable iff (!rst_n) mac_report_valid |-> queued_ready)
+  else $error("bdc_tx_mux: MAC report queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) queued_count <= pending_count)
+  else $error("bdc_tx_mux: more MAC reports than frames");
+
   assert property (@(posedge clk) disable iff (!rst_n)
-                   mac_report_valid && pending_valid |-> mac_report.id == pending_out.id)
+                   queued_valid |-> pending_valid && queued.id == pending_out.id)
   else $error("bdc_tx_mux: MAC report out of order");
 
   assert property (@(posedge clk) disable iff (!rst_n)
