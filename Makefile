@@ -47,7 +47,6 @@ top_of = $(if $(filter $(1),$(BUILDS)),$(1),$($(1)_TOP))
 
 .PHONY: help check-tools lint test elab model mutants ci synth synth-units clean FORCE
 .PHONY: formal
-.PHONY: formal
 
 help:
 	@echo "make check-tools  every tool that ci needs is on PATH"
@@ -57,7 +56,6 @@ help:
 	@echo "make elab      synthesis lint of every build and lint group"
 	@echo "make model     protocol models in dv/protocol_model"
 	@echo "make mutants   mutants of the units in MUTANT_UNITS"
-	@echo "make formal    every proof in dv/formal"
 	@echo "make formal    every proof in dv/formal"
 	@echo "make ci        lint, test, elab and mutants, with one summary line"
 	@echo "make synth     synthesis of the whole block at the slow corner, into build/synth"
@@ -196,27 +194,6 @@ $(BUILD)/model/%.result: dv/protocol_model/%.m FORCE
 	  grep -q 'No error found' $$log && ! grep -qi 'deadlock' $$log; then status=pass; \
 	else status=fail; tail -40 $$log; fi; \
 	echo "$$status model-$*" > $@
-
-# formal proofs, one folder each; a failed, undecided or timed-out proof fails
-SBY ?= sby
-FORMAL_LIMIT ?= 1800
-FORMAL_PROOFS := $(wildcard dv/formal/*.sby)
-FORMAL_RESULTS := $(patsubst dv/formal/%.sby,$(BUILD)/formal/%.result,$(FORMAL_PROOFS))
-
-formal:
-	@mkdir -p $(BUILD)/formal
-	@rm -f $(BUILD)/formal/*.result
-	@$(MAKE) --no-print-directory -j$(JOBS) $(FORMAL_RESULTS)
-	$(call summarize,formal,$(FORMAL_RESULTS))
-
-$(BUILD)/formal/%.result: dv/formal/%.sby FORCE
-	@log=$(BUILD)/formal/$*.log; start=$$(date +%s); \
-	timeout $(FORMAL_LIMIT) $(SBY) -f -d $(BUILD)/formal/$* $< > $$log 2>&1; rc=$$?; \
-	end=$$(date +%s); \
-	if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $$log; then status=pass; \
-	else status=fail; tail -20 $$log; fi; \
-	echo "formal $*: $$status after $$((end - start)) s, exit $$rc"; \
-	echo "$$status formal-$*" > $@
 
 # formal proofs, one folder each; a failed, undecided or timed-out proof fails
 SBY ?= sby
