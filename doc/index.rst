@@ -22,3 +22,4 @@ double-buffered process images and an acyclic DMA.
    image
    receive
    regs
+   synthesis

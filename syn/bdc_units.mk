@@ -47,6 +47,10 @@ SYNTH_UNITS += bdc_image_port
 bdc_image_port_SYNTH_FILES := rtl/bdc_image_port.f
 bdc_image_port_SYNTH_SDC := syn/bdc_unit_core.sdc
 
+SYNTH_UNITS += bdc_rx_buffer
+bdc_rx_buffer_SYNTH_FILES := rtl/bdc_rx_buffer.f
+bdc_rx_buffer_SYNTH_SDC := syn/bdc_unit_core.sdc
+
 # the whole block
 SYNTH_TOP := bdc_top
 SYNTH_TOP_FILES := rtl/bdc_top.f

@@ -1,0 +1,37 @@
+# layout of the block or of one unit on ASAP7 by the OpenROAD flow scripts:
+# make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk [BDC_DESIGN=unit]
+
+BDC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export BDC_DESIGN ?= bdc_top
+export DESIGN_NAME = $(BDC_DESIGN)
+export DESIGN_NICKNAME = $(BDC_DESIGN)
+
+# sources from the build's file list, with one level of nested lists
+BDC_FILE_LIST ?= $(BDC_ROOT)/rtl/$(BDC_DESIGN).f
+bdc_list_words = $(shell sed -e 's://.*$$::' $(1))
+bdc_list_files = $(foreach word,$(call bdc_list_words,$(1)),$(if $(filter %.f,$(word)),\
+  $(call bdc_list_words,$(BDC_ROOT)/$(word)),$(filter-out -f,$(word))))
+export VERILOG_FILES = $(addprefix $(BDC_ROOT)/,$(filter-out -f,$(call bdc_list_files,$(BDC_FILE_LIST))))
+export SDC_FILE ?= $(BDC_ROOT)/syn/$(BDC_DESIGN).sdc
+
+# the macros of the RAM wrapper
+BDC_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 fakeregfile_32x46 \
+  fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(BDC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(BDC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export HOLD_SLACK_MARGIN ?= 20
