@@ -17,11 +17,11 @@ module bdc_count_to_time #(
   localparam int unsigned RangeShift = 14;
 
   // stage 1, count distance from the map
-  logic                    s1_valid;
-  logic                    s1_map_valid;
-  logic [       HalfW-1:0] s1_distance;
-  bdc_pkg::bdc_time_t      s1_at;
-  logic signed [SkewW-1:0] s1_skew;
+  logic                           s1_valid;
+  logic                           s1_map_valid;
+  logic               [HalfW-1:0] s1_distance;
+  bdc_pkg::bdc_time_t             s1_at;
+  logic signed        [SkewW-1:0] s1_skew;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -42,10 +42,10 @@ module bdc_count_to_time #(
   end
 
   // stage 2, skew products and whole periods
-  logic signed [       15:0] s1_short;
-  logic signed [       15:0] s1_skew_lo;
-  logic signed [       15:0] s1_skew_hi;
-  logic        [2*HalfW-1:0] s1_periods;
+  logic signed [                15:0] s1_short;
+  logic signed [                15:0] s1_skew_lo;
+  logic signed [                15:0] s1_skew_hi;
+  logic        [         2*HalfW-1:0] s1_periods;
   logic        [HalfW-RangeShift-1:0] s1_top;
 
   assign s1_short   = s1_distance[15:0];
@@ -78,13 +78,13 @@ module bdc_count_to_time #(
     end else begin
       s2_valid <= s1_valid;
       if (s1_valid) begin
-        s2_ok                  <= s1_map_valid && (s1_top == '0 || s1_top == '1);
-        s2_product_lo          <= s1_short * s1_skew_lo;
-        s2_product_hi          <= s1_short * s1_skew_hi;
-        {s2_carry, s2_ns_lo}   <= {1'b0, s1_at.ns[HalfW-1:0]} + {1'b0, s1_periods[HalfW-1:0]};
-        s2_ns_hi               <= s1_at.ns[2*HalfW-1:HalfW];
-        s2_periods_hi          <= s1_periods[2*HalfW-1:HalfW];
-        s2_frac                <= s1_at.frac;
+        s2_ok                <= s1_map_valid && (s1_top == '0 || s1_top == '1);
+        s2_product_lo        <= s1_short * s1_skew_lo;
+        s2_product_hi        <= s1_short * s1_skew_hi;
+        {s2_carry, s2_ns_lo} <= {1'b0, s1_at.ns[HalfW-1:0]} + {1'b0, s1_periods[HalfW-1:0]};
+        s2_ns_hi             <= s1_at.ns[2*HalfW-1:HalfW];
+        s2_periods_hi        <= s1_periods[2*HalfW-1:HalfW];
+        s2_frac              <= s1_at.frac;
       end
     end
   end
@@ -142,8 +142,7 @@ module bdc_count_to_time #(
       s4_valid <= s3_valid;
       if (s3_valid) begin
         s4_ok <= s3_ok;
-        {s4_carry, s4_frac} <= {1'b0, s3_frac}
-                               + {1'b0, s3_product_upper[16:0], s3_product_low};
+        {s4_carry, s4_frac} <= {1'b0, s3_frac} + {1'b0, s3_product_upper[16:0], s3_product_low};
         s4_ns_add <= s3_product_upper >>> 17;
         s4_ns_lo <= s3_ns_lo;
         s4_ns_hi <= s3_ns_hi;
@@ -152,13 +151,13 @@ module bdc_count_to_time #(
   end
 
   // stages 5 and 6, nanoseconds
-  logic                    s5_valid;
-  logic                    s5_ok;
-  logic        [HalfW-1:0] s5_frac;
-  logic        [HalfW-1:0] s5_ns_lo;
-  logic                    s5_carry;
-  logic                    s5_negative;
-  logic        [HalfW-1:0] s5_ns_hi;
+  logic             s5_valid;
+  logic             s5_ok;
+  logic [HalfW-1:0] s5_frac;
+  logic [HalfW-1:0] s5_ns_lo;
+  logic             s5_carry;
+  logic             s5_negative;
+  logic [HalfW-1:0] s5_ns_hi;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,8 +173,7 @@ module bdc_count_to_time #(
       if (s4_valid) begin
         s5_ok <= s4_ok;
         s5_frac <= s4_frac;
-        {s5_carry, s5_ns_lo} <= {1'b0, s4_ns_lo} + {1'b0, s4_ns_add}
-                                + (HalfW + 1)'(s4_carry);
+        {s5_carry, s5_ns_lo} <= {1'b0, s4_ns_lo} + {1'b0, s4_ns_add} + (HalfW + 1)'(s4_carry);
         s5_negative <= s4_ns_add[HalfW-1];
         s5_ns_hi <= s4_ns_hi;
       end
@@ -197,7 +195,11 @@ module bdc_count_to_time #(
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !$isunknown(req) && !$isunknown(map))
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !$isunknown(
+      req
+  ) && !$isunknown(
+      map
+  ))
   else $error("bdc_count_to_time: unknown request or map");
 
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> ##6 rsp_valid)

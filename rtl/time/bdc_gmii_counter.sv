@@ -1,6 +1,6 @@
 module bdc_gmii_counter (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     output logic [bdc_pkg::COUNT_W-1:0] count,
     output logic [bdc_pkg::COUNT_W-1:0] gray
 );

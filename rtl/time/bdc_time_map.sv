@@ -4,14 +4,14 @@ module bdc_time_map #(
     parameter int unsigned FIRST_SHIFT = 7,
     parameter int unsigned BASELINE_SHIFT = 14
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                domain_up,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      domain_up,
     input  logic               [bdc_pkg::COUNT_W-1:0] seen_count,
-    input  bdc_pkg::bdc_time_t                  system_time,
+    input  bdc_pkg::bdc_time_t                        system_time,
     input  logic               [bdc_pkg::EPOCH_W-1:0] epoch,
-    input  logic                                jump_next,
-    output map_t                                map
+    input  logic                                      jump_next,
+    output map_t                                      map
 );
 
   localparam int unsigned HalfW = 32;
@@ -50,10 +50,10 @@ module bdc_time_map #(
   assign arrival = domain_up && (seen_q[0] != seen_prev);
 
   // stage a, capture count and time
-  logic                     a_valid;
-  logic [       CountW-1:0] a_count;
-  bdc_pkg::bdc_time_t       a_time;
-  logic [       EpochW-1:0] a_epoch;
+  logic                            a_valid;
+  logic               [CountW-1:0] a_count;
+  bdc_pkg::bdc_time_t              a_time;
+  logic               [EpochW-1:0] a_epoch;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,25 +72,25 @@ module bdc_time_map #(
   end
 
   // stage b, sequence and window index
-  logic                 tracking;
-  logic [   CountW-1:0] expected;
-  logic [   EpochW-1:0] last_epoch;
-  logic [   IndexW-1:0] index;
-  logic                 a_in_sequence;
-  logic                 a_first;
+  logic                            tracking;
+  logic               [CountW-1:0] expected;
+  logic               [EpochW-1:0] last_epoch;
+  logic               [IndexW-1:0] index;
+  logic                            a_in_sequence;
+  logic                            a_first;
 
-  logic                 b_valid;
-  logic                 b_first;
-  logic                 b_joined;
-  logic [   IndexW-1:0] b_index;
-  logic [   CountW-1:0] b_count;
-  logic [    HalfW-1:0] b_arrival;
+  logic                            b_valid;
+  logic                            b_first;
+  logic                            b_joined;
+  logic               [IndexW-1:0] b_index;
+  logic               [CountW-1:0] b_count;
+  logic               [ HalfW-1:0] b_arrival;
 
   // full time of the window's first arrival, and a copy for publishing taken
   // at its last arrival, before the next window can overwrite it
-  bdc_pkg::bdc_time_t   base_time;
-  bdc_pkg::bdc_time_t   hold_time;
-  logic [   EpochW-1:0] b_epoch;
+  bdc_pkg::bdc_time_t              base_time;
+  bdc_pkg::bdc_time_t              hold_time;
+  logic               [EpochW-1:0] b_epoch;
 
   // An arrival out of sequence only restarts tracking. Its time is not a
   // count edge (a jump after a reset, or a step), so no window starts on it.
@@ -136,7 +136,7 @@ module bdc_time_map #(
             b_joined <= rejoin;
             rejoin   <= 1'b1;
           end
-          b_count <= a_count;
+          b_count   <= a_count;
           b_arrival <= {a_time.ns[15:0], a_time.frac[HalfW-1:ResidualShift]};
           if (a_first) begin
             base_time <= a_time;
@@ -151,13 +151,13 @@ module bdc_time_map #(
   end
 
   // stage c, period correction for the count offset
-  logic signed [SkewW-1:0] skew;
-  logic signed [     11:0] skew_coarse;
-  logic                    c_valid;
-  logic                    c_first;
-  logic                    c_joined;
+  logic signed [ SkewW-1:0] skew;
+  logic signed [      11:0] skew_coarse;
+  logic                     c_valid;
+  logic                     c_first;
+  logic                     c_joined;
   logic        [IndexW-1:0] c_index;
-  logic signed [     18:0] c_product;
+  logic signed [      18:0] c_product;
   logic        [CountW-1:0] c_count;
   logic        [ HalfW-1:0] c_arrival;
   logic        [EpochW-1:0] c_epoch;
@@ -189,14 +189,14 @@ module bdc_time_map #(
   end
 
   // stage d, delay to subtract from the arrival
-  logic                     d_valid;
-  logic                     d_first;
-  logic                     d_joined;
-  logic                     d_last;
-  logic        [ HalfW-1:0] d_delay;
-  logic        [ HalfW-1:0] d_arrival;
-  logic        [CountW-1:0] d_count;
-  logic        [EpochW-1:0] d_epoch;
+  logic              d_valid;
+  logic              d_first;
+  logic              d_joined;
+  logic              d_last;
+  logic [ HalfW-1:0] d_delay;
+  logic [ HalfW-1:0] d_arrival;
+  logic [CountW-1:0] d_count;
+  logic [EpochW-1:0] d_epoch;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,22 +223,22 @@ module bdc_time_map #(
   end
 
   // stage e, distance from the first arrival of the window
-  logic        [ HalfW-1:0] base_arrival;
-  logic        [ HalfW-1:0] base_delay;
-  logic        [CountW-1:0] base_count;
-  logic                     base_joined;
-  logic [EpochW-1:0]        base_epoch;
+  logic [ HalfW-1:0] base_arrival;
+  logic [ HalfW-1:0] base_delay;
+  logic [CountW-1:0] base_count;
+  logic              base_joined;
+  logic [EpochW-1:0] base_epoch;
 
-  logic        [ HalfW-1:0] hold_delay;
-  logic        [CountW-1:0] hold_count;
-  logic                     hold_joined;
-  logic [EpochW-1:0]        hold_epoch;
+  logic [ HalfW-1:0] hold_delay;
+  logic [CountW-1:0] hold_count;
+  logic              hold_joined;
+  logic [EpochW-1:0] hold_epoch;
 
-  logic                     e_valid;
-  logic                     e_first;
-  logic                     e_last;
-  logic        [ HalfW-1:0] e_arrival_step;
-  logic        [ HalfW-1:0] e_delay_step;
+  logic              e_valid;
+  logic              e_first;
+  logic              e_last;
+  logic [ HalfW-1:0] e_arrival_step;
+  logic [ HalfW-1:0] e_delay_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -323,27 +323,27 @@ module bdc_time_map #(
   end
 
   // publish, one part of the time per stage
-  logic                     h_valid;
-  logic                     h_ok;
-  logic        [ HalfW-1:0] h_delay;
-  logic                     i_valid;
-  logic                     i_ok;
-  logic        [ HalfW-1:0] i_frac;
-  logic                     i_borrow;
-  logic        [      15:0] i_delay_ns;
-  logic                     j_valid;
-  logic                     j_ok;
-  logic        [ HalfW-1:0] j_ns_lo;
-  logic                     j_borrow;
-  logic        [ HalfW-1:0] k_ns_hi;
-  logic                     publish;
-  logic                     publish_ok;
+  logic                            h_valid;
+  logic                            h_ok;
+  logic               [ HalfW-1:0] h_delay;
+  logic                            i_valid;
+  logic                            i_ok;
+  logic               [ HalfW-1:0] i_frac;
+  logic                            i_borrow;
+  logic               [      15:0] i_delay_ns;
+  logic                            j_valid;
+  logic                            j_ok;
+  logic               [ HalfW-1:0] j_ns_lo;
+  logic                            j_borrow;
+  logic               [ HalfW-1:0] k_ns_hi;
+  logic                            publish;
+  logic                            publish_ok;
 
-  logic                     map_valid;
-  logic        [CountW-1:0] map_count;
-  bdc_pkg::bdc_time_t       map_at;
-  logic signed [ SkewW-1:0] map_skew;
-  logic                     skew_valid;
+  logic                            map_valid;
+  logic               [CountW-1:0] map_count;
+  bdc_pkg::bdc_time_t              map_at;
+  logic signed        [ SkewW-1:0] map_skew;
+  logic                            skew_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,17 +402,17 @@ module bdc_time_map #(
   // Period over a baseline that doubles from 2^FIRST_SHIFT counts up to
   // 2^BASELINE_SHIFT counts on one anchor, so the map is usable soon after a
   // reset and reaches full accuracy later. At full length the anchor moves on.
-  logic                  baseline_run;
-  logic [BaselineW:0]    baseline_windows;
-  logic [BaselineW:0]    baseline_target;
-  logic [ShiftW-1:0]     baseline_shift;
-  logic                  baseline_full;
-  logic [   HalfW-1:0]   anchor_frac;
-  logic [   HalfW-1:0]   anchor_ns;
-  logic                  baseline_end;
+  logic               baseline_run;
+  logic [BaselineW:0] baseline_windows;
+  logic [BaselineW:0] baseline_target;
+  logic [ ShiftW-1:0] baseline_shift;
+  logic               baseline_full;
+  logic [  HalfW-1:0] anchor_frac;
+  logic [  HalfW-1:0] anchor_ns;
+  logic               baseline_end;
 
   assign baseline_target = (BaselineW + 1)'(1) << (baseline_shift - ShiftW'(WindowShift));
-  assign baseline_full   = baseline_shift == ShiftW'(BASELINE_SHIFT);
+  assign baseline_full = baseline_shift == ShiftW'(BASELINE_SHIFT);
   assign baseline_end    = publish_ok && hold_joined && baseline_run
                            && (baseline_windows + 1'b1 == baseline_target);
 
@@ -445,26 +445,26 @@ module bdc_time_map #(
     end
   end
 
-  logic                    q1_valid;
-  logic [       HalfW-1:0] q1_frac;
-  logic                    q1_borrow;
-  logic [       HalfW-1:0] q1_now_ns;
-  logic [       HalfW-1:0] q1_anchor_ns;
-  logic [      ShiftW-1:0] q1_shift;
-  logic                    q2_valid;
-  logic [       HalfW-1:0] q2_ns;
-  logic [       HalfW-1:0] q2_frac;
-  logic                    q2_round_carry;
-  logic [      ShiftW-1:0] q2_shift;
-  logic                    q3_valid;
-  logic [       HalfW-1:0] q3_ns;
-  logic [       HalfW-1:0] q3_frac;
-  logic                    q3_round_carry;
-  logic [      ShiftW-1:0] q3_shift;
-  logic                    q4_valid;
-  logic [     2*HalfW-1:0] q4_deviation;
-  logic [      ShiftW-1:0] q4_shift;
-  logic                    q5_valid;
+  logic                      q1_valid;
+  logic        [  HalfW-1:0] q1_frac;
+  logic                      q1_borrow;
+  logic        [  HalfW-1:0] q1_now_ns;
+  logic        [  HalfW-1:0] q1_anchor_ns;
+  logic        [ ShiftW-1:0] q1_shift;
+  logic                      q2_valid;
+  logic        [  HalfW-1:0] q2_ns;
+  logic        [  HalfW-1:0] q2_frac;
+  logic                      q2_round_carry;
+  logic        [ ShiftW-1:0] q2_shift;
+  logic                      q3_valid;
+  logic        [  HalfW-1:0] q3_ns;
+  logic        [  HalfW-1:0] q3_frac;
+  logic                      q3_round_carry;
+  logic        [ ShiftW-1:0] q3_shift;
+  logic                      q4_valid;
+  logic        [2*HalfW-1:0] q4_deviation;
+  logic        [ ShiftW-1:0] q4_shift;
+  logic                      q5_valid;
   logic signed [2*HalfW-1:0] q5_skew;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -494,9 +494,9 @@ module bdc_time_map #(
       q1_valid <= baseline_end;
       if (baseline_end) begin
         {q1_borrow, q1_frac} <= {1'b0, i_frac} - {1'b0, anchor_frac};
-        q1_now_ns    <= j_ns_lo;
-        q1_anchor_ns <= anchor_ns;
-        q1_shift     <= baseline_shift;
+        q1_now_ns            <= j_ns_lo;
+        q1_anchor_ns         <= anchor_ns;
+        q1_shift             <= baseline_shift;
       end
 
       // half a unit of the result for rounding
@@ -560,14 +560,15 @@ module bdc_time_map #(
   assert property (@(posedge clk) disable iff (!rst_n) f_valid && f_first |-> f_residual == 0)
   else $error("bdc_time_map: first residual of a window is not zero");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $rose(map_valid) |-> skew_valid && domain_up)
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(map_valid) |-> skew_valid && domain_up)
   else $error("bdc_time_map: map published before the period was measured");
 
   // successive joined windows are one window of counts apart
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   publish_ok && hold_joined && $past(map_valid) && map_valid
-                   |=> map_count == $past(map_count) + Window)
+  assert property (@(posedge clk) disable iff (!rst_n) publish_ok && hold_joined && $past(
+      map_valid
+  ) && map_valid |=> map_count == $past(
+      map_count
+  ) + Window)
   else $error("bdc_time_map: joined windows are not one window apart");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(map_valid))

@@ -129,11 +129,11 @@ module bdc_time_to_count #(
       if (s2_valid) begin
         s3_ok <= s2_map_valid && s2_lo_fits && (s2_ns_hi == {HalfW{s2_lo_negative}})
                  && (s2_skew_top == '0 || s2_skew_top == '1);
-        s3_distance   <= s2_distance;
+        s3_distance <= s2_distance;
         s3_product_lo <= s2_whole * s2_skew_lo;
         s3_product_hi <= s2_whole * s2_skew_hi;
-        s3_count      <= s2_count;
-        s3_skew_top   <= s2_skew[SkewW-1:12];
+        s3_count <= s2_count;
+        s3_skew_top <= s2_skew[SkewW-1:12];
       end
     end
   end
@@ -231,7 +231,11 @@ module bdc_time_to_count #(
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !$isunknown(req) && !$isunknown(map))
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !$isunknown(
+      req
+  ) && !$isunknown(
+      map
+  ))
   else $error("bdc_time_to_count: unknown request or map");
 
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> ##7 rsp_valid)

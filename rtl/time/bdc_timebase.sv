@@ -3,20 +3,20 @@ module bdc_timebase #(
     parameter type ctrl_t = bdc_pkg::bdc_time_ctrl_t,
     parameter type map_t = bdc_pkg::bdc_time_map_t
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  ctrl_t                                 ctrl,
-    output bdc_pkg::bdc_time_t                    system_time,
-    output logic        [bdc_pkg::EPOCH_W-1:0]    epoch,
-    output logic signed [ bdc_pkg::RATE_W-1:0]    rate,
-    input  logic                                  gmii_tx_clk,
-    input  logic                                  gmii_tx_rst_n,
-    output logic        [bdc_pkg::COUNT_W-1:0]    gmii_tx_count,
-    output map_t                                  tx_map,
-    input  logic        [  bdc_pkg::PORTS-1:0]    gmii_rx_clk,
-    input  logic        [  bdc_pkg::PORTS-1:0]    gmii_rx_rst_n,
-    output logic        [bdc_pkg::COUNT_W-1:0]    gmii_rx_count [bdc_pkg::PORTS],
-    output map_t                                  rx_map        [bdc_pkg::PORTS]
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  ctrl_t                                     ctrl,
+    output bdc_pkg::bdc_time_t                        system_time,
+    output logic               [bdc_pkg::EPOCH_W-1:0] epoch,
+    output logic signed        [ bdc_pkg::RATE_W-1:0] rate,
+    input  logic                                      gmii_tx_clk,
+    input  logic                                      gmii_tx_rst_n,
+    output logic               [bdc_pkg::COUNT_W-1:0] gmii_tx_count,
+    output map_t                                      tx_map,
+    input  logic               [  bdc_pkg::PORTS-1:0] gmii_rx_clk,
+    input  logic               [  bdc_pkg::PORTS-1:0] gmii_rx_rst_n,
+    output logic               [bdc_pkg::COUNT_W-1:0] gmii_rx_count[bdc_pkg::PORTS],
+    output map_t                                      rx_map       [bdc_pkg::PORTS]
 );
 
   localparam int unsigned HalfW = 32;
@@ -35,9 +35,9 @@ module bdc_timebase #(
   localparam logic [HalfW-1:0] ResetNsLo = TickNs;
 
   // command intake
-  logic                    cmd0_load;
-  logic                    cmd0_step;
-  logic [ bdc_pkg::NS_W-1:0] cmd0_value;
+  logic                     cmd0_load;
+  logic                     cmd0_step;
+  logic [bdc_pkg::NS_W-1:0] cmd0_value;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,7 +124,7 @@ module bdc_timebase #(
 
   // rate clamp and per-tick fraction increment
   logic signed [bdc_pkg::RATE_W-1:0] rate_request;
-  logic        [           HalfW-1:0] increment;
+  logic        [          HalfW-1:0] increment;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,7 +214,7 @@ module bdc_timebase #(
     end
   end
 
-  assign system_time.ns   = {ns_hi, ns_lo_delay1};
+  assign system_time.ns = {ns_hi, ns_lo_delay1};
   assign system_time.frac = frac_delay2;
 
   // step epoch, counted when the step reaches the published time
@@ -303,7 +303,7 @@ module bdc_timebase #(
   localparam logic [TimeW-1:0] ThreeTickUnits = {bdc_pkg::NS_W'(6), 32'h4000_0000};
 
   logic [TimeW-1:0] time_units;
-  logic [TimeW-1:0] time_past   [3];
+  logic [TimeW-1:0] time_past    [3];
   logic [      4:0] nominal_past;
   logic [      2:0] jump_past;
   logic [      4:0] run_past;
@@ -348,8 +348,9 @@ module bdc_timebase #(
   assert property (@(posedge clk) disable iff (!rst_n) rate >= RateMin && rate <= RateMax)
   else $error("bdc_timebase: rate outside its limit");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   run_past[0] |-> (epoch != $past(epoch)) == jump_past[0])
+  assert property (@(posedge clk) disable iff (!rst_n) run_past[0] |-> (epoch != $past(
+      epoch
+  )) == jump_past[0])
   else $error("bdc_timebase: epoch moved without a step or load");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(system_time))

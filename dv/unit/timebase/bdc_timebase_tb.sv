@@ -24,18 +24,18 @@ module bdc_timebase_tb;
   typedef logic [NS_W+FRAC_W-1:0] units_t;
 
   // core clock and resets
-  logic       clk;
-  logic       rst_n;
-  longint     core_posedge_fs;
-  longint     core_edges;
-  logic [Domains-1:0] domain_clk;
-  logic [Domains-1:0] domain_rst_n;
-  longint     domain_posedge_fs[Domains];
+  logic                 clk;
+  logic                 rst_n;
+  longint               core_posedge_fs;
+  longint               core_edges;
+  logic   [Domains-1:0] domain_clk;
+  logic   [Domains-1:0] domain_rst_n;
+  longint               domain_posedge_fs[Domains];
 
-  int         seed;
-  string      test_name;
-  int         failures;
-  longint     watchdog_limit;
+  int                   seed;
+  string                test_name;
+  int                   failures;
+  longint               watchdog_limit;
 
   function automatic logic [31:0] xorshift(ref logic [31:0] state);
     state = state ^ (state << 13);
@@ -105,8 +105,8 @@ module bdc_timebase_tb;
       wander_phase = 6.283185307179586 * real'(draw(state, 1000)) / 1000.0;
       at_fs = 0;
       forever begin
-        ppm = domain_ppm[d] + wander_ppm * $sin(6.283185307179586 * edge_fs / wander_period_fs
-                                                 + wander_phase);
+        ppm = domain_ppm[d] +
+            wander_ppm * $sin(6.283185307179586 * edge_fs / wander_period_fs + wander_phase);
         edge_fs = edge_fs + 4.0e6 * (1.0 + ppm * 1.0e-6);
         next_fs = longint'(edge_fs);
         #(real'(next_fs - at_fs) / 1.0e6);
@@ -118,16 +118,16 @@ module bdc_timebase_tb;
   end
 
   // design under test
-  bdc_time_ctrl_t ctrl;
-  bdc_time_t      system_time;
-  logic [EPOCH_W-1:0] epoch;
-  logic signed [RATE_W-1:0] rate;
-  logic [COUNT_W-1:0] tx_count;
-  logic [COUNT_W-1:0] rx_count[PORTS];
-  bdc_time_map_t  tx_map;
-  bdc_time_map_t  rx_map[PORTS];
-  logic [COUNT_W-1:0] domain_count[Domains];
-  bdc_time_map_t  domain_map[Domains];
+  bdc_time_ctrl_t               ctrl;
+  bdc_time_t                    system_time;
+  logic           [EPOCH_W-1:0] epoch;
+  logic signed    [ RATE_W-1:0] rate;
+  logic           [COUNT_W-1:0] tx_count;
+  logic           [COUNT_W-1:0] rx_count    [  PORTS];
+  bdc_time_map_t                tx_map;
+  bdc_time_map_t                rx_map      [  PORTS];
+  logic           [COUNT_W-1:0] domain_count[Domains];
+  bdc_time_map_t                domain_map  [Domains];
 
   bdc_timebase u_dut (
       .clk          (clk),
@@ -185,9 +185,9 @@ module bdc_timebase_tb;
   );
 
   // record of core edges and their published time
-  longint core_fs_log   [1<<BufferBits];
-  units_t core_units_log[1<<BufferBits];
-  int     core_gen_log  [1<<BufferBits];
+  longint core_fs_log     [1<<BufferBits];
+  units_t core_units_log  [1<<BufferBits];
+  int     core_gen_log    [1<<BufferBits];
   int     core_generation;
   longint core_edge_index;
 
@@ -201,15 +201,15 @@ module bdc_timebase_tb;
   end
 
   // record of gmii count starts
-  longint domain_fs_log   [Domains][1<<BufferBits];
-  logic [COUNT_W-1:0] domain_count_log[Domains][1<<BufferBits];
-  int     domain_gen_log  [Domains][1<<BufferBits];
-  int     domain_generation[Domains];
-  logic [COUNT_W-1:0] domain_latest[Domains];
-  logic   domain_running[Domains];
-  logic   domain_fresh[Domains];
-  longint domain_edges[Domains];
-  int     fresh_checks;
+  longint               domain_fs_log    [Domains] [1<<BufferBits];
+  logic   [COUNT_W-1:0] domain_count_log [Domains] [1<<BufferBits];
+  int                   domain_gen_log   [Domains] [1<<BufferBits];
+  int                   domain_generation[Domains];
+  logic   [COUNT_W-1:0] domain_latest    [Domains];
+  logic                 domain_running   [Domains];
+  logic                 domain_fresh     [Domains];
+  longint               domain_edges     [Domains];
+  int                   fresh_checks;
 
   for (genvar d = 0; d < Domains; d++) begin : g_gmii_log
     always @(posedge domain_clk[d]) domain_edges[d] = domain_rst_n[d] ? domain_edges[d] + 1 : 0;
@@ -242,7 +242,7 @@ module bdc_timebase_tb;
     p = longint'((real'(at_fs) / CoreHalfFs + 1.0) / 2.0);
     if (p < 2) return 0;
     while (p > 1 && core_fs_log[slot(p)] > at_fs) p--;
-    while (p + 1 < core_edge_index && core_fs_log[slot(p + 1)] <= at_fs) p++;
+    while (p + 1 < core_edge_index && core_fs_log[slot(p+1)] <= at_fs) p++;
     if (p + 1 >= core_edge_index || core_edge_index - p > (1 << BufferBits) - 8) return 0;
     index = slot(p);
     index_next = slot(p + 1);
@@ -257,8 +257,8 @@ module bdc_timebase_tb;
   endfunction
 
   // error of a time against the true start of count n, in ps
-  function automatic bit count_error(input int d, input logic [COUNT_W-1:0] n,
-                                     input units_t value, output real error_ps);
+  function automatic bit count_error(input int d, input logic [COUNT_W-1:0] n, input units_t value,
+                                     output real error_ps);
     units_t base;
     real    offset;
     logic [BufferBits-1:0] index;
@@ -268,12 +268,8 @@ module bdc_timebase_tb;
       return 0;
     if (!time_at(domain_fs_log[d][index], base, offset)) return 0;
     difference = longint'(value - base);
-    error_ps = (real'(difference) - offset) / 4294967296.0 * 1000.0;
+    error_ps   = (real'(difference) - offset) / 4294967296.0 * 1000.0;
     return 1;
-  endfunction
-
-  function automatic real units_to_ps(input longint units);
-    return real'(units) / 4294967296.0 * 1000.0;
   endfunction
 
   // watchdog on core cycles
@@ -303,7 +299,7 @@ module bdc_timebase_tb;
     for (int i = 0; i < (1 << BufferBits); i++) begin
       core_gen_log[i] = -1;
       for (int d = 0; d < Domains; d++) begin
-        domain_gen_log[d][i] = -1;
+        domain_gen_log[d][i]   = -1;
         domain_count_log[d][i] = '0;
       end
     end
@@ -333,7 +329,7 @@ module bdc_timebase_tb;
 
     case (test_name)
       "exact": run_exact();
-      "map": run_map();
+      "map":   run_map();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

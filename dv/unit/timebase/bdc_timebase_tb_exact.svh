@@ -1,20 +1,20 @@
 // exact time against a rational model
 
-longint post_edges;
-bit     model_enable;
-units_t model_base;
-longint model_ticks;
-units_t model_adjust;
-longint model_rate;
-longint model_rate_port;
-logic [EPOCH_W-1:0] model_epoch;
-longint model_checks;
-longint model_wraps;
-units_t model_last;
-longint pending_rate[longint];
-longint pending_rate_port[longint];
-logic [NS_W-1:0] pending_load[longint];
-logic [NS_W-1:0] pending_step[longint];
+longint               post_edges;
+bit                   model_enable;
+units_t               model_base;
+longint               model_ticks;
+units_t               model_adjust;
+longint               model_rate;
+longint               model_rate_port;
+logic   [EPOCH_W-1:0] model_epoch;
+longint               model_checks;
+longint               model_wraps;
+units_t               model_last;
+longint               pending_rate     [longint];
+longint               pending_rate_port[longint];
+logic   [   NS_W-1:0] pending_load     [longint];
+logic   [   NS_W-1:0] pending_step     [longint];
 
 always @(posedge clk) post_edges = rst_n ? post_edges + 1 : 0;
 
@@ -62,8 +62,8 @@ always @(negedge clk) begin
       model_ticks++;
       jumped = pending_load.exists(j) || pending_step.exists(j);
       if (pending_load.exists(j)) begin
-        model_base = {pending_load[j], 32'h0};
-        model_ticks = 0;
+        model_base   = {pending_load[j], 32'h0};
+        model_ticks  = 0;
         model_adjust = '0;
         model_epoch++;
         pending_load.delete(j);
@@ -78,8 +78,7 @@ always @(negedge clk) begin
       expected = model_base + units_t'((128'(model_ticks) * 128'(TickTwelfths)) / 128'd12)
                  + model_adjust;
       model_checks++;
-      if (seen != expected)
-        fail($sformatf("edge %0d time %h expected %h", j, seen, expected));
+      if (seen != expected) fail($sformatf("edge %0d time %h expected %h", j, seen, expected));
       if (epoch != model_epoch)
         fail($sformatf("edge %0d epoch %0d expected %0d", j, epoch, model_epoch));
       if (longint'(rate) != model_rate_port)
@@ -136,7 +135,7 @@ endtask
 task automatic core_reset(input longint cycles, input real assert_offset_ns);
   #(assert_offset_ns);
   rst_n = 1'b0;
-  ctrl = '0;
+  ctrl  = '0;
   core_generation++;
   for (longint i = 0; i < cycles; i++) @(negedge clk);
   #(0.2);
@@ -168,7 +167,7 @@ task automatic run_exact();
   for (int d = 0; d < Domains; d++) domain_ppm[d] = real'(int'(draw(state, 201)) - 100);
   model_enable = 1'b1;
   model_checks = 0;
-  model_wraps = 0;
+  model_wraps  = 0;
   core_reset(4, 0.3);
   for (int d = 0; d < Domains; d++) domain_release(d);
 
@@ -190,7 +189,9 @@ task automatic run_exact();
   drive_rate(random_rate(state));
   end_control();
   repeat (120) begin
-    case (draw(state, 6))
+    case (draw(
+        state, 6
+    ))
       0: drive_time(0, 1, '0, NS_W'(draw(state, 1000)));
       1: drive_time(0, 1, '0, -NS_W'(draw(state, 1000)));
       2: drive_time(0, 1, '0, {xorshift(state), xorshift(state)});
@@ -222,8 +223,8 @@ task automatic run_exact();
   end_control();
   wait_cycles(3000);
   if (model_wraps - start_checks < 3)
-    fail($sformatf("expected three wraps of the 64-bit count, saw %0d",
-                   model_wraps - start_checks));
+    fail($sformatf("expected three wraps of the 64-bit count, saw %0d", model_wraps - start_checks
+         ));
 
   // reset in mid-run, then a load in the first cycle after it
   drive_rate(random_rate(state));

@@ -1,11 +1,11 @@
 // time maps and conversions against the true time of each gmii edge
 
 typedef struct {
-  int            domain;
+  int                 domain;
   logic [COUNT_W-1:0] count;
-  bdc_time_map_t map;
-  longint        due;
-  bit            past;
+  bdc_time_map_t      map;
+  longint             due;
+  bit                 past;
 } c2t_entry_t;
 
 typedef struct {
@@ -22,43 +22,43 @@ c2t_entry_t c2t_queue[$];
 function automatic real magnitude(input real value);
   return (value < 0.0) ? -value : value;
 endfunction
-t2c_entry_t t2c_queue[$];
+t2c_entry_t t2c_queue          [$];
 
-bit     map_monitor;
-int     first_cycle_domain;
-bit     reset_seen;
+bit         map_monitor;
+int         first_cycle_domain;
+bit         reset_seen;
 
 always @(negedge rst_n) reset_seen = 1'b1;
-bit     drive_requests;
-bdc_time_map_t map_seen[Domains];
-logic [EPOCH_W-1:0] epoch_seen;
-longint jump_fs;
-bit     rejoin_waiting[Domains];
-bit     converge_waiting[Domains];
-longint converge_start_fs[Domains];
-longint settle_start_fs[Domains];
-longint settling_checks;
-real    settling_worst_ps;
-longint domain_reset_fs[Domains];
-real    converge_worst_ns;
-real    rejoin_worst_ns;
+bit                          drive_requests;
+bdc_time_map_t               map_seen           [Domains];
+logic          [EPOCH_W-1:0] epoch_seen;
+longint                      jump_fs;
+bit                          rejoin_waiting     [Domains];
+bit                          converge_waiting   [Domains];
+longint                      converge_start_fs  [Domains];
+longint                      settle_start_fs    [Domains];
+longint                      settling_checks;
+real                         settling_worst_ps;
+longint                      domain_reset_fs    [Domains];
+real                         converge_worst_ns;
+real                         rejoin_worst_ns;
 
-real    map_worst_ps;
-real    map_sum;
-real    map_sum_sq;
-longint map_samples;
-real    c2t_worst_ps;
-real    c2t_sum;
-real    c2t_sum_sq;
-longint c2t_samples;
-longint c2t_exact_checks;
-longint c2t_rejects;
-longint t2c_exact_checks;
-longint t2c_ties;
-longint t2c_rejects;
-longint t2c_true_checks;
-longint t2c_true_near;
-longint first_cycle_checks;
+real                         map_worst_ps;
+real                         map_sum;
+real                         map_sum_sq;
+longint                      map_samples;
+real                         c2t_worst_ps;
+real                         c2t_sum;
+real                         c2t_sum_sq;
+longint                      c2t_samples;
+longint                      c2t_exact_checks;
+longint                      c2t_rejects;
+longint                      t2c_exact_checks;
+longint                      t2c_ties;
+longint                      t2c_rejects;
+longint                      t2c_true_checks;
+longint                      t2c_true_near;
+longint                      first_cycle_checks;
 
 function automatic bit settled(input int d);
   return real'(core_posedge_fs - settle_start_fs[d]) / 1.0e6 > SettleNs;
@@ -88,8 +88,11 @@ always @(negedge clk) begin
         fail($sformatf("domain %0d map valid in its reset", d));
       if (m.valid && (!map_seen[d].valid || m.count != map_seen[d].count)) begin
         // a map after a step must start from a count seen after the step
-        if (domain_count_log[d][slot(longint'(m.count))] == m.count
-            && domain_fs_log[d][slot(longint'(m.count))] < jump_fs - 20_000_000)
+        if (domain_count_log[d][slot(
+                longint'(m.count)
+            )] == m.count && domain_fs_log[d][slot(
+                longint'(m.count)
+            )] < jump_fs - 20_000_000)
           fail($sformatf("domain %0d map from before a step, count %0d", d, m.count));
         if (count_error(d, m.count, {m.at.ns, m.at.frac}, error_ps)) begin
           map_samples++;
@@ -104,16 +107,22 @@ always @(negedge clk) begin
           if (real'(now_fs - converge_start_fs[d]) / 1.0e6 > converge_worst_ns)
             converge_worst_ns = real'(now_fs - converge_start_fs[d]) / 1.0e6;
           if (real'(now_fs - converge_start_fs[d]) / 1.0e6 > ConvergeBoundNs)
-            fail($sformatf("domain %0d map took %0.1f ns to converge", d,
-                           real'(now_fs - converge_start_fs[d]) / 1.0e6));
+            fail($sformatf(
+                 "domain %0d map took %0.1f ns to converge",
+                 d,
+                 real'(now_fs - converge_start_fs[d]) / 1.0e6
+                 ));
         end
         if (rejoin_waiting[d]) begin
           rejoin_waiting[d] = 1'b0;
           if (real'(now_fs - jump_fs) / 1.0e6 > rejoin_worst_ns)
             rejoin_worst_ns = real'(now_fs - jump_fs) / 1.0e6;
           if (real'(now_fs - jump_fs) / 1.0e6 > RejoinBoundNs)
-            fail($sformatf("domain %0d map took %0.1f ns to return after a step", d,
-                           real'(now_fs - jump_fs) / 1.0e6));
+            fail($sformatf(
+                 "domain %0d map took %0.1f ns to return after a step",
+                 d,
+                 real'(now_fs - jump_fs) / 1.0e6
+                 ));
         end
       end
       map_seen[d] = m;
@@ -161,27 +170,39 @@ always @(negedge clk) begin
         end else if (ok) begin
           c2t_exact_checks++;
           if ({c2t_rsp.at.ns, c2t_rsp.at.frac} != expected)
-            fail($sformatf("count-to-time %h expected %h", {c2t_rsp.at.ns, c2t_rsp.at.frac},
-                           expected));
+            fail($sformatf(
+                 "count-to-time %h expected %h", {c2t_rsp.at.ns, c2t_rsp.at.frac}, expected));
           // until the full baseline the bound grows with the distance from the map
-          if (entry.past && !settled(entry.domain) && count_error(entry.domain, entry.count,
-              {c2t_rsp.at.ns, c2t_rsp.at.frac}, error_ps)) begin
+          if (entry.past && !settled(
+                  entry.domain
+              ) && count_error(
+                  entry.domain, entry.count, {c2t_rsp.at.ns, c2t_rsp.at.frac}, error_ps
+              )) begin
             settling_checks++;
             distance = real'($signed(entry.count - entry.map.count));
             if (magnitude(error_ps) - SettlingPsPerCount * magnitude(distance) > settling_worst_ps)
               settling_worst_ps = magnitude(error_ps) - SettlingPsPerCount * magnitude(distance);
             if (magnitude(error_ps) > MapBoundPs + SettlingPsPerCount * magnitude(distance))
-              fail($sformatf("domain %0d settling timestamp error %0.1f ps at distance %0.0f",
-                             entry.domain, error_ps, distance));
-          end else if (entry.past && count_error(entry.domain, entry.count,
-                                        {c2t_rsp.at.ns, c2t_rsp.at.frac}, error_ps)) begin
+              fail($sformatf(
+                   "domain %0d settling timestamp error %0.1f ps at distance %0.0f",
+                   entry.domain,
+                   error_ps,
+                   distance
+                   ));
+          end else if (entry.past && count_error(
+                  entry.domain, entry.count, {c2t_rsp.at.ns, c2t_rsp.at.frac}, error_ps
+              )) begin
             c2t_samples++;
             c2t_sum += error_ps;
             c2t_sum_sq += error_ps * error_ps;
             if (magnitude(error_ps) > c2t_worst_ps) c2t_worst_ps = magnitude(error_ps);
             if (magnitude(error_ps) > MapBoundPs)
-              fail($sformatf("domain %0d timestamp error %0.1f ps at count %0d", entry.domain,
-                             error_ps, entry.count));
+              fail($sformatf(
+                   "domain %0d timestamp error %0.1f ps at count %0d",
+                   entry.domain,
+                   error_ps,
+                   entry.count
+                   ));
           end
         end else begin
           c2t_rejects++;
@@ -260,16 +281,16 @@ always @(negedge clk) begin
           if (t2c_rsp.count != expected) begin
             if (near_tie && (t2c_rsp.count == expected + 1 || t2c_rsp.count == expected - 1))
               t2c_ties++;
-            else
-              fail($sformatf("time-to-count %0d expected %0d", t2c_rsp.count, expected));
+            else fail($sformatf("time-to-count %0d expected %0d", t2c_rsp.count, expected));
           end
           if (entry.past && edge_distance(entry.domain, t2c_rsp.count, entry.ns, own_ps)) begin
-            known = 1'b1;
+            known   = 1'b1;
             best_ps = own_ps;
             nearest = t2c_rsp.count;
             for (int k = -1; k <= 1; k += 2) begin
-              if (!edge_distance(entry.domain, t2c_rsp.count + COUNT_W'(k), entry.ns,
-                                 distance_ps)) begin
+              if (!edge_distance(
+                      entry.domain, t2c_rsp.count + COUNT_W'(k), entry.ns, distance_ps
+                  )) begin
                 known = 1'b0;
               end else if (distance_ps < best_ps) begin
                 best_ps = distance_ps;
@@ -282,11 +303,16 @@ always @(negedge clk) begin
                 t2c_true_near++;
                 allowed_ps = 2.0 * MapBoundPs;
                 if (!settled(entry.domain))
-                  allowed_ps += 2.0 * SettlingPsPerCount
-                                * magnitude(real'($signed(t2c_rsp.count - entry.map.count)));
+                  allowed_ps += 2.0 * SettlingPsPerCount * magnitude(
+                      real'($signed(t2c_rsp.count - entry.map.count))
+                  );
                 if (own_ps - best_ps > allowed_ps)
-                  fail($sformatf("time-to-count %0d, true nearest %0d by %0.1f ps",
-                                 t2c_rsp.count, nearest, own_ps - best_ps));
+                  fail($sformatf(
+                       "time-to-count %0d, true nearest %0d by %0.1f ps",
+                       t2c_rsp.count,
+                       nearest,
+                       own_ps - best_ps
+                       ));
               end
             end
           end
@@ -300,9 +326,9 @@ end
 
 function automatic bdc_time_map_t random_map(ref logic [31:0] state);
   bdc_time_map_t map;
-  map.valid = draw(state, 16) != 0;
-  map.count = xorshift(state);
-  map.at.ns = {xorshift(state), xorshift(state)};
+  map.valid   = draw(state, 16) != 0;
+  map.count   = xorshift(state);
+  map.at.ns   = {xorshift(state), xorshift(state)};
   map.at.frac = xorshift(state);
   if (draw(state, 8) == 0) map.skew = SKEW_W'(xorshift(state));
   else map.skew = SKEW_W'(draw(state, 1 << 26) - (1 << 25));
@@ -331,7 +357,8 @@ task automatic issue_requests(ref logic [31:0] state, input bit first_cycle);
       past = 1'b1;
     end
     6, 7: n = domain_latest[d] + COUNT_W'(draw(state, 15000));
-    8: n = domain_map[d].count + ((pick[31]) ? -COUNT_W'(1 << 14) - COUNT_W'(1) + COUNT_W'(pick[3:0])
+    8:
+    n = domain_map[d].count + ((pick[31]) ? -COUNT_W'(1 << 14) - COUNT_W'(1) + COUNT_W'(pick[3:0])
                                              : COUNT_W'(1 << 14) - COUNT_W'(8) + COUNT_W'(pick[3:0]));
     default: n = xorshift(state);
   endcase
@@ -362,20 +389,23 @@ task automatic issue_requests(ref logic [31:0] state, input bit first_cycle);
       n = domain_latest[d] - COUNT_W'(1 + draw(state, 2000));
       index = slot(longint'(n));
       if (domain_count_log[d][index] == n && domain_gen_log[d][index] == domain_generation[d]
-          && time_at(domain_fs_log[d][index], base, offset)) begin
-        ns = (base[NS_W+FRAC_W-1:FRAC_W]) + NS_W'(int'(draw(state, 11)) - 5);
+          && time_at(
+              domain_fs_log[d][index], base, offset
+          )) begin
+        ns   = (base[NS_W+FRAC_W-1:FRAC_W]) + NS_W'(int'(draw(state, 11)) - 5);
         past = 1'b1;
       end
     end
     5, 6: ns = system_time.ns + NS_W'(draw(state, 120_000));
     7: ns = system_time.ns - NS_W'(140_000 + draw(state, 1_000_000));
-    8: ns = domain_map[d].at.ns + ((pick[31]) ? -NS_W'(1 << 17) - NS_W'(pick[1:0])
+    8:
+    ns = domain_map[d].at.ns + ((pick[31]) ? -NS_W'(1 << 17) - NS_W'(pick[1:0])
                                               : NS_W'(1 << 17) - NS_W'(pick[1:0]));
     default: ns = {xorshift(state), xorshift(state)};
   endcase
   synthetic = random_map(state);
   if (!first_cycle && draw(state, 4) == 0) begin
-    ns = synthetic.at.ns + NS_W'(draw(state, 2 * (1 << 17) + 200) - (1 << 17) - 100);
+    ns   = synthetic.at.ns + NS_W'(draw(state, 2 * (1 << 17) + 200) - (1 << 17) - 100);
     past = 1'b0;
   end else begin
     synthetic = domain_map[d];
@@ -384,8 +414,7 @@ task automatic issue_requests(ref logic [31:0] state, input bit first_cycle);
     t2c_map = synthetic;
     t2c_req.ns = ns;
     t2c_req_valid = 1'b1;
-    t2c_queue.push_back('{d, ns, synthetic, core_edges + TimeToCountLatency, past,
-                          first_cycle});
+    t2c_queue.push_back('{d, ns, synthetic, core_edges + TimeToCountLatency, past, first_cycle});
   end else begin
     t2c_req_valid = 1'b0;
   end
@@ -396,13 +425,11 @@ task automatic issue_domain_requests(ref logic [31:0] state, input int d);
   c2t_map = domain_map[d];
   c2t_req.count = domain_latest[d];
   c2t_req_valid = 1'b1;
-  c2t_queue.push_back('{d, domain_latest[d], domain_map[d], core_edges + CountToTimeLatency,
-                        1'b0});
+  c2t_queue.push_back('{d, domain_latest[d], domain_map[d], core_edges + CountToTimeLatency, 1'b0});
   t2c_map = domain_map[d];
   t2c_req.ns = system_time.ns + NS_W'(draw(state, 1000));
   t2c_req_valid = 1'b1;
-  t2c_queue.push_back('{d, t2c_req.ns, domain_map[d], core_edges + TimeToCountLatency, 1'b0,
-                        1'b1});
+  t2c_queue.push_back('{d, t2c_req.ns, domain_map[d], core_edges + TimeToCountLatency, 1'b0, 1'b1});
 endtask
 
 task automatic request_driver();
@@ -456,16 +483,16 @@ task automatic domain_release(input int d);
   domain_rst_n[d] = 1'b1;
   domain_fresh[d] = 1'b1;
   if (drive_requests) first_cycle_domain = d;
-  converge_waiting[d] = 1'b1;
+  converge_waiting[d]  = 1'b1;
   converge_start_fs[d] = domain_posedge_fs[d] + 4_000_000;
-  settle_start_fs[d] = converge_start_fs[d];
+  settle_start_fs[d]   = converge_start_fs[d];
 endtask
 
 task automatic domain_reset(input int d, input real hold_ns);
   domain_rst_n[d] = 1'b0;
   domain_generation[d]++;
   domain_reset_fs[d] = core_posedge_fs;
-  rejoin_waiting[d] = 1'b0;
+  rejoin_waiting[d]  = 1'b0;
   #(hold_ns);
   domain_release(d);
 endtask
@@ -553,14 +580,17 @@ task automatic run_map();
   $display("bdc_timebase_tb: map error over %0d maps: worst %0.1f ps, rms %0.1f ps, mean %0.1f ps",
            map_samples, map_worst_ps, $sqrt(map_sum_sq / real'(map_samples)),
            map_sum / real'(map_samples));
-  $display("bdc_timebase_tb: timestamp error over %0d counts: worst %0.1f ps, rms %0.1f ps, mean %0.1f ps",
-           c2t_samples, c2t_worst_ps, $sqrt(c2t_sum_sq / real'(c2t_samples)),
-           c2t_sum / real'(c2t_samples));
-  $display("bdc_timebase_tb: timestamp error before the full baseline, %0d counts: worst %0.1f ps beyond %0.2f ps per count of distance",
-           settling_checks, settling_worst_ps, SettlingPsPerCount);
+  $display(
+      "bdc_timebase_tb: timestamp error over %0d counts: worst %0.1f ps, rms %0.1f ps, mean %0.1f ps",
+      c2t_samples, c2t_worst_ps, $sqrt(c2t_sum_sq / real'(c2t_samples)),
+      c2t_sum / real'(c2t_samples));
+  $display(
+      "bdc_timebase_tb: timestamp error before the full baseline, %0d counts: worst %0.1f ps beyond %0.2f ps per count of distance",
+      settling_checks, settling_worst_ps, SettlingPsPerCount);
   $display("bdc_timebase_tb: count-to-time exact %0d rejected %0d", c2t_exact_checks, c2t_rejects);
-  $display("bdc_timebase_tb: time-to-count exact %0d near midpoint %0d rejected %0d true %0d true near %0d",
-           t2c_exact_checks, t2c_ties, t2c_rejects, t2c_true_checks, t2c_true_near);
+  $display(
+      "bdc_timebase_tb: time-to-count exact %0d near midpoint %0d rejected %0d true %0d true near %0d",
+      t2c_exact_checks, t2c_ties, t2c_rejects, t2c_true_checks, t2c_true_near);
   $display("bdc_timebase_tb: convergence worst %0.1f ns, return after step worst %0.1f ns",
            converge_worst_ns, rejoin_worst_ns);
   if (map_samples < 1000 || c2t_samples < 5000 || t2c_true_checks < 5000
