@@ -22,10 +22,14 @@ WORK = ROOT / "build/mutants"
 HEADER_NOTE = ("# Deliberate test bugs: each row is a one-line fault that is applied to a copy "
                "of the RTL, never to the product, and must be caught by the named test.")
 FIELDS = ["id", "unit", "file", "line", "old", "new", "kind", "test"]
-COPIED = ["Makefile", "rtl", "dv", "tools"]
+COPIED = ["Makefile", "rtl", "dv", "tools", "syn"]
 
 # unit name to the RTL files that belong to it
-UNIT_FILES = {"common": ["rtl/common/*.sv"]}
+UNIT_FILES = {
+    "common": ["rtl/common/*.sv"],
+    "timebase": ["rtl/time/*.sv"],
+    "image_mem": ["rtl/ring/bdc_image_mem.sv", "rtl/ring/bdc_image_banks.sv"],
+}
 
 
 def unit_files(unit):
