@@ -102,6 +102,8 @@ module bdc_rx_buffer #(
 
   logic                       ready_q;
   logic                       mac_fire;
+  logic                       word_valid_q;
+  rx_t                        word_q;
   logic                       in_frame_q;
   logic                       store_q;
   logic                       full_q;
@@ -133,29 +135,31 @@ module bdc_rx_buffer #(
 
   assign mac_ready = ready_q;
   assign mac_fire = mac_valid && mac_ready;
+
+  // the word is taken into a register first, so that no input reaches a ready
   assign used = write_q - free_q;
 
   // frame in progress after this word
   always_comb begin
-    index = mac_word.word.sof ? '0 : index_q;
-    frame_store = mac_word.word.sof ? 1'b1 : store_q;
-    frame_forwarded = mac_word.word.sof ? 1'b0 : forwarded_q;
-    frame_tag_known = mac_word.word.sof ? 1'b0 : tag_known_q;
+    index = word_q.word.sof ? '0 : index_q;
+    frame_store = word_q.word.sof ? 1'b1 : store_q;
+    frame_forwarded = word_q.word.sof ? 1'b0 : forwarded_q;
+    frame_tag_known = word_q.word.sof ? 1'b0 : tag_known_q;
     frame_tag = tag_q;
-    frame_bytes = (mac_word.word.sof ? '0 : bytes_q) + LEN_W'(mac_word.word.bytes);
+    frame_bytes = (word_q.word.sof ? '0 : bytes_q) + LEN_W'(word_q.word.bytes);
 
     foreign_now = index == TagWordIndex &&
-        {mac_word.word.data[7:0], mac_word.word.data[15:8]} != ethertype;
+        {word_q.word.data[7:0], word_q.word.data[15:8]} != ethertype;
     if (index == TagWordIndex) begin
-      frame_tag = wire_tag_t'(mac_word.word.data[31:16]);
+      frame_tag = wire_tag_t'(word_q.word.data[31:16]);
       frame_tag_known = 1'b1;
     end
     if (index == AreaWordIndex) begin
-      frame_forwarded = mac_word.word.data[ForwardedBit];
+      frame_forwarded = word_q.word.data[ForwardedBit];
     end
 
     // the header words are reserved with the first data word
-    if (mac_word.word.sof) begin
+    if (word_q.word.sof) begin
       room = 32'(used) + HeaderWords + 1 <= Words;
       data_pointer = write_q + pointer_t'(HeaderWords);
     end else begin
@@ -164,12 +168,12 @@ module bdc_rx_buffer #(
     end
   end
 
-  assign data_write = mac_fire && (mac_word.word.sof || in_frame_q) && frame_store &&
+  assign data_write = word_valid_q && (word_q.word.sof || in_frame_q) && frame_store &&
       !foreign_now && room;
-  assign frame_end = mac_fire && (mac_word.word.sof || in_frame_q) && mac_word.word.eof;
-  assign frame_failed = mac_word.status != '0;
-  assign frame_full = (full_q && !mac_word.word.sof) || (frame_store && !foreign_now && !room);
-  assign frame_good = !frame_failed && !(foreign_q && !mac_word.word.sof) && !foreign_now &&
+  assign frame_end = word_valid_q && (word_q.word.sof || in_frame_q) && word_q.word.eof;
+  assign frame_failed = word_q.status != '0;
+  assign frame_full = (full_q && !word_q.word.sof) || (frame_store && !foreign_now && !room);
+  assign frame_good = !frame_failed && !(foreign_q && !word_q.word.sof) && !foreign_now &&
       !frame_full;
 
   // header writes of finished frames
@@ -186,12 +190,12 @@ module bdc_rx_buffer #(
 
   always_comb begin
     publish_in = '0;
-    publish_in.start = mac_word.word.sof ? write_q : start_q;
+    publish_in.start = word_q.word.sof ? write_q : start_q;
     publish_in.finish = data_pointer + pointer_t'(1);
     publish_in.header.bytes = frame_bytes;
-    publish_in.header.status = mac_word.status;
+    publish_in.header.status = word_q.status;
     publish_in.header.forwarded = frame_forwarded;
-    publish_in.sfd_count = mac_word.sfd_count;
+    publish_in.sfd_count = word_q.sfd_count;
   end
 
   bdc_fifo #(
@@ -215,6 +219,18 @@ module bdc_rx_buffer #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      word_valid_q <= 1'b0;
+      word_q <= '0;
+    end else begin
+      word_valid_q <= mac_fire;
+      if (mac_fire) begin
+        word_q <= mac_word;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       ready_q <= 1'b0;
       in_frame_q <= 1'b0;
       store_q <= 1'b0;
@@ -235,11 +251,11 @@ module bdc_rx_buffer #(
       end
 
       // words outside a frame are left over from a reset and are dropped
-      if (mac_fire && (mac_word.word.sof || in_frame_q)) begin
-        in_frame_q <= !mac_word.word.eof;
+      if (word_valid_q && (word_q.word.sof || in_frame_q)) begin
+        in_frame_q <= !word_q.word.eof;
         store_q <= frame_store && !foreign_now && room;
         full_q <= frame_full;
-        foreign_q <= (foreign_q && !mac_word.word.sof) || foreign_now;
+        foreign_q <= (foreign_q && !word_q.word.sof) || foreign_now;
         forwarded_q <= frame_forwarded;
         tag_known_q <= frame_tag_known;
         tag_q <= frame_tag;
@@ -247,14 +263,14 @@ module bdc_rx_buffer #(
           index_q <= index + IndexWidth'(1);
         end
         bytes_q <= frame_bytes;
-        if (mac_word.word.sof) begin
+        if (word_q.word.sof) begin
           start_q <= write_q;
         end
         if (data_write) begin
           write_q <= data_pointer + pointer_t'(1);
         end
         if (frame_end && !frame_good) begin
-          write_q <= mac_word.word.sof ? write_q : start_q;
+          write_q <= word_q.word.sof ? write_q : start_q;
         end
       end
     end
@@ -269,19 +285,19 @@ module bdc_rx_buffer #(
 
   always_comb begin
     drop_code = ERR_NONE;
-    if (mac_word.status.overflow) begin
+    if (word_q.status.overflow) begin
       drop_code = ERR_RX_OVERFLOW;
-    end else if (mac_word.status.rx_error) begin
+    end else if (word_q.status.rx_error) begin
       drop_code = ERR_RX_ERROR;
-    end else if (mac_word.status.truncated) begin
+    end else if (word_q.status.truncated) begin
       drop_code = ERR_RX_TRUNCATED;
-    end else if (mac_word.status.oversize) begin
+    end else if (word_q.status.oversize) begin
       drop_code = ERR_RX_OVERSIZE;
-    end else if (mac_word.status.runt) begin
+    end else if (word_q.status.runt) begin
       drop_code = ERR_RX_RUNT;
-    end else if (mac_word.status.fcs_error) begin
+    end else if (word_q.status.fcs_error) begin
       drop_code = ERR_RX_FCS;
-    end else if (frame_full && !foreign_now && !(foreign_q && !mac_word.word.sof)) begin
+    end else if (frame_full && !foreign_now && !(foreign_q && !word_q.word.sof)) begin
       drop_code = ERR_BUFFER_FULL;
     end
   end
@@ -316,7 +332,7 @@ module bdc_rx_buffer #(
       event_valid <= frame_end && frame_failed;
       error_valid <= frame_end && drop_code != ERR_NONE;
       foreign_drop <= frame_end && !frame_failed &&
-          (foreign_now || (foreign_q && !mac_word.word.sof));
+          (foreign_now || (foreign_q && !word_q.word.sof));
       if (frame_end) begin
         event_record <= '0;
         event_record.kind <= EVENT_TRUNCATED;
@@ -349,6 +365,7 @@ module bdc_rx_buffer #(
   logic                        forward_in_ready;
   logic     [   DoneWidth-1:0] done_ahead_q;
   owner_e                      owner_q;
+  address_t                    main_base_q;
   logic                        main_loaded;
   logic                        main_skip;
   logic                        main_read;
@@ -371,7 +388,7 @@ module bdc_rx_buffer #(
       .flush    (1'b0),
       .in_valid (forward_push),
       .in_ready (forward_in_ready),
-      .in_data  (publish_job.start[AddressWidth-1:0]),
+      .in_data  (publish_job.start[AddressWidth-1:0] + AddressWidth'(HeaderWords)),
       .out_valid(forward_queue_valid),
       .out_ready(forward_pop),
       .out_data (forward_start),
@@ -387,12 +404,12 @@ module bdc_rx_buffer #(
 
   always_comb begin
     main_head = '0;
-    main_head.base = 16'(free_q[AddressWidth-1:0] + AddressWidth'(HeaderWords));
+    main_head.base = 16'(main_base_q);
     main_head.bytes = main_header_q.bytes;
     main_head.status = main_header_q.status;
     main_head.sfd_count = main_sfd_q;
     forward_head = '0;
-    forward_head.base = 16'(forward_start + AddressWidth'(HeaderWords));
+    forward_head.base = 16'(forward_start);
     forward_head.bytes = forward_header_q.bytes;
     forward_head.status = forward_header_q.status;
     forward_head.sfd_count = forward_sfd_q;
@@ -409,7 +426,7 @@ module bdc_rx_buffer #(
 
   always_comb begin
     ram_address = read_address;
-    ram_wdata   = mac_word.word.data;
+    ram_wdata   = word_q.word.data;
     if (data_write) begin
       ram_address = data_pointer[AddressWidth-1:0];
     end else if (header_write) begin
@@ -418,7 +435,7 @@ module bdc_rx_buffer #(
     end else if (main_read) begin
       ram_address = free_q[AddressWidth-1:0] + AddressWidth'(main_issued_q[0]);
     end else if (forward_read) begin
-      ram_address = forward_start + AddressWidth'(forward_issued_q[0]);
+      ram_address = forward_start - AddressWidth'(HeaderWords) + AddressWidth'(forward_issued_q[0]);
     end
   end
 
@@ -450,6 +467,7 @@ module bdc_rx_buffer #(
       forward_header_q <= '0;
       forward_sfd_q <= '0;
       free_q <= '0;
+      main_base_q <= AddressWidth'(HeaderWords);
       published_q <= '0;
       done_ahead_q <= '0;
     end else begin
@@ -493,6 +511,9 @@ module bdc_rx_buffer #(
 
       if (main_pop || main_skip) begin
         free_q <= free_q + frame_words(main_header_q.bytes);
+        main_base_q <= free_q[AddressWidth-1:0] + AddressWidth'(frame_words(
+            main_header_q.bytes
+        )) + AddressWidth'(HeaderWords);
         main_step_q <= '0;
         main_issued_q <= '0;
       end
@@ -527,7 +548,7 @@ module bdc_rx_buffer #(
   else $error("bdc_rx_buffer: MAC side stalled");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   mac_fire && mac_word.word.sof |-> !in_frame_q)
+                   word_valid_q && word_q.word.sof |-> !in_frame_q)
   else $error("bdc_rx_buffer: frame start inside a frame");
 
   assert property (@(posedge clk) disable iff (!rst_n)

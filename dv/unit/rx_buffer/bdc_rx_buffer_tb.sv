@@ -257,7 +257,8 @@ module bdc_rx_buffer_tb;
     end
     frames_sent++;
 
-    // pulses of the frame come one cycle after its end
+    // pulses of the frame come two cycles after its end word
+    @(negedge clk);
 
     // head fetches lag the model by a few cycles per frame freed
     must_store = used_at_start + f.stored_words() + 64 <= Words;
