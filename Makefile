@@ -136,8 +136,10 @@ TEST_RESULTS := $(foreach test,$(SELECTED_TESTS),$(foreach sim,$(SIMS),\
 test_of = $(word 1,$(subst ., ,$(1)))
 sim_of = $(word 2,$(subst ., ,$(1)))
 seed_of = $(word 3,$(subst ., ,$(1)))
+# a test may share the simulator build of another test: <test>_BUILD
+build_of = $(or $($(1)_BUILD),$(1))
 verilator_build = $(if $(filter verilator,$(call sim_of,$(1))),\
-  $(BUILD)/test/$(call test_of,$(1))/verilator/built)
+  $(BUILD)/test/$(call build_of,$(call test_of,$(1)))/verilator/built)
 
 test:
 	@mkdir -p $(BUILD)/test
@@ -158,8 +160,9 @@ $(BUILD)/test/%.result: $$(call verilator_build,$$*) FORCE
 	log=$(BUILD)/test/$*.log; \
 	if [ $$sim = verilator ]; then \
 	  pattern='$(VERILATOR_ERROR_PATTERN)'; \
-	  if [ -f $(BUILD)/test/$$test/verilator/built ]; then \
-	    $(BUILD)/test/$$test/verilator/sim +seed=$$seed +verilator+seed+$$seed \
+	  build=$(call build_of,$(call test_of,$*)); \
+	  if [ -f $(BUILD)/test/$$build/verilator/built ]; then \
+	    $(BUILD)/test/$$build/verilator/sim +seed=$$seed +verilator+seed+$$seed \
 	      +verilator+rand+reset+2 $($(call test_of,$*)_PLUSARGS) > $$log 2>&1; \
 	    echo $$? > $$log.rc; \
 	  else echo "build failed" > $$log; echo 1 > $$log.rc; fi; \
