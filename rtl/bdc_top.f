@@ -26,6 +26,8 @@ rtl/ring/bdc_sched_cursor.sv
 rtl/ring/bdc_sched.sv
 rtl/ring/bdc_frame_builder.sv
 rtl/ring/bdc_tx_mux.sv
+rtl/ring/bdc_image_banks.sv
+rtl/ring/bdc_image_mem.sv
 rtl/ring/bdc_ring.sv
 rtl/host/bdc_regs_global.sv
 rtl/host/bdc_regs_time.sv
@@ -33,4 +35,8 @@ rtl/host/bdc_regs_irq.sv
 rtl/host/bdc_regs_error_log.sv
 rtl/host/bdc_regs_ring.sv
 rtl/host/bdc_regs.sv
+rtl/host/bdc_image_port_burst.sv
+rtl/host/bdc_image_port_read.sv
+rtl/host/bdc_image_port_write.sv
+rtl/host/bdc_image_port.sv
 rtl/top/bdc_top.sv

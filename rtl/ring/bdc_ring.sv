@@ -8,6 +8,8 @@ module bdc_ring #(
     parameter type mac_tx_t = bdc_pkg::bdc_mac_tx_t,
     parameter type mac_report_t = bdc_pkg::bdc_mac_tx_report_t,
     parameter type error_t = bdc_pkg::bdc_error_t,
+    parameter type image_req_t = bdc_pkg::bdc_image_req_t,
+    parameter type image_rsp_t = bdc_pkg::bdc_image_rsp_t,
     localparam int unsigned Errors = bdc_pkg::COPIES
 ) (
     input  logic                               clk,
@@ -29,13 +31,31 @@ module bdc_ring #(
     // MAC transmitters of P and S
     output logic        [ bdc_pkg::COPIES-1:0] mac_tx_valid,
     input  logic        [ bdc_pkg::COPIES-1:0] mac_tx_ready,
-    output mac_tx_t                            mac_tx          [bdc_pkg::COPIES],
+    output mac_tx_t                            mac_tx             [bdc_pkg::COPIES],
     input  logic        [ bdc_pkg::COPIES-1:0] mac_report_valid,
     output logic        [ bdc_pkg::COPIES-1:0] mac_report_ready,
-    input  mac_report_t                        mac_report      [bdc_pkg::COPIES],
+    input  mac_report_t                        mac_report         [bdc_pkg::COPIES],
+    // image port side of the image memory
+    input  logic                               output_commit,
+    output logic                               image_ready,
+    input  logic                               image_out_req_valid,
+    output logic                               image_out_req_ready,
+    input  image_req_t                         image_out_req,
+    output logic                               image_out_rsp_valid,
+    output image_rsp_t                         image_out_rsp,
+    input  logic                               image_out_busy,
+    output logic                               image_out_swap_due,
+    input  logic                               image_in_req_valid,
+    output logic                               image_in_req_ready,
+    input  image_req_t                         image_in_req,
+    input  logic                               image_in_req_status,
+    output logic                               image_in_rsp_valid,
+    output image_rsp_t                         image_in_rsp,
+    input  logic                               image_in_busy,
+    output logic                               image_in_swap_due,
     // error records
     output logic        [          Errors-1:0] error_valid,
-    output error_t                             error_record    [         Errors]
+    output error_t                             error_record       [         Errors]
 );
 
   import bdc_pkg::*;
@@ -58,6 +78,10 @@ module bdc_ring #(
   logic                            build_data_valid;
   table_rsp_t                      build_data;
 
+  // output swap point
+  logic                            cycle_swap_valid;
+  bdc_cycle_event_t                cycle_swap;
+
   // acyclic gate
   logic               [COPIES-1:0] next_launch_valid;
   logic               [  NS_W-1:0] next_launch_ns     [COPIES];
@@ -67,8 +91,6 @@ module bdc_ring #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic                            cycle_closed_valid;
   bdc_cycle_event_t                cycle_closed;
-  logic                            cycle_swap_valid;
-  bdc_cycle_event_t                cycle_swap;
   logic                            table_error_valid;
   logic               [SLOT_W-1:0] table_error_slot;
   logic                            launch_unmapped;
@@ -77,8 +99,6 @@ module bdc_ring #(
   table_rsp_t                      return_data;
   logic                            tag_req_valid;
   bdc_tag_alloc_req_t              tag_req;
-  logic                            image_req_valid;
-  bdc_image_req_t                  image_req;
   logic                            frame_too_long;
   logic                            build_report_valid;
   bdc_launch_report_t              build_report;
@@ -142,8 +162,15 @@ module bdc_ring #(
   logic        [           WORD_W-1:0] frame_data;
   logic        [           COPIES-1:0] frame_release;
 
-  // No tag is granted and no image line is returned until the tracker and
-  // the image memory join the ring, so the builder holds its first request.
+  // builder reads of the output front bank
+  logic                                image_req_valid;
+  logic                                image_req_ready;
+  image_req_t                          image_req;
+  logic                                image_rsp_valid;
+  image_rsp_t                          image_rsp;
+
+  // No tag is granted until the tracker joins the ring, so the builder holds
+  // its first request.
   bdc_frame_builder #(
       .Cfg            (Cfg),
       .build_req_t    (bdc_build_req_t),
@@ -151,8 +178,8 @@ module bdc_ring #(
       .table_rsp_t    (table_rsp_t),
       .tag_alloc_req_t(bdc_tag_alloc_req_t),
       .tag_alloc_rsp_t(bdc_tag_alloc_rsp_t),
-      .image_req_t    (bdc_image_req_t),
-      .image_rsp_t    (bdc_image_rsp_t),
+      .image_req_t    (image_req_t),
+      .image_rsp_t    (image_rsp_t),
       .launch_t       (bdc_launch_t),
       .launch_report_t(bdc_launch_report_t)
   ) u_builder (
@@ -176,10 +203,10 @@ module bdc_ring #(
       .table_data_valid  (build_data_valid),
       .table_data        (build_data),
       .image_req_valid   (image_req_valid),
-      .image_req_ready   (1'b0),
+      .image_req_ready   (image_req_ready),
       .image_req         (image_req),
-      .image_rsp_valid   (1'b0),
-      .image_rsp         ('0),
+      .image_rsp_valid   (image_rsp_valid),
+      .image_rsp         (image_rsp),
       .launch_valid      (launch_valid),
       .launch_ready      (launch_ready),
       .launch            (launch),
@@ -264,6 +291,94 @@ module bdc_ring #(
     end
   end
 
+  // process images
+  logic                     commit_pending;
+  logic                     output_bank;
+  logic                     input_bank;
+  logic       [CYCLE_W-1:0] input_cycle;
+  logic       [       31:0] input_swaps;
+  // the copy state is shown in no register
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     output_copy_busy;
+  logic                     input_copy_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // the return processor and the tracker are not part of this build
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     return_req_ready;
+  logic                     return_rsp_valid;
+  image_rsp_t               return_rsp;
+  logic                     status_ready;
+  logic                     input_swap_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bdc_image_mem #(
+      .Cfg          (Cfg),
+      .req_t        (image_req_t),
+      .rsp_t        (image_rsp_t),
+      .status_t     (bdc_frame_status_t),
+      .cycle_event_t(bdc_cycle_event_t)
+  ) u_image (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ready             (image_ready),
+      .core_out_req_valid(image_out_req_valid),
+      .core_out_req_ready(image_out_req_ready),
+      .core_out_req      (image_out_req),
+      .core_out_rsp_valid(image_out_rsp_valid),
+      .core_out_rsp      (image_out_rsp),
+      .core_out_busy     (image_out_busy),
+      .core_out_swap_due (image_out_swap_due),
+      .core_in_req_valid (image_in_req_valid),
+      .core_in_req_ready (image_in_req_ready),
+      .core_in_req       (image_in_req),
+      .core_in_req_status(image_in_req_status),
+      .core_in_rsp_valid (image_in_rsp_valid),
+      .core_in_rsp       (image_in_rsp),
+      .core_in_busy      (image_in_busy),
+      .core_in_swap_due  (image_in_swap_due),
+      .builder_req_valid (image_req_valid),
+      .builder_req_ready (image_req_ready),
+      .builder_req       (image_req),
+      .builder_rsp_valid (image_rsp_valid),
+      .builder_rsp       (image_rsp),
+      .return_req_valid  (1'b0),
+      .return_req_ready  (return_req_ready),
+      .return_req        ('0),
+      .return_rsp_valid  (return_rsp_valid),
+      .return_rsp        (return_rsp),
+      .status_valid      (1'b0),
+      .status_ready      (status_ready),
+      .status_slot       ('0),
+      .status            ('0),
+      .commit            (output_commit),
+      .commit_pending    (commit_pending),
+      .output_swap_valid (cycle_swap_valid),
+      .output_swap       (cycle_swap),
+      .output_bank       (output_bank),
+      .output_copy_busy  (output_copy_busy),
+      .input_swap_valid  (1'b0),
+      .input_swap_ready  (input_swap_ready),
+      .input_swap        ('0),
+      .input_bank        (input_bank),
+      .input_copy_busy   (input_copy_busy),
+      .input_cycle       (input_cycle),
+      .input_swaps       (input_swaps)
+  );
+
+  // the input swap is seen one cycle after it, with its cycle number
+  logic [31:0] input_swaps_seen_q;
+  logic        input_swapped;
+
+  assign input_swapped = input_swaps != input_swaps_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      input_swaps_seen_q <= '0;
+    end else begin
+      input_swaps_seen_q <= input_swaps;
+    end
+  end
+
   // status: build requests only until the tracker reports retirements
   logic               running_q;
   logic [CYCLE_W-1:0] cycle_q;
@@ -288,6 +403,11 @@ module bdc_ring #(
     status = '0;
     status.running = running_q;
     status.cycle = cycle_q;
+    status.commit_pending = commit_pending;
+    status.output_bank = output_bank;
+    status.input_bank = input_bank;
+    status.input_swap = input_swapped;
+    status.input_cycle = input_cycle;
   end
 
 `ifndef SYNTHESIS

@@ -36,8 +36,7 @@ module bdc_top #(
     output logic [               1:0]      s_axil_rresp,
     output logic                           s_axil_rvalid,
     input  logic                           s_axil_rready,
-    // AXI4 image port; its unit is not in this build
-    /* verilator lint_off UNUSEDSIGNAL */
+    // AXI4 image port
     input  logic [               3:0]      s_axi_awid,
     input  logic [              31:0]      s_axi_awaddr,
     input  logic [               7:0]      s_axi_awlen,
@@ -74,6 +73,7 @@ module bdc_top #(
     output logic                           s_axi_rvalid,
     input  logic                           s_axi_rready,
     // AXI4 DMA port; its unit is not in this build
+    /* verilator lint_off UNUSEDSIGNAL */
     output logic [               3:0]      m_axi_awid,
     output logic [              63:0]      m_axi_awaddr,
     output logic [               7:0]      m_axi_awlen,
@@ -257,15 +257,34 @@ module bdc_top #(
   end
 
   // rings
-  bdc_ring_ctrl_t                     ring_ctrl       [      RINGS];
-  bdc_ring_status_t                   ring_status     [      RINGS];
+  bdc_ring_ctrl_t                     ring_ctrl           [      RINGS];
+  bdc_ring_status_t                   ring_status         [      RINGS];
   logic             [      RINGS-1:0] table_req_valid;
   logic             [      RINGS-1:0] table_req_ready;
-  bdc_table_req_t                     table_req       [      RINGS];
+  bdc_table_req_t                     table_req           [      RINGS];
   logic             [      RINGS-1:0] table_rsp_valid;
-  bdc_table_rsp_t                     table_rsp       [      RINGS];
+  bdc_table_rsp_t                     table_rsp           [      RINGS];
   logic             [ErrorInputs-1:0] error_valid;
-  bdc_error_t                         error_record    [ErrorInputs];
+  bdc_error_t                         error_record        [ErrorInputs];
+  logic             [      RINGS-1:0] output_commit;
+
+  // image port to the image memories
+  logic             [      RINGS-1:0] image_ready;
+  logic             [      RINGS-1:0] image_out_req_valid;
+  logic             [      RINGS-1:0] image_out_req_ready;
+  bdc_image_req_t                     image_out_req       [      RINGS];
+  logic             [      RINGS-1:0] image_out_rsp_valid;
+  bdc_image_rsp_t                     image_out_rsp       [      RINGS];
+  logic             [      RINGS-1:0] image_out_busy;
+  logic             [      RINGS-1:0] image_out_swap_due;
+  logic             [      RINGS-1:0] image_in_req_valid;
+  logic             [      RINGS-1:0] image_in_req_ready;
+  bdc_image_req_t                     image_in_req        [      RINGS];
+  logic             [      RINGS-1:0] image_in_req_status;
+  logic             [      RINGS-1:0] image_in_rsp_valid;
+  bdc_image_rsp_t                     image_in_rsp        [      RINGS];
+  logic             [      RINGS-1:0] image_in_busy;
+  logic             [      RINGS-1:0] image_in_swap_due;
 
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
     logic               [    COPIES-1:0] ring_tx_valid;
@@ -296,42 +315,60 @@ module bdc_top #(
         .map_t       (bdc_time_map_t),
         .mac_tx_t    (bdc_mac_tx_t),
         .mac_report_t(bdc_mac_tx_report_t),
-        .error_t     (bdc_error_t)
+        .error_t     (bdc_error_t),
+        .image_req_t (bdc_image_req_t),
+        .image_rsp_t (bdc_image_rsp_t)
     ) u_ring (
-        .clk             (clk),
-        .rst_n           (core_rst_n),
-        .ring            (1'(r)),
-        .ctrl            (ring_ctrl[r]),
-        .status          (ring_status[r]),
-        .now_ns          (system_time.ns),
-        .epoch           (epoch),
-        .tx_map          (tx_map),
-        .table_req_valid (table_req_valid[r]),
-        .table_req_ready (table_req_ready[r]),
-        .table_req       (table_req[r]),
-        .table_rsp_valid (table_rsp_valid[r]),
-        .table_rsp       (table_rsp[r]),
-        .mac_tx_valid    (ring_tx_valid),
-        .mac_tx_ready    (mac_tx_ready[2*r+1:2*r]),
-        .mac_tx          (ring_tx),
-        .mac_report_valid(mac_report_valid[2*r+1:2*r]),
-        .mac_report_ready(ring_report_ready),
-        .mac_report      (ring_report),
-        .error_valid     (ring_error_valid),
-        .error_record    (ring_error)
+        .clk                (clk),
+        .rst_n              (core_rst_n),
+        .ring               (1'(r)),
+        .ctrl               (ring_ctrl[r]),
+        .status             (ring_status[r]),
+        .now_ns             (system_time.ns),
+        .epoch              (epoch),
+        .tx_map             (tx_map),
+        .table_req_valid    (table_req_valid[r]),
+        .table_req_ready    (table_req_ready[r]),
+        .table_req          (table_req[r]),
+        .table_rsp_valid    (table_rsp_valid[r]),
+        .table_rsp          (table_rsp[r]),
+        .mac_tx_valid       (ring_tx_valid),
+        .mac_tx_ready       (mac_tx_ready[2*r+1:2*r]),
+        .mac_tx             (ring_tx),
+        .mac_report_valid   (mac_report_valid[2*r+1:2*r]),
+        .mac_report_ready   (ring_report_ready),
+        .mac_report         (ring_report),
+        .output_commit      (output_commit[r]),
+        .image_ready        (image_ready[r]),
+        .image_out_req_valid(image_out_req_valid[r]),
+        .image_out_req_ready(image_out_req_ready[r]),
+        .image_out_req      (image_out_req[r]),
+        .image_out_rsp_valid(image_out_rsp_valid[r]),
+        .image_out_rsp      (image_out_rsp[r]),
+        .image_out_busy     (image_out_busy[r]),
+        .image_out_swap_due (image_out_swap_due[r]),
+        .image_in_req_valid (image_in_req_valid[r]),
+        .image_in_req_ready (image_in_req_ready[r]),
+        .image_in_req       (image_in_req[r]),
+        .image_in_req_status(image_in_req_status[r]),
+        .image_in_rsp_valid (image_in_rsp_valid[r]),
+        .image_in_rsp       (image_in_rsp[r]),
+        .image_in_busy      (image_in_busy[r]),
+        .image_in_swap_due  (image_in_swap_due[r]),
+        .error_valid        (ring_error_valid),
+        .error_record       (ring_error)
     );
   end
 
   // registers
-  // Port enables, latencies and output commits have no consumer until the
-  // MAC gains an enable and the tracker and image memory are built.
+  // Port enables and latencies have no consumer until the MAC gains an
+  // enable and the time stamps are corrected.
   /* verilator lint_off UNUSEDSIGNAL */
   logic             init_done;
   logic [PORTS-1:0] port_enable;
   logic [PORTS-1:0] link;
-  logic [     23:0] tx_latency    [PORTS];
-  logic [     23:0] rx_latency    [PORTS];
-  logic [RINGS-1:0] output_commit;
+  logic [     23:0] tx_latency  [PORTS];
+  logic [     23:0] rx_latency  [PORTS];
   /* verilator lint_on UNUSEDSIGNAL */
 
   bdc_regs #(
@@ -392,18 +429,66 @@ module bdc_top #(
       .irq            (irq)
   );
 
-  // image port not built: no transfer is accepted
-  assign s_axi_awready = 1'b0;
-  assign s_axi_wready = 1'b0;
-  assign s_axi_bid = '0;
-  assign s_axi_bresp = '0;
-  assign s_axi_bvalid = 1'b0;
-  assign s_axi_arready = 1'b0;
-  assign s_axi_rid = '0;
-  assign s_axi_rdata = '0;
-  assign s_axi_rresp = '0;
-  assign s_axi_rlast = 1'b0;
-  assign s_axi_rvalid = 1'b0;
+  // image port onto both rings' images
+  bdc_image_port #(
+      .Cfg  (Cfg),
+      .req_t(bdc_image_req_t),
+      .rsp_t(bdc_image_rsp_t)
+  ) u_image_port (
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock (s_axi_awlock),
+      .s_axi_awcache(s_axi_awcache),
+      .s_axi_awprot (s_axi_awprot),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arlock (s_axi_arlock),
+      .s_axi_arcache(s_axi_arcache),
+      .s_axi_arprot (s_axi_arprot),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .image_ready  (image_ready),
+      .out_req_valid(image_out_req_valid),
+      .out_req_ready(image_out_req_ready),
+      .out_req      (image_out_req),
+      .out_rsp_valid(image_out_rsp_valid),
+      .out_rsp      (image_out_rsp),
+      .out_busy     (image_out_busy),
+      .out_swap_due (image_out_swap_due),
+      .in_req_valid (image_in_req_valid),
+      .in_req_ready (image_in_req_ready),
+      .in_req       (image_in_req),
+      .in_req_status(image_in_req_status),
+      .in_rsp_valid (image_in_rsp_valid),
+      .in_rsp       (image_in_rsp),
+      .in_busy      (image_in_busy),
+      .in_swap_due  (image_in_swap_due)
+  );
 
   // DMA not built: the manager stays idle
   assign m_axi_awid = '0;
@@ -447,6 +532,15 @@ module bdc_top #(
   assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready &&
                    !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !irq)
   else $error("bdc_top: register port active in core reset");
+
+  assert property (@(posedge clk) disable iff (!core_rst_n) !$isunknown(
+      {s_axi_awready, s_axi_wready, s_axi_arready, s_axi_bvalid, s_axi_rvalid}
+  ))
+  else $error("bdc_top: unknown image port control");
+
+  assert property (@(posedge clk) !rst_n |-> !s_axi_awready && !s_axi_wready &&
+                   !s_axi_arready && !s_axi_bvalid && !s_axi_rvalid)
+  else $error("bdc_top: image port active in core reset");
 `endif
 
 endmodule

@@ -14,6 +14,7 @@ module bdc_top_smoke_tb;
   localparam int unsigned ReadyPolls = 1000;
   localparam logic [1:0] Okay = 2'b00;
   localparam logic [1:0] Slverr = 2'b10;
+  localparam logic [1:0] Decerr = 2'b11;
 
   // register addresses
   localparam logic [15:0] AddrId = 16'h0000;
@@ -100,7 +101,16 @@ module bdc_top_smoke_tb;
   logic s_axil_rvalid;
   logic s_axil_rready = 1'b0;
 
-  // AXI4 image port, held idle
+  // AXI4 image port, single beats of one line
+  logic [31:0] s_axi_awaddr = '0;
+  logic s_axi_awvalid = 1'b0;
+  logic [127:0] s_axi_wdata = '0;
+  logic [15:0] s_axi_wstrb = '0;
+  logic s_axi_wvalid = 1'b0;
+  logic s_axi_bready = 1'b0;
+  logic [31:0] s_axi_araddr = '0;
+  logic s_axi_arvalid = 1'b0;
+  logic s_axi_rready = 1'b0;
   logic s_axi_awready;
   logic s_axi_wready;
   logic [3:0] s_axi_bid;
@@ -173,40 +183,40 @@ module bdc_top_smoke_tb;
       .s_axil_rvalid (s_axil_rvalid),
       .s_axil_rready (s_axil_rready),
       .s_axi_awid    ('0),
-      .s_axi_awaddr  ('0),
+      .s_axi_awaddr  (s_axi_awaddr),
       .s_axi_awlen   ('0),
-      .s_axi_awsize  ('0),
-      .s_axi_awburst ('0),
+      .s_axi_awsize  (3'd4),
+      .s_axi_awburst (2'b01),
       .s_axi_awlock  (1'b0),
       .s_axi_awcache ('0),
       .s_axi_awprot  ('0),
-      .s_axi_awvalid (1'b0),
+      .s_axi_awvalid (s_axi_awvalid),
       .s_axi_awready (s_axi_awready),
-      .s_axi_wdata   ('0),
-      .s_axi_wstrb   ('0),
-      .s_axi_wlast   (1'b0),
-      .s_axi_wvalid  (1'b0),
+      .s_axi_wdata   (s_axi_wdata),
+      .s_axi_wstrb   (s_axi_wstrb),
+      .s_axi_wlast   (1'b1),
+      .s_axi_wvalid  (s_axi_wvalid),
       .s_axi_wready  (s_axi_wready),
       .s_axi_bid     (s_axi_bid),
       .s_axi_bresp   (s_axi_bresp),
       .s_axi_bvalid  (s_axi_bvalid),
-      .s_axi_bready  (1'b1),
+      .s_axi_bready  (s_axi_bready),
       .s_axi_arid    ('0),
-      .s_axi_araddr  ('0),
+      .s_axi_araddr  (s_axi_araddr),
       .s_axi_arlen   ('0),
-      .s_axi_arsize  ('0),
-      .s_axi_arburst ('0),
+      .s_axi_arsize  (3'd4),
+      .s_axi_arburst (2'b01),
       .s_axi_arlock  (1'b0),
       .s_axi_arcache ('0),
       .s_axi_arprot  ('0),
-      .s_axi_arvalid (1'b0),
+      .s_axi_arvalid (s_axi_arvalid),
       .s_axi_arready (s_axi_arready),
       .s_axi_rid     (s_axi_rid),
       .s_axi_rdata   (s_axi_rdata),
       .s_axi_rresp   (s_axi_rresp),
       .s_axi_rlast   (s_axi_rlast),
       .s_axi_rvalid  (s_axi_rvalid),
-      .s_axi_rready  (1'b1),
+      .s_axi_rready  (s_axi_rready),
       .m_axi_awid    (m_axi_awid),
       .m_axi_awaddr  (m_axi_awaddr),
       .m_axi_awlen   (m_axi_awlen),
@@ -303,22 +313,17 @@ module bdc_top_smoke_tb;
         )) begin
       fail("unknown register port output");
     end
-    if ($isunknown(
-            {
-              s_axi_awready,
-              s_axi_wready,
-              s_axi_bid,
-              s_axi_bresp,
-              s_axi_bvalid,
-              s_axi_arready,
-              s_axi_rid,
-              s_axi_rdata,
-              s_axi_rresp,
-              s_axi_rlast,
-              s_axi_rvalid
-            }
+    // a response's payload need only be known while its valid is high
+    if ($isunknown({s_axi_awready, s_axi_wready, s_axi_bvalid, s_axi_arready, s_axi_rvalid})) begin
+      fail("unknown image port control");
+    end
+    if (s_axi_bvalid === 1'b1 && $isunknown({s_axi_bid, s_axi_bresp})) begin
+      fail("unknown image port write response");
+    end
+    if (s_axi_rvalid === 1'b1 && $isunknown(
+            {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
         )) begin
-      fail("unknown image port output");
+      fail("unknown image port read data");
     end
     if ($isunknown(
             {
@@ -429,6 +434,78 @@ module bdc_top_smoke_tb;
     axil_write(address, data, strobes, response);
     if (response !== expected_response) begin
       fail($sformatf("write %h gave resp %b, expected %b", address, response, expected_response));
+    end
+  endtask
+
+  // image port transfers of one line, each bounded by the response time
+  task automatic axi_write(input logic [31:0] address, input logic [127:0] data,
+                           input logic [15:0] strobes, output logic [1:0] response);
+    int unsigned waited;
+    @(posedge clk);
+    s_axi_awaddr  <= address;
+    s_axi_awvalid <= 1'b1;
+    s_axi_wdata   <= data;
+    s_axi_wstrb   <= strobes;
+    s_axi_wvalid  <= 1'b1;
+    s_axi_bready  <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      if (s_axi_awready) s_axi_awvalid <= 1'b0;
+      if (s_axi_wready) s_axi_wvalid <= 1'b0;
+      waited++;
+    end while (!s_axi_bvalid && waited < ResponseCycles);
+    if (!s_axi_bvalid) begin
+      fail($sformatf("no image write response at %h", address));
+      response = 2'bxx;
+    end else begin
+      response = s_axi_bresp;
+    end
+    s_axi_awvalid <= 1'b0;
+    s_axi_wvalid  <= 1'b0;
+    s_axi_bready  <= 1'b0;
+  endtask
+
+  task automatic axi_read(input logic [31:0] address, output logic [127:0] data,
+                          output logic [1:0] response);
+    int unsigned waited;
+    @(posedge clk);
+    s_axi_araddr  <= address;
+    s_axi_arvalid <= 1'b1;
+    s_axi_rready  <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      if (s_axi_arready) s_axi_arvalid <= 1'b0;
+      waited++;
+    end while (!s_axi_rvalid && waited < ResponseCycles);
+    if (!s_axi_rvalid) begin
+      fail($sformatf("no image read data at %h", address));
+      data = 'x;
+      response = 2'bxx;
+    end else begin
+      data = s_axi_rdata;
+      response = s_axi_rresp;
+      if (s_axi_rlast !== 1'b1) fail($sformatf("image read at %h without rlast", address));
+    end
+    s_axi_arvalid <= 1'b0;
+    s_axi_rready  <= 1'b0;
+  endtask
+
+  task automatic expect_image(input logic [31:0] address, input logic [127:0] expected,
+                              input logic [1:0] expected_response);
+    logic [127:0] data;
+    logic [  1:0] response;
+    axi_read(address, data, response);
+    if (response !== expected_response || data !== expected) begin
+      fail($sformatf(
+           "image read %h gave %h resp %b, expected %h resp %b",
+           address,
+           data,
+           response,
+           expected,
+           expected_response
+           ));
     end
   endtask
 
@@ -631,6 +708,28 @@ module bdc_top_smoke_tb;
     expect_write(base + 16'h034, 32'd2_000, 4'hF, Okay);
     expect_write(base + 16'h000, 32'h0, 4'hF, Okay);
     expect_write(base + 16'h004, 32'h0000_1234, 4'hF, Okay);
+
+    // image port: each ring's output back bank keeps its own line, the input
+    // image and counters read zero before the first cycle completes
+    begin
+      logic [127:0] line[RINGS];
+      logic [1:0] response;
+      for (int r = 0; r < RINGS; r++) begin
+        line[r] = {$urandom, $urandom, $urandom, $urandom};
+        axi_write(32'h0001_0000 * r + 32'h0000_0120, line[r], 16'hFFFF, response);
+        if (response !== Okay) fail($sformatf("image write of ring %0d gave %b", r, response));
+      end
+      axi_write(32'h0000_0120, 128'h0, 16'h0000, response);
+      if (response !== Okay) fail($sformatf("image write without strobes gave %b", response));
+      axi_write(32'h0000_4000, 128'h1, 16'hFFFF, response);
+      if (response !== Slverr) fail($sformatf("input image write gave %b", response));
+      for (int r = 0; r < RINGS; r++) begin
+        expect_image(32'h0001_0000 * r + 32'h0000_0120, line[r], Okay);
+        expect_image(32'h0001_0000 * r + 32'h0000_4120, 128'h0, Okay);
+        expect_image(32'h0001_0000 * r + 32'h0000_8100, 128'h0, Okay);
+      end
+      expect_image(32'h0002_0000, 128'h0, Decerr);
+    end
 
     check_outputs_known();
     repeat (50) @(posedge clk);
