@@ -100,38 +100,42 @@ module bdc_rx_buffer #(
   // ---------------------------------------------------------------------
   // write side
 
-  logic                       ready_q;
-  logic                       mac_fire;
-  logic                       word_valid_q;
-  rx_t                        word_q;
-  logic                       in_frame_q;
-  logic                       store_q;
-  logic                       full_q;
-  logic                       foreign_q;
-  logic                       forwarded_q;
-  logic                       tag_known_q;
-  wire_tag_t                  tag_q;
-  logic      [IndexWidth-1:0] index_q;
-  logic      [     LEN_W-1:0] bytes_q;
-  pointer_t                   write_q;
-  pointer_t                   start_q;
-  pointer_t                   free_q;
-  pointer_t                   published_q;
-  pointer_t                   used;
-  logic      [IndexWidth-1:0] index;
-  logic                       frame_store;
-  logic                       foreign_now;
-  logic                       frame_forwarded;
-  logic                       frame_tag_known;
-  wire_tag_t                  frame_tag;
-  logic      [     LEN_W-1:0] frame_bytes;
-  logic                       room;
-  logic                       data_write;
-  pointer_t                   data_pointer;
-  logic                       frame_end;
-  logic                       frame_failed;
-  logic                       frame_good;
-  logic                       frame_full;
+  logic                         ready_q;
+  logic                         mac_fire;
+  logic                         word_valid_q;
+  rx_t                          word_q;
+  logic                         in_frame_q;
+  logic                         store_q;
+  logic                         full_q;
+  logic                         foreign_q;
+  logic                         forwarded_q;
+  logic                         tag_known_q;
+  wire_tag_t                    tag_q;
+  logic      [  IndexWidth-1:0] index_q;
+  logic      [       LEN_W-1:0] bytes_q;
+  pointer_t                     write_q;
+  pointer_t                     start_q;
+  pointer_t                     free_q;
+  pointer_t                     published_q;
+  pointer_t                     used;
+  logic      [  IndexWidth-1:0] index;
+  logic                         frame_store;
+  logic                         foreign_now;
+  logic                         frame_forwarded;
+  logic                         frame_tag_known;
+  wire_tag_t                    frame_tag;
+  logic      [       LEN_W-1:0] frame_bytes;
+  logic                         room;
+  logic                         data_write;
+  pointer_t                     data_pointer;
+  logic      [            15:0] ethertype_q;
+  logic                         write_pending_q;
+  logic      [AddressWidth-1:0] write_address_q;
+  logic      [      WORD_W-1:0] write_data_q;
+  logic                         frame_end;
+  logic                         frame_failed;
+  logic                         frame_good;
+  logic                         frame_full;
 
   assign mac_ready = ready_q;
   assign mac_fire = mac_valid && mac_ready;
@@ -149,7 +153,7 @@ module bdc_rx_buffer #(
     frame_bytes = (word_q.word.sof ? '0 : bytes_q) + LEN_W'(word_q.word.bytes);
 
     foreign_now = index == TagWordIndex &&
-        {word_q.word.data[7:0], word_q.word.data[15:8]} != ethertype;
+        {word_q.word.data[7:0], word_q.word.data[15:8]} != ethertype_q;
     if (index == TagWordIndex) begin
       frame_tag = wire_tag_t'(word_q.word.data[31:16]);
       frame_tag_known = 1'b1;
@@ -214,17 +218,29 @@ module bdc_rx_buffer #(
       .count    ()
   );
 
-  assign header_write = publish_valid && !data_write;
+  assign header_write = publish_valid && !write_pending_q;
   assign publish_pop  = header_write && header_phase_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_valid_q <= 1'b0;
       word_q <= '0;
+      ethertype_q <= '0;
+      write_pending_q <= 1'b0;
+      write_address_q <= '0;
+      write_data_q <= '0;
     end else begin
       word_valid_q <= mac_fire;
       if (mac_fire) begin
         word_q <= mac_word;
+      end
+      ethertype_q <= ethertype;
+
+      // the memory write goes out a cycle after the decision
+      write_pending_q <= data_write;
+      if (data_write) begin
+        write_address_q <= data_pointer[AddressWidth-1:0];
+        write_data_q <= word_q.word.data;
       end
     end
   end
@@ -416,19 +432,19 @@ module bdc_rx_buffer #(
   end
 
   // one port: data writes, header writes, head fetches, then word reads
-  assign main_read = !data_write && !header_write && main_issued_q != 2'd2 && free_q != published_q;
-  assign forward_read = !data_write && !header_write && !main_read &&
+  assign main_read = !write_pending_q && !header_write && main_issued_q != 2'd2 && free_q != published_q;
+  assign forward_read = !write_pending_q && !header_write && !main_read &&
       forward_queue_valid && forward_issued_q != 2'd2;
-  assign read_ready = ready_q && !data_write && !header_write && !main_read && !forward_read;
+  assign read_ready = ready_q && !write_pending_q && !header_write && !main_read && !forward_read;
   assign external_read = read_valid && read_ready;
-  assign ram_write = data_write || header_write;
+  assign ram_write = write_pending_q || header_write;
   assign ram_request = ram_write || main_read || forward_read || external_read;
 
   always_comb begin
     ram_address = read_address;
-    ram_wdata   = word_q.word.data;
-    if (data_write) begin
-      ram_address = data_pointer[AddressWidth-1:0];
+    ram_wdata   = write_data_q;
+    if (write_pending_q) begin
+      ram_address = write_address_q;
     end else if (header_write) begin
       ram_address = publish_job.start[AddressWidth-1:0] + AddressWidth'(header_phase_q);
       ram_wdata   = header_phase_q ? publish_job.sfd_count : WORD_W'(publish_job.header);
