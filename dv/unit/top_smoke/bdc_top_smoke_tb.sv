@@ -509,6 +509,280 @@ module bdc_top_smoke_tb;
     end
   endtask
 
+  // ---------------------------------------------------------------------
+  // loop of port 0 to port 1 through one node
+
+  // The node of the loop test stands for the whole ring: it adds one to the
+  // hop count and to each WKC and fills every input byte with a pattern of
+  // the datagram's address, then sends the frame on port 1 with a new FCS.
+  localparam int unsigned LoopNodes = 1;
+  localparam logic [15:0] LoopEthertype = 16'h88B5;
+
+  typedef byte unsigned frame_t[$];
+
+  string  test_name;
+  frame_t sent_frames      [$];
+  frame_t loop_frames      [$];
+  frame_t tx_wire;
+  int     loop_bad_fcs = 0;
+
+  function automatic logic [31:0] crc32(frame_t bytes);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    foreach (bytes[i]) begin
+      crc ^= 32'(bytes[i]);
+      for (int b = 0; b < 8; b++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+    end
+    return ~crc;
+  endfunction
+
+  function automatic byte unsigned input_pattern(logic [31:0] address, int index);
+    return 8'(address[7:0] + 8'(index)) ^ 8'hA5;
+  endfunction
+
+  function automatic frame_t node_process(frame_t frame);
+    frame_t out;
+    int position;
+    int area_end;
+    out = frame;
+    if (out.size() < 22 || {out[12], out[13]} != LoopEthertype) return out;
+    {out[17], out[16]} = {out[17], out[16]} + 16'd1;
+    area_end = 22 + int'({out[19][2:0], out[18]});
+    position = 22;
+    while (position + 12 <= area_end) begin
+      logic [31:0] address;
+      int outputs;
+      int inputs;
+      logic [15:0] wkc;
+      address = {out[position+5], out[position+4], out[position+3], out[position+2]};
+      outputs = int'({out[position+7][2:0], out[position+6]});
+      inputs  = int'({out[position+9][2:0], out[position+8]});
+      if (position + 12 + outputs + inputs > area_end) break;
+      if (out[position] != 8'h00) begin
+        for (int i = 0; i < inputs; i++) begin
+          out[position+10+outputs+i] = input_pattern(address, i);
+        end
+        wkc = {out[position+11+outputs+inputs], out[position+10+outputs+inputs]} + 16'd1;
+        {out[position+11+outputs+inputs], out[position+10+outputs+inputs]} = wkc;
+      end
+      if (!out[position+1][7]) break;
+      position += 12 + outputs + inputs;
+    end
+    return out;
+  endfunction
+
+  // frames leaving port 0, checked against their own FCS
+  always @(posedge gmii_tx_clk) begin
+    if (gmii_tx_en[0] === 1'b1) begin
+      tx_wire.push_back(gmii_txd[0]);
+    end else if (tx_wire.size() > 0) begin
+      frame_t frame;
+      logic [31:0] fcs;
+      int start;
+      int last;
+      start = 0;
+      last  = tx_wire.size() - 1;
+      while (start <= last && tx_wire[start] == 8'h55) start++;
+      if (start <= last && tx_wire[start] == 8'hD5 && last - start >= 64) begin
+        frame = tx_wire[start+1:last-4];
+        fcs   = {tx_wire[last], tx_wire[last-1], tx_wire[last-2], tx_wire[last-3]};
+        if (fcs != crc32(frame)) loop_bad_fcs++;
+        sent_frames.push_back(frame);
+        if (test_name == "loop") loop_frames.push_back(node_process(frame));
+      end else begin
+        loop_bad_fcs++;
+      end
+      tx_wire = {};
+    end
+  end
+
+  // processed frames into port 1, one at a time with the minimum gap
+  initial begin
+    frame_t frame;
+    logic [31:0] fcs;
+    forever begin
+      @(posedge gmii_rx_clk[1]);
+      if (loop_frames.size() > 0) begin
+        frame = loop_frames.pop_front();
+        fcs   = crc32(frame);
+        for (int i = 0; i < 4; i++) frame.push_back(fcs[8*i+:8]);
+        for (int i = 0; i < 8; i++) begin
+          gmii_rxd[1]   <= (i == 7) ? 8'hD5 : 8'h55;
+          gmii_rx_dv[1] <= 1'b1;
+          @(posedge gmii_rx_clk[1]);
+        end
+        foreach (frame[i]) begin
+          gmii_rxd[1] <= frame[i];
+          @(posedge gmii_rx_clk[1]);
+        end
+        gmii_rxd[1]   <= 8'h00;
+        gmii_rx_dv[1] <= 1'b0;
+        repeat (12) @(posedge gmii_rx_clk[1]);
+      end
+    end
+  end
+
+  // descriptors of the loop table: command, address, out, in, expected WKC
+  typedef struct {
+    logic [7:0]  command;
+    logic [31:0] address;
+    int          out_offset;
+    int          out_len;
+    int          in_offset;
+    int          in_len;
+  } loop_desc_t;
+
+  localparam int LoopDescs = 3;
+  loop_desc_t loop_descs[LoopDescs] = '{
+      '{8'h0C, 32'h0001_1000, 32'h040, 4, 32'h100, 6},
+      '{8'h0A, 32'h0001_2000, 32'h000, 0, 32'h120, 5},
+      '{8'h0B, 32'h0001_3000, 32'h080, 8, 32'h140, 0}
+  };
+
+  task automatic run_loop();
+    logic [15:0] base;
+    logic [127:0] output_line[2];
+    logic [31:0] data;
+    logic [1:0] response;
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [63:0] start;
+    logic [31:0] swaps;
+    logic [31:0] cycle;
+    int unsigned polls;
+
+    base = 16'h4000;
+
+    // ring settings, a table of slot 0 with two datagrams and slot 1 with one
+    expect_write(base + 16'h018, LoopNodes, 4'hF, Okay);
+    expect_write(base + 16'h028, 32'd40_000, 4'hF, Okay);
+    expect_write(base + 16'h02C, 32'd1, 4'hF, Okay);
+    expect_write(base + 16'h030, 32'd8_000, 4'hF, Okay);
+    expect_write(base + 16'h034, 32'd1_000, 4'hF, Okay);
+    expect_write(base + 16'h038, 32'd20_000, 4'hF, Okay);
+    for (int d = 0; d < LoopDescs; d++) begin
+      logic [15:0] entry;
+      entry = base + 16'h2000 + 16'(16 * d);
+      expect_write(entry + 16'h0, loop_descs[d].address, 4'hF, Okay);
+      expect_write(entry + 16'h4, {16'd1, 8'd0, loop_descs[d].command}, 4'hF, Okay);
+      expect_write(entry + 16'h8, {
+                   5'd0, 11'(loop_descs[d].out_len), 2'd0, 14'(loop_descs[d].out_offset)}, 4'hF,
+                   Okay);
+      expect_write(entry + 16'hC, {
+                   5'd0, 11'(loop_descs[d].in_len), 2'd0, 14'(loop_descs[d].in_offset)}, 4'hF,
+                   Okay);
+    end
+    expect_write(base + 16'h400, 32'd0, 4'hF, Okay);
+    expect_write(base + 16'h404, {1'b1, 1'b0, 4'd0, 10'd2, 7'd0, 9'd0}, 4'hF, Okay);
+    expect_write(base + 16'h408, 32'd15_000, 4'hF, Okay);
+    expect_write(base + 16'h40C, {1'b1, 1'b0, 4'd0, 10'd1, 7'd0, 9'd2}, 4'hF, Okay);
+
+    // output image lines, committed for the first swap point
+    for (int i = 0; i < 2; i++) begin
+      output_line[i] = {$urandom, $urandom, $urandom, $urandom};
+      axi_write(32'h0000_0040 + 32'h40 * i, output_line[i], 16'hFFFF, response);
+      if (response !== Okay) fail($sformatf("output image write gave %b", response));
+    end
+    expect_write(base + 16'h040, 32'h1, 4'hF, Okay);
+    expect_read(base + 16'h044, 32'h1, Okay);
+
+    // start a little after now and wait for the first completed cycle
+    axil_read(AddrTimeNsLo, low, response);
+    axil_read(AddrTimeNsHi, high, response);
+    start = {high, low} + 64'd30_000;
+    expect_write(base + 16'h020, start[31:0], 4'hF, Okay);
+    expect_write(base + 16'h024, start[63:32], 4'hF, Okay);
+    expect_write(base + 16'h000, 32'h1, 4'hF, Okay);
+    polls = 0;
+    do begin
+      repeat (500) @(posedge clk);
+      axil_read(base + 16'h048, swaps, response);
+      polls++;
+    end while (swaps == 0 && polls < 400);
+    if (swaps == 0) begin
+      fail("no input swap after 200,000 core cycles of running");
+      return;
+    end
+
+    // frames on the wire carry the committed outputs
+    if (sent_frames.size() < 2) fail($sformatf("%0d frames left port 0", sent_frames.size()));
+    if (loop_bad_fcs != 0) fail($sformatf("%0d frames left port 0 with a bad FCS", loop_bad_fcs));
+    foreach (sent_frames[f]) begin
+      frame_t frame;
+      int first;
+      int last;
+      int position;
+      frame = sent_frames[f];
+      first = (frame[22] == loop_descs[2].command) ? 2 : 0;
+      last  = (first == 2) ? 2 : 1;
+      if ({frame[12], frame[13]} != LoopEthertype || {frame[17], frame[16]} != 16'd0) begin
+        fail("frame on port 0 is not a fresh fieldbus frame");
+        continue;
+      end
+      position = 22;
+      for (int d = first; d <= last; d++) begin
+        if (frame[position] != loop_descs[d].command) begin
+          fail($sformatf("datagram %0d of a frame has command %h", d, frame[position]));
+          break;
+        end
+        for (int i = 0; i < loop_descs[d].out_len; i++) begin
+          if (frame[position+10+i] != output_line[d/2][8*i+:8]) begin
+            fail($sformatf("output byte %0d of datagram %0d is %h", i, d, frame[position+10+i]));
+            break;
+          end
+        end
+        position += 12 + loop_descs[d].out_len + loop_descs[d].in_len;
+      end
+    end
+
+    // input image, status words and counters of the completed cycle
+    begin
+      logic [127:0] line;
+      logic [ 31:0] swaps_port;
+      axi_read(32'h0000_8100, line, response);
+      cycle = line[31:0];
+      swaps_port = line[63:32];
+      if (response !== Okay || swaps_port == 0) fail($sformatf("counter line reads %h", line));
+      for (int d = 0; d < LoopDescs; d++) begin
+        logic [15:0] wkc;
+        int offset;
+        offset = loop_descs[d].in_offset;
+        axi_read(32'(offset), line, response);
+        for (int i = 0; i < loop_descs[d].in_len; i++) begin
+          if (line[8*i+:8] !== input_pattern(loop_descs[d].address, i)) begin
+            fail($sformatf("input byte %0d of datagram %0d reads %h", i, d, line[8*i+:8]));
+          end
+        end
+        wkc = line[8*loop_descs[d].in_len+:16];
+        if (wkc !== 16'd1) fail($sformatf("WKC of datagram %0d reads %h", d, wkc));
+      end
+      axi_read(32'h0000_8000, line, response);
+      if (line[31:0] !== {16'd0, 9'(LoopNodes), 7'b000_0010} ||
+          line[63:32] !== {16'd0, 9'(LoopNodes), 7'b000_0010}) begin
+        fail($sformatf("status words of slots 0 and 1 read %h", line[63:0]));
+      end
+    end
+    expect_read(base + 16'h04C, cycle, Okay);
+    axil_read(base + 16'h06C, data, response);
+    if (data !== 32'd0) fail($sformatf("RING_FRAMES_LOST reads %0d", data));
+    axil_read(AddrIrqStatus, data, response);
+    if (data[0] !== 1'b1) fail($sformatf("IRQ_STATUS reads %h without RING0_CYCLE", data));
+    axil_read(base + 16'h100, data, response);
+    if (data < 32'd2) fail($sformatf("FRAMES_OUT of port 0 reads %0d", data));
+    axil_read(base + 16'h148, data, response);
+    if (data < 32'd2) fail($sformatf("FRAMES_IN of port 1 reads %0d", data));
+
+    // a disabled ring drains and stops
+    expect_write(base + 16'h000, 32'h0, 4'hF, Okay);
+    polls = 0;
+    do begin
+      repeat (500) @(posedge clk);
+      axil_read(base + 16'h060, data, response);
+      polls++;
+    end while (data[1:0] != 2'b00 && polls < 200);
+    if (data[1:0] != 2'b00) fail($sformatf("RING_STATUS reads %h after the disable", data));
+  endtask
+
   // Assertions are held off until every domain has seen its reset on a clock
   // edge. A synchronizer that starts low passes no reset edge on, so the
   // flops behind it reset only at their first clock and are random until then.
@@ -527,9 +801,8 @@ module bdc_top_smoke_tb;
     rst_n <= 1'b1;
   endtask
 
-  logic  [31:0] ring_values  [RINGS][Settings];
-  logic  [31:0] status_ready;
-  string        test_name;
+  logic [31:0] ring_values  [RINGS][Settings];
+  logic [31:0] status_ready;
 
   initial begin
     int unsigned first_ready;
@@ -575,160 +848,165 @@ module bdc_top_smoke_tb;
       status_ready = data;
     end
 
-    // identification
-    expect_read(AddrId, ExpectedId, Okay);
-    expect_read(AddrVersion, ExpectedVersion, Okay);
-    expect_read(AddrConfig0, ExpectedConfig0, Okay);
-    expect_read(AddrConfig1, ExpectedConfig1, Okay);
+    if (test_name == "loop") begin
+      run_loop();
+    end else begin
+      // identification
+      expect_read(AddrId, ExpectedId, Okay);
+      expect_read(AddrVersion, ExpectedVersion, Okay);
+      expect_read(AddrConfig0, ExpectedConfig0, Okay);
+      expect_read(AddrConfig1, ExpectedConfig1, Okay);
 
-    // scratch and refusals
-    expect_write(AddrScratch, 32'h5A5A_0001 ^ $urandom, 4'hF, Okay);
-    expect_write(AddrId, 32'h0, 4'hF, Slverr);
-    expect_read(AddrServoCtrl, 32'h0, Slverr);
-    expect_write(AddrScratch, 32'h1234_5678, 4'h7, Slverr);
-    expect_read(AddrErrPop, 32'h0, Okay);
-    expect_read(AddrErrCount, 32'h0, Okay);
+      // scratch and refusals
+      expect_write(AddrScratch, 32'h5A5A_0001 ^ $urandom, 4'hF, Okay);
+      expect_write(AddrId, 32'h0, 4'hF, Slverr);
+      expect_read(AddrServoCtrl, 32'h0, Slverr);
+      expect_write(AddrScratch, 32'h1234_5678, 4'h7, Slverr);
+      expect_read(AddrErrPop, 32'h0, Okay);
+      expect_read(AddrErrCount, 32'h0, Okay);
 
-    // ring settings: reset values, then writes read back
-    for (int r = 0; r < RINGS; r++) begin
-      base = 16'(16'h4000 * (r + 1));
-      for (int i = 0; i < Settings; i++) begin
-        expect_read(base + settings[i].offset, settings[i].reset, Okay);
-      end
-      expect_read(base + 16'h058, 32'hFFFF_FFFF, Okay);
-      for (int i = 0; i < Settings; i++) begin
-        ring_values[r][i] = $urandom & settings[i].mask;
-      end
-      // keep the guard legal, because a guard below 112 is refused
-      ring_values[r][11] = 32'd112 + ($urandom % 32'd100_000);
-      for (int i = 0; i < Settings; i++) begin
-        expect_write(base + settings[i].offset, ring_values[r][i], 4'hF, Okay);
-      end
-    end
-    for (int r = 0; r < RINGS; r++) begin
-      base = 16'(16'h4000 * (r + 1));
-      for (int i = 0; i < Settings; i++) begin
-        expect_read(base + settings[i].offset, ring_values[r][i], Okay);
-      end
-      expect_write(base + 16'h034, 32'd111, 4'hF, Slverr);
-      expect_read(base + 16'h034, ring_values[r][11], Okay);
-    end
-
-    // a slot and a descriptor word by word
-    expect_write(16'h4000 + 16'h400 + 16'h8 * 5, 32'h0001_2345, 4'hF, Okay);
-    expect_write(16'h4000 + 16'h404 + 16'h8 * 5, 32'h8003_0007, 4'hF, Okay);
-    expect_read(16'h4000 + 16'h400 + 16'h8 * 5, 32'h0001_2345, Okay);
-    expect_read(16'h4000 + 16'h404 + 16'h8 * 5, 32'h8003_0007, Okay);
-    expect_write(16'h8000 + 16'h2000 + 16'h10 * 300 + 16'h4, 32'h0003_0005, 4'hF, Okay);
-    expect_write(16'h8000 + 16'h2000 + 16'h10 * 300 + 16'h8, 32'h0010_0040, 4'hF, Okay);
-    expect_write(16'h8000 + 16'h2000 + 16'h10 * 300 + 16'h4, 32'h0000_000D, 4'hF, Slverr);
-    expect_read(16'h8000 + 16'h2000 + 16'h10 * 300 + 16'h4, 32'h0003_0005, Okay);
-    expect_read(16'h8000 + 16'h2000 + 16'h10 * 300 + 16'h8, 32'h0010_0040, Okay);
-    expect_read(16'h8000 + 16'h2000 + 16'h10 * 300 + 16'h0, 32'h0000_0000, Okay);
-
-    // only the links coming up have raised a cause, and none is enabled
-    expect_read(AddrIrqStatus, 32'h0000_1000, Okay);
-    if (irq !== 1'b0) fail("irq raised with no enabled cause");
-    expect_write(AddrIrqStatus, 32'h0000_1000, 4'hF, Okay);
-    expect_read(AddrIrqStatus, 32'h0, Okay);
-    expect_write(AddrIrqEnable, 32'h0000_0100, 4'hF, Okay);
-    expect_write(AddrIrqForce, 32'h0000_0100, 4'hF, Okay);
-    repeat (2) @(posedge clk);
-    if (irq !== 1'b1) fail("forced and enabled cause left irq low");
-    expect_write(AddrIrqStatus, 32'h0000_0100, 4'hF, Okay);
-    repeat (2) @(posedge clk);
-    if (irq !== 1'b0) fail("irq stayed high after its cause was cleared");
-
-    // all four links fall in one cycle: four records, none lost
-    link_up <= '0;
-    repeat (20) @(posedge clk);
-    expect_read(AddrStatus, status_ready & 32'h0000_01F0, Okay);
-    expect_read(AddrErrCount, 32'h0000_0004, Okay);
-    begin
-      logic [ 3:0] ports_seen;
-      logic [31:0] data;
-      logic [ 1:0] response;
-      ports_seen = '0;
-      for (int i = 0; i < 4; i++) begin
-        axil_read(AddrErrPop, data, response);
-        if (response !== Okay || data[31] !== 1'b1 || data[7:0] !== 8'h13 ||
-            data[12] !== data[9] || data[30:13] !== '0 || data[11:10] !== '0) begin
-          fail($sformatf("link down record %0d reads %h", i, data));
-        end else begin
-          ports_seen[data[9:8]] = 1'b1;
+      // ring settings: reset values, then writes read back
+      for (int r = 0; r < RINGS; r++) begin
+        base = 16'(16'h4000 * (r + 1));
+        for (int i = 0; i < Settings; i++) begin
+          expect_read(base + settings[i].offset, settings[i].reset, Okay);
+        end
+        expect_read(base + 16'h058, 32'hFFFF_FFFF, Okay);
+        for (int i = 0; i < Settings; i++) begin
+          ring_values[r][i] = $urandom & settings[i].mask;
+        end
+        // keep the guard legal, because a guard below 112 is refused
+        ring_values[r][11] = 32'd112 + ($urandom % 32'd100_000);
+        for (int i = 0; i < Settings; i++) begin
+          expect_write(base + settings[i].offset, ring_values[r][i], 4'hF, Okay);
         end
       end
-      if (ports_seen !== 4'hF) fail($sformatf("link down records cover ports %b", ports_seen));
-    end
-    expect_read(AddrErrPop, 32'h0, Okay);
-    expect_read(AddrErrCount, 32'h0, Okay);
-    expect_read(AddrIrqStatus, 32'h0000_3000, Okay);
-    link_up <= '1;
-
-    // time load, then a snapshot at or after the loaded time with a new epoch
-    expect_write(AddrTimeLoadLo, 32'h1000_0000, 4'hF, Okay);
-    expect_write(AddrTimeLoadHi, 32'h0000_0002, 4'hF, Okay);
-    expect_write(AddrTimeCmd, 32'h3, 4'hF, Slverr);
-    expect_write(AddrTimeCmd, 32'h1, 4'hF, Okay);
-    begin
-      logic [31:0] low;
-      logic [31:0] high;
-      logic [ 1:0] response;
-      axil_read(AddrTimeNsLo, low, response);
-      axil_read(AddrTimeNsHi, high, response);
-      if (high !== 32'h2 || low < 32'h1000_0000 || low > 32'h1000_0000 + 32'd1000) begin
-        fail($sformatf("time after load reads %h_%h", high, low));
-      end
-      expect_read(AddrTimeEpoch, 32'h1, Okay);
-    end
-    expect_write(AddrTimeRate, 32'd4_473_925, 4'hF, Slverr);
-    expect_write(AddrTimeRate, -32'sd4_473_924, 4'hF, Okay);
-
-    // ring enable is refused without a valid slot 0, then accepted
-    base = 16'h4000;
-    expect_write(base + 16'h028, 32'd31_250, 4'hF, Okay);
-    expect_write(base + 16'h02C, 32'd4, 4'hF, Okay);
-    expect_write(base + 16'h030, 32'd10_000, 4'hF, Okay);
-    expect_write(base + 16'h034, 32'd1_000, 4'hF, Okay);
-    expect_write(base + 16'h038, 32'd500_000, 4'hF, Okay);
-    expect_write(base + 16'h03C, 32'd1_000_000, 4'hF, Okay);
-    expect_write(base + 16'h018, 32'd8, 4'hF, Okay);
-    expect_write(base + 16'h400, 32'd0, 4'hF, Okay);
-    expect_write(base + 16'h404, 32'h0000_0000, 4'hF, Okay);
-    expect_write(base + 16'h000, 32'h1, 4'hF, Slverr);
-    expect_read(base + 16'h000, 32'h0, Okay);
-    expect_write(base + 16'h404, 32'h8000_0000, 4'hF, Okay);
-    expect_write(base + 16'h404 + 16'h8 * 5, 32'hC003_0007, 4'hF, Okay);
-    expect_write(base + 16'h400 + 16'h8 * 5, 32'd125_000, 4'hF, Okay);
-    expect_write(base + 16'h000, 32'h1, 4'hF, Slverr);
-    expect_write(base + 16'h400 + 16'h8 * 5, 32'd124_999, 4'hF, Okay);
-    expect_write(base + 16'h000, 32'h1, 4'hF, Okay);
-    expect_read(base + 16'h000, 32'h1, Okay);
-    expect_write(base + 16'h004, 32'h0000_1234, 4'hF, Slverr);
-    expect_write(base + 16'h034, 32'd2_000, 4'hF, Okay);
-    expect_write(base + 16'h000, 32'h0, 4'hF, Okay);
-    expect_write(base + 16'h004, 32'h0000_1234, 4'hF, Okay);
-
-    // image port: each ring's output back bank keeps its own line, the input
-    // image and counters read zero before the first cycle completes
-    begin
-      logic [127:0] line[RINGS];
-      logic [1:0] response;
       for (int r = 0; r < RINGS; r++) begin
-        line[r] = {$urandom, $urandom, $urandom, $urandom};
-        axi_write(32'h0001_0000 * r + 32'h0000_0120, line[r], 16'hFFFF, response);
-        if (response !== Okay) fail($sformatf("image write of ring %0d gave %b", r, response));
+        base = 16'(16'h4000 * (r + 1));
+        for (int i = 0; i < Settings; i++) begin
+          expect_read(base + settings[i].offset, ring_values[r][i], Okay);
+        end
+        expect_write(base + 16'h034, 32'd111, 4'hF, Slverr);
+        expect_read(base + 16'h034, ring_values[r][11], Okay);
       end
-      axi_write(32'h0000_0120, 128'h0, 16'h0000, response);
-      if (response !== Okay) fail($sformatf("image write without strobes gave %b", response));
-      axi_write(32'h0000_4000, 128'h1, 16'hFFFF, response);
-      if (response !== Slverr) fail($sformatf("input image write gave %b", response));
-      for (int r = 0; r < RINGS; r++) begin
-        expect_image(32'h0001_0000 * r + 32'h0000_0120, line[r], Okay);
-        expect_image(32'h0001_0000 * r + 32'h0000_4120, 128'h0, Okay);
-        expect_image(32'h0001_0000 * r + 32'h0000_8100, 128'h0, Okay);
+
+      // a slot and a descriptor word by word
+      expect_write(16'h4000 + 16'h400 + 16'h8 * 5, 32'h0001_2345, 4'hF, Okay);
+      expect_write(16'h4000 + 16'h404 + 16'h8 * 5, 32'h8003_0007, 4'hF, Okay);
+      expect_read(16'h4000 + 16'h400 + 16'h8 * 5, 32'h0001_2345, Okay);
+      expect_read(16'h4000 + 16'h404 + 16'h8 * 5, 32'h8003_0007, Okay);
+      expect_write(16'h8000 + 16'h2000 + 16'h10 * 300 + 16'h4, 32'h0003_0005, 4'hF, Okay);
+      expect_write(16'h8000 + 16'h2000 + 16'h10 * 300 + 16'h8, 32'h0010_0040, 4'hF, Okay);
+      expect_write(16'h8000 + 16'h2000 + 16'h10 * 300 + 16'h4, 32'h0000_000D, 4'hF, Slverr);
+      expect_read(16'h8000 + 16'h2000 + 16'h10 * 300 + 16'h4, 32'h0003_0005, Okay);
+      expect_read(16'h8000 + 16'h2000 + 16'h10 * 300 + 16'h8, 32'h0010_0040, Okay);
+      expect_read(16'h8000 + 16'h2000 + 16'h10 * 300 + 16'h0, 32'h0000_0000, Okay);
+
+      // only the links coming up have raised a cause, and none is enabled
+      expect_read(AddrIrqStatus, 32'h0000_1000, Okay);
+      if (irq !== 1'b0) fail("irq raised with no enabled cause");
+      expect_write(AddrIrqStatus, 32'h0000_1000, 4'hF, Okay);
+      expect_read(AddrIrqStatus, 32'h0, Okay);
+      expect_write(AddrIrqEnable, 32'h0000_0100, 4'hF, Okay);
+      expect_write(AddrIrqForce, 32'h0000_0100, 4'hF, Okay);
+      repeat (2) @(posedge clk);
+      if (irq !== 1'b1) fail("forced and enabled cause left irq low");
+      expect_write(AddrIrqStatus, 32'h0000_0100, 4'hF, Okay);
+      repeat (2) @(posedge clk);
+      if (irq !== 1'b0) fail("irq stayed high after its cause was cleared");
+
+      // all four links fall in one cycle: four records, none lost
+      link_up <= '0;
+      repeat (20) @(posedge clk);
+      expect_read(AddrStatus, status_ready & 32'h0000_01F0, Okay);
+      expect_read(AddrErrCount, 32'h0000_0004, Okay);
+      begin
+        logic [ 3:0] ports_seen;
+        logic [31:0] data;
+        logic [ 1:0] response;
+        ports_seen = '0;
+        for (int i = 0; i < 4; i++) begin
+          axil_read(AddrErrPop, data, response);
+          if (response !== Okay || data[31] !== 1'b1 || data[7:0] !== 8'h13 ||
+            data[12] !== data[9] || data[30:13] !== '0 || data[11:10] !== '0) begin
+            fail($sformatf("link down record %0d reads %h", i, data));
+          end else begin
+            ports_seen[data[9:8]] = 1'b1;
+          end
+        end
+        if (ports_seen !== 4'hF) fail($sformatf("link down records cover ports %b", ports_seen));
       end
-      expect_image(32'h0002_0000, 128'h0, Decerr);
+      expect_read(AddrErrPop, 32'h0, Okay);
+      expect_read(AddrErrCount, 32'h0, Okay);
+      expect_read(AddrIrqStatus, 32'h0000_3000, Okay);
+      link_up <= '1;
+
+      // time load, then a snapshot at or after the loaded time with a new epoch
+      expect_write(AddrTimeLoadLo, 32'h1000_0000, 4'hF, Okay);
+      expect_write(AddrTimeLoadHi, 32'h0000_0002, 4'hF, Okay);
+      expect_write(AddrTimeCmd, 32'h3, 4'hF, Slverr);
+      expect_write(AddrTimeCmd, 32'h1, 4'hF, Okay);
+      begin
+        logic [31:0] low;
+        logic [31:0] high;
+        logic [ 1:0] response;
+        axil_read(AddrTimeNsLo, low, response);
+        axil_read(AddrTimeNsHi, high, response);
+        if (high !== 32'h2 || low < 32'h1000_0000 || low > 32'h1000_0000 + 32'd1000) begin
+          fail($sformatf("time after load reads %h_%h", high, low));
+        end
+        expect_read(AddrTimeEpoch, 32'h1, Okay);
+      end
+      expect_write(AddrTimeRate, 32'd4_473_925, 4'hF, Slverr);
+      expect_write(AddrTimeRate, -32'sd4_473_924, 4'hF, Okay);
+
+      // ring enable is refused without a valid slot 0, then accepted
+      base = 16'h4000;
+      expect_write(base + 16'h028, 32'd31_250, 4'hF, Okay);
+      expect_write(base + 16'h02C, 32'd4, 4'hF, Okay);
+      expect_write(base + 16'h030, 32'd10_000, 4'hF, Okay);
+      expect_write(base + 16'h034, 32'd1_000, 4'hF, Okay);
+      expect_write(base + 16'h038, 32'd500_000, 4'hF, Okay);
+      expect_write(base + 16'h03C, 32'd1_000_000, 4'hF, Okay);
+      expect_write(base + 16'h018, 32'd8, 4'hF, Okay);
+      expect_write(base + 16'h400, 32'd0, 4'hF, Okay);
+      expect_write(base + 16'h404, 32'h0000_0000, 4'hF, Okay);
+      expect_write(base + 16'h000, 32'h1, 4'hF, Slverr);
+      expect_read(base + 16'h000, 32'h0, Okay);
+      expect_write(base + 16'h404, 32'h8000_0000, 4'hF, Okay);
+      expect_write(base + 16'h404 + 16'h8 * 5, 32'hC003_0007, 4'hF, Okay);
+      expect_write(base + 16'h400 + 16'h8 * 5, 32'd125_000, 4'hF, Okay);
+      expect_write(base + 16'h000, 32'h1, 4'hF, Slverr);
+      expect_write(base + 16'h400 + 16'h8 * 5, 32'd124_999, 4'hF, Okay);
+      expect_write(base + 16'h000, 32'h1, 4'hF, Okay);
+      expect_read(base + 16'h000, 32'h1, Okay);
+      expect_write(base + 16'h004, 32'h0000_1234, 4'hF, Slverr);
+      expect_write(base + 16'h034, 32'd2_000, 4'hF, Okay);
+      expect_write(base + 16'h000, 32'h0, 4'hF, Okay);
+      expect_write(base + 16'h004, 32'h0000_1234, 4'hF, Okay);
+
+      // image port: each ring's output back bank keeps its own line, the input
+      // image and counters read zero before the first cycle completes
+      begin
+        logic [127:0] line[RINGS];
+        logic [1:0] response;
+        for (int r = 0; r < RINGS; r++) begin
+          line[r] = {$urandom, $urandom, $urandom, $urandom};
+          axi_write(32'h0001_0000 * r + 32'h0000_0120, line[r], 16'hFFFF, response);
+          if (response !== Okay) fail($sformatf("image write of ring %0d gave %b", r, response));
+        end
+        axi_write(32'h0000_0120, 128'h0, 16'h0000, response);
+        if (response !== Okay) fail($sformatf("image write without strobes gave %b", response));
+        axi_write(32'h0000_4000, 128'h1, 16'hFFFF, response);
+        if (response !== Slverr) fail($sformatf("input image write gave %b", response));
+        for (int r = 0; r < RINGS; r++) begin
+          expect_image(32'h0001_0000 * r + 32'h0000_0120, line[r], Okay);
+          expect_image(32'h0001_0000 * r + 32'h0000_4120, 128'h0, Okay);
+          expect_image(32'h0001_0000 * r + 32'h0000_8100, 128'h0, Okay);
+        end
+        expect_image(32'h0002_0000, 128'h0, Decerr);
+      end
+
     end
 
     check_outputs_known();

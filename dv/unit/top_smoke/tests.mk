@@ -1,4 +1,4 @@
-TESTS += top_smoke top_ready
+TESTS += top_smoke top_ready top_loop
 
 top_smoke_FILES := dv/unit/top_smoke/bdc_top_smoke_tb.f
 top_smoke_TOP := bdc_top_smoke_tb
@@ -11,3 +11,11 @@ top_ready_TOP := bdc_top_smoke_tb
 top_ready_SEEDS := 1
 top_ready_PLUSARGS := +test=ready
 top_ready_UNIT := top
+top_ready_BUILD := top_smoke
+
+top_loop_FILES := dv/unit/top_smoke/bdc_top_smoke_tb.f
+top_loop_TOP := bdc_top_smoke_tb
+top_loop_SEEDS := 1
+top_loop_PLUSARGS := +test=loop
+top_loop_UNIT := top
+top_loop_BUILD := top_smoke
