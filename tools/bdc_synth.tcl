@@ -38,7 +38,8 @@ set_design_rules -same_polarity
 read_rtl -top $top {*}[read_file_list $file_list]
 read_sdc $sdc_file
 
-synthesize -effort medium
+# high effort also builds at medium and keeps the better netlist
+synthesize -effort high
 
 write_netlist $out_dir/$top.v
 
