@@ -118,7 +118,8 @@ Results
 -------
 
 The figures below were measured by ``make synth`` for the block and by
-``make synth-units`` for the units, at the slow corner. Area is in square
+``make synth-units`` for the units, at the slow corner, on the committed RTL
+as it stood when this page was written. Area is in square
 micrometres and includes the macros. Slack is the worst setup slack, first by
 the estimate of the layout over all clocks, then per clock on the netlist as
 written before buffering.
@@ -134,11 +135,11 @@ written before buffering.
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_top``
-     - 47,174
-     - 169,244
-     - 46,178
-     - +13 ps, met
-     - ``clk`` −1,087, ``gmii_tx_clk`` +4,206, each ``gmii_rx_clk<i>`` +2,420
+     - 47,169
+     - 169,078
+     - 46,224
+     - +1 ps, met
+     - ``clk`` −1,091, ``gmii_tx_clk`` +4,346, each ``gmii_rx_clk<i>`` +2,420
 
 The block build contains the time base, four MACs, both rings' scheduler,
 frame builder and transmit muxes, and the registers. The image memory, image
@@ -162,41 +163,41 @@ and DC engine are not in it yet, so its figures will change as they join.
      - +36 ps, met
      - ``clk`` −164, ``gmii_tx_clk`` +1,061, ``gmii_rx_clk0`` +2,420
    * - ``bdc_timebase``
-     - 5,893
-     - 33,004
+     - 5,878
+     - 32,768
      - 9,954
-     - +3 ps, met
-     - ``clk`` −11, ``gmii_tx_clk`` +3,783, ``gmii_rx_clk<i>`` +6,644 or more
+     - +5 ps, met
+     - ``clk`` +14, ``gmii_tx_clk`` +3,793, ``gmii_rx_clk<i>`` +6,336 or more
    * - ``bdc_count_to_time``
-     - 576
-     - 3,463
+     - 573
+     - 3,403
      - 773
-     - +7 ps, met
-     - ``clk`` −24
+     - +3 ps, met
+     - ``clk`` −84
    * - ``bdc_time_to_count``
-     - 591
-     - 3,710
+     - 586
+     - 3,569
      - 702
-     - +2 ps, met
-     - ``clk`` −95
+     - +3 ps, met
+     - ``clk`` −106
    * - ``bdc_sched``
-     - 15,570
-     - 35,127
+     - 15,587
+     - 36,253
      - 9,641
-     - −175 ps, missed
-     - ``clk`` −220
+     - −146 ps, missed
+     - ``clk`` −226
    * - ``bdc_frame_builder``
-     - 8,552
-     - 28,097
+     - 8,531
+     - 27,591
      - 7,474
-     - −72 ps, missed
-     - ``clk`` −91
+     - −56 ps, missed
+     - ``clk`` −107
    * - ``bdc_tx_mux``
-     - 986
-     - 5,905
-     - 1,769
-     - −34 ps, missed
-     - ``clk`` −150
+     - 1,137
+     - 6,847
+     - 2,057
+     - −36 ps, missed
+     - ``clk`` −76
    * - ``bdc_regs``
      - 3,883
      - 23,983
@@ -204,33 +205,36 @@ and DC engine are not in it yet, so its figures will change as they join.
      - +7 ps, met
      - ``clk`` −204
    * - ``bdc_image_mem``
-     - 27,902
-     - 37,395
+     - 27,883
+     - 36,385
      - 8,227
-     - −73 ps, missed
-     - ``clk`` −707
+     - −66 ps, missed
+     - ``clk`` −320
    * - ``bdc_image_port``
-     - 3,008
-     - 20,367
+     - 3,004
+     - 19,941
      - 5,501
-     - −181 ps, missed
-     - ``clk`` −232
+     - −140 ps, missed
+     - ``clk`` −176
    * - ``bdc_rx_buffer``
-     - 24,763
-     - 3,774
-     - 581
-     - −134 ps, missed
-     - ``clk`` −2,028
+     - 24,817
+     - 4,098
+     - 670
+     - −132 ps, missed
+     - ``clk`` −2,063
    * - wrappers (``bdc_common_lint_top``)
-     - 9,612
-     - 13,862
+     - 9,659
+     - 13,852
      - 3,667
      - −126 ps, missed
-     - ``clk`` −177, ``gmii_tx_clk`` +7,171
+     - ``clk`` −708, ``gmii_tx_clk`` +7,179
 
-Every register-to-register path of every unit meets 480 MHz by the estimate.
-The misses of the units are all combinational paths from an input port to an
-output port, which a unit run leaves no time for:
+The worst miss of every unit that misses is a combinational path from an
+input port to an output port, which a unit run leaves no time for. Once such
+a path misses, synthesis aims the rest of the unit at what it can reach, so
+smaller misses follow on other paths of the same unit. In ``bdc_sched`` these
+include register paths in its time-to-count multiplier (86 ps) and slow
+cycle cursor (83 ps), which meet in the block run. The worst paths are:
 
 * ``bdc_sched``: ``ctrl`` to ``next_launch_ns``.
 * ``bdc_frame_builder``: ``frame_read_valid`` of one copy to
@@ -251,4 +255,5 @@ depend on the address of the burst that they accept, and the block
 constraints give the AXI4 ports 1,250 ps on each side, so these paths will
 fail when the image port joins the block. The block's worst path by the
 estimate is a 33-bit subtraction in the scheduler's slot cursor
-(``lead_ns_q`` to ``low_relative_q``), within one 32-bit add.
+(``lead_ns_q`` to ``low_relative_q``), within one 32-bit add but met with
+only 1 ps to spare. At medium effort the same build missed it by 48 ps.
