@@ -53,23 +53,41 @@ models, their interfaces and their limits are described in the README of
 Reference model
 ---------------
 
-One transaction-level reference model (planned, ``dv/ref``) predicts what the
-block must do from the register writes, the image writes and the frames that
-come back from the ring model. It is written from the specification by an
-engineer who has not read the RTL, and keeps:
+One transaction-level reference model (``dv/ref``) predicts what the block
+must do from the register writes, the image writes and the frames that come
+back from the ring model. It is written from the specification by an engineer
+who has not read the RTL. It keeps:
 
-- the frame table of each ring with its shadow bank and commit rule, and from
-  it the launch time, slot and datagrams of every cyclic frame;
-- the output image per cycle as committed, and so the expected bytes of every
-  frame the block sends;
-- the input image and status words of every completed cycle, from the
-  returned copies, their merge by tag and the WKC sums;
-- the tag state, so that every tag retires exactly once;
-- the expected error log records and interrupt causes.
+- the registers outside the ring windows with their reset values, writable
+  bits and refusal rules, and the ring settings with their locks and range
+  checks;
+- the frame table of each ring with its shadow bank and the commit check with
+  its reasons in order, and the largest gap that a commit computes;
+- from the table, the launch time, slot, cycle number and every byte of every
+  cyclic frame except the tag and generation, which the specification leaves
+  to the design;
+- the output image as written and the front bank in force at each swap
+  point, with the output commit rule;
+- the input image and status words of every completed cycle, from the copies
+  that the ring model returned and the outcome of each frame (returned, lost,
+  not launched, WKC short, length error).
 
-The reference model does not time the ring. Launch times, sync edges and the
-node times are checked against the specification's figures by the monitors,
-using the true times that the ring model reports.
+The scoreboard of the top-level testbench keeps the rest: the tag of every
+frame on the wire, which must not be in flight already and whose generation
+must follow the previous use of the tag, the deadline of each frame, the
+expected error log records derived from the faults it applies, and the clock
+offset between simulation time and system time. The model does not predict
+what the nodes answer, because the ring model is the independent model of
+the nodes, and it does not yet model broken mode, merging, the DC engine or
+the DMA.
+
+The clock offset comes from a read of ``TIME_NS_LO``, ``TIME_NS_HI`` and
+``TIME_FRAC``. The snapshot is taken in one core cycle between the read
+address handshake and the response, so the offset is known only as one of the
+few values a core period apart that this window allows. Launch accuracy is
+reported for the best of these offsets, which must meet the specification's
+±4 ns plus the map error, and for the worst, which must meet the
+requirement's one transmit slot.
 
 Tests
 -----
@@ -193,16 +211,38 @@ Top-level tests
    * - ``top_smoke``, ``top_ready``
      - register reset values and access, readiness after reset
      - exists
-   * - ``top_cycle``
-     - one ring end to end: table, launch, return, input image and status
-       words against the reference model
-     - planned
+   * - ``top_regs``
+     - every register of the identification, time base, interrupt and error
+       log groups, ring settings with their locks and range refusals, each
+       table rejection reason in order, a good commit, its status and gap,
+       refused writes, and the time snapshot never going backward
+     - exists, known failing (table without shadow bank or commit check)
+   * - ``top_regs_unbuilt``
+     - reset values and writable bits of the servo, sync and latch, DMA,
+       redundancy, DC engine and statistics groups
+     - exists, known failing (units not built, their groups answer SLVERR)
+   * - ``top_tx``
+     - both rings at once, 8 and 256 nodes, fast and slow classes, minimum
+       and maximum frames: every byte of every frame on the wire except tag
+       and generation, launch times, tag uniqueness among frames in flight
+       and generation order on reuse, nothing sent on S in normal mode
+     - exists, known failing (no frame launched without the tag tracker)
+   * - ``top_cyclic``
+     - as ``top_tx``, with outputs written through the image port, frames in
+       flight over several cycles on the 256-node ring, and the input image
+       and status words read through the image port after every swap, between
+       two reads of ``INPUT_SWAPS``, and compared with the model's image of
+       that cycle, so that no image mixes two cycles
+     - exists, known failing (tag tracker and return processor)
    * - ``top_commands``
      - every command in cyclic and acyclic frames through the nodes
      - planned
    * - ``top_launch``
-     - launch offset of every cyclic frame, with the acyclic queue full
-     - planned
+     - launch time of every cyclic frame at the GMII pins against its offset,
+       with 33 slots per ring covering every residue of the offset modulo
+       8 ns; prints the figure (the acyclic queue is not yet kept full,
+       because the DMA is not built)
+     - exists, known failing (no frame launched without the tag tracker)
    * - ``top_sync``
      - distributed clocks from reset: delay measurement, offsets, servo,
        sync outputs and latch inputs
@@ -212,13 +252,58 @@ Top-level tests
        flags and the next cycle's WKCs, then healing
      - planned
    * - ``top_errors``
-     - every receive error kind on every port, lost frames, error log and
-       interrupts
+     - every receive error kind on every port, error log and interrupts
      - planned
+   * - ``top_returns``
+     - returns with a bad FCS, a wrong tag, a stale generation, a wrong
+       length, a lost copy and a WKC shortfall in every cycle: status words,
+       zeroed inputs of lost frames, error log records, ``RING_FRAMES_LOST``
+       and ``RING_DROPPED``
+     - exists, known failing (redundancy registers, tag tracker, return
+       processor)
+   * - ``top_lost``
+     - whole cycles and single frames lost on the 256-node ring, found by
+       timeout, with zero inputs and WKCs in the same cycle
+     - exists, known failing (as ``top_returns``)
+   * - ``top_tags_full``
+     - no copy returns, so 1,008 cyclic frames take every tag; each further
+       frame is not launched, logs ``ERR_TAGS_EXHAUSTED`` (log full, drop
+       count) and counts in ``RING_NOT_LAUNCHED``
+     - exists, known failing (tag tracker)
+   * - ``top_c4``
+     - one held cycle keeps later returns in the receive buffer of S, below
+       its 64 KiB: no copy is dropped and every later cycle completes equal
+       to the model
+     - exists, known failing (tag tracker and return processor)
+   * - ``top_rx_full``
+     - as ``top_c4`` with a held cycle long enough to overflow the buffer:
+       ``ERR_BUFFER_FULL`` is logged, and every dropped copy counts as lost
+     - exists, known failing (as ``top_c4``)
+   * - ``top_r4``
+     - a lost copy with the broken timeout far above the normal one: its
+       cycle completes at the normal deadline and later frames keep getting
+       tags
+     - exists, known failing (tag tracker)
+   * - ``top_r7``
+     - a one-node ring returns slot 0 within microseconds of each boundary,
+       while the input copy of about 16 KiB written in the previous cycle is
+       still running; outputs and so inputs change every cycle
+     - exists, known failing (tag tracker and return processor)
+   * - ``top_r8``
+     - a one-node ring returns slot 0 long before the last slot launches;
+       each cycle must show both slots of one cycle
+     - exists, known failing (tag tracker and return processor)
+   * - ``top_c2``
+     - output writes spread over several swap points without a commit are
+       never sent in part, and a commit sends them all in the next cycle
+     - exists, known failing (tag tracker)
    * - ``top_resets``
-     - each reset alone in mid-traffic, and an access in the first cycle
-       after it ends
-     - planned
+     - transmit reset across a launch, receive reset of S across a return,
+       receive reset of P, then a core reset in mid-frame: readiness bits in
+       the first cycle after each release and 2.1 µs later, readies low and
+       transmitters idle in core reset, register reads right after it, and
+       nothing sent afterwards
+     - exists, known failing (tag tracker)
    * - ``top_table``
      - table commits with frames in flight, rejected commits
      - planned
@@ -227,9 +312,11 @@ Top-level tests
        AXI errors, full slots
      - planned
    * - ``top_random``
-     - random traffic on both rings, image port and DMA at once, against the
-       reference model
-     - planned
+     - random node counts and tables on both rings, outputs rewritten and
+       committed every few cycles, random back-pressure on both AXI ports,
+       random initial state, three seeds, against the reference model
+     - exists, known failing (tag tracker and return processor); the DMA
+       is not yet part of it
 
 Cover points
 ------------
@@ -254,7 +341,7 @@ point is marked covered, the named test reaches it and checks the outcome.
    * - each reset alone in mid-traffic (core, transmit, each receive), and
        an access in the first cycle after it
      - ``top_resets``
-     - planned
+     - exists, known failing
    * - a break in each segment, including the first
      - ``models`` (``breaks``); ``top_break``
      - models covered, top planned
@@ -271,11 +358,12 @@ point is marked covered, the named test reaches it and checks the outcome.
      - ``top_dma``
      - planned
    * - full free list
-     - ``tag_tracker``; ``top_random``
-     - planned
+     - ``tag_tracker``; ``top_tags_full``
+     - top exists, known failing
    * - full receive buffer
-     - ``top_break`` with a break next to one end of a long ring
-     - planned
+     - ``top_rx_full`` with a held cycle in normal mode; ``top_break`` with
+       a break next to one end of a long ring
+     - ``top_rx_full`` exists, known failing; ``top_break`` planned
    * - R1 node rates in the delay measurement
      - ``models`` (``delay``) for the method; ``dc_engine``, ``top_sync``
      - method covered, RTL planned
@@ -283,11 +371,14 @@ point is marked covered, the named test reaches it and checks the outcome.
      - ``top_table``
      - planned
    * - R3 and C4 copy skew against the receive buffers
-     - ``top_break``
-     - planned
+     - ``top_c4`` (backlog below 64 KiB kept), ``top_rx_full`` (above it,
+       dropped and flagged); ``top_break`` for the skew of a real break
+     - ``top_c4`` and ``top_rx_full`` exist, known failing; ``top_break``
+       planned
    * - R4 free-list allocation, generations, two timeouts
-     - ``tag_tracker``
-     - planned
+     - ``tag_tracker``; ``top_r4``, and the generation and reuse checks of
+       every top-level test
+     - ``top_r4`` exists, known failing
    * - R5 break in the first or last segment
      - ``models`` (``breaks``); ``top_break``
      - models covered, top planned
@@ -295,11 +386,11 @@ point is marked covered, the named test reaches it and checks the outcome.
      - ``servo_real``; ``top_sync``
      - planned
    * - R7 access to a line the copy has not reached
-     - ``image_directed``
-     - exists (image unit)
+     - ``image_directed``; ``top_r7``
+     - unit exists; ``top_r7`` exists, known failing
    * - R8 cycle closed only after its last slot
-     - ``top_cycle`` on a four-node ring
-     - planned
+     - ``top_r8`` on a one-node ring
+     - exists, known failing
    * - R9 acyclic frame longer than every gap
      - ``top_dma``
      - planned
@@ -307,14 +398,16 @@ point is marked covered, the named test reaches it and checks the outcome.
      - ``top_break``
      - planned
    * - R11 time map error
-     - ``timebase_map``
-     - exists (time base unit)
+     - ``timebase_map``; ``top_launch`` for the transmit map at the pins
+     - unit exists; ``top_launch`` exists, known failing; the receive
+       timestamps at top level need the DMA or DC engine and are planned
    * - C1 forwarded frame older than applied outputs
      - ``models`` (``cyclic``); ``top_break``
      - models covered, top planned
    * - C2 output commit and swap waiting for bursts
-     - ``image_*``; ``top_cycle``
-     - planned at top
+     - ``image_*``; ``top_c2`` for the outputs, and the paired
+       ``INPUT_SWAPS`` reads of every top-level image check for the inputs
+     - ``top_c2`` exists, known failing
    * - C3 reference time as NOP until new delays are written
      - ``top_break``
      - planned
@@ -355,7 +448,8 @@ the tests named here, and none has been measured on the block yet.
      - the PHY's SFD time less 64 ns against the boundary plus the slot's
        offset in system time, for every cyclic frame, with the DMA queue kept
        full
-     - ``top_launch`` (planned)
+     - ``top_launch`` (``make test TEST=top_launch``), not yet measured:
+       no frame is launched until the tag tracker joins the top
    * - break costs at most its own cycle
      - a break at a random instant, then the status words of every cycle:
        only the cycle of the break flagged and never good, the next complete

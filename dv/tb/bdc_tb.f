@@ -1,0 +1,12 @@
+-f rtl/bdc_top.f
++incdir+dv/models
++incdir+dv/ref
++incdir+dv/tb
+dv/models/bdc_model_pkg.sv
+dv/models/bdc_gmii_phy_model.sv
+dv/models/bdc_ring_model.sv
+dv/models/bdc_axil_master_bfm.sv
+dv/models/bdc_axi_master_bfm.sv
+dv/models/bdc_axi_memory_model.sv
+dv/ref/bdc_ref_pkg.sv
+dv/tb/bdc_tb.sv

@@ -1,0 +1,750 @@
+// test bodies, chosen by +test=name
+
+// registers outside the ring windows: reset values, then a write of every
+// writable bit and a read back, all against the model
+task automatic test_register_group(logic [15:0] low, logic [15:0] high);
+  bdc_model_random random;
+  random = new(seed, 30);
+  foreach (model.regs[i]) begin
+    if (model.regs[i].address < low || model.regs[i].address > high) continue;
+    if (model.regs[i].address inside {16'h0100, 16'h0500}) continue;
+    reg_check(model.regs[i].address);
+  end
+  foreach (model.regs[i]) begin
+    logic [31:0] data;
+    if (model.regs[i].address < low || model.regs[i].address > high) continue;
+    if (model.regs[i].access != ACCESS_RW) continue;
+    if (model.regs[i].address inside {16'h0010, 16'h0120, 16'h0200, 16'h0600}) continue;
+    data = 32'(random.next());
+    if (model.regs[i].address == 16'h0124) data = 32'(random.below(4_000_000));
+    if (model.regs[i].address == 16'h0608) data[5:0] = '0;
+    if (model.regs[i].address == 16'h0610) data = 32'(1 + random.below(16));
+    reg_write(model.regs[i].address, data);
+    reg_check(model.regs[i].address);
+  end
+endtask
+
+task automatic test_regs();
+  reset_all();
+  wait_ready();
+
+  // built groups
+  test_register_group(16'h0000, 16'h01FF);
+  test_register_group(16'h0400, 16'h05FF);
+
+  // refusals
+  reg_write(16'h0000, 32'h0);
+  reg_write(16'h0018, 32'h1234_5678, 4'h7);
+  reg_write(16'h0120, 32'h3);
+  reg_write(16'h0124, 32'd4_473_925);
+  reg_write(16'h0124, -32'sd4_473_925);
+  reg_write(16'h0124, -32'sd4_473_924);
+  reg_check(16'h0124);
+  reg_check(16'h00FC);
+  reg_check(16'h3FFC);
+  reg_write(16'h3000, 32'h1);
+  reg_check(16'hC000);
+
+  // ring settings, both rings
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    for (logic [15:0] offset = 16'h000; offset <= 16'h07C; offset += 4) ring_check(r, offset);
+    ring_write(r, R_GUARD, 32'd111);
+    ring_write(r, R_GUARD, 32'd112);
+    ring_write(r, R_NODES, 32'h0000_FFFF);
+    ring_write(r, R_FAST, 32'd20_000);
+    ring_write(r, R_CTRL, 32'h1);
+    ring_write(r, R_FAST, 32'd31_250);
+    ring_write(r, R_NODES, 32'd4);
+    ring_write(r, R_LEAD, 32'd31_250);
+    ring_write(r, R_CTRL, 32'h1);
+    ring_write(r, R_LEAD, 32'd5_000);
+    ring_write(r, R_CTRL, 32'h1);
+    for (logic [15:0] offset = 16'h000; offset <= 16'h03C; offset += 4) ring_check(r, offset);
+  end
+
+  // table: each rejection reason in turn, then a good commit and its gap
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    set_slot(r, 0, 0, 0, 1, CLASS_FAST, 1'b0);
+    commit_table(r);
+    set_slot(r, 0, 0, 0, 1);
+    set_slot(r, 1, 5_000, 1, 1);
+    set_slot(r, 2, 4_000, 2, 1);
+    set_desc(r, 0, CMD_BC_RD, 32'h0008_0000, 4, 0, 0, 0, 2);
+    set_desc(r, 1, CMD_LOG_RW, 32'h0001_0000, 12, 0, 64, 16, 64);
+    set_desc(r, 2, CMD_LOG_RD, 32'h0001_0000, 4, 0, 0, 100, 64);
+    commit_table(r);
+    set_slot(r, 2, 40_000, 2, 1);
+    commit_table(r);
+    set_slot(r, 2, 6_000, 2, 1);
+    set_slot(r, 3, 7_000, 510, 3);
+    commit_table(r);
+    set_slot(r, 3, 7_000, 3, 1);
+    set_desc(r, 3, CMD_LOG_WR, 32'h0001_0000, 4, 0, 1500, 200, 0);
+    commit_table(r);
+    set_desc(r, 3, CMD_LOG_WR, 32'h0001_0000, 4, 16_000, 400, 200, 0);
+    commit_table(r);
+    set_desc(r, 3, CMD_LOG_RD, 32'h0001_0000, 4, 0, 40, 200, 0);
+    commit_table(r);
+    set_desc(r, 3, CMD_LOG_WR, 32'h0001_0000, 4, 200, 40, 300, 0);
+    ring_write(r, 16'(int'(R_DESC_WINDOW) + 16 * 4 + 4), 32'h0000_000D);
+    ring_write(r, 16'(int'(R_DESC_WINDOW) + 16 * 4 + 4), 32'h0000_000E);
+    ring_write(r, 16'(int'(R_DESC_WINDOW) + 16 * 4 + 4), 32'h0000_0020);
+    commit_table(r);
+    for (int unsigned d = 0; d < 5; d++) begin
+      for (int unsigned w = 0; w < 4; w++) ring_check(r, 16'(int'(R_DESC_WINDOW) + 16 * d + 4 * w));
+    end
+    for (int unsigned s = 0; s < 5; s++) begin
+      ring_check(r, 16'(int'(R_SLOT_WINDOW) + 8 * s));
+      ring_check(r, 16'(int'(R_SLOT_WINDOW) + 8 * s + 4));
+    end
+    ring_write(r, R_NODES, 32'd0);
+    ring_write(r, R_CTRL, 32'h1);
+    ring_write(r, R_NODES, 32'd4);
+  end
+
+  // enable with a good table; settings are then locked
+  calibrate_time();
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    start_ring(r, 200_000);
+    ring_write(r, R_ETHERTYPE, 32'h0000_1234);
+    ring_write(r, R_NODES, 32'd5);
+    ring_write(r, R_GUARD, 32'd2_000);
+    ring_write(r, R_TIMEOUT_NORMAL, 32'd100_000);
+    for (logic [15:0] offset = 16'h000; offset <= 16'h03C; offset += 4) ring_check(r, offset);
+    ring_write(r, R_CTRL, 32'h0);
+  end
+
+  // time snapshot never goes backward without a command
+  test_time_monotonic(40);
+endtask
+
+// groups whose units are not in every landing, checked against the
+// specification all the same
+task automatic test_regs_unbuilt();
+  reset_all();
+  wait_ready();
+  test_register_group(16'h0200, 16'h03FF);
+  test_register_group(16'h0600, 16'h06FF);
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    for (logic [15:0] offset = 16'h080; offset <= 16'h094; offset += 4) ring_check(r, offset);
+    for (logic [15:0] offset = 16'h0C0; offset <= 16'h0D4; offset += 4) ring_check(r, offset);
+    for (logic [15:0] offset = 16'h100; offset <= 16'h168; offset += 4) ring_check(r, offset);
+    ring_check(r, R_DC_NODE_WINDOW);
+  end
+endtask
+
+// time read through the registers: each snapshot later than the one before
+task automatic test_time_monotonic(int unsigned reads);
+  longint last;
+  last = -1;
+  for (int unsigned i = 0; i < reads; i++) begin
+    logic [31:0] low;
+    logic [31:0] high;
+    longint now;
+    reg_read(16'h0100, low);
+    reg_read(16'h0104, high);
+    now = longint'({high, low});
+    check(now > last, $sformatf("time read %0d after %0d", now, last));
+    last = now;
+    repeat (1 + i % 7) @(posedge clk);
+  end
+endtask
+
+// table of the cyclic tests: fast and slow classes, a minimum frame, a
+// maximum frame and a frame per node group; inputs never overlap
+task automatic table_mixed(int unsigned r, int unsigned fast_ns, int unsigned span);
+  int unsigned n;
+  int unsigned exchanged;
+  int unsigned reached;
+  n = node_count(r);
+  exchanged = n * span <= 600 ? n * span : 600;
+  reached = (exchanged + span - 1) / span;
+  set_desc(r, 0, CMD_BC_RD, 32'h0008_0000, n, 0, 0, 0, 2);
+  set_desc(r, 1, CMD_LOG_RW, 32'h0001_0000, 3 * reached, 0, exchanged, 16, exchanged);
+  set_desc(r, 2, CMD_NOP, 32'h0, 0, 0, 0, 1300, 0);
+  set_desc(r, 3, CMD_LOG_WR, 32'h0001_0000, n, 2000, 1480, 1310, 0);
+  set_desc(r, 4, CMD_CFG_RD, 32'h0000_0101, 1, 0, 0, 1320, 8);
+  set_desc(r, 5, CMD_POS_RW, 32'h1000_0002, 3, 4000, 4, 1340, 4);
+  set_slot(r, 0, 0, 0, 1);
+  set_slot(r, 1, 2_000, 1, 1);
+  set_slot(r, 2, longint'(fast_ns) - 6_250, 4, 2);
+  set_slot(r, 3, longint'(fast_ns) - 5_000, 2, 1);
+  set_slot(r, 4, longint'(fast_ns) + 12_500, 3, 1, CLASS_SLOW);
+  commit_table(r, 1'b0);
+endtask
+
+// run the rings in use until each has completed its last cycle, stopping
+// each between two cycles where no build request is near, then let them drain
+bit ring_used[RINGS] = '{1'b1, 1'b1};
+bit wait_complete = 1'b1;
+
+task automatic run_rings(longint unsigned last[RINGS], int unsigned span[RINGS]);
+  bit done;
+  int unsigned order[RINGS];
+  for (int unsigned r = 0; r < RINGS; r++) if (ring_used[r]) start_scoreboard(r, last[r], span[r]);
+  order = '{0, 1};
+  if (ring_used[0] && ring_used[1] && model.rings[1].swap_point(
+          last[1] + 1
+      ) < model.rings[0].swap_point(
+          last[0] + 1
+      ))
+    order = '{1, 0};
+  foreach (order[i]) begin
+    if (!ring_used[order[i]]) continue;
+    wait_system(model.rings[order[i]].swap_point(last[order[i]] + 1) - 1_500);
+    ring_write(order[i], R_CTRL, 32'h0);
+  end
+  done = !wait_complete;
+  while (!done) begin
+    #2000.0;
+    done = 1'b1;
+    for (int unsigned r = 0; r < RINGS; r++)
+    if (ring_used[r] && complete_next[r] <= last[r]) done = 1'b0;
+  end
+  #20000.0;
+  for (int unsigned r = 0; r < RINGS; r++) ring_active[r] = 1'b0;
+endtask
+
+task automatic summary();
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    $display(
+        "ring %0d: %0d frames on the wire, %0d returned, %0d lost, %0d not launched, %0d cycles completed, %0d images checked",
+        r, frames_seen[r], frames_returned[r], frames_lost[r], frames_missing[r],
+        cycles_completed[r], cycles_checked[r]);
+  end
+endtask
+
+// transmit side only: frames and their launch times on both rings
+task automatic test_tx();
+  longint unsigned last[RINGS];
+  int unsigned span[RINGS];
+  reset_all();
+  build_ring(0, 8, 16);
+  build_ring(1, 256, 4);
+  wait_ready();
+  calibrate_time();
+  check_images = 1'b0;
+  set_ring(0, 50_000, 4, 12_000, 300_000);
+  set_ring(1, 31_250, 2, 8_000, 450_000);
+  table_mixed(0, 50_000, 16);
+  table_mixed(1, 31_250, 4);
+  detection_off(0);
+  detection_off(1);
+  start_ring(0);
+  start_ring(1);
+  last = '{7, 11};
+  span = '{0, 0};
+  run_rings(last, span);
+  summary();
+  check(frames_seen[0] > 0 && frames_seen[1] > 0, "no frame on the wire");
+  report_launch(4.1, 8.0);
+endtask
+
+// cyclic exchange with outputs and inputs through the image port
+task automatic test_cyclic();
+  longint unsigned last[RINGS];
+  int unsigned span[RINGS];
+  bdc_model_random random;
+  reset_all();
+  build_ring(0, 8, 16);
+  build_ring(1, 256, 4);
+  wait_ready();
+  calibrate_time();
+  random = new(seed, 60);
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    bytes_t outputs;
+    outputs = {};
+    repeat (3600) outputs.push_back(8'(random.next()));
+    image_write(r, 0, outputs);
+    ring_write(r, R_OUTPUT_COMMIT, 32'h1);
+  end
+  set_ring(0, 50_000, 4, 12_000, 300_000);
+  set_ring(1, 31_250, 2, 8_000, 450_000);
+  table_mixed(0, 50_000, 16);
+  table_mixed(1, 31_250, 4);
+  detection_off(0);
+  detection_off(1);
+  start_ring(0);
+  start_ring(1);
+  last = '{11, 13};
+  span = '{1360, 1360};
+  run_rings(last, span);
+  summary();
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    check(cycles_checked[r] >= 3, $sformatf(
+          "ring %0d: only %0d cycles checked through the image port", r, cycles_checked[r]));
+  end
+  drain_errors();
+  compare_errors();
+  report_launch(4.1, 8.0);
+endtask
+
+// launch accuracy: one slot for each residue of the offset modulo 8 ns
+task automatic test_launch();
+  longint unsigned last[RINGS];
+  int unsigned span[RINGS];
+  reset_all();
+  build_ring(0, 4, 16);
+  build_ring(1, 4, 16);
+  wait_ready();
+  calibrate_time();
+  check_images = 1'b0;
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    set_ring(r, 40_000 + 1_000 * r, 1, 6_000, 200_000);
+    set_desc(r, 0, CMD_NOP, 32'h0, 0, 0, 0, 0, 0);
+    set_slot(r, 0, 0, 0, 1);
+    for (int unsigned s = 1; s < 33; s++)
+    set_slot(r, s, longint'(1_000 * s) + longint'(s) % 8 + longint'(3 * r), 0, 1);
+    commit_table(r, 1'b0);
+    detection_off(r);
+    start_ring(r);
+  end
+  last = '{5, 5};
+  span = '{0, 0};
+  run_rings(last, span);
+  summary();
+  report_launch(4.1, 8.0);
+endtask
+
+// one small ring with a table of three frames; span is the input area used
+task automatic small_ring(int unsigned r, int unsigned nodes, int unsigned fast_ns,
+                          int unsigned timeout_ns, int unsigned short_wkc = 0);
+  set_ring(r, fast_ns, 1, 8_000, timeout_ns);
+  set_desc(r, 0, CMD_BC_RD, 32'h0008_0000, nodes, 0, 0, 0, 2);
+  set_desc(r, 1, CMD_LOG_RW, 32'h0001_0000, 3 * nodes, 0, 16 * nodes, 16, 16 * nodes);
+  set_desc(r, 2, CMD_LOG_RD, 32'h0001_0000, nodes + short_wkc, 0, 0, 400, 16 * nodes);
+  set_slot(r, 0, 0, 0, 1);
+  set_slot(r, 1, 3_000, 1, 1);
+  set_slot(r, 2, 10_000, 2, 1);
+  commit_table(r, 1'b0);
+  detection_off(r);
+endtask
+
+task automatic check_ring_counter(int unsigned r, logic [15:0] offset, int unsigned expected,
+                                  string what);
+  logic [31:0] value;
+  reg_read(16'(RING_WINDOW * (r + 1) + offset), value);
+  check(value == expected, $sformatf("ring %0d %s reads %0d, expected %0d", r, what, value, expected
+        ));
+endtask
+
+// returns with a bad FCS, a wrong tag, a stale generation, a wrong length,
+// a lost copy and a WKC shortfall in every cycle
+task automatic test_returns();
+  longint unsigned last[RINGS];
+  int unsigned span[RINGS];
+  reset_all();
+  build_ring(0, 8, 16);
+  wait_ready();
+  calibrate_time();
+  small_ring(0, 8, 40_000, 200_000, 1);
+  hooks[0].plan[2][1] = FAULT_BAD_FCS;
+  hooks[0].plan[3][1] = FAULT_WRONG_TAG;
+  hooks[0].plan[4][1] = FAULT_STALE_GEN;
+  hooks[0].plan[5][1] = FAULT_LENGTH;
+  hooks[0].plan[6][0] = FAULT_DROP;
+  start_ring(0);
+  ring_used = '{1'b1, 1'b0};
+  last = '{8, 0};
+  span = '{560, 0};
+  run_rings(last, span);
+  summary();
+  drain_errors();
+  compare_errors();
+  check_ring_counter(0, R_FRAMES_LOST, 5, "RING_FRAMES_LOST");
+  check_ring_counter(0, R_DROPPED, 2, "RING_DROPPED");
+  check(cycles_checked[0] >= 4, $sformatf("only %0d cycles checked", cycles_checked[0]));
+endtask
+
+// whole cycles lost on the 256-node ring, found by timeout
+task automatic test_lost();
+  longint unsigned last[RINGS];
+  int unsigned span[RINGS];
+  reset_all();
+  build_ring(1, 256, 4);
+  wait_ready();
+  calibrate_time();
+  set_ring(1, 31_250, 2, 8_000, 450_000);
+  table_mixed(1, 31_250, 4);
+  detection_off(1);
+  for (int unsigned s = 0; s < 5; s++) hooks[1].plan[3][s] = FAULT_DROP;
+  hooks[1].plan[6][1] = FAULT_DROP;
+  start_ring(1);
+  ring_used = '{1'b0, 1'b1};
+  last = '{0, 11};
+  span = '{0, 1360};
+  run_rings(last, span);
+  summary();
+  drain_errors();
+  compare_errors();
+  check_ring_counter(1, R_FRAMES_LOST, frames_lost[1], "RING_FRAMES_LOST");
+  check(frames_lost[1] == 6, $sformatf("%0d frames lost, expected 6", frames_lost[1]));
+  check(cycles_checked[1] >= 3, $sformatf("only %0d cycles checked", cycles_checked[1]));
+endtask
+
+// a full free list: no copy returns, so after 1,008 cyclic frames no tag is
+// left and every further frame is not launched and logged
+task automatic test_tags_full();
+  longint unsigned last[RINGS];
+  int unsigned span[RINGS];
+  logic [31:0] value;
+  reset_all();
+  build_ring(0, 2, 16);
+  wait_ready();
+  calibrate_time();
+  check_images = 1'b0;
+  set_ring(0, 40_000, 1, 1_500, 3_000_000);
+  set_desc(0, 0, CMD_NOP, 32'h0, 0, 0, 0, 0, 0);
+  set_slot(0, 0, 0, 0, 1);
+  for (int unsigned s = 1; s < SLOTS - 1; s++) set_slot(0, s, longint'(600 * s), 0, 1);
+  commit_table(0, 1'b0);
+  detection_off(0);
+  hooks[0].all_faults = FAULT_DROP;
+  allow_missing[0] = 1'b1;
+  start_ring(0);
+  ring_used = '{1'b1, 1'b0};
+  wait_complete = 1'b0;
+  last = '{17, 0};
+  span = '{0, 0};
+  run_rings(last, span);
+  summary();
+  check(frames_seen[0] == CYCLIC_TAGS, $sformatf(
+        "%0d frames launched, expected %0d", frames_seen[0], CYCLIC_TAGS));
+  check(frames_missing[0] == 18 * 63 - CYCLIC_TAGS, $sformatf(
+        "%0d frames not launched", frames_missing[0]));
+  reg_read(16'h050C, value);
+  check(value == 32'h0001_0020, $sformatf("ERR_COUNT reads %h", value));
+  reg_read(16'h0510, value);
+  check(value == 18 * 63 - CYCLIC_TAGS - 32, $sformatf("ERR_DROPPED reads %0d", value));
+  for (int unsigned i = 0; i < 32; i++) begin
+    reg_read(16'h0500, value);
+    check(value[31] && value[7:0] == 8'h0E && value[9:8] == 2'd0, $sformatf(
+          "record %0d reads %h, expected tags exhausted on port 0", i, value));
+  end
+  check_ring_counter(0, R_NOT_LAUNCHED, frames_missing[0], "RING_NOT_LAUNCHED");
+endtask
+
+// a held cycle keeps later returns in the receive buffer of S: below its
+// 64 KiB all are kept (C4), above it copies are dropped and flagged
+task automatic test_backlog(bit overflow);
+  longint unsigned last[RINGS];
+  int unsigned span[RINGS];
+  reset_all();
+  build_ring(0, 8, 16);
+  wait_ready();
+  calibrate_time();
+  set_ring(0, 50_000, 1, 8_000, overflow ? 1_000_000 : 600_000);
+  set_desc(0, 0, CMD_BC_RD, 32'h0008_0000, 8, 0, 0, 0, 2);
+  set_slot(0, 0, 0, 0, 1);
+  for (int unsigned k = 1; k < 4; k++) begin
+    set_desc(0, k, CMD_LOG_RD, 32'h0001_0000, 8, 0, 0, 16 + 1402 * (k - 1), 1400);
+    set_slot(0, k, 3_000 + 13_000 * longint'(k - 1), k, 1);
+  end
+  commit_table(0, 1'b0);
+  detection_off(0);
+  hooks[0].plan[2][1] = FAULT_DROP;
+  start_ring(0);
+  ring_used = '{1'b1, 1'b0};
+  check_images = !overflow;
+  last = overflow ? '{44, 0} : '{20, 0};
+  span = overflow ? '{0, 0} : '{4224, 0};
+  run_rings(last, span);
+  summary();
+  drain_errors();
+  if (!overflow) begin
+    compare_errors();
+    check(cycles_checked[0] >= 2, $sformatf("only %0d cycles checked", cycles_checked[0]));
+  end else begin
+    int unsigned full;
+    full = 0;
+    foreach (logged_errors[i])
+    if (logged_errors[i].code == 8'h06 && logged_errors[i].port == 1) full++;
+    check(full > 0, "no copy was dropped for a full receive buffer");
+    check_ring_counter(0, R_FRAMES_LOST, 1 + full, "RING_FRAMES_LOST");
+  end
+endtask
+
+// one copy lost with the broken-mode timeout far longer than the normal
+// one: its cycle completes at the normal deadline, and tags keep flowing
+task automatic test_r4();
+  longint unsigned last[RINGS];
+  int unsigned span[RINGS];
+  reset_all();
+  build_ring(0, 8, 16);
+  wait_ready();
+  calibrate_time();
+  small_ring(0, 8, 40_000, 150_000);
+  ring_write(0, R_TIMEOUT_BROKEN, 32'd5_000_000);
+  hooks[0].plan[1][1] = FAULT_DROP;
+  hooks[0].plan[2][2] = FAULT_DROP;
+  start_ring(0);
+  ring_used = '{1'b1, 1'b0};
+  last = '{14, 0};
+  span = '{560, 0};
+  run_rings(last, span);
+  summary();
+  drain_errors();
+  compare_errors();
+  check(cycles_checked[0] >= 4, $sformatf("only %0d cycles checked", cycles_checked[0]));
+endtask
+
+// the input copy after each swap races the first return of the next cycle:
+// a one-node ring returns slot 0 within microseconds while the copy of
+// 16 KiB of inputs written in the cycle before is still running
+task automatic test_r7();
+  longint unsigned last[RINGS];
+  int unsigned span[RINGS];
+  reset_all();
+  build_ring(0, 1, 4096);
+  u_ring0.set_cable(0, 20.0, 0.0);
+  u_ring0.set_cable(1, 20.0, 0.0);
+  wait_ready();
+  calibrate_time();
+  set_ring(0, 200_000, 1, 30_000, 150_000);
+  set_desc(0, 0, CMD_LOG_RD, 32'h0001_0000, 1, 0, 0, 0, 8);
+  set_desc(0, 1, CMD_LOG_RD, 32'h0001_0008, 1, 0, 0, 16_360, 8);
+  set_desc(0, 2, CMD_LOG_WR, 32'h0001_0000, 1, 0, 1400, 16_370, 0);
+  set_slot(0, 0, 0, 0, 2);
+  set_slot(0, 1, 2_000, 2, 1);
+  for (int unsigned k = 2; k < 13; k++) begin
+    set_desc(0, k + 1, CMD_LOG_RD, 32'h0001_0000, 1, 0, 0, 16 + 1402 * (k - 2), 1400);
+    set_slot(0, k, k == 12 ? 185_000 : 40_000 + 13_000 * longint'(k - 2), k + 1, 1);
+  end
+  commit_table(0, 1'b0);
+  detection_off(0);
+  start_ring(0);
+  ring_used = '{1'b1, 1'b0};
+  last = '{8, 0};
+  span = '{16_384, 0};
+  fork
+    output_writer(0, 0, 1400);
+  join_none
+  run_rings(last, span);
+  summary();
+  check(cycles_checked[0] >= 5, $sformatf("only %0d cycles checked", cycles_checked[0]));
+endtask
+
+// a short ring returns slot 0 long before the last slot launches: the
+// cycle must stay open until the last slot has returned
+task automatic test_r8();
+  longint unsigned last[RINGS];
+  int unsigned span[RINGS];
+  reset_all();
+  build_ring(0, 1, 64);
+  wait_ready();
+  calibrate_time();
+  set_ring(0, 100_000, 1, 10_000, 80_000);
+  set_desc(0, 0, CMD_LOG_RW, 32'h0001_0000, 3, 0, 32, 0, 32);
+  set_desc(0, 1, CMD_LOG_RW, 32'h0001_0020, 3, 32, 32, 64, 32);
+  set_slot(0, 0, 0, 0, 1);
+  set_slot(0, 1, 95_000, 1, 1);
+  commit_table(0, 1'b0);
+  detection_off(0);
+  start_ring(0);
+  ring_used = '{1'b1, 1'b0};
+  last = '{9, 0};
+  span = '{112, 0};
+  fork
+    output_writer(0, 0, 64);
+  join_none
+  run_rings(last, span);
+  summary();
+  check(cycles_checked[0] >= 5, $sformatf("only %0d cycles checked", cycles_checked[0]));
+endtask
+
+// outputs written over several swap points without a commit are never
+// sent in part; a commit sends them all in the next cycle
+task automatic test_c2();
+  longint unsigned last[RINGS];
+  int unsigned span[RINGS];
+  bdc_model_random random;
+  reset_all();
+  build_ring(0, 8, 16);
+  wait_ready();
+  calibrate_time();
+  random = new(seed, 61);
+  small_ring(0, 8, 40_000, 200_000);
+  start_ring(0);
+  ring_used = '{1'b1, 1'b0};
+  last = '{14, 0};
+  span = '{560, 0};
+  fork
+    begin
+      bdc_ref_ring ring;
+      ring = model.rings[0];
+      for (longint unsigned n = 1; n < 12; n++) begin
+        bytes_t part;
+        wait_system(ring.swap_point(n) + 2_000);
+        part = {};
+        repeat (16) part.push_back(8'(random.next()));
+        image_write(0, 16 * int'(n % 8), part);
+        if (n % 4 == 0) begin
+          ring_write(0, R_OUTPUT_COMMIT, 32'h1);
+          commit_done_ns[0] = system_now() + 200;
+        end
+      end
+    end
+  join_none
+  run_rings(last, span);
+  summary();
+  check(cycles_checked[0] >= 5, $sformatf("only %0d cycles checked", cycles_checked[0]));
+endtask
+
+// each reset alone in mid-traffic, and an access in the first cycle after
+task automatic test_resets();
+  longint unsigned last[RINGS];
+  int unsigned span[RINGS];
+  logic [31:0] value;
+  longint reset_at;
+  reset_all();
+  build_ring(0, 8, 16);
+  wait_ready();
+  calibrate_time();
+  check_images = 1'b0;
+  u_axil.stall_percent = 0;
+  small_ring(0, 8, 40_000, 200_000);
+  allow_missing[0] = 1'b1;
+  start_ring(0);
+  ring_used = '{1'b1, 1'b0};
+  wait_complete = 1'b0;
+  last = '{12, 0};
+  span = '{0, 0};
+  fork
+    run_rings(last, span);
+  join_none
+
+  // transmit reset across the launch of slot 1 of cycle 3
+  reset_at = model.rings[0].boundary(3) + 2_500;
+  wait_system(reset_at);
+  u_ring0.u_phy_p.strict = 1'b0;
+  gmii_tx_rst_n = 1'b0;
+  #1000.0;
+  gmii_tx_rst_n = 1'b1;
+  @(posedge clk);
+  reg_read(16'h0014, value);
+  check(value[8] === 1'b0, "TX_READY set in the first cycle after the transmit reset");
+  #2100.0;
+  reg_read(16'h0014, value);
+  check(value[8] === 1'b1, "TX_READY clear 2.1 us after the transmit reset");
+  u_ring0.u_phy_p.strict = 1'b1;
+
+  // receive reset of S across the return of slot 1 of cycle 6
+  wait_system(model.rings[0].boundary(6) + 3_500);
+  gmii_rx_rst_n[1] = 1'b0;
+  #3000.0;
+  gmii_rx_rst_n[1] = 1'b1;
+  @(posedge clk);
+  reg_read(16'h0014, value);
+  check(value[5] === 1'b0, "RX_READY of port 1 set in the first cycle after its reset");
+  #2100.0;
+  reg_read(16'h0014, value);
+  check(value[5] === 1'b1, "RX_READY of port 1 clear 2.1 us after its reset");
+
+  // receive reset of P, on which nothing arrives in normal mode
+  gmii_rx_rst_n[0] = 1'b0;
+  #3000.0;
+  gmii_rx_rst_n[0] = 1'b1;
+
+  // core reset in mid-frame: readies low, then the clear, then an access
+  // in the first cycle after the reset
+  wait (gmii_tx_en[0] === 1'b1);
+  #200.0;
+  rst_n = 1'b0;
+  repeat (3) @(posedge clk);
+  check(
+      s_axil_awready === 1'b0 && s_axil_arready === 1'b0 && s_axi_awready === 1'b0 && s_axi_arready === 1'b0,
+      "a ready is high in core reset");
+  repeat (40) @(posedge clk);
+  check(gmii_tx_en === '0, "a transmitter is not idle in core reset");
+  for (int unsigned r = 0; r < RINGS; r++) ring_active[r] = 1'b0;
+  rst_n = 1'b1;
+  model.reset();
+  axil_lock = 1'b0;
+  reg_check(16'h0000);
+  reg_check(16'h0018);
+  ring_check(0, R_CTRL);
+  repeat (2000) @(posedge clk);
+  check(gmii_tx_en === '0, "a frame was sent after the core reset with no ring enabled");
+  u_ring0.u_phy_p.strict = 1'b1;
+endtask
+
+// random tables, node counts and outputs, with AXI back-pressure
+task automatic test_random();
+  longint unsigned last[RINGS];
+  int unsigned span[RINGS];
+  bdc_model_random random;
+  reset_all();
+  random = new(seed, 62);
+  u_axil.ready_percent = 20 + random.below(80);
+  u_axil.stall_percent = random.below(60);
+  u_image.ready_percent = 20 + random.below(80);
+  u_image.stall_percent = random.below(60);
+  build_ring(0, 1 + random.below(16), 16);
+  build_ring(1, 16 + random.below(200), 4);
+  wait_ready();
+  calibrate_time();
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    int unsigned slots;
+    int unsigned fast;
+    longint offset;
+    int unsigned in_offset;
+    fast = 50_000 + 10_000 * random.below(3);
+    set_ring(r, fast, 1 + random.below(3), 8_000, 450_000);
+    slots = 2 + random.below(8);
+    offset = 0;
+    in_offset = 0;
+    for (int unsigned s = 0; s < slots; s++) begin
+      int unsigned length;
+      length = 1 + random.below(200);
+      case (random.below(
+          3
+      ))
+        0: set_desc(r, s, CMD_BC_RD, 32'h0008_0000, node_count(r), 0, 0, in_offset, 2);
+        1: set_desc(r, s, CMD_LOG_RD, 32'h0001_0000, 1, 0, 0, in_offset, length);
+        default: set_desc(r, s, CMD_LOG_RW, 32'h0001_0000, 1, 64 * s, length, in_offset, length);
+      endcase
+      in_offset += 4 + length;
+      set_slot(r, s, offset, s, 1);
+      offset += 4_000 + longint'(random.below(1_000));
+    end
+    commit_table(r, 1'b0);
+    detection_off(r);
+    start_ring(r);
+  end
+  last = '{9, 9};
+  span = '{2048, 2048};
+  fork
+    output_writer(0, 0, 1024, 2);
+    output_writer(1, 0, 1024, 3);
+  join_none
+  run_rings(last, span);
+  summary();
+  drain_errors();
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    check(cycles_checked[r] >= 3, $sformatf(
+          "ring %0d: only %0d cycles checked", r, cycles_checked[r]));
+  end
+  report_launch(4.1, 8.0);
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "regs": test_regs();
+    "regs_unbuilt": test_regs_unbuilt();
+    "tx": test_tx();
+    "cyclic": test_cyclic();
+    "launch": test_launch();
+    "returns": test_returns();
+    "lost": test_lost();
+    "tags_full": test_tags_full();
+    "c4": test_backlog(1'b0);
+    "rx_full": test_backlog(1'b1);
+    "r4": test_r4();
+    "r7": test_r7();
+    "r8": test_r8();
+    "c2": test_c2();
+    "resets": test_resets();
+    "random": test_random();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask

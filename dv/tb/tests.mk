@@ -1,0 +1,32 @@
+# top-level tests: one testbench, one simulator build shared by every test
+TOP_TESTS := regs regs_unbuilt tx cyclic launch returns lost tags_full c4 rx_full r4 r7 r8 c2 resets random
+TESTS += $(addprefix top_,$(TOP_TESTS))
+
+define top_test
+top_$(1)_FILES := dv/tb/bdc_tb.f
+top_$(1)_TOP := bdc_tb
+top_$(1)_BUILD := top_regs
+top_$(1)_UNIT := top
+top_$(1)_SEEDS := 1
+top_$(1)_PLUSARGS := +test=$(1) +watchdog=$(2)
+endef
+
+$(eval $(call top_test,regs,400000))
+$(eval $(call top_test,regs_unbuilt,200000))
+$(eval $(call top_test,tx,1500000))
+$(eval $(call top_test,cyclic,1500000))
+$(eval $(call top_test,launch,800000))
+$(eval $(call top_test,returns,1000000))
+$(eval $(call top_test,lost,1500000))
+$(eval $(call top_test,tags_full,1200000))
+$(eval $(call top_test,c4,2000000))
+$(eval $(call top_test,rx_full,4000000))
+$(eval $(call top_test,r4,1000000))
+$(eval $(call top_test,r7,2000000))
+$(eval $(call top_test,r8,1200000))
+$(eval $(call top_test,c2,1000000))
+$(eval $(call top_test,resets,1200000))
+$(eval $(call top_test,random,2000000))
+
+top_cyclic_SEEDS := 1 2
+top_random_SEEDS := 1 2 3
