@@ -26,6 +26,7 @@ rtl/ring/bdc_sched_cursor.sv
 rtl/ring/bdc_sched.sv
 rtl/ring/bdc_frame_builder.sv
 rtl/ring/bdc_tx_mux.sv
+rtl/ring/bdc_rx_buffer.sv
 rtl/ring/bdc_image_banks.sv
 rtl/ring/bdc_image_mem.sv
 rtl/ring/bdc_ring.sv

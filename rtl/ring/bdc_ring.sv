@@ -10,7 +10,10 @@ module bdc_ring #(
     parameter type error_t = bdc_pkg::bdc_error_t,
     parameter type image_req_t = bdc_pkg::bdc_image_req_t,
     parameter type image_rsp_t = bdc_pkg::bdc_image_rsp_t,
-    localparam int unsigned Errors = bdc_pkg::COPIES
+    parameter type mac_rx_t = bdc_pkg::bdc_mac_rx_t,
+    parameter type event_t = bdc_pkg::bdc_event_t,
+    localparam int unsigned Errors = 2 * bdc_pkg::COPIES,
+    localparam int unsigned Events = bdc_pkg::COPIES
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -35,6 +38,10 @@ module bdc_ring #(
     input  logic        [ bdc_pkg::COPIES-1:0] mac_report_valid,
     output logic        [ bdc_pkg::COPIES-1:0] mac_report_ready,
     input  mac_report_t                        mac_report         [bdc_pkg::COPIES],
+    // MAC receivers of P and S
+    input  logic        [ bdc_pkg::COPIES-1:0] mac_rx_valid,
+    output logic        [ bdc_pkg::COPIES-1:0] mac_rx_ready,
+    input  mac_rx_t                            mac_rx             [bdc_pkg::COPIES],
     // image port side of the image memory
     input  logic                               output_commit,
     output logic                               image_ready,
@@ -53,9 +60,11 @@ module bdc_ring #(
     output image_rsp_t                         image_in_rsp,
     input  logic                               image_in_busy,
     output logic                               image_in_swap_due,
-    // error records
+    // error records and redundancy events
     output logic        [          Errors-1:0] error_valid,
-    output error_t                             error_record       [         Errors]
+    output error_t                             error_record       [         Errors],
+    output logic        [          Events-1:0] event_valid,
+    output event_t                             event_record       [         Events]
 );
 
   import bdc_pkg::*;
@@ -225,6 +234,8 @@ module bdc_ring #(
   // one transmit mux per port, P then S
   logic [COPIES-1:0] mux_report_valid;
   bdc_launch_report_t mux_report[COPIES];
+  logic [COPIES-1:0] mux_error_valid;
+  error_t mux_error[COPIES];
 
   for (genvar c = 0; c < COPIES; c++) begin : g_port
     // the acyclic sources are not built, so the gate is never asked
@@ -278,17 +289,99 @@ module bdc_ring #(
     // late and aborted copies are logged on their port
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        error_valid[c]  <= 1'b0;
-        error_record[c] <= '0;
+        mux_error_valid[c] <= 1'b0;
+        mux_error[c] <= '0;
       end else begin
-        error_valid[c] <= mux_report_valid[c] && (mux_report[c].late || mux_report[c].aborted);
-        error_record[c] <= '0;
-        error_record[c].code <= mux_report[c].late ? ERR_TX_LATE : ERR_TX_ABORTED;
-        error_record[c].ring <= ring;
-        error_record[c].port <= {ring, 1'(c)};
-        error_record[c].tag <= mux_report[c].tag;
+        mux_error_valid[c] <= mux_report_valid[c] && (mux_report[c].late || mux_report[c].aborted);
+        mux_error[c] <= '0;
+        mux_error[c].code <= mux_report[c].late ? ERR_TX_LATE : ERR_TX_ABORTED;
+        mux_error[c].ring <= ring;
+        mux_error[c].port <= {ring, 1'(c)};
+        mux_error[c].tag <= mux_report[c].tag;
       end
     end
+  end
+
+  // receive buffers, P then S
+  localparam int unsigned RxWords = Cfg.rx_buffer_bytes / WORD_BYTES;
+  localparam int unsigned RxAddressWidth = $clog2(RxWords);
+
+  // read by the return processor, which is not part of this build
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [        COPIES-1:0] rx_main_valid;
+  bdc_rx_desc_t                       rx_main_head       [COPIES];
+  logic          [        COPIES-1:0] rx_main_pop;
+  logic          [        COPIES-1:0] rx_forward_valid;
+  bdc_rx_desc_t                       rx_forward_head    [COPIES];
+  logic          [        COPIES-1:0] rx_forward_pop;
+  logic          [        COPIES-1:0] rx_read_valid;
+  logic          [        COPIES-1:0] rx_read_ready;
+  logic          [RxAddressWidth-1:0] rx_read_address    [COPIES];
+  logic          [        COPIES-1:0] rx_read_data_valid;
+  logic          [        WORD_W-1:0] rx_read_data       [COPIES];
+  logic          [        COPIES-1:0] rx_full_valid;
+  logic          [        COPIES-1:0] rx_full_ready;
+  bdc_wire_tag_t                      rx_full_tag        [COPIES];
+  /* verilator lint_on UNUSEDSIGNAL */
+  // no register counts frames of a foreign EtherType
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [        COPIES-1:0] rx_foreign_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_rx
+    bdc_rx_buffer #(
+        .Cfg       (Cfg),
+        .rx_t      (mac_rx_t),
+        .desc_t    (bdc_rx_desc_t),
+        .wire_tag_t(bdc_wire_tag_t),
+        .event_t   (event_t),
+        .error_t   (error_t)
+    ) u_rx_buffer (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .port           ({ring, 1'(c)}),
+        .ethertype      (ctrl.ethertype),
+        .mac_valid      (mac_rx_valid[c]),
+        .mac_ready      (mac_rx_ready[c]),
+        .mac_word       (mac_rx[c]),
+        .main_valid     (rx_main_valid[c]),
+        .main_head      (rx_main_head[c]),
+        .main_pop       (rx_main_pop[c]),
+        .forward_valid  (rx_forward_valid[c]),
+        .forward_head   (rx_forward_head[c]),
+        .forward_pop    (rx_forward_pop[c]),
+        .read_valid     (rx_read_valid[c]),
+        .read_ready     (rx_read_ready[c]),
+        .read_address   (rx_read_address[c]),
+        .read_data_valid(rx_read_data_valid[c]),
+        .read_data      (rx_read_data[c]),
+        .full_valid     (rx_full_valid[c]),
+        .full_ready     (rx_full_ready[c]),
+        .full_tag       (rx_full_tag[c]),
+        .event_valid    (event_valid[c]),
+        .event_record   (event_record[c]),
+        .error_valid    (error_valid[COPIES+c]),
+        .error_record   (error_record[COPIES+c]),
+        .foreign_drop   (rx_foreign_drop[c])
+    );
+  end
+
+  // The return processor is not part of this build, so stored frames wait in
+  // their buffers and the tags of dropped copies are discarded.
+  assign rx_main_pop = '0;
+  assign rx_forward_pop = '0;
+  assign rx_read_valid = '0;
+  assign rx_full_ready = '1;
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_rx_read
+    assign rx_read_address[c] = '0;
+  end
+
+  // error records: transmit muxes, then receive buffers
+  assign error_valid[COPIES-1:0] = mux_error_valid;
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_mux_error
+    assign error_record[c] = mux_error[c];
   end
 
   // process images

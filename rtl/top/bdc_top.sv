@@ -118,7 +118,8 @@ module bdc_top #(
 
   import bdc_pkg::*;
 
-  localparam int unsigned RingErrors = COPIES;
+  localparam int unsigned RingErrors = 2 * COPIES;
+  localparam int unsigned RingEvents = COPIES;
   localparam int unsigned ErrorInputs = RINGS * RingErrors;
 
   // resets, released in their own domains
@@ -201,11 +202,9 @@ module bdc_top #(
   logic               [PORTS-1:0] mac_rx_domain_ready;
   bdc_mac_stats_t                 mac_stats           [PORTS];
   logic               [PORTS-1:0] stats_clear;
-  // received frames are taken and dropped until the receive buffers exist
-  /* verilator lint_off UNUSEDSIGNAL */
   logic               [PORTS-1:0] mac_rx_valid;
   bdc_mac_rx_t                    mac_rx              [PORTS];
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic               [PORTS-1:0] mac_rx_ready;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_mac
     bdc_mac #(
@@ -223,7 +222,7 @@ module bdc_top #(
         .report_valid   (mac_report_valid[p]),
         .report         (mac_report[p]),
         .rx_valid       (mac_rx_valid[p]),
-        .rx_ready       (1'b1),
+        .rx_ready       (mac_rx_ready[p]),
         .rx_word        (mac_rx[p]),
         .link_up_core   (mac_link[p]),
         .rx_domain_ready(mac_rx_domain_ready[p]),
@@ -293,6 +292,13 @@ module bdc_top #(
     bdc_mac_tx_report_t                  ring_report       [    COPIES];
     logic               [RingErrors-1:0] ring_error_valid;
     bdc_error_t                          ring_error        [RingErrors];
+    bdc_mac_rx_t                         ring_rx           [    COPIES];
+    // The redundancy manager is not built, so the ring's events have no
+    // reader yet.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic               [RingEvents-1:0] ring_event_valid;
+    bdc_event_t                          ring_event        [RingEvents];
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign mac_tx_valid[2*r+1:2*r] = ring_tx_valid;
     assign mac_tx[2*r] = ring_tx[0];
@@ -300,6 +306,8 @@ module bdc_top #(
     assign mac_report_ready[2*r+1:2*r] = ring_report_ready;
     assign ring_report[0] = mac_report[2*r];
     assign ring_report[1] = mac_report[2*r+1];
+    assign ring_rx[0] = mac_rx[2*r];
+    assign ring_rx[1] = mac_rx[2*r+1];
     assign error_valid[RingErrors*r+:RingErrors] = ring_error_valid;
 
     for (genvar e = 0; e < RingErrors; e++) begin : g_error
@@ -317,7 +325,9 @@ module bdc_top #(
         .mac_report_t(bdc_mac_tx_report_t),
         .error_t     (bdc_error_t),
         .image_req_t (bdc_image_req_t),
-        .image_rsp_t (bdc_image_rsp_t)
+        .image_rsp_t (bdc_image_rsp_t),
+        .mac_rx_t    (bdc_mac_rx_t),
+        .event_t     (bdc_event_t)
     ) u_ring (
         .clk                (clk),
         .rst_n              (core_rst_n),
@@ -338,6 +348,9 @@ module bdc_top #(
         .mac_report_valid   (mac_report_valid[2*r+1:2*r]),
         .mac_report_ready   (ring_report_ready),
         .mac_report         (ring_report),
+        .mac_rx_valid       (mac_rx_valid[2*r+1:2*r]),
+        .mac_rx_ready       (mac_rx_ready[2*r+1:2*r]),
+        .mac_rx             (ring_rx),
         .output_commit      (output_commit[r]),
         .image_ready        (image_ready[r]),
         .image_out_req_valid(image_out_req_valid[r]),
@@ -356,7 +369,9 @@ module bdc_top #(
         .image_in_busy      (image_in_busy[r]),
         .image_in_swap_due  (image_in_swap_due[r]),
         .error_valid        (ring_error_valid),
-        .error_record       (ring_error)
+        .error_record       (ring_error),
+        .event_valid        (ring_event_valid),
+        .event_record       (ring_event)
     );
   end
 
