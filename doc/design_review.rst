@@ -5,8 +5,11 @@ The architecture plan was reviewed before design work by reviewers who had no
 part in it and who worked concrete cases through it. Findings R1 to R11 come
 from that review. Cases C1 to C6 were found by working further cases through
 the corrected plan, and findings S1 to S7 while the specification was written.
-Each fix named here is part of "Architecture" or "Fieldbus protocol". The last
-column names the test or run that covers the finding once it exists.
+The fixes of those findings are part of "Architecture" or "Fieldbus protocol".
+Findings V1 to V17 come from the same kind of review of the changed
+specification, and their fixes are proposals that the specification does not
+yet contain. The last column names the test or run that covers the finding
+once it exists.
 
 .. list-table::
    :header-rows: 1
@@ -232,4 +235,214 @@ column names the test or run that covers the finding once it exists.
        averaging does not remove up to 4 ns per timestamp.
      - medium
      - None yet. The limit is stated with the timestamp budget.
+     - not yet covered
+   * - V1
+     - While the ring is broken in segment 0, the repaired cable gives P link
+       again, and broken mode at once launches every frame on P as well. Node 1
+       accepts these P copies through its closed port 0, so they share every
+       node's path from port 0 to port 1 with the S copies turned back at node 1.
+       On the example ring with 200-byte frames at 7.2, 10.0 and 12.7 µs, both
+       copies of the 10.0 µs frame are discarded in every cycle until healing, and
+       a break in segment N does the same through S.
+     - high
+     - The main device keeps its own port closed when it regains link while the
+       ring is broken, with no launches and no expected copies, until the healing
+       opens it at t0.
+     - not yet covered
+   * - V2
+     - A single bad FCS on an intact ring is a break event (as is
+       ``FORCE_BROKEN``), so both copies then pass every node, the P copy returns on
+       S with hop count N, and the position is taken as N. With no delays to
+       rewrite for k = N, the S copy carries REF_TIME with address 0xFFFF, and
+       every node takes that time with its P-path DELAY at an SFD that the frame
+       reached from S. On the example ring
+       node 256 takes samples 280.5 µs wrong and node 1 153 µs wrong in every
+       cycle until the ring heals.
+     - high
+     - A copy that returns from the far port with hop count N shows that the ring
+       is closed. It gives no position, the S copy keeps NOP, and the ring returns
+       to normal mode at the next fast-cycle boundary.
+     - not yet covered
+   * - V3
+     - With the break in segment 0, the S copy carries REF_TIME with node 1 as
+       the source once the new delays are written. Nodes N to 2 process it before
+       node 1 and see a zero WKC, so they take no time while the ring stays broken
+       and pass 20 ns after about 0.63 s of 0.1 ppm/s wander. Reversed mode has the
+       same fault, because its only copy reaches node 1 last, and no reference time
+       form is given for it.
+     - high
+     - A copy from S that must reach nodes 2 to N carries a REF_TIME datagram
+       with address 0xFFFF ahead of the one that node 1 writes for the servo, and
+       node 1 is set to HOLD. The protocol states that HOLD does not stop a node
+       from acting as the source.
+     - not yet covered
+   * - V4
+     - A break in segment 1 of the example ring heals to reversed mode, yet the
+       healing rule sets HOLD in nodes 2 to 256, whose path from S does not change,
+       and leaves node 1 unheld although it is reached from S from t0. With address
+       0xFFFF node 1 takes samples 153 µs wrong (a P-path DELAY of 0.1 µs against a
+       153.1 µs flight). With node 1 as the source its value is 153 µs late, and
+       nodes 2 to 256 keep a HOLD that only a normal-mode measurement clears.
+     - high
+     - For reversed healing HOLD is set in nodes 1 to k, the ring is measured
+       after t0, their S-path delays are written, and their HOLD is then cleared,
+       with the servo holding meanwhile.
+     - not yet covered
+   * - V5
+     - When a reversed ring returns to launching on P, by itself or on
+       ``RETURN``, every node's path changes, but no DELAY is rewritten, no HOLD is
+       set and the servo does not hold. On the example ring node 1 subtracts its
+       S-path DELAY of 153.1 µs in a frame that came from P, the servo sees
+       -153 µs and steps the time, and node 256 takes samples about 434 µs
+       wrong.
+     - high
+     - The return is handled like a healing. Every node is set to HOLD before it,
+       the servo holds, the P-path delays are written after it, and HOLD is cleared
+       once the writes are confirmed.
+     - not yet covered
+   * - V6
+     - On the example ring at a load of 0.45 (1,000 bytes at 0 µs and 700 bytes
+       at 8.5 µs), a break in segment 255 catches the frames launched in the
+       296 µs before the missing-return detection. A caught slot 0 frame, extended
+       to its launch plus 450 µs, is checked 443.5 µs after launch, 6.0 µs into a
+       cycle, and the first gap on S that fits it opens at 14.3 µs, so it would
+       leave at 451.8 µs and is lost in about nine cycles. Only a deadline FIFO that
+       happens to honour the deadline late saves it, so the fix of S2 fails.
+     - high
+     - A caught frame gets the broken timeout afresh when its partial return is
+       handed to forwarding, and the break cost bound is checked against that
+       deadline.
+     - not yet covered
+   * - V7
+     - A caught frame's partial return waits at the head of the main queue of P
+       until its cycle is the oldest incomplete one, and only then is it forwarded.
+       A break in segment 1 of the example ring 28.05 µs into cycle c catches the
+       frame at 28.0 µs and the slot 0 frame of cycle c+1. The first is forwarded
+       at about 283 µs, when the earlier cycles have reached S, and completes cycle
+       c at about 722 µs, so the frames of cycle c+1 pass their deadlines while
+       they wait (the caught one at 481 µs) and cycle c+1 is lost.
+     - high
+     - Partial returns of caught frames get a queue of their own in the P buffer
+       and are forwarded without waiting for their cycle. The forwarded copy comes
+       back with hop count N and completes the frame alone, so the partial copy is
+       never written.
+     - not yet covered
+   * - V8
+     - Returns of a later cycle wait in the receive buffers, and a copy counts
+       only once the return processor accepts it. A break of segment 0 cuts a
+       60-byte frame at 30.5 µs of cycle c, and its extended deadline enters the
+       deadline FIFO behind the frames launched on S since. Those frames return
+       complete after about 440 µs but wait for cycle c, so each is lost at its own
+       deadline before the extension reaches the head, which loses about nine
+       cycles.
+     - high
+     - A copy counts as returned once it is stored complete with a good FCS and a
+       matching tag and generation, and extended deadlines go into a FIFO of their
+       own so that they are honoured in time.
+     - not yet covered
+   * - V9
+     - A break while the ring runs in reversed mode catches frames launched on S
+       alone, which return partial on S. Forwarding is defined only for frames
+       launched on P alone and the deadline extension only for normal-mode
+       launches, so on the example ring a break in segment 200 loses the caught
+       frames of about three cycles. The timeout of a reversed launch and the new
+       delays of the nodes whose path changes are not given either.
+     - high
+     - Break handling is stated for reversed mode with P and S exchanged. Caught S
+       copies are forwarded out of P, their deadlines are extended, and the P copy
+       carries NOP to nodes 1 to k until their new delays are written.
+     - not yet covered
+   * - V10
+     - A node that skips the writes of an older cyclic frame still adds to the
+       WKC as if it had written. After a break in segment 1 a forwarded frame of
+       cycle c reaches nodes 2 to 256 after S copies of later cycles, so none of
+       them applies its outputs, yet it returns with hop count N and full WKCs and
+       is reported good, although the frames of the break's cycle must be flagged
+       and never passed as good.
+     - medium
+     - A status bit marks a frame that was forwarded, so that software knows that
+       its outputs past the break may have been skipped.
+     - not yet covered
+   * - V11
+     - Software writes the outputs of cycle n+1, waits for the responses, writes
+       ``RING_OUTPUT_COMMIT`` 5 µs after a boundary and starts on cycle n+2 at
+       6 µs. That burst is accepted before the swap becomes due at 21.25 µs (a
+       10 µs lead), so it lands in the bank that is swapped, and the next frames
+       carry one axis from cycle n+2 and the others from n+1. Nothing tells
+       software to wait for ``COMMIT_PENDING`` to clear.
+     - medium
+     - The interface states that software writes no output between its commit and
+       the clearing of ``COMMIT_PENDING``, or the block holds such bursts until the
+       swap.
+     - not yet covered
+   * - V12
+     - At healing to normal mode nodes k+1 to N stay on HOLD from before t0 until
+       a full measurement has written their delays, which takes at least the rate
+       baseline. ``DC_ROUNDS`` allows 2^30 ns, and a node whose rate is held for
+       1.07 s under 0.1 ppm/s of wander drifts about 57 ns (half of 0.1 ppm/s
+       times 1.07 s squared), against a limit of 20 ns.
+     - medium
+     - The measurement at healing uses a baseline of at most 2^27 ns, where the
+       drift is 0.9 ns, whatever ``DC_ROUNDS`` holds.
+     - not yet covered
+   * - V13
+     - HOLD is cleared only at the end of a healing measurement that succeeds. A
+       failed measurement (a lost latch frame, a new break event or ``ABORT``) or a
+       core reset during healing leaves nodes k+1 to N on HOLD with no rule that
+       clears it, and they pass 20 ns after about 0.63 s of wander. The restart
+       after a core reset clears only OUTPUT_CYCLE.
+     - medium
+     - The DC engine clears HOLD in every node whenever a measurement ends or
+       fails, and software clears DC_CONTROL with OUTPUT_CYCLE before it restarts a
+       ring.
+     - not yet covered
+   * - V14
+     - Nodes now process on both paths, but the protocol still names one
+       processing path that two frames can contend for. If it is one path shared
+       by both directions, a 1,000-byte frame forwarded into a gap that ends 1 µs
+       before the next launch is still being processed at node k+2 on its way back
+       for about 1.2 µs after the next S copy arrives there on its way in, and
+       that S copy is discarded. The ``WKC_SHORT`` cycles of the ``RETURN`` rule fit neither
+       reading, because contention discards frames whole and separate paths lose
+       nothing.
+     - low
+     - The protocol states that each direction has its own processing path, and
+       the ``RETURN`` rule and its idle time are restated to match.
+     - not yet covered
+   * - V15
+     - ``RING_LEAD`` is budgeted for building the longest frame with its table
+       and image reads, but the output swap at the build time of slot 0 first
+       waits for every accepted burst. Four accepted 256-beat write bursts with
+       narrow beats need 2,048 core cycles (4.3 µs) of read-modify-write on the
+       single-port bank, so a lead of 2 µs, which meets the stated budget, leaves
+       slot 0 not launched without any stalled manager.
+     - low
+     - The lead-time rule adds the swap wait for four 256-beat bursts, 4.3 µs for
+       writes and 6.4 µs with reads of the output image.
+     - not yet covered
+   * - V16
+     - The deadline FIFO holds 1,024 entries per ring, but a caught frame sets up
+       to three deadlines and entries leave only from the head. With 46 frames a
+       cycle on the example ring and a break in segment 255, the first broken-mode
+       launch heads the FIFO for about 436 µs while 434 extension entries and about
+       640 launch entries queue behind it, some 1,076 in all. This load lies
+       outside the break cost bound, but the behaviour of a full FIFO is not
+       stated.
+     - low
+     - Each kind of deadline (normal launch, broken launch, extension and
+       forwarding) goes into a FIFO of its own, which stays in time order, and the
+       outcome of a full FIFO is specified.
+     - not yet covered
+   * - V17
+     - The build request fixes the copies and mode of a frame a lead time before
+       its launch, while the tag records say that the copies are set at launch.
+       Read the first way, frames built for P alone and launched after detection
+       are caught but not forwarded, because forwarding covers only frames launched
+       before detection, and after a break in segment 0 they cannot be launched at
+       all. The patch table also sets the copy bit only for the S copy of a dual
+       launch and leaves a launch on S alone unlisted.
+     - low
+     - The copies, the mode and the copy bit of a frame are decided at its launch
+       from the mode and link state of that instant, and the patch table lists a
+       launch on S alone.
      - not yet covered
