@@ -221,6 +221,11 @@ Top-level tests
      - reset values and writable bits of the servo, sync and latch, DMA,
        redundancy, DC engine and statistics groups
      - exists, known failing (units not built, their groups answer SLVERR)
+   * - ``top_ref_self``
+     - the reference model's frames for 20 random slots against frames built
+       from the same descriptors and outputs by the encoder of the node
+       models, and the gap of a table with slot 0 alone, with the block idle
+     - exists, passing
    * - ``top_tx``
      - both rings at once, 8 and 256 nodes, fast and slow classes, minimum
        and maximum frames: every byte of every frame on the wire except tag

@@ -2,6 +2,49 @@
 // background processes also use it
 bit axil_lock = 1'b0;
 
+// a register access that gets no response ends the test at once, rather
+// than at the watchdog, because nothing after it can be trusted
+localparam int unsigned RegisterTimeout = 4000;
+
+task automatic end_test(string reason);
+  fail(reason);
+  $display("FAIL bdc_tb at %0.1f ns: %s, so the test ends here", $realtime, reason);
+  report_failures();
+  $display("FAIL bdc_tb test %s seed %0d: %0d failures in %0d checks", test_name, seed, failures,
+           checks);
+  $finish;
+endtask
+
+task automatic guarded_write(logic [15:0] address, logic [31:0] data, logic [3:0] strobe,
+                             logic [1:0] expected);
+  bit done;
+  done = 1'b0;
+  fork
+    begin
+      u_axil.write(address, data, strobe, expected);
+      done = 1'b1;
+    end
+    for (int unsigned i = 0; i < RegisterTimeout && !done; i++) @(posedge clk);
+  join_any
+  if (!done) end_test($sformatf("no response to a write of %s", model.name_of(address)));
+endtask
+
+task automatic guarded_read(logic [15:0] address, output logic [31:0] data,
+                            input logic [1:0] expected);
+  bit done;
+  logic [31:0] value;
+  done = 1'b0;
+  fork
+    begin
+      u_axil.read(address, value, expected);
+      done = 1'b1;
+    end
+    for (int unsigned i = 0; i < RegisterTimeout && !done; i++) @(posedge clk);
+  join_any
+  if (!done) end_test($sformatf("no response to a read of %s", model.name_of(address)));
+  data = value;
+endtask
+
 task automatic lock_axil();
   while (axil_lock) @(posedge clk);
   axil_lock = 1'b1;
@@ -12,7 +55,7 @@ task automatic reg_write(logic [15:0] address, logic [31:0] data, logic [3:0] st
   lock_axil();
   expected = model.write(address, data, strobe);
   checks++;
-  u_axil.write(address, data, strobe, expected);
+  guarded_write(address, data, strobe, expected);
   axil_lock = 1'b0;
 endtask
 
@@ -24,7 +67,7 @@ task automatic reg_check(logic [15:0] address);
   response = model.read(address, expected, known);
   checks++;
   lock_axil();
-  u_axil.read(address, data, response);
+  guarded_read(address, data, response);
   axil_lock = 1'b0;
   if (known && response == RESP_OKAY && data !== expected) begin
     fail($sformatf("register %s reads %h, expected %h", model.name_of(address), data, expected));
@@ -38,7 +81,7 @@ task automatic reg_read(logic [15:0] address, output logic [31:0] data);
   logic [1:0] response;
   response = model.read(address, expected, known);
   lock_axil();
-  u_axil.read(address, data, response);
+  guarded_read(address, data, response);
   axil_lock = 1'b0;
 endtask
 

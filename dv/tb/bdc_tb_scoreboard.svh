@@ -490,6 +490,8 @@ endtask
 function automatic void compare_errors();
   error_record_t remaining[$];
   remaining = logged_errors;
+  $display("error log: %0d records read, %0d expected", logged_errors.size(),
+           expected_errors.size());
   foreach (expected_errors[e]) begin
     int found;
     found = -1;

@@ -110,7 +110,7 @@ endtask
 task automatic detection_off(int unsigned r);
   checks++;
   lock_axil();
-  u_axil.write(16'(RING_WINDOW * (r + 1) + 16'h080), 32'h0000_0004, 4'hF, RESP_OKAY);
+  guarded_write(16'(RING_WINDOW * (r + 1) + 16'h080), 32'h0000_0004, 4'hF, RESP_OKAY);
   axil_lock = 1'b0;
 endtask
 

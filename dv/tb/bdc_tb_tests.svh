@@ -727,9 +727,87 @@ task automatic test_random();
   report_launch(4.1, 8.0);
 endtask
 
+// the model's frames against frames built by the node models' own encoder
+// from the same table and outputs, with no block involved
+task automatic test_ref_self();
+  bdc_model_random random;
+  bdc_ref_ring ring;
+  reset_all();
+  random = new(seed, 63);
+  ring   = model.rings[0];
+  for (int unsigned trial = 0; trial < 20; trial++) begin
+    bdc_ref_frame list  [$];
+    int unsigned  count;
+    ring.reset();
+    ring.fast_ns = 100_000;
+    ring.start_ns = 64'(random.below(1_000_000));
+    ring.source_mac = {16'h0200, 32'(random.next())};
+    ring.destination_mac = {16'(random.next()), 32'(random.next())};
+    ring.ethertype = 16'(random.next());
+    foreach (ring.output_latest[i]) ring.output_latest[i] = 8'(random.next());
+    void'(ring.write(R_OUTPUT_COMMIT, 32'h1));
+    count = random.below(6);
+    for (int unsigned k = 0; k < count; k++) begin
+      bdc_desc_t desc;
+      desc = '0;
+      desc.command = bdc_cmd_e'(random.below(13));
+      desc.address = 32'(random.next());
+      desc.out_offset = 14'(random.below(8000));
+      desc.in_offset = 14'(random.below(8000));
+      if (!(desc.command inside {CMD_POS_RD, CMD_CFG_RD, CMD_BC_RD, CMD_LOG_RD}))
+        desc.out_len = 11'(random.below(200));
+      if (!(desc.command inside {CMD_NOP, CMD_POS_WR, CMD_CFG_WR, CMD_BC_WR, CMD_LOG_WR}))
+        desc.in_len = 11'(random.below(200));
+      ring.descs[1][k] = desc;
+    end
+    ring.slots[1][0] = '{
+        valid: 1'b1,
+        cycle_class: CLASS_FAST,
+        offset_ns: 32'd0,
+        first_desc: 9'd0,
+        desc_count: 10'(count)
+    };
+    check(ring.commit_table() == RESP_OKAY && !ring.table_rejected, $sformatf(
+          "trial %0d table rejected", trial));
+    ring.table_copied();
+    ring.start(longint'(ring.start_ns) - 200_000);
+    ring.predict_cycle(longint'(trial), 1'b1, list);
+    check(list.size() == 1, "one frame per cycle");
+    if (list.size() == 1) begin
+      bdc_model_header_t header;
+      bdc_model_datagram datagrams[$];
+      bdc_model_frame built;
+      string difference;
+      header = '{default: '0};
+      header.destination = ring.destination_mac;
+      header.source = ring.source_mac;
+      header.ethertype = ring.ethertype;
+      header.cyclic = 1'b1;
+      header.cycle = 16'(trial);
+      for (int unsigned k = 0; k < count; k++) begin
+        bdc_model_datagram datagram;
+        bdc_desc_t desc;
+        desc = ring.descs[0][k];
+        datagram = new(desc.command, desc.address, int'(desc.in_len));
+        for (int unsigned i = 0; i < int'(desc.out_len); i++)
+        datagram.out_data.push_back(ring.output_latest[int'(desc.out_offset)+i]);
+        datagrams.push_back(datagram);
+      end
+      built = build_frame(header, datagrams);
+      difference = list[0].compare(built.data);
+      check(difference == "", $sformatf("trial %0d: %s", trial, difference));
+      check(list[0].launch_ns == longint'(ring.start_ns) + 100_000 * longint'(trial), $sformatf(
+            "trial %0d launch %0d", trial, list[0].launch_ns));
+    end
+  end
+  check(ring.compute_gap(ring.active) == 32'(100_000 - wire_ns(ring.slot_length(ring.active, 0))),
+        "gap of slot 0 alone");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "regs": test_regs();
+    "ref_self": test_ref_self();
     "regs_unbuilt": test_regs_unbuilt();
     "tx": test_tx();
     "cyclic": test_cyclic();

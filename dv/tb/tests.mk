@@ -1,5 +1,5 @@
 # top-level tests: one testbench, one simulator build shared by every test
-TOP_TESTS := regs regs_unbuilt tx cyclic launch returns lost tags_full c4 rx_full r4 r7 r8 c2 resets random
+TOP_TESTS := regs regs_unbuilt ref_self tx cyclic launch returns lost tags_full c4 rx_full r4 r7 r8 c2 resets random
 TESTS += $(addprefix top_,$(TOP_TESTS))
 
 define top_test
@@ -13,6 +13,7 @@ endef
 
 $(eval $(call top_test,regs,400000))
 $(eval $(call top_test,regs_unbuilt,200000))
+$(eval $(call top_test,ref_self,100000))
 $(eval $(call top_test,tx,1500000))
 $(eval $(call top_test,cyclic,1500000))
 $(eval $(call top_test,launch,800000))
