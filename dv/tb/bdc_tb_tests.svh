@@ -133,20 +133,51 @@ task automatic test_regs_unbuilt();
   end
 endtask
 
-// time read through the registers: each snapshot later than the one before
+// time read through the registers: each snapshot later than the one
+// before, unless the step epoch has changed; one backward step on the way
 task automatic test_time_monotonic(int unsigned reads);
   longint last;
+  logic [7:0] last_epoch;
   last = -1;
+  last_epoch = '0;
   for (int unsigned i = 0; i < reads; i++) begin
     logic [31:0] low;
     logic [31:0] high;
+    logic [31:0] epoch;
     longint now;
+    if (i == reads / 2) begin
+      reg_write(16'h0118, -32'sd1_000_000);
+      reg_write(16'h011C, 32'hFFFF_FFFF);
+      reg_write(16'h0120, 32'h2);
+    end
+    reg_read(16'h0100, low);
+    reg_read(16'h0104, high);
+    reg_read(16'h010C, epoch);
+    now = longint'({high, low});
+    check(now > last || epoch[7:0] != last_epoch, $sformatf("time read %0d after %0d in epoch %0d", now, last,
+                                                           epoch[7:0]));
+    check(epoch[7:0] == (i > reads / 2 ? last_epoch : epoch[7:0]), "step epoch changed without a command");
+    if (i == reads / 2) check(now < last && epoch[7:0] == last_epoch + 8'd1, "backward step not seen");
+    last = now;
+    last_epoch = epoch[7:0];
+    repeat (1 + i % 7) @(posedge clk);
+  end
+endtask
+
+// time read in the background while the rings run, never going backward
+task automatic time_watcher(int unsigned r);
+  longint last;
+  last = -1;
+  while (ring_active[r]) begin
+    logic [31:0] low;
+    logic [31:0] high;
+    longint now;
+    #5000.0;
     reg_read(16'h0100, low);
     reg_read(16'h0104, high);
     now = longint'({high, low});
-    check(now > last, $sformatf("time read %0d after %0d", now, last));
+    check(now > last, $sformatf("time read %0d after %0d with no step", now, last));
     last = now;
-    repeat (1 + i % 7) @(posedge clk);
   end
 endtask
 
@@ -268,6 +299,12 @@ task automatic test_cyclic();
   start_ring(1);
   last = '{11, 13};
   span = '{1360, 1360};
+  fork
+    begin
+      #1000.0;
+      time_watcher(0);
+    end
+  join_none
   run_rings(last, span);
   summary();
   for (int unsigned r = 0; r < RINGS; r++) begin
@@ -716,6 +753,10 @@ task automatic test_random();
   fork
     output_writer(0, 0, 1024, 2);
     output_writer(1, 0, 1024, 3);
+    begin
+      #1000.0;
+      time_watcher(0);
+    end
   join_none
   run_rings(last, span);
   summary();
