@@ -154,10 +154,12 @@ task automatic test_time_monotonic(int unsigned reads);
     reg_read(16'h0104, high);
     reg_read(16'h010C, epoch);
     now = longint'({high, low});
-    check(now > last || epoch[7:0] != last_epoch, $sformatf("time read %0d after %0d in epoch %0d", now, last,
-                                                           epoch[7:0]));
-    check(epoch[7:0] == (i > reads / 2 ? last_epoch : epoch[7:0]), "step epoch changed without a command");
-    if (i == reads / 2) check(now < last && epoch[7:0] == last_epoch + 8'd1, "backward step not seen");
+    check(now > last || epoch[7:0] != last_epoch, $sformatf(
+          "time read %0d after %0d in epoch %0d", now, last, epoch[7:0]));
+    check(epoch[7:0] == (i > reads / 2 ? last_epoch : epoch[7:0]),
+          "step epoch changed without a command");
+    if (i == reads / 2)
+      check(now < last && epoch[7:0] == last_epoch + 8'd1, "backward step not seen");
     last = now;
     last_epoch = epoch[7:0];
     repeat (1 + i % 7) @(posedge clk);
@@ -475,7 +477,7 @@ task automatic test_backlog(bit overflow);
   set_slot(0, 0, 0, 0, 1);
   for (int unsigned k = 1; k < 4; k++) begin
     set_desc(0, k, CMD_LOG_RD, 32'h0001_0000, 8, 0, 0, 16 + 1402 * (k - 1), 1400);
-    set_slot(0, k, 3_000 + 13_000 * longint'(k - 1), k, 1);
+    set_slot(0, k, 3_000 + 13_000 * (longint'(k) - 1), k, 1);
   end
   commit_table(0, 1'b0);
   detection_off(0);
@@ -545,7 +547,7 @@ task automatic test_r7();
   set_slot(0, 1, 2_000, 2, 1);
   for (int unsigned k = 2; k < 13; k++) begin
     set_desc(0, k + 1, CMD_LOG_RD, 32'h0001_0000, 1, 0, 0, 16 + 1402 * (k - 2), 1400);
-    set_slot(0, k, k == 12 ? 185_000 : 40_000 + 13_000 * longint'(k - 2), k + 1, 1);
+    set_slot(0, k, k == 12 ? 185_000 : 40_000 + 13_000 * (longint'(k) - 2), k + 1, 1);
   end
   commit_table(0, 1'b0);
   detection_off(0);
@@ -628,32 +630,50 @@ task automatic test_c2();
 endtask
 
 // each reset alone in mid-traffic, and an access in the first cycle after
+task automatic receive_reset(int unsigned p, longint at_ns);
+  logic [31:0] value;
+  wait_system(at_ns);
+  gmii_rx_rst_n[p] = 1'b0;
+  #3000.0;
+  gmii_rx_rst_n[p] = 1'b1;
+  @(posedge clk);
+  reg_read(16'h0014, value);
+  check(value[4+p] === 1'b0, $sformatf(
+        "RX_READY of port %0d set in the first cycle after its reset", p));
+  check(value[p] === 1'b1, $sformatf("LINK of port %0d changed by its receive reset", p));
+  #2100.0;
+  reg_read(16'h0014, value);
+  check(value[4+p] === 1'b1, $sformatf("RX_READY of port %0d clear 2.1 us after its reset", p));
+endtask
+
 task automatic test_resets();
   longint unsigned last[RINGS];
   int unsigned span[RINGS];
   logic [31:0] value;
-  longint reset_at;
+  bit framed;
   reset_all();
   build_ring(0, 8, 16);
+  build_ring(1, 8, 16);
   wait_ready();
   calibrate_time();
   check_images = 1'b0;
   u_axil.stall_percent = 0;
-  small_ring(0, 8, 40_000, 200_000);
-  allow_missing[0] = 1'b1;
-  start_ring(0);
-  ring_used = '{1'b1, 1'b0};
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    small_ring(r, 8, 40_000, 200_000);
+    allow_missing[r] = 1'b1;
+    start_ring(r);
+  end
   wait_complete = 1'b0;
-  last = '{12, 0};
+  last = '{14, 14};
   span = '{0, 0};
   fork
     run_rings(last, span);
   join_none
 
   // transmit reset across the launch of slot 1 of cycle 3
-  reset_at = model.rings[0].boundary(3) + 2_500;
-  wait_system(reset_at);
+  wait_system(model.rings[0].boundary(3) + 2_500);
   u_ring0.u_phy_p.strict = 1'b0;
+  u_ring1.u_phy_p.strict = 1'b0;
   gmii_tx_rst_n = 1'b0;
   #1000.0;
   gmii_tx_rst_n = 1'b1;
@@ -664,32 +684,28 @@ task automatic test_resets();
   reg_read(16'h0014, value);
   check(value[8] === 1'b1, "TX_READY clear 2.1 us after the transmit reset");
   u_ring0.u_phy_p.strict = 1'b1;
+  u_ring1.u_phy_p.strict = 1'b1;
 
-  // receive reset of S across the return of slot 1 of cycle 6
-  wait_system(model.rings[0].boundary(6) + 3_500);
-  gmii_rx_rst_n[1] = 1'b0;
-  #3000.0;
-  gmii_rx_rst_n[1] = 1'b1;
-  @(posedge clk);
-  reg_read(16'h0014, value);
-  check(value[5] === 1'b0, "RX_READY of port 1 set in the first cycle after its reset");
-  #2100.0;
-  reg_read(16'h0014, value);
-  check(value[5] === 1'b1, "RX_READY of port 1 clear 2.1 us after its reset");
+  // each receiver alone, S across the return of slot 1, P with nothing on it
+  receive_reset(1, model.rings[0].boundary(5) + 3_500);
+  receive_reset(3, model.rings[1].boundary(7) + 3_500);
+  receive_reset(0, model.rings[0].boundary(9) + 1_000);
+  receive_reset(2, model.rings[1].boundary(10) + 1_000);
 
-  // receive reset of P, on which nothing arrives in normal mode
-  gmii_rx_rst_n[0] = 1'b0;
-  #3000.0;
-  gmii_rx_rst_n[0] = 1'b1;
-
-  // core reset in mid-frame: readies low, then the clear, then an access
+  // core reset in mid-frame: readies low, transmitters idle, then an access
   // in the first cycle after the reset
-  wait (gmii_tx_en[0] === 1'b1);
+  framed = 1'b0;
+  for (int unsigned i = 0; i < 100_000 && !framed; i++) begin
+    @(posedge gmii_tx_clk);
+    framed = gmii_tx_en[0] === 1'b1;
+  end
+  check(framed, "no frame on port 0 to reset the core in");
   #200.0;
   rst_n = 1'b0;
   repeat (3) @(posedge clk);
   check(
-      s_axil_awready === 1'b0 && s_axil_arready === 1'b0 && s_axi_awready === 1'b0 && s_axi_arready === 1'b0,
+      s_axil_awready === 1'b0 && s_axil_arready === 1'b0 && s_axi_awready === 1'b0
+        && s_axi_arready === 1'b0,
       "a ready is high in core reset");
   repeat (40) @(posedge clk);
   check(gmii_tx_en === '0, "a transmitter is not idle in core reset");
@@ -700,9 +716,9 @@ task automatic test_resets();
   reg_check(16'h0000);
   reg_check(16'h0018);
   ring_check(0, R_CTRL);
+  ring_check(1, R_CTRL);
   repeat (2000) @(posedge clk);
   check(gmii_tx_en === '0, "a frame was sent after the core reset with no ring enabled");
-  u_ring0.u_phy_p.strict = 1'b1;
 endtask
 
 // random tables, node counts and outputs, with AXI back-pressure
