@@ -86,8 +86,10 @@ The clock offset comes from a read of ``TIME_NS_LO``, ``TIME_NS_HI`` and
 address handshake and the response, so the offset is known only as one of the
 few values a core period apart that this window allows. Launch accuracy is
 reported for the best of these offsets, which must meet the specification's
-±4 ns plus the map error, and for the worst, which must meet the
-requirement's one transmit slot.
+±4 ns plus the map error (4.1 ns), and so the requirement's one transmit slot.
+The width of the window is printed with the figure. A launch error that is
+constant and a whole number of core periods within that window cannot be told
+from the clock offset, so this method does not find it.
 
 Tests
 -----

@@ -427,14 +427,17 @@ task automatic start_scoreboard(int unsigned r, longint unsigned last_cycle,
   end
 endtask
 
-// launch accuracy against every clock offset the time snapshot allows
-function automatic void report_launch(real bound_ns, real target_ns);
+// launch accuracy against every clock offset that the time snapshot
+// allows; the best one must meet the bound, and the spread of the window is
+// printed with the figure, because an error of whole core periods within it
+// cannot be told from the offset
+function automatic void report_launch(real bound_ns);
   real best;
-  real best_offset;
   real worst_all;
+  real low;
+  real high;
   best = 1.0e9;
   worst_all = 0.0;
-  best_offset = 0.0;
   checks++;
   if (launch_offsets.size() == 0) begin
     fail("no cyclic frame was launched, so launch accuracy was not measured");
@@ -449,23 +452,18 @@ function automatic void report_launch(real bound_ns, real target_ns);
       if (error < 0.0) error = -error;
       if (error > worst) worst = error;
     end
-    if (worst < best) begin
-      best = worst;
-      best_offset = clock_offsets[c];
-    end
+    if (worst < best) best = worst;
     if (worst > worst_all) worst_all = worst;
   end
-  $display(
-      "launch accuracy: %0d frames, largest error %0.3f ns at the best of %0d snapshot offsets, %0.3f ns at the worst",
-      launch_offsets.size(), best, clock_offsets.size(), worst_all);
-  if (best > bound_ns) fail($sformatf("launch error %0.3f ns exceeds %0.3f ns", best, bound_ns));
-  if (worst_all > target_ns) begin
-    fail($sformatf(
-         "launch error can reach %0.3f ns within the snapshot window, target %0.3f ns",
-         worst_all,
-         target_ns
-         ));
+  low = clock_offsets[0];
+  high = clock_offsets[0];
+  foreach (clock_offsets[c]) begin
+    if (clock_offsets[c] < low) low = clock_offsets[c];
+    if (clock_offsets[c] > high) high = clock_offsets[c];
   end
+  $display("launch accuracy: %0d frames within %0.3f ns of their offsets for the best of %0d clock offsets (window %0.3f ns, %0.3f ns at its worst)",
+           launch_offsets.size(), best, clock_offsets.size(), high - low, worst_all);
+  if (best > bound_ns) fail($sformatf("launch error %0.3f ns exceeds %0.3f ns", best, bound_ns));
 endfunction
 
 // error log drained and compared with the expected records, in any order

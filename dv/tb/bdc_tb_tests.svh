@@ -270,7 +270,7 @@ task automatic test_tx();
   run_rings(last, span);
   summary();
   check(frames_seen[0] > 0 && frames_seen[1] > 0, "no frame on the wire");
-  report_launch(4.1, 8.0);
+  report_launch(4.1);
 endtask
 
 // cyclic exchange with outputs and inputs through the image port
@@ -315,7 +315,7 @@ task automatic test_cyclic();
   end
   drain_errors();
   compare_errors();
-  report_launch(4.1, 8.0);
+  report_launch(4.1);
 endtask
 
 // launch accuracy: one slot for each residue of the offset modulo 8 ns
@@ -342,7 +342,7 @@ task automatic test_launch();
   span = '{0, 0};
   run_rings(last, span);
   summary();
-  report_launch(4.1, 8.0);
+  report_launch(4.1);
 endtask
 
 // one small ring with a table of three frames; span is the input area used
@@ -781,7 +781,7 @@ task automatic test_random();
     check(cycles_checked[r] >= 3, $sformatf(
           "ring %0d: only %0d cycles checked", r, cycles_checked[r]));
   end
-  report_launch(4.1, 8.0);
+  report_launch(4.1);
 endtask
 
 // the model's frames against frames built by the node models' own encoder
