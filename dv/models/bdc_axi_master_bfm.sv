@@ -61,7 +61,13 @@ module bdc_axi_master_bfm #(
 
   int unsigned     ready_percent = 70;
   int unsigned     stall_percent = 30;
+
+  // responses must come in the order the bursts were accepted, whatever
+  // their ids, as the image port gives them
+  bit              in_order = 1'b0;
+
   int unsigned     errors;
+  int unsigned     reset_aborts;
   bdc_model_random random = new(1, 41);
 
   request_t        aw_queue[$];
@@ -76,6 +82,7 @@ module bdc_axi_master_bfm #(
   logic [1:0]      read_response[int unsigned][$];
   bit              read_done[int unsigned];
   int unsigned     next_ticket;
+  int unsigned     epoch;
 
 
   function automatic void set_seed(int unsigned seed);
@@ -89,6 +96,30 @@ module bdc_axi_master_bfm #(
     {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot} = '0;
     {wdata, wstrb, wlast} = '0;
     {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot} = '0;
+  end
+
+  function automatic void fail(string what);
+    errors++;
+    $display("FAIL bdc_axi_master_bfm at %0t: %s", $realtime, what);
+  endfunction
+
+  // the subordinate holds every ready and response valid low in reset
+  always @(posedge clk) begin
+    if (rst_n === 1'b0 && (awready === 1'b1 || wready === 1'b1 || arready === 1'b1 || bvalid === 1'b1
+                           || rvalid === 1'b1))
+      fail("ready or response valid high in reset");
+  end
+
+  // a reset drops every burst in progress, and the tasks waiting on them return
+  always @(negedge rst_n) begin
+    epoch++;
+    aw_queue.delete();
+    ar_queue.delete();
+    w_data.delete();
+    w_strobe.delete();
+    w_last.delete();
+    writes_open.delete();
+    reads_open.delete();
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -114,8 +145,8 @@ module bdc_axi_master_bfm #(
       awsize <= request.size;
       awburst <= request.burst;
       awvalid <= 1'b1;
-      writes_open.push_back(request);
-      do @(posedge clk); while (!awready);
+      do @(posedge clk or negedge rst_n); while (!awready && rst_n);
+      if (rst_n) writes_open.push_back(request);
       awvalid <= 1'b0;
     end
   end
@@ -129,7 +160,7 @@ module bdc_axi_master_bfm #(
       wstrb <= w_strobe.pop_front();
       wlast <= w_last.pop_front();
       wvalid <= 1'b1;
-      do @(posedge clk); while (!wready);
+      do @(posedge clk or negedge rst_n); while (!wready && rst_n);
       wvalid <= 1'b0;
     end
   end
@@ -147,8 +178,8 @@ module bdc_axi_master_bfm #(
       arsize <= request.size;
       arburst <= request.burst;
       arvalid <= 1'b1;
-      reads_open.push_back(request);
-      do @(posedge clk); while (!arready);
+      do @(posedge clk or negedge rst_n); while (!arready && rst_n);
+      if (rst_n) reads_open.push_back(request);
       arvalid <= 1'b0;
     end
   end
@@ -160,9 +191,9 @@ module bdc_axi_master_bfm #(
       found = -1;
       foreach (writes_open[i]) if (found < 0 && writes_open[i].id == bid) found = i;
       if (found < 0) begin
-        errors++;
-        $display("FAIL bdc_axi_master_bfm: write response with id %0d and no burst open", bid);
+        fail($sformatf("write response with id %0d and no burst open", bid));
       end else begin
+        if (in_order && found != 0) fail($sformatf("write response with id %0d ahead of an older burst", bid));
         write_response[writes_open[found].ticket] = bresp;
         writes_open.delete(found);
       end
@@ -172,18 +203,16 @@ module bdc_axi_master_bfm #(
       found = -1;
       foreach (reads_open[i]) if (found < 0 && reads_open[i].id == rid) found = i;
       if (found < 0) begin
-        errors++;
-        $display("FAIL bdc_axi_master_bfm: read data with id %0d and no burst open", rid);
+        fail($sformatf("read data with id %0d and no burst open", rid));
       end else begin
         int unsigned ticket;
+        if (in_order && found != 0) fail($sformatf("read data with id %0d ahead of an older burst", rid));
         ticket = reads_open[found].ticket;
         read_data[ticket].push_back(rdata);
         read_response[ticket].push_back(rresp);
-        if (rlast != (read_data[ticket].size() == int'(reads_open[found].len) + 1)) begin
-          errors++;
-          $display("FAIL bdc_axi_master_bfm: rlast %0d on beat %0d of %0d", rlast, read_data[ticket].size(),
-                   int'(reads_open[found].len) + 1);
-        end
+        if (rlast != (read_data[ticket].size() == int'(reads_open[found].len) + 1))
+          fail($sformatf("rlast %0d on beat %0d of %0d", rlast, read_data[ticket].size(),
+                         int'(reads_open[found].len) + 1));
         if (rlast || read_data[ticket].size() == int'(reads_open[found].len) + 1) begin
           read_done[ticket] = 1'b1;
           reads_open.delete(found);
@@ -198,6 +227,7 @@ module bdc_axi_master_bfm #(
                        logic [1:0] burst, beat_t data[$], strobe_t strobe[$], logic [1:0] expected = AXI_OKAY);
     request_t request;
     int unsigned ticket;
+    int unsigned started;
     ticket = next_ticket++;
     request.ticket = ticket;
     request.id = id;
@@ -211,12 +241,15 @@ module bdc_axi_master_bfm #(
       w_strobe.push_back(strobe[i]);
       w_last.push_back(i == int'(len));
     end
-    do @(posedge clk); while (!write_response.exists(ticket));
-    if (write_response[ticket] != expected) begin
-      errors++;
-      $display("FAIL bdc_axi_master_bfm: write burst at %h id %0d response %0d, expected %0d", address, id,
-               write_response[ticket], expected);
+    started = epoch;
+    do @(posedge clk); while (!write_response.exists(ticket) && epoch == started);
+    if (!write_response.exists(ticket)) begin
+      reset_aborts++;
+      return;
     end
+    if (write_response[ticket] != expected)
+      fail($sformatf("write burst at %h id %0d response %0d, expected %0d", address, id, write_response[ticket],
+                     expected));
     write_response.delete(ticket);
   endtask
 
@@ -224,6 +257,7 @@ module bdc_axi_master_bfm #(
                       logic [1:0] burst, output beat_t data[$], output logic [1:0] response[$]);
     request_t request;
     int unsigned ticket;
+    int unsigned started;
     ticket = next_ticket++;
     request.ticket = ticket;
     request.id = id;
@@ -232,7 +266,16 @@ module bdc_axi_master_bfm #(
     request.size = size;
     request.burst = burst;
     ar_queue.push_back(request);
-    do @(posedge clk); while (!read_done.exists(ticket));
+    started = epoch;
+    do @(posedge clk); while (!read_done.exists(ticket) && epoch == started);
+    if (!read_done.exists(ticket)) begin
+      reset_aborts++;
+      data = {};
+      response = {};
+      read_data.delete(ticket);
+      read_response.delete(ticket);
+      return;
+    end
     data = read_data[ticket];
     response = read_response[ticket];
     read_data.delete(ticket);

@@ -58,6 +58,11 @@ module bdc_axi_memory_model #(
   int unsigned     max_reads = 8;
   bit              check_4k = 1'b1;
 
+  // the DMA port's own rules: id 0, full 16-byte INCR beats, at most 16
+  // beats and eight bursts each way, no write data ahead of its address, no
+  // valid in reset
+  bit              check_dma_rules = 1'b0;
+
   // statistics and protocol errors
   int unsigned     errors;
   int unsigned     writes;
@@ -104,10 +109,33 @@ module bdc_axi_memory_model #(
     memory[address] = value;
   endfunction
 
+  // a test that provokes errors on purpose clears report and reads errors
+  bit              report = 1'b1;
+
   function automatic void protocol_error(string what);
     errors++;
-    $display("FAIL bdc_axi_memory_model: %s", what);
+    if (report) $display("FAIL bdc_axi_memory_model at %0t: %s", $realtime, what);
   endfunction
+
+  // write beats whose address has been accepted and that are not yet in
+  function automatic int unsigned beats_announced();
+    int unsigned beats;
+    beats = 0;
+    foreach (aw_open[i]) beats += int'(aw_open[i].len) + 1;
+    return beats;
+  endfunction
+
+  function automatic void check_dma(string kind, logic [ID_W-1:0] id, logic [2:0] size, logic [7:0] len,
+                                    logic [1:0] burst);
+    if (id != '0) protocol_error($sformatf("DMA %s with id %0d", kind, id));
+    if (size != 3'd4 || burst != AXI_BURST_INCR || len > 8'd15)
+      protocol_error($sformatf("DMA %s of size %0d, burst %0d, %0d beats", kind, size, burst, len + 1));
+  endfunction
+
+  always @(posedge clk) begin
+    if (check_dma_rules && rst_n === 1'b0 && (awvalid === 1'b1 || wvalid === 1'b1 || arvalid === 1'b1))
+      protocol_error("DMA valid high in reset");
+  end
 
   function automatic void check_burst(burst_t burst, string kind);
     longint unsigned first;
@@ -151,9 +179,11 @@ module bdc_axi_memory_model #(
         burst.burst = awburst;
         burst.due = 0;
         check_burst(burst, "write");
+        if (check_dma_rules) check_dma("write", awid, awsize, awlen, awburst);
         aw_open.push_back(burst);
       end
       if (wvalid && wready) begin
+        if (check_dma_rules && w_data.size() >= beats_announced()) protocol_error("DMA write data ahead of its address");
         w_data.push_back(wdata);
         w_strobe.push_back(wstrb);
         w_last.push_back(wlast);
@@ -167,8 +197,10 @@ module bdc_axi_memory_model #(
         burst.burst = arburst;
         burst.due = cycle + 64'(read_latency);
         check_burst(burst, "read");
+        if (check_dma_rules) check_dma("read", arid, arsize, arlen, arburst);
         ar_open.push_back(burst);
         if (ar_open.size() > most_reads_open) most_reads_open = ar_open.size();
+        if (check_dma_rules && ar_open.size() > 8) protocol_error("more than eight DMA reads outstanding");
       end
 
       // a write burst completes once all its beats are in
@@ -200,6 +232,7 @@ module bdc_axi_memory_model #(
         b_queue.push_back(burst);
         b_code.push_back(code);
         writes++;
+        if (check_dma_rules && b_queue.size() > 8) protocol_error("more than eight DMA writes outstanding");
       end
 
       // write responses in order

@@ -31,9 +31,14 @@ module bdc_axil_master_bfm #(
   // percentages of cycles with ready high and with a request held back
   int unsigned     ready_percent = 70;
   int unsigned     stall_percent = 30;
+
+  // cycles with the response ready high that a response may take
+  int unsigned     response_limit = 128;
+
   int unsigned     errors;
   int unsigned     writes;
   int unsigned     reads;
+  int unsigned     reset_aborts;
   bdc_model_random random = new(1, 40);
 
   function automatic void set_seed(int unsigned seed);
@@ -64,20 +69,51 @@ module bdc_axil_master_bfm #(
   end
 
   task automatic stall();
-    while (random.below(100) < stall_percent) @(posedge clk);
+    while (random.below(100) < stall_percent || !rst_n) @(posedge clk);
+  endtask
+
+  function automatic void fail(string what);
+    errors++;
+    $display("FAIL bdc_axil_master_bfm at %0t: %s", $realtime, what);
+  endfunction
+
+  // the subordinate holds every ready and response valid low in reset
+  always @(posedge clk) begin
+    if (rst_n === 1'b0 && (awready === 1'b1 || wready === 1'b1 || arready === 1'b1 || bvalid === 1'b1
+                           || rvalid === 1'b1))
+      fail("ready or response valid high in reset");
+  end
+
+  // waits for a response; returns zero when reset cut the access short
+  task automatic await_response(bit write_side, output bit done);
+    int unsigned waited;
+    waited = 0;
+    done = 1'b0;
+    while (rst_n) begin
+      @(posedge clk);
+      if (!rst_n) break;
+      if (write_side ? bvalid && bready : rvalid && rready) begin
+        done = 1'b1;
+        return;
+      end
+      if (write_side ? bready : rready) waited++;
+      if (waited == response_limit + 1)
+        fail($sformatf("%s response after more than %0d cycles", write_side ? "write" : "read", response_limit));
+    end
+    reset_aborts++;
   endtask
 
   // address and data go out in either order
   task automatic write(logic [ADDR_W-1:0] address, logic [DATA_W-1:0] data,
                        logic [DATA_W/8-1:0] strobe = '1, logic [1:0] expected = AXI_OKAY);
-    logic [1:0] response;
+    bit done;
     stall();
     fork
       begin
         stall();
         awaddr <= address;
         awvalid <= 1'b1;
-        do @(posedge clk); while (!awready);
+        do @(posedge clk or negedge rst_n); while (!awready && rst_n);
         awvalid <= 1'b0;
       end
       begin
@@ -85,44 +121,39 @@ module bdc_axil_master_bfm #(
         wdata <= data;
         wstrb <= strobe;
         wvalid <= 1'b1;
-        do @(posedge clk); while (!wready);
+        do @(posedge clk or negedge rst_n); while (!wready && rst_n);
         wvalid <= 1'b0;
       end
     join
-    do @(posedge clk); while (!(bvalid && bready));
-    response = bresp;
+    await_response(1'b1, done);
+    if (!done) return;
     writes++;
-    if (response != expected) begin
-      errors++;
-      $display("FAIL bdc_axil_master_bfm: write of %h response %0d, expected %0d", address, response, expected);
-    end
+    if (bresp != expected) fail($sformatf("write of %h response %0d, expected %0d", address, bresp, expected));
   endtask
 
   task automatic read(logic [ADDR_W-1:0] address, output logic [DATA_W-1:0] data,
                       input logic [1:0] expected = AXI_OKAY);
+    bit done;
     stall();
     araddr <= address;
     arvalid <= 1'b1;
-    do @(posedge clk); while (!arready);
+    do @(posedge clk or negedge rst_n); while (!arready && rst_n);
     arvalid <= 1'b0;
-    do @(posedge clk); while (!(rvalid && rready));
+    await_response(1'b0, done);
     data = rdata;
+    if (!done) return;
     reads++;
-    if (rresp != expected) begin
-      errors++;
-      $display("FAIL bdc_axil_master_bfm: read of %h response %0d, expected %0d", address, rresp, expected);
-    end
+    if (rresp != expected) fail($sformatf("read of %h response %0d, expected %0d", address, rresp, expected));
   endtask
 
   task automatic read_check(logic [ADDR_W-1:0] address, logic [DATA_W-1:0] expected_data,
                             logic [DATA_W-1:0] mask = '1, logic [1:0] expected = AXI_OKAY);
     logic [DATA_W-1:0] data;
+    int unsigned aborts;
+    aborts = reset_aborts;
     read(address, data, expected);
-    if ((data & mask) != (expected_data & mask)) begin
-      errors++;
-      $display("FAIL bdc_axil_master_bfm: read of %h gave %h, expected %h", address, data & mask,
-               expected_data & mask);
-    end
+    if (reset_aborts == aborts && (data & mask) != (expected_data & mask))
+      fail($sformatf("read of %h gave %h, expected %h", address, data & mask, expected_data & mask));
   endtask
 
 endmodule

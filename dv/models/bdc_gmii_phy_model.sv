@@ -25,6 +25,11 @@ module bdc_gmii_phy_model #(
   real                ppm_limit = 100.0;
   real                phase_ns = 0.0;
 
+  // receive stream shape: preamble bytes before the SFD (0 to 7) and the
+  // least idle bytes between frames
+  int unsigned        preamble_bytes = PREAMBLE_BYTES - 1;
+  int unsigned        gap_bytes = IFG_BYTES;
+
   // checks on the block's transmit stream raise $error unless cleared
   bit                 strict = 1'b1;
   bit                 monitor_enable = 1'b1;
@@ -45,6 +50,7 @@ module bdc_gmii_phy_model #(
   typedef struct {
     bdc_model_frame frame;
     real            sfd_at;
+    int             header_bytes;
   } local_delivery_t;
 
   local_delivery_t    queue[$];
@@ -72,6 +78,7 @@ module bdc_gmii_phy_model #(
     int position;
     entry.frame = frame;
     entry.sfd_at = sfd_at;
+    entry.header_bytes = preamble_bytes + 1;
     position = queue.size();
     while (position > 0 && queue[position-1].sfd_at > sfd_at) position--;
     queue.insert(position, entry);
@@ -125,8 +132,8 @@ module bdc_gmii_phy_model #(
       real period;
       @(posedge rx_clk);
       period = GMII_PERIOD / (1.0 + 1.0e-6 * ppm);
-      if (queue.size() > 0 && idle >= IFG_BYTES && link
-          && $realtime + PREAMBLE_BYTES * period >= queue[0].sfd_at - 0.001) begin
+      if (queue.size() > 0 && idle >= gap_bytes && link
+          && $realtime + queue[0].header_bytes * period >= queue[0].sfd_at - 0.001) begin
         send_stream(queue.pop_front(), period);
         idle = 1;
       end else begin
@@ -145,16 +152,20 @@ module bdc_gmii_phy_model #(
     real sfd_sample;
     logic [31:0] crc;
     int index;
+    int header_bytes;
     bit cut;
     bit appended;
     frame = entry.frame;
-    sfd_sample = $realtime + PREAMBLE_BYTES * period;
+    header_bytes = entry.header_bytes;
+    sfd_sample = $realtime + header_bytes * period;
     if (entry.sfd_at > 0.0 && sfd_sample > entry.sfd_at + period) begin
       late_starts++;
       if (sfd_sample - entry.sfd_at > latest_lateness) latest_lateness = sfd_sample - entry.sfd_at;
     end
 
     gmii_encode(frame, stream, er_index);
+    repeat (PREAMBLE_BYTES - header_bytes) void'(stream.pop_front());
+    if (er_index >= 0) er_index -= PREAMBLE_BYTES - header_bytes;
     if (frame.damaged) begin
       logic [31:0] fcs;
       fcs = crc32(frame.data, frame.data.size());
@@ -169,7 +180,7 @@ module bdc_gmii_phy_model #(
       byte unsigned value;
       int body_index;
       if (index > 0) @(posedge rx_clk);
-      body_index = index - PREAMBLE_BYTES;
+      body_index = index - header_bytes;
       if (!link) begin
         cut = 1'b1;
         break;
@@ -179,7 +190,7 @@ module bdc_gmii_phy_model #(
         if (frame.cut_visit >= frame.arrival_visit) break;
         crc = ~crc;
         stream.delete();
-        for (int i = 0; i < body_index + PREAMBLE_BYTES; i++) stream.push_back(8'h00);
+        for (int i = 0; i < body_index + header_bytes; i++) stream.push_back(8'h00);
         for (int i = 0; i < 4; i++) stream.push_back(~crc[8*i+:8]);
         appended = 1'b1;
       end

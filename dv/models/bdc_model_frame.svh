@@ -11,6 +11,7 @@ class bdc_model_frame;
   bit                fcs_ok;
   bit                rx_error;
   bit                preamble_error;
+  int                preamble_length;
   int                gap_bytes;
 
   // error to inject when sent

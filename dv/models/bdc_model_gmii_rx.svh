@@ -74,6 +74,7 @@ class bdc_model_gmii_rx;
     frame.gap_bytes = gap;
     frame.rx_error = error_seen;
     frame.sfd_time = sfd_time;
+    frame.preamble_length = sfd_index;
     frame.preamble_error = sfd_index != PREAMBLE_BYTES - 1;
     for (int i = 0; i < sfd_index; i++) if (bytes[i] != PREAMBLE_SYMBOL) frame.preamble_error = 1'b1;
     if (sfd_index < 0) return frame;

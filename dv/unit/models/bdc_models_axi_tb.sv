@@ -219,6 +219,20 @@ module bdc_models_axi_tb;
     end
   endtask
 
+  // bursts whose data are not checked, for traffic that a reset cuts
+  task automatic loose_traffic(int unsigned id, int unsigned seed);
+    bdc_model_random random;
+    random = new(seed, 400 + id);
+    for (int n = 0; n < 20; n++) begin
+      bytes_t data;
+      bytes_t back;
+      logic [1:0] response;
+      for (int unsigned i = 0; i < 1 + random.below(60); i++) data.push_back(8'(random.next()));
+      u_master.write_bytes(4'(id), 32'h0009_0000 + 32'(256 * n), data, 3'd4);
+      u_master.read_bytes(4'(id), 32'h0009_0000 + 32'(256 * n), data.size(), 3'd4, back, response);
+    end
+  endtask
+
   task automatic run(input int unsigned seed, output int unsigned checks_out, output int unsigned failures_out);
     logic [127:0] beats[$];
     logic [15:0] strobes[$];
@@ -293,6 +307,50 @@ module bdc_models_axi_tb;
     u_lite.read_check(16'h0F00, 32'h0, 32'hFFFF_FFFF, AXI_SLVERR);
     check(u_lite.errors == 0, $sformatf("%0d errors in the register manager", u_lite.errors));
     check(u_lite_memory.errors == 0, $sformatf("%0d protocol errors at the register memory", u_lite_memory.errors));
+
+    // the DMA rules of the memory catch a burst with a nonzero id and a short
+    // size, and its data when the manager happens to send them ahead of the address
+    begin
+      int unsigned errors_before;
+      u_memory.check_dma_rules = 1'b1;
+      u_memory.report = 1'b0;
+      errors_before = u_memory.errors;
+      u_master.write_bytes(4'd3, 32'h2000, narrow, 3'd3);
+      check(u_memory.errors >= errors_before + 2 && u_memory.errors <= errors_before + 3,
+            $sformatf("DMA rules found %0d faults in a burst with two or three", u_memory.errors - errors_before));
+      u_memory.check_dma_rules = 1'b0;
+      u_memory.report = 1'b1;
+    end
+
+    // a reset in mid-traffic ends every burst, and an access in the first
+    // cycle after it completes
+    begin
+      int unsigned aborts;
+      int unsigned memory_errors;
+      aborts = u_master.reset_aborts + u_lite.reset_aborts;
+      memory_errors = u_memory.errors;
+      fork
+        loose_traffic(0, seed);
+        loose_traffic(1, seed);
+        begin
+          for (int n = 0; n < 100; n++) u_lite.write(16'h0200, 32'(n));
+        end
+        begin
+          repeat (200) @(posedge clk);
+          #0.3 rst_n = 1'b0;
+          repeat (3) @(posedge clk);
+          #0.5 rst_n = 1'b1;
+        end
+      join
+      check(u_master.reset_aborts + u_lite.reset_aborts > aborts, "reset cut no access short");
+      @(posedge clk);
+      u_lite.write(16'h0300, 32'h5A5A_0001);
+      u_lite.read_check(16'h0300, 32'h5A5A_0001);
+      check(u_lite.errors == 0 && u_master.errors == 0 && u_memory.errors == memory_errors
+            && u_lite_memory.errors == 0,
+            $sformatf("AXI models after a reset in mid-traffic, errors %0d %0d %0d %0d", u_lite.errors,
+                      u_master.errors, u_memory.errors, u_lite_memory.errors));
+    end
 
     checks_out = checks;
     failures_out = failures;

@@ -34,6 +34,28 @@ task automatic test_phy_errors();
     endcase
   end
 
+  // short preambles and a gap of one byte
+  u_ring.u_phy_p.gap_bytes = 1;
+  foreach (indices[i]) begin
+    frame = build_frame(header(), datagrams);
+    u_ring.u_phy_p.preamble_bytes = i;
+    u_ring.u_phy_p.send(frame);
+  end
+  u_main.flush();
+  u_ring.u_phy_p.wait_idle();
+  #100;
+  check(u_main.received[0].size() == indices.size(), $sformatf("%0d of %0d frames with short preambles",
+                                                               u_main.received[0].size(), indices.size()));
+  foreach (indices[i]) begin
+    void'(u_main.received[0].try_get(returned));
+    if (returned == null) break;
+    check(returned.fcs_ok && returned.data == frame.data && returned.preamble_length == i,
+          $sformatf("frame with %0d preamble bytes", i));
+    if (i > 0) check(returned.gap_bytes == 1, $sformatf("gap before frame %0d is %0d bytes", i, returned.gap_bytes));
+  end
+  u_ring.u_phy_p.gap_bytes = IFG_BYTES;
+  u_ring.u_phy_p.preamble_bytes = PREAMBLE_BYTES - 1;
+
   // the PHY flags a bad frame from the block, and the nodes pass it on with a bad FCS
   u_ring.u_phy_p.strict = 1'b0;
   violations = u_ring.u_phy_p.violations;
