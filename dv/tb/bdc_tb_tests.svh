@@ -273,6 +273,26 @@ task automatic test_tx();
   report_launch(4.1);
 endtask
 
+// after the rings have drained: swap counts and visible cycle against the
+// model, and the interrupt causes that the run must have raised
+task automatic check_after_drain(bit frame_errors);
+  logic [31:0] causes;
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    if (!ring_used[r]) continue;
+    check_ring_counter(r, R_INPUT_SWAPS, int'(model.rings[r].swaps), "RING_INPUT_SWAPS");
+    check_ring_counter(r, R_INPUT_CYCLE, int'(complete_next[r]) - 1, "RING_INPUT_CYCLE");
+  end
+  reg_read(16'h0400, causes);
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    if (!ring_used[r]) continue;
+    check(causes[r] === 1'b1, $sformatf("IRQ_STATUS %h lacks the cycle cause of ring %0d", causes, r
+          ));
+    check(causes[2+r] === frame_errors, $sformatf(
+          "IRQ_STATUS %h, frame error cause of ring %0d", causes, r));
+  end
+  check(causes[13] === frame_errors, $sformatf("IRQ_STATUS %h, error cause", causes));
+endtask
+
 // cyclic exchange with outputs and inputs through the image port
 task automatic test_cyclic();
   longint unsigned last[RINGS];
@@ -313,6 +333,7 @@ task automatic test_cyclic();
     check(cycles_checked[r] >= 3, $sformatf(
           "ring %0d: only %0d cycles checked through the image port", r, cycles_checked[r]));
   end
+  check_after_drain(1'b0);
   drain_errors();
   compare_errors();
   report_launch(4.1);
@@ -388,6 +409,7 @@ task automatic test_returns();
   span = '{560, 0};
   run_rings(last, span);
   summary();
+  check_after_drain(1'b1);
   drain_errors();
   compare_errors();
   check_ring_counter(0, R_FRAMES_LOST, 5, "RING_FRAMES_LOST");
