@@ -12,13 +12,15 @@ const
   BREAKS: 1;
 
   -- rules that the models led to, 1 as specified
-  RX_QUEUES: 2;
+  RX_QUEUES: 1;
   OLDER_OUTPUTS_IGNORED: 1;
   STAGGERED_OPENING: 1;
+  HEAL_ORDER: 1;
   DEADLINE_MARK: 1;
   DEFERRED_ZERO: 1;
   OPENING_AFTER_FORWARDING: 1;
   DRAIN_BEFORE_COMPLETION: 1;
+  CYCLE_CHECK: 1;
 
 type
   tag_t: 0..TAGS-1;
@@ -31,7 +33,7 @@ type
   dir_t: enum {FWD, REV};
   port_t: enum {P, S};
   queue_kind_t: 0..1;
-  mode_t: enum {NORMAL, BROKEN};
+  mode_t: enum {NORMAL, BROKEN, REVERSED};
   status_t: enum {PENDING, GOOD, FLAGGED, LOST};
 
   copy_t: record
@@ -251,12 +253,9 @@ begin
   c.done[j] := true;
 end;
 
--- 0 one queue per port, 1 forwarded returns apart, 2 one queue per copy bit
 procedure deliver(p: port_t; c: copy_t);
 begin
-  if RX_QUEUES = 2 & c.id = S then
-    push(rx[p][1], c);
-  elsif RX_QUEUES = 1 & c.forwarded then
+  if RX_QUEUES = 1 & c.forwarded then
     push(rx[p][1], c);
   else
     push(rx[p][0], c);
@@ -510,8 +509,8 @@ begin
     mode := NORMAL;
   endif;
 
-  on_p := link[0] & (!left_closed[0] | opening);
-  on_s := mode = BROKEN & s_port_open();
+  on_p := mode != REVERSED & link[0] & (!left_closed[0] | opening);
+  on_s := (mode = BROKEN | mode = REVERSED) & s_port_open();
 
   if free_count = 0 | (!on_p & !on_s) then
     status[launch_cycle][next_slot] := LOST;
@@ -566,9 +565,18 @@ endrule;
 
 -- wires and nodes
 
+-- a frame from the opening on comes out of the repaired segment only behind every
+-- older copy, which the choice of healing direction guarantees
+function held_at_opening(s: seg_t; c: copy_t): boolean;
+begin
+  return HEAL_ORDER = 1 & opening & c.after_opening &
+         (left_closed[s] | right_closed[s]) & in_flight_before_opening();
+end;
+
 ruleset s: seg_t do
   rule "forward hop"
-    wire[s][FWD].count > 0
+    wire[s][FWD].count > 0 &
+    !held_at_opening(s, wire[s][FWD].entry[0])
   ==>
   var
     c: copy_t;
@@ -578,18 +586,19 @@ ruleset s: seg_t do
     if s = NODES then
       deliver(S, c);
     else
-      node_process(s + 1, c);
+      if c.id = P then node_process(s + 1, c); endif;
       if left_passes(s + 1, c) then
         push(wire[s + 1][FWD], c);
       else
-        assert right_passes(s, c) "node closed on both ports";
+        assert c.id = P & right_passes(s, c) "frame turned back at both ports";
         push(wire[s][REV], c);
       endif;
     endif;
   endrule;
 
   rule "reverse hop"
-    wire[s][REV].count > 0
+    wire[s][REV].count > 0 &
+    !held_at_opening(s, wire[s][REV].entry[0])
   ==>
   var
     c: copy_t;
@@ -598,12 +607,15 @@ ruleset s: seg_t do
     pop(wire[s][REV]);
     if s = 0 then
       deliver(P, c);
-    elsif right_passes(s - 1, c) then
-      push(wire[s - 1][REV], c);
     else
-      node_process(s, c);
-      assert left_passes(s, c) "node closed on both ports";
-      push(wire[s][FWD], c);
+      if c.id = S then node_process(s, c); endif;
+      if right_passes(s - 1, c) then
+        push(wire[s - 1][REV], c);
+      else
+        if c.id = P then node_process(s, c); endif;
+        assert left_passes(s, c) "frame turned back at both ports";
+        push(wire[s][FWD], c);
+      endif;
     endif;
   endrule;
 endruleset;
@@ -637,7 +649,8 @@ ruleset p: port_t; k: queue_kind_t do
 
     if is_older(c.cycle, fill_cycle) then
       assert !c.current "copy of a completed cycle still current";
-    elsif !tags[t].live | tags[t].gen != c.gen then
+    elsif !tags[t].live | tags[t].gen != c.gen |
+          (CYCLE_CHECK = 1 & tags[t].cycle != c.cycle) then
       assert !c.current "current copy dropped as stale";
     else
       assert c.current "stale copy accepted";
@@ -750,12 +763,25 @@ ruleset s: seg_t do
   endrule;
 
   rule "open ports"
-    STAGGERED_OPENING = 1 & link[s] & left_closed[s] & right_closed[s] & !opening &
+    STAGGERED_OPENING = 1 & next_slot = 0 & mode = BROKEN &
+    link[s] & left_closed[s] & right_closed[s] & !opening &
     (OPENING_AFTER_FORWARDING = 0 |
      !exists t: tag_t do tags[t].live & !tags[t].expected[S] endexists)
   ==>
   begin
     opening := true;
+    mode := NORMAL;
+  endrule;
+
+  rule "open ports reversed"
+    STAGGERED_OPENING = 1 & next_slot = 0 & mode = BROKEN &
+    link[s] & left_closed[s] & right_closed[s] & !opening &
+    (OPENING_AFTER_FORWARDING = 0 |
+     !exists t: tag_t do tags[t].live & !tags[t].expected[S] endexists)
+  ==>
+  begin
+    opening := true;
+    mode := REVERSED;
   endrule;
 
   rule "open left end"
@@ -772,6 +798,20 @@ ruleset s: seg_t do
     right_closed[s] := false;
   endrule;
 endruleset;
+
+function ring_idle(): boolean;
+begin
+  return forall s: seg_t do
+    wire[s][FWD].count = 0 & wire[s][REV].count = 0
+  endforall & forward_out.count = 0;
+end;
+
+rule "back to launching on P"
+  mode = REVERSED & next_slot = 0 & ring_whole() & ring_idle()
+==>
+begin
+  mode := NORMAL;
+endrule;
 
 rule "ports open"
   opening & !in_flight_before_opening()
