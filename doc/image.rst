@@ -57,36 +57,48 @@ next swap point, and a commit while a commit is pending or a swap is due has
 no further effect. ``commit_pending`` is the flag or the due state, and is
 read as ``COMMIT_PENDING``.
 
-From the cycle of the swap point until the swap, ``core_out_swap_due`` is
-high, the image port accepts no new burst on the output image of the ring,
-and builder reads are held. The swap itself takes place once the port's
-busy signal for the image is low, the request queues and pipelines of both
-banks are empty and the copy of the previous swap has finished. Every burst
-accepted before the swap point therefore lands in the old back bank, and the
-builder never reads a front bank that mixes two cycles. A swap point with no
-commit leaves the banks as they are, and the builder reads the same front
-bank again.
+The swap becomes due in the cycle after the swap point, so that no input of
+the unit reaches ``core_out_swap_due`` or a ready within the cycle. From then
+until the swap, ``core_out_swap_due`` is high, the image port starts no new
+burst on the output image of the ring, and builder reads are held. The swap
+itself takes place once the port's busy signal for the image is low, the
+request queues and pipelines of both banks are empty and the copy of the
+previous swap has finished. Every burst accepted before the swap became due
+therefore lands in the old back bank, and the builder never reads a front
+bank that mixes two cycles. A swap point with no commit leaves the banks as
+they are, and the builder reads the same front bank again.
 
-The swap point must reach the unit before the builder's first image read
-of the new cycle, because reads taken before the swap point read the old
-front bank.
+The swap point must reach the unit at least one cycle before the builder's
+first image read of the new cycle, because reads taken up to and including
+the cycle of the swap point read the old front bank. The scheduler sends the
+swap point from a register when it releases slot 0's lead point, and slot 0's
+build request reaches the builder at least seven cycles later, after the
+launch count conversion, so the first image read follows well after.
 
 Input swap
 ----------
 
 The tag tracker signals a completed cycle with ``input_swap_valid`` and the
-cycle number. The unit takes it when no input swap is due. From the cycle it
-is taken until the swap, ``core_in_swap_due`` is high, the image port accepts
-no new burst on the input image or the status words of the ring, and writes
-and reads of the return processor and status word writes are held. The swap
-waits for the port's busy signal, empty pipelines and the end of the previous
-copy, as the output swap does. At the swap the front status words are loaded
-from the back set, ``STATUS_CYCLE`` takes the cycle number and
-``INPUT_SWAPS`` increments.
+cycle number. The unit takes it when no input swap is due, and
+``input_swap_ready`` comes from flops. The swap becomes due in the cycle after
+it is taken. From then until the swap, ``core_in_swap_due`` is high, the image
+port starts no new burst on the input image or the status words of the ring,
+and writes and reads of the return processor and status word writes are
+held. They are also held in every cycle after one in which a completion was
+offered and not taken, so a completion that waits for the previous swap is
+covered from the moment that swap ends. The swap waits for the port's busy
+signal, empty pipelines and the end of the previous copy, as the output swap
+does. At the swap the front status words are loaded from the back set,
+``STATUS_CYCLE`` takes the cycle number and ``INPUT_SWAPS`` increments.
 
 The return processor must have every write of a cycle accepted before the
-tracker signals that cycle's completion. A lost frame's input areas and WKCs
-are zeroed by the return processor with ordinary writes, so the unit has no
+tracker signals that cycle's completion, and must not offer a write or a
+status word of the next cycle in the cycle in which that completion is
+first offered. A write taken in that cycle lands in the bank that is about
+to become the front. The return processor holds the next cycle's work until
+its fill cycle moves on, so this holds when the fill cycle moves no earlier
+than the completion is offered. A lost frame's input areas and WKCs are
+zeroed by the return processor with ordinary writes, so the unit has no
 separate zero-fill request.
 
 Status words
@@ -124,11 +136,25 @@ copy. When a client and the copy both want a port, they take turns.
 Image port
 ----------
 
-The port takes up to four read bursts and four write bursts. Each burst is
-classified when it is accepted: by its ring, by whether it reaches the output
-image or the input image and status words, and by whether its type, size and
-length are legal. A burst counts in the busy signal of its image from its
-acceptance until its last beat has entered the image's request queue.
+The port takes up to four read bursts and four write bursts. ``s_axi_arready``
+and ``s_axi_awready`` come from flops and depend only on the reset clear and
+the number of bursts outstanding, never on the address. Each burst is
+classified when it is accepted, into a queue as deep as the outstanding
+limit: by its ring, by whether it reaches the output image or the input image
+and status words, and by whether its type, size and length are legal. A burst
+counts in the busy signal of its image from its acceptance until its last
+beat has entered the image's request queue.
+
+A burst accepted while the swap of its image is due belongs to the next swap.
+It is marked late in its queue and counted apart, and it stays out of the
+busy signal, so the due swap does not wait for it. It waits at the head of
+its queue until the swap is done and joins the busy count in the first cycle
+in which the swap is no longer due, so the next swap of that image waits for
+it. The port keeps one generation bit per image, which flips each time the
+image's swap stops being due. A late burst records the bit when it is
+accepted and is held only while the bit is unchanged, so a late burst still
+queued when the following swap becomes due is part of that swap. Later bursts
+of the same channel wait behind a held one, as they would behind a low ready.
 
 The read engine walks one burst at a time and hands one beat per cycle to its
 image, beside an order queue that records where each beat's data will come
@@ -312,6 +338,7 @@ is accessed in the cycle of its swap, that no client reaches a line before
 its copy, that a copy write and a merged write never meet, that no line is
 copied twice at once and that a copy ends within 2,128 cycles.
 ``bdc_image_mem`` checks the swap handshakes and that no return, status or
-builder request is taken while its swap is due. ``bdc_image_port`` checks the
+builder request is taken while its swap is held. ``bdc_image_port`` checks the
 busy counts, that no burst starts on an image whose swap is due, the
-outstanding limits and that no ready is high before the images are cleared.
+outstanding limits, that every accepted burst finds room in its queue and that
+no ready is high before the images are cleared.

@@ -523,11 +523,13 @@ gets a response per beat. A write burst gets one response, and a write burst
 of which any beat falls outside an output image writes nothing: its response
 is DECERR when a beat falls into an unmapped range and SLVERR otherwise.
 
-A swap of an image waits until every burst accepted on that image has
-finished, and from the moment a swap is due the port accepts no new burst on
-that image until the swap is done. A burst therefore sees exactly one bank. A
-manager that stalls the read data or write data of an accepted burst delays
-the swap of that image. A delayed output swap can leave the first frames of
+A swap of an image waits until every burst accepted on that image before the
+swap became due has finished, and from the moment a swap is due the port
+starts no new burst on that image until the swap is done. A burst accepted
+while the swap is due waits in the port and belongs to the next swap, as do
+the bursts accepted after it on the same channel. A burst therefore sees
+exactly one bank. A manager that stalls the read data or write data of an
+accepted burst delays the swap of that image. A delayed output swap can leave the first frames of
 the cycle not launched, and a delayed input swap holds back the returns of
 the next cycle in the receive buffers, which may then overflow.
 

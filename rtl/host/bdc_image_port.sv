@@ -79,6 +79,8 @@ module bdc_image_port #(
     logic        legal;
     logic        output_image;
     logic        input_image;
+    logic        late;
+    logic        generation;
   } burst_t;
 
   // The lock, cache and protection fields are ignored.
@@ -120,23 +122,87 @@ module bdc_image_port #(
     end
   end
 
-  // read address
+  // swap state of each image as the port sees it
+  logic [Rings-1:0] out_due_seen_q;
+  logic [Rings-1:0] in_due_seen_q;
+  logic [Rings-1:0] out_generation_q;
+  logic [Rings-1:0] in_generation_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_due_seen_q   <= '0;
+      in_due_seen_q    <= '0;
+      out_generation_q <= '0;
+      in_generation_q  <= '0;
+    end else begin
+      out_due_seen_q   <= out_swap_due;
+      in_due_seen_q    <= in_swap_due;
+      out_generation_q <= out_generation_q ^ (out_due_seen_q & ~out_swap_due);
+      in_generation_q  <= in_generation_q ^ (in_due_seen_q & ~in_swap_due);
+    end
+  end
+
+  // A burst taken while its image's swap is due belongs to the next swap. It
+  // is marked late and waits at the head of its queue until that swap is done.
+  function automatic burst_t mark_late(
+      input burst_t burst, input logic [Rings-1:0] out_due, input logic [Rings-1:0] in_due,
+      input logic [Rings-1:0] out_generation, input logic [Rings-1:0] in_generation);
+    burst_t result;
+    logic   ring;
+    result = burst;
+    ring = burst.addr[16];
+    result.late = (burst.output_image && out_due[ring]) || (burst.input_image && in_due[ring]);
+    result.generation = burst.output_image ? out_generation[ring] : in_generation[ring];
+    return result;
+  endfunction
+
+  function automatic logic held_back(
+      input logic late, input logic generation, input logic output_image, input logic ring,
+      input logic [Rings-1:0] out_due, input logic [Rings-1:0] in_due,
+      input logic [Rings-1:0] out_generation, input logic [Rings-1:0] in_generation);
+    if (!late) begin
+      return 1'b0;
+    end else if (output_image) begin
+      return out_due[ring] && generation == out_generation[ring];
+    end else begin
+      return in_due[ring] && generation == in_generation[ring];
+    end
+  endfunction
+
+  // read address; ready comes from flops alone, and every taken burst finds
+  // room because the queue is as deep as the outstanding limit
   burst_t                  read_in;
   burst_t                  read_head;
   logic                    read_queue_ready;
+  logic                    read_queue_valid;
   logic                    read_head_valid;
   logic                    read_head_ready;
-  logic                    read_blocked;
   logic                    read_take;
   logic   [CountWidth-1:0] reads_q;
   logic                    read_finish;
 
-  assign read_in = classify(s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst);
-  assign read_blocked = (read_in.output_image && out_swap_due[s_axi_araddr[16]]) ||
-      (read_in.input_image && in_swap_due[s_axi_araddr[16]]);
-  assign s_axi_arready = ready_q && read_queue_ready && 32'(reads_q) < Outstanding && !read_blocked;
+  assign read_in = mark_late(
+      classify(
+          s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst
+      ),
+      out_swap_due,
+      in_swap_due,
+      out_generation_q,
+      in_generation_q
+  );
+  assign s_axi_arready = ready_q && 32'(reads_q) < Outstanding;
   assign read_take = s_axi_arvalid && s_axi_arready;
   assign read_finish = s_axi_rvalid && s_axi_rready && s_axi_rlast;
+  assign read_head_valid = read_queue_valid && !held_back(
+      read_head.late,
+      read_head.generation,
+      read_head.output_image,
+      read_head.addr[16],
+      out_swap_due,
+      in_swap_due,
+      out_generation_q,
+      in_generation_q
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,7 +222,7 @@ module bdc_image_port #(
       .in_valid (read_take),
       .in_ready (read_queue_ready),
       .in_data  (read_in),
-      .out_valid(read_head_valid),
+      .out_valid(read_queue_valid),
       .out_ready(read_head_ready),
       .out_data (read_head),
       .count    ()
@@ -169,17 +235,37 @@ module bdc_image_port #(
   burst_t                  write_head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    write_queue_ready;
+  logic                    write_queue_valid;
   logic                    write_head_valid;
   logic                    write_head_ready;
   logic                    write_take;
   logic   [CountWidth-1:0] writes_q;
   logic                    write_finish;
 
-  assign write_in = classify(s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst);
-  assign s_axi_awready = ready_q && write_queue_ready && 32'(writes_q) < Outstanding &&
-      !(write_in.output_image && out_swap_due[s_axi_awaddr[16]]);
+  // a write burst counts only against the output image
+  assign write_in = mark_late(
+      classify(
+          s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst
+      ),
+      out_swap_due,
+      '0,
+      out_generation_q,
+      '0
+  );
+
+  assign s_axi_awready = ready_q && 32'(writes_q) < Outstanding;
   assign write_take = s_axi_awvalid && s_axi_awready;
   assign write_finish = s_axi_bvalid && s_axi_bready;
+  assign write_head_valid = write_queue_valid && !held_back(
+      write_head.late,
+      write_head.generation,
+      write_head.output_image,
+      write_head.addr[16],
+      out_swap_due,
+      '0,
+      out_generation_q,
+      '0
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,7 +285,7 @@ module bdc_image_port #(
       .in_valid (write_take),
       .in_ready (write_queue_ready),
       .in_data  (write_in),
-      .out_valid(write_head_valid),
+      .out_valid(write_queue_valid),
       .out_ready(write_head_ready),
       .out_data (write_head),
       .count    ()
@@ -302,6 +388,13 @@ module bdc_image_port #(
     logic                 in_start;
     logic                 out_end;
     logic                 in_end;
+    logic                 read_output;
+    logic                 read_input;
+    logic                 write_output;
+    logic [BusyWidth-1:0] out_late_q;
+    logic [BusyWidth-1:0] in_late_q;
+    logic [BusyWidth-1:0] out_release;
+    logic [BusyWidth-1:0] in_release;
 
     // a request that was not taken keeps its grant until it is
     assign write_grant = held_q ? held_write_q :
@@ -330,23 +423,32 @@ module bdc_image_port #(
     end
 
     // A burst counts from its acceptance until its last beat is queued at the
-    // image, so a swap that waits for zero never splits a burst.
-    assign out_start = (read_take && read_in.output_image && s_axi_araddr[16] == 1'(r)) ||
-        (write_take && write_in.output_image && s_axi_awaddr[16] == 1'(r));
-    assign in_start = read_take && read_in.input_image && s_axi_araddr[16] == 1'(r);
+    // image, so a swap that waits for zero never splits a burst. A late burst
+    // joins the count in the first cycle its swap is no longer due.
+    assign read_output = read_take && read_in.output_image && s_axi_araddr[16] == 1'(r);
+    assign read_input = read_take && read_in.input_image && s_axi_araddr[16] == 1'(r);
+    assign write_output = write_take && write_in.output_image && s_axi_awaddr[16] == 1'(r);
+    assign out_start = (read_output && !read_in.late) || (write_output && !write_in.late);
+    assign in_start = read_input && !read_in.late;
     assign out_end = read_output_done[r] || write_output_done[r];
     assign in_end = read_input_done[r];
+    assign out_release = out_swap_due[r] ? '0 : out_late_q;
+    assign in_release = in_swap_due[r] ? '0 : in_late_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         out_count_q <= '0;
         in_count_q  <= '0;
+        out_late_q  <= '0;
+        in_late_q   <= '0;
       end else begin
-        out_count_q <= out_count_q + BusyWidth'(read_take && read_in.output_image &&
-                                                s_axi_araddr[16] == 1'(r)) +
-            BusyWidth'(write_take && write_in.output_image && s_axi_awaddr[16] == 1'(r)) -
+        out_count_q <= out_count_q + out_release +
+            BusyWidth'(read_output && !read_in.late) + BusyWidth'(write_output && !write_in.late) -
             BusyWidth'(read_output_done[r]) - BusyWidth'(write_output_done[r]);
-        in_count_q <= in_count_q + BusyWidth'(in_start) - BusyWidth'(in_end);
+        in_count_q <= in_count_q + in_release + BusyWidth'(in_start) - BusyWidth'(in_end);
+        out_late_q <= out_late_q - out_release + BusyWidth'(read_output && read_in.late) +
+            BusyWidth'(write_output && write_in.late);
+        in_late_q <= in_late_q - in_release + BusyWidth'(read_input && read_in.late);
       end
     end
 
@@ -354,11 +456,16 @@ module bdc_image_port #(
     assign in_busy[r]  = in_count_q != '0;
 
 `ifndef SYNTHESIS
-    assert property (@(posedge clk) disable iff (!rst_n) out_end |-> out_count_q != '0 || out_start)
+    assert property (@(posedge clk) disable iff (!rst_n) out_end |-> out_count_q != '0)
     else $error("bdc_image_port: output burst ended that never started");
 
-    assert property (@(posedge clk) disable iff (!rst_n) in_end |-> in_count_q != '0 || in_start)
+    assert property (@(posedge clk) disable iff (!rst_n) in_end |-> in_count_q != '0)
     else $error("bdc_image_port: input burst ended that never started");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     32'(out_count_q) + 32'(out_late_q) <= 2 * Outstanding &&
+                     32'(in_count_q) + 32'(in_late_q) <= Outstanding)
+    else $error("bdc_image_port: busy count overflow");
 
     assert property (@(posedge clk) disable iff (!rst_n) out_swap_due[r] |-> !out_start)
     else $error("bdc_image_port: output burst accepted while its swap is due");
@@ -386,6 +493,12 @@ module bdc_image_port #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    32'(reads_q) <= Outstanding && 32'(writes_q) <= Outstanding)
   else $error("bdc_image_port: too many bursts outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n) read_take |-> read_queue_ready)
+  else $error("bdc_image_port: read burst taken without room in its queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_take |-> write_queue_ready)
+  else $error("bdc_image_port: write burst taken without room in its queue");
 
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> reads_q != '0)
   else $error("bdc_image_port: read data without a burst");

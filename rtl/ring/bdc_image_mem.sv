@@ -78,7 +78,9 @@ module bdc_image_mem #(
   logic out_swap_done;
   logic out_ready;
 
-  assign core_out_swap_due = out_due_q || (output_swap_valid && out_commit_q);
+  // The swap becomes due in the cycle after its swap point, so no input
+  // reaches a ready or the due output.
+  assign core_out_swap_due = out_due_q;
   assign commit_pending = out_commit_q || out_due_q;
 
   // A commit while one is pending has no further effect, so a swap point
@@ -107,12 +109,27 @@ module bdc_image_mem #(
   logic               in_swap_done;
   logic               in_ready;
   logic               in_swap_take;
+  logic               in_waiting_q;
+  logic               return_hold;
 
   assign input_swap_ready = in_ready && !in_due_q;
   assign in_swap_take = input_swap_valid && input_swap_ready;
-  assign core_in_swap_due = in_due_q || in_swap_take;
+  assign core_in_swap_due = in_due_q;
   assign input_cycle = in_cycle_q;
   assign input_swaps = in_swaps_q;
+
+  // A completion that had to wait for the previous swap keeps the return
+  // processor held in the cycle it is taken, so back-to-back swaps leave no
+  // gap in which the next cycle's writes could land in the old back bank.
+  assign return_hold = in_due_q || in_waiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_waiting_q <= 1'b0;
+    end else begin
+      in_waiting_q <= input_swap_valid && !in_swap_take;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -180,7 +197,7 @@ module bdc_image_mem #(
       .back_req_valid  (return_req_valid),
       .back_req_ready  (return_req_ready),
       .back_req        (return_req),
-      .back_hold       (core_in_swap_due),
+      .back_hold       (return_hold),
       .back_rsp_valid  (return_rsp_valid),
       .back_rsp        (return_rsp),
       .front_req_valid (core_in_req_valid),
@@ -205,7 +222,7 @@ module bdc_image_mem #(
   logic [StatusBits-1:0] status_back_q [Cfg.slots];
   logic [StatusBits-1:0] status_front_q[Cfg.slots];
 
-  assign status_ready = in_ready && !core_in_swap_due;
+  assign status_ready = in_ready && !return_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -275,7 +292,7 @@ module bdc_image_mem #(
   else $error("bdc_image_mem: commit taken while a swap is due");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   core_in_swap_due |-> !(return_req_valid && return_req_ready) &&
+                   return_hold |-> !(return_req_valid && return_req_ready) &&
                    !(status_valid && status_ready))
   else $error("bdc_image_mem: return write taken while the input image swaps");
 

@@ -281,6 +281,9 @@ module bdc_image_tb;
   longint              out_due_cycle    [Rings];
   bit                  in_due           [Rings];
   logic         [31:0] in_due_number    [Rings];
+  // a swap becomes due in the cycle after its swap point or completion
+  bit                  out_due_next     [Rings];
+  bit                  in_due_next      [Rings];
   logic         [31:0] next_cycle_number[Rings];
 
   // lines with a write in flight, for reads whose order with it is free
@@ -332,6 +335,8 @@ module bdc_image_tb;
       model_commit[r] = 0;
       out_due[r] = 0;
       in_due[r] = 0;
+      out_due_next[r] = 0;
+      in_due_next[r] = 0;
     end
   endtask
 
@@ -379,6 +384,8 @@ module bdc_image_tb;
   longint         return_latency_max;
   longint         copy_run             [    2] [Rings];
 
+  longint         late_writes;
+  longint         late_reads;
   longint         release_edges;
   bit             first_accept_seen;
 
@@ -478,6 +485,17 @@ module bdc_image_tb;
     end
     out_front[r] = out_back[r];
     out_due[r]   = 0;
+    // late writes land in the new back bank, after the copy of the old one
+    foreach (written[i]) begin
+      burst_t b;
+      b = written[i];
+      if (b.late && b.ring == r) begin
+        b.late = 0;
+        if (b.resp == 2'b00) begin
+          for (int n = 0; n < b.beats_done; n++) apply_beat(b, n);
+        end
+      end
+    end
   endtask
 
   task automatic input_swapped(input int r);

@@ -20,10 +20,13 @@ class bdc_image_tb_burst;
   int           ring;
   bit           output_image;
   bit           input_image;
+  // taken while its image's swap was due, so it belongs to the next swap
+  bit           late;
 
   function new();
     accept_cycle = -1;
     beats_done = 0;
+    late = 0;
   endfunction
 
   // kind: 0 FIXED, 1 INCR, 2 WRAP

@@ -104,6 +104,19 @@
                        release_edges));
       end
 
+      // swap points and completions of the last edge become due
+      for (int r = 0; r < Rings; r++) begin
+        if (out_due_next[r]) begin
+          out_due_next[r] = 0;
+          out_due[r] = 1;
+          out_due_cycle[r] = cycle;
+        end
+        if (in_due_next[r]) begin
+          in_due_next[r] = 0;
+          in_due[r] = 1;
+        end
+      end
+
       // swaps seen through the bank flags and the counters
       for (int r = 0; r < Rings; r++) begin
         if (output_bank[r] !== last_output_bank[r]) begin
@@ -132,8 +145,7 @@
       for (int r = 0; r < Rings; r++) begin
         // a commit while one is pending has no further effect
         if (output_swap_valid[r] && model_commit[r]) begin
-          out_due[r] = 1;
-          out_due_cycle[r] = cycle;
+          out_due_next[r] = 1;
           model_commit[r] = 0;
           if (output_copy_busy[r]) swaps_waiting_copy++;
           foreach (written[i]) begin
@@ -148,7 +160,7 @@
           if (commit[r] && !model_commit[r] && !out_due[r]) model_commit[r] = 1;
         end
         if (input_swap_valid[r] && input_swap_ready[r]) begin
-          in_due[r] = 1;
+          in_due_next[r] = 1;
           in_due_number[r] = input_swap[r].cycle;
           if (input_copy_busy[r]) swaps_waiting_copy++;
         end
@@ -162,12 +174,13 @@
         writes_open++;
         first_transfer("write address");
         if (b.output_image && out_due[b.ring]) begin
-          fail($sformatf("ring %0d write burst accepted while its output swap is due", b.ring));
+          b.late = 1;
+          late_writes++;
         end
         if (b.resp == 2'b00) begin
           for (int n = 0; n <= b.len; n++) flux[b.ring][int'(b.beat_addr[n][13:4])]++;
           // beats that came ahead of their address land now
-          for (int n = 0; n < b.beats_done; n++) apply_beat(b, n);
+          if (!b.late) for (int n = 0; n < b.beats_done; n++) apply_beat(b, n);
         end
         b_queue.push_back(b);
         awvalid <= 1'b0;
@@ -187,7 +200,7 @@
         burst_t b;
         b = w_queue[0];
         first_transfer("write data");
-        if (b.resp == 2'b00 && b.accept_cycle >= 0) apply_beat(b, w_beat);
+        if (b.resp == 2'b00 && b.accept_cycle >= 0 && !b.late) apply_beat(b, w_beat);
         b.beats_done++;
         w_beat++;
         if (w_beat > b.len) begin
@@ -236,11 +249,11 @@
         b.version = version[b.ring];
         reads_open++;
         first_transfer("read address");
-        if (b.output_image && out_due[b.ring]) begin
-          fail($sformatf("ring %0d read burst accepted while its output swap is due", b.ring));
-        end
+        // a read taken while its swap is due is served after that swap
+        if (b.output_image && out_due[b.ring]) late_reads++;
         if (b.input_image && in_due[b.ring]) begin
-          fail($sformatf("ring %0d read burst accepted while its input swap is due", b.ring));
+          b.version = version[b.ring] + 1;
+          late_reads++;
         end
         r_queue.push_back(b);
         arvalid <= 1'b0;

@@ -154,7 +154,19 @@
     force_commit[0] = 1;
     wait_cycles(3);
     force_swap_point[0] = 1;
-    wait_cycles(300);
+    wait_cycles(20);
+    // a write and a read taken while the swap is due wait for it
+    b = new();
+    b.plan(32'h0000_2000, 3, 4, 1, 1);
+    for (int n = 0; n < 4; n++) begin
+      b.beat_data[n] = {8'h03, 24'(n), 96'(draw_line(1))};
+      b.beat_strobe[n] = 16'hffff;
+    end
+    queue_write(b);
+    b = new();
+    b.plan(32'h0000_3000, 3, 4, 1, 0);
+    queue_read(b);
+    wait_cycles(280);
     if (output_bank[0] !== bank) fail("output swapped before the accepted burst ended");
     hold_w = 0;
     wait_traffic_done(20000);
@@ -292,6 +304,8 @@
              copy_cycles_max, return_latency_max);
     $display("bdc_image_tb: %0d resets, %0d accesses in the first cycle after reset", resets_done,
              first_cycle_tries);
+    $display("bdc_image_tb: %0d write and %0d read bursts taken while their swap was due",
+             late_writes, late_reads);
 
     if (checked_beats < 100) fail("too few read beats checked");
     if (builder_checks < 100) fail("too few builder lines checked");
@@ -301,6 +315,9 @@
     if (input_swaps_seen < 2) fail("too few input swaps");
     if (accesses_during_copy < 10) fail("too few accesses while a copy runs");
     if (test_name == "directed" && swaps_mid_burst < 1) fail("no swap over a burst");
+    if (test_name == "directed" && (late_writes < 1 || late_reads < 2)) begin
+      fail("too few bursts taken while their swap was due");
+    end
     if (test_name == "short" && swaps_waiting_copy < 1) fail("no swap behind a copy");
     if (test_name == "random" && resets_done < 3) fail("too few resets");
 
