@@ -150,6 +150,9 @@ module bdc_axi_memory_model #(
       protocol_error($sformatf("%s burst at %h crosses 4 KiB", kind, burst.address));
   endfunction
 
+  // The queues and counters of the model change in blocking assignments,
+  // while the outputs it drives change in nonblocking ones.
+  /* verilator lint_off BLKSEQ */
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       awready <= 1'b0;
@@ -286,5 +289,6 @@ module bdc_axi_memory_model #(
       arready <= ar_open.size() < max_reads && random.below(100) < ready_percent;
     end
   end
+  /* verilator lint_on BLKSEQ */
 
 endmodule

@@ -93,6 +93,12 @@ class bdc_model_frame;
     return area[AREA_CYCLIC_BIT];
   endfunction
 
+  function bit forwarded();
+    logic [15:0] area;
+    area = get16(AREA_OFFSET);
+    return area[AREA_FORWARDED_BIT];
+  endfunction
+
   function logic [15:0] cycle();
     return get16(CYCLE_OFFSET);
   endfunction

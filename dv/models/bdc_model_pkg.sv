@@ -7,7 +7,6 @@ package bdc_model_pkg;
   localparam int unsigned HOP_OFFSET = FB_HEADER_OFFSET + 2;
   localparam int unsigned AREA_OFFSET = FB_HEADER_OFFSET + 4;
   localparam int unsigned CYCLE_OFFSET = FB_HEADER_OFFSET + 6;
-  localparam logic [15:0] AREA_LENGTH_MASK = 16'h07FF;
   localparam int unsigned AREA_FORWARDED_BIT = 14;
   localparam int unsigned AREA_CYCLIC_BIT = 15;
   localparam logic [7:0] MORE_FOLLOWS = 8'h80;
@@ -41,6 +40,11 @@ package bdc_model_pkg;
     logic [15:0] cycle;
   } bdc_model_header_t;
 
+  // Class members are set and read through handles, which the lint does not
+  // follow, and the register map and field constants are complete for tests.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNDRIVEN */
+  /* verilator lint_off UNUSEDPARAM */
   `include "bdc_model_random.svh"
   `include "bdc_model_frame.svh"
   `include "bdc_model_frame_box.svh"
@@ -54,5 +58,8 @@ package bdc_model_pkg;
   `include "bdc_node_update.svh"
   `include "bdc_node_model.svh"
   `include "bdc_axi_burst.svh"
+  /* verilator lint_on UNUSEDPARAM */
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

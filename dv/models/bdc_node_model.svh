@@ -188,7 +188,7 @@ class bdc_node_model;
       value = {receive_time[1], receive_time[0]};
       base = NODE_RECEIVE_TIME_0;
     end else if (offset >= NODE_FORWARD_TIME && offset < NODE_FORWARD_TIME + 8) begin
-      value = {32'($rtoi(return_ns * 256.0 + 0.5)), 32'($rtoi(forward_ns * 256.0 + 0.5))};
+      value = {$rtoi(return_ns * 256.0 + 0.5), $rtoi(forward_ns * 256.0 + 0.5)};
       base = NODE_FORWARD_TIME;
     end else if (offset >= NODE_SYSTEM_TIME && offset < NODE_SYSTEM_TIME + 8) begin
       value = stamp + time_offset();
@@ -212,7 +212,7 @@ class bdc_node_model;
       length = 32'(peek_field(base + 4, 2));
       physical = 16'(peek_field(base + 6, 2));
       enables = peek(base + 8);
-      if ((write ? enables[1] : enables[0]) && address - start < length) return int'(16'(physical + 16'(address - start)));
+      if ((write ? enables[1] : enables[0]) && address - start < length) return int'({16'h0000, physical + (address[15:0] - start[15:0])});
     end
     return -1;
   endfunction
@@ -414,7 +414,7 @@ class bdc_node_model;
     if (reads) begin
       for (int unsigned i = 0; i < in_len; i++) begin
         int target;
-        target = logical ? map_logical(address + 32'(i), 1'b0) : int'((base + i) & 'hFFFF);
+        target = logical ? map_logical(address + i, 1'b0) : int'((base + i) & 'hFFFF);
         if (target >= 0) begin
           byte unsigned value;
           value = read_register(target, at, stamp);
@@ -429,7 +429,7 @@ class bdc_node_model;
     if (writes) begin
       for (int unsigned i = 0; i < out_len; i++) begin
         int target;
-        target = logical ? map_logical(address + 32'(i), 1'b1) : int'((base + i) & 'hFFFF);
+        target = logical ? map_logical(address + i, 1'b1) : int'((base + i) & 'hFFFF);
         if (target >= 0) begin
           update.write_offset.push_back(target);
           update.write_value.push_back(frame.data[out_offset+i]);

@@ -228,7 +228,7 @@ module bdc_ring_model #(
       bit turned;
       real processing_at;
       real first_leg;
-      logic [15:0] copy;
+      bit copy;
       int out_port;
       real out_at;
 
@@ -262,9 +262,9 @@ module bdc_ring_model #(
       out_port = turned ? port : 1 - port;
       first_leg = port == 0 ? current.forward_ns : current.return_ns;
       out_at = arrival + first_leg + (turned ? (port == 0 ? current.return_ns : current.forward_ns) : 0.0);
-      copy = frame.tag_word() >> 14;
-      processing = copy[0] == port[0] || turned;
-      processing_at = copy[0] == port[0] ? arrival : arrival + first_leg;
+      copy = frame.tag_word()[14];
+      processing = copy == port[0] || turned;
+      processing_at = copy == port[0] ? arrival : arrival + first_leg;
       node_visits++;
       if (!current.port_usable(out_port, arrival) || !current.claim_transmitter(out_port, out_at, frame.wire_bytes())
           || !current.visit(frame, port, arrival, processing, processing_at, visit_index)) begin

@@ -3,6 +3,10 @@ module bdc_models_axi_tb;
 
   import bdc_model_pkg::*;
 
+  // The testbench reads only the bits, outputs and response fields that its
+  // checks need.
+  /* verilator lint_off UNUSEDSIGNAL */
+
   logic clk;
   logic rst_n;
 
@@ -228,8 +232,8 @@ module bdc_models_axi_tb;
       bytes_t back;
       logic [1:0] response;
       for (int unsigned i = 0; i < 1 + random.below(60); i++) data.push_back(8'(random.next()));
-      u_master.write_bytes(4'(id), 32'h0009_0000 + 32'(256 * n), data, 3'd4);
-      u_master.read_bytes(4'(id), 32'h0009_0000 + 32'(256 * n), data.size(), 3'd4, back, response);
+      u_master.write_bytes(4'(id), 32'h0009_0000 + 256 * n, data, 3'd4);
+      u_master.read_bytes(4'(id), 32'h0009_0000 + 256 * n, data.size(), 3'd4, back, response);
     end
   endtask
 
@@ -333,7 +337,7 @@ module bdc_models_axi_tb;
         loose_traffic(0, seed);
         loose_traffic(1, seed);
         begin
-          for (int n = 0; n < 100; n++) u_lite.write(16'h0200, 32'(n));
+          for (int n = 0; n < 100; n++) u_lite.write(16'h0200, n);
         end
         begin
           repeat (200) @(posedge clk);

@@ -14,6 +14,10 @@ module bdc_models_main (
   import bdc_pkg::*;
   import bdc_model_pkg::*;
 
+  // The testbench reads only the bits, outputs and response fields that its
+  // checks need.
+  /* verilator lint_off UNUSEDSIGNAL */
+
   bdc_model_frame_box received [2];
   bdc_model_gmii_rx   decoder  [2];
   bit                 busy     [2];
@@ -79,7 +83,10 @@ module bdc_models_main (
 
   function automatic void flush();
     bdc_model_frame frame;
-    for (int port = 0; port < 2; port++) while (received[port].try_get(frame));
+    for (int port = 0; port < 2; port++) begin
+      while (received[port].try_get(frame)) begin
+      end
+    end
   endfunction
 
 endmodule

@@ -3,6 +3,10 @@ module bdc_models_tb;
   import bdc_pkg::*;
   import bdc_model_pkg::*;
 
+  // The testbench reads only the bits, outputs and response fields that its
+  // checks need.
+  /* verilator lint_off UNUSEDSIGNAL */
+
   localparam int unsigned WatchdogCycles = 40_000_000;
   localparam logic [15:0] AddressBase = 16'h1000;
 

@@ -49,7 +49,7 @@ task automatic test_breaks();
     // reference node 1 seen only through S, where it is processed last
     if (k == 0) begin
       datagrams = {};
-      datagrams.push_back(write(CMD_REF_TIME, 32'(AddressBase + 1), bytes_of(0, 8)));
+      datagrams.push_back(write(CMD_REF_TIME, {16'h0000, AddressBase + 16'd1}, bytes_of(0, 8)));
       datagrams.push_back(write(CMD_REF_TIME, 32'h0000_FFFF, bytes_of(0, 8)));
       round_trip("reference time through S", 1, 1, datagrams, count, returned);
       check_wkc("reference time from node 1 through S", returned, 0, 1);

@@ -118,8 +118,8 @@ task automatic test_commands();
   // reference time from the main device and from a source node
   datagrams = {};
   datagrams.push_back(write(CMD_REF_TIME, 32'h0000_FFFF, bytes_of(64'd1_000_000, 8)));
-  datagrams.push_back(write(CMD_REF_TIME, 32'(AddressBase + 1), bytes_of(0, 8)));
-  datagrams.push_back(write(CMD_REF_TIME, 32'(AddressBase + 3), bytes_of(0, 8)));
+  datagrams.push_back(write(CMD_REF_TIME, {16'h0000, AddressBase + 16'd1}, bytes_of(0, 8)));
+  datagrams.push_back(write(CMD_REF_TIME, {16'h0000, AddressBase + 16'd3}, bytes_of(0, 8)));
   u_ring.set_cable(0, u_ring.segment_delay(0), 0.0);
   exchange(0, 1, build_frame(header(), datagrams), returned, sent_at);
   check(returned != null, "reference time: no frame");

@@ -230,7 +230,7 @@ task automatic test_delay_and_sync();
   for (int cycle = 0; cycle < 300; cycle++) begin
     real sent_at;
     datagrams = {};
-    datagrams.push_back(write(CMD_REF_TIME, 32'(AddressBase + 1), bytes_of(0, 8)));
+    datagrams.push_back(write(CMD_REF_TIME, {16'h0000, AddressBase + 16'd1}, bytes_of(0, 8)));
     u_main.send(0, build_frame(header(1'b1, 16'(cycle)), datagrams), sent_at, start_at + cycle * 31250.0);
     if (cycle >= 100) begin
       for (int unsigned j = 2; j <= count; j++) begin

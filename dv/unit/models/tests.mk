@@ -5,3 +5,7 @@ models_TOP := bdc_models_tb
 models_SEEDS := 1 2
 models_PLUSARGS :=
 models_UNIT := models
+
+LINT_GROUPS += MODELS
+MODELS_FILES := dv/unit/models/bdc_models_tb.f
+MODELS_TOP := bdc_models_tb
