@@ -49,7 +49,9 @@ collide with slot 0.
 Cycles and pacing
 ~~~~~~~~~~~~~~~~~
 
-When ``ctrl.enable`` rises, the scheduler takes ``start_ns``,
+The scheduler sees ``ctrl.enable`` through a register, one cycle late, so
+that its control logic and queues do not depend on the settings within the
+cycle. When the registered enable rises, the scheduler takes ``start_ns``,
 ``fast_cycle_ns``, ``slow_multiple`` and ``lead_ns`` from the ring settings,
 and later changes are ignored until the ring is enabled again. It first adds
 up the slow cycle length, one fast cycle a step (``slow_multiple`` steps), and
@@ -106,8 +108,14 @@ requested for that port and whose time has not yet passed. When there is none,
 it is the launch time of the frame waiting for its lead point, for either port,
 because its copies are only fixed at the lead point. ``next_launch_valid`` is
 low while no frame is known, which closes the gate. A disabled ring reports
-2^63 - 1. The value is never later than the true next launch on the port, and
-may lag the time by up to two cycles.
+2^63 - 1 from the second cycle after ``ctrl.enable`` falls. In the two
+cycles before, it still shows the last enabled value, which can only keep the
+gate closed. Both outputs leave through registers, except that a low
+``ctrl.enable`` also sets ``next_launch_valid`` directly. The queues of a
+disabled ring are empty, so the gate is closed from the first enabled cycle
+until a launch is known. The value is never later than the true next launch
+on the port, because frames are requested in order of launch time, and may
+lag the time by up to three cycles.
 
 Ports
 ~~~~~

@@ -68,6 +68,7 @@ module bdc_sched #(
   localparam int unsigned PendingCountWidth = $clog2(PendingDepth + 1);
   localparam int unsigned LaunchCountWidth = $clog2(LaunchQueueDepth + 1);
   localparam int unsigned DoneWidth = 16;
+  localparam logic [NS_W-1:0] FarFuture = {1'b0, {(NS_W - 1) {1'b1}}};
 
   typedef struct packed {
     logic [SLOT_W-1:0]  slot;
@@ -251,6 +252,17 @@ module bdc_sched #(
   logic [    15:0] slow_steps_q;
   logic            running;
   logic            cursor_start;
+  logic            enable_q;
+
+  // The enable is taken through a flop, so no output of the scheduler
+  // depends on the settings input within the cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= ctrl.enable;
+    end
+  end
 
   // The slow cycle length is summed one fast cycle a step, to avoid a
   // multiplier. Settings are taken when the ring is enabled.
@@ -263,7 +275,7 @@ module bdc_sched #(
       lead_ns_q <= '0;
       slow_ns_q <= '0;
       slow_steps_q <= '0;
-    end else if (!ctrl.enable) begin
+    end else if (!enable_q) begin
       run_q <= RUN_IDLE;
     end else begin
       case (run_q)
@@ -292,8 +304,8 @@ module bdc_sched #(
     end
   end
 
-  assign running = ctrl.enable && (run_q == RUN_START || run_q == RUN_ACTIVE);
-  assign cursor_start = ctrl.enable && run_q == RUN_START;
+  assign running = enable_q && (run_q == RUN_START || run_q == RUN_ACTIVE);
+  assign cursor_start = enable_q && run_q == RUN_START;
 
   // ---------------------------------------------------------------------
   // fast and slow lists
@@ -697,6 +709,7 @@ module bdc_sched #(
   logic [COPIES-1:0] head_high_equal_q;
   logic [COPIES-1:0] head_low_passed_q;
   logic [COPIES-1:0] head_compare_valid_q;
+  logic [COPIES-1:0] launch_known_q;
 
   always_comb begin
     launch_room = 1'b1;
@@ -743,24 +756,37 @@ module bdc_sched #(
         (head_high_passed_q[c] || (head_high_equal_q[c] && head_low_passed_q[c]));
 
     // A launch not yet requested may still go out on either port, because
-    // the copies are taken at the lead point.
-    always_comb begin
-      // a disabled ring reports a launch in the far future, kept positive so
-      // that a signed difference from now still sees it ahead
-      if (!ctrl.enable) begin
-        next_launch_valid[c] = 1'b1;
-        next_launch_ns[c] = {1'b0, {(NS_W - 1) {1'b1}}};
-      end else if (launch_queue_valid[c]) begin
-        next_launch_valid[c] = 1'b1;
-        next_launch_ns[c] = launch_queue_head[c];
-      end else if (next_valid_q) begin
-        next_launch_valid[c] = 1'b1;
-        next_launch_ns[c] = next_q.launch_ns;
+    // the copies are taken at the lead point. The value leaves through a
+    // register, one cycle older, which keeps it no later than the true next
+    // launch because launches are requested in time order.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        launch_known_q[c] <= 1'b0;
       end else begin
-        next_launch_valid[c] = 1'b0;
-        next_launch_ns[c] = '0;
+        launch_known_q[c] <= launch_queue_valid[c] || next_valid_q;
       end
     end
+
+    // a disabled ring reports a launch in the far future, kept positive so
+    // that a signed difference from now still sees it ahead
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        next_launch_ns[c] <= FarFuture;
+      end else if (!enable_q) begin
+        next_launch_ns[c] <= FarFuture;
+      end else if (launch_queue_valid[c]) begin
+        next_launch_ns[c] <= launch_queue_head[c];
+      end else if (next_valid_q) begin
+        next_launch_ns[c] <= next_q.launch_ns;
+      end else begin
+        next_launch_ns[c] <= '0;
+      end
+    end
+
+    // The queues of a disabled ring are empty, so the first enabled cycle
+    // closes the gate until a launch is known. Only this bit takes the enable
+    // without a register.
+    assign next_launch_valid[c] = !ctrl.enable || launch_known_q[c];
   end
 
 `ifndef SYNTHESIS

@@ -97,6 +97,10 @@ module bdc_sched_cursor #(
   logic   [          32:0] high_lead_low_q;
   logic                    high_negative_q;
 
+  // lead and base terms, registered ahead of the items that use them
+  logic   [          32:0] lead_negated_q;
+  logic   [          31:0] base_high_less_q;
+
   assign pipeline_busy = read_valid_q || check_valid_q || low_valid_q || high_valid_q;
 
   // The item queue is checked with room for every stage in flight, so the
@@ -193,6 +197,19 @@ module bdc_sched_cursor #(
     end
   end
 
+  // The lead is fixed while the ring runs and the base moves only while no
+  // item is in flight, so both terms can be prepared a cycle ahead and keep
+  // the 33-bit adds below free of an inversion and a third operand.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_negated_q   <= '0;
+      base_high_less_q <= '0;
+    end else begin
+      lead_negated_q   <= 33'd0 - {1'b0, lead_ns};
+      base_high_less_q <= base_q[NS_W-1:32] - 32'd1;
+    end
+  end
+
   // launch and lead point, low then high half
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,7 +232,7 @@ module bdc_sched_cursor #(
       low_build_q <= check_build_q;
       low_slot_q <= check_slot_q;
       low_launch_q <= {1'b0, base_q[31:0]} + {1'b0, check_offset_q};
-      low_relative_q <= {1'b0, check_offset_q} - {1'b0, lead_ns};
+      low_relative_q <= {1'b0, check_offset_q} + lead_negated_q;
 
       high_valid_q <= low_valid_q && run;
       high_boundary_q <= low_boundary_q;
@@ -235,7 +252,8 @@ module bdc_sched_cursor #(
     item_in.cycle = cycle_q;
     item_in.launch_ns = high_launch_q;
     item_in.lead_ns = {
-      base_q[NS_W-1:32] + {32{high_negative_q}} + 32'(high_lead_low_q[32]), high_lead_low_q[31:0]
+      (high_negative_q ? base_high_less_q : base_q[NS_W-1:32]) + 32'(high_lead_low_q[32]),
+      high_lead_low_q[31:0]
     };
   end
 
@@ -275,6 +293,14 @@ module bdc_sched_cursor #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    state_q inside {STATE_ADVANCE_LOW, STATE_ADVANCE_HIGH} |-> !pipeline_busy)
   else $error("bdc_sched_cursor: base moved under an item in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   check_valid_q |-> lead_negated_q == 33'd0 - {1'b0, lead_ns})
+  else $error("bdc_sched_cursor: lead changed under an item in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   high_valid_q |-> base_high_less_q == base_q[NS_W-1:32] - 32'd1)
+  else $error("bdc_sched_cursor: base changed under an item in flight");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({slot_read, item_valid}))
   else $error("bdc_sched_cursor: unknown control output");
