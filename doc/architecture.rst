@@ -621,11 +621,25 @@ commit is taken at the next swap point, the build time of the next fast cycle
 again and the back bank stays writable, so a cycle in which software is
 late repeats the previous outputs whole rather than mixing old and new ones.
 
+A commit closes the back bank to writes. From the commit until the swap,
+every write burst to that ring's output image is refused with SLVERR and
+writes nothing, so a write meant for the next cycle cannot join the committed
+one. Software therefore waits for COMMIT_PENDING to clear before it writes
+the outputs of the next cycle. Holding such bursts in the port instead would
+stall the shared write channel, and with it the other ring's outputs, for up
+to a fast cycle. Reads of the output image are not refused.
+
 A swap waits until every burst accepted on the output image has ended, and
 from the moment the swap is due no new burst is accepted on that image until
 it is done. Every burst therefore lands entirely in one bank. A manager that
 stalls its write data delays the swap and can leave the first frames of the
 cycle not launched, which their status shows.
+
+Without a stalled manager the swap waits at most for the four write and four
+read bursts that the image port accepts at once, all 256 beats long on the
+same output image. A narrow write beat is a read-modify-write of three cycles
+of the back bank and a read beat takes one, so the wait is at most
+4 x 256 x 3 + 4 x 256 = 4,096 core cycles (8.53 µs).
 
 After a swap, a copy engine brings the new back bank up to date with the lines
 written in the cycle before, at most 1,024 lines. The copy takes one core cycle
@@ -741,6 +755,10 @@ Budgets
      - 1,008 per ring, 63 frames a cycle over 16 cycles
    * - image copy after a swap
      - at most 1,024 lines, 2.14 µs alone and 4.3 µs beside the builder
+   * - output swap wait for accepted bursts
+     - at most 4,096 core cycles, 8.53 µs
+   * - lead time
+     - 10 to 20 µs
    * - delay measurement rate baseline
      - at least 10 ms, so under 1 ppm and 0.3 ns over a 280 µs span
 
@@ -768,9 +786,17 @@ offset.
 This holds only if the port is idle and the frame is built when the launch
 comes. The gate keeps every acyclic frame a guard band clear of the next
 launch, and the guard band must be at least the 96 ns gap plus one 8 ns
-transmit period plus the FIFO crossing, so 112 ns. The lead time must cover
-building the longest frame, 1,514 bytes at 4 bytes per core cycle (0.8 µs),
-plus the image and table reads.
+transmit period plus the FIFO crossing, so 112 ns.
+
+The lead time must cover everything between the build request of slot 0 and
+its launch. Slot 0 is built after the output swap, which can wait 8.53 µs
+for accepted bursts (see Outputs). Building the longest frame takes about
+1 µs (1,514 bytes at 4 bytes per core cycle, 0.8 µs, plus the table and image
+reads), and the frame must be complete 256 ns before its launch. The lead
+time must therefore be at least 8.53 + 1.0 + 0.26 µs, rounded up to 10 µs.
+The builder works about 15 times faster than the wire, so the frames after
+slot 0 catch up. A shorter lead is accepted, but a swap that waits for long
+bursts can then leave the first frames of the cycle not launched.
 
 Timestamp accuracy
 ~~~~~~~~~~~~~~~~~~

@@ -371,9 +371,15 @@ once it exists.
        carry one axis from cycle n+2 and the others from n+1. Nothing tells
        software to wait for ``COMMIT_PENDING`` to clear.
      - medium
-     - The interface states that software writes no output between its commit and
-       the clearing of ``COMMIT_PENDING``, or the block holds such bursts until the
-       swap.
+     - From the cycle after a commit until the swap, every write burst to that
+       ring's output image is refused with SLVERR and writes nothing, and
+       software waits for ``COMMIT_PENDING`` to clear (at most one fast cycle
+       plus 8.53 µs) before it writes the next cycle. The burst at 6 µs is
+       refused, so cycle n+1 goes out whole. Holding the burst instead would
+       stall the shared write channel, and the other ring's outputs, for up to
+       a fast cycle. "Interface" states the rule under Process images,
+       ``RING_OUTPUT_COMMIT`` and Meeting points, and "Architecture" under
+       Outputs.
      - not yet covered
    * - V12
      - At healing to normal mode nodes k+1 to N stay on HOLD from before t0 until
@@ -417,8 +423,12 @@ once it exists.
        single-port bank, so a lead of 2 µs, which meets the stated budget, leaves
        slot 0 not launched without any stalled manager.
      - low
-     - The lead-time rule adds the swap wait for four 256-beat bursts, 4.3 µs for
-       writes and 6.4 µs with reads of the output image.
+     - The finding is right, and the figure is larger. A narrow write beat takes
+       three bank cycles, so four write bursts of 256 beats take 3,072 cycles
+       (6.4 µs), and four read bursts of the output image add 1,024 (8.53 µs in
+       all). The lead-time rule in "Architecture" adds this wait to the 1 µs
+       build of the longest frame and its completion 256 ns before launch, and
+       ``RING_LEAD`` must be 10 to 20 µs ("Interface", Ring settings).
      - not yet covered
    * - V16
      - The deadline FIFO holds 1,024 entries per ring, but a caught frame sets up

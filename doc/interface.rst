@@ -531,7 +531,11 @@ the bursts accepted after it on the same channel. A burst therefore sees
 exactly one bank. A manager that stalls the read data or write data of an
 accepted burst delays the swap of that image. A delayed output swap can leave the first frames of
 the cycle not launched, and a delayed input swap holds back the returns of
-the next cycle in the receive buffers, which may then overflow.
+the next cycle in the receive buffers, which may then overflow. A write burst
+to an output image never waits in this way, because a swap of that image is
+due only while a commit is pending, and such a burst is then refused (see
+Process images). Only reads of the output image, and every access to the
+input image and status words, wait for the swap.
 
 AXI4 DMA port
 ~~~~~~~~~~~~~
@@ -1489,7 +1493,8 @@ Ring settings and status
      - ``RING_LEAD``
      - RW
      - 0x00002710
-     - [31:0] lead time in ns, below the fast cycle length
+     - [31:0] lead time in ns, below the fast cycle length; see below for
+       the range in which every frame is built in time
    * - 0x034
      - ``RING_GUARD``
      - RW
@@ -1618,12 +1623,26 @@ launched, frames in flight retire normally, and the ring is draining until
 its last tag has retired and its last cycle has completed. Setting ``ENABLE``
 while draining is refused.
 
+``RING_LEAD`` must be at least 10,000 and at most 20,000. The lower figure
+covers the output swap's wait for accepted image bursts (8.53 µs, see
+Process images), the build of the longest frame and its completion 256 ns
+before launch. The upper figure is what the launch queues hold (30 launches
+of the shortest frame). A value outside this range is accepted, but then a
+cycle's first frames can be built late and not launched, or later frames
+requested late.
+
 ``RING_OUTPUT_COMMIT`` marks the output back bank for the next swap point of
 the ring, which is the build time of the next cycle. Without a commit the
 output banks do not swap and the builder reads the same front bank again. A
 commit counts every AXI write whose response was given before the commit was
 written. ``COMMIT_PENDING`` is set by the commit and cleared at the swap, and a
-second commit while it is set has no further effect.
+second commit while it is set has no further effect. ``COMMIT_PENDING`` stays
+set for at most one fast cycle plus 8.53 µs.
+
+While ``COMMIT_PENDING`` is set, every write burst to the ring's output image
+is refused (see Process images). Software writes a cycle's outputs, waits for
+their responses, writes the commit, and waits for ``COMMIT_PENDING`` to clear
+before it writes the outputs of the next cycle.
 
 Table commit
 ~~~~~~~~~~~~
@@ -2099,9 +2118,18 @@ The cores write outputs into the back bank, and a read of the output image
 returns the latest value written. At the ring's swap point, the build time of
 each cycle, the output banks swap if software has committed since the last
 swap (see ``RING_OUTPUT_COMMIT``). A write whose burst was accepted before the
-swap became due is part of that swap, and one accepted later goes to the next.
-After a swap the block brings the new back bank up to date with the lines
-written in the cycle before, so the back bank always holds every write.
+commit is part of that swap. A write burst to the output image accepted from
+the cycle after the commit was executed until the swap is refused: all its
+beats are taken, nothing is written and the response is SLVERR. Reads of the
+output image are served while a commit is pending and return the committed
+data. After a swap the block brings the new back bank up to date with the
+lines written in the cycle before, so the back bank always holds every write
+that was not refused.
+
+The swap waits for the bursts accepted on the output image before it became
+due. With the managers taking and giving data at full rate, that wait is at
+most 4,096 core cycles (8.53 µs): four write bursts of 256 narrow beats, each
+beat a read-modify-write of three cycles, and four read bursts of 256 beats.
 
 The input image and the status words show the last completed cycle. They swap
 together when a cycle completes, that is, when the pacer has passed the
@@ -2468,9 +2496,12 @@ reference model must allow both.
    * - Requests
      - Outcome
    * - AXI write to the output image and output swap in the same cycle
-     - The swap goes first. A burst accepted before the swap became due
-       finishes in the old back bank before the swap, and one accepted later
-       waits and writes the new back bank.
+     - A swap is due only while a commit is pending, so the write burst is
+       refused with SLVERR and writes nothing. A burst accepted before the
+       commit finishes in the old back bank before the swap.
+   * - AXI write to the output image and output commit in the same cycle
+     - The order is free. The burst is either written into the bank that the
+       commit swaps, or refused with SLVERR and not written.
    * - AXI read of the input image or status words and input swap
      - A burst accepted before the swap became due is read from the old front
        bank and the swap waits for it. One accepted later waits and reads the
