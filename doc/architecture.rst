@@ -175,10 +175,12 @@ Transmit path
 
 The pacer of each ring knows the next cyclic launch. At the ring's lead time
 before it, the pacer hands the builder a build request (slot, cycle number,
-table bank, launch time, copies, mode, step epoch). The builder takes a tag
+table bank, launch time, mode, step epoch). The builder takes a tag
 from the tracker, reads the slot's descriptors from that bank and the outputs
 from the front bank of the output image, and writes the whole frame into the
-ring's transmit frame memory. It writes the fieldbus header with C set and the
+ring's transmit frame memory. The frame is built once for both ports of the
+ring and handed to both transmit muxes, because its copies are decided only at
+launch (see Copies at launch). It writes the fieldbus header with C set and the
 low 16 bits of the fast cycle number, and a system frame with the reference
 time datagram first, at byte 22. A frame not complete at its launch time is not
 launched, and its status says so. A cyclic frame never starts late.
@@ -189,6 +191,49 @@ and the MAC starts the preamble on it. The egress timestamp is the system time
 of that count plus the fixed latency to the SFD. For the reference time
 datagram the builder writes this same value, the system time of the launch
 SFD, into the data.
+
+Copies at launch
+~~~~~~~~~~~~~~~~
+
+The copies of a frame, and so its mode, are decided at its decision point,
+256 ns before its launch time, which is when its transmit mux starts it
+towards the MAC. Each mux decides for its own port from the ring's mode and
+the state of the port at that instant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Mode
+     - P copy sent
+     - S copy sent
+   * - normal
+     - when P has link and is open
+     - never
+   * - broken
+     - when P has link and is open
+     - when S has link and is open
+   * - reversed
+     - never
+     - when S has link and is open
+
+A copy that is not sent is reported to the tracker as not launched and is not
+expected, and a frame with neither copy sent is not launched. A frame built
+before a break was detected but whose decision point comes after it therefore
+goes out on every port with link, and after a break in segment 0 it goes out
+on S alone. A frame whose decision point came before detection goes out on P
+alone and, if the break catches it, is forwarded like any other caught frame
+(see Forwarding). A frame whose decision point falls between a break in segment 0
+and its detection goes out on P into the broken cable and is lost, like a frame
+that the break cuts. The launch reports reach the tracker within 1 µs of the
+launch, before any copy of the frame can return.
+
+Every cyclic frame can go out on either port, so the gate of each port
+counts every cyclic launch of its ring as a launch on that port, whatever the
+mode.
+
+Patches
+~~~~~~~
 
 ``bdc_tx_mux`` serves one port from three sources: the ring's transmit frame
 memory, the DMA's acyclic slot memory and, for forwarding, the other port's
@@ -201,12 +246,14 @@ MAC computes the FCS over the result.
 
    * - Frame
      - Patch
-   * - S copy of a dual launch
-     - copy bit set; reference time datagram as set for the S copy
-   * - P copy of a dual launch
+   * - cyclic frame sent on P
      - reference time datagram as set for the P copy
+   * - cyclic frame sent on S, alone or beside a P copy
+     - copy bit set; reference time datagram as set for the S copy
+   * - DMA or DC engine frame sent on S
+     - copy bit set
    * - forwarded frame
-     - F set; a reference time datagram becomes NOP
+     - F set; a reference time datagram becomes NOP; the copy bit is kept
    * - any other frame
      - none
 
@@ -214,6 +261,9 @@ The DC engine sets, per ring and per copy, whether the reference time datagram
 goes out as REF_TIME with the source's address, as REF_TIME with address
 0xFFFF, or as NOP (see DC engine). The datagram keeps its lengths when it
 becomes NOP, so the frame layout does not change.
+
+Acyclic gate
+~~~~~~~~~~~~
 
 An acyclic frame (DMA, DC engine or forwarded) carries no count and starts as
 soon as the gate releases it. The gate releases a frame only if its end on the
@@ -241,6 +291,16 @@ acyclic frames back into their slot for the DMA.
 Only the oldest incomplete cycle is written into the input back bank. A return
 of a later cycle waits at the head of its queue while the other queues keep
 being served.
+
+A copy that returns on the port it was launched from, with F clear and a hop
+count below N, is a home copy. At the head of a main queue a home copy is
+looked up whatever its cycle. If its frame was launched on that port alone and
+the other port has link and is open, the copy belongs to a caught frame and is
+handed to forwarding at once, without writing the image (see Forwarding). Any
+other home copy waits for its cycle. The caught copies of a break reach the
+main queue ahead of the home copies of the frames launched after detection,
+because they travel the same path in launch order, so a waiting copy never
+holds up a caught one.
 
 Forwarded queue
 ~~~~~~~~~~~~~~~
@@ -284,6 +344,46 @@ and its frame is flagged and never passed as good. That happens only when the
 early port receives more than 64 KiB while a cycle waits, that is, a skew
 above 524 µs of full-rate traffic.
 
+Arrival
+~~~~~~~
+
+A copy that is stored whole with a good FCS before its deadline is never
+declared lost because it then waits for an earlier cycle. When a receive
+buffer releases a frame to its queue, it sends the frame's tag word, cycle
+number and hop count to the tag tracker as an arrival report. The tracker
+marks the copy arrived when the tag is live with that generation and cycle
+number and the copy is expected and not yet arrived, and ignores the report
+otherwise. A deadline entry whose tag has every expected copy arrived, or one
+arrived copy with hop count N, is discarded when it reaches the head of its
+FIFO. The tag retires only when the return processor takes the copy. A hand-off
+to forwarding clears the arrived mark of the caught copy, so that the
+forwarded return counts again.
+
+A copy counts as arrived when its buffer releases it in a core cycle before
+its deadline falls due. The tracker acts on a due entry only after it has
+applied every arrival report of a copy released before that cycle, which a
+fixed delay of the head comparison longer than the report's path achieves. A
+copy released in or after the cycle in which its deadline falls due may be
+declared lost.
+
+An arrived copy waits in its buffer until its cycle is the one being filled,
+that is, until every frame of the earlier cycles has retired. Every frame
+retires at the latest at its last deadline, and frames launch in cycle order.
+With both timeouts at most 500 µs, and after a break within the break cost
+bound, every frame retires within 500 µs of its launch, so an arrived copy is
+taken within 500 µs of its own launch, plus the time that the return
+processor needs for the copies ahead of it. The 64 KiB buffers hold 524 µs of
+full-rate returns, so none is dropped. Outside the bound a caught frame can
+hold its cycle open until its hand-off plus twice ``RING_TIMEOUT_BROKEN``, and
+a buffer can fill first. The copies that then find it full are dropped and
+their frames flagged.
+
+This rule relies on the order of every main queue. A copy that waits for its
+cycle never has a copy of an earlier cycle behind it, because copies on one
+path keep their launch order, caught copies are served at once, forwarded
+returns have their own queue, and the healing direction makes new frames
+return after old ones (see Healing).
+
 Tags, loss and cycle completion
 -------------------------------
 
@@ -293,24 +393,89 @@ The two copies of a dual launch share one tag, and a forwarded frame keeps its
 own. The generation increments each time a tag is reused. If no tag is free, a
 cyclic frame is not launched and is recorded as lost. The tracker keeps per
 tag the kind and slot, the cycle number, the table bank, the launch time, the
-step epoch, the mode at launch, the copies expected and returned, and whether
-the frame was forwarded.
+step epoch, the mode of its build request, the copies expected, arrived and
+returned, and whether the frame was forwarded.
 
-The copies expected are set at launch by the redundancy manager. Nothing is
-expected from a port whose link is down or on which the frame was not
-launched. A copy whose hop count equals N completes the frame on arrival, and a
-copy that returns after that is dropped.
+The copies expected are the copies that were sent, which the launch reports
+of the two transmit muxes give the tracker (see Copies at launch). Nothing is
+expected from a port on which the frame was not sent. A copy whose hop count
+equals N completes the frame when the return processor takes it, and a copy
+that returns after that is dropped.
 
-A tag retires exactly once, when every expected copy has returned or when its
-deadline passes. The deadline is the launch time plus the ring's timeout for
-the mode at launch. A forwarded frame gets a new deadline, its forwarding time
-plus the broken timeout. A frame launched in normal mode whose deadline comes
-due while the ring is broken is extended once, to its launch time plus the
-broken timeout, because a frame caught by the break returns only after a
-broken-mode flight. Deadlines go into a per-ring FIFO in the order they are
-set, and only its head is compared with the time. An entry whose tag has
-retired, or whose tag now has a later deadline, is discarded. A deadline that
-falls out of order is honoured late, never early.
+A tag retires exactly once: when the return processor has taken every
+expected copy, or one copy with hop count N, or when its current deadline
+falls due with a copy still missing.
+
+Deadlines
+~~~~~~~~~
+
+A frame has one current deadline at a time, and each new one replaces the
+one before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 22 18
+
+   * - Deadline
+     - Set when
+     - Value
+     - FIFO
+   * - launch
+     - the frame takes its tag, with its build request (or its release at the
+       gate, for a non-cyclic frame) in normal or reversed mode
+     - launch + ``RING_TIMEOUT_NORMAL``
+     - normal
+   * - launch
+     - the same in broken mode
+     - launch + ``RING_TIMEOUT_BROKEN``
+     - broken
+   * - extension
+     - its normal-FIFO deadline falls due while the ring is broken, or is the
+       missing return that makes it broken; once per frame
+     - launch + ``RING_TIMEOUT_BROKEN``
+     - extension
+   * - hand-off
+     - a caught copy is handed to forwarding
+     - hand-off + ``RING_TIMEOUT_BROKEN``
+     - forwarding
+   * - forwarding
+     - the forwarded frame starts on the other port
+     - start + ``RING_TIMEOUT_BROKEN``
+     - forwarding
+
+Each ring has the four FIFOs of the table. An entry names its tag, its
+generation and a serial number that the tag's record keeps for its current
+deadline. Within one FIFO every entry falls due a fixed time after it is set,
+so the FIFO is in deadline order and only its head is compared with the time.
+Two exceptions make an entry fall due after the one behind it, never before:
+the launch entry of a non-cyclic frame is set at its release rather than a
+lead time ahead, so it can be honoured up to the lead time late, and after a
+timeout register is lowered, the entries set after the change can be
+honoured late by the decrease.
+
+Every core cycle the head of each FIFO is compared with the time. A head is
+discarded when its tag is not live, has another generation or serial, or has
+every expected copy arrived (see Arrival). A due head of the normal FIFO whose
+frame has not been extended moves the frame to the extension FIFO when the
+ring is broken, or when ``DETECT`` is set and the head itself is the missing
+return that puts the ring into broken mode. Any other due head retires its tag
+lost.
+
+An entry stays in its FIFO no longer than until its deadline, and a port
+carries at most one frame every 672 ns. The normal and broken FIFOs hold
+1,024 entries, which covers every launch within the timeout plus the lead time
+(at most 520 µs, 774 launches). The extension FIFO holds 1,024 entries, which
+covers a window of ``RING_TIMEOUT_BROKEN`` less ``RING_TIMEOUT_NORMAL``. The
+forwarding FIFO holds 2,048 entries, two for every caught frame handed off or
+started within ``RING_TIMEOUT_BROKEN`` (at most 1,490). These sizes hold with
+both timeouts at most 500 µs and the lead time at most 20 µs.
+
+An entry that finds its FIFO full is not set. A cyclic frame whose launch
+entry does not fit is not launched, like a frame that finds no free tag, and
+logs ``ERR_DEADLINES_FULL``. A non-cyclic frame waits at the gate until its
+entry fits. When an extension, hand-off or forwarding entry does not fit, the
+frame retires lost at once, is not forwarded, and logs ``ERR_DEADLINES_FULL``.
+A frame is therefore never left without a deadline.
 
 A cycle is closed when the pacer has passed its last slot, and complete when it
 is closed and every frame launched in it has retired. Cycles complete in order.
@@ -338,8 +503,10 @@ never limit a ring before the receive buffers do.
 Timeouts
 ~~~~~~~~
 
-RING_TIMEOUT_NORMAL must cover the forward time of the ring plus the reception
-of the longest frame and the return processing: R_f + 12.3 µs + 2 µs, rounded
+RING_TIMEOUT_NORMAL must cover the flight of a frame launched on one port,
+plus the reception of the longest frame and the return processing. A frame
+launched on P crosses the ring in R_f, and one launched on S in reversed mode
+in R_r, so the timeout is the longer of the two plus 12.3 µs + 2 µs, rounded
 up. A shorter value loses intact frames, and a longer one holds a cycle open
 longer after a frame is really lost. For the example ring it is 296 µs.
 
@@ -370,36 +537,73 @@ hop count of an S copy. It is reported within two cycles.
 Forwarding
 ~~~~~~~~~~
 
-Frames launched on P alone before detection that return partial on P are
-forwarded out of S, where nodes k+1 to N complete them. These are the caught
-frames. A forwarded frame is sent as received, with F set and its reference
-time datagram turned into NOP, so that nodes past the break take no stale
-time. It keeps its tag and gets a new deadline. A caught frame that cannot be
-forwarded before its deadline is lost and flagged.
+A frame launched on one port alone whose copy returns partial on that port is
+a caught frame. The break cut its path before it reached the nodes past the
+break, so it is forwarded out of the other port, where those nodes complete
+it. In normal mode caught frames are launched on P and forwarded out of S,
+where nodes k+1 to N process them. A caught copy is handed to forwarding as
+soon as it reaches the head of its main queue, whatever its cycle (see Receive
+path), because its cycle cannot complete without it. A forwarded frame is
+sent as received, with F set and its reference time datagram turned into NOP,
+so that nodes past the break take no stale time. It keeps its tag and its
+copy bit. Only its forwarded return is written into the image, and the
+partial copy never is.
+
+At hand-off the frame's deadline becomes the hand-off time plus
+``RING_TIMEOUT_BROKEN``, which covers its wait for a gap on the other port.
+When it starts on that port the deadline becomes the start time plus
+``RING_TIMEOUT_BROKEN``, which covers its flight through the nodes past the
+break. A caught frame that does not start or return within these is lost and
+flagged. A caught copy is not handed off when the other port has no link or
+is closed. It then waits for its cycle and is written as the frame's only
+copy, and the frame retires with the WKCs of the nodes before the break.
 
 Nodes past the break may already have applied the outputs of later cycles,
 carried by copies launched on S after detection. The cycle number in the
 header makes them skip the forwarded frame's outputs, while they still insert
-their inputs and add to the WKCs, so the frame completes its cycle without
-taking any drive back to an older setpoint.
+their inputs and add to the WKCs, so that the frame completes and no drive is
+taken back to an older setpoint. Its WKCs therefore do not show whether its
+outputs were applied past the break, and as a rule they were not, because the
+copies launched on S after detection reach those nodes before the first
+forwarded frame does. Every forwarded frame is therefore flagged ``OVERTAKEN``
+in its status word and is never passed as good.
 
-Break cost bound
-~~~~~~~~~~~~~~~~
+Break cost
+~~~~~~~~~~
 
-A break costs only the cycle it occurs in when every caught frame can be
-forwarded and returned within the 500 µs flight budget. With the break in
-segment k, frames are caught over a window W from the first launch that
-reaches the break after it happened until detection. W is the P copy's flight
-for that break plus about 13.3 µs to receive and check the first partial
-return, so at most R_f + R_r + 13.3 µs.
+A break costs the frame that it cuts, which is lost, and every caught frame,
+which returns with its inputs but flagged ``OVERTAKEN``. With the break in
+segment k, frames are caught over a window W, from the launch of the first
+frame still between P and the break when it happened until the decision point
+of the last frame launched on P alone before detection. W is the P copy's
+flight to node k and back plus about 13.3 µs to receive and check the first
+partial return, so at most R_f + R_r + 13.3 µs. The cycles that hold a caught
+frame, at most ceil(W / T) + 1 of them, are flagged. The frames launched after
+detection go out on both ports and merge complete.
 
-Let ρ be the share of each fast cycle that cyclic frames take on a port, and u
-the share of S in which a forwarded frame can start and end a guard band
-before the next cyclic launch. The caught frames return to P at up to rate ρ
-and leave S at rate u, so for ρ above u a backlog of (ρ - u) x W builds up and
-drains in (ρ - u) x W / u. A caught frame crosses the ring once partly on each
-side, so its flight is at most R_f + R_r, plus up to one fast cycle T of
-waiting for a gap that fits it, plus the backlog. The bound is
+On the example ring at T = 31.25 µs, a break in segment 1 catches frames for
+W of about 15 µs, which costs its own cycle, or two cycles when it falls
+within 15 µs before a boundary. A break in segment 255 catches frames for up
+to 448.7 µs, which costs up to 16 cycles.
+
+The requirement allows a break to cost only the cycle it occurs in. That holds
+only when W lies within that cycle, which no break position can ensure, since
+a break just after a boundary catches the last frames of the cycle before.
+The outputs that those frames carry for the nodes past the break are on the
+wrong side of the break, and with every frame launched on P alone in normal
+mode, as the redundancy requirement prescribes, they cannot reach those nodes
+in their cycle. This requirement is therefore not met.
+
+The caught frames must still complete within the 500 µs flight budget, or
+their cycles hold the later ones in the receive buffers longer than the
+buffers allow. Let ρ be the share of each fast cycle that cyclic frames take
+on a port, and u the share of S in which a forwarded frame can start and end
+a guard band before the next cyclic launch. The caught frames return to P at
+up to rate ρ and leave S at rate u, so for ρ above u a backlog of
+(ρ - u) x W builds up and drains in (ρ - u) x W / u. A caught frame crosses
+the ring once partly on each side, so its flight is at most R_f + R_r, plus up
+to one fast cycle T of waiting for a gap that fits it, plus the backlog. The
+bound is
 
    R_f + R_r + T + max(0, ρ - u) x W / u  <=  500 µs,
 
@@ -409,9 +613,20 @@ plus the guard band, or that frame can never be forwarded.
 For the example ring at T = 31.25 µs, R_f + R_r + T = 466.7 µs and W is at most
 448.7 µs. At ρ = 0.45 with u = 0.50 there is no backlog and the bound holds.
 At ρ = 0.6 with u = 0.35 the backlog term alone is 0.25 x 448.7 / 0.35 =
-320 µs, so a break in the part of that ring next to S costs several cycles. A
-break next to P catches few frames (W is small) and stays within the bound at
-either load.
+320 µs, so a break in the part of that ring next to S delays the cycles after
+detection beyond the flight budget. A break next to P catches few frames (W is
+small) and stays within the bound at either load.
+
+Within the bound the deadlines never cut a caught frame short. Its launch
+deadline is extended to its launch plus ``RING_TIMEOUT_BROKEN``, which covers
+its partial return (R_f + R_r + 13.3 µs). The hand-off deadline covers the
+wait for a gap and the backlog, at most 500 µs less R_f + R_r, and the
+forwarding deadline covers the flight through the nodes past the break. In the
+case of a break in segment 255 at ρ = 0.45, with frames of 1,000 bytes at 0 µs
+and 700 bytes at 8.5 µs, a caught slot 0 frame is handed off 443.5 µs after
+its launch, 6.0 µs into a cycle. Its hand-off deadline is 893.5 µs after the
+launch, it starts on S at the gap that opens at 14.3 µs, 451.8 µs after the
+launch, and it returns complete about 12 µs later.
 
 Merging
 ~~~~~~~
@@ -707,9 +922,12 @@ Memories
    * - transmit frame memory
      - 2 x 8 KiB
      - written by the builder, read by two port streams
-   * - tag records, free list, deadline FIFO
+   * - tag records, free list
      - 2 x 1,024 entries each
      - one lookup and one update per frame event
+   * - deadline FIFOs
+     - 2 x (3 x 1,024 + 2,048) entries
+     - one push per deadline set, head compared every cycle
    * - frame table
      - 2 rings x 2 banks x (64 slots + 512 descriptors)
      - read by the builder and the return processor

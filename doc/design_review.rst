@@ -309,9 +309,17 @@ once it exists.
        leave at 451.8 µs and is lost in about nine cycles. Only a deadline FIFO that
        happens to honour the deadline late saves it, so the fix of S2 fails.
      - high
-     - A caught frame gets the broken timeout afresh when its partial return is
-       handed to forwarding, and the break cost bound is checked against that
-       deadline.
+     - A caught frame's deadline becomes its hand-off time plus
+       ``RING_TIMEOUT_BROKEN`` when its partial copy is handed to forwarding,
+       and its start on S plus ``RING_TIMEOUT_BROKEN`` when it leaves. In the
+       failing case the frame is handed off at 443.5 µs with a deadline of
+       893.5 µs, starts at 451.8 µs and returns about 12 µs later. A hand-off
+       deadline alone, as proposed, fails after a break in segment 1, where a
+       frame that waits a whole fast cycle for a gap still has 433.7 µs of
+       flight and 14.3 µs of reception ahead, 479 µs in all. The deadline that
+       reveals a break as a missing return is extended too. "Architecture",
+       Deadlines, Forwarding and Break cost, where the bound is checked
+       against these deadlines.
      - not yet covered
    * - V7
      - A caught frame's partial return waits at the head of the main queue of P
@@ -322,10 +330,16 @@ once it exists.
        c at about 722 µs, so the frames of cycle c+1 pass their deadlines while
        they wait (the caught one at 481 µs) and cycle c+1 is lost.
      - high
-     - Partial returns of caught frames get a queue of their own in the P buffer
-       and are forwarded without waiting for their cycle. The forwarded copy comes
-       back with hop count N and completes the frame alone, so the partial copy is
-       never written.
+     - At the head of a main queue, a copy that returned on its launch port
+       with F clear and a hop count below N is looked up whatever its cycle,
+       and the copy of a caught frame is handed to forwarding at once. A queue
+       of its own is not needed, because caught copies reach the main queue
+       ahead of the home copies of frames launched after detection (they
+       share the path in launch order), so no waiting copy stands before them.
+       The forwarded return completes the frame alone and the partial copy is
+       never written. In the failing case the frame caught at 28.0 µs is
+       handed off about 16 µs after its launch and completes within 500 µs of
+       it. "Architecture", Receive path and Forwarding.
      - not yet covered
    * - V8
      - Returns of a later cycle wait in the receive buffers, and a copy counts
@@ -336,9 +350,19 @@ once it exists.
        deadline before the extension reaches the head, which loses about nine
        cycles.
      - high
-     - A copy counts as returned once it is stored complete with a good FCS and a
-       matching tag and generation, and extended deadlines go into a FIFO of their
-       own so that they are honoured in time.
+     - Each receive buffer reports every copy that it stores whole with a good
+       FCS to the tracker, which marks the copy arrived when tag, generation and
+       cycle number match a live, expected copy. A deadline entry whose tag has
+       every expected copy arrived, or one with hop count N, is discarded at
+       the head, and the tag retires when the return processor takes the copy.
+       A copy released before its deadline falls due always counts, and
+       extensions have a FIFO of their own (V16). In the failing case the S
+       copies stored about 440 µs after launch keep their tags, the cut
+       frame's extension falls due on time at 480 µs, and cycle c+1 completes
+       after it. Within the timeout limits and the break cost bound an arrived
+       copy is taken within 500 µs of its launch, which the 64 KiB buffers
+       hold. "Architecture", Arrival and Deadlines, and "Interface", Ring
+       settings and Meeting points.
      - not yet covered
    * - V9
      - A break while the ring runs in reversed mode catches frames launched on S
@@ -360,8 +384,20 @@ once it exists.
        is reported good, although the frames of the break's cycle must be flagged
        and never passed as good.
      - medium
-     - A status bit marks a frame that was forwarded, so that software knows that
-       its outputs past the break may have been skipped.
+     - Not settled, because the requirement cannot be met while frames launch
+       on P alone in normal mode. A forwarded frame reaches the nodes past the
+       break after the S copies launched since detection, so they skip its
+       outputs, which can no longer arrive in its cycle. The best rule found
+       flags it: every forwarded frame gets ``OVERTAKEN`` (bit 16 of the status
+       word), which makes it not good and raises ``FRAME_ERROR``. The remaining
+       loss is every cycle that holds a caught frame, at most ceil(W / T) + 1
+       for a catch window W of up to R_f + R_r + 13.3 µs, which on the example
+       ring is one or two cycles for a break in segment 1 and up to 16 for a
+       break in segment 255. Launching every frame on both ports in normal
+       mode would lose only the frame that the break cuts, but contradicts the
+       launch on the primary port that the redundancy requirement prescribes.
+       "Architecture", Forwarding and Break cost, and "Interface", Frame status
+       word and Limits of redundancy.
      - not yet covered
    * - V11
      - Software writes the outputs of cycle n+1, waits for the responses, writes
@@ -439,9 +475,17 @@ once it exists.
        outside the break cost bound, but the behaviour of a full FIFO is not
        stated.
      - low
-     - Each kind of deadline (normal launch, broken launch, extension and
-       forwarding) goes into a FIFO of its own, which stays in time order, and the
-       outcome of a full FIFO is specified.
+     - Each ring has four deadline FIFOs: launches in normal or reversed mode,
+       launches in broken mode, extensions, and forwarding (hand-off and start).
+       Every entry of one FIFO falls due a fixed time after it is set, so each
+       stays in deadline order. The first three hold 1,024 entries and the
+       forwarding FIFO 2,048, which covers every entry with both timeouts at
+       most 500 µs and a lead time of at most 20 µs. A cyclic frame whose
+       launch entry does not fit is not launched, a non-cyclic frame waits at
+       the gate, and a frame whose later entry does not fit retires lost at
+       once, each with ``ERR_DEADLINES_FULL``. In the failing case the 640
+       launch entries and 434 extensions sit in separate FIFOs. "Architecture",
+       Deadlines, and "Interface", Ring settings and Error log.
      - not yet covered
    * - V17
      - The build request fixes the copies and mode of a frame a lead time before
@@ -452,7 +496,16 @@ once it exists.
        all. The patch table also sets the copy bit only for the S copy of a dual
        launch and leaves a launch on S alone unlisted.
      - low
-     - The copies, the mode and the copy bit of a frame are decided at its launch
-       from the mode and link state of that instant, and the patch table lists a
-       launch on S alone.
+     - Copies are decided at launch. A frame is built once for both ports and
+       handed to both muxes, and each mux decides 256 ns before the launch
+       time from the mode and the state of its port (normal mode P, broken
+       mode each port with link that is open, reversed mode S). A copy not
+       sent is reported not launched and is not expected. A frame decided for
+       P alone before detection is caught and forwarded like any other, and
+       after a break in segment 0 a frame built earlier goes out on S. The
+       deadline's timeout follows the mode of the build request, and the
+       extension covers a frame built in normal mode and sent on both ports.
+       The patch table lists cyclic frames on either port and DMA and DC
+       engine frames on S, and every port's gate counts every cyclic launch.
+       "Architecture", Copies at launch and Patches.
      - not yet covered

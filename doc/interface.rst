@@ -1052,7 +1052,8 @@ same cycle as a write that clears its bit, the bit stays set.
    * - 2
      - ``RING0_FRAME_ERROR``
      - a completed cycle of ring 0 has a frame with ``LOST``,
-       ``NOT_LAUNCHED``, ``WKC_SHORT`` or ``LENGTH_ERROR`` in its status
+       ``NOT_LAUNCHED``, ``WKC_SHORT``, ``LENGTH_ERROR`` or ``OVERTAKEN`` in
+       its status
    * - 3
      - ``RING1_FRAME_ERROR``
      - the same for ring 1
@@ -1228,7 +1229,7 @@ where the table below gives them no meaning.
    * - 0x0C
      - ``ERR_LOST``
      - a frame reaches its deadline before every expected copy has
-       returned
+       arrived
      - P port of the ring, tag
    * - 0x0D
      - ``ERR_NOT_LAUNCHED``
@@ -1283,9 +1284,15 @@ where the table below gives them no meaning.
      - the DC engine of a ring fails
      - P port of the ring, ``TAG`` holds the failure reason of
        ``DC_STATUS``
+   * - 0x19
+     - ``ERR_DEADLINES_FULL``
+     - a deadline did not fit its FIFO, so a cyclic frame is not launched,
+       or a frame retires lost at once
+     - P port of the ring, tag
 
 A frame that is not launched logs exactly one record, with the first reason in
-the order ``ERR_TAGS_EXHAUSTED``, ``ERR_BUILD_LATE``, ``ERR_NOT_LAUNCHED``.
+the order ``ERR_TAGS_EXHAUSTED``, ``ERR_DEADLINES_FULL``, ``ERR_BUILD_LATE``,
+``ERR_NOT_LAUNCHED``.
 A received frame that fails several checks logs one record, with the first
 failing check in the order ``ERR_RX_OVERFLOW``, ``ERR_RX_ERROR``,
 ``ERR_RX_TRUNCATED``, ``ERR_RX_OVERSIZE``, ``ERR_RX_RUNT``, ``ERR_RX_FCS``.
@@ -1505,8 +1512,8 @@ Ring settings and status
      - ``RING_TIMEOUT_NORMAL``
      - RW
      - 0x0007A120
-     - [31:0] deadline after launch of a frame launched in normal mode, in
-       ns, at least 1
+     - [31:0] deadline after launch of a frame built in normal or reversed
+       mode, in ns, at least 1
    * - 0x03C
      - ``RING_TIMEOUT_BROKEN``
      - RW
@@ -1603,11 +1610,29 @@ while ``ENABLE`` is set or the ring is draining. ``RING_GUARD`` and the
 timeouts can be written at any time and apply to the next gate decision and
 the next launch. A write of ``RING_GUARD`` below 112 is refused.
 
-The deadline of a frame is its launch time plus the timeout for the mode at
-launch. A frame launched in normal mode whose deadline comes due while the
-ring is broken is extended once, to its launch time plus
-``RING_TIMEOUT_BROKEN``. A forwarded frame gets the deadline of its forwarding
-time plus ``RING_TIMEOUT_BROKEN``.
+The deadline of a frame is its launch time plus ``RING_TIMEOUT_NORMAL`` when
+it was built in normal or reversed mode, and plus ``RING_TIMEOUT_BROKEN`` when
+it was built in broken mode. A frame whose ``RING_TIMEOUT_NORMAL`` deadline
+falls due while the ring is broken, or whose missing return puts the ring into
+broken mode, is extended once, to its launch time plus
+``RING_TIMEOUT_BROKEN``. A caught frame gets the deadline of its hand-off to
+forwarding plus ``RING_TIMEOUT_BROKEN``, and then that of its start on the
+other port plus ``RING_TIMEOUT_BROKEN``. A frame is never declared lost while
+every copy that it expects has been stored whole with a good FCS in its
+receive buffer before the deadline, or one copy with hop count N has. It then
+retires when its copies are taken from the buffers. The deadlines of a ring
+are kept in four FIFOs in the order of "Architecture", section Deadlines,
+which also gives their sizes. A deadline is never honoured early, and a
+frame whose deadline finds no room is not launched, or retires lost at once,
+and logs ``ERR_DEADLINES_FULL``.
+
+Both timeouts must be at most 500 µs, because the returns of later cycles wait
+in the receive buffers until an earlier frame has retired, and the deadline
+FIFOs are sized for that. ``RING_TIMEOUT_NORMAL`` must cover the longer of the
+ring's forward and return times, and ``RING_TIMEOUT_BROKEN`` the sum of the
+two, each with 14.3 µs for the reception and check of the longest frame
+("Architecture", section Timeouts). The reset value of
+``RING_TIMEOUT_BROKEN`` is above the limit and must be set by software.
 
 Cycle n of the ring has its boundary at ``RING_START`` + n × ``RING_FAST_CYCLE``,
 and a slow cycle begins at every n that is a multiple of
@@ -2191,24 +2216,33 @@ Slot s has its status word at 0x8000 + 4s. It carries the fields of
      - ``HOP``
      - hop count of the accepted copy, or the sum of both for a merged frame,
        saturating at 511
-   * - [31:16]
+   * - [16]
+     - ``OVERTAKEN``
+     - nodes may have skipped the frame's outputs because they had applied
+       those of a later cycle first: the frame was forwarded after a break,
+       or was launched on S shortly before a forced return (see Redundancy)
+   * - [31:17]
      - reserved
      - zero
 
 A frame is good when ``RETURNED_P`` or ``RETURNED_S`` is set and ``LOST``,
-``NOT_LAUNCHED``, ``LENGTH_ERROR`` and ``WKC_SHORT`` are clear. The data of a
-frame that is not good are never presented as good: a lost or not launched
-frame has zero inputs and WKCs, and a frame with ``WKC_SHORT`` or
-``LENGTH_ERROR`` keeps the data that arrived, with the flag set beside them.
+``NOT_LAUNCHED``, ``LENGTH_ERROR``, ``WKC_SHORT`` and ``OVERTAKEN`` are clear.
+The data of a frame that is not good are never presented as good: a lost or
+not launched frame has zero inputs and WKCs, and a frame with ``WKC_SHORT``,
+``LENGTH_ERROR`` or ``OVERTAKEN`` keeps the data that arrived, with the flag
+set beside them.
 
 Merging copies
 ~~~~~~~~~~~~~~
 
-A frame launched in normal mode expects one copy, on S. A frame launched in
-broken mode expects a copy on each port with link. A copy that is not sent,
-because it reached its transmitter late or was cut off by a reset, is no
-longer expected, and a frame none of whose copies is sent has
-``NOT_LAUNCHED`` set. A copy whose hop count equals N completes the frame on
+A frame expects the copies that were sent. Which copies are sent is decided
+256 ns before the launch time from the ring's mode and the state of its ports
+at that instant: in normal mode P, in reversed mode S, and in broken mode each
+of P and S that has link and is open ("Architecture", section Copies at
+launch). A copy that is not sent, because of that rule, because it reached its
+transmitter late or because it was cut off by a reset, is not expected, and a
+frame none of whose copies is sent has ``NOT_LAUNCHED`` set. A frame launched
+in normal mode therefore expects one copy, which returns on S. A copy whose hop count equals N completes the frame on
 its own. It replaces whatever an earlier
 partial copy of the frame wrote, and a copy that arrives after it is dropped.
 Otherwise the frame completes when every expected copy has returned, and the
@@ -2232,11 +2266,20 @@ Limits of redundancy
 Each receive buffer holds 64 KiB, so in broken mode the two copies of a frame
 may reach their ports up to 64 KiB of the early port's received traffic apart
 (524 µs at full line rate). A copy that finds its buffer full is dropped and
-logs ``ERR_BUFFER_FULL``. A break costs only the cycle it occurs in when the
-frames caught by it can be forwarded within the bound given in
-"Architecture", section Break cost bound, and a caught frame that cannot be
-forwarded before its deadline is lost. Either way the frame is flagged and
-never passed as good.
+logs ``ERR_BUFFER_FULL``.
+
+A break costs the frame that it cuts, which is lost, and every frame that it
+catches. A caught frame was launched on one port alone before the break was
+detected and returns partial on that port. It is forwarded out of the other
+port and returns complete, but with ``OVERTAKEN`` set, because the nodes past
+the break have by then applied the outputs of later cycles and skip its own.
+Every cycle that holds a cut or caught frame is therefore flagged, and on a
+long ring that is more than the one cycle in which the break occurs
+("Architecture", section Break cost). The frames launched after detection
+merge complete. They complete within the flight budget when the caught
+frames can be forwarded within the bound given there, and a caught frame that
+cannot be forwarded before its deadline is lost. Either way no flagged frame
+is passed as good.
 
 DMA descriptors
 ---------------
@@ -2531,11 +2574,14 @@ reference model must allow both.
      - The order is free and the merged result is the same either way. When
        both have hop count N, the copy from P is used and the copy from S is
        dropped.
-   * - a copy accepted in the cycle its tag's deadline expires
+   * - a copy stored in its receive buffer in the cycle its tag's deadline
+       falls due
      - The deadline wins. The tag retires as lost, and the copy is dropped,
-       logged as ``ERR_UNKNOWN_TAG`` and counted in ``RING_DROPPED``. A tag
-       never retires before its deadline, and a copy accepted before
-       retirement counts even if its SFD came after the deadline.
+       logged as ``ERR_UNKNOWN_TAG`` and counted in ``RING_DROPPED``. A copy
+       stored in an earlier cycle counts as arrived, and the tag does not
+       retire lost while every copy it expects has arrived. A tag never
+       retires before its deadline, and a copy accepted before retirement
+       counts even if it was stored after the deadline.
    * - acyclic frame and the next cyclic launch on a port
      - The acyclic frame is released only if max(now, end of the port's
        current frame) plus its time on the wire plus ``RING_GUARD`` is at or

@@ -221,6 +221,7 @@
 #define BDC_ERR_DMA_TOO_LONG 0x16u
 #define BDC_ERR_DMA_GATE_TIMEOUT 0x17u
 #define BDC_ERR_DC_FAILED 0x18u
+#define BDC_ERR_DEADLINES_FULL 0x19u
 
 /* dma */
 #define BDC_DMA_CTRL 0x0600u
@@ -504,6 +505,7 @@
 #define BDC_FRAME_WKC_SHORT 0x00000040u
 #define BDC_FRAME_HOP_SHIFT 7
 #define BDC_FRAME_HOP_MASK 0x0000FF80u
+#define BDC_FRAME_OVERTAKEN 0x00010000u
 
 /* dma descriptor ring entry, little-endian in memory */
 #define BDC_DMA_ENTRY_BYTES 64u
