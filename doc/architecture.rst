@@ -144,7 +144,10 @@ Core reset
   progress short with a transmit error. All core state returns to reset, the
   RAMs are cleared after release, and both rings and the DMA come up
   disabled. Nodes keep their own state, so software clears OUTPUT_CYCLE in
-  every node before it restarts cyclic operation.
+  every node before it restarts cyclic operation. No time is sent until
+  software has started a measurement after the restart, and that measurement
+  rewrites every node's DC_CONTROL, which clears a HOLD left by a healing that
+  the reset cut short.
 
 Transmit reset
   The four transmitters go quiet at once. Queued frames are discarded, and
@@ -181,16 +184,16 @@ from the front bank of the output image, and writes the whole frame into the
 ring's transmit frame memory. The frame is built once for both ports of the
 ring and handed to both transmit muxes, because its copies are decided only at
 launch (see Copies at launch). It writes the fieldbus header with C set and the
-low 16 bits of the fast cycle number, and a system frame with the reference
-time datagram first, at byte 22. A frame not complete at its launch time is not
+low 16 bits of the fast cycle number, and a system frame with its two time
+datagrams first, at bytes 22 and 42 (see DC engine). A frame not complete at its launch time is not
 launched, and its status says so. A cyclic frame never starts late.
 
 The pacer converts the launch time to the nearest transmit count through the
 transmit map. The count travels with the frame's first word through the FIFO,
 and the MAC starts the preamble on it. The egress timestamp is the system time
-of that count plus the fixed latency to the SFD. For the reference time
-datagram the builder writes this same value, the system time of the launch
-SFD, into the data.
+of that count plus the fixed latency to the SFD. Into the data of both time
+datagrams the builder writes this same value, the system time of the launch
+SFD.
 
 Copies at launch
 ~~~~~~~~~~~~~~~~
@@ -247,20 +250,19 @@ MAC computes the FCS over the result.
    * - Frame
      - Patch
    * - cyclic frame sent on P
-     - reference time datagram as set for the P copy
+     - time datagrams as set for the P copy
    * - cyclic frame sent on S, alone or beside a P copy
-     - copy bit set; reference time datagram as set for the S copy
+     - copy bit set; time datagrams as set for the S copy
    * - DMA or DC engine frame sent on S
      - copy bit set
    * - forwarded frame
-     - F set; a reference time datagram becomes NOP; the copy bit is kept
+     - F set; time datagrams become NOP; the copy bit is kept
    * - any other frame
      - none
 
-The DC engine sets, per ring and per copy, whether the reference time datagram
-goes out as REF_TIME with the source's address, as REF_TIME with address
-0xFFFF, or as NOP (see DC engine). The datagram keeps its lengths when it
-becomes NOP, so the frame layout does not change.
+The DC engine sets, per ring and per copy, whether each time datagram goes out
+as REF_TIME or as NOP (see DC engine). A datagram keeps its address and
+lengths when it becomes NOP, so the frame layout does not change.
 
 Acyclic gate
 ~~~~~~~~~~~~
@@ -528,11 +530,34 @@ returns on the port it was launched from, a copy returns with a hop count below
 N, a truncated return, a missing return, or a WKC shortfall on a partial copy.
 Events caused by the block's own resets are excluded (see Clock domains and
 resets). On the first event the ring enters broken mode, and every frame
-launched from then on goes out on each port with link.
+launched from then on goes out on each port with link that is open.
 
-The break position is the hop count k of a P copy, which puts the break in
-segment k, between node k and node k+1. Without a P copy it is N minus the
-hop count of an S copy. It is reported within two cycles.
+The main device keeps an open state for P and S as a node does for its ports.
+A port that loses link closes. A port that regains link while the ring is
+broken stays closed, so nothing is sent on it and no copy is expected from it,
+until the healing opens it at t0. Otherwise the frames sent on it after a
+repair of segment 0 would enter node 1 through its closed port 0 and meet the
+S copies that node 1 turns back on the path from port 0 to port 1, and both
+would be discarded (a repair of segment N does the same at node N). A port
+also opens when its ring is enabled.
+
+The break position is the hop count k of a P copy that returns on P, which
+puts the break in segment k, between node k and node k+1. Without such a copy
+it is N minus the hop count of an S copy that returns on S. It is reported
+within two cycles.
+
+A copy of a frame sent in broken mode that returns on the other port, with F
+clear and hop count N, has crossed the whole ring, so the ring is closed. This
+happens after a break event that was not a break, such as a single bad FCS,
+or with ``FORCE_BROKEN`` set. Such a copy gives no position, the S copy keeps
+its time datagrams as NOP, and unless ``FORCE_BROKEN`` is set the ring returns
+to normal mode from the next fast-cycle boundary, which counts as a healing.
+Every node is then reached by its P copy with its own delay, so no delay is
+rewritten. While the ring is broken and closed, the S copy of the system
+frame returns first with hop count N and completes the frame, so the servo
+gets no sample and holds its rate. With ``FORCE_BROKEN`` set on an intact ring
+it holds for as long as the bit stays set. A real break that happens while
+the ring is found closed is handled as a break in normal mode.
 
 Forwarding
 ~~~~~~~~~~
@@ -544,8 +569,8 @@ it. In normal mode caught frames are launched on P and forwarded out of S,
 where nodes k+1 to N process them. A caught copy is handed to forwarding as
 soon as it reaches the head of its main queue, whatever its cycle (see Receive
 path), because its cycle cannot complete without it. A forwarded frame is
-sent as received, with F set and its reference time datagram turned into NOP,
-so that nodes past the break take no stale time. It keeps its tag and its
+sent as received, with F set and its time datagrams turned into NOP, so that
+nodes past the break take no stale time. It keeps its tag and its
 copy bit. Only its forwarded return is written into the image, and the
 partial copy never is.
 
@@ -688,14 +713,33 @@ from the port status that both ports opened, and a port that did not open
 shows up as a new break.
 
 In reversed mode the ring is complete and every cycle is complete, with S and
-P exchanging roles for launch and return. The DC engine writes every node the
-delay of its path from S. The ring returns to launching on P only at a
-fast-cycle boundary preceded by an idle time, after the cycle's last cyclic
-launch, at least as long as the largest difference between a node's path time
-from S and from P. The scheduler knows that idle time from the table. When the
-table leaves no such idle time the ring stays in reversed mode, which loses
-nothing, and software can order the return, which flags at most
-ceil(Δ / T) cycles as ``WKC_SHORT`` for a path difference Δ and fast cycle T.
+P exchanging roles for launch and return. Every node has the delay of its path
+from S.
+
+The ring returns to launching on P at a fast-cycle boundary t1. The two
+directions have separate paths in every node (see "Fieldbus protocol",
+section Node processing), so the last S copies and the first P copies never
+meet in a node. What the return can break is the order of the outputs. A node
+reached by the first P copy before the last S copies skips their outputs,
+which are older, while counting them in the WKC. The manager therefore returns
+by itself only at a boundary preceded by an idle time, after the cycle's last
+cyclic launch, at least as long as the largest difference Δ between a node's
+path time from S and its path time from P. The scheduler knows that idle time
+from the table. When the table leaves no such idle time the ring stays in
+reversed mode, which loses nothing. Software can order the return with
+``RETURN``, and then the frames launched on S within Δ less the idle time
+before t1 are flagged ``OVERTAKEN``, which is at most ceil(Δ / T) cycles.
+
+Every node's path changes at the return, so the time is handled as at a
+healing. Before t1 the DC engine sets HOLD in every node with one broadcast
+write in an S copy, whose WKC of N confirms it, and the manager takes the
+first suitable boundary after that as t1. The servo holds, because the
+reference node's path changes. After t1 the engine writes each node, in one
+datagram per node, its delay of the path from P, computed from the DC node
+table, and DC_CONTROL with HOLD clear, and the P copy carries the source datagram again once node 1's
+write has returned. Nothing is measured, because the healing measurement
+(below) has already measured the repaired segment. HOLD lasts about two
+flights and a few cycles, well under 10 ms.
 
 In the worked case of a break in segment 1 whose copies from S reach node 2
 100 µs after the frames from P reach node 1, s_P + f_1 is far below
@@ -704,16 +748,76 @@ example ring the choice switches at k = 91 (for k = 91, s_P + f_k = 91 x 100 +
 91 x 1,000 = 100.1 µs against s_S + r_(k+1) = 165 x 100 + 165 x 500 = 99.0 µs,
 so the ring heals to normal mode).
 
-The time at healing is handled as at a break (see DC engine). Before t0 the DC
-engine sets HOLD in nodes k+1 to N through their copies from S and waits for
-the writes' WKCs. After t0 it measures the ring in normal mode, writes the new
-delays of nodes k+1 to N and then clears their HOLD.
+The time at healing is handled per node with HOLD, because from t0 one copy
+reaches both the nodes whose path changes and those whose path does not.
+
+- Healing to normal mode changes the path of nodes k+1 to N from S to P.
+  Before t0 the DC engine sets HOLD in those nodes, writing to each in its
+  copy from S, and waits for the writes' WKCs. Nodes 1 to k keep their path
+  and their time.
+- Healing to reversed mode changes the path of nodes 1 to k from P to S.
+  Before t0 the engine sets HOLD in those nodes through their copies from P.
+  Nodes k+1 to N keep their path and their time. The servo holds from t0,
+  because node 1's path changes, and the S copies carry the source datagram as
+  NOP until node 1's new delay has been written (see DC engine). A healing
+  from segment 0 changes no path.
+
+After t0 the engine measures the ring and writes each held node its new
+DELAY together with DC_CONTROL in one datagram, which clears HOLD, except for
+node 1 in reversed mode, which stays held as the source. A node applies the
+two writes of a datagram together, so it never takes the time with HOLD clear
+and an old delay. The healing measurement uses a rate baseline of 2^24 ns
+(16.8 ms), whatever ``DC_ROUNDS`` holds, and writes DELAY only, because every
+node is already synchronized. On the example ring a node is then held for
+about 25 ms: the HOLD writes and the wait for t0 (about 2 ms), the baseline,
+the reads of the latches after each round and the final writes (about 6 ms).
+At 0.1 ppm/s of wander a node whose rate is held drifts by half of 0.1 ppm/s
+times the square of that time, 0.03 ns, where a baseline of 2^30 ns would
+allow 57 ns.
+
+A healing measurement that fails for a lost or short frame is repeated, up to
+four attempts in all (about 0.1 s of HOLD and 0.5 ns of drift). When the last
+attempt fails, when the ring breaks again or when software aborts it, the
+engine writes every held node the delay of its present path computed from the
+DC node table, taking the repaired segment at its last measured delay, again
+in one datagram with HOLD clear, and sets ``FAILED``. Those nodes are then off
+by the change of that segment's delay until a measurement succeeds. After a
+new break the writes wait for its position, and the nodes past it get the
+time datagram as NOP meanwhile, as at any break. HOLD is therefore never left
+set by a measurement that ends.
+
+Breaks in reversed mode
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A break while the ring runs in reversed mode is handled with P and S
+exchanged. The frames launched on S alone before detection that return
+partial on S are caught frames. They are handed off at the head of the main
+queue of S, forwarded out of P with their copy bit kept, processed by nodes k
+down to 1 on their way back to P, and flagged ``OVERTAKEN``. Their deadlines
+are those of the normal FIFO, extended once when they fall due while the ring
+is broken, and then set afresh at hand-off and at the start on P (see
+Deadlines). From detection every frame goes out on each port with link, as
+after any break, and the break position follows from the returned copies in
+the same way.
+
+The path of nodes 1 to k changes from S to P. The P copy therefore carries
+both time datagrams as NOP until the engine has written those nodes their
+delay of the path from P, computed from the DC node table, with HOLD clear in
+node 1, and has seen every write return. The servo holds meanwhile, because
+node 1's path changed. Nodes k+1 to N keep their path, their delay and the
+main device's time from the S copy. The break cost bound applies with the
+roles of P and S exchanged, with u the share of P in which a forwarded frame
+fits. On the example ring a break in segment 200 catches the S copies
+launched within about 108.5 µs (their 95.2 µs round trip to node 201 and the
+13.3 µs to receive the first partial return), up to five cycles at
+T = 31.25 µs. They are forwarded out of P, cross nodes 1 to 200 and back in
+340.2 µs, and complete within the 435.4 µs that R_f + R_r allows.
 
 Servo
 -----
 
 The servo takes one sample a cycle. The reference node (node 1 of the selected
-ring) writes into the reference time datagram its time minus its delay, which
+ring) writes into the source datagram its time minus its delay, which
 is its view of the instant the frame left the main device. The sample is that
 value against the egress timestamp of the copy that reached the reference
 node. A sample from a frame launched before the last step is discarded, and
@@ -724,10 +828,12 @@ The servo applies a median of three, steps the time when the offset passes
 the threshold, and otherwise runs the PI loop with gains of a 16-bit mantissa
 and a shift, with the integrator clamped for anti-windup. Every right shift
 rounds to nearest, ties to even. It holds its last rate when samples stop,
-including while the reference node's delay is being rewritten after a break or
-a healing that changed its path. The servo runs once a cycle, so one
-multiplier shared over several core cycles is enough. The other ring gets the
-main device's own time in a REF_TIME datagram with address 0xFFFF.
+which includes every cycle in which the copy that reaches the reference node
+carries the source datagram as NOP, so it holds while that node's delay is
+being rewritten after a break, a healing or a return that changed its path.
+The servo runs once a cycle, so one multiplier shared over several core
+cycles is enough. The other ring gets the main device's own time in its
+main-time datagram.
 
 DC engine
 ---------
@@ -748,8 +854,11 @@ against the P egress timestamps of the same frames, over a baseline of at least
 scales L_j with one multiply. Sixteen rounds are summed and shifted with
 rounding. The engine reads the latches, forward and return times with
 configured-address reads, and each node's system time, then computes and
-writes every node's offset and delay. From then on it sends the reference time
-in every system frame.
+writes every node's offset and delay. It writes DELAY and DC_CONTROL in one
+datagram (they are adjacent at 0x0040 and 0x0044), with HOLD clear except in
+node 1 of the reference ring in reversed mode, so every measurement also
+clears any HOLD left in a node. From then on it sends the reference time in
+every system frame.
 
 Delays and the reference time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -760,37 +869,78 @@ copy that reaches it. In normal mode that is the path from P. The DC node table
 return times, so the engine can compute the path from either port without a
 new measurement.
 
+Every system frame carries two time datagrams ahead of the other block
+datagrams, each of 20 bytes: the source datagram at byte 22, addressed to
+node 1 (``REF_ADDRESS``), and the main-time datagram at byte 42, addressed to
+0xFFFF. In each copy each of them goes out as REF_TIME or as NOP by these
+rules.
+
+- The source datagram is REF_TIME in a copy on the reference ring that
+  reaches node 1, once node 1's DELAY for that copy's path has been written
+  and the write has returned with its WKC. Otherwise it is NOP.
+- The main-time datagram is REF_TIME in an S copy, and in any copy on the
+  other ring, once every node that processes the copy and is not held has the
+  DELAY of that copy's path, written and returned. Otherwise it is NOP. In a P
+  copy of the reference ring it is always NOP, because node 1 comes first and
+  the source datagram serves every later node.
+- Node 1 of the reference ring is held (HOLD) while the S copies that reach it
+  carry the main-time datagram, so that the reference node never takes the
+  main device's time. HOLD does not stop it from acting as the source.
+
+In an S copy that carries both, nodes N to 2 meet the source datagram before
+node 1 has written it and take the main device's time, and node 1 writes its
+own time for the servo and takes nothing, so no node takes the time twice.
+The rules give these forms on the reference ring once the delays are in place.
+
 .. list-table::
    :header-rows: 1
-   :widths: 28 36 36
+   :widths: 34 33 33
 
    * - State
-     - P copy
-     - S copy
+     - P copy (source, main time)
+     - S copy (source, main time)
    * - normal
-     - REF_TIME, source node 1
-     - none
-   * - broken, new delays not yet written
-     - REF_TIME, source node 1 if k is at least 1
-     - NOP
-   * - broken, new delays written
-     - REF_TIME, source node 1 if k is at least 1
-     - REF_TIME, source node 1 if k is 0, otherwise 0xFFFF
+     - REF_TIME, NOP
+     - not sent
+   * - broken in segment k of 1 to N - 1, new delays not yet written
+     - REF_TIME, NOP
+     - NOP, NOP
+   * - broken in segment k of 1 to N - 1, new delays written
+     - REF_TIME, NOP
+     - NOP, REF_TIME
+   * - broken in segment 0, new delays not yet written
+     - not sent
+     - NOP, NOP
+   * - broken in segment 0, new delays written, node 1 held
+     - not sent
+     - REF_TIME, REF_TIME
+   * - broken without a position, or found closed
+     - REF_TIME, NOP
+     - NOP, NOP
+   * - reversed
+     - not sent
+     - REF_TIME, REF_TIME
+
+A break in segment N leaves the P copy alone, with the forms of normal mode.
+While delays are being changed the same rules give the forms in between. For
+example, after a break in reversed mode the P copy carries NOP in both until
+nodes 1 to k have their delays of the path from P.
 
 At a break the path of nodes k+1 to N changes, and a copy from S reaches them
 in the first cycle after detection, long before their new delays can be
 written. A node that added its old delay would be wrong by up to the whole
-ring. The S copy therefore carries the reference time as NOP until the engine
+ring. The S copy therefore carries both time datagrams as NOP until the engine
 has written the new delays of nodes k+1 to N, computed from the table, and
 has seen every write return with its WKC. Those nodes take no sample
 meanwhile and keep their last rate. Nodes 1 to k keep their path and their
-time. When k is 0 the reference node itself is past the break, and the main
-device's servo holds its last rate until the reference node's new delay is
-written.
+time. When k is 0 the reference node itself is past the break. The engine
+then writes node 1 its new delay with HOLD set in the same datagram, and the
+main device's servo holds its last rate until that write has returned.
 
-In broken mode the nodes past the break get the main device's time (address
-0xFFFF) unless the reference node is among them. The servo keeps that time
-within 10 ns RMS of the reference node.
+In broken mode the nodes past the break get the main device's time from the
+main-time datagram, and with the break in segment 0 node 1 writes the source
+datagram of the same S copy for the servo. The servo keeps the main device's
+time within 10 ns RMS of the reference node.
 
 At healing the same frame reaches both groups, so the withholding is done per
 node with HOLD, as described under Healing. The engine's frames go through the
@@ -804,7 +954,7 @@ datagram descriptors. The fast cycle is 31.25 µs to 1 ms, and the slow cycle
 an integer multiple of it up to 10 ms. Slots are kept sorted by offset within
 each class, so the pacer steps through them and never searches. Slot 0 is the
 system frame. It launches at offset zero of every fast cycle and carries,
-ahead of the descriptors that software gives it, the reference time datagram
+ahead of the descriptors that software gives it, the two time datagrams
 and any datagrams that the DC engine and the redundancy manager have queued.
 
 The table has an active and a shadow bank. Software edits the shadow and

@@ -5,10 +5,13 @@ The architecture plan was reviewed before design work by reviewers who had no
 part in it and who worked concrete cases through it. Findings R1 to R11 come
 from that review. Cases C1 to C6 were found by working further cases through
 the corrected plan, and findings S1 to S7 while the specification was written.
-The fixes of those findings are part of "Architecture" or "Fieldbus protocol".
 Findings V1 to V17 come from the same kind of review of the changed
-specification, and their fixes are proposals that the specification does not
-yet contain. The last column names the test or run that covers the finding
+specification. The fixes of all these findings are part of "Architecture",
+"Fieldbus protocol" or "Interface", and where a later row changes the fix of
+an earlier one, the later row holds. V10 is not settled, because a break that
+costs only its own cycle cannot be had while frames launch on the primary
+port alone, as the redundancy requirement prescribes, and its row gives the
+remaining loss. The last column names the test or run that covers the finding
 once it exists.
 
 .. list-table::
@@ -245,9 +248,14 @@ once it exists.
        copies of the 10.0 µs frame are discarded in every cycle until healing, and
        a break in segment N does the same through S.
      - high
-     - The main device keeps its own port closed when it regains link while the
-       ring is broken, with no launches and no expected copies, until the healing
-       opens it at t0.
+     - The main device keeps an open state for P and S as a node does for its
+       ports. A port that regains link while the ring is broken stays closed,
+       sends nothing and expects nothing until the healing opens it at t0, or
+       until the ring is enabled again, and ``RED_STATUS`` shows it as
+       ``P_CLOSED`` or ``S_CLOSED``. In the failing case no P copy enters
+       node 1, so the S copies turned back there have its path from port 0 to
+       port 1 to themselves. "Architecture", Detection, and "Interface",
+       Redundancy.
      - not yet covered
    * - V2
      - A single bad FCS on an intact ring is a break event (as is
@@ -259,9 +267,17 @@ once it exists.
        node 256 takes samples 280.5 µs wrong and node 1 153 µs wrong in every
        cycle until the ring heals.
      - high
-     - A copy that returns from the far port with hop count N shows that the ring
-       is closed. It gives no position, the S copy keeps NOP, and the ring returns
-       to normal mode at the next fast-cycle boundary.
+     - A copy of a frame sent in broken mode that returns on the other port
+       with F clear and hop count N shows a closed ring. Only a copy that
+       returns on its own port gives a position, so this one gives none, the
+       S copy keeps both time datagrams as NOP, ``CLOSED`` is set, and unless
+       ``FORCE_BROKEN`` is set the ring returns to normal mode at the next
+       fast-cycle boundary. In the failing case every node takes the time only
+       from the P copy, with its own delay. Meanwhile the S copy completes the
+       system frame first, so the servo takes no sample and holds its rate,
+       and with ``FORCE_BROKEN`` set on an intact ring it holds for as long as
+       the bit is set. "Architecture", Detection and DC engine, and
+       "Interface", Redundancy.
      - not yet covered
    * - V3
      - With the break in segment 0, the S copy carries REF_TIME with node 1 as
@@ -271,10 +287,15 @@ once it exists.
        same fault, because its only copy reaches node 1 last, and no reference time
        form is given for it.
      - high
-     - A copy from S that must reach nodes 2 to N carries a REF_TIME datagram
-       with address 0xFFFF ahead of the one that node 1 writes for the servo, and
-       node 1 is set to HOLD. The protocol states that HOLD does not stop a node
-       from acting as the source.
+     - Every system frame carries two time datagrams, the source datagram
+       (node 1) at byte 22 and the main-time datagram (0xFFFF) at byte 42, each
+       sent per copy as REF_TIME or NOP, and the queued datagrams keep 216
+       bytes. With the break in segment 0, and in reversed mode, the S copy
+       carries both once the new delays are written and node 1 is held: nodes
+       N to 2 take the main device's time and node 1 writes its own for the
+       servo. The protocol states that a held node still acts as the source.
+       "Architecture", DC engine, "Fieldbus protocol", Reference time, and
+       "Interface", System frame.
      - not yet covered
    * - V4
      - A break in segment 1 of the example ring heals to reversed mode, yet the
@@ -284,9 +305,15 @@ once it exists.
        153.1 µs flight). With node 1 as the source its value is 153 µs late, and
        nodes 2 to 256 keep a HOLD that only a normal-mode measurement clears.
      - high
-     - For reversed healing HOLD is set in nodes 1 to k, the ring is measured
-       after t0, their S-path delays are written, and their HOLD is then cleared,
-       with the servo holding meanwhile.
+     - Healing to reversed mode holds nodes 1 to k, whose path changes from P
+       to S, and leaves nodes k+1 to N alone. From t0 the servo holds and the S
+       copies carry the source datagram as NOP until node 1's delay of the path
+       from S has been written. After t0 the engine measures the ring and
+       writes each held node its new delay with HOLD cleared in the same
+       datagram, except node 1, which stays held as the source of reversed
+       mode. In the failing case node 1 never takes a sample with its old
+       delay, and nodes 2 to 256 are never held. "Architecture", Healing and
+       DC engine.
      - not yet covered
    * - V5
      - When a reversed ring returns to launching on P, by itself or on
@@ -296,9 +323,15 @@ once it exists.
        -153 µs and steps the time, and node 256 takes samples about 434 µs
        wrong.
      - high
-     - The return is handled like a healing. Every node is set to HOLD before it,
-       the servo holds, the P-path delays are written after it, and HOLD is cleared
-       once the writes are confirmed.
+     - The return is handled like a healing. ``RETURNING`` is set while the DC
+       engine holds every node with one broadcast write in an S copy, the
+       return takes place at the first suitable boundary after the WKC has
+       confirmed it, and the servo holds. The engine then writes every node its
+       delay of the path from P from the DC node table with HOLD clear in the
+       same datagram, and the source datagram resumes once node 1's write has
+       returned. Nothing is measured, because the healing measurement already
+       covered the repaired segment. "Architecture", Healing, and "Interface",
+       Redundancy.
      - not yet covered
    * - V6
      - On the example ring at a load of 0.45 (1,000 bytes at 0 µs and 700 bytes
@@ -372,9 +405,18 @@ once it exists.
        frames of about three cycles. The timeout of a reversed launch and the new
        delays of the nodes whose path changes are not given either.
      - high
-     - Break handling is stated for reversed mode with P and S exchanged. Caught S
-       copies are forwarded out of P, their deadlines are extended, and the P copy
-       carries NOP to nodes 1 to k until their new delays are written.
+     - Break handling is stated for reversed mode with P and S exchanged. S
+       copies launched on S alone that return partial on S are caught, handed
+       off at once, forwarded out of P with their copy bit and flagged
+       ``OVERTAKEN``. Their deadlines are extended and then set at hand-off and
+       start as in normal mode, and ``RING_TIMEOUT_NORMAL`` covers the longer
+       of R_f and R_r, so it serves reversed launches too. Nodes 1 to k change
+       path from S to P, so the P copy carries both time datagrams as NOP until
+       their delays from the DC node table are written, with node 1's HOLD
+       cleared, and the servo holds meanwhile. In the failing case the caught
+       frames of a break in segment 200 are forwarded and complete within
+       R_f + R_r, flagged as every caught frame is (V10). "Architecture",
+       Breaks in reversed mode and Timeouts.
      - not yet covered
    * - V10
      - A node that skips the writes of an older cyclic frame still adds to the
@@ -424,8 +466,12 @@ once it exists.
        1.07 s under 0.1 ppm/s of wander drifts about 57 ns (half of 0.1 ppm/s
        times 1.07 s squared), against a limit of 20 ns.
      - medium
-     - The measurement at healing uses a baseline of at most 2^27 ns, where the
-       drift is 0.9 ns, whatever ``DC_ROUNDS`` holds.
+     - A measurement started by a healing uses a rate baseline of 2^24 ns
+       (16.8 ms) whatever ``DC_ROUNDS`` holds and writes DELAY only. On the
+       example ring a held node waits about 25 ms, 0.03 ns of drift at
+       0.1 ppm/s, and a failed attempt is repeated up to four attempts in all,
+       about 0.1 s and 0.5 ns. "Architecture", Healing, and "Interface", DC
+       engine.
      - not yet covered
    * - V13
      - HOLD is cleared only at the end of a healing measurement that succeeds. A
@@ -434,9 +480,18 @@ once it exists.
        clears it, and they pass 20 ns after about 0.63 s of wander. The restart
        after a core reset clears only OUTPUT_CYCLE.
      - medium
-     - The DC engine clears HOLD in every node whenever a measurement ends or
-       fails, and software clears DC_CONTROL with OUTPUT_CYCLE before it restarts a
-       ring.
+     - HOLD is cleared only in the datagram that writes DELAY (the two
+       registers are adjacent), and every measurement sends it to every node.
+       A healing measurement that still fails after four attempts, or ends on
+       a new break or ``ABORT``, writes the held nodes the delay of their
+       present path from the DC node table, with the repaired segment at its
+       last measured delay, and clears their HOLD. They are then off by the
+       change of that segment's delay until a measurement succeeds. Clearing
+       HOLD without a delay, as proposed, would let those nodes take the time
+       with a delay up to a whole ring wrong. After a core reset no time is
+       sent until software starts a measurement, whose writes clear any HOLD
+       left behind. "Architecture", Clock domains and resets, Healing and DC
+       engine, and "Interface", DC engine.
      - not yet covered
    * - V14
      - Nodes now process on both paths, but the protocol still names one
@@ -448,8 +503,17 @@ once it exists.
        reading, because contention discards frames whole and separate paths lose
        nothing.
      - low
-     - The protocol states that each direction has its own processing path, and
-       the ``RETURN`` rule and its idle time are restated to match.
+     - The protocol gives each node two paths, one per direction, each with its
+       own processing and transmitter, and contention is left only between a
+       frame that arrives and one turned back into the same path, which the
+       main device avoids. In the failing case the forwarded frame uses the
+       path from port 0 to port 1 at node k+2 and the next S copy the other,
+       so neither is lost. The return rule is restated as an order of outputs:
+       a node reached by a new P copy before an old S copy skips the older
+       outputs, so a forced ``RETURN`` flags the frames launched on S within Δ
+       less the idle time before it as ``OVERTAKEN``, at most ceil(Δ / T)
+       cycles, where ``WKC_SHORT`` never appeared. "Fieldbus protocol", Node
+       processing, "Architecture", Healing, and "Interface", Redundancy.
      - not yet covered
    * - V15
      - ``RING_LEAD`` is budgeted for building the longest frame with its table

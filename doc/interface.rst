@@ -1827,15 +1827,18 @@ Slot 0 is the system frame. The block places its own datagrams in it ahead of
 the datagrams of slot 0's descriptors, in this order:
 
 1. while ``DC_CTRL.REF_TIME`` is set and the DC engine is running (state 5),
-   one REF_TIME datagram at byte 22, as defined in "Fieldbus protocol". Its
-   data hold the egress timestamp of the copy, in ns. Its address holds
-   ``REF_ADDRESS`` (node 1 as the time source) on the ring selected by
-   ``SERVO_CTRL.REF_RING`` and 0xFFFF on the other ring. In broken mode each
-   copy carries the form given in "Architecture", section DC engine, and a
-   copy that must not carry the time has the datagram as NOP with its lengths
-   kept;
+   or is measuring with ``PATH_CHANGE`` set, two time datagrams as defined in
+   "Fieldbus protocol", each with O = 8 and I = 0 and the egress timestamp of
+   the copy in its data, in ns. The source datagram at byte 22 has the address
+   ``REF_ADDRESS`` (node 1 as the time source), and the main-time datagram at
+   byte 42 has the address 0xFFFF. In each copy each of them is REF_TIME or,
+   with its address and lengths kept, NOP, by the rules of "Architecture",
+   section DC engine. On the ring selected by ``SERVO_CTRL.REF_RING`` the P
+   copy in normal mode carries the source datagram as REF_TIME and the
+   main-time datagram as NOP. On the other ring the source datagram is always
+   NOP;
 2. the datagrams that the DC engine and the redundancy manager have queued for
-   this cycle, at most 236 bytes together.
+   this cycle, at most 216 bytes together.
 
 The block's datagrams take at most the 256 bytes that slot 0 keeps for them.
 Their returned data and WKCs are consumed by the block and never reach the
@@ -1868,8 +1871,12 @@ Redundancy
      - 0x00000000
      - [0] ``BROKEN``; [1] ``HEALING``, both nodes at the break are being
        opened; [2] ``POSITION_VALID``; [3] ``REVERSED``, the ring launches on S
-       and expects its frames back on P; [24:16] ``POSITION`` k, the break lies
-       in segment k, between node k and node k+1
+       and expects its frames back on P; [4] ``P_CLOSED``, port P regained
+       link while the ring was broken and is kept closed; [5] ``S_CLOSED``, the
+       same for port S; [6] ``CLOSED``, the ring is broken but a copy crossed
+       it whole; [7] ``RETURNING``, the ring prepares the return to launching
+       on P; [24:16] ``POSITION`` k, the break lies in segment k, between node
+       k and node k+1
    * - 0x088
      - ``RED_EVENTS``
      - W1C
@@ -1890,22 +1897,43 @@ Redundancy
      - ``RED_CMD``
      - WO
      - 0x00000000
-     - [0] ``RETURN``, return a reversed ring to launching on P at the next
-       fast-cycle boundary
+     - [0] ``RETURN``, return a reversed ring to launching on P at the first
+       fast-cycle boundary after every node has been held
 
 ``POSITION`` is valid from the first returned copy that gives it, at most two
-cycles after the break, until the ring returns to normal mode. A break in the
-first segment gives 0 and one in the last segment gives N.
+cycles after the break, until the ring returns to normal mode. Only a P copy
+that returns on P, or an S copy that returns on S, gives a position. A break
+in the first segment gives 0 and one in the last segment gives N.
+
+A port of the ring whose link falls is closed. When it regains link while the
+ring is broken it stays closed, with ``P_CLOSED`` or ``S_CLOSED`` set: no copy
+is sent on it and none is expected from it until the healing opens it, or
+until the ring is enabled again.
+
+A copy of a frame sent in broken mode that returns on the other port with F
+clear and hop count N shows that the ring is closed. It gives no position and
+sets ``CLOSED``, and the S copies keep both time datagrams as NOP. Unless
+``FORCE_BROKEN`` is set, the ring returns to normal mode at the next fast-cycle
+boundary, which raises the ``HEALED`` cause and counts in ``RED_HEALS``. While
+the ring is broken and closed, the servo takes no sample from it.
 
 With ``HEAL`` set the manager opens the healed ports and ends broken mode
 without losing a cycle, as defined in "Architecture", section Healing. It
 heals to normal mode, or to reversed mode with ``REVERSED`` set when the
-nodes before the break would otherwise be reached earlier than before. A
-reversed ring goes back to launching on P by itself at the first fast-cycle
-boundary whose preceding idle time allows it. ``RETURN`` orders the return at
-the next boundary instead, and the frames of the cycles that reach only part
-of the ring during it are flagged ``WKC_SHORT``. ``RETURN`` is ignored while
-``REVERSED`` is clear.
+nodes before the break would otherwise be reached earlier than before. The
+DC engine then measures the ring with ``PATH_CHANGE`` set and rewrites the
+delays of the nodes whose path changed.
+
+A reversed ring goes back to launching on P by itself at the first fast-cycle
+boundary whose preceding idle time allows it, that is, an idle time at least
+as long as the largest difference Δ between a node's path time from S and
+from P. ``RETURN`` orders the return at the first boundary instead, and the
+frames launched on S within Δ less that boundary's idle time before it are
+flagged ``OVERTAKEN``. Either way
+``RETURNING`` is set while the DC engine holds every node, and the return
+takes place at the first suitable boundary after every node has confirmed its
+HOLD. The engine then writes every node its delay of the path from P and
+clears its HOLD. ``RETURN`` is ignored while ``REVERSED`` is clear.
 
 DC engine
 ~~~~~~~~~
@@ -1942,7 +1970,9 @@ DC engine
      - RO
      - 0x00000000
      - [2:0] ``STATE``; [8:4] ``ROUND``, rounds done; [16] ``DONE``, results
-       valid; [17] ``FAILED``; [27:24] ``REASON``
+       valid; [17] ``FAILED``; [18] ``PATH_CHANGE``, the measurement was
+       started by a healing and the reference time is still sent;
+       [27:24] ``REASON``
    * - 0x0D0
      - ``DC_REF_DELAY``
      - RO
@@ -1956,8 +1986,20 @@ DC engine
      - [31:0] delay of segment N, from node N to port S, in units of 1/256 ns
 
 ``START`` is refused while the ring is not running or the engine is not idle,
-done or failed. It clears ``DONE`` and ``FAILED``. ``ABORT`` ends a measurement
-and sets ``FAILED`` with reason 4.
+done or failed. It clears ``DONE``, ``FAILED`` and ``PATH_CHANGE``. ``ABORT``
+ends a measurement and sets ``FAILED`` with reason 4.
+
+Every measurement writes each node's DELAY and DC_CONTROL together, with
+HOLD clear except in node 1 of the reference ring while the ring is reversed,
+so a HOLD left in a node is cleared by the next measurement. A healing starts
+a measurement of its own: it clears ``DONE`` and ``FAILED``, sets
+``PATH_CHANGE``, uses a rate baseline of 2^24 ns whatever ``LOG2_BASELINE``
+holds, and writes DELAY and DC_CONTROL only to the nodes whose path changed.
+It is repeated after a failure with reason 1 or 2, up to four attempts in
+all. When the last attempt fails, or on reason 3 or 4, the engine writes those
+nodes the delay of their present path from the DC node window, with the
+repaired segment at its last measured delay, clears their HOLD, and sets
+``FAILED`` with the reason. ``RING_DC`` is raised when it ends either way.
 
 .. list-table::
    :header-rows: 1
@@ -2036,7 +2078,8 @@ N read as zero. The delay of segment N, from node N to port S, is in
      - ``OFFSET_HI``, bits [63:32] of the same value
 
 While the ring is broken, ``PATH_DELAY`` of every node past the break (node
-``POSITION`` + 1 to N) is the delay through port S.
+``POSITION`` + 1 to N) is the delay through port S, and while it is reversed
+every node's is.
 
 Port statistics
 ~~~~~~~~~~~~~~~

@@ -329,7 +329,12 @@ source receives a zero WKC and does nothing. A node takes the time by comparing
 the data plus its DELAY with its own system time at its SFD, and adds 1 to the
 WKC. The difference is the node's offset sample, and the node steers its clock
 rate to bring it to zero. A node with the HOLD bit set takes no time, adds
-nothing to the WKC and keeps its last rate.
+nothing to the WKC and keeps its last rate. HOLD does not stop a node from
+acting as the source: a held source still writes its time and adds 1 to the
+WKC.
+
+A frame may carry more than one REF_TIME datagram, and a node handles each of
+them by these rules on its own.
 
 The time source does not take the time, and a frame with a bad FCS gives no
 sample.
@@ -351,11 +356,15 @@ without processing.
 Node processing
 ---------------
 
-A node processes a frame in the direction given by its copy bit. A frame with
-copy 0 (a P copy, and every frame that the main device forwards) is processed
-while it travels from port 0 to port 1. A frame with copy 1 (an S copy) is
-processed while it travels from port 1 to port 0. A frame travelling the other
-way is passed without being processed. In normal mode the main device launches
+A node has two paths, one from port 0 to port 1 and one from port 1 to port 0,
+each with its own processing logic and leading to its own transmitter. A frame
+takes the path of the direction in which it travels. It is processed on that
+path when its copy bit matches the direction and passed otherwise. A frame
+with copy 0 (a P copy, and a P copy that the main device forwards) is
+processed while it travels from port 0 to port 1. A frame with copy 1 (an S
+copy, and an S copy that the main device forwards) is processed while it
+travels from port 1 to port 0. Frames travelling in opposite directions
+therefore never compete for a path. In normal mode the main device launches
 P copies only, so every node processes each frame on its way from P to S.
 Processing means incrementing the hop count, carrying out the datagrams and
 sending the frame on with a new FCS. Passing changes no byte. A frame takes
@@ -369,11 +378,15 @@ with the bitwise complement of the correct FCS, so that every later receiver
 rejects it. If a frame stops before its end (the link is lost mid-frame), the
 node appends at once the complement of the FCS of the bytes sent so far.
 
-The path of each frame through a node is fixed at its SFD. If a frame needs
-the processing path or a port's transmitter while another frame is still using
-it, the later frame is discarded whole, nothing of it is sent, and the node
-counts it in ERROR_COUNTERS. The main device schedules its launches and port
-openings so that this never happens in normal operation.
+The path of each frame through a node is fixed at its SFD. A frame turned back
+at a looped port (see Ports and loop-back) finishes on the path of the other
+direction. If a frame needs a path or a port's transmitter while another frame
+is still using it, the later frame is discarded whole, nothing of it is sent,
+and the node counts it in ERROR_COUNTERS. That can only happen to two frames
+that enter one path from different ports, a frame that arrives and a frame
+that is turned back into the same path. The main device schedules its
+launches, its port openings and its own closed ports so that this never
+happens.
 
 Output cycle
 ~~~~~~~~~~~~
@@ -399,7 +412,9 @@ it starts or restarts cyclic operation of a ring.
 
 This rule keeps a frame that the main device forwards after a break from
 taking a drive back to the setpoints of an earlier cycle. The frame still
-completes its inputs and WKCs, so its cycle stays complete.
+completes its inputs and WKCs, so its cycle can complete. Its WKCs then no
+longer show whether its outputs were applied, and the main device flags such
+a frame itself.
 
 Ports and loop-back
 -------------------
