@@ -1518,8 +1518,9 @@ Ring settings and status
      - ``RING_TIMEOUT_BROKEN``
      - RW
      - 0x000F4240
-     - [31:0] deadline after launch of a frame launched in broken mode, and
-       after forwarding, in ns, at least 1
+     - [31:0] deadline after launch of a frame built in broken mode or
+       extended, and after the hand-off and the start of a forwarded frame,
+       in ns, at least 1
    * - 0x040
      - ``RING_OUTPUT_COMMIT``
      - WO
