@@ -3,6 +3,8 @@ package bdc_ref_pkg;
   import bdc_pkg::*;
   import bdc_model_pkg::*;
 
+  /* verilator lint_off UNUSEDPARAM */
+
   // bus responses
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -67,6 +69,8 @@ package bdc_ref_pkg;
   localparam int unsigned REASON_IMAGE = 6;
   localparam int unsigned REASON_COMMAND = 7;
 
+  /* verilator lint_on UNUSEDPARAM */
+
   // register access kinds
   typedef enum int {
     ACCESS_RW,
@@ -99,11 +103,11 @@ package bdc_ref_pkg;
   } bdc_ref_status_t;
 
   function automatic logic [31:0] status_word(bdc_ref_status_t status);
-    int unsigned hop;
-    hop = status.hop > 511 ? 511 : status.hop;
+    logic [8:0] hop;
+    hop = status.hop > 511 ? 9'd511 : 9'(status.hop);
     return {
       16'h0,
-      9'(hop),
+      hop,
       status.wkc_short,
       status.length_error,
       status.merged,
@@ -122,8 +126,16 @@ package bdc_ref_pkg;
     return longint'(GMII_PERIOD_NS) * (longint'(PREAMBLE_BYTES) + longint'(body) + longint'(FCS_BYTES) + longint'(IFG_BYTES));
   endfunction
 
+  // Class members are set and read through handles, which the lint does not
+  // follow, and the layout constants are complete for tests.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNDRIVEN */
+  /* verilator lint_off UNUSEDPARAM */
   `include "bdc_ref_frame.svh"
   `include "bdc_ref_ring.svh"
   `include "bdc_ref_model.svh"
+  /* verilator lint_on UNUSEDPARAM */
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

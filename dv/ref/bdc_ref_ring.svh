@@ -545,8 +545,9 @@ class bdc_ref_ring;
       frame.data.push_back({5'h0, desc.out_len[10:8]});
       frame.data.push_back(desc.in_len[7:0]);
       frame.data.push_back({5'h0, desc.in_len[10:8]});
-      for (int unsigned i = 0; i < int'(desc.out_len); i++)
-      frame.data.push_back(output_front[int'(desc.out_offset)+i]);
+      for (int unsigned i = 0; i < int'(desc.out_len); i++) begin
+        frame.data.push_back(output_front[int'(desc.out_offset)+i]);
+      end
       repeat (int'(desc.in_len)) frame.data.push_back(8'h00);
       frame.data.push_back(8'h00);
       frame.data.push_back(8'h00);

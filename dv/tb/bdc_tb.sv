@@ -6,6 +6,14 @@ module bdc_tb;
   import bdc_model_pkg::*;
   import bdc_ref_pkg::*;
 
+  // The testbench reads only the outputs and fields that its checks need, its
+  // state is set through handles and tasks that the lint does not follow, and
+  // its monitors keep time stamps in blocking assignments.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNDRIVEN */
+  /* verilator lint_off PROCASSINIT */
+  /* verilator lint_off BLKSEQ */
+
   localparam real CorePeriod = 25.0 / 12.0;
   localparam int unsigned FirstAccessCycles = 1100;
 
@@ -393,7 +401,7 @@ module bdc_tb;
   // state of the run
   bdc_ref_model model = new();
   string        test_name;
-  int unsigned  seed;
+  int unsigned  run_seed;
   int unsigned  failures = 0;
   int unsigned  checks = 0;
 
@@ -419,21 +427,21 @@ module bdc_tb;
   `include "bdc_tb_tests.svh"
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("seed=%d", run_seed)) run_seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "cyclic";
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 2_000_000;
-    $display("bdc_tb: test %s seed %0d", test_name, seed);
-    u_axil.set_seed(seed);
-    u_image.set_seed(seed);
-    u_memory.set_seed(seed);
+    $display("bdc_tb: test %s seed %0d", test_name, run_seed);
+    u_axil.set_seed(run_seed);
+    u_image.set_seed(run_seed);
+    u_memory.set_seed(run_seed);
     run_test(test_name);
     repeat (20) @(posedge clk);
     report_failures();
     if (failures == 0 && checks > 0) begin
-      $display("PASS bdc_tb test %s seed %0d: %0d checks after %0d core cycles", test_name, seed,
-               checks, cycles);
+      $display("PASS bdc_tb test %s seed %0d: %0d checks after %0d core cycles", test_name,
+               run_seed, checks, cycles);
     end else begin
-      $display("FAIL bdc_tb test %s seed %0d: %0d failures in %0d checks", test_name, seed,
+      $display("FAIL bdc_tb test %s seed %0d: %0d failures in %0d checks", test_name, run_seed,
                failures, checks);
     end
     $finish;

@@ -10,8 +10,8 @@ task automatic end_test(string reason);
   fail(reason);
   $display("FAIL bdc_tb at %0.1f ns: %s, so the test ends here", $realtime, reason);
   report_failures();
-  $display("FAIL bdc_tb test %s seed %0d: %0d failures in %0d checks", test_name, seed, failures,
-           checks);
+  $display("FAIL bdc_tb test %s seed %0d: %0d failures in %0d checks", test_name, run_seed,
+           failures, checks);
   $finish;
 endtask
 

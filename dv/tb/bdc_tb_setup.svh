@@ -13,12 +13,12 @@ endfunction
 function automatic void build_ring(int unsigned r, int unsigned count, int unsigned span,
                                    logic [31:0] base = 32'h0001_0000);
   bdc_model_random random;
-  if (r == 0) u_ring0.configure(count, seed);
-  else u_ring1.configure(count, seed + 7);
-  hooks[r] = new(r, seed);
+  if (r == 0) u_ring0.configure(count, run_seed);
+  else u_ring1.configure(count, run_seed + 7);
+  hooks[r] = new(r, run_seed);
   if (r == 0) u_ring0.return_hook = hooks[r];
   else u_ring1.return_hook = hooks[r];
-  random = new(seed, 700 + r);
+  random = new(run_seed, 700 + r);
   for (int unsigned j = 1; j <= count; j++) begin
     bdc_node_model node;
     int unsigned   window;
@@ -121,7 +121,7 @@ task automatic output_writer(int unsigned r, int unsigned offset, int unsigned c
   bdc_model_random random;
   bdc_ref_ring ring;
   longint unsigned n;
-  random = new(seed, 800 + r);
+  random = new(run_seed, 800 + r);
   ring = model.rings[r];
   n = ring.first_cycle;
   while (ring_active[r] && n < predict_last[r]) begin

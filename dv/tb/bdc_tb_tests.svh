@@ -4,7 +4,7 @@
 // writable bit and a read back, all against the model
 task automatic test_register_group(logic [15:0] low, logic [15:0] high);
   bdc_model_random random;
-  random = new(seed, 30);
+  random = new(run_seed, 30);
   foreach (model.regs[i]) begin
     if (model.regs[i].address < low || model.regs[i].address > high) continue;
     if (model.regs[i].address inside {16'h0100, 16'h0500}) continue;
@@ -16,9 +16,9 @@ task automatic test_register_group(logic [15:0] low, logic [15:0] high);
     if (model.regs[i].access != ACCESS_RW) continue;
     if (model.regs[i].address inside {16'h0010, 16'h0120, 16'h0200, 16'h0600}) continue;
     data = 32'(random.next());
-    if (model.regs[i].address == 16'h0124) data = 32'(random.below(4_000_000));
+    if (model.regs[i].address == 16'h0124) data = random.below(4_000_000);
     if (model.regs[i].address == 16'h0608) data[5:0] = '0;
-    if (model.regs[i].address == 16'h0610) data = 32'(1 + random.below(16));
+    if (model.regs[i].address == 16'h0610) data = 1 + random.below(16);
     reg_write(model.regs[i].address, data);
     reg_check(model.regs[i].address);
   end
@@ -303,7 +303,7 @@ task automatic test_cyclic();
   build_ring(1, 256, 4);
   wait_ready();
   calibrate_time();
-  random = new(seed, 60);
+  random = new(run_seed, 60);
   for (int unsigned r = 0; r < RINGS; r++) begin
     bytes_t outputs;
     outputs = {};
@@ -353,8 +353,9 @@ task automatic test_launch();
     set_ring(r, 40_000 + 1_000 * r, 1, 6_000, 200_000);
     set_desc(r, 0, CMD_NOP, 32'h0, 0, 0, 0, 0, 0);
     set_slot(r, 0, 0, 0, 1);
-    for (int unsigned s = 1; s < 33; s++)
-    set_slot(r, s, longint'(1_000 * s) + longint'(s) % 8 + longint'(3 * r), 0, 1);
+    for (int unsigned s = 1; s < 33; s++) begin
+      set_slot(r, s, longint'(1_000 * s) + longint'(s) % 8 + longint'(3 * r), 0, 1);
+    end
     commit_table(r, 1'b0);
     detection_off(r);
     start_ring(r);
@@ -518,8 +519,9 @@ task automatic test_backlog(bit overflow);
   end else begin
     int unsigned full;
     full = 0;
-    foreach (logged_errors[i])
-    if (logged_errors[i].code == 8'h06 && logged_errors[i].port == 1) full++;
+    foreach (logged_errors[i]) begin
+      if (logged_errors[i].code == 8'h06 && logged_errors[i].port == 1) full++;
+    end
     check(full > 0, "no copy was dropped for a full receive buffer");
     check_ring_counter(0, R_FRAMES_LOST, 1 + full, "RING_FRAMES_LOST");
   end
@@ -623,7 +625,7 @@ task automatic test_c2();
   build_ring(0, 8, 16);
   wait_ready();
   calibrate_time();
-  random = new(seed, 61);
+  random = new(run_seed, 61);
   small_ring(0, 8, 40_000, 200_000);
   start_ring(0);
   ring_used = '{1'b1, 1'b0};
@@ -749,7 +751,7 @@ task automatic test_random();
   int unsigned span[RINGS];
   bdc_model_random random;
   reset_all();
-  random = new(seed, 62);
+  random = new(run_seed, 62);
   u_axil.ready_percent = 20 + random.below(80);
   u_axil.stall_percent = random.below(60);
   u_image.ready_percent = 20 + random.below(80);
@@ -812,7 +814,7 @@ task automatic test_ref_self();
   bdc_model_random random;
   bdc_ref_ring ring;
   reset_all();
-  random = new(seed, 63);
+  random = new(run_seed, 63);
   ring   = model.rings[0];
   for (int unsigned trial = 0; trial < 20; trial++) begin
     bdc_ref_frame list  [$];
@@ -868,8 +870,9 @@ task automatic test_ref_self();
         bdc_desc_t desc;
         desc = ring.descs[0][k];
         datagram = new(desc.command, desc.address, int'(desc.in_len));
-        for (int unsigned i = 0; i < int'(desc.out_len); i++)
-        datagram.out_data.push_back(ring.output_latest[int'(desc.out_offset)+i]);
+        for (int unsigned i = 0; i < int'(desc.out_len); i++) begin
+          datagram.out_data.push_back(ring.output_latest[int'(desc.out_offset)+i]);
+        end
         datagrams.push_back(datagram);
       end
       built = build_frame(header, datagrams);
