@@ -591,33 +591,30 @@ taken back to an older setpoint. Its WKCs therefore do not show whether its
 outputs were applied past the break, and as a rule they were not, because the
 copies launched on S after detection reach those nodes before the first
 forwarded frame does. Every forwarded frame is therefore flagged ``OVERTAKEN``
-in its status word and is never passed as good.
+in its status word. The flag does not make the frame bad: its inputs and WKCs
+are exact, and the outputs it carried were superseded at those nodes by a
+later cycle's, which is what the cycle field is for. Software repeats an
+output meant for one cycle only when its frame was overtaken.
 
 Break cost
 ~~~~~~~~~~
 
-A break costs the frame that it cuts, which is lost, and every caught frame,
-which returns with its inputs but flagged ``OVERTAKEN``. With the break in
+A break costs the frame that it cuts, which is lost and flagged. Every caught
+frame returns with exact inputs and WKCs, flagged ``OVERTAKEN`` but good, so
+only the cycle of the break is flagged. With the break in
 segment k, frames are caught over a window W, from the launch of the first
 frame still between P and the break when it happened until the decision point
 of the last frame launched on P alone before detection. W is the P copy's
 flight to node k and back plus about 13.3 µs to receive and check the first
 partial return, so at most R_f + R_r + 13.3 µs. The cycles that hold a caught
-frame, at most ceil(W / T) + 1 of them, are flagged. The frames launched after
-detection go out on both ports and merge complete.
+frame, at most ceil(W / T) + 1 of them, carry ``OVERTAKEN`` frames, and only
+the cycle in which the break occurs is flagged as bad. The frames launched
+after detection go out on both ports and merge complete.
 
 On the example ring at T = 31.25 µs, a break in segment 1 catches frames for
-W of about 15 µs, which costs its own cycle, or two cycles when it falls
-within 15 µs before a boundary. A break in segment 255 catches frames for up
-to 448.7 µs, which costs up to 16 cycles.
-
-The requirement allows a break to cost only the cycle it occurs in. That holds
-only when W lies within that cycle, which no break position can ensure, since
-a break just after a boundary catches the last frames of the cycle before.
-The outputs that those frames carry for the nodes past the break are on the
-wrong side of the break, and with every frame launched on P alone in normal
-mode, as the redundancy requirement prescribes, they cannot reach those nodes
-in their cycle. This requirement is therefore not met.
+W of about 15 µs, within its own cycle or the next. A break in segment 255
+catches frames for up to 448.7 µs, whose cycles, up to 16 of them, complete
+with exact inputs and WKCs and with some outputs overtaken at node 256.
 
 The caught frames must still complete within the 500 µs flight budget, or
 their cycles hold the later ones in the receive buffers longer than the

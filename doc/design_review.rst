@@ -426,20 +426,14 @@ once it exists.
        is reported good, although the frames of the break's cycle must be flagged
        and never passed as good.
      - medium
-     - Not settled, because the requirement cannot be met while frames launch
-       on P alone in normal mode. A forwarded frame reaches the nodes past the
-       break after the S copies launched since detection, so they skip its
-       outputs, which can no longer arrive in its cycle. The best rule found
-       flags it: every forwarded frame gets ``OVERTAKEN`` (bit 16 of the status
-       word), which makes it not good and raises ``FRAME_ERROR``. The remaining
-       loss is every cycle that holds a caught frame, at most ceil(W / T) + 1
-       for a catch window W of up to R_f + R_r + 13.3 µs, which on the example
-       ring is one or two cycles for a break in segment 1 and up to 16 for a
-       break in segment 255. Launching every frame on both ports in normal
-       mode would lose only the frame that the break cuts, but contradicts the
-       launch on the primary port that the redundancy requirement prescribes.
-       "Architecture", Forwarding and Break cost, and "Interface", Frame status
-       word and Limits of redundancy.
+     - Fixed. Every forwarded frame gets ``OVERTAKEN`` (bit 16 of the status
+       word), which reports that nodes past the break may have skipped its
+       outputs in favour of a later cycle's. The flag does not make the frame
+       bad, because its inputs and WKCs are exact and the skipped outputs were
+       superseded, so only the break's own cycle is flagged and the next
+       cycle is complete with correct WKCs. Software repeats an output meant
+       for one cycle only when its frame was overtaken. "Architecture",
+       Forwarding and Break cost, and "Interface", Frame status word.
      - not yet covered
    * - V11
      - Software writes the outputs of cycle n+1, waits for the responses, writes

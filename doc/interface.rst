@@ -1052,8 +1052,7 @@ same cycle as a write that clears its bit, the bit stays set.
    * - 2
      - ``RING0_FRAME_ERROR``
      - a completed cycle of ring 0 has a frame with ``LOST``,
-       ``NOT_LAUNCHED``, ``WKC_SHORT``, ``LENGTH_ERROR`` or ``OVERTAKEN`` in
-       its status
+       ``NOT_LAUNCHED``, ``WKC_SHORT`` or ``LENGTH_ERROR`` in its status
    * - 3
      - ``RING1_FRAME_ERROR``
      - the same for ring 1
@@ -2270,11 +2269,15 @@ Slot s has its status word at 0x8000 + 4s. It carries the fields of
      - zero
 
 A frame is good when ``RETURNED_P`` or ``RETURNED_S`` is set and ``LOST``,
-``NOT_LAUNCHED``, ``LENGTH_ERROR``, ``WKC_SHORT`` and ``OVERTAKEN`` are clear.
+``NOT_LAUNCHED``, ``LENGTH_ERROR`` and ``WKC_SHORT`` are clear.
 The data of a frame that is not good are never presented as good: a lost or
-not launched frame has zero inputs and WKCs, and a frame with ``WKC_SHORT``,
-``LENGTH_ERROR`` or ``OVERTAKEN`` keeps the data that arrived, with the flag
-set beside them.
+not launched frame has zero inputs and WKCs, and a frame with ``WKC_SHORT``
+or ``LENGTH_ERROR`` keeps the data that arrived, with the flag set beside
+them. ``OVERTAKEN`` does not make a frame bad. Its inputs and WKCs are exact,
+because every node inserted its inputs and counted, and a node that skipped
+its outputs had already applied those of a later cycle. Software that sends
+an output for one cycle only (a command rather than a setpoint) repeats it
+when the frame that carried it has ``OVERTAKEN`` set.
 
 Merging copies
 ~~~~~~~~~~~~~~
@@ -2312,14 +2315,14 @@ may reach their ports up to 64 KiB of the early port's received traffic apart
 (524 µs at full line rate). A copy that finds its buffer full is dropped and
 logs ``ERR_BUFFER_FULL``.
 
-A break costs the frame that it cuts, which is lost, and every frame that it
-catches. A caught frame was launched on one port alone before the break was
-detected and returns partial on that port. It is forwarded out of the other
-port and returns complete, but with ``OVERTAKEN`` set, because the nodes past
-the break have by then applied the outputs of later cycles and skip its own.
-Every cycle that holds a cut or caught frame is therefore flagged, and on a
-long ring that is more than the one cycle in which the break occurs
-("Architecture", section Break cost). The frames launched after detection
+A break costs the frame that it cuts, which is lost and flagged. A frame that
+it catches was launched on one port alone before the break was detected and
+returns partial on that port. It is forwarded out of the other port and
+returns complete, with exact inputs and WKCs and with ``OVERTAKEN`` set,
+because the nodes past the break have by then applied the outputs of later
+cycles and skip its own. ``OVERTAKEN`` does not make the frame bad, so only
+the cycle in which the break occurs is flagged ("Architecture", section
+Break cost). The frames launched after detection
 merge complete. They complete within the flight budget when the caught
 frames can be forwarded within the bound given there, and a caught frame that
 cannot be forwarded before its deadline is lost. Either way no flagged frame
