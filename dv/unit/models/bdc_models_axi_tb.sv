@@ -184,9 +184,14 @@ module bdc_models_axi_tb;
       .rready (lite_rready)
   );
 
+  // the clock runs only for this test, so that it costs the others nothing
+  event start;
+
+  // reset starts high so that its fall reaches every model
   initial begin
     clk = 1'b0;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    @(start);
     forever #(25.0 / 24.0) clk = !clk;
   end
 
@@ -247,6 +252,8 @@ module bdc_models_axi_tb;
     bytes_t expected;
     logic [1:0] response;
     $display("bdc_models_tb: AXI models");
+    rst_n = 1'b0;
+    ->start;
     u_master.set_seed(seed);
     u_memory.set_seed(seed);
     u_lite.set_seed(seed);
