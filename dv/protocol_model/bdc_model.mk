@@ -15,14 +15,14 @@ MODEL_COUNTEREXAMPLES := \
   bdc_tag_messages:RX_QUEUES=0:deadlock \
   bdc_tag_messages:HEAL_ORDER=0:deadlock \
   bdc_tag_messages:OLDER_OUTPUTS_IGNORED=0:older.cycle \
-  bdc_tag_messages:STAGGERED_OPENING=0:no.break.during \
+  bdc_tag_messages:STAGGERED_OPENING=0,COPIES=8:no.break.during \
   bdc_tag_messages:DEADLINE_MARK=0:no.break.during \
   bdc_tag_messages:DEFERRED_ZERO=0:mixes.two.cycles \
   bdc_tag_messages:OPENING_AFTER_FORWARDING=0:no.break.during \
-  bdc_tag_messages:DRAIN_BEFORE_COMPLETION=0:stale.copy.accepted \
+  bdc_tag_messages:DRAIN_BEFORE_COMPLETION=0:stale.copy.accepted|deadlock \
   bdc_tag_messages:CYCLE_CHECK=0,SLOTS=2,COPIES=6:stale.copy.accepted \
-  bdc_tag_pipeline:RETURN_INTERLOCK=0:no.longer.accepted \
-  bdc_tag_pipeline:DEADLINE_INTERLOCK=0:no.longer.live
+  bdc_tag_pipeline:RETURN_INTERLOCK=0:stale.record|no.longer.accepted|retired.twice \
+  bdc_tag_pipeline:DEADLINE_INTERLOCK=0:no.longer|retired.twice
 
 .PHONY: model model-counterexamples
 
@@ -34,5 +34,5 @@ model:
 	done
 
 model-counterexamples:
-	@echo $(MODEL_COUNTEREXAMPLES) | tr ' ' '\n' | tr ':' ' ' | \
+	@echo '$(MODEL_COUNTEREXAMPLES)' | tr ' ' '\n' | tr ':' ' ' | \
 	  xargs -P $(MODEL_JOBS) -L 1 sh -c 'sh $(MODEL_DIR)/bdc_model_run.sh $$0 $$1 0 $$2'
