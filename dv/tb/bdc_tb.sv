@@ -405,26 +405,34 @@ module bdc_tb;
   int unsigned  failures = 0;
   int unsigned  checks = 0;
 
+  `include "bdc_tb_log.svh"
+
+bdc_tb_log log = new();
+
   function automatic void fail(string message);
-    failures++;
-    if (failures <= 60) $display("FAIL bdc_tb at %0.1f ns: %s", $realtime, message);
+    log.record_failure(message);
   endfunction
 
   function automatic void check(bit condition, string message);
-    checks++;
-    if (!condition) fail(message);
+    log.record_check(condition, message);
   endfunction
 
-  function automatic void report_failures();
-    failures += u_axil.errors + u_image.errors + u_memory.errors;
-    failures += u_ring0.u_phy_p.violations + u_ring0.u_phy_s.violations;
-    failures += u_ring1.u_phy_p.violations + u_ring1.u_phy_s.violations;
-  endfunction
 
   `include "bdc_tb_access.svh"
   `include "bdc_tb_scoreboard.svh"
   `include "bdc_tb_setup.svh"
   `include "bdc_tb_tests.svh"
+
+  function automatic void report_failures();
+    failures += log.failure_count;
+    checks += log.check_count + registers.queued;
+    log.failure_count = 0;
+    log.check_count   = 0;
+    registers.queued  = 0;
+    failures += u_axil.errors + u_image.errors + u_memory.errors;
+    failures += u_ring0.u_phy_p.violations + u_ring0.u_phy_s.violations;
+    failures += u_ring1.u_phy_p.violations + u_ring1.u_phy_s.violations;
+  endfunction
 
   initial begin
     if (!$value$plusargs("seed=%d", run_seed)) run_seed = 1;

@@ -1,6 +1,29 @@
-// register port, checked against the model; one access at a time, since
-// background processes also use it
-bit axil_lock = 1'b0;
+// register port, checked against the model. Every access goes through one
+// agent process, which calls the bus model from one place only, so that the
+// compiled testbench stays small, and takes the accesses of every process in
+// the order they were asked for. Writes and checks are queued by functions
+// and consult the model when they are carried out; reads wait for their data.
+typedef enum int {
+  OP_WRITE,
+  OP_CHECK,
+  OP_READ,
+  OP_RAW_WRITE
+} register_op_e;
+
+typedef struct {
+  register_op_e kind;
+  logic [15:0]  address;
+  logic [31:0]  data;
+  logic [3:0]   strobe;
+  logic [1:0]   expected;
+  int unsigned  id;
+} register_request_t;
+
+`include "bdc_tb_registers.svh"
+
+bdc_tb_registers        registers = new();
+logic            [31:0] register_results     [int unsigned];
+bit                     register_busy = 1'b0;
 
 // a register access that gets no response ends the test at once, rather
 // than at the watchdog, because nothing after it can be trusted
@@ -15,74 +38,87 @@ task automatic end_test(string reason);
   $finish;
 endtask
 
+initial begin : register_agent
+  forever begin
+    register_request_t request;
+    logic [31:0] value;
+    logic [31:0] expected_data;
+    bit known;
+    bit done;
+    bit write;
+    while (registers.requests.size() == 0) @(posedge clk);
+    register_busy = 1'b1;
+    request = registers.requests.pop_front();
+    known = 1'b0;
+    expected_data = '0;
+    write = request.kind inside {OP_WRITE, OP_RAW_WRITE};
+    case (request.kind)
+      OP_WRITE: request.expected = model.write(request.address, request.data, request.strobe);
+      OP_CHECK, OP_READ: request.expected = model.read(request.address, expected_data, known);
+      default: ;
+    endcase
+    done  = 1'b0;
+    value = '0;
+    fork
+      begin
+        if (write) u_axil.write(request.address, request.data, request.strobe, request.expected);
+        else u_axil.read(request.address, value, request.expected);
+        done = 1'b1;
+      end
+      for (int unsigned i = 0; i < RegisterTimeout && !done; i++) @(posedge clk);
+    join_any
+    if (!done) begin
+      end_test($sformatf(
+               "no response to a %s of %s", write ? "write" : "read", model.name_of(request.address)
+               ));
+    end
+    if (request.kind == OP_CHECK && known && request.expected == RESP_OKAY && value !== expected_data) begin
+      fail($sformatf(
+           "register %s reads %h, expected %h", model.name_of(request.address), value, expected_data
+           ));
+    end
+    register_results[request.id] = value;
+    register_busy = 1'b0;
+  end
+end
+
+function automatic int unsigned register_queue(register_op_e kind, logic [15:0] address,
+                                               logic [31:0] data, logic [3:0] strobe,
+                                               logic [1:0] expected);
+  return registers.queue(kind, address, data, strobe, expected);
+endfunction
+
+task automatic register_wait(int unsigned id, output logic [31:0] value);
+  while (!register_results.exists(id)) @(posedge clk);
+  value = register_results[id];
+  register_results.delete(id);
+endtask
+
+// every queued access carried out
+task automatic sync_registers();
+  while (registers.requests.size() > 0 || register_busy) @(posedge clk);
+  register_results.delete();
+endtask
+
+function automatic void reg_write(logic [15:0] address, logic [31:0] data,
+                                  logic [3:0] strobe = 4'hF);
+  registers.queue_write(address, data, strobe);
+endfunction
+
+function automatic void reg_check(logic [15:0] address);
+  registers.queue_check(address);
+endfunction
+
+// a write with a response that the caller gives, outside the model
 task automatic guarded_write(logic [15:0] address, logic [31:0] data, logic [3:0] strobe,
                              logic [1:0] expected);
-  bit done;
-  done = 1'b0;
-  fork
-    begin
-      u_axil.write(address, data, strobe, expected);
-      done = 1'b1;
-    end
-    for (int unsigned i = 0; i < RegisterTimeout && !done; i++) @(posedge clk);
-  join_any
-  if (!done) end_test($sformatf("no response to a write of %s", model.name_of(address)));
-endtask
-
-task automatic guarded_read(logic [15:0] address, output logic [31:0] data,
-                            input logic [1:0] expected);
-  bit done;
   logic [31:0] value;
-  done = 1'b0;
-  fork
-    begin
-      u_axil.read(address, value, expected);
-      done = 1'b1;
-    end
-    for (int unsigned i = 0; i < RegisterTimeout && !done; i++) @(posedge clk);
-  join_any
-  if (!done) end_test($sformatf("no response to a read of %s", model.name_of(address)));
-  data = value;
-endtask
-
-task automatic lock_axil();
-  while (axil_lock) @(posedge clk);
-  axil_lock = 1'b1;
-endtask
-
-task automatic reg_write(logic [15:0] address, logic [31:0] data, logic [3:0] strobe = 4'hF);
-  logic [1:0] expected;
-  lock_axil();
-  expected = model.write(address, data, strobe);
-  checks++;
-  guarded_write(address, data, strobe, expected);
-  axil_lock = 1'b0;
-endtask
-
-task automatic reg_check(logic [15:0] address);
-  logic [31:0] expected;
-  logic [31:0] data;
-  logic [1:0] response;
-  bit known;
-  response = model.read(address, expected, known);
-  checks++;
-  lock_axil();
-  guarded_read(address, data, response);
-  axil_lock = 1'b0;
-  if (known && response == RESP_OKAY && data !== expected) begin
-    fail($sformatf("register %s reads %h, expected %h", model.name_of(address), data, expected));
-  end
+  register_wait(register_queue(OP_RAW_WRITE, address, data, strobe, expected), value);
 endtask
 
 // a read whose value the caller judges
 task automatic reg_read(logic [15:0] address, output logic [31:0] data);
-  logic [31:0] expected;
-  bit known;
-  logic [1:0] response;
-  response = model.read(address, expected, known);
-  lock_axil();
-  guarded_read(address, data, response);
-  axil_lock = 1'b0;
+  register_wait(register_queue(OP_READ, address, '0, '0, RESP_OKAY), data);
 endtask
 
 // system time against simulation time: the snapshot is taken in one core
@@ -136,38 +172,76 @@ task automatic wait_system(longint system_ns);
   if (at > $realtime) #(at - $realtime);
 endtask
 
-// image port
+// image port, through one agent process for the same reason as the
+// register port; reads that get no answer fail and return ok clear
+typedef struct {
+  bit          write;
+  logic [31:0] address;
+  bytes_t      data;
+  int unsigned count;
+  logic [1:0]  expected;
+  int unsigned id;
+} image_request_t;
+
+image_request_t image_requests    [$];
+bytes_t         image_results     [int unsigned];
+bit             image_ok          [int unsigned];
+int unsigned    image_next_id = 0;
+
+initial begin : image_agent
+  forever begin
+    image_request_t request;
+    logic [1:0] response;
+    bytes_t got;
+    bit done;
+    while (image_requests.size() == 0) @(posedge clk);
+    request = image_requests.pop_front();
+    done = 1'b0;
+    response = RESP_SLVERR;
+    got = {};
+    fork
+      begin
+        if (request.write) begin
+          u_image.write_bytes(4'd1, request.address, request.data, 3'd4, request.expected);
+          response = request.expected;
+        end else begin
+          u_image.read_bytes(4'd2, request.address, request.count, 3'd4, got, response);
+        end
+        done = 1'b1;
+      end
+      for (int unsigned i = 0; i < 20_000 && !done; i++) @(posedge clk);
+    join_any
+    image_ok[request.id] = done && response == request.expected;
+    image_results[request.id] = got;
+  end
+end
+
+task automatic image_access(bit write, logic [31:0] address, bytes_t data, int unsigned count,
+                            logic [1:0] expected, output bytes_t result, output bit ok);
+  int unsigned id;
+  id = image_next_id++;
+  image_requests.push_back('{write, address, data, count, expected, id});
+  while (!image_ok.exists(id)) @(posedge clk);
+  ok = image_ok[id];
+  result = image_results[id];
+  image_ok.delete(id);
+  image_results.delete(id);
+endtask
 
 task automatic image_write(int unsigned ring, int unsigned offset, bytes_t data,
                            logic [1:0] expected = RESP_OKAY);
-  logic [31:0] address;
-  address = IMG_RING_WINDOW * ring + offset;
+  bytes_t result;
+  bit ok;
   checks++;
-  u_image.write_bytes(4'(ring), address, data, 3'd4, expected);
+  image_access(1'b1, IMG_RING_WINDOW * ring + offset, data, 0, expected, result, ok);
+  if (!ok) fail($sformatf("image write of ring %0d at %h got no response", ring, offset));
   if (expected == RESP_OKAY) foreach (data[i]) model.rings[ring].write_output(offset + i, data[i]);
 endtask
 
-// bounded read; a port that does not answer fails the check
 task automatic image_read(int unsigned ring, int unsigned offset, int unsigned count,
                           output bytes_t data, output bit ok);
-  logic [1:0] response;
-  bit done;
-  bytes_t got;
-  done = 1'b0;
-  fork
-    begin
-      u_image.read_bytes(4'(8 + ring), IMG_RING_WINDOW * ring + offset, count, 3'd4, got, response);
-      done = 1'b1;
-    end
-    begin
-      repeat (20_000) begin
-        @(posedge clk);
-        if (done) break;
-      end
-    end
-  join_any
-  ok   = done && response == RESP_OKAY;
-  data = got;
+  bytes_t none;
+  image_access(1'b0, IMG_RING_WINDOW * ring + offset, none, count, RESP_OKAY, data, ok);
 endtask
 
 // every reset at once, with assertions held off until each domain has seen

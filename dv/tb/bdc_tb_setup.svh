@@ -33,32 +33,26 @@ function automatic void build_ring(int unsigned r, int unsigned count, int unsig
   end
 endfunction
 
-task automatic ring_write(int unsigned r, logic [15:0] offset, logic [31:0] data);
-  reg_write(16'(RING_WINDOW * (r + 1) + offset), data);
-endtask
+function automatic void ring_write(int unsigned r, logic [15:0] offset, logic [31:0] data);
+  registers.queue_ring_write(r, offset, data);
+endfunction
 
-task automatic ring_check(int unsigned r, logic [15:0] offset);
-  reg_check(16'(RING_WINDOW * (r + 1) + offset));
-endtask
+function automatic void ring_check(int unsigned r, logic [15:0] offset);
+  registers.queue_ring_check(r, offset);
+endfunction
 
-task automatic set_slot(int unsigned r, int unsigned s, longint offset, int unsigned first,
-                        int unsigned count, bdc_cycle_class_e cycle_class = CLASS_FAST,
-                        bit valid = 1'b1);
-  ring_write(r, 16'(int'(R_SLOT_WINDOW) + 8 * s), 32'(offset));
-  ring_write(r, 16'(int'(R_SLOT_WINDOW) + 8 * s + 4), {
-             valid, cycle_class, 4'h0, 10'(count), 7'h0, 9'(first)});
-endtask
+function automatic void set_slot(int unsigned r, int unsigned s, longint offset, int unsigned first,
+                                 int unsigned count, bdc_cycle_class_e cycle_class = CLASS_FAST,
+                                 bit valid = 1'b1);
+  registers.slot(r, s, offset, first, count, cycle_class, valid);
+endfunction
 
-task automatic set_desc(int unsigned r, int unsigned d, bdc_cmd_e command, logic [31:0] address,
-                        int unsigned expected_wkc, int unsigned out_offset, int unsigned out_len,
-                        int unsigned in_offset, int unsigned in_len);
-  logic [15:0] base;
-  base = 16'(int'(R_DESC_WINDOW) + 16 * d);
-  ring_write(r, base, address);
-  ring_write(r, base + 4, {16'(expected_wkc), 8'h00, command});
-  ring_write(r, base + 8, {5'h0, 11'(out_len), 2'h0, 14'(out_offset)});
-  ring_write(r, base + 12, {5'h0, 11'(in_len), 2'h0, 14'(in_offset)});
-endtask
+function automatic void set_desc(int unsigned r, int unsigned d, bdc_cmd_e command,
+                                 logic [31:0] address, int unsigned expected_wkc,
+                                 int unsigned out_offset, int unsigned out_len,
+                                 int unsigned in_offset, int unsigned in_len);
+  registers.desc(r, d, command, address, expected_wkc, out_offset, out_len, in_offset, in_len);
+endfunction
 
 // commit, wait for the swap and copy to end, then check the status and gap
 task automatic commit_table(int unsigned r, bit check_status = 1'b1, int unsigned polls = 200);
@@ -79,21 +73,10 @@ endtask
 
 // ring settings; the cycle start is placed far enough ahead that the first
 // cycle is the one at RING_START
-task automatic set_ring(int unsigned r, int unsigned fast_ns, int unsigned slow_multiple,
-                        int unsigned lead_ns, int unsigned timeout_ns);
-  ring_write(r, R_ETHERTYPE, 32'h0000_88B5);
-  ring_write(r, R_SRC_LO, 32'h5E10_2030 + r);
-  ring_write(r, R_SRC_HI, 32'h0000_0200);
-  ring_write(r, R_DST_LO, 32'hFFFF_FFFF);
-  ring_write(r, R_DST_HI, 32'h0000_FFFF);
-  ring_write(r, R_NODES, node_count(r));
-  ring_write(r, R_FAST, fast_ns);
-  ring_write(r, R_SLOW, slow_multiple);
-  ring_write(r, R_LEAD, lead_ns);
-  ring_write(r, R_GUARD, 32'd1000);
-  ring_write(r, R_TIMEOUT_NORMAL, timeout_ns);
-  ring_write(r, R_TIMEOUT_BROKEN, 2 * timeout_ns);
-endtask
+function automatic void set_ring(int unsigned r, int unsigned fast_ns, int unsigned slow_multiple,
+                                 int unsigned lead_ns, int unsigned timeout_ns);
+  registers.settings(r, node_count(r), fast_ns, slow_multiple, lead_ns, timeout_ns);
+endfunction
 
 task automatic start_ring(int unsigned r, longint ahead_ns = 60_000);
   longint start;
@@ -101,6 +84,7 @@ task automatic start_ring(int unsigned r, longint ahead_ns = 60_000);
   ring_write(r, R_START_LO, start[31:0]);
   ring_write(r, R_START_HI, start[63:32]);
   ring_write(r, R_CTRL, 32'h1);
+  sync_registers();
   model.rings[r].start(system_now());
   check(model.rings[r].first_cycle == 0, $sformatf("ring %0d start placed too late", r));
 endtask
@@ -109,9 +93,7 @@ endtask
 // are not taken for a break
 task automatic detection_off(int unsigned r);
   checks++;
-  lock_axil();
   guarded_write(16'(RING_WINDOW * (r + 1) + 16'h080), 32'h0000_0004, 4'hF, RESP_OKAY);
-  axil_lock = 1'b0;
 endtask
 
 // new outputs every cycle: a burst of random bytes over each area, then a
@@ -133,6 +115,7 @@ task automatic output_writer(int unsigned r, int unsigned offset, int unsigned c
     repeat (count) data.push_back(8'(random.next()));
     image_write(r, offset, data);
     ring_write(r, R_OUTPUT_COMMIT, 32'h1);
+    sync_registers();
     commit_done_ns[r] = system_now() + 200;
     check(commit_done_ns[r] < ring.swap_point(n) - 2_000, $sformatf(
           "ring %0d: outputs for cycle %0d committed too close to its swap point", r, n));

@@ -226,6 +226,7 @@ task automatic run_rings(longint unsigned last[RINGS], int unsigned span[RINGS])
     if (!ring_used[order[i]]) continue;
     wait_system(model.rings[order[i]].swap_point(last[order[i]] + 1) - 1_500);
     ring_write(order[i], R_CTRL, 32'h0);
+    sync_registers();
   end
   done = !wait_complete;
   while (!done) begin
@@ -643,6 +644,7 @@ task automatic test_c2();
         image_write(0, 16 * int'(n % 8), part);
         if (n % 4 == 0) begin
           ring_write(0, R_OUTPUT_COMMIT, 32'h1);
+          sync_registers();
           commit_done_ns[0] = system_now() + 200;
         end
       end
@@ -736,7 +738,6 @@ task automatic test_resets();
   for (int unsigned r = 0; r < RINGS; r++) ring_active[r] = 1'b0;
   rst_n = 1'b1;
   model.reset();
-  axil_lock = 1'b0;
   reg_check(16'h0000);
   reg_check(16'h0018);
   ring_check(0, R_CTRL);
