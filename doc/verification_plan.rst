@@ -183,7 +183,8 @@ generator that plays the main device on both ports of a ring, with no RTL.
        and a cut in the cable into S that ends the frame with no FCS
    * - ``phy``
      - each injected receive error (bad FCS, rx_er, truncation, runt,
-       oversize) and the PHY's checks of FCS and gap on the transmit side
+       oversize), preambles of 0 to 5 bytes with gaps of one byte, and the
+       PHY's checks of FCS and gap on the transmit side
    * - ``latch``
      - the worked example of "Fieldbus protocol", with node 2's time
        wrapping between its two latches
@@ -197,8 +198,10 @@ generator that plays the main device on both ports of a ring, with no RTL.
        segment 100
    * - ``axi``
      - four AXI managers with their own IDs against the AXI memory with a
-       shadow of every byte, wrapping and narrow bursts, error ranges, and
-       the AXI4-Lite manager with partial strobes and an error
+       shadow of every byte, wrapping and narrow bursts, error ranges, the
+       AXI4-Lite manager with partial strobes and an error, the memory's DMA
+       rules, and a reset in mid-traffic followed by an access in the first
+       cycle after it
 
 Top-level tests
 ~~~~~~~~~~~~~~~
