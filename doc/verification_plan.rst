@@ -470,7 +470,7 @@ the tests named here, and none has been measured on the block yet.
 The model self-test exercises the same measurements without the block, so a
 fault in a model is found before it is blamed on the RTL. Its figures check
 the models only. With the node-side loop of the ring model, the worst node of
-``make test TEST=models`` stayed 6.9 ns (seed 1) and 7.3 ns (seed 2) from
+``make test TEST=models`` stayed 7.0 ns (seed 1) and 7.0 ns (seed 2) from
 node 1 over 200 cycles, about 2 ns RMS, in both simulators.
 
 Known limits of the method
