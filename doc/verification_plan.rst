@@ -278,7 +278,9 @@ Top-level tests
    * - ``top_tags_full``
      - no copy returns, so 1,008 cyclic frames take every tag; each further
        frame is not launched, logs ``ERR_TAGS_EXHAUSTED`` (log full, drop
-       count) and counts in ``RING_NOT_LAUNCHED``
+       count) and counts in ``RING_NOT_LAUNCHED``. It sets a normal timeout
+       of 3 ms, above the 500 µs limit, because within the limit a ring
+       launches at most 774 frames per timeout and cannot empty its free list
      - exists, known failing (tag tracker)
    * - ``top_c4``
      - one held cycle keeps later returns in the receive buffer of S, below
@@ -287,7 +289,9 @@ Top-level tests
      - exists, known failing (tag tracker and return processor)
    * - ``top_rx_full``
      - as ``top_c4`` with a held cycle long enough to overflow the buffer:
-       ``ERR_BUFFER_FULL`` is logged, and every dropped copy counts as lost
+       ``ERR_BUFFER_FULL`` is logged, and every dropped copy counts as lost.
+       It sets a normal timeout of 1 ms, above the 500 µs limit, because
+       within the limit a held cycle lets at most 62.5 KB of returns gather
      - exists, known failing (as ``top_c4``)
    * - ``top_r4``
      - a lost copy with the broken timeout far above the normal one: its

@@ -447,7 +447,12 @@ class bdc_ref_ring;
     return RESP_OKAY;
   endfunction
 
-  // output image through the image port
+  // output image through the image port; a write burst is refused while a
+  // commit is pending
+  function logic [1:0] output_write_response();
+    return commit_pending ? RESP_SLVERR : RESP_OKAY;
+  endfunction
+
   function void write_output(int unsigned address, byte unsigned value);
     output_latest[address] = value;
   endfunction

@@ -228,10 +228,11 @@ task automatic image_access(bit write, logic [31:0] address, bytes_t data, int u
   image_results.delete(id);
 endtask
 
-task automatic image_write(int unsigned ring, int unsigned offset, bytes_t data,
-                           logic [1:0] expected = RESP_OKAY);
+task automatic image_write(int unsigned ring, int unsigned offset, bytes_t data);
   bytes_t result;
   bit ok;
+  logic [1:0] expected;
+  expected = model.rings[ring].output_write_response();
   checks++;
   image_access(1'b1, IMG_RING_WINDOW * ring + offset, data, 0, expected, result, ok);
   if (!ok) fail($sformatf("image write of ring %0d at %h got no response", ring, offset));

@@ -39,7 +39,7 @@ class bdc_tb_registers;
     /* verilator no_inline_task */
     queue_ring_write(r, 16'(int'(R_SLOT_WINDOW) + 8 * s), 32'(offset));
     queue_ring_write(r, 16'(int'(R_SLOT_WINDOW) + 8 * s + 4), {
-               valid, cycle_class, 4'h0, 10'(desc_count), 7'h0, 9'(first)});
+                     valid, cycle_class, 4'h0, 10'(desc_count), 7'h0, 9'(first)});
   endfunction
 
   function void desc(int unsigned r, int unsigned d, bdc_cmd_e command, logic [31:0] address,
@@ -68,6 +68,6 @@ class bdc_tb_registers;
     queue_ring_write(r, R_LEAD, lead_ns);
     queue_ring_write(r, R_GUARD, 32'd1000);
     queue_ring_write(r, R_TIMEOUT_NORMAL, timeout_ns);
-    queue_ring_write(r, R_TIMEOUT_BROKEN, 2 * timeout_ns);
+    queue_ring_write(r, R_TIMEOUT_BROKEN, 2 * timeout_ns < 500_000 ? 2 * timeout_ns : 500_000);
   endfunction
 endclass

@@ -259,7 +259,7 @@ task automatic test_tx();
   calibrate_time();
   check_images = 1'b0;
   set_ring(0, 50_000, 4, 12_000, 300_000);
-  set_ring(1, 31_250, 2, 8_000, 450_000);
+  set_ring(1, 31_250, 2, 12_000, 450_000);
   table_mixed(0, 50_000, 16);
   table_mixed(1, 31_250, 4);
   detection_off(0);
@@ -313,7 +313,7 @@ task automatic test_cyclic();
     ring_write(r, R_OUTPUT_COMMIT, 32'h1);
   end
   set_ring(0, 50_000, 4, 12_000, 300_000);
-  set_ring(1, 31_250, 2, 8_000, 450_000);
+  set_ring(1, 31_250, 2, 12_000, 450_000);
   table_mixed(0, 50_000, 16);
   table_mixed(1, 31_250, 4);
   detection_off(0);
@@ -351,7 +351,7 @@ task automatic test_launch();
   calibrate_time();
   check_images = 1'b0;
   for (int unsigned r = 0; r < RINGS; r++) begin
-    set_ring(r, 40_000 + 1_000 * r, 1, 6_000, 200_000);
+    set_ring(r, 40_000 + 1_000 * r, 1, 12_000, 200_000);
     set_desc(r, 0, CMD_NOP, 32'h0, 0, 0, 0, 0, 0);
     set_slot(r, 0, 0, 0, 1);
     for (int unsigned s = 1; s < 33; s++) begin
@@ -371,7 +371,7 @@ endtask
 // one small ring with a table of three frames; span is the input area used
 task automatic small_ring(int unsigned r, int unsigned nodes, int unsigned fast_ns,
                           int unsigned timeout_ns, int unsigned short_wkc = 0);
-  set_ring(r, fast_ns, 1, 8_000, timeout_ns);
+  set_ring(r, fast_ns, 1, 12_000, timeout_ns);
   set_desc(r, 0, CMD_BC_RD, 32'h0008_0000, nodes, 0, 0, 0, 2);
   set_desc(r, 1, CMD_LOG_RW, 32'h0001_0000, 3 * nodes, 0, 16 * nodes, 16, 16 * nodes);
   set_desc(r, 2, CMD_LOG_RD, 32'h0001_0000, nodes + short_wkc, 0, 0, 400, 16 * nodes);
@@ -427,7 +427,7 @@ task automatic test_lost();
   build_ring(1, 256, 4);
   wait_ready();
   calibrate_time();
-  set_ring(1, 31_250, 2, 8_000, 450_000);
+  set_ring(1, 31_250, 2, 12_000, 450_000);
   table_mixed(1, 31_250, 4);
   detection_off(1);
   for (int unsigned s = 0; s < 5; s++) hooks[1].plan[3][s] = FAULT_DROP;
@@ -446,7 +446,9 @@ task automatic test_lost();
 endtask
 
 // a full free list: no copy returns, so after 1,008 cyclic frames no tag is
-// left and every further frame is not launched and logged
+// left and every further frame is not launched and logged. The timeout is
+// above its 500 us limit on purpose, because within it a ring launches at most
+// 774 frames per timeout and cannot empty the free list.
 task automatic test_tags_full();
   longint unsigned last[RINGS];
   int unsigned span[RINGS];
@@ -456,7 +458,7 @@ task automatic test_tags_full();
   wait_ready();
   calibrate_time();
   check_images = 1'b0;
-  set_ring(0, 40_000, 1, 1_500, 3_000_000);
+  set_ring(0, 40_000, 1, 12_000, 3_000_000);
   set_desc(0, 0, CMD_NOP, 32'h0, 0, 0, 0, 0, 0);
   set_slot(0, 0, 0, 0, 1);
   for (int unsigned s = 1; s < SLOTS - 1; s++) set_slot(0, s, longint'(600 * s), 0, 1);
@@ -488,7 +490,9 @@ task automatic test_tags_full();
 endtask
 
 // a held cycle keeps later returns in the receive buffer of S: below its
-// 64 KiB all are kept (C4), above it copies are dropped and flagged
+// 64 KiB all are kept (C4), above it copies are dropped and flagged. The
+// overflowing run sets a timeout above its 500 us limit on purpose, because
+// within it a buffer receives at most 62.5 KB while a cycle is held.
 task automatic test_backlog(bit overflow);
   longint unsigned last[RINGS];
   int unsigned span[RINGS];
@@ -496,7 +500,7 @@ task automatic test_backlog(bit overflow);
   build_ring(0, 8, 16);
   wait_ready();
   calibrate_time();
-  set_ring(0, 50_000, 1, 8_000, overflow ? 1_000_000 : 600_000);
+  set_ring(0, 50_000, 1, 12_000, overflow ? 1_000_000 : 500_000);
   set_desc(0, 0, CMD_BC_RD, 32'h0008_0000, 8, 0, 0, 0, 2);
   set_slot(0, 0, 0, 0, 1);
   for (int unsigned k = 1; k < 4; k++) begin
@@ -538,7 +542,7 @@ task automatic test_r4();
   wait_ready();
   calibrate_time();
   small_ring(0, 8, 40_000, 150_000);
-  ring_write(0, R_TIMEOUT_BROKEN, 32'd5_000_000);
+  ring_write(0, R_TIMEOUT_BROKEN, 32'd500_000);
   hooks[0].plan[1][1] = FAULT_DROP;
   hooks[0].plan[2][2] = FAULT_DROP;
   start_ring(0);
@@ -564,7 +568,7 @@ task automatic test_r7();
   u_ring0.set_cable(1, 20.0, 0.0);
   wait_ready();
   calibrate_time();
-  set_ring(0, 200_000, 1, 30_000, 150_000);
+  set_ring(0, 200_000, 1, 20_000, 150_000);
   set_desc(0, 0, CMD_LOG_RD, 32'h0001_0000, 1, 0, 0, 0, 8);
   set_desc(0, 1, CMD_LOG_RD, 32'h0001_0008, 1, 0, 0, 16_360, 8);
   set_desc(0, 2, CMD_LOG_WR, 32'h0001_0000, 1, 0, 1400, 16_370, 0);
@@ -597,7 +601,7 @@ task automatic test_r8();
   build_ring(0, 1, 64);
   wait_ready();
   calibrate_time();
-  set_ring(0, 100_000, 1, 10_000, 80_000);
+  set_ring(0, 100_000, 1, 12_000, 80_000);
   set_desc(0, 0, CMD_LOG_RW, 32'h0001_0000, 3, 0, 32, 0, 32);
   set_desc(0, 1, CMD_LOG_RW, 32'h0001_0020, 3, 32, 32, 64, 32);
   set_slot(0, 0, 0, 0, 1);
@@ -767,7 +771,7 @@ task automatic test_random();
     longint offset;
     int unsigned in_offset;
     fast = 50_000 + 10_000 * random.below(3);
-    set_ring(r, fast, 1 + random.below(3), 8_000, 450_000);
+    set_ring(r, fast, 1 + random.below(3), 12_000, 450_000);
     slots = 2 + random.below(8);
     offset = 0;
     in_offset = 0;
