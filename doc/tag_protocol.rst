@@ -120,8 +120,9 @@ passed over. Every other copy is looked up.
 
 A forwarded copy is processed by the nodes past the break and normally comes
 back complete. Only the forwarded return is written, so no datagram is merged
-with its own earlier data. A forwarded copy is served regardless of the fill
-cycle, because forwarding writes no image.
+with its own earlier data. The forwarding decision is taken for a partial P
+copy of any cycle, because forwarding writes no image, and the forwarded
+return then waits for its cycle like any other copy.
 
 Deadlines
 ---------
@@ -146,10 +147,10 @@ Nodes and cycle numbers
 
 Every cyclic frame carries its cycle number in the fieldbus header. A node
 skips the writes of a frame whose cycle number is older than the one it last
-applied, but still inserts its inputs and counts the WKC. This can happen in
-two ways: a forwarded frame reaches the nodes past the break after the S copy
-of the next cycle, and during healing an old S copy turned back at the
-repaired segment reaches a node after a new frame.
+applied, but still inserts its inputs and counts the WKC. This happens when a
+forwarded frame reaches the nodes past the break after the S copy of the next
+cycle, and during healing when an old S copy turned back at the repaired
+segment reaches a node after a new frame.
 
 Healing
 -------
@@ -196,7 +197,6 @@ Decisions
 
 - The forwarded P copy is not written to the image, and the forwarded return
   is written whole.
-- Forwarding is decided at the head of P's queue for a copy of any cycle.
 - A node that skips the writes of an older cycle still counts the WKC, so the
   forwarded frame completes and its inputs land in their own cycle.
 - The return processor also compares the copy's cycle number with the
