@@ -132,10 +132,17 @@ module bdc_gmii_phy_model #(
       real period;
       @(posedge rx_clk);
       period = GMII_PERIOD / (1.0 + 1.0e-6 * ppm);
-      if (queue.size() > 0 && idle >= gap_bytes && link
-          && $realtime + queue[0].header_bytes * period >= queue[0].sfd_at - 0.001) begin
-        send_stream(queue.pop_front(), period);
-        idle = 1;
+      if (queue.size() > 0 && idle >= gap_bytes && $realtime + queue[0].header_bytes * period >= queue[0].sfd_at - 0.001)
+      begin
+        // a frame due while the link is down is lost, not kept for later
+        if (link) begin
+          send_stream(queue.pop_front(), period);
+          idle = 1;
+        end else begin
+          void'(queue.pop_front());
+          frames_cut++;
+          idle++;
+        end
       end else begin
         idle++;
       end
