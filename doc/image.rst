@@ -159,8 +159,10 @@ of the same channel wait behind a held one, as they would behind a low ready.
 The read engine walks one burst at a time and hands one beat per cycle to its
 image, beside an order queue that records where each beat's data will come
 from. Returned lines wait in one queue per ring image, sized by credits, and
-the read data channel takes them in burst order. Beats in an unmapped range,
-and beats of a FIXED burst, are answered by the port with zero data. The
+the read data channel takes them in burst order. The read data pins are
+driven straight from a register, and a second register takes the beat in
+flight when the manager stalls. Beats in an unmapped range, and beats of a
+FIXED burst, are answered by the port with zero data. The
 write engine writes each beat with its strobes, limited to the beat's byte
 lanes, and skips a beat whose strobes are all clear. The write response is
 queued when the last beat has entered the image's queue, ahead of every later

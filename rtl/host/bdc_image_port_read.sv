@@ -249,7 +249,6 @@ module bdc_image_port_read #(
   logic  beat_out_ready;
   logic  head_ready;
   beat_t beat_out;
-  beat_t beat_channel;
 
   assign head_ready = order_valid && (order_head.local_beat || source_valid[order_head.source]);
   assign order_pop  = head_ready && beat_out_ready;
@@ -266,26 +265,44 @@ module bdc_image_port_read #(
   assign beat_out.last = order_head.last;
   assign beat_out.data = order_head.local_beat ? '0 : source_head[order_head.source].rdata;
 
-  bdc_fifo #(
-      .data_t(beat_t),
-      .DEPTH (2)
-  ) u_channel (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (order_pop),
-      .in_ready (beat_out_ready),
-      .in_data  (beat_out),
-      .out_valid(r_valid),
-      .out_ready(r_ready),
-      .out_data (beat_channel),
-      .count    ()
-  );
+  // The read data pins are driven by a register with no multiplexer after
+  // it, and a second register takes the beat in flight when the manager
+  // stalls, so the pins meet the port's output delay.
+  beat_t channel_q;
+  beat_t skid_q;
+  logic  channel_valid_q;
+  logic  skid_valid_q;
+  logic  channel_load;
 
-  assign r_id   = beat_channel.id;
-  assign r_data = beat_channel.data;
-  assign r_resp = beat_channel.resp;
-  assign r_last = beat_channel.last;
+  assign beat_out_ready = !skid_valid_q;
+  assign channel_load   = !channel_valid_q || r_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      channel_valid_q <= 1'b0;
+      skid_valid_q    <= 1'b0;
+    end else if (channel_load) begin
+      channel_valid_q <= skid_valid_q || order_pop;
+      skid_valid_q    <= 1'b0;
+    end else if (order_pop) begin
+      skid_valid_q <= 1'b1;
+    end
+  end
+
+  // data registers are not reset
+  always_ff @(posedge clk) begin
+    if (channel_load && (skid_valid_q || order_pop)) begin
+      channel_q <= skid_valid_q ? skid_q : beat_out;
+    end else if (order_pop) begin
+      skid_q <= beat_out;
+    end
+  end
+
+  assign r_valid = channel_valid_q;
+  assign r_id    = channel_q.id;
+  assign r_data  = channel_q.data;
+  assign r_resp  = channel_q.resp;
+  assign r_last  = channel_q.last;
 
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -309,6 +326,9 @@ module bdc_image_port_read #(
 
   assert property (@(posedge clk) disable iff (!rst_n) burst_valid && !burst_ready |=> burst_valid)
   else $error("bdc_image_port_read: burst withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> channel_valid_q)
+  else $error("bdc_image_port_read: beat held behind an empty channel register");
 `endif
 
 endmodule
