@@ -253,6 +253,7 @@ module bdc_sched #(
   logic            running;
   logic            cursor_start;
   logic            enable_q;
+  logic            summing_q;
 
   // The enable is taken through a flop, so no output of the scheduler
   // depends on the settings input within the cycle.
@@ -269,14 +270,14 @@ module bdc_sched #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q <= RUN_IDLE;
+      summing_q <= 1'b0;
       start_ns_q <= '0;
       fast_ns_q <= '0;
       slow_multiple_q <= '0;
       lead_ns_q <= '0;
-      slow_ns_q <= '0;
-      slow_steps_q <= '0;
     end else if (!enable_q) begin
       run_q <= RUN_IDLE;
+      summing_q <= 1'b0;
     end else begin
       case (run_q)
         RUN_IDLE: begin
@@ -284,15 +285,13 @@ module bdc_sched #(
           fast_ns_q <= ctrl.fast_cycle_ns;
           slow_multiple_q <= (ctrl.slow_multiple == '0) ? 16'd1 : ctrl.slow_multiple;
           lead_ns_q <= ctrl.lead_ns;
-          slow_ns_q <= '0;
-          slow_steps_q <= '0;
           run_q <= RUN_SLOW_LENGTH;
+          summing_q <= 1'b1;
         end
         RUN_SLOW_LENGTH: begin
-          slow_ns_q <= slow_ns_q + fast_ns_q;
-          slow_steps_q <= slow_steps_q + 1'b1;
           if (slow_steps_q + 1'b1 == slow_multiple_q) begin
             run_q <= RUN_START;
+            summing_q <= 1'b0;
           end
         end
         RUN_START: begin
@@ -301,6 +300,21 @@ module bdc_sched #(
         default: begin
         end
       endcase
+    end
+  end
+
+  // The sum steps on its own flag, which keeps the state decode off the
+  // carry chain.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slow_ns_q <= '0;
+      slow_steps_q <= '0;
+    end else if (summing_q) begin
+      slow_ns_q <= slow_ns_q + fast_ns_q;
+      slow_steps_q <= slow_steps_q + 1'b1;
+    end else if (run_q == RUN_IDLE) begin
+      slow_ns_q <= '0;
+      slow_steps_q <= '0;
     end
   end
 
@@ -828,6 +842,9 @@ module bdc_sched #(
   assert property (@(posedge clk) disable iff (!rst_n) running && build_done |->
                    resolved_count_q != fired_count_q)
   else $error("bdc_sched: build done without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) summing_q == (run_q == RUN_SLOW_LENGTH))
+  else $error("bdc_sched: sum flag out of step with the state");
 
   assert property (@(posedge clk) disable iff (!rst_n) fire |-> next_valid_q)
   else $error("bdc_sched: fire without an item");
