@@ -747,7 +747,7 @@ module bdc_top_smoke_tb;
         logic [15:0] wkc;
         int offset;
         offset = loop_descs[d].in_offset;
-        axi_read(32'(offset), line, response);
+        axi_read(32'h0000_4000 + 32'(offset), line, response);
         for (int i = 0; i < loop_descs[d].in_len; i++) begin
           if (line[8*i+:8] !== input_pattern(loop_descs[d].address, i)) begin
             fail($sformatf("input byte %0d of datagram %0d reads %h", i, d, line[8*i+:8]));
