@@ -1,0 +1,584 @@
+// The model counts in int and longint from narrower fields, which widens on purpose.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
+module bdc_tag_tracker_tb;
+
+  import bdc_pkg::*;
+
+  `include "bdc_common_tb_random.svh"
+
+  localparam bdc_cfg_t Cfg = BDC_CFG_DEFAULT;
+  localparam int unsigned Tags = Cfg.tags;
+  localparam int unsigned Sources = 1 + COPIES;
+  localparam int unsigned CountWidth = $clog2(Tags + 1);
+  localparam longint Watchdog = 4_000_000;
+  localparam longint OverdueNs = 20_000;
+  localparam longint CompleteLagCycles = 16;
+  localparam int unsigned ClearCycles = 1100;
+  localparam int unsigned BuilderSource = 0;
+  // every frame retires well within the 32 cycles that the tracker counts
+  localparam longint CyclePeriodNs = 600;
+
+  // ---------------------------------------------------------------------
+  // clock, reset and system time
+
+  logic          clk;
+  logic          rst_n;
+  longint        cycle_count;
+  logic   [63:0] now_ns;
+  int            tick_remainder;
+  int            seed;
+  int            errors;
+  logic   [31:0] state;
+  int            cycles_completed;
+  string         phase;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.0415 clk = ~clk;
+  end
+
+  // 25/12 ns a tick, kept exact
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (tick_remainder == 11) begin
+      now_ns <= now_ns + 3;
+      tick_remainder <= 0;
+    end else begin
+      now_ns <= now_ns + 2;
+      tick_remainder <= tick_remainder + 1;
+    end
+  end
+
+  function automatic int unsigned random_below(int unsigned limit);
+    return (limit == 0) ? 0 : tb_random(state) % limit;
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return random_below(100) < percent;
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    $display("FAIL %0t cycle %0d [%s]: %s", $time, cycle_count, phase, message);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // design
+
+  bdc_ring_ctrl_t                       ctrl;
+  logic                                 broken;
+  logic                                 ready;
+  logic                                 alloc_valid;
+  logic                                 alloc_ready;
+  bdc_tag_alloc_req_t                   alloc;
+  logic                                 alloc_rsp_valid;
+  bdc_tag_alloc_rsp_t                   alloc_rsp;
+  logic                                 report_valid         [Sources];
+  logic                                 report_ready         [Sources];
+  bdc_launch_report_t                   report               [Sources];
+  logic                                 lookup_valid;
+  logic                                 lookup_ready;
+  bdc_tag_lookup_req_t                  lookup;
+  logic                                 lookup_rsp_valid;
+  bdc_tag_lookup_rsp_t                  lookup_rsp;
+  logic                                 update_valid;
+  logic                                 update_ready;
+  bdc_tag_update_t                      update;
+  logic                                 retire_valid;
+  logic                                 retire_ready;
+  bdc_tag_retire_t                      retire;
+  logic                                 cycle_closed_valid;
+  bdc_cycle_event_t                     cycle_closed;
+  logic                                 cycle_complete_valid;
+  logic                [   CYCLE_W-1:0] cycle_complete;
+  logic                [CountWidth-1:0] tags_free;
+  logic                [CountWidth-1:0] tags_live;
+  logic                [CountWidth-1:0] bank_outstanding     [      2];
+  logic                                 idle;
+  logic                                 deadlines_full;
+
+  bdc_tag_tracker #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctrl                (ctrl),
+      .now_ns              (now_ns),
+      .broken              (broken),
+      .ready               (ready),
+      .alloc_valid         (alloc_valid),
+      .alloc_ready         (alloc_ready),
+      .alloc               (alloc),
+      .alloc_rsp_valid     (alloc_rsp_valid),
+      .alloc_rsp           (alloc_rsp),
+      .report_valid        (report_valid),
+      .report_ready        (report_ready),
+      .report              (report),
+      .lookup_valid        (lookup_valid),
+      .lookup_ready        (lookup_ready),
+      .lookup              (lookup),
+      .lookup_rsp_valid    (lookup_rsp_valid),
+      .lookup_rsp          (lookup_rsp),
+      .update_valid        (update_valid),
+      .update_ready        (update_ready),
+      .update              (update),
+      .retire_valid        (retire_valid),
+      .retire_ready        (retire_ready),
+      .retire              (retire),
+      .cycle_closed_valid  (cycle_closed_valid),
+      .cycle_closed        (cycle_closed),
+      .cycle_complete_valid(cycle_complete_valid),
+      .cycle_complete      (cycle_complete),
+      .tags_free           (tags_free),
+      .tags_live           (tags_live),
+      .bank_outstanding    (bank_outstanding),
+      .idle                (idle),
+      .deadlines_full      (deadlines_full)
+  );
+
+  `include "bdc_tag_tracker_tb_model.svh"
+
+  // ---------------------------------------------------------------------
+  // scenario settings, changed by the phases
+
+  bit          traffic;
+  int unsigned frames_max;
+  int unsigned acyclic_percent;
+  int unsigned dual_percent;
+  int unsigned fail_percent;
+  int unsigned return_percent;
+  int unsigned complete_percent;
+  int unsigned forward_percent;
+  int unsigned late_percent;
+  int unsigned stale_percent;
+  int unsigned retire_percent;
+  int unsigned source_percent;
+  int unsigned lookup_percent;
+  int unsigned hold_max;
+  int unsigned return_delay_ns;
+  int unsigned lead_ns;
+  bit          hold_closing;
+  bit          returns_paused;
+  bit          close_request;
+  bit          same_tag_lookups;
+
+  task automatic default_scenario();
+    traffic = 1'b0;
+    frames_max = 6;
+    acyclic_percent = 10;
+    dual_percent = 0;
+    fail_percent = 10;
+    return_percent = 85;
+    complete_percent = 60;
+    forward_percent = 0;
+    late_percent = 5;
+    stale_percent = 5;
+    retire_percent = 80;
+    source_percent = 70;
+    lookup_percent = 70;
+    hold_max = 8;
+    return_delay_ns = 1500;
+    lead_ns = 400;
+    hold_closing = 1'b0;
+    returns_paused = 1'b0;
+    close_request = 1'b0;
+    same_tag_lookups = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // stimulus queues
+
+  typedef struct {
+    bdc_tag_alloc_req_t request;
+    int                 fate[COPIES];
+    longint             delay[COPIES];
+    bit                 complete[COPIES];
+  } alloc_item_t;
+
+  // copy fates
+  localparam int unsigned FateSilent = 0;
+  localparam int unsigned FateReturn = 1;
+  localparam int unsigned FateBuildLate = 2;
+  localparam int unsigned FateAborted = 3;
+
+  typedef struct {
+    bdc_launch_report_t report;
+    longint             at;
+  } report_item_t;
+
+  typedef struct {
+    int               tag;
+    logic [GEN_W-1:0] gen;
+    logic             copy;
+    bit               complete;
+    bit               stale;
+    longint           at;
+  } return_item_t;
+
+  typedef struct {
+    return_item_t    item;
+    bit              answered;
+    bit              valid;
+    longint          hold_until;
+    bdc_tag_update_t update;
+  } lookup_item_t;
+
+  alloc_item_t         alloc_script     [      $];
+  alloc_item_t         alloc_current;
+  report_item_t        report_queue     [Sources] [$];
+  return_item_t        return_queue     [      $];
+  lookup_item_t        lookup_flight    [      $];
+  logic         [31:0] launch_cycle;
+  int                  frames_left;
+  bit                  alloc_waiting;
+  bit                  lookup_expected;
+  int                  lookup_index;
+  longint              cycle_started_ns;
+
+  function automatic alloc_item_t random_alloc(bdc_frame_kind_e kind);
+    alloc_item_t item;
+    item.request = '0;
+    item.request.kind = kind;
+    item.request.slot = random_below(64);
+    item.request.cycle = launch_cycle;
+    item.request.bank = random_below(2);
+    item.request.launch_ns = now_ns + lead_ns + random_below(200);
+    item.request.epoch = random_below(256);
+    item.request.broken = broken;
+    if (chance(dual_percent)) item.request.expected = 2'b11;
+    else item.request.expected = chance(50) ? 2'b10 : 2'b01;
+    for (int c = 0; c < COPIES; c++) begin
+      item.fate[c] = FateSilent;
+      if (chance(fail_percent)) item.fate[c] = chance(50) ? FateBuildLate : FateAborted;
+      else if (chance(return_percent)) item.fate[c] = FateReturn;
+      item.complete[c] = chance(complete_percent);
+      item.delay[c] = lead_ns + random_below(return_delay_ns);
+      if (chance(late_percent)) begin
+        item.delay[c] = (broken ? ctrl.timeout_broken_ns : ctrl.timeout_normal_ns) +
+            lead_ns + random_below(2000);
+      end
+    end
+    return item;
+  endfunction
+
+  // reports and returns follow from the fate of each copy
+  function automatic void launch_frame(alloc_item_t item, bdc_tag_alloc_rsp_t response);
+    for (int c = 0; c < COPIES; c++) begin
+      report_item_t entry;
+      if (!item.request.expected[c]) continue;
+      entry.report = '0;
+      entry.report.tag = response.tag;
+      entry.report.gen = response.gen;
+      entry.report.copy = c;
+      entry.report.slot = item.request.slot;
+      entry.report.cycle = item.request.cycle;
+      entry.at = cycle_count + random_below(40);
+      if (!response.ok) begin
+        entry.report.tag = '0;
+        entry.report.gen = '0;
+        entry.report.no_tag = 1'b1;
+        report_queue[BuilderSource].push_back(entry);
+        continue;
+      end
+      case (item.fate[c])
+        FateBuildLate: begin
+          entry.report.late = 1'b1;
+          report_queue[BuilderSource].push_back(entry);
+        end
+        FateAborted: begin
+          entry.report.aborted = 1'b1;
+          report_queue[1+c].push_back(entry);
+        end
+        default: begin
+          entry.report.launched  = 1'b1;
+          entry.report.sfd_count = random_below(1000);
+          report_queue[1+c].push_back(entry);
+        end
+      endcase
+      if (item.fate[c] == FateReturn) begin
+        return_item_t back;
+        back.tag = response.tag;
+        back.gen = response.gen;
+        back.copy = c;
+        back.complete = item.complete[c];
+        back.stale = 1'b0;
+        back.at = longint'(now_ns) + item.delay[c];
+        return_queue.push_back(back);
+      end
+    end
+  endfunction
+
+  function automatic bit tag_looked_up(int t);
+    foreach (lookup_flight[i]) if (lookup_flight[i].item.tag == t) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // monitor and drivers, one block so that the model sees every handshake of
+  // an edge before the drivers move
+
+  logic [CountWidth-1:0] bank_expected[2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_valid <= 1'b0;
+      for (int s = 0; s < Sources; s++) report_valid[s] <= 1'b0;
+      lookup_valid <= 1'b0;
+      update_valid <= 1'b0;
+      retire_ready <= 1'b0;
+      cycle_closed_valid <= 1'b0;
+      alloc_waiting   = 1'b0;
+      lookup_expected = 1'b0;
+      if (alloc_ready || lookup_ready || update_ready || retire_valid || report_ready[0] ||
+          report_ready[1] || report_ready[2] || ready) begin
+        fail("a port is ready or valid in reset");
+      end
+    end else begin
+      // ports stay shut until the clear has ended
+      if (!ready && (alloc_ready || lookup_ready || update_ready || report_ready[0] ||
+                     report_ready[1] || report_ready[2])) begin
+        fail("a port is ready before the clear has ended");
+      end
+
+      // -------------------------------------------------------------------
+      // handshakes of this edge
+
+      if (alloc_valid && alloc_ready) begin
+        model_alloc_request(alloc);
+        alloc_waiting = 1'b1;
+      end
+
+      if (alloc_rsp_valid) begin
+        if (!alloc_waiting) fail("allocation response without a request");
+        model_alloc_response(alloc_current.request, alloc_rsp);
+        launch_frame(alloc_current, alloc_rsp);
+        alloc_waiting = 1'b0;
+        if (alloc_current.request.kind == KIND_CYCLIC) frames_left--;
+      end
+
+      for (int s = 0; s < Sources; s++) begin
+        if (report_valid[s] && report_ready[s]) begin
+          model_report(report[s]);
+          void'(report_queue[s].pop_front());
+        end
+      end
+
+      if (lookup_expected) begin
+        if (!lookup_rsp_valid) fail("lookup answered late");
+      end else if (lookup_rsp_valid) begin
+        fail("lookup response without a lookup");
+      end
+      if (lookup_expected && lookup_rsp_valid) begin
+        lookup_item_t entry;
+        bdc_tag_lookup_req_t asked;
+        entry = lookup_flight[lookup_index];
+        asked.tag = entry.item.tag;
+        asked.gen = entry.item.gen;
+        model_lookup(asked, lookup_rsp);
+        entry.answered = 1'b1;
+        entry.valid = lookup_rsp.valid;
+        entry.hold_until = cycle_count + random_below(hold_max + 1);
+        entry.update = '0;
+        entry.update.tag = entry.item.tag;
+        entry.update.gen = entry.item.gen;
+        if (lookup_rsp.valid && !entry.item.stale) begin
+          bdc_tag_rec_t rec;
+          rec = model_tags[entry.item.tag].rec;
+          if (!entry.item.complete && entry.item.copy == 1'b0 && !rec.expected[1] &&
+              !rec.forwarded && chance(
+                  forward_percent
+              )) begin
+            return_item_t again;
+            entry.update.forwarded = 1'b1;
+            again = entry.item;
+            again.complete = chance(80);
+            again.at = longint'(now_ns) + 200 + random_below(return_delay_ns);
+            return_queue.push_back(again);
+          end else if (rec.expected[entry.item.copy] && !rec.returned[entry.item.copy]) begin
+            entry.update.returned[entry.item.copy] = 1'b1;
+            entry.update.complete = entry.item.complete;
+          end
+        end
+        lookup_flight[lookup_index] = entry;
+      end
+      lookup_expected = 1'b0;
+
+      if (lookup_valid && lookup_ready) begin
+        lookup_expected = 1'b1;
+        lookup_index = lookup_flight.size() - 1;
+      end
+
+      if (update_valid && update_ready) begin
+        if (lookup_flight.size() == 0 || !lookup_flight[0].answered ||
+            lookup_flight[0].update.tag != update.tag) begin
+          fail("update out of lookup order in the test");
+        end
+        model_update(update);
+        void'(lookup_flight.pop_front());
+        if (lookup_expected) lookup_index--;
+      end
+
+      if (retire_valid && retire_ready) model_retire(retire);
+      if (cycle_closed_valid) model_closed(cycle_closed);
+      if (cycle_complete_valid) model_complete(cycle_complete);
+
+      // outputs registered from the last edge's handshakes
+      for (int b = 0; b < 2; b++) begin
+        if (bank_outstanding[b] != bank_expected[b]) begin
+          fail($sformatf(
+               "bank %0d outstanding %0d, expected %0d", b, bank_outstanding[b], bank_expected[b]));
+        end
+        bank_expected[b] = model_bank[b];
+      end
+
+      model_deadline_step();
+      if (cycle_count % 32 == 0) model_overdue();
+      model_idle_check();
+
+      // -------------------------------------------------------------------
+      // drivers
+
+      // builder: one allocation at a time, the closed event after the last
+      cycle_closed_valid <= 1'b0;
+      if (!alloc_valid || alloc_ready) begin
+        alloc_valid <= 1'b0;
+        if (!alloc_waiting && !(alloc_valid && alloc_ready)) begin
+          if (alloc_script.size() > 0) begin
+            alloc_current = alloc_script.pop_front();
+            alloc_valid <= 1'b1;
+            alloc <= alloc_current.request;
+          end else if (traffic && frames_left > 0 && chance(30)) begin
+            alloc_current = random_alloc(
+                chance(acyclic_percent) ? (chance(50) ? KIND_ACYCLIC : KIND_DC) : KIND_CYCLIC);
+            alloc_valid <= 1'b1;
+            alloc <= alloc_current.request;
+          end else if ((traffic && frames_left == 0 && !hold_closing && chance(
+                  20
+              ) && longint'(now_ns) - cycle_started_ns >= CyclePeriodNs) || close_request) begin
+            cycle_started_ns = longint'(now_ns);
+            close_request = 1'b0;
+            cycle_closed_valid <= 1'b1;
+            cycle_closed.cycle <= launch_cycle;
+            cycle_closed.slow_boundary <= 1'b0;
+            cycle_closed.bank <= 1'b0;
+            launch_cycle = launch_cycle + 1;
+            frames_left  = random_below(frames_max + 1);
+          end
+        end
+      end
+
+      // launch reports, each source in its own order
+      for (int s = 0; s < Sources; s++) begin
+        if (!report_valid[s] || report_ready[s]) begin
+          report_valid[s] <= 1'b0;
+          if (report_queue[s].size() > 0 && report_queue[s][0].at <= cycle_count && chance(
+                  source_percent
+              )) begin
+            report_valid[s] <= 1'b1;
+            report[s] <= report_queue[s][0].report;
+          end
+        end
+      end
+
+      // return processor: up to two lookups before their updates
+      if (!lookup_valid || lookup_ready) begin
+        lookup_valid <= 1'b0;
+        if (lookup_flight.size() < 2 && !(lookup_valid && lookup_ready) && chance(
+                lookup_percent
+            )) begin
+          int pick;
+          pick = -1;
+          if (!returns_paused) begin
+            foreach (return_queue[i]) begin
+              if (return_queue[i].at <= longint'(now_ns) && (same_tag_lookups || !tag_looked_up(
+                      return_queue[i].tag
+                  ))) begin
+                pick = i;
+                break;
+              end
+            end
+          end
+          if (pick >= 0) begin
+            lookup_item_t entry;
+            entry = '{default: '0};
+            entry.item = return_queue[pick];
+            return_queue.delete(pick);
+            lookup_flight.push_back(entry);
+            lookup_valid <= 1'b1;
+            lookup.tag   <= entry.item.tag;
+            lookup.gen   <= entry.item.gen;
+          end else if (traffic && chance(stale_percent)) begin
+            lookup_item_t entry;
+            entry = '{default: '0};
+            entry.item.tag = random_below(Tags);
+            entry.item.gen = random_below(16);
+            entry.item.copy = random_below(2);
+            entry.item.stale = 1'b1;
+            if (!tag_looked_up(entry.item.tag)) begin
+              lookup_flight.push_back(entry);
+              lookup_valid <= 1'b1;
+              lookup.tag   <= entry.item.tag;
+              lookup.gen   <= entry.item.gen;
+            end
+          end
+        end
+      end
+
+      if (!update_valid || update_ready) begin
+        update_valid <= 1'b0;
+        if (lookup_flight.size() > 0 && lookup_flight[0].answered &&
+            lookup_flight[0].hold_until <= cycle_count) begin
+          update_valid <= 1'b1;
+          update <= lookup_flight[0].update;
+        end
+      end
+
+      retire_ready <= chance(retire_percent);
+    end
+  end
+
+  `include "bdc_tag_tracker_tb_phases.svh"
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    state = tb_seed(seed, 0);
+    errors = 0;
+    cycle_count = 0;
+    now_ns = 64'd1_000_000 + random_below(1000);
+    tick_remainder = 0;
+    cycles_completed = 0;
+    retired_count = '{0, 0, 0};
+    default_scenario();
+    ctrl = '0;
+    ctrl.timeout_normal_ns = 3000;
+    ctrl.timeout_broken_ns = 6000;
+    broken = 1'b0;
+    model_reset();
+    bank_expected = '{0, 0};
+    launch_cycle = 32'hFFFF_FFF0 + random_below(8);
+    frames_left = 0;
+    alloc_valid = 1'b0;
+    lookup_valid = 1'b0;
+    update_valid = 1'b0;
+    retire_ready = 1'b0;
+    cycle_closed_valid = 1'b0;
+    for (int s = 0; s < Sources; s++) report_valid[s] = 1'b0;
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
+    run_phases();
+    $display("retired %0d complete, %0d lost, %0d not launched, %0d cycles completed",
+             retired_count[0], retired_count[1], retired_count[2], cycles_completed);
+    if (errors == 0) $display("PASS bdc_tag_tracker_tb seed %0d", seed);
+    else $display("FAIL bdc_tag_tracker_tb seed %0d: %0d errors", seed, errors);
+    $finish;
+  end
+
+  initial begin
+    wait (cycle_count == Watchdog);
+    $display("FAIL bdc_tag_tracker_tb: watchdog at %0d cycles in phase %s", Watchdog, phase);
+    $finish;
+  end
+
+endmodule

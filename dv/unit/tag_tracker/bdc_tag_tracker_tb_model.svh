@@ -1,0 +1,361 @@
+// tracker model: tags, free list, deadline queue and cycles, kept from the
+// handshakes seen at the ports
+
+localparam int unsigned OutcomeComplete = 1;
+localparam int unsigned OutcomeLost = 2;
+localparam int unsigned OutcomeNotLaunched = 4;
+
+typedef struct {
+  bit               live;
+  logic [GEN_W-1:0] gen;
+  bdc_tag_rec_t     rec;
+  bit               extended;
+  int               serial;
+  int               owned;
+  int               allowed;
+  longint           allowed_since;
+  bit               lost_due;
+} model_tag_t;
+
+typedef struct {
+  int               tag;
+  logic [GEN_W-1:0] gen;
+} model_free_t;
+
+// deadline FIFOs: launch in normal mode, launch in broken mode, extension,
+// forwarding
+localparam int unsigned QueueNormal = 0;
+localparam int unsigned QueueBroken = 1;
+localparam int unsigned QueueExtension = 2;
+localparam int unsigned QueueForwarding = 3;
+localparam int unsigned Queues = 4;
+
+typedef struct {
+  int     tag;
+  int     serial;
+  longint deadline;
+} model_deadline_t;
+
+model_tag_t model_tags[Tags];
+model_free_t model_free[$];
+model_deadline_t model_deadlines[Queues][$];
+int model_serial;
+longint model_bank[2];
+int model_cycle_count[longint];
+bit model_seeded;
+logic [31:0] model_head;
+logic [31:0] model_closed_next;
+longint model_head_ready_since;
+int model_cyclic_live;
+int retired_count[3];
+
+function automatic void model_reset();
+  model_free.delete();
+  for (int q = 0; q < Queues; q++) model_deadlines[q].delete();
+  model_cycle_count.delete();
+  for (int t = 0; t < Tags; t++) begin
+    model_tags[t] = '{default: '0};
+    model_free.push_back('{tag: t, gen: '0});
+  end
+  model_serial = 0;
+  model_bank[0] = 0;
+  model_bank[1] = 0;
+  model_seeded = 1'b0;
+  model_head = '0;
+  model_closed_next = '0;
+  model_head_ready_since = -1;
+  model_cyclic_live = 0;
+endfunction
+
+function automatic int cycle_outstanding(logic [31:0] cycle);
+  return model_cycle_count.exists(longint'(cycle)) ? model_cycle_count[longint'(cycle)] : 0;
+endfunction
+
+function automatic void model_push_deadline(int queue, int t, longint deadline);
+  model_serial++;
+  model_tags[t].serial = model_serial;
+  model_deadlines[queue].push_back('{tag: t, serial: model_serial, deadline: deadline});
+endfunction
+
+function automatic void model_allow(int t, int outcome);
+  if (model_tags[t].allowed == 0) model_tags[t].allowed_since = longint'(now_ns);
+  model_tags[t].allowed |= outcome;
+endfunction
+
+// a retirement the design has certainly made, as opposed to a deadline that
+// it may not have reached yet
+function automatic bit model_settled(int t);
+  return (model_tags[t].allowed & (OutcomeComplete | OutcomeNotLaunched)) != 0;
+endfunction
+
+function automatic bit model_current(model_deadline_t entry);
+  return model_tags[entry.tag].live && model_tags[entry.tag].serial == entry.serial &&
+      !model_settled(entry.tag) && (model_tags[entry.tag].allowed & OutcomeLost) == 0;
+endfunction
+
+// cycle bookkeeping follows the first cycle event after an idle, disabled ring
+function automatic void model_seed(logic [31:0] cycle);
+  if (!model_seeded) begin
+    model_seeded = 1'b1;
+    model_head = cycle;
+    model_closed_next = cycle;
+  end
+endfunction
+
+function automatic void model_alloc_request(bdc_tag_alloc_req_t request);
+  if (request.kind == KIND_CYCLIC) model_seed(request.cycle);
+endfunction
+
+function automatic void model_alloc_response(bdc_tag_alloc_req_t request,
+                                             bdc_tag_alloc_rsp_t response);
+  int     free_needed;
+  bit     ok;
+  int     t;
+  longint timeout;
+  free_needed = (request.kind == KIND_CYCLIC) ? Cfg.reserved_tags + 1 : 1;
+  ok = model_free.size() >= free_needed;
+  if (response.ok != ok) begin
+    fail($sformatf(
+         "allocation ok %0d with %0d tags free, expected %0d", response.ok, model_free.size(), ok));
+    return;
+  end
+  if (!ok) return;
+  if (response.tag != model_free[0].tag[TAG_W-1:0] || response.gen != model_free[0].gen) begin
+    fail($sformatf(
+         "allocated tag %0d gen %0d, expected tag %0d gen %0d",
+         response.tag,
+         response.gen,
+         model_free[0].tag,
+         model_free[0].gen
+         ));
+  end
+  t = response.tag;
+  if (model_tags[t].live) fail($sformatf("tag %0d allocated while in flight", t));
+  void'(model_free.pop_front());
+  model_tags[t] = '{default: '0};
+  model_tags[t].live = 1'b1;
+  model_tags[t].gen = response.gen;
+  model_tags[t].rec.kind = request.kind;
+  model_tags[t].rec.slot = request.slot;
+  model_tags[t].rec.cycle = request.cycle;
+  model_tags[t].rec.bank = request.bank;
+  model_tags[t].rec.launch_ns = request.launch_ns;
+  model_tags[t].rec.epoch = request.epoch;
+  model_tags[t].rec.expected = request.expected;
+  model_tags[t].rec.broken = request.broken;
+  timeout = request.broken ? ctrl.timeout_broken_ns : ctrl.timeout_normal_ns;
+  model_push_deadline(request.broken ? QueueBroken : QueueNormal, t,
+                      longint'(request.launch_ns) + timeout);
+  if (request.kind == KIND_CYCLIC) begin
+    model_cycle_count[longint'(request.cycle)] = cycle_outstanding(request.cycle) + 1;
+    model_bank[request.bank]++;
+    model_cyclic_live++;
+  end
+endfunction
+
+function automatic void model_report(bdc_launch_report_t report);
+  int t;
+  if (report.no_tag || report.launched) return;
+  t = report.tag;
+  if (!model_tags[t].live || model_tags[t].gen != report.gen || model_settled(t)) return;
+  if (model_tags[t].owned > 0) fail($sformatf("report of tag %0d taken while it is looked up", t));
+  model_tags[t].rec.expected[report.copy] = 1'b0;
+  if (model_tags[t].rec.expected == '0) begin
+    model_allow(t, OutcomeNotLaunched);
+  end else if (model_tags[t].rec.returned == model_tags[t].rec.expected) begin
+    model_allow(t, OutcomeComplete);
+  end
+endfunction
+
+// a copy answered valid may meet a deadline that the model already passed
+function automatic void model_lookup(bdc_tag_lookup_req_t request, bdc_tag_lookup_rsp_t response);
+  int t;
+  bit may_be_valid;
+  bit may_be_invalid;
+  t = request.tag;
+  may_be_valid = model_tags[t].live && model_tags[t].gen == request.gen && !model_settled(t);
+  may_be_invalid = !model_tags[t].live || model_tags[t].gen != request.gen ||
+      model_tags[t].allowed != 0;
+  if (response.valid && !may_be_valid) begin
+    fail($sformatf("lookup of tag %0d gen %0d answered valid", t, request.gen));
+  end
+  if (!response.valid && !may_be_invalid) begin
+    fail($sformatf("lookup of tag %0d gen %0d answered not valid", t, request.gen));
+  end
+  if (response.valid && may_be_valid) begin
+    if (response.rec !== model_tags[t].rec) begin
+      fail($sformatf("lookup of tag %0d: record %p, expected %p", t, response.rec, model_tags[t].rec
+           ));
+    end
+    if ((model_tags[t].allowed & OutcomeLost) != 0) begin
+      model_tags[t].allowed  = 0;
+      model_tags[t].lost_due = 1'b1;
+    end
+  end
+  if (response.valid && !response.live) fail($sformatf("lookup of tag %0d valid but not live", t));
+  if (response.live != model_tags[t].live &&
+      !(model_tags[t].live && model_tags[t].allowed != 0)) begin
+    fail($sformatf("lookup of tag %0d: live %0d, expected %0d", t, response.live, model_tags[t].live
+         ));
+  end
+  model_tags[t].owned++;
+endfunction
+
+function automatic void model_update(bdc_tag_update_t update);
+  int t;
+  t = update.tag;
+  if (model_tags[t].owned == 0) fail($sformatf("update of tag %0d without a lookup", t));
+  else model_tags[t].owned--;
+  if (!model_tags[t].live || model_tags[t].gen != update.gen || model_settled(t)) return;
+  if (update.forwarded) begin
+    model_tags[t].rec.forwarded = 1'b1;
+    model_push_deadline(QueueForwarding, t, longint'(now_ns) + longint'(ctrl.timeout_broken_ns));
+    model_tags[t].lost_due = 1'b0;
+  end
+  model_tags[t].rec.returned |= update.returned & model_tags[t].rec.expected;
+  if (update.complete || (update.returned != '0 &&
+                          model_tags[t].rec.returned == model_tags[t].rec.expected)) begin
+    model_tags[t].allowed = 0;
+    model_allow(t, OutcomeComplete);
+  end else if (model_tags[t].lost_due && model_tags[t].owned == 0) begin
+    model_allow(t, OutcomeLost);
+  end
+endfunction
+
+function automatic void model_retire(bdc_tag_retire_t retire);
+  int t;
+  int outcome;
+  t = retire.tag;
+  if (!model_tags[t].live || model_tags[t].gen != retire.gen) begin
+    fail($sformatf("retirement of tag %0d gen %0d that is not in flight", t, retire.gen));
+    return;
+  end
+  outcome = retire.lost ? OutcomeLost :
+      (retire.rec.expected == '0 ? OutcomeNotLaunched : OutcomeComplete);
+  if ((model_tags[t].allowed & outcome) == 0) begin
+    fail($sformatf(
+         "tag %0d retired with outcome %0d, allowed %0d", t, outcome, model_tags[t].allowed));
+  end
+  if (outcome == OutcomeLost) begin
+    // a report may have cleared a copy after the design retired the tag
+    if ((retire.rec.expected & ~model_tags[t].rec.expected) != '0 &&
+        (model_tags[t].allowed & ~OutcomeLost) == 0) begin
+      fail($sformatf(
+           "tag %0d retired lost with expected %b, expected %b",
+           t,
+           retire.rec.expected,
+           model_tags[t].rec.expected
+           ));
+    end
+    if (retire.rec.returned !== model_tags[t].rec.returned ||
+        retire.rec.forwarded !== model_tags[t].rec.forwarded ||
+        retire.rec.launch_ns !== model_tags[t].rec.launch_ns ||
+        retire.rec.cycle !== model_tags[t].rec.cycle) begin
+      fail($sformatf(
+           "tag %0d retired lost with record %p, expected %p", t, retire.rec, model_tags[t].rec));
+    end
+  end else if (retire.rec !== model_tags[t].rec) begin
+    fail($sformatf("tag %0d retired with record %p, expected %p", t, retire.rec, model_tags[t].rec
+         ));
+  end
+  if (outcome == OutcomeComplete) retired_count[0]++;
+  else if (outcome == OutcomeLost) retired_count[1]++;
+  else retired_count[2]++;
+  model_tags[t].live = 1'b0;
+  model_tags[t].allowed = 0;
+  model_free.push_back('{tag: t, gen: retire.gen + 1'b1});
+  if (model_tags[t].rec.kind == KIND_CYCLIC) begin
+    model_cycle_count[longint'(model_tags[t].rec.cycle)] =
+        cycle_outstanding(model_tags[t].rec.cycle) - 1;
+    model_bank[model_tags[t].rec.bank]--;
+    model_cyclic_live--;
+  end
+endfunction
+
+// Only the heads are looked at. A head whose tag has retired or has a later
+// deadline is dropped, and a due one retires its tag unless it moves to the
+// extension queue.
+function automatic void model_deadline_step();
+  for (int q = 0; q < Queues; q++) begin
+    while (model_deadlines[q].size() > 0) begin
+      model_deadline_t head;
+      int t;
+      head = model_deadlines[q][0];
+      t = head.tag;
+      if (!model_current(head)) begin
+        void'(model_deadlines[q].pop_front());
+        continue;
+      end
+      if (longint'(now_ns) < head.deadline) break;
+      void'(model_deadlines[q].pop_front());
+      if (q == QueueNormal && broken && !model_tags[t].extended) begin
+        model_tags[t].extended = 1'b1;
+        model_push_deadline(
+            QueueExtension, t,
+            longint'(model_tags[t].rec.launch_ns) + longint'(ctrl.timeout_broken_ns));
+      end else if (model_tags[t].owned > 0) begin
+        model_tags[t].lost_due = 1'b1;
+      end else begin
+        model_allow(t, OutcomeLost);
+      end
+    end
+  end
+endfunction
+
+function automatic void model_closed(bdc_cycle_event_t event_value);
+  model_seed(event_value.cycle);
+  if (event_value.cycle != model_closed_next) begin
+    fail($sformatf(
+         "test closed cycle %0d out of order, expected %0d", event_value.cycle, model_closed_next));
+  end
+  model_closed_next = event_value.cycle + 1;
+endfunction
+
+function automatic void model_complete(logic [31:0] cycle);
+  if (!model_seeded || cycle != model_head) begin
+    fail($sformatf("cycle %0d completed, expected cycle %0d", cycle, model_head));
+    return;
+  end
+  if (model_head == model_closed_next) fail($sformatf("cycle %0d completed before closed", cycle));
+  if (cycle_outstanding(cycle) != 0) begin
+    fail($sformatf(
+         "cycle %0d completed with %0d frames outstanding", cycle, cycle_outstanding(cycle)));
+  end
+  model_cycle_count.delete(longint'(cycle));
+  model_head = model_head + 1;
+  model_head_ready_since = -1;
+  cycles_completed++;
+endfunction
+
+// every retirement the model allows must come out within the bound
+function automatic void model_overdue();
+  for (int t = 0; t < Tags; t++) begin
+    if (model_tags[t].live && model_tags[t].allowed != 0 &&
+        longint'(now_ns) - model_tags[t].allowed_since > OverdueNs) begin
+      fail($sformatf(
+           "tag %0d not retired %0d ns after its outcome %0d was due",
+           t,
+           OverdueNs,
+           model_tags[t].allowed
+           ));
+      model_tags[t].allowed_since = longint'(now_ns);
+    end
+  end
+  if (model_seeded && model_head != model_closed_next && cycle_outstanding(model_head) == 0) begin
+    if (model_head_ready_since < 0) model_head_ready_since = cycle_count;
+    else if (cycle_count - model_head_ready_since > CompleteLagCycles) begin
+      fail($sformatf(
+           "cycle %0d not completed %0d cycles after its last retirement",
+           model_head,
+           CompleteLagCycles
+           ));
+      model_head_ready_since = cycle_count;
+    end
+  end
+endfunction
+
+function automatic void model_idle_check();
+  if (!ctrl.enable && model_cyclic_live == 0 && model_seeded && model_head == model_closed_next) begin
+    model_seeded = 1'b0;
+  end
+endfunction

@@ -1,0 +1,300 @@
+// phases of the test, run in order
+
+task automatic wait_cycles(int unsigned count);
+  repeat (count) @(posedge clk);
+endtask
+
+function automatic bit model_empty();
+  for (int t = 0; t < Tags; t++) if (model_tags[t].live) return 1'b0;
+  return 1'b1;
+endfunction
+
+function automatic bit stimulus_empty();
+  for (int s = 0; s < Sources; s++) if (report_queue[s].size() > 0) return 1'b0;
+  return alloc_script.size() == 0 && !alloc_waiting && !alloc_valid && lookup_flight.size() == 0;
+endfunction
+
+// stop new frames, close the cycle in progress and wait for every tag and
+// cycle to finish
+task automatic drain(longint limit_cycles = 200_000);
+  longint start;
+  start = cycle_count;
+  frames_max = 0;
+  acyclic_percent = 0;
+  hold_closing = 1'b0;
+  wait (frames_left == 0 && !alloc_waiting && !alloc_valid && alloc_script.size() == 0 ||
+        cycle_count - start > limit_cycles);
+  wait_cycles(2);
+  if (frames_left == 0 && !alloc_waiting && !cycle_closed_valid) begin
+    close_request = 1'b1;
+    wait (!close_request || cycle_count - start > limit_cycles);
+  end
+  traffic = 1'b0;
+  wait ((model_empty() && stimulus_empty() && (!model_seeded || model_head == model_closed_next)) ||
+        cycle_count - start > limit_cycles);
+  wait_cycles(20);
+  if (!model_empty()) fail("tags still in flight after the drain");
+  if (model_seeded && model_head != model_closed_next) begin
+    fail($sformatf("cycle %0d not completed after the drain", model_head));
+  end
+  if (tags_free != CountWidth'(model_free.size())) begin
+    fail($sformatf("%0d tags free, expected %0d", tags_free, model_free.size()));
+  end
+  if (tags_live != '0) fail($sformatf("%0d tags live after the drain", tags_live));
+  if (!idle) fail("not idle after the drain");
+  return_queue.delete();
+endtask
+
+// a new run of cycles after the ring was disabled
+task automatic restart_cycles();
+  ctrl.enable = 1'b0;
+  wait_cycles(4);
+  launch_cycle = launch_cycle + 100 + random_below(1000);
+  ctrl.enable  = 1'b1;
+endtask
+
+task automatic random_phase(string name, longint cycles);
+  phase   = name;
+  traffic = 1'b1;
+  wait_cycles(cycles);
+  drain();
+  restart_cycles();
+  default_scenario();
+endtask
+
+function automatic alloc_item_t directed_alloc(bdc_frame_kind_e kind, logic [COPIES-1:0] expected,
+                                               int fate, longint delay, bit complete);
+  alloc_item_t item;
+  item.request = '0;
+  item.request.kind = kind;
+  item.request.slot = random_below(64);
+  item.request.cycle = launch_cycle;
+  item.request.bank = random_below(2);
+  item.request.launch_ns = now_ns + 200;
+  item.request.epoch = random_below(256);
+  item.request.broken = broken;
+  item.request.expected = expected;
+  for (int c = 0; c < COPIES; c++) begin
+    item.fate[c] = fate;
+    item.delay[c] = delay;
+    item.complete[c] = complete;
+  end
+  return item;
+endfunction
+
+task automatic wait_allocated();
+  wait (alloc_script.size() == 0 && !alloc_waiting && !alloc_valid);
+  wait_cycles(2);
+endtask
+
+task automatic close_cycle();
+  wait_allocated();
+  close_request = 1'b1;
+  wait (!close_request);
+endtask
+
+// reset at the start, with an allocation and a lookup offered from the first
+// cycle after the release
+task automatic reset_phase(int unsigned length);
+  longint released;
+  @(negedge clk);
+  rst_n = 1'b0;
+  wait_cycles(length);
+  @(negedge clk);
+  alloc_script.delete();
+  for (int s = 0; s < Sources; s++) report_queue[s].delete();
+  return_queue.delete();
+  lookup_flight.delete();
+  model_reset();
+  bank_expected = '{0, 0};
+  frames_left   = 0;
+  ctrl.enable   = 1'b1;
+  alloc_script.push_back(directed_alloc(KIND_CYCLIC, 2'b01, FateReturn, 300, 1'b1));
+  rst_n = 1'b1;
+  released = cycle_count;
+  wait (ready || cycle_count - released > ClearCycles);
+  if (!ready) fail($sformatf("not ready %0d cycles after reset", ClearCycles));
+  wait_allocated();
+  close_cycle();
+endtask
+
+task automatic extension_phase();
+  phase = "extension";
+  broken = 1'b0;
+  ctrl.timeout_normal_ns = 3000;
+  ctrl.timeout_broken_ns = 9000;
+  // launched in normal mode, due while broken: extended once
+  repeat (4) alloc_script.push_back(directed_alloc(KIND_CYCLIC, 2'b10, FateSilent, 0, 1'b0));
+  // launched in normal mode, one returns after the normal deadline
+  alloc_script.push_back(directed_alloc(KIND_CYCLIC, 2'b10, FateReturn, 5000, 1'b1));
+  wait_allocated();
+  close_cycle();
+  wait_cycles(600);
+  broken = 1'b1;
+  // launched in broken mode: never extended
+  repeat (2) alloc_script.push_back(directed_alloc(KIND_DC, 2'b11, FateSilent, 0, 1'b0));
+  wait_allocated();
+  wait_cycles(6000);
+  drain();
+  broken = 1'b0;
+  wait_cycles(10);
+  // due while not broken: lost at the normal deadline
+  repeat (2) alloc_script.push_back(directed_alloc(KIND_ACYCLIC, 2'b10, FateSilent, 0, 1'b0));
+  wait_allocated();
+  drain();
+  restart_cycles();
+endtask
+
+task automatic out_of_order_phase();
+  phase = "deadlines out of order";
+  ctrl.timeout_normal_ns = 8000;
+  alloc_script.push_back(directed_alloc(KIND_ACYCLIC, 2'b10, FateSilent, 0, 1'b0));
+  wait_allocated();
+  ctrl.timeout_normal_ns = 1000;
+  repeat (3) alloc_script.push_back(directed_alloc(KIND_ACYCLIC, 2'b10, FateSilent, 0, 1'b0));
+  wait_allocated();
+  drain();
+  // the long head completes, so the short ones behind it go at their time
+  ctrl.timeout_normal_ns = 8000;
+  alloc_script.push_back(directed_alloc(KIND_ACYCLIC, 2'b10, FateReturn, 1500, 1'b1));
+  wait_allocated();
+  ctrl.timeout_normal_ns = 1000;
+  repeat (3) alloc_script.push_back(directed_alloc(KIND_ACYCLIC, 2'b10, FateSilent, 0, 1'b0));
+  wait_allocated();
+  drain();
+  ctrl.timeout_normal_ns = 3000;
+endtask
+
+// every cyclic request is granted until 16 tags remain, which only
+// non-cyclic frames get
+task automatic free_list_phase();
+  int granted;
+  phase = "full free list";
+  ctrl.timeout_normal_ns = 40_000;
+  ctrl.timeout_broken_ns = 40_000;
+  for (int i = 0; i < Tags - Cfg.reserved_tags + 2; i++) begin
+    alloc_script.push_back(directed_alloc(KIND_CYCLIC, 2'b10, FateSilent, 0, 1'b0));
+  end
+  for (int i = 0; i < Cfg.reserved_tags + 2; i++) begin
+    alloc_script.push_back(directed_alloc(i % 2 ? KIND_DC : KIND_ACYCLIC, 2'b10, FateSilent, 0, 1'b0
+                           ));
+  end
+  wait_allocated();
+  granted = 0;
+  for (int t = 0; t < Tags; t++) if (model_tags[t].live) granted++;
+  if (granted != Tags) fail($sformatf("%0d tags granted of %0d", granted, Tags));
+  if (tags_free != '0) fail($sformatf("%0d tags free with every tag granted", tags_free));
+  close_cycle();
+  drain(400_000);
+  ctrl.timeout_normal_ns = 3000;
+  ctrl.timeout_broken_ns = 6000;
+  restart_cycles();
+endtask
+
+// a cycle completes only when closed and every frame has retired, in order
+task automatic closing_phase();
+  int completed;
+  phase = "cycle closing";
+  alloc_script.push_back(directed_alloc(KIND_CYCLIC, 2'b10, FateReturn, 300, 1'b1));
+  alloc_script.push_back(directed_alloc(KIND_CYCLIC, 2'b10, FateReturn, 2500, 1'b1));
+  close_cycle();
+  alloc_script.push_back(directed_alloc(KIND_CYCLIC, 2'b10, FateReturn, 300, 1'b1));
+  wait_allocated();
+  completed = cycles_completed;
+  // the second cycle's frame returns first and its cycle stays open, while the
+  // first waits for its late frame
+  wait_cycles(600);
+  if (cycles_completed != completed) fail("a cycle completed before its last frame or its close");
+  wait_cycles(1400);
+  if (cycles_completed != completed + 1) fail("the first cycle did not complete alone");
+  close_cycle();
+  wait_cycles(3000);
+  drain();
+  restart_cycles();
+endtask
+
+// counterexamples of the pipeline and message models, as directed cases
+task automatic counterexample_phase();
+  phase = "return interlock";
+  same_tag_lookups = 1'b1;
+  hold_max = 20;
+  dual_percent = 100;
+  repeat (4) begin
+    alloc_script.push_back(directed_alloc(KIND_CYCLIC, 2'b11, FateReturn, 600, 1'b0));
+  end
+  close_cycle();
+  wait_cycles(3000);
+  drain();
+  same_tag_lookups = 1'b0;
+
+  phase = "deadline interlock";
+  ctrl.timeout_normal_ns = 2000;
+  hold_max = 2000;
+  repeat (3) alloc_script.push_back(directed_alloc(KIND_CYCLIC, 2'b10, FateReturn, 1900, 1'b1));
+  repeat (3) alloc_script.push_back(directed_alloc(KIND_CYCLIC, 2'b10, FateReturn, 2200, 1'b1));
+  close_cycle();
+  hold_max = 0;
+  for (int d = 2150; d < 2260; d += 2) begin
+    alloc_script.push_back(directed_alloc(KIND_ACYCLIC, 2'b10, FateReturn, d, 1'b1));
+  end
+  wait_allocated();
+  wait_cycles(4000);
+  drain();
+
+  phase = "deadline mark";
+  ctrl.timeout_normal_ns = 2000;
+  ctrl.timeout_broken_ns = 8000;
+  forward_percent = 100;
+  repeat (3) alloc_script.push_back(directed_alloc(KIND_CYCLIC, 2'b01, FateReturn, 500, 1'b0));
+  close_cycle();
+  wait_cycles(6000);
+  drain();
+  ctrl.timeout_normal_ns = 3000;
+  ctrl.timeout_broken_ns = 6000;
+  restart_cycles();
+  default_scenario();
+endtask
+
+task automatic reset_traffic_phase();
+  phase = "reset in traffic";
+  traffic = 1'b1;
+  dual_percent = 50;
+  wait_cycles(3000 + random_below(2000));
+  @(negedge clk);
+  traffic = 1'b0;
+  launch_cycle = launch_cycle + 7;
+  reset_phase(3 + random_below(10));
+  default_scenario();
+  random_phase("after reset", 8000);
+endtask
+
+task automatic run_phases();
+  phase = "reset";
+  ctrl.enable = 1'b1;
+  reset_phase(5);
+
+  random_phase("random normal", 20_000);
+
+  phase = "random broken";
+  broken = 1'b1;
+  dual_percent = 90;
+  complete_percent = 30;
+  forward_percent = 20;
+  random_phase("random broken", 20_000);
+  broken = 1'b0;
+
+  extension_phase();
+  out_of_order_phase();
+  free_list_phase();
+  closing_phase();
+  counterexample_phase();
+
+  retire_percent = 5;
+  source_percent = 10;
+  lookup_percent = 20;
+  hold_max = 40;
+  dual_percent = 50;
+  random_phase("backpressure", 20_000);
+
+  reset_traffic_phase();
+endtask

@@ -1,0 +1,8 @@
+rtl/bdc_pkg.sv
+rtl/common/bdc_ram_1r1w_macro.sv
+rtl/common/bdc_ram_1r1w_tiled.sv
+rtl/common/bdc_ram_1r1w.sv
+rtl/common/bdc_fifo.sv
+rtl/ring/bdc_tag_deadline_queue.sv
+rtl/ring/bdc_tag_cycles.sv
+rtl/ring/bdc_tag_tracker.sv

@@ -1,0 +1,900 @@
+module bdc_tag_tracker #(
+    parameter bdc_pkg::bdc_cfg_t Cfg = bdc_pkg::BDC_CFG_DEFAULT,
+    parameter type ctrl_t = bdc_pkg::bdc_ring_ctrl_t,
+    parameter type rec_t = bdc_pkg::bdc_tag_rec_t,
+    parameter type alloc_req_t = bdc_pkg::bdc_tag_alloc_req_t,
+    parameter type alloc_rsp_t = bdc_pkg::bdc_tag_alloc_rsp_t,
+    parameter type launch_report_t = bdc_pkg::bdc_launch_report_t,
+    parameter type lookup_req_t = bdc_pkg::bdc_tag_lookup_req_t,
+    parameter type lookup_rsp_t = bdc_pkg::bdc_tag_lookup_rsp_t,
+    parameter type update_t = bdc_pkg::bdc_tag_update_t,
+    parameter type retire_t = bdc_pkg::bdc_tag_retire_t,
+    parameter type cycle_event_t = bdc_pkg::bdc_cycle_event_t,
+    localparam int unsigned Sources = 1 + bdc_pkg::COPIES,
+    localparam int unsigned CountWidth = $clog2(Cfg.tags + 1)
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    // only the enable and the two timeouts are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctrl_t                                 ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           [   bdc_pkg::NS_W-1:0] now_ns,
+    input  logic                                  broken,
+    output logic                                  ready,
+    // allocation from the builder
+    input  logic                                  alloc_valid,
+    output logic                                  alloc_ready,
+    input  alloc_req_t                            alloc,
+    output logic                                  alloc_rsp_valid,
+    output alloc_rsp_t                            alloc_rsp,
+    // launch reports: builder, then the muxes of copies P and S
+    input  logic                                  report_valid        [Sources],
+    output logic                                  report_ready        [Sources],
+    // slot, cycle, late, aborted and the count are the return processor's
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  launch_report_t                        report              [Sources],
+    /* verilator lint_on UNUSEDSIGNAL */
+    // return processor
+    input  logic                                  lookup_valid,
+    output logic                                  lookup_ready,
+    input  lookup_req_t                           lookup,
+    output logic                                  lookup_rsp_valid,
+    output lookup_rsp_t                           lookup_rsp,
+    input  logic                                  update_valid,
+    output logic                                  update_ready,
+    input  update_t                               update,
+    output logic                                  retire_valid,
+    input  logic                                  retire_ready,
+    output retire_t                               retire,
+    // cycles
+    input  logic                                  cycle_closed_valid,
+    // the slow boundary and bank of a closed event are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cycle_event_t                          cycle_closed,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                  cycle_complete_valid,
+    output logic           [bdc_pkg::CYCLE_W-1:0] cycle_complete,
+    output logic           [      CountWidth-1:0] tags_free,
+    output logic           [      CountWidth-1:0] tags_live,
+    output logic           [      CountWidth-1:0] bank_outstanding    [      2],
+    output logic                                  idle,
+    output logic                                  deadlines_full
+);
+
+  import bdc_pkg::*;
+
+  localparam int unsigned Tags = Cfg.tags;
+  localparam int unsigned TagWidth = $clog2(Tags);
+  localparam int unsigned Queues = 4;
+  localparam int unsigned QueueNormal = 0;
+  localparam int unsigned QueueBroken = 1;
+  localparam int unsigned QueueExtension = 2;
+  localparam int unsigned QueueForwarding = 3;
+  localparam int unsigned QueueWidth = 2;
+  localparam int unsigned SerialWidth = 16;
+  localparam int unsigned RetireDepth = 4;
+  localparam int unsigned CycleWindow = 32;
+
+  typedef struct packed {
+    logic                   live;
+    logic [GEN_W-1:0]       gen;
+    logic                   extended;
+    logic [SerialWidth-1:0] serial;
+    rec_t                   rec;
+  } word_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]       tag;
+    logic [GEN_W-1:0]       gen;
+    logic [SerialWidth-1:0] serial;
+  } entry_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [GEN_W-1:0] gen;
+  } free_t;
+
+  // RP owned tags, between lookup and update
+  typedef struct packed {
+    logic             valid;
+    logic [TAG_W-1:0] tag;
+    logic [GEN_W-1:0] gen;
+    logic             captured;
+    word_t            word;
+  } owned_t;
+
+  function automatic logic [TagWidth-1:0] index_of(input logic [TAG_W-1:0] tag);
+    return tag[TagWidth-1:0];
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // record array, one read and one write port
+
+  logic                 read_enable;
+  logic  [TagWidth-1:0] read_index;
+  word_t                read_word;
+  logic                 write_enable;
+  logic  [TagWidth-1:0] write_index;
+  word_t                write_word;
+
+  bdc_ram_1r1w #(
+      .DEPTH(Tags),
+      .WIDTH($bits(word_t))
+  ) u_records (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .read (read_enable),
+      .raddr(read_index),
+      .rdata(read_word),
+      .write(write_enable),
+      .waddr(write_index),
+      .wdata(write_word)
+  );
+
+  // ---------------------------------------------------------------------
+  // clear after reset
+
+  logic [TagWidth:0] clear_index_q;
+  logic              clearing;
+  logic              ready_q;
+  logic              free_in_ready;
+
+  assign clearing = !ready_q;
+  assign ready = ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_index_q <= '0;
+      ready_q <= 1'b0;
+    end else if (clearing && free_in_ready) begin
+      clear_index_q <= clear_index_q + 1'b1;
+      ready_q <= clear_index_q == (TagWidth + 1)'(Tags - 1);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // retirements and the free list
+
+  logic                                  retire_push;
+  retire_t                               retire_in;
+  logic                                  retire_room;
+  logic                                  retire_taken;
+  logic                                  free_push;
+  free_t                                 free_in;
+  logic                                  free_valid;
+  free_t                                 free_head;
+  logic                                  free_pop;
+  logic    [             CountWidth-1:0] free_count;
+  // the retirement queue only needs its ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [$clog2(RetireDepth + 1)-1:0] retire_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bdc_fifo #(
+      .data_t(retire_t),
+      .DEPTH (RetireDepth)
+  ) u_retire (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (retire_push),
+      .in_ready (retire_room),
+      .in_data  (retire_in),
+      .out_valid(retire_valid),
+      .out_ready(retire_ready),
+      .out_data (retire),
+      .count    (retire_count)
+  );
+
+  assign retire_taken = retire_valid && retire_ready;
+
+  // a retired tag is free again once its retirement is taken
+  always_comb begin
+    free_push = 1'b0;
+    free_in   = '0;
+    if (clearing) begin
+      free_push   = free_in_ready;
+      free_in.tag = TAG_W'(clear_index_q);
+    end else if (retire_taken) begin
+      free_push   = 1'b1;
+      free_in.tag = retire.tag;
+      free_in.gen = retire.gen + 1'b1;
+    end
+  end
+
+  bdc_fifo #(
+      .data_t(free_t),
+      .DEPTH (Tags)
+  ) u_free (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (free_push),
+      .in_ready (free_in_ready),
+      .in_data  (free_in),
+      .out_valid(free_valid),
+      .out_ready(free_pop),
+      .out_data (free_head),
+      .count    (free_count)
+  );
+
+  assign tags_free = free_count;
+
+  // ---------------------------------------------------------------------
+  // deadline queues
+
+  logic                     push_valid  [Queues];
+  logic   [       NS_W-1:0] push_base;
+  logic   [           31:0] push_offset;
+  entry_t                   push_entry;
+  logic                     queue_room  [Queues];
+  logic                     head_valid  [Queues];
+  entry_t                   head_entry  [Queues];
+  logic                     head_due    [Queues];
+  logic                     head_pop    [Queues];
+  logic   [SerialWidth-1:0] serial_q;
+  logic                     serial_take;
+
+  for (genvar q = 0; q < Queues; q++) begin : g_queues
+    bdc_tag_deadline_queue #(
+        .DEPTH  (q == QueueForwarding ? 2 * Tags : Tags),
+        .entry_t(entry_t)
+    ) u_queue (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .now_ns     (now_ns),
+        .push_valid (push_valid[q]),
+        .push_entry (push_entry),
+        .push_base  (push_base),
+        .push_offset(push_offset),
+        .room       (queue_room[q]),
+        .head_valid (head_valid[q]),
+        .head_entry (head_entry[q]),
+        .head_due   (head_due[q]),
+        .pop        (head_pop[q])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) serial_q <= '0;
+    else if (serial_take) serial_q <= serial_q + 1'b1;
+  end
+
+  // ---------------------------------------------------------------------
+  // owners of a record between its read and its write
+
+  owned_t             owned_q         [2];
+  logic               report_busy_q;
+  logic   [TAG_W-1:0] report_tag_q;
+  logic               deadline_busy_q;
+  logic   [TAG_W-1:0] deadline_tag_q;
+
+  function automatic logic holds(input logic valid, input logic [TAG_W-1:0] owner,
+                                 input logic [TAG_W-1:0] tag);
+    return valid && owner == tag;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // read port: lookup, then deadline check, then launch report
+
+  logic                  lookup_fire;
+  logic                  deadline_start;
+  logic [QueueWidth-1:0] deadline_pick;
+  logic                  deadline_found;
+  logic                  queue_checked_q [Queues];
+  logic [QueueWidth-1:0] deadline_turn_q;
+  logic                  report_start;
+  logic [           1:0] report_pick;
+  logic                  report_found;
+  logic [           1:0] report_turn_q;
+
+  assign lookup_ready = ready_q && !(owned_q[0].valid && owned_q[1].valid) && !holds(
+      owned_q[0].valid, owned_q[0].tag, lookup.tag
+  ) && !holds(
+      owned_q[1].valid, owned_q[1].tag, lookup.tag
+  ) && !holds(
+      report_busy_q, report_tag_q, lookup.tag
+  ) && !holds(
+      deadline_busy_q, deadline_tag_q, lookup.tag
+  );
+  assign lookup_fire = lookup_valid && lookup_ready;
+
+  // the heads are served in turn, each while unchecked or due
+  always_comb begin
+    deadline_found = 1'b0;
+    deadline_pick  = '0;
+    for (int i = 0; i < Queues; i++) begin
+      logic [QueueWidth-1:0] q;
+      q = deadline_turn_q + QueueWidth'(i);
+      if (!deadline_found && head_valid[q] && (head_due[q] || !queue_checked_q[q]) && !holds(
+              owned_q[0].valid, owned_q[0].tag, head_entry[q].tag
+          ) && !holds(
+              owned_q[1].valid, owned_q[1].tag, head_entry[q].tag
+          ) && !holds(
+              report_busy_q, report_tag_q, head_entry[q].tag
+          )) begin
+        deadline_found = 1'b1;
+        deadline_pick  = q;
+      end
+    end
+  end
+
+  assign deadline_start = ready_q && !lookup_fire && !deadline_busy_q && deadline_found;
+
+  // the sources padded to four, so that every pick is in range
+  logic             source_valid [4];
+  logic             source_change[4];
+  logic [TAG_W-1:0] source_tag   [4];
+  logic [GEN_W-1:0] source_gen   [4];
+  logic             source_copy  [4];
+  logic             report_take;
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      source_valid[i] = 1'b0;
+      source_change[i] = 1'b0;
+      source_tag[i] = '0;
+      source_gen[i] = '0;
+      source_copy[i] = 1'b0;
+    end
+    for (int i = 0; i < Sources; i++) begin
+      source_valid[i] = report_valid[i];
+      source_change[i] = !report[i].no_tag && !report[i].launched;
+      source_tag[i] = report[i].tag;
+      source_gen[i] = report[i].gen;
+      source_copy[i] = report[i].copy;
+    end
+  end
+
+  always_comb begin
+    report_found = 1'b0;
+    report_pick  = '0;
+    for (int i = 0; i < Sources; i++) begin
+      logic [2:0] sum;
+      logic [1:0] s;
+      sum = {1'b0, report_turn_q} + 3'(i);
+      s   = (sum >= 3'(Sources)) ? 2'(sum - 3'(Sources)) : sum[1:0];
+      if (!report_found && source_valid[s]) begin
+        report_found = 1'b1;
+        report_pick  = s;
+      end
+    end
+  end
+
+  // a report that changes nothing is taken without a read
+  always_comb begin
+    report_take  = 1'b0;
+    report_start = 1'b0;
+    if (ready_q && report_found) begin
+      if (!source_change[report_pick]) begin
+        report_take = 1'b1;
+      end else if (!lookup_fire && !deadline_start && !report_busy_q && !holds(
+              owned_q[0].valid, owned_q[0].tag, source_tag[report_pick]
+          ) && !holds(
+              owned_q[1].valid, owned_q[1].tag, source_tag[report_pick]
+          ) && !holds(
+              deadline_busy_q, deadline_tag_q, source_tag[report_pick]
+          )) begin
+        report_take  = 1'b1;
+        report_start = 1'b1;
+      end
+    end
+    for (int i = 0; i < Sources; i++) report_ready[i] = report_take && report_pick == 2'(i);
+  end
+
+  always_comb begin
+    read_enable = lookup_fire || deadline_start || report_start;
+    read_index  = index_of(lookup.tag);
+    if (!lookup_fire && deadline_start) read_index = index_of(head_entry[deadline_pick].tag);
+    else if (!lookup_fire && report_start) read_index = index_of(source_tag[report_pick]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deadline_turn_q <= '0;
+      report_turn_q   <= '0;
+    end else begin
+      if (deadline_start) deadline_turn_q <= deadline_pick + 1'b1;
+      if (report_take) begin
+        report_turn_q <= (report_pick == 2'(Sources - 1)) ? '0 : report_pick + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // lookup and update
+
+  logic                capture_lookup_q;
+  logic                capture_slot_q;
+  logic                update_fire;
+  word_t               update_word;
+  logic                update_write;
+  logic                update_retire;
+  logic                update_forward;
+  logic                update_forward_full;
+  logic   [COPIES-1:0] update_returned;
+  owned_t              owned_next          [2];
+  logic                lookup_slot;
+
+  assign lookup_rsp_valid = capture_lookup_q;
+
+  always_comb begin
+    lookup_rsp = '0;
+    lookup_rsp.live = read_word.live;
+    lookup_rsp.valid = read_word.live && read_word.gen == owned_q[capture_slot_q].gen;
+    lookup_rsp.rec = read_word.rec;
+  end
+
+  assign update_ready = owned_q[0].valid && owned_q[0].captured && retire_room;
+  assign update_fire  = update_valid && update_ready;
+
+  // The held word is the record as the lookup read it, which no one else can
+  // have written since.
+  always_comb begin
+    update_word = owned_q[0].word;
+    update_write = 1'b0;
+    update_retire = 1'b0;
+    update_forward = 1'b0;
+    update_forward_full = 1'b0;
+    update_returned = owned_q[0].word.rec.returned | (update.returned &
+                                                      owned_q[0].word.rec.expected);
+    if (update_fire && owned_q[0].word.live && owned_q[0].word.gen == update.gen) begin
+      update_write = 1'b1;
+      update_word.rec.returned = update_returned;
+      if (update.complete ||
+          (update.returned != '0 && update_returned == owned_q[0].word.rec.expected)) begin
+        update_retire = 1'b1;
+      end else if (update.forwarded) begin
+        if (queue_room[QueueForwarding]) begin
+          update_forward = 1'b1;
+          update_word.rec.forwarded = 1'b1;
+          update_word.serial = serial_q;
+        end else begin
+          update_forward_full = 1'b1;
+          update_retire = 1'b1;
+        end
+      end
+      if (update_retire) update_word.live = 1'b0;
+    end
+  end
+
+  // updates leave from slot 0, so slot 1 moves down
+  always_comb begin
+    owned_next = owned_q;
+    if (capture_lookup_q) begin
+      owned_next[capture_slot_q].captured = 1'b1;
+      owned_next[capture_slot_q].word = read_word;
+    end
+    if (update_fire) begin
+      owned_next[0] = owned_next[1];
+      owned_next[1] = '0;
+    end
+    lookup_slot = 1'b0;
+    if (lookup_fire) begin
+      lookup_slot = owned_next[0].valid;
+      if (!owned_next[0].valid) begin
+        owned_next[0] = '0;
+        owned_next[0].valid = 1'b1;
+        owned_next[0].tag = lookup.tag;
+        owned_next[0].gen = lookup.gen;
+      end else begin
+        owned_next[1] = '0;
+        owned_next[1].valid = 1'b1;
+        owned_next[1].tag = lookup.tag;
+        owned_next[1].gen = lookup.gen;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_q <= '{'0, '0};
+      capture_lookup_q <= 1'b0;
+      capture_slot_q <= 1'b0;
+    end else begin
+      owned_q <= owned_next;
+      capture_lookup_q <= lookup_fire;
+      capture_slot_q <= lookup_slot;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // launch reports
+
+  logic              report_capture_q;
+  logic  [GEN_W-1:0] report_gen_q;
+  logic              report_copy_q;
+  word_t             report_word_q;
+  logic              report_ready_q;
+  word_t             report_new;
+  logic              report_write_wanted;
+  logic              report_retire;
+  logic              report_write;
+
+  always_comb begin
+    report_new = report_word_q;
+    report_new.rec.expected[report_copy_q] = 1'b0;
+    report_write_wanted = report_ready_q && report_word_q.live && report_word_q.gen == report_gen_q;
+    report_retire = report_new.rec.expected == '0 ||
+        (report_new.rec.returned != '0 && report_new.rec.returned == report_new.rec.expected);
+    if (report_retire) report_new.live = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_busy_q <= 1'b0;
+      report_tag_q <= '0;
+      report_gen_q <= '0;
+      report_copy_q <= 1'b0;
+      report_capture_q <= 1'b0;
+      report_ready_q <= 1'b0;
+      report_word_q <= '0;
+    end else begin
+      report_capture_q <= report_start;
+      if (report_start) begin
+        report_busy_q  <= 1'b1;
+        report_tag_q   <= source_tag[report_pick];
+        report_gen_q   <= source_gen[report_pick];
+        report_copy_q  <= source_copy[report_pick];
+        report_ready_q <= 1'b0;
+      end
+      if (report_capture_q) begin
+        report_word_q  <= read_word;
+        report_ready_q <= 1'b1;
+      end
+      if (report_ready_q && (!report_write_wanted || report_write)) begin
+        report_busy_q  <= 1'b0;
+        report_ready_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // deadline check
+
+  logic                    deadline_capture_q;
+  logic   [QueueWidth-1:0] deadline_queue_q;
+  entry_t                  deadline_entry_q;
+  word_t                   deadline_word_q;
+  logic                    deadline_ready_q;
+  logic                    deadline_stale;
+  logic                    deadline_due;
+  logic                    deadline_extend;
+  logic                    deadline_extend_full;
+  logic                    deadline_write_wanted;
+  logic                    deadline_write;
+  logic                    deadline_done;
+  word_t                   deadline_new;
+
+  always_comb begin
+    deadline_stale = !deadline_word_q.live || deadline_word_q.gen != deadline_entry_q.gen ||
+        deadline_word_q.serial != deadline_entry_q.serial;
+    deadline_due = head_due[deadline_queue_q];
+    deadline_extend = deadline_queue_q == QueueWidth'(QueueNormal) && broken &&
+        !deadline_word_q.extended;
+    deadline_extend_full = deadline_extend && !queue_room[QueueExtension];
+    deadline_write_wanted = deadline_ready_q && !deadline_stale && deadline_due;
+    deadline_new = deadline_word_q;
+    if (deadline_extend && !deadline_extend_full) begin
+      deadline_new.extended = 1'b1;
+      deadline_new.serial   = serial_q;
+    end else begin
+      deadline_new.live = 1'b0;
+    end
+    deadline_done = deadline_ready_q && (!deadline_write_wanted || deadline_write);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deadline_busy_q <= 1'b0;
+      deadline_tag_q <= '0;
+      deadline_capture_q <= 1'b0;
+      deadline_queue_q <= '0;
+      deadline_entry_q <= '0;
+      deadline_word_q <= '0;
+      deadline_ready_q <= 1'b0;
+      for (int q = 0; q < Queues; q++) queue_checked_q[q] <= 1'b0;
+    end else begin
+      deadline_capture_q <= deadline_start;
+      if (deadline_start) begin
+        deadline_busy_q  <= 1'b1;
+        deadline_tag_q   <= head_entry[deadline_pick].tag;
+        deadline_queue_q <= deadline_pick;
+        deadline_entry_q <= head_entry[deadline_pick];
+        deadline_ready_q <= 1'b0;
+      end
+      if (deadline_capture_q) begin
+        deadline_word_q  <= read_word;
+        deadline_ready_q <= 1'b1;
+      end
+      if (deadline_done) begin
+        deadline_busy_q  <= 1'b0;
+        deadline_ready_q <= 1'b0;
+      end
+
+      // a head found current but not due is read again once due, or once
+      // its record is written
+      for (int q = 0; q < Queues; q++) begin
+        if (head_pop[q] || !head_valid[q] || (write_enable && write_index == index_of(
+                head_entry[q].tag
+            ))) begin
+          queue_checked_q[q] <= 1'b0;
+        end else if (deadline_done && deadline_queue_q == QueueWidth'(q) && !deadline_stale &&
+                     !deadline_due) begin
+          queue_checked_q[q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar q = 0; q < Queues; q++) begin : g_pop
+    assign head_pop[q] = deadline_done && deadline_queue_q == QueueWidth'(q) &&
+        (deadline_stale || deadline_due);
+  end
+
+  // ---------------------------------------------------------------------
+  // allocation
+
+  logic                        alloc_busy_q;
+  alloc_req_t                  alloc_q;
+  logic                        alloc_enough;
+  logic       [QueueWidth-1:0] alloc_queue;
+  logic                        alloc_fits;
+  logic                        alloc_refuse;
+  logic                        alloc_full;
+  logic                        alloc_grant;
+  logic                        alloc_rsp_valid_q;
+  alloc_rsp_t                  alloc_rsp_q;
+  word_t                       alloc_word;
+
+  assign alloc_ready = ready_q && !alloc_busy_q && !alloc_rsp_valid_q;
+  assign alloc_enough = (alloc_q.kind == KIND_CYCLIC) ?
+      32'(free_count) > Cfg.reserved_tags : free_count != '0;
+  assign alloc_queue = alloc_q.broken ? QueueWidth'(QueueBroken) : QueueWidth'(QueueNormal);
+  assign alloc_fits = queue_room[alloc_queue];
+
+  // a cyclic frame without a tag or a deadline is not launched, any other
+  // waits for its deadline to fit
+  assign alloc_refuse = alloc_busy_q && (!alloc_enough ||
+                                         (!alloc_fits && alloc_q.kind == KIND_CYCLIC));
+  assign alloc_full = alloc_busy_q && alloc_enough && !alloc_fits && alloc_q.kind == KIND_CYCLIC;
+
+  always_comb begin
+    alloc_word = '0;
+    alloc_word.live = 1'b1;
+    alloc_word.gen = free_head.gen;
+    alloc_word.serial = serial_q;
+    alloc_word.rec.kind = alloc_q.kind;
+    alloc_word.rec.slot = alloc_q.slot;
+    alloc_word.rec.cycle = alloc_q.cycle;
+    alloc_word.rec.bank = alloc_q.bank;
+    alloc_word.rec.launch_ns = alloc_q.launch_ns;
+    alloc_word.rec.epoch = alloc_q.epoch;
+    alloc_word.rec.expected = alloc_q.expected;
+    alloc_word.rec.broken = alloc_q.broken;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_busy_q <= 1'b0;
+      alloc_q <= '0;
+      alloc_rsp_valid_q <= 1'b0;
+      alloc_rsp_q <= '0;
+    end else begin
+      alloc_rsp_valid_q <= 1'b0;
+      if (alloc_valid && alloc_ready) begin
+        alloc_busy_q <= 1'b1;
+        alloc_q <= alloc;
+      end
+      if (alloc_refuse || alloc_grant) begin
+        alloc_busy_q <= 1'b0;
+        alloc_rsp_valid_q <= 1'b1;
+        alloc_rsp_q <= '0;
+        alloc_rsp_q.ok <= alloc_grant;
+        alloc_rsp_q.tag <= free_head.tag;
+        alloc_rsp_q.gen <= free_head.gen;
+      end
+    end
+  end
+
+  assign alloc_rsp_valid = alloc_rsp_valid_q;
+  assign alloc_rsp = alloc_rsp_q;
+  assign free_pop = alloc_rsp_valid_q && alloc_rsp_q.ok;
+
+  // ---------------------------------------------------------------------
+  // write port: update, then deadline, then report, then allocation
+
+  logic deadline_retire;
+  logic alloc_wanted;
+
+  assign deadline_retire = deadline_write_wanted && !(deadline_extend && !deadline_extend_full);
+  assign deadline_write = deadline_write_wanted && !update_write &&
+      (!deadline_retire || retire_room);
+  assign report_write = report_write_wanted && !update_write && !deadline_write_wanted &&
+      (!report_retire || retire_room);
+  assign alloc_wanted = alloc_busy_q && alloc_enough && alloc_fits && free_valid;
+  assign alloc_grant = alloc_wanted && !update_write && !deadline_write_wanted &&
+      !report_write_wanted;
+
+  always_comb begin
+    write_enable = 1'b1;
+    write_index = '0;
+    write_word = '0;
+    retire_push = 1'b0;
+    retire_in = '0;
+    for (int q = 0; q < Queues; q++) push_valid[q] = 1'b0;
+    push_base = now_ns;
+    push_offset = ctrl.timeout_broken_ns;
+    push_entry = '0;
+    serial_take = 1'b0;
+    deadlines_full = 1'b0;
+
+    if (update_write) begin
+      write_index = index_of(update.tag);
+      write_word = update_word;
+      push_entry = '{tag: update.tag, gen: update.gen, serial: serial_q};
+      push_valid[QueueForwarding] = update_forward;
+      serial_take = update_forward;
+      deadlines_full = update_forward_full;
+      if (update_retire) begin
+        retire_push = 1'b1;
+        retire_in.tag = update.tag;
+        retire_in.gen = update.gen;
+        retire_in.lost = update_forward_full;
+        retire_in.rec = update_word.rec;
+      end
+    end else if (deadline_write) begin
+      write_index = index_of(deadline_entry_q.tag);
+      write_word = deadline_new;
+      push_entry = '{tag: deadline_entry_q.tag, gen: deadline_entry_q.gen, serial: serial_q};
+      push_base = deadline_word_q.rec.launch_ns;
+      push_valid[QueueExtension] = !deadline_retire;
+      serial_take = !deadline_retire;
+      deadlines_full = deadline_extend_full;
+      if (deadline_retire) begin
+        retire_push = 1'b1;
+        retire_in.tag = deadline_entry_q.tag;
+        retire_in.gen = deadline_entry_q.gen;
+        retire_in.lost = 1'b1;
+        retire_in.rec = deadline_word_q.rec;
+      end
+    end else if (report_write) begin
+      write_index = index_of(report_tag_q);
+      write_word  = report_new;
+      if (report_retire) begin
+        retire_push   = 1'b1;
+        retire_in.tag = report_tag_q;
+        retire_in.gen = report_gen_q;
+        retire_in.rec = report_new.rec;
+      end
+    end else if (alloc_grant) begin
+      write_index = index_of(free_head.tag);
+      write_word = alloc_word;
+      push_entry = '{tag: free_head.tag, gen: free_head.gen, serial: serial_q};
+      push_base = alloc_q.launch_ns;
+      push_offset = alloc_q.broken ? ctrl.timeout_broken_ns : ctrl.timeout_normal_ns;
+      push_valid[alloc_queue] = 1'b1;
+      serial_take = 1'b1;
+    end else if (clearing) begin
+      write_index = clear_index_q[TagWidth-1:0];
+    end else begin
+      write_enable = 1'b0;
+    end
+    if (alloc_full) deadlines_full = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------
+  // counts and cycles
+
+  logic alloc_request_cyclic;
+  logic grant_cyclic;
+  logic release_cyclic;
+
+  assign alloc_request_cyclic = alloc_valid && alloc_ready && alloc.kind == KIND_CYCLIC;
+  assign grant_cyclic = free_pop && alloc_q.kind == KIND_CYCLIC;
+  assign release_cyclic = retire_taken && retire.rec.kind == KIND_CYCLIC;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tags_live <= '0;
+    else tags_live <= tags_live + CountWidth'(free_pop) - CountWidth'(retire_taken);
+  end
+
+  logic cycles_settled;
+
+  bdc_tag_cycles #(
+      .TAGS  (Tags),
+      .WINDOW(CycleWindow)
+  ) u_cycles (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (ctrl.enable),
+      .request_valid   (alloc_request_cyclic),
+      .request_cycle   (alloc.cycle),
+      .grant_valid     (grant_cyclic),
+      .grant_cycle     (alloc_q.cycle),
+      .grant_bank      (alloc_q.bank),
+      .release_valid   (release_cyclic),
+      .release_cycle   (retire.rec.cycle),
+      .release_bank    (retire.rec.bank),
+      .closed_valid    (cycle_closed_valid),
+      .closed_cycle    (cycle_closed.cycle),
+      .complete_valid  (cycle_complete_valid),
+      .complete_cycle  (cycle_complete),
+      .bank_outstanding(bank_outstanding),
+      .settled         (cycles_settled)
+  );
+
+  assign idle = ready_q && tags_live == '0 && cycles_settled;
+
+`ifndef SYNTHESIS
+  // a shadow bit per tag: set by a grant, cleared by its one retirement
+  logic [ Tags-1:0] shadow_live_q;
+  logic [GEN_W-1:0] shadow_gen_q  [Tags];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_live_q <= '0;
+      for (int t = 0; t < Tags; t++) shadow_gen_q[t] <= '0;
+    end else begin
+      if (retire_push) shadow_live_q[index_of(retire_in.tag)] <= 1'b0;
+      if (free_pop) begin
+        shadow_live_q[index_of(alloc_rsp_q.tag)] <= 1'b1;
+        shadow_gen_q[index_of(alloc_rsp_q.tag)]  <= alloc_rsp_q.gen;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_pop |-> !shadow_live_q[index_of(
+      alloc_rsp_q.tag
+  )])
+  else $error("bdc_tag_tracker: tag %0d allocated before it retired", alloc_rsp_q.tag);
+
+  assert property (@(posedge clk) disable iff (!rst_n) retire_push |-> shadow_live_q[index_of(
+      retire_in.tag
+  )] && shadow_gen_q[index_of(
+      retire_in.tag
+  )] == retire_in.gen)
+  else $error("bdc_tag_tracker: tag %0d retired twice or in another generation", retire_in.tag);
+
+  assert property (@(posedge clk) disable iff (!rst_n) retire_push |-> retire_room)
+  else $error("bdc_tag_tracker: retirement without room");
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_pop |-> free_valid)
+  else $error("bdc_tag_tracker: grant from an empty free list");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   update_valid |-> owned_q[0].valid && update.tag == owned_q[0].tag)
+  else $error("bdc_tag_tracker: update without its lookup");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   update_fire && update_write |->
+                       (update.returned & ~(owned_q[0].word.rec.expected &
+                                            ~owned_q[0].word.rec.returned)) == '0)
+  else $error("bdc_tag_tracker: update returns a copy not expected or returned before");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alloc_valid && !alloc_ready |=> alloc_valid && $stable(
+      alloc
+  ))
+  else $error("bdc_tag_tracker: allocation request withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lookup_valid && !lookup_ready |=> lookup_valid && $stable(
+      lookup
+  ))
+  else $error("bdc_tag_tracker: lookup withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire_valid && !retire_ready |=> retire_valid && $stable(
+      retire
+  ))
+  else $error("bdc_tag_tracker: retirement changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {alloc_valid, lookup_valid, update_valid, retire_ready, cycle_closed_valid, broken}
+  ))
+  else $error("bdc_tag_tracker: unknown control input");
+`endif
+
+endmodule
