@@ -406,8 +406,10 @@ package bdc_pkg;
     logic [GEN_W-1:0] gen;
   } bdc_tag_lookup_req_t;
 
+  // valid: in flight with the generation asked for; live: in flight at all
   typedef struct packed {
     logic         valid;
+    logic         live;
     bdc_tag_rec_t rec;
   } bdc_tag_lookup_rsp_t;
 
@@ -437,6 +439,24 @@ package bdc_pkg;
   typedef struct packed {
     logic [LINE_W-1:0] rdata;
   } bdc_image_rsp_t;
+
+  // bytes for the input image from the return processor, byte i at address + i
+  typedef struct packed {
+    logic [IMAGE_ADDR_W-1:0] address;
+    logic [WORD_W-1:0]       data;
+    logic [2:0]              bytes;
+    logic                    merge;
+    logic                    last;
+  } bdc_return_chunk_t;
+
+  // what the return processor keeps per tag between copies
+  typedef struct packed {
+    logic [COPIES-1:0] ports;
+    logic              merged;
+    logic              length_error;
+    logic              wkc_short;
+    logic [NODE_W-1:0] hop;
+  } bdc_return_flags_t;
 
   // per-frame status word
   typedef struct packed {
