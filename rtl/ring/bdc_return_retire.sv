@@ -1,0 +1,432 @@
+module bdc_return_retire #(
+    parameter bdc_pkg::bdc_cfg_t Cfg = bdc_pkg::BDC_CFG_DEFAULT,
+    parameter type retire_t = bdc_pkg::bdc_tag_retire_t,
+    parameter type flags_t = bdc_pkg::bdc_return_flags_t,
+    parameter type status_t = bdc_pkg::bdc_frame_status_t,
+    parameter type table_read_t = bdc_pkg::bdc_table_read_t,
+    parameter type table_rsp_t = bdc_pkg::bdc_table_rsp_t,
+    parameter type chunk_t = bdc_pkg::bdc_return_chunk_t,
+    parameter type error_t = bdc_pkg::bdc_error_t,
+    parameter int unsigned WINDOW = 32
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               ring,
+    input  logic        [bdc_pkg::CYCLE_W-1:0] fill_cycle,
+    // retirements from the tracker
+    input  logic                               retire_valid,
+    output logic                               retire_ready,
+    input  retire_t                            retire,
+    // tags of copies dropped on a full buffer
+    input  logic                               flag_valid,
+    input  logic        [  bdc_pkg::TAG_W-1:0] flag_tag,
+    // per-tag flags, read one cycle after the grant
+    output logic                               store_read_valid,
+    input  logic                               store_read_ready,
+    output logic        [  bdc_pkg::TAG_W-1:0] store_read_tag,
+    input  flags_t                             store_data,
+    // table reads
+    output logic                               table_read_valid,
+    input  logic                               table_read_ready,
+    output table_read_t                        table_read,
+    input  logic                               table_data_valid,
+    input  table_rsp_t                         table_data,
+    // zero bytes for the image
+    output logic                               chunk_valid,
+    input  logic                               chunk_ready,
+    output chunk_t                             chunk,
+    // status words
+    output logic                               status_valid,
+    input  logic                               status_ready,
+    output logic        [ bdc_pkg::SLOT_W-1:0] status_slot,
+    output status_t                            status,
+    // records, pulse
+    output logic                               error_valid,
+    output error_t                             error_record,
+    // nothing of the fill cycle left to do
+    output logic                               idle
+);
+
+  import bdc_pkg::*;
+
+  // The job queue leaves its fill level open.
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  localparam int unsigned Slots = Cfg.slots;
+  localparam int unsigned WindowWidth = $clog2(WINDOW);
+  localparam int unsigned PendingDepth = WINDOW * Slots;
+  localparam int unsigned PendingAddressWidth = $clog2(PendingDepth);
+  localparam int unsigned Tags = Cfg.tags;
+
+  typedef struct packed {
+    logic not_launched;
+    logic flagged;
+    logic bank;
+  } pending_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              bank;
+    logic              zero;
+    logic [TAG_W-1:0]  tag;
+    status_t           status;
+  } job_t;
+
+  typedef enum logic [2:0] {
+    JOB_IDLE,
+    JOB_STATUS,
+    JOB_SLOT,
+    JOB_DESC,
+    JOB_FILL
+  } job_state_e;
+
+  function automatic logic [PendingAddressWidth-1:0] pending_address(
+      input logic [WindowWidth-1:0] cycle, input logic [SLOT_W-1:0] slot);
+    return {cycle, slot};
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // tags flagged by a full buffer, until they retire
+
+  logic     [               Tags-1:0] flagged_q;
+
+  // ---------------------------------------------------------------------
+  // intake: the fill cycle now, later cycles into the pending table
+
+  logic                               job_in_ready;
+  logic                               job_push;
+  job_t                               job_in;
+  logic                               direct;
+  logic                               later;
+  logic                               needs_flags;
+  logic                               flags_pending_q;
+  logic     [              TAG_W-1:0] retire_tag_q;
+  logic                               retire_lost_q;
+  logic     [             COPIES-1:0] retire_expected_q;
+  logic     [             SLOT_W-1:0] retire_slot_q;
+  logic                               retire_bank_q;
+  logic                               pending_write;
+  pending_t                           pending_wdata;
+  logic     [PendingAddressWidth-1:0] pending_waddr;
+  logic                               walk_active_q;
+  logic     [               SLOT_W:0] walk_index_q;
+  logic     [            CYCLE_W-1:0] walked_cycle_q;
+  logic                               walk_read;
+  logic                               walk_read_q;
+  logic     [             SLOT_W-1:0] walk_slot_q;
+  pending_t                           pending_rdata;
+  logic                               walk_clear;
+  logic     [       PendingDepth-1:0] pending_valid_q;
+  logic                               walk_valid_q;
+
+  assign direct = retire.rec.cycle == fill_cycle;
+  assign later = !direct;
+  assign needs_flags = direct && retire.rec.returned != '0;
+
+  // A walk read holds off retirements for two cycles, so that its result
+  // finds room in the job queue and the write port free.
+  assign walk_read = walk_active_q && !walk_index_q[SLOT_W] && !walk_read_q &&
+      job_in_ready && !flags_pending_q;
+  assign walk_clear = walk_read_q && walk_valid_q;
+  assign retire_ready = !flags_pending_q && job_in_ready && !walk_read &&
+      !walk_read_q && (!needs_flags || store_read_ready);
+  assign store_read_valid = retire_valid && needs_flags && !flags_pending_q &&
+      job_in_ready && !walk_read && !walk_read_q;
+  assign store_read_tag = retire.tag;
+
+  function automatic status_t retire_status(input logic lost, input logic [COPIES-1:0] expected,
+                                            input flags_t flags, input logic use_flags,
+                                            input logic flagged);
+    status_t word;
+    word = '0;
+    if (use_flags) begin
+      word.returned_p = flags.ports[0];
+      word.returned_s = flags.ports[1];
+      word.merged = flags.merged;
+      word.length_error = flags.length_error;
+      word.wkc_short = flags.wkc_short;
+      word.hop = flags.hop;
+    end
+    word.lost = lost && expected != '0;
+    word.not_launched = expected == '0;
+    word.length_error = word.length_error || flagged;
+    return word;
+  endfunction
+
+  always_comb begin
+    job_push = 1'b0;
+    job_in = '0;
+    pending_write = 1'b0;
+    pending_waddr = pending_address(retire.rec.cycle[WindowWidth-1:0], retire.rec.slot);
+    pending_wdata = '0;
+    if (walk_clear) begin
+      job_push = 1'b1;
+      job_in.slot = walk_slot_q;
+      job_in.bank = pending_rdata.bank;
+      job_in.zero = 1'b1;
+      job_in.status.lost = !pending_rdata.not_launched;
+      job_in.status.not_launched = pending_rdata.not_launched;
+      job_in.status.length_error = pending_rdata.flagged;
+      pending_write = 1'b1;
+      pending_waddr = pending_address(walked_cycle_q[WindowWidth-1:0], walk_slot_q);
+    end else if (flags_pending_q) begin
+      job_push = 1'b1;
+      job_in.slot = retire_slot_q;
+      job_in.bank = retire_bank_q;
+      job_in.tag = retire_tag_q;
+      job_in.status = retire_status(retire_lost_q, retire_expected_q, store_data, 1'b1,
+                                    flagged_q[retire_tag_q]);
+      job_in.zero = retire_lost_q || retire_expected_q == '0;
+    end else if (retire_valid && retire_ready && direct && !needs_flags) begin
+      job_push = 1'b1;
+      job_in.slot = retire.rec.slot;
+      job_in.bank = retire.rec.bank;
+      job_in.tag = retire.tag;
+      job_in.status =
+          retire_status(retire.lost, retire.rec.expected, '0, 1'b0, flagged_q[retire.tag]);
+      job_in.zero = retire.lost || retire.rec.expected == '0;
+    end else if (retire_valid && retire_ready && later) begin
+      pending_write = 1'b1;
+      pending_wdata.not_launched = retire.rec.expected == '0;
+      pending_wdata.flagged = flagged_q[retire.tag] || (flag_valid && flag_tag == retire.tag);
+      pending_wdata.bank = retire.rec.bank;
+    end
+  end
+
+  bdc_ram_1r1w #(
+      .DEPTH(PendingDepth),
+      .WIDTH($bits(pending_t))
+  ) u_pending (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .read (walk_read),
+      .raddr(pending_address(walked_cycle_q[WindowWidth-1:0], walk_index_q[SLOT_W-1:0])),
+      .rdata(pending_rdata),
+      .write(pending_write && !walk_clear),
+      .waddr(pending_waddr),
+      .wdata(pending_wdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid_q <= '0;
+      walk_valid_q <= 1'b0;
+      flags_pending_q <= 1'b0;
+      retire_tag_q <= '0;
+      retire_lost_q <= 1'b0;
+      retire_expected_q <= '0;
+      retire_slot_q <= '0;
+      retire_bank_q <= 1'b0;
+      walk_active_q <= 1'b0;
+      walk_index_q <= '0;
+      walked_cycle_q <= '0;
+      walk_read_q <= 1'b0;
+      walk_slot_q <= '0;
+      flagged_q <= '0;
+    end else begin
+      // valid bits in flops, so that nothing needs clearing after reset
+      if (walk_read) begin
+        walk_valid_q <= pending_valid_q[
+            pending_address(walked_cycle_q[WindowWidth-1:0], walk_index_q[SLOT_W-1:0])];
+      end
+      if (walk_clear) begin
+        pending_valid_q[pending_waddr] <= 1'b0;
+      end else if (pending_write) begin
+        pending_valid_q[pending_waddr] <= 1'b1;
+      end
+
+      // the flags of a direct retirement arrive a cycle after its read
+      flags_pending_q <= retire_valid && retire_ready && needs_flags;
+      if (retire_valid && retire_ready) begin
+        retire_tag_q <= retire.tag;
+        retire_lost_q <= retire.lost;
+        retire_expected_q <= retire.rec.expected;
+        retire_slot_q <= retire.rec.slot;
+        retire_bank_q <= retire.rec.bank;
+        flagged_q[retire.tag] <= 1'b0;
+      end
+      if (flag_valid) begin
+        flagged_q[flag_tag] <= 1'b1;
+      end
+
+      // each new fill cycle walks its slots once
+      walk_read_q <= walk_read;
+      walk_slot_q <= walk_index_q[SLOT_W-1:0];
+      if (!walk_active_q && walked_cycle_q != fill_cycle) begin
+        walk_active_q  <= 1'b1;
+        walk_index_q   <= '0;
+        walked_cycle_q <= fill_cycle;
+      end else if (walk_read) begin
+        walk_index_q <= walk_index_q + 1'b1;
+      end else if (walk_active_q && walk_index_q[SLOT_W] && !walk_read_q) begin
+        walk_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // jobs: status word, then zero bytes over every input area of the slot
+
+  logic                          job_valid;
+  logic                          job_pop;
+  job_t                          job;
+  job_state_e                    job_state_q;
+  logic       [      DESC_W-1:0] desc_index_q;
+  logic       [        DESC_W:0] desc_left_q;
+  logic                          table_wait_q;
+  logic       [IMAGE_ADDR_W-1:0] fill_address_q;
+  logic       [    DG_LEN_W+1:0] fill_left_q;
+
+  bdc_fifo #(
+      .data_t(job_t),
+      .DEPTH (4)
+  ) u_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (job_push),
+      .in_ready (job_in_ready),
+      .in_data  (job_in),
+      .out_valid(job_valid),
+      .out_ready(job_pop),
+      .out_data (job),
+      .count    ()
+  );
+
+  assign status_valid = job_valid && job_state_q == JOB_STATUS;
+  assign status_slot = job.slot;
+  assign status = job.status;
+
+  always_comb begin
+    table_read_valid = 1'b0;
+    table_read = '0;
+    table_read.bank = job.bank;
+    if (job_valid && job_state_q == JOB_SLOT && !table_wait_q) begin
+      table_read_valid = 1'b1;
+      table_read.kind  = TABLE_SLOT;
+      table_read.index = DESC_W'(job.slot);
+    end else if (job_valid && job_state_q == JOB_DESC && !table_wait_q && desc_left_q != '0) begin
+      table_read_valid = 1'b1;
+      table_read.kind  = TABLE_DESC;
+      table_read.index = desc_index_q;
+    end
+  end
+
+  always_comb begin
+    chunk = '0;
+    chunk.address = fill_address_q;
+    chunk.bytes = fill_left_q > (DG_LEN_W + 2)'(WORD_BYTES) ? 3'(WORD_BYTES) : 3'(fill_left_q);
+    chunk.last = fill_left_q <= (DG_LEN_W + 2)'(WORD_BYTES);
+  end
+
+  assign chunk_valid = job_valid && job_state_q == JOB_FILL;
+  assign job_pop = job_valid && ((job_state_q == JOB_STATUS && status_ready && !job.zero) ||
+                                 (job_state_q == JOB_DESC && desc_left_q == '0 && !table_wait_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_state_q <= JOB_IDLE;
+      desc_index_q <= '0;
+      desc_left_q <= '0;
+      table_wait_q <= 1'b0;
+      fill_address_q <= '0;
+      fill_left_q <= '0;
+    end else begin
+      table_wait_q <= table_read_valid && table_read_ready;
+      case (job_state_q)
+        JOB_IDLE: begin
+          if (job_valid) job_state_q <= JOB_STATUS;
+        end
+        JOB_STATUS: begin
+          if (status_ready) begin
+            job_state_q <= job.zero ? JOB_SLOT : JOB_IDLE;
+          end
+        end
+        JOB_SLOT: begin
+          if (table_wait_q && table_data_valid) begin
+            desc_index_q <= table_data.slot.first_desc;
+            desc_left_q  <= table_data.slot.desc_count;
+            job_state_q  <= JOB_DESC;
+          end
+        end
+        JOB_DESC: begin
+          if (table_wait_q && table_data_valid) begin
+            fill_address_q <= table_data.desc.in_offset;
+            fill_left_q <= (DG_LEN_W + 2)'(table_data.desc.in_len) + (DG_LEN_W + 2)'(WKC_BYTES);
+            desc_index_q <= desc_index_q + 1'b1;
+            desc_left_q <= desc_left_q - 1'b1;
+            job_state_q <= JOB_FILL;
+          end else if (desc_left_q == '0 && !table_wait_q) begin
+            job_state_q <= JOB_IDLE;
+          end
+        end
+        JOB_FILL: begin
+          if (chunk_ready) begin
+            fill_address_q <= fill_address_q + IMAGE_ADDR_W'(chunk.bytes);
+            fill_left_q <= fill_left_q - (DG_LEN_W + 2)'(chunk.bytes);
+            if (chunk.last) job_state_q <= JOB_DESC;
+          end
+        end
+        default: job_state_q <= JOB_IDLE;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // records
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_valid  <= 1'b0;
+      error_record <= '0;
+    end else begin
+      error_valid <= job_valid && job_state_q == JOB_STATUS && status_ready && job.status.wkc_short;
+      error_record <= '0;
+      error_record.code <= ERR_WKC_SHORT;
+      error_record.ring <= ring;
+      error_record.port <= {ring, 1'b0};
+      error_record.tag <= job.tag;
+    end
+  end
+
+  assign idle = !walk_active_q && walked_cycle_q == fill_cycle && !job_valid &&
+      !flags_pending_q && job_state_q == JOB_IDLE && !walk_read_q &&
+      !(retire_valid && direct);
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {retire_valid, store_read_ready, table_read_ready, chunk_ready, status_ready, flag_valid}
+  ))
+  else $error("bdc_return_retire: unknown handshake input");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire_valid && !retire_ready |=> retire_valid && $stable(
+      retire
+  ))
+  else $error("bdc_return_retire: retirement withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> job_in_ready)
+  else $error("bdc_return_retire: job pushed into a full queue");
+
+  // a later cycle must stay inside the pending window
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire_valid && later |-> retire.rec.cycle - fill_cycle < WINDOW)
+  else $error("bdc_return_retire: retirement too far ahead of the fill cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire_valid |-> retire.rec.kind == KIND_CYCLIC)
+  else $error("bdc_return_retire: retirement of a frame that is not cyclic");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   status_valid && !status_ready |=> status_valid && $stable(
+      status
+  ))
+  else $error("bdc_return_retire: status write withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n) table_wait_q |-> table_data_valid)
+  else $error("bdc_return_retire: table read without data");
+`endif
+
+endmodule
