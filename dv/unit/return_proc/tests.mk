@@ -1,0 +1,12 @@
+TESTS += return_proc
+
+return_proc_FILES := dv/unit/return_proc/bdc_return_proc_tb.f
+return_proc_TOP := bdc_return_proc_tb
+return_proc_SEEDS := 1 2 3 4
+return_proc_PLUSARGS :=
+return_proc_UNIT := ring
+
+# linted and elaborated on its own until the ring build takes it in
+LINT_GROUPS += RING_RETURN_PROC
+RING_RETURN_PROC_FILES := rtl/bdc_return_proc.f
+RING_RETURN_PROC_TOP := bdc_return_proc
