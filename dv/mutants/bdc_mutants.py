@@ -29,6 +29,7 @@ UNIT_FILES = {
     "common": ["rtl/common/*.sv"],
     "timebase": ["rtl/time/*.sv"],
     "image_mem": ["rtl/ring/bdc_image_mem.sv", "rtl/ring/bdc_image_banks.sv"],
+    "return_proc": ["rtl/ring/bdc_return_*.sv"],
 }
 
 
