@@ -55,6 +55,7 @@ help:
 	@echo "               (TEST=name for one test, SIMS=verilator or SIMS=sim4)"
 	@echo "make elab      synthesis lint of every build and lint group"
 	@echo "make model     protocol models in dv/protocol_model"
+	@echo "make model-counterexamples  each model rule switched off gives its error"
 	@echo "make mutants   mutants of the units in MUTANT_UNITS"
 	@echo "make formal    every proof in dv/formal"
 	@echo "make ci        lint, test, elab and mutants, with one summary line"
@@ -178,25 +179,9 @@ $(BUILD)/test/%.result: $$(call verilator_build,$$*) FORCE
 	else status=fail; fi; \
 	echo "$$status $$test $$sim seed $$seed" > $@
 
-# protocol models: a run past five minutes fails
-MODELS := $(wildcard dv/protocol_model/*.m)
-MODEL_RESULTS := $(patsubst dv/protocol_model/%.m,$(BUILD)/model/%.result,$(MODELS))
-
-model:
-	@mkdir -p $(BUILD)/model
-	@rm -f $(BUILD)/model/*.result
-	@$(MAKE) --no-print-directory -j$(JOBS) $(MODEL_RESULTS)
-	$(call summarize,model,$(MODEL_RESULTS))
-
-$(BUILD)/model/%.result: dv/protocol_model/%.m FORCE
-	@log=$(BUILD)/model/$*.log; \
-	if $(RUMUR) --output $(BUILD)/model/$*.c $< > $$log 2>&1 && \
-	  $(MODEL_CC) -std=c11 -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread \
-	    >> $$log 2>&1 && \
-	  timeout 300 $(BUILD)/model/$* >> $$log 2>&1 && \
-	  grep -q 'No error found' $$log && ! grep -qi 'deadlock' $$log; then status=pass; \
-	else status=fail; tail -40 $$log; fi; \
-	echo "$$status model-$*" > $@
+# protocol models: each run has a five-minute limit, and every switched-off rule
+# must give back its counterexample
+include dv/protocol_model/bdc_model.mk
 
 # formal proofs, one folder each; a failed, undecided or timed-out proof fails
 SBY ?= sby
