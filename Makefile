@@ -16,6 +16,7 @@ BUILDS :=
 BUILDS += bdc_timebase
 BUILDS += bdc_mac
 BUILDS += bdc_top
+BUILDS += bdc_servo
 
 # lint-only groups, each with <group>_FILES and <group>_TOP
 LINT_GROUPS := COMMON

@@ -123,6 +123,46 @@ package bdc_pkg;
     logic [NS_W-1:0]  load_ns;
   } bdc_time_ctrl_t;
 
+  // servo sample: reference time less own time, modulo 2^32 ns, in 1/256 ns
+  localparam int unsigned OFFSET_FRAC_W = 8;
+  localparam int unsigned SAMPLE_W = 32 + OFFSET_FRAC_W;
+
+  typedef struct packed {
+    logic signed [SAMPLE_W-1:0] offset;
+    logic [EPOCH_W-1:0]         epoch;
+  } bdc_servo_sample_t;
+
+  // servo settings, held by the registers
+  typedef struct packed {
+    logic        enable;
+    logic        ref_ring;
+    logic        step_enable;
+    logic [15:0] kp_mantissa;
+    logic [5:0]  kp_shift;
+    logic [15:0] ki_mantissa;
+    logic [5:0]  ki_shift;
+    logic [31:0] clamp;
+    logic [31:0] step_threshold;
+    logic [7:0]  hold_cycles;
+  } bdc_servo_ctrl_t;
+
+  // servo state, to the registers; the events are one-cycle pulses
+  typedef struct packed {
+    logic               running;
+    logic               holding;
+    logic               settling;
+    logic               locked;
+    logic               stepped;
+    logic               step_event;
+    logic               hold_event;
+    logic signed [31:0] offset;
+    logic signed [31:0] integrator;
+    logic signed [RATE_W-1:0] rate;
+    logic [31:0]        samples;
+    logic [31:0]        discards;
+    logic [31:0]        steps;
+  } bdc_servo_status_t;
+
   // time map conversions
   typedef struct packed {
     logic [COUNT_W-1:0] count;

@@ -1,0 +1,2 @@
+rtl/bdc_pkg.sv
+rtl/time/bdc_servo.sv
