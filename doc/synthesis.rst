@@ -118,8 +118,11 @@ Results
 -------
 
 The figures below were measured by ``make synth`` for the block and by
-``make synth-units`` for the units, at the slow corner, on the committed RTL
-as it stood when this page was written. Area is in square
+``make synth-units`` for the units, at the slow corner, on committed RTL. The
+block and the units ``bdc_sched``, ``bdc_frame_builder``, ``bdc_image_mem``
+and ``bdc_image_port`` were measured after the timing fixes described below.
+The rows of the other units come from an earlier run of the same target and
+were not measured again. Area is in square
 micrometres and includes the macros. Slack is the worst setup slack, first by
 the estimate of the layout over all clocks, then per clock on the netlist as
 written before buffering.
@@ -135,16 +138,20 @@ written before buffering.
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_top``
-     - 47,169
-     - 169,078
-     - 46,224
-     - +1 ps, met
-     - ``clk`` −1,091, ``gmii_tx_clk`` +4,346, each ``gmii_rx_clk<i>`` +2,420
+     - 105,376
+     - 257,111
+     - 69,677
+     - +4 ps, met
+     - ``clk`` −1,451, ``gmii_tx_clk`` +4,305, each ``gmii_rx_clk<i>`` +2,420
 
 The block build contains the time base, four MACs, both rings' scheduler,
-frame builder and transmit muxes, and the registers. The image memory, image
-port, receive buffers, return processor, tag tracker, DMA, servo, sync unit
-and DC engine are not in it yet, so its figures will change as they join.
+frame builder, transmit muxes, receive buffers and image memory, the image
+port and the registers. The return processor, tag tracker, DMA, servo, sync
+unit and DC engine are not in it yet, so its figures will change as they
+join. The latest path of the estimate is the last stage of the scheduler's
+time-to-count conversion, with 4 ps to spare. The per-clock slack of the
+netlist before buffering is set by the unbuffered write address of the frame
+builder's transmit frame memory, which drives every one of its macros.
 
 .. list-table:: Units, measured by ``make synth-units``
    :header-rows: 1
@@ -181,11 +188,11 @@ and DC engine are not in it yet, so its figures will change as they join.
      - +3 ps, met
      - ``clk`` −106
    * - ``bdc_sched``
-     - 15,587
-     - 36,253
-     - 9,641
-     - −146 ps, missed
-     - ``clk`` −226
+     - 15,691
+     - 37,463
+     - 9,870
+     - −39 ps, missed
+     - ``clk`` −153
    * - ``bdc_frame_builder``
      - 8,531
      - 27,591
@@ -205,17 +212,17 @@ and DC engine are not in it yet, so its figures will change as they join.
      - +7 ps, met
      - ``clk`` −204
    * - ``bdc_image_mem``
-     - 27,883
-     - 36,385
-     - 8,227
-     - −66 ps, missed
-     - ``clk`` −320
+     - 27,916
+     - 37,336
+     - 8,228
+     - +4 ps, met
+     - ``clk`` −1,023
    * - ``bdc_image_port``
-     - 3,004
-     - 19,941
-     - 5,501
-     - −140 ps, missed
-     - ``clk`` −176
+     - 3,008
+     - 20,506
+     - 5,539
+     - +23 ps, met
+     - ``clk`` −114
    * - ``bdc_rx_buffer``
      - 24,817
      - 4,098
@@ -232,28 +239,48 @@ and DC engine are not in it yet, so its figures will change as they join.
 The worst miss of every unit that misses is a combinational path from an
 input port to an output port, which a unit run leaves no time for. Once such
 a path misses, synthesis aims the rest of the unit at what it can reach, so
-smaller misses follow on other paths of the same unit. In ``bdc_sched`` these
-include register paths in its time-to-count multiplier (86 ps) and slow
-cycle cursor (83 ps), which meet in the block run. The worst paths are:
+smaller misses follow on other paths of the same unit. The worst paths are:
 
-* ``bdc_sched``: ``ctrl`` to ``next_launch_ns``.
+* ``bdc_sched``: ``ctrl.enable`` to ``next_launch_valid`` (39 ps) and
+  ``table_req`` to ``table_req_ready`` (31 ps), one gate each.
 * ``bdc_frame_builder``: ``frame_read_valid`` of one copy to
   ``frame_read_ready`` of the other.
 * ``bdc_tx_mux``: ``launch_valid`` to ``launch_ready`` and
   ``gate_commit_ready``, and ``mac_report`` to ``report``.
-* ``bdc_image_mem``: ``input_swap_valid`` and ``output_swap_valid`` to the
-  swap-due outputs, ``builder_req_ready`` and ``status_ready``.
-* ``bdc_image_port``: the AXI read and write address fields to
-  ``s_axi_arready`` and ``s_axi_awready``, about 1.2 ns of logic.
 * ``bdc_rx_buffer``: ``mac_word`` to ``read_ready``, and a register to
   ``forward_head`` that misses by 15 ps.
 * the wrapper build: the bypass of the FIFO from ``data_in`` to
   ``fifo_data`` and the status outputs.
 
-The first three close in the block run. The image port's ready outputs
-depend on the address of the burst that they accept, and the block
-constraints give the AXI4 ports 1,250 ps on each side, so these paths will
-fail when the image port joins the block. The block's worst path by the
-estimate is a 33-bit subtraction in the scheduler's slot cursor
-(``lead_ns_q`` to ``low_relative_q``), within one 32-bit add but met with
-only 1 ps to spare. At medium effort the same build missed it by 48 ps.
+These close in the block run, where both ends are registers. In the
+``bdc_sched`` run the smaller misses behind them are ``now_ns`` into the lead
+point compare (19 ps), which has half a period of input delay in the unit
+run, and one register path in the time-to-count conversion (8 ps). The same
+conversion meets in the block run, where it is the latest path. Every
+register path of ``bdc_frame_builder`` meets in its unit run, and its only
+other misses are the launch queue outputs to ``launch`` (8 ps at most),
+which reach the transmit muxes and meet in the block run.
+
+The timing fixes behind the present figures are these.
+
+* ``bdc_image_port`` took ``s_axi_arready`` and ``s_axi_awready`` from the
+  address of the burst and the swap state, about 1.2 ns of logic against
+  the 1,250 ps input delay of the block. Both readies now come from flops. A
+  burst accepted while its image's swap is due is held in the port and joins
+  the next swap (see "Image memory and image port").
+* The image memory's swap points reached its swap-due and ready outputs
+  within the cycle, which chained from the scheduler and the tag tracker
+  through the image port to the AXI4 readies. Both swaps now become due in
+  the cycle after their swap point or completion.
+* The read data of the image port left a two-entry queue through its read
+  multiplexer, 4 ps short of the output delay in the block run. The pins
+  are now driven straight from a register.
+* The scheduler took ``ctrl.enable`` straight into its queues and
+  ``next_launch_ns``, which missed by 146 ps in the unit run and made
+  synthesis relax the register paths behind it (86 ps at most). The enable
+  now passes a register, and the next launch leaves through registers. The
+  slot cursor's lead point used a 33-bit subtraction from ``lead_ns_q``
+  (1 ps to spare in the block run) and a three-operand high half. The
+  negated lead and the base minus one are now prepared a cycle ahead, so
+  the lead point is built like the launch time, and the cursor's paths no
+  longer appear among the latest paths of the estimate.
