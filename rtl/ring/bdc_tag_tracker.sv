@@ -289,15 +289,19 @@ module bdc_tag_tracker #(
   logic                  report_found;
   logic [           1:0] report_turn_q;
 
-  assign lookup_ready = ready_q && !(owned_q[0].valid && owned_q[1].valid) && !holds(
-      owned_q[0].valid, owned_q[0].tag, lookup.tag
-  ) && !holds(
-      owned_q[1].valid, owned_q[1].tag, lookup.tag
-  ) && !holds(
-      report_busy_q, report_tag_q, lookup.tag
-  ) && !holds(
-      deadline_busy_q, deadline_tag_q, lookup.tag
-  );
+  logic                  by_return       [     2];
+  logic                  by_report;
+  logic                  by_deadline;
+
+  always_comb begin
+    by_return[0] = holds(owned_q[0].valid, owned_q[0].tag, lookup.tag);
+    by_return[1] = holds(owned_q[1].valid, owned_q[1].tag, lookup.tag);
+    by_report = holds(report_busy_q, report_tag_q, lookup.tag);
+    by_deadline = holds(deadline_busy_q, deadline_tag_q, lookup.tag);
+  end
+
+  assign lookup_ready = ready_q && !(owned_q[0].valid && owned_q[1].valid) && !by_return[0] &&
+      !by_return[1] && !by_report && !by_deadline;
   assign lookup_fire = lookup_valid && lookup_ready;
 
   // the heads are served in turn, each while unchecked or due
@@ -306,14 +310,13 @@ module bdc_tag_tracker #(
     deadline_pick  = '0;
     for (int i = 0; i < Queues; i++) begin
       logic [QueueWidth-1:0] q;
+      logic                  head_held;
       q = deadline_turn_q + QueueWidth'(i);
-      if (!deadline_found && head_valid[q] && (head_due[q] || !queue_checked_q[q]) && !holds(
-              owned_q[0].valid, owned_q[0].tag, head_entry[q].tag
-          ) && !holds(
-              owned_q[1].valid, owned_q[1].tag, head_entry[q].tag
-          ) && !holds(
-              report_busy_q, report_tag_q, head_entry[q].tag
-          )) begin
+      head_held = holds(owned_q[0].valid, owned_q[0].tag, head_entry[q].tag) ||
+          holds(owned_q[1].valid, owned_q[1].tag, head_entry[q].tag) ||
+          holds(report_busy_q, report_tag_q, head_entry[q].tag);
+      if (!deadline_found && head_valid[q] && (head_due[q] || !queue_checked_q[q]) &&
+          !head_held) begin
         deadline_found = 1'b1;
         deadline_pick  = q;
       end
@@ -363,19 +366,21 @@ module bdc_tag_tracker #(
   end
 
   // a report that changes nothing is taken without a read
+  logic report_held;
+
+  always_comb begin
+    report_held = holds(owned_q[0].valid, owned_q[0].tag, source_tag[report_pick]) ||
+        holds(owned_q[1].valid, owned_q[1].tag, source_tag[report_pick]) ||
+        holds(deadline_busy_q, deadline_tag_q, source_tag[report_pick]);
+  end
+
   always_comb begin
     report_take  = 1'b0;
     report_start = 1'b0;
     if (ready_q && report_found) begin
       if (!source_change[report_pick]) begin
         report_take = 1'b1;
-      end else if (!lookup_fire && !deadline_start && !report_busy_q && !holds(
-              owned_q[0].valid, owned_q[0].tag, source_tag[report_pick]
-          ) && !holds(
-              owned_q[1].valid, owned_q[1].tag, source_tag[report_pick]
-          ) && !holds(
-              deadline_busy_q, deadline_tag_q, source_tag[report_pick]
-          )) begin
+      end else if (!lookup_fire && !deadline_start && !report_busy_q && !report_held) begin
         report_take  = 1'b1;
         report_start = 1'b1;
       end

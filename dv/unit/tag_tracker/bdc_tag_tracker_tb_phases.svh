@@ -227,6 +227,23 @@ task automatic counterexample_phase();
   drain();
   same_tag_lookups = 1'b0;
 
+  // Reports that come after the returns, which the specification rules out,
+  // still meet the interlock with a lookup.
+  phase = "late reports";
+  hold_max = 300;
+  report_delay_max = 1500;
+  repeat (6) alloc_script.push_back(directed_alloc(KIND_CYCLIC, 2'b11, FateReturn, 250, 1'b0));
+  repeat (4) begin
+    alloc_item_t item;
+    item = directed_alloc(KIND_CYCLIC, 2'b11, FateReturn, 250, 1'b0);
+    item.fate[1] = FateAborted;
+    alloc_script.push_back(item);
+  end
+  close_cycle();
+  wait_cycles(5000);
+  drain();
+  report_delay_max = 40;
+
   phase = "deadline interlock";
   ctrl.timeout_normal_ns = 2000;
   hold_max = 2000;
@@ -245,6 +262,9 @@ task automatic counterexample_phase();
   ctrl.timeout_normal_ns = 2000;
   ctrl.timeout_broken_ns = 8000;
   forward_percent = 100;
+  // the forwarded copy returns after the launch deadline has passed
+  forward_delay_ns = 2500;
+  return_delay_ns = 1000;
   repeat (3) alloc_script.push_back(directed_alloc(KIND_CYCLIC, 2'b01, FateReturn, 500, 1'b0));
   close_cycle();
   wait_cycles(6000);
