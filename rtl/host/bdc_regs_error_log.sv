@@ -123,13 +123,15 @@ module bdc_regs_error_log #(
       write_pointer_q <= '0;
       count_q <= '0;
     end else begin
+      // Ranks are widened before they are cut to the pointer width, because
+      // the two widths can be equal for some numbers of sources.
       for (int s = 0; s < SOURCES; s++) begin
         if (accept[s]) begin
-          entries_q[write_pointer_q+PointerWidth'(rank[s])] <= arrive_record_q[s];
-          entries_q[write_pointer_q+PointerWidth'(rank[s])].time_ns <= now_ns;
+          entries_q[write_pointer_q+PointerWidth'(32'(rank[s]))] <= arrive_record_q[s];
+          entries_q[write_pointer_q+PointerWidth'(32'(rank[s]))].time_ns <= now_ns;
         end
       end
-      write_pointer_q <= write_pointer_q + PointerWidth'(accepted);
+      write_pointer_q <= write_pointer_q + PointerWidth'(32'(accepted));
       if (flush) begin
         read_pointer_q <= write_pointer_q;
       end else if (pop) begin
