@@ -29,6 +29,13 @@ rtl/ring/bdc_tx_mux.sv
 rtl/ring/bdc_rx_buffer.sv
 rtl/ring/bdc_image_banks.sv
 rtl/ring/bdc_image_mem.sv
+rtl/ring/bdc_tag_deadline_queue.sv
+rtl/ring/bdc_tag_cycles.sv
+rtl/ring/bdc_tag_tracker.sv
+rtl/ring/bdc_return_stream.sv
+rtl/ring/bdc_return_image.sv
+rtl/ring/bdc_return_retire.sv
+rtl/ring/bdc_return_proc.sv
 rtl/ring/bdc_ring.sv
 rtl/host/bdc_regs_global.sv
 rtl/host/bdc_regs_time.sv

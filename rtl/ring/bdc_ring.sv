@@ -12,8 +12,9 @@ module bdc_ring #(
     parameter type image_rsp_t = bdc_pkg::bdc_image_rsp_t,
     parameter type mac_rx_t = bdc_pkg::bdc_mac_rx_t,
     parameter type event_t = bdc_pkg::bdc_event_t,
-    localparam int unsigned Errors = 2 * bdc_pkg::COPIES,
-    localparam int unsigned Events = bdc_pkg::COPIES
+    localparam int unsigned ReturnErrors = 3,
+    localparam int unsigned Errors = 2 * bdc_pkg::COPIES + ReturnErrors + 2,
+    localparam int unsigned Events = bdc_pkg::COPIES + 1
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -71,48 +72,56 @@ module bdc_ring #(
 
   localparam int unsigned FrameWords = Cfg.tx_memory_bytes / WORD_BYTES;
   localparam int unsigned FrameAddressWidth = $clog2(FrameWords);
+  localparam int unsigned RxWords = Cfg.rx_buffer_bytes / WORD_BYTES;
+  localparam int unsigned RxAddressWidth = $clog2(RxWords);
+  localparam int unsigned TagCountWidth = $clog2(Cfg.tags + 1);
+
+  // launch reports: the builder, then the mux of each port
+  localparam int unsigned Reporters = 1 + COPIES;
+  localparam int unsigned ReportBuilder = 0;
+
+  // error inputs of the ring, in this order
+  localparam int unsigned ErrorReport = 0;
+  localparam int unsigned ErrorBuffer = Reporters;
+  localparam int unsigned ErrorReturn = Reporters + COPIES;
+  localparam int unsigned ErrorSched = ErrorReturn + ReturnErrors;
+  // The tracker completes at most the 32 cycles of its window at once, and
+  // each input swap waits for the copy of the one before.
+  localparam int unsigned CompleteDepth = 32;
 
   // Without the redundancy manager the ring stays in normal mode and
   // launches on P alone.
   localparam logic [COPIES-1:0] NormalCopies = COPIES'(1);
 
-  // scheduler to builder
-  logic                            build_req_valid;
-  logic                            build_req_ready;
-  bdc_build_req_t                  build_req;
-  logic                            build_done;
-  logic                            build_read_valid;
-  logic                            build_read_ready;
-  bdc_table_read_t                 build_read;
-  logic                            build_data_valid;
-  table_rsp_t                      build_data;
+  // ---------------------------------------------------------------------
+  // scheduler
 
-  // output swap point
-  logic                            cycle_swap_valid;
-  bdc_cycle_event_t                cycle_swap;
-
-  // acyclic gate
-  logic               [COPIES-1:0] next_launch_valid;
-  logic               [  NS_W-1:0] next_launch_ns     [COPIES];
-
-  // The tracker, image memory, return processor and redundancy manager are
-  // not part of this build, so their side of these ports is left unused.
+  logic                          build_req_valid;
+  logic                          build_req_ready;
+  bdc_build_req_t                build_req;
+  logic                          build_done;
+  logic                          build_read_valid;
+  logic                          build_read_ready;
+  bdc_table_read_t               build_read;
+  logic                          build_data_valid;
+  table_rsp_t                    build_data;
+  logic                          return_read_valid;
+  logic                          return_read_ready;
+  bdc_table_read_t               return_read;
+  logic                          return_data_valid;
+  table_rsp_t                    return_data;
+  logic                          cycle_swap_valid;
+  bdc_cycle_event_t              cycle_swap;
+  logic                          cycle_closed_valid;
+  bdc_cycle_event_t              cycle_closed;
+  logic             [COPIES-1:0] next_launch_valid;
+  logic             [  NS_W-1:0] next_launch_ns     [COPIES];
+  logic                          launch_unmapped;
+  // the scheduler's table faults have no error code and no register
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                            cycle_closed_valid;
-  bdc_cycle_event_t                cycle_closed;
-  logic                            table_error_valid;
-  logic               [SLOT_W-1:0] table_error_slot;
-  logic                            launch_unmapped;
-  logic                            return_read_ready;
-  logic                            return_data_valid;
-  table_rsp_t                      return_data;
-  logic                            tag_req_valid;
-  bdc_tag_alloc_req_t              tag_req;
-  logic                            frame_too_long;
-  logic                            build_report_valid;
-  bdc_launch_report_t              build_report;
+  logic                          table_error_valid;
+  logic             [SLOT_W-1:0] table_error_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-
   bdc_sched #(
       .Cfg          (Cfg),
       .table_req_t  (table_req_t),
@@ -140,9 +149,9 @@ module bdc_ring #(
       .build_read        (build_read),
       .build_data_valid  (build_data_valid),
       .build_data        (build_data),
-      .return_read_valid (1'b0),
+      .return_read_valid (return_read_valid),
       .return_read_ready (return_read_ready),
-      .return_read       ('0),
+      .return_read       (return_read),
       .return_data_valid (return_data_valid),
       .return_data       (return_data),
       .build_req_valid   (build_req_valid),
@@ -160,26 +169,37 @@ module bdc_ring #(
       .launch_unmapped   (launch_unmapped)
   );
 
-  // builder to transmit muxes
-  logic        [           COPIES-1:0] launch_valid;
-  logic        [           COPIES-1:0] launch_ready;
-  bdc_launch_t                         launch            [COPIES];
-  logic        [           COPIES-1:0] frame_read_valid;
-  logic        [           COPIES-1:0] frame_read_ready;
-  logic        [FrameAddressWidth-1:0] frame_read_address[COPIES];
-  logic        [           COPIES-1:0] frame_data_valid;
-  logic        [           WORD_W-1:0] frame_data;
-  logic        [           COPIES-1:0] frame_release;
+  // ---------------------------------------------------------------------
+  // frame builder
 
-  // builder reads of the output front bank
-  logic                                image_req_valid;
-  logic                                image_req_ready;
-  image_req_t                          image_req;
-  logic                                image_rsp_valid;
-  image_rsp_t                          image_rsp;
+  logic                                       tag_req_valid;
+  logic                                       tag_req_ready;
+  bdc_tag_alloc_req_t                         tag_req;
+  logic                                       tag_rsp_valid;
+  bdc_tag_alloc_rsp_t                         tag_rsp;
+  logic                                       image_req_valid;
+  logic                                       image_req_ready;
+  image_req_t                                 image_req;
+  logic                                       image_rsp_valid;
+  image_rsp_t                                 image_rsp;
+  logic               [           COPIES-1:0] launch_valid;
+  logic               [           COPIES-1:0] launch_ready;
+  bdc_launch_t                                launch            [   COPIES];
+  logic               [           COPIES-1:0] frame_read_valid;
+  logic               [           COPIES-1:0] frame_read_ready;
+  logic               [FrameAddressWidth-1:0] frame_read_address[   COPIES];
+  logic               [           COPIES-1:0] frame_data_valid;
+  logic               [           WORD_W-1:0] frame_data;
+  logic               [           COPIES-1:0] frame_release;
+  logic               [        Reporters-1:0] report_valid;
+  logic               [        Reporters-1:0] report_ready;
+  bdc_launch_report_t                         report            [Reporters];
 
-  // No tag is granted until the tracker joins the ring, so the builder holds
-  // its first request.
+  // a frame past 1,514 bytes is also reported aborted, which the tracker sees
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                       frame_too_long;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bdc_frame_builder #(
       .Cfg            (Cfg),
       .build_req_t    (bdc_build_req_t),
@@ -202,10 +222,10 @@ module bdc_ring #(
       .build_req         (build_req),
       .build_done        (build_done),
       .tag_req_valid     (tag_req_valid),
-      .tag_req_ready     (1'b0),
+      .tag_req_ready     (tag_req_ready),
       .tag_req           (tag_req),
-      .tag_rsp_valid     (1'b0),
-      .tag_rsp           ('0),
+      .tag_rsp_valid     (tag_rsp_valid),
+      .tag_rsp           (tag_rsp),
       .table_read_valid  (build_read_valid),
       .table_read_ready  (build_read_ready),
       .table_read        (build_read),
@@ -219,9 +239,9 @@ module bdc_ring #(
       .launch_valid      (launch_valid),
       .launch_ready      (launch_ready),
       .launch            (launch),
-      .report_valid      (build_report_valid),
-      .report_ready      (1'b1),
-      .report            (build_report),
+      .report_valid      (report_valid[ReportBuilder]),
+      .report_ready      (report_ready[ReportBuilder]),
+      .report            (report[ReportBuilder]),
       .frame_read_valid  (frame_read_valid),
       .frame_read_ready  (frame_read_ready),
       .frame_read_address(frame_read_address),
@@ -231,11 +251,8 @@ module bdc_ring #(
       .frame_too_long    (frame_too_long)
   );
 
+  // ---------------------------------------------------------------------
   // one transmit mux per port, P then S
-  logic [COPIES-1:0] mux_report_valid;
-  bdc_launch_report_t mux_report[COPIES];
-  logic [COPIES-1:0] mux_error_valid;
-  error_t mux_error[COPIES];
 
   for (genvar c = 0; c < COPIES; c++) begin : g_port
     // the acyclic sources are not built, so the gate is never asked
@@ -272,9 +289,9 @@ module bdc_ring #(
         .mac_report_valid  (mac_report_valid[c]),
         .mac_report_ready  (mac_report_ready[c]),
         .mac_report        (mac_report[c]),
-        .report_valid      (mux_report_valid[c]),
-        .report_ready      (1'b1),
-        .report            (mux_report[c]),
+        .report_valid      (report_valid[1+c]),
+        .report_ready      (report_ready[1+c]),
+        .report            (report[1+c]),
         .next_launch_valid (next_launch_valid[c]),
         .next_launch_ns    (next_launch_ns[c]),
         .gate_req_valid    (1'b0),
@@ -285,29 +302,157 @@ module bdc_ring #(
         .gate_commit_ready (gate_commit_ready),
         .gate_commit_bytes ('0)
     );
+  end
 
-    // late and aborted copies are logged on their port
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        mux_error_valid[c] <= 1'b0;
-        mux_error[c] <= '0;
-      end else begin
-        mux_error_valid[c] <= mux_report_valid[c] && (mux_report[c].late || mux_report[c].aborted);
-        mux_error[c] <= '0;
-        mux_error[c].code <= mux_report[c].late ? ERR_TX_LATE : ERR_TX_ABORTED;
-        mux_error[c].ring <= ring;
-        mux_error[c].port <= {ring, 1'(c)};
-        mux_error[c].tag <= mux_report[c].tag;
+  // ---------------------------------------------------------------------
+  // launch reports to the error log
+
+  // Every report goes to the tracker, and the error log takes its record in
+  // the cycle the tracker accepts it, so a report held by the tracker is
+  // logged exactly once. A frame not built logs one record, not one per copy.
+  logic                 builder_logged_q;
+  logic [   SLOT_W-1:0] builder_slot_q;
+  logic [  CYCLE_W-1:0] builder_cycle_q;
+  logic [Reporters-1:0] report_taken;
+
+  for (genvar i = 0; i < Reporters; i++) begin : g_report_log
+    assign report_taken[i] = report_valid[i] && report_ready[i];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      builder_logged_q <= 1'b0;
+      builder_slot_q   <= '0;
+      builder_cycle_q  <= '0;
+    end else if (report_taken[ReportBuilder]) begin
+      builder_logged_q <= 1'b1;
+      builder_slot_q   <= report[ReportBuilder].slot;
+      builder_cycle_q  <= report[ReportBuilder].cycle;
+    end
+  end
+
+  logic builder_repeat;
+
+  assign builder_repeat = builder_logged_q && report[ReportBuilder].slot == builder_slot_q &&
+      report[ReportBuilder].cycle == builder_cycle_q;
+
+  logic   [Reporters-1:0] report_error_valid;
+  error_t                 report_error       [Reporters];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_error_valid <= '0;
+      for (int unsigned reporter = 0; reporter < Reporters; reporter++) begin
+        report_error[reporter] <= '0;
+      end
+    end else begin
+      report_error_valid[ReportBuilder] <= report_taken[ReportBuilder] && !builder_repeat &&
+          (report[ReportBuilder].no_tag || report[ReportBuilder].late);
+      report_error[ReportBuilder] <= '0;
+      report_error[ReportBuilder].code <=
+          report[ReportBuilder].no_tag ? ERR_TAGS_EXHAUSTED : ERR_BUILD_LATE;
+      report_error[ReportBuilder].ring <= ring;
+      report_error[ReportBuilder].port <= {ring, 1'b0};
+      report_error[ReportBuilder].tag <=
+          report[ReportBuilder].no_tag ? '0 : report[ReportBuilder].tag;
+
+      for (int unsigned copy = 0; copy < COPIES; copy++) begin
+        report_error_valid[1+copy] <= report_taken[1+copy] && (report[1+copy].late || report[1+copy].aborted);
+        report_error[1+copy] <= '0;
+        report_error[1+copy].code <= report[1+copy].late ? ERR_TX_LATE : ERR_TX_ABORTED;
+        report_error[1+copy].ring <= ring;
+        report_error[1+copy].port <= {ring, 1'(copy)};
+        report_error[1+copy].tag <= report[1+copy].tag;
       end
     end
   end
 
-  // receive buffers, P then S
-  localparam int unsigned RxWords = Cfg.rx_buffer_bytes / WORD_BYTES;
-  localparam int unsigned RxAddressWidth = $clog2(RxWords);
+  // ---------------------------------------------------------------------
+  // tag tracker
 
-  // read by the return processor, which is not part of this build
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                    lookup_valid;
+  logic                                    lookup_ready;
+  bdc_tag_lookup_req_t                     lookup;
+  logic                                    lookup_rsp_valid;
+  bdc_tag_lookup_rsp_t                     lookup_rsp;
+  logic                                    update_valid;
+  logic                                    update_ready;
+  bdc_tag_update_t                         update;
+  logic                                    retire_valid;
+  logic                                    retire_ready;
+  bdc_tag_retire_t                         retire;
+  logic                                    cycle_complete_valid;
+  logic                [      CYCLE_W-1:0] cycle_complete;
+  logic                                    tracker_idle;
+  // the free list and the bank counts have no register until the shadow
+  // table is built
+  /* verilator lint_off UNUSEDSIGNAL */logic                                    tracker_ready;
+  logic                                    deadlines_full;
+  logic                [TagCountWidth-1:0] tags_free;
+  logic                [TagCountWidth-1:0] tags_live;
+  logic                [TagCountWidth-1:0] bank_outstanding     [        2];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // the tracker takes its report ports as unpacked arrays
+  logic                                    tracker_report_valid [Reporters];
+  logic                                    tracker_report_ready [Reporters];
+
+  for (genvar i = 0; i < Reporters; i++) begin : g_tracker_report
+    assign tracker_report_valid[i] = report_valid[i];
+    assign report_ready[i] = tracker_report_ready[i];
+  end
+  bdc_tag_tracker #(
+      .Cfg            (Cfg),
+      .ctrl_t         (ctrl_t),
+      .rec_t          (bdc_tag_rec_t),
+      .alloc_req_t    (bdc_tag_alloc_req_t),
+      .alloc_rsp_t    (bdc_tag_alloc_rsp_t),
+      .launch_report_t(bdc_launch_report_t),
+      .lookup_req_t   (bdc_tag_lookup_req_t),
+      .lookup_rsp_t   (bdc_tag_lookup_rsp_t),
+      .update_t       (bdc_tag_update_t),
+      .retire_t       (bdc_tag_retire_t),
+      .cycle_event_t  (bdc_cycle_event_t)
+  ) u_tracker (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctrl                (ctrl),
+      .now_ns              (now_ns),
+      .broken              (1'b0),
+      .ready               (tracker_ready),
+      .alloc_valid         (tag_req_valid),
+      .alloc_ready         (tag_req_ready),
+      .alloc               (tag_req),
+      .alloc_rsp_valid     (tag_rsp_valid),
+      .alloc_rsp           (tag_rsp),
+      .report_valid        (tracker_report_valid),
+      .report_ready        (tracker_report_ready),
+      .report              (report),
+      .lookup_valid        (lookup_valid),
+      .lookup_ready        (lookup_ready),
+      .lookup              (lookup),
+      .lookup_rsp_valid    (lookup_rsp_valid),
+      .lookup_rsp          (lookup_rsp),
+      .update_valid        (update_valid),
+      .update_ready        (update_ready),
+      .update              (update),
+      .retire_valid        (retire_valid),
+      .retire_ready        (retire_ready),
+      .retire              (retire),
+      .cycle_closed_valid  (cycle_closed_valid),
+      .cycle_closed        (cycle_closed),
+      .cycle_complete_valid(cycle_complete_valid),
+      .cycle_complete      (cycle_complete),
+      .tags_free           (tags_free),
+      .tags_live           (tags_live),
+      .bank_outstanding    (bank_outstanding),
+      .idle                (tracker_idle),
+      .deadlines_full      (deadlines_full)
+  );
+
+  // ---------------------------------------------------------------------
+  // receive buffers, P then S
+
   logic          [        COPIES-1:0] rx_main_valid;
   bdc_rx_desc_t                       rx_main_head       [COPIES];
   logic          [        COPIES-1:0] rx_main_pop;
@@ -322,11 +467,13 @@ module bdc_ring #(
   logic          [        COPIES-1:0] rx_full_valid;
   logic          [        COPIES-1:0] rx_full_ready;
   bdc_wire_tag_t                      rx_full_tag        [COPIES];
-  /* verilator lint_on UNUSEDSIGNAL */
   // no register counts frames of a foreign EtherType
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [        COPIES-1:0] rx_foreign_drop;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  logic          [        COPIES-1:0] buffer_error_valid;
+  error_t                             buffer_error       [COPIES];
 
   for (genvar c = 0; c < COPIES; c++) begin : g_rx
     bdc_rx_buffer #(
@@ -360,48 +507,173 @@ module bdc_ring #(
         .full_tag       (rx_full_tag[c]),
         .event_valid    (event_valid[c]),
         .event_record   (event_record[c]),
-        .error_valid    (error_valid[COPIES+c]),
-        .error_record   (error_record[COPIES+c]),
+        .error_valid    (buffer_error_valid[c]),
+        .error_record   (buffer_error[c]),
         .foreign_drop   (rx_foreign_drop[c])
     );
   end
 
-  // The return processor is not part of this build, so stored frames wait in
-  // their buffers and the tags of dropped copies are discarded.
-  assign rx_main_pop = '0;
-  assign rx_forward_pop = '0;
-  assign rx_read_valid = '0;
-  assign rx_full_ready = '1;
+  // ---------------------------------------------------------------------
+  // return processor
 
-  for (genvar c = 0; c < COPIES; c++) begin : g_rx_read
-    assign rx_read_address[c] = '0;
+  logic                                 return_req_valid;
+  logic                                 return_req_ready;
+  image_req_t                           return_req;
+  logic                                 return_rsp_valid;
+  image_rsp_t                           return_rsp;
+  logic                                 status_valid;
+  logic                                 status_ready;
+  logic              [      SLOT_W-1:0] status_slot;
+  bdc_frame_status_t                    frame_status;
+  logic                                 copy_dropped;
+  logic                                 hops_valid;
+  logic              [      NODE_W-1:0] hops;
+  logic                                 drained;
+  logic              [ReturnErrors-1:0] return_error_valid;
+  error_t                               return_error       [ReturnErrors];
+  logic              [     CYCLE_W-1:0] fill_q;
+
+  // DC engine and acyclic frames are never launched in this build, so their
+  // outputs are taken and dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 dc_valid;
+  bdc_word_t                            dc_word;
+  logic              [       TAG_W-1:0] dc_tag;
+  logic                                 acyclic_valid;
+  bdc_word_t                            acyclic_word;
+  logic              [       TAG_W-1:0] acyclic_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bdc_return_proc #(
+      .Cfg         (Cfg),
+      .rx_desc_t   (bdc_rx_desc_t),
+      .wire_tag_t  (bdc_wire_tag_t),
+      .lookup_req_t(bdc_tag_lookup_req_t),
+      .lookup_rsp_t(bdc_tag_lookup_rsp_t),
+      .update_t    (bdc_tag_update_t),
+      .retire_t    (bdc_tag_retire_t),
+      .table_read_t(bdc_table_read_t),
+      .table_rsp_t (table_rsp_t),
+      .image_req_t (image_req_t),
+      .image_rsp_t (image_rsp_t),
+      .status_t    (bdc_frame_status_t),
+      .word_t      (bdc_word_t),
+      .event_t     (event_t),
+      .error_t     (error_t)
+  ) u_return (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ring            (ring),
+      .node_count      (ctrl.node_count),
+      .fill_cycle      (fill_q),
+      .main_valid      (rx_main_valid),
+      .main_head       (rx_main_head),
+      .main_pop        (rx_main_pop),
+      .forward_valid   (rx_forward_valid),
+      .forward_head    (rx_forward_head),
+      .forward_pop     (rx_forward_pop),
+      .read_valid      (rx_read_valid),
+      .read_ready      (rx_read_ready),
+      .read_address    (rx_read_address),
+      .read_data_valid (rx_read_data_valid),
+      .read_data       (rx_read_data),
+      .full_valid      (rx_full_valid),
+      .full_ready      (rx_full_ready),
+      .full_tag        (rx_full_tag),
+      .lookup_valid    (lookup_valid),
+      .lookup_ready    (lookup_ready),
+      .lookup          (lookup),
+      .lookup_rsp_valid(lookup_rsp_valid),
+      .lookup_rsp      (lookup_rsp),
+      .update_valid    (update_valid),
+      .update_ready    (update_ready),
+      .update          (update),
+      .retire_valid    (retire_valid),
+      .retire_ready    (retire_ready),
+      .retire          (retire),
+      .table_read_valid(return_read_valid),
+      .table_read_ready(return_read_ready),
+      .table_read      (return_read),
+      .table_data_valid(return_data_valid),
+      .table_data      (return_data),
+      .image_req_valid (return_req_valid),
+      .image_req_ready (return_req_ready),
+      .image_req       (return_req),
+      .image_rsp_valid (return_rsp_valid),
+      .image_rsp       (return_rsp),
+      .status_valid    (status_valid),
+      .status_ready    (status_ready),
+      .status_slot     (status_slot),
+      .status          (frame_status),
+      .dc_valid        (dc_valid),
+      .dc_ready        (1'b1),
+      .dc_word         (dc_word),
+      .dc_tag          (dc_tag),
+      .acyclic_valid   (acyclic_valid),
+      .acyclic_ready   (1'b1),
+      .acyclic_word    (acyclic_word),
+      .acyclic_tag     (acyclic_tag),
+      .event_valid     (event_valid[COPIES]),
+      .event_record    (event_record[COPIES]),
+      .error_valid     (return_error_valid),
+      .error_record    (return_error),
+      .copy_dropped    (copy_dropped),
+      .hops_valid      (hops_valid),
+      .hops            (hops),
+      .drained         (drained)
+  );
+
+  // ---------------------------------------------------------------------
+  // error records: launch reports, receive buffers, return processor  // a launch with no transmit count finds the transmit domain not ready
+  logic   sched_error_valid;
+  error_t sched_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_error_valid <= 1'b0;
+    end else begin
+      sched_error_valid <= launch_unmapped;
+    end
   end
 
-  // error records: transmit muxes, then receive buffers
-  assign error_valid[COPIES-1:0] = mux_error_valid;
-
-  for (genvar c = 0; c < COPIES; c++) begin : g_mux_error
-    assign error_record[c] = mux_error[c];
+  always_comb begin
+    sched_error = '0;
+    sched_error.code = ERR_NOT_LAUNCHED;
+    sched_error.ring = ring;
+    sched_error.port = {ring, 1'b0};
   end
 
+  assign error_valid = {
+    sched_error_valid, return_error_valid, buffer_error_valid, report_error_valid
+  };
+  assign error_record[ErrorSched] = sched_error;
+  for (genvar i = 0; i < Reporters; i++) begin : g_report_error
+    assign error_record[ErrorReport+i] = report_error[i];
+  end
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_buffer_error
+    assign error_record[ErrorBuffer+c] = buffer_error[c];
+  end
+
+  for (genvar i = 0; i < ReturnErrors; i++) begin : g_return_error
+    assign error_record[ErrorReturn+i] = return_error[i];
+  end
+
+  // ---------------------------------------------------------------------
   // process images
-  logic                     commit_pending;
-  logic                     output_bank;
-  logic                     input_bank;
-  logic       [CYCLE_W-1:0] input_cycle;
-  logic       [       31:0] input_swaps;
+
+  logic                           input_swap_valid;
+  logic                           input_swap_ready;
+  bdc_cycle_event_t               input_swap;
+  logic                           commit_pending;
+  logic                           output_bank;
+  logic                           input_bank;
+  logic             [CYCLE_W-1:0] input_cycle;
+  logic             [       31:0] input_swaps;
   // the copy state is shown in no register
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                     output_copy_busy;
-  logic                     input_copy_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // the return processor and the tracker are not part of this build
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                     return_req_ready;
-  logic                     return_rsp_valid;
-  image_rsp_t               return_rsp;
-  logic                     status_ready;
-  logic                     input_swap_ready;
+  logic                           output_copy_busy;
+  logic                           input_copy_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bdc_image_mem #(
@@ -434,52 +706,128 @@ module bdc_ring #(
       .builder_req       (image_req),
       .builder_rsp_valid (image_rsp_valid),
       .builder_rsp       (image_rsp),
-      .return_req_valid  (1'b0),
+      .return_req_valid  (return_req_valid),
       .return_req_ready  (return_req_ready),
-      .return_req        ('0),
+      .return_req        (return_req),
       .return_rsp_valid  (return_rsp_valid),
       .return_rsp        (return_rsp),
-      .status_valid      (1'b0),
+      .status_valid      (status_valid),
       .status_ready      (status_ready),
-      .status_slot       ('0),
-      .status            ('0),
+      .status_slot       (status_slot),
+      .status            (frame_status),
       .commit            (output_commit),
       .commit_pending    (commit_pending),
       .output_swap_valid (cycle_swap_valid),
       .output_swap       (cycle_swap),
       .output_bank       (output_bank),
       .output_copy_busy  (output_copy_busy),
-      .input_swap_valid  (1'b0),
+      .input_swap_valid  (input_swap_valid),
       .input_swap_ready  (input_swap_ready),
-      .input_swap        ('0),
+      .input_swap        (input_swap),
       .input_bank        (input_bank),
       .input_copy_busy   (input_copy_busy),
       .input_cycle       (input_cycle),
       .input_swaps       (input_swaps)
   );
 
-  // the input swap is seen one cycle after it, with its cycle number
-  logic [31:0] input_swaps_seen_q;
-  logic        input_swapped;
+  // ---------------------------------------------------------------------
+  // cycle completion
 
-  assign input_swapped = input_swaps != input_swaps_seen_q;
+  // The tracker's completions wait here until the return processor has
+  // nothing of the fill cycle left, and the fill cycle moves on when the
+  // image memory takes the swap, whose writes it then holds back itself.
+  logic                               completed_valid;
+  logic [                CYCLE_W-1:0] completed_cycle;
+  logic                               completed_ready;
+  // the fill level is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(CompleteDepth+1)-1:0] completed_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                               input_swap_take;
+
+  bdc_fifo #(
+      .data_t(logic [CYCLE_W-1:0]),
+      .DEPTH (CompleteDepth)
+  ) u_completed (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (cycle_complete_valid),
+      .in_ready (completed_ready),
+      .in_data  (cycle_complete),
+      .out_valid(completed_valid),
+      .out_ready(input_swap_take),
+      .out_data (completed_cycle),
+      .count    (completed_count)
+  );
+
+  assign input_swap_valid = completed_valid && drained;
+  assign input_swap_take  = input_swap_valid && input_swap_ready;
+
+  always_comb begin
+    input_swap = '0;
+    input_swap.cycle = completed_cycle;
+  end
+
+  // The fill cycle starts at the first cycle of a run, taken from its swap
+  // point while nothing of an earlier run is left.
+  logic ring_quiet;
+
+  assign ring_quiet = tracker_idle && !cycle_complete_valid && !completed_valid &&
+      !image_in_swap_due;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      input_swaps_seen_q <= '0;
-    end else begin
-      input_swaps_seen_q <= input_swaps;
+      fill_q <= '0;
+    end else if (input_swap_take) begin
+      fill_q <= completed_cycle + 1'b1;
+    end else if (cycle_swap_valid && ring_quiet) begin
+      fill_q <= cycle_swap.cycle;
     end
   end
 
-  // status: build requests only until the tracker reports retirements
+  // ---------------------------------------------------------------------
+  // status
+
+  // the input swap is seen one cycle after it, with its cycle number
+  logic [31:0] input_swaps_seen_q;
+  logic        input_swapped;
+  logic        frame_fault;
+  logic        cycle_fault_q;
+  logic        swap_fault_q;
+
+  assign input_swapped = input_swaps != input_swaps_seen_q;
+  assign frame_fault = status_valid && status_ready && (frame_status.lost ||
+      frame_status.not_launched || frame_status.wkc_short || frame_status.length_error);
+
+  // a faulty frame marks the cycle whose status words are being written
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      input_swaps_seen_q <= '0;
+      cycle_fault_q <= 1'b0;
+      swap_fault_q <= 1'b0;
+    end else begin
+      input_swaps_seen_q <= input_swaps;
+      if (input_swap_take) begin
+        swap_fault_q  <= cycle_fault_q || frame_fault;
+        cycle_fault_q <= 1'b0;
+      end else if (frame_fault) begin
+        cycle_fault_q <= 1'b1;
+      end
+    end
+  end
+
   logic               running_q;
   logic [CYCLE_W-1:0] cycle_q;
+  logic               hops_valid_q;
+  logic [ NODE_W-1:0] hops_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q <= 1'b0;
-      cycle_q   <= '0;
+      cycle_q <= '0;
+      hops_valid_q <= 1'b0;
+      hops_q <= '0;
     end else begin
       if (!ctrl.enable) begin
         running_q <= 1'b0;
@@ -489,27 +837,46 @@ module bdc_ring #(
       if (build_req_valid && build_req_ready) begin
         cycle_q <= build_req.cycle;
       end
+      if (hops_valid) begin
+        hops_valid_q <= 1'b1;
+        hops_q <= hops;
+      end
     end
   end
 
   always_comb begin
     status = '0;
     status.running = running_q;
+    status.draining = !ctrl.enable && !ring_quiet;
     status.cycle = cycle_q;
+    status.hops_valid = hops_valid_q;
+    status.hops = hops_q;
     status.commit_pending = commit_pending;
     status.output_bank = output_bank;
     status.input_bank = input_bank;
     status.input_swap = input_swapped;
     status.input_cycle = input_cycle;
+    status.frame_error = input_swapped && swap_fault_q;
+    status.frame_lost = status_valid && status_ready && frame_status.lost;
+    status.not_launched = status_valid && status_ready && frame_status.not_launched;
+    status.copy_dropped = copy_dropped;
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({mac_tx_valid, error_valid}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {mac_tx_valid, mac_rx_ready, error_valid, event_valid}
+  ))
   else $error("bdc_ring: unknown valid");
 
   // normal mode only until the redundancy manager joins the ring
   assert property (@(posedge clk) disable iff (!rst_n) !launch_valid[1])
   else $error("bdc_ring: S copy launched in normal mode");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cycle_complete_valid |-> completed_ready)
+  else $error("bdc_ring: cycle completion queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) completed_valid |-> completed_cycle == fill_q)
+  else $error("bdc_ring: cycle completed out of fill order");
 `endif
 
 endmodule

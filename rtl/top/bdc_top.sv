@@ -117,9 +117,8 @@ module bdc_top #(
 );
 
   import bdc_pkg::*;
-
-  localparam int unsigned RingErrors = 2 * COPIES;
-  localparam int unsigned RingEvents = COPIES;
+  localparam int unsigned RingErrors = 2 * COPIES + 5;
+  localparam int unsigned RingEvents = COPIES + 1;
   localparam int unsigned ErrorInputs = RINGS * RingErrors;
 
   // resets, released in their own domains
