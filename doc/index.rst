@@ -21,5 +21,6 @@ double-buffered process images and an acyclic DMA.
    ring
    image
    receive
+   top
    regs
    synthesis
