@@ -24,7 +24,8 @@ module bdc_servo #(
   localparam int unsigned ProductW = OffsetW + HalfW;
   localparam int unsigned ShiftW = 64;
   localparam int unsigned TermW = 28;
-  localparam int unsigned StepW = OffsetW - FracW;
+  localparam int unsigned WholeW = OffsetW - FracW;
+  localparam int unsigned StepW = WholeW + 1;
   localparam logic signed [RateW-1:0] RateMax = bdc_pkg::RATE_LIMIT;
   localparam logic signed [RateW-1:0] RateMin = -bdc_pkg::RATE_LIMIT;
   localparam logic signed [OffsetW-1:0] OffsetMax = {1'b0, {(OffsetW - 1) {1'b1}}};
@@ -218,7 +219,7 @@ module bdc_servo #(
   logic        [  FracW-1:0] error_rest;
   logic                      step_round_up;
 
-  assign error_floor = error[OffsetW-1:FracW];
+  assign error_floor = {error[OffsetW-1], error[OffsetW-1:FracW]};
   assign error_rest = error[FracW-1:0];
   assign step_round_up = error_rest[FracW-1] && (error_rest[FracW-2:0] != '0 || error_floor[0]);
 
@@ -248,7 +249,7 @@ module bdc_servo #(
       over         <= 1'b0;
     end else begin
       decide_valid <= magnitude_valid;
-      over         <= threshold[31:StepW] == '0 && magnitude > {threshold[StepW-1:0], FracW'(0)};
+      over         <= threshold[31:WholeW] == '0 && magnitude > {threshold[WholeW-1:0], FracW'(0)};
     end
   end
 

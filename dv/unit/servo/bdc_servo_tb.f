@@ -1,0 +1,11 @@
++incdir+dv/unit/servo
+rtl/bdc_pkg.sv
+rtl/common/bdc_sync_bit.sv
+rtl/common/bdc_sync_gray.sv
+rtl/time/bdc_gmii_counter.sv
+rtl/time/bdc_time_map.sv
+rtl/time/bdc_count_to_time.sv
+rtl/time/bdc_time_to_count.sv
+rtl/time/bdc_timebase.sv
+rtl/time/bdc_servo.sv
+dv/unit/servo/bdc_servo_tb.sv
