@@ -269,6 +269,7 @@ module bdc_return_proc_tb;
     bit                   bad_length;
     bdc_rx_status_t       status;
     bit                   wrong_tag;
+    bit                   other_ring;
     int                   tag;
     bit             [3:0] gen;
     longint               cycle;

@@ -85,7 +85,7 @@ function automatic void build_bytes(tb_copy c, tb_frame f);
   bytes.push_back(Ethertype[7:0]);
   begin
     logic [15:0] word;
-    word = {RingIndex, 1'(c.copy_id), c.gen, 10'(c.tag)};
+    word = {RingIndex ^ c.other_ring, 1'(c.copy_id), c.gen, 10'(c.tag)};
     bytes.push_back(word[7:0]);
     bytes.push_back(word[15:8]);
     word = 16'(c.hop);

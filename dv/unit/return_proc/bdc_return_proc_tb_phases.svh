@@ -189,6 +189,31 @@ function automatic tb_copy stale_copy(tb_frame f);
   return c;
 endfunction
 
+// a copy of the other ring, numbered for a later cycle so that a hold would show
+function automatic tb_copy other_ring_copy(tb_frame f);
+  tb_copy c;
+  c = new_copy(f, 0, 1, Nodes);
+  fill_copy(c, f, 0, null);
+  c.other_ring = 1;
+  c.cycle = f.cycle + 1;
+  c.accept = 0;
+  build_bytes(c, f);
+  expected_errors.push_back(record_key(ERR_UNKNOWN_TAG, f.tag));
+  return c;
+endfunction
+
+// a copy of the right tag and generation with another cycle number
+function automatic tb_copy other_cycle_copy(tb_frame f);
+  tb_copy c;
+  c = new_copy(f, 0, 1, Nodes);
+  fill_copy(c, f, 0, null);
+  c.cycle  = f.cycle - 2;
+  c.accept = 0;
+  build_bytes(c, f);
+  expected_errors.push_back(record_key(ERR_STALE_GEN, f.tag));
+  return c;
+endfunction
+
 function automatic tb_copy late_copy(tb_frame f);
   tb_copy c;
   c = new_copy(f, 0, 1, Nodes);
@@ -249,7 +274,15 @@ task automatic run_cycle(bit extras);
       end
     end
     send_queue[1].push_back(wrong_tag_copy(cycle_frames[0]));
-    drops_expected++;
+    send_queue[1].push_back(other_ring_copy(cycle_frames[1]));
+    drops_expected += 2;
+    foreach (cycle_frames[i]) begin
+      if (cycle_frames[i].scenario == SC_NORMAL) begin
+        send_queue[1].push_back(other_cycle_copy(cycle_frames[i]));
+        drops_expected++;
+        break;
+      end
+    end
   end
   foreach (first[i]) send_queue[first[i].port].push_back(first[i]);
 
