@@ -54,8 +54,8 @@ the forwarded queue frees nothing until the main queue passes the frame.
 Drops
 ~~~~~
 
-Each frame that is not stored is reported once, one cycle after its end
-word.
+Each frame that is not stored is reported once, two cycles after its end
+word, because every MAC word is registered before it is used.
 
 .. list-table::
    :header-rows: 1
@@ -139,3 +139,254 @@ Known limits
 - MAC words that arrive back to back for a whole frame block the head
   fetches and the reads of the return processor until the frame ends. The
   testbench runs at up to four times the line rate.
+
+Return processor
+----------------
+
+The return processor takes one copy at a time through four stages: header,
+lookup, check and update. The header stage reads the first six words of a
+queue head. The lookup stage asks the tracker for the copy's tag record. The
+check stage streams the copy's datagrams into the input image, 32 bits a
+cycle, and the update stage reports the copy to the tracker. While one copy
+is checked, the header of the next is read.
+
+Queues
+~~~~~~
+
+The four queue heads (main and forwarded of P, main and forwarded of S) are
+served round robin. A queue whose frame is in one of the stages is passed
+over until its head is popped. A cyclic copy (C set) whose cycle number is
+later than the cycle being filled is held at its head, and the queue is
+passed over until the fill cycle reaches it. The comparison is made on the
+low 16 bits, and a copy up to 2^15 cycles ahead counts as later. Every other
+copy goes on to the lookup. A copy with the other ring's number is dropped at
+the header stage with ``ERR_UNKNOWN_TAG``.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 46
+
+   * - Copy
+     - Record
+     - Outcome
+   * - tag not in flight
+     - ``ERR_UNKNOWN_TAG``
+     - dropped, counted in ``copy_dropped``
+   * - tag in flight with another generation
+     - ``ERR_STALE_GEN``
+     - dropped, counted
+   * - cycle number older than the fill cycle, or other than the record's
+     - ``ERR_STALE_GEN``
+     - dropped, counted
+   * - copy not expected, or already returned
+     - none
+     - dropped, counted
+   * - length other than max(60, 22 + area length)
+     - ``ERR_LENGTH``
+     - accepted with ``LENGTH_ERROR``, nothing written
+   * - datagram header other than the descriptor's
+     - ``ERR_STRUCTURE``
+     - accepted with ``LENGTH_ERROR``, the datagrams before it written
+   * - area length other than the descriptors' sum
+     - ``ERR_LENGTH``
+     - accepted with ``LENGTH_ERROR``, every datagram written
+
+A datagram header matches when its command, address, output length and
+input length are those of its descriptor, its more-follows flag is set on
+every datagram but the last, and its reserved bits are zero. The cycle
+number is compared because the generation alone lets a stale copy through
+(see "Tag protocol", section Decisions).
+
+A copy of a DC engine or acyclic frame is passed whole, one
+``bdc_word_t`` a cycle with ``sof``, ``eof`` and ``bytes``, to the
+``dc`` or ``acyclic`` port with its tag. Nothing sends such frames yet.
+
+Writes
+~~~~~~
+
+The input part of a datagram and its WKC are contiguous both in the frame and
+in the image (``IN_OFFSET`` to ``IN_OFFSET`` + ``IN_LEN`` + 1), so the check
+stage moves them as one run of bytes. Runs are gathered into 128-bit lines
+with byte strobes. The first copy of a frame, and a copy with hop count N,
+write their lines. A second partial copy ORs its input bytes into the line,
+which takes a read of the line first, unless the first copy's WKC of that
+datagram was zero, in which case it writes. The WKC written by a second copy
+is the sum of both, taken from a table of first-copy WKCs kept per
+descriptor. An OR with a zero input part is the same as skipping the
+datagram, because inputs are sent as zero.
+
+A frame's status word and the zero bytes of a lost frame are written when
+the tracker retires its tag. A retirement of a later cycle than the fill
+cycle is kept in a table of 32 cycles by 64 slots and carried out when its
+cycle becomes the fill cycle.
+
+Status word
+~~~~~~~~~~~
+
+The return processor keeps, per tag, the ports on which copies were
+accepted, ``MERGED``, ``LENGTH_ERROR``, ``WKC_SHORT`` and the hop count, and
+writes them into the status word at retirement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value at retirement
+   * - ``RETURNED_P``, ``RETURNED_S``
+     - a copy was accepted on that port
+   * - ``LOST``
+     - the tag retired at its deadline with a copy expected
+   * - ``NOT_LAUNCHED``
+     - the tag retired with no copy expected
+   * - ``MERGED``
+     - a second partial copy was merged into the first
+   * - ``LENGTH_ERROR``
+     - a length, structure or position fault on an accepted copy, or a copy
+       of the frame dropped on a full buffer
+   * - ``WKC_SHORT``
+     - the copy that completed the frame left a datagram's WKC below
+       ``EXPECTED_WKC``
+   * - ``HOP``
+     - the first copy's hop count, the sum for a merged frame, the complete
+       copy's for a frame completed after a partial copy
+
+Contract with the tag tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The return processor and the tracker exchange the package's lookup, update
+and retire structs. Every port is valid/ready except the lookup response.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Port
+     - Dir
+     - Rule
+   * - ``lookup_valid/ready/lookup``
+     - out
+     - tag and generation of a copy; at most one lookup outstanding
+   * - ``lookup_rsp_valid/lookup_rsp``
+     - in
+     - exactly one response per accepted lookup, one cycle or more after it;
+       ``valid`` when the tag is in flight with that generation, ``live``
+       when it is in flight at all, and the record while it is in flight
+   * - ``update_valid/ready/update``
+     - out
+     - exactly one update per lookup, in lookup order; ``returned`` holds
+       the copy's bit when the copy was accepted and is zero when it was
+       dropped; ``complete`` is set for a copy with hop count N
+   * - ``retire_valid/ready/retire``
+     - in
+     - every retirement of a cyclic frame, in the order they happen; ``lost``
+       for a deadline, and a frame with no copy expected counts as not
+       launched
+   * - ``fill_cycle``
+     - in
+     - number of the oldest cycle that has not completed
+   * - ``drained``
+     - out
+     - nothing of the fill cycle is left in the return processor
+
+The lookup reads the record as it stands after every update accepted in
+an earlier cycle (the tracker answers exactly one cycle later). The tracker retires a tag when it accepts an update that
+completes it, so its retirement follows the update.
+
+The return processor sends a lookup only when its check stage is empty or
+hands its copy to the update stage in that cycle, and never while a copy of
+the same tag is in the check or update stage. The tracker never retires a
+tag at its deadline between accepting a lookup for it and accepting the
+matching update. These are the two interlocks of "Tag protocol", section
+Record pipeline, and no bypass is used.
+
+A cycle completes only when the tracker has retired all its frames, the
+return processor has taken every retirement of it and ``drained`` is high.
+A retirement may come up to 31 cycles ahead of the fill cycle, which covers
+the 32 cycles that the tracker counts.
+
+Events and records
+~~~~~~~~~~~~~~~~~~
+
+An accepted copy raises up to three redundancy events, which leave one a
+cycle on ``event_valid`` in this order: ``EVENT_WRONG_PORT`` when it
+returned on the port it was launched from (a forwarded copy never does),
+``EVENT_SHORT_HOP`` when its hop count is below N, and ``EVENT_WKC_SHORT``
+when it completed a frame from partial copies with a WKC below
+``EXPECTED_WKC``. The update of the next copy waits until they have left.
+
+``error_valid`` has three sources: the update stage (checks of a copy), the
+retirements (``ERR_WKC_SHORT``) and the header stage (a copy of the other
+ring). ``ERR_LOST`` is not logged here. ``copy_dropped`` pulses once for
+every dropped copy, and ``hops_valid`` with ``hops`` for every copy accepted
+on S from a frame launched in normal mode.
+
+Ports
+~~~~~
+
+===============================  =====  ===========================================
+Port                             Dir    Use
+===============================  =====  ===========================================
+``ring``, ``node_count``         in     ring index and N
+``fill_cycle``                   in     oldest incomplete cycle, from the tracker
+``main_*``, ``forward_*``        both   queue heads and pops of both buffers, P
+                                        then S
+``read_*``                       both   word reads of both buffers
+``full_*``                       both   tags dropped on a full buffer
+``lookup_*``, ``update_*``,      both   tag tracker, see the contract above
+``retire_*``
+``table_read_*``                 out    slot and descriptor reads, valid/ready
+``table_data_*``                 in     read data one cycle after the transfer
+``image_req_*``                  out    input back bank lines, valid/ready
+``image_rsp_*``                  in     line reads, in order, no ready
+``status_*``                     out    status word of a slot, valid/ready
+``dc_*``, ``acyclic_*``          out    whole frames with their tag
+``event_*``                      out    redundancy events, pulse
+``error_valid``,                 out    three records, pulse
+``error_record``
+``copy_dropped``                 out    pulse per dropped copy
+``hops_valid``, ``hops``         out    hop count of a normal-mode return on S
+``drained``                      out    nothing of the fill cycle left
+===============================  =====  ===========================================
+
+Every memory sits behind the RAM wrapper: the per-tag flags (1,024 x 14),
+the first-copy WKCs (1,024 x 16) and the pending retirements (2,048 x 3).
+
+Verification
+~~~~~~~~~~~~
+
+``bdc_return_proc_tb`` (``make test TEST=return_proc``) runs the return
+processor with two real receive buffers of 4 KiB and behavioural models of
+the tracker, the table and the input image written from "Interface" and this
+page. Frames of eight slots with random descriptors are returned as the
+nodes would return them, and every image byte and status word is compared
+at each cycle completion with a model of the merge rules of "Interface",
+section Merging copies. The copies cover good returns, bad FCS, wrong tag,
+stale generation, another cycle number, the other ring, wrong length, bad
+structure, a position datagram counted by both copies, WKC shortfall, two
+partial copies merged in both orders, a complete copy after a partial one, a
+late copy after completion, lost and not launched frames, and forwarded
+returns. Phases hold a later cycle at the head of S while P completes the
+fill cycle, serve the forwarded queue past a held main head, fill the buffer
+of S until copies are dropped, and reset with copies in flight and a
+retirement offered from the release. The tracker model reports a lookup of
+a tag that is held, a lookup of a later cycle, and an update out of order.
+Every ready has random backpressure except ``dc_ready`` and
+``acyclic_ready``, and a cycle watchdog ends a hung run.
+
+Known limits
+~~~~~~~~~~~~
+
+- A partial P copy of a frame launched on P alone is written and retires the
+  frame, because forwarding is not built. "Tag protocol", section Returns,
+  has it forwarded out of S instead.
+- The system frame's own datagrams are not checked, because the builder does
+  not add them yet.
+- A full-buffer report flags the tag without its generation, so a report
+  that arrives after the tag has retired flags the tag's next frame.
+- Two slots whose descriptor ranges overlap share the first-copy WKCs.
+- No test sends DC engine or acyclic frames.
+
