@@ -228,21 +228,49 @@ task automatic image_access(bit write, logic [31:0] address, bytes_t data, int u
   image_results.delete(id);
 endtask
 
+// a burst never crosses a 4 KiB boundary, which also keeps it within 256
+// beats of 16 bytes, so longer transfers are split there
 task automatic image_write(int unsigned ring, int unsigned offset, bytes_t data);
-  bytes_t result;
-  bit ok;
-  logic [1:0] expected;
-  expected = model.rings[ring].output_write_response();
-  checks++;
-  image_access(1'b1, IMG_RING_WINDOW * ring + offset, data, 0, expected, result, ok);
-  if (!ok) fail($sformatf("image write of ring %0d at %h got no response", ring, offset));
-  if (expected == RESP_OKAY) foreach (data[i]) model.rings[ring].write_output(offset + i, data[i]);
+  int unsigned done;
+  done = 0;
+  while (done < data.size()) begin
+    bytes_t part;
+    bytes_t result;
+    bit ok;
+    logic [1:0] expected;
+    int unsigned length;
+    length = 4096 - (offset + done) % 4096;
+    if (length > data.size() - done) length = data.size() - done;
+    part = data[done:done+length-1];
+    expected = model.rings[ring].output_write_response();
+    checks++;
+    image_access(1'b1, IMG_RING_WINDOW * ring + offset + done, part, 0, expected, result, ok);
+    if (!ok) fail($sformatf("image write of ring %0d at %h got no response", ring, offset + done));
+    if (expected == RESP_OKAY)
+      foreach (part[i]) model.rings[ring].write_output(offset + done + i, part[i]);
+    done += length;
+  end
 endtask
 
 task automatic image_read(int unsigned ring, int unsigned offset, int unsigned count,
                           output bytes_t data, output bit ok);
+  int unsigned done;
   bytes_t none;
-  image_access(1'b0, IMG_RING_WINDOW * ring + offset, none, count, RESP_OKAY, data, ok);
+  data = {};
+  ok   = 1'b1;
+  done = 0;
+  while (done < count) begin
+    bytes_t part;
+    bit part_ok;
+    int unsigned length;
+    length = 4096 - (offset + done) % 4096;
+    if (length > count - done) length = count - done;
+    image_access(1'b0, IMG_RING_WINDOW * ring + offset + done, none, length, RESP_OKAY, part,
+                 part_ok);
+    ok   = ok && part_ok;
+    data = {data, part};
+    done += length;
+  end
 endtask
 
 // every reset at once, with assertions held off until each domain has seen

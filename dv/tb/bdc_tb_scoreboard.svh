@@ -414,6 +414,11 @@ endfunction
 // error log drained and compared with the expected records, in any order
 task automatic drain_errors();
   logic [31:0] record;
+  logic [31:0] count;
+  logic [31:0] dropped;
+  reg_read(16'h050C, count);
+  reg_read(16'h0510, dropped);
+  $display("error log: ERR_COUNT %h, ERR_DROPPED %0d", count, dropped);
   do begin
     reg_read(16'h0500, record);
     if (record[31]) begin

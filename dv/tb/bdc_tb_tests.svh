@@ -262,8 +262,6 @@ task automatic test_tx();
   set_ring(1, 31_250, 2, 12_000, 450_000);
   table_mixed(0, 50_000, 16);
   table_mixed(1, 31_250, 4);
-  detection_off(0);
-  detection_off(1);
   start_ring(0);
   start_ring(1);
   last = '{7, 11};
@@ -316,8 +314,6 @@ task automatic test_cyclic();
   set_ring(1, 31_250, 2, 12_000, 450_000);
   table_mixed(0, 50_000, 16);
   table_mixed(1, 31_250, 4);
-  detection_off(0);
-  detection_off(1);
   start_ring(0);
   start_ring(1);
   last = '{11, 13};
@@ -358,7 +354,6 @@ task automatic test_launch();
       set_slot(r, s, longint'(1_000 * s) + longint'(s) % 8 + longint'(3 * r), 0, 1);
     end
     commit_table(r, 1'b0);
-    detection_off(r);
     start_ring(r);
   end
   last = '{5, 5};
@@ -370,7 +365,8 @@ endtask
 
 // one small ring with a table of three frames; span is the input area used
 task automatic small_ring(int unsigned r, int unsigned nodes, int unsigned fast_ns,
-                          int unsigned timeout_ns, int unsigned short_wkc = 0);
+                          int unsigned timeout_ns, int unsigned short_wkc = 0,
+                          bit detect_off = 1'b0);
   set_ring(r, fast_ns, 1, 12_000, timeout_ns);
   set_desc(r, 0, CMD_BC_RD, 32'h0008_0000, nodes, 0, 0, 0, 2);
   set_desc(r, 1, CMD_LOG_RW, 32'h0001_0000, 3 * nodes, 0, 16 * nodes, 16, 16 * nodes);
@@ -379,7 +375,7 @@ task automatic small_ring(int unsigned r, int unsigned nodes, int unsigned fast_
   set_slot(r, 1, 3_000, 1, 1);
   set_slot(r, 2, 10_000, 2, 1);
   commit_table(r, 1'b0);
-  detection_off(r);
+  if (detect_off) detection_off(r);
 endtask
 
 task automatic check_ring_counter(int unsigned r, logic [15:0] offset, int unsigned expected,
@@ -399,7 +395,7 @@ task automatic test_returns();
   build_ring(0, 8, 16);
   wait_ready();
   calibrate_time();
-  small_ring(0, 8, 40_000, 200_000, 1);
+  small_ring(0, 8, 40_000, 200_000, 1, 1'b1);
   hooks[0].plan[2][1] = FAULT_BAD_FCS;
   hooks[0].plan[3][1] = FAULT_WRONG_TAG;
   hooks[0].plan[4][1] = FAULT_STALE_GEN;
@@ -541,7 +537,7 @@ task automatic test_r4();
   build_ring(0, 8, 16);
   wait_ready();
   calibrate_time();
-  small_ring(0, 8, 40_000, 150_000);
+  small_ring(0, 8, 40_000, 150_000, 0, 1'b1);
   ring_write(0, R_TIMEOUT_BROKEN, 32'd500_000);
   hooks[0].plan[1][1] = FAULT_DROP;
   hooks[0].plan[2][2] = FAULT_DROP;
@@ -579,7 +575,6 @@ task automatic test_r7();
     set_slot(0, k, k == 12 ? 185_000 : 40_000 + 13_000 * (longint'(k) - 2), k + 1, 1);
   end
   commit_table(0, 1'b0);
-  detection_off(0);
   start_ring(0);
   ring_used = '{1'b1, 1'b0};
   last = '{8, 0};
@@ -607,7 +602,6 @@ task automatic test_r8();
   set_slot(0, 0, 0, 0, 1);
   set_slot(0, 1, 95_000, 1, 1);
   commit_table(0, 1'b0);
-  detection_off(0);
   start_ring(0);
   ring_used = '{1'b1, 1'b0};
   last = '{9, 0};
@@ -790,7 +784,6 @@ task automatic test_random();
       offset += 4_000 + longint'(random.below(1_000));
     end
     commit_table(r, 1'b0);
-    detection_off(r);
     start_ring(r);
   end
   last = '{9, 9};
