@@ -42,7 +42,9 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign
 VERILATOR_ERROR_PATTERN := ^%(Error|Fatal)|Assertion failed
 KNOWN_FAILURES := dv/known_failures.txt
 
-LINT_NAMES := $(BUILDS) $(LINT_GROUPS)
+LINT_NAMES := $(BUILDS) $(LINT_GROUPS) $(TB_LINT_GROUPS)
+# testbench groups are linted but never given to synthesis
+ELAB_NAMES := $(BUILDS) $(LINT_GROUPS)
 files_of = $(if $(filter $(1),$(BUILDS)),rtl/$(1).f,$($(1)_FILES))
 top_of = $(if $(filter $(1),$(BUILDS)),$(1),$($(1)_TOP))
 
@@ -117,7 +119,7 @@ $(BUILD)/lint/%.slang.result: FORCE
 	echo "$$status lint-slang-$*" > $@
 
 # elaboration by the synthesis lint
-ELAB_RESULTS := $(foreach name,$(LINT_NAMES),$(BUILD)/elab/$(name).result)
+ELAB_RESULTS := $(foreach name,$(ELAB_NAMES),$(BUILD)/elab/$(name).result)
 
 elab:
 	@mkdir -p $(BUILD)/elab

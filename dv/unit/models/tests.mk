@@ -6,6 +6,6 @@ models_SEEDS := 1 2
 models_PLUSARGS :=
 models_UNIT := models
 
-LINT_GROUPS += MODELS
+TB_LINT_GROUPS += MODELS
 MODELS_FILES := dv/unit/models/bdc_models_tb.f
 MODELS_TOP := bdc_models_tb
