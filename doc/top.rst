@@ -53,10 +53,13 @@ first report of a slot and cycle is logged, so the frame logs one record.
 Error inputs
 ------------
 
-Each ring has nine error inputs of the register block, and ring r takes
-inputs 9r to 9r + 8 in this order: builder, mux of P, mux of S, receive buffer
-of P, receive buffer of S, the three record outputs of the return processor,
-and the scheduler. The scheduler's input logs ``ERR_NOT_LAUNCHED`` on the P
+Each ring has ten error inputs of the register block, and ring r takes
+inputs 10r to 10r + 9 in this order: builder, mux of P, mux of S, receive
+buffer of P, receive buffer of S, the three record outputs of the return
+processor, the scheduler and the retirements. The last logs ``ERR_LOST`` on
+the P port with the tag for every retirement that the tracker marks
+``lost`` with a copy expected, because neither the tracker nor the return
+processor logs it. The scheduler's input logs ``ERR_NOT_LAUNCHED`` on the P
 port for every frame dropped because its launch time had no transmit count,
 which happens while the transmit domain is in reset or not ready. The inputs for the fall of the effective links follow those of the
 rings inside the register block.

@@ -13,7 +13,7 @@ module bdc_ring #(
     parameter type mac_rx_t = bdc_pkg::bdc_mac_rx_t,
     parameter type event_t = bdc_pkg::bdc_event_t,
     localparam int unsigned ReturnErrors = 3,
-    localparam int unsigned Errors = 2 * bdc_pkg::COPIES + ReturnErrors + 2,
+    localparam int unsigned Errors = 2 * bdc_pkg::COPIES + ReturnErrors + 3,
     localparam int unsigned Events = bdc_pkg::COPIES + 1
 ) (
     input  logic                               clk,
@@ -85,6 +85,7 @@ module bdc_ring #(
   localparam int unsigned ErrorBuffer = Reporters;
   localparam int unsigned ErrorReturn = Reporters + COPIES;
   localparam int unsigned ErrorSched = ErrorReturn + ReturnErrors;
+  localparam int unsigned ErrorLost = ErrorSched + 1;
   // The tracker completes at most the 32 cycles of its window at once, and
   // each input swap waits for the copy of the one before.
   localparam int unsigned CompleteDepth = 32;
@@ -641,12 +642,29 @@ module bdc_ring #(
     sched_error.code = ERR_NOT_LAUNCHED;
     sched_error.ring = ring;
     sched_error.port = {ring, 1'b0};
+  end  // no unit logs a frame lost at its deadline, so its retirement does here
+  logic   lost_error_valid;
+  error_t lost_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_error_valid <= 1'b0;
+      lost_error <= '0;
+    end else begin
+      lost_error_valid <= retire_valid && retire_ready && retire.lost && retire.rec.expected != '0;
+      lost_error <= '0;
+      lost_error.code <= ERR_LOST;
+      lost_error.ring <= ring;
+      lost_error.port <= {ring, 1'b0};
+      lost_error.tag <= retire.tag;
+    end
   end
 
   assign error_valid = {
-    sched_error_valid, return_error_valid, buffer_error_valid, report_error_valid
+    lost_error_valid, sched_error_valid, return_error_valid, buffer_error_valid, report_error_valid
   };
   assign error_record[ErrorSched] = sched_error;
+  assign error_record[ErrorLost] = lost_error;
   for (genvar i = 0; i < Reporters; i++) begin : g_report_error
     assign error_record[ErrorReport+i] = report_error[i];
   end

@@ -117,7 +117,7 @@ module bdc_top #(
 );
 
   import bdc_pkg::*;
-  localparam int unsigned RingErrors = 2 * COPIES + 5;
+  localparam int unsigned RingErrors = 2 * COPIES + 6;
   localparam int unsigned RingEvents = COPIES + 1;
   localparam int unsigned ErrorInputs = RINGS * RingErrors;
 

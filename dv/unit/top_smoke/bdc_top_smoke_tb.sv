@@ -521,9 +521,10 @@ module bdc_top_smoke_tb;
   typedef byte unsigned frame_t[$];
 
   string  test_name;
-  frame_t sent_frames      [$];
-  frame_t loop_frames      [$];
+  frame_t sent_frames            [$];
+  frame_t loop_frames            [$];
   frame_t tx_wire;
+  logic   loop_drop_write = 1'b0;
   int     loop_bad_fcs = 0;
 
   function automatic logic [31:0] crc32(frame_t bytes);
@@ -588,7 +589,9 @@ module bdc_top_smoke_tb;
         fcs   = {tx_wire[last], tx_wire[last-1], tx_wire[last-2], tx_wire[last-3]};
         if (fcs != crc32(frame)) loop_bad_fcs++;
         sent_frames.push_back(frame);
-        if (test_name == "loop") loop_frames.push_back(node_process(frame));
+        if (test_name == "loop" && !(loop_drop_write && frame[22] == loop_descs[2].command)) begin
+          loop_frames.push_back(node_process(frame));
+        end
       end else begin
         loop_bad_fcs++;
       end
@@ -771,6 +774,37 @@ module bdc_top_smoke_tb;
     if (data < 32'd2) fail($sformatf("FRAMES_OUT of port 0 reads %0d", data));
     axil_read(base + 16'h148, data, response);
     if (data < 32'd2) fail($sformatf("FRAMES_IN of port 1 reads %0d", data));
+    if (data[2] !== 1'b0) fail($sformatf("IRQ_STATUS reads %h with RING0_FRAME_ERROR", data));
+
+    // the node loses every frame of slot 1, which is then lost at its deadline
+    loop_drop_write = 1'b1;
+    begin
+      logic [127:0] line;
+      logic found;
+      polls = 0;
+      do begin
+        repeat (500) @(posedge clk);
+        axi_read(32'h0000_8000, line, response);
+        polls++;
+      end while (line[34] !== 1'b1 && polls < 400);
+      if (line[63:32] !== 32'h0000_0004 || line[31:0] !== {16'd0, 9'(LoopNodes), 7'b000_0010}) begin
+        fail($sformatf("status words after a lost frame read %h", line[63:0]));
+      end
+      axi_read(32'h0000_4140, line, response);
+      if (line[15:0] !== 16'd0) fail($sformatf("WKC of a lost frame reads %h", line[15:0]));
+      axil_read(base + 16'h06C, data, response);
+      if (data == 32'd0) fail("RING_FRAMES_LOST did not move");
+      axil_read(AddrIrqStatus, data, response);
+      if (data[2] !== 1'b1) fail($sformatf("IRQ_STATUS reads %h without RING0_FRAME_ERROR", data));
+      found = 1'b0;
+      for (int i = 0; i < 32 && !found; i++) begin
+        axil_read(AddrErrPop, data, response);
+        if (data[31] !== 1'b1) break;
+        found = data[7:0] == 8'h0C && data[9:8] == 2'd0;
+      end
+      if (!found) fail("no ERR_LOST record for ring 0");
+    end
+    loop_drop_write = 1'b0;
 
     // a disabled ring drains and stops
     expect_write(base + 16'h000, 32'h0, 4'hF, Okay);
