@@ -118,9 +118,9 @@ Known limits
 - A frame that is not launched for want of a tag is ignored by the tracker,
   so it gets no status word and is not counted in ``RING_NOT_LAUNCHED``. The
   status word of its slot keeps the value of the last cycle that wrote it.
-- When a ring is disabled, the scheduler drops the closed event of the cycle
-  in progress, so that cycle never completes and its inputs never become
-  visible.
+- When a ring is disabled, the scheduler stops before it has passed the last
+  slot of the cycle in progress and never closes that cycle, so it never
+  completes and its inputs never become visible.
 - A transmit reset flushes the MAC's FIFOs with no report for the frames in
   them, while the mux still waits for those reports. The next report is then
   matched to the wrong frame, and the flushed frames are reported lost at
