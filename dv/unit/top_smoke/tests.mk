@@ -15,7 +15,7 @@ top_ready_BUILD := top_smoke
 
 top_loop_FILES := dv/unit/top_smoke/bdc_top_smoke_tb.f
 top_loop_TOP := bdc_top_smoke_tb
-top_loop_SEEDS := 1
+top_loop_SEEDS := 1 2
 top_loop_PLUSARGS := +test=loop
 top_loop_UNIT := top
 top_loop_BUILD := top_smoke
