@@ -270,6 +270,11 @@ module bdc_tag_tracker #(
   logic               deadline_busy_q;
   logic   [TAG_W-1:0] deadline_tag_q;
 
+  // a tag beyond the configured count is never live
+  function automatic logic in_range(input logic [TAG_W-1:0] tag);
+    return 32'(tag) < Tags;
+  endfunction
+
   function automatic logic holds(input logic valid, input logic [TAG_W-1:0] owner,
                                  input logic [TAG_W-1:0] tag);
     return valid && owner == tag;
@@ -426,8 +431,8 @@ module bdc_tag_tracker #(
 
   always_comb begin
     lookup_rsp = '0;
-    lookup_rsp.live = read_word.live;
-    lookup_rsp.valid = read_word.live && read_word.gen == owned_q[capture_slot_q].gen;
+    lookup_rsp.live = read_word.live && in_range(owned_q[capture_slot_q].tag);
+    lookup_rsp.valid = lookup_rsp.live && read_word.gen == owned_q[capture_slot_q].gen;
     lookup_rsp.rec = read_word.rec;
   end
 
@@ -470,6 +475,7 @@ module bdc_tag_tracker #(
     if (capture_lookup_q) begin
       owned_next[capture_slot_q].captured = 1'b1;
       owned_next[capture_slot_q].word = read_word;
+      owned_next[capture_slot_q].word.live = lookup_rsp.live;
     end
     if (update_fire) begin
       owned_next[0] = owned_next[1];
@@ -517,6 +523,13 @@ module bdc_tag_tracker #(
   logic              report_retire;
   logic              report_write;
 
+  word_t             report_read;
+
+  always_comb begin
+    report_read = read_word;
+    report_read.live = read_word.live && in_range(report_tag_q);
+  end
+
   always_comb begin
     report_new = report_word_q;
     report_new.rec.expected[report_copy_q] = 1'b0;
@@ -545,7 +558,7 @@ module bdc_tag_tracker #(
         report_ready_q <= 1'b0;
       end
       if (report_capture_q) begin
-        report_word_q  <= read_word;
+        report_word_q  <= report_read;
         report_ready_q <= 1'b1;
       end
       if (report_ready_q && (!report_write_wanted || report_write)) begin
