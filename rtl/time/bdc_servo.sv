@@ -62,6 +62,7 @@ module bdc_servo #(
   logic        [                 5:0] ki_shift;
   logic        [                31:0] threshold;
   rate_t                              limit;
+  rate_t                              limit_low;
 
   assign take = settings.enable && ref_valid && !ref_hold && !busy;
 
@@ -77,8 +78,10 @@ module bdc_servo #(
       ki_shift    <= '0;
       threshold   <= '0;
       limit       <= '0;
+      limit_low   <= '0;
     end else begin
-      in_valid <= take;
+      in_valid  <= take;
+      limit_low <= -limit;
       if (take) begin
         in_offset   <= ref_sample.offset;
         in_epoch    <= ref_sample.epoch;
@@ -425,8 +428,8 @@ module bdc_servo #(
       end else if (integrator_sum_valid) begin
         if (integrator_sum > limit) begin
           integrator <= limit;
-        end else if (integrator_sum < -limit) begin
-          integrator <= -limit;
+        end else if (integrator_sum < limit_low) begin
+          integrator <= limit_low;
         end else begin
           integrator <= integrator_sum;
         end
