@@ -17,6 +17,7 @@ double-buffered process images and an acyclic DMA.
    tag_protocol
    common
    timebase
+   servo
    mac
    ring
    image
