@@ -27,7 +27,11 @@ COPIED = ["Makefile", "rtl", "dv", "tools", "syn"]
 # unit name to the RTL files that belong to it
 UNIT_FILES = {
     "common": ["rtl/common/*.sv"],
-    "timebase": ["rtl/time/*.sv"],
+    "timebase": [
+        "rtl/time/bdc_time*.sv",
+        "rtl/time/bdc_gmii_counter.sv",
+        "rtl/time/bdc_count_to_time.sv",
+    ],
     "image_mem": ["rtl/ring/bdc_image_mem.sv", "rtl/ring/bdc_image_banks.sv"],
     "return_proc": ["rtl/ring/bdc_return_*.sv"],
 }
