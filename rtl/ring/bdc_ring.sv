@@ -94,7 +94,6 @@ module bdc_ring #(
   // launches on P alone.
   localparam logic [COPIES-1:0] NormalCopies = COPIES'(1);
 
-  // ---------------------------------------------------------------------
   // scheduler
 
   logic                          build_req_valid;
@@ -170,7 +169,6 @@ module bdc_ring #(
       .launch_unmapped   (launch_unmapped)
   );
 
-  // ---------------------------------------------------------------------
   // frame builder
 
   logic                                       tag_req_valid;
@@ -252,7 +250,6 @@ module bdc_ring #(
       .frame_too_long    (frame_too_long)
   );
 
-  // ---------------------------------------------------------------------
   // one transmit mux per port, P then S
 
   for (genvar c = 0; c < COPIES; c++) begin : g_port
@@ -305,7 +302,6 @@ module bdc_ring #(
     );
   end
 
-  // ---------------------------------------------------------------------
   // launch reports to the error log
 
   // Every report goes to the tracker, and the error log takes its record in
@@ -368,7 +364,6 @@ module bdc_ring #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // tag tracker
 
   logic                                    lookup_valid;
@@ -451,7 +446,6 @@ module bdc_ring #(
       .deadlines_full      (deadlines_full)
   );
 
-  // ---------------------------------------------------------------------
   // receive buffers, P then S
 
   logic          [        COPIES-1:0] rx_main_valid;
@@ -514,7 +508,6 @@ module bdc_ring #(
     );
   end
 
-  // ---------------------------------------------------------------------
   // return processor
 
   logic                                 return_req_valid;
@@ -624,8 +617,7 @@ module bdc_ring #(
       .drained         (drained)
   );
 
-  // ---------------------------------------------------------------------
-  // error records: launch reports, receive buffers, return processor  // a launch with no transmit count finds the transmit domain not ready
+  // a launch with no transmit count finds the transmit domain not ready
   logic   sched_error_valid;
   error_t sched_error;
 
@@ -642,7 +634,9 @@ module bdc_ring #(
     sched_error.code = ERR_NOT_LAUNCHED;
     sched_error.ring = ring;
     sched_error.port = {ring, 1'b0};
-  end  // no unit logs a frame lost at its deadline, so its retirement does here
+  end
+
+  // no unit logs a frame lost at its deadline, so its retirement does here
   logic   lost_error_valid;
   error_t lost_error;
 
@@ -660,11 +654,13 @@ module bdc_ring #(
     end
   end
 
+  // error records in input order
   assign error_valid = {
     lost_error_valid, sched_error_valid, return_error_valid, buffer_error_valid, report_error_valid
   };
   assign error_record[ErrorSched] = sched_error;
   assign error_record[ErrorLost] = lost_error;
+
   for (genvar i = 0; i < Reporters; i++) begin : g_report_error
     assign error_record[ErrorReport+i] = report_error[i];
   end
@@ -677,7 +673,6 @@ module bdc_ring #(
     assign error_record[ErrorReturn+i] = return_error[i];
   end
 
-  // ---------------------------------------------------------------------
   // process images
 
   logic                           input_swap_valid;
@@ -748,7 +743,6 @@ module bdc_ring #(
       .input_swaps       (input_swaps)
   );
 
-  // ---------------------------------------------------------------------
   // cycle completion
 
   // The tracker's completions wait here until the return processor has
@@ -804,7 +798,6 @@ module bdc_ring #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // status
 
   // the input swap is seen one cycle after it, with its cycle number
