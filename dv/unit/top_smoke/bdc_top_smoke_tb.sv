@@ -509,7 +509,6 @@ module bdc_top_smoke_tb;
     end
   endtask
 
-  // ---------------------------------------------------------------------
   // loop of port 0 to port 1 through one node
 
   // The node of the loop test stands for the whole ring: it adds one to the
