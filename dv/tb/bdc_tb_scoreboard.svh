@@ -121,11 +121,16 @@ function automatic void on_wire(int unsigned r, int unsigned side, bdc_model_fra
     end
   end
   if (found < 0) begin
+    string nearest;
+    nearest = pending_frames[r].size() > 0 ?
+        $sformatf("; next expected is %s", pending_frames[r][0].describe()) : "";
     fail($sformatf(
-         "ring %0d: unexpected frame launched at %0d ns, %0d bytes",
+         "ring %0d: unexpected frame launched at %0d ns, %0d bytes, FCS %s%s",
          r,
          launch_system,
-         frame.data.size()
+         frame.data.size(),
+         frame.fcs_ok ? "good" : "bad",
+         nearest
          ));
     return;
   end
