@@ -22,6 +22,8 @@ double-buffered process images and an acyclic DMA.
    ring
    image
    receive
+   tracker
    top
    regs
    synthesis
+   formal
