@@ -109,7 +109,8 @@ module bdc_return_retire #(
   pending_t                           pending_wdata;
   logic     [PendingAddressWidth-1:0] pending_waddr;
   logic                               walk_active_q;
-  logic     [               SLOT_W:0] walk_index_q;
+  logic     [              Slots-1:0] walk_row;
+  logic     [             SLOT_W-1:0] walk_slot;
   logic     [            CYCLE_W-1:0] walked_cycle_q;
   logic                               walk_read;
   logic                               walk_read_q;
@@ -117,7 +118,6 @@ module bdc_return_retire #(
   pending_t                           pending_rdata;
   logic                               walk_clear;
   logic     [       PendingDepth-1:0] pending_valid_q;
-  logic                               walk_valid_q;
 
   assign direct = retire.rec.cycle == fill_cycle;
   assign later = !direct;
@@ -125,9 +125,19 @@ module bdc_return_retire #(
 
   // A walk read holds off retirements for two cycles, so that its result
   // finds room in the job queue and the write port free.
-  assign walk_read = walk_active_q && !walk_index_q[SLOT_W] && !walk_read_q &&
+  // the walk goes straight to the slots whose valid bit is set
+  assign walk_row = pending_valid_q[{walked_cycle_q[WindowWidth-1:0], SLOT_W'(0)}+:Slots];
+
+  always_comb begin
+    walk_slot = '0;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      if (walk_row[s]) walk_slot = SLOT_W'(s);
+    end
+  end
+
+  assign walk_read = walk_active_q && walk_row != '0 && !walk_read_q &&
       job_in_ready && !flags_pending_q;
-  assign walk_clear = walk_read_q && walk_valid_q;
+  assign walk_clear = walk_read_q;
   assign retire_ready = !flags_pending_q && job_in_ready && !walk_read &&
       !walk_read_q && (!needs_flags || store_read_ready);
   assign store_read_valid = retire_valid && needs_flags && !flags_pending_q &&
@@ -200,7 +210,7 @@ module bdc_return_retire #(
       .clk  (clk),
       .rst_n(rst_n),
       .read (walk_read),
-      .raddr(pending_address(walked_cycle_q[WindowWidth-1:0], walk_index_q[SLOT_W-1:0])),
+      .raddr(pending_address(walked_cycle_q[WindowWidth-1:0], walk_slot)),
       .rdata(pending_rdata),
       .write(pending_write && !walk_clear),
       .waddr(pending_waddr),
@@ -210,7 +220,6 @@ module bdc_return_retire #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_valid_q <= '0;
-      walk_valid_q <= 1'b0;
       flags_pending_q <= 1'b0;
       retire_tag_q <= '0;
       retire_lost_q <= 1'b0;
@@ -218,17 +227,12 @@ module bdc_return_retire #(
       retire_slot_q <= '0;
       retire_bank_q <= 1'b0;
       walk_active_q <= 1'b0;
-      walk_index_q <= '0;
       walked_cycle_q <= '0;
       walk_read_q <= 1'b0;
       walk_slot_q <= '0;
       flagged_q <= '0;
     end else begin
       // valid bits in flops, so that nothing needs clearing after reset
-      if (walk_read) begin
-        walk_valid_q <= pending_valid_q[
-            pending_address(walked_cycle_q[WindowWidth-1:0], walk_index_q[SLOT_W-1:0])];
-      end
       if (walk_clear) begin
         pending_valid_q[pending_waddr] <= 1'b0;
       end else if (pending_write) begin
@@ -251,14 +255,11 @@ module bdc_return_retire #(
 
       // each new fill cycle walks its slots once
       walk_read_q <= walk_read;
-      walk_slot_q <= walk_index_q[SLOT_W-1:0];
+      walk_slot_q <= walk_slot;
       if (!walk_active_q && walked_cycle_q != fill_cycle) begin
         walk_active_q  <= 1'b1;
-        walk_index_q   <= '0;
         walked_cycle_q <= fill_cycle;
-      end else if (walk_read) begin
-        walk_index_q <= walk_index_q + 1'b1;
-      end else if (walk_active_q && walk_index_q[SLOT_W] && !walk_read_q) begin
+      end else if (walk_active_q && walk_row == '0 && !walk_read_q) begin
         walk_active_q <= 1'b0;
       end
     end
