@@ -155,6 +155,7 @@ endfunction
 // MAC drivers, one per port, each with its own queue of copies
 
 tb_copy send_queue[COPIES][$];
+bit sending[COPIES];
 int copies_sent[COPIES];
 int send_hold_until_update[COPIES][$];
 
@@ -164,9 +165,12 @@ task automatic drive_port(int port);
     int words;
     @(negedge clk);
     if (!rst_n || send_queue[port].size() == 0) continue;
-    c = send_queue[port][0];
+    c = send_queue[port].pop_front();
+    sending[port] = 1;
     words = (c.data.size() + 3) / 4;
     for (int w = 0; w < words; w++) begin
+      // a reset ends the copy; its words are gone with the receive buffer
+      if (!rst_n) break;
       repeat (random_below(driver_state[port], 4)) @(negedge clk);
       mac_valid[port] = 1'b1;
       mac_word[port]  = '0;
@@ -179,14 +183,16 @@ task automatic drive_port(int port);
       mac_word[port].sfd_count  = 32'(c.frame);
       if (w == words - 1) mac_word[port].status = c.status;
       #0.1;
-      while (!mac_ready[port]) begin
+      while (!mac_ready[port] && rst_n) begin
         @(negedge clk);
         #0.1;
       end
+      if (!rst_n) break;
       @(negedge clk);
       mac_valid[port] = 1'b0;
     end
-    void'(send_queue[port].pop_front());
+    mac_valid[port] = 1'b0;
+    sending[port]   = 0;
     copies_sent[port]++;
     repeat (2 + random_below(driver_state[port], 8)) @(negedge clk);
   end

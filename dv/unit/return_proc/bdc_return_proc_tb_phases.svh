@@ -293,7 +293,9 @@ task automatic run_cycle(bit extras);
   end
 
   // nothing more can come for lost frames
-  while (send_queue[0].size() > 0 || send_queue[1].size() > 0) @(negedge clk);
+  while (send_queue[0].size() > 0 || send_queue[1].size() > 0 || sending[0] || sending[1]) begin
+    @(negedge clk);
+  end
   foreach (cycle_frames[i]) begin
     tb_frame f;
     f = cycle_frames[i];
@@ -348,7 +350,7 @@ task automatic run_hold();
   end
   foreach (early[i]) send_queue[1].push_back(early[i]);
   foreach (late[i]) send_queue[1].push_back(late[i]);
-  while (send_queue[1].size() > 0) @(negedge clk);
+  while (send_queue[1].size() > 0 || sending[1]) @(negedge clk);
   repeat (200) @(negedge clk);
   if (fill != cycle) fail("cycle completed without its P copies");
   if (!main_valid[1]) fail("no later copy waiting at the head of S");
@@ -431,7 +433,7 @@ task automatic run_full();
   end
   foreach (s_copies[i]) send_queue[1].push_back(s_copies[i]);
   foreach (held[i]) send_queue[1].push_back(held[i]);
-  while (send_queue[1].size() > 0) @(negedge clk);
+  while (send_queue[1].size() > 0 || sending[1]) @(negedge clk);
   repeat (100) @(negedge clk);
   foreach (p_copies[i]) send_queue[0].push_back(p_copies[i]);
   wait_cycle(cycle + cycles - 1);
@@ -527,6 +529,8 @@ task automatic run_reset();
       break;
     end
   end
+  // taken at the second rising edge after the release, as every port
+  if (edges != 1) fail($sformatf("retirement taken %0d cycles after the release", edges));
   completion_running = 1;
   next_cycle = 1001;
   wait_cycle(1000);
