@@ -509,11 +509,12 @@ module bdc_top_smoke_tb;
     end
   endtask
 
-  // loop of port 0 to port 1 through one node
+  // loop of a ring's P port to its S port through one node
 
   // The node of the loop test stands for the whole ring: it adds one to the
   // hop count and to each WKC and fills every input byte with a pattern of
-  // the datagram's address, then sends the frame on port 1 with a new FCS.
+  // the datagram's address, then sends the frame to the S port with a new
+  // FCS.
   localparam int unsigned LoopNodes = 1;
   localparam logic [15:0] LoopEthertype = 16'h88B5;
 
@@ -524,7 +525,12 @@ module bdc_top_smoke_tb;
   frame_t loop_frames            [$];
   frame_t tx_wire;
   logic   loop_drop_write = 1'b0;
-  int     loop_bad_fcs = 0;
+  int     loop_ring = 0;
+
+  initial begin
+    if (!$value$plusargs("loop_ring=%d", loop_ring)) loop_ring = 0;
+  end
+  int loop_bad_fcs = 0;
 
   function automatic logic [31:0] crc32(frame_t bytes);
     logic [31:0] crc;
@@ -571,10 +577,10 @@ module bdc_top_smoke_tb;
     return out;
   endfunction
 
-  // frames leaving port 0, checked against their own FCS
+  // frames leaving the P port, checked against their own FCS
   always @(posedge gmii_tx_clk) begin
-    if (gmii_tx_en[0] === 1'b1) begin
-      tx_wire.push_back(gmii_txd[0]);
+    if (gmii_tx_en[2*loop_ring] === 1'b1) begin
+      tx_wire.push_back(gmii_txd[2*loop_ring]);
     end else if (tx_wire.size() > 0) begin
       frame_t frame;
       logic [31:0] fcs;
@@ -598,28 +604,31 @@ module bdc_top_smoke_tb;
     end
   end
 
-  // processed frames into port 1, one at a time with the minimum gap
-  initial begin
-    frame_t frame;
-    logic [31:0] fcs;
-    forever begin
-      @(posedge gmii_rx_clk[1]);
-      if (loop_frames.size() > 0) begin
-        frame = loop_frames.pop_front();
-        fcs   = crc32(frame);
-        for (int i = 0; i < 4; i++) frame.push_back(fcs[8*i+:8]);
-        for (int i = 0; i < 8; i++) begin
-          gmii_rxd[1]   <= (i == 7) ? 8'hD5 : 8'h55;
-          gmii_rx_dv[1] <= 1'b1;
-          @(posedge gmii_rx_clk[1]);
+  // processed frames into the S port of the ring, one at a time with the
+  // minimum gap
+  for (genvar r = 0; r < RINGS; r++) begin : g_loop_rx
+    initial begin
+      frame_t frame;
+      logic [31:0] fcs;
+      forever begin
+        @(posedge gmii_rx_clk[2*r+1]);
+        if (loop_ring == r && loop_frames.size() > 0) begin
+          frame = loop_frames.pop_front();
+          fcs   = crc32(frame);
+          for (int i = 0; i < 4; i++) frame.push_back(fcs[8*i+:8]);
+          for (int i = 0; i < 8; i++) begin
+            gmii_rxd[2*r+1]   <= (i == 7) ? 8'hD5 : 8'h55;
+            gmii_rx_dv[2*r+1] <= 1'b1;
+            @(posedge gmii_rx_clk[2*r+1]);
+          end
+          foreach (frame[i]) begin
+            gmii_rxd[2*r+1] <= frame[i];
+            @(posedge gmii_rx_clk[2*r+1]);
+          end
+          gmii_rxd[2*r+1]   <= 8'h00;
+          gmii_rx_dv[2*r+1] <= 1'b0;
+          repeat (12) @(posedge gmii_rx_clk[2*r+1]);
         end
-        foreach (frame[i]) begin
-          gmii_rxd[1] <= frame[i];
-          @(posedge gmii_rx_clk[1]);
-        end
-        gmii_rxd[1]   <= 8'h00;
-        gmii_rx_dv[1] <= 1'b0;
-        repeat (12) @(posedge gmii_rx_clk[1]);
       end
     end
   end
@@ -643,6 +652,7 @@ module bdc_top_smoke_tb;
 
   task automatic run_loop();
     logic [15:0] base;
+    logic [31:0] image;
     logic [127:0] output_line[2];
     logic [31:0] data;
     logic [1:0] response;
@@ -652,8 +662,8 @@ module bdc_top_smoke_tb;
     logic [31:0] swaps;
     logic [31:0] cycle;
     int unsigned polls;
-
-    base = 16'h4000;
+    base  = 16'(16'h4000 * (loop_ring + 1));
+    image = 32'h0001_0000 * loop_ring;
 
     // ring settings, a table of slot 0 with two datagrams and slot 1 with one
     expect_write(base + 16'h018, LoopNodes, 4'hF, Okay);
@@ -682,7 +692,7 @@ module bdc_top_smoke_tb;
     // output image lines, committed for the first swap point
     for (int i = 0; i < 2; i++) begin
       output_line[i] = {$urandom, $urandom, $urandom, $urandom};
-      axi_write(32'h0000_0040 + 32'h40 * i, output_line[i], 16'hFFFF, response);
+      axi_write(image + 32'h0000_0040 + 32'h40 * i, output_line[i], 16'hFFFF, response);
       if (response !== Okay) fail($sformatf("output image write gave %b", response));
     end
     expect_write(base + 16'h040, 32'h1, 4'hF, Okay);
@@ -707,8 +717,9 @@ module bdc_top_smoke_tb;
     end
 
     // frames on the wire carry the committed outputs
-    if (sent_frames.size() < 2) fail($sformatf("%0d frames left port 0", sent_frames.size()));
-    if (loop_bad_fcs != 0) fail($sformatf("%0d frames left port 0 with a bad FCS", loop_bad_fcs));
+    if (sent_frames.size() < 2) fail($sformatf("%0d frames left the P port", sent_frames.size()));
+    if (loop_bad_fcs != 0)
+      fail($sformatf("%0d frames left the P port with a bad FCS", loop_bad_fcs));
     foreach (sent_frames[f]) begin
       frame_t frame;
       int first;
@@ -718,7 +729,7 @@ module bdc_top_smoke_tb;
       first = (frame[22] == loop_descs[2].command) ? 2 : 0;
       last  = (first == 2) ? 2 : 1;
       if ({frame[12], frame[13]} != LoopEthertype || {frame[17], frame[16]} != 16'd0) begin
-        fail("frame on port 0 is not a fresh fieldbus frame");
+        fail("frame on the P port is not a fresh fieldbus frame");
         continue;
       end
       position = 22;
@@ -741,7 +752,7 @@ module bdc_top_smoke_tb;
     begin
       logic [127:0] line;
       logic [ 31:0] swaps_port;
-      axi_read(32'h0000_8100, line, response);
+      axi_read(image + 32'h0000_8100, line, response);
       cycle = line[31:0];
       swaps_port = line[63:32];
       if (response !== Okay || swaps_port == 0) fail($sformatf("counter line reads %h", line));
@@ -749,7 +760,7 @@ module bdc_top_smoke_tb;
         logic [15:0] wkc;
         int offset;
         offset = loop_descs[d].in_offset;
-        axi_read(32'h0000_4000 + 32'(offset), line, response);
+        axi_read(image + 32'h0000_4000 + 32'(offset), line, response);
         for (int i = 0; i < loop_descs[d].in_len; i++) begin
           if (line[8*i+:8] !== input_pattern(loop_descs[d].address, i)) begin
             fail($sformatf("input byte %0d of datagram %0d reads %h", i, d, line[8*i+:8]));
@@ -758,7 +769,7 @@ module bdc_top_smoke_tb;
         wkc = line[8*loop_descs[d].in_len+:16];
         if (wkc !== 16'd1) fail($sformatf("WKC of datagram %0d reads %h", d, wkc));
       end
-      axi_read(32'h0000_8000, line, response);
+      axi_read(image + 32'h0000_8000, line, response);
       if (line[31:0] !== {16'd0, 9'(LoopNodes), 7'b000_0010} ||
           line[63:32] !== {16'd0, 9'(LoopNodes), 7'b000_0010}) begin
         fail($sformatf("status words of slots 0 and 1 read %h", line[63:0]));
@@ -768,12 +779,15 @@ module bdc_top_smoke_tb;
     axil_read(base + 16'h06C, data, response);
     if (data !== 32'd0) fail($sformatf("RING_FRAMES_LOST reads %0d", data));
     axil_read(AddrIrqStatus, data, response);
-    if (data[0] !== 1'b1) fail($sformatf("IRQ_STATUS reads %h without RING0_CYCLE", data));
+    if (data[loop_ring] !== 1'b1)
+      fail($sformatf("IRQ_STATUS reads %h without the CYCLE cause", data));
     axil_read(base + 16'h100, data, response);
-    if (data < 32'd2) fail($sformatf("FRAMES_OUT of port 0 reads %0d", data));
+    if (data < 32'd2) fail($sformatf("FRAMES_OUT of the P port reads %0d", data));
     axil_read(base + 16'h148, data, response);
-    if (data < 32'd2) fail($sformatf("FRAMES_IN of port 1 reads %0d", data));
-    if (data[2] !== 1'b0) fail($sformatf("IRQ_STATUS reads %h with RING0_FRAME_ERROR", data));
+    if (data < 32'd2) fail($sformatf("FRAMES_IN of the S port reads %0d", data));
+    if (data[2+loop_ring] !== 1'b0) begin
+      fail($sformatf("IRQ_STATUS reads %h with the FRAME_ERROR cause", data));
+    end
 
     // the node loses every frame of slot 1, which is then lost at its deadline
     loop_drop_write = 1'b1;
@@ -783,25 +797,27 @@ module bdc_top_smoke_tb;
       polls = 0;
       do begin
         repeat (500) @(posedge clk);
-        axi_read(32'h0000_8000, line, response);
+        axi_read(image + 32'h0000_8000, line, response);
         polls++;
       end while (line[34] !== 1'b1 && polls < 400);
       if (line[63:32] !== 32'h0000_0004 || line[31:0] !== {16'd0, 9'(LoopNodes), 7'b000_0010}) begin
         fail($sformatf("status words after a lost frame read %h", line[63:0]));
       end
-      axi_read(32'h0000_4140, line, response);
+      axi_read(image + 32'h0000_4140, line, response);
       if (line[15:0] !== 16'd0) fail($sformatf("WKC of a lost frame reads %h", line[15:0]));
       axil_read(base + 16'h06C, data, response);
       if (data == 32'd0) fail("RING_FRAMES_LOST did not move");
       axil_read(AddrIrqStatus, data, response);
-      if (data[2] !== 1'b1) fail($sformatf("IRQ_STATUS reads %h without RING0_FRAME_ERROR", data));
+      if (data[2+loop_ring] !== 1'b1) begin
+        fail($sformatf("IRQ_STATUS reads %h without the FRAME_ERROR cause", data));
+      end
       found = 1'b0;
       for (int i = 0; i < 32 && !found; i++) begin
         axil_read(AddrErrPop, data, response);
         if (data[31] !== 1'b1) break;
-        found = data[7:0] == 8'h0C && data[9:8] == 2'd0;
+        found = data[7:0] == 8'h0C && data[9:8] == 2'(2 * loop_ring);
       end
-      if (!found) fail("no ERR_LOST record for ring 0");
+      if (!found) fail("no ERR_LOST record on the P port");
     end
     loop_drop_write = 1'b0;
 

@@ -1,4 +1,4 @@
-TESTS += top_smoke top_ready top_loop
+TESTS += top_smoke top_ready top_loop top_loop1
 
 top_smoke_FILES := dv/unit/top_smoke/bdc_top_smoke_tb.f
 top_smoke_TOP := bdc_top_smoke_tb
@@ -19,3 +19,10 @@ top_loop_SEEDS := 1 2
 top_loop_PLUSARGS := +test=loop
 top_loop_UNIT := top
 top_loop_BUILD := top_smoke
+
+top_loop1_FILES := dv/unit/top_smoke/bdc_top_smoke_tb.f
+top_loop1_TOP := bdc_top_smoke_tb
+top_loop1_SEEDS := 1
+top_loop1_PLUSARGS := +test=loop +loop_ring=1
+top_loop1_UNIT := top
+top_loop1_BUILD := top_smoke
