@@ -273,9 +273,23 @@ task automatic image_read(int unsigned ring, int unsigned offset, int unsigned c
   end
 endtask
 
+// the PHY monitors are off until every domain has left reset, because a
+// transmitter's outputs are undefined until its reset has reached it
+function automatic void phy_monitors(bit on);
+  u_ring0.u_phy_p.strict = on;
+  u_ring0.u_phy_s.strict = on;
+  u_ring1.u_phy_p.strict = on;
+  u_ring1.u_phy_s.strict = on;
+  u_ring0.u_phy_p.monitor_enable = on;
+  u_ring0.u_phy_s.monitor_enable = on;
+  u_ring1.u_phy_p.monitor_enable = on;
+  u_ring1.u_phy_s.monitor_enable = on;
+endfunction
+
 // every reset at once, with assertions held off until each domain has seen
 // its reset on a clock edge
 task automatic reset_all();
+  phy_monitors(1'b0);
   $assertoff;
   #0.5;
   rst_n = 1'b0;
@@ -288,6 +302,8 @@ task automatic reset_all();
   repeat (20) @(posedge clk);
   rst_n <= 1'b1;
   model.reset();
+  repeat (20) @(posedge clk);
+  phy_monitors(1'b1);
 endtask
 
 // first register access after the clear, then the wait for the GMII domains
