@@ -17,6 +17,7 @@ BUILDS += bdc_timebase
 BUILDS += bdc_mac
 BUILDS += bdc_top
 BUILDS += bdc_servo
+BUILDS += bdc_sync_io
 
 # lint-only groups, each with <group>_FILES and <group>_TOP
 LINT_GROUPS := COMMON

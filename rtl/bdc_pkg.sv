@@ -566,6 +566,43 @@ package bdc_pkg;
     logic [NS_W-1:0]  time_ns;
   } bdc_error_t;
 
+  // sync outputs and latch inputs, bit k = 2r + i for line i of ring r
+  localparam int unsigned SYNC_PER_RING = 2;
+  localparam int unsigned SYNC_LINES = RINGS * SYNC_PER_RING;
+
+  // one sync output, SYNC_CTRL, SYNC_PHASE and SYNC_WIDTH
+  typedef struct packed {
+    logic        enable;
+    logic        slow;
+    logic [31:0] phase_ns;
+    logic [31:0] width_ns;
+  } bdc_sync_out_ctrl_t;
+
+  // one latch input, LATCH_STATUS and its two times
+  typedef struct packed {
+    logic            rise_valid;
+    logic            fall_valid;
+    logic            rise_missed;
+    logic            fall_missed;
+    logic [NS_W-1:0] rise_ns;
+    logic [NS_W-1:0] fall_ns;
+  } bdc_latch_record_t;
+
+  // sync and latch settings, held by the registers; latch_clear is the
+  // one-cycle write-one-to-clear of LATCH_STATUS, in its bit order
+  typedef struct packed {
+    bdc_sync_out_ctrl_t [SYNC_LINES-1:0]      sync;
+    logic               [SYNC_LINES-1:0]      latch_rise;
+    logic               [SYNC_LINES-1:0]      latch_fall;
+    logic               [SYNC_LINES-1:0][3:0] latch_clear;
+  } bdc_sync_io_ctrl_t;
+
+  // latch records, to the registers; latch_event is the LATCH cause pulse
+  typedef struct packed {
+    bdc_latch_record_t [SYNC_LINES-1:0] latch;
+    logic                               latch_event;
+  } bdc_sync_io_status_t;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage
