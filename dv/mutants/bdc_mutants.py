@@ -34,6 +34,7 @@ UNIT_FILES = {
     ],
     "image_mem": ["rtl/ring/bdc_image_mem.sv", "rtl/ring/bdc_image_banks.sv"],
     "return_proc": ["rtl/ring/bdc_return_*.sv"],
+    "tag_tracker": ["rtl/ring/bdc_tag_*.sv"],
 }
 
 
