@@ -430,8 +430,8 @@ bdc_tb_log log = new();
     log.check_count   = 0;
     registers.queued  = 0;
     failures += u_axil.errors + u_image.errors + u_memory.errors;
-    failures += u_ring0.u_phy_p.violations + u_ring0.u_phy_s.violations;
-    failures += u_ring1.u_phy_p.violations + u_ring1.u_phy_s.violations;
+    failures += phy_violations() - phy_violations_before;
+    phy_violations_before = phy_violations();
   endfunction
 
   initial begin

@@ -275,7 +275,15 @@ endtask
 
 // the PHY monitors are off until every domain has left reset, because a
 // transmitter's outputs are undefined until its reset has reached it
+int unsigned phy_violations_before = 0;
+
+function automatic int unsigned phy_violations();
+  return u_ring0.u_phy_p.violations + u_ring0.u_phy_s.violations + u_ring1.u_phy_p.violations
+      + u_ring1.u_phy_s.violations;
+endfunction
+
 function automatic void phy_monitors(bit on);
+  if (on) phy_violations_before = phy_violations();
   u_ring0.u_phy_p.strict = on;
   u_ring0.u_phy_s.strict = on;
   u_ring1.u_phy_p.strict = on;
