@@ -54,19 +54,28 @@ A commit pulse from the register block sets the commit flag. At the swap
 point from the scheduler, the output image is due to swap if the flag was
 set before that cycle. A commit in the cycle of the swap point waits for the
 next swap point, and a commit while a commit is pending or a swap is due has
-no further effect. ``commit_pending`` is the flag or the due state, and is
-read as ``COMMIT_PENDING``.
+no further effect. ``commit_pending`` is high from the cycle after the
+commit until the cycle after the swap, and is read as ``COMMIT_PENDING``. It
+is held in a flop of its own, equal to the commit flag or the due state,
+because the image port decides on it whether to refuse a write.
 
 The swap becomes due in the cycle after the swap point, so that no input of
 the unit reaches ``core_out_swap_due`` or a ready within the cycle. From then
 until the swap, ``core_out_swap_due`` is high, the image port starts no new
-burst on the output image of the ring, and builder reads are held. The swap
-itself takes place once the port's busy signal for the image is low, the
-request queues and pipelines of both banks are empty and the copy of the
-previous swap has finished. Every burst accepted before the swap became due
-therefore lands in the old back bank, and the builder never reads a front
-bank that mixes two cycles. A swap point with no commit leaves the banks as
-they are, and the builder reads the same front bank again.
+read burst on the output image of the ring, and builder reads are held. The
+swap itself takes place once the port's busy signal for the image is low,
+the request queues and pipelines of both banks are empty and the copy of the
+previous swap has finished. Every burst accepted before the commit therefore
+lands in the old back bank, and the builder never reads a front bank that
+mixes two cycles. A swap point with no commit leaves the banks as they are,
+and the builder reads the same front bank again.
+
+While ``commit_pending`` is high, the image port refuses every write burst
+to the output image of the ring, so the committed back bank is not changed
+between the commit and the swap. A refused burst never counts in the busy
+signal, and the swap never waits for it. The swap wait is therefore set by
+the bursts accepted before the commit and by the reads, as "Interface"
+states under Process images.
 
 The swap point must reach the unit at least one cycle before the builder's
 first image read of the new cycle, because reads taken up to and including
@@ -145,9 +154,18 @@ and status words, and by whether its type, size and length are legal. A burst
 counts in the busy signal of its image from its acceptance until its last
 beat has entered the image's request queue.
 
-A burst accepted while the swap of its image is due belongs to the next swap.
-It is marked late in its queue and counted apart, and it stays out of the
-busy signal, so the due swap does not wait for it. It waits at the head of
+A write burst to an output image is refused when it is accepted in a cycle in
+which ``out_commit_pending`` of its ring is high. The flag comes from the
+flop in the image memory and is only stored with the burst in its queue, so
+no path runs from it to a ready. A refused burst takes all of its beats from
+the write data channel, sends none of them to the image, stays out of the
+busy count and gets SLVERR. A write burst accepted in the cycle of the commit
+itself sees the flag still low, so it is written and the swap waits for it.
+Output writes are accepted again from the cycle after the swap.
+
+A read burst accepted while the swap of its image is due belongs to the next
+swap. It is marked late in its queue and counted apart, and it stays out of
+the busy signal, so the due swap does not wait for it. It waits at the head of
 its queue until the swap is done and joins the busy count in the first cycle
 in which the swap is no longer due, so the next swap of that image waits for
 it. The port keeps one generation bit per image, which flips each time the
@@ -155,6 +173,8 @@ image's swap stops being due. A late burst records the bit when it is
 accepted and is held only while the bit is unchanged, so a late burst still
 queued when the following swap becomes due is part of that swap. Later bursts
 of the same channel wait behind a held one, as they would behind a low ready.
+Write bursts are never late, because an output swap is due only while a
+commit is pending and a write to the input image writes nothing.
 
 The read engine walks one burst at a time and hands one beat per cycle to its
 image, beside an order queue that records where each beat's data will come
@@ -244,7 +264,7 @@ request order.
      - ``RING_OUTPUT_COMMIT`` pulse
    * - ``commit_pending``
      - out
-     - ``COMMIT_PENDING``
+     - ``COMMIT_PENDING``, from a flop, also to the image port
    * - ``output_swap_valid``, ``output_swap``
      - in
      - swap point pulse from the scheduler
@@ -286,6 +306,9 @@ side has one set of the signals below per ring, indexed by ring.
    * - ``out_busy``, ``out_swap_due``
      - out, in
      - to ``core_out_busy``, from ``core_out_swap_due``
+   * - ``out_commit_pending``
+     - in
+     - from ``commit_pending``, refuses output writes
    * - ``in_req_valid``, ``_ready``, ``in_req``, ``in_req_status``
      - out, in, out, out
      - to ``core_in_req``
@@ -339,8 +362,35 @@ Assertions
 is accessed in the cycle of its swap, that no client reaches a line before
 its copy, that a copy write and a merged write never meet, that no line is
 copied twice at once and that a copy ends within 2,128 cycles.
-``bdc_image_mem`` checks the swap handshakes and that no return, status or
-builder request is taken while its swap is held. ``bdc_image_port`` checks the
-busy counts, that no burst starts on an image whose swap is due, the
-outstanding limits, that every accepted burst finds room in its queue and that
-no ready is high before the images are cleared.
+``bdc_image_mem`` checks the swap handshakes, that no return, status or
+builder request is taken while its swap is held and that ``commit_pending``
+equals the commit flag or the due state. ``bdc_image_port`` checks the busy
+counts, that no burst starts on an image whose swap is due, that an output
+swap is due only while a commit is pending, that no output write joins the
+busy count while a commit is pending, the outstanding limits, that every
+accepted burst finds room in its queue and that no ready is high before the
+images are cleared. Its write engine checks that a refused burst sends no
+request to an image and is never answered OKAY.
+
+Tests
+-----
+
+The testbench (``dv/unit/image``) drives both units together and compares
+every read, builder line, return line, status word and response with its own
+model of the images, written from "Interface". The model refuses an output
+write taken while ``COMMIT_PENDING`` of its ring was high, before the edge of
+acceptance. A write taken in the cycle of the commit may go either way, so
+the model applies its data only once its response shows which, and the
+testbench holds that ring's swap points until then.
+
+``image_directed`` adds these cases of the commit rule on ring 0: writes of
+every size and strobe pattern while a commit is pending, with reads of the
+output image beside them and writes to ring 1 that must be taken; a full read
+of the back bank afterwards; four refused bursts held in their write data
+while the swap takes place; a stream of single-line writes across the swap;
+and one write put up at each of the five cycles from two before the commit to
+two after it. After each swap the builder reads every line of the front bank,
+so the frames of the committed cycle are checked to carry exactly the
+committed data. ``image_random`` and ``image_short`` meet the same rule at
+random, with commits and swap points on timers, and each test requires at
+least ten refused writes and ten output reads while a commit was pending.

@@ -46,17 +46,18 @@ module bdc_image_port #(
     input  logic [              Rings-1:0] image_ready,
     output logic [              Rings-1:0] out_req_valid,
     input  logic [              Rings-1:0] out_req_ready,
-    output req_t                           out_req      [Rings],
+    output req_t                           out_req           [Rings],
     input  logic [              Rings-1:0] out_rsp_valid,
-    input  rsp_t                           out_rsp      [Rings],
+    input  rsp_t                           out_rsp           [Rings],
     output logic [              Rings-1:0] out_busy,
     input  logic [              Rings-1:0] out_swap_due,
+    input  logic [              Rings-1:0] out_commit_pending,
     output logic [              Rings-1:0] in_req_valid,
     input  logic [              Rings-1:0] in_req_ready,
-    output req_t                           in_req       [Rings],
+    output req_t                           in_req            [Rings],
     output logic [              Rings-1:0] in_req_status,
     input  logic [              Rings-1:0] in_rsp_valid,
-    input  rsp_t                           in_rsp       [Rings],
+    input  rsp_t                           in_rsp            [Rings],
     output logic [              Rings-1:0] in_busy,
     input  logic [              Rings-1:0] in_swap_due
 );
@@ -83,6 +84,11 @@ module bdc_image_port #(
     logic        generation;
   } burst_t;
 
+  typedef struct packed {
+    burst_t burst;
+    logic   refused;
+  } write_burst_t;
+
   // The lock, cache and protection fields are ignored.
   logic unused_axi;
   assign unused_axi = ^{s_axi_awlock, s_axi_awcache, s_axi_awprot, s_axi_arlock, s_axi_arcache,
@@ -108,6 +114,8 @@ module bdc_image_port #(
     window = addr[31:17] == '0;
     result.output_image = result.legal && window && addr[15:14] == 2'd0;
     result.input_image = result.legal && window && (addr[15:14] == 2'd1 || addr[15:12] == 4'h8);
+    result.late = 1'b0;
+    result.generation = 1'b0;
     return result;
   endfunction
 
@@ -229,43 +237,30 @@ module bdc_image_port #(
   );
 
   // write address
-  burst_t                  write_in;
-  // writes never land in the input image, so its flag is left unread
+  write_burst_t                  write_in;
+  // writes never wait for a swap and never land in the input image, so
+  // those fields are left unread
   /* verilator lint_off UNUSEDSIGNAL */
-  burst_t                  write_head;
+  write_burst_t                  write_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                    write_queue_ready;
-  logic                    write_queue_valid;
-  logic                    write_head_valid;
-  logic                    write_head_ready;
-  logic                    write_take;
-  logic   [CountWidth-1:0] writes_q;
-  logic                    write_finish;
+  logic                          write_queue_ready;
+  logic                          write_queue_valid;
+  logic                          write_head_ready;
+  logic                          write_take;
+  logic         [CountWidth-1:0] writes_q;
+  logic                          write_finish;
 
-  // a write burst counts only against the output image
-  assign write_in = mark_late(
-      classify(
-          s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst
-      ),
-      out_swap_due,
-      '0,
-      out_generation_q,
-      '0
+  // A write burst to an output image whose commit is pending is refused
+  // when it is accepted. The flag comes from a flop in the image memory and
+  // only reaches the burst queue, never a ready.
+  assign write_in.burst = classify(
+      s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst
   );
+  assign write_in.refused = write_in.burst.output_image && out_commit_pending[s_axi_awaddr[16]];
 
   assign s_axi_awready = ready_q && 32'(writes_q) < Outstanding;
   assign write_take = s_axi_awvalid && s_axi_awready;
   assign write_finish = s_axi_bvalid && s_axi_bready;
-  assign write_head_valid = write_queue_valid && !held_back(
-      write_head.late,
-      write_head.generation,
-      write_head.output_image,
-      write_head.addr[16],
-      out_swap_due,
-      '0,
-      out_generation_q,
-      '0
-  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,7 +271,7 @@ module bdc_image_port #(
   end
 
   bdc_fifo #(
-      .data_t(burst_t),
+      .data_t(write_burst_t),
       .DEPTH (Outstanding)
   ) u_write_bursts (
       .clk      (clk),
@@ -350,15 +345,16 @@ module bdc_image_port #(
   ) u_write (
       .clk          (clk),
       .rst_n        (rst_n),
-      .burst_valid  (write_head_valid),
+      .burst_valid  (write_queue_valid),
       .burst_ready  (write_head_ready),
-      .burst_id     (write_head.id),
-      .burst_addr   (write_head.addr),
-      .burst_len    (write_head.len),
-      .burst_size   (write_head.size),
-      .burst_type   (write_head.burst),
-      .burst_legal  (write_head.legal),
-      .burst_output (write_head.output_image),
+      .burst_id     (write_head.burst.id),
+      .burst_addr   (write_head.burst.addr),
+      .burst_len    (write_head.burst.len),
+      .burst_size   (write_head.burst.size),
+      .burst_type   (write_head.burst.burst),
+      .burst_legal  (write_head.burst.legal),
+      .burst_output (write_head.burst.output_image),
+      .burst_refused(write_head.refused),
       .output_done  (write_output_done),
       .w_data       (s_axi_wdata),
       .w_strb       (s_axi_wstrb),
@@ -423,12 +419,14 @@ module bdc_image_port #(
     end
 
     // A burst counts from its acceptance until its last beat is queued at the
-    // image, so a swap that waits for zero never splits a burst. A late burst
-    // joins the count in the first cycle its swap is no longer due.
+    // image, so a swap that waits for zero never splits a burst. A late read
+    // joins the count in the first cycle its swap is no longer due, and a
+    // refused write never joins it.
     assign read_output = read_take && read_in.output_image && s_axi_araddr[16] == 1'(r);
     assign read_input = read_take && read_in.input_image && s_axi_araddr[16] == 1'(r);
-    assign write_output = write_take && write_in.output_image && s_axi_awaddr[16] == 1'(r);
-    assign out_start = (read_output && !read_in.late) || (write_output && !write_in.late);
+    assign write_output = write_take && write_in.burst.output_image && !write_in.refused &&
+        s_axi_awaddr[16] == 1'(r);
+    assign out_start = (read_output && !read_in.late) || write_output;
     assign in_start = read_input && !read_in.late;
     assign out_end = read_output_done[r] || write_output_done[r];
     assign in_end = read_input_done[r];
@@ -442,12 +440,11 @@ module bdc_image_port #(
         out_late_q  <= '0;
         in_late_q   <= '0;
       end else begin
-        out_count_q <= out_count_q + out_release +
-            BusyWidth'(read_output && !read_in.late) + BusyWidth'(write_output && !write_in.late) -
-            BusyWidth'(read_output_done[r]) - BusyWidth'(write_output_done[r]);
+        out_count_q <= out_count_q + out_release + BusyWidth'(read_output && !read_in.late) +
+            BusyWidth'(write_output) - BusyWidth'(read_output_done[r]) -
+            BusyWidth'(write_output_done[r]);
         in_count_q <= in_count_q + in_release + BusyWidth'(in_start) - BusyWidth'(in_end);
-        out_late_q <= out_late_q - out_release + BusyWidth'(read_output && read_in.late) +
-            BusyWidth'(write_output && write_in.late);
+        out_late_q <= out_late_q - out_release + BusyWidth'(read_output && read_in.late);
         in_late_q <= in_late_q - in_release + BusyWidth'(read_input && read_in.late);
       end
     end
@@ -469,6 +466,12 @@ module bdc_image_port #(
 
     assert property (@(posedge clk) disable iff (!rst_n) out_swap_due[r] |-> !out_start)
     else $error("bdc_image_port: output burst accepted while its swap is due");
+
+    assert property (@(posedge clk) disable iff (!rst_n) out_swap_due[r] |-> out_commit_pending[r])
+    else $error("bdc_image_port: output swap due without a pending commit");
+
+    assert property (@(posedge clk) disable iff (!rst_n) out_commit_pending[r] |-> !write_output)
+    else $error("bdc_image_port: output write counted while its commit is pending");
 
     assert property (@(posedge clk) disable iff (!rst_n) in_swap_due[r] |-> !in_start)
     else $error("bdc_image_port: input burst accepted while its swap is due");

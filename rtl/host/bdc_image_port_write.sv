@@ -14,6 +14,7 @@ module bdc_image_port_write #(
     input  logic [                    1:0] burst_type,
     input  logic                           burst_legal,
     input  logic                           burst_output,
+    input  logic                           burst_refused,
     // last beat of a burst handed on, per output image
     output logic [              Rings-1:0] output_done,
     // write data channel
@@ -96,6 +97,7 @@ module bdc_image_port_write #(
   logic [             3:0] id_q;
   logic                    legal_q;
   logic                    output_q;
+  logic                    refused_q;
   logic                    decode_error_q;
   logic                    slave_error_q;
 
@@ -130,7 +132,7 @@ module bdc_image_port_write #(
   assign strobe = data.strobe & beat_lanes;
   assign beat_writes = output_q && strobe != '0;
   assign beat_decode_error = beat_region == RegionNone;
-  assign beat_slave_error = !legal_q || beat_region != RegionOutput;
+  assign beat_slave_error = !legal_q || refused_q || beat_region != RegionOutput;
 
   always_comb begin
     out_req_valid = '0;
@@ -155,12 +157,14 @@ module bdc_image_port_write #(
       id_q           <= '0;
       legal_q        <= 1'b0;
       output_q       <= 1'b0;
+      refused_q      <= 1'b0;
       decode_error_q <= 1'b0;
       slave_error_q  <= 1'b0;
     end else if (load) begin
       id_q           <= burst_id;
       legal_q        <= burst_legal;
-      output_q       <= burst_output;
+      output_q       <= burst_output && !burst_refused;
+      refused_q      <= burst_refused;
       decode_error_q <= 1'b0;
       slave_error_q  <= 1'b0;
     end else if (data_pop) begin
@@ -229,6 +233,13 @@ module bdc_image_port_write #(
 
   assert property (@(posedge clk) disable iff (!rst_n) burst_valid && !burst_ready |=> burst_valid)
   else $error("bdc_image_port_write: burst withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n) refused_q |-> out_req_valid == '0)
+  else $error("bdc_image_port_write: refused burst reached an image");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   data_pop && beat_last && refused_q |-> response_in.resp != RespOkay)
+  else $error("bdc_image_port_write: refused burst answered OKAY");
 `endif
 
 endmodule

@@ -75,28 +75,35 @@ module bdc_image_mem #(
   // output swap control
   logic out_commit_q;
   logic out_due_q;
+  logic out_pending_q;
   logic out_swap_done;
   logic out_ready;
 
   // The swap becomes due in the cycle after its swap point, so no input
   // reaches a ready or the due output.
   assign core_out_swap_due = out_due_q;
-  assign commit_pending = out_commit_q || out_due_q;
+
+  // The image port refuses output writes on this flag, so it is held in a
+  // flop of its own rather than as the OR of the commit and due flags.
+  assign commit_pending = out_pending_q;
 
   // A commit while one is pending has no further effect, so a swap point
   // never finds a commit while the previous swap is still due.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_commit_q <= 1'b0;
-      out_due_q    <= 1'b0;
+      out_commit_q  <= 1'b0;
+      out_due_q     <= 1'b0;
+      out_pending_q <= 1'b0;
     end else begin
       if (output_swap_valid && out_commit_q) begin
         out_due_q    <= 1'b1;
         out_commit_q <= 1'b0;
       end else if (out_swap_done) begin
-        out_due_q <= 1'b0;
+        out_due_q     <= 1'b0;
+        out_pending_q <= 1'b0;
       end else if (commit && !out_due_q) begin
-        out_commit_q <= 1'b1;
+        out_commit_q  <= 1'b1;
+        out_pending_q <= 1'b1;
       end
     end
   end
@@ -290,6 +297,9 @@ module bdc_image_mem #(
 
   assert property (@(posedge clk) disable iff (!rst_n) !(out_commit_q && out_due_q))
   else $error("bdc_image_mem: commit taken while a swap is due");
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_pending_q == (out_commit_q || out_due_q))
+  else $error("bdc_image_mem: COMMIT_PENDING differs from the commit and due flags");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    return_hold |-> !(return_req_valid && return_req_ready) &&

@@ -154,59 +154,60 @@ module bdc_image_tb;
   logic              [       31:0] input_swaps            [Rings];
 
   bdc_image_port u_port (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_axi_awid   (awid),
-      .s_axi_awaddr (awaddr),
-      .s_axi_awlen  (awlen),
-      .s_axi_awsize (awsize),
-      .s_axi_awburst(awburst),
-      .s_axi_awlock (1'b0),
-      .s_axi_awcache(4'b0011),
-      .s_axi_awprot (3'b010),
-      .s_axi_awvalid(awvalid),
-      .s_axi_awready(awready),
-      .s_axi_wdata  (wdata),
-      .s_axi_wstrb  (wstrb),
-      .s_axi_wlast  (wlast),
-      .s_axi_wvalid (wvalid),
-      .s_axi_wready (wready),
-      .s_axi_bid    (bid),
-      .s_axi_bresp  (bresp),
-      .s_axi_bvalid (bvalid),
-      .s_axi_bready (bready),
-      .s_axi_arid   (arid),
-      .s_axi_araddr (araddr),
-      .s_axi_arlen  (arlen),
-      .s_axi_arsize (arsize),
-      .s_axi_arburst(arburst),
-      .s_axi_arlock (1'b1),
-      .s_axi_arcache(4'b0011),
-      .s_axi_arprot (3'b010),
-      .s_axi_arvalid(arvalid),
-      .s_axi_arready(arready),
-      .s_axi_rid    (rid),
-      .s_axi_rdata  (rdata),
-      .s_axi_rresp  (rresp),
-      .s_axi_rlast  (rlast),
-      .s_axi_rvalid (rvalid),
-      .s_axi_rready (rready),
-      .image_ready  (image_ready),
-      .out_req_valid(out_req_valid),
-      .out_req_ready(out_req_ready),
-      .out_req      (out_req),
-      .out_rsp_valid(out_rsp_valid),
-      .out_rsp      (out_rsp),
-      .out_busy     (out_busy),
-      .out_swap_due (out_swap_due),
-      .in_req_valid (in_req_valid),
-      .in_req_ready (in_req_ready),
-      .in_req       (in_req),
-      .in_req_status(in_req_status),
-      .in_rsp_valid (in_rsp_valid),
-      .in_rsp       (in_rsp),
-      .in_busy      (in_busy),
-      .in_swap_due  (in_swap_due)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axi_awid        (awid),
+      .s_axi_awaddr      (awaddr),
+      .s_axi_awlen       (awlen),
+      .s_axi_awsize      (awsize),
+      .s_axi_awburst     (awburst),
+      .s_axi_awlock      (1'b0),
+      .s_axi_awcache     (4'b0011),
+      .s_axi_awprot      (3'b010),
+      .s_axi_awvalid     (awvalid),
+      .s_axi_awready     (awready),
+      .s_axi_wdata       (wdata),
+      .s_axi_wstrb       (wstrb),
+      .s_axi_wlast       (wlast),
+      .s_axi_wvalid      (wvalid),
+      .s_axi_wready      (wready),
+      .s_axi_bid         (bid),
+      .s_axi_bresp       (bresp),
+      .s_axi_bvalid      (bvalid),
+      .s_axi_bready      (bready),
+      .s_axi_arid        (arid),
+      .s_axi_araddr      (araddr),
+      .s_axi_arlen       (arlen),
+      .s_axi_arsize      (arsize),
+      .s_axi_arburst     (arburst),
+      .s_axi_arlock      (1'b1),
+      .s_axi_arcache     (4'b0011),
+      .s_axi_arprot      (3'b010),
+      .s_axi_arvalid     (arvalid),
+      .s_axi_arready     (arready),
+      .s_axi_rid         (rid),
+      .s_axi_rdata       (rdata),
+      .s_axi_rresp       (rresp),
+      .s_axi_rlast       (rlast),
+      .s_axi_rvalid      (rvalid),
+      .s_axi_rready      (rready),
+      .image_ready       (image_ready),
+      .out_req_valid     (out_req_valid),
+      .out_req_ready     (out_req_ready),
+      .out_req           (out_req),
+      .out_rsp_valid     (out_rsp_valid),
+      .out_rsp           (out_rsp),
+      .out_busy          (out_busy),
+      .out_swap_due      (out_swap_due),
+      .out_commit_pending(commit_pending),
+      .in_req_valid      (in_req_valid),
+      .in_req_ready      (in_req_ready),
+      .in_req            (in_req),
+      .in_req_status     (in_req_status),
+      .in_rsp_valid      (in_rsp_valid),
+      .in_rsp            (in_rsp),
+      .in_busy           (in_busy),
+      .in_swap_due       (in_swap_due)
   );
 
   for (genvar r = 0; r < Rings; r++) begin : g_ring
@@ -277,6 +278,13 @@ module bdc_image_tb;
   int                  version          [Rings];
 
   bit                  model_commit     [Rings];
+  // commit state before this edge, and whether a commit takes effect at it
+  bit                  pending_seen     [Rings];
+  bit                  pending_last     [Rings];
+  bit                  commit_taken     [Rings];
+  longint              pending_fall     [Rings];
+  // write bursts of the commit cycle whose outcome is not yet known
+  int                  either_open      [Rings];
   bit                  out_due          [Rings];
   longint              out_due_cycle    [Rings];
   bit                  in_due           [Rings];
@@ -333,6 +341,11 @@ module bdc_image_tb;
       end
       version[r] = 0;
       model_commit[r] = 0;
+      pending_seen[r] = 0;
+      pending_last[r] = 0;
+      commit_taken[r] = 0;
+      pending_fall[r] = -1;
+      either_open[r] = 0;
       out_due[r] = 0;
       in_due[r] = 0;
       out_due_next[r] = 0;
@@ -360,6 +373,7 @@ module bdc_image_tb;
   int             fill_next            [Rings];
   int             swap_timer           [Rings];
   int             input_timer          [Rings];
+  int             builder_sweep        [Rings];
 
   // coverage of the cases the specification names
   longint         checked_beats;
@@ -384,7 +398,11 @@ module bdc_image_tb;
   longint         return_latency_max;
   longint         copy_run             [    2] [Rings];
 
-  longint         late_writes;
+  longint         refused_writes;
+  longint         either_written;
+  longint         either_refused;
+  longint         writes_after_swap;
+  longint         pending_reads;
   longint         late_reads;
   longint         release_edges;
   bit             first_accept_seen;
@@ -478,24 +496,16 @@ module bdc_image_tb;
     foreach (written[i]) begin
       burst_t b;
       b = written[i];
-      if (b.output_image && b.ring == r && b.accept_cycle >= 0 &&
+      if (b.output_image && !b.refused && b.ring == r && b.accept_cycle >= 0 &&
           b.accept_cycle < out_due_cycle[r] && b.beats_done <= b.len) begin
         fail($sformatf("ring %0d output swapped before a burst accepted ahead of it ended", r));
       end
     end
+    if (either_open[r] != 0) begin
+      fail($sformatf("ring %0d output swapped before the commit cycle's write was answered", r));
+    end
     out_front[r] = out_back[r];
     out_due[r]   = 0;
-    // late writes land in the new back bank, after the copy of the old one
-    foreach (written[i]) begin
-      burst_t b;
-      b = written[i];
-      if (b.late && b.ring == r) begin
-        b.late = 0;
-        if (b.resp == 2'b00) begin
-          for (int n = 0; n < b.beats_done; n++) apply_beat(b, n);
-        end
-      end
-    end
   endtask
 
   task automatic input_swapped(input int r);
@@ -545,9 +555,10 @@ module bdc_image_tb;
       builder_expect[r].delete();
       builder_sent[r].delete();
       return_sent[r].delete();
-      builder_wait[r] = 0;
-      copy_run[0][r]  = 0;
-      copy_run[1][r]  = 0;
+      builder_wait[r]  = 0;
+      builder_sweep[r] = 0;
+      copy_run[0][r]   = 0;
+      copy_run[1][r]   = 0;
       return_expect[r].delete();
       swap_timer[r]  = swap_min + int'(draw(5, swap_max - swap_min + 1));
       input_timer[r] = input_swap_min + int'(draw(6, input_swap_max - input_swap_min + 1));

@@ -20,13 +20,16 @@ class bdc_image_tb_burst;
   int           ring;
   bit           output_image;
   bit           input_image;
-  // taken while its image's swap was due, so it belongs to the next swap
-  bit           late;
+  // taken while its ring's commit was pending, so nothing is written
+  bit           refused;
+  // taken in the cycle of the commit, so either outcome is allowed
+  bit           either;
 
   function new();
     accept_cycle = -1;
     beats_done = 0;
-    late = 0;
+    refused = 0;
+    either = 0;
   endfunction
 
   // kind: 0 FIXED, 1 INCR, 2 WRAP

@@ -135,10 +135,14 @@
           fail($sformatf("ring %0d STATUS_CYCLE %0d, model %0d", r, input_cycle[r],
                          cycle_history[r][version[r]%History]));
         end
-        if (commit_pending[r] !== (model_commit[r] || out_due[r])) begin
+        pending_seen[r] = model_commit[r] || out_due[r];
+        if (commit_pending[r] !== pending_seen[r]) begin
           fail($sformatf("ring %0d COMMIT_PENDING %0b, model %0b", r, commit_pending[r],
-                         model_commit[r] || out_due[r]));
+                         pending_seen[r]));
         end
+        if (pending_last[r] && !pending_seen[r]) pending_fall[r] = cycle;
+        pending_last[r] = pending_seen[r];
+        commit_taken[r] = 0;
       end
 
       // swap points, commits and cycle completions sampled at this edge
@@ -157,7 +161,10 @@
           end
         end else begin
           if (output_swap_valid[r]) swaps_skipped++;
-          if (commit[r] && !model_commit[r] && !out_due[r]) model_commit[r] = 1;
+          if (commit[r] && !model_commit[r] && !out_due[r]) begin
+            model_commit[r] = 1;
+            commit_taken[r] = 1;
+          end
         end
         if (input_swap_valid[r] && input_swap_ready[r]) begin
           in_due_next[r] = 1;
@@ -173,14 +180,25 @@
         b.accept_cycle = cycle;
         writes_open++;
         first_transfer("write address");
-        if (b.output_image && out_due[b.ring]) begin
-          b.late = 1;
-          late_writes++;
+        // An output write taken after the commit and up to the swap is
+        // refused. One taken in the commit's own cycle may go either way, and
+        // its beats are applied once its response tells which.
+        if (b.output_image && b.resp == 2'b00) begin
+          if (pending_seen[b.ring]) begin
+            b.refused = 1;
+            b.resp = 2'b10;
+            refused_writes++;
+          end else if (commit_taken[b.ring]) begin
+            b.either = 1;
+            either_open[b.ring]++;
+          end else if (cycle == pending_fall[b.ring]) begin
+            writes_after_swap++;
+          end
         end
         if (b.resp == 2'b00) begin
           for (int n = 0; n <= b.len; n++) flux[b.ring][int'(b.beat_addr[n][13:4])]++;
           // beats that came ahead of their address land now
-          if (!b.late) for (int n = 0; n < b.beats_done; n++) apply_beat(b, n);
+          if (!b.either) for (int n = 0; n < b.beats_done; n++) apply_beat(b, n);
         end
         b_queue.push_back(b);
         awvalid <= 1'b0;
@@ -200,7 +218,7 @@
         burst_t b;
         b = w_queue[0];
         first_transfer("write data");
-        if (b.resp == 2'b00 && b.accept_cycle >= 0 && !b.late) apply_beat(b, w_beat);
+        if (b.resp == 2'b00 && b.accept_cycle >= 0 && !b.either) apply_beat(b, w_beat);
         b.beats_done++;
         w_beat++;
         if (w_beat > b.len) begin
@@ -222,16 +240,31 @@
         if (b_queue.size() == 0) begin
           fail("write response without a burst");
         end else begin
+          logic [1:0] expected_resp;
           b = b_queue.pop_front();
-          if (bid !== b.id[3:0] || bresp !== b.resp) begin
+          expected_resp = b.resp;
+          if (b.either && bresp === 2'b10) expected_resp = 2'b10;
+          if (bid !== b.id[3:0] || bresp !== expected_resp) begin
             fail($sformatf("write response id %0d resp %0d, expected id %0d resp %0d at 0x%h",
-                           bid, bresp, b.id, b.resp, b.addr));
+                           bid, bresp, b.id, expected_resp, b.addr));
           end
           if (b.beats_done <= b.len) fail("write response before the last beat");
           if (b.resp == 2'b00) begin
             for (int n = 0; n <= b.len; n++) begin
               flux[b.ring][int'(b.beat_addr[n][13:4])]--;
               flux_end[b.ring][int'(b.beat_addr[n][13:4])] = cycle;
+            end
+          end
+          if (b.either) begin
+            either_open[b.ring]--;
+            b.either = 0;
+            if (bresp === 2'b00) begin
+              either_written++;
+              for (int n = 0; n <= b.len; n++) apply_beat(b, n);
+            end else begin
+              either_refused++;
+              b.refused = 1;
+              b.resp = 2'b10;
             end
           end
           if (written.size() > 0 && written[0] == b) void'(written.pop_front());
@@ -250,6 +283,7 @@
         reads_open++;
         first_transfer("read address");
         // a read taken while its swap is due is served after that swap
+        if (b.output_image && pending_seen[b.ring]) pending_reads++;
         if (b.output_image && out_due[b.ring]) late_reads++;
         if (b.input_image && in_due[b.ring]) begin
           b.version = version[b.ring] + 1;
@@ -373,11 +407,18 @@
           builder_req_valid[r] <= 1'b0;
         end
         if (!builder_req_valid[r] || builder_req_ready[r]) begin
-          if (chance(11, builder_percent) || (first_edge && first_cycle_access)) begin
+          if (builder_sweep[r] != 0 || chance(11, builder_percent) ||
+              (first_edge && first_cycle_access)) begin
             bdc_image_req_t request;
             request = '0;
-            if (chance(11, 70)) builder_line[r] = (builder_line[r] + 1) % Lines;
-            else builder_line[r] = int'(draw(11, Lines));
+            if (builder_sweep[r] != 0) begin
+              builder_line[r] = Lines - builder_sweep[r];
+              builder_sweep[r]--;
+            end else if (chance(11, 70)) begin
+              builder_line[r] = (builder_line[r] + 1) % Lines;
+            end else begin
+              builder_line[r] = int'(draw(11, Lines));
+            end
             request.line = IMAGE_LINE_W'(builder_line[r]);
             builder_req[r] <= request;
             builder_req_valid[r] <= 1'b1;
@@ -442,10 +483,12 @@
 
         if (out_req_valid[r] && out_req_ready[r] && output_copy_busy[r]) accesses_during_copy++;
 
-        // swap points, commits and cycle completions
+        // Swap points, commits and cycle completions. A swap point waits
+        // while a write of the commit cycle is unanswered, because the model
+        // learns its outcome only from the response.
         output_swap_valid[r] <= 1'b0;
         commit[r] <= 1'b0;
-        if (force_swap_point[r]) begin
+        if (force_swap_point[r] && either_open[r] == 0) begin
           force_swap_point[r] = 0;
           output_swap_valid[r] <= 1'b1;
         end
@@ -453,7 +496,7 @@
           force_commit[r] = 0;
           commit[r] <= 1'b1;
         end
-        if (timers_enabled) begin
+        if (timers_enabled && either_open[r] == 0) begin
           swap_timer[r]--;
           if (swap_timer[r] <= 0) begin
             output_swap_valid[r] <= 1'b1;

@@ -155,7 +155,7 @@
     wait_cycles(3);
     force_swap_point[0] = 1;
     wait_cycles(20);
-    // a write and a read taken while the swap is due wait for it
+    // a write taken while the swap is due is refused, and a read waits for it
     b = new();
     b.plan(32'h0000_2000, 3, 4, 1, 1);
     for (int n = 0; n < 4; n++) begin
@@ -191,6 +191,129 @@
     queue_read(b);
     wait_traffic_done(40000);
     return_percent = 40;
+
+    commit_sequence();
+  endtask
+
+  task automatic wait_copy_done(input int r);
+    int waited;
+    waited = 0;
+    while (output_copy_busy[r] && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 5000) fail($sformatf("ring %0d output copy did not end", r));
+  endtask
+
+  task automatic wait_output_swap(input int r, input logic bank, input int limit);
+    int waited;
+    waited = 0;
+    while (output_bank[r] === bank && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= limit) fail($sformatf("ring %0d output swap not done in %0d cycles", r, limit));
+  endtask
+
+  // every line of the front bank through the builder, against the model
+  task automatic sweep_front(input int r);
+    builder_sweep[r] = Lines;
+    while (builder_sweep[r] != 0) @(negedge clk);
+    wait_cycles(10);
+  endtask
+
+  task automatic queue_line_write(input int r, input int line, input logic [7:0] tag);
+    burst_t b;
+    b = new();
+    b.plan(32'(r) << 16 | 32'(line * 16), 0, 4, 1, 1);
+    b.beat_data[0] = {tag, 24'(line), 96'(draw_line(1))};
+    b.beat_strobe[0] = 16'hffff;
+    queue_write(b);
+  endtask
+
+  task automatic read_output(input int r);
+    burst_t b;
+    for (int page = 0; page < ImageBytes / 4096; page++) begin
+      b = new();
+      b.plan(32'(r) << 16 | 32'(page * 4096), 255, 4, 1, 0);
+      queue_read(b);
+    end
+  endtask
+
+  // Output writes from the cycle after a commit until the swap are refused
+  // and leave both banks as they were. The model decides every outcome from
+  // the cycle in which the burst was taken.
+  task automatic commit_sequence();
+    logic bank;
+
+    builder_percent = 0;
+    return_percent  = 0;
+    fill_output(0, 8'h10);
+    fill_output(1, 8'h11);
+    wait_traffic_done(20000);
+    wait_copy_done(0);
+
+    // writes and reads while pending, and writes to the other ring
+    force_commit[0] = 1;
+    wait_cycles(3);
+    for (int n = 0; n < 8; n++) begin
+      queue_write(make_burst(1, 0, 0, n < 2));
+      queue_read(make_burst(0, 0, 0, 0));
+    end
+    queue_write(make_burst(1, 1, 0, 0));
+    wait_traffic_done(20000);
+    read_output(0);
+    wait_traffic_done(20000);
+
+    // refused bursts stalled in their write data do not hold the swap
+    hold_w = 1;
+    for (int n = 0; n < 4; n++) queue_write(make_burst(1, 0, 0, 1));
+    wait_cycles(30);
+    bank = output_bank[0];
+    force_swap_point[0] = 1;
+    wait_output_swap(0, bank, 100);
+    hold_w = 0;
+    wait_traffic_done(20000);
+    sweep_front(0);
+    sweep_front(1);
+
+    // a stream of writes across the swap, refused up to it and taken after it
+    wait_copy_done(0);
+    force_commit[0] = 1;
+    wait_cycles(3);
+    for (int n = 0; n < 80; n++) queue_line_write(0, 200 + n, 8'h20);
+    wait_cycles(30);
+    bank = output_bank[0];
+    force_swap_point[0] = 1;
+    wait_output_swap(0, bank, 100);
+    wait_traffic_done(20000);
+    sweep_front(0);
+    read_output(0);
+    wait_traffic_done(20000);
+
+    // a write put up from two cycles before the commit to two cycles after
+    for (int offset = -2; offset <= 2; offset++) begin
+      wait_copy_done(0);
+      if (offset < 0) begin
+        force_commit[0] = 1;
+        wait_cycles(-offset);
+      end
+      queue_line_write(0, 300 + offset, 8'h30);
+      if (offset >= 0) begin
+        wait_cycles(offset);
+        force_commit[0] = 1;
+      end
+      wait_traffic_done(2000);
+      wait_cycles(4);
+      bank = output_bank[0];
+      force_swap_point[0] = 1;
+      wait_output_swap(0, bank, 100);
+      sweep_front(0);
+      read_output(0);
+      wait_traffic_done(20000);
+    end
+    builder_percent = 30;
+    return_percent  = 40;
   endtask
 
   initial begin : main
@@ -304,8 +427,13 @@
              copy_cycles_max, return_latency_max);
     $display("bdc_image_tb: %0d resets, %0d accesses in the first cycle after reset", resets_done,
              first_cycle_tries);
-    $display("bdc_image_tb: %0d write and %0d read bursts taken while their swap was due",
-             late_writes, late_reads);
+    $display("bdc_image_tb: %0d output writes refused, %0d output reads while a commit was pending",
+             refused_writes, pending_reads);
+    $display("bdc_image_tb: %0d output reads taken while their swap was due", late_reads);
+    $display("bdc_image_tb: writes in a commit cycle: %0d written, %0d refused", either_written,
+             either_refused);
+    $display("bdc_image_tb: %0d output writes taken in the first cycle after a swap",
+             writes_after_swap);
 
     if (checked_beats < 100) fail("too few read beats checked");
     if (builder_checks < 100) fail("too few builder lines checked");
@@ -315,9 +443,12 @@
     if (input_swaps_seen < 2) fail("too few input swaps");
     if (accesses_during_copy < 10) fail("too few accesses while a copy runs");
     if (test_name == "directed" && swaps_mid_burst < 1) fail("no swap over a burst");
-    if (test_name == "directed" && (late_writes < 1 || late_reads < 2)) begin
-      fail("too few bursts taken while their swap was due");
+    if (test_name == "directed" && late_reads < 2) fail("too few reads taken while the swap was due");
+    if (refused_writes < 10 || pending_reads < 10) fail("too few accesses while a commit was pending");
+    if (test_name == "directed" && either_written + either_refused < 1) begin
+      fail("no write in the cycle of a commit");
     end
+    if (test_name == "directed" && writes_after_swap < 1) fail("no write right after a swap");
     if (test_name == "short" && swaps_waiting_copy < 1) fail("no swap behind a copy");
     if (test_name == "random" && resets_done < 3) fail("too few resets");
 
