@@ -149,6 +149,22 @@ module bdc_return_proc #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------
+  // the fill cycle is taken through a register, which keeps it off the output paths
+
+  logic [CYCLE_W-1:0] fill_q;
+  logic               ring_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q <= '0;
+      ring_q <= 1'b0;
+    end else begin
+      fill_q <= fill_cycle;
+      ring_q <= ring;
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // queue heads and holds
 
   logic     [      Queues-1:0] head_valid;
@@ -181,7 +197,7 @@ module bdc_return_proc #(
 
   always_comb begin
     for (int unsigned q = 0; q < Queues; q++) begin
-      release_hold[q] = held_q[q] && !is_later(held_cycle_q[q], fill_cycle[WIRE_CYCLE_W-1:0]);
+      release_hold[q] = held_q[q] && !is_later(held_cycle_q[q], fill_q[WIRE_CYCLE_W-1:0]);
       eligible[q] = head_valid[q] && !held_q[q] && !in_use[q];
     end
   end
@@ -217,6 +233,8 @@ module bdc_return_proc #(
   logic                  header_to_lookup;
 
   // signals that later stages drive
+  logic                  update_valid_q;
+  logic                  accepted;
   logic                  update_drop;
   logic                  slot_read_grant;
 
@@ -235,9 +253,9 @@ module bdc_return_proc #(
     header_copy.cycle = header_word_q[5][15:0];
   end
 
-  assign header_foreign_ring = header_copy.tag.ring != ring;
+  assign header_foreign_ring = header_copy.tag.ring != ring_q;
   assign header_hold = !header_foreign_ring && header_copy.cyclic && is_later(
-      header_copy.cycle, fill_cycle[WIRE_CYCLE_W-1:0]
+      header_copy.cycle, fill_q[WIRE_CYCLE_W-1:0]
   );
 
   // ---------------------------------------------------------------------
@@ -245,7 +263,8 @@ module bdc_return_proc #(
 
   logic                          feed_active_q;
   queue_t                        feed_queue_q;
-  address_t                      feed_base_q;
+  address_t                      feed_address_q;
+  address_t                      header_address_q;
   logic     [         LEN_W-1:0] feed_issued_q;
   logic     [         LEN_W-1:0] feed_words_q;
   logic     [               1:0] feed_bytes_q;
@@ -273,13 +292,11 @@ module bdc_return_proc #(
 
   always_comb begin
     for (int unsigned p = 0; p < COPIES; p++) begin
-      feed_wants[p] = feed_read && port_of(feed_queue_q) == p[0];
+      feed_wants[p]   = feed_read && port_of(feed_queue_q) == p[0];
       header_wants[p] = header_read && port_of(header_queue_q) == p[0];
-      header_owns[p] = header_wants[p] && (header_held_q[p] || !feed_wants[p]);
-      read_valid[p] = feed_wants[p] || header_wants[p];
-      read_address[p] = header_owns[p] ?
-          address_t'(header_head_q.base) + address_t'(header_issued_q) :
-          feed_base_q + address_t'(feed_issued_q);
+      header_owns[p]  = header_wants[p] && (header_held_q[p] || !feed_wants[p]);
+      read_valid[p]   = feed_wants[p] || header_wants[p];
+      read_address[p] = header_owns[p] ? header_address_q : feed_address_q;
     end
   end
 
@@ -339,13 +356,14 @@ module bdc_return_proc #(
 
   logic header_drop;
 
-  assign header_drop = header_done && header_foreign_ring && !update_drop;
+  assign header_drop = header_done && header_foreign_ring && !(update_valid_q && !accepted);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       header_busy_q <= 1'b0;
       header_queue_q <= '0;
       header_head_q <= '0;
+      header_address_q <= '0;
       header_issued_q <= '0;
       header_got_q <= '0;
       for (int unsigned w = 0; w < HeaderWords; w++) header_word_q[w] <= '0;
@@ -358,12 +376,14 @@ module bdc_return_proc #(
         header_busy_q <= 1'b1;
         header_queue_q <= pick;
         header_head_q <= head[pick];
+        header_address_q <= address_t'(head[pick].base);
         header_issued_q <= '0;
         header_got_q <= '0;
         last_pick_q <= pick;
       end
       if (header_grant) begin
-        header_issued_q <= header_issued_q + 3'd1;
+        header_issued_q  <= header_issued_q + 3'd1;
+        header_address_q <= header_address_q + address_t'(1);
       end
       if (header_data_valid) begin
         header_word_q[header_got_q] <= header_data;
@@ -548,7 +568,7 @@ module bdc_return_proc #(
     if (!rst_n) begin
       feed_active_q <= 1'b0;
       feed_queue_q <= '0;
-      feed_base_q <= '0;
+      feed_address_q <= '0;
       feed_issued_q <= '0;
       feed_words_q <= '0;
       feed_bytes_q <= '0;
@@ -571,15 +591,16 @@ module bdc_return_proc #(
         feed_last_q   <= 1'b0;
         feed_issued_q <= '0;
         if (pass_whole) begin
-          feed_base_q  <= address_t'(frame_q.copy.head.base);
-          feed_words_q <= (frame_q.copy.head.bytes + LEN_W'(WORD_BYTES - 1)) >> 2;
+          feed_address_q <= address_t'(frame_q.copy.head.base);
+          feed_words_q   <= (frame_q.copy.head.bytes + LEN_W'(WORD_BYTES - 1)) >> 2;
         end else begin
-          feed_base_q <= address_t'(frame_q.copy.head.base) + address_t'(FirstStreamWord);
+          feed_address_q <= address_t'(frame_q.copy.head.base) + address_t'(FirstStreamWord);
           feed_words_q <= ((frame_q.copy.head.bytes + LEN_W'(WORD_BYTES - 1)) >> 2) -
               LEN_W'(FirstStreamWord);
         end
       end else if (feed_grant) begin
-        feed_issued_q <= feed_issued_q + LEN_W'(1);
+        feed_issued_q  <= feed_issued_q + LEN_W'(1);
+        feed_address_q <= feed_address_q + address_t'(1);
       end
       if (feed_pop) begin
         feed_active_q <= 1'b0;
@@ -737,10 +758,25 @@ module bdc_return_proc #(
   logic                          flag_port;
 
   // a tag dropped on a full buffer is flagged until it retires
-  assign flag_port  = !full_valid[0];
-  assign flag_valid = |full_valid;
+  // the ports take turns a cycle each, so no valid reaches a ready
+  logic                          flag_turn_q;
+
+  assign flag_port  = flag_turn_q;
+  assign flag_valid = full_valid[flag_port];
   assign flag_tag   = full_tag[flag_port].tag;
-  assign full_ready = {full_valid[1] && !full_valid[0], full_valid[0]};
+  logic flag_ready_q;
+
+  assign full_ready = !flag_ready_q ? 2'b00 : (flag_turn_q ? 2'b10 : 2'b01);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_turn_q  <= 1'b0;
+      flag_ready_q <= 1'b0;
+    end else begin
+      flag_turn_q  <= !flag_turn_q;
+      flag_ready_q <= 1'b1;
+    end
+  end
 
   bdc_return_retire #(
       .Cfg         (Cfg),
@@ -755,11 +791,11 @@ module bdc_return_proc #(
       .clk             (clk),
       .rst_n           (rst_n),
       .ring            (ring),
-      .fill_cycle      (fill_cycle),
+      .fill_cycle      (fill_q),
       .retire_valid    (retire_valid),
       .retire_ready    (retire_ready),
       .retire          (retire),
-      .flag_valid      (flag_valid && full_tag[flag_port].ring == ring),
+      .flag_valid      (flag_valid && flag_ready_q && full_tag[flag_port].ring == ring_q),
       .flag_tag        (flag_tag),
       .store_read_valid(retire_store_valid),
       .store_read_ready(!lookup_store_read),
@@ -839,7 +875,6 @@ module bdc_return_proc #(
   logic              lookup_sent_q;
   logic              flags_due_q;
   bdc_return_flags_t lookup_flags_q;
-  logic              update_valid_q;
   // the update stage keeps the checked frame whole, though not its slot and bank
   /* verilator lint_off UNUSEDSIGNAL */
   frame_t            update_frame_q;
@@ -850,7 +885,8 @@ module bdc_return_proc #(
   bdc_return_flags_t flags_now;
 
   assign header_to_lookup = header_done && !header_foreign_ring && !header_hold && !lookup_busy_q;
-  assign check_free = !frame_valid_q || (check_done && check_to_update);
+  // only an empty update stage takes the copy, which keeps update_ready off this path
+  assign check_free = !frame_valid_q || (check_done && !update_valid_q);
   assign tag_held = (frame_valid_q && frame_q.copy.tag.tag == lookup_copy_q.tag.tag) ||
       (update_valid_q && update_frame_q.copy.tag.tag == lookup_copy_q.tag.tag);
   assign lookup_valid = lookup_busy_q && !lookup_sent_q && check_free && !tag_held;
@@ -878,7 +914,7 @@ module bdc_return_proc #(
     logic              cycle_wrong;
     copy_bit = COPIES'(1) << lookup_copy_q.tag.copy;
     cycle_wrong = lookup_copy_q.cyclic != (lookup_rsp.rec.kind == KIND_CYCLIC) ||
-        (lookup_copy_q.cyclic && (is_older(lookup_copy_q.cycle, fill_cycle[WIRE_CYCLE_W-1:0]) ||
+        (lookup_copy_q.cyclic && (is_older(lookup_copy_q.cycle, fill_q[WIRE_CYCLE_W-1:0]) ||
         lookup_copy_q.cycle != lookup_rsp.rec.cycle[WIRE_CYCLE_W-1:0]));
     check_frame = '0;
     check_frame.copy = lookup_copy_q;
@@ -974,7 +1010,6 @@ module bdc_return_proc #(
   logic   [       2:0] event_mask_q;
   event_t              event_base_q;
   logic                update_fire;
-  logic                accepted;
   logic   [COPIES-1:0] update_copy_bit;
   logic                arrival_port;
 
@@ -1132,9 +1167,26 @@ module bdc_return_proc #(
     end
   end
 
-  assign drained = !header_busy_q && !lookup_busy_q && !frame_valid_q && !update_valid_q &&
+  // A head that has just arrived counts one cycle late, which keeps the queue
+  // inputs off this output. Such a copy is older than the fill cycle once the
+  // cycle completes, and is dropped.
+  logic [Queues-1:0] eligible_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eligible_q <= '0;
+    end else begin
+      eligible_q <= eligible;
+    end
+  end
+
+  // A held head of the new fill cycle is released one cycle after the fill
+  // cycle moves, so it counts as work until then. The fill cycle steps by one,
+  // so its lowest bit shows a move; a jump at the start of a ring holds nothing.
+  assign drained = fill_q[0] == fill_cycle[0] && release_hold == '0 &&
+      !header_busy_q && !lookup_busy_q && !frame_valid_q && !update_valid_q &&
       event_mask_q == '0 && !feed_active_q && !feed_out_valid && image_idle && retire_idle &&
-      eligible == '0;
+      eligible_q == '0;
 
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -1181,7 +1233,7 @@ module bdc_return_proc #(
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    check_load && check_frame.action == ACT_CYCLIC |->
-                   lookup_rsp.rec.cycle == fill_cycle)
+                   lookup_rsp.rec.cycle == fill_q)
   else $error("bdc_return_proc: copy accepted outside the fill cycle");
 
   for (genvar p = 0; p < COPIES; p++) begin : g_port_checks

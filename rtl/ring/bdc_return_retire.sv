@@ -53,6 +53,35 @@ module bdc_return_retire #(
   /* verilator lint_off PINCONNECTEMPTY */
 
   localparam int unsigned Slots = Cfg.slots;
+
+  // every retirement waits in a register first, so no input reaches retire_ready
+  logic    entry_valid;
+  logic    entry_take;
+  // the record names the frame, so the generation of a retirement is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  retire_t entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic ready_q;
+
+  assign retire_ready = ready_q && !entry_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+      entry_valid <= 1'b0;
+      entry <= '0;
+    end else begin
+      ready_q <= 1'b1;
+      if (entry_valid && entry_take) begin
+        entry_valid <= 1'b0;
+      end
+      if (retire_valid && retire_ready) begin
+        entry_valid <= 1'b1;
+        entry <= retire;
+      end
+    end
+  end
   localparam int unsigned WindowWidth = $clog2(WINDOW);
   localparam int unsigned PendingDepth = WINDOW * Slots;
   localparam int unsigned PendingAddressWidth = $clog2(PendingDepth);
@@ -119,9 +148,9 @@ module bdc_return_retire #(
   logic                               walk_clear;
   logic     [       PendingDepth-1:0] pending_valid_q;
 
-  assign direct = retire.rec.cycle == fill_cycle;
+  assign direct = entry.rec.cycle == fill_cycle;
   assign later = !direct;
-  assign needs_flags = direct && retire.rec.returned != '0;
+  assign needs_flags = direct && entry.rec.returned != '0;
 
   // A walk read holds off retirements for two cycles, so that its result
   // finds room in the job queue and the write port free.
@@ -138,11 +167,11 @@ module bdc_return_retire #(
   assign walk_read = walk_active_q && walk_row != '0 && !walk_read_q &&
       job_in_ready && !flags_pending_q;
   assign walk_clear = walk_read_q;
-  assign retire_ready = !flags_pending_q && job_in_ready && !walk_read &&
+  assign entry_take = !flags_pending_q && job_in_ready && !walk_read &&
       !walk_read_q && (!needs_flags || store_read_ready);
-  assign store_read_valid = retire_valid && needs_flags && !flags_pending_q &&
+  assign store_read_valid = entry_valid && needs_flags && !flags_pending_q &&
       job_in_ready && !walk_read && !walk_read_q;
-  assign store_read_tag = retire.tag;
+  assign store_read_tag = entry.tag;
 
   function automatic status_t retire_status(input logic lost, input logic [COPIES-1:0] expected,
                                             input flags_t flags, input logic use_flags,
@@ -167,7 +196,7 @@ module bdc_return_retire #(
     job_push = 1'b0;
     job_in = '0;
     pending_write = 1'b0;
-    pending_waddr = pending_address(retire.rec.cycle[WindowWidth-1:0], retire.rec.slot);
+    pending_waddr = pending_address(entry.rec.cycle[WindowWidth-1:0], entry.rec.slot);
     pending_wdata = '0;
     if (walk_clear) begin
       job_push = 1'b1;
@@ -187,19 +216,18 @@ module bdc_return_retire #(
       job_in.status = retire_status(retire_lost_q, retire_expected_q, store_data, 1'b1,
                                     flagged_q[retire_tag_q]);
       job_in.zero = retire_lost_q || retire_expected_q == '0;
-    end else if (retire_valid && retire_ready && direct && !needs_flags) begin
+    end else if (entry_valid && entry_take && direct && !needs_flags) begin
       job_push = 1'b1;
-      job_in.slot = retire.rec.slot;
-      job_in.bank = retire.rec.bank;
-      job_in.tag = retire.tag;
-      job_in.status =
-          retire_status(retire.lost, retire.rec.expected, '0, 1'b0, flagged_q[retire.tag]);
-      job_in.zero = retire.lost || retire.rec.expected == '0;
-    end else if (retire_valid && retire_ready && later) begin
+      job_in.slot = entry.rec.slot;
+      job_in.bank = entry.rec.bank;
+      job_in.tag = entry.tag;
+      job_in.status = retire_status(entry.lost, entry.rec.expected, '0, 1'b0, flagged_q[entry.tag]);
+      job_in.zero = entry.lost || entry.rec.expected == '0;
+    end else if (entry_valid && entry_take && later) begin
       pending_write = 1'b1;
-      pending_wdata.not_launched = retire.rec.expected == '0;
-      pending_wdata.flagged = flagged_q[retire.tag] || (flag_valid && flag_tag == retire.tag);
-      pending_wdata.bank = retire.rec.bank;
+      pending_wdata.not_launched = entry.rec.expected == '0;
+      pending_wdata.flagged = flagged_q[entry.tag] || (flag_valid && flag_tag == entry.tag);
+      pending_wdata.bank = entry.rec.bank;
     end
   end
 
@@ -240,14 +268,14 @@ module bdc_return_retire #(
       end
 
       // the flags of a direct retirement arrive a cycle after its read
-      flags_pending_q <= retire_valid && retire_ready && needs_flags;
-      if (retire_valid && retire_ready) begin
-        retire_tag_q <= retire.tag;
-        retire_lost_q <= retire.lost;
-        retire_expected_q <= retire.rec.expected;
-        retire_slot_q <= retire.rec.slot;
-        retire_bank_q <= retire.rec.bank;
-        flagged_q[retire.tag] <= 1'b0;
+      flags_pending_q <= entry_valid && entry_take && needs_flags;
+      if (entry_valid && entry_take) begin
+        retire_tag_q <= entry.tag;
+        retire_lost_q <= entry.lost;
+        retire_expected_q <= entry.rec.expected;
+        retire_slot_q <= entry.rec.slot;
+        retire_bank_q <= entry.rec.bank;
+        flagged_q[entry.tag] <= 1'b0;
       end
       if (flag_valid) begin
         flagged_q[flag_tag] <= 1'b1;
@@ -392,7 +420,7 @@ module bdc_return_retire #(
 
   assign idle = !walk_active_q && walked_cycle_q == fill_cycle && !job_valid &&
       !flags_pending_q && job_state_q == JOB_IDLE && !walk_read_q &&
-      !(retire_valid && direct);
+      !(entry_valid && direct);
 
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -413,11 +441,11 @@ module bdc_return_retire #(
 
   // a later cycle must stay inside the pending window
   assert property (@(posedge clk) disable iff (!rst_n)
-                   retire_valid && later |-> retire.rec.cycle - fill_cycle < WINDOW)
+                   entry_valid && later |-> entry.rec.cycle - fill_cycle < WINDOW)
   else $error("bdc_return_retire: retirement too far ahead of the fill cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   retire_valid |-> retire.rec.kind == KIND_CYCLIC)
+                   entry_valid |-> entry.rec.kind == KIND_CYCLIC)
   else $error("bdc_return_retire: retirement of a frame that is not cyclic");
 
   assert property (@(posedge clk) disable iff (!rst_n)
