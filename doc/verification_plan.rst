@@ -236,14 +236,16 @@ Top-level tests
        and maximum frames: every byte of every frame on the wire except tag
        and generation, launch times, tag uniqueness among frames in flight
        and generation order on reuse, nothing sent on S in normal mode
-     - exists, known failing (no frame launched without the tag tracker)
+     - exists; passes under Verilator on seed 1, and the four-state run is known
+       failing on the design's own assertion of an unknown tag tracker input
    * - ``top_cyclic``
      - as ``top_tx``, with outputs written through the image port, frames in
        flight over several cycles on the 256-node ring, and the input image
        and status words read through the image port after every swap, between
        two reads of ``INPUT_SWAPS``, and compared with the model's image of
        that cycle, so that no image mixes two cycles
-     - exists, known failing (tag tracker and return processor)
+     - exists; passes under Verilator on seed 1 (26 images compared), and the
+       four-state run is known failing on the tag tracker's unknown input
    * - ``top_commands``
      - every command in cyclic and acyclic frames through the nodes
      - planned
@@ -252,7 +254,8 @@ Top-level tests
        with 33 slots per ring covering every residue of the offset modulo
        8 ns; prints the figure (the acyclic queue is not yet kept full,
        because the DMA is not built)
-     - exists, known failing (no frame launched without the tag tracker)
+     - exists; passes under Verilator on seed 1, and the four-state run is
+       known failing on the tag tracker's unknown input
    * - ``top_sync``
      - distributed clocks from reset: delay measurement, offsets, servo,
        sync outputs and latch inputs
@@ -269,55 +272,64 @@ Top-level tests
        length, a lost copy and a WKC shortfall in every cycle: status words,
        zeroed inputs of lost frames, error log records, ``RING_FRAMES_LOST``
        and ``RING_DROPPED``
-     - exists, known failing (redundancy registers, tag tracker, return
-       processor)
+     - exists, known failing: ``RED_CTRL`` answers SLVERR, no ``ERR_LOST``
+       is logged, and a copy of wrong length is accepted with its data
    * - ``top_lost``
      - whole cycles and single frames lost on the 256-node ring, found by
        timeout, with zero inputs and WKCs in the same cycle
-     - exists, known failing (as ``top_returns``)
+     - exists, known failing: ``RED_CTRL`` answers SLVERR and no
+       ``ERR_LOST`` is logged; status words and images match
    * - ``top_tags_full``
      - no copy returns, so 1,008 cyclic frames take every tag; each further
        frame is not launched, logs ``ERR_TAGS_EXHAUSTED`` (log full, drop
        count) and counts in ``RING_NOT_LAUNCHED``. It sets a normal timeout
        of 3 ms, above the 500 µs limit, because within the limit a ring
        launches at most 774 frames per timeout and cannot empty its free list
-     - exists, known failing (tag tracker)
+     - exists, known failing: ``RED_CTRL`` answers SLVERR and
+       ``RING_NOT_LAUNCHED`` stays zero; launches and log records match
    * - ``top_c4``
      - one held cycle keeps later returns in the receive buffer of S, below
        its 64 KiB: no copy is dropped and every later cycle completes equal
        to the model
-     - exists, known failing (tag tracker and return processor)
+     - exists, known failing: ``RED_CTRL`` answers SLVERR and no ``ERR_LOST``
+       is logged; 21 images match
    * - ``top_rx_full``
      - as ``top_c4`` with a held cycle long enough to overflow the buffer:
        ``ERR_BUFFER_FULL`` is logged, and every dropped copy counts as lost.
        It sets a normal timeout of 1 ms, above the 500 µs limit, because
        within the limit a held cycle lets at most 62.5 KB of returns gather
-     - exists, known failing (as ``top_c4``)
+     - exists, known failing: ``RED_CTRL`` answers SLVERR, and
+       ``RING_FRAMES_LOST`` reads 14 after 27 ``ERR_BUFFER_FULL`` records
    * - ``top_r4``
      - a lost copy with the broken timeout far above the normal one: its
        cycle completes at the normal deadline and later frames keep getting
        tags
-     - exists, known failing (tag tracker)
+     - exists, known failing: ``RED_CTRL`` answers SLVERR and no ``ERR_LOST``
+       is logged; 12 images match
    * - ``top_r7``
      - a one-node ring returns slot 0 within microseconds of each boundary,
        while the input copy of about 16 KiB written in the previous cycle is
        still running; outputs and so inputs change every cycle
-     - exists, known failing (tag tracker and return processor)
+     - exists; passes under Verilator on seed 1, and the four-state run is
+       known failing on the tag tracker's unknown input
    * - ``top_r8``
      - a one-node ring returns slot 0 long before the last slot launches;
        each cycle must show both slots of one cycle
-     - exists, known failing (tag tracker and return processor)
+     - exists; passes under Verilator on seed 1, and the four-state run is
+       known failing on the tag tracker's unknown input
    * - ``top_c2``
      - output writes spread over several swap points without a commit are
        never sent in part, and a commit sends them all in the next cycle
-     - exists, known failing (tag tracker)
+     - exists; passes under Verilator on seed 1, and the four-state run is
+       known failing on the tag tracker's unknown input
    * - ``top_resets``
      - transmit reset across a launch, receive reset of S across a return,
        receive reset of P, then a core reset in mid-frame: readiness bits in
        the first cycle after each release and 2.1 µs later, readies low and
        transmitters idle in core reset, register reads right after it, and
        nothing sent afterwards
-     - exists, known failing (tag tracker)
+     - exists, known failing: a frame whose launch falls inside the transmit
+       reset is sent about 192 µs late
    * - ``top_table``
      - table commits with frames in flight, rejected commits
      - planned
@@ -329,8 +341,8 @@ Top-level tests
      - random node counts and tables on both rings, outputs rewritten and
        committed every few cycles, random back-pressure on both AXI ports,
        random initial state, three seeds, against the reference model
-     - exists, known failing (tag tracker and return processor); the DMA
-       is not yet part of it
+     - exists; passes under Verilator on seed 1, and the four-state run is
+       known failing on the tag tracker's unknown input; the DMA is not yet part of it
 
 Cover points
 ------------
@@ -401,10 +413,10 @@ point is marked covered, the named test reaches it and checks the outcome.
      - planned
    * - R7 access to a line the copy has not reached
      - ``image_directed``; ``top_r7``
-     - unit exists; ``top_r7`` exists, known failing
+     - unit exists; ``top_r7`` passes under Verilator on seed 1
    * - R8 cycle closed only after its last slot
      - ``top_r8`` on a one-node ring
-     - exists, known failing
+     - passes under Verilator on seed 1
    * - R9 acyclic frame longer than every gap
      - ``top_dma``
      - planned
@@ -413,7 +425,7 @@ point is marked covered, the named test reaches it and checks the outcome.
      - planned
    * - R11 time map error
      - ``timebase_map``; ``top_launch`` for the transmit map at the pins
-     - unit exists; ``top_launch`` exists, known failing; the receive
+     - unit exists; ``top_launch`` passes under Verilator on seed 1 (3.825 ns); the receive
        timestamps at top level need the DMA or DC engine and are planned
    * - C1 forwarded frame older than applied outputs
      - ``models`` (``cyclic``); ``top_break``
@@ -421,7 +433,7 @@ point is marked covered, the named test reaches it and checks the outcome.
    * - C2 output commit and swap waiting for bursts
      - ``image_*``; ``top_c2`` for the outputs, and the paired
        ``INPUT_SWAPS`` reads of every top-level image check for the inputs
-     - ``top_c2`` exists, known failing
+     - ``top_c2`` passes under Verilator on seed 1
    * - C3 reference time as NOP until new delays are written
      - ``top_break``
      - planned
@@ -462,8 +474,10 @@ the tests named here, and none has been measured on the block yet.
      - the PHY's SFD time less 64 ns against the boundary plus the slot's
        offset in system time, for every cyclic frame, with the DMA queue kept
        full
-     - ``top_launch`` (``make test TEST=top_launch``), not yet measured:
-       no frame is launched until the tag tracker joins the top
+     - ``top_launch`` (``make test TEST=top_launch``): 396 frames within
+       3.825 ns of their offsets at the best clock offset of a 12.5 ns
+       snapshot window, on seed 1 in both simulators; the acyclic
+       queue was empty, because the DMA is not built
    * - break costs at most its own cycle
      - a break at a random instant, then the status words of every cycle:
        only the cycle of the break flagged and never good, the next complete
