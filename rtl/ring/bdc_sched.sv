@@ -666,6 +666,31 @@ module bdc_sched #(
   // An unmapped launch never reaches the builder, so it resolves here.
   assign resolved_all = fired_count_q == resolved_count_q;
 
+  // A disable flushes the requests not yet taken by the builder, so the
+  // drain waits only for those it took. The cycle in progress then closes
+  // with the slow flag set, because its slow cycle ends with it.
+  logic                 draining_q;
+  logic                 open_q;
+  logic [  CYCLE_W-1:0] open_cycle_q;
+  logic [DoneWidth-1:0] taken_count_q;
+  logic [DoneWidth-1:0] done_count_q;
+  logic                 drain_done;
+
+  assign drain_done = taken_count_q == done_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_count_q <= '0;
+      done_count_q  <= '0;
+    end else if (!running && !draining_q) begin
+      taken_count_q <= '0;
+      done_count_q  <= '0;
+    end else begin
+      taken_count_q <= taken_count_q + DoneWidth'(build_req_valid && build_req_ready);
+      done_count_q  <= done_count_q + DoneWidth'(build_done);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fired_count_q <= '0;
@@ -673,6 +698,9 @@ module bdc_sched #(
       closed_pending_q <= 1'b0;
       closed_event_q <= '0;
       closed_target_q <= '0;
+      draining_q <= 1'b0;
+      open_q <= 1'b0;
+      open_cycle_q <= '0;
       cycle_closed_valid <= 1'b0;
       cycle_closed <= '0;
       cycle_swap_valid <= 1'b0;
@@ -683,8 +711,28 @@ module bdc_sched #(
       if (!running) begin
         fired_count_q <= '0;
         resolved_count_q <= '0;
-        closed_pending_q <= 1'b0;
+
+        // drain, the pending close first
+        if (draining_q && drain_done) begin
+          if (closed_pending_q) begin
+            closed_pending_q <= 1'b0;
+            cycle_closed_valid <= 1'b1;
+            cycle_closed <= closed_event_q;
+          end else if (open_q) begin
+            open_q <= 1'b0;
+            cycle_closed_valid <= 1'b1;
+            cycle_closed.cycle <= open_cycle_q;
+            cycle_closed.slow_boundary <= 1'b1;
+            cycle_closed.bank <= run_bank;
+          end else begin
+            draining_q <= 1'b0;
+          end
+        end else if (!draining_q) begin
+          closed_pending_q <= 1'b0;
+          open_q <= 1'b0;
+        end
       end else begin
+        draining_q <= 1'b1;
         fired_count_q <= fired_count_q + DoneWidth'(fire && fire_build);
         resolved_count_q <= resolved_count_q + DoneWidth'(build_done) +
             DoneWidth'(count_rsp_valid && pending_valid && !count_rsp_ok);
@@ -706,6 +754,11 @@ module bdc_sched #(
           cycle_swap.cycle <= next_q.cycle;
           cycle_swap.slow_boundary <= next_q.slow_boundary;
           cycle_swap.bank <= run_bank;
+          open_q <= 1'b1;
+          open_cycle_q <= next_q.cycle;
+        end
+        if (select && closing) begin
+          open_q <= 1'b0;
         end
       end
     end
@@ -848,6 +901,12 @@ module bdc_sched #(
 
   assert property (@(posedge clk) disable iff (!rst_n) fire |-> next_valid_q)
   else $error("bdc_sched: fire without an item");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !running |-> !build_req_valid)
+  else $error("bdc_sched: build request while disabled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) build_done |-> taken_count_q != done_count_q)
+  else $error("bdc_sched: build done without a taken request");
 `endif
 
 endmodule
