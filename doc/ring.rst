@@ -100,6 +100,13 @@ Event                    Meaning
                          after the swap of k and before the swap of k+1.
 =======================  ==========================================================
 
+When the ring is disabled, the scheduler issues no further build request and
+drops the requests that the builder has not taken. It then waits until the
+builder has reported every request it took as done, gives a closed event that
+was still waiting, and closes the cycle in progress (the cycle of the last
+swap) with ``slow_boundary`` set, because its slow cycle ends with it. A ring
+disabled before its first swap closes nothing.
+
 Next cyclic launch
 ~~~~~~~~~~~~~~~~~~
 
@@ -248,6 +255,21 @@ The MAC's reports have no backpressure, so the mux takes every one of them
 its queue of frames handed to the MAC and not yet reported. A stalled
 ``report_ready`` therefore delays the launch reports but loses none of them.
 
+While the MAC's ``tx_domain_ready`` is low the mux sends nothing to the MAC
+and empties its word queue. The MAC reports none of the frames that its
+transmit FIFOs held, so every frame after the last MAC report is marked, and
+so is every launch that the mux takes while the transmit side is not ready.
+A marked frame is still read from the frame memory and released, but never
+reaches the MAC, and is reported with ``aborted`` set in its place among the
+reports, exactly once. A frame cut by the reset is marked in the same way, and
+the first word after the reset is the ``sof`` of a new frame.
+
+After a transmit reset the transmit count restarts, so a launch count
+converted before the reset is wrong. The mux therefore also marks every
+launch whose time is earlier than the last cycle of the reset plus
+``lead_ns``, because its lead point, and with it the count conversion, lay
+before the end of the reset. A later frame was converted on the new map.
+
 The mux has a source select in which only the cyclic source is wired. The
 acyclic and forwarding sources join it there.
 
@@ -284,6 +306,8 @@ Port                        Dir    Use
 ``frame_read_*``            out    frame memory reads, valid/ready
 ``frame_data_*``            in     read data one cycle after the transfer
 ``frame_release``           out    pulse when a frame has been read
+``lead_ns``                 in     lead time, for launches after a transmit reset
+``tx_domain_ready``         in     transmit side of the MAC out of reset
 ``mac_valid/ready/mac_tx``  out    words to the MAC
 ``mac_report_*``            in     MAC reports, always taken
 ``report_*``                out    launch reports, valid/ready
@@ -303,8 +327,12 @@ slow slots, descriptors and image, and checks every frame byte against its own
 frame model, every build request and launch count against its own schedule,
 the request time against the lead point, every cycle event, every report, and
 every gate decision against the rule above. Its phases cover dual launches,
-tag exhaustion, an image stall that makes a frame late, and a reset in
-mid-traffic with a table access in the first cycle after it. Every handshake
+tag exhaustion, an image stall that makes a frame late, a transmit reset
+with a frame held in the MAC model and a launch inside the reset (each
+reported aborted exactly once, and no frame requested before the end of the
+reset on the wire), a disable in mid-cycle (the cycle in progress closed once
+with the slow flag, no build request after it), and a reset in mid-traffic
+with a table access in the first cycle after it. Every handshake
 into the units has random backpressure, and a cycle watchdog ends a hung run.
 
 Known limits
@@ -319,6 +347,13 @@ Known limits
   holds (a few microseconds) before it is enabled again, because a late
   ``build_done`` of an old request would hold the first boundary of the new
   run.
+- A frame requested before a transmit reset is never launched, even when its
+  launch time lies 2.048 us or more after the release. Its launch count would
+  need a new conversion on the restarted transmit count, which the mux does
+  not make.
+- The testbench keeps its transmit map valid through a transmit reset, so the
+  restarted count and the unmapped requests during the reset are not
+  exercised there.
 - The shadow bank and the commit of table edits are not built yet, so a
   table edit lands at once.
 - The acyclic and forwarding sources of the mux are not wired.

@@ -39,6 +39,7 @@ module bdc_ring #(
     input  logic        [ bdc_pkg::COPIES-1:0] mac_report_valid,
     output logic        [ bdc_pkg::COPIES-1:0] mac_report_ready,
     input  mac_report_t                        mac_report         [bdc_pkg::COPIES],
+    input  logic        [ bdc_pkg::COPIES-1:0] mac_tx_domain_ready,
     // MAC receivers of P and S
     input  logic        [ bdc_pkg::COPIES-1:0] mac_rx_valid,
     output logic        [ bdc_pkg::COPIES-1:0] mac_rx_ready,
@@ -272,6 +273,7 @@ module bdc_ring #(
         .copy              (1'(c)),
         .now_ns            (now_ns),
         .guard_ns          (ctrl.guard_ns),
+        .lead_ns           (ctrl.lead_ns),
         .launch_valid      (launch_valid[c]),
         .launch_ready      (launch_ready[c]),
         .launch            (launch[c]),
@@ -281,6 +283,7 @@ module bdc_ring #(
         .frame_data_valid  (frame_data_valid[c]),
         .frame_data        (frame_data),
         .frame_release     (frame_release[c]),
+        .tx_domain_ready   (mac_tx_domain_ready[c]),
         .mac_valid         (mac_tx_valid[c]),
         .mac_ready         (mac_tx_ready[c]),
         .mac_tx            (mac_tx[c]),

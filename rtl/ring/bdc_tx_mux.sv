@@ -12,6 +12,7 @@ module bdc_tx_mux #(
     input  logic                                   copy,
     input  logic           [    bdc_pkg::NS_W-1:0] now_ns,
     input  logic           [                 31:0] guard_ns,
+    input  logic           [                 31:0] lead_ns,
     // cyclic frames from the builder
     input  logic                                   launch_valid,
     output logic                                   launch_ready,
@@ -27,6 +28,7 @@ module bdc_tx_mux #(
     input  logic           [  bdc_pkg::WORD_W-1:0] frame_data,
     output logic                                   frame_release,
     // MAC
+    input  logic                                   tx_domain_ready,
     output logic                                   mac_valid,
     input  logic                                   mac_ready,
     output mac_tx_t                                mac_tx,
@@ -58,6 +60,8 @@ module bdc_tx_mux #(
   localparam int unsigned WireWidth = 19;
   localparam int unsigned TagWordIndex = FB_HEADER_OFFSET / WORD_BYTES;
   localparam int unsigned CopyBit = 8 * (FB_HEADER_OFFSET % WORD_BYTES) + 14;
+  localparam int unsigned AbortSlots = 2 * PendingDepth;
+  localparam int unsigned AbortIndexWidth = $clog2(AbortSlots);
 
   // acyclic and forwarded frames join the cyclic source here
   typedef enum logic [1:0] {
@@ -102,7 +106,12 @@ module bdc_tx_mux #(
   logic                             start;
   logic                             last_return;
   logic                             read_fire;
+  logic                             drop_q;
+  logic                             drop_start;
+  logic                             out_push;
+  logic                             stale_launch;
   mac_tx_t                          out_word;
+  logic                             out_valid;
   pending_t                         pending_in;
   logic                             pending_valid;
   pending_t                         pending_out;
@@ -129,11 +138,16 @@ module bdc_tx_mux #(
       id_q <= '0;
       inflight_q <= 1'b0;
       frame_release <= 1'b0;
+      drop_q <= 1'b0;
     end else begin
       frame_release <= 1'b0;
       inflight_q <= read_fire;
+      if (!tx_domain_ready) begin
+        drop_q <= 1'b1;
+      end
       if (start) begin
         active_q <= 1'b1;
+        drop_q <= drop_start;
         base_q <= launch.base[FrameAddressWidth+1:2];
         words_q <= FrameWordsWidth'((launch.bytes + LEN_W'(WORD_BYTES - 1)) >> 2);
         tail_bytes_q <= launch.bytes[1:0];
@@ -156,6 +170,43 @@ module bdc_tx_mux #(
       end
     end
   end
+
+  // A frame taken while the transmit side is in reset, or whose launch count
+  // may come from the counter before the reset, is read out of the frame
+  // memory but never reaches the MAC. The lead point of such a frame lies
+  // before the end of the reset, because the scheduler converts no launch
+  // while the transmit map is invalid.
+  logic [NS_W-1:0] reset_seen_ns_q;
+  logic [    32:0] stale_low_q;
+  logic [    31:0] stale_high_q;
+  logic [NS_W-1:0] stale_until_q;
+  logic [     1:0] stale_stage_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_ns_q <= '0;
+      stale_low_q <= '0;
+      stale_high_q <= '0;
+      stale_until_q <= '0;
+      stale_stage_q <= '0;
+    end else begin
+      stale_stage_q <= {stale_stage_q[0], !tx_domain_ready};
+      if (!tx_domain_ready) begin
+        reset_seen_ns_q <= now_ns;
+      end
+      if (stale_stage_q[0]) begin
+        stale_low_q  <= {1'b0, reset_seen_ns_q[31:0]} + {1'b0, lead_ns};
+        stale_high_q <= reset_seen_ns_q[NS_W-1:32];
+      end
+      if (stale_stage_q[1]) begin
+        stale_until_q <= {stale_high_q + 32'(stale_low_q[32]), stale_low_q[31:0]};
+      end
+    end
+  end
+
+  assign stale_launch = launch.launch_ns < stale_until_q;
+  assign drop_start = !tx_domain_ready || stale_launch || stale_stage_q != '0;
+  assign out_push = frame_data_valid && !drop_q && tx_domain_ready;
 
   // the S copy differs from the stored frame in its copy bit only
   always_comb begin
@@ -181,15 +232,17 @@ module bdc_tx_mux #(
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (frame_data_valid),
+      .flush    (!tx_domain_ready),
+      .in_valid (out_push),
       .in_ready (out_ready),
       .in_data  (out_word),
-      .out_valid(mac_valid),
-      .out_ready(mac_ready),
+      .out_valid(out_valid),
+      .out_ready(mac_ready && tx_domain_ready),
       .out_data (mac_tx),
       .count    (out_count)
   );
+
+  assign mac_valid = out_valid && tx_domain_ready;
 
   // ---------------------------------------------------------------------
   // reports
@@ -204,6 +257,8 @@ module bdc_tx_mux #(
   end
 
   logic [$clog2(PendingDepth+1)-1:0] pending_count;
+  logic                              report_fire;
+  logic                              head_aborted;
 
   bdc_fifo #(
       .data_t(pending_t),
@@ -216,7 +271,7 @@ module bdc_tx_mux #(
       .in_ready (pending_ready),
       .in_data  (pending_in),
       .out_valid(pending_valid),
-      .out_ready(report_valid && report_ready),
+      .out_ready(report_fire),
       .out_data (pending_out),
       .count    (pending_count)
   );
@@ -240,25 +295,84 @@ module bdc_tx_mux #(
       .in_ready (queued_ready),
       .in_data  (mac_report),
       .out_valid(queued_valid),
-      .out_ready(report_valid && report_ready),
+      .out_ready(report_fire && !head_aborted),
       .out_data (queued),
       .count    (queued_count)
   );
 
   assign mac_report_ready = 1'b1;
-  assign report_valid = queued_valid && pending_valid && pending_out.source == SOURCE_CYCLIC;
+  assign report_valid = (queued_valid || head_aborted) && pending_valid &&
+      pending_out.source == SOURCE_CYCLIC;
+  assign report_fire = report_valid && report_ready;
+
+  // frames the MAC will never report
+
+  // The MAC flushes both transmit FIFOs in reset and reports none of the
+  // frames they held. Every frame after the last MAC report is marked while
+  // the transmit side is not ready, and so is every frame dropped at its
+  // start. A marked frame is reported aborted when it reaches the head, in
+  // order with the MAC's own reports. The marks are indexed by the low bits
+  // of the frame id, which are unique among the frames in the mux.
+  logic [     AbortSlots-1:0] aborted_q;
+  logic [    REPORT_ID_W-1:0] report_id_q;
+  logic [    REPORT_ID_W-1:0] mac_next_id_q;
+  logic [    REPORT_ID_W-1:0] abort_first;
+  logic [    REPORT_ID_W-1:0] abort_end;
+  logic [    REPORT_ID_W-1:0] abort_span;
+  logic [    REPORT_ID_W-1:0] mac_ahead;
+  logic [AbortIndexWidth-1:0] head_slot;
+
+  assign head_slot = pending_out.id[AbortIndexWidth-1:0];
+  assign head_aborted = pending_valid && aborted_q[head_slot];
+  assign mac_ahead = mac_next_id_q - report_id_q;
+  assign abort_first = (32'(mac_ahead) <= PendingDepth) ? mac_next_id_q : report_id_q;
+  assign abort_end = id_q + REPORT_ID_W'(active_q);
+  assign abort_span = abort_end - abort_first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborted_q <= '0;
+      report_id_q <= '0;
+      mac_next_id_q <= '0;
+    end else begin
+      if (mac_report_valid) begin
+        mac_next_id_q <= mac_report.id + 1'b1;
+      end
+      if (!tx_domain_ready) begin
+        for (int i = 0; i < AbortSlots; i++) begin
+          if (AbortIndexWidth'(i) - abort_first[AbortIndexWidth-1:0] <
+              abort_span[AbortIndexWidth-1:0]) begin
+            aborted_q[i] <= 1'b1;
+          end
+        end
+      end
+      if (start && drop_start) begin
+        aborted_q[id_q[AbortIndexWidth-1:0]] <= 1'b1;
+      end
+      if (report_fire) begin
+        report_id_q <= report_id_q + 1'b1;
+        if (head_aborted) begin
+          aborted_q[head_slot] <= 1'b0;
+        end
+      end
+    end
+  end
 
   always_comb begin
     report = '0;
     report.tag = pending_out.tag;
     report.gen = pending_out.gen;
     report.copy = copy;
-    report.launched = queued.launched;
-    report.late = queued.late;
-    report.aborted = queued.aborted;
-    report.sfd_count = queued.sfd_count;
-    report.slot = pending_out.slot;
-    report.cycle = pending_out.cycle;
+    if (head_aborted) begin
+      report.aborted = 1'b1;
+    end else begin
+      report.launched  = queued.launched;
+      report.late      = queued.late;
+      report.aborted   = queued.aborted;
+      report.sfd_count = queued.sfd_count;
+    end
+    report.slot   = pending_out.slot;
+    report.cycle  = pending_out.cycle;
     report.no_tag = 1'b0;
   end
 
@@ -473,8 +587,20 @@ module bdc_tx_mux #(
   ))
   else $error("bdc_tx_mux: frame read withdrawn");
 
-  assert property (@(posedge clk) disable iff (!rst_n) frame_data_valid |-> inflight_q && out_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) frame_data_valid |-> inflight_q)
   else $error("bdc_tx_mux: frame data without a read");
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready)
+  else $error("bdc_tx_mux: word queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !tx_domain_ready |-> !mac_valid)
+  else $error("bdc_tx_mux: word sent while the transmit side is in reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) mac_report_valid |-> tx_domain_ready)
+  else $error("bdc_tx_mux: MAC report while the transmit side is in reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(abort_span) <= PendingDepth + 1)
+  else $error("bdc_tx_mux: frames in flight past the abort marks");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    launch_valid && start |-> launch.bytes != '0 && launch.base[1:0] == 2'b00)
@@ -483,6 +609,10 @@ module bdc_tx_mux #(
   assert property (@(posedge clk) disable iff (!rst_n) mac_report_valid |-> pending_valid)
   else $error("bdc_tx_mux: MAC report without a frame");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mac_valid && mac_tx.word.sof |-> !aborted_q[mac_tx.id[AbortIndexWidth-1:0]])
+  else $error("bdc_tx_mux: aborted frame sent");
+
   assert property (@(posedge clk) disable iff (!rst_n) mac_report_valid |-> queued_ready)
   else $error("bdc_tx_mux: MAC report queue overflow");
 
@@ -490,7 +620,7 @@ module bdc_tx_mux #(
   else $error("bdc_tx_mux: more MAC reports than frames");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   queued_valid |-> pending_valid && queued.id == pending_out.id)
+                   queued_valid && !head_aborted |-> pending_valid && queued.id == pending_out.id)
   else $error("bdc_tx_mux: MAC report out of order");
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -347,6 +347,7 @@ module bdc_top #(
         .mac_report_valid   (mac_report_valid[2*r+1:2*r]),
         .mac_report_ready   (ring_report_ready),
         .mac_report         (ring_report),
+        .mac_tx_domain_ready(mac_tx_domain_ready[2*r+1:2*r]),
         .mac_rx_valid       (mac_rx_valid[2*r+1:2*r]),
         .mac_rx_ready       (mac_rx_ready[2*r+1:2*r]),
         .mac_rx             (ring_rx),

@@ -124,6 +124,7 @@ module bdc_ring_tx_tb;
   logic                                       frame_too_long;
 
   logic               [           COPIES-1:0] mac_valid;
+  logic               [           COPIES-1:0] tx_domain_ready;
   logic               [           COPIES-1:0] mac_ready;
   bdc_mac_tx_t                                mac_tx               [COPIES];
   logic               [           COPIES-1:0] mac_report_valid;
@@ -232,6 +233,7 @@ module bdc_ring_tx_tb;
         .copy              (c == 1),
         .now_ns            (now_ns),
         .guard_ns          (ctrl.guard_ns),
+        .lead_ns           (ctrl.lead_ns),
         .launch_valid      (launch_valid[c]),
         .launch_ready      (launch_ready[c]),
         .launch            (launch[c]),
@@ -241,6 +243,7 @@ module bdc_ring_tx_tb;
         .frame_data_valid  (frame_data_valid[c]),
         .frame_data        (frame_data),
         .frame_release     (frame_release[c]),
+        .tx_domain_ready   (tx_domain_ready[c]),
         .mac_valid         (mac_valid[c]),
         .mac_ready         (mac_ready[c]),
         .mac_tx            (mac_tx[c]),
@@ -560,22 +563,26 @@ module bdc_ring_tx_tb;
   // ---------------------------------------------------------------------
   // build requests and cycle events
 
-  longint requests_seen;
-  longint request_lead_slack_max;
-  longint previous_request_lead;
-  longint cycle_requests_seen        [longint];
-  longint last_closed;
-  longint last_swap;
-  longint closed_events;
-  int     table_errors_seen;
-  int     table_errors_expected_seen;
-  logic   build_req_valid_q;
+  longint       requests_seen;
+  longint       request_lead_slack_max;
+  longint       previous_request_lead;
+  longint       cycle_requests_seen        [longint];
+  longint       last_closed;
+  longint       last_swap;
+  longint       closed_events;
+  int           table_errors_seen;
+  int           table_errors_expected_seen;
+  logic         build_req_valid_q;
+  logic   [1:0] disabled_q;
+  longint       closed_at_disable;
 
   always @(posedge clk) begin
     if (!rst_n || !checking) begin
       build_req_valid_q <= 1'b0;
     end else begin
       build_req_valid_q <= build_req_valid && !build_req_ready;
+      disabled_q <= {disabled_q[0], !ctrl.enable};
+      if (disabled_q[1] && build_req_valid) fail("build request after the ring was disabled");
       if (build_req_valid && !build_req_valid_q) begin
         expected_request_t e;
         longint lead_point;
@@ -625,14 +632,23 @@ module bdc_ring_tx_tb;
       if (cycle_closed_valid) begin
         automatic longint k = longint'(cycle_closed.cycle);
         if (k != last_closed + 1) fail($sformatf("cycle %0d closed after %0d", k, last_closed));
-        if (!cycle_requests_seen.exists(
-                k
-            ) || !expected_cycle_requests.exists(
-                k
-            ) || cycle_requests_seen[k] != expected_cycle_requests[k])
-          fail($sformatf("cycle %0d closed before all its requests", k));
-        if (cycle_closed.slow_boundary != ((k + 1) % slow_multiple == 0))
-          fail("closed event slow flag wrong");
+        // a disable drops the requests not yet taken by the builder
+        if (disabled_q[1]) begin
+          if (cycle_requests_seen.exists(k) && cycle_requests_seen[k] > expected_cycle_requests[k])
+            fail($sformatf("cycle %0d closed after more requests than it has", k));
+          if (k == last_swap && !cycle_closed.slow_boundary)
+            fail("cycle in progress closed at a disable without the slow flag");
+          if (k == last_swap) closed_at_disable++;
+        end else begin
+          if (!cycle_requests_seen.exists(
+                  k
+              ) || !expected_cycle_requests.exists(
+                  k
+              ) || cycle_requests_seen[k] != expected_cycle_requests[k])
+            fail($sformatf("cycle %0d closed before all its requests", k));
+          if (cycle_closed.slow_boundary != ((k + 1) % slow_multiple == 0))
+            fail("closed event slow flag wrong");
+        end
         if (last_swap != k + 1 - 1) fail("closed event not between its swaps");
         last_closed = k;
         closed_events++;
@@ -773,6 +789,18 @@ module bdc_ring_tx_tb;
   longint late_reports;
   longint launched_reports;
 
+  // transmit reset state
+  logic   tx_reset;
+  bit     tx_reset_seen;
+  bit     hold_reports;
+  longint tx_reset_start_ns;
+  longint tx_reset_end_ns;
+  bit     flushed_tags              [int];
+  longint flushed_tags_aborted;
+  longint launches_in_reset_aborted;
+  longint aborted_reports;
+  longint cut_frames;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       builder_report_ready <= 1'b0;
@@ -793,9 +821,29 @@ module bdc_ring_tx_tb;
         take_report(builder_report, 1'b1);
       end
       for (int c = 0; c < COPIES; c++) begin
-        if (mux_report_valid[c] && mux_report_ready[c] && checking) begin
+        if (mux_report_valid[c] && mux_report_ready[c] && checking && mux_report[c].aborted) begin
+          automatic int t = int'(mux_report[c].tag);
+          automatic longint lead_point = tag_records[t].launch_ns - lead_ns;
+          if (mux_report[c].launched || mux_report[c].late)
+            fail("aborted report also launched or late");
+          // flushed in the MAC, or requested before the reset ended
+          if (!(tx_reset_seen && (flushed_tags.exists(
+                  t
+              ) || (lead_point < tx_reset_end_ns + 100 &&
+                    tag_records[t].launch_ns >= tx_reset_start_ns))))
+            fail($sformatf("tag %0d reported aborted outside a transmit reset", t));
+          if (tag_records[t].launch_ns >= tx_reset_start_ns &&
+              tag_records[t].launch_ns <= tx_reset_end_ns)
+            launches_in_reset_aborted++;
+          if (flushed_tags.exists(t)) flushed_tags_aborted++;
+          aborted_reports++;
+          take_report(mux_report[c], 1'b0);
+        end else if (mux_report_valid[c] && mux_report_ready[c] && checking) begin
           if (!mux_report[c].launched || mux_report[c].late || mux_report[c].aborted)
             fail("transmit report not launched");
+          if (tx_reset_seen && tag_records[mux_report[c].tag].launch_ns >= tx_reset_start_ns &&
+              tag_records[mux_report[c].tag].launch_ns <= tx_reset_end_ns)
+            fail("launch inside the transmit reset reported launched");
           if (mux_report[c].copy != 1'(c)) fail("transmit report copy wrong");
           if (tag_records[mux_report[c].tag].live &&
               mux_report[c].sfd_count != tag_records[mux_report[c].tag].count)
@@ -895,9 +943,23 @@ module bdc_ring_tx_tb;
     longint first_word_ns;
     typedef struct {
       longint             due;
+      int                 tag;
       bdc_mac_tx_report_t report;
     } mac_response_t;
     mac_response_t responses[$];
+    logic [1:0] domain_sync;
+
+    // The transmit reset flushes both FIFOs at once and reports nothing of
+    // them, and the core sees the domain go down two cycles later.
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        domain_sync <= 2'b11;
+        tx_domain_ready[c] <= 1'b1;
+      end else begin
+        domain_sync <= {domain_sync[0], !tx_reset};
+        tx_domain_ready[c] <= domain_sync[1];
+      end
+    end
 
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -905,19 +967,31 @@ module bdc_ring_tx_tb;
         mac_report_valid[c] <= 1'b0;
         received.delete();
         responses.delete();
+      end else if (tx_reset || !tx_domain_ready[c]) begin
+        mac_ready[c] <= 1'b0;
+        mac_report_valid[c] <= 1'b0;
+        if (tx_reset && (received.size() != 0 || responses.size() != 0)) begin
+          if (received.size() != 0) cut_frames++;
+          foreach (responses[i]) flushed_tags[responses[i].tag] = 1'b1;
+          received.delete();
+          responses.delete();
+        end
+        if (mac_valid[c] && !tx_domain_ready[c])
+          fail("word offered to the MAC while its transmit side is in reset");
       end else begin
         mac_ready[c] <= random_below(8) != 0;
         if (mac_report_valid[c] && mac_report_ready[c]) begin
           mac_report_valid[c] <= 1'b0;
           void'(responses.pop_front());
         end else if (!mac_report_valid[c] && responses.size() > 0 &&
-                     responses[0].due <= cycle_count) begin
+                     responses[0].due <= cycle_count && !hold_reports) begin
           mac_report_valid[c] <= 1'b1;
           mac_report[c] <= responses[0].report;
         end
 
         if (mac_valid[c] && mac_ready[c]) begin
           automatic bdc_word_t w = mac_tx[c].word;
+          if (!w.sof && received.size() == 0) fail("frame started without its first word");
           if (w.sof) begin
             if (received.size() != 0) fail("start of frame inside a frame");
             received.delete();
@@ -965,10 +1039,16 @@ module bdc_ring_tx_tb;
                      "frame launch count %0d, expected %0d", frame_count, tag_records[tag].count));
               if (first_word_ns > tag_records[tag].launch_ns)
                 fail("first word reached the MAC after the launch time");
+              // its count may come from the counter before the reset
+              if (tx_reset_seen && tag_records[tag].launch_ns >= tx_reset_start_ns &&
+                  tag_records[tag].launch_ns - lead_ns < tx_reset_end_ns - 8)
+                fail($sformatf(
+                     "port %0d sent tag %0d requested before the transmit reset ended", c, tag));
               if (c == 1) frames_dual++;
               frames_checked++;
             end
             response.due = cycle_count + 2 + random_below(30);
+            response.tag = tag;
             response.report = '0;
             response.report.id = frame_id;
             response.report.launched = 1'b1;
@@ -1183,6 +1263,9 @@ module bdc_ring_tx_tb;
     tables_written = 1'b0;
     exhaust_tags = 1'b0;
     image_stall = 1'b0;
+    tx_reset = 1'b0;
+    tx_reset_seen = 1'b0;
+    hold_reports = 1'b0;
     launch_copies = 2'b01;
     broken = 1'b0;
     tag_pool = 64;
@@ -1243,7 +1326,62 @@ module bdc_ring_tx_tb;
     if (late_reports == stall_late_before) fail("image stall made no frame late");
     if (launched_reports == launched_before) fail("no frame launched after the stall");
 
+    // transmit reset with frames held in the MAC and a launch inside it
+    hold_reports = 1'b1;
+    while (g_mac[0].responses.size() == 0) @(posedge clk);
+    begin
+      automatic longint inside_ns = 0;
+      foreach (expected_launches[i]) begin
+        if (expected_launches[i] > longint'(now_ns) + 1000) begin
+          inside_ns = expected_launches[i];
+          break;
+        end
+      end
+      if (inside_ns == 0) fail("no launch left for the transmit reset");
+      tx_reset_start_ns = longint'(now_ns);
+      tx_reset_end_ns = 64'h3fff_ffff_ffff_ffff;
+      tx_reset_seen = 1'b1;
+      tx_reset <= 1'b1;
+      @(posedge clk);
+      hold_reports = 1'b0;
+      run_until(inside_ns + 1000);
+      tx_reset <= 1'b0;
+      while (tx_domain_ready != '1) @(posedge clk);
+      tx_reset_end_ns = longint'(now_ns);
+    end
+    timing_exempt_until = longint'(now_ns) + 2 * lead_ns + 10000;
+    phase_end = tx_reset_end_ns + lead_ns + 2 * fast_ns;
+    run_until(phase_end);
+    if (flushed_tags.size() == 0) fail("no frame held in the MAC at the transmit reset");
+    if (flushed_tags_aborted != flushed_tags.size())
+      fail($sformatf(
+           "%0d of %0d frames flushed in the MAC reported aborted",
+           flushed_tags_aborted,
+           flushed_tags.size()
+           ));
+    if (launches_in_reset_aborted == 0)
+      fail("no launch inside the transmit reset reported aborted");
+    launched_before = launched_reports;
+    run_until(phase_end + fast_ns);
+    if (launched_reports == launched_before) fail("no frame launched after the transmit reset");
+
+    // disable in mid-cycle, the cycle in progress still closes
+    run_until(phase_end + fast_ns + fast_ns / 2);
+    begin
+      automatic longint open_cycle = last_swap;
+      drain();
+      if (last_closed != open_cycle)
+        fail($sformatf(
+             "cycle %0d in progress at the disable closed up to %0d", open_cycle, last_closed));
+      if (closed_at_disable != 1) fail("cycle in progress not closed exactly once at the disable");
+    end
+    checking = 1'b0;
+    check_retired();
+
     // reset in mid-traffic, then run again on the same tables
+    checking = 1'b1;
+    start_ring(200);
+    phase_end = start_ns + 2 * fast_ns;
     run_until(phase_end + fast_ns / 3);
     checking = 1'b0;
     rst_n <= 1'b0;
@@ -1270,6 +1408,8 @@ module bdc_ring_tx_tb;
              frames_checked, frames_dual, requests_seen, closed_events, late_reports, no_tag_seen);
     $display("gate open %0d closed %0d, near edge open %0d closed %0d, export checks %0d",
              gate_opens, gate_closes, gate_near_open, gate_near_close, export_checks);
+    $display("transmit reset: flushed %0d, aborted %0d, in reset %0d, cut %0d",
+             flushed_tags.size(), aborted_reports, launches_in_reset_aborted, cut_frames);
     $display("request slack max %0d ns, return reads %0d, image reads %0d, tags retired %0d",
              request_lead_slack_max, return_reads, image_reads, tags_retired);
     if (errors == 0) $display("PASS bdc_ring_tx_tb seed %0d", seed);
