@@ -234,8 +234,34 @@ module bdc_return_proc_tb;
       .drained         (drained)
   );
 
-  assign dc_ready = 1'b1;
   assign acyclic_ready = 1'b1;
+
+  // DC engine frames come out whole, under backpressure
+  int dc_retired;
+  int dc_words_seen;
+  logic [31:0] dc_expected[$];
+  int dc_tag_expected;
+
+  always @(posedge clk) begin
+    if (rst_n && dc_valid && dc_ready) begin
+      if (dc_expected.size() == 0) begin
+        fail("DC engine word without a DC frame");
+      end else begin
+        if (dc_word.data != dc_expected[0] || dc_tag != TAG_W'(dc_tag_expected)) begin
+          fail($sformatf(
+               "DC engine word %h tag %0d, expected %h tag %0d",
+               dc_word.data,
+               dc_tag,
+               dc_expected[0],
+               dc_tag_expected
+               ));
+        end
+        void'(dc_expected.pop_front());
+        dc_words_seen++;
+      end
+    end
+    dc_ready <= random_below(model_state, 3) != 0;
+  end
 
   // ---------------------------------------------------------------------
   // frames and copies
@@ -270,6 +296,7 @@ module bdc_return_proc_tb;
     bdc_rx_status_t       status;
     bit                   wrong_tag;
     bit                   other_ring;
+    bit                   dc_frame;
     int                   tag;
     bit             [3:0] gen;
     longint               cycle;

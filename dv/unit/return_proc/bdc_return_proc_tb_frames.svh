@@ -91,7 +91,7 @@ function automatic void build_bytes(tb_copy c, tb_frame f);
     word = 16'(c.hop);
     bytes.push_back(word[7:0]);
     bytes.push_back(word[15:8]);
-    word = {1'b1, c.forwarded, 3'd0, 11'(area)};
+    word = {!c.dc_frame, c.forwarded, 3'd0, 11'(area)};
     bytes.push_back(word[7:0]);
     bytes.push_back(word[15:8]);
     word = 16'(c.cycle);

@@ -127,8 +127,29 @@ function automatic int tracker_allocate(int slot, longint cycle, bit [1:0] expec
   return t;
 endfunction
 
+// a DC engine frame, which no cycle counts and whose retirement stays here
+function automatic int tracker_allocate_dc();
+  int t;
+  t = free_tags.pop_front();
+  tags[t].live = 1;
+  tags[t].gen = tags[t].gen + 1;
+  tags[t].rec = '0;
+  tags[t].rec.kind = KIND_DC;
+  tags[t].rec.expected = 2'b01;
+  tags[t].owned = 0;
+  tags[t].deadline_due = 0;
+  tags[t].frame = -1;
+  return t;
+endfunction
+
 function automatic void tracker_retire(int t, bit lost);
   bdc_tag_retire_t entry;
+  if (tags[t].rec.kind == KIND_DC) begin
+    dc_retired++;
+    tags[t].live = 0;
+    free_tags.push_back(t);
+    return;
+  end
   entry.tag  = TAG_W'(t);
   entry.gen  = tags[t].gen;
   entry.lost = lost;
@@ -170,7 +191,8 @@ always @(posedge clk) begin
       response.live = tags[t].live;
       response.valid = tags[t].live && tags[t].gen == lookup.gen;
       if (tags[t].live) response.rec = tags[t].rec;
-      if (tags[t].live && tags[t].rec.cycle != CYCLE_W'(fill) && response.valid) begin
+      if (tags[t].live && tags[t].rec.kind == KIND_CYCLIC && tags[t].rec.cycle != CYCLE_W'(fill) &&
+        response.valid) begin
         fail($sformatf(
              "lookup of tag %0d of cycle %0d while filling %0d", t, tags[t].rec.cycle, fill));
       end
@@ -194,7 +216,7 @@ always @(posedge clk) begin
         if (!tags[t].live || tags[t].gen != update.gen) begin
           fail($sformatf("update accepts a copy of tag %0d that is not in flight", t));
         end else begin
-          update_order[tags[t].frame].push_back(update.returned[1]);
+          if (tags[t].frame >= 0) update_order[tags[t].frame].push_back(update.returned[1]);
           tags[t].rec.returned |= update.returned;
           if (update.complete || tags[t].rec.returned == tags[t].rec.expected) begin
             tracker_retire(t, 1'b0);

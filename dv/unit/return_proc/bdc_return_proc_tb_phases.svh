@@ -321,6 +321,38 @@ task automatic wait_cycle(longint cycle);
 endtask
 
 // ---------------------------------------------------------------------
+// a DC engine frame is passed whole to its port and retires through its update
+
+task automatic run_dc();
+  tb_frame f;
+  tb_copy c;
+  int tag;
+  int words;
+  int retired_before;
+  f   = frames[frames.size()-1];
+  tag = tracker_allocate_dc();
+  c   = new_copy(f, 0, 1, Nodes);
+  fill_copy(c, f, 0, null);
+  c.tag = tag;
+  c.gen = tags[tag].gen;
+  c.cycle = 0;
+  c.dc_frame = 1;
+  build_bytes(c, f);
+  words = (c.data.size() + 3) / 4;
+  for (int w = 0; w < words; w++) begin
+    logic [31:0] word;
+    word = '0;
+    for (int b = 0; b < 4; b++) if (4 * w + b < c.data.size()) word[8*b+:8] = c.data[4*w+b];
+    dc_expected.push_back(word);
+  end
+  dc_tag_expected = tag;
+  hops_expected++;
+  retired_before = dc_retired;
+  send_queue[1].push_back(c);
+  while (dc_retired == retired_before || dc_expected.size() > 0) @(negedge clk);
+endtask
+
+// ---------------------------------------------------------------------
 // a later cycle's copies wait at the head of S while P completes the cycle
 
 task automatic run_hold();
@@ -612,6 +644,7 @@ initial begin
   completion_running = 1;
 
   for (int n = 0; n < 10; n++) run_cycle(1);
+  run_dc();
   run_hold();
   run_forwarded();
   run_full();
@@ -627,7 +660,7 @@ initial begin
   foreach (scenario_count[s]) $display("  %s %0d", s.name(), scenario_count[s]);
   $display("  merged with P first %0d, with S first %0d, copies dropped on a full buffer %0d",
            merged_orders[0], merged_orders[1], full_drops);
-  if (merged_orders[0] == 0 || merged_orders[1] == 0 || full_drops == 0) begin
+  if (merged_orders[0] == 0 || merged_orders[1] == 0 || full_drops == 0 || dc_words_seen == 0) begin
     fail("a merge order or the full buffer was never exercised");
   end
   if (errors == 0) $display("PASS return_proc seed %0d", seed);
