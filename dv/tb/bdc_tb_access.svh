@@ -299,12 +299,7 @@ endfunction
 task automatic reset_all();
   phy_monitors(1'b0);
   $assertoff;
-
-  // A few clock edges pass before the resets fall. A synchronizer whose
-  // output starts low in a random start state gives the flops behind it no
-  // reset edge, so they are reset by these clock edges instead, and the
-  // interface checks during reset see the state that a level reset gives.
-  repeat (3) @(posedge gmii_tx_clk);
+  #0.5;
   rst_n = 1'b0;
   gmii_tx_rst_n = 1'b0;
   gmii_rx_rst_n = '0;
