@@ -2272,8 +2272,11 @@ A frame is good when ``RETURNED_P`` or ``RETURNED_S`` is set and ``LOST``,
 ``NOT_LAUNCHED``, ``LENGTH_ERROR`` and ``WKC_SHORT`` are clear.
 The data of a frame that is not good are never presented as good: a lost or
 not launched frame has zero inputs and WKCs, and a frame with ``WKC_SHORT``
-or ``LENGTH_ERROR`` keeps the data that arrived, with the flag set beside
-them. ``OVERTAKEN`` does not make a frame bad. Its inputs and WKCs are exact,
+keeps the data that arrived, with the flag set beside them. A copy that fails
+the length or structure check is dropped and writes nothing, because its
+layout cannot be trusted. Its frame then holds the data of its other copy if
+one was accepted, and otherwise retires lost at its deadline with zero inputs
+and WKCs, ``LOST`` and ``LENGTH_ERROR``. ``OVERTAKEN`` does not make a frame bad. Its inputs and WKCs are exact,
 because every node inserted its inputs and counted, and a node that skipped
 its outputs had already applied those of a later cycle. Software that sends
 an output for one cycle only (a command rather than a setpoint) repeats it
