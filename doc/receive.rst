@@ -318,6 +318,7 @@ returned on the port it was launched from (a forwarded copy never does),
 when it completed a frame from partial copies with a WKC below
 ``EXPECTED_WKC``. The update of the next copy waits until they have left.
 
+The two ports' full-buffer tags are taken in turns, one port a cycle.
 ``error_valid`` has three sources: the update stage (checks of a copy), the
 retirements (``ERR_WKC_SHORT``) and the header stage (a copy of the other
 ring). ``ERR_LOST`` is not logged here. ``copy_dropped`` pulses once for
@@ -369,13 +370,14 @@ stale generation, another cycle number, the other ring, wrong length, bad
 structure, a position datagram counted by both copies, WKC shortfall, two
 partial copies merged in both orders, a complete copy after a partial one, a
 late copy after completion, lost and not launched frames, and forwarded
-returns. Phases hold a later cycle at the head of S while P completes the
+returns, and one DC engine frame checked word by word on its port. Phases
+hold a later cycle at the head of S while P completes the
 fill cycle, serve the forwarded queue past a held main head, fill the buffer
 of S until copies are dropped, and reset with copies in flight and a
 retirement offered from the release. The tracker model reports a lookup of
 a tag that is held, a lookup of a later cycle, and an update out of order.
-Every ready has random backpressure except ``dc_ready`` and
-``acyclic_ready``, and a cycle watchdog ends a hung run.
+Every ready has random backpressure except ``acyclic_ready``, and a cycle
+watchdog ends a hung run.
 
 Known limits
 ~~~~~~~~~~~~
@@ -388,5 +390,9 @@ Known limits
 - A full-buffer report flags the tag without its generation, so a report
   that arrives after the tag has retired flags the tag's next frame.
 - Two slots whose descriptor ranges overlap share the first-copy WKCs.
-- No test sends DC engine or acyclic frames.
+- No test sends an acyclic frame.
+- ``drained`` follows the fill cycle input through one gate, which misses the
+  core clock by 61 ps when the unit is synthesized alone with its ports
+  constrained as block ports (the receive buffer, the tracker and the ring
+  drive it from registers).
 
