@@ -33,6 +33,8 @@ module bdc_top_smoke_tb;
   localparam logic [15:0] AddrServoCtrl = 16'h0200;
   localparam logic [15:0] AddrErrPop = 16'h0500;
   localparam logic [15:0] AddrErrCount = 16'h050C;
+  localparam logic [15:0] AddrErrCtrl = 16'h0514;
+  localparam logic [15:0] AddrPortLatency = 16'h0040;
   localparam logic [15:0] AddrIrqStatus = 16'h0400;
   localparam logic [15:0] AddrIrqEnable = 16'h0404;
   localparam logic [15:0] AddrIrqForce = 16'h0408;
@@ -989,6 +991,36 @@ module bdc_top_smoke_tb;
       expect_read(AddrErrCount, 32'h0, Okay);
       expect_read(AddrIrqStatus, 32'h0000_3000, Okay);
       link_up <= '1;
+
+      // a second set of link records: clearing the overflow keeps them, a flush removes them
+      repeat (20) @(posedge clk);
+      link_up <= '0;
+      repeat (20) @(posedge clk);
+      expect_read(AddrErrCount, 32'h0000_0004, Okay);
+      expect_write(AddrErrCtrl, 32'h0000_0001, 4'hF, Okay);
+      expect_read(AddrErrCount, 32'h0000_0004, Okay);
+      expect_write(AddrErrCtrl, 32'h0000_0002, 4'hF, Okay);
+      expect_read(AddrErrCount, 32'h0, Okay);
+      expect_read(AddrErrPop, 32'h0, Okay);
+      link_up <= '1;
+      repeat (20) @(posedge clk);
+      expect_write(AddrIrqStatus, 32'hFFFF_FFFF, 4'hF, Okay);
+
+      // port latency calibration: 24 bits each, reset zero, every port and direction apart
+      for (int port = 0; port < 4; port++) begin
+        expect_read(AddrPortLatency + 16'(8 * port), 32'h0, Okay);
+        expect_read(AddrPortLatency + 16'(8 * port + 4), 32'h0, Okay);
+      end
+      for (int port = 0; port < 4; port++) begin
+        expect_write(AddrPortLatency + 16'(8 * port), 32'hFF00_0000 | 32'(24'h1100 + port), 4'hF,
+                     Okay);
+        expect_write(AddrPortLatency + 16'(8 * port + 4), 32'hFF00_0000 | 32'(24'h2200 + port),
+                     4'hF, Okay);
+      end
+      for (int port = 0; port < 4; port++) begin
+        expect_read(AddrPortLatency + 16'(8 * port), 32'(24'h1100 + port), Okay);
+        expect_read(AddrPortLatency + 16'(8 * port + 4), 32'(24'h2200 + port), Okay);
+      end
 
       // time load, then a snapshot at or after the loaded time with a new epoch
       expect_write(AddrTimeLoadLo, 32'h1000_0000, 4'hF, Okay);
