@@ -8,11 +8,10 @@ the corrected plan, and findings S1 to S7 while the specification was written.
 Findings V1 to V17 come from the same kind of review of the changed
 specification. The fixes of all these findings are part of "Architecture",
 "Fieldbus protocol" or "Interface", and where a later row changes the fix of
-an earlier one, the later row holds. V10 is not settled, because a break that
-costs only its own cycle cannot be had while frames launch on the primary
-port alone, as the redundancy requirement prescribes, and its row gives the
-remaining loss. The last column names the test or run that covers the finding
-once it exists.
+an earlier one, the later row holds. The last column names the test or run
+that covers the finding, all of them run by ``make test`` unless another
+target is named. A finding whose unit is not built yet is not covered, and
+the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -32,7 +31,7 @@ once it exists.
        last rounds against the P egress times over at least 10 ms, a power of
        two nanoseconds long, and every L_j is scaled before differences are
        taken.
-     - not yet covered
+     - not yet covered, the DC engine is not built
    * - R2
      - A table commit swaps at the boundary, after the new slow cycle's first
        frames were already built from the old bank. The pacer then resumes in
@@ -42,14 +41,14 @@ once it exists.
      - The swap happens at the first build request of the new slow cycle, the
        pacer restarts at the new bank's first slots, and each tag records the
        bank its frame was built from.
-     - not yet covered
+     - not yet covered, the shadow bank is not built
    * - R3
      - With a break next to one end of a long ring the two copies of a frame
        return far apart, and 8 KiB receive buffers overflow in every cycle
        while broken.
      - high
      - Superseded by C4.
-     - not yet covered
+     - ``rx_buffer`` (64 KiB buffer and full-buffer drop); ``top_rx_full`` is known failing
    * - R4
      - Tags allocated in order are blocked by one unretired tag, so a break
        leaves hundreds of frames unlaunched. One timeout for both modes holds
@@ -58,7 +57,7 @@ once it exists.
      - Free-list allocation with a 4-bit generation, 16 tags kept for
        non-cyclic frames, a per-ring deadline FIFO checked at its head, and
        separate normal and broken timeouts.
-     - not yet covered
+     - ``tag_tracker`` (free list, reserved tags, deadline queue); ``top_r4`` is known failing on an unbuilt register
    * - R5
      - With a break in the first or last segment every frame still expects a
        copy on the dead port, retires at its deadline as lost with its good
@@ -67,14 +66,14 @@ once it exists.
      - Expected copies follow link state and mode at launch, a copy with hop
        count N completes the frame, and without a P copy the position is N
        minus the S copy's hop count.
-     - not yet covered
+     - not yet covered, the redundancy manager is not built
    * - R6
      - After a 4 µs step, samples from frames launched before it still show
        4 µs and step the time back.
      - high
      - Each tag records the step epoch, older samples are discarded, and the
        median history and integrator restart after a step.
-     - not yet covered
+     - ``servo_step`` (one step, samples of the old epoch discarded)
    * - R7
      - The copy engine after an input swap overwrites lines that the return
        processor has already written for the next cycle, and a short cycle can
@@ -82,14 +81,14 @@ once it exists.
      - high
      - Any access to a line not yet copied has that line copied first, and
        the next swap waits for the copy to finish.
-     - not yet covered
+     - ``image_random`` and ``image_short`` (line copied before access, swap held for the copy); ``top_r7``
    * - R8
      - On a short ring the first slot returns before the second launches, so
        the cycle counts as complete and swaps after one frame.
      - medium
      - A cycle completes only when the pacer has passed its last slot and all
        its frames have retired.
-     - not yet covered
+     - ``tag_tracker`` (completion needs the closed event); ``top_r8``
    * - R9
      - An acyclic frame longer than every gap of the schedule never leaves the
        gate, has no tag or deadline, and eight of them stop the DMA of both
@@ -98,7 +97,7 @@ once it exists.
      - The scheduler computes each port's largest gap at commit, the DMA
        rejects frames that cannot fit, a gate-wait timeout fails a frame, and
        one ring holds at most six acyclic slots.
-     - not yet covered
+     - not yet covered, the DMA is not built
    * - R10
      - Frames caught by a break must leave S through the acyclic gate while S
        also carries every dual launch. At high load they miss their deadlines
@@ -108,7 +107,7 @@ once it exists.
        The specification states the bound on ring length and cyclic load
        within which a break costs only its own cycle, and a caught frame that
        cannot be forwarded in time is lost and flagged.
-     - not yet covered
+     - not yet covered, forwarding is not built
    * - R11
      - One synchronizer observation of a GMII count adds a full core cycle to
        every timestamp, which breaks the one-period timestamp budget and
@@ -116,7 +115,7 @@ once it exists.
      - medium
      - Each time map takes the earliest estimate over a window of count
        transitions, which the 480/125 MHz beat places 1/12 ns apart.
-     - not yet covered
+     - ``timebase_map`` (map error 50.2 ps at worst); ``top_launch`` (every launch within 3.825 ns)
    * - C1
      - A frame launched on P before a break is detected returns partial and is
        forwarded out of S after S has sent the same slot for two later
@@ -127,7 +126,7 @@ once it exists.
        node skips the writes of a cyclic frame older than the last it applied
        (serial comparison modulo 2^16), but still inserts its inputs and adds
        to the WKCs.
-     - not yet covered
+     - ``models`` (node output-cycle rule); forwarding is not built
    * - C2
      - Output banks swap at the swap point while a core is part-way through a
        group of setpoint writes, so one cycle's frames carry new values for
@@ -138,7 +137,7 @@ once it exists.
        the front bank. Every swap waits for the bursts accepted on its image.
        An input swap counter, readable through the image port, lets software
        detect a swap between two reads.
-     - not yet covered
+     - ``image_directed`` and ``image_short``; ``top_c2``
    * - C3
      - A 256-node ring breaks after node 250. Node 256 receives the reference
        time through S a few microseconds later but still adds its delay for
@@ -150,7 +149,7 @@ once it exists.
        confirmed, and those nodes keep their last rate. At healing the same is
        done per node with the HOLD bit. The main device's servo holds too when
        the reference node's path changed.
-     - not yet covered
+     - not yet covered, the DC engine and redundancy manager are not built
    * - C4
      - With a 280 µs ring at 60% load broken after node 1, the early copies of
        later cycles wait about 280 µs for their partners, some 21 KB, and
@@ -160,7 +159,7 @@ once it exists.
        covers the 500 µs flight budget. A ring is supported when its longest
        copy flight is at most 500 µs. Past that a copy is dropped, logged and
        its frame flagged.
-     - not yet covered
+     - ``rx_buffer``; ``top_c4`` is known failing on an unbuilt register
    * - C5
      - A forwarded frame returns on S behind copies of later cycles. The
        later copy waits at the head of the buffer for the forwarded frame's
@@ -169,7 +168,7 @@ once it exists.
      - high
      - Each receive buffer keeps a second queue for frames with the F flag,
        which the return processor serves while the main queue's head waits.
-     - not yet covered
+     - ``rx_buffer`` and ``return_proc`` (forwarded queue served past a waiting head); ``make model-counterexamples`` (second queue switched off)
    * - C6
      - At healing of a break after node 1, node 1 opens 100 µs before node 2.
        In between, frames from P enter node 2 through its closed port while it
@@ -181,7 +180,7 @@ once it exists.
        one port for which every node sees its new frames arrive after its
        old ones: P (normal mode) or S (reversed mode). Opening times are
        computed so that no frame straddles them.
-     - not yet covered
+     - ``models`` (processing by copy bit); ``make model-counterexamples`` (healing order switched off); healing is not built
    * - S1
      - 64 frames a cycle over 16 cycles take all 1,024 tags and leave none for
        the 16 reserved ones.
@@ -197,7 +196,7 @@ once it exists.
      - high
      - A normal-mode deadline that falls due while the ring is broken is
        extended once to the launch time plus the broken timeout.
-     - not yet covered
+     - not yet covered, the redundancy manager is not built
    * - S3
      - The S copy never passes the reference node unless the break is in the
        first segment, so the nodes past the break get no time in broken mode,
@@ -205,7 +204,7 @@ once it exists.
      - high
      - Once their new delays are written, the S copy carries the reference
        time with address 0xFFFF and the main device's time.
-     - not yet covered
+     - not yet covered, the DC engine is not built
    * - S4
      - Positions count along each copy's path, so in broken mode a
        position-addressed datagram reaches a different node in each copy and
@@ -214,14 +213,14 @@ once it exists.
      - A position-addressed datagram with a nonzero WKC in both copies flags
        its frame as a structure fault. Cyclic and DC traffic use configured and
        logical addresses.
-     - not yet covered
+     - not yet covered, merging is not built
    * - S5
      - A receiver reset of P counted as a link loss puts an intact ring into
        broken mode, and frames launched on S alone pass every node without
        being processed.
      - medium
      - Events caused by the block's own resets are not break events.
-     - not yet covered
+     - not yet covered, the redundancy manager is not built
    * - S6
      - On a 280 µs ring at 60% cyclic load, a break near S catches about
        450 µs of frames. Their backlog takes 320 µs to clear through the idle
@@ -231,14 +230,14 @@ once it exists.
      - None in the design, because S has too little idle time. The bound on
        ring length and load is stated, and a ring outside it loses the extra
        cycles flagged, never as good data.
-     - not yet covered
+     - not yet covered, a limit of the design
    * - S7
      - Two neighbouring node oscillators within about 0.8 ppm of each other
        keep nearly the same quantization phase in all 16 latch rounds, so
        averaging does not remove up to 4 ns per timestamp.
      - medium
      - None yet. The limit is stated with the timestamp budget.
-     - not yet covered
+     - not yet covered, the DC engine is not built
    * - V1
      - While the ring is broken in segment 0, the repaired cable gives P link
        again, and broken mode at once launches every frame on P as well. Node 1
@@ -256,7 +255,7 @@ once it exists.
        node 1, so the S copies turned back there have its path from port 0 to
        port 1 to themselves. "Architecture", Detection, and "Interface",
        Redundancy.
-     - not yet covered
+     - not yet covered, the unit concerned is not built
    * - V2
      - A single bad FCS on an intact ring is a break event (as is
        ``FORCE_BROKEN``), so both copies then pass every node, the P copy returns on
@@ -278,7 +277,7 @@ once it exists.
        and with ``FORCE_BROKEN`` set on an intact ring it holds for as long as
        the bit is set. "Architecture", Detection and DC engine, and
        "Interface", Redundancy.
-     - not yet covered
+     - not yet covered, the unit concerned is not built
    * - V3
      - With the break in segment 0, the S copy carries REF_TIME with node 1 as
        the source once the new delays are written. Nodes N to 2 process it before
@@ -296,7 +295,7 @@ once it exists.
        servo. The protocol states that a held node still acts as the source.
        "Architecture", DC engine, "Fieldbus protocol", Reference time, and
        "Interface", System frame.
-     - not yet covered
+     - not yet covered, the unit concerned is not built
    * - V4
      - A break in segment 1 of the example ring heals to reversed mode, yet the
        healing rule sets HOLD in nodes 2 to 256, whose path from S does not change,
@@ -314,7 +313,7 @@ once it exists.
        mode. In the failing case node 1 never takes a sample with its old
        delay, and nodes 2 to 256 are never held. "Architecture", Healing and
        DC engine.
-     - not yet covered
+     - not yet covered, the unit concerned is not built
    * - V5
      - When a reversed ring returns to launching on P, by itself or on
        ``RETURN``, every node's path changes, but no DELAY is rewritten, no HOLD is
@@ -332,7 +331,7 @@ once it exists.
        returned. Nothing is measured, because the healing measurement already
        covered the repaired segment. "Architecture", Healing, and "Interface",
        Redundancy.
-     - not yet covered
+     - not yet covered, the unit concerned is not built
    * - V6
      - On the example ring at a load of 0.45 (1,000 bytes at 0 µs and 700 bytes
        at 8.5 µs), a break in segment 255 catches the frames launched in the
@@ -353,7 +352,7 @@ once it exists.
        reveals a break as a missing return is extended too. "Architecture",
        Deadlines, Forwarding and Break cost, where the bound is checked
        against these deadlines.
-     - not yet covered
+     - not yet covered, the unit concerned is not built
    * - V7
      - A caught frame's partial return waits at the head of the main queue of P
        until its cycle is the oldest incomplete one, and only then is it forwarded.
@@ -373,7 +372,7 @@ once it exists.
        never written. In the failing case the frame caught at 28.0 µs is
        handed off about 16 µs after its launch and completes within 500 µs of
        it. "Architecture", Receive path and Forwarding.
-     - not yet covered
+     - not yet covered, the unit concerned is not built
    * - V8
      - Returns of a later cycle wait in the receive buffers, and a copy counts
        only once the return processor accepts it. A break of segment 0 cuts a
@@ -396,7 +395,7 @@ once it exists.
        copy is taken within 500 µs of its launch, which the 64 KiB buffers
        hold. "Architecture", Arrival and Deadlines, and "Interface", Ring
        settings and Meeting points.
-     - not yet covered
+     - not yet covered, the arrival reports are not built and are a known issue
    * - V9
      - A break while the ring runs in reversed mode catches frames launched on S
        alone, which return partial on S. Forwarding is defined only for frames
@@ -417,7 +416,7 @@ once it exists.
        frames of a break in segment 200 are forwarded and complete within
        R_f + R_r, flagged as every caught frame is (V10). "Architecture",
        Breaks in reversed mode and Timeouts.
-     - not yet covered
+     - not yet covered, the unit concerned is not built
    * - V10
      - A node that skips the writes of an older cyclic frame still adds to the
        WKC as if it had written. After a break in segment 1 a forwarded frame of
@@ -434,7 +433,7 @@ once it exists.
        cycle is complete with correct WKCs. Software repeats an output meant
        for one cycle only when its frame was overtaken. "Architecture",
        Forwarding and Break cost, and "Interface", Frame status word.
-     - not yet covered
+     - not yet covered, forwarding is not built
    * - V11
      - Software writes the outputs of cycle n+1, waits for the responses, writes
        ``RING_OUTPUT_COMMIT`` 5 µs after a boundary and starts on cycle n+2 at
@@ -452,7 +451,7 @@ once it exists.
        a fast cycle. "Interface" states the rule under Process images,
        ``RING_OUTPUT_COMMIT`` and Meeting points, and "Architecture" under
        Outputs.
-     - not yet covered
+     - ``image_directed`` and ``image_short`` (writes refused while a commit is pending)
    * - V12
      - At healing to normal mode nodes k+1 to N stay on HOLD from before t0 until
        a full measurement has written their delays, which takes at least the rate
@@ -466,7 +465,7 @@ once it exists.
        0.1 ppm/s, and a failed attempt is repeated up to four attempts in all,
        about 0.1 s and 0.5 ns. "Architecture", Healing, and "Interface", DC
        engine.
-     - not yet covered
+     - not yet covered, the unit concerned is not built
    * - V13
      - HOLD is cleared only at the end of a healing measurement that succeeds. A
        failed measurement (a lost latch frame, a new break event or ``ABORT``) or a
@@ -486,7 +485,7 @@ once it exists.
        sent until software starts a measurement, whose writes clear any HOLD
        left behind. "Architecture", Clock domains and resets, Healing and DC
        engine, and "Interface", DC engine.
-     - not yet covered
+     - not yet covered, the unit concerned is not built
    * - V14
      - Nodes now process on both paths, but the protocol still names one
        processing path that two frames can contend for. If it is one path shared
@@ -508,7 +507,7 @@ once it exists.
        less the idle time before it as ``OVERTAKEN``, at most ceil(Δ / T)
        cycles, where ``WKC_SHORT`` never appeared. "Fieldbus protocol", Node
        processing, "Architecture", Healing, and "Interface", Redundancy.
-     - not yet covered
+     - not yet covered, the unit concerned is not built
    * - V15
      - ``RING_LEAD`` is budgeted for building the longest frame with its table
        and image reads, but the output swap at the build time of slot 0 first
@@ -523,7 +522,7 @@ once it exists.
        all). The lead-time rule in "Architecture" adds this wait to the 1 µs
        build of the longest frame and its completion 256 ns before launch, and
        ``RING_LEAD`` must be 10 to 20 µs ("Interface", Ring settings).
-     - not yet covered
+     - not yet covered, the lead range is stated but not enforced
    * - V16
      - The deadline FIFO holds 1,024 entries per ring, but a caught frame sets up
        to three deadlines and entries leave only from the head. With 46 frames a
@@ -544,7 +543,7 @@ once it exists.
        once, each with ``ERR_DEADLINES_FULL``. In the failing case the 640
        launch entries and 434 extensions sit in separate FIFOs. "Architecture",
        Deadlines, and "Interface", Ring settings and Error log.
-     - not yet covered
+     - not yet covered, no test fills a deadline queue
    * - V17
      - The build request fixes the copies and mode of a frame a lead time before
        its launch, while the tag records say that the copies are set at launch.
@@ -566,4 +565,4 @@ once it exists.
        The patch table lists cyclic frames on either port and DMA and DC
        engine frames on S, and every port's gate counts every cyclic launch.
        "Architecture", Copies at launch and Patches.
-     - not yet covered
+     - not yet covered, copies are still fixed at build in this landing
