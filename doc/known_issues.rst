@@ -1,0 +1,181 @@
+Known issues
+============
+
+This list holds every feature not yet built, every test that fails, every
+target not yet met or measured and every weakness found by a probe or by
+reading, a line and a reason each. A failing test stays in the suite and is
+also listed in ``dv/known_failures.txt``, where it is reported without failing
+``make test``.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason or state
+   * - DC engine
+     - Not built. Latch rounds, delay computation, offset and delay writes and
+       the reference time datagram are specified only, so the delay target
+       (±3 ns after 16 rounds) and the sync target at top level are not
+       measured.
+   * - Redundancy manager, forwarding and merging at top level
+     - Not built. Break detection, dual launch, forwarding of caught frames,
+       break position and healing are specified only. The receive side keeps
+       both queues and the merge rules, but nothing launches a second copy.
+       The break targets are not measured.
+   * - Acyclic DMA
+     - Not built. The AXI4 manager is held idle, and the launch test runs with
+       the acyclic queue empty rather than full.
+   * - Servo and sync and latch unit at top level
+     - ``bdc_servo`` and ``bdc_sync_io`` are built and tested alone but not
+       connected in ``bdc_top``. The servo has no sample source until the DC
+       engine exists. Their register groups answer SLVERR.
+   * - Table shadow bank and commit
+     - The table is plain. A commit does no check and no swap,
+       ``RING_TABLE_STATUS`` reads zero and ``RING_GAP`` reads all ones.
+   * - Copies decided at launch
+     - The specification decides a frame's copies at each transmit mux 256 ns
+       before launch. This landing still fixes them in the build request, which
+       only matters once broken mode exists.
+   * - Arrival reports
+     - The receive buffers do not report stored copies to the tracker, so a
+       copy that waits at its buffer head for an earlier cycle past its own
+       deadline is declared lost (design review V8).
+   * - Deadline extension and forwarding deadlines
+     - The tracker has no ports for the DETECT extension or the hand-off
+       deadline of a forwarded frame, and non-cyclic frames take their deadline
+       at allocation rather than at gate release.
+   * - Two time datagrams in the system frame
+     - The builder does not yet add the block's own datagrams to slot 0, so
+       the return processor does not check them.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top_regs``
+     - The table has no shadow bank or commit check in this landing.
+   * - ``top_regs_unbuilt``
+     - The register groups of the units not connected answer SLVERR.
+   * - ``top_lost``, ``top_r4``, ``top_c4``
+     - Each test first clears ``RED_CTRL.DETECT``, which answers SLVERR without
+       the redundancy manager. Every other check passes.
+   * - ``top_returns``
+     - As above, and a copy with a wrong length is accepted with
+       ``LENGTH_ERROR`` and its data, where "Interface" drops it so that its
+       frame is lost. The return processor needs a header pass before any
+       write to follow the specification.
+   * - ``top_tags_full``
+     - As above, and a frame that gets no tag is never retired, so it gets no
+       ``NOT_LAUNCHED`` status word and ``RING_NOT_LAUNCHED`` stays zero.
+   * - ``top_rx_full``
+     - As above, and ``RING_FRAMES_LOST`` reads 14 against 24 expected after
+       copies are dropped on a full buffer. Not yet traced to the design or
+       the test.
+   * - ``top_resets``
+     - The PHY model stops on the frame that a transmit reset cuts on the wire,
+       which the specification allows. The test does not yet expect it.
+   * - ``top_cyclic`` and ``top_random``, seed 2 under Verilator
+     - From a random start state the AXI models see a ready or response valid
+       high before the first core edge of the reset. The other seeds and the
+       four-state runs pass.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - State
+   * - Sync at top level (±20 ns nodes, 10 ns RMS main device, 200 cycles)
+     - Not measured, the DC engine is not built. The servo's own testbench
+       meets the main device's figure (1.03 ns RMS over 2,000 updates,
+       ``make test``, ``servo_real``).
+   * - Delay (±3 ns after 16 rounds)
+     - Not measured on the block. Only the node models' own check exists.
+   * - Launch with the acyclic queue full
+     - Measured with the queue empty only (3.825 ns at worst, ``make test``,
+       ``top_launch``), because the DMA is not built.
+   * - Breaks
+     - Not measured, the redundancy manager is not built.
+   * - CI time
+     - ``make ci`` takes longer than the ten-minute aim, mostly in Verilator
+       builds of the top-level testbench. It stays well inside the two-hour
+       limit.
+   * - 480 MHz
+     - The block meets by 4 ps on the layout estimate (``make synth``). The
+       scheduler alone misses by 39 ps and the frame builder alone by 56 ps
+       on input-to-output paths that a unit run cannot judge, and the return
+       processor alone by 61 ps on ``fill_cycle`` to ``drained``
+       (``make synth-units``). Layout (``make pnr``) has not been run on the
+       block.
+   * - Image copy after a swap
+     - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
+       against the plan's 2.1 µs (``make test``, ``image_short``).
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Weakness
+   * - MAC
+     - A received frame that finds the receive FIFO full from its first word
+       to its end is dropped without trace. A transmit reset cuts the frame on
+       the wire without an error byte, and the gap is not kept after it. A
+       receive reset shorter than a core cycle can be missed.
+   * - Transmit mux
+     - A frame requested before a transmit reset is never launched, even when
+       its launch falls well after the release, because its count would need
+       converting again.
+   * - Frame builder
+     - A late frame is built to its end before it is dropped, which can delay
+       the frames behind it. A commanded time step is not followed by the
+       pacer. A ring enabled again before the builder has finished its held
+       requests can hang its first boundary.
+   * - Return processor
+     - A full-buffer report that arrives after its tag retired flags the
+       tag's next frame. Two slots with overlapping descriptor ranges share
+       the first-copy WKC table. Forwarding is not built, so a partial P copy
+       is written and retires its frame.
+   * - Image memory
+     - One beat per cycle in each direction is not reached when reads and
+       writes meet on one ring's output image, which is one single-port
+       bank. A commit-cycle write refused by the design is never seen, so
+       that branch of the testbench model is untested.
+   * - Time base
+     - A step in the first 131.7 µs after reset delays the map's full
+       accuracy by as long again. Metastability is not modelled.
+   * - Tag tracker
+     - The exactly-once proof is bounded at depth 24 (``make formal``), and
+       "every tag eventually retires" rests on the testbench's overdue bound.
+   * - Servo
+     - The testbench does not check the ``locked``, ``stepped`` and event
+       status fields, and the plant takes the path delay as exact.
+   * - Mutants
+     - Two survivors are waived with their reasons (rows 7 and 21), both by
+       reasoning only, because the equivalence checker did not finish. Mutants
+       run under Verilator only.
+   * - Node models
+     - A frame goes round the ring model only once received whole, so on a
+       ring whose loop time is shorter than the frame the return starts late.
+       A node within about 1 ppm of the main device does not average out its
+       timestamp error (design review S7).
+   * - Specification
+     - The servo's settled arithmetic (``doc/servo.rst``) and the sync and
+       latch gaps noted in "Sync and latch" are not yet carried into
+       "Interface". The register header is not checked against "Interface"
+       by CI.
