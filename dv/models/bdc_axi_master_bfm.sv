@@ -103,11 +103,15 @@ module bdc_axi_master_bfm #(
     $display("FAIL bdc_axi_master_bfm at %0t: %s", $realtime, what);
   endfunction
 
-  // the subordinate holds every ready and response valid low in reset
+  // readies and response valids low in reset, checked from the second edge
+  // of the first reset because flops keep their start state until the first
+  bit reset_seen = 1'b0;
+
   always @(posedge clk) begin
-    if (rst_n === 1'b0 && (awready === 1'b1 || wready === 1'b1 || arready === 1'b1 || bvalid === 1'b1
-                           || rvalid === 1'b1))
+    if (reset_seen && rst_n === 1'b0
+        && (awready === 1'b1 || wready === 1'b1 || arready === 1'b1 || bvalid === 1'b1 || rvalid === 1'b1))
       fail("ready or response valid high in reset");
+    if (rst_n === 1'b0) reset_seen = 1'b1;
   end
 
   // a reset drops every burst in progress, and the tasks waiting on them return
