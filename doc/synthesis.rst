@@ -138,20 +138,21 @@ written before buffering.
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_top``
-     - 105,376
-     - 257,111
-     - 69,677
-     - +4 ps, met
-     - ``clk`` −1,451, ``gmii_tx_clk`` +4,305, each ``gmii_rx_clk<i>`` +2,420
+     - 286,160
+     - 430,218
+     - 106,788
+     - +6 ps, met
+     - ``clk`` −1,746, ``gmii_tx_clk`` +4,013, each ``gmii_rx_clk<i>`` +2,420
 
-The block build contains the time base, four MACs, both rings' scheduler,
-frame builder, transmit muxes, receive buffers and image memory, the image
-port and the registers. The return processor, tag tracker, DMA, servo, sync
-unit and DC engine are not in it yet, so its figures will change as they
-join. The latest path of the estimate is the last stage of the scheduler's
-time-to-count conversion, with 4 ps to spare. The per-clock slack of the
-netlist before buffering is set by the unbuffered write address of the frame
-builder's transmit frame memory, which drives every one of its macros.
+The block build contains the time base, four MACs, both rings with their
+scheduler, frame builder, transmit muxes, receive buffers, return processor,
+tag tracker and image memory, the image port and the registers. The servo,
+the sync and latch unit, the DC engine, the redundancy manager and the DMA
+are not in it yet, so its figures will change as they join. The latest path
+of the estimate runs in the return processor, from the datagram position
+register of its stream stage to the line buffer of its image stage, with
+6 ps to spare. The per-clock slack of the netlist before buffering is set by
+unbuffered nets of high fan-out, which layout buffers.
 
 .. list-table:: Units, measured by ``make synth-units``
    :header-rows: 1
