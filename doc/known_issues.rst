@@ -113,7 +113,9 @@ Targets
        builds of the top-level testbench. It stays well inside the two-hour
        limit.
    * - 480 MHz
-     - The block meets by 4 ps on the layout estimate (``make synth``). The
+     - The block meets by 6 ps on the synthesis estimate of layout
+       (``make synth``), with the servo, sync unit, DC engine, redundancy
+       manager and DMA not yet in it. The
        scheduler alone misses by 39 ps and the frame builder alone by 56 ps
        on input-to-output paths that a unit run cannot judge, and the return
        processor alone by 61 ps on ``fill_cycle`` to ``drained``

@@ -63,7 +63,7 @@ these and every failing test and unmet target.
 | Timestamp error after calibration, worst | 62.6 ps plus the 8 ns quantization | one 8 ns period | `make test`, `timebase_map` |
 | Main device against the reference, 2,000 servo updates | 1.03 ns RMS, 3.33 ns worst | 10 ns RMS | `make test`, `servo_real` |
 | Time step exactness | 1,000,940 ticks exact against an integer model | exact | `make test`, `timebase_exact` |
-| Block synthesis at the slow corner | see `doc/synthesis.rst` | 480 MHz | `make synth` |
+| Block synthesis at the slow corner | 430,218 cells, 2,083 ps met with 6 ps to spare on the layout estimate, layout not run | 480 MHz | `make synth` |
 
 The sync target at top level, the delay target and the break targets need
 the DC engine and the redundancy manager and are not measured yet.
