@@ -109,9 +109,10 @@ Targets
    * - Breaks
      - Not measured, the redundancy manager is not built.
    * - CI time
-     - ``make ci`` takes longer than the ten-minute aim, mostly in Verilator
-       builds of the top-level testbench. It stays well inside the two-hour
-       limit.
+     - ``.ci/run`` took 17 minutes 41 seconds on 8 cores that were partly
+       busy with other work, against the ten-minute aim. Most of it is the
+       Verilator build of the top-level testbench and the mutant runs. It
+       stays well inside the two-hour limit.
    * - 480 MHz
      - The block meets by 6 ps on the synthesis estimate of layout
        (``make synth``), with the servo, sync unit, DC engine, redundancy
