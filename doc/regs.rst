@@ -211,8 +211,7 @@ The ring status and counters come from the ring as levels and one-cycle
 events (``bdc_ring_status_t``). The registers keep ``RING_INPUT_SWAPS``,
 ``RING_INPUT_CYCLE``, ``RING_FRAMES_LOST``, ``RING_NOT_LAUNCHED`` and
 ``RING_DROPPED`` from those events, so a clear and an event in the same cycle
-leave a count of one. Until the tag tracker, image memory, return processor
-and redundancy manager join the ring, only ``RUNNING`` (set by the first build
-request after ``ENABLE``) and ``RING_CYCLE`` carry ring state, and the other
-status fields and counters stay zero. ``RING_OUTPUT_COMMIT`` is passed to the
-ring as a pulse.
+leave a count of one. ``RUNNING`` is set by the first build request after
+``ENABLE``. The redundancy manager has not joined the ring, so the mode and
+break position fields stay zero. ``RING_OUTPUT_COMMIT`` is passed to the ring
+as a pulse.
