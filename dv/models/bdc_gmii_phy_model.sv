@@ -228,20 +228,55 @@ module bdc_gmii_phy_model #(
   // transmit stream of the block
   bdc_model_gmii_rx decoder = new(PORT);
 
+  // transmit resets applied by the test, and the frames they cut
+  realtime     tx_resets[$];
+  int unsigned frames_cut_by_reset;
+  bit          tx_active;
+  realtime     tx_start;
+  realtime     tx_last;
+
+  function automatic void note_tx_reset(realtime at);
+    tx_resets.push_back(at);
+  endfunction
+
+  // started and sent its last byte before a noted reset, and ended on the
+  // first edge after it
+  function automatic bit cut_by_reset(realtime finish);
+    foreach (tx_resets[i])
+      if (tx_start < tx_resets[i] && tx_last < tx_resets[i] && finish >= tx_resets[i]
+          && finish - tx_resets[i] <= GMII_PERIOD)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
   always @(posedge tx_clk) begin
     bdc_model_frame frame;
     frame = decoder.step(tx_en, tx_er, txd, $realtime);
-    if (frame != null) check_captured(frame);
+    if (frame != null) check_captured(frame, cut_by_reset($realtime));
+    if (tx_en === 1'b1) begin
+      if (!tx_active) tx_start = $realtime;
+      tx_last = $realtime;
+    end
+    tx_active = tx_en === 1'b1;
   end
 
-  function automatic void check_captured(bdc_model_frame frame);
+  function automatic void check_captured(bdc_model_frame frame, bit cut);
     string problem;
+    bit short_gap;
+    short_gap = frame.gap_bytes >= 0 && frame.gap_bytes < IFG_BYTES;
     problem = "";
     if (frame.preamble_error) problem = "preamble or SFD";
-    else if (frame.gap_bytes >= 0 && frame.gap_bytes < IFG_BYTES) problem = $sformatf("gap of %0d bytes", frame.gap_bytes);
+    else if (short_gap) problem = $sformatf("gap of %0d bytes", frame.gap_bytes);
     else if (!frame.rx_error && !frame.fcs_ok) problem = "FCS";
     else if (!frame.rx_error && frame.wire_bytes() < MIN_FRAME_BYTES + FCS_BYTES) problem = "runt";
     else if (!frame.rx_error && frame.wire_bytes() > MAX_FRAME_BYTES + FCS_BYTES) problem = "oversize";
+
+    // a cut can spoil the preamble, the FCS or the length, never the gap
+    if (cut && problem != "" && !short_gap && problem != "oversize") begin
+      frames_cut_by_reset++;
+      problem = "";
+    end
+
     if (problem != "") begin
       violations++;
       if (strict) $error("bdc_gmii_phy_model %0d: transmit frame at %0t fails %s", PORT, frame.sfd_time, problem);

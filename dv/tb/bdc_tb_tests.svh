@@ -675,6 +675,9 @@ task automatic test_resets();
   int unsigned span[RINGS];
   logic [31:0] value;
   bit framed;
+  logic [PORTS-1:0] in_progress;
+  int unsigned cut_before[PORTS];
+  int unsigned cut_after[PORTS];
   reset_all();
   build_ring(0, 8, 16);
   build_ring(1, 8, 16);
@@ -696,8 +699,13 @@ task automatic test_resets();
 
   // transmit reset across the launch of slot 1 of cycle 3
   wait_system(model.rings[0].boundary(3) + 2_500);
-  u_ring0.u_phy_p.strict = 1'b0;
-  u_ring1.u_phy_p.strict = 1'b0;
+  in_progress = gmii_tx_en;
+  cut_before = '{u_ring0.u_phy_p.frames_cut_by_reset, u_ring0.u_phy_s.frames_cut_by_reset,
+                 u_ring1.u_phy_p.frames_cut_by_reset, u_ring1.u_phy_s.frames_cut_by_reset};
+  u_ring0.u_phy_p.note_tx_reset($realtime);
+  u_ring0.u_phy_s.note_tx_reset($realtime);
+  u_ring1.u_phy_p.note_tx_reset($realtime);
+  u_ring1.u_phy_s.note_tx_reset($realtime);
   gmii_tx_rst_n = 1'b0;
   #1000.0;
   gmii_tx_rst_n = 1'b1;
@@ -707,8 +715,14 @@ task automatic test_resets();
   #2100.0;
   reg_read(16'h0014, value);
   check(value[8] === 1'b1, "TX_READY clear 2.1 us after the transmit reset");
-  u_ring0.u_phy_p.strict = 1'b1;
-  u_ring1.u_phy_p.strict = 1'b1;
+
+  // every port sending at the reset loses exactly that frame
+  cut_after = '{u_ring0.u_phy_p.frames_cut_by_reset, u_ring0.u_phy_s.frames_cut_by_reset,
+                u_ring1.u_phy_p.frames_cut_by_reset, u_ring1.u_phy_s.frames_cut_by_reset};
+  for (int unsigned p = 0; p < PORTS; p++)
+    check(cut_after[p] - cut_before[p] == int'(in_progress[p] === 1'b1), $sformatf(
+          "port %0d: %0d frames cut by the transmit reset, %0d in progress at it", p,
+          cut_after[p] - cut_before[p], in_progress[p] === 1'b1));
 
   // each receiver alone, S across the return of slot 1, P with nothing on it
   receive_reset(1, model.rings[0].boundary(5) + 3_500);
