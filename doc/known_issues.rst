@@ -81,12 +81,11 @@ Failing tests
        copies are dropped on a full buffer. Not yet traced to the design or
        the test.
    * - ``top_resets``
-     - The PHY model stops on the frame that a transmit reset cuts on the wire,
-       which the specification allows. The test does not yet expect it.
-   * - ``top_cyclic`` and ``top_random``, seed 2 under Verilator
-     - From a random start state the AXI models see a ready or response valid
-       high before the first core edge of the reset. The other seeds and the
-       four-state runs pass.
+     - A core reset cuts a transmit frame by dropping ``gmii_tx_en`` without
+       the byte with ``gmii_tx_er`` high that "Interface", section GMII
+       transmit, asks for. The test's transmit reset falls between frames on
+       seed 1, so the path for a frame cut by a transmit reset is not yet
+       exercised.
 
 Targets
 -------
@@ -138,8 +137,9 @@ Weaknesses
    * - MAC
      - A received frame that finds the receive FIFO full from its first word
        to its end is dropped without trace. A transmit reset cuts the frame on
-       the wire without an error byte, and the gap is not kept after it. A
-       receive reset shorter than a core cycle can be missed.
+       the wire, as specified, and the gap is not kept after it. A core reset
+       cuts a frame without the error byte (see ``top_resets``). A receive
+       reset shorter than a core cycle can be missed.
    * - Transmit mux
      - A frame requested before a transmit reset is never launched, even when
        its launch falls well after the release, because its count would need
