@@ -105,13 +105,15 @@ module bdc_axi_master_bfm #(
 
   // readies and response valids low in reset, checked from the second edge
   // of the first reset because flops keep their start state until the first
-  bit reset_seen = 1'b0;
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
 
   always @(posedge clk) begin
     if (reset_seen && rst_n === 1'b0
         && (awready === 1'b1 || wready === 1'b1 || arready === 1'b1 || bvalid === 1'b1 || rvalid === 1'b1))
       fail("ready or response valid high in reset");
-    if (rst_n === 1'b0) reset_seen = 1'b1;
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
   end
 
   // a reset drops every burst in progress, and the tasks waiting on them return

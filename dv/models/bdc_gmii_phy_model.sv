@@ -254,10 +254,10 @@ module bdc_gmii_phy_model #(
     frame = decoder.step(tx_en, tx_er, txd, $realtime);
     if (frame != null) check_captured(frame, cut_by_reset($realtime));
     if (tx_en === 1'b1) begin
-      if (!tx_active) tx_start = $realtime;
-      tx_last = $realtime;
+      if (!tx_active) tx_start <= $realtime;
+      tx_last <= $realtime;
     end
-    tx_active = tx_en === 1'b1;
+    tx_active <= tx_en === 1'b1;
   end
 
   function automatic void check_captured(bdc_model_frame frame, bit cut);
