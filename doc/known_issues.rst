@@ -108,10 +108,11 @@ Targets
    * - Breaks
      - Not measured, the redundancy manager is not built.
    * - CI time
-     - ``.ci/run`` took 17 minutes 41 seconds on 8 cores that were partly
-       busy with other work, against the ten-minute aim. Most of it is the
-       Verilator build of the top-level testbench and the mutant runs. It
-       stays well inside the two-hour limit.
+     - ``.ci/run`` took 27 minutes 50 seconds on 8 cores for a clean clone
+       of the final tree (an earlier run on a partly loaded machine took
+       17 minutes 41 seconds), against the ten-minute aim. Most of it is the
+       Verilator builds of the top-level testbench and of the top for the
+       register mutants. It stays well inside the two-hour limit.
    * - 480 MHz
      - The block meets by 6 ps on the synthesis estimate of layout
        (``make synth``), with the servo, sync unit, DC engine, redundancy
