@@ -35,6 +35,11 @@ UNIT_FILES = {
     "image_mem": ["rtl/ring/bdc_image_mem.sv", "rtl/ring/bdc_image_banks.sv"],
     "return_proc": ["rtl/ring/bdc_return_*.sv"],
     "tag_tracker": ["rtl/ring/bdc_tag_*.sv"],
+    "sync_io": [
+        "rtl/time/bdc_sync_io.sv",
+        "rtl/time/bdc_sync_pulse.sv",
+        "rtl/time/bdc_sync_latch.sv",
+    ],
 }
 
 
