@@ -104,7 +104,6 @@ module bdc_regs #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // AXI4-Lite channels, one write and one read at a time
 
   logic        aw_taken_q;
@@ -159,7 +158,6 @@ module bdc_regs #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // access engine: pick, decode, execute in one group, respond
 
   typedef enum logic [1:0] {
@@ -308,7 +306,6 @@ module bdc_regs #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // groups
 
   logic [PORTS-1:0] link_down;

@@ -103,7 +103,6 @@ module bdc_frame_builder #(
     logic [COPIES-1:0]     copies;
   } record_t;
 
-  // ---------------------------------------------------------------------
   // tag allocation and slot read
 
   typedef enum logic [1:0] {
@@ -255,7 +254,6 @@ module bdc_frame_builder #(
       .count    ()               // fill level unused
   );
 
-  // ---------------------------------------------------------------------
   // descriptor fetch
 
   logic                           fetch_busy_q;
@@ -337,7 +335,6 @@ module bdc_frame_builder #(
       .count    (desc_count)
   );
 
-  // ---------------------------------------------------------------------
   // image line requests
 
   logic                            request_busy_q;
@@ -426,7 +423,6 @@ module bdc_frame_builder #(
       .count    (line_count)
   );
 
-  // ---------------------------------------------------------------------
   // frame generator
 
   typedef enum logic [3:0] {
@@ -761,7 +757,6 @@ module bdc_frame_builder #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // word packer and frame memory
 
   logic [                 23:0] residue_q;
@@ -881,7 +876,6 @@ module bdc_frame_builder #(
       .wdata(memory_write_data)
   );
 
-  // ---------------------------------------------------------------------
   // launches, reports and release
 
   launch_t                               launch_in;

@@ -38,7 +38,6 @@ module bdc_return_image #(
     logic                  merge;
   } op_t;
 
-  // ---------------------------------------------------------------------
   // line assembly
 
   logic                   held_q;
@@ -164,7 +163,6 @@ module bdc_return_image #(
       .count    ()
   );
 
-  // ---------------------------------------------------------------------
   // issue, with a read before every merged line
 
   op_t                          pending_q       [PENDING];

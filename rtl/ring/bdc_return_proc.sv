@@ -148,7 +148,6 @@ module bdc_return_proc #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // ---------------------------------------------------------------------
   // the fill cycle is taken through a register, which keeps it off the output paths
 
   logic [CYCLE_W-1:0] fill_q;
@@ -164,7 +163,6 @@ module bdc_return_proc #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // queue heads and holds
 
   logic     [      Queues-1:0] head_valid;
@@ -216,7 +214,6 @@ module bdc_return_proc #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // header stage: the first six words of the picked head
 
   logic                  header_busy_q;
@@ -258,7 +255,6 @@ module bdc_return_proc #(
       header_copy.cycle, fill_q[WIRE_CYCLE_W-1:0]
   );
 
-  // ---------------------------------------------------------------------
   // read ports: the stream feed first, then the header stage
 
   logic                          feed_active_q;
@@ -351,7 +347,6 @@ module bdc_return_proc #(
 
   assign feed_grant = |(feed_wants & ~header_owns & read_ready);
 
-  // ---------------------------------------------------------------------
   // header stage control
 
   logic header_drop;
@@ -399,7 +394,6 @@ module bdc_return_proc #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // per-tag flags kept between the copies of a frame
 
   localparam int unsigned Tags = Cfg.tags;
@@ -432,7 +426,6 @@ module bdc_return_proc #(
       .wdata(store_wdata)
   );
 
-  // ---------------------------------------------------------------------
   // check stage: stream the copy into the image, or pass it whole
 
   logic                frame_valid_q;
@@ -680,7 +673,6 @@ module bdc_return_proc #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // table port: descriptors of the stream, the slot of the check, retirements
 
   logic                  retire_table_valid;
@@ -744,7 +736,6 @@ module bdc_return_proc #(
 
   assign stream_desc_data_valid = table_data_valid && table_owner_q[0];
 
-  // ---------------------------------------------------------------------
   // retirements: status words, and zero bytes for lost frames
 
   logic                          retire_chunk_valid;
@@ -818,7 +809,6 @@ module bdc_return_proc #(
       .idle            (retire_idle)
   );
 
-  // ---------------------------------------------------------------------
   // image writes: the stream first, zero bytes in its gaps
 
   logic              image_chunk_valid;
@@ -862,7 +852,6 @@ module bdc_return_proc #(
       .idle           (image_idle)
   );
 
-  // ---------------------------------------------------------------------
   // lookup stage
   //
   // A lookup goes out only when the check stage is empty or hands its copy
@@ -971,7 +960,6 @@ module bdc_return_proc #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // outcome of the copy in check
 
   logic fault_structure_q;
@@ -997,7 +985,6 @@ module bdc_return_proc #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // update stage: one update per lookup, in lookup order
 
   typedef struct packed {
@@ -1073,7 +1060,6 @@ module bdc_return_proc #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // reports: events one a cycle, records, drops and hop counts
 
   localparam int unsigned EventWrongPort = 0;
@@ -1156,7 +1142,6 @@ module bdc_return_proc #(
   assign error_valid[1]  = retire_error_valid;
   assign error_record[1] = retire_error;
 
-  // ---------------------------------------------------------------------
   // in use, and nothing of the fill cycle left
 
   always_comb begin

@@ -114,12 +114,10 @@ module bdc_return_retire #(
     return {cycle, slot};
   endfunction
 
-  // ---------------------------------------------------------------------
   // tags flagged by a full buffer, until they retire
 
   logic     [               Tags-1:0] flagged_q;
 
-  // ---------------------------------------------------------------------
   // intake: the fill cycle now, later cycles into the pending table
 
   logic                               job_in_ready;
@@ -293,7 +291,6 @@ module bdc_return_retire #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // jobs: status word, then zero bytes over every input area of the slot
 
   logic                          job_valid;
@@ -401,7 +398,6 @@ module bdc_return_retire #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // records
 
   always_ff @(posedge clk or negedge rst_n) begin

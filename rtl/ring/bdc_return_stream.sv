@@ -80,7 +80,6 @@ module bdc_return_stream #(
     return command == CMD_POS_RD || command == CMD_POS_WR || command == CMD_POS_RW;
   endfunction
 
-  // ---------------------------------------------------------------------
   // frame context
 
   logic                   active_q;
@@ -99,7 +98,6 @@ module bdc_return_stream #(
 
   assign start_ready = !active_q;
 
-  // ---------------------------------------------------------------------
   // descriptor fetch, two datagrams ahead
 
   logic      [             DESC_W:0] fetched_q;
@@ -159,7 +157,6 @@ module bdc_return_stream #(
     loaded.store_address = fetch_address_q;
   end
 
-  // ---------------------------------------------------------------------
   // byte lanes of one word
 
   position_t                  lane_position      [WORD_BYTES];
@@ -252,7 +249,6 @@ module bdc_return_stream #(
     input_chunk.merge = !current_q.overwrite;
   end
 
-  // ---------------------------------------------------------------------
   // word acceptance and chunk output
 
   logic               wkc_pending_q;
@@ -296,7 +292,6 @@ module bdc_return_stream #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // first-copy WKC of every descriptor, for the second copy's sum
 
   logic store_write;
@@ -317,7 +312,6 @@ module bdc_return_stream #(
       .wdata(wkc_written)
   );
 
-  // ---------------------------------------------------------------------
   // state
 
   logic frame_done;

@@ -97,7 +97,6 @@ module bdc_rx_buffer #(
     return pointer_t'(rounded >> 2) + pointer_t'(HeaderWords);
   endfunction
 
-  // ---------------------------------------------------------------------
   // write side
 
   logic                         ready_q;
@@ -292,7 +291,6 @@ module bdc_rx_buffer #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // drop reports
 
   logic            full_push;
@@ -364,7 +362,6 @@ module bdc_rx_buffer #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // read side
 
   logic     [             1:0] main_step_q;

@@ -87,7 +87,6 @@ module bdc_sched #(
   assign edit_bank = 1'b0;
   assign run_bank  = 1'b0;
 
-  // ---------------------------------------------------------------------
   // table copies
 
   // Each reader has its own copy of the arrays, all written together, so
@@ -233,7 +232,6 @@ module bdc_sched #(
   assign table_rsp_valid = register_data_pending_q;
   assign table_rsp = shared_data;
 
-  // ---------------------------------------------------------------------
   // run control
 
   typedef enum logic [1:0] {
@@ -321,7 +319,6 @@ module bdc_sched #(
   assign running = enable_q && (run_q == RUN_START || run_q == RUN_ACTIVE);
   assign cursor_start = enable_q && run_q == RUN_START;
 
-  // ---------------------------------------------------------------------
   // fast and slow lists
 
   logic               fast_valid;
@@ -412,7 +409,6 @@ module bdc_sched #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // merge in launch order
 
   typedef struct packed {
@@ -524,7 +520,6 @@ module bdc_sched #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // lead point
 
   logic lead_valid_q;
@@ -561,7 +556,6 @@ module bdc_sched #(
   assign fire = running && lead_reached && swap_allowed &&
       (!fire_build || (pending_room && launch_room));
 
-  // ---------------------------------------------------------------------
   // transmit count and build request
 
   logic                               pending_in_ready;
@@ -660,7 +654,6 @@ module bdc_sched #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // cycle events
 
   // An unmapped launch never reaches the builder, so it resolves here.
@@ -764,7 +757,6 @@ module bdc_sched #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // next cyclic launch per port
 
   logic [COPIES-1:0] launch_queue_ready;

@@ -108,7 +108,6 @@ module bdc_tag_tracker #(
     return tag[TagWidth-1:0];
   endfunction
 
-  // ---------------------------------------------------------------------
   // record array, one read and one write port
 
   logic                 read_enable;
@@ -132,7 +131,6 @@ module bdc_tag_tracker #(
       .wdata(write_word)
   );
 
-  // ---------------------------------------------------------------------
   // clear after reset
 
   logic [TagWidth:0] clear_index_q;
@@ -153,7 +151,6 @@ module bdc_tag_tracker #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // retirements and the free list
 
   logic                                  retire_push;
@@ -221,7 +218,6 @@ module bdc_tag_tracker #(
 
   assign tags_free = free_count;
 
-  // ---------------------------------------------------------------------
   // deadline queues
 
   logic                     push_valid  [Queues];
@@ -261,7 +257,6 @@ module bdc_tag_tracker #(
     else if (serial_take) serial_q <= serial_q + 1'b1;
   end
 
-  // ---------------------------------------------------------------------
   // owners of a record between its read and its write
 
   owned_t             owned_q         [2];
@@ -280,7 +275,6 @@ module bdc_tag_tracker #(
     return valid && owner == tag;
   endfunction
 
-  // ---------------------------------------------------------------------
   // read port: lookup, then deadline check, then launch report
 
   logic                  lookup_fire;
@@ -412,7 +406,6 @@ module bdc_tag_tracker #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // lookup and update
 
   logic                capture_lookup_q;
@@ -510,7 +503,6 @@ module bdc_tag_tracker #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // launch reports
 
   logic              report_capture_q;
@@ -568,7 +560,6 @@ module bdc_tag_tracker #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // deadline check
 
   logic                    deadline_capture_q;
@@ -651,7 +642,6 @@ module bdc_tag_tracker #(
         (deadline_stale || deadline_due);
   end
 
-  // ---------------------------------------------------------------------
   // allocation
 
   logic                        alloc_busy_q;
@@ -720,7 +710,6 @@ module bdc_tag_tracker #(
   assign alloc_rsp = alloc_rsp_q;
   assign free_pop = alloc_rsp_valid_q && alloc_rsp_q.ok;
 
-  // ---------------------------------------------------------------------
   // write port: update, then deadline, then report, then allocation
 
   logic deadline_retire;
@@ -802,7 +791,6 @@ module bdc_tag_tracker #(
     if (alloc_full) deadlines_full = 1'b1;
   end
 
-  // ---------------------------------------------------------------------
   // counts and cycles
 
   logic alloc_request_cyclic;

@@ -86,7 +86,6 @@ module bdc_tx_mux #(
     return {padded + LEN_W'(FCS_BYTES + PREAMBLE_BYTES + IFG_BYTES), 3'b000};
   endfunction
 
-  // ---------------------------------------------------------------------
   // frame stream
 
   logic                             active_q;
@@ -244,7 +243,6 @@ module bdc_tx_mux #(
 
   assign mac_valid = out_valid && tx_domain_ready;
 
-  // ---------------------------------------------------------------------
   // reports
 
   always_comb begin
@@ -376,7 +374,6 @@ module bdc_tx_mux #(
     report.no_tag = 1'b0;
   end
 
-  // ---------------------------------------------------------------------
   // busy-until time
 
   logic [     NS_W-1:0] busy_q;
@@ -434,7 +431,6 @@ module bdc_tx_mux #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // acyclic gate
 
   // The times are taken relative to now, so each stage holds one 32-bit

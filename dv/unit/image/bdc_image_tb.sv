@@ -264,7 +264,6 @@ module bdc_image_tb;
     );
   end
 
-  // ---------------------------------------------------------------------
   // reference model of the images, from the interface specification
 
   byte unsigned        out_back         [Rings] [ImageBytes];
@@ -353,7 +352,6 @@ module bdc_image_tb;
     end
   endtask
 
-  // ---------------------------------------------------------------------
   // stimulus queues and counters
 
   burst_t         aw_queue             [    $];
@@ -407,7 +405,6 @@ module bdc_image_tb;
   longint         release_edges;
   bit             first_accept_seen;
 
-  // ---------------------------------------------------------------------
   // burst generation
 
   function automatic burst_t make_burst(input bit is_write, input int ring, input int region,
@@ -487,7 +484,6 @@ module bdc_image_tb;
     return 4;
   endfunction
 
-  // ---------------------------------------------------------------------
   // checks at a swap
 
   task automatic output_swapped(input int r);
@@ -521,7 +517,6 @@ module bdc_image_tb;
     in_due[r] = 0;
   endtask
 
-  // ---------------------------------------------------------------------
   // reset: everything idle, every ready low
 
   task automatic drive_idle();
@@ -566,13 +561,11 @@ module bdc_image_tb;
     model_reset();
   endtask
 
-  // ---------------------------------------------------------------------
   // one block drives, checks and updates the model at every edge, so
   // the order of events in a cycle is fixed
 
   `include "bdc_image_tb_cycle.svh"
 
-  // ---------------------------------------------------------------------
   // test sequences
 
   `include "bdc_image_tb_tests.svh"

@@ -32,7 +32,6 @@ module bdc_return_proc_tb;
 
   localparam bdc_cfg_t Cfg = test_cfg();
 
-  // ---------------------------------------------------------------------
   // clock, reset, random streams
 
   logic          clk;
@@ -68,7 +67,6 @@ module bdc_return_proc_tb;
     $display("ERROR cycle %0d: %s", cycle_count, message);
   endfunction
 
-  // ---------------------------------------------------------------------
   // receive buffers and the return processor
 
   logic                               mac_valid       [COPIES];
@@ -263,7 +261,6 @@ module bdc_return_proc_tb;
     dc_ready <= random_below(model_state, 3) != 0;
   end
 
-  // ---------------------------------------------------------------------
   // frames and copies
 
   typedef enum int {

@@ -18,7 +18,6 @@ function automatic bit is_position(bdc_cmd_e command);
   return command inside {CMD_POS_RD, CMD_POS_WR, CMD_POS_RW};
 endfunction
 
-// ---------------------------------------------------------------------
 // table: slot s owns descriptors 4s to 4s+3 and an area of 64 bytes each
 
 function automatic void setup_table();
@@ -64,7 +63,6 @@ function automatic int datagrams_of(int slot);
   return slot_table[slot].desc_count;
 endfunction
 
-// ---------------------------------------------------------------------
 // copies as the nodes return them
 
 function automatic void build_bytes(tb_copy c, tb_frame f);
@@ -151,7 +149,6 @@ function automatic void expect_copy_events(tb_copy c, bit final_copy, bit short)
   end
 endfunction
 
-// ---------------------------------------------------------------------
 // MAC drivers, one per port, each with its own queue of copies
 
 tb_copy send_queue[COPIES][$];
@@ -206,7 +203,6 @@ initial begin
 end
 
 
-// ---------------------------------------------------------------------
 // records and events seen
 
 always @(posedge clk) begin
@@ -246,7 +242,6 @@ function automatic void buffer_full_seen(int tag);
   fail($sformatf("buffer full record for tag %0d, which no frame expected", tag));
 endfunction
 
-// ---------------------------------------------------------------------
 // expected image and status at the completion of a cycle
 
 function automatic void expect_frame(tb_frame f);

@@ -1,7 +1,6 @@
 // Behavioural tag tracker, frame table and input image, written from
 // "Interface" and the contract in "Receive path".
 
-// ---------------------------------------------------------------------
 // frame table, bank 0 only, one cycle after each accepted read
 
 bdc_slot_t slot_table[SlotsUsed];
@@ -23,7 +22,6 @@ always @(posedge clk) begin
   table_read_ready <= random_below(model_state, 4) != 0;
 end
 
-// ---------------------------------------------------------------------
 // input image back bank and status words
 
 byte unsigned image_mem[ImageBytes];
@@ -67,7 +65,6 @@ always @(posedge clk) begin
   status_ready <= random_below(model_state, 3) != 0;
 end
 
-// ---------------------------------------------------------------------
 // tag tracker
 
 typedef struct {

@@ -223,7 +223,6 @@ function automatic tb_copy late_copy(tb_frame f);
   return c;
 endfunction
 
-// ---------------------------------------------------------------------
 // one cycle at a time: every copy sent, the second copies after the first
 // copy of their frame has been taken, deadlines once nothing else can come
 
@@ -320,7 +319,6 @@ task automatic wait_cycle(longint cycle);
   while (fill <= cycle) @(negedge clk);
 endtask
 
-// ---------------------------------------------------------------------
 // a DC engine frame is passed whole to its port and retires through its update
 
 task automatic run_dc();
@@ -352,7 +350,6 @@ task automatic run_dc();
   while (dc_retired == retired_before || dc_expected.size() > 0) @(negedge clk);
 endtask
 
-// ---------------------------------------------------------------------
 // a later cycle's copies wait at the head of S while P completes the cycle
 
 task automatic run_hold();
@@ -391,7 +388,6 @@ task automatic run_hold();
   wait_cycle(cycle + 1);
 endtask
 
-// ---------------------------------------------------------------------
 // the forwarded queue is served while the main head of S waits (C5)
 
 task automatic run_forwarded();
@@ -422,7 +418,6 @@ task automatic run_forwarded();
   wait_cycle(cycle + 1);
 endtask
 
-// ---------------------------------------------------------------------
 // held copies of later cycles fill the buffer of S until one is dropped
 
 task automatic run_full();
@@ -493,7 +488,6 @@ function automatic void settle_full_drops();
   end
 endfunction
 
-// ---------------------------------------------------------------------
 // reset with copies in flight, then a retirement and a word offered at once
 
 task automatic run_reset();
@@ -570,7 +564,6 @@ task automatic run_reset();
   second.delete();
 endtask
 
-// ---------------------------------------------------------------------
 
 function automatic void check_records();
   int unmatched[$];

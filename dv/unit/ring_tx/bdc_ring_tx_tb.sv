@@ -23,7 +23,6 @@ module bdc_ring_tx_tb;
   localparam int unsigned GateLatency = 5;
   localparam int unsigned GateUpdateCycles = 4;
 
-  // ---------------------------------------------------------------------
   // clock, reset and system time
 
   logic          clk;
@@ -62,7 +61,6 @@ module bdc_ring_tx_tb;
     $display("FAIL %0t cycle %0d: %s", $time, cycle_count, message);
   endtask
 
-  // ---------------------------------------------------------------------
   // design
 
   bdc_ring_ctrl_t                             ctrl;
@@ -265,7 +263,6 @@ module bdc_ring_tx_tb;
     );
   end
 
-  // ---------------------------------------------------------------------
   // table and image models
 
   bdc_slot_t       slot_model         [      Cfg.slots];
@@ -479,7 +476,6 @@ module bdc_ring_tx_tb;
     end
   end
 
-  // ---------------------------------------------------------------------
   // expected schedule
 
   typedef struct {
@@ -560,7 +556,6 @@ module bdc_ring_tx_tb;
     tx_map.skew <= '0;
   end
 
-  // ---------------------------------------------------------------------
   // build requests and cycle events
 
   longint       requests_seen;
@@ -675,7 +670,6 @@ module bdc_ring_tx_tb;
     end
   end
 
-  // ---------------------------------------------------------------------
   // tag tracker model
 
   typedef struct {
@@ -855,7 +849,6 @@ module bdc_ring_tx_tb;
     end
   end
 
-  // ---------------------------------------------------------------------
   // output image, in-order responses with random latency and backpressure
 
   typedef struct {
@@ -893,7 +886,6 @@ module bdc_ring_tx_tb;
     end
   end
 
-  // ---------------------------------------------------------------------
   // MAC models and the independent frame model
 
   function automatic void model_frame(int tag, bit copy, ref logic [7:0] bytes[$]);
@@ -1061,7 +1053,6 @@ module bdc_ring_tx_tb;
     end
   end
 
-  // ---------------------------------------------------------------------
   // acyclic gate
 
   longint busy_model[COPIES];
@@ -1193,7 +1184,6 @@ module bdc_ring_tx_tb;
     end
   end
 
-  // ---------------------------------------------------------------------
   // sequence
 
   task automatic configure();

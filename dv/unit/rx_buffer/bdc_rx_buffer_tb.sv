@@ -26,7 +26,6 @@ module bdc_rx_buffer_tb;
 
   localparam bdc_cfg_t Cfg = test_cfg();
 
-  // ---------------------------------------------------------------------
   // clock, reset, random streams
 
   logic          clk;
@@ -61,7 +60,6 @@ module bdc_rx_buffer_tb;
     $display("ERROR cycle %0d: %s", cycle_count, message);
   endtask
 
-  // ---------------------------------------------------------------------
   // device
 
   logic          [      PORT_W-1:0] port;
@@ -119,7 +117,6 @@ module bdc_rx_buffer_tb;
       .foreign_drop   (foreign_drop)
   );
 
-  // ---------------------------------------------------------------------
   // frames and the model of the buffer
 
   class rx_frame;
@@ -216,7 +213,6 @@ module bdc_rx_buffer_tb;
     return ERR_RX_FCS;
   endfunction
 
-  // ---------------------------------------------------------------------
   // MAC side
 
   // drive at the falling edge, transfer at the rising edge, idle after it
@@ -322,7 +318,6 @@ module bdc_rx_buffer_tb;
     end
   end
 
-  // ---------------------------------------------------------------------
   // read side
 
   semaphore read_lock = new(1);
@@ -469,7 +464,6 @@ module bdc_rx_buffer_tb;
     end
   end
 
-  // ---------------------------------------------------------------------
   // phases
 
   task automatic random_traffic(int unsigned frames, int unsigned gap_limit,

@@ -20,7 +20,6 @@ module bdc_tag_tracker_tb;
   // every frame retires well within the 32 cycles that the tracker counts
   localparam longint CyclePeriodNs = 600;
 
-  // ---------------------------------------------------------------------
   // clock, reset and system time
 
   logic          clk;
@@ -64,7 +63,6 @@ module bdc_tag_tracker_tb;
     $display("FAIL %0t cycle %0d [%s]: %s", $time, cycle_count, phase, message);
   endfunction
 
-  // ---------------------------------------------------------------------
   // design
 
   bdc_ring_ctrl_t                       ctrl;
@@ -140,7 +138,6 @@ module bdc_tag_tracker_tb;
 
   `include "bdc_tag_tracker_tb_model.svh"
 
-  // ---------------------------------------------------------------------
   // scenario settings, changed by the phases
 
   bit          traffic;
@@ -191,7 +188,6 @@ module bdc_tag_tracker_tb;
     same_tag_lookups = 1'b0;
   endtask
 
-  // ---------------------------------------------------------------------
   // stimulus queues
 
   typedef struct {
@@ -319,7 +315,6 @@ module bdc_tag_tracker_tb;
     return 1'b0;
   endfunction
 
-  // ---------------------------------------------------------------------
   // monitor and drivers, one block so that the model sees every handshake of
   // an edge before the drivers move
 
@@ -346,7 +341,6 @@ module bdc_tag_tracker_tb;
         fail("a port is ready before the clear has ended");
       end
 
-      // -------------------------------------------------------------------
       // handshakes of this edge
 
       if (alloc_valid && alloc_ready) begin
@@ -441,7 +435,6 @@ module bdc_tag_tracker_tb;
       if (cycle_count % 32 == 0) model_overdue();
       model_idle_check();
 
-      // -------------------------------------------------------------------
       // drivers
 
       // builder: one allocation at a time, the closed event after the last
