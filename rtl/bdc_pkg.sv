@@ -292,9 +292,11 @@ package bdc_pkg;
     logic [WKC_W-1:0]        expected_wkc;
   } bdc_desc_t;
 
+  // a commit request starts the check of the shadow bank
   typedef enum logic [1:0] {
     TABLE_SLOT = 2'd0,
-    TABLE_DESC = 2'd1
+    TABLE_DESC = 2'd1,
+    TABLE_COMMIT = 2'd2
   } bdc_table_kind_e;
 
   typedef struct packed {
@@ -347,6 +349,10 @@ package bdc_pkg;
     logic                table_busy;
     logic                table_pending;
     logic                table_bank;
+    logic                table_rejected;
+    logic [3:0]          table_reason;
+    logic [31:0]         table_gap;
+    logic                table_event;
     logic                input_swap;
     logic [CYCLE_W-1:0]  input_cycle;
     logic                frame_error;
@@ -461,10 +467,12 @@ package bdc_pkg;
     logic              forwarded;
   } bdc_tag_update_t;
 
+  // no_tag: a cyclic frame refused a tag, retired as not launched; tag and gen are zero
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     logic [GEN_W-1:0] gen;
     logic             lost;
+    logic             no_tag;
     bdc_tag_rec_t     rec;
   } bdc_tag_retire_t;
 
@@ -566,6 +574,102 @@ package bdc_pkg;
     logic [NS_W-1:0]  time_ns;
   } bdc_error_t;
 
+  // block datagrams of the system frame
+  localparam int unsigned TIME_DG_BYTES = 20;
+  localparam int unsigned SOURCE_DG_OFFSET = 22;
+  localparam int unsigned MAIN_DG_OFFSET = 42;
+  localparam int unsigned BLOCK_AREA_BYTES = 256;
+  localparam int unsigned QUEUED_AREA_BYTES = 216;
+  localparam int unsigned DC_QUEUED_BYTES = 160;
+  localparam int unsigned RED_QUEUED_BYTES = 56;
+  localparam int unsigned BLOCK_BYTES_W = 9;
+  // queued datagram sources of the builder, in frame order
+  localparam int unsigned SYS_DC = 0;
+  localparam int unsigned SYS_RED = 1;
+  localparam int unsigned SYS_SOURCES = 2;
+
+  // form of the two time datagrams in one copy, REF_TIME when set, NOP when clear
+  typedef struct packed {
+    logic source;
+    logic main;
+  } bdc_time_form_t;
+
+  // a datagram queued for the next system frame; out_len bytes of output data
+  // follow on the source's data port, and the inputs and WKC go out as zero
+  typedef struct packed {
+    bdc_cmd_e            command;
+    logic [31:0]         address;
+    logic [DG_LEN_W-1:0] out_len;
+    logic [DG_LEN_W-1:0] in_len;
+    logic                last;
+  } bdc_sys_dg_t;
+
+  // what the builder put ahead of slot 0's descriptors, per fast cycle
+  typedef struct packed {
+    logic [CYCLE_W-1:0]       cycle;
+    logic                     time_dgs;
+    logic [BLOCK_BYTES_W-1:0] bytes;
+  } bdc_block_record_t;
+
+  // an acyclic frame offered to the transmit muxes of a ring; its words follow
+  // on the source's word port
+  typedef struct packed {
+    logic [COPIES-1:0] ports;
+    logic [LEN_W-1:0]  bytes;
+    logic [TAG_W-1:0]  tag;
+    logic [GEN_W-1:0]  gen;
+  } bdc_acyclic_req_t;
+
+  // a returned DC engine frame, or the block area of a returned system frame
+  typedef struct packed {
+    logic               port;
+    logic [TAG_W-1:0]   tag;
+    logic [HOP_W-1:0]   hop;
+    logic [COUNT_W-1:0] sfd_count;
+    logic [EPOCH_W-1:0] epoch;
+    logic [CYCLE_W-1:0] cycle;
+    logic               forwarded;
+  } bdc_dc_return_t;
+
+  // path changes from the redundancy manager to the DC engine
+  typedef enum logic [2:0] {
+    PATH_BREAK          = 3'd0,
+    PATH_POSITION       = 3'd1,
+    PATH_CLOSED         = 3'd2,
+    PATH_HEAL_NORMAL    = 3'd3,
+    PATH_HEAL_REVERSED  = 3'd4,
+    PATH_RETURN_PREPARE = 3'd5,
+    PATH_RETURN_DONE    = 3'd6
+  } bdc_path_kind_e;
+
+  typedef struct packed {
+    bdc_path_kind_e    kind;
+    logic [NODE_W-1:0] position;
+  } bdc_path_event_t;
+
+  // DC engine settings, held by the registers; start and stop (ABORT) are pulses
+  typedef struct packed {
+    logic        ref_time;
+    logic [15:0] ref_address;
+    logic [2:0]  log2_rounds;
+    logic [5:0]  log2_baseline;
+    logic        start;
+    logic        stop;
+  } bdc_dc_ctrl_t;
+
+  // DC engine state, to the registers; done_event is the RING_DC cause pulse
+  typedef struct packed {
+    logic [2:0]  state;
+    logic [4:0]  round;
+    logic        done;
+    logic        failed;
+    logic        path_change;
+    logic [3:0]  reason;
+    logic [31:0] ref_delay;
+    logic [31:0] last_segment;
+    logic        done_event;
+  } bdc_dc_status_t;
+
   // sync outputs and latch inputs, bit k = 2r + i for line i of ring r
   localparam int unsigned SYNC_PER_RING = 2;
   localparam int unsigned SYNC_LINES = RINGS * SYNC_PER_RING;
@@ -602,6 +706,89 @@ package bdc_pkg;
     bdc_latch_record_t [SYNC_LINES-1:0] latch;
     logic                               latch_event;
   } bdc_sync_io_status_t;
+
+  // register groups answered outside bdc_regs, one access port each
+  localparam int unsigned REG_EXT_SERVO = 0;
+  localparam int unsigned REG_EXT_SYNC = 1;
+  localparam int unsigned REG_EXT_DMA = 2;
+  localparam int unsigned REG_EXT_RED = 3;  // + ring
+  localparam int unsigned REG_EXT_DC = 5;  // + ring
+  localparam int unsigned REG_EXT_DC_NODE = 7;  // + ring
+  localparam int unsigned REG_EXT_GROUPS = 9;
+  localparam int unsigned REG_EXT_WORD_W = 10;
+
+  // interrupt cause bits of IRQ_STATUS
+  localparam int unsigned IRQ_RING_CYCLE = 0;  // + ring
+  localparam int unsigned IRQ_RING_FRAME_ERROR = 2;
+  localparam int unsigned IRQ_RING_BREAK = 4;
+  localparam int unsigned IRQ_RING_HEALED = 6;
+  localparam int unsigned IRQ_RING_TABLE = 8;
+  localparam int unsigned IRQ_RING_DC = 10;
+  localparam int unsigned IRQ_LINK = 12;
+  localparam int unsigned IRQ_ERROR = 13;
+  localparam int unsigned IRQ_ERROR_OVERFLOW = 14;
+  localparam int unsigned IRQ_DMA_DONE = 15;
+  localparam int unsigned IRQ_DMA_ERROR = 16;
+  localparam int unsigned IRQ_DMA_HALTED = 17;
+  localparam int unsigned IRQ_SERVO_STEP = 18;
+  localparam int unsigned IRQ_SERVO_HOLD = 19;
+  localparam int unsigned IRQ_LATCH = 20;
+  localparam int unsigned IRQ_CAUSES = 21;
+
+  // acyclic DMA
+  localparam int unsigned DMA_SLOT_W = 3;
+  localparam int unsigned DMA_INDEX_W = 16;
+  localparam int unsigned DMA_SLOT_WORD_W = 9;
+  localparam int unsigned DMA_SLOTS_PER_RING = 6;
+
+  // frame at the head of a ring's DMA queue; bytes is 22 + LENGTH, unpadded
+  typedef struct packed {
+    logic [DMA_SLOT_W-1:0]  slot;
+    logic [LEN_W-1:0]       bytes;
+    logic [DMA_INDEX_W-1:0] index;
+  } bdc_dma_frame_t;
+
+  // reserved tag given to a DMA frame at its release
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [GEN_W-1:0] gen;
+  } bdc_dma_tag_t;
+
+  // one 32-bit word of a slot's frame, word 0 at the destination address
+  typedef struct packed {
+    logic [DMA_SLOT_W-1:0]      slot;
+    logic [DMA_SLOT_WORD_W-1:0] word;
+  } bdc_dma_slot_read_t;
+
+  // DMA settings, held by the registers; restart and reset_ring are pulses
+  typedef struct packed {
+    logic                   enable;
+    logic                   halt_on_error;
+    logic                   restart;
+    logic                   reset_ring;
+    logic [63:0]            base;
+    logic [4:0]             log2_entries;
+    logic [DMA_INDEX_W-1:0] tail;
+    logic [31:0]            gate_timeout_ns;
+  } bdc_dma_ctrl_t;
+
+  // DMA state, to the registers; the events are one-cycle pulses
+  typedef struct packed {
+    logic                   running;
+    logic                   halted;
+    logic                   idle;
+    logic [3:0]             reads;
+    logic [3:0]             ring_slots_0;
+    logic [3:0]             ring_slots_1;
+    logic [DMA_INDEX_W-1:0] head;
+    logic [DMA_INDEX_W-1:0] fetch;
+    logic [31:0]            completed;
+    logic [31:0]            failed;
+    logic [DMA_INDEX_W-1:0] error_index;
+    logic                   done_event;
+    logic                   error_event;
+    logic                   halted_event;
+  } bdc_dma_status_t;
 
   /* verilator lint_on UNUSEDPARAM */
 
