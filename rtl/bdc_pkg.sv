@@ -389,6 +389,14 @@ package bdc_pkg;
     logic [NS_W-1:0]    launch_ns;
   } bdc_launch_t;
 
+  // where a transmit mux takes a frame from
+  typedef enum logic [1:0] {
+    SOURCE_CYCLIC  = 2'd0,
+    SOURCE_FORWARD = 2'd1,
+    SOURCE_DC      = 2'd2,
+    SOURCE_DMA     = 2'd3
+  } bdc_tx_source_e;
+
   // transmit mux to tracker, return processor and dc engine, one per copy
   typedef struct packed {
     logic [TAG_W-1:0]   tag;
@@ -401,6 +409,7 @@ package bdc_pkg;
     logic [SLOT_W-1:0]  slot;
     logic [CYCLE_W-1:0] cycle;
     logic               no_tag;
+    bdc_tx_source_e     source;
   } bdc_launch_report_t;
 
   // scheduler cycle events
@@ -530,12 +539,62 @@ package bdc_pkg;
     EVENT_WKC_SHORT   = 3'd6
   } bdc_event_kind_e;
 
+  // copy is the copy bit of the frame, port the port it arrived on
   typedef struct packed {
     bdc_event_kind_e   kind;
     logic              copy;
+    logic              port;
     logic [TAG_W-1:0]  tag;
     logic [HOP_W-1:0]  hop;
   } bdc_event_t;
+
+  typedef enum logic [1:0] {
+    MODE_NORMAL   = 2'd0,
+    MODE_BROKEN   = 2'd1,
+    MODE_REVERSED = 2'd2
+  } bdc_ring_mode_e;
+
+  // redundancy state of a ring; open is effective link and open, P then S
+  typedef struct packed {
+    bdc_ring_mode_e    mode;
+    logic [COPIES-1:0] open;
+    logic              detect;
+    logic              closed;
+    logic              position_valid;
+    logic [NODE_W-1:0] position;
+  } bdc_red_state_t;
+
+  // every copy the return processor accepts; dual when both copies were sent
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic             copy;
+    logic             port;
+    logic [HOP_W-1:0] hop;
+    logic             forwarded;
+    logic             broken;
+    logic             dual;
+    logic             complete;
+  } bdc_copy_seen_t;
+
+  // a caught copy handed to forwarding, valid with its first word; bytes
+  // without FCS, and it leaves by the port other than the one it came back on
+  typedef struct packed {
+    bdc_wire_tag_t      tag;
+    logic [CYCLE_W-1:0] cycle;
+    logic               port;
+    logic [LEN_W-1:0]   bytes;
+    logic               time_dgs;
+  } bdc_catch_t;
+
+  // an acyclic frame committed at the gate of a transmit mux
+  typedef struct packed {
+    bdc_tx_source_e   source;
+    logic [LEN_W-1:0] bytes;
+    logic [TAG_W-1:0] tag;
+    logic [GEN_W-1:0] gen;
+    logic [2:0]       slot;
+    logic             time_dgs;
+  } bdc_acyclic_start_t;
 
   // error log
   typedef enum logic [7:0] {
