@@ -596,6 +596,42 @@ package bdc_pkg;
     logic             time_dgs;
   } bdc_acyclic_start_t;
 
+  // RED_CTRL, and RED_CMD.RETURN as a one-cycle pulse
+  typedef struct packed {
+    logic detect;
+    logic force_broken;
+    logic heal;
+    logic return_cmd;
+  } bdc_red_ctrl_t;
+
+  // RED_STATUS fields, counters and one-cycle event pulses, to the registers
+  typedef struct packed {
+    logic              broken;
+    logic              healing;
+    logic              position_valid;
+    logic              reversed;
+    logic              p_closed;
+    logic              s_closed;
+    logic              closed;
+    logic              returning;
+    logic [NODE_W-1:0] position;
+    logic [6:0]        events;
+    logic [31:0]       breaks;
+    logic [31:0]       heals;
+    logic              break_event;
+    logic              healed;
+  } bdc_red_status_t;
+
+  // path times around segment k from the DC node table, in ns: launch on P to
+  // port 0 of node k, forward time of node k, launch on S to port 1 of node
+  // k+1, return time of node k+1
+  typedef struct packed {
+    logic [31:0] s_p;
+    logic [31:0] f_k;
+    logic [31:0] s_s;
+    logic [31:0] r_k1;
+  } bdc_heal_times_t;
+
   // error log
   typedef enum logic [7:0] {
     ERR_NONE          = 8'h00,
@@ -705,6 +741,25 @@ package bdc_pkg;
     bdc_path_kind_e    kind;
     logic [NODE_W-1:0] position;
   } bdc_path_event_t;
+
+  // DC engine frames, each for up to 16 consecutive nodes
+  localparam int unsigned DC_NODES_PER_FRAME = 16;
+
+  typedef enum logic [2:0] {
+    DC_JOB_LATCH      = 3'd0,
+    DC_JOB_READ_FIRST = 3'd1,
+    DC_JOB_READ_LATCH = 3'd2,
+    DC_JOB_READ_RATE  = 3'd3,
+    DC_JOB_READ_TIME  = 3'd4,
+    DC_JOB_WRITE      = 3'd5
+  } bdc_dc_job_kind_e;
+
+  typedef struct packed {
+    bdc_dc_job_kind_e  kind;
+    logic              port;
+    logic [NODE_W-1:0] first_node;
+    logic [4:0]        count;
+  } bdc_dc_job_t;
 
   // DC engine settings, held by the registers; start and stop (ABORT) are pulses
   typedef struct packed {

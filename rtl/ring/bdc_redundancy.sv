@@ -1,0 +1,486 @@
+module bdc_redundancy #(
+    parameter type ctrl_t = bdc_pkg::bdc_red_ctrl_t,
+    parameter type status_t = bdc_pkg::bdc_red_status_t,
+    parameter type state_t = bdc_pkg::bdc_red_state_t,
+    parameter type event_t = bdc_pkg::bdc_event_t,
+    parameter type seen_t = bdc_pkg::bdc_copy_seen_t,
+    parameter type path_event_t = bdc_pkg::bdc_path_event_t,
+    parameter type heal_times_t = bdc_pkg::bdc_heal_times_t,
+    parameter type sys_dg_t = bdc_pkg::bdc_sys_dg_t,
+    parameter type word_t = bdc_pkg::bdc_word_t,
+    parameter type dc_return_t = bdc_pkg::bdc_dc_return_t,
+    parameter int unsigned EVENT_INPUTS = 4
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+    // ring settings
+    input  logic                                enable,
+    input  logic        [  bdc_pkg::NODE_W-1:0] node_count,
+    input  logic        [    bdc_pkg::NS_W-1:0] now_ns,
+    input  logic        [                 31:0] fast_cycle_ns,
+    input  logic        [                 15:0] ref_address,
+    // registers
+    input  ctrl_t                               ctrl,
+    output status_t                             status,
+    // mode and ports, to the ring's units
+    output state_t                              state,
+    // effective link of P and S
+    input  logic        [  bdc_pkg::COPIES-1:0] link,
+    // break events of the receive buffers, return processor and tracker
+    input  logic        [     EVENT_INPUTS-1:0] event_valid,
+    input  event_t                              event_record       [EVENT_INPUTS],
+    // every accepted copy; its tag and completion are not needed here
+    input  logic                                seen_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  seen_t                               seen,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // launch time of every slot 0 frame, which is its fast-cycle boundary
+    input  logic                                boundary_valid,
+    input  logic        [    bdc_pkg::NS_W-1:0] boundary_ns,
+    // the idle time before the next boundary covers the return to P
+    input  logic                                return_allowed,
+    // DC engine
+    output logic                                path_valid,
+    output path_event_t                         path_event,
+    input  logic                                dc_hold_done,
+    output logic                                heal_query_valid,
+    output logic        [  bdc_pkg::NODE_W-1:0] heal_query_position,
+    input  logic                                heal_answer_valid,
+    input  heal_times_t                         heal_answer,
+    // datagrams of the system frame
+    output logic                                sys_dg_valid,
+    input  logic                                sys_dg_ready,
+    output sys_dg_t                             sys_dg,
+    input  logic                                sys_data_ready,
+    output logic        [  bdc_pkg::WORD_W-1:0] sys_data,
+    input  logic                                sys_return_valid,
+    input  word_t                               sys_return_word,
+    input  dc_return_t                          sys_return_info
+);
+
+  import bdc_pkg::*;
+
+  localparam int unsigned EventKinds = 7;
+  localparam logic [NS_W-1:0] SwitchLead = NS_W'(512);
+
+  // effective link, edges
+
+  logic [COPIES-1:0] link_q;
+  logic [COPIES-1:0] link_fall;
+  logic [COPIES-1:0] link_rise;
+  logic              enable_q;
+  logic              enable_rise;
+
+  assign link_fall   = link_q & ~link;
+  assign link_rise   = ~link_q & link;
+  assign enable_rise = enable && !enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_q   <= '0;
+      enable_q <= 1'b0;
+    end else begin
+      link_q   <= link;
+      enable_q <= enable;
+    end
+  end
+
+  // events seen
+
+  logic [EventKinds-1:0] kinds_seen;
+  logic [EventKinds-1:0] kinds_break;
+  logic                  home_copy;
+  logic                  short_copy;
+  logic                  crossed_copy;
+
+  assign home_copy = seen_valid && !seen.forwarded && seen.port == seen.copy;
+  assign short_copy = seen_valid && !seen.forwarded && seen.hop < HOP_W'(node_count);
+  assign crossed_copy = seen_valid && !seen.forwarded && seen.dual && seen.port != seen.copy &&
+      seen.hop == HOP_W'(node_count);
+
+  // Copies of a frame sent on both ports come back partial by design, so
+  // only those of single launches count as breaks. The return processor's own
+  // wrong-port and short-hop events are shown but decide nothing.
+  always_comb begin
+    kinds_seen  = '0;
+    kinds_break = '0;
+    for (int unsigned i = 0; i < EVENT_INPUTS; i++) begin
+      if (event_valid[i]) begin
+        kinds_seen[event_record[i].kind] = 1'b1;
+        if (event_record[i].kind inside {EVENT_TRUNCATED, EVENT_MISSING, EVENT_WKC_SHORT}) begin
+          kinds_break[event_record[i].kind] = 1'b1;
+        end
+      end
+    end
+    if (link_fall != '0) begin
+      kinds_seen[EVENT_LINK_DOWN]  = 1'b1;
+      kinds_break[EVENT_LINK_DOWN] = 1'b1;
+    end
+    if (link_rise != '0) begin
+      kinds_seen[EVENT_LINK_UP] = 1'b1;
+    end
+    if (home_copy) begin
+      kinds_seen[EVENT_WRONG_PORT] = 1'b1;
+      kinds_break[EVENT_WRONG_PORT] = !seen.dual;
+    end
+    if (short_copy) begin
+      kinds_seen[EVENT_SHORT_HOP] = 1'b1;
+      kinds_break[EVENT_SHORT_HOP] = !seen.dual;
+    end
+  end
+
+  // position from a copy that came home, registered
+
+  logic              position_candidate_q;
+  logic [NODE_W-1:0] position_candidate_q_value;
+  logic [  HOP_W:0] remaining;
+
+  assign remaining = {1'b0, HOP_W'(node_count)} - {1'b0, seen.hop};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      position_candidate_q <= 1'b0;
+      position_candidate_q_value <= '0;
+    end else begin
+      position_candidate_q <= home_copy;
+      if (seen.copy == 1'b0) begin
+        position_candidate_q_value <= (seen.hop > HOP_W'(node_count)) ? node_count :
+            NODE_W'(seen.hop);
+      end else begin
+        position_candidate_q_value <= remaining[HOP_W] ? '0 : NODE_W'(remaining);
+      end
+    end
+  end
+
+  // fast-cycle boundaries
+
+  // A mode change waits for the next boundary and lands 512 ns ahead of it,
+  // which lies between the decision point of the boundary's slot 0 frame and
+  // that of the last frame before it.
+  logic [NS_W-1:0] boundary_q;
+  logic            boundary_known_q;
+  logic [    32:0] switch_low_q;
+  logic [    31:0] switch_high_q;
+  logic [     1:0] switch_stage_q;
+  logic            switch_armed_q;
+  logic            high_past_q;
+  logic            high_equal_q;
+  logic            low_past_q;
+  logic            switch_point;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boundary_q <= '0;
+      boundary_known_q <= 1'b0;
+      switch_low_q <= '0;
+      switch_high_q <= '0;
+      switch_stage_q <= '0;
+      switch_armed_q <= 1'b0;
+      high_past_q <= 1'b0;
+      high_equal_q <= 1'b0;
+      low_past_q <= 1'b0;
+    end else begin
+      switch_stage_q <= {switch_stage_q[0], boundary_valid};
+      if (boundary_valid) begin
+        boundary_q <= boundary_ns;
+        boundary_known_q <= 1'b1;
+        switch_armed_q <= 1'b0;
+        switch_low_q <= {1'b0, boundary_ns[31:0]} - {1'b0, SwitchLead[31:0]};
+      end
+      if (switch_stage_q[0]) begin
+        switch_high_q <= boundary_q[NS_W-1:32] - 32'(switch_low_q[32]);
+      end
+      if (switch_stage_q[1]) begin
+        switch_armed_q <= 1'b1;
+      end
+      high_past_q  <= now_ns[NS_W-1:32] > switch_high_q;
+      high_equal_q <= now_ns[NS_W-1:32] == switch_high_q;
+      low_past_q   <= now_ns[31:0] >= switch_low_q[31:0];
+      if (switch_point) begin
+        switch_armed_q <= 1'b0;
+      end
+      if (!enable) begin
+        boundary_known_q <= 1'b0;
+        switch_armed_q <= 1'b0;
+      end
+    end
+  end
+
+  // The comparison uses the time of two cycles before, so it is taken only
+  // once the stages hold the current switch time.
+  logic [1:0] compare_fresh_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compare_fresh_q <= '0;
+    end else if (boundary_valid || switch_stage_q != '0) begin
+      compare_fresh_q <= '0;
+    end else begin
+      compare_fresh_q <= {compare_fresh_q[0], 1'b1};
+    end
+  end
+
+  assign switch_point = switch_armed_q && compare_fresh_q[1] && !boundary_valid &&
+      (high_past_q || (high_equal_q && low_past_q));
+
+  // mode
+
+  bdc_ring_mode_e    mode_q;
+  logic [COPIES-1:0] open_q;
+  logic              closed_q;
+  logic              position_valid_q;
+  logic [NODE_W-1:0] position_q;
+  logic              returning_q;
+  logic              return_ordered_q;
+  logic              return_held_q;
+  logic [      31:0] breaks_q;
+  logic [      31:0] heals_q;
+  logic              break_pulse;
+  logic              heal_pulse;
+  logic              enter_broken;
+  logic              closed_return;
+  logic              reverse_return;
+  logic              break_seen;
+  logic              healing;
+  logic              heal_switch;
+  bdc_ring_mode_e    heal_mode;
+
+  assign break_seen = kinds_break != '0 && ctrl.detect;
+  assign enter_broken = enable && ((mode_q != MODE_BROKEN || closed_q) && break_seen ||
+      mode_q != MODE_BROKEN && ctrl.force_broken);
+  assign closed_return = mode_q == MODE_BROKEN && closed_q && !ctrl.force_broken && switch_point &&
+      !enter_broken;
+  assign reverse_return = mode_q == MODE_REVERSED && returning_q && return_held_q &&
+      switch_point && (return_ordered_q || return_allowed) && !enter_broken;
+  assign break_pulse = enter_broken;
+  assign heal_pulse = closed_return || (heal_switch && mode_q == MODE_BROKEN && !enter_broken);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q <= MODE_NORMAL;
+      open_q <= '0;
+      closed_q <= 1'b0;
+      position_valid_q <= 1'b0;
+      position_q <= '0;
+      returning_q <= 1'b0;
+      return_ordered_q <= 1'b0;
+      return_held_q <= 1'b0;
+      breaks_q <= '0;
+      heals_q <= '0;
+    end else begin
+      // ports close on a link fall, and open on a rise only outside broken mode
+      open_q <= open_q & ~link_fall;
+      for (int unsigned c = 0; c < COPIES; c++) begin
+        if (link_rise[c] && mode_q != MODE_BROKEN && !enter_broken) begin
+          open_q[c] <= 1'b1;
+        end
+      end
+
+      if (enable_rise) begin
+        mode_q <= MODE_NORMAL;
+        open_q <= link;
+        closed_q <= 1'b0;
+        position_valid_q <= 1'b0;
+        returning_q <= 1'b0;
+        return_ordered_q <= 1'b0;
+        return_held_q <= 1'b0;
+      end else if (enter_broken) begin
+        mode_q <= MODE_BROKEN;
+        closed_q <= 1'b0;
+        position_valid_q <= 1'b0;
+        returning_q <= 1'b0;
+        return_ordered_q <= 1'b0;
+        return_held_q <= 1'b0;
+        breaks_q <= breaks_q + 1'b1;
+      end else if (mode_q == MODE_BROKEN) begin
+        if (crossed_copy) begin
+          closed_q <= 1'b1;
+        end
+        if (position_candidate_q && !closed_q) begin
+          position_valid_q <= 1'b1;
+          position_q <= position_candidate_q_value;
+        end
+        if (closed_return) begin
+          mode_q <= MODE_NORMAL;
+          closed_q <= 1'b0;
+          position_valid_q <= 1'b0;
+          heals_q <= heals_q + 1'b1;
+        end else if (heal_switch) begin
+          mode_q <= heal_mode;
+          open_q <= link;
+          closed_q <= 1'b0;
+          position_valid_q <= 1'b0;
+          heals_q <= heals_q + 1'b1;
+        end
+      end else if (mode_q == MODE_REVERSED) begin
+        if (ctrl.return_cmd || (return_allowed && !returning_q)) begin
+          returning_q <= 1'b1;
+        end
+        if (ctrl.return_cmd) begin
+          return_ordered_q <= 1'b1;
+        end
+        if (returning_q && dc_hold_done) begin
+          return_held_q <= 1'b1;
+        end
+        if (reverse_return) begin
+          mode_q <= MODE_NORMAL;
+          returning_q <= 1'b0;
+          return_ordered_q <= 1'b0;
+          return_held_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // path events for the DC engine, at most one a cycle
+
+  logic        returning_start;
+  logic        position_new;
+  logic        closed_new;
+  logic        heal_decided;
+  logic        heal_reversed;
+
+  assign returning_start = mode_q == MODE_REVERSED && !returning_q && !enter_broken &&
+      (ctrl.return_cmd || return_allowed);
+  assign position_new = mode_q == MODE_BROKEN && !enter_broken && position_candidate_q &&
+      !closed_q && (!position_valid_q || position_q != position_candidate_q_value);
+  assign closed_new = mode_q == MODE_BROKEN && !enter_broken && crossed_copy && !closed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      path_valid <= 1'b0;
+      path_event <= '0;
+    end else begin
+      path_valid <= 1'b1;
+      path_event <= '0;
+      path_event.position <= position_q;
+      if (enter_broken) begin
+        path_event.kind <= PATH_BREAK;
+      end else if (heal_decided) begin
+        path_event.kind <= heal_reversed ? PATH_HEAL_REVERSED : PATH_HEAL_NORMAL;
+      end else if (position_new) begin
+        path_event.kind <= PATH_POSITION;
+        path_event.position <= position_candidate_q_value;
+      end else if (closed_new) begin
+        path_event.kind <= PATH_CLOSED;
+      end else if (returning_start) begin
+        path_event.kind <= PATH_RETURN_PREPARE;
+      end else if (reverse_return) begin
+        path_event.kind <= PATH_RETURN_DONE;
+      end else begin
+        path_valid <= 1'b0;
+      end
+    end
+  end
+
+  // healing
+
+  bdc_redundancy_heal #(
+      .heal_times_t(heal_times_t),
+      .sys_dg_t    (sys_dg_t),
+      .word_t      (word_t),
+      .dc_return_t (dc_return_t)
+  ) u_heal (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .allowed            (ctrl.heal && enable && mode_q == MODE_BROKEN && position_valid_q &&
+                           !closed_q && !enter_broken),
+      .node_count         (node_count),
+      .position           (position_q),
+      .link               (link),
+      .fast_cycle_ns      (fast_cycle_ns),
+      .ref_address        (ref_address),
+      .boundary_valid     (boundary_valid),
+      .switch_point       (switch_point),
+      .boundary_current   (boundary_q),
+      .healing            (healing),
+      .decided            (heal_decided),
+      .decided_reversed   (heal_reversed),
+      .dc_hold_done       (dc_hold_done),
+      .heal_query_valid   (heal_query_valid),
+      .heal_query_position(heal_query_position),
+      .heal_answer_valid  (heal_answer_valid),
+      .heal_answer        (heal_answer),
+      .switch_valid       (heal_switch),
+      .switch_mode        (heal_mode),
+      .sys_dg_valid       (sys_dg_valid),
+      .sys_dg_ready       (sys_dg_ready),
+      .sys_dg             (sys_dg),
+      .sys_data_ready     (sys_data_ready),
+      .sys_data           (sys_data),
+      .sys_return_valid   (sys_return_valid),
+      .sys_return_word    (sys_return_word),
+      .sys_return_info    (sys_return_info)
+  );
+
+  // outputs
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state  <= '0;
+      status <= '0;
+    end else begin
+      state.mode <= mode_q;
+      state.open <= open_q & link;
+      state.detect <= ctrl.detect;
+      state.closed <= closed_q;
+      state.position_valid <= position_valid_q;
+      state.position <= position_q;
+
+      status.broken <= mode_q == MODE_BROKEN;
+      status.healing <= healing;
+      status.position_valid <= position_valid_q;
+      status.reversed <= mode_q == MODE_REVERSED;
+      status.p_closed <= mode_q == MODE_BROKEN && link[0] && !open_q[0];
+      status.s_closed <= mode_q == MODE_BROKEN && link[1] && !open_q[1];
+      status.closed <= closed_q;
+      status.returning <= returning_q;
+      status.position <= position_q;
+      status.events <= kinds_seen;
+      status.breaks <= breaks_q;
+      status.heals <= heals_q;
+      status.break_event <= break_pulse;
+      status.healed <= heal_pulse;
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {event_valid, seen_valid, boundary_valid, link, enable, dc_hold_done, heal_answer_valid}
+  ))
+  else $error("bdc_redundancy: unknown control input");
+
+  assert property (@(posedge clk) disable iff (!rst_n) mode_q inside {MODE_NORMAL, MODE_BROKEN,
+                                                                     MODE_REVERSED})
+  else $error("bdc_redundancy: mode out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n) closed_q |-> mode_q == MODE_BROKEN)
+  else $error("bdc_redundancy: closed outside broken mode");
+
+  assert property (@(posedge clk) disable iff (!rst_n) returning_q |-> mode_q == MODE_REVERSED)
+  else $error("bdc_redundancy: returning outside reversed mode");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mode_q != MODE_BROKEN |-> !position_valid_q)
+  else $error("bdc_redundancy: position kept outside broken mode");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(closed_return && heal_switch))
+  else $error("bdc_redundancy: closed return and healing together");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ctrl.force_broken && enable && $past(
+      ctrl.force_broken && enable
+  ) |-> mode_q == MODE_BROKEN)
+  else $error("bdc_redundancy: forced broken mode not held");
+
+  assert property (@(posedge clk) disable iff (!rst_n) enter_broken |-> enable)
+  else $error("bdc_redundancy: break entered while disabled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) switch_point |=> !switch_point)
+  else $error("bdc_redundancy: one boundary switched twice");
+
+  assert property (@(posedge clk) disable iff (!rst_n) switch_point |-> boundary_known_q)
+  else $error("bdc_redundancy: switch without a boundary");
+`endif
+
+endmodule

@@ -1,0 +1,526 @@
+module bdc_redundancy_heal #(
+    parameter type heal_times_t = bdc_pkg::bdc_heal_times_t,
+    parameter type sys_dg_t = bdc_pkg::bdc_sys_dg_t,
+    parameter type word_t = bdc_pkg::bdc_word_t,
+    parameter type dc_return_t = bdc_pkg::bdc_dc_return_t
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    // broken with a position, HEAL set
+    input  logic                                 allowed,
+    input  logic                 [bdc_pkg::NODE_W-1:0] node_count,
+    input  logic                 [bdc_pkg::NODE_W-1:0] position,
+    input  logic                 [bdc_pkg::COPIES-1:0] link,
+    input  logic                 [               31:0] fast_cycle_ns,
+    input  logic                 [               15:0] ref_address,
+    // fast-cycle boundaries
+    input  logic                                 boundary_valid,
+    input  logic                                 switch_point,
+    input  logic                 [  bdc_pkg::NS_W-1:0] boundary_current,
+    // to the mode
+    output logic                                 healing,
+    output logic                                 decided,
+    output logic                                 decided_reversed,
+    output logic                                 switch_valid,
+    output bdc_pkg::bdc_ring_mode_e              switch_mode,
+    // DC engine
+    input  logic                                 dc_hold_done,
+    output logic                                 heal_query_valid,
+    output logic                 [bdc_pkg::NODE_W-1:0] heal_query_position,
+    input  logic                                 heal_answer_valid,
+    input  heal_times_t                          heal_answer,
+    // datagrams of the system frame
+    output logic                                 sys_dg_valid,
+    input  logic                                 sys_dg_ready,
+    output sys_dg_t                              sys_dg,
+    input  logic                                 sys_data_ready,
+    output logic                 [bdc_pkg::WORD_W-1:0] sys_data,
+    input  logic                                 sys_return_valid,
+    // the byte count of a word is not needed, the chain gives the lengths
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  word_t                                sys_return_word,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // the return's port, tag and times are not needed, its datagrams are
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dc_return_t                           sys_return_info
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  import bdc_pkg::*;
+
+  localparam logic [15:0] PortStatus = 16'h0008;
+  localparam logic [15:0] PortControl = 16'h000A;
+  localparam logic [DG_LEN_W-1:0] StatusBytes = DG_LEN_W'(2);
+  localparam logic [DG_LEN_W-1:0] OpeningBytes = DG_LEN_W'(14);
+  localparam int unsigned OpeningWords = 4;
+  localparam logic [31:0] OpeningLead = 32'd336;
+  localparam int unsigned PosWidth = 12;
+  localparam int unsigned WindowBytes = 16;
+  localparam logic [7:0] Link0 = 8'h01;
+  localparam logic [7:0] Link1 = 8'h10;
+
+  typedef enum logic [2:0] {
+    HEAL_IDLE,
+    HEAL_POLL,
+    HEAL_QUERY,
+    HEAL_HOLD,
+    HEAL_PLAN,
+    HEAL_WRITE,
+    HEAL_WAIT
+  } heal_state_e;
+
+  heal_state_e state_q;
+
+  // nodes at the break; node 0 and node N+1 are the main device's own ports
+
+  logic        near_exists;
+  logic        far_exists;
+  logic [15:0] near_address_q;
+  logic [15:0] far_address_q;
+
+  assign near_exists = position != '0;
+  assign far_exists  = position < node_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      near_address_q <= '0;
+      far_address_q  <= '0;
+    end else begin
+      near_address_q <= ref_address + 16'(position) - 16'd1;
+      far_address_q  <= ref_address + 16'(position);
+    end
+  end
+
+  // link reported by the nodes at the break
+
+  logic near_link_q;
+  logic far_link_q;
+  logic result_valid;
+  logic result_near;
+  logic [7:0] result_status;
+  logic [15:0] result_wkc;
+
+  logic near_link;
+  logic far_link;
+
+  assign near_link = near_exists ? near_link_q : link[0];
+  assign far_link  = far_exists ? far_link_q : link[1];
+
+  // datagram queue
+
+  logic [NS_W-1:0] t0_q;
+  logic [NS_W-1:0] opening_near_q;
+  logic [NS_W-1:0] opening_far_q;
+  logic            dg_index_q;
+  logic [     1:0] data_index_q;
+  logic            write_taken_q;
+  logic            send_near;
+  logic            send_far;
+  logic            dg_second;
+  logic            dg_is_near;
+  logic            dg_taken;
+  logic            offering;
+
+  assign send_near = near_exists;
+  assign send_far = far_exists;
+  assign dg_second = dg_index_q;
+  assign dg_is_near = !dg_second && send_near;
+  // The write is offered to the frames of the first two boundaries after the
+  // plan only, so that it never leaves in the frame launched at t0 itself.
+  logic [1:0] boundaries_q;
+
+  assign offering = (state_q == HEAL_POLL ||
+                     (state_q == HEAL_WRITE && !write_taken_q && boundaries_q < 2'd2 &&
+                      !(boundary_valid && boundaries_q == 2'd1))) && (send_near || send_far);
+  assign sys_dg_valid = offering;
+  assign dg_taken = sys_dg_valid && sys_dg_ready;
+
+  always_comb begin
+    sys_dg = '0;
+    sys_dg.address = {state_q == HEAL_WRITE ? PortControl : PortStatus,
+                      dg_is_near ? near_address_q : far_address_q};
+    if (state_q == HEAL_WRITE) begin
+      sys_dg.command = CMD_CFG_WR;
+      sys_dg.out_len = OpeningBytes;
+    end else begin
+      sys_dg.command = CMD_CFG_RD;
+      sys_dg.in_len = StatusBytes;
+    end
+    sys_dg.last = dg_second || !(send_near && send_far);
+  end
+
+  // output data of the opening write: PORT_CONTROL, ERROR_COUNTERS (read-only,
+  // so ignored by the node) and OPENING_TIME, so that the arm and the time land
+  // together
+  logic [NS_W-1:0] opening;
+  logic [    15:0] arm;
+
+  assign opening = dg_is_near ? opening_near_q : opening_far_q;
+  assign arm = dg_is_near ? 16'h0002 : 16'h0001;
+
+  always_comb begin
+    case (data_index_q)
+      2'd0: sys_data = {16'h0000, arm};
+      2'd1: sys_data = {opening[15:0], 16'h0000};
+      2'd2: sys_data = opening[47:16];
+      default: sys_data = {16'h0000, opening[63:48]};
+    endcase
+  end
+
+  // The builder takes a write's four data words after the datagram itself, so
+  // the index moves to the next datagram on its last word.
+  logic data_last;
+
+  assign data_last = data_index_q == 2'(OpeningWords - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dg_index_q <= 1'b0;
+      data_index_q <= '0;
+      write_taken_q <= 1'b0;
+    end else begin
+      if (state_q == HEAL_WRITE) begin
+        if (sys_data_ready) begin
+          data_index_q <= data_index_q + 1'b1;
+          if (data_last) begin
+            if (sys_dg.last) begin
+              dg_index_q <= 1'b0;
+              write_taken_q <= 1'b1;
+            end else begin
+              dg_index_q <= 1'b1;
+            end
+          end
+        end
+      end else if (dg_taken) begin
+        dg_index_q <= sys_dg.last ? 1'b0 : 1'b1;
+      end
+      if (state_q != HEAL_WRITE) begin
+        data_index_q <= '0;
+        write_taken_q <= 1'b0;
+        if (state_q != HEAL_POLL) begin
+          dg_index_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // decision and opening times
+
+  logic [32:0] via_p_q;
+  logic [32:0] via_s_q;
+  logic [ 1:0] answer_stage_q;
+  logic        reversed_q;
+  logic [31:0] three_cycles_q;
+  logic [32:0] t0_low_q;
+  logic [32:0] near_low_q;
+  logic [32:0] far_low_q;
+  logic [ 2:0] plan_stage_q;
+  logic [ 2:0] hold_wait_q;
+  logic [31:0] near_offset_q;
+  logic [31:0] far_offset_q;
+
+  // The engine drops its hold level when it takes the healing event, which
+  // comes three cycles after the decision, so the level is read only later.
+  logic plan_start;
+
+  assign plan_start = state_q == HEAL_HOLD && dc_hold_done && hold_wait_q == '1;
+  assign heal_query_position = position;
+  assign decided = answer_stage_q[1];
+  assign decided_reversed = reversed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      via_p_q <= '0;
+      via_s_q <= '0;
+      answer_stage_q <= '0;
+      reversed_q <= 1'b0;
+      near_offset_q <= '0;
+      far_offset_q <= '0;
+      three_cycles_q <= '0;
+      t0_low_q <= '0;
+      near_low_q <= '0;
+      far_low_q <= '0;
+      t0_q <= '0;
+      opening_near_q <= '0;
+      opening_far_q <= '0;
+      plan_stage_q <= '0;
+    end else begin
+      answer_stage_q <= {answer_stage_q[0], state_q == HEAL_QUERY && heal_answer_valid};
+      if (state_q == HEAL_QUERY && heal_answer_valid) begin
+        via_p_q <= {1'b0, heal_answer.s_p} + {1'b0, heal_answer.f_k};
+        via_s_q <= {1'b0, heal_answer.s_s} + {1'b0, heal_answer.r_k1};
+        near_offset_q <= heal_answer.s_p - OpeningLead;
+        far_offset_q <= heal_answer.s_s - OpeningLead;
+      end
+      if (answer_stage_q[0]) begin
+        reversed_q <= via_p_q < via_s_q;
+      end
+
+      // t0 three fast cycles after the latest boundary, then the two opening
+      // times, each add split at bit 32
+      three_cycles_q <= fast_cycle_ns + {fast_cycle_ns[30:0], 1'b0};
+      plan_stage_q <= {plan_stage_q[1:0], plan_start};
+      if (plan_start) begin
+        t0_low_q <= {1'b0, boundary_current[31:0]} + {1'b0, three_cycles_q};
+      end
+      if (plan_stage_q[0]) begin
+        t0_q <= {boundary_current[NS_W-1:32] + 32'(t0_low_q[32]), t0_low_q[31:0]};
+      end
+      if (plan_stage_q[1]) begin
+        near_low_q <= {1'b0, t0_q[31:0]} + {1'b0, near_offset_q};
+        far_low_q  <= {1'b0, t0_q[31:0]} + {1'b0, far_offset_q};
+      end
+      if (plan_stage_q[2]) begin
+        opening_near_q <= {t0_q[NS_W-1:32] + 32'(near_low_q[32]) - 32'(near_offset_q[31]),
+                           near_low_q[31:0]};
+        opening_far_q  <= {t0_q[NS_W-1:32] + 32'(far_low_q[32]) - 32'(far_offset_q[31]),
+                           far_low_q[31:0]};
+      end
+    end
+  end
+
+  // state
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= HEAL_IDLE;
+      heal_query_valid <= 1'b0;
+      hold_wait_q <= '0;
+      boundaries_q <= '0;
+      switch_valid <= 1'b0;
+      switch_mode <= MODE_NORMAL;
+    end else begin
+      heal_query_valid <= 1'b0;
+      switch_valid <= 1'b0;
+      if (state_q != HEAL_HOLD) begin
+        hold_wait_q <= '0;
+      end else if (hold_wait_q != '1) begin
+        hold_wait_q <= hold_wait_q + 1'b1;
+      end
+      if (!(state_q inside {HEAL_PLAN, HEAL_WRITE, HEAL_WAIT})) begin
+        boundaries_q <= '0;
+      end else if (boundary_valid && boundaries_q != 2'd3) begin
+        boundaries_q <= boundaries_q + 1'b1;
+      end
+      if (!allowed) begin
+        state_q <= HEAL_IDLE;
+      end else begin
+        case (state_q)
+          HEAL_IDLE: state_q <= HEAL_POLL;
+          HEAL_POLL: begin
+            if (near_link && far_link) begin
+              state_q <= HEAL_QUERY;
+              heal_query_valid <= 1'b1;
+            end
+          end
+          HEAL_QUERY: begin
+            if (heal_answer_valid) begin
+              state_q <= HEAL_HOLD;
+            end
+          end
+          HEAL_HOLD: begin
+            if (plan_start) begin
+              state_q <= HEAL_PLAN;
+            end
+          end
+          HEAL_PLAN: begin
+            if (plan_stage_q[2]) begin
+              state_q <= HEAL_WRITE;
+            end
+          end
+          HEAL_WRITE: begin
+            if (!(send_near || send_far) || write_taken_q) begin
+              state_q <= HEAL_WAIT;
+            end else if (boundaries_q == 2'd2) begin
+              state_q <= HEAL_POLL;
+            end
+          end
+          HEAL_WAIT: begin
+            // t0 is the third boundary after the plan
+            if (boundaries_q == 2'd3 && switch_point) begin
+              switch_valid <= 1'b1;
+              switch_mode <= reversed_q ? MODE_REVERSED : MODE_NORMAL;
+              state_q <= HEAL_IDLE;
+            end
+          end
+          default: state_q <= HEAL_IDLE;
+        endcase
+      end
+    end
+  end
+
+  assign healing = state_q inside {HEAL_HOLD, HEAL_PLAN, HEAL_WRITE, HEAL_WAIT} ||
+      (state_q == HEAL_QUERY);
+
+  // returned block datagrams
+
+  // The datagram chain of each returned system copy is walked as its words
+  // pass, keeping the last 16 bytes. A datagram is at least 12 bytes long, so
+  // at most one header ends in any word, and every datagram of this unit ends
+  // before the header of the next one does.
+  logic [WindowBytes-1:0][7:0] window_q;
+  logic [WindowBytes-1:0][7:0] window;
+  logic [PosWidth-1:0]         word_end;
+  logic [PosWidth-1:0]         word_end_q;
+  logic [PosWidth-1:0]         header_q;
+  logic                        walking_q;
+  logic                        capture_q;
+  logic                        capture_near_q;
+  logic [PosWidth-1:0]         capture_end_q;
+  logic [PosWidth-1:0]         header_end;
+  logic                        header_here;
+  logic [PosWidth-1:0]         area_length;
+
+  always_comb begin
+    window = window_q;
+    if (sys_return_valid) begin
+      window = {sys_return_word.data, window_q[WindowBytes-1:4]};
+    end
+  end
+
+  assign word_end = sys_return_word.sof ? PosWidth'(3) : word_end_q + PosWidth'(4);
+  assign header_end = header_q + PosWidth'(9);
+  assign header_here = sys_return_valid && walking_q && header_end <= word_end;
+
+  function automatic logic [7:0] byte_at(input logic [WindowBytes-1:0][7:0] bytes,
+                                         input logic [3:0] last, input logic [3:0] at);
+    logic [3:0] back;
+    back = last - at;
+    return bytes[WindowBytes-1-int'(back)];
+  endfunction
+
+  logic [7:0]          dg_command;
+  logic                dg_more;
+  logic [31:0]         dg_address;
+  logic [DG_LEN_W-1:0] dg_out;
+  logic [DG_LEN_W-1:0] dg_in;
+  logic                dg_mine_read_near;
+  logic                dg_mine_read_far;
+
+  always_comb begin
+    dg_command = byte_at(window, word_end[3:0], header_q[3:0]);
+    dg_more = byte_at(window, word_end[3:0], header_q[3:0] + 4'd1) >> 7 != 8'h00;
+    dg_address = {
+      byte_at(window, word_end[3:0], header_q[3:0] + 4'd5),
+      byte_at(window, word_end[3:0], header_q[3:0] + 4'd4),
+      byte_at(window, word_end[3:0], header_q[3:0] + 4'd3),
+      byte_at(window, word_end[3:0], header_q[3:0] + 4'd2)
+    };
+    dg_out = DG_LEN_W'({
+      byte_at(window, word_end[3:0], header_q[3:0] + 4'd7),
+      byte_at(window, word_end[3:0], header_q[3:0] + 4'd6)
+    });
+    dg_in = DG_LEN_W'({
+      byte_at(window, word_end[3:0], header_q[3:0] + 4'd9),
+      byte_at(window, word_end[3:0], header_q[3:0] + 4'd8)
+    });
+  end
+
+  assign area_length = PosWidth'(dg_out) + PosWidth'(dg_in);
+  assign dg_mine_read_near = near_exists && dg_command == CMD_CFG_RD &&
+      dg_address == {PortStatus, near_address_q} && dg_in == StatusBytes;
+  assign dg_mine_read_far = far_exists && dg_command == CMD_CFG_RD &&
+      dg_address == {PortStatus, far_address_q} && dg_in == StatusBytes;
+
+  logic capture_here;
+
+  assign capture_here = sys_return_valid && capture_q && capture_end_q <= word_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= '0;
+      word_end_q <= '0;
+      header_q <= '0;
+      walking_q <= 1'b0;
+      capture_q <= 1'b0;
+      capture_near_q <= 1'b0;
+      capture_end_q <= '0;
+    end else begin
+      if (sys_return_valid) begin
+        window_q <= window;
+        word_end_q <= word_end;
+      end
+      if (sys_return_valid && sys_return_word.sof) begin
+        walking_q <= 1'b1;
+        capture_q <= 1'b0;
+        header_q <= PosWidth'(2);
+      end else if (header_here) begin
+        header_q <= header_q + PosWidth'(12) + area_length;
+        walking_q <= dg_more;
+        if (dg_mine_read_near || dg_mine_read_far) begin
+          capture_q <= 1'b1;
+          capture_near_q <= dg_mine_read_near;
+          capture_end_q <= header_q + PosWidth'(11) + area_length;
+        end
+      end
+      if (capture_here) begin
+        capture_q <= 1'b0;
+      end
+      if (sys_return_valid && sys_return_word.eof) begin
+        walking_q <= 1'b0;
+        if (!capture_here) begin
+          capture_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign result_valid = capture_here;
+  assign result_near = capture_near_q;
+  assign result_wkc = {
+    byte_at(window, word_end[3:0], capture_end_q[3:0]),
+    byte_at(window, word_end[3:0], capture_end_q[3:0] - 4'd1)
+  };
+  assign result_status = byte_at(window, word_end[3:0], capture_end_q[3:0] - 4'd3);
+
+  // A result counts only from the copy that reached the node, which is the one
+  // with a nonzero WKC.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      near_link_q <= 1'b0;
+      far_link_q <= 1'b0;
+    end else begin
+      if (state_q == HEAL_IDLE) begin
+        near_link_q <= 1'b0;
+        far_link_q <= 1'b0;
+      end
+      if (result_valid && result_wkc != '0 && state_q == HEAL_POLL) begin
+        if (result_near) begin
+          near_link_q <= (result_status & Link1) != '0;
+        end else begin
+          far_link_q <= (result_status & Link0) != '0;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {allowed, sys_dg_ready, sys_data_ready, sys_return_valid, heal_answer_valid, dc_hold_done}
+  ))
+  else $error("bdc_redundancy_heal: unknown control input");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sys_dg_valid && !sys_dg_ready && allowed |=> sys_dg_valid && $stable(
+      sys_dg
+  ))
+  else $error("bdc_redundancy_heal: queued datagram changed while offered");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sys_data_ready |-> state_q == HEAL_WRITE)
+  else $error("bdc_redundancy_heal: output data asked for a read");
+
+  assert property (@(posedge clk) disable iff (!rst_n) switch_valid |-> !healing)
+  else $error("bdc_redundancy_heal: switch while still healing");
+
+  assert property (@(posedge clk) disable iff (!rst_n) header_here |-> header_q + PosWidth'(
+      WindowBytes
+  ) > word_end)
+  else $error("bdc_redundancy_heal: datagram header left the window");
+
+  assert property (@(posedge clk) disable iff (!rst_n) capture_here |-> capture_end_q + PosWidth'(
+      WindowBytes
+  ) > word_end + PosWidth'(3))
+  else $error("bdc_redundancy_heal: datagram result left the window");
+`endif
+
+endmodule
