@@ -8,6 +8,9 @@ SIM4_ERROR_PATTERN := ^(ERROR|FATAL)
 SIM4_RUN = poppy sim -f $(1) --top $(2) --seed $(3) --timescale 1ns/1ps --threads 1 \
   --build-threads 1 $(4)
 
+# compile and elaborate only, to tell a build error from a failing run
+SIM4_CHECK = poppy sim -f $(1) --top $(2) --timescale 1ns/1ps --lint-only --build-threads 1
+
 # synthesis lint: no latches, loops, undriven or multiply driven nets
 ELAB_TOOL := gatesyn
 ELAB_MODELS := rtl/common/models/bdc_macro_models.f
