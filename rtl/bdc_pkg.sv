@@ -387,6 +387,7 @@ package bdc_pkg;
     logic [SLOT_W-1:0]  slot;
     logic [CYCLE_W-1:0] cycle;
     logic [NS_W-1:0]    launch_ns;
+    logic               time_dgs;
   } bdc_launch_t;
 
   // where a transmit mux takes a frame from
@@ -595,6 +596,14 @@ package bdc_pkg;
     logic [2:0]       slot;
     logic             time_dgs;
   } bdc_acyclic_start_t;
+
+  // an acyclic frame released at the gate, or a caught frame started on the
+  // other port, with the copies it was sent as
+  typedef struct packed {
+    logic [TAG_W-1:0]  tag;
+    logic [GEN_W-1:0]  gen;
+    logic [COPIES-1:0] copies;
+  } bdc_tag_release_t;
 
   // RED_CTRL, and RED_CMD.RETURN as a one-cycle pulse
   typedef struct packed {

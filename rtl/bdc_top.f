@@ -36,6 +36,9 @@ rtl/ring/bdc_return_stream.sv
 rtl/ring/bdc_return_image.sv
 rtl/ring/bdc_return_retire.sv
 rtl/ring/bdc_return_proc.sv
+rtl/ring/bdc_redundancy_heal.sv
+rtl/ring/bdc_redundancy.sv
+rtl/ring/bdc_redundancy_gate.sv
 rtl/ring/bdc_ring.sv
 rtl/host/bdc_regs_global.sv
 rtl/host/bdc_regs_time.sv

@@ -66,7 +66,11 @@ module bdc_ring #(
     output logic        [          Errors-1:0] error_valid,
     output error_t                             error_record       [         Errors],
     output logic        [          Events-1:0] event_valid,
-    output event_t                             event_record       [         Events]
+    output event_t                             event_record       [         Events],
+    // redundancy: RED_CTRL, RED_STATUS and the effective link of P and S
+    input  bdc_pkg::bdc_red_ctrl_t             red_ctrl,
+    output bdc_pkg::bdc_red_status_t           red_status,
+    input  logic        [ bdc_pkg::COPIES-1:0] port_link
 );
 
   import bdc_pkg::*;
@@ -91,9 +95,15 @@ module bdc_ring #(
   // each input swap waits for the copy of the one before.
   localparam int unsigned CompleteDepth = 32;
 
-  // Without the redundancy manager the ring stays in normal mode and
-  // launches on P alone.
-  localparam logic [COPIES-1:0] NormalCopies = COPIES'(1);
+  // Every frame is built for both ports, and each transmit mux decides at
+  // launch whether its copy is sent.
+  localparam logic [COPIES-1:0] BothCopies = '1;
+
+  // mode of the ring, from the redundancy manager
+  bdc_red_state_t red_state;
+  logic           red_broken;
+
+  assign red_broken = red_state.mode == MODE_BROKEN;
 
   // scheduler
 
@@ -137,8 +147,8 @@ module bdc_ring #(
       .ctrl              (ctrl),
       .now_ns            (now_ns),
       .tx_map            (tx_map),
-      .launch_copies     (NormalCopies),
-      .broken            (1'b0),
+      .launch_copies     (BothCopies),
+      .broken            (red_broken),
       .epoch             (epoch),
       .table_req_valid   (table_req_valid),
       .table_req_ready   (table_req_ready),
@@ -253,13 +263,35 @@ module bdc_ring #(
 
   // one transmit mux per port, P then S
 
+  // acyclic gates and sources of the muxes, P then S; the DMA and DC engine
+  // read ports are tied off until those units are connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               [COPIES-1:0] gate_req_valid;
+  logic               [ LEN_W-1:0] gate_req_bytes;
+  logic               [COPIES-1:0] gate_rsp_valid;
+  logic               [COPIES-1:0] gate_rsp_open;
+  logic               [COPIES-1:0] gate_commit_valid;
+  logic               [COPIES-1:0] gate_commit_ready;
+  logic               [ LEN_W-1:0] gate_commit_bytes;
+  bdc_acyclic_start_t              gate_commit_start;
+  logic               [COPIES-1:0] forward_valid;
+  logic               [COPIES-1:0] forward_ready;
+  bdc_word_t                       forward_word;
+  bdc_time_form_t                  time_form          [COPIES];
+  logic               [COPIES-1:0] slot_read_valid;
+  logic               [COPIES-1:0] slot_read_ready;
+  logic               [       2:0] slot_read_slot     [COPIES];
+  logic               [       8:0] slot_read_word     [COPIES];
+  logic               [COPIES-1:0] slot_data_valid;
+  bdc_word_t                       slot_data          [COPIES];
+  logic               [COPIES-1:0] dc_read_valid;
+  logic               [COPIES-1:0] dc_read_ready;
+  logic               [       8:0] dc_read_word       [COPIES];
+  logic               [COPIES-1:0] dc_data_valid;
+  bdc_word_t                       dc_data            [COPIES];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar c = 0; c < COPIES; c++) begin : g_port
-    // the acyclic sources are not built, so the gate is never asked
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic gate_rsp_valid;
-    logic gate_rsp_open;
-    logic gate_commit_ready;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     bdc_tx_mux #(
         .Cfg            (Cfg),
@@ -274,6 +306,8 @@ module bdc_ring #(
         .now_ns            (now_ns),
         .guard_ns          (ctrl.guard_ns),
         .lead_ns           (ctrl.lead_ns),
+        .red_state         (red_state),
+        .time_form         (time_form[c]),
         .launch_valid      (launch_valid[c]),
         .launch_ready      (launch_ready[c]),
         .launch            (launch[c]),
@@ -283,6 +317,20 @@ module bdc_ring #(
         .frame_data_valid  (frame_data_valid[c]),
         .frame_data        (frame_data),
         .frame_release     (frame_release[c]),
+        .slot_read_valid   (slot_read_valid[c]),
+        .slot_read_ready   (slot_read_ready[c]),
+        .slot_read_slot    (slot_read_slot[c]),
+        .slot_read_word    (slot_read_word[c]),
+        .slot_data_valid   (slot_data_valid[c]),
+        .slot_data         (slot_data[c]),
+        .dc_read_valid     (dc_read_valid[c]),
+        .dc_read_ready     (dc_read_ready[c]),
+        .dc_read_word      (dc_read_word[c]),
+        .dc_data_valid     (dc_data_valid[c]),
+        .dc_data           (dc_data[c]),
+        .forward_valid     (forward_valid[c]),
+        .forward_ready     (forward_ready[c]),
+        .forward_word      (forward_word),
         .tx_domain_ready   (mac_tx_domain_ready[c]),
         .mac_valid         (mac_tx_valid[c]),
         .mac_ready         (mac_tx_ready[c]),
@@ -295,13 +343,15 @@ module bdc_ring #(
         .report            (report[1+c]),
         .next_launch_valid (next_launch_valid[c]),
         .next_launch_ns    (next_launch_ns[c]),
-        .gate_req_valid    (1'b0),
-        .gate_req_bytes    ('0),
-        .gate_rsp_valid    (gate_rsp_valid),
-        .gate_rsp_open     (gate_rsp_open),
-        .gate_commit_valid (1'b0),
-        .gate_commit_ready (gate_commit_ready),
-        .gate_commit_bytes ('0)
+        .gate_req_valid    (gate_req_valid[c]),
+        .gate_req_bytes    (gate_req_bytes),
+        .gate_rsp_valid    (gate_rsp_valid[c]),
+        .gate_rsp_open     (gate_rsp_open[c]),
+        .gate_commit_valid (gate_commit_valid[c]),
+        .gate_commit_ready (gate_commit_ready[c]),
+        .gate_commit_bytes (gate_commit_bytes),
+        .gate_commit_start_valid(1'b1),
+        .gate_commit_start (gate_commit_start)
     );
   end
 
@@ -417,7 +467,7 @@ module bdc_ring #(
       .rst_n               (rst_n),
       .ctrl                (ctrl),
       .now_ns              (now_ns),
-      .broken              (1'b0),
+      .broken              (red_broken),
       .ready               (tracker_ready),
       .alloc_valid         (tag_req_valid),
       .alloc_ready         (tag_req_ready),
@@ -618,6 +668,197 @@ module bdc_ring #(
       .hops_valid      (hops_valid),
       .hops            (hops),
       .drained         (drained)
+  );
+
+  // redundancy manager
+
+  // Sources that other units fill in are tied off here until they are
+  // connected: copies seen, caught copies, DC engine and DMA frames, the
+  // reserved tag for the DMA, the tracker's deadline ports, the system frame
+  // datagrams and the DC engine's answers.
+  localparam int unsigned RedEvents = Events;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               seen_valid;
+  bdc_copy_seen_t     seen;
+  logic               catch_valid;
+  logic               catch_ready;
+  bdc_word_t          catch_word;
+  bdc_catch_t         catch_info;
+  logic               dc_frame_valid;
+  logic               dc_frame_ready;
+  bdc_acyclic_req_t   dc_frame;
+  logic               dma_frame_valid;
+  logic               dma_frame_ready;
+  logic [        2:0] dma_frame_slot;
+  logic [  LEN_W-1:0] dma_frame_bytes;
+  logic [  TAG_W-1:0] dma_release_tag;
+  logic [  GEN_W-1:0] dma_release_gen;
+  logic               red_alloc_valid;
+  logic               red_alloc_ready;
+  bdc_tag_alloc_req_t red_alloc;
+  logic               red_alloc_rsp_valid;
+  bdc_tag_alloc_rsp_t red_alloc_rsp;
+  logic               release_valid;
+  logic               release_ready;
+  bdc_tag_release_t   release_record;
+  logic               forward_start_valid;
+  logic               forward_start_ready;
+  bdc_tag_release_t   forward_start;
+  logic               path_valid;
+  bdc_path_event_t    path_event;
+  logic               dc_hold_done;
+  logic               heal_query_valid;
+  logic [ NODE_W-1:0] heal_query_position;
+  logic               heal_answer_valid;
+  bdc_heal_times_t    heal_answer;
+  logic               red_dg_valid;
+  logic               red_dg_ready;
+  bdc_sys_dg_t        red_dg;
+  logic               red_data_ready;
+  logic [ WORD_W-1:0] red_data;
+  logic               sys_return_valid;
+  bdc_word_t          sys_return_word;
+  bdc_dc_return_t     sys_return_info;
+  logic               return_allowed;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign seen_valid = 1'b0;
+  assign seen = '0;
+  assign catch_valid = 1'b0;
+  assign catch_word = '0;
+  assign catch_info = '0;
+  assign dc_frame_valid = 1'b0;
+  assign dc_frame = '0;
+  assign dma_frame_valid = 1'b0;
+  assign dma_frame_slot = '0;
+  assign dma_frame_bytes = '0;
+  assign red_alloc_ready = 1'b0;
+  assign red_alloc_rsp_valid = 1'b0;
+  assign red_alloc_rsp = '0;
+  assign release_ready = 1'b1;
+  assign forward_start_ready = 1'b1;
+  assign dc_hold_done = 1'b0;
+  assign heal_answer_valid = 1'b0;
+  assign heal_answer = '0;
+  assign red_dg_ready = 1'b0;
+  assign red_data_ready = 1'b0;
+  assign sys_return_valid = 1'b0;
+  assign sys_return_word = '0;
+  assign sys_return_info = '0;
+  assign return_allowed = 1'b0;
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_acyclic_tie
+    assign time_form[c] = '1;
+    assign slot_read_ready[c] = 1'b0;
+    assign slot_data_valid[c] = 1'b0;
+    assign slot_data[c] = '0;
+    assign dc_read_ready[c] = 1'b0;
+    assign dc_data_valid[c] = 1'b0;
+    assign dc_data[c] = '0;
+  end
+
+  // the launch of each slot 0 frame is its fast-cycle boundary
+  logic boundary_valid;
+
+  assign boundary_valid = build_req_valid && build_req_ready && build_req.slot == '0;
+
+  bdc_redundancy #(
+      .ctrl_t      (bdc_red_ctrl_t),
+      .status_t    (bdc_red_status_t),
+      .state_t     (bdc_red_state_t),
+      .event_t     (event_t),
+      .seen_t      (bdc_copy_seen_t),
+      .path_event_t(bdc_path_event_t),
+      .heal_times_t(bdc_heal_times_t),
+      .sys_dg_t    (bdc_sys_dg_t),
+      .word_t      (bdc_word_t),
+      .dc_return_t (bdc_dc_return_t),
+      .EVENT_INPUTS(RedEvents)
+  ) u_redundancy (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .enable             (ctrl.enable),
+      .node_count         (ctrl.node_count),
+      .now_ns             (now_ns),
+      .fast_cycle_ns      (ctrl.fast_cycle_ns),
+      .ref_address        (16'h0000),
+      .ctrl               (red_ctrl),
+      .status             (red_status),
+      .state              (red_state),
+      .link               (port_link),
+      .event_valid        (event_valid),
+      .event_record       (event_record),
+      .seen_valid         (seen_valid),
+      .seen               (seen),
+      .boundary_valid     (boundary_valid),
+      .boundary_ns        (build_req.launch_ns),
+      .return_allowed     (return_allowed),
+      .path_valid         (path_valid),
+      .path_event         (path_event),
+      .dc_hold_done       (dc_hold_done),
+      .heal_query_valid   (heal_query_valid),
+      .heal_query_position(heal_query_position),
+      .heal_answer_valid  (heal_answer_valid),
+      .heal_answer        (heal_answer),
+      .sys_dg_valid       (red_dg_valid),
+      .sys_dg_ready       (red_dg_ready),
+      .sys_dg             (red_dg),
+      .sys_data_ready     (red_data_ready),
+      .sys_data           (red_data),
+      .sys_return_valid   (sys_return_valid),
+      .sys_return_word    (sys_return_word),
+      .sys_return_info    (sys_return_info)
+  );
+
+  bdc_redundancy_gate #(
+      .state_t      (bdc_red_state_t),
+      .acyclic_req_t(bdc_acyclic_req_t),
+      .catch_t      (bdc_catch_t),
+      .start_t      (bdc_acyclic_start_t),
+      .word_t       (bdc_word_t),
+      .alloc_req_t  (bdc_tag_alloc_req_t),
+      .alloc_rsp_t  (bdc_tag_alloc_rsp_t),
+      .release_t    (bdc_tag_release_t)
+  ) u_acyclic (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .red_state          (red_state),
+      .catch_valid        (catch_valid),
+      .catch_ready        (catch_ready),
+      .catch_word         (catch_word),
+      .catch_info         (catch_info),
+      .dc_frame_valid     (dc_frame_valid),
+      .dc_frame_ready     (dc_frame_ready),
+      .dc_frame           (dc_frame),
+      .dma_frame_valid    (dma_frame_valid),
+      .dma_frame_ready    (dma_frame_ready),
+      .dma_frame_slot     (dma_frame_slot),
+      .dma_frame_bytes    (dma_frame_bytes),
+      .dma_release_tag    (dma_release_tag),
+      .dma_release_gen    (dma_release_gen),
+      .tag_alloc_valid    (red_alloc_valid),
+      .tag_alloc_ready    (red_alloc_ready),
+      .tag_alloc          (red_alloc),
+      .tag_alloc_rsp_valid(red_alloc_rsp_valid),
+      .tag_alloc_rsp      (red_alloc_rsp),
+      .release_valid      (release_valid),
+      .release_ready      (release_ready),
+      .release_record     (release_record),
+      .forward_start_valid(forward_start_valid),
+      .forward_start_ready(forward_start_ready),
+      .forward_start      (forward_start),
+      .gate_req_valid     (gate_req_valid),
+      .gate_req_bytes     (gate_req_bytes),
+      .gate_rsp_valid     (gate_rsp_valid),
+      .gate_rsp_open      (gate_rsp_open),
+      .gate_commit_valid  (gate_commit_valid),
+      .gate_commit_ready  (gate_commit_ready),
+      .gate_commit_bytes  (gate_commit_bytes),
+      .gate_commit_start  (gate_commit_start),
+      .forward_valid      (forward_valid),
+      .forward_ready      (forward_ready),
+      .forward_word       (forward_word)
   );
 
   // a launch with no transmit count finds the transmit domain not ready
@@ -874,6 +1115,9 @@ module bdc_ring #(
     status.frame_lost = status_valid && status_ready && frame_status.lost;
     status.not_launched = status_valid && status_ready && frame_status.not_launched;
     status.copy_dropped = copy_dropped;
+    status.broken = red_status.broken;
+    status.break_event = red_status.break_event;
+    status.healed = red_status.healed;
   end
 
 `ifndef SYNTHESIS
@@ -881,10 +1125,6 @@ module bdc_ring #(
       {mac_tx_valid, mac_rx_ready, error_valid, event_valid}
   ))
   else $error("bdc_ring: unknown valid");
-
-  // normal mode only until the redundancy manager joins the ring
-  assert property (@(posedge clk) disable iff (!rst_n) !launch_valid[1])
-  else $error("bdc_ring: S copy launched in normal mode");
 
   assert property (@(posedge clk) disable iff (!rst_n) cycle_complete_valid |-> completed_ready)
   else $error("bdc_ring: cycle completion queue overflow");

@@ -4,8 +4,13 @@ module bdc_tx_mux #(
     parameter type launch_report_t = bdc_pkg::bdc_launch_report_t,
     parameter type mac_tx_t = bdc_pkg::bdc_mac_tx_t,
     parameter type mac_report_t = bdc_pkg::bdc_mac_tx_report_t,
+    parameter type state_t = bdc_pkg::bdc_red_state_t,
+    parameter type time_form_t = bdc_pkg::bdc_time_form_t,
+    parameter type acyclic_start_t = bdc_pkg::bdc_acyclic_start_t,
+    parameter type word_t = bdc_pkg::bdc_word_t,
     localparam int unsigned FrameWords = Cfg.tx_memory_bytes / bdc_pkg::WORD_BYTES,
-    localparam int unsigned FrameAddressWidth = $clog2(FrameWords)
+    localparam int unsigned FrameAddressWidth = $clog2(FrameWords),
+    localparam int unsigned SourceWordWidth = 9
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -13,10 +18,16 @@ module bdc_tx_mux #(
     input  logic           [    bdc_pkg::NS_W-1:0] now_ns,
     input  logic           [                 31:0] guard_ns,
     input  logic           [                 31:0] lead_ns,
+    // mode and ports of the ring, form of the time datagrams of this copy
+    // (only the mode and this port's open bit are used)
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  state_t                                 red_state,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  time_form_t                             time_form,
     // cyclic frames from the builder
     input  logic                                   launch_valid,
     output logic                                   launch_ready,
-    // each port takes its own launches, so the copies mask is not needed
+    // the copies mask is the builder's, this mux decides its own copy
     /* verilator lint_off UNUSEDSIGNAL */
     input  launch_t                                launch,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -27,6 +38,30 @@ module bdc_tx_mux #(
     input  logic                                   frame_data_valid,
     input  logic           [  bdc_pkg::WORD_W-1:0] frame_data,
     output logic                                   frame_release,
+    // DMA acyclic slot memory
+    output logic                                   slot_read_valid,
+    input  logic                                   slot_read_ready,
+    output logic           [                  2:0] slot_read_slot,
+    output logic           [  SourceWordWidth-1:0] slot_read_word,
+    input  logic                                   slot_data_valid,
+    // the byte counts and frame marks come from the length kept here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  word_t                                  slot_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // DC engine frames
+    output logic                                   dc_read_valid,
+    input  logic                                   dc_read_ready,
+    output logic           [  SourceWordWidth-1:0] dc_read_word,
+    input  logic                                   dc_data_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  word_t                                  dc_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // caught copy forwarded out of this port
+    input  logic                                   forward_valid,
+    output logic                                   forward_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  word_t                                  forward_word,
+    /* verilator lint_on UNUSEDSIGNAL */
     // MAC
     input  logic                                   tx_domain_ready,
     output logic                                   mac_valid,
@@ -48,7 +83,11 @@ module bdc_tx_mux #(
     output logic                                   gate_rsp_open,
     input  logic                                   gate_commit_valid,
     output logic                                   gate_commit_ready,
-    input  logic           [   bdc_pkg::LEN_W-1:0] gate_commit_bytes
+    input  logic           [   bdc_pkg::LEN_W-1:0] gate_commit_bytes,
+    // the frame to send, given with its commit; a commit without it only
+    // reserves the time
+    input  logic                                   gate_commit_start_valid,
+    input  acyclic_start_t                         gate_commit_start
 );
 
   import bdc_pkg::*;
@@ -60,18 +99,18 @@ module bdc_tx_mux #(
   localparam int unsigned WireWidth = 19;
   localparam int unsigned TagWordIndex = FB_HEADER_OFFSET / WORD_BYTES;
   localparam int unsigned CopyBit = 8 * (FB_HEADER_OFFSET % WORD_BYTES) + 14;
+  localparam int unsigned FlagsWordIndex = (FB_HEADER_OFFSET + 4) / WORD_BYTES;
+  localparam int unsigned ForwardedBit = 30;
+  localparam int unsigned SourceDgWord = SOURCE_DG_OFFSET / WORD_BYTES;
+  localparam int unsigned MainDgWord = MAIN_DG_OFFSET / WORD_BYTES;
+  localparam int unsigned CommandLow = 8 * (SOURCE_DG_OFFSET % WORD_BYTES);
   localparam int unsigned AbortSlots = 2 * PendingDepth;
   localparam int unsigned AbortIndexWidth = $clog2(AbortSlots);
-
-  // acyclic and forwarded frames join the cyclic source here
-  typedef enum logic [1:0] {
-    SOURCE_CYCLIC,
-    SOURCE_ACYCLIC,
-    SOURCE_FORWARD
-  } source_e;
+  localparam logic [31:0] DecisionLead = 32'd256;
 
   typedef struct packed {
-    source_e                source;
+    bdc_tx_source_e         source;
+    logic                   skipped;
     logic [TAG_W-1:0]       tag;
     logic [GEN_W-1:0]       gen;
     logic [SLOT_W-1:0]      slot;
@@ -86,95 +125,232 @@ module bdc_tx_mux #(
     return {padded + LEN_W'(FCS_BYTES + PREAMBLE_BYTES + IFG_BYTES), 3'b000};
   endfunction
 
+  function automatic logic [LEN_W-1:0] padded_bytes(input logic [LEN_W-1:0] bytes);
+    return (bytes < LEN_W'(MIN_FRAME_BYTES)) ? LEN_W'(MIN_FRAME_BYTES) : bytes;
+  endfunction
+
+  // decision point of the cyclic frame at the head, 256 ns before its launch
+
+  logic        due_low_valid_q;
+  logic [32:0] due_low_q;
+  logic [31:0] due_high_q;
+  logic        due_high_valid_q;
+  logic        due_high_past_q;
+  logic        due_high_equal_q;
+  logic        due_low_past_q;
+  logic        due_valid_q;
+  logic        due;
+  logic        start_cyclic;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_low_valid_q <= 1'b0;
+      due_low_q <= '0;
+      due_high_q <= '0;
+      due_high_valid_q <= 1'b0;
+      due_high_past_q <= 1'b0;
+      due_high_equal_q <= 1'b0;
+      due_low_past_q <= 1'b0;
+      due_valid_q <= 1'b0;
+    end else begin
+      due_low_valid_q <= launch_valid && !start_cyclic;
+      due_low_q <= {1'b0, launch.launch_ns[31:0]} - {1'b0, DecisionLead};
+      due_high_valid_q <= due_low_valid_q && launch_valid && !start_cyclic;
+      due_high_q <= launch.launch_ns[NS_W-1:32] - 32'(due_low_q[32]);
+      due_valid_q <= due_high_valid_q && launch_valid && !start_cyclic;
+      due_high_past_q <= now_ns[NS_W-1:32] > due_high_q;
+      due_high_equal_q <= now_ns[NS_W-1:32] == due_high_q;
+      due_low_past_q <= now_ns[31:0] >= due_low_q[31:0];
+    end
+  end
+
+  assign due = due_valid_q && (due_high_past_q || (due_high_equal_q && due_low_past_q));
+
+  // copies at launch
+
+  logic send;
+
+  always_comb begin
+    unique case (red_state.mode)
+      MODE_BROKEN:   send = red_state.open[copy];
+      MODE_REVERSED: send = red_state.open[copy] && copy;
+      default:       send = red_state.open[copy] && !copy;
+    endcase
+  end
+
   // frame stream
 
-  logic                             active_q;
-  logic     [FrameAddressWidth-1:0] base_q;
-  logic     [  FrameWordsWidth-1:0] words_q;
-  logic     [                  1:0] tail_bytes_q;
-  logic     [  FrameWordsWidth-1:0] read_index_q;
-  logic     [  FrameWordsWidth-1:0] return_index_q;
-  logic                             timed_q;
-  logic     [          COUNT_W-1:0] launch_count_q;
-  logic     [      REPORT_ID_W-1:0] id_q;
-  logic                             inflight_q;
-  logic     [    OutCountWidth-1:0] out_count;
-  logic                             out_ready;
-  logic                             pending_ready;
-  logic                             updating;
-  logic                             start;
-  logic                             last_return;
-  logic                             read_fire;
-  logic                             drop_q;
-  logic                             drop_start;
-  logic                             out_push;
-  logic                             stale_launch;
-  mac_tx_t                          out_word;
-  logic                             out_valid;
-  pending_t                         pending_in;
-  logic                             pending_valid;
-  pending_t                         pending_out;
+  logic                                     active_q;
+  bdc_tx_source_e                           source_q;
+  logic           [FrameAddressWidth-1:0]   base_q;
+  logic           [                  2:0]   slot_q;
+  logic           [  FrameWordsWidth-1:0]   words_q;
+  logic           [                  1:0]   tail_bytes_q;
+  logic           [  FrameWordsWidth-1:0]   read_index_q;
+  logic           [  FrameWordsWidth-1:0]   return_index_q;
+  logic           [        OutCountWidth:0] outstanding_q;
+  logic                                     timed_q;
+  logic                                     time_dgs_q;
+  time_form_t                               form_q;
+  logic           [          COUNT_W-1:0]   launch_count_q;
+  logic           [      REPORT_ID_W-1:0]   id_q;
+  logic           [    OutCountWidth-1:0]   out_count;
+  logic                                     out_ready;
+  logic                                     pending_ready;
+  logic                                     updating;
+  logic                                     start_acyclic;
+  logic                                     start_stream;
+  logic                                     skip;
+  logic                                     data_valid;
+  logic           [           WORD_W-1:0]   data;
+  logic                                     last_return;
+  logic                                     read_request;
+  logic                                     read_fire;
+  logic                                     drop_q;
+  logic                                     drop_start;
+  logic                                     out_push;
+  logic                                     stale_launch;
+  mac_tx_t                                  out_word;
+  logic                                     out_valid;
+  pending_t                                 pending_in;
+  logic                                     pending_push;
+  logic                                     pending_valid;
+  pending_t                                 pending_out;
+  logic                                     acyclic_pending_q;
+  acyclic_start_t                           acyclic_q;
+  logic           [        LEN_W-1:0]       stream_bytes;
 
-  assign start = !active_q && launch_valid && pending_ready && !updating;
-  assign launch_ready = start;
+  // a committed acyclic frame goes ahead of the next cyclic one
+  assign start_acyclic = !active_q && acyclic_pending_q && pending_ready;
+  assign start_cyclic = !active_q && !acyclic_pending_q && launch_valid && due && pending_ready &&
+      !updating;
+  assign skip = start_cyclic && !send;
+  assign start_stream = start_acyclic || (start_cyclic && send);
+  assign launch_ready = start_cyclic;
+  assign pending_push = start_acyclic || start_cyclic;
 
-  assign frame_read_valid = active_q && read_index_q != words_q &&
-      (32'(out_count) + 32'(inflight_q) < OutDepth);
+  assign stream_bytes = start_acyclic ? padded_bytes(acyclic_q.bytes) : launch.bytes;
+
+  // Each source is read at most as far ahead as the word queue has room; the
+  // forwarded stream is taken a word at a time.
+  assign read_request = active_q && source_q != SOURCE_FORWARD && read_index_q != words_q &&
+      (32'(out_count) + 32'(outstanding_q) < OutDepth);
+  assign frame_read_valid = read_request && source_q == SOURCE_CYCLIC;
   assign frame_read_address = base_q + FrameAddressWidth'(read_index_q);
-  assign read_fire = frame_read_valid && frame_read_ready;
-  assign last_return = frame_data_valid && return_index_q == words_q - 1'b1;
+  assign slot_read_valid = read_request && source_q == SOURCE_DMA;
+  assign slot_read_slot = slot_q;
+  assign slot_read_word = SourceWordWidth'(read_index_q);
+  assign dc_read_valid = read_request && source_q == SOURCE_DC;
+  assign dc_read_word = SourceWordWidth'(read_index_q);
+
+  always_comb begin
+    unique case (source_q)
+      SOURCE_DMA: read_fire = slot_read_valid && slot_read_ready;
+      SOURCE_DC:  read_fire = dc_read_valid && dc_read_ready;
+      default:    read_fire = frame_read_valid && frame_read_ready;
+    endcase
+  end
+
+  assign forward_ready = active_q && source_q == SOURCE_FORWARD && return_index_q != words_q &&
+      32'(out_count) < OutDepth;
+
+  always_comb begin
+    unique case (source_q)
+      SOURCE_FORWARD: begin
+        data_valid = forward_valid && forward_ready;
+        data = forward_word.data;
+      end
+      SOURCE_DMA: begin
+        data_valid = slot_data_valid;
+        data = slot_data.data;
+      end
+      SOURCE_DC: begin
+        data_valid = dc_data_valid;
+        data = dc_data.data;
+      end
+      default: begin
+        data_valid = frame_data_valid;
+        data = frame_data;
+      end
+    endcase
+  end
+
+  assign last_return = data_valid && return_index_q == words_q - 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
+      source_q <= SOURCE_CYCLIC;
       base_q <= '0;
+      slot_q <= '0;
       words_q <= '0;
       tail_bytes_q <= '0;
       read_index_q <= '0;
       return_index_q <= '0;
+      outstanding_q <= '0;
       timed_q <= 1'b0;
+      time_dgs_q <= 1'b0;
+      form_q <= '0;
       launch_count_q <= '0;
       id_q <= '0;
-      inflight_q <= 1'b0;
       frame_release <= 1'b0;
       drop_q <= 1'b0;
+      acyclic_pending_q <= 1'b0;
+      acyclic_q <= '0;
     end else begin
-      frame_release <= 1'b0;
-      inflight_q <= read_fire;
+      frame_release <= skip;
+      outstanding_q <= outstanding_q + (OutCountWidth + 1)'(read_fire) -
+          (OutCountWidth + 1)'(data_valid && source_q != SOURCE_FORWARD);
       if (!tx_domain_ready) begin
         drop_q <= 1'b1;
       end
-      if (start) begin
+      if (gate_commit_valid && gate_commit_ready && gate_commit_start_valid) begin
+        acyclic_pending_q <= 1'b1;
+        acyclic_q <= gate_commit_start;
+      end
+      if (start_stream) begin
         active_q <= 1'b1;
         drop_q <= drop_start;
-        base_q <= launch.base[FrameAddressWidth+1:2];
-        words_q <= FrameWordsWidth'((launch.bytes + LEN_W'(WORD_BYTES - 1)) >> 2);
-        tail_bytes_q <= launch.bytes[1:0];
+        words_q <= FrameWordsWidth'((stream_bytes + LEN_W'(WORD_BYTES - 1)) >> 2);
+        tail_bytes_q <= stream_bytes[1:0];
         read_index_q <= '0;
         return_index_q <= '0;
-        timed_q <= launch.timed;
-        launch_count_q <= launch.launch_count;
-      end else begin
+        if (start_acyclic) begin
+          acyclic_pending_q <= 1'b0;
+          source_q <= acyclic_q.source;
+          slot_q <= acyclic_q.slot;
+          timed_q <= 1'b0;
+          time_dgs_q <= acyclic_q.time_dgs && acyclic_q.source == SOURCE_FORWARD;
+          form_q <= '0;
+        end else begin
+          source_q <= SOURCE_CYCLIC;
+          base_q <= launch.base[FrameAddressWidth+1:2];
+          timed_q <= launch.timed;
+          time_dgs_q <= launch.time_dgs;
+          form_q <= time_form;
+          launch_count_q <= launch.launch_count;
+        end
+      end else if (active_q) begin
         if (read_fire) begin
           read_index_q <= read_index_q + 1'b1;
         end
-        if (frame_data_valid) begin
+        if (data_valid) begin
           return_index_q <= return_index_q + 1'b1;
         end
         if (last_return) begin
           active_q <= 1'b0;
           id_q <= id_q + 1'b1;
-          frame_release <= 1'b1;
+          frame_release <= source_q == SOURCE_CYCLIC;
         end
       end
     end
   end
 
   // A frame taken while the transmit side is in reset, or whose launch count
-  // may come from the counter before the reset, is read out of the frame
-  // memory but never reaches the MAC. The lead point of such a frame lies
-  // before the end of the reset, because the scheduler converts no launch
-  // while the transmit map is invalid.
+  // may come from the counter before the reset, is read out of its memory but
+  // never reaches the MAC. The lead point of such a frame lies before the end
+  // of the reset, because the scheduler converts no launch while the transmit
+  // map is invalid.
   logic [NS_W-1:0] reset_seen_ns_q;
   logic [    32:0] stale_low_q;
   logic [    31:0] stale_high_q;
@@ -203,16 +379,27 @@ module bdc_tx_mux #(
     end
   end
 
-  assign stale_launch = launch.launch_ns < stale_until_q;
+  assign stale_launch = !start_acyclic && launch.launch_ns < stale_until_q;
   assign drop_start = !tx_domain_ready || stale_launch || stale_stage_q != '0;
-  assign out_push = frame_data_valid && !drop_q && tx_domain_ready;
+  assign out_push = data_valid && !drop_q && tx_domain_ready;
 
-  // the S copy differs from the stored frame in its copy bit only
+  // patches: copy bit, forwarded flag and the two time datagram commands
   always_comb begin
     out_word = '0;
-    out_word.word.data = frame_data;
-    if (return_index_q == FrameWordsWidth'(TagWordIndex)) begin
+    out_word.word.data = data;
+    if (return_index_q == FrameWordsWidth'(TagWordIndex) && source_q != SOURCE_FORWARD) begin
       out_word.word.data[CopyBit] = copy;
+    end
+    if (return_index_q == FrameWordsWidth'(FlagsWordIndex) && source_q == SOURCE_FORWARD) begin
+      out_word.word.data[ForwardedBit] = 1'b1;
+    end
+    if (time_dgs_q && return_index_q == FrameWordsWidth'(SourceDgWord) &&
+        (source_q == SOURCE_FORWARD || !form_q.source)) begin
+      out_word.word.data[CommandLow+:8] = CMD_NOP;
+    end
+    if (time_dgs_q && return_index_q == FrameWordsWidth'(MainDgWord) &&
+        (source_q == SOURCE_FORWARD || !form_q.main)) begin
+      out_word.word.data[CommandLow+:8] = CMD_NOP;
     end
     out_word.word.bytes = 3'd4;
     if (return_index_q == words_q - 1'b1 && tail_bytes_q != '0) begin
@@ -246,17 +433,26 @@ module bdc_tx_mux #(
   // reports
 
   always_comb begin
-    pending_in.source = SOURCE_CYCLIC;
-    pending_in.tag = launch.tag;
-    pending_in.gen = launch.gen;
-    pending_in.slot = launch.slot;
-    pending_in.cycle = launch.cycle;
+    pending_in = '0;
     pending_in.id = id_q;
+    if (start_acyclic) begin
+      pending_in.source = acyclic_q.source;
+      pending_in.tag = acyclic_q.tag;
+      pending_in.gen = acyclic_q.gen;
+    end else begin
+      pending_in.source = SOURCE_CYCLIC;
+      pending_in.skipped = !send;
+      pending_in.tag = launch.tag;
+      pending_in.gen = launch.gen;
+      pending_in.slot = launch.slot;
+      pending_in.cycle = launch.cycle;
+    end
   end
 
   logic [$clog2(PendingDepth+1)-1:0] pending_count;
   logic                              report_fire;
   logic                              head_aborted;
+  logic                              head_skipped;
 
   bdc_fifo #(
       .data_t(pending_t),
@@ -265,7 +461,7 @@ module bdc_tx_mux #(
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (start),
+      .in_valid (pending_push),
       .in_ready (pending_ready),
       .in_data  (pending_in),
       .out_valid(pending_valid),
@@ -293,14 +489,15 @@ module bdc_tx_mux #(
       .in_ready (queued_ready),
       .in_data  (mac_report),
       .out_valid(queued_valid),
-      .out_ready(report_fire && !head_aborted),
+      .out_ready(report_fire && !head_aborted && !head_skipped),
       .out_data (queued),
       .count    (queued_count)
   );
 
+  // A copy not sent is reported at once, in order, and was never given an id.
+  assign head_skipped = pending_valid && pending_out.skipped;
   assign mac_report_ready = 1'b1;
-  assign report_valid = (queued_valid || head_aborted) && pending_valid &&
-      pending_out.source == SOURCE_CYCLIC;
+  assign report_valid = pending_valid && (head_skipped || head_aborted || queued_valid);
   assign report_fire = report_valid && report_ready;
 
   // frames the MAC will never report
@@ -321,7 +518,7 @@ module bdc_tx_mux #(
   logic [AbortIndexWidth-1:0] head_slot;
 
   assign head_slot = pending_out.id[AbortIndexWidth-1:0];
-  assign head_aborted = pending_valid && aborted_q[head_slot];
+  assign head_aborted = pending_valid && !pending_out.skipped && aborted_q[head_slot];
   assign mac_ahead = mac_next_id_q - report_id_q;
   assign abort_first = (32'(mac_ahead) <= PendingDepth) ? mac_next_id_q : report_id_q;
   assign abort_end = id_q + REPORT_ID_W'(active_q);
@@ -344,10 +541,10 @@ module bdc_tx_mux #(
           end
         end
       end
-      if (start && drop_start) begin
+      if (start_stream && drop_start) begin
         aborted_q[id_q[AbortIndexWidth-1:0]] <= 1'b1;
       end
-      if (report_fire) begin
+      if (report_fire && !head_skipped) begin
         report_id_q <= report_id_q + 1'b1;
         if (head_aborted) begin
           aborted_q[head_slot] <= 1'b0;
@@ -361,7 +558,10 @@ module bdc_tx_mux #(
     report.tag = pending_out.tag;
     report.gen = pending_out.gen;
     report.copy = copy;
-    if (head_aborted) begin
+    report.source = pending_out.source;
+    if (head_skipped) begin
+      report.launched = 1'b0;
+    end else if (head_aborted) begin
       report.aborted = 1'b1;
     end else begin
       report.launched  = queued.launched;
@@ -389,11 +589,13 @@ module bdc_tx_mux #(
   logic [     NS_W-1:0] update_from_q;
   logic [         32:0] update_low_q;
 
+  // Every cyclic launch of the ring counts on this port, sent or not, so the
+  // gate never releases a frame into a launch the other mode would use.
   assign updating = update_stage_q != '0;
-  assign gate_commit_ready = !updating && !start;
-  assign update_start = start || (gate_commit_valid && gate_commit_ready);
-  assign update_base = start ? launch.launch_ns : now_ns;
-  assign update_bytes = start ? launch.bytes : gate_commit_bytes;
+  assign gate_commit_ready = !updating && !start_cyclic && !acyclic_pending_q;
+  assign update_start = start_cyclic || (gate_commit_valid && gate_commit_ready);
+  assign update_base = start_cyclic ? launch.launch_ns : now_ns;
+  assign update_bytes = start_cyclic ? launch.bytes : gate_commit_bytes;
 
   // max of busy and base, then the wire time added a half at a time
   always_ff @(posedge clk or negedge rst_n) begin
@@ -567,14 +769,25 @@ module bdc_tx_mux #(
         launch_valid,
         frame_read_ready,
         frame_data_valid,
+        slot_read_ready,
+        slot_data_valid,
+        dc_read_ready,
+        dc_data_valid,
+        forward_valid,
         mac_ready,
         mac_report_valid,
         report_ready,
         gate_req_valid,
-        gate_commit_valid
+        gate_commit_valid,
+        gate_commit_start_valid
       }
   ))
   else $error("bdc_tx_mux: unknown control input");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {red_state.mode, red_state.open}
+  ))
+  else $error("bdc_tx_mux: unknown mode");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    frame_read_valid && !frame_read_ready |=>
@@ -583,8 +796,33 @@ module bdc_tx_mux #(
   ))
   else $error("bdc_tx_mux: frame read withdrawn");
 
-  assert property (@(posedge clk) disable iff (!rst_n) frame_data_valid |-> inflight_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   slot_read_valid && !slot_read_ready |=> slot_read_valid && $stable(
+      slot_read_word
+  ))
+  else $error("bdc_tx_mux: slot read withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dc_read_valid && !dc_read_ready |=> dc_read_valid && $stable(
+      dc_read_word
+  ))
+  else $error("bdc_tx_mux: DC engine read withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (frame_data_valid || slot_data_valid || dc_data_valid) |-> outstanding_q != '0)
   else $error("bdc_tx_mux: frame data without a read");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (frame_data_valid && source_q != SOURCE_CYCLIC) ||
+                   (slot_data_valid && source_q != SOURCE_DMA) ||
+                   (dc_data_valid && source_q != SOURCE_DC) |-> 1'b0)
+  else $error("bdc_tx_mux: data from a source not being read");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   data_valid && source_q == SOURCE_FORWARD |->
+                   forward_word.sof == (return_index_q == '0) &&
+                   forward_word.eof == (return_index_q == words_q - 1'b1))
+  else $error("bdc_tx_mux: forwarded frame length differs from its stream");
 
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready)
   else $error("bdc_tx_mux: word queue overflow");
@@ -599,8 +837,13 @@ module bdc_tx_mux #(
   else $error("bdc_tx_mux: frames in flight past the abort marks");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   launch_valid && start |-> launch.bytes != '0 && launch.base[1:0] == 2'b00)
+                   start_cyclic |-> launch.bytes != '0 && launch.base[1:0] == 2'b00)
   else $error("bdc_tx_mux: launch of an empty or unaligned frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gate_commit_valid && gate_commit_ready && gate_commit_start_valid |->
+                   gate_commit_start.bytes != '0 && gate_commit_start.source != SOURCE_CYCLIC)
+  else $error("bdc_tx_mux: empty or cyclic frame committed at the gate");
 
   assert property (@(posedge clk) disable iff (!rst_n) mac_report_valid |-> pending_valid)
   else $error("bdc_tx_mux: MAC report without a frame");
@@ -616,7 +859,8 @@ module bdc_tx_mux #(
   else $error("bdc_tx_mux: more MAC reports than frames");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   queued_valid && !head_aborted |-> pending_valid && queued.id == pending_out.id)
+                   queued_valid && !head_aborted && !head_skipped |->
+                   pending_valid && queued.id == pending_out.id)
   else $error("bdc_tx_mux: MAC report out of order");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -625,15 +869,17 @@ module bdc_tx_mux #(
   ))
   else $error("bdc_tx_mux: report changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   gate_commit_valid && !gate_commit_ready |=> gate_commit_valid)
-  else $error("bdc_tx_mux: gate commit withdrawn");
-
   assert property (@(posedge clk) disable iff (!rst_n) update_start |-> !updating)
   else $error("bdc_tx_mux: busy time updates overlap");
 
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_count) <= PendingDepth)
   else $error("bdc_tx_mux: pending count past depth");
+
+  assert property (@(posedge clk) disable iff (!rst_n) start_cyclic |-> due)
+  else $error("bdc_tx_mux: cyclic frame started before its decision point");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(start_acyclic && start_cyclic))
+  else $error("bdc_tx_mux: two frames started at once");
 `endif
 
 endmodule

@@ -284,6 +284,11 @@ module bdc_top #(
   logic             [      RINGS-1:0] image_in_busy;
   logic             [      RINGS-1:0] image_in_swap_due;
 
+  // redundancy settings and state of each ring, and the effective link
+  bdc_red_ctrl_t                      red_ctrl            [      RINGS];
+  bdc_red_status_t                    red_status          [      RINGS];
+  logic             [      PORTS-1:0] ring_link;
+
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
     logic               [    COPIES-1:0] ring_tx_valid;
     bdc_mac_tx_t                         ring_tx           [    COPIES];
@@ -292,8 +297,7 @@ module bdc_top #(
     logic               [RingErrors-1:0] ring_error_valid;
     bdc_error_t                          ring_error        [RingErrors];
     bdc_mac_rx_t                         ring_rx           [    COPIES];
-    // The redundancy manager is not built, so the ring's events have no
-    // reader yet.
+    // the ring's break events are read by its own redundancy manager
     /* verilator lint_off UNUSEDSIGNAL */
     logic               [RingEvents-1:0] ring_event_valid;
     bdc_event_t                          ring_event        [RingEvents];
@@ -371,8 +375,21 @@ module bdc_top #(
         .error_valid        (ring_error_valid),
         .error_record       (ring_error),
         .event_valid        (ring_event_valid),
-        .event_record       (ring_event)
+        .event_record       (ring_event),
+        .red_ctrl           (red_ctrl[r]),
+        .red_status         (red_status[r]),
+        .port_link          (ring_link[2*r+1:2*r])
     );
+  end
+
+  // RED_CTRL keeps its reset value until its register group is reachable
+  for (genvar r = 0; r < RINGS; r++) begin : g_red_ctrl
+    /* verilator lint_off UNUSEDSIGNAL */
+    bdc_red_status_t red_status_unread;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign red_status_unread = red_status[r];
+    assign red_ctrl[r] = '{detect: 1'b1, force_broken: 1'b0, heal: 1'b1, return_cmd: 1'b0};
   end
 
   // registers
@@ -534,6 +551,8 @@ module bdc_top #(
 
   // sync and latch unit not built
   assign sync_out = '0;
+
+  assign ring_link = link;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!core_rst_n)

@@ -6,6 +6,9 @@ module bdc_ring_tx_tb;
 
   import bdc_pkg::*;
 
+  // each mux sends whatever it is given, as before copies were decided at launch
+  localparam bdc_red_state_t TbRedState = '{mode: MODE_BROKEN, open: '1, default: '0};
+
   `include "bdc_common_tb_random.svh"
 
   localparam bdc_cfg_t Cfg = BDC_CFG_DEFAULT;
@@ -232,6 +235,22 @@ module bdc_ring_tx_tb;
         .now_ns            (now_ns),
         .guard_ns          (ctrl.guard_ns),
         .lead_ns           (ctrl.lead_ns),
+        .red_state         (TbRedState),
+        .time_form         ('0),
+        .slot_read_valid   (),
+        .slot_read_ready   (1'b0),
+        .slot_read_slot    (),
+        .slot_read_word    (),
+        .slot_data_valid   (1'b0),
+        .slot_data         ('0),
+        .dc_read_valid     (),
+        .dc_read_ready     (1'b0),
+        .dc_read_word      (),
+        .dc_data_valid     (1'b0),
+        .dc_data           ('0),
+        .forward_valid     (1'b0),
+        .forward_ready     (),
+        .forward_word      ('0),
         .launch_valid      (launch_valid[c]),
         .launch_ready      (launch_ready[c]),
         .launch            (launch[c]),
@@ -259,7 +278,9 @@ module bdc_ring_tx_tb;
         .gate_rsp_open     (gate_rsp_open[c]),
         .gate_commit_valid (gate_commit_valid[c]),
         .gate_commit_ready (gate_commit_ready[c]),
-        .gate_commit_bytes (gate_commit_bytes[c])
+        .gate_commit_bytes (gate_commit_bytes[c]),
+        .gate_commit_start_valid(1'b0),
+        .gate_commit_start('0)
     );
   end
 
@@ -1219,8 +1240,10 @@ module bdc_ring_tx_tb;
     while (longint'(now_ns) < until_ns) @(posedge clk);
   endtask
 
+  // frames already built leave at their decision point, up to a lead time on
   task automatic drain();
     ctrl.enable = 1'b0;
+    run_until(longint'(now_ns) + lead_ns);
     repeat (3000) @(posedge clk);
   endtask
 

@@ -11,6 +11,8 @@ module bdc_tx_gate_tb;
   localparam bdc_cfg_t Cfg = BDC_CFG_DEFAULT;
   localparam int unsigned FrameAddressWidth = $clog2(Cfg.tx_memory_bytes / WORD_BYTES);
   localparam longint RunCycles = 200_000;
+  // each mux sends whatever it is given, as before copies were decided at launch
+  localparam bdc_red_state_t TbRedState = '{mode: MODE_BROKEN, open: '1, default: '0};
 
   logic          clk;
   logic          rst_n;
@@ -82,6 +84,22 @@ module bdc_tx_gate_tb;
       .now_ns            (now_ns),
       .guard_ns          (guard_ns),
       .lead_ns           (32'd10000),
+      .red_state         (TbRedState),
+      .time_form         ('0),
+      .slot_read_valid   (),
+      .slot_read_ready   (1'b0),
+      .slot_read_slot    (),
+      .slot_read_word    (),
+      .slot_data_valid   (1'b0),
+      .slot_data         ('0),
+      .dc_read_valid     (),
+      .dc_read_ready     (1'b0),
+      .dc_read_word      (),
+      .dc_data_valid     (1'b0),
+      .dc_data           ('0),
+      .forward_valid     (1'b0),
+      .forward_ready     (),
+      .forward_word      ('0),
       .launch_valid      (launch_valid),
       .launch_ready      (launch_ready),
       .launch            (launch),
@@ -109,7 +127,9 @@ module bdc_tx_gate_tb;
       .gate_rsp_open     (gate_rsp_open),
       .gate_commit_valid (gate_commit_valid),
       .gate_commit_ready (gate_commit_ready),
-      .gate_commit_bytes (gate_commit_bytes)
+      .gate_commit_bytes (gate_commit_bytes),
+      .gate_commit_start_valid(1'b0),
+      .gate_commit_start('0)
   );
 
   bdc_tx_gate_check u_check (

@@ -1,0 +1,363 @@
+module bdc_redundancy_gate #(
+    parameter type state_t = bdc_pkg::bdc_red_state_t,
+    parameter type acyclic_req_t = bdc_pkg::bdc_acyclic_req_t,
+    parameter type catch_t = bdc_pkg::bdc_catch_t,
+    parameter type start_t = bdc_pkg::bdc_acyclic_start_t,
+    parameter type word_t = bdc_pkg::bdc_word_t,
+    parameter type alloc_req_t = bdc_pkg::bdc_tag_alloc_req_t,
+    parameter type alloc_rsp_t = bdc_pkg::bdc_tag_alloc_rsp_t,
+    parameter type release_t = bdc_pkg::bdc_tag_release_t
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    // mode and open ports; the position is not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  state_t                                  red_state,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // caught copies from the return processor, valid with their first word
+    input  logic                                    catch_valid,
+    output logic                                    catch_ready,
+    input  word_t                                   catch_word,
+    // only the port, length, tag and time datagram mark are needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  catch_t                                  catch_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // DC engine frames
+    input  logic                                    dc_frame_valid,
+    output logic                                    dc_frame_ready,
+    input  acyclic_req_t                            dc_frame,
+    // DMA frames; valid may fall while ready is low
+    input  logic                                    dma_frame_valid,
+    output logic                                    dma_frame_ready,
+    input  logic               [               2:0] dma_frame_slot,
+    input  logic               [bdc_pkg::LEN_W-1:0] dma_frame_bytes,
+    output logic               [bdc_pkg::TAG_W-1:0] dma_release_tag,
+    output logic               [bdc_pkg::GEN_W-1:0] dma_release_gen,
+    // reserved tag for the next DMA frame
+    output logic                                    tag_alloc_valid,
+    input  logic                                    tag_alloc_ready,
+    output alloc_req_t                              tag_alloc,
+    input  logic                                    tag_alloc_rsp_valid,
+    input  alloc_rsp_t                              tag_alloc_rsp,
+    // deadlines in the tracker: release of DMA and DC engine frames, start of
+    // forwarded ones
+    output logic                                    release_valid,
+    input  logic                                    release_ready,
+    output release_t                                release_record,
+    output logic                                    forward_start_valid,
+    input  logic                                    forward_start_ready,
+    output release_t                                forward_start,
+    // gates of P and S
+    output logic               [bdc_pkg::COPIES-1:0] gate_req_valid,
+    output logic               [bdc_pkg::LEN_W-1:0] gate_req_bytes,
+    input  logic               [bdc_pkg::COPIES-1:0] gate_rsp_valid,
+    input  logic               [bdc_pkg::COPIES-1:0] gate_rsp_open,
+    output logic               [bdc_pkg::COPIES-1:0] gate_commit_valid,
+    input  logic               [bdc_pkg::COPIES-1:0] gate_commit_ready,
+    output logic               [bdc_pkg::LEN_W-1:0] gate_commit_bytes,
+    output start_t                                  gate_commit_start,
+    // words of the forwarded frame, to the mux of the port it leaves by
+    output logic               [bdc_pkg::COPIES-1:0] forward_valid,
+    input  logic               [bdc_pkg::COPIES-1:0] forward_ready,
+    output word_t                                   forward_word
+);
+
+  import bdc_pkg::*;
+
+  localparam int unsigned EventDepth = 4;
+  localparam int unsigned EventCountWidth = $clog2(EventDepth + 1);
+  localparam int unsigned GateLatency = 5;
+
+  typedef enum logic [1:0] {
+    GATE_IDLE,
+    GATE_WAIT
+  } gate_state_e;
+
+  // ports a DMA frame is sent on in each mode
+  logic [COPIES-1:0] mode_ports;
+
+  always_comb begin
+    unique case (red_state.mode)
+      MODE_BROKEN:   mode_ports = red_state.open;
+      MODE_REVERSED: mode_ports = red_state.open & COPIES'(2);
+      default:       mode_ports = red_state.open & COPIES'(1);
+    endcase
+  end
+
+  // reserved tag in hand
+
+  logic              tag_held_q;
+  logic              tag_asked_q;
+  logic [TAG_W-1:0]  tag_q;
+  logic [GEN_W-1:0]  gen_q;
+  logic              dma_take;
+
+  assign tag_alloc_valid = dma_frame_valid && !tag_held_q && !tag_asked_q;
+
+  always_comb begin
+    tag_alloc = '0;
+    tag_alloc.kind = KIND_ACYCLIC;
+    tag_alloc.slot = SLOT_W'(dma_frame_slot);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_held_q <= 1'b0;
+      tag_asked_q <= 1'b0;
+      tag_q <= '0;
+      gen_q <= '0;
+    end else begin
+      if (tag_alloc_valid && tag_alloc_ready) begin
+        tag_asked_q <= 1'b1;
+      end
+      if (tag_alloc_rsp_valid) begin
+        tag_asked_q <= 1'b0;
+        tag_held_q <= tag_alloc_rsp.ok;
+        tag_q <= tag_alloc_rsp.tag;
+        gen_q <= tag_alloc_rsp.gen;
+      end
+      if (dma_take) begin
+        tag_held_q <= 1'b0;
+      end
+    end
+  end
+
+  assign dma_release_tag = tag_q;
+  assign dma_release_gen = gen_q;
+
+  // candidate: forwarded frames, then DC engine frames, then DMA frames
+
+  logic              forward_active_q;
+  logic              forward_port_q;
+  logic              other_port;
+  logic              pick_forward;
+  logic              pick_dc;
+  logic              pick_dma;
+  logic [COPIES-1:0] pick_ports;
+  start_t            pick_start;
+  logic              events_room;
+
+  assign other_port = !catch_info.port;
+  assign pick_forward = catch_valid && !forward_active_q && red_state.open[other_port];
+  assign pick_dc = !pick_forward && dc_frame_valid && dc_frame.ports != '0 &&
+      (dc_frame.ports & ~red_state.open) == '0;
+  assign pick_dma = !pick_forward && !pick_dc && dma_frame_valid && tag_held_q &&
+      mode_ports != '0;
+
+  always_comb begin
+    pick_start = '0;
+    pick_ports = '0;
+    if (pick_forward) begin
+      pick_start.source = SOURCE_FORWARD;
+      pick_start.bytes = catch_info.bytes;
+      pick_start.tag = catch_info.tag.tag;
+      pick_start.gen = catch_info.tag.gen;
+      pick_start.time_dgs = catch_info.time_dgs;
+      pick_ports = other_port ? COPIES'(2) : COPIES'(1);
+    end else if (pick_dc) begin
+      pick_start.source = SOURCE_DC;
+      pick_start.bytes = dc_frame.bytes;
+      pick_start.tag = dc_frame.tag;
+      pick_start.gen = dc_frame.gen;
+      pick_ports = dc_frame.ports;
+    end else if (pick_dma) begin
+      pick_start.source = SOURCE_DMA;
+      pick_start.bytes = dma_frame_bytes;
+      pick_start.tag = tag_q;
+      pick_start.gen = gen_q;
+      pick_start.slot = dma_frame_slot;
+      pick_ports = mode_ports;
+    end
+  end
+
+  // request, then commit in the cycle the answers come back open
+
+  // The commit is offered only in the cycle of the answer, because a cyclic
+  // start after it would make the answer stale; a refused commit asks again.
+  gate_state_e       state_q;
+  start_t            asked_q;
+  logic [COPIES-1:0] asked_ports_q;
+  logic [       2:0] wait_q;
+  logic              answers_open;
+  logic              still_offered;
+  logic              commit;
+
+  assign gate_req_valid = (state_q == GATE_IDLE && events_room) ? pick_ports : '0;
+  assign gate_req_bytes = pick_start.bytes;
+
+  assign answers_open = (gate_rsp_valid & asked_ports_q) == asked_ports_q &&
+      (gate_rsp_open & asked_ports_q) == asked_ports_q &&
+      (gate_commit_ready & asked_ports_q) == asked_ports_q;
+
+  always_comb begin
+    unique case (asked_q.source)
+      SOURCE_FORWARD: still_offered = catch_valid && catch_word.sof && !forward_active_q;
+      SOURCE_DC: still_offered = dc_frame_valid && dc_frame.tag == asked_q.tag;
+      default: still_offered = dma_frame_valid && tag_held_q && dma_frame_slot == asked_q.slot &&
+          dma_frame_bytes == asked_q.bytes;
+    endcase
+  end
+
+  assign commit = state_q == GATE_WAIT && answers_open && still_offered &&
+      (asked_ports_q & ~red_state.open) == '0;
+  assign gate_commit_valid = commit ? asked_ports_q : '0;
+  assign gate_commit_bytes = asked_q.bytes;
+  assign gate_commit_start = asked_q;
+
+  assign dc_frame_ready = commit && asked_q.source == SOURCE_DC;
+  assign dma_frame_ready = commit && asked_q.source == SOURCE_DMA;
+  assign dma_take = dma_frame_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= GATE_IDLE;
+      asked_q <= '0;
+      asked_ports_q <= '0;
+      wait_q <= '0;
+    end else begin
+      unique case (state_q)
+        GATE_IDLE: begin
+          if (gate_req_valid != '0) begin
+            state_q <= GATE_WAIT;
+            asked_q <= pick_start;
+            asked_ports_q <= pick_ports;
+            wait_q <= '0;
+          end
+        end
+        default: begin
+          wait_q <= wait_q + 1'b1;
+          if ((gate_rsp_valid & asked_ports_q) != '0 || 32'(wait_q) >= GateLatency) begin
+            state_q <= GATE_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // forwarded words
+
+  logic forward_word_taken;
+
+  assign forward_word = catch_word;
+  assign forward_valid[0] = catch_valid && forward_active_q && !forward_port_q;
+  assign forward_valid[1] = catch_valid && forward_active_q && forward_port_q;
+  assign catch_ready = forward_active_q && forward_ready[forward_port_q];
+  assign forward_word_taken = catch_valid && catch_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_active_q <= 1'b0;
+      forward_port_q <= 1'b0;
+    end else begin
+      if (commit && asked_q.source == SOURCE_FORWARD) begin
+        forward_active_q <= 1'b1;
+        forward_port_q <= asked_ports_q[1];
+      end else if (forward_word_taken && catch_word.eof) begin
+        forward_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // deadline events for the tracker
+
+  logic                       release_in_ready;
+  logic                       start_in_ready;
+  logic [EventCountWidth-1:0] release_count;
+  logic [EventCountWidth-1:0] start_count;
+  release_t                   event_in;
+
+  assign events_room = 32'(release_count) < EventDepth - 1 && 32'(start_count) < EventDepth - 1;
+
+  always_comb begin
+    event_in = '0;
+    event_in.tag = asked_q.tag;
+    event_in.gen = asked_q.gen;
+    event_in.copies = asked_ports_q;
+  end
+
+  bdc_fifo #(
+      .data_t(release_t),
+      .DEPTH (EventDepth)
+  ) u_release (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (commit && asked_q.source != SOURCE_FORWARD),
+      .in_ready (release_in_ready),
+      .in_data  (event_in),
+      .out_valid(release_valid),
+      .out_ready(release_ready),
+      .out_data (release_record),
+      .count    (release_count)
+  );
+
+  bdc_fifo #(
+      .data_t(release_t),
+      .DEPTH (EventDepth)
+  ) u_start (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (commit && asked_q.source == SOURCE_FORWARD),
+      .in_ready (start_in_ready),
+      .in_data  (event_in),
+      .out_valid(forward_start_valid),
+      .out_ready(forward_start_ready),
+      .out_data (forward_start),
+      .count    (start_count)
+  );
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        catch_valid,
+        dc_frame_valid,
+        dma_frame_valid,
+        tag_alloc_ready,
+        tag_alloc_rsp_valid,
+        release_ready,
+        forward_start_ready,
+        gate_rsp_valid,
+        gate_commit_ready,
+        forward_ready
+      }
+  ))
+  else $error("bdc_redundancy_gate: unknown control input");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gate_commit_valid != '0 |-> (gate_rsp_valid & gate_commit_valid) ==
+                   gate_commit_valid && (gate_rsp_open & gate_commit_valid) == gate_commit_valid)
+  else $error("bdc_redundancy_gate: commit without an open answer");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gate_commit_valid != '0 |-> (gate_commit_ready & gate_commit_valid) ==
+                   gate_commit_valid)
+  else $error("bdc_redundancy_gate: commit refused by a port");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit |-> (commit && asked_q.source == SOURCE_FORWARD ? start_in_ready :
+                               release_in_ready))
+  else $error("bdc_redundancy_gate: deadline event queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (gate_rsp_valid & asked_ports_q) != '0 |->
+                   state_q == GATE_WAIT)
+  else $error("bdc_redundancy_gate: answer without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gate_commit_valid) ||
+                   asked_q.source == SOURCE_DMA)
+  else $error("bdc_redundancy_gate: frame other than DMA sent on two ports");
+
+  assert property (@(posedge clk) disable iff (!rst_n) tag_alloc_rsp_valid |-> tag_asked_q)
+  else $error("bdc_redundancy_gate: tag answer without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit && asked_q.source == SOURCE_FORWARD |-> catch_word.sof)
+  else $error("bdc_redundancy_gate: forwarded frame committed past its first word");
+
+  assert property (@(posedge clk) disable iff (!rst_n) forward_valid != '0 |-> $onehot(
+      forward_valid
+  ))
+  else $error("bdc_redundancy_gate: forwarded words to both ports");
+`endif
+
+endmodule
