@@ -1,0 +1,900 @@
+module bdc_dc_engine_tb;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import bdc_pkg::*;
+
+  localparam real TickNs = 25.0 / 12.0;
+  localparam int MaxNodes = 256;
+  localparam longint Wrap = 64'd4294967296;
+  localparam logic [15:0] RefAddress = 16'h1000;
+  // arrival counts are taken at the next count edge, which the port's receive
+  // latency of half a period removes on average
+  localparam logic [23:0] RxLatency = 24'd1024;
+  localparam longint WatchdogCycles = 64'd40_000_000;
+
+  // targets
+  localparam real DelayTargetNs = 3.0;
+  localparam real ModelToleranceNs = 1.0 / 16.0;
+  localparam real OffsetToleranceNs = 16.0;
+
+  logic clk;
+  logic rst_n;
+  int seed;
+  string test_name;
+  int failures;
+  longint cycles;
+
+  initial clk = 1'b0;
+  always #(TickNs / 2.0) clk = !clk;
+
+  task automatic fail(input string message);
+    failures++;
+    $error("bdc_dc_engine_tb: %s", message);
+  endtask
+
+  // seeded stream, the same under every simulator
+  logic [31:0] random_state;
+
+  function automatic logic [31:0] next_random();
+    random_state = random_state ^ (random_state << 13);
+    random_state = random_state ^ (random_state >> 17);
+    random_state = random_state ^ (random_state << 5);
+    return random_state;
+  endfunction
+
+  function automatic real uniform(input real low, input real high);
+    return low + (high - low) * real'(next_random()) / 4294967296.0;
+  endfunction
+
+  // design under test
+  bdc_ring_ctrl_t     ctrl;
+  logic               running;
+  logic               broken;
+  logic               reference_ring;
+  logic [NS_W-1:0]    now_ns;
+  bdc_time_map_t      tx_map;
+  bdc_time_map_t      rx_map          [COPIES];
+  logic [23:0]        tx_latency      [COPIES];
+  logic [23:0]        rx_latency      [COPIES];
+  bdc_dc_ctrl_t       settings;
+  bdc_dc_status_t     status;
+  logic               window_valid;
+  logic [7:0]         window_index;
+  logic               window_rsp_valid;
+  logic [255:0]       window_data;
+  logic               tag_req_valid;
+  logic               tag_req_ready;
+  bdc_tag_alloc_req_t tag_req;
+  logic               tag_rsp_valid;
+  bdc_tag_alloc_rsp_t tag_rsp;
+  logic               gate_valid;
+  logic               gate_ready;
+  bdc_acyclic_req_t   gate_frame;
+  logic [COPIES-1:0]  read_valid;
+  logic [COPIES-1:0]  read_ready;
+  logic [8:0]         read_word       [COPIES];
+  logic [COPIES-1:0]  data_valid;
+  bdc_word_t          data            [COPIES];
+  logic [COPIES-1:0]  report_taken;
+  bdc_launch_report_t report          [COPIES];
+  logic               return_valid;
+  logic               return_ready;
+  bdc_word_t          return_word;
+  bdc_dc_return_t     return_info;
+  logic               lost_valid;
+  logic [TAG_W-1:0]   lost_tag;
+  logic               time_dgs;
+  bdc_time_form_t     time_form       [COPIES];
+  logic               sys_dg_valid;
+  bdc_sys_dg_t        sys_dg;
+  logic [31:0]        sys_data;
+  logic               sys_return_valid;
+  bdc_word_t          sys_return_word;
+  bdc_dc_return_t     sys_return_info;
+  logic               sample_valid;
+  bdc_servo_sample_t  sample;
+  logic               sample_hold;
+  logic               error_valid;
+  bdc_error_t         error_record;
+
+  bdc_dc_engine u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ring            (1'b0),
+      .ctrl            (ctrl),
+      .running         (running),
+      .table_bank      (1'b0),
+      .reference_ring  (reference_ring),
+      .now_ns          (now_ns),
+      .tx_map          (tx_map),
+      .rx_map          (rx_map),
+      .tx_latency      (tx_latency),
+      .rx_latency      (rx_latency),
+      .settings        (settings),
+      .status          (status),
+      .window_valid    (window_valid),
+      .window_index    (window_index),
+      .window_rsp_valid(window_rsp_valid),
+      .window_data     (window_data),
+      .tag_req_valid   (tag_req_valid),
+      .tag_req_ready   (tag_req_ready),
+      .tag_req         (tag_req),
+      .tag_rsp_valid   (tag_rsp_valid),
+      .tag_rsp         (tag_rsp),
+      .gate_valid      (gate_valid),
+      .gate_ready      (gate_ready),
+      .gate_frame      (gate_frame),
+      .read_valid      (read_valid),
+      .read_ready      (read_ready),
+      .read_word       (read_word),
+      .data_valid      (data_valid),
+      .data            (data),
+      .report_taken    (report_taken),
+      .report          (report),
+      .return_valid    (return_valid),
+      .return_ready    (return_ready),
+      .return_word     (return_word),
+      .return_info     (return_info),
+      .lost_valid      (lost_valid),
+      .lost_tag        (lost_tag),
+      .time_dgs        (time_dgs),
+      .time_form       (time_form),
+      .sys_dg_valid    (sys_dg_valid),
+      .sys_dg_ready    (1'b0),
+      .sys_dg          (sys_dg),
+      .sys_data_ready  (1'b0),
+      .sys_data        (sys_data),
+      .sys_return_valid(sys_return_valid),
+      .sys_return_word (sys_return_word),
+      .sys_return_info (sys_return_info),
+      .broken          (broken),
+      .path_valid      (1'b0),
+      .path_event      ('0),
+      .sample_valid    (sample_valid),
+      .sample          (sample),
+      .sample_hold     (sample_hold),
+      .error_valid     (error_valid),
+      .error_record    (error_record)
+  );
+
+  // main device time is simulation time
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    now_ns <= NS_W'(longint'($realtime));
+    if (cycles > WatchdogCycles) begin
+      $display("FAIL dc_engine %s seed %0d: watchdog after %0d cycles", test_name, seed, cycles);
+      $fatal(1, "bdc_dc_engine_tb: watchdog");
+    end
+  end
+
+  // gmii counts of 8 ns from time zero, maps kept close to the present count
+  always @(posedge clk) begin
+    bdc_time_map_t map;
+    map = '0;
+    map.valid = 1'b1;
+    map.count = COUNT_W'(longint'($realtime) / 8 - 100);
+    map.at.ns = NS_W'(longint'(map.count) * 8);
+    tx_map <= map;
+    rx_map[0] <= map;
+    rx_map[1] <= map;
+  end
+
+  // tags, two cycles after the request
+  logic [TAG_W-1:0] next_tag;
+  logic [1:0]       tag_pipe;
+
+  assign tag_req_ready = 1'b1;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_pipe <= '0;
+      tag_rsp_valid <= 1'b0;
+      tag_rsp <= '0;
+      next_tag <= 10'd1000;
+    end else begin
+      tag_pipe <= {tag_pipe[0], tag_req_valid && tag_req_ready};
+      tag_rsp_valid <= tag_pipe[1];
+      if (tag_pipe[1]) begin
+        tag_rsp.ok <= 1'b1;
+        tag_rsp.tag <= next_tag;
+        tag_rsp.gen <= tag_rsp.gen + 1'b1;
+        next_tag <= next_tag == 10'd1015 ? 10'd1000 : next_tag + 1'b1;
+      end
+      if (tag_req_valid && tag_req_ready && (tag_req.kind != KIND_DC ||
+                                             tag_req.expected == '0 || &tag_req.expected)) begin
+        fail("tag request of the wrong kind or copies");
+      end
+    end
+  end
+
+  // node models
+  int     nodes;
+  longint local_base [MaxNodes+1];
+  real    ppm        [MaxNodes+1];
+  int     forward    [MaxNodes+1];
+  int     back       [MaxNodes+1];
+  real    segment    [MaxNodes+1];
+  logic [31:0] receive0 [MaxNodes+1];
+  logic [31:0] receive1 [MaxNodes+1];
+  longint node_offset [MaxNodes+1];
+  logic [31:0] node_delay [MaxNodes+1];
+  logic [15:0] node_control [MaxNodes+1];
+  bit     silent     [MaxNodes+1];
+  bit     quantize;
+  real    jitter_ns;
+  int     wraps_seen;
+
+  function automatic longint local_time(input int j, input real t);
+    real value;
+    longint whole;
+    value = real'(local_base[j]) + t * (1.0 + ppm[j] * 1.0e-6);
+    whole = longint'($floor(value));
+    if (quantize) whole = whole - (whole % 8);
+    return whole;
+  endfunction
+
+  function automatic real cable(input int j);
+    return segment[j] + (jitter_ns > 0.0 ? uniform(-jitter_ns, jitter_ns) : 0.0);
+  endfunction
+
+  // register image of node j at its SFD t, offset 0x20 upward
+  function automatic logic [7:0] register_byte(input int j, input int offset, input real t);
+    logic [63:0] system_time;
+    system_time = 64'(local_time(j, t) + node_offset[j]);
+    case (offset / 4)
+      8: return receive0[j][8*(offset%4)+:8];
+      9: return receive1[j][8*(offset%4)+:8];
+      10: return 8'(forward[j] >> (8 * (offset % 4)));
+      11: return 8'(back[j] >> (8 * (offset % 4)));
+      12, 13: return system_time[8*(offset-48)+:8];
+      14, 15: return 8'(node_offset[j] >> (8 * (offset - 56)));
+      default: return 8'h00;
+    endcase
+  endfunction
+
+  // main device records of every round, for the model
+  real    egress_p  [32];
+  real    arrival_s [32];
+  real    egress_s  [32];
+  real    arrival_p [32];
+  logic [31:0] latch0 [32][MaxNodes+1];
+  logic [31:0] latch1 [32][MaxNodes+1];
+  logic [31:0] rate0  [MaxNodes+1];
+  real    rate_egress;
+  int     p_latches;
+  int     s_latches;
+
+  // frames
+  typedef struct {
+    logic [7:0] bytes[$];
+    logic       port;
+    logic [TAG_W-1:0] tag;
+    logic [GEN_W-1:0] gen;
+    real        egress;
+  } frame_t;
+
+  typedef struct {
+    logic [7:0] bytes[$];
+    logic       port;
+    logic [TAG_W-1:0] tag;
+    int         hop;
+    longint     count;
+  } return_frame_t;
+
+  return_frame_t returns[$];
+  int lose_latch;
+  int latch_frames;
+
+  // walk a frame through the ring and answer it
+  task automatic carry(input frame_t frame);
+    return_frame_t back_frame;
+    real arrive[MaxNodes+2];
+    real end_time;
+    int position;
+    int wkc;
+    logic [7:0] command;
+    int out_len;
+    int in_len;
+    int address;
+    int register;
+    int node;
+    bit lost;
+
+    // arrival of the frame at every node's processing port
+    arrive[0] = frame.egress;
+    if (!frame.port) begin
+      real t;
+      t = frame.egress;
+      for (int j = 1; j <= nodes; j++) begin
+        t = t + cable(j - 1);
+        arrive[j] = t;
+        t = t + real'(forward[j]) / 256.0;
+      end
+      end_time = t + cable(nodes);
+    end else begin
+      real t;
+      t = frame.egress;
+      for (int j = nodes; j >= 1; j--) begin
+        t = t + cable(j);
+        arrive[j] = t;
+        t = t + real'(back[j]) / 256.0;
+      end
+      end_time = t + cable(0);
+    end
+
+    lost = 1'b0;
+    position = 22;
+    while (position + 12 <= frame.bytes.size()) begin
+      command = frame.bytes[position];
+      address = int'({frame.bytes[position+3], frame.bytes[position+2]});
+      register = int'({frame.bytes[position+5], frame.bytes[position+4]});
+      out_len = int'({frame.bytes[position+7], frame.bytes[position+6]});
+      in_len = int'({frame.bytes[position+9], frame.bytes[position+8]});
+      wkc = 0;
+      node = address - int'(RefAddress) + 1;
+      case (command)
+        CMD_LATCH: begin
+          latch_frames++;
+          if (latch_frames == lose_latch) lost = 1'b1;
+          for (int j = 1; j <= nodes; j++) begin
+            if (!frame.port) receive0[j] = 32'(local_time(j, arrive[j]));
+            else receive1[j] = 32'(local_time(j, arrive[j]));
+            wkc++;
+          end
+        end
+        CMD_CFG_RD: begin
+          if (node >= 1 && node <= nodes && !silent[node]) begin
+            for (int i = 0; i < in_len; i++) begin
+              frame.bytes[position+10+out_len+i] = register_byte(node, register + i, arrive[node]);
+            end
+            wkc = 1;
+          end
+        end
+        CMD_CFG_WR: begin
+          if (node >= 1 && node <= nodes && !silent[node]) begin
+            if (register == 'h38 && out_len == 8) begin
+              longint value;
+              value = 0;
+              for (int i = 0; i < 8; i++) value = value | (longint'(frame.bytes[position+10+i]) << (8 * i));
+              node_offset[node] = value;
+            end else if (register == 'h40 && out_len == 6) begin
+              node_delay[node] = {frame.bytes[position+13], frame.bytes[position+12],
+                                  frame.bytes[position+11], frame.bytes[position+10]};
+              node_control[node] = {frame.bytes[position+15], frame.bytes[position+14]};
+            end else begin
+              fail($sformatf("write of %0d bytes to register 0x%0h", out_len, register));
+            end
+            wkc = 1;
+          end
+        end
+        default: fail($sformatf("unexpected command 0x%0h", command));
+      endcase
+      frame.bytes[position+10+out_len+in_len] = 8'(wkc);
+      frame.bytes[position+11+out_len+in_len] = 8'(wkc >> 8);
+      if (!frame.bytes[position+1][7]) break;
+      position = position + 12 + out_len + in_len;
+    end
+
+    frame.bytes[16] = 8'(nodes);
+    frame.bytes[17] = 8'(nodes >> 8);
+
+    // main device's own records of the latch frames
+    if (command == CMD_LATCH) begin
+      if (!frame.port) begin
+        if (p_latches < 32) begin
+          egress_p[p_latches] = frame.egress;
+          arrival_s[p_latches] = real'(longint'($ceil(end_time / 8.0)) * 8) - 4.0;
+          for (int j = 1; j <= nodes; j++) latch0[p_latches][j] = receive0[j];
+        end
+        for (int j = 1; j <= nodes; j++) rate0[j] = receive0[j];
+        rate_egress = frame.egress;
+        p_latches++;
+      end else begin
+        if (s_latches < 32) begin
+          egress_s[s_latches] = frame.egress;
+          arrival_p[s_latches] = real'(longint'($ceil(end_time / 8.0)) * 8) - 4.0;
+          for (int j = 1; j <= nodes; j++) begin
+            latch1[s_latches][j] = receive1[j];
+            if (receive1[j] < latch0[s_latches][j]) wraps_seen++;
+          end
+        end
+        s_latches++;
+      end
+    end
+
+    back_frame.bytes = frame.bytes;
+    back_frame.port = !frame.port;
+    back_frame.tag = frame.tag;
+    back_frame.hop = nodes;
+    back_frame.count = longint'($ceil(end_time / 8.0));
+    wait ($realtime >= end_time + 100.0);
+    if (lost) begin
+      repeat (2000) @(posedge clk);
+      @(negedge clk);
+      lost_valid = 1'b1;
+      lost_tag = frame.tag;
+      @(negedge clk);
+      lost_valid = 1'b0;
+    end else begin
+      returns.push_back(back_frame);
+    end
+  endtask
+
+  // gate, frame reads and launch
+  always @(posedge clk) begin
+    if (rst_n && gate_valid && !gate_ready) begin
+      fork
+        serve_gate();
+      join_none
+    end
+  end
+
+  bit gate_busy;
+
+  task automatic serve_gate();
+    frame_t frame;
+    int words;
+    int got;
+    real launch;
+    if (gate_busy) return;
+    gate_busy = 1'b1;
+    @(negedge clk);
+    gate_ready = 1'b1;
+    frame.port = gate_frame.ports[1];
+    frame.tag = gate_frame.tag;
+    frame.gen = gate_frame.gen;
+    if ($countones(gate_frame.ports) != 1) fail("engine frame not for exactly one port");
+    @(negedge clk);
+    gate_ready = 1'b0;
+
+    // read every word through the port of the frame
+    words = 0;
+    got = 0;
+    while (1) begin
+      read_valid[frame.port] = 1'b1;
+      read_word[frame.port] = 9'(words);
+      @(posedge clk);
+      #0.1;
+      if (read_ready[frame.port]) words++;
+      if (data_valid[frame.port]) begin
+        for (int b = 0; b < 4; b++) frame.bytes.push_back(data[frame.port].data[8*b+:8]);
+        got++;
+        if (data[frame.port].eof) break;
+      end
+      if (words > 400) begin
+        fail("engine frame without an end");
+        break;
+      end
+    end
+    read_valid[frame.port] = 1'b0;
+    repeat (4) @(posedge clk);
+
+    launch = real'((longint'($realtime) / 8 + 40) * 8);
+    frame.egress = launch;
+    wait ($realtime >= launch);
+    @(negedge clk);
+    report_taken[frame.port] = 1'b1;
+    report[frame.port] = '0;
+    report[frame.port].tag = frame.tag;
+    report[frame.port].gen = frame.gen;
+    report[frame.port].copy = frame.port;
+    report[frame.port].launched = 1'b1;
+    report[frame.port].sfd_count = COUNT_W'(longint'(launch) / 8);
+    @(negedge clk);
+    report_taken[frame.port] = 1'b0;
+    gate_busy = 1'b0;
+    fork
+      carry(frame);
+    join_none
+  endtask
+
+  // returns, one word a cycle with the engine's ready
+  initial begin
+    return_valid = 1'b0;
+    return_word = '0;
+    return_info = '0;
+    forever begin
+      @(negedge clk);
+      if (returns.size() != 0 && rst_n) begin
+        return_frame_t frame;
+        int words;
+        frame = returns.pop_front();
+        words = (frame.bytes.size() + 3) / 4;
+        for (int w = 0; w < words; w++) begin
+          return_valid = 1'b1;
+          return_word = '0;
+          for (int b = 0; b < 4; b++) begin
+            if (4 * w + b < frame.bytes.size()) return_word.data[8*b+:8] = frame.bytes[4*w+b];
+          end
+          return_word.bytes = 3'(frame.bytes.size() - 4 * w > 4 ? 4 : frame.bytes.size() - 4 * w);
+          return_word.sof = w == 0;
+          return_word.eof = w == words - 1;
+          return_info = '0;
+          return_info.port = frame.port;
+          return_info.tag = frame.tag;
+          return_info.hop = HOP_W'(frame.hop);
+          return_info.sfd_count = COUNT_W'(frame.count);
+          do @(posedge clk); while (!return_ready);
+          @(negedge clk);
+        end
+        return_valid = 1'b0;
+      end
+    end
+  end
+
+  // independent model of the measurement, in double precision
+  real model_segment[MaxNodes+1];
+  real model_path[MaxNodes+1];
+
+  task automatic run_model(input int rounds);
+    real sums[MaxNodes+2];
+    real ratio;
+    real baseline;
+    real path;
+    baseline = rate_egress - egress_p[0];
+    for (int j = 0; j <= nodes + 1; j++) sums[j] = 0.0;
+    for (int r = 0; r < rounds; r++) begin
+      sums[0] += arrival_p[r] - egress_p[r];
+      sums[nodes+1] += egress_s[r] - arrival_s[r];
+      for (int j = 1; j <= nodes; j++) begin
+        sums[j] += real'(32'(latch1[r][j] - latch0[r][j]));
+      end
+    end
+    for (int j = 1; j <= nodes; j++) begin
+      ratio = baseline / real'(32'(rate0[j] - latch0[0][j]));
+      sums[j] = sums[j] * ratio;
+    end
+    for (int j = 0; j <= nodes; j++) begin
+      real f;
+      real r;
+      f = j == 0 ? 0.0 : real'(forward[j]) / 256.0;
+      r = j == nodes ? 0.0 : real'(back[j+1]) / 256.0;
+      model_segment[j] = (sums[j] - sums[j+1] - real'(rounds) * (f + r)) / (2.0 * real'(rounds));
+    end
+
+    // the path to node j is the segments before it and the forward times of
+    // the nodes before it
+    path = 0.0;
+    for (int j = 1; j <= nodes; j++) begin
+      path = path + model_segment[j-1] + (j > 1 ? real'(forward[j-1]) / 256.0 : 0.0);
+      model_path[j] = path;
+    end
+  endtask
+
+  // register window
+  task automatic read_entry(input int j, output logic [255:0] entry);
+    @(negedge clk);
+    window_valid = 1'b1;
+    window_index = 8'(j - 1);
+    do @(posedge clk); while (!window_rsp_valid);
+    #0.1;
+    entry = window_data;
+    @(negedge clk);
+    window_valid = 1'b0;
+  endtask
+
+  function automatic real magnitude(input real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  function automatic real signed_fine(input logic [31:0] value);
+    return real'($signed(value)) / 256.0;
+  endfunction
+
+  // checks after a measurement that finished
+  task automatic check_results(input int rounds, input bit exact);
+    logic [255:0] entry;
+    real got;
+    real worst_true;
+    real worst_model;
+    real worst_offset;
+    run_model(rounds);
+    worst_true = 0.0;
+    worst_model = 0.0;
+    worst_offset = 0.0;
+    for (int j = 1; j <= nodes + 1; j++) begin
+      if (j <= nodes) begin
+        read_entry(j, entry);
+        got = signed_fine(entry[159:128]);
+        if (signed_fine(entry[191:160]) != signed_fine(node_delay[j])) begin
+          fail($sformatf("node %0d: PATH_DELAY %f but node holds %f", j,
+                         signed_fine(entry[191:160]), signed_fine(node_delay[j])));
+        end
+        if (magnitude(signed_fine(entry[191:160]) - model_path[j]) > ModelToleranceNs * j) begin
+          fail($sformatf("node %0d: path delay %f, model %f", j, signed_fine(entry[191:160]),
+                         model_path[j]));
+        end
+        if (entry[255:192] != 64'(node_offset[j])) begin
+          fail($sformatf("node %0d: OFFSET in the window differs from the node's", j));
+        end
+        if (node_control[j] != 16'h0000) fail($sformatf("node %0d: HOLD left set", j));
+      end else begin
+        got = signed_fine(status.last_segment);
+      end
+      if (magnitude(got - model_segment[j-1]) > worst_model) worst_model = magnitude(got - model_segment[j-1]);
+      if (magnitude(got - segment[j-1]) > worst_true) worst_true = magnitude(got - segment[j-1]);
+      if (magnitude(got - model_segment[j-1]) > ModelToleranceNs) begin
+        fail($sformatf("segment %0d: %f ns, model %f ns", j - 1, got, model_segment[j-1]));
+      end
+      // Node latches are whole ns, and the main device's own arrival counts
+      // keep their quantization when the loop time does not change between
+      // rounds.
+      if (magnitude(got - segment[j-1]) > (!exact ? DelayTargetNs :
+                                            (j == 1 || j == nodes + 1) ? 2.5 : 0.5)) begin
+        fail($sformatf("segment %0d: %f ns, true %f ns", j - 1, got, segment[j-1]));
+      end
+    end
+    if (magnitude(signed_fine(status.ref_delay) - model_path[1]) > ModelToleranceNs) begin
+      fail("DC_REF_DELAY differs from the model");
+    end
+
+    // every node's system time against the main device's, now
+    for (int j = 1; j <= nodes; j++) begin
+      real error;
+      error = real'(local_time(j, $realtime) + node_offset[j]) - $realtime;
+      if (magnitude(error) > worst_offset) worst_offset = magnitude(error);
+      if (magnitude(error) > OffsetToleranceNs) begin
+        fail($sformatf("node %0d: system time %f ns off after the offset write", j, error));
+      end
+    end
+    $display("dc_engine %s: %0d nodes, %0d rounds, segment error %f ns against the true delay, %f ns against the model, node time within %f ns",
+             test_name, nodes, rounds, worst_true, worst_model, worst_offset);
+  endtask
+
+  // ring set-up: rates over +-100 ppm, and local times that wrap at several
+  // nodes in the middle of round 3
+  task automatic build_ring(input int count, input int log2_rounds, input int log2_baseline);
+    real round_start;
+    real loop_time;
+    real to_node[MaxNodes+1];
+    real from_s[MaxNodes+2];
+    nodes = count;
+    for (int j = 0; j <= nodes; j++) begin
+      segment[j] = uniform(5.0, 400.0);
+    end
+    for (int j = 1; j <= nodes; j++) begin
+      forward[j] = int'(uniform(500.0, 700.0) * 256.0);
+      back[j] = int'(uniform(250.0, 350.0) * 256.0);
+    end
+
+    // the P frame of round 3 and the S frame after it, as the engine will
+    // send them, give each wrapping node a crossing between its two latches
+    round_start = $realtime + 1000.0 + 3.0 * real'(64'd1 << (log2_baseline - log2_rounds));
+    to_node[0] = 0.0;
+    for (int j = 1; j <= nodes; j++) begin
+      to_node[j] = to_node[j-1] + segment[j-1] + (j > 1 ? real'(forward[j-1]) / 256.0 : 0.0);
+    end
+    loop_time = to_node[nodes] + real'(forward[nodes]) / 256.0 + segment[nodes];
+    from_s[nodes+1] = 0.0;
+    for (int j = nodes; j >= 1; j--) begin
+      from_s[j] = from_s[j+1] + segment[j] + (j < nodes ? real'(back[j+1]) / 256.0 : 0.0);
+    end
+
+    for (int j = 1; j <= nodes; j++) begin
+      ppm[j] = uniform(-100.0, 100.0);
+      local_base[j] = longint'({32'h0, next_random()}) * 4096 + longint'({20'h0, next_random() % 32'd4096});
+      if (j % 4 == 2 && j < nodes - 1) begin
+        real wrap_at;
+        wrap_at = round_start + (to_node[j] + loop_time + 1500.0 + from_s[j]) / 2.0;
+        local_base[j] = 64'd7 * Wrap - longint'(wrap_at * (1.0 + ppm[j] * 1.0e-6));
+      end
+      node_offset[j] = 0;
+      node_delay[j] = '0;
+      node_control[j] = 16'h0001;
+      silent[j] = 1'b0;
+      receive0[j] = '0;
+      receive1[j] = '0;
+    end
+    p_latches = 0;
+    s_latches = 0;
+    latch_frames = 0;
+    wraps_seen = 0;
+    ctrl.node_count = NODE_W'(nodes);
+    settings.log2_rounds = 3'(log2_rounds);
+    settings.log2_baseline = 6'(log2_baseline);
+  endtask
+
+  task automatic start_measurement();
+    @(negedge clk);
+    settings.start = 1'b1;
+    @(negedge clk);
+    settings.start = 1'b0;
+  endtask
+
+  task automatic wait_end(input int state);
+    while (status.state != 3'(state) && status.state != 3'd6) @(posedge clk);
+    #0.1;
+  endtask
+
+  task automatic expect_failure(input int reason);
+    bit logged;
+    logged = 1'b0;
+    while (status.state != 3'd6 && status.state != 3'd5) begin
+      @(posedge clk);
+      if (error_valid) logged = 1'b1;
+    end
+    @(posedge clk);
+    if (error_valid) logged = 1'b1;
+    if (status.state != 3'd6 || !status.failed || status.reason != 4'(reason)) begin
+      fail($sformatf("expected failure with reason %0d, state %0d reason %0d", reason,
+                     status.state, status.reason));
+    end
+    if (status.done) fail("DONE set after a failure");
+    if (!logged) fail("failure not logged");
+  endtask
+
+  task automatic measure(input int count, input int log2_rounds, input bit exact);
+    build_ring(count, log2_rounds, 24);
+    start_measurement();
+    wait_end(5);
+    if (status.state != 3'd5 || !status.done || status.failed) begin
+      fail($sformatf("measurement ended in state %0d reason %0d", status.state, status.reason));
+      return;
+    end
+    if (status.round != 5'(1 << log2_rounds)) fail("ROUND differs from the rounds asked for");
+    if (p_latches != (1 << log2_rounds) + 1 || s_latches != (1 << log2_rounds)) begin
+      fail($sformatf("%0d P and %0d S latch frames", p_latches, s_latches));
+    end
+    if (rate_egress - egress_p[0] < real'(64'd1 << 24)) fail("rate baseline below 2^24 ns");
+    check_results(1 << log2_rounds, exact);
+  endtask
+
+  // servo samples and time datagram forms once running
+  task automatic check_reference_time();
+    logic [7:0] area[$];
+    longint ref_time;
+    longint main_time;
+    if (!time_dgs) fail("no time datagrams while running with REF_TIME");
+    if (!time_form[0].source || time_form[0].main || time_form[1].source || time_form[1].main) begin
+      fail("time datagram forms of the reference ring in normal mode");
+    end
+    ref_time = 64'h0000_0012_3456_7000;
+    main_time = ref_time - 1234;
+    area.delete();
+    for (int b = 20; b < 64; b++) area.push_back(8'h00);
+    area[2] = CMD_REF_TIME;
+    for (int b = 0; b < 8; b++) area[12+b] = 8'(ref_time >> (8 * b));
+    area[20] = 8'd1;
+    area[22] = CMD_REF_TIME;
+    for (int b = 0; b < 8; b++) area[32+b] = 8'(main_time >> (8 * b));
+    fork
+      begin
+        for (int w = 0; w < area.size() / 4; w++) begin
+          @(negedge clk);
+          sys_return_valid = 1'b1;
+          sys_return_word = '0;
+          for (int b = 0; b < 4; b++) sys_return_word.data[8*b+:8] = area[4*w+b];
+          sys_return_word.bytes = 3'd4;
+          sys_return_word.sof = w == 0;
+          sys_return_word.eof = w == area.size() / 4 - 1;
+          sys_return_info = '0;
+          sys_return_info.epoch = 8'd7;
+        end
+        @(negedge clk);
+        sys_return_valid = 1'b0;
+      end
+      begin
+        bit seen;
+        seen = 1'b0;
+        repeat (area.size() / 4 + 8) begin
+          @(posedge clk);
+          if (sample_valid) begin
+            seen = 1'b1;
+            if (sample.offset != 40'sd1234 * 256 || sample.epoch != 8'd7) begin
+              fail($sformatf("servo sample %0d epoch %0d", sample.offset, sample.epoch));
+            end
+          end
+        end
+        if (!seen) fail("no servo sample from a system copy written by node 1");
+      end
+    join
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "exact";
+    random_state = 32'h1234_5678 ^ (32'(seed) * 32'h9E37_79B9);
+    if (random_state == '0) random_state = 32'h1;
+    failures = 0;
+    cycles = 0;
+    rst_n = 1'b0;
+    ctrl = '0;
+    ctrl.enable = 1'b1;
+    ctrl.ethertype = 16'h88A4;
+    ctrl.source_mac = 48'h02_00_00_00_00_01;
+    ctrl.destination_mac = 48'hFF_FF_FF_FF_FF_FF;
+    running = 1'b1;
+    broken = 1'b0;
+    reference_ring = 1'b1;
+    settings = '0;
+    settings.ref_time = 1'b1;
+    settings.ref_address = RefAddress;
+    tx_latency = '{24'd0, 24'd0};
+    rx_latency = '{RxLatency, RxLatency};
+    window_valid = 1'b0;
+    window_index = '0;
+    gate_ready = 1'b0;
+    read_valid = '0;
+    read_word = '{9'd0, 9'd0};
+    report_taken = '0;
+    report = '{default: '0};
+    lost_valid = 1'b0;
+    lost_tag = '0;
+    sys_return_valid = 1'b0;
+    sys_return_word = '0;
+    sys_return_info = '0;
+    quantize = 1'b0;
+    jitter_ns = 0.0;
+    lose_latch = 0;
+    gate_busy = 1'b0;
+    repeat (20) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (20) @(posedge clk);
+
+    case (test_name)
+      "exact": begin
+        measure(12, 4, 1'b1);
+        if (wraps_seen < 3) fail($sformatf("only %0d latch pairs wrapped mid-round", wraps_seen));
+        check_reference_time();
+      end
+      "precise": begin
+        quantize = 1'b1;
+        jitter_ns = 2.0;
+        measure(20, 4, 1'b0);
+        if (wraps_seen < 3) fail($sformatf("only %0d latch pairs wrapped mid-round", wraps_seen));
+      end
+      "long": begin
+        measure(256, 0, 1'b1);
+      end
+      "short": begin
+        quantize = 1'b1;
+        measure(2, 4, 1'b0);
+      end
+      "lost": begin
+        build_ring(6, 2, 24);
+        lose_latch = 4;
+        start_measurement();
+        expect_failure(1);
+      end
+      "silent": begin
+        build_ring(6, 1, 24);
+        silent[4] = 1'b1;
+        start_measurement();
+        expect_failure(2);
+      end
+      "abort": begin
+        build_ring(5, 2, 24);
+        start_measurement();
+        wait (status.state == 3'd2 && status.round == 5'd1);
+        @(negedge clk);
+        settings.stop = 1'b1;
+        @(negedge clk);
+        settings.stop = 1'b0;
+        expect_failure(4);
+        // a second start measures the whole ring again
+        repeat (2000) @(posedge clk);
+        wait (returns.size() == 0);
+        repeat (20000) @(posedge clk);
+        measure(5, 2, 1'b1);
+      end
+      "broken": begin
+        build_ring(5, 1, 24);
+        start_measurement();
+        wait (status.state == 3'd2);
+        broken = 1'b1;
+        expect_failure(3);
+        if (time_dgs) fail("time datagrams after a failed measurement");
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    repeat (100) @(posedge clk);
+    if (failures == 0) begin
+      $display("PASS dc_engine %s seed %0d", test_name, seed);
+    end else begin
+      $display("FAIL dc_engine %s seed %0d: %0d failures", test_name, seed, failures);
+    end
+    $finish;
+  end
+
+endmodule

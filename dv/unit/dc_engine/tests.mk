@@ -1,0 +1,25 @@
+DC_ENGINE_TESTS := dc_exact dc_precise dc_long dc_short dc_lost dc_silent dc_abort dc_broken
+TESTS += $(DC_ENGINE_TESTS)
+
+# every DC engine test shares one simulator build
+$(foreach test,$(DC_ENGINE_TESTS),$(eval $(test)_FILES := dv/unit/dc_engine/bdc_dc_engine_tb.f))
+$(foreach test,$(DC_ENGINE_TESTS),$(eval $(test)_TOP := bdc_dc_engine_tb))
+$(foreach test,$(DC_ENGINE_TESTS),$(eval $(test)_UNIT := dc_engine))
+$(foreach test,$(filter-out dc_exact,$(DC_ENGINE_TESTS)),$(eval $(test)_BUILD := dc_exact))
+
+dc_exact_SEEDS := 1 2
+dc_exact_PLUSARGS := +test=exact
+dc_precise_SEEDS := 1 2 3
+dc_precise_PLUSARGS := +test=precise
+dc_long_SEEDS := 1
+dc_long_PLUSARGS := +test=long
+dc_short_SEEDS := 1
+dc_short_PLUSARGS := +test=short
+dc_lost_SEEDS := 1
+dc_lost_PLUSARGS := +test=lost
+dc_silent_SEEDS := 1
+dc_silent_PLUSARGS := +test=silent
+dc_abort_SEEDS := 1
+dc_abort_PLUSARGS := +test=abort
+dc_broken_SEEDS := 1
+dc_broken_PLUSARGS := +test=broken

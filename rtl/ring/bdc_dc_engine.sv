@@ -1,0 +1,848 @@
+module bdc_dc_engine #(
+    parameter bdc_pkg::bdc_cfg_t Cfg = bdc_pkg::BDC_CFG_DEFAULT,
+    parameter type settings_t = bdc_pkg::bdc_dc_ctrl_t,
+    parameter type status_t = bdc_pkg::bdc_dc_status_t,
+    parameter type map_t = bdc_pkg::bdc_time_map_t,
+    parameter type tag_alloc_req_t = bdc_pkg::bdc_tag_alloc_req_t,
+    parameter type tag_alloc_rsp_t = bdc_pkg::bdc_tag_alloc_rsp_t,
+    parameter type acyclic_req_t = bdc_pkg::bdc_acyclic_req_t,
+    parameter type launch_report_t = bdc_pkg::bdc_launch_report_t,
+    parameter type return_t = bdc_pkg::bdc_dc_return_t,
+    parameter type sys_dg_t = bdc_pkg::bdc_sys_dg_t,
+    parameter type path_event_t = bdc_pkg::bdc_path_event_t,
+    parameter type sample_t = bdc_pkg::bdc_servo_sample_t,
+    parameter type error_t = bdc_pkg::bdc_error_t,
+    localparam int unsigned EntryW = 256,
+    localparam int unsigned IndexW = $clog2(Cfg.nodes)
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         ring,
+    input  bdc_pkg::bdc_ring_ctrl_t                      ctrl,
+    input  logic                                         running,
+    input  logic                                         table_bank,
+    input  logic                                         reference_ring,
+    // time
+    // rounds and baselines span less than 2^32 ns, so the low word serves
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                    [ bdc_pkg::NS_W-1:0] now_ns,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  map_t                                         tx_map,
+    input  map_t                                         rx_map            [bdc_pkg::COPIES],
+    input  logic                    [              23:0] tx_latency        [bdc_pkg::COPIES],
+    input  logic                    [              23:0] rx_latency        [bdc_pkg::COPIES],
+    // registers
+    input  settings_t                                    settings,
+    output status_t                                      status,
+    input  logic                                         window_valid,
+    input  logic                    [        IndexW-1:0] window_index,
+    output logic                                         window_rsp_valid,
+    output logic                    [        EntryW-1:0] window_data,
+    // tag tracker
+    output logic                                         tag_req_valid,
+    input  logic                                         tag_req_ready,
+    output tag_alloc_req_t                               tag_req,
+    input  logic                                         tag_rsp_valid,
+    input  tag_alloc_rsp_t                               tag_rsp,
+    // acyclic gate and transmit muxes
+    output logic                                         gate_valid,
+    input  logic                                         gate_ready,
+    output acyclic_req_t                                 gate_frame,
+    input  logic                    [bdc_pkg::COPIES-1:0] read_valid,
+    output logic                    [bdc_pkg::COPIES-1:0] read_ready,
+    input  logic                    [               8:0] read_word         [bdc_pkg::COPIES],
+    output logic                    [bdc_pkg::COPIES-1:0] data_valid,
+    output bdc_pkg::bdc_word_t                           data              [bdc_pkg::COPIES],
+    input  logic                    [bdc_pkg::COPIES-1:0] report_taken,
+    input  launch_report_t                               report            [bdc_pkg::COPIES],
+    // returned engine frames
+    input  logic                                         return_valid,
+    output logic                                         return_ready,
+    input  bdc_pkg::bdc_word_t                           return_word,
+    input  return_t                                      return_info,
+    input  logic                                         lost_valid,
+    input  logic                    [bdc_pkg::TAG_W-1:0] lost_tag,
+    // block datagrams of the system frame
+    output logic                                         time_dgs,
+    output bdc_pkg::bdc_time_form_t                      time_form         [bdc_pkg::COPIES],
+    output logic                                         sys_dg_valid,
+    input  logic                                         sys_dg_ready,
+    output sys_dg_t                                      sys_dg,
+    input  logic                                         sys_data_ready,
+    output logic                    [              31:0] sys_data,
+    input  logic                                         sys_return_valid,
+    input  bdc_pkg::bdc_word_t                           sys_return_word,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  return_t                                      sys_return_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // redundancy manager
+    input  logic                                         broken,
+    input  logic                                         path_valid,
+    input  path_event_t                                  path_event,
+    // servo
+    output logic                                         sample_valid,
+    output sample_t                                      sample,
+    output logic                                         sample_hold,
+    // error log
+    output logic                                         error_valid,
+    output error_t                                       error_record
+);
+
+  import bdc_pkg::*;
+
+  localparam int unsigned Outstanding = 4;
+  localparam int unsigned OutstandingW = $clog2(Outstanding + 1);
+
+  typedef enum logic [2:0] {
+    DC_IDLE      = 3'd0,
+    DC_LATCHING  = 3'd1,
+    DC_READING   = 3'd2,
+    DC_COMPUTING = 3'd3,
+    DC_WRITING   = 3'd4,
+    DC_RUNNING   = 3'd5,
+    DC_FAILED    = 3'd6
+  } dc_state_e;
+
+  typedef enum logic [3:0] {
+    STEP_NONE,
+    STEP_WAIT_ROUND,
+    STEP_LATCH_P,
+    STEP_LATCH_P_BACK,
+    STEP_LATCH_S,
+    STEP_LATCH_S_BACK,
+    STEP_READ,
+    STEP_READ_DRAIN,
+    STEP_COMPUTE,
+    STEP_TIME_READ,
+    STEP_TIME_BACK,
+    STEP_WRITE,
+    STEP_WRITE_DRAIN
+  } step_e;
+
+  localparam logic [3:0] ReasonLost = 4'd1;
+  localparam logic [3:0] ReasonShort = 4'd2;
+  localparam logic [3:0] ReasonBroken = 4'd3;
+  localparam logic [3:0] ReasonAbort = 4'd4;
+
+  dc_state_e              state_q;
+  step_e                  step_q;
+  logic [4:0]             round_q;
+  logic                   rate_round_q;
+  logic                   done_q;
+  logic                   failed_q;
+  logic [3:0]             reason_q;
+  logic                   event_q;
+  logic [NODE_W-1:0]      next_node_q;
+  logic [NODE_W-1:0]      node_count_q;
+  logic [2:0]             log2_rounds_q;
+  logic [5:0]             log2_baseline_q;
+  logic                   expect_sent_q;
+  logic [31:0]            sum_first_q;
+  logic [31:0]            sum_last_q;
+  logic [31:0]            egress_p_q;
+  logic [31:0]            egress_s_q;
+  logic [31:0]            arrival_s_q;
+  logic [31:0]            first_ns_q;
+  logic [31:0]            baseline_ns_q;
+  logic [63:0]            time_egress_ns_q;
+  logic [31:0]            elapsed_q;
+  logic [31:0]            round_start_q;
+
+  // frame jobs, frames and returns
+  logic                   job_valid;
+  logic                   job_ready;
+  bdc_dc_job_t            job;
+  logic                   value_read;
+  logic [NODE_W-1:0]      value_node;
+  logic                   sent_valid;
+  logic                   sent_ok;
+  logic [TAG_W-1:0]       sent_tag;
+  // the generation only tells frames apart at the tracker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [GEN_W-1:0]       sent_gen;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [COUNT_W-1:0]     sent_count;
+  bdc_dc_job_t            sent_job;
+  logic [OutstandingW-1:0] outstanding;
+  logic                   node_valid;
+  logic                   node_ready;
+  bdc_dc_job_t            node_job;
+  logic [NODE_W-1:0]      node_index;
+  logic [127:0]           node_data;
+  logic                   frame_valid;
+  logic                   frame_ok;
+  /* verilator lint_off UNUSEDSIGNAL */
+  bdc_dc_job_t            frame_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   frame_port;
+  logic [COUNT_W-1:0]     frame_arrival_count;
+  // the parser's egress copy is kept for the latch frames by the sequence
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [COUNT_W-1:0]     frame_egress_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   frame_lost;
+  logic                   measuring;
+  logic                   fail;
+  logic [3:0]             fail_reason;
+  logic                   table_idle;
+
+  assign measuring = state_q inside {DC_LATCHING, DC_READING, DC_COMPUTING, DC_WRITING};
+
+  // values for the write frames, from the node table
+  logic [EntryW-1:0]      access_data;
+  logic                   calc_read;
+  logic [IndexW-1:0]      calc_index;
+  logic                   calc_write;
+  logic [IndexW-1:0]      calc_write_index;
+  logic [EntryW-1:0]      calc_write_data;
+
+  bdc_dc_engine_frame #(
+      .Cfg            (Cfg),
+      .job_t          (bdc_dc_job_t),
+      .tag_alloc_req_t(tag_alloc_req_t),
+      .tag_alloc_rsp_t(tag_alloc_rsp_t),
+      .acyclic_req_t  (acyclic_req_t),
+      .launch_report_t(launch_report_t)
+  ) u_frame (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ring         (ring),
+      .ctrl         (ctrl),
+      .ref_address  (settings.ref_address),
+      .table_bank   (table_bank),
+      .job_valid    (job_valid),
+      .job_ready    (job_ready),
+      .job          (job),
+      .value_read   (value_read),
+      .value_node   (value_node),
+      .value_delay  (access_data[191:160]),
+      .value_offset (access_data[255:192]),
+      .value_hold   (1'b0),
+      .tag_req_valid(tag_req_valid),
+      .tag_req_ready(tag_req_ready),
+      .tag_req      (tag_req),
+      .tag_rsp_valid(tag_rsp_valid),
+      .tag_rsp      (tag_rsp),
+      .gate_valid   (gate_valid),
+      .gate_ready   (gate_ready),
+      .gate_frame   (gate_frame),
+      .read_valid   (read_valid),
+      .read_ready   (read_ready),
+      .read_word    (read_word),
+      .data_valid   (data_valid),
+      .data         (data),
+      .report_taken (report_taken),
+      .report       (report),
+      .sent_valid   (sent_valid),
+      .sent_ok      (sent_ok),
+      .sent_tag     (sent_tag),
+      .sent_gen     (sent_gen),
+      .sent_count   (sent_count),
+      .sent_job     (sent_job),
+      .hold_off     (outstanding == OutstandingW'(Outstanding))
+  );
+
+  bdc_dc_engine_parse #(
+      .job_t   (bdc_dc_job_t),
+      .return_t(return_t)
+  ) u_parse (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .node_count         (node_count_q),
+      .clear              (!measuring),
+      .sent_valid         (sent_valid && sent_ok && measuring),
+      .sent_tag           (sent_tag),
+      .sent_count         (sent_count),
+      .sent_job           (sent_job),
+      .outstanding        (outstanding),
+      .return_valid       (return_valid),
+      .return_ready       (return_ready),
+      .return_word        (return_word),
+      .return_info        (return_info),
+      .lost_valid         (lost_valid),
+      .lost_tag           (lost_tag),
+      .node_valid         (node_valid),
+      .node_ready         (node_ready),
+      .node_job           (node_job),
+      .node_index         (node_index),
+      .node_data          (node_data),
+      .frame_valid        (frame_valid),
+      .frame_ok           (frame_ok),
+      .frame_job          (frame_job),
+      .frame_port         (frame_port),
+      .frame_arrival_count(frame_arrival_count),
+      .frame_egress_count (frame_egress_count),
+      .frame_lost         (frame_lost)
+  );
+
+  // node table, used by the updates, the computation, the write frames and
+  // the register window
+  logic table_read;
+  logic [IndexW-1:0] table_read_index;
+  logic node_taken;
+
+  assign table_read = calc_read || value_read;
+  assign table_read_index = value_read ? IndexW'(value_node - 1'b1) : calc_index;
+
+  bdc_dc_engine_table #(
+      .Cfg  (Cfg),
+      .job_t(bdc_dc_job_t)
+  ) u_table (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .node_valid        (node_valid),
+      .node_ready        (node_ready),
+      .node_job          (node_job),
+      .node_index        (node_index),
+      .node_data         (node_data),
+      .baseline_ns       (baseline_ns_q),
+      .egress_ns         (time_egress_ns_q),
+      .access_read       (table_read),
+      .access_index      (table_read_index),
+      .access_data       (access_data),
+      .access_write      (calc_write),
+      .access_write_index(calc_write_index),
+      .access_write_data (calc_write_data),
+      .window_valid      (window_valid),
+      .window_index      (window_index),
+      .window_rsp_valid  (window_rsp_valid),
+      .window_data       (window_data)
+  );
+
+  assign node_taken = node_valid && node_ready;
+  assign table_idle = node_ready && !node_valid;
+
+  logic        calc_start;
+  logic        calc_done;
+  logic [31:0] ref_delay;
+  logic [31:0] last_segment;
+
+  bdc_dc_engine_calc #(
+      .Cfg(Cfg)
+  ) u_calc (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (calc_start),
+      .node_count        (node_count_q),
+      .log2_rounds       (log2_rounds_q),
+      .log2_baseline     (log2_baseline_q),
+      .baseline_ns       (baseline_ns_q),
+      .sum_first         (sum_first_q),
+      .sum_last          (sum_last_q),
+      .access_read       (calc_read),
+      .access_index      (calc_index),
+      .access_data       (access_data),
+      .access_write      (calc_write),
+      .access_write_index(calc_write_index),
+      .access_write_data (calc_write_data),
+      .done              (calc_done),
+      .ref_delay         (ref_delay),
+      .last_segment      (last_segment)
+  );
+
+  // count to time conversion of launch and arrival counts
+  typedef enum logic [2:0] {
+    CONVERT_EGRESS_P,
+    CONVERT_EGRESS_S,
+    CONVERT_ARRIVAL_S,
+    CONVERT_ARRIVAL_P,
+    CONVERT_EGRESS_TIME
+  } convert_e;
+
+  logic                          convert_valid;
+  convert_e                      convert_kind;
+  logic [COUNT_W-1:0]            convert_count;
+  convert_e                      convert_kind_q;
+  logic                          convert_busy_q;
+  map_t                          convert_map;
+  logic                          convert_rsp_valid;
+  // the ring runs only while its maps are valid, so ok is not checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  bdc_count_to_time_rsp_t        convert_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0]                   convert_fine;
+  logic [23:0]                   convert_latency;
+  logic                          convert_add;
+
+  always_comb begin
+    convert_map = tx_map;
+    convert_latency = tx_latency[convert_kind_q == CONVERT_EGRESS_S];
+    convert_add = 1'b1;
+    if (convert_kind == CONVERT_ARRIVAL_S) begin
+      convert_map = rx_map[1];
+    end else if (convert_kind == CONVERT_ARRIVAL_P) begin
+      convert_map = rx_map[0];
+    end
+    if (convert_kind_q == CONVERT_ARRIVAL_S || convert_kind_q == CONVERT_ARRIVAL_P) begin
+      convert_latency = rx_latency[convert_kind_q == CONVERT_ARRIVAL_S];
+      convert_add = 1'b0;
+    end
+  end
+
+  bdc_count_to_time #(
+      .map_t(map_t),
+      .req_t(bdc_count_to_time_req_t),
+      .rsp_t(bdc_count_to_time_rsp_t)
+  ) u_convert (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .map      (convert_map),
+      .req_valid(convert_valid),
+      .req      (bdc_count_to_time_req_t'(convert_count)),
+      .rsp_valid(convert_rsp_valid),
+      .rsp      (convert_rsp)
+  );
+
+  // main device times in 1/256 ns, modulo 2^32, with the port latency
+  assign convert_fine = convert_add ?
+      {convert_rsp.at.ns[23:0], convert_rsp.at.frac[31:24]} + 32'(convert_latency) :
+      {convert_rsp.at.ns[23:0], convert_rsp.at.frac[31:24]} - 32'(convert_latency);
+
+  logic        fine_valid_q;
+  convert_e    fine_kind_q;
+  logic [31:0] fine_q;
+  logic [63:0] coarse_ns_q;
+  logic [23:0] fine_round;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      convert_kind_q <= CONVERT_EGRESS_P;
+      convert_busy_q <= 1'b0;
+      fine_valid_q <= 1'b0;
+      fine_kind_q <= CONVERT_EGRESS_P;
+      fine_q <= '0;
+      coarse_ns_q <= '0;
+    end else begin
+      if (convert_valid) begin
+        convert_kind_q <= convert_kind;
+        convert_busy_q <= 1'b1;
+      end else if (convert_rsp_valid) begin
+        convert_busy_q <= 1'b0;
+      end
+      fine_valid_q <= convert_rsp_valid;
+      if (convert_rsp_valid) begin
+        fine_kind_q <= convert_kind_q;
+        fine_q <= convert_fine;
+        coarse_ns_q <= convert_rsp.at.ns;
+      end
+    end
+  end
+
+  // whole ns of an egress, rounded from the fine value; a carry out of the
+  // low 24 bits of ns is taken from the wrap of the fine value
+  assign fine_round = 24'((fine_q + 32'h80) >> 8);
+
+  // round r starts r times the baseline over the rounds after round 0
+  logic [31:0] round_spacing;
+  logic        round_due;
+
+  assign round_spacing = 32'(round_q + 1'b1) << (log2_baseline_q - 6'(log2_rounds_q));
+  assign round_due = rate_round_q ? elapsed_q >= (32'd1 << log2_baseline_q) :
+      elapsed_q >= round_start_q;
+
+  // sequence
+  logic [NODE_W-1:0] nodes_left;
+  logic [4:0]        job_nodes;
+  logic              all_jobs_issued;
+
+  assign nodes_left = node_count_q - next_node_q + 1'b1;
+  assign job_nodes = (nodes_left > NODE_W'(DC_NODES_PER_FRAME)) ? 5'(DC_NODES_PER_FRAME) :
+      5'(nodes_left);
+  assign all_jobs_issued = next_node_q > node_count_q;
+
+  always_comb begin
+    job_valid = 1'b0;
+    job = '0;
+    job.first_node = next_node_q;
+    job.count = job_nodes;
+    job.port = 1'b0;
+    case (step_q)
+      STEP_LATCH_P: begin
+        job_valid = !expect_sent_q;
+        job.kind = DC_JOB_LATCH;
+        job.count = 5'd1;
+      end
+      STEP_LATCH_S: begin
+        job_valid = !expect_sent_q;
+        job.kind = DC_JOB_LATCH;
+        job.count = 5'd1;
+        job.port = 1'b1;
+      end
+      STEP_READ: begin
+        job_valid = !all_jobs_issued;
+        job.kind = rate_round_q ? DC_JOB_READ_RATE :
+            (round_q == '0 ? DC_JOB_READ_FIRST : DC_JOB_READ_LATCH);
+      end
+      STEP_TIME_READ: begin
+        job_valid = !expect_sent_q;
+        job.kind = DC_JOB_READ_TIME;
+      end
+      STEP_WRITE: begin
+        job_valid = !all_jobs_issued;
+        job.kind = DC_JOB_WRITE;
+      end
+      default: begin
+      end
+    endcase
+    if (!measuring) begin
+      job_valid = 1'b0;
+    end
+  end
+
+  logic job_taken;
+  logic start_ok;
+
+  assign job_taken = job_valid && job_ready;
+  assign start_ok = settings.start && running && !measuring && job_ready && outstanding == '0;
+
+  // a frame that could not be sent, a lost frame, a bad return, a break, an abort
+  always_comb begin
+    fail = 1'b0;
+    fail_reason = ReasonLost;
+    if (measuring) begin
+      if ((sent_valid && !sent_ok) || frame_lost) begin
+        fail = 1'b1;
+      end else if (frame_valid && !frame_ok) begin
+        fail = 1'b1;
+        fail_reason = ReasonShort;
+      end
+      if (broken) begin
+        fail = 1'b1;
+        fail_reason = ReasonBroken;
+      end
+      if (settings.stop) begin
+        fail = 1'b1;
+        fail_reason = ReasonAbort;
+      end
+    end
+  end
+
+  assign calc_start = step_q == STEP_COMPUTE && state_q == DC_READING;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= DC_IDLE;
+      step_q <= STEP_NONE;
+      round_q <= '0;
+      rate_round_q <= 1'b0;
+      done_q <= 1'b0;
+      failed_q <= 1'b0;
+      reason_q <= '0;
+      event_q <= 1'b0;
+      next_node_q <= '0;
+      node_count_q <= '0;
+      log2_rounds_q <= '0;
+      log2_baseline_q <= 6'd24;
+      expect_sent_q <= 1'b0;
+      sum_first_q <= '0;
+      sum_last_q <= '0;
+      egress_p_q <= '0;
+      egress_s_q <= '0;
+      arrival_s_q <= '0;
+      first_ns_q <= '0;
+      baseline_ns_q <= '0;
+      time_egress_ns_q <= '0;
+      elapsed_q <= '0;
+      round_start_q <= '0;
+    end else begin
+      event_q <= 1'b0;
+      elapsed_q <= now_ns[31:0] - first_ns_q;
+
+      if (job_taken) begin
+        expect_sent_q <= 1'b1;
+        next_node_q <= next_node_q + NODE_W'(job.count);
+      end
+      if (sent_valid) begin
+        expect_sent_q <= 1'b0;
+      end
+
+      // main device times of the latch frames
+      if (fine_valid_q) begin
+        case (fine_kind_q)
+          CONVERT_EGRESS_P: begin
+            egress_p_q <= fine_q;
+            if (round_q == '0 && !rate_round_q) begin
+              first_ns_q <= coarse_ns_q[31:0];
+            end
+            if (rate_round_q) begin
+              baseline_ns_q <= coarse_ns_q[31:0] - first_ns_q;
+            end
+          end
+          CONVERT_EGRESS_S: egress_s_q <= fine_q;
+          CONVERT_ARRIVAL_S: arrival_s_q <= fine_q;
+          CONVERT_ARRIVAL_P: begin
+            sum_first_q <= sum_first_q + (fine_q - egress_p_q);
+            sum_last_q <= sum_last_q + (egress_s_q - arrival_s_q);
+          end
+          default: begin
+            time_egress_ns_q <= {coarse_ns_q[63:24], fine_round};
+            if (fine_round < coarse_ns_q[23:0]) begin
+              time_egress_ns_q[63:24] <= coarse_ns_q[63:24] + 1'b1;
+            end
+          end
+        endcase
+      end
+
+      case (step_q)
+        STEP_WAIT_ROUND: begin
+          if (round_q == '0 && !rate_round_q || round_due) begin
+            step_q <= STEP_LATCH_P;
+            state_q <= DC_LATCHING;
+          end
+        end
+        STEP_LATCH_P: begin
+          if (sent_valid && sent_ok) begin
+            step_q <= STEP_LATCH_P_BACK;
+          end
+        end
+        STEP_LATCH_P_BACK: begin
+          if (frame_valid && frame_ok && !convert_busy_q && !fine_valid_q) begin
+            step_q <= rate_round_q ? STEP_READ : STEP_LATCH_S;
+            state_q <= rate_round_q ? DC_READING : DC_LATCHING;
+            next_node_q <= NODE_W'(1);
+          end
+        end
+        STEP_LATCH_S: begin
+          if (sent_valid && sent_ok) begin
+            step_q <= STEP_LATCH_S_BACK;
+          end
+        end
+        STEP_LATCH_S_BACK: begin
+          if (frame_valid && frame_ok) begin
+            step_q <= STEP_READ;
+            state_q <= DC_READING;
+            next_node_q <= NODE_W'(1);
+          end
+        end
+        STEP_READ: begin
+          if (all_jobs_issued && !expect_sent_q) begin
+            step_q <= STEP_READ_DRAIN;
+          end
+        end
+        STEP_READ_DRAIN: begin
+          if (outstanding == '0 && table_idle && !convert_busy_q && !fine_valid_q) begin
+            if (rate_round_q) begin
+              step_q <= STEP_COMPUTE;
+            end else begin
+              round_q <= round_q + 1'b1;
+              round_start_q <= round_spacing;
+              rate_round_q <= round_q + 1'b1 == (5'd1 << log2_rounds_q);
+              step_q <= STEP_WAIT_ROUND;
+            end
+          end
+        end
+        STEP_COMPUTE: begin
+          state_q <= DC_COMPUTING;
+          if (calc_done) begin
+            state_q <= DC_WRITING;
+            step_q <= STEP_TIME_READ;
+            next_node_q <= NODE_W'(1);
+          end
+        end
+        STEP_TIME_READ: begin
+          if (sent_valid && sent_ok) begin
+            step_q <= STEP_TIME_BACK;
+          end
+        end
+        STEP_TIME_BACK: begin
+          if (frame_valid && frame_ok) begin
+            step_q <= all_jobs_issued ? STEP_WRITE : STEP_TIME_READ;
+          end
+          if (frame_valid && frame_ok && all_jobs_issued) begin
+            next_node_q <= NODE_W'(1);
+          end
+        end
+        STEP_WRITE: begin
+          if (all_jobs_issued && !expect_sent_q && table_idle) begin
+            step_q <= STEP_WRITE_DRAIN;
+          end
+        end
+        STEP_WRITE_DRAIN: begin
+          if (outstanding == '0) begin
+            step_q <= STEP_NONE;
+            state_q <= DC_RUNNING;
+            done_q <= 1'b1;
+            event_q <= 1'b1;
+          end
+        end
+        default: begin
+        end
+      endcase
+
+      if (fail) begin
+        state_q <= DC_FAILED;
+        step_q <= STEP_NONE;
+        failed_q <= 1'b1;
+        reason_q <= fail_reason;
+        event_q <= 1'b1;
+      end
+
+      if (start_ok) begin
+        state_q <= DC_LATCHING;
+        step_q <= STEP_WAIT_ROUND;
+        round_q <= '0;
+        rate_round_q <= 1'b0;
+        done_q <= 1'b0;
+        failed_q <= 1'b0;
+        reason_q <= '0;
+        expect_sent_q <= 1'b0;
+        node_count_q <= ctrl.node_count;
+        log2_rounds_q <= settings.log2_rounds;
+        log2_baseline_q <= settings.log2_baseline;
+        sum_first_q <= '0;
+        sum_last_q <= '0;
+      end
+    end
+  end
+
+  // conversions: launches of the latch frames and of the time reads, arrivals
+  // of the latch frames
+  always_comb begin
+    convert_valid = 1'b0;
+    convert_kind = CONVERT_EGRESS_P;
+    convert_count = sent_count;
+    if (sent_valid && sent_ok && measuring) begin
+      if (sent_job.kind == DC_JOB_LATCH) begin
+        convert_valid = 1'b1;
+        convert_kind = sent_job.port ? CONVERT_EGRESS_S : CONVERT_EGRESS_P;
+      end else if (sent_job.kind == DC_JOB_READ_TIME) begin
+        convert_valid = 1'b1;
+        convert_kind = CONVERT_EGRESS_TIME;
+      end
+    end else if (frame_valid && frame_ok && measuring && frame_job.kind == DC_JOB_LATCH &&
+                 !rate_round_q) begin
+      convert_valid = 1'b1;
+      convert_kind = frame_port ? CONVERT_ARRIVAL_S : CONVERT_ARRIVAL_P;
+      convert_count = frame_arrival_count;
+    end
+  end
+
+  // status
+  always_comb begin
+    status = '0;
+    status.state = state_q;
+    status.round = round_q;
+    status.done = done_q;
+    status.failed = failed_q;
+    status.reason = reason_q;
+    status.ref_delay = ref_delay;
+    status.last_segment = last_segment;
+    status.done_event = event_q;
+  end
+
+  always_comb begin
+    error_record = '0;
+    error_record.code = ERR_DC_FAILED;
+    error_record.ring = ring;
+    error_record.port = {ring, 1'b0};
+  end
+  assign error_valid = event_q && failed_q;
+
+  // reference time, in the forms of a ring in normal mode or found broken
+  // before the delays of the nodes past the break are rewritten
+  assign time_dgs = settings.ref_time && state_q == DC_RUNNING && running;
+
+  always_comb begin
+    time_form[0].source = reference_ring;
+    time_form[0].main = !reference_ring;
+    time_form[1].source = 1'b0;
+    time_form[1].main = 1'b0;
+    if (broken) begin
+      time_form[0].main = 1'b0;
+    end
+  end
+
+  // nothing is queued while the broken-mode writes are not built
+  assign sys_dg_valid = 1'b0;
+  assign sys_dg = '0;
+  assign sys_data = '0;
+
+  // servo samples from the returned system copies that carried the source
+  // datagram as REF_TIME and were written by node 1
+  logic [4:0]  sys_word_q;
+  logic        sys_take_q;
+  logic [7:0]  source_command_q;
+  logic [31:0] ref_low_q;
+  logic [31:0] main_low_q;
+  logic [15:0] source_wkc_q;
+  logic [EPOCH_W-1:0] sys_epoch_q;
+  logic        sys_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sys_word_q <= '0;
+      sys_take_q <= 1'b0;
+      source_command_q <= '0;
+      ref_low_q <= '0;
+      main_low_q <= '0;
+      source_wkc_q <= '0;
+      sys_epoch_q <= '0;
+      sys_end_q <= 1'b0;
+    end else begin
+      sys_end_q <= 1'b0;
+      if (sys_return_valid) begin
+        sys_word_q <= sys_word_q + 1'b1;
+        if (sys_return_word.sof) begin
+          sys_word_q <= 5'd1;
+          sys_take_q <= !sys_return_info.forwarded && time_dgs;
+          sys_epoch_q <= sys_return_info.epoch;
+          source_command_q <= sys_return_word.data[23:16];
+        end
+        if (!sys_return_word.sof) begin
+          case (sys_word_q)
+            5'd3: ref_low_q <= sys_return_word.data;
+            5'd5: source_wkc_q <= sys_return_word.data[15:0];
+            5'd8: main_low_q <= sys_return_word.data;
+            default: begin
+            end
+          endcase
+        end
+        if (sys_return_word.eof) begin
+          sys_end_q <= sys_word_q >= 5'd8;
+        end
+      end
+    end
+  end
+
+  logic [31:0] offset_ns;
+
+  assign offset_ns = ref_low_q - main_low_q;
+  assign sample_valid = sys_end_q && sys_take_q && source_command_q == CMD_REF_TIME &&
+      source_wkc_q != '0 && reference_ring;
+  always_comb begin
+    sample = '0;
+    sample.offset = {offset_ns, 8'b0};
+    sample.epoch = sys_epoch_q;
+  end
+  assign sample_hold = !time_dgs;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {running, reference_ring, broken, path_valid, return_valid, lost_valid, sys_return_valid,
+       settings.start, settings.stop}
+  ))
+  else $error("bdc_dc_engine: unknown control input");
+
+  assert property (@(posedge clk) disable iff (!rst_n) convert_valid |-> !convert_busy_q)
+  else $error("bdc_dc_engine: conversion while one is in progress");
+
+  assert property (@(posedge clk) disable iff (!rst_n) calc_write |-> state_q == DC_COMPUTING)
+  else $error("bdc_dc_engine: table written outside the computation");
+
+  assert property (@(posedge clk) disable iff (!rst_n) node_taken |-> measuring)
+  else $error("bdc_dc_engine: node result outside a measurement");
+
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == DC_RUNNING |-> done_q)
+  else $error("bdc_dc_engine: running without results");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sys_dg_ready |-> sys_dg_valid)
+  else $error("bdc_dc_engine: block datagram taken that was not offered");
+`endif
+
+  // path events drive the broken-mode writes, which this build does not have
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_path;
+  assign unused_path = ^{path_valid, path_event, sys_data_ready, sys_return_word.bytes};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
