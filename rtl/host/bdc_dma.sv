@@ -944,6 +944,7 @@ module bdc_dma #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status <= '0;
+      status.idle <= 1'b1;
     end else begin
       status.running <= ctrl.enable && !halted_q;
       status.halted <= halted_q;

@@ -98,21 +98,49 @@ module bdc_dma_read #(
   assign beats_capped = (beats_left_q > 7'd16) ? 7'd16 : beats_left_q;
   assign frame_ready = issue_q == ISSUE_IDLE;
 
-  // a frame burst has the channel first, a descriptor read takes a gap
-  assign send_frame = issue_q == ISSUE_SEND;
-  assign send_desc = !send_frame && desc_valid && track_ready &&
-      32'(track_count) < OUTSTANDING;
-  assign desc_ready = send_desc && m_axi_arready;
-  assign m_axi_arvalid = (send_frame && track_ready && 32'(track_count) < OUTSTANDING) || send_desc;
-  assign m_axi_araddr = send_frame ? address_q : desc_address;
+  // A descriptor read waits in its own register, and a request once shown
+  // keeps the channel until it is taken.
+  logic                   desc_pending_q;
+  logic [           63:0] desc_address_q;
+  logic [    ENTRY_W-1:0] desc_entry_q;
+  logic                   lock_q;
+  logic                   lock_frame_q;
+  logic                   room;
+
+  assign room = track_ready && 32'(track_count) < OUTSTANDING;
+  assign desc_ready = !desc_pending_q;
+  assign send_frame = lock_q ? lock_frame_q : (issue_q == ISSUE_SEND && room);
+  assign send_desc = lock_q ? !lock_frame_q : (!send_frame && desc_pending_q && room);
+  assign m_axi_arvalid = send_frame || send_desc;
+  assign m_axi_araddr = send_frame ? address_q : desc_address_q;
   assign m_axi_arlen = send_frame ? 8'(burst_beats_q - 5'd1) : 8'd1;
   assign ar_fire = m_axi_arvalid && m_axi_arready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_pending_q <= 1'b0;
+      desc_address_q <= '0;
+      desc_entry_q <= '0;
+      lock_q <= 1'b0;
+      lock_frame_q <= 1'b0;
+    end else begin
+      lock_q <= m_axi_arvalid && !m_axi_arready;
+      lock_frame_q <= send_frame;
+      if (desc_valid && desc_ready) begin
+        desc_pending_q <= 1'b1;
+        desc_address_q <= desc_address;
+        desc_entry_q <= desc_entry;
+      end else if (send_desc && m_axi_arready) begin
+        desc_pending_q <= 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     track_in = '0;
     track_in.frame = send_frame;
     track_in.last = send_frame && 7'(burst_beats_q) == beats_left_q;
-    track_in.entry = send_frame ? frame_entry_q : desc_entry;
+    track_in.entry = send_frame ? frame_entry_q : desc_entry_q;
     track_in.slot = frame_slot_q;
   end
 
@@ -141,7 +169,7 @@ module bdc_dma_read #(
           issue_q <= ISSUE_SEND;
         end
         ISSUE_SEND: begin
-          if (ar_fire) begin
+          if (ar_fire && send_frame) begin
             {carry_q, address_q[31:0]} <= 33'(address_q[31:0]) + 33'({burst_beats_q, 4'b0000});
             beats_left_q <= beats_left_q - 7'(burst_beats_q);
             issue_q <= ISSUE_CARRY;

@@ -79,7 +79,7 @@ module bdc_dma_slots #(
       if (meta_valid) begin
         end_q[meta_slot] <= meta_end;
         last_word_q[meta_slot] <= 9'((meta_total - 11'd1) >> 2);
-        last_bytes_q[meta_slot] <= 3'(meta_total[1:0] - 2'd1) + 3'd1;
+        last_bytes_q[meta_slot] <= (meta_total[1:0] == 2'd0) ? 3'd4 : {1'b0, meta_total[1:0]};
         ring_q[meta_slot] <= meta_ring;
         length_q[meta_slot] <= meta_length;
       end
