@@ -23,6 +23,7 @@ double-buffered process images and an acyclic DMA.
    ring
    image
    receive
+   dma
    tracker
    top
    regs
