@@ -2465,8 +2465,10 @@ back over the buffer.
      - reserved
      - zero
 
-Fields that do not apply to a result are zero. Software clears ``DONE`` before
-it posts an entry again.
+Fields that do not apply to a result are zero. A ``LOST`` completion holds
+``TAG``, ``GEN``, ``EGRESS_NS``, ``BROKEN``, ``RETURNED_P`` and ``RETURNED_S``,
+and a ``REJECTED`` or ``ERROR`` completion holds ``DONE``, ``RESULT`` and
+``DETAIL`` alone. Software clears ``DONE`` before it posts an entry again.
 
 .. list-table::
    :header-rows: 1
@@ -2561,19 +2563,28 @@ reaches its deadline is ``LOST``.
 Every result other than ``RETURNED`` logs one record: ``ERR_DMA_AXI`` for
 details 1, 3 and 4, ``ERR_DMA_DESCRIPTOR`` for ``MALFORMED``,
 ``ERR_DMA_TOO_LONG``, ``ERR_DMA_GATE_TIMEOUT``, ``ERR_LOST`` for ``LOST`` and
-``ERR_WKC_SHORT`` for ``WKC_SHORT``. An error response to a completion write
+``ERR_WKC_SHORT`` for ``WKC_SHORT``. The ``ERR_LOST`` record is the ring's,
+logged when the frame's tag retires, so it holds the tag and not the
+descriptor index. An error response to a completion write
 logs ``ERR_DMA_AXI`` and the descriptor still counts as completed. ``LOST``,
 ``REJECTED``, ``ERROR`` and an error response to a completion write raise
 ``DMA_ERROR``, increment ``DMA_FAILED`` and set ``DMA_ERROR_INDEX``.
-``WKC_SHORT`` counts as a normal completion.
+``WKC_SHORT`` counts as a normal completion. A descriptor whose read got an
+error response raises no ``DMA_DONE``, because its ``IRQ`` flag is not known.
 
 With ``HALT_ON_ERROR`` clear the DMA skips a failed descriptor and carries on.
-With it set, a failure sets ``HALTED`` and raises ``DMA_HALTED``. The DMA then
+With it set, a failure sets ``HALTED`` and raises ``DMA_HALTED`` when the
+failed descriptor's completion has been written. The DMA then
 fetches no further descriptor, and every descriptor already fetched goes on to
 its completion. ``RESTART`` clears ``HALTED`` and fetching resumes at
 ``DMA_FETCH``, so the failed descriptor is not fetched again. ``RESTART``
 while the DMA is not halted has no effect. Clearing ``ENABLE`` stops fetching
 in the same way without a failure, and descriptors already fetched complete.
+
+A ring that is disabled while DMA frames wait at its gate or are in flight
+does not stop the DMA. A waiting frame is released or reaches
+``DMA_GATE_TIMEOUT``, and a frame in flight retires at its deadline as
+``LOST``.
 
 Meeting points
 --------------
