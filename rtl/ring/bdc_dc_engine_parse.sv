@@ -267,10 +267,15 @@ module bdc_dc_engine_parse #(
   assign node_index = job_q.first_node + NODE_W'(datagram_q);
   assign node_data = data_q;
 
-  // frame results, in the cycle of the last word
+  // frame results, in the cycle of the last word, which may hold the last WKC
+  logic at_wkc;
+  logic last_wkc;
   logic frame_good;
 
-  assign frame_good = good_q && done_q && hop_q == HOP_W'(node_count);
+  assign at_wkc = in_frame_q && walk_q == WALK_DATAGRAM && dg_half_q == dg_end_q;
+  assign last_wkc = at_wkc && (!two_datagrams || second_q) && datagram_q == datagrams - 1'b1;
+  assign frame_good = good_q && !(at_wkc && half != expected_wkc) && (done_q || last_wkc) &&
+      hop_q == HOP_W'(node_count);
   assign frame_valid = frame_end && matched_q;
   assign frame_ok = frame_good;
   assign frame_job = job_q;

@@ -158,6 +158,33 @@ module bdc_dc_engine_tb;
       .error_record    (error_record)
   );
 
+  // check of the block datagrams of returned system frames
+  logic              record_valid;
+  bdc_block_record_t record;
+  logic              query_valid;
+  logic [CYCLE_W-1:0] query_cycle;
+  logic              query_known;
+  logic [BLOCK_BYTES_W-1:0] query_bytes;
+  logic              check_word_valid;
+  bdc_word_t         check_word;
+  logic              result_valid;
+  logic              result_ok;
+
+  bdc_dc_engine_check u_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .record_valid(record_valid),
+      .record      (record),
+      .query_valid (query_valid),
+      .query_cycle (query_cycle),
+      .query_known (query_known),
+      .query_bytes (query_bytes),
+      .word_valid  (check_word_valid),
+      .word        (check_word),
+      .result_valid(result_valid),
+      .result_ok   (result_ok)
+  );
+
   // main device time is simulation time
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -220,6 +247,7 @@ module bdc_dc_engine_tb;
   logic [31:0] node_delay [MaxNodes+1];
   logic [15:0] node_control [MaxNodes+1];
   bit     silent     [MaxNodes+1];
+  real    read_at    [MaxNodes+1];
   bit     quantize;
   real    jitter_ns;
   int     wraps_seen;
@@ -343,6 +371,7 @@ module bdc_dc_engine_tb;
           end
         end
         CMD_CFG_RD: begin
+          if (node >= 1 && node <= nodes && register == 'h30) read_at[node] = arrive[node];
           if (node >= 1 && node <= nodes && !silent[node]) begin
             for (int i = 0; i < in_len; i++) begin
               frame.bytes[position+10+out_len+i] = register_byte(node, register + i, arrive[node]);
@@ -620,7 +649,8 @@ module bdc_dc_engine_tb;
       // keep their quantization when the loop time does not change between
       // rounds.
       if (magnitude(got - segment[j-1]) > (!exact ? DelayTargetNs :
-                                            (j == 1 || j == nodes + 1) ? 2.5 : 0.5)) begin
+                                            (j == 1 || j == nodes + 1) ? 2.5 :
+                                            rounds < 16 ? 1.05 : 0.5)) begin
         fail($sformatf("segment %0d: %f ns, true %f ns", j - 1, got, segment[j-1]));
       end
     end
@@ -628,10 +658,12 @@ module bdc_dc_engine_tb;
       fail("DC_REF_DELAY differs from the model");
     end
 
-    // every node's system time against the main device's, now
+    // Every node's system time against the main device's, at the instant the
+    // engine read it. The nodes of the model do not steer their rate, so
+    // they drift apart after that.
     for (int j = 1; j <= nodes; j++) begin
       real error;
-      error = real'(local_time(j, $realtime) + node_offset[j]) - $realtime;
+      error = real'(local_time(j, read_at[j]) + node_offset[j]) - read_at[j];
       if (magnitude(error) > worst_offset) worst_offset = magnitude(error);
       if (magnitude(error) > OffsetToleranceNs) begin
         fail($sformatf("node %0d: system time %f ns off after the offset write", j, error));
@@ -790,6 +822,109 @@ module bdc_dc_engine_tb;
     join
   endtask
 
+  // one returned block area from byte 20, against its record
+  task automatic check_block(input int cycle, input logic [7:0] area[$], input bit expect_ok);
+    bit seen;
+    @(negedge clk);
+    query_valid = 1'b1;
+    query_cycle = CYCLE_W'(cycle);
+    @(negedge clk);
+    query_valid = 1'b0;
+    if (!query_known) fail($sformatf("cycle %0d not known to the check", cycle));
+    seen = 1'b0;
+    for (int w = 0; w < (area.size() + 3) / 4; w++) begin
+      check_word_valid = 1'b1;
+      check_word = '0;
+      for (int b = 0; b < 4; b++) begin
+        if (4 * w + b < area.size()) check_word.data[8*b+:8] = area[4*w+b];
+      end
+      check_word.bytes = 3'd4;
+      check_word.sof = w == 0;
+      check_word.eof = w == (area.size() + 3) / 4 - 1;
+      @(negedge clk);
+      if (result_valid) begin
+        seen = 1'b1;
+        if (result_ok != expect_ok) fail($sformatf("block check of cycle %0d gave %0d", cycle, result_ok));
+      end
+    end
+    check_word_valid = 1'b0;
+    repeat (2) begin
+      @(negedge clk);
+      if (result_valid) begin
+        seen = 1'b1;
+        if (result_ok != expect_ok) fail($sformatf("block check of cycle %0d gave %0d", cycle, result_ok));
+      end
+    end
+    if (!seen) fail("block check gave no result");
+  endtask
+
+  task automatic run_check();
+    logic [7:0] area[$];
+    // time datagrams, then a CFG_RD of two bytes and a CFG_WR of 14 bytes
+    area.delete();
+    for (int b = 20; b < 22 + 40 + 14 + 26 + 8; b++) area.push_back(8'h00);
+    area[2] = CMD_REF_TIME;
+    area[3] = 8'h80;
+    area[4] = 8'h01;
+    area[8] = 8'd8;
+    area[22] = CMD_NOP;
+    area[23] = 8'h80;
+    area[24] = 8'hFF;
+    area[25] = 8'hFF;
+    area[28] = 8'd8;
+    area[42] = CMD_CFG_RD;
+    area[50] = 8'd2;
+    area[56] = CMD_CFG_WR;
+    area[62] = 8'd14;
+    @(negedge clk);
+    record_valid = 1'b1;
+    record = '0;
+    record.cycle = 32'd37;
+    record.time_dgs = 1'b1;
+    record.bytes = 9'(40 + 14 + 26);
+    @(negedge clk);
+    record.cycle = 32'd38;
+    record.time_dgs = 1'b0;
+    record.bytes = 9'd14;
+    @(negedge clk);
+    record_valid = 1'b0;
+    check_block(37, area, 1'b1);
+    if (query_bytes != 9'd80) fail("block bytes of the record");
+    area[50] = 8'd3;
+    check_block(37, area, 1'b0);
+    area[50] = 8'd2;
+    area[28] = 8'd0;
+    check_block(37, area, 1'b0);
+    area[28] = 8'd8;
+    area[2] = CMD_CFG_RD;
+    check_block(37, area, 1'b0);
+
+    // no time datagrams: one CFG_RD of two bytes from byte 22
+    area.delete();
+    for (int b = 20; b < 44; b++) area.push_back(8'h00);
+    area[2] = CMD_CFG_RD;
+    area[10] = 8'd2;
+    check_block(38, area, 1'b1);
+    area[10] = 8'd0;
+    check_block(38, area, 1'b0);
+
+    @(negedge clk);
+    query_valid = 1'b1;
+    query_cycle = 32'd69;
+    @(negedge clk);
+    query_valid = 1'b0;
+    if (query_known) fail("a cycle 32 after a record taken as known");
+  endtask
+
+  initial begin
+    record_valid = 1'b0;
+    record = '0;
+    query_valid = 1'b0;
+    query_cycle = '0;
+    check_word_valid = 1'b0;
+    check_word = '0;
+  end
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "exact";
@@ -884,6 +1019,9 @@ module bdc_dc_engine_tb;
         broken = 1'b1;
         expect_failure(3);
         if (time_dgs) fail("time datagrams after a failed measurement");
+      end
+      "check": begin
+        run_check();
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase

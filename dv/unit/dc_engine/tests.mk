@@ -1,4 +1,4 @@
-DC_ENGINE_TESTS := dc_exact dc_precise dc_long dc_short dc_lost dc_silent dc_abort dc_broken
+DC_ENGINE_TESTS := dc_exact dc_precise dc_long dc_short dc_lost dc_silent dc_abort dc_broken dc_check
 TESTS += $(DC_ENGINE_TESTS)
 
 # every DC engine test shares one simulator build
@@ -23,3 +23,5 @@ dc_abort_SEEDS := 1
 dc_abort_PLUSARGS := +test=abort
 dc_broken_SEEDS := 1
 dc_broken_PLUSARGS := +test=broken
+dc_check_SEEDS := 1
+dc_check_PLUSARGS := +test=check
