@@ -898,7 +898,10 @@ task automatic test_ref_self();
         "gap of slot 0 alone");
 endtask
 
+`include "bdc_tb_tests_dc.svh"
+
 task automatic run_test(string name);
+  bit known;
   case (name)
     "regs": test_regs();
     "ref_self": test_ref_self();
@@ -917,6 +920,9 @@ task automatic run_test(string name);
     "c2": test_c2();
     "resets": test_resets();
     "random": test_random();
-    default: fail($sformatf("unknown test %s", name));
+    default: begin
+      run_dc_test(name, known);
+      if (!known) fail($sformatf("unknown test %s", name));
+    end
   endcase
 endtask

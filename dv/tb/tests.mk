@@ -31,3 +31,13 @@ $(eval $(call top_test,random,2000000))
 
 top_cyclic_SEEDS := 1 2
 top_random_SEEDS := 1 2 3
+
+# distributed clocks; every measurement spans the rate baseline of 2^24 ns
+DC_TESTS := dc_delay dc_sync dc_servo dc_pulse dc_fail dc_c3
+TESTS += $(addprefix top_,$(DC_TESTS))
+$(eval $(call top_test,dc_delay,14000000))
+$(eval $(call top_test,dc_sync,19000000))
+$(eval $(call top_test,dc_servo,19000000))
+$(eval $(call top_test,dc_pulse,1500000))
+$(eval $(call top_test,dc_fail,4000000))
+$(eval $(call top_test,dc_c3,17000000))
