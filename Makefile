@@ -50,6 +50,7 @@ files_of = $(if $(filter $(1),$(BUILDS)),rtl/$(1).f,$($(1)_FILES))
 top_of = $(if $(filter $(1),$(BUILDS)),$(1),$($(1)_TOP))
 
 .PHONY: help check-tools lint test elab model mutants ci synth synth-units clean FORCE
+.PHONY: sim4-check lint-summary test-summary elab-summary mutants-summary
 .PHONY: formal
 
 help:
@@ -208,25 +209,60 @@ $(BUILD)/formal/%.result: dv/formal/%.sby FORCE
 	echo "formal $*: $$status after $$((end - start)) s, exit $$rc"; \
 	echo "$$status formal-$*" > $@
 
-# mutants of the units whose tests pass
+# mutants of the units whose tests pass, one result per row
+MUTANT_IDS := $(shell $(PYTHON) dv/mutants/bdc_mutants.py ids --units "$(MUTANT_UNITS)")
+MUTANT_RESULTS := $(foreach id,$(MUTANT_IDS),$(BUILD)/mutants/$(id).result)
+
 mutants:
 	@mkdir -p $(BUILD)/mutants
-	$(PYTHON) dv/mutants/bdc_mutants.py run --units "$(MUTANT_UNITS)" --jobs $(JOBS) \
-	  --work $(BUILD)/mutants
+	@rm -f $(BUILD)/mutants/*.result
+	@$(MAKE) --no-print-directory -j$(JOBS) $(MUTANT_RESULTS)
+	$(call summarize,mutants,$(MUTANT_RESULTS))
 
-# every step runs, and the last line sums them
+$(BUILD)/mutants/%.result: FORCE
+	@$(PYTHON) dv/mutants/bdc_mutants.py run $* --work $(BUILD)/mutants --result $@
+
+# compile check of each selected test's build under the four-state simulator
+sim4-check: $(foreach test,$(SELECTED_TESTS),$(BUILD)/test/$(call build_of,$(test))/sim4/built)
+
+$(BUILD)/test/%/sim4/built: FORCE
+	@mkdir -p $(@D); rm -f $@; \
+	if $(call SIM4_CHECK,$($*_FILES),$($*_TOP)) > $(BUILD)/test/$*.sim4.build.log 2>&1; \
+	then touch $@; else cat $(BUILD)/test/$*.sim4.build.log; fi; \
+	[ -f $@ ]
+
+# Every run of every step goes into one parallel make, longest first, so that short runs
+# fill the cores while the long ones finish; then each step is summed and the last line
+# sums the steps.
 CI_STEPS := lint test elab mutants
+CI_RESULTS := $(filter $(BUILD)/test/top_%,$(TEST_RESULTS)) $(MUTANT_RESULTS) \
+  $(filter-out $(BUILD)/test/top_%,$(TEST_RESULTS)) $(LINT_RESULTS) $(ELAB_RESULTS)
+
+lint-summary:
+	$(call summarize,lint,$(LINT_RESULTS))
+
+test-summary:
+	$(call summarize,test,$(TEST_RESULTS))
+
+elab-summary:
+	$(call summarize,elab,$(ELAB_RESULTS))
+
+mutants-summary:
+	$(call summarize,mutants,$(MUTANT_RESULTS))
 
 ci:
-	@mkdir -p $(BUILD)/ci; pass=0; fail=0; \
+	@mkdir -p $(BUILD)/ci $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/mutants
+	@rm -f $(CI_RESULTS)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(CI_RESULTS); \
+	echo "runs took $$(( $$(date +%s) - start )) s"
+	@pass=0; fail=0; \
 	for step in $(CI_STEPS); do \
 	  echo "== $$step"; \
-	  $(MAKE) --no-print-directory $$step 2>&1 | tee $(BUILD)/ci/$$step.log; rc=$$?; \
+	  $(MAKE) --no-print-directory $$step-summary 2>&1 | tee $(BUILD)/ci/$$step.log; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci/$$step.log | tail -1); \
 	  if [ -z "$$line" ]; then echo "$$step: no summary"; fail=$$((fail + 1)); \
 	  else set -- $$line; pass=$$((pass + $$1)); fail=$$((fail + $$3)); fi; \
-	  if [ $$rc -ne 0 ] && [ -n "$$line" ] && [ "$$3" = 0 ]; then \
-	    echo "$$step: exited $$rc"; fail=$$((fail + 1)); fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]

@@ -171,8 +171,7 @@ Weaknesses
        status fields, and the plant takes the path delay as exact.
    * - Mutants
      - Two survivors are waived with their reasons (rows 7 and 21), both by
-       reasoning only, because the equivalence checker did not finish. Mutants
-       run under Verilator only.
+       reasoning only, because the equivalence checker did not finish.
    * - Node models
      - A frame goes round the ring model only once received whole, so on a
        ring whose loop time is shorter than the frame the return starts late.

@@ -459,8 +459,10 @@ class bdc_node_model;
     if (hold()) return 16'd0;
     source_time = 0;
     for (int i = 7; i >= 0; i--) source_time = (source_time << 8) | longint'(frame.data[out_offset+i]);
+    // the loop takes its sample interval in local time, so that an OFFSET
+    // write between two samples does not enter it
     update.sample_valid = 1'b1;
-    update.sample_own = real'(own);
+    update.sample_own = real'(stamp);
     update.sample_error = real'(own - source_time) - delay_ns();
     return 16'd1;
   endfunction

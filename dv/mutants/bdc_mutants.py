@@ -254,24 +254,51 @@ def run_one(row, jobs, work):
 
     target = folder / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    number = locate(lines, int(row["line"]) - 1, row["old"])
+    if number is None:
         return "line-gone", "the line no longer matches the table"
+    moved = "" if number == int(row["line"]) - 1 else f" (line moved to {number + 1})"
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
+    # The four-state simulator compiles in seconds, so each row runs there first and goes
+    # to Verilator only if it survives. A row is killed when its test fails under either.
     log = folder / "run.log"
-    with log.open("w") as handle:
-        result = subprocess.run(
-            ["make", "--no-print-directory", "test", f"TEST={row['test']}", "SIMS=verilator",
-             f"JOBS={jobs}", "BUILD=build"],
-            cwd=folder, stdout=handle, stderr=subprocess.STDOUT, check=False)
-    if not (folder / "build/test" / row["test"] / "verilator/built").exists():
-        return "no-build", "the mutant does not compile"
-    if result.returncode != 0:
-        return "killed", f"{row['test']} failed"
-    return "survived", f"{row['test']} passed"
+    test = row["test"]
+    if make(folder, log, "sim4-check", f"TEST={test}") != 0:
+        return "no-build", "the mutant does not compile" + moved
+    if make(folder, log, "test", f"TEST={test}", "SIMS=sim4") != 0:
+        return "killed", f"{test} failed under the four-state simulator" + moved
+    make(folder, log, "test", f"TEST={test}", "SIMS=verilator", f"JOBS={jobs}")
+    if not list((folder / "build/test").glob("*/verilator/built")):
+        return "no-build", "the mutant does not compile under Verilator" + moved
+    if not verilator_passed(folder, test):
+        return "killed", f"{test} failed under Verilator" + moved
+    return "survived", f"{test} passed under both simulators" + moved
+
+
+def make(folder, log, *goals):
+    with log.open("a") as handle:
+        return subprocess.run(["make", "--no-print-directory", *goals, "BUILD=build"],
+                              cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
+                              check=False).returncode
+
+
+def verilator_passed(folder, test):
+    results = list((folder / "build/test").glob(f"{test}.verilator.*.result"))
+    return bool(results) and all(path.read_text().split()[0] == "pass" for path in results)
+
+
+def locate(lines, number, old):
+    """Index of the drawn line: its recorded number, or, where edits above it have moved it,
+    the line of the same text nearest to that number."""
+    if number < len(lines) and lines[number].strip() == old:
+        return number
+    matches = [index for index, text in enumerate(lines) if text.strip() == old]
+    if not matches:
+        return None
+    return min(matches, key=lambda index: abs(index - number))
 
 
 def read_waivers():
@@ -306,15 +333,20 @@ def run(arguments):
         results = list(pool.map(lambda row: run_one(row, 2, arguments.work.resolve()), rows))
 
     passed = failed = 0
+    lines = []
     for row, (status, detail) in zip(rows, results):
         if status == "survived" and row["id"] in waivers:
             status = "waived"
             detail = waivers[row["id"]]
         print(f"{status:9} {row['id']:>3} {row['unit']:12} {row['file']}:{row['line']} {detail}")
+        verdict = "pass" if status in ("killed", "waived") else "fail"
+        lines.append(f"{verdict} mutant-{row['id']} {status}: {detail}\n")
         if status in ("killed", "waived"):
             passed += 1
         else:
             failed += 1
+    if arguments.result:
+        arguments.result.write_text("".join(lines))
     print(f"mutants: {passed} killed or waived, {failed} survived, did not build or lost their line")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
@@ -333,9 +365,17 @@ def main():
     running.add_argument("--units", help="only rows of these units, separated by spaces")
     running.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     running.add_argument("--work", type=Path, default=WORK, help="folder for the copies")
+    running.add_argument("--result", type=Path,
+                         help="file for one line per row: pass or fail, the row and its outcome")
+    listing = commands.add_parser("ids", help="print the row ids of some units")
+    listing.add_argument("--units", required=True, help="unit names separated by spaces")
     arguments = parser.parse_args()
     if arguments.command == "draw":
         draw(arguments)
+        return 0
+    if arguments.command == "ids":
+        units = arguments.units.split()
+        print(" ".join(row["id"] for row in read_table() if row["unit"] in units))
         return 0
     return run(arguments)
 
