@@ -123,6 +123,29 @@ module bdc_servo_tb;
   longint seen_rate_value;
   int     steps_seen;
 
+  // event pulses of the status: one step event with each step command, and a
+  // hold event exactly when holding rises
+  int   step_events;
+  int   hold_events;
+  int   hold_rises;
+  int   locked_updates;
+  logic holding_before;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      holding_before <= 1'b0;
+    end else begin
+      if (status.step_event) step_events++;
+      if (status.step_event != time_ctrl.step) fail("step event apart from the step command");
+      if (status.hold_event) hold_events++;
+      if (status.holding && !holding_before) hold_rises++;
+      if (status.hold_event != (status.holding && !holding_before)) begin
+        fail("hold event apart from the rise of holding");
+      end
+      holding_before <= status.holding;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && time_ctrl.step) begin
       seen_step = 1'b1;
@@ -147,6 +170,10 @@ module bdc_servo_tb;
     if (random_state == 0) random_state = 1;
     failures = 0;
     core_cycles = 0;
+    step_events = 0;
+    hold_events = 0;
+    hold_rises = 0;
+    locked_updates = 0;
     rst_n = 1'b0;
     idle_inputs();
     settings = default_settings();
@@ -166,6 +193,8 @@ module bdc_servo_tb;
     endcase
 
     repeat (8) @(posedge clk);
+    $display("servo %s: %0d step events, %0d hold events for %0d rises of holding, %0d locked updates",
+             test_name, step_events, hold_events, hold_rises, locked_updates);
     if (failures == 0) begin
       $display("PASS servo %s seed %0d", test_name, seed);
     end else begin

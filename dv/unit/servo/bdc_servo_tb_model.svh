@@ -17,6 +17,8 @@ longint model_offset;
 longint model_samples;
 longint model_discards;
 longint model_steps;
+bit model_locked;
+bit model_stepped;
 real real_integrator;
 real real_rate;
 int real_rounds;
@@ -87,6 +89,8 @@ function automatic void model_reset();
   model_samples = 0;
   model_discards = 0;
   model_steps = 0;
+  model_locked = 1'b0;
+  model_stepped = 1'b0;
   real_integrator = 0.0;
   real_rate = 0.0;
   real_rounds = 0;
@@ -112,6 +116,7 @@ function automatic void model_sample(input bdc_servo_sample_t taken,
   end
 
   if (!settings.enable || hold[settings.ref_ring]) begin
+    model_locked = 1'b0;
     expected_action = ACTION_NONE;
     return;
   end
@@ -141,6 +146,8 @@ function automatic void model_sample(input bdc_servo_sample_t taken,
     real_integrator = 0.0;
     real_rounds = 0;
     model_fresh = 1'b1;
+    model_stepped = 1'b1;
+    model_locked = 1'b0;
     expected_action = ACTION_STEP;
     expected_value = round_shift(error, OFFSET_FRAC_W);
     return;
@@ -152,6 +159,9 @@ function automatic void model_sample(input bdc_servo_sample_t taken,
   integral = round_shift(longint'(settings.ki_mantissa) * error, int'(settings.ki_shift));
   model_integrator = clamp(model_integrator + integral, limit);
   model_rate = clamp(proportional + model_integrator, RateLimit);
+  model_stepped = 1'b0;
+  model_locked = model_history.size() == 3 && proportional + model_integrator <= RateLimit &&
+      proportional + model_integrator >= -RateLimit;
 
   real_proportional = real'(settings.kp_mantissa) * real'(error) / (2.0 ** settings.kp_shift);
   real_integrator = clamp_real(
@@ -210,4 +220,13 @@ task automatic check_reply(input bit got_step, input longint got_step_ns, input 
     fail($sformatf("integrator %0d, expected %0d", status.integrator, model_integrator));
   if (model_samples > 0 && longint'(status.offset) != model_offset)
     fail($sformatf("offset %0d, expected %0d", status.offset, model_offset));
+  if (expected_action == ACTION_STEP || expected_action == ACTION_RATE) begin
+    if (status.stepped != model_stepped)
+      fail($sformatf("stepped %0d, expected %0d", status.stepped, model_stepped));
+    if (status.locked != model_locked)
+      fail($sformatf("locked %0d, expected %0d", status.locked, model_locked));
+    if (model_locked) locked_updates++;
+  end
+  if (steps_seen != step_events)
+    fail($sformatf("%0d step events for %0d steps", step_events, steps_seen));
 endtask
