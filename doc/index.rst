@@ -18,6 +18,7 @@ double-buffered process images and an acyclic DMA.
    common
    timebase
    servo
+   dc_engine
    sync_io
    mac
    ring

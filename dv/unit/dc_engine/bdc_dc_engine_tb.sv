@@ -436,7 +436,7 @@ module bdc_dc_engine_tb;
     back_frame.tag = frame.tag;
     back_frame.hop = nodes;
     back_frame.count = longint'($ceil(end_time / 8.0));
-    wait ($realtime >= end_time + 100.0);
+    while ($realtime < end_time + 100.0) @(posedge clk);
     if (lost) begin
       repeat (2000) @(posedge clk);
       @(negedge clk);
@@ -500,7 +500,7 @@ module bdc_dc_engine_tb;
 
     launch = real'((longint'($realtime) / 8 + 40) * 8);
     frame.egress = launch;
-    wait ($realtime >= launch);
+    while ($realtime < launch) @(posedge clk);
     @(negedge clk);
     report_taken[frame.port] = 1'b1;
     report[frame.port] = '0;
@@ -1000,7 +1000,7 @@ module bdc_dc_engine_tb;
       "abort": begin
         build_ring(5, 2, 24);
         start_measurement();
-        wait (status.state == 3'd2 && status.round == 5'd1);
+        while (!(status.state == 3'd2 && status.round == 5'd1)) @(posedge clk);
         @(negedge clk);
         settings.stop = 1'b1;
         @(negedge clk);
@@ -1008,14 +1008,14 @@ module bdc_dc_engine_tb;
         expect_failure(4);
         // a second start measures the whole ring again
         repeat (2000) @(posedge clk);
-        wait (returns.size() == 0);
+        while (returns.size() != 0) @(posedge clk);
         repeat (20000) @(posedge clk);
         measure(5, 2, 1'b1);
       end
       "broken": begin
         build_ring(5, 1, 24);
         start_measurement();
-        wait (status.state == 3'd2);
+        while (status.state != 3'd2) @(posedge clk);
         broken = 1'b1;
         expect_failure(3);
         if (time_dgs) fail("time datagrams after a failed measurement");

@@ -1,0 +1,380 @@
+DC engine
+=========
+
+Each ring has one ``bdc_dc_engine``. It measures the ring with latch rounds,
+computes every segment's delay and every node's path delay, writes each
+node's OFFSET, DELAY and DC_CONTROL, and from then on has the reference time
+sent in every system frame. It also takes the servo's samples from the
+returned system frames. The engine runs on the core clock ``clk`` with the
+asynchronous reset ``rst_n``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Role
+   * - ``bdc_dc_engine``
+     - sequence, status, conversions of launch and arrival counts, reference
+       time forms, servo samples
+   * - ``bdc_dc_engine_frame``
+     - builds one engine frame at a time into its frame memory, takes its
+       tag, offers it at the acyclic gate and serves the transmit mux's reads
+   * - ``bdc_dc_engine_parse``
+     - walks the returned engine frames, checks hop count and WKCs, and hands
+       the input data of each node to the node table
+   * - ``bdc_dc_engine_table``
+     - node table of 256 entries behind the RAM wrapper, with the
+       read-modify-write of each node result
+   * - ``bdc_dc_engine_calc``
+     - delay computation over the node table
+   * - ``bdc_dc_engine_mul``
+     - 32 x 32 signed multiplier, one 16 x 16 product a cycle
+   * - ``bdc_dc_engine_check``
+     - check of the block datagrams of returned system frames, for the
+       return processor
+   * - ``bdc_dc_engine_alloc``
+     - arbiter of the tracker's allocation port: builder, DC engine, then the
+       reserved tag that the acyclic gate holds for the DMA
+
+Measurement
+-----------
+
+A ``START`` that "Interface" accepts latches the node count, ``LOG2_ROUNDS``
+(n) and ``LOG2_BASELINE`` (m). The measurement then runs 2^n latch rounds and
+one rate frame, reads the nodes after each of them, computes, and writes.
+
+A round sends a LATCH frame on P and waits for it to return on S with hop
+count N and a WKC of N, then sends a LATCH frame on S and waits for its return
+on P. The launch counts of both frames come from the transmit muxes' launch
+reports and their arrival counts from the returns. Each count is converted
+to system time through the transmit or receive map of its port, and the port's
+latency is added for a launch and taken off for an arrival. Round r starts no
+earlier than r x 2^(m-n) ns after the launch of the first P frame, so the
+rounds spread over the rate baseline. The rate frame is one more LATCH frame
+on P, sent no earlier than 2^m ns after the first, and it is the end of the
+baseline.
+
+After each round the engine reads every node with CFG_RD datagrams addressed
+to REF_ADDRESS + j - 1 for node j, 16 nodes to a frame:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Read
+     - Registers
+     - Use
+   * - after round 0
+     - 0x0020, 16 bytes
+     - both latches, FORWARD_TIME and RETURN_TIME
+   * - after later rounds
+     - 0x0020, 8 bytes
+     - both latches
+   * - after the rate frame
+     - 0x0020, 4 bytes
+     - port 0 latch of the rate frame
+   * - before the writes
+     - 0x0030, 16 bytes
+     - SYSTEM_TIME and OFFSET
+
+Up to four engine frames are in flight at once. Every read datagram must
+return with a WKC of 1 and every frame with hop count N.
+
+The time reads go one frame at a time, because each needs the egress time of
+its own frame. The engine then writes each node, in one frame per 16 nodes,
+two CFG_WR datagrams: OFFSET (0x0038, 8 bytes), and DELAY with DC_CONTROL
+(0x0040, 6 bytes, HOLD clear). When every write has returned with its WKC the
+state becomes running and ``DONE`` is set.
+
+Arithmetic
+----------
+
+For node j, L_j of a round is RECEIVE_TIME_1 - RECEIVE_TIME_0 modulo 2^32,
+taken as unsigned, so a local time that wraps between the two latches gives
+the right difference. The node table sums L_j over the rounds in ns (S_j).
+The main device's sums S_0 (arrival at P less launch on P) and S_(N+1)
+(launch on S less arrival at S) are kept in 1/256 ns.
+
+The node's rate error over the baseline is e_j = (T_j - F_j) - D, where F_j
+and T_j are the port 0 latches of the first P frame and of the rate frame,
+modulo 2^32, and D is the main device's time between the two launches, in
+ns. D is 2^m plus a small excess d, the wait at the acyclic gate. The node's
+sum is brought onto the main device's time scale with two multiplies and two
+rounding shifts, with no divide:
+
+- c1 = round(S_j x e_j / 2^(m - 8)), in 1/256 ns;
+- c2 = round(c1 x d / 2^m);
+- S'_j = 256 x S_j - c1 + c2.
+
+This is S_j x D / (D + e_j) to first order in e_j / D and d / 2^m. The terms
+left out are of the order of (e_j / D)^2 and (d / 2^m)^2 times the correction
+c1, which is at most about 100 ns, so they stay far below one 1/256 ns unit
+for any gate wait shorter than a fast cycle. The segment delay is then
+
+   d_j = round((S'_j - S'_(j+1) - 2^n x (f_j + r_(j+1))) / 2^(n+1))
+
+in 1/256 ns, with f_0 and r_(N+1) zero, and the path delay of node j is
+P_j = d_0 + ... + d_(j-1) + f_1 + ... + f_(j-1). Every rounding shift rounds
+to nearest with ties to even.
+
+The new offset of node j is OFFSET + E + round(P_j / 256) - SYSTEM_TIME, where
+OFFSET and SYSTEM_TIME are the values read from the node and E is the egress
+time of the read frame in whole ns. The node's SFD of that frame was at
+E + P_j in the main device's time, so the written offset gives the node the
+main device's time at that instant.
+
+The computation walks the nodes once. By its state sequence each node takes
+about 45 core cycles, most of them in the two multiplies, so a 256-node ring
+is computed in about 24 µs.
+Every step holds at most one 32-bit add, a 16 x 16 multiply or a 64-bit
+shift, and the 64-bit sums are split over two cycles.
+
+Node table
+----------
+
+One entry of 256 bits per node, in one ``bdc_ram_1r1w`` of ``Cfg.nodes``
+entries:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Bits
+     - Content
+   * - [31:0]
+     - S_j, sum of L_j over the rounds, ns
+   * - [63:32]
+     - F_j, then e_j once the rate frame is read
+   * - [95:64]
+     - f_j, FORWARD_TIME, 1/256 ns
+   * - [127:96]
+     - r_j, RETURN_TIME, 1/256 ns
+   * - [159:128]
+     - d_(j-1), ``SEGMENT_DELAY`` of the DC node window
+   * - [191:160]
+     - P_j, ``PATH_DELAY``
+   * - [255:192]
+     - the OFFSET written to the node
+
+The read port serves the node results of the returns first, then the
+computation and the write frames, then the register window, which waits
+while the engine uses the port. ``DC_REF_DELAY`` is P_1 and
+``DC_LAST_SEGMENT`` is d_N.
+
+Frames
+------
+
+An engine frame carries the whole header: the ring's addresses and
+EtherType, the tag word with the copy bit clear, hop count zero, the area
+length, F and C clear, cycle number zero. It is padded to 60 bytes. The frame
+module takes a tag of kind ``KIND_DC`` through the allocation arbiter, with
+the one port it goes out on as the expected copy and the active table bank,
+and then offers the frame with ``bdc_acyclic_req_t``. The transmit mux of that
+port reads the words by index and sets the copy bit for S. The frame memory
+holds 256 words behind the RAM wrapper.
+
+The launch report of the frame's tag ends the frame's hold on the memory. A
+frame reported as not launched fails the measurement with reason 1, and so
+does a tag that retires lost. A return with a hop count other than N or a
+datagram whose WKC differs from the expected one (N for a LATCH, 1 for the
+others) fails it with reason 2. Broken mode during the measurement fails it
+with reason 3, and ``ABORT`` with reason 4. A failure logs ``ERR_DC_FAILED``,
+raises ``RING_DC`` and leaves every node as it was. Frames still in flight
+then return unmatched and are dropped.
+
+Reference time
+--------------
+
+In the running state with ``REF_TIME`` set the engine asks the builder for the
+two time datagrams in every system frame (``time_dgs``) and gives the
+transmit muxes the form of each datagram per copy (``time_form``). On the ring
+that ``SERVO_CTRL.REF_RING`` selects, the P copy carries the source datagram
+as REF_TIME and the main-time datagram as NOP. On the other ring the P copy
+carries the main-time datagram as REF_TIME. In broken mode the P copy keeps
+the source datagram and the S copy carries both as NOP, which is the form
+before the delays of the nodes past the break are rewritten.
+
+The builder writes the egress time of the launch into both datagrams: the
+system time of the launch count through the transmit map, plus
+``PORT_TX_LATENCY`` of P, rounded to ns. A returned system copy whose source
+datagram is REF_TIME with a nonzero WKC gives a servo sample on the reference
+ring: the source datagram's data less the main-time datagram's data, modulo
+2^32 ns, in 1/256 ns, with the epoch of the frame's tag. The engine asserts
+the servo's hold input of its ring while it sends no time datagrams.
+
+Check of the block datagrams
+----------------------------
+
+``bdc_dc_engine_check`` keeps, for the last 32 fast cycles, what the builder
+put ahead of slot 0's descriptors (``bdc_block_record_t``): whether the time
+datagrams were there and the bytes of the block area. The return processor
+asks for a returned system copy's cycle and gets the block length, so its own
+descriptor check starts at byte 22 plus that length, and it streams the
+copy's words from byte 20. The check compares the fixed bytes of the time
+datagrams (command REF_TIME or NOP, O of 8, I of 0, the flags of the source
+datagram, the upper address bytes, and 0xFFFF in the main-time datagram) and
+walks the chain of queued datagrams by their lengths, which must end exactly
+at the block's end.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Description
+   * - ``ctrl``, ``running``, ``table_bank``
+     - in
+     - ring settings, ring running, active table bank
+   * - ``reference_ring``
+     - in
+     - this ring is ``SERVO_CTRL.REF_RING``
+   * - ``now_ns``, ``tx_map``, ``rx_map``
+     - in
+     - system time, transmit map, receive maps of P and S
+   * - ``tx_latency``, ``rx_latency``
+     - in
+     - ``PORT_TX_LATENCY`` and ``PORT_RX_LATENCY`` of P and S
+   * - ``settings``, ``status``
+     - in, out
+     - ``bdc_dc_ctrl_t`` and ``bdc_dc_status_t`` of the register group
+   * - ``window_*``
+     - in, out
+     - node table entry for the DC node window, answered in order
+   * - ``tag_req_*``, ``tag_rsp_*``
+     - out, in
+     - tag allocation through ``bdc_dc_engine_alloc``
+   * - ``gate_valid/ready``, ``gate_frame``
+     - out
+     - the frame at the acyclic gate, ``bdc_acyclic_req_t``
+   * - ``read_*``, ``data_*``
+     - in, out
+     - word reads of each transmit mux, data two cycles later, in order
+   * - ``report_taken``, ``report``
+     - in
+     - launch reports of the transmit muxes
+   * - ``return_*``, ``lost_*``
+     - in
+     - returned engine frames with ``bdc_dc_return_t``, lost engine tags
+   * - ``time_dgs``, ``time_form``
+     - out
+     - time datagrams in the system frame, and their form per copy
+   * - ``sys_dg_*``, ``sys_data*``
+     - out, in
+     - queued datagram source ``SYS_DC`` of the builder
+   * - ``sys_return_*``
+     - in
+     - block area of each returned system copy
+   * - ``broken``, ``path_*``
+     - in
+     - broken mode and path events from the redundancy manager
+   * - ``sample_*``
+     - out
+     - servo sample and hold of the ring
+   * - ``error_valid``, ``error_record``
+     - out
+     - ``ERR_DC_FAILED``
+
+Registers
+---------
+
+``bdc_regs_dc`` holds ``DC_CTRL``, ``DC_CMD``, ``DC_ROUNDS``, ``DC_STATUS``,
+``DC_REF_DELAY`` and ``DC_LAST_SEGMENT`` of one ring and answers its DC node
+window from the node table. An entry's read waits until the engine leaves the
+table's read port free, which takes a few cycles at most. ``bdc_regs_servo``
+holds the servo's registers.
+
+Assertions
+----------
+
+Each module ends with its assertions: known control inputs, requests and
+offers held until taken, no frame read while none is offered, no tag
+response without a request, no more frames in flight than entries, node
+results inside the table, no write of the table by the computation outside
+the computing state, settings in range at the start of a computation, and a
+single grant at the allocation arbiter.
+
+Verification
+------------
+
+The testbench (``dv/unit/dc_engine``) plays the tracker, the acyclic gate,
+both transmit muxes, the ring and the return processor around the engine. Its
+nodes have oscillators spread over ±100 ppm and forward and return times of
+500 to 700 ns and 250 to 350 ns, and the segments are 5 to 400 ns long. The
+nodes whose index is 2 modulo 4 have local times that wrap modulo 2^32 between
+the two latches of round 3, and a test fails if fewer than three latch pairs
+wrapped. An independent model in double precision takes the latched values
+and the main device's timestamps and computes the delays with the exact
+ratio of the two baselines. Every segment and path delay of the DC node
+window is checked against the model (within 1/16 ns) and against the true
+delay, each node's DELAY, OFFSET and HOLD against what was written, and each
+node's system time at the instant of the time read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Case
+   * - ``dc_exact``
+     - 12 nodes, 16 rounds, latches in whole ns, no jitter, then the time
+       datagram forms and a servo sample from a returned system copy
+   * - ``dc_precise``
+     - 20 nodes, 16 rounds, 8 ns timestamp quantization and ±2 ns of cable
+       jitter, the ±3 ns target
+   * - ``dc_long``
+     - 256 nodes, one round
+   * - ``dc_short``
+     - 2 nodes, 16 rounds, quantized
+   * - ``dc_lost``
+     - the S latch frame of round 1 is lost, reason 1
+   * - ``dc_silent``
+     - node 4 does not answer its read, reason 2
+   * - ``dc_abort``
+     - ``ABORT`` while reading round 1 gives reason 4, and a new ``START``
+       then measures the ring
+   * - ``dc_broken``
+     - broken mode during the reads gives reason 3 and no time datagrams
+   * - ``dc_check``
+     - block check of good copies and of copies with a wrong length, a wrong
+       command and a wrong O, with and without time datagrams
+
+Measured figures
+----------------
+
+From ``make test`` with the tests named, under Verilator. The delay target is
+±3 ns after 16 rounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Measured
+     - Test
+   * - worst segment against the true delay, seeds 1 to 3
+     - 1.735 ns
+     - ``dc_precise``
+   * - worst segment against the model, seeds 1 to 3
+     - 0.0019 ns
+     - ``dc_precise``
+   * - worst node time at the time read, seeds 1 to 3
+     - 11.7 ns
+     - ``dc_precise``
+   * - worst segment against the model, 256 nodes
+     - 0.0045 ns
+     - ``dc_long``
+
+Not built
+---------
+
+The broken-mode part is not built: new delays for the nodes whose path
+changed after a break, the healing measurement with ``PATH_CHANGE`` and its
+retries, the HOLD writes before a healing or a return, the answers to the
+redundancy manager (``dc_hold_done``, path times for the healing), and the
+datagrams the engine would queue into the system frame for these. A healing
+therefore leaves every node's delay as it was, and "Known issues" lists it.
