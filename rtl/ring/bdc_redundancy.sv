@@ -65,22 +65,26 @@ module bdc_redundancy #(
 
   // effective link, edges
 
+  // The first sample after reset sets the link without an edge.
   logic [COPIES-1:0] link_q;
+  logic              link_known_q;
   logic [COPIES-1:0] link_fall;
   logic [COPIES-1:0] link_rise;
   logic              enable_q;
   logic              enable_rise;
 
-  assign link_fall   = link_q & ~link;
-  assign link_rise   = ~link_q & link;
+  assign link_fall   = link_known_q ? link_q & ~link : '0;
+  assign link_rise   = link_known_q ? ~link_q & link : '0;
   assign enable_rise = enable && !enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_q   <= '0;
+      link_q <= '0;
+      link_known_q <= 1'b0;
       enable_q <= 1'b0;
     end else begin
-      link_q   <= link;
+      link_q <= link;
+      link_known_q <= 1'b1;
       enable_q <= enable;
     end
   end
@@ -470,6 +474,8 @@ module bdc_redundancy #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    ctrl.force_broken && enable && $past(
       ctrl.force_broken && enable
+  ) && $past(
+      ctrl.force_broken && enable, 2
   ) |-> mode_q == MODE_BROKEN)
   else $error("bdc_redundancy: forced broken mode not held");
 

@@ -119,7 +119,12 @@ module bdc_redundancy_heal #(
   logic            dg_second;
   logic            dg_is_near;
   logic            dg_taken;
+  logic            dg_done;
   logic            offering;
+  logic            offer_write;
+  logic            content_write;
+  logic            list_open_q;
+  logic            list_write_q;
 
   assign send_near = near_exists;
   assign send_far = far_exists;
@@ -127,19 +132,23 @@ module bdc_redundancy_heal #(
   assign dg_is_near = !dg_second && send_near;
   // The write is offered to the frames of the first two boundaries after the
   // plan only, so that it never leaves in the frame launched at t0 itself.
+  // The port status reads are offered at every other time, and a list that
+  // the builder has started is kept until its last datagram.
   logic [1:0] boundaries_q;
 
-  assign offering = (state_q == HEAL_POLL ||
-                     (state_q == HEAL_WRITE && !write_taken_q && boundaries_q < 2'd2 &&
-                      !(boundary_valid && boundaries_q == 2'd1))) && (send_near || send_far);
+  assign offer_write = state_q == HEAL_WRITE && !write_taken_q && boundaries_q < 2'd2 &&
+      !(boundary_valid && boundaries_q == 2'd1);
+  assign content_write = list_open_q ? list_write_q : offer_write;
+  assign offering = state_q != HEAL_IDLE && (send_near || send_far);
   assign sys_dg_valid = offering;
   assign dg_taken = sys_dg_valid && sys_dg_ready;
+  assign dg_done = content_write ? sys_data_ready && data_last : dg_taken;
 
   always_comb begin
     sys_dg = '0;
-    sys_dg.address = {state_q == HEAL_WRITE ? PortControl : PortStatus,
+    sys_dg.address = {content_write ? PortControl : PortStatus,
                       dg_is_near ? near_address_q : far_address_q};
-    if (state_q == HEAL_WRITE) begin
+    if (content_write) begin
       sys_dg.command = CMD_CFG_WR;
       sys_dg.out_len = OpeningBytes;
     end else begin
@@ -178,28 +187,34 @@ module bdc_redundancy_heal #(
       dg_index_q <= 1'b0;
       data_index_q <= '0;
       write_taken_q <= 1'b0;
+      list_open_q <= 1'b0;
+      list_write_q <= 1'b0;
     end else begin
-      if (state_q == HEAL_WRITE) begin
-        if (sys_data_ready) begin
-          data_index_q <= data_index_q + 1'b1;
-          if (data_last) begin
-            if (sys_dg.last) begin
-              dg_index_q <= 1'b0;
-              write_taken_q <= 1'b1;
-            end else begin
-              dg_index_q <= 1'b1;
-            end
-          end
-        end
-      end else if (dg_taken) begin
-        dg_index_q <= sys_dg.last ? 1'b0 : 1'b1;
+      if (dg_taken) begin
+        list_open_q  <= 1'b1;
+        list_write_q <= content_write;
       end
-      if (state_q != HEAL_WRITE) begin
-        data_index_q <= '0;
-        write_taken_q <= 1'b0;
-        if (state_q != HEAL_POLL) begin
-          dg_index_q <= 1'b0;
+      if (sys_data_ready) begin
+        data_index_q <= data_index_q + 1'b1;
+      end
+      if (dg_done) begin
+        if (sys_dg.last) begin
+          dg_index_q  <= 1'b0;
+          list_open_q <= 1'b0;
+          if (content_write) begin
+            write_taken_q <= 1'b1;
+          end
+        end else begin
+          dg_index_q <= 1'b1;
         end
+      end
+      if (state_q == HEAL_PLAN) begin
+        write_taken_q <= 1'b0;
+      end
+      if (state_q == HEAL_IDLE) begin
+        dg_index_q <= 1'b0;
+        data_index_q <= '0;
+        list_open_q <= 1'b0;
       end
     end
   end
@@ -324,14 +339,14 @@ module bdc_redundancy_heal #(
             end
           end
           HEAL_PLAN: begin
-            if (plan_stage_q[2]) begin
+            if (plan_stage_q[2] && !list_open_q) begin
               state_q <= HEAL_WRITE;
             end
           end
           HEAL_WRITE: begin
             if (!(send_near || send_far) || write_taken_q) begin
               state_q <= HEAL_WAIT;
-            end else if (boundaries_q == 2'd2) begin
+            end else if (boundaries_q == 2'd2 && !list_open_q) begin
               state_q <= HEAL_POLL;
             end
           end
@@ -501,13 +516,19 @@ module bdc_redundancy_heal #(
   else $error("bdc_redundancy_heal: unknown control input");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   sys_dg_valid && !sys_dg_ready && allowed |=> sys_dg_valid && $stable(
+                   list_open_q && allowed && !sys_dg_ready && !sys_data_ready |=>
+                   sys_dg_valid && $stable(
       sys_dg
   ))
-  else $error("bdc_redundancy_heal: queued datagram changed while offered");
+  else $error("bdc_redundancy_heal: datagram list changed while the builder takes it");
 
-  assert property (@(posedge clk) disable iff (!rst_n) sys_data_ready |-> state_q == HEAL_WRITE)
+  assert property (@(posedge clk) disable iff (!rst_n) sys_data_ready |-> list_open_q &&
+                                                                           list_write_q)
   else $error("bdc_redundancy_heal: output data asked for a read");
+
+  assert property (@(posedge clk) disable iff (!rst_n) dg_taken && content_write |=>
+                   !dg_taken || !list_open_q)
+  else $error("bdc_redundancy_heal: next datagram taken before the write data");
 
   assert property (@(posedge clk) disable iff (!rst_n) switch_valid |-> !healing)
   else $error("bdc_redundancy_heal: switch while still healing");

@@ -1,0 +1,6 @@
++incdir+dv/unit/common
++incdir+dv/unit/redundancy
+rtl/bdc_pkg.sv
+rtl/ring/bdc_redundancy_heal.sv
+rtl/ring/bdc_redundancy.sv
+dv/unit/redundancy/bdc_redundancy_tb.sv

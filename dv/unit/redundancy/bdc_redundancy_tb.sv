@@ -1,0 +1,811 @@
+// The stimulus mixes int and longint arithmetic on purpose.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
+module bdc_redundancy_tb;
+
+  import bdc_pkg::*;
+
+  `include "bdc_common_tb_random.svh"
+
+  localparam int unsigned Events = 3;
+  localparam longint FastNs = 6000;
+  localparam longint AnnounceNs = 2000;
+  localparam logic [15:0] RefAddress = 16'h0101;
+
+  logic        clk;
+  logic        rst_n;
+  longint      cycle;
+  logic [63:0] now_ns;
+  int          seed;
+  logic [31:0] random_state;
+  int          failures;
+  int          checks;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  function automatic int unsigned random_below(int unsigned limit);
+    return (limit == 0) ? 0 : tb_random(random_state) % limit;
+  endfunction
+
+  function automatic void fail(input string message);
+    failures++;
+    $display("FAIL %0t cycle %0d: %s", $time, cycle, message);
+  endfunction
+
+  `include "bdc_redundancy_tb_model.svh"
+
+  // design
+
+  logic                              enable;
+  logic            [   NODE_W-1:0]   node_count;
+  bdc_red_ctrl_t                     ctrl;
+  bdc_red_status_t                   status;
+  bdc_red_state_t                    state;
+  logic            [   COPIES-1:0]   link;
+  logic            [   Events-1:0]   event_valid;
+  bdc_event_t                        event_record   [Events];
+  logic                              seen_valid;
+  bdc_copy_seen_t                    seen;
+  logic                              boundary_valid;
+  logic            [     NS_W-1:0]   boundary_ns;
+  logic                              return_allowed;
+  logic                              path_valid;
+  bdc_path_event_t                   path_event;
+  logic                              dc_hold_done;
+  logic                              heal_query_valid;
+  logic            [   NODE_W-1:0]   heal_query_position;
+  logic                              heal_answer_valid;
+  bdc_heal_times_t                   heal_answer;
+  logic                              sys_dg_valid;
+  logic                              sys_dg_ready;
+  bdc_sys_dg_t                       sys_dg;
+  logic                              sys_data_ready;
+  logic            [   WORD_W-1:0]   sys_data;
+  logic                              sys_return_valid;
+  bdc_word_t                         sys_return_word;
+  bdc_dc_return_t                    sys_return_info;
+
+  bdc_redundancy #(
+      .EVENT_INPUTS(Events)
+  ) u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .enable             (enable),
+      .node_count         (node_count),
+      .now_ns             (now_ns),
+      .fast_cycle_ns      (32'(FastNs)),
+      .ref_address        (RefAddress),
+      .ctrl               (ctrl),
+      .status             (status),
+      .state              (state),
+      .link               (link),
+      .event_valid        (event_valid),
+      .event_record       (event_record),
+      .seen_valid         (seen_valid),
+      .seen               (seen),
+      .boundary_valid     (boundary_valid),
+      .boundary_ns        (boundary_ns),
+      .return_allowed     (return_allowed),
+      .path_valid         (path_valid),
+      .path_event         (path_event),
+      .dc_hold_done       (dc_hold_done),
+      .heal_query_valid   (heal_query_valid),
+      .heal_query_position(heal_query_position),
+      .heal_answer_valid  (heal_answer_valid),
+      .heal_answer        (heal_answer),
+      .sys_dg_valid       (sys_dg_valid),
+      .sys_dg_ready       (sys_dg_ready),
+      .sys_dg             (sys_dg),
+      .sys_data_ready     (sys_data_ready),
+      .sys_data           (sys_data),
+      .sys_return_valid   (sys_return_valid),
+      .sys_return_word    (sys_return_word),
+      .sys_return_info    (sys_return_info)
+  );
+
+  // time and boundaries: each boundary is announced a while before it, as the
+  // build request of slot 0 is
+
+  longint next_boundary;
+  longint last_boundary;
+  int     boundaries_passed;
+  bit     boundaries_on;
+
+  always @(posedge clk) begin
+    cycle  <= cycle + 1;
+    now_ns <= now_ns + 2;
+  end
+
+  always @(posedge clk) begin
+    boundary_valid <= 1'b0;
+    if (boundaries_on && longint'(now_ns) >= next_boundary - AnnounceNs) begin
+      boundary_valid <= 1'b1;
+      boundary_ns <= 64'(next_boundary);
+      last_boundary = next_boundary;
+      next_boundary += FastNs;
+    end
+  end
+
+  // every event the design shows, gathered between checks
+
+  bit [6:0]       shown_events;
+  int unsigned    shown_breaks;
+  int unsigned    shown_heals;
+  bdc_path_kind_e shown_paths  [$];
+  int             path_positions[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      shown_events |= status.events;
+      if (status.break_event) shown_breaks++;
+      if (status.healed) shown_heals++;
+      if (path_valid) begin
+        shown_paths.push_back(path_event.kind);
+        path_positions.push_back(int'(path_event.position));
+      end
+    end
+  end
+
+  task automatic settle(int cycles = 12);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic compare(string where);
+    checks++;
+    if (state.mode !== model.mode)
+      fail($sformatf("%s: mode %s, expected %s", where, state.mode.name(), model.mode.name()));
+    if (state.open !== model.open)
+      fail($sformatf("%s: open %b, expected %b", where, state.open, model.open));
+    if (status.broken !== (model.mode == MODE_BROKEN)) fail($sformatf("%s: BROKEN", where));
+    if (status.reversed !== (model.mode == MODE_REVERSED)) fail($sformatf("%s: REVERSED", where));
+    if (status.closed !== model.closed)
+      fail($sformatf("%s: CLOSED %b, expected %b", where, status.closed, model.closed));
+    if (status.position_valid !== model.position_valid)
+      fail($sformatf("%s: POSITION_VALID %b, expected %b", where, status.position_valid,
+                     model.position_valid));
+    if (model.position_valid && status.position !== NODE_W'(model.position))
+      fail($sformatf("%s: POSITION %0d, expected %0d", where, status.position, model.position));
+    if (status.p_closed !== (model.mode == MODE_BROKEN && model.link[0] && !model.open[0]))
+      fail($sformatf("%s: P_CLOSED %b", where, status.p_closed));
+    if (status.s_closed !== (model.mode == MODE_BROKEN && model.link[1] && !model.open[1]))
+      fail($sformatf("%s: S_CLOSED %b", where, status.s_closed));
+    if (status.returning !== model.returning)
+      fail($sformatf("%s: RETURNING %b, expected %b", where, status.returning, model.returning));
+    if (status.breaks !== model.breaks || shown_breaks != model.breaks)
+      fail($sformatf("%s: RED_BREAKS %0d and %0d pulses, expected %0d", where, status.breaks,
+                     shown_breaks, model.breaks));
+    if (status.heals !== model.heals || shown_heals != model.heals)
+      fail($sformatf("%s: RED_HEALS %0d and %0d pulses, expected %0d", where, status.heals,
+                     shown_heals, model.heals));
+    if (shown_events !== model.events)
+      fail($sformatf("%s: events %b, expected %b", where, shown_events, model.events));
+    if (state.detect !== model.detect) fail($sformatf("%s: detect", where));
+    if (shown_paths.size() != expected_paths.size()) begin
+      fail($sformatf("%s: %0d path events, expected %0d", where, shown_paths.size(),
+                     expected_paths.size()));
+    end else begin
+      foreach (shown_paths[i])
+        if (shown_paths[i] != expected_paths[i])
+          fail($sformatf("%s: path event %0d is %s, expected %s", where, i, shown_paths[i].name(),
+                         expected_paths[i].name()));
+    end
+    shown_events = '0;
+    model.events = '0;
+    shown_paths.delete();
+    path_positions.delete();
+    expected_paths.delete();
+  endtask
+
+  // stimulus
+
+  task automatic set_link(int port, bit up);
+    link[port] <= up;
+    model_link(port, up);
+    settle();
+  endtask
+
+  task automatic send_event(bdc_event_kind_e kind, int input_index = 0);
+    event_valid[input_index] <= 1'b1;
+    event_record[input_index] <= '0;
+    event_record[input_index].kind <= kind;
+    @(posedge clk);
+    event_valid[input_index] <= 1'b0;
+    model_event(kind);
+    settle();
+  endtask
+
+  task automatic send_seen(bit copy, bit port, int hop, bit forwarded = 0, bit dual = 0);
+    seen_valid <= 1'b1;
+    seen <= '0;
+    seen.copy <= copy;
+    seen.port <= port;
+    seen.hop <= HOP_W'(hop);
+    seen.forwarded <= forwarded;
+    seen.dual <= dual;
+    seen.complete <= hop == model.nodes;
+    @(posedge clk);
+    seen_valid <= 1'b0;
+    model_seen(copy, port, hop, forwarded, dual);
+    settle();
+  endtask
+
+  task automatic set_ctrl(bit detect, bit force_broken, bit heal = 1);
+    ctrl.detect <= detect;
+    ctrl.force_broken <= force_broken;
+    ctrl.heal <= heal;
+    model.detect = detect;
+    model_force(force_broken);
+    settle();
+  endtask
+
+  // wait until a boundary's switch point has passed, then the model takes it
+  task automatic pass_boundary();
+    longint target;
+    target = next_boundary;
+    while (longint'(now_ns) < target + 100) @(posedge clk);
+    model_boundary();
+    settle();
+  endtask
+
+  task automatic start_ring(int nodes);
+    node_count <= NODE_W'(nodes);
+    model.nodes = nodes;
+    enable <= 1'b0;
+    settle(4);
+    enable <= 1'b1;
+    model_enable();
+    settle();
+  endtask
+
+  task automatic reset_all(int nodes);
+    rst_n <= 1'b0;
+    enable <= 1'b0;
+    link <= 2'b11;
+    ctrl <= '{detect: 1'b1, force_broken: 1'b0, heal: 1'b1, return_cmd: 1'b0};
+    event_valid <= '0;
+    for (int i = 0; i < Events; i++) event_record[i] <= '0;
+    seen_valid <= 1'b0;
+    seen <= '0;
+    return_allowed <= 1'b0;
+    dc_hold_done <= 1'b0;
+    heal_answer_valid <= 1'b0;
+    heal_answer <= '0;
+    sys_dg_ready <= 1'b0;
+    sys_data_ready <= 1'b0;
+    sys_return_valid <= 1'b0;
+    sys_return_word <= '0;
+    sys_return_info <= '0;
+    node_count <= NODE_W'(nodes);
+    repeat (4) @(posedge clk);
+    model_reset(nodes);
+    model.link = 2'b11;
+    shown_events = '0;
+    shown_breaks = 0;
+    shown_heals = 0;
+    shown_paths.delete();
+    rst_n <= 1'b1;
+    boundaries_on = 1'b1;
+    next_boundary = (longint'(now_ns) / FastNs + 2) * FastNs;
+    settle(4);
+    if (state.mode !== MODE_NORMAL || status.breaks !== '0 || status.heals !== '0)
+      fail("state after reset");
+  endtask
+
+  // each source alone
+
+  task automatic source_alone(int which, int nodes);
+    string name;
+    reset_all(nodes);
+    start_ring(nodes);
+    compare("started");
+    unique case (which)
+      0: begin
+        name = "P link down";
+        set_link(0, 1'b0);
+      end
+      1: begin
+        name = "S link down";
+        set_link(1, 1'b0);
+      end
+      2: begin
+        name = "truncated";
+        send_event(EVENT_TRUNCATED, 0);
+      end
+      3: begin
+        name = "missing";
+        send_event(EVENT_MISSING, 2);
+      end
+      4: begin
+        name = "WKC shortfall";
+        send_event(EVENT_WKC_SHORT, 2);
+      end
+      5: begin
+        name = "copy home on P";
+        send_seen(1'b0, 1'b0, nodes / 2);
+      end
+      6: begin
+        name = "short hop on S";
+        send_seen(1'b0, 1'b1, nodes - 1);
+      end
+      default: begin
+        name = "copy home on S";
+        send_seen(1'b1, 1'b1, nodes / 3);
+      end
+    endcase
+    compare(name);
+    if (model.mode != MODE_BROKEN) fail($sformatf("%s did not break the ring", name));
+  endtask
+
+  // with DETECT clear every source is shown and the mode stays
+  task automatic sources_without_detect(int nodes);
+    reset_all(nodes);
+    set_ctrl(1'b0, 1'b0);
+    start_ring(nodes);
+    send_event(EVENT_TRUNCATED, 1);
+    send_event(EVENT_MISSING, 2);
+    send_event(EVENT_WKC_SHORT, 2);
+    send_seen(1'b0, 1'b0, 3);
+    set_link(1, 1'b0);
+    compare("no detect");
+    set_link(1, 1'b1);
+    compare("no detect, S back");
+    if (model.mode != MODE_NORMAL) fail("mode changed without DETECT");
+  endtask
+
+  // copies of a dual launch and the return processor's own reports never break
+  task automatic not_breaks(int nodes);
+    reset_all(nodes);
+    start_ring(nodes);
+    send_seen(1'b0, 1'b0, 2, 1'b0, 1'b1);
+    send_seen(1'b1, 1'b1, 2, 1'b0, 1'b1);
+    send_seen(1'b0, 1'b1, nodes, 1'b1, 1'b0);
+    send_event(EVENT_WRONG_PORT, 2);
+    send_event(EVENT_SHORT_HOP, 2);
+    send_event(EVENT_LINK_UP, 2);
+    compare("no break");
+    if (model.mode != MODE_NORMAL) fail("dual or forwarded copy broke the ring");
+  endtask
+
+  // break, position from either copy, closed ring back to normal
+  task automatic position_and_closed(int nodes);
+    int k;
+    k = 1 + random_below(nodes - 1);
+    reset_all(nodes);
+    start_ring(nodes);
+    send_event(EVENT_TRUNCATED, 0);
+    send_seen(1'b1, 1'b1, nodes - k, 1'b0, 1'b1);
+    compare("position from S");
+    send_seen(1'b0, 1'b0, k, 1'b0, 1'b1);
+    compare("position from P");
+    send_seen(1'b0, 1'b0, k + 1, 1'b0, 1'b1);
+    compare("position moved");
+    send_seen(1'b0, 1'b1, nodes, 1'b0, 1'b1);
+    compare("found closed");
+    pass_boundary();
+    compare("closed, back to normal");
+    if (model.mode != MODE_NORMAL || model.heals != 1) fail("closed ring not healed");
+  endtask
+
+  // forced broken mode holds on a closed ring and ends once cleared
+  task automatic forced(int nodes);
+    reset_all(nodes);
+    start_ring(nodes);
+    set_ctrl(1'b1, 1'b1);
+    compare("forced");
+    send_seen(1'b0, 1'b1, nodes, 1'b0, 1'b1);
+    pass_boundary();
+    compare("forced and closed");
+    set_ctrl(1'b1, 1'b0);
+    pass_boundary();
+    compare("released");
+    // a real break while found closed counts again
+    set_ctrl(1'b1, 1'b1);
+    send_seen(1'b0, 1'b1, nodes, 1'b0, 1'b1);
+    send_event(EVENT_MISSING, 2);
+    compare("break while closed");
+  endtask
+
+  // a port that regains link while broken stays closed until enabled again
+  task automatic closed_ports(int nodes);
+    reset_all(nodes);
+    start_ring(nodes);
+    set_link(0, 1'b0);
+    set_link(0, 1'b1);
+    compare("P back while broken");
+    set_link(1, 1'b0);
+    set_link(1, 1'b1);
+    compare("S back while broken");
+    start_ring(nodes);
+    compare("enabled again");
+    set_link(1, 1'b0);
+    compare("S down after restart");
+  endtask
+
+  // healing
+
+  typedef struct {
+    bdc_sys_dg_t dg;
+    logic [31:0] data[4];
+  } taken_dg_t;
+
+  taken_dg_t taken[$];
+  int        healing_position;
+  bit        near_link_up;
+  bit        far_link_up;
+  int        system_frames;
+  int        user_datagrams;
+
+  function automatic void put_le(ref byte unsigned area[$], input longint value, input int bytes);
+    for (int i = 0; i < bytes; i++) area.push_back(8'(value >> (8 * i)));
+  endfunction
+
+  // the block area of one returned copy: time datagrams, a datagram of the DC
+  // engine, this unit's datagrams and a datagram of slot 0's descriptors
+  function automatic void build_area(ref byte unsigned area[$], input bit p_copy);
+    int k;
+    k = healing_position;
+    area.delete();
+    for (int t = 0; t < 2; t++) begin
+      area.push_back(8'(CMD_NOP));
+      area.push_back(8'h80);
+      put_le(area, t == 0 ? RefAddress : 16'hFFFF, 4);
+      put_le(area, 8, 2);
+      put_le(area, 0, 2);
+      put_le(area, 0, 8);
+      put_le(area, 0, 2);
+    end
+    area.push_back(8'(CMD_CFG_RD));
+    area.push_back(8'h80);
+    put_le(area, {16'h0040, RefAddress}, 4);
+    put_le(area, 0, 2);
+    put_le(area, 5, 2);
+    put_le(area, 0, 5);
+    put_le(area, 1, 2);
+    foreach (taken[i]) begin
+      bit near;
+      bit reached;
+      near = taken[i].dg.address[15:0] == 16'(RefAddress + k - 1) && k != 0;
+      reached = near ? p_copy : !p_copy;
+      area.push_back(taken[i].dg.command);
+      area.push_back(8'h80);
+      put_le(area, taken[i].dg.address, 4);
+      put_le(area, taken[i].dg.out_len, 2);
+      put_le(area, taken[i].dg.in_len, 2);
+      for (int b = 0; b < taken[i].dg.out_len; b++)
+        area.push_back(8'(taken[i].data[b/4] >> (8 * (b % 4))));
+      if (taken[i].dg.in_len == 2) begin
+        if (!reached) put_le(area, 0, 2);
+        else if (near) put_le(area, near_link_up ? 16'h0013 : 16'h0003, 2);
+        else put_le(area, far_link_up ? 16'h0031 : 16'h0030, 2);
+      end
+      put_le(area, reached ? 1 : 0, 2);
+    end
+    area.push_back(8'(CMD_LOG_RD));
+    area.push_back(8'h00);
+    put_le(area, 32'h0000_1000, 4);
+    put_le(area, 0, 2);
+    put_le(area, 3, 2);
+    put_le(area, 32'h00AB_CDEF, 3);
+    put_le(area, user_datagrams, 2);
+  endfunction
+
+  // frame words from byte 20, the cycle number first
+  task automatic return_copy(bit p_copy);
+    byte unsigned area[$];
+    byte unsigned bytes[$];
+    int words;
+    build_area(area, p_copy);
+    bytes.push_back(8'h34);
+    bytes.push_back(8'h12);
+    foreach (area[i]) bytes.push_back(area[i]);
+    while (bytes.size() % 4 != 0) bytes.push_back(8'h00);
+    words = bytes.size() / 4;
+    for (int w = 0; w < words; w++) begin
+      if (random_below(3) == 0) begin
+        sys_return_valid <= 1'b0;
+        @(posedge clk);
+      end
+      sys_return_valid <= 1'b1;
+      sys_return_word.data <= {bytes[4*w+3], bytes[4*w+2], bytes[4*w+1], bytes[4*w]};
+      sys_return_word.bytes <= 3'd4;
+      sys_return_word.sof <= w == 0;
+      sys_return_word.eof <= w == words - 1;
+      sys_return_info <= '0;
+      sys_return_info.port <= p_copy ? 1'b0 : 1'b1;
+      @(posedge clk);
+    end
+    sys_return_valid <= 1'b0;
+    settle(4);
+  endtask
+
+  // take the datagrams offered for one system frame, as the builder does
+  // Outputs are sampled at the falling edge, away from the design's updates.
+  task automatic take_datagrams();
+    taken.delete();
+    @(negedge clk);
+    if (!sys_dg_valid) return;
+    forever begin
+      taken_dg_t entry;
+      @(posedge clk);
+      sys_dg_ready <= 1'b1;
+      @(negedge clk);
+      entry.dg = sys_dg;
+      @(posedge clk);
+      sys_dg_ready <= 1'b0;
+      if (entry.dg.out_len != 0) sys_data_ready <= 1'b1;
+      for (int w = 0; w < (entry.dg.out_len + 3) / 4; w++) begin
+        @(negedge clk);
+        entry.data[w] = sys_data;
+        @(posedge clk);
+      end
+      sys_data_ready <= 1'b0;
+      taken.push_back(entry);
+      if (entry.dg.last) break;
+      @(negedge clk);
+      if (!sys_dg_valid) begin
+        fail("datagram list ended without its last one");
+        break;
+      end
+    end
+  endtask
+
+  task automatic system_frame();
+    while (!boundary_valid) @(posedge clk);
+    @(posedge clk);
+    system_frames++;
+    user_datagrams = random_below(100);
+    take_datagrams();
+    if (taken.size() > 0) begin
+      return_copy(1'b1);
+      return_copy(1'b0);
+    end
+  endtask
+
+  function automatic int check_reads(int k, int nodes);
+    int expected;
+    expected = int'(k != 0) + int'(k != nodes);
+    if (taken.size() != expected)
+      fail($sformatf("%0d port status reads for segment %0d, expected %0d", taken.size(), k,
+                     expected));
+    foreach (taken[i]) begin
+      if (taken[i].dg.command != CMD_CFG_RD || taken[i].dg.address[31:16] != 16'h0008 ||
+          taken[i].dg.in_len != 2 || taken[i].dg.out_len != 0)
+        fail($sformatf("port status read %0d malformed: %p", i, taken[i].dg));
+    end
+    if (k != 0 && taken.size() > 0 && taken[0].dg.address[15:0] != 16'(RefAddress + k - 1))
+      fail($sformatf("first read to %h, node %0d expected", taken[0].dg.address[15:0], k));
+    if (k != nodes && taken.size() > 0 &&
+        taken[taken.size()-1].dg.address[15:0] != 16'(RefAddress + k))
+      fail($sformatf("last read to %h, node %0d expected", taken[taken.size()-1].dg.address[15:0],
+                     k + 1));
+    return taken.size();
+  endfunction
+
+  // a whole healing of segment k, the decision forced either way by the times
+  task automatic healing(int nodes, int k, bit want_reversed, bit break_reversed = 0);
+    longint s_p, f_k, s_s, r_k1;
+    longint opening_near, opening_far;
+    longint switch_boundary;
+    bit reversed;
+    bit decided;
+    reset_all(nodes);
+    boundaries_on = 1'b1;
+    next_boundary = (longint'(now_ns) / FastNs + 2) * FastNs;
+    start_ring(nodes);
+    healing_position = k;
+    near_link_up = 1'b0;
+    far_link_up = 1'b0;
+    if (k == 0) set_link(0, 1'b0);
+    else if (k == nodes) set_link(1, 1'b0);
+    else send_event(EVENT_TRUNCATED, 0);
+    send_seen(k == 0 ? 1'b1 : 1'b0, k == 0 ? 1'b1 : 1'b0, k == 0 ? nodes : k, 1'b0, 1'b1);
+    compare($sformatf("broken in segment %0d", k));
+
+    // reads each system frame until both sides report link
+    repeat (2) begin
+      system_frame();
+      void'(check_reads(k, nodes));
+    end
+    if (status.healing) fail("healing before the link came back");
+    near_link_up = 1'b1;
+    far_link_up = 1'b1;
+    if (k == 0) begin
+      link[0] <= 1'b1;
+      model_link(0, 1'b1);
+    end
+    if (k == nodes) begin
+      link[1] <= 1'b1;
+      model_link(1, 1'b1);
+    end
+    settle();
+    compare("repaired, still broken");
+    fork
+      begin
+        repeat (2) system_frame();
+      end
+      begin
+        while (!heal_query_valid) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    if (heal_query_position != NODE_W'(k)) fail("healing times asked for the wrong segment");
+    s_p = k == 0 ? 0 : 500 + random_below(100000);
+    f_k = k == 0 ? 0 : random_below(2000);
+    s_s = k == nodes ? 0 : 500 + random_below(100000);
+    r_k1 = k == nodes ? 0 : random_below(2000);
+    if (k != 0 && k != nodes) begin
+      if (want_reversed && s_p + f_k >= s_s + r_k1) s_s = s_p + f_k + 1 + random_below(50);
+      if (!want_reversed && s_p + f_k < s_s + r_k1) s_p = s_s + r_k1 + random_below(50);
+    end
+    reversed = s_p + f_k < s_s + r_k1;
+    settle(3);
+    heal_answer_valid <= 1'b1;
+    heal_answer <= '{s_p: 32'(s_p), f_k: 32'(f_k), s_s: 32'(s_s), r_k1: 32'(r_k1)};
+    @(posedge clk);
+    heal_answer_valid <= 1'b0;
+    settle(8);
+    if (!status.healing) fail("HEALING not set while the healing runs");
+    expected_paths.push_back(reversed ? PATH_HEAL_REVERSED : PATH_HEAL_NORMAL);
+    if (shown_paths.size() == 0 || shown_paths[$] != expected_paths[$])
+      fail("healing decision not given to the DC engine");
+    else if (path_positions[$] != k) fail("healing decision names the wrong segment");
+    dc_hold_done <= 1'b1;
+
+    // the opening writes go out once, and the switch comes three boundaries on
+    decided = 1'b0;
+    while (!decided) begin
+      system_frame();
+      if (taken.size() > 0) begin
+        decided = 1'b1;
+        if (taken.size() != (k != 0) + (k != nodes))
+          fail($sformatf("%0d opening writes, expected %0d", taken.size(),
+                         int'(k != 0) + int'(k != nodes)));
+        foreach (taken[i]) begin
+          bit near;
+          longint opening;
+          near = k != 0 && i == 0;
+          opening = {taken[i].data[3][15:0], taken[i].data[2], taken[i].data[1][31:16]};
+          if (taken[i].dg.command != CMD_CFG_WR || taken[i].dg.address[31:16] != 16'h000A ||
+              taken[i].dg.out_len != 14 || taken[i].dg.in_len != 0)
+            fail($sformatf("opening write %0d malformed: %p", i, taken[i].dg));
+          if (taken[i].data[0] != (near ? 32'h0000_0002 : 32'h0000_0001))
+            fail($sformatf("opening write %0d arms %h", i, taken[i].data[0]));
+          if (near) opening_near = opening;
+          else opening_far = opening;
+        end
+      end
+      if (system_frames > 40) begin
+        fail("no opening write");
+        break;
+      end
+    end
+    switch_boundary = 0;
+    fork
+      begin
+        while (state.mode == MODE_BROKEN) @(posedge clk);
+        switch_boundary = last_boundary;
+      end
+      begin
+        repeat (6) system_frame();
+      end
+    join_any
+    disable fork;
+    if (switch_boundary == 0) fail("ring never left broken mode");
+    if (longint'(now_ns) > switch_boundary - 256 || longint'(now_ns) < switch_boundary - 700)
+      fail($sformatf("mode changed at %0d for the boundary at %0d", now_ns, switch_boundary));
+    if (k != 0 && opening_near != switch_boundary + s_p - 336)
+      fail($sformatf("node %0d opens at %0d, expected %0d", k, opening_near,
+                     switch_boundary + s_p - 336));
+    if (k != nodes && opening_far != switch_boundary + s_s - 336)
+      fail($sformatf("node %0d opens at %0d, expected %0d", k + 1, opening_far,
+                     switch_boundary + s_s - 336));
+    model_healed(reversed);
+    dc_hold_done <= 1'b0;
+    settle();
+    compare($sformatf("healed segment %0d", k));
+    if (k == 0 && !reversed) fail("segment 0 healed to normal mode");
+    if (k == nodes && reversed) fail("segment N healed to reversed mode");
+
+    // a break while reversed, or back to launching on P
+    if (reversed && break_reversed) begin
+      send_event(EVENT_WKC_SHORT, 2);
+      compare("break while reversed");
+      send_seen(1'b1, 1'b1, nodes - 1, 1'b0, 1'b1);
+      compare("position while broken from reversed");
+    end else if (reversed) begin
+      ctrl.return_cmd <= 1'b1;
+      @(posedge clk);
+      ctrl.return_cmd <= 1'b0;
+      model_return_command();
+      settle();
+      compare("returning");
+      pass_boundary();
+      compare("returning waits for the holds");
+      dc_hold_done <= 1'b1;
+      settle();
+      model_hold_done();
+      pass_boundary();
+      compare("returned to P");
+      dc_hold_done <= 1'b0;
+    end
+    boundaries_on = 1'b0;
+  endtask
+
+  // random sequences against the model
+
+  task automatic random_run(int steps, int nodes);
+    reset_all(nodes);
+    boundaries_on = 1'b1;
+    next_boundary = (longint'(now_ns) / FastNs + 2) * FastNs;
+    start_ring(nodes);
+    for (int step = 0; step < steps; step++) begin
+      unique case (random_below(12))
+        0: set_link(random_below(2), random_below(3) != 0);
+        1: send_event(EVENT_TRUNCATED, random_below(2));
+        2: send_event(EVENT_MISSING, 2);
+        3: send_event(EVENT_WKC_SHORT, 2);
+        4: send_seen(random_below(2), random_below(2), random_below(nodes + 1), random_below(4) == 0,
+                     random_below(2));
+        5: send_seen(1'b0, 1'b1, nodes, 1'b0, 1'b1);
+        6: set_ctrl(random_below(4) != 0, random_below(5) == 0);
+        7: pass_boundary();
+        8: start_ring(nodes);
+        9: send_seen(random_below(2), random_below(2), random_below(nodes), 1'b0, 1'b1);
+        10: send_event(bdc_event_kind_e'(random_below(7)), 2);
+        default: settle(random_below(50));
+      endcase
+      compare($sformatf("random step %0d", step));
+    end
+    boundaries_on = 1'b0;
+  endtask
+
+  int watchdog_cycles;
+
+  always @(posedge clk) begin
+    if (cycle > 64'(watchdog_cycles)) begin
+      $display("FAIL bdc_redundancy_tb: watchdog after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  initial begin
+    int nodes;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    random_state = tb_seed(seed, 0);
+    watchdog_cycles = 4_000_000;
+    cycle = 0;
+    now_ns = 64'd1000 + 64'(seed) * 64'd4_000_000_000;
+    rst_n = 1'b0;
+    boundaries_on = 1'b0;
+    boundary_valid = 1'b0;
+    boundary_ns = '0;
+    ctrl = '0;
+    nodes = 2 + random_below(255);
+
+    for (int which = 0; which < 8; which++) source_alone(which, nodes);
+    sources_without_detect(nodes);
+    not_breaks(nodes);
+    position_and_closed(nodes);
+    position_and_closed(3);
+    forced(nodes);
+    closed_ports(nodes);
+    healing(nodes, 1 + random_below(nodes - 1), 1'b0);
+    healing(nodes, 1 + random_below(nodes - 1), 1'b1);
+    healing(nodes, 0, 1'b1);
+    healing(nodes, nodes, 1'b0);
+    healing(4, 2, 1'b1);
+    healing(nodes, 1 + random_below(nodes - 1), 1'b1, 1'b1);
+    random_run(300, nodes);
+    random_run(200, 3);
+
+    if (checks < 300) fail($sformatf("only %0d comparisons", checks));
+    if (failures == 0) $display("PASS bdc_redundancy_tb seed %0d (%0d comparisons)", seed, checks);
+    else $display("FAIL bdc_redundancy_tb seed %0d: %0d errors", seed, failures);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,151 @@
+// Reference model of the redundancy manager, from "Interface", Redundancy, and
+// "Architecture", Redundancy. It works on whole events, not on cycles, and is
+// compared with the design only when the stimulus has settled.
+
+typedef struct {
+  bdc_ring_mode_e mode;
+  bit [1:0]       open;
+  bit [1:0]       link;
+  bit             enabled;
+  bit             closed;
+  bit             position_valid;
+  int             position;
+  bit             returning;
+  bit             return_ordered;
+  bit             return_held;
+  int unsigned    breaks;
+  int unsigned    heals;
+  bit [6:0]       events;
+  bit             detect;
+  bit             force_broken;
+  int             nodes;
+} red_model_t;
+
+red_model_t model;
+bdc_path_kind_e expected_paths[$];
+
+function automatic void model_reset(int nodes);
+  model = '{mode: MODE_NORMAL, default: 0};
+  model.detect = 1'b1;
+  model.nodes = nodes;
+  expected_paths.delete();
+endfunction
+
+function automatic bit model_breakable();
+  return model.enabled && model.detect && (model.mode != MODE_BROKEN || model.closed);
+endfunction
+
+function automatic void model_enter_broken();
+  model.mode = MODE_BROKEN;
+  model.closed = 1'b0;
+  model.position_valid = 1'b0;
+  model.returning = 1'b0;
+  model.return_ordered = 1'b0;
+  model.return_held = 1'b0;
+  model.breaks++;
+  expected_paths.push_back(PATH_BREAK);
+endfunction
+
+function automatic void model_enable();
+  model.enabled = 1'b1;
+  model.mode = MODE_NORMAL;
+  model.open = model.link;
+  model.closed = 1'b0;
+  model.position_valid = 1'b0;
+  model.returning = 1'b0;
+  model.return_ordered = 1'b0;
+  model.return_held = 1'b0;
+  if (model.force_broken) model_enter_broken();
+endfunction
+
+// a port that loses link closes, and one that regains it opens unless the
+// ring is broken
+function automatic void model_link(int port, bit up);
+  if (model.link[port] == up) return;
+  model.link[port] = up;
+  if (!up) begin
+    model.open[port] = 1'b0;
+    model.events[EVENT_LINK_DOWN] = 1'b1;
+    if (model_breakable()) model_enter_broken();
+  end else begin
+    model.events[EVENT_LINK_UP] = 1'b1;
+    if (model.mode != MODE_BROKEN) model.open[port] = 1'b1;
+  end
+endfunction
+
+// truncated, missing and WKC-short returns always count; the return
+// processor's own wrong-port and short-hop reports are only shown
+function automatic void model_event(bdc_event_kind_e kind);
+  model.events[kind] = 1'b1;
+  if (kind inside {EVENT_TRUNCATED, EVENT_MISSING, EVENT_WKC_SHORT} && model_breakable())
+    model_enter_broken();
+endfunction
+
+function automatic void model_seen(bit copy, bit port, int hop, bit forwarded, bit dual);
+  bit home;
+  bit short_hop;
+  bit crossed;
+  int k;
+  home = !forwarded && port == copy;
+  short_hop = !forwarded && hop < model.nodes;
+  crossed = !forwarded && dual && port != copy && hop == model.nodes;
+  if (home) model.events[EVENT_WRONG_PORT] = 1'b1;
+  if (short_hop) model.events[EVENT_SHORT_HOP] = 1'b1;
+  if ((home || short_hop) && !dual && model_breakable()) model_enter_broken();
+  if (model.mode != MODE_BROKEN) return;
+  // Only a P copy home on P or an S copy home on S gives the position.
+  if (home && !model.closed) begin
+    k = copy ? model.nodes - hop : hop;
+    if (k < 0) k = 0;
+    if (k > model.nodes) k = model.nodes;
+    if (!model.position_valid || model.position != k) expected_paths.push_back(PATH_POSITION);
+    model.position_valid = 1'b1;
+    model.position = k;
+  end
+  if (crossed && !model.closed) begin
+    model.closed = 1'b1;
+    expected_paths.push_back(PATH_CLOSED);
+  end
+endfunction
+
+function automatic void model_force(bit value);
+  model.force_broken = value;
+  if (value && model.enabled && model.mode != MODE_BROKEN) model_enter_broken();
+endfunction
+
+function automatic void model_return_command();
+  if (model.mode != MODE_REVERSED) return;
+  if (!model.returning) expected_paths.push_back(PATH_RETURN_PREPARE);
+  model.returning = 1'b1;
+  model.return_ordered = 1'b1;
+endfunction
+
+function automatic void model_hold_done();
+  if (model.mode == MODE_REVERSED && model.returning) model.return_held = 1'b1;
+endfunction
+
+// a fast-cycle boundary has passed
+function automatic void model_boundary();
+  if (model.mode == MODE_BROKEN && model.closed && !model.force_broken) begin
+    model.mode = MODE_NORMAL;
+    model.closed = 1'b0;
+    model.position_valid = 1'b0;
+    model.heals++;
+  end else if (model.mode == MODE_REVERSED && model.returning && model.return_held &&
+               model.return_ordered) begin
+    model.mode = MODE_NORMAL;
+    model.returning = 1'b0;
+    model.return_ordered = 1'b0;
+    model.return_held = 1'b0;
+    expected_paths.push_back(PATH_RETURN_DONE);
+  end
+endfunction
+
+// the healing switch at t0
+function automatic void model_healed(bit reversed);
+  model.mode = reversed ? MODE_REVERSED : MODE_NORMAL;
+  model.open = model.link;
+  model.closed = 1'b0;
+  model.position_valid = 1'b0;
+  model.heals++;
+endfunction
