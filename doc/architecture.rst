@@ -528,6 +528,8 @@ Detection
 A break is suspected on any of these events: a port's link goes down, a copy
 returns on the port it was launched from, a copy returns with a hop count below
 N, a truncated return, a missing return, or a WKC shortfall on a partial copy.
+A copy of a frame sent on both ports comes back partial by design, so its
+return on its launch port and its short hop count are no break event.
 Events caused by the block's own resets are excluded (see Clock domains and
 resets). On the first event the ring enters broken mode, and every frame
 launched from then on goes out on each port with link that is open.

@@ -25,6 +25,7 @@ double-buffered process images and an acyclic DMA.
    image
    receive
    dma
+   redundancy
    tracker
    top
    regs

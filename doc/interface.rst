@@ -1905,6 +1905,14 @@ cycles after the break, until the ring returns to normal mode. Only a P copy
 that returns on P, or an S copy that returns on S, gives a position. A break
 in the first segment gives 0 and one in the last segment gives N.
 
+Every event kind sets its bit in ``RED_EVENTS`` when seen, and with ``DETECT``
+set the first one enters broken mode. A copy of a frame that was sent on both
+ports returns partial by design, so its return on its launch port and its hop
+count below N are shown in ``RED_EVENTS`` but are no break event. The block
+addresses node j in its own datagrams with the configured address
+``REF_ADDRESS`` + j - 1, so the nodes of a ring must have consecutive
+configured addresses from that of node 1.
+
 A port of the ring whose link falls is closed. When it regains link while the
 ring is broken it stays closed, with ``P_CLOSED`` or ``S_CLOSED`` set: no copy
 is sent on it and none is expected from it until the healing opens it, or

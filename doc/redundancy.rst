@@ -1,0 +1,238 @@
+Redundancy manager
+==================
+
+Each ring has one ``bdc_redundancy``. It keeps the ring's mode (normal,
+broken or reversed) and the open state of the ring's two ports, turns break
+events into broken mode, finds the break position, runs the healing sequence
+and tells the DC engine whenever a node's path changes. Beside it,
+``bdc_redundancy_gate`` chooses the acyclic frame that goes next to the gates
+of the two transmit muxes, and each ``bdc_tx_mux`` decides at launch whether
+its copy of a cyclic frame is sent. ``bdc_regs_red`` holds the ring's
+redundancy registers. The rules these units follow are those of
+"Architecture", section Redundancy, and "Interface", section Redundancy.
+
+The units run on the core clock ``clk`` with the asynchronous reset ``rst_n``.
+A valid/ready pair transfers on a cycle with both high. Pulses are high for
+one cycle and have no ready.
+
+Mode and ports
+--------------
+
+The manager registers the effective link of P and S and takes its first
+sample after reset without an edge. A port closes on a falling link. A
+rising link opens it again unless the ring is broken, in which case it stays
+closed until a healing opens it or the ring is enabled. Setting ``ENABLE``
+opens every port with link and puts the ring in normal mode.
+
+The state goes to the other units of the ring in ``bdc_red_state_t``, one
+cycle after it changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``mode``
+     - ``MODE_NORMAL``, ``MODE_BROKEN`` or ``MODE_REVERSED``
+   * - ``open``
+     - per port, P then S: link and open, so a copy may be sent on it
+   * - ``detect``
+     - ``RED_CTRL.DETECT``, for the tracker's extension rule
+   * - ``closed``
+     - the ring is broken but a copy crossed it whole
+   * - ``position_valid``, ``position``
+     - the break lies in segment ``position``
+
+The scheduler takes ``mode == MODE_BROKEN`` as the mode of each build
+request, which picks the timeout of the launch deadline. The tracker takes
+the same bit and ``detect``.
+
+Break events
+------------
+
+Each of these enters broken mode when ``DETECT`` is set and the ring is
+enabled and not already broken (or broken but found closed):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Source
+   * - link down on P or S
+     - falling effective link, seen by the manager itself
+   * - truncated return
+     - ``EVENT_TRUNCATED`` from the receive buffer of either port
+   * - missing return
+     - ``EVENT_MISSING`` from the tracker, when a normal-deadline head falls
+       due with a copy missing
+   * - WKC shortfall of a partial copy
+     - ``EVENT_WKC_SHORT`` from the return processor
+   * - copy back on its launch port
+     - a copy seen by the return processor with its port equal to its copy
+       bit and F clear
+   * - hop count below N
+     - a copy seen with a hop count below N and F clear
+
+The last two come from the copy report ``bdc_copy_seen_t`` rather than from
+the return processor's own events, because they count only for a frame sent
+on one port. A copy of a frame sent on both ports comes back partial by
+design, before and after detection, and the frames of the last broken cycles
+still return that way after a healing or a return to normal. The return
+processor's ``EVENT_WRONG_PORT`` and ``EVENT_SHORT_HOP`` are shown in
+``RED_EVENTS`` but decide nothing.
+
+``FORCE_BROKEN`` enters broken mode whatever the events. Every entry counts
+in ``RED_BREAKS``, raises the ``BREAK`` cause and sends ``PATH_BREAK`` to the
+DC engine. Every event kind sets its bit of ``RED_EVENTS`` when seen, whether
+``DETECT`` is set or not.
+
+Position and closed ring
+------------------------
+
+While broken, a copy that came back home with F clear gives the position:
+the hop count k of a P copy, or N minus the hop count of an S copy, limited
+to 0 to N. A new or changed position sends ``PATH_POSITION``. A copy of a
+frame sent on both ports that returns on the other port with F clear and hop
+count N sets ``CLOSED`` and sends ``PATH_CLOSED``, and from then on no
+position is taken. A closed ring returns to normal mode at the next
+fast-cycle boundary unless ``FORCE_BROKEN`` is set, which counts in
+``RED_HEALS`` and raises the ``HEALED`` cause.
+
+Boundaries
+----------
+
+Mode changes that wait for a fast-cycle boundary take effect 512 ns before
+it. The manager learns each boundary from the build request of the cycle's
+slot 0, whose launch time is the boundary, at least the lead time ahead.
+512 ns lies after the decision point of the last frame of the cycle before
+(at least 928 ns before the boundary, because launches on a port are at
+least 672 ns apart) and before that of the boundary's own slot 0 frame
+(256 ns before it).
+
+Healing
+-------
+
+``bdc_redundancy_heal`` runs while the ring is broken with a position, is not
+found closed, and ``HEAL`` is set.
+
+1. In every system frame it queues a ``CFG_RD`` of ``PORT_STATUS`` (2 bytes)
+   to node k and to node k+1 on the builder's ``SYS_RED`` port. For k = 0
+   the link of P stands in for node k, and for k = N that of S for node k+1.
+   A result counts only from the copy whose WKC is not zero, so each node is
+   read through the copy that reaches it.
+2. When port 1 of node k and port 0 of node k+1 report link, it asks the DC
+   engine for s_P, f_k, s_S and r_(k+1) of segment k (``heal_query``) and
+   chooses normal mode when s_P + f_k >= s_S + r_(k+1), otherwise reversed
+   mode. The choice goes to the DC engine as ``PATH_HEAL_NORMAL`` or
+   ``PATH_HEAL_REVERSED``, and ``HEALING`` is set.
+3. It waits for ``dc_hold_done`` from the engine (the HOLD writes of the
+   nodes whose path changes have returned), reading the level eight cycles
+   after the choice at the earliest.
+4. It takes t0 as three fast cycles after the latest announced boundary and
+   offers one ``CFG_WR`` of 14 bytes at ``PORT_CONTROL`` to each node: the
+   ARM bit of the port at the break, four bytes over the read-only
+   ``ERROR_COUNTERS``, and ``OPENING_TIME``, which is t0 + s_P - 336 ns for
+   node k and t0 + s_S - 336 ns for node k+1. The node applies both fields of
+   one datagram together. The write is offered to the frames of the next two
+   boundaries only, so it never leaves in a frame launched at t0. If the
+   builder has not taken it by then, the sequence starts again at step 1.
+5. At the switch point of t0 the mode becomes normal or reversed, both ports
+   open, ``HEALING`` clears, ``RED_HEALS`` counts and ``HEALED`` is raised.
+
+A list of datagrams that the builder has started taking is held until its
+last datagram and data word, so a change of step never splits a list.
+Node j is addressed with the configured address ``REF_ADDRESS`` + j - 1
+(``DC_CTRL``), the same rule as the DC engine's.
+
+Reversed mode and the return to P
+---------------------------------
+
+In reversed mode ``RED_CMD.RETURN``, or the scheduler's ``return_allowed``
+(the idle time before the next boundary covers the largest path difference),
+sets ``RETURNING`` and sends ``PATH_RETURN_PREPARE``. Once ``dc_hold_done``
+is seen, the ring returns to normal mode at the switch point of the first
+boundary where the return was ordered or is allowed, and sends
+``PATH_RETURN_DONE``. A break while reversed is handled as any other.
+
+Copies at launch
+----------------
+
+Every cyclic frame is built for both ports and handed to both muxes. A mux
+holds the frame at the head of its launch queue until now reaches its launch
+time less 256 ns, its decision point, compared over three pipeline stages.
+It then sends the copy when its port is open and the mode allows the port
+(normal P, reversed S, broken both). A copy not sent is reported to the
+tracker at once with ``launched`` clear, its frame memory is released, and it
+never takes a frame id, so the reports of the copies that are sent stay in
+order with the MAC's. Every cyclic launch updates the port's busy time for
+the gate, sent or not.
+
+A mux patches the frames that pass it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Frame
+     - Patch
+   * - cyclic, DC engine or DMA frame
+     - copy bit (bit 14 of bytes 14-15) set to the mux's port
+   * - cyclic frame with ``time_dgs``
+     - command byte 22, or 42, made NOP when the DC engine's ``time_form`` of
+       that copy has the source, or main-time, bit clear
+   * - forwarded frame
+     - F (bit 14 of bytes 18-19) set, copy bit kept, command bytes 22 and 42
+       made NOP when the caught frame carries the time datagrams
+
+Acyclic frames
+--------------
+
+``bdc_redundancy_gate`` serves, in this order, the caught copy at the head of
+the return processor's catch stream, the DC engine's frame and the DMA's
+frame. A caught copy leaves by the port it did not come back on, a DC engine
+frame by the port it names, and a DMA frame by the ports of the mode (each
+open port while broken). A candidate whose port is not open waits. The
+arbiter asks the gate of every port the frame leaves by, and in the cycle the
+answers come back open (five cycles later) commits on all of them at once,
+provided every mux can take the commit. A mux refuses a commit while its busy
+time is being updated or a cyclic frame starts, so a cyclic start between the
+question and the commit turns the answer stale, and the arbiter asks again.
+
+A committed frame waits in its mux for the frame being streamed and goes
+ahead of the next cyclic one. DMA and DC engine words are read from their
+memories at most four words ahead of the MAC queue. A forwarded frame's
+words are taken from the catch stream one a cycle. The commit of a DMA or DC
+engine frame gives the tracker its release (launch deadline), and that of a
+forwarded frame the start of its forwarding deadline, both with the copies
+sent, through queues of four entries. The arbiter asks only while both
+queues have room.
+
+The DMA's frame needs its tag in the cycle it is taken. The arbiter asks the
+tracker for a reserved tag as soon as a DMA frame is offered and keeps it for
+the next DMA frame taken.
+
+Registers
+---------
+
+``bdc_regs_red`` answers the ring's redundancy group one cycle after the
+access. ``RED_CTRL`` resets to 0x5. ``RED_EVENTS`` keeps an event that arrives
+in the cycle of its clear. A write to ``RED_STATUS``, ``RED_BREAKS`` or
+``RED_HEALS`` and any access to an unlisted word of the group answer SLVERR.
+``RED_CMD`` reads zero.
+
+Verification
+------------
+
+The unit testbench (``make test TEST=redundancy``, four seeds) drives
+``bdc_redundancy`` against a reference model written from the specification
+that works on whole events. It checks each break source alone with
+``DETECT`` set and with it clear, that copies of dual launches and forwarded
+frames do not break the ring, the position from either copy, the closed ring
+and ``FORCE_BROKEN``, closed ports and their reopening on enable, healing of
+segments 0, N, a middle one and one of a four-node ring in both directions
+(the list of datagrams, the opening times against the boundary where the
+mode actually changes, and the switch point), the return from reversed mode,
+a break while reversed, and 500 random steps. The gate arbiter and the mux's
+acyclic path are exercised only at the top level.
