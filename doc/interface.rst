@@ -1995,7 +1995,14 @@ DC engine
 
 ``START`` is refused while the ring is not running or the engine is not idle,
 done or failed. It clears ``DONE``, ``FAILED`` and ``PATH_CHANGE``. ``ABORT``
-ends a measurement and sets ``FAILED`` with reason 4.
+ends a measurement and sets ``FAILED`` with reason 4, and has no effect while
+no measurement runs. A write of ``DC_CMD`` with both bits set is refused, and
+so is a write of ``DC_ROUNDS`` with ``LOG2_ROUNDS`` above 4 or
+``LOG2_BASELINE`` outside 24 to 30.
+
+The engine addresses node j (1 to N) at the configured address
+``REF_ADDRESS`` + j - 1, so software gives the nodes consecutive configured
+addresses in ring order before it starts a measurement.
 
 Every measurement writes each node's DELAY and DC_CONTROL together, with
 HOLD clear except in node 1 of the reference ring while the ring is reversed,

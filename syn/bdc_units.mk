@@ -51,6 +51,18 @@ SYNTH_UNITS += bdc_rx_buffer
 bdc_rx_buffer_SYNTH_FILES := rtl/bdc_rx_buffer.f
 bdc_rx_buffer_SYNTH_SDC := syn/bdc_unit_core.sdc
 
+SYNTH_UNITS += bdc_dma
+bdc_dma_SYNTH_FILES := rtl/bdc_dma.f
+bdc_dma_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_redundancy
+bdc_redundancy_SYNTH_FILES := rtl/bdc_redundancy.f
+bdc_redundancy_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_redundancy_gate
+bdc_redundancy_gate_SYNTH_FILES := rtl/bdc_redundancy.f
+bdc_redundancy_gate_SYNTH_SDC := syn/bdc_unit_core.sdc
+
 # the whole block
 SYNTH_TOP := bdc_top
 SYNTH_TOP_FILES := rtl/bdc_top.f

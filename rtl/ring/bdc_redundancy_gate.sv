@@ -56,6 +56,9 @@ module bdc_redundancy_gate #(
     input  logic               [bdc_pkg::COPIES-1:0] gate_commit_ready,
     output logic               [bdc_pkg::LEN_W-1:0] gate_commit_bytes,
     output start_t                                  gate_commit_start,
+    // ports a DMA frame is not sent on, which report its copy there as not sent
+    output logic               [bdc_pkg::COPIES-1:0] gate_skip_valid,
+    input  logic               [bdc_pkg::COPIES-1:0] gate_skip_ready,
     // words of the forwarded frame, to the mux of the port it leaves by
     output logic               [bdc_pkg::COPIES-1:0] forward_valid,
     input  logic               [bdc_pkg::COPIES-1:0] forward_ready,
@@ -98,6 +101,7 @@ module bdc_redundancy_gate #(
     tag_alloc = '0;
     tag_alloc.kind = KIND_ACYCLIC;
     tag_alloc.slot = SLOT_W'(dma_frame_slot);
+    tag_alloc.expected = '1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -185,9 +189,15 @@ module bdc_redundancy_gate #(
   assign gate_req_valid = (state_q == GATE_IDLE && events_room) ? pick_ports : '0;
   assign gate_req_bytes = pick_start.bytes;
 
+  // A DMA tag is allocated for both copies, so the port it is not sent on
+  // reports its copy as not sent.
+  logic [COPIES-1:0] skip_ports;
+
+  assign skip_ports = asked_q.source == SOURCE_DMA ? ~asked_ports_q : '0;
   assign answers_open = (gate_rsp_valid & asked_ports_q) == asked_ports_q &&
       (gate_rsp_open & asked_ports_q) == asked_ports_q &&
-      (gate_commit_ready & asked_ports_q) == asked_ports_q;
+      (gate_commit_ready & asked_ports_q) == asked_ports_q &&
+      (gate_skip_ready & skip_ports) == skip_ports;
 
   always_comb begin
     unique case (asked_q.source)
@@ -201,6 +211,7 @@ module bdc_redundancy_gate #(
   assign commit = state_q == GATE_WAIT && answers_open && still_offered &&
       (asked_ports_q & ~red_state.open) == '0;
   assign gate_commit_valid = commit ? asked_ports_q : '0;
+  assign gate_skip_valid = commit ? skip_ports : '0;
   assign gate_commit_bytes = asked_q.bytes;
   assign gate_commit_start = asked_q;
 
@@ -319,6 +330,7 @@ module bdc_redundancy_gate #(
         forward_start_ready,
         gate_rsp_valid,
         gate_commit_ready,
+        gate_skip_ready,
         forward_ready
       }
   ))

@@ -274,6 +274,8 @@ module bdc_ring #(
   logic               [COPIES-1:0] gate_commit_ready;
   logic               [ LEN_W-1:0] gate_commit_bytes;
   bdc_acyclic_start_t              gate_commit_start;
+  logic               [COPIES-1:0] gate_skip_valid;
+  logic               [COPIES-1:0] gate_skip_ready;
   logic               [COPIES-1:0] forward_valid;
   logic               [COPIES-1:0] forward_ready;
   bdc_word_t                       forward_word;
@@ -351,7 +353,9 @@ module bdc_ring #(
         .gate_commit_ready (gate_commit_ready[c]),
         .gate_commit_bytes (gate_commit_bytes),
         .gate_commit_start_valid(1'b1),
-        .gate_commit_start (gate_commit_start)
+        .gate_commit_start (gate_commit_start),
+        .gate_skip_valid   (gate_skip_valid[c]),
+        .gate_skip_ready   (gate_skip_ready[c])
     );
   end
 
@@ -856,6 +860,8 @@ module bdc_ring #(
       .gate_commit_ready  (gate_commit_ready),
       .gate_commit_bytes  (gate_commit_bytes),
       .gate_commit_start  (gate_commit_start),
+      .gate_skip_valid    (gate_skip_valid),
+      .gate_skip_ready    (gate_skip_ready),
       .forward_valid      (forward_valid),
       .forward_ready      (forward_ready),
       .forward_word       (forward_word)

@@ -87,7 +87,10 @@ module bdc_tx_mux #(
     // the frame to send, given with its commit; a commit without it only
     // reserves the time
     input  logic                                   gate_commit_start_valid,
-    input  acyclic_start_t                         gate_commit_start
+    input  acyclic_start_t                         gate_commit_start,
+    // a DMA frame committed on the other port only, reported here as not sent
+    input  logic                                   gate_skip_valid,
+    output logic                                   gate_skip_ready
 );
 
   import bdc_pkg::*;
@@ -218,6 +221,11 @@ module bdc_tx_mux #(
   pending_t                                 pending_out;
   logic                                     acyclic_pending_q;
   acyclic_start_t                           acyclic_q;
+  logic                                     skip_pending_q;
+  bdc_tx_source_e                           skip_source_q;
+  logic           [            TAG_W-1:0]   skip_tag_q;
+  logic           [            GEN_W-1:0]   skip_gen_q;
+  logic                                     push_skip;
   logic           [        LEN_W-1:0]       stream_bytes;
 
   // a committed acyclic frame goes ahead of the next cyclic one
@@ -227,7 +235,9 @@ module bdc_tx_mux #(
   assign skip = start_cyclic && !send;
   assign start_stream = start_acyclic || (start_cyclic && send);
   assign launch_ready = start_cyclic;
-  assign pending_push = start_acyclic || start_cyclic;
+  assign push_skip = skip_pending_q && !start_acyclic && !start_cyclic && pending_ready;
+  assign pending_push = start_acyclic || start_cyclic || push_skip;
+  assign gate_skip_ready = !skip_pending_q;
 
   assign stream_bytes = start_acyclic ? padded_bytes(acyclic_q.bytes) : launch.bytes;
 
@@ -297,7 +307,19 @@ module bdc_tx_mux #(
       drop_q <= 1'b0;
       acyclic_pending_q <= 1'b0;
       acyclic_q <= '0;
+      skip_pending_q <= 1'b0;
+      skip_source_q <= SOURCE_CYCLIC;
+      skip_tag_q <= '0;
+      skip_gen_q <= '0;
     end else begin
+      if (gate_skip_valid && gate_skip_ready) begin
+        skip_pending_q <= 1'b1;
+        skip_source_q <= gate_commit_start.source;
+        skip_tag_q <= gate_commit_start.tag;
+        skip_gen_q <= gate_commit_start.gen;
+      end else if (push_skip) begin
+        skip_pending_q <= 1'b0;
+      end
       frame_release <= skip;
       outstanding_q <= outstanding_q + (OutCountWidth + 1)'(read_fire) -
           (OutCountWidth + 1)'(data_valid && source_q != SOURCE_FORWARD);
@@ -435,7 +457,12 @@ module bdc_tx_mux #(
   always_comb begin
     pending_in = '0;
     pending_in.id = id_q;
-    if (start_acyclic) begin
+    if (push_skip) begin
+      pending_in.source = skip_source_q;
+      pending_in.skipped = 1'b1;
+      pending_in.tag = skip_tag_q;
+      pending_in.gen = skip_gen_q;
+    end else if (start_acyclic) begin
       pending_in.source = acyclic_q.source;
       pending_in.tag = acyclic_q.tag;
       pending_in.gen = acyclic_q.gen;
@@ -779,7 +806,8 @@ module bdc_tx_mux #(
         report_ready,
         gate_req_valid,
         gate_commit_valid,
-        gate_commit_start_valid
+        gate_commit_start_valid,
+        gate_skip_valid
       }
   ))
   else $error("bdc_tx_mux: unknown control input");
@@ -880,6 +908,10 @@ module bdc_tx_mux #(
 
   assert property (@(posedge clk) disable iff (!rst_n) !(start_acyclic && start_cyclic))
   else $error("bdc_tx_mux: two frames started at once");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gate_skip_valid |-> !(gate_commit_valid && gate_commit_start_valid))
+  else $error("bdc_tx_mux: frame committed and skipped on one port");
 `endif
 
 endmodule

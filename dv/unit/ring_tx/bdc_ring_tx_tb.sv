@@ -280,7 +280,9 @@ module bdc_ring_tx_tb;
         .gate_commit_ready (gate_commit_ready[c]),
         .gate_commit_bytes (gate_commit_bytes[c]),
         .gate_commit_start_valid(1'b0),
-        .gate_commit_start('0)
+        .gate_commit_start('0),
+        .gate_skip_valid   (1'b0),
+        .gate_skip_ready   ()
     );
   end
 

@@ -129,7 +129,9 @@ module bdc_tx_gate_tb;
       .gate_commit_ready (gate_commit_ready),
       .gate_commit_bytes (gate_commit_bytes),
       .gate_commit_start_valid(1'b0),
-      .gate_commit_start('0)
+      .gate_commit_start('0),
+      .gate_skip_valid   (1'b0),
+      .gate_skip_ready   ()
   );
 
   bdc_tx_gate_check u_check (

@@ -1,0 +1,6 @@
+rtl/bdc_pkg.sv
+-f rtl/bdc_common.f
+rtl/ring/bdc_redundancy_heal.sv
+rtl/ring/bdc_redundancy.sv
+rtl/ring/bdc_redundancy_gate.sv
+rtl/host/bdc_regs_red.sv
