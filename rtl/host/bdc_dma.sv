@@ -587,7 +587,6 @@ module bdc_dma #(
       case (complete_q)
         COMPLETE_IDLE: begin
           completion_error_q <= 1'b0;
-          job_sent_q <= 1'b0;
           if (used_q != '0 && result_q[head_entry] != ResultNone) begin
             complete_q <= (result_q[head_entry] inside {ResultReturned, ResultWkcShort}) ?
                 COMPLETE_WRITE_BACK : COMPLETE_BUILD;
@@ -604,6 +603,7 @@ module bdc_dma #(
         end
         COMPLETE_WRITE: begin
           if (job_done_valid) begin
+            job_sent_q <= 1'b0;
             completion_error_q <= job_done_error;
             complete_q <= COMPLETE_FINISH;
           end

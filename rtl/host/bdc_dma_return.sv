@@ -76,16 +76,16 @@ module bdc_dma_return #(
   logic [        8:0] word_index_q;
   logic [       31:0] prev1_q;
   logic [       31:0] prev2_q;
-  logic [       11:0] start_q;
-  logic [        8:0] header_word_q;
+  logic [       12:0] start_q;
+  logic [       10:0] header_word_q;
   logic [       10:0] out_len_q;
   logic [       10:0] in_len_q;
   logic               more_q;
-  logic [       11:0] wkc_at_q;
-  logic [        8:0] wkc_word_q;
-  logic [       11:0] next_start_q;
-  logic [        8:0] next_header_word_q;
-  logic [       11:0] area_end_q;
+  logic [       12:0] wkc_at_q;
+  logic [       10:0] wkc_word_q;
+  logic [       12:0] next_start_q;
+  logic [       10:0] next_header_word_q;
+  logic [       12:0] area_end_q;
   logic [ WKC_W-1:0]  wkc_sum_q;
   logic [ WKC_W-1:0]  wkc_first_q;
   logic               have_first_q;
@@ -114,7 +114,7 @@ module bdc_dma_return #(
 
   // byte k of the frame sits at window index k - 4w + 8
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [7:0] byte_at(input logic [11:0] k, input logic [8:0] w,
+  function automatic logic [7:0] byte_at(input logic [12:0] k, input logic [8:0] w,
                                          input logic [7:0] win[12]);
     logic [3:0] offset;
     offset = k[3:0] - {w[1:0], 2'b00} + 4'd8;
@@ -122,8 +122,8 @@ module bdc_dma_return #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign at_header = parse_q == PARSE_HEADER && header_word_q == word_index_q;
-  assign at_wkc = parse_q == PARSE_WKC && wkc_word_q == word_index_q;
+  assign at_header = parse_q == PARSE_HEADER && header_word_q == 11'(word_index_q);
+  assign at_wkc = parse_q == PARSE_WKC && wkc_word_q == 11'(word_index_q);
   assign stall = at_header || parse_q == PARSE_SUM;
   assign consume = stream_q == STREAM_WORDS && in_valid && line_in_ready && !stall;
 
@@ -178,12 +178,12 @@ module bdc_dma_return #(
         stream_q <= STREAM_WORDS;
         hit_q <= match_hit;
         slot_q <= match_slot;
-        area_end_q <= 12'(slot_end[match_slot]);
+        area_end_q <= 13'(slot_end[match_slot]);
         ingress_q <= in_ingress_ns;
         parse_q <= PARSE_HEADER;
         word_index_q <= '0;
-        start_q <= 12'(DG_AREA_OFFSET);
-        header_word_q <= 9'((DG_AREA_OFFSET + 9) / 4);
+        start_q <= 13'(DG_AREA_OFFSET);
+        header_word_q <= 11'((DG_AREA_OFFSET + 9) / 4);
         wkc_sum_q <= '0;
         wkc_first_q <= '0;
         have_first_q <= 1'b0;
@@ -192,24 +192,24 @@ module bdc_dma_return #(
 
       // header of the datagram
       if (stream_q == STREAM_WORDS && in_valid && at_header) begin
-        if (start_q + 12'd10 > area_end_q) begin
+        if (start_q + 13'd10 > area_end_q) begin
           parse_q <= PARSE_STOP;
         end else begin
-          more_q <= byte_at(start_q + 12'd1, word_index_q, window)[7];
-          out_len_q <= {byte_at(start_q + 12'd7, word_index_q, window)[2:0],
-                        byte_at(start_q + 12'd6, word_index_q, window)};
-          in_len_q <= {byte_at(start_q + 12'd9, word_index_q, window)[2:0],
-                       byte_at(start_q + 12'd8, word_index_q, window)};
+          more_q <= byte_at(start_q + 13'd1, word_index_q, window)[7];
+          out_len_q <= {byte_at(start_q + 13'd7, word_index_q, window)[2:0],
+                        byte_at(start_q + 13'd6, word_index_q, window)};
+          in_len_q <= {byte_at(start_q + 13'd9, word_index_q, window)[2:0],
+                       byte_at(start_q + 13'd8, word_index_q, window)};
           parse_q <= PARSE_SUM;
         end
       end
 
       // where its WKC and the next datagram are
       if (parse_q == PARSE_SUM) begin
-        wkc_at_q <= start_q + 12'd10 + 12'(out_len_q) + 12'(in_len_q);
-        wkc_word_q <= 9'((start_q + 12'd11 + 12'(out_len_q) + 12'(in_len_q)) >> 2);
-        next_start_q <= start_q + 12'd12 + 12'(out_len_q) + 12'(in_len_q);
-        next_header_word_q <= 9'((start_q + 12'd21 + 12'(out_len_q) + 12'(in_len_q)) >> 2);
+        wkc_at_q <= start_q + 13'd10 + 13'(out_len_q) + 13'(in_len_q);
+        wkc_word_q <= 11'((start_q + 13'd11 + 13'(out_len_q) + 13'(in_len_q)) >> 2);
+        next_start_q <= start_q + 13'd12 + 13'(out_len_q) + 13'(in_len_q);
+        next_header_word_q <= 11'((start_q + 13'd21 + 13'(out_len_q) + 13'(in_len_q)) >> 2);
         parse_q <= PARSE_WKC;
       end
 
@@ -233,7 +233,7 @@ module bdc_dma_return #(
         end
         if (at_wkc && next_start_q <= area_end_q) begin
           logic [WKC_W-1:0] wkc;
-          wkc = {byte_at(wkc_at_q + 12'd1, word_index_q, window), byte_at(wkc_at_q, word_index_q, window)};
+          wkc = {byte_at(wkc_at_q + 13'd1, word_index_q, window), byte_at(wkc_at_q, word_index_q, window)};
           wkc_sum_q <= wkc_sum_q + wkc;
           if (!have_first_q) begin
             wkc_first_q <= wkc;
@@ -297,11 +297,11 @@ module bdc_dma_return #(
   else $error("bdc_dma_return: line withdrawn");
 
   assert property (@(posedge clk) disable iff (!rst_n) parse_q == PARSE_HEADER &&
-                   stream_q == STREAM_WORDS |-> header_word_q >= word_index_q)
+                   stream_q == STREAM_WORDS |-> header_word_q >= 11'(word_index_q))
   else $error("bdc_dma_return: datagram header passed unseen");
 
   assert property (@(posedge clk) disable iff (!rst_n) parse_q == PARSE_WKC &&
-                   stream_q == STREAM_WORDS |-> wkc_word_q >= word_index_q)
+                   stream_q == STREAM_WORDS |-> wkc_word_q >= 11'(word_index_q))
   else $error("bdc_dma_return: WKC passed unseen");
 `endif
 

@@ -101,11 +101,36 @@ module bdc_dma_slots #(
   logic                        port_grant_valid;
   logic [       PortWidth-1:0] port_grant;
 
+  // A mux request is registered before it meets the arbiter, because the
+  // memory address fans out to every macro of the slot memory.
+  logic       [PORTS-1:0] request_q;
+  slot_read_t             request_word_q[PORTS];
+
+  assign read_ready = ~request_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q <= '0;
+      for (int p = 0; p < PORTS; p++) begin
+        request_word_q[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (read_valid[p] && read_ready[p]) begin
+          request_q[p] <= 1'b1;
+          request_word_q[p] <= read[p];
+        end else if (port_grant_valid && port_grant == PortWidth'(p)) begin
+          request_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     port_grant_valid = 1'b0;
     port_grant = '0;
     for (int p = PORTS - 1; p >= 0; p--) begin
-      if (read_valid[p]) begin
+      if (request_q[p]) begin
         port_grant_valid = 1'b1;
         port_grant = PortWidth'(p);
       end
@@ -113,7 +138,6 @@ module bdc_dma_slots #(
   end
 
   always_comb begin
-    read_ready = '0;
     return_ready = '0;
     fetch_ready = 1'b0;
     wb_ready = 1'b0;
@@ -122,9 +146,9 @@ module bdc_dma_slots #(
     ram_address = '0;
     ram_wdata = '0;
     if (port_grant_valid) begin
-      read_ready[port_grant] = 1'b1;
       ram_req = 1'b1;
-      ram_address = {read[port_grant].slot, read[port_grant].word[DMA_SLOT_WORD_W-1:2]};
+      ram_address = {request_word_q[port_grant].slot,
+                     request_word_q[port_grant].word[DMA_SLOT_WORD_W-1:2]};
     end else if (return_valid[0]) begin
       return_ready[0] = 1'b1;
       ram_req = 1'b1;
@@ -179,7 +203,7 @@ module bdc_dma_slots #(
     end else begin
       port_read_q <= port_grant_valid;
       port_q <= port_grant;
-      port_word_q <= read[port_grant];
+      port_word_q <= request_word_q[port_grant];
       wb_read_q <= wb_ready && wb_valid;
     end
   end
@@ -255,13 +279,24 @@ module bdc_dma_slots #(
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({
-    read_ready != '0, return_ready[0], return_ready[1], fetch_ready, wb_ready
+    port_grant_valid, return_ready[0], return_ready[1], fetch_ready, wb_ready
   }))
   else $error("bdc_dma_slots: two grants of the memory port");
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port_check
-    assert property (@(posedge clk) disable iff (!rst_n) read_ready[p] |-> read_valid[p])
-    else $error("bdc_dma_slots: read granted without a request");
+    // the request is kept in flops here, since the simulator's $past of an
+    // element of an unpacked port array can go stale
+    slot_read_t seen_q;
+    logic       held_q;
+
+    always_ff @(posedge clk) begin
+      seen_q <= read[p];
+      held_q <= read_valid[p] && !read_ready[p];
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) held_q |->
+                     read_valid[p] && seen_q == read[p])
+    else $error("bdc_dma_slots: read request withdrawn");
 
     assert property (@(posedge clk) disable iff (!rst_n) read_valid[p] |->
                      32'(read[p].word) <= 32'(last_word_q[read[p].slot]))

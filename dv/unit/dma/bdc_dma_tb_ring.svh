@@ -23,6 +23,17 @@ int unsigned     present_index[Rings];
 bit              present_seen[Rings];
 
 bdc_dma_tb_desc read_queue[Rings][$];
+logic [Ports-1:0] read_fire_q;
+logic [Rings-1:0] return_fire_q;
+logic [Rings-1:0] retire_fire_q;
+
+// handshakes as the device saw them at the last rising edge, for the
+// sequences below, which act on the falling edge
+always @(posedge clk) begin
+  read_fire_q <= read_valid & read_ready;
+  return_fire_q <= return_valid & return_ready;
+  retire_fire_q <= retire_valid & retire_ready;
+end
 bdc_dma_tb_desc return_queue[Rings][$];
 
 function automatic byte_array_t frame_bytes_of(input bdc_dma_tb_desc d, input bit returned);
@@ -137,21 +148,17 @@ task automatic mux_read(input int r, input int port, input bdc_dma_tb_desc d, in
         read_valid[port] <= 1'b1;
         read[port].slot <= DMA_SLOT_W'(slot);
         read[port].word <= DMA_SLOT_WORD_W'(asked);
-        @(posedge clk);
-        while (!read_ready[port] && rst_n) @(posedge clk);
-        if (!rst_n || d.run != run) begin
-          read_valid[port] <= 1'b0;
-          break;
-        end
-        asked++;
         @(negedge clk);
+        while (!read_fire_q[port] && rst_n) @(negedge clk);
         read_valid[port] <= 1'b0;
+        if (!rst_n || d.run != run) break;
+        asked++;
         repeat (random.below(3)) @(negedge clk);
       end
     end
     begin
       while (got < words && rst_n && d.run == run) begin
-        @(posedge clk);
+        @(negedge clk);
         if (data_valid[port]) begin
           int bytes;
           bytes = (got == words - 1) ? expected.size() - 4 * got : 4;
@@ -212,9 +219,8 @@ task automatic send_retire(input int r, input bdc_dma_tb_desc d, input bit lost,
   retire[r].rec.returned <= lost ? 2'b00 : d.copies;
   retire[r].rec.broken <= d.broken;
   retire[r].rec.launch_ns <= d.egress;
-  @(posedge clk);
-  while (!retire_ready[r]) @(posedge clk);
   @(negedge clk);
+  while (!retire_fire_q[r]) @(negedge clk);
   retire_valid[r] <= 1'b0;
 endtask
 
@@ -222,8 +228,8 @@ task automatic send_return(input int r, input byte_array_t f, input int unsigned
                            input longint unsigned ingress);
   int words;
   words = (f.size() + 3) / 4;
+  @(negedge clk);
   for (int w = 0; w < words; w++) begin
-    @(negedge clk);
     while (chance(20)) begin
       return_valid[r] <= 1'b0;
       @(negedge clk);
@@ -238,11 +244,10 @@ task automatic send_return(input int r, input byte_array_t f, input int unsigned
     for (int b = 0; b < 4; b++) begin
       if (4 * w + b < f.size()) return_word[r].data[8*b+:8] <= f[4*w+b];
     end
-    @(posedge clk);
-    while (!return_ready[r] && rst_n) @(posedge clk);
+    @(negedge clk);
+    while (!return_fire_q[r] && rst_n) @(negedge clk);
     if (!rst_n) break;
   end
-  @(negedge clk);
   return_valid[r] <= 1'b0;
 endtask
 
