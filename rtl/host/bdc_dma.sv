@@ -361,6 +361,7 @@ module bdc_dma #(
   logic [RINGS-1:0] present;
   logic [RINGS-1:0] release_fire;
   logic [RINGS-1:0] expire_q;
+  logic [RINGS-1:0] expire_fire;
   logic [RINGS-1:0] mailbox_busy_q;
   logic [EntryWidth-1:0] mailbox_entry_q [RINGS];
   logic [31:0] elapsed_q [RINGS];
@@ -389,18 +390,34 @@ module bdc_dma #(
         .count    (queue_count[r])
     );
 
-    // a mailbox frame waits for the one before it of its ring
-    assign present[r] = queue_valid[r] && !expire_q[r] &&
+    // A mailbox frame waits for the one before it of its ring. The offer is
+    // registered, so it falls for a cycle after each release or timeout
+    // while the next head comes up.
+    logic   present_next;
+    frame_t frame_next;
+
+    assign present_next = queue_valid[r] && !expire_q[r] && !queue_pop[r] &&
         !(mailbox_q[queue_head[r]] && mailbox_busy_q[r]);
-    assign frame_valid[r] = present[r];
-    assign release_fire[r] = present[r] && frame_ready[r];
-    assign queue_pop[r] = release_fire[r] || expire_q[r];
+    assign present[r] = frame_valid[r];
+    assign release_fire[r] = frame_valid[r] && frame_ready[r];
+    assign expire_fire[r] = expire_q[r] && frame_valid[r] && !release_fire[r];
+    assign queue_pop[r] = release_fire[r] || expire_fire[r];
 
     always_comb begin
-      frame[r] = '0;
-      frame[r].slot = slot_q[queue_head[r]];
-      frame[r].bytes = LEN_W'(length_q[queue_head[r]]) + LEN_W'(DG_AREA_OFFSET);
-      frame[r].index = index_q[queue_head[r]];
+      frame_next = '0;
+      frame_next.slot = slot_q[queue_head[r]];
+      frame_next.bytes = LEN_W'(length_q[queue_head[r]]) + LEN_W'(DG_AREA_OFFSET);
+      frame_next.index = index_q[queue_head[r]];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        frame_valid[r] <= 1'b0;
+        frame[r] <= '0;
+      end else begin
+        frame_valid[r] <= present_next;
+        frame[r] <= frame_next;
+      end
     end
 
     // wait at the gate, in ns of system time, saturating
@@ -418,7 +435,8 @@ module bdc_dma #(
           end else begin
             elapsed_q[r] <= elapsed_q[r] + 32'(now_step);
           end
-          expire_q[r] <= ctrl.gate_timeout_ns != '0 && elapsed_q[r] > ctrl.gate_timeout_ns;
+          expire_q[r] <= ctrl.gate_timeout_ns != '0 && elapsed_q[r] > ctrl.gate_timeout_ns &&
+              !expire_q[r];
         end
       end
     end
@@ -802,7 +820,7 @@ module bdc_dma #(
             mailbox_entry_q[r] <= queue_head[r];
           end
         end
-        if (expire_q[r]) begin
+        if (expire_fire[r]) begin
           result_q[queue_head[r]] <= ResultRejected;
           detail_q[queue_head[r]] <= DetailGateTimeout;
           slot_busy_q[slot_q[queue_head[r]]] <= 1'b0;
@@ -987,6 +1005,14 @@ module bdc_dma #(
   assert property (@(posedge clk) disable iff (!rst_n) frame_valid[1] && frame_ready[1] |->
                    has_slot_q[queue_head[1]] && !launched_q[queue_head[1]])
   else $error("bdc_dma: ring 1 released a frame without a slot");
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_gate_check
+    assert property (@(posedge clk) disable iff (!rst_n) queue_pop[r] |-> queue_valid[r])
+    else $error("bdc_dma: gate queue popped while empty");
+
+    assert property (@(posedge clk) disable iff (!rst_n) queue_pop[r] |=> !frame_valid[r])
+    else $error("bdc_dma: frame offered again in the cycle after it left");
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid)
   else $error("bdc_dma: write job withdrawn");

@@ -39,9 +39,12 @@ module bdc_dma_return #(
     logic [127:0]                data;
   } line_t;
 
+  // A copy is first looked at, then taken, so that no ready depends on the
+  // word it answers. A word without a start of frame is taken and dropped.
   typedef enum logic [1:0] {
     STREAM_IDLE,
-    STREAM_WORDS
+    STREAM_WORDS,
+    STREAM_SKIP
   } stream_e;
 
   typedef enum logic [1:0] {
@@ -125,16 +128,9 @@ module bdc_dma_return #(
   assign at_header = parse_q == PARSE_HEADER && header_word_q == 11'(word_index_q);
   assign at_wkc = parse_q == PARSE_WKC && wkc_word_q == 11'(word_index_q);
   assign stall = at_header || parse_q == PARSE_SUM;
-  assign consume = stream_q == STREAM_WORDS && in_valid && line_in_ready && !stall;
-
-  always_comb begin
-    in_ready = 1'b0;
-    if (stream_q == STREAM_IDLE) begin
-      in_ready = in_valid && !in_word.sof && !done_pending_q;
-    end else begin
-      in_ready = consume;
-    end
-  end
+  assign in_ready = stream_q == STREAM_SKIP ||
+      (stream_q == STREAM_WORDS && line_in_ready && !stall);
+  assign consume = stream_q == STREAM_WORDS && in_valid && in_ready;
 
   assign line_push = consume && hit_q && (word_index_q[1:0] == 2'd3 || in_word.eof);
 
@@ -173,6 +169,14 @@ module bdc_dma_return #(
       done_pending_q <= 1'b0;
     end else begin
       done_pending_q <= 1'b0;
+
+      if (stream_q == STREAM_SKIP) begin
+        stream_q <= STREAM_IDLE;
+      end
+
+      if (stream_q == STREAM_IDLE && in_valid && !in_word.sof && !done_pending_q) begin
+        stream_q <= STREAM_SKIP;
+      end
 
       if (stream_q == STREAM_IDLE && in_valid && in_word.sof && !done_pending_q) begin
         stream_q <= STREAM_WORDS;
