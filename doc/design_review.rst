@@ -31,7 +31,9 @@ the row says so.
        last rounds against the P egress times over at least 10 ms, a power of
        two nanoseconds long, and every L_j is scaled before differences are
        taken.
-     - not yet covered, the DC engine is not built
+     - ``dc_exact``, ``dc_precise`` and ``dc_long`` (the DC engine alone, nodes
+       over ±100 ppm, every delay against a model with the exact ratio of the
+       two baselines and against the true delay); not yet at the top level
    * - R2
      - A table commit swaps at the boundary, after the new slow cycle's first
        frames were already built from the old bank. The pacer then resumes in
@@ -41,7 +43,9 @@ the row says so.
      - The swap happens at the first build request of the new slow cycle, the
        pacer restarts at the new bank's first slots, and each tag records the
        bank its frame was built from.
-     - not yet covered, the shadow bank is not built
+     - ``sched_table`` (swap at slot 0 of a slow boundary, restart on the new
+       bank, bank of every build request); the check of returns against the
+       recorded bank is not covered by a top-level test
    * - R3
      - With a break next to one end of a long ring the two copies of a frame
        return far apart, and 8 KiB receive buffers overflow in every cycle
@@ -295,7 +299,7 @@ the row says so.
        servo. The protocol states that a held node still acts as the source.
        "Architecture", DC engine, "Fieldbus protocol", Reference time, and
        "Interface", System frame.
-     - not yet covered, the unit concerned is not built
+     - not yet covered, the broken-mode part of the DC engine is not built
    * - V4
      - A break in segment 1 of the example ring heals to reversed mode, yet the
        healing rule sets HOLD in nodes 2 to 256, whose path from S does not change,
@@ -465,7 +469,7 @@ the row says so.
        0.1 ppm/s, and a failed attempt is repeated up to four attempts in all,
        about 0.1 s and 0.5 ns. "Architecture", Healing, and "Interface", DC
        engine.
-     - not yet covered, the unit concerned is not built
+     - not yet covered, the broken-mode part of the DC engine is not built
    * - V13
      - HOLD is cleared only at the end of a healing measurement that succeeds. A
        failed measurement (a lost latch frame, a new break event or ``ABORT``) or a
@@ -485,7 +489,7 @@ the row says so.
        sent until software starts a measurement, whose writes clear any HOLD
        left behind. "Architecture", Clock domains and resets, Healing and DC
        engine, and "Interface", DC engine.
-     - not yet covered, the unit concerned is not built
+     - not yet covered, the broken-mode part of the DC engine is not built
    * - V14
      - Nodes now process on both paths, but the protocol still names one
        processing path that two frames can contend for. If it is one path shared
