@@ -117,8 +117,9 @@ endfunction
 
 // node rates spread evenly over +-100 ppm in a scrambled order, kept at
 // least 1.5 ppm from the main device and from each neighbour ("Architecture",
-// Timestamp accuracy, and design review S7)
-function automatic void dc_spread_rates(int unsigned r);
+// Timestamp accuracy, and design review S7); every node in wrapping gets a
+// 32-bit local time that wraps at its wrap_at (simulation time)
+function automatic void dc_spread_rates(int unsigned r, int unsigned wrapping[$] = {}, real wrap_at[$] = {});
   int unsigned count;
   real previous;
   count = dc_model[r].count;
@@ -130,14 +131,10 @@ function automatic void dc_spread_rates(int unsigned r);
     if (ppm > -1.5 && ppm < 1.5) ppm = ppm < 0.0 ? -1.5 : 1.5;
     if (ppm - previous > -1.5 && ppm - previous < 1.5) ppm = ppm + (ppm > 0.0 ? -1.6 : 1.6);
     start = 4096.0 * real'((j * 2654435761) % 1000003);
+    foreach (wrapping[i]) if (wrapping[i] == j) start = 3.0 * 4294967296.0 - wrap_at[i] * (1.0 + 1.0e-6 * ppm);
     dc_node_clock(r, j, start, ppm);
     previous = ppm;
   end
-endfunction
-
-// node j's 32-bit local time wraps at wrap_at (simulation time)
-function automatic void dc_wrap_at(int unsigned r, int unsigned j, real wrap_at, real ppm);
-  dc_node_clock(r, j, 3.0 * 4294967296.0 - wrap_at * (1.0 + 1.0e-6 * ppm), ppm);
 endfunction
 
 // start and follow
@@ -196,6 +193,7 @@ task automatic dc_check_end(int unsigned r, logic [31:0] status, bit ok, int uns
   end
   check((status & mask) == (expected & mask), $sformatf("ring %0d DC_STATUS %h, expected %h under mask %h", r,
                                                        status, expected, mask));
+  if (ok && status[2:0] != 3'(REF_DC_RUNNING)) end_test($sformatf("ring %0d measurement failed", r));
   reg_read(16'h0400, causes);
   check(causes[10+r] === 1'b1, $sformatf("IRQ_STATUS %h lacks RING%0d_DC", causes, r));
   reg_write(16'h0400, 32'(1) << (10 + r));
@@ -317,7 +315,7 @@ task automatic dc_watch_wraps(int unsigned r, int unsigned nodes[$], real end_at
     seen_wrap.push_back(1'b0);
   end
   while ($realtime < end_at) begin
-    #2_000.0;
+    #5_000.0;
     foreach (nodes[i]) begin
       bdc_node_model node;
       logic [31:0] now_0;
@@ -656,6 +654,7 @@ endtask
 task automatic test_dc_delay();
   logic [31:0] status[RINGS];
   int unsigned wrapping[RINGS][$];
+  real wrap_at[RINGS][$];
   real start_at;
   reset_all();
   dc_short_hops(1);
@@ -665,25 +664,28 @@ task automatic test_dc_delay();
   calibrate_time();
   dc_ring(0, 8, 100_000);
   dc_ring(1, 256, 250_000);
-  dc_spread_rates(0);
-  dc_spread_rates(1);
   start_ring(0);
   start_ring(1);
   start_at = sim_of(model.rings[1].boundary(model.rings[1].first_cycle));
 
-  // wraps spread over the baseline, each at its node's own rate
+  // Wraps between rounds on the short ring. On the long ring round k starts
+  // no earlier than k x 2^20 ns after the first ("DC engine", Measurement),
+  // and node 16k + 8 wraps halfway between its two latches of round k, which
+  // lie some 0.1 ms apart there.
   for (int unsigned i = 0; i < 3; i++) begin
-    int unsigned j;
-    j = 2 + 3 * i;
-    wrapping[0].push_back(j);
-    dc_wrap_at(0, j, start_at + 2.0e6 + 5.3e6 * i, 60.0 - 50.0 * i);
+    wrapping[0].push_back(2 + 3 * i);
+    wrap_at[0].push_back(start_at + 2.0e6 + 5.3e6 * real'(i));
   end
-  for (int unsigned i = 0; i < 24; i++) begin
+  for (int unsigned k = 0; k < 16; k++) begin
     int unsigned j;
-    j = 5 + 10 * i;
+    j = 16 * k + 8;
     wrapping[1].push_back(j);
-    dc_wrap_at(1, j, start_at + 0.45e6 + 0.69e6 * i, -90.0 + 7.7 * i);
+    wrap_at[1].push_back(start_at + 5_000.0 + real'(k) * 1048576.0
+                         + 0.5 * (dc_model[1].path_from_p(j) + dc_model[1].loop_time() + 3_000.0
+                                  + dc_model[1].path_from_s(j)));
   end
+  dc_spread_rates(0, wrapping[0], wrap_at[0]);
+  dc_spread_rates(1, wrapping[1], wrap_at[1]);
 
   fork
     dc_watch_wraps(0, wrapping[0], start_at + 30.0e6);
@@ -705,7 +707,7 @@ task automatic test_dc_delay();
            dc_worst_segment, $sqrt(dc_segment_squares / real'(dc_segments)), DcDelayLimit);
   $display("dc wrap: %0d nodes wrapped during the latch sequence, %0d of them in mid-round", dc_wraps,
            dc_mid_round_wraps);
-  check(dc_mid_round_wraps >= 2, "fewer than two nodes wrapped in mid-round, so the case was not reached");
+  check(dc_mid_round_wraps >= 8, "fewer than eight nodes wrapped in mid-round, so the case was not reached");
   for (int unsigned r = 0; r < RINGS; r++) ring_write(r, R_CTRL, 32'h0);
   sync_registers();
 endtask
@@ -742,8 +744,10 @@ task automatic test_dc_sync();
   join
   for (int unsigned r = 0; r < RINGS; r++) dc_check_end(r, status[r], 1'b1);
   dc_flush(0);
+  dc_flush(1);
   fork
     dc_watch_system_frames(0, 1'b1, $realtime + 3.0e6);
+    dc_watch_system_frames(1, 1'b0, $realtime + 3.0e6);
   join_none
 
   // convergence, then the window
@@ -762,8 +766,9 @@ task automatic test_dc_sync();
   join
   dc_sync_watch = 1'b0;
   dc_check_latches(1, 1'b1);
-  $display("dc sync: reference time checked in %0d system frames", dc_system_frames[0]);
-  check(dc_system_frames[0] > 50, "too few system frames checked");
+  $display("dc sync: reference time checked in %0d system frames of ring 0 and %0d of ring 1", dc_system_frames[0],
+           dc_system_frames[1]);
+  check(dc_system_frames[0] > 50 && dc_system_frames[1] > 50, "too few system frames checked");
   for (int unsigned r = 0; r < RINGS; r++) ring_write(r, R_CTRL, 32'h0);
   sync_registers();
 endtask
@@ -1055,12 +1060,18 @@ task automatic test_dc_fail();
   logic [31:0] status;
   bdc_tb_dc_hook hook;
   bdc_model_frame frame;
+  bdc_node_model silent;
   int unsigned latches;
+  real aborted_at;
   reset_all();
   build_ring(0, 4, 4);
   wait_ready();
   calibrate_time();
   dc_ring(0, 4, 60_000);
+
+  // a lost or short engine frame is also a break event, which would fail the
+  // measurement with reason 3, so break detection is off here
+  detection_off(0);
   dc_write(0, R_DC_CMD, 32'h1);
   dc_read(0, R_DC_STATUS, status);
   check(status == 32'h0, $sformatf("DC_STATUS %h after START on a stopped ring", status));
@@ -1085,11 +1096,12 @@ task automatic test_dc_fail();
   end
 
   // a node that does not answer
-  node_of(0, 3).ethertype = 16'h1234;
+  silent = node_of(0, 3);
+  silent.ethertype = 16'h1234;
   dc_write(0, R_DC_CMD, 32'h1);
   dc_follow(0, 5.0e6, status);
   dc_check_end(0, status, 1'b0, REF_DC_SHORT);
-  node_of(0, 3).ethertype = 16'h88B5;
+  silent.ethertype = 16'h88B5;
 
   // abort after two rounds
   dc_write(0, R_DC_CMD, 32'h1);
@@ -1100,14 +1112,19 @@ task automatic test_dc_fail();
   check(status[2:0] inside {[3'(REF_DC_LATCHING) : 3'(REF_DC_WRITING)]}, $sformatf(
         "DC_STATUS %h before the abort", status));
   dc_write(0, R_DC_CMD, 32'h2);
+  aborted_at = $realtime;
   dc_read(0, R_DC_STATUS, status);
   dc_check_end(0, status, 1'b0, REF_DC_ABORTED);
+
+  // a frame already past the gate may still leave, but no round starts
   dc_flush(0);
   #200_000.0;
   latches = 0;
-  while (u_ring0.u_phy_p.monitor.try_get(frame)) if (frame.data[DG_AREA_OFFSET] == CMD_LATCH) latches++;
-  while (u_ring0.u_phy_s.monitor.try_get(frame)) if (frame.data[DG_AREA_OFFSET] == CMD_LATCH) latches++;
-  check(latches == 0, $sformatf("%0d latch frames sent in the 200 us after the abort", latches));
+  while (u_ring0.u_phy_p.monitor.try_get(frame))
+    if (frame.data[DG_AREA_OFFSET] == CMD_LATCH && frame.sfd_time > aborted_at + 20_000.0) latches++;
+  while (u_ring0.u_phy_s.monitor.try_get(frame))
+    if (frame.data[DG_AREA_OFFSET] == CMD_LATCH && frame.sfd_time > aborted_at + 20_000.0) latches++;
+  check(latches == 0, $sformatf("%0d latch frames sent from 20 us to 200 us after the abort", latches));
   for (int unsigned j = 1; j <= 4; j++) check(!node_of(0, j).hold(), $sformatf("node %0d held after the abort", j));
   ring_write(0, R_CTRL, 32'h0);
   sync_registers();
