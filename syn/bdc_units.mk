@@ -51,6 +51,14 @@ SYNTH_UNITS += bdc_rx_buffer
 bdc_rx_buffer_SYNTH_FILES := rtl/bdc_rx_buffer.f
 bdc_rx_buffer_SYNTH_SDC := syn/bdc_unit_core.sdc
 
+SYNTH_UNITS += bdc_return_proc
+bdc_return_proc_SYNTH_FILES := rtl/bdc_return_proc.f
+bdc_return_proc_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_tag_tracker
+bdc_tag_tracker_SYNTH_FILES := rtl/bdc_tag_tracker.f
+bdc_tag_tracker_SYNTH_SDC := syn/bdc_unit_core.sdc
+
 SYNTH_UNITS += bdc_dma
 bdc_dma_SYNTH_FILES := rtl/bdc_dma.f
 bdc_dma_SYNTH_SDC := syn/bdc_unit_core.sdc
@@ -62,6 +70,14 @@ bdc_redundancy_SYNTH_SDC := syn/bdc_unit_core.sdc
 SYNTH_UNITS += bdc_redundancy_gate
 bdc_redundancy_gate_SYNTH_FILES := rtl/bdc_redundancy.f
 bdc_redundancy_gate_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_dc_engine
+bdc_dc_engine_SYNTH_FILES := rtl/bdc_dc_engine.f
+bdc_dc_engine_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_dc_engine_check
+bdc_dc_engine_check_SYNTH_FILES := rtl/bdc_dc_engine.f
+bdc_dc_engine_check_SYNTH_SDC := syn/bdc_unit_core.sdc
 
 # the whole block
 SYNTH_TOP := bdc_top
