@@ -391,6 +391,10 @@ module bdc_image_port #(
     logic [BusyWidth-1:0] in_late_q;
     logic [BusyWidth-1:0] out_release;
     logic [BusyWidth-1:0] in_release;
+    logic [          1:0] out_start_q;
+    logic                 in_start_q;
+    logic                 out_late_start_q;
+    logic                 in_late_start_q;
 
     // a request that was not taken keeps its grant until it is
     assign write_grant = held_q ? held_write_q :
@@ -430,8 +434,25 @@ module bdc_image_port #(
     assign in_start = read_input && !read_in.late;
     assign out_end = read_output_done[r] || write_output_done[r];
     assign in_end = read_input_done[r];
-    assign out_release = out_swap_due[r] ? '0 : out_late_q;
-    assign in_release = in_swap_due[r] ? '0 : in_late_q;
+    assign out_release = out_swap_due[r] ? '0 : out_late_q + BusyWidth'(out_late_start_q);
+    assign in_release = in_swap_due[r] ? '0 : in_late_q + BusyWidth'(in_late_start_q);
+
+    // The starts are registered before they join the counts, because the burst
+    // class comes from the AXI inputs late in the cycle. A registered start
+    // already counts as busy, so a swap still waits for it.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_start_q      <= '0;
+        in_start_q       <= 1'b0;
+        out_late_start_q <= 1'b0;
+        in_late_start_q  <= 1'b0;
+      end else begin
+        out_start_q      <= {write_output, read_output && !read_in.late};
+        in_start_q       <= in_start;
+        out_late_start_q <= read_output && read_in.late;
+        in_late_start_q  <= read_input && read_in.late;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -440,23 +461,23 @@ module bdc_image_port #(
         out_late_q  <= '0;
         in_late_q   <= '0;
       end else begin
-        out_count_q <= out_count_q + out_release + BusyWidth'(read_output && !read_in.late) +
-            BusyWidth'(write_output) - BusyWidth'(read_output_done[r]) -
+        out_count_q <= out_count_q + out_release + BusyWidth'(out_start_q[0]) +
+            BusyWidth'(out_start_q[1]) - BusyWidth'(read_output_done[r]) -
             BusyWidth'(write_output_done[r]);
-        in_count_q <= in_count_q + in_release + BusyWidth'(in_start) - BusyWidth'(in_end);
-        out_late_q <= out_late_q - out_release + BusyWidth'(read_output && read_in.late);
-        in_late_q <= in_late_q - in_release + BusyWidth'(read_input && read_in.late);
+        in_count_q <= in_count_q + in_release + BusyWidth'(in_start_q) - BusyWidth'(in_end);
+        out_late_q <= out_late_q + BusyWidth'(out_late_start_q) - out_release;
+        in_late_q <= in_late_q + BusyWidth'(in_late_start_q) - in_release;
       end
     end
 
-    assign out_busy[r] = out_count_q != '0;
-    assign in_busy[r]  = in_count_q != '0;
+    assign out_busy[r] = out_count_q != '0 || out_start_q != '0;
+    assign in_busy[r]  = in_count_q != '0 || in_start_q;
 
 `ifndef SYNTHESIS
-    assert property (@(posedge clk) disable iff (!rst_n) out_end |-> out_count_q != '0)
+    assert property (@(posedge clk) disable iff (!rst_n) out_end |-> out_busy[r])
     else $error("bdc_image_port: output burst ended that never started");
 
-    assert property (@(posedge clk) disable iff (!rst_n) in_end |-> in_count_q != '0)
+    assert property (@(posedge clk) disable iff (!rst_n) in_end |-> in_busy[r])
     else $error("bdc_image_port: input burst ended that never started");
 
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -388,7 +388,7 @@ module bdc_redundancy #(
       .clk                (clk),
       .rst_n              (rst_n),
       .allowed            (ctrl.heal && enable && mode_q == MODE_BROKEN && position_valid_q &&
-                           !closed_q && !enter_broken),
+                           !closed_q && !enter_broken && !position_new),
       .node_count         (node_count),
       .position           (position_q),
       .link               (link),

@@ -73,6 +73,7 @@ module bdc_redundancy_gate #(
 
   typedef enum logic [1:0] {
     GATE_IDLE,
+    GATE_ASK,
     GATE_WAIT
   } gate_state_e;
 
@@ -174,20 +175,26 @@ module bdc_redundancy_gate #(
     end
   end
 
-  // request, then commit in the cycle the answers come back open
+  // pick, ask, then commit in the cycle the answers come back open
 
   // The commit is offered only in the cycle of the answer, because a cyclic
   // start after it would make the answer stale; a refused commit asks again.
+  // The candidate is registered before it is asked for, and whether its
+  // source still offers it is compared a cycle ahead, so that only the valid
+  // bits of the sources reach the commit within the cycle.
   gate_state_e       state_q;
   start_t            asked_q;
   logic [COPIES-1:0] asked_ports_q;
   logic [       2:0] wait_q;
   logic              answers_open;
+  logic              same_offer;
+  logic              same_offer_q;
+  logic              ports_open_q;
   logic              still_offered;
   logic              commit;
 
-  assign gate_req_valid = (state_q == GATE_IDLE && events_room) ? pick_ports : '0;
-  assign gate_req_bytes = pick_start.bytes;
+  assign gate_req_valid = state_q == GATE_ASK ? asked_ports_q : '0;
+  assign gate_req_bytes = asked_q.bytes;
 
   // A DMA tag is allocated for both copies, so the port it is not sent on
   // reports its copy as not sent.
@@ -201,15 +208,19 @@ module bdc_redundancy_gate #(
 
   always_comb begin
     unique case (asked_q.source)
-      SOURCE_FORWARD: still_offered = catch_valid && catch_word.sof && !forward_active_q;
-      SOURCE_DC: still_offered = dc_frame_valid && dc_frame.tag == asked_q.tag;
-      default: still_offered = dma_frame_valid && tag_held_q && dma_frame_slot == asked_q.slot &&
+      SOURCE_FORWARD: same_offer = catch_word.sof && !forward_active_q;
+      SOURCE_DC: same_offer = dc_frame.tag == asked_q.tag && dc_frame.gen == asked_q.gen;
+      default: same_offer = tag_held_q && dma_frame_slot == asked_q.slot &&
           dma_frame_bytes == asked_q.bytes;
+    endcase
+    unique case (asked_q.source)
+      SOURCE_FORWARD: still_offered = catch_valid && same_offer_q;
+      SOURCE_DC: still_offered = dc_frame_valid && same_offer_q;
+      default: still_offered = dma_frame_valid && same_offer_q;
     endcase
   end
 
-  assign commit = state_q == GATE_WAIT && answers_open && still_offered &&
-      (asked_ports_q & ~red_state.open) == '0;
+  assign commit = state_q == GATE_WAIT && answers_open && still_offered && ports_open_q;
   assign gate_commit_valid = commit ? asked_ports_q : '0;
   assign gate_skip_valid = commit ? skip_ports : '0;
   assign gate_commit_bytes = asked_q.bytes;
@@ -219,21 +230,40 @@ module bdc_redundancy_gate #(
   assign dma_frame_ready = commit && asked_q.source == SOURCE_DMA;
   assign dma_take = dma_frame_ready;
 
+  // A source that stops offering in the cycle before the commit is not
+  // committed, so the comparison needs its valid in both cycles.
+  logic source_valid;
+
+  always_comb begin
+    unique case (asked_q.source)
+      SOURCE_FORWARD: source_valid = catch_valid;
+      SOURCE_DC: source_valid = dc_frame_valid;
+      default: source_valid = dma_frame_valid;
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= GATE_IDLE;
       asked_q <= '0;
       asked_ports_q <= '0;
       wait_q <= '0;
+      same_offer_q <= 1'b0;
+      ports_open_q <= 1'b0;
     end else begin
+      same_offer_q <= same_offer && source_valid && state_q != GATE_IDLE;
+      ports_open_q <= (asked_ports_q & ~red_state.open) == '0 && state_q != GATE_IDLE;
       unique case (state_q)
         GATE_IDLE: begin
-          if (gate_req_valid != '0) begin
-            state_q <= GATE_WAIT;
+          if (pick_ports != '0 && events_room) begin
+            state_q <= GATE_ASK;
             asked_q <= pick_start;
             asked_ports_q <= pick_ports;
-            wait_q <= '0;
           end
+        end
+        GATE_ASK: begin
+          state_q <= GATE_WAIT;
+          wait_q <= '0;
         end
         default: begin
           wait_q <= wait_q + 1'b1;
@@ -354,6 +384,9 @@ module bdc_redundancy_gate #(
   assert property (@(posedge clk) disable iff (!rst_n) (gate_rsp_valid & asked_ports_q) != '0 |->
                    state_q == GATE_WAIT)
   else $error("bdc_redundancy_gate: answer without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == GATE_ASK |=> state_q == GATE_WAIT)
+  else $error("bdc_redundancy_gate: request not followed by its wait");
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gate_commit_valid) ||
                    asked_q.source == SOURCE_DMA)

@@ -73,19 +73,22 @@ module bdc_redundancy_heal #(
 
   // nodes at the break; node 0 and node N+1 are the main device's own ports
 
+  // A new position stops the sequence for a cycle, so these may follow it a
+  // cycle late.
   logic        near_exists;
   logic        far_exists;
   logic [15:0] near_address_q;
   logic [15:0] far_address_q;
 
-  assign near_exists = position != '0;
-  assign far_exists  = position < node_count;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      near_exists <= 1'b0;
+      far_exists <= 1'b0;
       near_address_q <= '0;
       far_address_q  <= '0;
     end else begin
+      near_exists <= position != '0;
+      far_exists <= position < node_count;
       near_address_q <= ref_address + 16'(position) - 16'd1;
       far_address_q  <= ref_address + 16'(position);
     end
@@ -130,14 +133,14 @@ module bdc_redundancy_heal #(
   assign send_far = far_exists;
   assign dg_second = dg_index_q;
   assign dg_is_near = !dg_second && send_near;
-  // The write is offered to the frames of the first two boundaries after the
-  // plan only, so that it never leaves in the frame launched at t0 itself.
+  // The write is offered until the second boundary after the plan has been
+  // announced, so it leaves at the latest in that boundary's frame and never
+  // in the frame launched at t0 itself.
   // The port status reads are offered at every other time, and a list that
   // the builder has started is kept until its last datagram.
   logic [1:0] boundaries_q;
 
-  assign offer_write = state_q == HEAL_WRITE && !write_taken_q && boundaries_q < 2'd2 &&
-      !(boundary_valid && boundaries_q == 2'd1);
+  assign offer_write = state_q == HEAL_WRITE && !write_taken_q && boundaries_q < 2'd2;
   assign content_write = list_open_q ? list_write_q : offer_write;
   assign offering = state_q != HEAL_IDLE && (send_near || send_far);
   assign sys_dg_valid = offering;

@@ -230,8 +230,10 @@ module bdc_tx_mux #(
 
   // a committed acyclic frame goes ahead of the next cyclic one
   assign start_acyclic = !active_q && acyclic_pending_q && pending_ready;
+  // An offered commit goes first, so that the commit's ready comes from
+  // flops; the cyclic frame starts a cycle later, well within its 256 ns.
   assign start_cyclic = !active_q && !acyclic_pending_q && launch_valid && due && pending_ready &&
-      !updating;
+      !updating && !gate_commit_valid;
   assign skip = start_cyclic && !send;
   assign start_stream = start_acyclic || (start_cyclic && send);
   assign launch_ready = start_cyclic;
@@ -619,7 +621,7 @@ module bdc_tx_mux #(
   // Every cyclic launch of the ring counts on this port, sent or not, so the
   // gate never releases a frame into a launch the other mode would use.
   assign updating = update_stage_q != '0;
-  assign gate_commit_ready = !updating && !start_cyclic && !acyclic_pending_q;
+  assign gate_commit_ready = !updating && !acyclic_pending_q;
   assign update_start = start_cyclic || (gate_commit_valid && gate_commit_ready);
   assign update_base = start_cyclic ? launch.launch_ns : now_ns;
   assign update_bytes = start_cyclic ? launch.bytes : gate_commit_bytes;
