@@ -1,8 +1,5 @@
-// register port, checked against the model. Every access goes through one
-// agent process, which calls the bus model from one place only, so that the
-// compiled testbench stays small, and takes the accesses of every process in
-// the order they were asked for. Writes and checks are queued by functions
-// and consult the model when they are carried out; reads wait for their data.
+// One agent process calls the bus model for every access, in the order asked,
+// which keeps the compiled testbench small.
 typedef enum int {
   OP_WRITE,
   OP_CHECK,
