@@ -70,7 +70,10 @@ the row says so.
      - Expected copies follow link state and mode at launch, a copy with hop
        count N completes the frame, and without a P copy the position is N
        minus the S copy's hop count.
-     - not yet covered, the redundancy manager is not built
+     - ``redundancy`` (position from the P copy, and N minus the S copy's hop
+       count without one); ``top_cyclic`` and ``top_random`` (every S copy
+       reported not sent in normal mode); the top-level tests of breaks in the
+       first and last segment are not yet passing
    * - R6
      - After a 4 µs step, samples from frames launched before it still show
        4 µs and step the time back.
@@ -184,7 +187,7 @@ the row says so.
        one port for which every node sees its new frames arrive after its
        old ones: P (normal mode) or S (reversed mode). Opening times are
        computed so that no frame straddles them.
-     - ``models`` (processing by copy bit); ``make model-counterexamples`` (healing order switched off); healing is not built
+     - ``models`` (processing by copy bit); ``make model-counterexamples`` (healing order switched off); ``redundancy`` (direction rule, opening times against the boundary where the mode changes); no top-level healing test passes yet
    * - S1
      - 64 frames a cycle over 16 cycles take all 1,024 tags and leave none for
        the 16 reserved ones.
@@ -259,7 +262,8 @@ the row says so.
        node 1, so the S copies turned back there have its path from port 0 to
        port 1 to themselves. "Architecture", Detection, and "Interface",
        Redundancy.
-     - not yet covered, the unit concerned is not built
+     - ``redundancy`` (a port that regains link while broken stays closed and
+       opens at the healing or when the ring is enabled)
    * - V2
      - A single bad FCS on an intact ring is a break event (as is
        ``FORCE_BROKEN``), so both copies then pass every node, the P copy returns on
@@ -281,7 +285,9 @@ the row says so.
        and with ``FORCE_BROKEN`` set on an intact ring it holds for as long as
        the bit is set. "Architecture", Detection and DC engine, and
        "Interface", Redundancy.
-     - not yet covered, the unit concerned is not built
+     - ``redundancy`` (a dual copy that crosses the ring sets ``CLOSED``, and the
+       ring returns to normal at the next boundary unless ``FORCE_BROKEN`` holds
+       it)
    * - V3
      - With the break in segment 0, the S copy carries REF_TIME with node 1 as
        the source once the new delays are written. Nodes N to 2 process it before
@@ -420,7 +426,8 @@ the row says so.
        frames of a break in segment 200 are forwarded and complete within
        R_f + R_r, flagged as every caught frame is (V10). "Architecture",
        Breaks in reversed mode and Timeouts.
-     - not yet covered, the unit concerned is not built
+     - ``redundancy`` (a break while reversed enters broken mode and takes the
+       position); forwarding out of P is not covered
    * - V10
      - A node that skips the writes of an older cyclic frame still adds to the
        WKC as if it had written. After a break in segment 1 a forwarded frame of
@@ -569,4 +576,6 @@ the row says so.
        The patch table lists cyclic frames on either port and DMA and DC
        engine frames on S, and every port's gate counts every cyclic launch.
        "Architecture", Copies at launch and Patches.
-     - not yet covered, copies are still fixed at build in this landing
+     - ``top_cyclic`` and ``top_random`` (copies decided at each mux in normal
+       mode); broken and reversed mode at launch are not yet covered by a
+       passing test

@@ -21,11 +21,24 @@ Features not built
        the reference time datagram are specified only, so the delay target
        (±3 ns after 16 rounds) and the sync target at top level are not
        measured.
-   * - Redundancy manager, forwarding and merging at top level
-     - Not built. Break detection, dual launch, forwarding of caught frames,
-       break position and healing are specified only. The receive side keeps
-       both queues and the merge rules, but nothing launches a second copy.
-       The break targets are not measured.
+   * - Redundancy at top level
+     - ``bdc_redundancy``, its healing sequence, the acyclic arbiter and the
+       copies decided at each transmit mux are built and joined to the ring.
+       Still tied off in ``bdc_ring``, so not working at top level: the copy
+       reports, caught copies and tracker deadline ports of the receive side,
+       the tracker's missing-return event, the DC engine's path events,
+       healing times, hold confirmation and time datagram forms, the system
+       frame datagrams and their returns, and the DMA and DC engine frames at
+       the gate. Until they are connected only the link and truncated-return
+       sources reach the manager, the position stays unknown and no healing
+       starts. ``RED_CTRL`` keeps its reset value until the redundancy
+       register group is reachable. The break targets are not measured.
+   * - Return from reversed mode by itself
+     - The scheduler does not yet give the idle time before a boundary
+       against the largest path difference (``return_allowed`` is tied low),
+       so a reversed ring returns to P only on ``RED_CMD.RETURN``. The frames
+       launched on S within that difference before a commanded return are not
+       flagged ``OVERTAKEN``.
    * - Acyclic DMA
      - Not built. The AXI4 manager is held idle, and the launch test runs with
        the acyclic queue empty rather than full.
@@ -36,10 +49,6 @@ Features not built
    * - Table shadow bank and commit
      - The table is plain. A commit does no check and no swap,
        ``RING_TABLE_STATUS`` reads zero and ``RING_GAP`` reads all ones.
-   * - Copies decided at launch
-     - The specification decides a frame's copies at each transmit mux 256 ns
-       before launch. This landing still fixes them in the build request, which
-       only matters once broken mode exists.
    * - Arrival reports
      - The receive buffers do not report stored copies to the tracker, so a
        copy that waits at its buffer head for an earlier cycle past its own
@@ -144,7 +153,19 @@ Weaknesses
    * - Transmit mux
      - A frame requested before a transmit reset is never launched, even when
        its launch falls well after the release, because its count would need
-       converting again.
+       converting again. The acyclic path (DMA, DC engine and forwarded
+       frames, the skip reports of DMA frames) has no unit test and is
+       exercised only at top level.
+   * - Redundancy manager
+     - The opening of the two ports at a healing is not confirmed from the
+       nodes' port status after t0, so a port that did not open shows up only
+       as a new break event. The acyclic arbiter holds one reserved tag for
+       the next DMA frame from the moment a DMA frame is offered, and a frame
+       withdrawn at its gate-wait timeout leaves that tag allocated, which
+       keeps the tracker from idle and a disabled ring draining until the next
+       DMA frame of the ring. The arbiter's commit and the source handshakes
+       are combinational from their inputs, so its unit synthesis misses on
+       those paths, which are judged in the block run.
    * - Frame builder
      - A late frame is built to its end before it is dropped, which can delay
        the frames behind it. A commanded time step is not followed by the
