@@ -25,7 +25,7 @@ COMMON_FILES := dv/unit/common/bdc_common_lint.f
 COMMON_TOP := bdc_common_lint_top
 
 # units whose own tests pass, so their mutants run in ci
-MUTANT_UNITS := common sched frame_builder tx_mux timebase mac image_mem image_port rx_buffer return_proc servo tag_tracker regs sync_io redundancy dc_engine
+MUTANT_UNITS := common sched frame_builder tx_mux timebase mac image_mem image_port rx_buffer return_proc servo tag_tracker regs sync_io redundancy dc_engine dma
 
 # tests register themselves: <test>_FILES, _TOP, _SEEDS, _PLUSARGS
 TESTS :=

@@ -82,7 +82,18 @@ module bdc_dma_write #(
   assign m_axi_awaddr = address_q;
   assign m_axi_awlen = 8'(burst_beats_q - 5'd1);
   assign aw_fire = m_axi_awvalid && m_axi_awready;
-  assign m_axi_bready = 1'b1;
+  // responses are always taken, from the first cycle after reset
+  logic bready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bready_q <= 1'b0;
+    end else begin
+      bready_q <= 1'b1;
+    end
+  end
+
+  assign m_axi_bready = bready_q;
   assign b_fire = m_axi_bvalid && m_axi_bready;
 
   always_ff @(posedge clk or negedge rst_n) begin

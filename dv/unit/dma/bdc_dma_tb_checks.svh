@@ -15,6 +15,9 @@ longint unsigned last_completion_entry;
 bit              completion_seen;
 
 always @(posedge clk) begin
+  if (!rst_n && (bready !== 1'b0 || rready !== 1'b0 || awvalid !== 1'b0 || wvalid !== 1'b0 ||
+                 arvalid !== 1'b0))
+    fail("a valid or ready of the manager is high in reset");
   if (!rst_n) begin
     writes_open = 0;
     aw_queue.delete();
