@@ -104,7 +104,10 @@ the row says so.
      - The scheduler computes each port's largest gap at commit, the DMA
        rejects frames that cannot fit, a gate-wait timeout fails a frame, and
        one ring holds at most six acyclic slots.
-     - not yet covered, the DMA is not built
+     - ``dma_errors`` (``TOO_LONG`` against a random gap and guard, gate
+       timeouts on a ring whose gate closes, six slots per ring checked in
+       every DMA test); the largest gap from the commit and the rejection at
+       the top level are not yet covered
    * - R10
      - Frames caught by a break must leave S through the acyclic gate while S
        also carries every dual launch. At high load they miss their deadlines
