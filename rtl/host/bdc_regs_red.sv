@@ -79,7 +79,7 @@ module bdc_regs_red #(
 
   always_comb begin
     read_value = '0;
-    unique case (word)
+    case (word)
       WordCtrl: read_value = {29'd0, ctrl_q};
       WordStatus: begin
         read_value[0] = status.broken;

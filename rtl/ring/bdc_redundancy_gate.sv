@@ -81,7 +81,7 @@ module bdc_redundancy_gate #(
   logic [COPIES-1:0] mode_ports;
 
   always_comb begin
-    unique case (red_state.mode)
+    case (red_state.mode)
       MODE_BROKEN:   mode_ports = red_state.open;
       MODE_REVERSED: mode_ports = red_state.open & COPIES'(2);
       default:       mode_ports = red_state.open & COPIES'(1);
@@ -193,27 +193,30 @@ module bdc_redundancy_gate #(
   logic              still_offered;
   logic              commit;
 
-  assign gate_req_valid = state_q == GATE_ASK ? asked_ports_q : '0;
+  logic              skip_room;
+  logic [COPIES-1:0] skip_ports;
+
+  assign skip_room = (gate_skip_ready & skip_ports) == skip_ports;
+  assign gate_req_valid = (state_q == GATE_ASK && skip_room) ? asked_ports_q : '0;
   assign gate_req_bytes = asked_q.bytes;
 
   // A DMA tag is allocated for both copies, so the port it is not sent on
-  // reports its copy as not sent.
-  logic [COPIES-1:0] skip_ports;
+  // reports its copy as not sent. Only this arbiter fills a mux's skip slot,
+  // so a slot free when the frame is asked for is still free at the commit.
 
   assign skip_ports = asked_q.source == SOURCE_DMA ? ~asked_ports_q : '0;
   assign answers_open = (gate_rsp_valid & asked_ports_q) == asked_ports_q &&
       (gate_rsp_open & asked_ports_q) == asked_ports_q &&
-      (gate_commit_ready & asked_ports_q) == asked_ports_q &&
-      (gate_skip_ready & skip_ports) == skip_ports;
+      (gate_commit_ready & asked_ports_q) == asked_ports_q;
 
   always_comb begin
-    unique case (asked_q.source)
+    case (asked_q.source)
       SOURCE_FORWARD: same_offer = catch_word.sof && !forward_active_q;
       SOURCE_DC: same_offer = dc_frame.tag == asked_q.tag && dc_frame.gen == asked_q.gen;
       default: same_offer = tag_held_q && dma_frame_slot == asked_q.slot &&
           dma_frame_bytes == asked_q.bytes;
     endcase
-    unique case (asked_q.source)
+    case (asked_q.source)
       SOURCE_FORWARD: still_offered = catch_valid && same_offer_q;
       SOURCE_DC: still_offered = dc_frame_valid && same_offer_q;
       default: still_offered = dma_frame_valid && same_offer_q;
@@ -235,7 +238,7 @@ module bdc_redundancy_gate #(
   logic source_valid;
 
   always_comb begin
-    unique case (asked_q.source)
+    case (asked_q.source)
       SOURCE_FORWARD: source_valid = catch_valid;
       SOURCE_DC: source_valid = dc_frame_valid;
       default: source_valid = dma_frame_valid;
@@ -253,7 +256,7 @@ module bdc_redundancy_gate #(
     end else begin
       same_offer_q <= same_offer && source_valid && state_q != GATE_IDLE;
       ports_open_q <= (asked_ports_q & ~red_state.open) == '0 && state_q != GATE_IDLE;
-      unique case (state_q)
+      case (state_q)
         GATE_IDLE: begin
           if (pick_ports != '0 && events_room) begin
             state_q <= GATE_ASK;
@@ -262,7 +265,7 @@ module bdc_redundancy_gate #(
           end
         end
         GATE_ASK: begin
-          state_q <= GATE_WAIT;
+          state_q <= skip_room ? GATE_WAIT : GATE_IDLE;
           wait_q <= '0;
         end
         default: begin
@@ -385,8 +388,13 @@ module bdc_redundancy_gate #(
                    state_q == GATE_WAIT)
   else $error("bdc_redundancy_gate: answer without a request");
 
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == GATE_ASK |=> state_q == GATE_WAIT)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gate_req_valid != '0 |=> state_q == GATE_WAIT)
   else $error("bdc_redundancy_gate: request not followed by its wait");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gate_skip_valid != '0 |-> (gate_skip_ready & gate_skip_valid) == gate_skip_valid)
+  else $error("bdc_redundancy_gate: skip report refused by a port");
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gate_commit_valid) ||
                    asked_q.source == SOURCE_DMA)

@@ -123,6 +123,7 @@ module bdc_redundancy_heal #(
   logic            dg_is_near;
   logic            dg_taken;
   logic            dg_done;
+  logic            data_last;
   logic            offering;
   logic            offer_write;
   logic            content_write;
@@ -145,6 +146,7 @@ module bdc_redundancy_heal #(
   assign offering = state_q != HEAL_IDLE && (send_near || send_far);
   assign sys_dg_valid = offering;
   assign dg_taken = sys_dg_valid && sys_dg_ready;
+  assign data_last = data_index_q == 2'(OpeningWords - 1);
   assign dg_done = content_write ? sys_data_ready && data_last : dg_taken;
 
   always_comb begin
@@ -181,9 +183,6 @@ module bdc_redundancy_heal #(
 
   // The builder takes a write's four data words after the datagram itself, so
   // the index moves to the next datagram on its last word.
-  logic data_last;
-
-  assign data_last = data_index_q == 2'(OpeningWords - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -372,6 +371,24 @@ module bdc_redundancy_heal #(
 
   // returned block datagrams
 
+  // The returned words pass a register first, so the walk below starts from
+  // flops.
+  logic  return_valid_q;
+  // the byte count of a word is not needed, the chain gives the lengths
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t return_word_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_valid_q <= 1'b0;
+      return_word_q  <= '0;
+    end else begin
+      return_valid_q <= sys_return_valid;
+      return_word_q  <= sys_return_word;
+    end
+  end
+
   // The datagram chain of each returned system copy is walked as its words
   // pass, keeping the last 16 bytes. A datagram is at least 12 bytes long, so
   // at most one header ends in any word, and every datagram of this unit ends
@@ -391,14 +408,14 @@ module bdc_redundancy_heal #(
 
   always_comb begin
     window = window_q;
-    if (sys_return_valid) begin
-      window = {sys_return_word.data, window_q[WindowBytes-1:4]};
+    if (return_valid_q) begin
+      window = {return_word_q.data, window_q[WindowBytes-1:4]};
     end
   end
 
-  assign word_end = sys_return_word.sof ? PosWidth'(3) : word_end_q + PosWidth'(4);
+  assign word_end = return_word_q.sof ? PosWidth'(3) : word_end_q + PosWidth'(4);
   assign header_end = header_q + PosWidth'(9);
-  assign header_here = sys_return_valid && walking_q && header_end <= word_end;
+  assign header_here = return_valid_q && walking_q && header_end <= word_end;
 
   function automatic logic [7:0] byte_at(input logic [WindowBytes-1:0][7:0] bytes,
                                          input logic [3:0] last, input logic [3:0] at);
@@ -442,7 +459,7 @@ module bdc_redundancy_heal #(
 
   logic capture_here;
 
-  assign capture_here = sys_return_valid && capture_q && capture_end_q <= word_end;
+  assign capture_here = return_valid_q && capture_q && capture_end_q <= word_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -454,11 +471,11 @@ module bdc_redundancy_heal #(
       capture_near_q <= 1'b0;
       capture_end_q <= '0;
     end else begin
-      if (sys_return_valid) begin
+      if (return_valid_q) begin
         window_q <= window;
         word_end_q <= word_end;
       end
-      if (sys_return_valid && sys_return_word.sof) begin
+      if (return_valid_q && return_word_q.sof) begin
         walking_q <= 1'b1;
         capture_q <= 1'b0;
         header_q <= PosWidth'(2);
@@ -474,7 +491,7 @@ module bdc_redundancy_heal #(
       if (capture_here) begin
         capture_q <= 1'b0;
       end
-      if (sys_return_valid && sys_return_word.eof) begin
+      if (return_valid_q && return_word_q.eof) begin
         walking_q <= 1'b0;
         if (!capture_here) begin
           capture_q <= 1'b0;

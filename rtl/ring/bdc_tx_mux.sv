@@ -174,7 +174,7 @@ module bdc_tx_mux #(
   logic send;
 
   always_comb begin
-    unique case (red_state.mode)
+    case (red_state.mode)
       MODE_BROKEN:   send = red_state.open[copy];
       MODE_REVERSED: send = red_state.open[copy] && copy;
       default:       send = red_state.open[copy] && !copy;
@@ -256,7 +256,7 @@ module bdc_tx_mux #(
   assign dc_read_word = SourceWordWidth'(read_index_q);
 
   always_comb begin
-    unique case (source_q)
+    case (source_q)
       SOURCE_DMA: read_fire = slot_read_valid && slot_read_ready;
       SOURCE_DC:  read_fire = dc_read_valid && dc_read_ready;
       default:    read_fire = frame_read_valid && frame_read_ready;
@@ -267,7 +267,7 @@ module bdc_tx_mux #(
       32'(out_count) < OutDepth;
 
   always_comb begin
-    unique case (source_q)
+    case (source_q)
       SOURCE_FORWARD: begin
         data_valid = forward_valid && forward_ready;
         data = forward_word.data;
@@ -843,9 +843,9 @@ module bdc_tx_mux #(
   else $error("bdc_tx_mux: frame data without a read");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (frame_data_valid && source_q != SOURCE_CYCLIC) ||
-                   (slot_data_valid && source_q != SOURCE_DMA) ||
-                   (dc_data_valid && source_q != SOURCE_DC) |-> 1'b0)
+                   !((frame_data_valid && source_q != SOURCE_CYCLIC) ||
+                     (slot_data_valid && source_q != SOURCE_DMA) ||
+                     (dc_data_valid && source_q != SOURCE_DC)))
   else $error("bdc_tx_mux: data from a source not being read");
 
   assert property (@(posedge clk) disable iff (!rst_n)
