@@ -18,6 +18,7 @@ BUILDS += bdc_mac
 BUILDS += bdc_top
 BUILDS += bdc_servo
 BUILDS += bdc_sync_io
+BUILDS += bdc_redundancy
 
 # lint-only groups, each with <group>_FILES and <group>_TOP
 LINT_GROUPS := COMMON

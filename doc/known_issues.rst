@@ -74,6 +74,18 @@ Failing tests
      - The table has no shadow bank or commit check in this landing.
    * - ``top_regs_unbuilt``
      - The register groups of the units not connected answer SLVERR.
+   * - ``top_dma``, ``top_dma_launch``, ``top_dma_reset``
+     - The DMA register group answers SLVERR, because the DMA is not yet
+       connected to the register block, so no descriptor is fetched.
+   * - ``top_dma_guard``, ``top_dma_errors``
+     - As above, and ``RING_GAP`` reads with bit 16 set (0x00014798 where
+       "Interface", section Table commit, gives 0x4798 for the guard test's
+       table).
+   * - ``top_table``
+     - ``RING_GAP`` reads wrong values, a slow slot whose offset lies past
+       the first fast cycle of its slow cycle is never launched, and a commit
+       with slow offsets out of order is accepted and swapped in rather than
+       rejected with ``ORDER``.
    * - ``top_lost``, ``top_r4``, ``top_c4``
      - Each test first clears ``RED_CTRL.DETECT``, which answers SLVERR without
        the redundancy manager. Every other check passes.

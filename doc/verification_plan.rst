@@ -218,14 +218,25 @@ Top-level tests
      - exists
    * - ``top_regs``
      - every register of the identification, time base, interrupt and error
-       log groups, ring settings with their locks and range refusals, each
-       table rejection reason in order, a good commit, its status and gap,
-       refused writes, and the time snapshot never going backward
-     - exists, known failing (table without shadow bank or commit check)
+       log groups; each of the 21 interrupt causes set by ``IRQ_FORCE``,
+       seen in ``IRQ_PENDING`` and on ``irq`` only while enabled, and
+       cleared by a write of one; the error log filled past its 32 records
+       by link falls, with ``OVERFLOW``, ``ERR_DROPPED``, record order and
+       times, an empty pop, ``CLEAR_OVERFLOW`` and ``FLUSH``; ring settings
+       with their locks and range refusals; statistics zero after reset;
+       each table rejection reason in order with the ``TABLE`` cause, a good
+       commit, its status and gap; a few cycles on both rings raising the
+       cycle causes; refused writes; the time snapshot never going backward
+     - exists, known failing
    * - ``top_regs_unbuilt``
      - reset values and writable bits of the servo, sync and latch, DMA,
-       redundancy, DC engine and statistics groups
-     - exists, known failing (units not built, their groups answer SLVERR)
+       redundancy, DC engine and statistics groups; the DMA refusals (base
+       alignment, ring size, tail range, settings while enabled); the rate
+       refused while the servo is enabled; a rising edge on each latch input
+       with its time, ``MISSED`` and clear, raising ``LATCH``; a malformed
+       descriptor with its ``IRQ`` flag raising ``DMA_DONE``, ``DMA_ERROR``
+       and ``DMA_HALTED``, and ``RESTART``
+     - exists, known failing
    * - ``top_ref_self``
      - the reference model's frames for 20 random slots against frames built
        from the same descriptors and outputs by the encoder of the node
@@ -331,12 +342,46 @@ Top-level tests
      - exists, known failing: a frame whose launch falls inside the transmit
        reset is sent about 192 µs late
    * - ``top_table``
-     - table commits with frames in flight, rejected commits
-     - planned
+     - a commit at the 31.25 µs fast cycle with fast and slow slots while
+       frames of the old bank are in flight and launched after the swap, each
+       frame, status word and input checked against the bank it was built
+       from; ``BUSY`` and ``PENDING`` until the swap at the next slow cycle,
+       windows and a second commit refused while busy, ``RING_GAP`` at the
+       swap, the shadow equal to the new table once ``BUSY`` clears; a
+       rejected commit (slow offsets out of order) that changes nothing; a
+       commit back late in a slow cycle
+     - exists, known failing
    * - ``top_dma``
-     - acyclic and mailbox frames, gate and guard band, gate-wait timeout,
-       AXI errors, full slots
-     - planned
+     - acyclic and mailbox frames on both rings beside cyclic traffic, a full
+       descriptor ring, 40 descriptors over a ring of 16, read latency of 120
+       to 320 cycles so that eight reads are outstanding, responses free to
+       overtake across IDs in the memory model, every frame byte, the order
+       and fields of every AXI transfer, write strobes, completions and
+       written-back buffers, mailbox frames one at a time, WKC checks
+     - exists, known failing
+   * - ``top_dma_launch``
+     - launch accuracy of every cyclic frame on both rings while the DMA
+       keeps all eight acyclic slots taken; prints the figure for the README
+     - exists, known failing
+   * - ``top_dma_guard``
+     - a frame held while it would end inside the guard band and sent in the
+       next gap that fits, frames that fill a gap exactly starting on its
+       first byte time, and a frame one byte too long for ``RING_GAP``
+       rejected (design review R9)
+     - exists, known failing
+   * - ``top_dma_errors``
+     - SLVERR or DECERR on a descriptor read, a frame read, a write-back and
+       a completion write, each malformed descriptor, ``TOO_LONG``, a lost
+       return, ``WKC_SHORT``, a ring disabled under waiting frames, a halt and
+       ``RESTART``, and a gate-wait timeout while the transmitters are in reset,
+       with counters, error records and causes
+     - exists, known failing
+   * - ``top_dma_reset``
+     - a core reset with DMA reads open: every DMA valid and ready low in
+       reset, nothing left open across it, reset values in the first cycle
+       after it, and a new descriptor ring run to completion beside cyclic
+       traffic
+     - exists, known failing
    * - ``top_random``
      - random node counts and tables on both rings, outputs rewritten and
        committed every few cycles, random back-pressure on both AXI ports,
@@ -379,10 +424,10 @@ point is marked covered, the named test reaches it and checks the outcome.
      - models covered, top planned
    * - a table swap with frames in flight
      - ``top_table``
-     - planned
+     - exists, known failing
    * - an acyclic frame that would end inside the guard band
-     - ``top_dma``
-     - planned
+     - ``top_dma_guard``
+     - exists, known failing
    * - full free list
      - ``tag_tracker``; ``top_tags_full``
      - top exists, known failing
@@ -395,7 +440,7 @@ point is marked covered, the named test reaches it and checks the outcome.
      - method covered, RTL planned
    * - R2 table swap at the first build request
      - ``top_table``
-     - planned
+     - exists, known failing
    * - R3 and C4 copy skew against the receive buffers
      - ``top_c4`` (backlog below 64 KiB kept), ``top_rx_full`` (above it,
        dropped and flagged); ``top_break`` for the skew of a real break
@@ -418,8 +463,9 @@ point is marked covered, the named test reaches it and checks the outcome.
      - ``top_r8`` on a one-node ring
      - passes under Verilator on seed 1
    * - R9 acyclic frame longer than every gap
-     - ``top_dma``
-     - planned
+     - ``top_dma_guard`` (one byte too long), ``top_dma_errors`` (longest
+       frame, gate-wait timeout)
+     - exists, known failing
    * - R10 and S6 forwarding through the idle time of S
      - ``top_break``
      - planned

@@ -50,13 +50,20 @@ module bdc_axi_memory_model #(
     longint unsigned   due;
   } burst_t;
 
-  // settings
+  // settings; each burst draws its latency between the two bounds
   int unsigned     ready_percent = 70;
   int unsigned     valid_percent = 80;
   int unsigned     read_latency = 8;
+  int unsigned     read_latency_max = 8;
   int unsigned     write_latency = 4;
+  int unsigned     write_latency_max = 4;
   int unsigned     max_reads = 8;
+  int unsigned     max_writes = 64;
   bit              check_4k = 1'b1;
+
+  // responses of different IDs may overtake each other; within one ID they
+  // stay in order, and the beats of two read bursts never interleave
+  bit              reorder = 1'b0;
 
   // the DMA port's own rules: id 0, full 16-byte INCR beats, at most 16
   // beats and eight bursts each way, no write data ahead of its address, no
@@ -68,11 +75,17 @@ module bdc_axi_memory_model #(
   int unsigned     writes;
   int unsigned     reads;
   int unsigned     most_reads_open;
+  int unsigned     most_writes_open;
+  int unsigned     reordered;
+  int unsigned     reset_cuts;
+  int unsigned     error_responses;
 
   byte unsigned    memory      [longint unsigned];
   longint unsigned error_low   [$];
   longint unsigned error_high  [$];
   logic [1:0]      error_code  [$];
+  bit              error_read  [$];
+  bit              error_write [$];
   bdc_model_random random = new(1, 42);
 
   burst_t          aw_open     [$];
@@ -84,20 +97,36 @@ module bdc_axi_memory_model #(
   burst_t          ar_open     [$];
   longint unsigned cycle;
   int unsigned     read_beat;
+  int              read_current;
 
   function automatic void set_seed(int unsigned seed);
     random = new(seed, 42);
   endfunction
 
-  // bytes in [low, high] answer with code, and writes to them are dropped
-  function automatic void add_error(longint unsigned low, longint unsigned high, logic [1:0] code);
+  // bytes in [low, high] answer with code, and writes to them are dropped;
+  // reads and writes can be chosen apart
+  function automatic void add_error(longint unsigned low, longint unsigned high, logic [1:0] code,
+                                    bit on_read = 1'b1, bit on_write = 1'b1);
     error_low.push_back(low);
     error_high.push_back(high);
     error_code.push_back(code);
+    error_read.push_back(on_read);
+    error_write.push_back(on_write);
   endfunction
 
-  function automatic logic [1:0] code_at(longint unsigned address);
-    foreach (error_low[i]) if (address >= error_low[i] && address <= error_high[i]) return error_code[i];
+  function automatic void clear_errors();
+    error_low.delete();
+    error_high.delete();
+    error_code.delete();
+    error_read.delete();
+    error_write.delete();
+  endfunction
+
+  function automatic logic [1:0] code_at(longint unsigned address, bit write);
+    foreach (error_low[i]) begin
+      if (address >= error_low[i] && address <= error_high[i] && (write ? error_write[i] : error_read[i]))
+        return error_code[i];
+    end
     return AXI_OKAY;
   endfunction
 
@@ -107,6 +136,10 @@ module bdc_axi_memory_model #(
 
   function automatic void poke(longint unsigned address, byte unsigned value);
     memory[address] = value;
+  endfunction
+
+  function automatic int unsigned draw(int unsigned low, int unsigned high);
+    return high > low ? low + random.below(high - low + 1) : low;
   endfunction
 
   // a test that provokes errors on purpose clears report and reads errors
@@ -132,10 +165,20 @@ module bdc_axi_memory_model #(
       protocol_error($sformatf("DMA %s of size %0d, burst %0d, %0d beats", kind, size, burst, len + 1));
   endfunction
 
+  // No transfer may stay open across a reset of the manager. The model
+  // forgets what was open when the reset came and counts it; a write beat,
+  // a response handshake or a valid in reset afterwards is an error.
   always @(posedge clk) begin
     if (check_dma_rules && rst_n === 1'b0 && (awvalid === 1'b1 || wvalid === 1'b1 || arvalid === 1'b1))
       protocol_error("DMA valid high in reset");
   end
+
+  /* verilator lint_off BLKSEQ */
+  always @(negedge rst_n) begin
+    if (aw_open.size() > 0 || w_data.size() > 0 || b_queue.size() > 0 || ar_open.size() > 0 || bvalid || rvalid)
+      reset_cuts++;
+  end
+  /* verilator lint_on BLKSEQ */
 
   function automatic void check_burst(burst_t burst, string kind);
     longint unsigned first;
@@ -148,6 +191,21 @@ module bdc_axi_memory_model #(
     last = axi_beat_address(64'(burst.address), int'(burst.len), int'(burst.size), burst.burst, int'(burst.len));
     if (check_4k && burst.burst == AXI_BURST_INCR && first >> 12 != last >> 12)
       protocol_error($sformatf("%s burst at %h crosses 4 KiB", kind, burst.address));
+  endfunction
+
+  // next response to give from a queue: the oldest due one, or with reorder
+  // set the due head of a randomly chosen ID
+  function automatic int pick(const ref burst_t queue[$]);
+    int heads[$];
+    bit seen[logic [ID_W-1:0]];
+    foreach (queue[i]) begin
+      if (seen.exists(queue[i].id)) continue;
+      seen[queue[i].id] = 1'b1;
+      if (queue[i].due <= cycle) heads.push_back(i);
+    end
+    if (heads.size() == 0) return -1;
+    if (!reorder) return heads[0] == 0 ? 0 : -1;
+    return heads[random.below(heads.size())];
   endfunction
 
   // The queues and counters of the model change in blocking assignments,
@@ -169,6 +227,7 @@ module bdc_axi_memory_model #(
       b_code.delete();
       ar_open.delete();
       read_beat = 0;
+      read_current = -1;
     end else begin
       cycle++;
 
@@ -184,6 +243,8 @@ module bdc_axi_memory_model #(
         check_burst(burst, "write");
         if (check_dma_rules) check_dma("write", awid, awsize, awlen, awburst);
         aw_open.push_back(burst);
+        if (aw_open.size() + b_queue.size() > most_writes_open) most_writes_open = aw_open.size() + b_queue.size();
+        if (check_dma_rules && aw_open.size() + b_queue.size() > 8) protocol_error("more than eight DMA writes outstanding");
       end
       if (wvalid && wready) begin
         if (check_dma_rules && w_data.size() >= beats_announced()) protocol_error("DMA write data ahead of its address");
@@ -198,7 +259,7 @@ module bdc_axi_memory_model #(
         burst.len = arlen;
         burst.size = arsize;
         burst.burst = arburst;
-        burst.due = cycle + 64'(read_latency);
+        burst.due = cycle + 64'(draw(read_latency, read_latency_max));
         check_burst(burst, "read");
         if (check_dma_rules) check_dma("read", arid, arsize, arlen, arburst);
         ar_open.push_back(burst);
@@ -227,56 +288,67 @@ module bdc_axi_memory_model #(
           for (int unsigned lane = 0; lane < Lanes; lane++) begin
             if (!strobe[lane]) continue;
             if (lane < first || lane > last) protocol_error($sformatf("strobe on lane %0d outside the beat", lane));
-            if (code_at(address + 64'(lane)) != AXI_OKAY) code = code_at(address + 64'(lane));
+            if (code_at(address + 64'(lane), 1'b1) != AXI_OKAY) code = code_at(address + 64'(lane), 1'b1);
             else memory[address+64'(lane)] = data[8*lane+:8];
           end
         end
-        burst.due = cycle + 64'(write_latency);
+        burst.due = cycle + 64'(draw(write_latency, write_latency_max));
         b_queue.push_back(burst);
         b_code.push_back(code);
+        if (code != AXI_OKAY) error_responses++;
         writes++;
-        if (check_dma_rules && b_queue.size() > 8) protocol_error("more than eight DMA writes outstanding");
       end
 
-      // write responses in order
+      // write responses
       if (bvalid && bready) bvalid <= 1'b0;
-      if ((!bvalid || bready) && b_queue.size() > 0 && b_queue[0].due <= cycle && random.below(100) < valid_percent) begin
-        burst_t burst;
-        burst = b_queue.pop_front();
-        bid <= burst.id;
-        bresp <= b_code.pop_front();
-        bvalid <= 1'b1;
+      if ((!bvalid || bready) && random.below(100) < valid_percent) begin
+        int chosen;
+        chosen = pick(b_queue);
+        if (chosen >= 0) begin
+          if (chosen != 0) reordered++;
+          bid <= b_queue[chosen].id;
+          bresp <= b_code[chosen];
+          bvalid <= 1'b1;
+          b_queue.delete(chosen);
+          b_code.delete(chosen);
+        end
       end
 
-      // read data in order, one burst at a time
+      // read data, one burst at a time
       if (rvalid && rready) begin
         rvalid <= 1'b0;
         if (rlast) begin
-          void'(ar_open.pop_front());
+          ar_open.delete(read_current);
+          read_current = -1;
           reads++;
           read_beat = 0;
         end else begin
           read_beat++;
         end
       end
-      if ((!rvalid || rready) && ar_open.size() > 0 && ar_open[0].due <= cycle && random.below(100) < valid_percent)
-      begin
+      if ((!rvalid || rready) && (read_current < 0 || read_current >= ar_open.size()) && ar_open.size() > 0) begin
+        read_current = pick(ar_open);
+        if (read_current > 0) reordered++;
+      end
+      if ((!rvalid || rready) && read_current >= 0 && read_current < ar_open.size()
+          && random.below(100) < valid_percent) begin
         burst_t burst;
         longint unsigned address;
         int unsigned first;
         int unsigned last;
         logic [DATA_W-1:0] data;
         logic [1:0] code;
-        burst = ar_open[0];
+        burst = ar_open[read_current];
         axi_beat_lanes(64'(burst.address), int'(burst.len), int'(burst.size), burst.burst, read_beat, Lanes, first, last);
         address = axi_beat_address(64'(burst.address), int'(burst.len), int'(burst.size), burst.burst, read_beat);
         address = address - address % 64'(Lanes);
         data = '0;
         code = AXI_OKAY;
         for (int unsigned lane = first; lane <= last; lane++) begin
-          if (code_at(address + 64'(lane)) != AXI_OKAY) code = code_at(address + 64'(lane));
+          if (code_at(address + 64'(lane), 1'b0) != AXI_OKAY) code = code_at(address + 64'(lane), 1'b0);
           else data[8*lane+:8] = peek(address + 64'(lane));
         end
+        if (code != AXI_OKAY) error_responses++;
         rid <= burst.id;
         rdata <= data;
         rresp <= code;
@@ -284,7 +356,7 @@ module bdc_axi_memory_model #(
         rvalid <= 1'b1;
       end
 
-      awready <= random.below(100) < ready_percent;
+      awready <= aw_open.size() + b_queue.size() < max_writes && random.below(100) < ready_percent;
       wready <= random.below(100) < ready_percent;
       arready <= ar_open.size() < max_reads && random.below(100) < ready_percent;
     end

@@ -2,12 +2,14 @@
 class bdc_ref_model;
 
   bdc_ref_ring         rings         [RINGS];
+  bdc_ref_dma          dma;
   bdc_ref_reg_t        regs          [    $];
   logic         [31:0] value[logic            [15:0]];
   bit                  servo_enabled;
 
   function new();
     foreach (rings[r]) rings[r] = new(r);
+    dma = new();
     define_registers();
     reset();
   endfunction
@@ -115,6 +117,7 @@ class bdc_ref_model;
     value.delete();
     foreach (regs[i]) value[regs[i].address] = regs[i].reset;
     foreach (rings[r]) rings[r].reset();
+    dma.reset();
     servo_enabled = 1'b0;
   endfunction
 
@@ -131,6 +134,10 @@ class bdc_ref_model;
       if (strobe != 4'hF) return RESP_SLVERR;
       return rings[(address>>14)-1].write(address & 16'h3FFF, data);
     end
+    if (address >= 16'h0600 && address < 16'h0700) begin
+      if (strobe != 4'hF) return RESP_SLVERR;
+      return dma.write(address[7:0], data);
+    end
     i = find(address);
     if (i < 0 || strobe != 4'hF || regs[i].access == ACCESS_RO) return RESP_SLVERR;
 
@@ -141,10 +148,6 @@ class bdc_ref_model;
         if (servo_enabled) return RESP_SLVERR;
         if ($signed(data) > 32'sd4_473_924 || $signed(data) < -32'sd4_473_924) return RESP_SLVERR;
       end
-      16'h608: if (data[5:0] != 0 || value[16'h600][0]) return RESP_SLVERR;
-      16'h60C: if (value[16'h600][0]) return RESP_SLVERR;
-      16'h610: if (data[4:0] < 1 || data[4:0] > 16 || value[16'h600][0]) return RESP_SLVERR;
-      16'h614: if (longint'(data[15:0]) >= (longint'(1) << value[16'h610][4:0])) return RESP_SLVERR;
       default: ;
     endcase
 
@@ -167,6 +170,7 @@ class bdc_ref_model;
     if (address >= RING_WINDOW && address < 16'hC000) begin
       return rings[(address>>14)-1].read(address & 16'h3FFF, data, known);
     end
+    if (address >= 16'h0600 && address < 16'h0700) return dma.read(address[7:0], data, known);
     i = find(address);
     if (i < 0) begin
       known = 1'b1;

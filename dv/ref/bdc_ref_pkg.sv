@@ -133,6 +133,7 @@ package bdc_ref_pkg;
   /* verilator lint_off UNUSEDPARAM */
   `include "bdc_ref_frame.svh"
   `include "bdc_ref_ring.svh"
+  `include "bdc_ref_dma.svh"
   `include "bdc_ref_dc.svh"
   `include "bdc_ref_model.svh"
   /* verilator lint_on UNUSEDPARAM */

@@ -27,7 +27,9 @@ class bdc_ref_ring;
   bit                     table_rejected;
   int unsigned            table_reason;
   logic            [31:0] gap_ns;
+  logic            [31:0] pending_gap_ns;
   bit                     table_committed;
+  bit                     copy_due;
 
   // output image: every write, and the front bank the builder reads
   byte unsigned           output_latest                 [IMAGE_BYTES];
@@ -72,7 +74,9 @@ class bdc_ref_ring;
     table_rejected = 1'b0;
     table_reason = 0;
     gap_ns = 32'hFFFF_FFFF;
+    pending_gap_ns = 32'hFFFF_FFFF;
     table_committed = 1'b0;
+    copy_due = 1'b0;
     foreach (output_latest[i]) output_latest[i] = 8'h00;
     foreach (output_front[i]) output_front[i] = 8'h00;
     commit_pending = 1'b0;
@@ -252,15 +256,20 @@ class bdc_ref_ring;
     end
     table_rejected = 1'b0;
     table_reason = 0;
-    gap_ns = compute_gap(shadow());
+    pending_gap_ns = compute_gap(shadow());
     table_committed = 1'b1;
-    if (!running) swap_table();
-    else table_pending = 1'b1;
+    if (!running) begin
+      swap_table();
+    end else begin
+      table_pending = 1'b1;
+      table_busy = 1'b1;
+    end
     return RESP_OKAY;
   endfunction
 
   function void swap_table();
     active = shadow();
+    gap_ns = pending_gap_ns;
     table_pending = 1'b0;
     table_busy = 1'b1;
     for (int unsigned s = 0; s < SLOTS; s++) slots[shadow()][s] = slots[active][s];
@@ -270,6 +279,11 @@ class bdc_ref_ring;
   // busy ends once the old bank is free and copied; its timing is the
   // design's, so the testbench reports it
   function void table_copied();
+    if (copy_due) begin
+      for (int unsigned s = 0; s < SLOTS; s++) slots[shadow()][s] = slots[active][s];
+      for (int unsigned d = 0; d < DESCRIPTORS; d++) descs[shadow()][d] = descs[active][d];
+    end
+    copy_due   = 1'b0;
     table_busy = 1'b0;
   endfunction
 
@@ -481,8 +495,10 @@ class bdc_ref_ring;
     cycle_frames.delete();
     if (n % longint'(slow_multiple) == 0 && table_pending) begin
       active = shadow();
+      gap_ns = pending_gap_ns;
       table_pending = 1'b0;
       table_busy = 1'b1;
+      copy_due = 1'b1;
     end
     if (take_commit && commit_pending) begin
       output_front   = output_latest;

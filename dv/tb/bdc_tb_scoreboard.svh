@@ -103,6 +103,10 @@ function automatic void on_wire(int unsigned r, int unsigned side, bdc_model_fra
   logic [9:0] tag;
   logic [3:0] gen;
   int k;
+  if (!frame.cyclic()) begin
+    dma_on_wire(r, side, frame);
+    return;
+  end
   launch_at = frame.sfd_time - PREAMBLE_TIME;
   launch_system = longint'(launch_at + clock_offset);
   checks++;
@@ -178,6 +182,10 @@ function automatic void on_return(int unsigned r, bdc_model_frame frame);
   logic [3:0] gen;
   int k;
   bdc_ref_frame expected;
+  if (!frame.cyclic()) begin
+    dma_on_return(r, frame);
+    return;
+  end
   get_tag(frame.data, tag, gen);
   k = int'({gen, tag});
   if (hooks[r].changed.exists(k) && hooks[r].changed[k] > 0) begin
@@ -431,7 +439,7 @@ task automatic drain_errors();
       entry.code = record[7:0];
       entry.port = int'(record[9:8]);
       checks++;
-      if (record[12] != record[9] && record[7:0] != 8'h13)
+      if (record[12] != record[9] && !(record[7:0] inside {8'h13, [8'h14 : 8'h17]}))
         fail($sformatf(
              "error record %h names ring %0d and port %0d", record, record[12], record[9:8]));
       entry.tag = record[25:16];

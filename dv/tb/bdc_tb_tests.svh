@@ -25,12 +25,17 @@ task automatic test_register_group(logic [15:0] low, logic [15:0] high);
 endtask
 
 task automatic test_regs();
+  logic [31:0] value;
   reset_all();
+  build_ring(0, 4, 16);
+  build_ring(1, 4, 16);
   wait_ready();
 
   // built groups
   test_register_group(16'h0000, 16'h01FF);
   test_register_group(16'h0400, 16'h05FF);
+  test_interrupt_causes();
+  test_error_log();
 
   // refusals
   reg_write(16'h0000, 32'h0);
@@ -60,12 +65,16 @@ task automatic test_regs();
     ring_write(r, R_LEAD, 32'd5_000);
     ring_write(r, R_CTRL, 32'h1);
     for (logic [15:0] offset = 16'h000; offset <= 16'h03C; offset += 4) ring_check(r, offset);
+    port_statistics_zero(r);
   end
 
-  // table: each rejection reason in turn, then a good commit and its gap
+  // table: each rejection reason in turn, then a good commit and its gap;
+  // every end of a commit raises the ring's table cause
+  reg_write(16'h0400, 32'h0000_0300);
   for (int unsigned r = 0; r < RINGS; r++) begin
     set_slot(r, 0, 0, 0, 1, CLASS_FAST, 1'b0);
     commit_table(r);
+    expect_cause(8 + r, 1'b1, "a rejected commit");
     set_slot(r, 0, 0, 0, 1);
     set_slot(r, 1, 5_000, 1, 1);
     set_slot(r, 2, 4_000, 2, 1);
@@ -85,11 +94,13 @@ task automatic test_regs();
     commit_table(r);
     set_desc(r, 3, CMD_LOG_RD, 32'h0001_0000, 4, 0, 40, 200, 0);
     commit_table(r);
-    set_desc(r, 3, CMD_LOG_WR, 32'h0001_0000, 4, 200, 40, 300, 0);
+    set_desc(r, 3, CMD_LOG_WR, 32'h0001_0000, 3, 200, 40, 300, 0);
     ring_write(r, 16'(int'(R_DESC_WINDOW) + 16 * 4 + 4), 32'h0000_000D);
     ring_write(r, 16'(int'(R_DESC_WINDOW) + 16 * 4 + 4), 32'h0000_000E);
     ring_write(r, 16'(int'(R_DESC_WINDOW) + 16 * 4 + 4), 32'h0000_0020);
+    reg_write(16'h0400, 32'h0000_0300);
     commit_table(r);
+    expect_cause(8 + r, 1'b1, "a good commit");
     for (int unsigned d = 0; d < 5; d++) begin
       for (int unsigned w = 0; w < 4; w++) ring_check(r, 16'(int'(R_DESC_WINDOW) + 16 * d + 4 * w));
     end
@@ -100,27 +111,186 @@ task automatic test_regs();
     ring_write(r, R_NODES, 32'd0);
     ring_write(r, R_CTRL, 32'h1);
     ring_write(r, R_NODES, 32'd4);
+    ring_write(r, R_LEAD, 32'd12_000);
+    ring_write(r, R_TIMEOUT_NORMAL, 32'd100_000);
+    ring_write(r, R_TIMEOUT_BROKEN, 32'd200_000);
   end
 
-  // enable with a good table; settings are then locked
+  // enable with a good table; settings are then locked, and the cycles
+  // that run raise the cycle cause of each ring
   calibrate_time();
+  reg_write(16'h0400, 32'h0000_0003);
   for (int unsigned r = 0; r < RINGS; r++) begin
-    start_ring(r, 200_000);
+    start_ring(r, 40_000);
     ring_write(r, R_ETHERTYPE, 32'h0000_1234);
     ring_write(r, R_NODES, 32'd5);
     ring_write(r, R_GUARD, 32'd2_000);
-    ring_write(r, R_TIMEOUT_NORMAL, 32'd100_000);
+    ring_write(r, R_TIMEOUT_NORMAL, 32'd90_000);
     for (logic [15:0] offset = 16'h000; offset <= 16'h03C; offset += 4) ring_check(r, offset);
-    ring_write(r, R_CTRL, 32'h0);
+  end
+  sync_registers();
+  wait_system(model.rings[0].boundary(4));
+  for (int unsigned r = 0; r < RINGS; r++) ring_write(r, R_CTRL, 32'h0);
+  sync_registers();
+  #150000.0;
+  reg_read(16'h0400, value);
+  check(value[1:0] == 2'b11, $sformatf("IRQ_STATUS %h, cycle causes of both rings expected", value));
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    reg_read(16'(RING_WINDOW * (r + 1) + R_STATUS), value);
+    check(value[1:0] == 2'b00, $sformatf("ring %0d RING_STATUS %h after it drained", r, value));
+    reg_read(16'(RING_WINDOW * (r + 1) + R_INPUT_SWAPS), value);
+    check(value >= 3, $sformatf("ring %0d completed %0d cycles, at least 3 expected", r, value));
   end
 
   // time snapshot never goes backward without a command
   test_time_monotonic(40);
 endtask
 
+// every statistics counter of both ports of ring r reads zero
+task automatic port_statistics_zero(int unsigned r);
+  for (logic [15:0] offset = 16'h100; offset <= 16'h168; offset += 4) begin
+    logic [31:0] value;
+    if (offset > 16'h128 && offset < 16'h140) continue;
+    reg_read(16'(RING_WINDOW * (r + 1) + offset), value);
+    check(value == 0, $sformatf("ring %0d statistics at +%03h read %0d after reset", r, offset, value));
+  end
+endtask
+
+// one interrupt cause: its status bit, the pending bit and the pin
+task automatic expect_cause(int unsigned bit_index, bit expected, string why);
+  logic [31:0] value;
+  sync_registers();
+  reg_read(16'h0400, value);
+  check(value[bit_index] === expected, $sformatf("IRQ_STATUS %h, cause %0d expected %0d after %s",
+                                                value, bit_index, expected, why));
+endtask
+
+// each cause set by IRQ_FORCE whether enabled or not, seen in IRQ_PENDING
+// and on irq only while enabled, and cleared by writing one; reserved bits
+// neither set nor read
+task automatic test_interrupt_causes();
+  logic [31:0] value;
+  reg_write(16'h0404, 32'h0);
+  reg_write(16'h0400, 32'hFFFF_FFFF);
+  sync_registers();
+  for (int unsigned c = 0; c < 21; c++) begin
+    reg_write(16'h0408, 32'h1 << c);
+    sync_registers();
+    reg_read(16'h0400, value);
+    check(value[c] === 1'b1, $sformatf("IRQ_FORCE of cause %0d leaves IRQ_STATUS %h", c, value));
+    reg_read(16'h040C, value);
+    check(value === 32'h0, $sformatf("IRQ_PENDING %h with cause %0d forced and not enabled", value, c));
+    repeat (3) @(posedge clk);
+    check(irq === 1'b0, $sformatf("irq high with cause %0d forced and not enabled", c));
+    reg_write(16'h0404, 32'h1 << c);
+    reg_check(16'h0404);
+    sync_registers();
+    repeat (2) @(posedge clk);
+    check(irq === 1'b1, $sformatf("irq low two cycles after cause %0d was enabled", c));
+    reg_read(16'h040C, value);
+    check(value[c] === 1'b1, $sformatf("IRQ_PENDING %h, cause %0d enabled and set", value, c));
+    reg_write(16'h0400, 32'h1 << c);
+    sync_registers();
+    repeat (2) @(posedge clk);
+    check(irq === 1'b0, $sformatf("irq high two cycles after cause %0d was cleared", c));
+    reg_read(16'h0400, value);
+    check(value[c] === 1'b0, $sformatf("IRQ_STATUS %h after a write of one to cause %0d", value, c));
+    reg_write(16'h0404, 32'h0);
+  end
+  reg_write(16'h0408, 32'hFFE0_0000);
+  sync_registers();
+  reg_read(16'h0400, value);
+  check(value === 32'h0, $sformatf("IRQ_STATUS %h after a force of reserved bits", value));
+  reg_write(16'h0404, 32'hFFFF_FFFF);
+  reg_check(16'h0404);
+  reg_write(16'h0404, 32'h0);
+  sync_registers();
+endtask
+
+// the error log filled by link falls of every port through PORT_ENABLE:
+// 32 records kept in order with their times, two dropped and counted,
+// then pops, an empty pop, the overflow clear and the flush
+task automatic test_error_log();
+  logic [31:0] value;
+  logic [31:0] status;
+  longint last_time;
+  int unsigned ports[$];
+  reg_write(16'h0514, 32'h3);
+  reg_write(16'h0400, 32'hFFFF_FFFF);
+  sync_registers();
+  reg_read(16'h0014, status);
+  check(status[3:0] === 4'hF, $sformatf("BDC_STATUS %h, every link up expected", status));
+  for (int unsigned k = 0; k < 34; k++) begin
+    int unsigned p;
+    p = k % PORTS;
+    reg_write(16'h0010, 32'hF & ~(32'h1 << p));
+    sync_registers();
+    repeat (8) @(posedge clk);
+    reg_read(16'h0014, status);
+    check(status[p] === 1'b0, $sformatf("BDC_STATUS %h with PORT_ENABLE of port %0d clear", status, p));
+    reg_write(16'h0010, 32'hF);
+    sync_registers();
+    repeat (8) @(posedge clk);
+    ports.push_back(p);
+  end
+  reg_read(16'h050C, value);
+  check(value === 32'h0001_0020, $sformatf("ERR_COUNT %h after 34 records, 32 and OVERFLOW expected", value));
+  reg_read(16'h0510, value);
+  check(value === 32'd2, $sformatf("ERR_DROPPED %0d after 34 records into 32 places", value));
+  reg_read(16'h0400, value);
+  check(value[14:12] === 3'b111, $sformatf("IRQ_STATUS %h, LINK, ERROR and ERROR_OVERFLOW expected", value));
+  last_time = -1;
+  for (int unsigned k = 0; k < 32; k++) begin
+    logic [31:0] low;
+    logic [31:0] high;
+    longint at;
+    reg_read(16'h0500, value);
+    reg_read(16'h0504, low);
+    reg_read(16'h0508, high);
+    at = longint'({high, low});
+    check(value[31] === 1'b1 && value[7:0] === 8'h13 && value[9:8] === 2'(ports[k]) && value[25:16] === '0,
+          $sformatf("record %0d reads %h, link down of port %0d expected", k, value, ports[k]));
+    check(at >= last_time && at > 0, $sformatf("record %0d time %0d after %0d", k, at, last_time));
+    last_time = at;
+  end
+  reg_read(16'h0500, value);
+  check(value === 32'h0, $sformatf("ERR_POP of an empty log reads %h", value));
+  reg_read(16'h0504, value);
+  check(value === 32'(last_time), "ERR_TIME changed by a pop of an empty log");
+  reg_read(16'h050C, value);
+  check(value === 32'h0001_0000, $sformatf("ERR_COUNT %h when empty with OVERFLOW", value));
+  reg_write(16'h0514, 32'h1);
+  sync_registers();
+  reg_read(16'h050C, value);
+  check(value === 32'h0, $sformatf("ERR_COUNT %h after CLEAR_OVERFLOW", value));
+  reg_read(16'h0510, value);
+  check(value === 32'h0, $sformatf("ERR_DROPPED %0d after CLEAR_OVERFLOW", value));
+
+  // three more records, then a flush
+  for (int unsigned k = 0; k < 3; k++) begin
+    reg_write(16'h0010, 32'hE);
+    sync_registers();
+    repeat (8) @(posedge clk);
+    reg_write(16'h0010, 32'hF);
+    sync_registers();
+    repeat (8) @(posedge clk);
+  end
+  reg_read(16'h050C, value);
+  check(value === 32'h3, $sformatf("ERR_COUNT %h after three records", value));
+  reg_write(16'h0514, 32'h2);
+  sync_registers();
+  reg_read(16'h050C, value);
+  check(value === 32'h0, $sformatf("ERR_COUNT %h after FLUSH", value));
+  reg_read(16'h0500, value);
+  check(value === 32'h0, $sformatf("ERR_POP %h after FLUSH", value));
+  reg_write(16'h0400, 32'hFFFF_FFFF);
+  sync_registers();
+endtask
+
 // groups whose units are not in every landing, checked against the
 // specification all the same
 task automatic test_regs_unbuilt();
+  logic [31:0] value;
   reset_all();
   wait_ready();
   test_register_group(16'h0200, 16'h03FF);
@@ -131,6 +301,128 @@ task automatic test_regs_unbuilt();
     for (logic [15:0] offset = 16'h100; offset <= 16'h168; offset += 4) ring_check(r, offset);
     ring_check(r, R_DC_NODE_WINDOW);
   end
+
+  // DMA refusals: base alignment, ring size, tail range, and the ring
+  // settings while enabled
+  reg_write(16'h0608, 32'h0000_0020);
+  reg_write(16'h0610, 32'd0);
+  reg_write(16'h0610, 32'd17);
+  reg_write(16'h0610, 32'd3);
+  reg_write(16'h0614, 32'd8);
+  reg_write(16'h0614, 32'd7);
+  reg_write(16'h0610, 32'd3);
+  reg_check(16'h0614);
+  reg_write(16'h0600, 32'h1);
+  reg_write(16'h0608, 32'h0000_0040);
+  reg_write(16'h060C, 32'h1);
+  reg_write(16'h0610, 32'd5);
+  reg_write(16'h0604, 32'h1);
+  reg_write(16'h0600, 32'h2);
+  for (logic [15:0] address = 16'h0600; address <= 16'h0630; address += 4) reg_check(address);
+  reg_check(16'h0634);
+  reg_write(16'h0634, 32'h0);
+
+  // a rate written while the servo is enabled is refused
+  reg_write(16'h0200, 32'h5);
+  reg_write(16'h0124, 32'd100);
+  reg_write(16'h0200, 32'h4);
+  reg_write(16'h0124, 32'd100);
+  reg_check(16'h0124);
+  reg_write(16'h0124, 32'd0);
+
+  // causes raised by the units themselves
+  test_latch_cause();
+  test_dma_causes();
+endtask
+
+// an enabled rising edge on each latch input records its time and raises
+// the latch cause; a second edge while recorded sets MISSED; a write of
+// one clears the record
+task automatic test_latch_cause();
+  logic [31:0] value;
+  calibrate_time();
+  for (int unsigned k = 0; k < PORTS; k++) begin
+    longint edge_ns;
+    longint recorded;
+    logic [31:0] high;
+    reg_write(16'h0400, 32'hFFFF_FFFF);
+    reg_write(16'(16'h380 + 16'h20 * k), 32'h1);
+    sync_registers();
+    edge_ns = system_now();
+    latch_in[k] = 1'b1;
+    repeat (10) @(posedge clk);
+    latch_in[k] = 1'b0;
+    repeat (10) @(posedge clk);
+    reg_read(16'(16'h384 + 16'h20 * k), value);
+    check(value[3:0] === 4'b0001, $sformatf("LATCH_STATUS[%0d] %h after one rising edge", k, value));
+    reg_read(16'(16'h388 + 16'h20 * k), value);
+    reg_read(16'(16'h38C + 16'h20 * k), high);
+    recorded = longint'({high, value});
+    check(recorded >= edge_ns - 20 && recorded <= edge_ns + 40, $sformatf(
+          "LATCH_RISE[%0d] %0d for an edge at about %0d ns", k, recorded, edge_ns));
+    expect_cause(20, 1'b1, $sformatf("an edge on latch input %0d", k));
+    latch_in[k] = 1'b1;
+    repeat (10) @(posedge clk);
+    latch_in[k] = 1'b0;
+    repeat (10) @(posedge clk);
+    reg_read(16'(16'h384 + 16'h20 * k), value);
+    check(value[3:0] === 4'b0101, $sformatf("LATCH_STATUS[%0d] %h after a second rising edge", k, value));
+    reg_write(16'(16'h384 + 16'h20 * k), 32'hF);
+    sync_registers();
+    reg_read(16'(16'h384 + 16'h20 * k), value);
+    check(value[3:0] === 4'b0000, $sformatf("LATCH_STATUS[%0d] %h after its clear", k, value));
+    reg_write(16'(16'h380 + 16'h20 * k), 32'h0);
+  end
+  reg_write(16'h0400, 32'hFFFF_FFFF);
+  sync_registers();
+endtask
+
+// a malformed descriptor with its IRQ flag under HALT_ON_ERROR, the reset
+// setting: DMA_DONE, DMA_ERROR and DMA_HALTED, each on irq when enabled
+task automatic test_dma_causes();
+  logic [31:0] value;
+  longint unsigned entry;
+  entry = 64'h0000_0000_8000_0000;
+  for (int i = 0; i < 64; i++) u_memory.poke(entry + 64'(i), 8'h00);
+  u_memory.poke(entry + 10, 8'h04);
+  u_memory.check_dma_rules = 1'b1;
+  reg_write(16'h0400, 32'hFFFF_FFFF);
+  reg_write(16'h0608, entry[31:0]);
+  reg_write(16'h060C, entry[63:32]);
+  reg_write(16'h0610, 32'd2);
+  reg_write(16'h0600, 32'h3);
+  reg_write(16'h0614, 32'd1);
+  sync_registers();
+  #20000.0;
+  value = {u_memory.peek(entry + 35), u_memory.peek(entry + 34), u_memory.peek(entry + 33),
+           u_memory.peek(entry + 32)};
+  check(value === 32'h0000_002B, $sformatf(
+        "completion word %h of a malformed descriptor, DONE with ERROR and MALFORMED expected", value));
+  reg_read(16'h0400, value);
+  check(value[17:15] === 3'b111, $sformatf("IRQ_STATUS %h, DMA_DONE, DMA_ERROR and DMA_HALTED expected",
+                                           value));
+  reg_read(16'h0624, value);
+  check(value[2:0] === 3'b110, $sformatf("DMA_STATUS %h, halted and idle expected", value));
+  reg_read(16'h0500, value);
+  check(value[31] === 1'b1 && value[7:0] === 8'h15 && value[25:16] === 10'd0, $sformatf(
+        "record %h, malformed descriptor 0 expected", value));
+  reg_read(16'h062C, value);
+  check(value === 32'd1, $sformatf("DMA_FAILED %0d", value));
+  reg_write(16'h0404, 32'h0003_8000);
+  sync_registers();
+  repeat (2) @(posedge clk);
+  check(irq === 1'b1, "irq low with the DMA causes enabled");
+  reg_write(16'h0604, 32'h1);
+  reg_write(16'h0400, 32'h0003_8000);
+  sync_registers();
+  repeat (2) @(posedge clk);
+  check(irq === 1'b0, "irq high after the DMA causes were cleared");
+  reg_read(16'h0624, value);
+  check(value[2:0] === 3'b101, $sformatf("DMA_STATUS %h after RESTART, running and idle expected", value));
+  reg_write(16'h0404, 32'h0);
+  reg_write(16'h0600, 32'h2);
+  sync_registers();
+  check(u_memory.errors == 0, $sformatf("%0d protocol errors at the DMA port", u_memory.errors));
 endtask
 
 // time read through the registers: each snapshot later than the one
@@ -898,6 +1190,7 @@ task automatic test_ref_self();
         "gap of slot 0 alone");
 endtask
 
+`include "bdc_tb_tests_dma.svh"
 `include "bdc_tb_tests_dc.svh"
 
 task automatic run_test(string name);
@@ -922,6 +1215,7 @@ task automatic run_test(string name);
     "random": test_random();
     default: begin
       run_dc_test(name, known);
+      if (!known) run_dma_test(name, known);
       if (!known) fail($sformatf("unknown test %s", name));
     end
   endcase

@@ -29,6 +29,16 @@ $(eval $(call top_test,c2,1000000))
 $(eval $(call top_test,resets,1200000))
 $(eval $(call top_test,random,2000000))
 
+# acyclic DMA and table commit
+DMA_TESTS := dma dma_launch dma_guard dma_errors dma_reset table
+TESTS += $(addprefix top_,$(DMA_TESTS))
+$(eval $(call top_test,dma,1500000))
+$(eval $(call top_test,dma_launch,1000000))
+$(eval $(call top_test,dma_guard,800000))
+$(eval $(call top_test,dma_errors,1500000))
+$(eval $(call top_test,dma_reset,600000))
+$(eval $(call top_test,table,1200000))
+
 top_cyclic_SEEDS := 1 2
 top_random_SEEDS := 1 2 3
 
