@@ -8,7 +8,10 @@ module bdc_dma #(
     parameter type slot_read_t = bdc_pkg::bdc_dma_slot_read_t,
     parameter type word_t = bdc_pkg::bdc_word_t,
     parameter type retire_t = bdc_pkg::bdc_tag_retire_t,
-    parameter type error_t = bdc_pkg::bdc_error_t
+    parameter type error_t = bdc_pkg::bdc_error_t,
+    parameter type map_t = bdc_pkg::bdc_time_map_t,
+    parameter type report_t = bdc_pkg::bdc_launch_report_t,
+    parameter type return_info_t = bdc_pkg::bdc_dc_return_t
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -23,6 +26,14 @@ module bdc_dma #(
     input  ring_ctrl_t                             ring_ctrl         [bdc_pkg::RINGS],
     input  logic           [   bdc_pkg::RINGS-1:0] ring_running,
     input  logic           [                 31:0] ring_gap_ns       [bdc_pkg::RINGS],
+    // time maps and port latencies, for the time stamps
+    input  map_t                                   tx_map,
+    input  map_t                                   rx_map            [bdc_pkg::PORTS],
+    input  logic           [                 23:0] tx_latency        [bdc_pkg::PORTS],
+    input  logic           [                 23:0] rx_latency        [bdc_pkg::PORTS],
+    // launch reports of the muxes, port 2r + c
+    input  logic           [   bdc_pkg::PORTS-1:0] launch_valid,
+    input  report_t                                launch            [bdc_pkg::PORTS],
     // frame at the head of each ring's queue, taken at its release
     output logic           [   bdc_pkg::RINGS-1:0] frame_valid,
     input  logic           [   bdc_pkg::RINGS-1:0] frame_ready,
@@ -39,7 +50,10 @@ module bdc_dma #(
     output logic           [   bdc_pkg::RINGS-1:0] return_ready,
     input  word_t                                  return_word       [bdc_pkg::RINGS],
     input  logic           [  bdc_pkg::TAG_W-1:0]  return_tag        [bdc_pkg::RINGS],
-    input  logic           [    bdc_pkg::NS_W-1:0] return_ingress_ns [bdc_pkg::RINGS],
+    // the copy's arrival port and SFD count are the only fields used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  return_info_t                           return_info       [bdc_pkg::RINGS],
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [   bdc_pkg::RINGS-1:0] retire_valid,
     output logic           [   bdc_pkg::RINGS-1:0] retire_ready,
     input  retire_t                                retire            [bdc_pkg::RINGS],
@@ -159,6 +173,7 @@ module bdc_dma #(
   logic [          Slots-1:0]  slot_ring_q;
   logic [          Slots-1:0]  slot_waiting_q;
   logic [     EntryWidth-1:0]  slot_entry_q    [Slots];
+  logic [          Slots-1:0]  slot_egress_p_q;
   logic [ SlotCountWidth-1:0]  ring_slots      [RINGS];
   logic                        slot_free;
   logic [      DMA_SLOT_W-1:0] free_slot;
@@ -465,7 +480,17 @@ module bdc_dma #(
   logic [      NODE_W-1:0] return_done_hop      [RINGS];
   logic [       WKC_W-1:0] return_done_sum      [RINGS];
   logic [       WKC_W-1:0] return_done_first    [RINGS];
-  logic [        NS_W-1:0] return_done_ingress  [RINGS];
+  logic [       RINGS-1:0] arrival_valid;
+  logic [  DMA_SLOT_W-1:0] arrival_slot         [RINGS];
+  logic [       RINGS-1:0] arrival_port;
+  logic [     COUNT_W-1:0] arrival_count        [RINGS];
+  logic [       RINGS-1:0] egress_valid;
+  logic [  DMA_SLOT_W-1:0] egress_slot          [RINGS];
+  logic [       RINGS-1:0] egress_copy;
+  logic [        NS_W-1:0] egress_ns            [RINGS];
+  logic [       RINGS-1:0] ingress_valid;
+  logic [  DMA_SLOT_W-1:0] ingress_slot         [RINGS];
+  logic [        NS_W-1:0] ingress_ns           [RINGS];
   logic [         TAG_W-1:0] slot_tag           [Slots];
   logic [                10:0] slot_end         [Slots];
 
@@ -491,7 +516,8 @@ module bdc_dma #(
         .in_ready       (return_ready[r]),
         .in_word        (return_word[r]),
         .in_tag         (return_tag[r]),
-        .in_ingress_ns  (return_ingress_ns[r]),
+        .in_port        (return_info[r].port),
+        .in_count       (return_info[r].sfd_count),
         .line_valid     (return_line_valid[r]),
         .line_ready     (return_line_ready[r]),
         .line_address   (return_line_address[r]),
@@ -502,7 +528,53 @@ module bdc_dma #(
         .done_hop       (return_done_hop[r]),
         .done_wkc_sum   (return_done_sum[r]),
         .done_wkc_first (return_done_first[r]),
-        .done_ingress_ns(return_done_ingress[r])
+        .arrival_valid  (arrival_valid[r]),
+        .arrival_slot   (arrival_slot[r]),
+        .arrival_port   (arrival_port[r]),
+        .arrival_count  (arrival_count[r])
+    );
+
+    // time stamps of the ring's frames
+    map_t                ring_rx_map    [COPIES];
+    logic [        23:0] ring_tx_latency[COPIES];
+    logic [        23:0] ring_rx_latency[COPIES];
+    logic [COPIES-1:0]   ring_launch_valid;
+    report_t             ring_launch    [COPIES];
+
+    for (genvar c = 0; c < COPIES; c++) begin : g_port
+      assign ring_rx_map[c] = rx_map[2*r+c];
+      assign ring_tx_latency[c] = tx_latency[2*r+c];
+      assign ring_rx_latency[c] = rx_latency[2*r+c];
+      assign ring_launch_valid[c] = launch_valid[2*r+c];
+      assign ring_launch[c] = launch[2*r+c];
+    end
+
+    bdc_dma_stamp #(
+        .Cfg     (Cfg),
+        .map_t   (map_t),
+        .report_t(report_t)
+    ) u_stamp (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .tx_map       (tx_map),
+        .rx_map       (ring_rx_map),
+        .tx_latency   (ring_tx_latency),
+        .rx_latency   (ring_rx_latency),
+        .waiting      (waiting),
+        .slot_tag     (slot_tag),
+        .launch_valid (ring_launch_valid),
+        .launch       (ring_launch),
+        .arrival_valid(arrival_valid[r]),
+        .arrival_slot (arrival_slot[r]),
+        .arrival_port (arrival_port[r]),
+        .arrival_count(arrival_count[r]),
+        .egress_valid (egress_valid[r]),
+        .egress_slot  (egress_slot[r]),
+        .egress_copy  (egress_copy[r]),
+        .egress_ns    (egress_ns[r]),
+        .ingress_valid(ingress_valid[r]),
+        .ingress_slot (ingress_slot[r]),
+        .ingress_ns   (ingress_ns[r])
     );
   end
 
@@ -747,6 +819,7 @@ module bdc_dma #(
       for (int s = 0; s < Slots; s++) begin
         slot_entry_q[s] <= '0;
       end
+      slot_egress_p_q <= '0;
       slot_busy_q <= '0;
       slot_ring_q <= '0;
       slot_waiting_q <= '0;
@@ -834,14 +907,12 @@ module bdc_dma #(
           hop_q[slot_entry_q[return_done_slot[r]]] <= return_done_hop[r];
           wkc_sum_q[slot_entry_q[return_done_slot[r]]] <= return_done_sum[r];
           wkc_first_q[slot_entry_q[return_done_slot[r]]] <= return_done_first[r];
-          ingress_q[slot_entry_q[return_done_slot[r]]] <= return_done_ingress[r];
           slot_waiting_q[return_done_slot[r]] <= 1'b0;
         end
         if (retire_match[r]) begin
           retired_q[retire_entry[r]] <= 1'b1;
           broken_q[retire_entry[r]] <= retire[r].rec.broken;
           copies_q[retire_entry[r]] <= retire[r].rec.returned;
-          egress_q[retire_entry[r]] <= retire[r].rec.launch_ns;
           if (retire[r].lost || retire[r].rec.returned == '0) begin
             result_q[retire_entry[r]] <= ResultLost;
             slot_busy_q[slot_q[retire_entry[r]]] <= 1'b0;
@@ -861,6 +932,22 @@ module bdc_dma #(
       for (int r = 0; r < RINGS; r++) begin
         if (mailbox_busy_q[r] && result_q[mailbox_entry_q[r]] != ResultNone) begin
           mailbox_busy_q[r] <= 1'b0;
+        end
+      end
+
+      // time stamps; the P copy's launch wins over the S copy's
+      for (int r = 0; r < RINGS; r++) begin
+        if (release_fire[r]) begin
+          slot_egress_p_q[slot_q[queue_head[r]]] <= 1'b0;
+          egress_q[queue_head[r]] <= '0;
+          ingress_q[queue_head[r]] <= '0;
+        end
+        if (egress_valid[r] && (!egress_copy[r] || !slot_egress_p_q[egress_slot[r]])) begin
+          slot_egress_p_q[egress_slot[r]] <= !egress_copy[r];
+          egress_q[slot_entry_q[egress_slot[r]]] <= egress_ns[r];
+        end
+        if (ingress_valid[r]) begin
+          ingress_q[slot_entry_q[ingress_slot[r]]] <= ingress_ns[r];
         end
       end
 

@@ -16,7 +16,9 @@ module bdc_dma_return #(
     output logic                                in_ready,
     input  word_t                               in_word,
     input  logic            [bdc_pkg::TAG_W-1:0] in_tag,
-    input  logic            [ bdc_pkg::NS_W-1:0] in_ingress_ns,
+    // arrival port and SFD count of the copy, with its words
+    input  logic                                in_port,
+    input  logic            [bdc_pkg::COUNT_W-1:0] in_count,
     // lines into the slot memory
     output logic                                line_valid,
     input  logic                                line_ready,
@@ -29,7 +31,11 @@ module bdc_dma_return #(
     output logic            [bdc_pkg::NODE_W-1:0] done_hop,
     output logic            [bdc_pkg::WKC_W-1:0] done_wkc_sum,
     output logic            [bdc_pkg::WKC_W-1:0] done_wkc_first,
-    output logic            [ bdc_pkg::NS_W-1:0] done_ingress_ns
+    // first word of a copy that found its slot
+    output logic                                arrival_valid,
+    output logic            [bdc_pkg::DMA_SLOT_W-1:0] arrival_slot,
+    output logic                                arrival_port,
+    output logic            [bdc_pkg::COUNT_W-1:0] arrival_count
 );
 
   import bdc_pkg::*;
@@ -94,7 +100,6 @@ module bdc_dma_return #(
   logic               have_first_q;
   logic [NODE_W-1:0]  hop_q;
   logic               copy_q;
-  logic [  NS_W-1:0]  ingress_q;
   logic [127:0]       line_q;
   logic               done_pending_q;
   logic [7:0]         window     [12];
@@ -164,11 +169,15 @@ module bdc_dma_return #(
       have_first_q <= 1'b0;
       hop_q <= '0;
       copy_q <= 1'b0;
-      ingress_q <= '0;
+      arrival_valid <= 1'b0;
+      arrival_slot <= '0;
+      arrival_port <= 1'b0;
+      arrival_count <= '0;
       line_q <= '0;
       done_pending_q <= 1'b0;
     end else begin
       done_pending_q <= 1'b0;
+      arrival_valid <= 1'b0;
 
       if (stream_q == STREAM_SKIP) begin
         stream_q <= STREAM_IDLE;
@@ -183,7 +192,10 @@ module bdc_dma_return #(
         hit_q <= match_hit;
         slot_q <= match_slot;
         area_end_q <= 13'(slot_end[match_slot]);
-        ingress_q <= in_ingress_ns;
+        arrival_valid <= match_hit;
+        arrival_slot <= match_slot;
+        arrival_port <= in_port;
+        arrival_count <= in_count;
         parse_q <= PARSE_HEADER;
         word_index_q <= '0;
         start_q <= 13'(DG_AREA_OFFSET);
@@ -286,7 +298,6 @@ module bdc_dma_return #(
   assign done_hop = hop_q;
   assign done_wkc_sum = wkc_sum_q;
   assign done_wkc_first = wkc_first_q;
-  assign done_ingress_ns = ingress_q;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=>

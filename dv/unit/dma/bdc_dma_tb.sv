@@ -107,7 +107,13 @@ module bdc_dma_tb;
   logic    [Rings-1:0] return_ready;
   bdc_word_t           return_word       [Rings];
   logic    [TAG_W-1:0] return_tag        [Rings];
-  logic    [ NS_W-1:0] return_ingress_ns [Rings];
+  bdc_dc_return_t      return_info       [Rings];
+  bdc_time_map_t       tx_map;
+  bdc_time_map_t       rx_map            [Ports];
+  logic    [     23:0] tx_latency        [Ports];
+  logic    [     23:0] rx_latency        [Ports];
+  logic    [Ports-1:0] launch_valid;
+  bdc_launch_report_t  launch            [Ports];
   logic    [Rings-1:0] retire_valid;
   logic    [Rings-1:0] retire_ready;
   bdc_tag_retire_t     retire            [Rings];
@@ -183,6 +189,12 @@ module bdc_dma_tb;
       .ring_ctrl        (ring_ctrl),
       .ring_running     (ring_running),
       .ring_gap_ns      (ring_gap_ns),
+      .tx_map           (tx_map),
+      .rx_map           (rx_map),
+      .tx_latency       (tx_latency),
+      .rx_latency       (rx_latency),
+      .launch_valid     (launch_valid),
+      .launch           (launch),
       .frame_valid      (frame_valid),
       .frame_ready      (frame_ready),
       .frame            (frame),
@@ -196,7 +208,7 @@ module bdc_dma_tb;
       .return_ready     (return_ready),
       .return_word      (return_word),
       .return_tag       (return_tag),
-      .return_ingress_ns(return_ingress_ns),
+      .return_info      (return_info),
       .retire_valid     (retire_valid),
       .retire_ready     (retire_ready),
       .retire           (retire),

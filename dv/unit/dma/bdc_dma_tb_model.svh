@@ -36,6 +36,10 @@ class bdc_dma_tb_desc;
   bit              retired;
   int unsigned     slot;
   int unsigned     run;
+  bit              index_valid = 1'b1;
+  bit              egress_from_p;
+  bit              arrival_port;
+  logic [31:0]     arrival_count;
 endclass
 
 // the datagram walk of a node: datagrams wholly inside the area, up to the

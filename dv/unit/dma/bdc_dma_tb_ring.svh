@@ -62,6 +62,15 @@ function automatic byte_array_t frame_bytes_of(input bdc_dma_tb_desc d, input bi
   return f;
 endfunction
 
+// system time of a count under a map without skew, with the port latency in
+// 1/256 ns added for a launch and taken off for an arrival
+function automatic longint unsigned stamp_of(input bdc_time_map_t map, input logic [31:0] count,
+                                             input logic [23:0] latency, input bit arrival);
+  longint unsigned at;
+  at = map.at.ns + 64'(8 * longint'(int'(count - map.count)));
+  return arrival ? at - ((64'(latency) + 255) >> 8) : at + (64'(latency) >> 8);
+endfunction
+
 task automatic ring_reset_state();
   for (int r = 0; r < Rings; r++) begin
     read_queue[r].delete();
@@ -197,13 +206,46 @@ for (genvar r = 0; r < Rings; r++) begin : g_mux
         slot = d.slot;
         if (d.run == run) begin
           mux_read(r, 2 * r + port_toggle, d, slot);
+          if (d.run == run) begin
+            send_launch(r, port_toggle, d, 1'b1);
+            // now and then the other port sends a copy too, and P's time wins
+            if (chance(30)) send_launch(r, 1 - port_toggle, d, 1'b1);
+            // and a report of a cyclic frame, which names no slot
+            if (chance(20)) begin
+              bdc_dma_tb_desc other;
+              other = new();
+              other.index_valid = 1'b0;
+              other.tag = 5;
+              other.gen = 0;
+              send_launch(r, port_toggle, other, 1'b1);
+            end
+            return_queue[r].push_back(d);
+          end
           port_toggle = 1 - port_toggle;
-          if (d.run == run) return_queue[r].push_back(d);
         end
       end
     end
   end
 end
+
+task automatic send_launch(input int r, input int copy, input bdc_dma_tb_desc d, input bit launched);
+  logic [31:0] count;
+  count = tx_map.count + 32'(random.below(1 << 20));
+  @(negedge clk);
+  launch_valid[2*r+copy] <= 1'b1;
+  launch[2*r+copy] <= '0;
+  launch[2*r+copy].tag <= 10'(d.tag);
+  launch[2*r+copy].gen <= 4'(d.gen);
+  launch[2*r+copy].copy <= 1'(copy);
+  launch[2*r+copy].launched <= launched;
+  launch[2*r+copy].sfd_count <= count;
+  @(negedge clk);
+  launch_valid[2*r+copy] <= 1'b0;
+  if (launched && d.index_valid && (copy == 0 || !d.egress_from_p)) begin
+    d.egress = stamp_of(tx_map, count, tx_latency[2*r+copy], 1'b0);
+    d.egress_from_p = copy == 0;
+  end
+endtask
 
 // return processor and tracker: the frame returns, or retires lost
 task automatic send_retire(input int r, input bdc_dma_tb_desc d, input bit lost, input bit stale);
@@ -225,7 +267,7 @@ task automatic send_retire(input int r, input bdc_dma_tb_desc d, input bit lost,
 endtask
 
 task automatic send_return(input int r, input byte_array_t f, input int unsigned tag,
-                           input longint unsigned ingress);
+                           input bit port, input logic [31:0] count);
   int words;
   words = (f.size() + 3) / 4;
   @(negedge clk);
@@ -236,7 +278,9 @@ task automatic send_return(input int r, input byte_array_t f, input int unsigned
     end
     return_valid[r] <= 1'b1;
     return_tag[r] <= 10'(tag);
-    return_ingress_ns[r] <= ingress;
+    return_info[r] <= '0;
+    return_info[r].port <= port;
+    return_info[r].sfd_count <= count;
     return_word[r] <= '0;
     return_word[r].sof <= w == 0;
     return_word[r].eof <= w == words - 1;
@@ -258,7 +302,11 @@ for (genvar r = 0; r < Rings; r++) begin : g_return
     retire[r] = '0;
     return_word[r] = '0;
     return_tag[r] = '0;
-    return_ingress_ns[r] = '0;
+    return_info[r] = '0;
+    launch_valid[2*r] = 1'b0;
+    launch_valid[2*r+1] = 1'b0;
+    launch[2*r] = '0;
+    launch[2*r+1] = '0;
     forever begin
       @(posedge clk);
       if (return_queue[r].size() > 0 && rst_n) begin
@@ -266,11 +314,14 @@ for (genvar r = 0; r < Rings; r++) begin : g_return
         int slot;
         d = return_queue[r].pop_front();
         slot = d.slot;
-        repeat (random.below(200)) @(posedge clk);
+        // a copy comes back a microsecond or more after its launch
+        repeat (500 + random.below(200)) @(posedge clk);
         if (d.run != run) continue;
         d.broken = chance(20);
-        d.egress = {random.below(1 << 30), random.below(1 << 30)};
-        d.ingress = {random.below(1 << 30), random.below(1 << 30)};
+        d.arrival_port = random.below(2);
+        d.arrival_count = rx_map[2*r+d.arrival_port].count + 32'(random.below(1 << 20));
+        d.ingress = stamp_of(rx_map[2*r+d.arrival_port], d.arrival_count,
+                             rx_latency[2*r+d.arrival_port], 1'b1);
         d.copies = chance(80) ? 2'b01 : 2'b11;
         // a retirement of an older generation names no frame and is ignored
         if (chance(5)) send_retire(r, d, 1'b1, 1'b1);
@@ -279,7 +330,7 @@ for (genvar r = 0; r < Rings; r++) begin : g_return
           byte_array_t junk;
           junk = {};
           repeat (60 + random.below(40)) junk.push_back(byte'(random.below(256)));
-          send_return(r, junk, 1000, 0);
+          send_return(r, junk, 1000, 0, 0);
           stray_returns++;
         end
         if (chance(lost_percent)) begin
@@ -296,7 +347,7 @@ for (genvar r = 0; r < Rings; r++) begin : g_return
           f = frame_bytes_of(d, 1'b1);
           retire_first = chance(30);
           if (retire_first) send_retire(r, d, 1'b0, 1'b0);
-          send_return(r, f, d.tag, d.ingress);
+          send_return(r, f, d.tag, d.arrival_port, d.arrival_count);
           if (!retire_first) send_retire(r, d, 1'b0, 1'b0);
           frames_returned++;
         end

@@ -338,6 +338,18 @@ initial begin
   u_memory.check_dma_rules = 1'b1;
   u_memory.read_latency = 20;
   u_memory.write_latency = 8;
+  tx_map = '0;
+  tx_map.valid = 1'b1;
+  tx_map.count = 32'(random.below(1 << 30));
+  tx_map.at.ns = 64'h0000_0031_0000_0000 + 64'(random.below(1 << 30));
+  for (int p = 0; p < Ports; p++) begin
+    rx_map[p] = '0;
+    rx_map[p].valid = 1'b1;
+    rx_map[p].count = 32'(random.below(1 << 30));
+    rx_map[p].at.ns = 64'h0000_0032_0000_0000 + 64'(random.below(1 << 30));
+    tx_latency[p] = 24'(random.below(1 << 16));
+    rx_latency[p] = 24'(random.below(1 << 16));
+  end
   for (int r = 0; r < Rings; r++) begin
     ring_ctrl[r] = '0;
     ring_ctrl[r].destination_mac = {32'h0201_0203, 16'(r)};
