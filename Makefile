@@ -98,7 +98,7 @@ endef
 
 # lint
 LINT_RESULTS := $(foreach name,$(LINT_NAMES),$(BUILD)/lint/$(name).verilator.result \
-  $(BUILD)/lint/$(name).slang.result)
+  $(BUILD)/lint/$(name).slang.result) $(BUILD)/lint/regs_header.result
 
 lint:
 	@mkdir -p $(BUILD)/lint
@@ -113,6 +113,13 @@ $(BUILD)/lint/%.verilator.result: FORCE
 	if [ $$rc -eq 0 ] && ! grep -Eq '^%(Warning|Error)' $$log; then status=pass; \
 	else status=fail; cat $$log; fi; \
 	echo "$$status lint-verilator-$*" > $@
+
+# the register header against the register map of "Interface"
+$(BUILD)/lint/regs_header.result: FORCE
+	@log=$(BUILD)/lint/regs_header.log; \
+	$(PYTHON) sw/bdc_regs_check.py > $$log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ]; then status=pass; else status=fail; cat $$log; fi; \
+	echo "$$status lint-regs-header" > $@
 
 $(BUILD)/lint/%.slang.result: FORCE
 	@log=$(BUILD)/lint/$*.slang.log; \
@@ -138,7 +145,9 @@ $(BUILD)/elab/%.result: FORCE
 	echo "$$status elab-$*" > $@
 
 # tests, one result per test, simulator and seed: <test>.<simulator>.<seed>
-TEST_RESULTS := $(foreach test,$(SELECTED_TESTS),$(foreach sim,$(SIMS),\
+# a test may run under fewer simulators: <test>_SIMS, with its reason beside it
+sims_of = $(filter $(or $($(1)_SIMS),$(SIMS)),$(SIMS))
+TEST_RESULTS := $(foreach test,$(SELECTED_TESTS),$(foreach sim,$(call sims_of,$(test)),\
   $(foreach seed,$($(test)_SEEDS),$(BUILD)/test/$(test).$(sim).$(seed).result)))
 test_of = $(word 1,$(subst ., ,$(1)))
 sim_of = $(word 2,$(subst ., ,$(1)))

@@ -14,7 +14,7 @@ class bdc_node_model;
   local logic [7:0]     bad_frames;
   local logic [7:0]     cut_frames;
   local logic [7:0]     busy_frames;
-  local real            busy_until;
+  local real            busy_until     [2];
   local real            transmit_until [2];
   local real            integral;
   local bit             have_sample;
@@ -39,7 +39,8 @@ class bdc_node_model;
     bad_frames = '0;
     cut_frames = '0;
     busy_frames = '0;
-    busy_until = -1.0;
+    busy_until[0] = -1.0;
+    busy_until[1] = -1.0;
     transmit_until[0] = -1.0;
     transmit_until[1] = -1.0;
   endfunction
@@ -301,18 +302,21 @@ class bdc_node_model;
                      int visit_index);
     bdc_node_update update;
     bit fieldbus;
+    int path;
     longint stamp;
     int unsigned area_end;
     int unsigned offset;
     logic [15:0] hop_in;
 
     settle(arrival);
+    // each direction has its own processing logic, chosen by the copy bit
     if (processing) begin
-      if (processing_at < busy_until) begin
+      path = int'(frame.tag_word()[14]);
+      if (processing_at < busy_until[path]) begin
         if (busy_frames != 8'hFF) busy_frames++;
         return 1'b0;
       end
-      busy_until = processing_at + GMII_PERIOD * frame.wire_bytes();
+      busy_until[path] = processing_at + GMII_PERIOD * frame.wire_bytes();
     end
     if (frame.cut_visit >= 0 && visit_index >= frame.cut_visit) begin
       if (visit_index == frame.cut_visit) begin

@@ -100,13 +100,15 @@ package bdc_ref_pkg;
     bit          length_error;
     bit          wkc_short;
     int unsigned hop;
+    bit          overtaken;
   } bdc_ref_status_t;
 
   function automatic logic [31:0] status_word(bdc_ref_status_t status);
     logic [8:0] hop;
     hop = status.hop > 511 ? 9'd511 : 9'(status.hop);
     return {
-      16'h0,
+      15'h0,
+      status.overtaken,
       hop,
       status.wkc_short,
       status.length_error,
@@ -133,6 +135,7 @@ package bdc_ref_pkg;
   /* verilator lint_off UNUSEDPARAM */
   `include "bdc_ref_frame.svh"
   `include "bdc_ref_ring.svh"
+  `include "bdc_ref_red.svh"
   `include "bdc_ref_dma.svh"
   `include "bdc_ref_dc.svh"
   `include "bdc_ref_model.svh"

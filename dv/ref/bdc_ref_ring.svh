@@ -614,7 +614,7 @@ class bdc_ref_ring;
         bytes_t inputs;
         logic [15:0] wkc;
         desc = frame.descs[k];
-        if (frame.status.returned_s || frame.status.returned_p) begin
+        if ((frame.status.returned_s || frame.status.returned_p) && !frame.status.lost) begin
           inputs = back.input_data(k);
           wkc = back.wkc(k);
         end else begin

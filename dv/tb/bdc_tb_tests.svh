@@ -1190,6 +1190,7 @@ task automatic test_ref_self();
         "gap of slot 0 alone");
 endtask
 
+`include "bdc_tb_tests_red.svh"
 `include "bdc_tb_tests_dma.svh"
 `include "bdc_tb_tests_dc.svh"
 
@@ -1214,7 +1215,8 @@ task automatic run_test(string name);
     "resets": test_resets();
     "random": test_random();
     default: begin
-      run_dc_test(name, known);
+      run_red_test(name, known);
+      if (!known) run_dc_test(name, known);
       if (!known) run_dma_test(name, known);
       if (!known) fail($sformatf("unknown test %s", name));
     end

@@ -39,6 +39,32 @@ $(eval $(call top_test,dma_errors,1500000))
 $(eval $(call top_test,dma_reset,600000))
 $(eval $(call top_test,table,1200000))
 
+# redundancy: breaks, forwarding and healing
+RED_TESTS := break_first break_last break_middle break_frame break_sweep break_flap break_second break_commit r10 c1 c5 c6
+TESTS += $(addprefix top_,$(RED_TESTS))
+$(eval $(call top_test,break_first,4000000))
+$(eval $(call top_test,break_last,4000000))
+$(eval $(call top_test,break_middle,4000000))
+$(eval $(call top_test,break_frame,4000000))
+$(eval $(call top_test,break_sweep,20000000))
+$(eval $(call top_test,break_flap,14000000))
+$(eval $(call top_test,break_second,14000000))
+$(eval $(call top_test,break_commit,2000000))
+$(eval $(call top_test,r10,2500000))
+$(eval $(call top_test,c1,2500000))
+$(eval $(call top_test,c5,2500000))
+$(eval $(call top_test,c6,14000000))
+
+# acyclic DMA and table commit
+DMA_TESTS := dma dma_launch dma_guard dma_errors dma_reset table
+TESTS += $(addprefix top_,$(DMA_TESTS))
+$(eval $(call top_test,dma,1500000))
+$(eval $(call top_test,dma_launch,1000000))
+$(eval $(call top_test,dma_guard,800000))
+$(eval $(call top_test,dma_errors,1500000))
+$(eval $(call top_test,dma_reset,600000))
+$(eval $(call top_test,table,1200000))
+
 top_cyclic_SEEDS := 1 2
 top_random_SEEDS := 1 2 3
 

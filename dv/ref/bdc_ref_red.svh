@@ -1,0 +1,190 @@
+// the copies of one frame in broken, reversed and normal mode, and the
+// outcome that "Interface" (Merging copies, Frame status word) gives them
+class bdc_ref_copies;
+
+  bdc_ref_frame    frame;
+  int unsigned     nodes;
+
+  // copies on the wire, indexed by side (0 for P, 1 for S)
+  bit              sent           [2];
+  real             sent_at        [2];
+  logic [3:0]      gen;
+  logic [9:0]      tag;
+
+  // returns taken by the block, in their software view
+  bdc_model_frame  accepted       [2];
+  bdc_model_frame  whole;
+  int              whole_side;
+  bdc_model_frame  caught;
+  int              caught_side;
+  real             caught_at;
+  bit              forwardable;
+  bdc_model_frame  forwarded;
+  real             forwarded_at;
+  bdc_model_frame  forward_return;
+  bit              damaged        [2];
+
+  function new(bdc_ref_frame predicted, int unsigned node_count);
+    frame = predicted;
+    nodes = node_count;
+    sent = '{1'b0, 1'b0};
+    sent_at = '{0.0, 0.0};
+    damaged = '{1'b0, 1'b0};
+    whole_side = -1;
+    caught_side = -1;
+  endfunction
+
+  function int unsigned copy_count();
+    return int'(sent[0]) + int'(sent[1]);
+  endfunction
+
+  // the launch side of a copy bit; a copy is launched on the side it names
+  static function int side_of_copy(bdc_model_frame copy);
+    logic [15:0] word;
+    word = copy.tag_word();
+    return int'(word[14]);
+  endfunction
+
+  // expected bytes of the copy sent on a side
+  function void expected_copy(int side, ref byte unsigned data[$]);
+    data = frame.data;
+    data[TAG_OFFSET+1][6] = side[0];
+  endfunction
+
+  // a return from the ring on a side; true once the frame is complete
+  function bit take_return(int side, bdc_model_frame copy);
+    int launch_side;
+    if (complete()) return 1'b0;
+    if (copy.forwarded()) begin
+      if (forwarded != null && forward_return == null) forward_return = copy;
+      return complete();
+    end
+    if (int'(copy.hop()) == int'(nodes)) begin
+      whole = copy;
+      whole_side = side;
+      return 1'b1;
+    end
+    launch_side = side_of_copy(copy);
+    if (launch_side == side && !sent[1-side] && forwardable && caught == null) begin
+      caught = copy;
+      caught_side = side;
+      caught_at = $realtime;
+      return 1'b0;
+    end
+    if (accepted[side] == null) accepted[side] = copy;
+    return complete();
+  endfunction
+
+  function bit complete();
+    if (whole != null || forward_return != null) return 1'b1;
+    if (caught != null) return 1'b0;
+    if (copy_count() == 0) return 1'b0;
+    for (int side = 0; side < 2; side++) if (sent[side] && accepted[side] == null) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // outcome once complete, or at the last deadline with a copy missing
+  function void finish();
+    bdc_model_frame result;
+    bit position_fault;
+    frame.retired = 1'b1;
+    frame.status  = '{default: 0};
+    frame.seen    = copy_count() > 0;
+    if (copy_count() == 0) begin
+      frame.status.not_launched = 1'b1;
+      return;
+    end
+    position_fault = 1'b0;
+    if (whole != null) begin
+      result = whole;
+      frame.status.returned_p = whole_side == 0;
+      frame.status.returned_s = whole_side == 1;
+    end else if (forward_return != null) begin
+      result = forward_return;
+      frame.status.returned_p = caught_side == 1;
+      frame.status.returned_s = caught_side == 0;
+      frame.status.overtaken = 1'b1;
+    end else begin
+      frame.status.returned_p = accepted[0] != null;
+      frame.status.returned_s = accepted[1] != null;
+      if (!complete()) begin
+        frame.status.lost = 1'b1;
+        frame.status.hop  = accepted[0] != null ? int'(accepted[0].hop()) :
+                            accepted[1] != null ? int'(accepted[1].hop()) : 0;
+        return;
+      end
+      if (accepted[0] != null && accepted[1] != null) begin
+        result = merge(accepted[0], accepted[1], position_fault);
+        frame.status.merged = 1'b1;
+      end else begin
+        result = accepted[0] != null ? accepted[0] : accepted[1];
+      end
+    end
+    frame.status.hop = int'(result.hop());
+    frame.status.length_error = position_fault;
+    frame.returned = result.data;
+    foreach (frame.descs[k]) begin
+      if (result.wkc(k) < frame.descs[k].expected_wkc) frame.status.wkc_short = 1'b1;
+    end
+  endfunction
+
+  // two partial copies by datagram: a zero WKC takes nothing, a first WKC
+  // of zero takes the second copy, both nonzero OR the inputs; the WKCs and
+  // hop counts are summed
+  function bdc_model_frame merge(bdc_model_frame first, bdc_model_frame second, ref bit position_fault);
+    bdc_model_frame result;
+    result = first.copy();
+    foreach (frame.descs[k]) begin
+      int offset;
+      int other;
+      int unsigned out_len;
+      int unsigned in_len;
+      logic [15:0] wkc_first;
+      logic [15:0] wkc_second;
+      offset = result.datagram_offset(k);
+      other = second.datagram_offset(k);
+      if (offset < 0 || other < 0) continue;
+      out_len = bdc_model_frame::field_length(result.get16(offset + 6));
+      in_len = bdc_model_frame::field_length(result.get16(offset + 8));
+      wkc_first = first.wkc(k);
+      wkc_second = second.wkc(k);
+      for (int unsigned i = 0; i < in_len; i++) begin
+        int unsigned at;
+        at = offset + DG_HEADER_BYTES + out_len + i;
+        if (wkc_second == 0) continue;
+        if (wkc_first == 0) result.data[at] = second.data[other+DG_HEADER_BYTES+out_len+i];
+        else result.data[at] |= second.data[other+DG_HEADER_BYTES+out_len+i];
+      end
+      result.put16(offset + DG_HEADER_BYTES + out_len + in_len, wkc_first + wkc_second);
+      if (wkc_first != 0 && wkc_second != 0
+          && frame.descs[k].command inside {CMD_POS_RD, CMD_POS_WR, CMD_POS_RW})
+        position_fault = 1'b1;
+    end
+    result.put16(HOP_OFFSET, first.hop() + second.hop());
+    return result;
+  endfunction
+
+endclass
+
+// a frame without the datagrams that the block placed ahead of the
+// software's in the system frame; their layout is the block's own
+function automatic bdc_model_frame software_view(bdc_model_frame copy, int unsigned datagrams);
+  bdc_model_frame view;
+  int count;
+  int first;
+  int unsigned area_end;
+  logic [15:0] area;
+  count = copy.datagram_count();
+  if (count <= int'(datagrams)) return copy;
+  first = copy.datagram_offset(count - datagrams);
+  area_end = DG_AREA_OFFSET + copy.area_length();
+  view = copy.copy();
+  view.data = {};
+  for (int unsigned i = 0; i < DG_AREA_OFFSET; i++) view.data.push_back(copy.data[i]);
+  for (int unsigned i = first; i < area_end; i++) view.data.push_back(copy.data[i]);
+  while (view.data.size() < MIN_FRAME_BYTES) view.data.push_back(8'h00);
+  area = copy.get16(AREA_OFFSET);
+  area[10:0] = 11'(area_end - first);
+  view.put16(AREA_OFFSET, area);
+  return view;
+endfunction

@@ -1,0 +1,1302 @@
+// cable redundancy at the top level: breaks, broken mode, forwarding,
+// position and healing, every copy checked against the reference model
+
+localparam logic [15:0] R_RED_CTRL = 16'h080;
+localparam logic [15:0] R_RED_STATUS = 16'h084;
+localparam logic [15:0] R_RED_EVENTS = 16'h088;
+localparam logic [15:0] R_RED_BREAKS = 16'h08C;
+localparam logic [15:0] R_RED_HEALS = 16'h090;
+
+typedef enum int {
+  EXPECT_NORMAL,
+  EXPECT_BROKEN,
+  EXPECT_REVERSED
+} red_mode_e;
+
+typedef struct {
+  real       from;
+  red_mode_e mode;
+} red_step_t;
+
+typedef struct {
+  real from;
+  real upto;
+} red_window_t;
+
+typedef struct {
+  real         at;
+  logic [31:0] value;
+} red_reading_t;
+
+typedef struct {
+  real             at;
+  longint          system_at;
+  int unsigned     segment;
+  longint unsigned cycle;
+  real             healed_at;
+  longint unsigned heal_cycle;
+} red_break_t;
+
+// scoreboard state of each ring in the redundancy tests
+bdc_ref_copies   red_records      [RINGS][int];
+bdc_ref_copies   red_recent       [RINGS][$];
+bdc_ref_copies   red_open         [RINGS][$];
+red_step_t       red_steps        [RINGS][$];
+red_window_t     red_windows      [RINGS][$];
+red_reading_t    red_readings     [RINGS][$];
+red_break_t      red_breaks       [RINGS][$];
+bit              block_closed     [RINGS][2];
+bit              red_broken_once  [RINGS];
+int unsigned     red_slots        [RINGS];
+int unsigned     red_forwarded    [RINGS];
+int unsigned     red_dual         [RINGS];
+int unsigned     red_acyclic      [RINGS];
+int unsigned     red_mode_errors  [RINGS];
+real             red_detect_bound [RINGS];
+
+// per completed cycle, from the block's status words
+bit              cycle_seen       [RINGS][longint unsigned];
+bit              cycle_flagged    [RINGS][longint unsigned];
+bit              cycle_matched    [RINGS][longint unsigned];
+int unsigned     cycle_passed_good[RINGS][longint unsigned];
+
+function automatic int red_key(logic [3:0] gen, logic [9:0] tag);
+  return int'({gen, tag});
+endfunction
+
+function automatic bit status_good(logic [31:0] word);
+  return (word[0] || word[1]) && !word[2] && !word[3] && !word[5] && !word[6];
+endfunction
+
+// mode expected of a launch at a given instant
+function automatic bit red_any(int unsigned r, real at);
+  foreach (red_windows[r][i]) if (at >= red_windows[r][i].from && at <= red_windows[r][i].upto) return 1'b1;
+  return 1'b0;
+endfunction
+
+function automatic red_mode_e red_mode_at(int unsigned r, real at);
+  red_mode_e mode;
+  real latest;
+  mode = EXPECT_NORMAL;
+  latest = -1.0;
+  foreach (red_steps[r][i]) begin
+    if (red_steps[r][i].from <= at && red_steps[r][i].from >= latest) begin
+      mode = red_steps[r][i].mode;
+      latest = red_steps[r][i].from;
+    end
+  end
+  return mode;
+endfunction
+
+function automatic void red_expect(int unsigned r, real from, real upto, red_mode_e after);
+  red_windows[r].push_back('{from, upto});
+  red_steps[r].push_back('{upto, after});
+endfunction
+
+function automatic bit port_usable(int unsigned r, int side);
+  return phy_link[2*r+side] === 1'b1 && !block_closed[r][side];
+endfunction
+
+// copies of a launch against the mode of the ring at its decision point
+function automatic void red_check_mode(int unsigned r, bdc_ref_copies record);
+  int unsigned mask;
+  int unsigned wanted;
+  real at;
+  at = sim_of(record.frame.launch_ns) - 256.0;
+  mask = {30'd0, record.sent[1], record.sent[0]};
+  if (red_any(r, at)) return;
+  case (red_mode_at(r, at))
+    EXPECT_NORMAL: wanted = 1;
+    EXPECT_REVERSED: wanted = 2;
+    default: wanted = {30'd0, port_usable(r, 1), port_usable(r, 0)};
+  endcase
+  checks++;
+  if (mask != wanted) begin
+    red_mode_errors[r]++;
+    fail($sformatf("%s: copies %b sent, %b expected in %s mode", record.frame.describe(), mask, wanted,
+                   red_mode_at(r, at).name()));
+  end
+endfunction
+
+// a copy on the wire of P (side 0) or S (side 1)
+function automatic void red_on_wire(int unsigned r, int side, bdc_model_frame frame);
+  real launch_at;
+  longint launch_system;
+  logic [9:0] tag;
+  logic [3:0] gen;
+  int key;
+  int found;
+  bdc_ref_copies record;
+  bdc_model_frame view;
+  byte unsigned expected[$];
+  string difference;
+  launch_at = frame.sfd_time - PREAMBLE_TIME;
+  launch_system = longint'(launch_at + clock_offset);
+  checks++;
+  if (frame.data.size() <= DG_AREA_OFFSET) begin
+    fail($sformatf("ring %0d side %0d: frame of %0d bytes at %0d ns", r, side, frame.data.size(), launch_system));
+    return;
+  end
+  get_tag(frame.data, tag, gen);
+  key = red_key(gen, tag);
+
+  // a caught frame sent on out of the other port
+  if (frame.forwarded()) begin
+    if (!red_records[r].exists(key) || red_records[r][key].caught == null) begin
+      fail($sformatf("ring %0d: forwarded frame with tag %0d generation %0d on side %0d was never caught", r, tag,
+                     gen, side));
+      return;
+    end
+    record = red_records[r][key];
+    view = software_view(frame, record.frame.descs.size());
+    check(side == 1 - record.caught_side, $sformatf("%s: forwarded out of the side it was caught on",
+                                                    record.frame.describe()));
+    record.forwarded = view;
+    record.forwarded_at = $realtime;
+    expected = record.caught.data;
+    expected[AREA_OFFSET+1][6] = 1'b1;
+    if (view.data.size() != expected.size()) begin
+      fail($sformatf("%s: forwarded copy of %0d bytes, expected %0d", record.frame.describe(), view.data.size(),
+                     expected.size()));
+    end else begin
+      foreach (expected[i]) begin
+        if (view.data[i] != expected[i]) begin
+          fail($sformatf("%s: forwarded copy byte %0d is %02h, expected %02h", record.frame.describe(), i,
+                         view.data[i], expected[i]));
+          break;
+        end
+      end
+    end
+    red_forwarded[r]++;
+    return;
+  end
+
+  // frames of the DC engine and the DMA are theirs to check
+  if (!frame.cyclic()) begin
+    red_acyclic[r]++;
+    return;
+  end
+
+  // second copy of a launch in both ports' slot
+  found = -1;
+  foreach (red_recent[r][i]) begin
+    longint distance;
+    distance = red_recent[r][i].frame.launch_ns - launch_system;
+    if (distance < 0) distance = -distance;
+    if (distance <= 16 && !red_recent[r][i].sent[side]) begin
+      found = i;
+      break;
+    end
+  end
+  if (found >= 0) begin
+    record = red_recent[r][found];
+    check(record.tag == tag && record.gen == gen, $sformatf(
+          "%s: the copies carry tags %0d/%0d and %0d/%0d", record.frame.describe(), record.tag, record.gen, tag, gen));
+    red_dual[r]++;
+  end else begin
+    foreach (pending_frames[r][i]) begin
+      longint distance;
+      distance = pending_frames[r][i].launch_ns - launch_system;
+      if (distance < 0) distance = -distance;
+      if (distance <= 16) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("ring %0d: unexpected frame on side %0d at %0d ns, %0d bytes", r, side, launch_system,
+                     frame.data.size()));
+      return;
+    end
+    record = new(pending_frames[r][found], node_count(r));
+    pending_frames[r].delete(found);
+    if (red_records[r].exists(key) && !red_records[r][key].frame.retired)
+      fail($sformatf("%s: tag %0d generation %0d reused while in flight", record.frame.describe(), tag, gen));
+    record.tag = tag;
+    record.gen = gen;
+    record.frame.tag = tag;
+    record.frame.gen = gen;
+    record.frame.seen = 1'b1;
+    red_records[r][key] = record;
+    red_recent[r].push_back(record);
+    red_open[r].push_back(record);
+    launch_offsets.push_back(launch_at - real'(record.frame.launch_ns));
+    frames_seen[r]++;
+  end
+  record.sent[side] = 1'b1;
+  record.sent_at[side] = $realtime;
+  view = software_view(frame, record.frame.descs.size());
+  record.expected_copy(side, expected);
+  difference = record.frame.compare(view.data);
+  if (difference == "") begin
+    if (view.data[TAG_OFFSET+1][6] != side[0]) difference = $sformatf("copy bit %0d", view.data[TAG_OFFSET+1][6]);
+  end
+  if (difference != "") fail($sformatf("%s side %0d: %s", record.frame.describe(), side, difference));
+endfunction
+
+// a copy delivered to the block on a side
+function automatic void red_on_return(int unsigned r, int side, bdc_model_frame frame);
+  logic [9:0] tag;
+  logic [3:0] gen;
+  int key;
+  bdc_ref_copies record;
+  bdc_model_frame view;
+  if (frame.data.size() <= DG_AREA_OFFSET || !frame.cyclic() && !frame.forwarded()) return;
+  get_tag(frame.data, tag, gen);
+  key = red_key(gen, tag);
+  if (!red_records[r].exists(key)) begin
+    fail($sformatf("ring %0d: a return on side %0d with tag %0d generation %0d matches no launch", r, side, tag,
+                   gen));
+    return;
+  end
+  record = red_records[r][key];
+  if (frame.cut_len >= 0 || frame.damaged || frame.inject != INJECT_NONE) begin
+    record.damaged[side] = 1'b1;
+    return;
+  end
+  if (record.frame.retired) return;
+  view = software_view(frame, record.frame.descs.size());
+  record.forwardable = port_usable(r, 1 - side);
+  if (record.take_return(side, view)) red_retire(r, record);
+endfunction
+
+function automatic void red_retire(int unsigned r, bdc_ref_copies record);
+  record.finish();
+  if (record.frame.status.lost) frames_lost[r]++;
+  else if (record.frame.status.not_launched) frames_missing[r]++;
+  else frames_returned[r]++;
+endfunction
+
+// the last deadline that "Architecture" (Deadlines) can give a frame
+function automatic real red_deadline(int unsigned r, bdc_ref_copies record);
+  real deadline;
+  real launch;
+  bdc_ref_ring ring;
+  ring = model.rings[r];
+  launch = sim_of(record.frame.launch_ns);
+  deadline = launch + real'(red_broken_once[r] ? ring.timeout_broken_ns : ring.timeout_normal_ns);
+  if (record.caught != null && record.caught_at + real'(ring.timeout_broken_ns) > deadline)
+    deadline = record.caught_at + real'(ring.timeout_broken_ns);
+  if (record.forwarded != null && record.forwarded_at + real'(ring.timeout_broken_ns) > deadline)
+    deadline = record.forwarded_at + real'(ring.timeout_broken_ns);
+  return deadline + 3000.0;
+endfunction
+
+function automatic real first_sent_at(bdc_ref_copies record);
+  return record.sent[0] ? record.sent_at[0] : record.sent_at[1];
+endfunction
+
+task automatic red_retirer(int unsigned r);
+  bdc_ref_ring ring;
+  ring = model.rings[r];
+  while (ring_active[r]) begin
+    #500.0;
+
+    // launch decision once both copies had their chance
+    while (red_recent[r].size() > 0 && first_sent_at(red_recent[r][0]) < $realtime - 1000.0) begin
+      red_check_mode(r, red_recent[r].pop_front());
+    end
+
+    // deadlines
+    for (int i = red_open[r].size() - 1; i >= 0; i--) begin
+      if (red_open[r][i].frame.retired) red_open[r].delete(i);
+      else if (red_deadline(r, red_open[r][i]) <= $realtime) begin
+        red_retire(r, red_open[r][i]);
+        red_open[r].delete(i);
+      end
+    end
+
+    // frames with no copy at all
+    while (pending_frames[r].size() > 0 && sim_of(pending_frames[r][0].end_ns()) < $realtime - 2000.0) begin
+      bdc_ref_copies record;
+      record = new(pending_frames[r].pop_front(), node_count(r));
+      red_retire(r, record);
+      if (!red_any(r, sim_of(record.frame.launch_ns) - 256.0))
+        fail($sformatf("%s: not launched outside a mode change", record.frame.describe()));
+    end
+
+    while (ring.frames.exists(complete_next[r]) && predict_next[r] > complete_next[r]) begin
+      bit done;
+      done = 1'b1;
+      foreach (ring.frames[complete_next[r]][i]) if (!ring.frames[complete_next[r]][i].retired) done = 1'b0;
+      if (!done) break;
+      ring.complete(complete_next[r]);
+      cycles_completed[r]++;
+      complete_next[r]++;
+    end
+  end
+endtask
+
+// status words and inputs of every completed cycle; a cycle that completes
+// between two reads cannot be measured and counts as unseen
+task automatic red_image_checker(int unsigned r, int unsigned span);
+  logic [31:0] last_swaps;
+  bdc_ref_ring ring;
+  ring = model.rings[r];
+  last_swaps = '0;
+  while (ring_active[r] && !image_port_dead) begin
+    bytes_t first_read;
+    bytes_t second_read;
+    bytes_t status;
+    bytes_t inputs;
+    bit ok;
+    logic [31:0] swaps;
+    logic [31:0] cycle;
+    longint unsigned n;
+    bit matched;
+    repeat (300) @(posedge clk);
+    image_read(r, IMG_STATUS_CYCLE, 8, first_read, ok);
+    if (!ok) begin
+      fail($sformatf("ring %0d: image port gave no OKAY read of the swap count", r));
+      image_port_dead = 1'b1;
+      break;
+    end
+    swaps = {first_read[7], first_read[6], first_read[5], first_read[4]};
+    if (swaps == last_swaps) continue;
+    cycle = {first_read[3], first_read[2], first_read[1], first_read[0]};
+    image_read(r, IMG_STATUS, 4 * red_slots[r], status, ok);
+    image_read(r, IMG_INPUT, span, inputs, ok);
+    image_read(r, IMG_STATUS_CYCLE, 8, second_read, ok);
+    if (second_read != first_read) continue;
+    last_swaps = swaps;
+    n = 64'(cycle);
+    checks++;
+    cycle_seen[r][n] = 1'b1;
+    cycle_flagged[r][n] = 1'b0;
+    cycle_passed_good[r][n] = 0;
+    for (int unsigned waited = 0; waited < 1300 && !ring.input_image.exists(n); waited++) #500.0;
+    if (!ring.input_image.exists(n)) begin
+      fail($sformatf("ring %0d: cycle %0d completed in the block but not in the model", r, n));
+      cycle_matched[r][n] = 1'b0;
+      continue;
+    end
+    matched = 1'b1;
+    foreach (ring.frames[n][i]) begin
+      int unsigned s;
+      logic [31:0] word;
+      s = ring.frames[n][i].slot;
+      word = {status[4*s+3], status[4*s+2], status[4*s+1], status[4*s]};
+      if (!status_good(word)) cycle_flagged[r][n] = 1'b1;
+      if (status_good(word) && !status_good(ring.status_image[n][s])) cycle_passed_good[r][n]++;
+      if (word !== ring.status_image[n][s]) begin
+        matched = 1'b0;
+        fail($sformatf("ring %0d cycle %0d slot %0d status %h, expected %h", r, n, s, word,
+                       ring.status_image[n][s]));
+      end
+    end
+    for (int unsigned i = 0; i < span; i++) begin
+      if (inputs[i] !== ring.input_image[n][i]) begin
+        matched = 1'b0;
+        fail($sformatf("ring %0d cycle %0d input byte %0d is %02h, expected %02h", r, n, i, inputs[i],
+                       ring.input_image[n][i]));
+        break;
+      end
+    end
+    cycle_matched[r][n] = matched;
+    cycles_checked[r]++;
+  end
+endtask
+
+// RED_STATUS in the background; every change opens a window in which the
+// launches may follow either mode, and sets the mode that follows
+task automatic red_watcher(int unsigned r);
+  logic [31:0] last;
+  real last_at;
+  last = '0;
+  last_at = $realtime;
+  while (ring_active[r]) begin
+    logic [31:0] value;
+    #2000.0;
+    reg_read(16'(RING_WINDOW * (r + 1) + R_RED_STATUS), value);
+    if (value !== last) begin
+      red_mode_e mode;
+      red_readings[r].push_back('{$realtime, value});
+      mode = value[0] ? EXPECT_BROKEN : value[3] ? EXPECT_REVERSED : EXPECT_NORMAL;
+      red_expect(r, last_at - real'(model.rings[r].fast_ns), $realtime + 2000.0, mode);
+      if (!value[0]) block_closed[r] = '{1'b0, 1'b0};
+      last = value;
+    end
+    last_at = $realtime;
+  end
+endtask
+
+task automatic start_red_scoreboard(int unsigned r, longint unsigned last_cycle, int unsigned image_span);
+  ring_active[r] = 1'b1;
+  predict_next[r] = model.rings[r].first_cycle;
+  predict_last[r] = last_cycle;
+  complete_next[r] = model.rings[r].first_cycle;
+  red_steps[r].push_back('{0.0, EXPECT_NORMAL});
+  fork
+    predictor(r);
+    red_retirer(r);
+    red_watcher(r);
+    forever begin
+      bdc_model_frame frame;
+      get_transmitted(r, 0, frame);
+      red_on_wire(r, 0, frame);
+    end
+    forever begin
+      bdc_model_frame frame;
+      get_transmitted(r, 1, frame);
+      red_on_wire(r, 1, frame);
+    end
+    forever begin
+      bdc_model_frame frame;
+      get_returned(r, 0, frame);
+      red_on_return(r, 0, frame);
+    end
+    forever begin
+      bdc_model_frame frame;
+      get_returned(r, 1, frame);
+      red_on_return(r, 1, frame);
+    end
+  join_none
+  if (image_span > 0) begin
+    fork
+      red_image_checker(r, image_span);
+    join_none
+  end
+endtask
+
+// rings, tables and stimulus
+
+// round trip from P to a node that turns frames back, and the forward and
+// round trips of the whole ring, from the ring model's true timing
+function automatic real cable_ns(int unsigned r, int unsigned segment);
+  return r == 0 ? u_ring0.segment_delay(segment) : u_ring1.segment_delay(segment);
+endfunction
+
+function automatic int unsigned ring_path_ns(int unsigned r, int unsigned node);
+  real total;
+  total = 0.0;
+  for (int unsigned s = 0; s < node; s++) begin
+    total += 2.0 * cable_ns(r, s) + node_of(r, s + 1).forward_ns + node_of(r, s + 1).return_ns;
+  end
+  return int'(total);
+endfunction
+
+function automatic int unsigned ring_loop_ns(int unsigned r);
+  return ring_path_ns(r, node_count(r)) + int'(2.0 * cable_ns(r, node_count(r)));
+endfunction
+
+function automatic int unsigned ring_forward_ns(int unsigned r);
+  real total;
+  total = cable_ns(r, node_count(r));
+  for (int unsigned j = 1; j <= node_count(r); j++) total += cable_ns(r, j - 1) + node_of(r, j).forward_ns;
+  return int'(total);
+endfunction
+
+// configured and logical addressing only, because positions name other
+// nodes in the two copies of a broken ring
+task automatic table_red(int unsigned r, int unsigned fast_ns, int unsigned span);
+  int unsigned n;
+  int unsigned exchanged;
+  int unsigned reached;
+  n = node_count(r);
+  exchanged = n * span <= 600 ? n * span : 600;
+  reached = (exchanged + span - 1) / span;
+  set_desc(r, 0, CMD_BC_RD, 32'h0008_0000, n, 0, 0, 0, 2);
+  set_desc(r, 1, CMD_LOG_RW, 32'h0001_0000, 3 * reached, 0, exchanged, 16, exchanged);
+  set_desc(r, 2, CMD_CFG_RD, 32'h0000_0101, 1, 0, 0, 1320, 8);
+  set_desc(r, 3, CMD_LOG_WR, 32'h0001_0000, reached, 2000, exchanged, 1340, 0);
+  set_desc(r, 4, CMD_BC_RD, 32'h0018_0000, n, 0, 0, 1350, 4);
+  set_slot(r, 0, 0, 0, 1);
+  set_slot(r, 1, 2_000, 1, 1);
+  set_slot(r, 2, longint'(fast_ns) / 2, 4, 1);
+  set_slot(r, 3, longint'(fast_ns) - 9_000, 2, 2);
+  commit_table(r, 1'b0);
+  red_slots[r] = 4;
+endtask
+
+task automatic red_settings(int unsigned r, int unsigned fast_ns, int unsigned span,
+                            int unsigned slow_multiple = 1);
+  int unsigned flight;
+  int unsigned normal;
+  int unsigned broken;
+  flight = ring_loop_ns(r);
+  normal = ring_forward_ns(r) + 30_000;
+  broken = flight + 30_000;
+  if (broken > 500_000) broken = 500_000;
+  set_ring(r, fast_ns, slow_multiple, 12_000, normal);
+  ring_write(r, R_TIMEOUT_BROKEN, broken);
+  table_red(r, fast_ns, span);
+endtask
+
+function automatic longint unsigned cycle_at(int unsigned r, real at);
+  longint system_at;
+  system_at = longint'(at + clock_offset);
+  return longint'((system_at - longint'(model.rings[r].start_ns)) / longint'(model.rings[r].fast_ns));
+endfunction
+
+// a break at the current instant
+task automatic red_break(int unsigned r, int unsigned segment);
+  red_break_t entry;
+  real bound;
+  entry.at = $realtime;
+  entry.system_at = system_now();
+  entry.segment = segment;
+  entry.cycle = cycle_at(r, $realtime);
+  entry.healed_at = 0.0;
+  entry.heal_cycle = 0;
+  if (r == 0) u_ring0.break_segment(segment);
+  else u_ring1.break_segment(segment);
+  if (segment == 0) block_closed[r][0] = 1'b1;
+  if (segment == node_count(r)) block_closed[r][1] = 1'b1;
+  red_broken_once[r] = 1'b1;
+  bound = segment == 0 || segment == node_count(r) ? 5_000.0 : red_detect_bound[r];
+  red_expect(r, $realtime - 300.0, $realtime + bound, EXPECT_BROKEN);
+  red_breaks[r].push_back(entry);
+  $display("ring %0d: break of segment %0d at %0d ns, cycle %0d", r, segment, entry.system_at, entry.cycle);
+endtask
+
+task automatic red_repair(int unsigned r, int unsigned segment);
+  if (r == 0) u_ring0.heal_segment(segment);
+  else u_ring1.heal_segment(segment);
+  red_windows[r].push_back('{$realtime, $realtime + 1.0e9});
+  if (red_breaks[r].size() > 0) begin
+    red_breaks[r][$].healed_at = $realtime;
+    red_breaks[r][$].heal_cycle = cycle_at(r, $realtime);
+  end
+  $display("ring %0d: segment %0d repaired at %0d ns", r, segment, system_now());
+endtask
+
+// the first reading since a given instant that satisfies the test, or -1
+function automatic int red_reading_since(int unsigned r, real since, logic [31:0] mask, logic [31:0] value);
+  foreach (red_readings[r][i]) begin
+    if (red_readings[r][i].at >= since && (red_readings[r][i].value & mask) == value) return i;
+  end
+  return -1;
+endfunction
+
+task automatic red_wait_status(int unsigned r, real since, logic [31:0] mask, logic [31:0] value, real limit_ns,
+                               output real seen_at);
+  int found;
+  seen_at = -1.0;
+  found = red_reading_since(r, since, mask, value);
+  while (found < 0 && $realtime < since + limit_ns) begin
+    #2000.0;
+    found = red_reading_since(r, since, mask, value);
+  end
+  if (found >= 0) seen_at = red_readings[r][found].at;
+endtask
+
+// healing ends the window opened at the repair once the ring is found
+// normal or reversed; the steps that the break set for later are moved
+// back to the repair so that the state read after healing governs
+task automatic red_heal(int unsigned r, int unsigned segment, real limit_ns, output real healed_at,
+                        input bit expect_heal = 1'b1);
+  real repaired;
+  red_repair(r, segment);
+  repaired = $realtime;
+  red_wait_status(r, repaired, 32'h0000_0001, 32'h0, limit_ns, healed_at);
+  if (expect_heal)
+    check(healed_at >= 0.0, $sformatf("ring %0d: still broken %0.0f us after segment %0d was repaired", r,
+                                      limit_ns / 1000.0, segment));
+  if (healed_at < 0.0) return;
+  foreach (red_windows[r][i]) if (red_windows[r][i].from == repaired) red_windows[r][i].upto = $realtime + 2000.0;
+  foreach (red_steps[r][i]) if (red_steps[r][i].from > repaired && red_steps[r][i].from < healed_at) red_steps[r][i].from = repaired;
+  block_closed[r] = '{1'b0, 1'b0};
+endtask
+
+// a repair on a ring that the DC engine has not measured: with no path
+// times the manager cannot time the openings, so the ring stays broken and
+// keeps running on both ports
+task automatic red_repair_unmeasured(int unsigned r, int unsigned segment);
+  real repaired;
+  int found;
+  red_repair(r, segment);
+  repaired = $realtime;
+  foreach (red_windows[r][i]) if (red_windows[r][i].from == repaired) red_windows[r][i].upto = repaired;
+  #(6.0 * real'(model.rings[r].fast_ns));
+  found = red_reading_since(r, repaired, 32'h0000_0003, 32'h0000_0000);
+  check(found < 0, $sformatf("ring %0d left broken mode after a repair with no measurement", r));
+  found = red_reading_since(r, repaired, 32'h0000_0002, 32'h0000_0002);
+  check(found < 0, $sformatf("ring %0d started healing with no measurement", r));
+endtask
+
+// position against the segment, from the first reading after the break
+function automatic real red_position_delay(int unsigned r, red_break_t entry, int unsigned segment);
+  int found;
+  found = red_reading_since(r, entry.at, 32'h01FF_0005, {7'd0, 9'(segment), 16'h0005});
+  checks++;
+  if (found < 0) begin
+    fail($sformatf("ring %0d: position %0d of the break at %0d ns never reported", r, segment, entry.system_at));
+    return 1.0e9;
+  end
+  return (red_readings[r][found].at - entry.at) / real'(model.rings[r].fast_ns);
+endfunction
+
+// break cost around one break: cycles flagged, flagged frames passed as
+// good, the cycle after the break complete and equal to the model
+typedef struct {
+  int unsigned flagged;
+  int unsigned passed_good;
+  bit          next_complete;
+  int unsigned unseen;
+  longint      flagged_cycle;
+} red_cost_t;
+
+function automatic red_cost_t red_cost(int unsigned r, longint unsigned from, longint unsigned break_cycle,
+                                       longint unsigned upto);
+  red_cost_t cost;
+  longint unsigned next;
+  cost = '{0, 0, 1'b1, 0, -1};
+  for (longint unsigned n = from; n <= upto; n++) begin
+    if (!cycle_seen[r].exists(n)) begin
+      cost.unseen++;
+      continue;
+    end
+    cost.passed_good += cycle_passed_good[r][n];
+    if (cycle_flagged[r][n]) begin
+      cost.flagged++;
+      if (cost.flagged_cycle < 0) cost.flagged_cycle = longint'(n);
+    end
+  end
+  next = cost.flagged_cycle > longint'(break_cycle) ? longint'(cost.flagged_cycle) + 1 : break_cycle + 1;
+  cost.next_complete = cycle_seen[r].exists(next) && !cycle_flagged[r][next] && cycle_matched[r][next];
+  return cost;
+endfunction
+
+// cycles in a span that are not seen, flagged or unequal to the model
+function automatic int unsigned red_heal_losses(int unsigned r, longint unsigned from, longint unsigned upto);
+  int unsigned lost;
+  lost = 0;
+  for (longint unsigned n = from; n <= upto; n++) begin
+    if (!cycle_seen[r].exists(n) || cycle_flagged[r][n] || !cycle_matched[r][n]) lost++;
+  end
+  return lost;
+endfunction
+
+function automatic longint unsigned flight_cycles(int unsigned r);
+  int unsigned cycles_in_flight;
+  cycles_in_flight = (ring_loop_ns(r) + 20_000) / model.rings[r].fast_ns + 2;
+  return longint'(cycles_in_flight);
+endfunction
+
+// both rings stop two cycles from now and drain
+task automatic red_stop();
+  bit done;
+  longint unsigned last[RINGS];
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    last[r] = cycle_at(r, $realtime) + 2;
+    predict_last[r] = last[r];
+  end
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    wait_system(model.rings[r].swap_point(last[r] + 1) - 1_500);
+    ring_write(r, R_CTRL, 32'h0);
+    sync_registers();
+  end
+  done = 1'b0;
+  for (int unsigned waited = 0; waited < 600 && !done; waited++) begin
+    #2000.0;
+    done = 1'b1;
+    for (int unsigned r = 0; r < RINGS; r++) if (complete_next[r] <= last[r]) done = 1'b0;
+  end
+  #20000.0;
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    if (complete_next[r] <= last[r])
+      fail($sformatf("ring %0d: model completed cycles up to %0d of %0d", r, complete_next[r] - 1, last[r]));
+    ring_active[r] = 1'b0;
+  end
+endtask
+
+// counters and status after the run
+task automatic red_final(int unsigned r, int unsigned breaks, int unsigned heals, bit reversed_allowed = 1'b0);
+  bit left_broken;
+  logic [31:0] value;
+  int unsigned discarded;
+  reg_read(16'(RING_WINDOW * (r + 1) + R_RED_BREAKS), value);
+  check(value == breaks, $sformatf("ring %0d RED_BREAKS reads %0d, expected %0d", r, value, breaks));
+  reg_read(16'(RING_WINDOW * (r + 1) + R_RED_HEALS), value);
+  check(value == heals, $sformatf("ring %0d RED_HEALS reads %0d, expected %0d", r, value, heals));
+  left_broken = heals < breaks;
+  reg_read(16'(RING_WINDOW * (r + 1) + R_RED_STATUS), value);
+  if (left_broken) begin
+    check(value[0] && value[2], $sformatf("ring %0d RED_STATUS reads %h, expected broken with a position", r,
+                                          value));
+  end else begin
+    check(value[2:0] == 3'b000 && value[7:4] == 4'h0 && (reversed_allowed || !value[3]), $sformatf(
+          "ring %0d RED_STATUS reads %h after healing", r, value));
+  end
+  check_ring_counter(r, R_FRAMES_LOST, frames_lost[r], "RING_FRAMES_LOST");
+  reg_read(16'h0400, value);
+  check(value[4+r] === (breaks > 0), $sformatf("IRQ_STATUS %h, break cause of ring %0d", value, r));
+  check(value[6+r] === (heals > 0), $sformatf("IRQ_STATUS %h, healed cause of ring %0d", value, r));
+
+  // no two streams met at a node, and every port is open again
+  discarded = 0;
+  for (int unsigned j = 1; j <= node_count(r); j++) begin
+    bdc_node_model node;
+    logic [23:0] counters;
+    node = node_of(r, j);
+    counters = node.error_counters();
+    discarded += int'(counters[23:16]);
+    if (!left_broken) begin
+      check(node.port_open(0, $realtime) && node.port_open(1, $realtime), $sformatf(
+            "ring %0d node %0d has a port closed after healing", r, j));
+    end
+  end
+  check(discarded == 0, $sformatf("ring %0d: nodes discarded %0d frames on a busy path", r, discarded));
+  check(red_mode_errors[r] == 0, $sformatf("ring %0d: %0d launches in the wrong mode", r, red_mode_errors[r]));
+endtask
+
+task automatic red_summary();
+  summary();
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    $display("ring %0d: %0d dual launches, %0d frames forwarded, %0d frames of other units", r, red_dual[r],
+             red_forwarded[r], red_acyclic[r]);
+  end
+endtask
+
+// the instant at which the middle of the first frame of a cycle is on the
+// cable of a segment
+task automatic red_wait_mid_frame(int unsigned r, int unsigned segment, longint boundary_ns);
+  real reach;
+  wait_system(boundary_ns - 500);
+  do @(posedge gmii_tx_clk); while (gmii_tx_en[2*r] !== 1'b1);
+  reach = $realtime + PREAMBLE_TIME;
+  for (int unsigned s = 0; s < segment; s++) reach += cable_ns(r, s) + node_of(r, s + 1).forward_ns;
+  #(reach - $realtime + 200.0);
+endtask
+
+// one break at a random instant of a cycle, its cost, then a repair at a
+// random instant and the healing
+bit red_done[RINGS];
+
+task automatic red_break_and_heal(int unsigned r, int unsigned segment, longint unsigned cycle,
+                                  bdc_model_random random, bit mid_frame = 1'b0, bit heal = 1'b1);
+  red_cost_t cost;
+  real delay;
+  real healed_at;
+  bdc_ref_ring ring;
+  longint unsigned heal_from;
+  longint unsigned break_cycle;
+  int unsigned heal_lost;
+  longint unsigned flight;
+  ring = model.rings[r];
+  flight = flight_cycles(r);
+  if (mid_frame) red_wait_mid_frame(r, segment, ring.boundary(cycle));
+  else wait_system(ring.boundary(cycle) + longint'(random.below(ring.fast_ns)));
+  red_break(r, segment);
+  break_cycle = red_breaks[r][$].cycle;
+  wait_system(ring.boundary(break_cycle + 2 + flight) + longint'(random.below(ring.fast_ns)));
+  heal_from = cycle_at(r, $realtime);
+  if (heal) red_heal(r, segment, 40.0 * real'(ring.fast_ns), healed_at);
+  else red_repair_unmeasured(r, segment);
+  wait_system(ring.boundary(cycle_at(r, $realtime) + 2 + flight));
+  delay = red_position_delay(r, red_breaks[r][$], segment);
+  cost = red_cost(r, break_cycle - flight, break_cycle, heal_from - 1);
+  heal_lost = red_heal_losses(r, heal_from, cycle_at(r, $realtime) - flight);
+  $display(
+      "ring %0d: segment %0d, position after %0.2f cycles, %0d cycles flagged (cycle %0d), %0d passed as good, next cycle %s, %0d unseen, %0d cycles lost at healing",
+      r, segment, delay, cost.flagged, cost.flagged_cycle, cost.passed_good,
+      cost.next_complete ? "complete" : "incomplete", cost.unseen, heal_lost);
+  check(delay <= 2.0, $sformatf("ring %0d: position reported after %0.2f cycles", r, delay));
+  check(cost.flagged <= 1, $sformatf("ring %0d: %0d cycles flagged by one break", r, cost.flagged));
+  check(cost.passed_good == 0, $sformatf("ring %0d: %0d flagged frames passed as good", r, cost.passed_good));
+  check(cost.next_complete, $sformatf("ring %0d: the cycle after the break is not complete and correct", r));
+  check(cost.unseen == 0, $sformatf("ring %0d: %0d cycles around the break not seen", r, cost.unseen));
+  check(heal_lost == 0, $sformatf("ring %0d: %0d cycles lost at healing", r, heal_lost));
+endtask
+
+// one measurement of each ring before any break, because the healing
+// times its openings from the DC node table and the nodes' system times
+task automatic red_measure(real limit_ns = 30.0e6);
+  logic [31:0] status[RINGS];
+  bit ended;
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    guarded_write(16'(RING_WINDOW * (r + 1) + 16'h0C8), 32'h0000_1800, 4'hF, RESP_OKAY);
+    guarded_write(16'(RING_WINDOW * (r + 1) + 16'h0C0), 32'h0101_0001, 4'hF, RESP_OKAY);
+    guarded_write(16'(RING_WINDOW * (r + 1) + 16'h0C4), 32'h0000_0001, 4'hF, RESP_OKAY);
+  end
+  ended = 1'b0;
+  for (real waited = 0.0; waited < limit_ns && !ended; waited += 50_000.0) begin
+    #50_000.0;
+    ended = 1'b1;
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      reg_read(16'(RING_WINDOW * (r + 1) + 16'h0CC), status[r]);
+      if (status[r][17:16] == 2'b00) ended = 1'b0;
+    end
+  end
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    check(status[r][16] === 1'b1, $sformatf("ring %0d: measurement ended with DC_STATUS %h", r, status[r]));
+    $display("ring %0d: measured, DC_STATUS %h at %0d ns", r, status[r], system_now());
+  end
+endtask
+
+// the tests
+
+// a ring short enough in time that a 256-node run stays within a few
+// dozen cycles: short cables and quick nodes
+task automatic red_start(int unsigned few, int unsigned fast_few, int unsigned fast_other, bit long_ring,
+                         int unsigned slow_multiple = 1);
+  reset_all();
+  red_done = '{1'b0, 1'b0};
+  build_ring(0, few, 16);
+  if (long_ring) begin
+    u_ring1.max_cable_ns = 20.0;
+    u_ring1.max_forward_ns = 350.0;
+    u_ring1.max_return_ns = 100.0;
+    build_ring(1, 256, 4);
+  end else begin
+    build_ring(1, few + 2, 16);
+  end
+  wait_ready();
+  calibrate_time();
+  red_settings(0, fast_few, 16, slow_multiple);
+  red_settings(1, fast_other, long_ring ? 4 : 16, slow_multiple);
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    red_detect_bound[r] = real'(model.rings[r].fast_ns) + real'(ring_loop_ns(r)) + 20_000.0;
+    start_ring(r);
+    start_red_scoreboard(r, 100_000, 1360);
+  end
+endtask
+
+// one break position on both rings, healed at a random instant
+task automatic test_break_at(string where, bit mid_frame);
+  bdc_model_random random;
+  random = new(run_seed, 90);
+  red_start(4, 40_000, 31_250, 1'b1);
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    automatic int unsigned ring_index = r;
+    automatic int unsigned segment;
+    case (where)
+      "first": segment = 0;
+      "last": segment = node_count(ring_index);
+      default: segment = node_count(ring_index) / 2 + 1;
+    endcase
+    fork
+      begin
+        red_break_and_heal(ring_index, segment, 4, random, mid_frame, 1'b0);
+        red_done[ring_index] = 1'b1;
+      end
+    join_none
+  end
+  wait (red_done[0] && red_done[1]);
+  red_stop();
+  red_summary();
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    if (mid_frame) check(frames_lost[r] > 0, $sformatf("ring %0d: the break cut no frame", r));
+    red_final(r, 1, 0);
+  end
+endtask
+
+// break instants over a cycle and over the segments, each healed before
+// the next; the worst figure of each measure is printed
+task automatic test_break_sweep();
+  bdc_model_random random;
+  real worst_delay;
+  int unsigned worst_flagged;
+  int unsigned passed_good;
+  int unsigned incomplete;
+  int unsigned heal_lost;
+  int unsigned unseen;
+  int unsigned sweeps;
+  random = new(run_seed, 91);
+  sweeps = 16;
+  reset_all();
+  red_done = '{1'b0, 1'b0};
+  build_ring(0, 8, 16);
+  build_ring(1, 6, 16);
+  wait_ready();
+  calibrate_time();
+  red_settings(0, 40_000, 16);
+  red_settings(1, 40_000, 16);
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    red_detect_bound[r] = real'(model.rings[r].fast_ns) + real'(ring_loop_ns(r)) + 20_000.0;
+    start_ring(r);
+    start_red_scoreboard(r, 100_000, 1360);
+  end
+  red_measure();
+  worst_delay = 0.0;
+  worst_flagged = 0;
+  passed_good = 0;
+  incomplete = 0;
+  heal_lost = 0;
+  unseen = 0;
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    automatic int unsigned ring_index = r;
+    fork
+      begin
+        bdc_ref_ring ring;
+        longint unsigned cycle;
+        ring = model.rings[ring_index];
+        cycle = cycle_at(ring_index, $realtime) + 2;
+        for (int unsigned i = 0; i < sweeps; i++) begin
+          int unsigned segment;
+          red_cost_t cost;
+          real delay;
+          real healed_at;
+          longint unsigned heal_from;
+          longint unsigned break_cycle;
+          int unsigned lost;
+          longint phase;
+          int unsigned slice;
+          segment = (i + 3 * ring_index) % (node_count(ring_index) + 1);
+          slice = (2 * i + ring_index) * ring.fast_ns / (2 * sweeps);
+          slice += random.below(ring.fast_ns / (2 * sweeps));
+          phase = longint'(slice);
+          if (i == 0 && ring_index == 0) red_wait_mid_frame(ring_index, segment, ring.boundary(cycle));
+          else wait_system(ring.boundary(cycle) + phase);
+          red_break(ring_index, segment);
+          break_cycle = red_breaks[ring_index][$].cycle;
+          wait_system(ring.boundary(break_cycle + 4) + longint'(random.below(ring.fast_ns)));
+          heal_from = cycle_at(ring_index, $realtime);
+          red_heal(ring_index, segment, 20.0 * real'(ring.fast_ns), healed_at);
+          wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 4));
+          delay = red_position_delay(ring_index, red_breaks[ring_index][$], segment);
+          cost = red_cost(ring_index, break_cycle - 1, break_cycle, heal_from - 1);
+          lost = red_heal_losses(ring_index, heal_from, cycle_at(ring_index, $realtime) - 2);
+          if (delay > worst_delay) worst_delay = delay;
+          if (cost.flagged > worst_flagged) worst_flagged = cost.flagged;
+          passed_good += cost.passed_good;
+          incomplete += int'(!cost.next_complete);
+          unseen += cost.unseen;
+          heal_lost += lost;
+          $display(
+              "sweep ring %0d break %0d: segment %0d at %0d ns into cycle %0d, position after %0.2f cycles, %0d cycles flagged, %0d passed as good, next cycle %s, %0d lost at healing",
+              ring_index, i, segment, red_breaks[ring_index][$].system_at - ring.boundary(break_cycle),
+              break_cycle, delay, cost.flagged, cost.passed_good, cost.next_complete ? "complete" : "incomplete",
+              lost);
+          cycle = cycle_at(ring_index, $realtime) + 1;
+        end
+        red_done[ring_index] = 1'b1;
+      end
+    join_none
+  end
+  wait (red_done[0] && red_done[1]);
+  red_stop();
+  red_summary();
+  $display(
+      "break sweep: %0d breaks, at most %0d cycles flagged per break, %0d flagged frames passed as good, next cycle incomplete after %0d breaks, position within %0.2f cycles at worst, %0d cycles lost at healing, %0d cycles unseen",
+      red_breaks[0].size() + red_breaks[1].size(), worst_flagged, passed_good, incomplete, worst_delay, heal_lost,
+      unseen);
+  check(red_breaks[0].size() + red_breaks[1].size() >= 32, "fewer than 32 breaks swept");
+  check(worst_flagged <= 1, $sformatf("a break flagged %0d cycles", worst_flagged));
+  check(passed_good == 0, $sformatf("%0d flagged frames passed as good", passed_good));
+  check(incomplete == 0, $sformatf("the next cycle was incomplete after %0d breaks", incomplete));
+  check(worst_delay <= 2.0, $sformatf("position reported after %0.2f cycles", worst_delay));
+  check(heal_lost == 0, $sformatf("%0d cycles lost at healing", heal_lost));
+  check(unseen == 0, $sformatf("%0d cycles not seen, so not measured", unseen));
+  for (int unsigned r = 0; r < RINGS; r++) red_final(r, sweeps, sweeps, 1'b1);
+endtask
+
+// link down and up again within one cycle: the port stays closed, the ring
+// runs broken and heals by the timed opening
+task automatic test_break_flap();
+  bdc_model_random random;
+  random = new(run_seed, 92);
+  red_start(4, 40_000, 40_000, 1'b0);
+  red_measure();
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    automatic int unsigned ring_index = r;
+    fork
+      begin
+        int unsigned segment;
+        bdc_ref_ring ring;
+        red_cost_t cost;
+        real healed_at;
+        ring = model.rings[ring_index];
+        segment = ring_index == 0 ? 0 : 2;
+        wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 2) + longint'(random.below(ring.fast_ns / 2)));
+        red_break(ring_index, segment);
+        #(real'(random.below(ring.fast_ns / 2)) + 1000.0);
+        red_heal(ring_index, segment, 30.0 * real'(ring.fast_ns), healed_at);
+        wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 4));
+        cost = red_cost(ring_index, red_breaks[ring_index][0].cycle - 1, red_breaks[ring_index][0].cycle,
+                        cycle_at(ring_index, $realtime) - 2);
+        check(cost.flagged <= 1, $sformatf("ring %0d: %0d cycles flagged by a short link loss", ring_index,
+                                           cost.flagged));
+        check(cost.passed_good == 0, $sformatf("ring %0d: flagged frames passed as good", ring_index));
+        check(cost.unseen == 0, $sformatf("ring %0d: %0d cycles not seen", ring_index, cost.unseen));
+        check(red_reading_since(ring_index, red_breaks[ring_index][0].at, 32'h1, 32'h1) >= 0, $sformatf(
+              "ring %0d: broken mode never seen after the link loss", ring_index));
+        red_done[ring_index] = 1'b1;
+      end
+    join_none
+  end
+  wait (red_done[0] && red_done[1]);
+  red_stop();
+  red_summary();
+  for (int unsigned r = 0; r < RINGS; r++) red_final(r, 1, 1, 1'b1);
+endtask
+
+// a second break while broken cuts off the nodes between the two, so
+// those cycles are short of WKC and never good. Repairing the first break
+// heals it, the second is then found as a new break, and its repair heals
+// the ring.
+task automatic test_break_second();
+  bdc_model_random random;
+  random = new(run_seed, 93);
+  red_start(6, 40_000, 40_000, 1'b0);
+  red_measure();
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    automatic int unsigned ring_index = r;
+    fork
+      begin
+        bdc_ref_ring ring;
+        real delay;
+        real healed_at;
+        red_cost_t cost;
+        longint unsigned first_cycle;
+        ring = model.rings[ring_index];
+        first_cycle = cycle_at(ring_index, $realtime) + 2;
+        wait_system(ring.boundary(first_cycle) + longint'(random.below(ring.fast_ns)));
+        red_break(ring_index, 2);
+        wait_system(ring.boundary(first_cycle + 4) + longint'(random.below(ring.fast_ns)));
+        red_break(ring_index, 4);
+        wait_system(ring.boundary(first_cycle + 8) + longint'(random.below(ring.fast_ns)));
+        delay = red_position_delay(ring_index, red_breaks[ring_index][0], 2);
+        check(delay <= 2.0, $sformatf("ring %0d: first position after %0.2f cycles", ring_index, delay));
+        red_heal(ring_index, 2, 20.0 * real'(ring.fast_ns), healed_at, 1'b0);
+        wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 6) + longint'(random.below(ring.fast_ns)));
+        red_heal(ring_index, 4, 30.0 * real'(ring.fast_ns), healed_at);
+        wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 6));
+        check(red_heal_losses(ring_index, cycle_at(ring_index, healed_at) + 1, cycle_at(ring_index, $realtime) - 2)
+              == 0, $sformatf("ring %0d: cycles lost after the last repair", ring_index));
+        cost = red_cost(ring_index, first_cycle - 1, first_cycle, cycle_at(ring_index, $realtime) - 2);
+        check(cost.passed_good == 0, $sformatf("ring %0d: flagged frames passed as good", ring_index));
+        red_done[ring_index] = 1'b1;
+      end
+    join_none
+  end
+  wait (red_done[0] && red_done[1]);
+  red_stop();
+  red_summary();
+  for (int unsigned r = 0; r < RINGS; r++) red_final(r, 2, 2, 1'b1);
+endtask
+
+// a break while a table commit waits for the next slow cycle: the new
+// table takes effect at that boundary in broken mode as in normal mode
+task automatic test_break_commit();
+  bdc_model_random random;
+  random = new(run_seed, 94);
+  red_start(4, 40_000, 40_000, 1'b0, 4);
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    set_slot(r, 2, longint'(model.rings[r].fast_ns) / 2 + 1_000, 4, 1);
+    ring_write(r, R_TABLE_COMMIT, 32'h1);
+  end
+  sync_registers();
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    automatic int unsigned ring_index = r;
+    check(model.rings[r].table_pending, $sformatf("ring %0d: no commit pending at the break", r));
+    fork
+      begin
+        red_break_and_heal(ring_index, 1 + ring_index, 2, random, 1'b0, 1'b0);
+        red_done[ring_index] = 1'b1;
+      end
+    join_none
+  end
+  wait (red_done[0] && red_done[1]);
+  red_stop();
+  red_summary();
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    check(model.rings[r].slots[model.rings[r].active][2].offset_ns == model.rings[r].fast_ns / 2 + 1_000,
+          $sformatf("ring %0d: the committed table never took effect", r));
+    red_final(r, 1, 0);
+  end
+endtask
+
+// design review R10 at 60 % cyclic load: caught frames leave through the
+// idle time of the other port. Ring 0 breaks near P, where the backlog
+// stays within the break cost bound and only the break cycle is flagged.
+// Ring 1 breaks near S, outside the bound, where a caught frame may miss
+// its deadline but is then flagged, never passed as good.
+task automatic table_load(int unsigned r);
+  int unsigned n;
+  n = node_count(r);
+  set_desc(r, 0, CMD_BC_RD, 32'h0008_0000, n, 0, 0, 0, 2);
+  for (int unsigned k = 0; k < 3; k++) begin
+    set_desc(r, 1 + 2 * k, CMD_LOG_RW, 32'h0001_0000, 3 * n, 0, 16 * n, 16 + 300 * k, 16 * n);
+    set_desc(r, 2 + 2 * k, CMD_NOP, 32'h0, 0, 200, 428, 16 + 300 * k + 140, 0);
+    set_slot(r, 1 + k, 800 + 6_100 * longint'(k), 1 + 2 * k, 2);
+  end
+  set_slot(r, 0, 0, 0, 1);
+  commit_table(r, 1'b0);
+  red_slots[r] = 4;
+endtask
+
+task automatic test_r10();
+  bdc_model_random random;
+  red_cost_t cost[RINGS];
+  longint busy_ns;
+  random = new(run_seed, 95);
+  reset_all();
+  red_done = '{1'b0, 1'b0};
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    build_ring(r, 8, 16);
+    for (int unsigned s = 0; s <= 8; s++) begin
+      if (r == 0) u_ring0.set_cable(s, 10_000.0, 2.0);
+      else u_ring1.set_cable(s, 10_000.0, 2.0);
+    end
+  end
+  wait_ready();
+  calibrate_time();
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    set_ring(r, 31_250, 1, 12_000, ring_forward_ns(r) + 30_000);
+    ring_write(r, R_TIMEOUT_BROKEN, 32'd500_000);
+    table_load(r);
+    red_detect_bound[r] = 31_250.0 + real'(ring_loop_ns(r)) + 20_000.0;
+    start_ring(r);
+    start_red_scoreboard(r, 100_000, 1360);
+  end
+  busy_ns = 0;
+  for (int unsigned s = 0; s < 4; s++) busy_ns += wire_ns(model.rings[0].slot_length(model.rings[0].active, s));
+  $display("R10: cyclic load %0.1f %% of each port", 100.0 * real'(busy_ns) / 31_250.0);
+  check(busy_ns >= 18_500 && busy_ns <= 19_000, $sformatf("cyclic load of %0d ns is not 60 %%", busy_ns));
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    automatic int unsigned ring_index = r;
+    fork
+      begin
+        bdc_ref_ring ring;
+        longint unsigned break_cycle;
+        ring = model.rings[ring_index];
+        wait_system(ring.boundary(6) + longint'(random.below(ring.fast_ns)));
+        red_break(ring_index, ring_index == 0 ? 2 : 7);
+        break_cycle = red_breaks[ring_index][0].cycle;
+        wait_system(ring.boundary(break_cycle + 24) + longint'(random.below(ring.fast_ns)));
+        red_repair_unmeasured(ring_index, ring_index == 0 ? 2 : 7);
+        wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 4));
+        cost[ring_index] = red_cost(ring_index, 1, break_cycle, break_cycle + 23);
+        red_done[ring_index] = 1'b1;
+      end
+    join_none
+  end
+  wait (red_done[0] && red_done[1]);
+  red_stop();
+  red_summary();
+  $display(
+      "R10: within the bound %0d cycles flagged and %0d frames passed as good; outside it %0d cycles flagged and %0d passed as good",
+      cost[0].flagged, cost[0].passed_good, cost[1].flagged, cost[1].passed_good);
+  check(cost[0].flagged <= 1, $sformatf("within the bound %0d cycles flagged", cost[0].flagged));
+  check(cost[0].next_complete, "within the bound the cycle after the break is not complete");
+  check(cost[0].unseen == 0, $sformatf("%0d cycles not seen", cost[0].unseen));
+  check(cost[0].passed_good + cost[1].passed_good == 0, "a flagged frame was passed as good");
+  check(red_forwarded[0] > 0 && red_forwarded[1] > 0, "no caught frame was forwarded");
+  for (int unsigned r = 0; r < RINGS; r++) red_final(r, 1, 0);
+endtask
+
+// rings with long cables, so that many frames are in flight at a break
+task automatic red_start_long_cables(int unsigned nodes, int unsigned first_long, real long_ns,
+                                     int unsigned fast_ns);
+  reset_all();
+  red_done = '{1'b0, 1'b0};
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    build_ring(r, nodes, 16);
+    for (int unsigned s = first_long; s <= nodes; s++) begin
+      if (r == 0) u_ring0.set_cable(s, long_ns, 2.0);
+      else u_ring1.set_cable(s, long_ns, 2.0);
+    end
+  end
+  wait_ready();
+  calibrate_time();
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    red_settings(r, fast_ns, 16);
+    red_detect_bound[r] = real'(fast_ns) + real'(ring_loop_ns(r)) + 20_000.0;
+    start_ring(r);
+    start_red_scoreboard(r, 100_000, 1360);
+  end
+endtask
+
+// second review C1: frames forwarded after a break carry older outputs
+// than the nodes past the break have applied; those nodes skip them, keep
+// the later outputs and still count, and the frames are flagged OVERTAKEN
+task automatic test_c1();
+  bdc_model_random random;
+  int unsigned overtaken;
+  int unsigned skipped;
+  random = new(run_seed, 96);
+  red_start_long_cables(6, 0, 8_000.0, 31_250);
+  fork
+    output_writer(0, 2000, 96);
+    output_writer(1, 2000, 96);
+  join_none
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    automatic int unsigned ring_index = r;
+    fork
+      begin
+        red_break_and_heal(ring_index, 2 + ring_index, 6, random, 1'b0, 1'b0);
+        red_done[ring_index] = 1'b1;
+      end
+    join_none
+  end
+  wait (red_done[0] && red_done[1]);
+  red_stop();
+  red_summary();
+  overtaken = 0;
+  skipped = 0;
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    foreach (red_records[r][k]) if (red_records[r][k].frame.status.overtaken) overtaken++;
+    for (int unsigned j = 1; j <= node_count(r); j++) skipped += node_of(r, j).outputs_skipped;
+  end
+  $display("C1: %0d frames forwarded and overtaken, %0d output sets skipped by nodes", overtaken, skipped);
+  check(overtaken > 0, "no frame was forwarded, so C1 was not exercised");
+  check(skipped > 0, "no node skipped older outputs, so C1 was not exercised");
+  for (int unsigned r = 0; r < RINGS; r++) red_final(r, 1, 0);
+endtask
+
+// second review C5: forwarded frames return on S behind copies of later
+// cycles, which wait for them, and none may expire
+task automatic test_c5();
+  bdc_model_random random;
+  random = new(run_seed, 97);
+  red_start_long_cables(4, 0, 20_000.0, 40_000);
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    automatic int unsigned ring_index = r;
+    fork
+      begin
+        red_break_and_heal(ring_index, 3, 6, random, 1'b0, 1'b0);
+        red_done[ring_index] = 1'b1;
+      end
+    join_none
+  end
+  wait (red_done[0] && red_done[1]);
+  red_stop();
+  red_summary();
+  check(red_forwarded[0] > 0 && red_forwarded[1] > 0, "no caught frame was forwarded, so C5 was not exercised");
+  for (int unsigned r = 0; r < RINGS; r++) red_final(r, 1, 0);
+endtask
+
+// second review C6: a break after node 1 whose copies from S reach node 2
+// long after those from P reach node 1 heals to reversed mode, and no
+// node has to send two streams out of one port
+task automatic test_c6();
+  bdc_model_random random;
+  random = new(run_seed, 98);
+  red_start_long_cables(5, 2, 25_000.0, 40_000);
+  red_measure();
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    automatic int unsigned ring_index = r;
+    fork
+      begin
+        red_break_and_heal(ring_index, 1, cycle_at(ring_index, $realtime) + 2, random);
+        check(red_reading_since(ring_index, red_breaks[ring_index][0].healed_at, 32'h9, 32'h8) >= 0, $sformatf(
+              "ring %0d did not heal to reversed mode", ring_index));
+        red_done[ring_index] = 1'b1;
+      end
+    join_none
+  end
+  wait (red_done[0] && red_done[1]);
+  red_stop();
+  red_summary();
+  for (int unsigned r = 0; r < RINGS; r++) red_final(r, 1, 1, 1'b1);
+endtask
+
+task automatic run_red_test(string name, output bit known);
+  known = 1'b1;
+  case (name)
+    "break_first": test_break_at("first", 1'b0);
+    "break_last": test_break_at("last", 1'b0);
+    "break_middle": test_break_at("middle", 1'b0);
+    "break_frame": test_break_at("middle", 1'b1);
+    "break_sweep": test_break_sweep();
+    "break_flap": test_break_flap();
+    "break_second": test_break_second();
+    "break_commit": test_break_commit();
+    "r10": test_r10();
+    "c1": test_c1();
+    "c5": test_c5();
+    "c6": test_c6();
+    default: known = 1'b0;
+  endcase
+endtask
