@@ -364,20 +364,25 @@ module bdc_dc_engine #(
   logic [23:0]                   convert_latency;
   logic                          convert_add;
 
+  // the request and its map are registered first, so that the map's
+  // selection and the converter's first subtract fall in separate cycles
+  logic               request_valid_q;
+  logic [COUNT_W-1:0] request_count_q;
+  map_t               request_map_q;
+  logic [23:0]        latency_q;
+
   always_comb begin
     convert_map = tx_map;
-    convert_latency = tx_latency[convert_kind_q == CONVERT_EGRESS_S];
-    convert_add = 1'b1;
+    convert_latency = tx_latency[convert_kind == CONVERT_EGRESS_S];
     if (convert_kind == CONVERT_ARRIVAL_S) begin
       convert_map = rx_map[1];
+      convert_latency = rx_latency[1];
     end else if (convert_kind == CONVERT_ARRIVAL_P) begin
       convert_map = rx_map[0];
-    end
-    if (convert_kind_q == CONVERT_ARRIVAL_S || convert_kind_q == CONVERT_ARRIVAL_P) begin
-      convert_latency = rx_latency[convert_kind_q == CONVERT_ARRIVAL_S];
-      convert_add = 1'b0;
+      convert_latency = rx_latency[0];
     end
   end
+  assign convert_add = convert_kind_q != CONVERT_ARRIVAL_S && convert_kind_q != CONVERT_ARRIVAL_P;
 
   bdc_count_to_time #(
       .map_t(map_t),
@@ -386,17 +391,17 @@ module bdc_dc_engine #(
   ) u_convert (
       .clk      (clk),
       .rst_n    (rst_n),
-      .map      (convert_map),
-      .req_valid(convert_valid),
-      .req      (bdc_count_to_time_req_t'(convert_count)),
+      .map      (request_map_q),
+      .req_valid(request_valid_q),
+      .req      (bdc_count_to_time_req_t'(request_count_q)),
       .rsp_valid(convert_rsp_valid),
       .rsp      (convert_rsp)
   );
 
   // main device times in 1/256 ns, modulo 2^32, with the port latency
   assign convert_fine = convert_add ?
-      {convert_rsp.at.ns[23:0], convert_rsp.at.frac[31:24]} + 32'(convert_latency) :
-      {convert_rsp.at.ns[23:0], convert_rsp.at.frac[31:24]} - 32'(convert_latency);
+      {convert_rsp.at.ns[23:0], convert_rsp.at.frac[31:24]} + 32'(latency_q) :
+      {convert_rsp.at.ns[23:0], convert_rsp.at.frac[31:24]} - 32'(latency_q);
 
   logic        fine_valid_q;
   convert_e    fine_kind_q;
@@ -408,11 +413,21 @@ module bdc_dc_engine #(
     if (!rst_n) begin
       convert_kind_q <= CONVERT_EGRESS_P;
       convert_busy_q <= 1'b0;
+      request_valid_q <= 1'b0;
+      request_count_q <= '0;
+      request_map_q <= '0;
+      latency_q <= '0;
       fine_valid_q <= 1'b0;
       fine_kind_q <= CONVERT_EGRESS_P;
       fine_q <= '0;
       coarse_ns_q <= '0;
     end else begin
+      request_valid_q <= convert_valid;
+      if (convert_valid) begin
+        request_count_q <= convert_count;
+        request_map_q <= convert_map;
+        latency_q <= convert_latency;
+      end
       if (convert_valid) begin
         convert_kind_q <= convert_kind;
         convert_busy_q <= 1'b1;
@@ -478,7 +493,8 @@ module bdc_dc_engine #(
         job.kind = DC_JOB_READ_TIME;
       end
       STEP_WRITE: begin
-        job_valid = !all_jobs_issued;
+        // the last node update of the time reads ends before the writes read the table
+        job_valid = !all_jobs_issued && table_idle;
         job.kind = DC_JOB_WRITE;
       end
       default: begin
@@ -730,25 +746,31 @@ module bdc_dc_engine #(
     status.done_event = event_q;
   end
 
-  always_comb begin
-    error_record = '0;
-    error_record.code = ERR_DC_FAILED;
-    error_record.ring = ring;
-    error_record.port = {ring, 1'b0};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_record <= '0;
+    end else begin
+      error_record <= '0;
+      error_record.code <= ERR_DC_FAILED;
+      error_record.ring <= ring;
+      error_record.port <= {ring, 1'b0};
+    end
   end
   assign error_valid = event_q && failed_q;
 
   // reference time, in the forms of a ring in normal mode or found broken
   // before the delays of the nodes past the break are rewritten
-  assign time_dgs = settings.ref_time && state_q == DC_RUNNING && running;
-
-  always_comb begin
-    time_form[0].source = reference_ring;
-    time_form[0].main = !reference_ring;
-    time_form[1].source = 1'b0;
-    time_form[1].main = 1'b0;
-    if (broken) begin
-      time_form[0].main = 1'b0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_dgs <= 1'b0;
+      for (int c = 0; c < COPIES; c++) begin
+        time_form[c] <= '0;
+      end
+    end else begin
+      time_dgs <= settings.ref_time && state_q == DC_RUNNING && running;
+      time_form[0].source <= reference_ring;
+      time_form[0].main <= !reference_ring && !broken;
+      time_form[1] <= '0;
     end
   end
 
@@ -804,17 +826,19 @@ module bdc_dc_engine #(
     end
   end
 
-  logic [31:0] offset_ns;
-
-  assign offset_ns = ref_low_q - main_low_q;
-  assign sample_valid = sys_end_q && sys_take_q && source_command_q == CMD_REF_TIME &&
-      source_wkc_q != '0 && reference_ring;
-  always_comb begin
-    sample = '0;
-    sample.offset = {offset_ns, 8'b0};
-    sample.epoch = sys_epoch_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_valid <= 1'b0;
+      sample <= '0;
+      sample_hold <= 1'b1;
+    end else begin
+      sample_valid <= sys_end_q && sys_take_q && source_command_q == CMD_REF_TIME &&
+          source_wkc_q != '0 && reference_ring;
+      sample.offset <= {ref_low_q - main_low_q, 8'b0};
+      sample.epoch <= sys_epoch_q;
+      sample_hold <= !time_dgs;
+    end
   end
-  assign sample_hold = !time_dgs;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

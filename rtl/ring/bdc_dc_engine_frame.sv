@@ -226,11 +226,13 @@ module bdc_dc_engine_frame #(
 
   assign job_ready = state_q == FRAME_IDLE && !hold_off;
 
-  // tag request for one port
+  // tag request for one port, with the bank active when the job was taken
+  logic bank_q;
+
   always_comb begin
     tag_req = '0;
     tag_req.kind = KIND_DC;
-    tag_req.bank = table_bank;
+    tag_req.bank = bank_q;
     tag_req.expected = job_q.port ? COPIES'(2) : COPIES'(1);
   end
   assign tag_req_valid = state_q == FRAME_TAG && !tag_sent_q;
@@ -240,6 +242,7 @@ module bdc_dc_engine_frame #(
       state_q <= FRAME_IDLE;
       part_q <= PART_HEADER;
       job_q <= '0;
+      bank_q <= 1'b0;
       tag_q <= '0;
       tag_sent_q <= 1'b0;
       half_q <= '0;
@@ -256,6 +259,7 @@ module bdc_dc_engine_frame #(
         FRAME_IDLE: begin
           if (job_valid && !hold_off) begin
             job_q <= job;
+            bank_q <= table_bank;
             area_q <= job_area;
             tag_sent_q <= 1'b0;
             state_q <= FRAME_TAG;
@@ -343,7 +347,8 @@ module bdc_dc_engine_frame #(
     gate_frame.gen = tag_q.gen;
   end
 
-  // frame memory, read by the port that sends the frame
+  // frame memory, read by the port that sends the frame; each port's read is
+  // registered first, so its ready depends on no input
   logic [WordIndexW-1:0] read_address;
   logic                  memory_read;
   logic [    WORD_W-1:0] memory_data;
@@ -352,11 +357,31 @@ module bdc_dc_engine_frame #(
   logic [   COPIES-1:0] grant_qq;
   logic [WordIndexW-1:0] read_word_q;
   logic [WordIndexW-1:0] read_word_qq;
+  logic [   COPIES-1:0] request_q;
+  logic [WordIndexW-1:0] request_word_q[COPIES];
 
-  assign grant = read_valid[0] ? COPIES'(1) : read_valid;
-  assign read_ready = grant;
+  assign grant = request_q[0] ? COPIES'(1) : request_q;
+  assign read_ready = ~request_q | grant;
   assign memory_read = |grant;
-  assign read_address = grant[1] ? WordIndexW'(read_word[1]) : WordIndexW'(read_word[0]);
+  assign read_address = grant[1] ? request_word_q[1] : request_word_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q <= '0;
+      for (int c = 0; c < COPIES; c++) begin
+        request_word_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < COPIES; c++) begin
+        if (read_valid[c] && read_ready[c]) begin
+          request_q[c] <= 1'b1;
+          request_word_q[c] <= WordIndexW'(read_word[c]);
+        end else if (grant[c]) begin
+          request_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
 
   bdc_ram_1r1w #(
       .DEPTH(FrameWords),

@@ -126,10 +126,12 @@ module bdc_dc_engine_parse #(
   // a node's result waits for the table before the walk goes on
   assign emit = walk_q == WALK_DATAGRAM && dg_half_q == dg_end_q && !two_datagrams &&
       job_q.kind != DC_JOB_LATCH && matched_q;
+  // Every word is taken in its second cycle, so the ready depends on no
+  // input. The upper half of a last word of one or two bytes is not walked.
   assign stall = emit && !node_ready;
-  assign step = return_valid && !stall;
-  assign return_ready = step && (phase_q || (return_word.eof && return_word.bytes <= 3'd2));
-  assign frame_end = return_ready && return_word.eof;
+  assign step = return_valid && !stall && !(phase_q && return_word.eof && return_word.bytes <= 3'd2);
+  assign return_ready = phase_q && !stall;
+  assign frame_end = return_valid && return_ready && return_word.eof;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,11 +161,11 @@ module bdc_dc_engine_parse #(
     end else begin
       frame_lost_q <= lost_hit;
 
-      if (step) begin
+      if (return_valid && !stall) begin
         phase_q <= !phase_q;
-        if (return_ready) begin
-          phase_q <= 1'b0;
-        end
+      end
+
+      if (step) begin
 
         // the first halfword of a frame finds its entry
         if (return_word.sof && !phase_q) begin

@@ -35,6 +35,7 @@ module bdc_dc_engine_table #(
 
   typedef enum logic [2:0] {
     UPDATE_IDLE,
+    UPDATE_READ,
     UPDATE_WAIT,
     UPDATE_A,
     UPDATE_B,
@@ -65,12 +66,12 @@ module bdc_dc_engine_table #(
   logic window_take;
   logic window_take_q;
 
-  assign window_take = window_valid && !(node_valid && node_ready) && !access_read;
+  assign window_take = window_valid && state_q != UPDATE_READ && !access_read;
   always_comb begin
     ram_read = 1'b1;
     ram_read_index = window_index;
-    if (node_valid && node_ready) begin
-      ram_read_index = IndexW'(node_index - 1'b1);
+    if (state_q == UPDATE_READ) begin
+      ram_read_index = index_q;
     end else if (access_read) begin
       ram_read_index = access_index;
     end else if (!window_valid) begin
@@ -114,9 +115,10 @@ module bdc_dc_engine_table #(
             kind_q <= node_job.kind;
             index_q <= IndexW'(node_index - 1'b1);
             data_q <= node_data;
-            state_q <= UPDATE_WAIT;
+            state_q <= UPDATE_READ;
           end
         end
+        UPDATE_READ: state_q <= UPDATE_WAIT;
         UPDATE_WAIT: begin
           entry_q <= ram_data;
           state_q <= UPDATE_A;
@@ -224,8 +226,7 @@ module bdc_dc_engine_table #(
                    node_index != '0 && 32'(node_index) <= Cfg.nodes)
   else $error("bdc_dc_engine_table: node outside the table");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   access_read |-> !(node_valid && node_ready))
+  assert property (@(posedge clk) disable iff (!rst_n) access_read |-> state_q != UPDATE_READ)
   else $error("bdc_dc_engine_table: engine read meets an update");
 `endif
 
