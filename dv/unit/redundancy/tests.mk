@@ -5,3 +5,12 @@ redundancy_TOP := bdc_redundancy_tb
 redundancy_SEEDS := 1 2 3 4
 redundancy_PLUSARGS :=
 redundancy_UNIT := redundancy
+
+# the acyclic arbiter with the two transmit muxes of a ring
+TESTS += acyclic
+
+acyclic_FILES := dv/unit/redundancy/bdc_acyclic_tb.f
+acyclic_TOP := bdc_acyclic_tb
+acyclic_SEEDS := 1 2 3
+acyclic_PLUSARGS :=
+acyclic_UNIT := redundancy
