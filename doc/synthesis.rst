@@ -119,8 +119,9 @@ Results
 
 The figures below were measured by ``make synth`` for the block and by
 ``make synth-units`` for the units, at the slow corner, on committed RTL. The
-block and the units ``bdc_sched``, ``bdc_frame_builder``, ``bdc_image_mem``
-and ``bdc_image_port`` were measured after the timing fixes described below.
+block and the units ``bdc_sched``, ``bdc_frame_builder``, ``bdc_image_mem``,
+``bdc_image_port``, ``bdc_tx_mux``, ``bdc_redundancy`` and
+``bdc_redundancy_gate`` were measured after the timing fixes described below.
 The rows of the other units come from an earlier run of the same target and
 were not measured again. Area is in square
 micrometres and includes the macros. Slack is the worst setup slack, first by
@@ -201,11 +202,23 @@ unbuffered nets of high fan-out, which layout buffers.
      - −56 ps, missed
      - ``clk`` −107
    * - ``bdc_tx_mux``
-     - 1,137
-     - 6,847
-     - 2,057
-     - −36 ps, missed
-     - ``clk`` −76
+     - 1,441
+     - 8,640
+     - 2,480
+     - −33 ps, missed
+     - ``clk`` −117
+   * - ``bdc_redundancy``
+     - 778
+     - 4,852
+     - 1,045
+     - +4 ps, met
+     - ``clk`` −112
+   * - ``bdc_redundancy_gate``
+     - 145
+     - 1,065
+     - 207
+     - −81 ps, missed
+     - ``clk`` −132
    * - ``bdc_regs``
      - 3,883
      - 23,983
@@ -246,8 +259,11 @@ smaller misses follow on other paths of the same unit. The worst paths are:
   ``table_req`` to ``table_req_ready`` (31 ps), one gate each.
 * ``bdc_frame_builder``: ``frame_read_valid`` of one copy to
   ``frame_read_ready`` of the other.
-* ``bdc_tx_mux``: ``launch_valid`` to ``launch_ready`` and
-  ``gate_commit_ready``, and ``mac_report`` to ``report``.
+* ``bdc_tx_mux``: ``tx_domain_ready`` to ``mac_valid``, and ``launch_valid``
+  to ``launch_ready``.
+* ``bdc_redundancy_gate``: ``gate_commit_ready`` of one port to
+  ``gate_commit_valid`` of the other, because a frame is committed on every
+  port it leaves by in the cycle the answers come back.
 * ``bdc_rx_buffer``: ``mac_word`` to ``read_ready``, and a register to
   ``forward_head`` that misses by 15 ps.
 * the wrapper build: the bypass of the FIFO from ``data_in`` to
@@ -285,3 +301,9 @@ The timing fixes behind the present figures are these.
   negated lead and the base minus one are now prepared a cycle ahead, so
   the lead point is built like the launch time, and the cursor's paths no
   longer appear among the latest paths of the estimate.
+* The redundancy manager's healing sequence walked the returned block
+  datagrams straight from its input and chose the nodes to read from the
+  position and N within the cycle of the queued datagram (120 ps missed).
+  Both now pass a register. The acyclic arbiter asked the gates with a
+  candidate chosen in the same cycle from its sources, and the candidate is
+  now registered first, as is the check that its source still offers it.
