@@ -29,9 +29,9 @@ Features not built
        the tracker's missing-return event, the DC engine's path events,
        healing times, hold confirmation and time datagram forms, the system
        frame datagrams and their returns, and the DMA and DC engine frames at
-       the gate. Until they are connected only the link and truncated-return
-       sources reach the manager, the position stays unknown and no healing
-       starts. ``RED_CTRL`` keeps its reset value until the redundancy
+       the gate. Until they are connected only the link, truncated-return and
+       WKC-shortfall sources reach the manager, the position stays unknown
+       and no healing starts. ``RED_CTRL`` keeps its reset value until the redundancy
        register group is reachable. The break targets are not measured.
    * - Return from reversed mode by itself
      - The scheduler does not yet give the idle time before a boundary
@@ -42,13 +42,9 @@ Features not built
    * - Acyclic DMA
      - Not built. The AXI4 manager is held idle, and the launch test runs with
        the acyclic queue empty rather than full.
-   * - Servo and sync and latch unit at top level
-     - ``bdc_servo`` and ``bdc_sync_io`` are built and tested alone but not
-       connected in ``bdc_top``. The servo has no sample source until the DC
-       engine exists. Their register groups answer SLVERR.
-   * - Table shadow bank and commit
-     - The table is plain. A commit does no check and no swap,
-       ``RING_TABLE_STATUS`` reads zero and ``RING_GAP`` reads all ones.
+   * - Servo at top level
+     - ``bdc_servo`` is built and tested alone but not connected in
+       ``bdc_top``, and its register group answers SLVERR.
    * - Arrival reports
      - The receive buffers do not report stored copies to the tracker, so a
        copy that waits at its buffer head for an earlier cycle past its own
@@ -70,8 +66,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_regs``
-     - The table has no shadow bank or commit check in this landing.
    * - ``top_regs_unbuilt``
      - The register groups of the units not connected answer SLVERR.
    * - ``top_dma``, ``top_dma_launch``, ``top_dma_reset``
@@ -101,12 +95,6 @@ Failing tests
      - As above, and ``RING_FRAMES_LOST`` reads 14 against 24 expected after
        copies are dropped on a full buffer. Not yet traced to the design or
        the test.
-   * - ``top_resets``
-     - A core reset cuts a transmit frame by dropping ``gmii_tx_en`` without
-       the byte with ``gmii_tx_er`` high that "Interface", section GMII
-       transmit, asks for. The test's transmit reset falls between frames on
-       seed 1, so the path for a frame cut by a transmit reset is not yet
-       exercised.
 
 Targets
 -------
@@ -138,7 +126,8 @@ Targets
      - The block meets by 6 ps on the synthesis estimate of layout
        (``make synth``), with the servo, sync unit, DC engine, redundancy
        manager and DMA not yet in it. The
-       scheduler alone misses by 39 ps and the frame builder alone by 56 ps
+       scheduler alone meets with 0 ps to spare, its latest path in
+       ``bdc_time_to_count``. The frame builder alone misses by 56 ps
        on input-to-output paths that a unit run cannot judge, and the return
        processor alone by 61 ps on ``fill_cycle`` to ``drained``
        (``make synth-units``). Layout (``make pnr``) has not been run on the
@@ -159,15 +148,14 @@ Weaknesses
    * - MAC
      - A received frame that finds the receive FIFO full from its first word
        to its end is dropped without trace. A transmit reset cuts the frame on
-       the wire, as specified, and the gap is not kept after it. A core reset
-       cuts a frame without the error byte (see ``top_resets``). A receive
-       reset shorter than a core cycle can be missed.
+       the wire, as specified, and the gap is not kept after it. A receive
+       reset shorter than a core cycle can be missed. ``top_resets`` on seed 1
+       cuts no frame with its transmit reset, so the cut on the wire is
+       checked only by the MAC's own testbench.
    * - Transmit mux
      - A frame requested before a transmit reset is never launched, even when
        its launch falls well after the release, because its count would need
-       converting again. The acyclic path (DMA, DC engine and forwarded
-       frames, the skip reports of DMA frames) has no unit test and is
-       exercised only at top level.
+       converting again.
    * - Redundancy manager
      - The opening of the two ports at a healing is not confirmed from the
        nodes' port status after t0, so a port that did not open shows up only
@@ -202,6 +190,15 @@ Weaknesses
    * - Servo
      - The testbench does not check the ``locked``, ``stepped`` and event
        status fields, and the plant takes the path delay as exact.
+   * - Scheduler
+     - ``RING_GAP`` is computed from the cycle settings at the commit and is
+       not updated by a later change of the settings. The gap merge takes
+       eight cycles for each frame of a slow cycle, so a large table at a
+       large slow multiple swaps some slow cycles after its commit. A frame
+       whose lead point lies within about 20 ns after slot 0's at a swap is
+       requested that much later. An acyclic frame released while a ring is
+       disabled can overlap the first cyclic launch after the enable, and the
+       gate sees the enable one cycle late.
    * - Mutants
      - Two survivors are waived with their reasons (rows 7 and 21), both by
        reasoning only, because the equivalence checker did not finish.
@@ -213,5 +210,6 @@ Weaknesses
    * - Specification
      - The servo's settled arithmetic (``doc/servo.rst``) and the sync and
        latch gaps noted in "Sync and latch" are not yet carried into
-       "Interface". The register header is not checked against "Interface"
-       by CI.
+       "Interface". The register header check (``make lint``) covers the
+       group tables, causes and error codes, not the statistics, slot,
+       descriptor and DC node windows or the DMA and status word layouts.

@@ -234,5 +234,12 @@ and ``FORCE_BROKEN``, closed ports and their reopening on enable, healing of
 segments 0, N, a middle one and one of a four-node ring in both directions
 (the list of datagrams, the opening times against the boundary where the
 mode actually changes, and the switch point), the return from reversed mode,
-a break while reversed, and 500 random steps. The gate arbiter and the mux's
-acyclic path are exercised only at the top level.
+a break while reversed, and 500 random steps.
+
+A second testbench (``make test TEST=acyclic``, three seeds) runs
+``bdc_redundancy_gate`` with both transmit muxes against models of the slot
+memory, the DC engine's frame memory, the catch stream, the MAC and the
+tracker. In every mode and with either port closed it sends DMA, DC engine
+and forwarded frames, with the gates closed for a while in some rounds, and
+checks every word on each port (copy bit, F and the time datagram commands),
+the launch reports and skip reports, and the release and start records.
