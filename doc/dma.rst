@@ -35,6 +35,9 @@ Structure
    * - ``bdc_dma_return``
      - one per ring: matches a returned copy to its slot by tag, writes it into
        the slot and walks its datagrams for the WKCs
+   * - ``bdc_dma_stamp``
+     - one per ring: converts the SFD counts of a frame's launch reports and
+       of its returned copy into system time through the time maps
    * - ``bdc_dma_write``
      - write address, data and response channels: write-back bursts from a
        slot and the completion write
@@ -122,11 +125,14 @@ Ring side
      - out
      - the word, two cycles after the request is taken, in request order and
        without backpressure
+   * - ``launch_valid[p]``, ``launch[p]``
+     - in
+     - every launch report of the mux of port p, as the tracker takes it
    * - ``return_valid[r]``, ``return_ready[r]``, ``return_word[r]``,
-       ``return_tag[r]``, ``return_ingress_ns[r]``
+       ``return_tag[r]``, ``return_info[r]``
      - in, out, in
      - an accepted copy of an acyclic tag, whole, from the return processor,
-       with the system time of its SFD
+       with its arrival port and SFD count
    * - ``retire_valid[r]``, ``retire[r]``
      - in
      - the retirement of an acyclic tag as the tracker gives it
@@ -135,9 +141,17 @@ Ring side
 A retirement is matched to its frame by ``rec.slot``, tag and generation, and
 one that matches no released frame is ignored. A lost retirement, or one with
 no copy returned, gives ``LOST``. Otherwise the result waits for the end of
-the returned copy, whichever of the two comes first. ``rec.launch_ns`` is
-written as ``EGRESS_NS`` and ``rec.returned`` as ``RETURNED_P`` and
-``RETURNED_S``.
+the returned copy, whichever of the two comes first. ``rec.returned`` is
+written as ``RETURNED_P`` and ``RETURNED_S``.
+
+A launch report with ``launched`` set whose tag names a frame in flight gives
+``EGRESS_NS``: the system time of its SFD count through the transmit map plus
+the port's ``PORT_TX_LATENCY``. The P copy's time replaces the S copy's, and
+the S copy's is kept only while P has none. The first word of a returned copy
+gives ``INGRESS_NS`` in the same way through the receive map of its arrival
+port, less ``PORT_RX_LATENCY``. Each ring converts one count a cycle, eight
+cycles after the event, and keeps at most one waiting event of each kind,
+which is enough because a frame gives at most one of each.
 
 The gate-wait timer of a ring counts system nanoseconds from the low byte of
 the time while the head frame is offered, and saturates at 2^32 − 1 ns. It
