@@ -115,7 +115,9 @@ Healing
 -------
 
 ``bdc_redundancy_heal`` runs while the ring is broken with a position, is not
-found closed, and ``HEAL`` is set.
+found closed, and ``HEAL`` is set, and only once the DC engine has finished a
+measurement since reset (``DC_STATUS.DONE`` seen), because the opening times
+come from the DC node table.
 
 1. In every system frame it queues a ``CFG_RD`` of ``PORT_STATUS`` (2 bytes)
    to node k and to node k+1 on the builder's ``SYS_RED`` port. For k = 0
@@ -233,7 +235,8 @@ frames do not break the ring, the position from either copy, the closed ring
 and ``FORCE_BROKEN``, closed ports and their reopening on enable, healing of
 segments 0, N, a middle one and one of a four-node ring in both directions
 (the list of datagrams, the opening times against the boundary where the
-mode actually changes, and the switch point), the return from reversed mode,
+mode actually changes, and the switch point), no healing before a
+measurement, the return from reversed mode,
 a break while reversed, and 500 random steps.
 
 A second testbench (``make test TEST=acyclic``, three seeds) runs

@@ -43,6 +43,8 @@ module bdc_redundancy #(
     output logic                                path_valid,
     output path_event_t                         path_event,
     input  logic                                dc_hold_done,
+    // DC_STATUS.DONE; a ring is healed only once it has been measured
+    input  logic                                dc_done,
     output logic                                heal_query_valid,
     output logic        [  bdc_pkg::NODE_W-1:0] heal_query_position,
     input  logic                                heal_answer_valid,
@@ -379,6 +381,18 @@ module bdc_redundancy #(
 
   // healing
 
+  // The opening times come from the DC node table, so nothing is healed
+  // before the first measurement since reset has finished.
+  logic measured_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      measured_q <= 1'b0;
+    end else if (dc_done) begin
+      measured_q <= 1'b1;
+    end
+  end
+
   bdc_redundancy_heal #(
       .heal_times_t(heal_times_t),
       .sys_dg_t    (sys_dg_t),
@@ -387,8 +401,8 @@ module bdc_redundancy #(
   ) u_heal (
       .clk                (clk),
       .rst_n              (rst_n),
-      .allowed            (ctrl.heal && enable && mode_q == MODE_BROKEN && position_valid_q &&
-                           !closed_q && !enter_broken && !position_new),
+      .allowed            (ctrl.heal && enable && measured_q && mode_q == MODE_BROKEN &&
+                           position_valid_q && !closed_q && !enter_broken && !position_new),
       .node_count         (node_count),
       .position           (position_q),
       .link               (link),
@@ -450,7 +464,7 @@ module bdc_redundancy #(
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {event_valid, seen_valid, boundary_valid, link, enable, dc_hold_done, heal_answer_valid}
+      {event_valid, seen_valid, boundary_valid, link, enable, dc_hold_done, dc_done, heal_answer_valid}
   ))
   else $error("bdc_redundancy: unknown control input");
 

@@ -801,6 +801,7 @@ module bdc_ring #(
       .path_valid         (path_valid),
       .path_event         (path_event),
       .dc_hold_done       (dc_hold_done),
+      .dc_done            (1'b0),
       .heal_query_valid   (heal_query_valid),
       .heal_query_position(heal_query_position),
       .heal_answer_valid  (heal_answer_valid),

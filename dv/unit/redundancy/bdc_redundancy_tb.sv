@@ -56,6 +56,7 @@ module bdc_redundancy_tb;
   logic                              path_valid;
   bdc_path_event_t                   path_event;
   logic                              dc_hold_done;
+  logic                              dc_done;
   logic                              heal_query_valid;
   logic            [   NODE_W-1:0]   heal_query_position;
   logic                              heal_answer_valid;
@@ -93,6 +94,7 @@ module bdc_redundancy_tb;
       .path_valid         (path_valid),
       .path_event         (path_event),
       .dc_hold_done       (dc_hold_done),
+      .dc_done            (dc_done),
       .heal_query_valid   (heal_query_valid),
       .heal_query_position(heal_query_position),
       .heal_answer_valid  (heal_answer_valid),
@@ -272,6 +274,7 @@ module bdc_redundancy_tb;
     seen <= '0;
     return_allowed <= 1'b0;
     dc_hold_done <= 1'b0;
+    dc_done <= 1'b0;
     heal_answer_valid <= 1'b0;
     heal_answer <= '0;
     sys_dg_ready <= 1'b0;
@@ -586,7 +589,8 @@ module bdc_redundancy_tb;
   endfunction
 
   // a whole healing of segment k, the decision forced either way by the times
-  task automatic healing(int nodes, int k, bit want_reversed, bit break_reversed = 0);
+  task automatic healing(int nodes, int k, bit want_reversed, bit break_reversed = 0,
+                         bit measured = 1);
     longint s_p, f_k, s_s, r_k1;
     longint opening_near, opening_far;
     longint switch_boundary;
@@ -596,6 +600,11 @@ module bdc_redundancy_tb;
     boundaries_on = 1'b1;
     next_boundary = (longint'(now_ns) / FastNs + 2) * FastNs;
     start_ring(nodes);
+    if (measured) begin
+      dc_done <= 1'b1;
+      @(posedge clk);
+      dc_done <= 1'b0;
+    end
     healing_position = k;
     near_link_up = 1'b0;
     far_link_up = 1'b0;
@@ -606,9 +615,11 @@ module bdc_redundancy_tb;
     compare($sformatf("broken in segment %0d", k));
 
     // reads each system frame until both sides report link
-    repeat (2) begin
-      system_frame();
-      void'(check_reads(k, nodes));
+    if (measured) begin
+      repeat (2) begin
+        system_frame();
+        void'(check_reads(k, nodes));
+      end
     end
     if (status.healing) fail("healing before the link came back");
     near_link_up = 1'b1;
@@ -623,6 +634,17 @@ module bdc_redundancy_tb;
     end
     settle();
     compare("repaired, still broken");
+
+    // a ring never measured since reset is not healed
+    if (!measured) begin
+      repeat (4) begin
+        system_frame();
+        if (taken.size() != 0 || status.healing) fail("healing of a ring that was never measured");
+      end
+      compare("not measured, still broken");
+      boundaries_on = 1'b0;
+      return;
+    end
     fork
       begin
         repeat (2) system_frame();
@@ -799,6 +821,7 @@ module bdc_redundancy_tb;
     healing(nodes, nodes, 1'b0);
     healing(4, 2, 1'b1);
     healing(nodes, 1 + random_below(nodes - 1), 1'b1, 1'b1);
+    healing(nodes, 1 + random_below(nodes - 1), 1'b0, 1'b0, 1'b0);
     random_run(300, nodes);
     random_run(200, 3);
 
