@@ -8,10 +8,13 @@ typedef enum int {
   FAULT_LENGTH
 } fault_e;
 
+// any_tag stands for a tag that the test cannot know, which a two-state
+// simulator cannot carry as an unknown value
 typedef struct {
   logic [7:0]  code;
   int unsigned port;
   logic [9:0]  tag;
+  bit          any_tag;
 } error_record_t;
 
 
@@ -53,6 +56,7 @@ function automatic void expect_error(logic [7:0] code, int unsigned port, logic 
   record.code = code;
   record.port = port;
   record.tag  = tag;
+  record.any_tag = $isunknown(tag);
   expected_errors.push_back(record);
 endfunction
 
@@ -231,7 +235,10 @@ task automatic retirer(int unsigned r);
       ring.retire(frame, null, fault == FAULT_LENGTH);
       case (fault)
         FAULT_BAD_FCS: expect_error(8'h01, 2 * r + 1, '0);
-        FAULT_WRONG_TAG: expect_error(8'h07, 2 * r + 1, 'x);
+        FAULT_WRONG_TAG: begin
+          expect_error(8'h07, 2 * r + 1, '0);
+          expected_errors[$].any_tag = 1'b1;
+        end
         FAULT_STALE_GEN: expect_error(8'h08, 2 * r + 1, frame.tag);
         FAULT_LENGTH: expect_error(8'h09, 2 * r + 1, frame.tag);
         default: ;
@@ -458,9 +465,7 @@ function automatic void compare_errors();
     found = -1;
     foreach (remaining[i]) begin
       if (remaining[i].code == expected_errors[e].code && remaining[i].port == expected_errors[e].port
-          && ($isunknown(
-              expected_errors[e].tag
-          ) || remaining[i].tag == expected_errors[e].tag)) begin
+          && (expected_errors[e].any_tag || remaining[i].tag == expected_errors[e].tag)) begin
         found = i;
         break;
       end

@@ -784,6 +784,7 @@ endtask
 task automatic test_backlog(bit overflow);
   longint unsigned last[RINGS];
   int unsigned span[RINGS];
+  logic [31:0] value;
   reset_all();
   build_ring(0, 8, 16);
   wait_ready();
@@ -803,8 +804,30 @@ task automatic test_backlog(bit overflow);
   check_images = !overflow;
   last = overflow ? '{44, 0} : '{20, 0};
   span = overflow ? '{0, 0} : '{4224, 0};
+
+  // RING_FRAMES_LOST counts frames as they retire, up to a timeout after
+  // the drop of their copy, so the overflowing run keeps the log from
+  // filling and reads the counter once the ring has drained
+  if (overflow) begin
+    fork
+      while (ring_active[0]) begin
+        #20000.0;
+        drain_errors();
+      end
+    join_none
+  end
   run_rings(last, span);
   summary();
+  if (overflow) begin
+    logic [31:0] status;
+    status = 32'h2;
+    for (int i = 0; i < 150 && status[1]; i++) begin
+      #10000.0;
+      reg_read(16'(RING_WINDOW + R_STATUS), status);
+    end
+    check(status[1] == 1'b0, $sformatf("ring 0 still draining 1.5 ms after it was disabled, RING_STATUS %h",
+                                       status));
+  end
   drain_errors();
   if (!overflow) begin
     compare_errors();
@@ -817,6 +840,8 @@ task automatic test_backlog(bit overflow);
     end
     check(full > 0, "no copy was dropped for a full receive buffer");
     check_ring_counter(0, R_FRAMES_LOST, 1 + full, "RING_FRAMES_LOST");
+    reg_read(16'h0510, value);
+    check(value == 0, $sformatf("ERR_DROPPED %0d, so the log lost records that the count needs", value));
   end
 endtask
 

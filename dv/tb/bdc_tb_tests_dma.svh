@@ -194,7 +194,7 @@ function automatic bytes_t dma_area_exact(bdc_model_random random, int unsigned 
 endfunction
 
 // DMA set up on an empty descriptor ring of 2^log2 entries
-function automatic void dma_setup(int unsigned log2, bit halt_on_error, logic [31:0] gate_ns = 32'd1_000_000);
+task automatic dma_setup(int unsigned log2, bit halt_on_error, logic [31:0] gate_ns = 32'd1_000_000);
   reg_write(DMA_CTRL, 32'h0);
   reg_write(DMA_BASE_LO, DMA_RING_BASE[31:0]);
   reg_write(DMA_BASE_HI, DMA_RING_BASE[63:32]);
@@ -207,7 +207,8 @@ function automatic void dma_setup(int unsigned log2, bit halt_on_error, logic [3
   dma_head_sequence = 0;
   dma_responses = 0;
   dma_posts.delete();
-endfunction
+  sync_registers();
+endtask
 
 // a descriptor and its buffer written into memory, with the bytes around
 // the buffer and the completion cleared or filled with a known pattern; the
@@ -574,6 +575,8 @@ always @(posedge clk) begin
         if (write.post != null) begin
           if (write.completion) begin
             write.post.completion_responded = 1'b1;
+            dma_settle_disabled(write.post);
+            dma_check_memory(write.post);
             dma_head_sequence = write.post.serial + 1;
             dma_responses++;
           end else begin
@@ -649,10 +652,19 @@ function automatic void dma_check_memory(bdc_tb_dma_post post);
       egress_want = (egress_want << 8) | longint'(expected[8+i]);
       ingress_want = (ingress_want << 8) | longint'(expected[16+i]);
     end
+    // the clock offset is known to a few core periods, which is common to
+    // both stamps, so the ingress stamp is held to the egress stamp's error
     if (egress - egress_want > 12 || egress_want - egress > 12)
       fail($sformatf("%s: EGRESS_NS %0d, expected %0d within 12 ns", what, egress, egress_want));
-    if (ingress - ingress_want > 12 || ingress_want - ingress > 12)
-      fail($sformatf("%s: INGRESS_NS %0d, expected %0d within 12 ns", what, ingress, ingress_want));
+    if (ingress_want != 0 && egress_want != 0) begin
+      longint skew;
+      skew = (ingress - ingress_want) - (egress - egress_want);
+      if (skew > 2 || skew < -2)
+        fail($sformatf("%s: INGRESS_NS %0d is %0d ns off its expected %0d beside EGRESS_NS %0d (%0d expected)",
+                       what, ingress, ingress - ingress_want, ingress_want, egress, egress_want));
+    end else if (ingress != ingress_want) begin
+      fail($sformatf("%s: INGRESS_NS %0d, expected %0d", what, ingress, ingress_want));
+    end
   end
 
   // the buffer: written back over exactly LENGTH bytes, or unchanged
@@ -685,9 +697,7 @@ function automatic void dma_account(ref bit done_cause, ref bit error_cause);
     int unsigned detail;
     post = dma_posts[i];
     if (!post.completion_responded) continue;
-    dma_settle_disabled(post);
     post.outcome(result, detail);
-    dma_check_memory(post);
     model.dma.complete(post);
     if (post.irq && !post.descriptor_error) done_cause = 1'b1;
     if (post.failed()) error_cause = 1'b1;
@@ -1121,7 +1131,10 @@ task automatic test_dma_errors();
             post.descriptor_error = 1'b1;
             u_memory.add_error(post.entry_address, post.entry_address + 31, AXI_SLVERR, 1'b1, 1'b0);
           end
-          2: post.descriptor[8] = 8'h00;
+          2: begin
+            post.descriptor[8] = 8'h00;
+            post.descriptor[9] = 8'h00;
+          end
           3: begin
             post.descriptor[8] = 8'(1493);
             post.descriptor[9] = 8'(1493 >> 8);
@@ -1197,6 +1210,7 @@ task automatic test_dma_errors();
     bdc_tb_dma_post post;
     post = dma_make(random, 0, dma_area(random, 80));
     post.descriptor[8] = 8'h00;
+    post.descriptor[9] = 8'h00;
     dma_post(post);
     halt_posts.push_back(post);
     sync_registers();
@@ -1457,7 +1471,7 @@ task automatic test_table();
       ring_check(0, R_GAP);
       sync_registers();
       reg_read(16'(RING_WINDOW + R_TABLE_STATUS), value);
-      check(value[11:0] == {4'(REASON_ORDER), 4'b1000 | {1'b0, 1'(ring.active), 2'b00}}, $sformatf(
+      check(value[11:0] == {4'(REASON_ORDER), 4'h0, 1'b1, 1'(ring.active), 2'b00}, $sformatf(
             "RING_TABLE_STATUS %h after a commit with slow offsets out of order, REJECTED with ORDER expected",
             value));
       reg_read(16'h0400, value);
