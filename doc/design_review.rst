@@ -44,8 +44,10 @@ the row says so.
        pacer restarts at the new bank's first slots, and each tag records the
        bank its frame was built from.
      - ``sched_table`` (swap at slot 0 of a slow boundary, restart on the new
-       bank, bank of every build request); the check of returns against the
-       recorded bank is not covered by a top-level test
+       bank, bank of every build request); ``top_table`` (a commit at the
+       31.25 µs fast cycle with fast and slow slots, frames of the old bank
+       launched and returned after the swap, each checked against its bank),
+       known failing
    * - R3
      - With a break next to one end of a long ring the two copies of a frame
        return far apart, and 8 KiB receive buffers overflow in every cycle
@@ -106,8 +108,10 @@ the row says so.
        one ring holds at most six acyclic slots.
      - ``dma_errors`` (``TOO_LONG`` against a random gap and guard, gate
        timeouts on a ring whose gate closes, six slots per ring checked in
-       every DMA test); the largest gap from the commit and the rejection at
-       the top level are not yet covered
+       every DMA test); ``top_dma_guard`` (a frame one byte too long for the
+       ``RING_GAP`` of the commit is rejected, exact fits are sent) and
+       ``top_dma_errors`` (the longest frame, a gate-wait timeout), known
+       failing
    * - R10
      - Frames caught by a break must leave S through the acyclic gate while S
        also carries every dual launch. At high load they miss their deadlines
