@@ -188,6 +188,27 @@ module bdc_dc_engine #(
 
   assign measuring = state_q inside {DC_LATCHING, DC_READING, DC_COMPUTING, DC_WRITING};
 
+  // After a break in segment k while running, nodes k+1 to N get the delay of
+  // their path from S, and the S copies carry the time once those writes have
+  // returned.
+  logic              rewrite_q;
+  logic              rewrite_jobs_q;
+  logic              paths_written_q;
+  logic [NODE_W-1:0] position_q;
+  logic              rewrite_start;
+  logic              rewrite_fail;
+  logic              active;
+  logic              break_read;
+  logic [IndexW-1:0] break_index;
+  logic              break_write;
+  logic [IndexW-1:0] break_write_index;
+  logic [EntryW-1:0] break_write_data;
+  logic              break_done;
+
+  assign active = measuring || rewrite_q;
+  assign rewrite_start = path_valid && path_event.kind == PATH_POSITION && broken &&
+      state_q == DC_RUNNING && !rewrite_q;
+
   // values for the write frames, from the node table
   logic [EntryW-1:0]      access_data;
   logic                   calc_read;
@@ -217,7 +238,7 @@ module bdc_dc_engine #(
       .value_node   (value_node),
       .value_delay  (access_data[191:160]),
       .value_offset (access_data[255:192]),
-      .value_hold   (1'b0),
+      .value_hold   (rewrite_q && position_q == '0 && value_node == NODE_W'(1)),
       .tag_req_valid(tag_req_valid),
       .tag_req_ready(tag_req_ready),
       .tag_req      (tag_req),
@@ -249,8 +270,8 @@ module bdc_dc_engine #(
       .clk                (clk),
       .rst_n              (rst_n),
       .node_count         (node_count_q),
-      .clear              (!measuring),
-      .sent_valid         (sent_valid && sent_ok && measuring),
+      .clear              (!active),
+      .sent_valid         (sent_valid && sent_ok && active),
       .sent_tag           (sent_tag),
       .sent_count         (sent_count),
       .sent_job           (sent_job),
@@ -281,8 +302,22 @@ module bdc_dc_engine #(
   logic [IndexW-1:0] table_read_index;
   logic node_taken;
 
-  assign table_read = calc_read || value_read;
-  assign table_read_index = value_read ? IndexW'(value_node - 1'b1) : calc_index;
+  logic table_write;
+  logic [IndexW-1:0] table_write_index;
+  logic [EntryW-1:0] table_write_data;
+
+  assign table_read = calc_read || value_read || break_read;
+  always_comb begin
+    table_read_index = calc_index;
+    if (value_read) begin
+      table_read_index = IndexW'(value_node - 1'b1);
+    end else if (break_read) begin
+      table_read_index = break_index;
+    end
+  end
+  assign table_write = calc_write || break_write;
+  assign table_write_index = break_write ? break_write_index : calc_write_index;
+  assign table_write_data = break_write ? break_write_data : calc_write_data;
 
   bdc_dc_engine_table #(
       .Cfg  (Cfg),
@@ -300,9 +335,9 @@ module bdc_dc_engine #(
       .access_read       (table_read),
       .access_index      (table_read_index),
       .access_data       (access_data),
-      .access_write      (calc_write),
-      .access_write_index(calc_write_index),
-      .access_write_data (calc_write_data),
+      .access_write      (table_write),
+      .access_write_index(table_write_index),
+      .access_write_data (table_write_data),
       .window_valid      (window_valid),
       .window_index      (window_index),
       .window_rsp_valid  (window_rsp_valid),
@@ -338,6 +373,24 @@ module bdc_dc_engine #(
       .done              (calc_done),
       .ref_delay         (ref_delay),
       .last_segment      (last_segment)
+  );
+
+  bdc_dc_engine_break #(
+      .Cfg(Cfg)
+  ) u_break (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (rewrite_start),
+      .position          (path_event.position),
+      .node_count        (node_count_q),
+      .last_segment      (last_segment),
+      .access_read       (break_read),
+      .access_index      (break_index),
+      .access_data       (access_data),
+      .access_write      (break_write),
+      .access_write_index(break_write_index),
+      .access_write_data (break_write_data),
+      .done              (break_done)
   );
 
   // count to time conversion of launch and arrival counts
@@ -498,9 +551,12 @@ module bdc_dc_engine #(
         job.kind = DC_JOB_WRITE;
       end
       default: begin
+        job_valid = rewrite_jobs_q && !all_jobs_issued && !expect_sent_q;
+        job.kind = DC_JOB_WRITE_PATH;
+        job.port = 1'b1;
       end
     endcase
-    if (!measuring) begin
+    if (!active) begin
       job_valid = 1'b0;
     end
   end
@@ -567,6 +623,9 @@ module bdc_dc_engine #(
       if (job_taken) begin
         expect_sent_q <= 1'b1;
         next_node_q <= next_node_q + NODE_W'(job.count);
+      end
+      if (break_done) begin
+        next_node_q <= position_q + 1'b1;
       end
       if (sent_valid) begin
         expect_sent_q <= 1'b0;
@@ -711,6 +770,43 @@ module bdc_dc_engine #(
     end
   end
 
+  // the walk starts before any frame, and no frame of the rewrite is in
+  // flight while the register window reads, so the table's users never meet
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rewrite_q <= 1'b0;
+      rewrite_jobs_q <= 1'b0;
+      paths_written_q <= 1'b0;
+      position_q <= '0;
+    end else begin
+      if (rewrite_start) begin
+        rewrite_q <= 1'b1;
+        rewrite_jobs_q <= 1'b0;
+        paths_written_q <= 1'b0;
+        position_q <= path_event.position;
+      end
+      if (break_done) begin
+        rewrite_jobs_q <= 1'b1;
+      end
+      if (rewrite_q && rewrite_jobs_q && all_jobs_issued && !expect_sent_q &&
+          outstanding == '0 && !rewrite_fail) begin
+        rewrite_q <= 1'b0;
+        rewrite_jobs_q <= 1'b0;
+        paths_written_q <= broken;
+      end
+      if (rewrite_fail || !broken || start_ok) begin
+        rewrite_q <= 1'b0;
+        rewrite_jobs_q <= 1'b0;
+      end
+      if (!broken || start_ok) begin
+        paths_written_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rewrite_fail = rewrite_q && ((sent_valid && !sent_ok) || frame_lost ||
+                                      (frame_valid && !frame_ok));
+
   // conversions: launches of the latch frames and of the time reads, arrivals
   // of the latch frames
   always_comb begin
@@ -756,7 +852,16 @@ module bdc_dc_engine #(
       error_record.port <= {ring, 1'b0};
     end
   end
-  assign error_valid = event_q && failed_q;
+  logic rewrite_fail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rewrite_fail_q <= 1'b0;
+    end else begin
+      rewrite_fail_q <= rewrite_fail;
+    end
+  end
+  assign error_valid = (event_q && failed_q) || rewrite_fail_q;
 
   // reference time, in the forms of a ring in normal mode or found broken
   // before the delays of the nodes past the break are rewritten
@@ -769,8 +874,9 @@ module bdc_dc_engine #(
     end else begin
       time_dgs <= settings.ref_time && state_q == DC_RUNNING && running;
       time_form[0].source <= reference_ring;
-      time_form[0].main <= !reference_ring && !broken;
-      time_form[1] <= '0;
+      time_form[0].main <= !reference_ring;
+      time_form[1].source <= reference_ring && paths_written_q && position_q == '0;
+      time_form[1].main <= paths_written_q;
     end
   end
 
@@ -836,7 +942,7 @@ module bdc_dc_engine #(
           source_wkc_q != '0 && reference_ring;
       sample.offset <= {ref_low_q - main_low_q, 8'b0};
       sample.epoch <= sys_epoch_q;
-      sample_hold <= !time_dgs;
+      sample_hold <= !time_dgs || (broken && reference_ring && position_q == '0 && !paths_written_q);
     end
   end
 

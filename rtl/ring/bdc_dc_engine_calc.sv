@@ -48,6 +48,7 @@ module bdc_dc_engine_calc #(
     CALC_ROUND_SEGMENT,
     CALC_PATH,
     CALC_WRITE,
+    CALC_ROUND_ADDEND,
     CALC_ROUND_LOW,
     CALC_ROUND_HIGH,
     CALC_DONE
@@ -75,6 +76,7 @@ module bdc_dc_engine_calc #(
   logic [31:0]              round_high_q;
   logic signed [WideW-1:0]  round_out;
   logic [WideW-1:0]         round_addend;
+  logic [WideW-1:0]         round_addend_q;
 
   always_comb begin
     round_addend = '0;
@@ -142,6 +144,7 @@ module bdc_dc_engine_calc #(
       round_shift_q <= '0;
       round_low_q <= '0;
       round_high_q <= '0;
+      round_addend_q <= '0;
       ref_delay <= '0;
       last_segment <= '0;
     end else begin
@@ -169,7 +172,7 @@ module bdc_dc_engine_calc #(
             round_in_q <= mul_product;
             round_shift_q <= log2_baseline - 6'd8;
             after_round_q <= CALC_ROUND_RATE;
-            state_q <= CALC_ROUND_LOW;
+            state_q <= CALC_ROUND_ADDEND;
           end
         end
         CALC_ROUND_RATE: begin
@@ -182,7 +185,7 @@ module bdc_dc_engine_calc #(
             round_in_q <= mul_product;
             round_shift_q <= log2_baseline;
             after_round_q <= CALC_ROUND_SCALE;
-            state_q <= CALC_ROUND_LOW;
+            state_q <= CALC_ROUND_ADDEND;
           end
         end
         CALC_ROUND_SCALE: begin
@@ -218,7 +221,7 @@ module bdc_dc_engine_calc #(
           round_in_q <= diff_q - WideW'(pair_q);
           round_shift_q <= 6'(log2_rounds) + 6'd1;
           after_round_q <= CALC_ROUND_SEGMENT;
-          state_q <= CALC_ROUND_LOW;
+          state_q <= CALC_ROUND_ADDEND;
         end
         CALC_ROUND_SEGMENT: begin
           segment_q <= round_out[31:0];
@@ -245,10 +248,14 @@ module bdc_dc_engine_calc #(
           end
         end
 
-        // two-cycle rounding add
+        // the addend, then a two-cycle rounding add
+        CALC_ROUND_ADDEND: begin
+          round_addend_q <= round_addend;
+          state_q <= CALC_ROUND_LOW;
+        end
         CALC_ROUND_LOW: begin
-          round_low_q <= {1'b0, round_in_q[31:0]} + {1'b0, round_addend[31:0]};
-          round_high_q <= round_in_q[63:32] + round_addend[63:32];
+          round_low_q <= {1'b0, round_in_q[31:0]} + {1'b0, round_addend_q[31:0]};
+          round_high_q <= round_in_q[63:32] + round_addend_q[63:32];
           state_q <= CALC_ROUND_HIGH;
         end
         CALC_ROUND_HIGH: begin

@@ -121,6 +121,11 @@ module bdc_dc_engine_frame #(
         dg_register = 16'h0030;
         dg_in = 5'd16;
       end
+      DC_JOB_WRITE_PATH: begin
+        dg_command = CMD_CFG_WR;
+        dg_register = 16'h0040;
+        dg_out = 5'd6;
+      end
       default: begin
         two_datagrams = 1'b1;
         dg_command = CMD_CFG_WR;
@@ -168,7 +173,8 @@ module bdc_dc_engine_frame #(
   assign node_address = ref_address + 16'(node) - 16'd1;
   assign last_datagram = datagram_q == job_q.count - 1'b1 && (!two_datagrams || second_q);
   assign data_half = dg_half_q - 5'd5;
-  assign write_data = second_q ? {48'b0, 15'b0, value_hold, value_delay} : {32'b0, value_offset};
+  assign write_data = second_q || job_q.kind == DC_JOB_WRITE_PATH ?
+      {48'b0, 15'b0, value_hold, value_delay} : {32'b0, value_offset};
 
   always_comb begin
     datagram_half = '0;
@@ -220,6 +226,7 @@ module bdc_dc_engine_frame #(
       DC_JOB_READ_LATCH: return 6'd20;
       DC_JOB_READ_RATE: return 6'd16;
       DC_JOB_READ_TIME: return 6'd28;
+      DC_JOB_WRITE_PATH: return 6'd18;
       default: return 6'd38;
     endcase
   endfunction

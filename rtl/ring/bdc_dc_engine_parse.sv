@@ -124,8 +124,8 @@ module bdc_dc_engine_parse #(
   assign half = phase_q ? return_word.data[31:16] : return_word.data[15:0];
 
   // a node's result waits for the table before the walk goes on
-  assign emit = walk_q == WALK_DATAGRAM && dg_half_q == dg_end_q && !two_datagrams &&
-      job_q.kind != DC_JOB_LATCH && matched_q;
+  assign emit = walk_q == WALK_DATAGRAM && dg_half_q == dg_end_q && matched_q &&
+      job_q.kind inside {DC_JOB_READ_FIRST, DC_JOB_READ_LATCH, DC_JOB_READ_RATE, DC_JOB_READ_TIME};
   // Every word is taken in its second cycle, so the ready depends on no
   // input. The upper half of a last word of one or two bytes is not walked.
   assign stall = emit && !node_ready;
@@ -276,8 +276,9 @@ module bdc_dc_engine_parse #(
 
   assign at_wkc = in_frame_q && walk_q == WALK_DATAGRAM && dg_half_q == dg_end_q;
   assign last_wkc = at_wkc && (!two_datagrams || second_q) && datagram_q == datagrams - 1'b1;
+  // the path writes after a break return on S from the nodes past it alone
   assign frame_good = good_q && !(at_wkc && half != expected_wkc) && (done_q || last_wkc) &&
-      hop_q == HOP_W'(node_count);
+      (hop_q == HOP_W'(node_count) || job_q.kind == DC_JOB_WRITE_PATH);
   assign frame_valid = frame_end && matched_q;
   assign frame_ok = frame_good;
   assign frame_job = job_q;

@@ -5,6 +5,7 @@ rtl/common/bdc_ram_1r1w_tiled.sv
 rtl/time/bdc_count_to_time.sv
 rtl/ring/bdc_dc_engine_mul.sv
 rtl/ring/bdc_dc_engine_calc.sv
+rtl/ring/bdc_dc_engine_break.sv
 rtl/ring/bdc_dc_engine_table.sv
 rtl/ring/bdc_dc_engine_parse.sv
 rtl/ring/bdc_dc_engine_frame.sv

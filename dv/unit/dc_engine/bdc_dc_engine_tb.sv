@@ -97,6 +97,8 @@ module bdc_dc_engine_tb;
   logic               sample_hold;
   logic               error_valid;
   bdc_error_t         error_record;
+  logic               path_valid;
+  bdc_path_event_t    path_event;
 
   bdc_dc_engine u_dut (
       .clk             (clk),
@@ -149,8 +151,8 @@ module bdc_dc_engine_tb;
       .sys_return_word (sys_return_word),
       .sys_return_info (sys_return_info),
       .broken          (broken),
-      .path_valid      (1'b0),
-      .path_event      ('0),
+      .path_valid      (path_valid),
+      .path_event      (path_event),
       .sample_valid    (sample_valid),
       .sample          (sample),
       .sample_hold     (sample_hold),
@@ -311,6 +313,7 @@ module bdc_dc_engine_tb;
 
   return_frame_t returns[$];
   int lose_latch;
+  int break_at;
   int latch_frames;
 
   // walk a frame through the ring and answer it
@@ -380,7 +383,7 @@ module bdc_dc_engine_tb;
           end
         end
         CMD_CFG_WR: begin
-          if (node >= 1 && node <= nodes && !silent[node]) begin
+          if (node >= 1 && node <= nodes && !silent[node] && (break_at < 0 || node > break_at)) begin
             if (register == 'h38 && out_len == 8) begin
               longint value;
               value = 0;
@@ -404,8 +407,9 @@ module bdc_dc_engine_tb;
       position = position + 12 + out_len + in_len;
     end
 
-    frame.bytes[16] = 8'(nodes);
-    frame.bytes[17] = 8'(nodes >> 8);
+    // a frame sent on S after a break is turned back by node k+1
+    frame.bytes[16] = 8'(break_at >= 0 ? nodes - break_at : nodes);
+    frame.bytes[17] = 8'((break_at >= 0 ? nodes - break_at : nodes) >> 8);
 
     // main device's own records of the latch frames
     if (command == CMD_LATCH) begin
@@ -432,9 +436,9 @@ module bdc_dc_engine_tb;
     end
 
     back_frame.bytes = frame.bytes;
-    back_frame.port = !frame.port;
+    back_frame.port = break_at >= 0 ? frame.port : !frame.port;
     back_frame.tag = frame.tag;
-    back_frame.hop = nodes;
+    back_frame.hop = break_at >= 0 ? nodes - break_at : nodes;
     back_frame.count = longint'($ceil(end_time / 8.0));
     while ($realtime < end_time + 100.0) @(posedge clk);
     if (lost) begin
@@ -726,6 +730,59 @@ module bdc_dc_engine_tb;
     settings.log2_baseline = 6'(log2_baseline);
   endtask
 
+  // a break in segment k after a measurement: the nodes past it get the delay
+  // of their path from S, and the S copy carries the time once it is written
+  task automatic run_break(input int k);
+    real from_s;
+    logic [255:0] entry;
+    int waited;
+    run_model(16);
+    @(negedge clk);
+    broken = 1'b1;
+    break_at = k;
+    repeat (50) @(posedge clk);
+    #0.1;
+    if (time_form[1].source || time_form[1].main) fail("S copy carries the time before the new delays");
+    if (k == 0 && !sample_hold) fail("servo not held with the reference node past the break");
+    @(negedge clk);
+    path_valid = 1'b1;
+    path_event.kind = PATH_POSITION;
+    path_event.position = NODE_W'(k);
+    @(negedge clk);
+    path_valid = 1'b0;
+    waited = 0;
+    while (!time_form[1].main && waited < 2_000_000) begin
+      @(posedge clk);
+      waited++;
+      if (error_valid) fail("path writes after the break failed");
+    end
+    #0.1;
+    if (!time_form[1].main) fail("S copy never carries the main time after the break");
+    if (time_form[1].source != (k == 0)) fail("source datagram form of the S copy");
+    if (!time_form[0].source) fail("P copy lost the source datagram");
+    repeat (4) @(posedge clk);
+    #0.1;
+    if (sample_hold) fail("servo still held after the new delays");
+    from_s = 0.0;
+    for (int j = nodes; j >= 1; j--) begin
+      from_s = from_s + model_segment[j] + (j < nodes ? real'(back[j+1]) / 256.0 : 0.0);
+      read_entry(j, entry);
+      if (j > k) begin
+        if (magnitude(signed_fine(node_delay[j]) - from_s) > ModelToleranceNs * real'(nodes - j + 1)) begin
+          fail($sformatf("node %0d: delay %f after the break, path from S %f", j,
+                         signed_fine(node_delay[j]), from_s));
+        end
+        if (entry[191:160] != node_delay[j]) fail($sformatf("node %0d: PATH_DELAY differs from the node's", j));
+      end else if (magnitude(signed_fine(node_delay[j]) - model_path[j]) > ModelToleranceNs * j) begin
+        fail($sformatf("node %0d before the break changed its delay", j));
+      end
+      if (node_control[j] != ((j == 1 && k == 0) ? 16'h0001 : 16'h0000)) begin
+        fail($sformatf("node %0d: HOLD %0d after the break", j, node_control[j]));
+      end
+    end
+    $display("dc_engine %s: break in segment %0d, %0d nodes rewritten", test_name, k, nodes - k);
+  endtask
+
   task automatic start_measurement();
     @(negedge clk);
     settings.start = 1'b1;
@@ -961,7 +1018,10 @@ module bdc_dc_engine_tb;
     quantize = 1'b0;
     jitter_ns = 0.0;
     lose_latch = 0;
+    break_at = -1;
     gate_busy = 1'b0;
+    path_valid = 1'b0;
+    path_event = '0;
     repeat (20) @(posedge clk);
     rst_n = 1'b1;
     repeat (20) @(posedge clk);
@@ -1022,6 +1082,14 @@ module bdc_dc_engine_tb;
       end
       "check": begin
         run_check();
+      end
+      "break": begin
+        measure(10, 4, 1'b1);
+        run_break(4);
+      end
+      "break_first": begin
+        measure(6, 4, 1'b1);
+        run_break(0);
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -1,4 +1,4 @@
-DC_ENGINE_TESTS := dc_exact dc_precise dc_long dc_short dc_lost dc_silent dc_abort dc_broken dc_check
+DC_ENGINE_TESTS := dc_exact dc_precise dc_long dc_short dc_lost dc_silent dc_abort dc_broken dc_check dc_break dc_break_first
 TESTS += $(DC_ENGINE_TESTS)
 
 # every DC engine test shares one simulator build
@@ -25,3 +25,7 @@ dc_broken_SEEDS := 1
 dc_broken_PLUSARGS := +test=broken
 dc_check_SEEDS := 1
 dc_check_PLUSARGS := +test=check
+dc_break_SEEDS := 1
+dc_break_PLUSARGS := +test=break
+dc_break_first_SEEDS := 1
+dc_break_first_PLUSARGS := +test=break_first
