@@ -49,8 +49,14 @@ AXI. The specification is in `doc/` (start with `doc/index.rst`).
   `sw/bdc_regs.h`.
 - The PI servo with median-of-three rejection, step threshold, anti-windup
   and hold, and the sync and latch unit, each with its own testbench.
+- A redundancy manager per ring with break detection from link, returns and
+  deadlines, break position, closed-ring recovery and the timed healing
+  sequence, copies decided at each transmit mux 256 ns before launch, and an
+  acyclic arbiter that sends forwarded, DC engine and DMA frames through the
+  gates, each with its own testbench. Its connections to the receive side,
+  the DC engine and the DMA are still being made.
 
-Servo and sync wiring, the DC engine, the redundancy manager, the table's
+Servo and sync wiring, the DC engine, the table's
 shadow bank and the DMA are not built yet. `doc/known_issues.rst` lists
 these and every failing test and unmet target.
 
