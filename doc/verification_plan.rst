@@ -81,6 +81,15 @@ what the nodes answer, because the ring model is the independent model of
 the nodes, and it does not yet model broken mode, merging, the DC engine or
 the DMA.
 
+Distributed clocks are checked against ``bdc_ref_dc`` of the reference
+model, which takes every true value from the ring model's own cables, nodes
+and clocks and never from the block: each segment's delay, each node's path
+delay from P and from S, and each node's system time at any instant. It also
+keeps the DC engine's register group and the forms of the two time datagrams
+per copy. While the servo runs, the block's own time at an instant is taken
+from the rising edges of ``sync_out``, each two to three core periods after
+its programmed time, and by interpolation between two edges.
+
 The clock offset comes from a read of ``TIME_NS_LO``, ``TIME_NS_HI`` and
 ``TIME_FRAC``. The snapshot is taken in one core cycle between the read
 address handshake and the response, so the offset is known only as one of the
@@ -267,10 +276,50 @@ Top-level tests
        because the DMA is not built)
      - exists; passes under Verilator on seed 1, and the four-state run is
        known failing on the tag tracker's unknown input
-   * - ``top_sync``
-     - distributed clocks from reset: delay measurement, offsets, servo,
-       sync outputs and latch inputs
-     - planned
+   * - ``top_dc_delay``
+     - a ring of 256 nodes whose rates spread over ±100 ppm and a ring of 8
+       nodes measured together with 16 rounds, every segment of the DC node
+       window within ±3 ns of the ring model's delay, ``DC_LAST_SEGMENT``,
+       ``PATH_DELAY`` as written and as the sum of segments and forward
+       times, ``OFFSET`` as written, every node's time against the main
+       device's, no ``HOLD`` left, and 16 nodes whose 32-bit time wraps
+       between the two latches of one round
+     - exists, known failing until the DC engine runs at the top level
+   * - ``top_dc_sync``
+     - both rings measured, the servo tracking node 1 of ring 0 and ring 1 on
+       the main device's time; after 160 cycles, 200 cycles with every node
+       of both rings within ±20 ns of the reference node at each
+       ``sync_out`` edge, the main device within 10 ns RMS, latch edges
+       against the block's time, and the two time datagrams of every system
+       frame in their forms with the egress timestamp
+     - exists, known failing until the DC engine and the servo run at the
+       top level
+   * - ``top_dc_servo``
+     - six nodes on 12 µs cables keep three system frames in flight; every
+       node's time steps 40 µs at once, which gives exactly one servo step
+       and discards the samples in flight (design review R6); then no
+       reference time for 48 cycles holds the rate, and tracking resumes
+       without a step
+     - exists, known failing until the DC engine and the servo run at the
+       top level
+   * - ``top_dc_pulse``
+     - a fast and a slow sync output, phase and width against system time,
+       sync edges stamped by a latch input, latch edges on the pins, across
+       a forward and a backward software step
+     - exists, known failing until the sync and latch unit is connected
+   * - ``top_dc_fail``
+     - ``START`` refused on a stopped ring and while measuring, a lost latch
+       frame, a node that passes every frame unprocessed and an ``ABORT``
+       after two rounds, each ending with its reason, ``RING_DC`` and no
+       reference time
+     - exists, known failing until the DC engine runs at the top level
+   * - ``top_dc_c3``
+     - a break in segment 5 of an 8-node reference ring: S copies with both
+       time datagrams as NOP until the nodes past the break have their new
+       delays, no sample taken before, then 60 cycles of the sync figure
+       (design review C3)
+     - exists, known failing until the broken-mode part of the DC engine
+       and the redundancy manager run at the top level
    * - ``top_break``
      - a break at random instants in every segment, mid-frame, position,
        flags and the next cycle's WKCs, then healing
@@ -420,8 +469,8 @@ point is marked covered, the named test reaches it and checks the outcome.
      - ``models`` (``mid_frame``); ``top_break``
      - models covered, top planned
    * - node time wrapping during the latch sequence
-     - ``models`` (``latch``, ``delay``); ``top_sync``
-     - models covered, top planned
+     - ``models`` (``latch``, ``delay``); ``top_dc_delay``
+     - models covered; ``top_dc_delay`` exists, known failing
    * - a table swap with frames in flight
      - ``top_table``
      - exists, known failing
@@ -436,8 +485,8 @@ point is marked covered, the named test reaches it and checks the outcome.
        a break next to one end of a long ring
      - ``top_rx_full`` exists, known failing; ``top_break`` planned
    * - R1 node rates in the delay measurement
-     - ``models`` (``delay``) for the method; ``dc_engine``, ``top_sync``
-     - method covered, RTL planned
+     - ``models`` (``delay``) for the method; ``dc_engine``, ``top_dc_delay``
+     - method and unit covered; ``top_dc_delay`` exists, known failing
    * - R2 table swap at the first build request
      - ``top_table``
      - exists, known failing
@@ -454,8 +503,8 @@ point is marked covered, the named test reaches it and checks the outcome.
      - ``models`` (``breaks``); ``top_break``
      - models covered, top planned
    * - R6 step epoch in servo samples
-     - ``servo_real``; ``top_sync``
-     - planned
+     - ``servo_step``; ``top_dc_servo``
+     - unit covered; ``top_dc_servo`` exists, known failing
    * - R7 access to a line the copy has not reached
      - ``image_directed``; ``top_r7``
      - unit exists; ``top_r7`` passes under Verilator on seed 1
@@ -481,8 +530,8 @@ point is marked covered, the named test reaches it and checks the outcome.
        ``INPUT_SWAPS`` reads of every top-level image check for the inputs
      - ``top_c2`` passes under Verilator on seed 1
    * - C3 reference time as NOP until new delays are written
-     - ``top_break``
-     - planned
+     - ``top_dc_c3``
+     - exists, known failing
    * - C5 forwarded frames behind later copies
      - ``rx_buffer``; ``top_break``
      - planned at top
@@ -507,15 +556,15 @@ the tests named here, and none has been measured on the block yet.
      - after convergence, at every cycle boundary of 200 cycles, the ring
        model's ``time_error`` of every node; nodes at ±100 ppm with
        0.1 ppm/s wander, 8 ns timestamps and 2 ns jitter
-     - ``top_sync`` (planned)
+     - ``top_dc_sync``, not yet measured
    * - sync, main device within 10 ns RMS
      - the block's system time at the ``sync_out`` edge against the
        reference node's true time at that edge, RMS over the same 200 cycles
-     - ``top_sync`` (planned)
+     - ``top_dc_sync``, not yet measured
    * - delay within ±3 ns after 16 rounds
      - ``SEGMENT_DELAY`` of every entry of the DC node window against the
        ring model's ``segment_delay``
-     - ``top_sync`` (planned)
+     - ``top_dc_delay``, not yet measured
    * - launch within one 8 ns slot of its offset
      - the PHY's SFD time less 64 ns against the boundary plus the slot's
        offset in system time, for every cyclic frame, with the DMA queue kept
