@@ -33,7 +33,9 @@ the row says so.
        taken.
      - ``dc_exact``, ``dc_precise`` and ``dc_long`` (the DC engine alone, nodes
        over ±100 ppm, every delay against a model with the exact ratio of the
-       two baselines and against the true delay); not yet at the top level
+       two baselines and against the true delay); ``top_dc_delay`` at the top
+       level (256 nodes over ±100 ppm), known failing until the engine runs
+       there
    * - R2
      - A table commit swaps at the boundary, after the new slow cycle's first
        frames were already built from the old bank. The pacer then resumes in
@@ -82,7 +84,9 @@ the row says so.
      - high
      - Each tag records the step epoch, older samples are discarded, and the
        median history and integrator restart after a step.
-     - ``servo_step`` (one step, samples of the old epoch discarded)
+     - ``servo_step`` (one step, samples of the old epoch discarded);
+       ``top_dc_servo`` at the top level (every node 40 µs ahead with three
+       system frames in flight), known failing until the servo runs there
    * - R7
      - The copy engine after an input swap overwrites lines that the return
        processor has already written for the next cycle, and a short cycle can
@@ -163,7 +167,9 @@ the row says so.
        confirmed, and those nodes keep their last rate. At healing the same is
        done per node with the HOLD bit. The main device's servo holds too when
        the reference node's path changed.
-     - not yet covered, the DC engine and redundancy manager are not built
+     - ``top_dc_c3`` (a break in segment 5), known failing until the
+       broken-mode part of the DC engine runs at the top level; healing is
+       not covered
    * - C4
      - With a 280 µs ring at 60% load broken after node 1, the early copies of
        later cycles wait about 280 µs for their partners, some 21 KB, and
@@ -251,7 +257,8 @@ the row says so.
        averaging does not remove up to 4 ns per timestamp.
      - medium
      - None yet. The limit is stated with the timestamp budget.
-     - not yet covered, the DC engine is not built
+     - not covered: ``top_dc_delay`` keeps every node at least 1.5 ppm from
+       the main device and from its neighbours, inside the stated limit
    * - V1
      - While the ring is broken in segment 0, the repaired cable gives P link
        again, and broken mode at once launches every frame on P as well. Node 1
