@@ -88,6 +88,14 @@ Failing tests
        ``LENGTH_ERROR`` and its data, where "Interface" drops it so that its
        frame is lost. The return processor needs a header pass before any
        write to follow the specification.
+   * - ``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo``, ``top_dc_fail``
+     - The DC engine and the servo are not yet connected at the top, so the
+       DC engine group answers SLVERR and no measurement runs.
+   * - ``top_dc_pulse``
+     - The sync and latch unit is not yet connected at the top.
+   * - ``top_dc_c3``
+     - The DC engine, the servo and the redundancy manager are not yet
+       connected at the top.
    * - ``top_tags_full``
      - As above, and a frame that gets no tag is never retired, so it gets no
        ``NOT_LAUNCHED`` status word and ``RING_NOT_LAUNCHED`` stays zero.
@@ -106,11 +114,14 @@ Targets
    * - Target
      - State
    * - Sync at top level (±20 ns nodes, 10 ns RMS main device, 200 cycles)
-     - Not measured, the DC engine is not built. The servo's own testbench
+     - Not measured, because ``top_dc_sync`` cannot run until the DC engine
+       and the servo are connected at the top. The servo's own testbench
        meets the main device's figure (1.03 ns RMS over 2,000 updates,
        ``make test``, ``servo_real``).
    * - Delay (±3 ns after 16 rounds)
-     - Not measured on the block. Only the node models' own check exists.
+     - Not measured at the top level (``top_dc_delay``), which needs the DC
+       engine connected. The engine's own testbench measures 1.735 ns at
+       worst (``make test``, ``dc_precise``).
    * - Launch with the acyclic queue full
      - Measured with the queue empty only (3.825 ns at worst, ``make test``,
        ``top_launch``), because the DMA is not built.
@@ -202,6 +213,15 @@ Weaknesses
    * - Mutants
      - Two survivors are waived with their reasons (rows 7 and 21), both by
        reasoning only, because the equivalence checker did not finish.
+   * - DC tests at the top level
+     - Every measurement spans the rate baseline of 2^24 ns, about 17 ms of
+       simulated time, and the top level simulates about 29 µs a second, so
+       ``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo`` and ``top_dc_c3``
+       take 10 to 20 minutes each per simulator, well past the CI aim. The
+       delay test keeps node rates 1.5 ppm apart (design review S7), healing
+       and reversed mode (V12, V13) have no top-level test, and the node
+       offsets are checked only against the main device's time right after
+       the writes.
    * - Node models
      - A frame goes round the ring model only once received whole, so on a
        ring whose loop time is shorter than the frame the return starts late.
