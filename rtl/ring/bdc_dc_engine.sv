@@ -10,6 +10,7 @@ module bdc_dc_engine #(
     parameter type return_t = bdc_pkg::bdc_dc_return_t,
     parameter type sys_dg_t = bdc_pkg::bdc_sys_dg_t,
     parameter type path_event_t = bdc_pkg::bdc_path_event_t,
+    parameter type heal_times_t = bdc_pkg::bdc_heal_times_t,
     parameter type sample_t = bdc_pkg::bdc_servo_sample_t,
     parameter type error_t = bdc_pkg::bdc_error_t,
     localparam int unsigned EntryW = 256,
@@ -79,6 +80,11 @@ module bdc_dc_engine #(
     input  logic                                         broken,
     input  logic                                         path_valid,
     input  path_event_t                                  path_event,
+    input  logic                                         heal_query_valid,
+    input  logic                    [bdc_pkg::NODE_W-1:0] heal_query_position,
+    output logic                                         heal_answer_valid,
+    output heal_times_t                                  heal_answer,
+    output logic                                         hold_done,
     // servo
     output logic                                         sample_valid,
     output sample_t                                      sample,
@@ -375,8 +381,41 @@ module bdc_dc_engine #(
       .last_segment      (last_segment)
   );
 
+  // the HOLD writes before a healing or a return are not built
+  assign hold_done = 1'b0;
+
+  // a healing query waits while the nodes past a break are rewritten
+  logic              query_pending_q;
+  logic              query_issued_q;
+  logic [NODE_W-1:0] query_position_q;
+  logic              query_issue;
+
+  assign query_issue = query_pending_q && !query_issued_q && !rewrite_q && !rewrite_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      query_pending_q <= 1'b0;
+      query_issued_q <= 1'b0;
+      query_position_q <= '0;
+    end else begin
+      if (query_issue) begin
+        query_issued_q <= 1'b1;
+      end
+      if (heal_answer_valid) begin
+        query_pending_q <= 1'b0;
+        query_issued_q <= 1'b0;
+      end
+      if (heal_query_valid) begin
+        query_pending_q <= 1'b1;
+        query_issued_q <= 1'b0;
+        query_position_q <= heal_query_position;
+      end
+    end
+  end
+
   bdc_dc_engine_break #(
-      .Cfg(Cfg)
+      .Cfg         (Cfg),
+      .heal_times_t(heal_times_t)
   ) u_break (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -390,7 +429,11 @@ module bdc_dc_engine #(
       .access_write      (break_write),
       .access_write_index(break_write_index),
       .access_write_data (break_write_data),
-      .done              (break_done)
+      .done              (break_done),
+      .query_valid       (query_issue),
+      .query_position    (query_position_q),
+      .answer_valid      (heal_answer_valid),
+      .answer            (heal_answer)
   );
 
   // count to time conversion of launch and arrival counts

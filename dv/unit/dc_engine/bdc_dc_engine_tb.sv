@@ -99,6 +99,11 @@ module bdc_dc_engine_tb;
   bdc_error_t         error_record;
   logic               path_valid;
   bdc_path_event_t    path_event;
+  logic               heal_query_valid;
+  logic [NODE_W-1:0]  heal_query_position;
+  logic               heal_answer_valid;
+  bdc_heal_times_t    heal_answer;
+  logic               hold_done;
 
   bdc_dc_engine u_dut (
       .clk             (clk),
@@ -153,6 +158,11 @@ module bdc_dc_engine_tb;
       .broken          (broken),
       .path_valid      (path_valid),
       .path_event      (path_event),
+      .heal_query_valid(heal_query_valid),
+      .heal_query_position(heal_query_position),
+      .heal_answer_valid(heal_answer_valid),
+      .heal_answer     (heal_answer),
+      .hold_done       (hold_done),
       .sample_valid    (sample_valid),
       .sample          (sample),
       .sample_hold     (sample_hold),
@@ -736,6 +746,8 @@ module bdc_dc_engine_tb;
     real from_s;
     logic [255:0] entry;
     int waited;
+    bit answered;
+    bdc_heal_times_t answer;
     run_model(16);
     @(negedge clk);
     broken = 1'b1;
@@ -780,6 +792,46 @@ module bdc_dc_engine_tb;
         fail($sformatf("node %0d: HOLD %0d after the break", j, node_control[j]));
       end
     end
+    // path times around the break for a healing, in ns
+    @(negedge clk);
+    heal_query_valid = 1'b1;
+    heal_query_position = NODE_W'(k);
+    @(negedge clk);
+    heal_query_valid = 1'b0;
+    waited = 0;
+    answered = 1'b0;
+    while (!answered && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+      if (heal_answer_valid) begin
+        answered = 1'b1;
+        answer = heal_answer;
+      end
+    end
+    if (!answered) begin
+      fail("no answer to the healing query");
+    end else begin
+      real expect_s_p;
+      real expect_f_k;
+      real expect_s_s;
+      real expect_r_k1;
+      expect_s_p = k == 0 ? 0.0 : model_path[k];
+      expect_f_k = k == 0 ? 0.0 : real'(forward[k]) / 256.0;
+      expect_r_k1 = k == nodes ? 0.0 : real'(back[k+1]) / 256.0;
+      expect_s_s = 0.0;
+      for (int j = nodes; j > k; j--) begin
+        expect_s_s = expect_s_s + model_segment[j] + (j < nodes ? real'(back[j+1]) / 256.0 : 0.0);
+      end
+      if (magnitude(real'(answer.s_p) - expect_s_p) > 1.0 ||
+          magnitude(real'(answer.f_k) - expect_f_k) > 1.0 ||
+          magnitude(real'(answer.s_s) - expect_s_s) > 1.0 ||
+          magnitude(real'(answer.r_k1) - expect_r_k1) > 1.0) begin
+        fail($sformatf("healing times %0d %0d %0d %0d, expected %f %f %f %f", answer.s_p,
+                       answer.f_k, answer.s_s, answer.r_k1, expect_s_p, expect_f_k,
+                       expect_s_s, expect_r_k1));
+      end
+    end
+    if (hold_done) fail("HOLD confirmed though none was asked for");
     $display("dc_engine %s: break in segment %0d, %0d nodes rewritten", test_name, k, nodes - k);
   endtask
 
@@ -1022,6 +1074,8 @@ module bdc_dc_engine_tb;
     gate_busy = 1'b0;
     path_valid = 1'b0;
     path_event = '0;
+    heal_query_valid = 1'b0;
+    heal_query_position = '0;
     repeat (20) @(posedge clk);
     rst_n = 1'b1;
     repeat (20) @(posedge clk);
