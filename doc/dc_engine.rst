@@ -28,6 +28,9 @@ asynchronous reset ``rst_n``.
        read-modify-write of each node result
    * - ``bdc_dc_engine_calc``
      - delay computation over the node table
+   * - ``bdc_dc_engine_break``
+     - path delays from S of the nodes past a break, and the path times
+       around a segment that the redundancy manager asks for at a healing
    * - ``bdc_dc_engine_mul``
      - 32 x 32 signed multiplier, one 16 x 16 product a cycle
    * - ``bdc_dc_engine_check``
@@ -191,9 +194,31 @@ two time datagrams in every system frame (``time_dgs``) and gives the
 transmit muxes the form of each datagram per copy (``time_form``). On the ring
 that ``SERVO_CTRL.REF_RING`` selects, the P copy carries the source datagram
 as REF_TIME and the main-time datagram as NOP. On the other ring the P copy
-carries the main-time datagram as REF_TIME. In broken mode the P copy keeps
-the source datagram and the S copy carries both as NOP, which is the form
-before the delays of the nodes past the break are rewritten.
+carries the main-time datagram as REF_TIME.
+
+Breaks
+------
+
+When the ring enters broken mode the S copy carries both time datagrams as
+NOP. When the redundancy manager gives the break's position k
+(``PATH_POSITION``) while the engine is running, the engine walks the node
+table from node N down to node k+1 and replaces each one's path delay with the
+delay of its path from S, d_N + r_N + d_(N-1) + ... + r_(j+1) + d_j. It then
+writes each of these nodes DELAY and DC_CONTROL in one CFG_WR datagram of 6
+bytes at 0x0040, in frames of up to 16 nodes sent on S, with HOLD set in node
+1 when k is 0 and clear otherwise. These frames return on S from the nodes
+past the break, so their hop count is not checked, and every WKC must be 1.
+When every write has returned the S copy carries the main-time datagram as
+REF_TIME, and the source datagram too when k is 0. With k of 0 on the
+reference ring the servo's hold input stays asserted until then. A lost or
+short write frame logs ``ERR_DC_FAILED`` and leaves the S copy at NOP. When
+the ring leaves broken mode the S copy returns to NOP.
+
+At a healing the manager asks for the path times around segment k
+(``heal_query``): s_P, the path delay of node k, f_k, s_S, the path delay of
+node k+1 from S as rewritten, and r_(k+1), each rounded to whole ns, with zero
+for the main device's side at k = 0 or k = N. A query that comes while the
+nodes past a break are being rewritten is answered after it.
 
 The builder writes the egress time of the launch into both datagrams: the
 system time of the launch count through the transmit map, plus
@@ -253,7 +278,7 @@ Ports
      - the frame at the acyclic gate, ``bdc_acyclic_req_t``
    * - ``read_*``, ``data_*``
      - in, out
-     - word reads of each transmit mux, data two cycles later, in order
+     - word reads of each transmit mux, data three cycles later, in order
    * - ``report_taken``, ``report``
      - in
      - launch reports of the transmit muxes
@@ -272,6 +297,12 @@ Ports
    * - ``broken``, ``path_*``
      - in
      - broken mode and path events from the redundancy manager
+   * - ``heal_query_*``, ``heal_answer_*``
+     - in, out
+     - path times around a segment, ``bdc_heal_times_t``
+   * - ``hold_done``
+     - out
+     - the HOLD writes asked for have returned; always low, see Not built
    * - ``sample_*``
      - out
      - servo sample and hold of the ring
@@ -342,6 +373,13 @@ node's system time at the instant of the time read.
    * - ``dc_check``
      - block check of good copies and of copies with a wrong length, a wrong
        command and a wrong O, with and without time datagrams
+   * - ``dc_break``
+     - 10 nodes measured, then a break in segment 4: the S copy at NOP until
+       nodes 5 to 10 hold their path from S, node 1 to 4 unchanged, then the
+       healing query
+   * - ``dc_break_first``
+     - 6 nodes, a break in segment 0: every node rewritten, node 1 with HOLD,
+       the servo held until then, the source datagram in the S copy
 
 Measured figures
 ----------------
@@ -372,9 +410,10 @@ From ``make test`` with the tests named, under Verilator. The delay target is
 Not built
 ---------
 
-The broken-mode part is not built: new delays for the nodes whose path
-changed after a break, the healing measurement with ``PATH_CHANGE`` and its
-retries, the HOLD writes before a healing or a return, the answers to the
-redundancy manager (``dc_hold_done``, path times for the healing), and the
-datagrams the engine would queue into the system frame for these. A healing
-therefore leaves every node's delay as it was, and "Known issues" lists it.
+Of the broken-mode part only the rewrite after a break in normal mode and the
+healing query are built. The healing measurement with ``PATH_CHANGE`` and its
+retries and fallback writes, the HOLD writes before a healing or a return to
+P (``hold_done`` stays low), the writes of the paths from P after a return,
+breaks in reversed mode, and the datagrams that the engine would queue into
+the system frame for these are not built. After a healing the nodes past the
+old break keep their delay from S until software starts a measurement.

@@ -89,9 +89,11 @@ Hold
 
 The rate is held whenever no update runs: when samples stop, while the hold
 input is asserted, after ``ENABLE`` is cleared, and through the discards after
-a step. The redundancy manager asserts the hold input of its ring while the
-reference node's path changes. Samples that arrive under the hold input are
-ignored and counted nowhere, and the history restarts when the hold ends.
+a step. The DC engine asserts the hold input of its ring while the ring's
+system frames carry no time datagrams, that is before a measurement has
+finished, after one has failed, and while ``DC_CTRL.REF_TIME`` is clear.
+Samples that arrive under the hold input are ignored and counted nowhere, and
+the history restarts when the hold ends.
 
 ``holding`` is set while the hold input of the reference ring is asserted,
 and when ``hold_cycles`` consecutive cycle ends of the reference ring have
@@ -203,6 +205,25 @@ cycles, that a step and a rate never come together, that the rate stays within
 between a step command and the new epoch or with an epoch other than the time
 base's.
 
+At the top level
+----------------
+
+``bdc_top`` has one servo. Its settings come from ``bdc_regs_servo``, which
+holds ``SERVO_CTRL``, ``SERVO_KP``, ``SERVO_KI``, ``SERVO_CLAMP`` and
+``SERVO_STEP_THRESHOLD`` and reads the status registers from the status, with
+``hold_cycles`` at zero. Each ring gives its DC engine's samples and hold, and
+its input swap as the cycle end. The DC engine of a ring takes a sample from
+every returned system copy whose source datagram came back as REF_TIME with a
+nonzero WKC: the source datagram's data (the reference node's time less its
+delay) less the main-time datagram's data (the egress time that the builder
+wrote), with the epoch of the frame's tag.
+
+The time base takes the register block's commands, with two changes while the
+servo runs. While ``ENABLE`` is set the servo's rate replaces the register's,
+and a servo step goes through only on a tick with no software load or step,
+so the software command wins. ``SERVO_STEP`` and ``SERVO_HOLD`` are raised by
+``step_event`` and ``hold_event``.
+
 Verification
 ------------
 
@@ -225,7 +246,12 @@ computed analytically, so 2,000 updates run in a few seconds. In the plant:
 Every sample is also given to a model in the testbench that follows this
 page. It predicts the action (ignored, discarded, step or rate) and checks the
 step and rate bit for bit with 64-bit integers, and checks the integrator,
-offset and counters in the status. Beside it, the same loop in double
+offset and counters in the status, and after every update the ``stepped``
+and ``locked`` fields: ``stepped`` after a step and clear after a loop update,
+``locked`` after a loop update on a full history whose unclamped rate lies
+within ±4,473,924. In every cycle the testbench also checks that
+``step_event`` comes exactly with each step command and ``hold_event``
+exactly when ``holding`` rises. Beside the model, the same loop in double
 precision is fed the same samples. Each update rounds the proportional term
 and the integral term once, by at most half a unit each, and neither clamp
 widens a difference, so the rate must stay within 0.5 + 0.5 n units of the
@@ -290,5 +316,5 @@ Not covered
 The plant takes the path delay as exact. The delay error that the delay
 measurement allows (±3 ns) adds a constant offset that this testbench does not
 include. Software steps and loads of the time base, which restart the history
-through the epoch, are not driven in this testbench. The servo is not yet
-connected at the top level.
+through the epoch, are not driven in this testbench. ``locked`` is checked
+only after updates, not while the hold input clears it between them.
