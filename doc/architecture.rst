@@ -675,6 +675,12 @@ node k+1 both report link (for k = 0 or k = N the main device's own port
 stands in for the missing node). Both ports are still closed, so the ring
 runs on in broken mode until the manager opens them.
 
+The opening times below come from the DC node table and are given in the
+nodes' system time, so the manager heals only a ring that the DC engine has
+measured at least once since reset. Before that a repaired ring stays broken
+and keeps launching on both ports, and software can open the two node ports
+itself with DMA frames.
+
 Every copy is processed in its own launch direction (see "Fieldbus protocol",
 section Node processing), so the ring can run with either port as its only
 launching port. The manager uses this to choose a direction in which every

@@ -1931,6 +1931,8 @@ heals to normal mode, or to reversed mode with ``REVERSED`` set when the
 nodes before the break would otherwise be reached earlier than before. The
 DC engine then measures the ring with ``PATH_CHANGE`` set and rewrites the
 delays of the nodes whose path changed.
+A ring that the DC engine has not measured since reset is not healed. It
+stays broken, with ``HEALING`` clear, and keeps launching on both ports.
 
 A reversed ring goes back to launching on P by itself at the first fast-cycle
 boundary whose preceding idle time allows it, that is, an idle time at least

@@ -320,10 +320,39 @@ Top-level tests
        (design review C3)
      - exists, known failing until the broken-mode part of the DC engine
        and the redundancy manager run at the top level
-   * - ``top_break``
-     - a break at random instants in every segment, mid-frame, position,
-       flags and the next cycle's WKCs, then healing
-     - planned
+   * - ``top_break_first``, ``top_break_last``, ``top_break_middle``
+     - a break in the first, the last or a middle segment at a random
+       instant, on a four-node ring and a 256-node ring at once: every copy on
+       both ports, every forwarded frame, status word and input image against
+       the reference model, the copies of each launch against the mode, the
+       position within two cycles, the cycles flagged, flagged frames passed
+       as good and the next cycle complete. The rings are not measured, so
+       after the repair they must stay broken
+     - exists, known failing
+   * - ``top_break_frame``
+     - as ``top_break_middle``, with the break inside the first frame of a
+       cycle on the cable, which must be lost and flagged
+     - exists, known failing
+   * - ``top_break_sweep``
+     - 32 breaks over an eight-node and a six-node ring after a DC
+       measurement, at instants spread over one cycle and over every
+       segment, each healed at a random instant; prints the worst figure of
+       each measure on one line that starts with ``break sweep:``
+     - exists, known failing
+   * - ``top_break_flap``
+     - after a DC measurement, a link down and up again within one cycle,
+       at P on one ring and mid-ring on the other: broken mode, the port
+       kept closed, and healing by the timed opening
+     - exists, known failing
+   * - ``top_break_second``
+     - after a DC measurement, a second break while broken; the first
+       repair heals one break, the other is found again, and the second
+       repair heals the ring
+     - exists, known failing
+   * - ``top_break_commit``
+     - a break while a table commit waits for the next slow cycle, whose new
+       table must take effect in broken mode
+     - exists, known failing
    * - ``top_errors``
      - every receive error kind on every port, error log and interrupts
      - planned
@@ -463,11 +492,12 @@ point is marked covered, the named test reaches it and checks the outcome.
      - ``top_resets``
      - exists, known failing
    * - a break in each segment, including the first
-     - ``models`` (``breaks``); ``top_break``
-     - models covered, top planned
+     - ``models`` (``breaks``); ``top_break_first``, ``top_break_last``,
+       ``top_break_middle``, ``top_break_sweep``
+     - models covered, top exists, known failing
    * - a break mid-frame
-     - ``models`` (``mid_frame``); ``top_break``
-     - models covered, top planned
+     - ``models`` (``mid_frame``); ``top_break_frame``
+     - models covered, top exists, known failing
    * - node time wrapping during the latch sequence
      - ``models`` (``latch``, ``delay``); ``top_dc_delay``
      - models covered; ``top_dc_delay`` exists, known failing
@@ -481,9 +511,9 @@ point is marked covered, the named test reaches it and checks the outcome.
      - ``tag_tracker``; ``top_tags_full``
      - top exists, known failing
    * - full receive buffer
-     - ``top_rx_full`` with a held cycle in normal mode; ``top_break`` with
-       a break next to one end of a long ring
-     - ``top_rx_full`` exists, known failing; ``top_break`` planned
+     - ``top_rx_full`` with a held cycle in normal mode
+     - ``top_rx_full`` exists, known failing; no break test fills a buffer,
+       because the 256-node rings of the break tests are kept short in time
    * - R1 node rates in the delay measurement
      - ``models`` (``delay``) for the method; ``dc_engine``, ``top_dc_delay``
      - method and unit covered; ``top_dc_delay`` exists, known failing
@@ -492,16 +522,16 @@ point is marked covered, the named test reaches it and checks the outcome.
      - exists, known failing
    * - R3 and C4 copy skew against the receive buffers
      - ``top_c4`` (backlog below 64 KiB kept), ``top_rx_full`` (above it,
-       dropped and flagged); ``top_break`` for the skew of a real break
-     - ``top_c4`` and ``top_rx_full`` exist, known failing; ``top_break``
-       planned
+       dropped and flagged); ``top_break_first`` and ``top_break_last`` for
+       the skew of a real break on a 256-node ring
+     - all exist, known failing
    * - R4 free-list allocation, generations, two timeouts
      - ``tag_tracker``; ``top_r4``, and the generation and reuse checks of
        every top-level test
      - ``top_r4`` exists, known failing
    * - R5 break in the first or last segment
-     - ``models`` (``breaks``); ``top_break``
-     - models covered, top planned
+     - ``models`` (``breaks``); ``top_break_first``, ``top_break_last``
+     - models covered, top exists, known failing
    * - R6 step epoch in servo samples
      - ``servo_step``; ``top_dc_servo``
      - unit covered; ``top_dc_servo`` exists, known failing
@@ -516,15 +546,19 @@ point is marked covered, the named test reaches it and checks the outcome.
        frame, gate-wait timeout)
      - exists, known failing
    * - R10 and S6 forwarding through the idle time of S
-     - ``top_break``
-     - planned
+     - ``top_r10``: 60 % cyclic load on eight-node rings with 10 µs cables,
+       a break near P within the break cost bound (only the break cycle
+       flagged) and one near S outside it (no flagged frame passed as good)
+     - exists, known failing
    * - R11 time map error
      - ``timebase_map``; ``top_launch`` for the transmit map at the pins
      - unit exists; ``top_launch`` passes under Verilator on seed 1 (3.825 ns); the receive
        timestamps at top level need the DMA or DC engine and are planned
    * - C1 forwarded frame older than applied outputs
-     - ``models`` (``cyclic``); ``top_break``
-     - models covered, top planned
+     - ``models`` (``cyclic``); ``top_c1``, with new outputs every cycle:
+       forwarded frames flagged ``OVERTAKEN`` and skipped by the nodes past
+       the break
+     - models covered, top exists, known failing
    * - C2 output commit and swap waiting for bursts
      - ``image_*``; ``top_c2`` for the outputs, and the paired
        ``INPUT_SWAPS`` reads of every top-level image check for the inputs
@@ -533,11 +567,14 @@ point is marked covered, the named test reaches it and checks the outcome.
      - ``top_dc_c3``
      - exists, known failing
    * - C5 forwarded frames behind later copies
-     - ``rx_buffer``; ``top_break``
-     - planned at top
+     - ``rx_buffer``; ``top_c5``, a break near S of rings with 20 µs cables,
+       every forwarded frame completing
+     - top exists, known failing
    * - C6 healing from one launch port
-     - ``models`` (``breaks``) for the node rules; ``top_break``
-     - models covered, top planned
+     - ``models`` (``breaks``) for the node rules; ``top_c6``, a break after
+       node 1 of rings with long cables past it, healed to reversed mode
+       with no frame discarded at a node
+     - models covered, top exists, known failing
 
 Targets
 -------
@@ -578,7 +615,8 @@ the tests named here, and none has been measured on the block yet.
        only the cycle of the break flagged and never good, the next complete
        with WKCs equal to the reference model's, the position within two
        cycles, and no cycle lost at healing
-     - ``top_break`` (planned)
+     - ``top_break_sweep`` (``make test TEST=top_break_sweep``), not met
+       while the test fails; the figures are in its log
 
 The model self-test exercises the same measurements without the block, so a
 fault in a model is found before it is blamed on the RTL. Its figures check
