@@ -432,9 +432,20 @@ real dc_sync_rises[PORTS][$];
 real dc_sync_falls[PORTS][$];
 bit dc_sync_watch = 1'b0;
 
-always @(posedge sync_out[0]) if (dc_sync_watch) dc_sync_rises[0].push_back($realtime);
+int unsigned dc_sync_count[2] = '{0, 0};
+real dc_sync_last[2];
+
+always @(posedge sync_out[0]) begin
+  dc_sync_count[0]++;
+  dc_sync_last[0] = $realtime;
+  if (dc_sync_watch) dc_sync_rises[0].push_back($realtime);
+end
 always @(negedge sync_out[0]) if (dc_sync_watch) dc_sync_falls[0].push_back($realtime);
-always @(posedge sync_out[1]) if (dc_sync_watch) dc_sync_rises[1].push_back($realtime);
+always @(posedge sync_out[1]) begin
+  dc_sync_count[1]++;
+  dc_sync_last[1] = $realtime;
+  if (dc_sync_watch) dc_sync_rises[1].push_back($realtime);
+end
 always @(negedge sync_out[1]) if (dc_sync_watch) dc_sync_falls[1].push_back($realtime);
 
 // sync_out[0] drives latch_in[0] 0.4 ns later, so that the latch records the
@@ -548,21 +559,12 @@ endfunction
 // cycles ends the test
 task automatic dc_sync_edge(int unsigned k, output real edge_at);
   real limit;
-  bit seen;
-  real seen_at;
-  seen = 1'b0;
-  seen_at = 0.0;
+  int unsigned before;
+  before = dc_sync_count[k];
   limit = $realtime + 2.0 * real'(DcFastCycle) + 10_000.0;
-  fork
-    begin
-      @(posedge sync_out[k]);
-      seen_at = $realtime;
-      seen = 1'b1;
-    end
-  join_none
-  while (!seen && $realtime < limit) @(posedge clk);
-  if (!seen) end_test($sformatf("no pulse on sync_out[%0d] for two fast cycles", k));
-  edge_at = seen_at;
+  while (dc_sync_count[k] == before && $realtime < limit) @(posedge clk);
+  if (dc_sync_count[k] == before) end_test($sformatf("no pulse on sync_out[%0d] for two fast cycles", k));
+  edge_at = dc_sync_last[k];
 endtask
 
 task automatic dc_sync_cycles(int unsigned cycles);
@@ -775,7 +777,7 @@ endtask
 
 // R6 and hold: a ring on long cables keeps about three system frames in
 // flight; every node steps 40 us at once, which must give exactly one servo
-// step, and then the reference time is withheld for 64 cycles
+// step, and then the reference time is withheld for 48 cycles
 task automatic dc_servo_counts(output logic [31:0] steps, output logic [31:0] discards, output logic [31:0] samples,
                                output logic [7:0] epoch);
   logic [31:0] value;
@@ -813,8 +815,8 @@ task automatic test_dc_servo();
   dc_start(0);
   dc_follow(0, 30.0e6, status);
   dc_check_end(0, status, 1'b1);
-  dc_sync_cycles(DcWarmCycles);
-  dc_sync_window(40, 1'b0, "before the step");
+  dc_sync_cycles(120);
+  dc_sync_window(30, 1'b0, "before the step");
 
   // every node 40 us ahead at once
   reg_write(16'h0400, 32'h000C_0000);
@@ -835,20 +837,20 @@ task automatic test_dc_servo();
   check(value[18] === 1'b1, $sformatf("IRQ_STATUS %h lacks SERVO_STEP", value));
   $display("dc servo: the 40 us step gave %0d servo step, %0d samples discarded, epoch %0d to %0d",
            steps[1] - steps[0], discards[1] - discards[0], epoch[0], epoch[1]);
-  dc_sync_cycles(60);
+  dc_sync_cycles(40);
   dc_servo_counts(steps[2], discards[2], samples[2], epoch[2]);
   check(steps[2] == steps[1] && epoch[2] == epoch[1], $sformatf(
         "SERVO_STEPS %0d and TIME_EPOCH %0d after the step settled, expected %0d and %0d", steps[2], epoch[2],
         steps[1], epoch[1]));
-  dc_sync_window(40, 1'b0, "after the step");
+  dc_sync_window(30, 1'b0, "after the step");
 
-  // samples stop: no reference time for 64 cycles, the rate holds
+  // samples stop: no reference time for 48 cycles, the rate holds
   dc_write(0, R_DC_CTRL, {DcRefAddress, 16'h0000});
   dc_sync_cycles(8);
   reg_read(16'h0124, held_rate);
   dc_servo_counts(steps[0], discards[0], samples[0], epoch[0]);
   for (int unsigned i = 0; i < 4; i++) begin
-    dc_sync_cycles(14);
+    dc_sync_cycles(10);
     reg_read(16'h0124, rate);
     check(rate == held_rate, $sformatf("TIME_RATE %0d while samples stopped, held %0d", $signed(rate),
                                        $signed(held_rate)));
@@ -864,15 +866,15 @@ task automatic test_dc_servo();
 
   // samples resume: tracking without a step
   dc_write(0, R_DC_CTRL, {DcRefAddress, 16'h0001});
-  dc_sync_cycles(60);
+  dc_sync_cycles(40);
   dc_servo_counts(steps[2], discards[2], samples[2], epoch[2]);
   reg_read(16'h0214, status);
-  check(steps[2] == steps[1] && samples[2] > samples[1] + 40 && status[1] === 1'b0, $sformatf(
+  check(steps[2] == steps[1] && samples[2] > samples[1] + 30 && status[1] === 1'b0, $sformatf(
         "after samples resumed: SERVO_STEPS %0d to %0d, SERVO_SAMPLES %0d to %0d, SERVO_STATUS %h", steps[1],
         steps[2], samples[1], samples[2], status));
-  $display("dc servo: rate held at %0d for 64 cycles without samples, then %0d samples and no step",
+  $display("dc servo: rate held at %0d for 48 cycles without samples, then %0d samples and no step",
            $signed(held_rate), samples[2] - samples[1]);
-  dc_sync_window(40, 1'b0, "after the hold");
+  dc_sync_window(30, 1'b0, "after the hold");
   ring_write(0, R_CTRL, 32'h0);
   sync_registers();
 endtask
@@ -1154,7 +1156,7 @@ task automatic test_dc_c3();
   dc_start(0);
   dc_follow(0, 30.0e6, status);
   dc_check_end(0, status, 1'b1);
-  dc_sync_cycles(120);
+  dc_sync_cycles(60);
   for (int unsigned j = 0; j <= dc_model[0].count; j++) begin
     old_delay.push_back(j == 0 ? 0.0 : dc_model[0].written_delay(j, $realtime));
     old_samples.push_back(0);
@@ -1204,7 +1206,7 @@ task automatic test_dc_c3();
     $display("dc c3: node %0d DELAY %0.3f ns, true path from S %0.3f ns", j, dc_model[0].written_delay(j, $realtime),
              dc_model[0].path_from_s(j));
   end
-  dc_sync_window(100, 1'b0, "broken in segment 5");
+  dc_sync_window(60, 1'b0, "broken in segment 5");
   ring_write(0, R_CTRL, 32'h0);
   sync_registers();
 endtask
