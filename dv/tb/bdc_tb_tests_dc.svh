@@ -559,11 +559,11 @@ endfunction
 // cycles ends the test
 task automatic dc_sync_edge(int unsigned k, output real edge_at);
   real limit;
-  int unsigned before;
-  before = dc_sync_count[k];
+  int unsigned count_before;
+  count_before = dc_sync_count[k];
   limit = $realtime + 2.0 * real'(DcFastCycle) + 10_000.0;
-  while (dc_sync_count[k] == before && $realtime < limit) @(posedge clk);
-  if (dc_sync_count[k] == before) end_test($sformatf("no pulse on sync_out[%0d] for two fast cycles", k));
+  while (dc_sync_count[k] == count_before && $realtime < limit) @(posedge clk);
+  if (dc_sync_count[k] == count_before) end_test($sformatf("no pulse on sync_out[%0d] for two fast cycles", k));
   edge_at = dc_sync_last[k];
 endtask
 
