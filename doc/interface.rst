@@ -1693,7 +1693,13 @@ idle bytes) to the launch of the next cyclic frame. Every cyclic frame counts,
 including the fast slots repeated in each fast cycle. P and S carry the same
 cyclic launches in broken mode, so one value serves both ports. A table with
 slot 0 alone gives the fast cycle length less that frame's time on the wire.
-``RING_GAP`` reads 0xFFFFFFFF until a table has been committed.
+``RING_GAP`` reads 0xFFFFFFFF until a table has been committed. It is computed
+from ``RING_FAST_CYCLE`` and ``RING_SLOW_MULTIPLE`` as they are at the commit.
+
+The check reads the shadow while the return processor does not, and takes
+about 6 core cycles for each slot, 4 for each descriptor of a valid slot and
+8 for each cyclic frame of one slow cycle. A commit whose check ends after the
+first build request of the next slow cycle swaps at the slow cycle after it.
 
 .. list-table::
    :header-rows: 1

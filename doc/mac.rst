@@ -196,12 +196,16 @@ Reset              Effect
                    is closed with one zero byte and ``truncated``. A frame whose
                    preamble starts in the first receive cycle after the release is
                    received.
-``rst_n``          Both GMII sides are reset through synchronizers in their own
-                   domains, every FIFO is flushed, the counters clear, and the
-                   transmitter sends idle. The receive side leaves reset two receive
-                   edges after ``rst_n`` rises, so a frame that starts at the release
-                   loses up to two preamble bytes and is received if its preamble
-                   has three bytes or more.
+``rst_n``          The receive side is reset through a synchronizer in its own
+                   domain, every FIFO is flushed and the counters clear. The
+                   transmitter is not reset. It sees the core reset through a
+                   two-stage synchronizer and ends a frame in progress with one
+                   byte with ``gmii_tx_er`` high in place of the next byte, then
+                   drops ``gmii_tx_en``. That frame is not reported, and nothing is
+                   sent until the reset has ended. The receive side leaves reset two
+                   receive edges after ``rst_n`` rises, so a frame that starts at the
+                   release loses up to two preamble bytes and is received if its
+                   preamble has three bytes or more.
 =================  ===================================================================
 
 A reset does not keep the inter-frame gap: a frame can follow a frame cut by a
@@ -221,7 +225,11 @@ frames, and every report is checked. Directed cases cover exact launches on
 the twelve-byte gap, late frames (one byte short of the gap, count passed,
 count half the counter away, overlap with a long frame), an underrun, a
 receive overflow, both sides of the statistics clear, and a reset of each
-domain alone mid-frame followed by a frame at once. The core clock is
+domain alone mid-frame followed by a frame at once. A frame cut by a core
+reset must end with exactly one error byte within five transmit cycles of the
+reset, its bytes before it a prefix of the frame. A transmit reset must drop
+``gmii_tx_en`` and ``gmii_tx_er`` at once, with no error byte. Each seed must
+cut one frame each way. The core clock is
 2.0833 ns, the transmit clock 8 ns and the receive clock 8 ns off by a
 per-seed amount within 100 ppm. ``tx_count`` starts near its wrap.
 

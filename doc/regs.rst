@@ -1,12 +1,13 @@
 Register block
 ==============
 
-``bdc_regs`` is the AXI4-Lite subordinate of the block. It holds the
-configuration and status registers of "Interface", section Register map, the
-error log and the interrupt controller, and it reaches each ring's frame table
-through the table port of ``bdc_sched``. Every register lives in the core
-domain. The block is split into one module per register group under a common
-access engine.
+``bdc_regs`` is the AXI4-Lite subordinate of the block. It decodes every
+address of "Interface", section Register map, holds the configuration and
+status registers of the block and of each ring, the error log and the
+interrupt controller, and reaches each ring's frame table through the table
+port of ``bdc_sched``. The groups of the DMA, servo, sync and latch unit,
+redundancy manager and DC engine sit beside their units and answer through
+the external group port. Every register lives in the core domain.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +29,10 @@ access engine.
      - the error log FIFO, ``ERR_COUNT``, ``ERR_DROPPED`` and ``ERR_CTRL``
    * - ``bdc_regs_ring``
      - one per ring: ring settings and status, slot and descriptor windows,
-       port statistics, the enable check and the table clear after reset
+       table commit and status, port statistics, the enable check and the
+       table clear after reset
+   * - ``bdc_regs_sync``
+     - ``SYNC_*`` and ``LATCH_*`` of the sync and latch unit, in ``bdc_top``
 
 Access pipeline
 ---------------
@@ -80,7 +84,62 @@ SLVERR and changes nothing.
 An assertion in ``bdc_regs`` fails when one access holds the engine for 120
 cycles. An access that waits behind another is not covered by it. Its
 response bound of 128 cycles rests on the enable check being the longest
-access, with 16 multiply steps and 64 slot reads.
+access, with 16 multiply steps and 64 slot reads, and on every external group
+answering within 100 cycles.
+
+External groups
+~~~~~~~~~~~~~~~
+
+The groups of other units are indexed by ``REG_EXT_*`` of ``bdc_pkg`` and
+share one access port, which ``bdc_top`` wires to each unit's group module.
+The parameter ``EXT_PRESENT`` names the groups that are connected, and the
+addresses of any other group are unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 30 24
+
+   * - Index
+     - Group
+     - Addresses
+     - Word offset
+   * - ``REG_EXT_SERVO``
+     - servo
+     - 0x0200 to 0x02FF
+     - [5:0]
+   * - ``REG_EXT_SYNC``
+     - sync and latch
+     - 0x0300 to 0x03FF
+     - [5:0]
+   * - ``REG_EXT_DMA``
+     - DMA
+     - 0x0600 to 0x06FF
+     - [5:0]
+   * - ``REG_EXT_RED`` + r
+     - redundancy
+     - ring base + 0x080 to 0x0BF
+     - [3:0]
+   * - ``REG_EXT_DC`` + r
+     - DC engine
+     - ring base + 0x0C0 to 0x0FF
+     - [3:0]
+   * - ``REG_EXT_DC_NODE`` + r
+     - DC node window
+     - ring base + 0x1000 to 0x1FFF
+     - [9:0]
+
+``ext_access_valid`` is a one-cycle pulse per access with the write flag,
+the word offset from the group base and the write data. The group answers
+with exactly one ``ext_done`` pulse, at least one cycle later, with its read
+data and its refusal flag, and the read data are zero on a refusal or a
+write. A group refuses an address of its window that holds no register, a
+write to a register whose fields are all read-only, and a write that a rule of
+"Interface" refuses. The strobe check is made before any group is addressed.
+
+Units raise their interrupt causes on ``unit_cause``, by the bit numbers
+``IRQ_*`` of ``bdc_pkg``, and the break and healed causes of a ring are also
+taken from the ring status. Their error records join the inputs of the error
+log.
 
 A write to one word of a slot or descriptor leaves the other words of the
 entry as they were, because the table port writes whole entries. The engine
@@ -99,12 +158,26 @@ below the length of its class. The ranges of the settings are compared
 continuously into registered flags. A failed check answers SLVERR and leaves
 the ring disabled.
 
+Table commit
+~~~~~~~~~~~~
+
+A write of ``COMMIT`` to ``RING_TABLE_COMMIT`` sends a commit request through
+the table port and is answered once the scheduler has taken it, and a commit
+while ``BUSY`` is set is refused. The scheduler checks the shadow, swaps the
+banks and copies the new active bank back ("Ring transmit path", section
+Commit). ``RING_TABLE_STATUS`` and ``RING_GAP`` are read from the ring status,
+and the end of a commit or its rejection raises the ring's ``TABLE`` cause.
+Slot and descriptor accesses reach the shadow bank, and the enable check reads
+the active bank.
+
 Table clear
 ~~~~~~~~~~~
 
-After the core reset each ring group writes zero into its 64 slots and 512
-descriptors through the table port, one entry per cycle, which takes 576
-cycles. The register port stays closed until both rings have finished.
+After the core reset each ring group zeroes the 64 slots and 512
+descriptors of both banks through the table port, one slot and one
+descriptor of one bank per request, which takes 1,024 cycles. The register
+port stays closed until both rings have finished, which is at most a few
+cycles after the 1,024 cycles of the block's own clear.
 
 Error log
 ---------
@@ -134,8 +207,10 @@ set.
 
    * - Input
      - Records
-   * - ring r, P and S
-     - ``ERR_TX_LATE`` and ``ERR_TX_ABORTED`` from the transmit mux reports
+   * - ring r
+     - the records of the ring's units, each from its own input
+   * - DMA, DC engine of ring r, redundancy manager of ring r
+     - one input each, tied off while the unit is not connected
    * - port p
      - ``ERR_LINK_DOWN`` when the effective link falls
 
@@ -148,70 +223,37 @@ value less the bits cleared by a write, ORed with the causes and the bits of
 ``irq`` output is a register of ``IRQ_STATUS`` and ``IRQ_ENABLE`` and follows
 a change one cycle later.
 
-Implemented groups
-------------------
-
-The groups of the units present in this build are implemented. The others
-answer every access with SLVERR, as unmapped addresses do, because storage
-with no effect would mislead software.
+Groups
+------
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 16 50
+   :widths: 34 66
 
    * - Group
-     - State
      - Notes
    * - identification, global control, port latencies
-     - implemented
      - ``PORT_ENABLE`` gates the effective link only, because the MAC has no
-       enable input yet. The latencies are held but used by no unit yet.
+       enable input.
    * - time base
-     - implemented
-     - ``TIME_RATE`` is always writable, because no servo exists to own it.
+     - While ``SERVO_CTRL.ENABLE`` is set ``TIME_RATE`` reads the servo's rate
+       and a write to it is refused.
    * - interrupts
-     - implemented
-     - the DC engine, DMA, servo and latch causes are never raised
+     - every cause of "Interface", section Interrupts
    * - error log
-     - implemented
      - see Error log
-   * - ring settings and status
-     - implemented
-     - see below
-   * - slot and descriptor windows
-     - implemented
-     - the table is plain, see below
-   * - port statistics
-     - implemented
-     - read from the MAC counters, cleared by ``RING_STATS_CLEAR``
-   * - servo (0x0200)
-     - SLVERR
-     - unit not built
-   * - sync and latch (0x0300)
-     - SLVERR
-     - unit not built
-   * - DMA (0x0600)
-     - SLVERR
-     - unit not built
-   * - ring redundancy (0x0080) and DC engine (0x00C0)
-     - SLVERR
-     - units not built
-   * - DC node window (0x1000)
-     - SLVERR
-     - unit not built
-
-The table of each ring is plain: the slot and descriptor windows read and
-write the one bank that the scheduler runs from, so an edit takes effect at
-once. ``RING_TABLE_COMMIT`` performs no check and no swap. It is answered
-with OKAY and raises the ring's ``TABLE`` cause at once, as a commit whose
-``BUSY`` has cleared. ``RING_TABLE_STATUS`` reads zero apart from the bits the
-scheduler reports, and ``RING_GAP`` reads 0xFFFFFFFF.
+   * - ring settings and status, slot and descriptor windows, statistics
+     - see Table commit
+   * - sync and latch
+     - ``bdc_regs_sync``, one cycle per access; a write of ``LATCH_STATUS``
+       is a one-cycle clear mask to the unit
+   * - servo, DMA, redundancy, DC engine, DC node window
+     - external groups of their units, unmapped while their unit is not
+       connected
 
 The ring status and counters come from the ring as levels and one-cycle
 events (``bdc_ring_status_t``). The registers keep ``RING_INPUT_SWAPS``,
 ``RING_INPUT_CYCLE``, ``RING_FRAMES_LOST``, ``RING_NOT_LAUNCHED`` and
 ``RING_DROPPED`` from those events, so a clear and an event in the same cycle
 leave a count of one. ``RUNNING`` is set by the first build request after
-``ENABLE``. The redundancy manager has not joined the ring, so the mode and
-break position fields stay zero. ``RING_OUTPUT_COMMIT`` is passed to the ring
-as a pulse.
+``ENABLE``. ``RING_OUTPUT_COMMIT`` is passed to the ring as a pulse.

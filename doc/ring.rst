@@ -23,28 +23,95 @@ Frame table
 ~~~~~~~~~~~
 
 The table has 64 slots (``bdc_slot_t``) and 512 datagram descriptors
-(``bdc_desc_t``) per bank. The bank is the top address bit of every table
-array. In this version the table is plain: registers write bank 0 directly, and
-every build request, tag record and cycle event carries bank 0.
+(``bdc_desc_t``) in each of two banks, the active bank that the pacer runs
+from and the shadow bank that the registers edit. The bank is the top address
+bit of every table array. ``bdc_sched_table`` holds the arrays, the commit
+check, the swap and the copy.
 
-Every reader has its own copy of the arrays, and a register write updates all
-copies in the same cycle. The slot array has four copies (fast list, slow
-list, builder, return processor) and the descriptor array two (builder,
-return processor). Register reads share the return processor's copy and yield
-to it. The copies cost area, but give each read port a fixed latency of one
-cycle with no arbiter and no search, and keep the pacer's reads off the ports
-that the builder and return processor need at line rate. Each copy is a
+Every reader has its own copy of the arrays, and a write updates all copies
+in the same cycle. The slot array has four copies (fast list, slow list,
+builder, return processor) and the descriptor array two (builder, return
+processor). The copies cost area, but give each read port a fixed latency of
+one cycle with no arbiter and no search, and keep the pacer's reads off the
+ports that the builder and return processor need at line rate. Each copy is a
 ``bdc_ram_1r1w`` behind the RAM wrapper, so writes never block a read.
 
-Slot 0 is the system frame. It launches at offset zero of every fast cycle
-whatever its programmed class and offset, and only its valid bit and
-descriptor range are used. Every other valid slot belongs to the fast or the
-slow list by its class. Software keeps each list sorted by offset, in slot
-index order. The scheduler checks the order as it walks the list: a slot whose
-offset is not above the last slot taken from its list, or is not below its
-cycle length, is skipped and flagged with ``table_error_valid`` and the slot
-index. A slow slot at offset zero is therefore flagged, because it would
-collide with slot 0.
+The return processor's copy is shared with register reads and with the
+commit engine, in that order of priority. Register reads wait in a queue of
+two, so the table port's ready comes from a register. Register writes, the
+clear and the copy never meet, because the registers refuse table accesses
+while ``BUSY`` is set.
+
+Table requests
+~~~~~~~~~~~~~~
+
+The registers reach the table through one valid/ready port
+(``bdc_table_req_t``). ``active`` selects the active bank for a read, which
+only the enable check uses; every other read and write goes to the shadow.
+
+============  =====  ==========================================================
+Kind          Write  Effect
+============  =====  ==========================================================
+``SLOT``      0, 1   read or write slot ``index``
+``DESC``      0, 1   read or write descriptor ``index``
+``COMMIT``    1      start the check of the shadow bank
+``CLEAR``     1      zero slot ``index`` (below 64) and descriptor ``index`` of
+                     the shadow bank, or of the active bank with ``active``
+============  =====  ==========================================================
+
+The register block clears both banks after reset with 1,024 ``CLEAR``
+requests, the shadow bank first.
+
+Commit
+~~~~~~
+
+A commit sets ``BUSY`` and ``PENDING`` and starts the engine. The engine
+first forms the slow cycle length from ``fast_cycle_ns`` and
+``slow_multiple`` of the settings in force, by shift and add in 16-bit halves.
+It then reads every slot of the shadow and, for each valid slot, its
+descriptors, and sets one flag per rejection reason of "Interface", section
+Table commit. The first reason in the order of that table is reported. Each
+valid slot's offset and time on the wire go into a launch list of its class,
+which the order check keeps sorted.
+
+When the check passes, the engine merges the fast list, repeated in each fast
+cycle of the slow cycle, with the slow list, and keeps the longest interval
+from the end of a frame (its time on the wire, gap included) to the launch of
+the next, with slot 0 of the next slow cycle as the last launch. Overlapping
+frames give no interval. This is the new ``RING_GAP``. The engine then raises
+``swap_ready``.
+
+A stopped pacer takes the new bank at once. A running pacer takes it at the
+first build request of a slow cycle (slot 0 at a slow boundary) after
+``swap_ready``. That request carries the new bank, ``PENDING`` clears,
+``ACTIVE_BANK`` turns and ``RING_GAP`` takes the new value. The walk bank then
+turns and both cursors start again at that boundary, the fast one after
+slot 0, which takes about ten cycles, so a frame whose lead point lies within
+some 20 ns after slot 0's is requested that much later. Every build request
+carries the bank it was walked from, and the builder records it in the tag,
+so the return processor reads each frame's own bank.
+
+The old bank stays ``BUSY`` until no request issued before the swap is
+unresolved in the scheduler and the tracker reports none of its frames in
+flight (``bank_idle``). The engine then copies the active bank into it, one
+entry a cycle when the return processor does not read, and clears ``BUSY``,
+which raises ``table_event``. A rejected commit clears ``BUSY`` and
+``PENDING`` at once and also raises ``table_event``.
+
+The check takes two cycles a slot read and four a descriptor, and the gap
+merge eight cycles for each frame of the slow cycle. A table of 64 fast slots
+with a slow multiple of 3 is checked in about 2 µs. A commit whose check ends
+after the first request of the next slow cycle swaps at the slow cycle after.
+
+Slot 0 is the system frame. It launches at offset zero of every fast cycle,
+and only its valid bit and descriptor range are used. Every other valid slot
+belongs to the fast or the slow list by its class. The commit check keeps
+each list sorted by offset in slot index order. The pacer checks the order
+again as it walks the list: a slot whose offset is not above the last slot
+taken from its list, or is not below its cycle length, is skipped and flagged
+with ``table_error_valid`` and the slot index. A committed table can only
+raise this for a slow slot at offset zero, which the check accepts and which
+would collide with slot 0.
 
 Cycles and pacing
 ~~~~~~~~~~~~~~~~~
@@ -117,10 +184,10 @@ because its copies are only fixed at the lead point. ``next_launch_valid`` is
 low while no frame is known, which closes the gate. A disabled ring reports
 2^63 - 1 from the second cycle after ``ctrl.enable`` falls. In the two
 cycles before, it still shows the last enabled value, which can only keep the
-gate closed. Both outputs leave through registers, except that a low
-``ctrl.enable`` also sets ``next_launch_valid`` directly. The queues of a
-disabled ring are empty, so the gate is closed from the first enabled cycle
-until a launch is known. The value is never later than the true next launch
+gate closed. Both outputs leave through registers. The queues of a disabled
+ring are empty, so the gate is closed from the second enabled cycle until a
+launch is known. In the first enabled cycle the gate still sees the disabled
+ring, which is the same as a frame released in the last disabled cycle. The value is never later than the true next launch
 on the port, because frames are requested in order of launch time, and may
 lag the time by up to three cycles.
 
@@ -150,10 +217,15 @@ Port                         Dir    Use
 ``next_launch_ns``
 ``table_error_*``            out    slot out of order or out of its cycle, pulse
 ``launch_unmapped``          out    launch without a valid count, pulse
+``bank_idle``                in     per bank, no frame of it in flight (tracker)
+``table_bank``, ``_busy``,   out    ``RING_TABLE_STATUS`` fields and ``RING_GAP``
+``_pending``, ``_rejected``,
+``_reason``, ``_gap``
+``table_event``              out    commit ended or rejected, pulse
 ===========================  =====  ================================================
 
-A register write is always accepted. A register read is refused in a cycle
-with a return processor read. A read response holds only the slot or the
+The table port is ready unless two register reads wait. A read response
+comes at least two cycles after the transfer and holds only the slot or the
 descriptor, by the kind of the read, and zero in the other field.
 
 Timing
@@ -161,7 +233,9 @@ Timing
 
 A build request leaves the scheduler 11 to 12 core cycles (at most 25 ns)
 after system time reaches its lead point: two cycles for the split compare,
-seven for the count conversion and two for the queues. Up to four requests
+seven for the count conversion and two for the queues. Every sum in the
+cursors is split into 16-bit halves over two stages, and every other sum and
+compare of the scheduler is at most 32 bits between registers. Up to four requests
 can wait for the builder. With more waiting, the pacer stops and later
 requests are late. Each port queue holds 30 requested launches, so
 ``lead_ns`` must stay under 30 minimum frames (20 us).
@@ -334,6 +408,34 @@ reset on the wire), a disable in mid-cycle (the cycle in progress closed once
 with the slow flag, no build request after it), and a reset in mid-traffic
 with a table access in the first cycle after it. Every handshake
 into the units has random backpressure, and a cycle watchdog ends a hung run.
+Its tables pass the commit check, and on odd seeds the first commit is
+rejected for slot order and the corrected table is committed.
+
+The testbench ``bdc_sched_tb`` (``make test TEST=sched_table``) runs the
+scheduler alone at the fastest cycle (31.25 µs, slow multiple 3) with its own
+model of both banks, the commit check, the gap and the schedule. It commits a
+table for each rejection reason and one with two reasons, checking ``REASON``,
+the unchanged banks and gap, and one ``TABLE`` cause each. It then commits
+four random tables while the ring runs, with frames of the old bank in flight
+for up to 62 µs after their launch, and checks that every build request
+follows the schedule of its bank, that the bank changes only at slot 0 of a
+slow boundary, that ``RING_GAP`` changes to the model's value at the swap,
+that ``BUSY`` clears no sooner than 512 cycles after the last old frame, and
+that register and return processor reads of either bank match the model,
+the copy included. A rejected commit is made while the ring runs.
+
+Copies of the scheduler with deliberate test bugs, each applied to a copy
+outside the repository, were run on the three seeds of ``sched_table`` under
+Verilator. They are not part of the test suite.
+
+=============================================  ============================================
+Deliberate test bug                            Result on seeds 1 to 3
+=============================================  ============================================
+last rejection reason reported, not the first  reason mismatch on each seed
+swap at any fast boundary                      bank change inside a slow cycle on each seed
+frame time on the wire left out of the gap     ``RING_GAP`` mismatch on each seed
+copy without waiting for the tracker           the unit's assertion on the copy, each seed
+=============================================  ============================================
 
 Known limits
 ------------
@@ -354,6 +456,10 @@ Known limits
 - The testbench keeps its transmit map valid through a transmit reset, so the
   restarted count and the unmapped requests during the reset are not
   exercised there.
-- The shadow bank and the commit of table edits are not built yet, so a
-  table edit lands at once.
+- ``RING_GAP`` is computed from the cycle settings in force at the commit.
+  A change of the settings before the ring is enabled is not reflected until
+  the next commit.
+- The gap merge takes eight cycles for each frame of a slow cycle, so a
+  table of 63 fast slots at a slow multiple of 320 takes about 340 µs to
+  check, and the swap then comes some slow cycles later.
 - The acyclic and forwarding sources of the mux are not wired.

@@ -6,7 +6,10 @@ inputs. Output and input k = 2r+i belong to ring r. Every sync output runs a
 pulse train on the cycle boundaries of its ring in system time, and every
 latch input records the system time of its edges. The unit runs on the core
 clock ``clk`` with the asynchronous reset ``rst_n`` and reads ``system_time``
-and ``epoch`` of ``bdc_timebase`` straight from its outputs.
+and ``epoch`` of ``bdc_timebase`` straight from its outputs. In ``bdc_top`` it
+drives ``sync_out`` and takes ``latch_in`` directly, its settings and records
+are the sync and latch register group (``bdc_regs_sync``, "Register block"),
+and ``latch_event`` is the ``LATCH`` interrupt cause.
 
 Sync outputs
 ------------

@@ -292,16 +292,21 @@ package bdc_pkg;
     logic [WKC_W-1:0]        expected_wkc;
   } bdc_desc_t;
 
-  // a commit request starts the check of the shadow bank
+  // A commit write starts the check of the shadow bank, and a clear write
+  // zeroes slot index (below the slot count) and descriptor index of one
+  // bank, the active one when active is set.
   typedef enum logic [1:0] {
     TABLE_SLOT = 2'd0,
     TABLE_DESC = 2'd1,
-    TABLE_COMMIT = 2'd2
+    TABLE_COMMIT = 2'd2,
+    TABLE_CLEAR = 2'd3
   } bdc_table_kind_e;
 
+  // register access to the table, of the shadow bank unless active is set
   typedef struct packed {
     bdc_table_kind_e   kind;
     logic              write;
+    logic              active;
     logic [DESC_W-1:0] index;
     bdc_slot_t         slot;
     bdc_desc_t         desc;

@@ -2,6 +2,7 @@ rtl/bdc_pkg.sv
 -f rtl/bdc_common.f
 rtl/time/bdc_time_to_count.sv
 rtl/ring/bdc_sched_cursor.sv
+rtl/ring/bdc_sched_table.sv
 rtl/ring/bdc_sched.sv
 rtl/ring/bdc_frame_builder.sv
 rtl/ring/bdc_tx_mux.sv

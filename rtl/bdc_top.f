@@ -16,6 +16,9 @@ rtl/time/bdc_time_map.sv
 rtl/time/bdc_count_to_time.sv
 rtl/time/bdc_time_to_count.sv
 rtl/time/bdc_timebase.sv
+rtl/time/bdc_sync_pulse.sv
+rtl/time/bdc_sync_latch.sv
+rtl/time/bdc_sync_io.sv
 rtl/mac/bdc_mac_crc32.sv
 rtl/mac/bdc_mac_tx.sv
 rtl/mac/bdc_mac_rx.sv
@@ -23,6 +26,7 @@ rtl/mac/bdc_mac_rx_out.sv
 rtl/mac/bdc_mac_stats.sv
 rtl/mac/bdc_mac.sv
 rtl/ring/bdc_sched_cursor.sv
+rtl/ring/bdc_sched_table.sv
 rtl/ring/bdc_sched.sv
 rtl/ring/bdc_frame_builder.sv
 rtl/ring/bdc_tx_mux.sv
@@ -45,6 +49,7 @@ rtl/host/bdc_regs_time.sv
 rtl/host/bdc_regs_irq.sv
 rtl/host/bdc_regs_error_log.sv
 rtl/host/bdc_regs_ring.sv
+rtl/host/bdc_regs_sync.sv
 rtl/host/bdc_regs.sv
 rtl/host/bdc_image_port_burst.sv
 rtl/host/bdc_image_port_read.sv

@@ -7,7 +7,9 @@ module bdc_regs #(
     parameter type table_rsp_t = bdc_pkg::bdc_table_rsp_t,
     parameter type time_ctrl_t = bdc_pkg::bdc_time_ctrl_t,
     parameter type error_t = bdc_pkg::bdc_error_t,
-    parameter int unsigned ERROR_INPUTS = 4
+    parameter int unsigned ERROR_INPUTS = 4,
+    // groups of bdc_pkg::REG_EXT_* whose unit is connected
+    parameter logic [bdc_pkg::REG_EXT_GROUPS-1:0] EXT_PRESENT = '0
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -47,6 +49,8 @@ module bdc_regs #(
     input  bdc_pkg::bdc_time_t                        system_time,
     input  logic               [bdc_pkg::EPOCH_W-1:0] epoch,
     output time_ctrl_t                                time_ctrl,
+    input  logic                                      servo_enable,
+    input  logic               [ bdc_pkg::RATE_W-1:0] servo_rate,
     // ports
     input  logic               [  bdc_pkg::PORTS-1:0] link_up,
     input  logic               [  bdc_pkg::PORTS-1:0] rx_ready,
@@ -69,24 +73,35 @@ module bdc_regs #(
     // error records of the units
     input  logic               [    ERROR_INPUTS-1:0] error_valid,
     input  error_t                                    error_record   [  ERROR_INPUTS],
+    // register groups of the other units
+    output logic [bdc_pkg::REG_EXT_GROUPS-1:0]        ext_access_valid,
+    output logic                                      ext_access_write,
+    output logic [bdc_pkg::REG_EXT_WORD_W-1:0]        ext_access_word,
+    output logic [                31:0]               ext_access_wdata,
+    input  logic [bdc_pkg::REG_EXT_GROUPS-1:0]        ext_done,
+    input  logic [                31:0]               ext_rdata      [bdc_pkg::REG_EXT_GROUPS],
+    input  logic [bdc_pkg::REG_EXT_GROUPS-1:0]        ext_error,
+    // interrupt causes of the other units, by bdc_pkg::IRQ_*
+    input  logic [bdc_pkg::IRQ_CAUSES-1:0]            unit_cause,
     output logic                                      irq
 );
 
   import bdc_pkg::*;
 
   localparam int unsigned ErrorSources = ERROR_INPUTS + PORTS;
-  localparam int unsigned Causes = 21;
+  localparam int unsigned Causes = IRQ_CAUSES;
   localparam int unsigned InitCycles = 1024;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlverr = 2'b10;
 
   // register groups
-  localparam int unsigned Groups = 4 + RINGS;
+  localparam int unsigned Groups = 4 + RINGS + REG_EXT_GROUPS;
   localparam int unsigned GroupGlobal = 0;
   localparam int unsigned GroupTime = 1;
   localparam int unsigned GroupIrq = 2;
   localparam int unsigned GroupErrorLog = 3;
   localparam int unsigned GroupRing = 4;
+  localparam int unsigned GroupExt = 4 + RINGS;
 
   // clear after reset
   logic [$clog2(InitCycles+1)-1:0] init_count_q;
@@ -177,6 +192,7 @@ module bdc_regs #(
   logic                 access_write_q;
   logic    [      11:0] access_word_q;
   logic    [      31:0] access_wdata_q;
+  logic    [REG_EXT_WORD_W-1:0] access_ext_word_q;
   logic                 write_pending;
   logic                 read_pending;
   logic                 take_write;
@@ -188,8 +204,47 @@ module bdc_regs #(
   assign take_read = engine_q == ENGINE_IDLE && read_pending && !take_write;
 
   // group decode of the byte address
-  logic [Groups-1:0] group;
+  logic [        Groups-1:0] group;
+  logic [REG_EXT_GROUPS-1:0] ext_group;
+  logic [REG_EXT_WORD_W-1:0] ext_word;
+  logic [          RINGS-1:0] ring_window;
+  logic                       ring_red;
+  logic                       ring_dc;
+  logic                       ring_node;
 
+  assign ring_window[0] = op_addr_q[15:14] == 2'd1;
+  assign ring_window[1] = op_addr_q[15:14] == 2'd2;
+  assign ring_red = op_addr_q[13:6] == 8'h02;
+  assign ring_dc = op_addr_q[13:6] == 8'h03;
+  assign ring_node = op_addr_q[13:12] == 2'b01;
+
+  always_comb begin
+    ext_group = '0;
+    ext_word = REG_EXT_WORD_W'(op_addr_q[7:2]);
+    if (op_addr_q[15:14] == 2'd0) begin
+      case (op_addr_q[13:8])
+        6'h02:   ext_group[REG_EXT_SERVO] = 1'b1;
+        6'h03:   ext_group[REG_EXT_SYNC] = 1'b1;
+        6'h06:   ext_group[REG_EXT_DMA] = 1'b1;
+        default: ext_group = '0;
+      endcase
+    end
+    for (int r = 0; r < RINGS; r++) begin
+      if (ring_window[r]) begin
+        ext_group[REG_EXT_RED+r] = ring_red;
+        ext_group[REG_EXT_DC+r] = ring_dc;
+        ext_group[REG_EXT_DC_NODE+r] = ring_node;
+      end
+    end
+    if (ring_red || ring_dc) begin
+      ext_word = REG_EXT_WORD_W'(op_addr_q[5:2]);
+    end
+    if (ring_node) begin
+      ext_word = op_addr_q[11:2];
+    end
+  end
+
+  // a group whose unit is absent is unmapped
   always_comb begin
     group = '0;
     case (op_addr_q[15:14])
@@ -202,10 +257,11 @@ module bdc_regs #(
           default: group = '0;
         endcase
       end
-      2'd1: group[GroupRing] = 1'b1;
-      2'd2: group[GroupRing+1] = 1'b1;
+      2'd1: group[GroupRing] = !(ring_red || ring_dc || ring_node);
+      2'd2: group[GroupRing+1] = !(ring_red || ring_dc || ring_node);
       default: group = '0;
     endcase
+    group[GroupExt+:REG_EXT_GROUPS] = ext_group & EXT_PRESENT;
   end
 
   // group responses
@@ -246,6 +302,7 @@ module bdc_regs #(
       access_write_q <= 1'b0;
       access_word_q <= '0;
       access_wdata_q <= '0;
+      access_ext_word_q <= '0;
       write_issued_q <= 1'b0;
       read_issued_q <= 1'b0;
       s_axil_bvalid <= 1'b0;
@@ -285,6 +342,7 @@ module bdc_regs #(
             access_write_q <= op_write_q;
             access_word_q <= op_addr_q[13:2];
             access_wdata_q <= op_data_q;
+            access_ext_word_q <= ext_word;
             engine_q <= ENGINE_WAIT;
           end
         end
@@ -304,6 +362,18 @@ module bdc_regs #(
         end
       end
     end
+  end
+
+  // groups of the other units
+  assign ext_access_valid = access_valid_q[GroupExt+:REG_EXT_GROUPS];
+  assign ext_access_write = access_write_q;
+  assign ext_access_word  = access_ext_word_q;
+  assign ext_access_wdata = access_wdata_q;
+
+  for (genvar g = 0; g < REG_EXT_GROUPS; g++) begin : g_ext
+    assign group_done[GroupExt+g]  = ext_done[g] && EXT_PRESENT[g];
+    assign group_rdata[GroupExt+g] = EXT_PRESENT[g] ? ext_rdata[g] : '0;
+    assign group_error[GroupExt+g] = ext_error[g] && EXT_PRESENT[g];
   end
 
   // groups
@@ -348,7 +418,9 @@ module bdc_regs #(
       .error       (group_error[GroupTime]),
       .system_time (system_time),
       .epoch       (epoch),
-      .time_ctrl   (time_ctrl)
+      .time_ctrl   (time_ctrl),
+      .servo_enable(servo_enable),
+      .servo_rate  (servo_rate)
   );
 
   // error records: the units first, then link falls
@@ -435,21 +507,21 @@ module bdc_regs #(
     );
   end
 
-  // interrupt causes; DC engine, DMA, servo and latch causes have no unit yet
+  // interrupt causes
   logic [Causes-1:0] cause;
 
   always_comb begin
-    cause = '0;
+    cause = unit_cause;
     for (int r = 0; r < RINGS; r++) begin
-      cause[0+r] = ring_status[r].input_swap;
-      cause[2+r] = ring_status[r].frame_error;
-      cause[4+r] = ring_status[r].break_event;
-      cause[6+r] = ring_status[r].healed;
-      cause[8+r] = table_cause[r];
+      cause[IRQ_RING_CYCLE+r] = ring_status[r].input_swap;
+      cause[IRQ_RING_FRAME_ERROR+r] = ring_status[r].frame_error;
+      cause[IRQ_RING_BREAK+r] = ring_status[r].break_event || unit_cause[IRQ_RING_BREAK+r];
+      cause[IRQ_RING_HEALED+r] = ring_status[r].healed || unit_cause[IRQ_RING_HEALED+r];
+      cause[IRQ_RING_TABLE+r] = table_cause[r];
     end
-    cause[12] = link_cause;
-    cause[13] = logged_cause;
-    cause[14] = overflow_cause;
+    cause[IRQ_LINK] = link_cause;
+    cause[IRQ_ERROR] = logged_cause;
+    cause[IRQ_ERROR_OVERFLOW] = overflow_cause;
   end
 
   bdc_regs_irq #(

@@ -89,6 +89,7 @@ module bdc_regs_ring #(
     STATE_SLOT_SCAN,
     STATE_CHECK,
     STATE_CLEAR,
+    STATE_COMMIT,
     STATE_RESPOND
   } state_e;
 
@@ -241,10 +242,17 @@ module bdc_regs_ring #(
       settings_value = {29'd0, status.input_bank, status.output_bank, status.commit_pending};
       WordInputSwaps: settings_value = input_swaps_q;
       WordInputCycle: settings_value = input_cycle_q;
-      // the plain table never rejects, so REJECTED and REASON stay clear
       WordTableStatus:
-      settings_value = {29'd0, status.table_bank, status.table_pending, status.table_busy};
-      WordGap: settings_value = '1;
+      settings_value = {
+        20'd0,
+        status.table_reason,
+        4'd0,
+        status.table_rejected,
+        status.table_bank,
+        status.table_pending,
+        status.table_busy
+      };
+      WordGap: settings_value = status.table_gap;
       WordStatus: settings_value = {27'd0, link, status.broken, status.draining, status.running};
       WordCycle: settings_value = status.cycle;
       WordHops: settings_value = {status.hops_valid, 22'd0, status.hops};
@@ -414,7 +422,7 @@ module bdc_regs_ring #(
       stats_clear <= '0;
     end else begin
       output_commit <= 1'b0;
-      table_cause   <= 1'b0;
+      table_cause   <= status.table_event;
       stats_clear   <= '0;
 
       if (access_settings_write) begin
@@ -440,8 +448,6 @@ module bdc_regs_ring #(
           WordTimeoutNormal: timeout_normal_q <= access_wdata;
           WordTimeoutBroken: timeout_broken_q <= access_wdata;
           WordOutputCommit: output_commit <= access_wdata[0];
-          // the plain table edits the running bank, so a commit ends at once
-          WordTableCommit: table_cause <= access_wdata[0];
           WordStatsClear: stats_clear <= access_wdata[1:0];
           default: begin
           end
@@ -473,17 +479,25 @@ module bdc_regs_ring #(
         table_req.slot  = slot_merge(entry_q.slot, word_q[0], wdata_q);
         table_req.desc  = desc_merge(entry_q.desc, word_q, wdata_q);
       end
+      // the enable check reads the active bank
       STATE_SLOT_SCAN: begin
-        table_req_valid = scan_issue_q < (SLOT_W + 1)'(SlotCount);
-        table_req.kind  = TABLE_SLOT;
-        table_req.index = DESC_W'(scan_issue_q);
+        table_req_valid  = scan_issue_q < (SLOT_W + 1)'(SlotCount);
+        table_req.kind   = TABLE_SLOT;
+        table_req.active = 1'b1;
+        table_req.index  = DESC_W'(scan_issue_q);
       end
+      // each clear zeroes a slot and a descriptor, of the shadow bank first
       STATE_CLEAR: begin
+        table_req_valid  = 1'b1;
+        table_req.write  = 1'b1;
+        table_req.kind   = TABLE_CLEAR;
+        table_req.active = clear_index_q[DESC_W];
+        table_req.index  = clear_index_q[DESC_W-1:0];
+      end
+      STATE_COMMIT: begin
         table_req_valid = 1'b1;
         table_req.write = 1'b1;
-        table_req.kind = clear_index_q < (DESC_W + 1)'(SlotCount) ? TABLE_SLOT : TABLE_DESC;
-        table_req.index = clear_index_q < (DESC_W + 1)'(SlotCount) ?
-            clear_index_q[DESC_W-1:0] : DESC_W'(clear_index_q - (DESC_W + 1)'(SlotCount));
+        table_req.kind  = TABLE_COMMIT;
       end
       default: begin
       end
@@ -542,6 +556,9 @@ module bdc_regs_ring #(
                 slow_over_q <= 1'b0;
                 multiply_step_q <= '0;
                 state_q <= STATE_MULTIPLY;
+              end else if (access_write && settings_word == WordTableCommit && access_wdata[0] &&
+                           !access_refused) begin
+                state_q <= STATE_COMMIT;
               end else begin
                 done  <= 1'b1;
                 error <= access_refused;
@@ -588,7 +605,7 @@ module bdc_regs_ring #(
             end
           end
         end
-        STATE_TABLE_WRITE: begin
+        STATE_TABLE_WRITE, STATE_COMMIT: begin
           if (table_fire) begin
             done <= 1'b1;
             state_q <= STATE_IDLE;
@@ -627,7 +644,7 @@ module bdc_regs_ring #(
         STATE_CLEAR: begin
           if (table_fire) begin
             clear_index_q <= clear_index_q + 1'b1;
-            if (clear_index_q == (DESC_W + 1)'(SlotCount + DescCount - 1)) begin
+            if (clear_index_q == (DESC_W + 1)'(2 * DescCount - 1)) begin
               clear_done <= 1'b1;
               state_q <= STATE_IDLE;
             end

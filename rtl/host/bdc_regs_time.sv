@@ -14,7 +14,10 @@ module bdc_regs_time #(
     // time base
     input  bdc_pkg::bdc_time_t                        system_time,
     input  logic               [bdc_pkg::EPOCH_W-1:0] epoch,
-    output time_ctrl_t                                time_ctrl
+    output time_ctrl_t                                time_ctrl,
+    // while the servo is enabled TIME_RATE shows its rate and is not writable
+    input  logic                                      servo_enable,
+    input  logic               [bdc_pkg::RATE_W-1:0] servo_rate
 );
 
   import bdc_pkg::*;
@@ -72,7 +75,8 @@ module bdc_regs_time #(
   ) > RateMax || $signed(
       access_wdata
   ) < RateMin);
-  assign refused = unmapped || (access_write && (read_only || both_commands || rate_out_of_range));
+  assign refused = unmapped || (access_write && (read_only || both_commands || rate_out_of_range ||
+      (access_word == WordRate && servo_enable)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,7 +144,7 @@ module bdc_regs_time #(
             WordLoadHi: rdata <= load_q[63:32];
             WordStepLo: rdata <= step_q[31:0];
             WordStepHi: rdata <= step_q[63:32];
-            WordRate: rdata <= rate_q;
+            WordRate: rdata <= servo_enable ? servo_rate : rate_q;
             default: rdata <= '0;
           endcase
         end

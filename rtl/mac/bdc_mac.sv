@@ -77,7 +77,8 @@ module bdc_mac #(
   logic                               rx_pop_ready;
   rx_t                                rx_pop;
 
-  // gmii side resets also follow the core reset
+  // gmii side resets also follow the core reset, except the transmitter,
+  // which must end a frame on the wire with an error byte
   bdc_reset_sync #(
       .STAGES(2)
   ) u_tx_core_reset_sync (
@@ -160,7 +161,8 @@ module bdc_mac #(
       .report_t(report_t)
   ) u_tx (
       .clk         (gmii_tx_clk),
-      .rst_n       (tx_side_rst_n),
+      .rst_n       (gmii_tx_rst_n),
+      .core_rst_n  (rst_n),
       .tx_count    (tx_count),
       .head_valid  (tx_head_valid),
       .head_ready  (tx_head_ready),

@@ -4,6 +4,8 @@ module bdc_mac_tx #(
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
+    // core reset, asynchronous; it cuts a frame but does not reset this side
+    input  logic                           core_rst_n,
     input  logic    [bdc_pkg::COUNT_W-1:0] tx_count,
     input  logic                           head_valid,
     output logic                           head_ready,
@@ -86,6 +88,21 @@ module bdc_mac_tx #(
   logic                                   start_now;
   logic        [                    31:0] fcs;
 
+  // core reset as seen in this domain
+  logic core_down;
+  logic core_up;
+
+  bdc_sync_bit #(
+      .STAGES(2)
+  ) u_core_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(core_rst_n),
+      .sync_out(core_up)
+  );
+
+  assign core_down = !core_up;
+
   assign current_byte = data_q[8*index_q[1:0]+:8];
   assign last_byte = index_q + 3'd1 == bytes_q;
   assign gap_done = idle_q == GapBytes;
@@ -126,7 +143,9 @@ module bdc_mac_tx #(
 
     case (state_q)
       TX_IDLE: begin
-        if (head_valid) begin
+        if (core_down) begin
+          // the fifo is flushed by the core reset, so nothing starts
+        end else if (head_valid) begin
           if (!head.word.sof) begin
             // rest of a frame cut by a reset of the core side
             head_ready = 1'b1;
@@ -209,12 +228,15 @@ module bdc_mac_tx #(
         tx_en_d = 1'b1;
         tx_er_d = 1'b1;
         late_d  = 1'b0;
-        state_d = TX_DISCARD;
+        state_d = core_down ? TX_IDLE : TX_DISCARD;
       end
 
+      // the rest of the frame went with the fifo flush, and the core wants no report
       TX_DISCARD: begin
-        head_ready = head_valid;
-        if (head_valid && head.word.eof) begin
+        head_ready = head_valid && !core_down;
+        if (core_down) begin
+          state_d = TX_IDLE;
+        end else if (head_valid && head.word.eof) begin
           state_d = TX_IDLE;
           report_valid_d = 1'b1;
           report_d.id = id_q;
@@ -228,6 +250,17 @@ module bdc_mac_tx #(
 
       default: state_d = TX_IDLE;
     endcase
+
+    // A core reset ends a frame on the wire with one error byte in place of
+    // the next byte, and the frame is not reported.
+    if (core_down && state_q inside {TX_PREAMBLE, TX_DATA, TX_FCS}) begin
+      state_d = TX_IDLE;
+      head_ready = 1'b0;
+      report_valid_d = 1'b0;
+      txd_d = 8'h00;
+      tx_en_d = 1'b1;
+      tx_er_d = 1'b1;
+    end
   end
 
   assign idle_d = tx_en_d ? '0 : (gap_done ? idle_q : idle_q + 4'd1);
@@ -296,8 +329,18 @@ module bdc_mac_tx #(
   assert property (@(posedge clk) disable iff (!rst_n) head_ready |-> head_valid)
   else $error("bdc_mac_tx: pop from an empty fifo");
 
-  assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> report_ready)
+  // the report fifo is flushed by a core reset
+  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n)
+                   report_valid |-> report_ready)
   else $error("bdc_mac_tx: report fifo full");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   core_down && state_q inside {TX_PREAMBLE, TX_DATA, TX_FCS} |=>
+                   gmii_tx_en && gmii_tx_er ##1 !gmii_tx_en)
+  else $error("bdc_mac_tx: frame cut by a core reset without its error byte");
+
+  assert property (@(posedge clk) disable iff (!rst_n) core_down |-> !head_ready)
+  else $error("bdc_mac_tx: word taken during a core reset");
 
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       gmii_tx_en
@@ -326,7 +369,7 @@ module bdc_mac_tx #(
 
   assert property (@(posedge clk) disable iff (!rst_n) gmii_tx_en |-> state_q != TX_IDLE || $past(
       state_q == TX_FCS
-  ))
+  ) || gmii_tx_er)
   else $error("bdc_mac_tx: burst broken inside a frame");
 `endif
 

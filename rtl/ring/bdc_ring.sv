@@ -133,6 +133,16 @@ module bdc_ring #(
   logic                          table_error_valid;
   logic             [SLOT_W-1:0] table_error_slot;
   /* verilator lint_on UNUSEDSIGNAL */
+  // table banks; the tracker's counts tell when the old bank is free
+  logic [       1:0] bank_idle;
+  logic              table_bank;
+  logic              table_busy;
+  logic              table_pending;
+  logic              table_rejected;
+  logic [       3:0] table_reason;
+  logic [      31:0] table_gap;
+  logic              table_event;
+
   bdc_sched #(
       .Cfg          (Cfg),
       .table_req_t  (table_req_t),
@@ -177,7 +187,15 @@ module bdc_ring #(
       .next_launch_ns    (next_launch_ns),
       .table_error_valid (table_error_valid),
       .table_error_slot  (table_error_slot),
-      .launch_unmapped   (launch_unmapped)
+      .launch_unmapped   (launch_unmapped),
+      .bank_idle         (bank_idle),
+      .table_bank        (table_bank),
+      .table_busy        (table_busy),
+      .table_pending     (table_pending),
+      .table_rejected    (table_rejected),
+      .table_reason      (table_reason),
+      .table_gap         (table_gap),
+      .table_event       (table_event)
   );
 
   // frame builder
@@ -437,14 +455,15 @@ module bdc_ring #(
   logic                                    cycle_complete_valid;
   logic                [      CYCLE_W-1:0] cycle_complete;
   logic                                    tracker_idle;
-  // the free list and the bank counts have no register until the shadow
-  // table is built
+  // the free list counts have no register
   /* verilator lint_off UNUSEDSIGNAL */logic                                    tracker_ready;
   logic                                    deadlines_full;
   logic                [TagCountWidth-1:0] tags_free;
   logic                [TagCountWidth-1:0] tags_live;
-  logic                [TagCountWidth-1:0] bank_outstanding     [        2];
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                [TagCountWidth-1:0] bank_outstanding     [        2];
+
+  assign bank_idle = {bank_outstanding[1] == '0, bank_outstanding[0] == '0};
 
   // the tracker takes its report ports as unpacked arrays
   logic                                    tracker_report_valid [Reporters];
@@ -1116,6 +1135,13 @@ module bdc_ring #(
     status.commit_pending = commit_pending;
     status.output_bank = output_bank;
     status.input_bank = input_bank;
+    status.table_busy = table_busy;
+    status.table_pending = table_pending;
+    status.table_bank = table_bank;
+    status.table_rejected = table_rejected;
+    status.table_reason = table_reason;
+    status.table_gap = table_gap;
+    status.table_event = table_event;
     status.input_swap = input_swapped;
     status.input_cycle = input_cycle;
     status.frame_error = input_swapped && swap_fault_q;

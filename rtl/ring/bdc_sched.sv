@@ -41,6 +41,8 @@ module bdc_sched #(
     input  logic                                           build_req_ready,
     output build_req_t                                     build_req,
     input  logic                                           build_done,
+    // tracker: no frame of bank b in flight
+    input  logic                    [                 1:0] bank_idle,
     // cycle events
     output logic                                           cycle_closed_valid,
     output cycle_event_t                                   cycle_closed,
@@ -52,17 +54,19 @@ module bdc_sched #(
     // errors
     output logic                                           table_error_valid,
     output logic                    [ bdc_pkg::SLOT_W-1:0] table_error_slot,
-    output logic                                           launch_unmapped
+    output logic                                           launch_unmapped,
+    // table banks, for RING_TABLE_STATUS, RING_GAP and the TABLE cause
+    output logic                                           table_bank,
+    output logic                                           table_busy,
+    output logic                                           table_pending,
+    output logic                                           table_rejected,
+    output logic                    [                 3:0] table_reason,
+    output logic                    [                31:0] table_gap,
+    output logic                                           table_event
 );
 
   import bdc_pkg::*;
 
-  localparam int unsigned SlotAddressWidth = SLOT_W + 1;
-  localparam int unsigned DescAddressWidth = DESC_W + 1;
-  localparam int unsigned SlotDepth = 2 * Cfg.slots;
-  localparam int unsigned DescDepth = 2 * Cfg.descriptors;
-  localparam int unsigned SlotWidth = $bits(bdc_slot_t);
-  localparam int unsigned DescWidth = $bits(bdc_desc_t);
   localparam int unsigned PendingDepth = 4;
   localparam int unsigned LaunchQueueDepth = 32;
   localparam int unsigned PendingCountWidth = $clog2(PendingDepth + 1);
@@ -77,160 +81,8 @@ module bdc_sched #(
     logic [COPIES-1:0]  copies;
     logic               broken;
     logic [EPOCH_W-1:0] epoch;
+    logic               bank;
   } pending_t;
-
-  // Both banks share each array, with the bank as the top address bit. The
-  // plain table runs from bank 0 and writes land there directly.
-  logic edit_bank;
-  logic run_bank;
-
-  assign edit_bank = 1'b0;
-  assign run_bank  = 1'b0;
-
-  // table copies
-
-  // Each reader has its own copy of the arrays, all written together, so
-  // every read port has a fixed latency of one cycle and needs no arbiter.
-  // The registers read back through the return processor's copy.
-  localparam int unsigned SlotCopies = 4;
-  localparam int unsigned SlotFast = 0;
-  localparam int unsigned SlotSlow = 1;
-  localparam int unsigned SlotBuild = 2;
-  localparam int unsigned SlotReturn = 3;
-  localparam int unsigned DescCopies = 2;
-  localparam int unsigned DescBuild = 0;
-  localparam int unsigned DescReturn = 1;
-
-  logic                        slot_write;
-  logic                        desc_write;
-  logic [SlotAddressWidth-1:0] slot_write_address;
-  logic [DescAddressWidth-1:0] desc_write_address;
-  logic                        slot_read          [SlotCopies];
-  logic [SlotAddressWidth-1:0] slot_read_address  [SlotCopies];
-  logic [       SlotWidth-1:0] slot_read_data     [SlotCopies];
-  logic                        desc_read          [DescCopies];
-  logic [DescAddressWidth-1:0] desc_read_address  [DescCopies];
-  logic [       DescWidth-1:0] desc_read_data     [DescCopies];
-
-  assign table_req_ready = !return_read_valid || table_req.write;
-  assign slot_write = table_req_valid && table_req_ready && table_req.write &&
-      table_req.kind == TABLE_SLOT;
-  assign desc_write = table_req_valid && table_req_ready && table_req.write &&
-      table_req.kind == TABLE_DESC;
-  assign slot_write_address = {edit_bank, table_req.index[SLOT_W-1:0]};
-  assign desc_write_address = {edit_bank, table_req.index};
-
-  for (genvar c = 0; c < SlotCopies; c++) begin : g_slot_copy
-    bdc_ram_1r1w #(
-        .DEPTH(SlotDepth),
-        .WIDTH(SlotWidth)
-    ) u_slots (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .read (slot_read[c]),
-        .raddr(slot_read_address[c]),
-        .rdata(slot_read_data[c]),
-        .write(slot_write),
-        .waddr(slot_write_address),
-        .wdata(table_req.slot)
-    );
-  end
-
-  for (genvar c = 0; c < DescCopies; c++) begin : g_desc_copy
-    bdc_ram_1r1w #(
-        .DEPTH(DescDepth),
-        .WIDTH(DescWidth)
-    ) u_descs (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .read (desc_read[c]),
-        .raddr(desc_read_address[c]),
-        .rdata(desc_read_data[c]),
-        .write(desc_write),
-        .waddr(desc_write_address),
-        .wdata(table_req.desc)
-    );
-  end
-
-  // builder port
-  logic build_read_fire;
-  logic build_read_slot_q;
-
-  assign build_read_ready = 1'b1;
-  assign build_read_fire = build_read_valid && build_read_ready;
-  assign slot_read[SlotBuild] = build_read_fire && build_read.kind == TABLE_SLOT;
-  assign slot_read_address[SlotBuild] = {build_read.bank, build_read.index[SLOT_W-1:0]};
-  assign desc_read[DescBuild] = build_read_fire && build_read.kind == TABLE_DESC;
-  assign desc_read_address[DescBuild] = {build_read.bank, build_read.index};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      build_data_valid  <= 1'b0;
-      build_read_slot_q <= 1'b0;
-    end else begin
-      build_data_valid  <= build_read_fire;
-      build_read_slot_q <= build_read.kind == TABLE_SLOT;
-    end
-  end
-
-  always_comb begin
-    build_data = '0;
-    if (build_read_slot_q) begin
-      build_data.slot = bdc_slot_t'(slot_read_data[SlotBuild]);
-    end else begin
-      build_data.desc = bdc_desc_t'(desc_read_data[DescBuild]);
-    end
-  end
-
-  // return processor port, shared with register reads
-  logic return_fire;
-  logic register_read_fire;
-  logic shared_read;
-  logic shared_slot;
-  logic [DESC_W-1:0] shared_index;
-  logic shared_bank;
-  logic return_data_pending_q;
-  logic register_data_pending_q;
-  logic shared_slot_q;
-  table_rsp_t shared_data;
-
-  assign return_read_ready = 1'b1;
-  assign return_fire = return_read_valid && return_read_ready;
-  assign register_read_fire = table_req_valid && table_req_ready && !table_req.write;
-  assign shared_read = return_fire || register_read_fire;
-  assign shared_slot = return_fire ? return_read.kind == TABLE_SLOT : table_req.kind == TABLE_SLOT;
-  assign shared_index = return_fire ? return_read.index : table_req.index;
-  assign shared_bank = return_fire ? return_read.bank : edit_bank;
-  assign slot_read[SlotReturn] = shared_read && shared_slot;
-  assign slot_read_address[SlotReturn] = {shared_bank, shared_index[SLOT_W-1:0]};
-  assign desc_read[DescReturn] = shared_read && !shared_slot;
-  assign desc_read_address[DescReturn] = {shared_bank, shared_index};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      return_data_pending_q <= 1'b0;
-      register_data_pending_q <= 1'b0;
-      shared_slot_q <= 1'b0;
-    end else begin
-      return_data_pending_q <= return_fire;
-      register_data_pending_q <= register_read_fire;
-      shared_slot_q <= shared_slot;
-    end
-  end
-
-  always_comb begin
-    shared_data = '0;
-    if (shared_slot_q) begin
-      shared_data.slot = bdc_slot_t'(slot_read_data[SlotReturn]);
-    end else begin
-      shared_data.desc = bdc_desc_t'(desc_read_data[DescReturn]);
-    end
-  end
-
-  assign return_data_valid = return_data_pending_q;
-  assign return_data = shared_data;
-  assign table_rsp_valid = register_data_pending_q;
-  assign table_rsp = shared_data;
 
   // run control
 
@@ -319,6 +171,78 @@ module bdc_sched #(
   assign running = enable_q && (run_q == RUN_START || run_q == RUN_ACTIVE);
   assign cursor_start = enable_q && run_q == RUN_START;
 
+  // table banks
+
+  logic [       1:0] list_read;
+  logic [  SLOT_W:0] list_address[2];
+  bdc_slot_t         list_data   [2];
+  logic              swap_ready;
+  logic              swap_now;
+  logic              old_requests_done;
+  logic [15:0]       table_multiple;
+
+  assign table_multiple = ctrl.slow_multiple;
+
+  bdc_sched_table #(
+      .Cfg         (Cfg),
+      .table_req_t (table_req_t),
+      .table_rsp_t (table_rsp_t),
+      .table_read_t(table_read_t)
+  ) u_table (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fast_cycle_ns    (ctrl.fast_cycle_ns),
+      .slow_multiple    (table_multiple),
+      .running          (running),
+      .table_req_valid  (table_req_valid),
+      .table_req_ready  (table_req_ready),
+      .table_req        (table_req),
+      .table_rsp_valid  (table_rsp_valid),
+      .table_rsp        (table_rsp),
+      .list_read        (list_read),
+      .list_address     (list_address),
+      .list_data        (list_data),
+      .build_read_valid (build_read_valid),
+      .build_read_ready (build_read_ready),
+      .build_read       (build_read),
+      .build_data_valid (build_data_valid),
+      .build_data       (build_data),
+      .return_read_valid(return_read_valid),
+      .return_read_ready(return_read_ready),
+      .return_read      (return_read),
+      .return_data_valid(return_data_valid),
+      .return_data      (return_data),
+      .swap_ready       (swap_ready),
+      .swap_now         (swap_now),
+      .old_requests_done(old_requests_done),
+      .bank_idle        (bank_idle),
+      .active_bank      (table_bank),
+      .busy             (table_busy),
+      .pending          (table_pending),
+      .rejected         (table_rejected),
+      .reason           (table_reason),
+      .gap_ns           (table_gap),
+      .table_event      (table_event)
+  );
+
+  // The lists are walked from the walk bank. A swap takes effect at the
+  // build request of slot 0 of a slow cycle, which carries the new bank. The
+  // walk bank then turns, and both cursors start again at that boundary, the
+  // fast one after slot 0.
+  logic               walk_bank_q;
+  logic               restart_q;
+  logic [   NS_W-1:0] restart_ns_q;
+  logic [CYCLE_W-1:0] restart_cycle_q;
+  logic               swap_fire;
+  logic               fire_bank;
+  logic               cursor_restart;
+  logic [   NS_W-1:0] cursor_start_ns;
+  logic [CYCLE_W-1:0] cursor_start_cycle;
+
+  assign cursor_restart = cursor_start || restart_q;
+  assign cursor_start_ns = restart_q ? restart_ns_q : start_ns_q;
+  assign cursor_start_cycle = restart_q ? restart_cycle_q : '0;
+
   // fast and slow lists
 
   logic               fast_valid;
@@ -351,15 +275,17 @@ module bdc_sched #(
       .clk           (clk),
       .rst_n         (rst_n),
       .run           (running),
-      .start         (cursor_start),
+      .start         (cursor_restart),
+      .start_cycle   (cursor_start_cycle),
+      .start_after_boundary(restart_q),
       .cycle_class   (CLASS_FAST),
-      .bank          (run_bank),
-      .start_ns      (start_ns_q),
+      .bank          (walk_bank_q),
+      .start_ns      (cursor_start_ns),
       .period_ns     (fast_ns_q),
       .lead_ns       (lead_ns_q),
-      .slot_read     (slot_read[SlotFast]),
-      .slot_address  (slot_read_address[SlotFast]),
-      .slot_data     (bdc_slot_t'(slot_read_data[SlotFast])),
+      .slot_read     (list_read[0]),
+      .slot_address  (list_address[0]),
+      .slot_data     (list_data[0]),
       .item_valid    (fast_valid),
       .item_ready    (fast_ready),
       .item_boundary (fast_boundary),
@@ -378,15 +304,17 @@ module bdc_sched #(
       .clk           (clk),
       .rst_n         (rst_n),
       .run           (running),
-      .start         (cursor_start),
+      .start         (cursor_restart),
+      .start_cycle   (cursor_start_cycle),
+      .start_after_boundary(1'b0),
       .cycle_class   (CLASS_SLOW),
-      .bank          (run_bank),
-      .start_ns      (start_ns_q),
+      .bank          (walk_bank_q),
+      .start_ns      (cursor_start_ns),
       .period_ns     (slow_ns_q),
       .lead_ns       (lead_ns_q),
-      .slot_read     (slot_read[SlotSlow]),
-      .slot_address  (slot_read_address[SlotSlow]),
-      .slot_data     (bdc_slot_t'(slot_read_data[SlotSlow])),
+      .slot_read     (list_read[1]),
+      .slot_address  (list_address[1]),
+      .slot_data     (list_data[1]),
       .item_valid    (slow_valid),
       .item_ready    (slow_ready),
       .item_boundary (slow_boundary),
@@ -419,6 +347,7 @@ module bdc_sched #(
     logic [CYCLE_W-1:0] cycle;
     logic [NS_W-1:0]    launch_ns;
     logic [NS_W-1:0]    lead_ns;
+    logic               bank;
   } next_t;
 
   logic                         compare_valid_q;
@@ -453,7 +382,8 @@ module bdc_sched #(
       high_equal_q <= 1'b0;
       fast_low_not_greater_q <= 1'b0;
     end else begin
-      compare_valid_q <= running && fast_valid && slow_valid && !pop_fast && !pop_slow;
+      compare_valid_q <= running && fast_valid && slow_valid && !pop_fast && !pop_slow &&
+          !swap_fire && !restart_q;
       fast_high_less_q <= fast_launch_ns[NS_W-1:32] < slow_launch_ns[NS_W-1:32];
       high_equal_q <= fast_launch_ns[NS_W-1:32] == slow_launch_ns[NS_W-1:32];
       fast_low_not_greater_q <= fast_launch_ns[31:0] <= slow_launch_ns[31:0];
@@ -466,7 +396,7 @@ module bdc_sched #(
   // a cycle closes when the next boundary is chosen with its work done
   assign closing = pick_fast && fast_boundary && fast_cycle != '0;
   assign select = running && compare_valid_q && fast_valid && slow_valid && next_free &&
-      !(closing && closed_pending_q);
+      !(closing && closed_pending_q) && !swap_fire && !restart_q;
   assign pop_fast = select && pick_fast;
   assign pop_slow = select && !pick_fast;
   assign fast_ready = pop_fast;
@@ -476,6 +406,38 @@ module bdc_sched #(
     slow_position_next = slow_position_q + 1'b1;
     if (fast_cycle == '0 || slow_position_next == slow_multiple_q) begin
       slow_position_next = '0;
+    end
+  end
+
+  // bank swap at the first build request of a slow cycle
+  logic swap_taken_q;
+
+  assign swap_fire = fire && next_q.boundary && next_q.slow_boundary && swap_ready &&
+      !swap_taken_q;
+  assign fire_bank = swap_fire ? !walk_bank_q : next_q.bank;
+  assign swap_now = swap_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_bank_q <= 1'b0;
+      restart_q <= 1'b0;
+      restart_ns_q <= '0;
+      restart_cycle_q <= '0;
+      swap_taken_q <= 1'b0;
+    end else begin
+      restart_q <= swap_fire;
+      if (cursor_start) begin
+        walk_bank_q <= table_bank;
+      end else if (swap_fire) begin
+        walk_bank_q <= !walk_bank_q;
+        restart_ns_q <= next_q.launch_ns;
+        restart_cycle_q <= next_q.cycle;
+      end
+      if (swap_fire) begin
+        swap_taken_q <= 1'b1;
+      end else if (!swap_ready || !running) begin
+        swap_taken_q <= 1'b0;
+      end
     end
   end
 
@@ -502,6 +464,7 @@ module bdc_sched #(
         next_q.cycle <= fast_boundary ? fast_cycle : cycle_q;
         next_q.launch_ns <= fast_launch_ns;
         next_q.lead_ns <= fast_lead_ns;
+        next_q.bank <= walk_bank_q;
         if (fast_boundary) begin
           cycle_q <= fast_cycle;
           slow_position_q <= slow_position_next;
@@ -516,6 +479,7 @@ module bdc_sched #(
         next_q.cycle <= cycle_q;
         next_q.launch_ns <= slow_launch_ns;
         next_q.lead_ns <= slow_lead_ns;
+        next_q.bank <= walk_bank_q;
       end
     end
   end
@@ -575,6 +539,7 @@ module bdc_sched #(
   assign pending_in.copies = launch_copies;
   assign pending_in.broken = broken;
   assign pending_in.epoch = epoch;
+  assign pending_in.bank = fire_bank;
 
   logic                                 count_req_valid;
   bdc_time_to_count_req_t               count_req;
@@ -622,7 +587,7 @@ module bdc_sched #(
     request_in = '0;
     request_in.slot = pending_out.slot;
     request_in.cycle = pending_out.cycle;
-    request_in.bank = run_bank;
+    request_in.bank = pending_out.bank;
     request_in.launch_ns = pending_out.launch_ns;
     request_in.launch_count = count_rsp_count;
     request_in.copies = pending_out.copies;
@@ -665,6 +630,7 @@ module bdc_sched #(
   logic                 draining_q;
   logic                 open_q;
   logic [  CYCLE_W-1:0] open_cycle_q;
+  logic                 open_bank_q;
   logic [DoneWidth-1:0] taken_count_q;
   logic [DoneWidth-1:0] done_count_q;
   logic                 drain_done;
@@ -694,6 +660,7 @@ module bdc_sched #(
       draining_q <= 1'b0;
       open_q <= 1'b0;
       open_cycle_q <= '0;
+      open_bank_q <= 1'b0;
       cycle_closed_valid <= 1'b0;
       cycle_closed <= '0;
       cycle_swap_valid <= 1'b0;
@@ -716,7 +683,7 @@ module bdc_sched #(
             cycle_closed_valid <= 1'b1;
             cycle_closed.cycle <= open_cycle_q;
             cycle_closed.slow_boundary <= 1'b1;
-            cycle_closed.bank <= run_bank;
+            cycle_closed.bank <= open_bank_q;
           end else begin
             draining_q <= 1'b0;
           end
@@ -734,7 +701,7 @@ module bdc_sched #(
           closed_pending_q <= 1'b1;
           closed_event_q.cycle <= fast_cycle - 1'b1;
           closed_event_q.slow_boundary <= slow_position_next == '0;
-          closed_event_q.bank <= run_bank;
+          closed_event_q.bank <= open_bank_q;
           closed_target_q <= fired_count_q + DoneWidth'(fire && fire_build);
         end else if (closed_pending_q && resolved_count_q == closed_target_q) begin
           closed_pending_q <= 1'b0;
@@ -746,14 +713,37 @@ module bdc_sched #(
           cycle_swap_valid <= 1'b1;
           cycle_swap.cycle <= next_q.cycle;
           cycle_swap.slow_boundary <= next_q.slow_boundary;
-          cycle_swap.bank <= run_bank;
+          cycle_swap.bank <= fire_bank;
           open_q <= 1'b1;
           open_cycle_q <= next_q.cycle;
+          open_bank_q <= fire_bank;
         end
         if (select && closing) begin
           open_q <= 1'b0;
         end
       end
+    end
+  end
+
+  // requests of the old bank still unresolved after a swap; they resolve
+  // in request order, so a count is enough
+  logic [DoneWidth-1:0] old_left_q;
+  logic [          1:0] resolving;
+
+  assign resolving = 2'(build_done) + 2'(count_rsp_valid && pending_valid && !count_rsp_ok);
+  assign old_requests_done = old_left_q == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_left_q <= '0;
+    end else if (!running && (!draining_q || drain_done)) begin
+      old_left_q <= '0;
+    end else if (swap_now) begin
+      old_left_q <= fired_count_q - resolved_count_q - DoneWidth'(resolving);
+    end else if (old_left_q <= DoneWidth'(resolving)) begin
+      old_left_q <= '0;
+    end else begin
+      old_left_q <= old_left_q - DoneWidth'(resolving);
     end
   end
 
@@ -820,9 +810,9 @@ module bdc_sched #(
     // launch because launches are requested in time order.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        launch_known_q[c] <= 1'b0;
+        launch_known_q[c] <= 1'b1;
       end else begin
-        launch_known_q[c] <= launch_queue_valid[c] || next_valid_q;
+        launch_known_q[c] <= !ctrl.enable || launch_queue_valid[c] || next_valid_q;
       end
     end
 
@@ -842,10 +832,10 @@ module bdc_sched #(
       end
     end
 
-    // The queues of a disabled ring are empty, so the first enabled cycle
-    // closes the gate until a launch is known. Only this bit takes the enable
-    // without a register.
-    assign next_launch_valid[c] = !ctrl.enable || launch_known_q[c];
+    // A disabled ring leaves the gate open. The enable is seen one cycle
+    // late here, which is the same as a frame released in the last disabled
+    // cycle, and keeps every output on a register.
+    assign next_launch_valid[c] = launch_known_q[c];
   end
 
 `ifndef SYNTHESIS
@@ -890,6 +880,12 @@ module bdc_sched #(
 
   assert property (@(posedge clk) disable iff (!rst_n) summing_q == (run_q == RUN_SLOW_LENGTH))
   else $error("bdc_sched: sum flag out of step with the state");
+
+  assert property (@(posedge clk) disable iff (!rst_n) swap_fire |-> next_q.slot == '0)
+  else $error("bdc_sched: bank swap away from slot 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n) restart_q |-> !select)
+  else $error("bdc_sched: item taken while the cursors restart");
 
   assert property (@(posedge clk) disable iff (!rst_n) fire |-> next_valid_q)
   else $error("bdc_sched: fire without an item");

@@ -5,6 +5,9 @@ module bdc_sched_cursor #(
     input  logic                                             rst_n,
     input  logic                                             run,
     input  logic                                             start,
+    // a start may resume a cycle after its boundary slot, for a bank swap
+    input  logic                      [bdc_pkg::CYCLE_W-1:0] start_cycle,
+    input  logic                                             start_after_boundary,
     input  bdc_pkg::bdc_cycle_class_e                        cycle_class,
     input  logic                                             bank,
     input  logic                      [   bdc_pkg::NS_W-1:0] start_ns,
@@ -49,6 +52,7 @@ module bdc_sched_cursor #(
     STATE_WALK,
     STATE_DRAIN,
     STATE_ADVANCE_LOW,
+    STATE_ADVANCE_MID,
     STATE_ADVANCE_HIGH
   } state_e;
 
@@ -80,7 +84,10 @@ module bdc_sched_cursor #(
   logic                    check_boundary_q;
   logic                    check_build_q;
   logic   [    SLOT_W-1:0] check_slot_q;
-  logic   [          31:0] check_offset_q;
+  logic   [         31:16] check_offset_q;
+  logic   [          16:0] check_launch_low_q;
+  logic   [          16:0] check_relative_low_q;
+  logic   [          31:0] check_offset;
 
   // add stages
   logic                    low_valid_q;
@@ -101,6 +108,10 @@ module bdc_sched_cursor #(
   logic   [          32:0] lead_negated_q;
   logic   [          31:0] base_high_less_q;
 
+  // a start drops the items of the walk before it
+  logic active;
+
+  assign active = run && !start;
   assign pipeline_busy = read_valid_q || check_valid_q || low_valid_q || high_valid_q;
 
   // The item queue is checked with room for every stage in flight, so the
@@ -122,9 +133,9 @@ module bdc_sched_cursor #(
       index_q <= '0;
     end else if (start) begin
       state_q <= STATE_WALK;
-      index_q <= '0;
+      index_q <= start_after_boundary ? SLOT_W'(1) : '0;
       base_q  <= start_ns;
-      cycle_q <= '0;
+      cycle_q <= start_cycle;
     end else begin
       case (state_q)
         STATE_WALK: begin
@@ -140,8 +151,14 @@ module bdc_sched_cursor #(
             state_q <= STATE_ADVANCE_LOW;
           end
         end
+        // the next base in 16-bit steps
         STATE_ADVANCE_LOW: begin
-          {base_carry_q, base_q[31:0]} <= {1'b0, base_q[31:0]} + {1'b0, period_ns};
+          {base_carry_q, base_q[15:0]} <= {1'b0, base_q[15:0]} + {1'b0, period_ns[15:0]};
+          state_q <= STATE_ADVANCE_MID;
+        end
+        STATE_ADVANCE_MID: begin
+          {base_carry_q, base_q[31:16]} <= {1'b0, base_q[31:16]} + {1'b0, period_ns[31:16]} +
+              17'(base_carry_q);
           state_q <= STATE_ADVANCE_HIGH;
         end
         STATE_ADVANCE_HIGH: begin
@@ -159,6 +176,7 @@ module bdc_sched_cursor #(
 
   // slot checks
   assign is_boundary = read_index_q == '0;
+  assign check_offset = is_boundary ? '0 : slot_data.offset_ns;
   assign class_match = slot_data.valid && (slot_data.cycle_class == cycle_class);
   assign in_range = slot_data.offset_ns < period_ns;
   assign in_order = slot_data.offset_ns > previous_offset_q;
@@ -173,21 +191,28 @@ module bdc_sched_cursor #(
       check_build_q <= 1'b0;
       check_slot_q <= '0;
       check_offset_q <= '0;
+      check_launch_low_q <= '0;
+      check_relative_low_q <= '0;
       previous_offset_q <= '0;
       error_valid <= 1'b0;
       error_slot <= '0;
     end else begin
-      read_valid_q <= issue;
+      read_valid_q <= issue && !start;
       read_index_q <= index_q;
-      check_valid_q <= read_valid_q && run && (is_boundary || accept);
+      check_valid_q <= read_valid_q && active && (is_boundary || accept);
       check_boundary_q <= is_boundary;
       check_slot_q <= read_index_q;
-      check_offset_q <= is_boundary ? '0 : slot_data.offset_ns;
+      check_offset_q <= check_offset[31:16];
+      check_launch_low_q <= {1'b0, base_q[15:0]} + {1'b0, check_offset[15:0]};
+      check_relative_low_q <= {1'b0, check_offset[15:0]} + {1'b0, lead_negated_q[15:0]};
       // slot 0 is the system frame, at offset zero of every fast cycle
       check_build_q <= !is_boundary || (cycle_class == CLASS_FAST && slot_data.valid);
-      error_valid <= read_valid_q && run && !is_boundary && class_match && !(in_range && in_order);
+      error_valid <= read_valid_q && active && !is_boundary && class_match &&
+          !(in_range && in_order);
       error_slot <= read_index_q;
-      if (read_valid_q) begin
+      if (start) begin
+        previous_offset_q <= '0;
+      end else if (read_valid_q) begin
         if (is_boundary) begin
           previous_offset_q <= '0;
         end else if (accept) begin
@@ -227,14 +252,19 @@ module bdc_sched_cursor #(
       high_lead_low_q <= '0;
       high_negative_q <= 1'b0;
     end else begin
-      low_valid_q <= check_valid_q && run;
+      low_valid_q <= check_valid_q && active;
       low_boundary_q <= check_boundary_q;
       low_build_q <= check_build_q;
       low_slot_q <= check_slot_q;
-      low_launch_q <= {1'b0, base_q[31:0]} + {1'b0, check_offset_q};
-      low_relative_q <= {1'b0, check_offset_q} + lead_negated_q;
+      // each sum in two 16-bit halves, the low half one stage earlier
+      low_launch_q[32:16] <= {1'b0, base_q[31:16]} + {1'b0, check_offset_q[31:16]} +
+          17'(check_launch_low_q[16]);
+      low_launch_q[15:0] <= check_launch_low_q[15:0];
+      low_relative_q[32:16] <= {1'b0, check_offset_q[31:16]} + lead_negated_q[32:16] +
+          17'(check_relative_low_q[16]);
+      low_relative_q[15:0] <= check_relative_low_q[15:0];
 
-      high_valid_q <= low_valid_q && run;
+      high_valid_q <= low_valid_q && active;
       high_boundary_q <= low_boundary_q;
       high_build_q <= low_build_q;
       high_slot_q <= low_slot_q;
@@ -263,8 +293,8 @@ module bdc_sched_cursor #(
   ) u_items (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (!run),
-      .in_valid (high_valid_q && run),
+      .flush    (!active),
+      .in_valid (high_valid_q && active),
       .in_ready (item_in_ready),
       .in_data  (item_in),
       .out_valid(item_valid),
@@ -281,17 +311,18 @@ module bdc_sched_cursor #(
   assign item_lead_ns = item_out.lead_ns;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) high_valid_q && run |-> item_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) high_valid_q && active |-> item_in_ready)
   else $error("bdc_sched_cursor: item pushed into a full queue");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   item_valid && !item_ready && run ##1 run |-> item_valid && $stable(
+                   item_valid && !item_ready && active ##1 active |-> item_valid && $stable(
       item_out
   ))
   else $error("bdc_sched_cursor: item changed while stalled");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q inside {STATE_ADVANCE_LOW, STATE_ADVANCE_HIGH} |-> !pipeline_busy)
+                   state_q inside {STATE_ADVANCE_LOW, STATE_ADVANCE_MID, STATE_ADVANCE_HIGH} |->
+                   !pipeline_busy)
   else $error("bdc_sched_cursor: base moved under an item in flight");
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -109,7 +109,7 @@ module bdc_top #(
     input  logic                           m_axi_rlast,
     input  logic                           m_axi_rvalid,
     output logic                           m_axi_rready,
-    // sync, latch and interrupt; the sync and latch unit is not in this build
+    // sync, latch and interrupt
     output logic [bdc_pkg::PORTS-1:0]      sync_out,
     input  logic [bdc_pkg::PORTS-1:0]      latch_in,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -119,7 +119,17 @@ module bdc_top #(
   import bdc_pkg::*;
   localparam int unsigned RingErrors = 2 * COPIES + 6;
   localparam int unsigned RingEvents = COPIES + 1;
-  localparam int unsigned ErrorInputs = RINGS * RingErrors;
+  // error records of the units outside the rings, one input each
+  localparam int unsigned UnitErrorDma = 0;
+  localparam int unsigned UnitErrorDc = 1;  // + ring
+  localparam int unsigned UnitErrorRed = 3;  // + ring
+  localparam int unsigned UnitErrors = 5;
+  localparam int unsigned ErrorInputs = RINGS * RingErrors + UnitErrors;
+
+  // register groups of bdc_pkg::REG_EXT_* answered by a connected unit
+  localparam logic [REG_EXT_GROUPS-1:0] RegGroupsPresent =
+      REG_EXT_GROUPS'(1 << REG_EXT_SYNC) |
+      REG_EXT_GROUPS'(0);
 
   // resets, released in their own domains
   logic             core_rst_n;
@@ -265,6 +275,48 @@ module bdc_top #(
   logic             [ErrorInputs-1:0] error_valid;
   bdc_error_t                         error_record        [ErrorInputs];
   logic             [      RINGS-1:0] output_commit;
+  logic             [ UnitErrors-1:0] unit_error_valid;
+  bdc_error_t                         unit_error          [ UnitErrors];
+  logic             [ IRQ_CAUSES-1:0] unit_cause;
+
+  // register group port of the units, read by those connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [REG_EXT_GROUPS-1:0] reg_ext_valid;
+  logic                      reg_ext_write;
+  logic [REG_EXT_WORD_W-1:0] reg_ext_word;
+  logic [              31:0] reg_ext_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [REG_EXT_GROUPS-1:0] reg_ext_done;
+  logic [              31:0] reg_ext_rdata       [REG_EXT_GROUPS];
+  logic [REG_EXT_GROUPS-1:0] reg_ext_error;
+
+  for (genvar g = 0; g < REG_EXT_GROUPS; g++) begin : g_reg_ext_absent
+    if (!RegGroupsPresent[g]) begin : g_absent
+      assign reg_ext_done[g]  = 1'b0;
+      assign reg_ext_rdata[g] = '0;
+      assign reg_ext_error[g] = 1'b0;
+    end
+  end
+
+  assign error_valid[RINGS*RingErrors+:UnitErrors] = unit_error_valid;
+  for (genvar e = 0; e < UnitErrors; e++) begin : g_unit_error
+    assign error_record[RINGS*RingErrors+e] = unit_error[e];
+  end
+
+  // error inputs and causes of units not connected
+  assign unit_error_valid[UnitErrorDma] = 1'b0;
+  assign unit_error[UnitErrorDma] = '0;
+  for (genvar r = 0; r < RINGS; r++) begin : g_unit_error_absent
+    assign unit_error_valid[UnitErrorDc+r] = 1'b0;
+    assign unit_error[UnitErrorDc+r] = '0;
+    assign unit_error_valid[UnitErrorRed+r] = 1'b0;
+    assign unit_error[UnitErrorRed+r] = '0;
+  end
+  assign unit_cause[IRQ_RING_CYCLE+:IRQ_RING_DC] = '0;
+  assign unit_cause[IRQ_RING_DC+:RINGS] = '0;
+  assign unit_cause[IRQ_LINK+:3] = '0;
+  assign unit_cause[IRQ_DMA_DONE+:3] = '0;
+  assign unit_cause[IRQ_SERVO_STEP+:2] = '0;
 
   // image port to the image memories
   logic             [      RINGS-1:0] image_ready;
@@ -412,7 +464,8 @@ module bdc_top #(
       .table_rsp_t  (bdc_table_rsp_t),
       .time_ctrl_t  (bdc_time_ctrl_t),
       .error_t      (bdc_error_t),
-      .ERROR_INPUTS (ErrorInputs)
+      .ERROR_INPUTS (ErrorInputs),
+      .EXT_PRESENT  (RegGroupsPresent)
   ) u_regs (
       .clk            (clk),
       .rst_n          (core_rst_n),
@@ -439,6 +492,8 @@ module bdc_top #(
       .system_time    (system_time),
       .epoch          (epoch),
       .time_ctrl      (time_ctrl),
+      .servo_enable   (1'b0),
+      .servo_rate     ('0),
       .link_up        (mac_link),
       .rx_ready       (rx_ready),
       .tx_ready       (tx_ready),
@@ -458,6 +513,14 @@ module bdc_top #(
       .table_rsp      (table_rsp),
       .error_valid    (error_valid),
       .error_record   (error_record),
+      .ext_access_valid(reg_ext_valid),
+      .ext_access_write(reg_ext_write),
+      .ext_access_word (reg_ext_word),
+      .ext_access_wdata(reg_ext_wdata),
+      .ext_done        (reg_ext_done),
+      .ext_rdata       (reg_ext_rdata),
+      .ext_error       (reg_ext_error),
+      .unit_cause      (unit_cause),
       .irq            (irq)
   );
 
@@ -549,8 +612,50 @@ module bdc_top #(
   assign m_axi_arvalid = 1'b0;
   assign m_axi_rready = 1'b0;
 
-  // sync and latch unit not built
-  assign sync_out = '0;
+  // sync outputs and latch inputs
+  bdc_sync_io_ctrl_t   sync_ctrl;
+  bdc_sync_io_status_t sync_status;
+  logic [RINGS-1:0]    ring_running;
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring_running
+    assign ring_running[r] = ring_status[r].running;
+  end
+
+  bdc_regs_sync #(
+      .ctrl_t  (bdc_sync_io_ctrl_t),
+      .status_t(bdc_sync_io_status_t)
+  ) u_regs_sync (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .access_valid(reg_ext_valid[REG_EXT_SYNC]),
+      .access_write(reg_ext_write),
+      .access_word (reg_ext_word),
+      .access_wdata(reg_ext_wdata),
+      .done        (reg_ext_done[REG_EXT_SYNC]),
+      .rdata       (reg_ext_rdata[REG_EXT_SYNC]),
+      .error       (reg_ext_error[REG_EXT_SYNC]),
+      .ctrl        (sync_ctrl),
+      .status      (sync_status)
+  );
+
+  bdc_sync_io #(
+      .ctrl_t     (bdc_sync_io_ctrl_t),
+      .status_t   (bdc_sync_io_status_t),
+      .ring_ctrl_t(bdc_ring_ctrl_t)
+  ) u_sync_io (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .ctrl        (sync_ctrl),
+      .status      (sync_status),
+      .ring_ctrl   (ring_ctrl),
+      .ring_running(ring_running),
+      .system_time (system_time),
+      .epoch       (epoch),
+      .sync_out    (sync_out),
+      .latch_in    (latch_in)
+  );
+
+  assign unit_cause[IRQ_LATCH] = sync_status.latch_event;
 
   assign ring_link = link;
 

@@ -515,6 +515,44 @@ module bdc_mac_tb;
   logic   [31:0] tx_burst_start;
   int            tx_idle_run;
   logic          tx_cut_allowed;
+  // reset that may cut the frame on the pins: 0 none, 1 core, 2 transmit
+  int            tx_cut_kind;
+  int            tx_error_bytes;
+  logic          tx_last_error;
+  logic   [31:0] tx_burst_end;
+  logic   [31:0] core_reset_count;
+  int            tx_core_cuts;
+  int            tx_reset_cuts;
+
+  // A frame cut by a core reset ends with exactly one byte with gmii_tx_er,
+  // within a few transmit cycles of the reset, and a transmit reset drops
+  // the outputs at once with no error byte ("Interface", GMII transmit).
+  task automatic check_cut(input tx_expect frame);
+    bytes_t sent;
+    int     kept;
+    sent = {};
+    for (int i = 0; i < 7; i++) sent.push_back(8'h55);
+    sent.push_back(8'hD5);
+    foreach (frame.data[i]) sent.push_back(frame.data[i]);
+    append_fcs(sent);
+    kept = tx_cut_kind == 1 ? tx_burst.size() - 1 : tx_burst.size();
+    for (int i = 0; i < kept; i++)
+      if (i >= sent.size() || tx_burst[i] != sent[i])
+        fail($sformatf("frame id %0d cut at byte %0d: byte %0d differs", frame.id, kept, i));
+    if (tx_cut_kind == 1) begin
+      if (tx_error_bytes != 1 || !tx_last_error)
+        fail($sformatf("frame id %0d cut by the core reset with %0d error bytes, last %0b",
+                       frame.id, tx_error_bytes, tx_last_error));
+      if (tx_burst_end - core_reset_count > 32'd5)
+        fail($sformatf("frame id %0d ended %0d transmit cycles after the core reset", frame.id,
+                       tx_burst_end - core_reset_count));
+      tx_core_cuts++;
+    end else begin
+      if (tx_error_bytes != 0)
+        fail($sformatf("frame id %0d cut by the transmit reset has an error byte", frame.id));
+      tx_reset_cuts++;
+    end
+  endtask
   logic          tx_gap_known;
 
   task automatic check_burst();
@@ -527,9 +565,10 @@ module bdc_mac_tb;
       return;
     end
     frame = tx_pins[0];
-    if (tx_cut_allowed && !tx_burst_error && tx_burst.size() < frame.data.size() + 12) begin
+    if (tx_cut_allowed && (tx_burst_error || tx_burst.size() < frame.data.size() + 12)) begin
       void'(tx_pins.pop_front());
       tx_gap_known <= 1'b0;
+      check_cut(frame);
       return;
     end
     void'(tx_pins.pop_front());
@@ -572,6 +611,7 @@ module bdc_mac_tb;
         tx_in_burst <= 1'b1;
         tx_burst.delete();
         tx_burst_error <= 1'b0;
+        tx_error_bytes <= 0;
         tx_burst_start <= tx_count;
         if (tx_gap_known && tx_idle_run < 12) fail($sformatf("gap of %0d bytes", tx_idle_run));
       end
@@ -581,6 +621,9 @@ module bdc_mac_tb;
         tx_pins[0].seen = 1'b1;
       end
       if (gmii_tx_er) tx_burst_error <= 1'b1;
+      tx_error_bytes <= (tx_in_burst ? tx_error_bytes : 0) + int'(gmii_tx_er);
+      tx_last_error <= gmii_tx_er;
+      tx_burst_end <= tx_count;
       tx_idle_run <= 0;
     end else begin
       if (tx_in_burst) begin
@@ -591,6 +634,14 @@ module bdc_mac_tb;
       tx_idle_run <= tx_idle_run + 1;
     end
   end
+
+  always @(negedge gmii_tx_rst_n) begin
+    #0.01;
+    if (gmii_tx_en !== 1'b0 || gmii_tx_er !== 1'b0)
+      fail("transmit outputs not low at once in a transmit reset");
+  end
+
+  always @(negedge rst_n) core_reset_count = tx_count;
 
   // reports
   always @(posedge clk) begin
@@ -897,11 +948,14 @@ module bdc_mac_tb;
         while (!tx_in_burst) @(posedge gmii_tx_clk);
         repeat (pick(20, 300)) @(posedge gmii_tx_clk);
         tx_cut_allowed <= 1'b1;
+        tx_cut_kind = 2;
         tx_abandon <= 1'b1;
         gmii_tx_rst_n <= 1'b0;
         repeat (pick(2, 5)) @(posedge gmii_tx_clk);
       end
     join
+    // let the cut burst end and be checked against its frame
+    repeat (8) @(posedge gmii_tx_clk);
     tx_reports.delete();
     tx_pins.delete();
     tx_abandon <= 1'b0;
@@ -946,6 +1000,7 @@ module bdc_mac_tb;
         wait_rx_stream(700);
         repeat (pick(1, 100)) @(posedge clk);
         tx_cut_allowed <= 1'b1;
+        tx_cut_kind = 1;
         tx_abandon <= 1'b1;
         rst_n <= 1'b0;
         rx_stream.delete();
@@ -953,6 +1008,8 @@ module bdc_mac_tb;
         repeat (pick(3, 12)) @(posedge clk);
       end
     join
+    // let the cut burst end and be checked against its frame
+    repeat (8) @(posedge gmii_tx_clk);
     tx_reports.delete();
     tx_pins.delete();
     rx_expected.delete();
@@ -1014,6 +1071,13 @@ module bdc_mac_tb;
     tx_burst_error = 1'b0;
     tx_idle_run = 0;
     tx_cut_allowed = 1'b0;
+    tx_cut_kind = 0;
+    tx_error_bytes = 0;
+    tx_last_error = 1'b0;
+    tx_burst_end = '0;
+    core_reset_count = '0;
+    tx_core_cuts = 0;
+    tx_reset_cuts = 0;
     tx_gap_known = 1'b0;
     report_latency_min = 1 << 30;
     report_latency_max = 0;
@@ -1083,7 +1147,11 @@ module bdc_mac_tb;
         tx_aborted);
     $display("bdc_mac_tb: 60-byte push to report %0d..%0d core cycles", report_latency_min,
              report_latency_max);
-    if (tx_late < 4 || tx_aborted < 1 || rx_overflowed < 1) fail("a directed case did not happen");
+    $display("bdc_mac_tb: frames cut by a core reset %0d, by a transmit reset %0d", tx_core_cuts,
+             tx_reset_cuts);
+    if (tx_late < 4 || tx_aborted < 1 || rx_overflowed < 1 || tx_core_cuts < 1 ||
+        tx_reset_cuts < 1)
+      fail("a directed case did not happen");
     if (errors == 0) $display("PASS bdc_mac_tb seed %0d", seed);
     else $display("FAIL bdc_mac_tb seed %0d errors %0d", seed, errors);
     $finish;

@@ -99,6 +99,14 @@ module bdc_ring_tx_tb;
   logic                                       table_error_valid;
   logic               [           SLOT_W-1:0] table_error_slot;
   logic                                       launch_unmapped;
+  logic               [                  1:0] bank_idle;
+  logic                                       table_bank;
+  logic                                       table_busy;
+  logic                                       table_pending;
+  logic                                       table_rejected;
+  logic               [                  3:0] table_reason;
+  logic               [                 31:0] table_gap;
+  logic                                       table_event;
 
   logic                                       tag_req_valid;
   logic                                       tag_req_ready;
@@ -180,7 +188,15 @@ module bdc_ring_tx_tb;
       .next_launch_ns    (next_launch_ns),
       .table_error_valid (table_error_valid),
       .table_error_slot  (table_error_slot),
-      .launch_unmapped   (launch_unmapped)
+      .launch_unmapped   (launch_unmapped),
+      .bank_idle         (bank_idle),
+      .table_bank        (table_bank),
+      .table_busy        (table_busy),
+      .table_pending     (table_pending),
+      .table_rejected    (table_rejected),
+      .table_reason      (table_reason),
+      .table_gap         (table_gap),
+      .table_event       (table_event)
   );
 
   bdc_frame_builder #(
@@ -324,13 +340,18 @@ module bdc_ring_tx_tb;
       slot_error_expected[s] = 1'b0;
     end
     for (int d = 0; d < Cfg.descriptors; d++) begin
+      // only tables that pass the commit check become active
       desc_model[d] = '0;
-      desc_model[d].command = bdc_cmd_e'(random_below(15));
+      desc_model[d].command = bdc_cmd_e'(random_below(13));
       desc_model[d].address = tb_random(state);
       desc_model[d].out_len = DG_LEN_W'(random_below(4) == 0 ? 0 : random_below(48));
       desc_model[d].in_len = DG_LEN_W'(random_below(3) == 0 ? 0 : random_below(24));
-      desc_model[d].out_offset = IMAGE_ADDR_W'(random_below(ImageBytes));
-      desc_model[d].in_offset = IMAGE_ADDR_W'(random_below(ImageBytes));
+      if (desc_model[d].command inside {CMD_POS_RD, CMD_CFG_RD, CMD_BC_RD, CMD_LOG_RD})
+        desc_model[d].out_len = '0;
+      if (desc_model[d].command inside {CMD_NOP, CMD_POS_WR, CMD_CFG_WR, CMD_BC_WR, CMD_LOG_WR})
+        desc_model[d].in_len = '0;
+      desc_model[d].out_offset = IMAGE_ADDR_W'(random_below(ImageBytes - 48));
+      desc_model[d].in_offset = IMAGE_ADDR_W'(random_below(ImageBytes - 26));
       desc_model[d].expected_wkc = 16'(random_below(4));
     end
 
@@ -387,14 +408,15 @@ module bdc_ring_tx_tb;
     // slot 0 is the system frame
     slot_model[0].valid = 1'b1;
     slot_model[0].cycle_class = CLASS_FAST;
-    slot_model[0].offset_ns = 32'd12345;
+    slot_model[0].offset_ns = 32'd0;
     for (int s = 0; s < Cfg.slots; s++) begin
-      slot_model[s].first_desc = DESC_W'(random_below(Cfg.descriptors));
+      slot_model[s].first_desc = DESC_W'(random_below(Cfg.descriptors - 3));
       slot_model[s].desc_count = (DESC_W + 1)'(random_below(4));
     end
 
     // slot 0 reads the image, so an image stall always holds it up
     slot_model[0].desc_count = (DESC_W + 1)'(1 + random_below(3));
+    desc_model[slot_model[0].first_desc].command = CMD_LOG_RW;
     desc_model[slot_model[0].first_desc].out_len = DG_LEN_W'(1 + random_below(47));
 
     // an invalid slot with a bad offset must be ignored, not flagged
@@ -405,15 +427,52 @@ module bdc_ring_tx_tb;
       end
     end
 
-    // two fast slots out of order, the later one is flagged and skipped
+    // two fast slots out of order, which the commit check rejects
+    order_error_slots.delete();
     if (with_order_error && fast_slots.size() >= 2) begin
       int a = fast_slots[0];
       int b = fast_slots[1];
       logic [31:0] offset = slot_model[a].offset_ns;
       slot_model[a].offset_ns = slot_model[b].offset_ns;
       slot_model[b].offset_ns = offset;
-      slot_error_expected[b]  = 1'b1;
+      order_error_slots.push_back(a);
+      order_error_slots.push_back(b);
     end
+  endtask
+
+  // commit the shadow and wait until the swap and copy end
+  int order_error_slots[$];
+  int commits_rejected;
+  // a commit of a stopped ring swaps the banks at once, and a reset
+  // starts from bank 0
+  logic active_bank_model;
+
+  task automatic commit_tables(int expected_reason);
+    table_write(TABLE_COMMIT, 0, '0, '0);
+    repeat (2) @(posedge clk);
+    for (int i = 0; i < 20000 && table_busy; i++) @(posedge clk);
+    if (table_busy) fail("table still busy after its commit");
+    if (table_rejected != (expected_reason != 0) || table_reason != 4'(expected_reason))
+      fail($sformatf("commit ended with rejected %0b reason %0d, expected reason %0d",
+                     table_rejected, table_reason, expected_reason));
+    if (table_rejected) commits_rejected++;
+    else active_bank_model = !active_bank_model;
+    if (table_bank != active_bank_model) fail("active bank not swapped by the commit");
+  endtask
+
+  // the order error is rejected, then the slots are put right
+  task automatic commit_made_tables();
+    if (order_error_slots.size() == 2) begin
+      int a = order_error_slots[0];
+      int b = order_error_slots[1];
+      logic [31:0] offset = slot_model[a].offset_ns;
+      commit_tables(2);
+      slot_model[a].offset_ns = slot_model[b].offset_ns;
+      slot_model[b].offset_ns = offset;
+      table_write(TABLE_SLOT, a, slot_model[a], '0);
+      table_write(TABLE_SLOT, b, slot_model[b], '0);
+    end
+    commit_tables(0);
   endtask
 
   task automatic write_tables();
@@ -461,7 +520,9 @@ module bdc_ring_tx_tb;
       @(posedge clk);
       @(negedge clk);
       table_req_valid = 1'b0;
-      if (!table_rsp_valid) fail("no register read response one cycle after the request");
+      // the read waits while the return processor reads
+      for (int w = 0; w < 64 && !table_rsp_valid; w++) @(negedge clk);
+      if (!table_rsp_valid) fail("no register read response within 64 cycles");
       else if (kind == TABLE_SLOT && table_rsp.slot !== slot_model[index])
         fail($sformatf("register read of slot %0d differs", index));
       else if (kind == TABLE_DESC && table_rsp.desc !== desc_model[index])
@@ -628,7 +689,7 @@ module bdc_ring_tx_tb;
                      e.launch_ns
                  )
                  ));
-          if (build_req.bank != 1'b0 || build_req.epoch != 8'd3 ||
+          if (build_req.bank != active_bank_model || build_req.epoch != 8'd3 ||
               !(build_req.copies inside {2'b01, 2'b11}) || build_req.broken != build_req.copies[1])
             fail("build request bank, epoch or copies wrong");
           lead_point = e.launch_ns - lead_ns;
@@ -705,7 +766,13 @@ module bdc_ring_tx_tb;
     logic [COPIES-1:0]  expected;
     logic [COPIES-1:0]  reported;
     logic [COUNT_W-1:0] count;
+    logic               bank;
   } tag_record_t;
+
+  // frames of each table bank in flight, for the scheduler's busy time
+  int bank_live[2];
+
+  assign bank_idle = {bank_live[1] == 0, bank_live[0] == 0};
 
   tag_record_t             tag_records   [1 << TAG_W];
   logic        [GEN_W-1:0] tag_generation[1 << TAG_W];
@@ -732,6 +799,7 @@ module bdc_ring_tx_tb;
     end
     tag_responses.delete();
     untagged.delete();
+    bank_live = '{0, 0};
   endtask
 
   always @(posedge clk) begin
@@ -771,6 +839,8 @@ module bdc_ring_tx_tb;
           tag_records[t].expected = tag_req.expected;
           tag_records[t].reported = '0;
           tag_records[t].count = expected_count(tag_req.launch_ns);
+          tag_records[t].bank = tag_req.bank;
+          bank_live[tag_req.bank]++;
         end
         tag_responses.push_back(r);
       end
@@ -798,6 +868,7 @@ module bdc_ring_tx_tb;
     tag_records[r.tag].reported[r.copy] = 1'b1;
     if (tag_records[r.tag].reported == tag_records[r.tag].expected) begin
       tag_records[r.tag].live = 1'b0;
+      bank_live[tag_records[r.tag].bank]--;
       free_tags.push_back(int'(r.tag));
       tags_retired++;
     end
@@ -1192,9 +1263,15 @@ module bdc_ring_tx_tb;
     end
   end
 
-  // the exported next launch is never later than the true next launch on P
+  // the exported next launch is never later than the true next launch on P,
+  // once the enable has passed the register in front of it; the sequence
+  // sets the enable in the cycle of an edge, so two cycles are allowed
+  logic [1:0] enable_history;
+
+  always @(posedge clk) enable_history <= {enable_history[0], ctrl.enable};
+
   always @(posedge clk) begin
-    if (rst_n && checking && ctrl.enable) begin
+    if (rst_n && checking && ctrl.enable && enable_history == 2'b11) begin
       while (expected_launches.size() > 0 && expected_launches[0] < longint'(now_ns)) begin
         void'(expected_launches.pop_front());
       end
@@ -1287,6 +1364,8 @@ module bdc_ring_tx_tb;
     timing_exempt_until = 0;
     table_req_valid = 1'b0;
     table_req = '0;
+    active_bank_model = 1'b0;
+    commits_rejected = 0;
     for (int c = 0; c < COPIES; c++) begin
       gate_req_bytes[c] = '0;
       gate_commit_bytes[c] = '0;
@@ -1300,6 +1379,7 @@ module bdc_ring_tx_tb;
     table_write(TABLE_SLOT, 63, '0, '0);
     make_tables(seed % 2 == 1);
     write_tables();
+    commit_made_tables();
     tables_written = 1'b1;
     table_check(40);
 
@@ -1380,15 +1460,18 @@ module bdc_ring_tx_tb;
     run_until(phase_end + fast_ns);
     if (launched_reports == launched_before) fail("no frame launched after the transmit reset");
 
-    // disable in mid-cycle, the cycle in progress still closes
+    // disable in mid-cycle, the cycle in progress still closes, unless its
+    // last frame was already requested and the cycle closed before
     run_until(phase_end + fast_ns + fast_ns / 2);
     begin
       automatic longint open_cycle = last_swap;
+      automatic bit closed_before = last_closed == open_cycle;
       drain();
       if (last_closed != open_cycle)
         fail($sformatf(
              "cycle %0d in progress at the disable closed up to %0d", open_cycle, last_closed));
-      if (closed_at_disable != 1) fail("cycle in progress not closed exactly once at the disable");
+      if (closed_at_disable != (closed_before ? 0 : 1))
+        fail("cycle in progress not closed exactly once at the disable");
     end
     checking = 1'b0;
     check_retired();
@@ -1401,6 +1484,7 @@ module bdc_ring_tx_tb;
     checking = 1'b0;
     rst_n <= 1'b0;
     ctrl.enable = 1'b0;
+    active_bank_model = 1'b0;
     repeat (4) @(posedge clk);
     reset_tracker();
     rst_n <= 1'b1;
@@ -1417,7 +1501,7 @@ module bdc_ring_tx_tb;
     if (gate_near_open == 0 || gate_near_close == 0)
       fail("gate never decided within 16 ns of the guard band on both sides");
     if (frames_dual == 0) fail("no frame on the S port");
-    if (seed % 2 == 1 && table_errors_expected_seen == 0) fail("order error not flagged");
+    if (seed % 2 == 1 && commits_rejected == 0) fail("order error not rejected by the commit");
 
     $display("frames %0d (S %0d), requests %0d, closed %0d, late %0d, untagged %0d",
              frames_checked, frames_dual, requests_seen, closed_events, late_reports, no_tag_seen);
