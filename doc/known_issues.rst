@@ -67,19 +67,35 @@ Failing tests
    * - Test
      - Reason
    * - ``top_regs_unbuilt``
-     - The register groups of the units not connected answer SLVERR.
-   * - ``top_dma``, ``top_dma_launch``, ``top_dma_reset``
-     - The DMA register group answers SLVERR, because the DMA is not yet
-       connected to the register block, so no descriptor is fetched.
-   * - ``top_dma_guard``, ``top_dma_errors``
-     - As above, and ``RING_GAP`` reads with bit 16 set (0x00014798 where
-       "Interface", section Table commit, gives 0x4798 for the guard test's
-       table).
+     - ``SERVO_STATUS`` reads 0x00000004 (``SETTLING``) after reset, where
+       "Interface", section Servo, gives the reset value 0x00000000. The
+       field text leaves it open while the servo has never been enabled, so
+       the specification must settle one of the two.
+   * - ``top_dma``, ``top_dma_guard``, ``top_dma_reset``
+     - Completions set ``RETURNED_P`` for a copy that returned on S, where
+       "Interface", section DMA descriptors, asks for ``RETURNED_S``, and
+       ``INGRESS_NS`` is 9 ns early against ``EGRESS_NS``, as if it named the
+       edge of the SFD rather than of the first byte after it. In one run of
+       ``top_dma`` every cyclic frame beside the DMA traffic retired ``LOST``
+       with ``LENGTH_ERROR``, not yet traced. The gate, guard band and
+       ``TOO_LONG`` checks of ``top_dma_guard`` pass.
+   * - ``top_dma_launch``
+     - As above, and the cyclic frames of the last cycle that were already
+       built when the rings are disabled are not launched while DMA frames
+       wait at the gate (11 frames on seed 1).
+   * - ``top_dma_errors``
+     - As above, and a frame posted while the transmitters are in reset
+       completes ``LOST`` rather than ``GATE_TIMEOUT``, and the
+       ``ERR_WKC_SHORT`` record of a DMA frame holds the descriptor index
+       rather than the tag. Every AXI error case, the malformed descriptors,
+       ``TOO_LONG``, the lost return, the halt and restart and the disabled
+       ring pass.
    * - ``top_table``
-     - ``RING_GAP`` reads wrong values, a slow slot whose offset lies past
-       the first fast cycle of its slow cycle is never launched, and a commit
-       with slow offsets out of order is accepted and swapped in rather than
-       rejected with ``ORDER``.
+     - A slow slot whose offset lies past the first fast cycle of its slow
+       cycle is never launched, and a commit with slow offsets out of order
+       is accepted and swapped in rather than rejected with ``ORDER``. The
+       swap with frames of the old bank in flight, ``BUSY``, ``PENDING`` and
+       the windows locked while busy pass.
    * - ``top_lost``, ``top_r4``, ``top_c4``
      - Each test first clears ``RED_CTRL.DETECT``, which answers SLVERR without
        the redundancy manager. Every other check passes.
@@ -123,8 +139,11 @@ Targets
        engine connected. The engine's own testbench measures 1.735 ns at
        worst (``make test``, ``dc_precise``).
    * - Launch with the acyclic queue full
-     - Measured with the queue empty only (3.825 ns at worst, ``make test``,
-       ``top_launch``), because the DMA is not built.
+     - 3.825 ns at worst over 583 frames with all eight acyclic slots held
+       (``make test``, ``top_dma_launch``, four-state simulator, seed 1), but
+       11 cyclic frames already built for the last cycle are not launched
+       when the rings are disabled while DMA frames wait, so the target is not
+       met in that test.
    * - Breaks
      - Not measured, the redundancy manager is not built.
    * - CI time
