@@ -125,8 +125,12 @@ class bdc_ref_dc;
   function logic [1:0] write(logic [15:0] offset, logic [31:0] data, bit ring_running);
     case (offset)
       R_DC_CTRL: ctrl = data & 32'hFFFF_0001;
-      R_DC_ROUNDS: rounds = data & 32'h0000_3F07;
+      R_DC_ROUNDS: begin
+        if (data[2:0] > 3'd4 || data[13:8] < 6'd24 || data[13:8] > 6'd30) return RESP_SLVERR;
+        rounds = data & 32'h0000_3F07;
+      end
       R_DC_CMD: begin
+        if (data[1:0] == 2'b11) return RESP_SLVERR;
         if (data[0]) begin
           if (!ring_running || busy()) return RESP_SLVERR;
           done = 1'b0;

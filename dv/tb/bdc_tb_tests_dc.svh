@@ -1074,6 +1074,16 @@ task automatic test_dc_fail();
   // a lost or short engine frame is also a break event, which would fail the
   // measurement with reason 3, so break detection is off here
   detection_off(0);
+
+  // refusals of "Interface", DC engine
+  dc_write(0, R_DC_ROUNDS, 32'h0000_1805);
+  dc_write(0, R_DC_ROUNDS, 32'h0000_1704);
+  dc_write(0, R_DC_ROUNDS, 32'h0000_1F04);
+  dc_write(0, R_DC_CMD, 32'h3);
+  dc_write(0, R_DC_CMD, 32'h2);
+  dc_write(0, R_DC_ROUNDS, DcRounds);
+  dc_read(0, R_DC_ROUNDS, status);
+  check(status == DcRounds, $sformatf("DC_ROUNDS %h after refused writes, expected %h", status, DcRounds));
   dc_write(0, R_DC_CMD, 32'h1);
   dc_read(0, R_DC_STATUS, status);
   check(status == 32'h0, $sformatf("DC_STATUS %h after START on a stopped ring", status));
