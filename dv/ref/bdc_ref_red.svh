@@ -45,12 +45,6 @@ class bdc_ref_copies;
     return int'(word[14]);
   endfunction
 
-  // expected bytes of the copy sent on a side
-  function void expected_copy(int side, ref byte unsigned data[$]);
-    data = frame.data;
-    data[TAG_OFFSET+1][6] = side[0];
-  endfunction
-
   // a return from the ring on a side; true once the frame is complete
   function bit take_return(int side, bdc_model_frame copy);
     int launch_side;

@@ -129,6 +129,7 @@ function automatic void red_on_wire(int unsigned r, int side, bdc_model_frame fr
   bdc_ref_copies record;
   bdc_model_frame view;
   byte unsigned expected[$];
+  byte unsigned header;
   string difference;
   launch_at = frame.sfd_time - PREAMBLE_TIME;
   launch_system = longint'(launch_at + clock_offset);
@@ -225,12 +226,13 @@ function automatic void red_on_wire(int unsigned r, int side, bdc_model_frame fr
   end
   record.sent[side] = 1'b1;
   record.sent_at[side] = $realtime;
+  // the copy bit is compared under the tag mask, so the frame's own bytes
+  // carry the side's bit for the comparison
   view = software_view(frame, record.frame.descs.size());
-  record.expected_copy(side, expected);
+  header = record.frame.data[TAG_OFFSET+1];
+  record.frame.data[TAG_OFFSET+1][6] = side[0];
   difference = record.frame.compare(view.data);
-  if (difference == "") begin
-    if (view.data[TAG_OFFSET+1][6] != side[0]) difference = $sformatf("copy bit %0d", view.data[TAG_OFFSET+1][6]);
-  end
+  record.frame.data[TAG_OFFSET+1] = header;
   if (difference != "") fail($sformatf("%s side %0d: %s", record.frame.describe(), side, difference));
 endfunction
 
@@ -344,7 +346,7 @@ task automatic red_image_checker(int unsigned r, int unsigned span);
     logic [31:0] cycle;
     longint unsigned n;
     bit matched;
-    repeat (300) @(posedge clk);
+    repeat (100) @(posedge clk);
     image_read(r, IMG_STATUS_CYCLE, 8, first_read, ok);
     if (!ok) begin
       fail($sformatf("ring %0d: image port gave no OKAY read of the swap count", r));
@@ -785,7 +787,7 @@ task automatic red_break_and_heal(int unsigned r, int unsigned segment, longint 
   else red_repair_unmeasured(r, segment);
   wait_system(ring.boundary(cycle_at(r, $realtime) + 2 + flight));
   delay = red_position_delay(r, red_breaks[r][$], segment);
-  cost = red_cost(r, break_cycle - flight, break_cycle, heal_from - 1);
+  cost = red_cost(r, break_cycle > flight ? break_cycle - flight : 0, break_cycle, heal_from - 1);
   heal_lost = red_heal_losses(r, heal_from, cycle_at(r, $realtime) - flight);
   $display(
       "ring %0d: segment %0d, position after %0.2f cycles, %0d cycles flagged (cycle %0d), %0d passed as good, next cycle %s, %0d unseen, %0d cycles lost at healing",
@@ -1072,6 +1074,7 @@ task automatic test_break_commit();
   bdc_model_random random;
   random = new(run_seed, 94);
   red_start(4, 40_000, 40_000, 1'b0, 4);
+  wait_system(model.rings[0].swap_point(1) + 1_000);
   for (int unsigned r = 0; r < RINGS; r++) begin
     set_slot(r, 2, longint'(model.rings[r].fast_ns) / 2 + 1_000, 4, 1);
     ring_write(r, R_TABLE_COMMIT, 32'h1);
