@@ -75,10 +75,12 @@ Failing tests
      - Completions set ``RETURNED_P`` for a copy that returned on S, where
        "Interface", section DMA descriptors, asks for ``RETURNED_S``, and
        ``INGRESS_NS`` is 9 ns early against ``EGRESS_NS``, as if it named the
-       edge of the SFD rather than of the first byte after it. In one run of
-       ``top_dma`` every cyclic frame beside the DMA traffic retired ``LOST``
-       with ``LENGTH_ERROR``, not yet traced. The gate, guard band and
-       ``TOO_LONG`` checks of ``top_dma_guard`` pass.
+       edge of the SFD rather than of the first byte after it. In
+       ``top_dma`` the ``ERR_WKC_SHORT`` record of a DMA frame also holds the
+       descriptor index rather than the tag. The transfers, frames,
+       write-backs, mailbox order, eight reads outstanding, the gate, guard
+       band and ``TOO_LONG`` checks, and the reset and first-access checks
+       pass.
    * - ``top_dma_launch``
      - As above, and the cyclic frames of the last cycle that were already
        built when the rings are disabled are not launched while DMA frames
