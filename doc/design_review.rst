@@ -76,8 +76,8 @@ the row says so.
        minus the S copy's hop count.
      - ``redundancy`` (position from the P copy, and N minus the S copy's hop
        count without one); ``top_cyclic`` and ``top_random`` (every S copy
-       reported not sent in normal mode); the top-level tests of breaks in the
-       first and last segment are not yet passing
+       reported not sent in normal mode); ``top_break_first`` and
+       ``top_break_last`` are known failing
    * - R6
      - After a 4 µs step, samples from frames launched before it still show
        4 µs and step the time back.
@@ -125,7 +125,8 @@ the row says so.
        The specification states the bound on ring length and cyclic load
        within which a break costs only its own cycle, and a caught frame that
        cannot be forwarded in time is lost and flagged.
-     - not yet covered, forwarding is not built
+     - ``top_r10`` (60 % cyclic load, a break within the bound and one
+       outside it), known failing
    * - R11
      - One synchronizer observation of a GMII count adds a full core cycle to
        every timestamp, which breaks the one-period timestamp budget and
@@ -144,7 +145,7 @@ the row says so.
        node skips the writes of a cyclic frame older than the last it applied
        (serial comparison modulo 2^16), but still inserts its inputs and adds
        to the WKCs.
-     - ``models`` (node output-cycle rule); forwarding is not built
+     - ``models`` (node output-cycle rule); ``top_c1``, known failing
    * - C2
      - Output banks swap at the swap point while a core is part-way through a
        group of setpoint writes, so one cycle's frames carry new values for
@@ -188,7 +189,7 @@ the row says so.
      - high
      - Each receive buffer keeps a second queue for frames with the F flag,
        which the return processor serves while the main queue's head waits.
-     - ``rx_buffer`` and ``return_proc`` (forwarded queue served past a waiting head); ``make model-counterexamples`` (second queue switched off)
+     - ``rx_buffer`` and ``return_proc`` (forwarded queue served past a waiting head); ``make model-counterexamples`` (second queue switched off); ``top_c5``, known failing
    * - C6
      - At healing of a break after node 1, node 1 opens 100 µs before node 2.
        In between, frames from P enter node 2 through its closed port while it
@@ -200,7 +201,7 @@ the row says so.
        one port for which every node sees its new frames arrive after its
        old ones: P (normal mode) or S (reversed mode). Opening times are
        computed so that no frame straddles them.
-     - ``models`` (processing by copy bit); ``make model-counterexamples`` (healing order switched off); ``redundancy`` (direction rule, opening times against the boundary where the mode changes); no top-level healing test passes yet
+     - ``models`` (processing by copy bit); ``make model-counterexamples`` (healing order switched off); ``redundancy`` (direction rule, opening times against the boundary where the mode changes); ``top_c6`` and ``top_break_sweep``, known failing
    * - S1
      - 64 frames a cycle over 16 cycles take all 1,024 tags and leave none for
        the 16 reserved ones.
@@ -591,5 +592,5 @@ the row says so.
        engine frames on S, and every port's gate counts every cyclic launch.
        "Architecture", Copies at launch and Patches.
      - ``top_cyclic`` and ``top_random`` (copies decided at each mux in normal
-       mode); broken and reversed mode at launch are not yet covered by a
-       passing test
+       mode); every ``top_break_*`` test checks the copies of each launch
+       against the mode, and all are known failing

@@ -121,6 +121,15 @@ Failing tests
      - As above, and ``RING_FRAMES_LOST`` reads 14 against 24 expected after
        copies are dropped on a full buffer. Not yet traced to the design or
        the test.
+   * - ``top_break_first``, ``top_break_last``, ``top_break_middle``,
+       ``top_break_frame``, ``top_break_sweep``, ``top_break_flap``,
+       ``top_break_second``, ``top_break_commit``, ``top_r10``, ``top_c1``,
+       ``top_c5``, ``top_c6``
+     - Not yet run to their end against the block: the testbench builds took
+       over an hour on the shared machine in this landing. They are expected
+       to fail, because forwarding, the arrival reports, the healing times of
+       the DC engine and the returned system words are still tied off between
+       the redundancy manager and the receive side and DC engine.
 
 Targets
 -------
@@ -147,7 +156,9 @@ Targets
        when the rings are disabled while DMA frames wait, so the target is not
        met in that test.
    * - Breaks
-     - Not measured, the redundancy manager is not built.
+     - Not measured. ``make test TEST=top_break_sweep`` prints the worst figure
+       of each measure on a line starting ``break sweep:``, and has not yet
+       run to its end against the block.
    * - CI time
      - ``.ci/run`` took 27 minutes 50 seconds on 8 cores for a clean clone
        of the final tree (an earlier run on a partly loaded machine took
@@ -243,6 +254,21 @@ Weaknesses
        and reversed mode (V12, V13) have no top-level test, and the node
        offsets are checked only against the main device's time right after
        the writes.
+   * - Break tests
+     - A cycle that completes within about 1 µs of the one before is not read
+       through the image port and counts as unseen, which fails the test. The
+       copies of a launch are not checked in a window after each break (5 µs
+       for the first and last segment, a fast cycle plus the loop time plus
+       20 µs elsewhere) and around each change of ``RED_STATUS``, so a late
+       detection within it passes. The block's own datagrams in slot 0 are
+       stripped before the comparison and are not checked by these tests, and
+       the error log is not compared. The 256-node rings use short cables and
+       quick nodes (a loop of about 110 µs), so no break test comes near the
+       500 µs copy skew, and healing is exercised only on rings of up to eight
+       nodes, because the DC measurement it needs spans at least 2^24 ns.
+       ``top_r10`` outside the break cost bound checks only that no flagged
+       frame is passed as good. No test was run against a deliberately wrong
+       expectation yet.
    * - Node models
      - A frame goes round the ring model only once received whole, so on a
        ring whose loop time is shorter than the frame the return starts late.
