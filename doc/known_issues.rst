@@ -169,8 +169,7 @@ Targets
      - The block meets by 6 ps on the synthesis estimate of layout
        (``make synth``), with the servo, sync unit, DC engine, redundancy
        manager and DMA not yet in it. The
-       scheduler alone meets with 0 ps to spare, its latest path in
-       ``bdc_time_to_count``. The frame builder alone misses by 56 ps
+       scheduler alone meets with 21 ps to spare. The frame builder alone misses by 56 ps
        on input-to-output paths that a unit run cannot judge, and the return
        processor alone by 61 ps on ``fill_cycle`` to ``drained``
        (``make synth-units``). Layout (``make pnr``) has not been run on the

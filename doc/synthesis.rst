@@ -190,11 +190,11 @@ unbuffered nets of high fan-out, which layout buffers.
      - +3 ps, met
      - ``clk`` −106
    * - ``bdc_sched``
-     - 15,691
-     - 37,463
-     - 9,870
-     - −39 ps, missed
-     - ``clk`` −153
+     - 16,677
+     - 40,069
+     - 10,945
+     - +21 ps, met
+     - ``clk`` −348
    * - ``bdc_frame_builder``
      - 8,531
      - 27,591
@@ -255,8 +255,6 @@ input port to an output port, which a unit run leaves no time for. Once such
 a path misses, synthesis aims the rest of the unit at what it can reach, so
 smaller misses follow on other paths of the same unit. The worst paths are:
 
-* ``bdc_sched``: ``ctrl.enable`` to ``next_launch_valid`` (39 ps) and
-  ``table_req`` to ``table_req_ready`` (31 ps), one gate each.
 * ``bdc_frame_builder``: ``frame_read_valid`` of one copy to
   ``frame_read_ready`` of the other.
 * ``bdc_tx_mux``: ``tx_domain_ready`` to ``mac_valid``, and ``launch_valid``
