@@ -74,6 +74,8 @@ these and every failing test and unmet target.
 
 The sync target at top level, the delay target and the break targets need
 the DC engine and the redundancy manager and are not measured yet.
+`make test TEST=top_break_sweep` measures the break targets over 32 breaks and
+prints the worst figure of each on its `break sweep:` line.
 
 ## Running the checks
 
