@@ -354,6 +354,9 @@ module bdc_dc_engine_frame #(
     gate_frame.gen = tag_q.gen;
   end
 
+  // A frame of an odd number of halfwords ends with a word of one halfword,
+  // which is written with a zero upper half.
+
   // frame memory, read by the port that sends the frame; each port's read is
   // registered first, so its ready depends on no input
   logic [WordIndexW-1:0] read_address;
@@ -399,9 +402,9 @@ module bdc_dc_engine_frame #(
       .read (memory_read),
       .raddr(read_address),
       .rdata(memory_data),
-      .write(half_write && half_q[0]),
+      .write(half_write && (half_q[0] || half_q == last_half_q)),
       .waddr(WordIndexW'(half_q >> 1)),
-      .wdata({half_data, low_half_q})
+      .wdata(half_q[0] ? {half_data, low_half_q} : {16'h0000, half_data})
   );
 
   logic [WORD_W-1:0] memory_data_q;

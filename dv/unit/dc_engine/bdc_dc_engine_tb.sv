@@ -373,6 +373,14 @@ module bdc_dc_engine_tb;
       in_len = int'({frame.bytes[position+9], frame.bytes[position+8]});
       wkc = 0;
       node = address - int'(RefAddress) + 1;
+      // the main device sends every input byte and every WKC as zero
+      for (int i = 0; i < in_len + 2; i++) begin
+        if (frame.bytes[position+10+out_len+i] !== 8'h00) begin
+          fail($sformatf("input or WKC byte %0d of a datagram at byte %0d sent as %h", i, position,
+                         frame.bytes[position+10+out_len+i]));
+          break;
+        end
+      end
       case (command)
         CMD_LATCH: begin
           latch_frames++;
