@@ -50,6 +50,7 @@ rtl/host/bdc_regs_irq.sv
 rtl/host/bdc_regs_error_log.sv
 rtl/host/bdc_regs_ring.sv
 rtl/host/bdc_regs_sync.sv
+rtl/host/bdc_regs_red.sv
 rtl/host/bdc_regs.sv
 rtl/host/bdc_image_port_burst.sv
 rtl/host/bdc_image_port_read.sv

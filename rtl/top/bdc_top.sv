@@ -129,6 +129,7 @@ module bdc_top #(
   // register groups of bdc_pkg::REG_EXT_* answered by a connected unit
   localparam logic [REG_EXT_GROUPS-1:0] RegGroupsPresent =
       REG_EXT_GROUPS'(1 << REG_EXT_SYNC) |
+      REG_EXT_GROUPS'(1 << REG_EXT_RED) | REG_EXT_GROUPS'(1 << (REG_EXT_RED + 1)) |
       REG_EXT_GROUPS'(0);
 
   // resets, released in their own domains
@@ -434,14 +435,24 @@ module bdc_top #(
     );
   end
 
-  // RED_CTRL keeps its reset value until its register group is reachable
-  for (genvar r = 0; r < RINGS; r++) begin : g_red_ctrl
-    /* verilator lint_off UNUSEDSIGNAL */
-    bdc_red_status_t red_status_unread;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign red_status_unread = red_status[r];
-    assign red_ctrl[r] = '{detect: 1'b1, force_broken: 1'b0, heal: 1'b1, return_cmd: 1'b0};
+  // redundancy register groups
+  for (genvar r = 0; r < RINGS; r++) begin : g_regs_red
+    bdc_regs_red #(
+        .ctrl_t  (bdc_red_ctrl_t),
+        .status_t(bdc_red_status_t)
+    ) u_regs_red (
+        .clk         (clk),
+        .rst_n       (core_rst_n),
+        .access_valid(reg_ext_valid[REG_EXT_RED+r]),
+        .access_write(reg_ext_write),
+        .access_word (reg_ext_word),
+        .access_wdata(reg_ext_wdata),
+        .done        (reg_ext_done[REG_EXT_RED+r]),
+        .rdata       (reg_ext_rdata[REG_EXT_RED+r]),
+        .error       (reg_ext_error[REG_EXT_RED+r]),
+        .ctrl        (red_ctrl[r]),
+        .status      (red_status[r])
+    );
   end
 
   // registers
