@@ -306,7 +306,8 @@ Top-level tests
      - a fast and a slow sync output, phase and width against system time,
        sync edges stamped by a latch input, latch edges on the pins, across
        a forward and a backward software step
-     - exists, known failing until the sync and latch unit is connected
+     - exists; passes under the four-state simulator on seed 1, and the
+       Verilator run is not yet done
    * - ``top_dc_fail``
      - ``START`` refused on a stopped ring and while measuring, a lost latch
        frame, a node that passes every frame unprocessed and an ``ABORT``
