@@ -16,23 +16,11 @@ Features not built
 
    * - Item
      - Reason or state
-   * - DC engine, broken mode and healing
-     - Built and joined to each ring: latch rounds, reads, rate correction,
-       delays, offset and delay writes, status, abort, reference time forms,
-       servo samples, the rewrite of the nodes past a break in normal mode
-       and the healing query (``dc_*`` tests alone). Not built: the healing
-       measurement with ``PATH_CHANGE``, its retries and fallback writes, the
-       HOLD writes before a healing or a return to P, the writes after a
-       return, breaks in reversed mode and the engine's queued datagrams
-       (design review V3, V12, V13). The hold confirmation to the redundancy
-       manager stays low, so a healing that needs HOLD never completes.
-   * - DC engine returns at top level
-     - The return processor does not yet pass the block area of returned
-       system copies to the engine, so the servo gets no sample at top level,
-       and it does not yet start slot 0's descriptor check after the block
-       datagrams, so once a measurement has finished with ``REF_TIME`` set
-       every system frame fails the structure check. ``bdc_dc_engine_check``
-       is built and tested (``dc_check``) for that.
+   * - DC engine
+     - Not built. Latch rounds, delay computation, offset and delay writes and
+       the reference time datagram are specified only, so the delay target
+       (±3 ns after 16 rounds) and the sync target at top level are not
+       measured.
    * - Redundancy at top level
      - ``bdc_redundancy``, its healing sequence, the acyclic arbiter and the
        copies decided at each transmit mux are built and joined to the ring.
@@ -43,23 +31,19 @@ Features not built
        frame datagrams and their returns, and the DMA and DC engine frames at
        the gate. Until they are connected only the link, truncated-return and
        WKC-shortfall sources reach the manager, the position stays unknown
-       and no healing starts. ``RED_CTRL`` keeps its reset value until the redundancy
-       register group is reachable. The break targets are not measured.
+       and no healing starts. The break targets are not measured.
    * - Return from reversed mode by itself
      - The scheduler does not yet give the idle time before a boundary
        against the largest path difference (``return_allowed`` is tied low),
        so a reversed ring returns to P only on ``RED_CMD.RETURN``. The frames
        launched on S within that difference before a commanded return are not
        flagged ``OVERTAKEN``.
-   * - Acyclic DMA, merged copies
-     - Built, tested alone (``dma_*``) and joined to both rings and the
-       register block. Only the first returned copy of a frame is written
-       into its slot, and a second partial copy is dropped, so two partial
-       copies are never merged and ``MERGED`` is never set.
+   * - Acyclic DMA
+     - Not built. The AXI4 manager is held idle, and the launch test runs with
+       the acyclic queue empty rather than full.
    * - Servo at top level
-     - Connected in ``bdc_top`` with its register group, the DC engines'
-       samples and holds, the rate into the time base and its interrupts. It
-       gets no sample at top level until the returns above are connected.
+     - ``bdc_servo`` is built and tested alone but not connected in
+       ``bdc_top``, and its register group answers SLVERR.
    * - Arrival reports
      - The receive buffers do not report stored copies to the tracker, so a
        copy that waits at its buffer head for an earlier cycle past its own
@@ -69,9 +53,8 @@ Features not built
        deadline of a forwarded frame, and non-cyclic frames take their deadline
        at allocation rather than at gate release.
    * - Two time datagrams in the system frame
-     - The builder adds them and the DC engine's and redundancy manager's
-       queued datagrams to slot 0, but the return processor does not check
-       them yet (see DC engine returns at top level).
+     - The builder does not yet add the block's own datagrams to slot 0, so
+       the return processor does not check them.
 
 Failing tests
 -------------
@@ -120,26 +103,24 @@ Failing tests
        is accepted and swapped in rather than rejected with ``ORDER``. The
        swap with frames of the old bank in flight, ``BUSY``, ``PENDING`` and
        the windows locked while busy pass.
-   * - ``top_lost``, ``top_r4``, ``top_c4``
-     - Each test first clears ``RED_CTRL.DETECT``, which answers SLVERR without
-       the redundancy manager. Every other check passes.
    * - ``top_returns``
-     - As above, and a copy with a wrong length is accepted with
+     - A copy with a wrong length is accepted with
        ``LENGTH_ERROR`` and its data, where "Interface" drops it so that its
        frame is lost. The return processor needs a header pass before any
        write to follow the specification.
-   * - ``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo``, ``top_dc_fail``,
-       ``top_dc_c3``
-     - The DC engine is not yet connected at the top, so the DC engine group
-       answers SLVERR and no measurement runs.
+   * - ``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo``, ``top_dc_fail``
+     - The DC engine and the servo are not yet connected at the top, so the
+       DC engine group answers SLVERR and no measurement runs.
    * - ``top_dc_pulse``
-     - Passes under the four-state simulator on seed 1. Its Verilator run did
-       not finish in this landing, so it stays listed.
+     - The sync and latch unit is not yet connected at the top.
+   * - ``top_dc_c3``
+     - The DC engine, the servo and the redundancy manager are not yet
+       connected at the top.
    * - ``top_tags_full``
-     - As above, and a frame that gets no tag is never retired, so it gets no
+     - A frame that gets no tag is never retired, so it gets no
        ``NOT_LAUNCHED`` status word and ``RING_NOT_LAUNCHED`` stays zero.
    * - ``top_rx_full``
-     - As above, and ``RING_FRAMES_LOST`` reads 14 against 24 expected after
+     - ``RING_FRAMES_LOST`` reads 14 against 24 expected after
        copies are dropped on a full buffer. Not yet traced to the design or
        the test.
    * - ``top_break_first``, ``top_break_last``, ``top_break_middle``,
@@ -151,14 +132,6 @@ Failing tests
        to fail, because forwarding, the arrival reports, the healing times of
        the DC engine and the returned system words are still tied off between
        the redundancy manager and the receive side and DC engine.
-
-Targets
--------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
 
 Targets
 -------
@@ -198,8 +171,8 @@ Targets
      - The block meets by 6 ps on the synthesis estimate of layout
        (``make synth``), with the servo, sync unit, DC engine, redundancy
        manager and DMA not yet in it. The
-       scheduler alone meets with 21 ps to spare. The frame builder alone
-       meets with 16 ps to spare and the DC engine alone with 1 ps, and the return
+       scheduler alone meets with 21 ps to spare. The frame builder alone misses by 56 ps
+       on input-to-output paths that a unit run cannot judge, and the return
        processor alone by 61 ps on ``fill_cycle`` to ``drained``
        (``make synth-units``). Layout (``make pnr``) has not been run on the
        block.
@@ -227,18 +200,6 @@ Weaknesses
      - A frame requested before a transmit reset is never launched, even when
        its launch falls well after the release, because its count would need
        converting again.
-   * - Acyclic DMA
-     - The gate-wait timer counts from the low byte of the system time and
-       saturates at 2^32 − 1 ns, so a time step moves it by up to 255 ns and a
-       ``DMA_GATE_TIMEOUT`` of 0xFFFFFFFF never fires. ``EGRESS_NS`` and
-       ``INGRESS_NS`` convert the SFD count of the MAC as the DC engine does;
-       whether "Interface" means one count later (the first byte after the
-       SFD) is not settled. A returned copy stalls the return processor for two
-       cycles per datagram while its WKCs are walked. Completions and
-       write-backs run in index order, so a frame waiting at one ring's gate
-       holds the slots of returned frames of the other ring. The unit
-       synthesis meets the core clock by 4 ps on the estimate
-       (``make synth-units``).
    * - Redundancy manager
      - The opening of the two ports at a healing is not confirmed from the
        nodes' port status after t0, so a port that did not open shows up only
@@ -271,18 +232,8 @@ Weaknesses
      - The exactly-once proof is bounded at depth 24 (``make formal``), and
        "every tag eventually retires" rests on the testbench's overdue bound.
    * - Servo
-     - The testbench's plant takes the path delay as exact, and ``locked``
-       is checked only after updates.
-   * - DC engine
-     - The egress time in both time datagrams carries ``PORT_TX_LATENCY`` of
-       P, so the S copy's time is off by the difference of the two ports'
-       latencies. A frame offered at the gate that is never released (a ring
-       disabled in mid-measurement) keeps the engine from a new ``START``
-       until a core reset. After a healing the nodes past the old break keep
-       their delay from S until software measures again. The unit testbench's
-       nodes do not steer their rate, so their system time is checked at the
-       instant of the time read only. The top-level measurement has not been
-       run by the designer.
+     - The testbench does not check the ``locked``, ``stepped`` and event
+       status fields, and the plant takes the path delay as exact.
    * - Scheduler
      - ``RING_GAP`` is computed from the cycle settings at the commit and is
        not updated by a later change of the settings. The gap merge takes
