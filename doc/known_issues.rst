@@ -31,8 +31,7 @@ Features not built
        frame datagrams and their returns, and the DMA and DC engine frames at
        the gate. Until they are connected only the link, truncated-return and
        WKC-shortfall sources reach the manager, the position stays unknown
-       and no healing starts. ``RED_CTRL`` keeps its reset value until the redundancy
-       register group is reachable. The break targets are not measured.
+       and no healing starts. The break targets are not measured.
    * - Return from reversed mode by itself
      - The scheduler does not yet give the idle time before a boundary
        against the largest path difference (``return_allowed`` is tied low),
@@ -104,26 +103,24 @@ Failing tests
        is accepted and swapped in rather than rejected with ``ORDER``. The
        swap with frames of the old bank in flight, ``BUSY``, ``PENDING`` and
        the windows locked while busy pass.
-   * - ``top_lost``, ``top_r4``, ``top_c4``
-     - Each test first clears ``RED_CTRL.DETECT``, which answers SLVERR without
-       the redundancy manager. Every other check passes.
    * - ``top_returns``
-     - As above, and a copy with a wrong length is accepted with
+     - A copy with a wrong length is accepted with
        ``LENGTH_ERROR`` and its data, where "Interface" drops it so that its
        frame is lost. The return processor needs a header pass before any
        write to follow the specification.
-   * - ``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo``, ``top_dc_fail``,
-       ``top_dc_c3``
-     - The DC engine is not yet connected at the top, so the DC engine group
-       answers SLVERR and no measurement runs.
+   * - ``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo``, ``top_dc_fail``
+     - The DC engine and the servo are not yet connected at the top, so the
+       DC engine group answers SLVERR and no measurement runs.
    * - ``top_dc_pulse``
-     - Passes under the four-state simulator on seed 1. Its Verilator run did
-       not finish in this landing, so it stays listed.
+     - The sync and latch unit is not yet connected at the top.
+   * - ``top_dc_c3``
+     - The DC engine, the servo and the redundancy manager are not yet
+       connected at the top.
    * - ``top_tags_full``
-     - As above, and a frame that gets no tag is never retired, so it gets no
+     - A frame that gets no tag is never retired, so it gets no
        ``NOT_LAUNCHED`` status word and ``RING_NOT_LAUNCHED`` stays zero.
    * - ``top_rx_full``
-     - As above, and ``RING_FRAMES_LOST`` reads 14 against 24 expected after
+     - ``RING_FRAMES_LOST`` reads 14 against 24 expected after
        copies are dropped on a full buffer. Not yet traced to the design or
        the test.
    * - ``top_break_first``, ``top_break_last``, ``top_break_middle``,
