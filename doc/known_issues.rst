@@ -108,14 +108,13 @@ Failing tests
        ``LENGTH_ERROR`` and its data, where "Interface" drops it so that its
        frame is lost. The return processor needs a header pass before any
        write to follow the specification.
-   * - ``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo``, ``top_dc_fail``
-     - The DC engine and the servo are not yet connected at the top, so the
-       DC engine group answers SLVERR and no measurement runs.
+   * - ``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo``, ``top_dc_fail``,
+       ``top_dc_c3``
+     - The DC engine is not yet connected at the top, so the DC engine group
+       answers SLVERR and no measurement runs.
    * - ``top_dc_pulse``
-     - The sync and latch unit is not yet connected at the top.
-   * - ``top_dc_c3``
-     - The DC engine, the servo and the redundancy manager are not yet
-       connected at the top.
+     - Passes under the four-state simulator on seed 1. Its Verilator run did
+       not finish in this landing, so it stays listed.
    * - ``top_tags_full``
      - A frame that gets no tag is never retired, so it gets no
        ``NOT_LAUNCHED`` status word and ``RING_NOT_LAUNCHED`` stays zero.
