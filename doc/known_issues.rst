@@ -16,11 +16,23 @@ Features not built
 
    * - Item
      - Reason or state
-   * - DC engine
-     - Not built. Latch rounds, delay computation, offset and delay writes and
-       the reference time datagram are specified only, so the delay target
-       (±3 ns after 16 rounds) and the sync target at top level are not
-       measured.
+   * - DC engine, broken mode and healing
+     - Built and joined to each ring: latch rounds, reads, rate correction,
+       delays, offset and delay writes, status, abort, reference time forms,
+       servo samples, the rewrite of the nodes past a break in normal mode
+       and the healing query (``dc_*`` tests alone). Not built: the healing
+       measurement with ``PATH_CHANGE``, its retries and fallback writes, the
+       HOLD writes before a healing or a return to P, the writes after a
+       return, breaks in reversed mode and the engine's queued datagrams
+       (design review V3, V12, V13). The hold confirmation to the redundancy
+       manager stays low, so a healing that needs HOLD never completes.
+   * - DC engine returns at top level
+     - The return processor does not yet pass the block area of returned
+       system copies to the engine, so the servo gets no sample at top level,
+       and it does not yet start slot 0's descriptor check after the block
+       datagrams, so once a measurement has finished with ``REF_TIME`` set
+       every system frame fails the structure check. ``bdc_dc_engine_check``
+       is built and tested (``dc_check``) for that.
    * - Redundancy at top level
      - ``bdc_redundancy``, its healing sequence, the acyclic arbiter and the
        copies decided at each transmit mux are built and joined to the ring.
@@ -38,12 +50,15 @@ Features not built
        so a reversed ring returns to P only on ``RED_CMD.RETURN``. The frames
        launched on S within that difference before a commanded return are not
        flagged ``OVERTAKEN``.
-   * - Acyclic DMA
-     - Not built. The AXI4 manager is held idle, and the launch test runs with
-       the acyclic queue empty rather than full.
+   * - Acyclic DMA, merged copies
+     - Built, tested alone (``dma_*``) and joined to both rings and the
+       register block. Only the first returned copy of a frame is written
+       into its slot, and a second partial copy is dropped, so two partial
+       copies are never merged and ``MERGED`` is never set.
    * - Servo at top level
-     - ``bdc_servo`` is built and tested alone but not connected in
-       ``bdc_top``, and its register group answers SLVERR.
+     - Connected in ``bdc_top`` with its register group, the DC engines'
+       samples and holds, the rate into the time base and its interrupts. It
+       gets no sample at top level until the returns above are connected.
    * - Arrival reports
      - The receive buffers do not report stored copies to the tracker, so a
        copy that waits at its buffer head for an earlier cycle past its own
@@ -53,8 +68,9 @@ Features not built
        deadline of a forwarded frame, and non-cyclic frames take their deadline
        at allocation rather than at gate release.
    * - Two time datagrams in the system frame
-     - The builder does not yet add the block's own datagrams to slot 0, so
-       the return processor does not check them.
+     - The builder adds them and the DC engine's and redundancy manager's
+       queued datagrams to slot 0, but the return processor does not check
+       them yet (see DC engine returns at top level).
 
 Failing tests
 -------------
