@@ -473,10 +473,7 @@ module bdc_dma #(
   logic [             127:0] return_line_data   [RINGS];
   logic [       RINGS-1:0] return_done_valid;
   logic [  DMA_SLOT_W-1:0] return_done_slot     [RINGS];
-  // the tracker's record gives the copies that returned
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [       RINGS-1:0] return_done_copy;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [       RINGS-1:0] return_done_port;
   logic [      NODE_W-1:0] return_done_hop      [RINGS];
   logic [       WKC_W-1:0] return_done_sum      [RINGS];
   logic [       WKC_W-1:0] return_done_first    [RINGS];
@@ -524,7 +521,7 @@ module bdc_dma #(
         .line_data      (return_line_data[r]),
         .done_valid     (return_done_valid[r]),
         .done_slot      (return_done_slot[r]),
-        .done_copy      (return_done_copy[r]),
+        .done_port      (return_done_port[r]),
         .done_hop       (return_done_hop[r]),
         .done_wkc_sum   (return_done_sum[r]),
         .done_wkc_first (return_done_first[r]),
@@ -908,13 +905,14 @@ module bdc_dma #(
           wkc_sum_q[slot_entry_q[return_done_slot[r]]] <= return_done_sum[r];
           wkc_first_q[slot_entry_q[return_done_slot[r]]] <= return_done_first[r];
           slot_waiting_q[return_done_slot[r]] <= 1'b0;
+          copies_q[slot_entry_q[return_done_slot[r]]] <= COPIES'(1) << return_done_port[r];
         end
         if (retire_match[r]) begin
           retired_q[retire_entry[r]] <= 1'b1;
           broken_q[retire_entry[r]] <= retire[r].rec.broken;
-          copies_q[retire_entry[r]] <= retire[r].rec.returned;
           if (retire[r].lost || retire[r].rec.returned == '0) begin
             result_q[retire_entry[r]] <= ResultLost;
+            copies_q[retire_entry[r]] <= '0;
             slot_busy_q[slot_q[retire_entry[r]]] <= 1'b0;
             slot_waiting_q[slot_q[retire_entry[r]]] <= 1'b0;
           end
@@ -1026,7 +1024,10 @@ module bdc_dma #(
       if (complete_q == COMPLETE_BUILD) begin
         error_valid <= 1'b1;
         case (result_q[head_entry])
-          ResultWkcShort: error_record.code <= ERR_WKC_SHORT;
+          ResultWkcShort: begin
+            error_record.code <= ERR_WKC_SHORT;
+            error_record.tag <= tag_q[head_entry].tag;
+          end
           ResultRejected: begin
             error_record.code <= detail_q[head_entry] == DetailTooLong ? ERR_DMA_TOO_LONG :
                 ERR_DMA_GATE_TIMEOUT;

@@ -27,7 +27,7 @@ module bdc_dma_return #(
     // copy written into its slot
     output logic                                done_valid,
     output logic            [bdc_pkg::DMA_SLOT_W-1:0] done_slot,
-    output logic                                done_copy,
+    output logic                                done_port,
     output logic            [bdc_pkg::NODE_W-1:0] done_hop,
     output logic            [bdc_pkg::WKC_W-1:0] done_wkc_sum,
     output logic            [bdc_pkg::WKC_W-1:0] done_wkc_first,
@@ -99,7 +99,6 @@ module bdc_dma_return #(
   logic [ WKC_W-1:0]  wkc_first_q;
   logic               have_first_q;
   logic [NODE_W-1:0]  hop_q;
-  logic               copy_q;
   logic [127:0]       line_q;
   logic               done_pending_q;
   logic [7:0]         window     [12];
@@ -168,7 +167,6 @@ module bdc_dma_return #(
       wkc_first_q <= '0;
       have_first_q <= 1'b0;
       hop_q <= '0;
-      copy_q <= 1'b0;
       arrival_valid <= 1'b0;
       arrival_slot <= '0;
       arrival_port <= 1'b0;
@@ -241,9 +239,6 @@ module bdc_dma_return #(
         if (word_index_q[1:0] == 2'd3) begin
           line_q <= '0;
         end
-        if (word_index_q == 9'd3) begin
-          copy_q <= in_word.data[30];
-        end
         if (word_index_q == 9'd4) begin
           hop_q <= NODE_W'(in_word.data[15:0]);
         end
@@ -294,7 +289,7 @@ module bdc_dma_return #(
 
   assign done_valid = done_pending_q;
   assign done_slot = slot_q;
-  assign done_copy = copy_q;
+  assign done_port = arrival_port;
   assign done_hop = hop_q;
   assign done_wkc_sum = wkc_sum_q;
   assign done_wkc_first = wkc_first_q;

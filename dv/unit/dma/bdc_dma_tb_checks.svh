@@ -25,7 +25,9 @@ always @(posedge clk) begin
   end else begin
     if (error_valid) begin
       error_counts[int'(error_record.code)]++;
-      if (!posted.exists(int'(error_record.tag)) && log2_entries <= 10)
+      // ERR_WKC_SHORT names the frame's tag, the others the descriptor index
+      if (error_record.code != ERR_WKC_SHORT && !posted.exists(int'(error_record.tag)) &&
+          log2_entries <= 10)
         fail($sformatf("error record %02h names index %0d, not posted", error_record.code, error_record.tag));
     end
     if (status.done_event) done_events++;

@@ -30,6 +30,7 @@ class bdc_dma_tb_desc;
   int unsigned     gen;
   bit              broken;
   logic [1:0]      copies;
+  logic [1:0]      retire_copies;
   int unsigned     hop;
   longint unsigned egress;
   longint unsigned ingress;

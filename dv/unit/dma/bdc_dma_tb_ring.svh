@@ -67,7 +67,8 @@ endfunction
 function automatic longint unsigned stamp_of(input bdc_time_map_t map, input logic [31:0] count,
                                              input logic [23:0] latency, input bit arrival);
   longint unsigned at;
-  at = map.at.ns + 64'(8 * longint'(int'(count - map.count)));
+  // the first byte after the SFD, one count after the SFD count
+  at = map.at.ns + 64'(8 * longint'(int'(count + 1 - map.count)));
   return arrival ? at - ((64'(latency) + 255) >> 8) : at + (64'(latency) >> 8);
 endfunction
 
@@ -258,7 +259,7 @@ task automatic send_retire(input int r, input bdc_dma_tb_desc d, input bit lost,
   retire[r].rec.kind <= KIND_ACYCLIC;
   retire[r].rec.slot <= SLOT_W'(d.slot);
   retire[r].rec.expected <= 2'b01;
-  retire[r].rec.returned <= lost ? 2'b00 : d.copies;
+  retire[r].rec.returned <= lost ? 2'b00 : d.retire_copies;
   retire[r].rec.broken <= d.broken;
   retire[r].rec.launch_ns <= d.egress;
   @(negedge clk);
@@ -323,6 +324,7 @@ for (genvar r = 0; r < Rings; r++) begin : g_return
         d.ingress = stamp_of(rx_map[2*r+d.arrival_port], d.arrival_count,
                              rx_latency[2*r+d.arrival_port], 1'b1);
         d.copies = chance(80) ? 2'b01 : 2'b11;
+        d.retire_copies = d.copies;
         // a retirement of an older generation names no frame and is ignored
         if (chance(5)) send_retire(r, d, 1'b1, 1'b1);
         // a copy whose tag no slot holds is dropped
@@ -342,6 +344,8 @@ for (genvar r = 0; r < Rings; r++) begin : g_return
           byte_array_t f;
           bit retire_first;
           d.returned = 1'b1;
+          // RETURNED_P and RETURNED_S name the port the copy came back on
+          d.copies = d.arrival_port ? 2'b10 : 2'b01;
           d.returned_area = nodes_process(d.area);
           d.hop = 1 + random.below(NodeHops);
           f = frame_bytes_of(d, 1'b1);
