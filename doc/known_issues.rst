@@ -215,6 +215,19 @@ Weaknesses
      - A frame requested before a transmit reset is never launched, even when
        its launch falls well after the release, because its count would need
        converting again.
+   * - Acyclic DMA
+     - The gate-wait timer counts from the low byte of the system time and
+       saturates at 2^32 − 1 ns, so a time step moves it by up to 255 ns and a
+       ``DMA_GATE_TIMEOUT`` of 0xFFFFFFFF never fires. ``EGRESS_NS`` and
+       ``INGRESS_NS`` are taken one count after the MAC's SFD count; at the
+       top level ``INGRESS_NS`` was seen 9 ns early against ``EGRESS_NS``
+       before that change, and the top-level DMA tests have not been run
+       since. A returned copy stalls the return processor for two
+       cycles per datagram while its WKCs are walked. Completions and
+       write-backs run in index order, so a frame waiting at one ring's gate
+       holds the slots of returned frames of the other ring. The unit
+       synthesis meets the core clock by 4 ps on the estimate
+       (``make synth-units``).
    * - Redundancy manager
      - The opening of the two ports at a healing is not confirmed from the
        nodes' port status after t0, so a port that did not open shows up only
