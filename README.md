@@ -70,6 +70,7 @@ these and every failing test and unmet target.
 | Timestamp error after calibration, worst | 62.6 ps plus the 8 ns quantization | one 8 ns period | `make test`, `timebase_map` |
 | Main device against the reference, 2,000 servo updates | 1.03 ns RMS, 3.33 ns worst | 10 ns RMS | `make test`, `servo_real` |
 | Time step exactness | 1,000,940 ticks exact against an integer model | exact | `make test`, `timebase_exact` |
+| Sync pulses and latch stamps against system time, across a +12,345 ns and a -20,000 ns step | 24 fast and 6 slow pulses each 2 to 3 core periods after its programmed time and within one core period of its width; 48 latch stamps within the resolution of "Interface" | edge within one core period plus the fixed output delay; latch within 4.17 ns | `make test`, `top_dc_pulse` (four-state simulator, seed 1) |
 | Block synthesis at the slow corner | 430,218 cells, 2,083 ps met with 6 ps to spare on the layout estimate, layout not run | 480 MHz | `make synth` |
 
 The sync target at top level, the delay target and the break targets need
