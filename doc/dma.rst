@@ -141,15 +141,16 @@ Ring side
 A retirement is matched to its frame by ``rec.slot``, tag and generation, and
 one that matches no released frame is ignored. A lost retirement, or one with
 no copy returned, gives ``LOST``. Otherwise the result waits for the end of
-the returned copy, whichever of the two comes first. ``rec.returned`` is
-written as ``RETURNED_P`` and ``RETURNED_S``.
+the returned copy, whichever of the two comes first. ``RETURNED_P`` or
+``RETURNED_S`` names the port on which the first copy arrived.
 
 A launch report with ``launched`` set whose tag names a frame in flight gives
-``EGRESS_NS``: the system time of its SFD count through the transmit map plus
-the port's ``PORT_TX_LATENCY``. The P copy's time replaces the S copy's, and
+``EGRESS_NS``: the system time of the count after its SFD count (the first
+byte after the SFD) through the transmit map, plus the port's
+``PORT_TX_LATENCY``. The P copy's time replaces the S copy's, and
 the S copy's is kept only while P has none. The first word of a returned copy
-gives ``INGRESS_NS`` in the same way through the receive map of its arrival
-port, less ``PORT_RX_LATENCY``. Each ring converts one count a cycle, eight
+gives ``INGRESS_NS`` in the same way, one count after its SFD count, through
+the receive map of its arrival port, less ``PORT_RX_LATENCY``. Each ring converts one count a cycle, eight
 cycles after the event, and keeps at most one waiting event of each kind,
 which is enough because a frame gives at most one of each.
 
@@ -223,7 +224,8 @@ Outcomes
      - as for the result
 
 Records of the DMA carry the descriptor's ring and bits [9:0] of its index,
-and are logged when the completion write starts, in index order. The
+except ``ERR_WKC_SHORT``, which carries the frame's tag as for a cyclic frame.
+They are logged when the completion write starts, in index order. The
 completion of a returned frame holds every field. That of a ``LOST`` frame
 holds ``TAG``, ``GEN``, ``EGRESS_NS``, ``BROKEN``, ``RETURNED_P`` and
 ``RETURNED_S``, and those of ``REJECTED`` and ``ERROR`` hold ``DONE``,
