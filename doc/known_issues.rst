@@ -226,7 +226,7 @@ Weaknesses
        cycles per datagram while its WKCs are walked. Completions and
        write-backs run in index order, so a frame waiting at one ring's gate
        holds the slots of returned frames of the other ring. The unit
-       synthesis meets the core clock by 4 ps on the estimate
+       synthesis meets the core clock by 1 ps on the estimate
        (``make synth-units``).
    * - Redundancy manager
      - The opening of the two ports at a healing is not confirmed from the
