@@ -679,13 +679,16 @@ endfunction
 task automatic red_stop();
   bit done;
   longint unsigned last[RINGS];
+  int unsigned order[RINGS];
   for (int unsigned r = 0; r < RINGS; r++) begin
     last[r] = cycle_at(r, $realtime) + 2;
     predict_last[r] = last[r];
   end
-  for (int unsigned r = 0; r < RINGS; r++) begin
-    wait_system(model.rings[r].swap_point(last[r] + 1) - 1_500);
-    ring_write(r, R_CTRL, 32'h0);
+  order = '{0, 1};
+  if (model.rings[1].swap_point(last[1] + 1) < model.rings[0].swap_point(last[0] + 1)) order = '{1, 0};
+  foreach (order[i]) begin
+    wait_system(model.rings[order[i]].swap_point(last[order[i]] + 1) - 1_500);
+    ring_write(order[i], R_CTRL, 32'h0);
     sync_registers();
   end
   done = 1'b0;
