@@ -142,11 +142,17 @@ Failing tests
        ``top_break_frame``, ``top_break_sweep``, ``top_break_flap``,
        ``top_break_second``, ``top_break_commit``, ``top_r10``, ``top_c1``,
        ``top_c5``, ``top_c6``
-     - Not yet run to their end against the block: the testbench builds took
-       over an hour on the shared machine in this landing. They are expected
-       to fail, because forwarding, the arrival reports, the healing times of
-       the DC engine and the returned system words are still tied off between
-       the redundancy manager and the receive side and DC engine.
+     - Under the four-state simulator on seed 1, a break in segment 0 puts
+       the ring into broken mode with every copy, status word and image equal
+       to the reference, but ``POSITION_VALID`` never sets. Caught frames are
+       accepted with ``WKC_SHORT`` instead of being forwarded, because
+       forwarding is not connected, and a break in segment 7 of a ring with
+       10 µs cables is not detected from the partial returns on P. The DC
+       group answers SLVERR at the top, so the tests that heal cannot measure
+       the ring first. ``top_break_last``, ``top_break_sweep``,
+       ``top_break_second``, ``top_c1`` and ``top_c6`` were not run to their
+       end, and the Verilator builds of the testbench did not finish in this
+       landing.
 
 Targets
 -------
