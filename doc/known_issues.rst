@@ -27,12 +27,14 @@ Features not built
        (design review V3, V12, V13). The hold confirmation to the redundancy
        manager stays low, so a healing that needs HOLD never completes.
    * - DC engine returns at top level
-     - The return processor does not yet pass the block area of returned
-       system copies to the engine, so the servo gets no sample at top level,
-       and it does not yet start slot 0's descriptor check after the block
-       datagrams, so once a measurement has finished with ``REF_TIME`` set
-       every system frame fails the structure check. ``bdc_dc_engine_check``
-       is built and tested (``dc_check``) for that.
+     - The committed return processor passes the tag alone with a returned
+       engine frame, not its arrival port and count or the engine's lost
+       tags, and neither the block area of returned system copies nor the
+       check of the block datagrams (``bdc_dc_engine_check``, tested by
+       ``dc_check``). Until the receive side passes them, a measurement at
+       top level computes wrong delays, the servo gets no sample, and once a
+       measurement has finished with ``REF_TIME`` set every system frame fails
+       the structure check.
    * - Redundancy at top level
      - ``bdc_redundancy``, its healing sequence, the acyclic arbiter and the
        copies decided at each transmit mux are built and joined to the ring.
@@ -126,8 +128,9 @@ Failing tests
        write to follow the specification.
    * - ``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo``, ``top_dc_fail``,
        ``top_dc_c3``
-     - The DC engine is not yet connected at the top, so the DC engine group
-       answers SLVERR and no measurement runs.
+     - The DC engine and the servo are connected, but the returns of the
+       engine's frames and of the system frames do not yet reach them (see
+       DC engine returns at top level). Not run again after the connection.
    * - ``top_dc_pulse``
      - Passes under the four-state simulator on seed 1. Its Verilator run did
        not finish in this landing, so it stays listed.
@@ -192,8 +195,8 @@ Targets
      - The block meets by 6 ps on the synthesis estimate of layout
        (``make synth``), with the servo, sync unit, DC engine, redundancy
        manager and DMA not yet in it. The
-       scheduler alone meets with 21 ps to spare. The frame builder alone misses by 56 ps
-       on input-to-output paths that a unit run cannot judge, and the return
+       scheduler alone meets with 21 ps to spare. The frame builder alone meets with
+       16 ps to spare and the DC engine alone with 1 ps, and the return
        processor alone by 61 ps on ``fill_cycle`` to ``drained``
        (``make synth-units``). Layout (``make pnr``) has not been run on the
        block.
@@ -266,8 +269,17 @@ Weaknesses
      - The exactly-once proof is bounded at depth 24 (``make formal``), and
        "every tag eventually retires" rests on the testbench's overdue bound.
    * - Servo
-     - The testbench does not check the ``locked``, ``stepped`` and event
-       status fields, and the plant takes the path delay as exact.
+     - The testbench's plant takes the path delay as exact, and ``locked``
+       is checked only after updates.
+   * - DC engine
+     - The egress time in both time datagrams carries ``PORT_TX_LATENCY`` of
+       P, so the S copy's time is off by the difference of the two ports'
+       latencies. A frame offered at the gate that is never released (a ring
+       disabled in mid-measurement) keeps the engine from a new ``START``
+       until a core reset. After a healing the nodes past the old break keep
+       their delay from S until software measures again. The unit
+       testbench's nodes do not steer their rate, so their system time is
+       checked at the instant of the time read only.
    * - Scheduler
      - ``RING_GAP`` is computed from the cycle settings at the commit and is
        not updated by a later change of the settings. The gap merge takes

@@ -16,6 +16,7 @@ rtl/time/bdc_time_map.sv
 rtl/time/bdc_count_to_time.sv
 rtl/time/bdc_time_to_count.sv
 rtl/time/bdc_timebase.sv
+rtl/time/bdc_servo.sv
 rtl/time/bdc_sync_pulse.sv
 rtl/time/bdc_sync_latch.sv
 rtl/time/bdc_sync_io.sv
@@ -43,6 +44,15 @@ rtl/ring/bdc_return_proc.sv
 rtl/ring/bdc_redundancy_heal.sv
 rtl/ring/bdc_redundancy.sv
 rtl/ring/bdc_redundancy_gate.sv
+rtl/ring/bdc_dc_engine_mul.sv
+rtl/ring/bdc_dc_engine_calc.sv
+rtl/ring/bdc_dc_engine_break.sv
+rtl/ring/bdc_dc_engine_table.sv
+rtl/ring/bdc_dc_engine_parse.sv
+rtl/ring/bdc_dc_engine_frame.sv
+rtl/ring/bdc_dc_engine_alloc.sv
+rtl/ring/bdc_dc_engine_check.sv
+rtl/ring/bdc_dc_engine.sv
 rtl/ring/bdc_ring.sv
 rtl/host/bdc_regs_global.sv
 rtl/host/bdc_regs_time.sv
@@ -51,6 +61,8 @@ rtl/host/bdc_regs_error_log.sv
 rtl/host/bdc_regs_ring.sv
 rtl/host/bdc_regs_sync.sv
 rtl/host/bdc_regs_red.sv
+rtl/host/bdc_regs_servo.sv
+rtl/host/bdc_regs_dc.sv
 rtl/host/bdc_regs.sv
 rtl/host/bdc_image_port_burst.sv
 rtl/host/bdc_image_port_read.sv

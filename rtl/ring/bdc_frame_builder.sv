@@ -9,6 +9,9 @@ module bdc_frame_builder #(
     parameter type image_rsp_t = bdc_pkg::bdc_image_rsp_t,
     parameter type launch_t = bdc_pkg::bdc_launch_t,
     parameter type launch_report_t = bdc_pkg::bdc_launch_report_t,
+    parameter type map_t = bdc_pkg::bdc_time_map_t,
+    parameter type sys_dg_t = bdc_pkg::bdc_sys_dg_t,
+    parameter type block_record_t = bdc_pkg::bdc_block_record_t,
     localparam int unsigned FrameWords = Cfg.tx_memory_bytes / bdc_pkg::WORD_BYTES,
     localparam int unsigned FrameAddressWidth = $clog2(FrameWords)
 ) (
@@ -20,6 +23,19 @@ module bdc_frame_builder #(
     input  bdc_pkg::bdc_ring_ctrl_t                         ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                    [    bdc_pkg::NS_W-1:0] now_ns,
+    // egress time of the system frame
+    input  map_t                                            tx_map,
+    input  logic                    [                 23:0] tx_latency,
+    // block datagrams of the system frame
+    input  logic                                            time_dgs,
+    input  logic                    [                 15:0] ref_address,
+    input  logic                    [bdc_pkg::SYS_SOURCES-1:0] sys_dg_valid,
+    output logic                    [bdc_pkg::SYS_SOURCES-1:0] sys_dg_ready,
+    input  sys_dg_t                                         sys_dg            [bdc_pkg::SYS_SOURCES],
+    output logic                    [bdc_pkg::SYS_SOURCES-1:0] sys_data_ready,
+    input  logic                    [  bdc_pkg::WORD_W-1:0] sys_data          [bdc_pkg::SYS_SOURCES],
+    output logic                                            block_record_valid,
+    output block_record_t                                   block_record,
     // build requests
     input  logic                                            build_req_valid,
     output logic                                            build_req_ready,
@@ -425,10 +441,16 @@ module bdc_frame_builder #(
 
   // frame generator
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     GEN_IDLE,
     GEN_SPACE,
     GEN_HEADER,
+    GEN_TIME_WAIT,
+    GEN_TIME,
+    GEN_SYS_LOAD,
+    GEN_SYS_HEADER,
+    GEN_SYS_DATA,
+    GEN_BLOCK_END,
     GEN_DG_LOAD,
     GEN_DG_HEADER,
     GEN_OUTPUT,
@@ -468,6 +490,22 @@ module bdc_frame_builder #(
   logic      [PointerWidth-1:0] free_pointer_q;
   logic      [PointerWidth-1:0] used_words;
   logic                         space_ok;
+
+  // block datagrams of a system frame
+  logic                         system_q;
+  logic                         time_q;
+  logic                         in_block_q;
+  logic      [ SYS_SOURCES-1:0] sources_q;
+  logic      [ SYS_SOURCES-1:0] sources_left;
+  logic                         source_q;
+  logic                         source_pick;
+  sys_dg_t                      sys_dg_q;
+  logic      [             3:0] time_part_q;
+  logic      [             7:0] time_byte      [2*TIME_DG_BYTES];
+  logic      [             7:0] sys_byte       [DG_HEADER_BYTES];
+  logic                         sys_more;
+  logic                         egress_valid_q;
+  logic      [        NS_W-1:0] egress_ns_q;
 
   logic                         chunk_valid;
   logic      [      WORD_W-1:0] chunk_data;
@@ -518,6 +556,47 @@ module bdc_frame_builder #(
 
   assign more_follows = dg_left_q != 1;
 
+  // source datagram at byte 22 and main-time datagram at byte 42
+  always_comb begin
+    for (int i = 0; i < 2 * TIME_DG_BYTES; i++) begin
+      time_byte[i] = 8'h00;
+    end
+    for (int d = 0; d < 2; d++) begin
+      time_byte[d*TIME_DG_BYTES] = CMD_REF_TIME;
+      time_byte[d*TIME_DG_BYTES+6] = 8'd8;
+      for (int b = 0; b < 8; b++) begin
+        time_byte[d*TIME_DG_BYTES+10+b] = egress_ns_q[8*b+:8];
+      end
+    end
+    time_byte[1] = 8'h80;
+    time_byte[2] = ref_address[7:0];
+    time_byte[3] = ref_address[15:8];
+    time_byte[TIME_DG_BYTES+1] = {sources_q != '0 || dg_left_q != '0, 7'b0};
+    time_byte[TIME_DG_BYTES+2] = 8'hFF;
+    time_byte[TIME_DG_BYTES+3] = 8'hFF;
+  end
+
+  // queued datagrams, first source first
+  assign source_pick = !sources_q[0];
+  always_comb begin
+    sources_left = sources_q;
+    sources_left[source_q] = 1'b0;
+  end
+  assign sys_more = !sys_dg_q.last || sources_left != '0 || dg_left_q != '0;
+
+  always_comb begin
+    sys_byte[0] = sys_dg_q.command;
+    sys_byte[1] = {sys_more, 7'b0};
+    sys_byte[2] = sys_dg_q.address[7:0];
+    sys_byte[3] = sys_dg_q.address[15:8];
+    sys_byte[4] = sys_dg_q.address[23:16];
+    sys_byte[5] = sys_dg_q.address[31:24];
+    sys_byte[6] = sys_dg_q.out_len[7:0];
+    sys_byte[7] = {5'b0, sys_dg_q.out_len[DG_LEN_W-1:8]};
+    sys_byte[8] = sys_dg_q.in_len[7:0];
+    sys_byte[9] = {5'b0, sys_dg_q.in_len[DG_LEN_W-1:8]};
+  end
+
   always_comb begin
     dg_byte[0] = dg_q.command;
     dg_byte[1] = {more_follows, 7'b0};
@@ -561,6 +640,26 @@ module bdc_frame_builder #(
         end
         chunk_bytes = (part_q == 3'(HeaderChunks - 1)) ? 3'd2 : 3'd4;
       end
+      GEN_TIME: begin
+        chunk_valid = 1'b1;
+        for (int b = 0; b < 4; b++) begin
+          chunk_data[8*b+:8] = time_byte[4*time_part_q+4'(b)];
+        end
+      end
+      GEN_SYS_HEADER: begin
+        chunk_valid = 1'b1;
+        for (int b = 0; b < 4; b++) begin
+          if (32'(part_q) * 4 + b < DG_HEADER_BYTES) begin
+            chunk_data[8*b+:8] = sys_byte[32'(part_q)*4+b];
+          end
+        end
+        chunk_bytes = (part_q == 3'd2) ? 3'd2 : 3'd4;
+      end
+      GEN_SYS_DATA: begin
+        chunk_valid = 1'b1;
+        chunk_data = sys_data[source_q];
+        chunk_bytes = (out_left_q < 4) ? 3'(out_left_q) : 3'd4;
+      end
       GEN_DG_LOAD: begin
         dg_pop = dg_valid;
       end
@@ -592,6 +691,17 @@ module bdc_frame_builder #(
       default: begin
       end
     endcase
+  end
+
+  always_comb begin
+    sys_dg_ready = '0;
+    sys_data_ready = '0;
+    if (gen_state_q == GEN_SYS_LOAD && sources_q != '0) begin
+      sys_dg_ready[source_pick] = 1'b1;
+    end
+    if (gen_state_q == GEN_SYS_DATA) begin
+      sys_data_ready[source_q] = 1'b1;
+    end
   end
 
   assign position_next = position_q + LEN_W'(chunk_bytes);
@@ -634,6 +744,13 @@ module bdc_frame_builder #(
       write_pointer_q <= '0;
       build_done <= 1'b0;
       frame_too_long <= 1'b0;
+      system_q <= 1'b0;
+      time_q <= 1'b0;
+      in_block_q <= 1'b0;
+      sources_q <= '0;
+      source_q <= 1'b0;
+      sys_dg_q <= '0;
+      time_part_q <= '0;
     end else begin
       build_done <= 1'b0;
       frame_too_long <= 1'b0;
@@ -654,6 +771,9 @@ module bdc_frame_builder #(
             position_q <= '0;
             too_long_q <= 1'b0;
             report_left_q <= frame_job.copies;
+            system_q <= frame_job.slot == '0;
+            time_q <= frame_job.slot == '0 && time_dgs;
+            sources_q <= frame_job.slot == '0 ? sys_dg_valid : '0;
             gen_state_q <= frame_job.tag_ok ? GEN_SPACE : GEN_REPORT;
           end
         end
@@ -666,8 +786,59 @@ module bdc_frame_builder #(
           part_q <= part_q + 1'b1;
           if (part_q == 3'(HeaderChunks - 1)) begin
             area_q <= '0;
-            gen_state_q <= (dg_left_q == '0) ? GEN_PAD : GEN_DG_LOAD;
+            in_block_q <= system_q;
+            time_part_q <= '0;
+            if (time_q) begin
+              gen_state_q <= GEN_TIME_WAIT;
+            end else if (system_q) begin
+              gen_state_q <= GEN_SYS_LOAD;
+            end else begin
+              gen_state_q <= (dg_left_q == '0) ? GEN_PAD : GEN_DG_LOAD;
+            end
           end
+        end
+        GEN_TIME_WAIT: begin
+          if (egress_valid_q) begin
+            gen_state_q <= GEN_TIME;
+          end
+        end
+        GEN_TIME: begin
+          time_part_q <= time_part_q + 1'b1;
+          if (time_part_q == 4'd9) begin
+            area_q <= DG_LEN_W'(position_next - LEN_W'(DG_AREA_OFFSET));
+            gen_state_q <= GEN_SYS_LOAD;
+          end
+        end
+        GEN_SYS_LOAD: begin
+          if (sources_q == '0) begin
+            gen_state_q <= GEN_BLOCK_END;
+          end else if (sys_dg_valid[source_pick]) begin
+            sys_dg_q <= sys_dg[source_pick];
+            source_q <= source_pick;
+            part_q <= '0;
+            if (sys_dg[source_pick].last) begin
+              sources_q[source_pick] <= 1'b0;
+            end
+            gen_state_q <= GEN_SYS_HEADER;
+          end
+        end
+        GEN_SYS_HEADER: begin
+          part_q <= part_q + 1'b1;
+          if (part_q == 3'd2) begin
+            out_left_q   <= sys_dg_q.out_len;
+            zeros_left_q <= (DG_LEN_W + 1)'(sys_dg_q.in_len) + (DG_LEN_W + 1)'(WKC_BYTES);
+            gen_state_q  <= (sys_dg_q.out_len != '0) ? GEN_SYS_DATA : GEN_ZEROS;
+          end
+        end
+        GEN_SYS_DATA: begin
+          out_left_q <= out_left_q - DG_LEN_W'(chunk_bytes);
+          if (out_left_q <= 4) begin
+            gen_state_q <= GEN_ZEROS;
+          end
+        end
+        GEN_BLOCK_END: begin
+          in_block_q <= 1'b0;
+          gen_state_q <= (dg_left_q == '0) ? GEN_PAD : GEN_DG_LOAD;
         end
         GEN_DG_LOAD: begin
           if (dg_valid) begin
@@ -698,8 +869,12 @@ module bdc_frame_builder #(
           zeros_left_q <= zeros_left_q - (DG_LEN_W + 1)'(chunk_bytes);
           if (zeros_left_q <= 4) begin
             area_q <= DG_LEN_W'(position_next - LEN_W'(DG_AREA_OFFSET));
-            dg_left_q <= dg_left_q - 1'b1;
-            gen_state_q <= (dg_left_q == 1) ? GEN_PAD : GEN_DG_LOAD;
+            if (in_block_q) begin
+              gen_state_q <= GEN_SYS_LOAD;
+            end else begin
+              dg_left_q <= dg_left_q - 1'b1;
+              gen_state_q <= (dg_left_q == 1) ? GEN_PAD : GEN_DG_LOAD;
+            end
           end
         end
         GEN_PAD: begin
@@ -754,6 +929,75 @@ module bdc_frame_builder #(
           gen_state_q <= GEN_IDLE;
         end
       endcase
+    end
+  end
+
+  // layout of the block datagrams, for the check of the returns
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_record_valid <= 1'b0;
+      block_record <= '0;
+    end else begin
+      block_record_valid <= gen_state_q == GEN_BLOCK_END;
+      if (gen_state_q == GEN_BLOCK_END) begin
+        block_record.cycle <= frame_q.cycle;
+        block_record.time_dgs <= time_q;
+        block_record.bytes <= BLOCK_BYTES_W'(position_q - LEN_W'(DG_AREA_OFFSET));
+      end
+    end
+  end
+
+  // egress time of a system frame: the system time of its launch count plus
+  // the port's latency, rounded to ns; the latency with its rounding half is
+  // registered first, since it comes from a register
+  logic                   convert_valid;
+  logic                   convert_rsp_valid;
+  // the transmit map is valid while the ring launches, so ok is not checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  bdc_count_to_time_rsp_t convert_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   fine_valid_q;
+  logic [           23:0] fine_q;
+  logic [           31:0] latency_q;
+  logic [      NS_W-1:0] coarse_q;
+
+  assign convert_valid = gen_state_q == GEN_IDLE && frame_job_valid && frame_job.slot == '0;
+
+  bdc_count_to_time #(
+      .map_t(map_t),
+      .req_t(bdc_count_to_time_req_t),
+      .rsp_t(bdc_count_to_time_rsp_t)
+  ) u_egress (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .map      (tx_map),
+      .req_valid(convert_valid),
+      .req      (bdc_count_to_time_req_t'(frame_job.launch_count)),
+      .rsp_valid(convert_rsp_valid),
+      .rsp      (convert_rsp)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fine_valid_q <= 1'b0;
+      fine_q <= '0;
+      coarse_q <= '0;
+      latency_q <= '0;
+      egress_valid_q <= 1'b0;
+      egress_ns_q <= '0;
+    end else begin
+      latency_q <= 32'(tx_latency) + 32'h80;
+      fine_valid_q <= convert_rsp_valid;
+      if (convert_rsp_valid) begin
+        fine_q <= 24'(({convert_rsp.at.ns[23:0], convert_rsp.at.frac[31:24]} + latency_q) >> 8);
+        coarse_q <= convert_rsp.at.ns;
+      end
+      if (convert_valid) begin
+        egress_valid_q <= 1'b0;
+      end else if (fine_valid_q) begin
+        egress_valid_q <= 1'b1;
+        egress_ns_q <= {coarse_q[NS_W-1:24] + (NS_W - 24)'(fine_q < coarse_q[23:0]), fine_q};
+      end
     end
   end
 
@@ -832,33 +1076,48 @@ module bdc_frame_builder #(
     end
   end
 
-  // round robin read port
+  // round robin read port; each port's read is registered first, so its ready
+  // depends on no input
   logic [FrameAddressWidth-1:0] memory_read_address;
   logic                         memory_read;
   logic                         last_grant_q;
   logic [           COPIES-1:0] grant;
+  logic [           COPIES-1:0] request_q;
+  logic [FrameAddressWidth-1:0] request_address_q[COPIES];
 
   always_comb begin
     grant = '0;
-    if (frame_read_valid[0] && frame_read_valid[1]) begin
+    if (request_q[0] && request_q[1]) begin
       grant[last_grant_q?0 : 1] = 1'b1;
     end else begin
-      grant = frame_read_valid;
+      grant = request_q;
     end
   end
-  assign frame_read_ready = grant;
+  assign frame_read_ready = ~request_q | grant;
   assign memory_read = |grant;
-  assign memory_read_address = grant[1] ? frame_read_address[1] : frame_read_address[0];
+  assign memory_read_address = grant[1] ? request_address_q[1] : request_address_q[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_grant_q <= 1'b0;
       frame_data_valid <= '0;
+      request_q <= '0;
+      for (int c = 0; c < COPIES; c++) begin
+        request_address_q[c] <= '0;
+      end
     end else begin
       if (memory_read) begin
         last_grant_q <= grant[1];
       end
       frame_data_valid <= grant;
+      for (int c = 0; c < COPIES; c++) begin
+        if (frame_read_valid[c] && frame_read_ready[c]) begin
+          request_q[c] <= 1'b1;
+          request_address_q[c] <= frame_read_address[c];
+        end else if (grant[c]) begin
+          request_q[c] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -899,6 +1158,7 @@ module bdc_frame_builder #(
     launch_in.slot = frame_q.slot;
     launch_in.cycle = frame_q.cycle;
     launch_in.launch_ns = frame_q.launch_ns;
+    launch_in.time_dgs = time_q;
   end
 
   for (genvar c = 0; c < COPIES; c++) begin : g_launch
@@ -1055,6 +1315,15 @@ module bdc_frame_builder #(
   ))
   else $error("bdc_frame_builder: unknown build request");
 
+  assert property (@(posedge clk) disable iff (!rst_n) memory_write |-> !$isunknown(
+      {memory_write_address, memory_write_data}
+  ))
+  else $error("bdc_frame_builder: unknown frame word written");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sys_dg_valid[SYS_RED] && sys_dg_ready[SYS_RED] |->
+                   !$isunknown(sys_dg[SYS_RED]))
+  else $error("bdc_frame_builder: unknown queued datagram");
+
   assert property (@(posedge clk) disable iff (!rst_n) used_words <= PointerWidth'(FrameWords))
   else $error("bdc_frame_builder: frame memory overrun");
 
@@ -1077,8 +1346,20 @@ module bdc_frame_builder #(
   ))
   else $error("bdc_frame_builder: report changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(frame_read_ready[0] && frame_read_ready[1]))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
   else $error("bdc_frame_builder: both ports granted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gen_state_q == GEN_SYS_LOAD && sources_q != '0 |-> time_q || system_q)
+  else $error("bdc_frame_builder: block datagram outside a system frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   block_record_valid |-> 32'(block_record.bytes) <= BLOCK_AREA_BYTES)
+  else $error("bdc_frame_builder: block datagrams past their area");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gen_state_q == GEN_SYS_DATA |-> in_block_q)
+  else $error("bdc_frame_builder: queued data outside the block area");
 `endif
 
 endmodule

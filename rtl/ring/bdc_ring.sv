@@ -70,7 +70,24 @@ module bdc_ring #(
     // redundancy: RED_CTRL, RED_STATUS and the effective link of P and S
     input  bdc_pkg::bdc_red_ctrl_t             red_ctrl,
     output bdc_pkg::bdc_red_status_t           red_status,
-    input  logic        [ bdc_pkg::COPIES-1:0] port_link
+    input  logic        [ bdc_pkg::COPIES-1:0] port_link,
+    // distributed clocks: receive maps and port latencies of P and S, the DC
+    // engine's registers and node window, and the servo's samples
+    input  map_t                               rx_map             [bdc_pkg::COPIES],
+    input  logic        [                23:0] tx_latency         [bdc_pkg::COPIES],
+    input  logic        [                23:0] rx_latency         [bdc_pkg::COPIES],
+    input  bdc_pkg::bdc_dc_ctrl_t              dc_ctrl,
+    output bdc_pkg::bdc_dc_status_t            dc_status,
+    input  logic                               reference_ring,
+    input  logic                               dc_window_valid,
+    input  logic        [                 7:0] dc_window_index,
+    output logic                               dc_window_rsp_valid,
+    output logic        [               255:0] dc_window_data,
+    output logic                               servo_sample_valid,
+    output bdc_pkg::bdc_servo_sample_t         servo_sample,
+    output logic                               servo_hold,
+    output logic                               dc_error_valid,
+    output error_t                             dc_error
 );
 
   import bdc_pkg::*;
@@ -205,6 +222,21 @@ module bdc_ring #(
   bdc_tag_alloc_req_t                         tag_req;
   logic                                       tag_rsp_valid;
   bdc_tag_alloc_rsp_t                         tag_rsp;
+  logic                                       builder_tag_valid;
+  logic                                       builder_tag_ready;
+  bdc_tag_alloc_req_t                         builder_tag;
+  logic                                       builder_tag_rsp_valid;
+  logic                                       time_dgs;
+  logic               [      SYS_SOURCES-1:0] sys_dg_valid;
+  logic               [      SYS_SOURCES-1:0] sys_dg_ready;
+  bdc_sys_dg_t                                sys_dg            [SYS_SOURCES];
+  logic               [      SYS_SOURCES-1:0] sys_data_ready;
+  logic               [           WORD_W-1:0] sys_data          [SYS_SOURCES];
+  // the block layout goes to the check of the returns once it is joined
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                       block_record_valid;
+  bdc_block_record_t                          block_record;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                       image_req_valid;
   logic                                       image_req_ready;
   image_req_t                                 image_req;
@@ -245,14 +277,25 @@ module bdc_ring #(
       .ring              (ring),
       .ctrl              (ctrl),
       .now_ns            (now_ns),
+      .tx_map            (tx_map),
+      .tx_latency        (tx_latency[0]),
+      .time_dgs          (time_dgs),
+      .ref_address       (dc_ctrl.ref_address),
+      .sys_dg_valid      (sys_dg_valid),
+      .sys_dg_ready      (sys_dg_ready),
+      .sys_dg            (sys_dg),
+      .sys_data_ready    (sys_data_ready),
+      .sys_data          (sys_data),
+      .block_record_valid(block_record_valid),
+      .block_record      (block_record),
       .build_req_valid   (build_req_valid),
       .build_req_ready   (build_req_ready),
       .build_req         (build_req),
       .build_done        (build_done),
-      .tag_req_valid     (tag_req_valid),
-      .tag_req_ready     (tag_req_ready),
-      .tag_req           (tag_req),
-      .tag_rsp_valid     (tag_rsp_valid),
+      .tag_req_valid     (builder_tag_valid),
+      .tag_req_ready     (builder_tag_ready),
+      .tag_req           (builder_tag),
+      .tag_rsp_valid     (builder_tag_rsp_valid),
       .tag_rsp           (tag_rsp),
       .table_read_valid  (build_read_valid),
       .table_read_ready  (build_read_ready),
@@ -603,8 +646,8 @@ module bdc_ring #(
   error_t                               return_error       [ReturnErrors];
   logic              [     CYCLE_W-1:0] fill_q;
 
-  // DC engine and acyclic frames are never launched in this build, so their
-  // outputs are taken and dropped.
+  // acyclic returns are taken and dropped until the DMA takes them
+  logic                                 dc_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                 dc_valid;
   bdc_word_t                            dc_word;
@@ -676,7 +719,7 @@ module bdc_ring #(
       .status_slot     (status_slot),
       .status          (frame_status),
       .dc_valid        (dc_valid),
-      .dc_ready        (1'b1),
+      .dc_ready        (dc_ready),
       .dc_word         (dc_word),
       .dc_tag          (dc_tag),
       .acyclic_valid   (acyclic_valid),
@@ -751,35 +794,162 @@ module bdc_ring #(
   assign catch_valid = 1'b0;
   assign catch_word = '0;
   assign catch_info = '0;
-  assign dc_frame_valid = 1'b0;
-  assign dc_frame = '0;
   assign dma_frame_valid = 1'b0;
   assign dma_frame_slot = '0;
   assign dma_frame_bytes = '0;
-  assign red_alloc_ready = 1'b0;
-  assign red_alloc_rsp_valid = 1'b0;
-  assign red_alloc_rsp = '0;
   assign release_ready = 1'b1;
   assign forward_start_ready = 1'b1;
-  assign dc_hold_done = 1'b0;
-  assign heal_answer_valid = 1'b0;
-  assign heal_answer = '0;
-  assign red_dg_ready = 1'b0;
-  assign red_data_ready = 1'b0;
   assign sys_return_valid = 1'b0;
   assign sys_return_word = '0;
   assign sys_return_info = '0;
   assign return_allowed = 1'b0;
 
   for (genvar c = 0; c < COPIES; c++) begin : g_acyclic_tie
-    assign time_form[c] = '1;
     assign slot_read_ready[c] = 1'b0;
     assign slot_data_valid[c] = 1'b0;
     assign slot_data[c] = '0;
-    assign dc_read_ready[c] = 1'b0;
-    assign dc_data_valid[c] = 1'b0;
-    assign dc_data[c] = '0;
   end
+
+  // DC engine
+
+  logic                        engine_tag_valid;
+  logic                        engine_tag_ready;
+  bdc_tag_alloc_req_t          engine_tag;
+  logic                        engine_tag_rsp_valid;
+  logic           [COPIES-1:0] mux_report_taken;
+  bdc_launch_report_t          mux_report       [COPIES];
+  bdc_dc_return_t              dc_info;
+  logic           [       2:0] alloc_valid;
+  logic           [       2:0] alloc_ready;
+  bdc_tag_alloc_req_t          alloc_req        [3];
+  logic           [       2:0] alloc_rsp_valid;
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_mux_report
+    assign mux_report_taken[c] = report_valid[1+c] && report_ready[1+c];
+    assign mux_report[c] = report[1+c];
+  end
+
+  // The return processor gives the tag alone with a DC engine frame. The
+  // arrival port and count that the latch rounds need, and the engine's lost
+  // tags, are not yet passed.
+  always_comb begin
+    dc_info = '0;
+    dc_info.tag = dc_tag;
+  end
+
+  bdc_dc_engine #(
+      .Cfg            (Cfg),
+      .map_t          (map_t),
+      .tag_alloc_req_t(bdc_tag_alloc_req_t),
+      .tag_alloc_rsp_t(bdc_tag_alloc_rsp_t),
+      .acyclic_req_t  (bdc_acyclic_req_t),
+      .launch_report_t(bdc_launch_report_t),
+      .return_t       (bdc_dc_return_t),
+      .sys_dg_t       (bdc_sys_dg_t),
+      .path_event_t   (bdc_path_event_t),
+      .heal_times_t   (bdc_heal_times_t),
+      .sample_t       (bdc_servo_sample_t),
+      .error_t        (error_t)
+  ) u_dc_engine (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ring               (ring),
+      .ctrl               (ctrl),
+      .running            (status.running),
+      .table_bank         (table_bank),
+      .reference_ring     (reference_ring),
+      .now_ns             (now_ns),
+      .tx_map             (tx_map),
+      .rx_map             (rx_map),
+      .tx_latency         (tx_latency),
+      .rx_latency         (rx_latency),
+      .settings           (dc_ctrl),
+      .status             (dc_status),
+      .window_valid       (dc_window_valid),
+      .window_index       (dc_window_index),
+      .window_rsp_valid   (dc_window_rsp_valid),
+      .window_data        (dc_window_data),
+      .tag_req_valid      (engine_tag_valid),
+      .tag_req_ready      (engine_tag_ready),
+      .tag_req            (engine_tag),
+      .tag_rsp_valid      (engine_tag_rsp_valid),
+      .tag_rsp            (tag_rsp),
+      .gate_valid         (dc_frame_valid),
+      .gate_ready         (dc_frame_ready),
+      .gate_frame         (dc_frame),
+      .read_valid         (dc_read_valid),
+      .read_ready         (dc_read_ready),
+      .read_word          (dc_read_word),
+      .data_valid         (dc_data_valid),
+      .data               (dc_data),
+      .report_taken       (mux_report_taken),
+      .report             (mux_report),
+      .return_valid       (dc_valid),
+      .return_ready       (dc_ready),
+      .return_word        (dc_word),
+      .return_info        (dc_info),
+      .lost_valid         (1'b0),
+      .lost_tag           ('0),
+      .time_dgs           (time_dgs),
+      .time_form          (time_form),
+      .sys_dg_valid       (sys_dg_valid[SYS_DC]),
+      .sys_dg_ready       (sys_dg_ready[SYS_DC]),
+      .sys_dg             (sys_dg[SYS_DC]),
+      .sys_data_ready     (sys_data_ready[SYS_DC]),
+      .sys_data           (sys_data[SYS_DC]),
+      .sys_return_valid   (sys_return_valid),
+      .sys_return_word    (sys_return_word),
+      .sys_return_info    (sys_return_info),
+      .broken             (red_broken),
+      .path_valid         (path_valid),
+      .path_event         (path_event),
+      .heal_query_valid   (heal_query_valid),
+      .heal_query_position(heal_query_position),
+      .heal_answer_valid  (heal_answer_valid),
+      .heal_answer        (heal_answer),
+      .hold_done          (dc_hold_done),
+      .sample_valid       (servo_sample_valid),
+      .sample             (servo_sample),
+      .sample_hold        (servo_hold),
+      .error_valid        (dc_error_valid),
+      .error_record       (dc_error)
+  );
+
+  assign sys_dg_valid[SYS_RED] = red_dg_valid;
+  assign red_dg_ready = sys_dg_ready[SYS_RED];
+  assign sys_dg[SYS_RED] = red_dg;
+  assign red_data_ready = sys_data_ready[SYS_RED];
+  assign sys_data[SYS_RED] = red_data;
+
+  // tag allocation: the builder, then the DC engine, then the reserved tag
+  // that the acyclic gate holds for the DMA
+  assign alloc_valid = {red_alloc_valid, engine_tag_valid, builder_tag_valid};
+  assign alloc_req[0] = builder_tag;
+  assign alloc_req[1] = engine_tag;
+  assign alloc_req[2] = red_alloc;
+  assign builder_tag_ready = alloc_ready[0];
+  assign engine_tag_ready = alloc_ready[1];
+  assign red_alloc_ready = alloc_ready[2];
+  assign builder_tag_rsp_valid = alloc_rsp_valid[0];
+  assign engine_tag_rsp_valid = alloc_rsp_valid[1];
+  assign red_alloc_rsp_valid = alloc_rsp_valid[2];
+  assign red_alloc_rsp = tag_rsp;
+
+  bdc_dc_engine_alloc #(
+      .alloc_req_t(bdc_tag_alloc_req_t),
+      .REQUESTERS (3)
+  ) u_alloc (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .req_valid        (alloc_valid),
+      .req_ready        (alloc_ready),
+      .req              (alloc_req),
+      .rsp_valid        (alloc_rsp_valid),
+      .tracker_valid    (tag_req_valid),
+      .tracker_ready    (tag_req_ready),
+      .tracker_req      (tag_req),
+      .tracker_rsp_valid(tag_rsp_valid)
+  );
 
   // the launch of each slot 0 frame is its fast-cycle boundary
   logic boundary_valid;
@@ -805,7 +975,7 @@ module bdc_ring #(
       .node_count         (ctrl.node_count),
       .now_ns             (now_ns),
       .fast_cycle_ns      (ctrl.fast_cycle_ns),
-      .ref_address        (16'h0000),
+      .ref_address        (dc_ctrl.ref_address),
       .ctrl               (red_ctrl),
       .status             (red_status),
       .state              (red_state),

@@ -130,6 +130,9 @@ module bdc_top #(
   localparam logic [REG_EXT_GROUPS-1:0] RegGroupsPresent =
       REG_EXT_GROUPS'(1 << REG_EXT_SYNC) |
       REG_EXT_GROUPS'(1 << REG_EXT_RED) | REG_EXT_GROUPS'(1 << (REG_EXT_RED + 1)) |
+      REG_EXT_GROUPS'(1 << REG_EXT_SERVO) |
+      REG_EXT_GROUPS'(1 << REG_EXT_DC) | REG_EXT_GROUPS'(1 << (REG_EXT_DC + 1)) |
+      REG_EXT_GROUPS'(1 << REG_EXT_DC_NODE) | REG_EXT_GROUPS'(1 << (REG_EXT_DC_NODE + 1)) |
       REG_EXT_GROUPS'(0);
 
   // resets, released in their own domains
@@ -167,6 +170,11 @@ module bdc_top #(
   bdc_time_t                    system_time;
   logic           [EPOCH_W-1:0] epoch;
   bdc_time_ctrl_t               time_ctrl;
+  bdc_time_ctrl_t               regs_time_ctrl;
+  // the servo never loads the time
+  /* verilator lint_off UNUSEDSIGNAL */
+  bdc_time_ctrl_t               servo_time_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic           [COUNT_W-1:0] tx_count;
   bdc_time_map_t                tx_map;
   logic           [COUNT_W-1:0] rx_count    [PORTS];
@@ -308,16 +316,12 @@ module bdc_top #(
   assign unit_error_valid[UnitErrorDma] = 1'b0;
   assign unit_error[UnitErrorDma] = '0;
   for (genvar r = 0; r < RINGS; r++) begin : g_unit_error_absent
-    assign unit_error_valid[UnitErrorDc+r] = 1'b0;
-    assign unit_error[UnitErrorDc+r] = '0;
     assign unit_error_valid[UnitErrorRed+r] = 1'b0;
     assign unit_error[UnitErrorRed+r] = '0;
   end
   assign unit_cause[IRQ_RING_CYCLE+:IRQ_RING_DC] = '0;
-  assign unit_cause[IRQ_RING_DC+:RINGS] = '0;
   assign unit_cause[IRQ_LINK+:3] = '0;
   assign unit_cause[IRQ_DMA_DONE+:3] = '0;
-  assign unit_cause[IRQ_SERVO_STEP+:2] = '0;
 
   // image port to the image memories
   logic             [      RINGS-1:0] image_ready;
@@ -337,6 +341,22 @@ module bdc_top #(
   logic             [      RINGS-1:0] image_in_busy;
   logic             [      RINGS-1:0] image_in_swap_due;
 
+  // distributed clocks of each ring
+  bdc_dc_ctrl_t                       dc_ctrl             [      RINGS];
+  bdc_dc_status_t                     dc_status           [      RINGS];
+  logic             [      RINGS-1:0] dc_entry_valid;
+  logic             [            7:0] dc_entry_index      [      RINGS];
+  logic             [      RINGS-1:0] dc_entry_rsp_valid;
+  logic             [          255:0] dc_entry_data       [      RINGS];
+  logic             [      RINGS-1:0] servo_sample_valid;
+  bdc_servo_sample_t                  servo_sample        [      RINGS];
+  logic             [      RINGS-1:0] servo_hold;
+  logic             [      RINGS-1:0] servo_cycle_end;
+  bdc_servo_ctrl_t                    servo_settings;
+  bdc_servo_status_t                  servo_status;
+  logic             [           23:0] ring_tx_latency     [      PORTS];
+  logic             [           23:0] ring_rx_latency     [      PORTS];
+
   // redundancy settings and state of each ring, and the effective link
   bdc_red_ctrl_t                      red_ctrl            [      RINGS];
   bdc_red_status_t                    red_status          [      RINGS];
@@ -350,6 +370,9 @@ module bdc_top #(
     logic               [RingErrors-1:0] ring_error_valid;
     bdc_error_t                          ring_error        [RingErrors];
     bdc_mac_rx_t                         ring_rx           [    COPIES];
+    bdc_time_map_t                       ring_rx_map       [    COPIES];
+    logic               [          23:0] ring_tx_lat       [    COPIES];
+    logic               [          23:0] ring_rx_lat       [    COPIES];
     // the ring's break events are read by its own redundancy manager
     /* verilator lint_off UNUSEDSIGNAL */
     logic               [RingEvents-1:0] ring_event_valid;
@@ -364,6 +387,13 @@ module bdc_top #(
     assign ring_report[1] = mac_report[2*r+1];
     assign ring_rx[0] = mac_rx[2*r];
     assign ring_rx[1] = mac_rx[2*r+1];
+    assign ring_rx_map[0] = rx_map[2*r];
+    assign ring_rx_map[1] = rx_map[2*r+1];
+    assign ring_tx_lat[0] = ring_tx_latency[2*r];
+    assign ring_tx_lat[1] = ring_tx_latency[2*r+1];
+    assign ring_rx_lat[0] = ring_rx_latency[2*r];
+    assign ring_rx_lat[1] = ring_rx_latency[2*r+1];
+    assign servo_cycle_end[r] = ring_status[r].input_swap;
     assign error_valid[RingErrors*r+:RingErrors] = ring_error_valid;
 
     for (genvar e = 0; e < RingErrors; e++) begin : g_error
@@ -431,7 +461,22 @@ module bdc_top #(
         .event_record       (ring_event),
         .red_ctrl           (red_ctrl[r]),
         .red_status         (red_status[r]),
-        .port_link          (ring_link[2*r+1:2*r])
+        .port_link          (ring_link[2*r+1:2*r]),
+        .rx_map             (ring_rx_map),
+        .tx_latency         (ring_tx_lat),
+        .rx_latency         (ring_rx_lat),
+        .dc_ctrl            (dc_ctrl[r]),
+        .dc_status          (dc_status[r]),
+        .reference_ring     (servo_settings.ref_ring == 1'(r)),
+        .dc_window_valid    (dc_entry_valid[r]),
+        .dc_window_index    (dc_entry_index[r]),
+        .dc_window_rsp_valid(dc_entry_rsp_valid[r]),
+        .dc_window_data     (dc_entry_data[r]),
+        .servo_sample_valid (servo_sample_valid[r]),
+        .servo_sample       (servo_sample[r]),
+        .servo_hold         (servo_hold[r]),
+        .dc_error_valid     (unit_error_valid[UnitErrorDc+r]),
+        .dc_error           (unit_error[UnitErrorDc+r])
     );
   end
 
@@ -502,9 +547,9 @@ module bdc_top #(
       .init_done      (init_done),
       .system_time    (system_time),
       .epoch          (epoch),
-      .time_ctrl      (time_ctrl),
-      .servo_enable   (1'b0),
-      .servo_rate     ('0),
+      .time_ctrl      (regs_time_ctrl),
+      .servo_enable   (servo_settings.enable),
+      .servo_rate     (servo_status.rate),
       .link_up        (mac_link),
       .rx_ready       (rx_ready),
       .tx_ready       (tx_ready),
@@ -622,6 +667,94 @@ module bdc_top #(
   assign m_axi_arprot = '0;
   assign m_axi_arvalid = 1'b0;
   assign m_axi_rready = 1'b0;
+
+  // servo and the DC engine registers
+
+  assign ring_tx_latency = tx_latency;
+  assign ring_rx_latency = rx_latency;
+
+  bdc_regs_servo #(
+      .settings_t(bdc_servo_ctrl_t),
+      .status_t  (bdc_servo_status_t)
+  ) u_regs_servo (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .access_valid(reg_ext_valid[REG_EXT_SERVO]),
+      .access_write(reg_ext_write),
+      .access_word (reg_ext_word),
+      .access_wdata(reg_ext_wdata),
+      .done        (reg_ext_done[REG_EXT_SERVO]),
+      .rdata       (reg_ext_rdata[REG_EXT_SERVO]),
+      .error       (reg_ext_error[REG_EXT_SERVO]),
+      .settings    (servo_settings),
+      .status      (servo_status)
+  );
+
+  bdc_servo #(
+      .sample_t  (bdc_servo_sample_t),
+      .settings_t(bdc_servo_ctrl_t),
+      .status_t  (bdc_servo_status_t),
+      .ctrl_t    (bdc_time_ctrl_t)
+  ) u_servo (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .settings    (servo_settings),
+      .sample_valid(servo_sample_valid),
+      .sample      (servo_sample),
+      .cycle_end   (servo_cycle_end),
+      .hold        (servo_hold),
+      .epoch       (epoch),
+      .time_ctrl   (servo_time_ctrl),
+      .status      (servo_status)
+  );
+
+  // A software load or step wins over a servo step on the same tick, and the
+  // servo's rate replaces the register's while the servo is enabled.
+  always_comb begin
+    time_ctrl = regs_time_ctrl;
+    if (servo_settings.enable) begin
+      time_ctrl.rate_valid = servo_time_ctrl.rate_valid;
+      time_ctrl.rate = servo_time_ctrl.rate;
+    end
+    if (servo_time_ctrl.step && !regs_time_ctrl.step && !regs_time_ctrl.load) begin
+      time_ctrl.step = 1'b1;
+      time_ctrl.step_ns = servo_time_ctrl.step_ns;
+    end
+  end
+
+  assign unit_cause[IRQ_SERVO_STEP] = servo_status.step_event;
+  assign unit_cause[IRQ_SERVO_HOLD] = servo_status.hold_event;
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_regs_dc
+    bdc_regs_dc #(
+        .settings_t(bdc_dc_ctrl_t),
+        .status_t  (bdc_dc_status_t)
+    ) u_regs_dc (
+        .clk            (clk),
+        .rst_n          (core_rst_n),
+        .engine_valid   (reg_ext_valid[REG_EXT_DC+r]),
+        .window_valid   (reg_ext_valid[REG_EXT_DC_NODE+r]),
+        .access_word    (reg_ext_word),
+        .access_write   (reg_ext_write),
+        .access_wdata   (reg_ext_wdata),
+        .engine_done    (reg_ext_done[REG_EXT_DC+r]),
+        .engine_rdata   (reg_ext_rdata[REG_EXT_DC+r]),
+        .engine_error   (reg_ext_error[REG_EXT_DC+r]),
+        .window_done    (reg_ext_done[REG_EXT_DC_NODE+r]),
+        .window_rdata   (reg_ext_rdata[REG_EXT_DC_NODE+r]),
+        .window_error   (reg_ext_error[REG_EXT_DC_NODE+r]),
+        .running        (ring_status[r].running),
+        .node_count     (ring_ctrl[r].node_count),
+        .settings       (dc_ctrl[r]),
+        .status         (dc_status[r]),
+        .entry_valid    (dc_entry_valid[r]),
+        .entry_index    (dc_entry_index[r]),
+        .entry_rsp_valid(dc_entry_rsp_valid[r]),
+        .entry_data     (dc_entry_data[r])
+    );
+
+    assign unit_cause[IRQ_RING_DC+r] = dc_status[r].done_event;
+  end
 
   // sync outputs and latch inputs
   bdc_sync_io_ctrl_t   sync_ctrl;
