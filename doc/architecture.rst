@@ -393,7 +393,7 @@ Every frame that enters a ring takes a tag from a free list, whether cyclic,
 acyclic or from the DC engine. Sixteen tags are kept for non-cyclic frames.
 The two copies of a dual launch share one tag, and a forwarded frame keeps its
 own. The generation increments each time a tag is reused. If no tag is free, a
-cyclic frame is not launched and is recorded as lost. The tracker keeps per
+cyclic frame is not launched and gets ``NOT_LAUNCHED``. The tracker keeps per
 tag the kind and slot, the cycle number, the table bank, the launch time, the
 step epoch, the mode of its build request, the copies expected, arrived and
 returned, and whether the frame was forwarded.

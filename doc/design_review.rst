@@ -420,7 +420,9 @@ the row says so.
        copy is taken within 500 µs of its launch, which the 64 KiB buffers
        hold. "Architecture", Arrival and Deadlines, and "Interface", Ring
        settings and Meeting points.
-     - not yet covered, the arrival reports are not built and are a known issue
+     - built, no top-level test of the failing case yet; ``rx_buffer``
+       checks every arrival report, and the formal run of exactly-once
+       (``make formal``) takes the reports as free inputs
    * - V9
      - A break while the ring runs in reversed mode catches frames launched on S
        alone, which return partial on S. Forwarding is defined only for frames

@@ -60,12 +60,13 @@ Tag exactly-once
 The harness ``bdc_tag_tracker_formal`` instantiates ``bdc_tag_tracker`` with
 8 tags, 2 of them reserved, and otherwise the default configuration. At this
 size every record array and queue is built from flops. All inputs are free:
-the time, the timeouts, the mode, allocation requests, launch reports from the
-three sources, lookups, the contents of updates, the retirement ready and the
-closed events. The only constraints are one reset at the start and that an
-update comes only while a lookup is outstanding and carries the tag and
-generation of the oldest one, as the return processor keeps them. The
-harness keeps a shadow bit and generation per tag, set by a granted
+the time, the timeouts, the mode and ``detect``, allocation requests, launch
+reports from the three sources, the arrival reports of both buffers, the
+gate's releases and starts, lookups, the contents of updates (``unarrive``
+included), the retirement ready and the closed events. The only constraints
+are one reset at the start and that an update comes only while a lookup is
+outstanding and carries the tag and generation of the oldest one, as the
+return processor keeps them. The harness keeps a shadow bit and generation per tag, set by a granted
 allocation and cleared when the retirement is taken.
 
 .. list-table::
@@ -89,6 +90,11 @@ allocation and cleared when the retirement is taken.
      - Once the clear has ended, the free tags and the tags with a shadow bit
        add up to the configured count, and ``tags_live`` equals the latter,
        so no tag is lost or duplicated.
+   * - refused once
+     - A retirement with ``no_tag`` names tag zero, no copy and a cyclic
+       frame, and follows a cyclic request answered with ``ok`` clear that has
+       not had its retirement yet, so each refused frame retires once and frees
+       no tag.
 
 The proof is bounded: a depth of 24 cycles, of which the reset and the clear
 take the first 10, so it covers 14 cycles of traffic. The tracker's own concurrent assertions (a shadow bit per
@@ -102,7 +108,9 @@ checks through its bound on overdue retirements.
 Results
 -------
 
-Measured with ``make formal`` on two cores, both proofs running at once.
+Measured with ``make formal`` on two cores, both proofs running at once. The
+tracker's proof was run again by itself, on a machine shared with other jobs,
+after its arrival, release and start ports were added.
 
 .. list-table::
    :header-rows: 1
@@ -119,9 +127,10 @@ Measured with ``make formal`` on two cores, both proofs running at once.
    * - ``bdc_tag_tracker``
      - smtbmc with Bitwuzla
      - no failure to depth 24
-     - 239 s
+     - 659 s
 
 A planted fault was applied to a copy of each unit to check that the proofs
 can fail: the guard band left out of the gate's room, and the deadline check
 allowed to read a tag that the return processor holds. Both proofs failed on
 the copy. These are deliberate test faults and are not part of the design.
+The planted fault was not applied again to the extended tracker.

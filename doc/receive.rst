@@ -51,6 +51,16 @@ The reader pops a head only after it has issued the last read of that frame.
 A pop of the main queue frees the frame's space in the next cycle. A pop of
 the forwarded queue frees nothing until the main queue passes the frame.
 
+Arrival reports
+~~~~~~~~~~~~~~~
+
+When a frame is released to its queue and its tag word names the buffer's
+ring, the buffer pulses ``arrival_valid`` with ``bdc_arrival_t`` (the tag
+word, the cycle number of bytes 20-21 and the hop count of bytes 16-17) to
+the tag tracker. A frame shorter than 24 bytes is not reported. Forwarded
+returns are reported like any other frame. Releases are at least two cycles
+apart, so the pulses are too.
+
 Drops
 ~~~~~
 
@@ -100,6 +110,8 @@ Port                           Dir    Use
 ``read_data_valid``,           out    read data, one cycle after the transfer
 ``read_data``
 ``full_valid/ready/tag``       out    tags of copies dropped on a full buffer
+``arrival_valid``, ``arrival``  out    frame of the ring released, pulse,
+                                      ``bdc_arrival_t``
 ``event_valid``,               out    truncated returns, pulse, ``bdc_event_t``
 ``event_record``
 ``error_valid``,               out    error records, pulse, ``bdc_error_t``
@@ -146,9 +158,11 @@ Return processor
 The return processor takes one copy at a time through four stages: header,
 lookup, check and update. The header stage reads the first six words of a
 queue head. The lookup stage asks the tracker for the copy's tag record. The
-check stage streams the copy's datagrams into the input image, 32 bits a
-cycle, and the update stage reports the copy to the tracker. While one copy
-is checked, the header of the next is read.
+check stage reads a cyclic copy twice, 32 bits a cycle. The first pass checks
+its datagram headers and area length against the descriptors and writes
+nothing. The second pass, which follows only a clean first pass, streams the
+datagrams into the input image. The update stage reports the copy to the
+tracker. While one copy is checked, the header of the next is read.
 
 Queues
 ~~~~~~
@@ -161,6 +175,16 @@ passed over until the fill cycle reaches it. The comparison is made on the
 low 16 bits, and a copy up to 2^15 cycles ahead counts as later. Every other
 copy goes on to the lookup. A copy with the other ring's number is dropped at
 the header stage with ``ERR_UNKNOWN_TAG``.
+
+A home copy, one at the head of a main queue that came back on the port it
+was launched from (copy bit equal to the arrival port) with F clear and a hop
+count below N, is looked up whatever its cycle. When its record expects that
+copy alone and ``forward_open`` is set for the other port, the copy is caught:
+it is passed whole on the ``catch`` port and handed to forwarding by an update
+with ``forwarded`` set, and it writes nothing. A home copy that is not caught
+and whose cycle is later than the fill cycle is put back: its update changes
+nothing, and its queue is held as above. Any other home copy is checked like
+every copy.
 
 Checks
 ~~~~~~
@@ -186,23 +210,46 @@ Checks
      - dropped, counted
    * - length other than max(60, 22 + area length)
      - ``ERR_LENGTH``
-     - accepted with ``LENGTH_ERROR``, nothing written
+     - dropped, nothing written, frame flagged ``LENGTH_ERROR``
    * - datagram header other than the descriptor's
      - ``ERR_STRUCTURE``
-     - accepted with ``LENGTH_ERROR``, the datagrams before it written
+     - dropped, nothing written, frame flagged ``LENGTH_ERROR``
    * - area length other than the descriptors' sum
      - ``ERR_LENGTH``
-     - accepted with ``LENGTH_ERROR``, every datagram written
+     - dropped, nothing written, frame flagged ``LENGTH_ERROR``
+   * - a position datagram counted by both copies
+     - ``ERR_STRUCTURE``
+     - accepted and merged, ``LENGTH_ERROR``
+
+The system frame (slot 0) starts with the block area that the builder puts
+ahead of slot 0's descriptors. The builder reports its layout per cycle
+(``block_record``), and ``bdc_dc_engine_check`` inside the return processor
+keeps the last 32. When the slot of a system copy is read, the checker gives
+the block area's length for the copy's cycle, the first pass checks the
+descriptors from byte 22 plus that length, and the checker walks the block
+area in the same pass. A block area other than the one sent drops the copy
+with ``ERR_STRUCTURE``. A copy of a cycle that the checker does not know is
+checked as one without a block area. The second pass of an accepted system
+copy with a block area passes that area on ``sys_return`` (frame word 5 to the
+word with its last byte, no ready) with the copy's ``bdc_dc_return_t``, for
+the DC engine and the redundancy manager.
 
 A datagram header matches when its command, address, output length and
 input length are those of its descriptor, its more-follows flag is set on
-every datagram but the last, and its reserved bits are zero. The cycle
+every datagram but the last, and its reserved bits are zero. A dropped copy is
+not counted in ``copy_dropped``, takes no copy bit and clears its arrival mark
+in the tracker (``unarrive``). Its frame keeps the data of its other copy, if
+one is accepted, and otherwise retires lost at its deadline. The cycle
 number is compared because the generation alone lets a stale copy through
 (see "Tag protocol", section Decisions).
 
 A copy of a DC engine or acyclic frame is passed whole, one
 ``bdc_word_t`` a cycle with ``sof``, ``eof`` and ``bytes``, to the
-``dc`` or ``acyclic`` port with its tag. Nothing sends such frames yet.
+``dc`` or ``acyclic`` port with its tag and a ``bdc_dc_return_t`` (arrival
+port, hop count, SFD count, epoch and cycle of the record, F), which hold for
+the whole frame. A caught copy leaves the same way on the ``catch`` port with
+``bdc_catch_t``. Its ``time_dgs`` is set for a cyclic slot 0 frame whose byte
+22 holds ``REF_TIME`` or ``NOP``.
 
 Writes
 ~~~~~~
@@ -219,7 +266,9 @@ descriptor. An OR with a zero input part is the same as skipping the
 datagram, because inputs are sent as zero.
 
 A frame's status word and the zero bytes of a lost frame are written when
-the tracker retires its tag. A retirement of a later cycle than the fill
+the tracker retires its tag. Only cyclic retirements are taken here. An
+acyclic one is passed on ``acyclic_retire`` with a valid/ready pair, and a DC
+engine one on ``dc_retire`` as a pulse. A retirement of a later cycle than the fill
 cycle is kept in a table of 32 cycles by 64 slots and carried out when its
 cycle becomes the fill cycle.
 
@@ -241,18 +290,21 @@ writes them into the status word at retirement.
    * - ``LOST``
      - the tag retired at its deadline with a copy expected
    * - ``NOT_LAUNCHED``
-     - the tag retired with no copy expected
+     - the tag retired with no copy expected, or the frame was refused a tag
+       or a deadline entry
    * - ``MERGED``
      - a second partial copy was merged into the first
    * - ``LENGTH_ERROR``
-     - a length, structure or position fault on an accepted copy, or a copy
-       of the frame dropped on a full buffer
+     - a copy dropped for its length or structure, a position datagram
+       counted by both copies, or a copy dropped on a full buffer
    * - ``WKC_SHORT``
      - the copy that completed the frame left a datagram's WKC below
        ``EXPECTED_WKC``
    * - ``HOP``
      - the first copy's hop count, the sum for a merged frame, the complete
        copy's for a frame completed after a partial copy
+   * - ``OVERTAKEN``
+     - the frame was handed to forwarding (the record's ``forwarded``)
 
 Contract with the tag tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -279,7 +331,9 @@ and retire structs. Every port is valid/ready except the lookup response.
      - out
      - exactly one update per lookup, in lookup order; ``returned`` holds
        the copy's bit when the copy was accepted and is zero when it was
-       dropped; ``complete`` is set for a copy with hop count N
+       dropped; ``complete`` is set for a copy with hop count N;
+       ``forwarded`` for a caught copy; ``unarrive`` holds the copy's bit for
+       a caught copy and one dropped for its length or structure
    * - ``retire_valid/ready/retire``
      - in
      - every retirement of a cyclic frame, in the order they happen; ``lost``
@@ -290,7 +344,8 @@ and retire structs. Every port is valid/ready except the lookup response.
      - number of the oldest cycle that has not completed
    * - ``drained``
      - out
-     - nothing of the fill cycle is left in the return processor
+     - nothing of the fill cycle is left in the return processor; from a
+       flop, and low in the cycle after each high cycle
 
 The lookup reads the record as it stands after every update accepted in
 an earlier cycle (the tracker answers exactly one cycle later). The tracker retires a tag when it accepts an update that
@@ -305,18 +360,27 @@ Record pipeline, and no bypass is used.
 
 A cycle completes only when the tracker has retired all its frames, the
 return processor has taken every retirement of it and ``drained`` is high.
+``drained`` is computed from the state of the cycle before and drops for one
+cycle after each high cycle, so that a swap taken on a high cycle has moved
+``fill_cycle`` before ``drained`` can rise again. This keeps ``fill_cycle``
+off every output path.
 A retirement may come up to 31 cycles ahead of the fill cycle, which covers
 the 32 cycles that the tracker counts.
 
 Events and records
 ~~~~~~~~~~~~~~~~~~
 
-An accepted copy raises up to three redundancy events, which leave one a
-cycle on ``event_valid`` in this order: ``EVENT_WRONG_PORT`` when it
+An accepted or caught copy raises up to three redundancy events, which leave
+one a cycle on ``event_valid`` in this order: ``EVENT_WRONG_PORT`` when it
 returned on the port it was launched from (a forwarded copy never does),
 ``EVENT_SHORT_HOP`` when its hop count is below N, and ``EVENT_WKC_SHORT``
 when it completed a frame from partial copies with a WKC below
-``EXPECTED_WKC``. The update of the next copy waits until they have left.
+``EXPECTED_WKC``. ``port`` is the arrival port. The update of the next copy
+waits until they have left. Every accepted or caught copy is also reported on
+``seen_valid`` with ``bdc_copy_seen_t`` (copy bit, arrival port, hop count,
+F, the record's ``broken``, ``dual`` when the record expects both copies,
+and ``complete``), from which the redundancy manager takes the break position
+and finds a closed ring.
 
 The two ports' full-buffer tags are taken in turns, one port a cycle.
 ``error_valid`` has three sources: the update stage (checks of a copy), the
@@ -333,18 +397,26 @@ Port                             Dir    Use
 ===============================  =====  ===========================================
 ``ring``, ``node_count``         in     ring index and N
 ``fill_cycle``                   in     oldest incomplete cycle, from the tracker
+``forward_open``                 in     ports that can take a caught frame
 ``main_*``, ``forward_*``        both   queue heads and pops of both buffers, P
                                         then S
 ``read_*``                       both   word reads of both buffers
 ``full_*``                       both   tags dropped on a full buffer
 ``lookup_*``, ``update_*``,      both   tag tracker, see the contract above
 ``retire_*``
+``acyclic_retire_*``             out    retirements of acyclic frames, valid/ready
+``dc_retire_*``                  out    retirements of DC engine frames, pulse
 ``table_read_*``                 out    slot and descriptor reads, valid/ready
 ``table_data_*``                 in     read data one cycle after the transfer
 ``image_req_*``                  out    input back bank lines, valid/ready
 ``image_rsp_*``                  in     line reads, in order, no ready
 ``status_*``                     out    status word of a slot, valid/ready
-``dc_*``, ``acyclic_*``          out    whole frames with their tag
+``dc_*``, ``acyclic_*``          out    whole frames with their tag and
+                                        ``bdc_dc_return_t``
+``catch_*``                      out    caught copies, whole, ``bdc_catch_t``
+``block_record_*``               in     block layout of each system frame
+``sys_return_*``                 out    block area of accepted system copies
+``seen_valid``, ``seen``         out    copies accepted or caught, pulse
 ``event_*``                      out    redundancy events, pulse
 ``error_valid``,                 out    three records, pulse
 ``error_record``
@@ -354,7 +426,7 @@ Port                             Dir    Use
 ===============================  =====  ===========================================
 
 Every memory sits behind the RAM wrapper: the per-tag flags (1,024 x 14),
-the first-copy WKCs (1,024 x 16) and the pending retirements (2,048 x 3).
+the first-copy WKCs (1,024 x 16) and the pending retirements (2,048 x 4).
 
 Verification
 ~~~~~~~~~~~~
@@ -374,25 +446,31 @@ returns, and one DC engine frame checked word by word on its port. Phases
 hold a later cycle at the head of S while P completes the
 fill cycle, serve the forwarded queue past a held main head, fill the buffer
 of S until copies are dropped, and reset with copies in flight and a
-retirement offered from the release. The tracker model reports a lookup of
-a tag that is held, a lookup of a later cycle, and an update out of order.
-Every ready has random backpressure except ``acyclic_ready``, and a cycle
-watchdog ends a hung run.
+retirement offered from the release. A copy with a wrong length or bad
+structure must write nothing, and its frame retires lost with
+``LENGTH_ERROR``. The tracker model reports a lookup of a tag that is held, a
+lookup of a later cycle other than of a home copy, and an update out of
+order. The image is compared at each completion, which the testbench takes
+only in a cycle with ``drained`` high. Every ready has random backpressure
+except ``acyclic_ready``, and a cycle watchdog ends a hung run.
+
+``bdc_rx_buffer_tb`` also checks that every stored frame of the buffer's
+ring is reported once, in order, with its tag word, cycle number and hop
+count.
 
 Known limits
 ~~~~~~~~~~~~
 
-- A partial P copy of a frame launched on P alone is written and retires the
-  frame, because forwarding is not built. "Tag protocol", section Returns,
-  has it forwarded out of S instead.
-- The system frame's own datagrams are not checked, because the builder does
-  not add them yet.
+- A cyclic copy is read from its buffer twice, which doubles the read time
+  of the return processor. At 32 bits a cycle the two passes of a 1,514-byte
+  frame take about 760 cycles (1.6 µs), against 12 µs on the wire.
+- The unit testbench opens no port for caught frames, so catching, the
+  hand-off and the put-back of a home copy run only at the top level.
+- The unit testbench gives no block layout, so the block check and
+  ``sys_return`` run only at the top level and in the checker's own test
+  (``make test TEST=dc_check``).
 - A full-buffer report flags the tag without its generation, so a report
   that arrives after the tag has retired flags the tag's next frame.
 - Two slots whose descriptor ranges overlap share the first-copy WKCs.
 - No test sends an acyclic frame.
-- ``drained`` follows the fill cycle input through one gate, which misses the
-  core clock by 61 ps when the unit is synthesized alone with its ports
-  constrained as block ports (the receive buffer, the tracker and the ring
-  drive it from registers).
 

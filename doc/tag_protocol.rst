@@ -38,6 +38,13 @@ current deadline entry.
      - partial P copy of a frame launched on P alone
      - still live, marked forwarded, new deadline queued
    * - live
+     - its current deadline entry reaches the head and is due, with every
+       copy it awaits stored in a receive buffer (or one with hop count N)
+     - still live, held, no deadline left
+   * - live, held
+     - an update drops a copy that held it (length or structure)
+     - retired lost
+   * - live
      - its current deadline entry reaches the head and is due
      - retired lost
    * - retired
@@ -45,6 +52,9 @@ current deadline entry.
      - free, at the tail of the free list
 
 A tag retires exactly once per allocation and is never allocated while live.
+A cyclic frame refused a tag or a deadline entry has no tag. It passes the
+retirement queue once, marked ``no_tag``, so that its cycle counts it and its
+status word is written, and it frees nothing.
 A cycle is closed when the pacer has passed its last slot and complete when it
 is closed, every frame launched in it has retired, and no receive queue head
 holds a copy of it. Cycles complete in order. On completion the input image
@@ -259,7 +269,11 @@ or is allocated while live, and that every tag is live or free exactly once.
 
 Left out of the models:
 
-- acyclic and DC engine frames and the reserved tags;
+- acyclic and DC engine frames, their release at the gate and the reserved
+  tags;
+- arrival marks and the held state of a frame whose copies are stored (the
+  message model's first deadline mode lets a deadline pass only when no copy
+  is in a queue, which is the effect of the marks), and frames refused a tag;
 - more than one break, a break during healing, FCS errors, truncation other
   than the loss of the copies in a broken segment, and full receive buffers;
 - WKC values, datagram structure and the merge of partial copies by WKC (the

@@ -18,7 +18,8 @@ Records and free list
 
 The records sit in one ``bdc_ram_1r1w`` of ``Cfg.tags`` words. A word holds
 ``bdc_tag_rec_t`` with the tag's live bit, its generation, whether the frame
-was extended, and the serial number of its current deadline entry.
+was extended, whether a due deadline was dropped because its copies had
+arrived (held), and the serial number of its current deadline entry.
 
 The free list is a ``bdc_fifo`` of tag and generation. After reset the unit
 writes every record as free and pushes tags 0 to ``Cfg.tags`` - 1 in order
@@ -31,7 +32,13 @@ retirements.
 
 A cyclic request is granted only while more than ``Cfg.reserved_tags`` tags
 are free, and any other kind while one is. A request that is not granted is
-answered with ``ok`` clear and changes nothing.
+answered with ``ok`` clear. A cyclic request refused for want of a tag or of
+room in its deadline FIFO also pushes a retirement with ``no_tag`` set, tag
+and generation zero, no copy expected and the request's kind, slot, cycle and
+bank, so that the return processor writes its ``NOT_LAUNCHED`` status word.
+The refusal waits for a cycle in which the retirement queue has room and no
+other retirement is pushed. Such a retirement frees no tag, and the frame
+counts in its cycle from the response until the retirement is taken.
 
 Record pipeline
 ---------------
@@ -52,7 +59,15 @@ report, then an allocation, and a write that loses waits.
      - Effect
    * - allocation
      - writes the record, live, with the request's fields, the generation from
-       the free list and nothing returned, and queues the launch deadline
+       the free list and nothing returned, and queues the launch deadline of a
+       cyclic frame
+   * - release
+     - gives a non-cyclic frame its launch time (the time of the release) and
+       queues its launch deadline in the normal or broken FIFO by the ring's
+       mode
+   * - start
+     - queues the forwarding deadline of a frame handed to forwarding; a
+       frame not marked forwarded is left as it is
    * - launch report
      - a copy reported with ``launched`` clear is no longer expected. A frame
        with no copy left expected retires as not launched, and one whose
@@ -65,10 +80,11 @@ report, then an allocation, and a write that loses waits.
      - sets the returned copies, and retires the tag complete when
        ``complete`` is set or every expected copy has returned. With
        ``forwarded`` set the frame is marked forwarded and gets its hand-off
-       deadline.
+       deadline. The copies in ``unarrive`` lose their arrival mark, and a held
+       frame whose update clears a mark and completes nothing retires lost.
    * - deadline check
      - discards a head that is not the tag's current entry, leaves a head that
-       is not due, and moves or retires the frame of a due head
+       is not due, and holds, moves or retires the frame of a due head
    * - retirement
      - clears the live bit and pushes ``bdc_tag_retire_t`` into a queue of four
        towards the ``retire`` port
@@ -88,20 +104,21 @@ adder that forms the deadline in 32-bit halves.
      - Deadline
      - Entries
    * - normal
-     - allocation, ``broken`` clear
+     - allocation of a cyclic frame or release of another, ``broken`` clear
      - launch time + ``timeout_normal_ns``
      - ``Cfg.tags``
    * - broken
-     - allocation, ``broken`` set
+     - the same with ``broken`` set
      - launch time + ``timeout_broken_ns``
      - ``Cfg.tags``
    * - extension
-     - due normal head while the ring is broken
+     - due normal head with a copy missing, while the ring is broken or
+       ``detect`` is set
      - launch time + ``timeout_broken_ns``
      - ``Cfg.tags``
    * - forwarding
-     - update with ``forwarded`` set
-     - time of the update + ``timeout_broken_ns``
+     - update with ``forwarded`` set (hand-off), then ``start``
+     - time of the update or start + ``timeout_broken_ns``
      - 2 x ``Cfg.tags``
 
 An entry holds the tag, its generation and a 16-bit serial number, which the
@@ -110,15 +127,42 @@ the time in 32-bit halves, so its due flag settles two cycles after the head
 changes. The check reads a head's record when the head is new, when its
 record has been written since the last check, or when it is due. A head whose
 tag is not live, or whose generation or serial differs from the record's, is
-discarded. A due head of the normal queue whose frame has not been extended
-moves the frame to the extension queue when ``broken`` is set. Any other due
-head retires its tag lost.
+discarded. A due head whose frame has every copy that it still awaits marked
+arrived, or one arrived with hop count N, is dropped and the frame is marked
+held (see Arrivals). A due head of the normal queue whose frame has not been
+extended and still misses a copy pulses ``missing_valid`` with the first such
+copy, and moves the frame to the extension queue when ``broken`` or ``detect``
+is set. Any other due head retires its tag lost.
 
 An entry that does not fit its queue is not set. A cyclic request whose launch
-entry does not fit is answered with ``ok`` clear and ``deadlines_full`` pulses.
-A non-cyclic request waits until its entry fits. A frame whose extension or
-hand-off entry does not fit retires lost at once and ``deadlines_full``
-pulses.
+entry does not fit is answered with ``ok`` clear, retires as not launched and
+``deadlines_full`` pulses. A release waits at its port until its entry fits.
+A frame whose extension, hand-off or start entry does not fit retires lost at
+once and ``deadlines_full`` pulses.
+
+Arrivals
+--------
+
+Each receive buffer reports a frame of the ring when it releases it to its
+queue (``arrival``: tag word, low 16 bits of the cycle number, hop count). The
+report is queued, eight deep per port, and written without a read of the
+record into one ``bdc_ram_1r1w`` per copy bit, as a mark of the generation,
+the cycle number and whether the hop count equals N. The clear after reset
+writes every mark invalid. An update clears the marks of its ``unarrive``
+copies, which the return processor sets for a copy dropped for its length or
+structure and for a copy handed to forwarding.
+
+The deadline check reads the two marks beside the record. A mark counts when it
+is valid, its generation is the record's, its cycle number is the record's for
+a cyclic frame, and its copy is expected and not yet returned. The check does
+not start while an arrival report is at an input or in a queue, so a copy
+released before its deadline is marked before its head is read. Because the
+due flag of a head settles two cycles after the time passes it, a copy
+released in the cycle before its deadline is still counted.
+
+A held frame has no deadline left. It retires when the return processor
+updates its last copy, or lost when an update drops one of the copies that held
+it.
 
 Cycles and banks
 ----------------
@@ -143,7 +187,8 @@ Contract with the return processor
 
 - Every accepted lookup is followed by exactly one update, in lookup order,
   whether it was answered valid or not. An update with ``returned``,
-  ``complete`` and ``forwarded`` clear releases the tag and changes nothing.
+  ``complete``, ``forwarded`` and ``unarrive`` clear releases the tag and
+  changes nothing.
 - At most two lookups are outstanding. ``lookup_ready`` is low for a tag that
   the return processor, a launch report or the deadline check owns.
 - ``lookup_rsp`` follows the transfer by exactly one cycle. ``live`` is set
@@ -204,7 +249,10 @@ Ports
      - system time
    * - ``broken``
      - in
-     - ring in broken mode, for the extension
+     - ring in broken mode, for the extension and the queue of a release
+   * - ``detect``
+     - in
+     - ``RED_CTRL.DETECT``, for the extension of a missing return
    * - ``ready``
      - out
      - the clear after reset has ended
@@ -232,7 +280,22 @@ Ports
      - out
      - ``bdc_tag_retire_t``, from one cycle after the write. ``lost`` marks a
        frame whose deadline passed, and a clear ``lost`` with no copy expected
-       a frame that was not launched.
+       a frame that was not launched. ``no_tag`` marks a refused cyclic
+       request.
+   * - ``arrival_valid``, ``arrival``
+     - in
+     - ``bdc_arrival_t`` of each receive buffer, P then S, pulse
+   * - ``start_valid/ready``, ``start``
+     - in
+     - ``bdc_tag_release_t`` of a forwarded frame that has started on the
+       other port
+   * - ``release_valid/ready``, ``release_frame``
+     - in
+     - ``bdc_tag_release_t`` of a non-cyclic frame released at the gate
+   * - ``missing_valid``, ``missing``
+     - out
+     - ``bdc_event_t`` with ``EVENT_MISSING``, pulse, two cycles after the
+       check of a due normal head with a copy missing
    * - ``cycle_closed_valid``, ``cycle_closed``
      - in
      - ``bdc_cycle_event_t`` from the scheduler, no ready
@@ -262,7 +325,9 @@ and the cycles. The model predicts every grant (tag and generation from its
 own free list), every lookup answer and record, and the outcomes that each
 retirement may have. A lost retirement is allowed only once the model's own
 queue head for the tag is due, and every allowed retirement must come within
-20 µs. Cycle completions are checked for order, for the closing condition and
+20 µs. The testbench's gate releases each non-cyclic frame a few cycles after
+its grant, and every refused cyclic request must retire exactly once as not
+launched, with its slot, cycle and bank. Cycle completions are checked for order, for the closing condition and
 for a lag of at most 16 cycles. The phases cover random traffic in normal and
 broken mode with complete, partial, late and forwarded copies and stale
 generations, the deadline extension, deadlines out of order after a timeout
@@ -277,10 +342,12 @@ The formal proof is described in "Formal proofs".
 Known limits
 ------------
 
-- Arrival reports from the receive buffers are not taken. A copy therefore
-  counts only when the return processor updates it, so a stored copy that
-  waits for its cycle past its deadline is declared lost.
-- The extension when ``DETECT`` is set and the due head is itself the missing
-  return is not made, and the forwarding deadline at the start of a forwarded
-  frame is not set, because neither has a port yet.
+- An arrival report that finds its queue full is lost, and its copy then
+  counts only at its update. An assertion flags it. Eight reports per port
+  cover far more than a port can deliver while the deadline check waits.
+- A non-cyclic frame has no deadline until its release, so a tag granted to a
+  frame that is never released and never reported stays live.
 - ``deadlines_full`` carries no tag, and the error record is left to the ring.
+- The testbench drives no arrival report, start or ``detect``, so the arrival
+  marks, the held state and the start deadline are exercised only by the
+  formal run with free inputs and by the top-level tests.

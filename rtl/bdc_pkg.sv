@@ -474,13 +474,22 @@ package bdc_pkg;
     bdc_tag_rec_t rec;
   } bdc_tag_lookup_rsp_t;
 
+  // unarrive clears the arrival mark of a copy dropped for its checks or handed off
   typedef struct packed {
     logic [TAG_W-1:0]  tag;
     logic [GEN_W-1:0]  gen;
     logic [COPIES-1:0] returned;
     logic              complete;
     logic              forwarded;
+    logic [COPIES-1:0] unarrive;
   } bdc_tag_update_t;
+
+  // a copy stored whole with a good FCS, from a receive buffer to the tracker
+  typedef struct packed {
+    bdc_wire_tag_t           tag;
+    logic [WIRE_CYCLE_W-1:0] cycle;
+    logic [HOP_W-1:0]        hop;
+  } bdc_arrival_t;
 
   // no_tag: a cyclic frame refused a tag, retired as not launched; tag and gen are zero
   typedef struct packed {
@@ -523,7 +532,8 @@ package bdc_pkg;
 
   // per-frame status word
   typedef struct packed {
-    logic [15:0]       reserved;
+    logic [14:0]       reserved;
+    logic              overtaken;
     logic [NODE_W-1:0] hop;
     logic              wkc_short;
     logic              length_error;

@@ -37,6 +37,7 @@ rtl/ring/bdc_image_mem.sv
 rtl/ring/bdc_tag_deadline_queue.sv
 rtl/ring/bdc_tag_cycles.sv
 rtl/ring/bdc_tag_tracker.sv
+rtl/ring/bdc_dc_engine_check.sv
 rtl/ring/bdc_return_stream.sv
 rtl/ring/bdc_return_image.sv
 rtl/ring/bdc_return_retire.sv
@@ -51,7 +52,6 @@ rtl/ring/bdc_dc_engine_table.sv
 rtl/ring/bdc_dc_engine_parse.sv
 rtl/ring/bdc_dc_engine_frame.sv
 rtl/ring/bdc_dc_engine_alloc.sv
-rtl/ring/bdc_dc_engine_check.sv
 rtl/ring/bdc_dc_engine.sv
 rtl/ring/bdc_ring.sv
 rtl/host/bdc_regs_global.sv
@@ -64,6 +64,13 @@ rtl/host/bdc_regs_red.sv
 rtl/host/bdc_regs_servo.sv
 rtl/host/bdc_regs_dc.sv
 rtl/host/bdc_regs.sv
+rtl/host/bdc_regs_dma.sv
+rtl/host/bdc_dma_read.sv
+rtl/host/bdc_dma_write.sv
+rtl/host/bdc_dma_slots.sv
+rtl/host/bdc_dma_return.sv
+rtl/host/bdc_dma_stamp.sv
+rtl/host/bdc_dma.sv
 rtl/host/bdc_image_port_burst.sv
 rtl/host/bdc_image_port_read.sv
 rtl/host/bdc_image_port_write.sv

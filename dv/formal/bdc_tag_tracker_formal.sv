@@ -4,6 +4,13 @@ module bdc_tag_tracker_formal (
     input bdc_pkg::bdc_ring_ctrl_t                          ctrl,
     input logic                         [bdc_pkg::NS_W-1:0] now_ns,
     input logic                                             broken,
+    input logic                                             detect,
+    input logic                                             arrival_valid     [2],
+    input bdc_pkg::bdc_arrival_t                            arrival           [2],
+    input logic                                             start_valid,
+    input bdc_pkg::bdc_tag_release_t                          start,
+    input logic                                             release_valid,
+    input bdc_pkg::bdc_tag_release_t                          release_frame,
     input logic                                             alloc_valid,
     input bdc_pkg::bdc_tag_alloc_req_t                      alloc,
     input logic                                             report_valid      [3],
@@ -50,6 +57,11 @@ module bdc_tag_tracker_formal (
   logic                [CountWidth-1:0] tags_live;
   logic                [CountWidth-1:0] bank_outstanding     [2];
   logic                                 idle;
+  logic                                 deadlines_full;
+  logic                                 start_ready;
+  logic                                 release_ready;
+  logic                                 missing_valid;
+  bdc_event_t                           missing;
 
   bdc_tag_tracker #(
       .Cfg(Cfg)
@@ -59,6 +71,7 @@ module bdc_tag_tracker_formal (
       .ctrl                (ctrl),
       .now_ns              (now_ns),
       .broken              (broken),
+      .detect              (detect),
       .ready               (ready),
       .alloc_valid         (alloc_valid),
       .alloc_ready         (alloc_ready),
@@ -79,6 +92,16 @@ module bdc_tag_tracker_formal (
       .retire_valid        (retire_valid),
       .retire_ready        (retire_ready),
       .retire              (retire),
+      .arrival_valid       (arrival_valid),
+      .arrival             (arrival),
+      .start_valid         (start_valid),
+      .start_ready         (start_ready),
+      .start               (start),
+      .release_valid       (release_valid),
+      .release_ready       (release_ready),
+      .release_frame       (release_frame),
+      .missing_valid       (missing_valid),
+      .missing             (missing),
       .cycle_closed_valid  (cycle_closed_valid),
       .cycle_closed        (cycle_closed),
       .cycle_complete_valid(cycle_complete_valid),
@@ -159,12 +182,31 @@ module bdc_tag_tracker_formal (
       shadow_used <= '0;
       for (int t = 0; t < Tags; t++) shadow_gen[t] <= '0;
     end else begin
-      if (retire_fire) shadow_live[retire_index] <= 1'b0;
+      if (retire_fire && !retire.no_tag) shadow_live[retire_index] <= 1'b0;
       if (grant) begin
         shadow_live[alloc_index] <= 1'b1;
         shadow_used[alloc_index] <= 1'b1;
         shadow_gen[alloc_index]  <= alloc_rsp.gen;
       end
+    end
+  end
+
+  // each cyclic request refused a tag gives exactly one not-launched retirement
+  logic                  alloc_cyclic_q;
+  logic                  refusal;
+  logic                  unlaunched;
+  logic [CountWidth-1:0] refused_q;
+
+  assign refusal = alloc_rsp_valid && !alloc_rsp.ok && alloc_cyclic_q;
+  assign unlaunched = retire_fire && retire.no_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_cyclic_q <= 1'b0;
+      refused_q <= '0;
+    end else begin
+      if (alloc_valid && alloc_ready) alloc_cyclic_q <= alloc.kind == KIND_CYCLIC;
+      refused_q <= refused_q + CountWidth'(refusal) - CountWidth'(unlaunched);
     end
   end
 
@@ -175,11 +217,13 @@ module bdc_tag_tracker_formal (
   logic counted;
 
   assign granted_free = !grant || !shadow_live[alloc_index] ||
-      (retire_fire && retire_index == alloc_index);
+      (retire_fire && !retire.no_tag && retire_index == alloc_index);
   assign granted_generation = !grant ||
       alloc_rsp.gen == (shadow_used[alloc_index] ? shadow_gen[alloc_index] + 1'b1 : '0);
   assign granted_in_range = !grant || alloc_rsp.tag < TAG_W'(Tags);
-  assign retired_live = !retire_fire || (retire.tag < TAG_W'(Tags) &&
+  // a frame refused a tag retires once as not launched and names no tag
+  assign retired_live = !retire_fire || (retire.no_tag ? retire.tag == '0 &&
+      retire.rec.expected == '0 && retire.rec.kind == KIND_CYCLIC : retire.tag < TAG_W'(Tags) &&
       shadow_live[retire_index] && shadow_gen[retire_index] == retire.gen);
   assign counted = !ready || (tags_free + live_count == CountWidth'(Tags) &&
       tags_live == live_count);
@@ -191,6 +235,8 @@ module bdc_tag_tracker_formal (
       assert (granted_in_range);
       assert (retired_live);
       assert (counted);
+      assert (!unlaunched || refused_q != '0 || refusal);
+      assert (refused_q <= CountWidth'(4));
     end
   end
 

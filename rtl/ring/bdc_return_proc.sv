@@ -14,6 +14,10 @@ module bdc_return_proc #(
     parameter type word_t = bdc_pkg::bdc_word_t,
     parameter type event_t = bdc_pkg::bdc_event_t,
     parameter type error_t = bdc_pkg::bdc_error_t,
+    parameter type seen_t = bdc_pkg::bdc_copy_seen_t,
+    parameter type catch_t = bdc_pkg::bdc_catch_t,
+    parameter type return_info_t = bdc_pkg::bdc_dc_return_t,
+    parameter type block_record_t = bdc_pkg::bdc_block_record_t,
     localparam int unsigned RxWords = Cfg.rx_buffer_bytes / bdc_pkg::WORD_BYTES,
     localparam int unsigned RxAddressWidth = $clog2(RxWords),
     localparam int unsigned Errors = 3
@@ -23,6 +27,11 @@ module bdc_return_proc #(
     input  logic                               ring,
     input  logic        [ bdc_pkg::NODE_W-1:0] node_count,
     input  logic        [bdc_pkg::CYCLE_W-1:0] fill_cycle,
+    // ports that can take a caught frame, P then S
+    input  logic        [ bdc_pkg::COPIES-1:0] forward_open,
+    // layout of the block datagrams of each system frame, from the builder
+    input  logic                               block_record_valid,
+    input  block_record_t                      block_record,
     // receive buffers, P then S
     input  logic        [ bdc_pkg::COPIES-1:0] main_valid,
     input  rx_desc_t                           main_head       [bdc_pkg::COPIES],
@@ -50,6 +59,12 @@ module bdc_return_proc #(
     input  logic                               retire_valid,
     output logic                               retire_ready,
     input  retire_t                            retire,
+    // retirements of acyclic frames to the DMA, of DC engine frames as a pulse
+    output logic                               acyclic_retire_valid,
+    input  logic                               acyclic_retire_ready,
+    output retire_t                            acyclic_retire,
+    output logic                               dc_retire_valid,
+    output retire_t                            dc_retire,
     // table of the ring
     output logic                               table_read_valid,
     input  logic                               table_read_ready,
@@ -71,13 +86,26 @@ module bdc_return_proc #(
     input  logic                               dc_ready,
     output word_t                              dc_word,
     output logic        [  bdc_pkg::TAG_W-1:0] dc_tag,
+    output return_info_t                       dc_info,
     output logic                               acyclic_valid,
     input  logic                               acyclic_ready,
     output word_t                              acyclic_word,
     output logic        [  bdc_pkg::TAG_W-1:0] acyclic_tag,
+    output return_info_t                       acyclic_info,
+    // caught copies, whole, to forwarding
+    output logic                               catch_valid,
+    input  logic                               catch_ready,
+    output word_t                              catch_word,
+    output catch_t                             catch_info,
     // reports
     output logic                               event_valid,
     output event_t                             event_record,
+    output logic                               seen_valid,
+    output seen_t                              seen,
+    // block area of every accepted system copy, from frame word 5, no ready
+    output logic                               sys_return_valid,
+    output word_t                              sys_return_word,
+    output return_info_t                       sys_return_info,
     output logic        [          Errors-1:0] error_valid,
     output error_t                             error_record    [         Errors],
     output logic                               copy_dropped,
@@ -113,16 +141,21 @@ module bdc_return_proc #(
     logic                    forwarded;
     logic                    cyclic;
     logic [WIRE_CYCLE_W-1:0] cycle;
+    logic                    home;
+    logic                    time_dgs;
   } copy_t;
 
   // what the lookup decided for a copy
+  // a held copy goes back to wait at its head, a caught one to forwarding
   typedef enum logic [2:0] {
     ACT_DROP_UNKNOWN,
     ACT_DROP_STALE,
     ACT_DROP_LATE,
     ACT_CYCLIC,
     ACT_DC,
-    ACT_ACYCLIC
+    ACT_ACYCLIC,
+    ACT_HOLD,
+    ACT_CATCH
   } action_e;
 
   typedef struct packed {
@@ -132,8 +165,11 @@ module bdc_return_proc #(
     logic              complete;
     logic              last_copy;
     logic              broken;
+    logic              dual;
     logic              bank;
     logic [SLOT_W-1:0] slot;
+    logic [CYCLE_W-1:0] rec_cycle;
+    logic [EPOCH_W-1:0] epoch;
     bdc_return_flags_t flags;
   } frame_t;
 
@@ -234,6 +270,11 @@ module bdc_return_proc #(
   logic                  accepted;
   logic                  update_drop;
   logic                  slot_read_grant;
+  logic                  hold_set;
+  logic                  reject_valid;
+  logic      [TAG_W-1:0] reject_tag;
+  queue_t                hold_queue;
+  logic [WIRE_CYCLE_W-1:0] hold_cycle;
 
   assign header_done = header_busy_q && header_got_q == 3'(HeaderWords);
   assign header_read = header_busy_q && header_issued_q != 3'(HeaderWords);
@@ -248,10 +289,16 @@ module bdc_return_proc #(
     header_copy.forwarded = header_word_q[4][30];
     header_copy.cyclic = header_word_q[4][31];
     header_copy.cycle = header_word_q[5][15:0];
+    // a copy back on its own launch port, partial and not forwarded, may be caught
+    header_copy.home = !forward_of(header_queue_q) && !header_copy.forwarded &&
+        port_of(header_queue_q) == header_copy.tag.copy && header_copy.hop < HOP_W'(node_count);
+    header_copy.time_dgs = header_word_q[5][23:16] == CMD_REF_TIME ||
+        header_word_q[5][23:16] == CMD_NOP;
   end
 
   assign header_foreign_ring = header_copy.tag.ring != ring_q;
-  assign header_hold = !header_foreign_ring && header_copy.cyclic && is_later(
+  assign header_hold = !header_foreign_ring && header_copy.cyclic && !header_copy.home &&
+      is_later(
       header_copy.cycle, fill_q[WIRE_CYCLE_W-1:0]
   );
 
@@ -391,6 +438,10 @@ module bdc_return_proc #(
         held_q[header_queue_q] <= 1'b1;
         held_cycle_q[header_queue_q] <= header_copy.cycle;
       end
+      if (hold_set) begin
+        held_q[hold_queue] <= 1'b1;
+        held_cycle_q[hold_queue] <= hold_cycle;
+      end
     end
   end
 
@@ -445,6 +496,15 @@ module bdc_return_proc #(
   logic   [  DESC_W:0] slot_count_q;
   logic                check_to_update;
   logic                slot_got_q;
+  logic                wet_q;
+  logic                reject_q;
+  logic                dry_done_q;
+  logic                dry_bad_q;
+  logic                block_feed_q;
+  logic                block_pending_q;
+  logic                block_known_q;
+  logic                block_bad_q;
+  logic [BLOCK_BYTES_W-1:0] block_bytes_q;
   logic                pass_whole;
   logic                feed_cyclic;
 
@@ -452,7 +512,7 @@ module bdc_return_proc #(
       LEN_W'(frame_q.copy.area_bytes) ||
       (frame_q.copy.head.bytes == LEN_W'(MIN_FRAME_BYTES) &&
        LEN_W'(DG_AREA_OFFSET) + LEN_W'(frame_q.copy.area_bytes) <= LEN_W'(MIN_FRAME_BYTES));
-  assign pass_whole = frame_q.action == ACT_DC || frame_q.action == ACT_ACYCLIC;
+  assign pass_whole = frame_q.action inside {ACT_DC, ACT_ACYCLIC, ACT_CATCH};
   assign feed_cyclic = frame_q.action == ACT_CYCLIC;
   assign slot_read_valid = frame_valid_q && feed_cyclic && length_ok && !slot_sent_q;
 
@@ -472,7 +532,8 @@ module bdc_return_proc #(
   logic              result_position;
   logic              result_wkc_short;
 
-  assign stream_start = frame_valid_q && feed_cyclic && slot_got_q && !stream_started_q;
+  assign stream_start = frame_valid_q && feed_cyclic && slot_got_q && !stream_started_q &&
+      !block_pending_q && !dry_done_q;
 
   bdc_return_stream #(
       .Cfg         (Cfg),
@@ -489,8 +550,10 @@ module bdc_return_proc #(
       .start_desc_count (slot_count_q),
       .start_frame_bytes(frame_q.copy.head.bytes),
       .start_area_bytes (LEN_W'(frame_q.copy.area_bytes)),
+      .start_offset     (LEN_W'(DG_AREA_OFFSET) + LEN_W'(block_bytes_q)),
       .start_merge      (!frame_q.first && !frame_q.complete),
       .start_final      (frame_q.last_copy),
+      .start_dry        (!wet_q),
       .word_valid       (feed_out_valid && feed_cyclic),
       .word_ready       (stream_word_ready),
       .word             (feed_out.data),
@@ -547,8 +610,37 @@ module bdc_return_proc #(
   assign acyclic_valid = feed_out_valid && frame_q.action == ACT_ACYCLIC;
   assign acyclic_word = feed_out;
   assign acyclic_tag = frame_q.copy.tag.tag;
-  assign feed_out_ready = feed_cyclic ? stream_word_ready :
-      (frame_q.action == ACT_DC ? dc_ready : acyclic_ready);
+  assign catch_valid = feed_out_valid && frame_q.action == ACT_CATCH;
+  assign catch_word = feed_out;
+
+  always_comb begin
+    feed_out_ready = acyclic_ready;
+    case (frame_q.action)
+      ACT_CYCLIC: feed_out_ready = stream_word_ready;
+      ACT_DC: feed_out_ready = dc_ready;
+      ACT_CATCH: feed_out_ready = catch_ready;
+      default: feed_out_ready = acyclic_ready;
+    endcase
+  end
+
+  // what the users of a whole frame learn with it, stable for the frame
+  always_comb begin
+    dc_info = '0;
+    dc_info.port = port_of(frame_q.copy.source);
+    dc_info.tag = frame_q.copy.tag.tag;
+    dc_info.hop = frame_q.copy.hop;
+    dc_info.sfd_count = frame_q.copy.head.sfd_count;
+    dc_info.epoch = frame_q.epoch;
+    dc_info.cycle = frame_q.rec_cycle;
+    dc_info.forwarded = frame_q.copy.forwarded;
+    acyclic_info = dc_info;
+    catch_info = '0;
+    catch_info.tag = frame_q.copy.tag;
+    catch_info.cycle = frame_q.rec_cycle;
+    catch_info.port = port_of(frame_q.copy.source);
+    catch_info.bytes = frame_q.copy.head.bytes;
+    catch_info.time_dgs = frame_q.copy.time_dgs && frame_q.copy.cyclic && frame_q.slot == '0;
+  end
 
   // the feed of the frame in check
   logic feed_start;
@@ -605,9 +697,11 @@ module bdc_return_proc #(
   logic pop_now;
 
   assign feed_pop = feed_active_q && feed_issued_q == feed_words_q && !feed_read;
+  // a cyclic copy is read twice, first to check its headers and length, then to write
   assign pop_now = frame_valid_q && !popped_q &&
-      (feed_pop || frame_q.action inside {ACT_DROP_UNKNOWN, ACT_DROP_STALE, ACT_DROP_LATE} ||
-       (feed_cyclic && !length_ok));
+      (feed_pop && (!feed_cyclic || wet_q) ||
+       frame_q.action inside {ACT_DROP_UNKNOWN, ACT_DROP_STALE, ACT_DROP_LATE} ||
+       (feed_cyclic && !length_ok) || reject_q);
 
   always_comb begin
     main_pop = '0;
@@ -623,9 +717,9 @@ module bdc_return_proc #(
   end
 
   // check ends when the image has every byte, or the whole frame has left
-  assign check_done = frame_valid_q && (popped_q || pop_now) &&
+  assign check_done = frame_valid_q && (frame_q.action == ACT_HOLD || (popped_q || pop_now) &&
       (feed_cyclic ? (!length_ok || streaming_done_q) :
-       (pass_whole ? feed_last_q && feed_count == '0 && !feed_active_q : 1'b1));
+       (pass_whole ? feed_last_q && feed_count == '0 && !feed_active_q : 1'b1)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -639,6 +733,10 @@ module bdc_return_proc #(
       stream_started_q <= 1'b0;
       popped_q <= 1'b0;
       streaming_done_q <= 1'b0;
+      wet_q <= 1'b0;
+      reject_q <= 1'b0;
+      dry_done_q <= 1'b0;
+      dry_bad_q <= 1'b0;
     end else begin
       if (pop_now) popped_q <= 1'b1;
       if (slot_wait_q && table_data_valid) begin
@@ -647,10 +745,24 @@ module bdc_return_proc #(
         slot_got_q   <= 1'b1;
       end
       if (stream_start && stream_start_ready) stream_started_q <= 1'b1;
-      if (result_valid) begin
+      // the first pass and the check of a system copy's block area decide together
+      if (result_valid && !wet_q) begin
+        dry_done_q <= 1'b1;
+        dry_bad_q  <= result_structure || result_length;
+      end
+      if (dry_done_q && !block_feed_q) begin
+        dry_done_q <= 1'b0;
+        if (dry_bad_q || block_bad_q) begin
+          reject_q <= 1'b1;
+          streaming_done_q <= 1'b1;
+        end else begin
+          wet_q <= 1'b1;
+          stream_started_q <= 1'b0;
+        end
+      end
+      if (result_valid && wet_q) begin
         streaming_done_q <= 1'b1;
-        frame_q.flags.length_error <= frame_q.flags.length_error || result_structure ||
-            result_length || result_position;
+        frame_q.flags.length_error <= frame_q.flags.length_error || result_position;
         frame_q.flags.wkc_short <= result_wkc_short;
       end
       if (feed_cyclic && !length_ok && frame_valid_q && !popped_q) begin
@@ -667,11 +779,125 @@ module bdc_return_proc #(
         stream_started_q <= 1'b0;
         popped_q <= 1'b0;
         streaming_done_q <= 1'b0;
+        wet_q <= 1'b0;
+        reject_q <= 1'b0;
+        dry_done_q <= 1'b0;
+        dry_bad_q <= 1'b0;
       end
       if (slot_read_grant) slot_sent_q <= 1'b1;
       slot_wait_q <= slot_read_grant;
     end
   end
+
+  // block datagrams of a system copy
+  //
+  // The checker learns the block area of the copy's cycle when the slot is
+  // read, walks the first pass, and a bad block drops the copy like a bad
+  // datagram header. A copy whose cycle it does not know is checked as one
+  // without a block area.
+  logic                     system_copy;
+  logic                     block_query;
+  logic                     block_known;
+  logic [BLOCK_BYTES_W-1:0] block_bytes;
+  logic                     block_word_valid;
+  logic                     block_result_valid;
+  logic                     block_result_ok;
+
+  assign system_copy = frame_q.action == ACT_CYCLIC && frame_q.slot == '0;
+  assign block_query = slot_read_grant && system_copy;
+  assign block_word_valid = block_feed_q && !wet_q && feed_out_valid && feed_out_ready;
+
+  bdc_dc_engine_check #(
+      .record_t(block_record_t),
+      .word_t  (word_t)
+  ) u_block (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .record_valid(block_record_valid),
+      .record      (block_record),
+      .query_valid (block_query),
+      .query_cycle (frame_q.rec_cycle),
+      .query_known (block_known),
+      .query_bytes (block_bytes),
+      .word_valid  (block_word_valid),
+      .word        (feed_out),
+      .result_valid(block_result_valid),
+      .result_ok   (block_result_ok)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_feed_q <= 1'b0;
+      block_pending_q <= 1'b0;
+      block_known_q <= 1'b0;
+      block_bad_q <= 1'b0;
+      block_bytes_q <= '0;
+    end else begin
+      block_pending_q <= block_query;
+      if (check_load) begin
+        block_known_q <= 1'b0;
+        block_bad_q <= 1'b0;
+        block_bytes_q <= '0;
+      end
+      if (block_query) block_feed_q <= 1'b1;
+      if (block_pending_q) begin
+        block_known_q <= block_known;
+        block_bytes_q <= block_known ? block_bytes : '0;
+      end
+      if (block_result_valid) begin
+        block_feed_q <= 1'b0;
+        block_bad_q  <= block_known_q && !block_result_ok;
+      end
+    end
+  end
+
+  // the block area of an accepted system copy, taken from its second pass
+  logic                   sys_active_q;
+  logic [BLOCK_BYTES_W:0] sys_position_q;
+  logic                   sys_take;
+  logic                   sys_last;
+
+  assign sys_take = sys_active_q && wet_q && feed_out_valid && feed_out_ready;
+  assign sys_last = 32'(sys_position_q) + WORD_BYTES >= DG_AREA_OFFSET + 32'(block_bytes_q);
+
+  // registered, so that no ready of the image path reaches these outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sys_return_valid <= 1'b0;
+      sys_return_word <= '0;
+      sys_return_info <= '0;
+    end else begin
+      sys_return_valid <= sys_take;
+      if (sys_take) begin
+        sys_return_word <= feed_out;
+        sys_return_word.sof <=
+            sys_position_q == (BLOCK_BYTES_W + 1)'(FirstStreamWord * WORD_BYTES);
+        sys_return_word.eof <= sys_last;
+        sys_return_info <= dc_info;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sys_active_q <= 1'b0;
+      sys_position_q <= '0;
+    end else begin
+      if (stream_start && stream_start_ready && wet_q && system_copy && block_known_q &&
+          block_bytes_q != '0) begin
+        sys_active_q <= 1'b1;
+        sys_position_q <= (BLOCK_BYTES_W + 1)'(FirstStreamWord * WORD_BYTES);
+      end else if (sys_take) begin
+        sys_position_q <= sys_position_q + (BLOCK_BYTES_W + 1)'(WORD_BYTES);
+        if (sys_last) sys_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // a home copy of a later cycle that is not caught goes back to wait at its head
+  assign hold_set = check_done && check_to_update && frame_q.action == ACT_HOLD;
+  assign hold_queue = frame_q.copy.source;
+  assign hold_cycle = frame_q.copy.cycle;
 
   // table port: descriptors of the stream, the slot of the check, retirements
 
@@ -736,7 +962,44 @@ module bdc_return_proc #(
 
   assign stream_desc_data_valid = table_data_valid && table_owner_q[0];
 
-  // retirements: status words, and zero bytes for lost frames
+  // retirements: cyclic ones to status words and zero bytes, the others to their users
+
+  // Every retirement is taken into a register first and sorted by kind from
+  // there, so that neither its kind nor the DMA's ready reaches retire_ready.
+  logic    sort_ready_q;
+  logic    sort_valid_q;
+  retire_t sort_q;
+  logic    sort_take;
+  logic    cyclic_retire_ready;
+
+  assign retire_ready = sort_ready_q && !sort_valid_q;
+  assign acyclic_retire_valid = sort_valid_q && sort_q.rec.kind == KIND_ACYCLIC;
+  assign acyclic_retire = sort_q;
+  assign dc_retire_valid = sort_valid_q && sort_q.rec.kind == KIND_DC;
+  assign dc_retire = sort_q;
+
+  always_comb begin
+    case (sort_q.rec.kind)
+      KIND_CYCLIC: sort_take = cyclic_retire_ready;
+      KIND_ACYCLIC: sort_take = acyclic_retire_ready;
+      default: sort_take = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sort_ready_q <= 1'b0;
+      sort_valid_q <= 1'b0;
+      sort_q <= '0;
+    end else begin
+      sort_ready_q <= 1'b1;
+      if (sort_valid_q && sort_take) sort_valid_q <= 1'b0;
+      if (retire_valid && retire_ready) begin
+        sort_valid_q <= 1'b1;
+        sort_q <= retire;
+      end
+    end
+  end
 
   logic                          retire_chunk_valid;
   logic                          retire_chunk_ready;
@@ -783,11 +1046,13 @@ module bdc_return_proc #(
       .rst_n           (rst_n),
       .ring            (ring),
       .fill_cycle      (fill_q),
-      .retire_valid    (retire_valid),
-      .retire_ready    (retire_ready),
-      .retire          (retire),
+      .retire_valid    (sort_valid_q && sort_q.rec.kind == KIND_CYCLIC),
+      .retire_ready    (cyclic_retire_ready),
+      .retire          (sort_q),
       .flag_valid      (flag_valid && flag_ready_q && full_tag[flag_port].ring == ring_q),
       .flag_tag        (flag_tag),
+      .reject_valid    (reject_valid),
+      .reject_tag      (reject_tag),
       .store_read_valid(retire_store_valid),
       .store_read_ready(!lookup_store_read),
       .store_read_tag  (retire_store_tag),
@@ -912,8 +1177,11 @@ module bdc_return_proc #(
     check_frame.last_copy = check_frame.complete ||
         (lookup_rsp.rec.returned | copy_bit) == lookup_rsp.rec.expected;
     check_frame.broken = lookup_rsp.rec.broken;
+    check_frame.dual = lookup_rsp.rec.expected == '1;
     check_frame.bank = lookup_rsp.rec.bank;
     check_frame.slot = lookup_rsp.rec.slot;
+    check_frame.rec_cycle = lookup_rsp.rec.cycle;
+    check_frame.epoch = lookup_rsp.rec.epoch;
     check_frame.flags = check_frame.first ? '0 : flags_now;
     if (!lookup_rsp.live) begin
       check_frame.action = ACT_DROP_UNKNOWN;
@@ -922,6 +1190,13 @@ module bdc_return_proc #(
     end else if (!lookup_rsp.rec.expected[lookup_copy_q.tag.copy] ||
                  lookup_rsp.rec.returned[lookup_copy_q.tag.copy]) begin
       check_frame.action = ACT_DROP_LATE;
+    end else if (lookup_copy_q.home && lookup_rsp.rec.expected == copy_bit &&
+                 forward_open[!port_of(lookup_copy_q.source)]) begin
+      // launched on this port alone and cut by a break: forwarded out of the other
+      check_frame.action = ACT_CATCH;
+    end else if (lookup_copy_q.home && lookup_copy_q.cyclic &&
+                 is_later(lookup_copy_q.cycle, fill_q[WIRE_CYCLE_W-1:0])) begin
+      check_frame.action = ACT_HOLD;
     end else if (lookup_rsp.rec.kind == KIND_DC) begin
       check_frame.action = ACT_DC;
     end else if (lookup_rsp.rec.kind == KIND_ACYCLIC) begin
@@ -964,22 +1239,31 @@ module bdc_return_proc #(
 
   logic fault_structure_q;
   logic fault_length_q;
+  logic fault_position_q;
   logic fault_wkc_short_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault_structure_q <= 1'b0;
       fault_length_q <= 1'b0;
+      fault_position_q <= 1'b0;
       fault_wkc_short_q <= 1'b0;
     end else begin
       if (check_load) begin
         fault_structure_q <= 1'b0;
         fault_length_q <= 1'b0;
+        fault_position_q <= 1'b0;
         fault_wkc_short_q <= 1'b0;
       end
-      if (result_valid) begin
-        fault_structure_q <= result_structure || result_position;
+      if (result_valid && !wet_q) begin
+        fault_structure_q <= result_structure;
         fault_length_q <= result_length;
+      end
+      if (block_result_valid && block_known_q && !block_result_ok) begin
+        fault_structure_q <= 1'b1;
+      end
+      if (result_valid && wet_q) begin
+        fault_position_q  <= result_position;
         fault_wkc_short_q <= result_wkc_short;
       end
     end
@@ -987,9 +1271,11 @@ module bdc_return_proc #(
 
   // update stage: one update per lookup, in lookup order
 
+  // structure and length drop the copy, a position fault is merged and flagged
   typedef struct packed {
     logic structure;
     logic length;
+    logic position;
     logic wkc_short;
   } fault_t;
 
@@ -999,14 +1285,22 @@ module bdc_return_proc #(
   logic                update_fire;
   logic   [COPIES-1:0] update_copy_bit;
   logic                arrival_port;
+  logic                rejected;
+  logic                caught;
 
   assign check_to_update = !update_valid_q || update_fire;
   assign update_valid = update_valid_q && event_mask_q == '0;
   assign update_fire = update_valid && update_ready;
-  assign accepted = update_frame_q.action inside {ACT_CYCLIC, ACT_DC, ACT_ACYCLIC};
+  assign rejected = update_frame_q.action == ACT_CYCLIC &&
+      (update_fault_q.structure || update_fault_q.length);
+  assign caught = update_frame_q.action == ACT_CATCH;
+  assign accepted = update_frame_q.action inside {ACT_CYCLIC, ACT_DC, ACT_ACYCLIC} && !rejected;
   assign update_copy_bit = COPIES'(1) << update_frame_q.copy.tag.copy;
   assign arrival_port = port_of(update_frame_q.copy.source);
-  assign update_drop = update_fire && !accepted;
+  assign reject_valid = update_fire && rejected;
+  assign reject_tag = update_frame_q.copy.tag.tag;
+  assign update_drop = update_fire &&
+      update_frame_q.action inside {ACT_DROP_UNKNOWN, ACT_DROP_STALE, ACT_DROP_LATE};
 
   always_comb begin
     update = '0;
@@ -1014,6 +1308,9 @@ module bdc_return_proc #(
     update.gen = update_frame_q.copy.tag.gen;
     update.returned = accepted ? update_copy_bit : '0;
     update.complete = accepted && update_frame_q.complete;
+    update.forwarded = caught;
+    // a dropped or handed-off copy no longer holds its frame's deadline
+    update.unarrive = rejected || caught ? update_copy_bit : '0;
   end
 
   // the flags the frame keeps after this copy
@@ -1027,8 +1324,7 @@ module bdc_return_proc #(
     store_wdata = previous;
     store_wdata.ports = previous.ports | (COPIES'(1) << arrival_port);
     store_wdata.merged = previous.merged || (!update_frame_q.first && !update_frame_q.complete);
-    store_wdata.length_error = previous.length_error || update_fault_q.structure ||
-        update_fault_q.length;
+    store_wdata.length_error = previous.length_error || update_fault_q.position;
     store_wdata.wkc_short = update_frame_q.last_copy && update_fault_q.wkc_short;
     if (update_frame_q.first || update_frame_q.complete) begin
       store_wdata.hop = saturate_hop((HOP_W + 1)'(update_frame_q.copy.hop));
@@ -1038,7 +1334,7 @@ module bdc_return_proc #(
     end
   end
 
-  assign store_write = update_fire && update_frame_q.action == ACT_CYCLIC;
+  assign store_write = update_fire && accepted && update_frame_q.action == ACT_CYCLIC;
   assign store_waddr = update_frame_q.copy.tag.tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1055,6 +1351,7 @@ module bdc_return_proc #(
         update_frame_q <= frame_q;
         update_fault_q.structure <= fault_structure_q;
         update_fault_q.length <= fault_length_q || (feed_cyclic && !length_ok);
+        update_fault_q.position <= fault_position_q;
         update_fault_q.wkc_short <= fault_wkc_short_q;
       end
     end
@@ -1088,7 +1385,7 @@ module bdc_return_proc #(
           event_mask_q[EventWkcShort] <= 1'b0;
         end
       end
-      if (update_fire && accepted) begin
+      if (update_fire && (accepted || caught)) begin
         event_mask_q[EventWrongPort] <= !update_frame_q.copy.forwarded &&
             arrival_port == update_frame_q.copy.tag.copy;
         event_mask_q[EventShortHop] <= update_frame_q.copy.hop < HOP_W'(node_count);
@@ -1096,6 +1393,7 @@ module bdc_return_proc #(
             !update_frame_q.complete;
         event_base_q <= '0;
         event_base_q.copy <= update_frame_q.copy.tag.copy;
+        event_base_q.port <= arrival_port;
         event_base_q.tag <= update_frame_q.copy.tag.tag;
         event_base_q.hop <= update_frame_q.copy.hop;
       end
@@ -1111,10 +1409,22 @@ module bdc_return_proc #(
       copy_dropped <= 1'b0;
       hops_valid <= 1'b0;
       hops <= '0;
+      seen_valid <= 1'b0;
+      seen <= '0;
     end else begin
-      error_valid[0] <= update_fire && (!accepted && update_frame_q.action != ACT_DROP_LATE ||
-                                        accepted && (update_fault_q.structure ||
-                                                     update_fault_q.length));
+      seen_valid <= update_fire && (accepted || caught);
+      seen <= '0;
+      seen.tag <= update_frame_q.copy.tag.tag;
+      seen.copy <= update_frame_q.copy.tag.copy;
+      seen.port <= arrival_port;
+      seen.hop <= update_frame_q.copy.hop;
+      seen.forwarded <= update_frame_q.copy.forwarded;
+      seen.broken <= update_frame_q.broken;
+      seen.dual <= update_frame_q.dual;
+      seen.complete <= update_frame_q.complete;
+      error_valid[0] <= update_fire &&
+          (update_frame_q.action inside {ACT_DROP_UNKNOWN, ACT_DROP_STALE} || rejected ||
+           accepted && update_fault_q.position);
       error_record[0] <= '0;
       error_record[0].ring <= ring;
       error_record[0].port <= {ring, arrival_port};
@@ -1122,7 +1432,9 @@ module bdc_return_proc #(
       case (update_frame_q.action)
         ACT_DROP_UNKNOWN: error_record[0].code <= ERR_UNKNOWN_TAG;
         ACT_DROP_STALE: error_record[0].code <= ERR_STALE_GEN;
-        default: error_record[0].code <= update_fault_q.structure ? ERR_STRUCTURE : ERR_LENGTH;
+        default:
+        error_record[0].code <= update_fault_q.structure || update_fault_q.position && !rejected ?
+            ERR_STRUCTURE : ERR_LENGTH;
       endcase
 
       // the other ring's copy is dropped at the header stage
@@ -1168,10 +1480,24 @@ module bdc_return_proc #(
   // A held head of the new fill cycle is released one cycle after the fill
   // cycle moves, so it counts as work until then. The fill cycle steps by one,
   // so its lowest bit shows a move; a jump at the start of a ring holds nothing.
-  assign drained = fill_q[0] == fill_cycle[0] && release_hold == '0 &&
-      !header_busy_q && !lookup_busy_q && !frame_valid_q && !update_valid_q &&
-      event_mask_q == '0 && !feed_active_q && !feed_out_valid && image_idle && retire_idle &&
-      eligible_q == '0;
+  //
+  // drained leaves a flop and drops for a cycle after each high cycle. A swap
+  // taken on a high cycle moves fill_cycle one cycle later, and the low cycle
+  // covers that step until the move is seen here.
+  logic drained_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drained_q <= 1'b0;
+    end else begin
+      drained_q <= !drained_q && fill_q[0] == fill_cycle[0] && release_hold == '0 &&
+          !header_busy_q && !lookup_busy_q && !frame_valid_q && !update_valid_q &&
+          event_mask_q == '0 && !feed_active_q && !feed_out_valid && image_idle && retire_idle &&
+          eligible_q == '0 && !sort_valid_q;
+    end
+  end
+
+  assign drained = drained_q;
 
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -1267,6 +1593,18 @@ module bdc_return_proc #(
 
   assert property (@(posedge clk) disable iff (!rst_n) feed_push |-> feed_count != FeedCountWidth'(FeedDepth))
   else $error("bdc_return_proc: word feed overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) drained |=> !drained)
+  else $error("bdc_return_proc: drained high in two cycles in a row");
+
+  // a rejected copy has written nothing and takes no copy bit
+  assert property (@(posedge clk) disable iff (!rst_n) update_fire && rejected |->
+                   update.returned == '0 && !store_write)
+  else $error("bdc_return_proc: copy that failed its checks accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   frame_valid_q && !wet_q && feed_cyclic |-> !stream_chunk_valid)
+  else $error("bdc_return_proc: image written before the copy passed its checks");
 
 `endif
 

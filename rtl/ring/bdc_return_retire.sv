@@ -20,6 +20,9 @@ module bdc_return_retire #(
     // tags of copies dropped on a full buffer
     input  logic                               flag_valid,
     input  logic        [  bdc_pkg::TAG_W-1:0] flag_tag,
+    // tags of copies dropped for their length or structure
+    input  logic                               reject_valid,
+    input  logic        [  bdc_pkg::TAG_W-1:0] reject_tag,
     // per-tag flags, read one cycle after the grant
     output logic                               store_read_valid,
     input  logic                               store_read_ready,
@@ -90,6 +93,7 @@ module bdc_return_retire #(
   typedef struct packed {
     logic not_launched;
     logic flagged;
+    logic forwarded;
     logic bank;
   } pending_t;
 
@@ -117,6 +121,7 @@ module bdc_return_retire #(
   // tags flagged by a full buffer, until they retire
 
   logic     [               Tags-1:0] flagged_q;
+  logic                               entry_flagged;
 
   // intake: the fill cycle now, later cycles into the pending table
 
@@ -132,6 +137,8 @@ module bdc_return_retire #(
   logic     [             COPIES-1:0] retire_expected_q;
   logic     [             SLOT_W-1:0] retire_slot_q;
   logic                               retire_bank_q;
+  logic                               retire_flagged_q;
+  logic                               retire_forwarded_q;
   logic                               pending_write;
   pending_t                           pending_wdata;
   logic     [PendingAddressWidth-1:0] pending_waddr;
@@ -147,6 +154,8 @@ module bdc_return_retire #(
   logic     [       PendingDepth-1:0] pending_valid_q;
 
   assign direct = entry.rec.cycle == fill_cycle;
+  // a frame refused a tag carries tag zero, which must not take another frame's flag
+  assign entry_flagged = !entry.no_tag && flagged_q[entry.tag];
   assign later = !direct;
   assign needs_flags = direct && entry.rec.returned != '0;
 
@@ -173,7 +182,7 @@ module bdc_return_retire #(
 
   function automatic status_t retire_status(input logic lost, input logic [COPIES-1:0] expected,
                                             input flags_t flags, input logic use_flags,
-                                            input logic flagged);
+                                            input logic flagged, input logic forwarded);
     status_t word;
     word = '0;
     if (use_flags) begin
@@ -187,6 +196,7 @@ module bdc_return_retire #(
     word.lost = lost && expected != '0;
     word.not_launched = expected == '0;
     word.length_error = word.length_error || flagged;
+    word.overtaken = forwarded;
     return word;
   endfunction
 
@@ -204,6 +214,7 @@ module bdc_return_retire #(
       job_in.status.lost = !pending_rdata.not_launched;
       job_in.status.not_launched = pending_rdata.not_launched;
       job_in.status.length_error = pending_rdata.flagged;
+      job_in.status.overtaken = pending_rdata.forwarded;
       pending_write = 1'b1;
       pending_waddr = pending_address(walked_cycle_q[WindowWidth-1:0], walk_slot_q);
     end else if (flags_pending_q) begin
@@ -212,20 +223,23 @@ module bdc_return_retire #(
       job_in.bank = retire_bank_q;
       job_in.tag = retire_tag_q;
       job_in.status = retire_status(retire_lost_q, retire_expected_q, store_data, 1'b1,
-                                    flagged_q[retire_tag_q]);
+                                    retire_flagged_q, retire_forwarded_q);
       job_in.zero = retire_lost_q || retire_expected_q == '0;
     end else if (entry_valid && entry_take && direct && !needs_flags) begin
       job_push = 1'b1;
       job_in.slot = entry.rec.slot;
       job_in.bank = entry.rec.bank;
       job_in.tag = entry.tag;
-      job_in.status = retire_status(entry.lost, entry.rec.expected, '0, 1'b0, flagged_q[entry.tag]);
+      job_in.status = retire_status(entry.lost, entry.rec.expected, '0, 1'b0, entry_flagged,
+                                    entry.rec.forwarded);
       job_in.zero = entry.lost || entry.rec.expected == '0;
     end else if (entry_valid && entry_take && later) begin
       pending_write = 1'b1;
       pending_wdata.not_launched = entry.rec.expected == '0;
-      pending_wdata.flagged = flagged_q[entry.tag] || (flag_valid && flag_tag == entry.tag);
+      pending_wdata.flagged = entry_flagged ||
+          (!entry.no_tag && flag_valid && flag_tag == entry.tag);
       pending_wdata.bank = entry.rec.bank;
+      pending_wdata.forwarded = entry.rec.forwarded;
     end
   end
 
@@ -252,6 +266,8 @@ module bdc_return_retire #(
       retire_expected_q <= '0;
       retire_slot_q <= '0;
       retire_bank_q <= 1'b0;
+      retire_flagged_q <= 1'b0;
+      retire_forwarded_q <= 1'b0;
       walk_active_q <= 1'b0;
       walked_cycle_q <= '0;
       walk_read_q <= 1'b0;
@@ -273,10 +289,15 @@ module bdc_return_retire #(
         retire_expected_q <= entry.rec.expected;
         retire_slot_q <= entry.rec.slot;
         retire_bank_q <= entry.rec.bank;
-        flagged_q[entry.tag] <= 1'b0;
+        retire_flagged_q <= entry_flagged;
+        retire_forwarded_q <= entry.rec.forwarded;
+        if (!entry.no_tag) flagged_q[entry.tag] <= 1'b0;
       end
       if (flag_valid) begin
         flagged_q[flag_tag] <= 1'b1;
+      end
+      if (reject_valid) begin
+        flagged_q[reject_tag] <= 1'b1;
       end
 
       // each new fill cycle walks its slots once
@@ -422,7 +443,15 @@ module bdc_return_retire #(
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {retire_valid, store_read_ready, table_read_ready, chunk_ready, status_ready, flag_valid}
+      {
+        retire_valid,
+        store_read_ready,
+        table_read_ready,
+        chunk_ready,
+        status_ready,
+        flag_valid,
+        reject_valid
+      }
   ))
   else $error("bdc_return_retire: unknown handshake input");
 

@@ -14,8 +14,11 @@ module bdc_return_stream #(
     input  logic        [  bdc_pkg::DESC_W:0] start_desc_count,
     input  logic        [ bdc_pkg::LEN_W-1:0] start_frame_bytes,
     input  logic        [ bdc_pkg::LEN_W-1:0] start_area_bytes,
+    // first byte of the first descriptor's datagram, past any block area
+    input  logic        [ bdc_pkg::LEN_W-1:0] start_offset,
     input  logic                              start_merge,
     input  logic                              start_final,
+    input  logic                              start_dry,
     // frame words from byte 20 on
     input  logic                              word_valid,
     output logic                              word_ready,
@@ -88,8 +91,10 @@ module bdc_return_stream #(
   logic      [  DESC_W:0] desc_count_q;
   position_t              frame_bytes_q;
   position_t              area_end_q;
+  position_t              area_start_q;
   logic                   merge_q;
   logic                   final_q;
+  logic                   dry_q;
   position_t              position_q;
   logic                   words_done_q;
   logic                   structure_q;
@@ -195,7 +200,7 @@ module bdc_return_stream #(
     for (int unsigned i = 0; i < WORD_BYTES; i++) begin
       position_t relative;
       lane_position[i] = position_q + position_t'(i);
-      lane_in_frame[i] = lane_position[i] < frame_bytes_q && lane_position[i] >= position_t'(22);
+      lane_in_frame[i] = lane_position[i] < frame_bytes_q && lane_position[i] >= area_start_q;
       relative = lane_position[i] - current_q.start;
       if (current_valid_q && lane_in_frame[i] && lane_position[i] < current_q.finish) begin
         lane_current[i] = 1'b1;
@@ -251,6 +256,8 @@ module bdc_return_stream #(
 
   // word acceptance and chunk output
 
+  // a dry pass checks the headers and the length and writes nothing
+  logic               taken;
   logic               wkc_pending_q;
   chunk_t             wkc_chunk_q;
   chunk_t             wkc_chunk;
@@ -273,8 +280,9 @@ module bdc_return_stream #(
   assign can_take = active_q && !words_done_q && word_valid && !wkc_pending_q &&
       (all_done || current_valid_q) && !(needs_following && !following_valid_q);
   assign direct_wkc = wkc_closes && !current_bad && !has_input;
-  assign word_take = can_take && (!has_input || chunk_ready);
-  assign wkc_to_pending = word_take && wkc_closes && !current_bad && (has_input || !chunk_ready);
+  assign taken = chunk_ready || dry_q;
+  assign word_take = can_take && (!has_input || taken);
+  assign wkc_to_pending = word_take && wkc_closes && !current_bad && (has_input || !taken);
   assign word_ready = word_take;
   assign advance = word_take && wkc_closes;
 
@@ -290,13 +298,14 @@ module bdc_return_stream #(
       chunk_valid = 1'b1;
       chunk = wkc_chunk;
     end
+    if (dry_q) chunk_valid = 1'b0;
   end
 
   // first-copy WKC of every descriptor, for the second copy's sum
 
   logic store_write;
 
-  assign store_write = advance && !current_bad;
+  assign store_write = advance && !current_bad && !dry_q;
 
   bdc_ram_1r1w #(
       .DEPTH(StoreDepth),
@@ -326,8 +335,10 @@ module bdc_return_stream #(
       desc_count_q <= '0;
       frame_bytes_q <= '0;
       area_end_q <= '0;
+      area_start_q <= '0;
       merge_q <= 1'b0;
       final_q <= 1'b0;
+      dry_q <= 1'b0;
       position_q <= '0;
       words_done_q <= 1'b0;
       structure_q <= 1'b0;
@@ -362,8 +373,10 @@ module bdc_return_stream #(
         desc_count_q <= start_desc_count;
         frame_bytes_q <= start_frame_bytes;
         area_end_q <= position_t'(DG_AREA_OFFSET) + start_area_bytes;
+        area_start_q <= start_offset;
         merge_q <= start_merge;
         final_q <= start_final;
+        dry_q <= start_dry;
         position_q <= position_t'(FirstWordByte);
         words_done_q <= 1'b0;
         structure_q <= 1'b0;
@@ -371,7 +384,7 @@ module bdc_return_stream #(
         wkc_short_q <= 1'b0;
         fetched_q <= '0;
         done_q <= '0;
-        next_start_q <= position_t'(DG_AREA_OFFSET);
+        next_start_q <= start_offset;
         current_valid_q <= 1'b0;
         following_valid_q <= 1'b0;
         current_bad_q <= 1'b0;
@@ -448,7 +461,7 @@ module bdc_return_stream #(
       end
 
       // the closing WKC of a word that also carried input leaves next
-      if (wkc_pending_q && chunk_ready) begin
+      if (wkc_pending_q && taken) begin
         wkc_pending_q <= 1'b0;
       end
       if (wkc_to_pending) begin
@@ -490,6 +503,9 @@ module bdc_return_stream #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    fetch_pending_q |-> !(current_valid_q && following_valid_q && !advance))
   else $error("bdc_return_stream: descriptor fetched with no place for it");
+
+  assert property (@(posedge clk) disable iff (!rst_n) dry_q |-> !chunk_valid && !store_write)
+  else $error("bdc_return_stream: write in a dry pass");
 `endif
 
 endmodule

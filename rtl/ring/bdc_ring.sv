@@ -87,7 +87,30 @@ module bdc_ring #(
     output bdc_pkg::bdc_servo_sample_t         servo_sample,
     output logic                               servo_hold,
     output logic                               dc_error_valid,
-    output error_t                             dc_error
+    output error_t                             dc_error,
+    // acyclic DMA: its frame at the gate, slot words, returns and retirements
+    input  logic                               dma_offer_valid,
+    output logic                               dma_offer_ready,
+    // the descriptor index stays with the DMA
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bdc_pkg::bdc_dma_frame_t            dma_offer,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output bdc_pkg::bdc_dma_tag_t              dma_release,
+    output logic        [ bdc_pkg::COPIES-1:0] dma_read_valid,
+    input  logic        [ bdc_pkg::COPIES-1:0] dma_read_ready,
+    output bdc_pkg::bdc_dma_slot_read_t        dma_read           [bdc_pkg::COPIES],
+    input  logic        [ bdc_pkg::COPIES-1:0] dma_data_valid,
+    input  bdc_pkg::bdc_word_t                 dma_data           [bdc_pkg::COPIES],
+    output logic        [ bdc_pkg::COPIES-1:0] dma_launch_valid,
+    output bdc_pkg::bdc_launch_report_t        dma_launch         [bdc_pkg::COPIES],
+    output logic                               dma_return_valid,
+    input  logic                               dma_return_ready,
+    output bdc_pkg::bdc_word_t                 dma_return_word,
+    output logic        [  bdc_pkg::TAG_W-1:0] dma_return_tag,
+    output bdc_pkg::bdc_dc_return_t            dma_return_info,
+    output logic                               dma_retire_valid,
+    input  logic                               dma_retire_ready,
+    output bdc_pkg::bdc_tag_retire_t           dma_retire
 );
 
   import bdc_pkg::*;
@@ -508,6 +531,29 @@ module bdc_ring #(
 
   assign bank_idle = {bank_outstanding[1] == '0, bank_outstanding[0] == '0};
 
+  // stored copies and missing returns
+  logic                                    rx_arrival_valid     [   COPIES];
+  bdc_arrival_t                            rx_arrival           [   COPIES];
+  logic                                    missing_valid;
+  event_t                                  missing;
+  // the gate's release of non-cyclic frames and start of forwarded ones, and
+  // the return processor's copies seen and caught
+  logic                                    release_valid;
+  logic                                    release_ready;
+  bdc_tag_release_t                        release_record;
+  logic                                    forward_start_valid;
+  logic                                    forward_start_ready;
+  bdc_tag_release_t                        forward_start;
+  logic                                    seen_valid;
+  bdc_copy_seen_t                          seen;
+  logic                                    catch_valid;
+  logic                                    catch_ready;
+  bdc_word_t                               catch_word;
+  bdc_catch_t                              catch_info;
+  logic                                    sys_return_valid;
+  bdc_word_t                               sys_return_word;
+  bdc_dc_return_t                          sys_return_info;
+
   // the tracker takes its report ports as unpacked arrays
   logic                                    tracker_report_valid [Reporters];
   logic                                    tracker_report_ready [Reporters];
@@ -527,13 +573,17 @@ module bdc_ring #(
       .lookup_rsp_t   (bdc_tag_lookup_rsp_t),
       .update_t       (bdc_tag_update_t),
       .retire_t       (bdc_tag_retire_t),
-      .cycle_event_t  (bdc_cycle_event_t)
+      .cycle_event_t  (bdc_cycle_event_t),
+      .arrival_t      (bdc_arrival_t),
+      .start_t        (bdc_tag_release_t),
+      .event_t        (event_t)
   ) u_tracker (
       .clk                 (clk),
       .rst_n               (rst_n),
       .ctrl                (ctrl),
       .now_ns              (now_ns),
       .broken              (red_broken),
+      .detect              (red_state.detect),
       .ready               (tracker_ready),
       .alloc_valid         (tag_req_valid),
       .alloc_ready         (tag_req_ready),
@@ -554,6 +604,16 @@ module bdc_ring #(
       .retire_valid        (retire_valid),
       .retire_ready        (retire_ready),
       .retire              (retire),
+      .arrival_valid       (rx_arrival_valid),
+      .arrival             (rx_arrival),
+      .start_valid         (forward_start_valid),
+      .start_ready         (forward_start_ready),
+      .start               (forward_start),
+      .release_valid       (release_valid),
+      .release_ready       (release_ready),
+      .release_frame       (release_record),
+      .missing_valid       (missing_valid),
+      .missing             (missing),
       .cycle_closed_valid  (cycle_closed_valid),
       .cycle_closed        (cycle_closed),
       .cycle_complete_valid(cycle_complete_valid),
@@ -596,6 +656,7 @@ module bdc_ring #(
         .desc_t    (bdc_rx_desc_t),
         .wire_tag_t(bdc_wire_tag_t),
         .event_t   (event_t),
+        .arrival_t (bdc_arrival_t),
         .error_t   (error_t)
     ) u_rx_buffer (
         .clk            (clk),
@@ -619,6 +680,8 @@ module bdc_ring #(
         .full_valid     (rx_full_valid[c]),
         .full_ready     (rx_full_ready[c]),
         .full_tag       (rx_full_tag[c]),
+        .arrival_valid  (rx_arrival_valid[c]),
+        .arrival        (rx_arrival[c]),
         .event_valid    (event_valid[c]),
         .event_record   (event_record[c]),
         .error_valid    (buffer_error_valid[c]),
@@ -628,6 +691,21 @@ module bdc_ring #(
   end
 
   // return processor
+
+  // the DMA and the DC engine take their returns and retirements from here
+  /* verilator lint_off UNUSEDSIGNAL */
+  bdc_dc_return_t                       return_dc_info;
+  bdc_dc_return_t                       return_acyclic_info;
+  logic                                 acyclic_retire_valid;
+  logic                                 acyclic_retire_ready;
+  bdc_tag_retire_t                      acyclic_retire;
+  logic                                 dc_retire_valid;
+  bdc_tag_retire_t                      dc_retire;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign acyclic_retire_ready = dma_retire_ready;
+  assign dma_retire_valid = acyclic_retire_valid;
+  assign dma_retire = acyclic_retire;
 
   logic                                 return_req_valid;
   logic                                 return_req_ready;
@@ -672,13 +750,19 @@ module bdc_ring #(
       .status_t    (bdc_frame_status_t),
       .word_t      (bdc_word_t),
       .event_t     (event_t),
-      .error_t     (error_t)
+      .error_t     (error_t),
+      .seen_t      (bdc_copy_seen_t),
+      .catch_t     (bdc_catch_t),
+      .return_info_t(bdc_dc_return_t)
   ) u_return (
       .clk             (clk),
       .rst_n           (rst_n),
       .ring            (ring),
       .node_count      (ctrl.node_count),
       .fill_cycle      (fill_q),
+      .forward_open    (red_state.open),
+      .block_record_valid(block_record_valid),
+      .block_record    (block_record),
       .main_valid      (rx_main_valid),
       .main_head       (rx_main_head),
       .main_pop        (rx_main_pop),
@@ -704,6 +788,11 @@ module bdc_ring #(
       .retire_valid    (retire_valid),
       .retire_ready    (retire_ready),
       .retire          (retire),
+      .acyclic_retire_valid(acyclic_retire_valid),
+      .acyclic_retire_ready(acyclic_retire_ready),
+      .acyclic_retire  (acyclic_retire),
+      .dc_retire_valid (dc_retire_valid),
+      .dc_retire       (dc_retire),
       .table_read_valid(return_read_valid),
       .table_read_ready(return_read_ready),
       .table_read      (return_read),
@@ -722,12 +811,23 @@ module bdc_ring #(
       .dc_ready        (dc_ready),
       .dc_word         (dc_word),
       .dc_tag          (dc_tag),
+      .dc_info         (return_dc_info),
       .acyclic_valid   (acyclic_valid),
-      .acyclic_ready   (1'b1),
+      .acyclic_ready   (dma_return_ready),
       .acyclic_word    (acyclic_word),
       .acyclic_tag     (acyclic_tag),
+      .acyclic_info    (return_acyclic_info),
+      .catch_valid     (catch_valid),
+      .catch_ready     (catch_ready),
+      .catch_word      (catch_word),
+      .catch_info      (catch_info),
       .event_valid     (event_valid[COPIES]),
       .event_record    (event_record[COPIES]),
+      .seen_valid      (seen_valid),
+      .seen            (seen),
+      .sys_return_valid(sys_return_valid),
+      .sys_return_word (sys_return_word),
+      .sys_return_info (sys_return_info),
       .error_valid     (return_error_valid),
       .error_record    (return_error),
       .copy_dropped    (copy_dropped),
@@ -742,15 +842,20 @@ module bdc_ring #(
   // connected: copies seen, caught copies, DC engine and DMA frames, the
   // reserved tag for the DMA, the tracker's deadline ports, the system frame
   // datagrams and the DC engine's answers.
-  localparam int unsigned RedEvents = Events;
+  localparam int unsigned RedEvents = Events + 1;
+
+  // the tracker's missing returns join the events of the buffers and the return processor
+  logic   [RedEvents-1:0] red_event_valid;
+  event_t                 red_event        [RedEvents];
+
+  assign red_event_valid = {missing_valid, event_valid};
+
+  for (genvar e = 0; e < Events; e++) begin : g_red_events
+    assign red_event[e] = event_record[e];
+  end
+  assign red_event[Events] = missing;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               seen_valid;
-  bdc_copy_seen_t     seen;
-  logic               catch_valid;
-  logic               catch_ready;
-  bdc_word_t          catch_word;
-  bdc_catch_t         catch_info;
   logic               dc_frame_valid;
   logic               dc_frame_ready;
   bdc_acyclic_req_t   dc_frame;
@@ -765,12 +870,6 @@ module bdc_ring #(
   bdc_tag_alloc_req_t red_alloc;
   logic               red_alloc_rsp_valid;
   bdc_tag_alloc_rsp_t red_alloc_rsp;
-  logic               release_valid;
-  logic               release_ready;
-  bdc_tag_release_t   release_record;
-  logic               forward_start_valid;
-  logic               forward_start_ready;
-  bdc_tag_release_t   forward_start;
   logic               path_valid;
   bdc_path_event_t    path_event;
   logic               dc_hold_done;
@@ -783,31 +882,30 @@ module bdc_ring #(
   bdc_sys_dg_t        red_dg;
   logic               red_data_ready;
   logic [ WORD_W-1:0] red_data;
-  logic               sys_return_valid;
-  bdc_word_t          sys_return_word;
-  bdc_dc_return_t     sys_return_info;
   logic               return_allowed;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign seen_valid = 1'b0;
-  assign seen = '0;
-  assign catch_valid = 1'b0;
-  assign catch_word = '0;
-  assign catch_info = '0;
-  assign dma_frame_valid = 1'b0;
-  assign dma_frame_slot = '0;
-  assign dma_frame_bytes = '0;
-  assign release_ready = 1'b1;
-  assign forward_start_ready = 1'b1;
-  assign sys_return_valid = 1'b0;
-  assign sys_return_word = '0;
-  assign sys_return_info = '0;
+  assign dma_frame_valid = dma_offer_valid;
+  assign dma_frame_slot = dma_offer.slot;
+  assign dma_frame_bytes = dma_offer.bytes;
+  assign dma_offer_ready = dma_frame_ready;
+  assign dma_release.tag = dma_release_tag;
+  assign dma_release.gen = dma_release_gen;
+  assign dma_return_valid = acyclic_valid;
+  assign dma_return_word = acyclic_word;
+  assign dma_return_tag = acyclic_tag;
+  assign dma_return_info = return_acyclic_info;
   assign return_allowed = 1'b0;
 
-  for (genvar c = 0; c < COPIES; c++) begin : g_acyclic_tie
-    assign slot_read_ready[c] = 1'b0;
-    assign slot_data_valid[c] = 1'b0;
-    assign slot_data[c] = '0;
+  for (genvar c = 0; c < COPIES; c++) begin : g_dma_port
+    assign dma_read_valid[c] = slot_read_valid[c];
+    assign dma_read[c].slot = slot_read_slot[c];
+    assign dma_read[c].word = slot_read_word[c];
+    assign slot_read_ready[c] = dma_read_ready[c];
+    assign slot_data_valid[c] = dma_data_valid[c];
+    assign slot_data[c] = dma_data[c];
+    assign dma_launch_valid[c] = report_valid[1+c] && report_ready[1+c];
+    assign dma_launch[c] = report[1+c];
   end
 
   // DC engine
@@ -818,7 +916,6 @@ module bdc_ring #(
   logic                        engine_tag_rsp_valid;
   logic           [COPIES-1:0] mux_report_taken;
   bdc_launch_report_t          mux_report       [COPIES];
-  bdc_dc_return_t              dc_info;
   logic           [       2:0] alloc_valid;
   logic           [       2:0] alloc_ready;
   bdc_tag_alloc_req_t          alloc_req        [3];
@@ -827,14 +924,6 @@ module bdc_ring #(
   for (genvar c = 0; c < COPIES; c++) begin : g_mux_report
     assign mux_report_taken[c] = report_valid[1+c] && report_ready[1+c];
     assign mux_report[c] = report[1+c];
-  end
-
-  // The return processor gives the tag alone with a DC engine frame. The
-  // arrival port and count that the latch rounds need, and the engine's lost
-  // tags, are not yet passed.
-  always_comb begin
-    dc_info = '0;
-    dc_info.tag = dc_tag;
   end
 
   bdc_dc_engine #(
@@ -847,72 +936,71 @@ module bdc_ring #(
       .return_t       (bdc_dc_return_t),
       .sys_dg_t       (bdc_sys_dg_t),
       .path_event_t   (bdc_path_event_t),
-      .heal_times_t   (bdc_heal_times_t),
       .sample_t       (bdc_servo_sample_t),
       .error_t        (error_t)
   ) u_dc_engine (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .ring               (ring),
-      .ctrl               (ctrl),
-      .running            (status.running),
-      .table_bank         (table_bank),
-      .reference_ring     (reference_ring),
-      .now_ns             (now_ns),
-      .tx_map             (tx_map),
-      .rx_map             (rx_map),
-      .tx_latency         (tx_latency),
-      .rx_latency         (rx_latency),
-      .settings           (dc_ctrl),
-      .status             (dc_status),
-      .window_valid       (dc_window_valid),
-      .window_index       (dc_window_index),
-      .window_rsp_valid   (dc_window_rsp_valid),
-      .window_data        (dc_window_data),
-      .tag_req_valid      (engine_tag_valid),
-      .tag_req_ready      (engine_tag_ready),
-      .tag_req            (engine_tag),
-      .tag_rsp_valid      (engine_tag_rsp_valid),
-      .tag_rsp            (tag_rsp),
-      .gate_valid         (dc_frame_valid),
-      .gate_ready         (dc_frame_ready),
-      .gate_frame         (dc_frame),
-      .read_valid         (dc_read_valid),
-      .read_ready         (dc_read_ready),
-      .read_word          (dc_read_word),
-      .data_valid         (dc_data_valid),
-      .data               (dc_data),
-      .report_taken       (mux_report_taken),
-      .report             (mux_report),
-      .return_valid       (dc_valid),
-      .return_ready       (dc_ready),
-      .return_word        (dc_word),
-      .return_info        (dc_info),
-      .lost_valid         (1'b0),
-      .lost_tag           ('0),
-      .time_dgs           (time_dgs),
-      .time_form          (time_form),
-      .sys_dg_valid       (sys_dg_valid[SYS_DC]),
-      .sys_dg_ready       (sys_dg_ready[SYS_DC]),
-      .sys_dg             (sys_dg[SYS_DC]),
-      .sys_data_ready     (sys_data_ready[SYS_DC]),
-      .sys_data           (sys_data[SYS_DC]),
-      .sys_return_valid   (sys_return_valid),
-      .sys_return_word    (sys_return_word),
-      .sys_return_info    (sys_return_info),
-      .broken             (red_broken),
-      .path_valid         (path_valid),
-      .path_event         (path_event),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ring            (ring),
+      .ctrl            (ctrl),
+      .running         (status.running),
+      .table_bank      (table_bank),
+      .reference_ring  (reference_ring),
+      .now_ns          (now_ns),
+      .tx_map          (tx_map),
+      .rx_map          (rx_map),
+      .tx_latency      (tx_latency),
+      .rx_latency      (rx_latency),
+      .settings        (dc_ctrl),
+      .status          (dc_status),
+      .window_valid    (dc_window_valid),
+      .window_index    (dc_window_index),
+      .window_rsp_valid(dc_window_rsp_valid),
+      .window_data     (dc_window_data),
+      .tag_req_valid   (engine_tag_valid),
+      .tag_req_ready   (engine_tag_ready),
+      .tag_req         (engine_tag),
+      .tag_rsp_valid   (engine_tag_rsp_valid),
+      .tag_rsp         (tag_rsp),
+      .gate_valid      (dc_frame_valid),
+      .gate_ready      (dc_frame_ready),
+      .gate_frame      (dc_frame),
+      .read_valid      (dc_read_valid),
+      .read_ready      (dc_read_ready),
+      .read_word       (dc_read_word),
+      .data_valid      (dc_data_valid),
+      .data            (dc_data),
+      .report_taken    (mux_report_taken),
+      .report          (mux_report),
+      .return_valid    (dc_valid),
+      .return_ready    (dc_ready),
+      .return_word     (dc_word),
+      .return_info     (return_dc_info),
+      .lost_valid      (dc_retire_valid && dc_retire.lost),
+      .lost_tag        (dc_retire.tag),
+      .time_dgs        (time_dgs),
+      .time_form       (time_form),
+      .sys_dg_valid    (sys_dg_valid[SYS_DC]),
+      .sys_dg_ready    (sys_dg_ready[SYS_DC]),
+      .sys_dg          (sys_dg[SYS_DC]),
+      .sys_data_ready  (sys_data_ready[SYS_DC]),
+      .sys_data        (sys_data[SYS_DC]),
+      .sys_return_valid(sys_return_valid),
+      .sys_return_word (sys_return_word),
+      .sys_return_info (sys_return_info),
+      .broken          (red_broken),
+      .path_valid      (path_valid),
+      .path_event      (path_event),
       .heal_query_valid   (heal_query_valid),
       .heal_query_position(heal_query_position),
       .heal_answer_valid  (heal_answer_valid),
       .heal_answer        (heal_answer),
       .hold_done          (dc_hold_done),
-      .sample_valid       (servo_sample_valid),
-      .sample             (servo_sample),
-      .sample_hold        (servo_hold),
-      .error_valid        (dc_error_valid),
-      .error_record       (dc_error)
+      .sample_valid    (servo_sample_valid),
+      .sample          (servo_sample),
+      .sample_hold     (servo_hold),
+      .error_valid     (dc_error_valid),
+      .error_record    (dc_error)
   );
 
   assign sys_dg_valid[SYS_RED] = red_dg_valid;
@@ -980,8 +1068,8 @@ module bdc_ring #(
       .status             (red_status),
       .state              (red_state),
       .link               (port_link),
-      .event_valid        (event_valid),
-      .event_record       (event_record),
+      .event_valid        (red_event_valid),
+      .event_record       (red_event),
       .seen_valid         (seen_valid),
       .seen               (seen),
       .boundary_valid     (boundary_valid),
@@ -990,7 +1078,7 @@ module bdc_ring #(
       .path_valid         (path_valid),
       .path_event         (path_event),
       .dc_hold_done       (dc_hold_done),
-      .dc_done            (1'b0),
+      .dc_done            (dc_status.done),
       .heal_query_valid   (heal_query_valid),
       .heal_query_position(heal_query_position),
       .heal_answer_valid  (heal_answer_valid),
@@ -1315,8 +1403,11 @@ module bdc_ring #(
     status.input_swap = input_swapped;
     status.input_cycle = input_cycle;
     status.frame_error = input_swapped && swap_fault_q;
-    status.frame_lost = status_valid && status_ready && frame_status.lost;
-    status.not_launched = status_valid && status_ready && frame_status.not_launched;
+    // counted at retirement, since the status word waits for its cycle to be filled
+    status.frame_lost = retire_valid && retire_ready && retire.rec.kind == KIND_CYCLIC &&
+        retire.lost && retire.rec.expected != '0;
+    status.not_launched = retire_valid && retire_ready && retire.rec.kind == KIND_CYCLIC &&
+        retire.rec.expected == '0;
     status.copy_dropped = copy_dropped;
     status.broken = red_status.broken;
     status.break_event = red_status.break_event;

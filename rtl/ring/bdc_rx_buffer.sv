@@ -4,6 +4,7 @@ module bdc_rx_buffer #(
     parameter type desc_t = bdc_pkg::bdc_rx_desc_t,
     parameter type wire_tag_t = bdc_pkg::bdc_wire_tag_t,
     parameter type event_t = bdc_pkg::bdc_event_t,
+    parameter type arrival_t = bdc_pkg::bdc_arrival_t,
     parameter type error_t = bdc_pkg::bdc_error_t,
     localparam int unsigned Words = Cfg.rx_buffer_bytes / bdc_pkg::WORD_BYTES,
     localparam int unsigned AddressWidth = $clog2(Words)
@@ -33,6 +34,9 @@ module bdc_rx_buffer #(
     output logic                            full_valid,
     input  logic                            full_ready,
     output wire_tag_t                       full_tag,
+    // a frame of the ring released to its queue, pulse
+    output logic                            arrival_valid,
+    output arrival_t                        arrival,
     // pulses
     output logic                            event_valid,
     output event_t                          event_record,
@@ -56,6 +60,7 @@ module bdc_rx_buffer #(
   // header and tag word positions in the frame
   localparam logic [IndexWidth-1:0] TagWordIndex = IndexWidth'(3);
   localparam logic [IndexWidth-1:0] AreaWordIndex = IndexWidth'(4);
+  localparam logic [IndexWidth-1:0] CycleWordIndex = IndexWidth'(5);
   localparam int unsigned ForwardedBit = 30;
 
   typedef logic [PointerWidth-1:0] pointer_t;
@@ -82,6 +87,8 @@ module bdc_rx_buffer #(
     pointer_t           finish;
     header_t            header;
     logic [COUNT_W-1:0] sfd_count;
+    logic               arrival;
+    arrival_t           report;
   } publish_t;
 
   typedef enum logic [2:0] {
@@ -110,6 +117,12 @@ module bdc_rx_buffer #(
   logic                         forwarded_q;
   logic                         tag_known_q;
   wire_tag_t                    tag_q;
+  logic      [       HOP_W-1:0] hop_q;
+  logic      [WIRE_CYCLE_W-1:0] cycle_q;
+  logic                         cycle_known_q;
+  logic      [       HOP_W-1:0] frame_hop;
+  logic      [WIRE_CYCLE_W-1:0] frame_cycle;
+  logic                         frame_cycle_known;
   logic      [  IndexWidth-1:0] index_q;
   logic      [       LEN_W-1:0] bytes_q;
   pointer_t                     write_q;
@@ -149,6 +162,9 @@ module bdc_rx_buffer #(
     frame_forwarded = word_q.word.sof ? 1'b0 : forwarded_q;
     frame_tag_known = word_q.word.sof ? 1'b0 : tag_known_q;
     frame_tag = tag_q;
+    frame_hop = hop_q;
+    frame_cycle = cycle_q;
+    frame_cycle_known = word_q.word.sof ? 1'b0 : cycle_known_q;
     frame_bytes = (word_q.word.sof ? '0 : bytes_q) + LEN_W'(word_q.word.bytes);
 
     foreign_now = index == TagWordIndex &&
@@ -159,6 +175,11 @@ module bdc_rx_buffer #(
     end
     if (index == AreaWordIndex) begin
       frame_forwarded = word_q.word.data[ForwardedBit];
+      frame_hop = word_q.word.data[HOP_W-1:0];
+    end
+    if (index == CycleWordIndex) begin
+      frame_cycle = word_q.word.data[WIRE_CYCLE_W-1:0];
+      frame_cycle_known = 1'b1;
     end
 
     // the header words are reserved with the first data word
@@ -199,6 +220,10 @@ module bdc_rx_buffer #(
     publish_in.header.status = word_q.status;
     publish_in.header.forwarded = frame_forwarded;
     publish_in.sfd_count = word_q.sfd_count;
+    publish_in.arrival = frame_cycle_known && frame_tag.ring == port[PORT_W-1];
+    publish_in.report.tag = frame_tag;
+    publish_in.report.cycle = frame_cycle;
+    publish_in.report.hop = frame_hop;
   end
 
   bdc_fifo #(
@@ -254,6 +279,9 @@ module bdc_rx_buffer #(
       forwarded_q <= 1'b0;
       tag_known_q <= 1'b0;
       tag_q <= '0;
+      hop_q <= '0;
+      cycle_q <= '0;
+      cycle_known_q <= 1'b0;
       index_q <= '0;
       bytes_q <= '0;
       write_q <= '0;
@@ -274,6 +302,9 @@ module bdc_rx_buffer #(
         forwarded_q <= frame_forwarded;
         tag_known_q <= frame_tag_known;
         tag_q <= frame_tag;
+        hop_q <= frame_hop;
+        cycle_q <= frame_cycle;
+        cycle_known_q <= frame_cycle_known;
         if (index != '1) begin
           index_q <= index + IndexWidth'(1);
         end
@@ -342,7 +373,12 @@ module bdc_rx_buffer #(
       error_valid  <= 1'b0;
       error_record <= '0;
       foreign_drop <= 1'b0;
+      arrival_valid <= 1'b0;
+      arrival <= '0;
     end else begin
+      // the tracker learns of a copy as it becomes visible in its queue
+      arrival_valid <= publish_pop && publish_job.arrival;
+      arrival <= publish_job.report;
       event_valid <= frame_end && frame_failed;
       error_valid <= frame_end && drop_code != ERR_NONE;
       foreign_drop <= frame_end && !frame_failed &&
@@ -351,6 +387,7 @@ module bdc_rx_buffer #(
         event_record <= '0;
         event_record.kind <= EVENT_TRUNCATED;
         event_record.copy <= port[0];
+        event_record.port <= port[0];
         error_record <= '0;
         error_record.code <= drop_code;
         error_record.ring <= port[PORT_W-1];

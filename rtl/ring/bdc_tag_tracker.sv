@@ -10,17 +10,21 @@ module bdc_tag_tracker #(
     parameter type update_t = bdc_pkg::bdc_tag_update_t,
     parameter type retire_t = bdc_pkg::bdc_tag_retire_t,
     parameter type cycle_event_t = bdc_pkg::bdc_cycle_event_t,
+    parameter type arrival_t = bdc_pkg::bdc_arrival_t,
+    parameter type start_t = bdc_pkg::bdc_tag_release_t,
+    parameter type event_t = bdc_pkg::bdc_event_t,
     localparam int unsigned Sources = 1 + bdc_pkg::COPIES,
     localparam int unsigned CountWidth = $clog2(Cfg.tags + 1)
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
-    // only the enable and the two timeouts are used
+    // only the enable, the node count and the two timeouts are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctrl_t                                 ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [   bdc_pkg::NS_W-1:0] now_ns,
     input  logic                                  broken,
+    input  logic                                  detect,
     output logic                                  ready,
     // allocation from the builder
     input  logic                                  alloc_valid,
@@ -47,6 +51,19 @@ module bdc_tag_tracker #(
     output logic                                  retire_valid,
     input  logic                                  retire_ready,
     output retire_t                               retire,
+    // copies stored in the receive buffers, P then S
+    input  logic                                  arrival_valid       [bdc_pkg::COPIES],
+    input  arrival_t                              arrival             [bdc_pkg::COPIES],
+    // forwarded frame started, non-cyclic frame released at the gate
+    input  logic                                  start_valid,
+    output logic                                  start_ready,
+    input  start_t                                start,
+    input  logic                                  release_valid,
+    output logic                                  release_ready,
+    input  start_t                                release_frame,
+    // a normal-mode deadline passed with a copy missing, pulse
+    output logic                                  missing_valid,
+    output event_t                                missing,
     // cycles
     input  logic                                  cycle_closed_valid,
     // the slow boundary and bank of a closed event are not needed here
@@ -75,14 +92,34 @@ module bdc_tag_tracker #(
   localparam int unsigned SerialWidth = 16;
   localparam int unsigned RetireDepth = 4;
   localparam int unsigned CycleWindow = 32;
+  // the launch reports, then the gate's release and start, each a read and a write
+  localparam int unsigned Changers = Sources + 2;
+  localparam int unsigned ChangerRelease = Sources;
+  localparam int unsigned ChangerStart = Sources + 1;
 
+  typedef enum logic [1:0] {
+    CHANGE_REPORT,
+    CHANGE_RELEASE,
+    CHANGE_START
+  } change_e;
+
+  // held: a due deadline was dropped because every copy it waited for had arrived
   typedef struct packed {
     logic                   live;
     logic [GEN_W-1:0]       gen;
     logic                   extended;
+    logic                   held;
     logic [SerialWidth-1:0] serial;
     rec_t                   rec;
   } word_t;
+
+  // arrival mark of one copy, valid for one generation and cycle
+  typedef struct packed {
+    logic                    valid;
+    logic [GEN_W-1:0]        gen;
+    logic [WIRE_CYCLE_W-1:0] cycle;
+    logic                    whole;
+  } mark_t;
 
   typedef struct packed {
     logic [TAG_W-1:0]       tag;
@@ -151,6 +188,101 @@ module bdc_tag_tracker #(
     end
   end
 
+  // arrival marks, one array per copy
+  //
+  // A mark is written without reading the record and is checked against the
+  // record's generation and cycle when a deadline head is read. The deadline
+  // check waits while any report is on its way in, so a copy released before
+  // its deadline is marked before the head is read.
+
+  localparam int unsigned ArrivalDepth = 8;
+
+  logic              arrival_in_ready [COPIES];
+  logic              arrival_head_valid[COPIES];
+  arrival_t          arrival_head     [COPIES];
+  logic              arrival_pop      [COPIES];
+  logic              arrivals_quiet;
+  logic [COPIES-1:0] mark_write;
+  logic [TagWidth-1:0] mark_index     [COPIES];
+  mark_t             mark_wdata       [COPIES];
+  mark_t             mark_rdata       [COPIES];
+  logic              mark_read;
+  logic [TagWidth-1:0] mark_read_index;
+  logic [COPIES-1:0] mark_clear;
+  logic [TAG_W-1:0]  mark_clear_tag;
+
+  // the arrival queues leave their fill level open
+  /* verilator lint_off PINCONNECTEMPTY */
+  for (genvar p = 0; p < COPIES; p++) begin : g_arrivals
+    bdc_fifo #(
+        .data_t(arrival_t),
+        .DEPTH (ArrivalDepth)
+    ) u_arrivals (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (arrival_valid[p] && arrival_in_ready[p]),
+        .in_ready (arrival_in_ready[p]),
+        .in_data  (arrival[p]),
+        .out_valid(arrival_head_valid[p]),
+        .out_ready(arrival_pop[p]),
+        .out_data (arrival_head[p]),
+        .count    ()
+    );
+
+    bdc_ram_1r1w #(
+        .DEPTH(Tags),
+        .WIDTH($bits(mark_t))
+    ) u_marks (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .read (mark_read),
+        .raddr(mark_read_index),
+        .rdata(mark_rdata[p]),
+        .write(mark_write[p]),
+        .waddr(mark_index[p]),
+        .wdata(mark_wdata[p])
+    );
+  end
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // the clear after reset, then an update's clear, then the buffers in port order
+  always_comb begin
+    logic [COPIES-1:0] taken;
+    taken = '0;
+    for (int c = 0; c < COPIES; c++) begin
+      mark_write[c] = 1'b0;
+      mark_index[c] = '0;
+      mark_wdata[c] = '0;
+      if (!ready_q) begin
+        mark_write[c] = 1'b1;
+        mark_index[c] = clear_index_q[TagWidth-1:0];
+      end else if (mark_clear[c]) begin
+        mark_write[c] = 1'b1;
+        mark_index[c] = index_of(mark_clear_tag);
+      end
+    end
+    for (int p = 0; p < COPIES; p++) begin
+      logic c;
+      c = arrival_head[p].tag.copy;
+      arrival_pop[p] = 1'b0;
+      if (ready_q && arrival_head_valid[p] && !mark_write[c] && !taken[c]) begin
+        arrival_pop[p] = 1'b1;
+        taken[c] = 1'b1;
+        mark_write[c] = in_range(arrival_head[p].tag.tag);
+        mark_index[c] = index_of(arrival_head[p].tag.tag);
+        mark_wdata[c].valid = 1'b1;
+        mark_wdata[c].gen = arrival_head[p].tag.gen;
+        mark_wdata[c].cycle = arrival_head[p].cycle;
+        mark_wdata[c].whole = arrival_head[p].hop == HOP_W'(ctrl.node_count);
+      end
+    end
+    arrivals_quiet = 1'b1;
+    for (int p = 0; p < COPIES; p++) begin
+      if (arrival_valid[p] || arrival_head_valid[p]) arrivals_quiet = 1'b0;
+    end
+  end
+
   // retirements and the free list
 
   logic                                  retire_push;
@@ -193,7 +325,7 @@ module bdc_tag_tracker #(
     if (clearing) begin
       free_push   = free_in_ready;
       free_in.tag = TAG_W'(clear_index_q);
-    end else if (retire_taken) begin
+    end else if (retire_taken && !retire.no_tag) begin
       free_push   = 1'b1;
       free_in.tag = retire.tag;
       free_in.gen = retire.gen + 1'b1;
@@ -284,9 +416,9 @@ module bdc_tag_tracker #(
   logic                  queue_checked_q [Queues];
   logic [QueueWidth-1:0] deadline_turn_q;
   logic                  report_start;
-  logic [           1:0] report_pick;
+  logic [           2:0] report_pick;
   logic                  report_found;
-  logic [           1:0] report_turn_q;
+  logic [           2:0] report_turn_q;
 
   logic                  by_return       [     2];
   logic                  by_report;
@@ -322,23 +454,34 @@ module bdc_tag_tracker #(
     end
   end
 
-  assign deadline_start = ready_q && !lookup_fire && !deadline_busy_q && deadline_found;
+  assign deadline_start = ready_q && !lookup_fire && !deadline_busy_q && deadline_found &&
+      arrivals_quiet;
+  assign mark_read = deadline_start;
+  assign mark_read_index = index_of(head_entry[deadline_pick].tag);
 
-  // the sources padded to four, so that every pick is in range
-  logic             source_valid [4];
-  logic             source_change[4];
-  logic [TAG_W-1:0] source_tag   [4];
-  logic [GEN_W-1:0] source_gen   [4];
-  logic             source_copy  [4];
+  // the sources padded to eight, so that every pick is in range
+  logic             source_valid [8];
+  logic             source_change[8];
+  logic [TAG_W-1:0] source_tag   [8];
+  logic [GEN_W-1:0] source_gen   [8];
+  logic             source_copy  [8];
+  change_e          source_kind  [8];
+  logic [COPIES-1:0] source_copies[8];
   logic             report_take;
+  logic [QueueWidth-1:0] release_queue;
+
+  // a release waits at the gate until its launch entry fits
+  assign release_queue = broken ? QueueWidth'(QueueBroken) : QueueWidth'(QueueNormal);
 
   always_comb begin
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < 8; i++) begin
       source_valid[i] = 1'b0;
       source_change[i] = 1'b0;
       source_tag[i] = '0;
       source_gen[i] = '0;
       source_copy[i] = 1'b0;
+      source_kind[i] = CHANGE_REPORT;
+      source_copies[i] = '0;
     end
     for (int i = 0; i < Sources; i++) begin
       source_valid[i] = report_valid[i];
@@ -347,16 +490,27 @@ module bdc_tag_tracker #(
       source_gen[i] = report[i].gen;
       source_copy[i] = report[i].copy;
     end
+    source_valid[ChangerRelease] = release_valid && queue_room[release_queue];
+    source_change[ChangerRelease] = 1'b1;
+    source_tag[ChangerRelease] = release_frame.tag;
+    source_gen[ChangerRelease] = release_frame.gen;
+    source_kind[ChangerRelease] = CHANGE_RELEASE;
+    source_copies[ChangerRelease] = release_frame.copies;
+    source_valid[ChangerStart] = start_valid;
+    source_change[ChangerStart] = 1'b1;
+    source_tag[ChangerStart] = start.tag;
+    source_gen[ChangerStart] = start.gen;
+    source_kind[ChangerStart] = CHANGE_START;
   end
 
   always_comb begin
     report_found = 1'b0;
     report_pick  = '0;
-    for (int i = 0; i < Sources; i++) begin
-      logic [2:0] sum;
-      logic [1:0] s;
-      sum = {1'b0, report_turn_q} + 3'(i);
-      s   = (sum >= 3'(Sources)) ? 2'(sum - 3'(Sources)) : sum[1:0];
+    for (int i = 0; i < Changers; i++) begin
+      logic [3:0] sum;
+      logic [2:0] s;
+      sum = {1'b0, report_turn_q} + 4'(i);
+      s   = (sum >= 4'(Changers)) ? 3'(sum - 4'(Changers)) : sum[2:0];
       if (!report_found && source_valid[s]) begin
         report_found = 1'b1;
         report_pick  = s;
@@ -384,7 +538,9 @@ module bdc_tag_tracker #(
         report_start = 1'b1;
       end
     end
-    for (int i = 0; i < Sources; i++) report_ready[i] = report_take && report_pick == 2'(i);
+    for (int i = 0; i < Sources; i++) report_ready[i] = report_take && report_pick == 3'(i);
+    release_ready = report_take && report_pick == 3'(ChangerRelease);
+    start_ready = report_take && report_pick == 3'(ChangerStart);
   end
 
   always_comb begin
@@ -401,7 +557,7 @@ module bdc_tag_tracker #(
     end else begin
       if (deadline_start) deadline_turn_q <= deadline_pick + 1'b1;
       if (report_take) begin
-        report_turn_q <= (report_pick == 2'(Sources - 1)) ? '0 : report_pick + 1'b1;
+        report_turn_q <= (report_pick == 3'(Changers - 1)) ? '0 : report_pick + 1'b1;
       end
     end
   end
@@ -416,6 +572,7 @@ module bdc_tag_tracker #(
   logic                update_retire;
   logic                update_forward;
   logic                update_forward_full;
+  logic                update_late;
   logic   [COPIES-1:0] update_returned;
   owned_t              owned_next          [2];
   logic                lookup_slot;
@@ -440,6 +597,7 @@ module bdc_tag_tracker #(
     update_retire = 1'b0;
     update_forward = 1'b0;
     update_forward_full = 1'b0;
+    update_late = 1'b0;
     update_returned = owned_q[0].word.rec.returned | (update.returned &
                                                       owned_q[0].word.rec.expected);
     if (update_fire && owned_q[0].word.live && owned_q[0].word.gen == update.gen) begin
@@ -449,6 +607,7 @@ module bdc_tag_tracker #(
           (update.returned != '0 && update_returned == owned_q[0].word.rec.expected)) begin
         update_retire = 1'b1;
       end else if (update.forwarded) begin
+        update_word.held = 1'b0;
         if (queue_room[QueueForwarding]) begin
           update_forward = 1'b1;
           update_word.rec.forwarded = 1'b1;
@@ -457,10 +616,17 @@ module bdc_tag_tracker #(
           update_forward_full = 1'b1;
           update_retire = 1'b1;
         end
+      end else if (update.unarrive != '0 && owned_q[0].word.held) begin
+        // the copy that held the passed deadline was dropped, so the frame is lost now
+        update_late = 1'b1;
+        update_retire = 1'b1;
       end
       if (update_retire) update_word.live = 1'b0;
     end
   end
+
+  assign mark_clear = update_fire ? update.unarrive : '0;
+  assign mark_clear_tag = update.tag;
 
   // updates leave from slot 0, so slot 1 moves down
   always_comb begin
@@ -513,7 +679,14 @@ module bdc_tag_tracker #(
   word_t             report_new;
   logic              report_write_wanted;
   logic              report_retire;
+  logic              report_lost;
+  logic              report_push;
   logic              report_write;
+  change_e           report_kind_q;
+  logic  [NS_W-1:0]  report_time_q;
+  logic  [31:0]      report_offset_q;
+  logic  [COPIES-1:0] report_copies_q;
+  logic  [QueueWidth-1:0] report_queue_q;
 
   word_t             report_read;
 
@@ -524,10 +697,33 @@ module bdc_tag_tracker #(
 
   always_comb begin
     report_new = report_word_q;
-    report_new.rec.expected[report_copy_q] = 1'b0;
     report_write_wanted = report_ready_q && report_word_q.live && report_word_q.gen == report_gen_q;
-    report_retire = report_new.rec.expected == '0 ||
-        (report_new.rec.returned != '0 && report_new.rec.returned == report_new.rec.expected);
+    report_retire = 1'b0;
+    report_lost = 1'b0;
+    report_push = 1'b0;
+    case (report_kind_q)
+      CHANGE_RELEASE: begin
+        // the gate says which copies it sends; with none the frame is not launched
+        report_new.serial = serial_q;
+        report_new.rec.launch_ns = report_time_q;
+        report_new.rec.expected = report_copies_q;
+        report_retire = report_copies_q == '0;
+        report_push = !report_retire;
+      end
+      CHANGE_START: begin
+        // only a frame handed to forwarding starts on the other port
+        report_write_wanted = report_write_wanted && report_word_q.rec.forwarded;
+        report_new.serial = serial_q;
+        report_push = queue_room[QueueForwarding];
+        report_lost = !queue_room[QueueForwarding];
+        report_retire = report_lost;
+      end
+      default: begin
+        report_new.rec.expected[report_copy_q] = 1'b0;
+        report_retire = report_new.rec.expected == '0 ||
+            (report_new.rec.returned != '0 && report_new.rec.returned == report_new.rec.expected);
+      end
+    endcase
     if (report_retire) report_new.live = 1'b0;
   end
 
@@ -537,6 +733,11 @@ module bdc_tag_tracker #(
       report_tag_q <= '0;
       report_gen_q <= '0;
       report_copy_q <= 1'b0;
+      report_kind_q <= CHANGE_REPORT;
+      report_time_q <= '0;
+      report_offset_q <= '0;
+      report_copies_q <= '0;
+      report_queue_q <= '0;
       report_capture_q <= 1'b0;
       report_ready_q <= 1'b0;
       report_word_q <= '0;
@@ -547,6 +748,15 @@ module bdc_tag_tracker #(
         report_tag_q   <= source_tag[report_pick];
         report_gen_q   <= source_gen[report_pick];
         report_copy_q  <= source_copy[report_pick];
+        report_kind_q  <= source_kind[report_pick];
+        // the time and the timeout as the gate gave them
+        report_time_q  <= now_ns;
+        report_copies_q <= source_copies[report_pick];
+        report_offset_q <= source_kind[report_pick] == CHANGE_RELEASE &&
+            release_queue == QueueWidth'(QueueNormal) ?
+            ctrl.timeout_normal_ns : ctrl.timeout_broken_ns;
+        report_queue_q <= source_kind[report_pick] == CHANGE_START ?
+            QueueWidth'(QueueForwarding) : release_queue;
         report_ready_q <= 1'b0;
       end
       if (report_capture_q) begin
@@ -575,17 +785,42 @@ module bdc_tag_tracker #(
   logic                    deadline_write;
   logic                    deadline_done;
   word_t                   deadline_new;
+  mark_t                   deadline_marks_q [COPIES];
+  logic       [COPIES-1:0] deadline_arrived;
+  logic                    deadline_whole;
+  logic                    deadline_covered;
+  logic                    deadline_missing;
+  logic       [COPIES-1:0] deadline_absent;
+
+  // every copy still awaited has arrived, or one arrived whole
+  always_comb begin
+    deadline_whole = 1'b0;
+    for (int c = 0; c < COPIES; c++) begin
+      deadline_arrived[c] = deadline_marks_q[c].valid &&
+          deadline_marks_q[c].gen == deadline_word_q.gen &&
+          (deadline_word_q.rec.kind != KIND_CYCLIC ||
+           deadline_marks_q[c].cycle == deadline_word_q.rec.cycle[WIRE_CYCLE_W-1:0]) &&
+          deadline_word_q.rec.expected[c] && !deadline_word_q.rec.returned[c];
+      if (deadline_arrived[c] && deadline_marks_q[c].whole) deadline_whole = 1'b1;
+    end
+    deadline_absent = deadline_word_q.rec.expected & ~deadline_word_q.rec.returned &
+        ~deadline_arrived;
+    deadline_covered = deadline_absent == '0 || deadline_whole;
+  end
 
   always_comb begin
     deadline_stale = !deadline_word_q.live || deadline_word_q.gen != deadline_entry_q.gen ||
         deadline_word_q.serial != deadline_entry_q.serial;
     deadline_due = head_due[deadline_queue_q];
-    deadline_extend = deadline_queue_q == QueueWidth'(QueueNormal) && broken &&
-        !deadline_word_q.extended;
+    deadline_missing = deadline_queue_q == QueueWidth'(QueueNormal) &&
+        !deadline_word_q.extended && !deadline_covered;
+    deadline_extend = deadline_missing && (broken || detect);
     deadline_extend_full = deadline_extend && !queue_room[QueueExtension];
     deadline_write_wanted = deadline_ready_q && !deadline_stale && deadline_due;
     deadline_new = deadline_word_q;
-    if (deadline_extend && !deadline_extend_full) begin
+    if (deadline_covered) begin
+      deadline_new.held = 1'b1;
+    end else if (deadline_extend && !deadline_extend_full) begin
       deadline_new.extended = 1'b1;
       deadline_new.serial   = serial_q;
     end else begin
@@ -602,6 +837,7 @@ module bdc_tag_tracker #(
       deadline_queue_q <= '0;
       deadline_entry_q <= '0;
       deadline_word_q <= '0;
+      deadline_marks_q <= '{default: '0};
       deadline_ready_q <= 1'b0;
       for (int q = 0; q < Queues; q++) queue_checked_q[q] <= 1'b0;
     end else begin
@@ -615,6 +851,7 @@ module bdc_tag_tracker #(
       end
       if (deadline_capture_q) begin
         deadline_word_q  <= read_word;
+        deadline_marks_q <= mark_rdata;
         deadline_ready_q <= 1'b1;
       end
       if (deadline_done) begin
@@ -637,6 +874,21 @@ module bdc_tag_tracker #(
     end
   end
 
+  // a missing return, for the redundancy manager
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      missing_valid <= 1'b0;
+      missing <= '0;
+    end else begin
+      missing_valid <= deadline_write && deadline_missing;
+      missing <= '0;
+      missing.kind <= EVENT_MISSING;
+      missing.tag <= deadline_entry_q.tag;
+      missing.copy <= !deadline_absent[0];
+      missing.port <= deadline_absent[0];
+    end
+  end
+
   for (genvar q = 0; q < Queues; q++) begin : g_pop
     assign head_pop[q] = deadline_done && deadline_queue_q == QueueWidth'(q) &&
         (deadline_stale || deadline_due);
@@ -650,9 +902,12 @@ module bdc_tag_tracker #(
   logic       [QueueWidth-1:0] alloc_queue;
   logic                        alloc_fits;
   logic                        alloc_refuse;
+  logic                        alloc_unlaunched;
+  logic                        alloc_decline;
   logic                        alloc_full;
   logic                        alloc_grant;
   logic                        alloc_rsp_valid_q;
+  logic                        alloc_unlaunched_q;
   alloc_rsp_t                  alloc_rsp_q;
   word_t                       alloc_word;
 
@@ -660,13 +915,15 @@ module bdc_tag_tracker #(
   assign alloc_enough = (alloc_q.kind == KIND_CYCLIC) ?
       32'(free_count) > Cfg.reserved_tags : free_count != '0;
   assign alloc_queue = alloc_q.broken ? QueueWidth'(QueueBroken) : QueueWidth'(QueueNormal);
-  assign alloc_fits = queue_room[alloc_queue];
+  // a non-cyclic frame takes its deadline at its release
+  assign alloc_fits = queue_room[alloc_queue] || alloc_q.kind != KIND_CYCLIC;
 
   // a cyclic frame without a tag or a deadline is not launched, any other
   // waits for its deadline to fit
   assign alloc_refuse = alloc_busy_q && (!alloc_enough ||
                                          (!alloc_fits && alloc_q.kind == KIND_CYCLIC));
-  assign alloc_full = alloc_busy_q && alloc_enough && !alloc_fits && alloc_q.kind == KIND_CYCLIC;
+  assign alloc_unlaunched = alloc_refuse && alloc_q.kind == KIND_CYCLIC;
+  assign alloc_full = alloc_decline && alloc_enough;
 
   always_comb begin
     alloc_word = '0;
@@ -688,14 +945,16 @@ module bdc_tag_tracker #(
       alloc_busy_q <= 1'b0;
       alloc_q <= '0;
       alloc_rsp_valid_q <= 1'b0;
+      alloc_unlaunched_q <= 1'b0;
       alloc_rsp_q <= '0;
     end else begin
       alloc_rsp_valid_q <= 1'b0;
+      alloc_unlaunched_q <= alloc_decline && alloc_unlaunched;
       if (alloc_valid && alloc_ready) begin
         alloc_busy_q <= 1'b1;
         alloc_q <= alloc;
       end
-      if (alloc_refuse || alloc_grant) begin
+      if (alloc_decline || alloc_grant) begin
         alloc_busy_q <= 1'b0;
         alloc_rsp_valid_q <= 1'b1;
         alloc_rsp_q <= '0;
@@ -715,14 +974,21 @@ module bdc_tag_tracker #(
   logic deadline_retire;
   logic alloc_wanted;
 
-  assign deadline_retire = deadline_write_wanted && !(deadline_extend && !deadline_extend_full);
+  assign deadline_retire = deadline_write_wanted && !deadline_covered &&
+      !(deadline_extend && !deadline_extend_full);
   assign deadline_write = deadline_write_wanted && !update_write &&
       (!deadline_retire || retire_room);
   assign report_write = report_write_wanted && !update_write && !deadline_write_wanted &&
-      (!report_retire || retire_room);
+      (!report_retire || retire_room) &&
+      (report_kind_q != CHANGE_RELEASE || queue_room[report_queue_q]);
   assign alloc_wanted = alloc_busy_q && alloc_enough && alloc_fits && free_valid;
   assign alloc_grant = alloc_wanted && !update_write && !deadline_write_wanted &&
       !report_write_wanted;
+
+  // a refused cyclic frame retires as not launched, so it waits for the retirement queue
+  assign alloc_decline = alloc_refuse && (!alloc_unlaunched || (retire_room && !update_write &&
+                                                                !deadline_write &&
+                                                                !report_write));
 
   always_comb begin
     write_enable = 1'b1;
@@ -748,7 +1014,7 @@ module bdc_tag_tracker #(
         retire_push = 1'b1;
         retire_in.tag = update.tag;
         retire_in.gen = update.gen;
-        retire_in.lost = update_forward_full;
+        retire_in.lost = update_forward_full || update_late;
         retire_in.rec = update_word.rec;
       end
     end else if (deadline_write) begin
@@ -756,8 +1022,8 @@ module bdc_tag_tracker #(
       write_word = deadline_new;
       push_entry = '{tag: deadline_entry_q.tag, gen: deadline_entry_q.gen, serial: serial_q};
       push_base = deadline_word_q.rec.launch_ns;
-      push_valid[QueueExtension] = !deadline_retire;
-      serial_take = !deadline_retire;
+      push_valid[QueueExtension] = !deadline_retire && !deadline_covered;
+      serial_take = !deadline_retire && !deadline_covered;
       deadlines_full = deadline_extend_full;
       if (deadline_retire) begin
         retire_push = 1'b1;
@@ -769,11 +1035,18 @@ module bdc_tag_tracker #(
     end else if (report_write) begin
       write_index = index_of(report_tag_q);
       write_word  = report_new;
+      push_entry = '{tag: report_tag_q, gen: report_gen_q, serial: serial_q};
+      push_base = report_time_q;
+      push_offset = report_offset_q;
+      push_valid[report_queue_q] = report_push;
+      serial_take = report_push;
+      deadlines_full = report_lost;
       if (report_retire) begin
-        retire_push   = 1'b1;
-        retire_in.tag = report_tag_q;
-        retire_in.gen = report_gen_q;
-        retire_in.rec = report_new.rec;
+        retire_push    = 1'b1;
+        retire_in.tag  = report_tag_q;
+        retire_in.gen  = report_gen_q;
+        retire_in.lost = report_lost;
+        retire_in.rec  = report_new.rec;
       end
     end else if (alloc_grant) begin
       write_index = index_of(free_head.tag);
@@ -781,12 +1054,24 @@ module bdc_tag_tracker #(
       push_entry = '{tag: free_head.tag, gen: free_head.gen, serial: serial_q};
       push_base = alloc_q.launch_ns;
       push_offset = alloc_q.broken ? ctrl.timeout_broken_ns : ctrl.timeout_normal_ns;
-      push_valid[alloc_queue] = 1'b1;
-      serial_take = 1'b1;
+      push_valid[alloc_queue] = alloc_q.kind == KIND_CYCLIC;
+      serial_take = alloc_q.kind == KIND_CYCLIC;
     end else if (clearing) begin
       write_index = clear_index_q[TagWidth-1:0];
     end else begin
       write_enable = 1'b0;
+    end
+    if (alloc_decline && alloc_unlaunched) begin
+      retire_push = 1'b1;
+      retire_in = '0;
+      retire_in.no_tag = 1'b1;
+      retire_in.rec.kind = alloc_q.kind;
+      retire_in.rec.slot = alloc_q.slot;
+      retire_in.rec.cycle = alloc_q.cycle;
+      retire_in.rec.bank = alloc_q.bank;
+      retire_in.rec.launch_ns = alloc_q.launch_ns;
+      retire_in.rec.epoch = alloc_q.epoch;
+      retire_in.rec.broken = alloc_q.broken;
     end
     if (alloc_full) deadlines_full = 1'b1;
   end
@@ -798,12 +1083,14 @@ module bdc_tag_tracker #(
   logic release_cyclic;
 
   assign alloc_request_cyclic = alloc_valid && alloc_ready && alloc.kind == KIND_CYCLIC;
-  assign grant_cyclic = free_pop && alloc_q.kind == KIND_CYCLIC;
+  // a refused cyclic frame counts in its cycle, from its response until its retirement is taken
+  assign grant_cyclic = (free_pop && alloc_q.kind == KIND_CYCLIC) || alloc_unlaunched_q;
   assign release_cyclic = retire_taken && retire.rec.kind == KIND_CYCLIC;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) tags_live <= '0;
-    else tags_live <= tags_live + CountWidth'(free_pop) - CountWidth'(retire_taken);
+    else
+      tags_live <= tags_live + CountWidth'(free_pop) - CountWidth'(retire_taken && !retire.no_tag);
   end
 
   logic cycles_settled;
@@ -843,7 +1130,7 @@ module bdc_tag_tracker #(
       shadow_live_q <= '0;
       for (int t = 0; t < Tags; t++) shadow_gen_q[t] <= '0;
     end else begin
-      if (retire_push) shadow_live_q[index_of(retire_in.tag)] <= 1'b0;
+      if (retire_push && !retire_in.no_tag) shadow_live_q[index_of(retire_in.tag)] <= 1'b0;
       if (free_pop) begin
         shadow_live_q[index_of(alloc_rsp_q.tag)] <= 1'b1;
         shadow_gen_q[index_of(alloc_rsp_q.tag)]  <= alloc_rsp_q.gen;
@@ -856,7 +1143,8 @@ module bdc_tag_tracker #(
   )])
   else $error("bdc_tag_tracker: tag %0d allocated before it retired", alloc_rsp_q.tag);
 
-  assert property (@(posedge clk) disable iff (!rst_n) retire_push |-> shadow_live_q[index_of(
+  assert property (@(posedge clk) disable iff (!rst_n) retire_push && !retire_in.no_tag |->
+                   shadow_live_q[index_of(
       retire_in.tag
   )] && shadow_gen_q[index_of(
       retire_in.tag
@@ -898,9 +1186,47 @@ module bdc_tag_tracker #(
   else $error("bdc_tag_tracker: retirement changed while stalled");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {alloc_valid, lookup_valid, update_valid, retire_ready, cycle_closed_valid, broken}
+      {
+        alloc_valid,
+        lookup_valid,
+        update_valid,
+        retire_ready,
+        cycle_closed_valid,
+        broken,
+        detect,
+        start_valid,
+        release_valid,
+        arrival_valid[0],
+        arrival_valid[1]
+      }
   ))
   else $error("bdc_tag_tracker: unknown control input");
+
+  for (genvar p = 0; p < COPIES; p++) begin : g_arrival_checks
+    assert property (@(posedge clk) disable iff (!rst_n) arrival_valid[p] |-> arrival_in_ready[p])
+    else $error("bdc_tag_tracker: arrival report of port %0d lost on a full queue", p);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   start_valid && !start_ready |=> start_valid && $stable(
+      start
+  ))
+  else $error("bdc_tag_tracker: start withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   release_valid && !release_ready |=> release_valid && $stable(
+      release_frame
+  ))
+  else $error("bdc_tag_tracker: release withdrawn");
+
+  // a frame whose awaited copies are all stored is never declared lost
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   deadline_write && deadline_covered |-> !retire_push || update_write)
+  else $error("bdc_tag_tracker: frame with its copies stored retired at its deadline");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   deadline_start |-> arrivals_quiet)
+  else $error("bdc_tag_tracker: deadline read with an arrival on its way");
 `endif
 
 endmodule

@@ -72,7 +72,7 @@ module bdc_top #(
     output logic                           s_axi_rlast,
     output logic                           s_axi_rvalid,
     input  logic                           s_axi_rready,
-    // AXI4 DMA port; its unit is not in this build
+    // AXI4 DMA port
     /* verilator lint_off UNUSEDSIGNAL */
     output logic [               3:0]      m_axi_awid,
     output logic [              63:0]      m_axi_awaddr,
@@ -133,6 +133,7 @@ module bdc_top #(
       REG_EXT_GROUPS'(1 << REG_EXT_SERVO) |
       REG_EXT_GROUPS'(1 << REG_EXT_DC) | REG_EXT_GROUPS'(1 << (REG_EXT_DC + 1)) |
       REG_EXT_GROUPS'(1 << REG_EXT_DC_NODE) | REG_EXT_GROUPS'(1 << (REG_EXT_DC_NODE + 1)) |
+      REG_EXT_GROUPS'(1 << REG_EXT_DMA) |
       REG_EXT_GROUPS'(0);
 
   // resets, released in their own domains
@@ -313,15 +314,12 @@ module bdc_top #(
   end
 
   // error inputs and causes of units not connected
-  assign unit_error_valid[UnitErrorDma] = 1'b0;
-  assign unit_error[UnitErrorDma] = '0;
   for (genvar r = 0; r < RINGS; r++) begin : g_unit_error_absent
     assign unit_error_valid[UnitErrorRed+r] = 1'b0;
     assign unit_error[UnitErrorRed+r] = '0;
   end
   assign unit_cause[IRQ_RING_CYCLE+:IRQ_RING_DC] = '0;
   assign unit_cause[IRQ_LINK+:3] = '0;
-  assign unit_cause[IRQ_DMA_DONE+:3] = '0;
 
   // image port to the image memories
   logic             [      RINGS-1:0] image_ready;
@@ -357,6 +355,27 @@ module bdc_top #(
   logic             [           23:0] ring_tx_latency     [      PORTS];
   logic             [           23:0] ring_rx_latency     [      PORTS];
 
+  // DMA at each ring's gate, its slot words and the returns of its frames
+  logic               [RINGS-1:0] dma_offer_valid;
+  logic               [RINGS-1:0] dma_offer_ready;
+  bdc_dma_frame_t                 dma_offer           [RINGS];
+  bdc_dma_tag_t                   dma_release         [RINGS];
+  logic               [PORTS-1:0] dma_read_valid;
+  logic               [PORTS-1:0] dma_read_ready;
+  bdc_dma_slot_read_t             dma_read            [PORTS];
+  logic               [PORTS-1:0] dma_data_valid;
+  bdc_word_t                      dma_data            [PORTS];
+  logic               [PORTS-1:0] dma_launch_valid;
+  bdc_launch_report_t             dma_launch          [PORTS];
+  logic               [RINGS-1:0] dma_return_valid;
+  logic               [RINGS-1:0] dma_return_ready;
+  bdc_word_t                      dma_return_word     [RINGS];
+  logic               [TAG_W-1:0] dma_return_tag      [RINGS];
+  bdc_dc_return_t                 dma_return_info     [RINGS];
+  logic               [RINGS-1:0] dma_retire_valid;
+  logic               [RINGS-1:0] dma_retire_ready;
+  bdc_tag_retire_t                dma_retire          [RINGS];
+
   // redundancy settings and state of each ring, and the effective link
   bdc_red_ctrl_t                      red_ctrl            [      RINGS];
   bdc_red_status_t                    red_status          [      RINGS];
@@ -373,6 +392,9 @@ module bdc_top #(
     bdc_time_map_t                       ring_rx_map       [    COPIES];
     logic               [          23:0] ring_tx_lat       [    COPIES];
     logic               [          23:0] ring_rx_lat       [    COPIES];
+    bdc_dma_slot_read_t                  ring_dma_read     [    COPIES];
+    bdc_word_t                           ring_dma_data     [    COPIES];
+    bdc_launch_report_t                  ring_dma_launch   [    COPIES];
     // the ring's break events are read by its own redundancy manager
     /* verilator lint_off UNUSEDSIGNAL */
     logic               [RingEvents-1:0] ring_event_valid;
@@ -393,6 +415,12 @@ module bdc_top #(
     assign ring_tx_lat[1] = ring_tx_latency[2*r+1];
     assign ring_rx_lat[0] = ring_rx_latency[2*r];
     assign ring_rx_lat[1] = ring_rx_latency[2*r+1];
+    assign dma_read[2*r] = ring_dma_read[0];
+    assign dma_read[2*r+1] = ring_dma_read[1];
+    assign ring_dma_data[0] = dma_data[2*r];
+    assign ring_dma_data[1] = dma_data[2*r+1];
+    assign dma_launch[2*r] = ring_dma_launch[0];
+    assign dma_launch[2*r+1] = ring_dma_launch[1];
     assign servo_cycle_end[r] = ring_status[r].input_swap;
     assign error_valid[RingErrors*r+:RingErrors] = ring_error_valid;
 
@@ -476,27 +504,26 @@ module bdc_top #(
         .servo_sample       (servo_sample[r]),
         .servo_hold         (servo_hold[r]),
         .dc_error_valid     (unit_error_valid[UnitErrorDc+r]),
-        .dc_error           (unit_error[UnitErrorDc+r])
-    );
-  end
-
-  // redundancy register groups
-  for (genvar r = 0; r < RINGS; r++) begin : g_regs_red
-    bdc_regs_red #(
-        .ctrl_t  (bdc_red_ctrl_t),
-        .status_t(bdc_red_status_t)
-    ) u_regs_red (
-        .clk         (clk),
-        .rst_n       (core_rst_n),
-        .access_valid(reg_ext_valid[REG_EXT_RED+r]),
-        .access_write(reg_ext_write),
-        .access_word (reg_ext_word),
-        .access_wdata(reg_ext_wdata),
-        .done        (reg_ext_done[REG_EXT_RED+r]),
-        .rdata       (reg_ext_rdata[REG_EXT_RED+r]),
-        .error       (reg_ext_error[REG_EXT_RED+r]),
-        .ctrl        (red_ctrl[r]),
-        .status      (red_status[r])
+        .dc_error           (unit_error[UnitErrorDc+r]),
+        .dma_offer_valid    (dma_offer_valid[r]),
+        .dma_offer_ready    (dma_offer_ready[r]),
+        .dma_offer          (dma_offer[r]),
+        .dma_release        (dma_release[r]),
+        .dma_read_valid     (dma_read_valid[2*r+1:2*r]),
+        .dma_read_ready     (dma_read_ready[2*r+1:2*r]),
+        .dma_read           (ring_dma_read),
+        .dma_data_valid     (dma_data_valid[2*r+1:2*r]),
+        .dma_data           (ring_dma_data),
+        .dma_launch_valid   (dma_launch_valid[2*r+1:2*r]),
+        .dma_launch         (ring_dma_launch),
+        .dma_return_valid   (dma_return_valid[r]),
+        .dma_return_ready   (dma_return_ready[r]),
+        .dma_return_word    (dma_return_word[r]),
+        .dma_return_tag     (dma_return_tag[r]),
+        .dma_return_info    (dma_return_info[r]),
+        .dma_retire_valid   (dma_retire_valid[r]),
+        .dma_retire_ready   (dma_retire_ready[r]),
+        .dma_retire         (dma_retire[r])
     );
   end
 
@@ -642,31 +669,110 @@ module bdc_top #(
       .in_swap_due       (image_in_swap_due)
   );
 
-  // DMA not built: the manager stays idle
-  assign m_axi_awid = '0;
-  assign m_axi_awaddr = '0;
-  assign m_axi_awlen = '0;
-  assign m_axi_awsize = '0;
-  assign m_axi_awburst = '0;
-  assign m_axi_awlock = 1'b0;
-  assign m_axi_awcache = '0;
-  assign m_axi_awprot = '0;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata = '0;
-  assign m_axi_wstrb = '0;
-  assign m_axi_wlast = 1'b0;
-  assign m_axi_wvalid = 1'b0;
-  assign m_axi_bready = 1'b0;
-  assign m_axi_arid = '0;
-  assign m_axi_araddr = '0;
-  assign m_axi_arlen = '0;
-  assign m_axi_arsize = '0;
-  assign m_axi_arburst = '0;
-  assign m_axi_arlock = 1'b0;
-  assign m_axi_arcache = '0;
-  assign m_axi_arprot = '0;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_rready = 1'b0;
+  // acyclic DMA and its register group
+  bdc_dma_ctrl_t              dma_ctrl;
+  bdc_dma_status_t            dma_status;
+  logic          [RINGS-1:0]  dma_ring_running;
+  logic          [     31:0]  dma_ring_gap     [RINGS];
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_dma_ring
+    assign dma_ring_running[r] = ring_status[r].running;
+    assign dma_ring_gap[r] = ring_status[r].table_gap;
+  end
+
+  bdc_regs_dma #(
+      .ctrl_t  (bdc_dma_ctrl_t),
+      .status_t(bdc_dma_status_t)
+  ) u_regs_dma (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .access_valid(reg_ext_valid[REG_EXT_DMA]),
+      .access_write(reg_ext_write),
+      .access_word (reg_ext_word),
+      .access_wdata(reg_ext_wdata),
+      .done        (reg_ext_done[REG_EXT_DMA]),
+      .rdata       (reg_ext_rdata[REG_EXT_DMA]),
+      .error       (reg_ext_error[REG_EXT_DMA]),
+      .ctrl        (dma_ctrl),
+      .status      (dma_status)
+  );
+
+  assign unit_cause[IRQ_DMA_DONE] = dma_status.done_event;
+  assign unit_cause[IRQ_DMA_ERROR] = dma_status.error_event;
+  assign unit_cause[IRQ_DMA_HALTED] = dma_status.halted_event;
+
+  bdc_dma #(
+      .Cfg(Cfg)
+  ) u_dma (
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .now_ns       (system_time.ns),
+      .ctrl         (dma_ctrl),
+      .status       (dma_status),
+      .ring_ctrl    (ring_ctrl),
+      .ring_running (dma_ring_running),
+      .ring_gap_ns  (dma_ring_gap),
+      .tx_map       (tx_map),
+      .rx_map       (rx_map),
+      .tx_latency   (tx_latency),
+      .rx_latency   (rx_latency),
+      .launch_valid (dma_launch_valid),
+      .launch       (dma_launch),
+      .frame_valid  (dma_offer_valid),
+      .frame_ready  (dma_offer_ready),
+      .frame        (dma_offer),
+      .release_tag  (dma_release),
+      .read_valid   (dma_read_valid),
+      .read_ready   (dma_read_ready),
+      .read         (dma_read),
+      .data_valid   (dma_data_valid),
+      .data         (dma_data),
+      .return_valid (dma_return_valid),
+      .return_ready (dma_return_ready),
+      .return_word  (dma_return_word),
+      .return_tag   (dma_return_tag),
+      .return_info  (dma_return_info),
+      .retire_valid (dma_retire_valid),
+      .retire_ready (dma_retire_ready),
+      .retire       (dma_retire),
+      .error_valid  (unit_error_valid[UnitErrorDma]),
+      .error_record (unit_error[UnitErrorDma]),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
 
   // servo and the DC engine registers
 
@@ -801,12 +907,32 @@ module bdc_top #(
 
   assign unit_cause[IRQ_LATCH] = sync_status.latch_event;
 
+  // redundancy register groups
   assign ring_link = link;
 
+  for (genvar r = 0; r < RINGS; r++) begin : g_regs_red
+    bdc_regs_red #(
+        .ctrl_t  (bdc_red_ctrl_t),
+        .status_t(bdc_red_status_t)
+    ) u_regs_red (
+        .clk         (clk),
+        .rst_n       (core_rst_n),
+        .access_valid(reg_ext_valid[REG_EXT_RED+r]),
+        .access_write(reg_ext_write),
+        .access_word (reg_ext_word),
+        .access_wdata(reg_ext_wdata),
+        .done        (reg_ext_done[REG_EXT_RED+r]),
+        .rdata       (reg_ext_rdata[REG_EXT_RED+r]),
+        .error       (reg_ext_error[REG_EXT_RED+r]),
+        .ctrl        (red_ctrl[r]),
+        .status      (red_status[r])
+    );
+  end
+
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!core_rst_n)
-                   !(m_axi_awvalid || m_axi_wvalid || m_axi_arvalid))
-  else $error("bdc_top: DMA manager active");
+  assert property (@(posedge clk) !core_rst_n |-> !m_axi_awvalid && !m_axi_wvalid &&
+                   !m_axi_arvalid && !m_axi_bready && !m_axi_rready)
+  else $error("bdc_top: DMA manager active in core reset");
 
   assert property (@(posedge clk) disable iff (!core_rst_n) !$isunknown(
       {irq, s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid}

@@ -86,6 +86,9 @@ module bdc_return_proc_tb;
   logic          [        COPIES-1:0] full_valid;
   logic          [        COPIES-1:0] full_ready;
   bdc_wire_tag_t                      full_tag        [COPIES];
+  // arrival reports go to the tracker, which this testbench models without them
+  logic                               arrival_valid   [COPIES];
+  bdc_arrival_t                       arrival         [COPIES];
   logic          [        COPIES-1:0] rx_event_valid;
   bdc_event_t                         rx_event        [COPIES];
   logic          [        COPIES-1:0] rx_error_valid;
@@ -117,6 +120,8 @@ module bdc_return_proc_tb;
         .full_valid     (full_valid[p]),
         .full_ready     (full_ready[p]),
         .full_tag       (full_tag[p]),
+        .arrival_valid  (arrival_valid[p]),
+        .arrival        (arrival[p]),
         .event_valid    (rx_event_valid[p]),
         .event_record   (rx_event[p]),
         .error_valid    (rx_error_valid[p]),
@@ -200,6 +205,14 @@ module bdc_return_proc_tb;
       .retire_valid    (retire_valid),
       .retire_ready    (retire_ready),
       .retire          (retire),
+      .forward_open    (forward_open),
+      .block_record_valid(1'b0),
+      .block_record    ('0),
+      .acyclic_retire_valid(acyclic_retire_valid),
+      .acyclic_retire_ready(1'b1),
+      .acyclic_retire  (acyclic_retire),
+      .dc_retire_valid (dc_retire_valid),
+      .dc_retire       (dc_retire),
       .table_read_valid(table_read_valid),
       .table_read_ready(table_read_ready),
       .table_read      (table_read),
@@ -218,12 +231,23 @@ module bdc_return_proc_tb;
       .dc_ready        (dc_ready),
       .dc_word         (dc_word),
       .dc_tag          (dc_tag),
+      .dc_info         (dc_info),
       .acyclic_valid   (acyclic_valid),
       .acyclic_ready   (acyclic_ready),
       .acyclic_word    (acyclic_word),
       .acyclic_tag     (acyclic_tag),
+      .acyclic_info    (acyclic_info),
+      .catch_valid     (catch_valid),
+      .catch_ready     (1'b1),
+      .catch_word      (catch_word),
+      .catch_info      (catch_info),
       .event_valid     (event_valid),
       .event_record    (event_record),
+      .seen_valid      (seen_valid),
+      .seen            (seen),
+      .sys_return_valid(sys_return_valid),
+      .sys_return_word (sys_return_word),
+      .sys_return_info (sys_return_info),
       .error_valid     (error_valid),
       .error_record    (error_record),
       .copy_dropped    (copy_dropped),
@@ -233,6 +257,60 @@ module bdc_return_proc_tb;
   );
 
   assign acyclic_ready = 1'b1;
+
+  // no port takes caught frames here, so every home copy waits for its cycle
+  logic              [COPIES-1:0] forward_open;
+  logic                           acyclic_retire_valid;
+  bdc_tag_retire_t                acyclic_retire;
+  logic                           dc_retire_valid;
+  bdc_tag_retire_t                dc_retire;
+  bdc_dc_return_t                 dc_info;
+  bdc_dc_return_t                 acyclic_info;
+  logic                           catch_valid;
+  bdc_word_t                      catch_word;
+  bdc_catch_t                     catch_info;
+  logic                           seen_valid;
+  bdc_copy_seen_t                 seen;
+  logic                           sys_return_valid;
+  bdc_word_t                      sys_return_word;
+  bdc_dc_return_t                 sys_return_info;
+
+  // S takes caught copies only in the catch phase, and every caught copy is
+  // compared word by word with the copy sent
+  logic [31:0] catch_expected[$];
+  int          catch_tag_expected;
+  int          catch_words_seen;
+  int          catches_seen;
+  bit          catch_open;
+
+  assign forward_open = {catch_open, 1'b0};
+
+  always @(posedge clk) begin
+    if (rst_n && (acyclic_retire_valid || dc_retire_valid)) begin
+      fail("non-cyclic retirement with nothing to cause it");
+    end
+    // no block layout is given, so no system copy has a block area to pass on
+    if (rst_n && sys_return_valid) fail("block area of a system copy with no layout given");
+    if (rst_n && catch_valid) begin
+      if (catch_expected.size() == 0) begin
+        fail("caught copy word with no caught copy expected");
+      end else begin
+        if (catch_word.data != catch_expected[0] ||
+            catch_info.tag.tag != TAG_W'(catch_tag_expected) || catch_info.port != 1'b0 ||
+            catch_word.sof != (catch_words_seen == 0) ||
+            catch_word.eof != (catch_expected.size() == 1)) begin
+          fail($sformatf("caught word %h of tag %0d, expected %h of tag %0d", catch_word.data,
+                         catch_info.tag.tag, catch_expected[0], catch_tag_expected));
+        end
+        void'(catch_expected.pop_front());
+        catch_words_seen++;
+        if (catch_word.eof) begin
+          catches_seen++;
+          catch_words_seen = 0;
+        end
+      end
+    end
+  end
 
   // DC engine frames come out whole, under backpressure
   int dc_retired;
@@ -276,7 +354,8 @@ module bdc_return_proc_tb;
     SC_BAD_FCS,
     SC_POSITION,
     SC_FORWARDED,
-    SC_FULL_DROPPED
+    SC_FULL_DROPPED,
+    SC_CAUGHT
   } scenario_e;
 
   class tb_copy;
@@ -313,6 +392,7 @@ module bdc_return_proc_tb;
     bit              retired;
     bit              lost;
     bit              flagged;
+    bit              caught;
   endclass
 
   tb_frame frames[$];

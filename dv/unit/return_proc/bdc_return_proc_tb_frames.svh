@@ -122,6 +122,7 @@ endfunction
 function automatic tb_copy new_copy(tb_frame f, int copy_id, int port, int hop);
   tb_copy c;
   c = new();
+  if (copy_id == port && hop < Nodes) home_tag[f.tag] = 1;
   c.frame = f.id;
   c.copy_id = copy_id;
   c.port = port;
@@ -312,6 +313,7 @@ function automatic void expect_frame(tb_frame f);
     word.not_launched = f.expected == '0;
   end
   if (f.flagged) word.length_error = 1;
+  if (f.caught) word.overtaken = 1;
   if (status_mem[f.slot] != 32'(word)) begin
     fail($sformatf(
          "status of slot %0d (frame %0d, %s, cycle %0d): %h, expected %h",
@@ -359,16 +361,19 @@ initial begin
       drained_cycles = 0;
       continue;
     end
+    // the tracker reports a completion two cycles after the last retirement is
+    // taken, and the ring swaps in a cycle with drained high, which is low in
+    // every other cycle
     if (closed.exists(
             fill
         ) && closed[fill] && outstanding[fill] == 0 && !retire_pending_for(
             fill
-        ) && drained) begin
+        )) begin
       drained_cycles++;
     end else begin
       drained_cycles = 0;
     end
-    if (drained_cycles >= 3) begin
+    if (drained_cycles >= 3 && drained) begin
       for (int i = 0; i < frames_of_cycle[fill].size(); i++) begin
         expect_frame(frames[frames_of_cycle[fill][i]]);
       end

@@ -85,6 +85,10 @@ bdc_tag_retire_t retire_queue[$];
 int outstanding[longint];
 bit closed[longint];
 int update_order[int][$];
+// updates that returned nothing, per frame
+int update_empty[int];
+// tags with a copy back on its launch port and partial, which is looked up whatever its cycle
+bit home_tag[int];
 
 function automatic void tracker_reset();
   foreach (tags[t]) begin
@@ -189,7 +193,7 @@ always @(posedge clk) begin
       response.valid = tags[t].live && tags[t].gen == lookup.gen;
       if (tags[t].live) response.rec = tags[t].rec;
       if (tags[t].live && tags[t].rec.kind == KIND_CYCLIC && tags[t].rec.cycle != CYCLE_W'(fill) &&
-        response.valid) begin
+        response.valid && !home_tag.exists(t)) begin
         fail($sformatf(
              "lookup of tag %0d of cycle %0d while filling %0d", t, tags[t].rec.cycle, fill));
       end
@@ -209,6 +213,19 @@ always @(posedge clk) begin
         void'(owned_order.pop_front());
       end
       tags[t].owned = 0;
+      // a caught copy is handed to forwarding, and its frame stays in flight
+      if (update.forwarded) begin
+        if (!tags[t].live || tags[t].gen != update.gen || tags[t].frame < 0 ||
+            !frames[tags[t].frame].caught || update.returned != '0) begin
+          fail($sformatf("tag %0d handed to forwarding", t));
+        end else begin
+          tags[t].rec.forwarded = 1'b1;
+        end
+      end
+      if (update.returned == '0 && tags[t].live && tags[t].frame >= 0) begin
+        update_empty[tags[t].frame] = update_empty.exists(tags[t].frame) ?
+            update_empty[tags[t].frame] + 1 : 1;
+      end
       if (update.returned != '0) begin
         if (!tags[t].live || tags[t].gen != update.gen) begin
           fail($sformatf("update accepts a copy of tag %0d that is not in flight", t));

@@ -87,12 +87,17 @@ function automatic void plan_frame(tb_frame f, ref tb_copy first[$], ref tb_copy
     SC_NORMAL, SC_SHORT_WKC, SC_BAD_LENGTH, SC_BAD_STRUCTURE, SC_BAD_FCS, SC_FULL_DROPPED: begin
       c = new_copy(f, 0, 1, Nodes);
       fill_copy(c, f, 0, null);
+      // a copy that fails its length or structure is dropped, and its frame is lost
       if (f.scenario == SC_BAD_LENGTH) begin
         c.bad_length = 1;
+        c.accept = 0;
+        f.flagged = 1;
         expected_errors.push_back(record_key(ERR_LENGTH, f.tag));
       end
       if (f.scenario == SC_BAD_STRUCTURE) begin
         c.structure_at = random_below(scenario_state, datagrams_of(f.slot));
+        c.accept = 0;
+        f.flagged = 1;
         expected_errors.push_back(record_key(ERR_STRUCTURE, f.tag));
       end
       if (f.scenario == SC_SHORT_WKC) expected_errors.push_back(record_key(ERR_WKC_SHORT, f.tag));
@@ -299,6 +304,10 @@ task automatic run_cycle(bit extras);
     tb_frame f;
     f = cycle_frames[i];
     if (f.scenario inside {SC_LOST, SC_BAD_FCS}) tracker_deadline(f.tag);
+    if (f.scenario inside {SC_BAD_LENGTH, SC_BAD_STRUCTURE}) begin
+      while (!update_empty.exists(f.id)) @(negedge clk);
+      tracker_deadline(f.tag);
+    end
     if (f.scenario == SC_LOST_PARTIAL) begin
       while (update_order[f.id].size() == 0) @(negedge clk);
       tracker_deadline(f.tag);
@@ -416,6 +425,62 @@ task automatic run_forwarded();
   foreach (later[i]) send_queue[1].push_back(later[i]);
   foreach (forwarded[i]) send_queue[1].push_back(forwarded[i]);
   wait_cycle(cycle + 1);
+endtask
+
+// A partial P copy of a frame launched on P alone comes back on P while S is
+// open. It is caught and passed whole, writes nothing, and its forwarded
+// return on S completes the frame with OVERTAKEN set.
+
+task automatic run_catch();
+  tb_frame caught;
+  tb_copy  home;
+  tb_copy  back;
+  tb_copy  others[$];
+  longint  cycle;
+  int      catches_before;
+  cycle = next_cycle++;
+  for (int s = 0; s < SlotsUsed; s++) begin
+    tb_frame f;
+    tb_copy  first [$];
+    tb_copy  second[$];
+    f = new_frame(s, cycle, s == 0 ? SC_CAUGHT : SC_NORMAL);
+    if (s == 0) begin
+      caught = f;
+      f.caught = 1;
+    end else begin
+      plan_frame(f, first, second);
+      foreach (first[i]) others.push_back(first[i]);
+    end
+  end
+  closed[cycle] = 1;
+
+  home = new_copy(caught, 0, 0, 1 + random_below(scenario_state, Nodes - 1));
+  fill_copy(home, caught, 0, null);
+  build_bytes(home, caught);
+  expect_copy_events(home, 0, 0);
+  back = new_copy(caught, 0, 1, Nodes);
+  back.forwarded = 1;
+  fill_copy(back, caught, 0, null);
+  build_bytes(back, caught);
+  caught.accepted[0] = back;
+  expect_copy_events(back, 1, 0);
+  hops_expected++;
+  for (int w = 0; w < (home.data.size() + 3) / 4; w++) begin
+    logic [31:0] word;
+    word = '0;
+    for (int b = 0; b < 4; b++) if (4 * w + b < home.data.size()) word[8*b+:8] = home.data[4*w+b];
+    catch_expected.push_back(word);
+  end
+  catch_tag_expected = caught.tag;
+  catches_before = catches_seen;
+
+  catch_open = 1'b1;
+  send_queue[0].push_back(home);
+  foreach (others[i]) send_queue[1].push_back(others[i]);
+  while (catches_seen == catches_before) @(negedge clk);
+  catch_open = 1'b0;
+  send_queue[1].push_back(back);
+  wait_cycle(cycle);
 endtask
 
 // held copies of later cycles fill the buffer of S until one is dropped
@@ -640,6 +705,7 @@ initial begin
   run_dc();
   run_hold();
   run_forwarded();
+  run_catch();
   run_full();
   settle_full_drops();
   for (int n = 0; n < 4; n++) run_cycle(1);
@@ -653,7 +719,8 @@ initial begin
   foreach (scenario_count[s]) $display("  %s %0d", s.name(), scenario_count[s]);
   $display("  merged with P first %0d, with S first %0d, copies dropped on a full buffer %0d",
            merged_orders[0], merged_orders[1], full_drops);
-  if (merged_orders[0] == 0 || merged_orders[1] == 0 || full_drops == 0 || dc_words_seen == 0) begin
+  if (merged_orders[0] == 0 || merged_orders[1] == 0 || full_drops == 0 || dc_words_seen == 0 ||
+      catches_seen == 0) begin
     fail("a merge order or the full buffer was never exercised");
   end
   if (errors == 0) $display("PASS return_proc seed %0d", seed);

@@ -78,6 +78,8 @@ module bdc_rx_buffer_tb;
   logic                             read_data_valid;
   logic          [      WORD_W-1:0] read_data;
   logic                             full_valid;
+  logic                             arrival_valid;
+  bdc_arrival_t                     arrival;
   logic                             full_ready;
   bdc_wire_tag_t                    full_tag;
   logic                             event_valid;
@@ -110,6 +112,8 @@ module bdc_rx_buffer_tb;
       .full_valid     (full_valid),
       .full_ready     (full_ready),
       .full_tag       (full_tag),
+      .arrival_valid  (arrival_valid),
+      .arrival        (arrival),
       .event_valid    (event_valid),
       .event_record   (event_record),
       .error_valid    (error_valid),
@@ -146,6 +150,9 @@ module bdc_rx_buffer_tb;
   rx_frame       expected_main    [$];
   rx_frame       expected_forward [$];
   rx_frame       stored           [$];
+  // stored frames of the buffer's ring, in the order their arrival is reported
+  rx_frame       expected_arrival [$];
+  int unsigned   arrivals_seen;
   bdc_wire_tag_t expected_full    [$];
   int unsigned   frames_sent;
   int unsigned   frames_stored;
@@ -300,6 +307,7 @@ module bdc_rx_buffer_tb;
       end
     end
     if (stored_frame) begin
+      if (f.data.size() >= 24 && f.tag().ring == port[PORT_W-1]) expected_arrival.push_back(f);
       frames_stored++;
       model_used += f.stored_words();
       stored.push_back(f);
@@ -311,6 +319,24 @@ module bdc_rx_buffer_tb;
       end
     end
   endtask
+
+  // each stored frame of the ring is reported once, as it is released, with its
+  // tag word, cycle number and hop count
+  always @(posedge clk) begin
+    if (rst_n && arrival_valid) begin
+      if (expected_arrival.size() == 0) begin
+        fail("arrival report with no frame of the ring stored");
+      end else begin
+        rx_frame f;
+        f = expected_arrival.pop_front();
+        arrivals_seen++;
+        if (arrival.tag != f.tag() || arrival.cycle != {f.data[21], f.data[20]} ||
+            arrival.hop != {f.data[17], f.data[16]}) begin
+          fail($sformatf("frame %0d: arrival %p", f.id, arrival));
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -561,6 +587,7 @@ module bdc_rx_buffer_tb;
       end
     end
     expected_main.delete();
+    expected_arrival.delete();
     expected_forward.delete();
     expected_full.delete();
     stored.delete();
@@ -639,6 +666,10 @@ module bdc_rx_buffer_tb;
     if (frames_full == 0 || frames_forwarded == 0 || frames_failed == 0 || frames_foreign == 0)
     begin
       fail("a frame class was never exercised");
+    end
+    if (expected_arrival.size() != 0 || arrivals_seen == 0) begin
+      fail($sformatf("%0d arrivals seen, %0d stored frames not reported", arrivals_seen,
+                     expected_arrival.size()));
     end
     $display("rx_buffer: %0d frames, %0d stored, %0d forwarded, %0d failed, %0d foreign, %0d full",
              frames_sent, frames_stored, frames_forwarded, frames_failed, frames_foreign,

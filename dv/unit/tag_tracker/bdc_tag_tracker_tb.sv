@@ -96,6 +96,17 @@ module bdc_tag_tracker_tb;
   logic                [CountWidth-1:0] bank_outstanding     [      2];
   logic                                 idle;
   logic                                 deadlines_full;
+  logic                                 detect;
+  logic                                 arrival_valid        [ COPIES];
+  bdc_arrival_t                         arrival              [ COPIES];
+  logic                                 start_valid;
+  logic                                 start_ready;
+  bdc_tag_release_t                       start;
+  logic                                 release_valid;
+  logic                                 release_ready;
+  bdc_tag_release_t                       release_frame;
+  logic                                 missing_valid;
+  bdc_event_t                           missing;
 
   bdc_tag_tracker #(
       .Cfg(Cfg)
@@ -105,6 +116,7 @@ module bdc_tag_tracker_tb;
       .ctrl                (ctrl),
       .now_ns              (now_ns),
       .broken              (broken),
+      .detect              (detect),
       .ready               (ready),
       .alloc_valid         (alloc_valid),
       .alloc_ready         (alloc_ready),
@@ -125,6 +137,16 @@ module bdc_tag_tracker_tb;
       .retire_valid        (retire_valid),
       .retire_ready        (retire_ready),
       .retire              (retire),
+      .arrival_valid       (arrival_valid),
+      .arrival             (arrival),
+      .start_valid         (start_valid),
+      .start_ready         (start_ready),
+      .start               (start),
+      .release_valid       (release_valid),
+      .release_ready       (release_ready),
+      .release_frame       (release_frame),
+      .missing_valid       (missing_valid),
+      .missing             (missing),
       .cycle_closed_valid  (cycle_closed_valid),
       .cycle_closed        (cycle_closed),
       .cycle_complete_valid(cycle_complete_valid),
@@ -320,9 +342,21 @@ module bdc_tag_tracker_tb;
 
   logic [CountWidth-1:0] bank_expected[2];
 
+  // non-cyclic frames granted and waiting for their release at the gate
+  typedef struct packed {
+    logic [TAG_W-1:0]  tag;
+    logic [GEN_W-1:0]  gen;
+    logic [COPIES-1:0] copies;
+    longint            at;
+  } release_item_t;
+
+  release_item_t release_queue[$];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       alloc_valid <= 1'b0;
+      release_valid <= 1'b0;
+      release_queue.delete();
       for (int s = 0; s < Sources; s++) report_valid[s] <= 1'b0;
       lookup_valid <= 1'b0;
       update_valid <= 1'b0;
@@ -352,6 +386,11 @@ module bdc_tag_tracker_tb;
         if (!alloc_waiting) fail("allocation response without a request");
         model_alloc_response(alloc_current.request, alloc_rsp);
         launch_frame(alloc_current, alloc_rsp);
+        if (alloc_rsp.ok && alloc_current.request.kind != KIND_CYCLIC) begin
+          release_queue.push_back('{tag: alloc_rsp.tag, gen: alloc_rsp.gen,
+                                    copies: alloc_current.request.expected,
+                                    at: cycle_count + random_below(4)});
+        end
         alloc_waiting = 1'b0;
         if (alloc_current.request.kind == KIND_CYCLIC) frames_left--;
       end
@@ -362,6 +401,12 @@ module bdc_tag_tracker_tb;
           void'(report_queue[s].pop_front());
         end
       end
+
+      if (release_valid && release_ready) begin
+        model_release(release_frame, now_ns);
+        void'(release_queue.pop_front());
+      end
+      if (missing_valid && !detect && !broken) model_missing(missing);
 
       if (lookup_expected) begin
         if (!lookup_rsp_valid) fail("lookup answered late");
@@ -466,6 +511,20 @@ module bdc_tag_tracker_tb;
         end
       end
 
+      // the gate releases non-cyclic frames in grant order
+      if (!release_valid || release_ready) begin
+        release_valid <= 1'b0;
+        if (release_queue.size() > 0 && release_queue[0].at <= cycle_count &&
+            chance(source_percent)) begin
+          release_valid <= 1'b1;
+          release_frame <= '{
+              tag: release_queue[0].tag,
+              gen: release_queue[0].gen,
+              copies: release_queue[0].copies
+          };
+        end
+      end
+
       // launch reports, each source in its own order
       for (int s = 0; s < Sources; s++) begin
         if (!report_valid[s] || report_ready[s]) begin
@@ -552,6 +611,14 @@ module bdc_tag_tracker_tb;
     ctrl.timeout_normal_ns = 3000;
     ctrl.timeout_broken_ns = 6000;
     broken = 1'b0;
+    detect = 1'b0;
+    arrival_valid = '{default: 1'b0};
+    arrival = '{default: '0};
+    start_valid = 1'b0;
+    start = '0;
+    release_valid = 1'b0;
+    release_frame = '0;
+    release_queue.delete();
     model_reset();
     bank_expected = '{0, 0};
     launch_cycle = 32'hFFFF_FFF0 + random_below(8);

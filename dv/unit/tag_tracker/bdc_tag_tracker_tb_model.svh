@@ -47,10 +47,13 @@ logic [31:0] model_head;
 logic [31:0] model_closed_next;
 longint model_head_ready_since;
 int model_cyclic_live;
+// cyclic frames refused a tag, waiting for their not-launched retirement
+bdc_tag_alloc_req_t model_refused[$];
 int retired_count[3];
 
 function automatic void model_reset();
   model_free.delete();
+  model_refused.delete();
   for (int q = 0; q < Queues; q++) model_deadlines[q].delete();
   model_cycle_count.delete();
   for (int t = 0; t < Tags; t++) begin
@@ -111,6 +114,7 @@ function automatic void model_alloc_response(bdc_tag_alloc_req_t request,
   int     free_needed;
   bit     ok;
   int     t;
+  int     owned;
   longint timeout;
   free_needed = (request.kind == KIND_CYCLIC) ? Cfg.reserved_tags + 1 : 1;
   ok = model_free.size() >= free_needed;
@@ -119,7 +123,14 @@ function automatic void model_alloc_response(bdc_tag_alloc_req_t request,
          "allocation ok %0d with %0d tags free, expected %0d", response.ok, model_free.size(), ok));
     return;
   end
-  if (!ok) return;
+  if (!ok) begin
+    if (request.kind == KIND_CYCLIC) begin
+      model_refused.push_back(request);
+      model_cycle_count[longint'(request.cycle)] = cycle_outstanding(request.cycle) + 1;
+      model_bank[request.bank]++;
+    end
+    return;
+  end
   if (response.tag != model_free[0].tag[TAG_W-1:0] || response.gen != model_free[0].gen) begin
     fail($sformatf(
          "allocated tag %0d gen %0d, expected tag %0d gen %0d",
@@ -132,7 +143,10 @@ function automatic void model_alloc_response(bdc_tag_alloc_req_t request,
   t = response.tag;
   if (model_tags[t].live) fail($sformatf("tag %0d allocated while in flight", t));
   void'(model_free.pop_front());
+  // a lookup of the tag's last use may still be on its way to its update
+  owned = model_tags[t].owned;
   model_tags[t] = '{default: '0};
+  model_tags[t].owned = owned;
   model_tags[t].live = 1'b1;
   model_tags[t].gen = response.gen;
   model_tags[t].rec.kind = request.kind;
@@ -143,13 +157,40 @@ function automatic void model_alloc_response(bdc_tag_alloc_req_t request,
   model_tags[t].rec.epoch = request.epoch;
   model_tags[t].rec.expected = request.expected;
   model_tags[t].rec.broken = request.broken;
+  // a non-cyclic frame takes its deadline when the gate releases it
   timeout = request.broken ? ctrl.timeout_broken_ns : ctrl.timeout_normal_ns;
-  model_push_deadline(request.broken ? QueueBroken : QueueNormal, t,
-                      longint'(request.launch_ns) + timeout);
+  if (request.kind == KIND_CYCLIC) begin
+    model_push_deadline(request.broken ? QueueBroken : QueueNormal, t,
+                        longint'(request.launch_ns) + timeout);
+  end
   if (request.kind == KIND_CYCLIC) begin
     model_cycle_count[longint'(request.cycle)] = cycle_outstanding(request.cycle) + 1;
     model_bank[request.bank]++;
     model_cyclic_live++;
+  end
+endfunction
+
+function automatic void model_release(bdc_tag_release_t frame, logic [63:0] at_ns);
+  int t;
+  longint timeout;
+  t = frame.tag;
+  // the testbench returns copies without waiting for the release, so a frame
+  // can have completed, and the design then ignores the release
+  if (!model_tags[t].live || model_tags[t].gen != frame.gen || model_settled(t)) return;
+  if (model_tags[t].rec.kind == KIND_CYCLIC) fail($sformatf("release of cyclic tag %0d", t));
+  timeout = broken ? ctrl.timeout_broken_ns : ctrl.timeout_normal_ns;
+  model_tags[t].rec.launch_ns = at_ns;
+  // the gate's copies replace the expected ones, which launch reports may have narrowed
+  model_tags[t].rec.expected = frame.copies;
+  model_push_deadline(broken ? QueueBroken : QueueNormal, t, longint'(at_ns) + timeout);
+endfunction
+
+// with detection off and the ring normal, a missing return is only reported
+function automatic void model_missing(bdc_event_t event_record);
+  int t;
+  t = event_record.tag;
+  if (event_record.kind != EVENT_MISSING || !model_tags[t].live) begin
+    fail($sformatf("missing return of tag %0d reported, kind %0d", t, event_record.kind));
   end
 endfunction
 
@@ -225,6 +266,23 @@ endfunction
 function automatic void model_retire(bdc_tag_retire_t retire);
   int t;
   int outcome;
+  if (retire.no_tag) begin
+    bdc_tag_alloc_req_t request;
+    if (model_refused.size() == 0) begin
+      fail("not-launched retirement of a frame that was granted a tag or never asked");
+      return;
+    end
+    request = model_refused.pop_front();
+    if (retire.lost || retire.tag != '0 || retire.rec.expected != '0 ||
+        retire.rec.kind != request.kind || retire.rec.slot != request.slot ||
+        retire.rec.cycle != request.cycle || retire.rec.bank != request.bank) begin
+      fail($sformatf("not-launched retirement %p, expected the refused request %p", retire, request));
+    end
+    retired_count[2]++;
+    model_cycle_count[longint'(request.cycle)] = cycle_outstanding(request.cycle) - 1;
+    model_bank[request.bank]--;
+    return;
+  end
   t = retire.tag;
   if (!model_tags[t].live || model_tags[t].gen != retire.gen) begin
     fail($sformatf("retirement of tag %0d gen %0d that is not in flight", t, retire.gen));
