@@ -149,8 +149,9 @@ A launch report with ``launched`` set whose tag names a frame in flight gives
 byte after the SFD) through the transmit map, plus the port's
 ``PORT_TX_LATENCY``. The P copy's time replaces the S copy's, and
 the S copy's is kept only while P has none. The first word of a returned copy
-gives ``INGRESS_NS`` in the same way, one count after its SFD count, through
-the receive map of its arrival port, less ``PORT_RX_LATENCY``. Each ring converts one count a cycle, eight
+gives ``INGRESS_NS`` in the same way through the receive map of its arrival
+port, less ``PORT_RX_LATENCY``, at the end of the count after its SFD count,
+which is where the first byte after the SFD is sampled. Each ring converts one count a cycle, eight
 cycles after the event, and keeps at most one waiting event of each kind,
 which is enough because a frame gives at most one of each.
 

@@ -121,10 +121,11 @@ module bdc_dma_stamp #(
       request_map_q <= '0;
       request_latency_q <= '0;
     end else begin
-      // The stamps are of the first byte after the SFD, one count after the
-      // SFD count that the MAC reports.
+      // The stamps are of the first byte after the SFD. A transmitter drives
+      // it at the start of the count after the SFD count, and a receiver
+      // samples it at the end of that count, one count later again.
       request_q <= picked;
-      request_q.count <= picked.count + 1'b1;
+      request_q.count <= picked.count + (picked.arrival ? 32'd2 : 32'd1);
       request_map_q <= picked.arrival ? rx_map[picked.copy] : tx_map;
       request_latency_q <= picked.arrival ? rx_latency[picked.copy] : tx_latency[picked.copy];
     end

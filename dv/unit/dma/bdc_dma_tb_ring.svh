@@ -67,8 +67,9 @@ endfunction
 function automatic longint unsigned stamp_of(input bdc_time_map_t map, input logic [31:0] count,
                                              input logic [23:0] latency, input bit arrival);
   longint unsigned at;
-  // the first byte after the SFD, one count after the SFD count
-  at = map.at.ns + 64'(8 * longint'(int'(count + 1 - map.count)));
+  // the first byte after the SFD: driven at the start of the count after the
+  // SFD count, sampled at the end of that count
+  at = map.at.ns + 64'(8 * longint'(int'(count + (arrival ? 2 : 1) - map.count)));
   return arrival ? at - ((64'(latency) + 255) >> 8) : at + (64'(latency) >> 8);
 endfunction
 
