@@ -61,14 +61,12 @@ Features not built
      - Connected in ``bdc_top`` with its register group, the DC engines'
        samples and holds, the rate into the time base and its interrupts. It
        gets no sample at top level until the returns above are connected.
-   * - Arrival reports
-     - The receive buffers do not report stored copies to the tracker, so a
-       copy that waits at its buffer head for an earlier cycle past its own
-       deadline is declared lost (design review V8).
-   * - Deadline extension and forwarding deadlines
-     - The tracker has no ports for the DETECT extension or the hand-off
-       deadline of a forwarded frame, and non-cyclic frames take their deadline
-       at allocation rather than at gate release.
+   * - Protocol models of arrival and release
+     - The Murphi models of "Tag protocol" do not model the arrival marks,
+       the held state, the release of non-cyclic frames at the gate or the
+       retirement of a frame refused a tag, and ``make model`` was not run
+       again after these were added to the tracker. The tracker's formal run
+       covers exactly-once with them.
    * - Two time datagrams in the system frame
      - The builder adds them and the DC engine's and redundancy manager's
        queued datagrams to slot 0, but the return processor does not check
@@ -121,11 +119,12 @@ Failing tests
        is accepted and swapped in rather than rejected with ``ORDER``. The
        swap with frames of the old bank in flight, ``BUSY``, ``PENDING`` and
        the windows locked while busy pass.
-   * - ``top_returns``
-     - A copy with a wrong length is accepted with
-       ``LENGTH_ERROR`` and its data, where "Interface" drops it so that its
-       frame is lost. The return processor needs a header pass before any
-       write to follow the specification.
+   * - ``top_returns``, ``top_tags_full``, ``top_rx_full``
+     - The return processor now drops a copy with a wrong length or structure
+       before it writes, a frame refused a tag retires as ``NOT_LAUNCHED``,
+       and ``top_rx_full`` reads its count after the ring has drained. The
+       three tests have not yet been run with these changes and the
+       redundancy register group in the tree, so they stay listed.
    * - ``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo``, ``top_dc_fail``,
        ``top_dc_c3``
      - The DC engine and the servo are connected, but the returns of the
@@ -134,13 +133,6 @@ Failing tests
    * - ``top_dc_pulse``
      - Passes under the four-state simulator on seed 1. Its Verilator run did
        not finish in this landing, so it stays listed.
-   * - ``top_tags_full``
-     - A frame that gets no tag is never retired, so it gets no
-       ``NOT_LAUNCHED`` status word and ``RING_NOT_LAUNCHED`` stays zero.
-   * - ``top_rx_full``
-     - ``RING_FRAMES_LOST`` reads 14 against 24 expected after
-       copies are dropped on a full buffer. Not yet traced to the design or
-       the test.
    * - ``top_break_first``, ``top_break_last``, ``top_break_middle``,
        ``top_break_frame``, ``top_break_sweep``, ``top_break_flap``,
        ``top_break_second``, ``top_break_commit``, ``top_r10``, ``top_c1``,
@@ -196,8 +188,10 @@ Targets
        (``make synth``), with the servo, sync unit, DC engine, redundancy
        manager and DMA not yet in it. The
        scheduler alone meets with 21 ps to spare. The frame builder alone meets with
-       16 ps to spare and the DC engine alone with 1 ps, and the return
-       processor alone by 61 ps on ``fill_cycle`` to ``drained``
+       16 ps to spare and the DC engine alone with 1 ps. The return processor
+       alone meets with 2 ps to spare, and the tag tracker alone misses by
+       461 ps on paths from its update and report inputs through its write
+       port to the deadline check and the report readies
        (``make synth-units``). Layout (``make pnr``) has not been run on the
        block.
    * - Image copy after a swap
@@ -255,8 +249,10 @@ Weaknesses
    * - Return processor
      - A full-buffer report that arrives after its tag retired flags the
        tag's next frame. Two slots with overlapping descriptor ranges share
-       the first-copy WKC table. Forwarding is not built, so a partial P copy
-       is written and retires its frame.
+       the first-copy WKC table. A cyclic copy is read from its buffer twice,
+       once to check it and once to write it. Catching, the hand-off and the
+       block area check are unit-tested only in part (one caught copy, no
+       block layout), and no top-level test has yet sent a caught frame.
    * - Image memory
      - One beat per cycle in each direction is not reached when reads and
        writes meet on one ring's output image, which is one single-port
@@ -268,6 +264,9 @@ Weaknesses
    * - Tag tracker
      - The exactly-once proof is bounded at depth 24 (``make formal``), and
        "every tag eventually retires" rests on the testbench's overdue bound.
+       An arrival report that finds its eight-entry queue full is lost. A
+       non-cyclic tag that is never released and never reported keeps its
+       tag. The unit testbench drives no arrival, start or ``detect``.
    * - Servo
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.

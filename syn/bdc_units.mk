@@ -59,14 +59,6 @@ SYNTH_UNITS += bdc_tag_tracker
 bdc_tag_tracker_SYNTH_FILES := rtl/bdc_tag_tracker.f
 bdc_tag_tracker_SYNTH_SDC := syn/bdc_unit_core.sdc
 
-SYNTH_UNITS += bdc_return_proc
-bdc_return_proc_SYNTH_FILES := rtl/bdc_return_proc.f
-bdc_return_proc_SYNTH_SDC := syn/bdc_unit_core.sdc
-
-SYNTH_UNITS += bdc_tag_tracker
-bdc_tag_tracker_SYNTH_FILES := rtl/bdc_tag_tracker.f
-bdc_tag_tracker_SYNTH_SDC := syn/bdc_unit_core.sdc
-
 SYNTH_UNITS += bdc_dma
 bdc_dma_SYNTH_FILES := rtl/bdc_dma.f
 bdc_dma_SYNTH_SDC := syn/bdc_unit_core.sdc
