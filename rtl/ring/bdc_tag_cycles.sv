@@ -139,8 +139,12 @@ module bdc_tag_cycles #(
         closed_next_q
     );
 
+  // a frame refused a tag can be counted and released in the same cycle
   assert property (@(posedge clk) disable iff (!rst_n)
-                   release_valid |-> outstanding_q[release_index] != '0 && total_q != '0)
+                   release_valid |->
+                   (outstanding_q[release_index] != '0 ||
+                    grant_valid && grant_index == release_index) &&
+                   (total_q != '0 || grant_valid))
   else $error("bdc_tag_cycles: count underflow");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
