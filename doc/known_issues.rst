@@ -92,27 +92,21 @@ Failing tests
        "Interface", section Servo, gives the reset value 0x00000000. The
        field text leaves it open while the servo has never been enabled, so
        the specification must settle one of the two.
-   * - ``top_dma``, ``top_dma_guard``, ``top_dma_reset``
-     - Completions set ``RETURNED_P`` for a copy that returned on S, where
-       "Interface", section DMA descriptors, asks for ``RETURNED_S``, and
-       ``INGRESS_NS`` is 9 ns early against ``EGRESS_NS``, as if it named the
-       edge of the SFD rather than of the first byte after it. In
-       ``top_dma`` the ``ERR_WKC_SHORT`` record of a DMA frame also holds the
-       descriptor index rather than the tag. The transfers, frames,
-       write-backs, mailbox order, eight reads outstanding, the gate, guard
-       band and ``TOO_LONG`` checks, and the reset and first-access checks
-       pass.
+   * - ``top_dma``
+     - Its last run failed only on ``RETURNED_P`` set for a copy that
+       returned on S, ``INGRESS_NS`` 9 ns early and the descriptor index in
+       ``ERR_WKC_SHORT``, which the DMA has fixed since. It was not run again
+       after the fix. ``top_dma_guard`` and ``top_dma_reset`` pass under the
+       four-state simulator after it.
    * - ``top_dma_launch``
-     - As above, and the cyclic frames of the last cycle that were already
-       built when the rings are disabled are not launched while DMA frames
-       wait at the gate (11 frames on seed 1).
+     - The cyclic frames of the last cycle that were already built when the
+       rings are disabled are not launched while DMA frames wait at the gate
+       (11 frames on seed 1).
    * - ``top_dma_errors``
-     - As above, and a frame posted while the transmitters are in reset
-       completes ``LOST`` rather than ``GATE_TIMEOUT``, and the
-       ``ERR_WKC_SHORT`` record of a DMA frame holds the descriptor index
-       rather than the tag. Every AXI error case, the malformed descriptors,
-       ``TOO_LONG``, the lost return, the halt and restart and the disabled
-       ring pass.
+     - A frame posted while the transmitters are in reset completes ``LOST``
+       rather than ``GATE_TIMEOUT``. Every AXI error case, the malformed
+       descriptors, ``TOO_LONG``, the lost return, the halt and restart and
+       the disabled ring pass.
    * - ``top_table``
      - A slow slot whose offset lies past the first fast cycle of its slow
        cycle is never launched, and a commit with slow offsets out of order
