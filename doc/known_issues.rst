@@ -82,8 +82,8 @@ Failing tests
    * - Test
      - Reason
    * - ``top_resets``
-     - Under the four-state simulator the core reset cuts the frame on port 0
-       after 17 bytes, with the error byte that "Interface", section GMII
+     - Under both simulators the core reset cuts the frame on port 0 after
+       17 bytes, with the error byte that "Interface", section GMII
        transmit, asks for. The scoreboard passes on the frame that the PHY
        model marks damaged, takes it for an acyclic frame and finds no posted
        descriptor for it.
