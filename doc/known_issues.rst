@@ -155,9 +155,13 @@ Targets
        meets the main device's figure (1.03 ns RMS over 2,000 updates,
        ``make test``, ``servo_real``).
    * - Delay (±3 ns after 16 rounds)
-     - Not measured at the top level (``top_dc_delay``), which needs the DC
-       engine connected. The engine's own testbench measures 1.735 ns at
-       worst (``make test``, ``dc_precise``).
+     - Not met at the top level. With the DC engine's ring ports as they stood
+       before their commit, ``top_dc_delay`` (four-state simulator, seed 1)
+       put every inner segment of both rings within ±3 ns (266 segments,
+       0.746 ns RMS), but segment 0 and segment N of each ring came out 3.1
+       to 4.2 ns short, as an ingress timestamp 8 ns early or an egress
+       timestamp 8 ns late would make them. The engine's own testbench
+       measures 1.735 ns at worst (``make test``, ``dc_precise``).
    * - Launch with the acyclic queue full
      - 3.825 ns at worst over 583 frames with all eight acyclic slots held
        (``make test``, ``top_dma_launch``, four-state simulator, seed 1), but
