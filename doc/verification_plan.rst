@@ -602,7 +602,11 @@ the tests named here, and none has been measured on the block yet.
    * - delay within ±3 ns after 16 rounds
      - ``SEGMENT_DELAY`` of every entry of the DC node window against the
        ring model's ``segment_delay``
-     - ``top_dc_delay``, not yet measured
+     - ``top_dc_delay`` (four-state simulator, seed 1, with the DC engine's
+       ring ports before their commit): 264 inner segments within ±3 ns,
+       0.746 ns RMS over all 266, and segment 0 and N of each ring 3.1 to
+       4.2 ns short, so not met; 15 nodes wrapped between their two latches
+       of a round
    * - launch within one 8 ns slot of its offset
      - the PHY's SFD time less 64 ns against the boundary plus the slot's
        offset in system time, for every cyclic frame, with the DMA queue kept
