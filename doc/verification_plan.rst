@@ -603,7 +603,7 @@ the tests named here, and none has been measured on the block yet.
      - ``SEGMENT_DELAY`` of every entry of the DC node window against the
        ring model's ``segment_delay``
      - ``top_dc_delay`` (four-state simulator, seed 1, with the DC engine's
-       ring ports before their commit): 264 inner segments within ±3 ns,
+       ring ports before their commit): 262 inner segments within ±3 ns,
        0.746 ns RMS over all 266, and segment 0 and N of each ring 3.1 to
        4.2 ns short, so not met; 15 nodes wrapped between their two latches
        of a round
