@@ -92,12 +92,9 @@ Failing tests
        "Interface", section Servo, gives the reset value 0x00000000. The
        field text leaves it open while the servo has never been enabled, so
        the specification must settle one of the two.
-   * - ``top_dma``
-     - Its last run failed only on ``RETURNED_P`` set for a copy that
-       returned on S, ``INGRESS_NS`` 9 ns early and the descriptor index in
-       ``ERR_WKC_SHORT``, which the DMA has fixed since. It was not run again
-       after the fix. ``top_dma_guard`` and ``top_dma_reset`` pass under the
-       four-state simulator after it.
+   * - ``top_dma``, ``top_dma_guard``, ``top_dma_reset``
+     - Pass under the four-state simulator on seed 1 after the DMA's fixes.
+       Their Verilator runs did not finish in this landing.
    * - ``top_dma_launch``
      - The cyclic frames of the last cycle that were already built when the
        rings are disabled are not launched while DMA frames wait at the gate
