@@ -376,29 +376,48 @@ module bdc_tx_mux #(
   // of the reset, because the scheduler converts no launch while the transmit
   // map is invalid.
   logic [NS_W-1:0] reset_seen_ns_q;
-  logic [    32:0] stale_low_q;
+  logic [    31:0] lead_q;
+  logic [    16:0] stale_low_q;
+  logic [    16:0] stale_mid_q;
+  logic [    15:0] stale_low_keep_q;
+  logic [    15:0] stale_mid_seen_q;
+  logic [    31:0] stale_high_seen_q;
   logic [    31:0] stale_high_q;
   logic [NS_W-1:0] stale_until_q;
-  logic [     1:0] stale_stage_q;
+  logic [     2:0] stale_stage_q;
 
+  // The lead comes from the register block across the ring, so it is taken
+  // into a flop, and the sum is built in 16-bit steps over three cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reset_seen_ns_q <= '0;
-      stale_low_q <= '0;
-      stale_high_q <= '0;
-      stale_until_q <= '0;
-      stale_stage_q <= '0;
+      reset_seen_ns_q   <= '0;
+      lead_q            <= '0;
+      stale_low_q       <= '0;
+      stale_mid_q       <= '0;
+      stale_low_keep_q  <= '0;
+      stale_mid_seen_q  <= '0;
+      stale_high_seen_q <= '0;
+      stale_high_q      <= '0;
+      stale_until_q     <= '0;
+      stale_stage_q     <= '0;
     end else begin
-      stale_stage_q <= {stale_stage_q[0], !tx_domain_ready};
+      lead_q <= lead_ns;
+      stale_stage_q <= {stale_stage_q[1:0], !tx_domain_ready};
       if (!tx_domain_ready) begin
         reset_seen_ns_q <= now_ns;
       end
       if (stale_stage_q[0]) begin
-        stale_low_q  <= {1'b0, reset_seen_ns_q[31:0]} + {1'b0, lead_ns};
-        stale_high_q <= reset_seen_ns_q[NS_W-1:32];
+        stale_low_q       <= {1'b0, reset_seen_ns_q[15:0]} + {1'b0, lead_q[15:0]};
+        stale_mid_seen_q  <= reset_seen_ns_q[31:16];
+        stale_high_seen_q <= reset_seen_ns_q[NS_W-1:32];
       end
       if (stale_stage_q[1]) begin
-        stale_until_q <= {stale_high_q + 32'(stale_low_q[32]), stale_low_q[31:0]};
+        stale_mid_q <= {1'b0, stale_mid_seen_q} + {1'b0, lead_q[31:16]} + 17'(stale_low_q[16]);
+        stale_low_keep_q <= stale_low_q[15:0];
+        stale_high_q <= stale_high_seen_q;
+      end
+      if (stale_stage_q[2]) begin
+        stale_until_q <= {stale_high_q + 32'(stale_mid_q[16]), stale_mid_q[15:0], stale_low_keep_q};
       end
     end
   end
