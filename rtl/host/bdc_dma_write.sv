@@ -220,7 +220,7 @@ module bdc_dma_write #(
   logic                   current_valid_q;
   logic                   line_fire;
 
-  assign lines_needed = SlotLines'(beats_total_q) + SlotLines'(2);
+  assign lines_needed = beats_total_q + SlotLines'(2);
   assign line_valid = !completion_q && job_q != JOB_IDLE && read_line_q != lines_needed &&
       32'(prefetch_count) + 32'(prefetch_open_q) < PrefetchDepth;
   assign line_address = {slot_q, read_line_q};

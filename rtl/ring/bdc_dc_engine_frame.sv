@@ -185,7 +185,7 @@ module bdc_dc_engine_frame #(
       5'd3: datagram_half = 16'(dg_out);
       5'd4: datagram_half = 16'(dg_in);
       default: begin
-        if (data_half < 5'(dg_out >> 1)) begin
+        if (data_half < (dg_out >> 1)) begin
           datagram_half = write_data[16*data_half[2:0]+:16];
         end
       end

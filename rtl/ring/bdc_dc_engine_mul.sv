@@ -65,8 +65,8 @@ module bdc_dc_engine_mul (
       case (state_q)
         MUL_IDLE: begin
           if (start) begin
-            a_q <= a[31] ? 32'(-a) : a;
-            b_q <= b[31] ? 32'(-b) : b;
+            a_q <= a[31] ? -a : a;
+            b_q <= b[31] ? -b : b;
             negative_q <= a[31] ^ b[31];
             state_q <= MUL_LOW_LOW;
           end
