@@ -1,6 +1,7 @@
 rtl/bdc_pkg.sv
 -f rtl/bdc_common.f
 rtl/time/bdc_time_to_count.sv
+rtl/time/bdc_count_to_time.sv
 rtl/ring/bdc_sched_cursor.sv
 rtl/ring/bdc_sched_table.sv
 rtl/ring/bdc_sched.sv

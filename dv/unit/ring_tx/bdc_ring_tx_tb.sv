@@ -807,6 +807,8 @@ module bdc_ring_tx_tb;
     for (int t = 0; t < tag_pool; t++) begin
       free_tags.push_back(t);
       tag_records[t].live = 1'b0;
+      // four-state start: a generation counts from zero, as the tracker's does
+      if ($isunknown(tag_generation[t])) tag_generation[t] = '0;
     end
     tag_responses.delete();
     untagged.delete();
