@@ -288,10 +288,10 @@ module bdc_top_smoke_tb;
     $display("FAIL bdc_top_smoke_tb at %0t: %s", $realtime, message);
   endtask
 
-  // the DMA manager never requests anything
+  // the DMA is never enabled here, so its manager requests nothing
   always @(posedge clk) begin
     if (rst_n && (m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0 || m_axi_arvalid !== 1'b0 ||
-                  m_axi_bready !== 1'b0 || m_axi_rready !== 1'b0)) begin
+                  $isunknown({m_axi_bready, m_axi_rready}))) begin
       fail("DMA manager left idle");
     end
   end
@@ -327,7 +327,10 @@ module bdc_top_smoke_tb;
         )) begin
       fail("unknown image port read data");
     end
-    if ($isunknown(
+    if ($isunknown({m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready})) begin
+      fail("unknown DMA port control");
+    end
+    if (m_axi_awvalid === 1'b1 && $isunknown(
             {
               m_axi_awid,
               m_axi_awaddr,
@@ -336,13 +339,16 @@ module bdc_top_smoke_tb;
               m_axi_awburst,
               m_axi_awlock,
               m_axi_awcache,
-              m_axi_awprot,
-              m_axi_awvalid,
-              m_axi_wdata,
-              m_axi_wstrb,
-              m_axi_wlast,
-              m_axi_wvalid,
-              m_axi_bready,
+              m_axi_awprot
+            }
+        )) begin
+      fail("unknown DMA write address");
+    end
+    if (m_axi_wvalid === 1'b1 && $isunknown({m_axi_wdata, m_axi_wstrb, m_axi_wlast})) begin
+      fail("unknown DMA write data");
+    end
+    if (m_axi_arvalid === 1'b1 && $isunknown(
+            {
               m_axi_arid,
               m_axi_araddr,
               m_axi_arlen,
@@ -350,12 +356,10 @@ module bdc_top_smoke_tb;
               m_axi_arburst,
               m_axi_arlock,
               m_axi_arcache,
-              m_axi_arprot,
-              m_axi_arvalid,
-              m_axi_rready
+              m_axi_arprot
             }
         )) begin
-      fail("unknown DMA port output");
+      fail("unknown DMA read address");
     end
   endtask
 
@@ -437,6 +441,22 @@ module bdc_top_smoke_tb;
     if (response !== expected_response) begin
       fail($sformatf("write %h gave resp %b, expected %b", address, response, expected_response));
     end
+  endtask
+
+  // the table windows show the shadow bank, so a table takes effect by a commit,
+  // which a stopped ring swaps at once; BUSY clears once the shadow is a copy
+  task automatic commit_table(input logic [15:0] base);
+    logic [31:0] status;
+    logic [ 1:0] response;
+    int unsigned polls;
+    expect_write(base + 16'h050, 32'h1, 4'hF, Okay);
+    polls = 0;
+    do begin
+      repeat (20) @(posedge clk);
+      axil_read(base + 16'h054, status, response);
+      polls++;
+    end while (status[0] !== 1'b0 && polls < 1000);
+    if (status[0] !== 1'b0) fail("table commit still busy after 1,000 polls");
   endtask
 
   // image port transfers of one line, each bounded by the response time
@@ -667,7 +687,9 @@ module bdc_top_smoke_tb;
     base  = 16'(16'h4000 * (loop_ring + 1));
     image = 32'h0001_0000 * loop_ring;
 
-    // ring settings, a table of slot 0 with two datagrams and slot 1 with one
+    // ring settings, a table of slot 0 with two datagrams and slot 1 with one;
+    // break detection is off, because the lost frame below is meant to stay lost
+    expect_write(base + 16'h080, 32'h0000_0004, 4'hF, Okay);
     expect_write(base + 16'h018, LoopNodes, 4'hF, Okay);
     expect_write(base + 16'h028, 32'd40_000, 4'hF, Okay);
     expect_write(base + 16'h02C, 32'd1, 4'hF, Okay);
@@ -690,6 +712,7 @@ module bdc_top_smoke_tb;
     expect_write(base + 16'h404, {1'b1, 1'b0, 4'd0, 10'd2, 7'd0, 9'd0}, 4'hF, Okay);
     expect_write(base + 16'h408, 32'd15_000, 4'hF, Okay);
     expect_write(base + 16'h40C, {1'b1, 1'b0, 4'd0, 10'd1, 7'd0, 9'd2}, 4'hF, Okay);
+    commit_table(base);
 
     // output image lines, committed for the first swap point
     for (int i = 0; i < 2; i++) begin
@@ -911,7 +934,7 @@ module bdc_top_smoke_tb;
       // scratch and refusals
       expect_write(AddrScratch, 32'h5A5A_0001 ^ $urandom, 4'hF, Okay);
       expect_write(AddrId, 32'h0, 4'hF, Slverr);
-      expect_read(AddrServoCtrl, 32'h0, Slverr);
+      expect_read(AddrServoCtrl, 32'h0000_0004, Okay);
       expect_write(AddrScratch, 32'h1234_5678, 4'h7, Slverr);
       expect_read(AddrErrPop, 32'h0, Okay);
       expect_read(AddrErrCount, 32'h0, Okay);
@@ -1057,8 +1080,10 @@ module bdc_top_smoke_tb;
       expect_write(base + 16'h404, 32'h8000_0000, 4'hF, Okay);
       expect_write(base + 16'h404 + 16'h8 * 5, 32'hC003_0007, 4'hF, Okay);
       expect_write(base + 16'h400 + 16'h8 * 5, 32'd125_000, 4'hF, Okay);
+      commit_table(base);
       expect_write(base + 16'h000, 32'h1, 4'hF, Slverr);
       expect_write(base + 16'h400 + 16'h8 * 5, 32'd124_999, 4'hF, Okay);
+      commit_table(base);
       expect_write(base + 16'h000, 32'h1, 4'hF, Okay);
       expect_read(base + 16'h000, 32'h1, Okay);
       expect_write(base + 16'h004, 32'h0000_1234, 4'hF, Slverr);
