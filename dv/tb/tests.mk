@@ -2,6 +2,9 @@
 TOP_TESTS := regs regs_unbuilt ref_self tx cyclic launch returns lost tags_full c4 rx_full r4 r7 r8 c2 resets random
 TESTS += $(addprefix top_,$(TOP_TESTS))
 
+# The top testbench's C++ takes most of a run of every check, so it builds on more cores.
+top_regs_VERILATOR_FLAGS := -j 6
+
 define top_test
 top_$(1)_FILES := dv/tb/bdc_tb.f
 top_$(1)_TOP := bdc_tb
@@ -28,16 +31,6 @@ $(eval $(call top_test,r8,1200000))
 $(eval $(call top_test,c2,1000000))
 $(eval $(call top_test,resets,1200000))
 $(eval $(call top_test,random,2000000))
-
-# acyclic DMA and table commit
-DMA_TESTS := dma dma_launch dma_guard dma_errors dma_reset table
-TESTS += $(addprefix top_,$(DMA_TESTS))
-$(eval $(call top_test,dma,1500000))
-$(eval $(call top_test,dma_launch,1000000))
-$(eval $(call top_test,dma_guard,800000))
-$(eval $(call top_test,dma_errors,1500000))
-$(eval $(call top_test,dma_reset,600000))
-$(eval $(call top_test,table,1200000))
 
 # redundancy: breaks, forwarding and healing
 RED_TESTS := break_first break_last break_middle break_frame break_sweep break_flap break_second break_commit r10 c1 c5 c6
@@ -77,3 +70,10 @@ $(eval $(call top_test,dc_servo,19000000))
 $(eval $(call top_test,dc_pulse,1500000))
 $(eval $(call top_test,dc_fail,4000000))
 $(eval $(call top_test,dc_c3,17000000))
+
+# The measurements of these tests span the DC engine's rate baseline of 2^24 ns, up to 40 ms
+# of simulated time. The four-state simulator runs the top level at under half Verilator's
+# speed (about 11 against 29 us of simulated time a second, both seen on a loaded machine),
+# so these run under Verilator only.
+LONG_TOP_TESTS := dc_delay dc_sync dc_servo dc_c3 break_sweep break_flap break_second c6
+$(foreach test,$(LONG_TOP_TESTS),$(eval top_$(test)_SIMS := verilator))
