@@ -107,7 +107,9 @@ function automatic void on_wire(int unsigned r, int unsigned side, bdc_model_fra
   logic [9:0] tag;
   logic [3:0] gen;
   int k;
-  if (!frame.cyclic()) begin
+  // a copy cut by a reset before its area word is matched by its launch time
+  if (!frame.cyclic() && !(allow_missing[r] && !frame.fcs_ok &&
+                           frame.data.size() < AREA_OFFSET + 2)) begin
     dma_on_wire(r, side, frame);
     return;
   end
