@@ -254,7 +254,7 @@ def run_one(row, jobs, work):
 
     target = folder / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    number = locate(lines, int(row["line"]) - 1, row["old"])
+    number = locate(lines, row)
     if number is None:
         return "line-gone", "the line no longer matches the table"
     moved = "" if number == int(row["line"]) - 1 else f" (line moved to {number + 1})"
@@ -290,15 +290,39 @@ def verilator_passed(folder, test):
     return bool(results) and all(path.read_text().split()[0] == "pass" for path in results)
 
 
-def locate(lines, number, old):
-    """Index of the drawn line: its recorded number, or, where edits above it have moved it,
-    the line of the same text nearest to that number."""
+def locate(lines, row):
+    """Index of the drawn line: its recorded number, or, where edits have moved it, the line
+    of the same text that has the same rank among the lines of that text as the drawn line
+    had in the file as it was committed with the row, or else the nearest such line."""
+    number = int(row["line"]) - 1
+    old = row["old"]
     if number < len(lines) and lines[number].strip() == old:
         return number
     matches = [index for index, text in enumerate(lines) if text.strip() == old]
     if not matches:
         return None
+    drawn = drawn_lines(row)
+    if drawn is not None and number < len(drawn) and drawn[number].strip() == old:
+        ranks = [index for index, text in enumerate(drawn) if text.strip() == old]
+        if len(ranks) == len(matches):
+            return matches[ranks.index(number)]
     return min(matches, key=lambda index: abs(index - number))
+
+
+def drawn_lines(row):
+    """The row's file as it was in the commit that added the row, or None."""
+    try:
+        commits = subprocess.run(
+            ["git", "log", "--format=%H", "-S", f"\n{row['id']},{row['unit']},{row['file']},",
+             "--pickaxe-regex", "--", str(TABLE.relative_to(ROOT))],
+            cwd=ROOT, capture_output=True, text=True, check=True).stdout.split()
+        if not commits:
+            return None
+        text = subprocess.run(["git", "show", f"{commits[-1]}:{row['file']}"], cwd=ROOT,
+                              capture_output=True, text=True, check=True).stdout
+    except (subprocess.CalledProcessError, OSError):
+        return None
+    return text.splitlines()
 
 
 def read_waivers():
