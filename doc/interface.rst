@@ -889,8 +889,8 @@ Servo
      - 0x00000000
      - [0] ``RUNNING``, enabled and at least one sample taken; [1] ``HOLD``,
        no sample in the last completed cycle of the reference ring;
-       [2] ``SETTLING``, fewer than three samples since the start or the last
-       step
+       [2] ``SETTLING``, enabled with fewer than three samples since the
+       start or the last step
    * - 0x018
      - ``SERVO_OFFSET``
      - RO

@@ -169,7 +169,7 @@ Field             Width  Meaning
 ================  =====  =======================================================
 running           1      enabled, and a sample taken since ``ENABLE`` was set
 holding           1      hold input asserted, or samples stopped (see Hold)
-settling          1      fewer than three samples in the history
+settling          1      enabled, with fewer than three samples in the history
 locked            1      the last update ran the loop on a full history, inside
                          the rate clamp, with no hold since
 stepped           1      the last update was a step

@@ -585,7 +585,7 @@ module bdc_servo #(
     status            = '0;
     status.running    = running;
     status.holding    = holding_q;
-    status.settling   = fresh || depth != HistoryFull;
+    status.settling   = settings.enable && (fresh || depth != HistoryFull);
     status.locked     = locked;
     status.stepped    = stepped;
     status.step_event = time_ctrl.step;
