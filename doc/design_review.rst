@@ -217,7 +217,7 @@ the row says so.
      - high
      - A normal-mode deadline that falls due while the ring is broken is
        extended once to the launch time plus the broken timeout.
-     - not yet covered, the redundancy manager is not built
+     - built in the tracker; exercised by ``top_break_middle`` and ``top_r10``, both known failing, and the tracker's own testbench drives no ``DETECT``
    * - S3
      - The S copy never passes the reference node unless the break is in the
        first segment, so the nodes past the break get no time in broken mode,
@@ -225,7 +225,7 @@ the row says so.
      - high
      - Once their new delays are written, the S copy carries the reference
        time with address 0xFFFF and the main device's time.
-     - not yet covered, the DC engine is not built
+     - built; ``top_dc_c3``, known failing, not yet run against the block with the engine's returns connected
    * - S4
      - Positions count along each copy's path, so in broken mode a
        position-addressed datagram reaches a different node in each copy and
@@ -234,14 +234,14 @@ the row says so.
      - A position-addressed datagram with a nonzero WKC in both copies flags
        its frame as a structure fault. Cyclic and DC traffic use configured and
        logical addresses.
-     - not yet covered, merging is not built
+     - not yet covered: merging is built, but no test sends a position-addressed datagram in broken mode
    * - S5
      - A receiver reset of P counted as a link loss puts an intact ring into
        broken mode, and frames launched on S alone pass every node without
        being processed.
      - medium
      - Events caused by the block's own resets are not break events.
-     - not yet covered, the redundancy manager is not built
+     - not yet covered: the redundancy manager is built, but no test resets a receiver of an intact ring
    * - S6
      - On a 280 µs ring at 60% cyclic load, a break near S catches about
        450 µs of frames. Their backlog takes 320 µs to clear through the idle
@@ -320,7 +320,7 @@ the row says so.
        servo. The protocol states that a held node still acts as the source.
        "Architecture", DC engine, "Fieldbus protocol", Reference time, and
        "Interface", System frame.
-     - not yet covered, the broken-mode part of the DC engine is not built
+     - not yet covered, the healing part of the DC engine is not built
    * - V4
      - A break in segment 1 of the example ring heals to reversed mode, yet the
        healing rule sets HOLD in nodes 2 to 256, whose path from S does not change,
@@ -338,7 +338,7 @@ the row says so.
        mode. In the failing case node 1 never takes a sample with its old
        delay, and nodes 2 to 256 are never held. "Architecture", Healing and
        DC engine.
-     - not yet covered, the unit concerned is not built
+     - not yet covered, the healing part of the DC engine is not built
    * - V5
      - When a reversed ring returns to launching on P, by itself or on
        ``RETURN``, every node's path changes, but no DELAY is rewritten, no HOLD is
@@ -356,7 +356,7 @@ the row says so.
        returned. Nothing is measured, because the healing measurement already
        covered the repaired segment. "Architecture", Healing, and "Interface",
        Redundancy.
-     - not yet covered, the unit concerned is not built
+     - not yet covered, the healing part of the DC engine is not built
    * - V6
      - On the example ring at a load of 0.45 (1,000 bytes at 0 µs and 700 bytes
        at 8.5 µs), a break in segment 255 catches the frames launched in the
@@ -377,7 +377,7 @@ the row says so.
        reveals a break as a missing return is extended too. "Architecture",
        Deadlines, Forwarding and Break cost, where the bound is checked
        against these deadlines.
-     - not yet covered, the unit concerned is not built
+     - built (hand-off and start deadlines in their own FIFOs); exercised by ``top_break_middle`` and ``top_c1``, both known failing
    * - V7
      - A caught frame's partial return waits at the head of the main queue of P
        until its cycle is the oldest incomplete one, and only then is it forwarded.
@@ -397,7 +397,7 @@ the row says so.
        never written. In the failing case the frame caught at 28.0 µs is
        handed off about 16 µs after its launch and completes within 500 µs of
        it. "Architecture", Receive path and Forwarding.
-     - not yet covered, the unit concerned is not built
+     - built (catching at the main head); ``return_proc`` (a caught copy); ``top_c1`` and ``top_break_middle``, both known failing
    * - V8
      - Returns of a later cycle wait in the receive buffers, and a copy counts
        only once the return processor accepts it. A break of segment 0 cuts a
@@ -461,7 +461,7 @@ the row says so.
        cycle is complete with correct WKCs. Software repeats an output meant
        for one cycle only when its frame was overtaken. "Architecture",
        Forwarding and Break cost, and "Interface", Frame status word.
-     - not yet covered, forwarding is not built
+     - exercised by ``top_break_middle``, ``top_c1`` and ``top_c5``, known failing because forwarded frames come back without ``OVERTAKEN``
    * - V11
      - Software writes the outputs of cycle n+1, waits for the responses, writes
        ``RING_OUTPUT_COMMIT`` 5 µs after a boundary and starts on cycle n+2 at
@@ -493,7 +493,7 @@ the row says so.
        0.1 ppm/s, and a failed attempt is repeated up to four attempts in all,
        about 0.1 s and 0.5 ns. "Architecture", Healing, and "Interface", DC
        engine.
-     - not yet covered, the broken-mode part of the DC engine is not built
+     - not yet covered, the healing part of the DC engine is not built
    * - V13
      - HOLD is cleared only at the end of a healing measurement that succeeds. A
        failed measurement (a lost latch frame, a new break event or ``ABORT``) or a
@@ -513,7 +513,7 @@ the row says so.
        sent until software starts a measurement, whose writes clear any HOLD
        left behind. "Architecture", Clock domains and resets, Healing and DC
        engine, and "Interface", DC engine.
-     - not yet covered, the broken-mode part of the DC engine is not built
+     - not yet covered, the healing part of the DC engine is not built
    * - V14
      - Nodes now process on both paths, but the protocol still names one
        processing path that two frames can contend for. If it is one path shared
@@ -535,7 +535,7 @@ the row says so.
        less the idle time before it as ``OVERTAKEN``, at most ceil(Δ / T)
        cycles, where ``WKC_SHORT`` never appeared. "Fieldbus protocol", Node
        processing, "Architecture", Healing, and "Interface", Redundancy.
-     - not yet covered, the unit concerned is not built
+     - not yet covered by a test of its own: the node models process each direction apart, and ``top_c6`` is known failing
    * - V15
      - ``RING_LEAD`` is budgeted for building the longest frame with its table
        and image reads, but the output swap at the build time of slot 0 first

@@ -16,36 +16,12 @@ Features not built
 
    * - Item
      - Reason or state
-   * - DC engine, broken mode and healing
-     - Built and joined to each ring: latch rounds, reads, rate correction,
-       delays, offset and delay writes, status, abort, reference time forms,
-       servo samples, the rewrite of the nodes past a break in normal mode
-       and the healing query (``dc_*`` tests alone). Not built: the healing
-       measurement with ``PATH_CHANGE``, its retries and fallback writes, the
-       HOLD writes before a healing or a return to P, the writes after a
-       return, breaks in reversed mode and the engine's queued datagrams
-       (design review V3, V12, V13). The hold confirmation to the redundancy
-       manager stays low, so a healing that needs HOLD never completes.
-   * - DC engine returns at top level
-     - The committed return processor passes the tag alone with a returned
-       engine frame, not its arrival port and count or the engine's lost
-       tags, and neither the block area of returned system copies nor the
-       check of the block datagrams (``bdc_dc_engine_check``, tested by
-       ``dc_check``). Until the receive side passes them, a measurement at
-       top level computes wrong delays, the servo gets no sample, and once a
-       measurement has finished with ``REF_TIME`` set every system frame fails
-       the structure check.
-   * - Redundancy at top level
-     - ``bdc_redundancy``, its healing sequence, the acyclic arbiter and the
-       copies decided at each transmit mux are built and joined to the ring.
-       Still tied off in ``bdc_ring``, so not working at top level: the copy
-       reports, caught copies and tracker deadline ports of the receive side,
-       the tracker's missing-return event, the DC engine's path events,
-       healing times, hold confirmation and time datagram forms, the system
-       frame datagrams and their returns, and the DMA and DC engine frames at
-       the gate. Until they are connected only the link, truncated-return and
-       WKC-shortfall sources reach the manager, the position stays unknown
-       and no healing starts. The break targets are not measured.
+   * - DC engine, healing and reversed mode
+     - The healing measurement with ``PATH_CHANGE``, its retries and fallback
+       writes, the HOLD writes before a healing or a return to P, the writes
+       after a return and breaks in reversed mode are not built (design
+       review V3, V12, V13). The hold confirmation to the redundancy manager
+       stays low, so a healing that needs HOLD never completes.
    * - Return from reversed mode by itself
      - The scheduler does not yet give the idle time before a boundary
        against the largest path difference (``return_allowed`` is tied low),
@@ -53,27 +29,23 @@ Features not built
        launched on S within that difference before a commanded return are not
        flagged ``OVERTAKEN``.
    * - Acyclic DMA, merged copies
-     - Built, tested alone (``dma_*``) and joined to both rings and the
-       register block. Only the first returned copy of a frame is written
-       into its slot, and a second partial copy is dropped, so two partial
-       copies are never merged and ``MERGED`` is never set.
-   * - Servo at top level
-     - Connected in ``bdc_top`` with its register group, the DC engines'
-       samples and holds, the rate into the time base and its interrupts. It
-       gets no sample at top level until the returns above are connected.
+     - Only the first returned copy of a DMA frame is written into its slot,
+       and a second partial copy is dropped, so two partial copies are never
+       merged and ``MERGED`` is never set.
    * - Protocol models of arrival and release
      - The Murphi models of "Tag protocol" do not model the arrival marks,
        the held state, the release of non-cyclic frames at the gate or the
        retirement of a frame refused a tag, and ``make model`` was not run
        again after these were added to the tracker. The tracker's formal run
-       covers exactly-once with them.
-   * - Two time datagrams in the system frame
-     - The builder adds them and the DC engine's and redundancy manager's
-       queued datagrams to slot 0, but the return processor does not check
-       them yet (see DC engine returns at top level).
+       covers exactly-once with them to depth 24.
 
 Failing tests
 -------------
+
+Every test below stays in the suite and is listed in
+``dv/known_failures.txt``. Tests that pass under the four-state simulator but
+had no Verilator run on the final tree are listed there too, and are reported
+as passing once they pass.
 
 .. list-table::
    :header-rows: 1
@@ -81,24 +53,32 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_resets``
-     - Under both simulators the core reset cuts the frame on port 0 after
-       17 bytes, with the error byte that "Interface", section GMII
-       transmit, asks for. The scoreboard passes on the frame that the PHY
-       model marks damaged, takes it for an acyclic frame and finds no posted
-       descriptor for it.
-   * - ``top_regs_unbuilt``
-     - ``SERVO_STATUS`` reads 0x00000004 (``SETTLING``) after reset, where
-       "Interface", section Servo, gives the reset value 0x00000000. The
-       field text leaves it open while the servo has never been enabled, so
-       the specification must settle one of the two.
-   * - ``top_dma``, ``top_dma_guard``, ``top_dma_reset``
-     - Pass under the four-state simulator on seed 1 after the DMA's fixes.
-       Their Verilator runs did not finish in this landing.
+   * - ``top_break_first``
+     - A break in segment 0 is handled with every copy, status word and image
+       equal to the reference, but ring 1 reports the position after 4.02
+       cycles, against the limit of two.
+   * - ``top_break_middle``, ``top_break_frame``, ``top_break_commit``,
+       ``top_r10``, ``top_c1``, ``top_c5``
+     - Frames caught by a break come back with the status of a plain return
+       (0x202), where the frame forwarded out of S must carry ``OVERTAKEN``
+       (0x10202). ``top_break_middle`` and ``top_break_frame`` also find the
+       cycle after the break on the 256-node ring incomplete and cycles lost
+       at healing, and ``top_break_frame`` never sees the position 129
+       reported.
+   * - ``top_break_sweep``, ``top_break_flap``, ``top_break_second``,
+       ``top_c6``
+     - Run under Verilator only (see Targets, CI time) and not yet run to
+       their end against the block. The break targets are therefore not
+       measured.
+   * - ``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo``, ``top_dc_c3``
+     - Run under Verilator only and not yet run against the block with the
+       DC engine's returns connected. Before that connection the two end
+       segments of each ring came out 3.1 to 4.2 ns short, as an ingress
+       timestamp 8 ns early or an egress timestamp 8 ns late would make them.
    * - ``top_dma_launch``
      - The cyclic frames of the last cycle that were already built when the
        rings are disabled are not launched while DMA frames wait at the gate
-       (11 frames on seed 1).
+       (slots 27 to 30 of cycle 8 on ring 0, seed 1).
    * - ``top_dma_errors``
      - A frame posted while the transmitters are in reset completes ``LOST``
        rather than ``GATE_TIMEOUT``. Every AXI error case, the malformed
@@ -107,35 +87,9 @@ Failing tests
    * - ``top_table``
      - A slow slot whose offset lies past the first fast cycle of its slow
        cycle is never launched, and a commit with slow offsets out of order
-       is accepted and swapped in rather than rejected with ``ORDER``. The
-       swap with frames of the old bank in flight, ``BUSY``, ``PENDING`` and
-       the windows locked while busy pass.
-   * - ``top_returns``, ``top_tags_full``, ``top_rx_full``
-     - The three pass under the four-state simulator on seed 1. Their
-       Verilator runs did not finish in this landing, so they stay listed.
-   * - ``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo``, ``top_dc_fail``,
-       ``top_dc_c3``
-     - The DC engine and the servo are connected, but the returns of the
-       engine's frames and of the system frames do not yet reach them (see
-       DC engine returns at top level). Not run again after the connection.
-   * - ``top_dc_pulse``
-     - Passes under the four-state simulator on seed 1. Its Verilator run did
-       not finish in this landing, so it stays listed.
-   * - ``top_break_first``, ``top_break_last``, ``top_break_middle``,
-       ``top_break_frame``, ``top_break_sweep``, ``top_break_flap``,
-       ``top_break_second``, ``top_break_commit``, ``top_r10``, ``top_c1``,
-       ``top_c5``, ``top_c6``
-     - Under the four-state simulator on seed 1, a break in segment 0 puts
-       the ring into broken mode with every copy, status word and image equal
-       to the reference, but ``POSITION_VALID`` never sets. Caught frames are
-       accepted with ``WKC_SHORT`` instead of being forwarded, because
-       forwarding is not connected, and a break in segment 7 of a ring with
-       10 µs cables is not detected from the partial returns on P. The DC
-       group answers SLVERR at the top, so the tests that heal cannot measure
-       the ring first. ``top_break_last``, ``top_break_sweep``,
-       ``top_break_second``, ``top_c1`` and ``top_c6`` were not run to their
-       end, and the Verilator builds of the testbench did not finish in this
-       landing.
+       is swapped in rather than rejected with ``ORDER``. The swap with
+       frames of the old bank in flight, ``BUSY``, ``PENDING`` and the windows
+       locked while busy pass.
 
 Targets
 -------
@@ -147,18 +101,17 @@ Targets
    * - Target
      - State
    * - Sync at top level (±20 ns nodes, 10 ns RMS main device, 200 cycles)
-     - Not measured, because ``top_dc_sync`` cannot run until the DC engine
-       and the servo are connected at the top. The servo's own testbench
+     - Not measured. ``top_dc_sync`` has not yet run against the block with
+       the DC engine's returns connected. The servo's own testbench
        meets the main device's figure (1.03 ns RMS over 2,000 updates,
        ``make test``, ``servo_real``).
    * - Delay (±3 ns after 16 rounds)
-     - Not met at the top level. With the DC engine's ring ports as they stood
-       before their commit, ``top_dc_delay`` (four-state simulator, seed 1)
-       put every inner segment of both rings within ±3 ns (266 segments,
-       0.746 ns RMS), but segment 0 and segment N of each ring came out 3.1
-       to 4.2 ns short, as an ingress timestamp 8 ns early or an egress
-       timestamp 8 ns late would make them. The engine's own testbench
-       measures 1.735 ns at worst (``make test``, ``dc_precise``).
+     - Not measured on the final tree. Before the DC engine's returns were
+       connected, ``top_dc_delay`` (four-state simulator, seed 1, on a working
+       copy) put every inner segment of both rings within ±3 ns (0.746 ns
+       RMS), but segment 0 and segment N of each ring came out 3.1 to 4.2 ns
+       short. The engine's own testbench measures 1.735 ns at worst
+       (``make test``, ``dc_precise``).
    * - Launch with the acyclic queue full
      - 3.825 ns at worst over 583 frames with all eight acyclic slots held
        (``make test``, ``top_dma_launch``, four-state simulator, seed 1), but
@@ -166,9 +119,13 @@ Targets
        when the rings are disabled while DMA frames wait, so the target is not
        met in that test.
    * - Breaks
-     - Not measured. ``make test TEST=top_break_sweep`` prints the worst figure
-       of each measure on a line starting ``break sweep:``, and has not yet
-       run to its end against the block.
+     - Not met. A break in segment 0 costs only its cycle with every frame
+       correct, but the position comes after 4.02 cycles, and breaks further
+       along the ring leave caught frames without ``OVERTAKEN`` and lose
+       cycles (``top_break_first``, ``top_break_middle``).
+       ``make test TEST=top_break_sweep`` prints the worst figure of each
+       measure on a line starting ``break sweep:``, and has not yet run to its
+       end against the block.
    * - CI time
      - ``.ci/run`` took 27 minutes 50 seconds on 8 cores for a clean clone
        of the final tree (an earlier run on a partly loaded machine took
@@ -176,16 +133,23 @@ Targets
        Verilator builds of the top-level testbench and of the top for the
        register mutants. It stays well inside the two-hour limit.
    * - 480 MHz
-     - The block meets by 6 ps on the synthesis estimate of layout
-       (``make synth``), with the servo, sync unit, DC engine, redundancy
-       manager and DMA not yet in it. The
-       scheduler alone meets with 21 ps to spare. The frame builder alone meets with
-       16 ps to spare and the DC engine alone with 1 ps. The return processor
-       alone meets with 2 ps to spare, and the tag tracker alone misses by
-       461 ps on paths from its update and report inputs through its write
-       port to the deadline check and the report readies
-       (``make synth-units``). Layout (``make pnr``) has not been run on the
-       block.
+     - Not met. With every unit in the block, ``make synth`` gives 668,032
+       cells and the synthesis estimate of layout misses 2,083 ps by 146 ps.
+       The latest path runs from the DMA's completion register to its AXI
+       write data port (``m_axi_wdata``), which the write engine drives
+       without an output register. The per-module estimates of the same run
+       also miss on the frame builder's egress distance, the scheduler's
+       count conversion, the DC engine's round sum and the return processor's
+       feed to its operation queue (by 14 to 26 ps each), and on several
+       ``bdc_ring`` status and error outputs against the ring's port budget.
+       Two earlier misses of the block run were fixed in the RTL: the image
+       port's address inputs to its busy counts, and the transmit mux's lead
+       sum. Alone (``make synth-units``), the scheduler meets with 21 ps to
+       spare, the frame builder with 16 ps, the DC engine and the DMA with
+       1 ps and the return processor with 2 ps, while the tag tracker misses
+       by 461 ps on paths from its update and report inputs through its write
+       port to the deadline check and the report readies. Layout
+       (``make pnr``) has not been run on the block.
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
