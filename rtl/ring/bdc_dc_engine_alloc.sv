@@ -35,7 +35,7 @@ module bdc_dc_engine_alloc #(
   end
 
   assign tracker_valid = !busy_q && any;
-  assign tracker_req = req[pick];
+  assign tracker_req = 32'(pick) < REQUESTERS ? req[pick] : req[0];
 
   always_comb begin
     req_ready = '0;

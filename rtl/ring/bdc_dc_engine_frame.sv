@@ -168,6 +168,7 @@ module bdc_dc_engine_frame #(
   logic [          15:0] datagram_half;
   logic [           4:0] data_half;
   logic [          95:0] write_data;
+  logic [         127:0] write_halves;
 
   assign node = job_q.first_node + NodeIndexW'(datagram_q);
   assign node_address = ref_address + 16'(node) - 16'd1;
@@ -175,6 +176,8 @@ module bdc_dc_engine_frame #(
   assign data_half = dg_half_q - 5'd5;
   assign write_data = second_q || job_q.kind == DC_JOB_WRITE_PATH ?
       {48'b0, 15'b0, value_hold, value_delay} : {32'b0, value_offset};
+  // padded to eight halves, so that every index of the walk is in range
+  assign write_halves = {32'h0, write_data};
 
   always_comb begin
     datagram_half = '0;
@@ -186,7 +189,7 @@ module bdc_dc_engine_frame #(
       5'd4: datagram_half = 16'(dg_in);
       default: begin
         if (data_half < (dg_out >> 1)) begin
-          datagram_half = write_data[16*data_half[2:0]+:16];
+          datagram_half = write_halves[16*data_half[2:0]+:16];
         end
       end
     endcase

@@ -643,7 +643,9 @@ module bdc_frame_builder #(
       GEN_TIME: begin
         chunk_valid = 1'b1;
         for (int b = 0; b < 4; b++) begin
-          chunk_data[8*b+:8] = time_byte[4*time_part_q+4'(b)];
+          if (32'(time_part_q) * 4 + b < 2 * TIME_DG_BYTES) begin
+            chunk_data[8*b+:8] = time_byte[32'(time_part_q)*4+b];
+          end
         end
       end
       GEN_SYS_HEADER: begin

@@ -420,8 +420,10 @@ module bdc_redundancy_heal #(
   function automatic logic [7:0] byte_at(input logic [WindowBytes-1:0][7:0] bytes,
                                          input logic [3:0] last, input logic [3:0] at);
     logic [3:0] back;
-    back = last - at;
-    return bytes[WindowBytes-1-int'(back)];
+    logic [3:0] index;
+    back  = last - at;
+    index = 4'(WindowBytes - 1) - back;
+    return bytes[index];
   endfunction
 
   logic [7:0]          dg_command;
