@@ -66,7 +66,7 @@ module bdc_image_mem #(
 
   import bdc_pkg::*;
 
-  localparam int unsigned StatusBits = 16;
+  localparam int unsigned StatusBits = 17;
   localparam int unsigned StatusLines = Cfg.slots * WORD_BYTES / LINE_BYTES;
   localparam int unsigned WordsPerLine = LINE_BYTES / WORD_BYTES;
   localparam int unsigned StatusLineWidth = $clog2(StatusLines);
