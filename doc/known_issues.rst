@@ -57,14 +57,22 @@ as passing once they pass.
      - A break in segment 0 is handled with every copy, status word and image
        equal to the reference, but ring 1 reports the position after 4.02
        cycles, against the limit of two.
-   * - ``top_break_middle``, ``top_break_frame``, ``top_break_commit``,
-       ``top_r10``, ``top_c1``, ``top_c5``
-     - Frames caught by a break come back with the status of a plain return
-       (0x202), where the frame forwarded out of S must carry ``OVERTAKEN``
-       (0x10202). ``top_break_middle`` and ``top_break_frame`` also find the
-       cycle after the break on the 256-node ring incomplete and cycles lost
-       at healing, and ``top_break_frame`` never sees the position 129
-       reported.
+   * - ``top_break_middle``, ``top_break_frame``
+     - On the 256-node ring the cycle after the break is not complete and
+       correct, cycles are lost at healing, a launch goes out on P alone where
+       broken mode expects both ports, and in ``top_break_frame`` the position
+       129 is never reported.
+   * - ``top_c5``
+     - Each ring flags two cycles for one break, where only the cycle of the
+       break may be flagged.
+   * - ``top_c1``
+     - One cycle around the break is not seen through the image port (see the
+       break tests among the weaknesses).
+   * - ``top_break_commit``, ``top_r10``, ``top_dc_pulse``, ``top_dc_fail``
+     - Pass under the four-state simulator on seed 1, the first two since the
+       image memory keeps ``OVERTAKEN`` (bit 16 of the status word), which it
+       dropped before. Listed until their Verilator runs pass on the final
+       tree.
    * - ``top_break_sweep``, ``top_break_flap``, ``top_break_second``,
        ``top_c6``
      - Run under Verilator only (see Targets, CI time) and not yet run to
@@ -127,11 +135,17 @@ Targets
        measure on a line starting ``break sweep:``, and has not yet run to its
        end against the block.
    * - CI time
-     - ``.ci/run`` took 27 minutes 50 seconds on 8 cores for a clean clone
-       of the final tree (an earlier run on a partly loaded machine took
-       17 minutes 41 seconds), against the ten-minute aim. Most of it is the
-       Verilator builds of the top-level testbench and of the top for the
-       register mutants. It stays well inside the two-hour limit.
+     - Not met: ``.ci/run`` took CI_MINUTES on 8 cores for a clean clone of
+       the final tree, against the ten-minute aim. Every run now goes into one
+       parallel make and the mutants build in seconds under the four-state
+       simulator, but two things set the length. The Verilator build of the
+       top-level testbench compiles one C++ file of 11 MB, made from the test
+       tasks of the testbench module, on one core for about half an hour.
+       The eight top-level measurements that span the DC engine's 2^24 ns rate
+       baseline (up to 40 ms of simulated time) then take 10 to 20 minutes
+       each, and so run under Verilator only (``LONG_TOP_TESTS`` in
+       ``dv/tb/tests.mk``). Splitting the test tasks out of the testbench
+       module would shorten the first.
    * - 480 MHz
      - Not met. With every unit in the block, ``make synth`` gives 668,032
        cells and the synthesis estimate of layout misses 2,083 ps by 146 ps.
