@@ -68,11 +68,10 @@ as passing once they pass.
    * - ``top_c1``
      - One cycle around the break is not seen through the image port (see the
        break tests among the weaknesses).
-   * - ``top_break_commit``, ``top_r10``, ``top_dc_pulse``, ``top_dc_fail``
-     - Pass under the four-state simulator on seed 1, the first two since the
-       image memory keeps ``OVERTAKEN`` (bit 16 of the status word), which it
-       dropped before. Listed until their Verilator runs pass on the final
-       tree.
+   * - ``top_break_commit``, ``top_r10``
+     - Pass under the four-state simulator on seed 1 since the image memory
+       keeps ``OVERTAKEN`` (bit 16 of the status word), which it dropped
+       before. Listed until their Verilator runs pass on the final tree.
    * - ``top_break_sweep``, ``top_break_flap``, ``top_break_second``,
        ``top_c6``
      - Run under Verilator only (see Targets, CI time) and not yet run to
@@ -135,12 +134,12 @@ Targets
        measure on a line starting ``break sweep:``, and has not yet run to its
        end against the block.
    * - CI time
-     - Not met: ``.ci/run`` took CI_MINUTES on 8 cores for a clean clone of
+     - Not met: ``.ci/run`` had run for more than 40 minutes on 8 cores for a clean clone of
        the final tree, against the ten-minute aim. Every run now goes into one
        parallel make and the mutants build in seconds under the four-state
        simulator, but two things set the length. The Verilator build of the
        top-level testbench compiles one C++ file of 11 MB, made from the test
-       tasks of the testbench module, on one core for about half an hour.
+       tasks of the testbench module, on one core, so the build took about 21 minutes.
        The eight top-level measurements that span the DC engine's 2^24 ns rate
        baseline (up to 40 ms of simulated time) then take 10 to 20 minutes
        each, and so run under Verilator only (``LONG_TOP_TESTS`` in
