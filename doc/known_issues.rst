@@ -134,8 +134,10 @@ Targets
        measure on a line starting ``break sweep:``, and has not yet run to its
        end against the block.
    * - CI time
-     - Not met: ``.ci/run`` had run for more than 40 minutes on 8 cores for a clean clone of
-       the final tree, against the ten-minute aim. Every run now goes into one
+     - Not met: ``.ci/run`` on 8 cores, on a clean clone of a tree a few
+       commits before the final one, had not finished after 51 minutes,
+       against the ten-minute aim. Everything but the eight long runs below
+       had finished by then. Every run now goes into one
        parallel make and the mutants build in seconds under the four-state
        simulator, but two things set the length. The Verilator build of the
        top-level testbench compiles one C++ file of 11 MB, made from the test
