@@ -43,6 +43,9 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign
   --x-initial unique -j 2
 VERILATOR_ERROR_PATTERN := ^%(Error|Fatal)|Assertion failed
 KNOWN_FAILURES := dv/known_failures.txt
+# A run that prints more than this is cut off and fails, so that a design stuck in an
+# assertion loop cannot fill the disk.
+LOG_LIMIT := 20000000
 
 LINT_NAMES := $(BUILDS) $(LINT_GROUPS) $(TB_LINT_GROUPS)
 # testbench groups are linted but never given to synthesis
@@ -167,7 +170,8 @@ $(BUILD)/test/%/verilator/built: FORCE
 	@mkdir -p $(@D); rm -f $@; \
 	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $($*_VERILATOR_FLAGS) $(WAIVERS) -f $($*_FILES) \
 	  --top-module $($*_TOP) -Mdir $(@D) -o sim > $(BUILD)/test/$*.verilator.build.log 2>&1; \
-	then touch $@; else cat $(BUILD)/test/$*.verilator.build.log || true; fi
+	then find $(@D) -mindepth 1 ! -name sim -delete; touch $@; \
+	else cat $(BUILD)/test/$*.verilator.build.log || true; fi
 
 # pass needs exit status 0, a PASS line, and no error or FAIL line
 .SECONDEXPANSION:
@@ -179,15 +183,16 @@ $(BUILD)/test/%.result: $$(call verilator_build,$$*) FORCE
 	  build=$(call build_of,$(call test_of,$*)); \
 	  if [ -f $(BUILD)/test/$$build/verilator/built ]; then \
 	    $(BUILD)/test/$$build/verilator/sim +seed=$$seed +verilator+seed+$$seed \
-	      +verilator+rand+reset+2 $($(call test_of,$*)_PLUSARGS) > $$log 2>&1; \
+	      +verilator+rand+reset+2 $($(call test_of,$*)_PLUSARGS) 2>&1 | head -c $(LOG_LIMIT) > $$log; \
 	    echo $$? > $$log.rc; \
 	  else echo "build failed" > $$log; echo 1 > $$log.rc; fi; \
 	else \
 	  pattern='$(SIM4_ERROR_PATTERN)'; \
 	  $(call SIM4_RUN,$($(call test_of,$*)_FILES),$($(call test_of,$*)_TOP),$$seed,\
-	    +seed=$$seed $($(call test_of,$*)_PLUSARGS)) > $$log 2>&1; \
+	    +seed=$$seed $($(call test_of,$*)_PLUSARGS)) 2>&1 | head -c $(LOG_LIMIT) > $$log; \
 	  echo $$? > $$log.rc; \
 	fi; \
+	if [ $$(stat -c %s $$log) -ge $(LOG_LIMIT) ]; then echo "FAIL log cut at $(LOG_LIMIT) bytes" >> $$log; fi; \
 	if [ "$$(cat $$log.rc)" = 0 ] && grep -q '^PASS' $$log && ! grep -Eq "$$pattern|^FAIL" $$log; \
 	then status=pass; \
 	elif grep -Eq "^$$test( |$$)" $(KNOWN_FAILURES); then status=known; \

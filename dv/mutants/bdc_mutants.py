@@ -278,6 +278,22 @@ def run_one(row, jobs, work):
     return "survived", f"{test} passed under both simulators" + moved
 
 
+def run_kept(row, jobs, work):
+    """Runs one row, then removes its copy but for the run log, because a copy with its
+    simulator builds takes hundreds of megabytes."""
+    try:
+        return run_one(row, jobs, work)
+    finally:
+        folder = work / str(row["id"])
+        for path in folder.iterdir() if folder.is_dir() else []:
+            if path.name == "run.log":
+                continue
+            if path.is_dir() and not path.is_symlink():
+                shutil.rmtree(path, ignore_errors=True)
+            else:
+                path.unlink(missing_ok=True)
+
+
 def make(folder, log, *goals):
     with log.open("a") as handle:
         return subprocess.run(["make", "--no-print-directory", *goals, "BUILD=build"],
@@ -354,7 +370,7 @@ def run(arguments):
     waivers = read_waivers()
     workers = max(1, arguments.jobs // 2)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        results = list(pool.map(lambda row: run_one(row, 2, arguments.work.resolve()), rows))
+        results = list(pool.map(lambda row: run_kept(row, 2, arguments.work.resolve()), rows))
 
     passed = failed = 0
     lines = []
