@@ -4,8 +4,11 @@
 # four-state simulator: compiles and runs in one call
 SIM4_TOOL := poppy
 SIM4_ERROR_PATTERN := ^(ERROR|FATAL)
+# a design stuck in a failing assertion ends its run here instead of filling the log
+SIM4_ERROR_LIMIT := 50
 # $(1) file list, $(2) top, $(3) seed, $(4) plusargs
 SIM4_RUN = poppy sim -f $(1) --top $(2) --seed $(3) --timescale 1ns/1ps --threads 1 \
+  --stop-after-errors $(SIM4_ERROR_LIMIT) \
   --build-threads 1 $(4)
 
 # compile and elaborate only, to tell a build error from a failing run
