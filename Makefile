@@ -40,7 +40,9 @@ SIMS ?= verilator sim4
 SELECTED_TESTS := $(if $(TEST),$(filter $(TEST),$(TESTS)),$(TESTS))
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign unique \
-  --x-initial unique -j 2
+  --x-initial unique
+# C++ compile jobs of one Verilator build; a build may ask for more: <build>_VERILATOR_JOBS
+VERILATOR_JOBS := 2
 VERILATOR_ERROR_PATTERN := ^%(Error|Fatal)|Assertion failed
 KNOWN_FAILURES := dv/known_failures.txt
 # A run that prints more than this is cut off and fails, so that a design stuck in an
@@ -168,7 +170,8 @@ test:
 
 $(BUILD)/test/%/verilator/built: FORCE
 	@mkdir -p $(@D); rm -f $@; \
-	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $($*_VERILATOR_FLAGS) $(WAIVERS) -f $($*_FILES) \
+	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) -j $(or $($*_VERILATOR_JOBS),$(VERILATOR_JOBS)) \
+	  $($*_VERILATOR_FLAGS) $(WAIVERS) -f $($*_FILES) \
 	  --top-module $($*_TOP) -Mdir $(@D) -o sim > $(BUILD)/test/$*.verilator.build.log 2>&1; \
 	then find $(@D) -mindepth 1 ! -name sim -delete; touch $@; \
 	else cat $(BUILD)/test/$*.verilator.build.log || true; fi

@@ -418,6 +418,22 @@ bdc_tb_log log = new();
   endfunction
 
 
+  // Each test runs in a process of its own, started when its name is given, so that the
+  // simulator compiles every test as a separate function and not as one large one.
+  bit test_go = 1'b0;
+  bit test_known = 1'b0;
+  bit test_done = 1'b0;
+
+`define BDC_TB_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_known = 1'b1; \
+      CALL; \
+      test_done = 1'b1; \
+    end \
+  end
+
   `include "bdc_tb_access.svh"
   `include "bdc_tb_scoreboard.svh"
   `include "bdc_tb_setup.svh"
@@ -442,7 +458,10 @@ bdc_tb_log log = new();
     u_axil.set_seed(run_seed);
     u_image.set_seed(run_seed);
     u_memory.set_seed(run_seed);
-    run_test(test_name);
+    test_go = 1'b1;
+    #1;
+    if (test_known) wait (test_done);
+    else fail($sformatf("unknown test %s", test_name));
     repeat (20) @(posedge clk);
     report_failures();
     if (failures == 0 && checks > 0) begin

@@ -1219,31 +1219,20 @@ endtask
 `include "bdc_tb_tests_dma.svh"
 `include "bdc_tb_tests_dc.svh"
 
-task automatic run_test(string name);
-  bit known;
-  case (name)
-    "regs": test_regs();
-    "ref_self": test_ref_self();
-    "regs_unbuilt": test_regs_unbuilt();
-    "tx": test_tx();
-    "cyclic": test_cyclic();
-    "launch": test_launch();
-    "returns": test_returns();
-    "lost": test_lost();
-    "tags_full": test_tags_full();
-    "c4": test_backlog(1'b0);
-    "rx_full": test_backlog(1'b1);
-    "r4": test_r4();
-    "r7": test_r7();
-    "r8": test_r8();
-    "c2": test_c2();
-    "resets": test_resets();
-    "random": test_random();
-    default: begin
-      run_red_test(name, known);
-      if (!known) run_dc_test(name, known);
-      if (!known) run_dma_test(name, known);
-      if (!known) fail($sformatf("unknown test %s", name));
-    end
-  endcase
-endtask
+`BDC_TB_TEST("regs", test_regs())
+`BDC_TB_TEST("ref_self", test_ref_self())
+`BDC_TB_TEST("regs_unbuilt", test_regs_unbuilt())
+`BDC_TB_TEST("tx", test_tx())
+`BDC_TB_TEST("cyclic", test_cyclic())
+`BDC_TB_TEST("launch", test_launch())
+`BDC_TB_TEST("returns", test_returns())
+`BDC_TB_TEST("lost", test_lost())
+`BDC_TB_TEST("tags_full", test_tags_full())
+`BDC_TB_TEST("c4", test_backlog(1'b0))
+`BDC_TB_TEST("rx_full", test_backlog(1'b1))
+`BDC_TB_TEST("r4", test_r4())
+`BDC_TB_TEST("r7", test_r7())
+`BDC_TB_TEST("r8", test_r8())
+`BDC_TB_TEST("c2", test_c2())
+`BDC_TB_TEST("resets", test_resets())
+`BDC_TB_TEST("random", test_random())

@@ -1245,15 +1245,9 @@ function automatic void dc_c3_copy(bdc_model_frame frame, real old_delay[$], int
   end
 endfunction
 
-task automatic run_dc_test(string name, output bit known);
-  known = 1'b1;
-  case (name)
-    "dc_delay": test_dc_delay();
-    "dc_sync": test_dc_sync();
-    "dc_servo": test_dc_servo();
-    "dc_pulse": test_dc_pulse();
-    "dc_fail": test_dc_fail();
-    "dc_c3": test_dc_c3();
-    default: known = 1'b0;
-  endcase
-endtask
+`BDC_TB_TEST("dc_delay", test_dc_delay())
+`BDC_TB_TEST("dc_sync", test_dc_sync())
+`BDC_TB_TEST("dc_servo", test_dc_servo())
+`BDC_TB_TEST("dc_pulse", test_dc_pulse())
+`BDC_TB_TEST("dc_fail", test_dc_fail())
+`BDC_TB_TEST("dc_c3", test_dc_c3())

@@ -1515,15 +1515,9 @@ task automatic test_table();
   report_launch(4.1);
 endtask
 
-task automatic run_dma_test(string name, output bit known);
-  known = 1'b1;
-  case (name)
-    "dma": test_dma();
-    "dma_launch": test_dma_launch();
-    "dma_guard": test_dma_guard();
-    "dma_errors": test_dma_errors();
-    "dma_reset": test_dma_reset();
-    "table": test_table();
-    default: known = 1'b0;
-  endcase
-endtask
+`BDC_TB_TEST("dma", test_dma())
+`BDC_TB_TEST("dma_launch", test_dma_launch())
+`BDC_TB_TEST("dma_guard", test_dma_guard())
+`BDC_TB_TEST("dma_errors", test_dma_errors())
+`BDC_TB_TEST("dma_reset", test_dma_reset())
+`BDC_TB_TEST("table", test_table())

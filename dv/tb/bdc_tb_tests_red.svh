@@ -1288,21 +1288,15 @@ task automatic test_c6();
   for (int unsigned r = 0; r < RINGS; r++) red_final(r, 1, 1, 1'b1);
 endtask
 
-task automatic run_red_test(string name, output bit known);
-  known = 1'b1;
-  case (name)
-    "break_first": test_break_at("first", 1'b0);
-    "break_last": test_break_at("last", 1'b0);
-    "break_middle": test_break_at("middle", 1'b0);
-    "break_frame": test_break_at("middle", 1'b1);
-    "break_sweep": test_break_sweep();
-    "break_flap": test_break_flap();
-    "break_second": test_break_second();
-    "break_commit": test_break_commit();
-    "r10": test_r10();
-    "c1": test_c1();
-    "c5": test_c5();
-    "c6": test_c6();
-    default: known = 1'b0;
-  endcase
-endtask
+`BDC_TB_TEST("break_first", test_break_at("first", 1'b0))
+`BDC_TB_TEST("break_last", test_break_at("last", 1'b0))
+`BDC_TB_TEST("break_middle", test_break_at("middle", 1'b0))
+`BDC_TB_TEST("break_frame", test_break_at("middle", 1'b1))
+`BDC_TB_TEST("break_sweep", test_break_sweep())
+`BDC_TB_TEST("break_flap", test_break_flap())
+`BDC_TB_TEST("break_second", test_break_second())
+`BDC_TB_TEST("break_commit", test_break_commit())
+`BDC_TB_TEST("r10", test_r10())
+`BDC_TB_TEST("c1", test_c1())
+`BDC_TB_TEST("c5", test_c5())
+`BDC_TB_TEST("c6", test_c6())

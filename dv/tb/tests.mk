@@ -3,7 +3,7 @@ TOP_TESTS := regs regs_unbuilt ref_self tx cyclic launch returns lost tags_full 
 TESTS += $(addprefix top_,$(TOP_TESTS))
 
 # The top testbench's C++ takes most of a run of every check, so it builds on more cores.
-top_regs_VERILATOR_FLAGS := -j 6
+top_regs_VERILATOR_JOBS := 6
 
 define top_test
 top_$(1)_FILES := dv/tb/bdc_tb.f
