@@ -82,6 +82,11 @@ as passing once they pass.
        DC engine's returns connected. Before that connection the two end
        segments of each ring came out 3.1 to 4.2 ns short, as an ingress
        timestamp 8 ns early or an egress timestamp 8 ns late would make them.
+   * - ``top_dc_heal``
+     - Runs under Verilator only and has not yet run to its end against the
+       block. It checks a healing to normal mode with ``LOG2_BASELINE`` at 30
+       and a healing measurement aborted after its first round (design
+       review C3, V12 and V13).
    * - ``top_dma_launch``
      - The cyclic frames of the last cycle that were already built when the
        rings are disabled are not launched while DMA frames wait at the gate
@@ -267,10 +272,11 @@ Weaknesses
        simulated time, and the top level simulates about 29 µs a second, so
        ``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo`` and ``top_dc_c3``
        take 10 to 20 minutes each per simulator, well past the CI aim. The
-       delay test keeps node rates 1.5 ppm apart (design review S7), healing
-       and reversed mode (V12, V13) have no top-level test, and the node
-       offsets are checked only against the main device's time right after
-       the writes.
+       delay test keeps node rates 1.5 ppm apart (design review S7). Healing
+       is tested on an eight-node ring that heals to normal mode only, with
+       neither the retries after a lost frame nor a core reset during a
+       healing, and reversed mode has no top-level test. The node offsets are
+       checked only against the main device's time right after the writes.
    * - Break tests
      - A cycle that completes within about 1 µs of the one before is not read
        through the image port and counts as unseen, which fails the test. The

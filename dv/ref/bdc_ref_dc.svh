@@ -146,6 +146,15 @@ class bdc_ref_dc;
     return RESP_OKAY;
   endfunction
 
+  // a healing starts a measurement of its own ("Interface", DC engine)
+  function void heal_start();
+    done = 1'b0;
+    failed = 1'b0;
+    path_change = 1'b1;
+    reason = 0;
+    state = REF_DC_LATCHING;
+  endfunction
+
   // outcome of a measurement as the test expects it
   function void finish(bit ok, int unsigned why = 0);
     done = ok;

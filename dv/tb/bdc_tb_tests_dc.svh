@@ -180,13 +180,14 @@ task automatic dc_follow(int unsigned r, real limit_ns, output logic [31:0] stat
 endtask
 
 // the ended status against the model, and the ring's RING_DC cause
-task automatic dc_check_end(int unsigned r, logic [31:0] status, bit ok, int unsigned reason = 0);
+task automatic dc_check_end(int unsigned r, logic [31:0] status, bit ok, int unsigned reason = 0,
+                            logic [31:0] unstated = '0);
   logic [31:0] expected;
   logic [31:0] causes;
   logic [31:0] mask;
   dc_model[r].finish(ok, reason);
   expected = dc_model[r].status_ended();
-  mask = 32'h0F07_0007;
+  mask = 32'h0F07_0007 & ~unstated;
   if (ok) begin
     mask[8:4] = '1;
     expected[8:4] = 5'(dc_model[r].round_count());
@@ -1245,9 +1246,384 @@ function automatic void dc_c3_copy(bdc_model_frame frame, real old_delay[$], int
   end
 endfunction
 
+// healing after a break in segment 5 of an eight-node reference ring: first a
+// healing measurement run to its end with LOG2_BASELINE at 30, then, after a
+// second break, one aborted in mid-sequence
+localparam int unsigned DcHealSegment = 5;
+
+// segment delays of the DC node window, read while DONE is set
+logic [31:0] dc_window_segment[$];
+
+task automatic dc_read_segments(int unsigned r);
+  logic [31:0] value;
+  dc_window_segment.delete();
+  for (int unsigned j = 0; j < dc_model[r].count; j++) begin
+    dc_read(r, 16'(int'(R_DC_NODE_WINDOW) + 16 * j), value);
+    dc_window_segment.push_back(value);
+  end
+endtask
+
+// node j's path from P out of those segments and the nodes' forward times,
+// in 1/256 ns
+function automatic longint dc_window_path(int unsigned r, int unsigned j);
+  longint sum;
+  sum = 0;
+  for (int unsigned s = 0; s < j; s++) sum += longint'(dc_window_segment[s]);
+  for (int unsigned i = 1; i < j; i++) sum += longint'($rtoi(node_of(r, i).forward_ns * 256.0 + 0.5));
+  return sum;
+endfunction
+
+// HOLD of every node of ring 0, sampled each microsecond: when it was first
+// set and last cleared, and no reference time sample while it is set
+real dc_hold_set_at[$];
+real dc_hold_clear_at[$];
+bit dc_hold_watch = 1'b0;
+
+task automatic dc_watch_holds();
+  int unsigned count;
+  bit held[$];
+  real held_since[$];
+  bit frozen[$];
+  int unsigned frozen_samples[$];
+  count = dc_model[0].count;
+  dc_hold_set_at.delete();
+  dc_hold_clear_at.delete();
+  for (int unsigned j = 0; j <= count; j++) begin
+    dc_hold_set_at.push_back(-1.0);
+    dc_hold_clear_at.push_back(-1.0);
+    held.push_back(1'b0);
+    held_since.push_back(0.0);
+    frozen.push_back(1'b0);
+    frozen_samples.push_back(0);
+  end
+  while (dc_hold_watch) begin
+    #1_000.0;
+    for (int unsigned j = 1; j <= count; j++) begin
+      bdc_node_model node;
+      node = node_of(0, j);
+      if (node.hold() && !held[j]) begin
+        held[j] = 1'b1;
+        held_since[j] = $realtime;
+        frozen[j] = 1'b0;
+        if (dc_hold_set_at[j] < 0.0) dc_hold_set_at[j] = $realtime;
+      end else if (!node.hold() && held[j]) begin
+        held[j] = 1'b0;
+        dc_hold_clear_at[j] = $realtime;
+      end else if (held[j]) begin
+        // a frame that began its visit before the HOLD write still takes
+        // its sample at its last byte
+        if (!frozen[j] && $realtime - held_since[j] >= 3_000.0) begin
+          frozen[j] = 1'b1;
+          frozen_samples[j] = node.samples;
+        end else if (frozen[j] && node.samples != frozen_samples[j]) begin
+          fail($sformatf("node %0d took a reference time sample while held", j));
+          frozen_samples[j] = node.samples;
+        end
+      end
+    end
+  end
+endtask
+
+// copies launched on ring 0: cyclic launches on S, latch frames on P while
+// dc_latch_log is set, and the time datagrams of every cyclic P copy, in the
+// forms of the reference ring in normal mode (dc_p_forms 1) or absent (2)
+real dc_s_launches[$];
+real dc_p_latches[$];
+bit dc_latch_log = 1'b0;
+int unsigned dc_p_forms = 0;
+int unsigned dc_p_checked[3] = '{0, 0, 0};
+
+task automatic dc_watch_s();
+  forever begin
+    bdc_model_frame frame;
+    get_transmitted(0, 1, frame);
+    if (frame.cyclic()) dc_s_launches.push_back(frame.sfd_time);
+  end
+endtask
+
+task automatic dc_watch_p();
+  forever begin
+    bdc_model_frame frame;
+    get_transmitted(0, 0, frame);
+    if (dc_latch_log && !frame.cyclic() && frame.data.size() > DG_AREA_OFFSET
+        && frame.data[DG_AREA_OFFSET] == CMD_LATCH)
+      dc_p_latches.push_back(frame.sfd_time);
+    if (!frame.cyclic() || frame.data.size() < 62) continue;
+    dc_p_checked[dc_p_forms]++;
+    if (dc_p_forms == 1) dc_check_time_datagrams(0, 1'b1, frame, 1'b0);
+    if (dc_p_forms == 2) begin
+      checks++;
+      if (frame.data[DG_AREA_OFFSET] == CMD_REF_TIME || frame.data[DG_AREA_OFFSET+20] == CMD_REF_TIME
+          || (frame.data[DG_AREA_OFFSET] == CMD_NOP && frame.get32(DG_AREA_OFFSET + 2) == {16'h0000, DcRefAddress}))
+        fail($sformatf("system frame at %0.1f ns carries the time datagrams after the measurement failed",
+                       frame.sfd_time));
+    end
+  end
+endtask
+
+// RED_STATUS every 20 us until (value & mask) == expected
+task automatic dc_wait_red(logic [31:0] mask, logic [31:0] expected, real limit_ns, string what,
+                           output logic [31:0] value);
+  real deadline;
+  deadline = $realtime + limit_ns;
+  do begin
+    #20_000.0;
+    reg_read(dc_address(0, 16'h084), value);
+  end while ((value & mask) != expected && $realtime < deadline);
+  if ((value & mask) != expected)
+    end_test($sformatf("RED_STATUS %h %0.1f ms after %s", value, limit_ns / 1.0e6, what));
+endtask
+
+// a break in segment k: the nodes past it get their delays of the path from S
+task automatic dc_heal_break(int unsigned k, real from_p[$]);
+  logic [31:0] value;
+  real deadline;
+  bit rewritten;
+  u_ring0.break_segment(k);
+  dc_wait_red(32'h0000_0005, 32'h0000_0005, 2.0e6, "the break", value);
+  check(value[24:16] == 9'(k), $sformatf("RED_STATUS %h, broken in segment %0d expected", value, k));
+  deadline = $realtime + 2.0e6;
+  do begin
+    #20_000.0;
+    rewritten = 1'b1;
+    for (int unsigned j = k + 1; j <= dc_model[0].count; j++)
+      if (dc_model[0].written_delay(j, $realtime) == from_p[j] || dc_model[0].held(j, $realtime)) rewritten = 1'b0;
+  end while (!rewritten && $realtime < deadline);
+  if (!rewritten) end_test($sformatf("nodes %0d to %0d kept their delays from P 2 ms after the break", k + 1,
+                                     dc_model[0].count));
+  for (int unsigned j = k + 1; j <= dc_model[0].count; j++) begin
+    $display("dc heal: broken, node %0d DELAY %0.3f ns, true path from S %0.3f ns", j,
+             dc_model[0].written_delay(j, $realtime), dc_model[0].path_from_s(j));
+  end
+endtask
+
+// the repair of segment k and the start of the healing measurement, which
+// must show PATH_CHANGE without a START
+task automatic dc_heal_repair(int unsigned k, output real repaired_at);
+  logic [31:0] status;
+  real deadline;
+  u_ring0.heal_segment(k);
+  repaired_at = $realtime;
+  deadline = $realtime + 10.0e6;
+  do begin
+    #20_000.0;
+    dc_read(0, R_DC_STATUS, status);
+  end while (!(status[18] && status[2:0] inside {[3'(REF_DC_LATCHING) : 3'(REF_DC_WRITING)]})
+             && $realtime < deadline);
+  if (!status[18]) end_test($sformatf("no healing measurement 10 ms after segment %0d was repaired (DC_STATUS %h)", k,
+                                      status));
+  dc_model[0].heal_start();
+  checks++;
+  if (status[17:16] != 2'b00) fail($sformatf("DC_STATUS %h in the healing measurement, DONE and FAILED expected clear",
+                                             status));
+  $display("dc heal: healing measurement seen %0.1f us after the repair", ($realtime - repaired_at) / 1.0e3);
+endtask
+
+// HOLD only in nodes k+1 to N, and set before t0, the boundary from which
+// every frame goes out on P alone; a HOLD is seen up to 1 us after it is set
+function automatic void dc_check_holds(int unsigned k, real repaired_at, string label);
+  real last_s;
+  real t0;
+  last_s = -1.0;
+  foreach (dc_s_launches[i]) if (dc_s_launches[i] > last_s) last_s = dc_s_launches[i];
+  t0 = last_s - 64.0 + real'(DcFastCycle);
+  for (int unsigned j = 1; j <= dc_model[0].count; j++) begin
+    checks++;
+    if (j <= k) begin
+      if (dc_hold_set_at[j] >= 0.0) fail($sformatf("%s: node %0d held, its path did not change", label, j));
+      continue;
+    end
+    if (dc_hold_set_at[j] < 0.0) begin
+      fail($sformatf("%s: node %0d never held, its path changed from S to P", label, j));
+      continue;
+    end
+    if (dc_hold_set_at[j] < repaired_at || dc_hold_set_at[j] - 1_000.0 > t0)
+      fail($sformatf("%s: node %0d held at %0.1f ns, repair at %0.1f ns, t0 at %0.1f ns", label, j,
+                     dc_hold_set_at[j], repaired_at, t0));
+    $display("dc heal: %s: node %0d held %0.1f us before t0", label, j, (t0 - dc_hold_set_at[j]) / 1.0e3);
+  end
+endfunction
+
+task automatic test_dc_heal();
+  logic [31:0] status;
+  logic [31:0] value;
+  real from_p[$];
+  longint offset[$];
+  real repaired_at;
+  real held_for;
+  int unsigned count;
+  int unsigned k;
+  reset_all();
+  build_ring(0, 8, 4);
+  wait_ready();
+  calibrate_time();
+  dc_ring(0, 8, 100_000);
+  dc_servo_on();
+  start_ring(0);
+  count = dc_model[0].count;
+  k = DcHealSegment;
+
+  // the ring must heal to normal mode ("Architecture", Healing)
+  if (dc_model[0].path_from_p(k) + node_of(0, k).forward_ns
+      < dc_model[0].path_from_s(k + 1) + node_of(0, k + 1).return_ns)
+    end_test("the drawn ring heals to reversed mode, so the case is not reached");
+
+  dc_start(0);
+  dc_follow(0, 30.0e6, status);
+  dc_check_end(0, status, 1'b1);
+  dc_read_segments(0);
+  fork
+    dc_watch_s();
+    dc_watch_p();
+  join_none
+  dc_flush(0);
+  dc_p_forms = 1;
+  dc_sync_cycles(40);
+  from_p.push_back(0.0);
+  offset.push_back(0);
+  for (int unsigned j = 1; j <= count; j++) begin
+    from_p.push_back(dc_model[0].written_delay(j, $realtime));
+    offset.push_back(node_of(0, j).time_offset());
+  end
+
+  // healing run to its end, with DC_ROUNDS asking for a baseline of 2^30 ns
+  dc_heal_break(k, from_p);
+  dc_sync_cycles(10);
+  dc_write(0, R_DC_ROUNDS, 32'h0000_1E04);
+  dc_hold_watch = 1'b1;
+  fork
+    dc_watch_holds();
+  join_none
+  dc_p_latches.delete();
+  dc_latch_log = 1'b1;
+  dc_heal_repair(k, repaired_at);
+  dc_follow(0, 30.0e6, status);
+  dc_latch_log = 1'b0;
+  dc_check_end(0, status, 1'b1);
+  #20_000.0;
+  dc_hold_watch = 1'b0;
+  #2_000.0;
+  dc_wait_red(32'h0000_000F, 32'h0, 1.0, "the healing measurement", value);
+  dc_check_holds(k, repaired_at, "healed");
+  for (int unsigned j = k + 1; j <= count; j++) begin
+    held_for = dc_hold_clear_at[j] - dc_hold_set_at[j];
+    checks++;
+    if (dc_hold_clear_at[j] < dc_hold_set_at[j]) fail($sformatf("healed: node %0d still held", j));
+    else $display("dc heal: healed: node %0d held for %0.3f ms", j, held_for / 1.0e6);
+  end
+
+  // baseline of 2^24 ns: the rate frame is the last latch frame on P, and
+  // sim time runs within 200 ppm of the block's time
+  checks++;
+  if (dc_p_latches.size() < 2) begin
+    fail($sformatf("%0d latch frames on P in the healing measurement", dc_p_latches.size()));
+  end else begin
+    real baseline;
+    baseline = dc_p_latches[$] - dc_p_latches[0];
+    $display("dc heal: %0d latch frames on P, the last %0.3f ms after the first", dc_p_latches.size(),
+             baseline / 1.0e6);
+    if (baseline < real'(DcBaselineNs) * (1.0 - 200.0e-6) || baseline >= 2.0 * real'(DcBaselineNs))
+      fail($sformatf("healing measurement spans %0.3f ms of latch frames, a baseline of 2^24 ns expected",
+                     baseline / 1.0e6));
+  end
+
+  // DELAY rewritten only where the path changed, and OFFSET nowhere
+  dc_read_segments(0);
+  for (int unsigned j = 1; j <= count; j++) begin
+    logic [31:0] path;
+    bdc_node_model node;
+    node = node_of(0, j);
+    dc_read(0, 16'(int'(R_DC_NODE_WINDOW) + 16 * (j - 1) + 4), path);
+    check(node.time_offset() == offset[j], $sformatf("healed: node %0d OFFSET %h, %h before the healing", j,
+                                                     node.time_offset(), offset[j]));
+    check(path == 32'(node.peek_field(NODE_DELAY, 4)), $sformatf("healed: node %0d PATH_DELAY %h, node DELAY %h", j,
+                                                                 path, node.peek_field(NODE_DELAY, 4)));
+    if (j <= k) begin
+      check(node.delay_ns() == from_p[j], $sformatf("healed: node %0d DELAY %0.3f ns, %0.3f ns before the break", j,
+                                                    node.delay_ns(), from_p[j]));
+      continue;
+    end
+    check(longint'(path) - dc_window_path(0, j) <= longint'(j) + 2 && dc_window_path(0, j) - longint'(path)
+          <= longint'(j) + 2, $sformatf("healed: node %0d PATH_DELAY %0d units, segments and forward times sum to %0d",
+                                        j, path, dc_window_path(0, j)));
+    $display("dc heal: healed: node %0d DELAY %0.3f ns, true path from P %0.3f ns", j, node.delay_ns(),
+             dc_model[0].path_from_p(j));
+  end
+  begin
+    real error;
+    error = real'(dc_window_segment[k]) / 256.0 - dc_model[0].segment_delay(k);
+    check(error >= -DcDelayLimit && error <= DcDelayLimit, $sformatf(
+          "healed: segment %0d delay %0.3f ns, true %0.3f ns", k, real'(dc_window_segment[k]) / 256.0,
+          dc_model[0].segment_delay(k)));
+  end
+  dc_sync_window(60, 1'b0, "healed");
+
+  // second break and repair, the healing measurement aborted after its
+  // first round; the held nodes then get the delay of their path from P out
+  // of the node window, with the repaired segment at its last measured delay
+  for (int unsigned j = 1; j <= count; j++) from_p[j] = dc_model[0].written_delay(j, $realtime);
+  dc_heal_break(k, from_p);
+  dc_sync_cycles(10);
+  dc_hold_watch = 1'b1;
+  fork
+    dc_watch_holds();
+  join_none
+  dc_heal_repair(k, repaired_at);
+  do begin
+    #20_000.0;
+    dc_read(0, R_DC_STATUS, status);
+  end while (status[8:4] < 5'd1 && status[2:0] inside {[3'(REF_DC_LATCHING) : 3'(REF_DC_WRITING)]});
+  dc_write(0, R_DC_CMD, 32'h2);
+  dc_read(0, R_DC_STATUS, status);
+
+  // "Interface" does not say whether PATH_CHANGE stays set after a healing
+  // measurement fails, so that bit is not checked here
+  dc_check_end(0, status, 1'b0, REF_DC_ABORTED, 32'h0004_0000);
+  dc_p_forms = 0;
+  dc_sync_cycles(2);
+  dc_p_forms = 2;
+  begin
+    real deadline;
+    bit held;
+    deadline = $realtime + 2.0e6;
+    do begin
+      #5_000.0;
+      held = 1'b0;
+      for (int unsigned j = k + 1; j <= count; j++) if (dc_model[0].held(j, $realtime)) held = 1'b1;
+    end while (held && $realtime < deadline);
+  end
+  dc_hold_watch = 1'b0;
+  #2_000.0;
+  dc_check_holds(k, repaired_at, "aborted");
+  for (int unsigned j = 1; j <= count; j++) begin
+    bdc_node_model node;
+    longint written;
+    node = node_of(0, j);
+    written = node.peek_field(NODE_DELAY, 4);
+    check(!node.hold(), $sformatf("aborted: node %0d left with HOLD set 2 ms after the abort", j));
+    check(node.time_offset() == offset[j], $sformatf("aborted: node %0d OFFSET %h, %h before the healing", j,
+                                                     node.time_offset(), offset[j]));
+    if (j <= k) begin
+      check(node.delay_ns() == from_p[j], $sformatf("aborted: node %0d DELAY %0.3f ns, %0.3f ns before the break", j,
+                                                    node.delay_ns(), from_p[j]));
+      continue;
+    end
+    check(written - dc_window_path(0, j) <= longint'(j) + 2 && dc_window_path(0, j) - written <= longint'(j) + 2,
+          $sformatf("aborted: node %0d DELAY %0d units, the window's path from P %0d", j, written,
+                    dc_window_path(0, j)));
+  end
+  dc_sync_cycles(3);
+  $display("dc heal: time datagrams checked in %0d system frames, absence after the abort in %0d", dc_p_checked[1],
+           dc_p_checked[2]);
+  check(dc_p_checked[1] > 100 && dc_p_checked[2] > 2, "too few system frames checked");
+  ring_write(0, R_CTRL, 32'h0);
+  sync_registers();
+endtask
+
 `BDC_TB_TEST("dc_delay", test_dc_delay())
 `BDC_TB_TEST("dc_sync", test_dc_sync())
 `BDC_TB_TEST("dc_servo", test_dc_servo())
 `BDC_TB_TEST("dc_pulse", test_dc_pulse())
 `BDC_TB_TEST("dc_fail", test_dc_fail())
 `BDC_TB_TEST("dc_c3", test_dc_c3())
+`BDC_TB_TEST("dc_heal", test_dc_heal())

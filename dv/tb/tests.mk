@@ -62,7 +62,7 @@ top_cyclic_SEEDS := 1 2
 top_random_SEEDS := 1 2 3
 
 # distributed clocks; every measurement spans the rate baseline of 2^24 ns
-DC_TESTS := dc_delay dc_sync dc_servo dc_pulse dc_fail dc_c3
+DC_TESTS := dc_delay dc_sync dc_servo dc_pulse dc_fail dc_c3 dc_heal
 TESTS += $(addprefix top_,$(DC_TESTS))
 $(eval $(call top_test,dc_delay,14000000))
 $(eval $(call top_test,dc_sync,19000000))
@@ -70,10 +70,11 @@ $(eval $(call top_test,dc_servo,19000000))
 $(eval $(call top_test,dc_pulse,1500000))
 $(eval $(call top_test,dc_fail,4000000))
 $(eval $(call top_test,dc_c3,17000000))
+$(eval $(call top_test,dc_heal,28000000))
 
 # The measurements of these tests span the DC engine's rate baseline of 2^24 ns, up to 40 ms
 # of simulated time. The four-state simulator runs the top level at under half Verilator's
 # speed (about 11 against 29 us of simulated time a second, both seen on a loaded machine),
 # so these run under Verilator only.
-LONG_TOP_TESTS := dc_delay dc_sync dc_servo dc_c3 break_sweep break_flap break_second c6
+LONG_TOP_TESTS := dc_delay dc_sync dc_servo dc_c3 dc_heal break_sweep break_flap break_second c6
 $(foreach test,$(LONG_TOP_TESTS),$(eval top_$(test)_SIMS := verilator))
