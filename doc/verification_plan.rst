@@ -321,6 +321,18 @@ Top-level tests
        (design review C3)
      - exists, known failing until the broken-mode part of the DC engine
        and the redundancy manager run at the top level
+   * - ``top_dc_heal``
+     - the same ring healed to normal mode with ``LOG2_BASELINE`` at 30:
+       ``HOLD`` in nodes 6 to 8 alone and set before t0, no sample taken
+       while held, a healing measurement with ``PATH_CHANGE`` whose latch
+       frames span 2^24 ns, ``DELAY`` rewritten only in the held nodes and
+       ``OFFSET`` in none, and 60 cycles of the sync figure; then a second
+       healing measurement aborted after one round, after which the held nodes
+       have ``HOLD`` clear and the delay of their path from P out of the DC
+       node window, the reference time is still sent and 30 cycles of the
+       sync figure follow (design review C3, V12, V13)
+     - exists, known failing until the healing part of the DC engine runs at
+       the top level
    * - ``top_break_first``, ``top_break_last``, ``top_break_middle``
      - a break in the first, the last or a middle segment at a random
        instant, on a four-node ring and a 256-node ring at once: every copy on

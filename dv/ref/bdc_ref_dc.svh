@@ -139,7 +139,8 @@ class bdc_ref_dc;
           reason = 0;
           state = REF_DC_LATCHING;
         end
-        if (data[1] && busy()) finish(1'b0, REF_DC_ABORTED);
+        if (data[1] && busy() && path_change) heal_failed(REF_DC_ABORTED);
+        else if (data[1] && busy()) finish(1'b0, REF_DC_ABORTED);
       end
       default: return RESP_SLVERR;
     endcase
@@ -153,6 +154,15 @@ class bdc_ref_dc;
     path_change = 1'b1;
     reason = 0;
     state = REF_DC_LATCHING;
+  endfunction
+
+  // a healing measurement that fails returns to running, so the reference
+  // time is still sent
+  function void heal_failed(int unsigned why);
+    done = 1'b0;
+    failed = 1'b1;
+    reason = why;
+    state = REF_DC_RUNNING;
   endfunction
 
   // outcome of a measurement as the test expects it

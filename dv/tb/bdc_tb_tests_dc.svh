@@ -1325,13 +1325,13 @@ task automatic dc_watch_holds();
 endtask
 
 // copies launched on ring 0: cyclic launches on S, latch frames on P while
-// dc_latch_log is set, and the time datagrams of every cyclic P copy, in the
-// forms of the reference ring in normal mode (dc_p_forms 1) or absent (2)
+// dc_latch_log is set, and the time datagrams of every cyclic P copy while
+// dc_p_forms is set, in the forms of the reference ring in normal mode
 real dc_s_launches[$];
 real dc_p_latches[$];
 bit dc_latch_log = 1'b0;
-int unsigned dc_p_forms = 0;
-int unsigned dc_p_checked[3] = '{0, 0, 0};
+bit dc_p_forms = 1'b0;
+int unsigned dc_p_checked = 0;
 
 task automatic dc_watch_s();
   forever begin
@@ -1348,16 +1348,9 @@ task automatic dc_watch_p();
     if (dc_latch_log && !frame.cyclic() && frame.data.size() > DG_AREA_OFFSET
         && frame.data[DG_AREA_OFFSET] == CMD_LATCH)
       dc_p_latches.push_back(frame.sfd_time);
-    if (!frame.cyclic() || frame.data.size() < 62) continue;
-    dc_p_checked[dc_p_forms]++;
-    if (dc_p_forms == 1) dc_check_time_datagrams(0, 1'b1, frame, 1'b0);
-    if (dc_p_forms == 2) begin
-      checks++;
-      if (frame.data[DG_AREA_OFFSET] == CMD_REF_TIME || frame.data[DG_AREA_OFFSET+20] == CMD_REF_TIME
-          || (frame.data[DG_AREA_OFFSET] == CMD_NOP && frame.get32(DG_AREA_OFFSET + 2) == {16'h0000, DcRefAddress}))
-        fail($sformatf("system frame at %0.1f ns carries the time datagrams after the measurement failed",
-                       frame.sfd_time));
-    end
+    if (!dc_p_forms || !frame.cyclic() || frame.data.size() < 62) continue;
+    dc_p_checked++;
+    dc_check_time_datagrams(0, 1'b1, frame, 1'b0);
   end
 endtask
 
@@ -1477,7 +1470,7 @@ task automatic test_dc_heal();
     dc_watch_p();
   join_none
   dc_flush(0);
-  dc_p_forms = 1;
+  dc_p_forms = 1'b1;
   dc_sync_cycles(40);
   from_p.push_back(0.0);
   offset.push_back(0);
@@ -1560,7 +1553,8 @@ task automatic test_dc_heal();
 
   // second break and repair, the healing measurement aborted after its
   // first round; the held nodes then get the delay of their path from P out
-  // of the node window, with the repaired segment at its last measured delay
+  // of the node window, with the repaired segment at its last measured
+  // delay, and the reference time is still sent
   for (int unsigned j = 1; j <= count; j++) from_p[j] = dc_model[0].written_delay(j, $realtime);
   dc_heal_break(k, from_p);
   dc_sync_cycles(10);
@@ -1576,12 +1570,14 @@ task automatic test_dc_heal();
   dc_write(0, R_DC_CMD, 32'h2);
   dc_read(0, R_DC_STATUS, status);
 
-  // "Interface" does not say whether PATH_CHANGE stays set after a healing
-  // measurement fails, so that bit is not checked here
-  dc_check_end(0, status, 1'b0, REF_DC_ABORTED, 32'h0004_0000);
-  dc_p_forms = 0;
-  dc_sync_cycles(2);
-  dc_p_forms = 2;
+  // a failed healing measurement returns to running with DONE clear and
+  // FAILED set; "Interface" does not say whether PATH_CHANGE stays set, so
+  // that bit is not checked
+  check((status & 32'h0F03_0007) == (dc_model[0].status_ended() & 32'h0F03_0007), $sformatf(
+        "aborted: DC_STATUS %h, expected %h under mask 0f030007", status, dc_model[0].status_ended()));
+  reg_read(16'h0400, value);
+  check(value[10] === 1'b1, $sformatf("aborted: IRQ_STATUS %h lacks RING0_DC", value));
+  reg_write(16'h0400, 32'(1) << 10);
   begin
     real deadline;
     bit held;
@@ -1612,10 +1608,9 @@ task automatic test_dc_heal();
           $sformatf("aborted: node %0d DELAY %0d units, the window's path from P %0d", j, written,
                     dc_window_path(0, j)));
   end
-  dc_sync_cycles(3);
-  $display("dc heal: time datagrams checked in %0d system frames, absence after the abort in %0d", dc_p_checked[1],
-           dc_p_checked[2]);
-  check(dc_p_checked[1] > 100 && dc_p_checked[2] > 2, "too few system frames checked");
+  dc_sync_window(30, 1'b0, "after the aborted healing");
+  $display("dc heal: time datagrams checked in %0d system frames", dc_p_checked);
+  check(dc_p_checked > 100, "too few system frames checked");
   ring_write(0, R_CTRL, 32'h0);
   sync_registers();
 endtask
