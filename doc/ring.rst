@@ -181,12 +181,16 @@ For each copy port, ``next_launch_ns`` is the earliest launch that has been
 requested for that port and whose time has not yet passed. When there is none,
 it is the launch time of the frame waiting for its lead point, for either port,
 because its copies are only fixed at the lead point. ``next_launch_valid`` is
-low while no frame is known, which closes the gate. A disabled ring reports
-2^63 - 1 from the second cycle after ``ctrl.enable`` falls. In the two
-cycles before, it still shows the last enabled value, which can only keep the
-gate closed. Both outputs leave through registers. The queues of a disabled
-ring are empty, so the gate is closed from the second enabled cycle until a
-launch is known. In the first enabled cycle the gate still sees the disabled
+low while no frame is known, which closes the gate. The launch queues are
+kept when the ring is disabled, because the frames that the builder has
+already taken are still launched. A disabled ring reports the head of its
+queue while it holds a launch, and 2^63 - 1 once it is empty, from the second
+cycle after ``ctrl.enable`` falls. In the two cycles before, it still shows
+the last enabled value, which can only keep the gate closed. A launch whose
+request was dropped at the disable stays in the queue until its time has
+passed, which can only hold the gate longer. Both outputs leave through
+registers. The gate is closed from the second enabled cycle until a launch is
+known. In the first enabled cycle the gate still sees the disabled
 ring, which is the same as a frame released in the last disabled cycle. The value is never later than the true next launch
 on the port, because frames are requested in order of launch time, and may
 lag the time by up to three cycles.

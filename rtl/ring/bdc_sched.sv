@@ -548,8 +548,19 @@ module bdc_sched #(
   logic                   [COUNT_W-1:0] count_rsp_count;
   logic                                 count_rsp_ok;
 
-  assign count_req_valid = fire && fire_build;
-  assign count_req.ns = next_q.launch_ns;
+  // the request is registered to keep the fire decision out of the
+  // converter's first subtract
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_req_valid <= 1'b0;
+      count_req <= '0;
+    end else begin
+      count_req_valid <= fire && fire_build;
+      if (fire && fire_build) begin
+        count_req.ns <= next_q.launch_ns;
+      end
+    end
+  end
   assign count_rsp_count = count_rsp.count;
   assign count_rsp_ok = count_rsp.ok;
 
@@ -770,13 +781,16 @@ module bdc_sched #(
   end
 
   for (genvar c = 0; c < COPIES; c++) begin : g_port
+    // A disable keeps the queue, because the frames already built are still
+    // launched and the gate must not release an acyclic frame into them.
+    // Launches whose requests were flushed leave once their time has passed.
     bdc_fifo #(
         .data_t(logic [NS_W-1:0]),
         .DEPTH (LaunchQueueDepth)
     ) u_launches (
         .clk      (clk),
         .rst_n    (rst_n),
-        .flush    (!running),
+        .flush    (1'b0),
         .in_valid (fire && fire_build && launch_copies[c]),
         .in_ready (launch_queue_ready[c]),
         .in_data  (next_q.launch_ns),
@@ -816,15 +830,15 @@ module bdc_sched #(
       end
     end
 
-    // a disabled ring reports a launch in the far future, kept positive so
-    // that a signed difference from now still sees it ahead
+    // a disabled ring with no launch left reports one in the far future, kept
+    // positive so that a signed difference from now still sees it ahead
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         next_launch_ns[c] <= FarFuture;
-      end else if (!enable_q) begin
-        next_launch_ns[c] <= FarFuture;
       end else if (launch_queue_valid[c]) begin
         next_launch_ns[c] <= launch_queue_head[c];
+      end else if (!enable_q) begin
+        next_launch_ns[c] <= FarFuture;
       end else if (next_valid_q) begin
         next_launch_ns[c] <= next_q.launch_ns;
       end else begin

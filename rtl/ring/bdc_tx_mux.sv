@@ -764,7 +764,8 @@ module bdc_tx_mux #(
       g1_valid_q <= gate_req_valid;
       g1_bytes_q <= gate_req_bytes;
       g1_now_q <= now_ns;
-      g1_next_valid_q <= next_launch_valid;
+      // acyclic frames wait at a gate held shut while the transmitter is in reset
+      g1_next_valid_q <= next_launch_valid && tx_domain_ready;
       g1_next_q <= next_launch_ns;
       g1_busy_q <= busy_q;
       g1_guard_q <= guard_ns;

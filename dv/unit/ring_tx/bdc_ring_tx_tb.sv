@@ -1247,8 +1247,10 @@ module bdc_ring_tx_tb;
             e.margin = longint'(next_launch_ns[c]) - longint'(ctrl.guard_ns) - start -
                 wire_ns(gate_req_bytes[c]);
           end
-          // a request while the busy time is being updated is refused
-          e.open = e.margin >= 0 && (cycle_count - last_update[c] > GateUpdateCycles);
+          // a request while the busy time is being updated, or while the
+          // transmitter is in reset, is refused
+          e.open = e.margin >= 0 && tx_domain_ready[c] &&
+              (cycle_count - last_update[c] > GateUpdateCycles);
           expects.push_back(e);
         end
 
