@@ -174,6 +174,9 @@ Up to eight read bursts are tracked in a FIFO, and read data is taken only
 while the line queue has room for a beat and the final line. Writes come from
 one job at a time, a write-back or a completion. Write data of a burst follows
 the handshake of its address, and at most eight write bursts are open. The
+write data channel leaves from a two-beat register slice, so ``WVALID``,
+``WDATA``, ``WSTRB`` and ``WLAST`` come from flops and a beat can go out in
+every cycle. The
 last beat of a write-back has strobes for the bytes up to ``LENGTH`` only.
 
 Outcomes

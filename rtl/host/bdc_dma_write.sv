@@ -258,32 +258,72 @@ module bdc_dma_write #(
 
   // write data
 
+  typedef struct packed {
+    logic [127:0] data;
+    logic [15:0]  strb;
+    logic         last;
+  } beat_t;
+
   logic [4:0] beat_q;
   logic [6:0] job_beat_q;
   logic       data_ready;
   logic       last_job_beat;
+  logic       beat_valid;
+  logic       beat_ready;
+  logic       beat_last;
+  beat_t      beat;
+  beat_t      beat_out;
 
   assign last_job_beat = job_beat_q == beats_total_q - 1'b1;
   assign data_ready = completion_q || (current_valid_q && prefetch_valid);
-  assign m_axi_wvalid = queue_valid && data_ready && job_q != JOB_IDLE;
-  assign m_axi_wlast = beat_q == queue_out - 1'b1;
-  assign w_fire = m_axi_wvalid && m_axi_wready;
-  assign queue_pop = w_fire && m_axi_wlast;
+  assign beat_valid = queue_valid && data_ready && job_q != JOB_IDLE;
+  assign beat_last = beat_q == queue_out - 1'b1;
+  assign w_fire = beat_valid && beat_ready;
+  assign queue_pop = w_fire && beat_last;
   assign prefetch_pop = (!current_valid_q && prefetch_valid && !completion_q) ||
       (w_fire && !completion_q);
 
   always_comb begin
+    beat.last = beat_last;
     if (completion_q) begin
-      m_axi_wdata = job_beat_q[0] ? data_q[255:128] : data_q[127:0];
-      m_axi_wstrb = '1;
+      beat.data = job_beat_q[0] ? data_q[255:128] : data_q[127:0];
+      beat.strb = '1;
     end else begin
-      m_axi_wdata = {prefetch_data[47:0], current_q[127:48]};
-      m_axi_wstrb = '1;
+      beat.data = {prefetch_data[47:0], current_q[127:48]};
+      beat.strb = '1;
       if (last_job_beat && last_bytes_q != '0) begin
-        m_axi_wstrb = 16'((17'd1 << last_bytes_q) - 17'd1);
+        beat.strb = 16'((17'd1 << last_bytes_q) - 17'd1);
       end
     end
   end
+
+  // Two beats of slice take the write data channel from flops at full rate.
+  // A beat enters only after its burst address has gone out, and every
+  // response follows the last beat of its burst, so the completion still
+  // waits for the whole write-back.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] beat_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bdc_fifo #(
+      .data_t(beat_t),
+      .DEPTH (2)
+  ) u_beats (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (beat_valid),
+      .in_ready (beat_ready),
+      .in_data  (beat),
+      .out_valid(m_axi_wvalid),
+      .out_ready(m_axi_wready),
+      .out_data (beat_out),
+      .count    (beat_count)
+  );
+
+  assign m_axi_wdata = beat_out.data;
+  assign m_axi_wstrb = beat_out.strb;
+  assign m_axi_wlast = beat_out.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,7 +341,7 @@ module bdc_dma_write #(
         current_valid_q <= 1'b1;
       end
       if (w_fire) begin
-        beat_q <= m_axi_wlast ? '0 : beat_q + 1'b1;
+        beat_q <= beat_last ? '0 : beat_q + 1'b1;
         job_beat_q <= job_beat_q + 1'b1;
       end
     end
@@ -316,6 +356,9 @@ module bdc_dma_write #(
                    m_axi_wvalid && $stable(m_axi_wdata) && $stable(m_axi_wstrb) &&
                    $stable(m_axi_wlast))
   else $error("bdc_dma_write: write data withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n) job_q == JOB_IDLE |-> !m_axi_wvalid)
+  else $error("bdc_dma_write: write data left over from a finished job");
 
   assert property (@(posedge clk) disable iff (!rst_n) 32'(open_q) <= OUTSTANDING)
   else $error("bdc_dma_write: more writes outstanding than allowed");
