@@ -502,7 +502,7 @@ module bdc_frame_builder #(
   sys_dg_t                      sys_dg_q;
   logic      [             3:0] time_part_q;
   logic      [             7:0] time_byte      [2*TIME_DG_BYTES];
-  logic      [             7:0] sys_byte       [DG_HEADER_BYTES];
+  logic [DG_HEADER_BYTES-1:0][7:0] sys_byte;
   logic                         sys_more;
   logic                         egress_valid_q;
   logic      [        NS_W-1:0] egress_ns_q;
@@ -515,7 +515,7 @@ module bdc_frame_builder #(
   logic      [  WordsWidth-1:0] packer_words;
 
   logic      [             7:0] header_byte       [ETH_HEADER_BYTES + FB_HEADER_BYTES];
-  logic      [             7:0] dg_byte           [                   DG_HEADER_BYTES];
+  logic [DG_HEADER_BYTES-1:0][7:0] dg_byte;
   logic      [            15:0] tag_word;
   logic      [            15:0] area_word;
   logic                         more_follows;
@@ -584,31 +584,28 @@ module bdc_frame_builder #(
   end
   assign sys_more = !sys_dg_q.last || sources_left != '0 || dg_left_q != '0;
 
-  always_comb begin
-    sys_byte[0] = sys_dg_q.command;
-    sys_byte[1] = {sys_more, 7'b0};
-    sys_byte[2] = sys_dg_q.address[7:0];
-    sys_byte[3] = sys_dg_q.address[15:8];
-    sys_byte[4] = sys_dg_q.address[23:16];
-    sys_byte[5] = sys_dg_q.address[31:24];
-    sys_byte[6] = sys_dg_q.out_len[7:0];
-    sys_byte[7] = {5'b0, sys_dg_q.out_len[DG_LEN_W-1:8]};
-    sys_byte[8] = sys_dg_q.in_len[7:0];
-    sys_byte[9] = {5'b0, sys_dg_q.in_len[DG_LEN_W-1:8]};
-  end
+  // datagram header bytes, for queued and table datagrams
+  function automatic logic [DG_HEADER_BYTES-1:0][7:0] datagram_header(
+      input bdc_cmd_e command, input logic more, input logic [31:0] address,
+      input logic [DG_LEN_W-1:0] out_len, input logic [DG_LEN_W-1:0] in_len);
+    logic [DG_HEADER_BYTES-1:0][7:0] header;
+    header[0] = command;
+    header[1] = {more, 7'b0};
+    header[2] = address[7:0];
+    header[3] = address[15:8];
+    header[4] = address[23:16];
+    header[5] = address[31:24];
+    header[6] = out_len[7:0];
+    header[7] = 8'(out_len[DG_LEN_W-1:8]);
+    header[8] = in_len[7:0];
+    header[9] = 8'(in_len[DG_LEN_W-1:8]);
+    return header;
+  endfunction
 
-  always_comb begin
-    dg_byte[0] = dg_q.command;
-    dg_byte[1] = {more_follows, 7'b0};
-    dg_byte[2] = dg_q.address[7:0];
-    dg_byte[3] = dg_q.address[15:8];
-    dg_byte[4] = dg_q.address[23:16];
-    dg_byte[5] = dg_q.address[31:24];
-    dg_byte[6] = dg_q.out_len[7:0];
-    dg_byte[7] = {5'b0, dg_q.out_len[DG_LEN_W-1:8]};
-    dg_byte[8] = dg_q.in_len[7:0];
-    dg_byte[9] = {5'b0, dg_q.in_len[DG_LEN_W-1:8]};
-  end
+  assign sys_byte = datagram_header(sys_dg_q.command, sys_more, sys_dg_q.address,
+                                    sys_dg_q.out_len, sys_dg_q.in_len);
+  assign dg_byte = datagram_header(dg_q.command, more_follows, dg_q.address, dg_q.out_len,
+                                   dg_q.in_len);
 
   // output bytes come from the current line at any byte alignment
   assign line_room = 5'd16 - 5'(line_byte_q);

@@ -66,7 +66,9 @@ module bdc_image_mem #(
 
   import bdc_pkg::*;
 
-  localparam int unsigned StatusBits = 17;
+  // the reserved top of the status word is not stored
+  localparam status_t StatusNone = '0;
+  localparam int unsigned StatusBits = $bits(status_t) - $bits(StatusNone.reserved);
   localparam int unsigned StatusLines = Cfg.slots * WORD_BYTES / LINE_BYTES;
   localparam int unsigned WordsPerLine = LINE_BYTES / WORD_BYTES;
   localparam int unsigned StatusLineWidth = $clog2(StatusLines);
