@@ -8,6 +8,7 @@ class bdc_ref_copies;
   // copies on the wire, indexed by side (0 for P, 1 for S)
   bit              sent           [2];
   real             sent_at        [2];
+  real             sfd_at         [2];
   logic [3:0]      gen;
   logic [9:0]      tag;
 
@@ -29,6 +30,7 @@ class bdc_ref_copies;
     nodes = node_count;
     sent = '{1'b0, 1'b0};
     sent_at = '{0.0, 0.0};
+    sfd_at = '{0.0, 0.0};
     damaged = '{1'b0, 1'b0};
     whole_side = -1;
     caught_side = -1;

@@ -35,6 +35,7 @@ typedef struct {
   longint unsigned cycle;
   real             healed_at;
   longint unsigned heal_cycle;
+  int unsigned     cut_cycles;
 } red_break_t;
 
 // scoreboard state of each ring in the redundancy tests
@@ -226,6 +227,7 @@ function automatic void red_on_wire(int unsigned r, int side, bdc_model_frame fr
   end
   record.sent[side] = 1'b1;
   record.sent_at[side] = $realtime;
+  record.sfd_at[side] = frame.sfd_time;
   // the copy bit is compared under the tag mask, so the frame's own bytes
   // carry the side's bit for the comparison
   view = software_view(frame, record.frame.descs.size());
@@ -329,44 +331,87 @@ task automatic red_retirer(int unsigned r);
   end
 endtask
 
-// status words and inputs of every completed cycle; a cycle that completes
-// between two reads cannot be measured and counts as unseen
-task automatic red_image_checker(int unsigned r, int unsigned span);
+// the input image and status words of one completed cycle, as read
+typedef struct {
+  longint unsigned cycle;
+  logic [31:0]     swaps;
+  bytes_t          status;
+  bytes_t          inputs;
+  real             at;
+} red_snapshot_t;
+
+red_snapshot_t red_snapshots[RINGS][$];
+int unsigned   red_swaps_missed[RINGS];
+
+// The reader only copies the image out and leaves the comparison to the
+// checker, because the model may complete a held cycle long after the block
+// and the block then completes the cycles behind it within a microsecond.
+// The status words, STATUS_CYCLE and INPUT_SWAPS come in one burst, which is
+// coherent, and the inputs count only when INPUT_SWAPS read before them
+// equals the one read after them.
+task automatic red_image_reader(int unsigned r, int unsigned span);
   logic [31:0] last_swaps;
-  bdc_ref_ring ring;
-  ring = model.rings[r];
   last_swaps = '0;
   while (ring_active[r] && !image_port_dead) begin
-    bytes_t first_read;
-    bytes_t second_read;
-    bytes_t status;
+    bytes_t count_read;
     bytes_t inputs;
+    bytes_t block;
     bit ok;
+    bit inputs_ok;
     logic [31:0] swaps;
-    logic [31:0] cycle;
-    longint unsigned n;
-    bit matched;
-    repeat (100) @(posedge clk);
-    image_read(r, IMG_STATUS_CYCLE, 8, first_read, ok);
+    logic [31:0] swaps_after;
+    red_snapshot_t snapshot;
+
+    repeat (8) @(posedge clk);
+    image_read(r, IMG_STATUS_CYCLE + 4, 4, count_read, ok);
     if (!ok) begin
       fail($sformatf("ring %0d: image port gave no OKAY read of the swap count", r));
       image_port_dead = 1'b1;
       break;
     end
-    swaps = {first_read[7], first_read[6], first_read[5], first_read[4]};
+    swaps = {count_read[3], count_read[2], count_read[1], count_read[0]};
     if (swaps == last_swaps) continue;
-    cycle = {first_read[3], first_read[2], first_read[1], first_read[0]};
-    image_read(r, IMG_STATUS, 4 * red_slots[r], status, ok);
-    image_read(r, IMG_INPUT, span, inputs, ok);
-    image_read(r, IMG_STATUS_CYCLE, 8, second_read, ok);
-    if (second_read != first_read) continue;
+
+    image_read(r, IMG_INPUT, span, inputs, inputs_ok);
+    image_read(r, IMG_STATUS, IMG_STATUS_CYCLE + 8 - IMG_STATUS, block, ok);
+    if (!ok || !inputs_ok) begin
+      fail($sformatf("ring %0d: image port gave no OKAY read of the image", r));
+      image_port_dead = 1'b1;
+      break;
+    end
+    swaps_after = {block[263], block[262], block[261], block[260]};
+    if (swaps_after != swaps) continue;
+    if (last_swaps != '0 && swaps != last_swaps + 1) red_swaps_missed[r] += swaps - last_swaps - 1;
     last_swaps = swaps;
-    n = 64'(cycle);
+
+    snapshot.cycle = 64'({block[259], block[258], block[257], block[256]});
+    snapshot.swaps = swaps;
+    snapshot.status = block[0:4*red_slots[r]-1];
+    snapshot.inputs = inputs;
+    snapshot.at = $realtime;
+    red_snapshots[r].push_back(snapshot);
+  end
+endtask
+
+// every snapshot against the model once the model has completed its cycle
+task automatic red_image_checker(int unsigned r, int unsigned span);
+  bdc_ref_ring ring;
+  ring = model.rings[r];
+  while (ring_active[r] || red_snapshots[r].size() > 0) begin
+    red_snapshot_t snapshot;
+    longint unsigned n;
+    bit matched;
+    if (red_snapshots[r].size() == 0) begin
+      repeat (8) @(posedge clk);
+      continue;
+    end
+    snapshot = red_snapshots[r].pop_front();
+    n = snapshot.cycle;
     checks++;
     cycle_seen[r][n] = 1'b1;
     cycle_flagged[r][n] = 1'b0;
     cycle_passed_good[r][n] = 0;
-    for (int unsigned waited = 0; waited < 1300 && !ring.input_image.exists(n); waited++) #500.0;
+    while (!ring.input_image.exists(n) && $realtime < snapshot.at + 650_000.0) #500.0;
     if (!ring.input_image.exists(n)) begin
       fail($sformatf("ring %0d: cycle %0d completed in the block but not in the model", r, n));
       cycle_matched[r][n] = 1'b0;
@@ -377,8 +422,12 @@ task automatic red_image_checker(int unsigned r, int unsigned span);
       int unsigned s;
       logic [31:0] word;
       s = ring.frames[n][i].slot;
-      word = {status[4*s+3], status[4*s+2], status[4*s+1], status[4*s]};
-      if (!status_good(word)) cycle_flagged[r][n] = 1'b1;
+      word = {snapshot.status[4*s+3], snapshot.status[4*s+2], snapshot.status[4*s+1], snapshot.status[4*s]};
+      if (!status_good(word)) begin
+        cycle_flagged[r][n] = 1'b1;
+        $display("ring %0d cycle %0d slot %0d flagged, status %h (%s)", r, n, s, word,
+                 ring.frames[n][i].describe());
+      end
       if (status_good(word) && !status_good(ring.status_image[n][s])) cycle_passed_good[r][n]++;
       if (word !== ring.status_image[n][s]) begin
         matched = 1'b0;
@@ -387,9 +436,9 @@ task automatic red_image_checker(int unsigned r, int unsigned span);
       end
     end
     for (int unsigned i = 0; i < span; i++) begin
-      if (inputs[i] !== ring.input_image[n][i]) begin
+      if (snapshot.inputs[i] !== ring.input_image[n][i]) begin
         matched = 1'b0;
-        fail($sformatf("ring %0d cycle %0d input byte %0d is %02h, expected %02h", r, n, i, inputs[i],
+        fail($sformatf("ring %0d cycle %0d input byte %0d is %02h, expected %02h", r, n, i, snapshot.inputs[i],
                        ring.input_image[n][i]));
         break;
       end
@@ -455,6 +504,7 @@ task automatic start_red_scoreboard(int unsigned r, longint unsigned last_cycle,
   join_none
   if (image_span > 0) begin
     fork
+      red_image_reader(r, image_span);
       red_image_checker(r, image_span);
     join_none
   end
@@ -531,6 +581,43 @@ function automatic longint unsigned cycle_at(int unsigned r, real at);
 endfunction
 
 // a break at the current instant
+// a copy on the cable of a segment at an instant, from its SFD at the pins
+// and the ring model's cable and forwarding delays
+function automatic bit red_on_cable(int unsigned r, bdc_ref_copies record, int side, real at,
+                                    int unsigned segment);
+  real near_sfd;
+  real far_sfd;
+  int unsigned bytes;
+  if (!record.sent[side]) return 1'b0;
+  near_sfd = record.sfd_at[side];
+  if (side == 0) begin
+    for (int unsigned s = 0; s < segment; s++) near_sfd += cable_ns(r, s) + node_of(r, s + 1).forward_ns;
+  end else begin
+    for (int unsigned s = node_count(r); s > segment; s--) near_sfd += cable_ns(r, s) + node_of(r, s).forward_ns;
+  end
+  far_sfd = near_sfd + cable_ns(r, segment);
+  bytes = record.frame.length() < MIN_FRAME_BYTES ? MIN_FRAME_BYTES : record.frame.length();
+  return at >= near_sfd - PREAMBLE_TIME && at < far_sfd + GMII_PERIOD * real'(bytes + FCS_BYTES);
+endfunction
+
+// The cycles of the frames on the broken cable, which the break cuts. They
+// are counted once every copy on the cable has been handed to the
+// scoreboard, because a copy is handed over only after its last byte.
+task automatic red_count_cut(int unsigned r, int unsigned index);
+  bit cycles[longint unsigned];
+  red_break_t entry;
+  entry = red_breaks[r][index];
+  #(real'(wire_ns(MAX_FRAME_BYTES)) + 2_000.0);
+  foreach (red_records[r][key]) begin
+    for (int side = 0; side < 2; side++) begin
+      if (red_on_cable(r, red_records[r][key], side, entry.at, entry.segment))
+        cycles[red_records[r][key].frame.cycle] = 1'b1;
+    end
+  end
+  red_breaks[r][index].cut_cycles = cycles.num();
+  $display("ring %0d: the break of segment %0d cut frames of %0d cycles", r, entry.segment, cycles.num());
+endtask
+
 task automatic red_break(int unsigned r, int unsigned segment);
   red_break_t entry;
   real bound;
@@ -540,6 +627,7 @@ task automatic red_break(int unsigned r, int unsigned segment);
   entry.cycle = cycle_at(r, $realtime);
   entry.healed_at = 0.0;
   entry.heal_cycle = 0;
+  entry.cut_cycles = 0;
   if (r == 0) u_ring0.break_segment(segment);
   else u_ring1.break_segment(segment);
   if (segment == 0) block_closed[r][0] = 1'b1;
@@ -549,6 +637,12 @@ task automatic red_break(int unsigned r, int unsigned segment);
   red_expect(r, $realtime - 300.0, $realtime + bound, EXPECT_BROKEN);
   red_breaks[r].push_back(entry);
   $display("ring %0d: break of segment %0d at %0d ns, cycle %0d", r, segment, entry.system_at, entry.cycle);
+  begin
+    automatic int unsigned index = red_breaks[r].size() - 1;
+    fork
+      red_count_cut(r, index);
+    join_none
+  end
 endtask
 
 task automatic red_repair(int unsigned r, int unsigned segment);
@@ -636,13 +730,21 @@ typedef struct {
   bit          next_complete;
   int unsigned unseen;
   longint      flagged_cycle;
+  int unsigned allowed;
 } red_cost_t;
 
 function automatic red_cost_t red_cost(int unsigned r, longint unsigned from, longint unsigned break_cycle,
                                        longint unsigned upto);
   red_cost_t cost;
   longint unsigned next;
-  cost = '{0, 0, 1'b1, 0, -1};
+  cost = '{0, 0, 1'b1, 0, -1, 1};
+
+  // only the cycle of the break, or the cycles of the frames it cut where
+  // the broken cable held frames of more than one cycle
+  foreach (red_breaks[r][i]) begin
+    if (red_breaks[r][i].cycle == break_cycle && red_breaks[r][i].cut_cycles > 1)
+      cost.allowed = red_breaks[r][i].cut_cycles;
+  end
   for (longint unsigned n = from; n <= upto; n++) begin
     if (!cycle_seen[r].exists(n)) begin
       cost.unseen++;
@@ -748,8 +850,8 @@ endtask
 task automatic red_summary();
   summary();
   for (int unsigned r = 0; r < RINGS; r++) begin
-    $display("ring %0d: %0d dual launches, %0d frames forwarded, %0d frames of other units", r, red_dual[r],
-             red_forwarded[r], red_acyclic[r]);
+    $display("ring %0d: %0d dual launches, %0d frames forwarded, %0d frames of other units, %0d input swaps not read",
+             r, red_dual[r], red_forwarded[r], red_acyclic[r], red_swaps_missed[r]);
   end
 endtask
 
@@ -797,7 +899,8 @@ task automatic red_break_and_heal(int unsigned r, int unsigned segment, longint 
       r, segment, delay, cost.flagged, cost.flagged_cycle, cost.passed_good,
       cost.next_complete ? "complete" : "incomplete", cost.unseen, heal_lost);
   check(delay <= 2.0, $sformatf("ring %0d: position reported after %0.2f cycles", r, delay));
-  check(cost.flagged <= 1, $sformatf("ring %0d: %0d cycles flagged by one break", r, cost.flagged));
+  check(cost.flagged <= cost.allowed, $sformatf("ring %0d: %0d cycles flagged by one break, %0d allowed", r,
+                                                cost.flagged, cost.allowed));
   check(cost.passed_good == 0, $sformatf("ring %0d: %0d flagged frames passed as good", r, cost.passed_good));
   check(cost.next_complete, $sformatf("ring %0d: the cycle after the break is not complete and correct", r));
   check(cost.unseen == 0, $sformatf("ring %0d: %0d cycles around the break not seen", r, cost.unseen));
@@ -892,6 +995,7 @@ task automatic test_break_sweep();
   bdc_model_random random;
   real worst_delay;
   int unsigned worst_flagged;
+  int unsigned over_bound;
   int unsigned passed_good;
   int unsigned incomplete;
   int unsigned heal_lost;
@@ -915,6 +1019,7 @@ task automatic test_break_sweep();
   red_measure();
   worst_delay = 0.0;
   worst_flagged = 0;
+  over_bound = 0;
   passed_good = 0;
   incomplete = 0;
   heal_lost = 0;
@@ -954,6 +1059,7 @@ task automatic test_break_sweep();
           lost = red_heal_losses(ring_index, heal_from, cycle_at(ring_index, $realtime) - 2);
           if (delay > worst_delay) worst_delay = delay;
           if (cost.flagged > worst_flagged) worst_flagged = cost.flagged;
+          if (cost.flagged > cost.allowed) over_bound++;
           passed_good += cost.passed_good;
           incomplete += int'(!cost.next_complete);
           unseen += cost.unseen;
@@ -977,7 +1083,8 @@ task automatic test_break_sweep();
       red_breaks[0].size() + red_breaks[1].size(), worst_flagged, passed_good, incomplete, worst_delay, heal_lost,
       unseen);
   check(red_breaks[0].size() + red_breaks[1].size() >= 32, "fewer than 32 breaks swept");
-  check(worst_flagged <= 1, $sformatf("a break flagged %0d cycles", worst_flagged));
+  check(over_bound == 0, $sformatf("%0d breaks flagged more cycles than those of the frames they cut, worst %0d",
+                                   over_bound, worst_flagged));
   check(passed_good == 0, $sformatf("%0d flagged frames passed as good", passed_good));
   check(incomplete == 0, $sformatf("the next cycle was incomplete after %0d breaks", incomplete));
   check(worst_delay <= 2.0, $sformatf("position reported after %0.2f cycles", worst_delay));
@@ -1010,8 +1117,8 @@ task automatic test_break_flap();
         wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 4));
         cost = red_cost(ring_index, red_breaks[ring_index][0].cycle - 1, red_breaks[ring_index][0].cycle,
                         cycle_at(ring_index, $realtime) - 2);
-        check(cost.flagged <= 1, $sformatf("ring %0d: %0d cycles flagged by a short link loss", ring_index,
-                                           cost.flagged));
+        check(cost.flagged <= cost.allowed, $sformatf("ring %0d: %0d cycles flagged by a short link loss",
+                                                      ring_index, cost.flagged));
         check(cost.passed_good == 0, $sformatf("ring %0d: flagged frames passed as good", ring_index));
         check(cost.unseen == 0, $sformatf("ring %0d: %0d cycles not seen", ring_index, cost.unseen));
         check(red_reading_since(ring_index, red_breaks[ring_index][0].at, 32'h1, 32'h1) >= 0, $sformatf(
