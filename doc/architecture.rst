@@ -601,16 +601,19 @@ output meant for one cycle only when its frame was overtaken.
 Break cost
 ~~~~~~~~~~
 
-A break costs the frame that it cuts, which is lost and flagged. Every caught
-frame returns with exact inputs and WKCs, flagged ``OVERTAKEN`` but good, so
-only the cycle of the break is flagged. With the break in
+A break cuts the frames on the broken cable at that instant, which are lost
+and flagged. On an ordinary cable that is one frame at most, but a cable whose
+delay is a large part of T can hold frames of two cycles. Every caught frame
+returns with exact inputs and WKCs, flagged ``OVERTAKEN`` but good, so only
+the cycles of the cut frames are flagged, which is the cycle of the break
+unless the cable is that long. With the break in
 segment k, frames are caught over a window W, from the launch of the first
 frame still between P and the break when it happened until the decision point
 of the last frame launched on P alone before detection. W is the P copy's
 flight to node k and back plus about 13.3 µs to receive and check the first
 partial return, so at most R_f + R_r + 13.3 µs. The cycles that hold a caught
 frame, at most ceil(W / T) + 1 of them, carry ``OVERTAKEN`` frames, and only
-the cycle in which the break occurs is flagged as bad. The frames launched
+the cycles of the cut frames are flagged as bad. The frames launched
 after detection go out on both ports and merge complete.
 
 On the example ring at T = 31.25 µs, a break in segment 1 catches frames for

@@ -2341,14 +2341,15 @@ may reach their ports up to 64 KiB of the early port's received traffic apart
 (524 µs at full line rate). A copy that finds its buffer full is dropped and
 logs ``ERR_BUFFER_FULL``.
 
-A break costs the frame that it cuts, which is lost and flagged. A frame that
-it catches was launched on one port alone before the break was detected and
+A break cuts the frames on the broken cable at that instant, which are lost
+and flagged. A frame that it catches was launched on one port alone before the break was detected and
 returns partial on that port. It is forwarded out of the other port and
 returns complete, with exact inputs and WKCs and with ``OVERTAKEN`` set,
 because the nodes past the break have by then applied the outputs of later
 cycles and skip its own. ``OVERTAKEN`` does not make the frame bad, so only
-the cycle in which the break occurs is flagged ("Architecture", section
-Break cost). The frames launched after detection
+the cycles of the cut frames are flagged, which is the cycle of the break
+unless the broken cable holds frames of more than one cycle ("Architecture",
+section Break cost). The frames launched after detection
 merge complete. They complete within the flight budget when the caught
 frames can be forwarded within the bound given there, and a caught frame that
 cannot be forwarded before its deadline is lost. Either way no flagged frame
