@@ -1397,7 +1397,7 @@ task automatic test_table();
   set_desc(0, 3, CMD_LOG_RD, 32'h0001_0040, 8, 0, 0, 600, 64);
   set_slot(0, 0, 0, 0, 1);
   set_slot(0, 1, 8_000, 1, 1);
-  set_slot(0, 2, 40_000, 2, 1, CLASS_SLOW);
+  set_slot(0, 2, 50_000, 2, 1, CLASS_SLOW);
   set_slot(0, 3, 25_000, 3, 1);
   commit_table(0);
   detection_off(0);
@@ -1470,7 +1470,11 @@ task automatic test_table();
       ring_write(0, R_TABLE_COMMIT, 32'h1);
       ring_check(0, R_GAP);
       sync_registers();
-      reg_read(16'(RING_WINDOW + R_TABLE_STATUS), value);
+      value = 32'h1;
+      for (int i = 0; i < 200 && value[0]; i++) begin
+        #500.0;
+        reg_read(16'(RING_WINDOW + R_TABLE_STATUS), value);
+      end
       check(value[11:0] == {4'(REASON_ORDER), 4'h0, 1'b1, 1'(ring.active), 2'b00}, $sformatf(
             "RING_TABLE_STATUS %h after a commit with slow offsets out of order, REJECTED with ORDER expected",
             value));
@@ -1484,7 +1488,7 @@ task automatic test_table();
       set_desc(0, 2, CMD_LOG_RD, 32'h0001_0000, 32, 0, 0, 300, 256);
       set_desc(0, 3, CMD_LOG_RD, 32'h0001_0040, 8, 0, 0, 600, 64);
       set_slot(0, 1, 8_000, 1, 1);
-      set_slot(0, 2, 40_000, 2, 1, CLASS_SLOW);
+      set_slot(0, 2, 50_000, 2, 1, CLASS_SLOW);
       set_slot(0, 3, 25_000, 3, 1);
       begin
         longint unsigned n;
