@@ -10,4 +10,5 @@ rtl/host/bdc_dma_slots.sv
 rtl/host/bdc_dma_return.sv
 rtl/host/bdc_dma_stamp.sv
 rtl/host/bdc_dma.sv
+rtl/host/bdc_regs_answer.sv
 rtl/host/bdc_regs_dma.sv

@@ -64,6 +64,7 @@ rtl/host/bdc_regs_red.sv
 rtl/host/bdc_regs_servo.sv
 rtl/host/bdc_regs_dc.sv
 rtl/host/bdc_regs.sv
+rtl/host/bdc_regs_answer.sv
 rtl/host/bdc_regs_dma.sv
 rtl/host/bdc_dma_read.sv
 rtl/host/bdc_dma_write.sv

@@ -45,6 +45,7 @@ module bdc_regs_dma #(
   logic        refused;
   logic        writing;
   logic [16:0] ring_entries;
+  logic [31:0] read_value;
 
   assign word = access_word[5:0];
   assign ring_locked = ctrl.enable || !status.idle;
@@ -102,42 +103,40 @@ module bdc_regs_dma #(
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done  <= 1'b0;
-      rdata <= '0;
-      error <= 1'b0;
-    end else begin
-      done  <= access_valid;
-      error <= access_valid && refused;
-      rdata <= '0;
-      if (access_valid && !access_write && !refused) begin
-        case (word)
-          WordCtrl: rdata <= {30'b0, ctrl.halt_on_error, ctrl.enable};
-          WordBaseLow: rdata <= ctrl.base[31:0];
-          WordBaseHigh: rdata <= ctrl.base[63:32];
-          WordSize: rdata <= 32'(ctrl.log2_entries);
-          WordTail: rdata <= 32'(ctrl.tail);
-          WordHead: rdata <= 32'(status.head);
-          WordFetch: rdata <= 32'(status.fetch);
-          WordGateTimeout: rdata <= ctrl.gate_timeout_ns;
-          WordStatus: begin
-            rdata <= {16'b0, status.ring_slots_1, status.ring_slots_0, status.reads, 1'b0,
+  always_comb begin
+    case (word)
+      WordCtrl: read_value = {30'b0, ctrl.halt_on_error, ctrl.enable};
+      WordBaseLow: read_value = ctrl.base[31:0];
+      WordBaseHigh: read_value = ctrl.base[63:32];
+      WordSize: read_value = 32'(ctrl.log2_entries);
+      WordTail: read_value = 32'(ctrl.tail);
+      WordHead: read_value = 32'(status.head);
+      WordFetch: read_value = 32'(status.fetch);
+      WordGateTimeout: read_value = ctrl.gate_timeout_ns;
+      WordStatus: begin
+        read_value = {16'b0, status.ring_slots_1, status.ring_slots_0, status.reads, 1'b0,
                       status.idle, status.halted, status.running};
-          end
-          WordCompleted: rdata <= status.completed;
-          WordFailed: rdata <= status.failed;
-          WordErrorIndex: rdata <= 32'(status.error_index);
-          default: rdata <= '0;
-        endcase
       end
-    end
+      WordCompleted: read_value = status.completed;
+      WordFailed: read_value = status.failed;
+      WordErrorIndex: read_value = 32'(status.error_index);
+      default: read_value = '0;
+    endcase
   end
 
-`ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) access_valid |=> done)
-  else $error("bdc_regs_dma: access without an answer");
+  bdc_regs_answer u_answer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .access_valid(access_valid),
+      .access_write(access_write),
+      .refused     (refused),
+      .read_value  (read_value),
+      .done        (done),
+      .rdata       (rdata),
+      .error       (error)
+  );
 
+`ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) ctrl.reset_ring |-> $past(
       !ctrl.enable && status.idle
   ))
