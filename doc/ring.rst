@@ -340,7 +340,9 @@ so is every launch that the mux takes while the transmit side is not ready.
 A marked frame is still read from the frame memory and released, but never
 reaches the MAC, and is reported with ``aborted`` set in its place among the
 reports, exactly once. A frame cut by the reset is marked in the same way, and
-the first word after the reset is the ``sof`` of a new frame.
+the first word after the reset is the ``sof`` of a new frame. The acyclic gate
+answers closed while ``tx_domain_ready`` is low, so acyclic frames wait at the
+gate through a transmit reset.
 
 After a transmit reset the transmit count restarts, so a launch count
 converted before the reset is wrong. The mux therefore also marks every
