@@ -950,6 +950,8 @@ module bdc_frame_builder #(
   // the port's latency, rounded to ns; the latency with its rounding half is
   // registered first, since it comes from a register
   logic                   convert_valid;
+  logic                   convert_valid_q;
+  logic [    COUNT_W-1:0] convert_count_q;
   logic                   convert_rsp_valid;
   // the transmit map is valid while the ring launches, so ok is not checked
   /* verilator lint_off UNUSEDSIGNAL */
@@ -962,6 +964,20 @@ module bdc_frame_builder #(
 
   assign convert_valid = gen_state_q == GEN_IDLE && frame_job_valid && frame_job.slot == '0;
 
+  // the request is registered to keep the job queue's read out of the
+  // converter's first subtract
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      convert_valid_q <= 1'b0;
+      convert_count_q <= '0;
+    end else begin
+      convert_valid_q <= convert_valid;
+      if (convert_valid) begin
+        convert_count_q <= frame_job.launch_count;
+      end
+    end
+  end
+
   bdc_count_to_time #(
       .map_t(map_t),
       .req_t(bdc_count_to_time_req_t),
@@ -970,8 +986,8 @@ module bdc_frame_builder #(
       .clk      (clk),
       .rst_n    (rst_n),
       .map      (tx_map),
-      .req_valid(convert_valid),
-      .req      (bdc_count_to_time_req_t'(frame_job.launch_count)),
+      .req_valid(convert_valid_q),
+      .req      (bdc_count_to_time_req_t'(convert_count_q)),
       .rsp_valid(convert_rsp_valid),
       .rsp      (convert_rsp)
   );

@@ -1080,6 +1080,10 @@ module bdc_return_proc #(
   logic              image_chunk_ready;
   bdc_return_chunk_t image_chunk;
   logic              image_idle;
+  logic              image_writer_idle;
+  logic              queued_chunk_valid;
+  logic              queued_chunk_ready;
+  bdc_return_chunk_t queued_chunk;
 
   logic              retire_held_q;
   logic              pick_retire;
@@ -1099,6 +1103,26 @@ module bdc_return_proc #(
     end
   end
 
+  // Chunks are queued ahead of the image writer, which keeps the feed queue
+  // and the stream out of the writer's line assembly in one cycle.
+  bdc_fifo #(
+      .data_t(bdc_return_chunk_t),
+      .DEPTH (2)
+  ) u_chunks (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (image_chunk_valid),
+      .in_ready (image_chunk_ready),
+      .in_data  (image_chunk),
+      .out_valid(queued_chunk_valid),
+      .out_ready(queued_chunk_ready),
+      .out_data (queued_chunk),
+      .count    ()
+  );
+
+  assign image_idle = image_writer_idle && !queued_chunk_valid;
+
   bdc_return_image #(
       .chunk_t(bdc_return_chunk_t),
       .req_t  (image_req_t),
@@ -1106,15 +1130,15 @@ module bdc_return_proc #(
   ) u_image (
       .clk            (clk),
       .rst_n          (rst_n),
-      .chunk_valid    (image_chunk_valid),
-      .chunk_ready    (image_chunk_ready),
-      .chunk          (image_chunk),
+      .chunk_valid    (queued_chunk_valid),
+      .chunk_ready    (queued_chunk_ready),
+      .chunk          (queued_chunk),
       .image_req_valid(image_req_valid),
       .image_req_ready(image_req_ready),
       .image_req      (image_req),
       .image_rsp_valid(image_rsp_valid),
       .image_rsp      (image_rsp),
-      .idle           (image_idle)
+      .idle           (image_writer_idle)
   );
 
   // lookup stage
