@@ -114,8 +114,7 @@ the row says so.
        timeouts on a ring whose gate closes, six slots per ring checked in
        every DMA test); ``top_dma_guard`` (a frame one byte too long for the
        ``RING_GAP`` of the commit is rejected, exact fits are sent) and
-       ``top_dma_errors`` (the longest frame, a gate-wait timeout), known
-       failing
+       ``top_dma_errors`` (the longest frame, a gate-wait timeout)
    * - R10
      - Frames caught by a break must leave S through the acyclic gate while S
        also carries every dual launch. At high load they miss their deadlines

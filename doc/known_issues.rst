@@ -87,15 +87,6 @@ as passing once they pass.
        block. It checks a healing to normal mode with ``LOG2_BASELINE`` at 30
        and a healing measurement aborted after its first round (design
        review C3, V12 and V13).
-   * - ``top_dma_launch``
-     - The cyclic frames of the last cycle that were already built when the
-       rings are disabled are not launched while DMA frames wait at the gate
-       (slots 27 to 30 of cycle 8 on ring 0, seed 1).
-   * - ``top_dma_errors``
-     - A frame posted while the transmitters are in reset completes ``LOST``
-       rather than ``GATE_TIMEOUT``. Every AXI error case, the malformed
-       descriptors, ``TOO_LONG``, the lost return, the halt and restart and
-       the disabled ring pass.
    * - ``top_table``
      - A slow slot whose offset lies past the first fast cycle of its slow
        cycle is never launched, and a commit with slow offsets out of order
@@ -124,12 +115,6 @@ Targets
        RMS), but segment 0 and segment N of each ring came out 3.1 to 4.2 ns
        short. The engine's own testbench measures 1.735 ns at worst
        (``make test``, ``dc_precise``).
-   * - Launch with the acyclic queue full
-     - 3.825 ns at worst over 583 frames with all eight acyclic slots held
-       (``make test``, ``top_dma_launch``, four-state simulator, seed 1), but
-       11 cyclic frames already built for the last cycle are not launched
-       when the rings are disabled while DMA frames wait, so the target is not
-       met in that test.
    * - Breaks
      - Not met. A break in segment 0 costs only its cycle with every frame
        correct, but the position comes after 4.02 cycles, and breaks further
@@ -155,9 +140,10 @@ Targets
    * - 480 MHz
      - Not met. With every unit in the block, ``make synth`` gives 668,032
        cells and the synthesis estimate of layout misses 2,083 ps by 146 ps.
-       The latest path runs from the DMA's completion register to its AXI
-       write data port (``m_axi_wdata``), which the write engine drives
-       without an output register. The per-module estimates of the same run
+       The latest path ran from the DMA's completion register to its AXI
+       write data port (``m_axi_wdata``), which the write engine drove
+       without an output register. A two-beat register slice now drives that
+       port, and the block has not been synthesized again since. The per-module estimates of the same run
        also miss on the frame builder's egress distance, the scheduler's
        count conversion, the DC engine's round sum and the return processor's
        feed to its operation queue (by 14 to 26 ps each), and on several
@@ -198,15 +184,15 @@ Weaknesses
      - The gate-wait timer counts from the low byte of the system time and
        saturates at 2^32 − 1 ns, so a time step moves it by up to 255 ns and a
        ``DMA_GATE_TIMEOUT`` of 0xFFFFFFFF never fires. ``EGRESS_NS`` and
-       ``INGRESS_NS`` are taken one count after the MAC's SFD count; at the
-       top level ``INGRESS_NS`` was seen 9 ns early against ``EGRESS_NS``
-       before that change, and the top-level DMA tests have not been run
-       since. A returned copy stalls the return processor for two
+       ``INGRESS_NS`` are taken one and two counts after the MAC's SFD count,
+       and the top-level DMA tests hold both to the PHY model's edges. A
+       returned copy stalls the return processor for two
        cycles per datagram while its WKCs are walked. Completions and
        write-backs run in index order, so a frame waiting at one ring's gate
        holds the slots of returned frames of the other ring. The unit
-       synthesis meets the core clock by 1 ps on the estimate
-       (``make synth-units``).
+       synthesis meets the core clock with 0 ps to spare on the estimate
+       (``make synth-units``, ``bdc_dma``), its latest path in the time
+       stamp conversion.
    * - Redundancy manager
      - The opening of the two ports at a healing is not confirmed from the
        nodes' port status after t0, so a port that did not open shows up only
@@ -263,7 +249,8 @@ Weaknesses
        whose lead point lies within about 20 ns after slot 0's at a swap is
        requested that much later. An acyclic frame released while a ring is
        disabled can overlap the first cyclic launch after the enable, and the
-       gate sees the enable one cycle late.
+       gate sees the enable one cycle late. A launch whose build request was
+       dropped at a disable keeps the gate closed until its time has passed.
    * - Mutants
      - Two survivors are waived with their reasons (rows 7 and 21), both by
        reasoning only, because the equivalence checker did not finish.

@@ -78,7 +78,7 @@ target not met or not measured.
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | Launch error of every cyclic frame at the pins | 3.825 ns at worst over 396 frames | one 8 ns slot | `make test`, `top_launch` |
-| Launch error with the acyclic queue full (all eight DMA slots held, both rings) | 3.825 ns at worst over 583 launched frames; 11 frames of the last cycle not launched (see `doc/known_issues.rst`) | one 8 ns slot | `make test`, `top_dma_launch` (four-state simulator, seed 1) |
+| Launch error with the acyclic queue full (all eight DMA slots held, both rings) | 3.825 ns at worst over 594 cyclic frames | one 8 ns slot | `make test`, `top_dma_launch` (both simulators, seed 1) |
 | Time map error, worst and RMS | 50.2 ps and 24.0 ps | about 0.1 ns | `make test`, `timebase_map` |
 | Timestamp error after calibration, worst | 62.6 ps plus the 8 ns quantization | one 8 ns period | `make test`, `timebase_map` |
 | Main device against the reference, 2,000 servo updates | 1.03 ns RMS, 3.33 ns worst | 10 ns RMS | `make test`, `servo_real` |
