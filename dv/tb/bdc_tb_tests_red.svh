@@ -266,6 +266,14 @@ endfunction
 
 function automatic void red_retire(int unsigned r, bdc_ref_copies record);
   record.finish();
+  if (record.frame.status.lost) begin
+    $display("%s: lost, %s", record.frame.describe(),
+             record.caught == null ? "no copy caught" :
+             record.forwarded == null ? $sformatf("caught on side %0d at %0.1f ns, never forwarded", record.caught_side,
+                                                  record.caught_at) :
+             $sformatf("caught on side %0d, forwarded at %0.1f ns, no forwarded return", record.caught_side,
+                       record.forwarded_at));
+  end
   if (record.frame.status.lost) frames_lost[r]++;
   else if (record.frame.status.not_launched) frames_missing[r]++;
   else frames_returned[r]++;
