@@ -37,8 +37,12 @@ module bdc_redundancy #(
     // launch time of every slot 0 frame, which is its fast-cycle boundary
     input  logic                                boundary_valid,
     input  logic        [    bdc_pkg::NS_W-1:0] boundary_ns,
-    // the idle time before the next boundary covers the return to P
-    input  logic                                return_allowed,
+    // launch time of every build request, in launch order; an idle time
+    // fits in its low word
+    input  logic                                request_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [    bdc_pkg::NS_W-1:0] request_ns,
+    /* verilator lint_on UNUSEDSIGNAL */
     // DC engine
     output logic                                path_valid,
     output path_event_t                         path_event,
@@ -98,6 +102,7 @@ module bdc_redundancy #(
   logic                  home_copy;
   logic                  short_copy;
   logic                  crossed_copy;
+  logic                  open_failed;
 
   assign home_copy = seen_valid && !seen.forwarded && seen.port == seen.copy;
   assign short_copy = seen_valid && !seen.forwarded && seen.hop < HOP_W'(node_count);
@@ -128,6 +133,12 @@ module bdc_redundancy #(
     if (home_copy) begin
       kinds_seen[EVENT_WRONG_PORT] = 1'b1;
       kinds_break[EVENT_WRONG_PORT] = !seen.dual;
+    end
+    // A port that did not open at a healing turns the frames back, so it
+    // counts as a copy back on its launch port.
+    if (open_failed) begin
+      kinds_seen[EVENT_WRONG_PORT]  = 1'b1;
+      kinds_break[EVENT_WRONG_PORT] = 1'b1;
     end
     if (short_copy) begin
       kinds_seen[EVENT_SHORT_HOP] = 1'b1;
@@ -231,6 +242,8 @@ module bdc_redundancy #(
 
   // mode
 
+  logic              return_allowed;
+  logic              delta_busy;
   bdc_ring_mode_e    mode_q;
   logic [COPIES-1:0] open_q;
   logic              closed_q;
@@ -250,6 +263,18 @@ module bdc_redundancy #(
   logic              healing;
   logic              heal_switch;
   bdc_ring_mode_e    heal_mode;
+
+  // A port of the block without link puts the break next to it at once: the
+  // copies that would give the position must otherwise cross the whole ring.
+  logic              position_from_link;
+  logic              position_take;
+  logic [NODE_W-1:0] position_value;
+
+  assign position_from_link = link_known_q && link_q != '1 && !position_candidate_q &&
+      !position_valid_q;
+  assign position_take = (position_candidate_q || position_from_link) && !closed_q;
+  assign position_value = position_candidate_q ? position_candidate_q_value :
+      link_q[0] ? node_count : '0;
 
   assign break_seen = kinds_break != '0 && ctrl.detect;
   assign enter_broken = enable && ((mode_q != MODE_BROKEN || closed_q) && break_seen ||
@@ -302,9 +327,9 @@ module bdc_redundancy #(
         if (crossed_copy) begin
           closed_q <= 1'b1;
         end
-        if (position_candidate_q && !closed_q) begin
+        if (position_take) begin
           position_valid_q <= 1'b1;
-          position_q <= position_candidate_q_value;
+          position_q <= position_value;
         end
         if (closed_return) begin
           mode_q <= MODE_NORMAL;
@@ -348,8 +373,8 @@ module bdc_redundancy #(
 
   assign returning_start = mode_q == MODE_REVERSED && !returning_q && !enter_broken &&
       (ctrl.return_cmd || return_allowed);
-  assign position_new = mode_q == MODE_BROKEN && !enter_broken && position_candidate_q &&
-      !closed_q && (!position_valid_q || position_q != position_candidate_q_value);
+  assign position_new = mode_q == MODE_BROKEN && !enter_broken && position_take &&
+      (!position_valid_q || position_q != position_value);
   assign closed_new = mode_q == MODE_BROKEN && !enter_broken && crossed_copy && !closed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -366,7 +391,7 @@ module bdc_redundancy #(
         path_event.kind <= heal_reversed ? PATH_HEAL_REVERSED : PATH_HEAL_NORMAL;
       end else if (position_new) begin
         path_event.kind <= PATH_POSITION;
-        path_event.position <= position_candidate_q_value;
+        path_event.position <= position_value;
       end else if (closed_new) begin
         path_event.kind <= PATH_CLOSED;
       end else if (returning_start) begin
@@ -376,6 +401,97 @@ module bdc_redundancy #(
       end else begin
         path_valid <= 1'b0;
       end
+    end
+  end
+
+  // return from reversed mode by itself
+
+  // Node 1 is reached first from P and last from S, so its path difference
+  // s_S - s_P is the largest of the ring. It is asked of the DC engine each
+  // time the ring is reversed: s_S of node 1 comes with segment 0, s_P with
+  // segment 1. A healing waits while a question is open, because the engine
+  // answers both on one port.
+  typedef enum logic [1:0] {
+    DELTA_IDLE,
+    DELTA_FIRST,
+    DELTA_SECOND,
+    DELTA_KNOWN
+  } delta_state_e;
+
+  delta_state_e      delta_state_q;
+  logic              delta_query_q;
+  logic [NODE_W-1:0] delta_position_q;
+  logic              delta_open_q;
+  logic [      31:0] node1_s_q;
+  logic [      32:0] delta_q;
+  logic [      31:0] last_request_q;
+  logic [      31:0] idle_q;
+  logic              allowed_q;
+  logic              heal_query;
+  logic [NODE_W-1:0] heal_position;
+
+  assign delta_busy = delta_open_q || delta_query_q;
+  assign return_allowed = allowed_q;
+  assign heal_query_valid = heal_query || delta_query_q;
+  assign heal_query_position = delta_query_q ? delta_position_q : heal_position;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delta_state_q <= DELTA_IDLE;
+      delta_query_q <= 1'b0;
+      delta_position_q <= '0;
+      delta_open_q <= 1'b0;
+      node1_s_q <= '0;
+      delta_q <= '0;
+      last_request_q <= '0;
+      idle_q <= '0;
+      allowed_q <= 1'b0;
+    end else begin
+      delta_query_q <= 1'b0;
+      if (heal_answer_valid) begin
+        delta_open_q <= 1'b0;
+      end
+      if (delta_query_q) begin
+        delta_open_q <= 1'b1;
+      end
+
+      case (delta_state_q)
+        DELTA_IDLE: begin
+          if (mode_q == MODE_REVERSED && !delta_open_q && !heal_query) begin
+            delta_state_q <= DELTA_FIRST;
+            delta_query_q <= 1'b1;
+            delta_position_q <= '0;
+          end
+        end
+        DELTA_FIRST: begin
+          if (heal_answer_valid) begin
+            delta_state_q <= DELTA_SECOND;
+            delta_query_q <= 1'b1;
+            delta_position_q <= NODE_W'(1);
+            node1_s_q <= heal_answer.s_s;
+          end
+        end
+        DELTA_SECOND: begin
+          if (heal_answer_valid) begin
+            delta_state_q <= DELTA_KNOWN;
+            delta_q <= {1'b0, node1_s_q} - {1'b0, heal_answer.s_p};
+          end
+        end
+        default: ;
+      endcase
+      if (mode_q != MODE_REVERSED || enable_rise) begin
+        delta_state_q <= DELTA_IDLE;
+      end
+
+      // idle time from the last launch before the latest boundary to it
+      if (request_valid) begin
+        last_request_q <= request_ns[31:0];
+      end
+      if (boundary_valid) begin
+        idle_q <= boundary_ns[31:0] - last_request_q;
+      end
+      allowed_q <= delta_state_q == DELTA_KNOWN &&
+          (delta_q[32] || {1'b0, idle_q} >= delta_q);
     end
   end
 
@@ -402,7 +518,9 @@ module bdc_redundancy #(
       .clk                (clk),
       .rst_n              (rst_n),
       .allowed            (ctrl.heal && enable && measured_q && mode_q == MODE_BROKEN &&
-                           position_valid_q && !closed_q && !enter_broken && !position_new),
+                           position_valid_q && !closed_q && !enter_broken && !position_new &&
+                           !delta_busy),
+      .confirm_allowed    (enable && (mode_q != MODE_BROKEN || heal_switch)),
       .node_count         (node_count),
       .position           (position_q),
       .link               (link),
@@ -415,12 +533,13 @@ module bdc_redundancy #(
       .decided            (heal_decided),
       .decided_reversed   (heal_reversed),
       .dc_hold_done       (dc_hold_done),
-      .heal_query_valid   (heal_query_valid),
-      .heal_query_position(heal_query_position),
+      .heal_query_valid   (heal_query),
+      .heal_query_position(heal_position),
       .heal_answer_valid  (heal_answer_valid),
       .heal_answer        (heal_answer),
       .switch_valid       (heal_switch),
       .switch_mode        (heal_mode),
+      .open_failed        (open_failed),
       .sys_dg_valid       (sys_dg_valid),
       .sys_dg_ready       (sys_dg_ready),
       .sys_dg             (sys_dg),

@@ -10,6 +10,9 @@ module bdc_redundancy_gate #(
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
+    // fast-cycle boundary pulse and the fast cycles of a slow cycle
+    input  logic                                    fast_boundary,
+    input  logic               [              15:0] slow_multiple,
     // mode and open ports; the position is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input  state_t                                  red_state,
@@ -133,6 +136,8 @@ module bdc_redundancy_gate #(
   // candidate: forwarded frames, then DC engine frames, then DMA frames
 
   logic              forward_active_q;
+  logic              discard_q;
+  logic              give_up;
   logic              forward_port_q;
   logic              other_port;
   logic              pick_forward;
@@ -143,7 +148,8 @@ module bdc_redundancy_gate #(
   logic              events_room;
 
   assign other_port = !catch_info.port;
-  assign pick_forward = catch_valid && !forward_active_q && red_state.open[other_port];
+  assign pick_forward = catch_valid && !forward_active_q && !discard_q && !give_up &&
+      red_state.open[other_port];
   assign pick_dc = !pick_forward && dc_frame_valid && dc_frame.ports != '0 &&
       (dc_frame.ports & ~red_state.open) == '0;
   assign pick_dma = !pick_forward && !pick_dc && dma_frame_valid && tag_held_q &&
@@ -211,7 +217,7 @@ module bdc_redundancy_gate #(
 
   always_comb begin
     case (asked_q.source)
-      SOURCE_FORWARD: same_offer = catch_word.sof && !forward_active_q;
+      SOURCE_FORWARD: same_offer = catch_word.sof && !forward_active_q && !discard_q;
       SOURCE_DC: same_offer = dc_frame.tag == asked_q.tag && dc_frame.gen == asked_q.gen;
       default: same_offer = tag_held_q && dma_frame_slot == asked_q.slot &&
           dma_frame_bytes == asked_q.bytes;
@@ -278,6 +284,29 @@ module bdc_redundancy_gate #(
     end
   end
 
+  // caught frames that find no gap
+
+  // The schedule repeats every slow cycle, so a caught frame that has found
+  // no gap on the other port for a whole slow cycle never will. It is drained
+  // unsent so that the frames behind it in the receive buffer can move, and
+  // the tracker retires it lost at its hand-off deadline.
+  logic [16:0] waited_q;
+  logic [16:0] wait_limit;
+
+  assign wait_limit = slow_multiple == '0 ? 17'd1 : {1'b0, slow_multiple};
+  assign give_up = catch_valid && catch_word.sof && !forward_active_q && !discard_q &&
+      state_q == GATE_IDLE && waited_q > wait_limit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited_q <= '0;
+    end else if (!catch_valid || forward_active_q || discard_q) begin
+      waited_q <= '0;
+    end else if (fast_boundary && waited_q != '1) begin
+      waited_q <= waited_q + 1'b1;
+    end
+  end
+
   // forwarded words
 
   logic forward_word_taken;
@@ -285,8 +314,18 @@ module bdc_redundancy_gate #(
   assign forward_word = catch_word;
   assign forward_valid[0] = catch_valid && forward_active_q && !forward_port_q;
   assign forward_valid[1] = catch_valid && forward_active_q && forward_port_q;
-  assign catch_ready = forward_active_q && forward_ready[forward_port_q];
+  assign catch_ready = forward_active_q ? forward_ready[forward_port_q] : discard_q;
   assign forward_word_taken = catch_valid && catch_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_q <= 1'b0;
+    end else if (give_up) begin
+      discard_q <= 1'b1;
+    end else if (forward_word_taken && catch_word.eof) begin
+      discard_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,7 +335,7 @@ module bdc_redundancy_gate #(
       if (commit && asked_q.source == SOURCE_FORWARD) begin
         forward_active_q <= 1'b1;
         forward_port_q <= asked_ports_q[1];
-      end else if (forward_word_taken && catch_word.eof) begin
+      end else if (forward_word_taken && catch_word.eof && !discard_q) begin
         forward_active_q <= 1'b0;
       end
     end
@@ -411,6 +450,12 @@ module bdc_redundancy_gate #(
       forward_valid
   ))
   else $error("bdc_redundancy_gate: forwarded words to both ports");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(discard_q && forward_active_q))
+  else $error("bdc_redundancy_gate: caught frame drained while it is forwarded");
+
+  assert property (@(posedge clk) disable iff (!rst_n) give_up |-> !pick_forward)
+  else $error("bdc_redundancy_gate: caught frame picked while it is given up");
 `endif
 
 endmodule

@@ -8,6 +8,8 @@ module bdc_redundancy_heal #(
     input  logic                                 rst_n,
     // broken with a position, HEAL set
     input  logic                                 allowed,
+    // enabled and not broken, so the openings can still be confirmed
+    input  logic                                 confirm_allowed,
     input  logic                 [bdc_pkg::NODE_W-1:0] node_count,
     input  logic                 [bdc_pkg::NODE_W-1:0] position,
     input  logic                 [bdc_pkg::COPIES-1:0] link,
@@ -23,6 +25,8 @@ module bdc_redundancy_heal #(
     output logic                                 decided_reversed,
     output logic                                 switch_valid,
     output bdc_pkg::bdc_ring_mode_e              switch_mode,
+    // a port at the healed segment did not open, pulse
+    output logic                                 open_failed,
     // DC engine
     input  logic                                 dc_hold_done,
     output logic                                 heal_query_valid,
@@ -51,6 +55,7 @@ module bdc_redundancy_heal #(
   localparam logic [15:0] PortStatus = 16'h0008;
   localparam logic [15:0] PortControl = 16'h000A;
   localparam logic [DG_LEN_W-1:0] StatusBytes = DG_LEN_W'(2);
+  localparam logic [DG_LEN_W-1:0] ConfirmBytes = DG_LEN_W'(4);
   localparam logic [DG_LEN_W-1:0] OpeningBytes = DG_LEN_W'(14);
   localparam int unsigned OpeningWords = 4;
   localparam logic [31:0] OpeningLead = 32'd336;
@@ -58,6 +63,8 @@ module bdc_redundancy_heal #(
   localparam int unsigned WindowBytes = 16;
   localparam logic [7:0] Link0 = 8'h01;
   localparam logic [7:0] Link1 = 8'h10;
+  localparam logic [7:0] Open0 = 8'h02;
+  localparam logic [7:0] Open1 = 8'h20;
 
   typedef enum logic [2:0] {
     HEAL_IDLE,
@@ -66,10 +73,15 @@ module bdc_redundancy_heal #(
     HEAL_HOLD,
     HEAL_PLAN,
     HEAL_WRITE,
-    HEAL_WAIT
+    HEAL_WAIT,
+    HEAL_CONFIRM
   } heal_state_e;
 
   heal_state_e state_q;
+  logic        near_open_q;
+  logic        far_open_q;
+  logic        confirm_done;
+  logic        confirm_closed;
 
   // nodes at the break; node 0 and node N+1 are the main device's own ports
 
@@ -129,6 +141,7 @@ module bdc_redundancy_heal #(
   logic            content_write;
   logic            list_open_q;
   logic            list_write_q;
+  logic            list_long_q;
 
   assign send_near = near_exists;
   assign send_far = far_exists;
@@ -158,7 +171,8 @@ module bdc_redundancy_heal #(
       sys_dg.out_len = OpeningBytes;
     end else begin
       sys_dg.command = CMD_CFG_RD;
-      sys_dg.in_len = StatusBytes;
+      sys_dg.in_len = (list_open_q ? list_long_q : state_q == HEAL_CONFIRM) ? ConfirmBytes :
+          StatusBytes;
     end
     sys_dg.last = dg_second || !(send_near && send_far);
   end
@@ -191,10 +205,12 @@ module bdc_redundancy_heal #(
       write_taken_q <= 1'b0;
       list_open_q <= 1'b0;
       list_write_q <= 1'b0;
+      list_long_q <= 1'b0;
     end else begin
       if (dg_taken) begin
         list_open_q  <= 1'b1;
         list_write_q <= content_write;
+        list_long_q  <= list_open_q ? list_long_q : state_q == HEAL_CONFIRM;
       end
       if (sys_data_ready) begin
         data_index_q <= data_index_q + 1'b1;
@@ -306,6 +322,7 @@ module bdc_redundancy_heal #(
       boundaries_q <= '0;
       switch_valid <= 1'b0;
       switch_mode <= MODE_NORMAL;
+      open_failed <= 1'b0;
     end else begin
       heal_query_valid <= 1'b0;
       switch_valid <= 1'b0;
@@ -319,7 +336,16 @@ module bdc_redundancy_heal #(
       end else if (boundary_valid && boundaries_q != 2'd3) begin
         boundaries_q <= boundaries_q + 1'b1;
       end
-      if (!allowed) begin
+      open_failed <= 1'b0;
+      if (state_q == HEAL_CONFIRM) begin
+        if (!confirm_allowed || confirm_done) begin
+          state_q <= HEAL_IDLE;
+        end
+        if (confirm_allowed && confirm_closed) begin
+          open_failed <= 1'b1;
+          state_q <= HEAL_IDLE;
+        end
+      end else if (!allowed) begin
         state_q <= HEAL_IDLE;
       end else begin
         case (state_q)
@@ -357,7 +383,7 @@ module bdc_redundancy_heal #(
             if (boundaries_q == 2'd3 && switch_point) begin
               switch_valid <= 1'b1;
               switch_mode <= reversed_q ? MODE_REVERSED : MODE_NORMAL;
-              state_q <= HEAL_IDLE;
+              state_q <= HEAL_CONFIRM;
             end
           end
           default: state_q <= HEAL_IDLE;
@@ -401,6 +427,7 @@ module bdc_redundancy_heal #(
   logic                        walking_q;
   logic                        capture_q;
   logic                        capture_near_q;
+  logic                        capture_long_q;
   logic [PosWidth-1:0]         capture_end_q;
   logic [PosWidth-1:0]         header_end;
   logic                        header_here;
@@ -433,6 +460,7 @@ module bdc_redundancy_heal #(
   logic [DG_LEN_W-1:0] dg_in;
   logic                dg_mine_read_near;
   logic                dg_mine_read_far;
+  logic                dg_long_read;
 
   always_comb begin
     dg_command = byte_at(window, word_end[3:0], header_q[3:0]);
@@ -454,10 +482,13 @@ module bdc_redundancy_heal #(
   end
 
   assign area_length = PosWidth'(dg_out) + PosWidth'(dg_in);
+  // The reads made after the switch are four bytes long, so that no read
+  // queued before it is taken for a confirmation.
+  assign dg_long_read = dg_in == ConfirmBytes;
   assign dg_mine_read_near = near_exists && dg_command == CMD_CFG_RD &&
-      dg_address == {PortStatus, near_address_q} && dg_in == StatusBytes;
+      dg_address == {PortStatus, near_address_q} && (dg_in == StatusBytes || dg_long_read);
   assign dg_mine_read_far = far_exists && dg_command == CMD_CFG_RD &&
-      dg_address == {PortStatus, far_address_q} && dg_in == StatusBytes;
+      dg_address == {PortStatus, far_address_q} && (dg_in == StatusBytes || dg_long_read);
 
   logic capture_here;
 
@@ -471,6 +502,7 @@ module bdc_redundancy_heal #(
       walking_q <= 1'b0;
       capture_q <= 1'b0;
       capture_near_q <= 1'b0;
+      capture_long_q <= 1'b0;
       capture_end_q <= '0;
     end else begin
       if (return_valid_q) begin
@@ -487,6 +519,7 @@ module bdc_redundancy_heal #(
         if (dg_mine_read_near || dg_mine_read_far) begin
           capture_q <= 1'b1;
           capture_near_q <= dg_mine_read_near;
+          capture_long_q <= dg_long_read;
           capture_end_q <= header_q + PosWidth'(11) + area_length;
         end
       end
@@ -508,7 +541,8 @@ module bdc_redundancy_heal #(
     byte_at(window, word_end[3:0], capture_end_q[3:0]),
     byte_at(window, word_end[3:0], capture_end_q[3:0] - 4'd1)
   };
-  assign result_status = byte_at(window, word_end[3:0], capture_end_q[3:0] - 4'd3);
+  assign result_status = byte_at(window, word_end[3:0],
+                                 capture_end_q[3:0] - (capture_long_q ? 4'd5 : 4'd3));
 
   // A result counts only from the copy that reached the node, which is the one
   // with a nonzero WKC.
@@ -521,12 +555,34 @@ module bdc_redundancy_heal #(
         near_link_q <= 1'b0;
         far_link_q <= 1'b0;
       end
-      if (result_valid && result_wkc != '0 && state_q == HEAL_POLL) begin
+      if (result_valid && result_wkc != '0 && !capture_long_q && state_q == HEAL_POLL) begin
         if (result_near) begin
           near_link_q <= (result_status & Link1) != '0;
         end else begin
           far_link_q <= (result_status & Link0) != '0;
         end
+      end
+    end
+  end
+
+  // confirmation after the switch: port 1 of node k and port 0 of node k+1
+  // report open, and a port the main device stands in for is open already
+  assign confirm_done = (near_open_q || !near_exists) && (far_open_q || !far_exists);
+  assign confirm_closed = result_valid && result_wkc != '0 && capture_long_q &&
+      (result_near ? (result_status & Open1) == '0 : (result_status & Open0) == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      near_open_q <= 1'b0;
+      far_open_q <= 1'b0;
+    end else if (state_q != HEAL_CONFIRM) begin
+      near_open_q <= 1'b0;
+      far_open_q <= 1'b0;
+    end else if (result_valid && result_wkc != '0 && capture_long_q) begin
+      if (result_near) begin
+        near_open_q <= near_open_q || (result_status & Open1) != '0;
+      end else begin
+        far_open_q <= far_open_q || (result_status & Open0) != '0;
       end
     end
   end

@@ -1358,6 +1358,32 @@ module bdc_return_proc #(
     end
   end
 
+  // A caught copy is reported to the redundancy manager when it is caught,
+  // because it gives the break position and may wait long for a gap on the
+  // other port. An accepted copy's report goes first when both fall together.
+  logic           catch_seen_q;
+  seen_t          catch_seen_record_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      catch_seen_q <= 1'b0;
+      catch_seen_record_q <= '0;
+    end else begin
+      if (!(update_fire && accepted)) begin
+        catch_seen_q <= 1'b0;
+      end
+      if (check_load && check_frame.action == ACT_CATCH) begin
+        catch_seen_q <= 1'b1;
+        catch_seen_record_q <= '0;
+        catch_seen_record_q.tag <= check_frame.copy.tag.tag;
+        catch_seen_record_q.copy <= check_frame.copy.tag.copy;
+        catch_seen_record_q.port <= port_of(check_frame.copy.source);
+        catch_seen_record_q.hop <= check_frame.copy.hop;
+        catch_seen_record_q.broken <= check_frame.broken;
+      end
+    end
+  end
+
   assign store_write = update_fire && accepted && update_frame_q.action == ACT_CYCLIC;
   assign store_waddr = update_frame_q.copy.tag.tag;
 
@@ -1436,16 +1462,19 @@ module bdc_return_proc #(
       seen_valid <= 1'b0;
       seen <= '0;
     end else begin
-      seen_valid <= update_fire && (accepted || caught);
-      seen <= '0;
-      seen.tag <= update_frame_q.copy.tag.tag;
-      seen.copy <= update_frame_q.copy.tag.copy;
-      seen.port <= arrival_port;
-      seen.hop <= update_frame_q.copy.hop;
-      seen.forwarded <= update_frame_q.copy.forwarded;
-      seen.broken <= update_frame_q.broken;
-      seen.dual <= update_frame_q.dual;
-      seen.complete <= update_frame_q.complete;
+      seen_valid <= update_fire && accepted || catch_seen_q && !(update_fire && accepted);
+      seen <= catch_seen_record_q;
+      if (update_fire && accepted) begin
+        seen <= '0;
+        seen.tag <= update_frame_q.copy.tag.tag;
+        seen.copy <= update_frame_q.copy.tag.copy;
+        seen.port <= arrival_port;
+        seen.hop <= update_frame_q.copy.hop;
+        seen.forwarded <= update_frame_q.copy.forwarded;
+        seen.broken <= update_frame_q.broken;
+        seen.dual <= update_frame_q.dual;
+        seen.complete <= update_frame_q.complete;
+      end
       error_valid[0] <= update_fire &&
           (update_frame_q.action inside {ACT_DROP_UNKNOWN, ACT_DROP_STALE} || rejected ||
            accepted && update_fault_q.position);

@@ -196,7 +196,8 @@ module bdc_return_retire #(
     word.lost = lost && expected != '0;
     word.not_launched = expected == '0;
     word.length_error = word.length_error || flagged;
-    word.overtaken = forwarded;
+    // a forwarded frame that never returned is lost, not overtaken
+    word.overtaken = forwarded && !word.lost;
     return word;
   endfunction
 

@@ -882,7 +882,6 @@ module bdc_ring #(
   bdc_sys_dg_t        red_dg;
   logic               red_data_ready;
   logic [ WORD_W-1:0] red_data;
-  logic               return_allowed;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign dma_frame_valid = dma_offer_valid;
@@ -895,7 +894,6 @@ module bdc_ring #(
   assign dma_return_word = acyclic_word;
   assign dma_return_tag = acyclic_tag;
   assign dma_return_info = return_acyclic_info;
-  assign return_allowed = 1'b0;
 
   for (genvar c = 0; c < COPIES; c++) begin : g_dma_port
     assign dma_read_valid[c] = slot_read_valid[c];
@@ -1074,7 +1072,8 @@ module bdc_ring #(
       .seen               (seen),
       .boundary_valid     (boundary_valid),
       .boundary_ns        (build_req.launch_ns),
-      .return_allowed     (return_allowed),
+      .request_valid      (build_req_valid && build_req_ready),
+      .request_ns         (build_req.launch_ns),
       .path_valid         (path_valid),
       .path_event         (path_event),
       .dc_hold_done       (dc_hold_done),
@@ -1105,6 +1104,8 @@ module bdc_ring #(
   ) u_acyclic (
       .clk                (clk),
       .rst_n              (rst_n),
+      .fast_boundary      (boundary_valid),
+      .slow_multiple      (ctrl.slow_multiple),
       .red_state          (red_state),
       .catch_valid        (catch_valid),
       .catch_ready        (catch_ready),

@@ -98,6 +98,8 @@ module bdc_acyclic_tb;
   bdc_redundancy_gate u_gate (
       .clk                (clk),
       .rst_n              (rst_n),
+      .fast_boundary      (1'b0),
+      .slow_multiple      (16'd1),
       .red_state          (red_state),
       .catch_valid        (catch_valid),
       .catch_ready        (catch_ready),

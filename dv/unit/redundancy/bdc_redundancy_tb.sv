@@ -52,7 +52,8 @@ module bdc_redundancy_tb;
   bdc_copy_seen_t                    seen;
   logic                              boundary_valid;
   logic            [     NS_W-1:0]   boundary_ns;
-  logic                              return_allowed;
+  logic                              request_valid;
+  logic            [     NS_W-1:0]   request_ns;
   logic                              path_valid;
   bdc_path_event_t                   path_event;
   logic                              dc_hold_done;
@@ -90,7 +91,8 @@ module bdc_redundancy_tb;
       .seen               (seen),
       .boundary_valid     (boundary_valid),
       .boundary_ns        (boundary_ns),
-      .return_allowed     (return_allowed),
+      .request_valid      (request_valid),
+      .request_ns         (request_ns),
       .path_valid         (path_valid),
       .path_event         (path_event),
       .dc_hold_done       (dc_hold_done),
@@ -122,13 +124,47 @@ module bdc_redundancy_tb;
     now_ns <= now_ns + 2;
   end
 
+  // the last launch of each cycle lies idle_ns before the next boundary, and
+  // its build request comes just ahead of the boundary's own
+  longint idle_ns = 1000;
+  bit     ports_opened;
+  bit     last_asked;
+
   always @(posedge clk) begin
     boundary_valid <= 1'b0;
-    if (boundaries_on && longint'(now_ns) >= next_boundary - AnnounceNs) begin
+    request_valid <= 1'b0;
+    if (boundaries_on && !last_asked && longint'(now_ns) >= next_boundary - AnnounceNs - 100) begin
+      request_valid <= 1'b1;
+      request_ns <= 64'(next_boundary - idle_ns);
+      last_asked = 1'b1;
+    end else if (boundaries_on && longint'(now_ns) >= next_boundary - AnnounceNs) begin
       boundary_valid <= 1'b1;
+      request_valid <= 1'b1;
       boundary_ns <= 64'(next_boundary);
+      request_ns <= 64'(next_boundary);
       last_boundary = next_boundary;
       next_boundary += FastNs;
+      last_asked = 1'b0;
+    end
+  end
+
+  // the DC engine's answers about node 1 while reversed: s_S with segment 0,
+  // s_P with segment 1
+  longint node1_s_s = 3000;
+  longint node1_s_p = 200;
+  int     delta_questions;
+
+  always @(posedge clk) begin
+    if (rst_n && heal_query_valid && state.mode == MODE_REVERSED) begin
+      automatic logic [NODE_W-1:0] asked = heal_query_position;
+      delta_questions++;
+      repeat (3) @(posedge clk);
+      heal_answer_valid <= 1'b1;
+      heal_answer <= '0;
+      if (asked == 0) heal_answer.s_s <= 32'(node1_s_s);
+      else heal_answer.s_p <= 32'(node1_s_p);
+      @(posedge clk);
+      heal_answer_valid <= 1'b0;
     end
   end
 
@@ -272,7 +308,8 @@ module bdc_redundancy_tb;
     for (int i = 0; i < Events; i++) event_record[i] <= '0;
     seen_valid <= 1'b0;
     seen <= '0;
-    return_allowed <= 1'b0;
+    last_asked = 1'b0;
+    idle_ns = 1000;
     dc_hold_done <= 1'b0;
     dc_done <= 1'b0;
     heal_answer_valid <= 1'b0;
@@ -485,6 +522,12 @@ module bdc_redundancy_tb;
         else if (near) put_le(area, near_link_up ? 16'h0013 : 16'h0003, 2);
         else put_le(area, far_link_up ? 16'h0031 : 16'h0030, 2);
       end
+      // PORT_STATUS and PORT_CONTROL after the switch
+      if (taken[i].dg.in_len == 4) begin
+        if (!reached) put_le(area, 0, 4);
+        else if (near) put_le(area, ports_opened ? 16'h0033 : 16'h0013, 4);
+        else put_le(area, ports_opened ? 16'h0033 : 16'h0031, 4);
+      end
       put_le(area, reached ? 1 : 0, 2);
     end
     area.push_back(8'(CMD_LOG_RD));
@@ -590,13 +633,17 @@ module bdc_redundancy_tb;
 
   // a whole healing of segment k, the decision forced either way by the times
   task automatic healing(int nodes, int k, bit want_reversed, bit break_reversed = 0,
-                         bit measured = 1);
+                         bit measured = 1, bit by_itself = 0, bit open_fails = 0);
     longint s_p, f_k, s_s, r_k1;
     longint opening_near, opening_far;
     longint switch_boundary;
     bit reversed;
     bit decided;
     reset_all(nodes);
+    node1_s_p = 100 + random_below(500);
+    node1_s_s = 2000 + random_below(2000);
+    delta_questions = 0;
+    idle_ns = node1_s_s - node1_s_p - 1 - random_below(500);
     boundaries_on = 1'b1;
     next_boundary = (longint'(now_ns) / FastNs + 2) * FastNs;
     start_ring(nodes);
@@ -700,7 +747,7 @@ module bdc_redundancy_tb;
           else opening_far = opening;
         end
       end
-      if (system_frames > 40) begin
+      if (!decided && system_frames > 40) begin
         fail("no opening write");
         break;
       end
@@ -732,13 +779,50 @@ module bdc_redundancy_tb;
     if (k == 0 && !reversed) fail("segment 0 healed to normal mode");
     if (k == nodes && reversed) fail("segment N healed to reversed mode");
 
+    // the nodes report both ports open, or one of them still closed
+    ports_opened = !open_fails;
+    fork
+      begin
+        repeat (3) system_frame();
+      end
+      begin
+        while (sys_dg_valid || taken.size() == 0 || state.mode == MODE_BROKEN && !open_fails) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    settle();
+    if (open_fails) begin
+      model_open_failed();
+      compare("a port did not open");
+      boundaries_on = 1'b0;
+      return;
+    end
+    if (sys_dg_valid) fail("port status reads go on after the openings were confirmed");
+    compare("openings confirmed");
+
     // a break while reversed, or back to launching on P
     if (reversed && break_reversed) begin
       send_event(EVENT_WKC_SHORT, 2);
       compare("break while reversed");
       send_seen(1'b1, 1'b1, nodes - 1, 1'b0, 1'b1);
       compare("position while broken from reversed");
+    end else if (reversed && by_itself) begin
+      // an idle time that covers node 1's path difference returns the ring
+      idle_ns = node1_s_s - node1_s_p + random_below(3);
+      repeat (3) pass_boundary();
+      if (delta_questions != 2) fail($sformatf("%0d questions for the path difference", delta_questions));
+      model_return_allowed(1'b1);
+      compare("returning by itself");
+      dc_hold_done <= 1'b1;
+      settle();
+      model_hold_done();
+      pass_boundary();
+      compare("returned to P by itself");
+      dc_hold_done <= 1'b0;
     end else if (reversed) begin
+      // an idle time short of the path difference keeps the ring reversed
+      repeat (3) pass_boundary();
+      compare("idle time too short for the return");
       ctrl.return_cmd <= 1'b1;
       @(posedge clk);
       ctrl.return_cmd <= 1'b0;
@@ -822,6 +906,10 @@ module bdc_redundancy_tb;
     healing(4, 2, 1'b1);
     healing(nodes, 1 + random_below(nodes - 1), 1'b1, 1'b1);
     healing(nodes, 1 + random_below(nodes - 1), 1'b0, 1'b0, 1'b0);
+    healing(nodes, 1 + random_below(nodes - 1), 1'b1, 1'b0, 1'b1, 1'b1);
+    healing(nodes, 0, 1'b1, 1'b0, 1'b1, 1'b1);
+    healing(nodes, 1 + random_below(nodes - 1), random_below(2), 1'b0, 1'b1, 1'b0, 1'b1);
+    healing(nodes, nodes, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1);
     random_run(300, nodes);
     random_run(200, 3);
 

@@ -13,6 +13,7 @@ typedef struct {
   bit             returning;
   bit             return_ordered;
   bit             return_held;
+  bit             return_allowed;
   int unsigned    breaks;
   int unsigned    heals;
   bit [6:0]       events;
@@ -33,6 +34,14 @@ endfunction
 
 function automatic bit model_breakable();
   return model.enabled && model.detect && (model.mode != MODE_BROKEN || model.closed);
+endfunction
+
+// a port of the block without link gives the position while none is known
+function automatic void model_link_position();
+  if (model.mode != MODE_BROKEN || model.closed || model.position_valid || model.link == 2'b11) return;
+  model.position_valid = 1'b1;
+  model.position = model.link[0] ? model.nodes : 0;
+  expected_paths.push_back(PATH_POSITION);
 endfunction
 
 function automatic void model_enter_broken();
@@ -56,6 +65,7 @@ function automatic void model_enable();
   model.return_ordered = 1'b0;
   model.return_held = 1'b0;
   if (model.force_broken) model_enter_broken();
+  model_link_position();
 endfunction
 
 // a port that loses link closes, and one that regains it opens unless the
@@ -71,6 +81,7 @@ function automatic void model_link(int port, bit up);
     model.events[EVENT_LINK_UP] = 1'b1;
     if (model.mode != MODE_BROKEN) model.open[port] = 1'b1;
   end
+  model_link_position();
 endfunction
 
 // truncated, missing and WKC-short returns always count; the return
@@ -79,6 +90,7 @@ function automatic void model_event(bdc_event_kind_e kind);
   model.events[kind] = 1'b1;
   if (kind inside {EVENT_TRUNCATED, EVENT_MISSING, EVENT_WKC_SHORT} && model_breakable())
     model_enter_broken();
+  model_link_position();
 endfunction
 
 function automatic void model_seen(bit copy, bit port, int hop, bit forwarded, bit dual);
@@ -106,11 +118,13 @@ function automatic void model_seen(bit copy, bit port, int hop, bit forwarded, b
     model.closed = 1'b1;
     expected_paths.push_back(PATH_CLOSED);
   end
+  model_link_position();
 endfunction
 
 function automatic void model_force(bit value);
   model.force_broken = value;
   if (value && model.enabled && model.mode != MODE_BROKEN) model_enter_broken();
+  model_link_position();
 endfunction
 
 function automatic void model_return_command();
@@ -118,6 +132,21 @@ function automatic void model_return_command();
   if (!model.returning) expected_paths.push_back(PATH_RETURN_PREPARE);
   model.returning = 1'b1;
   model.return_ordered = 1'b1;
+endfunction
+
+// the idle time before every boundary covers the path difference
+function automatic void model_return_allowed(bit allowed);
+  model.return_allowed = allowed;
+  if (model.mode != MODE_REVERSED || !allowed) return;
+  if (!model.returning) expected_paths.push_back(PATH_RETURN_PREPARE);
+  model.returning = 1'b1;
+endfunction
+
+// a port at the healed segment reports closed after the switch
+function automatic void model_open_failed();
+  model.events[EVENT_WRONG_PORT] = 1'b1;
+  if (model_breakable()) model_enter_broken();
+  model_link_position();
 endfunction
 
 function automatic void model_hold_done();
@@ -132,7 +161,7 @@ function automatic void model_boundary();
     model.position_valid = 1'b0;
     model.heals++;
   end else if (model.mode == MODE_REVERSED && model.returning && model.return_held &&
-               model.return_ordered) begin
+               (model.return_ordered || model.return_allowed)) begin
     model.mode = MODE_NORMAL;
     model.returning = 1'b0;
     model.return_ordered = 1'b0;
