@@ -53,21 +53,16 @@ as passing once they pass.
 
    * - Test
      - Reason
-   * - ``top_break_first``
-     - A break in segment 0 is handled with every copy, status word and image
-       equal to the reference, but ring 1 reports the position after 4.02
-       cycles, against the limit of two.
    * - ``top_break_middle``, ``top_break_frame``
-     - On the 256-node ring the cycle after the break is not complete and
-       correct, cycles are lost at healing, a launch goes out on P alone where
-       broken mode expects both ports, and in ``top_break_frame`` the position
-       129 is never reported.
-   * - ``top_c5``
-     - Each ring flags two cycles for one break, where only the cycle of the
-       break may be flagged.
-   * - ``top_c1``
-     - One cycle around the break is not seen through the image port (see the
-       break tests among the weaknesses).
+     - On the 256-node ring the frames caught on P after a break in segment
+       129 are lost rather than forwarded out of S, so three cycles are
+       flagged. Some of them read ``LOST`` with ``OVERTAKEN``, and in
+       ``top_break_frame`` one completes as a forwarded return although no
+       forwarded copy left S, so a flagged frame passes as good. The 4-node
+       ring is clean in both, and the position comes within 0.83 cycles.
+   * - ``top_break_first``, ``top_c1``, ``top_c5``
+     - Pass under the four-state simulator on seed 1. Listed until their
+       Verilator runs pass on the final tree.
    * - ``top_break_commit``, ``top_r10``
      - Pass under the four-state simulator on seed 1 since the image memory
        keeps ``OVERTAKEN`` (bit 16 of the status word), which it dropped
@@ -88,11 +83,8 @@ as passing once they pass.
        and a healing measurement aborted after its first round (design
        review C3, V12 and V13).
    * - ``top_table``
-     - A slow slot whose offset lies past the first fast cycle of its slow
-       cycle is never launched, and a commit with slow offsets out of order
-       is swapped in rather than rejected with ``ORDER``. The swap with
-       frames of the old bank in flight, ``BUSY``, ``PENDING`` and the windows
-       locked while busy pass.
+     - Passes under the four-state simulator on seed 1. Listed until its
+       Verilator run passes on the final tree.
 
 Targets
 -------
@@ -265,8 +257,13 @@ Weaknesses
        healing, and reversed mode has no top-level test. The node offsets are
        checked only against the main device's time right after the writes.
    * - Break tests
-     - A cycle that completes within about 1 µs of the one before is not read
-       through the image port and counts as unseen, which fails the test. The
+     - The image is polled every 8 core cycles, and a cycle that completes
+       within one read of the inputs and status words after the one before
+       (a few hundred nanoseconds) is not read and counts as unseen, which
+       fails the test. None was missed in the four-state runs. The frames cut
+       by a break are found from each copy's SFD at the pins and the ring
+       model's cable and forwarding delays, in the direction of launch only,
+       so a frame cut on its way back by a second break is not counted. The
        copies of a launch are not checked in a window after each break (5 µs
        for the first and last segment, a fast cycle plus the loop time plus
        20 µs elsewhere) and around each change of ``RED_STATUS``, so a late
