@@ -948,7 +948,11 @@ module bdc_frame_builder #(
 
   // egress time of a system frame: the system time of its launch count plus
   // the port's latency, rounded to ns; the latency with its rounding half is
-  // registered first, since it comes from a register
+  // registered first, since it comes from a register. The first byte after
+  // the SFD goes out eight counts after the launch count, and those 64 ns are
+  // added with the latency rather than to the count, which keeps the add out
+  // of the converter's first stage.
+  localparam logic [31:0] SfdLead = 8 * PREAMBLE_BYTES * 256;
   logic                   convert_valid;
   logic                   convert_valid_q;
   logic [    COUNT_W-1:0] convert_count_q;
@@ -1001,7 +1005,7 @@ module bdc_frame_builder #(
       egress_valid_q <= 1'b0;
       egress_ns_q <= '0;
     end else begin
-      latency_q <= 32'(tx_latency) + 32'h80;
+      latency_q <= 32'(tx_latency) + SfdLead + 32'h80;
       fine_valid_q <= convert_rsp_valid;
       if (convert_rsp_valid) begin
         fine_q <= 24'(({convert_rsp.at.ns[23:0], convert_rsp.at.frac[31:24]} + latency_q) >> 8);
