@@ -48,8 +48,8 @@ the row says so.
      - ``sched_table`` (swap at slot 0 of a slow boundary, restart on the new
        bank, bank of every build request); ``top_table`` (a commit at the
        31.25 µs fast cycle with fast and slow slots, frames of the old bank
-       launched and returned after the swap, each checked against its bank),
-       known failing
+       launched and returned after the swap, each checked against its bank,
+       and a commit rejected with ``ORDER``)
    * - R3
      - With a break next to one end of a long ring the two copies of a frame
        return far apart, and 8 KiB receive buffers overflow in every cycle

@@ -82,9 +82,6 @@ as passing once they pass.
        block. It checks a healing to normal mode with ``LOG2_BASELINE`` at 30
        and a healing measurement aborted after its first round (design
        review C3, V12 and V13).
-   * - ``top_table``
-     - Passes under the four-state simulator on seed 1. Listed until its
-       Verilator run passes on the final tree.
 
 Targets
 -------
@@ -184,7 +181,9 @@ Weaknesses
        holds the slots of returned frames of the other ring. The unit
        synthesis meets the core clock with 0 ps to spare on the estimate
        (``make synth-units``, ``bdc_dma``), its latest path in the time
-       stamp conversion.
+       stamp conversion. The gate learns of a transmit reset through the
+       MAC's synchronized ready, so a frame released in the few cycles before
+       that ready falls is cut by the reset and completes ``LOST``.
    * - Redundancy manager
      - The opening of the two ports at a healing is not confirmed from the
        nodes' port status after t0, so a port that did not open shows up only
