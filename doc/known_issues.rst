@@ -31,7 +31,10 @@ Features not built
    * - Acyclic DMA, merged copies
      - Only the first returned copy of a DMA frame is written into its slot,
        and a second partial copy is dropped, so two partial copies are never
-       merged and ``MERGED`` is never set.
+       merged and ``MERGED`` is never set. A frame sent on both ports in
+       broken mode is therefore written back with the data, WKCs and hop
+       count of its first copy alone, and can complete ``WKC_SHORT`` where
+       the merged frame would not. No test sends a DMA frame in broken mode.
    * - Protocol models of arrival and release
      - The Murphi models of "Tag protocol" do not model the arrival marks,
        the held state, the release of non-cyclic frames at the gate or the
