@@ -34,7 +34,7 @@ Features not built
        merged and ``MERGED`` is never set. A frame sent on both ports in
        broken mode is therefore written back with the data, WKCs and hop
        count of its first copy alone, and can complete ``WKC_SHORT`` where
-       the merged frame would not. No test sends a DMA frame in broken mode.
+       the merged frame would not. No test returns two copies of a DMA frame.
    * - Protocol models of arrival and release
      - The Murphi models of "Tag protocol" do not model the arrival marks,
        the held state, the release of non-cyclic frames at the gate or the
