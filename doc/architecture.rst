@@ -739,13 +739,13 @@ reversed mode, which loses nothing. Software can order the return with
 before t1 are flagged ``OVERTAKEN``, which is at most ceil(Δ / T) cycles.
 
 Every node's path changes at the return, so the time is handled as at a
-healing. Before t1 the DC engine sets HOLD in every node with one broadcast
-write in an S copy, whose WKC of N confirms it, and the manager takes the
-first suitable boundary after that as t1. The servo holds, because the
-reference node's path changes. After t1 the engine writes each node, in one
-datagram per node, its delay of the path from P, computed from the DC node
-table, and DC_CONTROL with HOLD clear, and the P copy carries the source datagram again once node 1's
-write has returned. Nothing is measured, because the healing measurement
+healing. Before t1 the DC engine sets HOLD in every node with a write of
+DC_CONTROL to each node in its own frames on S, whose WKCs confirm it, and the
+manager takes the first suitable boundary after that as t1. The servo holds,
+because the reference node's path changes. After t1 the engine writes each
+node, in one datagram per node, its delay of the path from P, computed from
+the DC node table, and DC_CONTROL with HOLD clear, and the P copy carries the
+source datagram again once every write has returned. Nothing is measured, because the healing measurement
 (below) has already measured the repaired segment. HOLD lasts about two
 flights and a few cycles, well under 10 ms.
 

@@ -29,8 +29,9 @@ asynchronous reset ``rst_n``.
    * - ``bdc_dc_engine_calc``
      - delay computation over the node table
    * - ``bdc_dc_engine_break``
-     - path delays from S of the nodes past a break, and the path times
-       around a segment that the redundancy manager asks for at a healing
+     - walks of the node table that give nodes their path delay from S or
+       from P, and the path times around a segment that the redundancy
+       manager asks for at a healing
    * - ``bdc_dc_engine_mul``
      - 32 x 32 signed multiplier, one 16 x 16 product a cycle
    * - ``bdc_dc_engine_check``
@@ -84,11 +85,19 @@ to REF_ADDRESS + j - 1 for node j, 16 nodes to a frame:
 Up to four engine frames are in flight at once. Every read datagram must
 return with a WKC of 1 and every frame with hop count N.
 
+The launch report gives the count of the SFD byte. The egress stamp is taken
+one count later, where the first byte after the SFD is driven, and the arrival
+stamp two counts after the returned SFD count, at the end of the count in
+which that byte is sampled.
+
 The time reads go one frame at a time, because each needs the egress time of
 its own frame. The engine then writes each node, in one frame per 16 nodes,
 two CFG_WR datagrams: OFFSET (0x0038, 8 bytes), and DELAY with DC_CONTROL
 (0x0040, 6 bytes, HOLD clear). When every write has returned with its WKC the
-state becomes running and ``DONE`` is set.
+state becomes running and ``DONE`` is set. In reversed mode the offsets are
+still computed from the paths from P of the time reads, which go out on P, and
+the node table is then walked once for the paths from S, which are written,
+with HOLD set in node 1 of the reference ring.
 
 Arithmetic
 ----------
@@ -196,6 +205,16 @@ that ``SERVO_CTRL.REF_RING`` selects, the P copy carries the source datagram
 as REF_TIME and the main-time datagram as NOP. On the other ring the P copy
 carries the main-time datagram as REF_TIME.
 
+The builder writes the egress time of the launch into both datagrams: the
+system time of the launch count through the transmit map, plus 64 ns to the
+first byte after the SFD and ``PORT_TX_LATENCY`` of P, rounded to ns. A
+returned system copy whose source datagram is REF_TIME with a nonzero WKC
+gives a servo sample on the reference ring: the source datagram's data less
+the main-time datagram's data, modulo 2^32 ns, in 1/256 ns, with the epoch of
+the frame's tag. The engine asserts the servo's hold input of its ring while
+it sends no time datagrams, and while the copy that reaches node 1 carries
+the source datagram as NOP.
+
 Breaks
 ------
 
@@ -206,27 +225,69 @@ table from node N down to node k+1 and replaces each one's path delay with the
 delay of its path from S, d_N + r_N + d_(N-1) + ... + r_(j+1) + d_j. It then
 writes each of these nodes DELAY and DC_CONTROL in one CFG_WR datagram of 6
 bytes at 0x0040, in frames of up to 16 nodes sent on S, with HOLD set in node
-1 when k is 0 and clear otherwise. These frames return on S from the nodes
-past the break, so their hop count is not checked, and every WKC must be 1.
-When every write has returned the S copy carries the main-time datagram as
-REF_TIME, and the source datagram too when k is 0. With k of 0 on the
-reference ring the servo's hold input stays asserted until then. A lost or
-short write frame logs ``ERR_DC_FAILED`` and leaves the S copy at NOP. When
-the ring leaves broken mode the S copy returns to NOP.
+1 of the reference ring when k is 0 and clear otherwise. These frames return
+on S from the nodes past the break, so their hop count is not checked, and
+every WKC must be 1. When every write has returned the S copy carries the
+main-time datagram as REF_TIME, and the source datagram too when k is 0. The
+servo's hold input of the reference ring stays asserted from the break until
+its position is known, and with k of 0 until these writes have returned. A
+lost or short write frame logs ``ERR_DC_FAILED`` and leaves the S copy at NOP.
+When the ring leaves broken mode the S copy returns to NOP.
 
-At a healing the manager asks for the path times around segment k
-(``heal_query``): s_P, the path delay of node k, f_k, s_S, the path delay of
-node k+1 from S as rewritten, and r_(k+1), each rounded to whole ns, with zero
-for the main device's side at k = 0 or k = N. A query that comes while the
-nodes past a break are being rewritten is answered after it.
+A break while the ring is reversed changes the path of nodes 1 to k from S to
+P. From ``PATH_BREAK`` the P copy carries both datagrams as NOP and the S copy
+keeps the main-time datagram for nodes k+1 to N. At ``PATH_POSITION`` the
+engine walks the table from node 1 up to node k, d_0 + f_1 + d_1 + ... +
+f_(j-1) + d_(j-1), and writes those nodes DELAY with HOLD clear in frames on
+P, which return on P from the nodes before the break. When every write has
+returned the P copy carries the time again.
 
-The builder writes the egress time of the launch into both datagrams: the
-system time of the launch count through the transmit map, plus
-``PORT_TX_LATENCY`` of P, rounded to ns. A returned system copy whose source
-datagram is REF_TIME with a nonzero WKC gives a servo sample on the reference
-ring: the source datagram's data less the main-time datagram's data, modulo
-2^32 ns, in 1/256 ns, with the epoch of the frame's tag. The engine asserts
-the servo's hold input of its ring while it sends no time datagrams.
+Healing and returns
+-------------------
+
+The manager asks for the path times around segment k (``heal_query``): s_P,
+the path delay of node k from P, f_k, s_S, the path delay of node k+1 from S,
+and r_(k+1), each rounded to whole ns, with zero for the main device's side
+at k = 0 or k = N. It asks at a healing, and in reversed mode for the
+largest path difference of a return (positions 0 and 1). The table holds the
+path of the copy that reaches each node now, so the engine walks it without
+writing, from P up to node k and from S down to node k+1, five core cycles a
+node (about 1,300 cycles on 256 nodes). A query that comes while a walk or
+an update runs is answered after it.
+
+``PATH_HEAL_NORMAL`` with position k holds nodes k+1 to N, and
+``PATH_HEAL_REVERSED`` nodes 1 to k: the engine writes each of them
+DC_CONTROL (0x0044, 2 bytes) with HOLD set, in frames of up to 16 nodes on S
+for the first and on P for the second. ``hold_done`` falls in the cycle after
+the event and rises once every HOLD write has returned with a WKC of 1, at
+once when the range is empty. When the ring then leaves broken mode the
+engine starts a measurement of its own with ``PATH_CHANGE`` set, 2^24 ns of
+rate baseline and ``LOG2_ROUNDS`` rounds. It reads no system times and writes
+no offsets. After the computation it walks the table for the new paths (from
+P after a healing to normal mode, from S after one to reversed mode) and
+writes the held nodes DELAY and DC_CONTROL with HOLD clear, except node 1 of
+the reference ring in reversed mode, in frames on P or on S. The state then
+becomes running with ``DONE`` set. The time datagrams are sent throughout,
+and in reversed mode the S copy carries the source datagram as NOP until node
+1 has been written.
+
+A healing attempt that fails with reason 1 or 2 is started again, up to four
+attempts in all. After the fourth, or on ``ABORT``, the state returns to
+running at once, with ``FAILED`` and the reason set and ``DONE`` clear, so the
+reference time is still sent. The engine then walks the table for the
+present paths with the segment delays of the last computation and writes the
+held nodes as above. Returns of the failed attempt's frames are dropped. In
+reversed mode the S copy carries the source datagram again when
+these writes have returned. When the ring breaks again during an attempt the
+state returns to running with reason 3, the break's own writes follow its
+position, and the held nodes on the near side of the new break are then
+written their present path as well.
+
+``PATH_RETURN_PREPARE`` holds every node with DC_CONTROL writes in frames on
+S, confirmed through ``hold_done`` as above. At ``PATH_RETURN_DONE`` the P
+copy carries both datagrams as NOP, and the engine walks the table for every
+node's path from P and writes it with HOLD clear in frames on P. The P copy
+carries the time again once every write has returned.
 
 Check of the block datagrams
 ----------------------------
@@ -294,15 +355,16 @@ Ports
    * - ``sys_return_*``
      - in
      - block area of each returned system copy
-   * - ``broken``, ``path_*``
+   * - ``broken``, ``reversed``, ``path_*``
      - in
-     - broken mode and path events from the redundancy manager
+     - broken and reversed mode, and path events from the redundancy manager
    * - ``heal_query_*``, ``heal_answer_*``
      - in, out
      - path times around a segment, ``bdc_heal_times_t``
    * - ``hold_done``
      - out
-     - the HOLD writes asked for have returned; always low, see Not built
+     - the HOLD writes asked for by the last healing or return event have
+       returned
    * - ``sample_*``
      - out
      - servo sample and hold of the ring
@@ -380,6 +442,32 @@ node's system time at the instant of the time read.
    * - ``dc_break_first``
      - 6 nodes, a break in segment 0: every node rewritten, node 1 with HOLD,
        the servo held until then, the source datagram in the S copy
+   * - ``dc_heal``
+     - 10 nodes, a break in segment 4 healed to normal mode: HOLD in nodes 5
+       to 10 alone before the ports open, a measurement with ``PATH_CHANGE``
+       and a 2^24 ns baseline while ``LOG2_BASELINE`` is 26, then nodes 5 to
+       10 with their path from P and HOLD clear, no OFFSET written
+   * - ``dc_heal_reversed``
+     - 10 nodes, a break in segment 6 healed to reversed mode: HOLD in nodes 1
+       to 6, the S copy with the main time and without the source until node
+       1 is written, then nodes 1 to 6 with their path from S and node 1
+       held; then a break in segment 3 of the reversed ring, with nodes 1 to
+       3 written their path from P
+   * - ``dc_heal_return``
+     - the reversed healing of 8 nodes, then a return: HOLD in every node,
+       the P copy at NOP until every node has its path from P with HOLD clear
+   * - ``dc_heal_retry``
+     - the first two latch frames of a healing lost, the third attempt
+       measures
+   * - ``dc_heal_fallback``
+     - every attempt of a healing loses its first latch frame: after the
+       fourth the held nodes get their present path with HOLD clear, reason 1,
+       and the reference time is still sent
+   * - ``dc_heal_abort``
+     - ``ABORT`` during a healing to reversed mode: fallback writes, reason 4
+   * - ``dc_heal_break``
+     - a break in segment 6 during a healing of segment 3: reason 3, nodes 7
+       and 8 their path from S, nodes 4 to 6 their path from P, no HOLD left
 
 Measured figures
 ----------------
@@ -398,22 +486,11 @@ From ``make test`` with the tests named, under Verilator. The delay target is
      - 1.735 ns
      - ``dc_precise``
    * - worst segment against the model, seeds 1 to 3
-     - 0.0019 ns
+     - 0.0021 ns
      - ``dc_precise``
    * - worst node time at the time read, seeds 1 to 3
-     - 11.7 ns
+     - 7.5 ns
      - ``dc_precise``
    * - worst segment against the model, 256 nodes
-     - 0.0045 ns
+     - 0.0050 ns
      - ``dc_long``
-
-Not built
----------
-
-Of the broken-mode part only the rewrite after a break in normal mode and the
-healing query are built. The healing measurement with ``PATH_CHANGE`` and its
-retries and fallback writes, the HOLD writes before a healing or a return to
-P (``hold_done`` stays low), the writes of the paths from P after a return,
-breaks in reversed mode, and the datagrams that the engine would queue into
-the system frame for these are not built. After a healing the nodes past the
-old break keep their delay from S until software starts a measurement.

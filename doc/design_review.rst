@@ -168,8 +168,10 @@ the row says so.
        done per node with the HOLD bit. The main device's servo holds too when
        the reference node's path changed.
      - ``top_dc_c3`` (a break in segment 5), known failing until the
-       broken-mode part of the DC engine runs at the top level; healing is
-       not covered
+       broken-mode part of the DC engine runs at the top level; healing only
+       in the DC engine's own testbench (``dc_heal``, ``dc_heal_reversed``:
+       HOLD in exactly the nodes whose path changes, DELAY with HOLD clear
+       after the healing measurement)
    * - C4
      - With a 280 µs ring at 60% load broken after node 1, the early copies of
        later cycles wait about 280 µs for their partners, some 21 KB, and
@@ -319,7 +321,9 @@ the row says so.
        servo. The protocol states that a held node still acts as the source.
        "Architecture", DC engine, "Fieldbus protocol", Reference time, and
        "Interface", System frame.
-     - not yet covered, the healing part of the DC engine is not built
+     - ``dc_break_first`` and ``dc_heal_reversed`` in the DC engine's own
+       testbench (S copy forms with the break in segment 0 and in reversed
+       mode, node 1 held); not at the top level
    * - V4
      - A break in segment 1 of the example ring heals to reversed mode, yet the
        healing rule sets HOLD in nodes 2 to 256, whose path from S does not change,
@@ -337,7 +341,9 @@ the row says so.
        mode. In the failing case node 1 never takes a sample with its old
        delay, and nodes 2 to 256 are never held. "Architecture", Healing and
        DC engine.
-     - not yet covered, the healing part of the DC engine is not built
+     - ``dc_heal_reversed`` in the DC engine's own testbench (HOLD in nodes 1
+       to k alone, source datagram NOP and the servo held until node 1 is
+       written, node 1 held afterwards); not at the top level
    * - V5
      - When a reversed ring returns to launching on P, by itself or on
        ``RETURN``, every node's path changes, but no DELAY is rewritten, no HOLD is
@@ -347,15 +353,17 @@ the row says so.
        wrong.
      - high
      - The return is handled like a healing. ``RETURNING`` is set while the DC
-       engine holds every node with one broadcast write in an S copy, the
-       return takes place at the first suitable boundary after the WKC has
-       confirmed it, and the servo holds. The engine then writes every node its
-       delay of the path from P from the DC node table with HOLD clear in the
-       same datagram, and the source datagram resumes once node 1's write has
-       returned. Nothing is measured, because the healing measurement already
-       covered the repaired segment. "Architecture", Healing, and "Interface",
-       Redundancy.
-     - not yet covered, the healing part of the DC engine is not built
+       engine holds every node with a DC_CONTROL write to each in engine
+       frames on S, the return takes place at the first suitable boundary
+       after their WKCs have confirmed it, and the servo holds. The engine then
+       writes every node its delay of the path from P from the DC node table
+       with HOLD clear in the same datagram, and the source datagram resumes
+       once every write has returned. Nothing is measured, because the
+       healing measurement already covered the repaired segment.
+       "Architecture", Healing, and "Interface", Redundancy.
+     - ``dc_heal_return`` in the DC engine's own testbench (every node held,
+       ``hold_done``, P copy at NOP and the servo held until every node has its
+       path from P with HOLD clear); not at the top level
    * - V6
      - On the example ring at a load of 0.45 (1,000 bytes at 0 µs and 700 bytes
        at 8.5 µs), a break in segment 255 catches the frames launched in the
@@ -492,7 +500,10 @@ the row says so.
        0.1 ppm/s, and a failed attempt is repeated up to four attempts in all,
        about 0.1 s and 0.5 ns. "Architecture", Healing, and "Interface", DC
        engine.
-     - not yet covered, the healing part of the DC engine is not built
+     - ``dc_heal`` and ``dc_heal_retry`` in the DC engine's own testbench
+       (baseline between 2^24 and 2^25 ns with ``LOG2_BASELINE`` of 26, no
+       OFFSET written, a third attempt after two lost latch frames); not at
+       the top level
    * - V13
      - HOLD is cleared only at the end of a healing measurement that succeeds. A
        failed measurement (a lost latch frame, a new break event or ``ABORT``) or a
@@ -512,7 +523,11 @@ the row says so.
        sent until software starts a measurement, whose writes clear any HOLD
        left behind. "Architecture", Clock domains and resets, Healing and DC
        engine, and "Interface", DC engine.
-     - not yet covered, the healing part of the DC engine is not built
+     - ``dc_heal_fallback``, ``dc_heal_abort`` and ``dc_heal_break`` in the
+       DC engine's own testbench (four lost attempts, ``ABORT``, and a new
+       break past the healed segment, each ending with no HOLD left but node 1
+       of a reversed reference ring); a core reset during a healing is not
+       covered, and nothing at the top level
    * - V14
      - Nodes now process on both paths, but the protocol still names one
        processing path that two frames can contend for. If it is one path shared

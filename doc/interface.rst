@@ -2022,7 +2022,9 @@ It is repeated after a failure with reason 1 or 2, up to four attempts in
 all. When the last attempt fails, or on reason 3 or 4, the engine writes those
 nodes the delay of their present path from the DC node window, with the
 repaired segment at its last measured delay, clears their HOLD, and sets
-``FAILED`` with the reason. ``RING_DC`` is raised when it ends either way.
+``FAILED`` with the reason. On reason 3 those writes wait for the new break's
+position. The state then returns to running with ``DONE`` clear, so the
+reference time is still sent. ``RING_DC`` is raised when it ends either way.
 
 .. list-table::
    :header-rows: 1

@@ -16,12 +16,6 @@ Features not built
 
    * - Item
      - Reason or state
-   * - DC engine, healing and reversed mode
-     - The healing measurement with ``PATH_CHANGE``, its retries and fallback
-       writes, the HOLD writes before a healing or a return to P, the writes
-       after a return and breaks in reversed mode are not built (design
-       review V3, V12, V13). The hold confirmation to the redundancy manager
-       stays low, so a healing that needs HOLD never completes.
    * - Return from reversed mode by itself
      - The scheduler does not yet give the idle time before a boundary
        against the largest path difference (``return_allowed`` is tied low),
@@ -78,8 +72,12 @@ as passing once they pass.
    * - ``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo``, ``top_dc_c3``
      - Run under Verilator only and not yet run against the block with the
        DC engine's returns connected. Before that connection the two end
-       segments of each ring came out 3.1 to 4.2 ns short, as an ingress
-       timestamp 8 ns early or an egress timestamp 8 ns late would make them.
+       segments of each ring came out 3.1 to 4.2 ns short. The engine took
+       its egress stamp at the SFD count and its arrival stamp at the returned
+       SFD count, which made each loop time at the main device 8 ns short and
+       each end segment 4 ns short. Both stamps now name the first byte after
+       the SFD, and the time datagrams carry the egress time 64 ns after the
+       launch count, but no top-level run has measured the result yet.
    * - ``top_dc_heal``
      - Runs under Verilator only and has not yet run to its end against the
        block. It checks a healing to normal mode with ``LOG2_BASELINE`` at 30
@@ -231,8 +229,15 @@ Weaknesses
        P, so the S copy's time is off by the difference of the two ports'
        latencies. A frame offered at the gate that is never released (a ring
        disabled in mid-measurement) keeps the engine from a new ``START``
-       until a core reset. After a healing the nodes past the old break keep
-       their delay from S until software measures again. The unit
+       until a core reset. A HOLD write frame that is lost before a healing or
+       a return is not sent again, so ``hold_done`` stays low and the
+       redundancy manager waits until the next healing decision. When a
+       healing attempt fails on a short frame while other read frames are in
+       flight, their returns are still counted against the next attempt, which
+       can use up the four attempts early. No test resets the core during a
+       healing (design review V13). In reversed mode the engine's read and
+       time-read frames still go out on P, and no top-level test has run a
+       healing, a return or a break in reversed mode with the engine. The unit
        testbench's nodes do not steer their rate, so their system time is
        checked at the instant of the time read only.
    * - Scheduler

@@ -776,7 +776,8 @@ package bdc_pkg;
     DC_JOB_READ_RATE  = 3'd3,
     DC_JOB_READ_TIME  = 3'd4,
     DC_JOB_WRITE      = 3'd5,
-    DC_JOB_WRITE_PATH = 3'd6
+    DC_JOB_WRITE_PATH = 3'd6,
+    DC_JOB_HOLD       = 3'd7
   } bdc_dc_job_kind_e;
 
   typedef struct packed {

@@ -78,6 +78,7 @@ module bdc_dc_engine #(
     /* verilator lint_on UNUSEDSIGNAL */
     // redundancy manager
     input  logic                                         broken,
+    input  logic                                         reversed,
     input  logic                                         path_valid,
     input  path_event_t                                  path_event,
     input  logic                                         heal_query_valid,
@@ -122,7 +123,10 @@ module bdc_dc_engine #(
     STEP_TIME_READ,
     STEP_TIME_BACK,
     STEP_WRITE,
-    STEP_WRITE_DRAIN
+    STEP_WRITE_DRAIN,
+    STEP_WALK,
+    STEP_WALK_WAIT,
+    STEP_PATH_WRITE
   } step_e;
 
   localparam logic [3:0] ReasonLost = 4'd1;
@@ -146,11 +150,14 @@ module bdc_dc_engine #(
   logic [31:0]            sum_first_q;
   logic [31:0]            sum_last_q;
   logic [31:0]            egress_p_q;
-  logic [31:0]            egress_s_q;
   logic [31:0]            arrival_s_q;
+  logic [31:0]            first_diff_q;
+  logic [31:0]            last_diff_q;
+  logic                   sum_due_q;
   logic [31:0]            first_ns_q;
   logic [31:0]            baseline_ns_q;
   logic [63:0]            time_egress_ns_q;
+  logic [31:0]            now_low_q;
   logic [31:0]            elapsed_q;
   logic [31:0]            round_start_q;
 
@@ -194,16 +201,50 @@ module bdc_dc_engine #(
 
   assign measuring = state_q inside {DC_LATCHING, DC_READING, DC_COMPUTING, DC_WRITING};
 
-  // After a break in segment k while running, nodes k+1 to N get the delay of
-  // their path from S, and the S copies carry the time once those writes have
-  // returned.
+  // Updates outside a measurement: the delays of the nodes whose path a break
+  // or a return changed, after a walk of the node table, and the HOLD writes
+  // before a healing or a return. One waits while another or a measurement
+  // runs.
+  typedef enum logic [1:0] {
+    UPDATE_BREAK,
+    UPDATE_HOLD,
+    UPDATE_RETURN,
+    UPDATE_FALLBACK
+  } update_e;
+
+  typedef struct packed {
+    update_e           kind;
+    logic              walk;
+    logic              forward;
+    logic [NODE_W-1:0] position;
+    logic [NODE_W-1:0] first;
+    logic [NODE_W-1:0] last;
+    logic              port;
+    logic              hold_first;
+  } update_t;
+
   logic              rewrite_q;
   logic              rewrite_jobs_q;
+  update_e           update_kind_q;
+  logic              update_forward_q;
+  logic [NODE_W-1:0] update_position_q;
+  logic              pending_q;
+  update_t           pending_update_q;
+  logic              update_begin;
+  logic              update_end;
   logic              paths_written_q;
+  logic              p_paths_q;
+  logic              source_written_q;
+  logic              hold_ok_q;
+  logic              from_reversed_q;
+  logic              last_reversed_q;
+  logic              position_known_q;
   logic [NODE_W-1:0] position_q;
-  logic              rewrite_start;
   logic              rewrite_fail;
   logic              active;
+  logic              walk_start;
+  logic              walk_forward;
+  logic [NODE_W-1:0] walk_position;
   logic              break_read;
   logic [IndexW-1:0] break_index;
   logic              break_write;
@@ -211,9 +252,28 @@ module bdc_dc_engine #(
   logic [EntryW-1:0] break_write_data;
   logic              break_done;
 
+  // the node range, port and HOLD of node 1 of the path writes
+  logic [NODE_W-1:0] write_first_q;
+  logic [NODE_W-1:0] write_last_q;
+  logic              write_port_q;
+  logic              write_hold_first_q;
+  logic              path_jobs;
+
+  // healing
+  logic              heal_armed_q;
+  logic              heal_reversed_q;
+  logic [NODE_W-1:0] heal_position_q;
+  logic [1:0]        attempt_q;
+  logic              path_change_q;
+  logic              heal_left_q;
+  logic              heal_hold_q;
+  logic              heal_start;
+  logic              retry;
+  logic              retry_q;
+  logic              heal_fail;
+
   assign active = measuring || rewrite_q;
-  assign rewrite_start = path_valid && path_event.kind == PATH_POSITION && broken &&
-      state_q == DC_RUNNING && !rewrite_q;
+  assign path_jobs = rewrite_q || step_q == STEP_PATH_WRITE;
 
   // values for the write frames, from the node table
   logic [EntryW-1:0]      access_data;
@@ -244,7 +304,8 @@ module bdc_dc_engine #(
       .value_node   (value_node),
       .value_delay  (access_data[191:160]),
       .value_offset (access_data[255:192]),
-      .value_hold   (rewrite_q && position_q == '0 && value_node == NODE_W'(1)),
+      .value_hold   (value_node == NODE_W'(1) && (path_jobs ? write_hold_first_q :
+                                                  reversed && reference_ring)),
       .tag_req_valid(tag_req_valid),
       .tag_req_ready(tag_req_ready),
       .tag_req      (tag_req),
@@ -381,8 +442,7 @@ module bdc_dc_engine #(
       .last_segment      (last_segment)
   );
 
-  // the HOLD writes before a healing or a return are not built
-  assign hold_done = 1'b0;
+  assign hold_done = hold_ok_q;
 
   // a healing query waits while the nodes past a break are rewritten
   logic              query_pending_q;
@@ -390,7 +450,8 @@ module bdc_dc_engine #(
   logic [NODE_W-1:0] query_position_q;
   logic              query_issue;
 
-  assign query_issue = query_pending_q && !query_issued_q && !rewrite_q && !rewrite_start;
+  assign query_issue = query_pending_q && !query_issued_q && !rewrite_q && !update_begin &&
+      step_q != STEP_WALK && step_q != STEP_WALK_WAIT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -419,8 +480,9 @@ module bdc_dc_engine #(
   ) u_break (
       .clk               (clk),
       .rst_n             (rst_n),
-      .start             (rewrite_start),
-      .position          (path_event.position),
+      .start             (walk_start),
+      .forward           (walk_forward),
+      .position          (walk_position),
       .node_count        (node_count_q),
       .last_segment      (last_segment),
       .access_read       (break_read),
@@ -552,14 +614,16 @@ module bdc_dc_engine #(
       elapsed_q >= round_start_q;
 
   // sequence
+  logic [NODE_W-1:0] last_node;
   logic [NODE_W-1:0] nodes_left;
   logic [4:0]        job_nodes;
   logic              all_jobs_issued;
 
-  assign nodes_left = node_count_q - next_node_q + 1'b1;
+  assign last_node = path_jobs ? write_last_q : node_count_q;
+  assign nodes_left = last_node - next_node_q + 1'b1;
   assign job_nodes = (nodes_left > NODE_W'(DC_NODES_PER_FRAME)) ? 5'(DC_NODES_PER_FRAME) :
       5'(nodes_left);
-  assign all_jobs_issued = next_node_q > node_count_q;
+  assign all_jobs_issued = next_node_q > last_node;
 
   always_comb begin
     job_valid = 1'b0;
@@ -593,10 +657,15 @@ module bdc_dc_engine #(
         job_valid = !all_jobs_issued && table_idle;
         job.kind = DC_JOB_WRITE;
       end
+      STEP_PATH_WRITE: begin
+        job_valid = !all_jobs_issued && !expect_sent_q;
+        job.kind = DC_JOB_WRITE_PATH;
+        job.port = write_port_q;
+      end
       default: begin
         job_valid = rewrite_jobs_q && !all_jobs_issued && !expect_sent_q;
-        job.kind = DC_JOB_WRITE_PATH;
-        job.port = 1'b1;
+        job.kind = update_kind_q == UPDATE_HOLD ? DC_JOB_HOLD : DC_JOB_WRITE_PATH;
+        job.port = write_port_q;
       end
     endcase
     if (!active) begin
@@ -608,9 +677,15 @@ module bdc_dc_engine #(
   logic start_ok;
 
   assign job_taken = job_valid && job_ready;
-  assign start_ok = settings.start && running && !measuring && job_ready && outstanding == '0;
+  assign start_ok = settings.start && running && !measuring && !rewrite_q && job_ready &&
+      outstanding == '0;
+  // a healing measurement starts once the ports are open, and again after a
+  // lost or short frame
+  assign heal_start = heal_armed_q && !broken && running && (!measuring || retry_q) &&
+      !rewrite_q && !pending_q && job_ready && outstanding == '0 && !start_ok;
 
-  // a frame that could not be sent, a lost frame, a bad return, a break, an abort
+  // a frame that could not be sent, a lost frame, a bad return, a break, an
+  // abort
   always_comb begin
     fail = 1'b0;
     fail_reason = ReasonLost;
@@ -621,6 +696,8 @@ module bdc_dc_engine #(
         fail = 1'b1;
         fail_reason = ReasonShort;
       end
+    end
+    if (measuring) begin
       if (broken) begin
         fail = 1'b1;
         fail_reason = ReasonBroken;
@@ -633,6 +710,33 @@ module bdc_dc_engine #(
   end
 
   assign calc_start = step_q == STEP_COMPUTE && state_q == DC_READING;
+
+  // nodes whose path the healing changed
+  logic [NODE_W-1:0] heal_first;
+  logic [NODE_W-1:0] heal_last;
+
+  assign heal_first = heal_reversed_q ? NODE_W'(1) : heal_position_q + 1'b1;
+  assign heal_last = heal_reversed_q ? heal_position_q : node_count_q;
+
+  // A healing attempt that fails on a lost or short frame is repeated, up to
+  // four in all. A last failure or an abort writes the held nodes their
+  // present path from the table, and a new break leaves that to the break's
+  // own writes.
+  assign heal_fail = fail && path_change_q;
+  assign retry = heal_fail && fail_reason inside {ReasonLost, ReasonShort} && attempt_q != 2'd3;
+
+  // walks of the node table inside a measurement, and at the start of an update
+  logic              walk_forward_q;
+  logic [NODE_W-1:0] walk_position_q;
+  logic              walk_to_path_q;
+  logic              measure_walk;
+
+  assign measure_walk = step_q == STEP_WALK && outstanding == '0 && table_idle && !query_issued_q;
+  assign walk_start = measure_walk || (update_begin && pending_update_q.walk);
+  assign walk_forward = measure_walk ? walk_forward_q : pending_update_q.forward;
+  assign walk_position = measure_walk ? walk_position_q : pending_update_q.position;
+  assign update_begin = pending_q && !rewrite_q && !measuring && outstanding == '0 &&
+      !query_issued_q && table_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -652,23 +756,47 @@ module bdc_dc_engine #(
       sum_first_q <= '0;
       sum_last_q <= '0;
       egress_p_q <= '0;
-      egress_s_q <= '0;
       arrival_s_q <= '0;
+      first_diff_q <= '0;
+      last_diff_q <= '0;
+      sum_due_q <= 1'b0;
       first_ns_q <= '0;
       baseline_ns_q <= '0;
       time_egress_ns_q <= '0;
+      now_low_q <= '0;
       elapsed_q <= '0;
       round_start_q <= '0;
+      path_change_q <= 1'b0;
+      retry_q <= 1'b0;
+      walk_forward_q <= 1'b0;
+      walk_position_q <= '0;
+      walk_to_path_q <= 1'b0;
+      write_first_q <= '0;
+      write_last_q <= '0;
+      write_port_q <= 1'b0;
+      write_hold_first_q <= 1'b0;
     end else begin
       event_q <= 1'b0;
-      elapsed_q <= now_ns[31:0] - first_ns_q;
+      // the time base's own add ends in now_ns, so it is registered first
+      now_low_q <= now_ns[31:0];
+      elapsed_q <= now_low_q - first_ns_q;
 
       if (job_taken) begin
         expect_sent_q <= 1'b1;
         next_node_q <= next_node_q + NODE_W'(job.count);
       end
       if (break_done) begin
-        next_node_q <= position_q + 1'b1;
+        next_node_q <= walk_to_path_q ? write_first_q : NODE_W'(1);
+      end
+      if (update_begin) begin
+        write_first_q <= pending_update_q.first;
+        write_last_q <= pending_update_q.last;
+        write_port_q <= pending_update_q.port;
+        write_hold_first_q <= pending_update_q.hold_first;
+        walk_to_path_q <= 1'b1;
+        if (!pending_update_q.walk) begin
+          next_node_q <= pending_update_q.first;
+        end
       end
       if (sent_valid) begin
         expect_sent_q <= 1'b0;
@@ -686,12 +814,9 @@ module bdc_dc_engine #(
               baseline_ns_q <= coarse_ns_q[31:0] - first_ns_q;
             end
           end
-          CONVERT_EGRESS_S: egress_s_q <= fine_q;
+          CONVERT_EGRESS_S: last_diff_q <= fine_q - arrival_s_q;
           CONVERT_ARRIVAL_S: arrival_s_q <= fine_q;
-          CONVERT_ARRIVAL_P: begin
-            sum_first_q <= sum_first_q + (fine_q - egress_p_q);
-            sum_last_q <= sum_last_q + (egress_s_q - arrival_s_q);
-          end
+          CONVERT_ARRIVAL_P: first_diff_q <= fine_q - egress_p_q;
           default: begin
             time_egress_ns_q <= {coarse_ns_q[63:24], fine_round};
             if (fine_round < coarse_ns_q[23:0]) begin
@@ -699,6 +824,13 @@ module bdc_dc_engine #(
             end
           end
         endcase
+      end
+
+      // round sums a cycle after the round's last arrival, one add each
+      sum_due_q <= fine_valid_q && fine_kind_q == CONVERT_ARRIVAL_P;
+      if (sum_due_q) begin
+        sum_first_q <= sum_first_q + first_diff_q;
+        sum_last_q <= sum_last_q + last_diff_q;
       end
 
       case (step_q)
@@ -753,8 +885,15 @@ module bdc_dc_engine #(
           state_q <= DC_COMPUTING;
           if (calc_done) begin
             state_q <= DC_WRITING;
-            step_q <= STEP_TIME_READ;
+            step_q <= path_change_q ? STEP_WALK : STEP_TIME_READ;
             next_node_q <= NODE_W'(1);
+            walk_forward_q <= !heal_reversed_q;
+            walk_position_q <= heal_reversed_q ? NODE_W'(0) : node_count_q;
+            walk_to_path_q <= 1'b1;
+            write_first_q <= heal_first;
+            write_last_q <= heal_last;
+            write_port_q <= heal_reversed_q;
+            write_hold_first_q <= heal_reversed_q && reference_ring;
           end
         end
         STEP_TIME_READ: begin
@@ -764,10 +903,30 @@ module bdc_dc_engine #(
         end
         STEP_TIME_BACK: begin
           if (frame_valid && frame_ok) begin
-            step_q <= all_jobs_issued ? STEP_WRITE : STEP_TIME_READ;
+            step_q <= all_jobs_issued ? (reversed ? STEP_WALK : STEP_WRITE) : STEP_TIME_READ;
           end
+          // The offsets take the path from P of the time reads. In reversed
+          // mode the nodes are then written their path from S.
           if (frame_valid && frame_ok && all_jobs_issued) begin
             next_node_q <= NODE_W'(1);
+            walk_forward_q <= 1'b0;
+            walk_position_q <= '0;
+            walk_to_path_q <= 1'b0;
+          end
+        end
+        STEP_WALK: begin
+          if (measure_walk) begin
+            step_q <= STEP_WALK_WAIT;
+          end
+        end
+        STEP_WALK_WAIT: begin
+          if (break_done) begin
+            step_q <= walk_to_path_q ? STEP_PATH_WRITE : STEP_WRITE;
+          end
+        end
+        STEP_PATH_WRITE: begin
+          if (all_jobs_issued && !expect_sent_q) begin
+            step_q <= STEP_WRITE_DRAIN;
           end
         end
         STEP_WRITE: begin
@@ -787,7 +946,18 @@ module bdc_dc_engine #(
         end
       endcase
 
-      if (fail) begin
+      if (fail && retry) begin
+        state_q <= DC_LATCHING;
+        step_q <= STEP_NONE;
+        retry_q <= 1'b1;
+      end else if (fail && path_change_q) begin
+        // the fallback writes follow as an update
+        state_q <= DC_RUNNING;
+        step_q <= STEP_NONE;
+        failed_q <= 1'b1;
+        reason_q <= fail_reason;
+        event_q <= 1'b1;
+      end else if (fail) begin
         state_q <= DC_FAILED;
         step_q <= STEP_NONE;
         failed_q <= 1'b1;
@@ -795,7 +965,10 @@ module bdc_dc_engine #(
         event_q <= 1'b1;
       end
 
-      if (start_ok) begin
+      if (heal_start) begin
+        retry_q <= 1'b0;
+      end
+      if (start_ok || heal_start) begin
         state_q <= DC_LATCHING;
         step_q <= STEP_WAIT_ROUND;
         round_q <= '0;
@@ -804,58 +977,241 @@ module bdc_dc_engine #(
         failed_q <= 1'b0;
         reason_q <= '0;
         expect_sent_q <= 1'b0;
+        path_change_q <= heal_start;
         node_count_q <= ctrl.node_count;
         log2_rounds_q <= settings.log2_rounds;
-        log2_baseline_q <= settings.log2_baseline;
+        log2_baseline_q <= heal_start ? 6'd24 : settings.log2_baseline;
         sum_first_q <= '0;
         sum_last_q <= '0;
+        sum_due_q <= 1'b0;
       end
     end
   end
 
-  // the walk starts before any frame, and no frame of the rewrite is in
-  // flight while the register window reads, so the table's users never meet
+  // Path events ask for updates. The walk starts before any frame, and no
+  // frame of an update is in flight while the register window reads, so the
+  // table's users never meet.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rewrite_q <= 1'b0;
       rewrite_jobs_q <= 1'b0;
+      update_kind_q <= UPDATE_BREAK;
+      update_forward_q <= 1'b0;
+      update_position_q <= '0;
+      pending_q <= 1'b0;
+      pending_update_q <= '0;
       paths_written_q <= 1'b0;
+      p_paths_q <= 1'b1;
+      source_written_q <= 1'b0;
+      hold_ok_q <= 1'b0;
+      from_reversed_q <= 1'b0;
+      last_reversed_q <= 1'b0;
+      position_known_q <= 1'b0;
       position_q <= '0;
+      heal_armed_q <= 1'b0;
+      heal_reversed_q <= 1'b0;
+      heal_position_q <= '0;
+      heal_left_q <= 1'b0;
+      heal_hold_q <= 1'b0;
+      attempt_q <= '0;
     end else begin
-      if (rewrite_start) begin
-        rewrite_q <= 1'b1;
-        rewrite_jobs_q <= 1'b0;
-        paths_written_q <= 1'b0;
-        position_q <= path_event.position;
+      if (!broken) begin
+        last_reversed_q <= reversed;
       end
-      if (break_done) begin
+
+      if (update_begin) begin
+        pending_q <= 1'b0;
+        rewrite_q <= 1'b1;
+        rewrite_jobs_q <= !pending_update_q.walk;
+        update_kind_q <= pending_update_q.kind;
+        update_forward_q <= pending_update_q.forward;
+        update_position_q <= pending_update_q.position;
+      end
+      if (break_done && rewrite_q) begin
         rewrite_jobs_q <= 1'b1;
       end
-      if (rewrite_q && rewrite_jobs_q && all_jobs_issued && !expect_sent_q &&
-          outstanding == '0 && !rewrite_fail) begin
+
+      if (update_end) begin
         rewrite_q <= 1'b0;
         rewrite_jobs_q <= 1'b0;
-        paths_written_q <= broken;
+        case (update_kind_q)
+          UPDATE_BREAK: begin
+            if (update_forward_q) begin
+              p_paths_q <= 1'b1;
+            end else begin
+              paths_written_q <= broken;
+            end
+          end
+          UPDATE_HOLD: hold_ok_q <= 1'b1;
+          UPDATE_RETURN: p_paths_q <= 1'b1;
+          default: begin
+          end
+        endcase
+        // held nodes that a new break left on the near side of it
+        if (update_kind_q == UPDATE_BREAK && heal_left_q) begin
+          heal_left_q <= 1'b0;
+          pending_update_q <= '0;
+          pending_update_q.kind <= UPDATE_FALLBACK;
+          pending_update_q.walk <= 1'b1;
+          pending_update_q.position <= update_position_q;
+          if (!heal_reversed_q && update_position_q > heal_position_q) begin
+            pending_q <= 1'b1;
+            pending_update_q.forward <= 1'b1;
+            pending_update_q.first <= heal_position_q + 1'b1;
+            pending_update_q.last <= update_position_q;
+          end else if (heal_reversed_q && update_position_q < heal_position_q) begin
+            pending_q <= 1'b1;
+            pending_update_q.first <= update_position_q + 1'b1;
+            pending_update_q.last <= heal_position_q;
+            pending_update_q.port <= 1'b1;
+            pending_update_q.hold_first <= reference_ring && update_position_q == '0;
+          end
+        end
       end
-      if (rewrite_fail || !broken || start_ok) begin
+      if (rewrite_fail || (rewrite_q && update_kind_q == UPDATE_BREAK && !broken) || start_ok) begin
         rewrite_q <= 1'b0;
         rewrite_jobs_q <= 1'b0;
       end
       if (!broken || start_ok) begin
         paths_written_q <= 1'b0;
       end
+
+      // results of a measurement
+      if (event_q && !failed_q && !path_change_q) begin
+        p_paths_q <= !reversed;
+        source_written_q <= reversed;
+      end
+      if (event_q && path_change_q && heal_reversed_q && done_q) begin
+        source_written_q <= 1'b1;
+      end
+      if (update_end && update_kind_q == UPDATE_FALLBACK && heal_reversed_q) begin
+        source_written_q <= 1'b1;
+      end
+
+      // healing attempts
+      if (heal_start) begin
+        heal_armed_q <= 1'b0;
+      end
+      if (fail && retry) begin
+        heal_armed_q <= 1'b1;
+        attempt_q <= attempt_q + 1'b1;
+      end
+      if (heal_fail && !retry && fail_reason == ReasonBroken) begin
+        heal_left_q <= 1'b1;
+      end else if (heal_fail && !retry) begin
+        pending_q <= 1'b1;
+        pending_update_q <= '0;
+        pending_update_q.kind <= UPDATE_FALLBACK;
+        pending_update_q.walk <= 1'b1;
+        pending_update_q.forward <= !heal_reversed_q;
+        pending_update_q.position <= heal_reversed_q ? NODE_W'(0) : node_count_q;
+        pending_update_q.first <= heal_first;
+        pending_update_q.last <= heal_last;
+        pending_update_q.port <= heal_reversed_q;
+        pending_update_q.hold_first <= heal_reversed_q && reference_ring;
+      end
+      if (update_end && update_kind_q == UPDATE_HOLD && heal_hold_q) begin
+        heal_armed_q <= 1'b1;
+      end
+
+      if (path_valid) begin
+        case (path_event.kind)
+          PATH_BREAK: begin
+            from_reversed_q <= last_reversed_q;
+            position_known_q <= 1'b0;
+            paths_written_q <= 1'b0;
+            if (last_reversed_q) begin
+              p_paths_q <= 1'b0;
+            end
+            pending_q <= 1'b0;
+            rewrite_q <= 1'b0;
+            rewrite_jobs_q <= 1'b0;
+            heal_armed_q <= 1'b0;
+          end
+          PATH_POSITION: begin
+            position_q <= path_event.position;
+            position_known_q <= 1'b1;
+            paths_written_q <= 1'b0;
+            if (state_q == DC_RUNNING) begin
+              pending_q <= 1'b1;
+              pending_update_q <= '0;
+              pending_update_q.kind <= UPDATE_BREAK;
+              pending_update_q.walk <= 1'b1;
+              pending_update_q.position <= path_event.position;
+              if (from_reversed_q) begin
+                pending_update_q.forward <= 1'b1;
+                pending_update_q.first <= NODE_W'(1);
+                pending_update_q.last <= path_event.position;
+              end else begin
+                pending_update_q.first <= path_event.position + 1'b1;
+                pending_update_q.last <= node_count_q;
+                pending_update_q.port <= 1'b1;
+                pending_update_q.hold_first <= reference_ring && path_event.position == '0;
+              end
+            end
+          end
+          PATH_CLOSED: paths_written_q <= 1'b0;
+          PATH_HEAL_NORMAL, PATH_HEAL_REVERSED: begin
+            heal_reversed_q <= path_event.kind == PATH_HEAL_REVERSED;
+            heal_position_q <= path_event.position;
+            heal_left_q <= 1'b0;
+            heal_hold_q <= 1'b1;
+            attempt_q <= '0;
+            hold_ok_q <= 1'b0;
+            if (path_event.kind == PATH_HEAL_REVERSED) begin
+              source_written_q <= path_event.position == '0 && paths_written_q;
+            end
+            pending_q <= 1'b1;
+            pending_update_q <= '0;
+            pending_update_q.kind <= UPDATE_HOLD;
+            pending_update_q.first <= path_event.kind == PATH_HEAL_REVERSED ? NODE_W'(1) :
+                path_event.position + 1'b1;
+            pending_update_q.last <= path_event.kind == PATH_HEAL_REVERSED ?
+                path_event.position : node_count_q;
+            pending_update_q.port <= path_event.kind == PATH_HEAL_NORMAL;
+          end
+          PATH_RETURN_PREPARE: begin
+            hold_ok_q <= 1'b0;
+            heal_hold_q <= 1'b0;
+            pending_q <= 1'b1;
+            pending_update_q <= '0;
+            pending_update_q.kind <= UPDATE_HOLD;
+            pending_update_q.first <= NODE_W'(1);
+            pending_update_q.last <= node_count_q;
+            pending_update_q.port <= 1'b1;
+          end
+          PATH_RETURN_DONE: begin
+            p_paths_q <= 1'b0;
+            pending_q <= 1'b1;
+            pending_update_q <= '0;
+            pending_update_q.kind <= UPDATE_RETURN;
+            pending_update_q.walk <= 1'b1;
+            pending_update_q.forward <= 1'b1;
+            pending_update_q.position <= node_count_q;
+            pending_update_q.first <= NODE_W'(1);
+            pending_update_q.last <= node_count_q;
+          end
+          default: begin
+          end
+        endcase
+      end
     end
   end
+
+  assign update_end = rewrite_q && rewrite_jobs_q && all_jobs_issued && !expect_sent_q &&
+      outstanding == '0 && !rewrite_fail;
 
   assign rewrite_fail = rewrite_q && ((sent_valid && !sent_ok) || frame_lost ||
                                       (frame_valid && !frame_ok));
 
   // conversions: launches of the latch frames and of the time reads, arrivals
-  // of the latch frames
+  // of the latch frames. Both stamps are of the first byte after the SFD. The
+  // transmitter drives it in the count after the SFD count, and the receiver
+  // samples it at the end of that count, so an arrival is taken two counts on.
   always_comb begin
     convert_valid = 1'b0;
     convert_kind = CONVERT_EGRESS_P;
-    convert_count = sent_count;
+    convert_count = sent_count + 32'd1;
     if (sent_valid && sent_ok && measuring) begin
       if (sent_job.kind == DC_JOB_LATCH) begin
         convert_valid = 1'b1;
@@ -868,7 +1224,7 @@ module bdc_dc_engine #(
                  !rate_round_q) begin
       convert_valid = 1'b1;
       convert_kind = frame_port ? CONVERT_ARRIVAL_S : CONVERT_ARRIVAL_P;
-      convert_count = frame_arrival_count;
+      convert_count = frame_arrival_count + 32'd2;
     end
   end
 
@@ -880,6 +1236,7 @@ module bdc_dc_engine #(
     status.done = done_q;
     status.failed = failed_q;
     status.reason = reason_q;
+    status.path_change = path_change_q;
     status.ref_delay = ref_delay;
     status.last_segment = last_segment;
     status.done_event = event_q;
@@ -906,8 +1263,7 @@ module bdc_dc_engine #(
   end
   assign error_valid = (event_q && failed_q) || rewrite_fail_q;
 
-  // reference time, in the forms of a ring in normal mode or found broken
-  // before the delays of the nodes past the break are rewritten
+  // reference time forms per copy, by the mode and the delays in place
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_dgs <= 1'b0;
@@ -915,11 +1271,22 @@ module bdc_dc_engine #(
         time_form[c] <= '0;
       end
     end else begin
-      time_dgs <= settings.ref_time && state_q == DC_RUNNING && running;
-      time_form[0].source <= reference_ring;
-      time_form[0].main <= !reference_ring;
-      time_form[1].source <= reference_ring && paths_written_q && position_q == '0;
-      time_form[1].main <= paths_written_q;
+      time_dgs <= settings.ref_time && running &&
+          (state_q == DC_RUNNING || (path_change_q && measuring));
+      time_form[0].source <= reference_ring && p_paths_q;
+      time_form[0].main <= !reference_ring && p_paths_q;
+      if (reversed && !broken) begin
+        time_form[1].source <= reference_ring && source_written_q;
+        time_form[1].main <= 1'b1;
+      end else if (from_reversed_q) begin
+        // nodes k+1 to N keep their path from S after a break in reversed mode
+        time_form[1].source <= reference_ring && source_written_q && position_known_q &&
+            position_q == '0;
+        time_form[1].main <= 1'b1;
+      end else begin
+        time_form[1].source <= reference_ring && paths_written_q && position_q == '0;
+        time_form[1].main <= paths_written_q;
+      end
     end
   end
 
@@ -975,6 +1342,23 @@ module bdc_dc_engine #(
     end
   end
 
+  // the copy that reaches node 1 of the reference ring carries the source
+  // datagram as REF_TIME
+  logic source_reaches_first;
+
+  always_comb begin
+    if (reversed && !broken) begin
+      source_reaches_first = source_written_q;
+    end else if (broken && from_reversed_q && position_known_q && position_q == '0) begin
+      source_reaches_first = source_written_q;
+    end else if (broken && !from_reversed_q && (!position_known_q || position_q == '0)) begin
+      // held until the break is placed, since it may lie in segment 0
+      source_reaches_first = paths_written_q;
+    end else begin
+      source_reaches_first = p_paths_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sample_valid <= 1'b0;
@@ -985,7 +1369,7 @@ module bdc_dc_engine #(
           source_wkc_q != '0 && reference_ring;
       sample.offset <= {ref_low_q - main_low_q, 8'b0};
       sample.epoch <= sys_epoch_q;
-      sample_hold <= !time_dgs || (broken && reference_ring && position_q == '0 && !paths_written_q);
+      sample_hold <= !time_dgs || (reference_ring && !source_reaches_first);
     end
   end
 
@@ -1005,17 +1389,18 @@ module bdc_dc_engine #(
   assert property (@(posedge clk) disable iff (!rst_n) node_taken |-> measuring)
   else $error("bdc_dc_engine: node result outside a measurement");
 
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == DC_RUNNING |-> done_q)
+  // a healing that failed leaves the engine running with the fallback delays
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == DC_RUNNING |-> done_q || failed_q)
   else $error("bdc_dc_engine: running without results");
 
   assert property (@(posedge clk) disable iff (!rst_n) sys_dg_ready |-> sys_dg_valid)
   else $error("bdc_dc_engine: block datagram taken that was not offered");
 `endif
 
-  // path events drive the broken-mode writes, which this build does not have
+  // nothing is queued into the system frame, and the sample takes whole words
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_path;
-  assign unused_path = ^{path_valid, path_event, sys_data_ready, sys_return_word.bytes};
+  logic unused_inputs;
+  assign unused_inputs = ^{sys_data_ready, sys_return_word.bytes};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -6,8 +6,10 @@ module bdc_dc_engine_break #(
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
-    // a break in segment k: nodes k+1 to N are now reached from S
+    // paths from S of nodes N down to k+1, or with forward set, paths from P
+    // of nodes 1 to k
     input  logic                                 start,
+    input  logic                                 forward,
     input  logic        [bdc_pkg::NODE_W-1:0]    position,
     input  logic        [bdc_pkg::NODE_W-1:0]    node_count,
     input  logic        [                 31:0]  last_segment,
@@ -30,7 +32,8 @@ module bdc_dc_engine_break #(
 
   // The path from S to node j is d_N + r_N + d_(N-1) + ... + r_(j+1) + d_j, so
   // the walk goes from node N down and adds each node's return time and the
-  // segment before it after its own entry is written.
+  // segment before it after its own entry is written. The path from P is
+  // d_0 + f_1 + d_1 + ... + f_(j-1) + d_(j-1), walked from node 1 up.
   typedef enum logic [3:0] {
     BREAK_IDLE,
     BREAK_READ,
@@ -38,36 +41,30 @@ module bdc_dc_engine_break #(
     BREAK_WRITE,
     BREAK_RETURN,
     BREAK_SEGMENT,
+    AHEAD_SEGMENT,
+    AHEAD_FORWARD,
     BREAK_DONE,
-    QUERY_BEFORE,
-    QUERY_BEFORE_WAIT,
-    QUERY_AFTER,
-    QUERY_AFTER_WAIT,
     QUERY_ANSWER
   } break_e;
 
   break_e            state_q;
   logic [NODE_W-1:0] node_q;
   logic [NODE_W-1:0] position_q;
+  logic              forward_q;
+  logic              quiet_q;
   logic [31:0]       path_q;
   logic [EntryW-1:0] entry_q;
 
-  // Node k is entry k-1 and node k+1 entry k. The entries of the nodes past
-  // the break hold their path from S once the break has been rewritten.
+  // A query walks the table without writing it: from P up to node k, then
+  // from S down to node k+1, because the entries hold the path of the copy
+  // that reaches each node now, which in reversed mode is S for every node.
   function automatic logic [31:0] whole_ns(input logic [31:0] fine);
     return (fine + 32'h80) >> 8;
   endfunction
 
-  assign access_read = state_q inside {BREAK_READ, QUERY_BEFORE, QUERY_AFTER};
-  always_comb begin
-    access_index = IndexW'(node_q - 1'b1);
-    if (state_q == QUERY_BEFORE) begin
-      access_index = IndexW'(position_q - 1'b1);
-    end else if (state_q == QUERY_AFTER) begin
-      access_index = IndexW'(position_q);
-    end
-  end
-  assign access_write = state_q == BREAK_WRITE;
+  assign access_read = state_q == BREAK_READ;
+  assign access_index = IndexW'(node_q - 1'b1);
+  assign access_write = state_q == BREAK_WRITE && !quiet_q;
   assign access_write_index = IndexW'(node_q - 1'b1);
 
   always_comb begin
@@ -80,6 +77,8 @@ module bdc_dc_engine_break #(
       state_q <= BREAK_IDLE;
       node_q <= '0;
       position_q <= '0;
+      forward_q <= 1'b0;
+      quiet_q <= 1'b0;
       path_q <= '0;
       entry_q <= '0;
       answer <= '0;
@@ -89,14 +88,24 @@ module bdc_dc_engine_break #(
           if (query_valid) begin
             position_q <= query_position;
             answer <= '0;
-            if (query_position != '0) begin
-              state_q <= QUERY_BEFORE;
-            end else begin
-              state_q <= query_position < node_count ? QUERY_AFTER : QUERY_ANSWER;
-            end
+            quiet_q <= 1'b1;
+            forward_q <= query_position != '0;
+            node_q <= query_position != '0 ? NODE_W'(1) : node_count;
+            path_q <= query_position != '0 ? '0 : last_segment;
+            state_q <= query_position != '0 || query_position < node_count ? BREAK_READ :
+                QUERY_ANSWER;
+          end else if (start && forward) begin
+            node_q <= NODE_W'(1);
+            position_q <= position;
+            forward_q <= 1'b1;
+            quiet_q <= 1'b0;
+            path_q <= '0;
+            state_q <= position != '0 ? BREAK_READ : BREAK_DONE;
           end else if (start) begin
             node_q <= node_count;
             position_q <= position;
+            forward_q <= 1'b0;
+            quiet_q <= 1'b0;
             path_q <= last_segment;
             state_q <= position < node_count ? BREAK_READ : BREAK_DONE;
           end
@@ -104,9 +113,35 @@ module bdc_dc_engine_break #(
         BREAK_READ: state_q <= BREAK_WAIT;
         BREAK_WAIT: begin
           entry_q <= access_data;
+          state_q <= forward_q ? AHEAD_SEGMENT : BREAK_WRITE;
+        end
+        AHEAD_SEGMENT: begin
+          path_q <= path_q + entry_q[159:128];
           state_q <= BREAK_WRITE;
         end
-        BREAK_WRITE: state_q <= BREAK_RETURN;
+        AHEAD_FORWARD: begin
+          path_q <= path_q + entry_q[95:64];
+          node_q <= node_q + 1'b1;
+          state_q <= node_q == position_q ? BREAK_DONE : BREAK_READ;
+          // a query goes on from S once it has node k from P
+          if (node_q == position_q && quiet_q) begin
+            forward_q <= 1'b0;
+            node_q <= node_count;
+            path_q <= last_segment;
+            state_q <= position_q < node_count ? BREAK_READ : QUERY_ANSWER;
+          end
+        end
+        BREAK_WRITE: begin
+          state_q <= forward_q ? AHEAD_FORWARD : BREAK_RETURN;
+          if (quiet_q && forward_q && node_q == position_q) begin
+            answer.s_p <= whole_ns(path_q);
+            answer.f_k <= whole_ns(entry_q[95:64]);
+          end
+          if (quiet_q && !forward_q && node_q == position_q + 1'b1) begin
+            answer.s_s <= whole_ns(path_q);
+            answer.r_k1 <= whole_ns(entry_q[127:96]);
+          end
+        end
         BREAK_RETURN: begin
           path_q <= path_q + entry_q[127:96];
           state_q <= BREAK_SEGMENT;
@@ -114,21 +149,10 @@ module bdc_dc_engine_break #(
         BREAK_SEGMENT: begin
           path_q <= path_q + entry_q[159:128];
           node_q <= node_q - 1'b1;
-          state_q <= node_q - 1'b1 == position_q ? BREAK_DONE : BREAK_READ;
+          state_q <= node_q - 1'b1 == position_q ? (quiet_q ? QUERY_ANSWER : BREAK_DONE) :
+              BREAK_READ;
         end
         BREAK_DONE: state_q <= BREAK_IDLE;
-        QUERY_BEFORE: state_q <= QUERY_BEFORE_WAIT;
-        QUERY_BEFORE_WAIT: begin
-          answer.s_p <= whole_ns(access_data[191:160]);
-          answer.f_k <= whole_ns(access_data[95:64]);
-          state_q <= position_q < node_count ? QUERY_AFTER : QUERY_ANSWER;
-        end
-        QUERY_AFTER: state_q <= QUERY_AFTER_WAIT;
-        QUERY_AFTER_WAIT: begin
-          answer.s_s <= whole_ns(access_data[191:160]);
-          answer.r_k1 <= whole_ns(access_data[127:96]);
-          state_q <= QUERY_ANSWER;
-        end
         QUERY_ANSWER: state_q <= BREAK_IDLE;
         default: state_q <= BREAK_IDLE;
       endcase
@@ -149,8 +173,14 @@ module bdc_dc_engine_break #(
   else $error("bdc_dc_engine_break: break and query together");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q == BREAK_READ || access_write |-> node_q > position_q && node_q != '0)
+                   (state_q == BREAK_READ || access_write) && !forward_q |->
+                   node_q > position_q && node_q != '0)
   else $error("bdc_dc_engine_break: node before the break rewritten");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state_q == BREAK_READ || access_write) && forward_q |->
+                   node_q <= position_q && node_q != '0)
+  else $error("bdc_dc_engine_break: node past the break given its path from P");
 `endif
 
 endmodule

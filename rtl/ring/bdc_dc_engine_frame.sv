@@ -126,6 +126,11 @@ module bdc_dc_engine_frame #(
         dg_register = 16'h0040;
         dg_out = 5'd6;
       end
+      DC_JOB_HOLD: begin
+        dg_command = CMD_CFG_WR;
+        dg_register = 16'h0044;
+        dg_out = 5'd2;
+      end
       default: begin
         two_datagrams = 1'b1;
         dg_command = CMD_CFG_WR;
@@ -174,8 +179,14 @@ module bdc_dc_engine_frame #(
   assign node_address = ref_address + 16'(node) - 16'd1;
   assign last_datagram = datagram_q == job_q.count - 1'b1 && (!two_datagrams || second_q);
   assign data_half = dg_half_q - 5'd5;
-  assign write_data = second_q || job_q.kind == DC_JOB_WRITE_PATH ?
-      {48'b0, 15'b0, value_hold, value_delay} : {32'b0, value_offset};
+  always_comb begin
+    write_data = {32'b0, value_offset};
+    if (job_q.kind == DC_JOB_HOLD) begin
+      write_data = 96'h1;
+    end else if (second_q || job_q.kind == DC_JOB_WRITE_PATH) begin
+      write_data = {48'b0, 15'b0, value_hold, value_delay};
+    end
+  end
   // padded to eight halves, so that every index of the walk is in range
   assign write_halves = {32'h0, write_data};
 
@@ -230,6 +241,7 @@ module bdc_dc_engine_frame #(
       DC_JOB_READ_RATE: return 6'd16;
       DC_JOB_READ_TIME: return 6'd28;
       DC_JOB_WRITE_PATH: return 6'd18;
+      DC_JOB_HOLD: return 6'd14;
       default: return 6'd38;
     endcase
   endfunction

@@ -276,9 +276,10 @@ module bdc_dc_engine_parse #(
 
   assign at_wkc = in_frame_q && walk_q == WALK_DATAGRAM && dg_half_q == dg_end_q;
   assign last_wkc = at_wkc && (!two_datagrams || second_q) && datagram_q == datagrams - 1'b1;
-  // the path writes after a break return on S from the nodes past it alone
+  // path and HOLD writes in broken mode return on their own port from the
+  // nodes on their side of the break alone
   assign frame_good = good_q && !(at_wkc && half != expected_wkc) && (done_q || last_wkc) &&
-      (hop_q == HOP_W'(node_count) || job_q.kind == DC_JOB_WRITE_PATH);
+      (hop_q == HOP_W'(node_count) || job_q.kind inside {DC_JOB_WRITE_PATH, DC_JOB_HOLD});
   assign frame_valid = frame_end && matched_q;
   assign frame_ok = frame_good;
   assign frame_job = job_q;

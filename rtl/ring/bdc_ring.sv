@@ -987,6 +987,7 @@ module bdc_ring #(
       .sys_return_word (sys_return_word),
       .sys_return_info (sys_return_info),
       .broken          (red_broken),
+      .reversed        (red_state.mode == MODE_REVERSED),
       .path_valid      (path_valid),
       .path_event      (path_event),
       .heal_query_valid   (heal_query_valid),

@@ -51,6 +51,7 @@ module bdc_dc_engine_tb;
   bdc_ring_ctrl_t     ctrl;
   logic               running;
   logic               broken;
+  logic               reversed;
   logic               reference_ring;
   logic [NS_W-1:0]    now_ns;
   bdc_time_map_t      tx_map;
@@ -156,6 +157,7 @@ module bdc_dc_engine_tb;
       .sys_return_word (sys_return_word),
       .sys_return_info (sys_return_info),
       .broken          (broken),
+      .reversed        (reversed),
       .path_valid      (path_valid),
       .path_event      (path_event),
       .heal_query_valid(heal_query_valid),
@@ -323,8 +325,17 @@ module bdc_dc_engine_tb;
 
   return_frame_t returns[$];
   int lose_latch;
+  int lose_count;
   int break_at;
   int latch_frames;
+  int offset_writes;
+
+  // with a break in segment k a frame on P reaches nodes 1 to k and one on S
+  // nodes k+1 to N, each turned back to its own port
+  function automatic bit reached(input int node, input logic port);
+    if (break_at < 0) return 1'b1;
+    return port ? node > break_at : node <= break_at;
+  endfunction
 
   // walk a frame through the ring and answer it
   task automatic carry(input frame_t frame);
@@ -384,7 +395,7 @@ module bdc_dc_engine_tb;
       case (command)
         CMD_LATCH: begin
           latch_frames++;
-          if (latch_frames == lose_latch) lost = 1'b1;
+          if (latch_frames >= lose_latch && latch_frames < lose_latch + lose_count) lost = 1'b1;
           for (int j = 1; j <= nodes; j++) begin
             if (!frame.port) receive0[j] = 32'(local_time(j, arrive[j]));
             else receive1[j] = 32'(local_time(j, arrive[j]));
@@ -393,7 +404,7 @@ module bdc_dc_engine_tb;
         end
         CMD_CFG_RD: begin
           if (node >= 1 && node <= nodes && register == 'h30) read_at[node] = arrive[node];
-          if (node >= 1 && node <= nodes && !silent[node]) begin
+          if (node >= 1 && node <= nodes && !silent[node] && reached(node, frame.port)) begin
             for (int i = 0; i < in_len; i++) begin
               frame.bytes[position+10+out_len+i] = register_byte(node, register + i, arrive[node]);
             end
@@ -401,12 +412,15 @@ module bdc_dc_engine_tb;
           end
         end
         CMD_CFG_WR: begin
-          if (node >= 1 && node <= nodes && !silent[node] && (break_at < 0 || node > break_at)) begin
+          if (node >= 1 && node <= nodes && !silent[node] && reached(node, frame.port)) begin
             if (register == 'h38 && out_len == 8) begin
               longint value;
               value = 0;
               for (int i = 0; i < 8; i++) value = value | (longint'(frame.bytes[position+10+i]) << (8 * i));
               node_offset[node] = value;
+              offset_writes++;
+            end else if (register == 'h44 && out_len == 2) begin
+              node_control[node] = {frame.bytes[position+11], frame.bytes[position+10]};
             end else if (register == 'h40 && out_len == 6) begin
               node_delay[node] = {frame.bytes[position+13], frame.bytes[position+12],
                                   frame.bytes[position+11], frame.bytes[position+10]};
@@ -425,12 +439,12 @@ module bdc_dc_engine_tb;
       position = position + 12 + out_len + in_len;
     end
 
-    // a frame sent on S after a break is turned back by node k+1
-    frame.bytes[16] = 8'(break_at >= 0 ? nodes - break_at : nodes);
-    frame.bytes[17] = 8'((break_at >= 0 ? nodes - break_at : nodes) >> 8);
+    // a frame sent after a break is turned back by the node next to it
+    frame.bytes[16] = 8'(break_at < 0 ? nodes : frame.port ? nodes - break_at : break_at);
+    frame.bytes[17] = 8'((break_at < 0 ? nodes : frame.port ? nodes - break_at : break_at) >> 8);
 
-    // main device's own records of the latch frames
-    if (command == CMD_LATCH) begin
+    // main device's own records of the latch frames that return
+    if (command == CMD_LATCH && !lost) begin
       if (!frame.port) begin
         if (p_latches < 32) begin
           egress_p[p_latches] = frame.egress;
@@ -456,7 +470,7 @@ module bdc_dc_engine_tb;
     back_frame.bytes = frame.bytes;
     back_frame.port = break_at >= 0 ? frame.port : !frame.port;
     back_frame.tag = frame.tag;
-    back_frame.hop = break_at >= 0 ? nodes - break_at : nodes;
+    back_frame.hop = break_at < 0 ? nodes : frame.port ? nodes - break_at : break_at;
     back_frame.count = longint'($ceil(end_time / 8.0));
     while ($realtime < end_time + 100.0) @(posedge clk);
     if (lost) begin
@@ -530,7 +544,8 @@ module bdc_dc_engine_tb;
     report[frame.port].gen = frame.gen;
     report[frame.port].copy = frame.port;
     report[frame.port].launched = 1'b1;
-    report[frame.port].sfd_count = COUNT_W'(longint'(launch) / 8);
+    // the first byte after the SFD is driven one count after the SFD count
+    report[frame.port].sfd_count = COUNT_W'(longint'(launch) / 8 - 1);
     @(negedge clk);
     report_taken[frame.port] = 1'b0;
     gate_busy = 1'b0;
@@ -564,7 +579,8 @@ module bdc_dc_engine_tb;
           return_info.port = frame.port;
           return_info.tag = frame.tag;
           return_info.hop = HOP_W'(frame.hop);
-          return_info.sfd_count = COUNT_W'(frame.count);
+          // sampled at the end of the count after the SFD count
+          return_info.sfd_count = COUNT_W'(frame.count - 2);
           do @(posedge clk); while (!return_ready);
           @(negedge clk);
         end
@@ -756,7 +772,7 @@ module bdc_dc_engine_tb;
     int waited;
     bit answered;
     bdc_heal_times_t answer;
-    run_model(16);
+    run_model(1 << settings.log2_rounds);
     @(negedge clk);
     broken = 1'b1;
     break_at = k;
@@ -841,6 +857,329 @@ module bdc_dc_engine_tb;
     end
     if (hold_done) fail("HOLD confirmed though none was asked for");
     $display("dc_engine %s: break in segment %0d, %0d nodes rewritten", test_name, k, nodes - k);
+  endtask
+
+  task automatic send_path(input bdc_path_kind_e kind, input int position);
+    @(negedge clk);
+    path_valid = 1'b1;
+    path_event.kind = kind;
+    path_event.position = NODE_W'(position);
+    @(negedge clk);
+    path_valid = 1'b0;
+  endtask
+
+  // path from S of node j by the model's segments
+  function automatic real path_from_s(input int j);
+    real path;
+    path = 0.0;
+    for (int i = nodes; i >= j; i--) begin
+      path = path + model_segment[i] + (i < nodes ? real'(back[i+1]) / 256.0 : 0.0);
+    end
+    return path;
+  endfunction
+
+  task automatic wait_hold_done();
+    int waited;
+    @(posedge clk);
+    #0.1;
+    if (hold_done) fail("HOLD confirmed in the cycle after the event");
+    waited = 0;
+    while (!hold_done && waited < 2_000_000) begin
+      @(posedge clk);
+      waited++;
+      if (error_valid) fail("HOLD writes failed");
+    end
+    if (!hold_done) fail("HOLD never confirmed");
+  endtask
+
+  // A healing of a break in segment k after run_break: HOLD in the nodes whose
+  // path changes, the ports open, a measurement with PATH_CHANGE, then DELAY
+  // with HOLD clear in those nodes alone. Latch frames lost from the first of
+  // the healing on make attempts fail, and an abort ends it at once.
+  real first_segment[MaxNodes+1];
+  real first_path[MaxNodes+1];
+
+  task automatic run_heal(input int k, input bit to_reversed, input int lose, input bit abort_heal);
+    logic [31:0] delay_before[MaxNodes+1];
+    logic [15:0] control_before[MaxNodes+1];
+    int first;
+    int last;
+    int offsets;
+    int waited;
+    int rounds;
+    bit failing;
+    real expected;
+    logic [255:0] entry;
+
+    first = to_reversed ? 1 : k + 1;
+    last = to_reversed ? k : nodes;
+    failing = lose >= 4 || abort_heal;
+    rounds = 1 << settings.log2_rounds;
+    for (int j = 0; j <= nodes; j++) begin
+      first_segment[j] = model_segment[j];
+      if (j > 0) first_path[j] = model_path[j];
+    end
+    for (int j = 1; j <= nodes; j++) begin
+      delay_before[j] = node_delay[j];
+      control_before[j] = node_control[j];
+    end
+    offsets = offset_writes;
+    settings.log2_baseline = 6'd26;
+
+    send_path(to_reversed ? PATH_HEAL_REVERSED : PATH_HEAL_NORMAL, k);
+    wait_hold_done();
+    for (int j = 1; j <= nodes; j++) begin
+      if (node_delay[j] != delay_before[j]) fail($sformatf("node %0d: DELAY written with its HOLD", j));
+      if (j >= first && j <= last && node_control[j] != 16'h0001) begin
+        fail($sformatf("node %0d: not held before the ports open", j));
+      end
+      if ((j < first || j > last) && node_control[j] != control_before[j]) begin
+        fail($sformatf("node %0d: DC_CONTROL changed though its path does not", j));
+      end
+    end
+
+    // the ports open
+    @(negedge clk);
+    p_latches = 0;
+    s_latches = 0;
+    latch_frames = 0;
+    lose_latch = lose > 0 ? 1 : 0;
+    lose_count = lose;
+    broken = 1'b0;
+    break_at = -1;
+    reversed = to_reversed;
+    waited = 0;
+    while (!(status.path_change && status.state inside {3'd1, 3'd2}) && waited < 100_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    #0.1;
+    if (!status.path_change || status.done || status.failed) begin
+      fail($sformatf("no healing measurement: state %0d PATH_CHANGE %0d", status.state, status.path_change));
+    end
+    if (!time_dgs) fail("no time datagrams during the healing measurement");
+    if (to_reversed) begin
+      repeat (4) @(posedge clk);
+      #0.1;
+      if (!time_form[1].main) fail("S copy without the main time in reversed mode");
+      if (k > 0 && time_form[1].source) fail("source datagram before node 1 has its path from S");
+      if (k > 0 && !sample_hold) fail("servo not held while node 1 changes its path");
+    end
+    if (abort_heal) begin
+      while (!(status.state == 3'd2 && status.round == 5'd1)) @(posedge clk);
+      @(negedge clk);
+      settings.stop = 1'b1;
+      @(negedge clk);
+      settings.stop = 1'b0;
+    end
+    while (!(status.state == 3'd5 && (status.done || status.failed)) && status.state != 3'd6) begin
+      @(posedge clk);
+    end
+    #0.1;
+    if (failing) begin
+      if (status.state != 3'd5 || !status.failed || status.done ||
+          status.reason != (abort_heal ? 4'd4 : 4'd1) || !status.path_change) begin
+        fail($sformatf("healing ended in state %0d DONE %0d FAILED %0d reason %0d", status.state,
+                       status.done, status.failed, status.reason));
+      end
+    end else begin
+      if (status.state != 3'd5 || !status.done || status.failed || !status.path_change) begin
+        fail($sformatf("healing ended in state %0d DONE %0d FAILED %0d reason %0d", status.state,
+                       status.done, status.failed, status.reason));
+      end
+      if (p_latches != rounds + 1 || s_latches != rounds) begin
+        fail($sformatf("%0d P and %0d S latch frames in the last healing attempt", p_latches, s_latches));
+      end
+      if (rate_egress - egress_p[0] < real'(64'd1 << 24) || rate_egress - egress_p[0] > real'(64'd1 << 25)) begin
+        fail($sformatf("healing baseline of %f ns, not 2^24", rate_egress - egress_p[0]));
+      end
+      run_model(rounds);
+    end
+    // the fallback writes follow the end of a failed healing
+    if (failing) begin
+      bit held;
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+        if (error_valid && waited > 1) fail("fallback writes failed");
+        held = 1'b0;
+        for (int j = first; j <= last; j++) begin
+          if (node_control[j] != ((to_reversed && j == 1) ? 16'h0001 : 16'h0000)) held = 1'b1;
+        end
+      end while (held && waited < 2_000_000);
+      // the last write frame returns some microseconds after its nodes
+      repeat (10_000) @(posedge clk);
+      #0.1;
+    end
+    if (offset_writes != offsets) fail("OFFSET written by the healing");
+    if (!time_dgs) fail("no time datagrams after the healing");
+
+    // A failed healing writes the present path from the first measurement's
+    // segments; a good one that of its own.
+    for (int j = 1; j <= nodes; j++) begin
+      if (j >= first && j <= last) begin
+        if (to_reversed) begin
+          expected = 0.0;
+          for (int i = nodes; i >= j; i--) begin
+            expected = expected + (failing ? first_segment[i] : model_segment[i]) +
+                (i < nodes ? real'(back[i+1]) / 256.0 : 0.0);
+          end
+        end else begin
+          expected = failing ? first_path[j] : model_path[j];
+        end
+        if (magnitude(signed_fine(node_delay[j]) - expected) > ModelToleranceNs * real'(nodes)) begin
+          fail($sformatf("node %0d: delay %f after the healing, expected %f", j,
+                         signed_fine(node_delay[j]), expected));
+        end
+        if (node_control[j] != ((to_reversed && j == 1) ? 16'h0001 : 16'h0000)) begin
+          fail($sformatf("node %0d: HOLD %0d after the healing", j, node_control[j]));
+        end
+        read_entry(j, entry);
+        if (entry[191:160] != node_delay[j]) fail($sformatf("node %0d: PATH_DELAY differs from the node's", j));
+      end else begin
+        if (node_delay[j] != delay_before[j]) fail($sformatf("node %0d: DELAY changed by the healing", j));
+        if (node_control[j] != control_before[j]) fail($sformatf("node %0d: HOLD changed by the healing", j));
+      end
+    end
+    repeat (4) @(posedge clk);
+    #0.1;
+    if (to_reversed) begin
+      if (!time_form[1].source || !time_form[1].main) fail("S copy forms after a healing to reversed mode");
+    end else if (!time_form[0].source || time_form[0].main) begin
+      fail("P copy forms after a healing to normal mode");
+    end
+    if (sample_hold) fail("servo still held after the healing");
+    lose_latch = 0;
+    $display("dc_engine %s: healing of segment %0d to %s mode, nodes %0d to %0d written, %s",
+             test_name, k, to_reversed ? "reversed" : "normal", first, last,
+             failing ? "fallback" : "measured");
+  endtask
+
+  // A new break in segment b > k during a healing to normal mode: reason 3,
+  // the nodes past b get their path from S, and the held nodes k+1 to b their
+  // present path from P, so that no HOLD is left.
+  task automatic run_heal_break(input int k, input int b);
+    int waited;
+    bit cleared;
+    for (int j = 0; j <= nodes; j++) begin
+      first_segment[j] = model_segment[j];
+      if (j > 0) first_path[j] = model_path[j];
+    end
+    send_path(PATH_HEAL_NORMAL, k);
+    wait_hold_done();
+    @(negedge clk);
+    broken = 1'b0;
+    break_at = -1;
+    while (!(status.state == 3'd2 && status.round == 5'd1)) @(posedge clk);
+    @(negedge clk);
+    broken = 1'b1;
+    break_at = b;
+    send_path(PATH_BREAK, 0);
+    while (!(status.state == 3'd5 && status.failed)) @(posedge clk);
+    #0.1;
+    if (status.reason != 4'd3 || status.done || !status.path_change) begin
+      fail($sformatf("healing broken again: state %0d reason %0d DONE %0d", status.state,
+                     status.reason, status.done));
+    end
+    repeat (100) @(posedge clk);
+    send_path(PATH_POSITION, b);
+    waited = 0;
+    cleared = 1'b0;
+    while (!cleared && waited < 4_000_000) begin
+      @(posedge clk);
+      waited++;
+      if (error_valid) fail("writes after the new break failed");
+      cleared = 1'b1;
+      for (int j = 1; j <= nodes; j++) if (node_control[j] != 16'h0000) cleared = 1'b0;
+    end
+    repeat (20000) @(posedge clk);
+    for (int j = 1; j <= nodes; j++) begin
+      real expected;
+      if (node_control[j] != 16'h0000) fail($sformatf("node %0d: HOLD left after the healing broke", j));
+      if (j <= k) continue;
+      expected = j > b ? path_from_s(j) : first_path[j];
+      if (magnitude(signed_fine(node_delay[j]) - expected) > ModelToleranceNs * real'(nodes)) begin
+        fail($sformatf("node %0d: delay %f after the healing broke, expected %f", j,
+                       signed_fine(node_delay[j]), expected));
+      end
+    end
+    if (!time_form[1].main) fail("S copy without the main time after the new break");
+    $display("dc_engine %s: healing of segment %0d broken in segment %0d, no HOLD left", test_name, k, b);
+  endtask
+
+  // a return from reversed mode: HOLD in every node from S, then every node
+  // its path from P with HOLD clear, and the P copy carries the source again
+  task automatic run_return();
+    int waited;
+    send_path(PATH_RETURN_PREPARE, 0);
+    wait_hold_done();
+    for (int j = 1; j <= nodes; j++) begin
+      if (node_control[j] != 16'h0001) fail($sformatf("node %0d: not held before the return", j));
+    end
+    @(negedge clk);
+    reversed = 1'b0;
+    send_path(PATH_RETURN_DONE, 0);
+    repeat (4) @(posedge clk);
+    #0.1;
+    if (time_form[0].source || time_form[0].main) fail("P copy carries the time before the paths from P");
+    if (!sample_hold) fail("servo not held during the return");
+    waited = 0;
+    while (!time_form[0].source && waited < 2_000_000) begin
+      @(posedge clk);
+      waited++;
+      if (error_valid) fail("path writes after the return failed");
+    end
+    for (int j = 1; j <= nodes; j++) begin
+      if (magnitude(signed_fine(node_delay[j]) - model_path[j]) > ModelToleranceNs * real'(j)) begin
+        fail($sformatf("node %0d: delay %f after the return, path from P %f", j,
+                       signed_fine(node_delay[j]), model_path[j]));
+      end
+      if (node_control[j] != 16'h0000) fail($sformatf("node %0d: HOLD left after the return", j));
+    end
+    repeat (4) @(posedge clk);
+    #0.1;
+    if (sample_hold) fail("servo still held after the return");
+    $display("dc_engine %s: return to P, %0d nodes written", test_name, nodes);
+  endtask
+
+  // a break in segment k of a reversed ring: nodes 1 to k get their path from
+  // P with HOLD clear, the P copy carries the time once they have it, and the
+  // S copy keeps the main time for nodes k+1 to N
+  task automatic run_reversed_break(input int k);
+    logic [31:0] delay_before[MaxNodes+1];
+    int waited;
+    for (int j = 1; j <= nodes; j++) delay_before[j] = node_delay[j];
+    @(negedge clk);
+    broken = 1'b1;
+    reversed = 1'b0;
+    break_at = k;
+    send_path(PATH_BREAK, 0);
+    repeat (4) @(posedge clk);
+    #0.1;
+    if (time_form[0].source || time_form[0].main) fail("P copy carries the time before nodes 1 to k have their path from P");
+    if (!time_form[1].main) fail("S copy lost the main time at a break in reversed mode");
+    send_path(PATH_POSITION, k);
+    waited = 0;
+    while (!time_form[0].source && waited < 2_000_000) begin
+      @(posedge clk);
+      waited++;
+      if (error_valid) fail("path writes after the break failed");
+    end
+    #0.1;
+    if (!time_form[0].source) fail("P copy never carries the source after the break");
+    for (int j = 1; j <= nodes; j++) begin
+      if (j <= k) begin
+        if (magnitude(signed_fine(node_delay[j]) - model_path[j]) > ModelToleranceNs * real'(j)) begin
+          fail($sformatf("node %0d: delay %f after the break, path from P %f", j,
+                         signed_fine(node_delay[j]), model_path[j]));
+        end
+        if (node_control[j] != 16'h0000) fail($sformatf("node %0d: HOLD after the break", j));
+      end else if (node_delay[j] != delay_before[j]) begin
+        fail($sformatf("node %0d past the break changed its delay", j));
+      end
+    end
+    $display("dc_engine %s: break in segment %0d of the reversed ring, %0d nodes rewritten", test_name, k, k);
   endtask
 
   task automatic start_measurement();
@@ -1057,6 +1396,7 @@ module bdc_dc_engine_tb;
     ctrl.destination_mac = 48'hFF_FF_FF_FF_FF_FF;
     running = 1'b1;
     broken = 1'b0;
+    reversed = 1'b0;
     reference_ring = 1'b1;
     settings = '0;
     settings.ref_time = 1'b1;
@@ -1078,6 +1418,8 @@ module bdc_dc_engine_tb;
     quantize = 1'b0;
     jitter_ns = 0.0;
     lose_latch = 0;
+    lose_count = 1;
+    offset_writes = 0;
     break_at = -1;
     gate_busy = 1'b0;
     path_valid = 1'b0;
@@ -1152,6 +1494,43 @@ module bdc_dc_engine_tb;
       "break_first": begin
         measure(6, 4, 1'b1);
         run_break(0);
+      end
+      "heal": begin
+        measure(10, 2, 1'b1);
+        run_break(4);
+        run_heal(4, 1'b0, 0, 1'b0);
+      end
+      "heal_reversed": begin
+        measure(10, 2, 1'b1);
+        run_break(6);
+        run_heal(6, 1'b1, 0, 1'b0);
+        run_reversed_break(3);
+      end
+      "heal_return": begin
+        measure(8, 2, 1'b1);
+        run_break(5);
+        run_heal(5, 1'b1, 0, 1'b0);
+        run_return();
+      end
+      "heal_retry": begin
+        measure(8, 2, 1'b1);
+        run_break(3);
+        run_heal(3, 1'b0, 2, 1'b0);
+      end
+      "heal_fallback": begin
+        measure(8, 2, 1'b1);
+        run_break(3);
+        run_heal(3, 1'b0, 4, 1'b0);
+      end
+      "heal_break": begin
+        measure(8, 2, 1'b1);
+        run_break(3);
+        run_heal_break(3, 6);
+      end
+      "heal_abort": begin
+        measure(8, 2, 1'b1);
+        run_break(5);
+        run_heal(5, 1'b1, 0, 1'b1);
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -1,4 +1,6 @@
-DC_ENGINE_TESTS := dc_exact dc_precise dc_long dc_short dc_lost dc_silent dc_abort dc_broken dc_check dc_break dc_break_first
+DC_ENGINE_TESTS := dc_exact dc_precise dc_long dc_short dc_lost dc_silent dc_abort dc_broken dc_check dc_break dc_break_first \
+                   dc_heal dc_heal_reversed dc_heal_return dc_heal_retry dc_heal_fallback dc_heal_abort \
+                   dc_heal_break
 TESTS += $(DC_ENGINE_TESTS)
 
 # every DC engine test shares one simulator build
@@ -29,3 +31,17 @@ dc_break_SEEDS := 1
 dc_break_PLUSARGS := +test=break
 dc_break_first_SEEDS := 1
 dc_break_first_PLUSARGS := +test=break_first
+dc_heal_SEEDS := 1
+dc_heal_PLUSARGS := +test=heal
+dc_heal_reversed_SEEDS := 1
+dc_heal_reversed_PLUSARGS := +test=heal_reversed
+dc_heal_return_SEEDS := 1
+dc_heal_return_PLUSARGS := +test=heal_return
+dc_heal_retry_SEEDS := 1
+dc_heal_retry_PLUSARGS := +test=heal_retry
+dc_heal_fallback_SEEDS := 1
+dc_heal_fallback_PLUSARGS := +test=heal_fallback
+dc_heal_abort_SEEDS := 1
+dc_heal_abort_PLUSARGS := +test=heal_abort
+dc_heal_break_SEEDS := 1
+dc_heal_break_PLUSARGS := +test=heal_break
