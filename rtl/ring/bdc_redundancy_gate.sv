@@ -10,8 +10,10 @@ module bdc_redundancy_gate #(
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
-    // fast-cycle boundary pulse and the fast cycles of a slow cycle
-    input  logic                                    fast_boundary,
+    // ring enable, time and cycle lengths
+    input  logic                                    enable,
+    input  logic               [              31:0] now_low_ns,
+    input  logic               [              31:0] fast_cycle_ns,
     input  logic               [              15:0] slow_multiple,
     // mode and open ports; the position is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -289,21 +291,64 @@ module bdc_redundancy_gate #(
   // The schedule repeats every slow cycle, so a caught frame that has found
   // no gap on the other port for a whole slow cycle never will. It is drained
   // unsent so that the frames behind it in the receive buffer can move, and
-  // the tracker retires it lost at its hand-off deadline.
-  logic [16:0] waited_q;
-  logic [16:0] wait_limit;
+  // the tracker retires it lost at its hand-off deadline. A later caught frame
+  // at least as long is drained at once, until a frame that long is sent or
+  // the ring is enabled again.
+  logic            waiting_q;
+  logic [    31:0] mark_q;
+  logic [    31:0] elapsed_q;
+  logic            cycle_past_q;
+  logic [    16:0] cycles_q;
+  logic [    16:0] wait_limit;
+  logic            waited_out_q;
+  logic [LEN_W:0]  no_fit_q;
+  logic            head_waits;
 
+  assign head_waits = catch_valid && catch_word.sof && !forward_active_q && !discard_q;
   assign wait_limit = slow_multiple == '0 ? 17'd1 : {1'b0, slow_multiple};
-  assign give_up = catch_valid && catch_word.sof && !forward_active_q && !discard_q &&
-      state_q == GATE_IDLE && waited_q > wait_limit;
+  assign give_up = head_waits && state_q == GATE_IDLE &&
+      (waited_out_q || {1'b0, catch_info.bytes} >= no_fit_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      waited_q <= '0;
-    end else if (!catch_valid || forward_active_q || discard_q) begin
-      waited_q <= '0;
-    end else if (fast_boundary && waited_q != '1) begin
-      waited_q <= waited_q + 1'b1;
+      waiting_q <= 1'b0;
+      mark_q <= '0;
+      elapsed_q <= '0;
+      cycle_past_q <= 1'b0;
+      cycles_q <= '0;
+      waited_out_q <= 1'b0;
+      no_fit_q <= '1;
+    end else begin
+      elapsed_q <= now_low_ns - mark_q;
+      cycle_past_q <= elapsed_q >= fast_cycle_ns;
+      if (!head_waits) begin
+        waiting_q <= 1'b0;
+        cycles_q <= '0;
+        waited_out_q <= 1'b0;
+      end else if (!waiting_q) begin
+        waiting_q <= 1'b1;
+        mark_q <= now_low_ns;
+        elapsed_q <= '0;
+        cycle_past_q <= 1'b0;
+      end else if (cycle_past_q) begin
+        // a fast cycle has passed since the mark; both stages restart from
+        // zero, because they still hold the old mark's time
+        mark_q <= mark_q + fast_cycle_ns;
+        elapsed_q <= '0;
+        cycle_past_q <= 1'b0;
+        cycles_q <= cycles_q + 1'b1;
+      end
+      waited_out_q <= waiting_q && cycles_q >= wait_limit;
+
+      if (give_up && waited_out_q && {1'b0, catch_info.bytes} < no_fit_q) begin
+        no_fit_q <= {1'b0, catch_info.bytes};
+      end
+      if (commit && asked_q.source == SOURCE_FORWARD && {1'b0, asked_q.bytes} >= no_fit_q) begin
+        no_fit_q <= '1;
+      end
+      if (!enable) begin
+        no_fit_q <= '1;
+      end
     end
   end
 

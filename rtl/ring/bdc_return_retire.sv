@@ -93,7 +93,6 @@ module bdc_return_retire #(
   typedef struct packed {
     logic not_launched;
     logic flagged;
-    logic forwarded;
     logic bank;
   } pending_t;
 
@@ -215,7 +214,6 @@ module bdc_return_retire #(
       job_in.status.lost = !pending_rdata.not_launched;
       job_in.status.not_launched = pending_rdata.not_launched;
       job_in.status.length_error = pending_rdata.flagged;
-      job_in.status.overtaken = pending_rdata.forwarded;
       pending_write = 1'b1;
       pending_waddr = pending_address(walked_cycle_q[WindowWidth-1:0], walk_slot_q);
     end else if (flags_pending_q) begin
@@ -240,7 +238,6 @@ module bdc_return_retire #(
       pending_wdata.flagged = entry_flagged ||
           (!entry.no_tag && flag_valid && flag_tag == entry.tag);
       pending_wdata.bank = entry.rec.bank;
-      pending_wdata.forwarded = entry.rec.forwarded;
     end
   end
 

@@ -1105,7 +1105,9 @@ module bdc_ring #(
   ) u_acyclic (
       .clk                (clk),
       .rst_n              (rst_n),
-      .fast_boundary      (boundary_valid),
+      .enable             (ctrl.enable),
+      .now_low_ns         (now_ns[31:0]),
+      .fast_cycle_ns      (ctrl.fast_cycle_ns),
       .slow_multiple      (ctrl.slow_multiple),
       .red_state          (red_state),
       .catch_valid        (catch_valid),

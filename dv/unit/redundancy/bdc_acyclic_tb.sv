@@ -98,7 +98,9 @@ module bdc_acyclic_tb;
   bdc_redundancy_gate u_gate (
       .clk                (clk),
       .rst_n              (rst_n),
-      .fast_boundary      (1'b0),
+      .enable             (1'b1),
+      .now_low_ns         (32'd0),
+      .fast_cycle_ns      (32'd1000),
       .slow_multiple      (16'd1),
       .red_state          (red_state),
       .catch_valid        (catch_valid),
