@@ -2024,7 +2024,8 @@ nodes the delay of their present path from the DC node window, with the
 repaired segment at its last measured delay, clears their HOLD, and sets
 ``FAILED`` with the reason. On reason 3 those writes wait for the new break's
 position. The state then returns to running with ``DONE`` clear, so the
-reference time is still sent. ``RING_DC`` is raised when it ends either way.
+reference time is still sent. ``RING_DC`` is raised when it ends either way,
+and ``PATH_CHANGE`` stays set until the next ``START``.
 
 .. list-table::
    :header-rows: 1
