@@ -545,8 +545,10 @@ also opens when its ring is enabled.
 
 The break position is the hop count k of a P copy that returns on P, which
 puts the break in segment k, between node k and node k+1. Without such a copy
-it is N minus the hop count of an S copy that returns on S. It is reported
-within two cycles.
+it is N minus the hop count of an S copy that returns on S. A port of the
+main device that has lost link puts the break in segment 0 (P) or N (S) at
+once, until a copy gives the position, because on a long ring those copies
+take longer than two cycles to cross it. It is reported within two cycles.
 
 A copy of a frame sent in broken mode that returns on the other port, with F
 clear and hop count N, has crossed the whole ring, so the ring is closed. This
@@ -581,7 +583,10 @@ At hand-off the frame's deadline becomes the hand-off time plus
 When it starts on that port the deadline becomes the start time plus
 ``RING_TIMEOUT_BROKEN``, which covers its flight through the nodes past the
 break. A caught frame that does not start or return within these is lost and
-flagged. A caught copy is not handed off when the other port has no link or
+flagged. The schedule repeats every slow cycle, so a caught frame that has
+found no gap on the other port for one slow cycle never will. It is then
+dropped unsent, which frees the receive buffer behind it, and it is lost at
+its deadline. A later caught frame at least as long is dropped at once. A caught copy is not handed off when the other port has no link or
 is closed. It then waits for its cycle and is written as the frame's only
 copy, and the frame retires with the WKCs of the nodes before the break.
 

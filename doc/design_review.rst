@@ -73,11 +73,14 @@ the row says so.
      - high
      - Expected copies follow link state and mode at launch, a copy with hop
        count N completes the frame, and without a P copy the position is N
-       minus the S copy's hop count.
-     - ``redundancy`` (position from the P copy, and N minus the S copy's hop
-       count without one); ``top_cyclic`` and ``top_random`` (every S copy
-       reported not sent in normal mode); ``top_break_first`` and
-       ``top_break_last`` are known failing
+       minus the S copy's hop count. A port of the main device without link
+       gives 0 or N at once.
+     - ``redundancy`` (position from the P copy, N minus the S copy's hop
+       count without one, and from the block's own port); ``top_cyclic`` and
+       ``top_random`` (every S copy reported not sent in normal mode);
+       ``top_break_last``; ``top_break_first`` passes under the four-state
+       simulator (position after 0.02 cycles on the 256-node ring) and is
+       listed until its Verilator run
    * - R6
      - After a 4 µs step, samples from frames launched before it still show
        4 µs and step the time back.

@@ -1909,7 +1909,10 @@ Redundancy
 ``POSITION`` is valid from the first returned copy that gives it, at most two
 cycles after the break, until the ring returns to normal mode. Only a P copy
 that returns on P, or an S copy that returns on S, gives a position. A break
-in the first segment gives 0 and one in the last segment gives N.
+in the first segment gives 0 and one in the last segment gives N. While no
+copy has given a position, a port of the block without link gives it at
+once, 0 for P and N for S, because the copies that would give it must
+otherwise cross the whole ring.
 
 Every event kind sets its bit in ``RED_EVENTS`` when seen, and with ``DETECT``
 set the first one enters broken mode. A copy of a frame that was sent on both
@@ -1922,7 +1925,11 @@ configured addresses from that of node 1.
 A port of the ring whose link falls is closed. When it regains link while the
 ring is broken it stays closed, with ``P_CLOSED`` or ``S_CLOSED`` set: no copy
 is sent on it and none is expected from it until the healing opens it, or
-until the ring is enabled again.
+until the ring is enabled again. After a healing the block reads the port
+status of the two nodes at the repaired segment until both report the port
+open. A port that reports closed turns the frames back, so it is taken as a
+copy back on its launch port and sets the ``EVENT_WRONG_PORT`` bit of
+``RED_EVENTS``.
 
 A copy of a frame sent in broken mode that returns on the other port with F
 clear and hop count N shows that the ring is closed. It gives no position and
@@ -1943,7 +1950,10 @@ stays broken, with ``HEALING`` clear, and keeps launching on both ports.
 A reversed ring goes back to launching on P by itself at the first fast-cycle
 boundary whose preceding idle time allows it, that is, an idle time at least
 as long as the largest difference Δ between a node's path time from S and
-from P. ``RETURN`` orders the return at the first boundary instead, and the
+from P. The idle time runs from the launch time of the boundary's last
+preceding frame, and Δ is that of node 1, which the DC node table gives as
+the SFD time at its port 1 from S less that at its port 0 from P.
+``RETURN`` orders the return at the first boundary instead, and the
 frames launched on S within Δ less that boundary's idle time before it are
 flagged ``OVERTAKEN``. Either way
 ``RETURNING`` is set while the DC engine holds every node, and the return
@@ -2289,7 +2299,8 @@ Slot s has its status word at 0x8000 + 4s. It carries the fields of
      - ``OVERTAKEN``
      - nodes may have skipped the frame's outputs because they had applied
        those of a later cycle first: the frame was forwarded after a break,
-       or was launched on S shortly before a forced return (see Redundancy)
+       or was launched on S shortly before a forced return (see Redundancy).
+       Never set together with ``LOST``, whose data are zero
    * - [31:17]
      - reserved
      - zero

@@ -16,19 +16,28 @@ Features not built
 
    * - Item
      - Reason or state
-   * - Return from reversed mode by itself
-     - The scheduler does not yet give the idle time before a boundary
-       against the largest path difference (``return_allowed`` is tied low),
-       so a reversed ring returns to P only on ``RED_CMD.RETURN``. The frames
-       launched on S within that difference before a commanded return are not
-       flagged ``OVERTAKEN``.
+   * - ``OVERTAKEN`` at a commanded return
+     - The frames launched on S within Δ less the idle time before a return
+       ordered with ``RED_CMD.RETURN`` are not flagged ``OVERTAKEN``. The
+       return by itself, with Δ asked of the DC engine, is checked in the
+       ``redundancy`` unit testbench only, and no top-level test returns a
+       reversed ring to P.
    * - Acyclic DMA, merged copies
      - Only the first returned copy of a DMA frame is written into its slot,
        and a second partial copy is dropped, so two partial copies are never
        merged and ``MERGED`` is never set. A frame sent on both ports in
        broken mode is therefore written back with the data, WKCs and hop
        count of its first copy alone, and can complete ``WKC_SHORT`` where
-       the merged frame would not. No test returns two copies of a DMA frame.
+       the merged frame would not. Because the result is known at the first
+       copy, the next mailbox frame of the ring can be released before the
+       second copy has reached the DMA. The unit test ``dma_merge`` returns
+       two partial copies of mailbox and plain frames in either order and
+       fails on these points. The merge needs a buffer per ring for a
+       datagram's input part until its WKC arrives (see "Acyclic DMA"), and
+       a mark from the return processor for a complete copy. "Interface"
+       does not say what the DMA completion shows when both copies processed
+       a datagram with a position command, because it has no
+       ``LENGTH_ERROR``, and ``dma_merge`` leaves that case out.
    * - Protocol models of arrival and release
      - The Murphi models of "Tag protocol" do not model the arrival marks,
        the held state, the release of non-cyclic frames at the gate or the
@@ -186,9 +195,16 @@ Weaknesses
        MAC's synchronized ready, so a frame released in the few cycles before
        that ready falls is cut by the reset and completes ``LOST``.
    * - Redundancy manager
-     - The opening of the two ports at a healing is not confirmed from the
-       nodes' port status after t0, so a port that did not open shows up only
-       as a new break event. The acyclic arbiter holds one reserved tag for
+     - After a healing the manager reads the two nodes' port status until
+       both report the port open, and a node that never answers keeps those
+       reads queued until the next break. Δ for the return by itself is asked
+       once each time the ring is reversed and not again when the DC engine
+       rewrites its node table. A caught copy waits up to one slow cycle at
+       the head of its catch stream before it is drained, and the frames
+       behind it in that receive buffer wait with it. A frame handed off and
+       forwarded but lost at its deadline reads ``LOST`` without
+       ``OVERTAKEN``, because the tracker's record does not tell a hand-off
+       from a start on the other port. The acyclic arbiter holds one reserved tag for
        the next DMA frame from the moment a DMA frame is offered, and a frame
        withdrawn at its gate-wait timeout leaves that tag allocated, which
        keeps the tracker from idle and a disabled ring draining until the next

@@ -380,7 +380,10 @@ waits until they have left. Every accepted or caught copy is also reported on
 ``seen_valid`` with ``bdc_copy_seen_t`` (copy bit, arrival port, hop count,
 F, the record's ``broken``, ``dual`` when the record expects both copies,
 and ``complete``), from which the redundancy manager takes the break position
-and finds a closed ring.
+and finds a closed ring. An accepted copy is reported at its update, and a
+caught copy as soon as the lookup catches it, because it may wait long for a
+gap on the other port before its update. When both fall in one cycle the
+caught copy's report follows a cycle later.
 
 The two ports' full-buffer tags are taken in turns, one port a cycle.
 ``error_valid`` has three sources: the update stage (checks of a copy), the

@@ -93,7 +93,11 @@ Position and closed ring
 
 While broken, a copy that came back home with F clear gives the position:
 the hop count k of a P copy, or N minus the hop count of an S copy, limited
-to 0 to N. A new or changed position sends ``PATH_POSITION``. A copy of a
+to 0 to N. Until a copy has given one, a port without link gives 0 (P) or N
+(S), so a break next to the main device is placed at once rather than after
+a copy has crossed the whole ring. A new or changed position sends
+``PATH_POSITION``. The return processor reports a caught copy when it is
+caught, before it waits for a gap on the other port. A copy of a
 frame sent on both ports that returns on the other port with F clear and hop
 count N sets ``CLOSED`` and sends ``PATH_CLOSED``, and from then on no
 position is taken. A closed ring returns to normal mode at the next
@@ -142,6 +146,12 @@ come from the DC node table.
    builder has not taken it by then, the sequence starts again at step 1.
 5. At the switch point of t0 the mode becomes normal or reversed, both ports
    open, ``HEALING`` clears, ``RED_HEALS`` counts and ``HEALED`` is raised.
+6. It goes on queuing reads of the two nodes, now four bytes long
+   (``PORT_STATUS`` and ``PORT_CONTROL``), so that no read queued before the
+   switch is taken for the answer. It stops when port 1 of node k and port 0
+   of node k+1 both report open. A port that reports closed is a break event
+   of kind ``EVENT_WRONG_PORT``, because the frames would come back on their
+   launch port. A break or a disabled ring ends the step.
 
 A list of datagrams that the builder has started taking is held until its
 last datagram and data word, so a change of step never splits a list.
@@ -151,11 +161,19 @@ Node j is addressed with the configured address ``REF_ADDRESS`` + j - 1
 Reversed mode and the return to P
 ---------------------------------
 
-In reversed mode ``RED_CMD.RETURN``, or the scheduler's ``return_allowed``
-(the idle time before the next boundary covers the largest path difference),
-sets ``RETURNING`` and sends ``PATH_RETURN_PREPARE``. Once ``dc_hold_done``
-is seen, the ring returns to normal mode at the switch point of the first
-boundary where the return was ordered or is allowed, and sends
+Node 1 is reached first from P and last from S, so its difference
+s_S - s_P is the largest path difference Δ of the ring. Each time the ring
+is reversed the manager asks the DC engine, on the healing query port, for
+segment 0 (whose s_S is that of node 1) and then for segment 1 (whose s_P is
+that of node 1). A healing waits while such a question is open, because both
+share the engine's answer. The manager takes the launch time of every build
+request, and at each boundary the idle time is the boundary less the launch
+time of the request before it, the last frame of the cycle.
+
+In reversed mode ``RED_CMD.RETURN``, or an idle time at least Δ before the
+next boundary, sets ``RETURNING`` and sends ``PATH_RETURN_PREPARE``. Once
+``dc_hold_done`` is seen, the ring returns to normal mode at the switch point
+of the first boundary where the return was ordered or is allowed, and sends
 ``PATH_RETURN_DONE``. A break while reversed is handled as any other.
 
 Copies at launch
@@ -202,6 +220,16 @@ provided every mux can take the commit. A mux refuses a commit while its busy
 time is being updated or a cyclic frame starts, so a cyclic start between the
 question and the commit turns the answer stale, and the arbiter asks again.
 
+A caught copy that has waited at the head of the catch stream for one slow
+cycle (``RING_FAST_CYCLE`` times the slow multiple, counted in fast cycles
+from its arrival at the head) without a commit is drained unsent. The
+schedule repeats every slow cycle, so it would never find a gap, and it
+would hold the receive buffer behind it. Its length is kept, and a later
+caught copy at least as long is drained at once, until a forwarded frame
+that long is committed or the ring is disabled. The tracker retires a
+drained frame lost at its hand-off deadline, and its status word has
+``LOST`` without ``OVERTAKEN``.
+
 A committed frame waits in its mux for the frame being streamed and goes
 ahead of the next cyclic one. DMA and DC engine words are read from their
 memories at most four words ahead of the MAC queue. A forwarded frame's
@@ -235,9 +263,11 @@ frames do not break the ring, the position from either copy, the closed ring
 and ``FORCE_BROKEN``, closed ports and their reopening on enable, healing of
 segments 0, N, a middle one and one of a four-node ring in both directions
 (the list of datagrams, the opening times against the boundary where the
-mode actually changes, and the switch point), no healing before a
-measurement, the return from reversed mode,
-a break while reversed, and 500 random steps.
+mode actually changes, the switch point and the confirmation reads), a port
+that reports closed after the switch, no healing before a measurement, the
+return from reversed mode on ``RETURN`` with an idle time short of Δ and by
+itself with an idle time of Δ, a break while reversed, and 500 random
+steps.
 
 A second testbench (``make test TEST=acyclic``, three seeds) runs
 ``bdc_redundancy_gate`` with both transmit muxes against models of the slot
@@ -245,4 +275,6 @@ memory, the DC engine's frame memory, the catch stream, the MAC and the
 tracker. In every mode and with either port closed it sends DMA, DC engine
 and forwarded frames, with the gates closed for a while in some rounds, and
 checks every word on each port (copy bit, F and the time datagram commands),
-the launch reports and skip reports, and the release and start records.
+the launch reports and skip reports, and the release and start records. The
+arbiter's time stands still in it, so the drain of a caught copy that finds
+no gap is exercised only by the top-level break tests.
