@@ -180,14 +180,13 @@ task automatic dc_follow(int unsigned r, real limit_ns, output logic [31:0] stat
 endtask
 
 // the ended status against the model, and the ring's RING_DC cause
-task automatic dc_check_end(int unsigned r, logic [31:0] status, bit ok, int unsigned reason = 0,
-                            logic [31:0] unstated = '0);
+task automatic dc_check_end(int unsigned r, logic [31:0] status, bit ok, int unsigned reason = 0);
   logic [31:0] expected;
   logic [31:0] causes;
   logic [31:0] mask;
   dc_model[r].finish(ok, reason);
   expected = dc_model[r].status_ended();
-  mask = 32'h0F07_0007 & ~unstated;
+  mask = 32'h0F07_0007;
   if (ok) begin
     mask[8:4] = '1;
     expected[8:4] = 5'(dc_model[r].round_count());
@@ -1570,11 +1569,10 @@ task automatic test_dc_heal();
   dc_write(0, R_DC_CMD, 32'h2);
   dc_read(0, R_DC_STATUS, status);
 
-  // a failed healing measurement returns to running with DONE clear and
-  // FAILED set; "Interface" does not say whether PATH_CHANGE stays set, so
-  // that bit is not checked
-  check((status & 32'h0F03_0007) == (dc_model[0].status_ended() & 32'h0F03_0007), $sformatf(
-        "aborted: DC_STATUS %h, expected %h under mask 0f030007", status, dc_model[0].status_ended()));
+  // a failed healing measurement returns to running with DONE clear,
+  // FAILED and PATH_CHANGE set
+  check((status & 32'h0F07_0007) == (dc_model[0].status_ended() & 32'h0F07_0007), $sformatf(
+        "aborted: DC_STATUS %h, expected %h under mask 0f070007", status, dc_model[0].status_ended()));
   reg_read(16'h0400, value);
   check(value[10] === 1'b1, $sformatf("aborted: IRQ_STATUS %h lacks RING0_DC", value));
   reg_write(16'h0400, 32'(1) << 10);
