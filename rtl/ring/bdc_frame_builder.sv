@@ -956,6 +956,7 @@ module bdc_frame_builder #(
   logic                   convert_valid;
   logic                   convert_valid_q;
   logic [    COUNT_W-1:0] convert_count_q;
+  map_t                   convert_map_q;
   logic                   convert_rsp_valid;
   // the transmit map is valid while the ring launches, so ok is not checked
   /* verilator lint_off UNUSEDSIGNAL */
@@ -968,16 +969,19 @@ module bdc_frame_builder #(
 
   assign convert_valid = gen_state_q == GEN_IDLE && frame_job_valid && frame_job.slot == '0;
 
-  // the request is registered to keep the job queue's read out of the
-  // converter's first subtract
+  // The request is registered with the map of its cycle, which keeps the job
+  // queue's read and the time base's wires out of the converter's first
+  // subtract.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       convert_valid_q <= 1'b0;
       convert_count_q <= '0;
+      convert_map_q <= '0;
     end else begin
       convert_valid_q <= convert_valid;
       if (convert_valid) begin
         convert_count_q <= frame_job.launch_count;
+        convert_map_q <= tx_map;
       end
     end
   end
@@ -989,7 +993,7 @@ module bdc_frame_builder #(
   ) u_egress (
       .clk      (clk),
       .rst_n    (rst_n),
-      .map      (tx_map),
+      .map      (convert_map_q),
       .req_valid(convert_valid_q),
       .req      (bdc_count_to_time_req_t'(convert_count_q)),
       .rsp_valid(convert_rsp_valid),
