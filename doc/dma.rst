@@ -91,7 +91,18 @@ takes one access. The write-back needs ⌈``LENGTH``/16⌉ + 1 line reads.
 A returned copy is written into its slot from its first byte, four words to a
 line, and its header bytes are overwritten with it. Only the first copy of a
 frame is written. A later copy is taken from the return processor and
-dropped, so ``MERGED`` is never set.
+dropped, so ``MERGED`` is never set, and the result of a frame sent on both
+ports in broken mode is known at its first copy and retirement.
+
+The merge of "Interface", section Merging copies, cannot be made while the
+second copy streams in. The WKC of a datagram follows its data, and whether
+the input part is skipped, written or ORed depends on that WKC. A merge
+therefore needs a buffer per ring that holds a datagram's input part (up to
+1,480 bytes) until its WKC has arrived, and a read of the first copy's line
+from the slot for each line written. Neither is built.
+The DMA also has no node count, so it cannot tell a complete copy, which
+replaces a partial one, from a second partial copy unless the return
+processor marks it.
 
 While a copy streams in, ``bdc_dma_return`` walks its datagram chain over a
 window of the last three words. It stops at the first datagram that does not
@@ -301,7 +312,17 @@ ring did, and checks them when ``DMA_HEAD`` passes the descriptor.
    * - ``dma_reset``
      - a core reset in mid-transfer, a register read in the first cycle
        after it, and a new descriptor ring run to completion
+   * - ``dma_merge``
+     - 80 descriptors, 60 % mailbox frames, with input parts posted nonzero.
+       70 % of the returned frames come back in broken mode as two partial
+       copies, one on each port in either order, with the retirement before,
+       between or after them. Each datagram is processed by the P half, the S
+       half, both or neither, and one with a position command by one half at
+       most. The reference merges the two copies by the rule of "Interface",
+       section Merging copies, and expects ``RETURNED_P``, ``RETURNED_S``,
+       ``MERGED`` and the sum of the two hop counts. It fails while the merge
+       is not built.
 
-They run with ``make test TEST='dma_normal dma_errors dma_halt dma_reset'``.
+They run with ``make test TEST='dma_normal dma_errors dma_halt dma_reset dma_merge'``.
 The DMA uses ID 0 alone, as "Interface" requires, so out-of-order completion
 across IDs cannot arise at this port and is not tested.

@@ -66,6 +66,9 @@ as passing once they pass.
        ``top_break_frame`` one completes as a forwarded return although no
        forwarded copy left S, so a flagged frame passes as good. The 4-node
        ring is clean in both, and the position comes within 0.83 cycles.
+   * - ``dma_merge``
+     - Fails under both simulators on every seed because the DMA does not
+       merge two partial copies (see Features not built).
    * - ``top_break_first``, ``top_c1``, ``top_c5``
      - Pass under the four-state simulator on seed 1. Listed until their
        Verilator runs pass on the final tree.
@@ -245,9 +248,9 @@ Weaknesses
        P, so the S copy's time is off by the difference of the two ports'
        latencies. A frame offered at the gate that is never released (a ring
        disabled in mid-measurement) keeps the engine from a new ``START``
-       until a core reset. A HOLD write frame that is lost before a healing or
-       a return is not sent again, so ``hold_done`` stays low and the
-       redundancy manager waits until the next healing decision. When a
+       until a core reset. HOLD writes that fail four times leave
+       ``hold_done`` low, so the redundancy manager waits until the next
+       healing decision. When a
        healing attempt fails on a short frame while other read frames are in
        flight, their returns are still counted against the next attempt, which
        can use up the four attempts early. No test resets the core during a

@@ -52,6 +52,8 @@ module bdc_dma_tb;
   int     write_error_percent;
   int     mailbox_percent;
   int     take_percent;
+  int     merge_percent;
+  bit     random_inputs;
   int     hold_ring;
   bit     halt_on_error;
   bit     gap_check;

@@ -31,6 +31,8 @@ class bdc_dma_tb_desc;
   bit              broken;
   logic [1:0]      copies;
   logic [1:0]      retire_copies;
+  logic [1:0]      expected_copies = 2'b01;
+  bit              merged;
   int unsigned     hop;
   longint unsigned egress;
   longint unsigned ingress;
@@ -117,7 +119,7 @@ function automatic byte_array_t make_area(input int unsigned length);
     area[d+7] = byte'({5'b0, o[10:8]});
     area[d+8] = byte'(i[7:0]);
     area[d+9] = byte'({5'b0, i[10:8]});
-    for (int k = 0; k < i; k++) area[d+10+o+k] = 0;
+    if (!random_inputs) for (int k = 0; k < i; k++) area[d+10+o+k] = 0;
     area[d+10+o+i] = 0;
     area[d+11+o+i] = 0;
     if (!area[d+1][7]) break;
@@ -144,6 +146,69 @@ function automatic byte_array_t nodes_process(input byte_array_t area);
     for (int b = 0; b < i; b++) out[d+10+o+b] = byte'(random.below(256));
     out[wkcs[k]] = byte'(random.below(NodeHops + 1));
     out[wkcs[k]+1] = chance(10) ? byte'(random.below(256)) : 8'h00;
+  end
+  return out;
+endfunction
+
+// two partial copies of a frame launched in broken mode: each datagram is
+// processed by the P half, the S half, both or neither, and a datagram with a
+// position command by one half at most
+function automatic void nodes_process_halves(input byte_array_t area, output byte_array_t half_p,
+                                             output byte_array_t half_s);
+  int starts[$];
+  int wkcs[$];
+  half_p = area;
+  half_s = area;
+  walk_area(area, starts, wkcs);
+  foreach (starts[k]) begin
+    int d;
+    int o;
+    int i;
+    int who;
+    d = starts[k];
+    o = {area[d+7][2:0], area[d+6]};
+    i = {area[d+9][2:0], area[d+8]};
+    who = random.below(4);
+    if (who == 3 && area[d] inside {8'h01, 8'h02, 8'h03}) who = 1 + random.below(2);
+    if (who[0]) begin
+      for (int b = 0; b < i; b++) half_p[d+10+o+b] = byte'(random.below(256));
+      half_p[wkcs[k]] = byte'(1 + random.below(NodeHops));
+      half_p[wkcs[k]+1] = chance(10) ? byte'(random.below(256)) : 8'h00;
+    end
+    if (who[1]) begin
+      for (int b = 0; b < i; b++) half_s[d+10+o+b] = byte'(random.below(256));
+      half_s[wkcs[k]] = byte'(1 + random.below(NodeHops));
+      half_s[wkcs[k]+1] = chance(10) ? byte'(random.below(256)) : 8'h00;
+    end
+  end
+endfunction
+
+// "Interface", Merging copies: the first copy is taken whole, a datagram of
+// the second with a nonzero WKC replaces one whose WKC is zero and is ORed
+// into one processed by both, and the two WKCs are summed
+function automatic byte_array_t merge_copies(input byte_array_t first, input byte_array_t second);
+  int starts[$];
+  int wkcs[$];
+  byte_array_t out;
+  out = first;
+  walk_area(first, starts, wkcs);
+  foreach (starts[k]) begin
+    int d;
+    int o;
+    int i;
+    logic [15:0] wkc_first;
+    logic [15:0] wkc_second;
+    d = starts[k];
+    o = {first[d+7][2:0], first[d+6]};
+    i = {first[d+9][2:0], first[d+8]};
+    wkc_first = {first[wkcs[k]+1], first[wkcs[k]]};
+    wkc_second = {second[wkcs[k]+1], second[wkcs[k]]};
+    if (wkc_second == 0) continue;
+    for (int b = 0; b < i; b++) begin
+      if (wkc_first == 0) out[d+10+o+b] = second[d+10+o+b];
+      else out[d+10+o+b] = first[d+10+o+b] | second[d+10+o+b];
+    end
+    {out[wkcs[k]+1], out[wkcs[k]]} = wkc_first + wkc_second;
   end
   return out;
 endfunction
@@ -203,6 +268,7 @@ function automatic byte_array_t expected_completion(input bdc_dma_tb_desc d);
   bits[7:4] = 4'(detail);
   if (with_frame) begin
     bits[9:8] = d.copies;
+    bits[10] = d.merged && with_return;
     bits[11] = d.broken;
     bits[127:64] = d.egress;
     bits[201:192] = 10'(d.tag);

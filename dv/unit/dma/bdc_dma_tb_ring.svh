@@ -15,6 +15,7 @@ int unsigned    frames_taken;
 int unsigned    frames_returned;
 int unsigned    frames_lost;
 int unsigned    stray_returns;
+int unsigned    merged_returns;
 longint unsigned present_start[Rings];
 longint unsigned presented_ns[int unsigned];
 longint unsigned gate_timeout_ns;
@@ -259,7 +260,7 @@ task automatic send_retire(input int r, input bdc_dma_tb_desc d, input bit lost,
   retire[r].lost <= lost;
   retire[r].rec.kind <= KIND_ACYCLIC;
   retire[r].rec.slot <= SLOT_W'(d.slot);
-  retire[r].rec.expected <= 2'b01;
+  retire[r].rec.expected <= d.expected_copies;
   retire[r].rec.returned <= lost ? 2'b00 : d.retire_copies;
   retire[r].rec.broken <= d.broken;
   retire[r].rec.launch_ns <= d.egress;
@@ -295,6 +296,49 @@ task automatic send_return(input int r, input byte_array_t f, input int unsigned
     if (!rst_n) break;
   end
   return_valid[r] <= 1'b0;
+endtask
+
+// broken mode: a partial copy returns on each port, in either order, and the
+// tracker retires the tag when the later one has arrived, which can be before
+// either copy reaches the DMA
+task automatic send_halves(input int r, input bdc_dma_tb_desc d);
+  byte_array_t half[2];
+  byte_array_t f[2];
+  int unsigned hop[2];
+  logic [31:0] count[2];
+  int first;
+  int retire_at;
+  nodes_process_halves(d.area, half[0], half[1]);
+  first = random.below(2);
+  for (int c = 0; c < 2; c++) begin
+    hop[c] = 1 + random.below(NodeHops);
+    count[c] = rx_map[2*r+c].count + 32'(random.below(1 << 20));
+    d.returned_area = half[c];
+    d.hop = hop[c];
+    f[c] = frame_bytes_of(d, 1'b1);
+    f[c][15][6] = 1'(c);
+  end
+  d.broken = 1'b1;
+  d.merged = 1'b1;
+  d.returned = 1'b1;
+  d.expected_copies = 2'b11;
+  d.copies = 2'b11;
+  d.retire_copies = 2'b11;
+  d.arrival_port = 1'(first);
+  d.arrival_count = count[first];
+  d.ingress = stamp_of(rx_map[2*r+first], count[first], rx_latency[2*r+first], 1'b1);
+  d.returned_area = merge_copies(half[first], half[1-first]);
+  if (d.returned_area != merge_copies(half[1-first], half[first]))
+    fail($sformatf("index %0d: the reference merge depends on the order of the copies", d.index));
+  d.hop = hop[0] + hop[1] > 511 ? 511 : hop[0] + hop[1];
+  retire_at = random.below(3);
+  if (retire_at == 0) send_retire(r, d, 1'b0, 1'b0);
+  send_return(r, f[first], d.tag, 1'(first), count[first]);
+  repeat (random.below(300)) @(posedge clk);
+  if (retire_at == 1) send_retire(r, d, 1'b0, 1'b0);
+  send_return(r, f[1-first], d.tag, 1'(1 - first), count[1-first]);
+  if (retire_at == 2) send_retire(r, d, 1'b0, 1'b0);
+  merged_returns++;
 endtask
 
 for (genvar r = 0; r < Rings; r++) begin : g_return
@@ -341,6 +385,9 @@ for (genvar r = 0; r < Rings; r++) begin : g_return
           d.copies = 2'b00;
           send_retire(r, d, 1'b1, 1'b0);
           frames_lost++;
+        end else if (merge_percent != 0 && chance(merge_percent)) begin
+          send_halves(r, d);
+          frames_returned++;
         end else begin
           byte_array_t f;
           bit retire_first;

@@ -299,6 +299,8 @@ initial begin
   write_error_percent = 0;
   mailbox_percent = 20;
   take_percent = 40;
+  merge_percent = 0;
+  random_inputs = 1'b0;
   hold_ring = -1;
   halt_on_error = 1'b0;
   gap_check = 1'b0;
@@ -331,6 +333,12 @@ initial begin
       descriptors = 60;
       reset_midway = 1'b1;
       log2_entries = 4;
+    end
+    "merge": begin
+      descriptors = 80;
+      merge_percent = 70;
+      mailbox_percent = 60;
+      random_inputs = 1'b1;
     end
     default: fail($sformatf("unknown test %s", test_name));
   endcase
@@ -417,6 +425,10 @@ initial begin
   $display("bdc_dma_tb: %0d posted, %0d completed, %0d taken, %0d returned, %0d lost, most reads %0d, slot peaks %0d %0d, memory reads %0d writes %0d",
            posted_total, completed_total, frames_taken, frames_returned, frames_lost, most_reads,
            slot_peak[0], slot_peak[1], u_memory.reads, u_memory.writes);
+  if (merge_percent != 0) begin
+    $display("bdc_dma_tb: %0d frames returned as two partial copies", merged_returns);
+    if (merged_returns == 0) fail("no frame returned as two partial copies");
+  end
   foreach (outcome_counts[k]) $display("bdc_dma_tb: result %0d detail %0d: %0d descriptors", k / 10, k % 10, outcome_counts[k]);
   if (failures == 0) $display("PASS bdc_dma_tb %s seed %0d", test_name, seed);
   else $display("FAIL bdc_dma_tb %s seed %0d: %0d errors", test_name, seed, failures);

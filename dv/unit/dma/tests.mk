@@ -1,6 +1,6 @@
 # the acyclic DMA against the AXI memory model, with a reference of each
 # descriptor's completion written from the specification
-TESTS += dma_normal dma_errors dma_halt dma_reset
+TESTS += dma_normal dma_errors dma_halt dma_reset dma_merge
 
 dma_normal_FILES := dv/unit/dma/bdc_dma_tb.f
 dma_normal_TOP := bdc_dma_tb
@@ -28,3 +28,10 @@ dma_reset_SEEDS := 1 2
 dma_reset_PLUSARGS := +test=reset
 dma_reset_UNIT := dma
 dma_reset_BUILD := dma_normal
+
+dma_merge_FILES := dv/unit/dma/bdc_dma_tb.f
+dma_merge_TOP := bdc_dma_tb
+dma_merge_SEEDS := 1 2
+dma_merge_PLUSARGS := +test=merge
+dma_merge_UNIT := dma
+dma_merge_BUILD := dma_normal
