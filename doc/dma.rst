@@ -313,7 +313,8 @@ ring did, and checks them when ``DMA_HEAD`` passes the descriptor.
      - a core reset in mid-transfer, a register read in the first cycle
        after it, and a new descriptor ring run to completion
    * - ``dma_merge``
-     - 80 descriptors, 60 % mailbox frames, with input parts posted nonzero.
+     - 80 descriptors, 60 % mailbox frames, with random bytes posted in the
+       input parts.
        70 % of the returned frames come back in broken mode as two partial
        copies, one on each port in either order, with the retirement before,
        between or after them. Each datagram is processed by the P half, the S
