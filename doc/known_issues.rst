@@ -62,8 +62,8 @@ as passing once they pass.
    * - ``top_break_middle``, ``top_break_frame``
      - On the 256-node ring the frames caught on P after a break in segment
        129 are lost rather than forwarded out of S, so three cycles are
-       flagged. Some of them read ``LOST`` with ``OVERTAKEN``, and in
-       ``top_break_frame`` one completes as a forwarded return although no
+       flagged. In ``top_break_frame`` two of them also read ``LOST`` with
+       ``OVERTAKEN``, and one completes as a forwarded return although no
        forwarded copy left S, so a flagged frame passes as good. The 4-node
        ring is clean in both, and the position comes within 0.83 cycles.
    * - ``dma_merge``
