@@ -543,24 +543,28 @@ module bdc_sched #(
 
   logic                                 count_req_valid;
   bdc_time_to_count_req_t               count_req;
+  map_t                                 count_map;
   logic                                 count_rsp_valid;
   bdc_time_to_count_rsp_t               count_rsp;
   logic                   [COUNT_W-1:0] count_rsp_count;
   logic                                 count_rsp_ok;
 
-  // the request is registered to keep the fire decision out of the
-  // converter's first subtract
+  // The request is registered with the map of its cycle, which keeps the fire
+  // decision and the time base's wires out of the converter's first subtract.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_req_valid <= 1'b0;
       count_req <= '0;
+      count_map <= '0;
     end else begin
       count_req_valid <= fire && fire_build;
       if (fire && fire_build) begin
         count_req.ns <= next_q.launch_ns;
+        count_map <= tx_map;
       end
     end
   end
+
   assign count_rsp_count = count_rsp.count;
   assign count_rsp_ok = count_rsp.ok;
 
@@ -571,7 +575,7 @@ module bdc_sched #(
   ) u_count (
       .clk      (clk),
       .rst_n    (rst_n),
-      .map      (tx_map),
+      .map      (count_map),
       .req_valid(count_req_valid),
       .req      (count_req),
       .rsp_valid(count_rsp_valid),
