@@ -272,7 +272,6 @@ module bdc_dma_write #(
   logic       beat_ready;
   logic       beat_last;
   beat_t      beat;
-  beat_t      beat_out;
 
   assign last_job_beat = job_beat_q == beats_total_q - 1'b1;
   assign data_ready = completion_q || (current_valid_q && prefetch_valid);
@@ -297,33 +296,44 @@ module bdc_dma_write #(
     end
   end
 
-  // Two beats of slice take the write data channel from flops at full rate.
-  // A beat enters only after its burst address has gone out, and every
-  // response follows the last beat of its burst, so the completion still
-  // waits for the whole write-back.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] beat_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // An output register and a skid register take the write data channel from
+  // flops at full rate. A beat enters only after its burst address has gone
+  // out, and every response follows the last beat of its burst, so the
+  // completion still waits for the whole write-back.
+  beat_t beat_out_q;
+  beat_t beat_skid_q;
+  logic  beat_out_valid_q;
+  logic  beat_skid_valid_q;
 
-  bdc_fifo #(
-      .data_t(beat_t),
-      .DEPTH (2)
-  ) u_beats (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (beat_valid),
-      .in_ready (beat_ready),
-      .in_data  (beat),
-      .out_valid(m_axi_wvalid),
-      .out_ready(m_axi_wready),
-      .out_data (beat_out),
-      .count    (beat_count)
-  );
+  assign beat_ready = !beat_skid_valid_q;
 
-  assign m_axi_wdata = beat_out.data;
-  assign m_axi_wstrb = beat_out.strb;
-  assign m_axi_wlast = beat_out.last;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_out_q <= '0;
+      beat_skid_q <= '0;
+      beat_out_valid_q <= 1'b0;
+      beat_skid_valid_q <= 1'b0;
+    end else if (!beat_out_valid_q || m_axi_wready) begin
+      if (beat_skid_valid_q) begin
+        beat_out_q <= beat_skid_q;
+        beat_out_valid_q <= 1'b1;
+        beat_skid_valid_q <= 1'b0;
+      end else begin
+        beat_out_valid_q <= beat_valid;
+        if (beat_valid) begin
+          beat_out_q <= beat;
+        end
+      end
+    end else if (w_fire) begin
+      beat_skid_q <= beat;
+      beat_skid_valid_q <= 1'b1;
+    end
+  end
+
+  assign m_axi_wvalid = beat_out_valid_q;
+  assign m_axi_wdata = beat_out_q.data;
+  assign m_axi_wstrb = beat_out_q.strb;
+  assign m_axi_wlast = beat_out_q.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
