@@ -760,8 +760,11 @@ task automatic test_dc_sync();
   check(value >= DcWarmCycles - 10, $sformatf("SERVO_SAMPLES %0d after %0d cycles", value, DcWarmCycles));
   reg_read(16'h0228, value);
   $display("dc sync: servo stepped %0d times during convergence", value);
+  // one sync edge is recorded ahead of the first latch pulse, which gives
+  // the block time at that pulse
   dc_sync_rises[0].delete();
   dc_sync_watch = 1'b1;
+  dc_sync_cycles(1);
   fork
     dc_sync_window(DcSyncCycles, 1'b1, "ring 0 reference");
     dc_latch_series(1, DcSyncCycles / 5);
