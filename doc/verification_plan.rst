@@ -341,7 +341,8 @@ Top-level tests
        position within two cycles, the cycles flagged, flagged frames passed
        as good and the next cycle complete. The rings are not measured, so
        after the repair they must stay broken
-     - exists, known failing
+     - exists; ``top_break_first`` and ``top_break_last`` passes under the four-state simulator on seed 1,
+       ``top_break_middle`` is known failing
    * - ``top_break_frame``
      - as ``top_break_middle``, with the break inside the first frame of a
        cycle on the cable, which must be lost and flagged
@@ -365,7 +366,7 @@ Top-level tests
    * - ``top_break_commit``
      - a break while a table commit waits for the next slow cycle, whose new
        table must take effect in broken mode
-     - exists, known failing
+     - exists; passes under the four-state simulator on seed 1
    * - ``top_errors``
      - every receive error kind on every port, error log and interrupts
      - planned
@@ -441,7 +442,7 @@ Top-level tests
        swap, the shadow equal to the new table once ``BUSY`` clears; a
        rejected commit (slow offsets out of order) that changes nothing; a
        commit back late in a slow cycle
-     - exists, known failing
+     - exists; passes under the four-state simulator on seed 1
    * - ``top_dma``
      - acyclic and mailbox frames on both rings beside cyclic traffic, a full
        descriptor ring, 40 descriptors over a ring of 16, read latency of 120
@@ -453,7 +454,7 @@ Top-level tests
    * - ``top_dma_launch``
      - launch accuracy of every cyclic frame on both rings while the DMA
        keeps all eight acyclic slots taken; prints the figure for the README
-     - exists, known failing
+     - exists; passes under the four-state simulator on seed 1
    * - ``top_dma_guard``
      - a frame held while it would end inside the guard band and sent in the
        next gap that fits, frames that fill a gap exactly starting on its
@@ -466,7 +467,7 @@ Top-level tests
        return, ``WKC_SHORT``, a ring disabled under waiting frames, a halt and
        ``RESTART``, and a gate-wait timeout while the transmitters are in reset,
        with counters, error records and causes
-     - exists, known failing
+     - exists; passes under the four-state simulator on seed 1
    * - ``top_dma_reset``
      - a core reset with DMA reads open: every DMA valid and ready low in
        reset, nothing left open across it, reset values in the first cycle
@@ -562,7 +563,7 @@ point is marked covered, the named test reaches it and checks the outcome.
      - ``top_r10``: 60 % cyclic load on eight-node rings with 10 µs cables,
        a break near P within the break cost bound (only the break cycle
        flagged) and one near S outside it (no flagged frame passed as good)
-     - exists, known failing
+     - exists; passes under the four-state simulator on seed 1
    * - R11 time map error
      - ``timebase_map``; ``top_launch`` for the transmit map at the pins
      - unit exists; ``top_launch`` passes under Verilator on seed 1 (3.825 ns); the receive
@@ -571,7 +572,7 @@ point is marked covered, the named test reaches it and checks the outcome.
      - ``models`` (``cyclic``); ``top_c1``, with new outputs every cycle:
        forwarded frames flagged ``OVERTAKEN`` and skipped by the nodes past
        the break
-     - models covered, top exists, known failing
+     - models covered; ``top_c1`` passes under the four-state simulator on seed 1
    * - C2 output commit and swap waiting for bursts
      - ``image_*``; ``top_c2`` for the outputs, and the paired
        ``INPUT_SWAPS`` reads of every top-level image check for the inputs
@@ -582,7 +583,7 @@ point is marked covered, the named test reaches it and checks the outcome.
    * - C5 forwarded frames behind later copies
      - ``rx_buffer``; ``top_c5``, a break near S of rings with 20 µs cables,
        every forwarded frame completing
-     - top exists, known failing
+     - ``top_c5`` passes under the four-state simulator on seed 1
    * - C6 healing from one launch port
      - ``models`` (``breaks``) for the node rules; ``top_c6``, a break after
        node 1 of rings with long cables past it, healed to reversed mode
