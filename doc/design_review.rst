@@ -34,8 +34,7 @@ the row says so.
      - ``dc_exact``, ``dc_precise`` and ``dc_long`` (the DC engine alone, nodes
        over ±100 ppm, every delay against a model with the exact ratio of the
        two baselines and against the true delay); ``top_dc_delay`` at the top
-       level (256 nodes over ±100 ppm), known failing until the engine runs
-       there
+       level (256 nodes over ±100 ppm, 1.627 ns at worst, Verilator)
    * - R2
      - A table commit swaps at the boundary, after the new slow cycle's first
        frames were already built from the old bank. The pacer then resumes in
@@ -88,8 +87,8 @@ the row says so.
      - Each tag records the step epoch, older samples are discarded, and the
        median history and integrator restart after a step.
      - ``servo_step`` (one step, samples of the old epoch discarded);
-       ``top_dc_servo`` at the top level (every node 40 µs ahead with three
-       system frames in flight), known failing until the servo runs there
+       ``top_dc_servo`` at the top level (every node 40 µs ahead with 2.9
+       system frames in flight gives one step, Verilator)
    * - R7
      - The copy engine after an input swap overwrites lines that the return
        processor has already written for the next cycle, and a short cycle can
@@ -170,11 +169,11 @@ the row says so.
        confirmed, and those nodes keep their last rate. At healing the same is
        done per node with the HOLD bit. The main device's servo holds too when
        the reference node's path changed.
-     - ``top_dc_c3`` (a break in segment 5), known failing until the
-       broken-mode part of the DC engine runs at the top level; healing only
-       in the DC engine's own testbench (``dc_heal``, ``dc_heal_reversed``:
-       HOLD in exactly the nodes whose path changes, DELAY with HOLD clear
-       after the healing measurement)
+     - ``top_dc_c3`` (a break in segment 5) and ``top_dc_heal`` (its
+       healing to normal mode), both known failing and not yet run to their
+       end against the block; healing in the DC engine's own testbench
+       (``dc_heal``, ``dc_heal_reversed``: HOLD in exactly the nodes whose
+       path changes, DELAY with HOLD clear after the healing measurement)
    * - C4
      - With a 280 µs ring at 60% load broken after node 1, the early copies of
        later cycles wait about 280 µs for their partners, some 21 KB, and
@@ -505,8 +504,9 @@ the row says so.
        engine.
      - ``dc_heal`` and ``dc_heal_retry`` in the DC engine's own testbench
        (baseline between 2^24 and 2^25 ns with ``LOG2_BASELINE`` of 26, no
-       OFFSET written, a third attempt after two lost latch frames); not at
-       the top level
+       OFFSET written, a third attempt after two lost latch frames);
+       ``top_dc_heal`` at the top level (``LOG2_BASELINE`` of 30), known
+       failing and not yet run against the block with the healing part
    * - V13
      - HOLD is cleared only at the end of a healing measurement that succeeds. A
        failed measurement (a lost latch frame, a new break event or ``ABORT``) or a
@@ -529,8 +529,10 @@ the row says so.
      - ``dc_heal_fallback``, ``dc_heal_abort`` and ``dc_heal_break`` in the
        DC engine's own testbench (four lost attempts, ``ABORT``, and a new
        break past the healed segment, each ending with no HOLD left but node 1
-       of a reversed reference ring); a core reset during a healing is not
-       covered, and nothing at the top level
+       of a reversed reference ring); ``top_dc_heal`` at the top level
+       (``ABORT`` after one round), known failing and not yet run against
+       the block with the healing part; a core reset during a healing is
+       not covered
    * - V14
      - Nodes now process on both paths, but the protocol still names one
        processing path that two frames can contend for. If it is one path shared

@@ -81,20 +81,20 @@ as passing once they pass.
      - Run under Verilator only (see Targets, CI time) and not yet run to
        their end against the block. The break targets are therefore not
        measured.
-   * - ``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo``, ``top_dc_c3``
-     - Run under Verilator only and not yet run against the block with the
-       DC engine's returns connected. Before that connection the two end
-       segments of each ring came out 3.1 to 4.2 ns short. The engine took
-       its egress stamp at the SFD count and its arrival stamp at the returned
-       SFD count, which made each loop time at the main device 8 ns short and
-       each end segment 4 ns short. Both stamps now name the first byte after
-       the SFD, and the time datagrams carry the egress time 64 ns after the
-       launch count, but no top-level run has measured the result yet.
-   * - ``top_dc_heal``
+   * - ``top_dc_sync``
+     - Meets both sync figures under Verilator on seed 1 (see Targets), but
+       failed two checks of its latch series. The first latch pulse came
+       before the first recorded rising edge of ``sync_out[0]``, so the test
+       had no block time for that pulse. The test now records one sync edge
+       before the series, and has not been run again since.
+   * - ``top_dc_c3``
      - Runs under Verilator only and has not yet run to its end against the
-       block. It checks a healing to normal mode with ``LOG2_BASELINE`` at 30
-       and a healing measurement aborted after its first round (design
-       review C3, V12 and V13).
+       block.
+   * - ``top_dc_heal``
+     - Runs under Verilator only and has not yet run against the block with
+       the healing part of the DC engine. It checks a healing to normal mode
+       with ``LOG2_BASELINE`` at 30 and a healing measurement aborted after
+       its first round (design review C3, V12 and V13).
 
 Targets
 -------
@@ -105,18 +105,10 @@ Targets
 
    * - Target
      - State
-   * - Sync at top level (±20 ns nodes, 10 ns RMS main device, 200 cycles)
-     - Not measured. ``top_dc_sync`` has not yet run against the block with
-       the DC engine's returns connected. The servo's own testbench
-       meets the main device's figure (1.03 ns RMS over 2,000 updates,
-       ``make test``, ``servo_real``).
-   * - Delay (±3 ns after 16 rounds)
-     - Not measured on the final tree. Before the DC engine's returns were
-       connected, ``top_dc_delay`` (four-state simulator, seed 1, on a working
-       copy) put every inner segment of both rings within ±3 ns (0.746 ns
-       RMS), but segment 0 and segment N of each ring came out 3.1 to 4.2 ns
-       short. The engine's own testbench measures 1.735 ns at worst
-       (``make test``, ``dc_precise``).
+   * - Sync and delay at top level
+     - Met under Verilator on seed 1, on a tree before the healing part of
+       the DC engine was added, and not yet measured again since (figures
+       in the README). ``top_dc_sync`` is still listed for its latch check.
    * - Breaks
      - Not met. A break in segment 0 costs only its cycle with every frame
        correct, but the position comes after 4.02 cycles, and breaks further
@@ -274,14 +266,19 @@ Weaknesses
        reasoning only, because the equivalence checker did not finish.
    * - DC tests at the top level
      - Every measurement spans the rate baseline of 2^24 ns, about 17 ms of
-       simulated time, and the top level simulates about 29 µs a second, so
-       ``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo`` and ``top_dc_c3``
-       take 10 to 20 minutes each per simulator, well past the CI aim. The
+       simulated time, and under Verilator the top level simulates about
+       14 µs a second of processor time, so ``top_dc_delay``, ``top_dc_sync``,
+       ``top_dc_servo``, ``top_dc_c3`` and ``top_dc_heal`` take 25 minutes to
+       an hour each, well past the CI aim. The
        delay test keeps node rates 1.5 ppm apart (design review S7). Healing
        is tested on an eight-node ring that heals to normal mode only, with
        neither the retries after a lost frame nor a core reset during a
        healing, and reversed mode has no top-level test. The node offsets are
        checked only against the main device's time right after the writes.
+       The main device's error in ``top_dc_sync`` and ``top_dc_servo`` is
+       mostly a constant offset (a mean of 4.0 to 6.7 ns within 4.1 to 7.0 ns
+       RMS), read at the ``sync_out[0]`` edges with an output path taken as
+       2.5 core periods, so part of it may be the test's assumption.
    * - Break tests
      - The image is polled every 8 core cycles, and a cycle that completes
        within one read of the inputs and status words after the one before

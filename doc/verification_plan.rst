@@ -284,7 +284,8 @@ Top-level tests
        times, ``OFFSET`` as written, every node's time against the main
        device's, no ``HOLD`` left, and 16 nodes whose 32-bit time wraps
        between the two latches of one round
-     - exists, known failing until the DC engine runs at the top level
+     - passes under Verilator on seed 1, before the healing part of the DC
+       engine was added
    * - ``top_dc_sync``
      - both rings measured, the servo tracking node 1 of ring 0 and ring 1 on
        the main device's time; after 160 cycles, 200 cycles with every node
@@ -292,35 +293,34 @@ Top-level tests
        ``sync_out`` edge, the main device within 10 ns RMS, latch edges
        against the block's time, and the two time datagrams of every system
        frame in their forms with the egress timestamp
-     - exists, known failing until the DC engine and the servo run at the
-       top level
+     - meets the sync figures under Verilator on seed 1, but failed its
+       latch check on the first pulse, which came before the first recorded
+       sync edge; the test is fixed and known failing until it passes again
    * - ``top_dc_servo``
      - six nodes on 12 µs cables keep three system frames in flight; every
        node's time steps 40 µs at once, which gives exactly one servo step
        and discards the samples in flight (design review R6); then no
        reference time for 48 cycles holds the rate, and tracking resumes
        without a step
-     - exists, known failing until the DC engine and the servo run at the
-       top level
+     - passes under Verilator on seed 1, before the healing part of the DC
+       engine was added
    * - ``top_dc_pulse``
      - a fast and a slow sync output, phase and width against system time,
        sync edges stamped by a latch input, latch edges on the pins, across
        a forward and a backward software step
-     - exists; passes under the four-state simulator on seed 1, and the
-       Verilator run is not yet done
+     - passes under both simulators on seed 1
    * - ``top_dc_fail``
      - ``START`` refused on a stopped ring and while measuring, a lost latch
        frame, a node that passes every frame unprocessed and an ``ABORT``
        after two rounds, each ending with its reason, ``RING_DC`` and no
        reference time
-     - exists, known failing until the DC engine runs at the top level
+     - passes under both simulators on seed 1
    * - ``top_dc_c3``
      - a break in segment 5 of an 8-node reference ring: S copies with both
        time datagrams as NOP until the nodes past the break have their new
        delays, no sample taken before, then 60 cycles of the sync figure
        (design review C3)
-     - exists, known failing until the broken-mode part of the DC engine
-       and the redundancy manager run at the top level
+     - exists, known failing; not yet run to its end against the block
    * - ``top_dc_heal``
      - the same ring healed to normal mode with ``LOG2_BASELINE`` at 30:
        ``HOLD`` in nodes 6 to 8 alone and set before t0, no sample taken
@@ -331,8 +331,8 @@ Top-level tests
        have ``HOLD`` clear and the delay of their path from P out of the DC
        node window, the reference time is still sent and 30 cycles of the
        sync figure follow (design review C3, V12, V13)
-     - exists, known failing until the healing part of the DC engine runs at
-       the top level
+     - exists, known failing; not yet run against the block with the
+       healing part of the DC engine
    * - ``top_break_first``, ``top_break_last``, ``top_break_middle``
      - a break in the first, the last or a middle segment at a random
        instant, on a four-node ring and a 256-node ring at once: every copy on
@@ -514,7 +514,8 @@ point is marked covered, the named test reaches it and checks the outcome.
      - models covered, top exists, known failing
    * - node time wrapping during the latch sequence
      - ``models`` (``latch``, ``delay``); ``top_dc_delay``
-     - models covered; ``top_dc_delay`` exists, known failing
+     - models covered; ``top_dc_delay`` passes (15 nodes wrapped in
+       mid-round)
    * - a table swap with frames in flight
      - ``top_table``
      - exists, known failing
@@ -530,7 +531,7 @@ point is marked covered, the named test reaches it and checks the outcome.
        because the 256-node rings of the break tests are kept short in time
    * - R1 node rates in the delay measurement
      - ``models`` (``delay``) for the method; ``dc_engine``, ``top_dc_delay``
-     - method and unit covered; ``top_dc_delay`` exists, known failing
+     - method, unit and top level covered
    * - R2 table swap at the first build request
      - ``top_table``
      - exists, known failing
@@ -548,7 +549,7 @@ point is marked covered, the named test reaches it and checks the outcome.
      - models covered, top exists, known failing
    * - R6 step epoch in servo samples
      - ``servo_step``; ``top_dc_servo``
-     - unit covered; ``top_dc_servo`` exists, known failing
+     - unit and top level covered (one step, three samples discarded)
    * - R7 access to a line the copy has not reached
      - ``image_directed``; ``top_r7``
      - unit exists; ``top_r7`` passes under Verilator on seed 1
@@ -578,7 +579,11 @@ point is marked covered, the named test reaches it and checks the outcome.
        ``INPUT_SWAPS`` reads of every top-level image check for the inputs
      - ``top_c2`` passes under Verilator on seed 1
    * - C3 reference time as NOP until new delays are written
-     - ``top_dc_c3``
+     - ``top_dc_c3`` for a break, ``top_dc_heal`` for the HOLD at healing
+     - both exist, known failing
+   * - V12 healing measurement on a 2^24 ns baseline, V13 HOLD never left
+       set
+     - ``top_dc_heal``
      - exists, known failing
    * - C5 forwarded frames behind later copies
      - ``rx_buffer``; ``top_c5``, a break near S of rings with 20 µs cables,
@@ -594,7 +599,7 @@ Targets
 -------
 
 The targets are those of the requirements. The figures are measured only by
-the tests named here, and none has been measured on the block yet.
+the tests named here.
 
 .. list-table::
    :header-rows: 1
@@ -607,19 +612,20 @@ the tests named here, and none has been measured on the block yet.
      - after convergence, at every cycle boundary of 200 cycles, the ring
        model's ``time_error`` of every node; nodes at ±100 ppm with
        0.1 ppm/s wander, 8 ns timestamps and 2 ns jitter
-     - ``top_dc_sync``, not yet measured
+     - ``top_dc_sync`` (``make test TEST=top_dc_sync``, Verilator, seed 1):
+       7.15 ns at worst on ring 0 and 6.14 ns on ring 1
    * - sync, main device within 10 ns RMS
      - the block's system time at the ``sync_out`` edge against the
        reference node's true time at that edge, RMS over the same 200 cycles
-     - ``top_dc_sync``, not yet measured
+     - ``top_dc_sync`` (``make test TEST=top_dc_sync``, Verilator, seed 1):
+       4.06 ns RMS, 6.01 ns at worst
    * - delay within ±3 ns after 16 rounds
      - ``SEGMENT_DELAY`` of every entry of the DC node window against the
        ring model's ``segment_delay``
-     - ``top_dc_delay`` (four-state simulator, seed 1, with the DC engine's
-       ring ports before their commit): 262 inner segments within ±3 ns,
-       0.746 ns RMS over all 266, and segment 0 and N of each ring 3.1 to
-       4.2 ns short, so not met; 15 nodes wrapped between their two latches
-       of a round
+     - ``top_dc_delay`` (``make test TEST=top_dc_delay``, Verilator, seed
+       1): 1.627 ns at worst on the 256-node ring and 0.781 ns on the 8-node
+       ring, 0.593 ns RMS over 266 segments; 15 nodes wrapped between their
+       two latches of a round
    * - launch within one 8 ns slot of its offset
      - the PHY's SFD time less 64 ns against the boundary plus the slot's
        offset in system time, for every cyclic frame, with the DMA queue kept

@@ -72,7 +72,7 @@ $(eval $(call top_test,dc_fail,4000000))
 $(eval $(call top_test,dc_c3,17000000))
 $(eval $(call top_test,dc_heal,28000000))
 
-# The measurements of these tests span the DC engine's rate baseline of 2^24 ns, up to 40 ms
+# The measurements of these tests span the DC engine's rate baseline of 2^24 ns, up to 50 ms
 # of simulated time. The four-state simulator runs the top level at under half Verilator's
 # speed (about 11 against 29 us of simulated time a second, both seen on a loaded machine),
 # so these run under Verilator only.

@@ -83,15 +83,20 @@ target not met or not measured.
 | Timestamp error after calibration, worst | 62.6 ps plus the 8 ns quantization | one 8 ns period | `make test`, `timebase_map` |
 | Main device against the reference, 2,000 servo updates | 1.03 ns RMS, 3.33 ns worst | 10 ns RMS | `make test`, `servo_real` |
 | Segment delay against the true delay after 16 rounds, DC engine alone, 8 ns quantization and 2 ns jitter | 1.735 ns at worst | ±3 ns | `make test`, `dc_precise` |
+| Segment delay against the true delay after 16 rounds at the top level, a 256-node ring over ±100 ppm and an 8-node ring measured together, 15 node times wrapping 2^32 ns in mid-round | 1.627 ns at worst on the 256-node ring, 0.781 ns on the 8-node ring, 0.593 ns RMS over 266 segments | ±3 ns | `make test TEST=top_dc_delay` (Verilator, seed 1) |
+| Every node of both rings against the reference node after convergence, 200 cycles, 0.1 ppm/s wander and 2 ns cable jitter | 7.15 ns at worst on ring 0, 6.14 ns on ring 1 | ±20 ns | `make test TEST=top_dc_sync` (Verilator, seed 1) |
+| Main device against the reference node over the same 200 cycles | 4.06 ns RMS, 6.01 ns worst | 10 ns RMS | `make test TEST=top_dc_sync` (Verilator, seed 1) |
+| Every node's time stepped 40 µs with 2.9 system frames in flight (design review R6) | exactly one servo step, 3 samples discarded | one step | `make test TEST=top_dc_servo` (Verilator, seed 1) |
+| Reference time withheld for 48 cycles, then sent again | rate held for the 48 cycles; 37 samples and no step after it, main device 6.29 ns RMS over the next 30 cycles | rate held, no step | `make test TEST=top_dc_servo` (Verilator, seed 1) |
 | Time step exactness | 1,000,940 ticks exact against an integer model | exact | `make test`, `timebase_exact` |
-| Sync pulses and latch stamps against system time, across a +12,345 ns and a -20,000 ns step | 24 fast and 6 slow pulses each 2 to 3 core periods after its programmed time and within one core period of its width; 48 latch stamps within the resolution of "Interface" | edge within one core period plus the fixed output delay; latch within 4.17 ns | `make test`, `top_dc_pulse` (four-state simulator, seed 1) |
+| Sync pulses and latch stamps against system time, across a +12,345 ns and a -20,000 ns step | 24 fast and 6 slow pulses each 2 to 3 core periods after its programmed time and within one core period of its width; 48 latch stamps within the resolution of "Interface" | edge within one core period plus the fixed output delay; latch within 4.17 ns | `make test`, `top_dc_pulse` (both simulators, seed 1) |
 | Block synthesis at the slow corner, every unit in it | 668,032 cells; the layout estimate misses 2,083 ps by 146 ps, on the DMA's write data to its AXI port (see `doc/known_issues.rst`); layout not run | 480 MHz | `make synth` |
 
-The sync, delay and break targets are not yet met at the top level:
+The break targets are not yet met at the top level, and the delay and sync
+figures above were measured before the DC engine's healing part was added:
 `doc/known_issues.rst` gives the state of each. `make test TEST=top_break_sweep`
 measures the break targets over 32 breaks and prints the worst figure of each
-on its `break sweep:` line, and `top_dc_delay` and `top_dc_sync` measure the
-delay and sync targets.
+on its `break sweep:` line.
 
 ## Running the checks
 
