@@ -295,6 +295,8 @@ module bdc_redundancy_gate #(
   // at least as long is drained at once, until a frame that long is sent or
   // the ring is enabled again.
   logic            waiting_q;
+  logic [    31:0] now_q;
+  logic [    31:0] fast_cycle_q;
   logic [    31:0] mark_q;
   logic [    31:0] elapsed_q;
   logic            cycle_past_q;
@@ -312,6 +314,8 @@ module bdc_redundancy_gate #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting_q <= 1'b0;
+      now_q <= '0;
+      fast_cycle_q <= '0;
       mark_q <= '0;
       elapsed_q <= '0;
       cycle_past_q <= 1'b0;
@@ -319,21 +323,25 @@ module bdc_redundancy_gate #(
       waited_out_q <= 1'b0;
       no_fit_q <= '1;
     end else begin
-      elapsed_q <= now_low_ns - mark_q;
-      cycle_past_q <= elapsed_q >= fast_cycle_ns;
+      // the time and the cycle length are taken into flops first, because
+      // they come from across the ring
+      now_q <= now_low_ns;
+      fast_cycle_q <= fast_cycle_ns;
+      elapsed_q <= now_q - mark_q;
+      cycle_past_q <= elapsed_q >= fast_cycle_q;
       if (!head_waits) begin
         waiting_q <= 1'b0;
         cycles_q <= '0;
         waited_out_q <= 1'b0;
       end else if (!waiting_q) begin
         waiting_q <= 1'b1;
-        mark_q <= now_low_ns;
+        mark_q <= now_q;
         elapsed_q <= '0;
         cycle_past_q <= 1'b0;
       end else if (cycle_past_q) begin
         // a fast cycle has passed since the mark; both stages restart from
         // zero, because they still hold the old mark's time
-        mark_q <= mark_q + fast_cycle_ns;
+        mark_q <= mark_q + fast_cycle_q;
         elapsed_q <= '0;
         cycle_past_q <= 1'b0;
         cycles_q <= cycles_q + 1'b1;
