@@ -260,7 +260,9 @@ an update runs is answered after it.
 DC_CONTROL (0x0044, 2 bytes) with HOLD set, in frames of up to 16 nodes on S
 for the first and on P for the second. ``hold_done`` falls in the cycle after
 the event and rises once every HOLD write has returned with a WKC of 1, at
-once when the range is empty. When the ring then leaves broken mode the
+once when the range is empty. A lost or short HOLD frame logs
+``ERR_DC_FAILED`` and the whole range is sent again, up to four times in all,
+after which ``hold_done`` stays low until the next event. When the ring then leaves broken mode the
 engine starts a measurement of its own with ``PATH_CHANGE`` set, 2^24 ns of
 rate baseline and ``LOG2_ROUNDS`` rounds. It reads no system times and writes
 no offsets. After the computation it walks the table for the new paths (from
@@ -468,6 +470,9 @@ node's system time at the instant of the time read.
    * - ``dc_heal_break``
      - a break in segment 6 during a healing of segment 3: reason 3, nodes 7
        and 8 their path from S, nodes 4 to 6 their path from P, no HOLD left
+   * - ``dc_heal_hold_lost``
+     - the first HOLD frame of a healing is lost: the range is sent again and
+       the healing completes
 
 Measured figures
 ----------------

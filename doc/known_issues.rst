@@ -242,10 +242,9 @@ Weaknesses
        disabled in mid-measurement) keeps the engine from a new ``START``
        until a core reset. HOLD writes that fail four times leave
        ``hold_done`` low, so the redundancy manager waits until the next
-       healing decision. When a
-       healing attempt fails on a short frame while other read frames are in
-       flight, their returns are still counted against the next attempt, which
-       can use up the four attempts early. No test resets the core during a
+       healing decision. When a healing attempt fails on a short frame while
+       other read frames are in flight, their returns are still counted
+       against the next attempt, which can use up the four attempts early. No test resets the core during a
        healing (design review V13). In reversed mode the engine's read and
        time-read frames still go out on P, and no top-level test has run a
        healing, a return or a break in reversed mode with the engine. The unit

@@ -267,6 +267,7 @@ module bdc_dc_engine #(
   logic              path_change_q;
   logic              heal_left_q;
   logic              heal_hold_q;
+  logic [1:0]        hold_tries_q;
   logic              heal_start;
   logic              retry;
   logic              retry_q;
@@ -1013,6 +1014,7 @@ module bdc_dc_engine #(
       heal_position_q <= '0;
       heal_left_q <= 1'b0;
       heal_hold_q <= 1'b0;
+      hold_tries_q <= '0;
       attempt_q <= '0;
     end else begin
       if (!broken) begin
@@ -1071,6 +1073,17 @@ module bdc_dc_engine #(
       if (rewrite_fail || (rewrite_q && update_kind_q == UPDATE_BREAK && !broken) || start_ok) begin
         rewrite_q <= 1'b0;
         rewrite_jobs_q <= 1'b0;
+      end
+      // a lost or short HOLD write frame sends the whole range again, up to
+      // four times in all
+      if (rewrite_fail && update_kind_q == UPDATE_HOLD && hold_tries_q != 2'd3) begin
+        hold_tries_q <= hold_tries_q + 1'b1;
+        pending_q <= 1'b1;
+        pending_update_q <= '0;
+        pending_update_q.kind <= UPDATE_HOLD;
+        pending_update_q.first <= write_first_q;
+        pending_update_q.last <= write_last_q;
+        pending_update_q.port <= write_port_q;
       end
       if (!broken || start_ok) begin
         paths_written_q <= 1'b0;
@@ -1156,6 +1169,7 @@ module bdc_dc_engine #(
             heal_position_q <= path_event.position;
             heal_left_q <= 1'b0;
             heal_hold_q <= 1'b1;
+            hold_tries_q <= '0;
             attempt_q <= '0;
             hold_ok_q <= 1'b0;
             if (path_event.kind == PATH_HEAL_REVERSED) begin
@@ -1173,6 +1187,7 @@ module bdc_dc_engine #(
           PATH_RETURN_PREPARE: begin
             hold_ok_q <= 1'b0;
             heal_hold_q <= 1'b0;
+            hold_tries_q <= '0;
             pending_q <= 1'b1;
             pending_update_q <= '0;
             pending_update_q.kind <= UPDATE_HOLD;

@@ -329,6 +329,9 @@ module bdc_dc_engine_tb;
   int break_at;
   int latch_frames;
   int offset_writes;
+  int lose_hold;
+  int hold_frames;
+  bit hold_errors;
 
   // with a break in segment k a frame on P reaches nodes 1 to k and one on S
   // nodes k+1 to N, each turned back to its own port
@@ -351,6 +354,7 @@ module bdc_dc_engine_tb;
     int register;
     int node;
     bit lost;
+    bit has_hold;
 
     // arrival of the frame at every node's processing port
     arrive[0] = frame.egress;
@@ -375,6 +379,7 @@ module bdc_dc_engine_tb;
     end
 
     lost = 1'b0;
+    has_hold = 1'b0;
     position = 22;
     while (position + 12 <= frame.bytes.size()) begin
       command = frame.bytes[position];
@@ -421,6 +426,7 @@ module bdc_dc_engine_tb;
               offset_writes++;
             end else if (register == 'h44 && out_len == 2) begin
               node_control[node] = {frame.bytes[position+11], frame.bytes[position+10]};
+              has_hold = 1'b1;
             end else if (register == 'h40 && out_len == 6) begin
               node_delay[node] = {frame.bytes[position+13], frame.bytes[position+12],
                                   frame.bytes[position+11], frame.bytes[position+10]};
@@ -437,6 +443,12 @@ module bdc_dc_engine_tb;
       frame.bytes[position+11+out_len+in_len] = 8'(wkc >> 8);
       if (!frame.bytes[position+1][7]) break;
       position = position + 12 + out_len + in_len;
+    end
+
+    // a HOLD frame lost on its way back, after its nodes took the write
+    if (has_hold) begin
+      hold_frames++;
+      if (hold_frames == lose_hold) lost = 1'b1;
     end
 
     // a frame sent after a break is turned back by the node next to it
@@ -887,7 +899,7 @@ module bdc_dc_engine_tb;
     while (!hold_done && waited < 2_000_000) begin
       @(posedge clk);
       waited++;
-      if (error_valid) fail("HOLD writes failed");
+      if (error_valid && !hold_errors) fail("HOLD writes failed");
     end
     if (!hold_done) fail("HOLD never confirmed");
   endtask
@@ -1420,6 +1432,9 @@ module bdc_dc_engine_tb;
     lose_latch = 0;
     lose_count = 1;
     offset_writes = 0;
+    lose_hold = 0;
+    hold_frames = 0;
+    hold_errors = 1'b0;
     break_at = -1;
     gate_busy = 1'b0;
     path_valid = 1'b0;
@@ -1521,6 +1536,15 @@ module bdc_dc_engine_tb;
         measure(8, 2, 1'b1);
         run_break(3);
         run_heal(3, 1'b0, 4, 1'b0);
+      end
+      "heal_hold_lost": begin
+        // the first HOLD frame is lost and sent again
+        measure(8, 2, 1'b1);
+        run_break(2);
+        lose_hold = 1;
+        hold_errors = 1'b1;
+        run_heal(2, 1'b0, 0, 1'b0);
+        if (hold_frames < 2) fail("the lost HOLD frame was not sent again");
       end
       "heal_break": begin
         measure(8, 2, 1'b1);
