@@ -262,9 +262,11 @@ for the first and on P for the second. ``hold_done`` falls in the cycle after
 the event and rises once every HOLD write has returned with a WKC of 1, at
 once when the range is empty. A lost or short HOLD frame logs
 ``ERR_DC_FAILED`` and the whole range is sent again, up to four times in all,
-after which ``hold_done`` stays low until the next event. When the ring then leaves broken mode the
-engine starts a measurement of its own with ``PATH_CHANGE`` set, 2^24 ns of
-rate baseline and ``LOG2_ROUNDS`` rounds. It reads no system times and writes
+after which ``hold_done`` stays low until the next event.
+
+When the ring then leaves broken mode the engine starts a measurement of its
+own with ``PATH_CHANGE`` set, 2^24 ns of rate baseline and ``LOG2_ROUNDS``
+rounds. It reads no system times and writes
 no offsets. After the computation it walks the table for the new paths (from
 P after a healing to normal mode, from S after one to reversed mode) and
 writes the held nodes DELAY and DC_CONTROL with HOLD clear, except node 1 of
@@ -279,8 +281,8 @@ running at once, with ``FAILED`` and the reason set and ``DONE`` clear, so the
 reference time is still sent. The engine then walks the table for the
 present paths with the segment delays of the last computation and writes the
 held nodes as above. Returns of the failed attempt's frames are dropped. In
-reversed mode the S copy carries the source datagram again when
-these writes have returned. When the ring breaks again during an attempt the
+reversed mode the S copy carries the source datagram again when these writes
+have returned. When the ring breaks again during an attempt the
 state returns to running with reason 3, the break's own writes follow its
 position, and the held nodes on the near side of the new break are then
 written their present path as well.
