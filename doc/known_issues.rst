@@ -110,10 +110,12 @@ Targets
        the DC engine was added, and not yet measured again since (figures
        in the README). ``top_dc_sync`` is still listed for its latch check.
    * - Breaks
-     - Not met. A break in segment 0 costs only its cycle with every frame
-       correct, but the position comes after 4.02 cycles, and breaks further
-       along the ring leave caught frames without ``OVERTAKEN`` and lose
-       cycles (``top_break_first``, ``top_break_middle``).
+     - Not met. Breaks in the first and last segment cost at most their own
+       cycle with every frame correct, and the position comes within 0.02
+       cycles (``top_break_first``, ``top_break_last``, four-state simulator,
+       seed 1). On the 256-node ring a break in segment 129 loses the frames
+       it catches instead of forwarding them and flags three cycles
+       (``top_break_middle``, ``top_break_frame``).
        ``make test TEST=top_break_sweep`` prints the worst figure of each
        measure on a line starting ``break sweep:``, and has not yet run to its
        end against the block.
