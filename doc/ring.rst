@@ -134,7 +134,9 @@ Each list is walked by its own cursor, one slot a cycle, with the launch time
 computed in 32-bit halves. A merge passes the two cursors' frames on in order
 of launch time, the fast list first on a tie. A frame is requested when
 system time reaches its lead point. Its launch count comes from
-``bdc_time_to_count`` on the transmit map (``tx_map``), seven cycles later. The
+``bdc_time_to_count`` on the transmit map (``tx_map``) of that cycle, eight
+cycles later, because the request and the map are registered before the
+conversion. The
 copies, broken flag and step epoch are taken from ``launch_copies``,
 ``broken`` and ``epoch`` at the lead point. A frame whose launch count has no
 valid conversion is dropped and flagged with ``launch_unmapped``.
@@ -235,9 +237,10 @@ descriptor, by the kind of the read, and zero in the other field.
 Timing
 ~~~~~~
 
-A build request leaves the scheduler 11 to 12 core cycles (at most 25 ns)
+A build request leaves the scheduler 12 to 13 core cycles (at most 27.1 ns)
 after system time reaches its lead point: two cycles for the split compare,
-seven for the count conversion and two for the queues. Every sum in the
+eight for the count conversion with its registered request and two for the
+queues. Every sum in the
 cursors is split into 16-bit halves over two stages, and every other sum and
 compare of the scheduler is at most 32 bits between registers. Up to four requests
 can wait for the builder. With more waiting, the pacer stops and later
