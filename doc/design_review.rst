@@ -77,9 +77,8 @@ the row says so.
      - ``redundancy`` (position from the P copy, N minus the S copy's hop
        count without one, and from the block's own port); ``top_cyclic`` and
        ``top_random`` (every S copy reported not sent in normal mode);
-       ``top_break_last``; ``top_break_first`` passes under the four-state
-       simulator (position after 0.02 cycles on the 256-node ring) and is
-       listed until its Verilator run
+       ``top_break_last``; ``top_break_first`` (position after 0.02 cycles on
+       the 256-node ring), which passes under both simulators on seed 1
    * - R6
      - After a 4 µs step, samples from frames launched before it still show
        4 µs and step the time back.
@@ -127,7 +126,7 @@ the row says so.
        within which a break costs only its own cycle, and a caught frame that
        cannot be forwarded in time is lost and flagged.
      - ``top_r10`` (60 % cyclic load, a break within the bound and one
-       outside it), known failing
+       outside it), passes under both simulators on seed 1
    * - R11
      - One synchronizer observation of a GMII count adds a full core cycle to
        every timestamp, which breaks the one-period timestamp budget and
@@ -220,7 +219,7 @@ the row says so.
      - high
      - A normal-mode deadline that falls due while the ring is broken is
        extended once to the launch time plus the broken timeout.
-     - built in the tracker; exercised by ``top_break_middle`` and ``top_r10``, both known failing, and the tracker's own testbench drives no ``DETECT``
+     - built in the tracker; exercised by ``top_r10``, which passes under both simulators on seed 1, and ``top_break_middle``, known failing on frames that no gap can take; the tracker's own testbench drives no ``DETECT``
    * - S3
      - The S copy never passes the reference node unless the break is in the
        first segment, so the nodes past the break get no time in broken mode,

@@ -60,22 +60,26 @@ as passing once they pass.
    * - Test
      - Reason
    * - ``top_break_middle``, ``top_break_frame``
-     - On the 256-node ring the frames caught on P after a break in segment
-       129 are lost rather than forwarded out of S, so three cycles are
-       flagged. In ``top_break_frame`` two of them also read ``LOST`` with
-       ``OVERTAKEN``, and one completes as a forwarded return although no
-       forwarded copy left S, so a flagged frame passes as good. The 4-node
-       ring is clean in both, and the position comes within 0.83 cycles.
+     - On the 256-node ring the frames of slots 1 and 3 (about 10.9 and
+       6.2 µs on the wire) caught on P after a break in segment 129 are
+       longer than the largest gap of the schedule on S (about 5.1 µs), so
+       they can never be forwarded ("Architecture", Break cost). They are
+       drained and retire ``LOST``, equal to the reference, and three cycles
+       are flagged, in ``top_break_frame`` the cycle after the break among
+       them. The frames of slots 0 and 2 are forwarded and complete with
+       ``OVERTAKEN``. The 4-node ring is clean in both, and the position
+       comes within 0.83 cycles.
    * - ``dma_merge``
      - Fails under both simulators on every seed because the DMA does not
        merge two partial copies (see Features not built).
-   * - ``top_break_first``, ``top_c1``, ``top_c5``
-     - Pass under the four-state simulator on seed 1. Listed until their
-       Verilator runs pass on the final tree.
-   * - ``top_break_commit``, ``top_r10``
-     - Pass under the four-state simulator on seed 1 since the image memory
-       keeps ``OVERTAKEN`` (bit 16 of the status word), which it dropped
-       before. Listed until their Verilator runs pass on the final tree.
+   * - ``top_c1``
+     - Passes under the four-state simulator on seed 1, but under Verilator
+       the position 3 of the break on ring 1 (six nodes, 8 µs cables) is
+       never reported, although the frames are caught and forwarded and
+       every status word matches the reference. Not yet understood.
+   * - ``top_c5``
+     - Passes under the four-state simulator on seed 1. Listed until its
+       Verilator run passes on the final tree.
    * - ``top_break_sweep``, ``top_break_flap``, ``top_break_second``,
        ``top_c6``
      - Run under Verilator only (see Targets, CI time) and not yet run to
