@@ -191,7 +191,7 @@ the row says so.
      - high
      - Each receive buffer keeps a second queue for frames with the F flag,
        which the return processor serves while the main queue's head waits.
-     - ``rx_buffer`` and ``return_proc`` (forwarded queue served past a waiting head); ``make model-counterexamples`` (second queue switched off); ``top_c5``, passes under the four-state simulator (seed 1)
+     - ``rx_buffer`` and ``return_proc`` (forwarded queue served past a waiting head); ``make model-counterexamples`` (second queue switched off); ``top_c5``, passes under both simulators (seed 1)
    * - C6
      - At healing of a break after node 1, node 1 opens 100 µs before node 2.
        In between, frames from P enter node 2 through its closed port while it

@@ -77,9 +77,6 @@ as passing once they pass.
        the position 3 of the break on ring 1 (six nodes, 8 µs cables) is
        never reported, although the frames are caught and forwarded and
        every status word matches the reference. Not yet understood.
-   * - ``top_c5``
-     - Passes under the four-state simulator on seed 1. Listed until its
-       Verilator run passes on the final tree.
    * - ``top_break_sweep``, ``top_break_flap``, ``top_break_second``,
        ``top_c6``
      - Run under Verilator only (see Targets, CI time) and not yet run to
@@ -116,10 +113,14 @@ Targets
    * - Breaks
      - Not met. Breaks in the first and last segment cost at most their own
        cycle with every frame correct, and the position comes within 0.02
-       cycles (``top_break_first``, ``top_break_last``, four-state simulator,
-       seed 1). On the 256-node ring a break in segment 129 loses the frames
-       it catches instead of forwarding them and flags three cycles
-       (``top_break_middle``, ``top_break_frame``).
+       cycles (``top_break_first``, both simulators, and ``top_break_last``,
+       four-state simulator, seed 1). On the 256-node ring a break in segment
+       129 flags three cycles, because the frames it catches of its two
+       longest slots fit no gap on S and are lost (``top_break_middle``,
+       ``top_break_frame``). A break on a 20 µs cable flags two cycles,
+       because the cable holds frames of two cycles when it is cut
+       (``top_c5``, both simulators, seed 1), which misses the figure of one
+       cycle in that case.
        ``make test TEST=top_break_sweep`` prints the worst figure of each
        measure on a line starting ``break sweep:``, and has not yet run to its
        end against the block.
