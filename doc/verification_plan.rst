@@ -450,7 +450,7 @@ Top-level tests
        overtake across IDs in the memory model, every frame byte, the order
        and fields of every AXI transfer, write strobes, completions and
        written-back buffers, mailbox frames one at a time, WKC checks
-     - exists, known failing
+     - exists; passes under the four-state simulator on seed 1
    * - ``top_dma_launch``
      - launch accuracy of every cyclic frame on both rings while the DMA
        keeps all eight acyclic slots taken; prints the figure for the README
@@ -460,7 +460,7 @@ Top-level tests
        next gap that fits, frames that fill a gap exactly starting on its
        first byte time, and a frame one byte too long for ``RING_GAP``
        rejected (design review R9)
-     - exists, known failing
+     - exists; passes under the four-state simulator on seed 1
    * - ``top_dma_errors``
      - SLVERR or DECERR on a descriptor read, a frame read, a write-back and
        a completion write, each malformed descriptor, ``TOO_LONG``, a lost
@@ -473,7 +473,7 @@ Top-level tests
        reset, nothing left open across it, reset values in the first cycle
        after it, and a new descriptor ring run to completion beside cyclic
        traffic
-     - exists, known failing
+     - exists; passes under the four-state simulator on seed 1
    * - ``top_random``
      - random node counts and tables on both rings, outputs rewritten and
        committed every few cycles, random back-pressure on both AXI ports,
@@ -559,7 +559,7 @@ point is marked covered, the named test reaches it and checks the outcome.
    * - R9 acyclic frame longer than every gap
      - ``top_dma_guard`` (one byte too long), ``top_dma_errors`` (longest
        frame, gate-wait timeout)
-     - exists, known failing
+     - both passes under the four-state simulator on seed 1
    * - R10 and S6 forwarding through the idle time of S
      - ``top_r10``: 60 % cyclic load on eight-node rings with 10 µs cables,
        a break near P within the break cost bound (only the break cycle
