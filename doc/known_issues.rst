@@ -139,34 +139,24 @@ Targets
        ``dv/tb/tests.mk``). Splitting the test tasks out of the testbench
        module would shorten the first.
    * - 480 MHz
-     - Not met. With every unit in the block, ``make synth`` gives 678,831
-       cells and the synthesis estimate of layout misses 2,083 ps by 127 ps.
-       The latest path runs from the read pointer of the DMA's two-beat write
-       slice through the slice's read multiplexer to the AXI write data and
-       strobe ports (``m_axi_wdata``, ``m_axi_wstrb``). The output delay of
-       these ports leaves no time for a multiplexer after the flops, so they
-       must be driven straight from flops. While one path misses by that
-       much, synthesis slows the whole clock, and the other misses of the
-       same run (the acyclic arbiter's sum with the fast period, the DC
-       engine's time conversion and elapsed time, 37 to 56 ps) are not
-       final figures. With only the ``m_axi_w*`` ports taken out of timing
-       (``make synth`` with ``SYNTH_TOP_SDC`` set to a copy of
-       ``syn/bdc_top.sdc`` that adds ``set_false_path -to [get_ports
-       m_axi_w*]``), the block misses by 17 ps on the DMA's read address
-       port (``m_axi_araddr``), by 13 ps on the acyclic arbiter's sum and by
-       0.2 ps inside the frame builder's time conversion, and no path of the
-       scheduler, the return processor or the tag tracker is among the
-       latest. The status and error outputs of ``bdc_ring`` already leave
-       from registers. Their misses of about 60 ps
-       in these runs are against the port budget that synthesis gives the
-       ring when it builds the two rings apart, and the paths through them
-       are not among the latest of the block. Alone (``make synth-units``),
-       the scheduler meets with 1 ps to spare, the frame builder with 4 ps
-       and the return processor with 3 ps. The tag tracker misses alone by
-       461 ps, the transmit mux by 32 ps, the redundancy gate by 81 ps and
-       the common lint top by 126 ps, each on a path from an input port to an
-       output port, which the unit constraints leave no time. Layout has not
-       been run on the block.
+     - Not met. With every unit in the block, ``make synth`` gives 681,834
+       cells and the synthesis estimate of layout misses 2,083 ps by 36 ps.
+       The latest path runs in the sync unit from ``ring_fast_ns_q`` to
+       ``ring_slow_ns_q`` of ring 1, and so do the three after it. The
+       latest paths to and from the block's ports meet with 75 ps or more to
+       spare. The ring, which synthesis builds once for both rings, misses by
+       30 ps in the DC engine's time conversion and by 8 ps in the transmit
+       mux's busy sum. Its outputs to the DMA, which leave from the return
+       processor's registers, miss by about 63 ps against the port budget
+       that synthesis gives the ring. No path of the scheduler, the frame
+       builder or the tag tracker is among the latest of the block or the
+       ring. Alone (``make synth-units``), the scheduler meets with 1 ps to
+       spare, the frame builder with 4 ps and the return processor with 3 ps.
+       The tag
+       tracker misses alone by 461 ps, the transmit mux by 32 ps, the
+       redundancy gate by 81 ps and the common lint top by 126 ps, each on a
+       path from an input port to an output port, which the unit constraints
+       leave no time. Layout has not been run on the block.
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
