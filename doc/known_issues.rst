@@ -80,8 +80,9 @@ as passing once they pass.
    * - ``top_break_sweep``, ``top_break_flap``, ``top_break_second``,
        ``top_c6``
      - Run under Verilator only (see Targets, CI time) and not yet run to
-       their end against the block. The break targets are therefore not
-       measured.
+       their end against the block. Runs of the first three on seed 1 had not
+       ended after 46 minutes of CPU time each on the shared machine. The
+       break targets are therefore not measured.
    * - ``top_dc_sync``
      - Meets both sync figures under Verilator on seed 1 (see Targets), but
        failed two checks of its latch series. The first latch pulse came
