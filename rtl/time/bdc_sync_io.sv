@@ -51,16 +51,26 @@ module bdc_sync_io #(
   logic [     15:0] ring_multiple_q[RINGS];
   logic [     15:0] ring_steps_q   [RINGS];
   logic [     32:0] ring_slow_ns_q [RINGS];
+  logic [RINGS-1:0] ring_sum_valid_q;
 
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
-    logic [HalfW:0] slow_sum;
+    logic [HalfW:0] slow_sum_q;
 
-    assign slow_sum = {1'b0, ring_slow_ns_q[r][HalfW-1:0]} + {1'b0, ring_fast_ns_q[r]};
+    // The sum is registered and taken every second cycle, so that the add and
+    // the saturation are not one path.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slow_sum_q <= '0;
+      end else begin
+        slow_sum_q <= {1'b0, ring_slow_ns_q[r][HalfW-1:0]} + {1'b0, ring_fast_ns_q[r]};
+      end
+    end
 
     // The slow cycle is summed one fast cycle a step, to avoid a multiplier.
     // Its length only checks the phase, so a sum past 32 bits is held there.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        ring_sum_valid_q[r] <= 1'b0;
         ring_active_q[r]   <= 1'b0;
         ring_start_q[r]    <= 1'b0;
         ring_summing_q[r]  <= 1'b0;
@@ -80,18 +90,22 @@ module bdc_sync_io #(
             ring_ctrl[r].slow_multiple;
         ring_steps_q[r] <= '0;
         ring_slow_ns_q[r] <= '0;
+        ring_sum_valid_q[r] <= 1'b0;
         ring_summing_q[r] <= ring_ctrl[r].fast_cycle_ns != '0;
       end else if (ring_summing_q[r]) begin
-        if (slow_sum[HalfW] || ring_slow_ns_q[r][HalfW]) begin
-          ring_slow_ns_q[r][HalfW] <= 1'b1;
-        end else begin
-          ring_slow_ns_q[r][HalfW-1:0] <= slow_sum[HalfW-1:0];
-        end
-        ring_steps_q[r] <= ring_steps_q[r] + 16'd1;
-        if (ring_steps_q[r] + 16'd1 == ring_multiple_q[r]) begin
-          ring_summing_q[r] <= 1'b0;
-          ring_active_q[r]  <= 1'b1;
-          ring_start_q[r]   <= 1'b1;
+        ring_sum_valid_q[r] <= !ring_sum_valid_q[r];
+        if (ring_sum_valid_q[r]) begin
+          if (slow_sum_q[HalfW] || ring_slow_ns_q[r][HalfW]) begin
+            ring_slow_ns_q[r][HalfW] <= 1'b1;
+          end else begin
+            ring_slow_ns_q[r][HalfW-1:0] <= slow_sum_q[HalfW-1:0];
+          end
+          ring_steps_q[r] <= ring_steps_q[r] + 16'd1;
+          if (ring_steps_q[r] + 16'd1 == ring_multiple_q[r]) begin
+            ring_summing_q[r] <= 1'b0;
+            ring_active_q[r]  <= 1'b1;
+            ring_start_q[r]   <= 1'b1;
+          end
         end
       end else begin
         ring_start_q[r] <= 1'b0;
