@@ -253,8 +253,11 @@ $(BUILD)/test/%/sim4/built: FORCE
 # fill the cores while the long ones finish; then each step is summed and the last line
 # sums the steps.
 CI_STEPS := lint test elab mutants
-CI_RESULTS := $(filter $(BUILD)/test/top_%,$(TEST_RESULTS)) $(MUTANT_RESULTS) \
-  $(filter-out $(BUILD)/test/top_%,$(TEST_RESULTS)) $(LINT_RESULTS) $(ELAB_RESULTS)
+LONG_RESULTS := $(filter $(foreach test,$(LONG_TOP_TESTS),$(BUILD)/test/top_$(test).%),\
+  $(TEST_RESULTS))
+CI_RESULTS := $(LONG_RESULTS) $(filter-out $(LONG_RESULTS),$(filter $(BUILD)/test/top_%,\
+  $(TEST_RESULTS))) $(MUTANT_RESULTS) $(filter-out $(BUILD)/test/top_%,$(TEST_RESULTS)) \
+  $(LINT_RESULTS) $(ELAB_RESULTS)
 
 lint-summary:
 	$(call summarize,lint,$(LINT_RESULTS))
