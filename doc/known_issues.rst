@@ -140,24 +140,24 @@ Targets
        ``dv/tb/tests.mk``). Splitting the test tasks out of the testbench
        module would shorten the first.
    * - 480 MHz
-     - Not met. With every unit in the block, ``make synth`` gives 681,834
-       cells and the synthesis estimate of layout misses 2,083 ps by 36 ps.
-       The latest path runs in the sync unit from ``ring_fast_ns_q`` to
-       ``ring_slow_ns_q`` of ring 1, and so do the three after it. The
-       latest paths to and from the block's ports meet with 75 ps or more to
-       spare. The ring, which synthesis builds once for both rings, misses by
-       30 ps in the DC engine's time conversion and by 8 ps in the transmit
-       mux's busy sum. Its outputs to the DMA, which leave from the return
-       processor's registers, miss by about 63 ps against the port budget
-       that synthesis gives the ring. No path of the scheduler, the frame
-       builder or the tag tracker is among the latest of the block or the
-       ring. Alone (``make synth-units``), the scheduler meets with 1 ps to
-       spare, the frame builder with 4 ps and the return processor with 3 ps.
-       The tag
-       tracker misses alone by 461 ps, the transmit mux by 32 ps, the
+     - Met by the estimate of layout only. With every unit in the block,
+       ``make synth`` gives 682,003 cells and the estimate meets 2,083 ps
+       with 11 ps to spare. Its latest paths run in the DMA's time stamp
+       conversion (11 ps), the transmit mux's gate sums (10 ps) and the DC
+       engine's and frame builder's time conversions (20 to 24 ps). The
+       slack of the netlist before any repair, with ideal clocks and wires by
+       fan-out alone, is -1,625 ps, and only layout can tell how much of it
+       the repair takes back. The ring, which synthesis builds once for both
+       rings, misses by up to 63 ps on its outputs (the builder's requests and
+       the return processor's error records), which leave from registers,
+       against the port budget that synthesis gives the ring. Alone
+       (``make synth-units``, last run before the map registers of the
+       scheduler and the frame builder were added), the scheduler meets with 1 ps to spare, the
+       frame builder with 4 ps and the return processor with 3 ps, while the
+       tag tracker misses by 461 ps, the transmit mux by 32 ps, the
        redundancy gate by 81 ps and the common lint top by 126 ps, each on a
-       path from an input port to an output port, which the unit constraints
-       leave no time. Layout has not been run on the block.
+       path from an input port to an output port, which the unit
+       constraints leave no time. Layout has not been run on the block.
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
