@@ -3,4 +3,5 @@ rtl/bdc_pkg.sv
 rtl/ring/bdc_redundancy_heal.sv
 rtl/ring/bdc_redundancy.sv
 rtl/ring/bdc_redundancy_gate.sv
+rtl/host/bdc_regs_answer.sv
 rtl/host/bdc_regs_red.sv

@@ -99,28 +99,19 @@ module bdc_regs_red #(
     endcase
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done  <= 1'b0;
-      rdata <= '0;
-      error <= 1'b0;
-    end else begin
-      done  <= access_valid;
-      error <= access_valid && (!mapped || (access_write && read_only));
-      rdata <= (access_valid && !access_write && mapped) ? read_value : '0;
-    end
-  end
+  bdc_regs_answer u_answer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .access_valid(access_valid),
+      .access_write(access_write),
+      .refused     (!mapped || (access_write && read_only)),
+      .read_value  (read_value),
+      .done        (done),
+      .rdata       (rdata),
+      .error       (error)
+  );
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({access_valid, done}))
-  else $error("bdc_regs_red: unknown access");
-
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(access_valid))
-  else $error("bdc_regs_red: answer without an access");
-
-  assert property (@(posedge clk) disable iff (!rst_n) error |-> rdata == '0)
-  else $error("bdc_regs_red: data with an error");
-
   assert property (@(posedge clk) disable iff (!rst_n) status.events != '0 |=> (events_q &
                                                                                $past(
       status.events

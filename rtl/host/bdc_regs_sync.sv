@@ -138,14 +138,8 @@ module bdc_regs_sync #(
       rise_q <= '0;
       fall_q <= '0;
       clear_q <= '0;
-      done <= 1'b0;
-      rdata <= '0;
-      error <= 1'b0;
     end else begin
       clear_q <= '0;
-      done <= access_valid;
-      error <= access_valid && refused;
-      rdata <= access_valid && !access_write && !refused ? value : '0;
 
       if (write_taken && area_sync) begin
         case (sync_word)
@@ -173,13 +167,19 @@ module bdc_regs_sync #(
     end
   end
 
+  bdc_regs_answer u_answer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .access_valid(access_valid),
+      .access_write(access_write),
+      .refused     (refused),
+      .read_value  (value),
+      .done        (done),
+      .rdata       (rdata),
+      .error       (error)
+  );
+
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) access_valid |=> done)
-  else $error("bdc_regs_sync: access not answered in the next cycle");
-
-  assert property (@(posedge clk) disable iff (!rst_n) done && error |-> rdata == '0)
-  else $error("bdc_regs_sync: refused access returned data");
-
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {|clear_q[3], |clear_q[2], |clear_q[1], |clear_q[0]}
   ))
