@@ -32,28 +32,16 @@ module bdc_ring_tx_tb;
   logic          rst_n;
   longint        cycle_count;
   logic   [63:0] now_ns;
-  int            tick_remainder;
   int            seed;
   logic   [31:0] state;
   int            errors;
   longint        timing_exempt_until;
 
-  initial begin
-    clk = 1'b0;
-    forever #1.0415 clk = ~clk;
-  end
-
-  // 25/12 ns a tick, kept exact
-  always @(posedge clk) begin
-    cycle_count <= cycle_count + 1;
-    if (tick_remainder == 11) begin
-      now_ns <= now_ns + 3;
-      tick_remainder <= 0;
-    end else begin
-      now_ns <= now_ns + 2;
-      tick_remainder <= tick_remainder + 1;
-    end
-  end
+  bdc_tb_core_clock u_clock (
+      .clk        (clk),
+      .cycle_count(cycle_count),
+      .now_ns     (now_ns)
+  );
 
   function automatic int unsigned random_below(int unsigned limit);
     return (limit == 0) ? 0 : tb_random(state) % limit;
@@ -1362,10 +1350,8 @@ module bdc_ring_tx_tb;
     state = tb_seed(seed, 0);
     errors = 0;
     rst_n = 1'b0;
-    now_ns = 64'd1_000_000 + 64'(tb_random(state) % 100000);
+    u_clock.start(64'd1_000_000 + 64'(tb_random(state) % 100000));
     map_base_ns = 1_000_000 - 64'(tb_random(state) % 8);
-    tick_remainder = 0;
-    cycle_count = 0;
     checking = 1'b0;
     tables_written = 1'b0;
     exhaust_tags = 1'b0;

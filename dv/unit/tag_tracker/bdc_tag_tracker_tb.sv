@@ -26,29 +26,17 @@ module bdc_tag_tracker_tb;
   logic          rst_n;
   longint        cycle_count;
   logic   [63:0] now_ns;
-  int            tick_remainder;
   int            seed;
   int            errors;
   logic   [31:0] state;
   int            cycles_completed;
   string         phase;
 
-  initial begin
-    clk = 1'b0;
-    forever #1.0415 clk = ~clk;
-  end
-
-  // 25/12 ns a tick, kept exact
-  always @(posedge clk) begin
-    cycle_count <= cycle_count + 1;
-    if (tick_remainder == 11) begin
-      now_ns <= now_ns + 3;
-      tick_remainder <= 0;
-    end else begin
-      now_ns <= now_ns + 2;
-      tick_remainder <= tick_remainder + 1;
-    end
-  end
+  bdc_tb_core_clock u_clock (
+      .clk        (clk),
+      .cycle_count(cycle_count),
+      .now_ns     (now_ns)
+  );
 
   function automatic int unsigned random_below(int unsigned limit);
     return (limit == 0) ? 0 : tb_random(state) % limit;
@@ -601,9 +589,7 @@ module bdc_tag_tracker_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     state = tb_seed(seed, 0);
     errors = 0;
-    cycle_count = 0;
-    now_ns = 64'd1_000_000 + random_below(1000);
-    tick_remainder = 0;
+    u_clock.start(64'd1_000_000 + random_below(1000));
     cycles_completed = 0;
     retired_count = '{0, 0, 0};
     default_scenario();

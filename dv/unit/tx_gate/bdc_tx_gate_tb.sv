@@ -18,7 +18,6 @@ module bdc_tx_gate_tb;
   logic          rst_n;
   longint        cycle_count;
   logic   [63:0] now_ns;
-  int            tick_remainder;
   int            seed;
   logic   [31:0] state;
   int            opens;
@@ -26,21 +25,11 @@ module bdc_tx_gate_tb;
   int            launches;
   int            commits;
 
-  initial begin
-    clk = 1'b0;
-    forever #1.0415 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle_count <= cycle_count + 1;
-    if (tick_remainder == 11) begin
-      now_ns <= now_ns + 3;
-      tick_remainder <= 0;
-    end else begin
-      now_ns <= now_ns + 2;
-      tick_remainder <= tick_remainder + 1;
-    end
-  end
+  bdc_tb_core_clock u_clock (
+      .clk        (clk),
+      .cycle_count(cycle_count),
+      .now_ns     (now_ns)
+  );
 
   function automatic int unsigned random_below(int unsigned limit);
     return (limit == 0) ? 0 : tb_random(state) % limit;
@@ -229,9 +218,7 @@ module bdc_tx_gate_tb;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     state = tb_seed(seed, 7);
-    cycle_count = 0;
-    now_ns = 64'hFFFF_FFFF - 64'd300_000 + random_below(1000);
-    tick_remainder = 0;
+    u_clock.start(64'hFFFF_FFFF - 64'd300_000 + random_below(1000));
     guard_ns = 1000;
     opens = 0;
     closes = 0;
