@@ -83,20 +83,17 @@ as passing once they pass.
        their end against the block. Runs of the first three on seed 1 had not
        ended after 46 minutes of CPU time each on the shared machine. The
        break targets are therefore not measured.
-   * - ``top_dc_sync``
-     - Meets both sync figures under Verilator on seed 1 (see Targets), but
-       failed two checks of its latch series. The first latch pulse came
-       before the first recorded rising edge of ``sync_out[0]``, so the test
-       had no block time for that pulse. The test now records one sync edge
-       before the series, and has not been run again since.
-   * - ``top_dc_c3``
-     - Runs under Verilator only and has not yet run to its end against the
-       block.
    * - ``top_dc_heal``
-     - Runs under Verilator only and has not yet run against the block with
-       the healing part of the DC engine. It checks a healing to normal mode
-       with ``LOG2_BASELINE`` at 30 and a healing measurement aborted after
-       its first round (design review C3, V12 and V13).
+     - Fails under Verilator on seed 1. The healing measurement starts by
+       itself, holds nodes 6 to 8 before t0 and writes their DELAY within
+       0.45 ns of the path from P. But nodes 1 to 5, whose path did not
+       change, end with a DELAY that differs from their ``PATH_DELAY`` in the
+       DC node window, and nodes 6 to 8 are 300 to 670 ns from the reference
+       node in the 60 cycles after the healing, closing by about 13 ns a
+       cycle, against 20 ns. The engine writes no OFFSET after a healing, so
+       these nodes pull in their time by their own rate alone. Whether the
+       engine must write their offsets, or the test expects too much, is not
+       settled in "Interface".
 
 Targets
 -------
@@ -108,9 +105,9 @@ Targets
    * - Target
      - State
    * - Sync and delay at top level
-     - Met under Verilator on seed 1, on a tree before the healing part of
-       the DC engine was added, and not yet measured again since (figures
-       in the README). ``top_dc_sync`` is still listed for its latch check.
+     - Met under Verilator on seed 1 on the tree with the DC engine's healing
+       part (``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo``, figures in
+       the README). Not met after a healing (``top_dc_heal``, above).
    * - Breaks
      - Not met. Breaks in the first and last segment cost at most their own
        cycle with every frame correct, and the position comes within 0.02

@@ -94,11 +94,13 @@ target not met or not measured.
 | Cycles flagged by one break | 1 in the first and last segment; 2 on a 20 µs cable that holds frames of two cycles (`top_c5`); 3 in segment 129 of the 256-node ring, whose two longest frames fit no gap on S (`top_break_middle`) | 1 | `make test TEST="top_break_first top_break_last top_c5 top_break_middle"` (seed 1; `top_break_last` and `top_break_middle` four-state only) |
 | Block synthesis at the slow corner, every unit in it | 682,003 cells; the estimate of the layout meets 2,083 ps with 11 ps to spare, its latest path in the DMA's time stamp conversion; the ring's outputs miss the port budget that synthesis gives the ring by up to 63 ps (see `doc/known_issues.rst`); layout not run | 480 MHz | `make synth` |
 
-The break targets are not yet met at the top level, and the delay and sync
-figures above were measured before the DC engine's healing part was added:
-`doc/known_issues.rst` gives the state of each. `make test TEST=top_break_sweep`
-measures the break targets over 32 breaks and prints the worst figure of each
-on its `break sweep:` line.
+The delay and sync figures above come from the tree with every unit built,
+including the DC engine's healing part (`make ci`, Verilator, seed 1). After
+a healing the nodes whose path changed are not yet within the sync figure,
+and the break targets are not met on the 256-node ring: `doc/known_issues.rst`
+gives the state of each. `make test TEST=top_break_sweep` measures the break
+targets over 32 breaks and prints the worst figure of each on its
+`break sweep:` line.
 
 ## Running the checks
 
@@ -110,9 +112,9 @@ runs lint (Verilator `-Wall` and slang on every shipped build, and the
 register header against the register map), the unit and top-level tests
 under Verilator and the four-state simulator, the synthesis lint of every
 build and the mutants of the units whose tests pass, all in one parallel
-make, and ends with a line `N passed, N failed`. The eight top-level tests
-whose measurements span the DC engine's 2^24 ns rate baseline run under
-Verilator only. `.ci/run` installs what the flow needs and runs the same
+make, and ends with a line `N passed, N failed`. The nine longest top-level
+tests (the DC measurements, which span the DC engine's 2^24 ns rate baseline,
+and the long break tests) run under Verilator only. `.ci/run` installs what the flow needs and runs the same
 command. A test that is known to fail is listed with its reason in
 `dv/known_failures.txt`. It still runs and is reported, but does not fail
 `make test`. Outside CI, `make model` runs the protocol models, `make formal`
