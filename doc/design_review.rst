@@ -168,9 +168,9 @@ the row says so.
        confirmed, and those nodes keep their last rate. At healing the same is
        done per node with the HOLD bit. The main device's servo holds too when
        the reference node's path changed.
-     - ``top_dc_c3`` (a break in segment 5) and ``top_dc_heal`` (its
-       healing to normal mode), both known failing and not yet run to their
-       end against the block; healing in the DC engine's own testbench
+     - ``top_dc_c3`` (a break in segment 5, passes under Verilator) and
+       ``top_dc_heal`` (its healing to normal mode, known failing: the nodes
+       whose path changed are 300 to 670 ns off after the healing); healing in the DC engine's own testbench
        (``dc_heal``, ``dc_heal_reversed``: HOLD in exactly the nodes whose
        path changes, DELAY with HOLD clear after the healing measurement)
    * - C4
@@ -227,7 +227,7 @@ the row says so.
      - high
      - Once their new delays are written, the S copy carries the reference
        time with address 0xFFFF and the main device's time.
-     - built; ``top_dc_c3``, known failing, not yet run against the block with the engine's returns connected
+     - built; ``top_dc_c3`` passes under Verilator
    * - S4
      - Positions count along each copy's path, so in broken mode a
        position-addressed datagram reaches a different node in each copy and

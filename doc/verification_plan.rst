@@ -284,8 +284,7 @@ Top-level tests
        times, ``OFFSET`` as written, every node's time against the main
        device's, no ``HOLD`` left, and 16 nodes whose 32-bit time wraps
        between the two latches of one round
-     - passes under Verilator on seed 1, before the healing part of the DC
-       engine was added
+     - passes under Verilator on seed 1
    * - ``top_dc_sync``
      - both rings measured, the servo tracking node 1 of ring 0 and ring 1 on
        the main device's time; after 160 cycles, 200 cycles with every node
@@ -293,17 +292,14 @@ Top-level tests
        ``sync_out`` edge, the main device within 10 ns RMS, latch edges
        against the block's time, and the two time datagrams of every system
        frame in their forms with the egress timestamp
-     - meets the sync figures under Verilator on seed 1, but failed its
-       latch check on the first pulse, which came before the first recorded
-       sync edge; the test is fixed and known failing until it passes again
+     - passes under Verilator on seed 1
    * - ``top_dc_servo``
      - six nodes on 12 µs cables keep three system frames in flight; every
        node's time steps 40 µs at once, which gives exactly one servo step
        and discards the samples in flight (design review R6); then no
        reference time for 48 cycles holds the rate, and tracking resumes
        without a step
-     - passes under Verilator on seed 1, before the healing part of the DC
-       engine was added
+     - passes under Verilator on seed 1
    * - ``top_dc_pulse``
      - a fast and a slow sync output, phase and width against system time,
        sync edges stamped by a latch input, latch edges on the pins, across
@@ -320,7 +316,7 @@ Top-level tests
        time datagrams as NOP until the nodes past the break have their new
        delays, no sample taken before, then 60 cycles of the sync figure
        (design review C3)
-     - exists, known failing; not yet run to its end against the block
+     - passes under Verilator on seed 1
    * - ``top_dc_heal``
      - the same ring healed to normal mode with ``LOG2_BASELINE`` at 30:
        ``HOLD`` in nodes 6 to 8 alone and set before t0, no sample taken
@@ -331,8 +327,9 @@ Top-level tests
        have ``HOLD`` clear and the delay of their path from P out of the DC
        node window, the reference time is still sent and 30 cycles of the
        sync figure follow (design review C3, V12, V13)
-     - exists, known failing; not yet run against the block with the
-       healing part of the DC engine
+     - fails under Verilator on seed 1: nodes 6 to 8 are 300 to 670 ns from
+       the reference node after the healing, and nodes 1 to 5 end with a
+       ``DELAY`` other than their ``PATH_DELAY`` (known failing)
    * - ``top_break_first``, ``top_break_last``, ``top_break_middle``
      - a break in the first, the last or a middle segment at a random
        instant, on a four-node ring and a 256-node ring at once: every copy on
