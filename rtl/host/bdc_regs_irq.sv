@@ -51,25 +51,28 @@ module bdc_regs_irq #(
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done  <= 1'b0;
-      rdata <= '0;
-      error <= 1'b0;
-    end else begin
-      done  <= access_valid;
-      error <= access_valid && refused;
-      rdata <= '0;
-      if (access_valid && !access_write && !refused) begin
-        case (access_word)
-          WordStatus: rdata <= 32'(status_q);
-          WordEnable: rdata <= 32'(enable_q);
-          WordPending: rdata <= 32'(status_q & enable_q);
-          default: rdata <= '0;
-        endcase
-      end
-    end
+  logic [31:0] read_value;
+
+  always_comb begin
+    case (access_word)
+      WordStatus: read_value = 32'(status_q);
+      WordEnable: read_value = 32'(enable_q);
+      WordPending: read_value = 32'(status_q & enable_q);
+      default: read_value = '0;
+    endcase
   end
+
+  bdc_regs_answer u_answer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .access_valid(access_valid),
+      .access_write(access_write),
+      .refused     (refused),
+      .read_value  (read_value),
+      .done        (done),
+      .rdata       (rdata),
+      .error       (error)
+  );
 
 `ifndef SYNTHESIS
   // a cause always leaves its bit set, whatever the write beside it
