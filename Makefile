@@ -48,6 +48,9 @@ KNOWN_FAILURES := dv/known_failures.txt
 # A run that prints more than this is cut off and fails, so that a design stuck in an
 # assertion loop cannot fill the disk.
 LOG_LIMIT := 20000000
+# A run still going after this many seconds of wall time is stopped and fails, so that
+# one slow run cannot hold up every other result.
+TEST_TIME_LIMIT := 5400
 
 LINT_NAMES := $(BUILDS) $(LINT_GROUPS) $(TB_LINT_GROUPS)
 # testbench groups are linted but never given to synthesis
@@ -185,17 +188,18 @@ $(BUILD)/test/%.result: $$(call verilator_build,$$*) FORCE
 	  pattern='$(VERILATOR_ERROR_PATTERN)'; \
 	  build=$(call build_of,$(call test_of,$*)); \
 	  if [ -f $(BUILD)/test/$$build/verilator/built ]; then \
-	    $(BUILD)/test/$$build/verilator/sim +seed=$$seed +verilator+seed+$$seed \
+	    timeout $(TEST_TIME_LIMIT) $(BUILD)/test/$$build/verilator/sim +seed=$$seed +verilator+seed+$$seed \
 	      +verilator+rand+reset+2 $($(call test_of,$*)_PLUSARGS) 2>&1 | head -c $(LOG_LIMIT) > $$log; \
 	    echo $$? > $$log.rc; \
 	  else echo "build failed" > $$log; echo 1 > $$log.rc; fi; \
 	else \
 	  pattern='$(SIM4_ERROR_PATTERN)'; \
-	  $(call SIM4_RUN,$($(call test_of,$*)_FILES),$($(call test_of,$*)_TOP),$$seed,\
+	  timeout $(TEST_TIME_LIMIT) $(call SIM4_RUN,$($(call test_of,$*)_FILES),$($(call test_of,$*)_TOP),$$seed,\
 	    +seed=$$seed $($(call test_of,$*)_PLUSARGS)) 2>&1 | head -c $(LOG_LIMIT) > $$log; \
 	  echo $$? > $$log.rc; \
 	fi; \
 	if [ $$(stat -c %s $$log) -ge $(LOG_LIMIT) ]; then echo "FAIL log cut at $(LOG_LIMIT) bytes" >> $$log; fi; \
+	if [ "$$(cat $$log.rc)" = 124 ]; then echo "FAIL stopped at the limit of $(TEST_TIME_LIMIT) s" >> $$log; fi; \
 	if [ "$$(cat $$log.rc)" = 0 ] && grep -q '^PASS' $$log && ! grep -Eq "$$pattern|^FAIL" $$log; \
 	then status=pass; \
 	elif grep -Eq "^$$test( |$$)" $(KNOWN_FAILURES); then status=known; \
