@@ -77,12 +77,20 @@ as passing once they pass.
        the position 3 of the break on ring 1 (six nodes, 8 µs cables) is
        never reported, although the frames are caught and forwarded and
        every status word matches the reference. Not yet understood.
-   * - ``top_break_sweep``, ``top_break_flap``, ``top_break_second``,
-       ``top_c6``
+   * - ``top_break_sweep``, ``top_break_flap``, ``top_break_second``
      - Run under Verilator only (see Targets, CI time) and not yet run to
-       their end against the block. Runs of the first three on seed 1 had not
-       ended after 46 minutes of CPU time each on the shared machine. The
-       break targets are therefore not measured.
+       their end against the block. On a clean clone of the tree with every
+       unit built, each had not ended after 41 minutes of processor time,
+       with others' runs beside it. The break targets are therefore not
+       measured. ``make test`` stops a run after 90 minutes of wall time and
+       fails it.
+   * - ``top_c6``
+     - Fails under Verilator on seed 1. Both rings' ``DC_CMD`` writes at
+       9.0 ms are answered SLVERR, so the DC measurement that the test waits
+       for never starts, and the run ends at its watchdog after 29 ms of
+       simulated time (72 minutes of wall time). Whether the test writes
+       ``START`` when "Interface" refuses it, or the block refuses it
+       wrongly, is not settled.
    * - ``top_dc_heal``
      - Fails under Verilator on seed 1. The healing measurement starts by
        itself, holds nodes 6 to 8 before t0 and writes their DELAY within
@@ -123,19 +131,18 @@ Targets
        measure on a line starting ``break sweep:``, and has not yet run to its
        end against the block.
    * - CI time
-     - Not met: ``.ci/run`` on 8 cores, on a clean clone of a tree a few
-       commits before the final one, had not finished after 51 minutes,
-       against the ten-minute aim. Everything but the eight long runs below
-       had finished by then. Every run now goes into one
-       parallel make and the mutants build in seconds under the four-state
-       simulator, but two things set the length. The Verilator build of the
-       top-level testbench compiles one C++ file of 11 MB, made from the test
-       tasks of the testbench module, on one core, so the build took about 21 minutes.
-       The eight top-level measurements that span the DC engine's 2^24 ns rate
-       baseline (up to 40 ms of simulated time) then take 10 to 20 minutes
-       each, and so run under Verilator only (``LONG_TOP_TESTS`` in
-       ``dv/tb/tests.mk``). Splitting the test tasks out of the testbench
-       module would shorten the first.
+     - Not met. ``.ci/run`` on 8 cores, on a clean clone of the tree with
+       every unit built, finished every run but the nine long Verilator runs
+       within 55 minutes, with other work on the machine for its first half,
+       against the ten-minute aim. The long runs set the length: ``top_c6``
+       alone took 72 minutes, ``top_dc_heal`` 41 minutes, and the three long
+       break tests had not ended after 43 minutes. ``make ci`` starts them
+       first, and ``make test`` stops any run at 90 minutes of wall time, so
+       a run of every check stays under two hours on 8 cores. The Verilator
+       build of the top-level testbench takes about 9 minutes, since each
+       test runs in a process of its own and the C++ compiles in parallel.
+       The long runs span the DC engine's 2^24 ns rate baseline or many
+       breaks, up to 58 ms of simulated time at 7 to 16 µs a second.
    * - 480 MHz
      - Met by the estimate of layout only. With every unit in the block,
        ``make synth`` gives 682,003 cells and the estimate meets 2,083 ps
