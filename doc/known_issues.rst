@@ -138,7 +138,7 @@ Targets
        alone took 72 minutes, ``top_dc_heal`` 41 minutes, and the three long
        break tests had not ended after 43 minutes. ``make ci`` starts them
        first, and ``make test`` stops any run at 90 minutes of wall time, so
-       a run of every check stays under two hours on 8 cores. The Verilator
+       a run of every check on 8 cores should end within about 100 minutes. The Verilator
        build of the top-level testbench takes about 9 minutes, since each
        test runs in a process of its own and the C++ compiles in parallel.
        The long runs span the DC engine's 2^24 ns rate baseline or many
