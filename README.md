@@ -114,7 +114,9 @@ under Verilator and the four-state simulator, the synthesis lint of every
 build and the mutants of the units whose tests pass, all in one parallel
 make, and ends with a line `N passed, N failed`. The nine longest top-level
 tests (the DC measurements, which span the DC engine's 2^24 ns rate baseline,
-and the long break tests) run under Verilator only. `.ci/run` installs what the flow needs and runs the same
+and the long break tests) run under Verilator only, and `make ci` starts
+them first. A run still going after 90 minutes of wall time is stopped and
+fails. `.ci/run` installs what the flow needs and runs the same
 command. A test that is known to fail is listed with its reason in
 `dv/known_failures.txt`. It still runs and is reported, but does not fail
 `make test`. Outside CI, `make model` runs the protocol models, `make formal`
