@@ -80,7 +80,7 @@ as passing once they pass.
    * - ``top_break_sweep``, ``top_break_flap``, ``top_break_second``
      - Run under Verilator only (see Targets, CI time) and not yet run to
        their end against the block. On a clean clone of the tree with every
-       unit built, each had not ended after 41 minutes of processor time,
+       unit built, each had not ended after 57 minutes of processor time,
        with others' runs beside it. The break targets are therefore not
        measured. ``make test`` stops a run after 90 minutes of wall time and
        fails it.
@@ -136,7 +136,7 @@ Targets
        within 55 minutes, with other work on the machine for its first half,
        against the ten-minute aim. The long runs set the length: ``top_c6``
        alone took 72 minutes, ``top_dc_heal`` 41 minutes, and the three long
-       break tests had not ended after 43 minutes. ``make ci`` starts them
+       break tests had not ended after 59 minutes. ``make ci`` starts them
        first, and ``make test`` stops any run at 90 minutes of wall time, so
        a run of every check on 8 cores should end within about 100 minutes. The Verilator
        build of the top-level testbench takes about 9 minutes, since each
