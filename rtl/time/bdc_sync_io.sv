@@ -51,10 +51,10 @@ module bdc_sync_io #(
   logic [     15:0] ring_multiple_q[RINGS];
   logic [     15:0] ring_steps_q   [RINGS];
   logic [     32:0] ring_slow_ns_q [RINGS];
-  logic [RINGS-1:0] ring_sum_valid_q;
 
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
     logic [HalfW:0] slow_sum_q;
+    logic           sum_valid_q;
 
     // The sum is registered and taken every second cycle, so that the add and
     // the saturation are not one path.
@@ -70,7 +70,7 @@ module bdc_sync_io #(
     // Its length only checks the phase, so a sum past 32 bits is held there.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        ring_sum_valid_q[r] <= 1'b0;
+        sum_valid_q        <= 1'b0;
         ring_active_q[r]   <= 1'b0;
         ring_start_q[r]    <= 1'b0;
         ring_summing_q[r]  <= 1'b0;
@@ -90,11 +90,11 @@ module bdc_sync_io #(
             ring_ctrl[r].slow_multiple;
         ring_steps_q[r] <= '0;
         ring_slow_ns_q[r] <= '0;
-        ring_sum_valid_q[r] <= 1'b0;
+        sum_valid_q <= 1'b0;
         ring_summing_q[r] <= ring_ctrl[r].fast_cycle_ns != '0;
       end else if (ring_summing_q[r]) begin
-        ring_sum_valid_q[r] <= !ring_sum_valid_q[r];
-        if (ring_sum_valid_q[r]) begin
+        sum_valid_q <= !sum_valid_q;
+        if (sum_valid_q) begin
           if (slow_sum_q[HalfW] || ring_slow_ns_q[r][HalfW]) begin
             ring_slow_ns_q[r][HalfW] <= 1'b1;
           end else begin
