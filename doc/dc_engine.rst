@@ -266,26 +266,36 @@ after which ``hold_done`` stays low until the next event.
 
 When the ring then leaves broken mode the engine starts a measurement of its
 own with ``PATH_CHANGE`` set, 2^24 ns of rate baseline and ``LOG2_ROUNDS``
-rounds. It reads no system times and writes
-no offsets. After the computation it walks the table for the new paths (from
-P after a healing to normal mode, from S after one to reversed mode) and
-writes the held nodes DELAY and DC_CONTROL with HOLD clear, except node 1 of
-the reference ring in reversed mode, in frames on P or on S. The state then
-becomes running with ``DONE`` set. The time datagrams are sent throughout,
-and in reversed mode the S copy carries the source datagram as NOP until node
-1 has been written.
+rounds. The computation writes the segment delays but leaves every node's
+path delay as it was, because only the held nodes are written again. The
+engine then walks the table for the new paths of the held nodes alone (from
+P after a healing to normal mode, from S after one to reversed mode). The
+held nodes ran at their last rate for the whole baseline and may be hundreds
+of ns off, so each is given a new offset as in a first measurement: the
+engine reads its SYSTEM_TIME and OFFSET, one frame at a time, and writes
+OFFSET, DELAY and DC_CONTROL with HOLD clear, except node 1 of the reference
+ring in reversed mode. The reads and writes go out on P after a healing to
+normal mode and on S after one to reversed mode, so that the egress time and
+the path of the offset belong to the same copy. The egress time of a read
+frame on S takes ``PORT_TX_LATENCY`` of S. The state then becomes running
+with ``DONE`` set. The time datagrams are sent throughout, and in reversed
+mode the S copy carries the source datagram as NOP until node 1 has been
+written.
 
 A healing attempt that fails with reason 1 or 2 is started again, up to four
 attempts in all. After the fourth, or on ``ABORT``, the state returns to
 running at once, with ``FAILED`` and the reason set and ``DONE`` clear, so the
-reference time is still sent. The engine then walks the table for the
-present paths with the segment delays of the last computation and writes the
-held nodes as above. Returns of the failed attempt's frames are dropped. In
-reversed mode the S copy carries the source datagram again when these writes
-have returned. When the ring breaks again during an attempt the
-state returns to running with reason 3, the break's own writes follow its
-position, and the held nodes on the near side of the new break are then
-written their present path as well.
+reference time is still sent. Once the failed attempt's frames have returned
+or retired, the engine walks the table for the present paths of the held
+nodes with the segment delays of the last computation, reads their times and
+writes them as above. A lost or short frame of this fallback logs
+``ERR_DC_FAILED`` and ends it with the remaining nodes held, and a break ends
+it as it ends an attempt. In reversed mode the S copy carries the source
+datagram again when these writes have returned. When the ring breaks again
+during an attempt the state returns to running with reason 3, the break's own
+writes follow its position, and the held nodes on the near side of the new
+break are then written their present path with HOLD clear. They keep their
+offset, because the break's own writes have no time reads.
 
 ``PATH_RETURN_PREPARE`` holds every node with DC_CONTROL writes in frames on
 S, confirmed through ``hold_done`` as above. At ``PATH_RETURN_DONE`` the P
@@ -450,7 +460,8 @@ node's system time at the instant of the time read.
      - 10 nodes, a break in segment 4 healed to normal mode: HOLD in nodes 5
        to 10 alone before the ports open, a measurement with ``PATH_CHANGE``
        and a 2^24 ns baseline while ``LOG2_BASELINE`` is 26, then nodes 5 to
-       10 with their path from P and HOLD clear, no OFFSET written
+       10 with their path from P, a new OFFSET and HOLD clear, nodes 1 to 4
+       untouched with ``PATH_DELAY`` still equal to their DELAY
    * - ``dc_heal_reversed``
      - 10 nodes, a break in segment 6 healed to reversed mode: HOLD in nodes 1
        to 6, the S copy with the main time and without the source until node
@@ -465,8 +476,8 @@ node's system time at the instant of the time read.
        measures
    * - ``dc_heal_fallback``
      - every attempt of a healing loses its first latch frame: after the
-       fourth the held nodes get their present path with HOLD clear, reason 1,
-       and the reference time is still sent
+       fourth the held nodes get their present path, a new OFFSET and HOLD
+       clear, reason 1, and the reference time is still sent
    * - ``dc_heal_abort``
      - ``ABORT`` during a healing to reversed mode: fallback writes, reason 4
    * - ``dc_heal_break``

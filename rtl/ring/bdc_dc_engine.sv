@@ -125,8 +125,7 @@ module bdc_dc_engine #(
     STEP_WRITE,
     STEP_WRITE_DRAIN,
     STEP_WALK,
-    STEP_WALK_WAIT,
-    STEP_PATH_WRITE
+    STEP_WALK_WAIT
   } step_e;
 
   localparam logic [3:0] ReasonLost = 4'd1;
@@ -245,6 +244,8 @@ module bdc_dc_engine #(
   logic              walk_start;
   logic              walk_forward;
   logic [NODE_W-1:0] walk_position;
+  logic [NODE_W-1:0] walk_first;
+  logic [NODE_W-1:0] walk_last;
   logic              break_read;
   logic [IndexW-1:0] break_index;
   logic              break_write;
@@ -258,6 +259,7 @@ module bdc_dc_engine #(
   logic              write_port_q;
   logic              write_hold_first_q;
   logic              path_jobs;
+  logic              ranged;
 
   // healing
   logic              heal_armed_q;
@@ -272,9 +274,15 @@ module bdc_dc_engine #(
   logic              retry;
   logic              retry_q;
   logic              heal_fail;
+  logic              fallback_q;
+  logic              fallback_fail;
+  logic              fallback_end;
 
-  assign active = measuring || rewrite_q;
-  assign path_jobs = rewrite_q || step_q == STEP_PATH_WRITE;
+  // the time reads and writes of a healing, and its fallback, serve only the
+  // held nodes
+  assign active = measuring || rewrite_q || fallback_q;
+  assign ranged = path_change_q && step_q inside {STEP_TIME_READ, STEP_TIME_BACK, STEP_WRITE};
+  assign path_jobs = rewrite_q || ranged;
 
   // values for the write frames, from the node table
   logic [EntryW-1:0]      access_data;
@@ -432,6 +440,7 @@ module bdc_dc_engine #(
       .baseline_ns       (baseline_ns_q),
       .sum_first         (sum_first_q),
       .sum_last          (sum_last_q),
+      .keep_paths        (path_change_q),
       .access_read       (calc_read),
       .access_index      (calc_index),
       .access_data       (access_data),
@@ -486,6 +495,8 @@ module bdc_dc_engine #(
       .position          (walk_position),
       .node_count        (node_count_q),
       .last_segment      (last_segment),
+      .write_first       (walk_first),
+      .write_last        (walk_last),
       .access_read       (break_read),
       .access_index      (break_index),
       .access_data       (access_data),
@@ -532,7 +543,8 @@ module bdc_dc_engine #(
 
   always_comb begin
     convert_map = tx_map;
-    convert_latency = tx_latency[convert_kind == CONVERT_EGRESS_S];
+    convert_latency = tx_latency[convert_kind == CONVERT_EGRESS_S ||
+                                 (convert_kind == CONVERT_EGRESS_TIME && sent_job.port)];
     if (convert_kind == CONVERT_ARRIVAL_S) begin
       convert_map = rx_map[1];
       convert_latency = rx_latency[1];
@@ -652,16 +664,13 @@ module bdc_dc_engine #(
       STEP_TIME_READ: begin
         job_valid = !expect_sent_q;
         job.kind = DC_JOB_READ_TIME;
+        job.port = ranged && write_port_q;
       end
       STEP_WRITE: begin
         // the last node update of the time reads ends before the writes read the table
         job_valid = !all_jobs_issued && table_idle;
         job.kind = DC_JOB_WRITE;
-      end
-      STEP_PATH_WRITE: begin
-        job_valid = !all_jobs_issued && !expect_sent_q;
-        job.kind = DC_JOB_WRITE_PATH;
-        job.port = write_port_q;
+        job.port = ranged && write_port_q;
       end
       default: begin
         job_valid = rewrite_jobs_q && !all_jobs_issued && !expect_sent_q;
@@ -683,7 +692,7 @@ module bdc_dc_engine #(
   // a healing measurement starts once the ports are open, and again after a
   // lost or short frame
   assign heal_start = heal_armed_q && !broken && running && (!measuring || retry_q) &&
-      !rewrite_q && !pending_q && job_ready && outstanding == '0 && !start_ok;
+      !rewrite_q && !fallback_q && !pending_q && job_ready && outstanding == '0 && !start_ok;
 
   // a frame that could not be sent, a lost frame, a bad return, a break, an
   // abort
@@ -712,6 +721,13 @@ module bdc_dc_engine #(
 
   assign calc_start = step_q == STEP_COMPUTE && state_q == DC_READING;
 
+  // a lost or short frame of the fallback's reads and writes ends it
+  assign fallback_fail = fallback_q &&
+      step_q inside {STEP_TIME_READ, STEP_TIME_BACK, STEP_WRITE, STEP_WRITE_DRAIN} &&
+      ((sent_valid && !sent_ok) || frame_lost || (frame_valid && !frame_ok));
+  assign fallback_end = fallback_q && step_q == STEP_WRITE_DRAIN && outstanding == '0 &&
+      !fallback_fail;
+
   // nodes whose path the healing changed
   logic [NODE_W-1:0] heal_first;
   logic [NODE_W-1:0] heal_last;
@@ -732,11 +748,17 @@ module bdc_dc_engine #(
   logic              walk_to_path_q;
   logic              measure_walk;
 
-  assign measure_walk = step_q == STEP_WALK && outstanding == '0 && table_idle && !query_issued_q;
+  // a frame of a failed attempt may still be at the gate when its fallback starts
+  assign measure_walk = step_q == STEP_WALK && outstanding == '0 && table_idle && !query_issued_q &&
+      job_ready && !expect_sent_q;
   assign walk_start = measure_walk || (update_begin && pending_update_q.walk);
   assign walk_forward = measure_walk ? walk_forward_q : pending_update_q.forward;
   assign walk_position = measure_walk ? walk_position_q : pending_update_q.position;
-  assign update_begin = pending_q && !rewrite_q && !measuring && outstanding == '0 &&
+  assign walk_first = !measure_walk ? pending_update_q.first : walk_to_path_q ? write_first_q :
+      NODE_W'(1);
+  assign walk_last = !measure_walk ? pending_update_q.last : walk_to_path_q ? write_last_q :
+      node_count_q;
+  assign update_begin = pending_q && !rewrite_q && !measuring && !fallback_q && outstanding == '0 &&
       !query_issued_q && table_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -776,6 +798,7 @@ module bdc_dc_engine #(
       write_last_q <= '0;
       write_port_q <= 1'b0;
       write_hold_first_q <= 1'b0;
+      fallback_q <= 1'b0;
     end else begin
       event_q <= 1'b0;
       // the time base's own add ends in now_ns, so it is registered first
@@ -904,12 +927,14 @@ module bdc_dc_engine #(
         end
         STEP_TIME_BACK: begin
           if (frame_valid && frame_ok) begin
-            step_q <= all_jobs_issued ? (reversed ? STEP_WALK : STEP_WRITE) : STEP_TIME_READ;
+            step_q <= all_jobs_issued ? (reversed && !ranged ? STEP_WALK : STEP_WRITE) :
+                STEP_TIME_READ;
           end
           // The offsets take the path from P of the time reads. In reversed
-          // mode the nodes are then written their path from S.
+          // mode the nodes are then written their path from S. A healing has
+          // walked already, and reads on the port of the new path.
           if (frame_valid && frame_ok && all_jobs_issued) begin
-            next_node_q <= NODE_W'(1);
+            next_node_q <= ranged ? write_first_q : NODE_W'(1);
             walk_forward_q <= 1'b0;
             walk_position_q <= '0;
             walk_to_path_q <= 1'b0;
@@ -922,12 +947,7 @@ module bdc_dc_engine #(
         end
         STEP_WALK_WAIT: begin
           if (break_done) begin
-            step_q <= walk_to_path_q ? STEP_PATH_WRITE : STEP_WRITE;
-          end
-        end
-        STEP_PATH_WRITE: begin
-          if (all_jobs_issued && !expect_sent_q) begin
-            step_q <= STEP_WRITE_DRAIN;
+            step_q <= walk_to_path_q ? STEP_TIME_READ : STEP_WRITE;
           end
         end
         STEP_WRITE: begin
@@ -939,8 +959,9 @@ module bdc_dc_engine #(
           if (outstanding == '0) begin
             step_q <= STEP_NONE;
             state_q <= DC_RUNNING;
-            done_q <= 1'b1;
-            event_q <= 1'b1;
+            done_q <= !fallback_q;
+            event_q <= !fallback_q;
+            fallback_q <= 1'b0;
           end
         end
         default: begin
@@ -952,9 +973,18 @@ module bdc_dc_engine #(
         step_q <= STEP_NONE;
         retry_q <= 1'b1;
       end else if (fail && path_change_q) begin
-        // the fallback writes follow as an update
+        // The held nodes get their present path and a new offset at once,
+        // unless a new break leaves them to its own writes.
         state_q <= DC_RUNNING;
-        step_q <= STEP_NONE;
+        step_q <= fail_reason == ReasonBroken ? STEP_NONE : STEP_WALK;
+        fallback_q <= fail_reason != ReasonBroken;
+        walk_forward_q <= !heal_reversed_q;
+        walk_position_q <= heal_reversed_q ? NODE_W'(0) : node_count_q;
+        walk_to_path_q <= 1'b1;
+        write_first_q <= heal_first;
+        write_last_q <= heal_last;
+        write_port_q <= heal_reversed_q;
+        write_hold_first_q <= heal_reversed_q && reference_ring;
         failed_q <= 1'b1;
         reason_q <= fail_reason;
         event_q <= 1'b1;
@@ -966,10 +996,16 @@ module bdc_dc_engine #(
         event_q <= 1'b1;
       end
 
+      if (fallback_fail || (fallback_q && path_valid && path_event.kind == PATH_BREAK)) begin
+        step_q <= STEP_NONE;
+        fallback_q <= 1'b0;
+      end
+
       if (heal_start) begin
         retry_q <= 1'b0;
       end
       if (start_ok || heal_start) begin
+        fallback_q <= 1'b0;
         state_q <= DC_LATCHING;
         step_q <= STEP_WAIT_ROUND;
         round_q <= '0;
@@ -1097,7 +1133,7 @@ module bdc_dc_engine #(
       if (event_q && path_change_q && heal_reversed_q && done_q) begin
         source_written_q <= 1'b1;
       end
-      if (update_end && update_kind_q == UPDATE_FALLBACK && heal_reversed_q) begin
+      if ((update_end && update_kind_q == UPDATE_FALLBACK || fallback_end) && heal_reversed_q) begin
         source_written_q <= 1'b1;
       end
 
@@ -1111,17 +1147,6 @@ module bdc_dc_engine #(
       end
       if (heal_fail && !retry && fail_reason == ReasonBroken) begin
         heal_left_q <= 1'b1;
-      end else if (heal_fail && !retry) begin
-        pending_q <= 1'b1;
-        pending_update_q <= '0;
-        pending_update_q.kind <= UPDATE_FALLBACK;
-        pending_update_q.walk <= 1'b1;
-        pending_update_q.forward <= !heal_reversed_q;
-        pending_update_q.position <= heal_reversed_q ? NODE_W'(0) : node_count_q;
-        pending_update_q.first <= heal_first;
-        pending_update_q.last <= heal_last;
-        pending_update_q.port <= heal_reversed_q;
-        pending_update_q.hold_first <= heal_reversed_q && reference_ring;
       end
       if (update_end && update_kind_q == UPDATE_HOLD && heal_hold_q) begin
         heal_armed_q <= 1'b1;
@@ -1130,6 +1155,10 @@ module bdc_dc_engine #(
       if (path_valid) begin
         case (path_event.kind)
           PATH_BREAK: begin
+            // a fallback cut short by the break is finished after its position
+            if (fallback_q) begin
+              heal_left_q <= 1'b1;
+            end
             from_reversed_q <= last_reversed_q;
             position_known_q <= 1'b0;
             paths_written_q <= 1'b0;
@@ -1235,6 +1264,9 @@ module bdc_dc_engine #(
         convert_valid = 1'b1;
         convert_kind = CONVERT_EGRESS_TIME;
       end
+    end else if (sent_valid && sent_ok && fallback_q && sent_job.kind == DC_JOB_READ_TIME) begin
+      convert_valid = 1'b1;
+      convert_kind = CONVERT_EGRESS_TIME;
     end else if (frame_valid && frame_ok && measuring && frame_job.kind == DC_JOB_LATCH &&
                  !rate_round_q) begin
       convert_valid = 1'b1;
@@ -1273,7 +1305,7 @@ module bdc_dc_engine #(
     if (!rst_n) begin
       rewrite_fail_q <= 1'b0;
     end else begin
-      rewrite_fail_q <= rewrite_fail;
+      rewrite_fail_q <= rewrite_fail || fallback_fail;
     end
   end
   assign error_valid = (event_q && failed_q) || rewrite_fail_q;
@@ -1401,7 +1433,7 @@ module bdc_dc_engine #(
   assert property (@(posedge clk) disable iff (!rst_n) calc_write |-> state_q == DC_COMPUTING)
   else $error("bdc_dc_engine: table written outside the computation");
 
-  assert property (@(posedge clk) disable iff (!rst_n) node_taken |-> measuring)
+  assert property (@(posedge clk) disable iff (!rst_n) node_taken |-> measuring || fallback_q)
   else $error("bdc_dc_engine: node result outside a measurement");
 
   // a healing that failed leaves the engine running with the fallback delays

@@ -13,6 +13,9 @@ module bdc_dc_engine_break #(
     input  logic        [bdc_pkg::NODE_W-1:0]    position,
     input  logic        [bdc_pkg::NODE_W-1:0]    node_count,
     input  logic        [                 31:0]  last_segment,
+    // nodes whose entry the walk writes; the others keep the path they hold
+    input  logic        [bdc_pkg::NODE_W-1:0]    write_first,
+    input  logic        [bdc_pkg::NODE_W-1:0]    write_last,
     // node table
     output logic                                 access_read,
     output logic        [       IndexW-1:0]      access_index,
@@ -50,6 +53,8 @@ module bdc_dc_engine_break #(
   break_e            state_q;
   logic [NODE_W-1:0] node_q;
   logic [NODE_W-1:0] position_q;
+  logic [NODE_W-1:0] first_q;
+  logic [NODE_W-1:0] last_q;
   logic              forward_q;
   logic              quiet_q;
   logic [31:0]       path_q;
@@ -64,7 +69,7 @@ module bdc_dc_engine_break #(
 
   assign access_read = state_q == BREAK_READ;
   assign access_index = IndexW'(node_q - 1'b1);
-  assign access_write = state_q == BREAK_WRITE && !quiet_q;
+  assign access_write = state_q == BREAK_WRITE && !quiet_q && node_q >= first_q && node_q <= last_q;
   assign access_write_index = IndexW'(node_q - 1'b1);
 
   always_comb begin
@@ -77,6 +82,8 @@ module bdc_dc_engine_break #(
       state_q <= BREAK_IDLE;
       node_q <= '0;
       position_q <= '0;
+      first_q <= '0;
+      last_q <= '0;
       forward_q <= 1'b0;
       quiet_q <= 1'b0;
       path_q <= '0;
@@ -95,6 +102,8 @@ module bdc_dc_engine_break #(
             state_q <= query_position != '0 || query_position < node_count ? BREAK_READ :
                 QUERY_ANSWER;
           end else if (start && forward) begin
+            first_q <= write_first;
+            last_q <= write_last;
             node_q <= NODE_W'(1);
             position_q <= position;
             forward_q <= 1'b1;
@@ -102,6 +111,8 @@ module bdc_dc_engine_break #(
             path_q <= '0;
             state_q <= position != '0 ? BREAK_READ : BREAK_DONE;
           end else if (start) begin
+            first_q <= write_first;
+            last_q <= write_last;
             node_q <= node_count;
             position_q <= position;
             forward_q <= 1'b0;

@@ -13,6 +13,8 @@ module bdc_dc_engine_calc #(
     // sums of the main device's own latches, in 1/256 ns
     input  logic        [             31:0]   sum_first,
     input  logic        [             31:0]   sum_last,
+    // leave each node's path delay as written to it, for a healing
+    input  logic                              keep_paths,
     // node table
     output logic                              access_read,
     output logic        [       IndexW-1:0]   access_index,
@@ -121,7 +123,9 @@ module bdc_dc_engine_calc #(
   always_comb begin
     access_write_data = entry_q;
     access_write_data[159:128] = segment_q;
-    access_write_data[191:160] = path_q;
+    if (!keep_paths) begin
+      access_write_data[191:160] = path_q;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

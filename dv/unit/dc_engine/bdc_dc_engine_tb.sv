@@ -11,6 +11,9 @@ module bdc_dc_engine_tb;
   // arrival counts are taken at the next count edge, which the port's receive
   // latency of half a period removes on average
   localparam logic [23:0] RxLatency = 24'd1024;
+  // a transmit latency on S alone, larger than the offset tolerance, so that
+  // a time read on S that took the latency of P fails
+  localparam logic [23:0] TxLatencyS = 24'd6144;
   localparam longint WatchdogCycles = 64'd40_000_000;
 
   // targets
@@ -331,6 +334,8 @@ module bdc_dc_engine_tb;
   int offset_writes;
   int lose_hold;
   int hold_frames;
+  int lose_time_read;
+  int time_read_frames;
   bit hold_errors;
 
   // with a break in segment k a frame on P reaches nodes 1 to k and one on S
@@ -355,6 +360,7 @@ module bdc_dc_engine_tb;
     int node;
     bit lost;
     bit has_hold;
+    bit has_time_read;
 
     // arrival of the frame at every node's processing port
     arrive[0] = frame.egress;
@@ -380,6 +386,7 @@ module bdc_dc_engine_tb;
 
     lost = 1'b0;
     has_hold = 1'b0;
+    has_time_read = 1'b0;
     position = 22;
     while (position + 12 <= frame.bytes.size()) begin
       command = frame.bytes[position];
@@ -409,6 +416,7 @@ module bdc_dc_engine_tb;
         end
         CMD_CFG_RD: begin
           if (node >= 1 && node <= nodes && register == 'h30) read_at[node] = arrive[node];
+          if (register == 'h30) has_time_read = 1'b1;
           if (node >= 1 && node <= nodes && !silent[node] && reached(node, frame.port)) begin
             for (int i = 0; i < in_len; i++) begin
               frame.bytes[position+10+out_len+i] = register_byte(node, register + i, arrive[node]);
@@ -449,6 +457,10 @@ module bdc_dc_engine_tb;
     if (has_hold) begin
       hold_frames++;
       if (hold_frames == lose_hold) lost = 1'b1;
+    end
+    if (has_time_read) begin
+      time_read_frames++;
+      if (time_read_frames == lose_time_read) lost = 1'b1;
     end
 
     // a frame sent after a break is turned back by the node next to it
@@ -547,7 +559,7 @@ module bdc_dc_engine_tb;
     repeat (4) @(posedge clk);
 
     launch = real'((longint'($realtime) / 8 + 40) * 8);
-    frame.egress = launch;
+    frame.egress = launch + (frame.port ? real'(TxLatencyS) / 256.0 : 0.0);
     while ($realtime < launch) @(posedge clk);
     @(negedge clk);
     report_taken[frame.port] = 1'b1;
@@ -914,6 +926,7 @@ module bdc_dc_engine_tb;
   task automatic run_heal(input int k, input bit to_reversed, input int lose, input bit abort_heal);
     logic [31:0] delay_before[MaxNodes+1];
     logic [15:0] control_before[MaxNodes+1];
+    longint offset_before[MaxNodes+1];
     int first;
     int last;
     int offsets;
@@ -934,6 +947,7 @@ module bdc_dc_engine_tb;
     for (int j = 1; j <= nodes; j++) begin
       delay_before[j] = node_delay[j];
       control_before[j] = node_control[j];
+      offset_before[j] = node_offset[j];
     end
     offsets = offset_writes;
     settings.log2_baseline = 6'd26;
@@ -1024,7 +1038,10 @@ module bdc_dc_engine_tb;
       repeat (10_000) @(posedge clk);
       #0.1;
     end
-    if (offset_writes != offsets) fail("OFFSET written by the healing");
+    if (offset_writes - offsets != last - first + 1) begin
+      fail($sformatf("%0d OFFSET writes by the healing, %0d held nodes", offset_writes - offsets,
+                     last - first + 1));
+    end
     if (!time_dgs) fail("no time datagrams after the healing");
 
     // A failed healing writes the present path from the first measurement's
@@ -1047,12 +1064,21 @@ module bdc_dc_engine_tb;
         if (node_control[j] != ((to_reversed && j == 1) ? 16'h0001 : 16'h0000)) begin
           fail($sformatf("node %0d: HOLD %0d after the healing", j, node_control[j]));
         end
-        read_entry(j, entry);
-        if (entry[191:160] != node_delay[j]) fail($sformatf("node %0d: PATH_DELAY differs from the node's", j));
+        // the held node's time against the main device's at its time read
+        begin
+          real error;
+          error = real'(local_time(j, read_at[j]) + node_offset[j]) - read_at[j];
+          if (magnitude(error) > OffsetToleranceNs) begin
+            fail($sformatf("node %0d: system time %f ns off after the healing's offset write", j, error));
+          end
+        end
       end else begin
         if (node_delay[j] != delay_before[j]) fail($sformatf("node %0d: DELAY changed by the healing", j));
         if (node_control[j] != control_before[j]) fail($sformatf("node %0d: HOLD changed by the healing", j));
+        if (node_offset[j] != offset_before[j]) fail($sformatf("node %0d: OFFSET changed by the healing", j));
       end
+      read_entry(j, entry);
+      if (entry[191:160] != node_delay[j]) fail($sformatf("node %0d: PATH_DELAY differs from the node's", j));
     end
     repeat (4) @(posedge clk);
     #0.1;
@@ -1192,6 +1218,77 @@ module bdc_dc_engine_tb;
       end
     end
     $display("dc_engine %s: break in segment %0d of the reversed ring, %0d nodes rewritten", test_name, k, k);
+  endtask
+
+  // Every attempt of a healing of segment k loses its first latch frame, and
+  // then the first time read of the fallback is lost too: the fallback ends
+  // with an error and leaves the held nodes as they were, and a START then
+  // measures the ring and clears every HOLD.
+  task automatic run_heal_fallback_lost(input int k);
+    logic [31:0] delay_before[MaxNodes+1];
+    int offsets;
+    int waited;
+    bit logged;
+    send_path(PATH_HEAL_NORMAL, k);
+    wait_hold_done();
+    for (int j = 1; j <= nodes; j++) delay_before[j] = node_delay[j];
+    offsets = offset_writes;
+    @(negedge clk);
+    latch_frames = 0;
+    lose_latch = 1;
+    lose_count = 4;
+    time_read_frames = 0;
+    lose_time_read = 1;
+    broken = 1'b0;
+    break_at = -1;
+    while (!(status.state == 3'd5 && status.failed)) @(posedge clk);
+    #0.1;
+    if (status.reason != 4'd1 || status.done || !status.path_change) begin
+      fail($sformatf("healing ended with reason %0d DONE %0d", status.reason, status.done));
+    end
+    logged = 1'b0;
+    waited = 0;
+    while (time_read_frames == 0 && waited < 2_000_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    waited = 0;
+    while (!logged && waited < 200_000) begin
+      @(posedge clk);
+      waited++;
+      if (error_valid) logged = 1'b1;
+    end
+    if (!logged) fail("lost time read of the fallback not logged");
+    repeat (20_000) @(posedge clk);
+    #0.1;
+    if (time_read_frames != 1) fail($sformatf("%0d time reads after the lost one", time_read_frames - 1));
+    if (offset_writes != offsets) fail("OFFSET written after the lost time read");
+    if (status.state != 3'd5 || !status.failed || status.reason != 4'd1) begin
+      fail($sformatf("state %0d FAILED %0d reason %0d after the lost fallback", status.state,
+                     status.failed, status.reason));
+    end
+    if (!time_dgs) fail("no time datagrams after the lost fallback");
+    for (int j = 1; j <= nodes; j++) begin
+      if (node_delay[j] != delay_before[j]) fail($sformatf("node %0d: DELAY written after the lost time read", j));
+      if (node_control[j] != (j > k ? 16'h0001 : 16'h0000)) begin
+        fail($sformatf("node %0d: DC_CONTROL %0h after the lost fallback", j, node_control[j]));
+      end
+    end
+
+    // a new measurement clears the HOLDs that the fallback left
+    lose_latch = 0;
+    lose_time_read = 0;
+    start_measurement();
+    while (!(status.state == 3'd5 && status.done) && status.state != 3'd6) @(posedge clk);
+    #0.1;
+    if (status.state != 3'd5 || status.failed || status.path_change) begin
+      fail($sformatf("measurement after the lost fallback ended in state %0d reason %0d", status.state,
+                     status.reason));
+    end
+    for (int j = 1; j <= nodes; j++) begin
+      if (node_control[j] != 16'h0000) fail($sformatf("node %0d: HOLD left after a new measurement", j));
+    end
+    $display("dc_engine %s: fallback of a healing of segment %0d ended by a lost time read", test_name, k);
   endtask
 
   task automatic start_measurement();
@@ -1413,7 +1510,7 @@ module bdc_dc_engine_tb;
     settings = '0;
     settings.ref_time = 1'b1;
     settings.ref_address = RefAddress;
-    tx_latency = '{24'd0, 24'd0};
+    tx_latency = '{24'd0, TxLatencyS};
     rx_latency = '{RxLatency, RxLatency};
     window_valid = 1'b0;
     window_index = '0;
@@ -1434,6 +1531,8 @@ module bdc_dc_engine_tb;
     offset_writes = 0;
     lose_hold = 0;
     hold_frames = 0;
+    lose_time_read = 0;
+    time_read_frames = 0;
     hold_errors = 1'b0;
     break_at = -1;
     gate_busy = 1'b0;
@@ -1550,6 +1649,11 @@ module bdc_dc_engine_tb;
         measure(8, 2, 1'b1);
         run_break(3);
         run_heal_break(3, 6);
+      end
+      "heal_fallback_lost": begin
+        measure(8, 2, 1'b1);
+        run_break(3);
+        run_heal_fallback_lost(3);
       end
       "heal_abort": begin
         measure(8, 2, 1'b1);
