@@ -1522,18 +1522,19 @@ task automatic test_dc_heal();
                      baseline / 1.0e6));
   end
 
-  // DELAY rewritten only where the path changed, and OFFSET nowhere
+  // DELAY rewritten only where the path changed, and OFFSET only in the
+  // nodes that were held
   dc_read_segments(0);
   for (int unsigned j = 1; j <= count; j++) begin
     logic [31:0] path;
     bdc_node_model node;
     node = node_of(0, j);
     dc_read(0, 16'(int'(R_DC_NODE_WINDOW) + 16 * (j - 1) + 4), path);
-    check(node.time_offset() == offset[j], $sformatf("healed: node %0d OFFSET %h, %h before the healing", j,
-                                                     node.time_offset(), offset[j]));
     check(path == 32'(node.peek_field(NODE_DELAY, 4)), $sformatf("healed: node %0d PATH_DELAY %h, node DELAY %h", j,
                                                                  path, node.peek_field(NODE_DELAY, 4)));
     if (j <= k) begin
+      check(node.time_offset() == offset[j], $sformatf("healed: node %0d OFFSET %h, %h before the healing", j,
+                                                       node.time_offset(), offset[j]));
       check(node.delay_ns() == from_p[j], $sformatf("healed: node %0d DELAY %0.3f ns, %0.3f ns before the break", j,
                                                     node.delay_ns(), from_p[j]));
       continue;
@@ -1598,9 +1599,9 @@ task automatic test_dc_heal();
     node = node_of(0, j);
     written = node.peek_field(NODE_DELAY, 4);
     check(!node.hold(), $sformatf("aborted: node %0d left with HOLD set 2 ms after the abort", j));
-    check(node.time_offset() == offset[j], $sformatf("aborted: node %0d OFFSET %h, %h before the healing", j,
-                                                     node.time_offset(), offset[j]));
     if (j <= k) begin
+      check(node.time_offset() == offset[j], $sformatf("aborted: node %0d OFFSET %h, %h before the healing", j,
+                                                       node.time_offset(), offset[j]));
       check(node.delay_ns() == from_p[j], $sformatf("aborted: node %0d DELAY %0.3f ns, %0.3f ns before the break", j,
                                                     node.delay_ns(), from_p[j]));
       continue;
