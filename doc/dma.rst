@@ -33,8 +33,9 @@ Structure
      - the slot memory behind ``bdc_ram_sp`` (1,024 lines of 128 bits), its
        arbiter and the frame words for the transmit muxes
    * - ``bdc_dma_return``
-     - one per ring: matches a returned copy to its slot by tag, writes it into
-       the slot and walks its datagrams for the WKCs
+     - one per ring: matches a returned copy to its slot by tag, walks its
+       datagrams for the WKCs, and writes it into the slot or merges it with
+       the copy already there
    * - ``bdc_dma_stamp``
      - one per ring: converts the SFD counts of a frame's launch reports and
        of its returned copy into system time through the time maps
@@ -71,7 +72,9 @@ Entries then pass three stages, each in index order.
 
 A slot is freed when the result of its frame is known. For a returned frame
 that is after the last response of the write-back, because the write-back
-reads the slot.
+reads the slot. A frame that retires lost while one of its copies is being
+written keeps its slot until that copy's last line is in, so that the next
+frame of the slot is not overwritten.
 
 Slot memory
 -----------
@@ -89,23 +92,43 @@ returns of ring 0 and ring 1, buffer lines and write-back lines. A mux word
 takes one access. The write-back needs ⌈``LENGTH``/16⌉ + 1 line reads.
 
 A returned copy is written into its slot from its first byte, four words to a
-line, and its header bytes are overwritten with it. Only the first copy of a
-frame is written. A later copy is taken from the return processor and
-dropped, so ``MERGED`` is never set, and the result of a frame sent on both
-ports in broken mode is known at its first copy and retirement.
+line, and its header bytes are overwritten with it. This holds for the first
+copy of a frame and for a complete copy (``complete`` set in the return
+information, hop count N), which replaces a partial copy written before it.
+A copy that arrives after a complete one is dropped.
 
-The merge of "Interface", section Merging copies, cannot be made while the
-second copy streams in. The WKC of a datagram follows its data, and whether
-the input part is skipped, written or ORed depends on that WKC. A merge
-therefore needs a buffer per ring that holds a datagram's input part (up to
-1,480 bytes) until its WKC has arrived, and a read of the first copy's line
-from the slot for each line written. Neither is built.
-The DMA also has no node count, so it cannot tell a complete copy, which
-replaces a partial one, from a second partial copy unless the return
-processor marks it.
+A second partial copy is merged by the rule of "Interface", section Merging
+copies. Whether a datagram's input part is skipped, written or ORed depends on
+both WKCs, and the WKC of a datagram follows its data. The return processor
+therefore passes such a copy twice, as it does with a cyclic copy. The first
+pass has ``preview`` set, writes nothing, and leaves one flag per datagram,
+set when its WKC is not zero. Each first copy leaves the same flags of its own
+in the last line of its slot (line 127, which no frame reaches), written after
+its data. The second pass first reads that line back, then reads each line of
+the slot before writing it, so every line costs a read and a write. A byte of
+an input part keeps the first copy's value, takes the second copy's or is
+ORed, by the two flags of its datagram. A WKC is the sum of the two, added
+byte by byte with the carry of the low byte kept for the high byte, which can
+lie in the next line. Up to 128 datagrams have flags, more than a frame of
+1,492 bytes can hold. The read of the first copy's flags and the lines pass
+through one queue in order, so the read always follows the last write of the
+first copy.
+
+A merge stores no datagram, so no buffer per ring is needed, and the cost is
+time. A second partial copy takes its word count plus two cycles a datagram
+for each pass, and four to five cycles a line for its writes.
+
+The unit reports a copy as done when its last line has been written. A
+retirement names the copies the tag accepted, and the result is set once the
+tag has retired and that many copies are done. The next mailbox frame of the
+ring therefore waits for the second copy. A merged frame has ``MERGED`` set,
+the sum of both hop counts (saturating at 511) in ``HOP``, and the sums of both
+copies' WKCs in ``WKC_SUM`` and ``WKC_FIRST``. ``LENGTH_ERROR`` is set when
+both copies have a nonzero WKC for a datagram whose command is ``POS_RD``,
+``POS_WR`` or ``POS_RW``.
 
 While a copy streams in, ``bdc_dma_return`` walks its datagram chain over a
-window of the last three words. It stops at the first datagram that does not
+window of the last four words. It stops at the first datagram that does not
 lie wholly within ``LENGTH`` or that follows one with more-follows clear,
 as a node does. A datagram costs two cycles in which the stream is held, so
 a copy of n datagrams takes its word count plus 2n cycles.
@@ -143,7 +166,8 @@ Ring side
        ``return_tag[r]``, ``return_info[r]``
      - in, out, in
      - an accepted copy of an acyclic tag, whole, from the return processor,
-       with its arrival port and SFD count
+       with its arrival port, SFD count, ``complete`` (hop count N) and
+       ``preview`` (first of the two passes of a second partial copy)
    * - ``retire_valid[r]``, ``retire[r]``
      - in
      - the retirement of an acyclic tag as the tracker gives it
@@ -151,9 +175,10 @@ Ring side
 
 A retirement is matched to its frame by ``rec.slot``, tag and generation, and
 one that matches no released frame is ignored. A lost retirement, or one with
-no copy returned, gives ``LOST``. Otherwise the result waits for the end of
-the returned copy, whichever of the two comes first. ``RETURNED_P`` or
-``RETURNED_S`` names the port on which the first copy arrived.
+no copy returned, gives ``LOST``. Otherwise the result waits until every copy
+named in ``rec.returned`` is done, whichever comes first. ``RETURNED_P`` and
+``RETURNED_S`` name the ports on which the copies arrived, and ``INGRESS_NS``
+is that of the first copy.
 
 A launch report with ``launched`` set whose tag names a frame in flight gives
 ``EGRESS_NS``: the system time of the count after its SFD count (the first
@@ -316,13 +341,16 @@ ring did, and checks them when ``DMA_HEAD`` passes the descriptor.
      - 80 descriptors, 60 % mailbox frames, with random bytes posted in the
        input parts.
        70 % of the returned frames come back in broken mode as two partial
-       copies, one on each port in either order, with the retirement before,
-       between or after them. Each datagram is processed by the P half, the S
-       half, both or neither, and one with a position command by one half at
-       most. The reference merges the two copies by the rule of "Interface",
+       copies, one on each port in either order, the second passed twice as
+       the return processor does, with the retirement before, between or
+       after them. Each datagram is processed by the P half, the S half, both
+       or neither. In half of these frames a datagram with a position command
+       can be processed by both halves, and in the rest by one at most. The
+       reference merges the two copies by the rule of "Interface",
        section Merging copies, and expects ``RETURNED_P``, ``RETURNED_S``,
-       ``MERGED`` and the sum of the two hop counts. It fails while the merge
-       is not built.
+       ``MERGED``, ``LENGTH_ERROR`` and the sum of the two hop counts. One
+       frame in five has a complete copy, first (the tag retires with it
+       alone) or second (it replaces the partial copy).
 
 They run with ``make test TEST='dma_normal dma_errors dma_halt dma_reset dma_merge'``.
 The DMA uses ID 0 alone, as "Interface" requires, so out-of-order completion

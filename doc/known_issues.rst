@@ -22,22 +22,6 @@ Features not built
        return by itself, with Δ asked of the DC engine, is checked in the
        ``redundancy`` unit testbench only, and no top-level test returns a
        reversed ring to P.
-   * - Acyclic DMA, merged copies
-     - Only the first returned copy of a DMA frame is written into its slot,
-       and a second partial copy is dropped, so two partial copies are never
-       merged and ``MERGED`` is never set. A frame sent on both ports in
-       broken mode is therefore written back with the data, WKCs and hop
-       count of its first copy alone, and can complete ``WKC_SHORT`` where
-       the merged frame would not. Because the result is known at the first
-       copy, the next mailbox frame of the ring can be released before the
-       second copy has reached the DMA. The unit test ``dma_merge`` returns
-       two partial copies of mailbox and plain frames in either order and
-       fails on these points. The merge needs a buffer per ring for a
-       datagram's input part until its WKC arrives (see "Acyclic DMA"), and
-       a mark from the return processor for a complete copy. "Interface"
-       does not say what the DMA completion shows when both copies processed
-       a datagram with a position command, because it has no
-       ``LENGTH_ERROR``, and ``dma_merge`` leaves that case out.
    * - Protocol models of arrival and release
      - The Murphi models of "Tag protocol" do not model the arrival marks,
        the held state, the release of non-cyclic frames at the gate or the
@@ -69,9 +53,6 @@ as passing once they pass.
        them. The frames of slots 0 and 2 are forwarded and complete with
        ``OVERTAKEN``. The 4-node ring is clean in both, and the position
        comes within 0.83 cycles.
-   * - ``dma_merge``
-     - Fails under both simulators on every seed because the DMA does not
-       merge two partial copies (see Features not built).
    * - ``top_c1``
      - Passes under the four-state simulator on seed 1, but under Verilator
        the position 3 of the break on ring 1 (six nodes, 8 µs cables) is
@@ -201,6 +182,16 @@ Weaknesses
        stamp conversion. The gate learns of a transmit reset through the
        MAC's synchronized ready, so a frame released in the few cycles before
        that ready falls is cut by the reset and completes ``LOST``.
+   * - Acyclic DMA, merged copies
+     - A second partial copy is read twice from its receive buffer, and its
+       merge reads and writes every line of the slot, four to five cycles a
+       line. By count of cycles, not measured, it holds the return processor,
+       and the cyclic copies behind it, for about 830 cycles (1.7 µs) for a
+       frame of 1,514 bytes. A position datagram
+       processed by both copies sets ``LENGTH_ERROR`` in the completion but
+       logs no record and raises no ``DMA_ERROR``. The two passes are checked
+       in the DMA's unit testbench against its model of the return processor,
+       not in the ``return_proc`` testbench, which sends no acyclic frame.
    * - Redundancy manager
      - After a healing the manager reads the two nodes' port status until
        both report the port open, and a node that never answers keeps those

@@ -247,7 +247,11 @@ A copy of a DC engine or acyclic frame is passed whole, one
 ``bdc_word_t`` a cycle with ``sof``, ``eof`` and ``bytes``, to the
 ``dc`` or ``acyclic`` port with its tag and a ``bdc_dc_return_t`` (arrival
 port, hop count, SFD count, epoch and cycle of the record, F), which hold for
-the whole frame. A caught copy leaves the same way on the ``catch`` port with
+the whole frame. On the ``acyclic`` port ``complete`` marks a copy with hop
+count N. A copy that is neither the first of its frame nor complete is passed
+twice, the first time with ``preview`` set, because the DMA needs its WKCs
+before its data to merge it. Its head is popped after the second pass. A
+caught copy leaves the same way on the ``catch`` port with
 ``bdc_catch_t``. Its ``time_dgs`` is set for a cyclic slot 0 frame whose byte
 22 holds ``REF_TIME`` or ``NOP``.
 

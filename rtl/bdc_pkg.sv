@@ -748,6 +748,9 @@ package bdc_pkg;
     logic [EPOCH_W-1:0] epoch;
     logic [CYCLE_W-1:0] cycle;
     logic               forwarded;
+    // marks of an acyclic copy
+    logic               complete;
+    logic               preview;
   } bdc_dc_return_t;
 
   // path changes from the redundancy manager to the DC engine

@@ -158,8 +158,11 @@ module bdc_dma #(
   logic [      DMA_SLOT_W-1:0] slot_q          [Entries];
   logic [        Entries-1:0]  launched_q;
   tag_t                        tag_q           [Entries];
-  logic [        Entries-1:0]  returned_q;
+  logic [                 1:0] copies_seen_q   [Entries];
+  logic [                 1:0] copies_due_q    [Entries];
   logic [        Entries-1:0]  retired_q;
+  logic [        Entries-1:0]  merged_q;
+  logic [        Entries-1:0]  position_q;
   logic [        Entries-1:0]  broken_q;
   logic [        COPIES-1:0]   copies_q        [Entries];
   logic [        NODE_W-1:0]   hop_q           [Entries];
@@ -172,6 +175,9 @@ module bdc_dma #(
   logic [          Slots-1:0]  slot_busy_q;
   logic [          Slots-1:0]  slot_ring_q;
   logic [          Slots-1:0]  slot_waiting_q;
+  logic [          Slots-1:0]  slot_written_q;
+  logic [          Slots-1:0]  slot_drain_q;
+  logic [          Slots-1:0]  slot_whole_q;
   logic [     EntryWidth-1:0]  slot_entry_q    [Slots];
   logic [          Slots-1:0]  slot_egress_p_q;
   logic [ SlotCountWidth-1:0]  ring_slots      [RINGS];
@@ -469,11 +475,19 @@ module bdc_dma #(
 
   logic [       RINGS-1:0] return_line_valid;
   logic [       RINGS-1:0] return_line_ready;
+  logic [       RINGS-1:0] return_line_write;
   logic [LineAddressWidth-1:0] return_line_address[RINGS];
   logic [             127:0] return_line_data   [RINGS];
+  logic [       RINGS-1:0] return_rdata_valid;
+  logic [             127:0] return_rdata;
   logic [       RINGS-1:0] return_done_valid;
   logic [  DMA_SLOT_W-1:0] return_done_slot     [RINGS];
   logic [       RINGS-1:0] return_done_port;
+  logic [       RINGS-1:0] return_done_merge;
+  logic [       RINGS-1:0] return_done_complete;
+  logic [       RINGS-1:0] return_done_position;
+  logic [       RINGS-1:0] return_writing;
+  logic [  DMA_SLOT_W-1:0] return_writing_slot  [RINGS];
   logic [      NODE_W-1:0] return_done_hop      [RINGS];
   logic [       WKC_W-1:0] return_done_sum      [RINGS];
   logic [       WKC_W-1:0] return_done_first    [RINGS];
@@ -498,7 +512,10 @@ module bdc_dma #(
 
   for (genvar r = 0; r < RINGS; r++) begin : g_return
     logic [Slots-1:0] waiting;
+    logic [Slots-1:0] taking;
     assign waiting = slot_waiting_q & (r == 0 ? ~slot_ring_q : slot_ring_q);
+    // a copy that follows a complete one is dropped
+    assign taking = waiting & ~slot_whole_q;
 
     bdc_dma_return #(
         .Cfg   (Cfg),
@@ -506,7 +523,8 @@ module bdc_dma #(
     ) u_return (
         .clk            (clk),
         .rst_n          (rst_n),
-        .waiting        (waiting),
+        .waiting        (taking),
+        .written        (slot_written_q),
         .slot_tag       (slot_tag),
         .slot_end       (slot_end),
         .in_valid       (return_valid[r]),
@@ -515,13 +533,23 @@ module bdc_dma #(
         .in_tag         (return_tag[r]),
         .in_port        (return_info[r].port),
         .in_count       (return_info[r].sfd_count),
+        .in_complete    (return_info[r].complete),
+        .in_preview     (return_info[r].preview),
         .line_valid     (return_line_valid[r]),
         .line_ready     (return_line_ready[r]),
+        .line_write     (return_line_write[r]),
         .line_address   (return_line_address[r]),
         .line_data      (return_line_data[r]),
+        .line_rdata_valid(return_rdata_valid[r]),
+        .line_rdata     (return_rdata),
         .done_valid     (return_done_valid[r]),
         .done_slot      (return_done_slot[r]),
         .done_port      (return_done_port[r]),
+        .done_merge     (return_done_merge[r]),
+        .done_complete  (return_done_complete[r]),
+        .done_position  (return_done_position[r]),
+        .writing        (return_writing[r]),
+        .writing_slot   (return_writing_slot[r]),
         .done_hop       (return_done_hop[r]),
         .done_wkc_sum   (return_done_sum[r]),
         .done_wkc_first (return_done_first[r]),
@@ -649,6 +677,8 @@ module bdc_dma #(
     completion_data[7:4] = detail_q[head_entry];
     if (with_frame) begin
       completion_data[9:8] = copies_q[head_entry];
+      completion_data[10] = merged_q[head_entry] && with_return;
+      completion_data[12] = position_q[head_entry] && with_return;
       completion_data[11] = broken_q[head_entry];
       completion_data[127:64] = egress_q[head_entry];
       completion_data[201:192] = tag_q[head_entry].tag;
@@ -769,8 +799,11 @@ module bdc_dma #(
       .fetch_data    (fetch_line_data),
       .return_valid  (return_line_valid),
       .return_ready  (return_line_ready),
+      .return_write  (return_line_write),
       .return_address(return_line_address),
       .return_data   (return_line_data),
+      .return_rdata_valid(return_rdata_valid),
+      .return_rdata  (return_rdata),
       .wb_valid      (wb_line_valid),
       .wb_ready      (wb_line_ready),
       .wb_address    (wb_line_address),
@@ -798,6 +831,8 @@ module bdc_dma #(
         slot_q[e] <= '0;
         tag_q[e] <= '0;
         copies_q[e] <= '0;
+        copies_seen_q[e] <= '0;
+        copies_due_q[e] <= '0;
         hop_q[e] <= '0;
         wkc_sum_q[e] <= '0;
         wkc_first_q[e] <= '0;
@@ -810,8 +845,9 @@ module bdc_dma #(
       irq_q <= '0;
       has_slot_q <= '0;
       launched_q <= '0;
-      returned_q <= '0;
       retired_q <= '0;
+      merged_q <= '0;
+      position_q <= '0;
       broken_q <= '0;
       for (int s = 0; s < Slots; s++) begin
         slot_entry_q[s] <= '0;
@@ -820,6 +856,9 @@ module bdc_dma #(
       slot_busy_q <= '0;
       slot_ring_q <= '0;
       slot_waiting_q <= '0;
+      slot_written_q <= '0;
+      slot_whole_q <= '0;
+      slot_drain_q <= '0;
       mailbox_busy_q <= '0;
       for (int r = 0; r < RINGS; r++) begin
         mailbox_entry_q[r] <= '0;
@@ -834,8 +873,12 @@ module bdc_dma #(
         detail_q[fetch_q[EntryWidth-1:0]] <= '0;
         has_slot_q[fetch_q[EntryWidth-1:0]] <= 1'b0;
         launched_q[fetch_q[EntryWidth-1:0]] <= 1'b0;
-        returned_q[fetch_q[EntryWidth-1:0]] <= 1'b0;
+        copies_seen_q[fetch_q[EntryWidth-1:0]] <= '0;
+        copies_due_q[fetch_q[EntryWidth-1:0]] <= '0;
+        copies_q[fetch_q[EntryWidth-1:0]] <= '0;
         retired_q[fetch_q[EntryWidth-1:0]] <= 1'b0;
+        merged_q[fetch_q[EntryWidth-1:0]] <= 1'b0;
+        position_q[fetch_q[EntryWidth-1:0]] <= 1'b0;
         ring_q[fetch_q[EntryWidth-1:0]] <= 1'b0;
         mailbox_q[fetch_q[EntryWidth-1:0]] <= 1'b0;
         irq_q[fetch_q[EntryWidth-1:0]] <= 1'b0;
@@ -885,6 +928,8 @@ module bdc_dma #(
           launched_q[queue_head[r]] <= 1'b1;
           tag_q[queue_head[r]] <= release_tag[r];
           slot_waiting_q[slot_q[queue_head[r]]] <= 1'b1;
+          slot_written_q[slot_q[queue_head[r]]] <= 1'b0;
+          slot_whole_q[slot_q[queue_head[r]]] <= 1'b0;
           if (mailbox_q[queue_head[r]]) begin
             mailbox_busy_q[r] <= 1'b1;
             mailbox_entry_q[r] <= queue_head[r];
@@ -899,30 +944,60 @@ module bdc_dma #(
 
       // returns and retirements
       for (int r = 0; r < RINGS; r++) begin
-        if (return_done_valid[r]) begin
-          returned_q[slot_entry_q[return_done_slot[r]]] <= 1'b1;
-          hop_q[slot_entry_q[return_done_slot[r]]] <= return_done_hop[r];
-          wkc_sum_q[slot_entry_q[return_done_slot[r]]] <= return_done_sum[r];
-          wkc_first_q[slot_entry_q[return_done_slot[r]]] <= return_done_first[r];
-          slot_waiting_q[return_done_slot[r]] <= 1'b0;
-          copies_q[slot_entry_q[return_done_slot[r]]] <= COPIES'(1) << return_done_port[r];
+        if (return_done_valid[r] && slot_drain_q[return_done_slot[r]]) begin
+          slot_drain_q[return_done_slot[r]] <= 1'b0;
+          slot_busy_q[return_done_slot[r]] <= 1'b0;
+        end
+        if (return_done_valid[r] && !slot_drain_q[return_done_slot[r]]) begin
+          logic [EntryWidth-1:0] e;
+          logic [NODE_W:0]       hop_sum;
+          e = slot_entry_q[return_done_slot[r]];
+          hop_sum = {1'b0, hop_q[e]} + {1'b0, return_done_hop[r]};
+          copies_seen_q[e] <= copies_seen_q[e] + 2'd1;
+          copies_q[e] <= copies_q[e] | (COPIES'(1) << return_done_port[r]);
+          slot_written_q[return_done_slot[r]] <= 1'b1;
+          slot_whole_q[return_done_slot[r]] <= return_done_complete[r];
+          // a second partial copy adds to the first, any other copy replaces it
+          if (return_done_merge[r]) begin
+            hop_q[e] <= hop_sum[NODE_W] ? '1 : hop_sum[NODE_W-1:0];
+            wkc_sum_q[e] <= wkc_sum_q[e] + return_done_sum[r];
+            wkc_first_q[e] <= wkc_first_q[e] + return_done_first[r];
+            merged_q[e] <= 1'b1;
+            position_q[e] <= return_done_position[r];
+          end else begin
+            hop_q[e] <= return_done_hop[r];
+            wkc_sum_q[e] <= return_done_sum[r];
+            wkc_first_q[e] <= return_done_first[r];
+            merged_q[e] <= 1'b0;
+            position_q[e] <= 1'b0;
+          end
         end
         if (retire_match[r]) begin
           retired_q[retire_entry[r]] <= 1'b1;
           broken_q[retire_entry[r]] <= retire[r].rec.broken;
+          copies_due_q[retire_entry[r]] <= 2'(retire[r].rec.returned[0]) +
+              2'(retire[r].rec.returned[1]);
+          // A copy still being written keeps its slot until its last line is
+          // in, so that no later frame of the slot is overwritten.
           if (retire[r].lost || retire[r].rec.returned == '0) begin
             result_q[retire_entry[r]] <= ResultLost;
             copies_q[retire_entry[r]] <= '0;
-            slot_busy_q[slot_q[retire_entry[r]]] <= 1'b0;
             slot_waiting_q[slot_q[retire_entry[r]]] <= 1'b0;
+            if (return_writing[r] && return_writing_slot[r] == slot_q[retire_entry[r]]) begin
+              slot_drain_q[slot_q[retire_entry[r]]] <= 1'b1;
+            end else begin
+              slot_busy_q[slot_q[retire_entry[r]]] <= 1'b0;
+            end
           end
         end
       end
 
       for (int e = 0; e < Entries; e++) begin
-        if (retired_q[e] && returned_q[e] && result_q[e] == ResultNone) begin
+        // the frame has retired and every copy it names has been written
+        if (retired_q[e] && copies_seen_q[e] >= copies_due_q[e] && result_q[e] == ResultNone) begin
           result_q[e] <= (expected_q[e] != '0 && wkc_sum_q[e] < expected_q[e]) ?
               ResultWkcShort : ResultReturned;
+          slot_waiting_q[slot_q[e]] <= 1'b0;
         end
       end
 
@@ -1079,6 +1154,20 @@ module bdc_dma #(
 
   assert property (@(posedge clk) disable iff (!rst_n) assign_give |-> !slot_busy_q[free_slot])
   else $error("bdc_dma: slot given twice");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_drain_q & ~slot_busy_q) == '0)
+  else $error("bdc_dma: slot drained while free");
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_copy_check
+    assert property (@(posedge clk) disable iff (!rst_n) return_writing[r] |->
+                     slot_busy_q[return_writing_slot[r]])
+    else $error("bdc_dma: copy written into a free slot");
+
+    assert property (@(posedge clk) disable iff (!rst_n) return_done_valid[r] &&
+                     !slot_drain_q[return_done_slot[r]] |->
+                     result_q[slot_entry_q[return_done_slot[r]]] == ResultNone)
+    else $error("bdc_dma: copy done for a frame with a result");
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n) queue_push[0] |-> queue_in_ready[0])
   else $error("bdc_dma: ring 0 gate queue overflow");

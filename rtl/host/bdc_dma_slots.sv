@@ -28,11 +28,14 @@ module bdc_dma_slots #(
     output logic                                           fetch_ready,
     input  logic            [      LineAddressWidth-1:0]   fetch_address,
     input  logic            [                     127:0]   fetch_data,
-    // returned frames, one stream per ring
+    // returned frames, one stream of line reads and writes per ring
     input  logic            [         bdc_pkg::RINGS-1:0]  return_valid,
     output logic            [         bdc_pkg::RINGS-1:0]  return_ready,
+    input  logic            [         bdc_pkg::RINGS-1:0]  return_write,
     input  logic            [      LineAddressWidth-1:0]   return_address  [bdc_pkg::RINGS],
     input  logic            [                     127:0]   return_data     [bdc_pkg::RINGS],
+    output logic            [         bdc_pkg::RINGS-1:0]  return_rdata_valid,
+    output logic            [                     127:0]   return_rdata,
     // lines for the write-back
     input  logic                                           wb_valid,
     output logic                                           wb_ready,
@@ -152,13 +155,13 @@ module bdc_dma_slots #(
     end else if (return_valid[0]) begin
       return_ready[0] = 1'b1;
       ram_req = 1'b1;
-      ram_write = 1'b1;
+      ram_write = return_write[0];
       ram_address = return_address[0];
       ram_wdata = return_data[0];
     end else if (return_valid[1]) begin
       return_ready[1] = 1'b1;
       ram_req = 1'b1;
-      ram_write = 1'b1;
+      ram_write = return_write[1];
       ram_address = return_address[1];
       ram_wdata = return_data[1];
     end else if (fetch_valid) begin
@@ -200,16 +203,19 @@ module bdc_dma_slots #(
       port_q <= '0;
       port_word_q <= '0;
       wb_read_q <= 1'b0;
+      return_rdata_valid <= '0;
     end else begin
       port_read_q <= port_grant_valid;
       port_q <= port_grant;
       port_word_q <= request_word_q[port_grant];
       wb_read_q <= wb_ready && wb_valid;
+      return_rdata_valid <= return_ready & return_valid & ~return_write;
     end
   end
 
   assign wb_data_valid = wb_read_q;
   assign wb_data = ram_rdata;
+  assign return_rdata = ram_rdata;
 
   // frame word: header bytes made here, the datagram area from the line,
   // zero padding past the area

@@ -507,6 +507,10 @@ module bdc_return_proc #(
   logic [BLOCK_BYTES_W-1:0] block_bytes_q;
   logic                pass_whole;
   logic                feed_cyclic;
+  // a second partial acyclic copy goes out twice, so the DMA has its WKCs first
+  logic                acyclic_twice;
+  logic                preview_q;
+  logic                second_pass_q;
 
   assign length_ok = frame_q.copy.head.bytes == LEN_W'(DG_AREA_OFFSET) +
       LEN_W'(frame_q.copy.area_bytes) ||
@@ -514,6 +518,7 @@ module bdc_return_proc #(
        LEN_W'(DG_AREA_OFFSET) + LEN_W'(frame_q.copy.area_bytes) <= LEN_W'(MIN_FRAME_BYTES));
   assign pass_whole = frame_q.action inside {ACT_DC, ACT_ACYCLIC, ACT_CATCH};
   assign feed_cyclic = frame_q.action == ACT_CYCLIC;
+  assign acyclic_twice = frame_q.action == ACT_ACYCLIC && !frame_q.first && !frame_q.complete;
   assign slot_read_valid = frame_valid_q && feed_cyclic && length_ok && !slot_sent_q;
 
   // stream engine
@@ -634,6 +639,8 @@ module bdc_return_proc #(
     dc_info.cycle = frame_q.rec_cycle;
     dc_info.forwarded = frame_q.copy.forwarded;
     acyclic_info = dc_info;
+    acyclic_info.complete = frame_q.complete;
+    acyclic_info.preview = acyclic_twice && !second_pass_q;
     catch_info = '0;
     catch_info.tag = frame_q.copy.tag;
     catch_info.cycle = frame_q.rec_cycle;
@@ -647,7 +654,7 @@ module bdc_return_proc #(
   logic feed_pop;
 
   assign feed_start = frame_valid_q && !feed_active_q && !popped_q &&
-      ((feed_cyclic && stream_start && stream_start_ready) || pass_whole);
+      ((feed_cyclic && stream_start && stream_start_ready) || (pass_whole && !preview_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -693,13 +700,33 @@ module bdc_return_proc #(
     end
   end
 
+  // the second pass starts once the first has left the feed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preview_q <= 1'b0;
+      second_pass_q <= 1'b0;
+    end else begin
+      if (feed_start && acyclic_twice && !second_pass_q) begin
+        preview_q <= 1'b1;
+      end
+      if (preview_q && feed_out_valid && feed_out_ready && feed_out.eof) begin
+        preview_q <= 1'b0;
+        second_pass_q <= 1'b1;
+      end
+      if (check_load) begin
+        preview_q <= 1'b0;
+        second_pass_q <= 1'b0;
+      end
+    end
+  end
+
   // the head is popped once its last read has gone out, or at once when dropped
   logic pop_now;
 
   assign feed_pop = feed_active_q && feed_issued_q == feed_words_q && !feed_read;
   // a cyclic copy is read twice, first to check its headers and length, then to write
   assign pop_now = frame_valid_q && !popped_q &&
-      (feed_pop && (!feed_cyclic || wet_q) ||
+      (feed_pop && (!(feed_cyclic || acyclic_twice) || wet_q || second_pass_q) ||
        frame_q.action inside {ACT_DROP_UNKNOWN, ACT_DROP_STALE, ACT_DROP_LATE} ||
        (feed_cyclic && !length_ok) || reject_q);
 
@@ -1658,6 +1685,12 @@ module bdc_return_proc #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    frame_valid_q && !wet_q && feed_cyclic |-> !stream_chunk_valid)
   else $error("bdc_return_proc: image written before the copy passed its checks");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pop_now && acyclic_twice |-> second_pass_q)
+  else $error("bdc_return_proc: acyclic copy popped before its second pass");
+
+  assert property (@(posedge clk) disable iff (!rst_n) preview_q |-> acyclic_twice && !second_pass_q)
+  else $error("bdc_return_proc: first pass open for a copy passed once");
 
 `endif
 

@@ -14,6 +14,7 @@ module bdc_dma_tb;
   localparam int MaxLength = 1492;
   localparam int SlotsPerRing = 6;
   localparam int NodeHops = 7;
+  localparam int NodeCount = 12;
   localparam longint unsigned BufferBase = 64'h0000_0001_FFFF_0000;
 
   // results and details of the completion

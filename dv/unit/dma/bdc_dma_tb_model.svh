@@ -33,6 +33,7 @@ class bdc_dma_tb_desc;
   logic [1:0]      retire_copies;
   logic [1:0]      expected_copies = 2'b01;
   bit              merged;
+  bit              position_both;
   int unsigned     hop;
   longint unsigned egress;
   longint unsigned ingress;
@@ -115,6 +116,8 @@ function automatic byte_array_t make_area(input int unsigned length);
       i = room - o;
     end
     area[d+1] = (left - (12 + o + i) >= 12 && !chance(5)) ? 8'h80 : 8'h00;
+    // position commands now and then where copies are merged
+    if (random_inputs && chance(30)) area[d] = byte'(1 + random.below(3));
     area[d+6] = byte'(o[7:0]);
     area[d+7] = byte'({5'b0, o[10:8]});
     area[d+8] = byte'(i[7:0]);
@@ -152,8 +155,9 @@ endfunction
 
 // two partial copies of a frame launched in broken mode: each datagram is
 // processed by the P half, the S half, both or neither, and a datagram with a
-// position command by one half at most
-function automatic void nodes_process_halves(input byte_array_t area, output byte_array_t half_p,
+// position command by one half at most unless both_position is set
+function automatic void nodes_process_halves(input byte_array_t area, input bit both_position,
+                                             output byte_array_t half_p,
                                              output byte_array_t half_s);
   int starts[$];
   int wkcs[$];
@@ -169,7 +173,10 @@ function automatic void nodes_process_halves(input byte_array_t area, output byt
     o = {area[d+7][2:0], area[d+6]};
     i = {area[d+9][2:0], area[d+8]};
     who = random.below(4);
-    if (who == 3 && area[d] inside {8'h01, 8'h02, 8'h03}) who = 1 + random.below(2);
+    if (area[d] inside {8'h01, 8'h02, 8'h03}) begin
+      if (both_position && chance(60)) who = 3;
+      else if (who == 3 && !both_position) who = 1 + random.below(2);
+    end
     if (who[0]) begin
       for (int b = 0; b < i; b++) half_p[d+10+o+b] = byte'(random.below(256));
       half_p[wkcs[k]] = byte'(1 + random.below(NodeHops));
@@ -211,6 +218,20 @@ function automatic byte_array_t merge_copies(input byte_array_t first, input byt
     {out[wkcs[k]+1], out[wkcs[k]]} = wkc_first + wkc_second;
   end
   return out;
+endfunction
+
+// "Interface", Merging copies: a datagram with a position command that both
+// copies processed makes the merged frame a length error
+function automatic bit position_both_of(input byte_array_t first, input byte_array_t second);
+  int starts[$];
+  int wkcs[$];
+  walk_area(first, starts, wkcs);
+  foreach (starts[k]) begin
+    if (first[starts[k]] inside {8'h01, 8'h02, 8'h03} &&
+        {first[wkcs[k]+1], first[wkcs[k]]} != 0 && {second[wkcs[k]+1], second[wkcs[k]]} != 0)
+      return 1'b1;
+  end
+  return 1'b0;
 endfunction
 
 function automatic int unsigned wire_ns_of(input int unsigned length);
@@ -269,6 +290,7 @@ function automatic byte_array_t expected_completion(input bdc_dma_tb_desc d);
   if (with_frame) begin
     bits[9:8] = d.copies;
     bits[10] = d.merged && with_return;
+    bits[12] = d.position_both && with_return;
     bits[11] = d.broken;
     bits[127:64] = d.egress;
     bits[201:192] = 10'(d.tag);

@@ -16,6 +16,8 @@ int unsigned    frames_returned;
 int unsigned    frames_lost;
 int unsigned    stray_returns;
 int unsigned    merged_returns;
+int unsigned    position_returns;
+int unsigned    whole_returns;
 longint unsigned present_start[Rings];
 longint unsigned presented_ns[int unsigned];
 longint unsigned gate_timeout_ns;
@@ -270,7 +272,8 @@ task automatic send_retire(input int r, input bdc_dma_tb_desc d, input bit lost,
 endtask
 
 task automatic send_return(input int r, input byte_array_t f, input int unsigned tag,
-                           input bit port, input logic [31:0] count);
+                           input bit port, input logic [31:0] count, input bit complete = 1'b0,
+                           input bit preview = 1'b0);
   int words;
   words = (f.size() + 3) / 4;
   @(negedge clk);
@@ -284,6 +287,8 @@ task automatic send_return(input int r, input byte_array_t f, input int unsigned
     return_info[r] <= '0;
     return_info[r].port <= port;
     return_info[r].sfd_count <= count;
+    return_info[r].complete <= complete;
+    return_info[r].preview <= preview;
     return_word[r] <= '0;
     return_word[r].sof <= w == 0;
     return_word[r].eof <= w == words - 1;
@@ -298,9 +303,11 @@ task automatic send_return(input int r, input byte_array_t f, input int unsigned
   return_valid[r] <= 1'b0;
 endtask
 
-// broken mode: a partial copy returns on each port, in either order, and the
-// tracker retires the tag when the later one has arrived, which can be before
-// either copy reaches the DMA
+// broken mode: a copy returns on each port, in either order. As the return
+// processor does, a second partial copy is passed twice, first as a preview,
+// and a complete copy (hop count N) retires the tag at once, so that a copy
+// after it never reaches the DMA. The tracker retires the tag when the later
+// copy has arrived, which can be before either copy reaches the DMA.
 task automatic send_halves(input int r, input bdc_dma_tb_desc d);
   byte_array_t half[2];
   byte_array_t f[2];
@@ -308,10 +315,19 @@ task automatic send_halves(input int r, input bdc_dma_tb_desc d);
   logic [31:0] count[2];
   int first;
   int retire_at;
-  nodes_process_halves(d.area, half[0], half[1]);
+  int whole;
+  bit both_position;
+  both_position = chance(50);
+  nodes_process_halves(d.area, both_position, half[0], half[1]);
   first = random.below(2);
+  // now and then one copy is complete: the first, the second or neither
+  whole = chance(80) ? -1 : (chance(50) ? first : 1 - first);
+  if (whole >= 0) begin
+    half[whole] = nodes_process(d.area);
+    hop[whole] = NodeCount;
+  end
   for (int c = 0; c < 2; c++) begin
-    hop[c] = 1 + random.below(NodeHops);
+    if (c != whole) hop[c] = 1 + random.below(NodeHops);
     count[c] = rx_map[2*r+c].count + 32'(random.below(1 << 20));
     d.returned_area = half[c];
     d.hop = hop[c];
@@ -319,26 +335,48 @@ task automatic send_halves(input int r, input bdc_dma_tb_desc d);
     f[c][15][6] = 1'(c);
   end
   d.broken = 1'b1;
-  d.merged = 1'b1;
   d.returned = 1'b1;
   d.expected_copies = 2'b11;
-  d.copies = 2'b11;
-  d.retire_copies = 2'b11;
   d.arrival_port = 1'(first);
   d.arrival_count = count[first];
   d.ingress = stamp_of(rx_map[2*r+first], count[first], rx_latency[2*r+first], 1'b1);
-  d.returned_area = merge_copies(half[first], half[1-first]);
-  if (d.returned_area != merge_copies(half[1-first], half[first]))
-    fail($sformatf("index %0d: the reference merge depends on the order of the copies", d.index));
-  d.hop = hop[0] + hop[1] > 511 ? 511 : hop[0] + hop[1];
+  if (whole == first) begin
+    d.merged = 1'b0;
+    d.position_both = 1'b0;
+    d.copies = 2'b01 << first;
+    d.retire_copies = d.copies;
+    d.returned_area = half[first];
+    d.hop = hop[first];
+  end else if (whole >= 0) begin
+    d.merged = 1'b0;
+    d.position_both = 1'b0;
+    d.copies = 2'b11;
+    d.retire_copies = 2'b11;
+    d.returned_area = half[whole];
+    d.hop = hop[whole];
+  end else begin
+    d.merged = 1'b1;
+    d.copies = 2'b11;
+    d.retire_copies = 2'b11;
+    d.returned_area = merge_copies(half[first], half[1-first]);
+    d.position_both = position_both_of(half[first], half[1-first]);
+    if (d.returned_area != merge_copies(half[1-first], half[first]))
+      fail($sformatf("index %0d: the reference merge depends on the order of the copies", d.index));
+    d.hop = hop[0] + hop[1] > 511 ? 511 : hop[0] + hop[1];
+  end
   retire_at = random.below(3);
   if (retire_at == 0) send_retire(r, d, 1'b0, 1'b0);
-  send_return(r, f[first], d.tag, 1'(first), count[first]);
-  repeat (random.below(300)) @(posedge clk);
+  send_return(r, f[first], d.tag, 1'(first), count[first], whole == first);
+  if (whole != first) repeat (random.below(300)) @(posedge clk);
   if (retire_at == 1) send_retire(r, d, 1'b0, 1'b0);
-  send_return(r, f[1-first], d.tag, 1'(1 - first), count[1-first]);
+  if (whole != first) begin
+    if (whole < 0) send_return(r, f[1-first], d.tag, 1'(1 - first), count[1-first], 1'b0, 1'b1);
+    send_return(r, f[1-first], d.tag, 1'(1 - first), count[1-first], whole >= 0);
+  end
   if (retire_at == 2) send_retire(r, d, 1'b0, 1'b0);
-  merged_returns++;
+  if (d.merged) merged_returns++;
+  if (d.merged && d.position_both) position_returns++;
+  if (whole >= 0) whole_returns++;
 endtask
 
 for (genvar r = 0; r < Rings; r++) begin : g_return
@@ -392,8 +430,10 @@ for (genvar r = 0; r < Rings; r++) begin : g_return
           byte_array_t f;
           bit retire_first;
           d.returned = 1'b1;
-          // RETURNED_P and RETURNED_S name the port the copy came back on
+          // RETURNED_P and RETURNED_S name the port the copy came back on, and
+          // the tag retires with the one copy that reached the DMA
           d.copies = d.arrival_port ? 2'b10 : 2'b01;
+          d.retire_copies = 2'b01;
           d.returned_area = nodes_process(d.area);
           d.hop = 1 + random.below(NodeHops);
           f = frame_bytes_of(d, 1'b1);

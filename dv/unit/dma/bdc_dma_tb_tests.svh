@@ -426,8 +426,11 @@ initial begin
            posted_total, completed_total, frames_taken, frames_returned, frames_lost, most_reads,
            slot_peak[0], slot_peak[1], u_memory.reads, u_memory.writes);
   if (merge_percent != 0) begin
-    $display("bdc_dma_tb: %0d frames returned as two partial copies", merged_returns);
+    $display("bdc_dma_tb: %0d frames returned as two partial copies, %0d of them with a position datagram in both, %0d with a complete copy",
+             merged_returns, position_returns, whole_returns);
     if (merged_returns == 0) fail("no frame returned as two partial copies");
+    if (position_returns == 0) fail("no merged frame with a position datagram in both copies");
+    if (whole_returns == 0) fail("no frame with a complete copy in broken mode");
   end
   foreach (outcome_counts[k]) $display("bdc_dma_tb: result %0d detail %0d: %0d descriptors", k / 10, k % 10, outcome_counts[k]);
   if (failures == 0) $display("PASS bdc_dma_tb %s seed %0d", test_name, seed);
