@@ -2026,16 +2026,27 @@ Every measurement writes each node's DELAY and DC_CONTROL together, with
 HOLD clear except in node 1 of the reference ring while the ring is reversed,
 so a HOLD left in a node is cleared by the next measurement. A healing starts
 a measurement of its own: it clears ``DONE`` and ``FAILED``, sets
-``PATH_CHANGE``, uses a rate baseline of 2^24 ns whatever ``LOG2_BASELINE``
-holds, and writes DELAY and DC_CONTROL only to the nodes whose path changed.
-It is repeated after a failure with reason 1 or 2, up to four attempts in
-all. When the last attempt fails, or on reason 3 or 4, the engine writes those
-nodes the delay of their present path from the DC node window, with the
-repaired segment at its last measured delay, clears their HOLD, and sets
-``FAILED`` with the reason. On reason 3 those writes wait for the new break's
-position. The state then returns to running with ``DONE`` clear, so the
-reference time is still sent. ``RING_DC`` is raised when it ends either way,
-and ``PATH_CHANGE`` stays set until the next ``START``.
+``PATH_CHANGE`` and uses a rate baseline of 2^24 ns whatever
+``LOG2_BASELINE`` holds. It writes only the nodes whose path changed, which
+are the nodes that were held. Each of them is read its SYSTEM_TIME and OFFSET
+and then written OFFSET, DELAY and DC_CONTROL as in any measurement, with the
+delay and the offset of its new path, in frames sent on the port of that
+path. The other nodes keep their DELAY and OFFSET, and their ``PATH_DELAY``
+in the DC node window stays the value written to them, while every
+``SEGMENT_DELAY`` takes the new result.
+
+A healing is repeated after a failure with reason 1 or 2, up to four attempts
+in all. When the last attempt fails, or on reason 4, the state returns to
+running at once with ``DONE`` clear and ``FAILED`` and the reason set, so the
+reference time is still sent. The engine then reads the held nodes and writes
+each one the delay of its present path from the DC node window, with the
+repaired segment at its last measured delay, and the offset of that path,
+with HOLD clear. A lost or short frame of these reads and writes logs
+``ERR_DC_FAILED`` and ends them. On reason 3 the held nodes on the near side
+of the new break are written their delay with HOLD clear once the new
+break's position is known, and keep their OFFSET. ``RING_DC`` is raised when
+a healing ends either way, and ``PATH_CHANGE`` stays set until the next
+``START``.
 
 .. list-table::
    :header-rows: 1
