@@ -33,6 +33,12 @@ class bdc_ref_dma_entry;
   logic      [9:0] tag;
   logic      [3:0] gen;
 
+  // copies of a frame launched in broken mode
+  bit              broken;
+  bit              returned_p;
+  bit              returned_s;
+  bit              merged;
+
   function void decode();
     buffer = '0;
     for (int i = 7; i >= 0; i--) buffer = {buffer[55:0], descriptor[i]};
@@ -112,8 +118,14 @@ class bdc_ref_dma_entry;
     word[3:1] = 3'(result);
     word[7:4] = 4'(detail);
     if (launched && result inside {1, 2, 3}) begin
+      if (broken) begin
+        word[8] = returned_p;
+        word[9] = returned_s;
+        word[10] = merged && result != 2;
+        word[11] = 1'b1;
+      end
       if (result != 2) begin
-        word[9] = 1'b1;
+        if (!broken) word[9] = 1'b1;
         word[24:16] = hop > 511 ? 9'd511 : hop[8:0];
         word[47:32] = wkc_sum;
         word[63:48] = wkc_first;

@@ -1218,6 +1218,7 @@ endtask
 `include "bdc_tb_tests_red.svh"
 `include "bdc_tb_tests_dma.svh"
 `include "bdc_tb_tests_dc.svh"
+`include "bdc_tb_tests_top.svh"
 
 `BDC_TB_TEST("regs", test_regs())
 `BDC_TB_TEST("ref_self", test_ref_self())

@@ -78,3 +78,7 @@ $(eval $(call top_test,dc_heal,28000000))
 # so these run under Verilator only.
 LONG_TOP_TESTS := dc_delay dc_sync dc_servo dc_c3 dc_heal break_sweep break_flap break_second c6
 $(foreach test,$(LONG_TOP_TESTS),$(eval top_$(test)_SIMS := verilator))
+
+# DMA in broken mode
+TESTS += top_dma_broken
+$(eval $(call top_test,dma_broken,2000000))
