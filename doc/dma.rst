@@ -88,8 +88,8 @@ MAC addresses and ``RING_ETHERTYPE`` and from the tag given at release, with hop
 22 + ``LENGTH`` up to the 60-byte minimum read as zero.
 
 The memory port serves, in order of priority, the transmit muxes, the
-returns of ring 0 and ring 1, buffer lines and write-back lines. A mux word
-takes one access. The write-back needs ⌈``LENGTH``/16⌉ + 1 line reads.
+returns of ring 0 and ring 1 (line writes, and the line reads of a merge),
+buffer lines and write-back lines. A mux word takes one access. The write-back needs ⌈``LENGTH``/16⌉ + 1 line reads.
 
 A returned copy is written into its slot from its first byte, four words to a
 line, and its header bytes are overwritten with it. This holds for the first

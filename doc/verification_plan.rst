@@ -153,10 +153,12 @@ Unit tests
    * - ``dc_engine``
      - latch rounds, rate estimate, delay formula, offset and delay writes
      - planned
-   * - ``dma``
+   * - ``dma_normal``, ``dma_errors``, ``dma_halt``, ``dma_reset``,
+       ``dma_merge``
      - descriptor ring, eight outstanding reads, completion writeback, error
-       recovery, against ``bdc_axi_memory_model``
-     - planned
+       recovery and the merge of two partial copies, against
+       ``bdc_axi_memory_model`` ("Acyclic DMA", Verification)
+     - exists
 
 Model self-test
 ~~~~~~~~~~~~~~~

@@ -320,6 +320,11 @@ module bdc_dma_slots #(
 
   assert property (@(posedge clk) disable iff (!rst_n) wb_ready |-> wb_valid)
   else $error("bdc_dma_slots: write-back line granted without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({
+    port_read_q, wb_read_q, return_rdata_valid
+  }))
+  else $error("bdc_dma_slots: two reads of the memory port in one cycle");
 `endif
 
 endmodule
