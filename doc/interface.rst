@@ -1953,9 +1953,10 @@ as long as the largest difference Δ between a node's path time from S and
 from P. The idle time runs from the launch time of the boundary's last
 preceding frame, and Δ is that of node 1, which the DC node table gives as
 the SFD time at its port 1 from S less that at its port 0 from P.
-``RETURN`` orders the return at the first boundary instead, and the
-frames launched on S within Δ less that boundary's idle time before it are
-flagged ``OVERTAKEN``. Either way
+``RETURN`` orders the return at the first boundary t1 instead, and the
+frames sent on S alone and launched after t1 - Δ and before t1 are flagged
+``OVERTAKEN`` unless they are lost. Because the last launch lies the idle
+time before t1, these launches span at most Δ less the idle time. Either way
 ``RETURNING`` is set while the DC engine holds every node, and the return
 takes place at the first suitable boundary after every node has confirmed its
 HOLD. The engine then writes every node its delay of the path from P and

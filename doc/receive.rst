@@ -308,7 +308,10 @@ writes them into the status word at retirement.
      - the first copy's hop count, the sum for a merged frame, the complete
        copy's for a frame completed after a partial copy
    * - ``OVERTAKEN``
-     - the frame was handed to forwarding (the record's ``forwarded``)
+     - the frame was handed to forwarding (the record's ``forwarded``), or it
+       was sent on S alone with its launch time in the window of the last
+       return to P (``overtake_valid``, ``overtake_from``, ``overtake_span``
+       from the redundancy manager); never on a lost frame
 
 Contract with the tag tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -172,9 +172,35 @@ time of the request before it, the last frame of the cycle.
 
 In reversed mode ``RED_CMD.RETURN``, or an idle time at least Δ before the
 next boundary, sets ``RETURNING`` and sends ``PATH_RETURN_PREPARE``. Once
-``dc_hold_done`` is seen, the ring returns to normal mode at the switch point
-of the first boundary where the return was ordered or is allowed, and sends
-``PATH_RETURN_DONE``. A break while reversed is handled as any other.
+``dc_hold_done`` is seen and Δ is known, the ring returns to normal mode at
+the switch point of the first boundary where the return was ordered or is
+allowed, and sends ``PATH_RETURN_DONE``. A break while reversed is handled as
+any other.
+
+The P copy launched at that boundary t1 reaches node 1 ahead of every S copy
+launched after t1 - Δ, so those frames are flagged ``OVERTAKEN``. At the
+switch the manager hands the return processor the window of such launch
+times, and the retirement sets ``OVERTAKEN`` on a frame that was sent on S
+alone, was launched after t1 - Δ and before t1, and did not retire lost.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Signal
+     - Meaning
+   * - ``overtake_valid``
+     - a window is set, from the last return until about 2\ :sup:`30` ns
+       after t1, well before the low word of the launch time wraps
+   * - ``overtake_from``
+     - t1 - Δ + 1, low word of the launch time
+   * - ``overtake_span``
+     - Δ - 1, or zero when Δ is not positive. A launch time L is in the
+       window when L - ``overtake_from``, taken modulo 2\ :sup:`32`, is below
+       ``overtake_span``
+
+A return by itself needs an idle time of at least Δ, so its window holds no
+launch and no frame is flagged.
 
 Copies at launch
 ----------------
@@ -267,7 +293,14 @@ mode actually changes, the switch point and the confirmation reads), a port
 that reports closed after the switch, no healing before a measurement, the
 return from reversed mode on ``RETURN`` with an idle time short of Δ and by
 itself with an idle time of Δ, a break while reversed, and 500 random
-steps.
+steps. After each return it checks the window against launch times on and
+next to each of its edges, the cycle's last launch and launches a cycle away.
+
+A third testbench (``make test TEST=retire_window``, three seeds) runs the
+return processor's retirement stage alone. It retires frames sent on P, on S
+and on both, lost or not, forwarded or not, with launch times around the
+edges of the window of a return and across the cycle, with no window and with
+several, and compares every status word with the rule above.
 
 A second testbench (``make test TEST=acyclic``, three seeds) runs
 ``bdc_redundancy_gate`` with both transmit muxes against models of the slot

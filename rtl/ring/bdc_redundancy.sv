@@ -53,6 +53,11 @@ module bdc_redundancy #(
     output logic        [  bdc_pkg::NODE_W-1:0] heal_query_position,
     input  logic                                heal_answer_valid,
     input  heal_times_t                         heal_answer,
+    // S launches overtaken at the last return to P: low word of the launch
+    // time less from, below span
+    output logic                                overtake_valid,
+    output logic        [                 31:0] overtake_from,
+    output logic        [                 31:0] overtake_span,
     // datagrams of the system frame
     output logic                                sys_dg_valid,
     input  logic                                sys_dg_ready,
@@ -244,6 +249,7 @@ module bdc_redundancy #(
 
   logic              return_allowed;
   logic              delta_busy;
+  logic              delta_known;
   bdc_ring_mode_e    mode_q;
   logic [COPIES-1:0] open_q;
   logic              closed_q;
@@ -282,7 +288,7 @@ module bdc_redundancy #(
   assign closed_return = mode_q == MODE_BROKEN && closed_q && !ctrl.force_broken && switch_point &&
       !enter_broken;
   assign reverse_return = mode_q == MODE_REVERSED && returning_q && return_held_q &&
-      switch_point && (return_ordered_q || return_allowed) && !enter_broken;
+      delta_known && switch_point && (return_ordered_q || return_allowed) && !enter_broken;
   assign break_pulse = enter_broken;
   assign heal_pulse = closed_return || (heal_switch && mode_q == MODE_BROKEN && !enter_broken);
 
@@ -431,6 +437,7 @@ module bdc_redundancy #(
   logic [NODE_W-1:0] heal_position;
 
   assign delta_busy = delta_open_q || delta_query_q;
+  assign delta_known = delta_state_q == DELTA_KNOWN;
   assign return_allowed = allowed_q;
   assign heal_query_valid = heal_query || delta_query_q;
   assign heal_query_position = delta_query_q ? delta_position_q : heal_position;
@@ -494,6 +501,53 @@ module bdc_redundancy #(
           (delta_q[32] || {1'b0, idle_q} >= delta_q);
     end
   end
+
+  // frames overtaken at the return
+
+  // The P copy launched at the boundary t1 reaches node 1 before every S copy
+  // launched after t1 - delta, so those frames are flagged at retirement. An
+  // idle time of delta leaves the window empty. The window is dropped about a
+  // second after t1, long after its frames retired, before the low word of
+  // the launch time can wrap onto it.
+  logic        overtake_valid_q;
+  logic [31:0] overtake_from_q;
+  logic [31:0] overtake_span_q;
+  logic [31:0] overtake_until_q;
+  logic        overtake_old_q;
+  logic [ 1:0] overtake_settle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overtake_valid_q <= 1'b0;
+      overtake_from_q <= '0;
+      overtake_span_q <= '0;
+      overtake_until_q <= '0;
+      overtake_old_q <= 1'b0;
+      overtake_settle_q <= '0;
+    end else begin
+      overtake_old_q <= now_ns[31:0] - overtake_until_q >= 32'h4000_0000 &&
+          now_ns[31:0] - overtake_until_q < 32'h8000_0000;
+      overtake_settle_q <= {1'b0, overtake_settle_q[1]};
+      if (reverse_return) begin
+        overtake_settle_q <= 2'b11;
+        overtake_valid_q <= 1'b1;
+        overtake_until_q <= boundary_q[31:0];
+        if (delta_q[32] || delta_q[31:0] == '0) begin
+          overtake_from_q <= boundary_q[31:0];
+          overtake_span_q <= '0;
+        end else begin
+          overtake_from_q <= boundary_q[31:0] - delta_q[31:0] + 32'd1;
+          overtake_span_q <= delta_q[31:0] - 32'd1;
+        end
+      end else if (overtake_valid_q && overtake_settle_q == '0 && overtake_old_q) begin
+        overtake_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign overtake_valid = overtake_valid_q;
+  assign overtake_from  = overtake_from_q;
+  assign overtake_span  = overtake_span_q;
 
   // healing
 

@@ -65,6 +65,10 @@ module bdc_return_proc #(
     output retire_t                            acyclic_retire,
     output logic                               dc_retire_valid,
     output retire_t                            dc_retire,
+    // S launches overtaken at the last return to P
+    input  logic                               overtake_valid,
+    input  logic        [                31:0] overtake_from,
+    input  logic        [                31:0] overtake_span,
     // table of the ring
     output logic                               table_read_valid,
     input  logic                               table_read_ready,
@@ -1076,6 +1080,9 @@ module bdc_return_proc #(
       .retire_valid    (sort_valid_q && sort_q.rec.kind == KIND_CYCLIC),
       .retire_ready    (cyclic_retire_ready),
       .retire          (sort_q),
+      .overtake_valid  (overtake_valid),
+      .overtake_from   (overtake_from),
+      .overtake_span   (overtake_span),
       .flag_valid      (flag_valid && flag_ready_q && full_tag[flag_port].ring == ring_q),
       .flag_tag        (flag_tag),
       .reject_valid    (reject_valid),

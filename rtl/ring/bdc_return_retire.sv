@@ -17,6 +17,10 @@ module bdc_return_retire #(
     input  logic                               retire_valid,
     output logic                               retire_ready,
     input  retire_t                            retire,
+    // S launches overtaken at the last return to P, from the redundancy manager
+    input  logic                               overtake_valid,
+    input  logic        [                31:0] overtake_from,
+    input  logic        [                31:0] overtake_span,
     // tags of copies dropped on a full buffer
     input  logic                               flag_valid,
     input  logic        [  bdc_pkg::TAG_W-1:0] flag_tag,
@@ -66,6 +70,7 @@ module bdc_return_retire #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic ready_q;
+  logic entry_overtaken;
 
   assign retire_ready = ready_q && !entry_valid;
 
@@ -74,6 +79,7 @@ module bdc_return_retire #(
       ready_q <= 1'b0;
       entry_valid <= 1'b0;
       entry <= '0;
+      entry_overtaken <= 1'b0;
     end else begin
       ready_q <= 1'b1;
       if (entry_valid && entry_take) begin
@@ -82,6 +88,8 @@ module bdc_return_retire #(
       if (retire_valid && retire_ready) begin
         entry_valid <= 1'b1;
         entry <= retire;
+        entry_overtaken <= overtake_valid && retire.rec.expected == 2'b10 &&
+            retire.rec.launch_ns[31:0] - overtake_from < overtake_span;
       end
     end
   end
@@ -230,7 +238,7 @@ module bdc_return_retire #(
       job_in.bank = entry.rec.bank;
       job_in.tag = entry.tag;
       job_in.status = retire_status(entry.lost, entry.rec.expected, '0, 1'b0, entry_flagged,
-                                    entry.rec.forwarded);
+                                    entry.rec.forwarded || entry_overtaken);
       job_in.zero = entry.lost || entry.rec.expected == '0;
     end else if (entry_valid && entry_take && later) begin
       pending_write = 1'b1;
@@ -288,7 +296,7 @@ module bdc_return_retire #(
         retire_slot_q <= entry.rec.slot;
         retire_bank_q <= entry.rec.bank;
         retire_flagged_q <= entry_flagged;
-        retire_forwarded_q <= entry.rec.forwarded;
+        retire_forwarded_q <= entry.rec.forwarded || entry_overtaken;
         if (!entry.no_tag) flagged_q[entry.tag] <= 1'b0;
       end
       if (flag_valid) begin

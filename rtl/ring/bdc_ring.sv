@@ -735,6 +735,11 @@ module bdc_ring #(
   logic              [       TAG_W-1:0] acyclic_tag;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // S launches overtaken at the last return to P
+  logic                                 overtake_valid;
+  logic              [            31:0] overtake_from;
+  logic              [            31:0] overtake_span;
+
   bdc_return_proc #(
       .Cfg         (Cfg),
       .rx_desc_t   (bdc_rx_desc_t),
@@ -793,6 +798,9 @@ module bdc_ring #(
       .acyclic_retire  (acyclic_retire),
       .dc_retire_valid (dc_retire_valid),
       .dc_retire       (dc_retire),
+      .overtake_valid  (overtake_valid),
+      .overtake_from   (overtake_from),
+      .overtake_span   (overtake_span),
       .table_read_valid(return_read_valid),
       .table_read_ready(return_read_ready),
       .table_read      (return_read),
@@ -1083,6 +1091,9 @@ module bdc_ring #(
       .heal_query_position(heal_query_position),
       .heal_answer_valid  (heal_answer_valid),
       .heal_answer        (heal_answer),
+      .overtake_valid     (overtake_valid),
+      .overtake_from      (overtake_from),
+      .overtake_span      (overtake_span),
       .sys_dg_valid       (red_dg_valid),
       .sys_dg_ready       (red_dg_ready),
       .sys_dg             (red_dg),

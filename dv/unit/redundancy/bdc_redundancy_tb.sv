@@ -70,6 +70,9 @@ module bdc_redundancy_tb;
   logic                              sys_return_valid;
   bdc_word_t                         sys_return_word;
   bdc_dc_return_t                    sys_return_info;
+  logic                              overtake_valid;
+  logic            [         31:0]   overtake_from;
+  logic            [         31:0]   overtake_span;
 
   bdc_redundancy #(
       .EVENT_INPUTS(Events)
@@ -101,6 +104,9 @@ module bdc_redundancy_tb;
       .heal_query_position(heal_query_position),
       .heal_answer_valid  (heal_answer_valid),
       .heal_answer        (heal_answer),
+      .overtake_valid     (overtake_valid),
+      .overtake_from      (overtake_from),
+      .overtake_span      (overtake_span),
       .sys_dg_valid       (sys_dg_valid),
       .sys_dg_ready       (sys_dg_ready),
       .sys_dg             (sys_dg),
@@ -167,6 +173,50 @@ module bdc_redundancy_tb;
       heal_answer_valid <= 1'b0;
     end
   end
+
+  // The boundary t1 of the last return to P, where the mode changed
+  longint         return_boundary;
+  bdc_ring_mode_e mode_before;
+
+  always @(posedge clk) begin
+    if (rst_n && state.mode == MODE_NORMAL && mode_before == MODE_REVERSED) begin
+      return_boundary = last_boundary;
+    end
+    mode_before = state.mode;
+    // the window comes a cycle ahead of the state
+    if (rst_n && return_boundary == 0 && overtake_valid === 1'b1 && state.mode != MODE_REVERSED) begin
+      fail("a window of overtaken launches with no return since reset");
+    end
+  end
+
+  // A frame launched on S at L is overtaken at the return when the P copy
+  // launched at t1 reaches node 1 first: t1 - delta < L < t1, delta being
+  // node 1's s_S - s_P. Launch times around each edge of that window, the
+  // cycle's last launch and far ones are tried against the design's window.
+  task automatic check_overtaken(string where);
+    longint delta;
+    longint t1;
+    longint launches[$];
+    delta = node1_s_s - node1_s_p;
+    t1 = return_boundary;
+    checks++;
+    if (overtake_valid !== 1'b1) begin
+      fail($sformatf("%s: no window of overtaken launches after the return", where));
+      return;
+    end
+    launches = '{t1 - delta - 1, t1 - delta, t1 - delta + 1, t1 - delta / 2, t1 - idle_ns,
+                 t1 - 1, t1, t1 + 1, t1 - FastNs, t1 + FastNs - idle_ns};
+    foreach (launches[i]) begin
+      bit want;
+      bit got;
+      want = launches[i] > t1 - delta && launches[i] < t1;
+      got = 32'(launches[i]) - overtake_from < overtake_span;
+      if (got != want) begin
+        fail($sformatf("%s: S launch at %0d (t1 %0d, delta %0d) overtaken %b, expected %b", where,
+                       launches[i], t1, delta, got, want));
+      end
+    end
+  endtask
 
   // every event the design shows, gathered between checks
 
@@ -327,6 +377,7 @@ module bdc_redundancy_tb;
     shown_breaks = 0;
     shown_heals = 0;
     shown_paths.delete();
+    return_boundary = 0;
     rst_n <= 1'b1;
     boundaries_on = 1'b1;
     next_boundary = (longint'(now_ns) / FastNs + 2) * FastNs;
@@ -818,6 +869,7 @@ module bdc_redundancy_tb;
       model_hold_done();
       pass_boundary();
       compare("returned to P by itself");
+      check_overtaken("returned to P by itself");
       dc_hold_done <= 1'b0;
     end else if (reversed) begin
       // an idle time short of the path difference keeps the ring reversed
@@ -836,6 +888,7 @@ module bdc_redundancy_tb;
       model_hold_done();
       pass_boundary();
       compare("returned to P");
+      check_overtaken("returned to P");
       dc_hold_done <= 1'b0;
     end
     boundaries_on = 1'b0;

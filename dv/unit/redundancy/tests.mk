@@ -14,3 +14,12 @@ acyclic_TOP := bdc_acyclic_tb
 acyclic_SEEDS := 1 2 3
 acyclic_PLUSARGS :=
 acyclic_UNIT := redundancy
+
+# status words at retirement with the window of S launches overtaken at a return
+TESTS += retire_window
+
+retire_window_FILES := dv/unit/redundancy/bdc_retire_tb.f
+retire_window_TOP := bdc_retire_tb
+retire_window_SEEDS := 1 2 3
+retire_window_PLUSARGS :=
+retire_window_UNIT := redundancy

@@ -1,0 +1,231 @@
+// Status words of retired frames with the window of S launches overtaken at
+// a return to P ("Interface", Redundancy and Frame status word).
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
+module bdc_retire_tb;
+
+  import bdc_pkg::*;
+
+  `include "bdc_common_tb_random.svh"
+
+  localparam logic [CYCLE_W-1:0] FillCycle = CYCLE_W'(7);
+  localparam int unsigned Frames = 400;
+
+  logic        clk;
+  logic        rst_n;
+  int          seed;
+  logic [31:0] random_state;
+  int          failures;
+  int          checks;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  function automatic int unsigned random_below(int unsigned limit);
+    return (limit == 0) ? 0 : tb_random(random_state) % limit;
+  endfunction
+
+  function automatic void fail(input string message);
+    failures++;
+    $display("FAIL %0t: %s", $time, message);
+  endfunction
+
+  // design
+
+  logic                    retire_valid;
+  logic                    retire_ready;
+  bdc_tag_retire_t         retire;
+  logic                    overtake_valid;
+  logic             [31:0] overtake_from;
+  logic             [31:0] overtake_span;
+  logic                    store_read_valid;
+  logic             [TAG_W-1:0] store_read_tag;
+  bdc_return_flags_t       store_data;
+  logic                    table_read_valid;
+  bdc_table_read_t         table_read;
+  logic                    table_data_valid;
+  bdc_table_rsp_t          table_data;
+  logic                    chunk_valid;
+  bdc_return_chunk_t       chunk;
+  logic                    status_valid;
+  logic             [SLOT_W-1:0] status_slot;
+  bdc_frame_status_t       status;
+  logic                    error_valid;
+  bdc_error_t              error_record;
+  logic                    idle;
+
+  bdc_return_retire u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ring            (1'b0),
+      .fill_cycle      (FillCycle),
+      .retire_valid    (retire_valid),
+      .retire_ready    (retire_ready),
+      .retire          (retire),
+      .overtake_valid  (overtake_valid),
+      .overtake_from   (overtake_from),
+      .overtake_span   (overtake_span),
+      .flag_valid      (1'b0),
+      .flag_tag        ('0),
+      .reject_valid    (1'b0),
+      .reject_tag      ('0),
+      .store_read_valid(store_read_valid),
+      .store_read_ready(1'b1),
+      .store_read_tag  (store_read_tag),
+      .store_data      (store_data),
+      .table_read_valid(table_read_valid),
+      .table_read_ready(1'b1),
+      .table_read      (table_read),
+      .table_data_valid(table_data_valid),
+      .table_data      (table_data),
+      .chunk_valid     (chunk_valid),
+      .chunk_ready     (1'b1),
+      .chunk           (chunk),
+      .status_valid    (status_valid),
+      .status_ready    (1'b1),
+      .status_slot     (status_slot),
+      .status          (status),
+      .error_valid     (error_valid),
+      .error_record    (error_record),
+      .idle            (idle)
+  );
+
+  // per-tag flags read one cycle after the read; an empty slot in the table
+
+  bdc_return_flags_t flags_of[int];
+
+  always @(posedge clk) begin
+    store_data <= flags_of.exists(int'(store_read_tag)) ? flags_of[int'(store_read_tag)] : '0;
+    table_data_valid <= table_read_valid;
+    table_data <= '0;
+  end
+
+  // expected status words, in retirement order
+
+  bdc_frame_status_t expected_status[$];
+  int                expected_slot  [$];
+  int                overtaken_seen;
+  int                windows_tried;
+
+  always @(posedge clk) begin
+    if (rst_n && status_valid) begin
+      checks++;
+      if (expected_status.size() == 0) begin
+        fail($sformatf("status word %h with none expected", status));
+      end else begin
+        if (status !== expected_status[0] || int'(status_slot) != expected_slot[0]) begin
+          fail($sformatf("slot %0d status %h, expected slot %0d status %h", status_slot, status,
+                         expected_slot[0], expected_status[0]));
+        end
+        if (status.overtaken) overtaken_seen++;
+        void'(expected_status.pop_front());
+        void'(expected_slot.pop_front());
+      end
+    end
+  end
+
+  // one retirement of the fill cycle; the window is that of a return at t1
+  // with node 1's path difference delta, or none
+  task automatic retire_one(int tag, bit window, longint t1, longint delta);
+    bdc_tag_retire_t entry;
+    bdc_return_flags_t flags;
+    bdc_frame_status_t word;
+    longint launch;
+    bit lost;
+    bit in_window;
+
+    entry = '0;
+    entry.tag = TAG_W'(tag);
+    entry.rec.kind = KIND_CYCLIC;
+    entry.rec.slot = SLOT_W'(random_below(64));
+    entry.rec.cycle = FillCycle;
+    unique case (random_below(4))
+      0: entry.rec.expected = 2'b01;
+      1: entry.rec.expected = 2'b11;
+      default: entry.rec.expected = 2'b10;
+    endcase
+    // launches around both edges of the window, and anywhere in a cycle
+    unique case (random_below(4))
+      0: launch = t1 - delta + longint'(random_below(5)) - 2;
+      1: launch = t1 + longint'(random_below(5)) - 2;
+      default: launch = t1 - longint'(random_below(2 * delta + 2000)) + 1000;
+    endcase
+    entry.rec.launch_ns = 64'(launch);
+    entry.rec.forwarded = random_below(6) == 0;
+    lost = random_below(5) == 0;
+    entry.lost = lost;
+    entry.rec.returned = lost ? '0 : entry.rec.expected;
+
+    flags = '0;
+    flags.ports = entry.rec.returned;
+    flags.hop = NODE_W'(random_below(256));
+    flags_of[tag] = flags;
+
+    in_window = window && entry.rec.expected == 2'b10 && launch > t1 - delta && launch < t1;
+    word = '0;
+    if (!lost) begin
+      word.returned_p = flags.ports[0];
+      word.returned_s = flags.ports[1];
+      word.hop = flags.hop;
+    end
+    word.lost = lost;
+    word.overtaken = !lost && (entry.rec.forwarded || in_window);
+    expected_status.push_back(word);
+    expected_slot.push_back(int'(entry.rec.slot));
+    if (in_window) windows_tried++;
+
+    retire_valid <= 1'b1;
+    retire <= entry;
+    @(posedge clk);
+    while (!retire_ready) @(posedge clk);
+    retire_valid <= 1'b0;
+    repeat (random_below(3)) @(posedge clk);
+  endtask
+
+  initial begin
+    longint t1;
+    longint delta;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    random_state = 32'(seed) * 32'h9E37_79B9 + 32'h1234_5678;
+    rst_n = 1'b0;
+    retire_valid = 1'b0;
+    retire = '0;
+    overtake_valid = 1'b0;
+    overtake_from = '0;
+    overtake_span = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    // no return yet, then returns at random boundaries; the high word of the
+    // launch time must not matter
+    for (int round = 0; round < 6; round++) begin
+      bit window;
+      window = round != 0;
+      t1 = (longint'(random_below(4)) << 32) + longint'(random_below(32'hFFFF_0000)) + 40_000;
+      delta = round == 5 ? 1 : 200 + longint'(random_below(30_000));
+      overtake_valid <= window;
+      overtake_from <= 32'(t1 - delta + 1);
+      overtake_span <= 32'(delta - 1);
+      @(posedge clk);
+      for (int i = 0; i < Frames; i++) retire_one(i, window, t1, delta);
+    end
+
+    repeat (200) @(posedge clk);
+    checks++;
+    if (expected_status.size() != 0) fail($sformatf("%0d status words missing", expected_status.size()));
+    if (windows_tried == 0 || overtaken_seen == 0) fail("no launch fell in a window");
+    if (failures == 0) begin
+      $display("PASS bdc_retire_tb seed %0d (%0d checks, %0d launches in a window)", seed, checks,
+               windows_tried);
+    end else begin
+      $display("FAIL bdc_retire_tb seed %0d: %0d errors", seed, failures);
+    end
+    $finish;
+  end
+
+endmodule
