@@ -203,7 +203,11 @@ the row says so.
        one port for which every node sees its new frames arrive after its
        old ones: P (normal mode) or S (reversed mode). Opening times are
        computed so that no frame straddles them.
-     - ``models`` (processing by copy bit); ``make model-counterexamples`` (healing order switched off); ``redundancy`` (direction rule, opening times against the boundary where the mode changes); ``top_c6`` and ``top_break_sweep``, known failing
+     - ``models`` (processing by copy bit); ``make model-counterexamples``
+       (healing order switched off); ``redundancy`` (direction rule, opening
+       times against the boundary where the mode changes). At the top level
+       not covered: ``top_c6`` is known failing before its healing starts,
+       and ``top_break_sweep`` has not run to its end
    * - S1
      - 64 frames a cycle over 16 cycles take all 1,024 tags and leave none for
        the 16 reserved ones.
@@ -428,9 +432,11 @@ the row says so.
        copy is taken within 500 µs of its launch, which the 64 KiB buffers
        hold. "Architecture", Arrival and Deadlines, and "Interface", Ring
        settings and Meeting points.
-     - built, no top-level test of the failing case yet; ``rx_buffer``
-       checks every arrival report, and the formal run of exactly-once
-       (``make formal``) takes the reports as free inputs
+     - ``rx_buffer`` (every arrival report); the formal run of exactly-once
+       (``make formal``) takes the reports as free inputs. No top-level test
+       reaches the failing case: a count of deadlines held by an arrival mark,
+       added to a scratch build, stayed at zero in ``top_c5`` and
+       ``top_break_first``
    * - V9
      - A break while the ring runs in reversed mode catches frames launched on S
        alone, which return partial on S. Forwarding is defined only for frames
@@ -452,7 +458,9 @@ the row says so.
        R_f + R_r, flagged as every caught frame is (V10). "Architecture",
        Breaks in reversed mode and Timeouts.
      - ``redundancy`` (a break while reversed enters broken mode and takes the
-       position); forwarding out of P is not covered
+       position); ``acyclic`` (a caught copy that came back on S leaves by P
+       with its copy bit kept and F set). The catching of a copy on S and the
+       whole case at the top level are not covered
    * - V10
      - A node that skips the writes of an older cyclic frame still adds to the
        WKC as if it had written. After a break in segment 1 a forwarded frame of
@@ -589,7 +597,11 @@ the row says so.
        once, each with ``ERR_DEADLINES_FULL``. In the failing case the 640
        launch entries and 434 extensions sit in separate FIFOs. "Architecture",
        Deadlines, and "Interface", Ring settings and Error log.
-     - not yet covered, no test fills a deadline queue
+     - ``tag_tracker`` (extensions in their own FIFO, hand-offs);
+       ``top_c5`` sets hand-off and start deadlines for its forwarded frames,
+       which complete before them, and retires its cut frames lost from the
+       extension FIFO (seen with a count in a scratch build). No test fills a
+       deadline FIFO, so a full FIFO is not covered
    * - V17
      - The build request fixes the copies and mode of a frame a lead time before
        its launch, while the tag records say that the copies are set at launch.
@@ -612,5 +624,8 @@ the row says so.
        engine frames on S, and every port's gate counts every cyclic launch.
        "Architecture", Copies at launch and Patches.
      - ``top_cyclic`` and ``top_random`` (copies decided at each mux in normal
-       mode); every ``top_break_*`` test checks the copies of each launch
-       against the mode, and all are known failing
+       mode); ``top_break_first`` (frames built for P go out on S after a
+       break in segment 0), ``top_break_last``, ``top_break_commit``,
+       ``top_r10`` and ``top_c5`` check the copies of every launch against
+       the mode and pass under both simulators on seed 1; ``acyclic`` (the
+       copy bit and F of every word in every mode)

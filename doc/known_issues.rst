@@ -16,12 +16,6 @@ Features not built
 
    * - Item
      - Reason or state
-   * - ``OVERTAKEN`` at a commanded return
-     - The frames launched on S within Δ less the idle time before a return
-       ordered with ``RED_CMD.RETURN`` are not flagged ``OVERTAKEN``. The
-       return by itself, with Δ asked of the DC engine, is checked in the
-       ``redundancy`` unit testbench only, and no top-level test returns a
-       reversed ring to P.
    * - Protocol models of arrival and release
      - The Murphi models of "Tag protocol" do not model the arrival marks,
        the held state, the release of non-cyclic frames at the gate or the
@@ -54,10 +48,12 @@ as passing once they pass.
        ``OVERTAKEN``. The 4-node ring is clean in both, and the position
        comes within 0.83 cycles.
    * - ``top_c1``
-     - Passes under the four-state simulator on seed 1, but under Verilator
-       the position 3 of the break on ring 1 (six nodes, 8 µs cables) is
-       never reported, although the frames are caught and forwarded and
-       every status word matches the reference. Not yet understood.
+     - Fails under Verilator on seed 1 in the testbench. The block takes
+       position 3 on ring 1 at the same instant under both simulators, but
+       the test's ``RED_STATUS`` watcher of ring 1 waits forever for a read
+       whose result another process's ``sync_registers()`` has deleted, so
+       the position is never recorded. Which process wakes first at that
+       clock edge is up to the simulator.
    * - ``top_break_sweep``, ``top_break_flap``, ``top_break_second``
      - Run under Verilator only (see Targets, CI time) and not yet run to
        their end against the block. On a clean clone of the tree with every
@@ -202,7 +198,11 @@ Weaknesses
        behind it in that receive buffer wait with it. A frame handed off and
        forwarded but lost at its deadline reads ``LOST`` without
        ``OVERTAKEN``, because the tracker's record does not tell a hand-off
-       from a start on the other port. The acyclic arbiter holds one reserved tag for
+       from a start on the other port. The frames overtaken at a return to
+       P are chosen from the low word of the launch time, so the window is
+       dropped about 2^30 ns after the return. It is checked in the
+       ``redundancy`` and ``retire_window`` unit testbenches only, and no
+       top-level test returns a reversed ring to P. The acyclic arbiter holds one reserved tag for
        the next DMA frame from the moment a DMA frame is offered, and a frame
        withdrawn at its gate-wait timeout leaves that tag allocated, which
        keeps the tracker from idle and a disabled ring draining until the next
