@@ -62,7 +62,10 @@ initial begin : register_agent
         else u_axil.read(request.address, value, request.expected);
         done = 1'b1;
       end
-      for (int unsigned i = 0; i < RegisterTimeout && !done; i++) @(posedge clk);
+      // Ends also once the agent has taken the next request, because done is
+      // shared and a loop left running would wake on every edge until its limit.
+      for (int unsigned i = 0, id = request.id; i < RegisterTimeout && !done && id == request.id; i++)
+        @(posedge clk);
     join_any
     if (!done) begin
       end_test($sformatf(
@@ -206,7 +209,8 @@ initial begin : image_agent
         end
         done = 1'b1;
       end
-      for (int unsigned i = 0; i < 20_000 && !done; i++) @(posedge clk);
+      for (int unsigned i = 0, id = request.id; i < 20_000 && !done && id == request.id; i++)
+        @(posedge clk);
     join_any
     image_ok[request.id] = done && response == request.expected;
     image_results[request.id] = got;
