@@ -63,7 +63,8 @@ AXI. The specification is in `doc/` (start with `doc/index.rst`).
   that wait for accepted bursts, and an input swap counter.
 - The acyclic DMA with a descriptor ring in system memory, up to eight
   outstanding reads, eight shared 2 KiB slots, mailbox returns written back,
-  completion write-back with time stamps, and error recovery.
+  the merge of two partial copies in broken mode, completion write-back with
+  time stamps, and error recovery.
 - Per ring two sync outputs with programmed phase and width and two latch
   inputs stamped in system time.
 - AXI4-Lite registers for every group of "Interface", an error log, the
