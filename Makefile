@@ -60,13 +60,15 @@ top_of = $(if $(filter $(1),$(BUILDS)),$(1),$($(1)_TOP))
 
 .PHONY: help check-tools lint test elab model mutants ci synth synth-units clean FORCE
 .PHONY: sim4-check lint-summary test-summary elab-summary mutants-summary
-.PHONY: formal
+.PHONY: formal coverage
 
 help:
 	@echo "make check-tools  every tool that ci needs is on PATH"
 	@echo "make lint      Verilator -Wall and slang on every build and lint group"
 	@echo "make test      every test on every seed under Verilator and the simulator"
 	@echo "               (TEST=name for one test, SIMS=verilator or SIMS=sim4)"
+	@echo "make coverage  line and branch coverage of the RTL under Verilator, on the tests"
+	@echo "               outside LONG_TOP_TESTS, into \$$(BUILD)/coverage/summary.txt"
 	@echo "make elab      synthesis lint of every build and lint group"
 	@echo "make model     protocol models in dv/protocol_model"
 	@echo "make model-counterexamples  each model rule switched off gives its error"
@@ -205,6 +207,77 @@ $(BUILD)/test/%.result: $$(call verilator_build,$$*) FORCE
 	elif grep -Eq "^$$test( |$$)" $(KNOWN_FAILURES); then status=known; \
 	else status=fail; fi; \
 	echo "$$status $$test $$sim seed $$seed" > $@
+
+# line and branch coverage: each test's Verilator build again with coverage on, in builds
+# of its own, run on the seeds and plusargs of make test; each run writes its own data file.
+# A run without data fails, and so does the report when a figure is under target, a
+# waiver matches nothing, or the merged data cannot be read.
+COVERAGE_FLAGS := --coverage-line
+COVERAGE_TARGET := 90
+COVERAGE_WAIVERS := dv/coverage/bdc_coverage_waivers.txt
+COVERAGE_REPORT := dv/coverage/bdc_coverage.py
+VERILATOR_COVERAGE ?= verilator_coverage
+# the long top-level runs would take CI past its limit with coverage on
+COVERAGE_SKIP ?= $(addprefix top_,$(LONG_TOP_TESTS))
+COVERAGE_TESTS := $(foreach test,$(filter-out $(COVERAGE_SKIP),$(SELECTED_TESTS)),\
+  $(if $(filter verilator,$(or $($(test)_SIMS),verilator)),$(test)))
+COVERAGE_ALL_RESULTS := $(foreach test,$(COVERAGE_TESTS),$(foreach seed,$($(test)_SEEDS),\
+  $(BUILD)/coverage/$(test).$(seed).result))
+# top-level runs first, so that their long build starts at once
+COVERAGE_RESULTS := $(filter $(BUILD)/coverage/top_%,$(COVERAGE_ALL_RESULTS)) \
+  $(filter-out $(BUILD)/coverage/top_%,$(COVERAGE_ALL_RESULTS))
+
+coverage:
+	@mkdir -p $(BUILD)/coverage
+	@rm -f $(BUILD)/coverage/*.result $(BUILD)/coverage/*.dat $(BUILD)/coverage/summary.txt
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(COVERAGE_RESULTS); \
+	echo "coverage runs took $$(( $$(date +%s) - start )) s"
+	@data=$$(for result in $(COVERAGE_RESULTS); do file=$${result%.result}.dat; \
+	  [ -s $$file ] && echo $$file; done); \
+	if [ -z "$$data" ]; then echo "fail coverage (no data)" > $(BUILD)/coverage/total.result; \
+	elif ! $(VERILATOR_COVERAGE) --write $(BUILD)/coverage/merged.dat $$data \
+	  > $(BUILD)/coverage/merge.log 2>&1; then cat $(BUILD)/coverage/merge.log; \
+	  echo "fail coverage (merge failed)" > $(BUILD)/coverage/total.result; \
+	else rm -rf $(BUILD)/coverage/annotated; \
+	  $(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
+	    $(BUILD)/coverage/merged.dat > $(BUILD)/coverage/annotate.log 2>&1; \
+	  $(PYTHON) $(COVERAGE_REPORT) --data $(BUILD)/coverage/merged.dat \
+	    --waivers $(COVERAGE_WAIVERS) --target $(COVERAGE_TARGET) \
+	    --tests "$(strip $(COVERAGE_TESTS))" \
+	    --skipped "$(strip $(filter $(COVERAGE_SKIP),$(SELECTED_TESTS)))" \
+	    --summary $(BUILD)/coverage/summary.txt --result $(BUILD)/coverage/total.result; \
+	  sed '/^points never reached/q' $(BUILD)/coverage/summary.txt; fi
+	$(call summarize,coverage,$(COVERAGE_RESULTS) $(BUILD)/coverage/total.result)
+
+$(BUILD)/coverage/%/built: FORCE
+	@mkdir -p $(@D); rm -f $@; \
+	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) \
+	  -j $(or $($*_VERILATOR_JOBS),$(VERILATOR_JOBS)) \
+	  $($*_VERILATOR_FLAGS) $(WAIVERS) -f $($*_FILES) \
+	  --top-module $($*_TOP) -Mdir $(@D) -o sim > $(BUILD)/coverage/$*.build.log 2>&1; \
+	then find $(@D) -mindepth 1 ! -name sim -delete; touch $@; \
+	else cat $(BUILD)/coverage/$*.build.log || true; fi
+
+# <test>.<seed>: pass as in make test, and only with its data file written
+$(BUILD)/coverage/%.result: $$(BUILD)/coverage/$$(call build_of,$$(call test_of,$$*))/built FORCE
+	@test=$(call test_of,$*); seed=$(word 2,$(subst ., ,$*)); \
+	log=$(BUILD)/coverage/$*.log; data=$(BUILD)/coverage/$*.dat; \
+	build=$(BUILD)/coverage/$(call build_of,$(call test_of,$*)); rm -f $$data; \
+	if [ -f $$build/built ]; then \
+	  timeout $(TEST_TIME_LIMIT) $$build/sim +seed=$$seed +verilator+seed+$$seed \
+	    +verilator+rand+reset+2 +verilator+coverage+file+$$data \
+	    $($(call test_of,$*)_PLUSARGS) 2>&1 | head -c $(LOG_LIMIT) > $$log; \
+	  echo $$? > $$log.rc; \
+	else echo "build failed" > $$log; echo 1 > $$log.rc; fi; \
+	if [ $$(stat -c %s $$log) -ge $(LOG_LIMIT) ]; then echo "FAIL log cut at $(LOG_LIMIT) bytes" >> $$log; fi; \
+	if [ "$$(cat $$log.rc)" = 124 ]; then echo "FAIL stopped at the limit of $(TEST_TIME_LIMIT) s" >> $$log; fi; \
+	if [ ! -s $$data ]; then status=fail; note=" (no coverage data)"; \
+	elif [ "$$(cat $$log.rc)" = 0 ] && grep -q '^PASS' $$log && \
+	  ! grep -Eq '$(VERILATOR_ERROR_PATTERN)|^FAIL' $$log; then status=pass; note=; \
+	elif grep -Eq "^$$test( |$$)" $(KNOWN_FAILURES); then status=known; note=; \
+	else status=fail; note=; fi; \
+	echo "$$status coverage $$test seed $$seed$$note" > $@
 
 # protocol models: each run has a five-minute limit, and every switched-off rule
 # must give back its counterexample
