@@ -93,13 +93,22 @@ module bdc_retire_tb;
       .idle            (idle)
   );
 
-  // per-tag flags read one cycle after the read; an empty slot in the table
+  // per-tag flags read one cycle after the read; an empty slot in the table.
+  // Every output of the design is sampled at the falling edge, so that no
+  // simulator's order of events at the rising edge matters.
 
   bdc_return_flags_t flags_of[int];
+  logic [TAG_W-1:0]  read_tag;
+  logic              table_asked;
+
+  always @(negedge clk) begin
+    read_tag = store_read_tag;
+    table_asked = table_read_valid;
+  end
 
   always @(posedge clk) begin
-    store_data <= flags_of.exists(int'(store_read_tag)) ? flags_of[int'(store_read_tag)] : '0;
-    table_data_valid <= table_read_valid;
+    store_data <= flags_of.exists(int'(read_tag)) ? flags_of[int'(read_tag)] : '0;
+    table_data_valid <= table_asked;
     table_data <= '0;
   end
 
@@ -110,7 +119,7 @@ module bdc_retire_tb;
   int                overtaken_seen;
   int                windows_tried;
 
-  always @(posedge clk) begin
+  always @(negedge clk) begin
     if (rst_n && status_valid) begin
       checks++;
       if (expected_status.size() == 0) begin
@@ -177,12 +186,15 @@ module bdc_retire_tb;
     expected_slot.push_back(int'(entry.rec.slot));
     if (in_window) windows_tried++;
 
-    retire_valid <= 1'b1;
-    retire <= entry;
-    @(posedge clk);
-    while (!retire_ready) @(posedge clk);
-    retire_valid <= 1'b0;
-    repeat (random_below(3)) @(posedge clk);
+    // offered at a falling edge and taken at the first rising edge with
+    // ready, which only changes at rising edges
+    @(negedge clk);
+    retire_valid = 1'b1;
+    retire = entry;
+    while (!retire_ready) @(negedge clk);
+    @(negedge clk);
+    retire_valid = 1'b0;
+    repeat (random_below(3)) @(negedge clk);
   endtask
 
   initial begin
@@ -208,10 +220,10 @@ module bdc_retire_tb;
       window = round != 0;
       t1 = (longint'(random_below(4)) << 32) + longint'(random_below(32'hFFFF_0000)) + 40_000;
       delta = round == 5 ? 1 : 200 + longint'(random_below(30_000));
-      overtake_valid <= window;
-      overtake_from <= 32'(t1 - delta + 1);
-      overtake_span <= 32'(delta - 1);
-      @(posedge clk);
+      @(negedge clk);
+      overtake_valid = window;
+      overtake_from = 32'(t1 - delta + 1);
+      overtake_span = 32'(delta - 1);
       for (int i = 0; i < Frames; i++) retire_one(i, window, t1, delta);
     end
 
