@@ -20,6 +20,7 @@ typedef struct {
 
 bdc_tb_registers        registers = new();
 logic            [31:0] register_results     [int unsigned];
+bit                     register_waiting     [int unsigned];
 bit                     register_busy = 1'b0;
 
 // a register access that gets no response ends the test at once, rather
@@ -89,15 +90,21 @@ function automatic int unsigned register_queue(register_op_e kind, logic [15:0] 
 endfunction
 
 task automatic register_wait(int unsigned id, output logic [31:0] value);
+  register_waiting[id] = 1'b1;
   while (!register_results.exists(id)) @(posedge clk);
   value = register_results[id];
   register_results.delete(id);
+  register_waiting.delete(id);
 endtask
 
-// every queued access carried out
+// Every queued access carried out. The results that no process waits for
+// are dropped, but a result that another process is about to collect in
+// register_wait stays, or that process would wait for ever.
 task automatic sync_registers();
+  int unsigned unclaimed[$];
   while (registers.requests.size() > 0 || register_busy) @(posedge clk);
-  register_results.delete();
+  foreach (register_results[id]) if (!register_waiting.exists(id)) unclaimed.push_back(id);
+  foreach (unclaimed[i]) register_results.delete(unclaimed[i]);
 endtask
 
 function automatic void reg_write(logic [15:0] address, logic [31:0] data,

@@ -65,6 +65,14 @@ function automatic int red_key(logic [3:0] gen, logic [9:0] tag);
   return int'({gen, tag});
 endfunction
 
+// A progress line goes out at once with the wall clock beside it, because
+// the simulator holds its output until the run ends when it goes to a pipe.
+function automatic void red_progress(string text);
+  $display("%s (%0.1f us simulated)", text, $realtime / 1000.0);
+  $fflush();
+  void'($system("date -u +'  wall clock %H:%M:%S'"));
+endfunction
+
 function automatic bit status_good(logic [31:0] word);
   return (word[0] || word[1]) && !word[2] && !word[3] && !word[5] && !word[6];
 endfunction
@@ -142,8 +150,9 @@ function automatic void red_on_wire(int unsigned r, int side, bdc_model_frame fr
   get_tag(frame.data, tag, gen);
   key = red_key(gen, tag);
 
-  // a caught frame sent on out of the other port
-  if (frame.forwarded()) begin
+  // a caught cyclic frame sent on out of the other port; caught frames of
+  // the DC engine and the DMA are forwarded too, and are theirs to check
+  if (frame.forwarded() && frame.cyclic()) begin
     if (!red_records[r].exists(key) || red_records[r][key].caught == null) begin
       fail($sformatf("ring %0d: forwarded frame with tag %0d generation %0d on side %0d was never caught", r, tag,
                      gen, side));
@@ -245,7 +254,7 @@ function automatic void red_on_return(int unsigned r, int side, bdc_model_frame 
   int key;
   bdc_ref_copies record;
   bdc_model_frame view;
-  if (frame.data.size() <= DG_AREA_OFFSET || !frame.cyclic() && !frame.forwarded()) return;
+  if (frame.data.size() <= DG_AREA_OFFSET || !frame.cyclic()) return;
   get_tag(frame.data, tag, gen);
   key = red_key(gen, tag);
   if (!red_records[r].exists(key)) begin
@@ -547,18 +556,23 @@ function automatic int unsigned ring_forward_ns(int unsigned r);
 endfunction
 
 // configured and logical addressing only, because positions name other
-// nodes in the two copies of a broken ring
-task automatic table_red(int unsigned r, int unsigned fast_ns, int unsigned span);
+// nodes in the two copies of a broken ring; the logical areas start at node
+// first_node and carry at most exchange_limit bytes
+task automatic table_red(int unsigned r, int unsigned fast_ns, int unsigned span,
+                         int unsigned exchange_limit = 600, int unsigned first_node = 1);
   int unsigned n;
   int unsigned exchanged;
   int unsigned reached;
+  logic [31:0] logical;
   n = node_count(r);
-  exchanged = n * span <= 600 ? n * span : 600;
+  exchanged = (n - first_node + 1) * span;
+  if (exchanged > exchange_limit) exchanged = exchange_limit;
   reached = (exchanged + span - 1) / span;
+  logical = 32'h0001_0000 + 32'(span * (first_node - 1));
   set_desc(r, 0, CMD_BC_RD, 32'h0008_0000, n, 0, 0, 0, 2);
-  set_desc(r, 1, CMD_LOG_RW, 32'h0001_0000, 3 * reached, 0, exchanged, 16, exchanged);
+  set_desc(r, 1, CMD_LOG_RW, logical, 3 * reached, 0, exchanged, 16, exchanged);
   set_desc(r, 2, CMD_CFG_RD, 32'h0000_0101, 1, 0, 0, 1320, 8);
-  set_desc(r, 3, CMD_LOG_WR, 32'h0001_0000, reached, 2000, exchanged, 1340, 0);
+  set_desc(r, 3, CMD_LOG_WR, logical, reached, 2000, exchanged, 1340, 0);
   set_desc(r, 4, CMD_BC_RD, 32'h0018_0000, n, 0, 0, 1350, 4);
   set_slot(r, 0, 0, 0, 1);
   set_slot(r, 1, 2_000, 1, 1);
@@ -569,7 +583,8 @@ task automatic table_red(int unsigned r, int unsigned fast_ns, int unsigned span
 endtask
 
 task automatic red_settings(int unsigned r, int unsigned fast_ns, int unsigned span,
-                            int unsigned slow_multiple = 1);
+                            int unsigned slow_multiple = 1, int unsigned exchange_limit = 600,
+                            int unsigned first_node = 1);
   int unsigned flight;
   int unsigned normal;
   int unsigned broken;
@@ -579,7 +594,7 @@ task automatic red_settings(int unsigned r, int unsigned fast_ns, int unsigned s
   if (broken > 500_000) broken = 500_000;
   set_ring(r, fast_ns, slow_multiple, 12_000, normal);
   ring_write(r, R_TIMEOUT_BROKEN, broken);
-  table_red(r, fast_ns, span);
+  table_red(r, fast_ns, span, exchange_limit, first_node);
 endtask
 
 function automatic longint unsigned cycle_at(int unsigned r, real at);
@@ -644,7 +659,8 @@ task automatic red_break(int unsigned r, int unsigned segment);
   bound = segment == 0 || segment == node_count(r) ? 5_000.0 : red_detect_bound[r];
   red_expect(r, $realtime - 300.0, $realtime + bound, EXPECT_BROKEN);
   red_breaks[r].push_back(entry);
-  $display("ring %0d: break of segment %0d at %0d ns, cycle %0d", r, segment, entry.system_at, entry.cycle);
+  red_progress($sformatf("ring %0d: break of segment %0d at %0d ns, cycle %0d", r, segment, entry.system_at,
+                         entry.cycle));
   begin
     automatic int unsigned index = red_breaks[r].size() - 1;
     fork
@@ -661,7 +677,7 @@ task automatic red_repair(int unsigned r, int unsigned segment);
     red_breaks[r][$].healed_at = $realtime;
     red_breaks[r][$].heal_cycle = cycle_at(r, $realtime);
   end
-  $display("ring %0d: segment %0d repaired at %0d ns", r, segment, system_now());
+  red_progress($sformatf("ring %0d: segment %0d repaired at %0d ns", r, segment, system_now()));
 endtask
 
 // the first reading since a given instant that satisfies the test, or -1
@@ -696,6 +712,8 @@ task automatic red_heal(int unsigned r, int unsigned segment, real limit_ns, out
   if (expect_heal)
     check(healed_at >= 0.0, $sformatf("ring %0d: still broken %0.0f us after segment %0d was repaired", r,
                                       limit_ns / 1000.0, segment));
+  red_progress(healed_at < 0.0 ? $sformatf("ring %0d: not healed", r) :
+               $sformatf("ring %0d: healed %0.1f us after the repair", r, (healed_at - repaired) / 1000.0));
   if (healed_at < 0.0) return;
   foreach (red_windows[r][i]) if (red_windows[r][i].from == repaired) red_windows[r][i].upto = $realtime + 2000.0;
   foreach (red_steps[r][i]) if (red_steps[r][i].from > repaired && red_steps[r][i].from < healed_at) red_steps[r][i].from = repaired;
@@ -794,6 +812,7 @@ task automatic red_stop();
     last[r] = cycle_at(r, $realtime) + 2;
     predict_last[r] = last[r];
   end
+  red_progress("stopping both rings");
   order = '{0, 1};
   if (model.rings[1].swap_point(last[1] + 1) < model.rings[0].swap_point(last[0] + 1)) order = '{1, 0};
   foreach (order[i]) begin
@@ -920,23 +939,31 @@ endtask
 task automatic red_measure(real limit_ns = 30.0e6);
   logic [31:0] status[RINGS];
   bit ended;
+  bit idle;
+
+  // START is refused until the ring launches cycles
+  for (int unsigned r = 0; r < RINGS; r++) wait_system(model.rings[r].boundary(model.rings[r].first_cycle) + 2_000);
   for (int unsigned r = 0; r < RINGS; r++) begin
     guarded_write(16'(RING_WINDOW * (r + 1) + 16'h0C8), 32'h0000_1800, 4'hF, RESP_OKAY);
     guarded_write(16'(RING_WINDOW * (r + 1) + 16'h0C0), 32'h0101_0001, 4'hF, RESP_OKAY);
     guarded_write(16'(RING_WINDOW * (r + 1) + 16'h0C4), 32'h0000_0001, 4'hF, RESP_OKAY);
   end
   ended = 1'b0;
-  for (real waited = 0.0; waited < limit_ns && !ended; waited += 50_000.0) begin
+  idle = 1'b0;
+  for (real waited = 0.0; waited < limit_ns && !ended && !idle; waited += 50_000.0) begin
     #50_000.0;
     ended = 1'b1;
     for (int unsigned r = 0; r < RINGS; r++) begin
       reg_read(16'(RING_WINDOW * (r + 1) + 16'h0CC), status[r]);
       if (status[r][17:16] == 2'b00) ended = 1'b0;
+      if (status[r][2:0] == 3'd0) idle = 1'b1;
     end
+    if (int'(waited / 50_000.0) % 20 == 19)
+      red_progress($sformatf("measuring, DC_STATUS %h and %h", status[0], status[1]));
   end
   for (int unsigned r = 0; r < RINGS; r++) begin
     check(status[r][16] === 1'b1, $sformatf("ring %0d: measurement ended with DC_STATUS %h", r, status[r]));
-    $display("ring %0d: measured, DC_STATUS %h at %0d ns", r, status[r], system_now());
+    red_progress($sformatf("ring %0d: measured, DC_STATUS %h at %0d ns", r, status[r], system_now()));
   end
 endtask
 
@@ -945,7 +972,7 @@ endtask
 // a ring short enough in time that a 256-node run stays within a few
 // dozen cycles: short cables and quick nodes
 task automatic red_start(int unsigned few, int unsigned fast_few, int unsigned fast_other, bit long_ring,
-                         int unsigned slow_multiple = 1);
+                         int unsigned slow_multiple = 1, bit fit = 1'b0);
   reset_all();
   red_done = '{1'b0, 1'b0};
   build_ring(0, few, 16);
@@ -960,7 +987,8 @@ task automatic red_start(int unsigned few, int unsigned fast_few, int unsigned f
   wait_ready();
   calibrate_time();
   red_settings(0, fast_few, 16, slow_multiple);
-  red_settings(1, fast_other, long_ring ? 4 : 16, slow_multiple);
+  if (fit) red_settings(1, fast_other, 4, slow_multiple, 200, node_count(1) / 2 - 23);
+  else red_settings(1, fast_other, long_ring ? 4 : 16, slow_multiple);
   for (int unsigned r = 0; r < RINGS; r++) begin
     red_detect_bound[r] = real'(model.rings[r].fast_ns) + real'(ring_loop_ns(r)) + 20_000.0;
     start_ring(r);
@@ -968,11 +996,60 @@ task automatic red_start(int unsigned few, int unsigned fast_few, int unsigned f
   end
 endtask
 
-// one break position on both rings, healed at a random instant
-task automatic test_break_at(string where, bit mid_frame);
+// The forwarding bound of "Architecture" (Break cost) for the active table:
+// the widest gap must hold the longest frame and its guard band, and the
+// caught frames must be forwarded within the flight budget. Slot 0 is taken
+// with the whole system reserve, because the block's own datagrams lead it.
+function automatic void red_check_fit(int unsigned r);
+  bdc_ref_ring ring;
+  longint launch[$];
+  int unsigned length[$];
+  real period;
+  real guard;
+  real busy;
+  real usable;
+  real longest;
+  real widest;
+  real window;
+  real flight;
+  ring = model.rings[r];
+  ring.slow_cycle_launches(ring.active, launch, length);
+  period = real'(ring.slow_ns());
+  guard = real'(ring.guard_ns);
+  busy = 0.0;
+  longest = 0.0;
+  foreach (launch[i]) begin
+    if (launch[i] % longint'(ring.fast_ns) == 0) length[i] += SYSTEM_RESERVE;
+    busy += real'(wire_ns(length[i]));
+    if (real'(wire_ns(length[i])) > longest) longest = real'(wire_ns(length[i]));
+  end
+  busy /= period;
+  usable = 0.0;
+  widest = 0.0;
+  foreach (launch[i]) begin
+    real room;
+    room = real'(i + 1 < launch.size() ? launch[i+1] : launch[0] + longint'(period)) - real'(launch[i]) -
+           real'(wire_ns(length[i]));
+    if (room > widest) widest = room;
+    if (room > longest + guard) usable += room - longest - guard;
+  end
+  usable /= period;
+  window = real'(ring_loop_ns(r)) + 13_300.0;
+  flight = real'(ring_loop_ns(r)) + real'(ring.fast_ns);
+  if (busy > usable) flight += usable > 0.0 ? (busy - usable) * window / usable : 1.0e9;
+  $display("ring %0d: longest frame %0.0f ns, widest gap %0.0f ns, load %0.2f, usable share %0.2f, flight %0.1f us",
+           r, longest, widest, busy, usable, flight / 1000.0);
+  check(widest > longest + guard, $sformatf("ring %0d: the table's longest frame fits no gap", r));
+  check(flight <= 500_000.0, $sformatf("ring %0d: caught frames need %0.1f us of flight", r, flight / 1000.0));
+endfunction
+
+// one break position on both rings, healed at a random instant; with fit
+// set, ring 1 runs a table whose caught frames meet the forwarding bound
+task automatic test_break_at(string where, bit mid_frame, bit fit = 1'b0);
   bdc_model_random random;
   random = new(run_seed, 90);
-  red_start(4, 40_000, 31_250, 1'b1);
+  red_start(4, 40_000, 31_250, 1'b1, 1, fit);
+  if (fit) red_check_fit(1);
   for (int unsigned r = 0; r < RINGS; r++) begin
     automatic int unsigned ring_index = r;
     automatic int unsigned segment;
@@ -993,13 +1070,18 @@ task automatic test_break_at(string where, bit mid_frame);
   red_summary();
   for (int unsigned r = 0; r < RINGS; r++) begin
     if (mid_frame) check(frames_lost[r] > 0, $sformatf("ring %0d: the break cut no frame", r));
+    if (fit && r == 1) check(red_forwarded[r] > 0, $sformatf("ring %0d: the break caught no frame", r));
     red_final(r, 1, 0);
   end
 endtask
 
-// break instants over a cycle and over the segments, each healed before
-// the next; the worst figure of each measure is printed
-task automatic test_break_sweep();
+// Break instants over a cycle and over the segments, each healed before the
+// next, with the worst figure of each measure printed. The 32 breaks are
+// drawn together and dealt to the parts of the sweep by their index, so
+// that the parts run as separate tests and still cover every instant.
+localparam int unsigned SWEEP_BREAKS = 16;
+
+task automatic test_break_sweep(int unsigned part, int unsigned parts);
   bdc_model_random random;
   real worst_delay;
   int unsigned worst_flagged;
@@ -1008,9 +1090,10 @@ task automatic test_break_sweep();
   int unsigned incomplete;
   int unsigned heal_lost;
   int unsigned unseen;
-  int unsigned sweeps;
+  int unsigned share;
+  longint phase[RINGS][SWEEP_BREAKS];
+  longint heal_phase[RINGS][SWEEP_BREAKS];
   random = new(run_seed, 91);
-  sweeps = 16;
   reset_all();
   red_done = '{1'b0, 1'b0};
   build_ring(0, 8, 16);
@@ -1019,6 +1102,20 @@ task automatic test_break_sweep();
   calibrate_time();
   red_settings(0, 40_000, 16);
   red_settings(1, 40_000, 16);
+
+  // instants of every break of the sweep, whatever the part
+  for (int unsigned i = 0; i < SWEEP_BREAKS; i++) begin
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      int unsigned slice;
+      slice = (2 * i + r) * model.rings[r].fast_ns / (2 * SWEEP_BREAKS);
+      slice += random.below(model.rings[r].fast_ns / (2 * SWEEP_BREAKS));
+      phase[r][i] = longint'(slice);
+      heal_phase[r][i] = longint'(random.below(model.rings[r].fast_ns));
+    end
+  end
+  share = 0;
+  for (int unsigned i = part; i < SWEEP_BREAKS; i += parts) share++;
+
   for (int unsigned r = 0; r < RINGS; r++) begin
     red_detect_bound[r] = real'(model.rings[r].fast_ns) + real'(ring_loop_ns(r)) + 20_000.0;
     start_ring(r);
@@ -1040,7 +1137,7 @@ task automatic test_break_sweep();
         longint unsigned cycle;
         ring = model.rings[ring_index];
         cycle = cycle_at(ring_index, $realtime) + 2;
-        for (int unsigned i = 0; i < sweeps; i++) begin
+        for (int unsigned i = part; i < SWEEP_BREAKS; i += parts) begin
           int unsigned segment;
           red_cost_t cost;
           real delay;
@@ -1048,17 +1145,12 @@ task automatic test_break_sweep();
           longint unsigned heal_from;
           longint unsigned break_cycle;
           int unsigned lost;
-          longint phase;
-          int unsigned slice;
           segment = (i + 3 * ring_index) % (node_count(ring_index) + 1);
-          slice = (2 * i + ring_index) * ring.fast_ns / (2 * sweeps);
-          slice += random.below(ring.fast_ns / (2 * sweeps));
-          phase = longint'(slice);
           if (i == 0 && ring_index == 0) red_wait_mid_frame(ring_index, segment, ring.boundary(cycle));
-          else wait_system(ring.boundary(cycle) + phase);
+          else wait_system(ring.boundary(cycle) + phase[ring_index][i]);
           red_break(ring_index, segment);
           break_cycle = red_breaks[ring_index][$].cycle;
-          wait_system(ring.boundary(break_cycle + 4) + longint'(random.below(ring.fast_ns)));
+          wait_system(ring.boundary(break_cycle + 4) + heal_phase[ring_index][i]);
           heal_from = cycle_at(ring_index, $realtime);
           red_heal(ring_index, segment, 20.0 * real'(ring.fast_ns), healed_at);
           wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 4));
@@ -1072,11 +1164,11 @@ task automatic test_break_sweep();
           incomplete += int'(!cost.next_complete);
           unseen += cost.unseen;
           heal_lost += lost;
-          $display(
+          red_progress($sformatf(
               "sweep ring %0d break %0d: segment %0d at %0d ns into cycle %0d, position after %0.2f cycles, %0d cycles flagged, %0d passed as good, next cycle %s, %0d lost at healing",
               ring_index, i, segment, red_breaks[ring_index][$].system_at - ring.boundary(break_cycle),
               break_cycle, delay, cost.flagged, cost.passed_good, cost.next_complete ? "complete" : "incomplete",
-              lost);
+              lost));
           cycle = cycle_at(ring_index, $realtime) + 1;
         end
         red_done[ring_index] = 1'b1;
@@ -1087,10 +1179,11 @@ task automatic test_break_sweep();
   red_stop();
   red_summary();
   $display(
-      "break sweep: %0d breaks, at most %0d cycles flagged per break, %0d flagged frames passed as good, next cycle incomplete after %0d breaks, position within %0.2f cycles at worst, %0d cycles lost at healing, %0d cycles unseen",
-      red_breaks[0].size() + red_breaks[1].size(), worst_flagged, passed_good, incomplete, worst_delay, heal_lost,
-      unseen);
-  check(red_breaks[0].size() + red_breaks[1].size() >= 32, "fewer than 32 breaks swept");
+      "break sweep part %0d of %0d: %0d breaks, at most %0d cycles flagged per break, %0d flagged frames passed as good, next cycle incomplete after %0d breaks, position within %0.2f cycles at worst, %0d cycles lost at healing, %0d cycles unseen",
+      part + 1, parts, red_breaks[0].size() + red_breaks[1].size(), worst_flagged, passed_good, incomplete,
+      worst_delay, heal_lost, unseen);
+  check(red_breaks[0].size() + red_breaks[1].size() == RINGS * share, $sformatf(
+        "%0d breaks swept, %0d expected", red_breaks[0].size() + red_breaks[1].size(), RINGS * share));
   check(over_bound == 0, $sformatf("%0d breaks flagged more cycles than those of the frames they cut, worst %0d",
                                    over_bound, worst_flagged));
   check(passed_good == 0, $sformatf("%0d flagged frames passed as good", passed_good));
@@ -1098,7 +1191,7 @@ task automatic test_break_sweep();
   check(worst_delay <= 2.0, $sformatf("position reported after %0.2f cycles", worst_delay));
   check(heal_lost == 0, $sformatf("%0d cycles lost at healing", heal_lost));
   check(unseen == 0, $sformatf("%0d cycles not seen, so not measured", unseen));
-  for (int unsigned r = 0; r < RINGS; r++) red_final(r, sweeps, sweeps, 1'b1);
+  for (int unsigned r = 0; r < RINGS; r++) red_final(r, share, share, 1'b1);
 endtask
 
 // link down and up again within one cycle: the port stays closed, the ring
@@ -1407,7 +1500,10 @@ endtask
 `BDC_TB_TEST("break_last", test_break_at("last", 1'b0))
 `BDC_TB_TEST("break_middle", test_break_at("middle", 1'b0))
 `BDC_TB_TEST("break_frame", test_break_at("middle", 1'b1))
-`BDC_TB_TEST("break_sweep", test_break_sweep())
+`BDC_TB_TEST("break_middle_fit", test_break_at("middle", 1'b0, 1'b1))
+`BDC_TB_TEST("break_frame_fit", test_break_at("middle", 1'b1, 1'b1))
+`BDC_TB_TEST("break_sweep", test_break_sweep(0, 2))
+`BDC_TB_TEST("break_sweep_2", test_break_sweep(1, 2))
 `BDC_TB_TEST("break_flap", test_break_flap())
 `BDC_TB_TEST("break_second", test_break_second())
 `BDC_TB_TEST("break_commit", test_break_commit())

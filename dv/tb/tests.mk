@@ -33,13 +33,16 @@ $(eval $(call top_test,resets,1200000))
 $(eval $(call top_test,random,2000000))
 
 # redundancy: breaks, forwarding and healing
-RED_TESTS := break_first break_last break_middle break_frame break_sweep break_flap break_second break_commit r10 c1 c5 c6
+RED_TESTS := break_first break_last break_middle break_frame break_middle_fit break_frame_fit break_sweep break_sweep_2 break_flap break_second break_commit r10 c1 c5 c6
 TESTS += $(addprefix top_,$(RED_TESTS))
 $(eval $(call top_test,break_first,4000000))
 $(eval $(call top_test,break_last,4000000))
 $(eval $(call top_test,break_middle,4000000))
 $(eval $(call top_test,break_frame,4000000))
+$(eval $(call top_test,break_middle_fit,4000000))
+$(eval $(call top_test,break_frame_fit,4000000))
 $(eval $(call top_test,break_sweep,20000000))
+$(eval $(call top_test,break_sweep_2,20000000))
 $(eval $(call top_test,break_flap,14000000))
 $(eval $(call top_test,break_second,14000000))
 $(eval $(call top_test,break_commit,2000000))
@@ -76,7 +79,7 @@ $(eval $(call top_test,dc_heal,28000000))
 # of simulated time. The four-state simulator runs the top level at under half Verilator's
 # speed (about 11 against 29 us of simulated time a second, both seen on a loaded machine),
 # so these run under Verilator only.
-LONG_TOP_TESTS := dc_delay dc_sync dc_servo dc_c3 dc_heal break_sweep break_flap break_second c6
+LONG_TOP_TESTS := dc_delay dc_sync dc_servo dc_c3 dc_heal break_sweep break_sweep_2 break_flap break_second c6
 $(foreach test,$(LONG_TOP_TESTS),$(eval top_$(test)_SIMS := verilator))
 
 # DMA in broken mode
