@@ -512,6 +512,20 @@ function automatic void top_check_delay(int unsigned r, int unsigned j, bit from
     $display("%s: node %0d DELAY %0d units, path from %s %0d", label, j, written, from_s ? "S" : "P", want);
 endfunction
 
+// every microsecond until nodes first to last have HOLD clear, at most limit_ns
+task automatic top_wait_released(int unsigned r, int unsigned first, int unsigned last, real limit_ns);
+  real deadline;
+  bit held;
+  deadline = $realtime + limit_ns;
+  do begin
+    #1_000.0;
+    held = 1'b0;
+    for (int unsigned j = first; j <= last; j++) if (node_of(r, j).hold()) held = 1'b1;
+  end while (held && $realtime < deadline);
+  $display("nodes %0d to %0d of ring %0d %s at %0d ns", first, last, r, held ? "still held" : "released",
+           system_now());
+endtask
+
 task automatic top_dc_status(int unsigned r, output logic [31:0] status);
   reg_read(16'(RING_WINDOW * (r + 1) + 16'h0CC), status);
 endtask
@@ -606,7 +620,7 @@ task automatic test_heal_reversed();
   end
   check(status[2:0] == 3'd5 && status[16] == 1'b0 && status[17] == 1'b1 && status[27:24] == 4'd4, $sformatf(
         "DC_STATUS %h after the abort of the healing measurement, running with FAILED and reason 4 expected", status));
-  #2_000_000.0;
+  top_wait_released(0, 2, k, 2.0e6);
   for (int unsigned j = 2; j <= k; j++) begin
     check(!node_of(0, j).hold(), $sformatf("abort: node %0d still held", j));
     top_check_delay(0, j, 1'b1, "abort");
@@ -638,7 +652,7 @@ task automatic test_heal_reversed();
       fail($sformatf("return: node %0d not held before t1", j));
     end
   end
-  #2_000_000.0;
+  top_wait_released(0, 1, count, 2.0e6);
   top_hold_watch = 1'b0;
   for (int unsigned j = 1; j <= count; j++) begin
     check(!node_of(0, j).hold(), $sformatf("return: node %0d still held 2 ms after t1", j));
@@ -795,7 +809,7 @@ task automatic test_heal_reset();
   // Whether the nodes at the repaired segment opened depends on whether
   // their opening times were written before the reset; either way the ring
   // is brought up again unmeasured, so a closed ring stays broken.
-  #(300_000.0 - ($realtime - top_reset_at));
+  if ($realtime < top_reset_at + 300_000.0) #(top_reset_at + 300_000.0 - $realtime);
   open_k = node_of(0, k).port_open(1, $realtime);
   open_next = node_of(0, k + 1).port_open(0, $realtime);
   $display("heal reset: node %0d port 1 %s, node %0d port 0 %s after the reset", k, open_k ? "open" : "closed",
