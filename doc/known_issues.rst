@@ -79,6 +79,12 @@ as passing once they pass.
        these nodes pull in their time by their own rate alone. Whether the
        engine must write their offsets, or the test expects too much, is not
        settled in "Interface".
+   * - ``top_dma_broken``
+     - Fails under both simulators on seed 1 because ``BROKEN`` is clear in
+       every DMA completion, although every frame of the test is launched in
+       broken mode. The merged copies of the ring broken in segment 2 and the
+       whole copies of the ring broken in segment 0 match the reference in
+       every other field and in the written-back buffers.
 
 Targets
 -------

@@ -473,6 +473,20 @@ Top-level tests
        after it, and a new descriptor ring run to completion beside cyclic
        traffic
      - exists; passes under the four-state simulator on seed 1
+   * - ``top_dma_broken``
+     - DMA frames, plain and mailbox, on two broken four-node rings beside
+       the cyclic scoreboard of the break tests. Ring 0 is broken in segment
+       2, so each frame goes out on P and S, both copies return partial, and
+       they must merge as "Interface" (Merging copies) gives. Ring 1 is broken
+       in segment 0, so each frame goes out on S alone and returns whole with
+       hop count N. Every copy's bytes and copy bit, the guard band on each
+       port it leaves, mailbox frames one at a time, every completion field
+       (``RETURNED_P``, ``RETURNED_S``, ``MERGED``, ``BROKEN``, ``HOP``,
+       ``WKC_SUM``, ``WKC_FIRST``, both timestamps), the written-back buffer
+       and every AXI transfer are checked
+     - exists, known failing under both simulators on seed 1: ``BROKEN`` is
+       never set, and every other field and buffer matches. 47 to 66 s of
+       wall time under the four-state simulator, 53 to 82 s under Verilator
    * - ``top_random``
      - random node counts and tables on both rings, outputs rewritten and
        committed every few cycles, random back-pressure on both AXI ports,
