@@ -215,6 +215,8 @@ $(BUILD)/test/%.result: $$(call verilator_build,$$*) FORCE
 COVERAGE_FLAGS := --coverage-line
 COVERAGE_TARGET := 90
 COVERAGE_WAIVERS := dv/coverage/bdc_coverage_waivers.txt
+# only the files of the shipped block count, not the models of the PDK's macros
+COVERAGE_DESIGN := rtl/bdc_top.f
 COVERAGE_REPORT := dv/coverage/bdc_coverage.py
 VERILATOR_COVERAGE ?= verilator_coverage
 # the long top-level runs would take CI past its limit with coverage on
@@ -243,7 +245,7 @@ coverage:
 	  $(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
 	    $(BUILD)/coverage/merged.dat > $(BUILD)/coverage/annotate.log 2>&1; \
 	  $(PYTHON) $(COVERAGE_REPORT) --data $(BUILD)/coverage/merged.dat \
-	    --waivers $(COVERAGE_WAIVERS) --target $(COVERAGE_TARGET) \
+	    --design $(COVERAGE_DESIGN) --waivers $(COVERAGE_WAIVERS) --target $(COVERAGE_TARGET) \
 	    --tests "$(strip $(COVERAGE_TESTS))" \
 	    --skipped "$(strip $(filter $(COVERAGE_SKIP),$(SELECTED_TESTS)))" \
 	    --summary $(BUILD)/coverage/summary.txt --result $(BUILD)/coverage/total.result; \

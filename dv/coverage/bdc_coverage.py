@@ -1,13 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from a merged Verilator coverage file.
-
-A point is keyed by file, line, type, kind and number, so the instances of one
-module and its parameter sets count as one point that is covered when any of
-them reaches it. Only files under rtl/ count. A waiver names a file pattern, a
-regular expression on the source text of the point's line, and its reason; a
-waiver that matches no point, a line that cannot be parsed, or a figure under
-target fails the result.
-"""
+"""Line and branch coverage of rtl/ from a merged Verilator coverage file."""
 
 import argparse
 import collections
@@ -50,8 +42,24 @@ def unit_of(path):
     return "other"
 
 
+def read_design(path):
+    names = set()
+    with open(path, encoding="utf-8") as text:
+        for line in text:
+            line = line.split("//")[0].strip()
+            if line and not line.startswith(("-", "+")):
+                names.add(line)
+    if not names:
+        raise ValueError(f"{path}: no file named")
+    return names
+
+
 def read_points(data_path):
-    """Count of every point of rtl/, summed over instances and parameter sets."""
+    """Count of every point of rtl/.
+
+    The instances and parameter sets of one module share a point, which is covered
+    when any of them reaches it.
+    """
     points = collections.defaultdict(int)
     with open(data_path, encoding="utf-8", errors="replace") as data:
         header = data.readline()
@@ -77,6 +85,7 @@ def read_points(data_path):
     return points
 
 
+# one waiver a line: file pattern | regular expression on the point's source line | reason
 def read_waivers(path):
     waivers = []
     with open(path, encoding="utf-8") as text:
@@ -111,6 +120,7 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True)
+    parser.add_argument("--design", required=True)
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--tests", default="")
@@ -121,6 +131,7 @@ def main():
 
     problems = []
     try:
+        design = read_design(args.design)
         points = read_points(args.data)
         waivers = read_waivers(args.waivers)
     except (OSError, ValueError) as error:
@@ -134,8 +145,13 @@ def main():
     cache = {}
     counted = {}
     waived = []
+    outside = collections.defaultdict(lambda: [0, 0])
     for key, count in sorted(points.items()):
         path, line, kind = key[0], key[1], key[2]
+        if path not in design:
+            outside[path][0] += count > 0
+            outside[path][1] += 1
+            continue
         text = source_line(cache, path, line)
         if text is None:
             problems.append(f"{path}:{line}: source line not found")
@@ -150,6 +166,10 @@ def main():
     for waiver in waivers:
         if not waiver["points"]:
             problems.append(f"waiver on line {waiver['line']} matches no point")
+    for key, count, waiver in waived:
+        if count:
+            problems.append(f"{key[0]}:{key[1]} is waived on line {waiver['line']} "
+                            f"but reached {count} times")
 
     # figures
     totals = {kind: [0, 0] for kind in TYPES}
@@ -180,6 +200,11 @@ def main():
         hit, total = totals[kind]
         out.append(f"{kind:<8} {percent(hit, total):6.2f} %  {hit} of {total} points")
     out.append(f"waived   {len(waived)} points by {len(waivers)} waivers")
+    out.append(f"design   the {len(design)} files of {args.design}")
+    for path in sorted(outside):
+        hit, total = outside[path]
+        out.append(f"left out {path}, not in the design's file list "
+                   f"({hit} of {total} points reached)")
     out.append(f"tests    {args.tests}")
     out.append(f"skipped  {args.skipped or 'none'}")
     out.append("")
