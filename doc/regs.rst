@@ -136,9 +136,10 @@ write. A group refuses an address of its window that holds no register, a
 write to a register whose fields are all read-only, and a write that a rule of
 "Interface" refuses. The strobe check is made before any group is addressed.
 ``bdc_regs_answer`` registers a group's answer one cycle after its access from
-the group's refusal flag and read value, and asserts the rules above. The DMA
-group answers through it, and the other groups still register their answer
-themselves.
+the group's refusal flag and read value, and asserts the rules above. The DMA,
+redundancy, sync, interrupt, servo and DC engine groups answer through it.
+The DC node window answers when the node table has returned the entry, and
+the other groups register their answer themselves.
 
 Units raise their interrupt causes on ``unit_cause``, by the bit numbers
 ``IRQ_*`` of ``bdc_pkg``, and the break and healed causes of a ring are also

@@ -62,6 +62,8 @@ module bdc_regs_dc #(
   logic       refused;
   logic       start_allowed;
   logic       rounds_bad;
+  logic       write_taken;
+  logic [31:0] engine_value;
 
   assign word = access_word[3:0];
   assign mapped = access_word[bdc_pkg::REG_EXT_WORD_W-1:4] == '0 && word <= WORD_LAST_SEGMENT;
@@ -85,6 +87,22 @@ module bdc_regs_dc #(
     end
   end
 
+  always_comb begin
+    case (word_e'(word))
+      WORD_CTRL: engine_value = {ref_address_q, 15'b0, ref_time_q};
+      WORD_ROUNDS: engine_value = {18'b0, log2_baseline_q, 5'b0, log2_rounds_q};
+      WORD_STATUS: begin
+        engine_value = {4'b0, status.reason, 5'b0, status.path_change, status.failed, status.done,
+                        7'b0, status.round, 1'b0, status.state};
+      end
+      WORD_REF_DELAY: engine_value = status.ref_delay;
+      WORD_LAST_SEGMENT: engine_value = status.last_segment;
+      default: engine_value = '0;
+    endcase
+  end
+
+  assign write_taken = engine_valid && access_write && !refused;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_time_q <= CtrlReset[0];
@@ -93,51 +111,41 @@ module bdc_regs_dc #(
       log2_baseline_q <= RoundsReset[13:8];
       start_q <= 1'b0;
       stop_q <= 1'b0;
-      engine_done <= 1'b0;
-      engine_rdata <= '0;
-      engine_error <= 1'b0;
     end else begin
       start_q <= 1'b0;
       stop_q <= 1'b0;
-      engine_done <= engine_valid;
-      engine_rdata <= '0;
-      engine_error <= 1'b0;
-      if (engine_valid) begin
-        if (refused) begin
-          engine_error <= 1'b1;
-        end else if (access_write) begin
-          case (word_e'(word))
-            WORD_CTRL: begin
-              ref_time_q <= access_wdata[0];
-              ref_address_q <= access_wdata[31:16];
-            end
-            WORD_CMD: begin
-              start_q <= access_wdata[0];
-              stop_q <= access_wdata[1];
-            end
-            WORD_ROUNDS: begin
-              log2_rounds_q <= access_wdata[2:0];
-              log2_baseline_q <= access_wdata[13:8];
-            end
-            default: begin
-            end
-          endcase
-        end else begin
-          case (word_e'(word))
-            WORD_CTRL: engine_rdata <= {ref_address_q, 15'b0, ref_time_q};
-            WORD_ROUNDS: engine_rdata <= {18'b0, log2_baseline_q, 5'b0, log2_rounds_q};
-            WORD_STATUS: begin
-              engine_rdata <= {4'b0, status.reason, 5'b0, status.path_change, status.failed,
-                               status.done, 7'b0, status.round, 1'b0, status.state};
-            end
-            WORD_REF_DELAY: engine_rdata <= status.ref_delay;
-            WORD_LAST_SEGMENT: engine_rdata <= status.last_segment;
-            default: engine_rdata <= '0;
-          endcase
-        end
+      if (write_taken) begin
+        case (word_e'(word))
+          WORD_CTRL: begin
+            ref_time_q <= access_wdata[0];
+            ref_address_q <= access_wdata[31:16];
+          end
+          WORD_CMD: begin
+            start_q <= access_wdata[0];
+            stop_q <= access_wdata[1];
+          end
+          WORD_ROUNDS: begin
+            log2_rounds_q <= access_wdata[2:0];
+            log2_baseline_q <= access_wdata[13:8];
+          end
+          default: begin
+          end
+        endcase
       end
     end
   end
+
+  bdc_regs_answer u_answer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .access_valid(engine_valid),
+      .access_write(access_write),
+      .refused     (refused),
+      .read_value  (engine_value),
+      .done        (engine_done),
+      .rdata       (engine_rdata),
+      .error       (engine_error)
+  );
 
   always_comb begin
     settings = '0;
@@ -197,11 +205,8 @@ module bdc_regs_dc #(
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({engine_valid, window_valid}))
-  else $error("bdc_regs_dc: unknown access");
-
-  assert property (@(posedge clk) disable iff (!rst_n) engine_valid |=> engine_done)
-  else $error("bdc_regs_dc: engine access without an answer");
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(window_valid))
+  else $error("bdc_regs_dc: unknown window access");
 
   assert property (@(posedge clk) disable iff (!rst_n) window_valid |-> !window_busy_q)
   else $error("bdc_regs_dc: window access while one is in progress");

@@ -47,10 +47,30 @@ module bdc_regs_servo #(
   logic        mapped;
   logic        read_only;
   logic [3:0]  word;
+  logic [31:0] read_value;
+  logic        refused;
 
   assign word = access_word[3:0];
   assign mapped = access_word[bdc_pkg::REG_EXT_WORD_W-1:4] == '0 && word <= WORD_STEPS;
   assign read_only = word >= WORD_STATUS;
+  assign refused = !mapped || (access_write && read_only);
+
+  always_comb begin
+    case (word_e'(word))
+      WORD_CTRL: read_value = {29'b0, ctrl_q};
+      WORD_KP: read_value = {10'b0, kp_q};
+      WORD_KI: read_value = {10'b0, ki_q};
+      WORD_CLAMP: read_value = clamp_q;
+      WORD_THRESHOLD: read_value = threshold_q;
+      WORD_STATUS: read_value = {29'b0, status.settling, status.holding, status.running};
+      WORD_OFFSET: read_value = status.offset;
+      WORD_INTEGRATOR: read_value = status.integrator;
+      WORD_SAMPLES: read_value = status.samples;
+      WORD_DISCARDS: read_value = status.discards;
+      WORD_STEPS: read_value = status.steps;
+      default: read_value = '0;
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -59,45 +79,30 @@ module bdc_regs_servo #(
       ki_q <= '0;
       clamp_q <= ClampReset;
       threshold_q <= ThresholdReset;
-      done <= 1'b0;
-      rdata <= '0;
-      error <= 1'b0;
-    end else begin
-      done <= access_valid;
-      rdata <= '0;
-      error <= 1'b0;
-      if (access_valid) begin
-        if (!mapped || (access_write && read_only)) begin
-          error <= 1'b1;
-        end else if (access_write) begin
-          case (word_e'(word))
-            WORD_CTRL: ctrl_q <= access_wdata[2:0];
-            WORD_KP: kp_q <= access_wdata[21:0];
-            WORD_KI: ki_q <= access_wdata[21:0];
-            WORD_CLAMP: clamp_q <= access_wdata;
-            WORD_THRESHOLD: threshold_q <= access_wdata;
-            default: begin
-            end
-          endcase
-        end else begin
-          case (word_e'(word))
-            WORD_CTRL: rdata <= {29'b0, ctrl_q};
-            WORD_KP: rdata <= {10'b0, kp_q};
-            WORD_KI: rdata <= {10'b0, ki_q};
-            WORD_CLAMP: rdata <= clamp_q;
-            WORD_THRESHOLD: rdata <= threshold_q;
-            WORD_STATUS: rdata <= {29'b0, status.settling, status.holding, status.running};
-            WORD_OFFSET: rdata <= status.offset;
-            WORD_INTEGRATOR: rdata <= status.integrator;
-            WORD_SAMPLES: rdata <= status.samples;
-            WORD_DISCARDS: rdata <= status.discards;
-            WORD_STEPS: rdata <= status.steps;
-            default: rdata <= '0;
-          endcase
+    end else if (access_valid && access_write && !refused) begin
+      case (word_e'(word))
+        WORD_CTRL: ctrl_q <= access_wdata[2:0];
+        WORD_KP: kp_q <= access_wdata[21:0];
+        WORD_KI: ki_q <= access_wdata[21:0];
+        WORD_CLAMP: clamp_q <= access_wdata;
+        WORD_THRESHOLD: threshold_q <= access_wdata;
+        default: begin
         end
-      end
+      endcase
     end
   end
+
+  bdc_regs_answer u_answer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .access_valid(access_valid),
+      .access_write(access_write),
+      .refused     (refused),
+      .read_value  (read_value),
+      .done        (done),
+      .rdata       (rdata),
+      .error       (error)
+  );
 
   always_comb begin
     settings = '0;
@@ -113,14 +118,10 @@ module bdc_regs_servo #(
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(access_valid))
-  else $error("bdc_regs_servo: unknown access");
-
-  assert property (@(posedge clk) disable iff (!rst_n) access_valid |=> done)
-  else $error("bdc_regs_servo: access without an answer");
-
-  assert property (@(posedge clk) disable iff (!rst_n) done && error |-> rdata == '0)
-  else $error("bdc_regs_servo: data with an error answer");
+  assert property (@(posedge clk) disable iff (!rst_n) access_valid && refused |=> $stable(
+      {ctrl_q, kp_q, ki_q, clamp_q, threshold_q}
+  ))
+  else $error("bdc_regs_servo: settings changed by a refused access");
 `endif
 
 endmodule
