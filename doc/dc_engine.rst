@@ -298,7 +298,10 @@ break are then written their present path with HOLD clear. They keep their
 offset, because the break's own writes have no time reads.
 
 ``PATH_RETURN_PREPARE`` holds every node with DC_CONTROL writes in frames on
-S, confirmed through ``hold_done`` as above. At ``PATH_RETURN_DONE`` the P
+S, confirmed through ``hold_done`` as above. These writes, like every update,
+wait until a healing measurement and its fallback have ended. A retry of a
+healing is started even while such an update waits, because the update
+could not start before it. At ``PATH_RETURN_DONE`` the P
 copy carries both datagrams as NOP, and the engine walks the table for every
 node's path from P and writes it with HOLD clear in frames on P. The P copy
 carries the time again once every write has returned.
@@ -483,6 +486,14 @@ node's system time at the instant of the time read.
    * - ``dc_heal_break``
      - a break in segment 6 during a healing of segment 3: reason 3, nodes 7
        and 8 their path from S, nodes 4 to 6 their path from P, no HOLD left
+   * - ``dc_heal_fallback_lost``
+     - every attempt loses its first latch frame and the fallback its first
+       time read: the error is logged, the held nodes keep DELAY, OFFSET and
+       HOLD, and a ``START`` then measures the ring and clears every HOLD
+   * - ``dc_heal_return_retry``
+     - a healing to reversed mode loses its first latch frame, and the return
+       is asked for in the cycle of the loss: the retry measures, the return's
+       HOLD follows, and the return writes every node its path from P
    * - ``dc_heal_hold_lost``
      - the first HOLD frame of a healing is lost: the range is sent again and
        the healing completes

@@ -2049,6 +2049,10 @@ break's position is known, and keep their OFFSET. ``RING_DC`` is raised when
 a healing ends either way, and ``PATH_CHANGE`` stays set until the next
 ``START``.
 
+A return to P that comes while a healing measurement runs, with its
+attempts, time reads and fallback, waits for it, because the engine starts
+the HOLD writes of the return only after the healing has ended.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 22 66

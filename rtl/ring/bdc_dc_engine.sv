@@ -689,10 +689,12 @@ module bdc_dc_engine #(
   assign job_taken = job_valid && job_ready;
   assign start_ok = settings.start && running && !measuring && !rewrite_q && job_ready &&
       outstanding == '0;
-  // a healing measurement starts once the ports are open, and again after a
-  // lost or short frame
+  // A healing measurement starts once the ports are open, and again after a
+  // lost or short frame. A retry goes ahead of a pending update, which waits
+  // for the end of the measurement and would otherwise never start.
   assign heal_start = heal_armed_q && !broken && running && (!measuring || retry_q) &&
-      !rewrite_q && !fallback_q && !pending_q && job_ready && outstanding == '0 && !start_ok;
+      !rewrite_q && !fallback_q && (!pending_q || retry_q) && job_ready && outstanding == '0 &&
+      !start_ok;
 
   // a frame that could not be sent, a lost frame, a bad return, a break, an
   // abort

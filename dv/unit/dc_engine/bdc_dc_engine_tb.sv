@@ -336,6 +336,7 @@ module bdc_dc_engine_tb;
   int hold_frames;
   int lose_time_read;
   int time_read_frames;
+  bit return_on_loss;
   bit hold_errors;
 
   // with a break in segment k a frame on P reaches nodes 1 to k and one on S
@@ -502,7 +503,17 @@ module bdc_dc_engine_tb;
       @(negedge clk);
       lost_valid = 1'b1;
       lost_tag = frame.tag;
-      @(negedge clk);
+      // a return asked for in the cycle of the loss
+      if (return_on_loss) begin
+        return_on_loss = 1'b0;
+        path_valid = 1'b1;
+        path_event.kind = PATH_RETURN_PREPARE;
+        path_event.position = '0;
+        @(negedge clk);
+        path_valid = 1'b0;
+      end else begin
+        @(negedge clk);
+      end
       lost_valid = 1'b0;
     end else begin
       returns.push_back(back_frame);
@@ -1291,6 +1302,44 @@ module bdc_dc_engine_tb;
     $display("dc_engine %s: fallback of a healing of segment %0d ended by a lost time read", test_name, k);
   endtask
 
+  // A healing of segment k to reversed mode whose first latch frame is lost,
+  // with the return's HOLD asked for in the cycle of the loss: the retry
+  // measures, the return's HOLD follows it, and the return then completes.
+  task automatic run_heal_then_return(input int k);
+    real deadline;
+    send_path(PATH_HEAL_REVERSED, k);
+    wait_hold_done();
+    @(negedge clk);
+    p_latches = 0;
+    s_latches = 0;
+    latch_frames = 0;
+    lose_latch = 1;
+    lose_count = 1;
+    return_on_loss = 1'b1;
+    broken = 1'b0;
+    break_at = -1;
+    reversed = 1'b1;
+    deadline = $realtime + 60.0e6;
+    while (return_on_loss && $realtime < deadline) @(posedge clk);
+    repeat (4) @(posedge clk);
+    while (!hold_done && $realtime < deadline) @(posedge clk);
+    #0.1;
+    if (!hold_done) begin
+      fail($sformatf("return HOLD not confirmed 60 ms after the healing began, state %0d step round %0d",
+                     status.state, status.round));
+      return;
+    end
+    if (status.state != 3'd5 || !status.done || status.failed || !status.path_change) begin
+      fail($sformatf("healing before the return ended in state %0d DONE %0d FAILED %0d reason %0d",
+                     status.state, status.done, status.failed, status.reason));
+    end
+    for (int j = 1; j <= nodes; j++) begin
+      if (node_control[j] != 16'h0001) fail($sformatf("node %0d: not held for the return", j));
+    end
+    run_model(1 << settings.log2_rounds);
+    run_return();
+  endtask
+
   task automatic start_measurement();
     @(negedge clk);
     settings.start = 1'b1;
@@ -1533,6 +1582,7 @@ module bdc_dc_engine_tb;
     hold_frames = 0;
     lose_time_read = 0;
     time_read_frames = 0;
+    return_on_loss = 1'b0;
     hold_errors = 1'b0;
     break_at = -1;
     gate_busy = 1'b0;
@@ -1649,6 +1699,11 @@ module bdc_dc_engine_tb;
         measure(8, 2, 1'b1);
         run_break(3);
         run_heal_break(3, 6);
+      end
+      "heal_return_retry": begin
+        measure(8, 2, 1'b1);
+        run_break(5);
+        run_heal_then_return(5);
       end
       "heal_fallback_lost": begin
         measure(8, 2, 1'b1);

@@ -1,6 +1,7 @@
 DC_ENGINE_TESTS := dc_exact dc_precise dc_long dc_short dc_lost dc_silent dc_abort dc_broken dc_check dc_break dc_break_first \
                    dc_heal dc_heal_reversed dc_heal_return dc_heal_retry dc_heal_fallback dc_heal_abort \
-                   dc_heal_break dc_heal_hold_lost dc_heal_fallback_lost
+                   dc_heal_break dc_heal_hold_lost dc_heal_fallback_lost \
+                   dc_heal_return_retry
 TESTS += $(DC_ENGINE_TESTS)
 
 # every DC engine test shares one simulator build
@@ -49,3 +50,5 @@ dc_heal_hold_lost_SEEDS := 1
 dc_heal_hold_lost_PLUSARGS := +test=heal_hold_lost
 dc_heal_fallback_lost_SEEDS := 1
 dc_heal_fallback_lost_PLUSARGS := +test=heal_fallback_lost
+dc_heal_return_retry_SEEDS := 1
+dc_heal_return_retry_PLUSARGS := +test=heal_return_retry
