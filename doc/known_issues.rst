@@ -62,12 +62,14 @@ as passing once they pass.
        measured. ``make test`` stops a run after 90 minutes of wall time and
        fails it.
    * - ``top_c6``
-     - Fails under Verilator on seed 1. Both rings' ``DC_CMD`` writes at
-       9.0 ms are answered SLVERR, so the DC measurement that the test waits
-       for never starts, and the run ends at its watchdog after 29 ms of
-       simulated time (72 minutes of wall time). Whether the test writes
-       ``START`` when "Interface" refuses it, or the block refuses it
-       wrongly, is not settled.
+     - Fails under Verilator on seed 1 in the testbench. The test writes
+       ``DC_CMD.START`` right after it enables the rings, whose start time
+       lies 60 µs ahead, so ``RING_STATUS.RUNNING`` is still clear and the
+       write is refused with SLVERR, as "Interface" (DC engine) gives. The
+       measurement never starts and the run ends at its watchdog after 29 ms
+       of simulated time (72 minutes of wall time). The same write comes
+       just as early in ``top_break_sweep``, ``top_break_flap`` and
+       ``top_break_second``.
    * - ``top_dc_heal``
      - Fails under Verilator on seed 1. The healing measurement starts by
        itself, holds nodes 6 to 8 before t0 and writes their DELAY within
@@ -254,9 +256,16 @@ Weaknesses
        healing decision. When a healing attempt fails on a short frame while
        other read frames are in flight, their returns are still counted
        against the next attempt, which can use up the four attempts early. No test resets the core during a
-       healing (design review V13). In reversed mode the engine's read and
-       time-read frames still go out on P, and no top-level test has run a
-       healing, a return or a break in reversed mode with the engine. The unit
+       healing (design review V13). In reversed mode the read and time-read
+       frames of a measurement started by ``START`` still go out on P, while
+       those of a healing to reversed mode go out on S, and no top-level test
+       has run a healing, a return or a break in reversed mode with the
+       engine. On reason 3 the held nodes on the near side of the new break
+       get their delay but no new offset. A lost or short frame of the
+       fallback after a failed healing leaves the nodes not yet written held
+       until the next ``START`` or healing. A ``START`` that comes while the
+       fallback or a break's writes have frames in flight is answered OKAY
+       but dropped, so the state stays running. The unit
        testbench's nodes do not steer their rate, so their system time is
        checked at the instant of the time read only.
    * - Scheduler
