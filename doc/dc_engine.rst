@@ -396,7 +396,8 @@ Registers
 ``DC_REF_DELAY`` and ``DC_LAST_SEGMENT`` of one ring and answers its DC node
 window from the node table. An entry's read waits until the engine leaves the
 table's read port free, which takes a few cycles at most. ``bdc_regs_servo``
-holds the servo's registers.
+holds the servo's registers. Both answer their register group through
+``bdc_regs_answer`` one cycle after the access.
 
 Assertions
 ----------
