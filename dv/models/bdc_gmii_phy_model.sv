@@ -38,6 +38,9 @@ module bdc_gmii_phy_model #(
   bdc_model_frame_box captured = new();
   bdc_model_frame_box monitor = new();
   bdc_model_frame_box returned = new();
+  event               captured_put;
+  event               monitor_put;
+  event               returned_put;
 
   // statistics
   int unsigned        frames_sent;
@@ -86,6 +89,22 @@ module bdc_gmii_phy_model #(
 
   task automatic send(bdc_model_frame frame);
     deliver(frame, 0.0);
+  endtask
+
+  // the next frame of each box, in the order put
+  task automatic get_captured(output bdc_model_frame frame);
+    while (captured.size() == 0) @(captured_put);
+    void'(captured.try_get(frame));
+  endtask
+
+  task automatic get_monitor(output bdc_model_frame frame);
+    while (monitor.size() == 0) @(monitor_put);
+    void'(monitor.try_get(frame));
+  endtask
+
+  task automatic get_returned(output bdc_model_frame frame);
+    while (returned.size() == 0) @(returned_put);
+    void'(returned.try_get(frame));
   endtask
 
   task automatic wait_idle();
@@ -222,6 +241,7 @@ module bdc_gmii_phy_model #(
       record.port = PORT;
       record.cut_len = cut ? frame.cut_len : -1;
       returned.put(record);
+      ->returned_put;
     end
   endtask
 
@@ -283,8 +303,12 @@ module bdc_gmii_phy_model #(
     end
     frame.damaged = frame.preamble_error || frame.rx_error || !frame.fcs_ok;
     frames_captured++;
-    if (monitor_enable) monitor.put(frame.copy());
+    if (monitor_enable) begin
+      monitor.put(frame.copy());
+      ->monitor_put;
+    end
     captured.put(frame);
+    ->captured_put;
   endfunction
 
 endmodule

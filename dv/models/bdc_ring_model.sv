@@ -190,12 +190,12 @@ module bdc_ring_model #(
     fork
       forever begin
         bdc_model_frame frame;
-        u_phy_p.captured.get(frame);
+        u_phy_p.get_captured(frame);
         if (configured) start_carry(frame, 0);
       end
       forever begin
         bdc_model_frame frame;
-        u_phy_s.captured.get(frame);
+        u_phy_s.get_captured(frame);
         if (configured) start_carry(frame, 1);
       end
     join_none

@@ -84,17 +84,17 @@ task automatic predictor(int unsigned r);
 endtask
 
 task automatic get_transmitted(int unsigned r, int unsigned side, output bdc_model_frame frame);
-  if (r == 0 && side == 0) u_ring0.u_phy_p.monitor.get(frame);
-  else if (r == 0) u_ring0.u_phy_s.monitor.get(frame);
-  else if (side == 0) u_ring1.u_phy_p.monitor.get(frame);
-  else u_ring1.u_phy_s.monitor.get(frame);
+  if (r == 0 && side == 0) u_ring0.u_phy_p.get_monitor(frame);
+  else if (r == 0) u_ring0.u_phy_s.get_monitor(frame);
+  else if (side == 0) u_ring1.u_phy_p.get_monitor(frame);
+  else u_ring1.u_phy_s.get_monitor(frame);
 endtask
 
 task automatic get_returned(int unsigned r, int unsigned side, output bdc_model_frame frame);
-  if (r == 0 && side == 0) u_ring0.u_phy_p.returned.get(frame);
-  else if (r == 0) u_ring0.u_phy_s.returned.get(frame);
-  else if (side == 0) u_ring1.u_phy_p.returned.get(frame);
-  else u_ring1.u_phy_s.returned.get(frame);
+  if (r == 0 && side == 0) u_ring0.u_phy_p.get_returned(frame);
+  else if (r == 0) u_ring0.u_phy_s.get_returned(frame);
+  else if (side == 0) u_ring1.u_phy_p.get_returned(frame);
+  else u_ring1.u_phy_s.get_returned(frame);
 endtask
 
 // a frame on the wire of port P or S
