@@ -434,17 +434,23 @@ bit dc_sync_watch = 1'b0;
 
 int unsigned dc_sync_count[2] = '{0, 0};
 real dc_sync_last[2];
+event dc_sync_rose;
+event dc_sync_tick;
+
+initial forever #10_000.0 ->dc_sync_tick;
 
 always @(posedge sync_out[0]) begin
   dc_sync_count[0]++;
   dc_sync_last[0] = $realtime;
   if (dc_sync_watch) dc_sync_rises[0].push_back($realtime);
+  ->dc_sync_rose;
 end
 always @(negedge sync_out[0]) if (dc_sync_watch) dc_sync_falls[0].push_back($realtime);
 always @(posedge sync_out[1]) begin
   dc_sync_count[1]++;
   dc_sync_last[1] = $realtime;
   if (dc_sync_watch) dc_sync_rises[1].push_back($realtime);
+  ->dc_sync_rose;
 end
 always @(negedge sync_out[1]) if (dc_sync_watch) dc_sync_falls[1].push_back($realtime);
 
@@ -562,7 +568,10 @@ task automatic dc_sync_edge(int unsigned k, output real edge_at);
   int unsigned count_before;
   count_before = dc_sync_count[k];
   limit = $realtime + 2.0 * real'(DcFastCycle) + 10_000.0;
-  while (dc_sync_count[k] == count_before && $realtime < limit) @(posedge clk);
+  // Sleeps until a pulse or the last tick before the limit, then takes the
+  // clock edges that a poll on every edge would have taken.
+  while (dc_sync_count[k] == count_before && $realtime < limit - 20_000.0) @(dc_sync_rose or dc_sync_tick);
+  do @(posedge clk); while (dc_sync_count[k] == count_before && $realtime < limit);
   if (dc_sync_count[k] == count_before) end_test($sformatf("no pulse on sync_out[%0d] for two fast cycles", k));
   edge_at = dc_sync_last[k];
 endtask
