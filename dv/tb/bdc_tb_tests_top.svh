@@ -130,9 +130,11 @@ task automatic top_stop(int unsigned r);
   ring_active[r] = 1'b0;
 endtask
 
-// one ring measured by the DC engine, with the same settings as the break tests
+// one ring measured by the DC engine, with the same settings as the break
+// tests; START is refused until the ring runs, so it waits for the first cycle
 task automatic top_measure(int unsigned r, real limit_ns = 30.0e6);
   logic [31:0] status;
+  wait_system(model.rings[r].boundary(model.rings[r].first_cycle) + 2_000);
   guarded_write(16'(RING_WINDOW * (r + 1) + 16'h0C8), 32'h0000_1800, 4'hF, RESP_OKAY);
   guarded_write(16'(RING_WINDOW * (r + 1) + 16'h0C0), 32'h0101_0001, 4'hF, RESP_OKAY);
   guarded_write(16'(RING_WINDOW * (r + 1) + 16'h0C4), 32'h0000_0001, 4'hF, RESP_OKAY);
@@ -140,6 +142,7 @@ task automatic top_measure(int unsigned r, real limit_ns = 30.0e6);
   for (real waited = 0.0; waited < limit_ns && status[17:16] == 2'b00; waited += 50_000.0) begin
     #50_000.0;
     reg_read(16'(RING_WINDOW * (r + 1) + 16'h0CC), status);
+    if (status[2:0] == 3'd0) end_test($sformatf("ring %0d: no measurement started (DC_STATUS %h)", r, status));
   end
   if (status[16] !== 1'b1) end_test($sformatf("ring %0d: measurement ended with DC_STATUS %h", r, status));
   $display("ring %0d: measured, DC_STATUS %h at %0d ns", r, status, system_now());

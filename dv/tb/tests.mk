@@ -82,6 +82,15 @@ $(eval $(call top_test,dc_heal,28000000))
 LONG_TOP_TESTS := dc_delay dc_sync dc_servo dc_c3 dc_heal break_sweep break_sweep_2 break_flap break_second c6
 $(foreach test,$(LONG_TOP_TESTS),$(eval top_$(test)_SIMS := verilator))
 
-# DMA in broken mode
-TESTS += top_dma_broken
+# DMA in broken mode, healing into reversed mode and back, a core reset in a healing
+TESTS += top_dma_broken top_heal_reversed top_heal_reset
 $(eval $(call top_test,dma_broken,2000000))
+$(eval $(call top_test,heal_reversed,26000000))
+$(eval $(call top_test,heal_reset,22000000))
+
+# The healing tests measure the ring before they break it, over the DC engine's rate baseline
+# of at least 2^24 ns, and run about 20 ms of simulated time. A run of top_heal_reset took
+# 2,626 s of wall time for 30 ms under Verilator on the loaded machine (11.4 us a second), and
+# top_dma_broken runs no faster under the four-state simulator, so both run under Verilator only.
+top_heal_reversed_SIMS := verilator
+top_heal_reset_SIMS := verilator
