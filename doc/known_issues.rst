@@ -87,6 +87,14 @@ as passing once they pass.
        broken mode. The merged copies of the ring broken in segment 2 and the
        whole copies of the ring broken in segment 0 match the reference in
        every other field and in the written-back buffers.
+   * - ``top_heal_reversed``, ``top_heal_reset``
+     - Not yet run to their end against the block. Each measures its ring
+       first, over the rate baseline of 2^24 ns, and runs about 20 ms of
+       simulated time, about 30 minutes of wall time under Verilator on the
+       loaded machine (a run of 30 ms took 44 minutes). Their first runs stopped at a fault of the tests
+       (``START`` written before the ring ran), fixed since. They miss the
+       budget of 20 minutes of wall time for a new top-level test, because
+       no healing is possible without that measurement.
 
 Targets
 -------

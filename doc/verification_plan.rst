@@ -487,6 +487,27 @@ Top-level tests
      - exists, known failing under both simulators on seed 1: ``BROKEN`` is
        never set, and every other field and buffer matches. 47 to 66 s of
        wall time under the four-state simulator, 53 to 82 s under Verilator
+   * - ``top_heal_reversed``
+     - a measured five-node ring broken in segment 2 and healed into reversed
+       mode, with long cables past node 2 so that node 3 is far from S and
+       Δ of node 1 is 73.5 µs: the copies, status words and images of every
+       cycle against the reference, ``HOLD`` in nodes 1 and 2 alone before
+       t0, the healing measurement aborted, node 2 then released with the
+       delay of its path from S and node 1 still held, then ``RETURN``:
+       every node held before t1, released afterwards with the delay of its
+       path from P, and the S frames launched within Δ before t1 flagged
+       ``OVERTAKEN`` (design review V4, V5, V14)
+     - exists, Verilator only, not yet run to its end (known failing)
+   * - ``top_heal_reset``
+     - a core reset of a measured four-node ring as soon as ``HEALING`` reads
+       set: register port and outputs quiet in reset, the first read issued
+       in the first cycle after the release accepted by the 1,100th edge,
+       reset values of the redundancy and DC registers, nothing sent while
+       the ring is disabled, then the ring run again unmeasured, normal if
+       the nodes at the repaired segment opened and otherwise broken with
+       position 2 and no healing, every cycle against the reference
+       (design review V13)
+     - exists, Verilator only, not yet run to its end (known failing)
    * - ``top_random``
      - random node counts and tables on both rings, outputs rewritten and
        committed every few cycles, random back-pressure on both AXI ports,
