@@ -46,7 +46,9 @@ as passing once they pass.
        are flagged, in ``top_break_frame`` the cycle after the break among
        them. The frames of slots 0 and 2 are forwarded and complete with
        ``OVERTAKEN``. The 4-node ring is clean in both, and the position
-       comes within 0.83 cycles.
+       comes within 0.83 cycles. ``top_break_middle_fit`` and
+       ``top_break_frame_fit`` run the same breaks with a table whose caught
+       frames meet the forwarding bound, and pass under both simulators.
    * - ``top_c1``
      - Fails under Verilator on seed 1 in the testbench. The block takes
        position 3 on ring 1 at the same instant under both simulators, but
@@ -54,13 +56,32 @@ as passing once they pass.
        whose result another process's ``sync_registers()`` has deleted, so
        the position is never recorded. Which process wakes first at that
        clock edge is up to the simulator.
-   * - ``top_break_sweep``, ``top_break_flap``, ``top_break_second``
-     - Run under Verilator only (see Targets, CI time) and not yet run to
-       their end against the block. On a clean clone of the tree with every
-       unit built, each had not ended after 57 minutes of processor time,
-       with others' runs beside it. The break targets are therefore not
-       measured. ``make test`` stops a run after 90 minutes of wall time and
-       fails it.
+   * - ``top_break_sweep``, ``top_break_sweep_2``
+     - Fail under the four-state simulator on seed 1, run by hand (about 20
+       minutes of wall time each). Four of the 32 healings are followed
+       within 8 µs of the switch by a new break event, after which the ring
+       is found closed and returns to normal. ``RED_BREAKS`` and
+       ``RED_HEALS`` then count one more each, and at one of them the slot 0
+       frame launched at the switch is turned back at the node whose port
+       had not yet opened, so that cycle is lost. Every other figure of the
+       sweep is met (see Targets, Breaks). Under Verilator, their only
+       simulator in ``make test``, a run does not end within the 90-minute
+       limit at the 3 µs of simulated time a second seen on the loaded
+       machine, because each starts with a DC measurement of 16.8 ms.
+   * - ``top_break_flap``
+     - Passes under the four-state simulator on seed 1, run by hand (about
+       15 minutes of wall time). Under Verilator, its only simulator in
+       ``make test``, a run does not end within the 90-minute limit, for the
+       reason given above.
+   * - ``top_break_second``
+     - Fails under the four-state simulator on seed 1, run by hand. After the
+       second break ``RED_STATUS`` alternates between positions 2 and 4 every
+       few microseconds, ``RED_BREAKS`` stays 1, and neither repair heals
+       the ring, so at the end ``RED_HEALS`` reads 0 and the ports of nodes 2
+       to 5 are closed. "Architecture" does not say how a second break while
+       broken is reported and healed, so the test's expectation (two breaks
+       and two healings) is not settled. Under Verilator a run does not end
+       within the 90-minute limit.
    * - ``top_c6``
      - Fails under Verilator on seed 1 in the testbench. The test writes
        ``DC_CMD.START`` right after it enables the rings, whose start time
@@ -120,9 +141,14 @@ Targets
        because the cable holds frames of two cycles when it is cut
        (``top_c5``, both simulators, seed 1), which misses the figure of one
        cycle in that case.
-       ``make test TEST=top_break_sweep`` prints the worst figure of each
-       measure on a line starting ``break sweep:``, and has not yet run to its
-       end against the block.
+       With a table that meets the forwarding bound the same break flags one
+       cycle (``top_break_middle_fit``, ``top_break_frame_fit``, both
+       simulators). Over the 32 breaks of ``top_break_sweep`` and
+       ``top_break_sweep_2`` (four-state simulator, seed 1) at most one cycle
+       is flagged per break, no flagged frame is passed as good, the next
+       cycle is complete and correct after every break and the position comes
+       within 0.55 cycles, but one cycle is lost at one of the 32 healings
+       (see Failing tests), against none.
    * - CI time
      - Not met. ``.ci/run`` on 8 cores, on a clean clone of the tree with
        every unit built, finished every run but the nine long Verilator runs

@@ -346,22 +346,51 @@ Top-level tests
      - as ``top_break_middle``, with the break inside the first frame of a
        cycle on the cable, which must be lost and flagged
      - exists, known failing
-   * - ``top_break_sweep``
+   * - ``top_break_middle_fit``, ``top_break_frame_fit``
+     - as ``top_break_middle`` and ``top_break_frame``, with a table on the
+       256-node ring whose caught frames meet the forwarding bound of
+       "Architecture" (Break cost). Its logical areas carry 200 bytes for
+       nodes 105 to 154, across the broken segment 129, so the longest frame
+       (3.7 µs with the whole system reserve in slot 0) fits the widest gap
+       on S (10.0 µs) with its guard band, and the caught frames need about
+       150 µs of flight against 500 µs. The test computes the bound from the
+       table before the break and fails if it does not hold, and at least one
+       caught frame must be forwarded. The pair without the suffix keeps the
+       table whose frames of slots 1 and 3 (10.9 and 6.2 µs) fit no gap on S
+       (5.1 µs), so it shows the loss that the bound excludes, and it fails
+       the one-cycle expectation for that reason
+     - pass under both simulators on seed 1: one cycle flagged (the frame on
+       the broken cable), eight frames forwarded on the 256-node ring,
+       position after 0.73 and 0.64 cycles. Verilator took 6.3 and 12.1
+       minutes of wall time on a machine at a load of about 28, the
+       four-state simulator about 1.5 minutes each
+   * - ``top_break_sweep``, ``top_break_sweep_2``
      - 32 breaks over an eight-node and a six-node ring after a DC
        measurement, at instants spread over one cycle and over every
-       segment, each healed at a random instant; prints the worst figure of
-       each measure on one line that starts with ``break sweep:``
-     - exists, known failing
+       segment, each healed at a random instant. The 32 instants are drawn
+       together from the seed, and each test takes every other one, so that
+       the two run in parallel. Each prints the worst figure of each measure
+       on one line that starts with ``break sweep part``
+     - fail under the four-state simulator on seed 1, run by hand (21.25 ms
+       simulated, about 20 minutes of wall time each): the sweep figures are
+       met but for one cycle lost at one healing, and four healings are
+       followed by a new break event (known failing). Verilator-only in
+       ``make test``, where a run does not end within 90 minutes on the
+       loaded machine
    * - ``top_break_flap``
      - after a DC measurement, a link down and up again within one cycle,
        at P on one ring and mid-ring on the other: broken mode, the port
        kept closed, and healing by the timed opening
-     - exists, known failing
+     - passes under the four-state simulator on seed 1 (17.3 ms simulated,
+       about 15 minutes of wall time at a load of about 28); no Verilator
+       run has reached its end, so it stays listed
    * - ``top_break_second``
      - after a DC measurement, a second break while broken; the first
        repair heals one break, the other is found again, and the second
        repair heals the ring
-     - exists, known failing
+     - fails under the four-state simulator on seed 1: the position
+       alternates between the two breaks and the ring never heals (known
+       failing)
    * - ``top_break_commit``
      - a break while a table commit waits for the next slow cycle, whose new
        table must take effect in broken mode
@@ -673,8 +702,10 @@ the tests named here.
        only the cycle of the break flagged and never good, the next complete
        with WKCs equal to the reference model's, the position within two
        cycles, and no cycle lost at healing
-     - ``top_break_sweep`` (``make test TEST=top_break_sweep``), not met
-       while the test fails; the figures are in its log
+     - ``top_break_sweep`` and ``top_break_sweep_2`` (four-state, seed 1):
+       one cycle flagged per break at worst, none passed as good, the next
+       cycle complete after all 32 breaks, the position within 0.55 cycles,
+       and one cycle lost over 32 healings, so not met
 
 The model self-test exercises the same measurements without the block, so a
 fault in a model is found before it is blamed on the RTL. Its figures check

@@ -841,6 +841,11 @@ task automatic red_final(int unsigned r, int unsigned breaks, int unsigned heals
   int unsigned discarded;
   reg_read(16'(RING_WINDOW * (r + 1) + R_RED_BREAKS), value);
   check(value == breaks, $sformatf("ring %0d RED_BREAKS reads %0d, expected %0d", r, value, breaks));
+  if (value != breaks) begin
+    foreach (red_readings[r][i])
+      $display("ring %0d: RED_STATUS %h from %0d ns", r, red_readings[r][i].value,
+               longint'(red_readings[r][i].at + clock_offset));
+  end
   reg_read(16'(RING_WINDOW * (r + 1) + R_RED_HEALS), value);
   check(value == heals, $sformatf("ring %0d RED_HEALS reads %0d, expected %0d", r, value, heals));
   left_broken = heals < breaks;
