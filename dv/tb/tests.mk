@@ -75,12 +75,13 @@ $(eval $(call top_test,dc_fail,4000000))
 $(eval $(call top_test,dc_c3,17000000))
 $(eval $(call top_test,dc_heal,28000000))
 
-# The measurements of these tests span the DC engine's rate baseline of 2^24 ns, up to 50 ms
-# of simulated time. The four-state simulator runs the top level at under half Verilator's
-# speed (about 11 against 29 us of simulated time a second, both seen on a loaded machine),
-# so these run under Verilator only.
-LONG_TOP_TESTS := dc_delay dc_sync dc_servo dc_c3 dc_heal break_sweep break_sweep_2 break_flap break_second c6
-$(foreach test,$(LONG_TOP_TESTS),$(eval top_$(test)_SIMS := verilator))
+# The measurements of these tests span the DC engine's rate baseline of 2^24 ns, up to 58 ms
+# of simulated time. On this testbench the four-state simulator runs 10 to 15 times faster than
+# the Verilator build (top_break_flap: 48 against 3.6 us of simulated time a second, both on
+# one loaded machine), so these run under the four-state simulator only.
+LONG_TOP_TESTS := dc_delay dc_sync dc_servo dc_c3 dc_heal break_sweep break_sweep_2 break_flap break_second c6 \
+  heal_reversed heal_reset
+$(foreach test,$(LONG_TOP_TESTS),$(eval top_$(test)_SIMS := sim4))
 
 # DMA in broken mode, healing into reversed mode and back, a core reset in a healing
 TESTS += top_dma_broken top_heal_reversed top_heal_reset
@@ -88,9 +89,3 @@ $(eval $(call top_test,dma_broken,2000000))
 $(eval $(call top_test,heal_reversed,26000000))
 $(eval $(call top_test,heal_reset,22000000))
 
-# The healing tests measure the ring before they break it, over the DC engine's rate baseline
-# of at least 2^24 ns, and run about 20 ms of simulated time. A run of top_heal_reset took
-# 2,626 s of wall time for 30 ms under Verilator on the loaded machine (11.4 us a second), and
-# top_dma_broken runs no faster under the four-state simulator, so both run under Verilator only.
-top_heal_reversed_SIMS := verilator
-top_heal_reset_SIMS := verilator
