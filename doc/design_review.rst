@@ -145,7 +145,10 @@ the row says so.
        node skips the writes of a cyclic frame older than the last it applied
        (serial comparison modulo 2^16), but still inserts its inputs and adds
        to the WKCs.
-     - ``models`` (node output-cycle rule); ``top_c1``, passes under the four-state simulator (seed 1)
+     - ``models`` (node output-cycle rule); ``top_c1`` (14 frames forwarded
+       and flagged ``OVERTAKEN``, 22 output sets skipped by nodes past the
+       break, every status word and input against the reference), passes
+       under both simulators on seed 1
    * - C2
      - Output banks swap at the swap point while a core is part-way through a
        group of setpoint writes, so one cycle's frames carry new values for
@@ -391,7 +394,7 @@ the row says so.
        reveals a break as a missing return is extended too. "Architecture",
        Deadlines, Forwarding and Break cost, where the bound is checked
        against these deadlines.
-     - built (hand-off and start deadlines in their own FIFOs); exercised by ``top_c1``, which passes under the four-state simulator, and ``top_break_middle``, known failing because caught frames on its 256-node ring are lost rather than forwarded
+     - built (hand-off and start deadlines in their own FIFOs); exercised by ``top_c1`` and ``top_c5``, which pass under both simulators on seed 1, and ``top_break_middle``, known failing because caught frames on its 256-node ring are lost rather than forwarded
    * - V7
      - A caught frame's partial return waits at the head of the main queue of P
        until its cycle is the oldest incomplete one, and only then is it forwarded.
@@ -411,7 +414,7 @@ the row says so.
        never written. In the failing case the frame caught at 28.0 µs is
        handed off about 16 µs after its launch and completes within 500 µs of
        it. "Architecture", Receive path and Forwarding.
-     - built (catching at the main head); ``return_proc`` (a caught copy); ``top_c1``, which passes under the four-state simulator, and ``top_break_middle``, known failing
+     - built (catching at the main head); ``return_proc`` (a caught copy); ``top_c1``, which passes under both simulators on seed 1, and ``top_break_middle``, known failing
    * - V8
      - Returns of a later cycle wait in the receive buffers, and a copy counts
        only once the return processor accepts it. A break of segment 0 cuts a
@@ -479,7 +482,7 @@ the row says so.
        cycle is complete with correct WKCs. Software repeats an output meant
        for one cycle only when its frame was overtaken. "Architecture",
        Forwarding and Break cost, and "Interface", Frame status word.
-     - exercised by ``top_c1`` and ``top_c5``, which pass under the four-state simulator, and ``top_break_middle``, known failing because caught frames on its 256-node ring are lost rather than forwarded
+     - exercised by ``top_c1`` and ``top_c5``, which pass under both simulators on seed 1, and ``top_break_middle``, known failing because caught frames on its 256-node ring are lost rather than forwarded
    * - V11
      - Software writes the outputs of cycle n+1, waits for the responses, writes
        ``RING_OUTPUT_COMMIT`` 5 µs after a boundary and starts on cycle n+2 at

@@ -49,13 +49,6 @@ as passing once they pass.
        comes within 0.83 cycles. ``top_break_middle_fit`` and
        ``top_break_frame_fit`` run the same breaks with a table whose caught
        frames meet the forwarding bound, and pass under both simulators.
-   * - ``top_c1``
-     - Fails under Verilator on seed 1 in the testbench. The block takes
-       position 3 on ring 1 at the same instant under both simulators, but
-       the test's ``RED_STATUS`` watcher of ring 1 waits forever for a read
-       whose result another process's ``sync_registers()`` has deleted, so
-       the position is never recorded. Which process wakes first at that
-       clock edge is up to the simulator.
    * - ``top_break_sweep``, ``top_break_sweep_2``
      - Fail under the four-state simulator on seed 1, run by hand (about 20
        minutes of wall time each). Four of the 32 healings are followed
@@ -244,7 +237,11 @@ Weaknesses
        P are chosen from the low word of the launch time, so the window is
        dropped about 2^30 ns after the return. It is checked in the
        ``redundancy`` and ``retire_window`` unit testbenches only, and no
-       top-level test returns a reversed ring to P. The acyclic arbiter holds one reserved tag for
+       top-level test returns a reversed ring to P. A DC engine frame sent
+       on one port in broken mode that comes back on that port with a hop
+       count below N is caught and forwarded like a cyclic one, as
+       "Architecture", Receive path, allows, which takes time on the other
+       port and delays the engine's return. The acyclic arbiter holds one reserved tag for
        the next DMA frame from the moment a DMA frame is offered, and a frame
        withdrawn at its gate-wait timeout leaves that tag allocated, which
        keeps the tracker from idle and a disabled ring draining until the next
