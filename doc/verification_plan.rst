@@ -636,7 +636,7 @@ point is marked covered, the named test reaches it and checks the outcome.
      - ``models`` (``cyclic``); ``top_c1``, with new outputs every cycle:
        forwarded frames flagged ``OVERTAKEN`` and skipped by the nodes past
        the break
-     - models covered; ``top_c1`` passes under the four-state simulator on seed 1
+     - models covered; ``top_c1`` passes under both simulators on seed 1
    * - C2 output commit and swap waiting for bursts
      - ``image_*``; ``top_c2`` for the outputs, and the paired
        ``INPUT_SWAPS`` reads of every top-level image check for the inputs
