@@ -172,8 +172,8 @@ the row says so.
        done per node with the HOLD bit. The main device's servo holds too when
        the reference node's path changed.
      - ``top_dc_c3`` (a break in segment 5, passes under Verilator) and
-       ``top_dc_heal`` (its healing to normal mode, known failing: the nodes
-       whose path changed are 300 to 670 ns off after the healing); healing in the DC engine's own testbench
+       ``top_dc_heal`` (its healing to normal mode, passes under Verilator);
+       healing in the DC engine's own testbench
        (``dc_heal``, ``dc_heal_reversed``: HOLD in exactly the nodes whose
        path changes, DELAY with HOLD clear after the healing measurement)
    * - C4

@@ -84,17 +84,6 @@ as passing once they pass.
        of simulated time (72 minutes of wall time). The same write comes
        just as early in ``top_break_sweep``, ``top_break_flap`` and
        ``top_break_second``.
-   * - ``top_dc_heal``
-     - Fails under Verilator on seed 1. The healing measurement starts by
-       itself, holds nodes 6 to 8 before t0 and writes their DELAY within
-       0.45 ns of the path from P. But nodes 1 to 5, whose path did not
-       change, end with a DELAY that differs from their ``PATH_DELAY`` in the
-       DC node window, and nodes 6 to 8 are 300 to 670 ns from the reference
-       node in the 60 cycles after the healing, closing by about 13 ns a
-       cycle, against 20 ns. The engine writes no OFFSET after a healing, so
-       these nodes pull in their time by their own rate alone. Whether the
-       engine must write their offsets, or the test expects too much, is not
-       settled in "Interface".
    * - ``top_dma_broken``
      - Fails under both simulators on seed 1 because ``BROKEN`` is clear in
        every DMA completion, although every frame of the test is launched in
@@ -122,7 +111,8 @@ Targets
    * - Sync and delay at top level
      - Met under Verilator on seed 1 on the tree with the DC engine's healing
        part (``top_dc_delay``, ``top_dc_sync``, ``top_dc_servo``, figures in
-       the README). Not met after a healing (``top_dc_heal``, above).
+       the README), and after a healing to normal mode and an aborted one
+       (``top_dc_heal``).
    * - Breaks
      - Not met. Breaks in the first and last segment cost at most their own
        cycle with every frame correct, and the position comes within 0.02

@@ -323,15 +323,14 @@ Top-level tests
      - the same ring healed to normal mode with ``LOG2_BASELINE`` at 30:
        ``HOLD`` in nodes 6 to 8 alone and set before t0, no sample taken
        while held, a healing measurement with ``PATH_CHANGE`` whose latch
-       frames span 2^24 ns, ``DELAY`` rewritten only in the held nodes and
-       ``OFFSET`` in none, and 60 cycles of the sync figure; then a second
+       frames span 2^24 ns, ``DELAY`` and ``OFFSET`` rewritten only in the
+       held nodes, and 60 cycles of the sync figure; then a second
        healing measurement aborted after one round, after which the held nodes
        have ``HOLD`` clear and the delay of their path from P out of the DC
        node window, the reference time is still sent and 30 cycles of the
        sync figure follow (design review C3, V12, V13)
-     - fails under Verilator on seed 1: nodes 6 to 8 are 300 to 670 ns from
-       the reference node after the healing, and nodes 1 to 5 end with a
-       ``DELAY`` other than their ``PATH_DELAY`` (known failing)
+     - passes under Verilator on seed 1 (nodes within 9.25 ns after the
+       healing and 6.30 ns after the aborted one)
    * - ``top_break_first``, ``top_break_last``, ``top_break_middle``
      - a break in the first, the last or a middle segment at a random
        instant, on a four-node ring and a 256-node ring at once: every copy on
