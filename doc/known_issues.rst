@@ -144,7 +144,14 @@ Targets
        build of the top-level testbench takes about 9 minutes, since each
        test runs in a process of its own and the C++ compiles in parallel.
        The long runs span the DC engine's 2^24 ns rate baseline or many
-       breaks, up to 58 ms of simulated time at 7 to 16 µs a second.
+       breaks, up to 58 ms of simulated time. Cut at 1,000,000 core cycles
+       (2.08 ms) on seed 1, ``top_break_flap`` took 112 to 124 s of processor
+       time and ``top_dc_sync`` 128 s, with the machine at a load of about 20
+       on 8 cores. At 16 to 19 µs of simulated time a second of processor
+       time, a run of 25 ms takes about 25 minutes. Neither was run to its
+       end. The testbench's processes wake only on the events they wait for,
+       and most of that time goes to the block's logic and its concurrent
+       assertions.
    * - 480 MHz
      - Met by the estimate of layout only. With every unit in the block,
        ``make synth`` gives 682,003 cells and the estimate meets 2,083 ps
