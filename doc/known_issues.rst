@@ -50,40 +50,22 @@ as passing once they pass.
        ``top_break_frame_fit`` run the same breaks with a table whose caught
        frames meet the forwarding bound, and pass under both simulators.
    * - ``top_break_sweep``, ``top_break_sweep_2``
-     - Fail under the four-state simulator on seed 1, run by hand (about 20
-       minutes of wall time each). Four of the 32 healings are followed
+     - Fail under the four-state simulator on seed 1 (about 20 minutes of
+       wall time each). Four of the 32 healings are followed
        within 8 µs of the switch by a new break event, after which the ring
        is found closed and returns to normal. ``RED_BREAKS`` and
        ``RED_HEALS`` then count one more each, and at one of them the slot 0
        frame launched at the switch is turned back at the node whose port
        had not yet opened, so that cycle is lost. Every other figure of the
-       sweep is met (see Targets, Breaks). Under Verilator, their only
-       simulator in ``make test``, a run does not end within the 90-minute
-       limit at the 3 µs of simulated time a second seen on the loaded
-       machine, because each starts with a DC measurement of 16.8 ms.
-   * - ``top_break_flap``
-     - Passes under the four-state simulator on seed 1, run by hand (about
-       15 minutes of wall time). Under Verilator, its only simulator in
-       ``make test``, a run does not end within the 90-minute limit, for the
-       reason given above.
+       sweep is met (see Targets, Breaks).
    * - ``top_break_second``
-     - Fails under the four-state simulator on seed 1, run by hand. After the
-       second break ``RED_STATUS`` alternates between positions 2 and 4 every
+     - Fails under the four-state simulator on seed 1. After the second
+       break ``RED_STATUS`` alternates between positions 2 and 4 every
        few microseconds, ``RED_BREAKS`` stays 1, and neither repair heals
        the ring, so at the end ``RED_HEALS`` reads 0 and the ports of nodes 2
        to 5 are closed. "Architecture" does not say how a second break while
        broken is reported and healed, so the test's expectation (two breaks
-       and two healings) is not settled. Under Verilator a run does not end
-       within the 90-minute limit.
-   * - ``top_c6``
-     - Fails under Verilator on seed 1 in the testbench. The test writes
-       ``DC_CMD.START`` right after it enables the rings, whose start time
-       lies 60 µs ahead, so ``RING_STATUS.RUNNING`` is still clear and the
-       write is refused with SLVERR, as "Interface" (DC engine) gives. The
-       measurement never starts and the run ends at its watchdog after 29 ms
-       of simulated time (72 minutes of wall time). The same write comes
-       just as early in ``top_break_sweep``, ``top_break_flap`` and
-       ``top_break_second``.
+       and two healings) is not settled.
    * - ``top_dma_broken``
      - Fails under both simulators on seed 1 because ``BROKEN`` is clear in
        every DMA completion, although every frame of the test is launched in

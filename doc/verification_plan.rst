@@ -370,19 +370,16 @@ Top-level tests
        together from the seed, and each test takes every other one, so that
        the two run in parallel. Each prints the worst figure of each measure
        on one line that starts with ``break sweep part``
-     - fail under the four-state simulator on seed 1, run by hand (21.25 ms
-       simulated, about 20 minutes of wall time each): the sweep figures are
-       met but for one cycle lost at one healing, and four healings are
-       followed by a new break event (known failing). Verilator-only in
-       ``make test``, where a run does not end within 90 minutes on the
-       loaded machine
+     - fail under the four-state simulator on seed 1 (21.25 ms simulated,
+       about 20 minutes of wall time each): the sweep figures are met but for
+       one cycle lost at one healing, and four healings are followed by a new
+       break event (known failing)
    * - ``top_break_flap``
      - after a DC measurement, a link down and up again within one cycle,
        at P on one ring and mid-ring on the other: broken mode, the port
        kept closed, and healing by the timed opening
      - passes under the four-state simulator on seed 1 (17.3 ms simulated,
-       about 15 minutes of wall time at a load of about 28); no Verilator
-       run has reached its end, so it stays listed
+       about 10 minutes of wall time at a load of about 28)
    * - ``top_break_second``
      - after a DC measurement, a second break while broken; the first
        repair heals one break, the other is found again, and the second
@@ -655,7 +652,8 @@ point is marked covered, the named test reaches it and checks the outcome.
      - ``models`` (``breaks``) for the node rules; ``top_c6``, a break after
        node 1 of rings with long cables past it, healed to reversed mode
        with no frame discarded at a node
-     - models covered, top exists, known failing
+     - models covered; ``top_c6`` passes under the four-state simulator on
+       seed 1 (about 10 minutes of wall time)
 
 Targets
 -------

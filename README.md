@@ -93,11 +93,11 @@ target not met or not measured.
 | Sync pulses and latch stamps against system time, across a +12,345 ns and a -20,000 ns step | 24 fast and 6 slow pulses each 2 to 3 core periods after its programmed time and within one core period of its width; 48 latch stamps within the resolution of "Interface" | edge within one core period plus the fixed output delay; latch within 4.17 ns | `make test`, `top_dc_pulse` (both simulators, seed 1) |
 | Break position after a break in the first segment, 256-node ring | 0.02 cycles | 2 cycles | `make test TEST=top_break_first` (both simulators, seed 1) |
 | Cycles flagged by one break | 1 in the first and last segment, and in segment 129 of the 256-node ring with a table that meets the forwarding bound (`top_break_middle_fit`, `top_break_frame_fit`); 2 on a 20 µs cable that holds frames of two cycles (`top_c5`); 3 in segment 129 of the 256-node ring, whose two longest frames fit no gap on S (`top_break_middle`) | 1 | `make test TEST="top_break_first top_break_last top_break_middle_fit top_break_frame_fit top_c5 top_break_middle"` (seed 1; `top_break_last` and `top_break_middle` four-state only) |
-| Break sweep, 32 breaks over one cycle and every segment of an 8-node and a 6-node ring: cycles flagged per break | 1 at worst | 1 | `make test TEST="top_break_sweep top_break_sweep_2" SIMS=sim4 top_break_sweep_SIMS=sim4 top_break_sweep_2_SIMS=sim4` (four-state, seed 1) |
-| Break sweep: flagged frames passed as good | 0 | 0 | `make test TEST="top_break_sweep top_break_sweep_2" SIMS=sim4 top_break_sweep_SIMS=sim4 top_break_sweep_2_SIMS=sim4` (four-state, seed 1) |
-| Break sweep: cycle after the break complete, with the reference model's WKCs | after all 32 breaks | after every break | `make test TEST="top_break_sweep top_break_sweep_2" SIMS=sim4 top_break_sweep_SIMS=sim4 top_break_sweep_2_SIMS=sim4` (four-state, seed 1) |
-| Break sweep: break position reported | within 0.55 cycles | 2 cycles | `make test TEST="top_break_sweep top_break_sweep_2" SIMS=sim4 top_break_sweep_SIMS=sim4 top_break_sweep_2_SIMS=sim4` (four-state, seed 1) |
-| Break sweep: cycles lost at healing | 1 over 32 healings | 0 | `make test TEST="top_break_sweep top_break_sweep_2" SIMS=sim4 top_break_sweep_SIMS=sim4 top_break_sweep_2_SIMS=sim4` (four-state, seed 1) |
+| Break sweep, 32 breaks over one cycle and every segment of an 8-node and a 6-node ring: cycles flagged per break | 1 at worst | 1 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
+| Break sweep: flagged frames passed as good | 0 | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
+| Break sweep: cycle after the break complete, with the reference model's WKCs | after all 32 breaks | after every break | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
+| Break sweep: break position reported | within 0.55 cycles | 2 cycles | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
+| Break sweep: cycles lost at healing | 1 over 32 healings | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Block synthesis at the slow corner, every unit in it | 682,003 cells; the estimate of the layout meets 2,083 ps with 11 ps to spare, its latest path in the DMA's time stamp conversion; the ring's outputs miss the port budget that synthesis gives the ring by up to 63 ps (see `doc/known_issues.rst`); layout not run | 480 MHz | `make synth` |
 
 The delay and sync figures above come from the tree with every unit built,
