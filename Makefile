@@ -221,8 +221,8 @@ COVERAGE_REPORT := dv/coverage/bdc_coverage.py
 VERILATOR_COVERAGE ?= verilator_coverage
 # the long top-level runs would take CI past its limit with coverage on
 COVERAGE_SKIP ?= $(addprefix top_,$(LONG_TOP_TESTS))
-COVERAGE_TESTS := $(foreach test,$(filter-out $(COVERAGE_SKIP),$(SELECTED_TESTS)),\
-  $(if $(filter verilator,$(or $($(test)_SIMS),verilator)),$(test)))
+# every test runs under Verilator here, also one that make test runs under the simulator alone
+COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(SELECTED_TESTS))
 COVERAGE_ALL_RESULTS := $(foreach test,$(COVERAGE_TESTS),$(foreach seed,$($(test)_SEEDS),\
   $(BUILD)/coverage/$(test).$(seed).result))
 # top-level runs first, so that their long build starts at once
