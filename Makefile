@@ -59,7 +59,7 @@ files_of = $(if $(filter $(1),$(BUILDS)),rtl/$(1).f,$($(1)_FILES))
 top_of = $(if $(filter $(1),$(BUILDS)),$(1),$($(1)_TOP))
 
 .PHONY: help check-tools lint test elab model mutants ci synth synth-units clean FORCE
-.PHONY: sim4-check lint-summary test-summary elab-summary mutants-summary
+.PHONY: sim4-check lint-summary test-summary elab-summary mutants-summary formal-summary
 .PHONY: formal coverage
 
 help:
@@ -74,7 +74,7 @@ help:
 	@echo "make model-counterexamples  each model rule switched off gives its error"
 	@echo "make mutants   mutants of the units in MUTANT_UNITS"
 	@echo "make formal    every proof in dv/formal"
-	@echo "make ci        lint, test, elab and mutants, with one summary line"
+	@echo "make ci        lint, test, elab, mutants and formal, with one summary line"
 	@echo "make synth     synthesis of the whole block at the slow corner, into build/synth"
 	@echo "make synth-units  each unit of SYNTH_UNITS synthesized alone"
 	@echo "builds: $(if $(BUILDS),$(BUILDS),none yet)   lint groups: $(LINT_GROUPS)"
@@ -83,7 +83,7 @@ help:
 # every tool the ci steps call must be on PATH
 check-tools:
 	@missing=0; \
-	for tool in $(VERILATOR) $(SLANG) $(TOOLS_REQUIRED) $(PYTHON) shuf; do \
+	for tool in $(VERILATOR) $(SLANG) $(TOOLS_REQUIRED) $(PYTHON) shuf $(FORMAL_TOOLS); do \
 	  if command -v $$tool > /dev/null; then echo "found   $$tool"; \
 	  else echo "missing $$tool"; missing=$$((missing + 1)); fi; \
 	done; \
@@ -287,6 +287,7 @@ include dv/protocol_model/bdc_model.mk
 
 # formal proofs, one folder each; a failed, undecided or timed-out proof fails
 SBY ?= sby
+FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc bitwuzla
 FORMAL_LIMIT ?= 1800
 FORMAL_PROOFS := $(wildcard dv/formal/*.sby)
 FORMAL_RESULTS := $(patsubst dv/formal/%.sby,$(BUILD)/formal/%.result,$(FORMAL_PROOFS))
@@ -331,11 +332,11 @@ $(BUILD)/test/%/sim4/built: FORCE
 # Every run of every step goes into one parallel make, longest first, so that short runs
 # fill the cores while the long ones finish; then each step is summed and the last line
 # sums the steps.
-CI_STEPS := lint test elab mutants
+CI_STEPS := lint test elab mutants formal
 LONG_RESULTS := $(filter $(foreach test,$(LONG_TOP_TESTS),$(BUILD)/test/top_$(test).%),\
   $(TEST_RESULTS))
 CI_RESULTS := $(LONG_RESULTS) $(filter-out $(LONG_RESULTS),$(filter $(BUILD)/test/top_%,\
-  $(TEST_RESULTS))) $(MUTANT_RESULTS) $(filter-out $(BUILD)/test/top_%,$(TEST_RESULTS)) \
+  $(TEST_RESULTS))) $(FORMAL_RESULTS) $(MUTANT_RESULTS) $(filter-out $(BUILD)/test/top_%,$(TEST_RESULTS)) \
   $(LINT_RESULTS) $(ELAB_RESULTS)
 
 lint-summary:
@@ -350,8 +351,11 @@ elab-summary:
 mutants-summary:
 	$(call summarize,mutants,$(MUTANT_RESULTS))
 
+formal-summary:
+	$(call summarize,formal,$(FORMAL_RESULTS))
+
 ci:
-	@mkdir -p $(BUILD)/ci $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/mutants
+	@mkdir -p $(BUILD)/ci $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/mutants $(BUILD)/formal
 	@rm -f $(CI_RESULTS)
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(CI_RESULTS); \
