@@ -549,6 +549,10 @@ it is N minus the hop count of an S copy that returns on S. A port of the
 main device that has lost link puts the break in segment 0 (P) or N (S) at
 once, until a copy gives the position, because on a long ring those copies
 take longer than two cycles to cross it. It is reported within two cycles.
+A second break while broken leaves the position at the break nearest to P,
+because the P copies return from it, and S copies no longer move a position
+that a P copy has given. The healing then repairs that break, and the other
+shows up afterwards as a new break with its own position and healing.
 
 A copy of a frame sent in broken mode that returns on the other port, with F
 clear and hop count N, has crossed the whole ring, so the ring is closed. This

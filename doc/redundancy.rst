@@ -93,9 +93,12 @@ Position and closed ring
 
 While broken, a copy that came back home with F clear gives the position:
 the hop count k of a P copy, or N minus the hop count of an S copy, limited
-to 0 to N. Until a copy has given one, a port without link gives 0 (P) or N
-(S), so a break next to the main device is placed at once rather than after
-a copy has crossed the whole ring. A new or changed position sends
+to 0 to N. Once a P copy has given the position, S copies no longer change
+it until the ring leaves broken mode or breaks again, so a second break on
+the S side of the first leaves the position at the first. Until a copy has
+given one, a port without link gives 0 (P) or N (S), so a break next to the
+main device is placed at once rather than after a copy has crossed the whole
+ring. A new or changed position sends
 ``PATH_POSITION``. The return processor reports a caught copy when it is
 caught, before it waits for a gap on the other port. A copy of a
 frame sent on both ports that returns on the other port with F clear and hop

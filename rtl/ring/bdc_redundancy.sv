@@ -154,6 +154,7 @@ module bdc_redundancy #(
   // position from a copy that came home, registered
 
   logic              position_candidate_q;
+  logic              position_candidate_copy_q;
   logic [NODE_W-1:0] position_candidate_q_value;
   logic [  HOP_W:0] remaining;
 
@@ -162,9 +163,11 @@ module bdc_redundancy #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       position_candidate_q <= 1'b0;
+      position_candidate_copy_q <= 1'b0;
       position_candidate_q_value <= '0;
     end else begin
       position_candidate_q <= home_copy;
+      position_candidate_copy_q <= seen.copy;
       if (seen.copy == 1'b0) begin
         position_candidate_q_value <= (seen.hop > HOP_W'(node_count)) ? node_count :
             NODE_W'(seen.hop);
@@ -272,14 +275,20 @@ module bdc_redundancy #(
 
   // A port of the block without link puts the break next to it at once: the
   // copies that would give the position must otherwise cross the whole ring.
+  // Once a P copy has given the position, S copies no longer move it, so a
+  // second break on the far side does not make it alternate.
   logic              position_from_link;
+  logic              position_from_p_q;
+  logic              position_candidate;
   logic              position_take;
   logic [NODE_W-1:0] position_value;
 
+  assign position_candidate = position_candidate_q &&
+      !(position_candidate_copy_q && position_from_p_q);
   assign position_from_link = link_known_q && link_q != '1 && !position_candidate_q &&
       !position_valid_q;
-  assign position_take = (position_candidate_q || position_from_link) && !closed_q;
-  assign position_value = position_candidate_q ? position_candidate_q_value :
+  assign position_take = (position_candidate || position_from_link) && !closed_q;
+  assign position_value = position_candidate ? position_candidate_q_value :
       link_q[0] ? node_count : '0;
 
   assign break_seen = kinds_break != '0 && ctrl.detect;
@@ -298,6 +307,7 @@ module bdc_redundancy #(
       open_q <= '0;
       closed_q <= 1'b0;
       position_valid_q <= 1'b0;
+      position_from_p_q <= 1'b0;
       position_q <= '0;
       returning_q <= 1'b0;
       return_ordered_q <= 1'b0;
@@ -318,6 +328,7 @@ module bdc_redundancy #(
         open_q <= link;
         closed_q <= 1'b0;
         position_valid_q <= 1'b0;
+        position_from_p_q <= 1'b0;
         returning_q <= 1'b0;
         return_ordered_q <= 1'b0;
         return_held_q <= 1'b0;
@@ -325,6 +336,7 @@ module bdc_redundancy #(
         mode_q <= MODE_BROKEN;
         closed_q <= 1'b0;
         position_valid_q <= 1'b0;
+        position_from_p_q <= 1'b0;
         returning_q <= 1'b0;
         return_ordered_q <= 1'b0;
         return_held_q <= 1'b0;
@@ -336,17 +348,20 @@ module bdc_redundancy #(
         if (position_take) begin
           position_valid_q <= 1'b1;
           position_q <= position_value;
+          if (position_candidate && !position_candidate_copy_q) position_from_p_q <= 1'b1;
         end
         if (closed_return) begin
           mode_q <= MODE_NORMAL;
           closed_q <= 1'b0;
           position_valid_q <= 1'b0;
+          position_from_p_q <= 1'b0;
           heals_q <= heals_q + 1'b1;
         end else if (heal_switch) begin
           mode_q <= heal_mode;
           open_q <= link;
           closed_q <= 1'b0;
           position_valid_q <= 1'b0;
+          position_from_p_q <= 1'b0;
           heals_q <= heals_q + 1'b1;
         end
       end else if (mode_q == MODE_REVERSED) begin

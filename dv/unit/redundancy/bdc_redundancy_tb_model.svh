@@ -9,6 +9,7 @@ typedef struct {
   bit             enabled;
   bit             closed;
   bit             position_valid;
+  bit             position_from_p;
   int             position;
   bit             returning;
   bit             return_ordered;
@@ -48,6 +49,7 @@ function automatic void model_enter_broken();
   model.mode = MODE_BROKEN;
   model.closed = 1'b0;
   model.position_valid = 1'b0;
+  model.position_from_p = 1'b0;
   model.returning = 1'b0;
   model.return_ordered = 1'b0;
   model.return_held = 1'b0;
@@ -61,6 +63,7 @@ function automatic void model_enable();
   model.open = model.link;
   model.closed = 1'b0;
   model.position_valid = 1'b0;
+  model.position_from_p = 1'b0;
   model.returning = 1'b0;
   model.return_ordered = 1'b0;
   model.return_held = 1'b0;
@@ -105,14 +108,17 @@ function automatic void model_seen(bit copy, bit port, int hop, bit forwarded, b
   if (short_hop) model.events[EVENT_SHORT_HOP] = 1'b1;
   if ((home || short_hop) && !dual && model_breakable()) model_enter_broken();
   if (model.mode != MODE_BROKEN) return;
-  // Only a P copy home on P or an S copy home on S gives the position.
-  if (home && !model.closed) begin
+  // Only a P copy home on P or an S copy home on S gives the position, and
+  // once a P copy has given it an S copy no longer does ("Architecture",
+  // Healing).
+  if (home && !model.closed && !(copy && model.position_from_p)) begin
     k = copy ? model.nodes - hop : hop;
     if (k < 0) k = 0;
     if (k > model.nodes) k = model.nodes;
     if (!model.position_valid || model.position != k) expected_paths.push_back(PATH_POSITION);
     model.position_valid = 1'b1;
     model.position = k;
+    if (!copy) model.position_from_p = 1'b1;
   end
   if (crossed && !model.closed) begin
     model.closed = 1'b1;
@@ -159,6 +165,7 @@ function automatic void model_boundary();
     model.mode = MODE_NORMAL;
     model.closed = 1'b0;
     model.position_valid = 1'b0;
+    model.position_from_p = 1'b0;
     model.heals++;
   end else if (model.mode == MODE_REVERSED && model.returning && model.return_held &&
                (model.return_ordered || model.return_allowed)) begin
@@ -176,5 +183,6 @@ function automatic void model_healed(bit reversed);
   model.open = model.link;
   model.closed = 1'b0;
   model.position_valid = 1'b0;
+  model.position_from_p = 1'b0;
   model.heals++;
 endfunction
