@@ -710,6 +710,205 @@ the models only. With the node-side loop of the ring model, the worst node of
 ``make test TEST=models`` stayed 7.0 ns (seed 1) and 7.0 ns (seed 2) from
 node 1 over 200 cycles, about 2 ns RMS, in both simulators.
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL under
+Verilator. Each test's Verilator build is built a second time with line
+coverage on, in a folder of its own under ``$(BUILD)/coverage``, and every
+selected test runs there with the seeds, plusargs and limits of ``make test``.
+Each run writes its own data file, and the files are merged with
+``verilator_coverage``. The builds of ``make test`` and ``make ci`` stay
+without coverage, so neither is slowed. The tests of ``LONG_TOP_TESTS`` are
+left out by default, because they set the length of CI even without
+coverage. ``COVERAGE_SKIP=`` runs them too, and ``TEST`` selects tests as it does
+for ``make test``.
+
+Verilator places a line point on every block of statements and a branch point
+on each arm of every ``if``, ``case`` item and ``?:``. Only the files of the
+shipped block (``rtl/bdc_top.f``) count, not the models of the PDK's macros
+nor the testbench. The instances and parameter sets of a module share each
+point, which is covered when any of them reaches it. Concurrent assertions
+carry no points. ``$(BUILD)/coverage/summary.txt`` gives both totals, the
+figures of each unit, every point never reached and every waived point, and
+``$(BUILD)/coverage/annotated`` holds the sources with their counts.
+
+The result passes only when both totals reach 90 %, every run passes or is
+listed in ``dv/known_failures.txt``, every run has written its data, and every
+waiver matches a point that no run reached. A missing tool, a failed merge or
+a data line that cannot be parsed fails it.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a line of ``dv/coverage/bdc_coverage_waivers.txt`` with its
+reason, matched by file and by the text of the point's line. Only code that no
+input can reach is excluded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Code
+     - Reason
+   * - ``pick_macro`` of the two tiled memories, with its loop and choice
+     - constant function that sizes the tiling at elaboration and is never
+       called while the block runs
+   * - ``default`` arm of nine state machines: the DC engine's break walk,
+       calculation, frame, multiplier and table update, the MAC's receive and
+       transmit, the healing sequence and the retirement's job
+     - every value that the state register can be given has an arm of its own
+       or is taken before the case
+
+The ``default`` arms of the register decoders and of datapath case statements
+are not excluded, because an access to an unmapped address or an unusual
+input reaches them.
+
+Results
+~~~~~~~
+
+The figures below come from the builds and runs of ``make coverage`` on the
+tree before the ``_fit`` break tests and the later healing tests were added,
+two runs at a time on a loaded machine, merged before the run had ended.
+They hold 60 runs of 35 of the 54 unit tests and 19 of the
+43 top-level runs outside ``LONG_TOP_TESTS``. Missing are the unit tests of
+the redundancy manager, the return processor, the transmit path, the receive
+buffer, the scheduler table, the servo, the sync unit, the tag tracker and
+the time base, and among the top-level tests ``top_regs``, ``top_cyclic``,
+``top_launch``, ``top_returns``, the DMA tests other than ``top_dma_broken``
+and the smoke tests. Line coverage is 89.2 % (1445 of 1620 points) and
+branch coverage 89.5 % (2541 of 2840 points), against 90 % each, so the
+target is not yet shown to be met.
+
+With coverage on, the Verilator build of the top-level testbench took 23
+minutes on two compile jobs and that of the smoke testbench 10 minutes, a unit
+build took 0.5 to 6.5 minutes and a top-level run 2.5 to 7.5 minutes, on a
+machine loaded about three times over. By the average of the runs that ended,
+the 43 top-level runs alone take about 80 minutes at two at a time, so a whole
+run is longer than the time CI has left.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Unit
+     - Lines (%)
+     - Line points
+     - Branches (%)
+     - Branch points
+   * - common
+     - 100.0
+     - 33 of 33
+     - 100.0
+     - 52 of 52
+   * - dc_engine
+     - 95.6
+     - 237 of 248
+     - 95.9
+     - 422 of 440
+   * - dma
+     - 100.0
+     - 130 of 130
+     - 98.0
+     - 345 of 352
+   * - frame_builder
+     - 87.5
+     - 84 of 96
+     - 79.2
+     - 133 of 168
+   * - image_mem
+     - 100.0
+     - 46 of 46
+     - 100.0
+     - 62 of 62
+   * - image_port
+     - 94.0
+     - 47 of 50
+     - 100.0
+     - 64 of 64
+   * - mac
+     - 97.5
+     - 39 of 40
+     - 98.7
+     - 73 of 74
+   * - redundancy
+     - 79.8
+     - 79 of 99
+     - 65.9
+     - 166 of 252
+   * - regs
+     - 72.7
+     - 224 of 308
+     - 83.0
+     - 186 of 224
+   * - return_proc
+     - 97.9
+     - 138 of 141
+     - 92.5
+     - 307 of 332
+   * - ring
+     - 100.0
+     - 17 of 17
+     - 96.4
+     - 27 of 28
+   * - rx_buffer
+     - 100.0
+     - 23 of 23
+     - 98.7
+     - 73 of 74
+   * - sched
+     - 95.9
+     - 116 of 121
+     - 93.6
+     - 146 of 156
+   * - servo
+     - 64.6
+     - 31 of 48
+     - 62.1
+     - 72 of 116
+   * - sync_io
+     - 75.6
+     - 34 of 45
+     - 77.9
+     - 53 of 68
+   * - tag_tracker
+     - 98.7
+     - 77 of 78
+     - 96.3
+     - 131 of 136
+   * - timebase
+     - 88.9
+     - 56 of 63
+     - 96.5
+     - 139 of 144
+   * - top
+     - 100.0
+     - 1 of 1
+     - 50.0
+     - 2 of 4
+   * - tx_mux
+     - 100.0
+     - 33 of 33
+     - 93.6
+     - 88 of 94
+
+The units under 90 % on this run, with what is known of the reason:
+
+- The servo, the sync unit and the time base, whose own unit tests had not
+  run.
+- The register block, whose misses lie in the access decoding of the time,
+  servo, DC, sync, global and error log groups. ``top_regs``, which walks
+  most of these groups, had not run.
+- The redundancy manager, two thirds of whose misses lie in the healing
+  sequence. Its own unit test had not run.
+- The frame builder, which misses the system time datagram of the DC
+  frames, the refused tag, the frame over the maximum length and the late
+  frame.
+
+The cover points of the test plan (Cover points, above) are conditions
+checked by named tests. They are not written as cover properties or
+covergroups, so ``make coverage`` does not measure them.
+
 Known limits of the method
 --------------------------
 
