@@ -551,8 +551,10 @@ once, until a copy gives the position, because on a long ring those copies
 take longer than two cycles to cross it. It is reported within two cycles.
 A second break while broken leaves the position at the break nearest to P,
 because the P copies return from it, and S copies no longer move a position
-that a P copy has given. The healing then repairs that break, and the other
-shows up afterwards as a new break with its own position and healing.
+that a P copy has given. The nodes between the two breaks keep their ports
+at both breaks closed, so neither copy reaches them, the healing cannot read
+node k+1, and the ring stays broken even after both segments are repaired.
+No way to reopen the ports of such nodes is given yet.
 
 A copy of a frame sent in broken mode that returns on the other port, with F
 clear and hop count N, has crossed the whole ring, so the ring is closed. This

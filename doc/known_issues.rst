@@ -225,7 +225,11 @@ Weaknesses
        P are chosen from the low word of the launch time, so the window is
        dropped about 2^30 ns after the return. It is checked in the
        ``redundancy`` and ``retire_window`` unit testbenches only, and no
-       top-level test returns a reversed ring to P. A DC engine frame sent
+       top-level test returns a reversed ring to P. After a second break
+       while broken the nodes between the two breaks cannot be reached, so
+       no healing can read them and the ring stays broken after both repairs
+       (``top_break_second``, four-state, seed 1, with the position kept at
+       the break nearest to P). A DC engine frame sent
        on one port in broken mode that comes back on that port with a hop
        count below N is caught and forwarded like a cyclic one, as
        "Architecture", Receive path, allows, which takes time on the other
