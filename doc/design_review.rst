@@ -352,7 +352,7 @@ the row says so.
      - ``dc_heal_reversed`` in the DC engine's own testbench (HOLD in nodes 1
        to k alone, source datagram NOP and the servo held until node 1 is
        written, node 1 held afterwards); ``top_heal_reversed`` at the top
-       level, not yet run to its end
+       level, known failing because the return does not wait for the HOLD of every node
    * - V5
      - When a reversed ring returns to launching on P, by itself or on
        ``RETURN``, every node's path changes, but no DELAY is rewritten, no HOLD is
@@ -373,7 +373,7 @@ the row says so.
      - ``dc_heal_return`` in the DC engine's own testbench (every node held,
        ``hold_done``, P copy at NOP and the servo held until every node has its
        path from P with HOLD clear); ``top_heal_reversed`` at the top level
-       after an aborted healing measurement, not yet run to its end
+       after an aborted healing measurement, known failing because the return does not wait for the HOLD of every node
    * - V6
      - On the example ring at a load of 0.45 (1,000 bytes at 0 µs and 700 bytes
        at 8.5 µs), a break in segment 255 catches the frames launched in the
@@ -544,8 +544,7 @@ the row says so.
        of a reversed reference ring); ``top_dc_heal`` at the top level
        (``ABORT`` after one round), known failing and not yet run against
        the block with the healing part; ``top_heal_reset`` resets the core
-       while ``HEALING`` is set and runs the ring again, not yet run to its
-       end, and no test measures again afterwards to see the HOLD cleared
+       while ``HEALING`` is set and runs the ring again, known failing, its one run ended at a fault of the test, and no test measures again afterwards to see the HOLD cleared
    * - V14
      - Nodes now process on both paths, but the protocol still names one
        processing path that two frames can contend for. If it is one path shared
@@ -567,7 +566,7 @@ the row says so.
        less the idle time before it as ``OVERTAKEN``, at most ceil(Δ / T)
        cycles, where ``WKC_SHORT`` never appeared. "Fieldbus protocol", Node
        processing, "Architecture", Healing, and "Interface", Redundancy.
-     - not yet covered by a test of its own: the node models process each direction apart, and ``top_c6`` is known failing; ``top_heal_reversed`` checks the ``OVERTAKEN`` frames of a ``RETURN``, not yet run to its end
+     - not yet covered by a test of its own: the node models process each direction apart, and ``top_c6`` is known failing; ``top_heal_reversed`` checks the ``OVERTAKEN`` frames of a ``RETURN``, known failing because the return does not wait for the HOLD of every node
    * - V15
      - ``RING_LEAD`` is budgeted for building the longest frame with its table
        and image reads, but the output swap at the build time of slot 0 first

@@ -72,14 +72,23 @@ as passing once they pass.
        broken mode. The merged copies of the ring broken in segment 2 and the
        whole copies of the ring broken in segment 0 match the reference in
        every other field and in the written-back buffers.
-   * - ``top_heal_reversed``, ``top_heal_reset``
-     - Not yet run to their end against the block. Each measures its ring
-       first, over the rate baseline of 2^24 ns, and runs about 20 ms of
-       simulated time, about 30 minutes of wall time under Verilator on the
-       loaded machine (a run of 30 ms took 44 minutes). Their first runs stopped at a fault of the tests
-       (``START`` written before the ring ran), fixed since. They miss the
-       budget of 20 minutes of wall time for a new top-level test, because
-       no healing is possible without that measurement.
+   * - ``top_heal_reversed``
+     - Fails under Verilator on seed 1. ``RED_CMD.RETURN`` takes effect at
+       the next fast-cycle boundary, 2.6 µs after the order, and nodes 2 to
+       5 are never held before t1, although the return must wait until every
+       node has confirmed its HOLD. The healing into reversed mode, the HOLD
+       of nodes 1 and 2 before t0, the writes after the aborted healing
+       measurement, every node's delay from P after the return and the six
+       ``OVERTAKEN`` frames match. The run took 26 minutes of wall time under
+       Verilator, above the budget of 20 minutes for a new top-level test,
+       because no healing is possible before a measurement over the rate
+       baseline of 2^24 ns.
+   * - ``top_heal_reset``
+     - Its only complete run (Verilator, seed 1, 24 minutes) ended at a
+       fault of the test: a register read of the redundancy watcher was
+       still open at the core reset. The test now waits for it, and was not
+       run again. The same budget of 20 minutes is missed for the same
+       reason.
 
 Targets
 -------

@@ -762,7 +762,10 @@ task automatic test_heal_reset();
   if (!healing) end_test($sformatf("HEALING never seen after the repair (RED_STATUS %h)", value));
   $display("heal reset: HEALING seen %0.1f us after the repair, core reset now", ($realtime - repaired_at) / 1.0e3);
 
+  // the watcher's last register read must have its answer before the reset
   ring_active[0] = 1'b0;
+  #5_000.0;
+  sync_registers();
   top_quiet[0] = 1'b1;
   phy_monitors(1'b0);
   @(posedge clk);
