@@ -166,14 +166,13 @@ Targets
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
    * - Line and branch coverage
-     - Not shown to be met. ``make coverage`` gave 89.2 % of line points and
-       89.5 % of branch points of the RTL, against 90 % each, on a run merged
-       before it had ended: 35 of the 54 unit tests and 19 of the 43
-       top-level runs outside ``LONG_TOP_TESTS`` (the missing tests are named
-       in "Verification plan", Coverage). The long top-level tests are left
-       out, and a whole run takes longer than the time CI has left, so
-       ``make ci`` does not run it. The test plan's cover points are not
-       written as cover properties or covergroups, so no tool measures them.
+     - Met in figures, not passed. ``make coverage`` gave 97.0 % of line
+       points and 96.8 % of branch points of the RTL, against 90 % each,
+       but ``retire_window`` fails on all three seeds, in the coverage build
+       as under ``make test``. The frame builder's branches are at 85.1 %.
+       The long top-level tests are left out, and the run takes about 75
+       minutes, so ``make ci`` does not run it. The test plan's cover points are not written as cover
+       properties or covergroups, so no tool measures them.
 
 Weaknesses
 ----------

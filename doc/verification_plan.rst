@@ -754,38 +754,39 @@ input can reach is excluded.
    * - ``pick_macro`` of the two tiled memories, with its loop and choice
      - constant function that sizes the tiling at elaboration and is never
        called while the block runs
-   * - ``default`` arm of nine state machines: the DC engine's break walk,
-       calculation, frame, multiplier and table update, the MAC's receive and
-       transmit, the healing sequence and the retirement's job
+   * - ``default`` arm of eight state machines: the DC engine's break walk,
+       calculation, frame, multiplier and table update, the MAC's receive, the
+       healing sequence and the retirement's job
      - every value that the state register can be given has an arm of its own
        or is taken before the case
 
 The ``default`` arms of the register decoders and of datapath case statements
 are not excluded, because an access to an unmapped address or an unusual
-input reaches them.
+input reaches them. The transmit MAC's next-state ``default`` is not excluded
+either, because the runs reach it.
 
 Results
 ~~~~~~~
 
 The figures below come from the builds and runs of ``make coverage`` on the
 tree before the ``_fit`` break tests and the later healing tests were added,
-two runs at a time on a loaded machine, merged before the run had ended.
-They hold 60 runs of 35 of the 54 unit tests and 19 of the
-43 top-level runs outside ``LONG_TOP_TESTS``. Missing are the unit tests of
-the redundancy manager, the return processor, the transmit path, the receive
-buffer, the scheduler table, the servo, the sync unit, the tag tracker and
-the time base, and among the top-level tests ``top_regs``, ``top_cyclic``,
-``top_launch``, ``top_returns``, the DMA tests other than ``top_dma_broken``
-and the smoke tests. Line coverage is 89.2 % (1445 of 1620 points) and
-branch coverage 89.5 % (2541 of 2840 points), against 90 % each, so the
-target is not yet shown to be met.
+with the top-level runs and the unit tests run by two makes side by side,
+and their data merged and reported as ``make coverage`` does. They hold all 43
+top-level runs outside ``LONG_TOP_TESTS``, the four listed as known failures
+among them, and the 115 runs of all 54 unit tests. The three runs of
+``retire_window`` failed, as they do under ``make test`` on the same tree,
+and their data is counted. Line coverage is 97.0 % (1572 of 1621 points)
+and branch coverage 96.8 % (2750 of 2840 points), against 90 % each.
+Both totals are over target, but with a failed test ``make coverage``
+does not pass.
 
 With coverage on, the Verilator build of the top-level testbench took 23
-minutes on two compile jobs and that of the smoke testbench 10 minutes, a unit
-build took 0.5 to 6.5 minutes and a top-level run 2.5 to 7.5 minutes, on a
-machine loaded about three times over. By the average of the runs that ended,
-the 43 top-level runs alone take about 80 minutes at two at a time, so a whole
-run is longer than the time CI has left.
+minutes on two compile jobs and that of the smoke testbench 10 minutes, beside
+each other. The 43 top-level runs then took 48 minutes at two at a time, up
+to 7.5 minutes each, and the unit tests about 70 minutes one at a time
+beside them. The machine was loaded about three times over. The whole run
+took about 75 minutes of wall time, which CI, at about 100 minutes of its
+two hours, does not have left.
 
 .. list-table::
    :header-rows: 1
@@ -812,10 +813,10 @@ run is longer than the time CI has left.
      - 98.0
      - 345 of 352
    * - frame_builder
-     - 87.5
-     - 84 of 96
-     - 79.2
-     - 133 of 168
+     - 90.6
+     - 87 of 96
+     - 85.1
+     - 143 of 168
    * - image_mem
      - 100.0
      - 46 of 46
@@ -827,83 +828,74 @@ run is longer than the time CI has left.
      - 100.0
      - 64 of 64
    * - mac
-     - 97.5
-     - 39 of 40
+     - 97.6
+     - 40 of 41
      - 98.7
      - 73 of 74
    * - redundancy
-     - 79.8
-     - 79 of 99
-     - 65.9
-     - 166 of 252
+     - 100.0
+     - 99 of 99
+     - 96.4
+     - 243 of 252
    * - regs
-     - 72.7
-     - 224 of 308
-     - 83.0
-     - 186 of 224
+     - 93.5
+     - 288 of 308
+     - 95.1
+     - 213 of 224
    * - return_proc
+     - 99.3
+     - 140 of 141
      - 97.9
-     - 138 of 141
-     - 92.5
-     - 307 of 332
+     - 325 of 332
    * - ring
      - 100.0
      - 17 of 17
-     - 96.4
-     - 27 of 28
+     - 100.0
+     - 28 of 28
    * - rx_buffer
      - 100.0
      - 23 of 23
      - 98.7
      - 73 of 74
    * - sched
-     - 95.9
-     - 116 of 121
-     - 93.6
-     - 146 of 156
+     - 97.5
+     - 118 of 121
+     - 98.1
+     - 153 of 156
    * - servo
-     - 64.6
-     - 31 of 48
-     - 62.1
-     - 72 of 116
+     - 100.0
+     - 48 of 48
+     - 99.1
+     - 115 of 116
    * - sync_io
-     - 75.6
-     - 34 of 45
-     - 77.9
-     - 53 of 68
+     - 97.8
+     - 44 of 45
+     - 95.6
+     - 65 of 68
    * - tag_tracker
-     - 98.7
-     - 77 of 78
-     - 96.3
-     - 131 of 136
+     - 100.0
+     - 78 of 78
+     - 98.5
+     - 134 of 136
    * - timebase
-     - 88.9
-     - 56 of 63
-     - 96.5
-     - 139 of 144
+     - 100.0
+     - 63 of 63
+     - 99.3
+     - 143 of 144
    * - top
      - 100.0
      - 1 of 1
-     - 50.0
-     - 2 of 4
+     - 100.0
+     - 4 of 4
    * - tx_mux
      - 100.0
      - 33 of 33
-     - 93.6
-     - 88 of 94
+     - 98.9
+     - 93 of 94
 
-The units under 90 % on this run, with what is known of the reason:
-
-- The servo, the sync unit and the time base, whose own unit tests had not
-  run.
-- The register block, whose misses lie in the access decoding of the time,
-  servo, DC, sync, global and error log groups. ``top_regs``, which walks
-  most of these groups, had not run.
-- The redundancy manager, two thirds of whose misses lie in the healing
-  sequence. Its own unit test had not run.
-- The frame builder, which misses the system time datagram of the DC
-  frames, the refused tag, the frame over the maximum length and the late
-  frame.
+Only the frame builder is under 90 %, in its branches, which miss the system
+time datagram of the DC frames, the refused tag, the frame over the maximum
+length and the late frame.
 
 The cover points of the test plan (Cover points, above) are conditions
 checked by named tests. They are not written as cover properties or

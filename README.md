@@ -99,7 +99,7 @@ target not met or not measured.
 | Break sweep: break position reported | within 0.55 cycles | 2 cycles | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: cycles lost at healing | 1 over 32 healings | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Block synthesis at the slow corner, every unit in it | 682,003 cells; the estimate of the layout meets 2,083 ps with 11 ps to spare, its latest path in the DMA's time stamp conversion; the ring's outputs miss the port budget that synthesis gives the ring by up to 63 ps (see `doc/known_issues.rst`); layout not run | 480 MHz | `make synth` |
-| Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) | 89.2 % of lines and 89.5 % of branches on an unfinished run, 60 runs of 35 unit tests and 19 of the 43 top-level runs outside `LONG_TOP_TESTS`; not shown to be met | 90 % each | `make coverage` (Verilator; the unit tests and the top-level tests outside `LONG_TOP_TESTS`) |
+| Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) | 97.0 % of lines and 96.8 % of branches; not passed, because `retire_window` fails | 90 % each | `make coverage` (Verilator; the unit tests and the 43 top-level runs outside `LONG_TOP_TESTS`) |
 
 The delay and sync figures above come from the tree with every unit built,
 including the DC engine's healing part (`make ci`, Verilator, seed 1). After
