@@ -724,8 +724,8 @@ left out by default, because they set the length of CI even without
 coverage. ``COVERAGE_SKIP=`` runs them too, and ``TEST`` selects tests as it does
 for ``make test``.
 
-Verilator places a line point on every block of statements and a branch point
-on each arm of every ``if``, ``case`` item and ``?:``. Only the files of the
+Verilator places a line point on every block of statements and every ``case``
+item, and a branch point on each arm of every ``if`` and ``?:``. Only the files of the
 shipped block (``rtl/bdc_top.f``) count, not the models of the PDK's macros
 nor the testbench. The instances and parameter sets of a module share each
 point, which is covered when any of them reaches it. Concurrent assertions
