@@ -261,9 +261,6 @@ module bdc_redundancy #(
   logic              returning_q;
   logic              return_ordered_q;
   logic              return_held_q;
-  // The engine's HOLD confirmation of a healing is still high for a few cycles
-  // after the return asks for its own HOLD writes, so it is ignored until then.
-  logic [       2:0] return_wait_q;
   logic [      31:0] breaks_q;
   logic [      31:0] heals_q;
   logic              break_pulse;
@@ -315,14 +312,9 @@ module bdc_redundancy #(
       returning_q <= 1'b0;
       return_ordered_q <= 1'b0;
       return_held_q <= 1'b0;
-      return_wait_q <= '0;
       breaks_q <= '0;
       heals_q <= '0;
     end else begin
-      if (!returning_q) begin
-        return_wait_q <= '0;
-      end
-
       // ports close on a link fall, and open on a rise only outside broken mode
       open_q <= open_q & ~link_fall;
       for (int unsigned c = 0; c < COPIES; c++) begin
@@ -379,10 +371,7 @@ module bdc_redundancy #(
         if (ctrl.return_cmd) begin
           return_ordered_q <= 1'b1;
         end
-        if (returning_q && return_wait_q != '1) begin
-          return_wait_q <= return_wait_q + 1'b1;
-        end
-        if (returning_q && return_wait_q == '1 && dc_hold_done) begin
+        if (returning_q && dc_hold_done) begin
           return_held_q <= 1'b1;
         end
         if (reverse_return) begin
