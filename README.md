@@ -84,11 +84,11 @@ target not met or not measured.
 | Timestamp error after calibration, worst | 62.6 ps plus the 8 ns quantization | one 8 ns period | `make test`, `timebase_map` |
 | Main device against the reference, 2,000 servo updates | 1.03 ns RMS, 3.33 ns worst | 10 ns RMS | `make test`, `servo_real` |
 | Segment delay against the true delay after 16 rounds, DC engine alone, 8 ns quantization and 2 ns jitter | 1.735 ns at worst | ±3 ns | `make test`, `dc_precise` |
-| Segment delay against the true delay after 16 rounds at the top level, a 256-node ring over ±100 ppm and an 8-node ring measured together, 15 node times wrapping 2^32 ns in mid-round | 1.627 ns at worst on the 256-node ring, 0.781 ns on the 8-node ring, 0.593 ns RMS over 266 segments | ±3 ns | `make test TEST=top_dc_delay` (Verilator, seed 1) |
-| Every node of both rings against the reference node after convergence, 200 cycles, 0.1 ppm/s wander and 2 ns cable jitter | 7.15 ns at worst on ring 0, 6.14 ns on ring 1 | ±20 ns | `make test TEST=top_dc_sync` (Verilator, seed 1) |
-| Main device against the reference node over the same 200 cycles | 4.06 ns RMS, 6.01 ns worst | 10 ns RMS | `make test TEST=top_dc_sync` (Verilator, seed 1) |
-| Every node's time stepped 40 µs with 2.9 system frames in flight (design review R6) | exactly one servo step, 3 samples discarded | one step | `make test TEST=top_dc_servo` (Verilator, seed 1) |
-| Reference time withheld for 48 cycles, then sent again | rate held for the 48 cycles; 37 samples and no step after it, main device 6.29 ns RMS over the next 30 cycles | rate held, no step | `make test TEST=top_dc_servo` (Verilator, seed 1) |
+| Segment delay against the true delay after 16 rounds at the top level, a 256-node ring over ±100 ppm and an 8-node ring measured together, 15 node times wrapping 2^32 ns in mid-round | 1.627 ns at worst on the 256-node ring, 0.781 ns on the 8-node ring, 0.593 ns RMS over 266 segments | ±3 ns | `make test TEST=top_dc_delay` (four-state, seed 1; Verilator gave the same on an earlier tree) |
+| Every node of both rings against the reference node after convergence, 200 cycles, 0.1 ppm/s wander and 2 ns cable jitter | 7.15 ns at worst on ring 0, 6.14 ns on ring 1 | ±20 ns | `make test TEST=top_dc_sync` (four-state, seed 1; Verilator gave the same on an earlier tree) |
+| Main device against the reference node over the same 200 cycles | 4.06 ns RMS, 6.01 ns worst | 10 ns RMS | `make test TEST=top_dc_sync` (four-state, seed 1; Verilator gave the same on an earlier tree) |
+| Every node's time stepped 40 µs with 2.9 system frames in flight (design review R6) | exactly one servo step, 3 samples discarded | one step | `make test TEST=top_dc_servo` (four-state, seed 1; Verilator gave the same on an earlier tree) |
+| Reference time withheld for 48 cycles, then sent again | rate held for the 48 cycles; 37 samples and no step after it, main device 6.29 ns RMS over the next 30 cycles | rate held, no step | `make test TEST=top_dc_servo` (four-state, seed 1; Verilator gave the same on an earlier tree) |
 | Time step exactness | 1,000,940 ticks exact against an integer model | exact | `make test`, `timebase_exact` |
 | Sync pulses and latch stamps against system time, across a +12,345 ns and a -20,000 ns step | 24 fast and 6 slow pulses each 2 to 3 core periods after its programmed time and within one core period of its width; 48 latch stamps within the resolution of "Interface" | edge within one core period plus the fixed output delay; latch within 4.17 ns | `make test`, `top_dc_pulse` (both simulators, seed 1) |
 | Break position after a break in the first segment, 256-node ring | 0.02 cycles | 2 cycles | `make test TEST=top_break_first` (both simulators, seed 1) |
@@ -98,11 +98,11 @@ target not met or not measured.
 | Break sweep: cycle after the break complete, with the reference model's WKCs | after all 32 breaks | after every break | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: break position reported | within 0.55 cycles | 2 cycles | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: cycles lost at healing | 1 over 32 healings | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
-| Block synthesis at the slow corner, every unit in it | 682,003 cells; the estimate of the layout meets 2,083 ps with 11 ps to spare, its latest path in the DMA's time stamp conversion; the ring's outputs miss the port budget that synthesis gives the ring by up to 63 ps (see `doc/known_issues.rst`); layout not run | 480 MHz | `make synth` |
-| Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) | 97.0 % of lines and 96.8 % of branches; not passed, because `retire_window` fails | 90 % each | `make coverage` (Verilator; the unit tests and the 43 top-level runs outside `LONG_TOP_TESTS`) |
+| Block synthesis at the slow corner, every unit in it | 682,003 cells; the estimate of the layout meets 2,083 ps with 11 ps to spare, its latest path in the DMA's time stamp conversion (an earlier tree: the later changes to the DMA, the return processor, the redundancy manager and the DC engine were not synthesized with the block); the ring's outputs miss the port budget that synthesis gives the ring by up to 63 ps (see `doc/known_issues.rst`); layout not run | 480 MHz | `make synth` |
+| Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) | 97.0 % of lines and 96.8 % of branches; not passed, because `retire_window` failed on the tree measured (fixed since, not measured again) | 90 % each | `make coverage` (Verilator; the unit tests and the 43 top-level runs outside `LONG_TOP_TESTS`) |
 
 The delay and sync figures above come from the tree with every unit built,
-including the DC engine's healing part (`make ci`, Verilator, seed 1). After
+including the DC engine's healing part (`make ci`, seed 1). After
 a healing to normal mode of an eight-node ring every node stays within 9.25 ns
 of the reference node over 60 cycles, and within 6.30 ns over 30 cycles
 after an aborted healing (`make test TEST=top_dc_heal`, seed 1, the same under both simulators).
@@ -120,16 +120,17 @@ make ci
 runs lint (Verilator `-Wall` and slang on every shipped build, and the
 register header against the register map), the unit and top-level tests
 under Verilator and the four-state simulator, the synthesis lint of every
-build and the mutants of the units whose tests pass, all in one parallel
-make, and ends with a line `N passed, N failed`. The nine longest top-level
-tests (the DC measurements, which span the DC engine's 2^24 ns rate baseline,
-and the long break tests) run under Verilator only, and `make ci` starts
-them first. A run still going after 90 minutes of wall time is stopped and
-fails. `.ci/run` installs what the flow needs and runs the same
+build, the mutants of the units whose tests pass and the formal proofs, all
+in one parallel make, and ends with a line `N passed, N failed`. The twelve
+longest top-level tests (the DC measurements, which span the DC engine's
+2^24 ns rate baseline, the long break tests and the healing tests) run under
+the four-state simulator only, which runs this testbench 10 to 15 times
+faster than the Verilator build, and `make ci` starts them first. A run still
+going after 90 minutes of wall time is stopped and fails. `.ci/run` installs what the flow needs and runs the same
 command. A test that is known to fail is listed with its reason in
 `dv/known_failures.txt`. It still runs and is reported, but does not fail
-`make test`. Outside CI, `make model` runs the protocol models, `make formal`
-the proofs, `make synth` and `make synth-units` the synthesis runs.
+`make test`. Outside CI, `make model` runs the protocol models, `make synth`
+and `make synth-units` the synthesis runs.
 `make coverage` measures line and branch coverage of the RTL under Verilator
 ("Verification plan", Coverage) and is not part of `make ci`.
 `make help` lists every target, and `tools/README.rst` names the tools that
