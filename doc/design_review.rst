@@ -542,9 +542,10 @@ the row says so.
        DC engine's own testbench (four lost attempts, ``ABORT``, and a new
        break past the healed segment, each ending with no HOLD left but node 1
        of a reversed reference ring); ``top_dc_heal`` at the top level
-       (``ABORT`` after one round), known failing and not yet run against
-       the block with the healing part; ``top_heal_reset`` resets the core
-       while ``HEALING`` is set and runs the ring again, known failing, its one run ended at a fault of the test, and no test measures again afterwards to see the HOLD cleared
+       (``ABORT`` after one round), which passes; ``top_heal_reset`` resets
+       the core while ``HEALING`` is set and runs the ring again, which
+       passes, though no test measures again afterwards to see the HOLD
+       cleared
    * - V14
      - Nodes now process on both paths, but the protocol still names one
        processing path that two frames can contend for. If it is one path shared
@@ -566,7 +567,7 @@ the row says so.
        less the idle time before it as ``OVERTAKEN``, at most ceil(Δ / T)
        cycles, where ``WKC_SHORT`` never appeared. "Fieldbus protocol", Node
        processing, "Architecture", Healing, and "Interface", Redundancy.
-     - not yet covered by a test of its own: the node models process each direction apart, and ``top_c6`` is known failing; ``top_heal_reversed`` checks the ``OVERTAKEN`` frames of a ``RETURN``, known failing because the return does not wait for the HOLD of every node
+     - not yet covered by a test of its own: the node models process each direction apart, and ``top_c6`` (a healing into reversed mode) passes with no frame discarded on a busy path at any node; ``top_heal_reversed`` checks the ``OVERTAKEN`` frames of a ``RETURN``, known failing because the return does not wait for the HOLD of every node
    * - V15
      - ``RING_LEAD`` is budgeted for building the longest frame with its table
        and image reads, but the output swap at the build time of slot 0 first

@@ -59,13 +59,17 @@ as passing once they pass.
        had not yet opened, so that cycle is lost. Every other figure of the
        sweep is met (see Targets, Breaks).
    * - ``top_break_second``
-     - Fails under the four-state simulator on seed 1. After the second
-       break ``RED_STATUS`` alternates between positions 2 and 4 every
-       few microseconds, ``RED_BREAKS`` stays 1, and neither repair heals
-       the ring, so at the end ``RED_HEALS`` reads 0 and the ports of nodes 2
-       to 5 are closed. "Architecture" does not say how a second break while
-       broken is reported and healed, so the test's expectation (two breaks
-       and two healings) is not settled.
+     - Fails under the four-state simulator on seed 1. The position now
+       stays at the break nearer P (2), but neither repair heals the ring:
+       the nodes between the two breaks keep the ports towards both breaks
+       closed, so neither copy reaches them and the healing cannot read node
+       k+1. At the end ``RED_BREAKS`` reads 1 and ``RED_HEALS`` 0 against 2
+       each, and cycles are lost after the last repair. "Architecture"
+       (Healing) states the case and gives no way yet to reopen those ports.
+       One way would be to open the near port of the first break at once
+       when it regains link while a second break remains, which only
+       lengthens the line from P, and then to heal the second break as a
+       first one.
    * - ``top_dma_broken``
      - Fails under both simulators on seed 1 because ``BROKEN`` is clear in
        every DMA completion, although every frame of the test is launched in
@@ -73,22 +77,19 @@ as passing once they pass.
        whole copies of the ring broken in segment 0 match the reference in
        every other field and in the written-back buffers.
    * - ``top_heal_reversed``
-     - Fails under Verilator on seed 1. ``RED_CMD.RETURN`` takes effect at
-       the next fast-cycle boundary, 2.6 µs after the order, and nodes 2 to
-       5 are never held before t1, although the return must wait until every
-       node has confirmed its HOLD. The healing into reversed mode, the HOLD
-       of nodes 1 and 2 before t0, the writes after the aborted healing
-       measurement, every node's delay from P after the return and the six
-       ``OVERTAKEN`` frames match. The run took 26 minutes of wall time under
-       Verilator, above the budget of 20 minutes for a new top-level test,
-       because no healing is possible before a measurement over the rate
-       baseline of 2^24 ns.
-   * - ``top_heal_reset``
-     - Its only complete run (Verilator, seed 1, 24 minutes) ended at a
-       fault of the test: a register read of the redundancy watcher was
-       still open at the core reset. The test now waits for it, and was not
-       run again. The same budget of 20 minutes is missed for the same
-       reason.
+     - Fails on seed 1 (Verilator, 26 minutes; ``make test`` runs it under
+       the four-state simulator). ``RED_CMD.RETURN`` takes effect at the
+       next fast-cycle boundary, 2.6 µs after the order, and nodes 2 to 5
+       are never held before t1, although the return must wait until every
+       node has confirmed its HOLD. The redundancy manager takes the DC
+       engine's HOLD confirmation of the healing, still high, as that of the
+       return. Ignoring the confirmation for a few cycles after the return
+       asks for its HOLD made this test pass under the four-state
+       simulator, but left ring 0 of ``top_break_flap`` in ``RETURNING``
+       for more than 25 ms after its healing, so that change was taken back.
+       The healing into reversed mode, the HOLD of nodes 1 and 2 before t0,
+       the writes after the aborted healing measurement, every node's delay
+       from P after the return and the six ``OVERTAKEN`` frames match.
 
 Targets
 -------
@@ -124,25 +125,18 @@ Targets
        within 0.55 cycles, but one cycle is lost at one of the 32 healings
        (see Failing tests), against none.
    * - CI time
-     - Not met. ``.ci/run`` on 8 cores, on a clean clone of the tree with
-       every unit built, finished every run but the nine long Verilator runs
-       within 55 minutes, with other work on the machine for its first half,
-       against the ten-minute aim. The long runs set the length: ``top_c6``
-       alone took 72 minutes, ``top_dc_heal`` 41 minutes, and the three long
-       break tests had not ended after 59 minutes. ``make ci`` starts them
-       first, and ``make test`` stops any run at 90 minutes of wall time, so
-       a run of every check on 8 cores should end within about 100 minutes. The Verilator
-       build of the top-level testbench takes about 9 minutes, since each
-       test runs in a process of its own and the C++ compiles in parallel.
-       The long runs span the DC engine's 2^24 ns rate baseline or many
-       breaks, up to 58 ms of simulated time. Cut at 1,000,000 core cycles
-       (2.08 ms) on seed 1, ``top_break_flap`` took 112 to 124 s of processor
-       time and ``top_dc_sync`` 128 s, with the machine at a load of about 20
-       on 8 cores. At 16 to 19 µs of simulated time a second of processor
-       time, a run of 25 ms takes about 25 minutes. Neither was run to its
-       end. The testbench's processes wake only on the events they wait for,
-       and most of that time goes to the block's logic and its concurrent
-       assertions.
+     - Not met. ``.ci/run`` on a clean clone, on 8 cores with one other
+       simulation beside it for part of the run, took 29 minutes 20 seconds,
+       against the ten-minute aim. Most of it is the twelve long top-level
+       tests, which span the DC engine's 2^24 ns rate baseline, up to 58 ms
+       of simulated time, and take 10 to 25 minutes each under the
+       four-state simulator. ``make ci`` starts them first, and ``make test``
+       stops any run at 90 minutes of wall time. Under Verilator the same
+       tests ran 10 to 15 times slower (``top_break_flap``: 3.6 against 48 µs
+       of simulated time a second on one loaded machine), so they run under
+       the four-state simulator only, and their code is outside ``make
+       coverage`` by default. ``make coverage`` is not part of ``make ci``:
+       it takes about 75 minutes on its own.
    * - 480 MHz
      - Met by the estimate of layout only. With every unit in the block,
        ``make synth`` gives 682,003 cells and the estimate meets 2,083 ps
@@ -166,12 +160,15 @@ Targets
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
    * - Line and branch coverage
-     - Met in figures, not passed. ``make coverage`` gave 97.0 % of line
-       points and 96.8 % of branch points of the RTL, against 90 % each,
-       but ``retire_window`` fails on all three seeds, in the coverage build
-       as under ``make test``. The frame builder's branches are at 85.1 %.
-       The long top-level tests are left out, and the run takes about 75
-       minutes, so ``make ci`` does not run it. The test plan's cover points are not written as cover
+     - Met in figures, not passed, and not run by ``make ci``. ``make
+       coverage`` gave 97.0 % of line points and 96.8 % of branch points of
+       the RTL, against 90 % each, on a tree on which ``retire_window``
+       still failed on all three seeds (its testbench was fixed later, and
+       it passes in ``make ci``), so the run did not pass. The coverage run
+       was not repeated. It covers the tests of that tree only, without the
+       ``_fit`` break tests and the healing tests. The frame builder's
+       branches are at 85.1 %. The long top-level tests are left out, and
+       the run takes about 75 minutes. The test plan's cover points are not written as cover
        properties or covergroups, so no tool measures them.
 
 Weaknesses

@@ -522,7 +522,7 @@ Top-level tests
        every node held before t1, released afterwards with the delay of its
        path from P, and the S frames launched within Δ before t1 flagged
        ``OVERTAKEN`` (design review V4, V5, V14)
-     - exists, known failing under Verilator on seed 1 (26 minutes of wall time): the return does not wait for the HOLD of nodes 2 to 5; the rest matches
+     - exists, four-state simulator only; known failing on seed 1 under both simulators: the return does not wait for the HOLD of nodes 2 to 5; the rest matches
    * - ``top_heal_reset``
      - a core reset of a measured four-node ring as soon as ``HEALING`` reads
        set: register port and outputs quiet in reset, the first read issued
@@ -532,7 +532,7 @@ Top-level tests
        the nodes at the repaired segment opened and otherwise broken with
        position 2 and no healing, every cycle against the reference
        (design review V13)
-     - exists, Verilator only; its one complete run ended at a fault of the test, fixed and not run again (known failing)
+     - exists, four-state simulator only; passes on seed 1 (``make test TEST=top_heal_reset``)
    * - ``top_random``
      - random node counts and tables on both rings, outputs rewritten and
        committed every few cycles, random back-pressure on both AXI ports,
