@@ -286,7 +286,7 @@ Top-level tests
        times, ``OFFSET`` as written, every node's time against the main
        device's, no ``HOLD`` left, and 16 nodes whose 32-bit time wraps
        between the two latches of one round
-     - passes under Verilator on seed 1
+     - passes on seed 1 under the four-state simulator, which ``make test`` uses for it, and under Verilator on an earlier tree
    * - ``top_dc_sync``
      - both rings measured, the servo tracking node 1 of ring 0 and ring 1 on
        the main device's time; after 160 cycles, 200 cycles with every node
@@ -294,14 +294,14 @@ Top-level tests
        ``sync_out`` edge, the main device within 10 ns RMS, latch edges
        against the block's time, and the two time datagrams of every system
        frame in their forms with the egress timestamp
-     - passes under Verilator on seed 1
+     - passes on seed 1 under the four-state simulator, which ``make test`` uses for it, and under Verilator on an earlier tree
    * - ``top_dc_servo``
      - six nodes on 12 µs cables keep three system frames in flight; every
        node's time steps 40 µs at once, which gives exactly one servo step
        and discards the samples in flight (design review R6); then no
        reference time for 48 cycles holds the rate, and tracking resumes
        without a step
-     - passes under Verilator on seed 1
+     - passes on seed 1 under the four-state simulator, which ``make test`` uses for it, and under Verilator on an earlier tree
    * - ``top_dc_pulse``
      - a fast and a slow sync output, phase and width against system time,
        sync edges stamped by a latch input, latch edges on the pins, across
@@ -318,7 +318,7 @@ Top-level tests
        time datagrams as NOP until the nodes past the break have their new
        delays, no sample taken before, then 60 cycles of the sync figure
        (design review C3)
-     - passes under Verilator on seed 1
+     - passes on seed 1 under the four-state simulator, which ``make test`` uses for it, and under Verilator on an earlier tree
    * - ``top_dc_heal``
      - the same ring healed to normal mode with ``LOG2_BASELINE`` at 30:
        ``HOLD`` in nodes 6 to 8 alone and set before t0, no sample taken
@@ -329,7 +329,7 @@ Top-level tests
        have ``HOLD`` clear and the delay of their path from P out of the DC
        node window, the reference time is still sent and 30 cycles of the
        sync figure follow (design review C3, V12, V13)
-     - passes under Verilator on seed 1 (nodes within 9.25 ns after the
+     - passes on seed 1 under both simulators (nodes within 9.25 ns after the
        healing and 6.30 ns after the aborted one)
    * - ``top_break_first``, ``top_break_last``, ``top_break_middle``
      - a break in the first, the last or a middle segment at a random
@@ -672,17 +672,17 @@ the tests named here.
      - after convergence, at every cycle boundary of 200 cycles, the ring
        model's ``time_error`` of every node; nodes at ±100 ppm with
        0.1 ppm/s wander, 8 ns timestamps and 2 ns jitter
-     - ``top_dc_sync`` (``make test TEST=top_dc_sync``, Verilator, seed 1):
+     - ``top_dc_sync`` (``make test TEST=top_dc_sync``, seed 1, four-state, and Verilator on an earlier tree):
        7.15 ns at worst on ring 0 and 6.14 ns on ring 1
    * - sync, main device within 10 ns RMS
      - the block's system time at the ``sync_out`` edge against the
        reference node's true time at that edge, RMS over the same 200 cycles
-     - ``top_dc_sync`` (``make test TEST=top_dc_sync``, Verilator, seed 1):
+     - ``top_dc_sync`` (``make test TEST=top_dc_sync``, seed 1, four-state, and Verilator on an earlier tree):
        4.06 ns RMS, 6.01 ns at worst
    * - delay within ±3 ns after 16 rounds
      - ``SEGMENT_DELAY`` of every entry of the DC node window against the
        ring model's ``segment_delay``
-     - ``top_dc_delay`` (``make test TEST=top_dc_delay``, Verilator, seed
+     - ``top_dc_delay`` (``make test TEST=top_dc_delay``, four-state and Verilator, seed
        1): 1.627 ns at worst on the 256-node ring and 0.781 ns on the 8-node
        ring, 0.593 ns RMS over 266 segments; 15 nodes wrapped between their
        two latches of a round
