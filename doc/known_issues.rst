@@ -238,11 +238,7 @@ Weaknesses
        on one port in broken mode that comes back on that port with a hop
        count below N is caught and forwarded like a cyclic one, as
        "Architecture", Receive path, allows, which takes time on the other
-       port and delays the engine's return. The acyclic arbiter holds one reserved tag for
-       the next DMA frame from the moment a DMA frame is offered, and a frame
-       withdrawn at its gate-wait timeout leaves that tag allocated, which
-       keeps the tracker from idle and a disabled ring draining until the next
-       DMA frame of the ring. The arbiter's commit and the source handshakes
+       port and delays the engine's return. The arbiter's commit and the source handshakes
        are combinational from their inputs, so its unit synthesis misses on
        those paths, which are judged in the block run.
    * - Frame builder

@@ -270,7 +270,11 @@ queues have room.
 
 The DMA's frame needs its tag in the cycle it is taken. The arbiter asks the
 tracker for a reserved tag as soon as a DMA frame is offered and keeps it for
-the next DMA frame taken.
+the next DMA frame taken. When the DMA withdraws its frame (at the gate-wait
+timeout) and no other is offered, the arbiter gives the tag back while idle
+with a release that names no copy, which the tracker retires as not launched.
+The DMA drops that retirement because no frame of its own was launched with
+the tag, and the tracker of a disabled ring can reach idle.
 
 Registers
 ---------
@@ -311,6 +315,8 @@ memory, the DC engine's frame memory, the catch stream, the MAC and the
 tracker. In every mode and with either port closed it sends DMA, DC engine
 and forwarded frames, with the gates closed for a while in some rounds, and
 checks every word on each port (copy bit, F and the time datagram commands),
-the launch reports and skip reports, and the release and start records. The
+the launch reports and skip reports, and the release and start records. It
+then withdraws DMA frames that find no port and checks that each reserved tag
+comes back exactly once as a release with no copy. The
 arbiter's time stands still in it, so the drain of a caught copy that finds
 no gap is exercised only by the top-level break tests.

@@ -100,6 +100,7 @@ module bdc_redundancy_gate #(
   logic [TAG_W-1:0]  tag_q;
   logic [GEN_W-1:0]  gen_q;
   logic              dma_take;
+  logic              tag_return;
 
   assign tag_alloc_valid = dma_frame_valid && !tag_held_q && !tag_asked_q;
 
@@ -126,7 +127,7 @@ module bdc_redundancy_gate #(
         tag_q <= tag_alloc_rsp.tag;
         gen_q <= tag_alloc_rsp.gen;
       end
-      if (dma_take) begin
+      if (dma_take || tag_return) begin
         tag_held_q <= 1'b0;
       end
     end
@@ -404,11 +405,22 @@ module bdc_redundancy_gate #(
 
   assign events_room = 32'(release_count) < EventDepth - 1 && 32'(start_count) < EventDepth - 1;
 
+  // A reserved tag whose DMA frame was withdrawn (gate-wait timeout) goes back
+  // to the tracker as a release with no copy, which retires it not launched.
+  // It is given back only while idle, so it never meets a commit, and a pick
+  // made in the same cycle still leaves room for its own release.
+  assign tag_return = tag_held_q && !dma_frame_valid && state_q == GATE_IDLE && release_in_ready;
+
   always_comb begin
     event_in = '0;
     event_in.tag = asked_q.tag;
     event_in.gen = asked_q.gen;
     event_in.copies = asked_ports_q;
+    if (tag_return) begin
+      event_in.tag = tag_q;
+      event_in.gen = gen_q;
+      event_in.copies = '0;
+    end
   end
 
   bdc_fifo #(
@@ -418,7 +430,7 @@ module bdc_redundancy_gate #(
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (commit && asked_q.source != SOURCE_FORWARD),
+      .in_valid (commit && asked_q.source != SOURCE_FORWARD || tag_return),
       .in_ready (release_in_ready),
       .in_data  (event_in),
       .out_valid(release_valid),
@@ -494,6 +506,12 @@ module bdc_redundancy_gate #(
 
   assert property (@(posedge clk) disable iff (!rst_n) tag_alloc_rsp_valid |-> tag_asked_q)
   else $error("bdc_redundancy_gate: tag answer without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) tag_return |-> !commit && !dma_take)
+  else $error("bdc_redundancy_gate: reserved tag given back at a commit");
+
+  assert property (@(posedge clk) disable iff (!rst_n) tag_return |=> !tag_held_q)
+  else $error("bdc_redundancy_gate: reserved tag given back twice");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    commit && asked_q.source == SOURCE_FORWARD |-> catch_word.sof)

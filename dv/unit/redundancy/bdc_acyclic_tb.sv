@@ -353,6 +353,8 @@ module bdc_acyclic_tb;
   // tracker side: reserved tags, release and start records
 
   int           next_tag;
+  int           reserved_live[int];
+  bdc_tag_alloc_rsp_t last_reserved;
   bdc_tag_release_t expected_release[$];
   bdc_tag_release_t expected_start[$];
 
@@ -368,12 +370,23 @@ module bdc_acyclic_tb;
       tag_alloc_rsp.ok <= 1'b1;
       tag_alloc_rsp.tag <= TAG_W'(1008 + next_tag % 16);
       tag_alloc_rsp.gen <= GEN_W'(next_tag / 16);
+      last_reserved.tag = TAG_W'(1008 + next_tag % 16);
+      last_reserved.gen = GEN_W'(next_tag / 16);
+      if (reserved_live.exists(1008 + next_tag % 16))
+        fail("reserved tag handed out while still allocated");
+      reserved_live[1008 + next_tag % 16] = next_tag / 16;
       next_tag++;
     end
     if (rst_n && release_valid && release_ready) begin
       if (expected_release.size() == 0 || expected_release[0] != release_record)
         fail($sformatf("release %p not expected", release_record));
       else void'(expected_release.pop_front());
+      if (release_record.tag >= 1008) begin
+        if (!reserved_live.exists(int'(release_record.tag)) ||
+            reserved_live[int'(release_record.tag)] != int'(release_record.gen))
+          fail($sformatf("release of tag %0d that is not reserved", release_record.tag));
+        else reserved_live.delete(int'(release_record.tag));
+      end
     end
     if (rst_n && forward_start_valid && forward_start_ready) begin
       if (expected_start.size() == 0 || expected_start[0] != forward_start)
@@ -423,6 +436,27 @@ module bdc_acyclic_tb;
       end
     end
     expected_release.push_back('{tag: dma_release_tag, gen: dma_release_gen, copies: ports});
+  endtask
+
+  // a DMA frame that finds no port and is withdrawn, as at the gate-wait
+  // timeout; its reserved tag must go back to the tracker with no copy
+  task automatic withdraw_dma(int slot, int bytes);
+    int waited;
+    @(negedge clk);
+    dma_frame_valid = 1'b1;
+    dma_frame_slot = 3'(slot);
+    dma_frame_bytes = LEN_W'(bytes);
+    waited = 0;
+    while (reserved_live.size() == 0 && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (reserved_live.size() == 0) fail("no tag reserved for a waiting DMA frame");
+    repeat (20 + random_below(50)) @(posedge clk);
+    if (dma_frame_ready) fail("DMA frame taken with no port for it");
+    @(negedge clk);
+    dma_frame_valid = 1'b0;
+    expected_release.push_back('{tag: last_reserved.tag, gen: last_reserved.gen, copies: '0});
   endtask
 
   task automatic send_dc(int port, int bytes);
@@ -566,6 +600,22 @@ module bdc_acyclic_tb;
       join
       drain($sformatf("round %0d", round));
     end
+
+    // withdrawn DMA frames: no port in the mode, as on a disabled ring
+    for (int round = 0; round < 6; round++) begin
+      case (round % 3)
+        0: set_mode(MODE_NORMAL, 2'b10);
+        1: set_mode(MODE_REVERSED, 2'b01);
+        default: set_mode(MODE_BROKEN, 2'b00);
+      endcase
+      withdraw_dma(round % 8, 60 + random_below(1400));
+      drain($sformatf("withdrawn frame %0d", round));
+      set_mode(MODE_BROKEN, 2'b11);
+      send_dma((round + 3) % 8, 60 + random_below(1400));
+      drain($sformatf("frame after withdrawn frame %0d", round));
+    end
+    if (reserved_live.size() != 0)
+      fail($sformatf("%0d reserved tags never released", reserved_live.size()));
 
     if (frames_checked < 100) fail($sformatf("only %0d frames checked", frames_checked));
     if (failures == 0) $display("PASS bdc_acyclic_tb seed %0d (%0d frames)", seed, frames_checked);
