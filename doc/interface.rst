@@ -1881,8 +1881,10 @@ Redundancy
        link while the ring was broken and is kept closed; [5] ``S_CLOSED``, the
        same for port S; [6] ``CLOSED``, the ring is broken but a copy crossed
        it whole; [7] ``RETURNING``, the ring prepares the return to launching
-       on P; [24:16] ``POSITION`` k, the break lies in segment k, between node
-       k and node k+1
+       on P; [8] ``ABANDONED``, the last healing was given up; [10:9]
+       ``ABANDON_REASON``, why it was given up (see below); [24:16]
+       ``POSITION`` k, the break lies in segment k, between node k and node
+       k+1
    * - 0x088
      - ``RED_EVENTS``
      - W1C
@@ -1929,7 +1931,28 @@ until the ring is enabled again. After a healing the block reads the port
 status of the two nodes at the repaired segment until both report the port
 open. A port that reports closed turns the frames back, so it is taken as a
 copy back on its launch port and sets the ``EVENT_WRONG_PORT`` bit of
-``RED_EVENTS``.
+``RED_EVENTS``. These reads go out in eight system frames at most. When the
+answers of both nodes have not come back 32 fast-cycle boundaries after the
+last of them, the reads stop and the healing is given up with
+``ABANDON_REASON`` 2. The ring stays in the mode of the healing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - ``ABANDON_REASON``
+     - Meaning
+   * - 0
+     - no healing given up
+   * - 1
+     - the DC engine did not confirm the HOLD writes before t0, so the ring
+       stays broken and launches on both ports
+   * - 2
+     - the nodes at the repaired segment did not answer the reads of their
+       port status after the switch
+
+``ABANDONED`` and ``ABANDON_REASON`` clear at the next healing decision, when
+``HEALING`` is set, and when the ring is enabled.
 
 A copy of a frame sent in broken mode that returns on the other port with F
 clear and hop count N shows that the ring is closed. It gives no position and

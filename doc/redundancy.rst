@@ -154,7 +154,11 @@ come from the DC node table.
    switch is taken for the answer. It stops when port 1 of node k and port 0
    of node k+1 both report open. A port that reports closed is a break event
    of kind ``EVENT_WRONG_PORT``, because the frames would come back on their
-   launch port. A break or a disabled ring ends the step.
+   launch port. A break or a disabled ring ends the step. The reads are
+   offered to eight system frames at most, after which the unit waits 32
+   boundaries for their answers and then gives the healing up with
+   ``ABANDON_UNANSWERED``, so reads of a node that never answers do not
+   queue until the next break.
 
 A list of datagrams that the builder has started taking is held until its
 last datagram and data word, so a change of step never splits a list.

@@ -628,6 +628,13 @@ package bdc_pkg;
     logic return_cmd;
   } bdc_red_ctrl_t;
 
+  // RED_STATUS.ABANDON_REASON
+  typedef enum logic [1:0] {
+    ABANDON_NONE = 2'd0,
+    ABANDON_HOLD = 2'd1,
+    ABANDON_UNANSWERED = 2'd2
+  } bdc_heal_abandon_e;
+
   // RED_STATUS fields, counters and one-cycle event pulses, to the registers
   typedef struct packed {
     logic              broken;
@@ -638,6 +645,8 @@ package bdc_pkg;
     logic              s_closed;
     logic              closed;
     logic              returning;
+    logic              abandoned;
+    bdc_heal_abandon_e abandon_reason;
     logic [NODE_W-1:0] position;
     logic [6:0]        events;
     logic [31:0]       breaks;

@@ -90,6 +90,8 @@ module bdc_regs_red #(
         read_value[5] = status.s_closed;
         read_value[6] = status.closed;
         read_value[7] = status.returning;
+        read_value[8] = status.abandoned;
+        read_value[10:9] = status.abandon_reason;
         read_value[24:16] = status.position;
       end
       WordEvents: read_value = {25'd0, events_q};

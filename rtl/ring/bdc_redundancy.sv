@@ -272,6 +272,8 @@ module bdc_redundancy #(
   logic              healing;
   logic              heal_switch;
   bdc_ring_mode_e    heal_mode;
+  logic              heal_abandoned;
+  bdc_heal_abandon_e heal_abandon_reason;
 
   // A port of the block without link puts the break next to it at once: the
   // copies that would give the position must otherwise cross the whole ring.
@@ -609,6 +611,8 @@ module bdc_redundancy #(
       .switch_valid       (heal_switch),
       .switch_mode        (heal_mode),
       .open_failed        (open_failed),
+      .abandoned          (heal_abandoned),
+      .abandon_reason     (heal_abandon_reason),
       .sys_dg_valid       (sys_dg_valid),
       .sys_dg_ready       (sys_dg_ready),
       .sys_dg             (sys_dg),
@@ -618,6 +622,23 @@ module bdc_redundancy #(
       .sys_return_word    (sys_return_word),
       .sys_return_info    (sys_return_info)
   );
+
+  // last healing given up, until the next decision or enable
+  logic              abandoned_q;
+  bdc_heal_abandon_e abandon_reason_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abandoned_q <= 1'b0;
+      abandon_reason_q <= ABANDON_NONE;
+    end else if (heal_abandoned) begin
+      abandoned_q <= 1'b1;
+      abandon_reason_q <= heal_abandon_reason;
+    end else if (enable_rise || heal_decided) begin
+      abandoned_q <= 1'b0;
+      abandon_reason_q <= ABANDON_NONE;
+    end
+  end
 
   // outputs
 
@@ -641,6 +662,8 @@ module bdc_redundancy #(
       status.s_closed <= mode_q == MODE_BROKEN && link[1] && !open_q[1];
       status.closed <= closed_q;
       status.returning <= returning_q;
+      status.abandoned <= abandoned_q;
+      status.abandon_reason <= abandon_reason_q;
       status.position <= position_q;
       status.events <= kinds_seen;
       status.breaks <= breaks_q;

@@ -27,6 +27,9 @@ module bdc_redundancy_heal #(
     output bdc_pkg::bdc_ring_mode_e              switch_mode,
     // a port at the healed segment did not open, pulse
     output logic                                 open_failed,
+    // the healing was given up, pulse, with its reason
+    output logic                                 abandoned,
+    output bdc_pkg::bdc_heal_abandon_e           abandon_reason,
     // DC engine
     input  logic                                 dc_hold_done,
     output logic                                 heal_query_valid,
@@ -65,8 +68,10 @@ module bdc_redundancy_heal #(
   localparam logic [7:0] Link1 = 8'h10;
   localparam logic [7:0] Open0 = 8'h02;
   localparam logic [7:0] Open1 = 8'h20;
+  localparam int unsigned ConfirmLists = 8;
+  localparam int unsigned ConfirmBoundaries = 32;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     HEAL_IDLE,
     HEAL_POLL,
     HEAL_QUERY,
@@ -74,7 +79,8 @@ module bdc_redundancy_heal #(
     HEAL_PLAN,
     HEAL_WRITE,
     HEAL_WAIT,
-    HEAL_CONFIRM
+    HEAL_CONFIRM,
+    HEAL_STOPPED
   } heal_state_e;
 
   heal_state_e state_q;
@@ -156,7 +162,15 @@ module bdc_redundancy_heal #(
 
   assign offer_write = state_q == HEAL_WRITE && !write_taken_q && boundaries_q < 2'd2;
   assign content_write = list_open_q ? list_write_q : offer_write;
-  assign offering = state_q != HEAL_IDLE && (send_near || send_far);
+  // After the last confirmation list only the answers are awaited.
+  logic [$clog2(ConfirmLists+1)-1:0]      confirm_lists_q;
+  logic [$clog2(ConfirmBoundaries+1)-1:0] confirm_boundaries_q;
+  logic                                   confirm_quiet;
+
+  assign confirm_quiet = state_q == HEAL_CONFIRM && 32'(confirm_lists_q) == ConfirmLists &&
+      !list_open_q;
+  assign offering = !(state_q inside {HEAL_IDLE, HEAL_STOPPED}) && (send_near || send_far) &&
+      !confirm_quiet;
   assign sys_dg_valid = offering;
   assign dg_taken = sys_dg_valid && sys_dg_ready;
   assign data_last = data_index_q == 2'(OpeningWords - 1);
@@ -323,6 +337,10 @@ module bdc_redundancy_heal #(
       switch_valid <= 1'b0;
       switch_mode <= MODE_NORMAL;
       open_failed <= 1'b0;
+      abandoned <= 1'b0;
+      abandon_reason <= ABANDON_NONE;
+      confirm_lists_q <= '0;
+      confirm_boundaries_q <= '0;
     end else begin
       heal_query_valid <= 1'b0;
       switch_valid <= 1'b0;
@@ -337,12 +355,33 @@ module bdc_redundancy_heal #(
         boundaries_q <= boundaries_q + 1'b1;
       end
       open_failed <= 1'b0;
+      abandoned <= 1'b0;
+
+      // confirmation lists sent, then boundaries waited for their answers
+      if (state_q != HEAL_CONFIRM) begin
+        confirm_lists_q <= '0;
+        confirm_boundaries_q <= '0;
+      end else begin
+        if (dg_done && sys_dg.last && 32'(confirm_lists_q) != ConfirmLists) begin
+          confirm_lists_q <= confirm_lists_q + 1'b1;
+        end
+        if (confirm_quiet && boundary_valid &&
+            32'(confirm_boundaries_q) != ConfirmBoundaries) begin
+          confirm_boundaries_q <= confirm_boundaries_q + 1'b1;
+        end
+      end
+
       if (state_q == HEAL_CONFIRM) begin
         if (!confirm_allowed || confirm_done) begin
           state_q <= HEAL_IDLE;
         end
         if (confirm_allowed && confirm_closed) begin
           open_failed <= 1'b1;
+          state_q <= HEAL_IDLE;
+        end else if (confirm_allowed && !confirm_done &&
+                     32'(confirm_boundaries_q) == ConfirmBoundaries) begin
+          abandoned <= 1'b1;
+          abandon_reason <= ABANDON_UNANSWERED;
           state_q <= HEAL_IDLE;
         end
       end else if (!allowed) begin
@@ -386,6 +425,7 @@ module bdc_redundancy_heal #(
               state_q <= HEAL_CONFIRM;
             end
           end
+          HEAL_STOPPED: ;
           default: state_q <= HEAL_IDLE;
         endcase
       end
@@ -607,6 +647,19 @@ module bdc_redundancy_heal #(
   assert property (@(posedge clk) disable iff (!rst_n) dg_taken && content_write |=>
                    !dg_taken || !list_open_q)
   else $error("bdc_redundancy_heal: next datagram taken before the write data");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   abandoned |-> $past(state_q) inside {HEAL_CONFIRM, HEAL_HOLD})
+  else $error("bdc_redundancy_heal: healing given up outside its waits");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == HEAL_STOPPED |-> !sys_dg_valid && !healing)
+  else $error("bdc_redundancy_heal: datagrams offered by a healing given up");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dg_taken && state_q == HEAL_CONFIRM |-> 32'(confirm_lists_q) < ConfirmLists ||
+                                                           list_open_q)
+  else $error("bdc_redundancy_heal: confirmation read past its bound");
 
   assert property (@(posedge clk) disable iff (!rst_n) switch_valid |-> !healing)
   else $error("bdc_redundancy_heal: switch while still healing");

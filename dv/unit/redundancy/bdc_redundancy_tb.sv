@@ -134,6 +134,7 @@ module bdc_redundancy_tb;
   // its build request comes just ahead of the boundary's own
   longint idle_ns = 1000;
   bit     ports_opened;
+  bit     confirm_silent;
   bit     last_asked;
 
   always @(posedge clk) begin
@@ -261,6 +262,9 @@ module bdc_redundancy_tb;
       fail($sformatf("%s: P_CLOSED %b", where, status.p_closed));
     if (status.s_closed !== (model.mode == MODE_BROKEN && model.link[1] && !model.open[1]))
       fail($sformatf("%s: S_CLOSED %b", where, status.s_closed));
+    if (status.abandoned !== model.abandoned || int'(status.abandon_reason) != model.abandon_reason)
+      fail($sformatf("%s: ABANDONED %b reason %0d, expected %b reason %0d", where, status.abandoned,
+                     status.abandon_reason, model.abandoned, model.abandon_reason));
     if (status.returning !== model.returning)
       fail($sformatf("%s: RETURNING %b, expected %b", where, status.returning, model.returning));
     if (status.breaks !== model.breaks || shown_breaks != model.breaks)
@@ -575,11 +579,11 @@ module bdc_redundancy_tb;
       end
       // PORT_STATUS and PORT_CONTROL after the switch
       if (taken[i].dg.in_len == 4) begin
-        if (!reached) put_le(area, 0, 4);
+        if (!reached || confirm_silent) put_le(area, 0, 4);
         else if (near) put_le(area, ports_opened ? 16'h0033 : 16'h0013, 4);
         else put_le(area, ports_opened ? 16'h0033 : 16'h0031, 4);
       end
-      put_le(area, reached ? 1 : 0, 2);
+      put_le(area, reached && !(confirm_silent && taken[i].dg.in_len == 4) ? 1 : 0, 2);
     end
     area.push_back(8'(CMD_LOG_RD));
     area.push_back(8'h00);
@@ -684,7 +688,8 @@ module bdc_redundancy_tb;
 
   // a whole healing of segment k, the decision forced either way by the times
   task automatic healing(int nodes, int k, bit want_reversed, bit break_reversed = 0,
-                         bit measured = 1, bit by_itself = 0, bit open_fails = 0);
+                         bit measured = 1, bit by_itself = 0, bit open_fails = 0,
+                         bit silent = 0);
     longint s_p, f_k, s_s, r_k1;
     longint opening_near, opening_far;
     longint switch_boundary;
@@ -769,7 +774,7 @@ module bdc_redundancy_tb;
     heal_answer_valid <= 1'b0;
     settle(8);
     if (!status.healing) fail("HEALING not set while the healing runs");
-    expected_paths.push_back(reversed ? PATH_HEAL_REVERSED : PATH_HEAL_NORMAL);
+    model_decided(reversed);
     if (shown_paths.size() == 0 || shown_paths[$] != expected_paths[$])
       fail("healing decision not given to the DC engine");
     else if (path_positions[$] != k) fail("healing decision names the wrong segment");
@@ -829,6 +834,36 @@ module bdc_redundancy_tb;
     compare($sformatf("healed segment %0d", k));
     if (k == 0 && !reversed) fail("segment 0 healed to normal mode");
     if (k == nodes && reversed) fail("segment N healed to reversed mode");
+
+    // nodes that never answer: a bounded number of read lists, then the
+    // healing is given up with its reason
+    if (silent) begin
+      int lists;
+      int quiet;
+      confirm_silent = 1'b1;
+      lists = 0;
+      quiet = 0;
+      for (int frame = 0; frame < 60 && quiet < 40; frame++) begin
+        system_frame();
+        if (taken.size() > 0) begin
+          lists++;
+          quiet = 0;
+          foreach (taken[i])
+            if (taken[i].dg.command != CMD_CFG_RD || taken[i].dg.in_len != 4)
+              fail($sformatf("confirmation read %0d malformed: %p", i, taken[i].dg));
+        end else begin
+          quiet++;
+        end
+      end
+      if (lists != 8) fail($sformatf("%0d confirmation read lists, expected 8", lists));
+      if (sys_dg_valid) fail("confirmation reads go on after the healing was given up");
+      settle();
+      model_abandoned(2);
+      compare("confirmation never answered");
+      confirm_silent = 1'b0;
+      boundaries_on = 1'b0;
+      return;
+    end
 
     // the nodes report both ports open, or one of them still closed
     ports_opened = !open_fails;
@@ -963,6 +998,8 @@ module bdc_redundancy_tb;
     healing(nodes, 0, 1'b1, 1'b0, 1'b1, 1'b1);
     healing(nodes, 1 + random_below(nodes - 1), random_below(2), 1'b0, 1'b1, 1'b0, 1'b1);
     healing(nodes, nodes, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1);
+    healing(nodes, 1 + random_below(nodes - 1), random_below(2), 1'b0, 1'b1, 1'b0, 1'b0, 1'b1);
+    healing(nodes, 0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1);
     random_run(300, nodes);
     random_run(200, 3);
 

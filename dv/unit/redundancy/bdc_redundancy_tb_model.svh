@@ -15,6 +15,8 @@ typedef struct {
   bit             return_ordered;
   bit             return_held;
   bit             return_allowed;
+  bit             abandoned;
+  int             abandon_reason;
   int unsigned    breaks;
   int unsigned    heals;
   bit [6:0]       events;
@@ -59,6 +61,8 @@ endfunction
 
 function automatic void model_enable();
   model.enabled = 1'b1;
+  model.abandoned = 1'b0;
+  model.abandon_reason = 0;
   model.mode = MODE_NORMAL;
   model.open = model.link;
   model.closed = 1'b0;
@@ -175,6 +179,20 @@ function automatic void model_boundary();
     model.return_held = 1'b0;
     expected_paths.push_back(PATH_RETURN_DONE);
   end
+endfunction
+
+// a healing decision clears the last abandoned one
+function automatic void model_decided(bit reversed);
+  model.abandoned = 1'b0;
+  model.abandon_reason = 0;
+  expected_paths.push_back(reversed ? PATH_HEAL_REVERSED : PATH_HEAL_NORMAL);
+endfunction
+
+// the healing is given up: 1 for HOLD writes not confirmed, 2 for
+// confirmation reads never answered
+function automatic void model_abandoned(int reason);
+  model.abandoned = 1'b1;
+  model.abandon_reason = reason;
 endfunction
 
 // the healing switch at t0
