@@ -1919,7 +1919,9 @@ otherwise cross the whole ring.
 Every event kind sets its bit in ``RED_EVENTS`` when seen, and with ``DETECT``
 set the first one enters broken mode. A copy of a frame that was sent on both
 ports returns partial by design, so its return on its launch port and its hop
-count below N are shown in ``RED_EVENTS`` but are no break event. The block
+count below N are shown in ``RED_EVENTS`` but are no break event. The same
+holds for a frame built while the ring was broken, which may have been sent
+on one port alone because the other was closed. The block
 addresses node j in its own datagrams with the configured address
 ``REF_ADDRESS`` + j - 1, so the nodes of a ring must have consecutive
 configured addresses from that of node 1.

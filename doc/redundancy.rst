@@ -77,9 +77,16 @@ enabled and not already broken (or broken but found closed):
 
 The last two come from the copy report ``bdc_copy_seen_t`` rather than from
 the return processor's own events, because they count only for a frame sent
-on one port. A copy of a frame sent on both ports comes back partial by
-design, before and after detection, and the frames of the last broken cycles
-still return that way after a healing or a return to normal. The return
+on one port and built in normal or reversed mode (``broken`` clear). A copy of
+a frame sent on both ports comes back partial by design, before and after
+detection, and the frames of the last broken cycles still return that way
+after a healing or a return to normal. While the ring is broken with one port
+of the block closed (a break in segment 0 or N, repaired or not), a frame goes
+out on the other port alone and comes back on it, and the last of these
+frames return after the switch of a healing. A frame built in broken mode
+therefore never counts by its port or its hop count. The frames of the first
+cycle after a healing that were built before the switch are judged by the
+port status reads of step 6 and by the frames built after it. The return
 processor's ``EVENT_WRONG_PORT`` and ``EVENT_SHORT_HOP`` are shown in
 ``RED_EVENTS`` but decide nothing.
 

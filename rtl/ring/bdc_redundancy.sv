@@ -115,8 +115,11 @@ module bdc_redundancy #(
       seen.hop == HOP_W'(node_count);
 
   // Copies of a frame sent on both ports come back partial by design, so
-  // only those of single launches count as breaks. The return processor's own
-  // wrong-port and short-hop events are shown but decide nothing.
+  // only those of single launches count as breaks. A frame built in broken
+  // mode goes out on one port alone while the other is closed, and its copy
+  // can still come back on that port after a healing, so it never counts.
+  // The return processor's own wrong-port and short-hop events are shown but
+  // decide nothing.
   always_comb begin
     kinds_seen  = '0;
     kinds_break = '0;
@@ -137,7 +140,7 @@ module bdc_redundancy #(
     end
     if (home_copy) begin
       kinds_seen[EVENT_WRONG_PORT] = 1'b1;
-      kinds_break[EVENT_WRONG_PORT] = !seen.dual;
+      kinds_break[EVENT_WRONG_PORT] = !seen.dual && !seen.broken;
     end
     // A port that did not open at a healing turns the frames back, so it
     // counts as a copy back on its launch port.
@@ -147,7 +150,7 @@ module bdc_redundancy #(
     end
     if (short_copy) begin
       kinds_seen[EVENT_SHORT_HOP] = 1'b1;
-      kinds_break[EVENT_SHORT_HOP] = !seen.dual;
+      kinds_break[EVENT_SHORT_HOP] = !seen.dual && !seen.broken;
     end
   end
 

@@ -310,9 +310,11 @@ module bdc_redundancy_tb;
     settle();
   endtask
 
-  task automatic send_seen(bit copy, bit port, int hop, bit forwarded = 0, bit dual = 0);
+  task automatic send_seen(bit copy, bit port, int hop, bit forwarded = 0, bit dual = 0,
+                          bit built_broken = 0);
     seen_valid <= 1'b1;
     seen <= '0;
+    seen.broken <= built_broken;
     seen.copy <= copy;
     seen.port <= port;
     seen.hop <= HOP_W'(hop);
@@ -321,7 +323,7 @@ module bdc_redundancy_tb;
     seen.complete <= hop == model.nodes;
     @(posedge clk);
     seen_valid <= 1'b0;
-    model_seen(copy, port, hop, forwarded, dual);
+    model_seen(copy, port, hop, forwarded, dual, built_broken);
     settle();
   endtask
 
@@ -886,6 +888,14 @@ module bdc_redundancy_tb;
     if (sys_dg_valid) fail("port status reads go on after the openings were confirmed");
     compare("openings confirmed");
 
+    // the last copies sent on one port alone in broken mode come back on that
+    // port after the switch, and are no break
+    if (k == 0 || k == nodes) begin
+      send_seen(k == 0 ? 1'b1 : 1'b0, k == 0 ? 1'b1 : 1'b0, nodes, 1'b0, 1'b0, 1'b1);
+      send_seen(k == 0 ? 1'b1 : 1'b0, k == 0 ? 1'b1 : 1'b0, nodes - 1, 1'b0, 1'b0, 1'b1);
+      compare("copies of broken launches after the healing");
+    end
+
     // a break while reversed, or back to launching on P
     if (reversed && break_reversed) begin
       send_event(EVENT_WKC_SHORT, 2);
@@ -943,7 +953,7 @@ module bdc_redundancy_tb;
         2: send_event(EVENT_MISSING, 2);
         3: send_event(EVENT_WKC_SHORT, 2);
         4: send_seen(random_below(2), random_below(2), random_below(nodes + 1), random_below(4) == 0,
-                     random_below(2));
+                     random_below(2), random_below(4) == 0);
         5: send_seen(1'b0, 1'b1, nodes, 1'b0, 1'b1);
         6: set_ctrl(random_below(4) != 0, random_below(5) == 0);
         7: pass_boundary();

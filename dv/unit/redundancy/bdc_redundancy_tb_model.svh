@@ -100,7 +100,8 @@ function automatic void model_event(bdc_event_kind_e kind);
   model_link_position();
 endfunction
 
-function automatic void model_seen(bit copy, bit port, int hop, bit forwarded, bit dual);
+function automatic void model_seen(bit copy, bit port, int hop, bit forwarded, bit dual,
+                                   bit built_broken = 0);
   bit home;
   bit short_hop;
   bit crossed;
@@ -110,7 +111,8 @@ function automatic void model_seen(bit copy, bit port, int hop, bit forwarded, b
   crossed = !forwarded && dual && port != copy && hop == model.nodes;
   if (home) model.events[EVENT_WRONG_PORT] = 1'b1;
   if (short_hop) model.events[EVENT_SHORT_HOP] = 1'b1;
-  if ((home || short_hop) && !dual && model_breakable()) model_enter_broken();
+  // a frame built in broken mode may have gone out on one port alone
+  if ((home || short_hop) && !dual && !built_broken && model_breakable()) model_enter_broken();
   if (model.mode != MODE_BROKEN) return;
   // Only a P copy home on P or an S copy home on S gives the position, and
   // once a P copy has given it an S copy no longer does ("Architecture",
