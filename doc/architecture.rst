@@ -718,14 +718,29 @@ because it has not been measured, which only adds margin.
   copies leave node k through port 0 before the first frames from S arrive at
   it.
 
-The opening times are written to both nodes before t0:
+The opening times are written to both nodes before t0, in each node's own
+system time. They are taken from the node itself rather than from the DC node
+table: while broken, every system frame reads SYSTEM_TIME of nodes k and k+1,
+which each node gives at the SFD of that frame, and the manager subtracts the
+frame's launch time. The result a_k (a_(k+1)) is the node's path time s_P
+(s_S) plus its time error at that moment.
 
-- node k opens port 1 at t0 + s_P - 336 ns, in its own system time;
-- node k+1 opens port 0 at t0 + s_S - 336 ns.
+- node k opens port 1 at t0 + a_k - 336 ns;
+- node k+1 opens port 0 at t0 + a_(k+1) - 336 ns.
 
 Consecutive SFDs on one path are at least 672 ns apart, so each opening time
-falls between the last frame launched before t0 and the first launched from
-it, with ample margin for the 20 ns of node time error. Frames launched before
+falls 336 ns after the SFD of the last frame launched before t0 and 336 ns
+before that of the first launched from it. The rule is that the change of a
+node's time error between its last time read and its opening must stay below
+this margin of 336 ns. A node that is synchronized keeps its error within 20
+ns. A node that is held, or whose delay is being rewritten after an
+interrupted healing measurement, can be off by more than a path delay
+(1.1 µs was seen at the top level), which the table's s_P or s_S would
+not show and which the read removes. The last read is at most one round trip
+and five fast cycles older than t0. The node's own oscillator is within 100
+ppm, and the loop of the nodes used at the top level corrects by at most 500
+ppm, so a node held at that correction stays within the margin for 600 µs
+after its read. Frames launched before
 t0 are turned back as before, and their copies return and merge as usual. The
 frames from t0 are expected on one port with hop count N. The manager confirms
 from the port status that both ports opened, and a port that did not open

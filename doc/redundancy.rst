@@ -130,15 +130,22 @@ Healing
 
 ``bdc_redundancy_heal`` runs while the ring is broken with a position, is not
 found closed, and ``HEAL`` is set, and only once the DC engine has finished a
-measurement since reset (``DC_STATUS.DONE`` seen), because the opening times
-come from the DC node table.
+measurement since reset (``DC_STATUS.DONE`` seen), because the choice of
+direction comes from the DC node table.
 
-1. In every system frame it queues a ``CFG_RD`` of ``PORT_STATUS`` (2 bytes)
-   to node k and to node k+1 on the builder's ``SYS_RED`` port. For k = 0
-   the link of P stands in for node k, and for k = N that of S for node k+1.
-   A result counts only from the copy whose WKC is not zero, so each node is
-   read through the copy that reaches it.
-2. When port 1 of node k and port 0 of node k+1 report link, it asks the DC
+1. In every system frame it queues, on the builder's ``SYS_RED`` port, a NOP
+   at address 0x0030FFFF whose 4 bytes of data hold the low word of the
+   latest boundary (the launch time of the system frame), a ``CFG_RD`` of
+   ``PORT_STATUS`` (2 bytes) to node k and to node k+1, and a ``CFG_RD`` of
+   the low word of ``SYSTEM_TIME`` (4 bytes) to the same nodes. For k = 0
+   the link of P stands in for node k, and for k = N that of S for node k+1,
+   and the main device's node has no reads. A result counts only from the
+   copy whose WKC is not zero, so each node is read through the copy that
+   reaches it. The time read less the launch time of its copy is the node's
+   arrival a_k (node k) or a_(k+1) (node k+1): its path time plus its own
+   time error. The arrivals are taken until the HOLD answer of step 3.
+2. When port 1 of node k and port 0 of node k+1 report link and both
+   arrivals are known, it asks the DC
    engine for s_P, f_k, s_S and r_(k+1) of segment k (``heal_query``) and
    chooses normal mode when s_P + f_k >= s_S + r_(k+1), otherwise reversed
    mode. The choice goes to the DC engine as ``PATH_HEAL_NORMAL`` or
@@ -149,8 +156,9 @@ come from the DC node table.
 4. It takes t0 as three fast cycles after the latest announced boundary and
    offers one ``CFG_WR`` of 14 bytes at ``PORT_CONTROL`` to each node: the
    ARM bit of the port at the break, four bytes over the read-only
-   ``ERROR_COUNTERS``, and ``OPENING_TIME``, which is t0 + s_P - 336 ns for
-   node k and t0 + s_S - 336 ns for node k+1. The node applies both fields of
+   ``ERROR_COUNTERS``, and ``OPENING_TIME``, which is t0 + a_k - 336 ns for
+   node k and t0 + a_(k+1) - 336 ns for node k+1 (see "Architecture",
+   Healing). The node applies both fields of
    one datagram together. The write is offered to the frames of the next two
    boundaries only, so it never leaves in a frame launched at t0. If the
    builder has not taken it by then, the sequence starts again at step 1.

@@ -57,6 +57,9 @@ module bdc_redundancy_heal #(
 
   localparam logic [15:0] PortStatus = 16'h0008;
   localparam logic [15:0] PortControl = 16'h000A;
+  localparam logic [15:0] SystemTime = 16'h0030;
+  localparam logic [31:0] LaunchMark = {SystemTime, 16'hFFFF};
+  localparam logic [DG_LEN_W-1:0] TimeBytes = DG_LEN_W'(4);
   localparam logic [DG_LEN_W-1:0] StatusBytes = DG_LEN_W'(2);
   localparam logic [DG_LEN_W-1:0] ConfirmBytes = DG_LEN_W'(4);
   localparam logic [DG_LEN_W-1:0] OpeningBytes = DG_LEN_W'(14);
@@ -120,6 +123,8 @@ module bdc_redundancy_heal #(
   logic result_near;
   logic [7:0] result_status;
   logic [15:0] result_wkc;
+  logic [31:0] result_word;
+  logic result_status_read;
 
   logic near_link;
   logic far_link;
@@ -132,13 +137,19 @@ module bdc_redundancy_heal #(
   logic [NS_W-1:0] t0_q;
   logic [NS_W-1:0] opening_near_q;
   logic [NS_W-1:0] opening_far_q;
-  logic            dg_index_q;
+  logic [     2:0] dg_index_q;
   logic [     1:0] data_index_q;
   logic            write_taken_q;
   logic            send_near;
   logic            send_far;
   logic            dg_second;
   logic            dg_is_near;
+  logic            dg_mark;
+  logic            dg_time;
+  logic            dg_last;
+  logic            list_long;
+  logic            list_timed;
+  logic [     2:0] node_index;
   logic            dg_taken;
   logic            dg_done;
   logic            data_last;
@@ -151,8 +162,6 @@ module bdc_redundancy_heal #(
 
   assign send_near = near_exists;
   assign send_far = far_exists;
-  assign dg_second = dg_index_q;
-  assign dg_is_near = !dg_second && send_near;
   // The write is offered until the second boundary after the plan has been
   // announced, so it leaves at the latest in that boundary's frame and never
   // in the frame launched at t0 itself.
@@ -162,6 +171,30 @@ module bdc_redundancy_heal #(
 
   assign offer_write = state_q == HEAL_WRITE && !write_taken_q && boundaries_q < 2'd2;
   assign content_write = list_open_q ? list_write_q : offer_write;
+  assign list_long = list_open_q ? list_long_q : state_q == HEAL_CONFIRM;
+
+  // A status list before the switch starts with a NOP that carries the
+  // launch time of its frame (the latest boundary) and ends with a read of
+  // each node's SYSTEM_TIME, so the returned copy gives the node's own time at
+  // the SFD of a frame launched at a known time.
+  assign list_timed = !content_write && !list_long;
+  assign node_index = dg_index_q - 3'd1;
+
+  always_comb begin
+    if (list_timed) begin
+      dg_mark = dg_index_q == '0;
+      dg_time = !dg_mark && node_index >= ((send_near && send_far) ? 3'd2 : 3'd1);
+      dg_second = send_near && send_far && node_index[0] == 1'b1;
+      dg_last = dg_index_q == ((send_near && send_far) ? 3'd4 : 3'd2);
+    end else begin
+      dg_mark = 1'b0;
+      dg_time = 1'b0;
+      dg_second = dg_index_q[0];
+      dg_last = dg_index_q[0] || !(send_near && send_far);
+    end
+  end
+
+  assign dg_is_near = !dg_second && send_near;
   // After the last confirmation list only the answers are awaited.
   logic [$clog2(ConfirmLists+1)-1:0]      confirm_lists_q;
   logic [$clog2(ConfirmBoundaries+1)-1:0] confirm_boundaries_q;
@@ -174,21 +207,26 @@ module bdc_redundancy_heal #(
   assign sys_dg_valid = offering;
   assign dg_taken = sys_dg_valid && sys_dg_ready;
   assign data_last = data_index_q == 2'(OpeningWords - 1);
-  assign dg_done = content_write ? sys_data_ready && data_last : dg_taken;
+
+  assign dg_done = content_write ? sys_data_ready && data_last :
+      dg_mark ? sys_data_ready : dg_taken;
 
   always_comb begin
     sys_dg = '0;
-    sys_dg.address = {content_write ? PortControl : PortStatus,
+    sys_dg.address = {content_write ? PortControl : dg_time ? SystemTime : PortStatus,
                       dg_is_near ? near_address_q : far_address_q};
-    if (content_write) begin
+    if (dg_mark) begin
+      sys_dg.command = CMD_NOP;
+      sys_dg.address = LaunchMark;
+      sys_dg.out_len = TimeBytes;
+    end else if (content_write) begin
       sys_dg.command = CMD_CFG_WR;
       sys_dg.out_len = OpeningBytes;
     end else begin
       sys_dg.command = CMD_CFG_RD;
-      sys_dg.in_len = (list_open_q ? list_long_q : state_q == HEAL_CONFIRM) ? ConfirmBytes :
-          StatusBytes;
+      sys_dg.in_len = dg_time ? TimeBytes : list_long ? ConfirmBytes : StatusBytes;
     end
-    sys_dg.last = dg_second || !(send_near && send_far);
+    sys_dg.last = dg_last;
   end
 
   // output data of the opening write: PORT_CONTROL, ERROR_COUNTERS (read-only,
@@ -202,7 +240,7 @@ module bdc_redundancy_heal #(
 
   always_comb begin
     case (data_index_q)
-      2'd0: sys_data = {16'h0000, arm};
+      2'd0: sys_data = dg_mark ? boundary_current[31:0] : {16'h0000, arm};
       2'd1: sys_data = {opening[15:0], 16'h0000};
       2'd2: sys_data = opening[47:16];
       default: sys_data = {16'h0000, opening[63:48]};
@@ -214,7 +252,7 @@ module bdc_redundancy_heal #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dg_index_q <= 1'b0;
+      dg_index_q <= '0;
       data_index_q <= '0;
       write_taken_q <= 1'b0;
       list_open_q <= 1'b0;
@@ -230,26 +268,36 @@ module bdc_redundancy_heal #(
         data_index_q <= data_index_q + 1'b1;
       end
       if (dg_done) begin
+        data_index_q <= '0;
         if (sys_dg.last) begin
-          dg_index_q  <= 1'b0;
+          dg_index_q  <= '0;
           list_open_q <= 1'b0;
           if (content_write) begin
             write_taken_q <= 1'b1;
           end
         end else begin
-          dg_index_q <= 1'b1;
+          dg_index_q <= dg_index_q + 3'd1;
         end
       end
       if (state_q == HEAL_PLAN) begin
         write_taken_q <= 1'b0;
       end
       if (state_q == HEAL_IDLE) begin
-        dg_index_q <= 1'b0;
+        dg_index_q <= '0;
         data_index_q <= '0;
         list_open_q <= 1'b0;
       end
     end
   end
+
+  // node times at the SFD of a frame of known launch time, as offsets from it
+  logic        mark_valid_q;
+  logic [31:0] mark_q;
+  logic        near_arrival_valid_q;
+  logic        far_arrival_valid_q;
+  logic [31:0] near_arrival_q;
+  logic [31:0] far_arrival_q;
+  logic        arrivals_open;
 
   // decision and opening times
 
@@ -296,8 +344,6 @@ module bdc_redundancy_heal #(
       if (state_q == HEAL_QUERY && heal_answer_valid) begin
         via_p_q <= {1'b0, heal_answer.s_p} + {1'b0, heal_answer.f_k};
         via_s_q <= {1'b0, heal_answer.s_s} + {1'b0, heal_answer.r_k1};
-        near_offset_q <= heal_answer.s_p - OpeningLead;
-        far_offset_q <= heal_answer.s_s - OpeningLead;
       end
       if (answer_stage_q[0]) begin
         reversed_q <= via_p_q < via_s_q;
@@ -309,6 +355,8 @@ module bdc_redundancy_heal #(
       plan_stage_q <= {plan_stage_q[1:0], plan_start};
       if (plan_start) begin
         t0_low_q <= {1'b0, boundary_current[31:0]} + {1'b0, three_cycles_q};
+        near_offset_q <= near_arrival_q - OpeningLead;
+        far_offset_q <= far_arrival_q - OpeningLead;
       end
       if (plan_stage_q[0]) begin
         t0_q <= {boundary_current[NS_W-1:32] + 32'(t0_low_q[32]), t0_low_q[31:0]};
@@ -390,7 +438,8 @@ module bdc_redundancy_heal #(
         case (state_q)
           HEAL_IDLE: state_q <= HEAL_POLL;
           HEAL_POLL: begin
-            if (near_link && far_link) begin
+            if (near_link && far_link && (near_arrival_valid_q || !near_exists) &&
+                (far_arrival_valid_q || !far_exists)) begin
               state_q <= HEAL_QUERY;
               heal_query_valid <= 1'b1;
             end
@@ -468,6 +517,8 @@ module bdc_redundancy_heal #(
   logic                        capture_q;
   logic                        capture_near_q;
   logic                        capture_long_q;
+  logic                        capture_time_q;
+  logic                        capture_mark_q;
   logic [PosWidth-1:0]         capture_end_q;
   logic [PosWidth-1:0]         header_end;
   logic                        header_here;
@@ -501,6 +552,9 @@ module bdc_redundancy_heal #(
   logic                dg_mine_read_near;
   logic                dg_mine_read_far;
   logic                dg_long_read;
+  logic                dg_mine_time_near;
+  logic                dg_mine_time_far;
+  logic                dg_mine_mark;
 
   always_comb begin
     dg_command = byte_at(window, word_end[3:0], header_q[3:0]);
@@ -529,6 +583,12 @@ module bdc_redundancy_heal #(
       dg_address == {PortStatus, near_address_q} && (dg_in == StatusBytes || dg_long_read);
   assign dg_mine_read_far = far_exists && dg_command == CMD_CFG_RD &&
       dg_address == {PortStatus, far_address_q} && (dg_in == StatusBytes || dg_long_read);
+  assign dg_mine_time_near = near_exists && dg_command == CMD_CFG_RD &&
+      dg_address == {SystemTime, near_address_q} && dg_in == TimeBytes;
+  assign dg_mine_time_far = far_exists && dg_command == CMD_CFG_RD &&
+      dg_address == {SystemTime, far_address_q} && dg_in == TimeBytes;
+  assign dg_mine_mark = dg_command == CMD_NOP && dg_address == LaunchMark && dg_out == TimeBytes &&
+      dg_in == '0;
 
   logic capture_here;
 
@@ -543,6 +603,8 @@ module bdc_redundancy_heal #(
       capture_q <= 1'b0;
       capture_near_q <= 1'b0;
       capture_long_q <= 1'b0;
+      capture_time_q <= 1'b0;
+      capture_mark_q <= 1'b0;
       capture_end_q <= '0;
     end else begin
       if (return_valid_q) begin
@@ -556,10 +618,13 @@ module bdc_redundancy_heal #(
       end else if (header_here) begin
         header_q <= header_q + PosWidth'(12) + area_length;
         walking_q <= dg_more;
-        if (dg_mine_read_near || dg_mine_read_far) begin
+        if (dg_mine_read_near || dg_mine_read_far || dg_mine_time_near || dg_mine_time_far ||
+            dg_mine_mark) begin
           capture_q <= 1'b1;
-          capture_near_q <= dg_mine_read_near;
-          capture_long_q <= dg_long_read;
+          capture_near_q <= dg_mine_read_near || dg_mine_time_near;
+          capture_long_q <= dg_long_read && !dg_mine_mark;
+          capture_time_q <= dg_mine_time_near || dg_mine_time_far;
+          capture_mark_q <= dg_mine_mark;
           capture_end_q <= header_q + PosWidth'(11) + area_length;
         end
       end
@@ -583,6 +648,47 @@ module bdc_redundancy_heal #(
   };
   assign result_status = byte_at(window, word_end[3:0],
                                  capture_end_q[3:0] - (capture_long_q ? 4'd5 : 4'd3));
+  assign result_word = {
+    byte_at(window, word_end[3:0], capture_end_q[3:0] - 4'd2),
+    byte_at(window, word_end[3:0], capture_end_q[3:0] - 4'd3),
+    byte_at(window, word_end[3:0], capture_end_q[3:0] - 4'd4),
+    byte_at(window, word_end[3:0], capture_end_q[3:0] - 4'd5)
+  };
+  assign result_status_read = result_valid && !capture_time_q && !capture_mark_q;
+
+  assign arrivals_open = state_q inside {HEAL_POLL, HEAL_QUERY, HEAL_HOLD};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_valid_q <= 1'b0;
+      mark_q <= '0;
+      near_arrival_valid_q <= 1'b0;
+      far_arrival_valid_q <= 1'b0;
+      near_arrival_q <= '0;
+      far_arrival_q <= '0;
+    end else begin
+      if (return_valid_q && return_word_q.sof) begin
+        mark_valid_q <= 1'b0;
+      end
+      if (result_valid && capture_mark_q) begin
+        mark_valid_q <= 1'b1;
+        mark_q <= result_word;
+      end
+      if (result_valid && capture_time_q && result_wkc != '0 && mark_valid_q && arrivals_open) begin
+        if (result_near) begin
+          near_arrival_valid_q <= 1'b1;
+          near_arrival_q <= result_word - mark_q;
+        end else begin
+          far_arrival_valid_q <= 1'b1;
+          far_arrival_q <= result_word - mark_q;
+        end
+      end
+      if (state_q == HEAL_IDLE) begin
+        near_arrival_valid_q <= 1'b0;
+        far_arrival_valid_q <= 1'b0;
+      end
+    end
+  end
 
   // A result counts only from the copy that reached the node, which is the one
   // with a nonzero WKC.
@@ -595,7 +701,7 @@ module bdc_redundancy_heal #(
         near_link_q <= 1'b0;
         far_link_q <= 1'b0;
       end
-      if (result_valid && result_wkc != '0 && !capture_long_q && state_q == HEAL_POLL) begin
+      if (result_status_read && result_wkc != '0 && !capture_long_q && state_q == HEAL_POLL) begin
         if (result_near) begin
           near_link_q <= (result_status & Link1) != '0;
         end else begin
@@ -608,7 +714,7 @@ module bdc_redundancy_heal #(
   // confirmation after the switch: port 1 of node k and port 0 of node k+1
   // report open, and a port the main device stands in for is open already
   assign confirm_done = (near_open_q || !near_exists) && (far_open_q || !far_exists);
-  assign confirm_closed = result_valid && result_wkc != '0 && capture_long_q &&
+  assign confirm_closed = result_status_read && result_wkc != '0 && capture_long_q &&
       (result_near ? (result_status & Open1) == '0 : (result_status & Open0) == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -618,7 +724,7 @@ module bdc_redundancy_heal #(
     end else if (state_q != HEAL_CONFIRM) begin
       near_open_q <= 1'b0;
       far_open_q <= 1'b0;
-    end else if (result_valid && result_wkc != '0 && capture_long_q) begin
+    end else if (result_status_read && result_wkc != '0 && capture_long_q) begin
       if (result_near) begin
         near_open_q <= near_open_q || (result_status & Open1) != '0;
       end else begin
@@ -641,7 +747,7 @@ module bdc_redundancy_heal #(
   else $error("bdc_redundancy_heal: datagram list changed while the builder takes it");
 
   assert property (@(posedge clk) disable iff (!rst_n) sys_data_ready |-> list_open_q &&
-                                                                           list_write_q)
+                                                                           (list_write_q || dg_mark))
   else $error("bdc_redundancy_heal: output data asked for a read");
 
   assert property (@(posedge clk) disable iff (!rst_n) dg_taken && content_write |=>

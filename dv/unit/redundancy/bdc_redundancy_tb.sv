@@ -135,6 +135,11 @@ module bdc_redundancy_tb;
   longint idle_ns = 1000;
   bit     ports_opened;
   bit     confirm_silent;
+  // launch time of the system frame taken last, and each node's own time at
+  // its SFD less that launch time (path time and time error together)
+  longint frame_launch;
+  longint arrive_near;
+  longint arrive_far;
   bit     last_asked;
 
   always @(posedge clk) begin
@@ -574,18 +579,29 @@ module bdc_redundancy_tb;
       put_le(area, taken[i].dg.in_len, 2);
       for (int b = 0; b < taken[i].dg.out_len; b++)
         area.push_back(8'(taken[i].data[b/4] >> (8 * (b % 4))));
-      if (taken[i].dg.in_len == 2) begin
-        if (!reached) put_le(area, 0, 2);
-        else if (near) put_le(area, near_link_up ? 16'h0013 : 16'h0003, 2);
-        else put_le(area, far_link_up ? 16'h0031 : 16'h0030, 2);
+      if (taken[i].dg.command == CMD_NOP) begin
+        // the launch mark passes every node untouched
+        put_le(area, 0, 2);
+      end else if (taken[i].dg.address[31:16] == 16'h0030) begin
+        // SYSTEM_TIME of the node at its SFD
+        longint node_time;
+        node_time = frame_launch + (near ? arrive_near : arrive_far);
+        put_le(area, reached ? node_time : 0, 4);
+        put_le(area, reached ? 1 : 0, 2);
+      end else begin
+        if (taken[i].dg.in_len == 2) begin
+          if (!reached) put_le(area, 0, 2);
+          else if (near) put_le(area, near_link_up ? 16'h0013 : 16'h0003, 2);
+          else put_le(area, far_link_up ? 16'h0031 : 16'h0030, 2);
+        end
+        // PORT_STATUS and PORT_CONTROL after the switch
+        if (taken[i].dg.in_len == 4) begin
+          if (!reached || confirm_silent) put_le(area, 0, 4);
+          else if (near) put_le(area, ports_opened ? 16'h0033 : 16'h0013, 4);
+          else put_le(area, ports_opened ? 16'h0033 : 16'h0031, 4);
+        end
+        put_le(area, reached && !(confirm_silent && taken[i].dg.in_len == 4) ? 1 : 0, 2);
       end
-      // PORT_STATUS and PORT_CONTROL after the switch
-      if (taken[i].dg.in_len == 4) begin
-        if (!reached || confirm_silent) put_le(area, 0, 4);
-        else if (near) put_le(area, ports_opened ? 16'h0033 : 16'h0013, 4);
-        else put_le(area, ports_opened ? 16'h0033 : 16'h0031, 4);
-      end
-      put_le(area, reached && !(confirm_silent && taken[i].dg.in_len == 4) ? 1 : 0, 2);
     end
     area.push_back(8'(CMD_LOG_RD));
     area.push_back(8'h00);
@@ -625,6 +641,14 @@ module bdc_redundancy_tb;
     settle(4);
   endtask
 
+  // a system frame cut short by a disabled fork leaves no handshake high
+  task automatic end_frames();
+    sys_return_valid <= 1'b0;
+    sys_dg_ready <= 1'b0;
+    sys_data_ready <= 1'b0;
+    @(posedge clk);
+  endtask
+
   // take the datagrams offered for one system frame, as the builder does
   // Outputs are sampled at the falling edge, away from the design's updates.
   task automatic take_datagrams();
@@ -658,6 +682,7 @@ module bdc_redundancy_tb;
 
   task automatic system_frame();
     while (!boundary_valid) @(posedge clk);
+    frame_launch = longint'(boundary_ns);
     @(posedge clk);
     system_frames++;
     user_datagrams = random_below(100);
@@ -669,22 +694,31 @@ module bdc_redundancy_tb;
   endtask
 
   function automatic int check_reads(int k, int nodes);
+    int n;
     int expected;
-    expected = int'(k != 0) + int'(k != nodes);
-    if (taken.size() != expected)
-      fail($sformatf("%0d port status reads for segment %0d, expected %0d", taken.size(), k,
+    n = int'(k != 0) + int'(k != nodes);
+    expected = 1 + 2 * n;
+    if (taken.size() != expected) begin
+      fail($sformatf("%0d datagrams in the read list for segment %0d, expected %0d", taken.size(), k,
                      expected));
-    foreach (taken[i]) begin
-      if (taken[i].dg.command != CMD_CFG_RD || taken[i].dg.address[31:16] != 16'h0008 ||
-          taken[i].dg.in_len != 2 || taken[i].dg.out_len != 0)
-        fail($sformatf("port status read %0d malformed: %p", i, taken[i].dg));
+      return taken.size();
     end
-    if (k != 0 && taken.size() > 0 && taken[0].dg.address[15:0] != 16'(RefAddress + k - 1))
-      fail($sformatf("first read to %h, node %0d expected", taken[0].dg.address[15:0], k));
-    if (k != nodes && taken.size() > 0 &&
-        taken[taken.size()-1].dg.address[15:0] != 16'(RefAddress + k))
-      fail($sformatf("last read to %h, node %0d expected", taken[taken.size()-1].dg.address[15:0],
-                     k + 1));
+    if (taken[0].dg.command != CMD_NOP || taken[0].dg.address != 32'h0030_FFFF ||
+        taken[0].dg.out_len != 4 || taken[0].dg.in_len != 0 || taken[0].data[0] != 32'(frame_launch))
+      fail($sformatf("launch mark malformed: %p, data %h", taken[0].dg, taken[0].data[0]));
+    for (int i = 1; i < expected; i++) begin
+      bit time_read;
+      bit near;
+      time_read = i > n;
+      near = k != 0 && (time_read ? i == n + 1 : i == 1);
+      if (taken[i].dg.command != CMD_CFG_RD ||
+          taken[i].dg.address[31:16] != (time_read ? 16'h0030 : 16'h0008) ||
+          taken[i].dg.in_len != (time_read ? 4 : 2) || taken[i].dg.out_len != 0)
+        fail($sformatf("read %0d malformed: %p", i, taken[i].dg));
+      if (taken[i].dg.address[15:0] != 16'(RefAddress + (near ? k - 1 : k)))
+        fail($sformatf("read %0d to %h, node %0d expected", i, taken[i].dg.address[15:0],
+                       near ? k : k + 1));
+    end
     return taken.size();
   endfunction
 
@@ -711,6 +745,9 @@ module bdc_redundancy_tb;
       dc_done <= 1'b0;
     end
     healing_position = k;
+    // each node's time error, up to 3 us either way, is part of what it reports
+    arrive_near = 500 + random_below(100000) + random_below(6000) - 3000;
+    arrive_far = 500 + random_below(100000) + random_below(6000) - 3000;
     near_link_up = 1'b0;
     far_link_up = 1'b0;
     if (k == 0) set_link(0, 1'b0);
@@ -759,6 +796,7 @@ module bdc_redundancy_tb;
       end
     join_any
     disable fork;
+    end_frames();
     if (heal_query_position != NODE_W'(k)) fail("healing times asked for the wrong segment");
     s_p = k == 0 ? 0 : 500 + random_below(100000);
     f_k = k == 0 ? 0 : random_below(2000);
@@ -821,15 +859,16 @@ module bdc_redundancy_tb;
       end
     join_any
     disable fork;
+    end_frames();
     if (switch_boundary == 0) fail("ring never left broken mode");
     if (longint'(now_ns) > switch_boundary - 256 || longint'(now_ns) < switch_boundary - 700)
       fail($sformatf("mode changed at %0d for the boundary at %0d", now_ns, switch_boundary));
-    if (k != 0 && opening_near != switch_boundary + s_p - 336)
+    if (k != 0 && opening_near != switch_boundary + arrive_near - 336)
       fail($sformatf("node %0d opens at %0d, expected %0d", k, opening_near,
-                     switch_boundary + s_p - 336));
-    if (k != nodes && opening_far != switch_boundary + s_s - 336)
+                     switch_boundary + arrive_near - 336));
+    if (k != nodes && opening_far != switch_boundary + arrive_far - 336)
       fail($sformatf("node %0d opens at %0d, expected %0d", k + 1, opening_far,
-                     switch_boundary + s_s - 336));
+                     switch_boundary + arrive_far - 336));
     model_healed(reversed);
     dc_hold_done <= 1'b0;
     settle();
@@ -878,6 +917,7 @@ module bdc_redundancy_tb;
       end
     join_any
     disable fork;
+    end_frames();
     settle();
     if (open_fails) begin
       model_open_failed();
