@@ -258,11 +258,39 @@ an update runs is answered after it.
 ``PATH_HEAL_NORMAL`` with position k holds nodes k+1 to N, and
 ``PATH_HEAL_REVERSED`` nodes 1 to k: the engine writes each of them
 DC_CONTROL (0x0044, 2 bytes) with HOLD set, in frames of up to 16 nodes on S
-for the first and on P for the second. ``hold_done`` falls in the cycle after
-the event and rises once every HOLD write has returned with a WKC of 1, at
-once when the range is empty. A lost or short HOLD frame logs
-``ERR_DC_FAILED`` and the whole range is sent again, up to four times in all,
-after which ``hold_done`` stays low until the next event.
+for the first and on P for the second. A lost or short HOLD frame logs
+``ERR_DC_FAILED`` and the whole range is sent again, up to four times in all.
+
+Each event that asks for HOLD writes (``PATH_HEAL_NORMAL``,
+``PATH_HEAL_REVERSED`` and ``PATH_RETURN_PREPARE``) carries a request
+identifier (``hold_id``), and the engine answers it exactly once with a
+one-cycle ``hold_answer_valid`` and ``bdc_hold_answer_t``, which carries the
+same identifier and ``ok``. The answer comes at least two cycles after the
+event, and no two answers carry the same request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - The request ends when
+     - ``ok``
+   * - every HOLD write has returned with a WKC of 1, or the range is empty
+     - set
+   * - the fourth sending of the range has failed
+     - clear
+   * - ``PATH_BREAK`` arrives before the writes have returned
+     - clear
+   * - a ``START`` is accepted before the writes have begun or returned
+     - clear
+   * - another update takes the place of the waiting writes
+     - clear
+   * - a newer HOLD request arrives (the older is answered in the cycle
+       after it)
+     - clear
+
+Writes of an older request that are still in flight when a newer one
+arrives are finished, but they answer nothing, and the newer request's
+range is then written in full.
 
 When the ring then leaves broken mode the engine starts a measurement of its
 own with ``PATH_CHANGE`` set, 2^24 ns of rate baseline and ``LOG2_ROUNDS``
@@ -298,7 +326,7 @@ break are then written their present path with HOLD clear. They keep their
 offset, because the break's own writes have no time reads.
 
 ``PATH_RETURN_PREPARE`` holds every node with DC_CONTROL writes in frames on
-S, confirmed through ``hold_done`` as above. These writes, like every update,
+S, answered as above. These writes, like every update,
 wait until a healing measurement and its fallback have ended. A retry of a
 healing is started even while such an update waits, because the update
 could not start before it. At ``PATH_RETURN_DONE`` the P
@@ -378,10 +406,9 @@ Ports
    * - ``heal_query_*``, ``heal_answer_*``
      - in, out
      - path times around a segment, ``bdc_heal_times_t``
-   * - ``hold_done``
+   * - ``hold_answer_valid``, ``hold_answer``
      - out
-     - the HOLD writes asked for by the last healing or return event have
-       returned
+     - answer to a HOLD request, ``bdc_hold_answer_t``
    * - ``sample_*``
      - out
      - servo sample and hold of the ring

@@ -136,9 +136,13 @@ come from the DC node table.
    chooses normal mode when s_P + f_k >= s_S + r_(k+1), otherwise reversed
    mode. The choice goes to the DC engine as ``PATH_HEAL_NORMAL`` or
    ``PATH_HEAL_REVERSED``, and ``HEALING`` is set.
-3. It waits for ``dc_hold_done`` from the engine (the HOLD writes of the
-   nodes whose path changes have returned), reading the level eight cycles
-   after the choice at the earliest.
+3. It waits for the engine's answer to the HOLD request of the choice (the
+   HOLD writes of the nodes whose path changes have returned). Every
+   ``PATH_HEAL_NORMAL``, ``PATH_HEAL_REVERSED`` and ``PATH_RETURN_PREPARE``
+   carries a new request identifier (``hold_id``, counting modulo 4), and
+   the manager takes only the answer (``dc_hold_answer``) that carries the
+   identifier of its one pending request. An answer with ``ok`` set lets the
+   sequence go on.
 4. It takes t0 as three fast cycles after the latest announced boundary and
    offers one ``CFG_WR`` of 14 bytes at ``PORT_CONTROL`` to each node: the
    ARM bit of the port at the break, four bytes over the read-only
@@ -175,7 +179,7 @@ time of the request before it, the last frame of the cycle.
 
 In reversed mode ``RED_CMD.RETURN``, or an idle time at least Δ before the
 next boundary, sets ``RETURNING`` and sends ``PATH_RETURN_PREPARE``. Once
-``dc_hold_done`` is seen and Δ is known, the ring returns to normal mode at
+the engine has answered that request with ``ok`` set and Δ is known, the ring returns to normal mode at
 the switch point of the first boundary where the return was ordered or is
 allowed, and sends ``PATH_RETURN_DONE``. A break while reversed is handled as
 any other.

@@ -764,10 +764,20 @@ package bdc_pkg;
     PATH_RETURN_DONE    = 3'd6
   } bdc_path_kind_e;
 
+  // a healing or a return prepare carries the identifier of its HOLD writes,
+  // and the engine answers exactly once with that identifier
+  localparam int unsigned HOLD_ID_W = 2;
+
   typedef struct packed {
-    bdc_path_kind_e    kind;
-    logic [NODE_W-1:0] position;
+    bdc_path_kind_e       kind;
+    logic [NODE_W-1:0]    position;
+    logic [HOLD_ID_W-1:0] hold_id;
   } bdc_path_event_t;
+
+  typedef struct packed {
+    logic [HOLD_ID_W-1:0] id;
+    logic                 ok;
+  } bdc_hold_answer_t;
 
   // DC engine frames, each for up to 16 consecutive nodes
   localparam int unsigned DC_NODES_PER_FRAME = 16;

@@ -11,6 +11,7 @@ module bdc_dc_engine #(
     parameter type sys_dg_t = bdc_pkg::bdc_sys_dg_t,
     parameter type path_event_t = bdc_pkg::bdc_path_event_t,
     parameter type heal_times_t = bdc_pkg::bdc_heal_times_t,
+    parameter type hold_answer_t = bdc_pkg::bdc_hold_answer_t,
     parameter type sample_t = bdc_pkg::bdc_servo_sample_t,
     parameter type error_t = bdc_pkg::bdc_error_t,
     localparam int unsigned EntryW = 256,
@@ -85,7 +86,8 @@ module bdc_dc_engine #(
     input  logic                    [bdc_pkg::NODE_W-1:0] heal_query_position,
     output logic                                         heal_answer_valid,
     output heal_times_t                                  heal_answer,
-    output logic                                         hold_done,
+    output logic                                         hold_answer_valid,
+    output hold_answer_t                                 hold_answer,
     // servo
     output logic                                         sample_valid,
     output sample_t                                      sample,
@@ -234,7 +236,6 @@ module bdc_dc_engine #(
   logic              paths_written_q;
   logic              p_paths_q;
   logic              source_written_q;
-  logic              hold_ok_q;
   logic              from_reversed_q;
   logic              last_reversed_q;
   logic              position_known_q;
@@ -277,6 +278,15 @@ module bdc_dc_engine #(
   logic              fallback_q;
   logic              fallback_fail;
   logic              fallback_end;
+
+  // HOLD requests of the redundancy manager
+  logic                 hold_event;
+  logic                 hold_owed_q;
+  logic [HOLD_ID_W-1:0] hold_owed_id_q;
+  logic                 rewrite_current_q;
+  logic                 hold_in_hand;
+  logic                 hold_finish;
+  logic                 hold_answer_due;
 
   // the time reads and writes of a healing, and its fallback, serve only the
   // held nodes
@@ -451,8 +461,6 @@ module bdc_dc_engine #(
       .ref_delay         (ref_delay),
       .last_segment      (last_segment)
   );
-
-  assign hold_done = hold_ok_q;
 
   // a healing query waits while the nodes past a break are rewritten
   logic              query_pending_q;
@@ -1042,7 +1050,6 @@ module bdc_dc_engine #(
       paths_written_q <= 1'b0;
       p_paths_q <= 1'b1;
       source_written_q <= 1'b0;
-      hold_ok_q <= 1'b0;
       from_reversed_q <= 1'b0;
       last_reversed_q <= 1'b0;
       position_known_q <= 1'b0;
@@ -1082,7 +1089,6 @@ module bdc_dc_engine #(
               paths_written_q <= broken;
             end
           end
-          UPDATE_HOLD: hold_ok_q <= 1'b1;
           UPDATE_RETURN: p_paths_q <= 1'b1;
           default: begin
           end
@@ -1114,7 +1120,8 @@ module bdc_dc_engine #(
       end
       // a lost or short HOLD write frame sends the whole range again, up to
       // four times in all
-      if (rewrite_fail && update_kind_q == UPDATE_HOLD && hold_tries_q != 2'd3) begin
+      if (rewrite_fail && update_kind_q == UPDATE_HOLD && rewrite_current_q &&
+          hold_tries_q != 2'd3) begin
         hold_tries_q <= hold_tries_q + 1'b1;
         pending_q <= 1'b1;
         pending_update_q <= '0;
@@ -1150,7 +1157,7 @@ module bdc_dc_engine #(
       if (heal_fail && !retry && fail_reason == ReasonBroken) begin
         heal_left_q <= 1'b1;
       end
-      if (update_end && update_kind_q == UPDATE_HOLD && heal_hold_q) begin
+      if (hold_finish && heal_hold_q) begin
         heal_armed_q <= 1'b1;
       end
 
@@ -1202,8 +1209,7 @@ module bdc_dc_engine #(
             heal_hold_q <= 1'b1;
             hold_tries_q <= '0;
             attempt_q <= '0;
-            hold_ok_q <= 1'b0;
-            if (path_event.kind == PATH_HEAL_REVERSED) begin
+                  if (path_event.kind == PATH_HEAL_REVERSED) begin
               source_written_q <= path_event.position == '0 && paths_written_q;
             end
             pending_q <= 1'b1;
@@ -1216,8 +1222,7 @@ module bdc_dc_engine #(
             pending_update_q.port <= path_event.kind == PATH_HEAL_NORMAL;
           end
           PATH_RETURN_PREPARE: begin
-            hold_ok_q <= 1'b0;
-            heal_hold_q <= 1'b0;
+                  heal_hold_q <= 1'b0;
             hold_tries_q <= '0;
             pending_q <= 1'b1;
             pending_update_q <= '0;
@@ -1240,6 +1245,42 @@ module bdc_dc_engine #(
           default: begin
           end
         endcase
+      end
+    end
+  end
+
+  // HOLD requests and their answers. Every request is answered once: OK when
+  // its writes have returned, not OK when they failed four times, or when a
+  // break, a START, another update or a newer request took their place.
+
+  assign hold_event = path_valid &&
+      path_event.kind inside {PATH_HEAL_NORMAL, PATH_HEAL_REVERSED, PATH_RETURN_PREPARE};
+  assign hold_in_hand = (pending_q && pending_update_q.kind == UPDATE_HOLD) ||
+      (rewrite_q && update_kind_q == UPDATE_HOLD && rewrite_current_q);
+  assign hold_finish = update_end && update_kind_q == UPDATE_HOLD && rewrite_current_q;
+  assign hold_answer_due = hold_owed_q && (hold_finish || !hold_in_hand || hold_event);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_owed_q <= 1'b0;
+      hold_owed_id_q <= '0;
+      rewrite_current_q <= 1'b0;
+      hold_answer_valid <= 1'b0;
+      hold_answer <= '0;
+    end else begin
+      hold_answer_valid <= hold_answer_due;
+      if (hold_answer_due) begin
+        hold_answer.id <= hold_owed_id_q;
+        hold_answer.ok <= hold_finish;
+        hold_owed_q <= 1'b0;
+      end
+      if (update_begin) begin
+        rewrite_current_q <= pending_update_q.kind == UPDATE_HOLD;
+      end
+      if (hold_event) begin
+        hold_owed_q <= 1'b1;
+        hold_owed_id_q <= path_event.hold_id;
+        rewrite_current_q <= 1'b0;
       end
     end
   end
@@ -1441,6 +1482,13 @@ module bdc_dc_engine #(
   // a healing that failed leaves the engine running with the fallback delays
   assert property (@(posedge clk) disable iff (!rst_n) state_q == DC_RUNNING |-> done_q || failed_q)
   else $error("bdc_dc_engine: running without results");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hold_answer_valid |-> $past(hold_owed_q) && hold_answer.id == $past(hold_owed_id_q))
+  else $error("bdc_dc_engine: HOLD answer without its request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hold_event && hold_owed_q |=> hold_answer_valid)
+  else $error("bdc_dc_engine: HOLD request replaced without an answer");
 
   assert property (@(posedge clk) disable iff (!rst_n) sys_dg_ready |-> sys_dg_valid)
   else $error("bdc_dc_engine: block datagram taken that was not offered");

@@ -9,6 +9,7 @@ module bdc_redundancy #(
     parameter type sys_dg_t = bdc_pkg::bdc_sys_dg_t,
     parameter type word_t = bdc_pkg::bdc_word_t,
     parameter type dc_return_t = bdc_pkg::bdc_dc_return_t,
+    parameter type hold_answer_t = bdc_pkg::bdc_hold_answer_t,
     parameter int unsigned EVENT_INPUTS = 4
 ) (
     input  logic                                clk,
@@ -46,7 +47,8 @@ module bdc_redundancy #(
     // DC engine
     output logic                                path_valid,
     output path_event_t                         path_event,
-    input  logic                                dc_hold_done,
+    input  logic                                dc_hold_answer_valid,
+    input  hold_answer_t                        dc_hold_answer,
     // DC_STATUS.DONE; a ring is healed only once it has been measured
     input  logic                                dc_done,
     output logic                                heal_query_valid,
@@ -259,6 +261,7 @@ module bdc_redundancy #(
   logic              position_valid_q;
   logic [NODE_W-1:0] position_q;
   logic              returning_q;
+  logic              return_hold_ok;
   logic              return_ordered_q;
   logic              return_held_q;
   logic [      31:0] breaks_q;
@@ -371,7 +374,7 @@ module bdc_redundancy #(
         if (ctrl.return_cmd) begin
           return_ordered_q <= 1'b1;
         end
-        if (returning_q && dc_hold_done) begin
+        if (returning_q && return_hold_ok) begin
           return_held_q <= 1'b1;
         end
         if (reverse_return) begin
@@ -398,6 +401,44 @@ module bdc_redundancy #(
       (!position_valid_q || position_q != position_value);
   assign closed_new = mode_q == MODE_BROKEN && !enter_broken && crossed_copy && !closed_q;
 
+  // Each healing and return prepare asks for HOLD writes under a new
+  // identifier, and only the engine's answer with that identifier is taken.
+  logic                          hold_request;
+  logic [bdc_pkg::HOLD_ID_W-1:0] hold_next_id_q;
+  logic                          hold_pending_q;
+  logic [bdc_pkg::HOLD_ID_W-1:0] hold_pending_id_q;
+  logic                          hold_taken;
+
+  assign hold_request = !enter_broken &&
+      (heal_decided || (!position_new && !closed_new && returning_start));
+  assign hold_taken = dc_hold_answer_valid && hold_pending_q &&
+      dc_hold_answer.id == hold_pending_id_q;
+  assign return_hold_ok = hold_taken && dc_hold_answer.ok;
+
+  // The outcome of a return whose HOLD writes failed is decided with the
+  // manager's status, so the failure is only taken here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic return_hold_failed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign return_hold_failed = hold_taken && !dc_hold_answer.ok && returning_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_next_id_q <= '0;
+      hold_pending_q <= 1'b0;
+      hold_pending_id_q <= '0;
+    end else begin
+      if (hold_taken) begin
+        hold_pending_q <= 1'b0;
+      end
+      if (hold_request) begin
+        hold_next_id_q <= hold_next_id_q + 1'b1;
+        hold_pending_q <= 1'b1;
+        hold_pending_id_q <= hold_next_id_q;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       path_valid <= 1'b0;
@@ -406,6 +447,7 @@ module bdc_redundancy #(
       path_valid <= 1'b1;
       path_event <= '0;
       path_event.position <= position_q;
+      path_event.hold_id <= hold_next_id_q;
       if (enter_broken) begin
         path_event.kind <= PATH_BREAK;
       end else if (heal_decided) begin
@@ -582,7 +624,8 @@ module bdc_redundancy #(
       .heal_times_t(heal_times_t),
       .sys_dg_t    (sys_dg_t),
       .word_t      (word_t),
-      .dc_return_t (dc_return_t)
+      .dc_return_t (dc_return_t),
+      .hold_answer_t(hold_answer_t)
   ) u_heal (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -601,7 +644,10 @@ module bdc_redundancy #(
       .healing            (healing),
       .decided            (heal_decided),
       .decided_reversed   (heal_reversed),
-      .dc_hold_done       (dc_hold_done),
+      .dc_hold_pending    (hold_pending_q),
+      .dc_hold_id         (hold_pending_id_q),
+      .dc_hold_answer_valid(dc_hold_answer_valid),
+      .dc_hold_answer     (dc_hold_answer),
       .heal_query_valid   (heal_query),
       .heal_query_position(heal_position),
       .heal_answer_valid  (heal_answer_valid),
@@ -652,7 +698,8 @@ module bdc_redundancy #(
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {event_valid, seen_valid, boundary_valid, link, enable, dc_hold_done, dc_done, heal_answer_valid}
+      {event_valid, seen_valid, boundary_valid, link, enable, dc_hold_answer_valid, dc_done,
+       heal_answer_valid}
   ))
   else $error("bdc_redundancy: unknown control input");
 
@@ -683,6 +730,16 @@ module bdc_redundancy #(
 
   assert property (@(posedge clk) disable iff (!rst_n) enter_broken |-> enable)
   else $error("bdc_redundancy: break entered while disabled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hold_taken |-> hold_pending_q && dc_hold_answer.id == hold_pending_id_q)
+  else $error("bdc_redundancy: HOLD answer taken for a request not made");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hold_request |=> path_valid &&
+                   path_event.kind inside {PATH_HEAL_NORMAL, PATH_HEAL_REVERSED,
+                                           PATH_RETURN_PREPARE} &&
+                   path_event.hold_id == hold_pending_id_q)
+  else $error("bdc_redundancy: HOLD request not sent with its identifier");
 
   assert property (@(posedge clk) disable iff (!rst_n) switch_point |=> !switch_point)
   else $error("bdc_redundancy: one boundary switched twice");

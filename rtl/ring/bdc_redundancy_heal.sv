@@ -2,7 +2,8 @@ module bdc_redundancy_heal #(
     parameter type heal_times_t = bdc_pkg::bdc_heal_times_t,
     parameter type sys_dg_t = bdc_pkg::bdc_sys_dg_t,
     parameter type word_t = bdc_pkg::bdc_word_t,
-    parameter type dc_return_t = bdc_pkg::bdc_dc_return_t
+    parameter type dc_return_t = bdc_pkg::bdc_dc_return_t,
+    parameter type hold_answer_t = bdc_pkg::bdc_hold_answer_t
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -28,7 +29,11 @@ module bdc_redundancy_heal #(
     // a port at the healed segment did not open, pulse
     output logic                                 open_failed,
     // DC engine
-    input  logic                                 dc_hold_done,
+    // the manager's HOLD request and the engine's answers
+    input  logic                                 dc_hold_pending,
+    input  logic                 [bdc_pkg::HOLD_ID_W-1:0] dc_hold_id,
+    input  logic                                 dc_hold_answer_valid,
+    input  hold_answer_t                         dc_hold_answer,
     output logic                                 heal_query_valid,
     output logic                 [bdc_pkg::NODE_W-1:0] heal_query_position,
     input  logic                                 heal_answer_valid,
@@ -248,15 +253,24 @@ module bdc_redundancy_heal #(
   logic [32:0] near_low_q;
   logic [32:0] far_low_q;
   logic [ 2:0] plan_stage_q;
-  logic [ 2:0] hold_wait_q;
+  logic        hold_asked_q;
   logic [31:0] near_offset_q;
   logic [31:0] far_offset_q;
 
-  // The engine drops its hold level when it takes the healing event, which
-  // comes three cycles after the decision, so the level is read only later.
+  // Only the answer to this healing's own request is taken. The request goes
+  // out a cycle after the decision, so an answer to an earlier one can still
+  // arrive in between.
   logic plan_start;
+  logic hold_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic hold_failed;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign plan_start = state_q == HEAL_HOLD && dc_hold_done && hold_wait_q == '1;
+  assign hold_take = state_q == HEAL_HOLD && hold_asked_q && dc_hold_pending &&
+      dc_hold_answer_valid && dc_hold_answer.id == dc_hold_id;
+  assign plan_start = hold_take && dc_hold_answer.ok;
+  // the outcome of a healing whose HOLD writes failed follows with the status
+  assign hold_failed = hold_take && !dc_hold_answer.ok;
   assign heal_query_position = position;
   assign decided = answer_stage_q[1];
   assign decided_reversed = reversed_q;
@@ -318,7 +332,7 @@ module bdc_redundancy_heal #(
     if (!rst_n) begin
       state_q <= HEAL_IDLE;
       heal_query_valid <= 1'b0;
-      hold_wait_q <= '0;
+      hold_asked_q <= 1'b0;
       boundaries_q <= '0;
       switch_valid <= 1'b0;
       switch_mode <= MODE_NORMAL;
@@ -327,9 +341,9 @@ module bdc_redundancy_heal #(
       heal_query_valid <= 1'b0;
       switch_valid <= 1'b0;
       if (state_q != HEAL_HOLD) begin
-        hold_wait_q <= '0;
-      end else if (hold_wait_q != '1) begin
-        hold_wait_q <= hold_wait_q + 1'b1;
+        hold_asked_q <= 1'b0;
+      end else if (decided) begin
+        hold_asked_q <= 1'b1;
       end
       if (!(state_q inside {HEAL_PLAN, HEAL_WRITE, HEAL_WAIT})) begin
         boundaries_q <= '0;
@@ -589,7 +603,8 @@ module bdc_redundancy_heal #(
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {allowed, sys_dg_ready, sys_data_ready, sys_return_valid, heal_answer_valid, dc_hold_done}
+      {allowed, sys_dg_ready, sys_data_ready, sys_return_valid, heal_answer_valid,
+       dc_hold_answer_valid}
   ))
   else $error("bdc_redundancy_heal: unknown control input");
 
@@ -607,6 +622,10 @@ module bdc_redundancy_heal #(
   assert property (@(posedge clk) disable iff (!rst_n) dg_taken && content_write |=>
                    !dg_taken || !list_open_q)
   else $error("bdc_redundancy_heal: next datagram taken before the write data");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hold_take |-> dc_hold_pending &&
+                   dc_hold_answer.id == dc_hold_id && $past(hold_asked_q))
+  else $error("bdc_redundancy_heal: HOLD answer taken for a request not made");
 
   assert property (@(posedge clk) disable iff (!rst_n) switch_valid |-> !healing)
   else $error("bdc_redundancy_heal: switch while still healing");

@@ -880,7 +880,8 @@ module bdc_ring #(
   bdc_tag_alloc_rsp_t red_alloc_rsp;
   logic               path_valid;
   bdc_path_event_t    path_event;
-  logic               dc_hold_done;
+  logic               dc_hold_answer_valid;
+  bdc_hold_answer_t   dc_hold_answer;
   logic               heal_query_valid;
   logic [ NODE_W-1:0] heal_query_position;
   logic               heal_answer_valid;
@@ -942,6 +943,7 @@ module bdc_ring #(
       .return_t       (bdc_dc_return_t),
       .sys_dg_t       (bdc_sys_dg_t),
       .path_event_t   (bdc_path_event_t),
+      .hold_answer_t  (bdc_hold_answer_t),
       .sample_t       (bdc_servo_sample_t),
       .error_t        (error_t)
   ) u_dc_engine (
@@ -1002,7 +1004,8 @@ module bdc_ring #(
       .heal_query_position(heal_query_position),
       .heal_answer_valid  (heal_answer_valid),
       .heal_answer        (heal_answer),
-      .hold_done          (dc_hold_done),
+      .hold_answer_valid  (dc_hold_answer_valid),
+      .hold_answer        (dc_hold_answer),
       .sample_valid    (servo_sample_valid),
       .sample          (servo_sample),
       .sample_hold     (servo_hold),
@@ -1062,6 +1065,7 @@ module bdc_ring #(
       .sys_dg_t    (bdc_sys_dg_t),
       .word_t      (bdc_word_t),
       .dc_return_t (bdc_dc_return_t),
+      .hold_answer_t(bdc_hold_answer_t),
       .EVENT_INPUTS(RedEvents)
   ) u_redundancy (
       .clk                (clk),
@@ -1085,7 +1089,8 @@ module bdc_ring #(
       .request_ns         (build_req.launch_ns),
       .path_valid         (path_valid),
       .path_event         (path_event),
-      .dc_hold_done       (dc_hold_done),
+      .dc_hold_answer_valid(dc_hold_answer_valid),
+      .dc_hold_answer     (dc_hold_answer),
       .dc_done            (dc_status.done),
       .heal_query_valid   (heal_query_valid),
       .heal_query_position(heal_query_position),

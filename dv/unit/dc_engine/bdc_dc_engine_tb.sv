@@ -107,7 +107,8 @@ module bdc_dc_engine_tb;
   logic [NODE_W-1:0]  heal_query_position;
   logic               heal_answer_valid;
   bdc_heal_times_t    heal_answer;
-  logic               hold_done;
+  logic               hold_answer_valid;
+  bdc_hold_answer_t   hold_answer;
 
   bdc_dc_engine u_dut (
       .clk             (clk),
@@ -167,7 +168,8 @@ module bdc_dc_engine_tb;
       .heal_query_position(heal_query_position),
       .heal_answer_valid(heal_answer_valid),
       .heal_answer     (heal_answer),
-      .hold_done       (hold_done),
+      .hold_answer_valid(hold_answer_valid),
+      .hold_answer     (hold_answer),
       .sample_valid    (sample_valid),
       .sample          (sample),
       .sample_hold     (sample_hold),
@@ -509,6 +511,7 @@ module bdc_dc_engine_tb;
         path_valid = 1'b1;
         path_event.kind = PATH_RETURN_PREPARE;
         path_event.position = '0;
+        path_event.hold_id = next_hold_id();
         @(negedge clk);
         path_valid = 1'b0;
       end else begin
@@ -890,7 +893,6 @@ module bdc_dc_engine_tb;
                        expect_s_s, expect_r_k1));
       end
     end
-    if (hold_done) fail("HOLD confirmed though none was asked for");
     $display("dc_engine %s: break in segment %0d, %0d nodes rewritten", test_name, k, nodes - k);
   endtask
 
@@ -899,6 +901,9 @@ module bdc_dc_engine_tb;
     path_valid = 1'b1;
     path_event.kind = kind;
     path_event.position = NODE_W'(position);
+    if (kind inside {PATH_HEAL_NORMAL, PATH_HEAL_REVERSED, PATH_RETURN_PREPARE}) begin
+      path_event.hold_id = next_hold_id();
+    end
     @(negedge clk);
     path_valid = 1'b0;
   endtask
@@ -913,18 +918,55 @@ module bdc_dc_engine_tb;
     return path;
   endfunction
 
-  task automatic wait_hold_done();
+  // HOLD requests and answers: each request is answered exactly once, with
+  // its own identifier, and nothing else is answered
+  logic [HOLD_ID_W-1:0] hold_id_counter;
+  bit                   hold_asked         [1 << HOLD_ID_W];
+  bit                   hold_answered      [1 << HOLD_ID_W];
+  bit                   hold_result        [1 << HOLD_ID_W];
+  logic [HOLD_ID_W-1:0] hold_last_id;
+
+  function automatic logic [HOLD_ID_W-1:0] next_hold_id();
+    hold_id_counter++;
+    hold_last_id = hold_id_counter;
+    if (hold_asked[hold_last_id]) begin
+      failures++;
+      $error("bdc_dc_engine_tb: HOLD request %0d reused while unanswered", hold_last_id);
+    end
+    hold_asked[hold_last_id] = 1'b1;
+    hold_answered[hold_last_id] = 1'b0;
+    return hold_last_id;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && hold_answer_valid) begin
+      if (!hold_asked[hold_answer.id]) begin
+        fail($sformatf("HOLD answer %0d for a request not made or answered already", hold_answer.id));
+      end
+      hold_asked[hold_answer.id] = 1'b0;
+      hold_answered[hold_answer.id] = 1'b1;
+      hold_result[hold_answer.id] = hold_answer.ok;
+    end
+  end
+
+  // the answer to the last request, with its outcome
+  task automatic wait_hold_answer(input bit expect_ok);
     int waited;
-    @(posedge clk);
-    #0.1;
-    if (hold_done) fail("HOLD confirmed in the cycle after the event");
     waited = 0;
-    while (!hold_done && waited < 2_000_000) begin
+    while (!hold_answered[hold_last_id] && waited < 2_000_000) begin
       @(posedge clk);
       waited++;
-      if (error_valid && !hold_errors) fail("HOLD writes failed");
+      if (error_valid && !hold_errors && expect_ok) fail("HOLD writes failed");
     end
-    if (!hold_done) fail("HOLD never confirmed");
+    #0.1;
+    if (!hold_answered[hold_last_id]) fail($sformatf("HOLD request %0d never answered", hold_last_id));
+    else if (hold_result[hold_last_id] != expect_ok) begin
+      fail($sformatf("HOLD request %0d answered with OK %0d", hold_last_id, hold_result[hold_last_id]));
+    end
+  endtask
+
+  task automatic wait_hold_done();
+    wait_hold_answer(1'b1);
   endtask
 
   // A healing of a break in segment k after run_break: HOLD in the nodes whose
@@ -1321,10 +1363,9 @@ module bdc_dc_engine_tb;
     reversed = 1'b1;
     deadline = $realtime + 60.0e6;
     while (return_on_loss && $realtime < deadline) @(posedge clk);
-    repeat (4) @(posedge clk);
-    while (!hold_done && $realtime < deadline) @(posedge clk);
+    while (!hold_answered[hold_last_id] && $realtime < deadline) @(posedge clk);
     #0.1;
-    if (!hold_done) begin
+    if (!hold_answered[hold_last_id] || !hold_result[hold_last_id]) begin
       fail($sformatf("return HOLD not confirmed 60 ms after the healing began, state %0d step round %0d",
                      status.state, status.round));
       return;
@@ -1584,6 +1625,7 @@ module bdc_dc_engine_tb;
     time_read_frames = 0;
     return_on_loss = 1'b0;
     hold_errors = 1'b0;
+    hold_id_counter = '0;
     break_at = -1;
     gate_busy = 1'b0;
     path_valid = 1'b0;

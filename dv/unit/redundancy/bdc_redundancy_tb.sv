@@ -56,7 +56,8 @@ module bdc_redundancy_tb;
   logic            [     NS_W-1:0]   request_ns;
   logic                              path_valid;
   bdc_path_event_t                   path_event;
-  logic                              dc_hold_done;
+  logic                              dc_hold_answer_valid;
+  bdc_hold_answer_t                  dc_hold_answer;
   logic                              dc_done;
   logic                              heal_query_valid;
   logic            [   NODE_W-1:0]   heal_query_position;
@@ -98,7 +99,8 @@ module bdc_redundancy_tb;
       .request_ns         (request_ns),
       .path_valid         (path_valid),
       .path_event         (path_event),
-      .dc_hold_done       (dc_hold_done),
+      .dc_hold_answer_valid(dc_hold_answer_valid),
+      .dc_hold_answer     (dc_hold_answer),
       .dc_done            (dc_done),
       .heal_query_valid   (heal_query_valid),
       .heal_query_position(heal_query_position),
@@ -224,6 +226,8 @@ module bdc_redundancy_tb;
   int unsigned    shown_breaks;
   int unsigned    shown_heals;
   bdc_path_kind_e shown_paths  [$];
+  logic [HOLD_ID_W-1:0] hold_request_id;
+  int unsigned    hold_requests;
   int             path_positions[$];
 
   always @(posedge clk) begin
@@ -234,9 +238,23 @@ module bdc_redundancy_tb;
       if (path_valid) begin
         shown_paths.push_back(path_event.kind);
         path_positions.push_back(int'(path_event.position));
+        if (path_event.kind inside {PATH_HEAL_NORMAL, PATH_HEAL_REVERSED, PATH_RETURN_PREPARE}) begin
+          if (hold_requests > 0 && path_event.hold_id == hold_request_id)
+            fail("HOLD request with the identifier of the one before");
+          hold_request_id = path_event.hold_id;
+          hold_requests++;
+        end
       end
     end
   end
+
+  // the DC engine's answer to the last HOLD request
+  task automatic answer_hold();
+    dc_hold_answer_valid <= 1'b1;
+    dc_hold_answer <= '{id: hold_request_id, ok: 1'b1};
+    @(posedge clk);
+    dc_hold_answer_valid <= 1'b0;
+  endtask
 
   task automatic settle(int cycles = 12);
     repeat (cycles) @(posedge clk);
@@ -360,7 +378,9 @@ module bdc_redundancy_tb;
     seen <= '0;
     last_asked = 1'b0;
     idle_ns = 1000;
-    dc_hold_done <= 1'b0;
+    dc_hold_answer_valid <= 1'b0;
+    dc_hold_answer <= '0;
+    hold_requests = 0;
     dc_done <= 1'b0;
     heal_answer_valid <= 1'b0;
     heal_answer <= '0;
@@ -773,7 +793,7 @@ module bdc_redundancy_tb;
     if (shown_paths.size() == 0 || shown_paths[$] != expected_paths[$])
       fail("healing decision not given to the DC engine");
     else if (path_positions[$] != k) fail("healing decision names the wrong segment");
-    dc_hold_done <= 1'b1;
+    answer_hold();
 
     // the opening writes go out once, and the switch comes three boundaries on
     decided = 1'b0;
@@ -824,7 +844,6 @@ module bdc_redundancy_tb;
       fail($sformatf("node %0d opens at %0d, expected %0d", k + 1, opening_far,
                      switch_boundary + s_s - 336));
     model_healed(reversed);
-    dc_hold_done <= 1'b0;
     settle();
     compare($sformatf("healed segment %0d", k));
     if (k == 0 && !reversed) fail("segment 0 healed to normal mode");
@@ -864,13 +883,12 @@ module bdc_redundancy_tb;
       if (delta_questions != 2) fail($sformatf("%0d questions for the path difference", delta_questions));
       model_return_allowed(1'b1);
       compare("returning by itself");
-      dc_hold_done <= 1'b1;
+      answer_hold();
       settle();
       model_hold_done();
       pass_boundary();
       compare("returned to P by itself");
       check_overtaken("returned to P by itself");
-      dc_hold_done <= 1'b0;
     end else if (reversed) begin
       // an idle time short of the path difference keeps the ring reversed
       repeat (3) pass_boundary();
@@ -883,13 +901,12 @@ module bdc_redundancy_tb;
       compare("returning");
       pass_boundary();
       compare("returning waits for the holds");
-      dc_hold_done <= 1'b1;
+      answer_hold();
       settle();
       model_hold_done();
       pass_boundary();
       compare("returned to P");
       check_overtaken("returned to P");
-      dc_hold_done <= 1'b0;
     end
     boundaries_on = 1'b0;
   endtask
