@@ -2496,7 +2496,8 @@ back over the buffer.
    * - 32
      - [11]
      - ``BROKEN``
-     - the frame was launched in broken mode
+     - the frame was launched in broken mode, that is, the ring was in
+       broken mode when the gate released it
    * - 32
      - [12]
      - ``LENGTH_ERROR``

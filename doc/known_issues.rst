@@ -70,12 +70,6 @@ as passing once they pass.
        when it regains link while a second break remains, which only
        lengthens the line from P, and then to heal the second break as a
        first one.
-   * - ``top_dma_broken``
-     - Fails under both simulators on seed 1 because ``BROKEN`` is clear in
-       every DMA completion, although every frame of the test is launched in
-       broken mode. The merged copies of the ring broken in segment 2 and the
-       whole copies of the ring broken in segment 0 match the reference in
-       every other field and in the written-back buffers.
    * - ``top_heal_reversed``
      - Fails on seed 1 (Verilator, 26 minutes; ``make test`` runs it under
        the four-state simulator). ``RED_CMD.RETURN`` takes effect at the
@@ -266,7 +260,11 @@ Weaknesses
      - A step in the first 131.7 µs after reset delays the map's full
        accuracy by as long again. Metastability is not modelled.
    * - Tag tracker
-     - The exactly-once proof is bounded at depth 24 (``make formal``), and
+     - A non-cyclic frame takes the mode the tracker sees when it takes the
+       frame's release from the gate's queue, a few cycles after the gate's
+       commit, so a mode change in between gives the frame the new mode's
+       ``BROKEN`` and deadline while its copies follow the old one.
+       The exactly-once proof is bounded at depth 24 (``make formal``), and
        "every tag eventually retires" rests on the testbench's overdue bound.
        An arrival report that finds its eight-entry queue full is lost. A
        non-cyclic tag that is never released and never reported keeps its

@@ -104,11 +104,13 @@ module bdc_tag_tracker #(
   } change_e;
 
   // held: a due deadline was dropped because every copy it waited for had arrived
+  // started: a caught frame went out on the other port
   typedef struct packed {
     logic                   live;
     logic [GEN_W-1:0]       gen;
     logic                   extended;
     logic                   held;
+    logic                   started;
     logic [SerialWidth-1:0] serial;
     rec_t                   rec;
   } word_t;
@@ -707,6 +709,7 @@ module bdc_tag_tracker #(
         report_new.serial = serial_q;
         report_new.rec.launch_ns = report_time_q;
         report_new.rec.expected = report_copies_q;
+        report_new.rec.broken = report_queue_q == QueueWidth'(QueueBroken);
         report_retire = report_copies_q == '0;
         report_push = !report_retire;
       end
@@ -714,6 +717,7 @@ module bdc_tag_tracker #(
         // only a frame handed to forwarding starts on the other port
         report_write_wanted = report_write_wanted && report_word_q.rec.forwarded;
         report_new.serial = serial_q;
+        report_new.started = 1'b1;
         report_push = queue_room[QueueForwarding];
         report_lost = !queue_room[QueueForwarding];
         report_retire = report_lost;
@@ -1016,6 +1020,8 @@ module bdc_tag_tracker #(
         retire_in.gen = update.gen;
         retire_in.lost = update_forward_full || update_late;
         retire_in.rec = update_word.rec;
+        retire_in.rec.forwarded = update_word.rec.forwarded &&
+            (update_word.started || !retire_in.lost);
       end
     end else if (deadline_write) begin
       write_index = index_of(deadline_entry_q.tag);
@@ -1031,6 +1037,8 @@ module bdc_tag_tracker #(
         retire_in.gen = deadline_entry_q.gen;
         retire_in.lost = 1'b1;
         retire_in.rec = deadline_word_q.rec;
+        // a caught frame lost before it went out on the other port was not overtaken
+        retire_in.rec.forwarded = deadline_word_q.rec.forwarded && deadline_word_q.started;
       end
     end else if (report_write) begin
       write_index = index_of(report_tag_q);

@@ -158,6 +158,9 @@ module bdc_tag_tracker_tb;
   int unsigned return_percent;
   int unsigned complete_percent;
   int unsigned forward_percent;
+  int unsigned forward_return_percent;
+  int unsigned start_percent;
+  bit          release_broken_flip;
   int unsigned late_percent;
   int unsigned stale_percent;
   int unsigned retire_percent;
@@ -182,6 +185,9 @@ module bdc_tag_tracker_tb;
     return_percent = 85;
     complete_percent = 60;
     forward_percent = 0;
+    forward_return_percent = 100;
+    start_percent = 0;
+    release_broken_flip = 1'b0;
     late_percent = 5;
     stale_percent = 5;
     retire_percent = 80;
@@ -257,6 +263,7 @@ module bdc_tag_tracker_tb;
     item.request.launch_ns = now_ns + lead_ns + random_below(200);
     item.request.epoch = random_below(256);
     item.request.broken = broken;
+    if (kind != KIND_CYCLIC && release_broken_flip) item.request.broken = !broken;
     if (chance(dual_percent)) item.request.expected = 2'b11;
     else item.request.expected = chance(50) ? 2'b10 : 2'b01;
     for (int c = 0; c < COPIES; c++) begin
@@ -339,12 +346,15 @@ module bdc_tag_tracker_tb;
   } release_item_t;
 
   release_item_t release_queue[$];
+  release_item_t start_queue[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       alloc_valid <= 1'b0;
       release_valid <= 1'b0;
       release_queue.delete();
+      start_valid <= 1'b0;
+      start_queue.delete();
       for (int s = 0; s < Sources; s++) report_valid[s] <= 1'b0;
       lookup_valid <= 1'b0;
       update_valid <= 1'b0;
@@ -394,6 +404,10 @@ module bdc_tag_tracker_tb;
         model_release(release_frame, now_ns);
         void'(release_queue.pop_front());
       end
+      if (start_valid && start_ready) begin
+        model_start(start, now_ns);
+        void'(start_queue.pop_front());
+      end
       if (missing_valid && !detect && !broken) model_missing(missing);
 
       if (lookup_expected) begin
@@ -426,7 +440,11 @@ module bdc_tag_tracker_tb;
             again = entry.item;
             again.complete = chance(80);
             again.at = longint'(now_ns) + forward_delay_ns + random_below(return_delay_ns);
-            return_queue.push_back(again);
+            if (chance(forward_return_percent)) return_queue.push_back(again);
+            if (chance(start_percent)) begin
+              start_queue.push_back('{tag: entry.item.tag, gen: entry.item.gen, copies: 2'b10,
+                                      at: cycle_count + hold_max + 20 + random_below(200)});
+            end
           end else if (rec.expected[entry.item.copy] && !rec.returned[entry.item.copy]) begin
             entry.update.returned[entry.item.copy] = 1'b1;
             entry.update.complete = entry.item.complete;
@@ -513,6 +531,16 @@ module bdc_tag_tracker_tb;
         end
       end
 
+      // the gate starts handed-off frames on the other port
+      if (!start_valid || start_ready) begin
+        start_valid <= 1'b0;
+        if (start_queue.size() > 0 && start_queue[0].at <= cycle_count &&
+            chance(source_percent)) begin
+          start_valid <= 1'b1;
+          start <= '{tag: start_queue[0].tag, gen: start_queue[0].gen, copies: start_queue[0].copies};
+        end
+      end
+
       // launch reports, each source in its own order
       for (int s = 0; s < Sources; s++) begin
         if (!report_valid[s] || report_ready[s]) begin
@@ -592,6 +620,7 @@ module bdc_tag_tracker_tb;
     u_clock.start(64'd1_000_000 + random_below(1000));
     cycles_completed = 0;
     retired_count = '{0, 0, 0};
+    forwarded_lost_count = '{0, 0};
     default_scenario();
     ctrl = '0;
     ctrl.timeout_normal_ns = 3000;

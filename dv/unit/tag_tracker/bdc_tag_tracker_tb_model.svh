@@ -15,6 +15,7 @@ typedef struct {
   int               allowed;
   longint           allowed_since;
   bit               lost_due;
+  bit               started;
 } model_tag_t;
 
 typedef struct {
@@ -50,6 +51,8 @@ int model_cyclic_live;
 // cyclic frames refused a tag, waiting for their not-launched retirement
 bdc_tag_alloc_req_t model_refused[$];
 int retired_count[3];
+// lost after a hand-off, not started and started
+int forwarded_lost_count[2];
 
 function automatic void model_reset();
   model_free.delete();
@@ -182,7 +185,24 @@ function automatic void model_release(bdc_tag_release_t frame, logic [63:0] at_n
   model_tags[t].rec.launch_ns = at_ns;
   // the gate's copies replace the expected ones, which launch reports may have narrowed
   model_tags[t].rec.expected = frame.copies;
+  model_tags[t].rec.broken = broken;
   model_push_deadline(broken ? QueueBroken : QueueNormal, t, longint'(at_ns) + timeout);
+endfunction
+
+// a handed-off frame sent on the other port takes a new forwarding deadline
+function automatic void model_start(bdc_tag_release_t frame, logic [63:0] at_ns);
+  int t;
+  t = frame.tag;
+  if (!model_tags[t].live || model_tags[t].gen != frame.gen || model_settled(t) ||
+      !model_tags[t].rec.forwarded) begin
+    return;
+  end
+  if ((model_tags[t].allowed & OutcomeLost) != 0) begin
+    fail($sformatf("tag %0d started after its hand-off deadline, which the test avoids", t));
+  end
+  model_tags[t].started = 1'b1;
+  model_push_deadline(QueueForwarding, t, longint'(at_ns) + longint'(ctrl.timeout_broken_ns));
+  model_tags[t].lost_due = 1'b0;
 endfunction
 
 // with detection off and the ring normal, a missing return is only reported
@@ -305,8 +325,9 @@ function automatic void model_retire(bdc_tag_retire_t retire);
            model_tags[t].rec.expected
            ));
     end
+    // a lost frame counts as overtaken only once it went out on the other port
     if (retire.rec.returned !== model_tags[t].rec.returned ||
-        retire.rec.forwarded !== model_tags[t].rec.forwarded ||
+        retire.rec.forwarded !== (model_tags[t].rec.forwarded && model_tags[t].started) ||
         retire.rec.launch_ns !== model_tags[t].rec.launch_ns ||
         retire.rec.cycle !== model_tags[t].rec.cycle) begin
       fail($sformatf(
@@ -315,6 +336,9 @@ function automatic void model_retire(bdc_tag_retire_t retire);
   end else if (retire.rec !== model_tags[t].rec) begin
     fail($sformatf("tag %0d retired with record %p, expected %p", t, retire.rec, model_tags[t].rec
          ));
+  end
+  if (outcome == OutcomeLost && model_tags[t].rec.forwarded) begin
+    forwarded_lost_count[model_tags[t].started]++;
   end
   if (outcome == OutcomeComplete) retired_count[0]++;
   else if (outcome == OutcomeLost) retired_count[1]++;

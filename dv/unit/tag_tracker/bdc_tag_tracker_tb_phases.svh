@@ -275,6 +275,52 @@ task automatic counterexample_phase();
   default_scenario();
 endtask
 
+// A non-cyclic frame takes the mode of its release, not of its grant.
+task automatic release_mode_phase();
+  phase = "mode at release";
+  for (int m = 0; m < 2; m++) begin
+    broken = m[0];
+    repeat (4) begin
+      alloc_item_t item;
+      item = directed_alloc(KIND_ACYCLIC, 2'b11, FateReturn, 400, 1'b1);
+      item.request.broken = !broken;
+      alloc_script.push_back(item);
+      item = directed_alloc(KIND_DC, 2'b01, FateSilent, 0, 1'b0);
+      item.request.broken = !broken;
+      alloc_script.push_back(item);
+    end
+    wait_allocated();
+    wait_cycles(200);
+    drain();
+  end
+  broken = 1'b0;
+  restart_cycles();
+  default_scenario();
+endtask
+
+// Caught frames whose forwarded copy never returns: a frame started on the
+// other port retires lost and forwarded, one never started lost alone.
+task automatic forwarded_lost_phase();
+  int earlier[2];
+  phase = "forwarded and lost";
+  earlier = forwarded_lost_count;
+  broken = 1'b1;
+  forward_percent = 100;
+  forward_return_percent = 0;
+  start_percent = 50;
+  repeat (12) alloc_script.push_back(directed_alloc(KIND_CYCLIC, 2'b01, FateReturn, 300, 1'b0));
+  close_cycle();
+  wait_cycles(8000);
+  drain();
+  if (forwarded_lost_count[0] == earlier[0] || forwarded_lost_count[1] == earlier[1]) begin
+    fail($sformatf("forwarded frames lost: %0d never started, %0d started, both wanted",
+                   forwarded_lost_count[0] - earlier[0], forwarded_lost_count[1] - earlier[1]));
+  end
+  broken = 1'b0;
+  restart_cycles();
+  default_scenario();
+endtask
+
 task automatic reset_traffic_phase();
   phase = "reset in traffic";
   traffic = 1'b1;
@@ -300,6 +346,8 @@ task automatic run_phases();
   dual_percent = 90;
   complete_percent = 30;
   forward_percent = 20;
+  start_percent = 60;
+  release_broken_flip = 1'b1;
   random_phase("random broken", 20_000);
   broken = 1'b0;
 
@@ -308,6 +356,8 @@ task automatic run_phases();
   free_list_phase();
   closing_phase();
   counterexample_phase();
+  release_mode_phase();
+  forwarded_lost_phase();
 
   retire_percent = 5;
   source_percent = 10;
