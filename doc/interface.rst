@@ -2316,7 +2316,10 @@ Slot s has its status word at 0x8000 + 4s. It carries the fields of
      - nodes may have skipped the frame's outputs because they had applied
        those of a later cycle first: the frame was forwarded after a break,
        or was launched on S shortly before a forced return (see Redundancy).
-       Never set together with ``LOST``, whose data are zero
+       A forwarded frame that reaches its deadline has ``LOST`` and
+       ``OVERTAKEN`` both set. A caught frame that is lost before it is sent
+       on the other port, and a frame launched before a forced return that
+       is lost, have ``LOST`` alone
    * - [31:17]
      - reserved
      - zero

@@ -217,10 +217,9 @@ Weaknesses
        once each time the ring is reversed and not again when the DC engine
        rewrites its node table. A caught copy waits up to one slow cycle at
        the head of its catch stream before it is drained, and the frames
-       behind it in that receive buffer wait with it. A frame handed off and
-       forwarded but lost at its deadline reads ``LOST`` without
-       ``OVERTAKEN``, because the tracker's record does not tell a hand-off
-       from a start on the other port. The frames overtaken at a return to
+       behind it in that receive buffer wait with it. A forwarded frame lost
+       at its deadline reads ``LOST`` and ``OVERTAKEN``, which is checked by the
+       ``tag_tracker`` and ``retire_window`` unit tests only. The frames overtaken at a return to
        P are chosen from the low word of the launch time, so the window is
        dropped about 2^30 ns after the return. It is checked in the
        ``redundancy`` and ``retire_window`` unit testbenches only, and no

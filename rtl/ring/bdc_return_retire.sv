@@ -88,7 +88,7 @@ module bdc_return_retire #(
       if (retire_valid && retire_ready) begin
         entry_valid <= 1'b1;
         entry <= retire;
-        entry_overtaken <= overtake_valid && retire.rec.expected == 2'b10 &&
+        entry_overtaken <= overtake_valid && !retire.lost && retire.rec.expected == 2'b10 &&
             retire.rec.launch_ns[31:0] - overtake_from < overtake_span;
       end
     end
@@ -203,8 +203,7 @@ module bdc_return_retire #(
     word.lost = lost && expected != '0;
     word.not_launched = expected == '0;
     word.length_error = word.length_error || flagged;
-    // a forwarded frame that never returned is lost, not overtaken
-    word.overtaken = forwarded && !word.lost;
+    word.overtaken = forwarded;
     return word;
   endfunction
 

@@ -181,7 +181,7 @@ module bdc_retire_tb;
       word.hop = flags.hop;
     end
     word.lost = lost;
-    word.overtaken = !lost && (entry.rec.forwarded || in_window);
+    word.overtaken = entry.rec.forwarded || (!lost && in_window);
     expected_status.push_back(word);
     expected_slot.push_back(int'(entry.rec.slot));
     if (in_window) windows_tried++;
