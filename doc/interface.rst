@@ -645,6 +645,9 @@ after ``gmii_rx_rst_n[p]`` rises, once its time map is valid again.
 port is ready is received normally. A frame that starts earlier, or is in
 progress at the release, is dropped without a count or a log record.
 
+A receive reset of any length, one shorter than a core cycle included, has
+the outcome given above. The same holds for a transmit reset.
+
 Register map
 ------------
 
@@ -2176,7 +2179,9 @@ They follow the fields of ``bdc_mac_stats_t``.
      - transmitted frames cut short with ``gmii_tx_er``
    * - 0x24
      - ``OVERFLOWS``
-     - received frames dropped because the FIFO was full
+     - received frames dropped, in part or whole, because the MAC's receive
+       FIFO was full, a frame that found it full from its start to its end
+       included. Each also logs ``ERR_RX_OVERFLOW``
    * - 0x28
      - ``LATE``
      - timed copies that reached the transmitter after their launch count

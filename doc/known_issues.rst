@@ -175,10 +175,10 @@ Weaknesses
    * - Unit
      - Weakness
    * - MAC
-     - A received frame that finds the receive FIFO full from its first word
-       to its end is dropped without trace. A transmit reset cuts the frame on
-       the wire, as specified, and the gap is not kept after it. A receive
-       reset shorter than a core cycle can be missed. ``top_resets`` on seed 1
+     - A transmit reset cuts the frame on the wire, as specified, and the gap
+       is not kept after it. Up to 255 frames that find the receive FIFO full
+       from start to end are held as a count, and beyond that they would be
+       lost without trace, which an assertion reports. ``top_resets`` on seed 1
        cuts no frame with its transmit reset, so the cut on the wire is
        checked only by the MAC's own testbench.
    * - Transmit mux

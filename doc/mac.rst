@@ -122,8 +122,17 @@ the pins are ignored.
 A data word is written to the FIFO only if one entry stays free after it, so
 the end word of a frame always has room once any of its words is in. When the
 FIFO is full, the remaining data words of the frame are dropped and its end
-word carries ``overflow``. A frame that finds the FIFO full from its first
-word to its end leaves no trace.
+word carries ``overflow``.
+
+A frame that finds the FIFO full from its first word to its end is counted by
+the receiver, which holds up to 255 such frames. For each of them, in frame
+order, one end word of one zero byte with ``sof``, ``eof`` and ``overflow`` set
+and ``sfd_count`` zero is written as soon as the FIFO has room. The words of a
+later frame wait behind these, so that frame overflows too. Every received
+frame therefore reaches the core with its status, and is counted under
+``overflows`` and logged by the receive buffer. An assertion checks that the
+count never saturates, which would take 255 minimum frames (171 µs) with the
+FIFO full throughout.
 
 Statistics
 ----------
@@ -188,11 +197,15 @@ Reset              Effect
 ``gmii_tx_rst_n``  The transmitter sends idle at once, cutting a frame in progress
                    without an error byte. Both transmit FIFOs are flushed, and no
                    report is given for the frames they held. ``tx_ready`` and
-                   ``tx_domain_ready`` are low. Words of a frame that the core goes on
+                   ``tx_domain_ready`` are low, the latter for at least two core
+                   cycles however short the reset, as for the receive reset. Words of a frame that the core goes on
                    pushing after the release without ``sof`` are discarded.
 ``gmii_rx_rst_n``  The receiver drops its input and the receive FIFO is flushed.
                    ``rx_domain_ready`` is low and ``link_up_core`` is unchanged, because a
-                   receive reset is not a link event. A frame that the core had begun to take
+                   receive reset is not a link event. ``rx_domain_ready`` comes from a
+                   reset synchronizer in the core domain that the domain reset clears
+                   asynchronously, so a reset of any length, one shorter than a core
+                   cycle included, holds it low for at least two core cycles. A frame that the core had begun to take
                    is closed with one zero byte and ``truncated``. A frame whose
                    preamble starts in the first receive cycle after the release is
                    received.
@@ -224,8 +237,11 @@ including preamble, SFD, FCS and gap, for random untimed frames and timed
 frames, and every report is checked. Directed cases cover exact launches on
 the twelve-byte gap, late frames (one byte short of the gap, count passed,
 count half the counter away, overlap with a long frame), an underrun, a
-receive overflow, both sides of the statistics clear, and a reset of each
-domain alone mid-frame followed by a frame at once. A frame cut by a core
+receive overflow in which at least three frames find the FIFO full from start
+to end and every frame must reach the core, both sides of the statistics
+clear, a reset of each domain alone mid-frame followed by a frame at once, and
+a receive reset of 1 ns placed between two core clock edges in mid-frame,
+which the core must see. A frame cut by a core
 reset must end with exactly one error byte within five transmit cycles of the
 reset, its bytes before it a prefix of the frame. A transmit reset must drop
 ``gmii_tx_en`` and ``gmii_tx_er`` at once, with no error byte. Each seed must

@@ -99,22 +99,30 @@ module bdc_mac #(
   assign rx_side_rst_n = gmii_rx_rst_n & rx_core_rst_n;
 
   // domain state seen from the core
-  bdc_sync_bit #(
+  //
+  // A domain reset clears these synchronizers asynchronously, so the core
+  // sees a reset shorter than its own cycle for at least two cycles, as the
+  // asynchronous fifo between them does.
+  logic tx_domain_rst_n;
+  logic rx_domain_rst_n;
+
+  assign tx_domain_rst_n = rst_n & gmii_tx_rst_n;
+  assign rx_domain_rst_n = rst_n & gmii_rx_rst_n;
+
+  bdc_reset_sync #(
       .STAGES(2)
   ) u_tx_domain_sync (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .async_in(gmii_tx_rst_n),
-      .sync_out(tx_domain_up)
+      .clk       (clk),
+      .rst_n     (tx_domain_rst_n),
+      .sync_rst_n(tx_domain_up)
   );
 
-  bdc_sync_bit #(
+  bdc_reset_sync #(
       .STAGES(2)
   ) u_rx_domain_sync (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .async_in(gmii_rx_rst_n),
-      .sync_out(rx_domain_up)
+      .clk       (clk),
+      .rst_n     (rx_domain_rst_n),
+      .sync_rst_n(rx_domain_up)
   );
 
   bdc_sync_bit #(

@@ -33,6 +33,7 @@ module bdc_mac_rx #(
 
   // a data word needs a free entry behind it for the end-of-frame word
   localparam logic [FifoCountWidth-1:0] DataLimit = FifoCountWidth'(FIFO_DEPTH - 1);
+  localparam int unsigned MissedWidth = 8;
 
   typedef enum logic [1:0] {
     RX_IDLE,
@@ -69,6 +70,9 @@ module bdc_mac_rx #(
   logic                                      data_space;
   logic                                      frame_end;
   logic                                      eof_push;
+  logic                                      end_missed;
+  logic                    [MissedWidth-1:0] missed_q;
+  logic                                      missed_push;
   bdc_pkg::bdc_rx_status_t                   status;
 
   // input pipeline
@@ -106,10 +110,17 @@ module bdc_mac_rx #(
   assign take_byte = state_q == RX_FRAME && link_q && sample.dv;
   assign deliver = take_byte && length_q >= FcsBytes && length_q < MaxBytes;
   assign word_full = word_bytes_q == 3'd4;
-  assign data_space = !overflow_q && push_ready && push_count < DataLimit;
+  assign data_space = !overflow_q && missed_q == '0 && push_ready && push_count < DataLimit;
   assign data_push = deliver && word_full && data_space;
   assign frame_end = state_q == RX_FRAME && (!link_q || !sample.dv);
-  assign eof_push = frame_end && push_ready;
+  assign eof_push = frame_end && push_ready && missed_q == '0;
+
+  // frames that found the fifo full to their end
+  //
+  // Each leaves a one-word overflow frame for the core to count and log, in
+  // frame order. A later frame waits behind them, so it overflows too.
+  assign end_missed = frame_end && !eof_push;
+  assign missed_push = missed_q != '0 && push_ready && !frame_end;
 
   always_comb begin
     status = '0;
@@ -122,7 +133,7 @@ module bdc_mac_rx #(
   end
 
   always_comb begin
-    push_valid = data_push || eof_push;
+    push_valid = data_push || eof_push || missed_push;
     push = '0;
     push.word.data = word_q;
     push.word.bytes = word_full || !frame_end ? 3'd4 : (word_bytes_q == '0 ? 3'd1 : word_bytes_q);
@@ -131,6 +142,23 @@ module bdc_mac_rx #(
     push.sfd_count = sfd_count_q;
     if (frame_end) begin
       push.status = status;
+    end else if (missed_push) begin
+      push.word.data = '0;
+      push.word.bytes = 3'd1;
+      push.word.sof = 1'b1;
+      push.word.eof = 1'b1;
+      push.sfd_count = '0;
+      push.status.overflow = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      missed_q <= '0;
+    end else if (end_missed && missed_q != '1) begin
+      missed_q <= missed_q + MissedWidth'(1);
+    end else if (missed_push) begin
+      missed_q <= missed_q - MissedWidth'(1);
     end
   end
 
@@ -237,6 +265,15 @@ module bdc_mac_rx #(
 
   assert property (@(posedge clk) disable iff (!rst_n) data_push |-> !frame_end)
   else $error("bdc_mac_rx: two pushes in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) missed_push |-> !data_push && !eof_push)
+  else $error("bdc_mac_rx: overflow frame pushed beside another word");
+
+  assert property (@(posedge clk) disable iff (!rst_n) end_missed |-> first_q)
+  else $error("bdc_mac_rx: end of a started frame missed");
+
+  assert property (@(posedge clk) disable iff (!rst_n) end_missed |-> missed_q != '1)
+  else $error("bdc_mac_rx: missed frame count saturated");
 `endif
 
 endmodule

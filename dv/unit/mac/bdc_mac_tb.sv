@@ -17,6 +17,7 @@ module bdc_mac_tb;
   logic                      gmii_tx_rst_n;
   logic                      gmii_rx_clk;
   logic                      gmii_rx_rst_n;
+  logic                      rx_pulse_n;
   realtime                   rx_half;
   int                        rx_ppm;
 
@@ -75,7 +76,7 @@ module bdc_mac_tb;
       .gmii_tx_en     (gmii_tx_en),
       .gmii_tx_er     (gmii_tx_er),
       .gmii_rx_clk    (gmii_rx_clk),
-      .gmii_rx_rst_n  (gmii_rx_rst_n),
+      .gmii_rx_rst_n  (gmii_rx_rst_n && rx_pulse_n),
       .rx_count       (rx_count),
       .gmii_rxd       (gmii_rxd),
       .gmii_rx_dv     (gmii_rx_dv),
@@ -285,6 +286,7 @@ module bdc_mac_tb;
   logic        [31:0] rx_assembly_sfd;
   int                 rx_delivered;
   int                 rx_overflowed;
+  int                 rx_stubs;
   int                 rx_vanished;
   int                 rx_truncated_cut;
   int                 ready_hold;
@@ -313,6 +315,9 @@ module bdc_mac_tb;
     rx_expect expect_frame;
     bytes_t   body;
     bit       done;
+    bit       stub;
+    // a frame that found the fifo full to its end arrives as one byte, without its sfd count
+    stub = status == bdc_rx_status_t'(1) && rx_assembly.size() == 1;
     done = 1'b0;
     while (!done) begin
       if (rx_expected.size() == 0) begin
@@ -322,7 +327,8 @@ module bdc_mac_tb;
         return;
       end
       expect_frame = rx_expected[0];
-      if (expect_frame.may_vanish && (!expect_frame.sfd_seen || expect_frame.sfd_count != sfd_count)) begin
+      if (expect_frame.may_vanish && !stub &&
+          (!expect_frame.sfd_seen || expect_frame.sfd_count != sfd_count)) begin
         void'(rx_expected.pop_front());
         rx_vanished++;
         continue;
@@ -333,7 +339,11 @@ module bdc_mac_tb;
     last_progress = core_cycle;
     rx_delivered++;
 
-    if (!expect_frame.sfd_seen || sfd_count != expect_frame.sfd_count)
+    if (stub) begin
+      rx_stubs++;
+      if (!expect_frame.may_overflow || !expect_frame.sfd_seen || sfd_count != '0)
+        fail($sformatf("frame %0d arrived as an overflow stub", expect_frame.index));
+    end else if (!expect_frame.sfd_seen || sfd_count != expect_frame.sfd_count)
       fail($sformatf(
            "frame %0d sfd count %0d, expected %0d",
            expect_frame.index,
@@ -343,7 +353,8 @@ module bdc_mac_tb;
 
     if (status.overflow && expect_frame.may_overflow) begin
       rx_overflowed++;
-      body = rx_assembly[0:rx_assembly.size()-1-eof_bytes];
+      body.delete();
+      if (rx_assembly.size() > eof_bytes) body = rx_assembly[0:rx_assembly.size()-1-eof_bytes];
       if (!prefix_of(body, expect_frame.payload))
         fail($sformatf("frame %0d overflow words are not a prefix", expect_frame.index));
       if ((status & ~6'b000001) != (expect_frame.status & ~6'b000001))
@@ -853,23 +864,32 @@ module bdc_mac_tb;
     wait_tx_idle();
   endtask
 
+  // Every frame is delivered whole, as an overflowed prefix, or as a stub when
+  // the fifo was full from its start to its end, and none vanishes.
   task automatic overflow_case();
     int overflow_before;
+    int stubs_before;
+    int delivered_before;
     rx_ready_mode = READY_STALLED;
+    delivered_before = rx_delivered;
     for (int i = 0; i < 6; i++) begin
       rx_expect expect_frame;
       expect_frame = stream_frame(RX_GOOD, pick(200, 1000), 7);
       expect_frame.may_overflow = 1'b1;
-      expect_frame.may_vanish = 1'b1;
       rx_expected.push_back(expect_frame);
       stream_idle(pick(12, 30));
     end
     wait_rx_stream(0);
     repeat (200) @(posedge clk);
     overflow_before = rx_overflowed;
-    rx_ready_mode   = READY_RANDOM;
+    stubs_before = rx_stubs;
+    rx_ready_mode = READY_RANDOM;
     wait_rx_done();
     if (rx_overflowed == overflow_before) fail("no overflow seen with the receive side stalled");
+    if (rx_stubs - stubs_before < 3) fail("fewer than three frames met a full fifo to their end");
+    if (rx_delivered - delivered_before != 6) begin
+      fail($sformatf("%0d of 6 frames delivered after a full fifo", rx_delivered - delivered_before));
+    end
     // a good frame after the overflow
     send_rx(RX_GOOD, 300, 7, 20);
     wait_rx_done();
@@ -933,6 +953,29 @@ module bdc_mac_tb;
       fail("receive side reported ready while it was in reset");
     if (link_low_cycles != low_before)
       fail("a receive reset changed the link seen by the core");
+  endtask
+
+  // a receive reset of 1 ns between two core edges, in mid-frame
+  task automatic short_rx_reset_case();
+    rx_expect cut;
+    int down_before;
+
+    wait_rx_done();
+    cut = stream_frame(RX_GOOD, 1200, 7, 1'b1);
+    cut.prefix_only = 1'b1;
+    cut.may_vanish = 1'b1;
+    rx_expected.push_back(cut);
+    stream_idle(pick(12, 30));
+    wait_rx_stream(700);
+    down_before = rx_down_cycles;
+    @(posedge clk);
+    #0.4;
+    rx_pulse_n = 1'b0;
+    #1.0;
+    rx_pulse_n = 1'b1;
+    repeat (3) send_rx(RX_GOOD, pick(64, 300), pick(1, 7), pick(12, 30));
+    wait_rx_done();
+    if (rx_down_cycles == down_before) fail("a receive reset of 1 ns was not seen by the core");
   endtask
 
   task automatic tx_reset_case();
@@ -1040,6 +1083,7 @@ module bdc_mac_tb;
     rst_n = 1'b1;
     gmii_tx_rst_n = 1'b1;
     gmii_rx_rst_n = 1'b1;
+    rx_pulse_n = 1'b1;
     #0.1;
     rst_n = 1'b0;
     gmii_tx_rst_n = 1'b0;
@@ -1083,6 +1127,7 @@ module bdc_mac_tb;
     report_latency_max = 0;
     tx_release_cycle = -1;
     rx_frame_index = 0;
+    rx_stubs = 0;
     link_low_cycles = 0;
     rx_down_cycles = 0;
     begin
@@ -1124,6 +1169,7 @@ module bdc_mac_tb;
       rx_reset_case();
       tx_random(6);
     join
+    short_rx_reset_case();
     wait_tx_idle();
     fork
       tx_reset_case();
