@@ -2389,7 +2389,10 @@ Limits of redundancy
 Each receive buffer holds 64 KiB, so in broken mode the two copies of a frame
 may reach their ports up to 64 KiB of the early port's received traffic apart
 (524 µs at full line rate). A copy that finds its buffer full is dropped and
-logs ``ERR_BUFFER_FULL``.
+logs ``ERR_BUFFER_FULL``, and its frame retires with ``LENGTH_ERROR`` set
+when its tag had arrived. The frame is named by tag and generation, so a
+report that reaches the return processor after that frame has retired flags
+no other frame, the next frame on the same tag included.
 
 A break cuts the frames on the broken cable at that instant, which are lost
 and flagged. A frame that it catches was launched on one port alone before the break was detected and

@@ -218,8 +218,9 @@ Weaknesses
        rewrites its node table. A caught copy waits up to one slow cycle at
        the head of its catch stream before it is drained, and the frames
        behind it in that receive buffer wait with it. A forwarded frame lost
-       at its deadline reads ``LOST`` and ``OVERTAKEN``, which is checked by the
-       ``tag_tracker`` and ``retire_window`` unit tests only. The frames overtaken at a return to
+       at its deadline reads ``LOST`` and ``OVERTAKEN``, which is checked by
+       the ``tag_tracker`` and ``retire_window`` unit tests only. The frames
+       overtaken at a return to
        P are chosen from the low word of the launch time, so the window is
        dropped about 2^30 ns after the return. It is checked in the
        ``redundancy`` and ``retire_window`` unit testbenches only, and no
@@ -244,8 +245,7 @@ Weaknesses
        pacer. A ring enabled again before the builder has finished its held
        requests can hang its first boundary.
    * - Return processor
-     - A full-buffer report that arrives after its tag retired flags the
-       tag's next frame. Two slots with overlapping descriptor ranges share
+     - Two slots with overlapping descriptor ranges share
        the first-copy WKC table. A cyclic copy is read from its buffer twice,
        once to check it and once to write it. Catching, the hand-off and the
        block area check are unit-tested only in part (one caught copy, no

@@ -277,6 +277,7 @@ module bdc_return_proc #(
   logic                  hold_set;
   logic                  reject_valid;
   logic      [TAG_W-1:0] reject_tag;
+  logic      [GEN_W-1:0] reject_gen;
   queue_t                hold_queue;
   logic [WIRE_CYCLE_W-1:0] hold_cycle;
 
@@ -1085,8 +1086,10 @@ module bdc_return_proc #(
       .overtake_span   (overtake_span),
       .flag_valid      (flag_valid && flag_ready_q && full_tag[flag_port].ring == ring_q),
       .flag_tag        (flag_tag),
+      .flag_gen        (full_tag[flag_port].gen),
       .reject_valid    (reject_valid),
       .reject_tag      (reject_tag),
+      .reject_gen      (reject_gen),
       .store_read_valid(retire_store_valid),
       .store_read_ready(!lookup_store_read),
       .store_read_tag  (retire_store_tag),
@@ -1357,6 +1360,7 @@ module bdc_return_proc #(
   assign arrival_port = port_of(update_frame_q.copy.source);
   assign reject_valid = update_fire && rejected;
   assign reject_tag = update_frame_q.copy.tag.tag;
+  assign reject_gen = update_frame_q.copy.tag.gen;
   assign update_drop = update_fire &&
       update_frame_q.action inside {ACT_DROP_UNKNOWN, ACT_DROP_STALE, ACT_DROP_LATE};
 

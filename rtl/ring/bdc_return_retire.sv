@@ -24,9 +24,11 @@ module bdc_return_retire #(
     // tags of copies dropped on a full buffer
     input  logic                               flag_valid,
     input  logic        [  bdc_pkg::TAG_W-1:0] flag_tag,
+    input  logic        [  bdc_pkg::GEN_W-1:0] flag_gen,
     // tags of copies dropped for their length or structure
     input  logic                               reject_valid,
     input  logic        [  bdc_pkg::TAG_W-1:0] reject_tag,
+    input  logic        [  bdc_pkg::GEN_W-1:0] reject_gen,
     // per-tag flags, read one cycle after the grant
     output logic                               store_read_valid,
     input  logic                               store_read_ready,
@@ -128,6 +130,9 @@ module bdc_return_retire #(
   // tags flagged by a full buffer, until they retire
 
   logic     [               Tags-1:0] flagged_q;
+  logic     [              GEN_W-1:0] flagged_gen_q   [Tags];
+  logic                               flag_newer;
+  logic                               reject_newer;
   logic                               entry_flagged;
 
   // intake: the fill cycle now, later cycles into the pending table
@@ -162,7 +167,22 @@ module bdc_return_retire #(
 
   assign direct = entry.rec.cycle == fill_cycle;
   // a frame refused a tag carries tag zero, which must not take another frame's flag
-  assign entry_flagged = !entry.no_tag && flagged_q[entry.tag];
+  assign entry_flagged = !entry.no_tag && flagged_q[entry.tag] &&
+      flagged_gen_q[entry.tag] == entry.gen;
+
+  // A report that comes after its tag retired carries the old generation and
+  // must not flag the next frame. Of two reports for one tag the later
+  // generation, modulo the generation count, is kept.
+  function automatic logic gen_not_older(input logic [GEN_W-1:0] gen,
+                                         input logic [GEN_W-1:0] held);
+    logic [GEN_W-1:0] ahead;
+    ahead = gen - held;
+    return !ahead[GEN_W-1];
+  endfunction
+
+  assign flag_newer = !flagged_q[flag_tag] || gen_not_older(flag_gen, flagged_gen_q[flag_tag]);
+  assign reject_newer = !flagged_q[reject_tag] ||
+      gen_not_older(reject_gen, flagged_gen_q[reject_tag]);
   assign later = !direct;
   assign needs_flags = direct && entry.rec.returned != '0;
 
@@ -243,7 +263,7 @@ module bdc_return_retire #(
       pending_write = 1'b1;
       pending_wdata.not_launched = entry.rec.expected == '0;
       pending_wdata.flagged = entry_flagged ||
-          (!entry.no_tag && flag_valid && flag_tag == entry.tag);
+          (!entry.no_tag && flag_valid && flag_tag == entry.tag && flag_gen == entry.gen);
       pending_wdata.bank = entry.rec.bank;
     end
   end
@@ -278,6 +298,7 @@ module bdc_return_retire #(
       walk_read_q <= 1'b0;
       walk_slot_q <= '0;
       flagged_q <= '0;
+      flagged_gen_q <= '{default: '0};
     end else begin
       // valid bits in flops, so that nothing needs clearing after reset
       if (walk_clear) begin
@@ -298,11 +319,13 @@ module bdc_return_retire #(
         retire_forwarded_q <= entry.rec.forwarded || entry_overtaken;
         if (!entry.no_tag) flagged_q[entry.tag] <= 1'b0;
       end
-      if (flag_valid) begin
+      if (flag_valid && flag_newer) begin
         flagged_q[flag_tag] <= 1'b1;
+        flagged_gen_q[flag_tag] <= flag_gen;
       end
-      if (reject_valid) begin
+      if (reject_valid && reject_newer) begin
         flagged_q[reject_tag] <= 1'b1;
+        flagged_gen_q[reject_tag] <= reject_gen;
       end
 
       // each new fill cycle walks its slots once

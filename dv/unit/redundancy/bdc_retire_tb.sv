@@ -1,5 +1,7 @@
 // Status words of retired frames with the window of S launches overtaken at
-// a return to P ("Interface", Redundancy and Frame status word).
+// a return to P, and with full-buffer and length reports of the frame's own
+// generation or of an earlier one ("Interface", Redundancy and Frame status
+// word).
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
 
@@ -56,6 +58,14 @@ module bdc_retire_tb;
   logic                    error_valid;
   bdc_error_t              error_record;
   logic                    idle;
+  logic                    flag_valid;
+  logic             [TAG_W-1:0] flag_tag;
+  logic             [GEN_W-1:0] flag_gen;
+  logic                    reject_valid;
+  logic             [TAG_W-1:0] reject_tag;
+  logic             [GEN_W-1:0] reject_gen;
+  int                      stale_reports;
+  int                      own_reports;
 
   bdc_return_retire u_dut (
       .clk             (clk),
@@ -68,10 +78,12 @@ module bdc_retire_tb;
       .overtake_valid  (overtake_valid),
       .overtake_from   (overtake_from),
       .overtake_span   (overtake_span),
-      .flag_valid      (1'b0),
-      .flag_tag        ('0),
-      .reject_valid    (1'b0),
-      .reject_tag      ('0),
+      .flag_valid      (flag_valid),
+      .flag_tag        (flag_tag),
+      .flag_gen        (flag_gen),
+      .reject_valid    (reject_valid),
+      .reject_tag      (reject_tag),
+      .reject_gen      (reject_gen),
       .store_read_valid(store_read_valid),
       .store_read_ready(1'b1),
       .store_read_tag  (store_read_tag),
@@ -138,7 +150,25 @@ module bdc_retire_tb;
 
   // one retirement of the fill cycle; the window is that of a return at t1
   // with node 1's path difference delta, or none
-  task automatic retire_one(int tag, bit window, longint t1, longint delta);
+  // one report for a tag, a full buffer's or a length check's
+  task automatic report(bit full, int tag, logic [GEN_W-1:0] gen);
+    @(negedge clk);
+    if (full) begin
+      flag_valid = 1'b1;
+      flag_tag = TAG_W'(tag);
+      flag_gen = gen;
+    end else begin
+      reject_valid = 1'b1;
+      reject_tag = TAG_W'(tag);
+      reject_gen = gen;
+    end
+    @(negedge clk);
+    flag_valid = 1'b0;
+    reject_valid = 1'b0;
+  endtask
+
+  task automatic retire_one(int tag, bit window, longint t1, longint delta,
+                            logic [GEN_W-1:0] gen);
     bdc_tag_retire_t entry;
     bdc_return_flags_t flags;
     bdc_frame_status_t word;
@@ -148,6 +178,7 @@ module bdc_retire_tb;
 
     entry = '0;
     entry.tag = TAG_W'(tag);
+    entry.gen = gen;
     entry.rec.kind = KIND_CYCLIC;
     entry.rec.slot = SLOT_W'(random_below(64));
     entry.rec.cycle = FillCycle;
@@ -182,6 +213,36 @@ module bdc_retire_tb;
     end
     word.lost = lost;
     word.overtaken = entry.rec.forwarded || (!lost && in_window);
+
+    // reports before the retirement: none, the frame's own, one of the
+    // tag's earlier frame that came after that frame retired, or both in
+    // either order; only the frame's own flags it
+    unique case (random_below(8))
+      0: begin
+        report(random_below(2) == 0, tag, gen);
+        word.length_error = 1'b1;
+        own_reports++;
+      end
+      1: begin
+        report(random_below(2) == 0, tag, gen - 1'b1);
+        stale_reports++;
+      end
+      2: begin
+        report(random_below(2) == 0, tag, gen - 1'b1);
+        report(random_below(2) == 0, tag, gen);
+        word.length_error = 1'b1;
+        own_reports++;
+        stale_reports++;
+      end
+      3: begin
+        report(random_below(2) == 0, tag, gen);
+        report(random_below(2) == 0, tag, gen - 1'b1);
+        word.length_error = 1'b1;
+        own_reports++;
+        stale_reports++;
+      end
+      default: ;
+    endcase
     expected_status.push_back(word);
     expected_slot.push_back(int'(entry.rec.slot));
     if (in_window) windows_tried++;
@@ -209,6 +270,14 @@ module bdc_retire_tb;
     overtake_valid = 1'b0;
     overtake_from = '0;
     overtake_span = '0;
+    flag_valid = 1'b0;
+    flag_tag = '0;
+    flag_gen = '0;
+    reject_valid = 1'b0;
+    reject_tag = '0;
+    reject_gen = '0;
+    stale_reports = 0;
+    own_reports = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
@@ -224,13 +293,14 @@ module bdc_retire_tb;
       overtake_valid = window;
       overtake_from = 32'(t1 - delta + 1);
       overtake_span = 32'(delta - 1);
-      for (int i = 0; i < Frames; i++) retire_one(i, window, t1, delta);
+      for (int i = 0; i < Frames; i++) retire_one(i, window, t1, delta, GEN_W'(round));
     end
 
     repeat (200) @(posedge clk);
     checks++;
     if (expected_status.size() != 0) fail($sformatf("%0d status words missing", expected_status.size()));
     if (windows_tried == 0 || overtaken_seen == 0) fail("no launch fell in a window");
+    if (stale_reports == 0 || own_reports == 0) fail("no report of either generation");
     if (failures == 0) begin
       $display("PASS bdc_retire_tb seed %0d (%0d checks, %0d launches in a window)", seed, checks,
                windows_tried);
