@@ -617,17 +617,27 @@ While ``gmii_tx_rst_n`` is low all four transmitters drive ``gmii_tx_en``,
 ``gmii_tx_er`` and ``gmii_txd`` low. Frames queued for the transmitters are
 discarded. Every cyclic frame whose launch time falls from the assertion of
 the reset until the transmit domain is ready again is not launched. Its status
-word has ``NOT_LAUNCHED`` set and ``ERR_NOT_LAUNCHED`` is logged. A copy whose
+word has ``NOT_LAUNCHED`` set, and it logs the record given below for its lead
+point. A copy whose
 transmission was cut off by the reset is treated as not launched on that port,
 so no copy is expected from it, and its truncated return is no break event. Acyclic frames wait at the gate while the
 transmitters are in reset, and their gate-wait time keeps running.
 
 The transmit domain is ready no later than 256 ``gmii_tx_clk`` cycles
 (2.048 µs) after ``gmii_tx_rst_n`` rises, once its time map is valid again.
-``BDC_STATUS.TX_READY`` shows it. A cyclic frame whose launch time is at least
-2.048 µs after the release is launched normally. A frame whose launch time
-falls earlier is either launched on time or not launched, and is never
-launched late.
+``BDC_STATUS.TX_READY`` shows it. A cyclic frame whose lead point (its launch
+time less ``RING_LEAD``) lies at least 2.048 µs after the release is launched
+normally. A frame whose launch time falls earlier is either launched on time
+or not launched, and is never launched late.
+
+A frame requested before the reset (its lead point before the assertion)
+whose launch time falls after the assertion is never launched on the transmit
+count that restarts after the release, because its count was taken from the
+map before the reset. It is not launched, however long after the release its
+launch time lies, so its status word has ``NOT_LAUNCHED`` set, and each of its
+copies logs ``ERR_TX_ABORTED``. A frame whose lead point
+lies from the assertion until the domain is ready is not launched either and
+logs ``ERR_NOT_LAUNCHED``.
 
 Receive reset
 ~~~~~~~~~~~~~

@@ -182,9 +182,12 @@ Weaknesses
        cuts no frame with its transmit reset, so the cut on the wire is
        checked only by the MAC's own testbench.
    * - Transmit mux
-     - A frame requested before a transmit reset is never launched, even when
+     - A frame requested before a transmit reset is not launched, even when
        its launch falls well after the release, because its count would need
-       converting again.
+       converting again. "Interface" (Transmit reset) states this as the
+       outcome, and the ``ring_tx`` unit test checks it, but with a
+       ``RING_LEAD`` longer than the reset such a frame is lost where it could
+       have been sent.
    * - Acyclic DMA
      - The gate-wait timer counts from the low byte of the system time and
        saturates at 2^32 − 1 ns, so a time step moves it by up to 255 ns and a

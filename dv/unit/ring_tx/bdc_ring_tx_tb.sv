@@ -887,6 +887,7 @@ module bdc_ring_tx_tb;
   bit     flushed_tags              [int];
   longint flushed_tags_aborted;
   longint launches_in_reset_aborted;
+  longint requested_before_aborted;
   longint aborted_reports;
   longint cut_frames;
 
@@ -924,6 +925,8 @@ module bdc_ring_tx_tb;
           if (tag_records[t].launch_ns >= tx_reset_start_ns &&
               tag_records[t].launch_ns <= tx_reset_end_ns)
             launches_in_reset_aborted++;
+          if (lead_point < tx_reset_start_ns && tag_records[t].launch_ns > tx_reset_end_ns + 500)
+            requested_before_aborted++;
           if (flushed_tags.exists(t)) flushed_tags_aborted++;
           aborted_reports++;
           take_report(mux_report[c], 1'b0);
@@ -1460,6 +1463,46 @@ module bdc_ring_tx_tb;
     launched_before = launched_reports;
     run_until(phase_end + fast_ns);
     if (launched_reports == launched_before) fail("no frame launched after the transmit reset");
+
+    // A short transmit reset while a frame whose launch lies well after its
+    // release is already requested: that frame is reported aborted and never
+    // sent on the restarted count.
+    begin
+      automatic longint target_ns = 0;
+      automatic longint search_end = longint'(now_ns) + 4 * fast_ns;
+      automatic longint aborted_before = requested_before_aborted;
+      while (target_ns == 0 && longint'(now_ns) < search_end) begin
+        foreach (expected_launches[i]) begin
+          if (expected_launches[i] > longint'(now_ns) + 1500) begin
+            if (expected_launches[i] < longint'(now_ns) + lead_ns - 500) begin
+              target_ns = expected_launches[i];
+            end
+            break;
+          end
+        end
+        if (target_ns == 0) repeat (20) @(posedge clk);
+      end
+      if (target_ns == 0) fail("no requested launch found for the short transmit reset");
+      tx_reset_start_ns = longint'(now_ns);
+      tx_reset_end_ns = 64'h3fff_ffff_ffff_ffff;
+      tx_reset <= 1'b1;
+      repeat (100) @(posedge clk);
+      tx_reset <= 1'b0;
+      while (tx_domain_ready != '1) @(posedge clk);
+      tx_reset_end_ns = longint'(now_ns);
+      timing_exempt_until = longint'(now_ns) + 2 * lead_ns + 10000;
+      phase_end = target_ns + lead_ns + 2 * fast_ns;
+      run_until(phase_end);
+      if (target_ns != 0 && requested_before_aborted == aborted_before) begin
+        fail("no frame requested before the short transmit reset was reported aborted");
+      end
+      launched_before = launched_reports;
+      run_until(phase_end + fast_ns);
+      if (launched_reports == launched_before) begin
+        fail("no frame launched after the short transmit reset");
+      end
+      phase_end = phase_end + fast_ns;
+    end
 
     // disable in mid-cycle, the cycle in progress still closes, unless its
     // last frame was already requested and the cycle closed before
