@@ -617,17 +617,27 @@ While ``gmii_tx_rst_n`` is low all four transmitters drive ``gmii_tx_en``,
 ``gmii_tx_er`` and ``gmii_txd`` low. Frames queued for the transmitters are
 discarded. Every cyclic frame whose launch time falls from the assertion of
 the reset until the transmit domain is ready again is not launched. Its status
-word has ``NOT_LAUNCHED`` set and ``ERR_NOT_LAUNCHED`` is logged. A copy whose
+word has ``NOT_LAUNCHED`` set, and it logs the record given below for its lead
+point. A copy whose
 transmission was cut off by the reset is treated as not launched on that port,
 so no copy is expected from it, and its truncated return is no break event. Acyclic frames wait at the gate while the
 transmitters are in reset, and their gate-wait time keeps running.
 
 The transmit domain is ready no later than 256 ``gmii_tx_clk`` cycles
 (2.048 µs) after ``gmii_tx_rst_n`` rises, once its time map is valid again.
-``BDC_STATUS.TX_READY`` shows it. A cyclic frame whose launch time is at least
-2.048 µs after the release is launched normally. A frame whose launch time
-falls earlier is either launched on time or not launched, and is never
-launched late.
+``BDC_STATUS.TX_READY`` shows it. A cyclic frame whose lead point (its launch
+time less ``RING_LEAD``) lies at least 2.048 µs after the release is launched
+normally. A frame whose launch time falls earlier is either launched on time
+or not launched, and is never launched late.
+
+A frame requested before the reset (its lead point before the assertion)
+whose launch time falls after the assertion is never launched on the transmit
+count that restarts after the release, because its count was taken from the
+map before the reset. It is not launched, however long after the release its
+launch time lies, so its status word has ``NOT_LAUNCHED`` set, and each of its
+copies logs ``ERR_TX_ABORTED``. A frame whose lead point
+lies from the assertion until the domain is ready is not launched either and
+logs ``ERR_NOT_LAUNCHED``.
 
 Receive reset
 ~~~~~~~~~~~~~
@@ -644,6 +654,9 @@ after ``gmii_rx_rst_n[p]`` rises, once its time map is valid again.
 ``BDC_STATUS.RX_READY`` shows it. A frame whose ``gmii_rx_dv`` rises after the
 port is ready is received normally. A frame that starts earlier, or is in
 progress at the release, is dropped without a count or a log record.
+
+A receive reset of any length, one shorter than a core cycle included, has
+the outcome given above. The same holds for a transmit reset.
 
 Register map
 ------------
@@ -2176,7 +2189,9 @@ They follow the fields of ``bdc_mac_stats_t``.
      - transmitted frames cut short with ``gmii_tx_er``
    * - 0x24
      - ``OVERFLOWS``
-     - received frames dropped because the FIFO was full
+     - received frames dropped, in part or whole, because the MAC's receive
+       FIFO was full, a frame that found it full from its start to its end
+       included. Each also logs ``ERR_RX_OVERFLOW``
    * - 0x28
      - ``LATE``
      - timed copies that reached the transmitter after their launch count
@@ -2316,7 +2331,10 @@ Slot s has its status word at 0x8000 + 4s. It carries the fields of
      - nodes may have skipped the frame's outputs because they had applied
        those of a later cycle first: the frame was forwarded after a break,
        or was launched on S shortly before a forced return (see Redundancy).
-       Never set together with ``LOST``, whose data are zero
+       A forwarded frame that reaches its deadline has ``LOST`` and
+       ``OVERTAKEN`` both set. A caught frame that is lost before it is sent
+       on the other port, and a frame launched before a forced return that
+       is lost, have ``LOST`` alone
    * - [31:17]
      - reserved
      - zero
@@ -2381,7 +2399,10 @@ Limits of redundancy
 Each receive buffer holds 64 KiB, so in broken mode the two copies of a frame
 may reach their ports up to 64 KiB of the early port's received traffic apart
 (524 µs at full line rate). A copy that finds its buffer full is dropped and
-logs ``ERR_BUFFER_FULL``.
+logs ``ERR_BUFFER_FULL``, and its frame retires with ``LENGTH_ERROR`` set
+when its tag had arrived. The frame is named by tag and generation, so a
+report that reaches the return processor after that frame has retired flags
+no other frame, the next frame on the same tag included.
 
 A break cuts the frames on the broken cable at that instant, which are lost
 and flagged. A frame that it catches was launched on one port alone before the break was detected and
@@ -2496,7 +2517,8 @@ back over the buffer.
    * - 32
      - [11]
      - ``BROKEN``
-     - the frame was launched in broken mode
+     - the frame was launched in broken mode, that is, the ring was in
+       broken mode when the gate released it
    * - 32
      - [12]
      - ``LENGTH_ERROR``
