@@ -1695,6 +1695,14 @@ cyclic launches in broken mode, so one value serves both ports. A table with
 slot 0 alone gives the fast cycle length less that frame's time on the wire.
 ``RING_GAP`` reads 0xFFFFFFFF until a table has been committed. It is computed
 from ``RING_FAST_CYCLE`` and ``RING_SLOW_MULTIPLE`` as they are at the commit.
+When either setting later differs from the value the gap was computed with,
+which can only happen while the ring is disabled and not draining, the gap of
+the active table is computed again from the new settings. ``RING_GAP`` takes
+the new value no later than a commit check of the active table would take
+(below), and keeps the old value until then. This leaves ``BUSY``,
+``PENDING``, ``REJECTED``, ``REASON`` and the banks as they are, and raises
+no ``TABLE`` cause. A commit written meanwhile sets ``BUSY`` and ``PENDING``
+at once and starts its check when the gap is done.
 
 The check reads the shadow while the return processor does not, and takes
 about 6 core cycles for each slot, 4 for each descriptor of a valid slot and
@@ -1733,6 +1741,15 @@ first build request of the next slow cycle swaps at the slow cycle after it.
      - ``COMMAND``
      - a descriptor of a valid slot has a read command with a nonzero
        ``OUT_LEN``, or a write or NOP command with a nonzero ``IN_LEN``
+   * - 8
+     - ``OVERLAP``
+     - a descriptor lies in the range (``FIRST_DESC`` to ``FIRST_DESC`` +
+       ``DESC_COUNT`` − 1) of two valid slots
+
+Two valid slots never share a descriptor, because the return processor
+keeps the WKCs of a frame's first copy by descriptor index until its second
+copy has been merged, and two frames in flight at once would otherwise mix
+them. A slot with ``DESC_COUNT`` zero has an empty range.
 
 Reasons are checked in the order of the table and the first is reported. The
 length of a slot's frame before the FCS is 22 bytes plus, for each of its

@@ -252,8 +252,7 @@ Weaknesses
        requests can hang its first boundary.
    * - Return processor
      - A full-buffer report that arrives after its tag retired flags the
-       tag's next frame. Two slots with overlapping descriptor ranges share
-       the first-copy WKC table. A cyclic copy is read from its buffer twice,
+       tag's next frame. A cyclic copy is read from its buffer twice,
        once to check it and once to write it. Catching, the hand-off and the
        block area check are unit-tested only in part (one caught copy, no
        block layout), and no top-level test has yet sent a caught frame.
@@ -297,8 +296,7 @@ Weaknesses
        testbench's nodes do not steer their rate, so their system time is
        checked at the instant of the time read only.
    * - Scheduler
-     - ``RING_GAP`` is computed from the cycle settings at the commit and is
-       not updated by a later change of the settings. The gap merge takes
+     - The gap merge takes
        eight cycles for each frame of a slow cycle, so a large table at a
        large slow multiple swaps some slow cycles after its commit. A frame
        whose lead point lies within about 20 ns after slot 0's at a swap is

@@ -70,9 +70,11 @@ first forms the slow cycle length from ``fast_cycle_ns`` and
 ``slow_multiple`` of the settings in force, by shift and add in 16-bit halves.
 It then reads every slot of the shadow and, for each valid slot, its
 descriptors, and sets one flag per rejection reason of "Interface", section
-Table commit. The first reason in the order of that table is reported. Each
-valid slot's offset and time on the wire go into a launch list of its class,
-which the order check keeps sorted.
+Table commit. The first reason in the order of that table is reported. One
+flop per descriptor marks the descriptors read so far in the check, and a
+descriptor read a second time sets the ``OVERLAP`` flag. Each valid slot's
+offset and time on the wire go into a launch list of its class, which the
+order check keeps sorted.
 
 When the check passes, the engine merges the fast list, repeated in each fast
 cycle of the slow cycle, with the slow list, and keeps the longest interval
@@ -97,6 +99,14 @@ flight (``bank_idle``). The engine then copies the active bank into it, one
 entry a cycle when the return processor does not read, and clears ``BUSY``,
 which raises ``table_event``. A rejected commit clears ``BUSY`` and
 ``PENDING`` at once and also raises ``table_event``.
+
+The engine keeps the fast cycle and slow multiple that the active gap was
+computed with. While it is idle and either setting differs, it runs the same
+walk and gap merge on the active bank and writes the result to ``RING_GAP``
+alone, without a swap, a copy or a change of ``BUSY`` and the rejection
+fields. A commit written during that run sets ``BUSY`` and ``PENDING`` and is
+held until the run ends, and its check then starts with the settings of that
+moment.
 
 The check takes two cycles a slot read and four a descriptor, and the gap
 merge eight cycles for each frame of the slow cycle. A table of 64 fast slots
@@ -424,7 +434,10 @@ The testbench ``bdc_sched_tb`` (``make test TEST=sched_table``) runs the
 scheduler alone at the fastest cycle (31.25 µs, slow multiple 3) with its own
 model of both banks, the commit check, the gap and the schedule. It commits a
 table for each rejection reason and one with two reasons, checking ``REASON``,
-the unchanged banks and gap, and one ``TABLE`` cause each. It then commits
+the unchanged banks and gap, and one ``TABLE`` cause each. With the ring
+stopped it changes both cycle settings and checks ``RING_GAP`` against the
+model's gap of the active table for the new settings, then changes them back
+and commits while that gap is computed again. It then commits
 four random tables while the ring runs, with frames of the old bank in flight
 for up to 62 µs after their launch, and checks that every build request
 follows the schedule of its bank, that the bank changes only at slot 0 of a
@@ -465,9 +478,6 @@ Known limits
 - The testbench keeps its transmit map valid through a transmit reset, so the
   restarted count and the unmapped requests during the reset are not
   exercised there.
-- ``RING_GAP`` is computed from the cycle settings in force at the commit.
-  A change of the settings before the ring is enabled is not reflected until
-  the next commit.
 - The gap merge takes eight cycles for each frame of a slow cycle, so a
   table of 63 fast slots at a slow multiple of 320 takes about 340 µs to
   check, and the swap then comes some slow cycles later.

@@ -349,6 +349,7 @@
 #define BDC_TABLE_REASON_LENGTH 5u
 #define BDC_TABLE_REASON_IMAGE 6u
 #define BDC_TABLE_REASON_COMMAND 7u
+#define BDC_TABLE_REASON_OVERLAP 8u
 
 /* redundancy */
 #define BDC_RED_CTRL(r) (BDC_RING_BASE(r) + 0x080u)

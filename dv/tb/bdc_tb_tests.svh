@@ -640,10 +640,10 @@ task automatic test_launch();
   check_images = 1'b0;
   for (int unsigned r = 0; r < RINGS; r++) begin
     set_ring(r, 40_000 + 1_000 * r, 1, 12_000, 200_000);
-    set_desc(r, 0, CMD_NOP, 32'h0, 0, 0, 0, 0, 0);
+    for (int unsigned d = 0; d < 33; d++) set_desc(r, d, CMD_NOP, 32'h0, 0, 0, 0, 0, 0);
     set_slot(r, 0, 0, 0, 1);
     for (int unsigned s = 1; s < 33; s++) begin
-      set_slot(r, s, longint'(1_000 * s) + longint'(s) % 8 + longint'(3 * r), 0, 1);
+      set_slot(r, s, longint'(1_000 * s) + longint'(s) % 8 + longint'(3 * r), s, 1);
     end
     commit_table(r, 1'b0);
     start_ring(r);
@@ -747,9 +747,9 @@ task automatic test_tags_full();
   calibrate_time();
   check_images = 1'b0;
   set_ring(0, 45_000, 1, 12_000, 3_000_000);
-  set_desc(0, 0, CMD_NOP, 32'h0, 0, 0, 0, 0, 0);
+  for (int unsigned d = 0; d < SLOTS - 1; d++) set_desc(0, d, CMD_NOP, 32'h0, 0, 0, 0, 0, 0);
   set_slot(0, 0, 0, 0, 1);
-  for (int unsigned s = 1; s < SLOTS - 1; s++) set_slot(0, s, longint'(680 * s), 0, 1);
+  for (int unsigned s = 1; s < SLOTS - 1; s++) set_slot(0, s, longint'(680 * s), s, 1);
   commit_table(0, 1'b0);
   detection_off(0);
   hooks[0].all_faults = FAULT_DROP;

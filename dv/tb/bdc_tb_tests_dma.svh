@@ -867,10 +867,10 @@ task automatic test_dma_launch();
   for (int unsigned r = 0; r < RINGS; r++) begin
     set_ring(r, 40_000 + 1_000 * r, 1, 12_000, 200_000);
     ring_write(r, R_GUARD, 32'd200);
-    set_desc(r, 0, CMD_NOP, 32'h0, 0, 0, 0, 0, 0);
+    for (int unsigned d = 0; d < 33; d++) set_desc(r, d, CMD_NOP, 32'h0, 0, 0, 0, 0, 0);
     set_slot(r, 0, 0, 0, 1);
     for (int unsigned s = 1; s < 33; s++) begin
-      set_slot(r, s, longint'(1_000 * s) + longint'(s) % 8 + longint'(3 * r), 0, 1);
+      set_slot(r, s, longint'(1_000 * s) + longint'(s) % 8 + longint'(3 * r), s, 1);
     end
     commit_table(r, 1'b0);
     start_ring(r);
@@ -1107,8 +1107,10 @@ task automatic test_dma_errors();
   // frames cannot fit it
   set_ring(0, 40_000, 1, 12_000, 100_000);
   ring_write(0, R_GUARD, 32'd8_000);
-  set_desc(0, 0, CMD_BC_RD, 32'h0008_0000, 4, 0, 0, 0, 2);
-  for (int unsigned s = 0; s < 5; s++) set_slot(0, s, 5_000 * longint'(s), 0, 1);
+  for (int unsigned s = 0; s < 5; s++) begin
+    set_desc(0, s, CMD_BC_RD, 32'h0008_0000, 4, 0, 0, 0, 2);
+    set_slot(0, s, 5_000 * longint'(s), s, 1);
+  end
   commit_table(0);
   detection_off(0);
   dma_setup(5, 1'b0);

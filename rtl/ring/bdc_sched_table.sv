@@ -68,6 +68,8 @@ module bdc_sched_table #(
   localparam int unsigned ReasonLength = 5;
   localparam int unsigned ReasonImage = 6;
   localparam int unsigned ReasonCommand = 7;
+  localparam int unsigned ReasonOverlap = 8;
+  localparam int unsigned Reasons = 8;
 
   // table copies
 
@@ -341,6 +343,21 @@ module bdc_sched_table #(
   assign register_write_fire = register_fire && table_req.write &&
       (table_req.kind == TABLE_SLOT || table_req.kind == TABLE_DESC);
 
+  // The gap of the active table is computed again when the cycle settings
+  // differ from those it was computed with. The engine then walks the active
+  // bank as for a commit, but changes neither bank nor the rejection fields.
+  logic        regap_q;
+  logic        commit_waiting_q;
+  logic        gap_known_q;
+  logic [31:0] gap_fast_q;
+  logic [15:0] gap_multiple_q;
+  logic        settings_changed;
+  logic [15:0] multiple_setting;
+
+  assign multiple_setting = slow_multiple == '0 ? 16'd1 : slow_multiple;
+  assign settings_changed = gap_known_q &&
+      (fast_cycle_ns != gap_fast_q || multiple_setting != gap_multiple_q);
+
   // settings taken at the commit
   logic [31:0] fast_q;
   logic [15:0] multiple_q;
@@ -368,7 +385,9 @@ module bdc_sched_table #(
   logic        [       1:0] order_low_q;
   logic        [       1:0] offset_high_q;
   logic        [  DESC_W:0] range_end_q;
-  logic        [       7:1] fail_q;
+  logic        [ Reasons:1] fail_q;
+  logic     [DescCount-1:0] desc_used_q;
+  logic                     desc_taken_q;
   logic        [  DESC_W:0] desc_index_q;
   logic        [  DESC_W:0] desc_left_q;
   // the address and expected WKC need no check
@@ -503,7 +522,7 @@ module bdc_sched_table #(
 
   always_comb begin
     engine_read = 1'b0;
-    engine_bank = !active_q;
+    engine_bank = regap_q ? active_q : !active_q;
     engine_index = '0;
     engine_slot = 1'b0;
     engine_desc = 1'b0;
@@ -564,7 +583,7 @@ module bdc_sched_table #(
 
   always_comb begin
     first_reason = '0;
-    for (int r = 7; r >= 1; r--) begin
+    for (int r = Reasons; r >= 1; r--) begin
       if (fail_q[r]) begin
         first_reason = 4'(r);
       end
@@ -603,6 +622,13 @@ module bdc_sched_table #(
       offset_high_q <= '0;
       range_end_q <= '0;
       fail_q <= '0;
+      desc_used_q <= '0;
+      desc_taken_q <= 1'b0;
+      regap_q <= 1'b0;
+      commit_waiting_q <= 1'b0;
+      gap_known_q <= 1'b0;
+      gap_fast_q <= '0;
+      gap_multiple_q <= '0;
       desc_index_q <= '0;
       desc_left_q <= '0;
       desc_q <= '0;
@@ -634,13 +660,21 @@ module bdc_sched_table #(
     end else begin
       table_event <= 1'b0;
 
+      // a commit during a new gap waits for its end
+      if (commit_fire && regap_q) begin
+        busy_q <= 1'b1;
+        pending_q <= 1'b1;
+        commit_waiting_q <= 1'b1;
+      end
+
       case (engine_q)
         ENGINE_IDLE: begin
-          if (commit_fire) begin
-            busy_q <= 1'b1;
-            pending_q <= 1'b1;
+          if (commit_fire || settings_changed) begin
+            busy_q <= busy_q || commit_fire;
+            pending_q <= pending_q || commit_fire;
+            regap_q <= !commit_fire;
             fast_q <= fast_cycle_ns;
-            multiple_q <= slow_multiple == '0 ? 16'd1 : slow_multiple;
+            multiple_q <= multiple_setting;
             slow_q <= '0;
             slow_over_q <= 1'b0;
             multiply_step_q <= '0;
@@ -666,6 +700,7 @@ module bdc_sched_table #(
             slot_index_q <= '0;
             seen_q <= '0;
             fail_q <= '0;
+            desc_used_q <= '0;
             fast_count_q <= '0;
             slow_count_q <= '0;
             engine_q <= ENGINE_SLOT_READ;
@@ -729,12 +764,15 @@ module bdc_sched_table #(
           desc_image_bad_q <= out_end > ImageBytes || in_end > ImageBytes;
           desc_command_bad_q <= (command_read && desc_q.out_len != '0) ||
               (command_write && desc_q.in_len != '0);
+          desc_taken_q <= desc_used_q[desc_index_q[DESC_W-1:0]];
           engine_q <= ENGINE_DESC_SUM;
         end
         ENGINE_DESC_SUM: begin
           length_q <= length_q + LengthWidth'(desc_length_q);
           fail_q[ReasonImage] <= fail_q[ReasonImage] || desc_image_bad_q;
           fail_q[ReasonCommand] <= fail_q[ReasonCommand] || desc_command_bad_q;
+          fail_q[ReasonOverlap] <= fail_q[ReasonOverlap] || desc_taken_q;
+          desc_used_q[desc_index_q[DESC_W-1:0]] <= 1'b1;
           desc_index_q <= desc_index_q + 1'b1;
           desc_left_q <= desc_left_q - 1'b1;
           engine_q <= ENGINE_DESC_READ;
@@ -760,7 +798,7 @@ module bdc_sched_table #(
         end
 
         ENGINE_DECIDE: begin
-          if (!check_pass) begin
+          if (!check_pass && !regap_q) begin
             rejected <= 1'b1;
             reason <= first_reason;
             busy_q <= 1'b0;
@@ -839,7 +877,23 @@ module bdc_sched_table #(
 
         // the banks swap at once while the pacer is stopped
         ENGINE_READY: begin
-          if (!ready_q) begin
+          if (regap_q) begin
+            regap_q <= 1'b0;
+            gap_ns <= best_q;
+            gap_fast_q <= fast_q;
+            gap_multiple_q <= multiple_q;
+            commit_waiting_q <= 1'b0;
+            if (commit_waiting_q) begin
+              fast_q <= fast_cycle_ns;
+              multiple_q <= multiple_setting;
+              slow_q <= '0;
+              slow_over_q <= 1'b0;
+              multiply_step_q <= '0;
+              engine_q <= ENGINE_SLOW;
+            end else begin
+              engine_q <= ENGINE_IDLE;
+            end
+          end else if (!ready_q) begin
             ready_q  <= 1'b1;
             rejected <= 1'b0;
             reason   <= '0;
@@ -848,6 +902,9 @@ module bdc_sched_table #(
             active_q <= !active_q;
             pending_q <= 1'b0;
             gap_ns <= best_q;
+            gap_known_q <= 1'b1;
+            gap_fast_q <= fast_q;
+            gap_multiple_q <= multiple_q;
             engine_q <= ENGINE_WAIT_FREE;
           end
         end
@@ -899,8 +956,25 @@ module bdc_sched_table #(
   assert property (@(posedge clk) disable iff (!rst_n) swap_now |-> ready_q)
   else $error("bdc_sched_table: swap without a checked commit");
 
-  assert property (@(posedge clk) disable iff (!rst_n) engine_fire |-> busy_q)
+  assert property (@(posedge clk) disable iff (!rst_n) engine_fire |-> busy_q || regap_q)
   else $error("bdc_sched_table: engine read while idle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) regap_q |-> !ready_q && !swap_now)
+  else $error("bdc_sched_table: swap offered from a new gap of the active table");
+
+  assert property (@(posedge clk) disable iff (!rst_n) regap_q && $changed(active_q) |-> 1'b0)
+  else $error("bdc_sched_table: banks swapped during a new gap");
+
+  assert property (@(posedge clk) disable iff (!rst_n) commit_waiting_q |-> regap_q && busy_q)
+  else $error("bdc_sched_table: commit held outside a new gap");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regap_q && !$past(commit_fire) |-> $stable(rejected) && $stable(reason))
+  else $error("bdc_sched_table: a new gap changed the rejection fields");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   engine_q == ENGINE_DESC_SUM && desc_taken_q |=> fail_q[ReasonOverlap])
+  else $error("bdc_sched_table: shared descriptor not flagged");
 
   assert property (@(posedge clk) disable iff (!rst_n) $changed(active_q) |-> busy_q && !pending_q)
   else $error("bdc_sched_table: banks swapped outside a commit");

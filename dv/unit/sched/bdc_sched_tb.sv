@@ -180,7 +180,9 @@ module bdc_sched_tb;
   function automatic int check_reason(input table_t t);
     longint last[2];
     bit     seen[2];
-    bit     fail_bits[8];
+    bit     fail_bits[9];
+    bit     used[Descs];
+    foreach (used[d]) used[d] = 1'b0;
     foreach (fail_bits[i]) fail_bits[i] = 1'b0;
     seen = '{1'b0, 1'b0};
     if (!t.slots[0].valid || t.slots[0].cycle_class != CLASS_FAST || t.slots[0].offset_ns != 0)
@@ -201,6 +203,8 @@ module bdc_sched_tb;
         bdc_desc_t desc;
         if (d >= Descs) break;
         desc = t.descs[d];
+        if (used[d]) fail_bits[8] = 1'b1;
+        used[d] = 1'b1;
         if (desc.out_offset + desc.out_len > 16384 || desc.in_offset + desc.in_len + 2 > 16384)
           fail_bits[6] = 1'b1;
         if ((desc.command inside {CMD_POS_RD, CMD_CFG_RD, CMD_BC_RD, CMD_LOG_RD} &&
@@ -210,7 +214,7 @@ module bdc_sched_tb;
           fail_bits[7] = 1'b1;
       end
     end
-    for (int r = 1; r <= 7; r++) if (fail_bits[r]) return r;
+    for (int r = 1; r <= 8; r++) if (fail_bits[r]) return r;
     return 0;
   endfunction
 
@@ -663,7 +667,7 @@ module bdc_sched_tb;
     checking_returns = 1'b1;
 
     // every reason of the check rejected on its own, and the first of two
-    for (int reason = 1; reason <= 8; reason++) begin
+    for (int reason = 1; reason <= 9; reason++) begin
       random_table(t);
       case (reason)
         1: t.slots[0].offset_ns = 32'd8;
@@ -704,6 +708,16 @@ module bdc_sched_tb;
           t.descs[t.slots[0].first_desc].command = CMD_POS_RD;
           t.descs[t.slots[0].first_desc].out_len = 11'd4;
         end
+        8: begin
+          // the last descriptor of the last valid slot shared with slot 0
+          for (int s = Slots - 1; s > 0; s--) begin
+            if (t.slots[s].valid && t.slots[s].desc_count != 0) begin
+              t.slots[0].first_desc = 9'(t.slots[s].first_desc + t.slots[s].desc_count - 1);
+              t.slots[0].desc_count = 10'd1;
+              break;
+            end
+          end
+        end
         default: begin
           // ORDER and COMMAND together report ORDER
           t.slots[1].valid = 1'b1;
@@ -714,7 +728,7 @@ module bdc_sched_tb;
           t.descs[t.slots[0].first_desc].out_len = 11'd4;
         end
       endcase
-      if (check_reason(t) != (reason == 8 ? 2 : reason))
+      if (check_reason(t) != (reason == 9 ? 2 : reason))
         fail($sformatf("testbench table for reason %0d gives reason %0d", reason, check_reason(t)));
       work = t;
       write_table();
@@ -730,6 +744,34 @@ module bdc_sched_tb;
     if (table_bank != model_active) fail("stopped ring did not take the new bank");
     check_bank_reads(1'b0, "copy after a stopped commit");
     check_bank_reads(1'b1, "active bank after a stopped commit");
+
+    // RING_GAP follows a change of the cycle settings while the ring is stopped
+    begin
+      automatic longint fast_before = FastNs;
+      automatic int unsigned multiple_before = SlowMultiple;
+      FastNs = FastNs + 7_000;
+      SlowMultiple = SlowMultiple + 1;
+      ctrl.fast_cycle_ns = 32'(FastNs);
+      ctrl.slow_multiple = 16'(SlowMultiple);
+      run_ns(40_000);
+      if (table_gap != 32'(largest_gap(tables[model_active])))
+        fail($sformatf("RING_GAP %0d after a settings change, expected %0d", table_gap,
+                       largest_gap(tables[model_active])));
+      if (table_busy || table_pending || table_rejected) fail("a new gap changed the table status");
+      // a commit written while the gap is computed again waits for it
+      FastNs = fast_before;
+      SlowMultiple = multiple_before;
+      ctrl.fast_cycle_ns = 32'(FastNs);
+      ctrl.slow_multiple = 16'(SlowMultiple);
+      repeat (40) @(posedge clk);
+      tables[!model_active] = tables[model_active];
+      work = tables[model_active];
+      commit(1'b0);
+      if (table_gap != 32'(largest_gap(tables[model_active])))
+        fail($sformatf("RING_GAP %0d after a commit during a new gap, expected %0d", table_gap,
+                       largest_gap(tables[model_active])));
+      check_bank_reads(1'b0, "copy after a commit during a new gap");
+    end
 
     // commits while frames of the old bank are in flight, at the fastest
     // cycle, each swapping at the next slow boundary
