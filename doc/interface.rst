@@ -1645,8 +1645,21 @@ write. Cycle numbers are 32 bits wide and wrap.
 
 Clearing ``ENABLE`` stops build requests at once. Frames already built are
 launched, frames in flight retire normally, and the ring is draining until
-its last tag has retired and its last cycle has completed. Setting ``ENABLE``
+its last tag has retired, its last cycle has completed and the frame builder
+has finished every request it took before the disable. Setting ``ENABLE``
 while draining is refused.
+
+While a ring is disabled, the next cyclic launch of each of its ports, which
+the acyclic gate compares against (see Meeting points), is the earliest launch
+of a frame that the builder took before the disable and that has not yet been
+sent. When there is none, it is the later of ``RING_START`` and the current
+time plus ``RING_LEAD``. A frame whose build request was dropped at the
+disable is not counted. An acyclic frame released while the ring is disabled
+therefore ends a guard band before the first cyclic launch after an enable,
+provided that ``RING_START`` lies at least ``RING_LEAD`` after the write of
+``ENABLE`` and is not moved earlier after the frame's release. On a disabled
+ring whose ``RING_START`` has passed, an acyclic frame whose time on the wire
+plus ``RING_GUARD`` exceeds ``RING_LEAD`` waits at the gate.
 
 ``RING_LEAD`` must be at least 10,000 and at most 20,000. The lower figure
 covers the output swap's wait for accepted image bursts (8.53 µs, see
@@ -2735,6 +2748,13 @@ reference model must allow both.
        current frame) plus its time on the wire plus ``RING_GUARD`` is at or
        before the port's next cyclic launch, on every port it launches on.
        Otherwise it waits. A cyclic launch is never delayed.
+   * - acyclic frame released on a disabled ring and a later enable
+     - The frame ends a guard band before the first cyclic launch of the new
+       run, under the conditions given in Ring settings and status.
+   * - disable and enable of a ring in quick succession
+     - The enable is refused while ``DRAINING`` is set. Once it is accepted,
+       the new run starts at ``RING_START`` and its first slow cycle is
+       complete, whatever the frames of the earlier run still do.
    * - several acyclic frames of one ring ready at the gate
      - Forwarded frames go first, then DC engine frames, then DMA frames, each
        kind in its own order.

@@ -248,8 +248,7 @@ Weaknesses
    * - Frame builder
      - A late frame is built to its end before it is dropped, which can delay
        the frames behind it. A commanded time step is not followed by the
-       pacer. A ring enabled again before the builder has finished its held
-       requests can hang its first boundary.
+       pacer.
    * - Return processor
      - A full-buffer report that arrives after its tag retired flags the
        tag's next frame. A cyclic copy is read from its buffer twice,
@@ -300,10 +299,11 @@ Weaknesses
        eight cycles for each frame of a slow cycle, so a large table at a
        large slow multiple swaps some slow cycles after its commit. A frame
        whose lead point lies within about 20 ns after slot 0's at a swap is
-       requested that much later. An acyclic frame released while a ring is
-       disabled can overlap the first cyclic launch after the enable, and the
-       gate sees the enable one cycle late. A launch whose build request was
-       dropped at a disable keeps the gate closed until its time has passed.
+       requested that much later. An acyclic frame released on a disabled
+       ring can still overlap the first launch of the next run when
+       ``RING_START`` is moved earlier after its release, and on a disabled
+       ring whose ``RING_START`` has passed a frame longer than ``RING_LEAD``
+       less ``RING_GUARD`` waits at the gate.
    * - Mutants
      - Two survivors are waived with their reasons (rows 7 and 21), both by
        reasoning only, because the equivalence checker did not finish.

@@ -184,7 +184,12 @@ drops the requests that the builder has not taken. It then waits until the
 builder has reported every request it took as done, gives a closed event that
 was still waiting, and closes the cycle in progress (the cycle of the last
 swap) with ``slow_boundary`` set, because its slow cycle ends with it. A ring
-disabled before its first swap closes nothing.
+disabled before its first swap closes nothing. The ``draining`` output is set
+from the first disabled cycle until then, and keeps ``DRAINING`` of
+``RING_STATUS`` set. A ring enabled again during the drain starts its run only
+once the drain has ended and no count conversion of the old run is in
+flight, because their done pulses and responses would otherwise be counted
+in the new run and hold its first boundary.
 
 Next cyclic launch
 ~~~~~~~~~~~~~~~~~~
@@ -195,13 +200,16 @@ it is the launch time of the frame waiting for its lead point, for either port,
 because its copies are only fixed at the lead point. ``next_launch_valid`` is
 low while no frame is known, which closes the gate. The launch queues are
 kept when the ring is disabled, because the frames that the builder has
-already taken are still launched. A disabled ring reports the head of its
-queue while it holds a launch, and 2^63 - 1 once it is empty, from the second
-cycle after ``ctrl.enable`` falls. In the two cycles before, it still shows
-the last enabled value, which can only keep the gate closed. A launch whose
-request was dropped at the disable stays in the queue until its time has
-passed, which can only hold the gate longer. Both outputs leave through
-registers. The gate is closed from the second enabled cycle until a launch is
+already taken are still launched. Each port counts the launches it holds
+whose requests the builder has not yet taken. These are the youngest of the
+queue, and in the first disabled cycle the queue's write pointer is moved
+back over them, so a dropped request never holds the gate. A disabled ring
+reports the head of its queue while it holds a launch, and otherwise the
+later of ``start_ns`` and the system time plus ``lead_ns`` of the settings,
+from the second cycle after ``ctrl.enable`` falls. The sum and the compare
+take three cycles, which only makes the value earlier. In the two cycles
+before, it still shows the last enabled value, which can only keep the gate
+closed. Both outputs leave through registers. The gate is closed from the second enabled cycle until a launch is
 known. In the first enabled cycle the gate still sees the disabled
 ring, which is the same as a frame released in the last disabled cycle. The value is never later than the true next launch
 on the port, because frames are requested in order of launch time, and may
@@ -425,7 +433,12 @@ with a frame held in the MAC model and a launch inside the reset (each
 reported aborted exactly once, and no frame requested before the end of the
 reset on the wire), a disable in mid-cycle (the cycle in progress closed once
 with the slow flag, no build request after it), and a reset in mid-traffic
-with a table access in the first cycle after it. Every handshake
+with a table access in the first cycle after it. A sweep disables the ring in
+mid-cycle and enables it again after 0 ns to 4 µs, every other time with the
+builder held by an image stall. It checks that the old run drains, that the
+new run swaps its first boundaries, that the disabled ring's next launch is
+not held by a dropped request and is never later than the next run's first
+launch. Every handshake
 into the units has random backpressure, and a cycle watchdog ends a hung run.
 Its tables pass the commit check, and on odd seeds the first commit is
 rejected for slot order and the corrected table is committed.
@@ -467,10 +480,6 @@ Known limits
 - A step of system time is not handled. After a forward step the frames whose
   lead points were passed are requested at once and are late, and after a
   backward step the pacer waits.
-- The ring must stay disabled until the builder has finished the requests it
-  holds (a few microseconds) before it is enabled again, because a late
-  ``build_done`` of an old request would hold the first boundary of the new
-  run.
 - A frame requested before a transmit reset is never launched, even when its
   launch time lies 2.048 us or more after the release. Its launch count would
   need a new conversion on the restarted transmit count, which the mux does

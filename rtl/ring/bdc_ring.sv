@@ -177,6 +177,7 @@ module bdc_ring #(
   logic [       1:0] bank_idle;
   logic              table_bank;
   logic              table_busy;
+  logic              sched_draining;
   logic              table_pending;
   logic              table_rejected;
   logic [       3:0] table_reason;
@@ -228,6 +229,7 @@ module bdc_ring #(
       .table_error_valid (table_error_valid),
       .table_error_slot  (table_error_slot),
       .launch_unmapped   (launch_unmapped),
+      .draining          (sched_draining),
       .bank_idle         (bank_idle),
       .table_bank        (table_bank),
       .table_busy        (table_busy),
@@ -1401,7 +1403,7 @@ module bdc_ring #(
   always_comb begin
     status = '0;
     status.running = running_q;
-    status.draining = !ctrl.enable && !ring_quiet;
+    status.draining = !ctrl.enable && (!ring_quiet || sched_draining);
     status.cycle = cycle_q;
     status.hops_valid = hops_valid_q;
     status.hops = hops_q;

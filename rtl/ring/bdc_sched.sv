@@ -55,6 +55,8 @@ module bdc_sched #(
     output logic                                           table_error_valid,
     output logic                    [ bdc_pkg::SLOT_W-1:0] table_error_slot,
     output logic                                           launch_unmapped,
+    // requests of the last run still held by the builder
+    output logic                                           draining,
     // table banks, for RING_TABLE_STATUS, RING_GAP and the TABLE cause
     output logic                                           table_bank,
     output logic                                           table_busy,
@@ -94,6 +96,8 @@ module bdc_sched #(
   } run_e;
 
   run_e            run_q;
+  logic            draining_q;
+  logic [     3:0] converting_q;
   logic [NS_W-1:0] start_ns_q;
   logic [    31:0] fast_ns_q;
   logic [    15:0] slow_multiple_q;
@@ -130,13 +134,18 @@ module bdc_sched #(
       summing_q <= 1'b0;
     end else begin
       case (run_q)
+        // A new run waits until the builder has finished the requests of the
+        // last one and no count conversion is left, because their done
+        // pulses and responses would be counted in the new run.
         RUN_IDLE: begin
           start_ns_q <= ctrl.start_ns;
           fast_ns_q <= ctrl.fast_cycle_ns;
           slow_multiple_q <= (ctrl.slow_multiple == '0) ? 16'd1 : ctrl.slow_multiple;
           lead_ns_q <= ctrl.lead_ns;
-          run_q <= RUN_SLOW_LENGTH;
-          summing_q <= 1'b1;
+          if (!draining_q && converting_q == '0) begin
+            run_q <= RUN_SLOW_LENGTH;
+            summing_q <= 1'b1;
+          end
         end
         RUN_SLOW_LENGTH: begin
           if (slow_steps_q + 1'b1 == slow_multiple_q) begin
@@ -565,6 +574,15 @@ module bdc_sched #(
     end
   end
 
+  // conversions in flight, which a new run waits for
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      converting_q <= '0;
+    end else begin
+      converting_q <= converting_q + 4'(count_req_valid) - 4'(count_rsp_valid);
+    end
+  end
+
   assign count_rsp_count = count_rsp.count;
   assign count_rsp_ok = count_rsp.ok;
 
@@ -642,7 +660,6 @@ module bdc_sched #(
   // A disable flushes the requests not yet taken by the builder, so the
   // drain waits only for those it took. The cycle in progress then closes
   // with the slow flag set, because its slow cycle ends with it.
-  logic                 draining_q;
   logic                 open_q;
   logic [  CYCLE_W-1:0] open_cycle_q;
   logic                 open_bank_q;
@@ -651,6 +668,7 @@ module bdc_sched #(
   logic                 drain_done;
 
   assign drain_done = taken_count_q == done_count_q;
+  assign draining = draining_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -784,24 +802,90 @@ module bdc_sched #(
     end
   end
 
+  // Requests flushed at a disable were never taken by the builder, and
+  // they are the youngest of their queue, so their launches are taken back
+  // at once instead of holding the gate until their time.
+  logic                        running_was_q;
+  logic                        flush_edge;
+  logic [LaunchCountWidth-1:0] untaken_q[COPIES];
+
+  assign flush_edge = running_was_q && !running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_was_q <= 1'b0;
+    end else begin
+      running_was_q <= running;
+    end
+  end
+
+  // A disabled ring reports the later of RING_START and the time plus the
+  // lead. The first launch after an enable lies at RING_START, at least a
+  // lead after the enable, so an acyclic frame let through while disabled
+  // has ended by then.
+  logic [    32:0] bound_low_q;
+  logic [    31:0] bound_now_high_q;
+  logic [NS_W-1:0] bound_q;
+  logic            start_high_greater_q;
+  logic            start_high_equal_q;
+  logic            start_low_greater_q;
+  logic [NS_W-1:0] start_copy_q;
+  logic [NS_W-1:0] disabled_next_ns;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_low_q <= '0;
+      bound_now_high_q <= '0;
+      bound_q <= '0;
+      start_high_greater_q <= 1'b0;
+      start_high_equal_q <= 1'b0;
+      start_low_greater_q <= 1'b0;
+      start_copy_q <= '0;
+    end else begin
+      bound_low_q <= {1'b0, now_ns[31:0]} + {1'b0, ctrl.lead_ns};
+      bound_now_high_q <= now_ns[NS_W-1:32];
+      bound_q <= {bound_now_high_q + 32'(bound_low_q[32]), bound_low_q[31:0]};
+      start_copy_q <= ctrl.start_ns;
+      start_high_greater_q <= ctrl.start_ns[NS_W-1:32] > bound_q[NS_W-1:32];
+      start_high_equal_q <= ctrl.start_ns[NS_W-1:32] == bound_q[NS_W-1:32];
+      start_low_greater_q <= ctrl.start_ns[31:0] > bound_q[31:0];
+    end
+  end
+
+  // the bound is one stage older than the start compare, which only makes it earlier
+  assign disabled_next_ns = (start_high_greater_q || (start_high_equal_q && start_low_greater_q)) ?
+      start_copy_q : bound_q;
+
   for (genvar c = 0; c < COPIES; c++) begin : g_port
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        untaken_q[c] <= '0;
+      end else if (!running) begin
+        untaken_q[c] <= '0;
+      end else begin
+        untaken_q[c] <= untaken_q[c] + LaunchCountWidth'(fire && fire_build && launch_copies[c]) -
+            LaunchCountWidth'(build_req_valid && build_req_ready && build_req.copies[c]) -
+            LaunchCountWidth'(count_rsp_valid && pending_valid && !count_rsp_ok &&
+                              pending_out.copies[c]);
+      end
+    end
+
     // A disable keeps the queue, because the frames already built are still
     // launched and the gate must not release an acyclic frame into them.
-    // Launches whose requests were flushed leave once their time has passed.
-    bdc_fifo #(
-        .data_t(logic [NS_W-1:0]),
-        .DEPTH (LaunchQueueDepth)
+    bdc_sched_launches #(
+        .DEPTH(LaunchQueueDepth)
     ) u_launches (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (1'b0),
-        .in_valid (fire && fire_build && launch_copies[c]),
-        .in_ready (launch_queue_ready[c]),
-        .in_data  (next_q.launch_ns),
-        .out_valid(launch_queue_valid[c]),
-        .out_ready(launch_queue_pop[c]),
-        .out_data (launch_queue_head[c]),
-        .count    (launch_queue_count[c])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (fire && fire_build && launch_copies[c]),
+        .push_ready(launch_queue_ready[c]),
+        .push_ns   (next_q.launch_ns),
+        .drop      (flush_edge),
+        .drop_count(untaken_q[c]),
+        .head_valid(launch_queue_valid[c]),
+        .pop       (launch_queue_pop[c]),
+        .head_ns   (launch_queue_head[c]),
+        .count     (launch_queue_count[c])
     );
 
     // a launch leaves the queue once its time has passed
@@ -812,14 +896,14 @@ module bdc_sched #(
         head_high_equal_q[c] <= 1'b0;
         head_low_passed_q[c] <= 1'b0;
       end else begin
-        head_compare_valid_q[c] <= launch_queue_valid[c] && !launch_queue_pop[c];
+        head_compare_valid_q[c] <= launch_queue_valid[c] && !launch_queue_pop[c] && !flush_edge;
         head_high_passed_q[c] <= now_ns[NS_W-1:32] > launch_queue_head[c][NS_W-1:32];
         head_high_equal_q[c] <= now_ns[NS_W-1:32] == launch_queue_head[c][NS_W-1:32];
         head_low_passed_q[c] <= now_ns[31:0] > launch_queue_head[c][31:0];
       end
     end
 
-    assign launch_queue_pop[c] = head_compare_valid_q[c] && launch_queue_valid[c] &&
+    assign launch_queue_pop[c] = head_compare_valid_q[c] && launch_queue_valid[c] && !flush_edge &&
         (head_high_passed_q[c] || (head_high_equal_q[c] && head_low_passed_q[c]));
 
     // A launch not yet requested may still go out on either port, because
@@ -834,15 +918,13 @@ module bdc_sched #(
       end
     end
 
-    // a disabled ring with no launch left reports one in the far future, kept
-    // positive so that a signed difference from now still sees it ahead
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         next_launch_ns[c] <= FarFuture;
       end else if (launch_queue_valid[c]) begin
         next_launch_ns[c] <= launch_queue_head[c];
       end else if (!enable_q) begin
-        next_launch_ns[c] <= FarFuture;
+        next_launch_ns[c] <= disabled_next_ns;
       end else if (next_valid_q) begin
         next_launch_ns[c] <= next_q.launch_ns;
       end else begin
@@ -850,9 +932,6 @@ module bdc_sched #(
       end
     end
 
-    // A disabled ring leaves the gate open. The enable is seen one cycle
-    // late here, which is the same as a frame released in the last disabled
-    // cycle, and keeps every output on a register.
     assign next_launch_valid[c] = launch_known_q[c];
   end
 
@@ -869,8 +948,16 @@ module bdc_sched #(
   ))
   else $error("bdc_sched: build request changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n) count_rsp_valid |-> pending_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) count_rsp_valid && running |-> pending_valid)
   else $error("bdc_sched: count response without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   run_q == RUN_SLOW_LENGTH |-> !draining_q && converting_q == '0)
+  else $error("bdc_sched: run started before the last one drained");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(count_req_valid && !count_rsp_valid && converting_q == 4'hF))
+  else $error("bdc_sched: conversion count overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    count_rsp_valid && count_rsp_ok |-> request_in_ready)

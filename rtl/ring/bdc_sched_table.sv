@@ -962,7 +962,7 @@ module bdc_sched_table #(
   assert property (@(posedge clk) disable iff (!rst_n) regap_q |-> !ready_q && !swap_now)
   else $error("bdc_sched_table: swap offered from a new gap of the active table");
 
-  assert property (@(posedge clk) disable iff (!rst_n) regap_q && $changed(active_q) |-> 1'b0)
+  assert property (@(posedge clk) disable iff (!rst_n) regap_q |-> !$changed(active_q))
   else $error("bdc_sched_table: banks swapped during a new gap");
 
   assert property (@(posedge clk) disable iff (!rst_n) commit_waiting_q |-> regap_q && busy_q)

@@ -87,6 +87,7 @@ module bdc_ring_tx_tb;
   logic                                       table_error_valid;
   logic               [           SLOT_W-1:0] table_error_slot;
   logic                                       launch_unmapped;
+  logic                                       sched_draining;
   logic               [                  1:0] bank_idle;
   logic                                       table_bank;
   logic                                       table_busy;
@@ -177,6 +178,7 @@ module bdc_ring_tx_tb;
       .table_error_valid (table_error_valid),
       .table_error_slot  (table_error_slot),
       .launch_unmapped   (launch_unmapped),
+      .draining          (sched_draining),
       .bank_idle         (bank_idle),
       .table_bank        (table_bank),
       .table_busy        (table_busy),
@@ -653,6 +655,10 @@ module bdc_ring_tx_tb;
   logic         build_req_valid_q;
   logic   [1:0] disabled_q;
   longint       closed_at_disable;
+  // set from a disable until the scheduler has drained the run, for an
+  // enable that comes before the drain has ended
+  bit           old_run;
+  longint       taken_launches[$];
 
   always @(posedge clk) begin
     if (!rst_n || !checking) begin
@@ -661,6 +667,7 @@ module bdc_ring_tx_tb;
       build_req_valid_q <= build_req_valid && !build_req_ready;
       disabled_q <= {disabled_q[0], !ctrl.enable};
       if (disabled_q[1] && build_req_valid) fail("build request after the ring was disabled");
+      if (build_req_valid && build_req_ready) taken_launches.push_back(longint'(build_req.launch_ns));
       if (build_req_valid && !build_req_valid_q) begin
         expected_request_t e;
         longint lead_point;
@@ -711,7 +718,7 @@ module bdc_ring_tx_tb;
         automatic longint k = longint'(cycle_closed.cycle);
         if (k != last_closed + 1) fail($sformatf("cycle %0d closed after %0d", k, last_closed));
         // a disable drops the requests not yet taken by the builder
-        if (disabled_q[1]) begin
+        if (disabled_q[1] || old_run) begin
           if (cycle_requests_seen.exists(k) && cycle_requests_seen[k] > expected_cycle_requests[k])
             fail($sformatf("cycle %0d closed after more requests than it has", k));
           if (k == last_swap && !cycle_closed.slow_boundary)
@@ -1358,6 +1365,7 @@ module bdc_ring_tx_tb;
     image_stall = 1'b0;
     tx_reset = 1'b0;
     tx_reset_seen = 1'b0;
+    old_run = 1'b0;
     hold_reports = 1'b0;
     launch_copies = 2'b01;
     broken = 1'b0;
@@ -1476,6 +1484,63 @@ module bdc_ring_tx_tb;
     end
     checking = 1'b0;
     check_retired();
+
+    // disable and enable again after 0 to 4 us, half of the time with the
+    // builder held by an image stall, and each run's first boundaries swap
+    for (int step = 0; step < 8; step++) begin
+      automatic longint delay_ns = step == 0 ? 0 : (step == 1 ? 3 : 1 << (step + 5));
+      automatic bit stall = step % 2 == 1;
+      automatic longint reenable_ns;
+      checking = 1'b1;
+      start_ring(200);
+      phase_end = start_ns + fast_ns + longint'(random_below(32'(fast_ns)));
+      run_until(phase_end);
+      if (stall) begin
+        image_stall = 1'b1;
+        timing_exempt_until = longint'(now_ns) + delay_ns + 2 * lead_ns + 10000;
+      end
+      run_until(phase_end + 300);
+      old_run = 1'b1;
+      ctrl.enable = 1'b0;
+      reenable_ns = longint'(now_ns) + delay_ns;
+      while (longint'(now_ns) < reenable_ns) @(posedge clk);
+      image_stall = 1'b0;
+      // the gate of a disabled ring is held by built frames alone
+      @(posedge clk);
+      while (taken_launches.size() > 0 && taken_launches[0] < longint'(now_ns) + 40)
+        void'(taken_launches.pop_front());
+      if (taken_launches.size() == 0 && delay_ns > 100 &&
+          longint'(next_launch_ns[0]) < longint'(now_ns) + lead_ns - 100)
+        fail($sformatf("disabled ring reports a launch at %0d, %0d ns ahead", next_launch_ns[0],
+                       longint'(next_launch_ns[0]) - longint'(now_ns)));
+      // the next run's first launch lies a lead time after the enable
+      ctrl.start_ns = 64'(longint'(now_ns) + lead_ns + 20000);
+      if (next_launch_valid[0] && longint'(next_launch_ns[0]) > longint'(ctrl.start_ns))
+        fail($sformatf("disabled ring reports %0d, after the next run's first launch %0d",
+                       next_launch_ns[0], ctrl.start_ns));
+      ctrl.enable = 1'b1;
+      begin
+        automatic longint drain_limit = longint'(now_ns) + lead_ns;
+        while (sched_draining && longint'(now_ns) < drain_limit) @(posedge clk);
+        if (sched_draining) fail("scheduler still draining a lead time after the disable");
+      end
+      repeat (4) @(posedge clk);
+      old_run = 1'b0;
+      start_ns = longint'(ctrl.start_ns);
+      make_schedule(200);
+      cycle_requests_seen.delete();
+      last_closed = -1;
+      last_swap = -1;
+      previous_request_lead = 0;
+      run_until(start_ns + 2 * fast_ns);
+      if (last_swap < 1)
+        fail($sformatf("run enabled %0d ns after its disable swapped %0d boundaries", delay_ns,
+                       last_swap + 1));
+      drain();
+      checking = 1'b0;
+      check_retired();
+    end
+    timing_exempt_until = 0;
 
     // reset in mid-traffic, then run again on the same tables
     checking = 1'b1;

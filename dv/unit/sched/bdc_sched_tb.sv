@@ -78,6 +78,7 @@ module bdc_sched_tb;
   logic                               table_error_valid;
   logic               [ SLOT_W-1:0]   table_error_slot;
   logic                               launch_unmapped;
+  logic                               sched_draining;
   logic               [        1:0]   bank_idle;
   logic                               table_bank;
   logic                               table_busy;
@@ -126,6 +127,7 @@ module bdc_sched_tb;
       .table_error_valid (table_error_valid),
       .table_error_slot  (table_error_slot),
       .launch_unmapped   (launch_unmapped),
+      .draining          (sched_draining),
       .bank_idle         (bank_idle),
       .table_bank        (table_bank),
       .table_busy        (table_busy),
