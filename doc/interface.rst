@@ -1658,8 +1658,21 @@ write. Cycle numbers are 32 bits wide and wrap.
 
 Clearing ``ENABLE`` stops build requests at once. Frames already built are
 launched, frames in flight retire normally, and the ring is draining until
-its last tag has retired and its last cycle has completed. Setting ``ENABLE``
+its last tag has retired, its last cycle has completed and the frame builder
+has finished every request it took before the disable. Setting ``ENABLE``
 while draining is refused.
+
+While a ring is disabled, the next cyclic launch of each of its ports, which
+the acyclic gate compares against (see Meeting points), is the earliest launch
+of a frame that the builder took before the disable and that has not yet been
+sent. When there is none, it is the later of ``RING_START`` and the current
+time plus ``RING_LEAD``. A frame whose build request was dropped at the
+disable is not counted. An acyclic frame released while the ring is disabled
+therefore ends a guard band before the first cyclic launch after an enable,
+provided that ``RING_START`` lies at least ``RING_LEAD`` after the write of
+``ENABLE`` and is not moved earlier after the frame's release. On a disabled
+ring whose ``RING_START`` has passed, an acyclic frame whose time on the wire
+plus ``RING_GUARD`` exceeds ``RING_LEAD`` waits at the gate.
 
 ``RING_LEAD`` must be at least 10,000 and at most 20,000. The lower figure
 covers the output swap's wait for accepted image bursts (8.53 µs, see
@@ -1708,6 +1721,14 @@ cyclic launches in broken mode, so one value serves both ports. A table with
 slot 0 alone gives the fast cycle length less that frame's time on the wire.
 ``RING_GAP`` reads 0xFFFFFFFF until a table has been committed. It is computed
 from ``RING_FAST_CYCLE`` and ``RING_SLOW_MULTIPLE`` as they are at the commit.
+When either setting later differs from the value the gap was computed with,
+which can only happen while the ring is disabled and not draining, the gap of
+the active table is computed again from the new settings. ``RING_GAP`` takes
+the new value no later than a commit check of the active table would take
+(below), and keeps the old value until then. This leaves ``BUSY``,
+``PENDING``, ``REJECTED``, ``REASON`` and the banks as they are, and raises
+no ``TABLE`` cause. A commit written meanwhile sets ``BUSY`` and ``PENDING``
+at once and starts its check when the gap is done.
 
 The check reads the shadow while the return processor does not, and takes
 about 6 core cycles for each slot, 4 for each descriptor of a valid slot and
@@ -1746,6 +1767,15 @@ first build request of the next slow cycle swaps at the slow cycle after it.
      - ``COMMAND``
      - a descriptor of a valid slot has a read command with a nonzero
        ``OUT_LEN``, or a write or NOP command with a nonzero ``IN_LEN``
+   * - 8
+     - ``OVERLAP``
+     - a descriptor lies in the range (``FIRST_DESC`` to ``FIRST_DESC`` +
+       ``DESC_COUNT`` − 1) of two valid slots
+
+Two valid slots never share a descriptor, because the return processor
+keeps the WKCs of a frame's first copy by descriptor index until its second
+copy has been merged, and two frames in flight at once would otherwise mix
+them. A slot with ``DESC_COUNT`` zero has an empty range.
 
 Reasons are checked in the order of the table and the first is reported. The
 length of a slot's frame before the FCS is 22 bytes plus, for each of its
@@ -2740,6 +2770,13 @@ reference model must allow both.
        current frame) plus its time on the wire plus ``RING_GUARD`` is at or
        before the port's next cyclic launch, on every port it launches on.
        Otherwise it waits. A cyclic launch is never delayed.
+   * - acyclic frame released on a disabled ring and a later enable
+     - The frame ends a guard band before the first cyclic launch of the new
+       run, under the conditions given in Ring settings and status.
+   * - disable and enable of a ring in quick succession
+     - The enable is refused while ``DRAINING`` is set. Once it is accepted,
+       the new run starts at ``RING_START`` and its first slow cycle is
+       complete, whatever the frames of the earlier run still do.
    * - several acyclic frames of one ring ready at the gate
      - Forwarded frames go first, then DC engine frames, then DMA frames, each
        kind in its own order.

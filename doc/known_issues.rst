@@ -245,11 +245,9 @@ Weaknesses
    * - Frame builder
      - A late frame is built to its end before it is dropped, which can delay
        the frames behind it. A commanded time step is not followed by the
-       pacer. A ring enabled again before the builder has finished its held
-       requests can hang its first boundary.
+       pacer.
    * - Return processor
-     - Two slots with overlapping descriptor ranges share
-       the first-copy WKC table. A cyclic copy is read from its buffer twice,
+     - A cyclic copy is read from its buffer twice,
        once to check it and once to write it. Catching, the hand-off and the
        block area check are unit-tested only in part (one caught copy, no
        block layout), and no top-level test has yet sent a caught frame.
@@ -297,15 +295,15 @@ Weaknesses
        testbench's nodes do not steer their rate, so their system time is
        checked at the instant of the time read only.
    * - Scheduler
-     - ``RING_GAP`` is computed from the cycle settings at the commit and is
-       not updated by a later change of the settings. The gap merge takes
+     - The gap merge takes
        eight cycles for each frame of a slow cycle, so a large table at a
        large slow multiple swaps some slow cycles after its commit. A frame
        whose lead point lies within about 20 ns after slot 0's at a swap is
-       requested that much later. An acyclic frame released while a ring is
-       disabled can overlap the first cyclic launch after the enable, and the
-       gate sees the enable one cycle late. A launch whose build request was
-       dropped at a disable keeps the gate closed until its time has passed.
+       requested that much later. An acyclic frame released on a disabled
+       ring can still overlap the first launch of the next run when
+       ``RING_START`` is moved earlier after its release, and on a disabled
+       ring whose ``RING_START`` has passed a frame longer than ``RING_LEAD``
+       less ``RING_GUARD`` waits at the gate.
    * - Mutants
      - Two survivors are waived with their reasons (rows 7 and 21), both by
        reasoning only, because the equivalence checker did not finish.
