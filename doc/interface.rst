@@ -1990,14 +1990,19 @@ last of them, the reads stop and the healing is given up with
    * - 0
      - no healing given up
    * - 1
-     - the DC engine did not confirm the HOLD writes before t0, so the ring
-       stays broken and launches on both ports
+     - the DC engine could not confirm the HOLD writes of a healing or of a
+       return to P. After a healing the ring stays broken, launching on both
+       ports, until a new break, until ``HEAL`` is cleared and set again or
+       until the ring is enabled. After a return the ring stays reversed, and
+       returns by itself again only after ``RETURN`` is written or its mode
+       has changed
    * - 2
      - the nodes at the repaired segment did not answer the reads of their
        port status after the switch
 
 ``ABANDONED`` and ``ABANDON_REASON`` clear at the next healing decision, when
-``HEALING`` is set, and when the ring is enabled.
+``HEALING`` is set, at the next start of a return, when ``RETURNING`` is set,
+and when the ring is enabled.
 
 A copy of a frame sent in broken mode that returns on the other port with F
 clear and hop count N shows that the ring is closed. It gives no position and

@@ -156,7 +156,11 @@ direction comes from the DC node table.
    carries a new request identifier (``hold_id``, counting modulo 4), and
    the manager takes only the answer (``dc_hold_answer``) that carries the
    identifier of its one pending request. An answer with ``ok`` set lets the
-   sequence go on.
+   sequence go on. An answer with ``ok`` clear, given when the engine's HOLD
+   writes have failed four times, gives the healing up with
+   ``ABANDON_HOLD``. The unit then offers no datagram and the ring stays
+   broken until a new break, until ``HEAL`` is cleared and set again, or
+   until the ring is enabled.
 4. It takes t0 as three fast cycles after the latest announced boundary and
    offers one ``CFG_WR`` of 14 bytes at ``PORT_CONTROL`` to each node: the
    ARM bit of the port at the break, four bytes over the read-only
@@ -201,7 +205,10 @@ next boundary, sets ``RETURNING`` and sends ``PATH_RETURN_PREPARE``. Once
 the engine has answered that request with ``ok`` set and Δ is known, the ring returns to normal mode at
 the switch point of the first boundary where the return was ordered or is
 allowed, and sends ``PATH_RETURN_DONE``. A break while reversed is handled as
-any other.
+any other. An answer with ``ok`` clear gives the return up: ``RETURNING``
+clears, ``ABANDONED`` is set with ``ABANDON_HOLD`` and the ring stays
+reversed. It does not return by itself again until ``RETURN`` is written or
+the mode changes.
 
 The P copy launched at that boundary t1 reaches node 1 ahead of every S copy
 launched after t1 - Δ, so those frames are flagged ``OVERTAKEN``. At the

@@ -267,6 +267,8 @@ module bdc_redundancy #(
   logic              return_hold_ok;
   logic              return_ordered_q;
   logic              return_held_q;
+  logic              return_blocked_q;
+  logic              return_hold_failed;
   logic [      31:0] breaks_q;
   logic [      31:0] heals_q;
   logic              break_pulse;
@@ -320,6 +322,7 @@ module bdc_redundancy #(
       returning_q <= 1'b0;
       return_ordered_q <= 1'b0;
       return_held_q <= 1'b0;
+      return_blocked_q <= 1'b0;
       breaks_q <= '0;
       heals_q <= '0;
     end else begin
@@ -331,6 +334,10 @@ module bdc_redundancy #(
         end
       end
 
+      if (mode_q != MODE_REVERSED || ctrl.return_cmd) begin
+        return_blocked_q <= 1'b0;
+      end
+
       if (enable_rise) begin
         mode_q <= MODE_NORMAL;
         open_q <= link;
@@ -340,6 +347,7 @@ module bdc_redundancy #(
         returning_q <= 1'b0;
         return_ordered_q <= 1'b0;
         return_held_q <= 1'b0;
+        return_blocked_q <= 1'b0;
       end else if (enter_broken) begin
         mode_q <= MODE_BROKEN;
         closed_q <= 1'b0;
@@ -373,7 +381,7 @@ module bdc_redundancy #(
           heals_q <= heals_q + 1'b1;
         end
       end else if (mode_q == MODE_REVERSED) begin
-        if (ctrl.return_cmd || (return_allowed && !returning_q)) begin
+        if (ctrl.return_cmd || (return_allowed && !returning_q && !return_blocked_q)) begin
           returning_q <= 1'b1;
         end
         if (ctrl.return_cmd) begin
@@ -381,6 +389,12 @@ module bdc_redundancy #(
         end
         if (returning_q && return_hold_ok) begin
           return_held_q <= 1'b1;
+        end
+        if (return_hold_failed) begin
+          returning_q <= 1'b0;
+          return_ordered_q <= 1'b0;
+          return_held_q <= 1'b0;
+          return_blocked_q <= 1'b1;
         end
         if (reverse_return) begin
           mode_q <= MODE_NORMAL;
@@ -401,7 +415,7 @@ module bdc_redundancy #(
   logic        heal_reversed;
 
   assign returning_start = mode_q == MODE_REVERSED && !returning_q && !enter_broken &&
-      (ctrl.return_cmd || return_allowed);
+      (ctrl.return_cmd || (return_allowed && !return_blocked_q));
   assign position_new = mode_q == MODE_BROKEN && !enter_broken && position_take &&
       (!position_valid_q || position_q != position_value);
   assign closed_new = mode_q == MODE_BROKEN && !enter_broken && crossed_copy && !closed_q;
@@ -420,11 +434,8 @@ module bdc_redundancy #(
       dc_hold_answer.id == hold_pending_id_q;
   assign return_hold_ok = hold_taken && dc_hold_answer.ok;
 
-  // The outcome of a return whose HOLD writes failed is decided with the
-  // manager's status, so the failure is only taken here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic return_hold_failed;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // A return whose HOLD writes failed is given up, and the ring stays reversed
+  // until RETURN is written again or its mode changes.
   assign return_hold_failed = hold_taken && !dc_hold_answer.ok && returning_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -683,7 +694,10 @@ module bdc_redundancy #(
     end else if (heal_abandoned) begin
       abandoned_q <= 1'b1;
       abandon_reason_q <= heal_abandon_reason;
-    end else if (enable_rise || heal_decided) begin
+    end else if (return_hold_failed && mode_q == MODE_REVERSED) begin
+      abandoned_q <= 1'b1;
+      abandon_reason_q <= ABANDON_HOLD;
+    end else if (enable_rise || heal_decided || returning_start) begin
       abandoned_q <= 1'b0;
       abandon_reason_q <= ABANDON_NONE;
     end
@@ -766,6 +780,11 @@ module bdc_redundancy #(
                                            PATH_RETURN_PREPARE} &&
                    path_event.hold_id == hold_pending_id_q)
   else $error("bdc_redundancy: HOLD request not sent with its identifier");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   return_hold_failed && mode_q == MODE_REVERSED && !enter_broken && !enable_rise
+                   |=> !returning_q && mode_q == MODE_REVERSED)
+  else $error("bdc_redundancy: return kept after its HOLD writes failed");
 
   assert property (@(posedge clk) disable iff (!rst_n) switch_point |=> !switch_point)
   else $error("bdc_redundancy: one boundary switched twice");

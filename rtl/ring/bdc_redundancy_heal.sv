@@ -324,14 +324,12 @@ module bdc_redundancy_heal #(
   // arrive in between.
   logic plan_start;
   logic hold_take;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic hold_failed;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign hold_take = state_q == HEAL_HOLD && hold_asked_q && dc_hold_pending &&
       dc_hold_answer_valid && dc_hold_answer.id == dc_hold_id;
   assign plan_start = hold_take && dc_hold_answer.ok;
-  // the outcome of a healing whose HOLD writes failed follows with the status
+  // HOLD writes that failed give the healing up, and the ring stays broken
   assign hold_failed = hold_take && !dc_hold_answer.ok;
   assign heal_query_position = position;
   assign decided = answer_stage_q[1];
@@ -466,6 +464,10 @@ module bdc_redundancy_heal #(
           HEAL_HOLD: begin
             if (plan_start) begin
               state_q <= HEAL_PLAN;
+            end else if (hold_failed) begin
+              abandoned <= 1'b1;
+              abandon_reason <= ABANDON_HOLD;
+              state_q <= HEAL_STOPPED;
             end
           end
           HEAL_PLAN: begin
@@ -772,6 +774,10 @@ module bdc_redundancy_heal #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    abandoned |-> $past(state_q) inside {HEAL_CONFIRM, HEAL_HOLD})
   else $error("bdc_redundancy_heal: healing given up outside its waits");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hold_failed && allowed |=>
+                   state_q == HEAL_STOPPED && abandoned && abandon_reason == ABANDON_HOLD)
+  else $error("bdc_redundancy_heal: failed HOLD answer not taken as the end of the healing");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    state_q == HEAL_STOPPED |-> !sys_dg_valid && !healing)

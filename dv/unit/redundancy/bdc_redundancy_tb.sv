@@ -255,9 +255,9 @@ module bdc_redundancy_tb;
   end
 
   // the DC engine's answer to the last HOLD request
-  task automatic answer_hold();
+  task automatic answer_hold(bit ok = 1'b1);
     dc_hold_answer_valid <= 1'b1;
-    dc_hold_answer <= '{id: hold_request_id, ok: 1'b1};
+    dc_hold_answer <= '{id: hold_request_id, ok: ok};
     @(posedge clk);
     dc_hold_answer_valid <= 1'b0;
   endtask
@@ -745,7 +745,7 @@ module bdc_redundancy_tb;
   // a whole healing of segment k, the decision forced either way by the times
   task automatic healing(int nodes, int k, bit want_reversed, bit break_reversed = 0,
                          bit measured = 1, bit by_itself = 0, bit open_fails = 0,
-                         bit silent = 0);
+                         bit silent = 0, int hold_fails = 0);
     longint s_p, f_k, s_s, r_k1;
     longint opening_near, opening_far;
     longint switch_boundary;
@@ -838,6 +838,28 @@ module bdc_redundancy_tb;
     if (shown_paths.size() == 0 || shown_paths[$] != expected_paths[$])
       fail("healing decision not given to the DC engine");
     else if (path_positions[$] != k) fail("healing decision names the wrong segment");
+
+    // HOLD writes that failed: the healing is given up and the ring stays
+    // broken, with no write and no read, until HEAL is set again
+    if (hold_fails == 1) begin
+      answer_hold(1'b0);
+      settle();
+      model_abandoned(1);
+      if (status.healing) fail("HEALING kept after the HOLD writes failed");
+      compare("HOLD writes failed");
+      repeat (4) begin
+        system_frame();
+        if (taken.size() != 0) fail("datagrams offered by a healing given up");
+      end
+      compare("healing given up");
+      set_ctrl(1'b1, 1'b0, 1'b0);
+      set_ctrl(1'b1, 1'b0, 1'b1);
+      system_frame();
+      void'(check_reads(k, nodes));
+      compare("HEAL set again");
+      boundaries_on = 1'b0;
+      return;
+    end
     answer_hold();
 
     // the opening writes go out once, and the switch comes three boundaries on
@@ -986,6 +1008,26 @@ module bdc_redundancy_tb;
       compare("returning");
       pass_boundary();
       compare("returning waits for the holds");
+      // HOLD writes of the return that failed: the return is given up and
+      // waits for the next RETURN
+      if (hold_fails == 2) begin
+        answer_hold(1'b0);
+        settle();
+        model.returning = 1'b0;
+        model.return_ordered = 1'b0;
+        model_abandoned(1);
+        compare("return HOLD writes failed");
+        repeat (2) pass_boundary();
+        compare("return given up");
+        ctrl.return_cmd <= 1'b1;
+        @(posedge clk);
+        ctrl.return_cmd <= 1'b0;
+        model_return_command();
+        model.abandoned = 1'b0;
+        model.abandon_reason = 0;
+        settle();
+        compare("returning again");
+      end
       answer_hold();
       settle();
       model_hold_done();
@@ -1067,6 +1109,8 @@ module bdc_redundancy_tb;
     healing(nodes, nodes, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1);
     healing(nodes, 1 + random_below(nodes - 1), random_below(2), 1'b0, 1'b1, 1'b0, 1'b0, 1'b1);
     healing(nodes, 0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1);
+    healing(nodes, 1 + random_below(nodes - 1), random_below(2), 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1);
+    healing(nodes, 1 + random_below(nodes - 1), 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 2);
     random_run(300, nodes);
     random_run(200, 3);
 
