@@ -330,8 +330,14 @@ mode actually changes, the switch point and the confirmation reads), a port
 that reports closed after the switch, no healing before a measurement, the
 return from reversed mode on ``RETURN`` with an idle time short of Δ and by
 itself with an idle time of Δ, a break while reversed, and 500 random
-steps. After each return it checks the window against launch times on and
-next to each of its edges, the cycle's last launch and launches a cycle away.
+steps. Each node reports its own time with an error of up to 3 µs either
+way, and the opening times are checked against it. It also checks nodes that
+never answer the reads after the switch (eight read lists, then
+``ABANDON_UNANSWERED``), a HOLD answer with ``ok`` clear for a healing and
+for a return, and copies of frames built in broken mode that come back on
+their launch port after a healing of segment 0 or N. After each return it
+checks the window against launch times on and next to each of its edges, the
+cycle's last launch and launches a cycle away.
 
 A third testbench (``make test TEST=retire_window``, three seeds) runs the
 return processor's retirement stage alone. It retires frames sent on P, on S
