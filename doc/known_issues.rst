@@ -268,9 +268,9 @@ Weaknesses
        ``BROKEN`` and deadline while its copies follow the old one.
        The exactly-once proof is bounded at depth 24 (``make formal``), and
        "every tag eventually retires" rests on the testbench's overdue bound.
-       An arrival report that finds its eight-entry queue full is lost. A
-       non-cyclic tag that is never released and never reported keeps its
-       tag. The unit testbench drives no arrival, start or ``detect``.
+       A non-cyclic tag that is never released and never reported keeps its
+       tag. The unit testbench drives no ``detect``, and its arrival reports
+       never cover a frame.
    * - Servo
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.

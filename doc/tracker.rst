@@ -148,7 +148,16 @@ queue (``arrival``: tag word, low 16 bits of the cycle number, hop count). The
 report is queued, eight deep per port, and written without a read of the
 record into one ``bdc_ram_1r1w`` per copy bit, as a mark of the generation,
 the cycle number and whether the hop count equals N. The clear after reset
-writes every mark invalid. An update clears the marks of its ``unarrive``
+writes every mark invalid, and the reports that come during it are dropped,
+because no tag is in flight.
+
+A queue never holds more than four reports, which an assertion checks. A
+receive buffer gives at most two reports in a row and then one per 15 core
+cycles, the shortest good frame at one MAC word a cycle. A queue is served
+in every cycle in which its copy's mark array is free: an update clears marks
+in at most two cycles in a row, and the P queue takes the array first when
+both heads name one copy, so the P queue is served at least once in three
+cycles and the S queue at least once in four. An update clears the marks of its ``unarrive``
 copies, which the return processor sets for a copy dropped for its length or
 structure and for a copy handed to forwarding.
 
@@ -342,12 +351,11 @@ The formal proof is described in "Formal proofs".
 Known limits
 ------------
 
-- An arrival report that finds its queue full is lost, and its copy then
-  counts only at its update. An assertion flags it. Eight reports per port
-  cover far more than a port can deliver while the deadline check waits.
 - A non-cyclic frame has no deadline until its release, so a tag granted to a
   frame that is never released and never reported stays live.
 - ``deadlines_full`` carries no tag, and the error record is left to the ring.
-- The testbench drives no arrival report, start or ``detect``, so the arrival
-  marks, the held state and the start deadline are exercised only by the
-  formal run with free inputs and by the top-level tests.
+- The testbench drives arrival reports at the highest rate a port gives, the
+  clear after each reset included, but with generations that no frame of the
+  test reaches, and starts of handed-off frames, but no ``detect``. The marks
+  that cover a frame and the held state are exercised only by the formal run
+  with free inputs and by the top-level tests.

@@ -198,12 +198,17 @@ module bdc_tag_tracker #(
   // its deadline is marked before the head is read.
 
   localparam int unsigned ArrivalDepth = 8;
+  // A port stores at most two copies in a row and then one per 15 cycles (a
+  // minimum frame at one MAC word a cycle), while each queue is served at
+  // least once in four cycles, so it never holds more than four reports.
+  localparam int unsigned ArrivalBound = 4;
 
   logic              arrival_in_ready [COPIES];
   logic              arrival_head_valid[COPIES];
   arrival_t          arrival_head     [COPIES];
   logic              arrival_pop      [COPIES];
   logic              arrivals_quiet;
+  logic [$clog2(ArrivalDepth + 1)-1:0] arrival_count[COPIES];
   logic [COPIES-1:0] mark_write;
   logic [TagWidth-1:0] mark_index     [COPIES];
   mark_t             mark_wdata       [COPIES];
@@ -213,8 +218,6 @@ module bdc_tag_tracker #(
   logic [COPIES-1:0] mark_clear;
   logic [TAG_W-1:0]  mark_clear_tag;
 
-  // the arrival queues leave their fill level open
-  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar p = 0; p < COPIES; p++) begin : g_arrivals
     bdc_fifo #(
         .data_t(arrival_t),
@@ -229,7 +232,7 @@ module bdc_tag_tracker #(
         .out_valid(arrival_head_valid[p]),
         .out_ready(arrival_pop[p]),
         .out_data (arrival_head[p]),
-        .count    ()
+        .count    (arrival_count[p])
     );
 
     bdc_ram_1r1w #(
@@ -246,7 +249,6 @@ module bdc_tag_tracker #(
         .wdata(mark_wdata[p])
     );
   end
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // the clear after reset, then an update's clear, then the buffers in port order
   always_comb begin
@@ -268,7 +270,10 @@ module bdc_tag_tracker #(
       logic c;
       c = arrival_head[p].tag.copy;
       arrival_pop[p] = 1'b0;
-      if (ready_q && arrival_head_valid[p] && !mark_write[c] && !taken[c]) begin
+      // no tag is in flight during the clear, so its reports are dropped
+      if (!ready_q) begin
+        arrival_pop[p] = arrival_head_valid[p];
+      end else if (arrival_head_valid[p] && !mark_write[c] && !taken[c]) begin
         arrival_pop[p] = 1'b1;
         taken[c] = 1'b1;
         mark_write[c] = in_range(arrival_head[p].tag.tag);
@@ -1213,6 +1218,9 @@ module bdc_tag_tracker #(
   for (genvar p = 0; p < COPIES; p++) begin : g_arrival_checks
     assert property (@(posedge clk) disable iff (!rst_n) arrival_valid[p] |-> arrival_in_ready[p])
     else $error("bdc_tag_tracker: arrival report of port %0d lost on a full queue", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(arrival_count[p]) <= ArrivalBound)
+    else $error("bdc_tag_tracker: arrival queue of port %0d above its bound", p);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -611,6 +611,45 @@ module bdc_tag_tracker_tb;
     end
   end
 
+  // Arrival reports at the highest rate a receive buffer gives: two in a row,
+  // then one per 15 cycles. Their generations lie above any that a tag
+  // reaches in this test, so their marks never cover a frame, and they run
+  // through the clear after every reset.
+  bit arrival_stress;
+  int arrival_wait [COPIES];
+  int arrival_burst[COPIES];
+  int arrivals_sent;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < COPIES; p++) begin
+      arrival_valid[p] <= 1'b0;
+      // the receive buffers leave reset with the tracker, so nothing comes
+      // in the first cycle after it
+      if (!rst_n) begin
+        arrival_wait[p] = 1 + p;
+      end else if (arrival_stress) begin
+        if (arrival_wait[p] > 0) begin
+          arrival_wait[p]--;
+        end else begin
+          arrival_valid[p] <= 1'b1;
+          arrival[p] <= '{
+              tag: '{ring: 1'b0, copy: 1'(random_below(2)), gen: GEN_W'(8 + random_below(8)),
+                     tag: TAG_W'(random_below(Tags))},
+              cycle: WIRE_CYCLE_W'(random_below(1 << WIRE_CYCLE_W)),
+              hop: HOP_W'(random_below(4))
+          };
+          arrivals_sent++;
+          if (arrival_burst[p] == 0) begin
+            arrival_burst[p] = 1;
+          end else begin
+            arrival_burst[p] = 0;
+            arrival_wait[p]  = 14;
+          end
+        end
+      end
+    end
+  end
+
   `include "bdc_tag_tracker_tb_phases.svh"
 
   initial begin
@@ -629,6 +668,10 @@ module bdc_tag_tracker_tb;
     detect = 1'b0;
     arrival_valid = '{default: 1'b0};
     arrival = '{default: '0};
+    arrival_stress = 1'b1;
+    arrival_wait = '{0, 7};
+    arrival_burst = '{0, 0};
+    arrivals_sent = 0;
     start_valid = 1'b0;
     start = '0;
     release_valid = 1'b0;
@@ -649,6 +692,8 @@ module bdc_tag_tracker_tb;
     run_phases();
     $display("retired %0d complete, %0d lost, %0d not launched, %0d cycles completed",
              retired_count[0], retired_count[1], retired_count[2], cycles_completed);
+    $display("%0d arrival reports", arrivals_sent);
+    if (arrivals_sent == 0) fail("no arrival report sent");
     if (errors == 0) $display("PASS bdc_tag_tracker_tb seed %0d", seed);
     else $display("FAIL bdc_tag_tracker_tb seed %0d: %0d errors", seed, errors);
     $finish;
