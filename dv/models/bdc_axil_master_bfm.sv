@@ -35,6 +35,10 @@ module bdc_axil_master_bfm #(
   // cycles with the response ready high that a response may take
   int unsigned     response_limit = 128;
 
+  // a write whose response the caller judges from last_response
+  bit              any_response = 1'b0;
+  logic [1:0]      last_response = '0;
+
   int unsigned     errors;
   int unsigned     writes;
   int unsigned     reads;
@@ -134,7 +138,8 @@ module bdc_axil_master_bfm #(
     await_response(1'b1, done);
     if (!done) return;
     writes++;
-    if (bresp != expected) fail($sformatf("write of %h response %0d, expected %0d", address, bresp, expected));
+    last_response = bresp;
+    if (bresp != expected && !any_response) fail($sformatf("write of %h response %0d, expected %0d", address, bresp, expected));
   endtask
 
   task automatic read(logic [ADDR_W-1:0] address, output logic [DATA_W-1:0] data,

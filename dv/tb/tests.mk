@@ -89,3 +89,11 @@ $(eval $(call top_test,dma_broken,2000000))
 $(eval $(call top_test,heal_reversed,26000000))
 $(eval $(call top_test,heal_reset,22000000))
 
+
+# time steps, disable and enable, and resets under both rings' traffic
+STEP_TESTS := step reenable tx_restart rx_short
+TESTS += $(addprefix top_,$(STEP_TESTS))
+$(eval $(call top_test,step,3500000))
+$(eval $(call top_test,reenable,3000000))
+$(eval $(call top_test,tx_restart,1000000))
+$(eval $(call top_test,rx_short,800000))
