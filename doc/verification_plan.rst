@@ -533,12 +533,127 @@ Top-level tests
        position 2 and no healing, every cycle against the reference
        (design review V13)
      - exists, four-state simulator only; passes on seed 1 (``make test TEST=top_heal_reset``)
+   * - ``top_step``
+     - both rings of four nodes, three slots each, with sixteen software
+       steps of +12,345 ns, −20,000 ns and ±120,000 ns (three fast cycles of
+       ring 0), each at 1.5, 10.1, 28.5 and 39 µs into a cycle of ring 0:
+       every launch within 8 ns of its slot's offset on the cycle grid of the
+       new time, every frame's bytes against the reference model's frame of
+       the cycle number it carries, the cycle numbers of slot 0 counting up
+       by one with at most one cycle lost at a step, a snapshot after each
+       step the old time plus the step within 3 ns, at most one flagged cycle
+       for each step and the last two cycles before the next step good, and
+       the rises of ``sync_out[0]`` and ``sync_out[2]`` away from the steps
+       on their programmed phases in the new time
+     - exists, known failing on seed 1 under the four-state simulator
+   * - ``top_reenable``
+     - ring 0 disabled at the build point and after slot 0, and enabled
+       again after 0 to 6 µs, retried every microsecond while refused, with
+       ring 1 running: the first cycle after each enable the one the start
+       rule of "Interface" (Ring settings and status) gives, every launch on
+       the grid and against the model, and every cycle of each new run good
+     - exists, known failing on seed 1 under the four-state simulator
+   * - ``top_dma_reenable``
+     - the same disables and enables of ring 0 with the acyclic queue of both
+       rings kept full: every acyclic frame checked as in ``top_dma_launch``,
+       its guard band before the next cyclic launch included, which after an
+       enable is the first launch of the new run, and acyclic frames sent in
+       every run
+     - exists
+   * - ``top_tx_restart``
+     - transmit resets of 1 µs at 5 µs before a boundary of ring 0, 1.5 µs
+       after one and across the launch of slot 2, on both rings: every frame
+       whose launch falls in a reset ``NOT_LAUNCHED``, every frame launching
+       2.048 µs or more after the release good, the others either, and no
+       launch off the grid
+     - exists, known failing on seed 1 under the four-state simulator
+   * - ``top_rx_short``
+     - a receive reset of 1 ns, below a core period, on S of each ring in the
+       middle of a returning copy: one ``ERR_RX_TRUNCATED`` on that port,
+       ``RING_FRAMES_LOST`` 1, every other cycle good and no broken mode
+     - exists, known failing on seed 1 under the four-state simulator
+   * - ``top_heal_lost``
+     - a seven-node measured ring broken and healed to normal mode twice,
+       with ring 1 running: first one latch frame of the healing measurement
+       is lost and the second attempt ends with ``DONE``, then every latch
+       frame is lost until the fourth attempt has failed, after which
+       ``DC_STATUS`` reads running with ``FAILED``, ``PATH_CHANGE`` and
+       reason 1 and the fallback writes the held nodes. After each, every
+       node against the derived expectations below, and every cycle of ring 0
+       against the reference model
+     - exists, four-state simulator only
+   * - ``top_heal_break_near``, ``top_heal_break_far``
+     - the same ring broken again during its healing measurement, in the
+       segment before (near) or after (far) the healed one: ``DC_STATUS``
+       running with ``FAILED``, ``PATH_CHANGE`` and reason 3, the new
+       position, every node on its present path with the offset it had
+       before the healing and ``HOLD`` clear, then the second break repaired
+       and healed in full with the derived expectations
+     - exists, four-state simulator only
    * - ``top_random``
      - random node counts and tables on both rings, outputs rewritten and
        committed every few cycles, random back-pressure on both AXI ports,
        random initial state, three seeds, against the reference model
      - exists; passes under Verilator on seed 1, and the four-state run is
        known failing on the tag tracker's unknown input; the DMA is not yet part of it
+
+Expectations after a healing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The registers that every node of a healed ring must hold are derived from
+"Interface" (DC engine and Redundancy) and from the protocol's definition of
+DELAY and OFFSET in "Fieldbus protocol" (Node times), and never from the engine's
+results. The true path of node j is taken from the ring model: the cable
+delays before it and the forwarding times of the nodes between, from P to its
+port 0 or from S to its port 1 (``bdc_ref_dc``). Each node falls into one of
+three cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Expectation
+   * - path unchanged
+     - OFFSET and DELAY exactly as before the event, ``HOLD`` clear
+   * - written with a new offset
+     - ``HOLD`` clear, DELAY within 3 ns for each segment of the path of the
+       true path along the port of the new mode, and, in the microsecond in
+       which ``HOLD`` is seen clear, the node's system time within 16 ns (two
+       8 ns stamp periods, the egress stamp of the read frame and the node's
+       own) of the main device's, because the written offset gives the node
+       the main device's time at its SFD of the read frame
+   * - written with the offset kept
+     - ``HOLD`` clear, DELAY as in the case above, OFFSET exactly as before
+
+They apply as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Nodes in each case
+   * - healing of segment k to normal mode
+     - nodes k+1 to N written with a new offset on their path from P, the
+       others unchanged
+   * - healing attempts failed, or aborted, and the fallback done
+     - the same as a completed healing, with the repaired segment at its last
+       measured delay
+   * - healing to reversed mode
+     - nodes 1 to k written with a new offset on their path from S, node 1
+       of the reference ring left held, the others unchanged
+   * - return to P
+     - every node written with its offset kept on its path from P
+   * - new break in segment b during a healing (reason 3)
+     - every node written with its offset kept, nodes 1 to b on their path
+       from P and the others on their path from S
+
+``top_dc_heal`` applies the first two rows after its healing and after its
+aborted healing, beside its own checks of the DC node window, and
+``top_heal_lost`` and ``top_heal_break_near`` and ``_far`` apply them to
+every node after each event. ``top_heal_reversed`` checks the delays of the
+third and fourth rows against the DC node window but not yet the offsets.
 
 Cover points
 ------------

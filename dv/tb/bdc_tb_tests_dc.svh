@@ -1493,6 +1493,7 @@ task automatic test_dc_heal();
   // healing run to its end, with DC_ROUNDS asking for a baseline of 2^30 ns
   dc_heal_break(k, from_p);
   dc_sync_cycles(10);
+  heal_watch_start(0);
   dc_write(0, R_DC_ROUNDS, 32'h0000_1E04);
   dc_hold_watch = 1'b1;
   fork
@@ -1561,6 +1562,7 @@ task automatic test_dc_heal();
           "healed: segment %0d delay %0.3f ns, true %0.3f ns", k, real'(dc_window_segment[k]) / 256.0,
           dc_model[0].segment_delay(k)));
   end
+  heal_expect_normal(0, k, "dc heal: healed, derived");
   dc_sync_window(60, 1'b0, "healed");
 
   // second break and repair, the healing measurement aborted after its
@@ -1570,6 +1572,7 @@ task automatic test_dc_heal();
   for (int unsigned j = 1; j <= count; j++) from_p[j] = dc_model[0].written_delay(j, $realtime);
   dc_heal_break(k, from_p);
   dc_sync_cycles(10);
+  heal_watch_start(0);
   dc_hold_watch = 1'b1;
   fork
     dc_watch_holds();
@@ -1619,6 +1622,7 @@ task automatic test_dc_heal();
           $sformatf("aborted: node %0d DELAY %0d units, the window's path from P %0d", j, written,
                     dc_window_path(0, j)));
   end
+  heal_expect_normal(0, k, "dc heal: aborted, derived");
   dc_sync_window(30, 1'b0, "after the aborted healing");
   $display("dc heal: time datagrams checked in %0d system frames", dc_p_checked);
   check(dc_p_checked > 100, "too few system frames checked");

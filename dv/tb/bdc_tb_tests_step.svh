@@ -741,7 +741,159 @@ task automatic test_rx_short();
   grid_report("rx_short");
 endtask
 
+// frames of a grid ring with acyclic frames beside the cyclic ones
+task automatic grid_dma_consumers(int unsigned r);
+  fork
+    forever begin
+      bdc_model_frame frame;
+      get_transmitted(r, 0, frame);
+      if (frame.cyclic() || !frame.fcs_ok) grid_on_wire(r, 0, frame);
+      else dma_on_wire(r, 0, frame);
+    end
+    forever begin
+      bdc_model_frame frame;
+      get_transmitted(r, 1, frame);
+      grid_on_wire(r, 1, frame);
+    end
+    forever begin
+      bdc_model_frame frame;
+      get_returned(r, 1, frame);
+      if (!frame.cyclic()) dma_on_return(r, frame);
+    end
+    grid_status_watch(r);
+  join_none
+endtask
+
+// ring 0 disabled and enabled again with the acyclic queue full: an acyclic
+// frame released while the ring is disabled must end its guard band before
+// the first cyclic launch after the enable, and acyclic frames must still
+// go out after every enable
+task automatic test_dma_reenable();
+  int unsigned delays[3] = '{0, 1_000, 3_000};
+  longint phases[2] = '{28_200, 1_000};
+  logic [15:0] control;
+  bdc_model_random random;
+  real enabled_at[$];
+  real disabled_at[$];
+  int unsigned launched_at_enable[$];
+  int unsigned launched_at_disable[$];
+  bit done_cause;
+  bit error_cause;
+  control = 16'(RING_WINDOW + R_CTRL);
+  random  = new(run_seed, 1800);
+  reset_all();
+  build_ring(0, GridNodes, 16);
+  build_ring(1, GridNodes, 16);
+  dma_hooks_install();
+  wait_ready();
+  calibrate_time();
+  dma_memory_setup(80, 90, 4, 40, 2, 20);
+  dma_monitor_on = 1'b1;
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    small_ring(r, GridNodes, 40_000 + 10_000 * r, 300_000);
+    ring_write(r, R_GUARD, 32'd200);
+    for (int unsigned s = 0; s < GridSlots; s++) begin
+      bdc_ref_frame frame;
+      grid_slot_offset[r][s] = longint'(model.rings[r].slots[model.rings[r].active][s].offset_ns);
+      frame = model.rings[r].build(model.rings[r].active, s, 0);
+      grid_slot_length[r][s] = frame.data.size();
+    end
+  end
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    start_ring(r);
+    grid_on[r] = 1'b1;
+    ring_active[r] = 1'b1;
+    grid_dma_consumers(r);
+  end
+  dma_setup(6, 1'b0, 32'd100_000);
+  dma_watching = 1'b1;
+  fork
+    dma_slot_watcher();
+    while (dma_watching) begin
+      while (dma_watching && dma_open() >= 20) #500.0;
+      if (!dma_watching) break;
+      begin
+        bdc_tb_dma_post post;
+        post = dma_make(random, random.below(2), dma_area(random, 40 + random.below(560)));
+        dma_post(post);
+        sync_registers();
+      end
+    end
+  join_none
+  wait_system(model.rings[0].boundary(4));
+
+  foreach (phases[p]) begin
+    foreach (delays[d]) begin
+      logic [1:0] response;
+      int unsigned tries;
+      wait_system(grid_next_boundary(0, 45_000) + phases[p]);
+      ring_write(0, R_CTRL, 32'h0);
+      sync_registers();
+      disabled_at.push_back($realtime);
+      launched_at_disable.push_back(dma_launched[0]);
+      #(real'(delays[d]));
+      tries = 0;
+      do begin
+        grid_try_write(control, 32'h1, response);
+        tries++;
+        if (response != RESP_OKAY) #1000.0;
+      end while (response != RESP_OKAY && tries < 700);
+      if (response != RESP_OKAY)
+        end_test($sformatf("ring 0 enable refused %0d times after a disable", tries));
+      void'(model.write(control, 32'h1, 4'hF));
+      model.rings[0].start(system_now());
+      grid_number_seen[0] = 1'b0;
+      grid_first_expected[0] = longint'(model.rings[0].first_cycle);
+      enabled_at.push_back($realtime);
+      launched_at_enable.push_back(dma_launched[0]);
+      red_progress($sformatf(
+                   "ring 0 enabled again %0.1f ns after its disable at %0d ns into the cycle, %0d refusals, acyclic queue full",
+                   $realtime - disabled_at[$],
+                   phases[p],
+                   tries - 1
+                   ));
+      #(4.0 * 40_000.0 + 20_000.0);
+    end
+  end
+  disabled_at.push_back($realtime);
+  launched_at_disable.push_back(dma_launched[0]);
+  dma_watching = 1'b0;
+  dma_wait_all(400_000);
+  for (int unsigned r = 0; r < RINGS; r++) grid_on[r] = 1'b0;
+  #1000.0;
+
+  // each run completes good cycles and sends acyclic frames
+  foreach (enabled_at[i]) begin
+    int unsigned seen;
+    int unsigned flagged;
+    bit tail_good;
+    grid_window(0, enabled_at[i], disabled_at[i+1], seen, flagged, tail_good);
+    checks++;
+    if (seen < 2 || flagged > 0)
+      fail($sformatf("ring 0 run %0d: %0d cycles completed, %0d flagged", i, seen, flagged));
+    checks++;
+    if (launched_at_disable[i+1] == launched_at_enable[i])
+      fail($sformatf("ring 0 run %0d: no acyclic frame sent after the enable", i));
+  end
+  done_cause  = 1'b0;
+  error_cause = 1'b0;
+  dma_account(done_cause, error_cause);
+  begin
+    real least;
+    least = 1.0e9;
+    foreach (dma_gate_slack[i]) if (dma_gate_slack[i] < least) least = dma_gate_slack[i];
+    $display(
+        "dma_reenable: %0d acyclic frames on ring 0 and %0d on ring 1, at most %0d of 8 slots held, least room before a cyclic launch %0.1f ns",
+        dma_launched[0], dma_launched[1], dma_most_slots, least);
+  end
+  check(dma_most_slots == 8, $sformatf(
+        "the DMA held at most %0d of the eight acyclic slots", dma_most_slots));
+  check(u_memory.errors == 0, $sformatf("%0d protocol errors at the DMA port", u_memory.errors));
+  grid_report("dma_reenable");
+endtask
+
 `BDC_TB_TEST("step", test_step())
+`BDC_TB_TEST("dma_reenable", test_dma_reenable())
 `BDC_TB_TEST("reenable", test_reenable())
 `BDC_TB_TEST("tx_restart", test_tx_restart())
 `BDC_TB_TEST("rx_short", test_rx_short())

@@ -1,0 +1,435 @@
+// healing with the DC engine running: ring 0 under the redundancy scoreboard,
+// ring 1 running beside it under the grid checks, and the registers of every
+// node of ring 0 checked against what "Interface", DC engine, gives them
+
+localparam int unsigned HealNodes = 7;
+localparam real HealOffsetLimit = 16.0;
+
+// drops the next latch frames that ring 0 returns, and applies the cyclic
+// faults of the scoreboard's hook otherwise
+class bdc_tb_heal_hook extends bdc_tb_return_hook;
+  int unsigned drop_latches;
+  int unsigned dropped;
+
+  function new(int unsigned ring_index, int unsigned seed_value);
+    super.new(ring_index, seed_value);
+  endfunction
+
+  virtual function bit alter(bdc_model_frame frame, int port);
+    if (drop_latches > 0 && frame.data.size() > DG_AREA_OFFSET && frame.data[DG_AREA_OFFSET] == CMD_LATCH) begin
+      drop_latches--;
+      dropped++;
+      return 1'b0;
+    end
+    return super.alter(frame, port);
+  endfunction
+endclass
+
+bdc_tb_heal_hook heal_hook;
+
+// OFFSET and DELAY of every node before an event
+longint heal_offset_before[int];
+longint heal_delay_before[int];
+
+// HOLD of every node of ring 0 sampled each microsecond, with the node's time
+// against the main device's at the sample in which its HOLD was seen clear
+bit heal_watching = 1'b0;
+real heal_released_at[int];
+real heal_release_error[int];
+real heal_held_at[int];
+
+function automatic void heal_snapshot(int unsigned r);
+  for (int unsigned j = 1; j <= node_count(r); j++) begin
+    heal_offset_before[j] = node_of(r, j).time_offset();
+    heal_delay_before[j]  = node_of(r, j).peek_field(NODE_DELAY, 4);
+  end
+endfunction
+
+task automatic heal_watch(int unsigned r);
+  bit last[int];
+  for (int unsigned j = 1; j <= node_count(r); j++) begin
+    last[j] = node_of(r, j).hold();
+    heal_released_at[j] = -1.0;
+    heal_held_at[j] = -1.0;
+    heal_release_error[j] = 0.0;
+  end
+  while (heal_watching) begin
+    #1_000.0;
+    for (int unsigned j = 1; j <= node_count(r); j++) begin
+      bit held;
+      held = node_of(r, j).hold();
+      if (held && !last[j]) heal_held_at[j] = $realtime;
+      if (!held && last[j]) begin
+        heal_released_at[j]   = $realtime;
+        heal_release_error[j] = node_of(r, j).system_time($realtime) - ($realtime + clock_offset);
+      end
+      last[j] = held;
+    end
+  end
+endtask
+
+task automatic heal_watch_start(int unsigned r);
+  heal_snapshot(r);
+  heal_watching = 1'b1;
+  fork
+    heal_watch(r);
+  join_none
+endtask
+
+function automatic real heal_abs(real value);
+  return value < 0.0 ? -value : value;
+endfunction
+
+// the expectations of one node, derived from "Interface", DC engine and
+// Redundancy: a node whose path did not change keeps OFFSET and DELAY
+// exactly; a written node gets the delay of its path (from S when from_s),
+// which must lie within 3 ns a segment of the ring model's true path; and a
+// node written a new offset has, when its HOLD is seen clear, the main
+// device's time within 16 ns. keep_offset asks for the OFFSET it had before.
+typedef enum int {
+  HEAL_UNCHANGED,
+  HEAL_PATH_NEW_OFFSET,
+  HEAL_PATH_KEEP_OFFSET
+} heal_expect_e;
+
+real heal_worst_delay = 0.0;
+real heal_worst_offset = 0.0;
+
+function automatic void heal_expect(int unsigned r, int unsigned j, heal_expect_e kind, bit from_s,
+                                    string label);
+  bdc_node_model node;
+  real written;
+  real truth;
+  real bound;
+  node = node_of(r, j);
+  checks++;
+  if (node.hold()) begin
+    fail($sformatf("%s: node %0d still held", label, j));
+    return;
+  end
+  if (kind == HEAL_UNCHANGED) begin
+    if (node.time_offset() != heal_offset_before[j] || node.peek_field(
+            NODE_DELAY, 4
+        ) != heal_delay_before[j])
+      fail($sformatf(
+           "%s: node %0d OFFSET %0h DELAY %0h, %0h and %0h before, its path did not change",
+           label,
+           j,
+           node.time_offset(),
+           node.peek_field(
+               NODE_DELAY, 4
+           ),
+           heal_offset_before[j],
+           heal_delay_before[j]
+           ));
+    return;
+  end
+  written = real'(node.peek_field(NODE_DELAY, 4)) / 256.0;
+  truth   = from_s ? dc_model[r].path_from_s(j) : dc_model[r].path_from_p(j);
+  bound   = DcDelayLimit * real'(from_s ? node_count(r) + 1 - j : j);
+  if (heal_abs(written - truth) > heal_worst_delay) heal_worst_delay = heal_abs(written - truth);
+  checks++;
+  if (heal_abs(written - truth) > bound)
+    fail($sformatf(
+         "%s: node %0d DELAY %0.3f ns, its path from %s is %0.3f ns",
+         label,
+         j,
+         written,
+         from_s ? "S" : "P",
+         truth
+         ));
+  if (kind == HEAL_PATH_KEEP_OFFSET) begin
+    if (node.time_offset() != heal_offset_before[j])
+      fail($sformatf(
+           "%s: node %0d OFFSET %0h, %0h expected kept",
+           label,
+           j,
+           node.time_offset(),
+           heal_offset_before[j]
+           ));
+    return;
+  end
+  checks++;
+  if (heal_released_at[j] < 0.0) begin
+    fail($sformatf("%s: node %0d was never seen released", label, j));
+    return;
+  end
+  if (heal_abs(heal_release_error[j]) > heal_worst_offset)
+    heal_worst_offset = heal_abs(heal_release_error[j]);
+  if (heal_abs(heal_release_error[j]) > HealOffsetLimit + 110.0e-6 * 1_000.0)
+    fail($sformatf(
+         "%s: node %0d time %0.1f ns from the main device's at its release",
+         label,
+         j,
+         heal_release_error[j]
+         ));
+  $display(
+      "%s: node %0d DELAY %0.3f ns (true %0.3f ns), %0.1f ns from the main device's time at its release",
+      label, j, written, truth, heal_release_error[j]);
+endfunction
+
+// after a healing of segment k to normal mode, or its fallback: nodes past k
+// written, the others unchanged
+task automatic heal_expect_normal(int unsigned r, int unsigned k, string label);
+  heal_watching = 1'b0;
+  #2_000.0;
+  for (int unsigned j = 1; j <= node_count(r); j++)
+    heal_expect(r, j, j > k ? HEAL_PATH_NEW_OFFSET : HEAL_UNCHANGED, 1'b0, label);
+  $display("%s: DELAY within %0.3f ns of the true paths, new offsets within %0.1f ns", label, heal_worst_delay,
+           heal_worst_offset);
+endtask
+
+// segment whose repair heals to normal mode, nearest the middle
+function automatic int heal_normal_segment(int unsigned r);
+  int best;
+  best = -1;
+  for (int unsigned k = 2; k + 1 < node_count(r); k++) begin
+    if (dc_model[r].path_from_p(
+            k
+        ) + node_of(
+            r, k
+        ).forward_ns < dc_model[r].path_from_s(
+            k + 1
+        ) + node_of(
+            r, k + 1
+        ).return_ns)
+      continue;
+    if (best < 0 || (int'(k) - int'(node_count(
+            r
+        )) / 2) ** 2 < (best - int'(node_count(
+            r
+        )) / 2) ** 2)
+      best = k;
+  end
+  return best;
+endfunction
+
+// DC_STATUS until the engine has left its measuring states, at most limit_ns
+task automatic heal_engine_end(int unsigned r, real limit_ns, output logic [31:0] status);
+  real deadline;
+  deadline = $realtime + limit_ns;
+  do begin
+    #20_000.0;
+    top_dc_status(r, status);
+  end while (status[2:0] inside {[3'd1 : 3'd4]} && $realtime < deadline);
+  if (status[2:0] inside {[3'd1 : 3'd4]})
+    end_test(
+        $sformatf(
+        "ring %0d engine still measuring %0.1f ms on (DC_STATUS %h)", r, limit_ns / 1.0e6, status));
+endtask
+
+task automatic heal_engine_started(int unsigned r, real limit_ns, output logic [31:0] status);
+  real deadline;
+  deadline = $realtime + limit_ns;
+  status   = '0;
+  while (!(status[18] && status[2:0] inside {[3'd1 : 3'd4]}) && $realtime < deadline) begin
+    #10_000.0;
+    top_dc_status(r, status);
+  end
+  if (!status[18])
+    end_test($sformatf("no healing measurement on ring %0d (DC_STATUS %h)", r, status));
+endtask
+
+// ring 1 of four nodes with the grid checks alone
+task automatic heal_ring1();
+  small_ring(1, GridNodes, 50_000, 300_000);
+  for (int unsigned s = 0; s < GridSlots; s++) begin
+    bdc_ref_frame frame;
+    grid_slot_offset[1][s] = longint'(model.rings[1].slots[model.rings[1].active][s].offset_ns);
+    frame = model.rings[1].build(model.rings[1].active, s, 0);
+    grid_slot_length[1][s] = frame.data.size();
+  end
+  start_ring(1);
+  grid_on[1] = 1'b1;
+  fork
+    forever begin
+      bdc_model_frame frame;
+      get_transmitted(1, 0, frame);
+      grid_on_wire(1, 0, frame);
+    end
+    forever begin
+      bdc_model_frame frame;
+      get_transmitted(1, 1, frame);
+      grid_on_wire(1, 1, frame);
+    end
+    grid_status_watch(1);
+  join_none
+endtask
+
+task automatic heal_ring1_end();
+  int unsigned seen;
+  int unsigned flagged;
+  bit tail_good;
+  grid_on[1] = 1'b0;
+  grid_window(1, 0.0, $realtime, seen, flagged, tail_good);
+  checks++;
+  if (seen < 10 || flagged > 0)
+    fail($sformatf("ring 1: %0d cycles completed, %0d flagged", seen, flagged));
+  $display(
+      "ring 1 beside the healings: %0d frames within %0.2f ns of their offsets, %0d cycles, %0d flagged",
+      grid_frames[1], grid_worst[1], seen, flagged);
+endtask
+
+// ring 0 of seven nodes measured, under the redundancy scoreboard, and
+// ring 1 running
+task automatic heal_setup(output int unsigned k);
+  int found;
+  reset_all();
+  build_ring(0, HealNodes, 16);
+  heal_hook = new(0, run_seed);
+  hooks[0] = heal_hook;
+  u_ring0.return_hook = heal_hook;
+  dc_attach(0);
+  build_ring(1, GridNodes, 16);
+  wait_ready();
+  calibrate_time();
+  found = heal_normal_segment(0);
+  if (found < 0) end_test("no segment of the drawn ring heals to normal mode");
+  k = found;
+  red_settings(0, 40_000, 16);
+  red_detect_bound[0] = real'(model.rings[0].fast_ns) + real'(ring_loop_ns(0)) + 20_000.0;
+  heal_ring1();
+  start_ring(0);
+  top_scoreboard(0, 100_000, 1360);
+  top_consumers(0);
+  top_measure(0);
+  top_read_segments(0);
+endtask
+
+task automatic heal_break_and_wait(int unsigned r, int unsigned segment);
+  real seen_at;
+  logic [31:0] value;
+  wait_system(model.rings[r].boundary(cycle_at(r, $realtime) + 2) + 13_000);
+  red_break(r, segment);
+  red_wait_status(r, red_breaks[r][$].at, 32'h0000_0005, 32'h0000_0005,
+                  red_detect_bound[r] + 80_000.0, seen_at);
+  if (seen_at < 0.0) end_test("no broken mode with a position after the break");
+  top_red_read(r, R_RED_STATUS, value);
+  check(value[24:16] == 9'(segment), $sformatf(
+        "RED_STATUS %h, position %0d expected", value, segment));
+  wait_system(model.rings[r].boundary(cycle_at(r, $realtime) + flight_cycles(r) + 2) + 7_000);
+endtask
+
+// a lost latch frame in a healing measurement: first one frame, which the
+// second attempt survives; then every latch frame until the fourth attempt
+// has failed, after which the fallback writes the held nodes
+task automatic test_heal_lost();
+  int unsigned k;
+  real healed_at;
+  logic [31:0] status;
+  int unsigned dropped;
+  heal_setup(k);
+
+  // one latch frame lost
+  heal_break_and_wait(0, k);
+  heal_watch_start(0);
+  heal_hook.drop_latches = 1;
+  heal_hook.dropped = 0;
+  red_heal(0, k, 40.0 * 40_000.0, healed_at);
+  if (healed_at < 0.0) end_test("the ring did not heal");
+  heal_engine_started(0, 10.0e6, status);
+  heal_engine_end(0, 80.0e6, status);
+  heal_hook.drop_latches = 0;
+  check(heal_hook.dropped == 1, $sformatf(
+        "%0d latch frames dropped, one expected", heal_hook.dropped));
+  check((status & 32'h0F07_0007) == 32'h0005_0005, $sformatf(
+        "DC_STATUS %h after a healing that lost one latch frame, running, DONE and PATH_CHANGE expected",
+        status
+        ));
+  top_wait_released(0, 1, HealNodes, 2.0e6);
+  heal_expect_normal(0, k, "lost once");
+
+  // every latch frame lost: four attempts, then the fallback
+  heal_break_and_wait(0, k);
+  heal_watch_start(0);
+  heal_hook.drop_latches = 1_000_000;
+  heal_hook.dropped = 0;
+  red_heal(0, k, 40.0 * 40_000.0, healed_at);
+  if (healed_at < 0.0) end_test("the ring did not heal");
+  heal_engine_started(0, 10.0e6, status);
+  heal_engine_end(0, 80.0e6, status);
+  dropped = heal_hook.dropped;
+  heal_hook.drop_latches = 0;
+  check((status & 32'h0F07_0007) == 32'h0106_0005, $sformatf(
+        "DC_STATUS %h after four failed attempts, running, FAILED, PATH_CHANGE and reason 1 expected",
+        status
+        ));
+  top_wait_released(0, 1, HealNodes, 2.0e6);
+  heal_expect_normal(0, k, "fallback");
+
+  wait_system(model.rings[0].boundary(cycle_at(0, $realtime) + 2));
+  top_stop(0);
+  heal_ring1_end();
+  red_summary();
+  $display(
+      "heal lost: segment %0d, %0d latch frames dropped over the four attempts, DELAY within %0.3f ns of the true paths, new offsets within %0.1f ns",
+      k, dropped, heal_worst_delay, heal_worst_offset);
+  red_final(0, 2, 2);
+endtask
+
+// a break during the healing measurement, on the P side (far_side clear) or
+// the S side of the healed segment, then its repair and a full healing
+task automatic test_heal_break(bit far_side);
+  int unsigned k;
+  int unsigned second;
+  real healed_at;
+  logic [31:0] status;
+  logic [31:0] value;
+  heal_setup(k);
+  second = far_side ? k + 1 : k - 1;
+
+  heal_break_and_wait(0, k);
+  heal_watch_start(0);
+  red_heal(0, k, 40.0 * 40_000.0, healed_at);
+  if (healed_at < 0.0) end_test("the ring did not heal");
+  heal_engine_started(0, 10.0e6, status);
+  #(2.0e6 + real'(run_seed % 7) * 137_000.0);
+  top_dc_status(0, status);
+  check(status[2:0] inside {[3'd1 : 3'd4]}, $sformatf(
+        "DC_STATUS %h, healing measurement expected running", status));
+  red_break(0, second);
+  heal_engine_end(0, 20.0e6, status);
+  check((status & 32'h0F07_0007) == 32'h0306_0005, $sformatf(
+        "DC_STATUS %h after a break in the healing, running, FAILED, PATH_CHANGE and reason 3 expected",
+        status
+        ));
+  red_wait_status(0, red_breaks[0][$].at, 32'h0000_0005, 32'h0000_0005,
+                  red_detect_bound[0] + 80_000.0, healed_at);
+  top_red_read(0, R_RED_STATUS, value);
+  check(value[24:16] == 9'(second), $sformatf("RED_STATUS %h, position %0d expected", value, second
+        ));
+  top_wait_released(0, 1, HealNodes, 2.0e6);
+  #100_000.0;
+  heal_watching = 1'b0;
+  #2_000.0;
+
+  // every node on its present path with the offset it had before
+  for (int unsigned j = 1; j <= HealNodes; j++)
+    heal_expect(0, j, HEAL_PATH_KEEP_OFFSET, j > second, $sformatf(
+                "break in segment %0d in the healing", second));
+
+  // the second break repaired and healed in full
+  wait_system(model.rings[0].boundary(cycle_at(0, $realtime) + flight_cycles(0) + 2) + 7_000);
+  heal_watch_start(0);
+  red_heal(0, second, 40.0 * 40_000.0, healed_at);
+  if (healed_at < 0.0) end_test("the ring did not heal after the second repair");
+  heal_engine_started(0, 10.0e6, status);
+  heal_engine_end(0, 80.0e6, status);
+  check((status & 32'h0F07_0007) == 32'h0005_0005, $sformatf(
+        "DC_STATUS %h after the second healing, running, DONE and PATH_CHANGE expected", status));
+  top_wait_released(0, 1, HealNodes, 2.0e6);
+  heal_expect_normal(0, second, "second healing");
+
+  wait_system(model.rings[0].boundary(cycle_at(0, $realtime) + 2));
+  top_stop(0);
+  heal_ring1_end();
+  red_summary();
+  $display(
+      "heal break: healing of segment %0d broken in segment %0d, DELAY within %0.3f ns of the true paths, new offsets within %0.1f ns",
+      k, second, heal_worst_delay, heal_worst_offset);
+  red_final(0, 2, 2);
+endtask
+
+`BDC_TB_TEST("heal_lost", test_heal_lost())
+`BDC_TB_TEST("heal_break_near", test_heal_break(1'b0))
+`BDC_TB_TEST("heal_break_far", test_heal_break(1'b1))
