@@ -650,10 +650,12 @@ They apply as follows.
        from P and the others on their path from S
 
 ``top_dc_heal`` applies the first two rows after its healing and after its
-aborted healing, beside its own checks of the DC node window, and
-``top_heal_lost`` and ``top_heal_break_near`` and ``_far`` apply them to
-every node after each event. ``top_heal_reversed`` checks the delays of the
-third and fourth rows against the DC node window but not yet the offsets.
+aborted healing, beside its own checks of the DC node window.
+``top_heal_reversed`` applies the second row, in reversed mode with nodes 1
+to k on their path from S, after its aborted healing, and the fourth after
+its return. ``top_heal_lost`` and ``top_heal_break_near`` and ``_far`` apply
+them to every node after each event. No test yet completes a healing to
+reversed mode, so the third row is not exercised.
 
 Cover points
 ------------

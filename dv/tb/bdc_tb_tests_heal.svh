@@ -89,7 +89,8 @@ endfunction
 typedef enum int {
   HEAL_UNCHANGED,
   HEAL_PATH_NEW_OFFSET,
-  HEAL_PATH_KEEP_OFFSET
+  HEAL_PATH_KEEP_OFFSET,
+  HEAL_PATH_HELD
 } heal_expect_e;
 
 real heal_worst_delay = 0.0;
@@ -103,8 +104,9 @@ function automatic void heal_expect(int unsigned r, int unsigned j, heal_expect_
   real bound;
   node = node_of(r, j);
   checks++;
-  if (node.hold()) begin
-    fail($sformatf("%s: node %0d still held", label, j));
+  if (node.hold() != (kind == HEAL_PATH_HELD)) begin
+    fail($sformatf(
+         "%s: node %0d %s", label, j, node.hold() ? "still held" : "released, held expected"));
     return;
   end
   if (kind == HEAL_UNCHANGED) begin
@@ -138,6 +140,7 @@ function automatic void heal_expect(int unsigned r, int unsigned j, heal_expect_
          from_s ? "S" : "P",
          truth
          ));
+  if (kind == HEAL_PATH_HELD) return;
   if (kind == HEAL_PATH_KEEP_OFFSET) begin
     if (node.time_offset() != heal_offset_before[j])
       fail($sformatf(
@@ -175,8 +178,30 @@ task automatic heal_expect_normal(int unsigned r, int unsigned k, string label);
   #2_000.0;
   for (int unsigned j = 1; j <= node_count(r); j++)
     heal_expect(r, j, j > k ? HEAL_PATH_NEW_OFFSET : HEAL_UNCHANGED, 1'b0, label);
-  $display("%s: DELAY within %0.3f ns of the true paths, new offsets within %0.1f ns", label, heal_worst_delay,
-           heal_worst_offset);
+  $display("%s: DELAY within %0.3f ns of the true paths, new offsets within %0.1f ns", label,
+           heal_worst_delay, heal_worst_offset);
+endtask
+
+// after a healing of segment k to reversed mode, or its fallback: nodes 1
+// to k written on their path from S, node 1 of the reference ring held
+task automatic heal_expect_reversed(int unsigned r, int unsigned k, string label);
+  heal_watching = 1'b0;
+  #2_000.0;
+  for (int unsigned j = 1; j <= node_count(r); j++)
+    heal_expect(r, j,
+                j > k ? HEAL_UNCHANGED : j == 1 && r == 0 ? HEAL_PATH_HELD : HEAL_PATH_NEW_OFFSET,
+                1'b1, label);
+  $display("%s: DELAY within %0.3f ns of the true paths, new offsets within %0.1f ns", label,
+           heal_worst_delay, heal_worst_offset);
+endtask
+
+// after a return to P: every node on its path from P with its offset kept
+task automatic heal_expect_return(int unsigned r, string label);
+  heal_watching = 1'b0;
+  #2_000.0;
+  for (int unsigned j = 1; j <= node_count(r); j++)
+    heal_expect(r, j, HEAL_PATH_KEEP_OFFSET, 1'b0, label);
+  $display("%s: DELAY within %0.3f ns of the true paths", label, heal_worst_delay);
 endtask
 
 // segment whose repair heals to normal mode, nearest the middle

@@ -591,6 +591,7 @@ task automatic test_heal_reversed();
               + longint'(random.below(40_000)));
 
   // healing into reversed mode
+  heal_watch_start(0);
   top_hold_watch = 1'b1;
   fork
     top_watch_holds(0);
@@ -630,11 +631,13 @@ task automatic test_heal_reversed();
   end
   check(node_of(0, 1).hold(), "abort: node 1 of the reference ring is not held while the ring is reversed");
   for (int unsigned j = k + 1; j <= count; j++) top_check_delay(0, j, 1'b1, "abort, unchanged");
+  heal_expect_reversed(0, k, "heal reversed: abort, derived");
 
   // the return to P, ordered by software
   top_red_read(0, R_RED_STATUS, value);
   check(value[3:0] == 4'b1000, $sformatf("RED_STATUS %h before the return, reversed expected", value));
   first_held = node_of(0, 1).hold();
+  heal_watch_start(0);
   top_hold_p = 1'b1;
   ordered_at = $realtime;
   top_return_ordered = ordered_at;
@@ -661,6 +664,7 @@ task automatic test_heal_reversed();
     check(!node_of(0, j).hold(), $sformatf("return: node %0d still held 2 ms after t1", j));
     top_check_delay(0, j, 1'b0, "return");
   end
+  heal_expect_return(0, "heal reversed: return, derived");
 
   wait_system(model.rings[0].boundary(cycle_at(0, $realtime) + 2));
   top_stop(0);
