@@ -90,6 +90,32 @@ as passing once they pass.
        The healing into reversed mode, the HOLD of nodes 1 and 2 before t0,
        the writes after the aborted healing measurement, every node's delay
        from P after the return and the six ``OVERTAKEN`` frames match.
+   * - ``top_step``
+     - Fails on seed 1 under the four-state simulator. After a software
+       step the pacer keeps the grid of the old time, so the frames of the
+       cycle launch the step away from their offsets in the new time
+       (12,342 ns after a step of +12,345 ns), the cycle numbers of slot 0
+       jump by three or four after a forward step of three cycles, and the
+       image memory's assertion on a withdrawn input swap fires after those
+       steps. The sync pulses away from the steps keep their phase in the
+       new time (4.17 to 5.83 ns after their programmed time).
+   * - ``top_reenable``, ``top_dma_reenable``
+     - Fail on seed 1 under the four-state simulator. An enable while the
+       ring drains is refused, as specified, and is taken 17 µs after the
+       disable (77 µs with the acyclic queue full). From the first new run
+       on, the ring's assertion that cycles complete in fill order fires
+       every cycle until the simulator's error limit ends the run.
+   * - ``top_tx_restart``
+     - Fails on seed 1 under the four-state simulator. Frames requested
+       before a transmit reset of 1 µs read ``NOT_LAUNCHED`` although their
+       launches lie 4 to 7.5 µs after the release, which "Interface"
+       (Transmit reset) has launched normally.
+   * - ``top_rx_short``
+     - Fails on seed 1 under the four-state simulator. A receive reset of
+       1 ns on S in mid-return is seen: the copy is truncated, one
+       ``ERR_RX_TRUNCATED`` is logged and one frame is lost. The ring then
+       enters broken mode and launches on both ports, although a receive
+       reset is no break event ("Interface", Receive reset).
 
 Targets
 -------
@@ -344,6 +370,22 @@ Weaknesses
        ``top_r10`` outside the break cost bound checks only that no flagged
        frame is passed as good. No test was run against a deliberately wrong
        expectation yet.
+   * - Step, reset and healing tests at the top level
+     - The grid tests read each ring's status words four times a cycle, so
+       cycles that complete together after a late return are judged by the
+       last of them only. That cycle numbers count up by one across a step,
+       with at most the cycle of the step lost, is the tests' reading of the
+       requirement, because "Interface" does not yet number cycles after a
+       step. Steps are commanded by software only, no servo step is forced.
+       No test yet makes a frame late and the next one on time, because no
+       build time is specified from which a table could do so, and none
+       commits two slots with overlapping descriptor ranges, because
+       "Interface" gives no rule for them yet. There is no top-level test of
+       a received frame meeting a full MAC receive FIFO, of a break while the
+       ring is reversed, of a fresh ``START`` and healing after a core reset
+       in a healing, or of a forwarded DC engine or DMA frame compared field
+       by field with its caught copy. No test completes a healing to
+       reversed mode, so the derived expectations of that case are unused.
    * - Node models
      - A frame goes round the ring model only once received whole, so on a
        ring whose loop time is shorter than the frame the return starts late.
