@@ -207,24 +207,16 @@ endtask
 // segment whose repair heals to normal mode, nearest the middle
 function automatic int heal_normal_segment(int unsigned r);
   int best;
-  best = -1;
+  int middle;
+  best   = -1;
+  middle = int'(node_count(r)) / 2;
   for (int unsigned k = 2; k + 1 < node_count(r); k++) begin
-    if (dc_model[r].path_from_p(
-            k
-        ) + node_of(
-            r, k
-        ).forward_ns < dc_model[r].path_from_s(
-            k + 1
-        ) + node_of(
-            r, k + 1
-        ).return_ns)
-      continue;
-    if (best < 0 || (int'(k) - int'(node_count(
-            r
-        )) / 2) ** 2 < (best - int'(node_count(
-            r
-        )) / 2) ** 2)
-      best = k;
+    real near_end;
+    real far_end;
+    near_end = dc_model[r].path_from_p(k) + node_of(r, k).forward_ns;
+    far_end  = dc_model[r].path_from_s(k + 1) + node_of(r, k + 1).return_ns;
+    if (near_end < far_end) continue;
+    if (best < 0 || (int'(k) - middle) ** 2 < (best - middle) ** 2) best = k;
   end
   return best;
 endfunction
