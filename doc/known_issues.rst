@@ -70,12 +70,6 @@ as passing once they pass.
        when it regains link while a second break remains, which only
        lengthens the line from P, and then to heal the second break as a
        first one.
-   * - ``top_dma_broken``
-     - Fails under both simulators on seed 1 because ``BROKEN`` is clear in
-       every DMA completion, although every frame of the test is launched in
-       broken mode. The merged copies of the ring broken in segment 2 and the
-       whole copies of the ring broken in segment 0 match the reference in
-       every other field and in the written-back buffers.
    * - ``top_heal_reversed``
      - Fails on seed 1 (Verilator, 26 minutes; ``make test`` runs it under
        the four-state simulator). ``RED_CMD.RETURN`` takes effect at the
@@ -207,16 +201,19 @@ Weaknesses
    * - Unit
      - Weakness
    * - MAC
-     - A received frame that finds the receive FIFO full from its first word
-       to its end is dropped without trace. A transmit reset cuts the frame on
-       the wire, as specified, and the gap is not kept after it. A receive
-       reset shorter than a core cycle can be missed. ``top_resets`` on seed 1
+     - A transmit reset cuts the frame on the wire, as specified, and the gap
+       is not kept after it. Up to 255 frames that find the receive FIFO full
+       from start to end are held as a count, and beyond that they would be
+       lost without trace, which an assertion reports. ``top_resets`` on seed 1
        cuts no frame with its transmit reset, so the cut on the wire is
        checked only by the MAC's own testbench.
    * - Transmit mux
-     - A frame requested before a transmit reset is never launched, even when
+     - A frame requested before a transmit reset is not launched, even when
        its launch falls well after the release, because its count would need
-       converting again.
+       converting again. "Interface" (Transmit reset) states this as the
+       outcome, and the ``ring_tx`` unit test checks it, but with a
+       ``RING_LEAD`` longer than the reset such a frame is lost where it could
+       have been sent.
    * - Acyclic DMA
      - The gate-wait timer counts from the low byte of the system time and
        saturates at 2^32 − 1 ns, so a time step moves it by up to 255 ns and a
@@ -249,10 +246,10 @@ Weaknesses
        once each time the ring is reversed and not again when the DC engine
        rewrites its node table. A caught copy waits up to one slow cycle at
        the head of its catch stream before it is drained, and the frames
-       behind it in that receive buffer wait with it. A frame handed off and
-       forwarded but lost at its deadline reads ``LOST`` without
-       ``OVERTAKEN``, because the tracker's record does not tell a hand-off
-       from a start on the other port. The frames overtaken at a return to
+       behind it in that receive buffer wait with it. A forwarded frame lost
+       at its deadline reads ``LOST`` and ``OVERTAKEN``, which is checked by
+       the ``tag_tracker`` and ``retire_window`` unit tests only. The frames
+       overtaken at a return to
        P are chosen from the low word of the launch time, so the window is
        dropped about 2^30 ns after the return. It is checked in the
        ``redundancy`` and ``retire_window`` unit testbenches only, and no
@@ -274,12 +271,9 @@ Weaknesses
    * - Frame builder
      - A late frame is built to its end before it is dropped, which can delay
        the frames behind it. A commanded time step is not followed by the
-       pacer. A ring enabled again before the builder has finished its held
-       requests can hang its first boundary.
+       pacer.
    * - Return processor
-     - A full-buffer report that arrives after its tag retired flags the
-       tag's next frame. Two slots with overlapping descriptor ranges share
-       the first-copy WKC table. A cyclic copy is read from its buffer twice,
+     - A cyclic copy is read from its buffer twice,
        once to check it and once to write it. Catching, the hand-off and the
        block area check are unit-tested only in part (one caught copy, no
        block layout), and no top-level test has yet sent a caught frame.
@@ -292,7 +286,11 @@ Weaknesses
      - A step in the first 131.7 µs after reset delays the map's full
        accuracy by as long again. Metastability is not modelled.
    * - Tag tracker
-     - The exactly-once proof is bounded at depth 24 (``make formal``), and
+     - A non-cyclic frame takes the mode the tracker sees when it takes the
+       frame's release from the gate's queue, a few cycles after the gate's
+       commit, so a mode change in between gives the frame the new mode's
+       ``BROKEN`` and deadline while its copies follow the old one.
+       The exactly-once proof is bounded at depth 24 (``make formal``), and
        "every tag eventually retires" rests on the testbench's overdue bound.
        An arrival report that finds its eight-entry queue full is lost. A
        non-cyclic tag that is never released and never reported keeps its
@@ -323,15 +321,15 @@ Weaknesses
        testbench's nodes do not steer their rate, so their system time is
        checked at the instant of the time read only.
    * - Scheduler
-     - ``RING_GAP`` is computed from the cycle settings at the commit and is
-       not updated by a later change of the settings. The gap merge takes
+     - The gap merge takes
        eight cycles for each frame of a slow cycle, so a large table at a
        large slow multiple swaps some slow cycles after its commit. A frame
        whose lead point lies within about 20 ns after slot 0's at a swap is
-       requested that much later. An acyclic frame released while a ring is
-       disabled can overlap the first cyclic launch after the enable, and the
-       gate sees the enable one cycle late. A launch whose build request was
-       dropped at a disable keeps the gate closed until its time has passed.
+       requested that much later. An acyclic frame released on a disabled
+       ring can still overlap the first launch of the next run when
+       ``RING_START`` is moved earlier after its release, and on a disabled
+       ring whose ``RING_START`` has passed a frame longer than ``RING_LEAD``
+       less ``RING_GUARD`` waits at the gate.
    * - Mutants
      - Two survivors are waived with their reasons (rows 7 and 21), both by
        reasoning only, because the equivalence checker did not finish.
