@@ -60,21 +60,21 @@ top_of = $(if $(filter $(1),$(BUILDS)),$(1),$($(1)_TOP))
 
 .PHONY: help check-tools lint test elab model mutants ci synth synth-units clean FORCE
 .PHONY: sim4-check lint-summary test-summary elab-summary mutants-summary formal-summary
-.PHONY: formal coverage
+.PHONY: formal coverage coverage-summary
 
 help:
 	@echo "make check-tools  every tool that ci needs is on PATH"
 	@echo "make lint      Verilator -Wall and slang on every build and lint group"
 	@echo "make test      every test on every seed under Verilator and the simulator"
 	@echo "               (TEST=name for one test, SIMS=verilator or SIMS=sim4)"
-	@echo "make coverage  line and branch coverage of the RTL under Verilator, on the tests"
-	@echo "               outside LONG_TOP_TESTS, into \$$(BUILD)/coverage/summary.txt"
+	@echo "make coverage  make test, then line, branch and cover point coverage of its runs,"
+	@echo "               into \$$(BUILD)/coverage/summary.txt"
 	@echo "make elab      synthesis lint of every build and lint group"
 	@echo "make model     protocol models in dv/protocol_model"
 	@echo "make model-counterexamples  each model rule switched off gives its error"
 	@echo "make mutants   mutants of the units in MUTANT_UNITS"
 	@echo "make formal    every proof in dv/formal"
-	@echo "make ci        lint, test, elab, mutants and formal, with one summary line"
+	@echo "make ci        lint, test, elab, coverage, mutants and formal, with one summary line"
 	@echo "make synth     synthesis of the whole block at the slow corner, into build/synth"
 	@echo "make synth-units  each unit of SYNTH_UNITS synthesized alone"
 	@echo "builds: $(if $(BUILDS),$(BUILDS),none yet)   lint groups: $(LINT_GROUPS)"
@@ -175,7 +175,8 @@ test:
 
 $(BUILD)/test/%/verilator/built: FORCE
 	@mkdir -p $(@D); rm -f $@; \
-	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) -j $(or $($*_VERILATOR_JOBS),$(VERILATOR_JOBS)) \
+	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TEST_COVERAGE) \
+	  -j $(or $($*_VERILATOR_JOBS),$(VERILATOR_JOBS)) \
 	  $($*_VERILATOR_FLAGS) $(WAIVERS) -f $($*_FILES) \
 	  --top-module $($*_TOP) -Mdir $(@D) -o sim > $(BUILD)/test/$*.verilator.build.log 2>&1; \
 	then find $(@D) -mindepth 1 ! -name sim -delete; touch $@; \
@@ -189,9 +190,11 @@ $(BUILD)/test/%.result: $$(call verilator_build,$$*) FORCE
 	if [ $$sim = verilator ]; then \
 	  pattern='$(VERILATOR_ERROR_PATTERN)'; \
 	  build=$(call build_of,$(call test_of,$*)); \
+	  rm -f $(BUILD)/test/$*.dat; \
 	  if [ -f $(BUILD)/test/$$build/verilator/built ]; then \
 	    timeout $(TEST_TIME_LIMIT) $(BUILD)/test/$$build/verilator/sim +seed=$$seed +verilator+seed+$$seed \
-	      +verilator+rand+reset+2 $($(call test_of,$*)_PLUSARGS) 2>&1 | head -c $(LOG_LIMIT) > $$log; \
+	      +verilator+rand+reset+2 +verilator+coverage+file+$(BUILD)/test/$*.dat \
+	      $($(call test_of,$*)_PLUSARGS) 2>&1 | head -c $(LOG_LIMIT) > $$log; \
 	    echo $$? > $$log.rc; \
 	  else echo "build failed" > $$log; echo 1 > $$log.rc; fi; \
 	else \
@@ -208,34 +211,32 @@ $(BUILD)/test/%.result: $$(call verilator_build,$$*) FORCE
 	else status=fail; fi; \
 	echo "$$status $$test $$sim seed $$seed" > $@
 
-# line and branch coverage: each test's Verilator build again with coverage on, in builds
-# of its own, run on the seeds and plusargs of make test; each run writes its own data file.
-# A run without data fails, and so does the report when a figure is under target, a
-# waiver matches nothing, or the merged data cannot be read.
-COVERAGE_FLAGS := --coverage-line
+# Coverage comes from the runs of make test: every Verilator build has line, branch and
+# cover point counters (TEST_COVERAGE), and every Verilator run writes its own data file
+# beside its log. The four-state simulator counts nothing, so the runs that only it makes
+# add their cover points through the COVER lines of their logs.
+TEST_COVERAGE ?= --coverage-line --coverage-user
 COVERAGE_TARGET := 90
 COVERAGE_WAIVERS := dv/coverage/bdc_coverage_waivers.txt
 # only the files of the shipped block count, not the models of the PDK's macros
 COVERAGE_DESIGN := rtl/bdc_top.f
+COVERAGE_POINTS := dv/tb/bdc_tb_cover.sv
 COVERAGE_REPORT := dv/coverage/bdc_coverage.py
 VERILATOR_COVERAGE ?= verilator_coverage
-# the long top-level runs would take CI past its limit with coverage on
-COVERAGE_SKIP ?= $(addprefix top_,$(LONG_TOP_TESTS))
-# every test runs under Verilator here, also one that make test runs under the simulator alone
-COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(SELECTED_TESTS))
-COVERAGE_ALL_RESULTS := $(foreach test,$(COVERAGE_TESTS),$(foreach seed,$($(test)_SEEDS),\
-  $(BUILD)/coverage/$(test).$(seed).result))
-# top-level runs first, so that their long build starts at once
-COVERAGE_RESULTS := $(filter $(BUILD)/coverage/top_%,$(COVERAGE_ALL_RESULTS)) \
-  $(filter-out $(BUILD)/coverage/top_%,$(COVERAGE_ALL_RESULTS))
+COVERAGE_RUNS := $(foreach result,$(TEST_RESULTS),$(if $(findstring .verilator.,$(result)),$(result)))
+COVERAGE_LOG_RUNS := $(foreach test,$(SELECTED_TESTS),$(if $(filter verilator,$(call sims_of,$(test))),,\
+  $(filter $(BUILD)/test/$(test).%,$(TEST_RESULTS))))
 
 coverage:
+	@$(MAKE) --no-print-directory -k test || true
+	@$(MAKE) --no-print-directory coverage-summary
+
+# the report of the runs already made; a pass needs both figures, every cover point hit by
+# a passing run, every passing Verilator run with its data, and every waiver used
+coverage-summary:
 	@mkdir -p $(BUILD)/coverage
-	@rm -f $(BUILD)/coverage/*.result $(BUILD)/coverage/*.dat $(BUILD)/coverage/summary.txt
-	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j$(JOBS) $(COVERAGE_RESULTS); \
-	echo "coverage runs took $$(( $$(date +%s) - start )) s"
-	@data=$$(for result in $(COVERAGE_RESULTS); do file=$${result%.result}.dat; \
+	@rm -f $(BUILD)/coverage/total.result $(BUILD)/coverage/summary.txt $(BUILD)/coverage/merged.dat
+	@data=$$(for result in $(COVERAGE_RUNS); do file=$${result%.result}.dat; \
 	  [ -s $$file ] && echo $$file; done); \
 	if [ -z "$$data" ]; then echo "fail coverage (no data)" > $(BUILD)/coverage/total.result; \
 	elif ! $(VERILATOR_COVERAGE) --write $(BUILD)/coverage/merged.dat $$data \
@@ -246,40 +247,11 @@ coverage:
 	    $(BUILD)/coverage/merged.dat > $(BUILD)/coverage/annotate.log 2>&1; \
 	  $(PYTHON) $(COVERAGE_REPORT) --data $(BUILD)/coverage/merged.dat \
 	    --design $(COVERAGE_DESIGN) --waivers $(COVERAGE_WAIVERS) --target $(COVERAGE_TARGET) \
-	    --tests "$(strip $(COVERAGE_TESTS))" \
-	    --skipped "$(strip $(filter $(COVERAGE_SKIP),$(SELECTED_TESTS)))" \
+	    --points $(COVERAGE_POINTS) --runs "$(strip $(COVERAGE_RUNS))" \
+	    --log-runs "$(strip $(COVERAGE_LOG_RUNS))" \
 	    --summary $(BUILD)/coverage/summary.txt --result $(BUILD)/coverage/total.result; \
 	  sed '/^points never reached/q' $(BUILD)/coverage/summary.txt; fi
-	$(call summarize,coverage,$(COVERAGE_RESULTS) $(BUILD)/coverage/total.result)
-
-$(BUILD)/coverage/%/built: FORCE
-	@mkdir -p $(@D); rm -f $@; \
-	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) \
-	  -j $(or $($*_VERILATOR_JOBS),$(VERILATOR_JOBS)) \
-	  $($*_VERILATOR_FLAGS) $(WAIVERS) -f $($*_FILES) \
-	  --top-module $($*_TOP) -Mdir $(@D) -o sim > $(BUILD)/coverage/$*.build.log 2>&1; \
-	then find $(@D) -mindepth 1 ! -name sim -delete; touch $@; \
-	else cat $(BUILD)/coverage/$*.build.log || true; fi
-
-# <test>.<seed>: pass as in make test, and only with its data file written
-$(BUILD)/coverage/%.result: $$(BUILD)/coverage/$$(call build_of,$$(call test_of,$$*))/built FORCE
-	@test=$(call test_of,$*); seed=$(word 2,$(subst ., ,$*)); \
-	log=$(BUILD)/coverage/$*.log; data=$(BUILD)/coverage/$*.dat; \
-	build=$(BUILD)/coverage/$(call build_of,$(call test_of,$*)); rm -f $$data; \
-	if [ -f $$build/built ]; then \
-	  timeout $(TEST_TIME_LIMIT) $$build/sim +seed=$$seed +verilator+seed+$$seed \
-	    +verilator+rand+reset+2 +verilator+coverage+file+$$data \
-	    $($(call test_of,$*)_PLUSARGS) 2>&1 | head -c $(LOG_LIMIT) > $$log; \
-	  echo $$? > $$log.rc; \
-	else echo "build failed" > $$log; echo 1 > $$log.rc; fi; \
-	if [ $$(stat -c %s $$log) -ge $(LOG_LIMIT) ]; then echo "FAIL log cut at $(LOG_LIMIT) bytes" >> $$log; fi; \
-	if [ "$$(cat $$log.rc)" = 124 ]; then echo "FAIL stopped at the limit of $(TEST_TIME_LIMIT) s" >> $$log; fi; \
-	if [ ! -s $$data ]; then status=fail; note=" (no coverage data)"; \
-	elif [ "$$(cat $$log.rc)" = 0 ] && grep -q '^PASS' $$log && \
-	  ! grep -Eq '$(VERILATOR_ERROR_PATTERN)|^FAIL' $$log; then status=pass; note=; \
-	elif grep -Eq "^$$test( |$$)" $(KNOWN_FAILURES); then status=known; note=; \
-	else status=fail; note=; fi; \
-	echo "$$status coverage $$test seed $$seed$$note" > $@
+	$(call summarize,coverage,$(BUILD)/coverage/total.result)
 
 # protocol models: each run has a five-minute limit, and every switched-off rule
 # must give back its counterexample
@@ -332,7 +304,7 @@ $(BUILD)/test/%/sim4/built: FORCE
 # Every run of every step goes into one parallel make, longest first, so that short runs
 # fill the cores while the long ones finish; then each step is summed and the last line
 # sums the steps.
-CI_STEPS := lint test elab mutants formal
+CI_STEPS := lint test elab coverage mutants formal
 LONG_RESULTS := $(filter $(foreach test,$(LONG_TOP_TESTS),$(BUILD)/test/top_$(test).%),\
   $(TEST_RESULTS))
 CI_RESULTS := $(LONG_RESULTS) $(filter-out $(LONG_RESULTS),$(filter $(BUILD)/test/top_%,\

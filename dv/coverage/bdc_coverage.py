@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ from a merged Verilator coverage file."""
+"""Line and branch coverage of rtl/ and the cover points of the top-level testbench,
+from the data files and logs of the runs of make test."""
 
 import argparse
 import collections
@@ -113,6 +114,58 @@ def source_line(cache, path, line):
     return lines[line - 1]
 
 
+def read_labels(path):
+    """Names of the cover properties of the cover module, in file order."""
+    text = Path(path).read_text(encoding="utf-8")
+    names = list(dict.fromkeys(re.findall(r"(\w+)\s*:\s*cover\s+property", text)))
+    if not names:
+        raise ValueError(f"{path}: no cover property")
+    return names
+
+
+def read_status(result):
+    try:
+        words = Path(result).read_text(encoding="utf-8").split()
+    except OSError:
+        return "fail"
+    return words[0] if words else "fail"
+
+
+def user_hits(data_path):
+    """Labels of the cover properties that one run reached."""
+    hits = set()
+    with open(data_path, "rb") as data:
+        for line in data:
+            if b"v_user" not in line:
+                continue
+            match = re.fullmatch(rb"C '(.*)' (\d+)\n?", line)
+            if not match:
+                raise ValueError(f"{data_path}: cannot parse {line[:80]!r}")
+            fields = dict(item.partition(b"\x02")[::2] for item in match.group(1).split(b"\x01")[1:])
+            if int(match.group(2)) > 0 and b"o" in fields and b".u_cover." in fields.get(b"h", b""):
+                hits.add(fields[b"o"].decode())
+    return hits
+
+
+def log_hits(log_path):
+    hits = set()
+    with open(log_path, encoding="utf-8", errors="replace") as log:
+        for line in log:
+            if line.startswith("COVER "):
+                hits.add(line.split()[1])
+    return hits
+
+
+def read_known(path):
+    known = {}
+    if path and Path(path).exists():
+        for line in Path(path).read_text(encoding="utf-8").splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason
+    return known
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -123,8 +176,10 @@ def main():
     parser.add_argument("--design", required=True)
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--target", type=float, required=True)
-    parser.add_argument("--tests", default="")
-    parser.add_argument("--skipped", default="")
+    parser.add_argument("--points", required=True)
+    parser.add_argument("--runs", default="")
+    parser.add_argument("--log-runs", default="")
+    parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--summary", required=True)
     parser.add_argument("--result", required=True)
     args = parser.parse_args()
@@ -134,12 +189,62 @@ def main():
         design = read_design(args.design)
         points = read_points(args.data)
         waivers = read_waivers(args.waivers)
+        labels = read_labels(args.points)
+        known = read_known(args.known)
     except (OSError, ValueError) as error:
         Path(args.result).write_text(f"fail coverage ({error})\n")
         print(error, file=sys.stderr)
         return 1
     if not points:
         problems.append("no point of rtl/ in the data")
+
+    # runs: a passing Verilator run must have written its data; cover points count only
+    # from passing runs, from the data of Verilator runs and the logs of the others
+    hits = collections.defaultdict(list)
+    run_lines = []
+    data_runs = args.runs.split()
+    log_runs = args.log_runs.split()
+    for result in data_runs + log_runs:
+        base = result[:-len(".result")]
+        name = Path(base).name
+        status = read_status(result)
+        if result in data_runs:
+            data = Path(base + ".dat")
+            if not data.is_file() or not data.stat().st_size:
+                if status == "pass":
+                    problems.append(f"{name} passed without coverage data")
+                run_lines.append(f"{status:<6} {name} (no data)")
+                continue
+            try:
+                found = user_hits(data) if status == "pass" else set()
+            except (OSError, ValueError) as error:
+                problems.append(str(error))
+                continue
+        else:
+            try:
+                found = log_hits(base + ".log") if status == "pass" else set()
+            except OSError as error:
+                problems.append(f"{name}: {error}")
+                continue
+        run_lines.append(f"{status:<6} {name}" + ("" if status == "pass" else
+                                                  " (its cover points are not counted)"))
+        for label in found:
+            hits[label].append(name)
+    cover_lines = []
+    cover_hit = 0
+    cover_known = 0
+    for label in labels:
+        if hits[label]:
+            cover_hit += 1
+            cover_lines.append(f"hit    {label}: {len(hits[label])} runs, first {hits[label][0]}")
+        elif f"cover_{label}" in known:
+            cover_known += 1
+            cover_lines.append(f"known  {label}: never hit, listed in {args.known}")
+        else:
+            problems.append(f"cover point {label} never hit")
+            cover_lines.append(f"missed {label}: never hit")
+    for label in sorted(set(hits) - set(labels)):
+        problems.append(f"cover point {label} is not in {args.points}")
 
     # waivers
     cache = {}
@@ -205,8 +310,9 @@ def main():
         hit, total = outside[path]
         out.append(f"left out {path}, not in the design's file list "
                    f"({hit} of {total} points reached)")
-    out.append(f"tests    {args.tests}")
-    out.append(f"skipped  {args.skipped or 'none'}")
+    out.append(f"runs     {len(data_runs)} with data, {len(log_runs)} by their logs only")
+    out.append(f"cover    {cover_hit} of {len(labels)} points hit by a passing run, "
+               f"{cover_known} listed as known misses")
     out.append("")
     out.append(f"{'unit':<14} {'line %':>7} {'lines':>11} {'branch %':>9} {'branches':>11}")
     for unit in sorted(units):
@@ -219,6 +325,12 @@ def main():
     for problem in problems:
         out.append(f"problem: {problem}")
     out.append(f"result: {result}")
+    out.append("")
+    out.append("cover points")
+    out.extend(cover_lines)
+    out.append("")
+    out.append("runs")
+    out.extend(run_lines)
     out.append("")
     out.append("points never reached, by unit")
     for unit in sorted(missed):
@@ -235,7 +347,7 @@ def main():
     branch_figure = percent(*totals["branch"])
     Path(args.result).write_text(
         f"{result} coverage line {line_figure:.1f} % branch {branch_figure:.1f} % "
-        f"against {args.target:g} %\n")
+        f"against {args.target:g} %, cover points {cover_hit} of {len(labels)}\n")
     return 0 if result == "pass" else 1
 
 

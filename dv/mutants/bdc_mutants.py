@@ -296,7 +296,8 @@ def run_kept(row, jobs, work):
 
 def make(folder, log, *goals):
     with log.open("a") as handle:
-        return subprocess.run(["make", "--no-print-directory", *goals, "BUILD=build"],
+        return subprocess.run(["make", "--no-print-directory", *goals, "BUILD=build",
+                               "TEST_COVERAGE="],
                               cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
                               check=False).returncode
 
