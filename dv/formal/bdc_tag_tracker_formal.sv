@@ -8,9 +8,9 @@ module bdc_tag_tracker_formal (
     input logic                                             arrival_valid     [2],
     input bdc_pkg::bdc_arrival_t                            arrival           [2],
     input logic                                             start_valid,
-    input bdc_pkg::bdc_tag_release_t                          start,
+    input bdc_pkg::bdc_tag_release_t                        start,
     input logic                                             release_valid,
-    input bdc_pkg::bdc_tag_release_t                          release_frame,
+    input bdc_pkg::bdc_tag_release_t                        release_frame,
     input logic                                             alloc_valid,
     input bdc_pkg::bdc_tag_alloc_req_t                      alloc,
     input logic                                             report_valid      [3],
@@ -36,7 +36,6 @@ module bdc_tag_tracker_formal (
 
   localparam bdc_cfg_t Cfg = small_cfg();
   localparam int unsigned Tags = Cfg.tags;
-  localparam int unsigned TagWidth = $clog2(Tags);
   localparam int unsigned CountWidth = $clog2(Tags + 1);
 
   logic                                 ready;
@@ -156,89 +155,23 @@ module bdc_tag_tracker_formal (
     end
   end
 
-  // shadow state: a bit per tag, set by a grant and cleared by a retirement
-  logic [      Tags-1:0] shadow_live;
-  logic [      Tags-1:0] shadow_used;
-  logic [     GEN_W-1:0] shadow_gen   [Tags];
-  logic [  TagWidth-1:0] alloc_index;
-  logic [  TagWidth-1:0] retire_index;
-  logic                  grant;
-  logic                  retire_fire;
-  logic [CountWidth-1:0] live_count;
-
-  assign grant = alloc_rsp_valid && alloc_rsp.ok;
-  assign retire_fire = retire_valid && retire_ready;
-  assign alloc_index = alloc_rsp.tag[TagWidth-1:0];
-  assign retire_index = retire.tag[TagWidth-1:0];
-
-  always_comb begin
-    live_count = '0;
-    for (int t = 0; t < Tags; t++) live_count += CountWidth'(shadow_live[t]);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_live <= '0;
-      shadow_used <= '0;
-      for (int t = 0; t < Tags; t++) shadow_gen[t] <= '0;
-    end else begin
-      if (retire_fire && !retire.no_tag) shadow_live[retire_index] <= 1'b0;
-      if (grant) begin
-        shadow_live[alloc_index] <= 1'b1;
-        shadow_used[alloc_index] <= 1'b1;
-        shadow_gen[alloc_index]  <= alloc_rsp.gen;
-      end
-    end
-  end
-
-  // each cyclic request refused a tag gives exactly one not-launched retirement
-  logic                  alloc_cyclic_q;
-  logic                  refusal;
-  logic                  unlaunched;
-  logic [CountWidth-1:0] refused_q;
-
-  assign refusal = alloc_rsp_valid && !alloc_rsp.ok && alloc_cyclic_q;
-  assign unlaunched = retire_fire && retire.no_tag;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_cyclic_q <= 1'b0;
-      refused_q <= '0;
-    end else begin
-      if (alloc_valid && alloc_ready) alloc_cyclic_q <= alloc.kind == KIND_CYCLIC;
-      refused_q <= refused_q + CountWidth'(refusal) - CountWidth'(unlaunched);
-    end
-  end
-
-  logic granted_free;
-  logic granted_generation;
-  logic granted_in_range;
-  logic retired_live;
-  logic counted;
-
-  assign granted_free = !grant || !shadow_live[alloc_index] ||
-      (retire_fire && !retire.no_tag && retire_index == alloc_index);
-  assign granted_generation = !grant ||
-      alloc_rsp.gen == (shadow_used[alloc_index] ? shadow_gen[alloc_index] + 1'b1 : '0);
-  assign granted_in_range = !grant || alloc_rsp.tag < TAG_W'(Tags);
-  // a frame refused a tag retires once as not launched and names no tag
-  assign retired_live = !retire_fire || (retire.no_tag ? retire.tag == '0 &&
-      retire.rec.expected == '0 && retire.rec.kind == KIND_CYCLIC : retire.tag < TAG_W'(Tags) &&
-      shadow_live[retire_index] && shadow_gen[retire_index] == retire.gen);
-  assign counted = !ready || (tags_free + live_count == CountWidth'(Tags) &&
-      tags_live == live_count);
-
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      assert (granted_free);
-      assert (granted_generation);
-      assert (granted_in_range);
-      assert (retired_live);
-      assert (counted);
-      assert (!unlaunched || refused_q != '0 || refusal);
-      assert (refused_q <= CountWidth'(4));
-    end
-  end
+  bdc_tag_tracker_check #(
+      .Tags(Tags)
+  ) u_check (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ready          (ready),
+      .alloc_valid    (alloc_valid),
+      .alloc_ready    (alloc_ready),
+      .alloc          (alloc),
+      .alloc_rsp_valid(alloc_rsp_valid),
+      .alloc_rsp      (alloc_rsp),
+      .retire_valid   (retire_valid),
+      .retire_ready   (retire_ready),
+      .retire         (retire),
+      .tags_free      (tags_free),
+      .tags_live      (tags_live)
+  );
 
   // one reset at the start; the clear of the free list then runs
   logic start_q = 1'b1;

@@ -10,3 +10,7 @@ dv/models/bdc_axi_master_bfm.sv
 dv/models/bdc_axi_memory_model.sv
 dv/ref/bdc_ref_pkg.sv
 dv/tb/bdc_tb.sv
+dv/tb/bdc_tb_cover.sv
+dv/formal/bdc_tag_tracker_check.sv
+dv/formal/bdc_tx_gate_check.sv
+dv/tb/bdc_tb_checks.sv
