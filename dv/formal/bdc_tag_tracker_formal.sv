@@ -1,4 +1,7 @@
-module bdc_tag_tracker_formal (
+module bdc_tag_tracker_formal #(
+    // clear for the proof of the report turn alone, which is by induction
+    parameter bit ExactlyOnce = 1'b1
+) (
     input logic                                             clk,
     input logic                                             rst_n,
     input bdc_pkg::bdc_ring_ctrl_t                          ctrl,
@@ -155,23 +158,33 @@ module bdc_tag_tracker_formal (
     end
   end
 
-  bdc_tag_tracker_check #(
-      .Tags(Tags)
-  ) u_check (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ready          (ready),
-      .alloc_valid    (alloc_valid),
-      .alloc_ready    (alloc_ready),
-      .alloc          (alloc),
-      .alloc_rsp_valid(alloc_rsp_valid),
-      .alloc_rsp      (alloc_rsp),
-      .retire_valid   (retire_valid),
-      .retire_ready   (retire_ready),
-      .retire         (retire),
-      .tags_free      (tags_free),
-      .tags_live      (tags_live)
-  );
+  if (ExactlyOnce) begin : g_exactly_once
+    bdc_tag_tracker_check #(
+        .Tags(Tags)
+    ) u_check (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .ready          (ready),
+        .alloc_valid    (alloc_valid),
+        .alloc_ready    (alloc_ready),
+        .alloc          (alloc),
+        .alloc_rsp_valid(alloc_rsp_valid),
+        .alloc_rsp      (alloc_rsp),
+        .retire_valid   (retire_valid),
+        .retire_ready   (retire_ready),
+        .retire         (retire),
+        .tags_free      (tags_free),
+        .tags_live      (tags_live)
+    );
+  end else begin : g_turn
+    // The report turn stays below the five changers, so the padding entries
+    // of the source arrays are never picked.
+    bdc_tag_turn_check u_turn (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .report_turn(u_dut.report_turn_q)
+    );
+  end
 
   // one reset at the start; the clear of the free list then runs
   logic start_q = 1'b1;

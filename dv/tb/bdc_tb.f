@@ -13,4 +13,5 @@ dv/tb/bdc_tb.sv
 dv/tb/bdc_tb_cover.sv
 dv/formal/bdc_tag_tracker_check.sv
 dv/formal/bdc_tx_gate_check.sv
+dv/formal/bdc_tag_turn_check.sv
 dv/tb/bdc_tb_checks.sv

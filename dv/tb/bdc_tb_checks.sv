@@ -36,3 +36,11 @@ bind bdc_tx_mux bdc_tx_gate_check u_guard_band (
     .gate_rsp_valid   (gate_rsp_valid),
     .gate_rsp_open    (gate_rsp_open)
 );
+
+bind bdc_tag_tracker bdc_tag_turn_check #(
+    .Changers(Changers)
+) u_turn (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .report_turn(report_turn_q)
+);
