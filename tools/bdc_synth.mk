@@ -22,9 +22,10 @@ SYNTH_LIBS := $(SYNTH_CELL_LIBS) $(foreach macro,$(SYNTH_MACROS),$(SYNTH_LIB_DIR
 # usable because the clock gate wrapper instantiates it
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
-# $(1) top, $(2) file list, $(3) constraints, $(4) output folder, $(5) threads
+# $(1) top, $(2) file list, $(3) constraints, $(4) output folder, $(5) threads, $(6) folder of
+# the inner stages for the equivalence checker, if wanted
 SYNTH_RUN = TMPDIR=/tmp $(SYNTH_TOOL) $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) $(5) \
-  "$(SYNTH_DONT_USE)" "$(SYNTH_LIBS)"
+  "$(SYNTH_DONT_USE)" "$(SYNTH_LIBS)" $(if $(6),$(6))
 
 # a log line that fails the run
 SYNTH_ERROR_PATTERN := ^ERROR

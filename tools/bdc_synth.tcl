@@ -1,8 +1,8 @@
-# gatesyn tools/bdc_synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS DONT_USE LIBS
+# gatesyn tools/bdc_synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS DONT_USE LIBS [STAGES_DIR]
 # LIBS lists the standard cells first, because the first library sets the time unit,
 # and the macros last.
 
-lassign $argv top file_list sdc_file out_dir threads dont_use libraries
+lassign $argv top file_list sdc_file out_dir threads dont_use libraries stages_dir
 
 # file lists: one source a line, nested -f lists, // comments
 proc read_file_list {path} {
@@ -38,8 +38,13 @@ set_design_rules -same_polarity
 read_rtl -top $top {*}[read_file_list $file_list]
 read_sdc $sdc_file
 
-# high effort also builds at medium and keeps the better netlist
-synthesize -effort high
+# high effort also builds at medium and keeps the better netlist; the stages guide the
+# equivalence check of a layout
+if {$stages_dir ne ""} {
+  synthesize -effort high -stages $stages_dir
+} else {
+  synthesize -effort high
+}
 
 write_netlist $out_dir/$top.v
 

@@ -25,3 +25,6 @@ ELAB_RUN = gatesyn lint --top $(2) --rules chip --no-latches --blackbox $(ELAB_C
 
 # installed tools that the flow needs
 TOOLS_REQUIRED := $(SIM4_TOOL) $(ELAB_TOOL)
+
+# a netlist with the cell models of the platform, whose timing checks stay off
+SIM4_GATE_FLAGS := -nospecify
