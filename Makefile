@@ -32,7 +32,7 @@ MUTANT_UNITS := common sched frame_builder tx_mux timebase mac image_mem image_p
 TESTS :=
 include $(wildcard dv/unit/*/tests.mk) $(wildcard dv/tb/tests.mk)
 include tools/bdc_tools.mk
-include tools/bdc_synth.mk syn/bdc_units.mk
+include tools/bdc_synth.mk syn/bdc_units.mk tools/bdc_pnr.mk tools/bdc_equiv.mk
 
 # TEST=name runs one test, SIMS picks the simulators
 TEST ?=
@@ -60,7 +60,7 @@ top_of = $(if $(filter $(1),$(BUILDS)),$(1),$($(1)_TOP))
 
 .PHONY: help check-tools lint test elab model mutants ci synth synth-units clean FORCE
 .PHONY: sim4-check lint-summary test-summary elab-summary mutants-summary formal-summary
-.PHONY: formal coverage
+.PHONY: formal coverage pnr equivalence gate-level
 
 help:
 	@echo "make check-tools  every tool that ci needs is on PATH"
@@ -77,6 +77,9 @@ help:
 	@echo "make ci        lint, test, elab, mutants and formal, with one summary line"
 	@echo "make synth     synthesis of the whole block at the slow corner, into build/synth"
 	@echo "make synth-units  each unit of SYNTH_UNITS synthesized alone"
+	@echo "make pnr       layout of each unit of PNR_UNITS at both corners, into build/pnr"
+	@echo "make equivalence  each routed netlist of make pnr against its RTL"
+	@echo "make gate-level  the netlist of make synth in top_smoke, from unknown state"
 	@echo "builds: $(if $(BUILDS),$(BUILDS),none yet)   lint groups: $(LINT_GROUPS)"
 	@echo "tests: $(TESTS)"
 
@@ -411,6 +414,92 @@ $(BUILD)/synth/$(SYNTH_TOP).result: FORCE
 $(BUILD)/synth/units/%.result: FORCE
 	$(call synth_result,$*,$(or $($*_SYNTH_TOP),$*),$($*_SYNTH_FILES),$($*_SYNTH_SDC),\
 	  $(BUILD)/synth/units/$*,1)
+
+# layout of the block unit by unit under one config and one set of constraints, each unit
+# synthesized anew with the inner stages kept for the equivalence check. A unit passes when
+# the checks of its sign-off report all pass.
+PNR_UNITS ?= bdc_mac bdc_timebase bdc_rx_buffer bdc_image_mem bdc_tx_mux bdc_return_proc \
+  bdc_tag_tracker bdc_frame_builder bdc_sched bdc_image_port bdc_regs bdc_dma \
+  bdc_redundancy bdc_dc_engine
+PNR_SDC := syn/bdc_layout.sdc
+PNR_THREADS ?= 4
+PNR_RESULTS := $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit).result)
+pnr_results_of = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base
+pnr_reports_of = $(BUILD)/pnr/$(1)/reports/asap7/$(1)/base
+
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	@rm -f $(PNR_RESULTS)
+	@$(MAKE) --no-print-directory -j1 $(PNR_RESULTS)
+	@cat $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit)/summary.txt)
+	$(call summarize,pnr,$(PNR_RESULTS))
+
+$(BUILD)/pnr/%.result: FORCE
+	@folder=$(BUILD)/pnr/$*; results=$(call pnr_results_of,$*); \
+	rm -rf $$folder; mkdir -p $$folder/synth $$results; \
+	echo "$*: synthesis"; \
+	$(call SYNTH_RUN,$(or $($*_SYNTH_TOP),$*),$($*_SYNTH_FILES),$(PNR_SDC),$$folder/synth,\
+	  $(PNR_THREADS),$$folder/synth/stages) > $$folder/synth/synth.log 2>&1 && \
+	! grep -Eq '$(SYNTH_ERROR_PATTERN)' $$folder/synth/synth.log && \
+	cp $$folder/synth/$*.v $$results/1_2_yosys.v && cp $(PNR_SDC) $$results/1_2_yosys.sdc && \
+	echo "$*: layout" && \
+	$(call PNR_RUN,$*,$($*_SYNTH_FILES),$$folder,$(PNR_THREADS),$$results) > $$folder/flow.log 2>&1; \
+	rc=$$?; \
+	$(PYTHON) syn/bdc_layout_check.py $* $(call pnr_reports_of,$*) > $$folder/summary.txt 2>&1 \
+	  && [ $$rc -eq 0 ] && status=pass || status=fail; \
+	echo "$$status pnr-$*" > $@
+
+# each routed netlist against its RTL, in a folder of its own with the inputs one folder
+# below; only exit status 0 of the checker passes
+EQUIV_UNITS ?= $(PNR_UNITS)
+EQUIV_THREADS ?= 4
+EQUIV_RESULTS := $(foreach unit,$(EQUIV_UNITS),$(BUILD)/equivalence/$(unit).result)
+bdc_mac_CLOCKS := clk gmii_tx_clk gmii_rx_clk
+bdc_timebase_CLOCKS := clk gmii_tx_clk gmii_rx_clk
+clocks_of = $(or $($(1)_CLOCKS),clk)
+
+equivalence:
+	@mkdir -p $(BUILD)/equivalence
+	@rm -f $(EQUIV_RESULTS)
+	@$(MAKE) --no-print-directory -j1 $(EQUIV_RESULTS)
+	$(call summarize,equivalence,$(EQUIV_RESULTS))
+
+$(BUILD)/equivalence/%.result: FORCE
+	$(shell rm -rf $(BUILD)/equivalence/$* && mkdir -p $(BUILD)/equivalence/$*/in)
+	$(file >$(BUILD)/equivalence/$*/job.yaml,$(call EQUIV_JOB,$*,$(call clocks_of,$*),$(EQUIV_THREADS)))
+	@folder=$(BUILD)/equivalence/$*; netlist=$(call pnr_results_of,$*)/6_final.v; \
+	echo "$*: equivalence"; \
+	if [ -s $$netlist ] && [ -d $(BUILD)/pnr/$*/synth/stages ] && \
+	  $(call EQUIV_REF,$(or $($*_SYNTH_TOP),$*),$($*_SYNTH_FILES),$$folder/in/ref.v) \
+	    > $$folder/ref.log 2>&1 && \
+	  cp $$netlist $$folder/in/net.v && cp -r $(BUILD)/pnr/$*/synth/stages $$folder/in/stages && \
+	  ( $(call EQUIV_RUN,$$folder) > run.log 2>&1 ); then status=pass; else status=fail; fi; \
+	tail -n 1 $$folder/run.log 2>/dev/null; \
+	echo "$$status equivalence-$*" > $@
+
+# the netlist of the whole block in top_smoke under the four-state simulator, with every
+# register unknown at the start; the test checks that every control output is known once
+# reset is released
+GATE_TEST := top_smoke
+GATE_SEED := 1
+GATE_NETLIST := $(BUILD)/synth/$(SYNTH_TOP)/$(SYNTH_TOP).v
+GATE_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gate-level:
+	@mkdir -p $(BUILD)/gate
+	@rm -f $(BUILD)/gate/$(GATE_TEST).result
+	@folder=$(BUILD)/gate; log=$$folder/$(GATE_TEST).log; \
+	{ echo rtl/bdc_pkg.sv; printf '%s\n' $(GATE_CELL_MODELS); \
+	  echo "-f $(ELAB_MODELS)"; echo $(GATE_NETLIST); \
+	  grep -v -e '^-f rtl/' $($(GATE_TEST)_FILES); } > $$folder/gate.f; \
+	if [ -s $(GATE_NETLIST) ]; then \
+	  $(call SIM4_RUN,$$folder/gate.f,$($(GATE_TEST)_TOP),$(GATE_SEED),$($(GATE_TEST)_PLUSARGS) $(SIM4_GATE_FLAGS)) \
+	    > $$log 2>&1; rc=$$?; else echo "no netlist: run make synth first" > $$log; rc=1; fi; \
+	if [ $$rc -eq 0 ] && grep -q '^PASS' $$log && ! grep -Eq '$(SIM4_ERROR_PATTERN)|^FAIL' $$log; \
+	then status=pass; else status=fail; fi; \
+	echo "$$status gate-level-$(GATE_TEST)" > $$folder/$(GATE_TEST).result
+	$(call summarize,gate-level,$(BUILD)/gate/$(GATE_TEST).result)
 
 clean:
 	rm -rf $(BUILD)

@@ -35,3 +35,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
+
+# hold repair after the clock tree
+export POST_CTS_TCL = $(BDC_ROOT)/syn/bdc_hold.tcl
+
+# sign-off report, read by the checker of the layout
+export POST_FINAL_REPORT_TCL = $(BDC_ROOT)/syn/bdc_signoff.tcl

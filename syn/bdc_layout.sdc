@@ -1,0 +1,146 @@
+# times in ps, as in the ASAP7 libraries
+
+set core_period 2083
+set gmii_period 8000
+set gmii_width 8
+set count_width 32
+
+proc bdc_ports_matching {ports pattern} {
+  set matched {}
+  foreach port $ports {
+    if {[regexp $pattern [get_full_name $port]]} {
+      lappend matched $port
+    }
+  }
+  return $matched
+}
+
+# bit number of a port bit, 0 for a scalar port
+proc bdc_bit_of {port} {
+  if {[regexp {\[([0-9]+)\]$} [get_full_name $port] -> bit]} {
+    return $bit
+  }
+  return 0
+}
+
+# Ports are split by name into the groups below, and every port that no group takes is a
+# core port, so the one file constrains the block and each unit laid out alone.
+set clock_ports [bdc_ports_matching [all_inputs] {^(clk|gmii_tx_clk|gmii_rx_clk(\[[0-9]+\])?)$}]
+set reset_ports [bdc_ports_matching [all_inputs] {^(rst_n|gmii_tx_rst_n|gmii_rx_rst_n(\[[0-9]+\])?)$}]
+set status_ports [bdc_ports_matching [all_inputs] {^(link_up|latch_in)(\[[0-9]+\])?$}]
+
+# clocks; a receive clock takes the number of its port, or 0 in a unit of one port
+create_clock -name clk -period $core_period [get_ports clk]
+set tx_clock_ports [bdc_ports_matching $clock_ports {^gmii_tx_clk$}]
+if {[llength $tx_clock_ports] > 0} {
+  create_clock -name gmii_tx_clk -period $gmii_period $tx_clock_ports
+}
+foreach port [bdc_ports_matching $clock_ports {^gmii_rx_clk}] {
+  create_clock -name gmii_rx_clk[bdc_bit_of $port] -period $gmii_period $port
+}
+
+# A port that meets a neighbouring unit is timed against a virtual copy of its clock,
+# because the neighbour's registers hang on the same clock tree. The layout gives the copy
+# the latency of the tree, so that neither side is charged for it at the port.
+proc bdc_neighbour_clock {clock} {
+  set name ${clock}_ports
+  if {[llength [get_clocks -quiet $name]] == 0} {
+    create_clock -name $name -period [get_property [get_clocks $clock] period]
+  }
+  return $name
+}
+
+# gmii pins against their own clock
+foreach port [bdc_ports_matching [all_outputs] {^gmii_tx(d|_en|_er)}] {
+  set_output_delay -clock gmii_tx_clk -max 2000 $port
+  set_output_delay -clock gmii_tx_clk -min -500 $port
+}
+foreach port [bdc_ports_matching [all_inputs] {^gmii_rx(d|_dv|_er)}] {
+  set bit [bdc_bit_of $port]
+  if {[regexp {^gmii_rxd} [get_full_name $port]]} {
+    set bit [expr {$bit / $gmii_width}]
+  }
+  set_input_delay -clock gmii_rx_clk$bit -max 5500 $port
+  set_input_delay -clock gmii_rx_clk$bit -min 500 $port
+}
+
+# The free-running counts pass between the time base and the macs in one gmii domain,
+# and each side gets half of that period.
+foreach port [bdc_ports_matching [all_inputs] {^tx_count}] {
+  set clock [bdc_neighbour_clock gmii_tx_clk]
+  set_input_delay -clock $clock -max [expr {0.5 * $gmii_period}] $port
+  set_input_delay -clock $clock -min [expr {0.05 * $gmii_period}] $port
+}
+foreach port [bdc_ports_matching [all_outputs] {^gmii_tx_count}] {
+  set clock [bdc_neighbour_clock gmii_tx_clk]
+  set_output_delay -clock $clock -max [expr {0.5 * $gmii_period}] $port
+  set_output_delay -clock $clock -min [expr {-0.05 * $gmii_period}] $port
+}
+foreach port [bdc_ports_matching [all_inputs] {^rx_count}] {
+  set clock [bdc_neighbour_clock gmii_rx_clk0]
+  set_input_delay -clock $clock -max [expr {0.5 * $gmii_period}] $port
+  set_input_delay -clock $clock -min [expr {0.05 * $gmii_period}] $port
+}
+foreach port [bdc_ports_matching [all_outputs] {^gmii_rx_count}] {
+  set clock [bdc_neighbour_clock gmii_rx_clk[expr {[bdc_bit_of $port] / $count_width}]]
+  set_output_delay -clock $clock -max [expr {0.5 * $gmii_period}] $port
+  set_output_delay -clock $clock -min [expr {-0.05 * $gmii_period}] $port
+}
+
+# Every other port meets a neighbouring unit in the core clock, and each side gets half
+# of the cycle.
+set core_inputs [bdc_ports_matching [all_inputs] \
+  {^(?!((clk|rst_n|link_up|latch_in)(\[[0-9]+\])?$|gmii_|tx_count|rx_count))}]
+set core_outputs [bdc_ports_matching [all_outputs] {^(?!gmii_tx(d|_en|_er|_count)|gmii_rx_count)}]
+set clock [bdc_neighbour_clock clk]
+if {[llength $core_inputs] > 0} {
+  set_input_delay -clock $clock -max [expr {0.5 * $core_period}] $core_inputs
+  set_input_delay -clock $clock -min [expr {0.05 * $core_period}] $core_inputs
+}
+if {[llength $core_outputs] > 0} {
+  set_output_delay -clock $clock -max [expr {0.5 * $core_period}] $core_outputs
+  set_output_delay -clock $clock -min [expr {-0.05 * $core_period}] $core_outputs
+}
+
+# resets and status inputs, each against the clock of its own domain
+foreach port [concat $reset_ports $status_ports] {
+  set name [get_full_name $port]
+  if {[regexp {^gmii_tx_rst_n} $name]} {
+    set clock gmii_tx_clk
+    set period $gmii_period
+  } elseif {[regexp {^gmii_rx_rst_n} $name]} {
+    set clock gmii_rx_clk[bdc_bit_of $port]
+    set period $gmii_period
+  } else {
+    set clock clk
+    set period $core_period
+  }
+  set_input_delay -clock $clock -max [expr {0.5 * $period}] $port
+  set_input_delay -clock $clock -min 0 $port
+}
+
+# The resets are asserted asynchronously and released by a reset synchronizer in their
+# own domain, and link status and latch inputs enter through synchronizer wrappers, so no
+# path from these ports has a timing relation to any clock.
+if {[llength [concat $reset_ports $status_ports]] > 0} {
+  set_false_path -from [concat $reset_ports $status_ports]
+}
+
+# every crossing goes through the synchronizer and fifo wrappers, so each clock and its
+# virtual copy form a group of their own
+set_clock_uncertainty 50 [all_clocks]
+set clock_groups {}
+foreach clock [all_clocks] {
+  set name [get_full_name $clock]
+  if {[regexp {_ports$} $name]} {
+    continue
+  }
+  set members [list $name]
+  if {[llength [get_clocks -quiet ${name}_ports]] > 0} {
+    lappend members ${name}_ports
+  }
+  lappend clock_groups -group [get_clocks $members]
+}
+if {[llength $clock_groups] > 2} {
+  set_clock_groups -asynchronous {*}$clock_groups
+}

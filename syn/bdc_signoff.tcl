@@ -1,0 +1,80 @@
+# Sign-off report of a routed unit, run by the flow after its final report. Every section
+# starts with a line "== name", and the checker of the reports reads each one.
+
+set signoff_file $::env(REPORTS_DIR)/6_signoff.rpt
+set signoff [open $signoff_file w]
+
+proc signoff_section {name} {
+  upvar 1 signoff signoff
+  puts $signoff "== $name"
+  flush $signoff
+}
+
+proc signoff_capture {command} {
+  set scratch $::env(REPORTS_DIR)/6_signoff.tmp
+  uplevel 1 "$command > $scratch"
+  set channel [open $scratch r]
+  set text [read $channel]
+  close $channel
+  file delete $scratch
+  return $text
+}
+
+# clocks; a virtual clock captures at output ports alone, and a unit may have none
+signoff_section clocks
+foreach clock [all_clocks] {
+  if {[llength [get_property $clock sources]] > 0} {
+    set kind real
+  } else {
+    set kind virtual
+  }
+  puts $signoff [format "%s %s %s" [get_full_name $clock] [get_property $clock period] $kind]
+}
+
+# worst slack per clock, at each corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    signoff_section "$check $corner"
+    foreach clock [all_clocks] {
+      set name [get_full_name $clock]
+      set text [signoff_capture \
+        "report_checks -path_delay $delay -scenes $corner -to \[get_clocks $name\] -format end"]
+      if {[regexp {No paths found} $text]} {
+        puts $signoff "$name untimed"
+      } elseif {[regexp {(-?[0-9]+\.[0-9]+)\s+\(?(MET|VIOLATED)\)?\s*$} [string trim $text] -> slack]} {
+        puts $signoff "$name $slack"
+      } else {
+        puts $signoff "$name unread"
+      }
+    }
+  }
+}
+
+# ports without a minimum or maximum delay, and endpoints that no clock times
+signoff_section constraints
+puts $signoff [string trim [signoff_capture \
+  "check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints"]]
+
+# signal nets with two or more pins and no wire
+signoff_section unrouted
+set unrouted 0
+set routable 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] ne "SIGNAL" && [$net getSigType] ne "CLOCK"} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr routable
+  if {[$net getWire] eq "NULL" || [$net getWire] eq ""} {
+    incr unrouted
+  }
+}
+puts $signoff "unrouted $unrouted of $routable"
+
+# opens and dead ends in the metal
+signoff_section wiring
+puts $signoff "faults [check_wiring]"
+
+close $signoff
