@@ -3,6 +3,7 @@ rtl/bdc_pkg.sv
 rtl/time/bdc_time_to_count.sv
 rtl/time/bdc_count_to_time.sv
 rtl/ring/bdc_sched_cursor.sv
+rtl/ring/bdc_sched_anchor.sv
 rtl/ring/bdc_sched_launches.sv
 rtl/ring/bdc_sched_table.sv
 rtl/ring/bdc_sched.sv

@@ -27,6 +27,7 @@ rtl/mac/bdc_mac_rx_out.sv
 rtl/mac/bdc_mac_stats.sv
 rtl/mac/bdc_mac.sv
 rtl/ring/bdc_sched_cursor.sv
+rtl/ring/bdc_sched_anchor.sv
 rtl/ring/bdc_sched_launches.sv
 rtl/ring/bdc_sched_table.sv
 rtl/ring/bdc_sched.sv

@@ -23,6 +23,8 @@ module bdc_frame_builder #(
     input  bdc_pkg::bdc_ring_ctrl_t                         ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                    [    bdc_pkg::NS_W-1:0] now_ns,
+    // step epoch of the time base, against that of each request
+    input  logic                    [ bdc_pkg::EPOCH_W-1:0] epoch,
     // egress time of the system frame
     input  map_t                                            tx_map,
     input  logic                    [                 23:0] tx_latency,
@@ -107,6 +109,7 @@ module bdc_frame_builder #(
     logic [COUNT_W-1:0] launch_count;
     logic [COPIES-1:0]  copies;
     logic               bank;
+    logic [EPOCH_W-1:0] epoch;
     logic [TAG_W-1:0]   tag;
     logic [GEN_W-1:0]   gen;
     logic               tag_ok;
@@ -242,6 +245,7 @@ module bdc_frame_builder #(
     job_in.launch_count = alloc_req_q.launch_count;
     job_in.copies = alloc_req_q.copies;
     job_in.bank = alloc_req_q.bank;
+    job_in.epoch = alloc_req_q.epoch;
     job_in.tag = tag_q.tag;
     job_in.gen = tag_q.gen;
     job_in.tag_ok = tag_q.ok;
@@ -485,6 +489,13 @@ module bdc_frame_builder #(
   logic                         equal_high_q;
   logic                         late_low_q;
   logic                         late;
+  // a frame found late or of an old epoch is walked to its end unwritten
+  logic                         discard_q;
+  logic                         deadline_known_q;
+  logic      [             1:0] deadline_age_q;
+  logic                         stale_q;
+  logic                         drop_now;
+  logic      [             4:0] skip_bytes;
   logic      [      COPIES-1:0] report_left_q;
   logic      [PointerWidth-1:0] write_pointer_q;
   logic      [PointerWidth-1:0] free_pointer_q;
@@ -529,6 +540,44 @@ module bdc_frame_builder #(
   logic                         launch_push;
   logic      [      COPIES-1:0] launch_fifo_ready;
   logic                         report_in_ready;
+
+  // The deadline is formed when a frame is taken and compared every cycle
+  // from then on, so the frame is dropped as soon as it is late.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deadline_high_q <= '0;
+      late_high_q <= 1'b0;
+      equal_high_q <= 1'b0;
+      late_low_q <= 1'b0;
+      stale_q <= 1'b0;
+      deadline_age_q <= '0;
+      deadline_known_q <= 1'b0;
+    end else begin
+      deadline_high_q <= frame_q.launch_ns[NS_W-1:32] - 32'(deadline_low_q[32]);
+      late_high_q <= now_ns[NS_W-1:32] > deadline_high_q;
+      equal_high_q <= now_ns[NS_W-1:32] == deadline_high_q;
+      late_low_q <= now_ns[31:0] >= deadline_low_q[31:0];
+      stale_q <= frame_q.epoch != epoch;
+      if (gen_state_q == GEN_IDLE) begin
+        deadline_age_q <= '0;
+        deadline_known_q <= 1'b0;
+      end else if (deadline_age_q != 2'd3) begin
+        deadline_age_q <= deadline_age_q + 1'b1;
+      end else begin
+        deadline_known_q <= 1'b1;
+      end
+    end
+  end
+
+  assign drop_now = deadline_known_q && frame_q.tag_ok &&
+      (late_high_q || (equal_high_q && late_low_q) || stale_q);
+
+  always_comb begin
+    skip_bytes = line_room;
+    if (out_left_q < DG_LEN_W'(line_room)) begin
+      skip_bytes = 5'(out_left_q);
+    end
+  end
 
   assign used_words = write_pointer_q - free_pointer_q;
   assign space_ok   = 32'(used_words) + MaxFrameWords <= FrameWords;
@@ -690,6 +739,15 @@ module bdc_frame_builder #(
       default: begin
       end
     endcase
+
+    // a dropped frame writes nothing and takes the rest of a line at once
+    if (discard_q) begin
+      chunk_valid = 1'b0;
+      if (gen_state_q == GEN_OUTPUT) begin
+        line_pop = line_valid && (5'(line_byte_q) + skip_bytes == 5'd16 ||
+                                  out_left_q == DG_LEN_W'(skip_bytes));
+      end
+    end
   end
 
   always_comb begin
@@ -709,7 +767,7 @@ module bdc_frame_builder #(
   assign flush_packer = gen_state_q == GEN_FLUSH;
 
   // late unless the split compare shows time still short of the deadline
-  assign late = too_long_q || late_high_q || (equal_high_q && late_low_q);
+  assign late = too_long_q || late_high_q || (equal_high_q && late_low_q) || discard_q || stale_q;
 
   always_comb begin
     launch_room = record_in_ready;
@@ -735,10 +793,7 @@ module bdc_frame_builder #(
       zeros_left_q <= '0;
       too_long_q <= 1'b0;
       deadline_low_q <= '0;
-      deadline_high_q <= '0;
-      late_high_q <= 1'b0;
-      equal_high_q <= 1'b0;
-      late_low_q <= 1'b0;
+      discard_q <= 1'b0;
       report_left_q <= '0;
       write_pointer_q <= '0;
       build_done <= 1'b0;
@@ -761,10 +816,18 @@ module bdc_frame_builder #(
         end
       end
 
+      if (gen_state_q inside {GEN_SPACE, GEN_HEADER, GEN_TIME_WAIT, GEN_TIME, GEN_SYS_LOAD,
+                              GEN_SYS_HEADER, GEN_SYS_DATA, GEN_BLOCK_END, GEN_DG_LOAD,
+                              GEN_DG_HEADER, GEN_OUTPUT, GEN_ZEROS, GEN_PAD} && drop_now) begin
+        discard_q <= 1'b1;
+      end
+
       case (gen_state_q)
         GEN_IDLE: begin
+          discard_q <= 1'b0;
           if (frame_job_valid) begin
             frame_q <= frame_job;
+            deadline_low_q <= {1'b0, frame_job.launch_ns[31:0]} - {1'b0, LaunchMarginNs};
             dg_left_q <= frame_job.desc_count;
             part_q <= '0;
             position_q <= '0;
@@ -777,7 +840,7 @@ module bdc_frame_builder #(
           end
         end
         GEN_SPACE: begin
-          if (space_ok) begin
+          if (space_ok || discard_q) begin
             gen_state_q <= GEN_HEADER;
           end
         end
@@ -797,7 +860,7 @@ module bdc_frame_builder #(
           end
         end
         GEN_TIME_WAIT: begin
-          if (egress_valid_q) begin
+          if (egress_valid_q || discard_q) begin
             gen_state_q <= GEN_TIME;
           end
         end
@@ -856,7 +919,13 @@ module bdc_frame_builder #(
           end
         end
         GEN_OUTPUT: begin
-          if (line_valid) begin
+          if (line_valid && discard_q) begin
+            line_byte_q <= line_byte_q + 4'(skip_bytes);
+            out_left_q  <= out_left_q - DG_LEN_W'(skip_bytes);
+            if (out_left_q == DG_LEN_W'(skip_bytes)) begin
+              gen_state_q <= GEN_ZEROS;
+            end
+          end else if (line_valid) begin
             line_byte_q <= line_byte_q + 4'(output_bytes);
             out_left_q  <= out_left_q - DG_LEN_W'(output_bytes);
             if (out_left_q == DG_LEN_W'(output_bytes)) begin
@@ -866,7 +935,7 @@ module bdc_frame_builder #(
         end
         GEN_ZEROS: begin
           zeros_left_q <= zeros_left_q - (DG_LEN_W + 1)'(chunk_bytes);
-          if (zeros_left_q <= 4) begin
+          if (zeros_left_q <= 4 || discard_q) begin
             area_q <= DG_LEN_W'(position_next - LEN_W'(DG_AREA_OFFSET));
             if (in_block_q) begin
               gen_state_q <= GEN_SYS_LOAD;
@@ -877,26 +946,23 @@ module bdc_frame_builder #(
           end
         end
         GEN_PAD: begin
-          if (position_q >= LEN_W'(MIN_FRAME_BYTES)) begin
+          if (position_q >= LEN_W'(MIN_FRAME_BYTES) || discard_q) begin
             gen_state_q <= GEN_FLUSH;
           end
         end
         GEN_FLUSH: begin
           gen_state_q <= GEN_FINAL;
         end
+        // the compare runs on, and these stages give it the time of the
+        // final header word
         GEN_FINAL: begin
-          deadline_low_q <= {1'b0, frame_q.launch_ns[31:0]} - {1'b0, LaunchMarginNs};
           gen_state_q <= GEN_DEADLINE_LOW;
         end
         GEN_DEADLINE_LOW: begin
-          deadline_high_q <= frame_q.launch_ns[NS_W-1:32] - 32'(deadline_low_q[32]);
           gen_state_q <= GEN_DEADLINE_HIGH;
         end
         GEN_DEADLINE_HIGH: begin
-          late_high_q  <= now_ns[NS_W-1:32] > deadline_high_q;
-          equal_high_q <= now_ns[NS_W-1:32] == deadline_high_q;
-          late_low_q   <= now_ns[31:0] >= deadline_low_q[31:0];
-          gen_state_q  <= GEN_COMPARE;
+          gen_state_q <= GEN_COMPARE;
         end
         GEN_COMPARE: begin
           frame_too_long <= too_long_q;
@@ -1087,7 +1153,9 @@ module bdc_frame_builder #(
     memory_write_address = write_pointer_q[FrameAddressWidth-1:0] +
         FrameAddressWidth'(word_index_q);
     memory_write_data = merged[WORD_W-1:0];
-    if (gen_state_q == GEN_FINAL) begin
+    if (discard_q) begin
+      memory_write = 1'b0;
+    end else if (gen_state_q == GEN_FINAL) begin
       memory_write = 1'b1;
       memory_write_address = write_pointer_q[FrameAddressWidth-1:0] + FrameAddressWidth'(4);
       memory_write_data = {area_word, 16'h0000};

@@ -302,6 +302,7 @@ module bdc_ring #(
       .ring              (ring),
       .ctrl              (ctrl),
       .now_ns            (now_ns),
+      .epoch             (epoch),
       .tx_map            (tx_map),
       .tx_latency        (tx_latency[0]),
       .time_dgs          (time_dgs),

@@ -180,6 +180,59 @@ module bdc_sched #(
   assign running = enable_q && (run_q == RUN_START || run_q == RUN_ACTIVE);
   assign cursor_start = enable_q && run_q == RUN_START;
 
+  // time steps
+
+  // A step of system time comes with a new epoch in the same cycle. The
+  // pacer then stops, drops what it has walked and searches the first
+  // boundary of the grid whose lead point still lies ahead in the new time.
+  // Requests made before the step carry the old epoch and are dropped by the
+  // builder.
+  logic [EPOCH_W-1:0] epoch_q;
+  logic               step_request_q;
+  logic               anchor_start;
+  logic               anchor_busy;
+  logic               anchor_done;
+  logic [   NS_W-1:0] anchor_boundary_ns;
+  logic [   NS_W-1:0] anchor_slow_boundary_ns;
+  logic [       15:0] anchor_position;
+  logic               stepping;
+  logic               restart_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+      step_request_q <= 1'b0;
+    end else begin
+      epoch_q <= epoch;
+      if (epoch != epoch_q && running) begin
+        step_request_q <= 1'b1;
+      end else if (anchor_start || !running) begin
+        step_request_q <= 1'b0;
+      end
+    end
+  end
+
+  assign anchor_start = step_request_q && running && run_q == RUN_ACTIVE && !anchor_busy &&
+      !restart_pending;
+  assign stepping = step_request_q || anchor_busy || anchor_done;
+
+  bdc_sched_anchor u_anchor (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (anchor_start),
+      .now_ns          (now_ns),
+      .grid_ns         (start_ns_q),
+      .fast_ns         (fast_ns_q),
+      .slow_ns         (slow_ns_q),
+      .slow_multiple   (slow_multiple_q),
+      .lead_ns         (lead_ns_q),
+      .busy            (anchor_busy),
+      .done            (anchor_done),
+      .boundary_ns     (anchor_boundary_ns),
+      .slow_boundary_ns(anchor_slow_boundary_ns),
+      .position        (anchor_position)
+  );
+
   // table banks
 
   logic [       1:0] list_read;
@@ -248,9 +301,19 @@ module bdc_sched #(
   logic [   NS_W-1:0] cursor_start_ns;
   logic [CYCLE_W-1:0] cursor_start_cycle;
 
-  assign cursor_restart = cursor_start || restart_q;
-  assign cursor_start_ns = restart_q ? restart_ns_q : start_ns_q;
-  assign cursor_start_cycle = restart_q ? restart_cycle_q : '0;
+  logic [   NS_W-1:0] slow_start_ns;
+  logic [CYCLE_W-1:0] anchor_cycle;
+  logic               walking;
+  logic               open_q;
+
+  assign restart_pending = restart_q;
+  assign walking = running && !stepping;
+  assign cursor_restart = cursor_start || restart_q || (anchor_done && running);
+  assign cursor_start_ns = anchor_done ? anchor_boundary_ns :
+      (restart_q ? restart_ns_q : start_ns_q);
+  assign slow_start_ns = anchor_done ? anchor_slow_boundary_ns :
+      (restart_q ? restart_ns_q : start_ns_q);
+  assign cursor_start_cycle = anchor_done ? anchor_cycle : (restart_q ? restart_cycle_q : '0);
 
   // fast and slow lists
 
@@ -283,7 +346,7 @@ module bdc_sched #(
   ) u_fast (
       .clk           (clk),
       .rst_n         (rst_n),
-      .run           (running),
+      .run           (walking || (anchor_done && running)),
       .start         (cursor_restart),
       .start_cycle   (cursor_start_cycle),
       .start_after_boundary(restart_q),
@@ -312,13 +375,13 @@ module bdc_sched #(
   ) u_slow (
       .clk           (clk),
       .rst_n         (rst_n),
-      .run           (running),
+      .run           (walking || (anchor_done && running)),
       .start         (cursor_restart),
       .start_cycle   (cursor_start_cycle),
       .start_after_boundary(1'b0),
       .cycle_class   (CLASS_SLOW),
       .bank          (walk_bank_q),
-      .start_ns      (cursor_start_ns),
+      .start_ns      (slow_start_ns),
       .period_ns     (slow_ns_q),
       .lead_ns       (lead_ns_q),
       .slot_read     (list_read[1]),
@@ -391,7 +454,7 @@ module bdc_sched #(
       high_equal_q <= 1'b0;
       fast_low_not_greater_q <= 1'b0;
     end else begin
-      compare_valid_q <= running && fast_valid && slow_valid && !pop_fast && !pop_slow &&
+      compare_valid_q <= walking && fast_valid && slow_valid && !pop_fast && !pop_slow &&
           !swap_fire && !restart_q;
       fast_high_less_q <= fast_launch_ns[NS_W-1:32] < slow_launch_ns[NS_W-1:32];
       high_equal_q <= fast_launch_ns[NS_W-1:32] == slow_launch_ns[NS_W-1:32];
@@ -402,9 +465,11 @@ module bdc_sched #(
   assign pick_fast = fast_high_less_q || (high_equal_q && fast_low_not_greater_q);
   assign next_free = !next_valid_q || fire;
 
-  // a cycle closes when the next boundary is chosen with its work done
-  assign closing = pick_fast && fast_boundary && fast_cycle != '0;
-  assign select = running && compare_valid_q && fast_valid && slow_valid && next_free &&
+  // A cycle closes when the next boundary is chosen with its work done. Only
+  // an open cycle closes, which leaves out the first boundary of a run and a
+  // boundary chosen again after a step.
+  assign closing = pick_fast && fast_boundary && (open_q || (fire && next_q.boundary));
+  assign select = walking && compare_valid_q && fast_valid && slow_valid && next_free &&
       !(closing && closed_pending_q) && !swap_fire && !restart_q;
   assign pop_fast = select && pick_fast;
   assign pop_slow = select && !pick_fast;
@@ -413,7 +478,7 @@ module bdc_sched #(
 
   always_comb begin
     slow_position_next = slow_position_q + 1'b1;
-    if (fast_cycle == '0 || slow_position_next == slow_multiple_q) begin
+    if (slow_position_next == slow_multiple_q) begin
       slow_position_next = '0;
     end
   end
@@ -460,6 +525,14 @@ module bdc_sched #(
       next_valid_q <= 1'b0;
       cycle_q <= '0;
       slow_position_q <= '0;
+    end else if (cursor_start) begin
+      // the first boundary of a run starts a slow cycle
+      slow_position_q <= slow_multiple_q - 1'b1;
+    end else if (stepping) begin
+      next_valid_q <= 1'b0;
+      if (anchor_done) begin
+        slow_position_q <= (anchor_position == '0 ? slow_multiple_q : anchor_position) - 1'b1;
+      end
     end else begin
       if (fire) begin
         next_valid_q <= 1'b0;
@@ -526,7 +599,7 @@ module bdc_sched #(
   // first of the next, so a boundary waits until every earlier request is done.
   assign swap_allowed = !next_q.boundary || resolved_all;
   assign fire_build = next_q.build;
-  assign fire = running && lead_reached && swap_allowed &&
+  assign fire = running && !stepping && epoch == epoch_q && lead_reached && swap_allowed &&
       (!fire_build || (pending_room && launch_room));
 
   // transmit count and build request
@@ -660,7 +733,6 @@ module bdc_sched #(
   // A disable flushes the requests not yet taken by the builder, so the
   // drain waits only for those it took. The cycle in progress then closes
   // with the slow flag set, because its slow cycle ends with it.
-  logic                 open_q;
   logic [  CYCLE_W-1:0] open_cycle_q;
   logic                 open_bank_q;
   logic [DoneWidth-1:0] taken_count_q;
@@ -668,6 +740,9 @@ module bdc_sched #(
   logic                 drain_done;
 
   assign drain_done = taken_count_q == done_count_q;
+
+  // the first cycle after a step follows the last one whose boundary was requested
+  assign anchor_cycle = open_q ? cycle_q + 1'b1 : cycle_q;
   assign draining = draining_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -856,17 +931,31 @@ module bdc_sched #(
   assign disabled_next_ns = (start_high_greater_q || (start_high_equal_q && start_low_greater_q)) ?
       start_copy_q : bound_q;
 
+  // A step drops every launch of the queue, so the requests still untaken
+  // then are counted apart and leave that count first.
+  logic [LaunchCountWidth-1:0] stale_q[COPIES];
+  logic [COPIES-1:0] leaving;
+
   for (genvar c = 0; c < COPIES; c++) begin : g_port
+    assign leaving[c] = (build_req_valid && build_req_ready && build_req.copies[c]) ||
+        (count_rsp_valid && pending_valid && !count_rsp_ok && pending_out.copies[c]);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         untaken_q[c] <= '0;
+        stale_q[c] <= '0;
       end else if (!running) begin
         untaken_q[c] <= '0;
+        stale_q[c] <= '0;
+      end else if (anchor_start) begin
+        untaken_q[c] <= '0;
+        stale_q[c] <= stale_q[c] + untaken_q[c] - LaunchCountWidth'(leaving[c]);
+      end else if (stale_q[c] != '0) begin
+        untaken_q[c] <= untaken_q[c] + LaunchCountWidth'(fire && fire_build && launch_copies[c]);
+        stale_q[c] <= stale_q[c] - LaunchCountWidth'(leaving[c]);
       end else begin
         untaken_q[c] <= untaken_q[c] + LaunchCountWidth'(fire && fire_build && launch_copies[c]) -
-            LaunchCountWidth'(build_req_valid && build_req_ready && build_req.copies[c]) -
-            LaunchCountWidth'(count_rsp_valid && pending_valid && !count_rsp_ok &&
-                              pending_out.copies[c]);
+            LaunchCountWidth'(leaving[c]);
       end
     end
 
@@ -880,8 +969,8 @@ module bdc_sched #(
         .push      (fire && fire_build && launch_copies[c]),
         .push_ready(launch_queue_ready[c]),
         .push_ns   (next_q.launch_ns),
-        .drop      (flush_edge),
-        .drop_count(untaken_q[c]),
+        .drop      (flush_edge || anchor_start),
+        .drop_count(anchor_start ? launch_queue_count[c] : untaken_q[c]),
         .head_valid(launch_queue_valid[c]),
         .pop       (launch_queue_pop[c]),
         .head_ns   (launch_queue_head[c]),
@@ -896,7 +985,8 @@ module bdc_sched #(
         head_high_equal_q[c] <= 1'b0;
         head_low_passed_q[c] <= 1'b0;
       end else begin
-        head_compare_valid_q[c] <= launch_queue_valid[c] && !launch_queue_pop[c] && !flush_edge;
+        head_compare_valid_q[c] <= launch_queue_valid[c] && !launch_queue_pop[c] && !flush_edge &&
+            !anchor_start;
         head_high_passed_q[c] <= now_ns[NS_W-1:32] > launch_queue_head[c][NS_W-1:32];
         head_high_equal_q[c] <= now_ns[NS_W-1:32] == launch_queue_head[c][NS_W-1:32];
         head_low_passed_q[c] <= now_ns[31:0] > launch_queue_head[c][31:0];
@@ -904,6 +994,7 @@ module bdc_sched #(
     end
 
     assign launch_queue_pop[c] = head_compare_valid_q[c] && launch_queue_valid[c] && !flush_edge &&
+        !anchor_start &&
         (head_high_passed_q[c] || (head_high_equal_q[c] && head_low_passed_q[c]));
 
     // A launch not yet requested may still go out on either port, because
@@ -991,6 +1082,16 @@ module bdc_sched #(
 
   assert property (@(posedge clk) disable iff (!rst_n) restart_q |-> !select)
   else $error("bdc_sched: item taken while the cursors restart");
+
+  assert property (@(posedge clk) disable iff (!rst_n) stepping |-> !fire && !select)
+  else $error("bdc_sched: request made during a step");
+
+  assert property (@(posedge clk) disable iff (!rst_n) anchor_start |-> !restart_q && !flush_edge)
+  else $error("bdc_sched: step search started with a restart");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   anchor_done && running |-> !next_valid_q && !fast_valid && !slow_valid)
+  else $error("bdc_sched: items of the old time left at a step");
 
   assert property (@(posedge clk) disable iff (!rst_n) fire |-> next_valid_q)
   else $error("bdc_sched: fire without an item");

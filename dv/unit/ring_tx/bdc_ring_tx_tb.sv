@@ -197,6 +197,7 @@ module bdc_ring_tx_tb;
       .ring              (RingIndex),
       .ctrl              (ctrl),
       .now_ns            (now_ns),
+      .epoch             (8'd3),
       .tx_map            (tx_map),
       .tx_latency        (24'd0),
       .time_dgs          (1'b0),

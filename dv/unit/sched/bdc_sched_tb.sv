@@ -11,7 +11,7 @@ module bdc_sched_tb;
   localparam bdc_cfg_t Cfg = BDC_CFG_DEFAULT;
   localparam int unsigned Slots = Cfg.slots;
   localparam int unsigned Descs = Cfg.descriptors;
-  localparam int unsigned Watchdog = 2_500_000;
+  localparam int unsigned Watchdog = 8_000_000;
   // cycle settings by seed, the fastest cycle on seed 1
   longint      FastNs;
   int unsigned SlowMultiple;
@@ -79,6 +79,7 @@ module bdc_sched_tb;
   logic               [ SLOT_W-1:0]   table_error_slot;
   logic                               launch_unmapped;
   logic                               sched_draining;
+  logic               [EPOCH_W-1:0]   epoch;
   logic               [        1:0]   bank_idle;
   logic                               table_bank;
   logic                               table_busy;
@@ -98,7 +99,7 @@ module bdc_sched_tb;
       .tx_map            (tx_map),
       .launch_copies     (2'b01),
       .broken            (1'b0),
-      .epoch             (8'd0),
+      .epoch             (epoch),
       .table_req_valid   (table_req_valid),
       .table_req_ready   (table_req_ready),
       .table_req         (table_req),
@@ -489,7 +490,9 @@ module bdc_sched_tb;
       if (build_req_valid && build_req_ready) begin
         done_due.push_back(cycle_count + 2 + random_below(8));
         bank_live[build_req.bank]++;
-        live.push_back('{build_req.bank, build_req.launch_ns + 2000 + random_below(60000)});
+        // a request of an old epoch is dropped by the builder and retires soon
+        live.push_back('{build_req.bank, (build_req.epoch == epoch ? longint'(build_req.launch_ns) :
+                                          longint'(now_ns)) + 2000 + random_below(60000)});
       end
       for (int i = 0; i < live.size(); i++) begin
         if (live[i].retire_ns <= longint'(now_ns)) begin
@@ -549,10 +552,56 @@ module bdc_sched_tb;
   int      swaps_at_boundary;
   logic    running_bank;
 
+  // after a step: the first boundary of the grid whose lead point lies at
+  // least 1,024 ns after the new time, and the number of its cycle
+  bit      anchor_expected;
+  longint  anchor_ns;
+  longint  anchor_limit_ns;
+  longint  cycle_offset;
+  longint  last_boundary_cycle;
+  longint  stale_requests;
+  longint  anchors_seen;
+
   always @(posedge clk) begin
-    if (rst_n && checking && build_req_valid && build_req_ready) begin
+    if (rst_n && checking && build_req_valid && build_req_ready && build_req.slot == 0)
+      last_boundary_cycle = longint'(build_req.cycle);
+    if (rst_n && checking && build_req_valid && build_req_ready && build_req.epoch != epoch) begin
+      stale_requests++;
+    end else if (rst_n && checking && build_req_valid && build_req_ready) begin
       automatic longint lead_point = longint'(build_req.launch_ns) - LeadNs;
       automatic longint slack = longint'(now_ns) - lead_point;
+      if (anchor_expected) begin
+        automatic longint k;
+        automatic longint position;
+        launch_t partial[$];
+        anchor_expected = 1'b0;
+        anchors_seen++;
+        // a boundary whose lead point lies within 16 ns of the limit may be taken or skipped
+        if (build_req.slot != 0 ||
+            !(longint'(build_req.launch_ns) == anchor_ns ||
+              (longint'(build_req.launch_ns) == anchor_ns + FastNs &&
+               anchor_ns - LeadNs - anchor_limit_ns < 16)))
+          fail($sformatf("first request after a step slot %0d at %0d, expected slot 0 at %0d",
+                         build_req.slot, build_req.launch_ns, anchor_ns));
+        k = (longint'(build_req.launch_ns) - start_ns) / FastNs;
+        if (longint'(build_req.cycle) != last_boundary_cycle + 1 && build_req.slot == 0 &&
+            longint'(build_req.cycle) != last_boundary_cycle)
+          fail($sformatf("first cycle after a step %0d, the cycle before it %0d", build_req.cycle,
+                         last_boundary_cycle));
+        cycle_offset = longint'(build_req.cycle) - k;
+        position = k % SlowMultiple;
+        // the fast slots of the rest of this slow cycle, the slow ones from the next
+        slow_cycle_launches(tables[running_bank], expected);
+        partial.delete();
+        foreach (expected[i]) begin
+          if (position == 0 ||
+              (tables[running_bank].slots[expected[i].slot].cycle_class == CLASS_FAST &&
+               expected[i].cycle >= position))
+            partial.push_back(expected[i]);
+        end
+        expected = partial;
+        expected_base = longint'(build_req.launch_ns) - position * FastNs;
+      end
       // a boundary also waits for the done of every earlier request
       if (slack < 0 || slack > RequestSlackNs + (build_req.slot == 0 ? 24 : 0))
         fail($sformatf("build request %0d ns after its lead point", slack));
@@ -574,7 +623,8 @@ module bdc_sched_tb;
       end
       if (build_req.bank != running_bank)
         fail($sformatf("bank %0d inside a slow cycle of bank %0d", build_req.bank, running_bank));
-      if (longint'(build_req.cycle) != (longint'(build_req.launch_ns) - start_ns) / FastNs)
+      if (longint'(build_req.cycle) !=
+          (longint'(build_req.launch_ns) - start_ns) / FastNs + cycle_offset)
         fail($sformatf("request of slot %0d at %0d in cycle %0d", build_req.slot,
                        build_req.launch_ns, build_req.cycle));
       if (build_req.slot != expected[0].slot ||
@@ -598,8 +648,33 @@ module bdc_sched_tb;
     ctrl.start_ns = 64'(start_ns);
     running_bank = model_active;
     expected.delete();
+    anchor_expected = 1'b0;
+    cycle_offset = 0;
     checking = 1'b1;
     ctrl.enable = 1'b1;
+  endtask
+
+  // A step moves the time and the transmit map's origin at one edge and
+  // gives a new epoch with them.
+  task automatic time_step(longint delta_ns);
+    longint t_new;
+    longint target;
+    longint k;
+    @(negedge clk);
+    u_clock.step(delta_ns);
+    @(posedge clk);
+    epoch <= epoch + 1'b1;
+    map_base_ns = map_base_ns + delta_ns;
+    // frames in flight retire after their own wall time, not the stepped time
+    foreach (live[i]) live[i].retire_ns += delta_ns;
+    @(negedge clk);
+    t_new = longint'(now_ns);
+    anchor_limit_ns = t_new + 1024;
+    target = anchor_limit_ns + LeadNs;
+    k = target <= start_ns ? 0 : (target - start_ns + FastNs - 1) / FastNs;
+    anchor_ns = start_ns + k * FastNs;
+    expected.delete();
+    anchor_expected = 1'b1;
   endtask
 
   task automatic stop_ring();
@@ -626,6 +701,10 @@ module bdc_sched_tb;
     commit_pass_pending = 1'b0;
     swapped = 1'b0;
     table_events = 0;
+    epoch = '0;
+    stale_requests = 0;
+    anchors_seen = 0;
+    last_boundary_cycle = -1;
     order_cases = 0;
     busy_cycles_max = 0;
     requests_checked = 0;
@@ -827,6 +906,19 @@ module bdc_sched_tb;
       run_ns(random_below(SlowMultiple * FastNs));
     end
     run_ns(2 * SlowMultiple * FastNs);
+
+    // steps of either sign, each at a random point of the slow cycle
+    begin
+      automatic longint steps[$] = '{12_345, -20_000, 3 * FastNs, -3 * FastNs, 1_000_000_007, -1_000_000_000,
+                           12_345, -20_000};
+      foreach (steps[i]) begin
+        automatic longint swaps_before = anchors_seen;
+        run_ns(random_below(SlowMultiple * FastNs));
+        time_step(steps[i]);
+        run_ns(SlowMultiple * FastNs + 3 * FastNs);
+        if (anchors_seen != swaps_before + 1) fail("no request after a step");
+      end
+    end
     stop_ring();
 
     if (swaps_at_boundary != 4)
@@ -835,6 +927,8 @@ module bdc_sched_tb;
     if (errors == 0 && requests_checked < 200) fail("too few build requests checked");
     $display("bdc_sched_tb: %0d requests in %0d slow cycles, %0d swaps, %0d TABLE causes",
              requests_checked, slow_cycles_seen, swaps_at_boundary, table_events);
+    $display("bdc_sched_tb: %0d steps, %0d requests of an old epoch", anchors_seen,
+             stale_requests);
     $display("bdc_sched_tb: BUSY at most %0d cycles after a swap, %0d order cases over a copy",
              busy_cycles_max, order_cases);
     if (errors == 0) $display("PASS bdc_sched_tb seed %0d", seed);
