@@ -1669,6 +1669,31 @@ of the shortest frame). A value outside this range is accepted, but then a
 cycle's first frames can be built late and not launched, or later frames
 requested late.
 
+A step or load of the system time, by ``TIME_CMD`` or by the servo, leaves
+the cycle grid where it is in system time, at ``RING_START`` + n ×
+``RING_FAST_CYCLE``, so a running ring moves to the grid of the new time. The
+boundary after a step is the first boundary of the grid whose build time
+lies at least 1,024 ns after the first value of the new time. A boundary
+whose build time lies 1,024 ns to 1,040 ns after that value may be taken or
+passed over. Its cycle gets the number one above that of the last cycle whose
+build time was passed before the step, so the cycle numbers keep counting
+through the step. A slow cycle begins at the new boundary when its n is a
+multiple of ``RING_SLOW_MULTIPLE``. Otherwise the fast slots launch in the
+rest of that slow cycle and the slow slots launch again from the next slow
+boundary. Every frame launched after a step launches at its boundary plus its
+offset in the new time, and the acyclic gate stays closed on the ring's ports
+while the new boundary is being found, for at most 250 ns.
+
+A frame whose build time was passed before the step and which has not yet
+started on the wire is not launched. Its status word has ``NOT_LAUNCHED`` set
+and ``ERR_BUILD_LATE`` is logged. These frames belong to the cycle of the
+last build time passed before the step, which is flagged in this way, and
+that cycle completes as usual. Its frames whose build time had not yet come
+are not built and leave their status words as they were. No other cycle is
+flagged by the step. A table commit waiting for its swap at a step swaps at
+the first slow cycle that begins after the step, and a swap made before the
+step stands. The sync pulses follow the new time as given in Sync and latch.
+
 ``RING_OUTPUT_COMMIT`` marks the output back bank for the next swap point of
 the ring, which is the build time of the next cycle. Without a commit the
 output banks do not swap and the builder reads the same front bank again. A
@@ -2755,6 +2780,13 @@ reference model must allow both.
      - The enable is refused while ``DRAINING`` is set. Once it is accepted,
        the new run starts at ``RING_START`` and its first slow cycle is
        complete, whatever the frames of the earlier run still do.
+   * - time step and frames already requested
+     - A frame whose build time came before the step is not launched and is
+       flagged ``NOT_LAUNCHED``. Frames whose build time comes after the step
+       launch on the grid of the new time (Ring settings and status).
+   * - time step during a table swap
+     - A swap that has not happened by the step happens at the first slow
+       cycle that begins after it.
    * - several acyclic frames of one ring ready at the gate
      - Forwarded frames go first, then DC engine frames, then DMA frames, each
        kind in its own order.

@@ -246,9 +246,16 @@ Weaknesses
        are combinational from their inputs, so its unit synthesis misses on
        those paths, which are judged in the block run.
    * - Frame builder
-     - A late frame is built to its end before it is dropped, which can delay
-       the frames behind it. A commanded time step is not followed by the
-       pacer.
+     - A frame dropped because it is late or of an old epoch still takes the
+       image lines already requested for it, so a stalled image memory holds
+       the frames behind it as well. A frame handed to a transmit mux before
+       a time step is sent at its old launch count, because ``bdc_launch_t``
+       carries no epoch and the mux does not compare it, so the rule of
+       "Interface", Ring settings and status, for frames requested before a
+       step is met only for frames still in the scheduler or the builder. No
+       unit test yet sends a late frame closely followed by a frame that
+       launches on time, or a request of an old epoch through the builder,
+       and no top-level test steps the time under traffic.
    * - Return processor
      - A full-buffer report that arrives after its tag retired flags the
        tag's next frame. A cyclic copy is read from its buffer twice,
@@ -303,7 +310,12 @@ Weaknesses
        ring can still overlap the first launch of the next run when
        ``RING_START`` is moved earlier after its release, and on a disabled
        ring whose ``RING_START`` has passed a frame longer than ``RING_LEAD``
-       less ``RING_GUARD`` waits at the gate.
+       less ``RING_GUARD`` waits at the gate. The sync pulses do not search
+       the grid after a step as the pacer does. After a backward step they
+       wait for their next boundary in the new time, so they miss the
+       boundaries that the pacer takes again, and after a forward step they
+       catch up at five to seven core cycles a fast cycle, so a step of
+       seconds leaves them without pulses for a long time.
    * - Mutants
      - Two survivors are waived with their reasons (rows 7 and 21), both by
        reasoning only, because the equivalence checker did not finish.

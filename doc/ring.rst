@@ -154,6 +154,35 @@ valid conversion is dropped and flagged with ``launch_unmapped``.
 Every frame carries the number of the fast cycle in which it launches, slow
 frames included.
 
+Time steps
+~~~~~~~~~~
+
+The time base changes ``epoch`` in the cycle in which ``now_ns`` first shows
+a step or load. The scheduler registers ``epoch``, and a change seen while it
+runs stops the pacer: no further request is made, both cursors are stopped
+and emptied, the item waiting for its lead point is dropped, and every launch
+queue is emptied, because its entries belong to the old time. Requests made
+before the step carry the old epoch and are dropped by the builder.
+
+``bdc_sched_anchor`` then finds the new boundary. It adds ``lead_ns`` and a
+margin of 1,024 ns to the time sampled at its start, subtracts ``start_ns``,
+and takes the result modulo the slow cycle and that rest modulo the fast
+cycle, each by restoring division one bit a cycle (64 and 32 cycles). The
+first fast boundary at or after the target and its position in the slow
+cycle follow from the two rests, and so does the next slow boundary. A target
+before ``start_ns`` gives ``start_ns`` itself. The search takes about 110
+cycles, which the margin covers.
+
+The fast cursor starts again at the new boundary, with slot 0, and the slow
+cursor at the next slow boundary. The new boundary's cycle number is one above
+that of the last boundary requested before the step, and the slow position is
+set from the search. A cycle closes only while it is open, that is, between
+the request of its boundary and the choice of the next one, so the cycle in
+progress at a step closes once, when the new boundary is chosen, and is not
+closed again when a boundary chosen before the step is chosen once more. The
+launch queues count the requests still untaken at the step apart, so a
+disable later takes back only launches of the new time.
+
 The output image swaps between the last image read of one cycle and the first
 of the next. Slot 0's request and the swap event of a cycle are therefore
 held until every earlier request has been reported done by the builder
@@ -225,7 +254,8 @@ Port                         Dir    Use
 ``now_ns``                   in     system time
 ``tx_map``                   in     transmit map of the ring's P port
 ``launch_copies``            in     copies of a frame requested now
-``broken``, ``epoch``        in     recorded in each build request
+``broken``, ``epoch``        in     recorded in each build request, and a new
+                                    ``epoch`` starts a search for the boundary
 ``table_req_*``              in     register access, valid/ready, ``bdc_table_req_t``
 ``table_rsp_*``              out    register read data, one cycle after the
                                     transfer, no ready
@@ -241,6 +271,7 @@ Port                         Dir    Use
 ``next_launch_ns``
 ``table_error_*``            out    slot out of order or out of its cycle, pulse
 ``launch_unmapped``          out    launch without a valid count, pulse
+``draining``                 out    the builder holds requests of the last run
 ``bank_idle``                in     per bank, no frame of it in flight (tracker)
 ``table_bank``, ``_busy``,   out    ``RING_TABLE_STATUS`` fields and ``RING_GAP``
 ``_pending``, ``_rejected``,
@@ -291,9 +322,16 @@ not written past that point, is not launched, is reported with ``aborted``
 set and is flagged by ``frame_too_long``.
 
 A frame must be complete 256 ns before its launch time, which covers the
-transmit mux, the MAC FIFO and the clock crossing. A frame completed later is
-not launched. It is reported with ``late`` set, one report per copy, with its
-tag, and the tracker retires the tag through its normal path. Otherwise the
+transmit mux, the MAC FIFO and the clock crossing. The builder forms this
+deadline when it takes the frame and compares it with ``now_ns`` every cycle,
+and it also compares the frame's epoch with ``epoch``. A frame whose deadline
+passes, or whose epoch is no longer the current one, is dropped as soon as
+this is seen: no further word of it is written, its remaining descriptors and
+the image lines already requested for them are taken without being written,
+a whole line a cycle, and a frame that had not yet found room in the memory
+does not wait for it. A dropped frame is not launched. It is reported with
+``late`` set, one report per copy, with its tag, and the tracker retires the
+tag through its normal path. Otherwise the
 builder writes one ``bdc_launch_t`` to each mux in the frame's copies. Every
 request ends with one ``build_done`` pulse, in request order, after its image
 reads.
@@ -308,6 +346,7 @@ Port                           Dir    Use
 ``ring``                       in     ring index, sent in the tag word
 ``ctrl``                       in     addresses and EtherType
 ``now_ns``                     in     system time, for the launch deadline
+``epoch``                      in     step epoch, against that of each request
 ``build_req_*``                in     build requests, valid/ready
 ``build_done``                 out    pulse per request done
 ``tag_req_*``                  out    tag allocation, valid/ready
@@ -457,7 +496,13 @@ follows the schedule of its bank, that the bank changes only at slot 0 of a
 slow boundary, that ``RING_GAP`` changes to the model's value at the swap,
 that ``BUSY`` clears no sooner than 512 cycles after the last old frame, and
 that register and return processor reads of either bank match the model,
-the copy included. A rejected commit is made while the ring runs.
+the copy included. A rejected commit is made while the ring runs. It then
+steps the time (with a new epoch and the transmit map's origin moved with
+it) by +12,345 ns, -20,000 ns, +3 and -3 fast cycles, +1,000,000,007 ns and
+-1,000,000,000 ns, each at a random point of the slow cycle, and checks that
+the first request of the new epoch is slot 0 at the model's boundary with the
+next cycle number, and that every later request follows the schedule of the
+new grid, the rest of the slow cycle with its fast slots alone.
 
 Copies of the scheduler with deliberate test bugs, each applied to a copy
 outside the repository, were run on the three seeds of ``sched_table`` under
@@ -475,11 +520,13 @@ copy without waiting for the tracker           the unit's assertion on the copy,
 Known limits
 ------------
 
-- A frame that misses its deadline is still assembled to the end before it is
-  dropped, which can delay the frames behind it.
-- A step of system time is not handled. After a forward step the frames whose
-  lead points were passed are requested at once and are late, and after a
-  backward step the pacer waits.
+- A dropped frame still takes the image lines that were requested for it,
+  so an image memory that stalls holds the frames behind it as well.
+- A frame that the builder has handed to a transmit mux before a step is
+  sent at its old launch count, because ``bdc_launch_t`` carries no epoch and
+  the mux does not compare it. Until it does, a frame whose launch lies
+  within about the lead time after a step can leave away from its offset in
+  the new time.
 - A frame requested before a transmit reset is never launched, even when its
   launch time lies 2.048 us or more after the release. Its launch count would
   need a new conversion on the restarted transmit count, which the mux does
