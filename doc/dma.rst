@@ -24,8 +24,20 @@ Structure
    * - Module
      - Role
    * - ``bdc_dma``
-     - descriptor entries, slot allocation, the gate queue of each ring, the
-       gate-wait timer, retirements, completions, counters and error records
+     - descriptor fetch, ring pointers, counters and status, and the wiring
+       of the stages below
+   * - ``bdc_dma_entries``
+     - the eight descriptor entries and the slot state, written by every
+       stage, and the matching of retirements to entries
+   * - ``bdc_dma_assign``
+     - descriptor check, and the slot stage in index order: the check
+       against ``RING_GAP`` and the grant of a slot
+   * - ``bdc_dma_gate``
+     - the gate queue of each ring, the frame offered to the ring, the
+       gate-wait timer and the order of mailbox frames
+   * - ``bdc_dma_complete``
+     - write-backs and completions in index order, the completion words,
+       the write engine and the error records
    * - ``bdc_dma_read``
      - read address and read data channels: descriptor reads, buffer bursts,
        the burst tracker and the placement of buffer beats into slot lines

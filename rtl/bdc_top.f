@@ -71,6 +71,10 @@ rtl/host/bdc_dma_write.sv
 rtl/host/bdc_dma_slots.sv
 rtl/host/bdc_dma_return.sv
 rtl/host/bdc_dma_stamp.sv
+rtl/host/bdc_dma_assign.sv
+rtl/host/bdc_dma_gate.sv
+rtl/host/bdc_dma_complete.sv
+rtl/host/bdc_dma_entries.sv
 rtl/host/bdc_dma.sv
 rtl/host/bdc_image_port_burst.sv
 rtl/host/bdc_image_port_read.sv
