@@ -618,8 +618,7 @@ While ``gmii_tx_rst_n`` is low all four transmitters drive ``gmii_tx_en``,
 discarded. Every cyclic frame whose launch time falls from the assertion of
 the reset until the transmit domain is ready again is not launched. Its status
 word has ``NOT_LAUNCHED`` set, and it logs the record given below for its lead
-point. A copy whose
-transmission was cut off by the reset is treated as not launched on that port,
+point. A copy whose transmission was cut off by the reset is treated as not launched on that port,
 so no copy is expected from it, and its truncated return is no break event. Acyclic frames wait at the gate while the
 transmitters are in reset, and their gate-wait time keeps running.
 
@@ -635,9 +634,10 @@ whose launch time falls after the assertion is never launched on the transmit
 count that restarts after the release, because its count was taken from the
 map before the reset. It is not launched, however long after the release its
 launch time lies, so its status word has ``NOT_LAUNCHED`` set, and each of its
-copies logs ``ERR_TX_ABORTED``. A frame whose lead point
-lies from the assertion until the domain is ready is not launched either and
-logs ``ERR_NOT_LAUNCHED``.
+copies logs ``ERR_TX_ABORTED``. A frame whose lead point lies from the
+assertion until the domain is ready is not launched either and logs
+``ERR_NOT_LAUNCHED``. For a lead point within 10 ns after the assertion either
+of the two records may be logged.
 
 Receive reset
 ~~~~~~~~~~~~~

@@ -260,7 +260,12 @@ Weaknesses
        that branch of the testbench model is untested.
    * - Time base
      - A step in the first 131.7 µs after reset delays the map's full
-       accuracy by as long again. Metastability is not modelled.
+       accuracy by as long again. Metastability is not modelled. Each time
+       map sees its GMII domain's reset through a plain two-stage
+       synchronizer, so a reset shorter than a core cycle can pass it unseen,
+       while the MAC and the asynchronous FIFOs see it. This was found by
+       reading, and no test resets a GMII domain for less than a core cycle
+       at the top level.
    * - Tag tracker
      - A non-cyclic frame takes the mode the tracker sees when it takes the
        frame's release from the gate's queue, a few cycles after the gate's
