@@ -562,11 +562,21 @@ Top-level tests
      - exists
    * - ``top_tx_restart``
      - transmit resets of 1 µs at 5 µs before a boundary of ring 0, 1.5 µs
-       after one and across the launch of slot 2, on both rings: every frame
-       whose launch falls in a reset ``NOT_LAUNCHED``, every frame launching
-       2.048 µs or more after the release good, the others either, and no
-       launch off the grid
-     - exists, known failing on seed 1 under the four-state simulator
+       after one and across the launch of slot 2, on both rings, each frame
+       judged by its launch time and its lead point as "Interface" (Transmit
+       reset) gives: a frame requested before a reset and launching after
+       its assertion, or whose lead point falls in the reset,
+       ``NOT_LAUNCHED``, a frame whose lead point lies 2.048 µs or more after
+       the release good, a frame on the wire at the assertion or with its lead
+       point in the 2.048 µs after the release either, and no launch off the
+       grid
+     - exists
+   * - ``top_table_overlap``
+     - with both rings stopped, a table whose slot 3 shares descriptors 1
+       and 2 with slots 1 and 2 refused with ``OVERLAP``, a slot with no
+       descriptor starting at descriptor 1 accepted, and the table of three
+       slots then run on both rings with every cycle good
+     - exists
    * - ``top_rx_short``
      - a receive reset of 1 ns, below a core period, on S of each ring in the
        middle of a returning copy: one ``ERR_RX_TRUNCATED`` on that port,

@@ -68,6 +68,7 @@ package bdc_ref_pkg;
   localparam int unsigned REASON_LENGTH = 5;
   localparam int unsigned REASON_IMAGE = 6;
   localparam int unsigned REASON_COMMAND = 7;
+  localparam int unsigned REASON_OVERLAP = 8;
 
   /* verilator lint_on UNUSEDPARAM */
 

@@ -195,6 +195,16 @@ class bdc_ref_ring;
           return REASON_COMMAND;
       end
     end
+    for (int unsigned d = 0; d < DESCRIPTORS; d++) begin
+      int unsigned users;
+      users = 0;
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        if (slots[bank][s].valid && d >= slots[bank][s].first_desc
+            && d < int'(slots[bank][s].first_desc) + int'(slots[bank][s].desc_count))
+          users++;
+      end
+      if (users > 1) return REASON_OVERLAP;
+    end
     return 0;
   endfunction
 

@@ -239,6 +239,11 @@ endfunction
 // both rings of four nodes with three slots each: 0, 3 us and 10 us into
 // cycles of 40 us and 50 us
 task automatic grid_setup(int unsigned timeout_ns = 300_000);
+  grid_prepare(timeout_ns);
+  grid_start();
+endtask
+
+task automatic grid_prepare(int unsigned timeout_ns);
   reset_all();
   build_ring(0, GridNodes, 16);
   build_ring(1, GridNodes, 16);
@@ -258,6 +263,9 @@ task automatic grid_setup(int unsigned timeout_ns = 300_000);
     grid_number_gaps[r] = 0;
     grid_visible[r].delete();
   end
+endtask
+
+task automatic grid_start();
   dc_sync_out(0, 32'h1, 7_000, 1_000);
   dc_sync_out(2, 32'h1, 9_000, 1_000);
   for (int unsigned r = 0; r < RINGS; r++) begin
@@ -565,24 +573,32 @@ task automatic test_reenable();
   grid_report("reenable");
 endtask
 
-// classify a frame of a cycle against the transmit resets: 0 good, 1 not
-// launched, 2 either
+// classify a frame of a cycle against the transmit resets, by its launch
+// and its lead point ("Interface", Transmit reset): 0 good, 1 not launched,
+// 2 either
 function automatic int grid_reset_class(int unsigned r, longint unsigned n, int unsigned s,
                                         real resets[$], real releases[$]);
   real launch;
+  real lead_point;
   launch = sim_of(longint'(model.rings[r].start_ns) + longint'(n) * longint'(model.rings[r].fast_ns)
                   + longint'(grid_slot_offset[r][s]));
+  lead_point = launch - real'(model.rings[r].lead_ns);
   foreach (resets[i]) begin
-    if (launch >= resets[i] && launch <= releases[i]) return 1;
-    if (launch > releases[i] && launch < releases[i] + 2_048.0) return 2;
-    if (launch < resets[i] && launch + real'(wire_ns(grid_slot_length[r][s])) > resets[i]) return 2;
+    if (launch < resets[i]) begin
+      if (launch + real'(wire_ns(grid_slot_length[r][s])) > resets[i]) return 2;
+      continue;
+    end
+    if (lead_point <= releases[i]) return 1;
+    if (lead_point < releases[i] + 2_048.0) return 2;
   end
   return 0;
 endfunction
 
 // transmit resets of 1 us placed so that frames requested before them
 // launch after the release: 5 us before a boundary of ring 0, 1.5 us after
-// one, and across the launch of slot 2
+// one, and across the launch of slot 2. A frame requested before a reset
+// and launching after its assertion is not launched, and so is one whose
+// lead point falls in the reset.
 task automatic test_tx_restart();
   longint places[3] = '{-5_000, 1_500, 9_500};
   real resets[$];
@@ -892,7 +908,48 @@ task automatic test_dma_reenable();
   grid_report("dma_reenable");
 endtask
 
+// two valid slots sharing a descriptor are refused with OVERLAP, a slot
+// with no descriptor shares none, and the table of three slots then runs;
+// the commits are made with the rings stopped, so that each status is
+// compared with the model's
+task automatic test_table_overlap();
+  grid_prepare(300_000);
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    set_slot(r, 3, 20_000, 1, 2);
+    commit_table(r);
+    check(model.rings[r].table_rejected && model.rings[r].table_reason == REASON_OVERLAP, $sformatf(
+          "ring %0d: the model gives reason %0d for two slots sharing descriptors 1 and 2",
+          r,
+          model.rings[r].table_reason
+          ));
+    set_slot(r, 3, 20_000, 1, 0);
+    commit_table(r);
+    check(!model.rings[r].table_rejected, $sformatf(
+          "ring %0d: the model refuses a slot with no descriptor (reason %0d)",
+          r,
+          model.rings[r].table_reason
+          ));
+    set_slot(r, 3, 20_000, 1, 0, CLASS_FAST, 1'b0);
+    commit_table(r);
+  end
+  grid_start();
+  #(6.0 * 50_000.0);
+  for (int unsigned r = 0; r < RINGS; r++) grid_on[r] = 1'b0;
+  #1000.0;
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    int unsigned seen;
+    int unsigned flagged;
+    bit tail_good;
+    grid_window(r, 0.0, $realtime, seen, flagged, tail_good);
+    checks++;
+    if (seen < 4 || flagged > 0)
+      fail($sformatf("ring %0d: %0d cycles completed, %0d flagged", r, seen, flagged));
+  end
+  grid_report("table_overlap");
+endtask
+
 `BDC_TB_TEST("step", test_step())
+`BDC_TB_TEST("table_overlap", test_table_overlap())
 `BDC_TB_TEST("dma_reenable", test_dma_reenable())
 `BDC_TB_TEST("reenable", test_reenable())
 `BDC_TB_TEST("tx_restart", test_tx_restart())
