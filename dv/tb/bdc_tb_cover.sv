@@ -144,12 +144,21 @@ module bdc_tb_cover (
     assign kinds = bdc_tb.u_dut.g_ring[r].u_ring.u_redundancy.kinds_break;
     assign enter = bdc_tb.u_dut.g_ring[r].u_ring.u_redundancy.enter_broken;
 
+    // every break, with the event kinds that gave it
+    break_entered :
+    cover property (@(posedge clk) enter) begin
+      note("break_entered");
+      $display("bdc_tb_cover: ring %0d broken by event kinds %b at %0t", r, kinds, $time);
+    end
+
     break_link_down_alone :
     cover property (@(posedge clk) enter && kinds == 7'(1 << EVENT_LINK_DOWN))
       note("break_link_down_alone");
 
+    // a copy back on its launch port also comes back short of hops
     break_wrong_port_alone :
-    cover property (@(posedge clk) enter && kinds == 7'(1 << EVENT_WRONG_PORT))
+    cover property (@(posedge clk) enter && kinds[EVENT_WRONG_PORT] &&
+                    (kinds & ~7'(1 << EVENT_SHORT_HOP)) == 7'(1 << EVENT_WRONG_PORT))
       note("break_wrong_port_alone");
 
     break_short_hop_alone :
