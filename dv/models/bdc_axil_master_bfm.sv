@@ -35,9 +35,12 @@ module bdc_axil_master_bfm #(
   // cycles with the response ready high that a response may take
   int unsigned     response_limit = 128;
 
-  // a write whose response the caller judges from last_response
+  // a write whose response the caller judges from last_response, which only
+  // the caller reads
   bit              any_response = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0]      last_response = '0;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   int unsigned     errors;
   int unsigned     writes;
