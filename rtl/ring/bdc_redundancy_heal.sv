@@ -252,6 +252,8 @@ module bdc_redundancy_heal #(
   logic [32:0] t0_low_q;
   logic [32:0] near_low_q;
   logic [32:0] far_low_q;
+  logic [31:0] near_high_q;
+  logic [31:0] far_high_q;
   logic [ 2:0] plan_stage_q;
   logic        hold_asked_q;
   logic [31:0] near_offset_q;
@@ -287,6 +289,8 @@ module bdc_redundancy_heal #(
       t0_low_q <= '0;
       near_low_q <= '0;
       far_low_q <= '0;
+      near_high_q <= '0;
+      far_high_q <= '0;
       t0_q <= '0;
       opening_near_q <= '0;
       opening_far_q <= '0;
@@ -316,12 +320,12 @@ module bdc_redundancy_heal #(
       if (plan_stage_q[1]) begin
         near_low_q <= {1'b0, t0_q[31:0]} + {1'b0, near_offset_q};
         far_low_q  <= {1'b0, t0_q[31:0]} + {1'b0, far_offset_q};
+        near_high_q <= t0_q[NS_W-1:32] - 32'(near_offset_q[31]);
+        far_high_q <= t0_q[NS_W-1:32] - 32'(far_offset_q[31]);
       end
       if (plan_stage_q[2]) begin
-        opening_near_q <= {t0_q[NS_W-1:32] + 32'(near_low_q[32]) - 32'(near_offset_q[31]),
-                           near_low_q[31:0]};
-        opening_far_q  <= {t0_q[NS_W-1:32] + 32'(far_low_q[32]) - 32'(far_offset_q[31]),
-                           far_low_q[31:0]};
+        opening_near_q <= {near_high_q + 32'(near_low_q[32]), near_low_q[31:0]};
+        opening_far_q  <= {far_high_q + 32'(far_low_q[32]), far_low_q[31:0]};
       end
     end
   end
