@@ -783,9 +783,12 @@ module bdc_sched #(
         // drain, the pending close first
         if (draining_q && drain_done) begin
           if (closed_pending_q) begin
+            // the cycle of the last swap ends its slow cycle at a disable
             closed_pending_q <= 1'b0;
             cycle_closed_valid <= 1'b1;
             cycle_closed <= closed_event_q;
+            cycle_closed.slow_boundary <= closed_event_q.slow_boundary ||
+                closed_event_q.cycle == open_cycle_q;
           end else if (open_q) begin
             open_q <= 1'b0;
             cycle_closed_valid <= 1'b1;

@@ -886,6 +886,20 @@ module bdc_ring_tx_tb;
   longint late_reports;
   longint launched_reports;
 
+  // port P blocked past the deadlines of the frames held for it
+  bit     mac_block;
+  longint block_start_ns;
+  longint block_end_ns;
+  longint block_check_until;
+  longint block_builder_late;
+  longint block_mac_late;
+  longint block_drop_latency_max;
+
+  function automatic bit in_block(int tag);
+    return tag_records[tag].launch_ns >= block_start_ns &&
+        tag_records[tag].launch_ns <= block_end_ns + 2000;
+  endfunction
+
   // transmit reset state
   logic   tx_reset;
   bit     tx_reset_seen;
@@ -913,6 +927,22 @@ module bdc_ring_tx_tb;
           if (longint'(now_ns) < longint'(builder_report.late ? 0 : 0) +
               tag_records[builder_report.tag].launch_ns - LaunchMarginNs)
             fail("frame reported late before its deadline");
+          // a frame held by the blocked port is dropped at its deadline, and
+          // the frames after the block are built in time
+          if (longint'(now_ns) < block_check_until) begin
+            automatic longint deadline = tag_records[builder_report.tag].launch_ns - LaunchMarginNs;
+            if (deadline >= block_start_ns && deadline <= block_end_ns) begin
+              block_builder_late++;
+              if (longint'(now_ns) - deadline > block_drop_latency_max)
+                block_drop_latency_max = longint'(now_ns) - deadline;
+              if (longint'(now_ns) - deadline > 2000)
+                fail($sformatf("frame held for a blocked port dropped %0d ns after its deadline",
+                               longint'(now_ns) - deadline));
+            end else if (deadline > block_end_ns + 4000) begin
+              fail($sformatf("frame with its deadline %0d ns after the block reported late",
+                             deadline - block_end_ns));
+            end
+          end
           late_reports++;
         end
         take_report(builder_report, 1'b1);
@@ -934,6 +964,10 @@ module bdc_ring_tx_tb;
             launches_in_reset_aborted++;
           if (flushed_tags.exists(t)) flushed_tags_aborted++;
           aborted_reports++;
+          take_report(mux_report[c], 1'b0);
+        end else if (mux_report_valid[c] && mux_report_ready[c] && checking &&
+                     mux_report[c].late && in_block(int'(mux_report[c].tag))) begin
+          // sent after its launch count because the port was blocked
           take_report(mux_report[c], 1'b0);
         end else if (mux_report_valid[c] && mux_report_ready[c] && checking) begin
           if (!mux_report[c].launched || mux_report[c].late || mux_report[c].aborted)
@@ -1074,7 +1108,7 @@ module bdc_ring_tx_tb;
         if (mac_valid[c] && !tx_domain_ready[c])
           fail("word offered to the MAC while its transmit side is in reset");
       end else begin
-        mac_ready[c] <= random_below(8) != 0;
+        mac_ready[c] <= random_below(8) != 0 && !(mac_block && c == 0);
         if (mac_report_valid[c] && mac_report_ready[c]) begin
           mac_report_valid[c] <= 1'b0;
           void'(responses.pop_front());
@@ -1132,7 +1166,7 @@ module bdc_ring_tx_tb;
               if (frame_count != tag_records[tag].count)
                 fail($sformatf(
                      "frame launch count %0d, expected %0d", frame_count, tag_records[tag].count));
-              if (first_word_ns > tag_records[tag].launch_ns)
+              if (first_word_ns > tag_records[tag].launch_ns && !in_block(tag))
                 fail("first word reached the MAC after the launch time");
               // its count may come from the counter before the reset
               if (tx_reset_seen && tag_records[tag].launch_ns >= tx_reset_start_ns &&
@@ -1148,6 +1182,12 @@ module bdc_ring_tx_tb;
             response.report.id = frame_id;
             response.report.launched = 1'b1;
             response.report.sfd_count = frame_count;
+            // a frame that reaches the MAC after its count is not sent
+            if (tag_records[tag].live && first_word_ns > tag_records[tag].launch_ns && in_block(tag)) begin
+              response.report.launched = 1'b0;
+              response.report.late = 1'b1;
+              block_mac_late++;
+            end
             responses.push_back(response);
             received.delete();
           end
@@ -1367,6 +1407,13 @@ module bdc_ring_tx_tb;
     tx_reset = 1'b0;
     tx_reset_seen = 1'b0;
     old_run = 1'b0;
+    mac_block = 1'b0;
+    block_start_ns = 64'h3fff_ffff_ffff_ffff;
+    block_end_ns = 0;
+    block_check_until = 0;
+    block_builder_late = 0;
+    block_mac_late = 0;
+    block_drop_latency_max = 0;
     hold_reports = 1'b0;
     launch_copies = 2'b01;
     broken = 1'b0;
@@ -1430,6 +1477,19 @@ module bdc_ring_tx_tb;
     run_until(phase_end);
     if (late_reports == stall_late_before) fail("image stall made no frame late");
     if (launched_reports == launched_before) fail("no frame launched after the stall");
+
+    // port P blocked for a lead time and more, so the frames held for it
+    // pass their deadlines in the builder and are dropped there at once
+    block_start_ns = longint'(now_ns);
+    block_end_ns = block_start_ns + 3 * fast_ns;
+    block_check_until = block_end_ns + 2 * lead_ns + 10000;
+    timing_exempt_until = block_check_until;
+    mac_block = 1'b1;
+    run_until(block_end_ns);
+    mac_block = 1'b0;
+    run_until(block_check_until);
+    if (block_builder_late == 0) fail("no frame dropped by the builder while the port was blocked");
+    phase_end = longint'(now_ns);
 
     // transmit reset with frames held in the MAC and a launch inside it
     hold_reports = 1'b1;
@@ -1576,6 +1636,8 @@ module bdc_ring_tx_tb;
              gate_opens, gate_closes, gate_near_open, gate_near_close, export_checks);
     $display("transmit reset: flushed %0d, aborted %0d, in reset %0d, cut %0d",
              flushed_tags.size(), aborted_reports, launches_in_reset_aborted, cut_frames);
+    $display("blocked port: %0d dropped by the builder (at most %0d ns after the deadline), %0d late in the MAC",
+             block_builder_late, block_drop_latency_max, block_mac_late);
     $display("request slack max %0d ns, return reads %0d, image reads %0d, tags retired %0d",
              request_lead_slack_max, return_reads, image_reads, tags_retired);
     if (errors == 0) $display("PASS bdc_ring_tx_tb seed %0d", seed);
