@@ -455,7 +455,7 @@ EQUIV_UNITS ?= $(PNR_UNITS)
 EQUIV_THREADS ?= 4
 EQUIV_RESULTS := $(foreach unit,$(EQUIV_UNITS),$(BUILD)/equivalence/$(unit).result)
 bdc_mac_CLOCKS := clk gmii_tx_clk gmii_rx_clk
-bdc_timebase_CLOCKS := clk gmii_tx_clk gmii_rx_clk
+bdc_timebase_CLOCKS := clk gmii_tx_clk gmii_rx_clk[0] gmii_rx_clk[1] gmii_rx_clk[2] gmii_rx_clk[3]
 clocks_of = $(or $($(1)_CLOCKS),clk)
 
 equivalence:
