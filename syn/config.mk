@@ -33,6 +33,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
 export CORE_UTILIZATION ?= 40
+# The 64 macros of the receive buffer fill most of a core at 40 %, and the router left
+# shorts and spacing faults beside the macros and pins at one edge, so this unit gets room.
+ifeq ($(BDC_DESIGN),bdc_rx_buffer)
+export CORE_UTILIZATION = 25
+endif
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
 
