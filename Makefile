@@ -492,9 +492,9 @@ gate-level:
 	@folder=$(BUILD)/gate; log=$$folder/$(GATE_TEST).log; \
 	{ echo rtl/bdc_pkg.sv; printf '%s\n' $(GATE_CELL_MODELS); \
 	  echo "-f $(ELAB_MODELS)"; echo $(GATE_NETLIST); \
-	  grep -v -e '^-f rtl/' $($(GATE_TEST)_FILES); } > $$folder/gate.f; \
+	  grep -v -e '^-f rtl/' $($(GATE_TEST)_FILES); } > $$folder/$(GATE_TEST).f; \
 	if [ -s $(GATE_NETLIST) ]; then \
-	  $(call SIM4_RUN,$$folder/gate.f,$($(GATE_TEST)_TOP),$(GATE_SEED),$($(GATE_TEST)_PLUSARGS) $(SIM4_GATE_FLAGS)) \
+	  $(call SIM4_RUN,$$folder/$(GATE_TEST).f,$($(GATE_TEST)_TOP),$(GATE_SEED),$($(GATE_TEST)_PLUSARGS) $(SIM4_GATE_FLAGS)) \
 	    > $$log 2>&1; rc=$$?; else echo "no netlist: run make synth first" > $$log; rc=1; fi; \
 	if [ $$rc -eq 0 ] && grep -q '^PASS' $$log && ! grep -Eq '$(SIM4_ERROR_PATTERN)|^FAIL' $$log; \
 	then status=pass; else status=fail; fi; \
