@@ -69,21 +69,13 @@ as passing once they pass.
        One way would be to open the near port of the first break at once
        when it regains link while a second break remains, which only
        lengthens the line from P, and then to heal the second break as a
-       first one.
-   * - ``top_heal_reversed``
-     - Fails on seed 1 (Verilator, 26 minutes; ``make test`` runs it under
-       the four-state simulator). ``RED_CMD.RETURN`` takes effect at the
-       next fast-cycle boundary, 2.6 µs after the order, and nodes 2 to 5
-       are never held before t1, although the return must wait until every
-       node has confirmed its HOLD. The redundancy manager takes the DC
-       engine's HOLD confirmation of the healing, still high, as that of the
-       return. Ignoring the confirmation for a few cycles after the return
-       asks for its HOLD made this test pass under the four-state
-       simulator, but left ring 0 of ``top_break_flap`` in ``RETURNING``
-       for more than 25 ms after its healing, so that change was taken back.
-       The healing into reversed mode, the HOLD of nodes 1 and 2 before t0,
-       the writes after the aborted healing measurement, every node's delay
-       from P after the return and the six ``OVERTAKEN`` frames match.
+       first one. Node k+1 cannot be written before port 1 of node k opens,
+       and until its own port 0 opens every frame that comes back to it is
+       turned back towards the second break ("Fieldbus protocol", Ports and
+       loop-back). The write that opens node k+1 would therefore have to
+       ride in the first frame through node k and take effect before that
+       frame's head comes back to node k+1, which a short line past it does
+       not allow. No test runs the other orders of breaks and repairs.
 
 Targets
 -------
@@ -214,9 +206,7 @@ Weaknesses
        in the DMA's unit testbench against its model of the return processor,
        not in the ``return_proc`` testbench, which sends no acyclic frame.
    * - Redundancy manager
-     - After a healing the manager reads the two nodes' port status until
-       both report the port open, and a node that never answers keeps those
-       reads queued until the next break. Δ for the return by itself is asked
+     - Δ for the return by itself is asked
        once each time the ring is reversed and not again when the DC engine
        rewrites its node table. A caught copy waits up to one slow cycle at
        the head of its catch stream before it is drained, and the frames
@@ -235,7 +225,20 @@ Weaknesses
        on one port in broken mode that comes back on that port with a hop
        count below N is caught and forwarded like a cyclic one, as
        "Architecture", Receive path, allows, which takes time on the other
-       port and delays the engine's return. The arbiter's commit and the source handshakes
+       port and delays the engine's return. A copy of a frame built in
+       broken mode never counts as a break by its port or hop count, so a
+       port that did not open at a healing is seen by the frames built after
+       the switch and by the port status reads, a few µs later than by the
+       first frame of the cycle. The opening times hold while a node's time
+       error changes by less than 336 ns between its last time read and its
+       opening, at most one round trip and five fast cycles. Before a
+       healing the port status reads go out in every system frame while the
+       ring is broken with a position, whether the nodes answer or not. A
+       healing given up because its HOLD writes failed is not tried again
+       until a new break, a write of ``HEAL`` from clear to set or an enable,
+       and a return given up the same way waits for the next ``RETURN``. The
+       HOLD failures and the unanswered reads are tested in the
+       ``redundancy`` unit testbench only. The arbiter's commit and the source handshakes
        are combinational from their inputs, so its unit synthesis misses on
        those paths, which are judged in the block run.
    * - Frame builder

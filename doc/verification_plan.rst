@@ -522,7 +522,7 @@ Top-level tests
        every node held before t1, released afterwards with the delay of its
        path from P, and the S frames launched within Δ before t1 flagged
        ``OVERTAKEN`` (design review V4, V5, V14)
-     - exists, four-state simulator only; known failing on seed 1 under both simulators: the return does not wait for the HOLD of nodes 2 to 5; the rest matches
+     - exists, four-state simulator only; passes on seed 1
    * - ``top_heal_reset``
      - a core reset of a measured four-node ring as soon as ``HEALING`` reads
        set: register port and outputs quiet in reset, the first read issued
