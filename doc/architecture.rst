@@ -689,9 +689,9 @@ node k+1 both report link (for k = 0 or k = N the main device's own port
 stands in for the missing node). Both ports are still closed, so the ring
 runs on in broken mode until the manager opens them.
 
-The opening times below come from the DC node table and are given in the
-nodes' system time, so the manager heals only a ring that the DC engine has
-measured at least once since reset. Before that a repaired ring stays broken
+The choice of direction below comes from the DC node table, and the opening
+times are given in the nodes' system time, so the manager heals only a ring
+that the DC engine has measured at least once since reset. Before that a repaired ring stays broken
 and keeps launching on both ports, and software can open the two node ports
 itself with DMA frames.
 
@@ -729,22 +729,21 @@ frame's launch time. The result a_k (a_(k+1)) is the node's path time s_P
 - node k+1 opens port 0 at t0 + a_(k+1) - 336 ns.
 
 Consecutive SFDs on one path are at least 672 ns apart, so each opening time
-falls 336 ns after the SFD of the last frame launched before t0 and 336 ns
-before that of the first launched from it. The rule is that the change of a
-node's time error between its last time read and its opening must stay below
-this margin of 336 ns. A node that is synchronized keeps its error within 20
-ns. A node that is held, or whose delay is being rewritten after an
-interrupted healing measurement, can be off by more than a path delay
-(1.1 µs was seen at the top level), which the table's s_P or s_S would
-not show and which the read removes. The last read is at most one round trip
-and five fast cycles older than t0. The node's own oscillator is within 100
-ppm, and the loop of the nodes used at the top level corrects by at most 500
-ppm, so a node held at that correction stays within the margin for 600 µs
-after its read. Frames launched before
-t0 are turned back as before, and their copies return and merge as usual. The
-frames from t0 are expected on one port with hop count N. The manager confirms
-from the port status that both ports opened, and a port that did not open
-shows up as a new break.
+falls at least 336 ns after the SFD of the last frame launched before t0 and
+336 ns before that of the first launched from it. The rule is that the change
+of a node's time error between its last time read and its opening must stay
+below this margin of 336 ns. A node that is synchronized keeps its error
+within 20 ns. A node that is held, or whose delay is being rewritten after an
+interrupted healing measurement, can be off by more than a path delay (1.1 µs
+in ``top_break_sweep``), which the table's s_P or s_S would not show and which
+the read removes. The last read is at most one round trip and five fast
+cycles older than t0. The node's own oscillator is within 100 ppm, and the
+loop of the nodes used at the top level corrects by at most 500 ppm, so a
+node held at that correction stays within the margin for 600 µs after its
+read. Frames launched before t0 are turned back as before, and their copies
+return and merge as usual. The frames from t0 are expected on one port with
+hop count N. The manager confirms from the port status that both ports
+opened, and a port that did not open shows up as a new break.
 
 In reversed mode the ring is complete and every cycle is complete, with S and
 P exchanging roles for launch and return. Every node has the delay of its path
