@@ -94,10 +94,15 @@ The time reads go one frame at a time, because each needs the egress time of
 its own frame. The engine then writes each node, in one frame per 16 nodes,
 two CFG_WR datagrams: OFFSET (0x0038, 8 bytes), and DELAY with DC_CONTROL
 (0x0040, 6 bytes, HOLD clear). When every write has returned with its WKC the
-state becomes running and ``DONE`` is set. In reversed mode the offsets are
-still computed from the paths from P of the time reads, which go out on P, and
-the node table is then walked once for the paths from S, which are written,
-with HOLD set in node 1 of the reference ring.
+state becomes running and ``DONE`` is set.
+
+The mode at the ``START`` sets the port of the reads, the time reads and the
+writes. In normal mode they go out on P. In reversed mode they go out on S,
+and after the computation the node table is walked once for the paths from S
+before the time reads, so that the offsets and the delays written are those
+of the copy that reaches each node. Node 1 of the reference ring is then
+written with HOLD set. The latch frames go out on both ports in either
+mode.
 
 Arithmetic
 ----------
@@ -188,7 +193,12 @@ holds 256 words behind the RAM wrapper.
 
 The launch report of the frame's tag ends the frame's hold on the memory. A
 frame reported as not launched fails the measurement with reason 1, and so
-does a tag that retires lost. A return with a hop count other than N or a
+does a tag that retires lost. When the ring stops running while a frame is
+offered and not yet taken by the gate, the offer is withdrawn at once and the
+frame counts as not launched. Each frame in flight has an entry that holds
+its tag and the tag's generation, and a return is matched to an entry only
+when both agree (the generation is read from the tag word of the returned
+header), so a late return of an earlier holder of the tag is dropped. A return with a hop count other than N or a
 datagram whose WKC differs from the expected one (N for a LATCH, 1 for the
 others) fails it with reason 2. Broken mode during the measurement fails it
 with reason 3, and ``ABORT`` with reason 4. A failure logs ``ERR_DC_FAILED``,
@@ -311,19 +321,33 @@ mode the S copy carries the source datagram as NOP until node 1 has been
 written.
 
 A healing attempt that fails with reason 1 or 2 is started again, up to four
-attempts in all. After the fourth, or on ``ABORT``, the state returns to
+attempts in all. The entries of the failed attempt's frames are marked stale:
+the next attempt waits until they have returned or retired, and their results,
+losses and WKCs are not counted. After the fourth, or on ``ABORT``, the state returns to
 running at once, with ``FAILED`` and the reason set and ``DONE`` clear, so the
 reference time is still sent. Once the failed attempt's frames have returned
 or retired, the engine walks the table for the present paths of the held
 nodes with the segment delays of the last computation, reads their times and
 writes them as above. A lost or short frame of this fallback logs
-``ERR_DC_FAILED`` and ends it with the remaining nodes held, and a break ends
-it as it ends an attempt. In reversed mode the S copy carries the source
-datagram again when these writes have returned. When the ring breaks again
-during an attempt the state returns to running with reason 3, the break's own
-writes follow its position, and the held nodes on the near side of the new
-break are then written their present path with HOLD clear. They keep their
-offset, because the break's own writes have no time reads.
+``ERR_DC_FAILED``, and once the frames in flight have returned the fallback
+starts again from its walk, up to four tries in all. After the fourth failed
+try the held nodes are written DELAY and DC_CONTROL (0x0040, 6 bytes) with
+the delay of their present path and HOLD clear, as an update with no time
+reads, so they keep their OFFSET. A break ends the fallback as it ends an
+attempt. In reversed mode the S copy carries the source datagram again when
+these writes have returned.
+
+When the ring breaks again during an attempt the state returns to running
+with reason 3 and the break's own writes follow its position. The held nodes
+on the far side of the new break take their path from S in those writes and
+keep their OFFSET. Once those writes have returned, the held nodes on the
+near side (k+1 to m after a healing of segment k to normal mode and a break
+in segment m > k, m+1 to k after a healing to reversed mode and m < k) get a
+fallback of their own: the table is walked for their path from P (from S
+after a healing to reversed mode), and they are read and written OFFSET,
+DELAY and DC_CONTROL with HOLD clear, in frames on that port. In broken mode
+the frames of a fallback return from the break, so their hop count is not
+checked and every WKC must be 1.
 
 ``PATH_RETURN_PREPARE`` holds every node with DC_CONTROL writes in frames on
 S, answered as above. These writes, like every update,
@@ -421,7 +445,12 @@ Registers
 
 ``bdc_regs_dc`` holds ``DC_CTRL``, ``DC_CMD``, ``DC_ROUNDS``, ``DC_STATUS``,
 ``DC_REF_DELAY`` and ``DC_LAST_SEGMENT`` of one ring and answers its DC node
-window from the node table. An entry's read waits until the engine leaves the
+window from the node table. It refuses a ``START`` while ``BUSY`` is set, which
+the engine drives while an update, a fallback or a held ``START`` is pending
+or running, and while its frame module or a frame in flight is not done. A
+``START`` that the registers pass in the cycle an update begins is held in the
+engine and runs when the update has ended, ahead of any update still
+waiting. An entry's read waits until the engine leaves the
 table's read port free, which takes a few cycles at most. ``bdc_regs_servo``
 holds the servo's registers. Both answer their register group through
 ``bdc_regs_answer`` one cycle after the access.
@@ -513,11 +542,13 @@ node's system time at the instant of the time read.
      - ``ABORT`` during a healing to reversed mode: fallback writes, reason 4
    * - ``dc_heal_break``
      - a break in segment 6 during a healing of segment 3: reason 3, nodes 7
-       and 8 their path from S, nodes 4 to 6 their path from P, no HOLD left
+       and 8 their path from S, nodes 4 to 6 read again with their path from
+       P and a new OFFSET, no HOLD left
    * - ``dc_heal_fallback_lost``
      - every attempt loses its first latch frame and the fallback its first
-       time read: the error is logged, the held nodes keep DELAY, OFFSET and
-       HOLD, and a ``START`` then measures the ring and clears every HOLD
+       time read: the error is logged, the fallback is tried again and gives
+       the held nodes their present path, a new OFFSET and HOLD clear, and a
+       ``START`` then measures the ring
    * - ``dc_heal_return_retry``
      - a healing to reversed mode loses its first latch frame, and the return
        is asked for in the cycle of the loss: the retry measures, the return's
@@ -525,6 +556,27 @@ node's system time at the instant of the time read.
    * - ``dc_heal_hold_lost``
      - the first HOLD frame of a healing is lost: the range is sent again and
        the healing completes
+   * - ``dc_hold_failed``
+     - every HOLD frame of a healing is lost: four sendings, four errors, an
+       answer with ``ok`` clear, and no healing measurement
+   * - ``dc_heal_fallback_release``
+     - every attempt of a healing and every time read of its fallback are
+       lost: four tries, then the held nodes have their present path, HOLD
+       clear and their old OFFSET
+   * - ``dc_heal_stale``
+     - 50 nodes, the first read pass of a healing has a short datagram in
+       each of its four frames in flight: exactly one retry, then the
+       healing measures
+   * - ``dc_withdraw``
+     - the ring stops while a frame waits at the gate: the offer is
+       withdrawn, reason 1, and a ``START`` once the ring runs again
+       measures it
+   * - ``dc_start_busy``
+     - a ``START`` during the writes of a return: ``BUSY`` while they run,
+       and the measurement after them
+   * - ``dc_reversed_start``
+     - a ``START`` in reversed mode: no read on P, every node's delay of its
+       path from S, its time at its time read and HOLD in node 1 alone
 
 Measured figures
 ----------------

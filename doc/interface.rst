@@ -1998,8 +1998,9 @@ DC engine
      - 0x00000000
      - [2:0] ``STATE``; [8:4] ``ROUND``, rounds done; [16] ``DONE``, results
        valid; [17] ``FAILED``; [18] ``PATH_CHANGE``, the measurement was
-       started by a healing and the reference time is still sent;
-       [27:24] ``REASON``
+       started by a healing and the reference time is still sent; [19]
+       ``BUSY``, the engine writes nodes outside a measurement or has frames
+       of one in flight; [27:24] ``REASON``
    * - 0x0D0
      - ``DC_REF_DELAY``
      - RO
@@ -2012,8 +2013,17 @@ DC engine
      - 0x00000000
      - [31:0] delay of segment N, from node N to port S, in units of 1/256 ns
 
-``START`` is refused while the ring is not running or the engine is not idle,
-done or failed. It clears ``DONE``, ``FAILED`` and ``PATH_CHANGE``. ``ABORT``
+``START`` is refused while the ring is not running, while the engine is not
+idle, done or failed, and while ``BUSY`` is set. ``BUSY`` is set while the
+engine writes nodes outside a measurement (after a break, before a healing or
+a return and after a return, and in the fallback of a healing), while such
+writes wait to start, and while a frame of the engine is still at the gate or
+in flight. A ``START`` that the registers accept is never dropped: one that
+meets writes that began in the same cycle runs once they have ended, and
+``BUSY`` stays set until it runs. Clearing the ring's ``ENABLE`` withdraws an
+engine frame that the gate has not yet taken, so the measurement fails with
+reason 1 and the next ``START`` is accepted once the ring runs again. A
+``START`` clears ``DONE``, ``FAILED`` and ``PATH_CHANGE``. ``ABORT``
 ends a measurement and sets ``FAILED`` with reason 4, and has no effect while
 no measurement runs. A write of ``DC_CMD`` with both bits set is refused, and
 so is a write of ``DC_ROUNDS`` with ``LOG2_ROUNDS`` above 4 or
@@ -2036,22 +2046,96 @@ path. The other nodes keep their DELAY and OFFSET, and their ``PATH_DELAY``
 in the DC node window stays the value written to them, while every
 ``SEGMENT_DELAY`` takes the new result.
 
+In reversed mode the reads after every latch round, the time reads and the
+writes of a measurement go out on S, and the offsets and delays are those of
+the path from S. A healing measurement to reversed mode does the same.
+
 A healing is repeated after a failure with reason 1 or 2, up to four attempts
-in all. When the last attempt fails, or on reason 4, the state returns to
+in all. The frames of a failed attempt that are still in flight are
+waited for before the next attempt starts, and their returns and losses are
+not counted against it. A return is matched to its frame by tag and by the
+tag's generation. When the last attempt fails, or on reason 4, the state returns to
 running at once with ``DONE`` clear and ``FAILED`` and the reason set, so the
 reference time is still sent. The engine then reads the held nodes and writes
 each one the delay of its present path from the DC node window, with the
 repaired segment at its last measured delay, and the offset of that path,
-with HOLD clear. A lost or short frame of these reads and writes logs
-``ERR_DC_FAILED`` and ends them. On reason 3 the held nodes on the near side
-of the new break are written their delay with HOLD clear once the new
-break's position is known, and keep their OFFSET. ``RING_DC`` is raised when
-a healing ends either way, and ``PATH_CHANGE`` stays set until the next
-``START``.
+with HOLD clear (the fallback). A lost or short frame of the fallback logs
+``ERR_DC_FAILED``, and the fallback is tried again from its start, up to four
+tries in all. After the fourth failed try the held nodes are written the
+delay of their present path with HOLD clear and keep their OFFSET, in one
+more pass with no time reads. On reason 3 the held nodes on the near side of
+the new break (nodes k+1 to m for a healing of segment k to normal mode and a
+new break in segment m > k, nodes m+1 to k for a healing to reversed mode and
+m < k) are given a fallback of their own once the new break's writes have
+returned: they are read and written the delay and the offset of their path
+from the port of their side, with HOLD clear, in frames on that port (P after
+a healing to normal mode, S after one to reversed mode). The frames of this
+fallback return from the break, so their hop count is not checked. The held
+nodes on the far side of the new break are written by the break's own writes
+and keep their OFFSET. ``RING_DC`` is raised when a healing ends either way,
+and ``PATH_CHANGE`` stays set until the next ``START``.
 
 A return to P that comes while a healing measurement runs, with its
 attempts, time reads and fallback, waits for it, because the engine starts
 the HOLD writes of the return only after the healing has ended.
+
+The table below gives what each node holds once the engine's writes after a
+path change have returned. A path from P is d_0 + f_1 + d_1 + ... + f_(j-1) +
+d_(j-1) for node j, and a path from S is d_N + r_N + d_(N-1) + ... + r_(j+1) +
+d_j, where d_i is the segment delay of the DC node window and f_j and r_j are
+the node's FORWARD_TIME and RETURN_TIME read in the last measurement. A new
+OFFSET is the node's OFFSET + E + P - SYSTEM_TIME, where OFFSET and
+SYSTEM_TIME are read from the node by a time read, E is that frame's egress
+time (the system time of the count after its SFD count through the transmit
+map, plus the ``PORT_TX_LATENCY`` of its port, rounded to ns), and P is the
+DELAY written to the node in the same pass, rounded to ns. Node 1 of the reference ring keeps HOLD set wherever the S copy
+reaches it first (reversed mode, or a break in segment 0), and every other
+node written has HOLD clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 30 26
+
+   * - Case
+     - Nodes written
+     - DELAY
+     - OFFSET
+   * - healing of segment k to normal mode, measured
+     - k+1 to N
+     - path from P, new segment delays
+     - new, time read on P
+   * - healing of segment k to reversed mode, measured
+     - 1 to k
+     - path from S, new segment delays
+     - new, time read on S
+   * - healing that failed (fourth attempt or ``ABORT``), fallback
+     - the held nodes
+     - path of the healed mode, segment k at its delay before the break, the
+       others as in the last measurement
+     - new, time read on the port of that path
+   * - fallback whose four tries failed
+     - the held nodes
+     - as in the fallback
+     - unchanged
+   * - new break in segment m during a healing of k (reason 3)
+     - held nodes on the near side
+     - path from P (healing to normal mode) or from S (to reversed mode)
+     - new, time read on that port
+   * - new break in segment m during a healing of k (reason 3)
+     - held nodes on the far side, and every node a break rewrites
+     - path from S (from P after a break in reversed mode)
+     - unchanged
+   * - return to P
+     - 1 to N
+     - path from P
+     - unchanged
+   * - ``START`` in reversed mode
+     - 1 to N
+     - path from S
+     - new, time read on S
+
+The nodes not listed for a case keep DELAY, OFFSET and DC_CONTROL. Every
+other node whose path did not change is not written.
 
 .. list-table::
    :header-rows: 1

@@ -817,6 +817,7 @@ package bdc_pkg;
     logic        done;
     logic        failed;
     logic        path_change;
+    logic        busy;
     logic [3:0]  reason;
     logic [31:0] ref_delay;
     logic [31:0] last_segment;

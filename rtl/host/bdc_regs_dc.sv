@@ -68,7 +68,7 @@ module bdc_regs_dc #(
   assign word = access_word[3:0];
   assign mapped = access_word[bdc_pkg::REG_EXT_WORD_W-1:4] == '0 && word <= WORD_LAST_SEGMENT;
   assign read_only = word >= WORD_STATUS;
-  assign start_allowed = running && (status.state == 3'd0 || status.state >= 3'd5);
+  assign start_allowed = running && (status.state == 3'd0 || status.state >= 3'd5) && !status.busy;
   assign rounds_bad = access_wdata[2:0] > 3'd4 || access_wdata[13:8] < 6'd24 ||
       access_wdata[13:8] > 6'd30;
 
@@ -92,7 +92,8 @@ module bdc_regs_dc #(
       WORD_CTRL: engine_value = {ref_address_q, 15'b0, ref_time_q};
       WORD_ROUNDS: engine_value = {18'b0, log2_baseline_q, 5'b0, log2_rounds_q};
       WORD_STATUS: begin
-        engine_value = {4'b0, status.reason, 5'b0, status.path_change, status.failed, status.done,
+        engine_value = {4'b0, status.reason, 4'b0, status.busy, status.path_change, status.failed,
+                        status.done,
                         7'b0, status.round, 1'b0, status.state};
       end
       WORD_REF_DELAY: engine_value = status.ref_delay;

@@ -171,10 +171,7 @@ module bdc_dc_engine #(
   logic                   sent_valid;
   logic                   sent_ok;
   logic [TAG_W-1:0]       sent_tag;
-  // the generation only tells frames apart at the tracker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [GEN_W-1:0]       sent_gen;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [COUNT_W-1:0]     sent_count;
   bdc_dc_job_t            sent_job;
   logic [OutstandingW-1:0] outstanding;
@@ -278,6 +275,18 @@ module bdc_dc_engine #(
   logic              fallback_q;
   logic              fallback_fail;
   logic              fallback_end;
+  logic [1:0]        fallback_tries_q;
+  logic              fallback_release;
+
+  // START, held until no update, fallback or frame of one is left
+  logic              start_request_q;
+  logic              busy;
+  logic              measure_reversed_q;
+
+  // held nodes on the near side of a break that ended a healing
+  logic              near_start;
+  logic [NODE_W-1:0] near_first;
+  logic [NODE_W-1:0] near_last;
 
   // HOLD requests of the redundancy manager
   logic                 hold_event;
@@ -346,7 +355,8 @@ module bdc_dc_engine #(
       .sent_gen     (sent_gen),
       .sent_count   (sent_count),
       .sent_job     (sent_job),
-      .hold_off     (outstanding == OutstandingW'(Outstanding))
+      .hold_off     (outstanding == OutstandingW'(Outstanding)),
+      .withdraw     (!running)
   );
 
   bdc_dc_engine_parse #(
@@ -357,8 +367,11 @@ module bdc_dc_engine #(
       .rst_n              (rst_n),
       .node_count         (node_count_q),
       .clear              (!active),
+      .stale              (retry_q || (fail && retry)),
+      .broken             (broken),
       .sent_valid         (sent_valid && sent_ok && active),
       .sent_tag           (sent_tag),
+      .sent_gen           (sent_gen),
       .sent_count         (sent_count),
       .sent_job           (sent_job),
       .outstanding        (outstanding),
@@ -668,17 +681,18 @@ module bdc_dc_engine #(
         job_valid = !all_jobs_issued;
         job.kind = rate_round_q ? DC_JOB_READ_RATE :
             (round_q == '0 ? DC_JOB_READ_FIRST : DC_JOB_READ_LATCH);
+        job.port = measure_reversed_q;
       end
       STEP_TIME_READ: begin
         job_valid = !expect_sent_q;
         job.kind = DC_JOB_READ_TIME;
-        job.port = ranged && write_port_q;
+        job.port = ranged ? write_port_q : measure_reversed_q;
       end
       STEP_WRITE: begin
         // the last node update of the time reads ends before the writes read the table
         job_valid = !all_jobs_issued && table_idle;
         job.kind = DC_JOB_WRITE;
-        job.port = ranged && write_port_q;
+        job.port = ranged ? write_port_q : measure_reversed_q;
       end
       default: begin
         job_valid = rewrite_jobs_q && !all_jobs_issued && !expect_sent_q;
@@ -695,8 +709,11 @@ module bdc_dc_engine #(
   logic start_ok;
 
   assign job_taken = job_valid && job_ready;
-  assign start_ok = settings.start && running && !measuring && !rewrite_q && job_ready &&
-      outstanding == '0;
+  assign start_ok = start_request_q && running && !measuring && !rewrite_q && !fallback_q &&
+      job_ready && outstanding == '0;
+  // the registers refuse a START while the engine writes nodes outside a measurement
+  assign busy = !measuring && (rewrite_q || pending_q || fallback_q || start_request_q ||
+                               !job_ready || outstanding != '0);
   // A healing measurement starts once the ports are open, and again after a
   // lost or short frame. A retry goes ahead of a pending update, which waits
   // for the end of the measurement and would otherwise never start.
@@ -710,7 +727,7 @@ module bdc_dc_engine #(
     fail = 1'b0;
     fail_reason = ReasonLost;
     if (measuring) begin
-      if ((sent_valid && !sent_ok) || frame_lost) begin
+      if ((sent_valid && !sent_ok && !retry_q) || frame_lost) begin
         fail = 1'b1;
       end else if (frame_valid && !frame_ok) begin
         fail = 1'b1;
@@ -737,6 +754,8 @@ module bdc_dc_engine #(
       ((sent_valid && !sent_ok) || frame_lost || (frame_valid && !frame_ok));
   assign fallback_end = fallback_q && step_q == STEP_WRITE_DRAIN && outstanding == '0 &&
       !fallback_fail;
+  // after the fourth failed try the nodes left are written their path with HOLD clear
+  assign fallback_release = fallback_fail && fallback_tries_q == 2'd3;
 
   // nodes whose path the healing changed
   logic [NODE_W-1:0] heal_first;
@@ -769,7 +788,7 @@ module bdc_dc_engine #(
   assign walk_last = !measure_walk ? pending_update_q.last : walk_to_path_q ? write_last_q :
       node_count_q;
   assign update_begin = pending_q && !rewrite_q && !measuring && !fallback_q && outstanding == '0 &&
-      !query_issued_q && table_idle;
+      !query_issued_q && table_idle && !start_request_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -809,8 +828,17 @@ module bdc_dc_engine #(
       write_port_q <= 1'b0;
       write_hold_first_q <= 1'b0;
       fallback_q <= 1'b0;
+      fallback_tries_q <= '0;
+      start_request_q <= 1'b0;
+      measure_reversed_q <= 1'b0;
     end else begin
       event_q <= 1'b0;
+      if (settings.start) begin
+        start_request_q <= 1'b1;
+      end
+      if (start_ok || settings.stop || !running) begin
+        start_request_q <= 1'b0;
+      end
       // the time base's own add ends in now_ns, so it is registered first
       now_low_q <= now_ns[31:0];
       elapsed_q <= now_low_q - first_ns_q;
@@ -919,7 +947,7 @@ module bdc_dc_engine #(
           state_q <= DC_COMPUTING;
           if (calc_done) begin
             state_q <= DC_WRITING;
-            step_q <= path_change_q ? STEP_WALK : STEP_TIME_READ;
+            step_q <= path_change_q || measure_reversed_q ? STEP_WALK : STEP_TIME_READ;
             next_node_q <= NODE_W'(1);
             walk_forward_q <= !heal_reversed_q;
             walk_position_q <= heal_reversed_q ? NODE_W'(0) : node_count_q;
@@ -928,6 +956,14 @@ module bdc_dc_engine #(
             write_last_q <= heal_last;
             write_port_q <= heal_reversed_q;
             write_hold_first_q <= heal_reversed_q && reference_ring;
+            // In reversed mode every node takes its path from S before the
+            // time reads, which go out on S.
+            if (!path_change_q) begin
+              walk_forward_q <= 1'b0;
+              walk_position_q <= '0;
+              write_first_q <= NODE_W'(1);
+              write_last_q <= node_count_q;
+            end
           end
         end
         STEP_TIME_READ: begin
@@ -937,17 +973,10 @@ module bdc_dc_engine #(
         end
         STEP_TIME_BACK: begin
           if (frame_valid && frame_ok) begin
-            step_q <= all_jobs_issued ? (reversed && !ranged ? STEP_WALK : STEP_WRITE) :
-                STEP_TIME_READ;
+            step_q <= all_jobs_issued ? STEP_WRITE : STEP_TIME_READ;
           end
-          // The offsets take the path from P of the time reads. In reversed
-          // mode the nodes are then written their path from S. A healing has
-          // walked already, and reads on the port of the new path.
           if (frame_valid && frame_ok && all_jobs_issued) begin
             next_node_q <= ranged ? write_first_q : NODE_W'(1);
-            walk_forward_q <= 1'b0;
-            walk_position_q <= '0;
-            walk_to_path_q <= 1'b0;
           end
         end
         STEP_WALK: begin
@@ -988,6 +1017,7 @@ module bdc_dc_engine #(
         state_q <= DC_RUNNING;
         step_q <= fail_reason == ReasonBroken ? STEP_NONE : STEP_WALK;
         fallback_q <= fail_reason != ReasonBroken;
+        fallback_tries_q <= '0;
         walk_forward_q <= !heal_reversed_q;
         walk_position_q <= heal_reversed_q ? NODE_W'(0) : node_count_q;
         walk_to_path_q <= 1'b1;
@@ -1006,9 +1036,30 @@ module bdc_dc_engine #(
         event_q <= 1'b1;
       end
 
-      if (fallback_fail || (fallback_q && path_valid && path_event.kind == PATH_BREAK)) begin
+      // a failed try of the fallback walks and reads again, up to four in all
+      if (fallback_fail && !fallback_release) begin
+        fallback_tries_q <= fallback_tries_q + 1'b1;
+        step_q <= STEP_WALK;
+      end
+      if (fallback_release || (fallback_q && path_valid && path_event.kind == PATH_BREAK)) begin
         step_q <= STEP_NONE;
         fallback_q <= 1'b0;
+      end
+
+      // the near side of a break that ended a healing is read and written as
+      // a fallback on the port of that side
+      if (near_start) begin
+        state_q <= DC_RUNNING;
+        step_q <= STEP_WALK;
+        fallback_q <= 1'b1;
+        fallback_tries_q <= '0;
+        walk_forward_q <= !heal_reversed_q;
+        walk_position_q <= update_position_q;
+        walk_to_path_q <= 1'b1;
+        write_first_q <= near_first;
+        write_last_q <= near_last;
+        write_port_q <= heal_reversed_q;
+        write_hold_first_q <= heal_reversed_q && reference_ring && update_position_q == '0;
       end
 
       if (heal_start) begin
@@ -1025,6 +1076,7 @@ module bdc_dc_engine #(
         reason_q <= '0;
         expect_sent_q <= 1'b0;
         path_change_q <= heal_start;
+        measure_reversed_q <= reversed && !broken;
         node_count_q <= ctrl.node_count;
         log2_rounds_q <= settings.log2_rounds;
         log2_baseline_q <= heal_start ? 6'd24 : settings.log2_baseline;
@@ -1093,26 +1145,22 @@ module bdc_dc_engine #(
           default: begin
           end
         endcase
-        // held nodes that a new break left on the near side of it
         if (update_kind_q == UPDATE_BREAK && heal_left_q) begin
           heal_left_q <= 1'b0;
-          pending_update_q <= '0;
-          pending_update_q.kind <= UPDATE_FALLBACK;
-          pending_update_q.walk <= 1'b1;
-          pending_update_q.position <= update_position_q;
-          if (!heal_reversed_q && update_position_q > heal_position_q) begin
-            pending_q <= 1'b1;
-            pending_update_q.forward <= 1'b1;
-            pending_update_q.first <= heal_position_q + 1'b1;
-            pending_update_q.last <= update_position_q;
-          end else if (heal_reversed_q && update_position_q < heal_position_q) begin
-            pending_q <= 1'b1;
-            pending_update_q.first <= update_position_q + 1'b1;
-            pending_update_q.last <= heal_position_q;
-            pending_update_q.port <= 1'b1;
-            pending_update_q.hold_first <= reference_ring && update_position_q == '0;
-          end
         end
+      end
+      // nodes that a fallback could not read are released with their path
+      if (fallback_release) begin
+        pending_q <= 1'b1;
+        pending_update_q <= '0;
+        pending_update_q.kind <= UPDATE_FALLBACK;
+        pending_update_q.walk <= 1'b1;
+        pending_update_q.forward <= walk_forward_q;
+        pending_update_q.position <= walk_position_q;
+        pending_update_q.first <= write_first_q;
+        pending_update_q.last <= write_last_q;
+        pending_update_q.port <= write_port_q;
+        pending_update_q.hold_first <= write_hold_first_q;
       end
       if (rewrite_fail || (rewrite_q && update_kind_q == UPDATE_BREAK && !broken) || start_ok) begin
         rewrite_q <= 1'b0;
@@ -1209,7 +1257,7 @@ module bdc_dc_engine #(
             heal_hold_q <= 1'b1;
             hold_tries_q <= '0;
             attempt_q <= '0;
-                  if (path_event.kind == PATH_HEAL_REVERSED) begin
+            if (path_event.kind == PATH_HEAL_REVERSED) begin
               source_written_q <= path_event.position == '0 && paths_written_q;
             end
             pending_q <= 1'b1;
@@ -1222,7 +1270,7 @@ module bdc_dc_engine #(
             pending_update_q.port <= path_event.kind == PATH_HEAL_NORMAL;
           end
           PATH_RETURN_PREPARE: begin
-                  heal_hold_q <= 1'b0;
+            heal_hold_q <= 1'b0;
             hold_tries_q <= '0;
             pending_q <= 1'b1;
             pending_update_q <= '0;
@@ -1288,6 +1336,12 @@ module bdc_dc_engine #(
   assign update_end = rewrite_q && rewrite_jobs_q && all_jobs_issued && !expect_sent_q &&
       outstanding == '0 && !rewrite_fail;
 
+  assign near_start = update_end && update_kind_q == UPDATE_BREAK && heal_left_q &&
+      (heal_reversed_q ? update_position_q < heal_position_q :
+                         update_position_q > heal_position_q);
+  assign near_first = heal_reversed_q ? update_position_q + 1'b1 : heal_position_q + 1'b1;
+  assign near_last = heal_reversed_q ? heal_position_q : update_position_q;
+
   assign rewrite_fail = rewrite_q && ((sent_valid && !sent_ok) || frame_lost ||
                                       (frame_valid && !frame_ok));
 
@@ -1327,6 +1381,7 @@ module bdc_dc_engine #(
     status.failed = failed_q;
     status.reason = reason_q;
     status.path_change = path_change_q;
+    status.busy = busy;
     status.ref_delay = ref_delay;
     status.last_segment = last_segment;
     status.done_event = event_q;
@@ -1489,6 +1544,15 @@ module bdc_dc_engine #(
 
   assert property (@(posedge clk) disable iff (!rst_n) hold_event && hold_owed_q |=> hold_answer_valid)
   else $error("bdc_dc_engine: HOLD request replaced without an answer");
+
+  assert property (@(posedge clk) disable iff (!rst_n) start_ok |-> !fallback_q && !rewrite_q)
+  else $error("bdc_dc_engine: START run during the writes of an update");
+
+  assert property (@(posedge clk) disable iff (!rst_n) near_start |-> !measuring && !fallback_q)
+  else $error("bdc_dc_engine: near-side fallback during a measurement");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fallback_q |-> path_change_q)
+  else $error("bdc_dc_engine: fallback outside a healing");
 
   assert property (@(posedge clk) disable iff (!rst_n) sys_dg_ready |-> sys_dg_valid)
   else $error("bdc_dc_engine: block datagram taken that was not offered");

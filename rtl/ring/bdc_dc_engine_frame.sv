@@ -52,7 +52,9 @@ module bdc_dc_engine_frame #(
     output logic                    [bdc_pkg::GEN_W-1:0] sent_gen,
     output logic                    [bdc_pkg::COUNT_W-1:0] sent_count,
     output job_t                                       sent_job,
-    input  logic                                       hold_off
+    input  logic                                       hold_off,
+    // the ring stopped running, so an offer that is not taken is withdrawn
+    input  logic                                       withdraw
 );
 
   import bdc_pkg::*;
@@ -333,6 +335,8 @@ module bdc_dc_engine_frame #(
         FRAME_OFFER: begin
           if (gate_ready) begin
             state_q <= FRAME_WAIT;
+          end else if (withdraw) begin
+            state_q <= FRAME_DONE;
           end
         end
         FRAME_WAIT: begin
@@ -456,7 +460,8 @@ module bdc_dc_engine_frame #(
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {job_valid, tag_req_ready, tag_rsp_valid, gate_ready, read_valid, report_taken, hold_off}
+      {job_valid, tag_req_ready, tag_rsp_valid, gate_ready, read_valid, report_taken, hold_off,
+       withdraw}
   ))
   else $error("bdc_dc_engine_frame: unknown control input");
 
@@ -465,8 +470,12 @@ module bdc_dc_engine_frame #(
   else $error("bdc_dc_engine_frame: tag request withdrawn");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   gate_valid && !gate_ready |=> gate_valid && $stable(gate_frame))
+                   gate_valid && !gate_ready && !withdraw |=> gate_valid && $stable(gate_frame))
   else $error("bdc_dc_engine_frame: gate offer withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gate_valid && !gate_ready && withdraw |=> sent_valid && !sent_ok)
+  else $error("bdc_dc_engine_frame: withdrawn offer not reported as not sent");
 
   assert property (@(posedge clk) disable iff (!rst_n) tag_rsp_valid |-> state_q == FRAME_TAG)
   else $error("bdc_dc_engine_frame: tag response without a request");

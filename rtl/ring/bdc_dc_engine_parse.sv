@@ -8,9 +8,14 @@ module bdc_dc_engine_parse #(
     input  logic                                    rst_n,
     input  logic                 [bdc_pkg::NODE_W-1:0] node_count,
     input  logic                                    clear,
+    // the frames in flight belong to a failed attempt
+    input  logic                                    stale,
+    // broken mode, whose frames return from the nodes on their own side
+    input  logic                                    broken,
     // frames that left
     input  logic                                    sent_valid,
     input  logic                 [ bdc_pkg::TAG_W-1:0] sent_tag,
+    input  logic                 [ bdc_pkg::GEN_W-1:0] sent_gen,
     input  logic                 [bdc_pkg::COUNT_W-1:0] sent_count,
     input  job_t                                    sent_job,
     output logic                 [  OutstandingW-1:0] outstanding,
@@ -43,12 +48,15 @@ module bdc_dc_engine_parse #(
   import bdc_pkg::*;
 
   localparam int unsigned HeaderHalves = (ETH_HEADER_BYTES + FB_HEADER_BYTES) / 2;
+  localparam int unsigned TagHalf = 7;
   localparam int unsigned HopHalf = 8;
   localparam int unsigned IndexW = $clog2(Outstanding);
 
   typedef struct packed {
     logic               valid;
+    logic               stale;
     logic [TAG_W-1:0]   tag;
+    logic [GEN_W-1:0]   gen;
     job_t               job;
     logic [COUNT_W-1:0] egress_count;
   } entry_t;
@@ -90,6 +98,7 @@ module bdc_dc_engine_parse #(
   logic               phase_q;
   logic               in_frame_q;
   logic               matched_q;
+  logic               match_stale_q;
   logic [IndexW-1:0]  match_q;
   job_t               job_q;
   logic               port_q;
@@ -124,7 +133,7 @@ module bdc_dc_engine_parse #(
   assign half = phase_q ? return_word.data[31:16] : return_word.data[15:0];
 
   // a node's result waits for the table before the walk goes on
-  assign emit = walk_q == WALK_DATAGRAM && dg_half_q == dg_end_q && matched_q &&
+  assign emit = walk_q == WALK_DATAGRAM && dg_half_q == dg_end_q && matched_q && !match_stale_q &&
       job_q.kind inside {DC_JOB_READ_FIRST, DC_JOB_READ_LATCH, DC_JOB_READ_RATE, DC_JOB_READ_TIME};
   // Every word is taken in its second cycle, so the ready depends on no
   // input. The upper half of a last word of one or two bytes is not walked.
@@ -139,6 +148,7 @@ module bdc_dc_engine_parse #(
       phase_q <= 1'b0;
       in_frame_q <= 1'b0;
       matched_q <= 1'b0;
+      match_stale_q <= 1'b0;
       match_q <= '0;
       job_q <= '0;
       port_q <= 1'b0;
@@ -159,7 +169,7 @@ module bdc_dc_engine_parse #(
         entries_q[i] <= '0;
       end
     end else begin
-      frame_lost_q <= lost_hit;
+      frame_lost_q <= lost_hit && !entries_q[lost_index].stale;
 
       if (return_valid && !stall) begin
         phase_q <= !phase_q;
@@ -182,6 +192,7 @@ module bdc_dc_engine_parse #(
           for (int i = 0; i < Outstanding; i++) begin
             if (entries_q[i].valid && entries_q[i].tag == return_info.tag) begin
               matched_q <= 1'b1;
+              match_stale_q <= entries_q[i].stale;
               match_q <= IndexW'(i);
               job_q <= entries_q[i].job;
             end
@@ -190,6 +201,11 @@ module bdc_dc_engine_parse #(
           case (walk_q)
             WALK_HEADER: begin
               header_half_q <= header_half_q + 1'b1;
+              // a frame of an earlier holder of the tag matches no entry
+              if (header_half_q == 5'(TagHalf) &&
+                  half[TAG_W+:GEN_W] != entries_q[match_q].gen) begin
+                matched_q <= 1'b0;
+              end
               if (header_half_q == 5'(HopHalf)) begin
                 hop_q <= half;
               end
@@ -245,7 +261,9 @@ module bdc_dc_engine_parse #(
       // entries: a sent frame takes one, a returned or lost frame frees it
       if (sent_valid) begin
         entries_q[free_index].valid <= 1'b1;
+        entries_q[free_index].stale <= 1'b0;
         entries_q[free_index].tag <= sent_tag;
+        entries_q[free_index].gen <= sent_gen;
         entries_q[free_index].job <= sent_job;
         entries_q[free_index].egress_count <= sent_count;
       end
@@ -254,6 +272,11 @@ module bdc_dc_engine_parse #(
       end
       if (lost_hit) begin
         entries_q[lost_index].valid <= 1'b0;
+      end
+      if (stale) begin
+        for (int i = 0; i < Outstanding; i++) begin
+          entries_q[i].stale <= 1'b1;
+        end
       end
       if (clear) begin
         for (int i = 0; i < Outstanding; i++) begin
@@ -279,8 +302,8 @@ module bdc_dc_engine_parse #(
   // path and HOLD writes in broken mode return on their own port from the
   // nodes on their side of the break alone
   assign frame_good = good_q && !(at_wkc && half != expected_wkc) && (done_q || last_wkc) &&
-      (hop_q == HOP_W'(node_count) || job_q.kind inside {DC_JOB_WRITE_PATH, DC_JOB_HOLD});
-  assign frame_valid = frame_end && matched_q;
+      (hop_q == HOP_W'(node_count) || broken || job_q.kind inside {DC_JOB_WRITE_PATH, DC_JOB_HOLD});
+  assign frame_valid = frame_end && matched_q && !match_stale_q;
   assign frame_ok = frame_good;
   assign frame_job = job_q;
   assign frame_port = port_q;
@@ -290,9 +313,12 @@ module bdc_dc_engine_parse #(
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {sent_valid, return_valid, lost_valid, node_ready, clear}
+      {sent_valid, return_valid, lost_valid, node_ready, clear, stale, broken}
   ))
   else $error("bdc_dc_engine_parse: unknown control input");
+
+  assert property (@(posedge clk) disable iff (!rst_n) node_valid |-> matched_q && !match_stale_q)
+  else $error("bdc_dc_engine_parse: node result of a frame of a failed attempt");
 
   assert property (@(posedge clk) disable iff (!rst_n) sent_valid |-> used < OutstandingW'(Outstanding))
   else $error("bdc_dc_engine_parse: more frames in flight than entries");

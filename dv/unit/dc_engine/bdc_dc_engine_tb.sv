@@ -209,7 +209,10 @@ module bdc_dc_engine_tb;
     cycles <= cycles + 1;
     now_ns <= NS_W'(longint'($realtime));
     if (cycles > WatchdogCycles) begin
-      $display("FAIL dc_engine %s seed %0d: watchdog after %0d cycles", test_name, seed, cycles);
+      $display("FAIL dc_engine %s seed %0d: watchdog after %0d cycles, state %0d round %0d BUSY %0d",
+               test_name, seed, cycles, status.state, status.round, status.busy);
+      $display("engine step %0d, %0d frames in flight, sent expected %0d, next node %0d", u_dut.step_q,
+               u_dut.outstanding, u_dut.expect_sent_q, u_dut.next_node_q);
       $fatal(1, "bdc_dc_engine_tb: watchdog");
     end
   end
@@ -337,6 +340,11 @@ module bdc_dc_engine_tb;
   int lose_hold;
   int hold_frames;
   int lose_time_read;
+  bit lose_time_reads_all;
+  bit lose_hold_all;
+  bit gate_stall;
+  int read_frames;
+  int reads_on_p;
   int time_read_frames;
   bit return_on_loss;
   bit hold_errors;
@@ -418,6 +426,10 @@ module bdc_dc_engine_tb;
           end
         end
         CMD_CFG_RD: begin
+          if (position == 22) begin
+            if (register == 'h20) read_frames++;
+            if (!frame.port) reads_on_p++;
+          end
           if (node >= 1 && node <= nodes && register == 'h30) read_at[node] = arrive[node];
           if (register == 'h30) has_time_read = 1'b1;
           if (node >= 1 && node <= nodes && !silent[node] && reached(node, frame.port)) begin
@@ -459,11 +471,11 @@ module bdc_dc_engine_tb;
     // a HOLD frame lost on its way back, after its nodes took the write
     if (has_hold) begin
       hold_frames++;
-      if (hold_frames == lose_hold) lost = 1'b1;
+      if (hold_frames == lose_hold || lose_hold_all) lost = 1'b1;
     end
     if (has_time_read) begin
       time_read_frames++;
-      if (time_read_frames == lose_time_read) lost = 1'b1;
+      if (time_read_frames == lose_time_read || lose_time_reads_all) lost = 1'b1;
     end
 
     // a frame sent after a break is turned back by the node next to it
@@ -525,7 +537,7 @@ module bdc_dc_engine_tb;
 
   // gate, frame reads and launch
   always @(posedge clk) begin
-    if (rst_n && gate_valid && !gate_ready) begin
+    if (rst_n && gate_valid && !gate_ready && !gate_stall) begin
       fork
         serve_gate();
       join_none
@@ -1153,12 +1165,16 @@ module bdc_dc_engine_tb;
   task automatic run_heal_break(input int k, input int b);
     int waited;
     bit cleared;
+    int offsets;
+    real heal_began;
     for (int j = 0; j <= nodes; j++) begin
       first_segment[j] = model_segment[j];
       if (j > 0) first_path[j] = model_path[j];
     end
     send_path(PATH_HEAL_NORMAL, k);
     wait_hold_done();
+    offsets = offset_writes;
+    heal_began = $realtime;
     @(negedge clk);
     broken = 1'b0;
     break_at = -1;
@@ -1194,6 +1210,19 @@ module bdc_dc_engine_tb;
         fail($sformatf("node %0d: delay %f after the healing broke, expected %f", j,
                        signed_fine(node_delay[j]), expected));
       end
+      // the near side is read again and takes a new offset
+      if (j <= b) begin
+        real error;
+        if (read_at[j] < heal_began) fail($sformatf("node %0d: near side not read after the new break", j));
+        error = real'(local_time(j, read_at[j]) + node_offset[j]) - read_at[j];
+        if (magnitude(error) > OffsetToleranceNs) begin
+          fail($sformatf("node %0d: system time %f ns off after the near-side offset write", j, error));
+        end
+      end
+    end
+    if (offset_writes - offsets != b - k) begin
+      fail($sformatf("%0d OFFSET writes after the healing broke, %0d near-side nodes", offset_writes - offsets,
+                     b - k));
     end
     if (!time_form[1].main) fail("S copy without the main time after the new break");
     $display("dc_engine %s: healing of segment %0d broken in segment %0d, no HOLD left", test_name, k, b);
@@ -1274,24 +1303,32 @@ module bdc_dc_engine_tb;
   endtask
 
   // Every attempt of a healing of segment k loses its first latch frame, and
-  // then the first time read of the fallback is lost too: the fallback ends
-  // with an error and leaves the held nodes as they were, and a START then
-  // measures the ring and clears every HOLD.
-  task automatic run_heal_fallback_lost(input int k);
-    logic [31:0] delay_before[MaxNodes+1];
+  // then time reads of the fallback are lost too. With one lost read the
+  // fallback is tried again and gives the held nodes their offset and HOLD
+  // clear. With every read lost it is tried four times, and the held nodes
+  // are then written their present path with HOLD clear and keep their
+  // OFFSET. A START then measures the ring.
+  task automatic run_heal_fallback_lost(input int k, input bit lose_all);
     int offsets;
+    int errors;
     int waited;
-    bit logged;
+    bit held;
+    real heal_began;
+    for (int j = 0; j <= nodes; j++) begin
+      first_segment[j] = model_segment[j];
+      if (j > 0) first_path[j] = model_path[j];
+    end
     send_path(PATH_HEAL_NORMAL, k);
     wait_hold_done();
-    for (int j = 1; j <= nodes; j++) delay_before[j] = node_delay[j];
     offsets = offset_writes;
+    heal_began = $realtime;
     @(negedge clk);
     latch_frames = 0;
     lose_latch = 1;
     lose_count = 4;
     time_read_frames = 0;
     lose_time_read = 1;
+    lose_time_reads_all = lose_all;
     broken = 1'b0;
     break_at = -1;
     while (!(status.state == 3'd5 && status.failed)) @(posedge clk);
@@ -1299,39 +1336,58 @@ module bdc_dc_engine_tb;
     if (status.reason != 4'd1 || status.done || !status.path_change) begin
       fail($sformatf("healing ended with reason %0d DONE %0d", status.reason, status.done));
     end
-    logged = 1'b0;
+    errors = 0;
     waited = 0;
-    while (time_read_frames == 0 && waited < 2_000_000) begin
+    do begin
       @(posedge clk);
       waited++;
-    end
-    waited = 0;
-    while (!logged && waited < 200_000) begin
-      @(posedge clk);
-      waited++;
-      if (error_valid) logged = 1'b1;
-    end
-    if (!logged) fail("lost time read of the fallback not logged");
+      if (error_valid) errors++;
+      held = 1'b0;
+      for (int j = k + 1; j <= nodes; j++) if (node_control[j] != 16'h0000) held = 1'b1;
+    end while (held && waited < 4_000_000);
     repeat (20_000) @(posedge clk);
     #0.1;
-    if (time_read_frames != 1) fail($sformatf("%0d time reads after the lost one", time_read_frames - 1));
-    if (offset_writes != offsets) fail("OFFSET written after the lost time read");
+    if (held) fail("held nodes never released after the lost fallback reads");
+    if (errors < (lose_all ? 4 : 1)) fail($sformatf("%0d errors logged for the lost fallback reads", errors));
+    if (lose_all) begin
+      if (time_read_frames != 4) fail($sformatf("%0d fallback time reads, expected 4 tries", time_read_frames));
+      if (offset_writes != offsets) fail("OFFSET written though every fallback time read was lost");
+    end else begin
+      if (time_read_frames < 2) fail("lost fallback time read not tried again");
+      if (offset_writes - offsets != nodes - k) begin
+        fail($sformatf("%0d OFFSET writes by the fallback, %0d held nodes", offset_writes - offsets, nodes - k));
+      end
+    end
     if (status.state != 3'd5 || !status.failed || status.reason != 4'd1) begin
       fail($sformatf("state %0d FAILED %0d reason %0d after the lost fallback", status.state,
                      status.failed, status.reason));
     end
     if (!time_dgs) fail("no time datagrams after the lost fallback");
-    for (int j = 1; j <= nodes; j++) begin
-      if (node_delay[j] != delay_before[j]) fail($sformatf("node %0d: DELAY written after the lost time read", j));
-      if (node_control[j] != (j > k ? 16'h0001 : 16'h0000)) begin
-        fail($sformatf("node %0d: DC_CONTROL %0h after the lost fallback", j, node_control[j]));
+    for (int j = k + 1; j <= nodes; j++) begin
+      if (magnitude(signed_fine(node_delay[j]) - first_path[j]) > ModelToleranceNs * real'(nodes)) begin
+        fail($sformatf("node %0d: delay %f after the fallback, present path %f", j,
+                       signed_fine(node_delay[j]), first_path[j]));
+      end
+      if (!lose_all) begin
+        real error;
+        if (read_at[j] < heal_began) fail($sformatf("node %0d: not read by the fallback", j));
+        error = real'(local_time(j, read_at[j]) + node_offset[j]) - read_at[j];
+        if (magnitude(error) > OffsetToleranceNs) begin
+          fail($sformatf("node %0d: system time %f ns off after the fallback's offset write", j, error));
+        end
       end
     end
 
-    // a new measurement clears the HOLDs that the fallback left
+    // a new measurement
     lose_latch = 0;
     lose_time_read = 0;
+    lose_time_reads_all = 1'b0;
     start_measurement();
+    waited = 0;
+    while (status.state == 3'd5 && waited < 100_000) begin
+      @(posedge clk);
+      waited++;
+    end
     while (!(status.state == 3'd5 && status.done) && status.state != 3'd6) @(posedge clk);
     #0.1;
     if (status.state != 3'd5 || status.failed || status.path_change) begin
@@ -1341,7 +1397,71 @@ module bdc_dc_engine_tb;
     for (int j = 1; j <= nodes; j++) begin
       if (node_control[j] != 16'h0000) fail($sformatf("node %0d: HOLD left after a new measurement", j));
     end
-    $display("dc_engine %s: fallback of a healing of segment %0d ended by a lost time read", test_name, k);
+    $display("dc_engine %s: fallback of a healing of segment %0d with %s time reads lost", test_name, k,
+             lose_all ? "every" : "one");
+  endtask
+
+  // Every HOLD frame of a healing is lost: after the fourth sending the
+  // request is answered with OK clear, and no healing measurement starts.
+  task automatic run_hold_failed(input int k);
+    int errors;
+    lose_hold_all = 1'b1;
+    hold_errors = 1'b1;
+    hold_frames = 0;
+    errors = 0;
+    fork
+      begin
+        send_path(PATH_HEAL_NORMAL, k);
+        wait_hold_answer(1'b0);
+      end
+      begin
+        forever begin
+          @(posedge clk);
+          if (error_valid) errors++;
+        end
+      end
+    join_any
+    disable fork;
+    if (hold_frames != 4) fail($sformatf("%0d HOLD frames sent, expected 4", hold_frames));
+    if (errors < 4) fail($sformatf("%0d errors logged for 4 lost HOLD frames", errors));
+    lose_hold_all = 1'b0;
+    @(negedge clk);
+    broken = 1'b0;
+    break_at = -1;
+    repeat (200_000) @(posedge clk);
+    #0.1;
+    if (status.path_change || status.state != 3'd5) fail("healing measurement after failed HOLD writes");
+    $display("dc_engine %s: HOLD writes failed four times, answered with OK clear", test_name);
+  endtask
+
+  // A healing of segment k whose first read pass has a short datagram in
+  // every one of its four frames in flight: one retry, not four.
+  task automatic run_heal_stale(input int k, input int silent_nodes[4]);
+    send_path(PATH_HEAL_NORMAL, k);
+    wait_hold_done();
+    @(negedge clk);
+    foreach (silent_nodes[i]) silent[silent_nodes[i]] = 1'b1;
+    read_frames = 0;
+    latch_frames = 0;
+    broken = 1'b0;
+    break_at = -1;
+    fork
+      begin
+        while (read_frames < 4) @(posedge clk);
+        foreach (silent_nodes[i]) silent[silent_nodes[i]] = 1'b0;
+      end
+    join_none
+    while (!(status.path_change && status.state inside {3'd1, 3'd2})) @(posedge clk);
+    while (!(status.state == 3'd5 && (status.done || status.failed))) @(posedge clk);
+    #0.1;
+    if (!status.done || status.failed) begin
+      fail($sformatf("healing with one failed read pass ended with DONE %0d FAILED %0d reason %0d",
+                     status.done, status.failed, status.reason));
+    end
+    if (latch_frames != 2 + 2 * (1 << settings.log2_rounds) + 1) begin
+      fail($sformatf("%0d latch frames, expected two attempts", latch_frames));
+    end
+    $display("dc_engine %s: healing retried once after four short frames in flight", test_name);
   endtask
 
   // A healing of segment k to reversed mode whose first latch frame is lost,
@@ -1381,11 +1501,14 @@ module bdc_dc_engine_tb;
     run_return();
   endtask
 
+  // the engine takes a START two cycles after the register pulse
   task automatic start_measurement();
     @(negedge clk);
     settings.start = 1'b1;
     @(negedge clk);
     settings.start = 1'b0;
+    repeat (2) @(posedge clk);
+    #0.1;
   endtask
 
   task automatic wait_end(input int state);
@@ -1626,6 +1749,11 @@ module bdc_dc_engine_tb;
     return_on_loss = 1'b0;
     hold_errors = 1'b0;
     hold_id_counter = '0;
+    lose_time_reads_all = 1'b0;
+    lose_hold_all = 1'b0;
+    gate_stall = 1'b0;
+    read_frames = 0;
+    reads_on_p = 0;
     break_at = -1;
     gate_busy = 1'b0;
     path_valid = 1'b0;
@@ -1750,7 +1878,105 @@ module bdc_dc_engine_tb;
       "heal_fallback_lost": begin
         measure(8, 2, 1'b1);
         run_break(3);
-        run_heal_fallback_lost(3);
+        run_heal_fallback_lost(3, 1'b0);
+      end
+      "heal_fallback_release": begin
+        measure(8, 2, 1'b1);
+        run_break(3);
+        run_heal_fallback_lost(3, 1'b1);
+      end
+      "hold_failed": begin
+        measure(8, 2, 1'b1);
+        run_break(3);
+        run_hold_failed(3);
+      end
+      "heal_stale": begin
+        measure(50, 2, 1'b1);
+        run_break(2);
+        run_heal_stale(2, '{5, 20, 36, 50});
+      end
+      "withdraw": begin
+        // the ring stops while a frame waits at the gate
+        build_ring(6, 1, 24);
+        gate_stall = 1'b1;
+        start_measurement();
+        while (!gate_valid) @(posedge clk);
+        repeat (100) @(posedge clk);
+        @(negedge clk);
+        running = 1'b0;
+        expect_failure(1);
+        if (gate_valid) fail("frame still offered after the ring stopped");
+        repeat (100) @(posedge clk);
+        @(negedge clk);
+        gate_stall = 1'b0;
+        running = 1'b1;
+        repeat (100) @(posedge clk);
+        measure(6, 1, 1'b1);
+      end
+      "start_busy": begin
+        // a START during the writes of a return runs after them
+        measure(8, 2, 1'b1);
+        run_break(5);
+        run_heal(5, 1'b1, 0, 1'b0);
+        send_path(PATH_RETURN_PREPARE, 0);
+        wait_hold_done();
+        @(negedge clk);
+        reversed = 1'b0;
+        send_path(PATH_RETURN_DONE, 0);
+        while (!status.busy) @(posedge clk);
+        settings.log2_baseline = 6'd24;
+        p_latches = 0;
+        s_latches = 0;
+        start_measurement();
+        repeat (4) @(posedge clk);
+        #0.1;
+        if (!status.busy || status.state != 3'd5) fail("START taken during the return's writes");
+        while (status.state == 3'd5) @(posedge clk);
+        #0.1;
+        if (!time_form[0].source) fail("measurement began before the return's writes had returned");
+        wait_end(5);
+        if (status.state != 3'd5 || !status.done || status.failed || status.path_change) begin
+          fail($sformatf("START after the return ended in state %0d reason %0d", status.state,
+                         status.reason));
+        end
+        check_results(4, 1'b1);
+      end
+      "reversed_start": begin
+        // a START in reversed mode reads on S and writes the paths from S
+        measure(8, 2, 1'b1);
+        run_break(5);
+        run_heal(5, 1'b1, 0, 1'b0);
+        repeat (1000) @(posedge clk);
+        settings.log2_baseline = 6'd24;
+        p_latches = 0;
+        s_latches = 0;
+        reads_on_p = 0;
+        read_frames = 0;
+        start_measurement();
+        while (status.state == 3'd5) @(posedge clk);
+        wait_end(5);
+        if (status.state != 3'd5 || !status.done || status.failed) begin
+          fail($sformatf("START in reversed mode ended in state %0d reason %0d", status.state,
+                         status.reason));
+        end
+        if (read_frames == 0) fail("no reads after the latch rounds");
+        if (reads_on_p != 0) fail($sformatf("%0d read frames on P in reversed mode", reads_on_p));
+        run_model(4);
+        for (int j = 1; j <= nodes; j++) begin
+          real error;
+          if (magnitude(signed_fine(node_delay[j]) - path_from_s(j)) > ModelToleranceNs * real'(nodes)) begin
+            fail($sformatf("node %0d: delay %f in reversed mode, path from S %f", j,
+                           signed_fine(node_delay[j]), path_from_s(j)));
+          end
+          error = real'(local_time(j, read_at[j]) + node_offset[j]) - read_at[j];
+          if (magnitude(error) > OffsetToleranceNs) begin
+            fail($sformatf("node %0d: system time %f ns off after a START in reversed mode", j, error));
+          end
+          if (node_control[j] != ((j == 1 && reference_ring) ? 16'h0001 : 16'h0000)) begin
+            fail($sformatf("node %0d: DC_CONTROL %0h after a START in reversed mode", j, node_control[j]));
+          end
+        end
+        $display("dc_engine %s: START in reversed mode on %0d nodes", test_name, nodes);
       end
       "heal_abort": begin
         measure(8, 2, 1'b1);

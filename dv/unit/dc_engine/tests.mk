@@ -1,7 +1,8 @@
 DC_ENGINE_TESTS := dc_exact dc_precise dc_long dc_short dc_lost dc_silent dc_abort dc_broken dc_check dc_break dc_break_first \
                    dc_heal dc_heal_reversed dc_heal_return dc_heal_retry dc_heal_fallback dc_heal_abort \
                    dc_heal_break dc_heal_hold_lost dc_heal_fallback_lost \
-                   dc_heal_return_retry
+                   dc_heal_return_retry dc_heal_fallback_release dc_hold_failed dc_heal_stale dc_withdraw \
+                   dc_start_busy dc_reversed_start
 TESTS += $(DC_ENGINE_TESTS)
 
 # every DC engine test shares one simulator build
@@ -52,3 +53,15 @@ dc_heal_fallback_lost_SEEDS := 1
 dc_heal_fallback_lost_PLUSARGS := +test=heal_fallback_lost
 dc_heal_return_retry_SEEDS := 1
 dc_heal_return_retry_PLUSARGS := +test=heal_return_retry
+dc_heal_fallback_release_SEEDS := 1
+dc_heal_fallback_release_PLUSARGS := +test=heal_fallback_release
+dc_hold_failed_SEEDS := 1
+dc_hold_failed_PLUSARGS := +test=hold_failed
+dc_heal_stale_SEEDS := 1
+dc_heal_stale_PLUSARGS := +test=heal_stale
+dc_withdraw_SEEDS := 1
+dc_withdraw_PLUSARGS := +test=withdraw
+dc_start_busy_SEEDS := 1
+dc_start_busy_PLUSARGS := +test=start_busy
+dc_reversed_start_SEEDS := 1
+dc_reversed_start_PLUSARGS := +test=reversed_start
