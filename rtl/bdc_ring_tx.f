@@ -5,6 +5,7 @@ rtl/time/bdc_count_to_time.sv
 rtl/ring/bdc_sched_cursor.sv
 rtl/ring/bdc_sched_anchor.sv
 rtl/ring/bdc_sched_launches.sv
+rtl/ring/bdc_sched_gate.sv
 rtl/ring/bdc_sched_table.sv
 rtl/ring/bdc_sched.sv
 rtl/ring/bdc_frame_builder.sv

@@ -72,9 +72,7 @@ module bdc_sched #(
   localparam int unsigned PendingDepth = 4;
   localparam int unsigned LaunchQueueDepth = 32;
   localparam int unsigned PendingCountWidth = $clog2(PendingDepth + 1);
-  localparam int unsigned LaunchCountWidth = $clog2(LaunchQueueDepth + 1);
   localparam int unsigned DoneWidth = 16;
-  localparam logic [NS_W-1:0] FarFuture = {1'b0, {(NS_W - 1) {1'b1}}};
 
   typedef struct packed {
     logic [SLOT_W-1:0]  slot;
@@ -860,32 +858,8 @@ module bdc_sched #(
 
   // next cyclic launch per port
 
-  logic [COPIES-1:0] launch_queue_ready;
-  logic [COPIES-1:0] launch_queue_valid;
-  logic [COPIES-1:0] launch_queue_pop;
-  logic [NS_W-1:0] launch_queue_head[COPIES];
-  logic [LaunchCountWidth-1:0] launch_queue_count[COPIES];
-  logic [COPIES-1:0] head_high_passed_q;
-  logic [COPIES-1:0] head_high_equal_q;
-  logic [COPIES-1:0] head_low_passed_q;
-  logic [COPIES-1:0] head_compare_valid_q;
-  logic [COPIES-1:0] launch_known_q;
-
-  always_comb begin
-    launch_room = 1'b1;
-    for (int c = 0; c < COPIES; c++) begin
-      if (launch_copies[c] && !(32'(launch_queue_count[c]) + 1 < LaunchQueueDepth)) begin
-        launch_room = 1'b0;
-      end
-    end
-  end
-
-  // Requests flushed at a disable were never taken by the builder, and
-  // they are the youngest of their queue, so their launches are taken back
-  // at once instead of holding the gate until their time.
-  logic                        running_was_q;
-  logic                        flush_edge;
-  logic [LaunchCountWidth-1:0] untaken_q[COPIES];
+  logic running_was_q;
+  logic flush_edge;
 
   assign flush_edge = running_was_q && !running;
 
@@ -897,137 +871,31 @@ module bdc_sched #(
     end
   end
 
-  // A disabled ring reports the later of RING_START and the time plus the
-  // lead. The first launch after an enable lies at RING_START, at least a
-  // lead after the enable, so an acyclic frame let through while disabled
-  // has ended by then.
-  logic [    32:0] bound_low_q;
-  logic [    31:0] bound_now_high_q;
-  logic [NS_W-1:0] bound_q;
-  logic            start_high_greater_q;
-  logic            start_high_equal_q;
-  logic            start_low_greater_q;
-  logic [NS_W-1:0] start_copy_q;
-  logic [NS_W-1:0] disabled_next_ns;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bound_low_q <= '0;
-      bound_now_high_q <= '0;
-      bound_q <= '0;
-      start_high_greater_q <= 1'b0;
-      start_high_equal_q <= 1'b0;
-      start_low_greater_q <= 1'b0;
-      start_copy_q <= '0;
-    end else begin
-      bound_low_q <= {1'b0, now_ns[31:0]} + {1'b0, ctrl.lead_ns};
-      bound_now_high_q <= now_ns[NS_W-1:32];
-      bound_q <= {bound_now_high_q + 32'(bound_low_q[32]), bound_low_q[31:0]};
-      start_copy_q <= ctrl.start_ns;
-      start_high_greater_q <= ctrl.start_ns[NS_W-1:32] > bound_q[NS_W-1:32];
-      start_high_equal_q <= ctrl.start_ns[NS_W-1:32] == bound_q[NS_W-1:32];
-      start_low_greater_q <= ctrl.start_ns[31:0] > bound_q[31:0];
-    end
-  end
-
-  // the bound is one stage older than the start compare, which only makes it earlier
-  assign disabled_next_ns = (start_high_greater_q || (start_high_equal_q && start_low_greater_q)) ?
-      start_copy_q : bound_q;
-
-  // A step drops every launch of the queue, so the requests still untaken
-  // then are counted apart and leave that count first.
-  logic [LaunchCountWidth-1:0] stale_q[COPIES];
-  logic [COPIES-1:0] leaving;
-
-  for (genvar c = 0; c < COPIES; c++) begin : g_port
-    assign leaving[c] = (build_req_valid && build_req_ready && build_req.copies[c]) ||
-        (count_rsp_valid && pending_valid && !count_rsp_ok && pending_out.copies[c]);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        untaken_q[c] <= '0;
-        stale_q[c] <= '0;
-      end else if (!running) begin
-        untaken_q[c] <= '0;
-        stale_q[c] <= '0;
-      end else if (anchor_start) begin
-        untaken_q[c] <= '0;
-        stale_q[c] <= stale_q[c] + untaken_q[c] - LaunchCountWidth'(leaving[c]);
-      end else if (stale_q[c] != '0) begin
-        untaken_q[c] <= untaken_q[c] + LaunchCountWidth'(fire && fire_build && launch_copies[c]);
-        stale_q[c] <= stale_q[c] - LaunchCountWidth'(leaving[c]);
-      end else begin
-        untaken_q[c] <= untaken_q[c] + LaunchCountWidth'(fire && fire_build && launch_copies[c]) -
-            LaunchCountWidth'(leaving[c]);
-      end
-    end
-
-    // A disable keeps the queue, because the frames already built are still
-    // launched and the gate must not release an acyclic frame into them.
-    bdc_sched_launches #(
-        .DEPTH(LaunchQueueDepth)
-    ) u_launches (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .push      (fire && fire_build && launch_copies[c]),
-        .push_ready(launch_queue_ready[c]),
-        .push_ns   (next_q.launch_ns),
-        .drop      (flush_edge || anchor_start),
-        .drop_count(anchor_start ? launch_queue_count[c] : untaken_q[c]),
-        .head_valid(launch_queue_valid[c]),
-        .pop       (launch_queue_pop[c]),
-        .head_ns   (launch_queue_head[c]),
-        .count     (launch_queue_count[c])
-    );
-
-    // a launch leaves the queue once its time has passed
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        head_compare_valid_q[c] <= 1'b0;
-        head_high_passed_q[c] <= 1'b0;
-        head_high_equal_q[c] <= 1'b0;
-        head_low_passed_q[c] <= 1'b0;
-      end else begin
-        head_compare_valid_q[c] <= launch_queue_valid[c] && !launch_queue_pop[c] && !flush_edge &&
-            !anchor_start;
-        head_high_passed_q[c] <= now_ns[NS_W-1:32] > launch_queue_head[c][NS_W-1:32];
-        head_high_equal_q[c] <= now_ns[NS_W-1:32] == launch_queue_head[c][NS_W-1:32];
-        head_low_passed_q[c] <= now_ns[31:0] > launch_queue_head[c][31:0];
-      end
-    end
-
-    assign launch_queue_pop[c] = head_compare_valid_q[c] && launch_queue_valid[c] && !flush_edge &&
-        !anchor_start &&
-        (head_high_passed_q[c] || (head_high_equal_q[c] && head_low_passed_q[c]));
-
-    // A launch not yet requested may still go out on either port, because
-    // the copies are taken at the lead point. The value leaves through a
-    // register, one cycle older, which keeps it no later than the true next
-    // launch because launches are requested in time order.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        launch_known_q[c] <= 1'b1;
-      end else begin
-        launch_known_q[c] <= !ctrl.enable || launch_queue_valid[c] || next_valid_q;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        next_launch_ns[c] <= FarFuture;
-      end else if (launch_queue_valid[c]) begin
-        next_launch_ns[c] <= launch_queue_head[c];
-      end else if (!enable_q) begin
-        next_launch_ns[c] <= disabled_next_ns;
-      end else if (next_valid_q) begin
-        next_launch_ns[c] <= next_q.launch_ns;
-      end else begin
-        next_launch_ns[c] <= '0;
-      end
-    end
-
-    assign next_launch_valid[c] = launch_known_q[c];
-  end
+  bdc_sched_gate #(
+      .DEPTH(LaunchQueueDepth)
+  ) u_gate (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .enable           (ctrl.enable),
+      .enabled          (enable_q),
+      .running          (running),
+      .flush_edge       (flush_edge),
+      .anchor_start     (anchor_start),
+      .now_ns           (now_ns),
+      .start_ns         (ctrl.start_ns),
+      .lead_ns          (ctrl.lead_ns),
+      .item_valid       (next_valid_q),
+      .item_ns          (next_q.launch_ns),
+      .push             (fire && fire_build),
+      .push_copies      (launch_copies),
+      .launch_room      (launch_room),
+      .taken            (build_req_valid && build_req_ready),
+      .taken_copies     (build_req.copies),
+      .unmapped         (count_rsp_valid && pending_valid && !count_rsp_ok),
+      .unmapped_copies  (pending_out.copies),
+      .next_launch_valid(next_launch_valid),
+      .next_launch_ns   (next_launch_ns)
+  );
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -1059,12 +927,6 @@ module bdc_sched #(
 
   assert property (@(posedge clk) disable iff (!rst_n) fire && fire_build |-> pending_in_ready)
   else $error("bdc_sched: pending queue overflow");
-
-  for (genvar c = 0; c < COPIES; c++) begin : g_launch_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     fire && fire_build && launch_copies[c] |-> launch_queue_ready[c])
-    else $error("bdc_sched: launch queue overflow");
-  end
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    table_req_valid && !table_req_ready ##1 1 |-> table_req_valid)
