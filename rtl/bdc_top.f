@@ -30,6 +30,7 @@ rtl/ring/bdc_sched_cursor.sv
 rtl/ring/bdc_sched_anchor.sv
 rtl/ring/bdc_sched_launches.sv
 rtl/ring/bdc_sched_gate.sv
+rtl/ring/bdc_sched_request.sv
 rtl/ring/bdc_sched_table.sv
 rtl/ring/bdc_sched.sv
 rtl/ring/bdc_frame_builder.sv

@@ -71,18 +71,8 @@ module bdc_sched #(
 
   localparam int unsigned PendingDepth = 4;
   localparam int unsigned LaunchQueueDepth = 32;
-  localparam int unsigned PendingCountWidth = $clog2(PendingDepth + 1);
   localparam int unsigned DoneWidth = 16;
 
-  typedef struct packed {
-    logic [SLOT_W-1:0]  slot;
-    logic [CYCLE_W-1:0] cycle;
-    logic [NS_W-1:0]    launch_ns;
-    logic [COPIES-1:0]  copies;
-    logic               broken;
-    logic [EPOCH_W-1:0] epoch;
-    logic               bank;
-  } pending_t;
 
   // run control
 
@@ -95,7 +85,7 @@ module bdc_sched #(
 
   run_e            run_q;
   logic            draining_q;
-  logic [     3:0] converting_q;
+  logic            request_idle;
   logic [NS_W-1:0] start_ns_q;
   logic [    31:0] fast_ns_q;
   logic [    15:0] slow_multiple_q;
@@ -140,7 +130,7 @@ module bdc_sched #(
           fast_ns_q <= ctrl.fast_cycle_ns;
           slow_multiple_q <= (ctrl.slow_multiple == '0) ? 16'd1 : ctrl.slow_multiple;
           lead_ns_q <= ctrl.lead_ns;
-          if (!draining_q && converting_q == '0) begin
+          if (!draining_q && request_idle) begin
             run_q <= RUN_SLOW_LENGTH;
             summing_q <= 1'b1;
           end
@@ -602,126 +592,35 @@ module bdc_sched #(
 
   // transmit count and build request
 
-  logic                               pending_in_ready;
-  logic                               pending_valid;
-  pending_t                           pending_in;
-  pending_t                           pending_out;
-  logic       [PendingCountWidth-1:0] pending_count;
-  logic                               request_in_ready;
-  build_req_t                         request_in;
-  logic       [PendingCountWidth-1:0] request_count;
+  logic              unmapped;
+  logic [COPIES-1:0] unmapped_copies;
 
-  assign pending_room = 32'(pending_count) + 32'(request_count) < PendingDepth;
-
-  assign pending_in.slot = next_q.slot;
-  assign pending_in.cycle = next_q.cycle;
-  assign pending_in.launch_ns = next_q.launch_ns;
-  assign pending_in.copies = launch_copies;
-  assign pending_in.broken = broken;
-  assign pending_in.epoch = epoch;
-  assign pending_in.bank = fire_bank;
-
-  logic                                 count_req_valid;
-  bdc_time_to_count_req_t               count_req;
-  map_t                                 count_map;
-  logic                                 count_rsp_valid;
-  bdc_time_to_count_rsp_t               count_rsp;
-  logic                   [COUNT_W-1:0] count_rsp_count;
-  logic                                 count_rsp_ok;
-
-  // The request is registered with the map of its cycle, which keeps the fire
-  // decision and the time base's wires out of the converter's first subtract.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_req_valid <= 1'b0;
-      count_req <= '0;
-      count_map <= '0;
-    end else begin
-      count_req_valid <= fire && fire_build;
-      if (fire && fire_build) begin
-        count_req.ns <= next_q.launch_ns;
-        count_map <= tx_map;
-      end
-    end
-  end
-
-  // conversions in flight, which a new run waits for
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      converting_q <= '0;
-    end else begin
-      converting_q <= converting_q + 4'(count_req_valid) - 4'(count_rsp_valid);
-    end
-  end
-
-  assign count_rsp_count = count_rsp.count;
-  assign count_rsp_ok = count_rsp.ok;
-
-  bdc_time_to_count #(
-      .map_t(map_t),
-      .req_t(bdc_time_to_count_req_t),
-      .rsp_t(bdc_time_to_count_rsp_t)
-  ) u_count (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .map      (count_map),
-      .req_valid(count_req_valid),
-      .req      (count_req),
-      .rsp_valid(count_rsp_valid),
-      .rsp      (count_rsp)
+  bdc_sched_request #(
+      .build_req_t(build_req_t),
+      .map_t      (map_t),
+      .DEPTH      (PendingDepth)
+  ) u_request (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .running        (running),
+      .tx_map         (tx_map),
+      .push           (fire && fire_build),
+      .push_slot      (next_q.slot),
+      .push_cycle     (next_q.cycle),
+      .push_ns        (next_q.launch_ns),
+      .push_copies    (launch_copies),
+      .push_broken    (broken),
+      .push_epoch     (epoch),
+      .push_bank      (fire_bank),
+      .room           (pending_room),
+      .build_req_valid(build_req_valid),
+      .build_req_ready(build_req_ready),
+      .build_req      (build_req),
+      .unmapped       (unmapped),
+      .unmapped_copies(unmapped_copies),
+      .launch_unmapped(launch_unmapped),
+      .idle           (request_idle)
   );
-
-  bdc_fifo #(
-      .data_t(pending_t),
-      .DEPTH (PendingDepth)
-  ) u_pending (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (!running),
-      .in_valid (fire && fire_build),
-      .in_ready (pending_in_ready),
-      .in_data  (pending_in),
-      .out_valid(pending_valid),
-      .out_ready(count_rsp_valid),
-      .out_data (pending_out),
-      .count    (pending_count)
-  );
-
-  always_comb begin
-    request_in = '0;
-    request_in.slot = pending_out.slot;
-    request_in.cycle = pending_out.cycle;
-    request_in.bank = pending_out.bank;
-    request_in.launch_ns = pending_out.launch_ns;
-    request_in.launch_count = count_rsp_count;
-    request_in.copies = pending_out.copies;
-    request_in.broken = pending_out.broken;
-    request_in.epoch = pending_out.epoch;
-  end
-
-  bdc_fifo #(
-      .data_t(build_req_t),
-      .DEPTH (PendingDepth)
-  ) u_requests (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (!running),
-      .in_valid (count_rsp_valid && pending_valid && count_rsp_ok),
-      .in_ready (request_in_ready),
-      .in_data  (request_in),
-      .out_valid(build_req_valid),
-      .out_ready(build_req_ready),
-      .out_data (build_req),
-      .count    (request_count)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      launch_unmapped <= 1'b0;
-    end else begin
-      launch_unmapped <= count_rsp_valid && pending_valid && !count_rsp_ok;
-    end
-  end
 
   // cycle events
 
@@ -804,7 +703,7 @@ module bdc_sched #(
         draining_q <= 1'b1;
         fired_count_q <= fired_count_q + DoneWidth'(fire && fire_build);
         resolved_count_q <= resolved_count_q + DoneWidth'(build_done) +
-            DoneWidth'(count_rsp_valid && pending_valid && !count_rsp_ok);
+            DoneWidth'(unmapped);
 
         if (select && closing) begin
           closed_pending_q <= 1'b1;
@@ -839,7 +738,7 @@ module bdc_sched #(
   logic [DoneWidth-1:0] old_left_q;
   logic [          1:0] resolving;
 
-  assign resolving = 2'(build_done) + 2'(count_rsp_valid && pending_valid && !count_rsp_ok);
+  assign resolving = 2'(build_done) + 2'(unmapped);
   assign old_requests_done = old_left_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -891,8 +790,8 @@ module bdc_sched #(
       .launch_room      (launch_room),
       .taken            (build_req_valid && build_req_ready),
       .taken_copies     (build_req.copies),
-      .unmapped         (count_rsp_valid && pending_valid && !count_rsp_ok),
-      .unmapped_copies  (pending_out.copies),
+      .unmapped         (unmapped),
+      .unmapped_copies  (unmapped_copies),
       .next_launch_valid(next_launch_valid),
       .next_launch_ns   (next_launch_ns)
   );
@@ -910,23 +809,9 @@ module bdc_sched #(
   ))
   else $error("bdc_sched: build request changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n) count_rsp_valid && running |-> pending_valid)
-  else $error("bdc_sched: count response without a request");
-
   assert property (@(posedge clk) disable iff (!rst_n)
-                   run_q == RUN_SLOW_LENGTH |-> !draining_q && converting_q == '0)
+                   run_q == RUN_SLOW_LENGTH |-> !draining_q && request_idle)
   else $error("bdc_sched: run started before the last one drained");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(count_req_valid && !count_rsp_valid && converting_q == 4'hF))
-  else $error("bdc_sched: conversion count overflow");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   count_rsp_valid && count_rsp_ok |-> request_in_ready)
-  else $error("bdc_sched: build request queue overflow");
-
-  assert property (@(posedge clk) disable iff (!rst_n) fire && fire_build |-> pending_in_ready)
-  else $error("bdc_sched: pending queue overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    table_req_valid && !table_req_ready ##1 1 |-> table_req_valid)
