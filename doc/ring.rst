@@ -19,6 +19,14 @@ All times are system time in nanoseconds.
 Scheduler
 ---------
 
+``bdc_sched`` keeps the run control, the merge of the two lists, the lead
+point and the cycle events. Its stages are modules of their own:
+``bdc_sched_table`` (banks, commit check, gap and copy), two
+``bdc_sched_cursor`` (one walk per list), ``bdc_sched_anchor`` (the boundary
+search after a time step), ``bdc_sched_request`` (count conversion and
+request queues) and ``bdc_sched_gate`` (the next launch of each port, with one
+``bdc_sched_launches`` queue per port).
+
 Frame table
 ~~~~~~~~~~~
 
