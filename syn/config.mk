@@ -33,5 +33,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
 export CORE_UTILIZATION ?= 40
+# The 64 macros of the receive buffer fill most of a core at 40 %, and the router left
+# shorts and spacing faults beside the macros and pins at one edge, so this unit gets room.
+ifeq ($(BDC_DESIGN),bdc_rx_buffer)
+export CORE_UTILIZATION = 25
+endif
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
+
+# hold repair after the clock tree
+export POST_CTS_TCL = $(BDC_ROOT)/syn/bdc_hold.tcl
+
+# sign-off report, read by the checker of the layout
+export POST_FINAL_REPORT_TCL = $(BDC_ROOT)/syn/bdc_signoff.tcl

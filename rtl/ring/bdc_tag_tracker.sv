@@ -104,11 +104,13 @@ module bdc_tag_tracker #(
   } change_e;
 
   // held: a due deadline was dropped because every copy it waited for had arrived
+  // started: a caught frame went out on the other port
   typedef struct packed {
     logic                   live;
     logic [GEN_W-1:0]       gen;
     logic                   extended;
     logic                   held;
+    logic                   started;
     logic [SerialWidth-1:0] serial;
     rec_t                   rec;
   } word_t;
@@ -196,12 +198,17 @@ module bdc_tag_tracker #(
   // its deadline is marked before the head is read.
 
   localparam int unsigned ArrivalDepth = 8;
+  // A port stores at most two copies in a row and then one per 15 cycles (a
+  // minimum frame at one MAC word a cycle), while each queue is served at
+  // least once in four cycles, so it never holds more than four reports.
+  localparam int unsigned ArrivalBound = 4;
 
   logic              arrival_in_ready [COPIES];
   logic              arrival_head_valid[COPIES];
   arrival_t          arrival_head     [COPIES];
   logic              arrival_pop      [COPIES];
   logic              arrivals_quiet;
+  logic [$clog2(ArrivalDepth + 1)-1:0] arrival_count[COPIES];
   logic [COPIES-1:0] mark_write;
   logic [TagWidth-1:0] mark_index     [COPIES];
   mark_t             mark_wdata       [COPIES];
@@ -211,8 +218,6 @@ module bdc_tag_tracker #(
   logic [COPIES-1:0] mark_clear;
   logic [TAG_W-1:0]  mark_clear_tag;
 
-  // the arrival queues leave their fill level open
-  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar p = 0; p < COPIES; p++) begin : g_arrivals
     bdc_fifo #(
         .data_t(arrival_t),
@@ -227,7 +232,7 @@ module bdc_tag_tracker #(
         .out_valid(arrival_head_valid[p]),
         .out_ready(arrival_pop[p]),
         .out_data (arrival_head[p]),
-        .count    ()
+        .count    (arrival_count[p])
     );
 
     bdc_ram_1r1w #(
@@ -244,7 +249,6 @@ module bdc_tag_tracker #(
         .wdata(mark_wdata[p])
     );
   end
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // the clear after reset, then an update's clear, then the buffers in port order
   always_comb begin
@@ -266,7 +270,10 @@ module bdc_tag_tracker #(
       logic c;
       c = arrival_head[p].tag.copy;
       arrival_pop[p] = 1'b0;
-      if (ready_q && arrival_head_valid[p] && !mark_write[c] && !taken[c]) begin
+      // no tag is in flight during the clear, so its reports are dropped
+      if (!ready_q) begin
+        arrival_pop[p] = arrival_head_valid[p];
+      end else if (arrival_head_valid[p] && !mark_write[c] && !taken[c]) begin
         arrival_pop[p] = 1'b1;
         taken[c] = 1'b1;
         mark_write[c] = in_range(arrival_head[p].tag.tag);
@@ -707,6 +714,7 @@ module bdc_tag_tracker #(
         report_new.serial = serial_q;
         report_new.rec.launch_ns = report_time_q;
         report_new.rec.expected = report_copies_q;
+        report_new.rec.broken = report_queue_q == QueueWidth'(QueueBroken);
         report_retire = report_copies_q == '0;
         report_push = !report_retire;
       end
@@ -714,6 +722,7 @@ module bdc_tag_tracker #(
         // only a frame handed to forwarding starts on the other port
         report_write_wanted = report_write_wanted && report_word_q.rec.forwarded;
         report_new.serial = serial_q;
+        report_new.started = 1'b1;
         report_push = queue_room[QueueForwarding];
         report_lost = !queue_room[QueueForwarding];
         report_retire = report_lost;
@@ -1016,6 +1025,8 @@ module bdc_tag_tracker #(
         retire_in.gen = update.gen;
         retire_in.lost = update_forward_full || update_late;
         retire_in.rec = update_word.rec;
+        retire_in.rec.forwarded = update_word.rec.forwarded &&
+            (update_word.started || !retire_in.lost);
       end
     end else if (deadline_write) begin
       write_index = index_of(deadline_entry_q.tag);
@@ -1031,6 +1042,8 @@ module bdc_tag_tracker #(
         retire_in.gen = deadline_entry_q.gen;
         retire_in.lost = 1'b1;
         retire_in.rec = deadline_word_q.rec;
+        // a caught frame lost before it went out on the other port was not overtaken
+        retire_in.rec.forwarded = deadline_word_q.rec.forwarded && deadline_word_q.started;
       end
     end else if (report_write) begin
       write_index = index_of(report_tag_q);
@@ -1205,6 +1218,9 @@ module bdc_tag_tracker #(
   for (genvar p = 0; p < COPIES; p++) begin : g_arrival_checks
     assert property (@(posedge clk) disable iff (!rst_n) arrival_valid[p] |-> arrival_in_ready[p])
     else $error("bdc_tag_tracker: arrival report of port %0d lost on a full queue", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(arrival_count[p]) <= ArrivalBound)
+    else $error("bdc_tag_tracker: arrival queue of port %0d above its bound", p);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
