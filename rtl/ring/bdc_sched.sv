@@ -71,20 +71,8 @@ module bdc_sched #(
 
   localparam int unsigned PendingDepth = 4;
   localparam int unsigned LaunchQueueDepth = 32;
-  localparam int unsigned PendingCountWidth = $clog2(PendingDepth + 1);
-  localparam int unsigned LaunchCountWidth = $clog2(LaunchQueueDepth + 1);
   localparam int unsigned DoneWidth = 16;
-  localparam logic [NS_W-1:0] FarFuture = {1'b0, {(NS_W - 1) {1'b1}}};
 
-  typedef struct packed {
-    logic [SLOT_W-1:0]  slot;
-    logic [CYCLE_W-1:0] cycle;
-    logic [NS_W-1:0]    launch_ns;
-    logic [COPIES-1:0]  copies;
-    logic               broken;
-    logic [EPOCH_W-1:0] epoch;
-    logic               bank;
-  } pending_t;
 
   // run control
 
@@ -97,7 +85,7 @@ module bdc_sched #(
 
   run_e            run_q;
   logic            draining_q;
-  logic [     3:0] converting_q;
+  logic            request_idle;
   logic [NS_W-1:0] start_ns_q;
   logic [    31:0] fast_ns_q;
   logic [    15:0] slow_multiple_q;
@@ -142,7 +130,7 @@ module bdc_sched #(
           fast_ns_q <= ctrl.fast_cycle_ns;
           slow_multiple_q <= (ctrl.slow_multiple == '0) ? 16'd1 : ctrl.slow_multiple;
           lead_ns_q <= ctrl.lead_ns;
-          if (!draining_q && converting_q == '0) begin
+          if (!draining_q && request_idle) begin
             run_q <= RUN_SLOW_LENGTH;
             summing_q <= 1'b1;
           end
@@ -604,126 +592,35 @@ module bdc_sched #(
 
   // transmit count and build request
 
-  logic                               pending_in_ready;
-  logic                               pending_valid;
-  pending_t                           pending_in;
-  pending_t                           pending_out;
-  logic       [PendingCountWidth-1:0] pending_count;
-  logic                               request_in_ready;
-  build_req_t                         request_in;
-  logic       [PendingCountWidth-1:0] request_count;
+  logic              unmapped;
+  logic [COPIES-1:0] unmapped_copies;
 
-  assign pending_room = 32'(pending_count) + 32'(request_count) < PendingDepth;
-
-  assign pending_in.slot = next_q.slot;
-  assign pending_in.cycle = next_q.cycle;
-  assign pending_in.launch_ns = next_q.launch_ns;
-  assign pending_in.copies = launch_copies;
-  assign pending_in.broken = broken;
-  assign pending_in.epoch = epoch;
-  assign pending_in.bank = fire_bank;
-
-  logic                                 count_req_valid;
-  bdc_time_to_count_req_t               count_req;
-  map_t                                 count_map;
-  logic                                 count_rsp_valid;
-  bdc_time_to_count_rsp_t               count_rsp;
-  logic                   [COUNT_W-1:0] count_rsp_count;
-  logic                                 count_rsp_ok;
-
-  // The request is registered with the map of its cycle, which keeps the fire
-  // decision and the time base's wires out of the converter's first subtract.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_req_valid <= 1'b0;
-      count_req <= '0;
-      count_map <= '0;
-    end else begin
-      count_req_valid <= fire && fire_build;
-      if (fire && fire_build) begin
-        count_req.ns <= next_q.launch_ns;
-        count_map <= tx_map;
-      end
-    end
-  end
-
-  // conversions in flight, which a new run waits for
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      converting_q <= '0;
-    end else begin
-      converting_q <= converting_q + 4'(count_req_valid) - 4'(count_rsp_valid);
-    end
-  end
-
-  assign count_rsp_count = count_rsp.count;
-  assign count_rsp_ok = count_rsp.ok;
-
-  bdc_time_to_count #(
-      .map_t(map_t),
-      .req_t(bdc_time_to_count_req_t),
-      .rsp_t(bdc_time_to_count_rsp_t)
-  ) u_count (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .map      (count_map),
-      .req_valid(count_req_valid),
-      .req      (count_req),
-      .rsp_valid(count_rsp_valid),
-      .rsp      (count_rsp)
+  bdc_sched_request #(
+      .build_req_t(build_req_t),
+      .map_t      (map_t),
+      .DEPTH      (PendingDepth)
+  ) u_request (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .running        (running),
+      .tx_map         (tx_map),
+      .push           (fire && fire_build),
+      .push_slot      (next_q.slot),
+      .push_cycle     (next_q.cycle),
+      .push_ns        (next_q.launch_ns),
+      .push_copies    (launch_copies),
+      .push_broken    (broken),
+      .push_epoch     (epoch),
+      .push_bank      (fire_bank),
+      .room           (pending_room),
+      .build_req_valid(build_req_valid),
+      .build_req_ready(build_req_ready),
+      .build_req      (build_req),
+      .unmapped       (unmapped),
+      .unmapped_copies(unmapped_copies),
+      .launch_unmapped(launch_unmapped),
+      .idle           (request_idle)
   );
-
-  bdc_fifo #(
-      .data_t(pending_t),
-      .DEPTH (PendingDepth)
-  ) u_pending (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (!running),
-      .in_valid (fire && fire_build),
-      .in_ready (pending_in_ready),
-      .in_data  (pending_in),
-      .out_valid(pending_valid),
-      .out_ready(count_rsp_valid),
-      .out_data (pending_out),
-      .count    (pending_count)
-  );
-
-  always_comb begin
-    request_in = '0;
-    request_in.slot = pending_out.slot;
-    request_in.cycle = pending_out.cycle;
-    request_in.bank = pending_out.bank;
-    request_in.launch_ns = pending_out.launch_ns;
-    request_in.launch_count = count_rsp_count;
-    request_in.copies = pending_out.copies;
-    request_in.broken = pending_out.broken;
-    request_in.epoch = pending_out.epoch;
-  end
-
-  bdc_fifo #(
-      .data_t(build_req_t),
-      .DEPTH (PendingDepth)
-  ) u_requests (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (!running),
-      .in_valid (count_rsp_valid && pending_valid && count_rsp_ok),
-      .in_ready (request_in_ready),
-      .in_data  (request_in),
-      .out_valid(build_req_valid),
-      .out_ready(build_req_ready),
-      .out_data (build_req),
-      .count    (request_count)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      launch_unmapped <= 1'b0;
-    end else begin
-      launch_unmapped <= count_rsp_valid && pending_valid && !count_rsp_ok;
-    end
-  end
 
   // cycle events
 
@@ -806,7 +703,7 @@ module bdc_sched #(
         draining_q <= 1'b1;
         fired_count_q <= fired_count_q + DoneWidth'(fire && fire_build);
         resolved_count_q <= resolved_count_q + DoneWidth'(build_done) +
-            DoneWidth'(count_rsp_valid && pending_valid && !count_rsp_ok);
+            DoneWidth'(unmapped);
 
         if (select && closing) begin
           closed_pending_q <= 1'b1;
@@ -841,7 +738,7 @@ module bdc_sched #(
   logic [DoneWidth-1:0] old_left_q;
   logic [          1:0] resolving;
 
-  assign resolving = 2'(build_done) + 2'(count_rsp_valid && pending_valid && !count_rsp_ok);
+  assign resolving = 2'(build_done) + 2'(unmapped);
   assign old_requests_done = old_left_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -860,32 +757,8 @@ module bdc_sched #(
 
   // next cyclic launch per port
 
-  logic [COPIES-1:0] launch_queue_ready;
-  logic [COPIES-1:0] launch_queue_valid;
-  logic [COPIES-1:0] launch_queue_pop;
-  logic [NS_W-1:0] launch_queue_head[COPIES];
-  logic [LaunchCountWidth-1:0] launch_queue_count[COPIES];
-  logic [COPIES-1:0] head_high_passed_q;
-  logic [COPIES-1:0] head_high_equal_q;
-  logic [COPIES-1:0] head_low_passed_q;
-  logic [COPIES-1:0] head_compare_valid_q;
-  logic [COPIES-1:0] launch_known_q;
-
-  always_comb begin
-    launch_room = 1'b1;
-    for (int c = 0; c < COPIES; c++) begin
-      if (launch_copies[c] && !(32'(launch_queue_count[c]) + 1 < LaunchQueueDepth)) begin
-        launch_room = 1'b0;
-      end
-    end
-  end
-
-  // Requests flushed at a disable were never taken by the builder, and
-  // they are the youngest of their queue, so their launches are taken back
-  // at once instead of holding the gate until their time.
-  logic                        running_was_q;
-  logic                        flush_edge;
-  logic [LaunchCountWidth-1:0] untaken_q[COPIES];
+  logic running_was_q;
+  logic flush_edge;
 
   assign flush_edge = running_was_q && !running;
 
@@ -897,137 +770,31 @@ module bdc_sched #(
     end
   end
 
-  // A disabled ring reports the later of RING_START and the time plus the
-  // lead. The first launch after an enable lies at RING_START, at least a
-  // lead after the enable, so an acyclic frame let through while disabled
-  // has ended by then.
-  logic [    32:0] bound_low_q;
-  logic [    31:0] bound_now_high_q;
-  logic [NS_W-1:0] bound_q;
-  logic            start_high_greater_q;
-  logic            start_high_equal_q;
-  logic            start_low_greater_q;
-  logic [NS_W-1:0] start_copy_q;
-  logic [NS_W-1:0] disabled_next_ns;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bound_low_q <= '0;
-      bound_now_high_q <= '0;
-      bound_q <= '0;
-      start_high_greater_q <= 1'b0;
-      start_high_equal_q <= 1'b0;
-      start_low_greater_q <= 1'b0;
-      start_copy_q <= '0;
-    end else begin
-      bound_low_q <= {1'b0, now_ns[31:0]} + {1'b0, ctrl.lead_ns};
-      bound_now_high_q <= now_ns[NS_W-1:32];
-      bound_q <= {bound_now_high_q + 32'(bound_low_q[32]), bound_low_q[31:0]};
-      start_copy_q <= ctrl.start_ns;
-      start_high_greater_q <= ctrl.start_ns[NS_W-1:32] > bound_q[NS_W-1:32];
-      start_high_equal_q <= ctrl.start_ns[NS_W-1:32] == bound_q[NS_W-1:32];
-      start_low_greater_q <= ctrl.start_ns[31:0] > bound_q[31:0];
-    end
-  end
-
-  // the bound is one stage older than the start compare, which only makes it earlier
-  assign disabled_next_ns = (start_high_greater_q || (start_high_equal_q && start_low_greater_q)) ?
-      start_copy_q : bound_q;
-
-  // A step drops every launch of the queue, so the requests still untaken
-  // then are counted apart and leave that count first.
-  logic [LaunchCountWidth-1:0] stale_q[COPIES];
-  logic [COPIES-1:0] leaving;
-
-  for (genvar c = 0; c < COPIES; c++) begin : g_port
-    assign leaving[c] = (build_req_valid && build_req_ready && build_req.copies[c]) ||
-        (count_rsp_valid && pending_valid && !count_rsp_ok && pending_out.copies[c]);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        untaken_q[c] <= '0;
-        stale_q[c] <= '0;
-      end else if (!running) begin
-        untaken_q[c] <= '0;
-        stale_q[c] <= '0;
-      end else if (anchor_start) begin
-        untaken_q[c] <= '0;
-        stale_q[c] <= stale_q[c] + untaken_q[c] - LaunchCountWidth'(leaving[c]);
-      end else if (stale_q[c] != '0) begin
-        untaken_q[c] <= untaken_q[c] + LaunchCountWidth'(fire && fire_build && launch_copies[c]);
-        stale_q[c] <= stale_q[c] - LaunchCountWidth'(leaving[c]);
-      end else begin
-        untaken_q[c] <= untaken_q[c] + LaunchCountWidth'(fire && fire_build && launch_copies[c]) -
-            LaunchCountWidth'(leaving[c]);
-      end
-    end
-
-    // A disable keeps the queue, because the frames already built are still
-    // launched and the gate must not release an acyclic frame into them.
-    bdc_sched_launches #(
-        .DEPTH(LaunchQueueDepth)
-    ) u_launches (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .push      (fire && fire_build && launch_copies[c]),
-        .push_ready(launch_queue_ready[c]),
-        .push_ns   (next_q.launch_ns),
-        .drop      (flush_edge || anchor_start),
-        .drop_count(anchor_start ? launch_queue_count[c] : untaken_q[c]),
-        .head_valid(launch_queue_valid[c]),
-        .pop       (launch_queue_pop[c]),
-        .head_ns   (launch_queue_head[c]),
-        .count     (launch_queue_count[c])
-    );
-
-    // a launch leaves the queue once its time has passed
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        head_compare_valid_q[c] <= 1'b0;
-        head_high_passed_q[c] <= 1'b0;
-        head_high_equal_q[c] <= 1'b0;
-        head_low_passed_q[c] <= 1'b0;
-      end else begin
-        head_compare_valid_q[c] <= launch_queue_valid[c] && !launch_queue_pop[c] && !flush_edge &&
-            !anchor_start;
-        head_high_passed_q[c] <= now_ns[NS_W-1:32] > launch_queue_head[c][NS_W-1:32];
-        head_high_equal_q[c] <= now_ns[NS_W-1:32] == launch_queue_head[c][NS_W-1:32];
-        head_low_passed_q[c] <= now_ns[31:0] > launch_queue_head[c][31:0];
-      end
-    end
-
-    assign launch_queue_pop[c] = head_compare_valid_q[c] && launch_queue_valid[c] && !flush_edge &&
-        !anchor_start &&
-        (head_high_passed_q[c] || (head_high_equal_q[c] && head_low_passed_q[c]));
-
-    // A launch not yet requested may still go out on either port, because
-    // the copies are taken at the lead point. The value leaves through a
-    // register, one cycle older, which keeps it no later than the true next
-    // launch because launches are requested in time order.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        launch_known_q[c] <= 1'b1;
-      end else begin
-        launch_known_q[c] <= !ctrl.enable || launch_queue_valid[c] || next_valid_q;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        next_launch_ns[c] <= FarFuture;
-      end else if (launch_queue_valid[c]) begin
-        next_launch_ns[c] <= launch_queue_head[c];
-      end else if (!enable_q) begin
-        next_launch_ns[c] <= disabled_next_ns;
-      end else if (next_valid_q) begin
-        next_launch_ns[c] <= next_q.launch_ns;
-      end else begin
-        next_launch_ns[c] <= '0;
-      end
-    end
-
-    assign next_launch_valid[c] = launch_known_q[c];
-  end
+  bdc_sched_gate #(
+      .DEPTH(LaunchQueueDepth)
+  ) u_gate (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .enable           (ctrl.enable),
+      .enabled          (enable_q),
+      .running          (running),
+      .flush_edge       (flush_edge),
+      .anchor_start     (anchor_start),
+      .now_ns           (now_ns),
+      .start_ns         (ctrl.start_ns),
+      .lead_ns          (ctrl.lead_ns),
+      .item_valid       (next_valid_q),
+      .item_ns          (next_q.launch_ns),
+      .push             (fire && fire_build),
+      .push_copies      (launch_copies),
+      .launch_room      (launch_room),
+      .taken            (build_req_valid && build_req_ready),
+      .taken_copies     (build_req.copies),
+      .unmapped         (unmapped),
+      .unmapped_copies  (unmapped_copies),
+      .next_launch_valid(next_launch_valid),
+      .next_launch_ns   (next_launch_ns)
+  );
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -1042,29 +809,9 @@ module bdc_sched #(
   ))
   else $error("bdc_sched: build request changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n) count_rsp_valid && running |-> pending_valid)
-  else $error("bdc_sched: count response without a request");
-
   assert property (@(posedge clk) disable iff (!rst_n)
-                   run_q == RUN_SLOW_LENGTH |-> !draining_q && converting_q == '0)
+                   run_q == RUN_SLOW_LENGTH |-> !draining_q && request_idle)
   else $error("bdc_sched: run started before the last one drained");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(count_req_valid && !count_rsp_valid && converting_q == 4'hF))
-  else $error("bdc_sched: conversion count overflow");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   count_rsp_valid && count_rsp_ok |-> request_in_ready)
-  else $error("bdc_sched: build request queue overflow");
-
-  assert property (@(posedge clk) disable iff (!rst_n) fire && fire_build |-> pending_in_ready)
-  else $error("bdc_sched: pending queue overflow");
-
-  for (genvar c = 0; c < COPIES; c++) begin : g_launch_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     fire && fire_build && launch_copies[c] |-> launch_queue_ready[c])
-    else $error("bdc_sched: launch queue overflow");
-  end
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    table_req_valid && !table_req_ready ##1 1 |-> table_req_valid)
