@@ -47,7 +47,6 @@ module bdc_tag_tracker_check #(
       shadow_live <= '0;
       shadow_used <= '0;
       for (int t = 0; t < Tags; t++) shadow_gen[t] <= '0;
-      live_count <= '0;
     end else begin
       if (retire_fire && !retire.no_tag) shadow_live[retire_index] <= 1'b0;
       if (grant) begin
@@ -55,7 +54,23 @@ module bdc_tag_tracker_check #(
         shadow_used[alloc_index] <= 1'b1;
         shadow_gen[alloc_index]  <= alloc_rsp.gen;
       end
-      live_count <= live_count + CountWidth'(grant) - CountWidth'(retire_fire && !retire.no_tag);
+    end
+  end
+
+  // The proofs count the shadow bits themselves. At full size a running count
+  // stands in for the sum, which would cost a thousand additions a cycle.
+  if (Tags <= 64) begin : g_sum
+    always_comb begin
+      live_count = '0;
+      for (int t = 0; t < Tags; t++) live_count += CountWidth'(shadow_live[t]);
+    end
+  end else begin : g_count
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        live_count <= '0;
+      end else begin
+        live_count <= live_count + CountWidth'(grant) - CountWidth'(retire_fire && !retire.no_tag);
+      end
     end
   end
 
