@@ -617,17 +617,27 @@ While ``gmii_tx_rst_n`` is low all four transmitters drive ``gmii_tx_en``,
 ``gmii_tx_er`` and ``gmii_txd`` low. Frames queued for the transmitters are
 discarded. Every cyclic frame whose launch time falls from the assertion of
 the reset until the transmit domain is ready again is not launched. Its status
-word has ``NOT_LAUNCHED`` set and ``ERR_NOT_LAUNCHED`` is logged. A copy whose
-transmission was cut off by the reset is treated as not launched on that port,
+word has ``NOT_LAUNCHED`` set, and it logs the record given below for its lead
+point. A copy whose transmission was cut off by the reset is treated as not launched on that port,
 so no copy is expected from it, and its truncated return is no break event. Acyclic frames wait at the gate while the
 transmitters are in reset, and their gate-wait time keeps running.
 
 The transmit domain is ready no later than 256 ``gmii_tx_clk`` cycles
 (2.048 µs) after ``gmii_tx_rst_n`` rises, once its time map is valid again.
-``BDC_STATUS.TX_READY`` shows it. A cyclic frame whose launch time is at least
-2.048 µs after the release is launched normally. A frame whose launch time
-falls earlier is either launched on time or not launched, and is never
-launched late.
+``BDC_STATUS.TX_READY`` shows it. A cyclic frame whose lead point (its launch
+time less ``RING_LEAD``) lies at least 2.048 µs after the release is launched
+normally. A frame whose launch time falls earlier is either launched on time
+or not launched, and is never launched late.
+
+A frame requested before the reset (its lead point before the assertion)
+whose launch time falls after the assertion is never launched on the transmit
+count that restarts after the release, because its count was taken from the
+map before the reset. It is not launched, however long after the release its
+launch time lies, so its status word has ``NOT_LAUNCHED`` set, and each of its
+copies logs ``ERR_TX_ABORTED``. A frame whose lead point lies from the
+assertion until the domain is ready is not launched either and logs
+``ERR_NOT_LAUNCHED``. For a lead point within 10 ns after the assertion either
+of the two records may be logged.
 
 Receive reset
 ~~~~~~~~~~~~~
@@ -644,6 +654,9 @@ after ``gmii_rx_rst_n[p]`` rises, once its time map is valid again.
 ``BDC_STATUS.RX_READY`` shows it. A frame whose ``gmii_rx_dv`` rises after the
 port is ready is received normally. A frame that starts earlier, or is in
 progress at the release, is dropped without a count or a log record.
+
+A receive reset of any length, one shorter than a core cycle included, has
+the outcome given above. The same holds for a transmit reset.
 
 Register map
 ------------
@@ -1645,8 +1658,21 @@ write. Cycle numbers are 32 bits wide and wrap.
 
 Clearing ``ENABLE`` stops build requests at once. Frames already built are
 launched, frames in flight retire normally, and the ring is draining until
-its last tag has retired and its last cycle has completed. Setting ``ENABLE``
+its last tag has retired, its last cycle has completed and the frame builder
+has finished every request it took before the disable. Setting ``ENABLE``
 while draining is refused.
+
+While a ring is disabled, the next cyclic launch of each of its ports, which
+the acyclic gate compares against (see Meeting points), is the earliest launch
+of a frame that the builder took before the disable and that has not yet been
+sent. When there is none, it is the later of ``RING_START`` and the current
+time plus ``RING_LEAD``. A frame whose build request was dropped at the
+disable is not counted. An acyclic frame released while the ring is disabled
+therefore ends a guard band before the first cyclic launch after an enable,
+provided that ``RING_START`` lies at least ``RING_LEAD`` after the write of
+``ENABLE`` and is not moved earlier after the frame's release. On a disabled
+ring whose ``RING_START`` has passed, an acyclic frame whose time on the wire
+plus ``RING_GUARD`` exceeds ``RING_LEAD`` waits at the gate.
 
 ``RING_LEAD`` must be at least 10,000 and at most 20,000. The lower figure
 covers the output swap's wait for accepted image bursts (8.53 µs, see
@@ -1655,6 +1681,31 @@ before launch. The upper figure is what the launch queues hold (30 launches
 of the shortest frame). A value outside this range is accepted, but then a
 cycle's first frames can be built late and not launched, or later frames
 requested late.
+
+A step or load of the system time, by ``TIME_CMD`` or by the servo, leaves
+the cycle grid where it is in system time, at ``RING_START`` + n ×
+``RING_FAST_CYCLE``, so a running ring moves to the grid of the new time. The
+boundary after a step is the first boundary of the grid whose build time
+lies at least 1,024 ns after the first value of the new time. A boundary
+whose build time lies 1,024 ns to 1,040 ns after that value may be taken or
+passed over. Its cycle gets the number one above that of the last cycle whose
+build time was passed before the step, so the cycle numbers keep counting
+through the step. A slow cycle begins at the new boundary when its n is a
+multiple of ``RING_SLOW_MULTIPLE``. Otherwise the fast slots launch in the
+rest of that slow cycle and the slow slots launch again from the next slow
+boundary. Every frame launched after a step launches at its boundary plus its
+offset in the new time, and the acyclic gate stays closed on the ring's ports
+while the new boundary is being found, for at most 250 ns.
+
+A frame whose build time was passed before the step and which has not yet
+started on the wire is not launched. Its status word has ``NOT_LAUNCHED`` set
+and ``ERR_BUILD_LATE`` is logged. These frames belong to the cycle of the
+last build time passed before the step, which is flagged in this way, and
+that cycle completes as usual. Its frames whose build time had not yet come
+are not built and leave their status words as they were. No other cycle is
+flagged by the step. A table commit waiting for its swap at a step swaps at
+the first slow cycle that begins after the step, and a swap made before the
+step stands. The sync pulses follow the new time as given in Sync and latch.
 
 ``RING_OUTPUT_COMMIT`` marks the output back bank for the next swap point of
 the ring, which is the build time of the next cycle. Without a commit the
@@ -1695,6 +1746,14 @@ cyclic launches in broken mode, so one value serves both ports. A table with
 slot 0 alone gives the fast cycle length less that frame's time on the wire.
 ``RING_GAP`` reads 0xFFFFFFFF until a table has been committed. It is computed
 from ``RING_FAST_CYCLE`` and ``RING_SLOW_MULTIPLE`` as they are at the commit.
+When either setting later differs from the value the gap was computed with,
+which can only happen while the ring is disabled and not draining, the gap of
+the active table is computed again from the new settings. ``RING_GAP`` takes
+the new value no later than a commit check of the active table would take
+(below), and keeps the old value until then. This leaves ``BUSY``,
+``PENDING``, ``REJECTED``, ``REASON`` and the banks as they are, and raises
+no ``TABLE`` cause. A commit written meanwhile sets ``BUSY`` and ``PENDING``
+at once and starts its check when the gap is done.
 
 The check reads the shadow while the return processor does not, and takes
 about 6 core cycles for each slot, 4 for each descriptor of a valid slot and
@@ -1733,6 +1792,15 @@ first build request of the next slow cycle swaps at the slow cycle after it.
      - ``COMMAND``
      - a descriptor of a valid slot has a read command with a nonzero
        ``OUT_LEN``, or a write or NOP command with a nonzero ``IN_LEN``
+   * - 8
+     - ``OVERLAP``
+     - a descriptor lies in the range (``FIRST_DESC`` to ``FIRST_DESC`` +
+       ``DESC_COUNT`` − 1) of two valid slots
+
+Two valid slots never share a descriptor, because the return processor
+keeps the WKCs of a frame's first copy by descriptor index until its second
+copy has been merged, and two frames in flight at once would otherwise mix
+them. A slot with ``DESC_COUNT`` zero has an empty range.
 
 Reasons are checked in the order of the table and the first is reported. The
 length of a slot's frame before the FCS is 22 bytes plus, for each of its
@@ -1881,8 +1949,10 @@ Redundancy
        link while the ring was broken and is kept closed; [5] ``S_CLOSED``, the
        same for port S; [6] ``CLOSED``, the ring is broken but a copy crossed
        it whole; [7] ``RETURNING``, the ring prepares the return to launching
-       on P; [24:16] ``POSITION`` k, the break lies in segment k, between node
-       k and node k+1
+       on P; [8] ``ABANDONED``, the last healing was given up; [10:9]
+       ``ABANDON_REASON``, why it was given up (see below); [24:16]
+       ``POSITION`` k, the break lies in segment k, between node k and node
+       k+1
    * - 0x088
      - ``RED_EVENTS``
      - W1C
@@ -1917,7 +1987,9 @@ otherwise cross the whole ring.
 Every event kind sets its bit in ``RED_EVENTS`` when seen, and with ``DETECT``
 set the first one enters broken mode. A copy of a frame that was sent on both
 ports returns partial by design, so its return on its launch port and its hop
-count below N are shown in ``RED_EVENTS`` but are no break event. The block
+count below N are shown in ``RED_EVENTS`` but are no break event. The same
+holds for a frame built while the ring was broken, which may have been sent
+on one port alone because the other was closed. The block
 addresses node j in its own datagrams with the configured address
 ``REF_ADDRESS`` + j - 1, so the nodes of a ring must have consecutive
 configured addresses from that of node 1.
@@ -1929,7 +2001,33 @@ until the ring is enabled again. After a healing the block reads the port
 status of the two nodes at the repaired segment until both report the port
 open. A port that reports closed turns the frames back, so it is taken as a
 copy back on its launch port and sets the ``EVENT_WRONG_PORT`` bit of
-``RED_EVENTS``.
+``RED_EVENTS``. These reads go out in eight system frames at most. When the
+answers of both nodes have not come back 32 fast-cycle boundaries after the
+last of them, the reads stop and the healing is given up with
+``ABANDON_REASON`` 2. The ring stays in the mode of the healing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - ``ABANDON_REASON``
+     - Meaning
+   * - 0
+     - no healing given up
+   * - 1
+     - the DC engine could not confirm the HOLD writes of a healing or of a
+       return to P. After a healing the ring stays broken, launching on both
+       ports, until a new break, until ``HEAL`` is cleared and set again or
+       until the ring is enabled. After a return the ring stays reversed, and
+       returns by itself again only after ``RETURN`` is written or its mode
+       has changed
+   * - 2
+     - the nodes at the repaired segment did not answer the reads of their
+       port status after the switch
+
+``ABANDONED`` and ``ABANDON_REASON`` clear at the next healing decision, when
+``HEALING`` is set, at the next start of a return, when ``RETURNING`` is set,
+and when the ring is enabled.
 
 A copy of a frame sent in broken mode that returns on the other port with F
 clear and hop count N shows that the ring is closed. It gives no position and
@@ -2176,7 +2274,9 @@ They follow the fields of ``bdc_mac_stats_t``.
      - transmitted frames cut short with ``gmii_tx_er``
    * - 0x24
      - ``OVERFLOWS``
-     - received frames dropped because the FIFO was full
+     - received frames dropped, in part or whole, because the MAC's receive
+       FIFO was full, a frame that found it full from its start to its end
+       included. Each also logs ``ERR_RX_OVERFLOW``
    * - 0x28
      - ``LATE``
      - timed copies that reached the transmitter after their launch count
@@ -2316,7 +2416,10 @@ Slot s has its status word at 0x8000 + 4s. It carries the fields of
      - nodes may have skipped the frame's outputs because they had applied
        those of a later cycle first: the frame was forwarded after a break,
        or was launched on S shortly before a forced return (see Redundancy).
-       Never set together with ``LOST``, whose data are zero
+       A forwarded frame that reaches its deadline has ``LOST`` and
+       ``OVERTAKEN`` both set. A caught frame that is lost before it is sent
+       on the other port, and a frame launched before a forced return that
+       is lost, have ``LOST`` alone
    * - [31:17]
      - reserved
      - zero
@@ -2381,7 +2484,10 @@ Limits of redundancy
 Each receive buffer holds 64 KiB, so in broken mode the two copies of a frame
 may reach their ports up to 64 KiB of the early port's received traffic apart
 (524 µs at full line rate). A copy that finds its buffer full is dropped and
-logs ``ERR_BUFFER_FULL``.
+logs ``ERR_BUFFER_FULL``, and its frame retires with ``LENGTH_ERROR`` set
+when its tag had arrived. The frame is named by tag and generation, so a
+report that reaches the return processor after that frame has retired flags
+no other frame, the next frame on the same tag included.
 
 A break cuts the frames on the broken cable at that instant, which are lost
 and flagged. A frame that it catches was launched on one port alone before the break was detected and
@@ -2496,7 +2602,8 @@ back over the buffer.
    * - 32
      - [11]
      - ``BROKEN``
-     - the frame was launched in broken mode
+     - the frame was launched in broken mode, that is, the ring was in
+       broken mode when the gate released it
    * - 32
      - [12]
      - ``LENGTH_ERROR``
@@ -2718,6 +2825,20 @@ reference model must allow both.
        current frame) plus its time on the wire plus ``RING_GUARD`` is at or
        before the port's next cyclic launch, on every port it launches on.
        Otherwise it waits. A cyclic launch is never delayed.
+   * - acyclic frame released on a disabled ring and a later enable
+     - The frame ends a guard band before the first cyclic launch of the new
+       run, under the conditions given in Ring settings and status.
+   * - disable and enable of a ring in quick succession
+     - The enable is refused while ``DRAINING`` is set. Once it is accepted,
+       the new run starts at ``RING_START`` and its first slow cycle is
+       complete, whatever the frames of the earlier run still do.
+   * - time step and frames already requested
+     - A frame whose build time came before the step is not launched and is
+       flagged ``NOT_LAUNCHED``. Frames whose build time comes after the step
+       launch on the grid of the new time (Ring settings and status).
+   * - time step during a table swap
+     - A swap that has not happened by the step happens at the first slow
+       cycle that begins after it.
    * - several acyclic frames of one ring ready at the gate
      - Forwarded frames go first, then DC engine frames, then DMA frames, each
        kind in its own order.

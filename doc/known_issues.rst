@@ -70,12 +70,6 @@ as passing once they pass.
        when it regains link while a second break remains, which only
        lengthens the line from P, and then to heal the second break as a
        first one.
-   * - ``top_dma_broken``
-     - Fails under both simulators on seed 1 because ``BROKEN`` is clear in
-       every DMA completion, although every frame of the test is launched in
-       broken mode. The merged copies of the ring broken in segment 2 and the
-       whole copies of the ring broken in segment 0 match the reference in
-       every other field and in the written-back buffers.
    * - ``top_heal_reversed``
      - Fails on seed 1 (Verilator, 26 minutes; ``make test`` runs it under
        the four-state simulator). ``RED_CMD.RETURN`` takes effect at the
@@ -90,6 +84,32 @@ as passing once they pass.
        The healing into reversed mode, the HOLD of nodes 1 and 2 before t0,
        the writes after the aborted healing measurement, every node's delay
        from P after the return and the six ``OVERTAKEN`` frames match.
+   * - ``top_step``
+     - Fails on seed 1 under the four-state simulator. After a software
+       step the pacer keeps the grid of the old time, so the frames of the
+       cycle launch the step away from their offsets in the new time
+       (12,342 ns after a step of +12,345 ns), the cycle numbers of slot 0
+       jump by three or four after a forward step of three cycles, and the
+       image memory's assertion on a withdrawn input swap fires after those
+       steps. The sync pulses away from the steps keep their phase in the
+       new time (4.17 to 5.83 ns after their programmed time).
+   * - ``top_reenable``, ``top_dma_reenable``
+     - Fail on seed 1 under the four-state simulator. An enable while the
+       ring drains is refused, as specified, and is taken 17 µs after the
+       disable (77 µs with the acyclic queue full). From the first new run
+       on, the ring's assertion that cycles complete in fill order fires
+       every cycle until the simulator's error limit ends the run.
+   * - ``top_tx_restart``
+     - Fails on seed 1 under the four-state simulator. Frames requested
+       before a transmit reset of 1 µs read ``NOT_LAUNCHED`` although their
+       launches lie 4 to 7.5 µs after the release, which "Interface"
+       (Transmit reset) has launched normally.
+   * - ``top_rx_short``
+     - Fails on seed 1 under the four-state simulator. A receive reset of
+       1 ns on S in mid-return is seen: the copy is truncated, one
+       ``ERR_RX_TRUNCATED`` is logged and one frame is lost. The ring then
+       enters broken mode and launches on both ports, although a receive
+       reset is no break event ("Interface", Receive reset).
 
 Targets
 -------
@@ -181,16 +201,19 @@ Weaknesses
    * - Unit
      - Weakness
    * - MAC
-     - A received frame that finds the receive FIFO full from its first word
-       to its end is dropped without trace. A transmit reset cuts the frame on
-       the wire, as specified, and the gap is not kept after it. A receive
-       reset shorter than a core cycle can be missed. ``top_resets`` on seed 1
+     - A transmit reset cuts the frame on the wire, as specified, and the gap
+       is not kept after it. Up to 255 frames that find the receive FIFO full
+       from start to end are held as a count, and beyond that they would be
+       lost without trace, which an assertion reports. ``top_resets`` on seed 1
        cuts no frame with its transmit reset, so the cut on the wire is
        checked only by the MAC's own testbench.
    * - Transmit mux
-     - A frame requested before a transmit reset is never launched, even when
+     - A frame requested before a transmit reset is not launched, even when
        its launch falls well after the release, because its count would need
-       converting again.
+       converting again. "Interface" (Transmit reset) states this as the
+       outcome, and the ``ring_tx`` unit test checks it, but with a
+       ``RING_LEAD`` longer than the reset such a frame is lost where it could
+       have been sent.
    * - Acyclic DMA
      - The gate-wait timer counts from the low byte of the system time and
        saturates at 2^32 − 1 ns, so a time step moves it by up to 255 ns and a
@@ -223,10 +246,10 @@ Weaknesses
        once each time the ring is reversed and not again when the DC engine
        rewrites its node table. A caught copy waits up to one slow cycle at
        the head of its catch stream before it is drained, and the frames
-       behind it in that receive buffer wait with it. A frame handed off and
-       forwarded but lost at its deadline reads ``LOST`` without
-       ``OVERTAKEN``, because the tracker's record does not tell a hand-off
-       from a start on the other port. The frames overtaken at a return to
+       behind it in that receive buffer wait with it. A forwarded frame lost
+       at its deadline reads ``LOST`` and ``OVERTAKEN``, which is checked by
+       the ``tag_tracker`` and ``retire_window`` unit tests only. The frames
+       overtaken at a return to
        P are chosen from the low word of the launch time, so the window is
        dropped about 2^30 ns after the return. It is checked in the
        ``redundancy`` and ``retire_window`` unit testbenches only, and no
@@ -238,22 +261,22 @@ Weaknesses
        on one port in broken mode that comes back on that port with a hop
        count below N is caught and forwarded like a cyclic one, as
        "Architecture", Receive path, allows, which takes time on the other
-       port and delays the engine's return. The acyclic arbiter holds one reserved tag for
-       the next DMA frame from the moment a DMA frame is offered, and a frame
-       withdrawn at its gate-wait timeout leaves that tag allocated, which
-       keeps the tracker from idle and a disabled ring draining until the next
-       DMA frame of the ring. The arbiter's commit and the source handshakes
+       port and delays the engine's return. The arbiter's commit and the source handshakes
        are combinational from their inputs, so its unit synthesis misses on
        those paths, which are judged in the block run.
    * - Frame builder
-     - A late frame is built to its end before it is dropped, which can delay
-       the frames behind it. A commanded time step is not followed by the
-       pacer. A ring enabled again before the builder has finished its held
-       requests can hang its first boundary.
+     - A frame dropped because it is late or of an old epoch still takes the
+       image lines already requested for it, so a stalled image memory holds
+       the frames behind it as well. A frame handed to a transmit mux before
+       a time step is sent at its old launch count, because ``bdc_launch_t``
+       carries no epoch and the mux does not compare it, so the rule of
+       "Interface", Ring settings and status, for frames requested before a
+       step is met only for frames still in the scheduler or the builder. No
+       unit test yet sends a late frame closely followed by a frame that
+       launches on time, or a request of an old epoch through the builder,
+       and no top-level test steps the time under traffic.
    * - Return processor
-     - A full-buffer report that arrives after its tag retired flags the
-       tag's next frame. Two slots with overlapping descriptor ranges share
-       the first-copy WKC table. A cyclic copy is read from its buffer twice,
+     - A cyclic copy is read from its buffer twice,
        once to check it and once to write it. Catching, the hand-off and the
        block area check are unit-tested only in part (one caught copy, no
        block layout), and no top-level test has yet sent a caught frame.
@@ -264,13 +287,22 @@ Weaknesses
        that branch of the testbench model is untested.
    * - Time base
      - A step in the first 131.7 µs after reset delays the map's full
-       accuracy by as long again. Metastability is not modelled.
+       accuracy by as long again. Metastability is not modelled. Each time
+       map sees its GMII domain's reset through a plain two-stage
+       synchronizer, so a reset shorter than a core cycle can pass it unseen,
+       while the MAC and the asynchronous FIFOs see it. This was found by
+       reading, and no test resets a GMII domain for less than a core cycle
+       at the top level.
    * - Tag tracker
-     - The exactly-once proof is bounded at depth 24 (``make formal``), and
+     - A non-cyclic frame takes the mode the tracker sees when it takes the
+       frame's release from the gate's queue, a few cycles after the gate's
+       commit, so a mode change in between gives the frame the new mode's
+       ``BROKEN`` and deadline while its copies follow the old one.
+       The exactly-once proof is bounded at depth 24 (``make formal``), and
        "every tag eventually retires" rests on the testbench's overdue bound.
-       An arrival report that finds its eight-entry queue full is lost. A
-       non-cyclic tag that is never released and never reported keeps its
-       tag. The unit testbench drives no arrival, start or ``detect``.
+       A non-cyclic tag that is never released and never reported keeps its
+       tag. The unit testbench drives no ``detect``, and its arrival reports
+       never cover a frame.
    * - Servo
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.
@@ -297,15 +329,20 @@ Weaknesses
        testbench's nodes do not steer their rate, so their system time is
        checked at the instant of the time read only.
    * - Scheduler
-     - ``RING_GAP`` is computed from the cycle settings at the commit and is
-       not updated by a later change of the settings. The gap merge takes
+     - The gap merge takes
        eight cycles for each frame of a slow cycle, so a large table at a
        large slow multiple swaps some slow cycles after its commit. A frame
        whose lead point lies within about 20 ns after slot 0's at a swap is
-       requested that much later. An acyclic frame released while a ring is
-       disabled can overlap the first cyclic launch after the enable, and the
-       gate sees the enable one cycle late. A launch whose build request was
-       dropped at a disable keeps the gate closed until its time has passed.
+       requested that much later. An acyclic frame released on a disabled
+       ring can still overlap the first launch of the next run when
+       ``RING_START`` is moved earlier after its release, and on a disabled
+       ring whose ``RING_START`` has passed a frame longer than ``RING_LEAD``
+       less ``RING_GUARD`` waits at the gate. The sync pulses do not search
+       the grid after a step as the pacer does. After a backward step they
+       wait for their next boundary in the new time, so they miss the
+       boundaries that the pacer takes again, and after a forward step they
+       catch up at five to seven core cycles a fast cycle, so a step of
+       seconds leaves them without pulses for a long time.
    * - Mutants
      - Two survivors are waived with their reasons (rows 7 and 21), both by
        reasoning only, because the equivalence checker did not finish.
@@ -344,6 +381,22 @@ Weaknesses
        ``top_r10`` outside the break cost bound checks only that no flagged
        frame is passed as good. No test was run against a deliberately wrong
        expectation yet.
+   * - Step, reset and healing tests at the top level
+     - The grid tests read each ring's status words four times a cycle, so
+       cycles that complete together after a late return are judged by the
+       last of them only. That cycle numbers count up by one across a step,
+       with at most the cycle of the step lost, is the tests' reading of the
+       requirement, because "Interface" does not yet number cycles after a
+       step. Steps are commanded by software only, no servo step is forced.
+       No test yet makes a frame late and the next one on time, because no
+       build time is specified from which a table could do so, and none
+       commits two slots with overlapping descriptor ranges, because
+       "Interface" gives no rule for them yet. There is no top-level test of
+       a received frame meeting a full MAC receive FIFO, of a break while the
+       ring is reversed, of a fresh ``START`` and healing after a core reset
+       in a healing, or of a forwarded DC engine or DMA frame compared field
+       by field with its caught copy. No test completes a healing to
+       reversed mode, so the derived expectations of that case are unused.
    * - Node models
      - A frame goes round the ring model only once received whole, so on a
        ring whose loop time is shorter than the frame the return starts late.

@@ -9,6 +9,7 @@ module bdc_redundancy #(
     parameter type sys_dg_t = bdc_pkg::bdc_sys_dg_t,
     parameter type word_t = bdc_pkg::bdc_word_t,
     parameter type dc_return_t = bdc_pkg::bdc_dc_return_t,
+    parameter type hold_answer_t = bdc_pkg::bdc_hold_answer_t,
     parameter int unsigned EVENT_INPUTS = 4
 ) (
     input  logic                                clk,
@@ -46,7 +47,8 @@ module bdc_redundancy #(
     // DC engine
     output logic                                path_valid,
     output path_event_t                         path_event,
-    input  logic                                dc_hold_done,
+    input  logic                                dc_hold_answer_valid,
+    input  hold_answer_t                        dc_hold_answer,
     // DC_STATUS.DONE; a ring is healed only once it has been measured
     input  logic                                dc_done,
     output logic                                heal_query_valid,
@@ -115,8 +117,11 @@ module bdc_redundancy #(
       seen.hop == HOP_W'(node_count);
 
   // Copies of a frame sent on both ports come back partial by design, so
-  // only those of single launches count as breaks. The return processor's own
-  // wrong-port and short-hop events are shown but decide nothing.
+  // only those of single launches count as breaks. A frame built in broken
+  // mode goes out on one port alone while the other is closed, and its copy
+  // can still come back on that port after a healing, so it never counts.
+  // The return processor's own wrong-port and short-hop events are shown but
+  // decide nothing.
   always_comb begin
     kinds_seen  = '0;
     kinds_break = '0;
@@ -137,7 +142,7 @@ module bdc_redundancy #(
     end
     if (home_copy) begin
       kinds_seen[EVENT_WRONG_PORT] = 1'b1;
-      kinds_break[EVENT_WRONG_PORT] = !seen.dual;
+      kinds_break[EVENT_WRONG_PORT] = !seen.dual && !seen.broken;
     end
     // A port that did not open at a healing turns the frames back, so it
     // counts as a copy back on its launch port.
@@ -147,7 +152,7 @@ module bdc_redundancy #(
     end
     if (short_copy) begin
       kinds_seen[EVENT_SHORT_HOP] = 1'b1;
-      kinds_break[EVENT_SHORT_HOP] = !seen.dual;
+      kinds_break[EVENT_SHORT_HOP] = !seen.dual && !seen.broken;
     end
   end
 
@@ -259,8 +264,11 @@ module bdc_redundancy #(
   logic              position_valid_q;
   logic [NODE_W-1:0] position_q;
   logic              returning_q;
+  logic              return_hold_ok;
   logic              return_ordered_q;
   logic              return_held_q;
+  logic              return_blocked_q;
+  logic              return_hold_failed;
   logic [      31:0] breaks_q;
   logic [      31:0] heals_q;
   logic              break_pulse;
@@ -272,6 +280,8 @@ module bdc_redundancy #(
   logic              healing;
   logic              heal_switch;
   bdc_ring_mode_e    heal_mode;
+  logic              heal_abandoned;
+  bdc_heal_abandon_e heal_abandon_reason;
 
   // A port of the block without link puts the break next to it at once: the
   // copies that would give the position must otherwise cross the whole ring.
@@ -312,6 +322,7 @@ module bdc_redundancy #(
       returning_q <= 1'b0;
       return_ordered_q <= 1'b0;
       return_held_q <= 1'b0;
+      return_blocked_q <= 1'b0;
       breaks_q <= '0;
       heals_q <= '0;
     end else begin
@@ -323,6 +334,10 @@ module bdc_redundancy #(
         end
       end
 
+      if (mode_q != MODE_REVERSED || ctrl.return_cmd) begin
+        return_blocked_q <= 1'b0;
+      end
+
       if (enable_rise) begin
         mode_q <= MODE_NORMAL;
         open_q <= link;
@@ -332,6 +347,7 @@ module bdc_redundancy #(
         returning_q <= 1'b0;
         return_ordered_q <= 1'b0;
         return_held_q <= 1'b0;
+        return_blocked_q <= 1'b0;
       end else if (enter_broken) begin
         mode_q <= MODE_BROKEN;
         closed_q <= 1'b0;
@@ -365,14 +381,20 @@ module bdc_redundancy #(
           heals_q <= heals_q + 1'b1;
         end
       end else if (mode_q == MODE_REVERSED) begin
-        if (ctrl.return_cmd || (return_allowed && !returning_q)) begin
+        if (ctrl.return_cmd || (return_allowed && !returning_q && !return_blocked_q)) begin
           returning_q <= 1'b1;
         end
         if (ctrl.return_cmd) begin
           return_ordered_q <= 1'b1;
         end
-        if (returning_q && dc_hold_done) begin
+        if (returning_q && return_hold_ok) begin
           return_held_q <= 1'b1;
+        end
+        if (return_hold_failed) begin
+          returning_q <= 1'b0;
+          return_ordered_q <= 1'b0;
+          return_held_q <= 1'b0;
+          return_blocked_q <= 1'b1;
         end
         if (reverse_return) begin
           mode_q <= MODE_NORMAL;
@@ -393,10 +415,45 @@ module bdc_redundancy #(
   logic        heal_reversed;
 
   assign returning_start = mode_q == MODE_REVERSED && !returning_q && !enter_broken &&
-      (ctrl.return_cmd || return_allowed);
+      (ctrl.return_cmd || (return_allowed && !return_blocked_q));
   assign position_new = mode_q == MODE_BROKEN && !enter_broken && position_take &&
       (!position_valid_q || position_q != position_value);
   assign closed_new = mode_q == MODE_BROKEN && !enter_broken && crossed_copy && !closed_q;
+
+  // Each healing and return prepare asks for HOLD writes under a new
+  // identifier, and only the engine's answer with that identifier is taken.
+  logic                          hold_request;
+  logic [bdc_pkg::HOLD_ID_W-1:0] hold_next_id_q;
+  logic                          hold_pending_q;
+  logic [bdc_pkg::HOLD_ID_W-1:0] hold_pending_id_q;
+  logic                          hold_taken;
+
+  assign hold_request = !enter_broken &&
+      (heal_decided || (!position_new && !closed_new && returning_start));
+  assign hold_taken = dc_hold_answer_valid && hold_pending_q &&
+      dc_hold_answer.id == hold_pending_id_q;
+  assign return_hold_ok = hold_taken && dc_hold_answer.ok;
+
+  // A return whose HOLD writes failed is given up, and the ring stays reversed
+  // until RETURN is written again or its mode changes.
+  assign return_hold_failed = hold_taken && !dc_hold_answer.ok && returning_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_next_id_q <= '0;
+      hold_pending_q <= 1'b0;
+      hold_pending_id_q <= '0;
+    end else begin
+      if (hold_taken) begin
+        hold_pending_q <= 1'b0;
+      end
+      if (hold_request) begin
+        hold_next_id_q <= hold_next_id_q + 1'b1;
+        hold_pending_q <= 1'b1;
+        hold_pending_id_q <= hold_next_id_q;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -406,6 +463,7 @@ module bdc_redundancy #(
       path_valid <= 1'b1;
       path_event <= '0;
       path_event.position <= position_q;
+      path_event.hold_id <= hold_next_id_q;
       if (enter_broken) begin
         path_event.kind <= PATH_BREAK;
       end else if (heal_decided) begin
@@ -582,7 +640,8 @@ module bdc_redundancy #(
       .heal_times_t(heal_times_t),
       .sys_dg_t    (sys_dg_t),
       .word_t      (word_t),
-      .dc_return_t (dc_return_t)
+      .dc_return_t (dc_return_t),
+      .hold_answer_t(hold_answer_t)
   ) u_heal (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -601,7 +660,10 @@ module bdc_redundancy #(
       .healing            (healing),
       .decided            (heal_decided),
       .decided_reversed   (heal_reversed),
-      .dc_hold_done       (dc_hold_done),
+      .dc_hold_pending    (hold_pending_q),
+      .dc_hold_id         (hold_pending_id_q),
+      .dc_hold_answer_valid(dc_hold_answer_valid),
+      .dc_hold_answer     (dc_hold_answer),
       .heal_query_valid   (heal_query),
       .heal_query_position(heal_position),
       .heal_answer_valid  (heal_answer_valid),
@@ -609,6 +671,8 @@ module bdc_redundancy #(
       .switch_valid       (heal_switch),
       .switch_mode        (heal_mode),
       .open_failed        (open_failed),
+      .abandoned          (heal_abandoned),
+      .abandon_reason     (heal_abandon_reason),
       .sys_dg_valid       (sys_dg_valid),
       .sys_dg_ready       (sys_dg_ready),
       .sys_dg             (sys_dg),
@@ -618,6 +682,26 @@ module bdc_redundancy #(
       .sys_return_word    (sys_return_word),
       .sys_return_info    (sys_return_info)
   );
+
+  // last healing given up, until the next decision or enable
+  logic              abandoned_q;
+  bdc_heal_abandon_e abandon_reason_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abandoned_q <= 1'b0;
+      abandon_reason_q <= ABANDON_NONE;
+    end else if (heal_abandoned) begin
+      abandoned_q <= 1'b1;
+      abandon_reason_q <= heal_abandon_reason;
+    end else if (return_hold_failed && mode_q == MODE_REVERSED) begin
+      abandoned_q <= 1'b1;
+      abandon_reason_q <= ABANDON_HOLD;
+    end else if (enable_rise || heal_decided || returning_start) begin
+      abandoned_q <= 1'b0;
+      abandon_reason_q <= ABANDON_NONE;
+    end
+  end
 
   // outputs
 
@@ -641,6 +725,8 @@ module bdc_redundancy #(
       status.s_closed <= mode_q == MODE_BROKEN && link[1] && !open_q[1];
       status.closed <= closed_q;
       status.returning <= returning_q;
+      status.abandoned <= abandoned_q;
+      status.abandon_reason <= abandon_reason_q;
       status.position <= position_q;
       status.events <= kinds_seen;
       status.breaks <= breaks_q;
@@ -652,7 +738,8 @@ module bdc_redundancy #(
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {event_valid, seen_valid, boundary_valid, link, enable, dc_hold_done, dc_done, heal_answer_valid}
+      {event_valid, seen_valid, boundary_valid, link, enable, dc_hold_answer_valid, dc_done,
+       heal_answer_valid}
   ))
   else $error("bdc_redundancy: unknown control input");
 
@@ -683,6 +770,21 @@ module bdc_redundancy #(
 
   assert property (@(posedge clk) disable iff (!rst_n) enter_broken |-> enable)
   else $error("bdc_redundancy: break entered while disabled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hold_taken |-> hold_pending_q && dc_hold_answer.id == hold_pending_id_q)
+  else $error("bdc_redundancy: HOLD answer taken for a request not made");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hold_request |=> path_valid &&
+                   path_event.kind inside {PATH_HEAL_NORMAL, PATH_HEAL_REVERSED,
+                                           PATH_RETURN_PREPARE} &&
+                   path_event.hold_id == hold_pending_id_q)
+  else $error("bdc_redundancy: HOLD request not sent with its identifier");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   return_hold_failed && mode_q == MODE_REVERSED && !enter_broken && !enable_rise
+                   |=> !returning_q && mode_q == MODE_REVERSED)
+  else $error("bdc_redundancy: return kept after its HOLD writes failed");
 
   assert property (@(posedge clk) disable iff (!rst_n) switch_point |=> !switch_point)
   else $error("bdc_redundancy: one boundary switched twice");
