@@ -255,8 +255,10 @@ MAC computes the FCS over the result.
      - copy bit set; time datagrams as set for the S copy
    * - DMA or DC engine frame sent on S
      - copy bit set
-   * - forwarded frame
-     - F set; time datagrams become NOP; the copy bit is kept
+   * - forwarded frame or piece
+     - F set; the piece field in byte 11; the area length of a piece; time
+       datagrams become NOP in the piece whose first index is 0 only; the
+       copy bit is kept
    * - any other frame
      - none
 
@@ -317,6 +319,15 @@ queue skips it when it reaches it, so the memory remains one ring buffer and
 its space is freed in arrival order. Forwarded frames leave S in the order
 they returned to P, which is their launch order, and come back in that order,
 so one queue per port keeps them in cycle order.
+
+A caught copy is kept in the same way. When it is handed to forwarding it
+is marked caught in its buffer, the main queue passes over it, and the frames
+behind it are served while it waits for gaps on the other port. Its space is
+freed once its last piece has been read out to the forwarder, or once it has
+been dropped unsent, and the main queue does not pass over the caught copy
+until then, so space is still freed in arrival order. A caught copy that
+finds no gap therefore holds the buffer's space, but never the frames behind
+it.
 
 Receive buffer size
 ~~~~~~~~~~~~~~~~~~~
@@ -441,7 +452,7 @@ one before.
      - hand-off + ``RING_TIMEOUT_BROKEN``
      - forwarding
    * - forwarding
-     - the forwarded frame starts on the other port
+     - the forwarded frame, or each of its pieces, starts on the other port
      - start + ``RING_TIMEOUT_BROKEN``
      - forwarding
 
@@ -468,8 +479,10 @@ carries at most one frame every 672 ns. The normal and broken FIFOs hold
 1,024 entries, which covers every launch within the timeout plus the lead time
 (at most 520 µs, 774 launches). The extension FIFO holds 1,024 entries, which
 covers a window of ``RING_TIMEOUT_BROKEN`` less ``RING_TIMEOUT_NORMAL``. The
-forwarding FIFO holds 2,048 entries, two for every caught frame handed off or
-started within ``RING_TIMEOUT_BROKEN`` (at most 1,490). These sizes hold with
+forwarding FIFO holds 2,048 entries, one for every hand-off and one for every
+start of a forwarded frame or piece within ``RING_TIMEOUT_BROKEN``. Hand-offs
+and starts are each at least one minimum frame (672 ns) apart, so there are at
+most 1,490 of them. These sizes hold with
 both timeouts at most 500 µs and the lead time at most 20 µs.
 
 An entry that finds its FIFO full is not set. A cyclic frame whose launch
@@ -579,9 +592,9 @@ it. In normal mode caught frames are launched on P and forwarded out of S,
 where nodes k+1 to N process them. A caught copy is handed to forwarding as
 soon as it reaches the head of its main queue, whatever its cycle (see Receive
 path), because its cycle cannot complete without it. A forwarded frame is
-sent as received, with F set and its time datagrams turned into NOP, so that
-nodes past the break take no stale time. It keeps its tag and its
-copy bit. Only its forwarded return is written into the image, and the
+sent as received, whole or in pieces (see Forwarding in pieces), with F set
+and its time datagrams turned into NOP, so that nodes past the break take no
+stale time. It keeps its tag and its copy bit. Only its forwarded return is written into the image, and the
 partial copy never is.
 
 At hand-off the frame's deadline becomes the hand-off time plus
@@ -591,8 +604,8 @@ When it starts on that port the deadline becomes the start time plus
 break. A caught frame that does not start or return within these is lost and
 flagged. The schedule repeats every slow cycle, so a caught frame that has
 found no gap on the other port for one slow cycle never will. It is then
-dropped unsent, which frees the receive buffer behind it, and it is lost at
-its deadline. A later caught frame at least as long is dropped at once. A caught copy is not handed off when the other port has no link or
+dropped unsent, which frees its space in the receive buffer, and it is lost
+at its deadline. A later caught frame at least as long is dropped at once. A caught copy is not handed off when the other port has no link or
 is closed. It then waits for its cycle and is written as the frame's only
 copy, and the frame retires with the WKCs of the nodes before the break.
 
@@ -608,6 +621,58 @@ in its status word. The flag does not make the frame bad: its inputs and WKCs
 are exact, and the outputs it carried were superseded at those nodes by a
 later cycle's, which is what the cycle field is for. Software repeats an
 output meant for one cycle only when its frame was overtaken.
+
+Forwarding in pieces
+~~~~~~~~~~~~~~~~~~~~
+
+A caught frame is not always shorter than the gaps of the other port. A caught
+cyclic frame whose time on the wire plus ``RING_GUARD`` exceeds ``RING_GAP``
+would never find a gap that holds it whole, so it is forwarded in pieces,
+each a frame of its own that carries a run of whole datagrams ("Fieldbus
+protocol", Pieces). Every other caught frame, and every DC engine or DMA
+frame, waits for a gap that holds it whole as before, because the DC engine
+and the DMA take back only whole frames.
+
+The forwarder cuts a piece when the gate is open for at least its first
+datagram. It takes from the front of what remains of the caught frame as many
+whole datagrams as end, with the piece's framing, ``RING_GUARD`` before the
+port's next cyclic launch, and at least one. A piece's framing is its
+preamble, Ethernet and fieldbus headers, FCS and inter-frame gap, 46 bytes or
+368 ns, and a piece shorter than 60 bytes is padded like any frame. A piece of
+the system frame never ends between its two time datagrams. The forwarder
+finishes one caught frame before it starts the next, so the pieces leave in
+datagram order and return in that order. The time datagrams become NOP only
+in the piece whose first index is 0, because in every other piece the
+patched offsets hold bytes of other datagrams. A datagram that fits no gap of
+the schedule by itself is never forwarded, and its frame is dropped after a
+slow cycle at the gate and retires ``LOST`` at its deadline like any caught
+frame that finds no gap.
+
+The return processor parses the caught copy once, at hand-off, and keeps each
+datagram's offset and length with the forward queue entry, so the forwarder
+cuts at datagram boundaries without parsing again. A returned piece is looked
+up by its tag like a whole forwarded frame. Its datagram i, counting from 0
+within the piece, is checked against descriptor f + i of the slot in the bank
+recorded for the tag, where f is the piece's first index, and is merged exactly
+as the same datagram of a whole forwarded copy would be. A piece whose
+datagrams overrun the slot's descriptors, or do not match them, fails the
+structure check.
+
+The tag's record counts the pieces sent and the pieces taken and holds the
+first index it expects next. The start of each piece renews the forwarding
+deadline to that start plus ``RING_TIMEOUT_BROKEN``. A returned piece is taken
+only when its first index is the one expected, which is true only when every
+earlier piece has been taken, and the expected index then moves past its
+datagrams. Arrival is marked per piece, and only the arrival of the last
+piece, with every earlier piece taken, holds the frame from its deadline.
+Only the last piece taken with every earlier piece taken completes the frame.
+A piece that is lost or cut (truncated, bad FCS, stale or dropped as full)
+leaves its later pieces untaken, and the frame retires ``LOST`` at the
+forwarding deadline. Its input areas and WKCs, including those already written
+by earlier pieces, are then zeroed, so no stale area is passed as good.
+
+The caught copy stays in its receive buffer until its last piece has been read
+out to the forwarder (see Forwarded queue).
 
 Break cost
 ~~~~~~~~~~
@@ -632,21 +697,43 @@ W of about 15 µs, within its own cycle or the next. A break in segment 255
 catches frames for up to 448.7 µs, whose cycles, up to 16 of them, complete
 with exact inputs and WKCs and with some outputs overtaken at node 256.
 
-The caught frames must still complete within the 500 µs flight budget, or
-their cycles hold the later ones in the receive buffers longer than the
-buffers allow. Let ρ be the share of each fast cycle that cyclic frames take
-on a port, and u the share of S in which a forwarded frame can start and end
-a guard band before the next cyclic launch. The caught frames return to P at
-up to rate ρ and leave S at rate u, so for ρ above u a backlog of
-(ρ - u) x W builds up and drains in (ρ - u) x W / u. A caught frame crosses
-the ring once partly on each side, so its flight is at most R_f + R_r, plus up
-to one fast cycle T of waiting for a gap that fits it, plus the backlog. The
-bound is
+The caught frames must complete within the flight budget B. Three resources
+set it, and B is the smallest of their limits:
 
-   R_f + R_r + T + max(0, ρ - u) x W / u  <=  500 µs,
+- Deadlines. A caught frame that does not start within ``RING_TIMEOUT_BROKEN``
+  of its hand-off, or of its previous piece's start, is lost, and
+  ``RING_TIMEOUT_BROKEN`` is at most 500 µs.
+- Receive buffer space. Every byte that reaches the early port while the
+  oldest incomplete cycle waits stays in its buffer, and the caught copies
+  stay there until their last piece has left. 64 KiB at a cyclic load ρ on
+  the wire last 524 µs / ρ.
+- Tags. Every frame launched while the oldest incomplete cycle waits keeps its
+  tag. With F frames a fast cycle, 1,008 cyclic tags last 1,008 x T / F.
 
-and the largest gap of the schedule on S must exceed the longest cyclic frame
-plus the guard band, or that frame can never be forwarded.
+For the rings of the break tests the deadlines set B at 500 µs, because the
+buffers last at least 1.4 ms and the tags at least 7.8 ms.
+
+The forwarding bound has two parts. First, the longest datagram D of any
+cyclic frame, with a piece's framing and the guard band, must fit the widest
+gap of the schedule on the other port:
+
+   8 ns x (D + 46) + RING_GUARD  <=  RING_GAP,
+
+or a frame holding that datagram can never be forwarded. Second, the backlog
+of caught frames must drain within B. Let ρ be the share of the slow cycle
+T_s that the cyclic frames take on the wire, each with its framing, and u the
+share that the other port can forward. Each gap g_i of the schedule costs
+the guard band, the framing of the piece that continues a frame into it, and
+up to D - 1 bytes of datagrams that do not fit at its end, so
+
+   u = Σ max(0, g_i - RING_GUARD - 368 ns - 8 ns x (D - 1)) / T_s.
+
+The caught frames return at up to rate ρ and leave at rate u, so for ρ above
+u a backlog of (ρ - u) x W builds up and drains in (ρ - u) x W / u. A caught
+frame crosses the ring once partly on each side, so its flight is at most
+R_f + R_r, plus up to one fast cycle T of waiting for a gap, plus the backlog:
+
+   R_f + R_r + T + max(0, ρ - u) x W / u  <=  B.
 
 For the example ring at T = 31.25 µs, R_f + R_r + T = 466.7 µs and W is at most
 448.7 µs. At ρ = 0.45 with u = 0.50 there is no backlog and the bound holds.
@@ -654,6 +741,23 @@ At ρ = 0.6 with u = 0.35 the backlog term alone is 0.25 x 448.7 / 0.35 =
 320 µs, so a break in the part of that ring next to S delays the cycles after
 detection beyond the flight budget. A break next to P catches few frames (W is
 small) and stays within the bound at either load.
+
+The 256-node ring of the break tests (``top_break_middle``,
+``top_break_frame``, built with seed 1) has R_f + R_r = 118.4 µs, so
+W = 131.7 µs, with T = 31.25 µs and ``RING_GUARD`` = 1 µs. Its table carries
+a logical exchange of E bytes each way: a LOG_RW datagram of 12 + 2E bytes
+in slot 1, a LOG_WR datagram of 12 + E bytes in slot 3, and small read
+datagrams. The tests run E = 600, where D is 1,212 bytes and needs 11.06 µs
+against a widest gap of 5.95 µs, so slot 1 can be forwarded neither whole nor
+in pieces and the ring lies outside the bound. The first part of the bound
+holds up to E = 365 (D = 742 bytes in a gap of 7.32 µs), and the whole bound
+up to E = 278, where ρ = 0.35, u = 0.10, D = 568 bytes and the flight is
+482.5 µs. The table of ``top_break_middle_fit`` and ``top_break_frame_fit``
+(E = 200) has ρ = 0.29, u = 0.28 and a flight of 155.1 µs. At every E that
+meets the first part, every frame of this table also fits a gap whole,
+because the frame with the longest datagram holds no other, so none of its
+caught frames is cut into pieces. The figures above come from the table's
+descriptors and the ring's round trip as the testbench computes them.
 
 Within the bound the deadlines never cut a caught frame short. Its launch
 deadline is extended to its launch plus ``RING_TIMEOUT_BROKEN``, which covers

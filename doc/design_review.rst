@@ -6,7 +6,7 @@ part in it and who worked concrete cases through it. Findings R1 to R11 come
 from that review. Cases C1 to C6 were found by working further cases through
 the corrected plan, and findings S1 to S7 while the specification was written.
 Findings V1 to V17 come from the same kind of review of the changed
-specification. The fixes of all these findings are part of "Architecture",
+specification, and findings P1 to P5 from a review of forwarding in pieces. The fixes of all these findings are part of "Architecture",
 "Fieldbus protocol" or "Interface", and where a later row changes the fix of
 an earlier one, the later row holds. The last column names the test or run
 that covers the finding, all of them run by ``make test`` unless another
@@ -635,3 +635,64 @@ the row says so.
        ``top_r10`` and ``top_c5`` check the copies of every launch against
        the mode and pass under both simulators on seed 1; ``acyclic`` (the
        copy bit and F of every word in every mode)
+   * - P1
+     - A later piece is lost. Pieces A and B of one tag: A returns with hop
+       count N and B is truncated and dropped. If A completes the tag, B's
+       areas keep the last cycle's inputs and the frame passes as good. If A
+       does not, the deadline head is dropped at B's deadline and the held
+       frame never retires, so no later cycle completes.
+     - high
+     - The record counts pieces sent and taken and the first index expected
+       next, and marks arrival per piece. Only the last piece, with every
+       earlier piece taken, completes or holds the frame, so a lost or cut
+       piece leaves it to retire ``LOST`` at the forwarding deadline, which
+       each piece's start renews, and its areas are zeroed. "Architecture",
+       Forwarding in pieces; "Tag tracker", Pieces.
+     - none yet
+   * - P2
+     - The time-datagram patch hits every piece. The second piece of a caught
+       system frame starts with a LOG_RD whose command and an input byte sit
+       at the patched offsets, so a zero reaches the image as good data, or
+       a WKC falls short and a complete frame is flagged.
+     - high
+     - The time datagrams become NOP only in the piece whose first index is
+       0, and a piece of the system frame never ends between its two time
+       datagrams, so the second one is never left unpatched at the head of a
+       later piece. "Architecture", Patches and Forwarding in pieces.
+     - none yet
+   * - P3
+     - A non-cyclic caught frame is cut at a short window. A 400-byte mailbox
+       frame cut in two is taken whole by the DMA at the first piece, the
+       second is dropped, and the slot is written back with zero inputs and
+       WKC.
+     - medium
+     - Only a caught cyclic frame whose time on the wire plus ``RING_GUARD``
+       exceeds ``RING_GAP`` is cut. Every other caught frame waits for a gap
+       that holds it whole. "Architecture", Forwarding in pieces.
+     - none yet
+   * - P4
+     - The header has no room for the piece index. Three spare bits remain
+       while a full area holds 124 datagrams, so a piece that starts at
+       datagram 38 cannot say so, and after a lost middle piece the next is
+       checked against the wrong descriptors.
+     - medium
+     - A seven-bit first index and the last-piece mark go in byte 11, the
+       last byte of the source address, in every frame with F set. Nodes
+       neither interpret nor change it. "Fieldbus protocol", Pieces.
+     - none yet
+   * - P5
+     - The bound leaves out the cost of pieces. Each piece adds 46 bytes of
+       framing and each gap a guard band. On the ring of the middle-segment
+       break test the backlog alone gives a flight of 569 µs, 597 µs with
+       that overhead, against the 500 µs budget.
+     - medium
+     - The bound counts a piece's framing, one guard band per gap and the
+       datagram bytes lost at each gap's end, requires the longest datagram
+       with a piece's framing and the guard band to fit ``RING_GAP``, and
+       takes the flight budget from the deadlines, the receive buffer space
+       and the tags. The break tests' 256-node ring lies outside it at its
+       tables' exchange of 600 bytes, because its 1,212-byte datagram fits
+       no gap, and meets it up to 278 bytes. "Architecture", Break cost.
+     - the figures of "Architecture", Break cost, computed from the test
+       tables; ``top_break_middle`` and ``top_break_frame`` fail at the
+       tables' exchange of 600 bytes and are listed in "Known issues"

@@ -1616,8 +1616,9 @@ it was built in broken mode. A frame whose ``RING_TIMEOUT_NORMAL`` deadline
 falls due while the ring is broken, or whose missing return puts the ring into
 broken mode, is extended once, to its launch time plus
 ``RING_TIMEOUT_BROKEN``. A caught frame gets the deadline of its hand-off to
-forwarding plus ``RING_TIMEOUT_BROKEN``, and then that of its start on the
-other port plus ``RING_TIMEOUT_BROKEN``. A frame is never declared lost while
+forwarding plus ``RING_TIMEOUT_BROKEN``, and then that of its start, or of
+the start of each of its pieces, on the other port plus
+``RING_TIMEOUT_BROKEN``. A frame is never declared lost while
 every copy that it expects has been stored whole with a good FCS in its
 receive buffer before the deadline, or one copy with hop count N has. It then
 retires when its copies are taken from the buffers. The deadlines of a ring
@@ -2396,6 +2397,15 @@ merge complete. They complete within the flight budget when the caught
 frames can be forwarded within the bound given there, and a caught frame that
 cannot be forwarded before its deadline is lost. Either way no flagged frame
 is passed as good.
+
+A caught cyclic frame whose time on the wire plus ``RING_GUARD`` exceeds
+``RING_GAP`` is forwarded in pieces of whole datagrams ("Fieldbus protocol",
+Pieces). It is good only when every piece has returned complete in order. A
+piece that is lost, cut or dropped makes the frame ``LOST`` at its
+forwarding deadline, with zero inputs and WKCs, even where earlier pieces had
+returned. A caught frame holding a datagram that with a piece's framing and
+``RING_GUARD`` exceeds ``RING_GAP`` cannot be forwarded and is lost. Caught
+DC engine and DMA frames are never cut.
 
 DMA descriptors
 ---------------

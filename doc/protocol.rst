@@ -54,9 +54,11 @@ A frame is 60 to 1,514 bytes long without its FCS, so the datagram area holds
 at most 1,492 bytes. The main device pads a shorter frame with zero bytes after
 the datagram area. Nodes recognise fieldbus frames by the EtherType alone and
 ignore both addresses. The main device sends its programmed destination and
-source addresses, and nodes change neither. A frame with any other EtherType,
-including one with a VLAN tag, is passed on unchanged along the path that a
-fieldbus frame would take, and is not processed.
+source addresses, and nodes change neither. In a frame with F set the last
+byte of the source address is the piece field instead (see Pieces). A frame
+with any other EtherType, including one with a VLAN tag, is passed on
+unchanged along the path that a fieldbus frame would take, and is not
+processed.
 
 Fieldbus header
 ---------------
@@ -121,6 +123,42 @@ which it is launched. A frame with C clear carries zero in the cycle number,
 and nodes ignore the field.
 
 Apart from the hop count, nodes never change a byte of the header.
+
+Pieces
+~~~~~~
+
+A frame that the main device forwards is sent whole or in pieces. A piece is
+a frame of its own that carries a run of whole datagrams of the returned
+frame, in their order and exactly as they returned, behind that frame's tag
+word, hop count, flags and cycle number. Its datagram area length counts its
+own datagrams only. The more-follows flag of every datagram is sent as it
+returned, so the last datagram of a piece other than the last keeps the flag
+set, and a node stops at the end of the area because the next datagram does
+not lie within it.
+
+In a frame with F set, byte 11 (the last byte of the source address) is the
+piece field. Nodes neither interpret nor change it, as with every other
+address byte.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Byte
+     - Bits
+     - Field
+   * - 11
+     - [6:0]
+     - index of the piece's first datagram in the frame, 0 for its first
+       datagram
+   * - 11
+     - [7]
+     - L, set in the piece that ends with the frame's last datagram
+
+A frame forwarded whole is a single piece with first index 0 and L set. Seven
+bits index every datagram of a full area, which holds at most 124 datagrams
+of 12 bytes. A frame with F clear carries the programmed source address in
+byte 11.
 
 Datagrams
 ---------

@@ -51,6 +51,21 @@ The reader pops a head only after it has issued the last read of that frame.
 A pop of the main queue frees the frame's space in the next cycle. A pop of
 the forwarded queue frees nothing until the main queue passes the frame.
 
+Caught copies
+~~~~~~~~~~~~~
+
+A caught copy is popped from the main queue with ``catch_keep`` set when it is
+handed to forwarding. Its start address is then pushed into the caught queue,
+a FIFO of 32 entries, and the main queue moves on to the frames behind it,
+which are served while the caught copy waits for gaps on the other port. The
+forwarder reads the caught copy through the caught queue's head, once for
+each piece, and pops that head with its last piece or when it drops the copy
+unsent. The copy's space is freed only after that pop, and only once every
+frame before it has been freed, so space is still freed in arrival order and
+a caught copy that waits holds space but never frames. A copy whose caught
+queue entry finds the queue full is dropped at hand-off and its frame retires
+``LOST`` at its hand-off deadline.
+
 Arrival reports
 ~~~~~~~~~~~~~~~
 
@@ -110,8 +125,8 @@ Port                           Dir    Use
 ``read_data_valid``,           out    read data, one cycle after the transfer
 ``read_data``
 ``full_valid/ready/tag``       out    tags of copies dropped on a full buffer
-``arrival_valid``, ``arrival``  out    frame of the ring released, pulse,
-                                      ``bdc_arrival_t``
+``arrival_valid``,             out    frame of the ring released, pulse,
+``arrival``                           ``bdc_arrival_t``
 ``event_valid``,               out    truncated returns, pulse, ``bdc_event_t``
 ``event_record``
 ``error_valid``,               out    error records, pulse, ``bdc_error_t``
@@ -214,9 +229,13 @@ Checks
    * - datagram header other than the descriptor's
      - ``ERR_STRUCTURE``
      - dropped, nothing written, frame flagged ``LENGTH_ERROR``
-   * - area length other than the descriptors' sum
+   * - area length other than the descriptors' sum, or for a piece the sum
+       of the descriptors it holds
      - ``ERR_LENGTH``
      - dropped, nothing written, frame flagged ``LENGTH_ERROR``
+   * - piece whose first index is not the one its record expects
+     - ``ERR_STALE_GEN``
+     - dropped, nothing written, frame left to retire ``LOST``
    * - a position datagram counted by both copies
      - ``ERR_STRUCTURE``
      - accepted and merged, ``LENGTH_ERROR``
@@ -254,6 +273,33 @@ before its data to merge it. Its head is popped after the second pass. A
 caught copy leaves the same way on the ``catch`` port with
 ``bdc_catch_t``. Its ``time_dgs`` is set for a cyclic slot 0 frame whose byte
 22 holds ``REF_TIME`` or ``NOP``.
+
+Pieces
+~~~~~~
+
+A caught cyclic copy whose time on the wire plus ``RING_GUARD`` exceeds
+``RING_GAP`` is forwarded in pieces ("Architecture", Forwarding in pieces).
+Its first check pass runs at hand-off and records, for each datagram, its
+byte offset in the frame and its length, up to 124 datagrams, beside the
+caught queue entry. These boundaries go with the copy to the forwarder,
+which cuts only at them.
+
+A returned frame with F set carries its first index f and its last-piece
+mark L in byte 11 ("Fieldbus protocol", Pieces). Its datagrams are checked
+from byte 22 against the descriptors f, f + 1 and on of the slot, in the bank
+recorded for the tag, and its area length against the sum of those it holds.
+A piece that would need a descriptor past the slot's last, or whose last
+datagram has the more-follows flag clear while L is clear, fails the
+structure check. The block area of the system frame is checked only in the
+piece with f = 0. The second pass writes each datagram into the same input
+area, and merges it by the same rules, as the same datagram of a whole
+forwarded copy.
+
+The update of a piece carries f, L and the number of datagrams it holds. The
+tracker takes the piece only when f is the index it expects, and answers
+through the lookup record, so a piece whose f is not the expected one is
+dropped without writing, counted as stale, and leaves the frame to retire
+``LOST``.
 
 Writes
 ~~~~~~
@@ -338,9 +384,11 @@ and retire structs. Every port is valid/ready except the lookup response.
      - out
      - exactly one update per lookup, in lookup order; ``returned`` holds
        the copy's bit when the copy was accepted and is zero when it was
-       dropped; ``complete`` is set for a copy with hop count N;
-       ``forwarded`` for a caught copy; ``unarrive`` holds the copy's bit for
-       a caught copy and one dropped for its length or structure
+       dropped; ``complete`` is set for a copy with hop count N, and for a
+       piece only for the last one; ``forwarded`` for a caught copy;
+       ``unarrive`` holds the copy's bit for a caught copy and one dropped for
+       its length or structure; ``piece``, ``first`` and ``datagrams`` for a
+       returned piece
    * - ``retire_valid/ready/retire``
      - in
      - every retirement of a cyclic frame, in the order they happen; ``lost``

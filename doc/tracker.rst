@@ -117,7 +117,8 @@ adder that forms the deadline in 32-bit halves.
      - launch time + ``timeout_broken_ns``
      - ``Cfg.tags``
    * - forwarding
-     - update with ``forwarded`` set (hand-off), then ``start``
+     - update with ``forwarded`` set (hand-off), then each ``start`` of the
+       frame or of one of its pieces
      - time of the update or start + ``timeout_broken_ns``
      - 2 x ``Cfg.tags``
 
@@ -163,6 +164,27 @@ released in the cycle before its deadline is still counted.
 A held frame has no deadline left. It retires when the return processor
 updates its last copy, or lost when an update drops one of the copies that held
 it.
+
+Pieces
+------
+
+A caught frame forwarded in pieces ("Architecture", Forwarding in pieces)
+keeps four more fields in its record: the pieces sent, the pieces taken, the
+first index expected of the next returned piece and whether the last piece
+has been sent. Each ``start`` names the piece's first index and whether it is
+the last, increments the pieces sent and sets a new forwarding entry, so the
+deadline is renewed by every piece. A lookup of a returned piece answers with
+the expected first index. An update of a piece whose first index is the
+expected one increments the pieces taken and moves the expected index past
+the piece's datagrams. Any other update of a piece changes nothing.
+
+An arrival report of a frame with F set carries its first index and last
+mark from byte 11. The arrival mark of a piece counts toward holding the
+frame only when the piece is the last and every earlier piece has been taken,
+that is when the pieces taken are one fewer than the pieces sent and the last
+piece has been sent. The update of the last piece completes the frame only on
+the same condition. A lost or cut piece therefore leaves the frame unheld,
+and it retires lost at the forwarding deadline set by its last start.
 
 Cycles and banks
 ----------------
