@@ -44,6 +44,8 @@ package bdc_pkg;
   localparam int unsigned WKC_W = 16;
   localparam int unsigned NODE_W = 9;
   localparam int unsigned DG_LEN_W = 11;
+  // first datagram index of a forwarded piece
+  localparam int unsigned PIECE_W = 7;
 
   // process images
   localparam int unsigned LINE_W = 128;
@@ -468,27 +470,37 @@ package bdc_pkg;
   } bdc_tag_lookup_req_t;
 
   // valid: in flight with the generation asked for; live: in flight at all
+  // first: the first datagram index that the next piece of a forwarded frame must carry
   typedef struct packed {
-    logic         valid;
-    logic         live;
-    bdc_tag_rec_t rec;
+    logic               valid;
+    logic               live;
+    logic [PIECE_W-1:0] first;
+    bdc_tag_rec_t       rec;
   } bdc_tag_lookup_rsp_t;
 
-  // unarrive clears the arrival mark of a copy dropped for its checks or handed off
+  // unarrive clears the arrival mark of a copy dropped for its checks or handed off;
+  // a returned forwarded frame names its first datagram index, and a piece
+  // taken before the last one sets piece with the datagrams it held
   typedef struct packed {
-    logic [TAG_W-1:0]  tag;
-    logic [GEN_W-1:0]  gen;
-    logic [COPIES-1:0] returned;
-    logic              complete;
-    logic              forwarded;
-    logic [COPIES-1:0] unarrive;
+    logic [TAG_W-1:0]   tag;
+    logic [GEN_W-1:0]   gen;
+    logic [COPIES-1:0]  returned;
+    logic               complete;
+    logic               forwarded;
+    logic [COPIES-1:0]  unarrive;
+    logic               piece;
+    logic [PIECE_W-1:0] first;
+    logic [PIECE_W-1:0] datagrams;
   } bdc_tag_update_t;
 
   // a copy stored whole with a good FCS, from a receive buffer to the tracker
+  // first and more come from the piece field of a frame with F set
   typedef struct packed {
     bdc_wire_tag_t           tag;
     logic [WIRE_CYCLE_W-1:0] cycle;
     logic [HOP_W-1:0]        hop;
+    logic [PIECE_W-1:0]      first;
+    logic                    more;
   } bdc_arrival_t;
 
   // no_tag: a cyclic frame refused a tag, retired as not launched; tag and gen are zero
@@ -603,21 +615,29 @@ package bdc_pkg;
   } bdc_catch_t;
 
   // an acyclic frame committed at the gate of a transmit mux
+  // a forwarded piece names its first datagram index, and more is set for
+  // every piece but the last
   typedef struct packed {
-    bdc_tx_source_e   source;
-    logic [LEN_W-1:0] bytes;
-    logic [TAG_W-1:0] tag;
-    logic [GEN_W-1:0] gen;
-    logic [2:0]       slot;
-    logic             time_dgs;
+    bdc_tx_source_e     source;
+    logic [LEN_W-1:0]   bytes;
+    logic [TAG_W-1:0]   tag;
+    logic [GEN_W-1:0]   gen;
+    logic [2:0]         slot;
+    logic               time_dgs;
+    logic [PIECE_W-1:0] first;
+    logic               more;
   } bdc_acyclic_start_t;
 
   // an acyclic frame released at the gate, or a caught frame started on the
   // other port, with the copies it was sent as
+  // a start names the piece's first datagram index, and more is set for every
+  // piece but the last
   typedef struct packed {
-    logic [TAG_W-1:0]  tag;
-    logic [GEN_W-1:0]  gen;
-    logic [COPIES-1:0] copies;
+    logic [TAG_W-1:0]   tag;
+    logic [GEN_W-1:0]   gen;
+    logic [COPIES-1:0]  copies;
+    logic [PIECE_W-1:0] first;
+    logic               more;
   } bdc_tag_release_t;
 
   // RED_CTRL, and RED_CMD.RETURN as a one-cycle pulse

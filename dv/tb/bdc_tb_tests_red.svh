@@ -166,6 +166,8 @@ function automatic void red_on_wire(int unsigned r, int side, bdc_model_frame fr
     record.forwarded_at = $realtime;
     expected = record.caught.data;
     expected[AREA_OFFSET+1][6] = 1'b1;
+    // byte 11 carries the piece field, here of a frame forwarded whole
+    expected[11] = 8'h80;
     if (view.data.size() != expected.size()) begin
       fail($sformatf("%s: forwarded copy of %0d bytes, expected %0d", record.frame.describe(), view.data.size(),
                      expected.size()));

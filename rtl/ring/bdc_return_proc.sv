@@ -147,6 +147,8 @@ module bdc_return_proc #(
     logic [WIRE_CYCLE_W-1:0] cycle;
     logic                    home;
     logic                    time_dgs;
+    logic [PIECE_W-1:0]      piece_first;
+    logic                    piece_more;
   } copy_t;
 
   // what the lookup decided for a copy
@@ -293,6 +295,11 @@ module bdc_return_proc #(
     header_copy.forwarded = header_word_q[4][30];
     header_copy.cyclic = header_word_q[4][31];
     header_copy.cycle = header_word_q[5][15:0];
+    // the piece field in byte 11 of a forwarded frame, whose bit 7 marks the last piece
+    if (header_copy.forwarded) begin
+      header_copy.piece_first = header_word_q[2][24+:PIECE_W];
+      header_copy.piece_more = !header_word_q[2][31];
+    end
     // a copy back on its own launch port, partial and not forwarded, may be caught
     header_copy.home = !forward_of(header_queue_q) && !header_copy.forwarded &&
         port_of(header_queue_q) == header_copy.tag.copy && header_copy.hop < HOP_W'(node_count);
@@ -1243,7 +1250,10 @@ module bdc_return_proc #(
     check_frame.flags = check_frame.first ? '0 : flags_now;
     if (!lookup_rsp.live) begin
       check_frame.action = ACT_DROP_UNKNOWN;
-    end else if (!lookup_rsp.valid || cycle_wrong) begin
+    end else if (!lookup_rsp.valid || cycle_wrong ||
+                 (lookup_rsp.rec.forwarded && lookup_copy_q.forwarded &&
+                  lookup_copy_q.piece_first != lookup_rsp.first)) begin
+      // a piece whose first index is not the next one follows a lost piece
       check_frame.action = ACT_DROP_STALE;
     end else if (!lookup_rsp.rec.expected[lookup_copy_q.tag.copy] ||
                  lookup_rsp.rec.returned[lookup_copy_q.tag.copy]) begin
@@ -1367,6 +1377,7 @@ module bdc_return_proc #(
     update.returned = accepted ? update_copy_bit : '0;
     update.complete = accepted && update_frame_q.complete;
     update.forwarded = caught;
+    update.first = update_frame_q.copy.piece_first;
     // a dropped or handed-off copy no longer holds its frame's deadline
     update.unarrive = rejected || caught ? update_copy_bit : '0;
   end

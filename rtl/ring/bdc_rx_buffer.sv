@@ -58,6 +58,7 @@ module bdc_rx_buffer #(
   localparam int unsigned FullDepth = 4;
 
   // header and tag word positions in the frame
+  localparam logic [IndexWidth-1:0] PieceWordIndex = IndexWidth'(2);
   localparam logic [IndexWidth-1:0] TagWordIndex = IndexWidth'(3);
   localparam logic [IndexWidth-1:0] AreaWordIndex = IndexWidth'(4);
   localparam logic [IndexWidth-1:0] CycleWordIndex = IndexWidth'(5);
@@ -118,6 +119,8 @@ module bdc_rx_buffer #(
   logic                         tag_known_q;
   wire_tag_t                    tag_q;
   logic      [       HOP_W-1:0] hop_q;
+  logic      [             7:0] piece_q;
+  logic      [             7:0] frame_piece;
   logic      [WIRE_CYCLE_W-1:0] cycle_q;
   logic                         cycle_known_q;
   logic      [       HOP_W-1:0] frame_hop;
@@ -163,6 +166,7 @@ module bdc_rx_buffer #(
     frame_tag_known = word_q.word.sof ? 1'b0 : tag_known_q;
     frame_tag = tag_q;
     frame_hop = hop_q;
+    frame_piece = piece_q;
     frame_cycle = cycle_q;
     frame_cycle_known = word_q.word.sof ? 1'b0 : cycle_known_q;
     frame_bytes = (word_q.word.sof ? '0 : bytes_q) + LEN_W'(word_q.word.bytes);
@@ -172,6 +176,9 @@ module bdc_rx_buffer #(
     if (index == TagWordIndex) begin
       frame_tag = wire_tag_t'(word_q.word.data[31:16]);
       frame_tag_known = 1'b1;
+    end
+    if (index == PieceWordIndex) begin
+      frame_piece = word_q.word.data[31:24];
     end
     if (index == AreaWordIndex) begin
       frame_forwarded = word_q.word.data[ForwardedBit];
@@ -224,6 +231,11 @@ module bdc_rx_buffer #(
     publish_in.report.tag = frame_tag;
     publish_in.report.cycle = frame_cycle;
     publish_in.report.hop = frame_hop;
+    // the piece field of a forwarded frame, whose bit 7 marks the last piece
+    if (frame_forwarded) begin
+      publish_in.report.first = frame_piece[PIECE_W-1:0];
+      publish_in.report.more = !frame_piece[7];
+    end
   end
 
   bdc_fifo #(
@@ -280,6 +292,7 @@ module bdc_rx_buffer #(
       tag_known_q <= 1'b0;
       tag_q <= '0;
       hop_q <= '0;
+      piece_q <= '0;
       cycle_q <= '0;
       cycle_known_q <= 1'b0;
       index_q <= '0;
@@ -303,6 +316,7 @@ module bdc_rx_buffer #(
         tag_known_q <= frame_tag_known;
         tag_q <= frame_tag;
         hop_q <= frame_hop;
+        piece_q <= frame_piece;
         cycle_q <= frame_cycle;
         cycle_known_q <= frame_cycle_known;
         if (index != '1) begin

@@ -103,22 +103,31 @@ module bdc_tag_tracker #(
     CHANGE_START
   } change_e;
 
-  // held: a due deadline was dropped because every copy it waited for had arrived
+  // held: a due deadline was dropped because every copy it waited for had arrived;
+  // pieces of a forwarded frame: started, taken, first index of the next to
+  // take, and whether the last one has started
   typedef struct packed {
     logic                   live;
     logic [GEN_W-1:0]       gen;
     logic                   extended;
     logic                   held;
     logic [SerialWidth-1:0] serial;
+    logic [PIECE_W-1:0]     pieces_sent;
+    logic [PIECE_W-1:0]     pieces_taken;
+    logic [PIECE_W-1:0]     next_first;
+    logic                   last_sent;
     rec_t                   rec;
   } word_t;
 
-  // arrival mark of one copy, valid for one generation and cycle
+  // arrival mark of one copy, valid for one generation and cycle, with the
+  // piece field of a forwarded frame
   typedef struct packed {
     logic                    valid;
     logic [GEN_W-1:0]        gen;
     logic [WIRE_CYCLE_W-1:0] cycle;
     logic                    whole;
+    logic [PIECE_W-1:0]      first;
+    logic                    more;
   } mark_t;
 
   typedef struct packed {
@@ -275,6 +284,8 @@ module bdc_tag_tracker #(
         mark_wdata[c].gen = arrival_head[p].tag.gen;
         mark_wdata[c].cycle = arrival_head[p].cycle;
         mark_wdata[c].whole = arrival_head[p].hop == HOP_W'(ctrl.node_count);
+        mark_wdata[c].first = arrival_head[p].first;
+        mark_wdata[c].more = arrival_head[p].more;
       end
     end
     arrivals_quiet = 1'b1;
@@ -468,6 +479,8 @@ module bdc_tag_tracker #(
   change_e          source_kind  [8];
   logic [COPIES-1:0] source_copies[8];
   logic             report_take;
+  logic [PIECE_W-1:0] start_first;
+  logic             start_more;
   logic [QueueWidth-1:0] release_queue;
 
   // a release waits at the gate until its launch entry fits
@@ -501,6 +514,8 @@ module bdc_tag_tracker #(
     source_tag[ChangerStart] = start.tag;
     source_gen[ChangerStart] = start.gen;
     source_kind[ChangerStart] = CHANGE_START;
+    start_first = start.first;
+    start_more = start.more;
   end
 
   always_comb begin
@@ -573,6 +588,8 @@ module bdc_tag_tracker #(
   logic                update_forward;
   logic                update_forward_full;
   logic                update_late;
+  logic                update_in_order;
+  logic                update_last_blocked;
   logic   [COPIES-1:0] update_returned;
   owned_t              owned_next          [2];
   logic                lookup_slot;
@@ -583,6 +600,7 @@ module bdc_tag_tracker #(
     lookup_rsp = '0;
     lookup_rsp.live = read_word.live && in_range(owned_q[capture_slot_q].tag);
     lookup_rsp.valid = lookup_rsp.live && read_word.gen == owned_q[capture_slot_q].gen;
+    lookup_rsp.first = read_word.next_first;
     lookup_rsp.rec = read_word.rec;
   end
 
@@ -600,10 +618,31 @@ module bdc_tag_tracker #(
     update_late = 1'b0;
     update_returned = owned_q[0].word.rec.returned | (update.returned &
                                                       owned_q[0].word.rec.expected);
+    // A forwarded frame takes its pieces in order, and only its last piece
+    // with every earlier one taken may complete it.
+    update_in_order = update.first == owned_q[0].word.next_first;
+    update_last_blocked = owned_q[0].word.rec.forwarded &&
+        (!update_in_order || !owned_q[0].word.last_sent ||
+         owned_q[0].word.pieces_taken + 1'b1 != owned_q[0].word.pieces_sent);
     if (update_fire && owned_q[0].word.live && owned_q[0].word.gen == update.gen) begin
       update_write = 1'b1;
       update_word.rec.returned = update_returned;
-      if (update.complete ||
+      if (update.piece) begin
+        update_word.rec.returned = owned_q[0].word.rec.returned;
+        if (owned_q[0].word.rec.forwarded && update_in_order &&
+            owned_q[0].word.pieces_taken < owned_q[0].word.pieces_sent) begin
+          update_word.pieces_taken = owned_q[0].word.pieces_taken + 1'b1;
+          update_word.next_first = owned_q[0].word.next_first + update.datagrams;
+        end
+      end else if ((update.returned != '0 || update.complete) && update_last_blocked) begin
+        // A last piece out of order leaves the frame to its deadline, or
+        // retires it lost at once when its deadline has already passed.
+        update_word.rec.returned = owned_q[0].word.rec.returned;
+        if (owned_q[0].word.held) begin
+          update_late = 1'b1;
+          update_retire = 1'b1;
+        end
+      end else if (update.complete ||
           (update.returned != '0 && update_returned == owned_q[0].word.rec.expected)) begin
         update_retire = 1'b1;
       end else if (update.forwarded) begin
@@ -686,6 +725,8 @@ module bdc_tag_tracker #(
   logic  [NS_W-1:0]  report_time_q;
   logic  [31:0]      report_offset_q;
   logic  [COPIES-1:0] report_copies_q;
+  logic  [PIECE_W-1:0] report_first_q;
+  logic              report_more_q;
   logic  [QueueWidth-1:0] report_queue_q;
 
   word_t             report_read;
@@ -712,8 +753,11 @@ module bdc_tag_tracker #(
       end
       CHANGE_START: begin
         // only a frame handed to forwarding starts on the other port
-        report_write_wanted = report_write_wanted && report_word_q.rec.forwarded;
+        report_write_wanted = report_write_wanted && report_word_q.rec.forwarded &&
+            !report_word_q.last_sent;
         report_new.serial = serial_q;
+        report_new.pieces_sent = report_word_q.pieces_sent + 1'b1;
+        report_new.last_sent = !report_more_q;
         report_push = queue_room[QueueForwarding];
         report_lost = !queue_room[QueueForwarding];
         report_retire = report_lost;
@@ -737,6 +781,8 @@ module bdc_tag_tracker #(
       report_time_q <= '0;
       report_offset_q <= '0;
       report_copies_q <= '0;
+      report_first_q <= '0;
+      report_more_q <= 1'b0;
       report_queue_q <= '0;
       report_capture_q <= 1'b0;
       report_ready_q <= 1'b0;
@@ -752,6 +798,8 @@ module bdc_tag_tracker #(
         // the time and the timeout as the gate gave them
         report_time_q  <= now_ns;
         report_copies_q <= source_copies[report_pick];
+        report_first_q <= start_first;
+        report_more_q <= start_more;
         report_offset_q <= source_kind[report_pick] == CHANGE_RELEASE &&
             release_queue == QueueWidth'(QueueNormal) ?
             ctrl.timeout_normal_ns : ctrl.timeout_broken_ns;
@@ -800,7 +848,11 @@ module bdc_tag_tracker #(
           deadline_marks_q[c].gen == deadline_word_q.gen &&
           (deadline_word_q.rec.kind != KIND_CYCLIC ||
            deadline_marks_q[c].cycle == deadline_word_q.rec.cycle[WIRE_CYCLE_W-1:0]) &&
-          deadline_word_q.rec.expected[c] && !deadline_word_q.rec.returned[c];
+          deadline_word_q.rec.expected[c] && !deadline_word_q.rec.returned[c] &&
+          (!deadline_word_q.rec.forwarded ||
+           (!deadline_marks_q[c].more && deadline_word_q.last_sent &&
+            deadline_marks_q[c].first == deadline_word_q.next_first &&
+            deadline_word_q.pieces_taken + 1'b1 == deadline_word_q.pieces_sent));
       if (deadline_arrived[c] && deadline_marks_q[c].whole) deadline_whole = 1'b1;
     end
     deadline_absent = deadline_word_q.rec.expected & ~deadline_word_q.rec.returned &
@@ -1227,6 +1279,32 @@ module bdc_tag_tracker #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    deadline_start |-> arrivals_quiet)
   else $error("bdc_tag_tracker: deadline read with an arrival on its way");
+
+  // pieces: taken in order, never more than started, and none after the last
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_enable && write_word.live |->
+                   write_word.pieces_taken <= write_word.pieces_sent)
+  else $error("bdc_tag_tracker: more pieces taken than started");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   report_ready_q && report_kind_q == CHANGE_START && report_word_q.live &&
+                   report_word_q.gen == report_gen_q && report_word_q.rec.forwarded |->
+                   !report_word_q.last_sent &&
+                   (report_word_q.pieces_sent != '0 || report_first_q == '0))
+  else $error("bdc_tag_tracker: piece started after the last, or first piece past index 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   update_fire && update_write && update.piece |-> update.returned == '0 &&
+                   !update.complete && update.datagrams != '0)
+  else $error("bdc_tag_tracker: piece update returns a copy or holds no datagram");
+
+  // a forwarded frame retires complete only with its last piece taken after every earlier one
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   update_fire && update_retire && !update_late && !update_forward_full &&
+                   owned_q[0].word.rec.forwarded |->
+                   owned_q[0].word.last_sent && update.first == owned_q[0].word.next_first &&
+                   owned_q[0].word.pieces_taken + 1'b1 == owned_q[0].word.pieces_sent)
+  else $error("bdc_tag_tracker: forwarded frame completed without every piece");
 `endif
 
 endmodule

@@ -104,6 +104,8 @@ module bdc_tx_mux #(
   localparam int unsigned CopyBit = 8 * (FB_HEADER_OFFSET % WORD_BYTES) + 14;
   localparam int unsigned FlagsWordIndex = (FB_HEADER_OFFSET + 4) / WORD_BYTES;
   localparam int unsigned ForwardedBit = 30;
+  localparam int unsigned PieceWordIndex = 2;
+  localparam int unsigned PieceLow = 24;
   localparam int unsigned SourceDgWord = SOURCE_DG_OFFSET / WORD_BYTES;
   localparam int unsigned MainDgWord = MAIN_DG_OFFSET / WORD_BYTES;
   localparam int unsigned CommandLow = 8 * (SOURCE_DG_OFFSET % WORD_BYTES);
@@ -194,6 +196,7 @@ module bdc_tx_mux #(
   logic           [        OutCountWidth:0] outstanding_q;
   logic                                     timed_q;
   logic                                     time_dgs_q;
+  logic           [                  7:0]   piece_q;
   time_form_t                               form_q;
   logic           [          COUNT_W-1:0]   launch_count_q;
   logic           [      REPORT_ID_W-1:0]   id_q;
@@ -302,6 +305,7 @@ module bdc_tx_mux #(
       outstanding_q <= '0;
       timed_q <= 1'b0;
       time_dgs_q <= 1'b0;
+      piece_q <= '0;
       form_q <= '0;
       launch_count_q <= '0;
       id_q <= '0;
@@ -344,7 +348,10 @@ module bdc_tx_mux #(
           source_q <= acyclic_q.source;
           slot_q <= acyclic_q.slot;
           timed_q <= 1'b0;
-          time_dgs_q <= acyclic_q.time_dgs && acyclic_q.source == SOURCE_FORWARD;
+          // only the piece that starts the frame holds its time datagrams
+          time_dgs_q <= acyclic_q.time_dgs && acyclic_q.source == SOURCE_FORWARD &&
+              acyclic_q.first == '0;
+          piece_q <= {!acyclic_q.more, acyclic_q.first};
           form_q <= '0;
         end else begin
           source_q <= SOURCE_CYCLIC;
@@ -435,6 +442,9 @@ module bdc_tx_mux #(
     end
     if (return_index_q == FrameWordsWidth'(FlagsWordIndex) && source_q == SOURCE_FORWARD) begin
       out_word.word.data[ForwardedBit] = 1'b1;
+    end
+    if (return_index_q == FrameWordsWidth'(PieceWordIndex) && source_q == SOURCE_FORWARD) begin
+      out_word.word.data[PieceLow+:8] = piece_q;
     end
     if (time_dgs_q && return_index_q == FrameWordsWidth'(SourceDgWord) &&
         (source_q == SOURCE_FORWARD || !form_q.source)) begin

@@ -325,6 +325,8 @@ module bdc_acyclic_tb;
       want = pattern(e.source, e.id, w);
       if (w == 3) want[30] = e.source == 1 ? e.copy_bit : 1'(c);
       if (w == 4 && e.source == 1) want[30] = 1'b1;
+      // a frame forwarded whole is its own last piece, starting at datagram 0
+      if (w == 2 && e.source == 1) want[31:24] = 8'h80;
       if ((w == 5 || w == 10) && e.source == 1 && e.time_dgs) want[23:16] = 8'(CMD_NOP);
       if (words[w] !== want)
         fail($sformatf("port %0d source %0d word %0d is %h, expected %h", c, e.source, w, words[w],

@@ -78,7 +78,8 @@ function automatic void build_bytes(tb_copy c, tb_frame f);
   end
   if (c.bad_length) area += 64;
   for (int i = 0; i < 6; i++) bytes.push_back(8'hff);
-  for (int i = 0; i < 6; i++) bytes.push_back(8'h02 + i);
+  // a forwarded frame carries its piece field in byte 11, here a whole frame
+  for (int i = 0; i < 6; i++) bytes.push_back(c.forwarded && i == 5 ? 8'h80 : 8'h02 + 8'(i));
   bytes.push_back(Ethertype[15:8]);
   bytes.push_back(Ethertype[7:0]);
   begin

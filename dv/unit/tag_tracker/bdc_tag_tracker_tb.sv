@@ -158,6 +158,8 @@ module bdc_tag_tracker_tb;
   int unsigned return_percent;
   int unsigned complete_percent;
   int unsigned forward_percent;
+  int unsigned pieces_max;
+  int unsigned piece_lose_percent;
   int unsigned late_percent;
   int unsigned stale_percent;
   int unsigned retire_percent;
@@ -182,6 +184,8 @@ module bdc_tag_tracker_tb;
     return_percent = 85;
     complete_percent = 60;
     forward_percent = 0;
+    pieces_max = 1;
+    piece_lose_percent = 0;
     late_percent = 5;
     stale_percent = 5;
     retire_percent = 80;
@@ -218,6 +222,8 @@ module bdc_tag_tracker_tb;
     longint             at;
   } report_item_t;
 
+  // a forwarded frame comes back as pieces, each with its first datagram
+  // index, its datagram count and whether more follow
   typedef struct {
     int               tag;
     logic [GEN_W-1:0] gen;
@@ -225,7 +231,18 @@ module bdc_tag_tracker_tb;
     bit               complete;
     bit               stale;
     longint           at;
+    bit               forwarded;
+    int               first;
+    int               datagrams;
+    bit               more;
   } return_item_t;
+
+  typedef struct {
+    bdc_tag_release_t start;
+    longint           at;
+  } start_item_t;
+
+  start_item_t start_queue[$];
 
   typedef struct {
     return_item_t    item;
@@ -320,6 +337,42 @@ module bdc_tag_tracker_tb;
     end
   endfunction
 
+  // A handed-off frame starts as one to pieces_max pieces of 1 to 40
+  // datagrams, one start after another, and each piece comes back unless
+  // it is lost. A lost piece leaves the frame to its forwarding deadline.
+  function automatic void plan_pieces(return_item_t caught);
+    int pieces;
+    int first;
+    longint at;
+    pieces = 1 + random_below(pieces_max);
+    first = 0;
+    at = longint'(now_ns) + 50 + random_below(forward_delay_ns / 4 + 1);
+    for (int k = 0; k < pieces; k++) begin
+      start_item_t go;
+      return_item_t back;
+      int datagrams;
+      datagrams = 1 + random_below(pieces > 1 ? 40 : 1);
+      go.start = '0;
+      go.start.tag = caught.tag;
+      go.start.gen = caught.gen;
+      go.start.copies = caught.copy ? 2'b10 : 2'b01;
+      go.start.first = PIECE_W'(first);
+      go.start.more = k + 1 < pieces;
+      go.at = at;
+      start_queue.push_back(go);
+      back = caught;
+      back.forwarded = 1'b1;
+      back.first = first;
+      back.datagrams = datagrams;
+      back.more = k + 1 < pieces;
+      back.complete = chance(80);
+      back.at = at + longint'(forward_delay_ns) + random_below(return_delay_ns);
+      if (!(pieces > 1 && chance(piece_lose_percent))) return_queue.push_back(back);
+      first += datagrams;
+      at += 300 + random_below(600);
+    end
+  endfunction
+
   function automatic bit tag_looked_up(int t);
     foreach (lookup_flight[i]) if (lookup_flight[i].item.tag == t) return 1'b1;
     return 1'b0;
@@ -394,6 +447,10 @@ module bdc_tag_tracker_tb;
         model_release(release_frame, now_ns);
         void'(release_queue.pop_front());
       end
+      if (start_valid && start_ready) begin
+        model_start(start, now_ns);
+        void'(start_queue.pop_front());
+      end
       if (missing_valid && !detect && !broken) model_missing(missing);
 
       if (lookup_expected) begin
@@ -421,13 +478,13 @@ module bdc_tag_tracker_tb;
               !rec.forwarded && chance(
                   forward_percent
               )) begin
-            return_item_t again;
             entry.update.forwarded = 1'b1;
-            again = entry.item;
-            again.complete = chance(80);
-            again.at = longint'(now_ns) + forward_delay_ns + random_below(return_delay_ns);
-            return_queue.push_back(again);
+          end else if (entry.item.forwarded && entry.item.more) begin
+            entry.update.piece = 1'b1;
+            entry.update.first = PIECE_W'(entry.item.first);
+            entry.update.datagrams = PIECE_W'(entry.item.datagrams);
           end else if (rec.expected[entry.item.copy] && !rec.returned[entry.item.copy]) begin
+            entry.update.first = PIECE_W'(entry.item.first);
             entry.update.returned[entry.item.copy] = 1'b1;
             entry.update.complete = entry.item.complete;
           end
@@ -447,6 +504,10 @@ module bdc_tag_tracker_tb;
           fail("update out of lookup order in the test");
         end
         model_update(update);
+        if (update.forwarded && model_tags[update.tag].live &&
+            model_tags[update.tag].gen == update.gen && model_tags[update.tag].rec.forwarded) begin
+          plan_pieces(lookup_flight[0].item);
+        end
         void'(lookup_flight.pop_front());
         if (lookup_expected) lookup_index--;
       end
@@ -510,6 +571,16 @@ module bdc_tag_tracker_tb;
               gen: release_queue[0].gen,
               copies: release_queue[0].copies
           };
+        end
+      end
+
+      // forwarded frames and pieces start in order
+      if (!start_valid || start_ready) begin
+        start_valid <= 1'b0;
+        if (start_queue.size() > 0 && start_queue[0].at <= longint'(now_ns) &&
+            chance(source_percent)) begin
+          start_valid <= 1'b1;
+          start <= start_queue[0].start;
         end
       end
 
@@ -592,6 +663,9 @@ module bdc_tag_tracker_tb;
     u_clock.start(64'd1_000_000 + random_below(1000));
     cycles_completed = 0;
     retired_count = '{0, 0, 0};
+    pieces_taken_seen = 0;
+    pieces_lost_seen = 0;
+    pieces_completed_seen = 0;
     default_scenario();
     ctrl = '0;
     ctrl.timeout_normal_ns = 3000;
@@ -620,6 +694,8 @@ module bdc_tag_tracker_tb;
     run_phases();
     $display("retired %0d complete, %0d lost, %0d not launched, %0d cycles completed",
              retired_count[0], retired_count[1], retired_count[2], cycles_completed);
+    $display("pieces: %0d taken before the last, %0d frames lost and %0d completed from pieces",
+             pieces_taken_seen, pieces_lost_seen, pieces_completed_seen);
     if (errors == 0) $display("PASS bdc_tag_tracker_tb seed %0d", seed);
     else $display("FAIL bdc_tag_tracker_tb seed %0d: %0d errors", seed, errors);
     $finish;

@@ -15,6 +15,10 @@ typedef struct {
   int               allowed;
   longint           allowed_since;
   bit               lost_due;
+  int               pieces_sent;
+  int               pieces_taken;
+  int               next_first;
+  bit               last_sent;
 } model_tag_t;
 
 typedef struct {
@@ -50,6 +54,10 @@ int model_cyclic_live;
 // cyclic frames refused a tag, waiting for their not-launched retirement
 bdc_tag_alloc_req_t model_refused[$];
 int retired_count[3];
+// frames forwarded in more than one piece
+int pieces_taken_seen;
+int pieces_lost_seen;
+int pieces_completed_seen;
 
 function automatic void model_reset();
   model_free.delete();
@@ -185,6 +193,21 @@ function automatic void model_release(bdc_tag_release_t frame, logic [63:0] at_n
   model_push_deadline(broken ? QueueBroken : QueueNormal, t, longint'(at_ns) + timeout);
 endfunction
 
+// a forwarded frame or one of its pieces started on the other port
+function automatic void model_start(bdc_tag_release_t frame, logic [63:0] at_ns);
+  int t;
+  t = frame.tag;
+  if (!model_tags[t].live || model_tags[t].gen != frame.gen || model_settled(t) ||
+      (model_tags[t].allowed & OutcomeLost) != 0 || !model_tags[t].rec.forwarded ||
+      model_tags[t].last_sent) begin
+    return;
+  end
+  model_tags[t].pieces_sent++;
+  model_tags[t].last_sent = !frame.more;
+  model_push_deadline(QueueForwarding, t, longint'(at_ns) + longint'(ctrl.timeout_broken_ns));
+  model_tags[t].lost_due = 1'b0;
+endfunction
+
 // with detection off and the ring normal, a missing return is only reported
 function automatic void model_missing(bdc_event_t event_record);
   int t;
@@ -233,6 +256,11 @@ function automatic void model_lookup(bdc_tag_lookup_req_t request, bdc_tag_looku
       model_tags[t].lost_due = 1'b1;
     end
   end
+  if (response.valid && may_be_valid && model_tags[t].rec.forwarded &&
+      int'(response.first) != model_tags[t].next_first) begin
+    fail($sformatf("lookup of tag %0d: next piece index %0d, expected %0d", t, response.first,
+                   model_tags[t].next_first));
+  end
   if (response.valid && !response.live) fail($sformatf("lookup of tag %0d valid but not live", t));
   if (response.live != model_tags[t].live &&
       !(model_tags[t].live && model_tags[t].allowed != 0)) begin
@@ -252,6 +280,25 @@ function automatic void model_update(bdc_tag_update_t update);
     model_tags[t].rec.forwarded = 1'b1;
     model_push_deadline(QueueForwarding, t, longint'(now_ns) + longint'(ctrl.timeout_broken_ns));
     model_tags[t].lost_due = 1'b0;
+  end
+  // pieces of a forwarded frame are taken in order, and only the last one
+  // after every earlier one completes it
+  if (model_tags[t].rec.forwarded && update.piece) begin
+    if (int'(update.first) == model_tags[t].next_first &&
+        model_tags[t].pieces_taken < model_tags[t].pieces_sent) begin
+      model_tags[t].pieces_taken++;
+      model_tags[t].next_first += int'(update.datagrams);
+      pieces_taken_seen++;
+    end
+    if (model_tags[t].lost_due && model_tags[t].owned == 0) model_allow(t, OutcomeLost);
+    return;
+  end
+  if (model_tags[t].rec.forwarded && !update.forwarded &&
+      (update.returned != '0 || update.complete) &&
+      !(model_tags[t].last_sent && int'(update.first) == model_tags[t].next_first &&
+        model_tags[t].pieces_taken + 1 == model_tags[t].pieces_sent)) begin
+    if (model_tags[t].lost_due && model_tags[t].owned == 0) model_allow(t, OutcomeLost);
+    return;
   end
   model_tags[t].rec.returned |= update.returned & model_tags[t].rec.expected;
   if (update.complete || (update.returned != '0 &&
@@ -316,6 +363,8 @@ function automatic void model_retire(bdc_tag_retire_t retire);
     fail($sformatf("tag %0d retired with record %p, expected %p", t, retire.rec, model_tags[t].rec
          ));
   end
+  if (model_tags[t].pieces_sent > 1 && outcome == OutcomeLost) pieces_lost_seen++;
+  if (model_tags[t].pieces_sent > 1 && outcome == OutcomeComplete) pieces_completed_seen++;
   if (outcome == OutcomeComplete) retired_count[0]++;
   else if (outcome == OutcomeLost) retired_count[1]++;
   else retired_count[2]++;

@@ -11,7 +11,8 @@ endfunction
 
 function automatic bit stimulus_empty();
   for (int s = 0; s < Sources; s++) if (report_queue[s].size() > 0) return 1'b0;
-  return alloc_script.size() == 0 && !alloc_waiting && !alloc_valid && lookup_flight.size() == 0;
+  return alloc_script.size() == 0 && !alloc_waiting && !alloc_valid && lookup_flight.size() == 0 &&
+      start_queue.size() == 0;
 endfunction
 
 // stop new frames, close the cycle in progress and wait for every tag and
@@ -104,6 +105,7 @@ task automatic reset_phase(int unsigned length);
   alloc_script.delete();
   for (int s = 0; s < Sources; s++) report_queue[s].delete();
   return_queue.delete();
+  start_queue.delete();
   lookup_flight.delete();
   model_reset();
   bank_expected = '{0, 0};
@@ -301,6 +303,20 @@ task automatic run_phases();
   complete_percent = 30;
   forward_percent = 20;
   random_phase("random broken", 20_000);
+
+  // caught frames forwarded in up to four pieces, some of them lost
+  complete_percent = 60;
+  dual_percent = 0;
+  forward_percent = 60;
+  pieces_max = 4;
+  piece_lose_percent = 20;
+  random_phase("pieces", 30_000);
+  if (pieces_taken_seen == 0 || pieces_lost_seen == 0 || pieces_completed_seen == 0) begin
+    fail($sformatf("pieces phase: %0d pieces taken, %0d frames lost with a piece missing, %0d completed from pieces",
+                   pieces_taken_seen, pieces_lost_seen, pieces_completed_seen));
+  end
+  pieces_max = 1;
+  piece_lose_percent = 0;
   broken = 1'b0;
 
   extension_phase();
