@@ -320,14 +320,11 @@ its space is freed in arrival order. Forwarded frames leave S in the order
 they returned to P, which is their launch order, and come back in that order,
 so one queue per port keeps them in cycle order.
 
-A caught copy is kept in the same way. When it is handed to forwarding it
-is marked caught in its buffer, the main queue passes over it, and the frames
-behind it are served while it waits for gaps on the other port. Its space is
-freed once its last piece has been read out to the forwarder, or once it has
-been dropped unsent, and the main queue does not pass over the caught copy
-until then, so space is still freed in arrival order. A caught copy that
-finds no gap therefore holds the buffer's space, but never the frames behind
-it.
+A caught copy leaves its receive buffer at hand-off. It is copied whole into
+the forwarder's store, which holds one caught frame until its last piece has
+left or it is given up, and its space in the buffer is freed like that of any
+other popped frame. The next caught copy waits in the return processor's
+check stage until the store is free.
 
 Receive buffer size
 ~~~~~~~~~~~~~~~~~~~
@@ -633,24 +630,34 @@ protocol", Pieces). Every other caught frame, and every DC engine or DMA
 frame, waits for a gap that holds it whole as before, because the DC engine
 and the DMA take back only whole frames.
 
-The forwarder cuts a piece when the gate is open for at least its first
-datagram. It takes from the front of what remains of the caught frame as many
-whole datagrams as end, with the piece's framing, ``RING_GUARD`` before the
-port's next cyclic launch, and at least one. A piece's framing is its
-preamble, Ethernet and fieldbus headers, FCS and inter-frame gap, 46 bytes or
-368 ns, and a piece shorter than 60 bytes is padded like any frame. A piece of
-the system frame never ends between its two time datagrams. The forwarder
-finishes one caught frame before it starts the next, so the pieces leave in
-datagram order and return in that order. The time datagrams become NOP only
-in the piece whose first index is 0, because in every other piece the
-patched offsets hold bytes of other datagrams. A datagram that fits no gap of
-the schedule by itself is never forwarded, and its frame is dropped after a
-slow cycle at the gate and retires ``LOST`` at its deadline like any caught
-frame that finds no gap.
+The forwarder cuts a piece when the other port has room for at least its
+first datagram. It takes from the front of what remains of the caught frame
+as many whole datagrams as end, with the piece's framing, ``RING_GUARD``
+before the port's next cyclic launch, and at least one. A piece's framing is
+its preamble, Ethernet and fieldbus headers, FCS and inter-frame gap, 46 bytes
+or 368 ns, and a piece shorter than 60 bytes is padded like any frame. The
+room is taken 40 bytes (320 ns) short, which covers the time from the choice
+of the piece to the gate's answer, so that the gate does not refuse a piece
+chosen a moment earlier. The forwarder finishes one caught frame before it
+starts the next, so the pieces leave in datagram order and return in that
+order. The time datagrams become NOP only in the piece whose first index is
+0, because in every other piece the patched offsets hold bytes of other
+datagrams. The system frame is never cut, because the return processor checks
+its block area only in a whole copy, and it waits for a gap that holds it
+whole.
 
-The return processor parses the caught copy once, at hand-off, and keeps each
-datagram's offset and length with the forward queue entry, so the forwarder
-cuts at datagram boundaries without parsing again. A returned piece is looked
+A caught frame that can never be forwarded is dropped at once rather than
+after a slow cycle at the gate, so the caught frames behind it do not wait:
+a frame that is not cut and whose time on the wire plus ``RING_GUARD``
+exceeds ``RING_GAP``, and a frame to be cut whose longest datagram, as a piece
+with the 40-byte margin and ``RING_GUARD``, exceeds ``RING_GAP``. Either
+retires ``LOST`` at its hand-off deadline. A piece that finds no room for a
+slow cycle gives up the rest of its frame, which retires ``LOST`` at its
+forwarding deadline.
+
+The forwarder parses the caught copy once, when it has stored it, and keeps
+each datagram's end offset, so it cuts at datagram boundaries without parsing
+again. A returned piece is looked
 up by its tag like a whole forwarded frame. Its datagram i, counting from 0
 within the piece, is checked against descriptor f + i of the slot in the bank
 recorded for the tag, where f is the piece's first index, and is merged exactly
@@ -671,8 +678,8 @@ leaves its later pieces untaken, and the frame retires ``LOST`` at the
 forwarding deadline. Its input areas and WKCs, including those already written
 by earlier pieces, are then zeroed, so no stale area is passed as good.
 
-The caught copy stays in its receive buffer until its last piece has been read
-out to the forwarder (see Forwarded queue).
+The caught copy stays in the forwarder's store until its last piece has left
+(see Forwarded queue).
 
 Break cost
 ~~~~~~~~~~

@@ -51,21 +51,6 @@ The reader pops a head only after it has issued the last read of that frame.
 A pop of the main queue frees the frame's space in the next cycle. A pop of
 the forwarded queue frees nothing until the main queue passes the frame.
 
-Caught copies
-~~~~~~~~~~~~~
-
-A caught copy is popped from the main queue with ``catch_keep`` set when it is
-handed to forwarding. Its start address is then pushed into the caught queue,
-a FIFO of 32 entries, and the main queue moves on to the frames behind it,
-which are served while the caught copy waits for gaps on the other port. The
-forwarder reads the caught copy through the caught queue's head, once for
-each piece, and pops that head with its last piece or when it drops the copy
-unsent. The copy's space is freed only after that pop, and only once every
-frame before it has been freed, so space is still freed in arrival order and
-a caught copy that waits holds space but never frames. A copy whose caught
-queue entry finds the queue full is dropped at hand-off and its frame retires
-``LOST`` at its hand-off deadline.
-
 Arrival reports
 ~~~~~~~~~~~~~~~
 
@@ -73,7 +58,8 @@ When a frame is released to its queue and its tag word names the buffer's
 ring, the buffer pulses ``arrival_valid`` with ``bdc_arrival_t`` (the tag
 word, the cycle number of bytes 20-21 and the hop count of bytes 16-17) to
 the tag tracker. A frame shorter than 24 bytes is not reported. Forwarded
-returns are reported like any other frame. Releases are at least two cycles
+returns are reported like any other frame, with the first index and the
+last-piece mark of their piece field in byte 11. Releases are at least two cycles
 apart, so the pulses are too.
 
 Drops
@@ -279,21 +265,23 @@ Pieces
 
 A caught cyclic copy whose time on the wire plus ``RING_GUARD`` exceeds
 ``RING_GAP`` is forwarded in pieces ("Architecture", Forwarding in pieces).
-Its first check pass runs at hand-off and records, for each datagram, its
-byte offset in the frame and its length, up to 124 datagrams, beside the
-caught queue entry. These boundaries go with the copy to the forwarder,
-which cuts only at them.
+The return processor passes it whole on the ``catch`` port as before, with
+``cuttable`` set in ``bdc_catch_t`` for a cyclic frame other than the system
+frame, and ``bdc_return_pieces`` cuts it (see Forwarder).
 
 A returned frame with F set carries its first index f and its last-piece
 mark L in byte 11 ("Fieldbus protocol", Pieces). Its datagrams are checked
 from byte 22 against the descriptors f, f + 1 and on of the slot, in the bank
 recorded for the tag, and its area length against the sum of those it holds.
-A piece that would need a descriptor past the slot's last, or whose last
-datagram has the more-follows flag clear while L is clear, fails the
-structure check. The block area of the system frame is checked only in the
-piece with f = 0. The second pass writes each datagram into the same input
-area, and merges it by the same rules, as the same datagram of a whole
-forwarded copy.
+The check passes take the descriptors from f to the slot's last, and the
+datagrams of a piece must end exactly at the end of its area. The last piece
+must also end with the slot's last descriptor. A piece that does not fails
+the length check, and one whose datagram headers differ from the descriptors
+(the more-follows flag included, which a piece keeps as it returned) fails
+the structure check. The second pass writes each datagram into the same input
+area, by the same rules, as the same datagram of a whole forwarded copy. The
+frame's flags are kept over its pieces, so a WKC shortfall in an earlier
+piece still flags the frame.
 
 The update of a piece carries f, L and the number of datagrams it holds. The
 tracker takes the piece only when f is the index it expects, and answers
@@ -358,6 +346,53 @@ writes them into the status word at retirement.
        was sent on S alone with its launch time in the window of the last
        return to P (``overtake_valid``, ``overtake_from``, ``overtake_span``
        from the redundancy manager); never on a lost frame
+
+Forwarder
+~~~~~~~~~
+
+``bdc_return_pieces`` sits between the return processor's ``catch`` port and
+the acyclic arbiter. It stores one caught copy whole in a ``bdc_ram_1r1w`` of
+512 words, which frees the receive buffer at hand-off, and offers it to the
+arbiter with the same word stream and ``bdc_catch_t``, whole or one piece at
+a time.
+
+A frame is cut when ``cuttable`` is set, the frame is not a system frame and
+its wire time plus ``guard_ns`` exceeds ``gap_ns``. The unit then walks the
+datagram chain in the store, three cycles a datagram, and keeps each
+datagram's end offset, up to 128 datagrams. A chain that does not end with
+the area is sent whole. For each piece it takes the room of the port the
+frame leaves by (``room_ns``, from that port's transmit mux, refreshed every
+cycle), and walks the ends from the piece's first datagram, one a cycle, for
+as long as the piece with its framing and a 40-byte margin fits the room.
+The piece is built from the store as it streams: the header words with the
+piece's area length, then the datagrams from byte 22, shifted by the piece's
+start, and zero padding to 60 bytes. Two store reads make one word, which is
+far faster than the port can send. ``first`` and ``more`` go with the piece
+to the arbiter, which passes them to the tracker's ``start`` and the mux's
+piece field.
+
+The offer is taken by the arbiter (``out_sent``, the word goes to a mux) or
+drained. A drained piece gives up the rest of its frame. A frame that can
+never be forwarded is dropped at once (see "Architecture", Forwarding in
+pieces), and a piece that finds no room for a slow cycle, counted in fast
+cycles like the arbiter's wait, gives up the rest of its frame.
+
+==========================  =====  ===============================================
+Port                        Dir    Use
+==========================  =====  ===============================================
+``enable``                  in     ring enable; a waiting frame is given up when low
+``now_low_ns``              in     low half of the system time
+``fast_cycle_ns``           in     fast cycle length, for the wait of a piece
+``slow_multiple``           in     fast cycles a slow cycle
+``gap_ns``, ``guard_ns``    in     ``RING_GAP`` and ``RING_GUARD``
+``room_valid``,             in     room of each port before its next cyclic launch,
+``room_ns``                        from its transmit mux
+``in_valid/ready/word``     in     caught copy, ``bdc_word_t``
+``in_info``                 in     ``bdc_catch_t``, valid with the first word
+``out_valid/ready/word``    out    whole frame or piece, to the acyclic arbiter
+``out_info``                out    ``bdc_catch_t`` of the piece
+``out_sent``                in     the word taken leaves by a port, not drained
+==========================  =====  ===============================================
 
 Contract with the tag tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -380,6 +380,16 @@ A source that was told open commits the frame with ``gate_commit_*``
 (valid/ready) when it releases it. ``guard_ns`` must cover the time from the
 commit to the start of the frame on the wire.
 
+The same stages give, every cycle, the room that a forwarded piece may take:
+``room_ns`` is the time from max(busy-until, now) to ``guard_ns`` before
+``next_launch_ns``, valid under the first and last conditions above and when
+it is positive. The forwarder cuts pieces against it ("Receive path",
+Forwarder), and the gate still decides on each piece.
+
+A forwarded frame or piece is sent with F set and with the piece field of
+its commit (``first`` and ``more`` of ``bdc_acyclic_start_t``) in byte 11. Its
+time datagrams become NOP only when ``first`` is 0.
+
 ==========================  =====  ===============================================
 Port                        Dir    Use
 ==========================  =====  ===============================================
@@ -398,6 +408,8 @@ Port                        Dir    Use
 ``gate_req_*``              in     gate requests, one a cycle, no ready
 ``gate_rsp_*``              out    decision five cycles later
 ``gate_commit_*``           in     frame released through the gate, valid/ready
+``room_valid``,             out    room for a forwarded piece, each cycle
+``room_ns``
 ==========================  =====  ===============================================
 
 Verification

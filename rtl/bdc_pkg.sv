@@ -605,13 +605,18 @@ package bdc_pkg;
   } bdc_copy_seen_t;
 
   // a caught copy handed to forwarding, valid with its first word; bytes
-  // without FCS, and it leaves by the port other than the one it came back on
+  // without FCS, and it leaves by the port other than the one it came back on;
+  // cuttable marks a cyclic frame other than the system frame, and a piece
+  // names its first datagram index, with more set for all but the last
   typedef struct packed {
     bdc_wire_tag_t      tag;
     logic [CYCLE_W-1:0] cycle;
     logic               port;
     logic [LEN_W-1:0]   bytes;
     logic               time_dgs;
+    logic               cuttable;
+    logic [PIECE_W-1:0] first;
+    logic               more;
   } bdc_catch_t;
 
   // an acyclic frame committed at the gate of a transmit mux

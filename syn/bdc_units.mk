@@ -55,6 +55,10 @@ SYNTH_UNITS += bdc_return_proc
 bdc_return_proc_SYNTH_FILES := rtl/bdc_return_proc.f
 bdc_return_proc_SYNTH_SDC := syn/bdc_unit_core.sdc
 
+SYNTH_UNITS += bdc_return_pieces
+bdc_return_pieces_SYNTH_FILES := rtl/bdc_return_proc.f
+bdc_return_pieces_SYNTH_SDC := syn/bdc_unit_core.sdc
+
 SYNTH_UNITS += bdc_tag_tracker
 bdc_tag_tracker_SYNTH_FILES := rtl/bdc_tag_tracker.f
 bdc_tag_tracker_SYNTH_SDC := syn/bdc_unit_core.sdc

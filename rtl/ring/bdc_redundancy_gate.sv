@@ -166,6 +166,8 @@ module bdc_redundancy_gate #(
       pick_start.tag = catch_info.tag.tag;
       pick_start.gen = catch_info.tag.gen;
       pick_start.time_dgs = catch_info.time_dgs;
+      pick_start.first = catch_info.first;
+      pick_start.more = catch_info.more;
       pick_ports = other_port ? COPIES'(2) : COPIES'(1);
     end else if (pick_dc) begin
       pick_start.source = SOURCE_DC;
@@ -409,6 +411,8 @@ module bdc_redundancy_gate #(
     event_in.tag = asked_q.tag;
     event_in.gen = asked_q.gen;
     event_in.copies = asked_ports_q;
+    event_in.first = asked_q.first;
+    event_in.more = asked_q.more;
   end
 
   bdc_fifo #(

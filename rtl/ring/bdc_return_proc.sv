@@ -547,6 +547,18 @@ module bdc_return_proc #(
   logic              result_length;
   logic              result_position;
   logic              result_wkc_short;
+  logic [PIECE_W-1:0] result_datagrams;
+  logic              piece;
+  logic [DESC_W-1:0] piece_first_desc;
+  logic [  DESC_W:0] piece_desc_count;
+
+  // A forwarded piece is checked against the slot's descriptors from its
+  // first index on; a whole forwarded frame is a piece from 0 to the last.
+  assign piece = frame_q.copy.forwarded &&
+      (frame_q.copy.piece_first != '0 || frame_q.copy.piece_more);
+  assign piece_first_desc = slot_first_q + DESC_W'(frame_q.copy.piece_first);
+  assign piece_desc_count = (DESC_W + 1)'(frame_q.copy.piece_first) < slot_count_q ?
+      slot_count_q - (DESC_W + 1)'(frame_q.copy.piece_first) : '0;
 
   assign stream_start = frame_valid_q && feed_cyclic && slot_got_q && !stream_started_q &&
       !block_pending_q && !dry_done_q;
@@ -562,14 +574,16 @@ module bdc_return_proc #(
       .start_valid      (stream_start),
       .start_ready      (stream_start_ready),
       .start_bank       (frame_q.bank),
-      .start_first_desc (slot_first_q),
-      .start_desc_count (slot_count_q),
+      .start_first_desc (piece ? piece_first_desc : slot_first_q),
+      .start_desc_count (piece ? piece_desc_count : slot_count_q),
       .start_frame_bytes(frame_q.copy.head.bytes),
       .start_area_bytes (LEN_W'(frame_q.copy.area_bytes)),
       .start_offset     (LEN_W'(DG_AREA_OFFSET) + LEN_W'(block_bytes_q)),
       .start_merge      (!frame_q.first && !frame_q.complete),
       .start_final      (frame_q.last_copy),
       .start_dry        (!wet_q),
+      .start_piece      (piece),
+      .start_piece_last (!frame_q.copy.piece_more),
       .word_valid       (feed_out_valid && feed_cyclic),
       .word_ready       (stream_word_ready),
       .word             (feed_out.data),
@@ -585,7 +599,8 @@ module bdc_return_proc #(
       .result_structure (result_structure),
       .result_length    (result_length),
       .result_position  (result_position),
-      .result_wkc_short (result_wkc_short)
+      .result_wkc_short (result_wkc_short),
+      .result_datagrams (result_datagrams)
   );
 
   // words of the frame: from byte 20 for the image, whole for the other users
@@ -658,6 +673,7 @@ module bdc_return_proc #(
     catch_info.port = port_of(frame_q.copy.source);
     catch_info.bytes = frame_q.copy.head.bytes;
     catch_info.time_dgs = frame_q.copy.time_dgs && frame_q.copy.cyclic && frame_q.slot == '0;
+    catch_info.cuttable = frame_q.copy.cyclic && frame_q.slot != '0;
   end
 
   // the feed of the frame in check
@@ -1247,7 +1263,8 @@ module bdc_return_proc #(
     check_frame.slot = lookup_rsp.rec.slot;
     check_frame.rec_cycle = lookup_rsp.rec.cycle;
     check_frame.epoch = lookup_rsp.rec.epoch;
-    check_frame.flags = check_frame.first ? '0 : flags_now;
+    // the pieces of a forwarded frame after the first one add to its flags
+    check_frame.flags = check_frame.first && lookup_copy_q.piece_first == '0 ? '0 : flags_now;
     if (!lookup_rsp.live) begin
       check_frame.action = ACT_DROP_UNKNOWN;
     end else if (!lookup_rsp.valid || cycle_wrong ||
@@ -1307,6 +1324,7 @@ module bdc_return_proc #(
 
   logic fault_structure_q;
   logic fault_length_q;
+  logic [PIECE_W-1:0] datagrams_q;
   logic fault_position_q;
   logic fault_wkc_short_q;
 
@@ -1316,6 +1334,7 @@ module bdc_return_proc #(
       fault_length_q <= 1'b0;
       fault_position_q <= 1'b0;
       fault_wkc_short_q <= 1'b0;
+      datagrams_q <= '0;
     end else begin
       if (check_load) begin
         fault_structure_q <= 1'b0;
@@ -1326,6 +1345,7 @@ module bdc_return_proc #(
       if (result_valid && !wet_q) begin
         fault_structure_q <= result_structure;
         fault_length_q <= result_length;
+        datagrams_q <= result_datagrams;
       end
       if (block_result_valid && block_known_q && !block_result_ok) begin
         fault_structure_q <= 1'b1;
@@ -1348,6 +1368,7 @@ module bdc_return_proc #(
   } fault_t;
 
   fault_t              update_fault_q;
+  logic   [PIECE_W-1:0] update_datagrams_q;
   logic   [       2:0] event_mask_q;
   event_t              event_base_q;
   logic                update_fire;
@@ -1374,10 +1395,13 @@ module bdc_return_proc #(
     update = '0;
     update.tag = update_frame_q.copy.tag.tag;
     update.gen = update_frame_q.copy.tag.gen;
-    update.returned = accepted ? update_copy_bit : '0;
-    update.complete = accepted && update_frame_q.complete;
+    // a piece before the last one is taken without returning its copy
+    update.returned = accepted && !update_frame_q.copy.piece_more ? update_copy_bit : '0;
+    update.complete = accepted && !update_frame_q.copy.piece_more && update_frame_q.complete;
     update.forwarded = caught;
     update.first = update_frame_q.copy.piece_first;
+    update.piece = accepted && update_frame_q.copy.piece_more;
+    update.datagrams = update_datagrams_q;
     // a dropped or handed-off copy no longer holds its frame's deadline
     update.unarrive = rejected || caught ? update_copy_bit : '0;
   end
@@ -1394,7 +1418,8 @@ module bdc_return_proc #(
     store_wdata.ports = previous.ports | (COPIES'(1) << arrival_port);
     store_wdata.merged = previous.merged || (!update_frame_q.first && !update_frame_q.complete);
     store_wdata.length_error = previous.length_error || update_fault_q.position;
-    store_wdata.wkc_short = update_frame_q.last_copy && update_fault_q.wkc_short;
+    store_wdata.wkc_short = update_frame_q.last_copy && update_fault_q.wkc_short ||
+        (update_frame_q.copy.piece_first != '0 && previous.wkc_short);
     if (update_frame_q.first || update_frame_q.complete) begin
       store_wdata.hop = saturate_hop((HOP_W + 1)'(update_frame_q.copy.hop));
     end else begin
@@ -1437,6 +1462,7 @@ module bdc_return_proc #(
       update_valid_q <= 1'b0;
       update_frame_q <= '0;
       update_fault_q <= '0;
+      update_datagrams_q <= '0;
     end else begin
       if (update_fire) begin
         update_valid_q <= 1'b0;
@@ -1448,6 +1474,7 @@ module bdc_return_proc #(
         update_fault_q.length <= fault_length_q || (feed_cyclic && !length_ok);
         update_fault_q.position <= fault_position_q;
         update_fault_q.wkc_short <= fault_wkc_short_q;
+        update_datagrams_q <= datagrams_q;
       end
     end
   end

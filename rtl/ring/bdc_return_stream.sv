@@ -19,6 +19,10 @@ module bdc_return_stream #(
     input  logic                              start_merge,
     input  logic                              start_final,
     input  logic                              start_dry,
+    // a forwarded piece: its area ends at a datagram boundary, with the last
+    // descriptor only when it is the last piece
+    input  logic                              start_piece,
+    input  logic                              start_piece_last,
     // frame words from byte 20 on
     input  logic                              word_valid,
     output logic                              word_ready,
@@ -41,7 +45,8 @@ module bdc_return_stream #(
     output logic                              result_structure,
     output logic                              result_length,
     output logic                              result_position,
-    output logic                              result_wkc_short
+    output logic                              result_wkc_short,
+    output logic        [bdc_pkg::PIECE_W-1:0] result_datagrams
 );
 
   import bdc_pkg::*;
@@ -100,6 +105,9 @@ module bdc_return_stream #(
   logic                   structure_q;
   logic                   position_q_flag;
   logic                   wkc_short_q;
+  logic                   piece_q;
+  logic                   piece_last_q;
+  logic                   area_closed_q;
 
   assign start_ready = !active_q;
 
@@ -200,7 +208,8 @@ module bdc_return_stream #(
     for (int unsigned i = 0; i < WORD_BYTES; i++) begin
       position_t relative;
       lane_position[i] = position_q + position_t'(i);
-      lane_in_frame[i] = lane_position[i] < frame_bytes_q && lane_position[i] >= area_start_q;
+      lane_in_frame[i] = lane_position[i] < frame_bytes_q && lane_position[i] >= area_start_q &&
+          (!piece_q || lane_position[i] < area_end_q);
       relative = lane_position[i] - current_q.start;
       if (current_valid_q && lane_in_frame[i] && lane_position[i] < current_q.finish) begin
         lane_current[i] = 1'b1;
@@ -363,6 +372,10 @@ module bdc_return_stream #(
       result_length <= 1'b0;
       result_position <= 1'b0;
       result_wkc_short <= 1'b0;
+      result_datagrams <= '0;
+      piece_q <= 1'b0;
+      piece_last_q <= 1'b0;
+      area_closed_q <= 1'b0;
     end else begin
       result_valid <= 1'b0;
 
@@ -377,6 +390,9 @@ module bdc_return_stream #(
         merge_q <= start_merge;
         final_q <= start_final;
         dry_q <= start_dry;
+        piece_q <= start_piece;
+        piece_last_q <= start_piece_last;
+        area_closed_q <= 1'b0;
         position_q <= position_t'(FirstWordByte);
         words_done_q <= 1'b0;
         structure_q <= 1'b0;
@@ -401,6 +417,7 @@ module bdc_return_stream #(
       // datagrams move up as each one closes
       if (advance) begin
         done_q <= done_q + 1'b1;
+        if (current_q.finish == area_end_q) area_closed_q <= 1'b1;
         current_q <= following_q;
         current_valid_q <= following_valid_q;
         current_bad_q <= following_bad_q || following_mismatch;
@@ -475,7 +492,13 @@ module bdc_return_stream #(
         following_valid_q <= 1'b0;
         result_valid <= 1'b1;
         result_structure <= structure_q;
-        result_length <= !structure_q && (done_q != desc_count_q || next_start_q != area_end_q);
+        if (piece_q) begin
+          result_length <= !structure_q &&
+              (!area_closed_q || (piece_last_q && done_q != desc_count_q));
+        end else begin
+          result_length <= !structure_q && (done_q != desc_count_q || next_start_q != area_end_q);
+        end
+        result_datagrams <= PIECE_W'(done_q);
         result_position <= position_q_flag;
         result_wkc_short <= wkc_short_q;
       end

@@ -354,6 +354,8 @@ module bdc_ring #(
   logic               [ LEN_W-1:0] gate_req_bytes;
   logic               [COPIES-1:0] gate_rsp_valid;
   logic               [COPIES-1:0] gate_rsp_open;
+  logic               [COPIES-1:0] room_valid;
+  logic               [      31:0] room_ns           [COPIES];
   logic               [COPIES-1:0] gate_commit_valid;
   logic               [COPIES-1:0] gate_commit_ready;
   logic               [ LEN_W-1:0] gate_commit_bytes;
@@ -433,6 +435,8 @@ module bdc_ring #(
         .gate_req_bytes    (gate_req_bytes),
         .gate_rsp_valid    (gate_rsp_valid[c]),
         .gate_rsp_open     (gate_rsp_open[c]),
+        .room_valid        (room_valid[c]),
+        .room_ns           (room_ns[c]),
         .gate_commit_valid (gate_commit_valid[c]),
         .gate_commit_ready (gate_commit_ready[c]),
         .gate_commit_bytes (gate_commit_bytes),
@@ -550,6 +554,10 @@ module bdc_ring #(
   logic                                    catch_ready;
   bdc_word_t                               catch_word;
   bdc_catch_t                              catch_info;
+  logic                                    piece_valid;
+  logic                                    piece_ready;
+  bdc_word_t                               piece_word;
+  bdc_catch_t                              piece_info;
   logic                                    sys_return_valid;
   bdc_word_t                               sys_return_word;
   bdc_dc_return_t                          sys_return_info;
@@ -1104,6 +1112,32 @@ module bdc_ring #(
       .sys_return_info    (sys_return_info)
   );
 
+  // caught copies are stored and cut into pieces on their way to the gate
+  bdc_return_pieces #(
+      .catch_t(bdc_catch_t),
+      .word_t (bdc_word_t)
+  ) u_pieces (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (ctrl.enable),
+      .now_low_ns   (now_ns[31:0]),
+      .fast_cycle_ns(ctrl.fast_cycle_ns),
+      .slow_multiple(ctrl.slow_multiple),
+      .gap_ns       (table_gap),
+      .guard_ns     (ctrl.guard_ns),
+      .room_valid   (room_valid),
+      .room_ns      (room_ns),
+      .in_valid     (catch_valid),
+      .in_ready     (catch_ready),
+      .in_word      (catch_word),
+      .in_info      (catch_info),
+      .out_valid    (piece_valid),
+      .out_ready    (piece_ready),
+      .out_word     (piece_word),
+      .out_info     (piece_info),
+      .out_sent     (forward_valid != '0)
+  );
+
   bdc_redundancy_gate #(
       .state_t      (bdc_red_state_t),
       .acyclic_req_t(bdc_acyclic_req_t),
@@ -1121,10 +1155,10 @@ module bdc_ring #(
       .fast_cycle_ns      (ctrl.fast_cycle_ns),
       .slow_multiple      (ctrl.slow_multiple),
       .red_state          (red_state),
-      .catch_valid        (catch_valid),
-      .catch_ready        (catch_ready),
-      .catch_word         (catch_word),
-      .catch_info         (catch_info),
+      .catch_valid        (piece_valid),
+      .catch_ready        (piece_ready),
+      .catch_word         (piece_word),
+      .catch_info         (piece_info),
       .dc_frame_valid     (dc_frame_valid),
       .dc_frame_ready     (dc_frame_ready),
       .dc_frame           (dc_frame),

@@ -81,6 +81,10 @@ module bdc_tx_mux #(
     input  logic           [   bdc_pkg::LEN_W-1:0] gate_req_bytes,
     output logic                                   gate_rsp_valid,
     output logic                                   gate_rsp_open,
+    // room for a forwarded piece: time from the end of the port's current
+    // frame to a guard band before its next cyclic launch, refreshed each cycle
+    output logic                                   room_valid,
+    output logic           [                 31:0] room_ns,
     input  logic                                   gate_commit_valid,
     output logic                                   gate_commit_ready,
     input  logic           [   bdc_pkg::LEN_W-1:0] gate_commit_bytes,
@@ -728,6 +732,7 @@ module bdc_tx_mux #(
   logic                 g4_allowed_q;
   logic [         32:0] g4_end_q;
   logic [         32:0] g4_room_q;
+  logic [         31:0] g4_busy_q;
 
   logic [         31:0] next_high;
   logic [         31:0] busy_high;
@@ -767,6 +772,9 @@ module bdc_tx_mux #(
       g4_allowed_q <= 1'b0;
       g4_end_q <= '0;
       g4_room_q <= '0;
+      g4_busy_q <= '0;
+      room_valid <= 1'b0;
+      room_ns <= '0;
       gate_rsp_valid <= 1'b0;
       gate_rsp_open <= 1'b0;
     end else begin
@@ -816,6 +824,11 @@ module bdc_tx_mux #(
       g4_allowed_q <= g3_next_valid_q && !g3_updating_q;
       g4_end_q <= {1'b0, g3_busy_q} + 33'(g3_wire_q);
       g4_room_q <= {1'b0, g3_next_q} - {1'b0, g3_guard_q};
+      g4_busy_q <= g3_busy_q;
+
+      // the room is sampled every cycle, whether or not a frame is asked for
+      room_valid <= g4_allowed_q && !g4_room_q[32] && g4_room_q[31:0] > g4_busy_q;
+      room_ns <= g4_room_q[31:0] - g4_busy_q;
 
       gate_rsp_valid <= g4_valid_q;
       gate_rsp_open <= g4_valid_q && g4_allowed_q && !g4_room_q[32] && g4_end_q <= g4_room_q;

@@ -83,6 +83,8 @@ module bdc_acyclic_tb;
   logic               [     LEN_W-1:0] gate_req_bytes;
   logic               [    COPIES-1:0] gate_rsp_valid;
   logic               [    COPIES-1:0] gate_rsp_open;
+  logic               [    COPIES-1:0] room_valid;
+  logic               [          31:0] room_ns          [COPIES];
   logic               [    COPIES-1:0] gate_commit_valid;
   logic               [    COPIES-1:0] gate_commit_ready;
   logic               [     LEN_W-1:0] gate_commit_bytes;
@@ -222,6 +224,8 @@ module bdc_acyclic_tb;
         .gate_req_bytes         (gate_req_bytes),
         .gate_rsp_valid         (gate_rsp_valid[c]),
         .gate_rsp_open          (gate_rsp_open[c]),
+        .room_valid             (room_valid[c]),
+        .room_ns                (room_ns[c]),
         .gate_commit_valid      (gate_commit_valid[c]),
         .gate_commit_ready      (gate_commit_ready[c]),
         .gate_commit_bytes      (gate_commit_bytes),
@@ -424,7 +428,7 @@ module bdc_acyclic_tb;
         expected_skips[c].push_back(int'(dma_release_tag));
       end
     end
-    expected_release.push_back('{tag: dma_release_tag, gen: dma_release_gen, copies: ports});
+    expected_release.push_back('{tag: dma_release_tag, gen: dma_release_gen, copies: ports, default: '0});
   endtask
 
   task automatic send_dc(int port, int bytes);
@@ -447,7 +451,7 @@ module bdc_acyclic_tb;
           time_dgs: 0, copy_bit: 0};
     expected_frames[port].push_back(e);
     expected_reports[port].push_back(1000 + id % 8);
-    expected_release.push_back('{tag: e.tag, gen: e.gen, copies: e.ports});
+    expected_release.push_back('{tag: e.tag, gen: e.gen, copies: e.ports, default: '0});
     // the DC engine keeps its frame until it is sent
     while (expected_frames[port].size() > 0) @(posedge clk);
   endtask
@@ -462,7 +466,7 @@ module bdc_acyclic_tb;
           tag: TAG_W'(id % 1000), gen: GEN_W'(id), time_dgs: time_dgs, copy_bit: copy_bit};
     expected_frames[1 - arrival_port].push_back(e);
     expected_reports[1 - arrival_port].push_back(id % 1000);
-    expected_start.push_back('{tag: e.tag, gen: e.gen, copies: e.ports});
+    expected_start.push_back('{tag: e.tag, gen: e.gen, copies: e.ports, default: '0});
     @(negedge clk);
     catch_info = '0;
     catch_info.tag.tag = e.tag;

@@ -134,6 +134,8 @@ module bdc_ring_tx_tb;
   logic               [            LEN_W-1:0] gate_req_bytes       [COPIES];
   logic               [           COPIES-1:0] gate_rsp_valid;
   logic               [           COPIES-1:0] gate_rsp_open;
+  logic               [    COPIES-1:0] room_valid;
+  logic               [          31:0] room_ns          [COPIES];
   logic               [           COPIES-1:0] gate_commit_valid;
   logic               [           COPIES-1:0] gate_commit_ready;
   logic               [            LEN_W-1:0] gate_commit_bytes    [COPIES];
@@ -291,6 +293,8 @@ module bdc_ring_tx_tb;
         .gate_req_bytes    (gate_req_bytes[c]),
         .gate_rsp_valid    (gate_rsp_valid[c]),
         .gate_rsp_open     (gate_rsp_open[c]),
+        .room_valid        (room_valid[c]),
+        .room_ns           (room_ns[c]),
         .gate_commit_valid (gate_commit_valid[c]),
         .gate_commit_ready (gate_commit_ready[c]),
         .gate_commit_bytes (gate_commit_bytes[c]),

@@ -569,7 +569,8 @@ module bdc_tag_tracker_tb;
           release_frame <= '{
               tag: release_queue[0].tag,
               gen: release_queue[0].gen,
-              copies: release_queue[0].copies
+              copies: release_queue[0].copies,
+              default: '0
           };
         end
       end

@@ -59,6 +59,8 @@ module bdc_tx_gate_tb;
   logic               [            LEN_W-1:0] gate_req_bytes;
   logic                                       gate_rsp_valid;
   logic                                       gate_rsp_open;
+  logic                                       room_valid;
+  logic               [                 31:0] room_ns;
   logic                                       gate_commit_valid;
   logic                                       gate_commit_ready;
   logic               [            LEN_W-1:0] gate_commit_bytes;
@@ -114,6 +116,8 @@ module bdc_tx_gate_tb;
       .gate_req_bytes    (gate_req_bytes),
       .gate_rsp_valid    (gate_rsp_valid),
       .gate_rsp_open     (gate_rsp_open),
+      .room_valid        (room_valid),
+      .room_ns           (room_ns),
       .gate_commit_valid (gate_commit_valid),
       .gate_commit_ready (gate_commit_ready),
       .gate_commit_bytes (gate_commit_bytes),
