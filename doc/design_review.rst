@@ -648,7 +648,10 @@ the row says so.
        piece leaves it to retire ``LOST`` at the forwarding deadline, which
        each piece's start renews, and its areas are zeroed. "Architecture",
        Forwarding in pieces; "Tag tracker", Pieces.
-     - none yet
+     - ``tag_tracker`` (phase "pieces": frames of up to four pieces, a fifth
+       of the pieces lost, every retirement against the model, which allows
+       completion only by the last piece after every earlier one); no
+       top-level test yet
    * - P2
      - The time-datagram patch hits every piece. The second piece of a caught
        system frame starts with a LOG_RD whose command and an input byte sit
@@ -656,10 +659,11 @@ the row says so.
        a WKC falls short and a complete frame is flagged.
      - high
      - The time datagrams become NOP only in the piece whose first index is
-       0, and a piece of the system frame never ends between its two time
-       datagrams, so the second one is never left unpatched at the head of a
-       later piece. "Architecture", Patches and Forwarding in pieces.
-     - none yet
+       0, and the system frame, the only frame with time datagrams, is never
+       cut. "Architecture", Patches and Forwarding in pieces.
+     - ``return_pieces`` (a system frame leaves whole, and no piece past
+       index 0 carries the time datagram mark); ``acyclic`` (the patch of a
+       whole forwarded frame); no test sends a later piece through the mux
    * - P3
      - A non-cyclic caught frame is cut at a short window. A 400-byte mailbox
        frame cut in two is taken whole by the DMA at the first piece, the
@@ -669,7 +673,8 @@ the row says so.
      - Only a caught cyclic frame whose time on the wire plus ``RING_GUARD``
        exceeds ``RING_GAP`` is cut. Every other caught frame waits for a gap
        that holds it whole. "Architecture", Forwarding in pieces.
-     - none yet
+     - ``return_pieces`` (a frame of another unit and a frame that fits the
+       largest gap leave whole); no top-level test yet
    * - P4
      - The header has no room for the piece index. Three spare bits remain
        while a full area holds 124 datagrams, so a piece that starts at
@@ -679,7 +684,10 @@ the row says so.
      - A seven-bit first index and the last-piece mark go in byte 11, the
        last byte of the source address, in every frame with F set. Nodes
        neither interpret nor change it. "Fieldbus protocol", Pieces.
-     - none yet
+     - ``return_pieces`` (a 24-datagram frame cut at every window, with
+       pieces that start past datagram 7); ``tag_tracker`` (first indices up
+       to 120); ``acyclic`` and ``top_break_middle_fit`` (byte 11 of a frame
+       forwarded whole); no top-level test of a later piece yet
    * - P5
      - The bound leaves out the cost of pieces. Each piece adds 46 bytes of
        framing and each gap a guard band. On the ring of the middle-segment

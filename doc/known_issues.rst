@@ -22,6 +22,30 @@ Features not built
        retirement of a frame refused a tag, and ``make model`` was not run
        again after these were added to the tracker. The tracker's formal run
        covers exactly-once with them to depth 24.
+   * - Caught queue of the receive buffer
+     - The plan keeps a caught copy in its receive buffer until its last
+       piece has been read. The forwarder's own store of one frame is built
+       instead, which frees the buffer at hand-off. While the store holds a
+       frame, the next caught copy waits in the return processor's check
+       stage and stalls the returns of both ports, for as long as one slow
+       cycle when a piece finds no room. Frames that can never be forwarded
+       are dropped at once and no longer stall it.
+   * - Top-level tests of pieces
+     - No top-level test cuts a caught frame into pieces: a break whose
+       caught frames go out in two and three pieces with one piece lost, a
+       caught DMA frame at a short window, pieces that start past datagram
+       7, and the break sweep on a table that needs pieces. The reference
+       model does not model pieces, and the testbench's check of a
+       forwarded frame compares it byte for byte with the caught copy, so
+       every piece would fail it. The tables of the break tests hold no
+       caught frame that can be forwarded in pieces (see Failing tests).
+   * - Exactly-once proof of pieces
+     - The tracker's concurrent assertions cover pieces (none taken past
+       those started, none started after the last, the first at index 0,
+       completion only by the last after every earlier one). The formal
+       harness of the tracker does not constrain or drive the piece fields
+       of ``start``, ``update`` and ``arrival`` yet, and its proof was not
+       run on this tree.
 
 Failing tests
 -------------
@@ -190,7 +214,14 @@ Weaknesses
    * - Transmit mux
      - A frame requested before a transmit reset is never launched, even when
        its launch falls well after the release, because its count would need
-       converting again.
+       converting again. The room output for forwarded pieces is checked by
+       no unit test, only through the forwarder's use of it at the top level.
+   * - Forwarder
+     - A piece is cut against the room 40 bytes short and is not cut again
+       when the gate refuses it. If the room shrank in between, the same
+       piece waits for the next gap that holds it. Each piece taken makes
+       the return processor report a copy seen to the redundancy manager,
+       so a frame in pieces is reported once per piece.
    * - Acyclic DMA
      - The gate-wait timer counts from the low byte of the system time and
        saturates at 2^32 − 1 ns, so a time step moves it by up to 255 ns and a
