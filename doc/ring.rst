@@ -70,9 +70,11 @@ first forms the slow cycle length from ``fast_cycle_ns`` and
 ``slow_multiple`` of the settings in force, by shift and add in 16-bit halves.
 It then reads every slot of the shadow and, for each valid slot, its
 descriptors, and sets one flag per rejection reason of "Interface", section
-Table commit. The first reason in the order of that table is reported. Each
-valid slot's offset and time on the wire go into a launch list of its class,
-which the order check keeps sorted.
+Table commit. The first reason in the order of that table is reported. One
+flop per descriptor marks the descriptors read so far in the check, and a
+descriptor read a second time sets the ``OVERLAP`` flag. Each valid slot's
+offset and time on the wire go into a launch list of its class, which the
+order check keeps sorted.
 
 When the check passes, the engine merges the fast list, repeated in each fast
 cycle of the slow cycle, with the slow list, and keeps the longest interval
@@ -97,6 +99,14 @@ flight (``bank_idle``). The engine then copies the active bank into it, one
 entry a cycle when the return processor does not read, and clears ``BUSY``,
 which raises ``table_event``. A rejected commit clears ``BUSY`` and
 ``PENDING`` at once and also raises ``table_event``.
+
+The engine keeps the fast cycle and slow multiple that the active gap was
+computed with. While it is idle and either setting differs, it runs the same
+walk and gap merge on the active bank and writes the result to ``RING_GAP``
+alone, without a swap, a copy or a change of ``BUSY`` and the rejection
+fields. A commit written during that run sets ``BUSY`` and ``PENDING`` and is
+held until the run ends, and its check then starts with the settings of that
+moment.
 
 The check takes two cycles a slot read and four a descriptor, and the gap
 merge eight cycles for each frame of the slow cycle. A table of 64 fast slots
@@ -144,6 +154,35 @@ valid conversion is dropped and flagged with ``launch_unmapped``.
 Every frame carries the number of the fast cycle in which it launches, slow
 frames included.
 
+Time steps
+~~~~~~~~~~
+
+The time base changes ``epoch`` in the cycle in which ``now_ns`` first shows
+a step or load. The scheduler registers ``epoch``, and a change seen while it
+runs stops the pacer: no further request is made, both cursors are stopped
+and emptied, the item waiting for its lead point is dropped, and every launch
+queue is emptied, because its entries belong to the old time. Requests made
+before the step carry the old epoch and are dropped by the builder.
+
+``bdc_sched_anchor`` then finds the new boundary. It adds ``lead_ns`` and a
+margin of 1,024 ns to the time sampled at its start, subtracts ``start_ns``,
+and takes the result modulo the slow cycle and that rest modulo the fast
+cycle, each by restoring division one bit a cycle (64 and 32 cycles). The
+first fast boundary at or after the target and its position in the slow
+cycle follow from the two rests, and so does the next slow boundary. A target
+before ``start_ns`` gives ``start_ns`` itself. The search takes about 110
+cycles, which the margin covers.
+
+The fast cursor starts again at the new boundary, with slot 0, and the slow
+cursor at the next slow boundary. The new boundary's cycle number is one above
+that of the last boundary requested before the step, and the slow position is
+set from the search. A cycle closes only while it is open, that is, between
+the request of its boundary and the choice of the next one, so the cycle in
+progress at a step closes once, when the new boundary is chosen, and is not
+closed again when a boundary chosen before the step is chosen once more. The
+launch queues count the requests still untaken at the step apart, so a
+disable later takes back only launches of the new time.
+
 The output image swaps between the last image read of one cycle and the first
 of the next. Slot 0's request and the swap event of a cycle are therefore
 held until every earlier request has been reported done by the builder
@@ -174,7 +213,12 @@ drops the requests that the builder has not taken. It then waits until the
 builder has reported every request it took as done, gives a closed event that
 was still waiting, and closes the cycle in progress (the cycle of the last
 swap) with ``slow_boundary`` set, because its slow cycle ends with it. A ring
-disabled before its first swap closes nothing.
+disabled before its first swap closes nothing. The ``draining`` output is set
+from the first disabled cycle until then, and keeps ``DRAINING`` of
+``RING_STATUS`` set. A ring enabled again during the drain starts its run only
+once the drain has ended and no count conversion of the old run is in
+flight, because their done pulses and responses would otherwise be counted
+in the new run and hold its first boundary.
 
 Next cyclic launch
 ~~~~~~~~~~~~~~~~~~
@@ -185,13 +229,16 @@ it is the launch time of the frame waiting for its lead point, for either port,
 because its copies are only fixed at the lead point. ``next_launch_valid`` is
 low while no frame is known, which closes the gate. The launch queues are
 kept when the ring is disabled, because the frames that the builder has
-already taken are still launched. A disabled ring reports the head of its
-queue while it holds a launch, and 2^63 - 1 once it is empty, from the second
-cycle after ``ctrl.enable`` falls. In the two cycles before, it still shows
-the last enabled value, which can only keep the gate closed. A launch whose
-request was dropped at the disable stays in the queue until its time has
-passed, which can only hold the gate longer. Both outputs leave through
-registers. The gate is closed from the second enabled cycle until a launch is
+already taken are still launched. Each port counts the launches it holds
+whose requests the builder has not yet taken. These are the youngest of the
+queue, and in the first disabled cycle the queue's write pointer is moved
+back over them, so a dropped request never holds the gate. A disabled ring
+reports the head of its queue while it holds a launch, and otherwise the
+later of ``start_ns`` and the system time plus ``lead_ns`` of the settings,
+from the second cycle after ``ctrl.enable`` falls. The sum and the compare
+take three cycles, which only makes the value earlier. In the two cycles
+before, it still shows the last enabled value, which can only keep the gate
+closed. Both outputs leave through registers. The gate is closed from the second enabled cycle until a launch is
 known. In the first enabled cycle the gate still sees the disabled
 ring, which is the same as a frame released in the last disabled cycle. The value is never later than the true next launch
 on the port, because frames are requested in order of launch time, and may
@@ -207,7 +254,8 @@ Port                         Dir    Use
 ``now_ns``                   in     system time
 ``tx_map``                   in     transmit map of the ring's P port
 ``launch_copies``            in     copies of a frame requested now
-``broken``, ``epoch``        in     recorded in each build request
+``broken``, ``epoch``        in     recorded in each build request, and a new
+                                    ``epoch`` starts a search for the boundary
 ``table_req_*``              in     register access, valid/ready, ``bdc_table_req_t``
 ``table_rsp_*``              out    register read data, one cycle after the
                                     transfer, no ready
@@ -223,6 +271,7 @@ Port                         Dir    Use
 ``next_launch_ns``
 ``table_error_*``            out    slot out of order or out of its cycle, pulse
 ``launch_unmapped``          out    launch without a valid count, pulse
+``draining``                 out    the builder holds requests of the last run
 ``bank_idle``                in     per bank, no frame of it in flight (tracker)
 ``table_bank``, ``_busy``,   out    ``RING_TABLE_STATUS`` fields and ``RING_GAP``
 ``_pending``, ``_rejected``,
@@ -273,9 +322,16 @@ not written past that point, is not launched, is reported with ``aborted``
 set and is flagged by ``frame_too_long``.
 
 A frame must be complete 256 ns before its launch time, which covers the
-transmit mux, the MAC FIFO and the clock crossing. A frame completed later is
-not launched. It is reported with ``late`` set, one report per copy, with its
-tag, and the tracker retires the tag through its normal path. Otherwise the
+transmit mux, the MAC FIFO and the clock crossing. The builder forms this
+deadline when it takes the frame and compares it with ``now_ns`` every cycle,
+and it also compares the frame's epoch with ``epoch``. A frame whose deadline
+passes, or whose epoch is no longer the current one, is dropped as soon as
+this is seen: no further word of it is written, its remaining descriptors and
+the image lines already requested for them are taken without being written,
+a whole line a cycle, and a frame that had not yet found room in the memory
+does not wait for it. A dropped frame is not launched. It is reported with
+``late`` set, one report per copy, with its tag, and the tracker retires the
+tag through its normal path. Otherwise the
 builder writes one ``bdc_launch_t`` to each mux in the frame's copies. Every
 request ends with one ``build_done`` pulse, in request order, after its image
 reads.
@@ -290,6 +346,7 @@ Port                           Dir    Use
 ``ring``                       in     ring index, sent in the tag word
 ``ctrl``                       in     addresses and EtherType
 ``now_ns``                     in     system time, for the launch deadline
+``epoch``                      in     step epoch, against that of each request
 ``build_req_*``                in     build requests, valid/ready
 ``build_done``                 out    pulse per request done
 ``tag_req_*``                  out    tag allocation, valid/ready
@@ -427,7 +484,12 @@ with a frame held in the MAC model and a launch inside the reset (each
 reported aborted exactly once, and no frame requested before the end of the
 reset on the wire), a disable in mid-cycle (the cycle in progress closed once
 with the slow flag, no build request after it), and a reset in mid-traffic
-with a table access in the first cycle after it. Every handshake
+with a table access in the first cycle after it. A sweep disables the ring in
+mid-cycle and enables it again after 0 ns to 4 µs, every other time with the
+builder held by an image stall. It checks that the old run drains, that the
+new run swaps its first boundaries, that the disabled ring's next launch is
+not held by a dropped request and is never later than the next run's first
+launch. Every handshake
 into the units has random backpressure, and a cycle watchdog ends a hung run.
 Its tables pass the commit check, and on odd seeds the first commit is
 rejected for slot order and the corrected table is committed.
@@ -436,14 +498,23 @@ The testbench ``bdc_sched_tb`` (``make test TEST=sched_table``) runs the
 scheduler alone at the fastest cycle (31.25 µs, slow multiple 3) with its own
 model of both banks, the commit check, the gap and the schedule. It commits a
 table for each rejection reason and one with two reasons, checking ``REASON``,
-the unchanged banks and gap, and one ``TABLE`` cause each. It then commits
+the unchanged banks and gap, and one ``TABLE`` cause each. With the ring
+stopped it changes both cycle settings and checks ``RING_GAP`` against the
+model's gap of the active table for the new settings, then changes them back
+and commits while that gap is computed again. It then commits
 four random tables while the ring runs, with frames of the old bank in flight
 for up to 62 µs after their launch, and checks that every build request
 follows the schedule of its bank, that the bank changes only at slot 0 of a
 slow boundary, that ``RING_GAP`` changes to the model's value at the swap,
 that ``BUSY`` clears no sooner than 512 cycles after the last old frame, and
 that register and return processor reads of either bank match the model,
-the copy included. A rejected commit is made while the ring runs.
+the copy included. A rejected commit is made while the ring runs. It then
+steps the time (with a new epoch and the transmit map's origin moved with
+it) by +12,345 ns, -20,000 ns, +3 and -3 fast cycles, +1,000,000,007 ns and
+-1,000,000,000 ns, each at a random point of the slow cycle, and checks that
+the first request of the new epoch is slot 0 at the model's boundary with the
+next cycle number, and that every later request follows the schedule of the
+new grid, the rest of the slow cycle with its fast slots alone.
 
 Copies of the scheduler with deliberate test bugs, each applied to a copy
 outside the repository, were run on the three seeds of ``sched_table`` under
@@ -461,15 +532,13 @@ copy without waiting for the tracker           the unit's assertion on the copy,
 Known limits
 ------------
 
-- A frame that misses its deadline is still assembled to the end before it is
-  dropped, which can delay the frames behind it.
-- A step of system time is not handled. After a forward step the frames whose
-  lead points were passed are requested at once and are late, and after a
-  backward step the pacer waits.
-- The ring must stay disabled until the builder has finished the requests it
-  holds (a few microseconds) before it is enabled again, because a late
-  ``build_done`` of an old request would hold the first boundary of the new
-  run.
+- A dropped frame still takes the image lines that were requested for it,
+  so an image memory that stalls holds the frames behind it as well.
+- A frame that the builder has handed to a transmit mux before a step is
+  sent at its old launch count, because ``bdc_launch_t`` carries no epoch and
+  the mux does not compare it. Until it does, a frame whose launch lies
+  within about the lead time after a step can leave away from its offset in
+  the new time.
 - A frame requested before a transmit reset is never launched, even when its
   launch time lies 2.048 us or more after the release. Its launch count would
   need a new conversion on the restarted transmit count, which the mux does
@@ -477,9 +546,6 @@ Known limits
 - The testbench keeps its transmit map valid through a transmit reset, so the
   restarted count and the unmapped requests during the reset are not
   exercised there.
-- ``RING_GAP`` is computed from the cycle settings in force at the commit.
-  A change of the settings before the ring is enabled is not reflected until
-  the next commit.
 - The gap merge takes eight cycles for each frame of a slow cycle, so a
   table of 63 fast slots at a slow multiple of 320 takes about 340 µs to
   check, and the swap then comes some slow cycles later.

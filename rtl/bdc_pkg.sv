@@ -653,6 +653,13 @@ package bdc_pkg;
     logic return_cmd;
   } bdc_red_ctrl_t;
 
+  // RED_STATUS.ABANDON_REASON
+  typedef enum logic [1:0] {
+    ABANDON_NONE = 2'd0,
+    ABANDON_HOLD = 2'd1,
+    ABANDON_UNANSWERED = 2'd2
+  } bdc_heal_abandon_e;
+
   // RED_STATUS fields, counters and one-cycle event pulses, to the registers
   typedef struct packed {
     logic              broken;
@@ -663,6 +670,8 @@ package bdc_pkg;
     logic              s_closed;
     logic              closed;
     logic              returning;
+    logic              abandoned;
+    bdc_heal_abandon_e abandon_reason;
     logic [NODE_W-1:0] position;
     logic [6:0]        events;
     logic [31:0]       breaks;
@@ -789,10 +798,20 @@ package bdc_pkg;
     PATH_RETURN_DONE    = 3'd6
   } bdc_path_kind_e;
 
+  // a healing or a return prepare carries the identifier of its HOLD writes,
+  // and the engine answers exactly once with that identifier
+  localparam int unsigned HOLD_ID_W = 2;
+
   typedef struct packed {
-    bdc_path_kind_e    kind;
-    logic [NODE_W-1:0] position;
+    bdc_path_kind_e       kind;
+    logic [NODE_W-1:0]    position;
+    logic [HOLD_ID_W-1:0] hold_id;
   } bdc_path_event_t;
+
+  typedef struct packed {
+    logic [HOLD_ID_W-1:0] id;
+    logic                 ok;
+  } bdc_hold_answer_t;
 
   // DC engine frames, each for up to 16 consecutive nodes
   localparam int unsigned DC_NODES_PER_FRAME = 16;

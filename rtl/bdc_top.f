@@ -27,6 +27,8 @@ rtl/mac/bdc_mac_rx_out.sv
 rtl/mac/bdc_mac_stats.sv
 rtl/mac/bdc_mac.sv
 rtl/ring/bdc_sched_cursor.sv
+rtl/ring/bdc_sched_anchor.sv
+rtl/ring/bdc_sched_launches.sv
 rtl/ring/bdc_sched_table.sv
 rtl/ring/bdc_sched.sv
 rtl/ring/bdc_frame_builder.sv
@@ -72,6 +74,10 @@ rtl/host/bdc_dma_write.sv
 rtl/host/bdc_dma_slots.sv
 rtl/host/bdc_dma_return.sv
 rtl/host/bdc_dma_stamp.sv
+rtl/host/bdc_dma_assign.sv
+rtl/host/bdc_dma_gate.sv
+rtl/host/bdc_dma_complete.sv
+rtl/host/bdc_dma_entries.sv
 rtl/host/bdc_dma.sv
 rtl/host/bdc_image_port_burst.sv
 rtl/host/bdc_image_port_read.sv

@@ -177,6 +177,7 @@ module bdc_ring #(
   logic [       1:0] bank_idle;
   logic              table_bank;
   logic              table_busy;
+  logic              sched_draining;
   logic              table_pending;
   logic              table_rejected;
   logic [       3:0] table_reason;
@@ -228,6 +229,7 @@ module bdc_ring #(
       .table_error_valid (table_error_valid),
       .table_error_slot  (table_error_slot),
       .launch_unmapped   (launch_unmapped),
+      .draining          (sched_draining),
       .bank_idle         (bank_idle),
       .table_bank        (table_bank),
       .table_busy        (table_busy),
@@ -300,6 +302,7 @@ module bdc_ring #(
       .ring              (ring),
       .ctrl              (ctrl),
       .now_ns            (now_ns),
+      .epoch             (epoch),
       .tx_map            (tx_map),
       .tx_latency        (tx_latency[0]),
       .time_dgs          (time_dgs),
@@ -888,7 +891,8 @@ module bdc_ring #(
   bdc_tag_alloc_rsp_t red_alloc_rsp;
   logic               path_valid;
   bdc_path_event_t    path_event;
-  logic               dc_hold_done;
+  logic               dc_hold_answer_valid;
+  bdc_hold_answer_t   dc_hold_answer;
   logic               heal_query_valid;
   logic [ NODE_W-1:0] heal_query_position;
   logic               heal_answer_valid;
@@ -950,6 +954,7 @@ module bdc_ring #(
       .return_t       (bdc_dc_return_t),
       .sys_dg_t       (bdc_sys_dg_t),
       .path_event_t   (bdc_path_event_t),
+      .hold_answer_t  (bdc_hold_answer_t),
       .sample_t       (bdc_servo_sample_t),
       .error_t        (error_t)
   ) u_dc_engine (
@@ -1010,7 +1015,8 @@ module bdc_ring #(
       .heal_query_position(heal_query_position),
       .heal_answer_valid  (heal_answer_valid),
       .heal_answer        (heal_answer),
-      .hold_done          (dc_hold_done),
+      .hold_answer_valid  (dc_hold_answer_valid),
+      .hold_answer        (dc_hold_answer),
       .sample_valid    (servo_sample_valid),
       .sample          (servo_sample),
       .sample_hold     (servo_hold),
@@ -1070,6 +1076,7 @@ module bdc_ring #(
       .sys_dg_t    (bdc_sys_dg_t),
       .word_t      (bdc_word_t),
       .dc_return_t (bdc_dc_return_t),
+      .hold_answer_t(bdc_hold_answer_t),
       .EVENT_INPUTS(RedEvents)
   ) u_redundancy (
       .clk                (clk),
@@ -1093,7 +1100,8 @@ module bdc_ring #(
       .request_ns         (build_req.launch_ns),
       .path_valid         (path_valid),
       .path_event         (path_event),
-      .dc_hold_done       (dc_hold_done),
+      .dc_hold_answer_valid(dc_hold_answer_valid),
+      .dc_hold_answer     (dc_hold_answer),
       .dc_done            (dc_status.done),
       .heal_query_valid   (heal_query_valid),
       .heal_query_position(heal_query_position),
@@ -1435,7 +1443,7 @@ module bdc_ring #(
   always_comb begin
     status = '0;
     status.running = running_q;
-    status.draining = !ctrl.enable && !ring_quiet;
+    status.draining = !ctrl.enable && (!ring_quiet || sched_draining);
     status.cycle = cycle_q;
     status.hops_valid = hops_valid_q;
     status.hops = hops_q;

@@ -104,13 +104,15 @@ module bdc_tag_tracker #(
   } change_e;
 
   // held: a due deadline was dropped because every copy it waited for had arrived;
-  // pieces of a forwarded frame: started, taken, first index of the next to
-  // take, and whether the last one has started
+  // started: a caught frame went out on the other port; pieces of a forwarded
+  // frame: started, taken, first index of the next to take, and whether the
+  // last one has started
   typedef struct packed {
     logic                   live;
     logic [GEN_W-1:0]       gen;
     logic                   extended;
     logic                   held;
+    logic                   started;
     logic [SerialWidth-1:0] serial;
     logic [PIECE_W-1:0]     pieces_sent;
     logic [PIECE_W-1:0]     pieces_taken;
@@ -205,12 +207,17 @@ module bdc_tag_tracker #(
   // its deadline is marked before the head is read.
 
   localparam int unsigned ArrivalDepth = 8;
+  // A port stores at most two copies in a row and then one per 15 cycles (a
+  // minimum frame at one MAC word a cycle), while each queue is served at
+  // least once in four cycles, so it never holds more than four reports.
+  localparam int unsigned ArrivalBound = 4;
 
   logic              arrival_in_ready [COPIES];
   logic              arrival_head_valid[COPIES];
   arrival_t          arrival_head     [COPIES];
   logic              arrival_pop      [COPIES];
   logic              arrivals_quiet;
+  logic [$clog2(ArrivalDepth + 1)-1:0] arrival_count[COPIES];
   logic [COPIES-1:0] mark_write;
   logic [TagWidth-1:0] mark_index     [COPIES];
   mark_t             mark_wdata       [COPIES];
@@ -220,8 +227,6 @@ module bdc_tag_tracker #(
   logic [COPIES-1:0] mark_clear;
   logic [TAG_W-1:0]  mark_clear_tag;
 
-  // the arrival queues leave their fill level open
-  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar p = 0; p < COPIES; p++) begin : g_arrivals
     bdc_fifo #(
         .data_t(arrival_t),
@@ -236,7 +241,7 @@ module bdc_tag_tracker #(
         .out_valid(arrival_head_valid[p]),
         .out_ready(arrival_pop[p]),
         .out_data (arrival_head[p]),
-        .count    ()
+        .count    (arrival_count[p])
     );
 
     bdc_ram_1r1w #(
@@ -253,7 +258,6 @@ module bdc_tag_tracker #(
         .wdata(mark_wdata[p])
     );
   end
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // the clear after reset, then an update's clear, then the buffers in port order
   always_comb begin
@@ -275,7 +279,10 @@ module bdc_tag_tracker #(
       logic c;
       c = arrival_head[p].tag.copy;
       arrival_pop[p] = 1'b0;
-      if (ready_q && arrival_head_valid[p] && !mark_write[c] && !taken[c]) begin
+      // no tag is in flight during the clear, so its reports are dropped
+      if (!ready_q) begin
+        arrival_pop[p] = arrival_head_valid[p];
+      end else if (arrival_head_valid[p] && !mark_write[c] && !taken[c]) begin
         arrival_pop[p] = 1'b1;
         taken[c] = 1'b1;
         mark_write[c] = in_range(arrival_head[p].tag.tag);
@@ -620,10 +627,12 @@ module bdc_tag_tracker #(
                                                       owned_q[0].word.rec.expected);
     // A forwarded frame takes its pieces in order, and only its last piece
     // with every earlier one taken may complete it.
+    // A frame whose start has not been taken yet can only come back whole.
     update_in_order = update.first == owned_q[0].word.next_first;
-    update_last_blocked = owned_q[0].word.rec.forwarded &&
-        (!update_in_order || !owned_q[0].word.last_sent ||
-         owned_q[0].word.pieces_taken + 1'b1 != owned_q[0].word.pieces_sent);
+    update_last_blocked = owned_q[0].word.rec.forwarded && !(update_in_order &&
+        ((owned_q[0].word.last_sent &&
+          owned_q[0].word.pieces_taken + 1'b1 == owned_q[0].word.pieces_sent) ||
+         (owned_q[0].word.pieces_sent == '0 && update.first == '0)));
     if (update_fire && owned_q[0].word.live && owned_q[0].word.gen == update.gen) begin
       update_write = 1'b1;
       update_word.rec.returned = update_returned;
@@ -748,6 +757,7 @@ module bdc_tag_tracker #(
         report_new.serial = serial_q;
         report_new.rec.launch_ns = report_time_q;
         report_new.rec.expected = report_copies_q;
+        report_new.rec.broken = report_queue_q == QueueWidth'(QueueBroken);
         report_retire = report_copies_q == '0;
         report_push = !report_retire;
       end
@@ -756,6 +766,7 @@ module bdc_tag_tracker #(
         report_write_wanted = report_write_wanted && report_word_q.rec.forwarded &&
             !report_word_q.last_sent;
         report_new.serial = serial_q;
+        report_new.started = 1'b1;
         report_new.pieces_sent = report_word_q.pieces_sent + 1'b1;
         report_new.last_sent = !report_more_q;
         report_push = queue_room[QueueForwarding];
@@ -850,9 +861,11 @@ module bdc_tag_tracker #(
            deadline_marks_q[c].cycle == deadline_word_q.rec.cycle[WIRE_CYCLE_W-1:0]) &&
           deadline_word_q.rec.expected[c] && !deadline_word_q.rec.returned[c] &&
           (!deadline_word_q.rec.forwarded ||
-           (!deadline_marks_q[c].more && deadline_word_q.last_sent &&
+           (!deadline_marks_q[c].more &&
             deadline_marks_q[c].first == deadline_word_q.next_first &&
-            deadline_word_q.pieces_taken + 1'b1 == deadline_word_q.pieces_sent));
+            ((deadline_word_q.last_sent &&
+              deadline_word_q.pieces_taken + 1'b1 == deadline_word_q.pieces_sent) ||
+             (deadline_word_q.pieces_sent == '0 && deadline_marks_q[c].first == '0))));
       if (deadline_arrived[c] && deadline_marks_q[c].whole) deadline_whole = 1'b1;
     end
     deadline_absent = deadline_word_q.rec.expected & ~deadline_word_q.rec.returned &
@@ -1068,6 +1081,8 @@ module bdc_tag_tracker #(
         retire_in.gen = update.gen;
         retire_in.lost = update_forward_full || update_late;
         retire_in.rec = update_word.rec;
+        retire_in.rec.forwarded = update_word.rec.forwarded &&
+            (update_word.started || !retire_in.lost);
       end
     end else if (deadline_write) begin
       write_index = index_of(deadline_entry_q.tag);
@@ -1083,6 +1098,8 @@ module bdc_tag_tracker #(
         retire_in.gen = deadline_entry_q.gen;
         retire_in.lost = 1'b1;
         retire_in.rec = deadline_word_q.rec;
+        // a caught frame lost before it went out on the other port was not overtaken
+        retire_in.rec.forwarded = deadline_word_q.rec.forwarded && deadline_word_q.started;
       end
     end else if (report_write) begin
       write_index = index_of(report_tag_q);
@@ -1257,6 +1274,9 @@ module bdc_tag_tracker #(
   for (genvar p = 0; p < COPIES; p++) begin : g_arrival_checks
     assert property (@(posedge clk) disable iff (!rst_n) arrival_valid[p] |-> arrival_in_ready[p])
     else $error("bdc_tag_tracker: arrival report of port %0d lost on a full queue", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(arrival_count[p]) <= ArrivalBound)
+    else $error("bdc_tag_tracker: arrival queue of port %0d above its bound", p);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1302,8 +1322,10 @@ module bdc_tag_tracker #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    update_fire && update_retire && !update_late && !update_forward_full &&
                    owned_q[0].word.rec.forwarded |->
-                   owned_q[0].word.last_sent && update.first == owned_q[0].word.next_first &&
-                   owned_q[0].word.pieces_taken + 1'b1 == owned_q[0].word.pieces_sent)
+                   update.first == owned_q[0].word.next_first &&
+                   ((owned_q[0].word.last_sent &&
+                     owned_q[0].word.pieces_taken + 1'b1 == owned_q[0].word.pieces_sent) ||
+                    (owned_q[0].word.pieces_sent == '0 && update.first == '0)))
   else $error("bdc_tag_tracker: forwarded frame completed without every piece");
 `endif
 

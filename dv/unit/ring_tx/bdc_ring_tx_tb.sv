@@ -87,6 +87,7 @@ module bdc_ring_tx_tb;
   logic                                       table_error_valid;
   logic               [           SLOT_W-1:0] table_error_slot;
   logic                                       launch_unmapped;
+  logic                                       sched_draining;
   logic               [                  1:0] bank_idle;
   logic                                       table_bank;
   logic                                       table_busy;
@@ -179,6 +180,7 @@ module bdc_ring_tx_tb;
       .table_error_valid (table_error_valid),
       .table_error_slot  (table_error_slot),
       .launch_unmapped   (launch_unmapped),
+      .draining          (sched_draining),
       .bank_idle         (bank_idle),
       .table_bank        (table_bank),
       .table_busy        (table_busy),
@@ -197,6 +199,7 @@ module bdc_ring_tx_tb;
       .ring              (RingIndex),
       .ctrl              (ctrl),
       .now_ns            (now_ns),
+      .epoch             (8'd3),
       .tx_map            (tx_map),
       .tx_latency        (24'd0),
       .time_dgs          (1'b0),
@@ -657,6 +660,10 @@ module bdc_ring_tx_tb;
   logic         build_req_valid_q;
   logic   [1:0] disabled_q;
   longint       closed_at_disable;
+  // set from a disable until the scheduler has drained the run, for an
+  // enable that comes before the drain has ended
+  bit           old_run;
+  longint       taken_launches[$];
 
   always @(posedge clk) begin
     if (!rst_n || !checking) begin
@@ -665,6 +672,7 @@ module bdc_ring_tx_tb;
       build_req_valid_q <= build_req_valid && !build_req_ready;
       disabled_q <= {disabled_q[0], !ctrl.enable};
       if (disabled_q[1] && build_req_valid) fail("build request after the ring was disabled");
+      if (build_req_valid && build_req_ready) taken_launches.push_back(longint'(build_req.launch_ns));
       if (build_req_valid && !build_req_valid_q) begin
         expected_request_t e;
         longint lead_point;
@@ -715,7 +723,7 @@ module bdc_ring_tx_tb;
         automatic longint k = longint'(cycle_closed.cycle);
         if (k != last_closed + 1) fail($sformatf("cycle %0d closed after %0d", k, last_closed));
         // a disable drops the requests not yet taken by the builder
-        if (disabled_q[1]) begin
+        if (disabled_q[1] || old_run) begin
           if (cycle_requests_seen.exists(k) && cycle_requests_seen[k] > expected_cycle_requests[k])
             fail($sformatf("cycle %0d closed after more requests than it has", k));
           if (k == last_swap && !cycle_closed.slow_boundary)
@@ -882,6 +890,20 @@ module bdc_ring_tx_tb;
   longint late_reports;
   longint launched_reports;
 
+  // port P blocked past the deadlines of the frames held for it
+  bit     mac_block;
+  longint block_start_ns;
+  longint block_end_ns;
+  longint block_check_until;
+  longint block_builder_late;
+  longint block_mac_late;
+  longint block_drop_latency_max;
+
+  function automatic bit in_block(int tag);
+    return tag_records[tag].launch_ns >= block_start_ns &&
+        tag_records[tag].launch_ns <= block_end_ns + 2000;
+  endfunction
+
   // transmit reset state
   logic   tx_reset;
   bit     tx_reset_seen;
@@ -891,6 +913,7 @@ module bdc_ring_tx_tb;
   bit     flushed_tags              [int];
   longint flushed_tags_aborted;
   longint launches_in_reset_aborted;
+  longint requested_before_aborted;
   longint aborted_reports;
   longint cut_frames;
 
@@ -909,6 +932,22 @@ module bdc_ring_tx_tb;
           if (longint'(now_ns) < longint'(builder_report.late ? 0 : 0) +
               tag_records[builder_report.tag].launch_ns - LaunchMarginNs)
             fail("frame reported late before its deadline");
+          // a frame held by the blocked port is dropped at its deadline, and
+          // the frames after the block are built in time
+          if (longint'(now_ns) < block_check_until) begin
+            automatic longint deadline = tag_records[builder_report.tag].launch_ns - LaunchMarginNs;
+            if (deadline >= block_start_ns && deadline <= block_end_ns) begin
+              block_builder_late++;
+              if (longint'(now_ns) - deadline > block_drop_latency_max)
+                block_drop_latency_max = longint'(now_ns) - deadline;
+              if (longint'(now_ns) - deadline > 2000)
+                fail($sformatf("frame held for a blocked port dropped %0d ns after its deadline",
+                               longint'(now_ns) - deadline));
+            end else if (deadline > block_end_ns + 4000) begin
+              fail($sformatf("frame with its deadline %0d ns after the block reported late",
+                             deadline - block_end_ns));
+            end
+          end
           late_reports++;
         end
         take_report(builder_report, 1'b1);
@@ -928,8 +967,14 @@ module bdc_ring_tx_tb;
           if (tag_records[t].launch_ns >= tx_reset_start_ns &&
               tag_records[t].launch_ns <= tx_reset_end_ns)
             launches_in_reset_aborted++;
+          if (lead_point < tx_reset_start_ns && tag_records[t].launch_ns > tx_reset_end_ns + 500)
+            requested_before_aborted++;
           if (flushed_tags.exists(t)) flushed_tags_aborted++;
           aborted_reports++;
+          take_report(mux_report[c], 1'b0);
+        end else if (mux_report_valid[c] && mux_report_ready[c] && checking &&
+                     mux_report[c].late && in_block(int'(mux_report[c].tag))) begin
+          // sent after its launch count because the port was blocked
           take_report(mux_report[c], 1'b0);
         end else if (mux_report_valid[c] && mux_report_ready[c] && checking) begin
           if (!mux_report[c].launched || mux_report[c].late || mux_report[c].aborted)
@@ -1070,7 +1115,7 @@ module bdc_ring_tx_tb;
         if (mac_valid[c] && !tx_domain_ready[c])
           fail("word offered to the MAC while its transmit side is in reset");
       end else begin
-        mac_ready[c] <= random_below(8) != 0;
+        mac_ready[c] <= random_below(8) != 0 && !(mac_block && c == 0);
         if (mac_report_valid[c] && mac_report_ready[c]) begin
           mac_report_valid[c] <= 1'b0;
           void'(responses.pop_front());
@@ -1128,7 +1173,7 @@ module bdc_ring_tx_tb;
               if (frame_count != tag_records[tag].count)
                 fail($sformatf(
                      "frame launch count %0d, expected %0d", frame_count, tag_records[tag].count));
-              if (first_word_ns > tag_records[tag].launch_ns)
+              if (first_word_ns > tag_records[tag].launch_ns && !in_block(tag))
                 fail("first word reached the MAC after the launch time");
               // its count may come from the counter before the reset
               if (tx_reset_seen && tag_records[tag].launch_ns >= tx_reset_start_ns &&
@@ -1144,6 +1189,12 @@ module bdc_ring_tx_tb;
             response.report.id = frame_id;
             response.report.launched = 1'b1;
             response.report.sfd_count = frame_count;
+            // a frame that reaches the MAC after its count is not sent
+            if (tag_records[tag].live && first_word_ns > tag_records[tag].launch_ns && in_block(tag)) begin
+              response.report.launched = 1'b0;
+              response.report.late = 1'b1;
+              block_mac_late++;
+            end
             responses.push_back(response);
             received.delete();
           end
@@ -1362,6 +1413,14 @@ module bdc_ring_tx_tb;
     image_stall = 1'b0;
     tx_reset = 1'b0;
     tx_reset_seen = 1'b0;
+    old_run = 1'b0;
+    mac_block = 1'b0;
+    block_start_ns = 64'h3fff_ffff_ffff_ffff;
+    block_end_ns = 0;
+    block_check_until = 0;
+    block_builder_late = 0;
+    block_mac_late = 0;
+    block_drop_latency_max = 0;
     hold_reports = 1'b0;
     launch_copies = 2'b01;
     broken = 1'b0;
@@ -1426,6 +1485,19 @@ module bdc_ring_tx_tb;
     if (late_reports == stall_late_before) fail("image stall made no frame late");
     if (launched_reports == launched_before) fail("no frame launched after the stall");
 
+    // port P blocked for a lead time and more, so the frames held for it
+    // pass their deadlines in the builder and are dropped there at once
+    block_start_ns = longint'(now_ns);
+    block_end_ns = block_start_ns + 3 * fast_ns;
+    block_check_until = block_end_ns + 2 * lead_ns + 10000;
+    timing_exempt_until = block_check_until;
+    mac_block = 1'b1;
+    run_until(block_end_ns);
+    mac_block = 1'b0;
+    run_until(block_check_until);
+    if (block_builder_late == 0) fail("no frame dropped by the builder while the port was blocked");
+    phase_end = longint'(now_ns);
+
     // transmit reset with frames held in the MAC and a launch inside it
     hold_reports = 1'b1;
     while (g_mac[0].responses.size() == 0) @(posedge clk);
@@ -1465,6 +1537,46 @@ module bdc_ring_tx_tb;
     run_until(phase_end + fast_ns);
     if (launched_reports == launched_before) fail("no frame launched after the transmit reset");
 
+    // A short transmit reset while a frame whose launch lies well after its
+    // release is already requested: that frame is reported aborted and never
+    // sent on the restarted count.
+    begin
+      automatic longint target_ns = 0;
+      automatic longint search_end = longint'(now_ns) + 4 * fast_ns;
+      automatic longint aborted_before = requested_before_aborted;
+      while (target_ns == 0 && longint'(now_ns) < search_end) begin
+        foreach (expected_launches[i]) begin
+          if (expected_launches[i] > longint'(now_ns) + 1500) begin
+            if (expected_launches[i] < longint'(now_ns) + lead_ns - 500) begin
+              target_ns = expected_launches[i];
+            end
+            break;
+          end
+        end
+        if (target_ns == 0) repeat (20) @(posedge clk);
+      end
+      if (target_ns == 0) fail("no requested launch found for the short transmit reset");
+      tx_reset_start_ns = longint'(now_ns);
+      tx_reset_end_ns = 64'h3fff_ffff_ffff_ffff;
+      tx_reset <= 1'b1;
+      repeat (100) @(posedge clk);
+      tx_reset <= 1'b0;
+      while (tx_domain_ready != '1) @(posedge clk);
+      tx_reset_end_ns = longint'(now_ns);
+      timing_exempt_until = longint'(now_ns) + 2 * lead_ns + 10000;
+      phase_end = target_ns + lead_ns + 2 * fast_ns;
+      run_until(phase_end);
+      if (target_ns != 0 && requested_before_aborted == aborted_before) begin
+        fail("no frame requested before the short transmit reset was reported aborted");
+      end
+      launched_before = launched_reports;
+      run_until(phase_end + fast_ns);
+      if (launched_reports == launched_before) begin
+        fail("no frame launched after the short transmit reset");
+      end
+      phase_end = phase_end + fast_ns;
+    end
+
     // disable in mid-cycle, the cycle in progress still closes, unless its
     // last frame was already requested and the cycle closed before
     run_until(phase_end + fast_ns + fast_ns / 2);
@@ -1480,6 +1592,63 @@ module bdc_ring_tx_tb;
     end
     checking = 1'b0;
     check_retired();
+
+    // disable and enable again after 0 to 4 us, half of the time with the
+    // builder held by an image stall, and each run's first boundaries swap
+    for (int step = 0; step < 8; step++) begin
+      automatic longint delay_ns = step == 0 ? 0 : (step == 1 ? 3 : 1 << (step + 5));
+      automatic bit stall = step % 2 == 1;
+      automatic longint reenable_ns;
+      checking = 1'b1;
+      start_ring(200);
+      phase_end = start_ns + fast_ns + longint'(random_below(32'(fast_ns)));
+      run_until(phase_end);
+      if (stall) begin
+        image_stall = 1'b1;
+        timing_exempt_until = longint'(now_ns) + delay_ns + 2 * lead_ns + 10000;
+      end
+      run_until(phase_end + 300);
+      old_run = 1'b1;
+      ctrl.enable = 1'b0;
+      reenable_ns = longint'(now_ns) + delay_ns;
+      while (longint'(now_ns) < reenable_ns) @(posedge clk);
+      image_stall = 1'b0;
+      // the gate of a disabled ring is held by built frames alone
+      @(posedge clk);
+      while (taken_launches.size() > 0 && taken_launches[0] < longint'(now_ns) + 40)
+        void'(taken_launches.pop_front());
+      if (taken_launches.size() == 0 && delay_ns > 100 &&
+          longint'(next_launch_ns[0]) < longint'(now_ns) + lead_ns - 100)
+        fail($sformatf("disabled ring reports a launch at %0d, %0d ns ahead", next_launch_ns[0],
+                       longint'(next_launch_ns[0]) - longint'(now_ns)));
+      // the next run's first launch lies a lead time after the enable
+      ctrl.start_ns = 64'(longint'(now_ns) + lead_ns + 20000);
+      if (next_launch_valid[0] && longint'(next_launch_ns[0]) > longint'(ctrl.start_ns))
+        fail($sformatf("disabled ring reports %0d, after the next run's first launch %0d",
+                       next_launch_ns[0], ctrl.start_ns));
+      ctrl.enable = 1'b1;
+      begin
+        automatic longint drain_limit = longint'(now_ns) + lead_ns;
+        while (sched_draining && longint'(now_ns) < drain_limit) @(posedge clk);
+        if (sched_draining) fail("scheduler still draining a lead time after the disable");
+      end
+      repeat (4) @(posedge clk);
+      old_run = 1'b0;
+      start_ns = longint'(ctrl.start_ns);
+      make_schedule(200);
+      cycle_requests_seen.delete();
+      last_closed = -1;
+      last_swap = -1;
+      previous_request_lead = 0;
+      run_until(start_ns + 2 * fast_ns);
+      if (last_swap < 1)
+        fail($sformatf("run enabled %0d ns after its disable swapped %0d boundaries", delay_ns,
+                       last_swap + 1));
+      drain();
+      checking = 1'b0;
+      check_retired();
+    end
+    timing_exempt_until = 0;
 
     // reset in mid-traffic, then run again on the same tables
     checking = 1'b1;
@@ -1514,6 +1683,8 @@ module bdc_ring_tx_tb;
              gate_opens, gate_closes, gate_near_open, gate_near_close, export_checks);
     $display("transmit reset: flushed %0d, aborted %0d, in reset %0d, cut %0d",
              flushed_tags.size(), aborted_reports, launches_in_reset_aborted, cut_frames);
+    $display("blocked port: %0d dropped by the builder (at most %0d ns after the deadline), %0d late in the MAC",
+             block_builder_late, block_drop_latency_max, block_mac_late);
     $display("request slack max %0d ns, return reads %0d, image reads %0d, tags retired %0d",
              request_lead_slack_max, return_reads, image_reads, tags_retired);
     if (errors == 0) $display("PASS bdc_ring_tx_tb seed %0d", seed);

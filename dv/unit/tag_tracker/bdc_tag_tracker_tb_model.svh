@@ -15,6 +15,7 @@ typedef struct {
   int               allowed;
   longint           allowed_since;
   bit               lost_due;
+  bit               started;
   int               pieces_sent;
   int               pieces_taken;
   int               next_first;
@@ -58,6 +59,8 @@ int retired_count[3];
 int pieces_taken_seen;
 int pieces_lost_seen;
 int pieces_completed_seen;
+// lost after a hand-off, not started and started
+int forwarded_lost_count[2];
 
 function automatic void model_reset();
   model_free.delete();
@@ -190,18 +193,24 @@ function automatic void model_release(bdc_tag_release_t frame, logic [63:0] at_n
   model_tags[t].rec.launch_ns = at_ns;
   // the gate's copies replace the expected ones, which launch reports may have narrowed
   model_tags[t].rec.expected = frame.copies;
+  model_tags[t].rec.broken = broken;
   model_push_deadline(broken ? QueueBroken : QueueNormal, t, longint'(at_ns) + timeout);
 endfunction
 
-// a forwarded frame or one of its pieces started on the other port
+// a handed-off frame sent on the other port takes a new forwarding deadline
 function automatic void model_start(bdc_tag_release_t frame, logic [63:0] at_ns);
   int t;
   t = frame.tag;
   if (!model_tags[t].live || model_tags[t].gen != frame.gen || model_settled(t) ||
-      (model_tags[t].allowed & OutcomeLost) != 0 || !model_tags[t].rec.forwarded ||
-      model_tags[t].last_sent) begin
+      !model_tags[t].rec.forwarded) begin
     return;
   end
+  if ((model_tags[t].allowed & OutcomeLost) != 0) begin
+    fail($sformatf("tag %0d started after its hand-off deadline, which the test avoids", t));
+  end
+  // no piece starts after the last one
+  if (model_tags[t].last_sent) return;
+  model_tags[t].started = 1'b1;
   model_tags[t].pieces_sent++;
   model_tags[t].last_sent = !frame.more;
   model_push_deadline(QueueForwarding, t, longint'(at_ns) + longint'(ctrl.timeout_broken_ns));
@@ -282,7 +291,7 @@ function automatic void model_update(bdc_tag_update_t update);
     model_tags[t].lost_due = 1'b0;
   end
   // pieces of a forwarded frame are taken in order, and only the last one
-  // after every earlier one completes it
+  // after every earlier one, or a frame not yet started, completes it
   if (model_tags[t].rec.forwarded && update.piece) begin
     if (int'(update.first) == model_tags[t].next_first &&
         model_tags[t].pieces_taken < model_tags[t].pieces_sent) begin
@@ -295,8 +304,9 @@ function automatic void model_update(bdc_tag_update_t update);
   end
   if (model_tags[t].rec.forwarded && !update.forwarded &&
       (update.returned != '0 || update.complete) &&
-      !(model_tags[t].last_sent && int'(update.first) == model_tags[t].next_first &&
-        model_tags[t].pieces_taken + 1 == model_tags[t].pieces_sent)) begin
+      !(int'(update.first) == model_tags[t].next_first &&
+        ((model_tags[t].last_sent && model_tags[t].pieces_taken + 1 == model_tags[t].pieces_sent) ||
+         (model_tags[t].pieces_sent == 0 && update.first == '0)))) begin
     if (model_tags[t].lost_due && model_tags[t].owned == 0) model_allow(t, OutcomeLost);
     return;
   end
@@ -352,8 +362,9 @@ function automatic void model_retire(bdc_tag_retire_t retire);
            model_tags[t].rec.expected
            ));
     end
+    // a lost frame counts as overtaken only once it went out on the other port
     if (retire.rec.returned !== model_tags[t].rec.returned ||
-        retire.rec.forwarded !== model_tags[t].rec.forwarded ||
+        retire.rec.forwarded !== (model_tags[t].rec.forwarded && model_tags[t].started) ||
         retire.rec.launch_ns !== model_tags[t].rec.launch_ns ||
         retire.rec.cycle !== model_tags[t].rec.cycle) begin
       fail($sformatf(
@@ -365,6 +376,9 @@ function automatic void model_retire(bdc_tag_retire_t retire);
   end
   if (model_tags[t].pieces_sent > 1 && outcome == OutcomeLost) pieces_lost_seen++;
   if (model_tags[t].pieces_sent > 1 && outcome == OutcomeComplete) pieces_completed_seen++;
+  if (outcome == OutcomeLost && model_tags[t].rec.forwarded) begin
+    forwarded_lost_count[model_tags[t].started]++;
+  end
   if (outcome == OutcomeComplete) retired_count[0]++;
   else if (outcome == OutcomeLost) retired_count[1]++;
   else retired_count[2]++;
