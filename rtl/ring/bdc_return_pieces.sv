@@ -64,6 +64,7 @@ module bdc_return_pieces #(
   logic   [StoreAddressWidth-1:0] load_index_q;
   logic   [ DG_LEN_W-1:0]   area_q;
   logic   [         15:0]   cycle_word_q;
+  logic   [         31:0]   wire_q;
   logic   [         31:0]   need_q;
   logic                     split_q;
 
@@ -325,6 +326,7 @@ module bdc_return_pieces #(
       load_index_q <= '0;
       area_q <= '0;
       cycle_word_q <= '0;
+      wire_q <= '0;
       need_q <= '0;
       split_q <= 1'b0;
       parse_index_q <= '0;
@@ -357,6 +359,9 @@ module bdc_return_pieces #(
       low_q <= '0;
       piece_sent_q <= 1'b0;
     end else begin
+      // the frame's need is added up a word after its first, long before its end
+      need_q <= wire_q + guard_ns;
+
       // read pipeline of the piece: low word, then high word, then the push
       low_due_q <= 1'b0;
       high_due_q <= 1'b0;
@@ -380,7 +385,7 @@ module bdc_return_pieces #(
             load_index_q <= (in_word.sof ? '0 : load_index_q) + 1'b1;
             if (in_word.sof) begin
               info_q <= in_info;
-              need_q <= wire_ns(in_info.bytes) + guard_ns;
+              wire_q <= wire_ns(in_info.bytes);
             end
             if ((in_word.sof ? '0 : load_index_q) == StoreAddressWidth'(AreaWordIndex)) begin
               area_q <= in_word.data[16+:DG_LEN_W];
