@@ -62,17 +62,19 @@ as passing once they pass.
    * - Test
      - Reason
    * - ``top_break_middle``, ``top_break_frame``
-     - On the 256-node ring the frames of slots 1 and 3 (about 10.9 and
-       6.2 µs on the wire) caught on P after a break in segment 129 are
-       longer than the largest gap of the schedule on S (about 5.1 µs), so
-       they can never be forwarded ("Architecture", Break cost). They are
-       drained and retire ``LOST``, equal to the reference, and three cycles
-       are flagged, in ``top_break_frame`` the cycle after the break among
-       them. The frames of slots 0 and 2 are forwarded and complete with
-       ``OVERTAKEN``. The 4-node ring is clean in both, and the position
-       comes within 0.83 cycles. ``top_break_middle_fit`` and
-       ``top_break_frame_fit`` run the same breaks with a table whose caught
-       frames meet the forwarding bound, and pass under both simulators.
+     - On the 256-node ring the frames of slots 1 and 3 caught on P after a
+       break in segment 129 can be forwarded neither whole nor in pieces.
+       Slot 1 holds one LOG_RW datagram of 1,212 bytes, which as a piece
+       needs 11.06 µs with the guard band, and the longest datagram of slot 3
+       (LOG_WR, 612 bytes) needs 6.58 µs with the forwarder's margin, against
+       a largest gap on S of 5.95 µs. The ring lies outside the bound of
+       "Architecture", Break cost, which its table meets up to an exchange of
+       278 bytes against the 600 it runs. The forwarder drops both at once
+       and they retire ``LOST``, equal to the reference, and three cycles are
+       flagged, in ``top_break_frame`` the cycle after the break among them.
+       The frames of slots 0 and 2 are forwarded whole and complete with
+       ``OVERTAKEN``. ``top_break_middle_fit`` and ``top_break_frame_fit``
+       run the same breaks with a table that meets the bound, and pass.
    * - ``top_break_sweep``, ``top_break_sweep_2``
      - Fail under the four-state simulator on seed 1 (about 20 minutes of
        wall time each). Four of the 32 healings are followed

@@ -145,11 +145,16 @@ Unit tests
      - planned
    * - ``tag_tracker``
      - allocation, generations, deadlines, retirement exactly once, full free
-       list
+       list; frames forwarded in up to four pieces with lost pieces
      - planned
    * - ``return_proc``
      - return checks, merge of two copies, stale and unknown tags
      - planned
+   * - ``return_pieces``
+     - the forwarder's cut at every window from one datagram to the whole
+       frame, each piece byte for byte against the caught copy, frames sent
+       whole, frames given up or drained
+     - exists
    * - ``dc_engine``
      - latch rounds, rate estimate, delay formula, offset and delay writes
      - planned
