@@ -22,6 +22,30 @@ Features not built
        retirement of a frame refused a tag, and ``make model`` was not run
        again after these were added to the tracker. The tracker's formal run
        covers exactly-once with them to depth 24.
+   * - Caught queue of the receive buffer
+     - The plan keeps a caught copy in its receive buffer until its last
+       piece has been read. The forwarder's own store of one frame is built
+       instead, which frees the buffer at hand-off. While the store holds a
+       frame, the next caught copy waits in the return processor's check
+       stage and stalls the returns of both ports, for as long as one slow
+       cycle when a piece finds no room. Frames that can never be forwarded
+       are dropped at once and no longer stall it.
+   * - Top-level tests of pieces
+     - No top-level test cuts a caught frame into pieces: a break whose
+       caught frames go out in two and three pieces with one piece lost, a
+       caught DMA frame at a short window, pieces that start past datagram
+       7, and the break sweep on a table that needs pieces. The reference
+       model does not model pieces, and the testbench's check of a
+       forwarded frame compares it byte for byte with the caught copy, so
+       every piece would fail it. The tables of the break tests hold no
+       caught frame that can be forwarded in pieces (see Failing tests).
+   * - Exactly-once proof of pieces
+     - The tracker's concurrent assertions cover pieces (none taken past
+       those started, none started after the last, the first at index 0,
+       completion only by the last after every earlier one). The formal
+       harness of the tracker does not constrain or drive the piece fields
+       of ``start``, ``update`` and ``arrival`` yet, and its proof was not
+       run on this tree.
 
 Failing tests
 -------------
@@ -38,17 +62,19 @@ as passing once they pass.
    * - Test
      - Reason
    * - ``top_break_middle``, ``top_break_frame``
-     - On the 256-node ring the frames of slots 1 and 3 (about 10.9 and
-       6.2 µs on the wire) caught on P after a break in segment 129 are
-       longer than the largest gap of the schedule on S (about 5.1 µs), so
-       they can never be forwarded ("Architecture", Break cost). They are
-       drained and retire ``LOST``, equal to the reference, and three cycles
-       are flagged, in ``top_break_frame`` the cycle after the break among
-       them. The frames of slots 0 and 2 are forwarded and complete with
-       ``OVERTAKEN``. The 4-node ring is clean in both, and the position
-       comes within 0.83 cycles. ``top_break_middle_fit`` and
-       ``top_break_frame_fit`` run the same breaks with a table whose caught
-       frames meet the forwarding bound, and pass under both simulators.
+     - On the 256-node ring the frames of slots 1 and 3 caught on P after a
+       break in segment 129 can be forwarded neither whole nor in pieces.
+       Slot 1 holds one LOG_RW datagram of 1,212 bytes, which as a piece
+       needs 11.06 µs with the guard band, and the longest datagram of slot 3
+       (LOG_WR, 612 bytes) needs 6.58 µs with the forwarder's margin, against
+       a largest gap on S of 5.95 µs. The ring lies outside the bound of
+       "Architecture", Break cost, which its table meets up to an exchange of
+       278 bytes against the 600 it runs. The forwarder drops both at once
+       and they retire ``LOST``, equal to the reference, and three cycles are
+       flagged, in ``top_break_frame`` the cycle after the break among them.
+       The frames of slots 0 and 2 are forwarded whole and complete with
+       ``OVERTAKEN``. ``top_break_middle_fit`` and ``top_break_frame_fit``
+       run the same breaks with a table that meets the bound, and pass.
    * - ``top_break_sweep``, ``top_break_sweep_2``
      - Fail under the four-state simulator on seed 1 (about 20 minutes of
        wall time each). Four of the 32 healings are followed
@@ -205,7 +231,14 @@ Weaknesses
        converting again. "Interface" (Transmit reset) states this as the
        outcome, and the ``ring_tx`` unit test checks it, but with a
        ``RING_LEAD`` longer than the reset such a frame is lost where it could
-       have been sent.
+       have been sent. The room output for forwarded pieces is checked by no
+       unit test, only through the forwarder's use of it at the top level.
+   * - Forwarder
+     - A piece is cut against the room 40 bytes short and is not cut again
+       when the gate refuses it. If the room shrank in between, the same
+       piece waits for the next gap that holds it. Each piece taken makes
+       the return processor report a copy seen to the redundancy manager,
+       so a frame in pieces is reported once per piece.
    * - Acyclic DMA
      - The gate-wait timer counts from the low byte of the system time and
        saturates at 2^32 − 1 ns, so a time step moves it by up to 255 ns and a

@@ -81,6 +81,10 @@ module bdc_tx_mux #(
     input  logic           [   bdc_pkg::LEN_W-1:0] gate_req_bytes,
     output logic                                   gate_rsp_valid,
     output logic                                   gate_rsp_open,
+    // room for a forwarded piece: time from the end of the port's current
+    // frame to a guard band before its next cyclic launch, refreshed each cycle
+    output logic                                   room_valid,
+    output logic           [                 31:0] room_ns,
     input  logic                                   gate_commit_valid,
     output logic                                   gate_commit_ready,
     input  logic           [   bdc_pkg::LEN_W-1:0] gate_commit_bytes,
@@ -104,6 +108,8 @@ module bdc_tx_mux #(
   localparam int unsigned CopyBit = 8 * (FB_HEADER_OFFSET % WORD_BYTES) + 14;
   localparam int unsigned FlagsWordIndex = (FB_HEADER_OFFSET + 4) / WORD_BYTES;
   localparam int unsigned ForwardedBit = 30;
+  localparam int unsigned PieceWordIndex = 2;
+  localparam int unsigned PieceLow = 24;
   localparam int unsigned SourceDgWord = SOURCE_DG_OFFSET / WORD_BYTES;
   localparam int unsigned MainDgWord = MAIN_DG_OFFSET / WORD_BYTES;
   localparam int unsigned CommandLow = 8 * (SOURCE_DG_OFFSET % WORD_BYTES);
@@ -194,6 +200,7 @@ module bdc_tx_mux #(
   logic           [        OutCountWidth:0] outstanding_q;
   logic                                     timed_q;
   logic                                     time_dgs_q;
+  logic           [                  7:0]   piece_q;
   time_form_t                               form_q;
   logic           [          COUNT_W-1:0]   launch_count_q;
   logic           [      REPORT_ID_W-1:0]   id_q;
@@ -302,6 +309,7 @@ module bdc_tx_mux #(
       outstanding_q <= '0;
       timed_q <= 1'b0;
       time_dgs_q <= 1'b0;
+      piece_q <= '0;
       form_q <= '0;
       launch_count_q <= '0;
       id_q <= '0;
@@ -344,7 +352,10 @@ module bdc_tx_mux #(
           source_q <= acyclic_q.source;
           slot_q <= acyclic_q.slot;
           timed_q <= 1'b0;
-          time_dgs_q <= acyclic_q.time_dgs && acyclic_q.source == SOURCE_FORWARD;
+          // only the piece that starts the frame holds its time datagrams
+          time_dgs_q <= acyclic_q.time_dgs && acyclic_q.source == SOURCE_FORWARD &&
+              acyclic_q.first == '0;
+          piece_q <= {!acyclic_q.more, acyclic_q.first};
           form_q <= '0;
         end else begin
           source_q <= SOURCE_CYCLIC;
@@ -435,6 +446,9 @@ module bdc_tx_mux #(
     end
     if (return_index_q == FrameWordsWidth'(FlagsWordIndex) && source_q == SOURCE_FORWARD) begin
       out_word.word.data[ForwardedBit] = 1'b1;
+    end
+    if (return_index_q == FrameWordsWidth'(PieceWordIndex) && source_q == SOURCE_FORWARD) begin
+      out_word.word.data[PieceLow+:8] = piece_q;
     end
     if (time_dgs_q && return_index_q == FrameWordsWidth'(SourceDgWord) &&
         (source_q == SOURCE_FORWARD || !form_q.source)) begin
@@ -718,6 +732,7 @@ module bdc_tx_mux #(
   logic                 g4_allowed_q;
   logic [         32:0] g4_end_q;
   logic [         32:0] g4_room_q;
+  logic [         31:0] g4_busy_q;
 
   logic [         31:0] next_high;
   logic [         31:0] busy_high;
@@ -757,6 +772,9 @@ module bdc_tx_mux #(
       g4_allowed_q <= 1'b0;
       g4_end_q <= '0;
       g4_room_q <= '0;
+      g4_busy_q <= '0;
+      room_valid <= 1'b0;
+      room_ns <= '0;
       gate_rsp_valid <= 1'b0;
       gate_rsp_open <= 1'b0;
     end else begin
@@ -806,6 +824,11 @@ module bdc_tx_mux #(
       g4_allowed_q <= g3_next_valid_q && !g3_updating_q;
       g4_end_q <= {1'b0, g3_busy_q} + 33'(g3_wire_q);
       g4_room_q <= {1'b0, g3_next_q} - {1'b0, g3_guard_q};
+      g4_busy_q <= g3_busy_q;
+
+      // the room is sampled every cycle, whether or not a frame is asked for
+      room_valid <= g4_allowed_q && !g4_room_q[32] && g4_room_q[31:0] > g4_busy_q;
+      room_ns <= g4_room_q[31:0] - g4_busy_q;
 
       gate_rsp_valid <= g4_valid_q;
       gate_rsp_open <= g4_valid_q && g4_allowed_q && !g4_room_q[32] && g4_end_q <= g4_room_q;

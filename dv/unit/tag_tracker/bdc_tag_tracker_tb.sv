@@ -159,6 +159,8 @@ module bdc_tag_tracker_tb;
   int unsigned complete_percent;
   int unsigned forward_percent;
   int unsigned forward_return_percent;
+  int unsigned pieces_max;
+  int unsigned piece_lose_percent;
   int unsigned start_percent;
   bit          release_broken_flip;
   int unsigned late_percent;
@@ -186,6 +188,8 @@ module bdc_tag_tracker_tb;
     complete_percent = 60;
     forward_percent = 0;
     forward_return_percent = 100;
+    pieces_max = 1;
+    piece_lose_percent = 0;
     start_percent = 0;
     release_broken_flip = 1'b0;
     late_percent = 5;
@@ -231,7 +235,20 @@ module bdc_tag_tracker_tb;
     bit               complete;
     bit               stale;
     longint           at;
+    bit               forwarded;
+    int               first;
+    int               datagrams;
+    bit               more;
   } return_item_t;
+
+  // pieces of a handed-off frame, each started in turn on the other port
+  typedef struct {
+    bdc_tag_release_t start;
+    longint           at;
+  } piece_start_t;
+
+  piece_start_t piece_start_queue[$];
+  bit           start_from_pieces;
 
   typedef struct {
     return_item_t    item;
@@ -327,6 +344,42 @@ module bdc_tag_tracker_tb;
     end
   endfunction
 
+  // A handed-off frame starts as one to pieces_max pieces of 1 to 40
+  // datagrams, one start after another, and each piece comes back unless
+  // it is lost. A lost piece leaves the frame to its forwarding deadline.
+  function automatic void plan_pieces(return_item_t caught);
+    int pieces;
+    int first;
+    longint at;
+    pieces = 1 + random_below(pieces_max);
+    first = 0;
+    at = longint'(now_ns) + 50 + random_below(forward_delay_ns / 4 + 1);
+    for (int k = 0; k < pieces; k++) begin
+      piece_start_t go;
+      return_item_t back;
+      int datagrams;
+      datagrams = 1 + random_below(pieces > 1 ? 40 : 1);
+      go.start = '0;
+      go.start.tag = caught.tag;
+      go.start.gen = caught.gen;
+      go.start.copies = caught.copy ? 2'b10 : 2'b01;
+      go.start.first = PIECE_W'(first);
+      go.start.more = k + 1 < pieces;
+      go.at = at;
+      piece_start_queue.push_back(go);
+      back = caught;
+      back.forwarded = 1'b1;
+      back.first = first;
+      back.datagrams = datagrams;
+      back.more = k + 1 < pieces;
+      back.complete = chance(80);
+      back.at = at + longint'(forward_delay_ns) + random_below(return_delay_ns);
+      if (!(pieces > 1 && chance(piece_lose_percent))) return_queue.push_back(back);
+      first += datagrams;
+      at += 300 + random_below(600);
+    end
+  endfunction
+
   function automatic bit tag_looked_up(int t);
     foreach (lookup_flight[i]) if (lookup_flight[i].item.tag == t) return 1'b1;
     return 1'b0;
@@ -355,6 +408,7 @@ module bdc_tag_tracker_tb;
       release_queue.delete();
       start_valid <= 1'b0;
       start_queue.delete();
+      piece_start_queue.delete();
       for (int s = 0; s < Sources; s++) report_valid[s] <= 1'b0;
       lookup_valid <= 1'b0;
       update_valid <= 1'b0;
@@ -406,7 +460,8 @@ module bdc_tag_tracker_tb;
       end
       if (start_valid && start_ready) begin
         model_start(start, now_ns);
-        void'(start_queue.pop_front());
+        if (start_from_pieces) void'(piece_start_queue.pop_front());
+        else void'(start_queue.pop_front());
       end
       if (missing_valid && !detect && !broken) model_missing(missing);
 
@@ -440,12 +495,18 @@ module bdc_tag_tracker_tb;
             again = entry.item;
             again.complete = chance(80);
             again.at = longint'(now_ns) + forward_delay_ns + random_below(return_delay_ns);
-            if (chance(forward_return_percent)) return_queue.push_back(again);
-            if (chance(start_percent)) begin
+            // in pieces, the pieces are planned when the hand-off is taken
+            if (pieces_max <= 1 && chance(forward_return_percent)) return_queue.push_back(again);
+            if (pieces_max <= 1 && chance(start_percent)) begin
               start_queue.push_back('{tag: entry.item.tag, gen: entry.item.gen, copies: 2'b10,
                                       at: cycle_count + hold_max + 20 + random_below(200)});
             end
+          end else if (entry.item.forwarded && entry.item.more) begin
+            entry.update.piece = 1'b1;
+            entry.update.first = PIECE_W'(entry.item.first);
+            entry.update.datagrams = PIECE_W'(entry.item.datagrams);
           end else if (rec.expected[entry.item.copy] && !rec.returned[entry.item.copy]) begin
+            entry.update.first = PIECE_W'(entry.item.first);
             entry.update.returned[entry.item.copy] = 1'b1;
             entry.update.complete = entry.item.complete;
           end
@@ -465,6 +526,10 @@ module bdc_tag_tracker_tb;
           fail("update out of lookup order in the test");
         end
         model_update(update);
+        if (pieces_max > 1 && update.forwarded && model_tags[update.tag].live &&
+            model_tags[update.tag].gen == update.gen && model_tags[update.tag].rec.forwarded) begin
+          plan_pieces(lookup_flight[0].item);
+        end
         void'(lookup_flight.pop_front());
         if (lookup_expected) lookup_index--;
       end
@@ -526,18 +591,30 @@ module bdc_tag_tracker_tb;
           release_frame <= '{
               tag: release_queue[0].tag,
               gen: release_queue[0].gen,
-              copies: release_queue[0].copies
+              copies: release_queue[0].copies,
+              default: '0
           };
         end
       end
 
-      // the gate starts handed-off frames on the other port
+      // the gate starts handed-off frames, whole or in pieces, on the other port
       if (!start_valid || start_ready) begin
         start_valid <= 1'b0;
         if (start_queue.size() > 0 && start_queue[0].at <= cycle_count &&
             chance(source_percent)) begin
           start_valid <= 1'b1;
-          start <= '{tag: start_queue[0].tag, gen: start_queue[0].gen, copies: start_queue[0].copies};
+          start <= '{
+              tag: start_queue[0].tag,
+              gen: start_queue[0].gen,
+              copies: start_queue[0].copies,
+              default: '0
+          };
+          start_from_pieces = 1'b0;
+        end else if (piece_start_queue.size() > 0 &&
+                     piece_start_queue[0].at <= longint'(now_ns) && chance(source_percent)) begin
+          start_valid <= 1'b1;
+          start <= piece_start_queue[0].start;
+          start_from_pieces = 1'b1;
         end
       end
 
@@ -636,7 +713,8 @@ module bdc_tag_tracker_tb;
               tag: '{ring: 1'b0, copy: 1'(random_below(2)), gen: GEN_W'(8 + random_below(8)),
                      tag: TAG_W'(random_below(Tags))},
               cycle: WIRE_CYCLE_W'(random_below(1 << WIRE_CYCLE_W)),
-              hop: HOP_W'(random_below(4))
+              hop: HOP_W'(random_below(4)),
+              default: '0
           };
           arrivals_sent++;
           if (arrival_burst[p] == 0) begin
@@ -659,6 +737,9 @@ module bdc_tag_tracker_tb;
     u_clock.start(64'd1_000_000 + random_below(1000));
     cycles_completed = 0;
     retired_count = '{0, 0, 0};
+    pieces_taken_seen = 0;
+    pieces_lost_seen = 0;
+    pieces_completed_seen = 0;
     forwarded_lost_count = '{0, 0};
     default_scenario();
     ctrl = '0;
@@ -693,6 +774,8 @@ module bdc_tag_tracker_tb;
     $display("retired %0d complete, %0d lost, %0d not launched, %0d cycles completed",
              retired_count[0], retired_count[1], retired_count[2], cycles_completed);
     $display("%0d arrival reports", arrivals_sent);
+    $display("pieces: %0d taken before the last, %0d frames lost and %0d completed from pieces",
+             pieces_taken_seen, pieces_lost_seen, pieces_completed_seen);
     if (arrivals_sent == 0) fail("no arrival report sent");
     if (errors == 0) $display("PASS bdc_tag_tracker_tb seed %0d", seed);
     else $display("FAIL bdc_tag_tracker_tb seed %0d: %0d errors", seed, errors);
