@@ -156,13 +156,22 @@ module bdc_dma_gate #(
     assert property (@(posedge clk) disable iff (!rst_n) queue_pop[r] |=> !frame_valid[r])
     else $error("bdc_dma_gate: frame offered again in the cycle after it left");
 
-    frame_t offered;
-    assign offered = frame[r];
+    // the offer of the last cycle, held unless it left or timed out
+    logic   held_q;
+    frame_t held_frame_q;
 
-    assert property (@(posedge clk) disable iff (!rst_n) frame_valid[r] && !frame_ready[r] &&
-                     !expire_fire[r] |=> frame_valid[r] && $stable(
-        offered
-    ))
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q <= 1'b0;
+        held_frame_q <= '0;
+      end else begin
+        held_q <= frame_valid[r] && !frame_ready[r] && !expire_fire[r];
+        held_frame_q <= frame[r];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) held_q |-> frame_valid[r] &&
+                     frame[r] == held_frame_q)
     else $error("bdc_dma_gate: frame withdrawn without its timeout");
   end
 `endif
