@@ -1658,8 +1658,21 @@ write. Cycle numbers are 32 bits wide and wrap.
 
 Clearing ``ENABLE`` stops build requests at once. Frames already built are
 launched, frames in flight retire normally, and the ring is draining until
-its last tag has retired and its last cycle has completed. Setting ``ENABLE``
+its last tag has retired, its last cycle has completed and the frame builder
+has finished every request it took before the disable. Setting ``ENABLE``
 while draining is refused.
+
+While a ring is disabled, the next cyclic launch of each of its ports, which
+the acyclic gate compares against (see Meeting points), is the earliest launch
+of a frame that the builder took before the disable and that has not yet been
+sent. When there is none, it is the later of ``RING_START`` and the current
+time plus ``RING_LEAD``. A frame whose build request was dropped at the
+disable is not counted. An acyclic frame released while the ring is disabled
+therefore ends a guard band before the first cyclic launch after an enable,
+provided that ``RING_START`` lies at least ``RING_LEAD`` after the write of
+``ENABLE`` and is not moved earlier after the frame's release. On a disabled
+ring whose ``RING_START`` has passed, an acyclic frame whose time on the wire
+plus ``RING_GUARD`` exceeds ``RING_LEAD`` waits at the gate.
 
 ``RING_LEAD`` must be at least 10,000 and at most 20,000. The lower figure
 covers the output swap's wait for accepted image bursts (8.53 µs, see
@@ -1668,6 +1681,31 @@ before launch. The upper figure is what the launch queues hold (30 launches
 of the shortest frame). A value outside this range is accepted, but then a
 cycle's first frames can be built late and not launched, or later frames
 requested late.
+
+A step or load of the system time, by ``TIME_CMD`` or by the servo, leaves
+the cycle grid where it is in system time, at ``RING_START`` + n ×
+``RING_FAST_CYCLE``, so a running ring moves to the grid of the new time. The
+boundary after a step is the first boundary of the grid whose build time
+lies at least 1,024 ns after the first value of the new time. A boundary
+whose build time lies 1,024 ns to 1,040 ns after that value may be taken or
+passed over. Its cycle gets the number one above that of the last cycle whose
+build time was passed before the step, so the cycle numbers keep counting
+through the step. A slow cycle begins at the new boundary when its n is a
+multiple of ``RING_SLOW_MULTIPLE``. Otherwise the fast slots launch in the
+rest of that slow cycle and the slow slots launch again from the next slow
+boundary. Every frame launched after a step launches at its boundary plus its
+offset in the new time, and the acyclic gate stays closed on the ring's ports
+while the new boundary is being found, for at most 250 ns.
+
+A frame whose build time was passed before the step and which has not yet
+started on the wire is not launched. Its status word has ``NOT_LAUNCHED`` set
+and ``ERR_BUILD_LATE`` is logged. These frames belong to the cycle of the
+last build time passed before the step, which is flagged in this way, and
+that cycle completes as usual. Its frames whose build time had not yet come
+are not built and leave their status words as they were. No other cycle is
+flagged by the step. A table commit waiting for its swap at a step swaps at
+the first slow cycle that begins after the step, and a swap made before the
+step stands. The sync pulses follow the new time as given in Sync and latch.
 
 ``RING_OUTPUT_COMMIT`` marks the output back bank for the next swap point of
 the ring, which is the build time of the next cycle. Without a commit the
@@ -1708,6 +1746,14 @@ cyclic launches in broken mode, so one value serves both ports. A table with
 slot 0 alone gives the fast cycle length less that frame's time on the wire.
 ``RING_GAP`` reads 0xFFFFFFFF until a table has been committed. It is computed
 from ``RING_FAST_CYCLE`` and ``RING_SLOW_MULTIPLE`` as they are at the commit.
+When either setting later differs from the value the gap was computed with,
+which can only happen while the ring is disabled and not draining, the gap of
+the active table is computed again from the new settings. ``RING_GAP`` takes
+the new value no later than a commit check of the active table would take
+(below), and keeps the old value until then. This leaves ``BUSY``,
+``PENDING``, ``REJECTED``, ``REASON`` and the banks as they are, and raises
+no ``TABLE`` cause. A commit written meanwhile sets ``BUSY`` and ``PENDING``
+at once and starts its check when the gap is done.
 
 The check reads the shadow while the return processor does not, and takes
 about 6 core cycles for each slot, 4 for each descriptor of a valid slot and
@@ -1746,6 +1792,15 @@ first build request of the next slow cycle swaps at the slow cycle after it.
      - ``COMMAND``
      - a descriptor of a valid slot has a read command with a nonzero
        ``OUT_LEN``, or a write or NOP command with a nonzero ``IN_LEN``
+   * - 8
+     - ``OVERLAP``
+     - a descriptor lies in the range (``FIRST_DESC`` to ``FIRST_DESC`` +
+       ``DESC_COUNT`` − 1) of two valid slots
+
+Two valid slots never share a descriptor, because the return processor
+keeps the WKCs of a frame's first copy by descriptor index until its second
+copy has been merged, and two frames in flight at once would otherwise mix
+them. A slot with ``DESC_COUNT`` zero has an empty range.
 
 Reasons are checked in the order of the table and the first is reported. The
 length of a slot's frame before the FCS is 22 bytes plus, for each of its
@@ -1894,8 +1949,10 @@ Redundancy
        link while the ring was broken and is kept closed; [5] ``S_CLOSED``, the
        same for port S; [6] ``CLOSED``, the ring is broken but a copy crossed
        it whole; [7] ``RETURNING``, the ring prepares the return to launching
-       on P; [24:16] ``POSITION`` k, the break lies in segment k, between node
-       k and node k+1
+       on P; [8] ``ABANDONED``, the last healing was given up; [10:9]
+       ``ABANDON_REASON``, why it was given up (see below); [24:16]
+       ``POSITION`` k, the break lies in segment k, between node k and node
+       k+1
    * - 0x088
      - ``RED_EVENTS``
      - W1C
@@ -1930,7 +1987,9 @@ otherwise cross the whole ring.
 Every event kind sets its bit in ``RED_EVENTS`` when seen, and with ``DETECT``
 set the first one enters broken mode. A copy of a frame that was sent on both
 ports returns partial by design, so its return on its launch port and its hop
-count below N are shown in ``RED_EVENTS`` but are no break event. The block
+count below N are shown in ``RED_EVENTS`` but are no break event. The same
+holds for a frame built while the ring was broken, which may have been sent
+on one port alone because the other was closed. The block
 addresses node j in its own datagrams with the configured address
 ``REF_ADDRESS`` + j - 1, so the nodes of a ring must have consecutive
 configured addresses from that of node 1.
@@ -1942,7 +2001,33 @@ until the ring is enabled again. After a healing the block reads the port
 status of the two nodes at the repaired segment until both report the port
 open. A port that reports closed turns the frames back, so it is taken as a
 copy back on its launch port and sets the ``EVENT_WRONG_PORT`` bit of
-``RED_EVENTS``.
+``RED_EVENTS``. These reads go out in eight system frames at most. When the
+answers of both nodes have not come back 32 fast-cycle boundaries after the
+last of them, the reads stop and the healing is given up with
+``ABANDON_REASON`` 2. The ring stays in the mode of the healing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - ``ABANDON_REASON``
+     - Meaning
+   * - 0
+     - no healing given up
+   * - 1
+     - the DC engine could not confirm the HOLD writes of a healing or of a
+       return to P. After a healing the ring stays broken, launching on both
+       ports, until a new break, until ``HEAL`` is cleared and set again or
+       until the ring is enabled. After a return the ring stays reversed, and
+       returns by itself again only after ``RETURN`` is written or its mode
+       has changed
+   * - 2
+     - the nodes at the repaired segment did not answer the reads of their
+       port status after the switch
+
+``ABANDONED`` and ``ABANDON_REASON`` clear at the next healing decision, when
+``HEALING`` is set, at the next start of a return, when ``RETURNING`` is set,
+and when the ring is enabled.
 
 A copy of a frame sent in broken mode that returns on the other port with F
 clear and hop count N shows that the ring is closed. It gives no position and
@@ -2011,8 +2096,9 @@ DC engine
      - 0x00000000
      - [2:0] ``STATE``; [8:4] ``ROUND``, rounds done; [16] ``DONE``, results
        valid; [17] ``FAILED``; [18] ``PATH_CHANGE``, the measurement was
-       started by a healing and the reference time is still sent;
-       [27:24] ``REASON``
+       started by a healing and the reference time is still sent; [19]
+       ``BUSY``, the engine writes nodes outside a measurement or has frames
+       of one in flight; [27:24] ``REASON``
    * - 0x0D0
      - ``DC_REF_DELAY``
      - RO
@@ -2025,8 +2111,17 @@ DC engine
      - 0x00000000
      - [31:0] delay of segment N, from node N to port S, in units of 1/256 ns
 
-``START`` is refused while the ring is not running or the engine is not idle,
-done or failed. It clears ``DONE``, ``FAILED`` and ``PATH_CHANGE``. ``ABORT``
+``START`` is refused while the ring is not running, while the engine is not
+idle, done or failed, and while ``BUSY`` is set. ``BUSY`` is set while the
+engine writes nodes outside a measurement (after a break, before a healing or
+a return and after a return, and in the fallback of a healing), while such
+writes wait to start, and while a frame of the engine is still at the gate or
+in flight. A ``START`` that the registers accept is never dropped: one that
+meets writes that began in the same cycle runs once they have ended, and
+``BUSY`` stays set until it runs. Clearing the ring's ``ENABLE`` withdraws an
+engine frame that the gate has not yet taken, so the measurement fails with
+reason 1 and the next ``START`` is accepted once the ring runs again. A
+``START`` clears ``DONE``, ``FAILED`` and ``PATH_CHANGE``. ``ABORT``
 ends a measurement and sets ``FAILED`` with reason 4, and has no effect while
 no measurement runs. A write of ``DC_CMD`` with both bits set is refused, and
 so is a write of ``DC_ROUNDS`` with ``LOG2_ROUNDS`` above 4 or
@@ -2049,22 +2144,96 @@ path. The other nodes keep their DELAY and OFFSET, and their ``PATH_DELAY``
 in the DC node window stays the value written to them, while every
 ``SEGMENT_DELAY`` takes the new result.
 
+In reversed mode the reads after every latch round, the time reads and the
+writes of a measurement go out on S, and the offsets and delays are those of
+the path from S. A healing measurement to reversed mode does the same.
+
 A healing is repeated after a failure with reason 1 or 2, up to four attempts
-in all. When the last attempt fails, or on reason 4, the state returns to
+in all. The frames of a failed attempt that are still in flight are
+waited for before the next attempt starts, and their returns and losses are
+not counted against it. A return is matched to its frame by tag and by the
+tag's generation. When the last attempt fails, or on reason 4, the state returns to
 running at once with ``DONE`` clear and ``FAILED`` and the reason set, so the
 reference time is still sent. The engine then reads the held nodes and writes
 each one the delay of its present path from the DC node window, with the
 repaired segment at its last measured delay, and the offset of that path,
-with HOLD clear. A lost or short frame of these reads and writes logs
-``ERR_DC_FAILED`` and ends them. On reason 3 the held nodes on the near side
-of the new break are written their delay with HOLD clear once the new
-break's position is known, and keep their OFFSET. ``RING_DC`` is raised when
-a healing ends either way, and ``PATH_CHANGE`` stays set until the next
-``START``.
+with HOLD clear (the fallback). A lost or short frame of the fallback logs
+``ERR_DC_FAILED``, and the fallback is tried again from its start, up to four
+tries in all. After the fourth failed try the held nodes are written the
+delay of their present path with HOLD clear and keep their OFFSET, in one
+more pass with no time reads. On reason 3 the held nodes on the near side of
+the new break (nodes k+1 to m for a healing of segment k to normal mode and a
+new break in segment m > k, nodes m+1 to k for a healing to reversed mode and
+m < k) are given a fallback of their own once the new break's writes have
+returned: they are read and written the delay and the offset of their path
+from the port of their side, with HOLD clear, in frames on that port (P after
+a healing to normal mode, S after one to reversed mode). The frames of this
+fallback return from the break, so their hop count is not checked. The held
+nodes on the far side of the new break are written by the break's own writes
+and keep their OFFSET. ``RING_DC`` is raised when a healing ends either way,
+and ``PATH_CHANGE`` stays set until the next ``START``.
 
 A return to P that comes while a healing measurement runs, with its
 attempts, time reads and fallback, waits for it, because the engine starts
 the HOLD writes of the return only after the healing has ended.
+
+The table below gives what each node holds once the engine's writes after a
+path change have returned. A path from P is d_0 + f_1 + d_1 + ... + f_(j-1) +
+d_(j-1) for node j, and a path from S is d_N + r_N + d_(N-1) + ... + r_(j+1) +
+d_j, where d_i is the segment delay of the DC node window and f_j and r_j are
+the node's FORWARD_TIME and RETURN_TIME read in the last measurement. A new
+OFFSET is the node's OFFSET + E + P - SYSTEM_TIME, where OFFSET and
+SYSTEM_TIME are read from the node by a time read, E is that frame's egress
+time (the system time of the count after its SFD count through the transmit
+map, plus the ``PORT_TX_LATENCY`` of its port, rounded to ns), and P is the
+DELAY written to the node in the same pass, rounded to ns. Node 1 of the reference ring keeps HOLD set wherever the S copy
+reaches it first (reversed mode, or a break in segment 0), and every other
+node written has HOLD clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 30 26
+
+   * - Case
+     - Nodes written
+     - DELAY
+     - OFFSET
+   * - healing of segment k to normal mode, measured
+     - k+1 to N
+     - path from P, new segment delays
+     - new, time read on P
+   * - healing of segment k to reversed mode, measured
+     - 1 to k
+     - path from S, new segment delays
+     - new, time read on S
+   * - healing that failed (fourth attempt or ``ABORT``), fallback
+     - the held nodes
+     - path of the healed mode, segment k at its delay before the break, the
+       others as in the last measurement
+     - new, time read on the port of that path
+   * - fallback whose four tries failed
+     - the held nodes
+     - as in the fallback
+     - unchanged
+   * - new break in segment m during a healing of k (reason 3)
+     - held nodes on the near side
+     - path from P (healing to normal mode) or from S (to reversed mode)
+     - new, time read on that port
+   * - new break in segment m during a healing of k (reason 3)
+     - held nodes on the far side, and every node a break rewrites
+     - path from S (from P after a break in reversed mode)
+     - unchanged
+   * - return to P
+     - 1 to N
+     - path from P
+     - unchanged
+   * - ``START`` in reversed mode
+     - 1 to N
+     - path from S
+     - new, time read on S
+
+The nodes not listed for a case keep DELAY, OFFSET and DC_CONTROL. Every
+other node whose path did not change is not written.
 
 .. list-table::
    :header-rows: 1
@@ -2740,6 +2909,20 @@ reference model must allow both.
        current frame) plus its time on the wire plus ``RING_GUARD`` is at or
        before the port's next cyclic launch, on every port it launches on.
        Otherwise it waits. A cyclic launch is never delayed.
+   * - acyclic frame released on a disabled ring and a later enable
+     - The frame ends a guard band before the first cyclic launch of the new
+       run, under the conditions given in Ring settings and status.
+   * - disable and enable of a ring in quick succession
+     - The enable is refused while ``DRAINING`` is set. Once it is accepted,
+       the new run starts at ``RING_START`` and its first slow cycle is
+       complete, whatever the frames of the earlier run still do.
+   * - time step and frames already requested
+     - A frame whose build time came before the step is not launched and is
+       flagged ``NOT_LAUNCHED``. Frames whose build time comes after the step
+       launch on the grid of the new time (Ring settings and status).
+   * - time step during a table swap
+     - A swap that has not happened by the step happens at the first slow
+       cycle that begins after it.
    * - several acyclic frames of one ring ready at the gate
      - Forwarded frames go first, then DC engine frames, then DMA frames, each
        kind in its own order.

@@ -77,9 +77,16 @@ enabled and not already broken (or broken but found closed):
 
 The last two come from the copy report ``bdc_copy_seen_t`` rather than from
 the return processor's own events, because they count only for a frame sent
-on one port. A copy of a frame sent on both ports comes back partial by
-design, before and after detection, and the frames of the last broken cycles
-still return that way after a healing or a return to normal. The return
+on one port and built in normal or reversed mode (``broken`` clear). A copy of
+a frame sent on both ports comes back partial by design, before and after
+detection, and the frames of the last broken cycles still return that way
+after a healing or a return to normal. While the ring is broken with one port
+of the block closed (a break in segment 0 or N, repaired or not), a frame goes
+out on the other port alone and comes back on it, and the last of these
+frames return after the switch of a healing. A frame built in broken mode
+therefore never counts by its port or its hop count. The frames of the first
+cycle after a healing that were built before the switch are judged by the
+port status reads of step 6 and by the frames built after it. The return
 processor's ``EVENT_WRONG_PORT`` and ``EVENT_SHORT_HOP`` are shown in
 ``RED_EVENTS`` but decide nothing.
 
@@ -123,27 +130,43 @@ Healing
 
 ``bdc_redundancy_heal`` runs while the ring is broken with a position, is not
 found closed, and ``HEAL`` is set, and only once the DC engine has finished a
-measurement since reset (``DC_STATUS.DONE`` seen), because the opening times
-come from the DC node table.
+measurement since reset (``DC_STATUS.DONE`` seen), because the choice of
+direction comes from the DC node table.
 
-1. In every system frame it queues a ``CFG_RD`` of ``PORT_STATUS`` (2 bytes)
-   to node k and to node k+1 on the builder's ``SYS_RED`` port. For k = 0
-   the link of P stands in for node k, and for k = N that of S for node k+1.
-   A result counts only from the copy whose WKC is not zero, so each node is
-   read through the copy that reaches it.
-2. When port 1 of node k and port 0 of node k+1 report link, it asks the DC
+1. In every system frame it queues, on the builder's ``SYS_RED`` port, a NOP
+   at address 0x0030FFFF whose 4 bytes of data hold the low word of the
+   latest boundary (the launch time of the system frame), a ``CFG_RD`` of
+   ``PORT_STATUS`` (2 bytes) to node k and to node k+1, and a ``CFG_RD`` of
+   the low word of ``SYSTEM_TIME`` (4 bytes) to the same nodes. For k = 0
+   the link of P stands in for node k, and for k = N that of S for node k+1,
+   and the main device's node has no reads. A result counts only from the
+   copy whose WKC is not zero, so each node is read through the copy that
+   reaches it. The time read less the launch time of its copy is the node's
+   arrival a_k (node k) or a_(k+1) (node k+1): its path time plus its own
+   time error. The arrivals are taken until the HOLD answer of step 3.
+2. When port 1 of node k and port 0 of node k+1 report link and both
+   arrivals are known, it asks the DC
    engine for s_P, f_k, s_S and r_(k+1) of segment k (``heal_query``) and
    chooses normal mode when s_P + f_k >= s_S + r_(k+1), otherwise reversed
    mode. The choice goes to the DC engine as ``PATH_HEAL_NORMAL`` or
    ``PATH_HEAL_REVERSED``, and ``HEALING`` is set.
-3. It waits for ``dc_hold_done`` from the engine (the HOLD writes of the
-   nodes whose path changes have returned), reading the level eight cycles
-   after the choice at the earliest.
+3. It waits for the engine's answer to the HOLD request of the choice (the
+   HOLD writes of the nodes whose path changes have returned). Every
+   ``PATH_HEAL_NORMAL``, ``PATH_HEAL_REVERSED`` and ``PATH_RETURN_PREPARE``
+   carries a new request identifier (``hold_id``, counting modulo 4), and
+   the manager takes only the answer (``dc_hold_answer``) that carries the
+   identifier of its one pending request. An answer with ``ok`` set lets the
+   sequence go on. An answer with ``ok`` clear, given when the engine's HOLD
+   writes have failed four times, gives the healing up with
+   ``ABANDON_HOLD``. The unit then offers no datagram and the ring stays
+   broken until a new break, until ``HEAL`` is cleared and set again, or
+   until the ring is enabled.
 4. It takes t0 as three fast cycles after the latest announced boundary and
    offers one ``CFG_WR`` of 14 bytes at ``PORT_CONTROL`` to each node: the
    ARM bit of the port at the break, four bytes over the read-only
-   ``ERROR_COUNTERS``, and ``OPENING_TIME``, which is t0 + s_P - 336 ns for
-   node k and t0 + s_S - 336 ns for node k+1. The node applies both fields of
+   ``ERROR_COUNTERS``, and ``OPENING_TIME``, which is t0 + a_k - 336 ns for
+   node k and t0 + a_(k+1) - 336 ns for node k+1 (see "Architecture",
+   Healing). The node applies both fields of
    one datagram together. The write is offered to the frames of the next two
    boundaries only, so it never leaves in a frame launched at t0. If the
    builder has not taken it by then, the sequence starts again at step 1.
@@ -154,7 +177,11 @@ come from the DC node table.
    switch is taken for the answer. It stops when port 1 of node k and port 0
    of node k+1 both report open. A port that reports closed is a break event
    of kind ``EVENT_WRONG_PORT``, because the frames would come back on their
-   launch port. A break or a disabled ring ends the step.
+   launch port. A break or a disabled ring ends the step. The reads are
+   offered to eight system frames at most, after which the unit waits 32
+   boundaries for their answers and then gives the healing up with
+   ``ABANDON_UNANSWERED``, so reads of a node that never answers do not
+   queue until the next break.
 
 A list of datagrams that the builder has started taking is held until its
 last datagram and data word, so a change of step never splits a list.
@@ -175,10 +202,13 @@ time of the request before it, the last frame of the cycle.
 
 In reversed mode ``RED_CMD.RETURN``, or an idle time at least Δ before the
 next boundary, sets ``RETURNING`` and sends ``PATH_RETURN_PREPARE``. Once
-``dc_hold_done`` is seen and Δ is known, the ring returns to normal mode at
+the engine has answered that request with ``ok`` set and Δ is known, the ring returns to normal mode at
 the switch point of the first boundary where the return was ordered or is
 allowed, and sends ``PATH_RETURN_DONE``. A break while reversed is handled as
-any other.
+any other. An answer with ``ok`` clear gives the return up: ``RETURNING``
+clears, ``ABANDONED`` is set with ``ABANDON_HOLD`` and the ring stays
+reversed. It does not return by itself again until ``RETURN`` is written or
+the mode changes.
 
 The P copy launched at that boundary t1 reaches node 1 ahead of every S copy
 launched after t1 - Δ, so those frames are flagged ``OVERTAKEN``. At the
@@ -270,7 +300,11 @@ queues have room.
 
 The DMA's frame needs its tag in the cycle it is taken. The arbiter asks the
 tracker for a reserved tag as soon as a DMA frame is offered and keeps it for
-the next DMA frame taken.
+the next DMA frame taken. When the DMA withdraws its frame (at the gate-wait
+timeout) and no other is offered, the arbiter gives the tag back while idle
+with a release that names no copy, which the tracker retires as not launched.
+The DMA drops that retirement because no frame of its own was launched with
+the tag, and the tracker of a disabled ring can reach idle.
 
 Registers
 ---------
@@ -296,8 +330,14 @@ mode actually changes, the switch point and the confirmation reads), a port
 that reports closed after the switch, no healing before a measurement, the
 return from reversed mode on ``RETURN`` with an idle time short of Δ and by
 itself with an idle time of Δ, a break while reversed, and 500 random
-steps. After each return it checks the window against launch times on and
-next to each of its edges, the cycle's last launch and launches a cycle away.
+steps. Each node reports its own time with an error of up to 3 µs either
+way, and the opening times are checked against it. It also checks nodes that
+never answer the reads after the switch (eight read lists, then
+``ABANDON_UNANSWERED``), a HOLD answer with ``ok`` clear for a healing and
+for a return, and copies of frames built in broken mode that come back on
+their launch port after a healing of segment 0 or N. After each return it
+checks the window against launch times on and next to each of its edges, the
+cycle's last launch and launches a cycle away.
 
 A third testbench (``make test TEST=retire_window``, three seeds) runs the
 return processor's retirement stage alone. It retires frames sent on P, on S
@@ -311,6 +351,8 @@ memory, the DC engine's frame memory, the catch stream, the MAC and the
 tracker. In every mode and with either port closed it sends DMA, DC engine
 and forwarded frames, with the gates closed for a while in some rounds, and
 checks every word on each port (copy bit, F and the time datagram commands),
-the launch reports and skip reports, and the release and start records. The
+the launch reports and skip reports, and the release and start records. It
+then withdraws DMA frames that find no port and checks that each reserved tag
+comes back exactly once as a release with no copy. The
 arbiter's time stands still in it, so the drain of a caught copy that finds
 no gap is exercised only by the top-level break tests.

@@ -55,6 +55,8 @@ module bdc_sched #(
     output logic                                           table_error_valid,
     output logic                    [ bdc_pkg::SLOT_W-1:0] table_error_slot,
     output logic                                           launch_unmapped,
+    // requests of the last run still held by the builder
+    output logic                                           draining,
     // table banks, for RING_TABLE_STATUS, RING_GAP and the TABLE cause
     output logic                                           table_bank,
     output logic                                           table_busy,
@@ -69,20 +71,8 @@ module bdc_sched #(
 
   localparam int unsigned PendingDepth = 4;
   localparam int unsigned LaunchQueueDepth = 32;
-  localparam int unsigned PendingCountWidth = $clog2(PendingDepth + 1);
-  localparam int unsigned LaunchCountWidth = $clog2(LaunchQueueDepth + 1);
   localparam int unsigned DoneWidth = 16;
-  localparam logic [NS_W-1:0] FarFuture = {1'b0, {(NS_W - 1) {1'b1}}};
 
-  typedef struct packed {
-    logic [SLOT_W-1:0]  slot;
-    logic [CYCLE_W-1:0] cycle;
-    logic [NS_W-1:0]    launch_ns;
-    logic [COPIES-1:0]  copies;
-    logic               broken;
-    logic [EPOCH_W-1:0] epoch;
-    logic               bank;
-  } pending_t;
 
   // run control
 
@@ -94,6 +84,8 @@ module bdc_sched #(
   } run_e;
 
   run_e            run_q;
+  logic            draining_q;
+  logic            request_idle;
   logic [NS_W-1:0] start_ns_q;
   logic [    31:0] fast_ns_q;
   logic [    15:0] slow_multiple_q;
@@ -130,13 +122,18 @@ module bdc_sched #(
       summing_q <= 1'b0;
     end else begin
       case (run_q)
+        // A new run waits until the builder has finished the requests of the
+        // last one and no count conversion is left, because their done
+        // pulses and responses would be counted in the new run.
         RUN_IDLE: begin
           start_ns_q <= ctrl.start_ns;
           fast_ns_q <= ctrl.fast_cycle_ns;
           slow_multiple_q <= (ctrl.slow_multiple == '0) ? 16'd1 : ctrl.slow_multiple;
           lead_ns_q <= ctrl.lead_ns;
-          run_q <= RUN_SLOW_LENGTH;
-          summing_q <= 1'b1;
+          if (!draining_q && request_idle) begin
+            run_q <= RUN_SLOW_LENGTH;
+            summing_q <= 1'b1;
+          end
         end
         RUN_SLOW_LENGTH: begin
           if (slow_steps_q + 1'b1 == slow_multiple_q) begin
@@ -170,6 +167,59 @@ module bdc_sched #(
 
   assign running = enable_q && (run_q == RUN_START || run_q == RUN_ACTIVE);
   assign cursor_start = enable_q && run_q == RUN_START;
+
+  // time steps
+
+  // A step of system time comes with a new epoch in the same cycle. The
+  // pacer then stops, drops what it has walked and searches the first
+  // boundary of the grid whose lead point still lies ahead in the new time.
+  // Requests made before the step carry the old epoch and are dropped by the
+  // builder.
+  logic [EPOCH_W-1:0] epoch_q;
+  logic               step_request_q;
+  logic               anchor_start;
+  logic               anchor_busy;
+  logic               anchor_done;
+  logic [   NS_W-1:0] anchor_boundary_ns;
+  logic [   NS_W-1:0] anchor_slow_boundary_ns;
+  logic [       15:0] anchor_position;
+  logic               stepping;
+  logic               restart_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+      step_request_q <= 1'b0;
+    end else begin
+      epoch_q <= epoch;
+      if (epoch != epoch_q && running) begin
+        step_request_q <= 1'b1;
+      end else if (anchor_start || !running) begin
+        step_request_q <= 1'b0;
+      end
+    end
+  end
+
+  assign anchor_start = step_request_q && running && run_q == RUN_ACTIVE && !anchor_busy &&
+      !restart_pending;
+  assign stepping = step_request_q || anchor_busy || anchor_done;
+
+  bdc_sched_anchor u_anchor (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (anchor_start),
+      .now_ns          (now_ns),
+      .grid_ns         (start_ns_q),
+      .fast_ns         (fast_ns_q),
+      .slow_ns         (slow_ns_q),
+      .slow_multiple   (slow_multiple_q),
+      .lead_ns         (lead_ns_q),
+      .busy            (anchor_busy),
+      .done            (anchor_done),
+      .boundary_ns     (anchor_boundary_ns),
+      .slow_boundary_ns(anchor_slow_boundary_ns),
+      .position        (anchor_position)
+  );
 
   // table banks
 
@@ -239,9 +289,19 @@ module bdc_sched #(
   logic [   NS_W-1:0] cursor_start_ns;
   logic [CYCLE_W-1:0] cursor_start_cycle;
 
-  assign cursor_restart = cursor_start || restart_q;
-  assign cursor_start_ns = restart_q ? restart_ns_q : start_ns_q;
-  assign cursor_start_cycle = restart_q ? restart_cycle_q : '0;
+  logic [   NS_W-1:0] slow_start_ns;
+  logic [CYCLE_W-1:0] anchor_cycle;
+  logic               walking;
+  logic               open_q;
+
+  assign restart_pending = restart_q;
+  assign walking = running && !stepping;
+  assign cursor_restart = cursor_start || restart_q || (anchor_done && running);
+  assign cursor_start_ns = anchor_done ? anchor_boundary_ns :
+      (restart_q ? restart_ns_q : start_ns_q);
+  assign slow_start_ns = anchor_done ? anchor_slow_boundary_ns :
+      (restart_q ? restart_ns_q : start_ns_q);
+  assign cursor_start_cycle = anchor_done ? anchor_cycle : (restart_q ? restart_cycle_q : '0);
 
   // fast and slow lists
 
@@ -274,7 +334,7 @@ module bdc_sched #(
   ) u_fast (
       .clk           (clk),
       .rst_n         (rst_n),
-      .run           (running),
+      .run           (walking || (anchor_done && running)),
       .start         (cursor_restart),
       .start_cycle   (cursor_start_cycle),
       .start_after_boundary(restart_q),
@@ -303,13 +363,13 @@ module bdc_sched #(
   ) u_slow (
       .clk           (clk),
       .rst_n         (rst_n),
-      .run           (running),
+      .run           (walking || (anchor_done && running)),
       .start         (cursor_restart),
       .start_cycle   (cursor_start_cycle),
       .start_after_boundary(1'b0),
       .cycle_class   (CLASS_SLOW),
       .bank          (walk_bank_q),
-      .start_ns      (cursor_start_ns),
+      .start_ns      (slow_start_ns),
       .period_ns     (slow_ns_q),
       .lead_ns       (lead_ns_q),
       .slot_read     (list_read[1]),
@@ -382,7 +442,7 @@ module bdc_sched #(
       high_equal_q <= 1'b0;
       fast_low_not_greater_q <= 1'b0;
     end else begin
-      compare_valid_q <= running && fast_valid && slow_valid && !pop_fast && !pop_slow &&
+      compare_valid_q <= walking && fast_valid && slow_valid && !pop_fast && !pop_slow &&
           !swap_fire && !restart_q;
       fast_high_less_q <= fast_launch_ns[NS_W-1:32] < slow_launch_ns[NS_W-1:32];
       high_equal_q <= fast_launch_ns[NS_W-1:32] == slow_launch_ns[NS_W-1:32];
@@ -393,9 +453,11 @@ module bdc_sched #(
   assign pick_fast = fast_high_less_q || (high_equal_q && fast_low_not_greater_q);
   assign next_free = !next_valid_q || fire;
 
-  // a cycle closes when the next boundary is chosen with its work done
-  assign closing = pick_fast && fast_boundary && fast_cycle != '0;
-  assign select = running && compare_valid_q && fast_valid && slow_valid && next_free &&
+  // A cycle closes when the next boundary is chosen with its work done. Only
+  // an open cycle closes, which leaves out the first boundary of a run and a
+  // boundary chosen again after a step.
+  assign closing = pick_fast && fast_boundary && (open_q || (fire && next_q.boundary));
+  assign select = walking && compare_valid_q && fast_valid && slow_valid && next_free &&
       !(closing && closed_pending_q) && !swap_fire && !restart_q;
   assign pop_fast = select && pick_fast;
   assign pop_slow = select && !pick_fast;
@@ -404,7 +466,7 @@ module bdc_sched #(
 
   always_comb begin
     slow_position_next = slow_position_q + 1'b1;
-    if (fast_cycle == '0 || slow_position_next == slow_multiple_q) begin
+    if (slow_position_next == slow_multiple_q) begin
       slow_position_next = '0;
     end
   end
@@ -451,6 +513,14 @@ module bdc_sched #(
       next_valid_q <= 1'b0;
       cycle_q <= '0;
       slow_position_q <= '0;
+    end else if (cursor_start) begin
+      // the first boundary of a run starts a slow cycle
+      slow_position_q <= slow_multiple_q - 1'b1;
+    end else if (stepping) begin
+      next_valid_q <= 1'b0;
+      if (anchor_done) begin
+        slow_position_q <= (anchor_position == '0 ? slow_multiple_q : anchor_position) - 1'b1;
+      end
     end else begin
       if (fire) begin
         next_valid_q <= 1'b0;
@@ -517,122 +587,40 @@ module bdc_sched #(
   // first of the next, so a boundary waits until every earlier request is done.
   assign swap_allowed = !next_q.boundary || resolved_all;
   assign fire_build = next_q.build;
-  assign fire = running && lead_reached && swap_allowed &&
+  assign fire = running && !stepping && epoch == epoch_q && lead_reached && swap_allowed &&
       (!fire_build || (pending_room && launch_room));
 
   // transmit count and build request
 
-  logic                               pending_in_ready;
-  logic                               pending_valid;
-  pending_t                           pending_in;
-  pending_t                           pending_out;
-  logic       [PendingCountWidth-1:0] pending_count;
-  logic                               request_in_ready;
-  build_req_t                         request_in;
-  logic       [PendingCountWidth-1:0] request_count;
+  logic              unmapped;
+  logic [COPIES-1:0] unmapped_copies;
 
-  assign pending_room = 32'(pending_count) + 32'(request_count) < PendingDepth;
-
-  assign pending_in.slot = next_q.slot;
-  assign pending_in.cycle = next_q.cycle;
-  assign pending_in.launch_ns = next_q.launch_ns;
-  assign pending_in.copies = launch_copies;
-  assign pending_in.broken = broken;
-  assign pending_in.epoch = epoch;
-  assign pending_in.bank = fire_bank;
-
-  logic                                 count_req_valid;
-  bdc_time_to_count_req_t               count_req;
-  map_t                                 count_map;
-  logic                                 count_rsp_valid;
-  bdc_time_to_count_rsp_t               count_rsp;
-  logic                   [COUNT_W-1:0] count_rsp_count;
-  logic                                 count_rsp_ok;
-
-  // The request is registered with the map of its cycle, which keeps the fire
-  // decision and the time base's wires out of the converter's first subtract.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_req_valid <= 1'b0;
-      count_req <= '0;
-      count_map <= '0;
-    end else begin
-      count_req_valid <= fire && fire_build;
-      if (fire && fire_build) begin
-        count_req.ns <= next_q.launch_ns;
-        count_map <= tx_map;
-      end
-    end
-  end
-
-  assign count_rsp_count = count_rsp.count;
-  assign count_rsp_ok = count_rsp.ok;
-
-  bdc_time_to_count #(
-      .map_t(map_t),
-      .req_t(bdc_time_to_count_req_t),
-      .rsp_t(bdc_time_to_count_rsp_t)
-  ) u_count (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .map      (count_map),
-      .req_valid(count_req_valid),
-      .req      (count_req),
-      .rsp_valid(count_rsp_valid),
-      .rsp      (count_rsp)
+  bdc_sched_request #(
+      .build_req_t(build_req_t),
+      .map_t      (map_t),
+      .DEPTH      (PendingDepth)
+  ) u_request (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .running        (running),
+      .tx_map         (tx_map),
+      .push           (fire && fire_build),
+      .push_slot      (next_q.slot),
+      .push_cycle     (next_q.cycle),
+      .push_ns        (next_q.launch_ns),
+      .push_copies    (launch_copies),
+      .push_broken    (broken),
+      .push_epoch     (epoch),
+      .push_bank      (fire_bank),
+      .room           (pending_room),
+      .build_req_valid(build_req_valid),
+      .build_req_ready(build_req_ready),
+      .build_req      (build_req),
+      .unmapped       (unmapped),
+      .unmapped_copies(unmapped_copies),
+      .launch_unmapped(launch_unmapped),
+      .idle           (request_idle)
   );
-
-  bdc_fifo #(
-      .data_t(pending_t),
-      .DEPTH (PendingDepth)
-  ) u_pending (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (!running),
-      .in_valid (fire && fire_build),
-      .in_ready (pending_in_ready),
-      .in_data  (pending_in),
-      .out_valid(pending_valid),
-      .out_ready(count_rsp_valid),
-      .out_data (pending_out),
-      .count    (pending_count)
-  );
-
-  always_comb begin
-    request_in = '0;
-    request_in.slot = pending_out.slot;
-    request_in.cycle = pending_out.cycle;
-    request_in.bank = pending_out.bank;
-    request_in.launch_ns = pending_out.launch_ns;
-    request_in.launch_count = count_rsp_count;
-    request_in.copies = pending_out.copies;
-    request_in.broken = pending_out.broken;
-    request_in.epoch = pending_out.epoch;
-  end
-
-  bdc_fifo #(
-      .data_t(build_req_t),
-      .DEPTH (PendingDepth)
-  ) u_requests (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (!running),
-      .in_valid (count_rsp_valid && pending_valid && count_rsp_ok),
-      .in_ready (request_in_ready),
-      .in_data  (request_in),
-      .out_valid(build_req_valid),
-      .out_ready(build_req_ready),
-      .out_data (build_req),
-      .count    (request_count)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      launch_unmapped <= 1'b0;
-    end else begin
-      launch_unmapped <= count_rsp_valid && pending_valid && !count_rsp_ok;
-    end
-  end
 
   // cycle events
 
@@ -642,8 +630,6 @@ module bdc_sched #(
   // A disable flushes the requests not yet taken by the builder, so the
   // drain waits only for those it took. The cycle in progress then closes
   // with the slow flag set, because its slow cycle ends with it.
-  logic                 draining_q;
-  logic                 open_q;
   logic [  CYCLE_W-1:0] open_cycle_q;
   logic                 open_bank_q;
   logic [DoneWidth-1:0] taken_count_q;
@@ -651,6 +637,10 @@ module bdc_sched #(
   logic                 drain_done;
 
   assign drain_done = taken_count_q == done_count_q;
+
+  // the first cycle after a step follows the last one whose boundary was requested
+  assign anchor_cycle = open_q ? cycle_q + 1'b1 : cycle_q;
+  assign draining = draining_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -690,9 +680,12 @@ module bdc_sched #(
         // drain, the pending close first
         if (draining_q && drain_done) begin
           if (closed_pending_q) begin
+            // the cycle of the last swap ends its slow cycle at a disable
             closed_pending_q <= 1'b0;
             cycle_closed_valid <= 1'b1;
             cycle_closed <= closed_event_q;
+            cycle_closed.slow_boundary <= closed_event_q.slow_boundary ||
+                closed_event_q.cycle == open_cycle_q;
           end else if (open_q) begin
             open_q <= 1'b0;
             cycle_closed_valid <= 1'b1;
@@ -710,7 +703,7 @@ module bdc_sched #(
         draining_q <= 1'b1;
         fired_count_q <= fired_count_q + DoneWidth'(fire && fire_build);
         resolved_count_q <= resolved_count_q + DoneWidth'(build_done) +
-            DoneWidth'(count_rsp_valid && pending_valid && !count_rsp_ok);
+            DoneWidth'(unmapped);
 
         if (select && closing) begin
           closed_pending_q <= 1'b1;
@@ -745,7 +738,7 @@ module bdc_sched #(
   logic [DoneWidth-1:0] old_left_q;
   logic [          1:0] resolving;
 
-  assign resolving = 2'(build_done) + 2'(count_rsp_valid && pending_valid && !count_rsp_ok);
+  assign resolving = 2'(build_done) + 2'(unmapped);
   assign old_requests_done = old_left_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -764,97 +757,44 @@ module bdc_sched #(
 
   // next cyclic launch per port
 
-  logic [COPIES-1:0] launch_queue_ready;
-  logic [COPIES-1:0] launch_queue_valid;
-  logic [COPIES-1:0] launch_queue_pop;
-  logic [NS_W-1:0] launch_queue_head[COPIES];
-  logic [LaunchCountWidth-1:0] launch_queue_count[COPIES];
-  logic [COPIES-1:0] head_high_passed_q;
-  logic [COPIES-1:0] head_high_equal_q;
-  logic [COPIES-1:0] head_low_passed_q;
-  logic [COPIES-1:0] head_compare_valid_q;
-  logic [COPIES-1:0] launch_known_q;
+  logic running_was_q;
+  logic flush_edge;
 
-  always_comb begin
-    launch_room = 1'b1;
-    for (int c = 0; c < COPIES; c++) begin
-      if (launch_copies[c] && !(32'(launch_queue_count[c]) + 1 < LaunchQueueDepth)) begin
-        launch_room = 1'b0;
-      end
+  assign flush_edge = running_was_q && !running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_was_q <= 1'b0;
+    end else begin
+      running_was_q <= running;
     end
   end
 
-  for (genvar c = 0; c < COPIES; c++) begin : g_port
-    // A disable keeps the queue, because the frames already built are still
-    // launched and the gate must not release an acyclic frame into them.
-    // Launches whose requests were flushed leave once their time has passed.
-    bdc_fifo #(
-        .data_t(logic [NS_W-1:0]),
-        .DEPTH (LaunchQueueDepth)
-    ) u_launches (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (1'b0),
-        .in_valid (fire && fire_build && launch_copies[c]),
-        .in_ready (launch_queue_ready[c]),
-        .in_data  (next_q.launch_ns),
-        .out_valid(launch_queue_valid[c]),
-        .out_ready(launch_queue_pop[c]),
-        .out_data (launch_queue_head[c]),
-        .count    (launch_queue_count[c])
-    );
-
-    // a launch leaves the queue once its time has passed
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        head_compare_valid_q[c] <= 1'b0;
-        head_high_passed_q[c] <= 1'b0;
-        head_high_equal_q[c] <= 1'b0;
-        head_low_passed_q[c] <= 1'b0;
-      end else begin
-        head_compare_valid_q[c] <= launch_queue_valid[c] && !launch_queue_pop[c];
-        head_high_passed_q[c] <= now_ns[NS_W-1:32] > launch_queue_head[c][NS_W-1:32];
-        head_high_equal_q[c] <= now_ns[NS_W-1:32] == launch_queue_head[c][NS_W-1:32];
-        head_low_passed_q[c] <= now_ns[31:0] > launch_queue_head[c][31:0];
-      end
-    end
-
-    assign launch_queue_pop[c] = head_compare_valid_q[c] && launch_queue_valid[c] &&
-        (head_high_passed_q[c] || (head_high_equal_q[c] && head_low_passed_q[c]));
-
-    // A launch not yet requested may still go out on either port, because
-    // the copies are taken at the lead point. The value leaves through a
-    // register, one cycle older, which keeps it no later than the true next
-    // launch because launches are requested in time order.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        launch_known_q[c] <= 1'b1;
-      end else begin
-        launch_known_q[c] <= !ctrl.enable || launch_queue_valid[c] || next_valid_q;
-      end
-    end
-
-    // a disabled ring with no launch left reports one in the far future, kept
-    // positive so that a signed difference from now still sees it ahead
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        next_launch_ns[c] <= FarFuture;
-      end else if (launch_queue_valid[c]) begin
-        next_launch_ns[c] <= launch_queue_head[c];
-      end else if (!enable_q) begin
-        next_launch_ns[c] <= FarFuture;
-      end else if (next_valid_q) begin
-        next_launch_ns[c] <= next_q.launch_ns;
-      end else begin
-        next_launch_ns[c] <= '0;
-      end
-    end
-
-    // A disabled ring leaves the gate open. The enable is seen one cycle
-    // late here, which is the same as a frame released in the last disabled
-    // cycle, and keeps every output on a register.
-    assign next_launch_valid[c] = launch_known_q[c];
-  end
+  bdc_sched_gate #(
+      .DEPTH(LaunchQueueDepth)
+  ) u_gate (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .enable           (ctrl.enable),
+      .enabled          (enable_q),
+      .running          (running),
+      .flush_edge       (flush_edge),
+      .anchor_start     (anchor_start),
+      .now_ns           (now_ns),
+      .start_ns         (ctrl.start_ns),
+      .lead_ns          (ctrl.lead_ns),
+      .item_valid       (next_valid_q),
+      .item_ns          (next_q.launch_ns),
+      .push             (fire && fire_build),
+      .push_copies      (launch_copies),
+      .launch_room      (launch_room),
+      .taken            (build_req_valid && build_req_ready),
+      .taken_copies     (build_req.copies),
+      .unmapped         (unmapped),
+      .unmapped_copies  (unmapped_copies),
+      .next_launch_valid(next_launch_valid),
+      .next_launch_ns   (next_launch_ns)
+  );
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -869,21 +809,9 @@ module bdc_sched #(
   ))
   else $error("bdc_sched: build request changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n) count_rsp_valid |-> pending_valid)
-  else $error("bdc_sched: count response without a request");
-
   assert property (@(posedge clk) disable iff (!rst_n)
-                   count_rsp_valid && count_rsp_ok |-> request_in_ready)
-  else $error("bdc_sched: build request queue overflow");
-
-  assert property (@(posedge clk) disable iff (!rst_n) fire && fire_build |-> pending_in_ready)
-  else $error("bdc_sched: pending queue overflow");
-
-  for (genvar c = 0; c < COPIES; c++) begin : g_launch_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     fire && fire_build && launch_copies[c] |-> launch_queue_ready[c])
-    else $error("bdc_sched: launch queue overflow");
-  end
+                   run_q == RUN_SLOW_LENGTH |-> !draining_q && request_idle)
+  else $error("bdc_sched: run started before the last one drained");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    table_req_valid && !table_req_ready ##1 1 |-> table_req_valid)
@@ -904,6 +832,16 @@ module bdc_sched #(
 
   assert property (@(posedge clk) disable iff (!rst_n) restart_q |-> !select)
   else $error("bdc_sched: item taken while the cursors restart");
+
+  assert property (@(posedge clk) disable iff (!rst_n) stepping |-> !fire && !select)
+  else $error("bdc_sched: request made during a step");
+
+  assert property (@(posedge clk) disable iff (!rst_n) anchor_start |-> !restart_q && !flush_edge)
+  else $error("bdc_sched: step search started with a restart");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   anchor_done && running |-> !next_valid_q && !fast_valid && !slow_valid)
+  else $error("bdc_sched: items of the old time left at a step");
 
   assert property (@(posedge clk) disable iff (!rst_n) fire |-> next_valid_q)
   else $error("bdc_sched: fire without an item");

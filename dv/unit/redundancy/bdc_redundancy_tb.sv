@@ -56,7 +56,8 @@ module bdc_redundancy_tb;
   logic            [     NS_W-1:0]   request_ns;
   logic                              path_valid;
   bdc_path_event_t                   path_event;
-  logic                              dc_hold_done;
+  logic                              dc_hold_answer_valid;
+  bdc_hold_answer_t                  dc_hold_answer;
   logic                              dc_done;
   logic                              heal_query_valid;
   logic            [   NODE_W-1:0]   heal_query_position;
@@ -98,7 +99,8 @@ module bdc_redundancy_tb;
       .request_ns         (request_ns),
       .path_valid         (path_valid),
       .path_event         (path_event),
-      .dc_hold_done       (dc_hold_done),
+      .dc_hold_answer_valid(dc_hold_answer_valid),
+      .dc_hold_answer     (dc_hold_answer),
       .dc_done            (dc_done),
       .heal_query_valid   (heal_query_valid),
       .heal_query_position(heal_query_position),
@@ -134,6 +136,12 @@ module bdc_redundancy_tb;
   // its build request comes just ahead of the boundary's own
   longint idle_ns = 1000;
   bit     ports_opened;
+  bit     confirm_silent;
+  // launch time of the system frame taken last, and each node's own time at
+  // its SFD less that launch time (path time and time error together)
+  longint frame_launch;
+  longint arrive_near;
+  longint arrive_far;
   bit     last_asked;
 
   always @(posedge clk) begin
@@ -224,6 +232,8 @@ module bdc_redundancy_tb;
   int unsigned    shown_breaks;
   int unsigned    shown_heals;
   bdc_path_kind_e shown_paths  [$];
+  logic [HOLD_ID_W-1:0] hold_request_id;
+  int unsigned    hold_requests;
   int             path_positions[$];
 
   always @(posedge clk) begin
@@ -234,9 +244,23 @@ module bdc_redundancy_tb;
       if (path_valid) begin
         shown_paths.push_back(path_event.kind);
         path_positions.push_back(int'(path_event.position));
+        if (path_event.kind inside {PATH_HEAL_NORMAL, PATH_HEAL_REVERSED, PATH_RETURN_PREPARE}) begin
+          if (hold_requests > 0 && path_event.hold_id == hold_request_id)
+            fail("HOLD request with the identifier of the one before");
+          hold_request_id = path_event.hold_id;
+          hold_requests++;
+        end
       end
     end
   end
+
+  // the DC engine's answer to the last HOLD request
+  task automatic answer_hold(bit ok = 1'b1);
+    dc_hold_answer_valid <= 1'b1;
+    dc_hold_answer <= '{id: hold_request_id, ok: ok};
+    @(posedge clk);
+    dc_hold_answer_valid <= 1'b0;
+  endtask
 
   task automatic settle(int cycles = 12);
     repeat (cycles) @(posedge clk);
@@ -261,6 +285,9 @@ module bdc_redundancy_tb;
       fail($sformatf("%s: P_CLOSED %b", where, status.p_closed));
     if (status.s_closed !== (model.mode == MODE_BROKEN && model.link[1] && !model.open[1]))
       fail($sformatf("%s: S_CLOSED %b", where, status.s_closed));
+    if (status.abandoned !== model.abandoned || int'(status.abandon_reason) != model.abandon_reason)
+      fail($sformatf("%s: ABANDONED %b reason %0d, expected %b reason %0d", where, status.abandoned,
+                     status.abandon_reason, model.abandoned, model.abandon_reason));
     if (status.returning !== model.returning)
       fail($sformatf("%s: RETURNING %b, expected %b", where, status.returning, model.returning));
     if (status.breaks !== model.breaks || shown_breaks != model.breaks)
@@ -306,9 +333,11 @@ module bdc_redundancy_tb;
     settle();
   endtask
 
-  task automatic send_seen(bit copy, bit port, int hop, bit forwarded = 0, bit dual = 0);
+  task automatic send_seen(bit copy, bit port, int hop, bit forwarded = 0, bit dual = 0,
+                          bit built_broken = 0);
     seen_valid <= 1'b1;
     seen <= '0;
+    seen.broken <= built_broken;
     seen.copy <= copy;
     seen.port <= port;
     seen.hop <= HOP_W'(hop);
@@ -317,7 +346,7 @@ module bdc_redundancy_tb;
     seen.complete <= hop == model.nodes;
     @(posedge clk);
     seen_valid <= 1'b0;
-    model_seen(copy, port, hop, forwarded, dual);
+    model_seen(copy, port, hop, forwarded, dual, built_broken);
     settle();
   endtask
 
@@ -360,7 +389,9 @@ module bdc_redundancy_tb;
     seen <= '0;
     last_asked = 1'b0;
     idle_ns = 1000;
-    dc_hold_done <= 1'b0;
+    dc_hold_answer_valid <= 1'b0;
+    dc_hold_answer <= '0;
+    hold_requests = 0;
     dc_done <= 1'b0;
     heal_answer_valid <= 1'b0;
     heal_answer <= '0;
@@ -568,18 +599,29 @@ module bdc_redundancy_tb;
       put_le(area, taken[i].dg.in_len, 2);
       for (int b = 0; b < taken[i].dg.out_len; b++)
         area.push_back(8'(taken[i].data[b/4] >> (8 * (b % 4))));
-      if (taken[i].dg.in_len == 2) begin
-        if (!reached) put_le(area, 0, 2);
-        else if (near) put_le(area, near_link_up ? 16'h0013 : 16'h0003, 2);
-        else put_le(area, far_link_up ? 16'h0031 : 16'h0030, 2);
+      if (taken[i].dg.command == CMD_NOP) begin
+        // the launch mark passes every node untouched
+        put_le(area, 0, 2);
+      end else if (taken[i].dg.address[31:16] == 16'h0030) begin
+        // SYSTEM_TIME of the node at its SFD
+        longint node_time;
+        node_time = frame_launch + (near ? arrive_near : arrive_far);
+        put_le(area, reached ? node_time : 0, 4);
+        put_le(area, reached ? 1 : 0, 2);
+      end else begin
+        if (taken[i].dg.in_len == 2) begin
+          if (!reached) put_le(area, 0, 2);
+          else if (near) put_le(area, near_link_up ? 16'h0013 : 16'h0003, 2);
+          else put_le(area, far_link_up ? 16'h0031 : 16'h0030, 2);
+        end
+        // PORT_STATUS and PORT_CONTROL after the switch
+        if (taken[i].dg.in_len == 4) begin
+          if (!reached || confirm_silent) put_le(area, 0, 4);
+          else if (near) put_le(area, ports_opened ? 16'h0033 : 16'h0013, 4);
+          else put_le(area, ports_opened ? 16'h0033 : 16'h0031, 4);
+        end
+        put_le(area, reached && !(confirm_silent && taken[i].dg.in_len == 4) ? 1 : 0, 2);
       end
-      // PORT_STATUS and PORT_CONTROL after the switch
-      if (taken[i].dg.in_len == 4) begin
-        if (!reached) put_le(area, 0, 4);
-        else if (near) put_le(area, ports_opened ? 16'h0033 : 16'h0013, 4);
-        else put_le(area, ports_opened ? 16'h0033 : 16'h0031, 4);
-      end
-      put_le(area, reached ? 1 : 0, 2);
     end
     area.push_back(8'(CMD_LOG_RD));
     area.push_back(8'h00);
@@ -619,6 +661,14 @@ module bdc_redundancy_tb;
     settle(4);
   endtask
 
+  // a system frame cut short by a disabled fork leaves no handshake high
+  task automatic end_frames();
+    sys_return_valid <= 1'b0;
+    sys_dg_ready <= 1'b0;
+    sys_data_ready <= 1'b0;
+    @(posedge clk);
+  endtask
+
   // take the datagrams offered for one system frame, as the builder does
   // Outputs are sampled at the falling edge, away from the design's updates.
   task automatic take_datagrams();
@@ -652,6 +702,7 @@ module bdc_redundancy_tb;
 
   task automatic system_frame();
     while (!boundary_valid) @(posedge clk);
+    frame_launch = longint'(boundary_ns);
     @(posedge clk);
     system_frames++;
     user_datagrams = random_below(100);
@@ -663,28 +714,38 @@ module bdc_redundancy_tb;
   endtask
 
   function automatic int check_reads(int k, int nodes);
+    int n;
     int expected;
-    expected = int'(k != 0) + int'(k != nodes);
-    if (taken.size() != expected)
-      fail($sformatf("%0d port status reads for segment %0d, expected %0d", taken.size(), k,
+    n = int'(k != 0) + int'(k != nodes);
+    expected = 1 + 2 * n;
+    if (taken.size() != expected) begin
+      fail($sformatf("%0d datagrams in the read list for segment %0d, expected %0d", taken.size(), k,
                      expected));
-    foreach (taken[i]) begin
-      if (taken[i].dg.command != CMD_CFG_RD || taken[i].dg.address[31:16] != 16'h0008 ||
-          taken[i].dg.in_len != 2 || taken[i].dg.out_len != 0)
-        fail($sformatf("port status read %0d malformed: %p", i, taken[i].dg));
+      return taken.size();
     end
-    if (k != 0 && taken.size() > 0 && taken[0].dg.address[15:0] != 16'(RefAddress + k - 1))
-      fail($sformatf("first read to %h, node %0d expected", taken[0].dg.address[15:0], k));
-    if (k != nodes && taken.size() > 0 &&
-        taken[taken.size()-1].dg.address[15:0] != 16'(RefAddress + k))
-      fail($sformatf("last read to %h, node %0d expected", taken[taken.size()-1].dg.address[15:0],
-                     k + 1));
+    if (taken[0].dg.command != CMD_NOP || taken[0].dg.address != 32'h0030_FFFF ||
+        taken[0].dg.out_len != 4 || taken[0].dg.in_len != 0 || taken[0].data[0] != 32'(frame_launch))
+      fail($sformatf("launch mark malformed: %p, data %h", taken[0].dg, taken[0].data[0]));
+    for (int i = 1; i < expected; i++) begin
+      bit time_read;
+      bit near;
+      time_read = i > n;
+      near = k != 0 && (time_read ? i == n + 1 : i == 1);
+      if (taken[i].dg.command != CMD_CFG_RD ||
+          taken[i].dg.address[31:16] != (time_read ? 16'h0030 : 16'h0008) ||
+          taken[i].dg.in_len != (time_read ? 4 : 2) || taken[i].dg.out_len != 0)
+        fail($sformatf("read %0d malformed: %p", i, taken[i].dg));
+      if (taken[i].dg.address[15:0] != 16'(RefAddress + (near ? k - 1 : k)))
+        fail($sformatf("read %0d to %h, node %0d expected", i, taken[i].dg.address[15:0],
+                       near ? k : k + 1));
+    end
     return taken.size();
   endfunction
 
   // a whole healing of segment k, the decision forced either way by the times
   task automatic healing(int nodes, int k, bit want_reversed, bit break_reversed = 0,
-                         bit measured = 1, bit by_itself = 0, bit open_fails = 0);
+                         bit measured = 1, bit by_itself = 0, bit open_fails = 0,
+                         bit silent = 0, int hold_fails = 0);
     longint s_p, f_k, s_s, r_k1;
     longint opening_near, opening_far;
     longint switch_boundary;
@@ -704,6 +765,9 @@ module bdc_redundancy_tb;
       dc_done <= 1'b0;
     end
     healing_position = k;
+    // each node's time error, up to 3 us either way, is part of what it reports
+    arrive_near = 500 + random_below(100000) + random_below(6000) - 3000;
+    arrive_far = 500 + random_below(100000) + random_below(6000) - 3000;
     near_link_up = 1'b0;
     far_link_up = 1'b0;
     if (k == 0) set_link(0, 1'b0);
@@ -752,6 +816,7 @@ module bdc_redundancy_tb;
       end
     join_any
     disable fork;
+    end_frames();
     if (heal_query_position != NODE_W'(k)) fail("healing times asked for the wrong segment");
     s_p = k == 0 ? 0 : 500 + random_below(100000);
     f_k = k == 0 ? 0 : random_below(2000);
@@ -769,11 +834,33 @@ module bdc_redundancy_tb;
     heal_answer_valid <= 1'b0;
     settle(8);
     if (!status.healing) fail("HEALING not set while the healing runs");
-    expected_paths.push_back(reversed ? PATH_HEAL_REVERSED : PATH_HEAL_NORMAL);
+    model_decided(reversed);
     if (shown_paths.size() == 0 || shown_paths[$] != expected_paths[$])
       fail("healing decision not given to the DC engine");
     else if (path_positions[$] != k) fail("healing decision names the wrong segment");
-    dc_hold_done <= 1'b1;
+
+    // HOLD writes that failed: the healing is given up and the ring stays
+    // broken, with no write and no read, until HEAL is set again
+    if (hold_fails == 1) begin
+      answer_hold(1'b0);
+      settle();
+      model_abandoned(1);
+      if (status.healing) fail("HEALING kept after the HOLD writes failed");
+      compare("HOLD writes failed");
+      repeat (4) begin
+        system_frame();
+        if (taken.size() != 0) fail("datagrams offered by a healing given up");
+      end
+      compare("healing given up");
+      set_ctrl(1'b1, 1'b0, 1'b0);
+      set_ctrl(1'b1, 1'b0, 1'b1);
+      system_frame();
+      void'(check_reads(k, nodes));
+      compare("HEAL set again");
+      boundaries_on = 1'b0;
+      return;
+    end
+    answer_hold();
 
     // the opening writes go out once, and the switch comes three boundaries on
     decided = 1'b0;
@@ -814,21 +901,51 @@ module bdc_redundancy_tb;
       end
     join_any
     disable fork;
+    end_frames();
     if (switch_boundary == 0) fail("ring never left broken mode");
     if (longint'(now_ns) > switch_boundary - 256 || longint'(now_ns) < switch_boundary - 700)
       fail($sformatf("mode changed at %0d for the boundary at %0d", now_ns, switch_boundary));
-    if (k != 0 && opening_near != switch_boundary + s_p - 336)
+    if (k != 0 && opening_near != switch_boundary + arrive_near - 336)
       fail($sformatf("node %0d opens at %0d, expected %0d", k, opening_near,
-                     switch_boundary + s_p - 336));
-    if (k != nodes && opening_far != switch_boundary + s_s - 336)
+                     switch_boundary + arrive_near - 336));
+    if (k != nodes && opening_far != switch_boundary + arrive_far - 336)
       fail($sformatf("node %0d opens at %0d, expected %0d", k + 1, opening_far,
-                     switch_boundary + s_s - 336));
+                     switch_boundary + arrive_far - 336));
     model_healed(reversed);
-    dc_hold_done <= 1'b0;
     settle();
     compare($sformatf("healed segment %0d", k));
     if (k == 0 && !reversed) fail("segment 0 healed to normal mode");
     if (k == nodes && reversed) fail("segment N healed to reversed mode");
+
+    // nodes that never answer: a bounded number of read lists, then the
+    // healing is given up with its reason
+    if (silent) begin
+      int lists;
+      int quiet;
+      confirm_silent = 1'b1;
+      lists = 0;
+      quiet = 0;
+      for (int frame = 0; frame < 60 && quiet < 40; frame++) begin
+        system_frame();
+        if (taken.size() > 0) begin
+          lists++;
+          quiet = 0;
+          foreach (taken[i])
+            if (taken[i].dg.command != CMD_CFG_RD || taken[i].dg.in_len != 4)
+              fail($sformatf("confirmation read %0d malformed: %p", i, taken[i].dg));
+        end else begin
+          quiet++;
+        end
+      end
+      if (lists != 8) fail($sformatf("%0d confirmation read lists, expected 8", lists));
+      if (sys_dg_valid) fail("confirmation reads go on after the healing was given up");
+      settle();
+      model_abandoned(2);
+      compare("confirmation never answered");
+      confirm_silent = 1'b0;
+      boundaries_on = 1'b0;
+      return;
+    end
 
     // the nodes report both ports open, or one of them still closed
     ports_opened = !open_fails;
@@ -841,6 +958,7 @@ module bdc_redundancy_tb;
       end
     join_any
     disable fork;
+    end_frames();
     settle();
     if (open_fails) begin
       model_open_failed();
@@ -850,6 +968,14 @@ module bdc_redundancy_tb;
     end
     if (sys_dg_valid) fail("port status reads go on after the openings were confirmed");
     compare("openings confirmed");
+
+    // the last copies sent on one port alone in broken mode come back on that
+    // port after the switch, and are no break
+    if (k == 0 || k == nodes) begin
+      send_seen(k == 0 ? 1'b1 : 1'b0, k == 0 ? 1'b1 : 1'b0, nodes, 1'b0, 1'b0, 1'b1);
+      send_seen(k == 0 ? 1'b1 : 1'b0, k == 0 ? 1'b1 : 1'b0, nodes - 1, 1'b0, 1'b0, 1'b1);
+      compare("copies of broken launches after the healing");
+    end
 
     // a break while reversed, or back to launching on P
     if (reversed && break_reversed) begin
@@ -864,13 +990,12 @@ module bdc_redundancy_tb;
       if (delta_questions != 2) fail($sformatf("%0d questions for the path difference", delta_questions));
       model_return_allowed(1'b1);
       compare("returning by itself");
-      dc_hold_done <= 1'b1;
+      answer_hold();
       settle();
       model_hold_done();
       pass_boundary();
       compare("returned to P by itself");
       check_overtaken("returned to P by itself");
-      dc_hold_done <= 1'b0;
     end else if (reversed) begin
       // an idle time short of the path difference keeps the ring reversed
       repeat (3) pass_boundary();
@@ -883,13 +1008,32 @@ module bdc_redundancy_tb;
       compare("returning");
       pass_boundary();
       compare("returning waits for the holds");
-      dc_hold_done <= 1'b1;
+      // HOLD writes of the return that failed: the return is given up and
+      // waits for the next RETURN
+      if (hold_fails == 2) begin
+        answer_hold(1'b0);
+        settle();
+        model.returning = 1'b0;
+        model.return_ordered = 1'b0;
+        model_abandoned(1);
+        compare("return HOLD writes failed");
+        repeat (2) pass_boundary();
+        compare("return given up");
+        ctrl.return_cmd <= 1'b1;
+        @(posedge clk);
+        ctrl.return_cmd <= 1'b0;
+        model_return_command();
+        model.abandoned = 1'b0;
+        model.abandon_reason = 0;
+        settle();
+        compare("returning again");
+      end
+      answer_hold();
       settle();
       model_hold_done();
       pass_boundary();
       compare("returned to P");
       check_overtaken("returned to P");
-      dc_hold_done <= 1'b0;
     end
     boundaries_on = 1'b0;
   endtask
@@ -908,7 +1052,7 @@ module bdc_redundancy_tb;
         2: send_event(EVENT_MISSING, 2);
         3: send_event(EVENT_WKC_SHORT, 2);
         4: send_seen(random_below(2), random_below(2), random_below(nodes + 1), random_below(4) == 0,
-                     random_below(2));
+                     random_below(2), random_below(4) == 0);
         5: send_seen(1'b0, 1'b1, nodes, 1'b0, 1'b1);
         6: set_ctrl(random_below(4) != 0, random_below(5) == 0);
         7: pass_boundary();
@@ -963,6 +1107,10 @@ module bdc_redundancy_tb;
     healing(nodes, 0, 1'b1, 1'b0, 1'b1, 1'b1);
     healing(nodes, 1 + random_below(nodes - 1), random_below(2), 1'b0, 1'b1, 1'b0, 1'b1);
     healing(nodes, nodes, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1);
+    healing(nodes, 1 + random_below(nodes - 1), random_below(2), 1'b0, 1'b1, 1'b0, 1'b0, 1'b1);
+    healing(nodes, 0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1);
+    healing(nodes, 1 + random_below(nodes - 1), random_below(2), 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1);
+    healing(nodes, 1 + random_below(nodes - 1), 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 2);
     random_run(300, nodes);
     random_run(200, 3);
 

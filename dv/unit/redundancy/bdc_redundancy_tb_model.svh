@@ -15,6 +15,8 @@ typedef struct {
   bit             return_ordered;
   bit             return_held;
   bit             return_allowed;
+  bit             abandoned;
+  int             abandon_reason;
   int unsigned    breaks;
   int unsigned    heals;
   bit [6:0]       events;
@@ -59,6 +61,8 @@ endfunction
 
 function automatic void model_enable();
   model.enabled = 1'b1;
+  model.abandoned = 1'b0;
+  model.abandon_reason = 0;
   model.mode = MODE_NORMAL;
   model.open = model.link;
   model.closed = 1'b0;
@@ -96,7 +100,8 @@ function automatic void model_event(bdc_event_kind_e kind);
   model_link_position();
 endfunction
 
-function automatic void model_seen(bit copy, bit port, int hop, bit forwarded, bit dual);
+function automatic void model_seen(bit copy, bit port, int hop, bit forwarded, bit dual,
+                                   bit built_broken = 0);
   bit home;
   bit short_hop;
   bit crossed;
@@ -106,7 +111,8 @@ function automatic void model_seen(bit copy, bit port, int hop, bit forwarded, b
   crossed = !forwarded && dual && port != copy && hop == model.nodes;
   if (home) model.events[EVENT_WRONG_PORT] = 1'b1;
   if (short_hop) model.events[EVENT_SHORT_HOP] = 1'b1;
-  if ((home || short_hop) && !dual && model_breakable()) model_enter_broken();
+  // a frame built in broken mode may have gone out on one port alone
+  if ((home || short_hop) && !dual && !built_broken && model_breakable()) model_enter_broken();
   if (model.mode != MODE_BROKEN) return;
   // Only a P copy home on P or an S copy home on S gives the position, and
   // once a P copy has given it an S copy no longer does ("Architecture",
@@ -175,6 +181,20 @@ function automatic void model_boundary();
     model.return_held = 1'b0;
     expected_paths.push_back(PATH_RETURN_DONE);
   end
+endfunction
+
+// a healing decision clears the last abandoned one
+function automatic void model_decided(bit reversed);
+  model.abandoned = 1'b0;
+  model.abandon_reason = 0;
+  expected_paths.push_back(reversed ? PATH_HEAL_REVERSED : PATH_HEAL_NORMAL);
+endfunction
+
+// the healing is given up: 1 for HOLD writes not confirmed, 2 for
+// confirmation reads never answered
+function automatic void model_abandoned(int reason);
+  model.abandoned = 1'b1;
+  model.abandon_reason = reason;
 endfunction
 
 // the healing switch at t0
