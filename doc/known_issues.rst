@@ -99,11 +99,16 @@ as passing once they pass.
        disable (77 µs with the acyclic queue full). From the first new run
        on, the ring's assertion that cycles complete in fill order fires
        every cycle until the simulator's error limit ends the run.
-   * - ``top_tx_restart``
-     - Fails on seed 1 under the four-state simulator. Frames requested
-       before a transmit reset of 1 µs read ``NOT_LAUNCHED`` although their
-       launches lie 4 to 7.5 µs after the release, which "Interface"
-       (Transmit reset) has launched normally.
+   * - ``top_heal_lost``
+     - Fails on seed 1 under the four-state simulator, on the tree before
+       the DC engine's HOLD request identifier. The latch frame dropped in
+       the healing measurement is taken as a missing return, so the ring
+       enters broken mode, is found closed and returns to normal within
+       80 µs. The measurement then ends with reason 3, not 1, and is not
+       retried, nodes 4 to 7 are still held 2 ms later, and ``RED_BREAKS``
+       and ``RED_HEALS`` read 4 against 2. "Interface" does not say whether
+       a lost DC engine frame is a break event, and if it is, no healing
+       measurement can be retried after reason 1 with ``DETECT`` set.
    * - ``top_rx_short``
      - Fails on seed 1 under the four-state simulator. A receive reset of
        1 ns on S in mid-return is seen: the copy is truncated, one
@@ -384,15 +389,14 @@ Weaknesses
    * - Step, reset and healing tests at the top level
      - The grid tests read each ring's status words four times a cycle, so
        cycles that complete together after a late return are judged by the
-       last of them only. That cycle numbers count up by one across a step,
-       with at most the cycle of the step lost, is the tests' reading of the
-       requirement, because "Interface" does not yet number cycles after a
-       step. Steps are commanded by software only, no servo step is forced.
-       No test yet makes a frame late and the next one on time, because no
-       build time is specified from which a table could do so, and none
-       commits two slots with overlapping descriptor ranges, because
-       "Interface" gives no rule for them yet. There is no top-level test of
-       a received frame meeting a full MAC receive FIFO, of a break while the
+       last of them only. The first boundary after a step is checked to lie
+       on the grid of the new time, but not to be the first whose build time
+       lies 1,024 ns after the step, and the closure of the acyclic gate at a
+       step is not measured. Steps are commanded by software only, no servo
+       step is forced. No test yet makes a frame late and the next one on
+       time, because no build time is specified from which a table could do
+       so. There is no top-level test of a received frame meeting a full MAC
+       receive FIFO, of a break while the
        ring is reversed, of a fresh ``START`` and healing after a core reset
        in a healing, or of a forwarded DC engine or DMA frame compared field
        by field with its caught copy. No test completes a healing to

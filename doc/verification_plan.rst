@@ -570,7 +570,9 @@ Top-level tests
        the release good, a frame on the wire at the assertion or with its lead
        point in the 2.048 µs after the release either, and no launch off the
        grid
-     - exists
+     - passes on seed 1 under the four-state simulator: 123 frames judged
+       good, 7 not launched and 2 either, every launch within 2.82 ns of its
+       offset
    * - ``top_table_overlap``
      - with both rings stopped, a table whose slot 3 shares descriptors 1
        and 2 with slots 1 and 2 refused with ``OVERLAP``, a slot with no
@@ -591,7 +593,10 @@ Top-level tests
        reason 1 and the fallback writes the held nodes. After each, every
        node against the derived expectations below, and every cycle of ring 0
        against the reference model
-     - exists, four-state simulator only
+     - exists, four-state simulator only; known failing on seed 1 on the
+       tree before the HOLD request identifier: the dropped latch frame is
+       taken as a break event, so the measurement ends with reason 3 and
+       the held nodes stay held
    * - ``top_heal_break_near``, ``top_heal_break_far``
      - the same ring broken again during its healing measurement, in the
        segment before (near) or after (far) the healed one: ``DC_STATUS``
