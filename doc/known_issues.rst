@@ -389,10 +389,8 @@ Weaknesses
    * - Step, reset and healing tests at the top level
      - The grid tests read each ring's status words four times a cycle, so
        cycles that complete together after a late return are judged by the
-       last of them only. The first boundary after a step is checked to lie
-       on the grid of the new time, but not to be the first whose build time
-       lies 1,024 ns after the step, and the closure of the acyclic gate at a
-       step is not measured. Steps are commanded by software only, no servo
+       last of them only. The closure of the acyclic gate at a step is not
+       measured. Steps are commanded by software only, no servo
        step is forced. No test yet makes a frame late and the next one on
        time, because no build time is specified from which a table could do
        so. There is no top-level test of a received frame meeting a full MAC

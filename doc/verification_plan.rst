@@ -538,9 +538,12 @@ Top-level tests
        steps of +12,345 ns, −20,000 ns and ±120,000 ns (three fast cycles of
        ring 0), each at 1.5, 10.1, 28.5 and 39 µs into a cycle of ring 0:
        every launch within 8 ns of its slot's offset on the cycle grid of the
-       new time, every frame's bytes against the reference model's frame of
-       the cycle number it carries, the cycle numbers of slot 0 counting up
-       by one with at most one cycle lost at a step, a snapshot after each
+       new time, the first boundary after each step the first of the grid
+       whose build time lies 1,024 ns (to 1,040 ns) after the step, every
+       frame's bytes against the reference model's frame of the cycle number
+       it carries, the cycle numbers of slot 0 counting up by one with at
+       most one cycle lost at a step, as "Interface" (Ring settings and
+       status) gives for a step, a snapshot after each
        step the old time plus the step within 3 ns, at most one flagged cycle
        for each step and the last two cycles before the next step good, and
        the rises of ``sync_out[0]`` and ``sync_out[2]`` away from the steps

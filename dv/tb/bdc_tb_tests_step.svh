@@ -34,6 +34,8 @@ grid_step_t             grid_step_list                  [    $];
 real                    grid_offset_before = 0.0;
 real                    grid_sync_rises                 [PORTS]             [        $];
 longint                 grid_first_expected             [RINGS] = '{-1, -1};
+int unsigned            grid_boundaries_checked         [RINGS] = '{0, 0};
+int unsigned            grid_boundaries_good            [RINGS] = '{0, 0};
 real                    grid_tx_resets                  [    $];
 
 // register write handshakes, for the window in which a command took effect
@@ -154,6 +156,7 @@ function automatic void grid_on_wire(int unsigned r, int side, bdc_model_frame f
     steps_before = 0;
     foreach (grid_step_list[i]) if (grid_step_list[i].from <= launch_at) steps_before++;
     foreach (grid_tx_resets[i]) if (grid_tx_resets[i] <= launch_at) steps_before++;
+    grid_check_first_boundary(r, launch_at);
     if (!grid_number_seen[r] && grid_first_expected[r] >= 0) begin
       if (number != longint'(grid_first_expected[r])) begin
         fail($sformatf(
@@ -183,6 +186,47 @@ function automatic void grid_on_wire(int unsigned r, int side, bdc_model_frame f
     grid_number_seen[r] = 1'b1;
     grid_last_number[r] = number;
     grid_last_steps[r]  = steps_before;
+  end
+endfunction
+
+// the first slot 0 launch after a step: the first boundary of the grid
+// whose build time lies at least 1,024 ns after the first value of the new
+// time, or 16 ns more ("Interface", Ring settings and status)
+function automatic void grid_check_first_boundary(int unsigned r, real launch_at);
+  int unsigned steps;
+  grid_step_t entry;
+  longint start;
+  longint fast;
+  longint lead;
+  longint earliest;
+  longint latest;
+  longint observed;
+  steps = 0;
+  foreach (grid_step_list[i]) if (grid_step_list[i].upto < launch_at) steps++;
+  if (steps <= grid_boundaries_checked[r]) return;
+  grid_boundaries_checked[r] = steps;
+  entry = grid_step_list[steps-1];
+  start = longint'(model.rings[r].start_ns);
+  fast = longint'(model.rings[r].fast_ns);
+  lead = longint'(model.rings[r].lead_ns);
+  earliest = longint'(entry.from + clock_offset) + 1_024 + lead - start;
+  latest = longint'(entry.upto + clock_offset) + 1_040 + lead - start;
+  earliest = start + ((earliest + fast - 1) / fast) * fast;
+  latest = start + ((latest + fast - 1) / fast) * fast;
+  observed = longint'(launch_at + clock_offset) - start;
+  observed = start + ((observed + fast / 2) / fast) * fast;
+  checks++;
+  if (observed < earliest || observed > latest) begin
+    fail($sformatf(
+         "ring %0d: first boundary after step %0d at %0d ns, %0d to %0d ns expected",
+         r,
+         steps,
+         observed,
+         earliest,
+         latest
+         ));
+  end else begin
+    grid_boundaries_good[r]++;
   end
 endfunction
 
@@ -390,8 +434,9 @@ endfunction
 function automatic void grid_report(string label);
   for (int unsigned r = 0; r < RINGS; r++) begin
     $display(
-        "%s ring %0d: %0d frames within %0.2f ns of their offsets, %0d cycles seen, %0d gaps in the cycle numbers",
-        label, r, grid_frames[r], grid_worst[r], grid_visible[r].size(), grid_number_gaps[r]);
+        "%s ring %0d: %0d frames within %0.2f ns of their offsets, %0d cycles seen, %0d gaps in the cycle numbers, %0d of %0d first boundaries after a step as expected",
+        label, r, grid_frames[r], grid_worst[r], grid_visible[r].size(), grid_number_gaps[r],
+        grid_boundaries_good[r], grid_boundaries_checked[r]);
     checks++;
     if (grid_frames[r] == 0) fail($sformatf("ring %0d launched no frame", r));
   end
