@@ -543,9 +543,12 @@ Top-level tests
        steps of +12,345 ns, −20,000 ns and ±120,000 ns (three fast cycles of
        ring 0), each at 1.5, 10.1, 28.5 and 39 µs into a cycle of ring 0:
        every launch within 8 ns of its slot's offset on the cycle grid of the
-       new time, every frame's bytes against the reference model's frame of
-       the cycle number it carries, the cycle numbers of slot 0 counting up
-       by one with at most one cycle lost at a step, a snapshot after each
+       new time, the first boundary after each step the first of the grid
+       whose build time lies 1,024 ns (to 1,040 ns) after the step, every
+       frame's bytes against the reference model's frame of the cycle number
+       it carries, the cycle numbers of slot 0 counting up by one with at
+       most one cycle lost at a step, as "Interface" (Ring settings and
+       status) gives for a step, a snapshot after each
        step the old time plus the step within 3 ns, at most one flagged cycle
        for each step and the last two cycles before the next step good, and
        the rises of ``sync_out[0]`` and ``sync_out[2]`` away from the steps
@@ -575,7 +578,9 @@ Top-level tests
        the release good, a frame on the wire at the assertion or with its lead
        point in the 2.048 µs after the release either, and no launch off the
        grid
-     - exists
+     - passes on seed 1 under the four-state simulator: 123 frames judged
+       good, 7 not launched and 2 either, every launch within 2.82 ns of its
+       offset
    * - ``top_table_overlap``
      - with both rings stopped, a table whose slot 3 shares descriptors 1
        and 2 with slots 1 and 2 refused with ``OVERLAP``, a slot with no
@@ -596,7 +601,10 @@ Top-level tests
        reason 1 and the fallback writes the held nodes. After each, every
        node against the derived expectations below, and every cycle of ring 0
        against the reference model
-     - exists, four-state simulator only
+     - exists, four-state simulator only; known failing on seed 1 on the
+       tree before the HOLD request identifier: the dropped latch frame is
+       taken as a break event, so the measurement ends with reason 3 and
+       the held nodes stay held
    * - ``top_heal_break_near``, ``top_heal_break_far``
      - the same ring broken again during its healing measurement, in the
        segment before (near) or after (far) the healed one: ``DC_STATUS``
