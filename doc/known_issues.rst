@@ -155,8 +155,16 @@ Targets
        tests ran 10 to 15 times slower (``top_break_flap``: 3.6 against 48 µs
        of simulated time a second on one loaded machine), so they run under
        the four-state simulator only, and their code is outside ``make
-       coverage`` by default. ``make coverage`` is not part of ``make ci``:
-       it takes about 75 minutes on its own.
+       coverage``. Coverage is now counted in the Verilator builds and runs
+       of ``make test`` and reported by the ``coverage`` step of ``make
+       ci``, so it needs no second build or run. The counters made the
+       generated C++ of the top-level testbench 18 % larger (62.6 MB against
+       52.8 MB), and the Verilator build of the ``tag_tracker`` testbench
+       took 76.4 s of processor time against 63.1 s without them. The
+       top-level Verilator build with the counters did not finish on the
+       shared machine, so neither its build time nor the slowdown of its
+       runs was measured, and the Verilator top-level testbench was not
+       profiled. ``.ci/run`` was not run on this tree.
    * - 480 MHz
      - Met by the estimate of layout only. With every unit in the block,
        ``make synth`` gives 682,003 cells and the estimate meets 2,083 ps
@@ -180,16 +188,31 @@ Targets
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
    * - Line and branch coverage
-     - Met in figures, not passed, and not run by ``make ci``. ``make
-       coverage`` gave 97.0 % of line points and 96.8 % of branch points of
-       the RTL, against 90 % each, on a tree on which ``retire_window``
-       still failed on all three seeds (its testbench was fixed later, and
-       it passes in ``make ci``), so the run did not pass. The coverage run
-       was not repeated. It covers the tests of that tree only, without the
-       ``_fit`` break tests and the healing tests. The frame builder's
-       branches are at 85.1 %. The long top-level tests are left out, and
-       the run takes about 75 minutes. The test plan's cover points are not written as cover
-       properties or covergroups, so no tool measures them.
+     - Not measured on the present tree. The ``coverage`` step of ``make
+       ci`` reports it from the Verilator runs of ``make test``, and no
+       whole ``make ci`` has run since it was added. The last measurement,
+       on an earlier tree with coverage builds of its own, gave 97.0 % of
+       line points and 96.8 % of branch points against 90 % each, with the
+       frame builder's branches at 85.1 %. The twelve long top-level tests
+       run under the four-state simulator only and are outside the
+       measurement.
+   * - Cover properties
+     - Not all measured. The cover properties of the top-level testbench
+       were hit only in the four-state runs made while they were written,
+       each on seed 1 (``top_regs``, ``top_regs_unbuilt``, ``top_resets``,
+       ``top_break_first`` and ``top_break_middle_fit``), which hit 20 of
+       the 36: each reset alone under traffic, the negative step, every
+       rejection reason of the commit check, ``dma_error_malformed``,
+       ``break_link_down_alone``, the first and a middle segment, a
+       forwarded frame and a frame refused for the guard band. The others
+       were not seen hit, because their tests (``top_dc_pulse``,
+       ``top_dma_errors``, ``top_break_frame_fit``, ``top_break_last``,
+       ``top_table``, ``top_dc_delay`` and the break tests that might break
+       a ring by a single other event kind) had not finished on the shared
+       machine. The ``coverage`` step of ``make ci`` fails while any of them
+       stays unhit. The count of cover properties in Verilator's coverage
+       data was tried on a small example only, because the top-level
+       Verilator build did not finish.
 
 Weaknesses
 ----------
@@ -298,7 +321,12 @@ Weaknesses
        frame's release from the gate's queue, a few cycles after the gate's
        commit, so a mode change in between gives the frame the new mode's
        ``BROKEN`` and deadline while its copies follow the old one.
-       The exactly-once proof is bounded at depth 24 (``make formal``), and
+       The exactly-once proof is bounded at depth 24 (``make formal``).
+       A proof by k-induction at depth 12 failed its induction step on the
+       retirement property, so no unbounded proof exists. On the shared
+       machine, loaded about eight times over its cores, the bounded run
+       came close to the 30-minute limit of ``make formal`` (Formal proofs,
+       Results). And
        "every tag eventually retires" rests on the testbench's overdue bound.
        A non-cyclic tag that is never released and never reported keeps its
        tag. The unit testbench drives no ``detect``, and its arrival reports
@@ -344,8 +372,16 @@ Weaknesses
        catch up at five to seven core cycles a fast cycle, so a step of
        seconds leaves them without pulses for a long time.
    * - Mutants
-     - Two survivors are waived with their reasons (rows 7 and 21), both by
-       reasoning only, because the equivalence checker did not finish.
+     - Two survivors are waived with their reasons (rows 7 and 21). eqy did
+       not finish on either at a reduced size (8 tags). Row 21 rests on the
+       report turn's bound, which ``make formal`` proves by induction, and on
+       the index arithmetic of the pick. Row 7 rests on reading alone.
+   * - Launch checker
+     - The clock offset between simulation and system time is chosen within
+       its snapshot window, which takes up part of a constant launch error:
+       the deliberate test bug that launches every frame 8 ns late was
+       caught by ``top_launch`` with a reported error of 4.925 ns against
+       the limit of 4.1 ns (Verification plan, Checker bugs).
    * - DC tests at the top level
      - Every measurement spans the rate baseline of 2^24 ns, about 17 ms of
        simulated time, and under Verilator the top level simulates about

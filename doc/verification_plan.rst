@@ -782,6 +782,65 @@ point is marked covered, the named test reaches it and checks the outcome.
      - models covered; ``top_c6`` passes under the four-state simulator on
        seed 1 (about 10 minutes of wall time)
 
+Cover properties
+~~~~~~~~~~~~~~~~
+
+The points below are cover properties of ``bdc_tb_cover``, which is bound
+into the top-level testbench (``dv/tb/bdc_tb_cover.sv``) and reads the
+design by hierarchical names. Verilator counts each property in the coverage
+data of its run. The four-state simulator counts none, so every property
+also prints ``COVER <name>`` at its first hit in a run, and the coverage
+report reads these lines from the logs of the tests that run under the
+four-state simulator only. A property hit in either ring or port counts. The
+``coverage`` step fails when a property is never hit by a passing run, unless
+it is listed in ``dv/known_failures.txt`` (Coverage, below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Property
+     - Condition
+     - Expected from
+   * - ``reset_core_alone``, ``reset_tx_alone``, ``reset_rx0_alone`` to ``reset_rx3_alone``
+     - the reset of one clock domain asserted while every other reset is released and a frame is in flight or was on a pin in the last 2,048 core cycles
+     - ``top_resets``
+   * - ``step_positive``, ``step_negative``
+     - a time step with a positive and with a negative ``STEP_NS`` taken by the time base
+     - ``top_dc_pulse``
+   * - ``dma_rejected_too_long``, ``dma_rejected_gate_timeout``, ``dma_error_descriptor_read``, ``dma_error_malformed``, ``dma_error_buffer_read``, ``dma_error_buffer_write``
+     - a completion of each ``REJECTED`` and ``ERROR`` detail of "Interface", Acyclic DMA, written by the DMA
+     - ``top_dma_errors``, ``top_regs_unbuilt``
+   * - ``break_link_down_alone``, ``break_wrong_port_alone``, ``break_short_hop_alone``, ``break_truncated_alone``, ``break_missing_alone``, ``break_wkc_short_alone``
+     - the cycle in which a ring enters broken mode with exactly one break
+       event kind seen; a copy back on its launch port also comes back short
+       of hops, so the wrong-port point allows a short hop beside it
+     - the break tests
+   * - ``break_entered``
+     - every entry into broken mode, printed with its event kinds
+     - the break tests
+   * - ``break_mid_frame``
+     - a ring enters broken mode with a truncated copy among its events
+     - ``top_break_frame_fit``
+   * - ``break_first_segment``, ``break_middle_segment``, ``break_last_segment``
+     - a position taken in broken mode of segment 0, of a segment between, and of segment N on a ring of more than two nodes
+     - ``top_break_first``, ``top_break_middle_fit``, ``top_break_last``
+   * - ``shadow_swap_in_flight``
+     - the scheduler swaps its banks while the ring's tracker holds a live tag
+     - ``top_table``
+   * - ``commit_rejected_slot0`` to ``commit_rejected_command``
+     - a commit check that ends rejected with each of the seven reasons
+     - ``top_regs``
+   * - ``latch_time_wrap``
+     - a node's two receive times of one latch round, as the DC engine takes them, with the second below the first, so the node's time wrapped between them
+     - ``top_dc_delay``
+   * - ``forward_launched``
+     - a caught copy launched by a transmit mux from the forwarding source
+     - ``top_break_first``, ``top_r10``, ``top_c5``
+   * - ``guard_refused``
+     - a gate answer that keeps an acyclic frame back
+     - ``top_dma_guard``
+
 Targets
 -------
 
@@ -840,16 +899,22 @@ node 1 over 200 cycles, about 2 ns RMS, in both simulators.
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL under
-Verilator. Each test's Verilator build is built a second time with line
-coverage on, in a folder of its own under ``$(BUILD)/coverage``, and every
-selected test runs there with the seeds, plusargs and limits of ``make test``.
-Each run writes its own data file, and the files are merged with
-``verilator_coverage``. The builds of ``make test`` and ``make ci`` stay
-without coverage, so neither is slowed. The tests of ``LONG_TOP_TESTS`` are
-left out by default, because they set the length of CI even without
-coverage. ``COVERAGE_SKIP=`` runs them too, and ``TEST`` selects tests as it does
-for ``make test``.
+Coverage is taken from the runs of ``make test``. Every Verilator build of a
+test is made with line, branch and cover point counters
+(``TEST_COVERAGE``, which holds ``--coverage-line --coverage-user``), and
+every Verilator run writes its own data file beside its log. The
+``coverage`` step of ``make ci`` merges the data of every Verilator run of the
+selected tests with ``verilator_coverage`` and reports it, so CI builds and
+runs each testbench once. ``make coverage`` runs ``make test`` and then the
+same report. The mutant runs build without the counters.
+
+The twelve tests of ``LONG_TOP_TESTS`` (``top_dc_delay``, ``top_dc_sync``,
+``top_dc_servo``, ``top_dc_c3``, ``top_dc_heal``, ``top_break_sweep``,
+``top_break_sweep_2``, ``top_break_flap``, ``top_break_second``, ``top_c6``,
+``top_heal_reversed`` and ``top_heal_reset``) run under the four-state
+simulator only, which counts no coverage. Their code is outside the line and
+branch measurement, and they add only the cover points that they print
+(Cover properties, above).
 
 Verilator places a line point on every block of statements and every ``case``
 item, and a branch point on each arm of every ``if`` and ``?:``. Only the files of the
@@ -857,13 +922,16 @@ shipped block (``rtl/bdc_top.f``) count, not the models of the PDK's macros
 nor the testbench. The instances and parameter sets of a module share each
 point, which is covered when any of them reaches it. Concurrent assertions
 carry no points. ``$(BUILD)/coverage/summary.txt`` gives both totals, the
-figures of each unit, every point never reached and every waived point, and
+figures of each unit, every cover property with the runs that hit it, every
+run with its status, every point never reached and every waived point, and
 ``$(BUILD)/coverage/annotated`` holds the sources with their counts.
 
-The result passes only when both totals reach 90 %, every run passes or is
-listed in ``dv/known_failures.txt``, every run has written its data, and every
-waiver matches a point that no run reached. A missing tool, a failed merge or
-a data line that cannot be parsed fails it.
+The step passes only when both totals reach 90 %, every cover property is hit
+by a passing run or is listed in ``dv/known_failures.txt`` as
+``cover_<name>``, every passing Verilator run has written its data, and every
+waiver matches a point that no run reached. The data of a failing run counts
+towards the line and branch figures but its cover points do not. A missing
+tool, a failed merge or a data line that cannot be parsed fails the step.
 
 Exclusions
 ~~~~~~~~~~
@@ -895,25 +963,16 @@ either, because the runs reach it.
 Results
 ~~~~~~~
 
-The figures below come from the builds and runs of ``make coverage`` on the
-tree before the ``_fit`` break tests and the later healing tests were added,
-with the top-level runs and the unit tests run by two makes side by side,
-and their data merged and reported as ``make coverage`` does. They hold all 43
-top-level runs outside ``LONG_TOP_TESTS``, the four listed as known failures
-among them, and the 115 runs of all 54 unit tests. The three runs of
-``retire_window`` failed, as they do under ``make test`` on the same tree,
-and their data is counted. Line coverage is 97.0 % (1572 of 1621 points)
-and branch coverage 96.8 % (2750 of 2840 points), against 90 % each.
-Both totals are over target, but with a failed test ``make coverage``
-does not pass.
-
-With coverage on, the Verilator build of the top-level testbench took 23
-minutes on two compile jobs and that of the smoke testbench 10 minutes, beside
-each other. The 43 top-level runs then took 48 minutes at two at a time, up
-to 7.5 minutes each, and the unit tests about 70 minutes one at a time
-beside them. The machine was loaded about three times over. The whole run
-took about 75 minutes of wall time, which CI, at about 100 minutes of its
-two hours, does not have left.
+The figures below are the last full measurement. They come from coverage
+builds made apart from those of ``make test``, the method used before
+coverage joined ``make ci``, on the tree before the ``_fit`` break tests and
+the later healing tests were added. They hold all 43 top-level runs outside
+``LONG_TOP_TESTS``, the four listed as known failures among them, and the 115
+runs of all 54 unit tests. The three runs of ``retire_window`` failed, as
+they did under ``make test`` on that tree, and their data is counted. Line
+coverage is 97.0 % (1572 of 1621 points) and branch coverage 96.8 % (2750 of
+2840 points), against 90 % each. The present tree has not been measured by a
+whole ``make ci``, and no cover property was counted on that tree.
 
 .. list-table::
    :header-rows: 1
@@ -1024,9 +1083,96 @@ Only the frame builder is under 90 %, in its branches, which miss the system
 time datagram of the DC frames, the refused tag, the frame over the maximum
 length and the late frame.
 
-The cover points of the test plan (Cover points, above) are conditions
-checked by named tests. They are not written as cover properties or
-covergroups, so ``make coverage`` does not measure them.
+Formal
+------
+
+``make formal``, a step of ``make ci``, runs the SymbiYosys proofs of
+"Formal proofs": the guard band of the acyclic gate, proved by induction in
+every ring mode, and tag exactly-once, which is bounded at a depth of 24
+cycles (14 cycles of traffic after the reset and the clear) at 8 tags. Each
+property is also a concurrent assertion of its checker module, and both
+checkers are bound into every transmit mux and tag tracker of the top-level
+testbench, so each top-level test checks them at full size under both
+simulators.
+
+Protocol models
+---------------
+
+``make model`` runs the Murphi models of "Tag protocol" with Rumur, each with
+a limit of five minutes, and ``make model-counterexamples`` checks that each
+rule of the models, switched off on a copy, gives back its counterexample.
+Neither is part of ``make ci``. What each model leaves out is stated in "Tag
+protocol", Models.
+
+Mutants
+-------
+
+``make mutants``, a step of ``make ci``, runs the 30 rows of the mutant table
+(``dv/mutants/bdc_mutants.csv``) as the README of ``dv/mutants`` describes.
+Rows 7 and 21 survive and are waived with their reasons in
+``dv/mutants/bdc_mutant_waivers.txt``.
+
+Checker bugs
+------------
+
+The checkers of the top-level tests were run against a deliberately wrong
+design. The table below holds these deliberate test bugs, at least one for
+each checker. Each is a one-line fault applied to a copy of the tree, never to the
+product. ``dv/mutants/bdc_checker_bugs.py`` applies each row of
+``dv/mutants/bdc_checker_bugs.csv`` to its own copy and runs the named test
+under the four-state simulator, and a row is caught when the test fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 44 16 24
+
+   * - Row
+     - Checker
+     - Fault
+     - Test
+     - Result
+   * - 1
+     - break
+     - the position of a break is taken one segment too high
+       (``bdc_redundancy``)
+     - ``top_break_first``
+     - caught on seed 1: the position of both breaks never reported
+   * - 2
+     - DC
+     - every ``OFFSET`` written to a node is 100 ns too large
+       (``bdc_dc_engine_frame``)
+     - ``top_dc_delay``
+     - not known: the run on the copy had not finished when this table was
+       written, on a machine loaded about eight times over its cores
+   * - 3
+     - launch
+     - every cyclic frame is given a launch time 8 ns late
+       (``bdc_sched_cursor``)
+     - ``top_launch``
+     - caught on seed 1: a launch error of 4.925 ns against 4.1 ns
+   * - 4
+     - image
+     - the return processor is not held while an input swap is due
+       (``bdc_image_mem``)
+     - ``top_cyclic``
+     - not caught: ``top_cyclic`` passed on seeds 1 and 2. It is not known
+       whether a return reached the image while a swap was due in these
+       runs, so row 6 was added
+   * - 5
+     - DMA
+     - ``WKC_SUM`` of every completion is one too large
+       (``bdc_dma_complete``)
+     - ``top_dma``
+     - caught on seed 1: ``WKC_SUM`` one above the model's in every
+       completion (run before the DMA's completion moved into
+       ``bdc_dma_complete``, whose line the row now names)
+   * - 6
+     - image
+     - bit 0 of every input byte written to the back bank is inverted
+       (``bdc_return_image``)
+     - ``top_cyclic``
+     - caught on seeds 1 and 2: input byte 0 of ring 0's first cycle read
+       32 against the model's 33
 
 Known limits of the method
 --------------------------

@@ -99,7 +99,7 @@ target not met or not measured.
 | Break sweep: break position reported | within 0.55 cycles | 2 cycles | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: cycles lost at healing | 1 over 32 healings | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Block synthesis at the slow corner, every unit in it | 682,003 cells; the estimate of the layout meets 2,083 ps with 11 ps to spare, its latest path in the DMA's time stamp conversion (an earlier tree: the later changes to the DMA, the return processor, the redundancy manager and the DC engine were not synthesized with the block); the ring's outputs miss the port budget that synthesis gives the ring by up to 63 ps (see `doc/known_issues.rst`); layout not run | 480 MHz | `make synth` |
-| Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) | 97.0 % of lines and 96.8 % of branches; not passed, because `retire_window` failed on the tree measured (fixed since, not measured again) | 90 % each | `make coverage` (Verilator; the unit tests and the 43 top-level runs outside `LONG_TOP_TESTS`) |
+| Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) | 97.0 % of lines and 96.8 % of branches on an earlier tree, on which `retire_window` failed (fixed since); the present tree not measured | 90 % each | coverage builds apart from `make test`, the method used before coverage joined `make ci` (Verilator; the unit tests and the 43 top-level runs outside `LONG_TOP_TESTS`) |
 
 The delay and sync figures above come from the tree with every unit built,
 including the DC engine's healing part (`make ci`, seed 1). After
@@ -120,8 +120,11 @@ make ci
 runs lint (Verilator `-Wall` and slang on every shipped build, and the
 register header against the register map), the unit and top-level tests
 under Verilator and the four-state simulator, the synthesis lint of every
-build, the mutants of the units whose tests pass and the formal proofs, all
-in one parallel make, and ends with a line `N passed, N failed`. The twelve
+build, line, branch and cover point coverage of the Verilator runs, the
+mutants of the units whose tests pass and the formal proofs, all in one
+parallel make, and ends with a line `N passed, N failed`. The exactly-once
+proof is bounded at a depth of 24 cycles, and the guard band proof is
+unbounded (by induction). The twelve
 longest top-level tests (the DC measurements, which span the DC engine's
 2^24 ns rate baseline, the long break tests and the healing tests) run under
 the four-state simulator only, which runs this testbench 10 to 15 times
@@ -131,8 +134,10 @@ command. A test that is known to fail is listed with its reason in
 `dv/known_failures.txt`. It still runs and is reported, but does not fail
 `make test`. Outside CI, `make model` runs the protocol models, `make synth`
 and `make synth-units` the synthesis runs.
-`make coverage` measures line and branch coverage of the RTL under Verilator
-("Verification plan", Coverage) and is not part of `make ci`.
+Every Verilator build of `make test` counts line, branch and cover point
+coverage, and the coverage step of `make ci` reports it from those runs
+("Verification plan", Coverage). `make coverage` runs `make test` and then
+that report.
 `make help` lists every target, and `tools/README.rst` names the tools that
 run each step.
 
