@@ -15,8 +15,17 @@ asynchronous reset ``rst_n``.
    * - Module
      - Role
    * - ``bdc_dc_engine``
-     - sequence, status, conversions of launch and arrival counts, reference
-       time forms, servo samples
+     - sequence of a measurement, its attempts and fallbacks, frame jobs,
+       status and error records
+   * - ``bdc_dc_engine_update``
+     - path events, the updates they ask for (break, HOLD, return and release
+       writes), the answers to HOLD requests and the paths in place
+   * - ``bdc_dc_engine_convert``
+     - conversion of launch and arrival counts to main device time, with the
+       port latencies
+   * - ``bdc_dc_engine_time``
+     - reference time forms per copy, servo samples from the returned system
+       copies and the servo's hold
    * - ``bdc_dc_engine_frame``
      - builds one engine frame at a time into its frame memory, takes its
        tag, offers it at the acyclic gate and serves the transmit mux's reads
@@ -459,8 +468,11 @@ Assertions
 ----------
 
 Each module ends with its assertions: known control inputs, requests and
-offers held until taken, no frame read while none is offered, no tag
-response without a request, no more frames in flight than entries, node
+offers held until taken (an offer is withdrawn only when the ring stops, and
+is then reported as not sent), no frame read while none is offered, no tag
+response without a request, exactly one answer to each HOLD request with its
+own identifier, no node result from a stale frame, no update begun while
+another runs, no conversion while one is in progress, no more frames in flight than entries, node
 results inside the table, no write of the table by the computation outside
 the computing state, settings in range at the start of a computation, and a
 single grant at the allocation arbiter.

@@ -7,6 +7,9 @@ rtl/ring/bdc_dc_engine_break.sv
 rtl/ring/bdc_dc_engine_table.sv
 rtl/ring/bdc_dc_engine_parse.sv
 rtl/ring/bdc_dc_engine_frame.sv
+rtl/ring/bdc_dc_engine_convert.sv
+rtl/ring/bdc_dc_engine_time.sv
+rtl/ring/bdc_dc_engine_update.sv
 rtl/ring/bdc_dc_engine_alloc.sv
 rtl/ring/bdc_dc_engine_check.sv
 rtl/ring/bdc_dc_engine.sv

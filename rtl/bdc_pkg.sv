@@ -782,6 +782,37 @@ package bdc_pkg;
   // DC engine frames, each for up to 16 consecutive nodes
   localparam int unsigned DC_NODES_PER_FRAME = 16;
 
+  // Updates of the DC engine outside a measurement: the delays of the nodes
+  // whose path a break or a return changed, after a walk of the node table,
+  // the HOLD writes before a healing or a return, and the release after a
+  // fallback. One waits while another or a measurement runs.
+  typedef enum logic [1:0] {
+    UPDATE_BREAK,
+    UPDATE_HOLD,
+    UPDATE_RETURN,
+    UPDATE_FALLBACK
+  } bdc_dc_update_e;
+
+  typedef struct packed {
+    bdc_dc_update_e    kind;
+    logic              walk;
+    logic              forward;
+    logic [NODE_W-1:0] position;
+    logic [NODE_W-1:0] first;
+    logic [NODE_W-1:0] last;
+    logic              port;
+    logic              hold_first;
+  } bdc_dc_update_t;
+
+  // conversions of the DC engine's launch and arrival counts
+  typedef enum logic [2:0] {
+    CONVERT_EGRESS_P,
+    CONVERT_EGRESS_S,
+    CONVERT_ARRIVAL_S,
+    CONVERT_ARRIVAL_P,
+    CONVERT_EGRESS_TIME
+  } bdc_dc_convert_e;
+
   typedef enum logic [2:0] {
     DC_JOB_LATCH      = 3'd0,
     DC_JOB_READ_FIRST = 3'd1,

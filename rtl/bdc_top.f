@@ -51,6 +51,9 @@ rtl/ring/bdc_dc_engine_break.sv
 rtl/ring/bdc_dc_engine_table.sv
 rtl/ring/bdc_dc_engine_parse.sv
 rtl/ring/bdc_dc_engine_frame.sv
+rtl/ring/bdc_dc_engine_convert.sv
+rtl/ring/bdc_dc_engine_time.sv
+rtl/ring/bdc_dc_engine_update.sv
 rtl/ring/bdc_dc_engine_alloc.sv
 rtl/ring/bdc_dc_engine.sv
 rtl/ring/bdc_ring.sv

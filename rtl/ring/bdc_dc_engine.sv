@@ -74,9 +74,7 @@ module bdc_dc_engine #(
     output logic                    [              31:0] sys_data,
     input  logic                                         sys_return_valid,
     input  bdc_pkg::bdc_word_t                           sys_return_word,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  return_t                                      sys_return_info,
-    /* verilator lint_on UNUSEDSIGNAL */
     // redundancy manager
     input  logic                                         broken,
     input  logic                                         reversed,
@@ -199,42 +197,19 @@ module bdc_dc_engine #(
 
   assign measuring = state_q inside {DC_LATCHING, DC_READING, DC_COMPUTING, DC_WRITING};
 
-  // Updates outside a measurement: the delays of the nodes whose path a break
-  // or a return changed, after a walk of the node table, and the HOLD writes
-  // before a healing or a return. One waits while another or a measurement
-  // runs.
-  typedef enum logic [1:0] {
-    UPDATE_BREAK,
-    UPDATE_HOLD,
-    UPDATE_RETURN,
-    UPDATE_FALLBACK
-  } update_e;
-
-  typedef struct packed {
-    update_e           kind;
-    logic              walk;
-    logic              forward;
-    logic [NODE_W-1:0] position;
-    logic [NODE_W-1:0] first;
-    logic [NODE_W-1:0] last;
-    logic              port;
-    logic              hold_first;
-  } update_t;
-
   logic              rewrite_q;
   logic              rewrite_jobs_q;
-  update_e           update_kind_q;
-  logic              update_forward_q;
-  logic [NODE_W-1:0] update_position_q;
+  logic              rewrite_hold;
   logic              pending_q;
-  update_t           pending_update_q;
+  // the kind of a waiting update stays with the update unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  bdc_dc_update_t    pending_update_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic              update_begin;
-  logic              update_end;
   logic              paths_written_q;
   logic              p_paths_q;
   logic              source_written_q;
   logic              from_reversed_q;
-  logic              last_reversed_q;
   logic              position_known_q;
   logic [NODE_W-1:0] position_q;
   logic              rewrite_fail;
@@ -265,9 +240,6 @@ module bdc_dc_engine #(
   logic [NODE_W-1:0] heal_position_q;
   logic [1:0]        attempt_q;
   logic              path_change_q;
-  logic              heal_left_q;
-  logic              heal_hold_q;
-  logic [1:0]        hold_tries_q;
   logic              heal_start;
   logic              retry;
   logic              retry_q;
@@ -287,15 +259,7 @@ module bdc_dc_engine #(
   logic              near_start;
   logic [NODE_W-1:0] near_first;
   logic [NODE_W-1:0] near_last;
-
-  // HOLD requests of the redundancy manager
-  logic                 hold_event;
-  logic                 hold_owed_q;
-  logic [HOLD_ID_W-1:0] hold_owed_id_q;
-  logic                 rewrite_current_q;
-  logic                 hold_in_hand;
-  logic                 hold_finish;
-  logic                 hold_answer_due;
+  logic [NODE_W-1:0] near_position;
 
   // the time reads and writes of a healing, and its fallback, serve only the
   // held nodes
@@ -532,112 +496,38 @@ module bdc_dc_engine #(
   );
 
   // count to time conversion of launch and arrival counts
-  typedef enum logic [2:0] {
-    CONVERT_EGRESS_P,
-    CONVERT_EGRESS_S,
-    CONVERT_ARRIVAL_S,
-    CONVERT_ARRIVAL_P,
-    CONVERT_EGRESS_TIME
-  } convert_e;
+  logic               convert_valid;
+  bdc_dc_convert_e    convert_kind;
+  logic [COUNT_W-1:0] convert_count;
+  logic               convert_busy_q;
+  logic               fine_valid_q;
+  bdc_dc_convert_e    fine_kind_q;
+  logic [31:0]        fine_q;
+  logic [63:0]        coarse_ns_q;
+  logic [23:0]        fine_round;
 
-  logic                          convert_valid;
-  convert_e                      convert_kind;
-  logic [COUNT_W-1:0]            convert_count;
-  convert_e                      convert_kind_q;
-  logic                          convert_busy_q;
-  map_t                          convert_map;
-  logic                          convert_rsp_valid;
-  // the ring runs only while its maps are valid, so ok is not checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  bdc_count_to_time_rsp_t        convert_rsp;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [31:0]                   convert_fine;
-  logic [23:0]                   convert_latency;
-  logic                          convert_add;
-
-  // the request and its map are registered first, so that the map's
-  // selection and the converter's first subtract fall in separate cycles
-  logic               request_valid_q;
-  logic [COUNT_W-1:0] request_count_q;
-  map_t               request_map_q;
-  logic [23:0]        latency_q;
-
-  always_comb begin
-    convert_map = tx_map;
-    convert_latency = tx_latency[convert_kind == CONVERT_EGRESS_S ||
-                                 (convert_kind == CONVERT_EGRESS_TIME && sent_job.port)];
-    if (convert_kind == CONVERT_ARRIVAL_S) begin
-      convert_map = rx_map[1];
-      convert_latency = rx_latency[1];
-    end else if (convert_kind == CONVERT_ARRIVAL_P) begin
-      convert_map = rx_map[0];
-      convert_latency = rx_latency[0];
-    end
-  end
-  assign convert_add = convert_kind_q != CONVERT_ARRIVAL_S && convert_kind_q != CONVERT_ARRIVAL_P;
-
-  bdc_count_to_time #(
+  bdc_dc_engine_convert #(
       .map_t(map_t),
       .req_t(bdc_count_to_time_req_t),
       .rsp_t(bdc_count_to_time_rsp_t)
   ) u_convert (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .map      (request_map_q),
-      .req_valid(request_valid_q),
-      .req      (bdc_count_to_time_req_t'(request_count_q)),
-      .rsp_valid(convert_rsp_valid),
-      .rsp      (convert_rsp)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tx_map       (tx_map),
+      .rx_map       (rx_map),
+      .tx_latency   (tx_latency),
+      .rx_latency   (rx_latency),
+      .convert_valid(convert_valid),
+      .convert_kind (convert_kind),
+      .convert_count(convert_count),
+      .convert_port (sent_job.port),
+      .busy         (convert_busy_q),
+      .fine_valid   (fine_valid_q),
+      .fine_kind    (fine_kind_q),
+      .fine         (fine_q),
+      .coarse_ns    (coarse_ns_q),
+      .fine_round   (fine_round)
   );
-
-  // main device times in 1/256 ns, modulo 2^32, with the port latency
-  assign convert_fine = convert_add ?
-      {convert_rsp.at.ns[23:0], convert_rsp.at.frac[31:24]} + 32'(latency_q) :
-      {convert_rsp.at.ns[23:0], convert_rsp.at.frac[31:24]} - 32'(latency_q);
-
-  logic        fine_valid_q;
-  convert_e    fine_kind_q;
-  logic [31:0] fine_q;
-  logic [63:0] coarse_ns_q;
-  logic [23:0] fine_round;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      convert_kind_q <= CONVERT_EGRESS_P;
-      convert_busy_q <= 1'b0;
-      request_valid_q <= 1'b0;
-      request_count_q <= '0;
-      request_map_q <= '0;
-      latency_q <= '0;
-      fine_valid_q <= 1'b0;
-      fine_kind_q <= CONVERT_EGRESS_P;
-      fine_q <= '0;
-      coarse_ns_q <= '0;
-    end else begin
-      request_valid_q <= convert_valid;
-      if (convert_valid) begin
-        request_count_q <= convert_count;
-        request_map_q <= convert_map;
-        latency_q <= convert_latency;
-      end
-      if (convert_valid) begin
-        convert_kind_q <= convert_kind;
-        convert_busy_q <= 1'b1;
-      end else if (convert_rsp_valid) begin
-        convert_busy_q <= 1'b0;
-      end
-      fine_valid_q <= convert_rsp_valid;
-      if (convert_rsp_valid) begin
-        fine_kind_q <= convert_kind_q;
-        fine_q <= convert_fine;
-        coarse_ns_q <= convert_rsp.at.ns;
-      end
-    end
-  end
-
-  // whole ns of an egress, rounded from the fine value; a carry out of the
-  // low 24 bits of ns is taken from the wrap of the fine value
-  assign fine_round = 24'((fine_q + 32'h80) >> 8);
 
   // round r starts r times the baseline over the rounds after round 0
   logic [31:0] round_spacing;
@@ -696,7 +586,7 @@ module bdc_dc_engine #(
       end
       default: begin
         job_valid = rewrite_jobs_q && !all_jobs_issued && !expect_sent_q;
-        job.kind = update_kind_q == UPDATE_HOLD ? DC_JOB_HOLD : DC_JOB_WRITE_PATH;
+        job.kind = rewrite_hold ? DC_JOB_HOLD : DC_JOB_WRITE_PATH;
         job.port = write_port_q;
       end
     endcase
@@ -787,8 +677,6 @@ module bdc_dc_engine #(
       NODE_W'(1);
   assign walk_last = !measure_walk ? pending_update_q.last : walk_to_path_q ? write_last_q :
       node_count_q;
-  assign update_begin = pending_q && !rewrite_q && !measuring && !fallback_q && outstanding == '0 &&
-      !query_issued_q && table_idle && !start_request_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1054,12 +942,12 @@ module bdc_dc_engine #(
         fallback_q <= 1'b1;
         fallback_tries_q <= '0;
         walk_forward_q <= !heal_reversed_q;
-        walk_position_q <= update_position_q;
+        walk_position_q <= near_position;
         walk_to_path_q <= 1'b1;
         write_first_q <= near_first;
         write_last_q <= near_last;
         write_port_q <= heal_reversed_q;
-        write_hold_first_q <= heal_reversed_q && reference_ring && update_position_q == '0;
+        write_hold_first_q <= heal_reversed_q && reference_ring && near_position == '0;
       end
 
       if (heal_start) begin
@@ -1087,263 +975,80 @@ module bdc_dc_engine #(
     end
   end
 
-  // Path events ask for updates. The walk starts before any frame, and no
-  // frame of an update is in flight while the register window reads, so the
-  // table's users never meet.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rewrite_q <= 1'b0;
-      rewrite_jobs_q <= 1'b0;
-      update_kind_q <= UPDATE_BREAK;
-      update_forward_q <= 1'b0;
-      update_position_q <= '0;
-      pending_q <= 1'b0;
-      pending_update_q <= '0;
-      paths_written_q <= 1'b0;
-      p_paths_q <= 1'b1;
-      source_written_q <= 1'b0;
-      from_reversed_q <= 1'b0;
-      last_reversed_q <= 1'b0;
-      position_known_q <= 1'b0;
-      position_q <= '0;
-      heal_armed_q <= 1'b0;
-      heal_reversed_q <= 1'b0;
-      heal_position_q <= '0;
-      heal_left_q <= 1'b0;
-      heal_hold_q <= 1'b0;
-      hold_tries_q <= '0;
-      attempt_q <= '0;
-    end else begin
-      if (!broken) begin
-        last_reversed_q <= reversed;
-      end
+  // path events, updates and HOLD answers
+  bdc_dc_update_t release_update;
 
-      if (update_begin) begin
-        pending_q <= 1'b0;
-        rewrite_q <= 1'b1;
-        rewrite_jobs_q <= !pending_update_q.walk;
-        update_kind_q <= pending_update_q.kind;
-        update_forward_q <= pending_update_q.forward;
-        update_position_q <= pending_update_q.position;
-      end
-      if (break_done && rewrite_q) begin
-        rewrite_jobs_q <= 1'b1;
-      end
-
-      if (update_end) begin
-        rewrite_q <= 1'b0;
-        rewrite_jobs_q <= 1'b0;
-        case (update_kind_q)
-          UPDATE_BREAK: begin
-            if (update_forward_q) begin
-              p_paths_q <= 1'b1;
-            end else begin
-              paths_written_q <= broken;
-            end
-          end
-          UPDATE_RETURN: p_paths_q <= 1'b1;
-          default: begin
-          end
-        endcase
-        if (update_kind_q == UPDATE_BREAK && heal_left_q) begin
-          heal_left_q <= 1'b0;
-        end
-      end
-      // nodes that a fallback could not read are released with their path
-      if (fallback_release) begin
-        pending_q <= 1'b1;
-        pending_update_q <= '0;
-        pending_update_q.kind <= UPDATE_FALLBACK;
-        pending_update_q.walk <= 1'b1;
-        pending_update_q.forward <= walk_forward_q;
-        pending_update_q.position <= walk_position_q;
-        pending_update_q.first <= write_first_q;
-        pending_update_q.last <= write_last_q;
-        pending_update_q.port <= write_port_q;
-        pending_update_q.hold_first <= write_hold_first_q;
-      end
-      if (rewrite_fail || (rewrite_q && update_kind_q == UPDATE_BREAK && !broken) || start_ok) begin
-        rewrite_q <= 1'b0;
-        rewrite_jobs_q <= 1'b0;
-      end
-      // a lost or short HOLD write frame sends the whole range again, up to
-      // four times in all
-      if (rewrite_fail && update_kind_q == UPDATE_HOLD && rewrite_current_q &&
-          hold_tries_q != 2'd3) begin
-        hold_tries_q <= hold_tries_q + 1'b1;
-        pending_q <= 1'b1;
-        pending_update_q <= '0;
-        pending_update_q.kind <= UPDATE_HOLD;
-        pending_update_q.first <= write_first_q;
-        pending_update_q.last <= write_last_q;
-        pending_update_q.port <= write_port_q;
-      end
-      if (!broken || start_ok) begin
-        paths_written_q <= 1'b0;
-      end
-
-      // results of a measurement
-      if (event_q && !failed_q && !path_change_q) begin
-        p_paths_q <= !reversed;
-        source_written_q <= reversed;
-      end
-      if (event_q && path_change_q && heal_reversed_q && done_q) begin
-        source_written_q <= 1'b1;
-      end
-      if ((update_end && update_kind_q == UPDATE_FALLBACK || fallback_end) && heal_reversed_q) begin
-        source_written_q <= 1'b1;
-      end
-
-      // healing attempts
-      if (heal_start) begin
-        heal_armed_q <= 1'b0;
-      end
-      if (fail && retry) begin
-        heal_armed_q <= 1'b1;
-        attempt_q <= attempt_q + 1'b1;
-      end
-      if (heal_fail && !retry && fail_reason == ReasonBroken) begin
-        heal_left_q <= 1'b1;
-      end
-      if (hold_finish && heal_hold_q) begin
-        heal_armed_q <= 1'b1;
-      end
-
-      if (path_valid) begin
-        case (path_event.kind)
-          PATH_BREAK: begin
-            // a fallback cut short by the break is finished after its position
-            if (fallback_q) begin
-              heal_left_q <= 1'b1;
-            end
-            from_reversed_q <= last_reversed_q;
-            position_known_q <= 1'b0;
-            paths_written_q <= 1'b0;
-            if (last_reversed_q) begin
-              p_paths_q <= 1'b0;
-            end
-            pending_q <= 1'b0;
-            rewrite_q <= 1'b0;
-            rewrite_jobs_q <= 1'b0;
-            heal_armed_q <= 1'b0;
-          end
-          PATH_POSITION: begin
-            position_q <= path_event.position;
-            position_known_q <= 1'b1;
-            paths_written_q <= 1'b0;
-            if (state_q == DC_RUNNING) begin
-              pending_q <= 1'b1;
-              pending_update_q <= '0;
-              pending_update_q.kind <= UPDATE_BREAK;
-              pending_update_q.walk <= 1'b1;
-              pending_update_q.position <= path_event.position;
-              if (from_reversed_q) begin
-                pending_update_q.forward <= 1'b1;
-                pending_update_q.first <= NODE_W'(1);
-                pending_update_q.last <= path_event.position;
-              end else begin
-                pending_update_q.first <= path_event.position + 1'b1;
-                pending_update_q.last <= node_count_q;
-                pending_update_q.port <= 1'b1;
-                pending_update_q.hold_first <= reference_ring && path_event.position == '0;
-              end
-            end
-          end
-          PATH_CLOSED: paths_written_q <= 1'b0;
-          PATH_HEAL_NORMAL, PATH_HEAL_REVERSED: begin
-            heal_reversed_q <= path_event.kind == PATH_HEAL_REVERSED;
-            heal_position_q <= path_event.position;
-            heal_left_q <= 1'b0;
-            heal_hold_q <= 1'b1;
-            hold_tries_q <= '0;
-            attempt_q <= '0;
-            if (path_event.kind == PATH_HEAL_REVERSED) begin
-              source_written_q <= path_event.position == '0 && paths_written_q;
-            end
-            pending_q <= 1'b1;
-            pending_update_q <= '0;
-            pending_update_q.kind <= UPDATE_HOLD;
-            pending_update_q.first <= path_event.kind == PATH_HEAL_REVERSED ? NODE_W'(1) :
-                path_event.position + 1'b1;
-            pending_update_q.last <= path_event.kind == PATH_HEAL_REVERSED ?
-                path_event.position : node_count_q;
-            pending_update_q.port <= path_event.kind == PATH_HEAL_NORMAL;
-          end
-          PATH_RETURN_PREPARE: begin
-            heal_hold_q <= 1'b0;
-            hold_tries_q <= '0;
-            pending_q <= 1'b1;
-            pending_update_q <= '0;
-            pending_update_q.kind <= UPDATE_HOLD;
-            pending_update_q.first <= NODE_W'(1);
-            pending_update_q.last <= node_count_q;
-            pending_update_q.port <= 1'b1;
-          end
-          PATH_RETURN_DONE: begin
-            p_paths_q <= 1'b0;
-            pending_q <= 1'b1;
-            pending_update_q <= '0;
-            pending_update_q.kind <= UPDATE_RETURN;
-            pending_update_q.walk <= 1'b1;
-            pending_update_q.forward <= 1'b1;
-            pending_update_q.position <= node_count_q;
-            pending_update_q.first <= NODE_W'(1);
-            pending_update_q.last <= node_count_q;
-          end
-          default: begin
-          end
-        endcase
-      end
-    end
+  always_comb begin
+    release_update = '0;
+    release_update.kind = UPDATE_FALLBACK;
+    release_update.walk = 1'b1;
+    release_update.forward = walk_forward_q;
+    release_update.position = walk_position_q;
+    release_update.first = write_first_q;
+    release_update.last = write_last_q;
+    release_update.port = write_port_q;
+    release_update.hold_first = write_hold_first_q;
   end
 
-  // HOLD requests and their answers. Every request is answered once: OK when
-  // its writes have returned, not OK when they failed four times, or when a
-  // break, a START, another update or a newer request took their place.
+  bdc_dc_engine_update #(
+      .path_event_t (path_event_t),
+      .hold_answer_t(hold_answer_t),
+      .update_t     (bdc_dc_update_t)
+  ) u_update (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .broken           (broken),
+      .reversed         (reversed),
+      .reference_ring   (reference_ring),
+      .node_count       (node_count_q),
+      .path_valid       (path_valid),
+      .path_event       (path_event),
+      .hold_answer_valid(hold_answer_valid),
+      .hold_answer      (hold_answer),
+      .engine_running   (state_q == DC_RUNNING),
+      .measuring        (measuring),
+      .fallback         (fallback_q),
+      .table_idle       (table_idle),
+      .query_issued     (query_issued_q),
+      .start_request    (start_request_q),
+      .start_ok         (start_ok),
+      .frames_idle      (outstanding == '0),
+      .jobs_done        (all_jobs_issued && !expect_sent_q),
+      .frame_failed     ((sent_valid && !sent_ok) || frame_lost || (frame_valid && !frame_ok)),
+      .break_done       (break_done),
+      .done_event       (event_q),
+      .failed           (failed_q),
+      .done             (done_q),
+      .path_change      (path_change_q),
+      .heal_retry       (fail && retry),
+      .heal_broken      (heal_fail && !retry && fail_reason == ReasonBroken),
+      .heal_start       (heal_start),
+      .fallback_end     (fallback_end),
+      .fallback_release (fallback_release),
+      .release_update   (release_update),
+      .update_begin     (update_begin),
+      .rewrite_fail     (rewrite_fail),
+      .rewrite_q        (rewrite_q),
+      .rewrite_jobs_q   (rewrite_jobs_q),
+      .rewrite_hold     (rewrite_hold),
+      .pending_q        (pending_q),
+      .pending_update_q (pending_update_q),
+      .near_start       (near_start),
+      .near_first       (near_first),
+      .near_last        (near_last),
+      .near_position    (near_position),
+      .heal_armed_q     (heal_armed_q),
+      .heal_reversed_q  (heal_reversed_q),
+      .heal_position_q  (heal_position_q),
+      .attempt_q        (attempt_q),
+      .p_paths_q        (p_paths_q),
+      .paths_written_q  (paths_written_q),
+      .source_written_q (source_written_q),
+      .from_reversed_q  (from_reversed_q),
+      .position_known_q (position_known_q),
+      .position_q       (position_q)
+  );
 
-  assign hold_event = path_valid &&
-      path_event.kind inside {PATH_HEAL_NORMAL, PATH_HEAL_REVERSED, PATH_RETURN_PREPARE};
-  assign hold_in_hand = (pending_q && pending_update_q.kind == UPDATE_HOLD) ||
-      (rewrite_q && update_kind_q == UPDATE_HOLD && rewrite_current_q);
-  assign hold_finish = update_end && update_kind_q == UPDATE_HOLD && rewrite_current_q;
-  assign hold_answer_due = hold_owed_q && (hold_finish || !hold_in_hand || hold_event);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_owed_q <= 1'b0;
-      hold_owed_id_q <= '0;
-      rewrite_current_q <= 1'b0;
-      hold_answer_valid <= 1'b0;
-      hold_answer <= '0;
-    end else begin
-      hold_answer_valid <= hold_answer_due;
-      if (hold_answer_due) begin
-        hold_answer.id <= hold_owed_id_q;
-        hold_answer.ok <= hold_finish;
-        hold_owed_q <= 1'b0;
-      end
-      if (update_begin) begin
-        rewrite_current_q <= pending_update_q.kind == UPDATE_HOLD;
-      end
-      if (hold_event) begin
-        hold_owed_q <= 1'b1;
-        hold_owed_id_q <= path_event.hold_id;
-        rewrite_current_q <= 1'b0;
-      end
-    end
-  end
-
-  assign update_end = rewrite_q && rewrite_jobs_q && all_jobs_issued && !expect_sent_q &&
-      outstanding == '0 && !rewrite_fail;
-
-  assign near_start = update_end && update_kind_q == UPDATE_BREAK && heal_left_q &&
-      (heal_reversed_q ? update_position_q < heal_position_q :
-                         update_position_q > heal_position_q);
-  assign near_first = heal_reversed_q ? update_position_q + 1'b1 : heal_position_q + 1'b1;
-  assign near_last = heal_reversed_q ? heal_position_q : update_position_q;
-
-  assign rewrite_fail = rewrite_q && ((sent_valid && !sent_ok) || frame_lost ||
-                                      (frame_valid && !frame_ok));
 
   // conversions: launches of the latch frames and of the time reads, arrivals
   // of the latch frames. Both stamps are of the first byte after the SFD. The
@@ -1408,115 +1113,38 @@ module bdc_dc_engine #(
   end
   assign error_valid = (event_q && failed_q) || rewrite_fail_q;
 
-  // reference time forms per copy, by the mode and the delays in place
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      time_dgs <= 1'b0;
-      for (int c = 0; c < COPIES; c++) begin
-        time_form[c] <= '0;
-      end
-    end else begin
-      time_dgs <= settings.ref_time && running &&
-          (state_q == DC_RUNNING || (path_change_q && measuring));
-      time_form[0].source <= reference_ring && p_paths_q;
-      time_form[0].main <= !reference_ring && p_paths_q;
-      if (reversed && !broken) begin
-        time_form[1].source <= reference_ring && source_written_q;
-        time_form[1].main <= 1'b1;
-      end else if (from_reversed_q) begin
-        // nodes k+1 to N keep their path from S after a break in reversed mode
-        time_form[1].source <= reference_ring && source_written_q && position_known_q &&
-            position_q == '0;
-        time_form[1].main <= 1'b1;
-      end else begin
-        time_form[1].source <= reference_ring && paths_written_q && position_q == '0;
-        time_form[1].main <= paths_written_q;
-      end
-    end
-  end
+  bdc_dc_engine_time #(
+      .return_t(return_t),
+      .sample_t(sample_t)
+  ) u_time (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ref_time        (settings.ref_time),
+      .running         (running),
+      .reference_ring  (reference_ring),
+      .broken          (broken),
+      .reversed        (reversed),
+      .send            (state_q == DC_RUNNING || (path_change_q && measuring)),
+      .p_paths         (p_paths_q),
+      .paths_written   (paths_written_q),
+      .source_written  (source_written_q),
+      .from_reversed   (from_reversed_q),
+      .position_known  (position_known_q),
+      .position        (position_q),
+      .sys_return_valid(sys_return_valid),
+      .sys_return_word (sys_return_word),
+      .sys_return_info (sys_return_info),
+      .time_dgs        (time_dgs),
+      .time_form       (time_form),
+      .sample_valid    (sample_valid),
+      .sample          (sample),
+      .sample_hold     (sample_hold)
+  );
 
   // nothing is queued while the broken-mode writes are not built
   assign sys_dg_valid = 1'b0;
   assign sys_dg = '0;
   assign sys_data = '0;
-
-  // servo samples from the returned system copies that carried the source
-  // datagram as REF_TIME and were written by node 1
-  logic [4:0]  sys_word_q;
-  logic        sys_take_q;
-  logic [7:0]  source_command_q;
-  logic [31:0] ref_low_q;
-  logic [31:0] main_low_q;
-  logic [15:0] source_wkc_q;
-  logic [EPOCH_W-1:0] sys_epoch_q;
-  logic        sys_end_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sys_word_q <= '0;
-      sys_take_q <= 1'b0;
-      source_command_q <= '0;
-      ref_low_q <= '0;
-      main_low_q <= '0;
-      source_wkc_q <= '0;
-      sys_epoch_q <= '0;
-      sys_end_q <= 1'b0;
-    end else begin
-      sys_end_q <= 1'b0;
-      if (sys_return_valid) begin
-        sys_word_q <= sys_word_q + 1'b1;
-        if (sys_return_word.sof) begin
-          sys_word_q <= 5'd1;
-          sys_take_q <= !sys_return_info.forwarded && time_dgs;
-          sys_epoch_q <= sys_return_info.epoch;
-          source_command_q <= sys_return_word.data[23:16];
-        end
-        if (!sys_return_word.sof) begin
-          case (sys_word_q)
-            5'd3: ref_low_q <= sys_return_word.data;
-            5'd5: source_wkc_q <= sys_return_word.data[15:0];
-            5'd8: main_low_q <= sys_return_word.data;
-            default: begin
-            end
-          endcase
-        end
-        if (sys_return_word.eof) begin
-          sys_end_q <= sys_word_q >= 5'd8;
-        end
-      end
-    end
-  end
-
-  // the copy that reaches node 1 of the reference ring carries the source
-  // datagram as REF_TIME
-  logic source_reaches_first;
-
-  always_comb begin
-    if (reversed && !broken) begin
-      source_reaches_first = source_written_q;
-    end else if (broken && from_reversed_q && position_known_q && position_q == '0) begin
-      source_reaches_first = source_written_q;
-    end else if (broken && !from_reversed_q && (!position_known_q || position_q == '0)) begin
-      // held until the break is placed, since it may lie in segment 0
-      source_reaches_first = paths_written_q;
-    end else begin
-      source_reaches_first = p_paths_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sample_valid <= 1'b0;
-      sample <= '0;
-      sample_hold <= 1'b1;
-    end else begin
-      sample_valid <= sys_end_q && sys_take_q && source_command_q == CMD_REF_TIME &&
-          source_wkc_q != '0 && reference_ring;
-      sample.offset <= {ref_low_q - main_low_q, 8'b0};
-      sample.epoch <= sys_epoch_q;
-      sample_hold <= !time_dgs || (reference_ring && !source_reaches_first);
-    end
-  end
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -1524,9 +1152,6 @@ module bdc_dc_engine #(
        settings.start, settings.stop}
   ))
   else $error("bdc_dc_engine: unknown control input");
-
-  assert property (@(posedge clk) disable iff (!rst_n) convert_valid |-> !convert_busy_q)
-  else $error("bdc_dc_engine: conversion while one is in progress");
 
   assert property (@(posedge clk) disable iff (!rst_n) calc_write |-> state_q == DC_COMPUTING)
   else $error("bdc_dc_engine: table written outside the computation");
@@ -1538,18 +1163,8 @@ module bdc_dc_engine #(
   assert property (@(posedge clk) disable iff (!rst_n) state_q == DC_RUNNING |-> done_q || failed_q)
   else $error("bdc_dc_engine: running without results");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   hold_answer_valid |-> $past(hold_owed_q) && hold_answer.id == $past(hold_owed_id_q))
-  else $error("bdc_dc_engine: HOLD answer without its request");
-
-  assert property (@(posedge clk) disable iff (!rst_n) hold_event && hold_owed_q |=> hold_answer_valid)
-  else $error("bdc_dc_engine: HOLD request replaced without an answer");
-
   assert property (@(posedge clk) disable iff (!rst_n) start_ok |-> !fallback_q && !rewrite_q)
   else $error("bdc_dc_engine: START run during the writes of an update");
-
-  assert property (@(posedge clk) disable iff (!rst_n) near_start |-> !measuring && !fallback_q)
-  else $error("bdc_dc_engine: near-side fallback during a measurement");
 
   assert property (@(posedge clk) disable iff (!rst_n) fallback_q |-> path_change_q)
   else $error("bdc_dc_engine: fallback outside a healing");
@@ -1558,10 +1173,10 @@ module bdc_dc_engine #(
   else $error("bdc_dc_engine: block datagram taken that was not offered");
 `endif
 
-  // nothing is queued into the system frame, and the sample takes whole words
+  // nothing is queued into the system frame
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{sys_data_ready, sys_return_word.bytes};
+  assign unused_inputs = sys_data_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
