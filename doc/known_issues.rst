@@ -22,6 +22,30 @@ Features not built
        retirement of a frame refused a tag, and ``make model`` was not run
        again after these were added to the tracker. The tracker's formal run
        covers exactly-once with them to depth 24.
+   * - Caught queue of the receive buffer
+     - The plan keeps a caught copy in its receive buffer until its last
+       piece has been read. The forwarder's own store of one frame is built
+       instead, which frees the buffer at hand-off. While the store holds a
+       frame, the next caught copy waits in the return processor's check
+       stage and stalls the returns of both ports, for as long as one slow
+       cycle when a piece finds no room. Frames that can never be forwarded
+       are dropped at once and no longer stall it.
+   * - Top-level tests of pieces
+     - No top-level test cuts a caught frame into pieces: a break whose
+       caught frames go out in two and three pieces with one piece lost, a
+       caught DMA frame at a short window, pieces that start past datagram
+       7, and the break sweep on a table that needs pieces. The reference
+       model does not model pieces, and the testbench's check of a
+       forwarded frame compares it byte for byte with the caught copy, so
+       every piece would fail it. The tables of the break tests hold no
+       caught frame that can be forwarded in pieces (see Failing tests).
+   * - Exactly-once proof of pieces
+     - The tracker's concurrent assertions cover pieces (none taken past
+       those started, none started after the last, the first at index 0,
+       completion only by the last after every earlier one). The formal
+       harness of the tracker does not constrain or drive the piece fields
+       of ``start``, ``update`` and ``arrival`` yet, and its proof was not
+       run on this tree.
 
 Failing tests
 -------------
@@ -38,17 +62,19 @@ as passing once they pass.
    * - Test
      - Reason
    * - ``top_break_middle``, ``top_break_frame``
-     - On the 256-node ring the frames of slots 1 and 3 (about 10.9 and
-       6.2 µs on the wire) caught on P after a break in segment 129 are
-       longer than the largest gap of the schedule on S (about 5.1 µs), so
-       they can never be forwarded ("Architecture", Break cost). They are
-       drained and retire ``LOST``, equal to the reference, and three cycles
-       are flagged, in ``top_break_frame`` the cycle after the break among
-       them. The frames of slots 0 and 2 are forwarded and complete with
-       ``OVERTAKEN``. The 4-node ring is clean in both, and the position
-       comes within 0.83 cycles. ``top_break_middle_fit`` and
-       ``top_break_frame_fit`` run the same breaks with a table whose caught
-       frames meet the forwarding bound, and pass under both simulators.
+     - On the 256-node ring the frames of slots 1 and 3 caught on P after a
+       break in segment 129 can be forwarded neither whole nor in pieces.
+       Slot 1 holds one LOG_RW datagram of 1,212 bytes, which as a piece
+       needs 11.06 µs with the guard band, and the longest datagram of slot 3
+       (LOG_WR, 612 bytes) needs 6.58 µs with the forwarder's margin, against
+       a largest gap on S of 5.95 µs. The ring lies outside the bound of
+       "Architecture", Break cost, which its table meets up to an exchange of
+       278 bytes against the 600 it runs. The forwarder drops both at once
+       and they retire ``LOST``, equal to the reference, and three cycles are
+       flagged, in ``top_break_frame`` the cycle after the break among them.
+       The frames of slots 0 and 2 are forwarded whole and complete with
+       ``OVERTAKEN``. ``top_break_middle_fit`` and ``top_break_frame_fit``
+       run the same breaks with a table that meets the bound, and pass.
    * - ``top_break_sweep``, ``top_break_sweep_2``
      - Fail under the four-state simulator on seed 1 (about 20 minutes of
        wall time each). Four of the 32 healings are followed
@@ -69,27 +95,44 @@ as passing once they pass.
        One way would be to open the near port of the first break at once
        when it regains link while a second break remains, which only
        lengthens the line from P, and then to heal the second break as a
-       first one.
-   * - ``top_dma_broken``
-     - Fails under both simulators on seed 1 because ``BROKEN`` is clear in
-       every DMA completion, although every frame of the test is launched in
-       broken mode. The merged copies of the ring broken in segment 2 and the
-       whole copies of the ring broken in segment 0 match the reference in
-       every other field and in the written-back buffers.
-   * - ``top_heal_reversed``
-     - Fails on seed 1 (Verilator, 26 minutes; ``make test`` runs it under
-       the four-state simulator). ``RED_CMD.RETURN`` takes effect at the
-       next fast-cycle boundary, 2.6 µs after the order, and nodes 2 to 5
-       are never held before t1, although the return must wait until every
-       node has confirmed its HOLD. The redundancy manager takes the DC
-       engine's HOLD confirmation of the healing, still high, as that of the
-       return. Ignoring the confirmation for a few cycles after the return
-       asks for its HOLD made this test pass under the four-state
-       simulator, but left ring 0 of ``top_break_flap`` in ``RETURNING``
-       for more than 25 ms after its healing, so that change was taken back.
-       The healing into reversed mode, the HOLD of nodes 1 and 2 before t0,
-       the writes after the aborted healing measurement, every node's delay
-       from P after the return and the six ``OVERTAKEN`` frames match.
+       first one. Node k+1 cannot be written before port 1 of node k opens,
+       and until its own port 0 opens every frame that comes back to it is
+       turned back towards the second break ("Fieldbus protocol", Ports and
+       loop-back). The write that opens node k+1 would therefore have to
+       ride in the first frame through node k and take effect before that
+       frame's head comes back to node k+1, which a short line past it does
+       not allow. No test runs the other orders of breaks and repairs.
+   * - ``top_step``
+     - Fails on seed 1 under the four-state simulator. After a software
+       step the pacer keeps the grid of the old time, so the frames of the
+       cycle launch the step away from their offsets in the new time
+       (12,342 ns after a step of +12,345 ns), the cycle numbers of slot 0
+       jump by three or four after a forward step of three cycles, and the
+       image memory's assertion on a withdrawn input swap fires after those
+       steps. The sync pulses away from the steps keep their phase in the
+       new time (4.17 to 5.83 ns after their programmed time).
+   * - ``top_reenable``, ``top_dma_reenable``
+     - Fail on seed 1 under the four-state simulator. An enable while the
+       ring drains is refused, as specified, and is taken 17 µs after the
+       disable (77 µs with the acyclic queue full). From the first new run
+       on, the ring's assertion that cycles complete in fill order fires
+       every cycle until the simulator's error limit ends the run.
+   * - ``top_heal_lost``
+     - Fails on seed 1 under the four-state simulator, on the tree before
+       the DC engine's HOLD request identifier. The latch frame dropped in
+       the healing measurement is taken as a missing return, so the ring
+       enters broken mode, is found closed and returns to normal within
+       80 µs. The measurement then ends with reason 3, not 1, and is not
+       retried, nodes 4 to 7 are still held 2 ms later, and ``RED_BREAKS``
+       and ``RED_HEALS`` read 4 against 2. "Interface" does not say whether
+       a lost DC engine frame is a break event, and if it is, no healing
+       measurement can be retried after reason 1 with ``DETECT`` set.
+   * - ``top_rx_short``
+     - Fails on seed 1 under the four-state simulator. A receive reset of
+       1 ns on S in mid-return is seen: the copy is truncated, one
+       ``ERR_RX_TRUNCATED`` is logged and one frame is lost. The ring then
+       enters broken mode and launches on both ports, although a receive
+       reset is no break event ("Interface", Receive reset).
 
 Targets
 -------
@@ -181,16 +224,26 @@ Weaknesses
    * - Unit
      - Weakness
    * - MAC
-     - A received frame that finds the receive FIFO full from its first word
-       to its end is dropped without trace. A transmit reset cuts the frame on
-       the wire, as specified, and the gap is not kept after it. A receive
-       reset shorter than a core cycle can be missed. ``top_resets`` on seed 1
+     - A transmit reset cuts the frame on the wire, as specified, and the gap
+       is not kept after it. Up to 255 frames that find the receive FIFO full
+       from start to end are held as a count, and beyond that they would be
+       lost without trace, which an assertion reports. ``top_resets`` on seed 1
        cuts no frame with its transmit reset, so the cut on the wire is
        checked only by the MAC's own testbench.
    * - Transmit mux
-     - A frame requested before a transmit reset is never launched, even when
+     - A frame requested before a transmit reset is not launched, even when
        its launch falls well after the release, because its count would need
-       converting again.
+       converting again. "Interface" (Transmit reset) states this as the
+       outcome, and the ``ring_tx`` unit test checks it, but with a
+       ``RING_LEAD`` longer than the reset such a frame is lost where it could
+       have been sent. The room output for forwarded pieces is checked by no
+       unit test, only through the forwarder's use of it at the top level.
+   * - Forwarder
+     - A piece is cut against the room 40 bytes short and is not cut again
+       when the gate refuses it. If the room shrank in between, the same
+       piece waits for the next gap that holds it. Each piece taken makes
+       the return processor report a copy seen to the redundancy manager,
+       so a frame in pieces is reported once per piece.
    * - Acyclic DMA
      - The gate-wait timer counts from the low byte of the system time and
        saturates at 2^32 − 1 ns, so a time step moves it by up to 255 ns and a
@@ -217,16 +270,14 @@ Weaknesses
        in the DMA's unit testbench against its model of the return processor,
        not in the ``return_proc`` testbench, which sends no acyclic frame.
    * - Redundancy manager
-     - After a healing the manager reads the two nodes' port status until
-       both report the port open, and a node that never answers keeps those
-       reads queued until the next break. Δ for the return by itself is asked
+     - Δ for the return by itself is asked
        once each time the ring is reversed and not again when the DC engine
        rewrites its node table. A caught copy waits up to one slow cycle at
        the head of its catch stream before it is drained, and the frames
-       behind it in that receive buffer wait with it. A frame handed off and
-       forwarded but lost at its deadline reads ``LOST`` without
-       ``OVERTAKEN``, because the tracker's record does not tell a hand-off
-       from a start on the other port. The frames overtaken at a return to
+       behind it in that receive buffer wait with it. A forwarded frame lost
+       at its deadline reads ``LOST`` and ``OVERTAKEN``, which is checked by
+       the ``tag_tracker`` and ``retire_window`` unit tests only. The frames
+       overtaken at a return to
        P are chosen from the low word of the launch time, so the window is
        dropped about 2^30 ns after the return. It is checked in the
        ``redundancy`` and ``retire_window`` unit testbenches only, and no
@@ -238,22 +289,35 @@ Weaknesses
        on one port in broken mode that comes back on that port with a hop
        count below N is caught and forwarded like a cyclic one, as
        "Architecture", Receive path, allows, which takes time on the other
-       port and delays the engine's return. The acyclic arbiter holds one reserved tag for
-       the next DMA frame from the moment a DMA frame is offered, and a frame
-       withdrawn at its gate-wait timeout leaves that tag allocated, which
-       keeps the tracker from idle and a disabled ring draining until the next
-       DMA frame of the ring. The arbiter's commit and the source handshakes
+       port and delays the engine's return. A copy of a frame built in
+       broken mode never counts as a break by its port or hop count, so a
+       port that did not open at a healing is seen by the frames built after
+       the switch and by the port status reads, a few µs later than by the
+       first frame of the cycle. The opening times hold while a node's time
+       error changes by less than 336 ns between its last time read and its
+       opening, at most one round trip and five fast cycles. Before a
+       healing the port status reads go out in every system frame while the
+       ring is broken with a position, whether the nodes answer or not. A
+       healing given up because its HOLD writes failed is not tried again
+       until a new break, a write of ``HEAL`` from clear to set or an enable,
+       and a return given up the same way waits for the next ``RETURN``. The
+       HOLD failures and the unanswered reads are tested in the
+       ``redundancy`` unit testbench only. The arbiter's commit and the source handshakes
        are combinational from their inputs, so its unit synthesis misses on
        those paths, which are judged in the block run.
    * - Frame builder
-     - A late frame is built to its end before it is dropped, which can delay
-       the frames behind it. A commanded time step is not followed by the
-       pacer. A ring enabled again before the builder has finished its held
-       requests can hang its first boundary.
+     - A frame dropped because it is late or of an old epoch still takes the
+       image lines already requested for it, so a stalled image memory holds
+       the frames behind it as well. A frame handed to a transmit mux before
+       a time step is sent at its old launch count, because ``bdc_launch_t``
+       carries no epoch and the mux does not compare it, so the rule of
+       "Interface", Ring settings and status, for frames requested before a
+       step is met only for frames still in the scheduler or the builder. No
+       unit test yet sends a late frame closely followed by a frame that
+       launches on time, or a request of an old epoch through the builder,
+       and no top-level test steps the time under traffic.
    * - Return processor
-     - A full-buffer report that arrives after its tag retired flags the
-       tag's next frame. Two slots with overlapping descriptor ranges share
-       the first-copy WKC table. A cyclic copy is read from its buffer twice,
+     - A cyclic copy is read from its buffer twice,
        once to check it and once to write it. Catching, the hand-off and the
        block area check are unit-tested only in part (one caught copy, no
        block layout), and no top-level test has yet sent a caught frame.
@@ -264,13 +328,22 @@ Weaknesses
        that branch of the testbench model is untested.
    * - Time base
      - A step in the first 131.7 µs after reset delays the map's full
-       accuracy by as long again. Metastability is not modelled.
+       accuracy by as long again. Metastability is not modelled. Each time
+       map sees its GMII domain's reset through a plain two-stage
+       synchronizer, so a reset shorter than a core cycle can pass it unseen,
+       while the MAC and the asynchronous FIFOs see it. This was found by
+       reading, and no test resets a GMII domain for less than a core cycle
+       at the top level.
    * - Tag tracker
-     - The exactly-once proof is bounded at depth 24 (``make formal``), and
+     - A non-cyclic frame takes the mode the tracker sees when it takes the
+       frame's release from the gate's queue, a few cycles after the gate's
+       commit, so a mode change in between gives the frame the new mode's
+       ``BROKEN`` and deadline while its copies follow the old one.
+       The exactly-once proof is bounded at depth 24 (``make formal``), and
        "every tag eventually retires" rests on the testbench's overdue bound.
-       An arrival report that finds its eight-entry queue full is lost. A
-       non-cyclic tag that is never released and never reported keeps its
-       tag. The unit testbench drives no arrival, start or ``detect``.
+       A non-cyclic tag that is never released and never reported keeps its
+       tag. The unit testbench drives no ``detect``, and its arrival reports
+       never cover a frame.
    * - Servo
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.
@@ -297,15 +370,20 @@ Weaknesses
        testbench's nodes do not steer their rate, so their system time is
        checked at the instant of the time read only.
    * - Scheduler
-     - ``RING_GAP`` is computed from the cycle settings at the commit and is
-       not updated by a later change of the settings. The gap merge takes
+     - The gap merge takes
        eight cycles for each frame of a slow cycle, so a large table at a
        large slow multiple swaps some slow cycles after its commit. A frame
        whose lead point lies within about 20 ns after slot 0's at a swap is
-       requested that much later. An acyclic frame released while a ring is
-       disabled can overlap the first cyclic launch after the enable, and the
-       gate sees the enable one cycle late. A launch whose build request was
-       dropped at a disable keeps the gate closed until its time has passed.
+       requested that much later. An acyclic frame released on a disabled
+       ring can still overlap the first launch of the next run when
+       ``RING_START`` is moved earlier after its release, and on a disabled
+       ring whose ``RING_START`` has passed a frame longer than ``RING_LEAD``
+       less ``RING_GUARD`` waits at the gate. The sync pulses do not search
+       the grid after a step as the pacer does. After a backward step they
+       wait for their next boundary in the new time, so they miss the
+       boundaries that the pacer takes again, and after a forward step they
+       catch up at five to seven core cycles a fast cycle, so a step of
+       seconds leaves them without pulses for a long time.
    * - Mutants
      - Two survivors are waived with their reasons (rows 7 and 21), both by
        reasoning only, because the equivalence checker did not finish.
@@ -344,6 +422,19 @@ Weaknesses
        ``top_r10`` outside the break cost bound checks only that no flagged
        frame is passed as good. No test was run against a deliberately wrong
        expectation yet.
+   * - Step, reset and healing tests at the top level
+     - The grid tests read each ring's status words four times a cycle, so
+       cycles that complete together after a late return are judged by the
+       last of them only. The closure of the acyclic gate at a step is not
+       measured. Steps are commanded by software only, no servo
+       step is forced. No test yet makes a frame late and the next one on
+       time, because no build time is specified from which a table could do
+       so. There is no top-level test of a received frame meeting a full MAC
+       receive FIFO, of a break while the
+       ring is reversed, of a fresh ``START`` and healing after a core reset
+       in a healing, or of a forwarded DC engine or DMA frame compared field
+       by field with its caught copy. No test completes a healing to
+       reversed mode, so the derived expectations of that case are unused.
    * - Node models
      - A frame goes round the ring model only once received whole, so on a
        ring whose loop time is shorter than the frame the return starts late.

@@ -27,6 +27,10 @@ rtl/mac/bdc_mac_rx_out.sv
 rtl/mac/bdc_mac_stats.sv
 rtl/mac/bdc_mac.sv
 rtl/ring/bdc_sched_cursor.sv
+rtl/ring/bdc_sched_anchor.sv
+rtl/ring/bdc_sched_launches.sv
+rtl/ring/bdc_sched_gate.sv
+rtl/ring/bdc_sched_request.sv
 rtl/ring/bdc_sched_table.sv
 rtl/ring/bdc_sched.sv
 rtl/ring/bdc_frame_builder.sv
@@ -41,6 +45,7 @@ rtl/ring/bdc_dc_engine_check.sv
 rtl/ring/bdc_return_stream.sv
 rtl/ring/bdc_return_image.sv
 rtl/ring/bdc_return_retire.sv
+rtl/ring/bdc_return_pieces.sv
 rtl/ring/bdc_return_proc.sv
 rtl/ring/bdc_redundancy_heal.sv
 rtl/ring/bdc_redundancy.sv
@@ -74,6 +79,10 @@ rtl/host/bdc_dma_write.sv
 rtl/host/bdc_dma_slots.sv
 rtl/host/bdc_dma_return.sv
 rtl/host/bdc_dma_stamp.sv
+rtl/host/bdc_dma_assign.sv
+rtl/host/bdc_dma_gate.sv
+rtl/host/bdc_dma_complete.sv
+rtl/host/bdc_dma_entries.sv
 rtl/host/bdc_dma.sv
 rtl/host/bdc_image_port_burst.sv
 rtl/host/bdc_image_port_read.sv

@@ -117,8 +117,11 @@ module bdc_redundancy #(
       seen.hop == HOP_W'(node_count);
 
   // Copies of a frame sent on both ports come back partial by design, so
-  // only those of single launches count as breaks. The return processor's own
-  // wrong-port and short-hop events are shown but decide nothing.
+  // only those of single launches count as breaks. A frame built in broken
+  // mode goes out on one port alone while the other is closed, and its copy
+  // can still come back on that port after a healing, so it never counts.
+  // The return processor's own wrong-port and short-hop events are shown but
+  // decide nothing.
   always_comb begin
     kinds_seen  = '0;
     kinds_break = '0;
@@ -139,7 +142,7 @@ module bdc_redundancy #(
     end
     if (home_copy) begin
       kinds_seen[EVENT_WRONG_PORT] = 1'b1;
-      kinds_break[EVENT_WRONG_PORT] = !seen.dual;
+      kinds_break[EVENT_WRONG_PORT] = !seen.dual && !seen.broken;
     end
     // A port that did not open at a healing turns the frames back, so it
     // counts as a copy back on its launch port.
@@ -149,7 +152,7 @@ module bdc_redundancy #(
     end
     if (short_copy) begin
       kinds_seen[EVENT_SHORT_HOP] = 1'b1;
-      kinds_break[EVENT_SHORT_HOP] = !seen.dual;
+      kinds_break[EVENT_SHORT_HOP] = !seen.dual && !seen.broken;
     end
   end
 
@@ -264,6 +267,8 @@ module bdc_redundancy #(
   logic              return_hold_ok;
   logic              return_ordered_q;
   logic              return_held_q;
+  logic              return_blocked_q;
+  logic              return_hold_failed;
   logic [      31:0] breaks_q;
   logic [      31:0] heals_q;
   logic              break_pulse;
@@ -275,6 +280,8 @@ module bdc_redundancy #(
   logic              healing;
   logic              heal_switch;
   bdc_ring_mode_e    heal_mode;
+  logic              heal_abandoned;
+  bdc_heal_abandon_e heal_abandon_reason;
 
   // A port of the block without link puts the break next to it at once: the
   // copies that would give the position must otherwise cross the whole ring.
@@ -315,6 +322,7 @@ module bdc_redundancy #(
       returning_q <= 1'b0;
       return_ordered_q <= 1'b0;
       return_held_q <= 1'b0;
+      return_blocked_q <= 1'b0;
       breaks_q <= '0;
       heals_q <= '0;
     end else begin
@@ -326,6 +334,10 @@ module bdc_redundancy #(
         end
       end
 
+      if (mode_q != MODE_REVERSED || ctrl.return_cmd) begin
+        return_blocked_q <= 1'b0;
+      end
+
       if (enable_rise) begin
         mode_q <= MODE_NORMAL;
         open_q <= link;
@@ -335,6 +347,7 @@ module bdc_redundancy #(
         returning_q <= 1'b0;
         return_ordered_q <= 1'b0;
         return_held_q <= 1'b0;
+        return_blocked_q <= 1'b0;
       end else if (enter_broken) begin
         mode_q <= MODE_BROKEN;
         closed_q <= 1'b0;
@@ -368,7 +381,7 @@ module bdc_redundancy #(
           heals_q <= heals_q + 1'b1;
         end
       end else if (mode_q == MODE_REVERSED) begin
-        if (ctrl.return_cmd || (return_allowed && !returning_q)) begin
+        if (ctrl.return_cmd || (return_allowed && !returning_q && !return_blocked_q)) begin
           returning_q <= 1'b1;
         end
         if (ctrl.return_cmd) begin
@@ -376,6 +389,12 @@ module bdc_redundancy #(
         end
         if (returning_q && return_hold_ok) begin
           return_held_q <= 1'b1;
+        end
+        if (return_hold_failed) begin
+          returning_q <= 1'b0;
+          return_ordered_q <= 1'b0;
+          return_held_q <= 1'b0;
+          return_blocked_q <= 1'b1;
         end
         if (reverse_return) begin
           mode_q <= MODE_NORMAL;
@@ -396,7 +415,7 @@ module bdc_redundancy #(
   logic        heal_reversed;
 
   assign returning_start = mode_q == MODE_REVERSED && !returning_q && !enter_broken &&
-      (ctrl.return_cmd || return_allowed);
+      (ctrl.return_cmd || (return_allowed && !return_blocked_q));
   assign position_new = mode_q == MODE_BROKEN && !enter_broken && position_take &&
       (!position_valid_q || position_q != position_value);
   assign closed_new = mode_q == MODE_BROKEN && !enter_broken && crossed_copy && !closed_q;
@@ -415,11 +434,8 @@ module bdc_redundancy #(
       dc_hold_answer.id == hold_pending_id_q;
   assign return_hold_ok = hold_taken && dc_hold_answer.ok;
 
-  // The outcome of a return whose HOLD writes failed is decided with the
-  // manager's status, so the failure is only taken here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic return_hold_failed;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // A return whose HOLD writes failed is given up, and the ring stays reversed
+  // until RETURN is written again or its mode changes.
   assign return_hold_failed = hold_taken && !dc_hold_answer.ok && returning_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -655,6 +671,8 @@ module bdc_redundancy #(
       .switch_valid       (heal_switch),
       .switch_mode        (heal_mode),
       .open_failed        (open_failed),
+      .abandoned          (heal_abandoned),
+      .abandon_reason     (heal_abandon_reason),
       .sys_dg_valid       (sys_dg_valid),
       .sys_dg_ready       (sys_dg_ready),
       .sys_dg             (sys_dg),
@@ -664,6 +682,26 @@ module bdc_redundancy #(
       .sys_return_word    (sys_return_word),
       .sys_return_info    (sys_return_info)
   );
+
+  // last healing given up, until the next decision or enable
+  logic              abandoned_q;
+  bdc_heal_abandon_e abandon_reason_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abandoned_q <= 1'b0;
+      abandon_reason_q <= ABANDON_NONE;
+    end else if (heal_abandoned) begin
+      abandoned_q <= 1'b1;
+      abandon_reason_q <= heal_abandon_reason;
+    end else if (return_hold_failed && mode_q == MODE_REVERSED) begin
+      abandoned_q <= 1'b1;
+      abandon_reason_q <= ABANDON_HOLD;
+    end else if (enable_rise || heal_decided || returning_start) begin
+      abandoned_q <= 1'b0;
+      abandon_reason_q <= ABANDON_NONE;
+    end
+  end
 
   // outputs
 
@@ -687,6 +725,8 @@ module bdc_redundancy #(
       status.s_closed <= mode_q == MODE_BROKEN && link[1] && !open_q[1];
       status.closed <= closed_q;
       status.returning <= returning_q;
+      status.abandoned <= abandoned_q;
+      status.abandon_reason <= abandon_reason_q;
       status.position <= position_q;
       status.events <= kinds_seen;
       status.breaks <= breaks_q;
@@ -740,6 +780,11 @@ module bdc_redundancy #(
                                            PATH_RETURN_PREPARE} &&
                    path_event.hold_id == hold_pending_id_q)
   else $error("bdc_redundancy: HOLD request not sent with its identifier");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   return_hold_failed && mode_q == MODE_REVERSED && !enter_broken && !enable_rise
+                   |=> !returning_q && mode_q == MODE_REVERSED)
+  else $error("bdc_redundancy: return kept after its HOLD writes failed");
 
   assert property (@(posedge clk) disable iff (!rst_n) switch_point |=> !switch_point)
   else $error("bdc_redundancy: one boundary switched twice");

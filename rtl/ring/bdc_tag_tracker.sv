@@ -103,22 +103,33 @@ module bdc_tag_tracker #(
     CHANGE_START
   } change_e;
 
-  // held: a due deadline was dropped because every copy it waited for had arrived
+  // held: a due deadline was dropped because every copy it waited for had arrived;
+  // started: a caught frame went out on the other port; pieces of a forwarded
+  // frame: started, taken, first index of the next to take, and whether the
+  // last one has started
   typedef struct packed {
     logic                   live;
     logic [GEN_W-1:0]       gen;
     logic                   extended;
     logic                   held;
+    logic                   started;
     logic [SerialWidth-1:0] serial;
+    logic [PIECE_W-1:0]     pieces_sent;
+    logic [PIECE_W-1:0]     pieces_taken;
+    logic [PIECE_W-1:0]     next_first;
+    logic                   last_sent;
     rec_t                   rec;
   } word_t;
 
-  // arrival mark of one copy, valid for one generation and cycle
+  // arrival mark of one copy, valid for one generation and cycle, with the
+  // piece field of a forwarded frame
   typedef struct packed {
     logic                    valid;
     logic [GEN_W-1:0]        gen;
     logic [WIRE_CYCLE_W-1:0] cycle;
     logic                    whole;
+    logic [PIECE_W-1:0]      first;
+    logic                    more;
   } mark_t;
 
   typedef struct packed {
@@ -196,12 +207,17 @@ module bdc_tag_tracker #(
   // its deadline is marked before the head is read.
 
   localparam int unsigned ArrivalDepth = 8;
+  // A port stores at most two copies in a row and then one per 15 cycles (a
+  // minimum frame at one MAC word a cycle), while each queue is served at
+  // least once in four cycles, so it never holds more than four reports.
+  localparam int unsigned ArrivalBound = 4;
 
   logic              arrival_in_ready [COPIES];
   logic              arrival_head_valid[COPIES];
   arrival_t          arrival_head     [COPIES];
   logic              arrival_pop      [COPIES];
   logic              arrivals_quiet;
+  logic [$clog2(ArrivalDepth + 1)-1:0] arrival_count[COPIES];
   logic [COPIES-1:0] mark_write;
   logic [TagWidth-1:0] mark_index     [COPIES];
   mark_t             mark_wdata       [COPIES];
@@ -211,8 +227,6 @@ module bdc_tag_tracker #(
   logic [COPIES-1:0] mark_clear;
   logic [TAG_W-1:0]  mark_clear_tag;
 
-  // the arrival queues leave their fill level open
-  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar p = 0; p < COPIES; p++) begin : g_arrivals
     bdc_fifo #(
         .data_t(arrival_t),
@@ -227,7 +241,7 @@ module bdc_tag_tracker #(
         .out_valid(arrival_head_valid[p]),
         .out_ready(arrival_pop[p]),
         .out_data (arrival_head[p]),
-        .count    ()
+        .count    (arrival_count[p])
     );
 
     bdc_ram_1r1w #(
@@ -244,7 +258,6 @@ module bdc_tag_tracker #(
         .wdata(mark_wdata[p])
     );
   end
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // the clear after reset, then an update's clear, then the buffers in port order
   always_comb begin
@@ -266,7 +279,10 @@ module bdc_tag_tracker #(
       logic c;
       c = arrival_head[p].tag.copy;
       arrival_pop[p] = 1'b0;
-      if (ready_q && arrival_head_valid[p] && !mark_write[c] && !taken[c]) begin
+      // no tag is in flight during the clear, so its reports are dropped
+      if (!ready_q) begin
+        arrival_pop[p] = arrival_head_valid[p];
+      end else if (arrival_head_valid[p] && !mark_write[c] && !taken[c]) begin
         arrival_pop[p] = 1'b1;
         taken[c] = 1'b1;
         mark_write[c] = in_range(arrival_head[p].tag.tag);
@@ -275,6 +291,8 @@ module bdc_tag_tracker #(
         mark_wdata[c].gen = arrival_head[p].tag.gen;
         mark_wdata[c].cycle = arrival_head[p].cycle;
         mark_wdata[c].whole = arrival_head[p].hop == HOP_W'(ctrl.node_count);
+        mark_wdata[c].first = arrival_head[p].first;
+        mark_wdata[c].more = arrival_head[p].more;
       end
     end
     arrivals_quiet = 1'b1;
@@ -468,6 +486,8 @@ module bdc_tag_tracker #(
   change_e          source_kind  [8];
   logic [COPIES-1:0] source_copies[8];
   logic             report_take;
+  logic [PIECE_W-1:0] start_first;
+  logic             start_more;
   logic [QueueWidth-1:0] release_queue;
 
   // a release waits at the gate until its launch entry fits
@@ -501,6 +521,8 @@ module bdc_tag_tracker #(
     source_tag[ChangerStart] = start.tag;
     source_gen[ChangerStart] = start.gen;
     source_kind[ChangerStart] = CHANGE_START;
+    start_first = start.first;
+    start_more = start.more;
   end
 
   always_comb begin
@@ -573,6 +595,8 @@ module bdc_tag_tracker #(
   logic                update_forward;
   logic                update_forward_full;
   logic                update_late;
+  logic                update_in_order;
+  logic                update_last_blocked;
   logic   [COPIES-1:0] update_returned;
   owned_t              owned_next          [2];
   logic                lookup_slot;
@@ -583,6 +607,7 @@ module bdc_tag_tracker #(
     lookup_rsp = '0;
     lookup_rsp.live = read_word.live && in_range(owned_q[capture_slot_q].tag);
     lookup_rsp.valid = lookup_rsp.live && read_word.gen == owned_q[capture_slot_q].gen;
+    lookup_rsp.first = read_word.next_first;
     lookup_rsp.rec = read_word.rec;
   end
 
@@ -600,10 +625,33 @@ module bdc_tag_tracker #(
     update_late = 1'b0;
     update_returned = owned_q[0].word.rec.returned | (update.returned &
                                                       owned_q[0].word.rec.expected);
+    // A forwarded frame takes its pieces in order, and only its last piece
+    // with every earlier one taken may complete it.
+    // A frame whose start has not been taken yet can only come back whole.
+    update_in_order = update.first == owned_q[0].word.next_first;
+    update_last_blocked = owned_q[0].word.rec.forwarded && !(update_in_order &&
+        ((owned_q[0].word.last_sent &&
+          owned_q[0].word.pieces_taken + 1'b1 == owned_q[0].word.pieces_sent) ||
+         (owned_q[0].word.pieces_sent == '0 && update.first == '0)));
     if (update_fire && owned_q[0].word.live && owned_q[0].word.gen == update.gen) begin
       update_write = 1'b1;
       update_word.rec.returned = update_returned;
-      if (update.complete ||
+      if (update.piece) begin
+        update_word.rec.returned = owned_q[0].word.rec.returned;
+        if (owned_q[0].word.rec.forwarded && update_in_order &&
+            owned_q[0].word.pieces_taken < owned_q[0].word.pieces_sent) begin
+          update_word.pieces_taken = owned_q[0].word.pieces_taken + 1'b1;
+          update_word.next_first = owned_q[0].word.next_first + update.datagrams;
+        end
+      end else if ((update.returned != '0 || update.complete) && update_last_blocked) begin
+        // A last piece out of order leaves the frame to its deadline, or
+        // retires it lost at once when its deadline has already passed.
+        update_word.rec.returned = owned_q[0].word.rec.returned;
+        if (owned_q[0].word.held) begin
+          update_late = 1'b1;
+          update_retire = 1'b1;
+        end
+      end else if (update.complete ||
           (update.returned != '0 && update_returned == owned_q[0].word.rec.expected)) begin
         update_retire = 1'b1;
       end else if (update.forwarded) begin
@@ -686,6 +734,8 @@ module bdc_tag_tracker #(
   logic  [NS_W-1:0]  report_time_q;
   logic  [31:0]      report_offset_q;
   logic  [COPIES-1:0] report_copies_q;
+  logic  [PIECE_W-1:0] report_first_q;
+  logic              report_more_q;
   logic  [QueueWidth-1:0] report_queue_q;
 
   word_t             report_read;
@@ -707,13 +757,18 @@ module bdc_tag_tracker #(
         report_new.serial = serial_q;
         report_new.rec.launch_ns = report_time_q;
         report_new.rec.expected = report_copies_q;
+        report_new.rec.broken = report_queue_q == QueueWidth'(QueueBroken);
         report_retire = report_copies_q == '0;
         report_push = !report_retire;
       end
       CHANGE_START: begin
         // only a frame handed to forwarding starts on the other port
-        report_write_wanted = report_write_wanted && report_word_q.rec.forwarded;
+        report_write_wanted = report_write_wanted && report_word_q.rec.forwarded &&
+            !report_word_q.last_sent;
         report_new.serial = serial_q;
+        report_new.started = 1'b1;
+        report_new.pieces_sent = report_word_q.pieces_sent + 1'b1;
+        report_new.last_sent = !report_more_q;
         report_push = queue_room[QueueForwarding];
         report_lost = !queue_room[QueueForwarding];
         report_retire = report_lost;
@@ -737,6 +792,8 @@ module bdc_tag_tracker #(
       report_time_q <= '0;
       report_offset_q <= '0;
       report_copies_q <= '0;
+      report_first_q <= '0;
+      report_more_q <= 1'b0;
       report_queue_q <= '0;
       report_capture_q <= 1'b0;
       report_ready_q <= 1'b0;
@@ -752,6 +809,8 @@ module bdc_tag_tracker #(
         // the time and the timeout as the gate gave them
         report_time_q  <= now_ns;
         report_copies_q <= source_copies[report_pick];
+        report_first_q <= start_first;
+        report_more_q <= start_more;
         report_offset_q <= source_kind[report_pick] == CHANGE_RELEASE &&
             release_queue == QueueWidth'(QueueNormal) ?
             ctrl.timeout_normal_ns : ctrl.timeout_broken_ns;
@@ -800,7 +859,13 @@ module bdc_tag_tracker #(
           deadline_marks_q[c].gen == deadline_word_q.gen &&
           (deadline_word_q.rec.kind != KIND_CYCLIC ||
            deadline_marks_q[c].cycle == deadline_word_q.rec.cycle[WIRE_CYCLE_W-1:0]) &&
-          deadline_word_q.rec.expected[c] && !deadline_word_q.rec.returned[c];
+          deadline_word_q.rec.expected[c] && !deadline_word_q.rec.returned[c] &&
+          (!deadline_word_q.rec.forwarded ||
+           (!deadline_marks_q[c].more &&
+            deadline_marks_q[c].first == deadline_word_q.next_first &&
+            ((deadline_word_q.last_sent &&
+              deadline_word_q.pieces_taken + 1'b1 == deadline_word_q.pieces_sent) ||
+             (deadline_word_q.pieces_sent == '0 && deadline_marks_q[c].first == '0))));
       if (deadline_arrived[c] && deadline_marks_q[c].whole) deadline_whole = 1'b1;
     end
     deadline_absent = deadline_word_q.rec.expected & ~deadline_word_q.rec.returned &
@@ -1016,6 +1081,8 @@ module bdc_tag_tracker #(
         retire_in.gen = update.gen;
         retire_in.lost = update_forward_full || update_late;
         retire_in.rec = update_word.rec;
+        retire_in.rec.forwarded = update_word.rec.forwarded &&
+            (update_word.started || !retire_in.lost);
       end
     end else if (deadline_write) begin
       write_index = index_of(deadline_entry_q.tag);
@@ -1031,6 +1098,8 @@ module bdc_tag_tracker #(
         retire_in.gen = deadline_entry_q.gen;
         retire_in.lost = 1'b1;
         retire_in.rec = deadline_word_q.rec;
+        // a caught frame lost before it went out on the other port was not overtaken
+        retire_in.rec.forwarded = deadline_word_q.rec.forwarded && deadline_word_q.started;
       end
     end else if (report_write) begin
       write_index = index_of(report_tag_q);
@@ -1205,6 +1274,9 @@ module bdc_tag_tracker #(
   for (genvar p = 0; p < COPIES; p++) begin : g_arrival_checks
     assert property (@(posedge clk) disable iff (!rst_n) arrival_valid[p] |-> arrival_in_ready[p])
     else $error("bdc_tag_tracker: arrival report of port %0d lost on a full queue", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(arrival_count[p]) <= ArrivalBound)
+    else $error("bdc_tag_tracker: arrival queue of port %0d above its bound", p);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1227,6 +1299,34 @@ module bdc_tag_tracker #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    deadline_start |-> arrivals_quiet)
   else $error("bdc_tag_tracker: deadline read with an arrival on its way");
+
+  // pieces: taken in order, never more than started, and none after the last
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_enable && write_word.live |->
+                   write_word.pieces_taken <= write_word.pieces_sent)
+  else $error("bdc_tag_tracker: more pieces taken than started");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   report_ready_q && report_kind_q == CHANGE_START && report_word_q.live &&
+                   report_word_q.gen == report_gen_q && report_word_q.rec.forwarded |->
+                   !report_word_q.last_sent &&
+                   (report_word_q.pieces_sent != '0 || report_first_q == '0))
+  else $error("bdc_tag_tracker: piece started after the last, or first piece past index 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   update_fire && update_write && update.piece |-> update.returned == '0 &&
+                   !update.complete && update.datagrams != '0)
+  else $error("bdc_tag_tracker: piece update returns a copy or holds no datagram");
+
+  // a forwarded frame retires complete only with its last piece taken after every earlier one
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   update_fire && update_retire && !update_late && !update_forward_full &&
+                   owned_q[0].word.rec.forwarded |->
+                   update.first == owned_q[0].word.next_first &&
+                   ((owned_q[0].word.last_sent &&
+                     owned_q[0].word.pieces_taken + 1'b1 == owned_q[0].word.pieces_sent) ||
+                    (owned_q[0].word.pieces_sent == '0 && update.first == '0)))
+  else $error("bdc_tag_tracker: forwarded frame completed without every piece");
 `endif
 
 endmodule

@@ -83,6 +83,8 @@ module bdc_acyclic_tb;
   logic               [     LEN_W-1:0] gate_req_bytes;
   logic               [    COPIES-1:0] gate_rsp_valid;
   logic               [    COPIES-1:0] gate_rsp_open;
+  logic               [    COPIES-1:0] room_valid;
+  logic               [          31:0] room_ns          [COPIES];
   logic               [    COPIES-1:0] gate_commit_valid;
   logic               [    COPIES-1:0] gate_commit_ready;
   logic               [     LEN_W-1:0] gate_commit_bytes;
@@ -222,6 +224,8 @@ module bdc_acyclic_tb;
         .gate_req_bytes         (gate_req_bytes),
         .gate_rsp_valid         (gate_rsp_valid[c]),
         .gate_rsp_open          (gate_rsp_open[c]),
+        .room_valid             (room_valid[c]),
+        .room_ns                (room_ns[c]),
         .gate_commit_valid      (gate_commit_valid[c]),
         .gate_commit_ready      (gate_commit_ready[c]),
         .gate_commit_bytes      (gate_commit_bytes),
@@ -325,6 +329,8 @@ module bdc_acyclic_tb;
       want = pattern(e.source, e.id, w);
       if (w == 3) want[30] = e.source == 1 ? e.copy_bit : 1'(c);
       if (w == 4 && e.source == 1) want[30] = 1'b1;
+      // a frame forwarded whole is its own last piece, starting at datagram 0
+      if (w == 2 && e.source == 1) want[31:24] = 8'h80;
       if ((w == 5 || w == 10) && e.source == 1 && e.time_dgs) want[23:16] = 8'(CMD_NOP);
       if (words[w] !== want)
         fail($sformatf("port %0d source %0d word %0d is %h, expected %h", c, e.source, w, words[w],
@@ -353,6 +359,8 @@ module bdc_acyclic_tb;
   // tracker side: reserved tags, release and start records
 
   int           next_tag;
+  int           reserved_live[int];
+  bdc_tag_alloc_rsp_t last_reserved;
   bdc_tag_release_t expected_release[$];
   bdc_tag_release_t expected_start[$];
 
@@ -368,12 +376,23 @@ module bdc_acyclic_tb;
       tag_alloc_rsp.ok <= 1'b1;
       tag_alloc_rsp.tag <= TAG_W'(1008 + next_tag % 16);
       tag_alloc_rsp.gen <= GEN_W'(next_tag / 16);
+      last_reserved.tag = TAG_W'(1008 + next_tag % 16);
+      last_reserved.gen = GEN_W'(next_tag / 16);
+      if (reserved_live.exists(1008 + next_tag % 16))
+        fail("reserved tag handed out while still allocated");
+      reserved_live[1008 + next_tag % 16] = next_tag / 16;
       next_tag++;
     end
     if (rst_n && release_valid && release_ready) begin
       if (expected_release.size() == 0 || expected_release[0] != release_record)
         fail($sformatf("release %p not expected", release_record));
       else void'(expected_release.pop_front());
+      if (release_record.tag >= 1008) begin
+        if (!reserved_live.exists(int'(release_record.tag)) ||
+            reserved_live[int'(release_record.tag)] != int'(release_record.gen))
+          fail($sformatf("release of tag %0d that is not reserved", release_record.tag));
+        else reserved_live.delete(int'(release_record.tag));
+      end
     end
     if (rst_n && forward_start_valid && forward_start_ready) begin
       if (expected_start.size() == 0 || expected_start[0] != forward_start)
@@ -422,7 +441,28 @@ module bdc_acyclic_tb;
         expected_skips[c].push_back(int'(dma_release_tag));
       end
     end
-    expected_release.push_back('{tag: dma_release_tag, gen: dma_release_gen, copies: ports});
+    expected_release.push_back('{tag: dma_release_tag, gen: dma_release_gen, copies: ports, default: '0});
+  endtask
+
+  // a DMA frame that finds no port and is withdrawn, as at the gate-wait
+  // timeout; its reserved tag must go back to the tracker with no copy
+  task automatic withdraw_dma(int slot, int bytes);
+    int waited;
+    @(negedge clk);
+    dma_frame_valid = 1'b1;
+    dma_frame_slot = 3'(slot);
+    dma_frame_bytes = LEN_W'(bytes);
+    waited = 0;
+    while (reserved_live.size() == 0 && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (reserved_live.size() == 0) fail("no tag reserved for a waiting DMA frame");
+    repeat (20 + random_below(50)) @(posedge clk);
+    if (dma_frame_ready) fail("DMA frame taken with no port for it");
+    @(negedge clk);
+    dma_frame_valid = 1'b0;
+    expected_release.push_back('{tag: last_reserved.tag, gen: last_reserved.gen, copies: '0});
   endtask
 
   task automatic send_dc(int port, int bytes);
@@ -445,7 +485,7 @@ module bdc_acyclic_tb;
           time_dgs: 0, copy_bit: 0};
     expected_frames[port].push_back(e);
     expected_reports[port].push_back(1000 + id % 8);
-    expected_release.push_back('{tag: e.tag, gen: e.gen, copies: e.ports});
+    expected_release.push_back('{tag: e.tag, gen: e.gen, copies: e.ports, default: '0});
     // the DC engine keeps its frame until it is sent
     while (expected_frames[port].size() > 0) @(posedge clk);
   endtask
@@ -460,7 +500,7 @@ module bdc_acyclic_tb;
           tag: TAG_W'(id % 1000), gen: GEN_W'(id), time_dgs: time_dgs, copy_bit: copy_bit};
     expected_frames[1 - arrival_port].push_back(e);
     expected_reports[1 - arrival_port].push_back(id % 1000);
-    expected_start.push_back('{tag: e.tag, gen: e.gen, copies: e.ports});
+    expected_start.push_back('{tag: e.tag, gen: e.gen, copies: e.ports, default: '0});
     @(negedge clk);
     catch_info = '0;
     catch_info.tag.tag = e.tag;
@@ -566,6 +606,22 @@ module bdc_acyclic_tb;
       join
       drain($sformatf("round %0d", round));
     end
+
+    // withdrawn DMA frames: no port in the mode, as on a disabled ring
+    for (int round = 0; round < 6; round++) begin
+      case (round % 3)
+        0: set_mode(MODE_NORMAL, 2'b10);
+        1: set_mode(MODE_REVERSED, 2'b01);
+        default: set_mode(MODE_BROKEN, 2'b00);
+      endcase
+      withdraw_dma(round % 8, 60 + random_below(1400));
+      drain($sformatf("withdrawn frame %0d", round));
+      set_mode(MODE_BROKEN, 2'b11);
+      send_dma((round + 3) % 8, 60 + random_below(1400));
+      drain($sformatf("frame after withdrawn frame %0d", round));
+    end
+    if (reserved_live.size() != 0)
+      fail($sformatf("%0d reserved tags never released", reserved_live.size()));
 
     if (frames_checked < 100) fail($sformatf("only %0d frames checked", frames_checked));
     if (failures == 0) $display("PASS bdc_acyclic_tb seed %0d (%0d frames)", seed, frames_checked);

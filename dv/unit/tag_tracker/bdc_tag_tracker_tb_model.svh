@@ -15,6 +15,11 @@ typedef struct {
   int               allowed;
   longint           allowed_since;
   bit               lost_due;
+  bit               started;
+  int               pieces_sent;
+  int               pieces_taken;
+  int               next_first;
+  bit               last_sent;
 } model_tag_t;
 
 typedef struct {
@@ -50,6 +55,12 @@ int model_cyclic_live;
 // cyclic frames refused a tag, waiting for their not-launched retirement
 bdc_tag_alloc_req_t model_refused[$];
 int retired_count[3];
+// frames forwarded in more than one piece
+int pieces_taken_seen;
+int pieces_lost_seen;
+int pieces_completed_seen;
+// lost after a hand-off, not started and started
+int forwarded_lost_count[2];
 
 function automatic void model_reset();
   model_free.delete();
@@ -182,7 +193,28 @@ function automatic void model_release(bdc_tag_release_t frame, logic [63:0] at_n
   model_tags[t].rec.launch_ns = at_ns;
   // the gate's copies replace the expected ones, which launch reports may have narrowed
   model_tags[t].rec.expected = frame.copies;
+  model_tags[t].rec.broken = broken;
   model_push_deadline(broken ? QueueBroken : QueueNormal, t, longint'(at_ns) + timeout);
+endfunction
+
+// a handed-off frame sent on the other port takes a new forwarding deadline
+function automatic void model_start(bdc_tag_release_t frame, logic [63:0] at_ns);
+  int t;
+  t = frame.tag;
+  if (!model_tags[t].live || model_tags[t].gen != frame.gen || model_settled(t) ||
+      !model_tags[t].rec.forwarded) begin
+    return;
+  end
+  if ((model_tags[t].allowed & OutcomeLost) != 0) begin
+    fail($sformatf("tag %0d started after its hand-off deadline, which the test avoids", t));
+  end
+  // no piece starts after the last one
+  if (model_tags[t].last_sent) return;
+  model_tags[t].started = 1'b1;
+  model_tags[t].pieces_sent++;
+  model_tags[t].last_sent = !frame.more;
+  model_push_deadline(QueueForwarding, t, longint'(at_ns) + longint'(ctrl.timeout_broken_ns));
+  model_tags[t].lost_due = 1'b0;
 endfunction
 
 // with detection off and the ring normal, a missing return is only reported
@@ -233,6 +265,11 @@ function automatic void model_lookup(bdc_tag_lookup_req_t request, bdc_tag_looku
       model_tags[t].lost_due = 1'b1;
     end
   end
+  if (response.valid && may_be_valid && model_tags[t].rec.forwarded &&
+      int'(response.first) != model_tags[t].next_first) begin
+    fail($sformatf("lookup of tag %0d: next piece index %0d, expected %0d", t, response.first,
+                   model_tags[t].next_first));
+  end
   if (response.valid && !response.live) fail($sformatf("lookup of tag %0d valid but not live", t));
   if (response.live != model_tags[t].live &&
       !(model_tags[t].live && model_tags[t].allowed != 0)) begin
@@ -252,6 +289,26 @@ function automatic void model_update(bdc_tag_update_t update);
     model_tags[t].rec.forwarded = 1'b1;
     model_push_deadline(QueueForwarding, t, longint'(now_ns) + longint'(ctrl.timeout_broken_ns));
     model_tags[t].lost_due = 1'b0;
+  end
+  // pieces of a forwarded frame are taken in order, and only the last one
+  // after every earlier one, or a frame not yet started, completes it
+  if (model_tags[t].rec.forwarded && update.piece) begin
+    if (int'(update.first) == model_tags[t].next_first &&
+        model_tags[t].pieces_taken < model_tags[t].pieces_sent) begin
+      model_tags[t].pieces_taken++;
+      model_tags[t].next_first += int'(update.datagrams);
+      pieces_taken_seen++;
+    end
+    if (model_tags[t].lost_due && model_tags[t].owned == 0) model_allow(t, OutcomeLost);
+    return;
+  end
+  if (model_tags[t].rec.forwarded && !update.forwarded &&
+      (update.returned != '0 || update.complete) &&
+      !(int'(update.first) == model_tags[t].next_first &&
+        ((model_tags[t].last_sent && model_tags[t].pieces_taken + 1 == model_tags[t].pieces_sent) ||
+         (model_tags[t].pieces_sent == 0 && update.first == '0)))) begin
+    if (model_tags[t].lost_due && model_tags[t].owned == 0) model_allow(t, OutcomeLost);
+    return;
   end
   model_tags[t].rec.returned |= update.returned & model_tags[t].rec.expected;
   if (update.complete || (update.returned != '0 &&
@@ -305,8 +362,9 @@ function automatic void model_retire(bdc_tag_retire_t retire);
            model_tags[t].rec.expected
            ));
     end
+    // a lost frame counts as overtaken only once it went out on the other port
     if (retire.rec.returned !== model_tags[t].rec.returned ||
-        retire.rec.forwarded !== model_tags[t].rec.forwarded ||
+        retire.rec.forwarded !== (model_tags[t].rec.forwarded && model_tags[t].started) ||
         retire.rec.launch_ns !== model_tags[t].rec.launch_ns ||
         retire.rec.cycle !== model_tags[t].rec.cycle) begin
       fail($sformatf(
@@ -315,6 +373,11 @@ function automatic void model_retire(bdc_tag_retire_t retire);
   end else if (retire.rec !== model_tags[t].rec) begin
     fail($sformatf("tag %0d retired with record %p, expected %p", t, retire.rec, model_tags[t].rec
          ));
+  end
+  if (model_tags[t].pieces_sent > 1 && outcome == OutcomeLost) pieces_lost_seen++;
+  if (model_tags[t].pieces_sent > 1 && outcome == OutcomeComplete) pieces_completed_seen++;
+  if (outcome == OutcomeLost && model_tags[t].rec.forwarded) begin
+    forwarded_lost_count[model_tags[t].started]++;
   end
   if (outcome == OutcomeComplete) retired_count[0]++;
   else if (outcome == OutcomeLost) retired_count[1]++;
