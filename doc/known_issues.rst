@@ -350,25 +350,21 @@ Weaknesses
    * - DC engine
      - The egress time in both time datagrams carries ``PORT_TX_LATENCY`` of
        P, so the S copy's time is off by the difference of the two ports'
-       latencies. A frame offered at the gate that is never released (a ring
-       disabled in mid-measurement) keeps the engine from a new ``START``
-       until a core reset. HOLD writes that fail four times leave
-       ``hold_done`` low, so the redundancy manager waits until the next
-       healing decision. When a healing attempt fails on a short frame while
-       other read frames are in flight, their returns are still counted
-       against the next attempt, which can use up the four attempts early. No test resets the core during a
-       healing (design review V13). In reversed mode the read and time-read
-       frames of a measurement started by ``START`` still go out on P, while
-       those of a healing to reversed mode go out on S, and no top-level test
-       has run a healing, a return or a break in reversed mode with the
-       engine. On reason 3 the held nodes on the near side of the new break
-       get their delay but no new offset. A lost or short frame of the
-       fallback after a failed healing leaves the nodes not yet written held
-       until the next ``START`` or healing. A ``START`` that comes while the
-       fallback or a break's writes have frames in flight is answered OKAY
-       but dropped, so the state stays running. The unit
-       testbench's nodes do not steer their rate, so their system time is
-       checked at the instant of the time read only.
+       latencies. The builder writes one egress time into the frame that
+       both transmit muxes read, so a fix needs the S mux to replace it with
+       the time of S. An engine frame withdrawn from the gate when the ring
+       stops keeps its tag, because a non-cyclic tag takes its deadline only
+       when the gate releases the frame, so the ring does not finish
+       draining until the gate releases withdrawn frames. The release pass
+       after four failed fallback tries is sent once, and a lost or short
+       frame of it leaves the nodes not yet written held until the next
+       ``START`` or healing. Matching returns by the tag's generation has no
+       test with a late return of an earlier holder of the tag. The
+       refusal of ``START`` while ``BUSY`` is set is tested only through the
+       engine's own ``BUSY``, not through the register block. No test resets
+       the core during a healing (design review V13). The unit testbench's
+       nodes do not steer their rate, so their system time is checked at the
+       instant of the time read only.
    * - Scheduler
      - The gap merge takes
        eight cycles for each frame of a slow cycle, so a large table at a
