@@ -519,6 +519,7 @@ module bdc_frame_builder #(
   logic      [        NS_W-1:0] egress_ns_q;
 
   logic                         chunk_valid;
+  logic                         chunk_counted;
   logic      [      WORD_W-1:0] chunk_data;
   logic      [             2:0] chunk_bytes;
   logic                         flush_packer;
@@ -740,7 +741,9 @@ module bdc_frame_builder #(
       end
     endcase
 
-    // a dropped frame writes nothing and takes the rest of a line at once
+    // A dropped frame writes nothing and takes the rest of a line at once.
+    // Its position still counts, so the block record keeps its length.
+    chunk_counted = chunk_valid;
     if (discard_q) begin
       chunk_valid = 1'b0;
       if (gen_state_q == GEN_OUTPUT) begin
@@ -809,7 +812,7 @@ module bdc_frame_builder #(
       build_done <= 1'b0;
       frame_too_long <= 1'b0;
 
-      if (chunk_valid) begin
+      if (chunk_counted) begin
         position_q <= position_next;
         if (position_next > LEN_W'(MAX_FRAME_BYTES)) begin
           too_long_q <= 1'b1;
@@ -935,7 +938,7 @@ module bdc_frame_builder #(
         end
         GEN_ZEROS: begin
           zeros_left_q <= zeros_left_q - (DG_LEN_W + 1)'(chunk_bytes);
-          if (zeros_left_q <= 4 || discard_q) begin
+          if (zeros_left_q <= 4 || (discard_q && !in_block_q)) begin
             area_q <= DG_LEN_W'(position_next - LEN_W'(DG_AREA_OFFSET));
             if (in_block_q) begin
               gen_state_q <= GEN_SYS_LOAD;
