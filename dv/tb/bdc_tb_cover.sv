@@ -104,10 +104,10 @@ module bdc_tb_cover (
   logic [2:0] dma_result;
   logic [3:0] dma_detail;
 
-  assign dma_completion = bdc_tb.u_dut.u_dma.job_valid && bdc_tb.u_dut.u_dma.job_ready &&
-      bdc_tb.u_dut.u_dma.job_completion;
-  assign dma_result = bdc_tb.u_dut.u_dma.completion_data[3:1];
-  assign dma_detail = bdc_tb.u_dut.u_dma.completion_data[7:4];
+  assign dma_completion = bdc_tb.u_dut.u_dma.u_complete.job_valid &&
+      bdc_tb.u_dut.u_dma.u_complete.job_ready && bdc_tb.u_dut.u_dma.u_complete.job_completion;
+  assign dma_result = bdc_tb.u_dut.u_dma.u_complete.completion_data[3:1];
+  assign dma_detail = bdc_tb.u_dut.u_dma.u_complete.completion_data[7:4];
 
   dma_rejected_too_long :
   cover property (@(posedge clk) dma_completion && dma_result == 3'd4 && dma_detail == 4'd1)
