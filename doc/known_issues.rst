@@ -304,8 +304,15 @@ Weaknesses
        The exactly-once proof is bounded at depth 24 (``make formal``), and
        "every tag eventually retires" rests on the testbench's overdue bound.
        A non-cyclic tag that is never released and never reported keeps its
-       tag. The unit testbench drives no ``detect``, and its arrival reports
-       never cover a frame.
+       tag, because no reclaim at a deadline is built. The unit that holds
+       such a tag can still release it after any deadline the tracker could
+       set (a DMA frame may wait at a disabled ring's gate without limit when
+       ``DMA_GATE_TIMEOUT`` is zero), and the frame would then go out on a
+       retired generation while its descriptor waits for a retirement that
+       never comes. A reclaim needs that unit to drop a reclaimed tag. The
+       arbiter gives the tag of a withdrawn DMA frame back as a release with
+       no copy, which retires it. The unit testbench drives no ``detect``,
+       and its arrival reports never cover a frame.
    * - Servo
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.
