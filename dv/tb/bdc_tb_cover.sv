@@ -104,8 +104,8 @@ module bdc_tb_cover (
   logic [2:0] dma_result;
   logic [3:0] dma_detail;
 
-  assign dma_completion = bdc_tb.u_dut.u_dma.u_complete.job_valid && bdc_tb.u_dut.u_dma.u_complete.job_ready &&
-      bdc_tb.u_dut.u_dma.u_complete.job_completion;
+  assign dma_completion = bdc_tb.u_dut.u_dma.u_complete.job_valid &&
+      bdc_tb.u_dut.u_dma.u_complete.job_ready && bdc_tb.u_dut.u_dma.u_complete.job_completion;
   assign dma_result = bdc_tb.u_dut.u_dma.u_complete.completion_data[3:1];
   assign dma_detail = bdc_tb.u_dut.u_dma.u_complete.completion_data[7:4];
 
