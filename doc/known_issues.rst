@@ -354,8 +354,10 @@ Weaknesses
        both transmit muxes read, so a fix needs the S mux to replace it with
        the time of S. An engine frame withdrawn from the gate when the ring
        stops keeps its tag, because a non-cyclic tag takes its deadline only
-       when the gate releases the frame, so the ring does not finish
-       draining until the gate releases withdrawn frames. The release pass
+       when the gate releases the frame. The ring therefore stays draining,
+       cannot be enabled again and takes no ``START`` until the gate releases
+       a withdrawn engine frame as it releases a sent one, so at the top
+       level the stall ends only with that change. The release pass
        after four failed fallback tries is sent once, and a lost or short
        frame of it leaves the nodes not yet written held until the next
        ``START`` or healing. Matching returns by the tag's generation has no
