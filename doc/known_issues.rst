@@ -127,6 +127,16 @@ as passing once they pass.
        and ``RED_HEALS`` read 4 against 2. "Interface" does not say whether
        a lost DC engine frame is a break event, and if it is, no healing
        measurement can be retried after reason 1 with ``DETECT`` set.
+   * - ``top_break_flap``
+     - Fails on seed 1 under the four-state simulator on the tree with the
+       HOLD request identifier. Both rings heal into reversed mode and
+       ``RED_STATUS`` reads 0x88 (``REVERSED`` and ``RETURNING``) about
+       160 µs later. The return waits for the HOLD writes, and those wait
+       for the healing measurement with its 2^24 ns baseline ("Interface",
+       DC engine), so ``RETURNING`` is set for about 17 ms after a healing
+       into reversed mode. The test's last check expects it clear. The
+       earlier pass rested on the level HOLD confirmation of the healing,
+       which the return took as its own.
    * - ``top_rx_short``
      - Fails on seed 1 under the four-state simulator. A receive reset of
        1 ns on S in mid-return is seen: the copy is truncated, one
@@ -360,7 +370,11 @@ Weaknesses
        level the stall ends only with that change. The release pass
        after four failed fallback tries is sent once, and a lost or short
        frame of it leaves the nodes not yet written held until the next
-       ``START`` or healing. Matching returns by the tag's generation has no
+       ``START`` or healing. After reason 3 the held nodes wait for the new
+       break's position and writes, so a break that is then found closed,
+       with the ring back in normal mode and no position, leaves them held
+       until the next ``START`` or healing (``top_heal_lost`` runs into
+       this). Matching returns by the tag's generation has no
        test with a late return of an earlier holder of the tag. The
        refusal of ``START`` while ``BUSY`` is set is tested only through the
        engine's own ``BUSY``, not through the register block. No test resets
