@@ -378,8 +378,9 @@ Top-level tests
      - after a DC measurement, a link down and up again within one cycle,
        at P on one ring and mid-ring on the other: broken mode, the port
        kept closed, and healing by the timed opening
-     - passes under the four-state simulator on seed 1 (17.3 ms simulated,
-       about 10 minutes of wall time at a load of about 28)
+     - known failing under the four-state simulator on seed 1: ``RETURNING``
+       is still set at the final check, while the return waits for the
+       healing measurement as specified (17.3 ms simulated)
    * - ``top_break_second``
      - after a DC measurement, a second break while broken; the first
        repair heals one break, the other is found again, and the second
