@@ -618,8 +618,7 @@ While ``gmii_tx_rst_n`` is low all four transmitters drive ``gmii_tx_en``,
 discarded. Every cyclic frame whose launch time falls from the assertion of
 the reset until the transmit domain is ready again is not launched. Its status
 word has ``NOT_LAUNCHED`` set, and it logs the record given below for its lead
-point. A copy whose
-transmission was cut off by the reset is treated as not launched on that port,
+point. A copy whose transmission was cut off by the reset is treated as not launched on that port,
 so no copy is expected from it, and its truncated return is no break event. Acyclic frames wait at the gate while the
 transmitters are in reset, and their gate-wait time keeps running.
 
@@ -635,9 +634,10 @@ whose launch time falls after the assertion is never launched on the transmit
 count that restarts after the release, because its count was taken from the
 map before the reset. It is not launched, however long after the release its
 launch time lies, so its status word has ``NOT_LAUNCHED`` set, and each of its
-copies logs ``ERR_TX_ABORTED``. A frame whose lead point
-lies from the assertion until the domain is ready is not launched either and
-logs ``ERR_NOT_LAUNCHED``.
+copies logs ``ERR_TX_ABORTED``. A frame whose lead point lies from the
+assertion until the domain is ready is not launched either and logs
+``ERR_NOT_LAUNCHED``. For a lead point within 10 ns after the assertion either
+of the two records may be logged.
 
 Receive reset
 ~~~~~~~~~~~~~
@@ -1629,8 +1629,9 @@ it was built in broken mode. A frame whose ``RING_TIMEOUT_NORMAL`` deadline
 falls due while the ring is broken, or whose missing return puts the ring into
 broken mode, is extended once, to its launch time plus
 ``RING_TIMEOUT_BROKEN``. A caught frame gets the deadline of its hand-off to
-forwarding plus ``RING_TIMEOUT_BROKEN``, and then that of its start on the
-other port plus ``RING_TIMEOUT_BROKEN``. A frame is never declared lost while
+forwarding plus ``RING_TIMEOUT_BROKEN``, and then that of its start, or of
+the start of each of its pieces, on the other port plus
+``RING_TIMEOUT_BROKEN``. A frame is never declared lost while
 every copy that it expects has been stored whole with a good FCS in its
 receive buffer before the deadline, or one copy with hop count N has. It then
 retires when its copies are taken from the buffers. The deadlines of a ring
@@ -1681,6 +1682,31 @@ before launch. The upper figure is what the launch queues hold (30 launches
 of the shortest frame). A value outside this range is accepted, but then a
 cycle's first frames can be built late and not launched, or later frames
 requested late.
+
+A step or load of the system time, by ``TIME_CMD`` or by the servo, leaves
+the cycle grid where it is in system time, at ``RING_START`` + n ×
+``RING_FAST_CYCLE``, so a running ring moves to the grid of the new time. The
+boundary after a step is the first boundary of the grid whose build time
+lies at least 1,024 ns after the first value of the new time. A boundary
+whose build time lies 1,024 ns to 1,040 ns after that value may be taken or
+passed over. Its cycle gets the number one above that of the last cycle whose
+build time was passed before the step, so the cycle numbers keep counting
+through the step. A slow cycle begins at the new boundary when its n is a
+multiple of ``RING_SLOW_MULTIPLE``. Otherwise the fast slots launch in the
+rest of that slow cycle and the slow slots launch again from the next slow
+boundary. Every frame launched after a step launches at its boundary plus its
+offset in the new time, and the acyclic gate stays closed on the ring's ports
+while the new boundary is being found, for at most 250 ns.
+
+A frame whose build time was passed before the step and which has not yet
+started on the wire is not launched. Its status word has ``NOT_LAUNCHED`` set
+and ``ERR_BUILD_LATE`` is logged. These frames belong to the cycle of the
+last build time passed before the step, which is flagged in this way, and
+that cycle completes as usual. Its frames whose build time had not yet come
+are not built and leave their status words as they were. No other cycle is
+flagged by the step. A table commit waiting for its swap at a step swaps at
+the first slow cycle that begins after the step, and a swap made before the
+step stands. The sync pulses follow the new time as given in Sync and latch.
 
 ``RING_OUTPUT_COMMIT`` marks the output back bank for the next swap point of
 the ring, which is the build time of the next cycle. Without a commit the
@@ -2071,8 +2097,9 @@ DC engine
      - 0x00000000
      - [2:0] ``STATE``; [8:4] ``ROUND``, rounds done; [16] ``DONE``, results
        valid; [17] ``FAILED``; [18] ``PATH_CHANGE``, the measurement was
-       started by a healing and the reference time is still sent;
-       [27:24] ``REASON``
+       started by a healing and the reference time is still sent; [19]
+       ``BUSY``, the engine writes nodes outside a measurement or has frames
+       of one in flight; [27:24] ``REASON``
    * - 0x0D0
      - ``DC_REF_DELAY``
      - RO
@@ -2085,8 +2112,17 @@ DC engine
      - 0x00000000
      - [31:0] delay of segment N, from node N to port S, in units of 1/256 ns
 
-``START`` is refused while the ring is not running or the engine is not idle,
-done or failed. It clears ``DONE``, ``FAILED`` and ``PATH_CHANGE``. ``ABORT``
+``START`` is refused while the ring is not running, while the engine is not
+idle, done or failed, and while ``BUSY`` is set. ``BUSY`` is set while the
+engine writes nodes outside a measurement (after a break, before a healing or
+a return and after a return, and in the fallback of a healing), while such
+writes wait to start, and while a frame of the engine is still at the gate or
+in flight. A ``START`` that the registers accept is never dropped: one that
+meets writes that began in the same cycle runs once they have ended, and
+``BUSY`` stays set until it runs. Clearing the ring's ``ENABLE`` withdraws an
+engine frame that the gate has not yet taken, so the measurement fails with
+reason 1 and the next ``START`` is accepted once the ring runs again. A
+``START`` clears ``DONE``, ``FAILED`` and ``PATH_CHANGE``. ``ABORT``
 ends a measurement and sets ``FAILED`` with reason 4, and has no effect while
 no measurement runs. A write of ``DC_CMD`` with both bits set is refused, and
 so is a write of ``DC_ROUNDS`` with ``LOG2_ROUNDS`` above 4 or
@@ -2109,22 +2145,96 @@ path. The other nodes keep their DELAY and OFFSET, and their ``PATH_DELAY``
 in the DC node window stays the value written to them, while every
 ``SEGMENT_DELAY`` takes the new result.
 
+In reversed mode the reads after every latch round, the time reads and the
+writes of a measurement go out on S, and the offsets and delays are those of
+the path from S. A healing measurement to reversed mode does the same.
+
 A healing is repeated after a failure with reason 1 or 2, up to four attempts
-in all. When the last attempt fails, or on reason 4, the state returns to
+in all. The frames of a failed attempt that are still in flight are
+waited for before the next attempt starts, and their returns and losses are
+not counted against it. A return is matched to its frame by tag and by the
+tag's generation. When the last attempt fails, or on reason 4, the state returns to
 running at once with ``DONE`` clear and ``FAILED`` and the reason set, so the
 reference time is still sent. The engine then reads the held nodes and writes
 each one the delay of its present path from the DC node window, with the
 repaired segment at its last measured delay, and the offset of that path,
-with HOLD clear. A lost or short frame of these reads and writes logs
-``ERR_DC_FAILED`` and ends them. On reason 3 the held nodes on the near side
-of the new break are written their delay with HOLD clear once the new
-break's position is known, and keep their OFFSET. ``RING_DC`` is raised when
-a healing ends either way, and ``PATH_CHANGE`` stays set until the next
-``START``.
+with HOLD clear (the fallback). A lost or short frame of the fallback logs
+``ERR_DC_FAILED``, and the fallback is tried again from its start, up to four
+tries in all. After the fourth failed try the held nodes are written the
+delay of their present path with HOLD clear and keep their OFFSET, in one
+more pass with no time reads. On reason 3 the held nodes on the near side of
+the new break (nodes k+1 to m for a healing of segment k to normal mode and a
+new break in segment m > k, nodes m+1 to k for a healing to reversed mode and
+m < k) are given a fallback of their own once the new break's writes have
+returned: they are read and written the delay and the offset of their path
+from the port of their side, with HOLD clear, in frames on that port (P after
+a healing to normal mode, S after one to reversed mode). The frames of this
+fallback return from the break, so their hop count is not checked. The held
+nodes on the far side of the new break are written by the break's own writes
+and keep their OFFSET. ``RING_DC`` is raised when a healing ends either way,
+and ``PATH_CHANGE`` stays set until the next ``START``.
 
 A return to P that comes while a healing measurement runs, with its
 attempts, time reads and fallback, waits for it, because the engine starts
 the HOLD writes of the return only after the healing has ended.
+
+The table below gives what each node holds once the engine's writes after a
+path change have returned. A path from P is d_0 + f_1 + d_1 + ... + f_(j-1) +
+d_(j-1) for node j, and a path from S is d_N + r_N + d_(N-1) + ... + r_(j+1) +
+d_j, where d_i is the segment delay of the DC node window and f_j and r_j are
+the node's FORWARD_TIME and RETURN_TIME read in the last measurement. A new
+OFFSET is the node's OFFSET + E + P - SYSTEM_TIME, where OFFSET and
+SYSTEM_TIME are read from the node by a time read, E is that frame's egress
+time (the system time of the count after its SFD count through the transmit
+map, plus the ``PORT_TX_LATENCY`` of its port, rounded to ns), and P is the
+DELAY written to the node in the same pass, rounded to ns. Node 1 of the reference ring keeps HOLD set wherever the S copy
+reaches it first (reversed mode, or a break in segment 0), and every other
+node written has HOLD clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 30 26
+
+   * - Case
+     - Nodes written
+     - DELAY
+     - OFFSET
+   * - healing of segment k to normal mode, measured
+     - k+1 to N
+     - path from P, new segment delays
+     - new, time read on P
+   * - healing of segment k to reversed mode, measured
+     - 1 to k
+     - path from S, new segment delays
+     - new, time read on S
+   * - healing that failed (fourth attempt or ``ABORT``), fallback
+     - the held nodes
+     - path of the healed mode, segment k at its delay before the break, the
+       others as in the last measurement
+     - new, time read on the port of that path
+   * - fallback whose four tries failed
+     - the held nodes
+     - as in the fallback
+     - unchanged
+   * - new break in segment m during a healing of k (reason 3)
+     - held nodes on the near side
+     - path from P (healing to normal mode) or from S (to reversed mode)
+     - new, time read on that port
+   * - new break in segment m during a healing of k (reason 3)
+     - held nodes on the far side, and every node a break rewrites
+     - path from S (from P after a break in reversed mode)
+     - unchanged
+   * - return to P
+     - 1 to N
+     - path from P
+     - unchanged
+   * - ``START`` in reversed mode
+     - 1 to N
+     - path from S
+     - new, time read on S
+
+The nodes not listed for a case keep DELAY, OFFSET and DC_CONTROL. Every
+other node whose path did not change is not written.
 
 .. list-table::
    :header-rows: 1
@@ -2478,6 +2588,15 @@ frames can be forwarded within the bound given there, and a caught frame that
 cannot be forwarded before its deadline is lost. Either way no flagged frame
 is passed as good.
 
+A caught cyclic frame whose time on the wire plus ``RING_GUARD`` exceeds
+``RING_GAP`` is forwarded in pieces of whole datagrams ("Fieldbus protocol",
+Pieces). It is good only when every piece has returned complete in order. A
+piece that is lost, cut or dropped makes the frame ``LOST`` at its
+forwarding deadline, with zero inputs and WKCs, even where earlier pieces had
+returned. A caught frame holding a datagram that with a piece's framing and
+``RING_GUARD`` exceeds ``RING_GAP`` cannot be forwarded and is lost. Caught
+DC engine and DMA frames are never cut.
+
 DMA descriptors
 ---------------
 
@@ -2807,6 +2926,13 @@ reference model must allow both.
      - The enable is refused while ``DRAINING`` is set. Once it is accepted,
        the new run starts at ``RING_START`` and its first slow cycle is
        complete, whatever the frames of the earlier run still do.
+   * - time step and frames already requested
+     - A frame whose build time came before the step is not launched and is
+       flagged ``NOT_LAUNCHED``. Frames whose build time comes after the step
+       launch on the grid of the new time (Ring settings and status).
+   * - time step during a table swap
+     - A swap that has not happened by the step happens at the first slow
+       cycle that begins after it.
    * - several acyclic frames of one ring ready at the gate
      - Forwarded frames go first, then DC engine frames, then DMA frames, each
        kind in its own order.

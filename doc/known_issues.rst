@@ -22,6 +22,30 @@ Features not built
        retirement of a frame refused a tag, and ``make model`` was not run
        again after these were added to the tracker. The tracker's formal run
        covers exactly-once with them to depth 24.
+   * - Caught queue of the receive buffer
+     - The plan keeps a caught copy in its receive buffer until its last
+       piece has been read. The forwarder's own store of one frame is built
+       instead, which frees the buffer at hand-off. While the store holds a
+       frame, the next caught copy waits in the return processor's check
+       stage and stalls the returns of both ports, for as long as one slow
+       cycle when a piece finds no room. Frames that can never be forwarded
+       are dropped at once and no longer stall it.
+   * - Top-level tests of pieces
+     - No top-level test cuts a caught frame into pieces: a break whose
+       caught frames go out in two and three pieces with one piece lost, a
+       caught DMA frame at a short window, pieces that start past datagram
+       7, and the break sweep on a table that needs pieces. The reference
+       model does not model pieces, and the testbench's check of a
+       forwarded frame compares it byte for byte with the caught copy, so
+       every piece would fail it. The tables of the break tests hold no
+       caught frame that can be forwarded in pieces (see Failing tests).
+   * - Exactly-once proof of pieces
+     - The tracker's concurrent assertions cover pieces (none taken past
+       those started, none started after the last, the first at index 0,
+       completion only by the last after every earlier one). The formal
+       harness of the tracker does not constrain or drive the piece fields
+       of ``start``, ``update`` and ``arrival`` yet, and its proof was not
+       run on this tree.
 
 Failing tests
 -------------
@@ -38,17 +62,19 @@ as passing once they pass.
    * - Test
      - Reason
    * - ``top_break_middle``, ``top_break_frame``
-     - On the 256-node ring the frames of slots 1 and 3 (about 10.9 and
-       6.2 µs on the wire) caught on P after a break in segment 129 are
-       longer than the largest gap of the schedule on S (about 5.1 µs), so
-       they can never be forwarded ("Architecture", Break cost). They are
-       drained and retire ``LOST``, equal to the reference, and three cycles
-       are flagged, in ``top_break_frame`` the cycle after the break among
-       them. The frames of slots 0 and 2 are forwarded and complete with
-       ``OVERTAKEN``. The 4-node ring is clean in both, and the position
-       comes within 0.83 cycles. ``top_break_middle_fit`` and
-       ``top_break_frame_fit`` run the same breaks with a table whose caught
-       frames meet the forwarding bound, and pass under both simulators.
+     - On the 256-node ring the frames of slots 1 and 3 caught on P after a
+       break in segment 129 can be forwarded neither whole nor in pieces.
+       Slot 1 holds one LOG_RW datagram of 1,212 bytes, which as a piece
+       needs 11.06 µs with the guard band, and the longest datagram of slot 3
+       (LOG_WR, 612 bytes) needs 6.58 µs with the forwarder's margin, against
+       a largest gap on S of 5.95 µs. The ring lies outside the bound of
+       "Architecture", Break cost, which its table meets up to an exchange of
+       278 bytes against the 600 it runs. The forwarder drops both at once
+       and they retire ``LOST``, equal to the reference, and three cycles are
+       flagged, in ``top_break_frame`` the cycle after the break among them.
+       The frames of slots 0 and 2 are forwarded whole and complete with
+       ``OVERTAKEN``. ``top_break_middle_fit`` and ``top_break_frame_fit``
+       run the same breaks with a table that meets the bound, and pass.
    * - ``top_break_sweep``, ``top_break_sweep_2``
      - Fail under the four-state simulator on seed 1 (about 20 minutes of
        wall time each). Four of the 32 healings are followed
@@ -89,6 +115,37 @@ as passing once they pass.
        ride in the first frame through node k and take effect before that
        frame's head comes back to node k+1, which a short line past it does
        not allow. No test runs the other orders of breaks and repairs.
+   * - ``top_step``
+     - Fails on seed 1 under the four-state simulator. After a software
+       step the pacer keeps the grid of the old time, so the frames of the
+       cycle launch the step away from their offsets in the new time
+       (12,342 ns after a step of +12,345 ns), the cycle numbers of slot 0
+       jump by three or four after a forward step of three cycles, and the
+       image memory's assertion on a withdrawn input swap fires after those
+       steps. The sync pulses away from the steps keep their phase in the
+       new time (4.17 to 5.83 ns after their programmed time).
+   * - ``top_reenable``, ``top_dma_reenable``
+     - Fail on seed 1 under the four-state simulator. An enable while the
+       ring drains is refused, as specified, and is taken 17 µs after the
+       disable (77 µs with the acyclic queue full). From the first new run
+       on, the ring's assertion that cycles complete in fill order fires
+       every cycle until the simulator's error limit ends the run.
+   * - ``top_heal_lost``
+     - Fails on seed 1 under the four-state simulator, on the tree before
+       the DC engine's HOLD request identifier. The latch frame dropped in
+       the healing measurement is taken as a missing return, so the ring
+       enters broken mode, is found closed and returns to normal within
+       80 µs. The measurement then ends with reason 3, not 1, and is not
+       retried, nodes 4 to 7 are still held 2 ms later, and ``RED_BREAKS``
+       and ``RED_HEALS`` read 4 against 2. "Interface" does not say whether
+       a lost DC engine frame is a break event, and if it is, no healing
+       measurement can be retried after reason 1 with ``DETECT`` set.
+   * - ``top_rx_short``
+     - Fails on seed 1 under the four-state simulator. A receive reset of
+       1 ns on S in mid-return is seen: the copy is truncated, one
+       ``ERR_RX_TRUNCATED`` is logged and one frame is lost. The ring then
+       enters broken mode and launches on both ports, although a receive
+       reset is no break event ("Interface", Receive reset).
 
 Targets
 -------
@@ -134,8 +191,16 @@ Targets
        tests ran 10 to 15 times slower (``top_break_flap``: 3.6 against 48 µs
        of simulated time a second on one loaded machine), so they run under
        the four-state simulator only, and their code is outside ``make
-       coverage`` by default. ``make coverage`` is not part of ``make ci``:
-       it takes about 75 minutes on its own.
+       coverage``. Coverage is now counted in the Verilator builds and runs
+       of ``make test`` and reported by the ``coverage`` step of ``make
+       ci``, so it needs no second build or run. The counters made the
+       generated C++ of the top-level testbench 18 % larger (62.6 MB against
+       52.8 MB), and the Verilator build of the ``tag_tracker`` testbench
+       took 76.4 s of processor time against 63.1 s without them. The
+       top-level Verilator build with the counters did not finish on the
+       shared machine, so neither its build time nor the slowdown of its
+       runs was measured, and the Verilator top-level testbench was not
+       profiled. ``.ci/run`` was not run on this tree.
    * - 480 MHz
      - Met by the estimate of layout only. With every unit in the block,
        ``make synth`` gives 682,003 cells and the estimate meets 2,083 ps
@@ -159,16 +224,31 @@ Targets
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
    * - Line and branch coverage
-     - Met in figures, not passed, and not run by ``make ci``. ``make
-       coverage`` gave 97.0 % of line points and 96.8 % of branch points of
-       the RTL, against 90 % each, on a tree on which ``retire_window``
-       still failed on all three seeds (its testbench was fixed later, and
-       it passes in ``make ci``), so the run did not pass. The coverage run
-       was not repeated. It covers the tests of that tree only, without the
-       ``_fit`` break tests and the healing tests. The frame builder's
-       branches are at 85.1 %. The long top-level tests are left out, and
-       the run takes about 75 minutes. The test plan's cover points are not written as cover
-       properties or covergroups, so no tool measures them.
+     - Not measured on the present tree. The ``coverage`` step of ``make
+       ci`` reports it from the Verilator runs of ``make test``, and no
+       whole ``make ci`` has run since it was added. The last measurement,
+       on an earlier tree with coverage builds of its own, gave 97.0 % of
+       line points and 96.8 % of branch points against 90 % each, with the
+       frame builder's branches at 85.1 %. The twelve long top-level tests
+       run under the four-state simulator only and are outside the
+       measurement.
+   * - Cover properties
+     - Not all measured. The cover properties of the top-level testbench
+       were hit only in the four-state runs made while they were written,
+       each on seed 1 (``top_regs``, ``top_regs_unbuilt``, ``top_resets``,
+       ``top_break_first`` and ``top_break_middle_fit``), which hit 20 of
+       the 36: each reset alone under traffic, the negative step, every
+       rejection reason of the commit check, ``dma_error_malformed``,
+       ``break_link_down_alone``, the first and a middle segment, a
+       forwarded frame and a frame refused for the guard band. The others
+       were not seen hit, because their tests (``top_dc_pulse``,
+       ``top_dma_errors``, ``top_break_frame_fit``, ``top_break_last``,
+       ``top_table``, ``top_dc_delay`` and the break tests that might break
+       a ring by a single other event kind) had not finished on the shared
+       machine. The ``coverage`` step of ``make ci`` fails while any of them
+       stays unhit. The count of cover properties in Verilator's coverage
+       data was tried on a small example only, because the top-level
+       Verilator build did not finish.
 
 Weaknesses
 ----------
@@ -192,7 +272,14 @@ Weaknesses
        converting again. "Interface" (Transmit reset) states this as the
        outcome, and the ``ring_tx`` unit test checks it, but with a
        ``RING_LEAD`` longer than the reset such a frame is lost where it could
-       have been sent.
+       have been sent. The room output for forwarded pieces is checked by no
+       unit test, only through the forwarder's use of it at the top level.
+   * - Forwarder
+     - A piece is cut against the room 40 bytes short and is not cut again
+       when the gate refuses it. If the room shrank in between, the same
+       piece waits for the next gap that holds it. Each piece taken makes
+       the return processor report a copy seen to the redundancy manager,
+       so a frame in pieces is reported once per piece.
    * - Acyclic DMA
      - The gate-wait timer counts from the low byte of the system time and
        saturates at 2^32 − 1 ns, so a time step moves it by up to 255 ns and a
@@ -255,9 +342,16 @@ Weaknesses
        are combinational from their inputs, so its unit synthesis misses on
        those paths, which are judged in the block run.
    * - Frame builder
-     - A late frame is built to its end before it is dropped, which can delay
-       the frames behind it. A commanded time step is not followed by the
-       pacer.
+     - A frame dropped because it is late or of an old epoch still takes the
+       image lines already requested for it, so a stalled image memory holds
+       the frames behind it as well. A frame handed to a transmit mux before
+       a time step is sent at its old launch count, because ``bdc_launch_t``
+       carries no epoch and the mux does not compare it, so the rule of
+       "Interface", Ring settings and status, for frames requested before a
+       step is met only for frames still in the scheduler or the builder. No
+       unit test yet sends a late frame closely followed by a frame that
+       launches on time, or a request of an old epoch through the builder,
+       and no top-level test steps the time under traffic.
    * - Return processor
      - A cyclic copy is read from its buffer twice,
        once to check it and once to write it. Catching, the hand-off and the
@@ -270,42 +364,55 @@ Weaknesses
        that branch of the testbench model is untested.
    * - Time base
      - A step in the first 131.7 µs after reset delays the map's full
-       accuracy by as long again. Metastability is not modelled.
+       accuracy by as long again. Metastability is not modelled. Each time
+       map sees its GMII domain's reset through a plain two-stage
+       synchronizer, so a reset shorter than a core cycle can pass it unseen,
+       while the MAC and the asynchronous FIFOs see it. This was found by
+       reading, and no test resets a GMII domain for less than a core cycle
+       at the top level.
    * - Tag tracker
      - A non-cyclic frame takes the mode the tracker sees when it takes the
        frame's release from the gate's queue, a few cycles after the gate's
        commit, so a mode change in between gives the frame the new mode's
        ``BROKEN`` and deadline while its copies follow the old one.
-       The exactly-once proof is bounded at depth 24 (``make formal``), and
+       The exactly-once proof is bounded at depth 24 (``make formal``).
+       A proof by k-induction at depth 12 failed its induction step on the
+       retirement property, so no unbounded proof exists. On the shared
+       machine, loaded about eight times over its cores, the bounded run
+       came close to the 30-minute limit of ``make formal`` (Formal proofs,
+       Results). And
        "every tag eventually retires" rests on the testbench's overdue bound.
-       An arrival report that finds its eight-entry queue full is lost. A
-       non-cyclic tag that is never released and never reported keeps its
-       tag. The unit testbench drives no arrival, start or ``detect``.
+       A non-cyclic tag that is never released and never reported keeps its
+       tag, because no reclaim at a deadline is built. The unit that holds
+       such a tag can still release it after any deadline the tracker could
+       set (a DMA frame may wait at a disabled ring's gate without limit when
+       ``DMA_GATE_TIMEOUT`` is zero), and the frame would then go out on a
+       retired generation while its descriptor waits for a retirement that
+       never comes. A reclaim needs that unit to drop a reclaimed tag. The
+       arbiter gives the tag of a withdrawn DMA frame back as a release with
+       no copy, which retires it. The unit testbench drives no ``detect``,
+       and its arrival reports never cover a frame.
    * - Servo
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.
    * - DC engine
      - The egress time in both time datagrams carries ``PORT_TX_LATENCY`` of
        P, so the S copy's time is off by the difference of the two ports'
-       latencies. A frame offered at the gate that is never released (a ring
-       disabled in mid-measurement) keeps the engine from a new ``START``
-       until a core reset. HOLD writes that fail four times leave
-       ``hold_done`` low, so the redundancy manager waits until the next
-       healing decision. When a healing attempt fails on a short frame while
-       other read frames are in flight, their returns are still counted
-       against the next attempt, which can use up the four attempts early. No test resets the core during a
-       healing (design review V13). In reversed mode the read and time-read
-       frames of a measurement started by ``START`` still go out on P, while
-       those of a healing to reversed mode go out on S, and no top-level test
-       has run a healing, a return or a break in reversed mode with the
-       engine. On reason 3 the held nodes on the near side of the new break
-       get their delay but no new offset. A lost or short frame of the
-       fallback after a failed healing leaves the nodes not yet written held
-       until the next ``START`` or healing. A ``START`` that comes while the
-       fallback or a break's writes have frames in flight is answered OKAY
-       but dropped, so the state stays running. The unit
-       testbench's nodes do not steer their rate, so their system time is
-       checked at the instant of the time read only.
+       latencies. The builder writes one egress time into the frame that
+       both transmit muxes read, so a fix needs the S mux to replace it with
+       the time of S. An engine frame withdrawn from the gate when the ring
+       stops keeps its tag, because a non-cyclic tag takes its deadline only
+       when the gate releases the frame, so the ring does not finish
+       draining until the gate releases withdrawn frames. The release pass
+       after four failed fallback tries is sent once, and a lost or short
+       frame of it leaves the nodes not yet written held until the next
+       ``START`` or healing. Matching returns by the tag's generation has no
+       test with a late return of an earlier holder of the tag. The
+       refusal of ``START`` while ``BUSY`` is set is tested only through the
+       engine's own ``BUSY``, not through the register block. No test resets
+       the core during a healing (design review V13). The unit testbench's
+       nodes do not steer their rate, so their system time is checked at the
+       instant of the time read only.
    * - Scheduler
      - The gap merge takes
        eight cycles for each frame of a slow cycle, so a large table at a
@@ -315,10 +422,23 @@ Weaknesses
        ring can still overlap the first launch of the next run when
        ``RING_START`` is moved earlier after its release, and on a disabled
        ring whose ``RING_START`` has passed a frame longer than ``RING_LEAD``
-       less ``RING_GUARD`` waits at the gate.
+       less ``RING_GUARD`` waits at the gate. The sync pulses do not search
+       the grid after a step as the pacer does. After a backward step they
+       wait for their next boundary in the new time, so they miss the
+       boundaries that the pacer takes again, and after a forward step they
+       catch up at five to seven core cycles a fast cycle, so a step of
+       seconds leaves them without pulses for a long time.
    * - Mutants
-     - Two survivors are waived with their reasons (rows 7 and 21), both by
-       reasoning only, because the equivalence checker did not finish.
+     - Two survivors are waived with their reasons (rows 7 and 21). eqy did
+       not finish on either at a reduced size (8 tags). Row 21 rests on the
+       report turn's bound, which ``make formal`` proves by induction, and on
+       the index arithmetic of the pick. Row 7 rests on reading alone.
+   * - Launch checker
+     - The clock offset between simulation and system time is chosen within
+       its snapshot window, which takes up part of a constant launch error:
+       the deliberate test bug that launches every frame 8 ns late was
+       caught by ``top_launch`` with a reported error of 4.925 ns against
+       the limit of 4.1 ns (Verification plan, Checker bugs).
    * - DC tests at the top level
      - Every measurement spans the rate baseline of 2^24 ns, about 17 ms of
        simulated time, and under Verilator the top level simulates about
@@ -354,6 +474,19 @@ Weaknesses
        ``top_r10`` outside the break cost bound checks only that no flagged
        frame is passed as good. No test was run against a deliberately wrong
        expectation yet.
+   * - Step, reset and healing tests at the top level
+     - The grid tests read each ring's status words four times a cycle, so
+       cycles that complete together after a late return are judged by the
+       last of them only. The closure of the acyclic gate at a step is not
+       measured. Steps are commanded by software only, no servo
+       step is forced. No test yet makes a frame late and the next one on
+       time, because no build time is specified from which a table could do
+       so. There is no top-level test of a received frame meeting a full MAC
+       receive FIFO, of a break while the
+       ring is reversed, of a fresh ``START`` and healing after a core reset
+       in a healing, or of a forwarded DC engine or DMA frame compared field
+       by field with its caught copy. No test completes a healing to
+       reversed mode, so the derived expectations of that case are unused.
    * - Node models
      - A frame goes round the ring model only once received whole, so on a
        ring whose loop time is shorter than the frame the return starts late.

@@ -117,7 +117,8 @@ adder that forms the deadline in 32-bit halves.
      - launch time + ``timeout_broken_ns``
      - ``Cfg.tags``
    * - forwarding
-     - update with ``forwarded`` set (hand-off), then ``start``
+     - update with ``forwarded`` set (hand-off), then each ``start`` of the
+       frame or of one of its pieces
      - time of the update or start + ``timeout_broken_ns``
      - 2 x ``Cfg.tags``
 
@@ -148,7 +149,16 @@ queue (``arrival``: tag word, low 16 bits of the cycle number, hop count). The
 report is queued, eight deep per port, and written without a read of the
 record into one ``bdc_ram_1r1w`` per copy bit, as a mark of the generation,
 the cycle number and whether the hop count equals N. The clear after reset
-writes every mark invalid. An update clears the marks of its ``unarrive``
+writes every mark invalid, and the reports that come during it are dropped,
+because no tag is in flight.
+
+A queue never holds more than four reports, which an assertion checks. A
+receive buffer gives at most two reports in a row and then one per 15 core
+cycles, the shortest good frame at one MAC word a cycle. A queue is served
+in every cycle in which its copy's mark array is free: an update clears marks
+in at most two cycles in a row, and the P queue takes the array first when
+both heads name one copy, so the P queue is served at least once in three
+cycles and the S queue at least once in four. An update clears the marks of its ``unarrive``
 copies, which the return processor sets for a copy dropped for its length or
 structure and for a copy handed to forwarding.
 
@@ -163,6 +173,27 @@ released in the cycle before its deadline is still counted.
 A held frame has no deadline left. It retires when the return processor
 updates its last copy, or lost when an update drops one of the copies that held
 it.
+
+Pieces
+------
+
+A caught frame forwarded in pieces ("Architecture", Forwarding in pieces)
+keeps four more fields in its record: the pieces sent, the pieces taken, the
+first index expected of the next returned piece and whether the last piece
+has been sent. Each ``start`` names the piece's first index and whether it is
+the last, increments the pieces sent and sets a new forwarding entry, so the
+deadline is renewed by every piece. A lookup of a returned piece answers with
+the expected first index. An update of a piece whose first index is the
+expected one increments the pieces taken and moves the expected index past
+the piece's datagrams. Any other update of a piece changes nothing.
+
+An arrival report of a frame with F set carries its first index and last
+mark from byte 11. The arrival mark of a piece counts toward holding the
+frame only when the piece is the last and every earlier piece has been taken,
+that is when the pieces taken are one fewer than the pieces sent and the last
+piece has been sent. The update of the last piece completes the frame only on
+the same condition. A lost or cut piece therefore leaves the frame unheld,
+and it retires lost at the forwarding deadline set by its last start.
 
 Cycles and banks
 ----------------
@@ -342,12 +373,11 @@ The formal proof is described in "Formal proofs".
 Known limits
 ------------
 
-- An arrival report that finds its queue full is lost, and its copy then
-  counts only at its update. An assertion flags it. Eight reports per port
-  cover far more than a port can deliver while the deadline check waits.
 - A non-cyclic frame has no deadline until its release, so a tag granted to a
   frame that is never released and never reported stays live.
 - ``deadlines_full`` carries no tag, and the error record is left to the ring.
-- The testbench drives no arrival report, start or ``detect``, so the arrival
-  marks, the held state and the start deadline are exercised only by the
-  formal run with free inputs and by the top-level tests.
+- The testbench drives arrival reports at the highest rate a port gives, the
+  clear after each reset included, but with generations that no frame of the
+  test reaches, and starts of handed-off frames, but no ``detect``. The marks
+  that cover a frame and the held state are exercised only by the formal run
+  with free inputs and by the top-level tests.
