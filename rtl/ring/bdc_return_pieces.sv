@@ -48,7 +48,7 @@ module bdc_return_pieces #(
 
   typedef logic [LEN_W-1:0] position_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PIECES_IDLE,
     PIECES_LOAD,
     PIECES_PARSE,
@@ -56,6 +56,8 @@ module bdc_return_pieces #(
     PIECES_CUT,
     PIECES_WALK,
     PIECES_SIZE,
+    PIECES_PAD,
+    PIECES_WORDS,
     PIECES_SEND
   } state_e;
 
@@ -160,10 +162,11 @@ module bdc_return_pieces #(
 
   position_t size_area;
   position_t size_bytes;
+  position_t piece_area_q;
 
   assign size_area = ends_q[last_index_q] - piece_start_q;
-  assign size_bytes = position_t'(DG_AREA_OFFSET) + size_area < position_t'(MIN_FRAME_BYTES) ?
-      position_t'(MIN_FRAME_BYTES) : position_t'(DG_AREA_OFFSET) + size_area;
+  assign size_bytes = position_t'(DG_AREA_OFFSET) + piece_area_q < position_t'(MIN_FRAME_BYTES) ?
+      position_t'(MIN_FRAME_BYTES) : position_t'(DG_AREA_OFFSET) + piece_area_q;
 
   // a piece that finds no room for a slow cycle is given up, with the frame
 
@@ -215,7 +218,6 @@ module bdc_return_pieces #(
 
   // piece being sent
 
-  position_t                  piece_area_q;
   position_t                  piece_bytes_q;
   position_t                  piece_end_q;
   position_t                  shift_q;
@@ -489,12 +491,21 @@ module bdc_return_pieces #(
           end
         end
 
+        // the piece's area, then its length and words, a stage each
         PIECES_SIZE: begin
           piece_area_q <= size_area;
-          piece_end_q <= position_t'(DG_AREA_OFFSET) + size_area;
-          piece_bytes_q <= size_bytes;
-          words_q <= LEN_W'((size_bytes + position_t'(WORD_BYTES - 1)) >> 2);
           shift_q <= piece_start_q - position_t'(DG_AREA_OFFSET);
+          state_q <= PIECES_PAD;
+        end
+
+        PIECES_PAD: begin
+          piece_end_q <= position_t'(DG_AREA_OFFSET) + piece_area_q;
+          piece_bytes_q <= size_bytes;
+          state_q <= PIECES_WORDS;
+        end
+
+        PIECES_WORDS: begin
+          words_q <= (piece_bytes_q + position_t'(WORD_BYTES - 1)) >> 2;
           issue_index_q <= '0;
           issue_phase_q <= 1'b0;
           piece_sent_q <= 1'b0;
