@@ -192,7 +192,9 @@ mark from byte 11. The arrival mark of a piece counts toward holding the
 frame only when the piece is the last and every earlier piece has been taken,
 that is when the pieces taken are one fewer than the pieces sent and the last
 piece has been sent. The update of the last piece completes the frame only on
-the same condition. A lost or cut piece therefore leaves the frame unheld,
+the same condition. A frame whose start has not been taken yet can only
+come back whole, with first index 0, and then its arrival holds it and its
+update completes it as well. A lost or cut piece therefore leaves the frame unheld,
 and it retires lost at the forwarding deadline set by its last start.
 
 Cycles and banks
