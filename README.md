@@ -92,7 +92,7 @@ target not met or not measured.
 | Time step exactness | 1,000,940 ticks exact against an integer model | exact | `make test`, `timebase_exact` |
 | Sync pulses and latch stamps against system time, across a +12,345 ns and a -20,000 ns step | 24 fast and 6 slow pulses each 2 to 3 core periods after its programmed time and within one core period of its width; 48 latch stamps within the resolution of "Interface" | edge within one core period plus the fixed output delay; latch within 4.17 ns | `make test`, `top_dc_pulse` (both simulators, seed 1) |
 | Break position after a break in the first segment, 256-node ring | 0.02 cycles | 2 cycles | `make test TEST=top_break_first` (both simulators, seed 1) |
-| Cycles flagged by one break | 1 in the first and last segment, and in segment 129 of the 256-node ring with a table that meets the forwarding bound (`top_break_middle_fit`, `top_break_frame_fit`); 2 on a 20 µs cable that holds frames of two cycles (`top_c5`); 3 in segment 129 of the 256-node ring, whose two longest frames fit no gap on S (`top_break_middle`) | 1 | `make test TEST="top_break_first top_break_last top_break_middle_fit top_break_frame_fit top_c5 top_break_middle"` (seed 1; `top_break_last` and `top_break_middle` four-state only) |
+| Cycles flagged by one break | 1 in the first and last segment, and in segment 129 of the 256-node ring with a table that meets the forwarding bound (`top_break_middle_fit`, `top_break_frame_fit`); 2 on a 20 µs cable that holds frames of two cycles (`top_c5`); 3 in segment 129 of the 256-node ring, whose two longest frames each hold a datagram that fits no gap on S even as a piece (`top_break_middle`) | 1 | `make test TEST="top_break_first top_break_last top_break_middle_fit top_break_frame_fit top_c5 top_break_middle"` (seed 1; `top_break_last` and `top_break_middle` four-state only) |
 | Break sweep, 32 breaks over one cycle and every segment of an 8-node and a 6-node ring: cycles flagged per break | 1 at worst | 1 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: flagged frames passed as good | 0 | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: cycle after the break complete, with the reference model's WKCs | after all 32 breaks | after every break | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
