@@ -95,21 +95,13 @@ as passing once they pass.
        One way would be to open the near port of the first break at once
        when it regains link while a second break remains, which only
        lengthens the line from P, and then to heal the second break as a
-       first one.
-   * - ``top_heal_reversed``
-     - Fails on seed 1 (Verilator, 26 minutes; ``make test`` runs it under
-       the four-state simulator). ``RED_CMD.RETURN`` takes effect at the
-       next fast-cycle boundary, 2.6 µs after the order, and nodes 2 to 5
-       are never held before t1, although the return must wait until every
-       node has confirmed its HOLD. The redundancy manager takes the DC
-       engine's HOLD confirmation of the healing, still high, as that of the
-       return. Ignoring the confirmation for a few cycles after the return
-       asks for its HOLD made this test pass under the four-state
-       simulator, but left ring 0 of ``top_break_flap`` in ``RETURNING``
-       for more than 25 ms after its healing, so that change was taken back.
-       The healing into reversed mode, the HOLD of nodes 1 and 2 before t0,
-       the writes after the aborted healing measurement, every node's delay
-       from P after the return and the six ``OVERTAKEN`` frames match.
+       first one. Node k+1 cannot be written before port 1 of node k opens,
+       and until its own port 0 opens every frame that comes back to it is
+       turned back towards the second break ("Fieldbus protocol", Ports and
+       loop-back). The write that opens node k+1 would therefore have to
+       ride in the first frame through node k and take effect before that
+       frame's head comes back to node k+1, which a short line past it does
+       not allow. No test runs the other orders of breaks and repairs.
    * - ``top_step``
      - Fails on seed 1 under the four-state simulator. After a software
        step the pacer keeps the grid of the old time, so the frames of the
@@ -125,11 +117,16 @@ as passing once they pass.
        disable (77 µs with the acyclic queue full). From the first new run
        on, the ring's assertion that cycles complete in fill order fires
        every cycle until the simulator's error limit ends the run.
-   * - ``top_tx_restart``
-     - Fails on seed 1 under the four-state simulator. Frames requested
-       before a transmit reset of 1 µs read ``NOT_LAUNCHED`` although their
-       launches lie 4 to 7.5 µs after the release, which "Interface"
-       (Transmit reset) has launched normally.
+   * - ``top_heal_lost``
+     - Fails on seed 1 under the four-state simulator, on the tree before
+       the DC engine's HOLD request identifier. The latch frame dropped in
+       the healing measurement is taken as a missing return, so the ring
+       enters broken mode, is found closed and returns to normal within
+       80 µs. The measurement then ends with reason 3, not 1, and is not
+       retried, nodes 4 to 7 are still held 2 ms later, and ``RED_BREAKS``
+       and ``RED_HEALS`` read 4 against 2. "Interface" does not say whether
+       a lost DC engine frame is a break event, and if it is, no healing
+       measurement can be retried after reason 1 with ``DETECT`` set.
    * - ``top_rx_short``
      - Fails on seed 1 under the four-state simulator. A receive reset of
        1 ns on S in mid-return is seen: the copy is truncated, one
@@ -181,8 +178,16 @@ Targets
        tests ran 10 to 15 times slower (``top_break_flap``: 3.6 against 48 µs
        of simulated time a second on one loaded machine), so they run under
        the four-state simulator only, and their code is outside ``make
-       coverage`` by default. ``make coverage`` is not part of ``make ci``:
-       it takes about 75 minutes on its own.
+       coverage``. Coverage is now counted in the Verilator builds and runs
+       of ``make test`` and reported by the ``coverage`` step of ``make
+       ci``, so it needs no second build or run. The counters made the
+       generated C++ of the top-level testbench 18 % larger (62.6 MB against
+       52.8 MB), and the Verilator build of the ``tag_tracker`` testbench
+       took 76.4 s of processor time against 63.1 s without them. The
+       top-level Verilator build with the counters did not finish on the
+       shared machine, so neither its build time nor the slowdown of its
+       runs was measured, and the Verilator top-level testbench was not
+       profiled. ``.ci/run`` was not run on this tree.
    * - 480 MHz
      - Met by the estimate of layout only. With every unit in the block,
        ``make synth`` gives 682,003 cells and the estimate meets 2,083 ps
@@ -206,16 +211,31 @@ Targets
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
    * - Line and branch coverage
-     - Met in figures, not passed, and not run by ``make ci``. ``make
-       coverage`` gave 97.0 % of line points and 96.8 % of branch points of
-       the RTL, against 90 % each, on a tree on which ``retire_window``
-       still failed on all three seeds (its testbench was fixed later, and
-       it passes in ``make ci``), so the run did not pass. The coverage run
-       was not repeated. It covers the tests of that tree only, without the
-       ``_fit`` break tests and the healing tests. The frame builder's
-       branches are at 85.1 %. The long top-level tests are left out, and
-       the run takes about 75 minutes. The test plan's cover points are not written as cover
-       properties or covergroups, so no tool measures them.
+     - Not measured on the present tree. The ``coverage`` step of ``make
+       ci`` reports it from the Verilator runs of ``make test``, and no
+       whole ``make ci`` has run since it was added. The last measurement,
+       on an earlier tree with coverage builds of its own, gave 97.0 % of
+       line points and 96.8 % of branch points against 90 % each, with the
+       frame builder's branches at 85.1 %. The twelve long top-level tests
+       run under the four-state simulator only and are outside the
+       measurement.
+   * - Cover properties
+     - Not all measured. The cover properties of the top-level testbench
+       were hit only in the four-state runs made while they were written,
+       each on seed 1 (``top_regs``, ``top_regs_unbuilt``, ``top_resets``,
+       ``top_break_first`` and ``top_break_middle_fit``), which hit 20 of
+       the 36: each reset alone under traffic, the negative step, every
+       rejection reason of the commit check, ``dma_error_malformed``,
+       ``break_link_down_alone``, the first and a middle segment, a
+       forwarded frame and a frame refused for the guard band. The others
+       were not seen hit, because their tests (``top_dc_pulse``,
+       ``top_dma_errors``, ``top_break_frame_fit``, ``top_break_last``,
+       ``top_table``, ``top_dc_delay`` and the break tests that might break
+       a ring by a single other event kind) had not finished on the shared
+       machine. The ``coverage`` step of ``make ci`` fails while any of them
+       stays unhit. The count of cover properties in Verilator's coverage
+       data was tried on a small example only, because the top-level
+       Verilator build did not finish.
 
 Weaknesses
 ----------
@@ -273,9 +293,7 @@ Weaknesses
        in the DMA's unit testbench against its model of the return processor,
        not in the ``return_proc`` testbench, which sends no acyclic frame.
    * - Redundancy manager
-     - After a healing the manager reads the two nodes' port status until
-       both report the port open, and a node that never answers keeps those
-       reads queued until the next break. Δ for the return by itself is asked
+     - Δ for the return by itself is asked
        once each time the ring is reversed and not again when the DC engine
        rewrites its node table. A caught copy waits up to one slow cycle at
        the head of its catch stream before it is drained, and the frames
@@ -294,7 +312,20 @@ Weaknesses
        on one port in broken mode that comes back on that port with a hop
        count below N is caught and forwarded like a cyclic one, as
        "Architecture", Receive path, allows, which takes time on the other
-       port and delays the engine's return. The arbiter's commit and the source handshakes
+       port and delays the engine's return. A copy of a frame built in
+       broken mode never counts as a break by its port or hop count, so a
+       port that did not open at a healing is seen by the frames built after
+       the switch and by the port status reads, a few µs later than by the
+       first frame of the cycle. The opening times hold while a node's time
+       error changes by less than 336 ns between its last time read and its
+       opening, at most one round trip and five fast cycles. Before a
+       healing the port status reads go out in every system frame while the
+       ring is broken with a position, whether the nodes answer or not. A
+       healing given up because its HOLD writes failed is not tried again
+       until a new break, a write of ``HEAL`` from clear to set or an enable,
+       and a return given up the same way waits for the next ``RETURN``. The
+       HOLD failures and the unanswered reads are tested in the
+       ``redundancy`` unit testbench only. The arbiter's commit and the source handshakes
        are combinational from their inputs, so its unit synthesis misses on
        those paths, which are judged in the block run.
    * - Frame builder
@@ -331,36 +362,44 @@ Weaknesses
        frame's release from the gate's queue, a few cycles after the gate's
        commit, so a mode change in between gives the frame the new mode's
        ``BROKEN`` and deadline while its copies follow the old one.
-       The exactly-once proof is bounded at depth 24 (``make formal``), and
+       The exactly-once proof is bounded at depth 24 (``make formal``).
+       A proof by k-induction at depth 12 failed its induction step on the
+       retirement property, so no unbounded proof exists. On the shared
+       machine, loaded about eight times over its cores, the bounded run
+       came close to the 30-minute limit of ``make formal`` (Formal proofs,
+       Results). And
        "every tag eventually retires" rests on the testbench's overdue bound.
        A non-cyclic tag that is never released and never reported keeps its
-       tag. The unit testbench drives no ``detect``, and its arrival reports
-       never cover a frame.
+       tag, because no reclaim at a deadline is built. The unit that holds
+       such a tag can still release it after any deadline the tracker could
+       set (a DMA frame may wait at a disabled ring's gate without limit when
+       ``DMA_GATE_TIMEOUT`` is zero), and the frame would then go out on a
+       retired generation while its descriptor waits for a retirement that
+       never comes. A reclaim needs that unit to drop a reclaimed tag. The
+       arbiter gives the tag of a withdrawn DMA frame back as a release with
+       no copy, which retires it. The unit testbench drives no ``detect``,
+       and its arrival reports never cover a frame.
    * - Servo
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.
    * - DC engine
      - The egress time in both time datagrams carries ``PORT_TX_LATENCY`` of
        P, so the S copy's time is off by the difference of the two ports'
-       latencies. A frame offered at the gate that is never released (a ring
-       disabled in mid-measurement) keeps the engine from a new ``START``
-       until a core reset. HOLD writes that fail four times leave
-       ``hold_done`` low, so the redundancy manager waits until the next
-       healing decision. When a healing attempt fails on a short frame while
-       other read frames are in flight, their returns are still counted
-       against the next attempt, which can use up the four attempts early. No test resets the core during a
-       healing (design review V13). In reversed mode the read and time-read
-       frames of a measurement started by ``START`` still go out on P, while
-       those of a healing to reversed mode go out on S, and no top-level test
-       has run a healing, a return or a break in reversed mode with the
-       engine. On reason 3 the held nodes on the near side of the new break
-       get their delay but no new offset. A lost or short frame of the
-       fallback after a failed healing leaves the nodes not yet written held
-       until the next ``START`` or healing. A ``START`` that comes while the
-       fallback or a break's writes have frames in flight is answered OKAY
-       but dropped, so the state stays running. The unit
-       testbench's nodes do not steer their rate, so their system time is
-       checked at the instant of the time read only.
+       latencies. The builder writes one egress time into the frame that
+       both transmit muxes read, so a fix needs the S mux to replace it with
+       the time of S. An engine frame withdrawn from the gate when the ring
+       stops keeps its tag, because a non-cyclic tag takes its deadline only
+       when the gate releases the frame, so the ring does not finish
+       draining until the gate releases withdrawn frames. The release pass
+       after four failed fallback tries is sent once, and a lost or short
+       frame of it leaves the nodes not yet written held until the next
+       ``START`` or healing. Matching returns by the tag's generation has no
+       test with a late return of an earlier holder of the tag. The
+       refusal of ``START`` while ``BUSY`` is set is tested only through the
+       engine's own ``BUSY``, not through the register block. No test resets
+       the core during a healing (design review V13). The unit testbench's
+       nodes do not steer their rate, so their system time is checked at the
+       instant of the time read only.
    * - Scheduler
      - The gap merge takes
        eight cycles for each frame of a slow cycle, so a large table at a
@@ -377,8 +416,16 @@ Weaknesses
        catch up at five to seven core cycles a fast cycle, so a step of
        seconds leaves them without pulses for a long time.
    * - Mutants
-     - Two survivors are waived with their reasons (rows 7 and 21), both by
-       reasoning only, because the equivalence checker did not finish.
+     - Two survivors are waived with their reasons (rows 7 and 21). eqy did
+       not finish on either at a reduced size (8 tags). Row 21 rests on the
+       report turn's bound, which ``make formal`` proves by induction, and on
+       the index arithmetic of the pick. Row 7 rests on reading alone.
+   * - Launch checker
+     - The clock offset between simulation and system time is chosen within
+       its snapshot window, which takes up part of a constant launch error:
+       the deliberate test bug that launches every frame 8 ns late was
+       caught by ``top_launch`` with a reported error of 4.925 ns against
+       the limit of 4.1 ns (Verification plan, Checker bugs).
    * - DC tests at the top level
      - Every measurement spans the rate baseline of 2^24 ns, about 17 ms of
        simulated time, and under Verilator the top level simulates about
@@ -417,15 +464,12 @@ Weaknesses
    * - Step, reset and healing tests at the top level
      - The grid tests read each ring's status words four times a cycle, so
        cycles that complete together after a late return are judged by the
-       last of them only. That cycle numbers count up by one across a step,
-       with at most the cycle of the step lost, is the tests' reading of the
-       requirement, because "Interface" does not yet number cycles after a
-       step. Steps are commanded by software only, no servo step is forced.
-       No test yet makes a frame late and the next one on time, because no
-       build time is specified from which a table could do so, and none
-       commits two slots with overlapping descriptor ranges, because
-       "Interface" gives no rule for them yet. There is no top-level test of
-       a received frame meeting a full MAC receive FIFO, of a break while the
+       last of them only. The closure of the acyclic gate at a step is not
+       measured. Steps are commanded by software only, no servo
+       step is forced. No test yet makes a frame late and the next one on
+       time, because no build time is specified from which a table could do
+       so. There is no top-level test of a received frame meeting a full MAC
+       receive FIFO, of a break while the
        ring is reversed, of a fresh ``START`` and healing after a core reset
        in a healing, or of a forwarded DC engine or DMA frame compared field
        by field with its caught copy. No test completes a healing to

@@ -29,6 +29,8 @@ rtl/mac/bdc_mac.sv
 rtl/ring/bdc_sched_cursor.sv
 rtl/ring/bdc_sched_anchor.sv
 rtl/ring/bdc_sched_launches.sv
+rtl/ring/bdc_sched_gate.sv
+rtl/ring/bdc_sched_request.sv
 rtl/ring/bdc_sched_table.sv
 rtl/ring/bdc_sched.sv
 rtl/ring/bdc_frame_builder.sv
@@ -54,6 +56,9 @@ rtl/ring/bdc_dc_engine_break.sv
 rtl/ring/bdc_dc_engine_table.sv
 rtl/ring/bdc_dc_engine_parse.sv
 rtl/ring/bdc_dc_engine_frame.sv
+rtl/ring/bdc_dc_engine_convert.sv
+rtl/ring/bdc_dc_engine_time.sv
+rtl/ring/bdc_dc_engine_update.sv
 rtl/ring/bdc_dc_engine_alloc.sv
 rtl/ring/bdc_dc_engine.sv
 rtl/ring/bdc_ring.sv
