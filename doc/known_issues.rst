@@ -44,8 +44,10 @@ Features not built
        those started, none started after the last, the first at index 0,
        completion only by the last after every earlier one). The formal
        harness of the tracker does not constrain or drive the piece fields
-       of ``start``, ``update`` and ``arrival`` yet, and its proof was not
-       run on this tree.
+       of ``start``, ``update`` and ``arrival`` beyond leaving them free,
+       and checks none of the piece rules. Its proof, run once on this tree
+       on a loaded machine, reached its 1,800 s limit in step 23 of 24 with
+       no assertion failed through step 22, which counts as a failure.
 
 Failing tests
 -------------
