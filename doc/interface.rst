@@ -1654,7 +1654,8 @@ out of its range, when slot 0 of the active table is not valid, or when a valid
 slot of the active table has an offset that is not below the cycle length of
 its class. Otherwise the ring starts with the smallest n that begins a slow
 cycle and whose build time (boundary minus ``RING_LEAD``) is later than the
-write. Cycle numbers are 32 bits wide and wrap.
+write. A slow boundary whose build time lies within 10 ns after the write
+may be passed over for the next. Cycle numbers are 32 bits wide and wrap.
 
 Clearing ``ENABLE`` stops build requests at once. Frames already built are
 launched, frames in flight retire normally, and the ring is draining until

@@ -139,13 +139,17 @@ that its control logic and queues do not depend on the settings within the
 cycle. When the registered enable rises, the scheduler takes ``start_ns``,
 ``fast_cycle_ns``, ``slow_multiple`` and ``lead_ns`` from the ring settings,
 and later changes are ignored until the ring is enabled again. It first adds
-up the slow cycle length, one fast cycle a step (``slow_multiple`` steps), and
-then starts the lists. Fast boundary k lies at ``start_ns`` + k x
-``fast_cycle_ns`` and every ``slow_multiple``-th fast boundary, starting with
-boundary 0, is also a slow boundary. Both are kept by accumulation.
-``start_ns`` must lie at least ``lead_ns`` plus the slow cycle summation
-(``slow_multiple`` core cycles) after the enable, or the first frames are
-requested late.
+up the slow cycle length, one fast cycle a step (``slow_multiple`` steps).
+Fast boundary k lies at ``start_ns`` + k x ``fast_cycle_ns`` and every
+``slow_multiple``-th fast boundary, starting with boundary 0, is also a slow
+boundary. ``bdc_sched_anchor`` (see Time steps) then finds, with no margin,
+the first slow boundary whose lead point is not before the time of its start,
+a few cycles after the enable, together with its grid index k, which becomes
+its cycle number. With ``start_ns`` ahead of the enable by more than
+``lead_ns`` this is boundary 0. The lists start there, and later boundaries
+are kept by accumulation. The search takes about 130 cycles, so a boundary
+whose lead point lies that close after the enable is requested that much
+late.
 
 Each list is walked by its own cursor, one slot a cycle, with the launch time
 (boundary plus offset) and the lead point (launch time minus ``lead_ns``)
@@ -510,7 +514,10 @@ it) by +12,345 ns, -20,000 ns, +3 and -3 fast cycles, +1,000,000,007 ns and
 -1,000,000,000 ns, each at a random point of the slow cycle, and checks that
 the first request of the new epoch is slot 0 at the model's boundary with the
 next cycle number, and that every later request follows the schedule of the
-new grid, the rest of the slow cycle with its fast slots alone.
+new grid, the rest of the slow cycle with its fast slots alone. Last, it
+enables the ring again long after ``start_ns`` and checks that the first
+request is slot 0 at the first slow boundary whose lead point follows the
+enable, numbered by its grid index.
 
 Copies of the scheduler with deliberate test bugs, each applied to a copy
 outside the repository, were run on the three seeds of ``sched_table`` under

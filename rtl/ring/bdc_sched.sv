@@ -72,13 +72,17 @@ module bdc_sched #(
   localparam int unsigned PendingDepth = 4;
   localparam int unsigned LaunchQueueDepth = 32;
   localparam int unsigned DoneWidth = 16;
+  // After a step the first build time is kept this far after the sampled
+  // time, which covers the search and the cursors' first items.
+  localparam logic [31:0] StepMarginNs = 32'd1024;
 
 
   // run control
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RUN_IDLE,
     RUN_SLOW_LENGTH,
+    RUN_SEARCH,
     RUN_START,
     RUN_ACTIVE
   } run_e;
@@ -96,6 +100,13 @@ module bdc_sched #(
   logic            cursor_start;
   logic            enable_q;
   logic            summing_q;
+  logic            search_go_q;
+  logic [NS_W-1:0] first_ns_q;
+  logic [CYCLE_W-1:0] first_cycle_q;
+  logic               anchor_busy;
+  logic               anchor_done;
+  logic [   NS_W-1:0] anchor_slow_boundary_ns;
+  logic [CYCLE_W-1:0] anchor_slow_index;
 
   // The enable is taken through a flop, so no output of the scheduler
   // depends on the settings input within the cycle.
@@ -113,6 +124,9 @@ module bdc_sched #(
     if (!rst_n) begin
       run_q <= RUN_IDLE;
       summing_q <= 1'b0;
+      search_go_q <= 1'b0;
+      first_ns_q <= '0;
+      first_cycle_q <= '0;
       start_ns_q <= '0;
       fast_ns_q <= '0;
       slow_multiple_q <= '0;
@@ -120,6 +134,7 @@ module bdc_sched #(
     end else if (!enable_q) begin
       run_q <= RUN_IDLE;
       summing_q <= 1'b0;
+      search_go_q <= 1'b0;
     end else begin
       case (run_q)
         // A new run waits until the builder has finished the requests of the
@@ -130,15 +145,25 @@ module bdc_sched #(
           fast_ns_q <= ctrl.fast_cycle_ns;
           slow_multiple_q <= (ctrl.slow_multiple == '0) ? 16'd1 : ctrl.slow_multiple;
           lead_ns_q <= ctrl.lead_ns;
-          if (!draining_q && request_idle) begin
+          if (!draining_q && request_idle && !anchor_busy) begin
             run_q <= RUN_SLOW_LENGTH;
             summing_q <= 1'b1;
           end
         end
         RUN_SLOW_LENGTH: begin
           if (slow_steps_q + 1'b1 == slow_multiple_q) begin
-            run_q <= RUN_START;
+            run_q <= RUN_SEARCH;
+            search_go_q <= 1'b1;
             summing_q <= 1'b0;
+          end
+        end
+        // the first slow boundary whose lead point lies ahead
+        RUN_SEARCH: begin
+          search_go_q <= 1'b0;
+          if (anchor_done) begin
+            first_ns_q <= anchor_slow_boundary_ns;
+            first_cycle_q <= anchor_slow_index;
+            run_q <= RUN_START;
           end
         end
         RUN_START: begin
@@ -178,10 +203,7 @@ module bdc_sched #(
   logic [EPOCH_W-1:0] epoch_q;
   logic               step_request_q;
   logic               anchor_start;
-  logic               anchor_busy;
-  logic               anchor_done;
   logic [   NS_W-1:0] anchor_boundary_ns;
-  logic [   NS_W-1:0] anchor_slow_boundary_ns;
   logic [       15:0] anchor_position;
   logic               stepping;
   logic               restart_pending;
@@ -192,9 +214,9 @@ module bdc_sched #(
       step_request_q <= 1'b0;
     end else begin
       epoch_q <= epoch;
-      if (epoch != epoch_q && running) begin
+      if (epoch != epoch_q && enable_q && run_q != RUN_IDLE) begin
         step_request_q <= 1'b1;
-      end else if (anchor_start || !running) begin
+      end else if (anchor_start || !enable_q || run_q == RUN_IDLE) begin
         step_request_q <= 1'b0;
       end
     end
@@ -207,18 +229,20 @@ module bdc_sched #(
   bdc_sched_anchor u_anchor (
       .clk             (clk),
       .rst_n           (rst_n),
-      .start           (anchor_start),
+      .start           (anchor_start || search_go_q),
       .now_ns          (now_ns),
       .grid_ns         (start_ns_q),
       .fast_ns         (fast_ns_q),
       .slow_ns         (slow_ns_q),
       .slow_multiple   (slow_multiple_q),
       .lead_ns         (lead_ns_q),
+      .margin_ns       (run_q == RUN_SEARCH ? 32'd0 : StepMarginNs),
       .busy            (anchor_busy),
       .done            (anchor_done),
       .boundary_ns     (anchor_boundary_ns),
       .slow_boundary_ns(anchor_slow_boundary_ns),
-      .position        (anchor_position)
+      .position        (anchor_position),
+      .slow_index      (anchor_slow_index)
   );
 
   // table banks
@@ -298,10 +322,11 @@ module bdc_sched #(
   assign walking = running && !stepping;
   assign cursor_restart = cursor_start || restart_q || (anchor_done && running);
   assign cursor_start_ns = anchor_done ? anchor_boundary_ns :
-      (restart_q ? restart_ns_q : start_ns_q);
+      (restart_q ? restart_ns_q : first_ns_q);
   assign slow_start_ns = anchor_done ? anchor_slow_boundary_ns :
-      (restart_q ? restart_ns_q : start_ns_q);
-  assign cursor_start_cycle = anchor_done ? anchor_cycle : (restart_q ? restart_cycle_q : '0);
+      (restart_q ? restart_ns_q : first_ns_q);
+  assign cursor_start_cycle = anchor_done ? anchor_cycle :
+      (restart_q ? restart_cycle_q : first_cycle_q);
 
   // fast and slow lists
 
@@ -516,6 +541,7 @@ module bdc_sched #(
     end else if (cursor_start) begin
       // the first boundary of a run starts a slow cycle
       slow_position_q <= slow_multiple_q - 1'b1;
+      cycle_q <= first_cycle_q;
     end else if (stepping) begin
       next_valid_q <= 1'b0;
       if (anchor_done) begin

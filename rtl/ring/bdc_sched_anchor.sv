@@ -8,18 +8,19 @@ module bdc_sched_anchor (
     input  logic [             31:0] slow_ns,
     input  logic [             15:0] slow_multiple,
     input  logic [             31:0] lead_ns,
+    // kept between the sampled time and the first build time
+    input  logic [             31:0] margin_ns,
     output logic                     busy,
     output logic                     done,
     output logic [bdc_pkg::NS_W-1:0] boundary_ns,
     output logic [bdc_pkg::NS_W-1:0] slow_boundary_ns,
-    output logic [             15:0] position
+    output logic [             15:0] position,
+    // grid index of the slow boundary, modulo the cycle number's width
+    output logic [bdc_pkg::CYCLE_W-1:0] slow_index
 );
 
   import bdc_pkg::*;
 
-  // The first build time is kept this far after the sampled time, which
-  // covers the search and the cursors' first items.
-  localparam logic [31:0] MarginNs = 32'd1024;
   localparam int unsigned DividendWidth = NS_W;
   localparam int unsigned RemainderWidth = 33;
 
@@ -34,6 +35,7 @@ module bdc_sched_anchor (
     ANCHOR_ADDENDS,
     ANCHOR_SUM_LOW,
     ANCHOR_SUM_HIGH,
+    ANCHOR_INDEX,
     ANCHOR_DONE
   } anchor_e;
 
@@ -49,6 +51,8 @@ module bdc_sched_anchor (
   logic    [RemainderWidth-1:0] fast_remainder_q;
   logic    [              31:0] fast_dividend_q;
   logic    [              15:0] quotient_q;
+  logic    [       CYCLE_W-1:0] slow_quotient_q;
+  logic    [       CYCLE_W-1:0] index_q;
   logic    [              31:0] fast_addend_q;
   logic    [              31:0] slow_addend_q;
   logic                         slow_carry_q;
@@ -85,6 +89,9 @@ module bdc_sched_anchor (
       boundary_ns <= '0;
       slow_boundary_ns <= '0;
       position <= '0;
+      slow_quotient_q <= '0;
+      index_q <= '0;
+      slow_index <= '0;
       done <= 1'b0;
     end else begin
       done <= 1'b0;
@@ -92,7 +99,7 @@ module bdc_sched_anchor (
         ANCHOR_IDLE: begin
           if (start) begin
             now_q   <= now_ns;
-            extra_q <= {1'b0, lead_ns} + {1'b0, MarginNs};
+            extra_q <= {1'b0, lead_ns} + {1'b0, margin_ns};
             state_q <= ANCHOR_TARGET_LOW;
           end
         end
@@ -124,6 +131,7 @@ module bdc_sched_anchor (
         ANCHOR_SLOW_DIVIDE: begin
           slow_remainder_q <= slow_trial[RemainderWidth] ? slow_shifted :
               slow_trial[RemainderWidth-1:0];
+          slow_quotient_q <= {slow_quotient_q[CYCLE_W-2:0], !slow_trial[RemainderWidth]};
           offset_q <= {offset_q[DividendWidth-2:0], 1'b0};
           step_q <= step_q + 1'b1;
           if (step_q == 7'(DividendWidth - 1)) begin
@@ -150,6 +158,10 @@ module bdc_sched_anchor (
         ANCHOR_ADDENDS: begin
           fast_addend_q <= fast_remainder_q == '0 ? 32'd0 : fast_ns - fast_remainder_q[31:0];
           slow_addend_q <= slow_ns - slow_remainder_q[31:0];
+          // the slow cycle after the target's, unless it starts on it
+          if (slow_remainder_q != '0) begin
+            slow_quotient_q <= slow_quotient_q + 1'b1;
+          end
           if (fast_remainder_q != '0) begin
             quotient_q <= quotient_q + 1'b1;
           end
@@ -168,11 +180,25 @@ module bdc_sched_anchor (
           boundary_ns[NS_W-1:32] <= target_q[NS_W-1:32] + 32'(carry_q);
           slow_boundary_ns[NS_W-1:32] <= target_q[NS_W-1:32] + 32'(slow_carry_q);
           position <= quotient_q;
-          state_q <= ANCHOR_DONE;
+          index_q <= '0;
+          step_q <= '0;
+          state_q <= ANCHOR_INDEX;
+        end
+
+        // slow cycles times the multiple, by shift and add
+        ANCHOR_INDEX: begin
+          if (slow_multiple[step_q[3:0]]) begin
+            index_q <= index_q + (slow_quotient_q << step_q[3:0]);
+          end
+          step_q <= step_q + 1'b1;
+          if (step_q == 7'd15) begin
+            state_q <= ANCHOR_DONE;
+          end
         end
 
         // a target at or before the origin starts at the origin
         ANCHOR_DONE: begin
+          slow_index <= before_grid_q ? '0 : index_q;
           if (before_grid_q) begin
             boundary_ns <= grid_ns;
             slow_boundary_ns <= grid_ns;

@@ -555,6 +555,7 @@ module bdc_sched_tb;
   // after a step: the first boundary of the grid whose lead point lies at
   // least 1,024 ns after the new time, and the number of its cycle
   bit      anchor_expected;
+  bit      restart_expected;
   longint  anchor_ns;
   longint  anchor_limit_ns;
   longint  cycle_offset;
@@ -584,11 +585,15 @@ module bdc_sched_tb;
           fail($sformatf("first request after a step slot %0d at %0d, expected slot 0 at %0d",
                          build_req.slot, build_req.launch_ns, anchor_ns));
         k = (longint'(build_req.launch_ns) - start_ns) / FastNs;
-        if (longint'(build_req.cycle) != last_boundary_cycle + 1 && build_req.slot == 0 &&
+        // a run enabled after its start opens at a slow boundary, numbered by the grid
+        if (restart_expected && longint'(build_req.cycle) != k)
+          fail($sformatf("first cycle of a late run %0d, its grid index %0d", build_req.cycle, k));
+        if (!restart_expected && longint'(build_req.cycle) != last_boundary_cycle + 1 &&
             longint'(build_req.cycle) != last_boundary_cycle)
           fail($sformatf("first cycle after a step %0d, the cycle before it %0d", build_req.cycle,
                          last_boundary_cycle));
         cycle_offset = longint'(build_req.cycle) - k;
+        restart_expected = 1'b0;
         position = k % SlowMultiple;
         // the fast slots of the rest of this slow cycle, the slow ones from the next
         slow_cycle_launches(tables[running_bank], expected);
@@ -649,6 +654,7 @@ module bdc_sched_tb;
     running_bank = model_active;
     expected.delete();
     anchor_expected = 1'b0;
+    restart_expected = 1'b0;
     cycle_offset = 0;
     checking = 1'b1;
     ctrl.enable = 1'b1;
@@ -920,6 +926,31 @@ module bdc_sched_tb;
       end
     end
     stop_ring();
+
+    // enabled again long after RING_START: the first slow boundary whose
+    // lead point lies after the enable, with its grid index as its number
+    begin
+      automatic longint slow_ns = FastNs * SlowMultiple;
+      automatic longint t_enable;
+      automatic longint m;
+      running_bank = model_active;
+      expected.delete();
+      cycle_offset = 0;
+      checking = 1'b1;
+      @(negedge clk);
+      ctrl.enable = 1'b1;
+      t_enable = longint'(now_ns);
+      m = (t_enable + LeadNs - start_ns + slow_ns) / slow_ns;
+      anchor_ns = start_ns + m * slow_ns;
+      // a boundary whose lead point lies within 10 ns of the enable may be passed over
+      anchor_limit_ns = anchor_ns - LeadNs - 16;
+      if (anchor_ns - LeadNs - t_enable < 10) anchor_ns += slow_ns;
+      anchor_expected = 1'b1;
+      restart_expected = 1'b1;
+      run_ns(3 * slow_ns);
+      if (anchor_expected) fail("no request after a late enable");
+      stop_ring();
+    end
 
     if (swaps_at_boundary != 4)
       fail($sformatf("%0d swaps seen at slow boundaries, expected 4", swaps_at_boundary));
