@@ -85,20 +85,21 @@ as passing once they pass.
        the writes after the aborted healing measurement, every node's delay
        from P after the return and the six ``OVERTAKEN`` frames match.
    * - ``top_step``
-     - Fails on seed 1 under the four-state simulator. After a software
-       step the pacer keeps the grid of the old time, so the frames of the
-       cycle launch the step away from their offsets in the new time
-       (12,342 ns after a step of +12,345 ns), the cycle numbers of slot 0
-       jump by three or four after a forward step of three cycles, and the
-       image memory's assertion on a withdrawn input swap fires after those
-       steps. The sync pulses away from the steps keep their phase in the
+     - Fails on seed 1 under the four-state simulator. The pacer follows the
+       grid of the new time, but frames handed to a transmit mux before a
+       step still launch at their old launch count, 12,342 to 20,001 ns from
+       their offsets in the new time, because ``bdc_launch_t`` carries no
+       epoch and the mux does not compare it. After five of the sixteen
+       steps a second cycle is flagged, and the cycle numbers seen at
+       completion skip three to five across one step, which was not traced
+       further. The sync pulses away from the steps keep their phase in the
        new time (4.17 to 5.83 ns after their programmed time).
-   * - ``top_reenable``, ``top_dma_reenable``
-     - Fail on seed 1 under the four-state simulator. An enable while the
-       ring drains is refused, as specified, and is taken 17 µs after the
-       disable (77 µs with the acyclic queue full). From the first new run
-       on, the ring's assertion that cycles complete in fill order fires
-       every cycle until the simulator's error limit ends the run.
+   * - ``top_dma_reenable``
+     - Failed on seed 1 under the four-state simulator before the scheduler
+       started a run at the first slow boundary ahead. With the acyclic
+       queue full the first enable was refused for 77 µs while ring 0
+       drained, and the ring's assertion that cycles complete in fill order
+       then fired every cycle. ``top_reenable`` passes since that change.
    * - ``top_tx_restart``
      - Fails on seed 1 under the four-state simulator. Frames requested
        before a transmit reset of 1 µs read ``NOT_LAUNCHED`` although their
@@ -274,7 +275,9 @@ Weaknesses
        step is met only for frames still in the scheduler or the builder. No
        unit test yet sends a late frame closely followed by a frame that
        launches on time, or a request of an old epoch through the builder,
-       and no top-level test steps the time under traffic.
+       and no top-level test steps the time under traffic. The builder is
+       still one module of about 1,460 lines, past the house limit of about
+       600 lines of logic, and has not been split along its stages.
    * - Return processor
      - A cyclic copy is read from its buffer twice,
        once to check it and once to write it. Catching, the hand-off and the
@@ -342,7 +345,11 @@ Weaknesses
        wait for their next boundary in the new time, so they miss the
        boundaries that the pacer takes again, and after a forward step they
        catch up at five to seven core cycles a fast cycle, so a step of
-       seconds leaves them without pulses for a long time.
+       seconds leaves them without pulses for a long time. ``bdc_sched``
+       (about 880 lines) and ``bdc_sched_table`` (about 1,000 lines) are
+       still past the house limit of about 600 lines of logic. Only the
+       boundary search, the request stage and the next-launch export have
+       been moved into modules of their own.
    * - Mutants
      - Two survivors are waived with their reasons (rows 7 and 21), both by
        reasoning only, because the equivalence checker did not finish.
