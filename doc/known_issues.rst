@@ -274,8 +274,9 @@ Weaknesses
        "Interface", Ring settings and status, for frames requested before a
        step is met only for frames still in the scheduler or the builder. No
        unit test yet sends a late frame closely followed by a frame that
-       launches on time, or a request of an old epoch through the builder,
-       and no top-level test steps the time under traffic. The builder is
+       launches on time, or a request of an old epoch through the builder
+       (``top_step`` steps the time under traffic at the top level). The
+       builder is
        still one module of about 1,460 lines, past the house limit of about
        600 lines of logic, and has not been split along its stages.
    * - Return processor
