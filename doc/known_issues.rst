@@ -272,13 +272,14 @@ Weaknesses
        a time step is sent at its old launch count, because ``bdc_launch_t``
        carries no epoch and the mux does not compare it, so the rule of
        "Interface", Ring settings and status, for frames requested before a
-       step is met only for frames still in the scheduler or the builder. No
-       unit test yet sends a late frame closely followed by a frame that
-       launches on time, or a request of an old epoch through the builder
-       (``top_step`` steps the time under traffic at the top level). The
-       builder is
-       still one module of about 1,460 lines, past the house limit of about
-       600 lines of logic, and has not been split along its stages.
+       step is met only for frames still in the scheduler or the builder.
+       ``ring_tx`` checks that frames held for a blocked port are dropped
+       at their deadlines and that the frames after the block launch on
+       time, but no unit test sends a request of an old epoch through the
+       builder (``top_step`` steps the time under traffic at the top
+       level). The builder is still one module of about 1,460 lines, past
+       the house limit of about 600 lines of logic, and has not been split
+       along its stages.
    * - Return processor
      - A cyclic copy is read from its buffer twice,
        once to check it and once to write it. Catching, the hand-off and the
