@@ -95,11 +95,13 @@ as passing once they pass.
        further. The sync pulses away from the steps keep their phase in the
        new time (4.17 to 5.83 ns after their programmed time).
    * - ``top_dma_reenable``
-     - Failed on seed 1 under the four-state simulator before the scheduler
-       started a run at the first slow boundary ahead. With the acyclic
-       queue full the first enable was refused for 77 µs while ring 0
-       drained, and the ring's assertion that cycles complete in fill order
-       then fired every cycle. ``top_reenable`` passes since that change.
+     - Fails on seed 1 under the four-state simulator. With the acyclic
+       queue full, four runs are enabled again after 17 to 78 µs of
+       refusals while ring 0 drains, and the fifth enable is refused 700
+       times (``DRAINING`` held for 700 µs), which ends the test. Whether
+       the scheduler's drain or the tracker holds ``DRAINING`` was not
+       traced. ``top_reenable`` passes since the scheduler starts a run at
+       the first slow boundary ahead and waits for its own drain.
    * - ``top_tx_restart``
      - Fails on seed 1 under the four-state simulator. Frames requested
        before a transmit reset of 1 µs read ``NOT_LAUNCHED`` although their
