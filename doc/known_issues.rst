@@ -118,20 +118,23 @@ as passing once they pass.
        frame's head comes back to node k+1, which a short line past it does
        not allow. No test runs the other orders of breaks and repairs.
    * - ``top_step``
-     - Fails on seed 1 under the four-state simulator. After a software
-       step the pacer keeps the grid of the old time, so the frames of the
-       cycle launch the step away from their offsets in the new time
-       (12,342 ns after a step of +12,345 ns), the cycle numbers of slot 0
-       jump by three or four after a forward step of three cycles, and the
-       image memory's assertion on a withdrawn input swap fires after those
-       steps. The sync pulses away from the steps keep their phase in the
+     - Fails on seed 1 under the four-state simulator. The pacer follows the
+       grid of the new time, but frames handed to a transmit mux before a
+       step still launch at their old launch count, 12,342 to 20,001 ns from
+       their offsets in the new time, because ``bdc_launch_t`` carries no
+       epoch and the mux does not compare it. After five of the sixteen
+       steps a second cycle is flagged, and the cycle numbers seen at
+       completion skip three to five across one step, which was not traced
+       further. The sync pulses away from the steps keep their phase in the
        new time (4.17 to 5.83 ns after their programmed time).
-   * - ``top_reenable``, ``top_dma_reenable``
-     - Fail on seed 1 under the four-state simulator. An enable while the
-       ring drains is refused, as specified, and is taken 17 µs after the
-       disable (77 µs with the acyclic queue full). From the first new run
-       on, the ring's assertion that cycles complete in fill order fires
-       every cycle until the simulator's error limit ends the run.
+   * - ``top_dma_reenable``
+     - Fails on seed 1 under the four-state simulator. With the acyclic
+       queue full, four runs are enabled again after 17 to 78 µs of
+       refusals while ring 0 drains, and the fifth enable is refused 700
+       times (``DRAINING`` held for 700 µs), which ends the test. Whether
+       the scheduler's drain or the tracker holds ``DRAINING`` was not
+       traced. ``top_reenable`` passes since the scheduler starts a run at
+       the first slow boundary ahead and waits for its own drain.
    * - ``top_heal_lost``
      - Fails on seed 1 under the four-state simulator, on the tree before
        the DC engine's HOLD request identifier. The latch frame dropped in
@@ -360,10 +363,14 @@ Weaknesses
        a time step is sent at its old launch count, because ``bdc_launch_t``
        carries no epoch and the mux does not compare it, so the rule of
        "Interface", Ring settings and status, for frames requested before a
-       step is met only for frames still in the scheduler or the builder. No
-       unit test yet sends a late frame closely followed by a frame that
-       launches on time, or a request of an old epoch through the builder,
-       and no top-level test steps the time under traffic.
+       step is met only for frames still in the scheduler or the builder.
+       ``ring_tx`` checks that frames held for a blocked port are dropped
+       at their deadlines and that the frames after the block launch on
+       time, but no unit test sends a request of an old epoch through the
+       builder (``top_step`` steps the time under traffic at the top
+       level). The builder is still one module of about 1,460 lines, past
+       the house limit of about 600 lines of logic, and has not been split
+       along its stages.
    * - Return processor
      - A cyclic copy is read from its buffer twice,
        once to check it and once to write it. Catching, the hand-off and the
@@ -445,7 +452,11 @@ Weaknesses
        wait for their next boundary in the new time, so they miss the
        boundaries that the pacer takes again, and after a forward step they
        catch up at five to seven core cycles a fast cycle, so a step of
-       seconds leaves them without pulses for a long time.
+       seconds leaves them without pulses for a long time. ``bdc_sched``
+       (about 880 lines) and ``bdc_sched_table`` (about 1,000 lines) are
+       still past the house limit of about 600 lines of logic. Only the
+       boundary search, the request stage and the next-launch export have
+       been moved into modules of their own.
    * - Mutants
      - Two survivors are waived with their reasons (rows 7 and 21). eqy did
        not finish on either at a reduced size (8 tags). Row 21 rests on the
