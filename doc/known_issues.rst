@@ -103,20 +103,24 @@ as passing once they pass.
        frame's head comes back to node k+1, which a short line past it does
        not allow. No test runs the other orders of breaks and repairs.
    * - ``top_step``
-     - Fails on seed 1 under the four-state simulator. After a software
-       step the pacer keeps the grid of the old time, so the frames of the
-       cycle launch the step away from their offsets in the new time
-       (12,342 ns after a step of +12,345 ns), the cycle numbers of slot 0
-       jump by three or four after a forward step of three cycles, and the
-       image memory's assertion on a withdrawn input swap fires after those
-       steps. The sync pulses away from the steps keep their phase in the
-       new time (4.17 to 5.83 ns after their programmed time).
+     - Fails on seed 1 under the four-state simulator. After a step of
+       +12,345 ns or +120,000 ns frames whose build time had passed still
+       launch on the old grid (12,342 ns and 20,001 ns from their offsets in
+       the new time), where "Interface" drops them. After a step of
+       −20,000 ns at 1.5 µs into a cycle the first boundary is one cycle
+       later than the one whose build time lies 1,024 ns after the step
+       (7 of 16 first boundaries as specified on ring 0, 11 of 16 on ring
+       1), and one step flags two cycles. The sync pulses away from the
+       steps keep their phase in the new time (4.17 to 5.83 ns after their
+       programmed time).
    * - ``top_reenable``, ``top_dma_reenable``
      - Fail on seed 1 under the four-state simulator. An enable while the
        ring drains is refused, as specified, and is taken 17 µs after the
        disable (77 µs with the acyclic queue full). From the first new run
        on, the ring's assertion that cycles complete in fill order fires
-       every cycle until the simulator's error limit ends the run.
+       every cycle, with those of the frame builder and the DC engine's
+       check on block datagrams past their area, until the simulator's
+       error limit ends the run.
    * - ``top_heal_lost``
      - Fails on seed 1 under the four-state simulator, on the tree before
        the DC engine's HOLD request identifier. The latch frame dropped in

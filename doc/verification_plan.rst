@@ -553,21 +553,25 @@ Top-level tests
        for each step and the last two cycles before the next step good, and
        the rises of ``sync_out[0]`` and ``sync_out[2]`` away from the steps
        on their programmed phases in the new time
-     - exists, known failing on seed 1 under the four-state simulator
+     - exists, known failing on seed 1 under the four-state simulator:
+       frames still launch on the old grid after a forward step, and 7 of
+       16 first boundaries on ring 0 are as specified
    * - ``top_reenable``
      - ring 0 disabled at the build point and after slot 0, and enabled
        again after 0 to 6 µs, retried every microsecond while refused, with
        ring 1 running: the first cycle after each enable the one the start
        rule of "Interface" (Ring settings and status) gives, every launch on
        the grid and against the model, and every cycle of each new run good
-     - exists, known failing on seed 1 under the four-state simulator
+     - exists, known failing on seed 1 under the four-state simulator: the
+       ring's fill order assertion fires from the first new run
    * - ``top_dma_reenable``
      - the same disables and enables of ring 0 with the acyclic queue of both
        rings kept full: every acyclic frame checked as in ``top_dma_launch``,
        its guard band before the next cyclic launch included, which after an
        enable is the first launch of the new run, and acyclic frames sent in
        every run
-     - exists
+     - exists, known failing on seed 1 under the four-state simulator for
+       the reason of ``top_reenable``
    * - ``top_tx_restart``
      - transmit resets of 1 µs at 5 µs before a boundary of ring 0, 1.5 µs
        after one and across the launch of slot 2, on both rings, each frame
@@ -586,12 +590,13 @@ Top-level tests
        and 2 with slots 1 and 2 refused with ``OVERLAP``, a slot with no
        descriptor starting at descriptor 1 accepted, and the table of three
        slots then run on both rings with every cycle good
-     - exists
+     - passes on seed 1 under the four-state simulator
    * - ``top_rx_short``
      - a receive reset of 1 ns, below a core period, on S of each ring in the
        middle of a returning copy: one ``ERR_RX_TRUNCATED`` on that port,
        ``RING_FRAMES_LOST`` 1, every other cycle good and no broken mode
-     - exists, known failing on seed 1 under the four-state simulator
+     - exists, known failing on seed 1 under the four-state simulator: the
+       ring enters broken mode after the reset
    * - ``top_heal_lost``
      - a seven-node measured ring broken and healed to normal mode twice,
        with ring 1 running: first one latch frame of the healing measurement
