@@ -122,15 +122,16 @@ as passing once they pass.
        check on block datagrams past their area, until the simulator's
        error limit ends the run.
    * - ``top_heal_lost``
-     - Fails on seed 1 under the four-state simulator, on the tree before
-       the DC engine's HOLD request identifier. The latch frame dropped in
-       the healing measurement is taken as a missing return, so the ring
-       enters broken mode, is found closed and returns to normal within
-       80 µs. The measurement then ends with reason 3, not 1, and is not
-       retried, nodes 4 to 7 are still held 2 ms later, and ``RED_BREAKS``
-       and ``RED_HEALS`` read 4 against 2. "Interface" does not say whether
-       a lost DC engine frame is a break event, and if it is, no healing
-       measurement can be retried after reason 1 with ``DETECT`` set.
+     - Failed on seed 1 under the four-state simulator, on the tree before
+       the DC engine's HOLD request identifier, while ``DETECT`` was set. The
+       dropped latch frame is a missing return, which "Redundancy" makes a
+       break event, so the ring entered broken mode, was found closed and
+       returned to normal within 80 µs, the measurement ended with reason 3
+       and was not retried, nodes 4 to 7 were still held 2 ms later, and
+       ``RED_BREAKS`` and ``RED_HEALS`` read 4 against 2. The test now
+       clears ``DETECT`` while it drops latch frames and has not been run
+       since. With ``DETECT`` set, a healing measurement whose engine frame
+       is lost cannot be retried after reason 1.
    * - ``top_rx_short``
      - Fails on seed 1 under the four-state simulator. A receive reset of
        1 ns on S in mid-return is seen: the copy is truncated, one

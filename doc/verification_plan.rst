@@ -599,25 +599,30 @@ Top-level tests
        ring enters broken mode after the reset
    * - ``top_heal_lost``
      - a seven-node measured ring broken and healed to normal mode twice,
-       with ring 1 running: first one latch frame of the healing measurement
-       is lost and the second attempt ends with ``DONE``, then every latch
+       with ring 1 running and ``DETECT`` clear while latch frames are
+       dropped, because a lost engine frame is a missing return: first one
+       latch frame of the healing measurement is lost and the second attempt
+       ends with ``DONE``, then every latch
        frame is lost until the fourth attempt has failed, after which
        ``DC_STATUS`` reads running with ``FAILED``, ``PATH_CHANGE`` and
        reason 1 and the fallback writes the held nodes. After each, every
        node against the derived expectations below, and every cycle of ring 0
        against the reference model
-     - exists, four-state simulator only; known failing on seed 1 on the
-       tree before the HOLD request identifier: the dropped latch frame is
-       taken as a break event, so the measurement ends with reason 3 and
-       the held nodes stay held
+     - exists, four-state simulator only. Before ``DETECT`` was cleared it
+       failed on seed 1 because the dropped latch frame ended the
+       measurement with reason 3 and the held nodes stayed held; the present
+       version has not been run
    * - ``top_heal_break_near``, ``top_heal_break_far``
      - the same ring broken again during its healing measurement, in the
        segment before (near) or after (far) the healed one: ``DC_STATUS``
        running with ``FAILED``, ``PATH_CHANGE`` and reason 3, the new
-       position, every node on its present path with the offset it had
-       before the healing and ``HOLD`` clear, then the second break repaired
+       position, every node on its present path with ``HOLD`` clear, the
+       held nodes before a later break with a new offset and every other node
+       with the offset it had before the healing, then the second break repaired
        and healed in full with the derived expectations
-     - exists, four-state simulator only
+     - exists, four-state simulator only; not yet run to its end (a run of
+       ``top_heal_break_near`` on a loaded machine reached the limit of
+       90 minutes)
    * - ``top_random``
      - random node counts and tables on both rings, outputs rewritten and
        committed every few cycles, random back-pressure on both AXI ports,
@@ -629,7 +634,8 @@ Expectations after a healing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The registers that every node of a healed ring must hold are derived from
-"Interface" (DC engine and Redundancy) and from the protocol's definition of
+"Interface" (DC engine, whose table of the nodes written after a path change
+they follow, and Redundancy) and from the protocol's definition of
 DELAY and OFFSET in "Fieldbus protocol" (Node times), and never from the engine's
 results. The true path of node j is taken from the ring model: the cable
 delays before it and the forwarding times of the nodes between, from P to its
@@ -673,9 +679,11 @@ They apply as follows.
        of the reference ring left held, the others unchanged
    * - return to P
      - every node written with its offset kept on its path from P
-   * - new break in segment b during a healing (reason 3)
-     - every node written with its offset kept, nodes 1 to b on their path
-       from P and the others on their path from S
+   * - new break in segment b during a healing of segment k to normal mode
+       (reason 3)
+     - for b > k, nodes k+1 to b written with a new offset on their path
+       from P, and every other node with its offset kept, nodes 1 to b on
+       their path from P and the others on their path from S
 
 ``top_dc_heal`` applies the first two rows after its healing and after its
 aborted healing, beside its own checks of the DC node window.

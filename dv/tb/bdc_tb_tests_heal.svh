@@ -327,6 +327,14 @@ task automatic heal_break_and_wait(int unsigned r, int unsigned segment);
   wait_system(model.rings[r].boundary(cycle_at(r, $realtime) + flight_cycles(r) + 2) + 7_000);
 endtask
 
+// DETECT of ring r; a lost engine frame is a missing return, so detection
+// is off while latch frames are dropped, or the loss would end the
+// measurement with reason 3 instead of 1
+task automatic heal_detect(int unsigned r, bit on);
+  checks++;
+  guarded_write(16'(RING_WINDOW * (r + 1) + R_RED_CTRL), on ? 32'h5 : 32'h4, 4'hF, RESP_OKAY);
+endtask
+
 // a lost latch frame in a healing measurement: first one frame, which the
 // second attempt survives; then every latch frame until the fourth attempt
 // has failed, after which the fallback writes the held nodes
@@ -342,11 +350,13 @@ task automatic test_heal_lost();
   heal_watch_start(0);
   heal_hook.drop_latches = 1;
   heal_hook.dropped = 0;
+  heal_detect(0, 1'b0);
   red_heal(0, k, 40.0 * 40_000.0, healed_at);
   if (healed_at < 0.0) end_test("the ring did not heal");
   heal_engine_started(0, 10.0e6, status);
   heal_engine_end(0, 80.0e6, status);
   heal_hook.drop_latches = 0;
+  heal_detect(0, 1'b1);
   check(heal_hook.dropped == 1, $sformatf(
         "%0d latch frames dropped, one expected", heal_hook.dropped));
   check((status & 32'h0F07_0007) == 32'h0005_0005, $sformatf(
@@ -361,12 +371,14 @@ task automatic test_heal_lost();
   heal_watch_start(0);
   heal_hook.drop_latches = 1_000_000;
   heal_hook.dropped = 0;
+  heal_detect(0, 1'b0);
   red_heal(0, k, 40.0 * 40_000.0, healed_at);
   if (healed_at < 0.0) end_test("the ring did not heal");
   heal_engine_started(0, 10.0e6, status);
   heal_engine_end(0, 80.0e6, status);
   dropped = heal_hook.dropped;
   heal_hook.drop_latches = 0;
+  heal_detect(0, 1'b1);
   check((status & 32'h0F07_0007) == 32'h0106_0005, $sformatf(
         "DC_STATUS %h after four failed attempts, running, FAILED, PATH_CHANGE and reason 1 expected",
         status
@@ -420,10 +432,14 @@ task automatic test_heal_break(bit far_side);
   heal_watching = 1'b0;
   #2_000.0;
 
-  // every node on its present path with the offset it had before
-  for (int unsigned j = 1; j <= HealNodes; j++)
-    heal_expect(0, j, HEAL_PATH_KEEP_OFFSET, j > second, $sformatf(
-                "break in segment %0d in the healing", second));
+  // nodes between the healed segment and a new break after it are read and
+  // written on their path from P; every other node keeps its offset, on
+  // its present path
+  for (int unsigned j = 1; j <= HealNodes; j++) begin
+    heal_expect_e kind;
+    kind = far_side && j > k && j <= second ? HEAL_PATH_NEW_OFFSET : HEAL_PATH_KEEP_OFFSET;
+    heal_expect(0, j, kind, j > second, $sformatf("break in segment %0d in the healing", second));
+  end
 
   // the second break repaired and healed in full
   wait_system(model.rings[0].boundary(cycle_at(0, $realtime) + flight_cycles(0) + 2) + 7_000);
