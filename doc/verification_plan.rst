@@ -554,21 +554,25 @@ Top-level tests
        for each step and the last two cycles before the next step good, and
        the rises of ``sync_out[0]`` and ``sync_out[2]`` away from the steps
        on their programmed phases in the new time
-     - exists, known failing on seed 1 under the four-state simulator
+     - exists, known failing on seed 1 under the four-state simulator:
+       frames still launch on the old grid after a forward step, and 7 of
+       16 first boundaries on ring 0 are as specified
    * - ``top_reenable``
      - ring 0 disabled at the build point and after slot 0, and enabled
        again after 0 to 6 µs, retried every microsecond while refused, with
        ring 1 running: the first cycle after each enable the one the start
        rule of "Interface" (Ring settings and status) gives, every launch on
        the grid and against the model, and every cycle of each new run good
-     - exists, known failing on seed 1 under the four-state simulator
+     - exists, known failing on seed 1 under the four-state simulator: the
+       ring's fill order assertion fires from the first new run
    * - ``top_dma_reenable``
      - the same disables and enables of ring 0 with the acyclic queue of both
        rings kept full: every acyclic frame checked as in ``top_dma_launch``,
        its guard band before the next cyclic launch included, which after an
        enable is the first launch of the new run, and acyclic frames sent in
        every run
-     - exists
+     - exists, known failing on seed 1 under the four-state simulator for
+       the reason of ``top_reenable``
    * - ``top_tx_restart``
      - transmit resets of 1 µs at 5 µs before a boundary of ring 0, 1.5 µs
        after one and across the launch of slot 2, on both rings, each frame
@@ -587,33 +591,39 @@ Top-level tests
        and 2 with slots 1 and 2 refused with ``OVERLAP``, a slot with no
        descriptor starting at descriptor 1 accepted, and the table of three
        slots then run on both rings with every cycle good
-     - exists
+     - passes on seed 1 under the four-state simulator
    * - ``top_rx_short``
      - a receive reset of 1 ns, below a core period, on S of each ring in the
        middle of a returning copy: one ``ERR_RX_TRUNCATED`` on that port,
        ``RING_FRAMES_LOST`` 1, every other cycle good and no broken mode
-     - exists, known failing on seed 1 under the four-state simulator
+     - exists, known failing on seed 1 under the four-state simulator: the
+       ring enters broken mode after the reset
    * - ``top_heal_lost``
      - a seven-node measured ring broken and healed to normal mode twice,
-       with ring 1 running: first one latch frame of the healing measurement
-       is lost and the second attempt ends with ``DONE``, then every latch
+       with ring 1 running and ``DETECT`` clear while latch frames are
+       dropped, because a lost engine frame is a missing return: first one
+       latch frame of the healing measurement is lost and the second attempt
+       ends with ``DONE``, then every latch
        frame is lost until the fourth attempt has failed, after which
        ``DC_STATUS`` reads running with ``FAILED``, ``PATH_CHANGE`` and
        reason 1 and the fallback writes the held nodes. After each, every
        node against the derived expectations below, and every cycle of ring 0
        against the reference model
-     - exists, four-state simulator only; known failing on seed 1 on the
-       tree before the HOLD request identifier: the dropped latch frame is
-       taken as a break event, so the measurement ends with reason 3 and
-       the held nodes stay held
+     - exists, four-state simulator only. Before ``DETECT`` was cleared it
+       failed on seed 1 because the dropped latch frame ended the
+       measurement with reason 3 and the held nodes stayed held; the present
+       version has not been run
    * - ``top_heal_break_near``, ``top_heal_break_far``
      - the same ring broken again during its healing measurement, in the
        segment before (near) or after (far) the healed one: ``DC_STATUS``
        running with ``FAILED``, ``PATH_CHANGE`` and reason 3, the new
-       position, every node on its present path with the offset it had
-       before the healing and ``HOLD`` clear, then the second break repaired
+       position, every node on its present path with ``HOLD`` clear, the
+       held nodes before a later break with a new offset and every other node
+       with the offset it had before the healing, then the second break repaired
        and healed in full with the derived expectations
-     - exists, four-state simulator only
+     - exists, four-state simulator only; not yet run to its end (a run of
+       ``top_heal_break_near`` on a loaded machine reached the limit of
+       90 minutes)
    * - ``top_random``
      - random node counts and tables on both rings, outputs rewritten and
        committed every few cycles, random back-pressure on both AXI ports,
@@ -625,7 +635,8 @@ Expectations after a healing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The registers that every node of a healed ring must hold are derived from
-"Interface" (DC engine and Redundancy) and from the protocol's definition of
+"Interface" (DC engine, whose table of the nodes written after a path change
+they follow, and Redundancy) and from the protocol's definition of
 DELAY and OFFSET in "Fieldbus protocol" (Node times), and never from the engine's
 results. The true path of node j is taken from the ring model: the cable
 delays before it and the forwarding times of the nodes between, from P to its
@@ -669,9 +680,11 @@ They apply as follows.
        of the reference ring left held, the others unchanged
    * - return to P
      - every node written with its offset kept on its path from P
-   * - new break in segment b during a healing (reason 3)
-     - every node written with its offset kept, nodes 1 to b on their path
-       from P and the others on their path from S
+   * - new break in segment b during a healing of segment k to normal mode
+       (reason 3)
+     - for b > k, nodes k+1 to b written with a new offset on their path
+       from P, and every other node with its offset kept, nodes 1 to b on
+       their path from P and the others on their path from S
 
 ``top_dc_heal`` applies the first two rows after its healing and after its
 aborted healing, beside its own checks of the DC node window.
