@@ -11,9 +11,12 @@ undecided or runs past its time limit (30 minutes).
 
 The design is read by Yosys through ``read_slang`` with ``FORMAL`` and
 ``SYNTHESIS`` defined. The units' own concurrent assertions are therefore left
-out, and each property is written twice: as immediate assertions in the
-``FORMAL`` branch of the harness or checker, and as a concurrent assertion of
-the same expression for simulation.
+out, and each property is written twice in its checker module: as immediate
+assertions in the ``FORMAL`` branch, and as a concurrent assertion of the same
+expression for simulation. Both checkers are also bound into every instance
+of their unit in the top-level testbench (``dv/tb/bdc_tb_checks.sv``), at full
+size, so every top-level test checks the proved properties under both
+simulators, and a failed assertion fails the test.
 
 Guard band
 ----------
@@ -41,9 +44,14 @@ check holds across the wrap of the 64-bit time. It asserts two properties.
        the requested length plus ``guard_ns`` was not after the next launch.
 
 The harness ``bdc_tx_gate_formal`` instantiates ``bdc_tx_mux`` with the
-default configuration and leaves every input free, except that the proof
-starts with one reset and every length (launch, request and commit) is at most
-1,514 bytes. The mux's busy-until pipeline is tied to the checker's busy time
+default configuration and leaves every input free, the ring's mode and open
+ports included, except that the proof starts with one reset and every length
+(launch, request and commit) is at most 1,514 bytes. The proof therefore
+holds in normal, broken and reversed mode. The mux counts every cyclic launch
+of its ring in its busy time whether it sends the frame or not, so the mode
+changes only which copies go out. The gate does not tell the sources of
+acyclic frames apart, so the property holds alike for DMA, DC engine and
+forwarded frames, which all pass through it. The mux's busy-until pipeline is tied to the checker's busy time
 by helper assertions on its internal registers, so that the induction does
 not start from states that cannot be reached. The gate property covers the
 decision from the values sampled at the request. A launch accepted between a
@@ -52,7 +60,8 @@ request and the commit of its frame is outside it, and is the scheduler's
 
 The same checker runs in simulation as concurrent assertions in
 ``bdc_tx_gate_tb`` (``make test TEST=tx_gate``), on random launches, gate
-requests, commits and next-launch times near the 2^32 ns boundary.
+requests, commits and next-launch times near the 2^32 ns boundary, and on
+both transmit muxes of each ring in every top-level test.
 
 Tag exactly-once
 ----------------
@@ -66,8 +75,10 @@ gate's releases and starts, lookups, the contents of updates (``unarrive``
 included), the retirement ready and the closed events. The only constraints
 are one reset at the start and that an update comes only while a lookup is
 outstanding and carries the tag and generation of the oldest one, as the
-return processor keeps them. The harness keeps a shadow bit and generation per tag, set by a granted
-allocation and cleared when the retirement is taken.
+return processor keeps them. The checker ``bdc_tag_tracker_check``, instantiated by the harness, keeps a
+shadow bit and generation per tag, set by a granted allocation and cleared
+when the retirement is taken, and a count of the granted tags not yet
+retired.
 
 .. list-table::
    :header-rows: 1
@@ -97,20 +108,39 @@ allocation and cleared when the retirement is taken.
        no tag.
 
 The proof is bounded: a depth of 24 cycles, of which the reset and the clear
-take the first 10, so it covers 14 cycles of traffic. The tracker's own concurrent assertions (a shadow bit per
-tag, cycles in order) check the same rules in simulation in every run of
-``bdc_tag_tracker_tb``.
+take the first 10, so it covers 14 cycles of traffic. The tracker's own
+concurrent assertions (a shadow bit per tag, cycles in order) check the same
+rules in simulation in every run of ``bdc_tag_tracker_tb``, and the checker,
+bound into both trackers of the top-level testbench at 1,024 tags, checks
+them in every top-level test.
+
+The tracker's records, deadline queues, arrival queues and pending
+retirements hold far more state than the shadow, and a proof by induction
+needs an invariant that ties every record and queue entry to the shadow. No
+such invariant has been written, so no unbounded proof is claimed.
+The forwarding of caught frames in pieces is not part of the tracker that
+was proved.
 
 That every allocated tag retires at all is not proved here. It rests on every
 live tag keeping a current entry in a deadline queue, which the testbench
 checks through its bound on overdue retirements.
 
+Report turn
+-----------
+
+``bdc_tag_turn`` proves by induction, with the same harness and its inputs
+free, that the tracker's report turn stays below its five changers (the three
+launch report sources, the release and the start). Each index that the report pick tries is the turn plus an offset
+below five, reduced once modulo five, so the padding entries 5 to 7 of the
+source arrays are never read. The checker ``bdc_tag_turn_check`` states the
+property, and it is bound into both trackers of the top-level testbench.
+
 Results
 -------
 
-Measured with ``make formal`` on two cores, both proofs running at once. The
-tracker's proof was run again by itself, on a machine shared with other jobs,
-after its arrival, release and start ports were added.
+Measured with ``make formal`` (one proof at a time) on a machine shared with
+other jobs and loaded about eight times over its cores, so the times are
+upper bounds.
 
 .. list-table::
    :header-rows: 1
@@ -120,17 +150,31 @@ after its arrival, release and start ports were added.
      - Engine
      - Result
      - Time
-   * - ``bdc_tx_gate``
+   * - ``bdc_tx_gate``, every ring mode
      - smtbmc with Bitwuzla
      - proved by k-induction, depth 8
-     - 30 s
+     - 202 s
    * - ``bdc_tag_tracker``
      - smtbmc with Bitwuzla
      - no failure to depth 24
-     - 659 s
+     - 2,134 s
+   * - ``bdc_tag_turn``
+     - smtbmc with Bitwuzla
+     - proved by k-induction, depth 4
+     - 43 to 62 s
+
+On an earlier tree, unloaded, ``bdc_tag_tracker`` took 659 s and
+``bdc_tx_gate`` (broken mode only) 30 s. An attempt to prove exactly-once by
+k-induction at depth 12 passed its base case and failed its induction step
+on the retirement property (``retired_live``) after 37 minutes. Its
+counterexample starts from a state that the base case does not reach, and no
+invariant ties the tracker's records and queues to the shadow. That attempt ran with a
+running count of live tags in the checker, which the proof now replaces by the
+sum of the shadow bits.
 
 A planted fault was applied to a copy of each unit to check that the proofs
 can fail: the guard band left out of the gate's room, and the deadline check
 allowed to read a tag that the return processor holds. Both proofs failed on
 the copy. These are deliberate test faults and are not part of the design.
-The planted fault was not applied again to the extended tracker.
+The planted fault was not applied again to the extended tracker. The turn
+proof failed, as it must, on a copy whose bound was lowered to four changers.

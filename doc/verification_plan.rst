@@ -1142,8 +1142,8 @@ under the four-state simulator, and a row is caught when the test fails.
      - every ``OFFSET`` written to a node is 100 ns too large
        (``bdc_dc_engine_frame``)
      - ``top_dc_delay``
-     - not known: the run on the copy had not finished when this table was
-       written, on a machine loaded about eight times over its cores
+     - not known: the run on the copy ended without a result when its
+       simulator process was lost on the shared machine, and was not repeated
    * - 3
      - launch
      - every cyclic frame is given a launch time 8 ns late
