@@ -22,6 +22,30 @@ Features not built
        retirement of a frame refused a tag, and ``make model`` was not run
        again after these were added to the tracker. The tracker's formal run
        covers exactly-once with them to depth 24.
+   * - Caught queue of the receive buffer
+     - The plan keeps a caught copy in its receive buffer until its last
+       piece has been read. The forwarder's own store of one frame is built
+       instead, which frees the buffer at hand-off. While the store holds a
+       frame, the next caught copy waits in the return processor's check
+       stage and stalls the returns of both ports, for as long as one slow
+       cycle when a piece finds no room. Frames that can never be forwarded
+       are dropped at once and no longer stall it.
+   * - Top-level tests of pieces
+     - No top-level test cuts a caught frame into pieces: a break whose
+       caught frames go out in two and three pieces with one piece lost, a
+       caught DMA frame at a short window, pieces that start past datagram
+       7, and the break sweep on a table that needs pieces. The reference
+       model does not model pieces, and the testbench's check of a
+       forwarded frame compares it byte for byte with the caught copy, so
+       every piece would fail it. The tables of the break tests hold no
+       caught frame that can be forwarded in pieces (see Failing tests).
+   * - Exactly-once proof of pieces
+     - The tracker's concurrent assertions cover pieces (none taken past
+       those started, none started after the last, the first at index 0,
+       completion only by the last after every earlier one). The formal
+       harness of the tracker does not constrain or drive the piece fields
+       of ``start``, ``update`` and ``arrival`` yet, and its proof was not
+       run on this tree.
 
 Failing tests
 -------------
@@ -38,17 +62,19 @@ as passing once they pass.
    * - Test
      - Reason
    * - ``top_break_middle``, ``top_break_frame``
-     - On the 256-node ring the frames of slots 1 and 3 (about 10.9 and
-       6.2 µs on the wire) caught on P after a break in segment 129 are
-       longer than the largest gap of the schedule on S (about 5.1 µs), so
-       they can never be forwarded ("Architecture", Break cost). They are
-       drained and retire ``LOST``, equal to the reference, and three cycles
-       are flagged, in ``top_break_frame`` the cycle after the break among
-       them. The frames of slots 0 and 2 are forwarded and complete with
-       ``OVERTAKEN``. The 4-node ring is clean in both, and the position
-       comes within 0.83 cycles. ``top_break_middle_fit`` and
-       ``top_break_frame_fit`` run the same breaks with a table whose caught
-       frames meet the forwarding bound, and pass under both simulators.
+     - On the 256-node ring the frames of slots 1 and 3 caught on P after a
+       break in segment 129 can be forwarded neither whole nor in pieces.
+       Slot 1 holds one LOG_RW datagram of 1,212 bytes, which as a piece
+       needs 11.06 µs with the guard band, and the longest datagram of slot 3
+       (LOG_WR, 612 bytes) needs 6.58 µs with the forwarder's margin, against
+       a largest gap on S of 5.95 µs. The ring lies outside the bound of
+       "Architecture", Break cost, which its table meets up to an exchange of
+       278 bytes against the 600 it runs. The forwarder drops both at once
+       and they retire ``LOST``, equal to the reference, and three cycles are
+       flagged, in ``top_break_frame`` the cycle after the break among them.
+       The frames of slots 0 and 2 are forwarded whole and complete with
+       ``OVERTAKEN``. ``top_break_middle_fit`` and ``top_break_frame_fit``
+       run the same breaks with a table that meets the bound, and pass.
    * - ``top_break_sweep``, ``top_break_sweep_2``
      - Fail under the four-state simulator on seed 1 (about 20 minutes of
        wall time each). Four of the 32 healings are followed
@@ -69,21 +95,13 @@ as passing once they pass.
        One way would be to open the near port of the first break at once
        when it regains link while a second break remains, which only
        lengthens the line from P, and then to heal the second break as a
-       first one.
-   * - ``top_heal_reversed``
-     - Fails on seed 1 (Verilator, 26 minutes; ``make test`` runs it under
-       the four-state simulator). ``RED_CMD.RETURN`` takes effect at the
-       next fast-cycle boundary, 2.6 µs after the order, and nodes 2 to 5
-       are never held before t1, although the return must wait until every
-       node has confirmed its HOLD. The redundancy manager takes the DC
-       engine's HOLD confirmation of the healing, still high, as that of the
-       return. Ignoring the confirmation for a few cycles after the return
-       asks for its HOLD made this test pass under the four-state
-       simulator, but left ring 0 of ``top_break_flap`` in ``RETURNING``
-       for more than 25 ms after its healing, so that change was taken back.
-       The healing into reversed mode, the HOLD of nodes 1 and 2 before t0,
-       the writes after the aborted healing measurement, every node's delay
-       from P after the return and the six ``OVERTAKEN`` frames match.
+       first one. Node k+1 cannot be written before port 1 of node k opens,
+       and until its own port 0 opens every frame that comes back to it is
+       turned back towards the second break ("Fieldbus protocol", Ports and
+       loop-back). The write that opens node k+1 would therefore have to
+       ride in the first frame through node k and take effect before that
+       frame's head comes back to node k+1, which a short line past it does
+       not allow. No test runs the other orders of breaks and repairs.
    * - ``top_step``
      - Fails on seed 1 under the four-state simulator. After a software
        step the pacer keeps the grid of the old time, so the frames of the
@@ -99,11 +117,16 @@ as passing once they pass.
        disable (77 µs with the acyclic queue full). From the first new run
        on, the ring's assertion that cycles complete in fill order fires
        every cycle until the simulator's error limit ends the run.
-   * - ``top_tx_restart``
-     - Fails on seed 1 under the four-state simulator. Frames requested
-       before a transmit reset of 1 µs read ``NOT_LAUNCHED`` although their
-       launches lie 4 to 7.5 µs after the release, which "Interface"
-       (Transmit reset) has launched normally.
+   * - ``top_heal_lost``
+     - Fails on seed 1 under the four-state simulator, on the tree before
+       the DC engine's HOLD request identifier. The latch frame dropped in
+       the healing measurement is taken as a missing return, so the ring
+       enters broken mode, is found closed and returns to normal within
+       80 µs. The measurement then ends with reason 3, not 1, and is not
+       retried, nodes 4 to 7 are still held 2 ms later, and ``RED_BREAKS``
+       and ``RED_HEALS`` read 4 against 2. "Interface" does not say whether
+       a lost DC engine frame is a break event, and if it is, no healing
+       measurement can be retried after reason 1 with ``DETECT`` set.
    * - ``top_rx_short``
      - Fails on seed 1 under the four-state simulator. A receive reset of
        1 ns on S in mid-return is seen: the copy is truncated, one
@@ -236,7 +259,14 @@ Weaknesses
        converting again. "Interface" (Transmit reset) states this as the
        outcome, and the ``ring_tx`` unit test checks it, but with a
        ``RING_LEAD`` longer than the reset such a frame is lost where it could
-       have been sent.
+       have been sent. The room output for forwarded pieces is checked by no
+       unit test, only through the forwarder's use of it at the top level.
+   * - Forwarder
+     - A piece is cut against the room 40 bytes short and is not cut again
+       when the gate refuses it. If the room shrank in between, the same
+       piece waits for the next gap that holds it. Each piece taken makes
+       the return processor report a copy seen to the redundancy manager,
+       so a frame in pieces is reported once per piece.
    * - Acyclic DMA
      - The gate-wait timer counts from the low byte of the system time and
        saturates at 2^32 − 1 ns, so a time step moves it by up to 255 ns and a
@@ -263,9 +293,7 @@ Weaknesses
        in the DMA's unit testbench against its model of the return processor,
        not in the ``return_proc`` testbench, which sends no acyclic frame.
    * - Redundancy manager
-     - After a healing the manager reads the two nodes' port status until
-       both report the port open, and a node that never answers keeps those
-       reads queued until the next break. Δ for the return by itself is asked
+     - Δ for the return by itself is asked
        once each time the ring is reversed and not again when the DC engine
        rewrites its node table. A caught copy waits up to one slow cycle at
        the head of its catch stream before it is drained, and the frames
@@ -284,7 +312,20 @@ Weaknesses
        on one port in broken mode that comes back on that port with a hop
        count below N is caught and forwarded like a cyclic one, as
        "Architecture", Receive path, allows, which takes time on the other
-       port and delays the engine's return. The arbiter's commit and the source handshakes
+       port and delays the engine's return. A copy of a frame built in
+       broken mode never counts as a break by its port or hop count, so a
+       port that did not open at a healing is seen by the frames built after
+       the switch and by the port status reads, a few µs later than by the
+       first frame of the cycle. The opening times hold while a node's time
+       error changes by less than 336 ns between its last time read and its
+       opening, at most one round trip and five fast cycles. Before a
+       healing the port status reads go out in every system frame while the
+       ring is broken with a position, whether the nodes answer or not. A
+       healing given up because its HOLD writes failed is not tried again
+       until a new break, a write of ``HEAL`` from clear to set or an enable,
+       and a return given up the same way waits for the next ``RETURN``. The
+       HOLD failures and the unanswered reads are tested in the
+       ``redundancy`` unit testbench only. The arbiter's commit and the source handshakes
        are combinational from their inputs, so its unit synthesis misses on
        those paths, which are judged in the block run.
    * - Frame builder
@@ -329,33 +370,36 @@ Weaknesses
        Results). And
        "every tag eventually retires" rests on the testbench's overdue bound.
        A non-cyclic tag that is never released and never reported keeps its
-       tag. The unit testbench drives no ``detect``, and its arrival reports
-       never cover a frame.
+       tag, because no reclaim at a deadline is built. The unit that holds
+       such a tag can still release it after any deadline the tracker could
+       set (a DMA frame may wait at a disabled ring's gate without limit when
+       ``DMA_GATE_TIMEOUT`` is zero), and the frame would then go out on a
+       retired generation while its descriptor waits for a retirement that
+       never comes. A reclaim needs that unit to drop a reclaimed tag. The
+       arbiter gives the tag of a withdrawn DMA frame back as a release with
+       no copy, which retires it. The unit testbench drives no ``detect``,
+       and its arrival reports never cover a frame.
    * - Servo
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.
    * - DC engine
      - The egress time in both time datagrams carries ``PORT_TX_LATENCY`` of
        P, so the S copy's time is off by the difference of the two ports'
-       latencies. A frame offered at the gate that is never released (a ring
-       disabled in mid-measurement) keeps the engine from a new ``START``
-       until a core reset. HOLD writes that fail four times leave
-       ``hold_done`` low, so the redundancy manager waits until the next
-       healing decision. When a healing attempt fails on a short frame while
-       other read frames are in flight, their returns are still counted
-       against the next attempt, which can use up the four attempts early. No test resets the core during a
-       healing (design review V13). In reversed mode the read and time-read
-       frames of a measurement started by ``START`` still go out on P, while
-       those of a healing to reversed mode go out on S, and no top-level test
-       has run a healing, a return or a break in reversed mode with the
-       engine. On reason 3 the held nodes on the near side of the new break
-       get their delay but no new offset. A lost or short frame of the
-       fallback after a failed healing leaves the nodes not yet written held
-       until the next ``START`` or healing. A ``START`` that comes while the
-       fallback or a break's writes have frames in flight is answered OKAY
-       but dropped, so the state stays running. The unit
-       testbench's nodes do not steer their rate, so their system time is
-       checked at the instant of the time read only.
+       latencies. The builder writes one egress time into the frame that
+       both transmit muxes read, so a fix needs the S mux to replace it with
+       the time of S. An engine frame withdrawn from the gate when the ring
+       stops keeps its tag, because a non-cyclic tag takes its deadline only
+       when the gate releases the frame, so the ring does not finish
+       draining until the gate releases withdrawn frames. The release pass
+       after four failed fallback tries is sent once, and a lost or short
+       frame of it leaves the nodes not yet written held until the next
+       ``START`` or healing. Matching returns by the tag's generation has no
+       test with a late return of an earlier holder of the tag. The
+       refusal of ``START`` while ``BUSY`` is set is tested only through the
+       engine's own ``BUSY``, not through the register block. No test resets
+       the core during a healing (design review V13). The unit testbench's
+       nodes do not steer their rate, so their system time is checked at the
+       instant of the time read only.
    * - Scheduler
      - The gap merge takes
        eight cycles for each frame of a slow cycle, so a large table at a
@@ -420,15 +464,12 @@ Weaknesses
    * - Step, reset and healing tests at the top level
      - The grid tests read each ring's status words four times a cycle, so
        cycles that complete together after a late return are judged by the
-       last of them only. That cycle numbers count up by one across a step,
-       with at most the cycle of the step lost, is the tests' reading of the
-       requirement, because "Interface" does not yet number cycles after a
-       step. Steps are commanded by software only, no servo step is forced.
-       No test yet makes a frame late and the next one on time, because no
-       build time is specified from which a table could do so, and none
-       commits two slots with overlapping descriptor ranges, because
-       "Interface" gives no rule for them yet. There is no top-level test of
-       a received frame meeting a full MAC receive FIFO, of a break while the
+       last of them only. The closure of the acyclic gate at a step is not
+       measured. Steps are commanded by software only, no servo
+       step is forced. No test yet makes a frame late and the next one on
+       time, because no build time is specified from which a table could do
+       so. There is no top-level test of a received frame meeting a full MAC
+       receive FIFO, of a break while the
        ring is reversed, of a fresh ``START`` and healing after a core reset
        in a healing, or of a forwarded DC engine or DMA frame compared field
        by field with its caught copy. No test completes a healing to
