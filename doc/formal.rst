@@ -118,8 +118,11 @@ The tracker's records, deadline queues, arrival queues and pending
 retirements hold far more state than the shadow, and a proof by induction
 needs an invariant that ties every record and queue entry to the shadow. No
 such invariant has been written, so no unbounded proof is claimed.
-The forwarding of caught frames in pieces is not part of the tracker that
-was proved.
+The exactly-once proof was last run before the forwarding of caught frames
+in pieces was added to the tracker. The harness leaves the piece fields of
+``start``, ``update`` and ``arrival`` free without the constraints that the
+return processor keeps, and the proof was not run on the tracker with pieces,
+so it does not cover them.
 
 That every allocated tag retires at all is not proved here. It rests on every
 live tag keeping a current entry in a deadline queue, which the testbench

@@ -19,9 +19,9 @@ Features not built
    * - Protocol models of arrival and release
      - The Murphi models of "Tag protocol" do not model the arrival marks,
        the held state, the release of non-cyclic frames at the gate or the
-       retirement of a frame refused a tag, and ``make model`` was not run
-       again after these were added to the tracker. The tracker's formal run
-       covers exactly-once with them to depth 24.
+       retirement of a frame refused a tag. ``make model`` was run again
+       before the forwarding in pieces was merged, and its models pass as
+       before, but they still leave these out, and pieces too.
    * - Caught queue of the receive buffer
      - The plan keeps a caught copy in its receive buffer until its last
        piece has been read. The forwarder's own store of one frame is built
@@ -366,8 +366,8 @@ Weaknesses
        A proof by k-induction at depth 12 failed its induction step on the
        retirement property, so no unbounded proof exists. On the shared
        machine, loaded about eight times over its cores, the bounded run
-       came close to the 30-minute limit of ``make formal`` (Formal proofs,
-       Results). And
+       took 2,134 s, past the 30-minute limit of ``make formal`` (Formal
+       proofs, Results), so ``make ci`` on such a machine fails it. And
        "every tag eventually retires" rests on the testbench's overdue bound.
        A non-cyclic tag that is never released and never reported keeps its
        tag, because no reclaim at a deadline is built. The unit that holds
