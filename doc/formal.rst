@@ -166,7 +166,9 @@ upper bounds.
      - proved by k-induction, depth 4
      - 43 to 62 s
 
-On an earlier tree, unloaded, ``bdc_tag_tracker`` took 659 s and
+After the forwarding in pieces was merged, ``bdc_tx_gate`` (93 s) and
+``bdc_tag_turn`` (32 s) were run again and pass. ``bdc_tag_tracker`` was not
+run on that tree. On an earlier tree, unloaded, ``bdc_tag_tracker`` took 659 s and
 ``bdc_tx_gate`` (broken mode only) 30 s. An attempt to prove exactly-once by
 k-induction at depth 12 passed its base case and failed its induction step
 on the retirement property (``retired_live``) after 37 minutes. Its
