@@ -189,24 +189,20 @@ Targets
        runs was measured, and the Verilator top-level testbench was not
        profiled. ``.ci/run`` was not run on this tree.
    * - 480 MHz
-     - Met by the estimate of layout only. With every unit in the block,
-       ``make synth`` gives 682,003 cells and the estimate meets 2,083 ps
-       with 11 ps to spare. Its latest paths run in the DMA's time stamp
-       conversion (11 ps), the transmit mux's gate sums (10 ps) and the DC
-       engine's and frame builder's time conversions (20 to 24 ps). The
-       slack of the netlist before any repair, with ideal clocks and wires by
-       fan-out alone, is -1,625 ps, and only layout can tell how much of it
-       the repair takes back. The ring, which synthesis builds once for both
-       rings, misses by up to 63 ps on its outputs (the builder's requests and
-       the return processor's error records), which leave from registers,
-       against the port budget that synthesis gives the ring. Alone
-       (``make synth-units``, last run before the map registers of the
-       scheduler and the frame builder were added), the scheduler meets with 1 ps to spare, the
-       frame builder with 4 ps and the return processor with 3 ps, while the
-       tag tracker misses by 461 ps, the transmit mux by 32 ps, the
-       redundancy gate by 81 ps and the common lint top by 126 ps, each on a
-       path from an input port to an output port, which the unit
-       constraints leave no time. Layout has not been run on the block.
+     - Met by the estimate of layout for the whole block, and met after
+       layout by the units that ``make pnr`` has laid out and passed (see
+       "Synthesis", Layout results). With every unit in the block, ``make
+       synth`` gives 690,123 cells and the estimate meets 2,083 ps with 20 ps
+       to spare, its latest path in the transmit mux's gate sums. The slack of
+       the netlist before any repair, with ideal clocks and wires by fan-out
+       alone, is −1,609 ps, on the unbuffered read address of a receive
+       buffer's 64 macros. The block is not laid out whole, and the paths
+       between units are judged only through the half-cycle port budget of
+       each unit's layout. The units alone (``make synth-units``) were last
+       run on earlier trees, where the tag tracker missed by 461 ps, the
+       transmit mux by 32 ps, the redundancy gate by 81 ps and the common lint
+       top by 126 ps, each on a path from an input port to an output port,
+       which the unit constraints leave no time.
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
@@ -474,6 +470,26 @@ Weaknesses
        in a healing, or of a forwarded DC engine or DMA frame compared field
        by field with its caught copy. No test completes a healing to
        reversed mode, so the derived expectations of that case are unused.
+   * - Layout
+     - The block is laid out unit by unit, never whole, so the wires between
+       units, the top-level clock tree and the skew between the trees of two
+       units are not measured. Each unit's virtual port clocks take one
+       latency for both corners, which makes a path from an input straight to
+       an output read worse than it is. Hold at the fast corner with the 50 ps
+       uncertainty takes about a third of the MAC's and the time base's cell
+       area in hold buffers. Several units of ``PNR_UNITS`` were not laid out
+       on the present tree, and the transmit mux and the first run of the
+       receive buffer failed (see "Synthesis", Layout results).
+   * - Equivalence
+     - The routed netlists are proved in the checker's mode ``replace`` with
+       ``control_rule: off``: registers are matched freely, and glitches on
+       clocks and resets and the clock crossings are not checked by the proof.
+       Only the units that ``make pnr`` finished were proved.
+   * - Gate level
+     - The block netlist ran ``top_smoke`` and ``top_loop1`` (frames on ring
+       1) from unknown state. ``top_tx``, which sends frames on both rings at
+       once, was stopped by the machine's out-of-memory killer and has no
+       result, and the netlist was run without timing.
    * - Node models
      - A frame goes round the ring model only once received whole, so on a
        ring whose loop time is shorter than the frame the return starts late.

@@ -24,6 +24,16 @@ Targets
    * - ``make synth-units``
      - synthesizes each unit of ``syn/bdc_units.mk`` alone under its own
        constraints, with reports in ``build/synth/units/<unit>/``
+   * - ``make pnr``
+     - synthesizes and lays out each unit of ``PNR_UNITS`` under
+       ``syn/config.mk`` and ``syn/bdc_layout.sdc``, and judges each from
+       its reports (see Layout), in ``build/pnr/<unit>/``
+   * - ``make equivalence``
+     - proves each routed netlist of ``make pnr`` equal to its RTL, in
+       ``build/equivalence/<unit>/``
+   * - ``make gate-level``
+     - runs the netlist of ``make synth`` in ``top_smoke`` (or the test named
+       by ``GATE_TEST``) under the four-state simulator, in ``build/gate/``
 
 Every run writes the netlist and these reports: area, cell usage, overall
 and per-clock worst setup slack, the twenty worst endpoints, the ten worst
@@ -117,16 +127,15 @@ which takes the name ``gmii_tx_clk``.
 Results
 -------
 
-The figures below were measured by ``make synth`` for the block and by
-``make synth-units`` for the units, at the slow corner, on committed RTL. The
-block and the units ``bdc_sched``, ``bdc_frame_builder``, ``bdc_image_mem``,
+The block figures below were measured by ``make synth`` on the tree of
+commit 068ebb0, which has every unit in the block. The unit figures were
+measured by ``make synth-units`` on earlier trees and were not measured
+again. The units ``bdc_sched``, ``bdc_frame_builder``, ``bdc_image_mem``,
 ``bdc_image_port``, ``bdc_tx_mux``, ``bdc_redundancy`` and
 ``bdc_redundancy_gate`` were measured after the timing fixes described below.
-The rows of the other units come from an earlier run of the same target and
-were not measured again. Area is in square
-micrometres and includes the macros. Slack is the worst setup slack, first by
-the estimate of the layout over all clocks, then per clock on the netlist as
-written before buffering.
+Area is in square micrometres and includes the macros. Slack is the worst
+setup slack, first by the estimate of the layout over all clocks, then per
+clock on the netlist as written before buffering.
 
 .. list-table:: The block, measured by ``make synth``
    :header-rows: 1
@@ -139,21 +148,22 @@ written before buffering.
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_top``
-     - 286,160
-     - 430,218
-     - 106,788
-     - +6 ps, met
-     - ``clk`` −1,746, ``gmii_tx_clk`` +4,013, each ``gmii_rx_clk<i>`` +2,420
+     - 380,613
+     - 690,123
+     - 171,560
+     - +20 ps, met
+     - ``clk`` −1,609, ``gmii_tx_clk`` +3,355, each ``gmii_rx_clk<i>`` +2,420
 
-The block build contains the time base, four MACs, both rings with their
-scheduler, frame builder, transmit muxes, receive buffers, return processor,
-tag tracker and image memory, the image port and the registers. The servo,
-the sync and latch unit, the DC engine, the redundancy manager and the DMA
-are not in it yet, so its figures will change as they join. The latest path
-of the estimate runs in the return processor, from the datagram position
-register of its stream stage to the line buffer of its image stage, with
-6 ps to spare. The per-clock slack of the netlist before buffering is set by
-unbuffered nets of high fan-out, which layout buffers.
+The latest path of the estimate runs in the transmit mux of ring 1, from
+``g1_now_q`` of port 0 to ``g2_next_low_q`` of port 1, a chain of full adders
+with 20 ps to spare. Every path of the estimate meets, so no path of the block
+run is handed to a designer. The per-clock slack of the netlist before
+buffering is set by unbuffered nets of high fan-out, the worst being the read
+address of the receive buffer (``g_ring[0].u_ring.g_rx[1].u_rx_buffer``),
+whose ``u_publish.read_pointer`` drives the address pins of a column of 64
+``fakeram7_256x32`` macros without a buffer (−1,609 ps). Layout buffers such
+nets. The unit layout of the receive buffer below times this net after
+buffering.
 
 .. list-table:: Units, measured by ``make synth-units``
    :header-rows: 1
@@ -305,3 +315,262 @@ The timing fixes behind the present figures are these.
   Both now pass a register. The acyclic arbiter asked the gates with a
   candidate chosen in the same cycle from its sources, and the candidate is
   now registered first, as is the check that its source still offers it.
+
+Layout
+------
+
+The block has 690,123 cells, far above what the layout flow takes whole in
+the time a release allows, so ``make pnr`` lays it out unit by unit. Each
+unit of ``PNR_UNITS`` is synthesized anew under ``syn/bdc_layout.sdc`` and
+taken through the stock OpenROAD flow scripts for ASAP7 to GDS under
+``syn/config.mk``, with the router named in ``tools/``. The one config and
+the one set of constraints serve every unit. The units cover each kind of
+path that the block has:
+
+* the MAC, with its GMII transmit and receive clocks and their crossings,
+* the time base, with its four receive clocks and the counts that it passes
+  to the MACs,
+* the receive buffer and the image memory, which carry the RAM macros of the
+  ring, and the other units of the ring (transmit mux, return processor,
+  tag tracker, frame builder and scheduler),
+* the host units (registers, image port, DMA), the redundancy manager and the
+  DC engine.
+
+The paths between units are not laid out. Each unit port gives half of the
+cycle to each side, so a path between two units that meets in both unit
+layouts meets in the block.
+
+The config follows the platform notes for ASAP7: the fakeram and fakeregfile
+macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, the slow (``WC``) and
+fast (``BC``) corners, each with the macros' libraries, ``MACRO_PLACE_HALO``
+of 2 µm and ``GDS_ALLOW_EMPTY`` for the macros. The core utilization is
+40 % and the placement density 0.60.
+
+Layout constraints
+~~~~~~~~~~~~~~~~~~
+
+``syn/bdc_layout.sdc`` finds the clocks and the port groups of a unit by
+port name, so it constrains the block and every unit. The clocks, their
+periods and their 50 ps uncertainty, which counts for setup and hold, are
+those of the block. Every input and output port other than a clock has a
+separate minimum and maximum delay.
+
+.. list-table:: Port delays of a unit laid out alone
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Ports
+     - Clock
+     - Maximum
+     - Minimum
+   * - ports that meet another unit in the core clock
+     - ``clk_ports``
+     - 1,042 ps
+     - 104 ps in, −104 ps out
+   * - ``tx_count`` of the MAC, ``gmii_tx_count`` of the time base
+     - ``gmii_tx_clk_ports``
+     - 4,000 ps
+     - 400 ps in, −400 ps out
+   * - ``rx_count`` of the MAC, ``gmii_rx_count`` of port i of the time base
+     - ``gmii_rx_clk<i>_ports``
+     - 4,000 ps
+     - 400 ps in, −400 ps out
+   * - ``gmii_txd``, ``gmii_tx_en``, ``gmii_tx_er``
+     - ``gmii_tx_clk``
+     - 2,000 ps
+     - −500 ps
+   * - ``gmii_rxd``, ``gmii_rx_dv``, ``gmii_rx_er`` of port i
+     - ``gmii_rx_clk<i>``
+     - 5,500 ps
+     - 500 ps
+   * - resets, ``link_up``, ``latch_in``
+     - clock of their domain
+     - half the period
+     - 0 ps
+
+A port that meets another unit is timed against a virtual copy of its clock
+(``clk_ports``, ``gmii_tx_clk_ports`` and ``gmii_rx_clk<i>_ports``), in the
+same clock group as the clock. The neighbour's registers hang on the same
+clock tree, so the layout gives each virtual clock the latency of the tree
+after clock tree synthesis. Without it the tree's 150 ps of latency is
+charged to the port's hold and setup, and in the first runs of the MAC
+thousands of hold buffers went to ports. The GMII pins are timed against the
+real clock ports, since the PHY sees those clocks. The resets, ``link_up``
+and ``latch_in`` have no timed path, for the reasons given under
+Constraints.
+
+Hold repair
+~~~~~~~~~~~
+
+With the 50 ps uncertainty, most short paths between registers miss hold at
+the fast corner by a few picoseconds, and the GMII transmit outputs need
+about 430 ps of delay for their −500 ps minimum output delay. The flow's own
+repair after the clock tree stops at its buffer limit (20 % of the cells)
+with thousands of ends still missing. ``syn/bdc_hold.tcl``, run after the
+clock tree, repairs hold again with a limit of 60 % and ``HOLD_SLACK_MARGIN``
+of 20 ps. In the MAC this adds 12,774 buffers to the flow's 5,242, about a
+third of the unit's cell area. The margin, the uncertainty and the port
+delays are not lowered to save them.
+
+Pass criteria
+~~~~~~~~~~~~~
+
+After the final report, ``syn/bdc_signoff.tcl`` writes ``6_signoff.rpt``
+beside the flow's reports, and ``syn/bdc_layout_check.py`` judges it together
+with the router's DRC report ``5_route_drc.rpt``. A unit passes when all of
+these hold, and fails on a report or section that is missing and on any line
+that the checker does not read:
+
+* the worst setup and the worst hold slack of every clock are zero or more
+  at both the ``WC`` and the ``BC`` corner, read from ``report_checks`` to
+  that clock at that corner (a virtual clock may capture nothing, if the unit
+  has no output in its domain),
+* ``check_setup`` finds no port without a minimum or maximum delay, and no
+  untimed endpoint other than the first flop of a synchronizer wrapper,
+* every signal and clock net with two or more pins has a wire, and
+  ``check_wiring`` finds no open,
+* the router's DRC report lists no violation (the router writes the report
+  empty when it has none).
+
+Layout results
+~~~~~~~~~~~~~~
+
+The figures below were measured by ``make pnr`` (``PNR_THREADS=2``) on the
+tree of commit 068ebb0 with the flow of this document. Slack is in
+picoseconds, the worst over the clocks of the unit (the core clock, the GMII
+clocks and their virtual copies). Area is the flow's design area, without
+fill cells.
+
+.. list-table:: Units, measured by ``make pnr``
+   :header-rows: 1
+   :widths: 18 12 10 10 10 10 10 20
+
+   * - Unit
+     - Area (utilization)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC, unrouted
+     - Result
+   * - ``bdc_mac``
+     - 5,265 µm² (62 %)
+     - +140.7 (``clk``)
+     - +27.2 (``clk``)
+     - +495.7 (``clk``)
+     - +17.1 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_timebase``
+     - 8,977 µm² (61 %)
+     - +59.1 (``clk``)
+     - +37.5 (``clk``)
+     - +640.6 (``clk_ports``)
+     - +14.5 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_tx_mux``
+     - not reached
+     - −196.2 (``clk_ports``), worst setup at the clock tree step
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - fail
+   * - ``bdc_rx_buffer`` (core utilization 40 %)
+     - 26,540 µm² (42 %) after routing
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - 249, 0
+     - fail
+
+The transmit mux stopped in the clock tree step. Its worst setup path there,
+−196.2 ps, runs from the input ``launch_valid`` to the output
+``launch_ready`` through logic alone, which the half-cycle budget of each
+side leaves no time (the same path missed in ``make synth-units``). The
+second hold repair then reached its buffer limit, which stopped the run. The
+repair now only warns at its limit, and the unit was not run again. The
+path has to leave through a register, or the ready be taken from registers,
+for the unit to pass.
+
+The first run of the receive buffer left 249 violations after detailed
+routing (127 metal spacing, 70 shorts, 48 end-of-line keep-outs, 3 cut
+spacing and 1 cut short, on M4 to M6), all between 210 and 220 µm in x and
+below 40 µm in y, beside its macros at the lower edge of the core. The
+extraction of the final report refused the shorts, so the run has no timing.
+The config now gives this unit a core utilization of 25 %.
+
+The return processor was stopped in its clock tree step to make room for the
+second run of the receive buffer. The tag tracker, frame builder, scheduler,
+image port, registers, DMA, redundancy manager and DC engine were not laid
+out in the time available. They stay in ``PNR_UNITS``, so ``make pnr`` runs
+them, and the block's layout is not signed off until they pass.
+
+
+The three runs of the MAC before the present config missed hold at ``BC``:
+with the ports on the real clock and a 20 ps hold margin (hold ``BC``
+−17.9 ps on ``clk``), with the virtual clocks set but not following the tree
+and an 80 ps margin (−8.6 ps), and with them following the tree and a 40 ps
+margin (−8.6 ps). In each, the flow's hold repair had stopped at its buffer
+limit. The first run of the time base, with the
+virtual clocks following the tree but without ``syn/bdc_hold.tcl``, missed
+hold at ``BC`` by 13.3 ps on ``clk``, between the two stages of a
+synchronizer, for the same reason.
+
+Equivalence
+-----------
+
+``make equivalence`` proves each routed netlist (``6_final.v``) of ``make
+pnr`` against the RTL that synthesis read, with the inner stages of that
+synthesis run as hints. The checker compares in its mode ``replace``: every
+power-up state of the netlist must act as some power-up state of the RTL,
+and registers may be merged or moved. Glitches on clocks and resets and the
+clock crossings are not checked (``control_rule: off``), because each unit
+with more than one clock needs that setting. Only exit status 0 passes, and a
+run that reaches its wall budget fails.
+
+.. list-table:: Routed netlists against the RTL, measured by ``make equivalence``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Result
+   * - ``bdc_mac``
+     - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk``, ``gmii_rx_clk``
+   * - ``bdc_timebase``
+     - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk`` and the four
+       bits of ``gmii_rx_clk``
+
+The netlists of the units that did not finish ``make pnr`` were not proved.
+
+Gate level
+----------
+
+``make gate-level`` runs the netlist of ``make synth`` (the whole block) in
+the four-state simulator with the platform's cell models, the timing checks
+of the models off, and the behavioural models of the macros and of the clock
+gate cell. Every register starts at X. ``top_smoke`` releases the resets,
+waits for the register port and then checks that every GMII, sync,
+interrupt, register port and image port control output is known, before its
+register and ring settings tests. ``GATE_TEST=top_loop`` and
+``GATE_TEST=top_loop1`` send frames round ring 0 and ring 1. The top-level
+test that sends frames on both rings at once, ``GATE_TEST=top_tx``, was
+started once on the same netlist and was stopped by the machine's
+out-of-memory killer after 27 minutes, with 1.8 GB resident, before it
+finished, so it has no result.
+
+.. list-table:: The block netlist, measured by ``make gate-level``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Result
+   * - ``top_smoke`` (seed 1)
+     - passes after 4,675 core cycles, every control output known after
+       reset
+   * - ``top_loop1`` (seed 1)
+     - passes after 56,281 core cycles: frames of ring 1 loop back through a
+       one-node ring model, and their data on the wire and the returned input
+       image are checked
