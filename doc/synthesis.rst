@@ -502,6 +502,16 @@ below 40 µm in y, beside its macros at the lower edge of the core. The
 extraction of the final report refused the shorts, so the run has no timing.
 The config now gives this unit a core utilization of 25 %.
 
+The image memory and the second run of the receive buffer had not finished
+when these figures were taken, and they count as not passed. The image
+memory had reached global routing after 29 minutes in its clock tree step.
+Its worst setup slack after placement was −4.96 ps, from
+``u_input.front_rsp_bypass`` to the output ``core_in_rsp[58]``, and −30.5 ps
+once the hold cells were placed, and the hold repair of global routing still
+left −119.5 ps at the output ``core_in_rsp[67]``. The receive buffer, at a
+core utilization of 25 %, still had 434 violations after 47 passes of
+detailed routing.
+
 The return processor was stopped in its clock tree step to make room for the
 second run of the receive buffer. The tag tracker, frame builder, scheduler,
 image port, registers, DMA, redundancy manager and DC engine were not laid
@@ -570,6 +580,10 @@ finished, so it has no result.
    * - ``top_smoke`` (seed 1)
      - passes after 4,675 core cycles, every control output known after
        reset
+   * - ``top_loop`` (seed 1)
+     - passes after 56,281 core cycles: frames of ring 0 loop back through a
+       one-node ring model, and their data on the wire and the returned input
+       image are checked
    * - ``top_loop1`` (seed 1)
      - passes after 56,281 core cycles: frames of ring 1 loop back through a
        one-node ring model, and their data on the wire and the returned input
