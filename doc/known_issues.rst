@@ -478,14 +478,15 @@ Weaknesses
        an output read worse than it is. Hold at the fast corner with the 50 ps
        uncertainty takes about a third of the MAC's and the time base's cell
        area in hold buffers. Several units of ``PNR_UNITS`` were not laid out
-       on the present tree, the transmit mux and the first run of the receive
-       buffer failed, and the image memory and the second run of the receive
-       buffer did not finish (see "Synthesis", Layout results).
+       on the present tree, and the transmit mux, the receive buffer (two
+       runs, 249 and 919 router DRC violations) and the image memory (−5.0 ps
+       setup and −109.3 ps hold on its response outputs) failed (see
+       "Synthesis", Layout results).
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
        ``control_rule: off``: registers are matched freely, and glitches on
        clocks and resets and the clock crossings are not checked by the proof.
-       Only the units that ``make pnr`` finished were proved.
+       Only the units that passed ``make pnr`` were proved.
    * - Gate level
      - The block netlist ran ``top_smoke``, ``top_loop`` and ``top_loop1``
        (frames on ring 0 and on ring 1, one ring at a time) from unknown

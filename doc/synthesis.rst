@@ -485,6 +485,22 @@ fill cells.
      - not timed
      - 249, 0
      - fail
+   * - ``bdc_rx_buffer`` (core utilization 25 %)
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - 919, 0
+     - fail
+   * - ``bdc_image_mem``
+     - 31,985 µm² (44 %)
+     - −5.0 (``clk_ports``)
+     - +17.6 (``clk``)
+     - +412.9 (``clk``)
+     - −109.3 (``clk_ports``)
+     - 0, 0
+     - fail
 
 The transmit mux stopped in the clock tree step. Its worst setup path there,
 −196.2 ps, runs from the input ``launch_valid`` to the output
@@ -502,15 +518,25 @@ below 40 µm in y, beside its macros at the lower edge of the core. The
 extraction of the final report refused the shorts, so the run has no timing.
 The config now gives this unit a core utilization of 25 %.
 
-The image memory and the second run of the receive buffer had not finished
-when these figures were taken, and they count as not passed. The image
-memory had reached global routing after 29 minutes in its clock tree step.
-Its worst setup slack after placement was −4.96 ps, from
-``u_input.front_rsp_bypass`` to the output ``core_in_rsp[58]``, and −30.5 ps
-once the hold cells were placed, and the hold repair of global routing still
-left −119.5 ps at the output ``core_in_rsp[67]``. The receive buffer, at a
-core utilization of 25 %, still had 434 violations after 47 passes of
-detailed routing.
+The second run of the receive buffer, at a core utilization of 25 % (a die
+of 321 µm), left 919 violations, nearly all on M4 (370 metal spacing, 264
+end-of-line spacing, 123 end-of-line keep-outs, 122 corner spacing, 15
+shorts) within 60 µm of the upper left corner, and again has no timing.
+Both runs crowd one edge of the core beside the macros, so the next step is
+the placement of the unit's pins and macros, not the utilization. These are
+the receive buffer's best figures after two runs. Its macro address net,
+the worst path of the block netlist before buffering, was never timed after
+layout.
+
+The image memory routed with no violation, but misses timing at three
+places. Setup at ``WC`` misses by 5.0 ps from ``u_input.back_rsp[61]`` to the
+output ``return_rsp[61]``. Hold at ``BC`` misses by 109.3 ps from
+``status_front_q[6][3]`` to the output ``core_in_rsp[67]``, and by 20.8 ps
+from ``u_input.written_q[977]`` to ``u_input.pending_q[977]``. Making room
+for the hold cells cost setup slack (from +25.6 to −30.5 ps in global
+routing, as the repair reported), and the response outputs are late for setup
+and early for hold at once, so they need a register of their own before the
+port.
 
 The return processor was stopped in its clock tree step to make room for the
 second run of the receive buffer. The tag tracker, frame builder, scheduler,
@@ -553,7 +579,7 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk`` and the four
        bits of ``gmii_rx_clk``
 
-The netlists of the units that did not finish ``make pnr`` were not proved.
+The netlists of the units that did not pass ``make pnr`` were not proved.
 
 Gate level
 ----------
