@@ -338,13 +338,14 @@ path that the block has:
 
 The paths between units are not laid out. Each unit port gives half of the
 cycle to each side, so a path between two units that meets in both unit
-layouts meets in the block.
+layouts meets in the block, but for the wire between the units and the skew
+between their clock trees, which are not measured.
 
 The config follows the platform notes for ASAP7: the fakeram and fakeregfile
 macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, the slow (``WC``) and
 fast (``BC``) corners, each with the macros' libraries, ``MACRO_PLACE_HALO``
 of 2 µm and ``GDS_ALLOW_EMPTY`` for the macros. The core utilization is
-40 % and the placement density 0.60.
+40 % (25 % for the receive buffer) and the placement density 0.60.
 
 Layout constraints
 ~~~~~~~~~~~~~~~~~~
@@ -405,8 +406,7 @@ Hold repair
 With the 50 ps uncertainty, most short paths between registers miss hold at
 the fast corner by a few picoseconds, and the GMII transmit outputs need
 about 430 ps of delay for their −500 ps minimum output delay. The flow's own
-repair after the clock tree stops at its buffer limit (20 % of the cells)
-with thousands of ends still missing. ``syn/bdc_hold.tcl``, run after the
+repair after the clock tree stops at its default buffer limit with thousands of ends still missing. ``syn/bdc_hold.tcl``, run after the
 clock tree, repairs hold again with a limit of 60 % and ``HOLD_SLACK_MARGIN``
 of 20 ps. In the MAC this adds 12,774 buffers to the flow's 5,242, about a
 third of the unit's cell area. The margin, the uncertainty and the port
