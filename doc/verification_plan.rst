@@ -651,8 +651,8 @@ three cases.
    * - path unchanged
      - OFFSET and DELAY exactly as before the event, ``HOLD`` clear
    * - written with a new offset
-     - ``HOLD`` clear, DELAY within 3 ns for each segment of the path of the
-       true path along the port of the new mode, and, in the microsecond in
+     - ``HOLD`` clear, DELAY within 3 ns per segment crossed of the true
+       path along the port of the new mode, and, in the microsecond in
        which ``HOLD`` is seen clear, the node's system time within 16 ns (two
        8 ns stamp periods, the egress stamp of the read frame and the node's
        own) of the main device's, because the written offset gives the node
@@ -691,7 +691,10 @@ aborted healing, beside its own checks of the DC node window.
 to k on their path from S, after its aborted healing, and the fourth after
 its return. ``top_heal_lost`` and ``top_heal_break_near`` and ``_far`` apply
 them to every node after each event. No test yet completes a healing to
-reversed mode, so the third row is not exercised.
+reversed mode, so the third row is not exercised. ``top_dc_heal`` and
+``top_heal_reversed`` have not yet been run with these checks, and only
+``top_heal_lost`` has applied them, in its earlier version, where the held
+nodes failed them by staying held.
 
 Cover points
 ------------
