@@ -704,3 +704,64 @@ the row says so.
      - the figures of "Architecture", Break cost, computed from the test
        tables; ``top_break_middle`` and ``top_break_frame`` fail at the
        tables' exchange of 600 bytes and are listed in "Known issues"
+
+Healing, time steps and forwarding rules
+----------------------------------------
+
+The later changes to the healing (HOLD request identifiers, opening times
+from each node's own time, bounded port status reads), to time steps, to the
+disable and enable of a ring and to forwarding in pieces were reviewed in the
+same way by a reviewer who had no part in them and who read the requirements
+and the specification alone. The reviewer worked every case by hand and
+simulated nothing. None of the three findings is fixed yet, and each is
+listed in "Known issues".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 38 14
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - Q1
+     - The margin of a healing's opening time runs out. A held node may run
+       100 ppm off with a 500 ppm correction, so its time error changes at
+       up to 600 ppm and the 336 ns margin lasts 560 µs, not the 600 µs
+       stated. Nothing bounds the age of the last time read at t0, which is
+       at least two fast cycles. At a fast cycle of 500 µs a node 500 ppm
+       off has moved 500 ns, so it opens its port early for a P copy
+       launched before t0, that frame's copies do not merge and the healing
+       loses a cycle.
+     - high
+     - Not fixed. The proposed fix takes the opening time only from a read
+       whose SFD lies at most 560 µs before t0, with a fresh read after the
+       HOLD answer, restarts the healing when that cannot be met, and states
+       the resulting limit on the fast cycle and the round trip.
+     - none
+   * - Q2
+     - A time step passes stale inputs as good. With a 31.25 µs fast cycle,
+       a 10 µs lead, slot 0 at offset 0 and slot 1 at 20 µs, a step at
+       5 µs before boundary c drops slot 0 as ``NOT_LAUNCHED``, while slot 1
+       had not reached its build time and keeps its status word and input
+       areas of cycle c − 1. Cycle c completes with those inputs, and the
+       status word has no cycle field, so the image mixes two cycles.
+     - high
+     - Not fixed. The proposed fix marks every valid slot of the step cycle
+       that did not launch ``NOT_LAUNCHED`` and zeroes its input areas and
+       WKCs, as for a frame whose build time had passed, and adds the case to
+       the meeting points of "Interface".
+     - none
+   * - Q3
+     - The restated forwarding bound omits the forwarder's 40-byte margin.
+       On the break tests' ring at an exchange of 365 bytes (``RING_GAP``
+       7.32 µs, guard 1 µs) a 742-byte datagram meets the bound at
+       7.304 µs, but the forwarder drops a cut frame holding it, because
+       with the margin it needs 7.624 µs, so a later cycle is flagged on a
+       ring that meets the stated bound.
+     - medium
+     - Not fixed. The bound should read 8 ns × (D + 86) + ``RING_GUARD`` ≤
+       ``RING_GAP``, with 320 ns more subtracted per gap in the caught load,
+       and the exchange limits of the test ring computed again.
+     - none
