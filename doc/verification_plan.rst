@@ -583,20 +583,19 @@ Top-level tests
        the release good, a frame on the wire at the assertion or with its lead
        point in the 2.048 µs after the release either, and no launch off the
        grid
-     - passes on seed 1 under the four-state simulator: 123 frames judged
-       good, 7 not launched and 2 either, every launch within 2.82 ns of its
-       offset
+     - passes on seed 1 under both simulators: 123 frames judged good, 7
+       not launched and 2 either, every launch within 2.82 ns of its offset
    * - ``top_table_overlap``
      - with both rings stopped, a table whose slot 3 shares descriptors 1
        and 2 with slots 1 and 2 refused with ``OVERLAP``, a slot with no
        descriptor starting at descriptor 1 accepted, and the table of three
        slots then run on both rings with every cycle good
-     - passes on seed 1 under the four-state simulator
+     - passes on seed 1 under both simulators
    * - ``top_rx_short``
      - a receive reset of 1 ns, below a core period, on S of each ring in the
        middle of a returning copy: one ``ERR_RX_TRUNCATED`` on that port,
        ``RING_FRAMES_LOST`` 1, every other cycle good and no broken mode
-     - exists, known failing on seed 1 under the four-state simulator: the
+     - exists, known failing on seed 1 under both simulators: the
        ring enters broken mode after the reset
    * - ``top_heal_lost``
      - a seven-node measured ring broken and healed to normal mode twice,
