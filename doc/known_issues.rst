@@ -19,9 +19,11 @@ Features not built
    * - Protocol models of arrival and release
      - The Murphi models of "Tag protocol" do not model the arrival marks,
        the held state, the release of non-cyclic frames at the gate or the
-       retirement of a frame refused a tag. ``make model`` was run again
-       before the forwarding in pieces was merged, and its models pass as
-       before, but they still leave these out, and pieces too.
+       retirement of a frame refused a tag, nor pieces. ``make model`` was
+       run again before the forwarding in pieces was merged: the full runs of
+       both models pass with the state counts of "Tag protocol", Results.
+       The two-slot run to a depth of 30 rules had not finished when this
+       was written.
    * - Caught queue of the receive buffer
      - The plan keeps a caught copy in its receive buffer until its last
        piece has been read. The forwarder's own store of one frame is built
@@ -227,12 +229,16 @@ Targets
        the 36: each reset alone under traffic, the negative step, every
        rejection reason of the commit check, ``dma_error_malformed``,
        ``break_link_down_alone``, the first and a middle segment, a
-       forwarded frame and a frame refused for the guard band. The others
-       were not seen hit, because their tests (``top_dc_pulse``,
-       ``top_dma_errors``, ``top_break_frame_fit``, ``top_break_last``,
-       ``top_table``, ``top_dc_delay`` and the break tests that might break
-       a ring by a single other event kind) had not finished on the shared
-       machine. The ``coverage`` step of ``make ci`` fails while any of them
+       forwarded frame and a frame refused for the guard band.
+       ``top_break_frame_fit`` also hit ``break_wrong_port_alone``.
+       ``top_dma_errors`` reached all six DMA points but failed on the tree
+       after the forwarding in pieces and the DMA's split were merged
+       (descriptors 19 to 22 of ring 0 never complete and the DMA does not
+       halt after the malformed descriptor), so its points do not count.
+       The others were not seen hit, because their tests (``top_dc_pulse``,
+       ``top_break_last``, ``top_table``, ``top_dc_delay`` and the break
+       tests that might break a ring by a single other event kind) had not
+       finished on the shared machine. The ``coverage`` step of ``make ci`` fails while any of them
        stays unhit. The count of cover properties in Verilator's coverage
        data was tried on a small example only, because the top-level
        Verilator build did not finish.

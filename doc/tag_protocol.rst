@@ -319,6 +319,11 @@ each.
      - 7,022,286
      - 93 s
 
+On a later tree, before the forwarding in pieces, on a machine loaded about
+eight times over its cores, the message model took 102 s and the pipeline
+model 100 s, with the same counts of states and rules. The two-slot run to
+depth 30 had not finished when this was written.
+
 ``make model-counterexamples`` switches each rule off on a copy of its model
 and passes only if the checker reports the counterexample again.
 
