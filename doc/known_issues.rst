@@ -233,8 +233,10 @@ Targets
        ``top_break_frame_fit`` also hit ``break_wrong_port_alone``.
        ``top_dma_errors`` reached all six DMA points but failed on the tree
        after the forwarding in pieces and the DMA's split were merged
-       (descriptors 19 to 22 of ring 0 never complete and the DMA does not
-       halt after the malformed descriptor), so its points do not count.
+       (seed 1, four-state: descriptors 19 to 22 of ring 0 get no
+       completion, the malformed descriptor before the halt is not
+       completed, and a descriptor posted after the halt is fetched), so its
+       points do not count.
        The others were not seen hit, because their tests (``top_dc_pulse``,
        ``top_break_last``, ``top_table``, ``top_dc_delay`` and the break
        tests that might break a ring by a single other event kind) had not
