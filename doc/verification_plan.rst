@@ -375,16 +375,17 @@ Top-level tests
        together from the seed, and each test takes every other one, so that
        the two run in parallel. Each prints the worst figure of each measure
        on one line that starts with ``break sweep part``
-     - fail under the four-state simulator on seed 1 (21.25 ms simulated,
-       about 20 minutes of wall time each): the sweep figures are met but for
-       one cycle lost at one healing, and four healings are followed by a new
-       break event (known failing)
+     - ``top_break_sweep`` passes under the four-state simulator on seed 1
+       (21.25 ms simulated): no cycle lost at its 16 healings and the counts
+       exact. ``top_break_sweep_2`` has no result on the present tree (known
+       failing)
    * - ``top_break_flap``
      - after a DC measurement, a link down and up again within one cycle,
        at P on one ring and mid-ring on the other: broken mode, the port
        kept closed, and healing by the timed opening
-     - passes under the four-state simulator on seed 1 (17.3 ms simulated,
-       about 10 minutes of wall time at a load of about 28)
+     - known failing under the four-state simulator on seed 1: ``RETURNING``
+       is still set at the final check, while the return waits for the
+       healing measurement as specified (17.3 ms simulated)
    * - ``top_break_second``
      - after a DC measurement, a second break while broken; the first
        repair heals one break, the other is found again, and the second
@@ -553,21 +554,25 @@ Top-level tests
        for each step and the last two cycles before the next step good, and
        the rises of ``sync_out[0]`` and ``sync_out[2]`` away from the steps
        on their programmed phases in the new time
-     - exists, known failing on seed 1 under the four-state simulator
+     - exists, known failing on seed 1 under the four-state simulator:
+       frames still launch on the old grid after a forward step, and 7 of
+       16 first boundaries on ring 0 are as specified
    * - ``top_reenable``
      - ring 0 disabled at the build point and after slot 0, and enabled
        again after 0 to 6 µs, retried every microsecond while refused, with
        ring 1 running: the first cycle after each enable the one the start
        rule of "Interface" (Ring settings and status) gives, every launch on
        the grid and against the model, and every cycle of each new run good
-     - exists, known failing on seed 1 under the four-state simulator
+     - exists, known failing on seed 1 under the four-state simulator: the
+       ring's fill order assertion fires from the first new run
    * - ``top_dma_reenable``
      - the same disables and enables of ring 0 with the acyclic queue of both
        rings kept full: every acyclic frame checked as in ``top_dma_launch``,
        its guard band before the next cyclic launch included, which after an
        enable is the first launch of the new run, and acyclic frames sent in
        every run
-     - exists
+     - exists, known failing on seed 1 under the four-state simulator for
+       the reason of ``top_reenable``
    * - ``top_tx_restart``
      - transmit resets of 1 µs at 5 µs before a boundary of ring 0, 1.5 µs
        after one and across the launch of slot 2, on both rings, each frame
@@ -586,33 +591,39 @@ Top-level tests
        and 2 with slots 1 and 2 refused with ``OVERLAP``, a slot with no
        descriptor starting at descriptor 1 accepted, and the table of three
        slots then run on both rings with every cycle good
-     - exists
+     - passes on seed 1 under the four-state simulator
    * - ``top_rx_short``
      - a receive reset of 1 ns, below a core period, on S of each ring in the
        middle of a returning copy: one ``ERR_RX_TRUNCATED`` on that port,
        ``RING_FRAMES_LOST`` 1, every other cycle good and no broken mode
-     - exists, known failing on seed 1 under the four-state simulator
+     - exists, known failing on seed 1 under the four-state simulator: the
+       ring enters broken mode after the reset
    * - ``top_heal_lost``
      - a seven-node measured ring broken and healed to normal mode twice,
-       with ring 1 running: first one latch frame of the healing measurement
-       is lost and the second attempt ends with ``DONE``, then every latch
+       with ring 1 running and ``DETECT`` clear while latch frames are
+       dropped, because a lost engine frame is a missing return: first one
+       latch frame of the healing measurement is lost and the second attempt
+       ends with ``DONE``, then every latch
        frame is lost until the fourth attempt has failed, after which
        ``DC_STATUS`` reads running with ``FAILED``, ``PATH_CHANGE`` and
        reason 1 and the fallback writes the held nodes. After each, every
        node against the derived expectations below, and every cycle of ring 0
        against the reference model
-     - exists, four-state simulator only; known failing on seed 1 on the
-       tree before the HOLD request identifier: the dropped latch frame is
-       taken as a break event, so the measurement ends with reason 3 and
-       the held nodes stay held
+     - exists, four-state simulator only. Before ``DETECT`` was cleared it
+       failed on seed 1 because the dropped latch frame ended the
+       measurement with reason 3 and the held nodes stayed held; the present
+       version has not been run
    * - ``top_heal_break_near``, ``top_heal_break_far``
      - the same ring broken again during its healing measurement, in the
        segment before (near) or after (far) the healed one: ``DC_STATUS``
        running with ``FAILED``, ``PATH_CHANGE`` and reason 3, the new
-       position, every node on its present path with the offset it had
-       before the healing and ``HOLD`` clear, then the second break repaired
+       position, every node on its present path with ``HOLD`` clear, the
+       held nodes before a later break with a new offset and every other node
+       with the offset it had before the healing, then the second break repaired
        and healed in full with the derived expectations
-     - exists, four-state simulator only
+     - exists, four-state simulator only; not yet run to its end (a run of
+       ``top_heal_break_near`` on a loaded machine reached the limit of
+       90 minutes)
    * - ``top_random``
      - random node counts and tables on both rings, outputs rewritten and
        committed every few cycles, random back-pressure on both AXI ports,
@@ -624,7 +635,8 @@ Expectations after a healing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The registers that every node of a healed ring must hold are derived from
-"Interface" (DC engine and Redundancy) and from the protocol's definition of
+"Interface" (DC engine, whose table of the nodes written after a path change
+they follow, and Redundancy) and from the protocol's definition of
 DELAY and OFFSET in "Fieldbus protocol" (Node times), and never from the engine's
 results. The true path of node j is taken from the ring model: the cable
 delays before it and the forwarding times of the nodes between, from P to its
@@ -640,8 +652,8 @@ three cases.
    * - path unchanged
      - OFFSET and DELAY exactly as before the event, ``HOLD`` clear
    * - written with a new offset
-     - ``HOLD`` clear, DELAY within 3 ns for each segment of the path of the
-       true path along the port of the new mode, and, in the microsecond in
+     - ``HOLD`` clear, DELAY within 3 ns per segment crossed of the true
+       path along the port of the new mode, and, in the microsecond in
        which ``HOLD`` is seen clear, the node's system time within 16 ns (two
        8 ns stamp periods, the egress stamp of the read frame and the node's
        own) of the main device's, because the written offset gives the node
@@ -668,9 +680,11 @@ They apply as follows.
        of the reference ring left held, the others unchanged
    * - return to P
      - every node written with its offset kept on its path from P
-   * - new break in segment b during a healing (reason 3)
-     - every node written with its offset kept, nodes 1 to b on their path
-       from P and the others on their path from S
+   * - new break in segment b during a healing of segment k to normal mode
+       (reason 3)
+     - for b > k, nodes k+1 to b written with a new offset on their path
+       from P, and every other node with its offset kept, nodes 1 to b on
+       their path from P and the others on their path from S
 
 ``top_dc_heal`` applies the first two rows after its healing and after its
 aborted healing, beside its own checks of the DC node window.
@@ -678,7 +692,10 @@ aborted healing, beside its own checks of the DC node window.
 to k on their path from S, after its aborted healing, and the fourth after
 its return. ``top_heal_lost`` and ``top_heal_break_near`` and ``_far`` apply
 them to every node after each event. No test yet completes a healing to
-reversed mode, so the third row is not exercised.
+reversed mode, so the third row is not exercised. ``top_dc_heal`` and
+``top_heal_reversed`` have not yet been run with these checks, and only
+``top_heal_lost`` has applied them, in its earlier version, where the held
+nodes failed them by staying held.
 
 Cover points
 ------------
@@ -898,10 +915,11 @@ the tests named here.
        only the cycle of the break flagged and never good, the next complete
        with WKCs equal to the reference model's, the position within two
        cycles, and no cycle lost at healing
-     - ``top_break_sweep`` and ``top_break_sweep_2`` (four-state, seed 1):
-       one cycle flagged per break at worst, none passed as good, the next
-       cycle complete after all 32 breaks, the position within 0.55 cycles,
-       and one cycle lost over 32 healings, so not met
+     - ``top_break_sweep`` (four-state, seed 1): one cycle flagged per break
+       at worst, none passed as good, the next cycle complete after all 16
+       breaks, the position within 0.49 cycles and no cycle lost over 16
+       healings. ``top_break_sweep_2`` has no result on the present tree, so
+       not shown met
 
 The model self-test exercises the same measurements without the block, so a
 fault in a model is found before it is blamed on the RTL. Its figures check
