@@ -22,8 +22,7 @@ Features not built
        retirement of a frame refused a tag, nor pieces. ``make model`` was
        run again before the forwarding in pieces was merged: the full runs of
        both models pass with the state counts of "Tag protocol", Results.
-       The two-slot run to a depth of 30 rules had not finished when this
-       was written.
+       The two-slot run to a depth of 30 rules passes too.
    * - Caught queue of the receive buffer
      - The plan keeps a caught copy in its receive buffer until its last
        piece has been read. The forwarder's own store of one frame is built
@@ -259,22 +258,26 @@ Targets
      - Not all measured. The cover properties of the top-level testbench
        were hit only in the four-state runs made while they were written,
        each on seed 1 (``top_regs``, ``top_regs_unbuilt``, ``top_resets``,
-       ``top_break_first`` and ``top_break_middle_fit``), which hit 20 of
-       the 36: each reset alone under traffic, the negative step, every
-       rejection reason of the commit check, ``dma_error_malformed``,
-       ``break_link_down_alone``, the first and a middle segment, a
-       forwarded frame and a frame refused for the guard band.
-       ``top_break_frame_fit`` also hit ``break_wrong_port_alone``.
+       ``top_break_first``, ``top_break_middle_fit``, ``top_table`` and
+       ``top_dc_pulse``), which hit 23 of the 36: each reset alone under
+       traffic, a step of each sign, every rejection reason of the commit
+       check, ``dma_error_malformed``, ``break_entered``,
+       ``break_link_down_alone``, the first and a middle segment, the shadow
+       swap with frames in flight, a forwarded frame and a frame refused for
+       the guard band. ``top_break_frame_fit`` and ``top_r10`` also hit
+       ``break_wrong_port_alone`` and ``top_r10`` ``break_missing_alone``,
+       but had not ended.
        ``top_dma_errors`` reached all six DMA points but failed on the tree
        after the forwarding in pieces and the DMA's split were merged
        (seed 1, four-state: descriptors 19 to 22 of ring 0 get no
        completion, the malformed descriptor before the halt is not
        completed, and a descriptor posted after the halt is fetched), so its
        points do not count.
-       The others were not seen hit, because their tests (``top_dc_pulse``,
-       ``top_break_last``, ``top_table``, ``top_dc_delay`` and the break
-       tests that might break a ring by a single other event kind) had not
-       finished on the shared machine. The ``coverage`` step of ``make ci`` fails while any of them
+       The others (``break_short_hop_alone``, ``break_truncated_alone``,
+       ``break_wkc_short_alone``, ``break_mid_frame``, ``break_last_segment``
+       and ``latch_time_wrap``) were not seen hit, because their likely
+       tests (``top_break_last``, ``top_dc_delay`` and the other break
+       tests) were not run to their end on the shared machine. The ``coverage`` step of ``make ci`` fails while any of them
        stays unhit. The count of cover properties in Verilator's coverage
        data was tried on a small example only, because the top-level
        Verilator build did not finish.
