@@ -323,8 +323,7 @@ On a later tree, before the forwarding in pieces, on a machine loaded about
 eight times over its cores, the message model took 102 s and the pipeline
 model 100 s, with the same counts of states and rules. The two-slot run to
 depth 30 passed in 164 s after 2,181,626 states and 6,861,745 rules fired,
-fewer than in the table, which a bounded search spread over threads can
-give.
+fewer than in the table. The cause of the difference was not looked into.
 
 ``make model-counterexamples`` switches each rule off on a copy of its model
 and passes only if the checker reports the counterexample again.
