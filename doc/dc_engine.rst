@@ -356,7 +356,10 @@ fallback of their own: the table is walked for their path from P (from S
 after a healing to reversed mode), and they are read and written OFFSET,
 DELAY and DC_CONTROL with HOLD clear, in frames on that port. In broken mode
 the frames of a fallback return from the break, so their hop count is not
-checked and every WKC must be 1.
+checked and every WKC must be 1. When the ring leaves broken mode before the
+break's writes have returned, because the break was found closed, every held
+node gets the fallback in normal mode instead, with its path from P and its
+reads and writes on P.
 
 ``PATH_RETURN_PREPARE`` holds every node with DC_CONTROL writes in frames on
 S, answered as above. These writes, like every update,
@@ -575,6 +578,10 @@ node's system time at the instant of the time read.
      - every attempt of a healing and every time read of its fallback are
        lost: four tries, then the held nodes have their present path, HOLD
        clear and their old OFFSET
+   * - ``dc_heal_break_closed``
+     - a break during a healing of segment 3 is found closed before its
+       position: reason 3, then nodes 4 to 8 read again with their path from
+       P, a new OFFSET and HOLD clear
    * - ``dc_heal_stale``
      - 50 nodes, the first read pass of a healing has a short datagram in
        each of its four frames in flight: exactly one retry, then the

@@ -2171,7 +2171,9 @@ from the port of their side, with HOLD clear, in frames on that port (P after
 a healing to normal mode, S after one to reversed mode). The frames of this
 fallback return from the break, so their hop count is not checked. The held
 nodes on the far side of the new break are written by the break's own writes
-and keep their OFFSET. ``RING_DC`` is raised when a healing ends either way,
+and keep their OFFSET. When the ring leaves broken mode before the new
+break's writes have returned (the break is found closed), every held node is
+given such a fallback instead, with its path from P and in frames on P. ``RING_DC`` is raised when a healing ends either way,
 and ``PATH_CHANGE`` stays set until the next ``START``.
 
 A return to P that comes while a healing measurement runs, with its
@@ -2220,6 +2222,10 @@ node written has HOLD clear.
      - held nodes on the near side
      - path from P (healing to normal mode) or from S (to reversed mode)
      - new, time read on that port
+   * - break during a healing found closed before its writes (reason 3)
+     - the held nodes
+     - path from P, segment k at its delay before the break
+     - new, time read on P
    * - new break in segment m during a healing of k (reason 3)
      - held nodes on the far side, and every node a break rewrites
      - path from S (from P after a break in reversed mode)

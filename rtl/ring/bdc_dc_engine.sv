@@ -260,6 +260,7 @@ module bdc_dc_engine #(
   logic [NODE_W-1:0] near_first;
   logic [NODE_W-1:0] near_last;
   logic [NODE_W-1:0] near_position;
+  logic              near_from_s;
 
   // the time reads and writes of a healing, and its fallback, serve only the
   // held nodes
@@ -941,13 +942,13 @@ module bdc_dc_engine #(
         step_q <= STEP_WALK;
         fallback_q <= 1'b1;
         fallback_tries_q <= '0;
-        walk_forward_q <= !heal_reversed_q;
+        walk_forward_q <= !near_from_s;
         walk_position_q <= near_position;
         walk_to_path_q <= 1'b1;
         write_first_q <= near_first;
         write_last_q <= near_last;
-        write_port_q <= heal_reversed_q;
-        write_hold_first_q <= heal_reversed_q && reference_ring && near_position == '0;
+        write_port_q <= near_from_s;
+        write_hold_first_q <= near_from_s && reference_ring && near_position == '0;
       end
 
       if (heal_start) begin
@@ -1037,6 +1038,7 @@ module bdc_dc_engine #(
       .near_first       (near_first),
       .near_last        (near_last),
       .near_position    (near_position),
+      .near_from_s      (near_from_s),
       .heal_armed_q     (heal_armed_q),
       .heal_reversed_q  (heal_reversed_q),
       .heal_position_q  (heal_position_q),

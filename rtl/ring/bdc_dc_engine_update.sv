@@ -50,6 +50,7 @@ module bdc_dc_engine_update #(
     output logic                 [bdc_pkg::NODE_W-1:0] near_first,
     output logic                 [bdc_pkg::NODE_W-1:0] near_last,
     output logic                 [bdc_pkg::NODE_W-1:0] near_position,
+    output logic                                 near_from_s,
     // healing
     output logic                                 heal_armed_q,
     output logic                                 heal_reversed_q,
@@ -77,6 +78,8 @@ module bdc_dc_engine_update #(
   logic              heal_left_q;
   logic              heal_hold_q;
   logic [1:0]        hold_tries_q;
+  logic              break_near;
+  logic              closed_start;
 
   // HOLD requests of the redundancy manager
   logic                 hold_event;
@@ -88,7 +91,6 @@ module bdc_dc_engine_update #(
   logic                 hold_answer_due;
 
   assign rewrite_hold = update_kind_q == UPDATE_HOLD;
-  assign near_position = update_position_q;
 
   // Path events ask for updates. The walk starts before any frame, and no
   // frame of an update is in flight while the register window reads, so the
@@ -157,6 +159,9 @@ module bdc_dc_engine_update #(
         if (update_kind_q == UPDATE_BREAK && heal_left_q) begin
           heal_left_q <= 1'b0;
         end
+      end
+      if (closed_start || start_ok) begin
+        heal_left_q <= 1'b0;
       end
       // nodes that a fallback could not read are released with their path
       if (fallback_release) begin
@@ -339,11 +344,25 @@ module bdc_dc_engine_update #(
   assign update_end = rewrite_q && rewrite_jobs_q && jobs_done && frames_idle && !rewrite_fail;
   assign rewrite_fail = rewrite_q && frame_failed;
 
-  assign near_start = update_end && update_kind_q == UPDATE_BREAK && heal_left_q &&
+  // Held nodes on the near side of a new break wait for its writes. A break
+  // found closed before its writes leaves every held node to a fallback in
+  // normal mode, with its path from P.
+  assign break_near = update_end && update_kind_q == UPDATE_BREAK && heal_left_q &&
       (heal_reversed_q ? update_position_q < heal_position_q :
                          update_position_q > heal_position_q);
-  assign near_first = heal_reversed_q ? update_position_q + 1'b1 : heal_position_q + 1'b1;
-  assign near_last = heal_reversed_q ? heal_position_q : update_position_q;
+  assign closed_start = heal_left_q && !broken && !reversed && engine_running && !rewrite_q &&
+      !pending_q && !measuring && !fallback && frames_idle && !start_request;
+  assign near_start = break_near || closed_start;
+  assign near_from_s = heal_reversed_q && !closed_start;
+  assign near_position = closed_start ? node_count : update_position_q;
+  always_comb begin
+    near_first = heal_reversed_q ? update_position_q + 1'b1 : heal_position_q + 1'b1;
+    near_last = heal_reversed_q ? heal_position_q : update_position_q;
+    if (closed_start) begin
+      near_first = heal_reversed_q ? NODE_W'(1) : heal_position_q + 1'b1;
+      near_last = heal_reversed_q ? heal_position_q : node_count;
+    end
+  end
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -1228,6 +1228,68 @@ module bdc_dc_engine_tb;
     $display("dc_engine %s: healing of segment %0d broken in segment %0d, no HOLD left", test_name, k, b);
   endtask
 
+  // A break during a healing of segment k that is found closed before its
+  // position: reason 3, then every held node is read and written its path
+  // from P with a new OFFSET and HOLD clear.
+  task automatic run_heal_break_closed(input int k);
+    int offsets;
+    int waited;
+    bit held;
+    real heal_began;
+    for (int j = 0; j <= nodes; j++) begin
+      first_segment[j] = model_segment[j];
+      if (j > 0) first_path[j] = model_path[j];
+    end
+    send_path(PATH_HEAL_NORMAL, k);
+    wait_hold_done();
+    offsets = offset_writes;
+    heal_began = $realtime;
+    @(negedge clk);
+    broken = 1'b0;
+    break_at = -1;
+    while (!(status.state == 3'd2 && status.round == 5'd1)) @(posedge clk);
+    @(negedge clk);
+    broken = 1'b1;
+    send_path(PATH_BREAK, 0);
+    while (!(status.state == 3'd5 && status.failed)) @(posedge clk);
+    #0.1;
+    if (status.reason != 4'd3) fail($sformatf("healing broken again ended with reason %0d", status.reason));
+    repeat (100) @(posedge clk);
+    send_path(PATH_CLOSED, 0);
+    @(negedge clk);
+    broken = 1'b0;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (error_valid) fail("fallback after the closed break failed");
+      held = 1'b0;
+      for (int j = k + 1; j <= nodes; j++) if (node_control[j] != 16'h0000) held = 1'b1;
+    end while (held && waited < 4_000_000);
+    repeat (20_000) @(posedge clk);
+    #0.1;
+    if (held) fail("held nodes left held after the break was found closed");
+    if (offset_writes - offsets != nodes - k) begin
+      fail($sformatf("%0d OFFSET writes after the closed break, %0d held nodes", offset_writes - offsets,
+                     nodes - k));
+    end
+    for (int j = 1; j <= nodes; j++) begin
+      real error;
+      if (node_control[j] != 16'h0000) fail($sformatf("node %0d: HOLD left after the closed break", j));
+      if (j <= k) continue;
+      if (magnitude(signed_fine(node_delay[j]) - first_path[j]) > ModelToleranceNs * real'(nodes)) begin
+        fail($sformatf("node %0d: delay %f after the closed break, path from P %f", j,
+                       signed_fine(node_delay[j]), first_path[j]));
+      end
+      if (read_at[j] < heal_began) fail($sformatf("node %0d: not read after the closed break", j));
+      error = real'(local_time(j, read_at[j]) + node_offset[j]) - read_at[j];
+      if (magnitude(error) > OffsetToleranceNs) begin
+        fail($sformatf("node %0d: system time %f ns off after the closed break", j, error));
+      end
+    end
+    $display("dc_engine %s: healing of segment %0d broken and found closed, held nodes released", test_name, k);
+  endtask
+
   // a return from reversed mode: HOLD in every node from S, then every node
   // its path from P with HOLD clear, and the P copy carries the source again
   task automatic run_return();
@@ -1869,6 +1931,11 @@ module bdc_dc_engine_tb;
         measure(8, 2, 1'b1);
         run_break(3);
         run_heal_break(3, 6);
+      end
+      "heal_break_closed": begin
+        measure(8, 2, 1'b1);
+        run_break(3);
+        run_heal_break_closed(3);
       end
       "heal_return_retry": begin
         measure(8, 2, 1'b1);

@@ -2,7 +2,7 @@ DC_ENGINE_TESTS := dc_exact dc_precise dc_long dc_short dc_lost dc_silent dc_abo
                    dc_heal dc_heal_reversed dc_heal_return dc_heal_retry dc_heal_fallback dc_heal_abort \
                    dc_heal_break dc_heal_hold_lost dc_heal_fallback_lost \
                    dc_heal_return_retry dc_heal_fallback_release dc_hold_failed dc_heal_stale dc_withdraw \
-                   dc_start_busy dc_reversed_start
+                   dc_start_busy dc_reversed_start dc_heal_break_closed
 TESTS += $(DC_ENGINE_TESTS)
 
 # every DC engine test shares one simulator build
@@ -65,3 +65,5 @@ dc_start_busy_SEEDS := 1
 dc_start_busy_PLUSARGS := +test=start_busy
 dc_reversed_start_SEEDS := 1
 dc_reversed_start_PLUSARGS := +test=reversed_start
+dc_heal_break_closed_SEEDS := 1
+dc_heal_break_closed_PLUSARGS := +test=heal_break_closed
