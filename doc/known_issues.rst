@@ -370,11 +370,7 @@ Weaknesses
        level the stall ends only with that change. The release pass
        after four failed fallback tries is sent once, and a lost or short
        frame of it leaves the nodes not yet written held until the next
-       ``START`` or healing. After reason 3 the held nodes wait for the new
-       break's position and writes, so a break that is then found closed,
-       with the ring back in normal mode and no position, leaves them held
-       until the next ``START`` or healing (``top_heal_lost`` runs into
-       this). Matching returns by the tag's generation has no
+       ``START`` or healing. Matching returns by the tag's generation has no
        test with a late return of an earlier holder of the tag. The
        refusal of ``START`` while ``BUSY`` is set is tested only through the
        engine's own ``BUSY``, not through the register block. No test resets
