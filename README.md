@@ -92,14 +92,14 @@ target not met or not measured.
 | Time step exactness | 1,000,940 ticks exact against an integer model | exact | `make test`, `timebase_exact` |
 | Sync pulses and latch stamps against system time, across a +12,345 ns and a -20,000 ns step | 24 fast and 6 slow pulses each 2 to 3 core periods after its programmed time and within one core period of its width; 48 latch stamps within the resolution of "Interface" | edge within one core period plus the fixed output delay; latch within 4.17 ns | `make test`, `top_dc_pulse` (both simulators, seed 1) |
 | Break position after a break in the first segment, 256-node ring | 0.02 cycles | 2 cycles | `make test TEST=top_break_first` (both simulators, seed 1) |
-| Cycles flagged by one break | 1 in the first and last segment, and in segment 129 of the 256-node ring with a table that meets the forwarding bound (`top_break_middle_fit`, `top_break_frame_fit`); 2 on a 20 µs cable that holds frames of two cycles (`top_c5`); 3 in segment 129 of the 256-node ring, whose two longest frames fit no gap on S (`top_break_middle`) | 1 | `make test TEST="top_break_first top_break_last top_break_middle_fit top_break_frame_fit top_c5 top_break_middle"` (seed 1; `top_break_last` and `top_break_middle` four-state only) |
+| Cycles flagged by one break | 1 in the first and last segment, and in segment 129 of the 256-node ring with a table that meets the forwarding bound (`top_break_middle_fit`, `top_break_frame_fit`); 2 on a 20 µs cable that holds frames of two cycles (`top_c5`); 3 in segment 129 of the 256-node ring, whose two longest frames each hold a datagram that fits no gap on S even as a piece (`top_break_middle`) | 1 | `make test TEST="top_break_first top_break_last top_break_middle_fit top_break_frame_fit top_c5 top_break_middle"` (seed 1; `top_break_last` and `top_break_middle` four-state only) |
 | Break sweep, 32 breaks over one cycle and every segment of an 8-node and a 6-node ring: cycles flagged per break | 1 at worst | 1 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: flagged frames passed as good | 0 | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: cycle after the break complete, with the reference model's WKCs | after all 32 breaks | after every break | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: break position reported | within 0.55 cycles | 2 cycles | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: cycles lost at healing | 1 over 32 healings | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Block synthesis at the slow corner, every unit in it | 682,003 cells; the estimate of the layout meets 2,083 ps with 11 ps to spare, its latest path in the DMA's time stamp conversion (an earlier tree: the later changes to the DMA, the return processor, the redundancy manager and the DC engine were not synthesized with the block); the ring's outputs miss the port budget that synthesis gives the ring by up to 63 ps (see `doc/known_issues.rst`); layout not run | 480 MHz | `make synth` |
-| Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) | 97.0 % of lines and 96.8 % of branches; not passed, because `retire_window` failed on the tree measured (fixed since, not measured again) | 90 % each | `make coverage` (Verilator; the unit tests and the 43 top-level runs outside `LONG_TOP_TESTS`) |
+| Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) | 97.0 % of lines and 96.8 % of branches on an earlier tree, on which `retire_window` failed (fixed since); the present tree not measured | 90 % each | coverage builds apart from `make test`, the method used before coverage joined `make ci` (Verilator; the unit tests and the 43 top-level runs outside `LONG_TOP_TESTS`) |
 
 The delay and sync figures above come from the tree with every unit built,
 including the DC engine's healing part (`make ci`, seed 1). After
@@ -120,8 +120,11 @@ make ci
 runs lint (Verilator `-Wall` and slang on every shipped build, and the
 register header against the register map), the unit and top-level tests
 under Verilator and the four-state simulator, the synthesis lint of every
-build, the mutants of the units whose tests pass and the formal proofs, all
-in one parallel make, and ends with a line `N passed, N failed`. The twelve
+build, line, branch and cover point coverage of the Verilator runs, the
+mutants of the units whose tests pass and the formal proofs, all in one
+parallel make, and ends with a line `N passed, N failed`. The exactly-once
+proof is bounded at a depth of 24 cycles, and the guard band proof is
+unbounded (by induction). The twelve
 longest top-level tests (the DC measurements, which span the DC engine's
 2^24 ns rate baseline, the long break tests and the healing tests) run under
 the four-state simulator only, which runs this testbench 10 to 15 times
@@ -131,8 +134,10 @@ command. A test that is known to fail is listed with its reason in
 `dv/known_failures.txt`. It still runs and is reported, but does not fail
 `make test`. Outside CI, `make model` runs the protocol models, `make synth`
 and `make synth-units` the synthesis runs.
-`make coverage` measures line and branch coverage of the RTL under Verilator
-("Verification plan", Coverage) and is not part of `make ci`.
+Every Verilator build of `make test` counts line, branch and cover point
+coverage, and the coverage step of `make ci` reports it from those runs
+("Verification plan", Coverage). `make coverage` runs `make test` and then
+that report.
 `make help` lists every target, and `tools/README.rst` names the tools that
 run each step.
 
