@@ -153,16 +153,6 @@ as passing once they pass.
        clears ``DETECT`` while it drops latch frames and has not been run
        since. With ``DETECT`` set, a healing measurement whose engine frame
        is lost cannot be retried after reason 1.
-   * - ``top_break_flap``
-     - Fails on seed 1 under the four-state simulator on the tree with the
-       HOLD request identifier. Both rings heal into reversed mode and
-       ``RED_STATUS`` reads 0x88 (``REVERSED`` and ``RETURNING``) about
-       160 µs later. The return waits for the HOLD writes, and those wait
-       for the healing measurement with its 2^24 ns baseline ("Interface",
-       DC engine), so ``RETURNING`` is set for about 17 ms after a healing
-       into reversed mode. The test's last check expects it clear. The
-       earlier pass rested on the level HOLD confirmation of the healing,
-       which the return took as its own.
    * - ``top_rx_short``
      - Fails on seed 1 under the four-state simulator. A receive reset of
        1 ns on S in mid-return is seen: the copy is truncated, one
