@@ -230,6 +230,7 @@ module bdc_sched #(
       .clk             (clk),
       .rst_n           (rst_n),
       .start           (anchor_start || search_go_q),
+      .cancel          (!enable_q),
       .now_ns          (now_ns),
       .grid_ns         (start_ns_q),
       .fast_ns         (fast_ns_q),

@@ -2,6 +2,8 @@ module bdc_sched_anchor (
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     start,
+    // the run has stopped and the settings may change
+    input  logic                     cancel,
     input  logic [bdc_pkg::NS_W-1:0] now_ns,
     input  logic [bdc_pkg::NS_W-1:0] grid_ns,
     input  logic [             31:0] fast_ns,
@@ -93,6 +95,9 @@ module bdc_sched_anchor (
       index_q <= '0;
       slow_index <= '0;
       done <= 1'b0;
+    end else if (cancel) begin
+      done <= 1'b0;
+      state_q <= ANCHOR_IDLE;
     end else begin
       done <= 1'b0;
       case (state_q)
@@ -218,21 +223,22 @@ module bdc_sched_anchor (
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy)
+  assert property (@(posedge clk) disable iff (!rst_n) start && !cancel |-> !busy)
   else $error("bdc_sched_anchor: start while busy");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q == ANCHOR_SLOW_DIVIDE |-> slow_remainder_q < {1'b0, slow_ns})
+                   state_q == ANCHOR_SLOW_DIVIDE && !cancel |-> slow_remainder_q < {1'b0, slow_ns})
   else $error("bdc_sched_anchor: slow remainder not below the slow cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q == ANCHOR_FAST_DIVIDE |-> fast_remainder_q < {1'b0, fast_ns})
+                   state_q == ANCHOR_FAST_DIVIDE && !cancel |-> fast_remainder_q < {1'b0, fast_ns})
   else $error("bdc_sched_anchor: fast remainder not below the fast cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n) done |-> position < slow_multiple)
   else $error("bdc_sched_anchor: position past the slow cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> fast_ns != '0 && slow_ns != '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   start && !cancel |-> fast_ns != '0 && slow_ns != '0)
   else $error("bdc_sched_anchor: search with an empty cycle");
 `endif
 
