@@ -49,6 +49,14 @@ as passing once they pass.
        comes within 0.83 cycles. ``top_break_middle_fit`` and
        ``top_break_frame_fit`` run the same breaks with a table whose caught
        frames meet the forwarding bound, and pass under both simulators.
+   * - ``top_dma_errors``
+     - Fails under the four-state simulator on seed 1 on the tree that
+       joins the ring changes for disable and enable, time steps and
+       healing with the split DMA, while it passes on the split DMA alone.
+       Descriptors 19 and 20 (ring 0, 900 bytes), which wait at the gate
+       when ring 0 is disabled, get no completion within 300 µs, so ring 0
+       keeps two slots (``DMA_STATUS`` 0x201) and the halt checks after them
+       fail. The cause was not found.
    * - ``top_break_sweep``, ``top_break_sweep_2``
      - Fail under the four-state simulator on seed 1 (about 20 minutes of
        wall time each). Four of the 32 healings are followed
