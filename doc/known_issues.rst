@@ -19,9 +19,35 @@ Features not built
    * - Protocol models of arrival and release
      - The Murphi models of "Tag protocol" do not model the arrival marks,
        the held state, the release of non-cyclic frames at the gate or the
-       retirement of a frame refused a tag, and ``make model`` was not run
-       again after these were added to the tracker. The tracker's formal run
-       covers exactly-once with them to depth 24.
+       retirement of a frame refused a tag. ``make model`` was run again
+       before the forwarding in pieces was merged, and its models pass as
+       before, but they still leave these out, and pieces too.
+   * - Caught queue of the receive buffer
+     - The plan keeps a caught copy in its receive buffer until its last
+       piece has been read. The forwarder's own store of one frame is built
+       instead, which frees the buffer at hand-off. While the store holds a
+       frame, the next caught copy waits in the return processor's check
+       stage and stalls the returns of both ports, for as long as one slow
+       cycle when a piece finds no room. Frames that can never be forwarded
+       are dropped at once and no longer stall it.
+   * - Top-level tests of pieces
+     - No top-level test cuts a caught frame into pieces: a break whose
+       caught frames go out in two and three pieces with one piece lost, a
+       caught DMA frame at a short window, pieces that start past datagram
+       7, and the break sweep on a table that needs pieces. The reference
+       model does not model pieces, and the testbench's check of a
+       forwarded frame compares it byte for byte with the caught copy, so
+       every piece would fail it. The tables of the break tests hold no
+       caught frame that can be forwarded in pieces (see Failing tests).
+   * - Exactly-once proof of pieces
+     - The tracker's concurrent assertions cover pieces (none taken past
+       those started, none started after the last, the first at index 0,
+       completion only by the last after every earlier one). The formal
+       harness of the tracker does not constrain or drive the piece fields
+       of ``start``, ``update`` and ``arrival`` beyond leaving them free,
+       and checks none of the piece rules. Its proof, run once on this tree
+       on a loaded machine, reached its 1,800 s limit in step 23 of 24 with
+       no assertion failed through step 22, which counts as a failure.
 
 Failing tests
 -------------
@@ -38,17 +64,19 @@ as passing once they pass.
    * - Test
      - Reason
    * - ``top_break_middle``, ``top_break_frame``
-     - On the 256-node ring the frames of slots 1 and 3 (about 10.9 and
-       6.2 µs on the wire) caught on P after a break in segment 129 are
-       longer than the largest gap of the schedule on S (about 5.1 µs), so
-       they can never be forwarded ("Architecture", Break cost). They are
-       drained and retire ``LOST``, equal to the reference, and three cycles
-       are flagged, in ``top_break_frame`` the cycle after the break among
-       them. The frames of slots 0 and 2 are forwarded and complete with
-       ``OVERTAKEN``. The 4-node ring is clean in both, and the position
-       comes within 0.83 cycles. ``top_break_middle_fit`` and
-       ``top_break_frame_fit`` run the same breaks with a table whose caught
-       frames meet the forwarding bound, and pass under both simulators.
+     - On the 256-node ring the frames of slots 1 and 3 caught on P after a
+       break in segment 129 can be forwarded neither whole nor in pieces.
+       Slot 1 holds one LOG_RW datagram of 1,212 bytes, which as a piece
+       needs 11.06 µs with the guard band, and the longest datagram of slot 3
+       (LOG_WR, 612 bytes) needs 6.58 µs with the forwarder's margin, against
+       a largest gap on S of 5.95 µs. The ring lies outside the bound of
+       "Architecture", Break cost, which its table meets up to an exchange of
+       278 bytes against the 600 it runs. The forwarder drops both at once
+       and they retire ``LOST``, equal to the reference, and three cycles are
+       flagged, in ``top_break_frame`` the cycle after the break among them.
+       The frames of slots 0 and 2 are forwarded whole and complete with
+       ``OVERTAKEN``. ``top_break_middle_fit`` and ``top_break_frame_fit``
+       run the same breaks with a table that meets the bound, and pass.
    * - ``top_dma_errors``
      - Fails under the four-state simulator on seed 1 on the tree that
        joins the ring changes for disable and enable, time steps and
@@ -57,15 +85,35 @@ as passing once they pass.
        when ring 0 is disabled, get no completion within 300 µs, so ring 0
        keeps two slots (``DMA_STATUS`` 0x201) and the halt checks after them
        fail. The cause was not found.
-   * - ``top_break_sweep``, ``top_break_sweep_2``
-     - Fail under the four-state simulator on seed 1 (about 20 minutes of
-       wall time each). Four of the 32 healings are followed
-       within 8 µs of the switch by a new break event, after which the ring
-       is found closed and returns to normal. ``RED_BREAKS`` and
-       ``RED_HEALS`` then count one more each, and at one of them the slot 0
-       frame launched at the switch is turned back at the node whose port
-       had not yet opened, so that cycle is lost. Every other figure of the
-       sweep is met (see Targets, Breaks).
+   * - ``top_break_sweep_2``
+     - Has no result on the present tree. Before the healing fixes below,
+       one of its 16 healings on ring 0 was followed within 8 µs by a new
+       break event and a return from a closed ring, so ``RED_BREAKS`` and
+       ``RED_HEALS`` of ring 0 read 9 against 8. A run on the tree with the
+       fixes but before the HOLD request identifier gave no result: the
+       simulator reported an internal fault and started anew, and the run
+       ended without a verdict after about 90 minutes of wall time. A run on
+       the present tree had not ended. ``top_break_sweep`` passes
+       under the four-state simulator on seed 1 on the present tree. The two
+       causes of the extra breaks found in it are removed: copies of the last
+       one-port launches before a healing of segment 0 or N came back on
+       their launch port after the switch and were taken as a break, and
+       nodes 1 and 2 of ring 1, held after an interrupted healing
+       measurement, ran 1.1 µs behind, so node 2 opened its port after the
+       first frame of the healing had been turned back.
+   * - ``top_break_flap``
+     - Fails under the four-state simulator on seed 1 since the HOLD request
+       and answer of the DC engine replaced the level. Both rings heal into
+       reversed mode about 150 µs after the repair, and each starts its
+       return to P at once because the idle time allows it. The return then
+       waits for the healing measurement, about 25 ms ("Interface", DC
+       engine), so ``RED_STATUS`` still reads ``RETURNING`` (0x88) when the
+       test stops the rings 160 µs later, and its final check takes any
+       ``RETURNING`` as a failure. Every other check passes: one cycle
+       flagged on ring 0, none passed as good, every cycle seen, and
+       ``RED_BREAKS`` and ``RED_HEALS`` at 1. The check disagrees with the
+       specification, so the test is to wait for the return or accept
+       ``RETURNING`` while reversed.
    * - ``top_break_second``
      - Fails under the four-state simulator on seed 1. The position now
        stays at the break nearer P (2), but neither repair heals the ring:
@@ -85,25 +133,44 @@ as passing once they pass.
        frame's head comes back to node k+1, which a short line past it does
        not allow. No test runs the other orders of breaks and repairs.
    * - ``top_step``
-     - Fails on seed 1 under the four-state simulator. After a software
-       step the pacer keeps the grid of the old time, so the frames of the
-       cycle launch the step away from their offsets in the new time
-       (12,342 ns after a step of +12,345 ns), the cycle numbers of slot 0
-       jump by three or four after a forward step of three cycles, and the
-       image memory's assertion on a withdrawn input swap fires after those
-       steps. The sync pulses away from the steps keep their phase in the
+     - Fails on seed 1 under the four-state simulator. The pacer follows the
+       grid of the new time, but frames handed to a transmit mux before a
+       step still launch at their old launch count, 12,342 to 20,001 ns from
+       their offsets in the new time, because ``bdc_launch_t`` carries no
+       epoch and the mux does not compare it. After five of the sixteen
+       steps a second cycle is flagged, and the cycle numbers seen at
+       completion skip three to five across one step, which was not traced
+       further. The sync pulses away from the steps keep their phase in the
        new time (4.17 to 5.83 ns after their programmed time).
-   * - ``top_reenable``, ``top_dma_reenable``
-     - Fail on seed 1 under the four-state simulator. An enable while the
-       ring drains is refused, as specified, and is taken 17 µs after the
-       disable (77 µs with the acyclic queue full). From the first new run
-       on, the ring's assertion that cycles complete in fill order fires
-       every cycle until the simulator's error limit ends the run.
-   * - ``top_tx_restart``
-     - Fails on seed 1 under the four-state simulator. Frames requested
-       before a transmit reset of 1 µs read ``NOT_LAUNCHED`` although their
-       launches lie 4 to 7.5 µs after the release, which "Interface"
-       (Transmit reset) has launched normally.
+   * - ``top_dma_reenable``
+     - Fails on seed 1 under the four-state simulator. With the acyclic
+       queue full, four runs are enabled again after 17 to 78 µs of
+       refusals while ring 0 drains, and the fifth enable is refused 700
+       times (``DRAINING`` held for 700 µs), which ends the test. Whether
+       the scheduler's drain or the tracker holds ``DRAINING`` was not
+       traced. ``top_reenable`` passes since the scheduler starts a run at
+       the first slow boundary ahead and waits for its own drain.
+   * - ``top_heal_lost``
+     - Failed on seed 1 under the four-state simulator, on the tree before
+       the DC engine's HOLD request identifier, while ``DETECT`` was set. The
+       dropped latch frame is a missing return, which "Redundancy" makes a
+       break event, so the ring entered broken mode, was found closed and
+       returned to normal within 80 µs, the measurement ended with reason 3
+       and was not retried, nodes 4 to 7 were still held 2 ms later, and
+       ``RED_BREAKS`` and ``RED_HEALS`` read 4 against 2. The test now
+       clears ``DETECT`` while it drops latch frames and has not been run
+       since. With ``DETECT`` set, a healing measurement whose engine frame
+       is lost cannot be retried after reason 1.
+   * - ``top_break_flap``
+     - Fails on seed 1 under the four-state simulator on the tree with the
+       HOLD request identifier. Both rings heal into reversed mode and
+       ``RED_STATUS`` reads 0x88 (``REVERSED`` and ``RETURNING``) about
+       160 µs later. The return waits for the HOLD writes, and those wait
+       for the healing measurement with its 2^24 ns baseline ("Interface",
+       DC engine), so ``RETURNING`` is set for about 17 ms after a healing
+       into reversed mode. The test's last check expects it clear. The
+       earlier pass rested on the level HOLD confirmation of the healing,
+       which the return took as its own.
    * - ``top_rx_short``
      - Fails on seed 1 under the four-state simulator. A receive reset of
        1 ns on S in mid-return is seen: the copy is truncated, one
@@ -139,11 +206,13 @@ Targets
        With a table that meets the forwarding bound the same break flags one
        cycle (``top_break_middle_fit``, ``top_break_frame_fit``, both
        simulators). Over the 32 breaks of ``top_break_sweep`` and
-       ``top_break_sweep_2`` (four-state simulator, seed 1) at most one cycle
-       is flagged per break, no flagged frame is passed as good, the next
-       cycle is complete and correct after every break and the position comes
-       within 0.55 cycles, but one cycle is lost at one of the 32 healings
-       (see Failing tests), against none.
+       ``top_break_sweep_2`` (four-state simulator, seed 1, before the
+       healing fixes) at most one cycle is flagged per break, no flagged frame
+       is passed as good, the next cycle is complete and correct after every
+       break and the position comes within 0.55 cycles. With the fixes the
+       16 healings of ``top_break_sweep`` lose no cycle and count exactly;
+       ``top_break_sweep_2`` has no result on the present tree (see Failing
+       tests).
    * - CI time
      - Not met. ``.ci/run`` on a clean clone, on 8 cores with one other
        simulation beside it for part of the run, took 29 minutes 20 seconds,
@@ -155,41 +224,60 @@ Targets
        tests ran 10 to 15 times slower (``top_break_flap``: 3.6 against 48 µs
        of simulated time a second on one loaded machine), so they run under
        the four-state simulator only, and their code is outside ``make
-       coverage`` by default. ``make coverage`` is not part of ``make ci``:
-       it takes about 75 minutes on its own.
+       coverage``. Coverage is now counted in the Verilator builds and runs
+       of ``make test`` and reported by the ``coverage`` step of ``make
+       ci``, so it needs no second build or run. The counters made the
+       generated C++ of the top-level testbench 18 % larger (62.6 MB against
+       52.8 MB), and the Verilator build of the ``tag_tracker`` testbench
+       took 76.4 s of processor time against 63.1 s without them. The
+       top-level Verilator build with the counters did not finish on the
+       shared machine, so neither its build time nor the slowdown of its
+       runs was measured, and the Verilator top-level testbench was not
+       profiled. ``.ci/run`` was not run on this tree.
    * - 480 MHz
-     - Met by the estimate of layout only. With every unit in the block,
-       ``make synth`` gives 682,003 cells and the estimate meets 2,083 ps
-       with 11 ps to spare. Its latest paths run in the DMA's time stamp
-       conversion (11 ps), the transmit mux's gate sums (10 ps) and the DC
-       engine's and frame builder's time conversions (20 to 24 ps). The
-       slack of the netlist before any repair, with ideal clocks and wires by
-       fan-out alone, is -1,625 ps, and only layout can tell how much of it
-       the repair takes back. The ring, which synthesis builds once for both
-       rings, misses by up to 63 ps on its outputs (the builder's requests and
-       the return processor's error records), which leave from registers,
-       against the port budget that synthesis gives the ring. Alone
-       (``make synth-units``, last run before the map registers of the
-       scheduler and the frame builder were added), the scheduler meets with 1 ps to spare, the
-       frame builder with 4 ps and the return processor with 3 ps, while the
-       tag tracker misses by 461 ps, the transmit mux by 32 ps, the
-       redundancy gate by 81 ps and the common lint top by 126 ps, each on a
-       path from an input port to an output port, which the unit
-       constraints leave no time. Layout has not been run on the block.
+     - Met by the estimate of layout for the whole block, and met after
+       layout by the units that ``make pnr`` has laid out and passed (see
+       "Synthesis", Layout results). With every unit in the block, ``make
+       synth`` gives 690,123 cells and the estimate meets 2,083 ps with 20 ps
+       to spare, its latest path in the transmit mux's gate sums. The slack of
+       the netlist before any repair, with ideal clocks and wires by fan-out
+       alone, is −1,609 ps, on the unbuffered read address of a receive
+       buffer's 64 macros. The block is not laid out whole, and the paths
+       between units are judged only through the half-cycle port budget of
+       each unit's layout. The units alone (``make synth-units``) were last
+       run on earlier trees, where the tag tracker missed by 461 ps, the
+       transmit mux by 32 ps, the redundancy gate by 81 ps and the common lint
+       top by 126 ps, each on a path from an input port to an output port,
+       which the unit constraints leave no time.
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
    * - Line and branch coverage
-     - Met in figures, not passed, and not run by ``make ci``. ``make
-       coverage`` gave 97.0 % of line points and 96.8 % of branch points of
-       the RTL, against 90 % each, on a tree on which ``retire_window``
-       still failed on all three seeds (its testbench was fixed later, and
-       it passes in ``make ci``), so the run did not pass. The coverage run
-       was not repeated. It covers the tests of that tree only, without the
-       ``_fit`` break tests and the healing tests. The frame builder's
-       branches are at 85.1 %. The long top-level tests are left out, and
-       the run takes about 75 minutes. The test plan's cover points are not written as cover
-       properties or covergroups, so no tool measures them.
+     - Not measured on the present tree. The ``coverage`` step of ``make
+       ci`` reports it from the Verilator runs of ``make test``, and no
+       whole ``make ci`` has run since it was added. The last measurement,
+       on an earlier tree with coverage builds of its own, gave 97.0 % of
+       line points and 96.8 % of branch points against 90 % each, with the
+       frame builder's branches at 85.1 %. The twelve long top-level tests
+       run under the four-state simulator only and are outside the
+       measurement.
+   * - Cover properties
+     - Not all measured. The cover properties of the top-level testbench
+       were hit only in the four-state runs made while they were written,
+       each on seed 1 (``top_regs``, ``top_regs_unbuilt``, ``top_resets``,
+       ``top_break_first`` and ``top_break_middle_fit``), which hit 20 of
+       the 36: each reset alone under traffic, the negative step, every
+       rejection reason of the commit check, ``dma_error_malformed``,
+       ``break_link_down_alone``, the first and a middle segment, a
+       forwarded frame and a frame refused for the guard band. The others
+       were not seen hit, because their tests (``top_dc_pulse``,
+       ``top_dma_errors``, ``top_break_frame_fit``, ``top_break_last``,
+       ``top_table``, ``top_dc_delay`` and the break tests that might break
+       a ring by a single other event kind) had not finished on the shared
+       machine. The ``coverage`` step of ``make ci`` fails while any of them
+       stays unhit. The count of cover properties in Verilator's coverage
+       data was tried on a small example only, because the top-level
+       Verilator build did not finish.
 
 Weaknesses
 ----------
@@ -213,7 +301,14 @@ Weaknesses
        converting again. "Interface" (Transmit reset) states this as the
        outcome, and the ``ring_tx`` unit test checks it, but with a
        ``RING_LEAD`` longer than the reset such a frame is lost where it could
-       have been sent.
+       have been sent. The room output for forwarded pieces is checked by no
+       unit test, only through the forwarder's use of it at the top level.
+   * - Forwarder
+     - A piece is cut against the room 40 bytes short and is not cut again
+       when the gate refuses it. If the room shrank in between, the same
+       piece waits for the next gap that holds it. Each piece taken makes
+       the return processor report a copy seen to the redundancy manager,
+       so a frame in pieces is reported once per piece.
    * - Acyclic DMA
      - The gate-wait timer counts from the low byte of the system time and
        saturates at 2^32 − 1 ns, so a time step moves it by up to 255 ns and a
@@ -282,10 +377,14 @@ Weaknesses
        a time step is sent at its old launch count, because ``bdc_launch_t``
        carries no epoch and the mux does not compare it, so the rule of
        "Interface", Ring settings and status, for frames requested before a
-       step is met only for frames still in the scheduler or the builder. No
-       unit test yet sends a late frame closely followed by a frame that
-       launches on time, or a request of an old epoch through the builder,
-       and no top-level test steps the time under traffic.
+       step is met only for frames still in the scheduler or the builder.
+       ``ring_tx`` checks that frames held for a blocked port are dropped
+       at their deadlines and that the frames after the block launch on
+       time, but no unit test sends a request of an old epoch through the
+       builder (``top_step`` steps the time under traffic at the top
+       level). The builder is still one module of about 1,460 lines, past
+       the house limit of about 600 lines of logic, and has not been split
+       along its stages.
    * - Return processor
      - A cyclic copy is read from its buffer twice,
        once to check it and once to write it. Catching, the hand-off and the
@@ -309,7 +408,12 @@ Weaknesses
        frame's release from the gate's queue, a few cycles after the gate's
        commit, so a mode change in between gives the frame the new mode's
        ``BROKEN`` and deadline while its copies follow the old one.
-       The exactly-once proof is bounded at depth 24 (``make formal``), and
+       The exactly-once proof is bounded at depth 24 (``make formal``).
+       A proof by k-induction at depth 12 failed its induction step on the
+       retirement property, so no unbounded proof exists. On the shared
+       machine, loaded about eight times over its cores, the bounded run
+       took 2,134 s, past the 30-minute limit of ``make formal`` (Formal
+       proofs, Results), so ``make ci`` on such a machine fails it. And
        "every tag eventually retires" rests on the testbench's overdue bound.
        A non-cyclic tag that is never released and never reported keeps its
        tag, because no reclaim at a deadline is built. The unit that holds
@@ -327,25 +431,27 @@ Weaknesses
    * - DC engine
      - The egress time in both time datagrams carries ``PORT_TX_LATENCY`` of
        P, so the S copy's time is off by the difference of the two ports'
-       latencies. A frame offered at the gate that is never released (a ring
-       disabled in mid-measurement) keeps the engine from a new ``START``
-       until a core reset. HOLD writes that fail four times leave
-       ``hold_done`` low, so the redundancy manager waits until the next
-       healing decision. When a healing attempt fails on a short frame while
-       other read frames are in flight, their returns are still counted
-       against the next attempt, which can use up the four attempts early. No test resets the core during a
-       healing (design review V13). In reversed mode the read and time-read
-       frames of a measurement started by ``START`` still go out on P, while
-       those of a healing to reversed mode go out on S, and no top-level test
-       has run a healing, a return or a break in reversed mode with the
-       engine. On reason 3 the held nodes on the near side of the new break
-       get their delay but no new offset. A lost or short frame of the
-       fallback after a failed healing leaves the nodes not yet written held
-       until the next ``START`` or healing. A ``START`` that comes while the
-       fallback or a break's writes have frames in flight is answered OKAY
-       but dropped, so the state stays running. The unit
-       testbench's nodes do not steer their rate, so their system time is
-       checked at the instant of the time read only.
+       latencies. The builder writes one egress time into the frame that
+       both transmit muxes read, so a fix needs the S mux to replace it with
+       the time of S. An engine frame withdrawn from the gate when the ring
+       stops keeps its tag, because a non-cyclic tag takes its deadline only
+       when the gate releases the frame. The ring therefore stays draining,
+       cannot be enabled again and takes no ``START`` until the gate releases
+       a withdrawn engine frame as it releases a sent one, so at the top
+       level the stall ends only with that change. The release pass
+       after four failed fallback tries is sent once, and a lost or short
+       frame of it leaves the nodes not yet written held until the next
+       ``START`` or healing. After reason 3 the held nodes wait for the new
+       break's position and writes, so a break that is then found closed,
+       with the ring back in normal mode and no position, leaves them held
+       until the next ``START`` or healing (``top_heal_lost`` runs into
+       this). Matching returns by the tag's generation has no
+       test with a late return of an earlier holder of the tag. The
+       refusal of ``START`` while ``BUSY`` is set is tested only through the
+       engine's own ``BUSY``, not through the register block. No test resets
+       the core during a healing (design review V13). The unit testbench's
+       nodes do not steer their rate, so their system time is checked at the
+       instant of the time read only.
    * - Scheduler
      - The gap merge takes
        eight cycles for each frame of a slow cycle, so a large table at a
@@ -360,10 +466,22 @@ Weaknesses
        wait for their next boundary in the new time, so they miss the
        boundaries that the pacer takes again, and after a forward step they
        catch up at five to seven core cycles a fast cycle, so a step of
-       seconds leaves them without pulses for a long time.
+       seconds leaves them without pulses for a long time. ``bdc_sched``
+       (about 880 lines) and ``bdc_sched_table`` (about 1,000 lines) are
+       still past the house limit of about 600 lines of logic. Only the
+       boundary search, the request stage and the next-launch export have
+       been moved into modules of their own.
    * - Mutants
-     - Two survivors are waived with their reasons (rows 7 and 21), both by
-       reasoning only, because the equivalence checker did not finish.
+     - Two survivors are waived with their reasons (rows 7 and 21). eqy did
+       not finish on either at a reduced size (8 tags). Row 21 rests on the
+       report turn's bound, which ``make formal`` proves by induction, and on
+       the index arithmetic of the pick. Row 7 rests on reading alone.
+   * - Launch checker
+     - The clock offset between simulation and system time is chosen within
+       its snapshot window, which takes up part of a constant launch error:
+       the deliberate test bug that launches every frame 8 ns late was
+       caught by ``top_launch`` with a reported error of 4.925 ns against
+       the limit of 4.1 ns (Verification plan, Checker bugs).
    * - DC tests at the top level
      - Every measurement spans the rate baseline of 2^24 ns, about 17 ms of
        simulated time, and under Verilator the top level simulates about
@@ -402,19 +520,39 @@ Weaknesses
    * - Step, reset and healing tests at the top level
      - The grid tests read each ring's status words four times a cycle, so
        cycles that complete together after a late return are judged by the
-       last of them only. That cycle numbers count up by one across a step,
-       with at most the cycle of the step lost, is the tests' reading of the
-       requirement, because "Interface" does not yet number cycles after a
-       step. Steps are commanded by software only, no servo step is forced.
-       No test yet makes a frame late and the next one on time, because no
-       build time is specified from which a table could do so, and none
-       commits two slots with overlapping descriptor ranges, because
-       "Interface" gives no rule for them yet. There is no top-level test of
-       a received frame meeting a full MAC receive FIFO, of a break while the
+       last of them only. The closure of the acyclic gate at a step is not
+       measured. Steps are commanded by software only, no servo
+       step is forced. No test yet makes a frame late and the next one on
+       time, because no build time is specified from which a table could do
+       so. There is no top-level test of a received frame meeting a full MAC
+       receive FIFO, of a break while the
        ring is reversed, of a fresh ``START`` and healing after a core reset
        in a healing, or of a forwarded DC engine or DMA frame compared field
        by field with its caught copy. No test completes a healing to
        reversed mode, so the derived expectations of that case are unused.
+   * - Layout
+     - The block is laid out unit by unit, never whole, so the wires between
+       units, the top-level clock tree and the skew between the trees of two
+       units are not measured. Each unit's virtual port clocks take one
+       latency for both corners, which makes a path from an input straight to
+       an output read worse than it is. Hold at the fast corner with the 50 ps
+       uncertainty takes about a third of the MAC's and the time base's cell
+       area in hold buffers. Several units of ``PNR_UNITS`` were not laid out
+       on the present tree, and the transmit mux, the receive buffer (two
+       runs, 249 and 919 router DRC violations) and the image memory (−5.0 ps
+       setup and −109.3 ps hold on its response outputs) failed (see
+       "Synthesis", Layout results).
+   * - Equivalence
+     - The routed netlists are proved in the checker's mode ``replace`` with
+       ``control_rule: off``: registers are matched freely, and glitches on
+       clocks and resets and the clock crossings are not checked by the proof.
+       Only the units that passed ``make pnr`` were proved.
+   * - Gate level
+     - The block netlist ran ``top_smoke``, ``top_loop`` and ``top_loop1``
+       (frames on ring 0 and on ring 1, one ring at a time) from unknown
+       state. ``top_tx``, which sends frames on both rings at
+       once, was stopped by the machine's out-of-memory killer and has no
+       result, and the netlist was run without timing.
    * - Node models
      - A frame goes round the ring model only once received whole, so on a
        ring whose loop time is shorter than the frame the return starts late.

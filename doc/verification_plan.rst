@@ -145,11 +145,16 @@ Unit tests
      - planned
    * - ``tag_tracker``
      - allocation, generations, deadlines, retirement exactly once, full free
-       list
+       list; frames forwarded in up to four pieces with lost pieces
      - planned
    * - ``return_proc``
      - return checks, merge of two copies, stale and unknown tags
      - planned
+   * - ``return_pieces``
+     - the forwarder's cut at every window from one datagram to the whole
+       frame, each piece byte for byte against the caught copy, frames sent
+       whole, frames given up or drained
+     - exists
    * - ``dc_engine``
      - latch rounds, rate estimate, delay formula, offset and delay writes
      - planned
@@ -370,16 +375,17 @@ Top-level tests
        together from the seed, and each test takes every other one, so that
        the two run in parallel. Each prints the worst figure of each measure
        on one line that starts with ``break sweep part``
-     - fail under the four-state simulator on seed 1 (21.25 ms simulated,
-       about 20 minutes of wall time each): the sweep figures are met but for
-       one cycle lost at one healing, and four healings are followed by a new
-       break event (known failing)
+     - ``top_break_sweep`` passes under the four-state simulator on seed 1
+       (21.25 ms simulated): no cycle lost at its 16 healings and the counts
+       exact. ``top_break_sweep_2`` has no result on the present tree (known
+       failing)
    * - ``top_break_flap``
      - after a DC measurement, a link down and up again within one cycle,
        at P on one ring and mid-ring on the other: broken mode, the port
        kept closed, and healing by the timed opening
-     - passes under the four-state simulator on seed 1 (17.3 ms simulated,
-       about 10 minutes of wall time at a load of about 28)
+     - known failing under the four-state simulator on seed 1: ``RETURNING``
+       is still set at the final check, while the return waits for the
+       healing measurement as specified (17.3 ms simulated)
    * - ``top_break_second``
      - after a DC measurement, a second break while broken; the first
        repair heals one break, the other is found again, and the second
@@ -538,28 +544,35 @@ Top-level tests
        steps of +12,345 ns, −20,000 ns and ±120,000 ns (three fast cycles of
        ring 0), each at 1.5, 10.1, 28.5 and 39 µs into a cycle of ring 0:
        every launch within 8 ns of its slot's offset on the cycle grid of the
-       new time, every frame's bytes against the reference model's frame of
-       the cycle number it carries, the cycle numbers of slot 0 counting up
-       by one with at most one cycle lost at a step, a snapshot after each
+       new time, the first boundary after each step the first of the grid
+       whose build time lies 1,024 ns (to 1,040 ns) after the step, every
+       frame's bytes against the reference model's frame of the cycle number
+       it carries, the cycle numbers of slot 0 counting up by one with at
+       most one cycle lost at a step, as "Interface" (Ring settings and
+       status) gives for a step, a snapshot after each
        step the old time plus the step within 3 ns, at most one flagged cycle
        for each step and the last two cycles before the next step good, and
        the rises of ``sync_out[0]`` and ``sync_out[2]`` away from the steps
        on their programmed phases in the new time
-     - exists, known failing on seed 1 under the four-state simulator
+     - exists, known failing on seed 1 under the four-state simulator:
+       frames still launch on the old grid after a forward step, and 7 of
+       16 first boundaries on ring 0 are as specified
    * - ``top_reenable``
      - ring 0 disabled at the build point and after slot 0, and enabled
        again after 0 to 6 µs, retried every microsecond while refused, with
        ring 1 running: the first cycle after each enable the one the start
        rule of "Interface" (Ring settings and status) gives, every launch on
        the grid and against the model, and every cycle of each new run good
-     - exists, known failing on seed 1 under the four-state simulator
+     - exists, known failing on seed 1 under the four-state simulator: the
+       ring's fill order assertion fires from the first new run
    * - ``top_dma_reenable``
      - the same disables and enables of ring 0 with the acyclic queue of both
        rings kept full: every acyclic frame checked as in ``top_dma_launch``,
        its guard band before the next cyclic launch included, which after an
        enable is the first launch of the new run, and acyclic frames sent in
        every run
-     - exists
+     - exists, known failing on seed 1 under the four-state simulator for
+       the reason of ``top_reenable``
    * - ``top_tx_restart``
      - transmit resets of 1 µs at 5 µs before a boundary of ring 0, 1.5 µs
        after one and across the launch of slot 2, on both rings, each frame
@@ -570,36 +583,47 @@ Top-level tests
        the release good, a frame on the wire at the assertion or with its lead
        point in the 2.048 µs after the release either, and no launch off the
        grid
-     - exists
+     - passes on seed 1 under the four-state simulator: 123 frames judged
+       good, 7 not launched and 2 either, every launch within 2.82 ns of its
+       offset
    * - ``top_table_overlap``
      - with both rings stopped, a table whose slot 3 shares descriptors 1
        and 2 with slots 1 and 2 refused with ``OVERLAP``, a slot with no
        descriptor starting at descriptor 1 accepted, and the table of three
        slots then run on both rings with every cycle good
-     - exists
+     - passes on seed 1 under the four-state simulator
    * - ``top_rx_short``
      - a receive reset of 1 ns, below a core period, on S of each ring in the
        middle of a returning copy: one ``ERR_RX_TRUNCATED`` on that port,
        ``RING_FRAMES_LOST`` 1, every other cycle good and no broken mode
-     - exists, known failing on seed 1 under the four-state simulator
+     - exists, known failing on seed 1 under the four-state simulator: the
+       ring enters broken mode after the reset
    * - ``top_heal_lost``
      - a seven-node measured ring broken and healed to normal mode twice,
-       with ring 1 running: first one latch frame of the healing measurement
-       is lost and the second attempt ends with ``DONE``, then every latch
+       with ring 1 running and ``DETECT`` clear while latch frames are
+       dropped, because a lost engine frame is a missing return: first one
+       latch frame of the healing measurement is lost and the second attempt
+       ends with ``DONE``, then every latch
        frame is lost until the fourth attempt has failed, after which
        ``DC_STATUS`` reads running with ``FAILED``, ``PATH_CHANGE`` and
        reason 1 and the fallback writes the held nodes. After each, every
        node against the derived expectations below, and every cycle of ring 0
        against the reference model
-     - exists, four-state simulator only
+     - exists, four-state simulator only. Before ``DETECT`` was cleared it
+       failed on seed 1 because the dropped latch frame ended the
+       measurement with reason 3 and the held nodes stayed held; the present
+       version has not been run
    * - ``top_heal_break_near``, ``top_heal_break_far``
      - the same ring broken again during its healing measurement, in the
        segment before (near) or after (far) the healed one: ``DC_STATUS``
        running with ``FAILED``, ``PATH_CHANGE`` and reason 3, the new
-       position, every node on its present path with the offset it had
-       before the healing and ``HOLD`` clear, then the second break repaired
+       position, every node on its present path with ``HOLD`` clear, the
+       held nodes before a later break with a new offset and every other node
+       with the offset it had before the healing, then the second break repaired
        and healed in full with the derived expectations
-     - exists, four-state simulator only
+     - exists, four-state simulator only; not yet run to its end (a run of
+       ``top_heal_break_near`` on a loaded machine reached the limit of
+       90 minutes)
    * - ``top_random``
      - random node counts and tables on both rings, outputs rewritten and
        committed every few cycles, random back-pressure on both AXI ports,
@@ -611,7 +635,8 @@ Expectations after a healing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The registers that every node of a healed ring must hold are derived from
-"Interface" (DC engine and Redundancy) and from the protocol's definition of
+"Interface" (DC engine, whose table of the nodes written after a path change
+they follow, and Redundancy) and from the protocol's definition of
 DELAY and OFFSET in "Fieldbus protocol" (Node times), and never from the engine's
 results. The true path of node j is taken from the ring model: the cable
 delays before it and the forwarding times of the nodes between, from P to its
@@ -627,8 +652,8 @@ three cases.
    * - path unchanged
      - OFFSET and DELAY exactly as before the event, ``HOLD`` clear
    * - written with a new offset
-     - ``HOLD`` clear, DELAY within 3 ns for each segment of the path of the
-       true path along the port of the new mode, and, in the microsecond in
+     - ``HOLD`` clear, DELAY within 3 ns per segment crossed of the true
+       path along the port of the new mode, and, in the microsecond in
        which ``HOLD`` is seen clear, the node's system time within 16 ns (two
        8 ns stamp periods, the egress stamp of the read frame and the node's
        own) of the main device's, because the written offset gives the node
@@ -655,9 +680,11 @@ They apply as follows.
        of the reference ring left held, the others unchanged
    * - return to P
      - every node written with its offset kept on its path from P
-   * - new break in segment b during a healing (reason 3)
-     - every node written with its offset kept, nodes 1 to b on their path
-       from P and the others on their path from S
+   * - new break in segment b during a healing of segment k to normal mode
+       (reason 3)
+     - for b > k, nodes k+1 to b written with a new offset on their path
+       from P, and every other node with its offset kept, nodes 1 to b on
+       their path from P and the others on their path from S
 
 ``top_dc_heal`` applies the first two rows after its healing and after its
 aborted healing, beside its own checks of the DC node window.
@@ -665,7 +692,10 @@ aborted healing, beside its own checks of the DC node window.
 to k on their path from S, after its aborted healing, and the fourth after
 its return. ``top_heal_lost`` and ``top_heal_break_near`` and ``_far`` apply
 them to every node after each event. No test yet completes a healing to
-reversed mode, so the third row is not exercised.
+reversed mode, so the third row is not exercised. ``top_dc_heal`` and
+``top_heal_reversed`` have not yet been run with these checks, and only
+``top_heal_lost`` has applied them, in its earlier version, where the held
+nodes failed them by staying held.
 
 Cover points
 ------------
@@ -782,6 +812,65 @@ point is marked covered, the named test reaches it and checks the outcome.
      - models covered; ``top_c6`` passes under the four-state simulator on
        seed 1 (about 10 minutes of wall time)
 
+Cover properties
+~~~~~~~~~~~~~~~~
+
+The points below are cover properties of ``bdc_tb_cover``, which is bound
+into the top-level testbench (``dv/tb/bdc_tb_cover.sv``) and reads the
+design by hierarchical names. Verilator counts each property in the coverage
+data of its run. The four-state simulator counts none, so every property
+also prints ``COVER <name>`` at its first hit in a run, and the coverage
+report reads these lines from the logs of the tests that run under the
+four-state simulator only. A property hit in either ring or port counts. The
+``coverage`` step fails when a property is never hit by a passing run, unless
+it is listed in ``dv/known_failures.txt`` (Coverage, below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Property
+     - Condition
+     - Expected from
+   * - ``reset_core_alone``, ``reset_tx_alone``, ``reset_rx0_alone`` to ``reset_rx3_alone``
+     - the reset of one clock domain asserted while every other reset is released and a frame is in flight or was on a pin in the last 2,048 core cycles
+     - ``top_resets``
+   * - ``step_positive``, ``step_negative``
+     - a time step with a positive and with a negative ``STEP_NS`` taken by the time base
+     - ``top_dc_pulse``
+   * - ``dma_rejected_too_long``, ``dma_rejected_gate_timeout``, ``dma_error_descriptor_read``, ``dma_error_malformed``, ``dma_error_buffer_read``, ``dma_error_buffer_write``
+     - a completion of each ``REJECTED`` and ``ERROR`` detail of "Interface", Acyclic DMA, written by the DMA
+     - ``top_dma_errors``, ``top_regs_unbuilt``
+   * - ``break_link_down_alone``, ``break_wrong_port_alone``, ``break_short_hop_alone``, ``break_truncated_alone``, ``break_missing_alone``, ``break_wkc_short_alone``
+     - the cycle in which a ring enters broken mode with exactly one break
+       event kind seen; a copy back on its launch port also comes back short
+       of hops, so the wrong-port point allows a short hop beside it
+     - the break tests
+   * - ``break_entered``
+     - every entry into broken mode, printed with its event kinds
+     - the break tests
+   * - ``break_mid_frame``
+     - a ring enters broken mode with a truncated copy among its events
+     - ``top_break_frame_fit``
+   * - ``break_first_segment``, ``break_middle_segment``, ``break_last_segment``
+     - a position taken in broken mode of segment 0, of a segment between, and of segment N on a ring of more than two nodes
+     - ``top_break_first``, ``top_break_middle_fit``, ``top_break_last``
+   * - ``shadow_swap_in_flight``
+     - the scheduler swaps its banks while the ring's tracker holds a live tag
+     - ``top_table``
+   * - ``commit_rejected_slot0`` to ``commit_rejected_command``
+     - a commit check that ends rejected with each of the seven reasons
+     - ``top_regs``
+   * - ``latch_time_wrap``
+     - a node's two receive times of one latch round, as the DC engine takes them, with the second below the first, so the node's time wrapped between them
+     - ``top_dc_delay``
+   * - ``forward_launched``
+     - a caught copy launched by a transmit mux from the forwarding source
+     - ``top_break_first``, ``top_r10``, ``top_c5``
+   * - ``guard_refused``
+     - a gate answer that keeps an acyclic frame back
+     - ``top_dma_guard``
+
 Targets
 -------
 
@@ -826,10 +915,11 @@ the tests named here.
        only the cycle of the break flagged and never good, the next complete
        with WKCs equal to the reference model's, the position within two
        cycles, and no cycle lost at healing
-     - ``top_break_sweep`` and ``top_break_sweep_2`` (four-state, seed 1):
-       one cycle flagged per break at worst, none passed as good, the next
-       cycle complete after all 32 breaks, the position within 0.55 cycles,
-       and one cycle lost over 32 healings, so not met
+     - ``top_break_sweep`` (four-state, seed 1): one cycle flagged per break
+       at worst, none passed as good, the next cycle complete after all 16
+       breaks, the position within 0.49 cycles and no cycle lost over 16
+       healings. ``top_break_sweep_2`` has no result on the present tree, so
+       not shown met
 
 The model self-test exercises the same measurements without the block, so a
 fault in a model is found before it is blamed on the RTL. Its figures check
@@ -840,16 +930,22 @@ node 1 over 200 cycles, about 2 ns RMS, in both simulators.
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL under
-Verilator. Each test's Verilator build is built a second time with line
-coverage on, in a folder of its own under ``$(BUILD)/coverage``, and every
-selected test runs there with the seeds, plusargs and limits of ``make test``.
-Each run writes its own data file, and the files are merged with
-``verilator_coverage``. The builds of ``make test`` and ``make ci`` stay
-without coverage, so neither is slowed. The tests of ``LONG_TOP_TESTS`` are
-left out by default, because they set the length of CI even without
-coverage. ``COVERAGE_SKIP=`` runs them too, and ``TEST`` selects tests as it does
-for ``make test``.
+Coverage is taken from the runs of ``make test``. Every Verilator build of a
+test is made with line, branch and cover point counters
+(``TEST_COVERAGE``, which holds ``--coverage-line --coverage-user``), and
+every Verilator run writes its own data file beside its log. The
+``coverage`` step of ``make ci`` merges the data of every Verilator run of the
+selected tests with ``verilator_coverage`` and reports it, so CI builds and
+runs each testbench once. ``make coverage`` runs ``make test`` and then the
+same report. The mutant runs build without the counters.
+
+The twelve tests of ``LONG_TOP_TESTS`` (``top_dc_delay``, ``top_dc_sync``,
+``top_dc_servo``, ``top_dc_c3``, ``top_dc_heal``, ``top_break_sweep``,
+``top_break_sweep_2``, ``top_break_flap``, ``top_break_second``, ``top_c6``,
+``top_heal_reversed`` and ``top_heal_reset``) run under the four-state
+simulator only, which counts no coverage. Their code is outside the line and
+branch measurement, and they add only the cover points that they print
+(Cover properties, above).
 
 Verilator places a line point on every block of statements and every ``case``
 item, and a branch point on each arm of every ``if`` and ``?:``. Only the files of the
@@ -857,13 +953,16 @@ shipped block (``rtl/bdc_top.f``) count, not the models of the PDK's macros
 nor the testbench. The instances and parameter sets of a module share each
 point, which is covered when any of them reaches it. Concurrent assertions
 carry no points. ``$(BUILD)/coverage/summary.txt`` gives both totals, the
-figures of each unit, every point never reached and every waived point, and
+figures of each unit, every cover property with the runs that hit it, every
+run with its status, every point never reached and every waived point, and
 ``$(BUILD)/coverage/annotated`` holds the sources with their counts.
 
-The result passes only when both totals reach 90 %, every run passes or is
-listed in ``dv/known_failures.txt``, every run has written its data, and every
-waiver matches a point that no run reached. A missing tool, a failed merge or
-a data line that cannot be parsed fails it.
+The step passes only when both totals reach 90 %, every cover property is hit
+by a passing run or is listed in ``dv/known_failures.txt`` as
+``cover_<name>``, every passing Verilator run has written its data, and every
+waiver matches a point that no run reached. The data of a failing run counts
+towards the line and branch figures but its cover points do not. A missing
+tool, a failed merge or a data line that cannot be parsed fails the step.
 
 Exclusions
 ~~~~~~~~~~
@@ -895,25 +994,16 @@ either, because the runs reach it.
 Results
 ~~~~~~~
 
-The figures below come from the builds and runs of ``make coverage`` on the
-tree before the ``_fit`` break tests and the later healing tests were added,
-with the top-level runs and the unit tests run by two makes side by side,
-and their data merged and reported as ``make coverage`` does. They hold all 43
-top-level runs outside ``LONG_TOP_TESTS``, the four listed as known failures
-among them, and the 115 runs of all 54 unit tests. The three runs of
-``retire_window`` failed, as they do under ``make test`` on the same tree,
-and their data is counted. Line coverage is 97.0 % (1572 of 1621 points)
-and branch coverage 96.8 % (2750 of 2840 points), against 90 % each.
-Both totals are over target, but with a failed test ``make coverage``
-does not pass.
-
-With coverage on, the Verilator build of the top-level testbench took 23
-minutes on two compile jobs and that of the smoke testbench 10 minutes, beside
-each other. The 43 top-level runs then took 48 minutes at two at a time, up
-to 7.5 minutes each, and the unit tests about 70 minutes one at a time
-beside them. The machine was loaded about three times over. The whole run
-took about 75 minutes of wall time, which CI, at about 100 minutes of its
-two hours, does not have left.
+The figures below are the last full measurement. They come from coverage
+builds made apart from those of ``make test``, the method used before
+coverage joined ``make ci``, on the tree before the ``_fit`` break tests and
+the later healing tests were added. They hold all 43 top-level runs outside
+``LONG_TOP_TESTS``, the four listed as known failures among them, and the 115
+runs of all 54 unit tests. The three runs of ``retire_window`` failed, as
+they did under ``make test`` on that tree, and their data is counted. Line
+coverage is 97.0 % (1572 of 1621 points) and branch coverage 96.8 % (2750 of
+2840 points), against 90 % each. The present tree has not been measured by a
+whole ``make ci``, and no cover property was counted on that tree.
 
 .. list-table::
    :header-rows: 1
@@ -1024,9 +1114,96 @@ Only the frame builder is under 90 %, in its branches, which miss the system
 time datagram of the DC frames, the refused tag, the frame over the maximum
 length and the late frame.
 
-The cover points of the test plan (Cover points, above) are conditions
-checked by named tests. They are not written as cover properties or
-covergroups, so ``make coverage`` does not measure them.
+Formal
+------
+
+``make formal``, a step of ``make ci``, runs the SymbiYosys proofs of
+"Formal proofs": the guard band of the acyclic gate, proved by induction in
+every ring mode, and tag exactly-once, which is bounded at a depth of 24
+cycles (14 cycles of traffic after the reset and the clear) at 8 tags. Each
+property is also a concurrent assertion of its checker module, and both
+checkers are bound into every transmit mux and tag tracker of the top-level
+testbench, so each top-level test checks them at full size under both
+simulators.
+
+Protocol models
+---------------
+
+``make model`` runs the Murphi models of "Tag protocol" with Rumur, each with
+a limit of five minutes, and ``make model-counterexamples`` checks that each
+rule of the models, switched off on a copy, gives back its counterexample.
+Neither is part of ``make ci``. What each model leaves out is stated in "Tag
+protocol", Models.
+
+Mutants
+-------
+
+``make mutants``, a step of ``make ci``, runs the 30 rows of the mutant table
+(``dv/mutants/bdc_mutants.csv``) as the README of ``dv/mutants`` describes.
+Rows 7 and 21 survive and are waived with their reasons in
+``dv/mutants/bdc_mutant_waivers.txt``.
+
+Checker bugs
+------------
+
+The checkers of the top-level tests were run against a deliberately wrong
+design. The table below holds these deliberate test bugs, at least one for
+each checker. Each is a one-line fault applied to a copy of the tree, never to the
+product. ``dv/mutants/bdc_checker_bugs.py`` applies each row of
+``dv/mutants/bdc_checker_bugs.csv`` to its own copy and runs the named test
+under the four-state simulator, and a row is caught when the test fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 44 16 24
+
+   * - Row
+     - Checker
+     - Fault
+     - Test
+     - Result
+   * - 1
+     - break
+     - the position of a break is taken one segment too high
+       (``bdc_redundancy``)
+     - ``top_break_first``
+     - caught on seed 1: the position of both breaks never reported
+   * - 2
+     - DC
+     - every ``OFFSET`` written to a node is 100 ns too large
+       (``bdc_dc_engine_frame``)
+     - ``top_dc_delay``
+     - not known: the run on the copy ended without a result when its
+       simulator process was lost on the shared machine, and was not repeated
+   * - 3
+     - launch
+     - every cyclic frame is given a launch time 8 ns late
+       (``bdc_sched_cursor``)
+     - ``top_launch``
+     - caught on seed 1: a launch error of 4.925 ns against 4.1 ns
+   * - 4
+     - image
+     - the return processor is not held while an input swap is due
+       (``bdc_image_mem``)
+     - ``top_cyclic``
+     - not caught: ``top_cyclic`` passed on seeds 1 and 2. It is not known
+       whether a return reached the image while a swap was due in these
+       runs, so row 6 was added
+   * - 5
+     - DMA
+     - ``WKC_SUM`` of every completion is one too large
+       (``bdc_dma_complete``)
+     - ``top_dma``
+     - caught on seed 1: ``WKC_SUM`` one above the model's in every
+       completion (run before the DMA's completion moved into
+       ``bdc_dma_complete``, whose line the row now names)
+   * - 6
+     - image
+     - bit 0 of every input byte written to the back bank is inverted
+       (``bdc_return_image``)
+     - ``top_cyclic``
+     - caught on seeds 1 and 2: input byte 0 of ring 0's first cycle read
+       32 against the model's 33
 
 Known limits of the method
 --------------------------

@@ -45,6 +45,7 @@ rtl/ring/bdc_dc_engine_check.sv
 rtl/ring/bdc_return_stream.sv
 rtl/ring/bdc_return_image.sv
 rtl/ring/bdc_return_retire.sv
+rtl/ring/bdc_return_pieces.sv
 rtl/ring/bdc_return_proc.sv
 rtl/ring/bdc_redundancy_heal.sv
 rtl/ring/bdc_redundancy.sv
@@ -55,6 +56,9 @@ rtl/ring/bdc_dc_engine_break.sv
 rtl/ring/bdc_dc_engine_table.sv
 rtl/ring/bdc_dc_engine_parse.sv
 rtl/ring/bdc_dc_engine_frame.sv
+rtl/ring/bdc_dc_engine_convert.sv
+rtl/ring/bdc_dc_engine_time.sv
+rtl/ring/bdc_dc_engine_update.sv
 rtl/ring/bdc_dc_engine_alloc.sv
 rtl/ring/bdc_dc_engine.sv
 rtl/ring/bdc_ring.sv
