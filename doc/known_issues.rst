@@ -19,9 +19,10 @@ Features not built
    * - Protocol models of arrival and release
      - The Murphi models of "Tag protocol" do not model the arrival marks,
        the held state, the release of non-cyclic frames at the gate or the
-       retirement of a frame refused a tag. ``make model`` was run again
-       before the forwarding in pieces was merged, and its models pass as
-       before, but they still leave these out, and pieces too.
+       retirement of a frame refused a tag, nor pieces. ``make model`` was
+       run again before the forwarding in pieces was merged: the full runs of
+       both models pass with the state counts of "Tag protocol", Results.
+       The two-slot run to a depth of 30 rules passes too.
    * - Caught queue of the receive buffer
      - The plan keeps a caught copy in its receive buffer until its last
        piece has been read. The forwarder's own store of one frame is built
@@ -77,6 +78,14 @@ as passing once they pass.
        The frames of slots 0 and 2 are forwarded whole and complete with
        ``OVERTAKEN``. ``top_break_middle_fit`` and ``top_break_frame_fit``
        run the same breaks with a table that meets the bound, and pass.
+   * - ``top_dma_errors``
+     - Fails under the four-state simulator on seed 1 on the tree that
+       joins the ring changes for disable and enable, time steps and
+       healing with the split DMA, while it passes on the split DMA alone.
+       Descriptors 19 and 20 (ring 0, 900 bytes), which wait at the gate
+       when ring 0 is disabled, get no completion within 300 µs, so ring 0
+       keeps two slots (``DMA_STATUS`` 0x201) and the halt checks after them
+       fail. The cause was not found.
    * - ``top_break_sweep_2``
      - Has no result on the present tree. Before the healing fixes below,
        one of its 16 healings on ring 0 was followed within 8 µs by a new
@@ -153,16 +162,6 @@ as passing once they pass.
        clears ``DETECT`` while it drops latch frames and has not been run
        since. With ``DETECT`` set, a healing measurement whose engine frame
        is lost cannot be retried after reason 1.
-   * - ``top_break_flap``
-     - Fails on seed 1 under the four-state simulator on the tree with the
-       HOLD request identifier. Both rings heal into reversed mode and
-       ``RED_STATUS`` reads 0x88 (``REVERSED`` and ``RETURNING``) about
-       160 µs later. The return waits for the HOLD writes, and those wait
-       for the healing measurement with its 2^24 ns baseline ("Interface",
-       DC engine), so ``RETURNING`` is set for about 17 ms after a healing
-       into reversed mode. The test's last check expects it clear. The
-       earlier pass rested on the level HOLD confirmation of the healing,
-       which the return took as its own.
    * - ``top_rx_short``
      - Fails on seed 1 under the four-state simulator. A receive reset of
        1 ns on S in mid-return is seen: the copy is truncated, one
@@ -257,16 +256,26 @@ Targets
      - Not all measured. The cover properties of the top-level testbench
        were hit only in the four-state runs made while they were written,
        each on seed 1 (``top_regs``, ``top_regs_unbuilt``, ``top_resets``,
-       ``top_break_first`` and ``top_break_middle_fit``), which hit 20 of
-       the 36: each reset alone under traffic, the negative step, every
-       rejection reason of the commit check, ``dma_error_malformed``,
-       ``break_link_down_alone``, the first and a middle segment, a
-       forwarded frame and a frame refused for the guard band. The others
-       were not seen hit, because their tests (``top_dc_pulse``,
-       ``top_dma_errors``, ``top_break_frame_fit``, ``top_break_last``,
-       ``top_table``, ``top_dc_delay`` and the break tests that might break
-       a ring by a single other event kind) had not finished on the shared
-       machine. The ``coverage`` step of ``make ci`` fails while any of them
+       ``top_break_first``, ``top_break_middle_fit``, ``top_table`` and
+       ``top_dc_pulse``), which hit 23 of the 36: each reset alone under
+       traffic, a step of each sign, every rejection reason of the commit
+       check, ``dma_error_malformed``, ``break_entered``,
+       ``break_link_down_alone``, the first and a middle segment, the shadow
+       swap with frames in flight, a forwarded frame and a frame refused for
+       the guard band. ``top_break_frame_fit`` and ``top_r10`` also hit
+       ``break_wrong_port_alone`` and ``top_r10`` ``break_missing_alone``,
+       but had not ended.
+       ``top_dma_errors`` reached all six DMA points but failed on the tree
+       after the forwarding in pieces and the DMA's split were merged
+       (seed 1, four-state: descriptors 19 to 22 of ring 0 get no
+       completion, the malformed descriptor before the halt is not
+       completed, and a descriptor posted after the halt is fetched), so its
+       points do not count.
+       The others (``break_short_hop_alone``, ``break_truncated_alone``,
+       ``break_wkc_short_alone``, ``break_mid_frame``, ``break_last_segment``
+       and ``latch_time_wrap``) were not seen hit, because their likely
+       tests (``top_break_last``, ``top_dc_delay`` and the other break
+       tests) were not run to their end on the shared machine. The ``coverage`` step of ``make ci`` fails while any of them
        stays unhit. The count of cover properties in Verilator's coverage
        data was tried on a small example only, because the top-level
        Verilator build did not finish.
@@ -433,11 +442,7 @@ Weaknesses
        level the stall ends only with that change. The release pass
        after four failed fallback tries is sent once, and a lost or short
        frame of it leaves the nodes not yet written held until the next
-       ``START`` or healing. After reason 3 the held nodes wait for the new
-       break's position and writes, so a break that is then found closed,
-       with the ring back in normal mode and no position, leaves them held
-       until the next ``START`` or healing (``top_heal_lost`` runs into
-       this). Matching returns by the tag's generation has no
+       ``START`` or healing. Matching returns by the tag's generation has no
        test with a late return of an earlier holder of the tag. The
        refusal of ``START`` while ``BUSY`` is set is tested only through the
        engine's own ``BUSY``, not through the register block. No test resets
