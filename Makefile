@@ -185,7 +185,8 @@ $(BUILD)/test/%/verilator/built: FORCE
 	then find $(@D) -mindepth 1 ! -name sim -delete; touch $@; \
 	else cat $(BUILD)/test/$*.verilator.build.log || true; fi
 
-# pass needs exit status 0, a PASS line, and no error or FAIL line
+# pass needs exit status 0, a PASS line, and no error or FAIL line; a listed test counts as
+# known only once it ran to an error or FAIL line, so a build that fails still fails
 .SECONDEXPANSION:
 $(BUILD)/test/%.result: $$(call verilator_build,$$*) FORCE
 	@test=$(call test_of,$*); sim=$(call sim_of,$*); seed=$(call seed_of,$*); \
@@ -210,7 +211,8 @@ $(BUILD)/test/%.result: $$(call verilator_build,$$*) FORCE
 	if [ "$$(cat $$log.rc)" = 124 ]; then echo "FAIL stopped at the limit of $(TEST_TIME_LIMIT) s" >> $$log; fi; \
 	if [ "$$(cat $$log.rc)" = 0 ] && grep -q '^PASS' $$log && ! grep -Eq "$$pattern|^FAIL" $$log; \
 	then status=pass; \
-	elif grep -Eq "^$$test( |$$)" $(KNOWN_FAILURES); then status=known; \
+	elif grep -Eq "$$pattern|^FAIL" $$log && grep -Eq "^$$test( |$$)" $(KNOWN_FAILURES); \
+	then status=known; \
 	else status=fail; fi; \
 	echo "$$status $$test $$sim seed $$seed" > $@
 
