@@ -77,22 +77,6 @@ as passing once they pass.
        The frames of slots 0 and 2 are forwarded whole and complete with
        ``OVERTAKEN``. ``top_break_middle_fit`` and ``top_break_frame_fit``
        run the same breaks with a table that meets the bound, and pass.
-   * - ``top_break_sweep_2``
-     - Has no result on the present tree. Before the healing fixes below,
-       one of its 16 healings on ring 0 was followed within 8 µs by a new
-       break event and a return from a closed ring, so ``RED_BREAKS`` and
-       ``RED_HEALS`` of ring 0 read 9 against 8. A run on the tree with the
-       fixes but before the HOLD request identifier gave no result: the
-       simulator reported an internal fault and started anew, and the run
-       ended without a verdict after about 90 minutes of wall time. A run on
-       the present tree had not ended. ``top_break_sweep`` passes
-       under the four-state simulator on seed 1 on the present tree. The two
-       causes of the extra breaks found in it are removed: copies of the last
-       one-port launches before a healing of segment 0 or N came back on
-       their launch port after the switch and were taken as a break, and
-       nodes 1 and 2 of ring 1, held after an interrupted healing
-       measurement, ran 1.1 µs behind, so node 2 opened its port after the
-       first frame of the healing had been turned back.
    * - ``top_break_flap``
      - Fails under the four-state simulator on seed 1 since the HOLD request
        and answer of the DC engine replaced the level. Both rings heal into
@@ -198,13 +182,11 @@ Targets
        With a table that meets the forwarding bound the same break flags one
        cycle (``top_break_middle_fit``, ``top_break_frame_fit``, both
        simulators). Over the 32 breaks of ``top_break_sweep`` and
-       ``top_break_sweep_2`` (four-state simulator, seed 1, before the
-       healing fixes) at most one cycle is flagged per break, no flagged frame
-       is passed as good, the next cycle is complete and correct after every
-       break and the position comes within 0.55 cycles. With the fixes the
-       16 healings of ``top_break_sweep`` lose no cycle and count exactly;
-       ``top_break_sweep_2`` has no result on the present tree (see Failing
-       tests).
+       ``top_break_sweep_2`` (four-state simulator, seed 1) at most one cycle
+       is flagged per break, no flagged frame is passed as good, the next
+       cycle is complete and correct after every break, the position comes
+       within 0.55 cycles, no cycle is lost at any of the 32 healings and
+       ``RED_BREAKS`` and ``RED_HEALS`` count exactly.
    * - CI time
      - Not met. ``.ci/run`` on a clean clone, on 8 cores with one other
        simulation beside it for part of the run, took 29 minutes 20 seconds,

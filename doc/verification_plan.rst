@@ -375,10 +375,8 @@ Top-level tests
        together from the seed, and each test takes every other one, so that
        the two run in parallel. Each prints the worst figure of each measure
        on one line that starts with ``break sweep part``
-     - ``top_break_sweep`` passes under the four-state simulator on seed 1
-       (21.25 ms simulated): no cycle lost at its 16 healings and the counts
-       exact. ``top_break_sweep_2`` has no result on the present tree (known
-       failing)
+     - pass under the four-state simulator on seed 1 (21.25 ms simulated
+       each): no cycle lost at the 32 healings and the counts exact
    * - ``top_break_flap``
      - after a DC measurement, a link down and up again within one cycle,
        at P on one ring and mid-ring on the other: broken mode, the port
@@ -915,11 +913,10 @@ the tests named here.
        only the cycle of the break flagged and never good, the next complete
        with WKCs equal to the reference model's, the position within two
        cycles, and no cycle lost at healing
-     - ``top_break_sweep`` (four-state, seed 1): one cycle flagged per break
-       at worst, none passed as good, the next cycle complete after all 16
-       breaks, the position within 0.49 cycles and no cycle lost over 16
-       healings. ``top_break_sweep_2`` has no result on the present tree, so
-       not shown met
+     - ``top_break_sweep`` and ``top_break_sweep_2`` (four-state, seed 1):
+       one cycle flagged per break at worst, none passed as good, the next
+       cycle complete after all 32 breaks, the position within 0.55 cycles
+       and no cycle lost over 32 healings, so met
 
 The model self-test exercises the same measurements without the block, so a
 fault in a model is found before it is blamed on the RTL. Its figures check
