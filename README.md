@@ -97,7 +97,7 @@ target not met or not measured.
 | Break sweep: flagged frames passed as good | 0 | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: cycle after the break complete, with the reference model's WKCs | after all 32 breaks | after every break | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: break position reported | within 0.55 cycles | 2 cycles | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
-| Break sweep: cycles lost at healing | 1 over 32 healings | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
+| Break sweep: cycles lost at healing | 0 over 32 healings | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Block synthesis at the slow corner, every unit in it | 682,003 cells; the estimate of the layout meets 2,083 ps with 11 ps to spare, its latest path in the DMA's time stamp conversion (an earlier tree: the later changes to the DMA, the return processor, the redundancy manager and the DC engine were not synthesized with the block); the ring's outputs miss the port budget that synthesis gives the ring by up to 63 ps (see `doc/known_issues.rst`); layout not run | 480 MHz | `make synth` |
 | Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) | 97.0 % of lines and 96.8 % of branches on an earlier tree, on which `retire_window` failed (fixed since); the present tree not measured | 90 % each | coverage builds apart from `make test`, the method used before coverage joined `make ci` (Verilator; the unit tests and the 43 top-level runs outside `LONG_TOP_TESTS`) |
 
