@@ -77,19 +77,6 @@ as passing once they pass.
        The frames of slots 0 and 2 are forwarded whole and complete with
        ``OVERTAKEN``. ``top_break_middle_fit`` and ``top_break_frame_fit``
        run the same breaks with a table that meets the bound, and pass.
-   * - ``top_break_flap``
-     - Fails under the four-state simulator on seed 1 since the HOLD request
-       and answer of the DC engine replaced the level. Both rings heal into
-       reversed mode about 150 µs after the repair, and each starts its
-       return to P at once because the idle time allows it. The return then
-       waits for the healing measurement, about 25 ms ("Interface", DC
-       engine), so ``RED_STATUS`` still reads ``RETURNING`` (0x88) when the
-       test stops the rings 160 µs later, and its final check takes any
-       ``RETURNING`` as a failure. Every other check passes: one cycle
-       flagged on ring 0, none passed as good, every cycle seen, and
-       ``RED_BREAKS`` and ``RED_HEALS`` at 1. The check disagrees with the
-       specification, so the test is to wait for the return or accept
-       ``RETURNING`` while reversed.
    * - ``top_break_second``
      - Fails under the four-state simulator on seed 1. The position now
        stays at the break nearer P (2), but neither repair heals the ring:
