@@ -25,6 +25,16 @@ class bdc_ref_copies;
   bdc_model_frame  forward_return;
   bit              damaged        [2];
 
+  // the caught copy as it returned, and its pieces ("Architecture",
+  // Forwarding in pieces)
+  bdc_model_frame  caught_raw;
+  int unsigned     piece_sent_next;
+  int unsigned     pieces_sent;
+  int unsigned     piece_taken_next;
+  bdc_model_frame  assembled;
+
+  localparam int unsigned PIECE_OFFSET = 11;
+
   function new(bdc_ref_frame predicted, int unsigned node_count);
     frame = predicted;
     nodes = node_count;
@@ -52,7 +62,7 @@ class bdc_ref_copies;
     int launch_side;
     if (complete()) return 1'b0;
     if (copy.forwarded()) begin
-      if (forwarded != null && forward_return == null) forward_return = copy;
+      if (forwarded != null && forward_return == null) take_piece(copy);
       return complete();
     end
     if (int'(copy.hop()) == int'(nodes)) begin
@@ -69,6 +79,106 @@ class bdc_ref_copies;
     end
     if (accepted[side] == null) accepted[side] = copy;
     return complete();
+  endfunction
+
+  static function int unsigned piece_first(bdc_model_frame copy);
+    return int'(copy.data[PIECE_OFFSET][6:0]);
+  endfunction
+
+  static function bit piece_last(bdc_model_frame copy);
+    return copy.data[PIECE_OFFSET][7];
+  endfunction
+
+  // a caught frame goes out in pieces when it fits no gap whole; the
+  // system frame never does
+  function bit cut_expected(logic [31:0] gap_ns, logic [31:0] guard_ns);
+    if (caught_raw == null || system_frame()) return 1'b0;
+    return wire_ns(caught_raw.data.size()) + longint'(guard_ns) > longint'(gap_ns);
+  endfunction
+
+  function bit system_frame();
+    return frame.slot == 0;
+  endfunction
+
+  // the two time datagrams that lead the system frame while the DC engine
+  // runs, each REF_TIME or NOP with O = 8 and I = 0
+  function bit time_datagrams();
+    if (caught_raw == null || !system_frame()) return 1'b0;
+    if (caught_raw.datagram_count() < int'(frame.descs.size()) + 2) return 1'b0;
+    if (caught_raw.datagram_offset(1) != int'(DG_AREA_OFFSET) + 20) return 1'b0;
+    if (!(caught_raw.data[DG_AREA_OFFSET] inside {CMD_REF_TIME, CMD_NOP})) return 1'b0;
+    if (!(caught_raw.data[DG_AREA_OFFSET+20] inside {CMD_REF_TIME, CMD_NOP})) return 1'b0;
+    return caught_raw.get16(DG_AREA_OFFSET + 6) == 16'd8 && caught_raw.get16(DG_AREA_OFFSET + 8) == 16'd0
+        && caught_raw.get32(DG_AREA_OFFSET + 22) == 32'h0000_FFFF && caught_raw.get16(DG_AREA_OFFSET + 26) == 16'd8
+        && caught_raw.get16(DG_AREA_OFFSET + 28) == 16'd0;
+  endfunction
+
+  // the forwarded frame or piece that the specification gives for a run of
+  // datagrams of the caught copy
+  function bdc_model_frame expected_piece(int unsigned first, int unsigned count, int unsigned total);
+    bdc_model_frame piece;
+    int start;
+    int stop;
+    logic [15:0] area;
+    piece = caught_raw.copy();
+    if (first == 0 && first + count == total) begin
+      piece.data[PIECE_OFFSET] = 8'h80;
+    end else begin
+      start = caught_raw.datagram_offset(first);
+      stop = caught_raw.datagram_offset(first + count - 1);
+      stop += DG_HEADER_BYTES + bdc_model_frame::field_length(caught_raw.get16(stop + 6))
+          + bdc_model_frame::field_length(caught_raw.get16(stop + 8)) + WKC_BYTES;
+      piece.data = {};
+      for (int unsigned i = 0; i < DG_AREA_OFFSET; i++) piece.data.push_back(caught_raw.data[i]);
+      for (int i = start; i < stop; i++) piece.data.push_back(caught_raw.data[i]);
+      while (piece.data.size() < MIN_FRAME_BYTES) piece.data.push_back(8'h00);
+      area = caught_raw.get16(AREA_OFFSET);
+      area[10:0] = 11'(stop - start);
+      piece.put16(AREA_OFFSET, area);
+      piece.data[PIECE_OFFSET] = {first + count == total, 7'(first)};
+    end
+    piece.data[AREA_OFFSET+1][6] = 1'b1;
+
+    // time datagrams become NOP in the piece with first index 0 only
+    if (first == 0 && time_datagrams()) begin
+      piece.data[DG_AREA_OFFSET] = CMD_NOP;
+      piece.data[DG_AREA_OFFSET+20] = CMD_NOP;
+    end
+    return piece;
+  endfunction
+
+  // a returned piece is taken when its first index is the one expected; the
+  // last piece with every earlier one taken completes the frame as a whole
+  // forwarded copy would
+  function void take_piece(bdc_model_frame copy);
+    int unsigned first;
+    int count;
+    first = piece_first(copy);
+    if (first != piece_taken_next) return;
+    if (first == 0 && piece_last(copy)) begin
+      forward_return = copy;
+      return;
+    end
+    count = copy.datagram_count();
+    if (first == 0) begin
+      assembled = caught.copy();
+      assembled.data[AREA_OFFSET+1][6] = 1'b1;
+      assembled.data[PIECE_OFFSET] = 8'h80;
+    end
+    for (int i = 0; i < count; i++) begin
+      int from;
+      int to;
+      int unsigned bytes;
+      from = copy.datagram_offset(i);
+      to = assembled.datagram_offset(first + i);
+      if (to < 0) return;
+      bytes = DG_HEADER_BYTES + bdc_model_frame::field_length(copy.get16(from + 6))
+          + bdc_model_frame::field_length(copy.get16(from + 8)) + WKC_BYTES;
+      for (int unsigned b = 0; b < bytes; b++) assembled.data[to+b] = copy.data[from+b];
+    end
+    assembled.put16(HOP_OFFSET, copy.hop());
+    piece_taken_next = first + count;
+    if (piece_last(copy) && piece_taken_next == caught.datagram_count()) forward_return = assembled;
   endfunction
 
   function bit complete();

@@ -50,6 +50,12 @@ bit              block_closed     [RINGS][2];
 bit              red_broken_once  [RINGS];
 int unsigned     red_slots        [RINGS];
 int unsigned     red_forwarded    [RINGS];
+int unsigned     red_pieces       [RINGS];
+int unsigned     red_later_pieces [RINGS];
+int unsigned     red_high_index   [RINGS];
+int unsigned     red_time_patched [RINGS];
+int unsigned     red_system_forwarded[RINGS];
+bit              red_piece_log;
 int unsigned     red_dual         [RINGS];
 int unsigned     red_acyclic      [RINGS];
 int unsigned     red_mode_errors  [RINGS];
@@ -127,6 +133,67 @@ function automatic void red_check_mode(int unsigned r, bdc_ref_copies record);
   end
 endfunction
 
+// a forwarded frame or piece against the caught copy: cut only when the
+// caught frame fits no gap whole, whole datagrams in order, the piece field,
+// and the time datagrams patched in the piece with first index 0 only
+function automatic void red_check_piece(int unsigned r, bdc_ref_copies record, bdc_model_frame frame);
+  bdc_model_frame expected;
+  int unsigned first;
+  int count;
+  int total;
+  bit cut;
+  string name;
+  name = record.frame.describe();
+  if (record.caught_raw == null) begin
+    fail($sformatf("%s: forwarded with no caught copy on record", name));
+    return;
+  end
+  first = bdc_ref_copies::piece_first(frame);
+  count = frame.datagram_count();
+  total = record.caught_raw.datagram_count();
+  cut = record.cut_expected(model.rings[r].gap_ns, model.rings[r].guard_ns);
+  checks++;
+  if (count <= 0 || int'(first) + count > total) begin
+    fail($sformatf("%s: forwarded piece with first index %0d and %0d datagrams, the caught copy holds %0d", name,
+                   first, count, total));
+    return;
+  end
+  if (first != record.piece_sent_next)
+    fail($sformatf("%s: piece with first index %0d, expected %0d", name, first, record.piece_sent_next));
+  if (!cut && !(first == 0 && count == total))
+    fail($sformatf("%s: %0d bytes fit a gap of %0d ns whole, and were cut at datagrams %0d to %0d", name,
+                   record.caught_raw.data.size(), model.rings[r].gap_ns, first, int'(first) + count - 1));
+  if (cut && first == 0 && count == total)
+    fail($sformatf("%s: %0d bytes fit no gap of %0d ns, and were forwarded whole", name,
+                   record.caught_raw.data.size(), model.rings[r].gap_ns));
+  if (red_piece_log)
+    $display("%s: forwarded datagrams %0d to %0d of %0d, L = %0b, %s", name, first, int'(first) + count - 1, total,
+             bdc_ref_copies::piece_last(frame), cut ? "in pieces" : "whole");
+  if (bdc_ref_copies::piece_last(frame) != (int'(first) + count == total))
+    fail($sformatf("%s: piece from datagram %0d of %0d carries L = %0b", name, first, total,
+                   bdc_ref_copies::piece_last(frame)));
+  record.piece_sent_next = first + count;
+  record.pieces_sent++;
+  expected = record.expected_piece(first, count, total);
+  if (frame.data.size() != expected.data.size()) begin
+    fail($sformatf("%s: forwarded piece from datagram %0d of %0d bytes, expected %0d", name, first,
+                   frame.data.size(), expected.data.size()));
+  end else begin
+    foreach (expected.data[i]) begin
+      if (frame.data[i] != expected.data[i]) begin
+        fail($sformatf("%s: forwarded piece from datagram %0d byte %0d is %02h, expected %02h", name, first, i,
+                       frame.data[i], expected.data[i]));
+        break;
+      end
+    end
+  end
+  if (!(first == 0 && count == total)) red_pieces[r]++;
+  if (first > 0) red_later_pieces[r]++;
+  if (first > 7) red_high_index[r]++;
+  if (record.system_frame()) red_system_forwarded[r]++;
+  if (first == 0 && record.time_datagrams()) red_time_patched[r]++;
+endfunction
+
 // a copy on the wire of P (side 0) or S (side 1)
 function automatic void red_on_wire(int unsigned r, int side, bdc_model_frame frame);
   real launch_at;
@@ -162,24 +229,9 @@ function automatic void red_on_wire(int unsigned r, int side, bdc_model_frame fr
     view = software_view(frame, record.frame.descs.size());
     check(side == 1 - record.caught_side, $sformatf("%s: forwarded out of the side it was caught on",
                                                     record.frame.describe()));
-    record.forwarded = view;
+    if (record.forwarded == null) record.forwarded = view;
     record.forwarded_at = $realtime;
-    expected = record.caught.data;
-    expected[AREA_OFFSET+1][6] = 1'b1;
-    // byte 11 carries the piece field, here of a frame forwarded whole
-    expected[11] = 8'h80;
-    if (view.data.size() != expected.size()) begin
-      fail($sformatf("%s: forwarded copy of %0d bytes, expected %0d", record.frame.describe(), view.data.size(),
-                     expected.size()));
-    end else begin
-      foreach (expected[i]) begin
-        if (view.data[i] != expected[i]) begin
-          fail($sformatf("%s: forwarded copy byte %0d is %02h, expected %02h", record.frame.describe(), i,
-                         view.data[i], expected[i]));
-          break;
-        end
-      end
-    end
+    red_check_piece(r, record, frame);
     red_forwarded[r]++;
     return;
   end
@@ -273,6 +325,7 @@ function automatic void red_on_return(int unsigned r, int side, bdc_model_frame 
   view = software_view(frame, record.frame.descs.size());
   record.forwardable = port_usable(r, 1 - side);
   if (record.take_return(side, view)) red_retire(r, record);
+  if (record.caught == view && record.caught_raw == null) record.caught_raw = frame;
 endfunction
 
 function automatic void red_retire(int unsigned r, bdc_ref_copies record);
@@ -905,7 +958,8 @@ endtask
 bit red_done[RINGS];
 
 task automatic red_break_and_heal(int unsigned r, int unsigned segment, longint unsigned cycle,
-                                  bdc_model_random random, bit mid_frame = 1'b0, bit heal = 1'b1);
+                                  bdc_model_random random, bit mid_frame = 1'b0, bit heal = 1'b1,
+                                  longint break_offset = -1);
   red_cost_t cost;
   real delay;
   real healed_at;
@@ -917,6 +971,7 @@ task automatic red_break_and_heal(int unsigned r, int unsigned segment, longint 
   ring = model.rings[r];
   flight = flight_cycles(r);
   if (mid_frame) red_wait_mid_frame(r, segment, ring.boundary(cycle));
+  else if (break_offset >= 0) wait_system(ring.boundary(cycle) + break_offset);
   else wait_system(ring.boundary(cycle) + longint'(random.below(ring.fast_ns)));
   red_break(r, segment);
   break_cycle = red_breaks[r][$].cycle;
