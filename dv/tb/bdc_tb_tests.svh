@@ -1221,6 +1221,7 @@ endtask
 `include "bdc_tb_tests_top.svh"
 `include "bdc_tb_tests_step.svh"
 `include "bdc_tb_tests_heal.svh"
+`include "bdc_tb_tests_pieces.svh"
 
 `BDC_TB_TEST("regs", test_regs())
 `BDC_TB_TEST("ref_self", test_ref_self())

@@ -33,7 +33,7 @@ $(eval $(call top_test,resets,1200000))
 $(eval $(call top_test,random,2000000))
 
 # redundancy: breaks, forwarding and healing
-RED_TESTS := break_first break_last break_middle break_frame break_middle_fit break_frame_fit break_sweep break_sweep_2 break_flap break_second break_commit r10 c1 c5 c6
+RED_TESTS := break_first break_last break_middle break_frame break_middle_fit break_frame_fit break_sweep break_sweep_2 break_flap break_second break_commit break_pieces r10 c1 c5 c6
 TESTS += $(addprefix top_,$(RED_TESTS))
 $(eval $(call top_test,break_first,4000000))
 $(eval $(call top_test,break_last,4000000))
@@ -46,6 +46,7 @@ $(eval $(call top_test,break_sweep_2,20000000))
 $(eval $(call top_test,break_flap,14000000))
 $(eval $(call top_test,break_second,14000000))
 $(eval $(call top_test,break_commit,2000000))
+$(eval $(call top_test,break_pieces,4000000))
 $(eval $(call top_test,r10,2500000))
 $(eval $(call top_test,c1,2500000))
 $(eval $(call top_test,c5,2500000))
