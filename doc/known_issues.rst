@@ -31,14 +31,15 @@ Features not built
        cycle when a piece finds no room. Frames that can never be forwarded
        are dropped at once and no longer stall it.
    * - Top-level tests of pieces
-     - No top-level test cuts a caught frame into pieces: a break whose
-       caught frames go out in two and three pieces with one piece lost, a
-       caught DMA frame at a short window, pieces that start past datagram
-       7, and the break sweep on a table that needs pieces. The reference
-       model does not model pieces, and the testbench's check of a
-       forwarded frame compares it byte for byte with the caught copy, so
-       every piece would fail it. The tables of the break tests hold no
-       caught frame that can be forwarded in pieces (see Failing tests).
+     - The reference model and the testbench's check of a forwarded frame
+       know pieces, and ``top_break_pieces`` cuts caught frames into three
+       pieces, one of them past datagram 7, on both rings. Still missing are
+       a break with a piece lost, a caught DMA frame at a short window, the
+       break sweep on a table that needs pieces, and a run with the DC engine
+       running, without which no forwarded system frame carries time
+       datagrams and their NOP patch is checked by no top-level test. The
+       check takes every piece of a frame in order and has not been run on
+       pieces returned out of order.
    * - Exactly-once proof of pieces
      - The tracker's concurrent assertions cover pieces (none taken past
        those started, none started after the last, the first at index 0,

@@ -368,6 +368,27 @@ Top-level tests
        position after 0.73 and 0.64 cycles. Verilator took 6.3 and 12.1
        minutes of wall time on a machine at a load of about 28, the
        four-state simulator about 1.5 minutes each
+   * - ``top_break_pieces``
+     - a break at 500 ns into cycle 4 in a middle segment of a six-node and a
+       ten-node ring at 31.25 µs, both running a table whose slots 1 and 2 each
+       carry 24 datagrams of 14 to 92 bytes (10.64 µs on the wire) against a
+       ``RING_GAP`` of 6.91 µs, so each caught frame of those slots must be
+       forwarded in pieces. Every forwarded frame or piece is compared byte
+       for byte with the piece that the specification gives for its run of
+       datagrams of the caught copy: a cut only where the frame fits no gap
+       whole, whole datagrams in order, the area length, the piece field and
+       the time datagrams patched in the piece with first index 0 only. The
+       returned pieces are merged in the reference model into the result of a
+       whole forwarded copy, which every status word and input image is
+       checked against. At least one piece must start past datagram 7 and one
+       system frame must be forwarded. The DC engine does not run in this
+       test, so the system frame carries no time datagrams and the NOP patch
+       of a time datagram is not exercised; only the absence of a patch in
+       pieces that do not start at datagram 0 is
+     - passes under the four-state simulator on seed 1: on each ring the
+       system frame of cycle 4 forwarded whole and the frame of slot 1 in
+       three pieces (datagrams 0 to 10, 11 to 22 and 23), no cycle flagged,
+       position after 0.22 cycles
    * - ``top_break_sweep``, ``top_break_sweep_2``
      - 32 breaks over an eight-node and a six-node ring after a DC
        measurement, at instants spread over one cycle and over every
