@@ -51,6 +51,24 @@ Features not built
        on a loaded machine, reached its 1,800 s limit in step 23 of 24 with
        no assertion failed through step 22, which counts as a failure.
 
+   * - Module size
+     - The house limit of about 600 lines of logic a module is not met by
+       ``bdc_return_proc`` (about 1,700 lines), ``bdc_frame_builder`` (about
+       1,460), ``bdc_tag_tracker`` (about 1,250), ``bdc_dc_engine`` (about
+       1,180), ``bdc_sched_table`` (about 1,000), ``bdc_tx_mux`` (about 950)
+       and ``bdc_sched`` (about 880). The DMA is split along its stages, and
+       the DC engine and the scheduler only in part.
+   * - Time datagrams of the S copy
+     - Both copies of the system frame carry the egress time with
+       ``PORT_TX_LATENCY`` of P (see DC engine under Weaknesses).
+   * - Findings of the last design review
+     - Q1 to Q3 of "Design review" (Healing, time steps and forwarding
+       rules) are not fixed: the opening-time margin of a healing, stale
+       inputs of a slot that had not reached its build time when a step
+       came, and the forwarder's 40-byte margin missing from the forwarding
+       bound. Q2 lets an input image hold one slot's inputs of the cycle
+       before a step, so it is a known data error on a time step.
+
 Failing tests
 -------------
 
