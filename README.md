@@ -40,19 +40,25 @@ AXI. The specification is in `doc/` (start with `doc/index.rst`).
   and discarding samples from frames launched before the last step.
 - Per ring: a 64-slot frame table with fast and slow classes, 512 datagram
   descriptors and a shadow bank whose commit is checked and swaps at the next
-  slow cycle, a pacer that requests each build a lead time ahead and launches
-  on the nearest 8 ns transmit slot, the acyclic guard-band gate, and a frame
-  builder at line rate that adds the block's two time datagrams to the system
-  frame.
+  slow cycle (a table whose slots share a descriptor is refused), a pacer
+  that requests each build a lead time ahead, launches on the nearest 8 ns
+  transmit slot and finds the cycle grid of the new time after a step, the
+  acyclic guard-band gate, a drain before a disabled ring runs again, and a
+  frame builder at line rate that adds the block's two time datagrams to the
+  system frame and drops a late frame at once.
 - Per ring: 64 KiB receive buffers with a second queue for forwarded returns
   and arrival reports, a return processor that checks FCS, tag, generation,
   length and structure in a first pass before any write, merges copies by tag
-  and catches partial copies for forwarding, and a tag tracker with 1,024
-  tags, generations, four deadline queues and cycle completion in order.
+  and catches partial copies for forwarding, a forwarder that sends a caught
+  cyclic frame longer than every gap of S in pieces of whole datagrams, and a
+  tag tracker with 1,024 tags, generations, piece counts, four deadline
+  queues and cycle completion in order.
 - Per ring: a redundancy manager with break detection from link, wrong-port,
   truncated, missing and short returns, break position, closed-ring recovery
-  and the timed healing sequence, copies decided at each transmit mux 256 ns
-  before launch, and an arbiter that sends forwarded, DC engine and DMA frames
+  and the timed healing sequence with opening times from the nodes' own
+  time, a HOLD request and answer with the DC engine, and healings given up
+  with a reason, copies decided at each transmit mux 256 ns before launch,
+  and an arbiter that sends forwarded, DC engine and DMA frames
   through the acyclic gates.
 - Per ring: a DC engine with the broadcast latch rounds, rate correction over
   a 2^24 ns baseline, 16-round averages with rounding shifts, offset and delay
@@ -72,7 +78,9 @@ AXI. The specification is in `doc/` (start with `doc/index.rst`).
   checks against the register map.
 
 `doc/known_issues.rst` lists what is missing, every failing test and every
-target not met or not measured.
+target not met or not measured. The block is not released: `make pnr` does
+not pass, some features are not fully built, and "Known issues" lists
+failing tests and a data error after a time step (design review Q2).
 
 ## Measured results
 
@@ -98,7 +106,10 @@ target not met or not measured.
 | Break sweep: cycle after the break complete, with the reference model's WKCs | after all 32 breaks | after every break | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: break position reported | within 0.55 cycles | 2 cycles | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: cycles lost at healing | 0 over 32 healings | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
-| Block synthesis at the slow corner, every unit in it | 682,003 cells; the estimate of the layout meets 2,083 ps with 11 ps to spare, its latest path in the DMA's time stamp conversion (an earlier tree: the later changes to the DMA, the return processor, the redundancy manager and the DC engine were not synthesized with the block); the ring's outputs miss the port budget that synthesis gives the ring by up to 63 ps (see `doc/known_issues.rst`); layout not run | 480 MHz | `make synth` |
+| Block synthesis at the slow corner, every unit in it | 690,123 cells, 171,560 registers, 380,613 µm²; the estimate of the layout meets 2,083 ps with 20 ps to spare (the transmit mux's gate sums); the netlist before buffering is −1,609 ps, on a receive buffer's unbuffered macro address. Tree of the start of the present changes, before the scheduler, DC engine, redundancy, forwarder and DMA changes | 480 MHz | `make synth` |
+| Layout unit by unit, slow and fast corner | the MAC and the time base pass; the transmit mux (−196.2 ps setup from input to output), the receive buffer (249 and 919 router DRC violations in two runs) and the image memory (−5.0 ps setup, −109.3 ps hold) fail; nine units not laid out | every net routed, no router DRC violation, no negative slack | `make pnr` |
+| Routed netlists against the RTL | the MAC and the time base proved equal, with registers matched freely and crossings and clock glitches not checked | each routed netlist proved | `make equivalence` |
+| Block netlist from unknown state, four-state simulator | `top_smoke`, `top_loop` (ring 0) and `top_loop1` (ring 1) pass, every control output known after reset; `top_tx`, with frames on both rings at once, was stopped by the machine running out of memory | one test with frames on both rings | `make gate-level` |
 | Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) | 97.0 % of lines and 96.8 % of branches on an earlier tree, on which `retire_window` failed (fixed since); the present tree not measured | 90 % each | coverage builds apart from `make test`, the method used before coverage joined `make ci` (Verilator; the unit tests and the 43 top-level runs outside `LONG_TOP_TESTS`) |
 
 The delay and sync figures above come from the tree with every unit built,
@@ -124,7 +135,7 @@ build, line, branch and cover point coverage of the Verilator runs, the
 mutants of the units whose tests pass and the formal proofs, all in one
 parallel make, and ends with a line `N passed, N failed`. The exactly-once
 proof is bounded at a depth of 24 cycles, and the guard band proof is
-unbounded (by induction). The twelve
+unbounded (by induction). The fifteen
 longest top-level tests (the DC measurements, which span the DC engine's
 2^24 ns rate baseline, the long break tests and the healing tests) run under
 the four-state simulator only, which runs this testbench 10 to 15 times
@@ -133,7 +144,18 @@ going after 90 minutes of wall time is stopped and fails. `.ci/run` installs wha
 command. A test that is known to fail is listed with its reason in
 `dv/known_failures.txt`. It still runs and is reported, but does not fail
 `make test`. Outside CI, `make model` runs the protocol models, `make synth`
-and `make synth-units` the synthesis runs.
+and `make synth-units` the synthesis runs, `make pnr` the layout,
+`make equivalence` the proof of each routed netlist against its RTL, and
+`make gate-level` the block's netlist from unknown state. The block has about
+690,000 cells, far more than the layout flow takes whole, so `make pnr` lays
+out each unit of `PNR_UNITS` alone from one config (`syn/config.mk`) and one
+set of constraints (`syn/bdc_layout.sdc`). The units cover every kind of path
+in the block: the MAC with its GMII clocks, the time base with its four
+receive clocks, the receive buffer and image memory with the ring's RAM
+macros, the ring's other units and the host units. Each unit port gives half
+the cycle to each side, so a path between two units that meets in both unit
+layouts meets in the block, apart from the wire between them and the skew
+between their clock trees.
 Every Verilator build of `make test` counts line, branch and cover point
 coverage, and the coverage step of `make ci` reports it from those runs
 ("Verification plan", Coverage). `make coverage` runs `make test` and then
