@@ -22,7 +22,9 @@ task automatic table_pieces(int unsigned r);
   red_slots[r] = 3;
 endtask
 
-task automatic test_break_pieces();
+// with measured set, the DC engine runs before the break, so the forwarded
+// system frame carries time datagrams and the ring heals after the repair
+task automatic test_break_pieces(bit measured = 1'b0);
   bdc_model_random random;
   int unsigned fast_ns;
   fast_ns = 31_250;
@@ -46,6 +48,8 @@ task automatic test_break_pieces();
     start_ring(r);
     start_red_scoreboard(r, 100_000, 1360);
   end
+  if (measured) red_measure();
+
   // the table must need pieces and allow them
   for (int unsigned r = 0; r < RINGS; r++) begin
     bdc_ref_ring ring;
@@ -67,7 +71,8 @@ task automatic test_break_pieces();
     automatic int unsigned ring_index = r;
     fork
       begin
-        red_break_and_heal(ring_index, node_count(ring_index) / 2 + 1, 4, random, 1'b0, 1'b0, 500);
+        red_break_and_heal(ring_index, node_count(ring_index) / 2 + 1,
+                           measured ? cycle_at(ring_index, $realtime) + 2 : 4, random, 1'b0, measured, 500);
         red_done[ring_index] = 1'b1;
       end
     join_none
@@ -84,8 +89,10 @@ task automatic test_break_pieces();
     check(red_later_pieces[r] > 0, $sformatf("ring %0d: no piece started past datagram 0", r));
     check(red_high_index[r] > 0, $sformatf("ring %0d: no piece started past datagram 7", r));
     check(red_system_forwarded[r] > 0, $sformatf("ring %0d: no system frame was forwarded", r));
-    red_final(r, 1, 0);
+    if (measured) check(red_time_patched[r] > 0, $sformatf("ring %0d: no forwarded system frame carried time datagrams", r));
+    red_final(r, 1, int'(measured));
   end
 endtask
 
 `BDC_TB_TEST("break_pieces", test_break_pieces())
+`BDC_TB_TEST("break_pieces_dc", test_break_pieces(1'b1))

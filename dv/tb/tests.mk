@@ -33,7 +33,7 @@ $(eval $(call top_test,resets,1200000))
 $(eval $(call top_test,random,2000000))
 
 # redundancy: breaks, forwarding and healing
-RED_TESTS := break_first break_last break_middle break_frame break_middle_fit break_frame_fit break_sweep break_sweep_2 break_flap break_second break_commit break_pieces r10 c1 c5 c6
+RED_TESTS := break_first break_last break_middle break_frame break_middle_fit break_frame_fit break_sweep break_sweep_2 break_flap break_second break_commit break_pieces break_pieces_dc r10 c1 c5 c6
 TESTS += $(addprefix top_,$(RED_TESTS))
 $(eval $(call top_test,break_first,4000000))
 $(eval $(call top_test,break_last,4000000))
@@ -47,6 +47,7 @@ $(eval $(call top_test,break_flap,14000000))
 $(eval $(call top_test,break_second,14000000))
 $(eval $(call top_test,break_commit,2000000))
 $(eval $(call top_test,break_pieces,4000000))
+$(eval $(call top_test,break_pieces_dc,24000000))
 $(eval $(call top_test,r10,2500000))
 $(eval $(call top_test,c1,2500000))
 $(eval $(call top_test,c5,2500000))
@@ -81,7 +82,7 @@ $(eval $(call top_test,dc_heal,28000000))
 # the Verilator build (top_break_flap: 48 against 3.6 us of simulated time a second, both on
 # one loaded machine), so these run under the four-state simulator only.
 LONG_TOP_TESTS := dc_delay dc_sync dc_servo dc_c3 dc_heal break_sweep break_sweep_2 break_flap break_second c6 \
-  heal_reversed heal_reset
+  heal_reversed heal_reset break_pieces_dc
 $(foreach test,$(LONG_TOP_TESTS),$(eval top_$(test)_SIMS := sim4))
 
 # DMA in broken mode, healing into reversed mode and back, a core reset in a healing
