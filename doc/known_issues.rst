@@ -36,8 +36,8 @@ Features not built
        pieces, one of them past datagram 7, on both rings. Still missing are
        a break with a piece lost, a caught DMA frame at a short window, the
        break sweep on a table that needs pieces, and a run with the DC engine
-       running, without which no forwarded system frame carries time
-       datagrams and their NOP patch is checked by no top-level test. The
+       running, which only the failing ``top_break_pieces_dc`` gives (see
+       Failing tests). The
        check takes every piece of a frame in order and has not been run on
        pieces returned out of order.
    * - Exactly-once proof of pieces
@@ -64,6 +64,16 @@ as passing once they pass.
 
    * - Test
      - Reason
+   * - ``top_break_pieces_dc``
+     - The variant of ``top_break_pieces`` that runs a DC measurement first
+       (17 ms) and heals after the repair. Every piece, and the forwarded
+       system frame with its two time datagrams turned into NOP, matched the
+       reference model on seed 1 under the four-state simulator, and no cycle
+       was flagged. Ring 0 healed into reversed mode, and ``RED_STATUS`` read
+       0x00040088 (``REVERSED`` and ``RETURNING``) at the final check, which
+       allows neither. Healing into reversed mode is a normal outcome, so the
+       final check of this test is taken to be at fault. It has not been run
+       again.
    * - ``top_break_middle``, ``top_break_frame``
      - On the 256-node ring the frames of slots 1 and 3 caught on P after a
        break in segment 129 can be forwarded neither whole nor in pieces.

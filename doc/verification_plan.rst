@@ -382,13 +382,16 @@ Top-level tests
        whole forwarded copy, which every status word and input image is
        checked against. At least one piece must start past datagram 7 and one
        system frame must be forwarded. The DC engine does not run in this
-       test, so the system frame carries no time datagrams and the NOP patch
-       of a time datagram is not exercised; only the absence of a patch in
-       pieces that do not start at datagram 0 is
+       test, so the system frame carries no time datagrams. Its variant
+       ``top_break_pieces_dc`` runs a DC measurement first, so that the
+       forwarded system frame carries both time datagrams, and heals after
+       the repair
      - passes under the four-state simulator on seed 1: on each ring the
        system frame of cycle 4 forwarded whole and the frame of slot 1 in
        three pieces (datagrams 0 to 10, 11 to 22 and 23), no cycle flagged,
-       position after 0.22 cycles
+       position after 0.22 cycles. ``top_break_pieces_dc`` is known failing
+       at its final check of ``RED_STATUS``, with its pieces and its
+       forwarded system frame matching the reference model
    * - ``top_break_sweep``, ``top_break_sweep_2``
      - 32 breaks over an eight-node and a six-node ring after a DC
        measurement, at instants spread over one cycle and over every
