@@ -97,20 +97,6 @@ as passing once they pass.
        The frames of slots 0 and 2 are forwarded whole and complete with
        ``OVERTAKEN``. ``top_break_middle_fit`` and ``top_break_frame_fit``
        run the same breaks with a table that meets the bound, and pass.
-   * - ``top_dma_errors``
-     - Fails under the four-state simulator on seed 1. Descriptors 19 and
-       20 (ring 0, 900 bytes), which wait at the gate when ring 0 is
-       disabled, get no completion within the 300 µs the test waits, so
-       ring 0 keeps two slots (``DMA_STATUS`` 0x201) and the halt checks
-       after them fail. The test sets ``RING_LEAD`` to 12,000 ns and
-       ``RING_GUARD`` to 8,000 ns, which leaves 4,000 ns before the next
-       cyclic launch of the disabled ring, and such a frame takes at least
-       7,392 ns on the wire. "Interface", section Ring settings and status,
-       makes it wait at the gate until ``DMA_GATE_TIMEOUT``, which is 1 ms in
-       this test. The test passed before the disabled ring reported this
-       bound, when the gate of a disabled ring was open. No run has yet
-       waited long enough to show the two descriptors complete with the gate
-       timeout.
    * - ``top_break_flap``
      - Fails under the four-state simulator on seed 1 since the HOLD request
        and answer of the DC engine replaced the level. Both rings heal into

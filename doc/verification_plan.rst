@@ -515,7 +515,18 @@ Top-level tests
        a completion write, each malformed descriptor, ``TOO_LONG``, a lost
        return, ``WKC_SHORT``, a ring disabled under waiting frames, a halt and
        ``RESTART``, and a gate-wait timeout while the transmitters are in reset,
-       with counters, error records and causes
+       with counters, error records and causes.
+       The 900-byte frames of ring 0 that still wait at its gate when the
+       ring is disabled must never be released and must each complete as
+       ``REJECTED`` with detail 2 (``GATE_TIMEOUT``). Their time on the wire
+       (7,568 ns) plus ``RING_GUARD`` (8,000 ns) exceeds ``RING_LEAD``
+       (12,000 ns) and ``RING_START`` has passed, so "Interface", Ring
+       settings and status, keeps them at the gate. The gate-wait timer
+       restarts for each head frame ("Acyclic DMA", Ring side), so the test
+       waits 300 µs plus ``DMA_GATE_TIMEOUT`` and 1 µs for each waiting
+       frame. The 1 µs covers the rejection one cycle after the limit and the
+       two-beat completion write behind it. The n-th waiting frame must
+       complete more than n × ``DMA_GATE_TIMEOUT`` after it was posted.
      - exists; passes under the four-state simulator on seed 1
    * - ``top_dma_reset``
      - a core reset with DMA reads open: every DMA valid and ready low in

@@ -11,6 +11,7 @@ localparam logic [15:0] DMA_TAIL = 16'h0614;
 localparam logic [15:0] DMA_HEAD = 16'h0618;
 localparam logic [15:0] DMA_FETCH = 16'h061C;
 localparam logic [15:0] DMA_GATE_TIMEOUT = 16'h0620;
+localparam int unsigned DMA_GATE_DEFAULT_NS = 1_000_000;
 localparam logic [15:0] DMA_STATUS = 16'h0624;
 localparam logic [15:0] DMA_COMPLETED = 16'h0628;
 localparam logic [15:0] DMA_FAILED = 16'h062C;
@@ -52,6 +53,7 @@ class bdc_tb_dma_post extends bdc_ref_dma_entry;
   realtime         posted_at;
   realtime         launch_at;
   realtime         return_at;
+  realtime         completion_at;
   bit              fetched;
   int unsigned     read_beats;
   int unsigned     writeback_open;
@@ -194,7 +196,7 @@ function automatic bytes_t dma_area_exact(bdc_model_random random, int unsigned 
 endfunction
 
 // DMA set up on an empty descriptor ring of 2^log2 entries
-task automatic dma_setup(int unsigned log2, bit halt_on_error, logic [31:0] gate_ns = 32'd1_000_000);
+task automatic dma_setup(int unsigned log2, bit halt_on_error, logic [31:0] gate_ns = DMA_GATE_DEFAULT_NS);
   reg_write(DMA_CTRL, 32'h0);
   reg_write(DMA_BASE_LO, DMA_RING_BASE[31:0]);
   reg_write(DMA_BASE_HI, DMA_RING_BASE[63:32]);
@@ -575,6 +577,7 @@ always @(posedge clk) begin
         if (write.post != null) begin
           if (write.completion) begin
             write.post.completion_responded = 1'b1;
+            write.post.completion_at = $realtime;
             dma_settle_disabled(write.post);
             dma_check_memory(write.post);
             dma_head_sequence = write.post.serial + 1;
@@ -1192,16 +1195,47 @@ task automatic test_dma_errors();
     end
   join_none
   run_rings(last, span);
-  dma_wait_all(300_000);
+
+  // a 900-byte frame plus the guard band outlasts RING_LEAD, so a frame left
+  // at ring 0's gate by the disable can only time out. each head frame starts
+  // its own timer, so the waits add up, and 1 us a frame covers the rejection
+  // and the completion write behind it.
+  waiting = 0;
+  foreach (late_posts[i]) if (!late_posts[i].launched) waiting++;
+  dma_wait_all(300_000 + longint'(waiting) * (longint'(DMA_GATE_DEFAULT_NS) + 1_000));
   summary();
   done_cause = 1'b0;
   error_cause = 1'b0;
   dma_account(done_cause, error_cause);
-  waiting = 0;
-  foreach (late_posts[i]) if (!late_posts[i].launched || late_posts[i].launch_at > disabled_at) waiting++;
   $display("dma errors: %0d frames were waiting at the gate when their ring was disabled, %0d completions settled by the disable",
            waiting, dma_settled_by_disable);
   check(disabled_at > 0.0 && waiting > 0, "no frame was waiting at the gate when its ring was disabled");
+
+  // every waiting frame times out at the gate, in turn
+  waiting = 0;
+  foreach (late_posts[i]) begin
+    bdc_tb_dma_post post;
+    byte unsigned word;
+    post = late_posts[i];
+    if (post.launched && post.launch_at < disabled_at) continue;
+    checks++;
+    if (post.launched) begin
+      fail($sformatf("descriptor %0d was released at %0t on ring 0 while disabled", post.index,
+                     post.launch_at));
+      continue;
+    end
+    if (!post.completion_responded) continue;
+    word = u_memory.peek(post.entry_address + 32);
+    $display("dma errors: descriptor %0d posted at %0t, completed at %0t with %02h", post.index,
+             post.posted_at, post.completion_at, word);
+    check(word[3:1] == 3'd4 && word[7:4] == 4'd2, $sformatf(
+          "descriptor %0d waiting at the disabled gate completes with %02h, gate timeout expected",
+          post.index, word));
+    check(post.completion_at > post.posted_at + real'(waiting + 1) * real'(DMA_GATE_DEFAULT_NS),
+          $sformatf("descriptor %0d timed out at %0t, before %0d gate timeouts from its post at %0t",
+                    post.index, post.completion_at, waiting + 1, post.posted_at));
+    waiting++;
+  end
   dma_check_registers();
   dma_check_causes(done_cause, error_cause, 1'b0);
 
