@@ -889,8 +889,33 @@ task automatic red_stop();
   end
 endtask
 
-// counters and status after the run
-task automatic red_final(int unsigned r, int unsigned breaks, int unsigned heals, bit reversed_allowed = 1'b0);
+// idle time before a boundary against delta of node 1, the condition of
+// "Interface" (Redundancy) for a return to P by itself
+function automatic bit red_return_due(int unsigned r);
+  bdc_ref_ring ring;
+  real delta;
+  longint last_launch;
+  ring = model.rings[r];
+  delta = -cable_ns(r, 0);
+  for (int unsigned s = 1; s <= node_count(r); s++) delta += cable_ns(r, s);
+  for (int unsigned j = 2; j <= node_count(r); j++) delta += node_of(r, j).return_ns;
+  last_launch = 0;
+  for (int unsigned s = 0; s < SLOTS; s++) begin
+    if (ring.slots[ring.active][s].valid && longint'(ring.slots[ring.active][s].offset_ns) > last_launch)
+      last_launch = longint'(ring.slots[ring.active][s].offset_ns);
+  end
+  $display("ring %0d: idle time %0d ns before a boundary, delta of node 1 %0.1f ns", r,
+           longint'(ring.fast_ns) - last_launch, delta);
+  return real'(longint'(ring.fast_ns) - last_launch) >= delta;
+endfunction
+
+// counters and status after the run. A ring that healed to reversed mode
+// less than the healing measurement's rate baseline of 2^24 ns before the
+// end cannot have returned to P yet, because the return waits for that
+// measurement. It must read REVERSED, with RETURNING set exactly when the
+// table's idle time allows the return.
+task automatic red_final(int unsigned r, int unsigned breaks, int unsigned heals, bit reversed_allowed = 1'b0,
+                         real healed_at = -1.0);
   bit left_broken;
   logic [31:0] value;
   int unsigned discarded;
@@ -908,6 +933,12 @@ task automatic red_final(int unsigned r, int unsigned breaks, int unsigned heals
   if (left_broken) begin
     check(value[0] && value[2], $sformatf("ring %0d RED_STATUS reads %h, expected broken with a position", r,
                                           value));
+  end else if (reversed_allowed && value[3] && healed_at >= 0.0 && $realtime - healed_at < 16_777_216.0) begin
+    bit returning;
+    returning = red_return_due(r);
+    check(value[2:0] == 3'b000 && value[6:4] == 3'b000 && value[7] == returning, $sformatf(
+          "ring %0d RED_STATUS reads %h %0.1f us after healing to reversed mode, REVERSED%s expected", r, value,
+          ($realtime - healed_at) / 1000.0, returning ? " and RETURNING" : " alone"));
   end else begin
     check(value[2:0] == 3'b000 && value[7:4] == 4'h0 && (reversed_allowed || !value[3]), $sformatf(
           "ring %0d RED_STATUS reads %h after healing", r, value));
@@ -1260,7 +1291,9 @@ endtask
 // runs broken and heals by the timed opening
 task automatic test_break_flap();
   bdc_model_random random;
+  real healed[RINGS];
   random = new(run_seed, 92);
+  healed = '{-1.0, -1.0};
   red_start(4, 40_000, 40_000, 1'b0);
   red_measure();
   for (int unsigned r = 0; r < RINGS; r++) begin
@@ -1277,6 +1310,7 @@ task automatic test_break_flap();
         red_break(ring_index, segment);
         #(real'(random.below(ring.fast_ns / 2)) + 1000.0);
         red_heal(ring_index, segment, 30.0 * real'(ring.fast_ns), healed_at);
+        healed[ring_index] = healed_at;
         wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 4));
         cost = red_cost(ring_index, red_breaks[ring_index][0].cycle - 1, red_breaks[ring_index][0].cycle,
                         cycle_at(ring_index, $realtime) - 2);
@@ -1293,7 +1327,7 @@ task automatic test_break_flap();
   wait (red_done[0] && red_done[1]);
   red_stop();
   red_summary();
-  for (int unsigned r = 0; r < RINGS; r++) red_final(r, 1, 1, 1'b1);
+  for (int unsigned r = 0; r < RINGS; r++) red_final(r, 1, 1, 1'b1, healed[r]);
 endtask
 
 // a second break while broken cuts off the nodes between the two, so
