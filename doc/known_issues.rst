@@ -135,7 +135,14 @@ as passing once they pass.
        loop-back). The write that opens node k+1 would therefore have to
        ride in the first frame through node k and take effect before that
        frame's head comes back to node k+1, which a short line past it does
-       not allow. No test runs the other orders of breaks and repairs.
+       not allow. The ``top_break_order`` tests below run the other orders
+       of breaks and repairs.
+   * - ``top_break_order_24_42``, ``top_break_order_42_24``,
+       ``top_break_order_42_42``
+     - Not run yet. They take a second break while broken and both repairs
+       in the orders that ``top_break_second`` leaves out, and are expected
+       to fail for its reason, because "Architecture" (Healing) gives no way
+       yet to heal a second break while broken.
    * - ``top_step``
      - Fails on seed 1 under the four-state simulator. The pacer follows the
        grid of the new time, but frames handed to a transmit mux before a
@@ -250,7 +257,7 @@ Targets
        whole ``make ci`` has run since it was added. The last measurement,
        on an earlier tree with coverage builds of its own, gave 97.0 % of
        line points and 96.8 % of branch points against 90 % each, with the
-       frame builder's branches at 85.1 %. The twelve long top-level tests
+       frame builder's branches at 85.1 %. The long top-level tests
        run under the four-state simulator only and are outside the
        measurement.
    * - Cover properties

@@ -412,6 +412,14 @@ Top-level tests
      - fails under the four-state simulator on seed 1: the position
        alternates between the two breaks and the ring never heals (known
        failing)
+   * - ``top_break_order_24_42``, ``top_break_order_42_24``,
+       ``top_break_order_42_42``
+     - as ``top_break_second``, in the other orders: breaks in segments 2
+       then 4 repaired 4 then 2, and breaks in segments 4 then 2 repaired 2
+       then 4 and 4 then 2. Each repair must heal, and at the end the ring
+       must be whole with no cycle lost after the last repair and
+       ``RED_BREAKS`` and ``RED_HEALS`` reading 2 each
+     - known failing, not run yet
    * - ``top_break_commit``
      - a break while a table commit waits for the next slow cycle, whose new
        table must take effect in broken mode
@@ -956,10 +964,11 @@ selected tests with ``verilator_coverage`` and reports it, so CI builds and
 runs each testbench once. ``make coverage`` runs ``make test`` and then the
 same report. The mutant runs build without the counters.
 
-The twelve tests of ``LONG_TOP_TESTS`` (``top_dc_delay``, ``top_dc_sync``,
+The fifteen tests of ``LONG_TOP_TESTS`` (``top_dc_delay``, ``top_dc_sync``,
 ``top_dc_servo``, ``top_dc_c3``, ``top_dc_heal``, ``top_break_sweep``,
-``top_break_sweep_2``, ``top_break_flap``, ``top_break_second``, ``top_c6``,
-``top_heal_reversed`` and ``top_heal_reset``) run under the four-state
+``top_break_sweep_2``, ``top_break_flap``, ``top_break_second``, the three
+``top_break_order`` tests, ``top_c6``, ``top_heal_reversed`` and
+``top_heal_reset``) run under the four-state
 simulator only, which counts no coverage. Their code is outside the line and
 branch measurement, and they add only the cover points that they print
 (Cover properties, above).

@@ -1216,6 +1216,7 @@ task automatic test_ref_self();
 endtask
 
 `include "bdc_tb_tests_red.svh"
+`include "bdc_tb_tests_red2.svh"
 `include "bdc_tb_tests_dma.svh"
 `include "bdc_tb_tests_dc.svh"
 `include "bdc_tb_tests_top.svh"

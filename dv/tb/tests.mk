@@ -52,6 +52,11 @@ $(eval $(call top_test,c1,2500000))
 $(eval $(call top_test,c5,2500000))
 $(eval $(call top_test,c6,14000000))
 
+# the other orders of a second break while broken and its repairs
+RED2_TESTS := break_order_24_42 break_order_42_24 break_order_42_42
+TESTS += $(addprefix top_,$(RED2_TESTS))
+$(foreach test,$(RED2_TESTS),$(eval $(call top_test,$(test),14000000)))
+
 # acyclic DMA and table commit
 DMA_TESTS := dma dma_launch dma_guard dma_errors dma_reset table
 TESTS += $(addprefix top_,$(DMA_TESTS))
@@ -82,6 +87,7 @@ $(eval $(call top_test,dc_heal,28000000))
 # one loaded machine), so these run under the four-state simulator only.
 LONG_TOP_TESTS := dc_delay dc_sync dc_servo dc_c3 dc_heal break_sweep break_sweep_2 break_flap break_second c6 \
   heal_reversed heal_reset
+LONG_TOP_TESTS += $(RED2_TESTS)
 $(foreach test,$(LONG_TOP_TESTS),$(eval top_$(test)_SIMS := sim4))
 
 # DMA in broken mode, healing into reversed mode and back, a core reset in a healing
