@@ -139,10 +139,14 @@ as passing once they pass.
        of breaks and repairs.
    * - ``top_break_order_24_42``, ``top_break_order_42_24``,
        ``top_break_order_42_42``
-     - Not run yet. They take a second break while broken and both repairs
-       in the orders that ``top_break_second`` leaves out, and are expected
-       to fail for its reason, because "Architecture" (Healing) gives no way
-       yet to heal a second break while broken.
+     - Fail under the four-state simulator on seed 1, for the reason of
+       ``top_break_second``. They run a second break while broken and both
+       repairs in the orders that test leaves out (breaks in segments 2 then
+       4 repaired 4 then 2, and breaks in 4 then 2 repaired 2 then 4 and 4
+       then 2). On both rings of each test neither repair heals the ring,
+       ``RED_STATUS`` stays 0x00020005 (broken, position 2), ``RED_BREAKS``
+       reads 1 and ``RED_HEALS`` 0 against 2 each, and nodes 2 to 5 keep a
+       port closed at the end.
    * - ``top_step``
      - Fails on seed 1 under the four-state simulator. The pacer follows the
        grid of the new time, but frames handed to a transmit mux before a

@@ -419,7 +419,8 @@ Top-level tests
        then 4 and 4 then 2. Each repair must heal, and at the end the ring
        must be whole with no cycle lost after the last repair and
        ``RED_BREAKS`` and ``RED_HEALS`` reading 2 each
-     - known failing, not run yet
+     - fail under the four-state simulator on seed 1: no repair heals
+       (known failing)
    * - ``top_break_commit``
      - a break while a table commit waits for the next slow cycle, whose new
        table must take effect in broken mode
