@@ -106,18 +106,18 @@ as passing once they pass.
        keeps two slots (``DMA_STATUS`` 0x201) and the halt checks after them
        fail. The cause was not found.
    * - ``top_break_flap``
-     - Fails under the four-state simulator on seed 1 since the HOLD request
-       and answer of the DC engine replaced the level. Both rings heal into
-       reversed mode about 150 µs after the repair, and each starts its
-       return to P at once because the idle time allows it. The return then
-       waits for the healing measurement, about 25 ms ("Interface", DC
-       engine), so ``RED_STATUS`` still reads ``RETURNING`` (0x88) when the
-       test stops the rings 160 µs later, and its final check takes any
-       ``RETURNING`` as a failure. Every other check passes: one cycle
-       flagged on ring 0, none passed as good, every cycle seen, and
-       ``RED_BREAKS`` and ``RED_HEALS`` at 1. The check disagrees with the
-       specification, so the test is to wait for the return or accept
-       ``RETURNING`` while reversed.
+     - Fails under the four-state simulator on seed 1. Both rings heal into
+       reversed mode about 150 µs after the repair and read ``REVERSED`` and
+       ``RETURNING`` while the healing measurement runs, because the table's
+       idle time of 9 µs exceeds Δ of node 1 (1.5 and 1.9 µs) and the
+       return waits for that measurement ("Interface", DC engine). Ring 1,
+       healed in segment 2, returns to P 16.84 ms after the healing with no
+       cycle lost. Ring 0, healed in segment 0, where the healing to
+       reversed mode holds no node, does not return within the test's bound
+       of 34.8 ms (one healing measurement and 10 ms for the return). The
+       simulator reports ``bdc_dc_engine_frame: job without nodes or too
+       long`` at 33.9 and 50.7 ms, and ``RED_STATUS`` still reads
+       0x00000088 at the end. Every other check passes.
    * - ``top_break_second``
      - Fails under the four-state simulator on seed 1. The position now
        stays at the break nearer P (2), but neither repair heals the ring:

@@ -401,10 +401,13 @@ Top-level tests
    * - ``top_break_flap``
      - after a DC measurement, a link down and up again within one cycle,
        at P on one ring and mid-ring on the other: broken mode, the port
-       kept closed, and healing by the timed opening
-     - known failing under the four-state simulator on seed 1: ``RETURNING``
-       is still set at the final check, while the return waits for the
-       healing measurement as specified (17.3 ms simulated)
+       kept closed, and healing by the timed opening. A ring healed into
+       reversed mode must read ``REVERSED``, with ``RETURNING`` set when the
+       table's idle time allows a return, until its healing measurement
+       ends, then return to P within 34.8 ms of the healing (one healing
+       measurement and 10 ms) with no cycle lost
+     - known failing under the four-state simulator on seed 1: ring 0,
+       healed in segment 0, never returns to P (52.2 ms simulated)
    * - ``top_break_second``
      - after a DC measurement, a second break while broken; the first
        repair heals one break, the other is found again, and the second

@@ -1288,10 +1288,14 @@ task automatic test_break_sweep(int unsigned part, int unsigned parts);
 endtask
 
 // link down and up again within one cycle: the port stays closed, the ring
-// runs broken and heals by the timed opening
+// runs broken and heals by the timed opening. A healing into reversed mode
+// is followed to the end of the return to P.
 task automatic test_break_flap();
   bdc_model_random random;
   real healed[RINGS];
+  // one healing measurement (2^24 ns of baseline, its reads and writes) and
+  // the HOLD of the return, which "Architecture" puts well under 10 ms
+  localparam real RETURN_LIMIT = 16_777_216.0 + 8_000_000.0 + 10_000_000.0;
   random = new(run_seed, 92);
   healed = '{-1.0, -1.0};
   red_start(4, 40_000, 40_000, 1'b0);
@@ -1304,6 +1308,9 @@ task automatic test_break_flap();
         bdc_ref_ring ring;
         red_cost_t cost;
         real healed_at;
+        real returned_at;
+        logic [31:0] status;
+        bit returning;
         ring = model.rings[ring_index];
         segment = ring_index == 0 ? 0 : 2;
         wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 2) + longint'(random.below(ring.fast_ns / 2)));
@@ -1320,6 +1327,30 @@ task automatic test_break_flap();
         check(cost.unseen == 0, $sformatf("ring %0d: %0d cycles not seen", ring_index, cost.unseen));
         check(red_reading_since(ring_index, red_breaks[ring_index][0].at, 32'h1, 32'h1) >= 0, $sformatf(
               "ring %0d: broken mode never seen after the link loss", ring_index));
+
+        // reversed until the healing measurement ends, then back to P
+        status = red_readings[ring_index][$].value;
+        if (healed_at >= 0.0 && status[3]) begin
+          returning = red_return_due(ring_index);
+          check(status[2:0] == 3'b000 && status[6:4] == 3'b000 && status[7] == returning, $sformatf(
+                "ring %0d RED_STATUS reads %h %0.1f us after healing to reversed mode, REVERSED%s expected",
+                ring_index, status, ($realtime - healed_at) / 1000.0, returning ? " and RETURNING" : " alone"));
+          if (returning) begin
+            red_wait_status(ring_index, healed_at, 32'h0000_00FF, 32'h0, RETURN_LIMIT, returned_at);
+            check(returned_at >= 0.0, $sformatf("ring %0d: still reversed %0.1f ms after the healing", ring_index,
+                                                RETURN_LIMIT / 1e6));
+            if (returned_at >= 0.0) begin
+              check(returned_at - healed_at > 16_777_216.0 - 2_000.0, $sformatf(
+                    "ring %0d: returned to P %0.1f us after the healing, before its measurement could end",
+                    ring_index, (returned_at - healed_at) / 1000.0));
+              red_progress($sformatf("ring %0d: returned to P %0.1f us after the healing", ring_index,
+                                     (returned_at - healed_at) / 1000.0));
+            end
+            wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 4));
+            check(red_heal_losses(ring_index, cycle_at(ring_index, healed_at) + 1, cycle_at(ring_index, $realtime) - 2)
+                  == 0, $sformatf("ring %0d: cycles lost between the healing and the end of the return", ring_index));
+          end
+        end
         red_done[ring_index] = 1'b1;
       end
     join_none
