@@ -108,18 +108,18 @@ as passing once they pass.
        ``OVERTAKEN``. ``top_break_middle_fit`` and ``top_break_frame_fit``
        run the same breaks with a table that meets the bound, and pass.
    * - ``top_break_flap``
-     - Fails under the four-state simulator on seed 1 since the HOLD request
-       and answer of the DC engine replaced the level. Both rings heal into
-       reversed mode about 150 µs after the repair, and each starts its
-       return to P at once because the idle time allows it. The return then
-       waits for the healing measurement, about 25 ms ("Interface", DC
-       engine), so ``RED_STATUS`` still reads ``RETURNING`` (0x88) when the
-       test stops the rings 160 µs later, and its final check takes any
-       ``RETURNING`` as a failure. Every other check passes: one cycle
-       flagged on ring 0, none passed as good, every cycle seen, and
-       ``RED_BREAKS`` and ``RED_HEALS`` at 1. The check disagrees with the
-       specification, so the test is to wait for the return or accept
-       ``RETURNING`` while reversed.
+     - Fails under the four-state simulator on seed 1. Both rings heal into
+       reversed mode about 150 µs after the repair and read ``REVERSED`` and
+       ``RETURNING`` while the healing measurement runs, because the table's
+       idle time of 9 µs exceeds Δ of node 1 (1.5 and 1.9 µs) and the
+       return waits for that measurement ("Interface", DC engine). Ring 1,
+       healed in segment 2, returns to P 16.84 ms after the healing with no
+       cycle lost. Ring 0, healed in segment 0, where the healing to
+       reversed mode holds no node, does not return within the test's bound
+       of 34.8 ms (one healing measurement and 10 ms for the return). The
+       simulator reports ``bdc_dc_engine_frame: job without nodes or too
+       long`` at 33.9 and 50.7 ms, and ``RED_STATUS`` still reads
+       0x00000088 at the end. Every other check passes.
    * - ``top_break_second``
      - Fails under the four-state simulator on seed 1. The position now
        stays at the break nearer P (2), but neither repair heals the ring:
@@ -137,7 +137,18 @@ as passing once they pass.
        loop-back). The write that opens node k+1 would therefore have to
        ride in the first frame through node k and take effect before that
        frame's head comes back to node k+1, which a short line past it does
-       not allow. No test runs the other orders of breaks and repairs.
+       not allow. The ``top_break_order`` tests below run the other orders
+       of breaks and repairs.
+   * - ``top_break_order_24_42``, ``top_break_order_42_24``,
+       ``top_break_order_42_42``
+     - Fail under the four-state simulator on seed 1, for the reason of
+       ``top_break_second``. They run a second break while broken and both
+       repairs in the orders that test leaves out (breaks in segments 2 then
+       4 repaired 4 then 2, and breaks in 4 then 2 repaired 2 then 4 and 4
+       then 2). On both rings of each test neither repair heals the ring,
+       ``RED_STATUS`` stays 0x00020005 (broken, position 2), ``RED_BREAKS``
+       reads 1 and ``RED_HEALS`` 0 against 2 each, and nodes 2 to 5 keep a
+       port closed at the end.
    * - ``top_step``
      - Fails on seed 1 under the four-state simulator. The pacer follows the
        grid of the new time, but frames handed to a transmit mux before a
@@ -252,7 +263,7 @@ Targets
        whole ``make ci`` has run since it was added. The last measurement,
        on an earlier tree with coverage builds of its own, gave 97.0 % of
        line points and 96.8 % of branch points against 90 % each, with the
-       frame builder's branches at 85.1 %. The twelve long top-level tests
+       frame builder's branches at 85.1 %. The long top-level tests
        run under the four-state simulator only and are outside the
        measurement.
    * - Cover properties

@@ -404,10 +404,13 @@ Top-level tests
    * - ``top_break_flap``
      - after a DC measurement, a link down and up again within one cycle,
        at P on one ring and mid-ring on the other: broken mode, the port
-       kept closed, and healing by the timed opening
-     - known failing under the four-state simulator on seed 1: ``RETURNING``
-       is still set at the final check, while the return waits for the
-       healing measurement as specified (17.3 ms simulated)
+       kept closed, and healing by the timed opening. A ring healed into
+       reversed mode must read ``REVERSED``, with ``RETURNING`` set when the
+       table's idle time allows a return, until its healing measurement
+       ends, then return to P within 34.8 ms of the healing (one healing
+       measurement and 10 ms) with no cycle lost
+     - known failing under the four-state simulator on seed 1: ring 0,
+       healed in segment 0, never returns to P (52.2 ms simulated)
    * - ``top_break_second``
      - after a DC measurement, a second break while broken; the first
        repair heals one break, the other is found again, and the second
@@ -415,6 +418,15 @@ Top-level tests
      - fails under the four-state simulator on seed 1: the position
        alternates between the two breaks and the ring never heals (known
        failing)
+   * - ``top_break_order_24_42``, ``top_break_order_42_24``,
+       ``top_break_order_42_42``
+     - as ``top_break_second``, in the other orders: breaks in segments 2
+       then 4 repaired 4 then 2, and breaks in segments 4 then 2 repaired 2
+       then 4 and 4 then 2. Each repair must heal, and at the end the ring
+       must be whole with no cycle lost after the last repair and
+       ``RED_BREAKS`` and ``RED_HEALS`` reading 2 each
+     - fail under the four-state simulator on seed 1: no repair heals
+       (known failing)
    * - ``top_break_commit``
      - a break while a table commit waits for the next slow cycle, whose new
        table must take effect in broken mode
@@ -970,10 +982,11 @@ selected tests with ``verilator_coverage`` and reports it, so CI builds and
 runs each testbench once. ``make coverage`` runs ``make test`` and then the
 same report. The mutant runs build without the counters.
 
-The twelve tests of ``LONG_TOP_TESTS`` (``top_dc_delay``, ``top_dc_sync``,
+The fifteen tests of ``LONG_TOP_TESTS`` (``top_dc_delay``, ``top_dc_sync``,
 ``top_dc_servo``, ``top_dc_c3``, ``top_dc_heal``, ``top_break_sweep``,
-``top_break_sweep_2``, ``top_break_flap``, ``top_break_second``, ``top_c6``,
-``top_heal_reversed`` and ``top_heal_reset``) run under the four-state
+``top_break_sweep_2``, ``top_break_flap``, ``top_break_second``, the three
+``top_break_order`` tests, ``top_c6``, ``top_heal_reversed`` and
+``top_heal_reset``) run under the four-state
 simulator only, which counts no coverage. Their code is outside the line and
 branch measurement, and they add only the cover points that they print
 (Cover properties, above).
