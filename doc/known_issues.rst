@@ -286,8 +286,7 @@ Targets
      - Not all measured. The runs made while the cover properties were
        written, and the long four-state runs of the last ``.ci/run`` that
        ended before landing, hit every reset alone under traffic, a step of
-       each sign, every rejection reason of the commit check but ``OVERLAP``
-       (which has no cover property yet), ``break_entered``, the link-down,
+       each sign, every rejection reason of the commit check, ``break_entered``, the link-down,
        wrong-port and truncated break sources alone, a break mid-frame, the
        first, last and a middle segment, the shadow swap with frames in
        flight, a forwarded frame, a frame refused for the guard band and

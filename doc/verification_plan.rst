@@ -905,6 +905,9 @@ it is listed in ``dv/known_failures.txt`` (Coverage, below).
    * - ``commit_rejected_slot0`` to ``commit_rejected_command``
      - a commit check that ends rejected with each of the seven reasons
      - ``top_regs``
+   * - ``commit_rejected_overlap``
+     - a commit check that ends rejected because two slots share a descriptor
+     - ``top_table_overlap``
    * - ``latch_time_wrap``
      - a node's two receive times of one latch round, as the DC engine takes them, with the second below the first, so the node's time wrapped between them
      - ``top_dc_delay``

@@ -247,6 +247,10 @@ module bdc_tb_cover (
     cover property (@(posedge clk) commit_rejected && commit_reason == 4'd7)
       note("commit_rejected_command");
 
+    commit_rejected_overlap :
+    cover property (@(posedge clk) commit_rejected && commit_reason == 4'd8)
+      note("commit_rejected_overlap");
+
     // node time wrapping between the two latches that one read returns
     logic dc_node;
 
