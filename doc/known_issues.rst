@@ -187,13 +187,17 @@ as passing once they pass.
        407.102 ns. Whether the design or the derivation is wrong has not
        been settled.
    * - ``top_dc_heal``, ``top_heal_break_near``, ``top_heal_break_far``
-     - Have no result on the landed tree. ``top_dc_heal`` passed before the
-       derived node checks were added and has not been run to its end
-       since. The one earlier run of ``top_heal_break_near`` stopped at the
-       90-minute limit of ``make test`` on a machine loaded about seven times
-       over its cores, and ``top_heal_break_far`` has not been run to its
-       end. They are listed in ``dv/known_failures.txt`` until a run gives
-       them a result.
+     - Fail on seed 1 under the four-state simulator, in the checks derived
+       from the specification. In ``top_dc_heal`` nodes 6 to 8 are 310 to
+       316 ns from the main device's time at their release after the
+       healing, and about 350 ns after the aborted healing. After a break
+       during the healing, node 1's ``DELAY`` is 414.711 ns against its path
+       from P of 407.102 ns, nodes 4 and 5 (segment 2) or 4 to 6 (segment 4)
+       are still held, and after the break in segment 2 node 3's ``DELAY``
+       is 1945.754 ns against its path from S of 2508.931 ns. The same
+       1-node difference in node 1's ``DELAY`` appears in
+       ``top_heal_reversed``. Whether the design or the derivation is wrong
+       has not been settled.
    * - ``top_rx_short``
      - Fails on seed 1 under the four-state simulator. A receive reset of
        1 ns on S in mid-return is seen: the copy is truncated, one
