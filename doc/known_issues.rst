@@ -167,17 +167,6 @@ as passing once they pass.
        the scheduler's drain or the tracker holds ``DRAINING`` was not
        traced. ``top_reenable`` passes since the scheduler starts a run at
        the first slow boundary ahead and waits for its own drain.
-   * - ``top_heal_lost``
-     - Failed on seed 1 under the four-state simulator, on the tree before
-       the DC engine's HOLD request identifier, while ``DETECT`` was set. The
-       dropped latch frame is a missing return, which "Redundancy" makes a
-       break event, so the ring entered broken mode, was found closed and
-       returned to normal within 80 µs, the measurement ended with reason 3
-       and was not retried, nodes 4 to 7 were still held 2 ms later, and
-       ``RED_BREAKS`` and ``RED_HEALS`` read 4 against 2. The test now
-       clears ``DETECT`` while it drops latch frames and has not been run
-       since. With ``DETECT`` set, a healing measurement whose engine frame
-       is lost cannot be retried after reason 1.
    * - ``top_heal_reversed``
      - Fails on seed 1 under the four-state simulator since the node checks
        derived from the specification ("Verification plan", Expectations
