@@ -736,10 +736,10 @@ aborted healing, beside its own checks of the DC node window.
 to k on their path from S, after its aborted healing, and the fourth after
 its return. ``top_heal_lost`` and ``top_heal_break_near`` and ``_far`` apply
 them to every node after each event. No test yet completes a healing to
-reversed mode, so the third row is not exercised. ``top_dc_heal`` and
-``top_heal_reversed`` have not yet been run with these checks, and only
-``top_heal_lost`` has applied them, in its earlier version, where the held
-nodes failed them by staying held.
+reversed mode, so the third row is not exercised. On seed 1 under the
+four-state simulator ``top_heal_lost`` passes these checks, while
+``top_dc_heal``, ``top_heal_reversed``, ``top_heal_break_near`` and
+``top_heal_break_far`` fail them ("Known issues", Failing tests).
 
 Cover points
 ------------
