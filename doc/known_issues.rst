@@ -228,26 +228,23 @@ Targets
        within 0.55 cycles, no cycle is lost at any of the 32 healings and
        ``RED_BREAKS`` and ``RED_HEALS`` count exactly.
    * - CI time
-     - Not met. ``.ci/run`` on a clean clone, on 8 cores with one other
-       simulation beside it for part of the run, took 29 minutes 20 seconds,
-       against the ten-minute aim. Most of it is the twelve long top-level
-       tests, which span the DC engine's 2^24 ns rate baseline, up to 58 ms
-       of simulated time, and take 10 to 25 minutes each under the
-       four-state simulator. ``make ci`` starts them first, and ``make test``
-       stops any run at 90 minutes of wall time. Under Verilator the same
-       tests ran 10 to 15 times slower (``top_break_flap``: 3.6 against 48 µs
-       of simulated time a second on one loaded machine), so they run under
-       the four-state simulator only, and their code is outside ``make
-       coverage``. Coverage is now counted in the Verilator builds and runs
-       of ``make test`` and reported by the ``coverage`` step of ``make
-       ci``, so it needs no second build or run. The counters made the
-       generated C++ of the top-level testbench 18 % larger (62.6 MB against
-       52.8 MB), and the Verilator build of the ``tag_tracker`` testbench
-       took 76.4 s of processor time against 63.1 s without them. The
-       top-level Verilator build with the counters did not finish on the
-       shared machine, so neither its build time nor the slowdown of its
-       runs was measured, and the Verilator top-level testbench was not
-       profiled. ``.ci/run`` was not run on this tree.
+     - Not met, and not measured to the end. ``.ci/run`` on a clean clone of
+       the tree before the last test and document changes, on 8 cores shared
+       with other simulations for its first half, had 61 of its 458 results
+       after 54 minutes. The long four-state tests, which ``make ci`` starts
+       first, had all ended after 46 minutes, and the top-level Verilator
+       build with the coverage counters took 1,113 s of wall time on 6
+       threads. The run had not ended when the tree landed, so its total
+       time, the coverage figures and the mutant and formal results of this
+       tree are not known. The long tests now number 19 (the DC
+       measurements, which span the 2^24 ns rate baseline, the break, healing
+       and break-order tests, and ``top_break_flap``, which now waits about
+       52 ms for the return to P), so a machine with 2 cores would need well
+       over the two-hour limit. The Verilator top-level testbench was not
+       profiled. Coverage is counted in the Verilator builds and runs of
+       ``make test`` and reported by the ``coverage`` step of ``make ci``, so
+       it needs no second build or run; the counters made the generated C++
+       of the top-level testbench 18 % larger (62.6 MB against 52.8 MB).
    * - 480 MHz
      - Met by the estimate of layout for the whole block, and met after
        layout by the units that ``make pnr`` has laid out and passed (see
