@@ -100,7 +100,7 @@ failing tests and a data error after a time step (design review Q2).
 | Time step exactness | 1,000,940 ticks exact against an integer model | exact | `make test`, `timebase_exact` |
 | Sync pulses and latch stamps against system time, across a +12,345 ns and a -20,000 ns step | 24 fast and 6 slow pulses each 2 to 3 core periods after its programmed time and within one core period of its width; 48 latch stamps within the resolution of "Interface" | edge within one core period plus the fixed output delay; latch within 4.17 ns | `make test`, `top_dc_pulse` (both simulators, seed 1) |
 | Break position after a break in the first segment, 256-node ring | 0.02 cycles | 2 cycles | `make test TEST=top_break_first` (both simulators, seed 1) |
-| Cycles flagged by one break | 1 in the first and last segment, and in segment 129 of the 256-node ring with a table that meets the forwarding bound (`top_break_middle_fit`, `top_break_frame_fit`); 2 on a 20 µs cable that holds frames of two cycles (`top_c5`); 3 in segment 129 of the 256-node ring, whose two longest frames each hold a datagram that fits no gap on S even as a piece (`top_break_middle`) | 1 | `make test TEST="top_break_first top_break_last top_break_middle_fit top_break_frame_fit top_c5 top_break_middle"` (seed 1; `top_break_last` and `top_break_middle` four-state only) |
+| Cycles flagged by one break | 1 in the first and last segment, and in segment 129 of the 256-node ring with a table that meets the forwarding bound (`top_break_middle_fit`, `top_break_frame_fit`); 2 on a 20 µs cable that holds frames of two cycles (`top_c5`); 3 in segment 129 of the 256-node ring, whose two longest frames each hold a datagram that fits no gap on S even as a piece (`top_break_middle`); 0 on a 6-node and a 10-node ring whose two long frames go out in three pieces each (`top_break_pieces`) | 1 | `make test TEST="top_break_first top_break_last top_break_middle_fit top_break_frame_fit top_c5 top_break_middle top_break_pieces"` (seed 1; `top_break_last`, `top_break_middle` and `top_break_pieces` four-state only) |
 | Break sweep, 32 breaks over one cycle and every segment of an 8-node and a 6-node ring: cycles flagged per break | 1 at worst | 1 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: flagged frames passed as good | 0 | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: cycle after the break complete, with the reference model's WKCs | after all 32 breaks | after every break | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
@@ -110,7 +110,7 @@ failing tests and a data error after a time step (design review Q2).
 | Layout unit by unit, slow and fast corner | the MAC and the time base pass; the transmit mux (−196.2 ps setup from input to output), the receive buffer (249 and 919 router DRC violations in two runs) and the image memory (−5.0 ps setup, −109.3 ps hold) fail; nine units not laid out | every net routed, no router DRC violation, no negative slack | `make pnr` |
 | Routed netlists against the RTL | the MAC and the time base proved equal, with registers matched freely and crossings and clock glitches not checked | each routed netlist proved | `make equivalence` |
 | Block netlist from unknown state, four-state simulator | `top_smoke`, `top_loop` (ring 0) and `top_loop1` (ring 1) pass, every control output known after reset; `top_tx`, with frames on both rings at once, was stopped by the machine running out of memory | one test with frames on both rings | `make gate-level` |
-| Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) | 97.0 % of lines and 96.8 % of branches on an earlier tree, on which `retire_window` failed (fixed since); the present tree not measured | 90 % each | coverage builds apart from `make test`, the method used before coverage joined `make ci` (Verilator; the unit tests and the 43 top-level runs outside `LONG_TOP_TESTS`) |
+| Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) and cover points | not measured on this tree: the coverage step of the last `.ci/run` had not reported when the tree landed (97.0 % of lines and 96.8 % of branches on an earlier tree, measured by a separate coverage build) | 90 % each, every cover point hit | `make ci`, coverage step |
 
 The delay and sync figures above come from the tree with every unit built,
 including the DC engine's healing part (`make ci`, seed 1). After
