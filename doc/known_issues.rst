@@ -482,6 +482,14 @@ Weaknesses
        not finish on either at a reduced size (8 tags). Row 21 rests on the
        report turn's bound, which ``make formal`` proves by induction, and on
        the index arithmetic of the pick. Row 7 rests on reading alone.
+       Row 20 left the table because its line is gone (the tracker's update
+       condition became the last branch after the piece rules), and the
+       replacement drawn for the tag tracker, row 35 (the report turn
+       updated when no report is taken instead of when one is), survives
+       the ``tag_tracker`` test under both simulators. It changes only the
+       order in which the tracker's changers are served, which no test or
+       assertion checks yet, so ``make mutants`` fails on it until a test of
+       that order is written.
    * - Launch checker
      - The clock offset between simulation and system time is chosen within
        its snapshot window, which takes up part of a constant launch error:
