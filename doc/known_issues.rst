@@ -423,7 +423,8 @@ Weaknesses
        retirement property, so no unbounded proof exists. On the shared
        machine, loaded about eight times over its cores, the bounded run
        took 2,134 s, past the 30-minute limit of ``make formal`` (Formal
-       proofs, Results), so ``make ci`` on such a machine fails it. And
+       proofs, Results), so ``make ci`` on such a machine fails it. In the last
+       ``.ci/run`` it passed in 556 s. And
        "every tag eventually retires" rests on the testbench's overdue bound.
        A non-cyclic tag that is never released and never reported keeps its
        tag, because no reclaim at a deadline is built. The unit that holds
