@@ -462,7 +462,7 @@ module bdc_acyclic_tb;
     if (dma_frame_ready) fail("DMA frame taken with no port for it");
     @(negedge clk);
     dma_frame_valid = 1'b0;
-    expected_release.push_back('{tag: last_reserved.tag, gen: last_reserved.gen, copies: '0});
+    expected_release.push_back('{tag: last_reserved.tag, gen: last_reserved.gen, copies: '0, default: '0});
   endtask
 
   task automatic send_dc(int port, int bytes);
