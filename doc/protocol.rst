@@ -510,6 +510,16 @@ the port is open the ARM bit clears. An opening time that has already passed
 opens the port at the next frame. Arming a port that has no link, or losing the
 link while armed, clears the ARM bit and leaves the port closed.
 
+A node that has received no frame on either port for 2^21 ns (about 2.1 ms,
+twice the longest fast cycle) is isolated. An isolated node opens at once a
+port that gains link, without waiting for the main device. No frame passes an
+isolated node, so no frame can straddle the join. This is what lets a ring
+with two breaks heal: the nodes between the breaks are reached by neither copy
+and could never be opened by a write. When the first of the two cables is
+repaired, the isolated node on its far side opens its port at once, and the
+main device opens the near node's port, which only lengthens the line from its
+own port. The isolation timer restarts with the next frame received.
+
 Distributed clocks
 ------------------
 
