@@ -234,8 +234,10 @@ Models
        cycle numbers modulo 4, at most 2 cycles incomplete, one slot per cycle,
        one break in any segment at any moment followed by its healing, copies
        on FIFO wires per segment and direction, a main and a forwarded queue
-       per receive buffer, the deadline FIFO, the image as a cycle label and a
-       set of nodes per slot, and each node's last output cycle
+       per receive buffer, the deadline FIFO, the arrival marks (generation,
+       cycle number and hop count N per tag and copy bit) with the held
+       state, the image as a cycle label and a set of nodes per slot, and each
+       node's last output cycle
    * - ``bdc_tag_pipeline.m``
      - one rule per core cycle, 2 tags with a 1-bit generation, the lookup,
        check and update stages with a check that can hold for any number of
@@ -243,12 +245,22 @@ Models
        write port, and arbitrary copies and due deadlines as inputs
 
 The message model chooses its deadline mode at reset. In the first mode a
-deadline passes only when no copy of its frame is still on the ring or in a
-queue, so a frame is lost only by a break, and every frame that was not on the
-ring when a break happened must retire complete. In the second mode a deadline
-may also pass while a copy waits in a queue. Rumur's deadlock detection
-(``--deadlock-detection stuck``) reports any state with no enabled rule, which
-in the first mode includes a copy stuck behind a head that waits for it.
+deadline passes only when no copy of its frame is on the ring, waits to be
+forwarded, or is a caught copy not yet handed to forwarding. A frame is then
+lost only by a break, and every frame that was not on the ring when a break
+happened must retire complete, so a frame whose copies wait in a receive queue
+at its deadline must be held by its arrival marks. In the second mode a
+deadline may also pass while a copy waits to be forwarded. Rumur's deadlock
+detection (``--deadlock-detection stuck``) reports any state with no enabled
+rule, which includes a held frame whose copy never comes.
+
+A receive buffer writes the mark of every frame it queues, stale or not, when
+it queues it, and the model writes it at once where the design queues the
+report. A mark is cleared only when its copy is handed to forwarding, as in the
+design, and not at allocation or retirement. The constant ``MARKS`` set to 0
+leaves the marks out and lets a deadline pass in the first mode only once no
+copy is stored, which is their effect. That form keeps the state space small
+enough for the full run.
 
 The message model checks:
 
@@ -259,7 +271,8 @@ The message model checks:
 - a cycle completes only when closed with every frame retired, and every
   image area then holds that cycle;
 - the per-cycle counts of frames in flight match the live tags, every live
-  tag has its current deadline queued, and no queue or FIFO overflows;
+  tag that is not held has its current deadline queued, every held frame has
+  a copy stored, and no queue or FIFO overflows;
 - no deadlock.
 
 The pipeline model checks that every update finds the record as its lookup
@@ -271,11 +284,16 @@ Left out of the models:
 
 - acyclic and DC engine frames, their release at the gate and the reserved
   tags;
-- arrival marks and the held state of a frame whose copies are stored (the
-  message model's first deadline mode lets a deadline pass only when no copy
-  is in a queue, which is the effect of the marks), and frames refused a tag;
+- the queues of arrival reports (a mark is written when its copy is queued),
+  a held frame whose stored copy is dropped for its length or structure, and
+  frames refused a tag;
+- the return of a held frame's caught copy: its hand-off clears the mark and
+  retires the frame lost, and the model then drops the copy, where the design
+  still sends it and drops its return as stale;
 - more than one break, a break during healing, FCS errors, truncation other
-  than the loss of the copies in a broken segment, and full receive buffers;
+  than the loss of the copies in a broken segment, and full receive buffers,
+  so no copy is lost while a stale mark of its tag and copy bit is valid (see
+  "Known issues", Tag tracker);
 - WKC values, datagram structure and the merge of partial copies by WKC (the
   image holds the set of nodes that processed each slot);
 - the pacer's timing (it waits while two cycles are incomplete), the timeout

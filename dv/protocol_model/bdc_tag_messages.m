@@ -21,6 +21,11 @@ const
   OPENING_AFTER_FORWARDING: 1;
   DRAIN_BEFORE_COMPLETION: 1;
   CYCLE_CHECK: 1;
+  ARRIVAL_HOLD: 1;
+
+  -- 1 models the arrival marks and the held state; 0 stands in for their effect
+  -- by letting a deadline pass in the first mode only once no copy is stored
+  MARKS: 1;
 
 type
   tag_t: 0..TAGS-1;
@@ -61,7 +66,15 @@ type
     expected: array [port_t] of boolean;
     returned: array [port_t] of boolean;
     forwarded: boolean;
+    held: boolean;
     disturbed: boolean;
+  end;
+
+  mark_t: record
+    valid: boolean;
+    gen: gen_t;
+    cycle: cycle_t;
+    whole: boolean;
   end;
 
   deadline_t: record
@@ -85,6 +98,7 @@ var
   tags: array [tag_t] of tag_rec_t;
   free_count: 0..TAGS;
   free_list: array [0..TAGS-1] of tag_t;
+  marks: array [tag_t] of array [port_t] of mark_t;
   deadline_count: 0..DEADLINES;
   deadlines: array [0..DEADLINES-1] of deadline_t;
   outstanding: array [cycle_t] of 0..TAGS;
@@ -186,16 +200,6 @@ begin
   return false;
 end;
 
-function journey_held(t: tag_t; g: gen_t; f: boolean): boolean;
-begin
-  for p: port_t do
-    for k: queue_kind_t do
-      if journey_in(rx[p][k], t, g, f) then return true; endif;
-    endfor;
-  endfor;
-  return journey_in(forward_out, t, g, f);
-end;
-
 function in_flight_before_opening(): boolean;
 begin
   for s: seg_t do
@@ -253,12 +257,28 @@ begin
   c.done[j] := true;
 end;
 
+procedure clear_mark(t: tag_t; q: port_t);
+begin
+  marks[t][q].valid := false;
+  undefine marks[t][q].gen;
+  undefine marks[t][q].cycle;
+  undefine marks[t][q].whole;
+end;
+
+-- a receive buffer reports every frame it queues, stale or not, and the report is
+-- written without reading the record
 procedure deliver(p: port_t; c: copy_t);
 begin
   if RX_QUEUES = 1 & c.forwarded then
     push(rx[p][1], c);
   else
     push(rx[p][0], c);
+  endif;
+  if MARKS = 1 then
+    marks[c.tag][c.id].valid := true;
+    marks[c.tag][c.id].gen := c.gen;
+    marks[c.tag][c.id].cycle := c.cycle;
+    marks[c.tag][c.id].whole := c.hop = NODES;
   endif;
 end;
 
@@ -296,6 +316,36 @@ begin
   while deadline_count > 0 & !deadline_matches(deadlines[0]) do
     pop_deadline();
   end;
+end;
+
+function arrived(t: tag_t; q: port_t): boolean;
+begin
+  return marks[t][q].valid & marks[t][q].gen = tags[t].gen &
+         marks[t][q].cycle = tags[t].cycle &
+         tags[t].expected[q] & !tags[t].returned[q];
+end;
+
+-- every copy still awaited is stored, or one stored with hop count N
+function covered(t: tag_t): boolean;
+begin
+  return forall q: port_t do
+           !(tags[t].expected[q] & !tags[t].returned[q]) | arrived(t, q)
+         endforall |
+         exists q: port_t do arrived(t, q) & marks[t][q].whole endexists;
+end;
+
+function copy_stored(t: tag_t): boolean;
+begin
+  for p: port_t do
+    for k: queue_kind_t do
+      for i: 0..COPIES-1 do
+        if i < rx[p][k].count then
+          if rx[p][k].entry[i].tag = t & rx[p][k].entry[i].current then return true; endif;
+        endif;
+      endfor;
+    endfor;
+  endfor;
+  return false;
 end;
 
 function area_good(s: slot_t): boolean;
@@ -337,6 +387,7 @@ begin
   undefine tags[t].expected;
   undefine tags[t].returned;
   undefine tags[t].forwarded;
+  undefine tags[t].held;
   undefine tags[t].disturbed;
   free_list[free_count] := t;
   free_count := free_count + 1;
@@ -418,10 +469,12 @@ startstate "reset"
 begin
   timely := choice;
   undefine tags;
+  undefine marks;
   for t: tag_t do
     tags[t].live := false;
     tags[t].gen := 0;
     free_list[t] := t;
+    for q: port_t do marks[t][q].valid := false; endfor;
   endfor;
   free_count := TAGS;
   deadline_count := 0;
@@ -532,6 +585,7 @@ begin
     tags[t].returned[P] := false;
     tags[t].returned[S] := false;
     tags[t].forwarded := false;
+    tags[t].held := false;
     tags[t].disturbed := false;
     outstanding[launch_cycle] := outstanding[launch_cycle] + 1;
     status[launch_cycle][next_slot] := PENDING;
@@ -656,8 +710,15 @@ ruleset p: port_t; k: queue_kind_t do
       assert c.current "stale copy accepted";
       assert tags[t].cycle = c.cycle "copy accepted into another cycle";
 
-      if forward_candidate(p, c) then
+      if forward_candidate(p, c) & tags[t].held then
+        -- the hand-off clears the mark that held the frame and completes nothing, so
+        -- the frame retires lost; the design still sends the copy and drops its return
+        -- as stale, which the model leaves out
+        clear_mark(t, P);
+        retire(t, LOST);
+      elsif forward_candidate(p, c) then
         assert s_port_open() "partial copy with no way out of S";
+        clear_mark(t, P);
         tags[t].forwarded := true;
         push_deadline(t, c.gen, true);
         discard_stale_heads();
@@ -687,11 +748,37 @@ endruleset;
 
 -- deadline fifo, head only
 
+-- a caught copy of a frame launched on P alone, stored and not yet handed to forwarding
+function caught_stored(t: tag_t; g: gen_t; f: boolean): boolean;
+begin
+  return !f & !tags[t].expected[S] & journey_in(rx[P][0], t, g, false);
+end;
+
+function journey_stored(t: tag_t; g: gen_t; f: boolean): boolean;
+begin
+  for p: port_t do
+    for k: queue_kind_t do
+      if journey_in(rx[p][k], t, g, f) then return true; endif;
+    endfor;
+  endfor;
+  return journey_in(forward_out, t, g, f);
+end;
+
+function deadline_may_pass(e: deadline_t): boolean;
+begin
+  if journey_on_ring(e.tag, e.gen, e.forwarded) then return false; endif;
+  if !timely then return true; endif;
+  if MARKS = 0 then return !journey_stored(e.tag, e.gen, e.forwarded); endif;
+  return !journey_in(forward_out, e.tag, e.gen, e.forwarded) &
+         !caught_stored(e.tag, e.gen, e.forwarded);
+end;
+
+-- in the first mode a deadline passes only once no copy of its journey is on the
+-- ring, waits to be forwarded or is a caught copy still to be handed over, so the
+-- arrival marks must keep a frame whose copies are stored from being lost
 rule "deadline"
   deadline_count > 0 &
-  (!deadline_matches(deadlines[0]) |
-   (!journey_on_ring(deadlines[0].tag, deadlines[0].gen, deadlines[0].forwarded) &
-    (!timely | !journey_held(deadlines[0].tag, deadlines[0].gen, deadlines[0].forwarded))))
+  (!deadline_matches(deadlines[0]) | deadline_may_pass(deadlines[0]))
 ==>
 var
   e: deadline_t;
@@ -699,8 +786,12 @@ begin
   e := deadlines[0];
   pop_deadline();
   if deadline_matches(e) then
-    retire(e.tag, LOST);
-    mode := BROKEN;
+    if MARKS = 1 & ARRIVAL_HOLD = 1 & covered(e.tag) then
+      tags[e.tag].held := true;
+    else
+      retire(e.tag, LOST);
+      mode := BROKEN;
+    endif;
   endif;
 endrule;
 
@@ -841,7 +932,7 @@ invariant "every tag is live or free exactly once"
 
 invariant "every live tag has its deadline queued"
   forall t: tag_t do
-    tags[t].live ->
+    (tags[t].live & !tags[t].held) ->
       exists i: 0..DEADLINES-1 do
         i < deadline_count & deadlines[i].tag = t & deadlines[i].gen = tags[t].gen &
         deadlines[i].forwarded = tags[t].forwarded
@@ -851,4 +942,9 @@ invariant "every live tag has its deadline queued"
 invariant "live tags belong to cycles in flight"
   forall t: tag_t do
     tags[t].live -> distance(fill_cycle, tags[t].cycle) < IN_FLIGHT
+  endforall;
+
+invariant "a held frame has a copy stored"
+  forall t: tag_t do
+    (tags[t].live & tags[t].held) -> copy_stored(t)
   endforall;
