@@ -193,6 +193,12 @@ generator that plays the main device on both ports of a ring, with no RTL.
        ports, S copies and forwarded P copies, healed links with closed
        ports, a closed port that still accepts, PORT_STATUS, and a timed
        opening before and after its time
+   * - ``isolation``
+     - two breaks on a six-node ring: the nodes between them isolated
+       exactly 2^21 ns after their last frame and the outer nodes never, the
+       isolated node opening its port at the repair while its neighbour
+       waits for a timed opening, the timer restarted by the next frame, and
+       both nodes of the second repair waiting
    * - ``mid_frame``
      - a break inside a passing frame: truncated return with a bad FCS,
        writes kept before the cut and dropped after it, node error counters,

@@ -16,6 +16,7 @@ class bdc_node_model;
   local logic [7:0]     busy_frames;
   local real            busy_until     [2];
   local real            transmit_until [2];
+  local real            last_frame_at;
   local real            integral;
   local bit             have_sample;
   local real            last_sample_own;
@@ -43,6 +44,7 @@ class bdc_node_model;
     busy_until[1] = -1.0;
     transmit_until[0] = -1.0;
     transmit_until[1] = -1.0;
+    last_frame_at = $realtime;
   endfunction
 
   // register bytes as stored
@@ -154,6 +156,27 @@ class bdc_node_model;
   function void close_port(int port, real at);
     if (closed_since[port] > at) closed_since[port] = at;
     armed[port] = 1'b0;
+  endfunction
+
+  // isolation
+
+  function void note_frame(real at);
+    if (at > last_frame_at) last_frame_at = at;
+  endfunction
+
+  function real last_frame();
+    return last_frame_at;
+  endfunction
+
+  // The isolation timer runs in true time. An oscillator within 100 ppm
+  // moves its end by at most 210 ns, which no test comes near.
+  function bit isolated(real at);
+    return at - last_frame_at >= NODE_ISOLATION_NS;
+  endfunction
+
+  // a port that gains link opens at once only on an isolated node
+  function void gain_link(int port, real at);
+    if (isolated(at)) closed_since[port] = 1.0e300;
   endfunction
 
   local function logic [7:0] port_status(real at);

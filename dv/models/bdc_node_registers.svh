@@ -27,3 +27,6 @@ localparam logic [15:0] NODE_TYPE_VALUE = 16'h0D01;
 localparam real NODE_LOOP_PROPORTIONAL = 0.25;
 localparam real NODE_LOOP_INTEGRAL = 0.0625;
 localparam real NODE_RATE_LIMIT = 500.0e-6;
+
+// no frame on either port for this long isolates a node
+localparam real NODE_ISOLATION_NS = 2097152.0;

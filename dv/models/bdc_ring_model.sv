@@ -135,9 +135,11 @@ module bdc_ring_model #(
     if (segment == node_count) u_phy_s.set_link(1'b0);
   endfunction
 
-  // the node ports stay closed until opened
+  // the node ports stay closed until opened, except on an isolated node
   function automatic void heal_segment(int unsigned segment);
     cables[segment].restore($realtime);
+    if (segment > 0) nodes[segment].gain_link(1, $realtime);
+    if (segment < node_count) nodes[segment+1].gain_link(0, $realtime);
     if (segment == 0) u_phy_p.set_link(1'b1);
     if (segment == node_count) u_phy_s.set_link(1'b1);
   endfunction
@@ -257,6 +259,7 @@ module bdc_ring_model #(
       current = nodes[index];
       if (arrival > $realtime) #(arrival - $realtime);
       current.settle(arrival);
+      current.note_frame(arrival);
       current.check_opening(arrival);
       turned = !current.port_usable(1 - port, arrival);
       out_port = turned ? port : 1 - port;

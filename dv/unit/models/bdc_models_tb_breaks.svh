@@ -89,6 +89,53 @@ task automatic test_breaks();
   settle_ring();
 endtask
 
+// two breaks cut nodes 3 and 4 off; the isolated node opens a port that
+// regains link at once, and a node that still sees frames waits for the
+// main device
+task automatic test_isolation();
+  int unsigned count;
+  real quiet;
+  count = 6;
+  $display("bdc_models_tb: isolation");
+  u_ring.configure(count, seed);
+  assign_addresses();
+  u_ring.break_segment(2);
+  #1000;
+  u_ring.break_segment(4);
+  quiet = node(3).last_frame();
+  check(!node(3).isolated(quiet + NODE_ISOLATION_NS - 1.0), "node 3 isolated too early");
+  check(node(3).isolated(quiet + NODE_ISOLATION_NS), "node 3 not isolated at the end of its timer");
+
+  // the outer nodes keep seeing frames from both ends
+  while ($realtime < quiet + NODE_ISOLATION_NS + 10_000.0) begin
+    expect_path("two breaks, from P", 0, 0, 2);
+    expect_path("two breaks, from S", 1, 1, count - 4);
+    #200_000;
+  end
+  for (int unsigned j = 1; j <= count; j++)
+    check(node(j).isolated($realtime) == (j == 3 || j == 4), $sformatf("node %0d isolation", j));
+
+  // first repair: only the isolated side opens by itself
+  u_ring.heal_segment(2);
+  #1000;
+  check(node(3).port_open(0, $realtime), "isolated node 3 kept port 0 closed");
+  check(!node(2).port_open(1, $realtime), "node 2 opened port 1 without the main device");
+  expect_path("first repair, from P", 0, 0, 2);
+  u_ring.open_port(2, 1, 0);
+  expect_path("first repair opened, from P", 0, 0, 4);
+  check(!node(3).isolated($realtime) && !node(4).isolated($realtime), "isolation timer not restarted by a frame");
+
+  // second repair: both nodes see frames, so both wait
+  u_ring.heal_segment(4);
+  #1000;
+  check(!node(4).port_open(1, $realtime) && !node(5).port_open(0, $realtime), "a node that sees frames opened");
+  expect_path("second repair, from P", 0, 0, 4);
+  u_ring.open_port(4, 1, 0);
+  u_ring.open_port(5, 0, 0);
+  expect_path("second repair opened, from P", 0, 1, count);
+  settle_ring();
+endtask
+
 // a long frame cut in segment 2 while it passes, then one cut in the last segment
 task automatic test_mid_frame();
   bdc_model_datagram datagrams[$];
