@@ -70,7 +70,9 @@ who has not read the RTL. It keeps:
   point, with the output commit rule;
 - the input image and status words of every completed cycle, from the copies
   that the ring model returned and the outcome of each frame (returned, lost,
-  not launched, WKC short, length error).
+  not launched, WKC short, length error). A frame is complete once a copy
+  has returned for every copy launched, on whichever port it arrives, so a
+  partial copy on an intact ring completes its frame.
 
 The scoreboard of the top-level testbench keeps the rest: the tag of every
 frame on the wire, which must not be in flight already and whose generation
@@ -199,6 +201,11 @@ generator that plays the main device on both ports of a ring, with no RTL.
        isolated node opening its port at the repair while its neighbour
        waits for a timed opening, the timer restarted by the next frame, and
        both nodes of the second repair waiting
+   * - ``faults``
+     - a frame lost whole on one cable and the next one carried, a node that
+       passes a frame unprocessed (hop count and WKC one short) and one that
+       processes it without adding to the WKC (hop count N, WKC one short,
+       its data still read)
    * - ``mid_frame``
      - a break inside a passing frame: truncated return with a bad FCS,
        writes kept before the cut and dropped after it, node error counters,
@@ -437,6 +444,28 @@ Top-level tests
      - a break while a table commit waits for the next slow cycle, whose new
        table must take effect in broken mode
      - exists; passes under the four-state simulator on seed 1
+   * - ``top_break_sources``
+     - each break source alone on an intact six-node and eight-node ring at
+       40 µs, with a table whose datagrams need no node N and whose slot 2
+       reads node 2 alone: a frame lost whole on the cable into S (a missing
+       return), node N passing one P copy unprocessed (a hop count below N
+       with every WKC met), and, in the closed ring that follows a second
+       lost frame, node 2 passing both copies of the frame of slot 2 (a WKC
+       shortfall of two partial copies, whose ports and hop counts are no
+       break event because the frame was built in broken mode). Each must
+       enter broken mode within the normal timeout and two cycles, give no
+       position, read ``CLOSED`` and return to normal mode ("Interface",
+       Redundancy), with ``RED_EVENTS`` holding exactly its own event and,
+       for the shortfall, the short hop counts it shows. Node 2 then adds
+       nothing to the WKC of one complete copy, which is no break event
+       ("Architecture", Detection) and must only flag the frame. Every copy,
+       status word and image is checked against the reference model, and at
+       the end ``RED_BREAKS`` reads 4 and ``RED_HEALS`` 3, because the
+       shortfall breaks the closed ring again before it returns. It hits
+       ``break_missing_alone``, ``break_short_hop_alone`` and
+       ``break_wkc_short_alone``
+     - exists; passes under the four-state simulator on seed 1 (1.08 ms
+       simulated), and hits the three points; not yet run under Verilator
    * - ``top_errors``
      - every receive error kind on every port, error log and interrupts
      - planned
@@ -891,11 +920,15 @@ it is listed in ``dv/known_failures.txt`` (Coverage, below).
    * - ``dma_rejected_too_long``, ``dma_rejected_gate_timeout``, ``dma_error_descriptor_read``, ``dma_error_malformed``, ``dma_error_buffer_read``, ``dma_error_buffer_write``
      - a completion of each ``REJECTED`` and ``ERROR`` detail of "Interface", Acyclic DMA, written by the DMA
      - ``top_dma_errors``, ``top_regs_unbuilt``
-   * - ``break_link_down_alone``, ``break_wrong_port_alone``, ``break_short_hop_alone``, ``break_truncated_alone``, ``break_missing_alone``, ``break_wkc_short_alone``
+   * - ``break_link_down_alone``, ``break_wrong_port_alone``, ``break_truncated_alone``
      - the cycle in which a ring enters broken mode with exactly one break
        event kind seen; a copy back on its launch port also comes back short
        of hops, so the wrong-port point allows a short hop beside it
      - the break tests
+   * - ``break_missing_alone``, ``break_short_hop_alone``, ``break_wkc_short_alone``
+     - the same for a missing return, a hop count below N and a WKC
+       shortfall of partial copies
+     - ``top_break_sources``
    * - ``break_entered``
      - every entry into broken mode, printed with its event kinds
      - the break tests

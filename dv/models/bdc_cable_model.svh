@@ -3,6 +3,9 @@ class bdc_cable_model;
 
   real                    delay_ns;
   real                    jitter_ns;
+  // frames still to be lost whole, from drop_from on
+  int unsigned            drop_frames;
+  real                    drop_from;
   local bdc_model_random  random;
   local bit               up;
   local real              change_time [$];
@@ -62,6 +65,11 @@ class bdc_cable_model;
     real lost_at;
     start = sfd_at - PREAMBLE_TIME;
     finish = sfd_at + GMII_PERIOD * frame.wire_bytes();
+    if (drop_frames > 0 && start >= drop_from) begin
+      drop_frames--;
+      cut_frame(frame, 0, visit);
+      return;
+    end
     lost_at = first_down(start, finish < now ? finish : now);
     if (lost_at >= 0.0) begin
       cut_frame(frame, bytes_before(lost_at, sfd_at), visit);

@@ -49,6 +49,7 @@ package bdc_model_pkg;
   `include "bdc_model_frame.svh"
   `include "bdc_model_frame_box.svh"
   `include "bdc_model_return_hook.svh"
+  `include "bdc_model_node_fault.svh"
   `include "bdc_model_datagram.svh"
   `include "bdc_model_frame_build.svh"
   `include "bdc_model_gmii_rx.svh"

@@ -6,6 +6,7 @@ class bdc_node_model;
   logic [15:0]          ethertype;
   bdc_node_clock        clock;
   bdc_cable_model       cable          [2];
+  bdc_model_node_fault  fault;
 
   local byte unsigned   memory         [int unsigned];
   local logic [31:0]    receive_time   [2];
@@ -330,6 +331,7 @@ class bdc_node_model;
     int unsigned area_end;
     int unsigned offset;
     logic [15:0] hop_in;
+    bdc_node_fault_e action;
 
     settle(arrival);
     // each direction has its own processing logic, chosen by the copy bit
@@ -370,7 +372,9 @@ class bdc_node_model;
       update.latch_value = 32'(local_stamp(arrival));
     end
 
-    if (!processing) begin
+    action = NODE_FAULT_NONE;
+    if (processing && fault != null) action = fault.act(frame, index, processing_at);
+    if (!processing || action == NODE_FAULT_PASS) begin
       insert(update);
       return 1'b1;
     end
@@ -384,13 +388,13 @@ class bdc_node_model;
       int unsigned out_len;
       int unsigned in_len;
       int unsigned wkc_offset;
+      logic [15:0] added;
       out_len = bdc_model_frame::field_length(frame.get16(offset + 6));
       in_len = bdc_model_frame::field_length(frame.get16(offset + 8));
       wkc_offset = offset + DG_HEADER_BYTES + out_len + in_len;
       if (wkc_offset + WKC_BYTES > area_end) break;
-      frame.put16(wkc_offset, frame.get16(wkc_offset) + datagram(frame, update, offset, out_len, in_len,
-                                                                    frame.get16(wkc_offset), hop_in, processing_at,
-                                                                    stamp));
+      added = datagram(frame, update, offset, out_len, in_len, frame.get16(wkc_offset), hop_in, processing_at, stamp);
+      if (action != NODE_FAULT_NO_WKC) frame.put16(wkc_offset, frame.get16(wkc_offset) + added);
       if ((frame.data[offset+1] & MORE_FOLLOWS) == 0) break;
       offset = wkc_offset + WKC_BYTES;
     end

@@ -150,6 +150,16 @@ module bdc_ring_model #(
     nodes[index].poke(NODE_PORT_CONTROL, 8'(1 << port), $realtime);
   endfunction
 
+  // the next frames to enter a cable from the given instant are lost whole
+  function automatic void drop_on_cable(int unsigned segment, int unsigned frames, real from);
+    cables[segment].drop_frames = frames;
+    cables[segment].drop_from = from;
+  endfunction
+
+  function automatic void set_node_fault(bdc_model_node_fault fault);
+    for (int unsigned j = 1; j <= node_count; j++) nodes[j].fault = fault;
+  endfunction
+
   function automatic bit segment_up(int unsigned segment);
     return cables[segment].is_up();
   endfunction

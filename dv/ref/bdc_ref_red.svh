@@ -12,8 +12,11 @@ class bdc_ref_copies;
   logic [3:0]      gen;
   logic [9:0]      tag;
 
-  // returns taken by the block, in their software view
+  // returns taken by the block, in their software view, by the port of
+  // arrival; taken marks the launched copy that each one answers, because a
+  // partial copy on an intact ring returns on the other port
   bdc_model_frame  accepted       [2];
+  bit              taken          [2];
   bdc_model_frame  whole;
   int              whole_side;
   bdc_model_frame  caught;
@@ -42,6 +45,7 @@ class bdc_ref_copies;
     sent_at = '{0.0, 0.0};
     sfd_at = '{0.0, 0.0};
     damaged = '{1'b0, 1'b0};
+    taken = '{1'b0, 1'b0};
     whole_side = -1;
     caught_side = -1;
   endfunction
@@ -77,7 +81,10 @@ class bdc_ref_copies;
       caught_at = $realtime;
       return 1'b0;
     end
-    if (accepted[side] == null) accepted[side] = copy;
+    if (accepted[side] == null) begin
+      accepted[side] = copy;
+      taken[launch_side] = 1'b1;
+    end
     return complete();
   endfunction
 
@@ -185,7 +192,7 @@ class bdc_ref_copies;
     if (whole != null || forward_return != null) return 1'b1;
     if (caught != null) return 1'b0;
     if (copy_count() == 0) return 1'b0;
-    for (int side = 0; side < 2; side++) if (sent[side] && accepted[side] == null) return 1'b0;
+    for (int side = 0; side < 2; side++) if (sent[side] && !taken[side]) return 1'b0;
     return 1'b1;
   endfunction
 

@@ -1217,6 +1217,7 @@ endtask
 
 `include "bdc_tb_tests_red.svh"
 `include "bdc_tb_tests_red2.svh"
+`include "bdc_tb_tests_red3.svh"
 `include "bdc_tb_tests_dma.svh"
 `include "bdc_tb_tests_dc.svh"
 `include "bdc_tb_tests_top.svh"

@@ -913,9 +913,10 @@ endfunction
 // less than the healing measurement's rate baseline of 2^24 ns before the
 // end cannot have returned to P yet, because the return waits for that
 // measurement. It must read REVERSED, with RETURNING set exactly when the
-// table's idle time allows the return.
+// table's idle time allows the return. whole says that the ring ends whole
+// although it counted fewer healings than breaks.
 task automatic red_final(int unsigned r, int unsigned breaks, int unsigned heals, bit reversed_allowed = 1'b0,
-                         real healed_at = -1.0);
+                         real healed_at = -1.0, bit whole = 1'b0);
   bit left_broken;
   logic [31:0] value;
   int unsigned discarded;
@@ -928,7 +929,7 @@ task automatic red_final(int unsigned r, int unsigned breaks, int unsigned heals
   end
   reg_read(16'(RING_WINDOW * (r + 1) + R_RED_HEALS), value);
   check(value == heals, $sformatf("ring %0d RED_HEALS reads %0d, expected %0d", r, value, heals));
-  left_broken = heals < breaks;
+  left_broken = heals < breaks && !whole;
   reg_read(16'(RING_WINDOW * (r + 1) + R_RED_STATUS), value);
   if (left_broken) begin
     check(value[0] && value[2], $sformatf("ring %0d RED_STATUS reads %h, expected broken with a position", r,

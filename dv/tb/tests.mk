@@ -58,6 +58,11 @@ RED2_TESTS := break_order_24_42 break_order_42_24 break_order_42_42
 TESTS += $(addprefix top_,$(RED2_TESTS))
 $(foreach test,$(RED2_TESTS),$(eval $(call top_test,$(test),14000000)))
 
+# break sources alone, each on a ring with no break
+RED3_TESTS := break_sources
+TESTS += $(addprefix top_,$(RED3_TESTS))
+$(eval $(call top_test,break_sources,3000000))
+
 # acyclic DMA and table commit
 DMA_TESTS := dma dma_launch dma_guard dma_errors dma_reset table
 TESTS += $(addprefix top_,$(DMA_TESTS))

@@ -91,6 +91,7 @@ module bdc_models_tb;
     if (selected("cyclic")) test_cyclic();
     if (selected("breaks")) test_breaks();
     if (selected("isolation")) test_isolation();
+    if (selected("faults")) test_faults();
     if (selected("mid_frame")) test_mid_frame();
     if (selected("phy")) test_phy_errors();
     if (selected("latch")) test_latch_example();

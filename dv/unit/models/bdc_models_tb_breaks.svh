@@ -136,6 +136,40 @@ task automatic test_isolation();
   settle_ring();
 endtask
 
+// a frame lost whole on a cable, a node that passes frames unprocessed and
+// one that processes them without adding to a WKC
+task automatic test_faults();
+  int unsigned count;
+  bdc_model_datagram datagrams[$];
+  bdc_model_frame returned;
+  bdc_model_node_fault fault;
+  count = 5;
+  $display("bdc_models_tb: faults");
+  u_ring.configure(count, seed);
+  assign_addresses();
+  fault = new();
+  u_ring.set_node_fault(fault);
+  datagrams.push_back(type_read());
+
+  u_ring.drop_on_cable(3, 1, $realtime);
+  expect_path("one frame dropped on cable 3", 0, -1, 0);
+  expect_path("the next frame over cable 3", 0, 1, count);
+
+  fault.node = 2;
+  fault.action = NODE_FAULT_PASS;
+  round_trip("node 2 passes", 0, 1, datagrams, count - 1, returned);
+  check_wkc("node 2 passes", returned, 0, count - 1);
+  fault.action = NODE_FAULT_NO_WKC;
+  round_trip("node 2 adds no WKC", 0, 1, datagrams, count, returned);
+  check_wkc("node 2 adds no WKC", returned, 0, count - 1);
+  check_input("node 2 adds no WKC, its data still read", returned, 0, '{8'(NODE_TYPE_VALUE), 8'(NODE_TYPE_VALUE >> 8)});
+  fault.action = NODE_FAULT_NONE;
+  round_trip("no fault", 0, 1, datagrams, count, returned);
+  check_wkc("no fault", returned, 0, count);
+  u_ring.set_node_fault(null);
+  settle_ring();
+endtask
+
 // a long frame cut in segment 2 while it passes, then one cut in the last segment
 task automatic test_mid_frame();
   bdc_model_datagram datagrams[$];
