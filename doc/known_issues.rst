@@ -121,24 +121,20 @@ as passing once they pass.
        long`` at 33.9 and 50.7 ms, and ``RED_STATUS`` still reads
        0x00000088 at the end. Every other check passes.
    * - ``top_break_second``
-     - Fails under the four-state simulator on seed 1. The position now
-       stays at the break nearer P (2), but neither repair heals the ring:
-       the nodes between the two breaks keep the ports towards both breaks
-       closed, so neither copy reaches them and the healing cannot read node
-       k+1. At the end ``RED_BREAKS`` reads 1 and ``RED_HEALS`` 0 against 2
-       each, and cycles are lost after the last repair. "Architecture"
-       (Healing) states the case and gives no way yet to reopen those ports.
-       One way would be to open the near port of the first break at once
-       when it regains link while a second break remains, which only
-       lengthens the line from P, and then to heal the second break as a
-       first one. Node k+1 cannot be written before port 1 of node k opens,
-       and until its own port 0 opens every frame that comes back to it is
-       turned back towards the second break ("Fieldbus protocol", Ports and
-       loop-back). The write that opens node k+1 would therefore have to
-       ride in the first frame through node k and take effect before that
-       frame's head comes back to node k+1, which a short line past it does
-       not allow. The ``top_break_order`` tests below run the other orders
-       of breaks and repairs.
+     - Failed under the four-state simulator on seed 1 before "Fieldbus
+       protocol" (Closed ports and timed opening) let an isolated node open a
+       port that regains link. The position stayed at the break nearer P
+       (2), but neither repair healed the ring, because the nodes between
+       the two breaks kept the ports towards both breaks closed. At the end
+       ``RED_BREAKS`` read 1 and ``RED_HEALS`` 0 against 2 each, and cycles
+       were lost after the last repair. The node models now follow the rule,
+       and the test makes its first repair only once the nodes between the
+       breaks are isolated. The main device's side of such a healing is not
+       built yet, and the test has not been run to its end since. Its final
+       counts of two breaks and two healings were written before the rule
+       and must follow what "Interface" gives the main device for it. The
+       ``top_break_order`` tests below run the other orders of breaks and
+       repairs.
    * - ``top_break_order_24_42``, ``top_break_order_42_24``,
        ``top_break_order_42_42``
      - Fail under the four-state simulator on seed 1, for the reason of
@@ -148,7 +144,8 @@ as passing once they pass.
        then 2). On both rings of each test neither repair heals the ring,
        ``RED_STATUS`` stays 0x00020005 (broken, position 2), ``RED_BREAKS``
        reads 1 and ``RED_HEALS`` 0 against 2 each, and nodes 2 to 5 keep a
-       port closed at the end.
+       port closed at the end. This was seen before the first repair waited
+       for the nodes between the breaks to be isolated.
    * - ``top_step``
      - Fails on seed 1 under the four-state simulator. The pacer follows the
        grid of the new time, but frames handed to a transmit mux before a

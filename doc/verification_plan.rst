@@ -425,17 +425,22 @@ Top-level tests
      - known failing under the four-state simulator on seed 1: ring 0,
        healed in segment 0, never returns to P (52.2 ms simulated)
    * - ``top_break_second``
-     - after a DC measurement, a second break while broken; the first
-       repair heals one break, the other is found again, and the second
-       repair heals the ring
-     - fails under the four-state simulator on seed 1: the position
-       alternates between the two breaks and the ring never heals (known
-       failing)
+     - after a DC measurement, a second break while broken. The first repair
+       comes once the nodes between the two breaks have received no frame
+       for 2^21 ns, which the test checks in the ring model, so the node on
+       the far side of the repaired segment is isolated and opens its port
+       at once ("Fieldbus protocol", Closed ports and timed opening). The
+       first repair heals one break, the other is found again, and the
+       second repair heals the ring
+     - known failing under the four-state simulator on seed 1 before the
+       nodes could open by isolation; the first repair never healed. Not yet
+       rerun with the wait for isolation
    * - ``top_break_order_24_42``, ``top_break_order_42_24``,
        ``top_break_order_42_42``
      - as ``top_break_second``, in the other orders: breaks in segments 2
        then 4 repaired 4 then 2, and breaks in segments 4 then 2 repaired 2
-       then 4 and 4 then 2. Each repair must heal, and at the end the ring
+       then 4 and 4 then 2, each first repair after the nodes between the
+       breaks are isolated. Each repair must heal, and at the end the ring
        must be whole with no cycle lost after the last repair and
        ``RED_BREAKS`` and ``RED_HEALS`` reading 2 each
      - fail under the four-state simulator on seed 1: no repair heals

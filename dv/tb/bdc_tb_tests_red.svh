@@ -725,8 +725,17 @@ task automatic red_break(int unsigned r, int unsigned segment);
 endtask
 
 task automatic red_repair(int unsigned r, int unsigned segment);
+  bit isolated[2];
+  isolated[0] = segment > 0 && node_of(r, segment).isolated($realtime);
+  isolated[1] = segment < node_count(r) && node_of(r, segment + 1).isolated($realtime);
   if (r == 0) u_ring0.heal_segment(segment);
   else u_ring1.heal_segment(segment);
+  if (isolated[0])
+    red_progress($sformatf("ring %0d: isolated node %0d %s port 1 at the repair", r, segment,
+                           node_of(r, segment).port_open(1, $realtime) ? "opened" : "did not open"));
+  if (isolated[1])
+    red_progress($sformatf("ring %0d: isolated node %0d %s port 0 at the repair", r, segment + 1,
+                           node_of(r, segment + 1).port_open(0, $realtime) ? "opened" : "did not open"));
   red_windows[r].push_back('{$realtime, $realtime + 1.0e9});
   if (red_breaks[r].size() > 0) begin
     red_breaks[r][$].healed_at = $realtime;
@@ -1362,10 +1371,30 @@ task automatic test_break_flap();
   for (int unsigned r = 0; r < RINGS; r++) red_final(r, 1, 1, 1'b1, healed[r]);
 endtask
 
+// Waits until the nodes between two breaks are isolated ("Fieldbus
+// protocol", Closed ports and timed opening), so that the first repair
+// finds the node on its far side ready to open by itself.
+task automatic red_wait_isolated(int unsigned r, int unsigned first, int unsigned second);
+  real last;
+  int unsigned low;
+  int unsigned high;
+  low = first < second ? first : second;
+  high = first < second ? second : first;
+  last = 0.0;
+  for (int unsigned j = low + 1; j <= high; j++) if (node_of(r, j).last_frame() > last) last = node_of(r, j).last_frame();
+  if (last + NODE_ISOLATION_NS + 1_000.0 > $realtime) #(last + NODE_ISOLATION_NS + 1_000.0 - $realtime);
+  for (int unsigned j = 1; j <= node_count(r); j++) begin
+    check(node_of(r, j).isolated($realtime) == (j > low && j <= high), $sformatf(
+          "ring %0d: node %0d %s isolated between breaks in segments %0d and %0d", r, j,
+          node_of(r, j).isolated($realtime) ? "is" : "is not", low, high));
+  end
+  red_progress($sformatf("ring %0d: nodes %0d to %0d isolated", r, low + 1, high));
+endtask
+
 // a second break while broken cuts off the nodes between the two, so
-// those cycles are short of WKC and never good. Repairing the first break
-// heals it, the second is then found as a new break, and its repair heals
-// the ring.
+// those cycles are short of WKC and never good. Once those nodes are
+// isolated, repairing the first break heals it, the second is then found
+// as a new break, and its repair heals the ring.
 task automatic test_break_second();
   bdc_model_random random;
   random = new(run_seed, 93);
@@ -1389,6 +1418,8 @@ task automatic test_break_second();
         wait_system(ring.boundary(first_cycle + 8) + longint'(random.below(ring.fast_ns)));
         delay = red_position_delay(ring_index, red_breaks[ring_index][0], 2);
         check(delay <= 2.0, $sformatf("ring %0d: first position after %0.2f cycles", ring_index, delay));
+        red_wait_isolated(ring_index, 2, 4);
+        wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 1) + longint'(random.below(ring.fast_ns)));
         red_heal(ring_index, 2, 20.0 * real'(ring.fast_ns), healed_at, 1'b0);
         wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 6) + longint'(random.below(ring.fast_ns)));
         red_heal(ring_index, 4, 30.0 * real'(ring.fast_ns), healed_at);

@@ -1,4 +1,5 @@
 // a second break while broken, in the other orders of breaks and repairs.
+// The first repair comes once the nodes between the breaks are isolated.
 // Whatever the order, each repair must heal, the remaining break must be
 // found as a new one, and the last repair must bring the ring back whole.
 task automatic test_break_order(int unsigned first, int unsigned second, int unsigned first_repaired,
@@ -31,6 +32,8 @@ task automatic test_break_order(int unsigned first, int unsigned second, int uns
         wait_system(ring.boundary(first_cycle + 8) + longint'(random.below(ring.fast_ns)));
         delay = red_position_delay(ring_index, red_breaks[ring_index][0], first);
         check(delay <= 2.0, $sformatf("ring %0d: first position after %0.2f cycles", ring_index, delay));
+        red_wait_isolated(ring_index, first, second);
+        wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 1) + longint'(random.below(ring.fast_ns)));
 
         // repairs
         red_heal(ring_index, first_repaired, 20.0 * real'(ring.fast_ns), healed_at);

@@ -44,7 +44,7 @@ $(eval $(call top_test,break_frame_fit,4000000))
 $(eval $(call top_test,break_sweep,20000000))
 $(eval $(call top_test,break_sweep_2,20000000))
 $(eval $(call top_test,break_flap,28000000))
-$(eval $(call top_test,break_second,14000000))
+$(eval $(call top_test,break_second,16000000))
 $(eval $(call top_test,break_commit,2000000))
 $(eval $(call top_test,break_pieces,4000000))
 $(eval $(call top_test,break_pieces_dc,24000000))
@@ -56,7 +56,7 @@ $(eval $(call top_test,c6,14000000))
 # the other orders of a second break while broken and its repairs
 RED2_TESTS := break_order_24_42 break_order_42_24 break_order_42_42
 TESTS += $(addprefix top_,$(RED2_TESTS))
-$(foreach test,$(RED2_TESTS),$(eval $(call top_test,$(test),14000000)))
+$(foreach test,$(RED2_TESTS),$(eval $(call top_test,$(test),16000000)))
 
 # break sources alone, each on a ring with no break
 RED3_TESTS := break_sources
