@@ -90,9 +90,9 @@ as passing once they pass.
        reference model on seed 1 under the four-state simulator, and no cycle
        was flagged. Ring 0 healed into reversed mode, and ``RED_STATUS`` read
        0x00040088 (``REVERSED`` and ``RETURNING``) at the final check, which
-       allows neither. Healing into reversed mode is a normal outcome, so the
-       final check of this test is taken to be at fault. It has not been run
-       again.
+       then allowed neither. Healing into reversed mode is a normal outcome,
+       so the final check now follows "Interface" (Redundancy) as
+       "Verification plan" states for this test. It has not been run again.
    * - ``top_break_middle``, ``top_break_frame``
      - On the 256-node ring the frames of slots 1 and 3 caught on P after a
        break in segment 129 can be forwarded neither whole nor in pieces.

@@ -398,13 +398,22 @@ Top-level tests
        test, so the system frame carries no time datagrams. Its variant
        ``top_break_pieces_dc`` runs a DC measurement first, so that the
        forwarded system frame carries both time datagrams, and heals after
-       the repair
+       the repair. Its final ``RED_STATUS`` follows "Interface"
+       (Redundancy): a ring may heal into reversed mode, and it cannot yet
+       have returned to P, because a reversed ring returns only after the
+       healing measurement, which spans 2^24 ns from the healing and has not
+       ended when the test stops. A ring that reads ``REVERSED`` must
+       therefore read no other mode bit, with ``RETURNING`` set exactly when
+       the table's idle time before a boundary is at least Δ of node 1,
+       taken from the ring model's cables and return times. A ring healed
+       into normal mode must read no mode bit
      - passes under the four-state simulator on seed 1: on each ring the
        system frame of cycle 4 forwarded whole and the frame of slot 1 in
        three pieces (datagrams 0 to 10, 11 to 22 and 23), no cycle flagged,
-       position after 0.22 cycles. ``top_break_pieces_dc`` is known failing
-       at its final check of ``RED_STATUS``, with its pieces and its
-       forwarded system frame matching the reference model
+       position after 0.22 cycles. ``top_break_pieces_dc`` was known failing
+       at its final check of ``RED_STATUS`` before that check followed
+       "Interface", with its pieces and its forwarded system frame matching
+       the reference model, and has not been rerun since
    * - ``top_break_sweep``, ``top_break_sweep_2``
      - 32 breaks over an eight-node and a six-node ring after a DC
        measurement, at instants spread over one cycle and over every

@@ -90,7 +90,7 @@ task automatic test_break_pieces(bit measured = 1'b0);
     check(red_high_index[r] > 0, $sformatf("ring %0d: no piece started past datagram 7", r));
     check(red_system_forwarded[r] > 0, $sformatf("ring %0d: no system frame was forwarded", r));
     if (measured) check(red_time_patched[r] > 0, $sformatf("ring %0d: no forwarded system frame carried time datagrams", r));
-    red_final(r, 1, int'(measured));
+    red_final(r, 1, int'(measured), measured, measured ? red_healed_at(r) : -1.0);
   end
 endtask
 

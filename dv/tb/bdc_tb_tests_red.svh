@@ -918,6 +918,14 @@ function automatic bit red_return_due(int unsigned r);
   return real'(longint'(ring.fast_ns) - last_launch) >= delta;
 endfunction
 
+// the first reading out of broken mode since the last repair, or -1
+function automatic real red_healed_at(int unsigned r);
+  int found;
+  if (red_breaks[r].size() == 0 || red_breaks[r][$].healed_at <= 0.0) return -1.0;
+  found = red_reading_since(r, red_breaks[r][$].healed_at, 32'h0000_0001, 32'h0000_0000);
+  return found < 0 ? -1.0 : red_readings[r][found].at;
+endfunction
+
 // counters and status after the run. A ring that healed to reversed mode
 // less than the healing measurement's rate baseline of 2^24 ns before the
 // end cannot have returned to P yet, because the return waits for that
