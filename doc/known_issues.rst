@@ -93,6 +93,14 @@ as passing once they pass.
        then allowed neither. Healing into reversed mode is a normal outcome,
        so the final check now follows "Interface" (Redundancy) as
        "Verification plan" states for this test. It has not been run again.
+   * - ``top_heal_reset_start``, ``top_break_reversed``
+     - Added without a run to their end. ``top_heal_reset_start`` runs
+       ``top_heal_reset`` and then a fresh DC measurement and a healing
+       measurement, and ``top_break_reversed`` a DC measurement and a
+       healing measurement before its break while reversed, each of at least
+       2^24 ns. On a heavily loaded shared machine the four-state simulator
+       ran about 6 µs of simulated time a second during a measurement, so
+       neither was run to its end.
    * - ``top_break_middle``, ``top_break_frame``
      - On the 256-node ring the frames of slots 1 and 3 caught on P after a
        break in segment 129 can be forwarded neither whole nor in pieces.
@@ -500,10 +508,10 @@ Weaknesses
        14 µs a second of processor time, so ``top_dc_delay``, ``top_dc_sync``,
        ``top_dc_servo``, ``top_dc_c3`` and ``top_dc_heal`` take 25 minutes to
        an hour each, well past the CI aim. The
-       delay test keeps node rates 1.5 ppm apart (design review S7). Healing
-       is tested on an eight-node ring that heals to normal mode only, with
-       neither the retries after a lost frame nor a core reset during a
-       healing, and reversed mode has no top-level test. The node offsets are
+       delay test keeps node rates 1.5 ppm apart (design review S7).
+       ``top_dc_heal`` heals an eight-node ring to normal mode only, and the
+       retries, the core reset, reversed mode and a break while reversed are
+       left to the healing tests of "Verification plan". The node offsets are
        checked only against the main device's time right after the writes.
        The main device's error in ``top_dc_sync`` and ``top_dc_servo`` is
        mostly a constant offset (a mean of 4.0 to 6.7 ns within 4.1 to 7.0 ns
@@ -537,11 +545,17 @@ Weaknesses
        step is forced. No test yet makes a frame late and the next one on
        time, because no build time is specified from which a table could do
        so. There is no top-level test of a received frame meeting a full MAC
-       receive FIFO, of a break while the
-       ring is reversed, of a fresh ``START`` and healing after a core reset
-       in a healing, or of a forwarded DC engine or DMA frame compared field
-       by field with its caught copy. No test completes a healing to
-       reversed mode, so the derived expectations of that case are unused.
+       receive FIFO, or of a caught DMA frame, so a forwarded DMA frame is
+       never compared with its caught copy. Forwarded DC engine frames are
+       compared field by field with their caught copies in
+       ``top_break_reversed`` only. ``top_break_reversed`` (a healing to
+       reversed mode and a break while reversed) and
+       ``top_heal_reset_start`` (a fresh ``START`` and a healing after a core
+       reset in a healing) need two DC measurements of 2^24 ns each and
+       were not run to their end (see Failing tests). ``top_break_sources``
+       takes a node that adds nothing to the WKC of a complete copy as no
+       break event, because "Architecture" (Detection) names only the
+       shortfall of a partial copy.
    * - Layout
      - The block is laid out unit by unit, never whole, so the wires between
        units, the top-level clock tree and the skew between the trees of two
@@ -568,6 +582,12 @@ Weaknesses
    * - Node models
      - A frame goes round the ring model only once received whole, so on a
        ring whose loop time is shorter than the frame the return starts late.
+       The isolation timer of a node runs in true time, not in the node's
+       own clock, which moves its end by at most 210 ns. The model opens a
+       port of an isolated node only at the instant that port gains link, so
+       a port that regained link before its node became isolated stays
+       closed until it is opened. "Fieldbus protocol" (Closed ports and
+       timed opening) does not say which of the two is meant.
        A node within about 1 ppm of the main device does not average out its
        timestamp error (design review S7).
    * - Specification

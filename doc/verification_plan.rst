@@ -623,6 +623,25 @@ Top-level tests
        path from P, and the S frames launched within Δ before t1 flagged
        ``OVERTAKEN`` (design review V4, V5, V14)
      - exists, four-state simulator only; passes on seed 1
+   * - ``top_break_reversed``
+     - the rings of ``top_c6`` (five nodes, long cables from segment 2),
+       measured, broken in segment 1 and healed into reversed mode. After
+       the healing measurement node 1 of ring 0 must hold the delay of its
+       path from S and stay held, and the other nodes their registers
+       unchanged, and ``RED_STATUS`` must read ``REVERSED`` alone, because
+       the table's idle time of 9 µs is shorter than Δ. Then a break in
+       segment 3 at a random instant, handled with P and S exchanged
+       ("Architecture", Breaks in reversed mode): position within two
+       cycles, only the break cycle flagged, the next cycle complete and
+       equal to the reference, and nodes 1 to 3 of ring 0 holding the delay
+       of their path from P with ``HOLD`` clear and their OFFSET kept, nodes
+       4 and 5 unchanged ("Interface", DC engine). Every DC engine frame
+       forwarded after a break must equal its caught copy with F set and a
+       piece field of first index 0 with L set ("Architecture", Receive
+       path; "Fieldbus protocol", Pieces), and at least one must be
+       forwarded. The repair of segment 3 must heal with no cycle lost
+     - exists, four-state simulator only; not yet run to its end (see
+       "Known issues")
    * - ``top_heal_reset``
      - a core reset of a measured four-node ring as soon as ``HEALING`` reads
        set: register port and outputs quiet in reset, the first read issued
@@ -633,6 +652,19 @@ Top-level tests
        position 2 and no healing, every cycle against the reference
        (design review V13)
      - exists, four-state simulator only; passes on seed 1 (``make test TEST=top_heal_reset``)
+   * - ``top_heal_reset_start``
+     - ``top_heal_reset``, then the nodes at the old break opened as software
+       would with its own frames, the ring run again and a fresh ``START``
+       of the DC engine, then a break in segment 3, which heals to normal
+       mode because node 3 is reached from P later than node 4 from S
+       ("Architecture", Healing). The healing measurement must end with
+       ``DONE`` and ``PATH_CHANGE``, node 4 must hold the delay of its path
+       from P with a new offset and nodes 1 to 3 their registers unchanged
+       (Expectations after a healing), no cycle may be lost from the repair
+       on, and ``RED_BREAKS`` and ``RED_HEALS`` must each count one more
+       than after the restart
+     - exists, four-state simulator only; not yet run to its end (see
+       "Known issues")
    * - ``top_step``
      - both rings of four nodes, three slots each, with sixteen software
        steps of +12,345 ns, −20,000 ns and ±120,000 ns (three fast cycles of
@@ -778,14 +810,19 @@ They apply as follows.
      - for b > k, nodes k+1 to b written with a new offset on their path
        from P, and every other node with its offset kept, nodes 1 to b on
        their path from P and the others on their path from S
+   * - break in segment b while reversed
+     - nodes 1 to b written with the offset kept on their path from P, node 1
+       released, the others unchanged
 
 ``top_dc_heal`` applies the first two rows after its healing and after its
 aborted healing, beside its own checks of the DC node window.
 ``top_heal_reversed`` applies the second row, in reversed mode with nodes 1
 to k on their path from S, after its aborted healing, and the fourth after
 its return. ``top_heal_lost`` and ``top_heal_break_near`` and ``_far`` apply
-them to every node after each event. No test yet completes a healing to
-reversed mode, so the third row is not exercised. On seed 1 under the
+them to every node after each event. ``top_break_reversed`` applies the
+third row after a completed healing measurement to reversed mode and the
+last row after its break while reversed, and ``top_heal_reset_start`` the
+first row after a fresh measurement that follows a core reset. On seed 1 under the
 four-state simulator ``top_heal_lost`` passes these checks, while
 ``top_dc_heal``, ``top_heal_reversed``, ``top_heal_break_near`` and
 ``top_heal_break_far`` fail them ("Known issues", Failing tests).
@@ -1038,11 +1075,13 @@ selected tests with ``verilator_coverage`` and reports it, so CI builds and
 runs each testbench once. ``make coverage`` runs ``make test`` and then the
 same report. The mutant runs build without the counters.
 
-The fifteen tests of ``LONG_TOP_TESTS`` (``top_dc_delay``, ``top_dc_sync``,
+The tests of ``LONG_TOP_TESTS`` (``top_dc_delay``, ``top_dc_sync``,
 ``top_dc_servo``, ``top_dc_c3``, ``top_dc_heal``, ``top_break_sweep``,
 ``top_break_sweep_2``, ``top_break_flap``, ``top_break_second``, the three
-``top_break_order`` tests, ``top_c6``, ``top_heal_reversed`` and
-``top_heal_reset``) run under the four-state
+``top_break_order`` tests, ``top_c6``, ``top_heal_reversed``,
+``top_heal_reset``, ``top_break_pieces_dc``, ``top_heal_lost``,
+``top_heal_break_near``, ``top_heal_break_far``, ``top_heal_reset_start``
+and ``top_break_reversed``) run under the four-state
 simulator only, which counts no coverage. Their code is outside the line and
 branch measurement, and they add only the cover points that they print
 (Cover properties, above).

@@ -463,6 +463,151 @@ task automatic test_heal_break(bit far_side);
   red_final(0, 2, 2);
 endtask
 
+// After the core reset of top_heal_reset, a fresh START of the DC engine and
+// the healing of a new break. Nodes keep their state over the block's reset,
+// so a port at the old break that the healing had not opened yet is opened
+// as software would, with its own frames, here by the ring model's back door.
+task automatic test_heal_reset_start();
+  real healed_at;
+  real repaired_at;
+  logic [31:0] value;
+  logic [31:0] breaks;
+  logic [31:0] heals;
+  int unsigned lost;
+  int unsigned k;
+  longint unsigned heal_from;
+  test_heal_reset();
+  $display("heal reset start: the reset test ended, with %0d failures", failures);
+
+  if (!node_of(0, 2).port_open(1, $realtime)) u_ring0.open_port(2, 1, 0);
+  if (!node_of(0, 3).port_open(0, $realtime)) u_ring0.open_port(3, 0, 0);
+  #100_000.0;
+  lost = frames_lost[0];
+  top_forget(0);
+  frames_lost[0] = lost;
+  dc_attach(0);
+  for (int unsigned j = 1; j <= node_count(0); j++) node_of(0, j).poke_field(NODE_OUTPUT_CYCLE, 0, 3, $realtime);
+  red_settings(0, 40_000, 16);
+  red_detect_bound[0] = real'(model.rings[0].fast_ns) + real'(ring_loop_ns(0)) + 20_000.0;
+  start_ring(0);
+  top_scoreboard(0, 100_000, 1360);
+  wait_system(model.rings[0].boundary(6));
+  top_red_read(0, R_RED_STATUS, value);
+  check(value[7:0] == 8'h00, $sformatf("RED_STATUS %h once the ring runs again, normal mode expected", value));
+  top_red_read(0, R_RED_BREAKS, breaks);
+  top_red_read(0, R_RED_HEALS, heals);
+
+  // a fresh measurement, then a break nearer S, whose repair heals to
+  // normal mode because node 3 is reached from P later than node 4 from S
+  top_measure(0);
+  top_read_segments(0);
+  k = 3;
+  heal_break_and_wait(0, k);
+  heal_watch_start(0);
+  heal_from = cycle_at(0, $realtime);
+  red_heal(0, k, 40.0 * 40_000.0, healed_at);
+  if (healed_at < 0.0) end_test("the new break did not heal after the fresh measurement");
+  check(red_reading_since(0, red_breaks[0][$].healed_at, 32'h0000_0009, 32'h0000_0000) >= 0,
+        "the new break did not heal to normal mode");
+  repaired_at = red_breaks[0][$].healed_at;
+  heal_engine_started(0, 2.0e6, value);
+  heal_engine_end(0, 30.0e6, value);
+  check(value[16] && !value[17] && value[18], $sformatf(
+        "DC_STATUS %h after the healing measurement, DONE and PATH_CHANGE expected", value));
+  top_wait_released(0, k + 1, node_count(0), 2.0e6);
+  heal_expect_normal(0, k, "heal reset start: healing after the fresh measurement, derived");
+  wait_system(model.rings[0].boundary(cycle_at(0, $realtime) + 2));
+  top_stop(0);
+  red_summary();
+  $display("heal reset start: healed %0.1f us after the repair", (healed_at - repaired_at) / 1.0e3);
+  check(red_heal_losses(0, heal_from, cycle_at(0, $realtime) - 4) == 0, $sformatf(
+        "%0d cycles lost from the repair to the end", red_heal_losses(0, heal_from, cycle_at(0, $realtime) - 4)));
+  red_final(0, breaks + 1, heals + 1);
+endtask
+
+// A break while reversed, on the rings of top_c6: a break in segment 1
+// heals to reversed mode, after whose healing measurement node 1 of ring 0
+// must hold the delay of its path from S and stay held, and the other nodes
+// their registers unchanged. A break in segment 3 is then handled with P
+// and S exchanged ("Architecture",
+// Breaks in reversed mode). Nodes 1 to 3 of ring 0 must then hold the delay
+// of their path from P with HOLD clear and their OFFSET kept, and nodes 4
+// and 5 their registers unchanged ("Interface", DC engine). The repair of
+// segment 3 heals the ring. The DC engine frames caught in broken mode are
+// compared with their forwarded frames.
+task automatic test_break_reversed();
+  bdc_model_random random;
+  random = new(run_seed, 99);
+  red_acyclic_forward_check = 1'b1;
+  red_start_long_cables(5, 2, 25_000.0, 40_000);
+  dc_attach(0);
+  red_measure();
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    automatic int unsigned ring_index = r;
+    fork
+      begin
+        bdc_ref_ring ring;
+        logic [31:0] status;
+        real healed_at;
+        longint unsigned break_cycle;
+        longint unsigned heal_from;
+        longint unsigned flight;
+        ring = model.rings[ring_index];
+        flight = flight_cycles(ring_index);
+
+        // the healing to reversed mode
+        wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 2) + longint'(random.below(ring.fast_ns)));
+        red_break(ring_index, 1);
+        break_cycle = red_breaks[ring_index][$].cycle;
+        wait_system(ring.boundary(break_cycle + 2 + flight) + longint'(random.below(ring.fast_ns)));
+        if (ring_index == 0) heal_watch_start(0);
+        heal_from = cycle_at(ring_index, $realtime);
+        red_heal(ring_index, 1, 40.0 * real'(ring.fast_ns), healed_at);
+        red_break_checks(ring_index, 1, break_cycle, heal_from);
+        check(red_reading_since(ring_index, red_breaks[ring_index][0].healed_at, 32'h9, 32'h8) >= 0, $sformatf(
+              "ring %0d did not heal to reversed mode", ring_index));
+        heal_engine_started(ring_index, 2.0e6, status);
+        heal_engine_end(ring_index, 30.0e6, status);
+        check(status[16] && status[18], $sformatf("ring %0d: DC_STATUS %h after the healing measurement", ring_index,
+                                                   status));
+        if (ring_index == 0) begin
+          #20_000.0;
+          heal_expect_reversed(0, 1, "healing to reversed mode, derived");
+        end
+        top_red_read(ring_index, R_RED_STATUS, status);
+        check(status[7:0] == 8'h08, $sformatf("ring %0d: RED_STATUS %h before the break, REVERSED alone expected",
+                                              ring_index, status));
+
+        // the break while reversed
+        if (ring_index == 0) heal_snapshot(0);
+        wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 2) + longint'(random.below(ring.fast_ns)));
+        red_break(ring_index, 3);
+        break_cycle = red_breaks[ring_index][$].cycle;
+        wait_system(ring.boundary(break_cycle + 4 + flight) + longint'(random.below(ring.fast_ns)));
+        if (ring_index == 0) begin
+          for (int unsigned j = 1; j <= node_count(0); j++)
+            heal_expect(0, j, j <= 3 ? HEAL_PATH_KEEP_OFFSET : HEAL_UNCHANGED, 1'b0,
+                        "break while reversed, derived");
+        end
+        heal_from = cycle_at(ring_index, $realtime);
+        red_heal(ring_index, 3, 40.0 * real'(ring.fast_ns), healed_at);
+        red_break_checks(ring_index, 3, break_cycle, heal_from);
+        red_done[ring_index] = 1'b1;
+      end
+    join_none
+  end
+  wait (red_done[0] && red_done[1]);
+  red_stop();
+  red_summary();
+  $display("break while reversed: %0d and %0d DC engine frames forwarded, each equal to its caught copy",
+           red_acyclic_forwarded[0], red_acyclic_forwarded[1]);
+  check(red_acyclic_forwarded[0] + red_acyclic_forwarded[1] > 0,
+        "no DC engine frame was caught and forwarded, so their check was not exercised");
+  for (int unsigned r = 0; r < RINGS; r++) red_final(r, 2, 2, 1'b1, red_healed_at(r));
+endtask
+
 `BDC_TB_TEST("heal_lost", test_heal_lost())
 `BDC_TB_TEST("heal_break_near", test_heal_break(1'b0))
 `BDC_TB_TEST("heal_break_far", test_heal_break(1'b1))
+`BDC_TB_TEST("heal_reset_start", test_heal_reset_start())
+`BDC_TB_TEST("break_reversed", test_break_reversed())

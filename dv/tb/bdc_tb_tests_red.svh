@@ -194,6 +194,48 @@ function automatic void red_check_piece(int unsigned r, bdc_ref_copies record, b
   if (first == 0 && record.time_datagrams()) red_time_patched[r]++;
 endfunction
 
+// Caught DC engine and DMA frames, and the check of their forwarded frames
+// against them ("Architecture", Receive path; "Fieldbus protocol", Pieces):
+// the frame as it returned, with F set and a piece field of first index 0
+// and L set. Such frames are never cut, and only the system frame carries
+// time datagrams. Tests that set red_acyclic_forward_check apply it.
+bit             red_acyclic_forward_check = 1'b0;
+bdc_model_frame red_acyclic_returns   [RINGS][int];
+int unsigned    red_acyclic_forwarded [RINGS];
+
+function automatic void red_check_acyclic_forward(int unsigned r, int side, bdc_model_frame frame);
+  logic [9:0] tag;
+  logic [3:0] gen;
+  int key;
+  bdc_model_frame expected;
+  get_tag(frame.data, tag, gen);
+  key = 2 * red_key(gen, tag) + (1 - side);
+  checks++;
+  if (!red_acyclic_returns[r].exists(key)) begin
+    fail($sformatf("ring %0d: forwarded non-cyclic frame with tag %0d generation %0d on side %0d, no copy caught on side %0d",
+                   r, tag, gen, side, 1 - side));
+    return;
+  end
+  expected = red_acyclic_returns[r][key].copy();
+  expected.data[AREA_OFFSET+1][AREA_FORWARDED_BIT-8] = 1'b1;
+  expected.data[bdc_ref_copies::PIECE_OFFSET] = 8'h80;
+  if (frame.data.size() != expected.data.size()) begin
+    fail($sformatf("ring %0d: forwarded non-cyclic frame with tag %0d generation %0d of %0d bytes, caught copy %0d", r,
+                   tag, gen, frame.data.size(), expected.data.size()));
+    return;
+  end
+  foreach (expected.data[i]) begin
+    if (frame.data[i] != expected.data[i]) begin
+      fail($sformatf("ring %0d: forwarded non-cyclic frame with tag %0d generation %0d byte %0d is %02h, the caught copy gives %02h",
+                     r, tag, gen, i, frame.data[i], expected.data[i]));
+      return;
+    end
+  end
+  red_acyclic_forwarded[r]++;
+  $display("ring %0d: forwarded non-cyclic frame with tag %0d generation %0d on side %0d equals its caught copy, %0d bytes",
+           r, tag, gen, side, frame.data.size());
+endfunction
+
 // a copy on the wire of P (side 0) or S (side 1)
 function automatic void red_on_wire(int unsigned r, int side, bdc_model_frame frame);
   real launch_at;
@@ -236,8 +278,10 @@ function automatic void red_on_wire(int unsigned r, int side, bdc_model_frame fr
     return;
   end
 
-  // frames of the DC engine and the DMA are theirs to check
+  // frames of the DC engine and the DMA are theirs to check, but for their
+  // forwarding
   if (!frame.cyclic()) begin
+    if (frame.forwarded() && red_acyclic_forward_check) red_check_acyclic_forward(r, side, frame);
     red_acyclic[r]++;
     return;
   end
@@ -308,9 +352,15 @@ function automatic void red_on_return(int unsigned r, int side, bdc_model_frame 
   int key;
   bdc_ref_copies record;
   bdc_model_frame view;
-  if (frame.data.size() <= DG_AREA_OFFSET || !frame.cyclic()) return;
+  if (frame.data.size() <= DG_AREA_OFFSET) return;
   get_tag(frame.data, tag, gen);
   key = red_key(gen, tag);
+  if (!frame.cyclic()) begin
+    if (!frame.forwarded() && frame.cut_len < 0 && !frame.damaged && frame.inject == INJECT_NONE
+        && bdc_ref_copies::side_of_copy(frame) == side)
+      red_acyclic_returns[r][2 * key + side] = frame.copy();
+    return;
+  end
   if (!red_records[r].exists(key)) begin
     fail($sformatf("ring %0d: a return on side %0d with tag %0d generation %0d matches no launch", r, side, tag,
                    gen));
@@ -1009,13 +1059,10 @@ bit red_done[RINGS];
 task automatic red_break_and_heal(int unsigned r, int unsigned segment, longint unsigned cycle,
                                   bdc_model_random random, bit mid_frame = 1'b0, bit heal = 1'b1,
                                   longint break_offset = -1);
-  red_cost_t cost;
-  real delay;
   real healed_at;
   bdc_ref_ring ring;
   longint unsigned heal_from;
   longint unsigned break_cycle;
-  int unsigned heal_lost;
   longint unsigned flight;
   ring = model.rings[r];
   flight = flight_cycles(r);
@@ -1028,6 +1075,20 @@ task automatic red_break_and_heal(int unsigned r, int unsigned segment, longint 
   heal_from = cycle_at(r, $realtime);
   if (heal) red_heal(r, segment, 40.0 * real'(ring.fast_ns), healed_at);
   else red_repair_unmeasured(r, segment);
+  red_break_checks(r, segment, break_cycle, heal_from);
+endtask
+
+// position, break cost and losses at healing of the last break, two cycles
+// plus the flight after the repair
+task automatic red_break_checks(int unsigned r, int unsigned segment, longint unsigned break_cycle,
+                                longint unsigned heal_from);
+  red_cost_t cost;
+  real delay;
+  bdc_ref_ring ring;
+  int unsigned heal_lost;
+  longint unsigned flight;
+  ring = model.rings[r];
+  flight = flight_cycles(r);
   wait_system(ring.boundary(cycle_at(r, $realtime) + 2 + flight));
   delay = red_position_delay(r, red_breaks[r][$], segment);
   cost = red_cost(r, break_cycle > flight ? break_cycle - flight : 0, break_cycle, heal_from - 1);

@@ -115,10 +115,12 @@ $(eval $(call top_test,table_overlap,600000))
 
 # healing with the DC engine: a lost latch frame, a break in the healing on
 # either side; every one spans the engine's 2^24 ns baseline
-HEAL_TESTS := heal_lost heal_break_near heal_break_far
+HEAL_TESTS := heal_lost heal_break_near heal_break_far heal_reset_start break_reversed
 TESTS += $(addprefix top_,$(HEAL_TESTS))
 $(eval $(call top_test,heal_lost,40000000))
 $(eval $(call top_test,heal_break_near,40000000))
 $(eval $(call top_test,heal_break_far,40000000))
+$(eval $(call top_test,heal_reset_start,44000000))
+$(eval $(call top_test,break_reversed,30000000))
 LONG_TOP_TESTS += $(HEAL_TESTS)
 $(foreach test,$(HEAL_TESTS),$(eval top_$(test)_SIMS := sim4))
