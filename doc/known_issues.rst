@@ -90,9 +90,17 @@ as passing once they pass.
        reference model on seed 1 under the four-state simulator, and no cycle
        was flagged. Ring 0 healed into reversed mode, and ``RED_STATUS`` read
        0x00040088 (``REVERSED`` and ``RETURNING``) at the final check, which
-       allows neither. Healing into reversed mode is a normal outcome, so the
-       final check of this test is taken to be at fault. It has not been run
-       again.
+       then allowed neither. Healing into reversed mode is a normal outcome,
+       so the final check now follows "Interface" (Redundancy) as
+       "Verification plan" states for this test. It has not been run again.
+   * - ``top_heal_reset_start``, ``top_break_reversed``
+     - Added without a run to their end. ``top_heal_reset_start`` runs
+       ``top_heal_reset`` and then a fresh DC measurement and a healing
+       measurement, and ``top_break_reversed`` a DC measurement and a
+       healing measurement before its break while reversed, each of at least
+       2^24 ns. On a heavily loaded shared machine the four-state simulator
+       ran about 6 µs of simulated time a second during a measurement, so
+       neither was run to its end.
    * - ``top_break_middle``, ``top_break_frame``
      - On the 256-node ring the frames of slots 1 and 3 caught on P after a
        break in segment 129 can be forwarded neither whole nor in pieces.
@@ -121,24 +129,20 @@ as passing once they pass.
        long`` at 33.9 and 50.7 ms, and ``RED_STATUS`` still reads
        0x00000088 at the end. Every other check passes.
    * - ``top_break_second``
-     - Fails under the four-state simulator on seed 1. The position now
-       stays at the break nearer P (2), but neither repair heals the ring:
-       the nodes between the two breaks keep the ports towards both breaks
-       closed, so neither copy reaches them and the healing cannot read node
-       k+1. At the end ``RED_BREAKS`` reads 1 and ``RED_HEALS`` 0 against 2
-       each, and cycles are lost after the last repair. "Architecture"
-       (Healing) states the case and gives no way yet to reopen those ports.
-       One way would be to open the near port of the first break at once
-       when it regains link while a second break remains, which only
-       lengthens the line from P, and then to heal the second break as a
-       first one. Node k+1 cannot be written before port 1 of node k opens,
-       and until its own port 0 opens every frame that comes back to it is
-       turned back towards the second break ("Fieldbus protocol", Ports and
-       loop-back). The write that opens node k+1 would therefore have to
-       ride in the first frame through node k and take effect before that
-       frame's head comes back to node k+1, which a short line past it does
-       not allow. The ``top_break_order`` tests below run the other orders
-       of breaks and repairs.
+     - Failed under the four-state simulator on seed 1 before "Fieldbus
+       protocol" (Closed ports and timed opening) let an isolated node open a
+       port that regains link. The position stayed at the break nearer P
+       (2), but neither repair healed the ring, because the nodes between
+       the two breaks kept the ports towards both breaks closed. At the end
+       ``RED_BREAKS`` read 1 and ``RED_HEALS`` 0 against 2 each, and cycles
+       were lost after the last repair. The node models now follow the rule,
+       and the test makes its first repair only once the nodes between the
+       breaks are isolated. The main device's side of such a healing is not
+       built yet, and the test has not been run to its end since. Its final
+       counts of two breaks and two healings were written before the rule
+       and must follow what "Interface" gives the main device for it. The
+       ``top_break_order`` tests below run the other orders of breaks and
+       repairs.
    * - ``top_break_order_24_42``, ``top_break_order_42_24``,
        ``top_break_order_42_42``
      - Fail under the four-state simulator on seed 1, for the reason of
@@ -148,7 +152,8 @@ as passing once they pass.
        then 2). On both rings of each test neither repair heals the ring,
        ``RED_STATUS`` stays 0x00020005 (broken, position 2), ``RED_BREAKS``
        reads 1 and ``RED_HEALS`` 0 against 2 each, and nodes 2 to 5 keep a
-       port closed at the end.
+       port closed at the end. This was seen before the first repair waited
+       for the nodes between the breaks to be isolated.
    * - ``top_step``
      - Fails on seed 1 under the four-state simulator. The pacer follows the
        grid of the new time, but frames handed to a transmit mux before a
@@ -503,10 +508,10 @@ Weaknesses
        14 µs a second of processor time, so ``top_dc_delay``, ``top_dc_sync``,
        ``top_dc_servo``, ``top_dc_c3`` and ``top_dc_heal`` take 25 minutes to
        an hour each, well past the CI aim. The
-       delay test keeps node rates 1.5 ppm apart (design review S7). Healing
-       is tested on an eight-node ring that heals to normal mode only, with
-       neither the retries after a lost frame nor a core reset during a
-       healing, and reversed mode has no top-level test. The node offsets are
+       delay test keeps node rates 1.5 ppm apart (design review S7).
+       ``top_dc_heal`` heals an eight-node ring to normal mode only, and the
+       retries, the core reset, reversed mode and a break while reversed are
+       left to the healing tests of "Verification plan". The node offsets are
        checked only against the main device's time right after the writes.
        The main device's error in ``top_dc_sync`` and ``top_dc_servo`` is
        mostly a constant offset (a mean of 4.0 to 6.7 ns within 4.1 to 7.0 ns
@@ -540,11 +545,17 @@ Weaknesses
        step is forced. No test yet makes a frame late and the next one on
        time, because no build time is specified from which a table could do
        so. There is no top-level test of a received frame meeting a full MAC
-       receive FIFO, of a break while the
-       ring is reversed, of a fresh ``START`` and healing after a core reset
-       in a healing, or of a forwarded DC engine or DMA frame compared field
-       by field with its caught copy. No test completes a healing to
-       reversed mode, so the derived expectations of that case are unused.
+       receive FIFO, or of a caught DMA frame, so a forwarded DMA frame is
+       never compared with its caught copy. Forwarded DC engine frames are
+       compared field by field with their caught copies in
+       ``top_break_reversed`` only. ``top_break_reversed`` (a healing to
+       reversed mode and a break while reversed) and
+       ``top_heal_reset_start`` (a fresh ``START`` and a healing after a core
+       reset in a healing) need two DC measurements of 2^24 ns each and
+       were not run to their end (see Failing tests). ``top_break_sources``
+       takes a node that adds nothing to the WKC of a complete copy as no
+       break event, because "Architecture" (Detection) names only the
+       shortfall of a partial copy.
    * - Layout
      - The block is laid out unit by unit, never whole, so the wires between
        units, the top-level clock tree and the skew between the trees of two
@@ -571,6 +582,12 @@ Weaknesses
    * - Node models
      - A frame goes round the ring model only once received whole, so on a
        ring whose loop time is shorter than the frame the return starts late.
+       The isolation timer of a node runs in true time, not in the node's
+       own clock, which moves its end by at most 210 ns. The model opens a
+       port of an isolated node only at the instant that port gains link, so
+       a port that regained link before its node became isolated stays
+       closed until it is opened. "Fieldbus protocol" (Closed ports and
+       timed opening) does not say which of the two is meant.
        A node within about 1 ppm of the main device does not average out its
        timestamp error (design review S7).
    * - Specification
