@@ -16,13 +16,18 @@ Features not built
 
    * - Item
      - Reason or state
-   * - Protocol models of arrival and release
-     - The Murphi models of "Tag protocol" do not model the arrival marks,
-       the held state, the release of non-cyclic frames at the gate or the
-       retirement of a frame refused a tag, nor pieces. ``make model`` was
-       run again before the forwarding in pieces was merged: the full runs of
-       both models pass with the state counts of "Tag protocol", Results.
-       The two-slot run to a depth of 30 rules passes too.
+   * - Protocol models of release and pieces
+     - The message model of "Tag protocol" now holds the arrival marks and
+       the held state, bounded at a depth of 40 rules (``make model``, run
+       once through the model's run script on a heavily loaded machine, see
+       "Tag protocol", Results). It still leaves out the release of
+       non-cyclic frames at the gate, the retirement of a frame refused a tag,
+       pieces and a second break. ``make model-counterexamples`` was not run
+       again after the marks were added, and the scenario of the
+       ``ARRIVAL_HOLD`` counterexample (a copy stored at its deadline) has no
+       test of its own. The test cases listed in "Tag protocol", Test cases
+       from the models, are scenarios; none is a test of that name, and their
+       mapping onto the tests of the suite has not been written down.
    * - Caught queue of the receive buffer
      - The plan keeps a caught copy in its receive buffer until its last
        piece has been read. The forwarder's own store of one frame is built
@@ -423,6 +428,16 @@ Weaknesses
        frame's release from the gate's queue, a few cycles after the gate's
        commit, so a mode change in between gives the frame the new mode's
        ``BROKEN`` and deadline while its copies follow the old one.
+       An arrival mark is cleared only when its copy is handed to
+       forwarding, so a mark written by an earlier allocation of a tag stays
+       valid until the next report of its copy bit. A due deadline counts such
+       a mark when the generation matches, and for a cyclic frame the low 16
+       bits of the cycle number too. A non-cyclic frame launched in broken
+       mode whose S copy is lost, on a reserved tag whose S mark was last
+       written 16 allocations earlier, is therefore held with no deadline and
+       never retires, which would stop its DMA slot and the ring's drain. This
+       was found by reading and is not tested. Clearing both marks at
+       allocation would remove it.
        The exactly-once proof is bounded at depth 24 (``make formal``).
        A proof by k-induction at depth 12 failed its induction step on the
        retirement property, so no unbounded proof exists. On the shared

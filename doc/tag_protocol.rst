@@ -306,15 +306,20 @@ Left out of the models:
 
 A full run with two slots per cycle, on an earlier version of the message
 model, had not finished after 15 minutes and 42 million states. The full run
-therefore uses one slot, and two slots are run to a depth of 30 rules.
+therefore uses one slot and no marks. The run with the marks is bounded at a
+depth of 40 rules, and two slots, with the marks, are run to a depth of 30.
 
 Results
 -------
 
-Measured with ``make model`` on an 8-core machine that was shared with other
-jobs. Each checker runs on every core and must finish within five minutes.
-The times exclude compiling the checkers, which takes one to five minutes
-each.
+Each run of ``make model`` must finish within five minutes on the checker's
+threads, one per core. The times exclude compiling the checkers, which takes
+one to five minutes each on an idle machine. The runs of the message model
+below were made one at a time through the model's run script, each with the
+constants and bound that ``make model`` gives it, on an 8-core machine whose
+load stood at 50 to 70, so their times are far above those of an idle machine.
+The pipeline model has not changed since its last run, which is given as it
+was measured on a machine loaded about eight times over its cores.
 
 .. list-table::
    :header-rows: 1
@@ -324,27 +329,30 @@ each.
      - States
      - Rules fired
      - Time
-   * - ``bdc_tag_messages``
+   * - ``bdc_tag_messages``, no marks
      - 858,787
      - 3,014,041
-     - 29 s
+     - 73 s
+   * - ``bdc_tag_messages``, depth 40
+     - 873,192
+     - 2,711,301
+     - 210 s
+   * - ``bdc_tag_messages``, two slots, depth 30
+     - 1,667,615
+     - 5,265,282
+     - 264 s
    * - ``bdc_tag_pipeline``
      - 1,445,684
      - 11,191,368
-     - 25 s
-   * - ``bdc_tag_messages``, two slots, depth 30
-     - 2,207,661
-     - 7,022,286
-     - 93 s
+     - 100 s
 
-On a later tree, before the forwarding in pieces, on a machine loaded about
-eight times over its cores, the message model took 102 s and the pipeline
-model 100 s, with the same counts of states and rules. The two-slot run to
-depth 30 passed in 164 s after 2,181,626 states and 6,861,745 rules fired,
-fewer than in the table. The cause of the difference was not looked into.
+The run without marks reaches the same states as the message model did before
+the marks were added, since it then behaves as that model did.
 
 ``make model-counterexamples`` switches each rule off on a copy of its model
-and passes only if the checker reports the counterexample again.
+and passes only if the checker reports the counterexample again. Every rule
+but ``ARRIVAL_HOLD`` is switched off in the model without marks, in which it
+was found.
 
 Counterexamples
 ---------------
@@ -359,6 +367,11 @@ constant names the switch in the model.
    * - Constant
      - Trace
      - Rule
+   * - ``ARRIVAL_HOLD``
+     - A frame is launched after a break and before the ring is broken. Its
+       copy waits in a receive queue when its deadline passes, and the frame
+       retires lost.
+     - a due deadline holds a frame whose awaited copies are marked arrived
    * - ``RX_QUEUES``
      - A break in the middle segment. The P copy of cycle c returns partial
        and is forwarded. The S copy of cycle c+1 returns on S first and waits
