@@ -456,6 +456,9 @@ $(BUILD)/equivalence/%.result: FORCE
 # reset is released
 GATE_TEST := top_smoke
 GATE_SEED := 1
+# The cover points of the top testbench read signals inside the RTL hierarchy, which the
+# flat netlist does not have, so they are left out. They hold no check.
+GATE_LEAVE_OUT := $(COVERAGE_POINTS)
 GATE_NETLIST := $(BUILD)/synth/$(SYNTH_TOP)/$(SYNTH_TOP).v
 GATE_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -466,7 +469,8 @@ gate-level:
 	@folder=$(BUILD)/gate; log=$$folder/$(GATE_TEST).log; \
 	{ echo rtl/bdc_pkg.sv; printf '%s\n' $(GATE_CELL_MODELS); \
 	  echo "-f $(ELAB_MODELS)"; echo $(GATE_NETLIST); \
-	  grep -v -e '^-f rtl/' $($(GATE_TEST)_FILES); } > $$folder/$(GATE_TEST).f; \
+	  grep -v -e '^-f rtl/' $(addprefix -e ,$(GATE_LEAVE_OUT)) $($(GATE_TEST)_FILES); } \
+	  > $$folder/$(GATE_TEST).f; \
 	if [ -s $(GATE_NETLIST) ]; then \
 	  $(call SIM4_RUN,$$folder/$(GATE_TEST).f,$($(GATE_TEST)_TOP),$(GATE_SEED),$($(GATE_TEST)_PLUSARGS) $(SIM4_GATE_FLAGS)) \
 	    > $$log 2>&1; rc=$$?; else echo "no netlist: run make synth first" > $$log; rc=1; fi; \
