@@ -246,20 +246,21 @@ Targets
        it needs no second build or run; the counters made the generated C++
        of the top-level testbench 18 % larger (62.6 MB against 52.8 MB).
    * - 480 MHz
-     - Met by the estimate of layout for the whole block, and met after
-       layout by the units that ``make pnr`` has laid out and passed (see
-       "Synthesis", Layout results). With every unit in the block, ``make
-       synth`` gives 690,123 cells and the estimate meets 2,083 ps with 20 ps
-       to spare, its latest path in the transmit mux's gate sums. The slack of
-       the netlist before any repair, with ideal clocks and wires by fan-out
-       alone, is −1,609 ps, on the unbuffered read address of a receive
-       buffer's 64 macros. The block is not laid out whole, and the paths
-       between units are judged only through the half-cycle port budget of
-       each unit's layout. The units alone (``make synth-units``) were last
-       run on earlier trees, where the tag tracker missed by 461 ps, the
-       transmit mux by 32 ps, the redundancy gate by 81 ps and the common lint
-       top by 126 ps, each on a path from an input port to an output port,
-       which the unit constraints leave no time.
+     - Not met. On the tree of commit 3e1c5a3, ``make synth`` gives 788,334
+       cells, and the estimate of layout misses 2,083 ps by 21 ps on the
+       33-bit launch time difference of the transmit mux of ring 0 (see
+       "Synthesis", Results). The slack of the netlist before any repair, with
+       ideal clocks and wires by fan-out alone, is −1,675 ps, on the
+       unbuffered write address of the 16 macros of a frame builder's frame
+       store. The block is not laid out whole, and the paths between units are
+       judged only through the half-cycle port budget of each unit's layout,
+       where the MAC and the time base met both corners on the tree of commit
+       068ebb0 (see "Synthesis", Layout results). The units alone (``make
+       synth-units``) were last run on earlier trees,
+       where the tag tracker missed by 461 ps, the transmit mux by 32 ps, the
+       redundancy gate by 81 ps and the common lint top by 126 ps, each on a
+       path from an input port to an output port, which the unit constraints
+       leave no time.
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).

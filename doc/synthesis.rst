@@ -128,7 +128,7 @@ Results
 -------
 
 The block figures below were measured by ``make synth`` on the tree of
-commit 068ebb0, which has every unit in the block. The unit figures were
+commit 3e1c5a3, which has every unit in the block. The unit figures were
 measured by ``make synth-units`` on earlier trees and were not measured
 again. The units ``bdc_sched``, ``bdc_frame_builder``, ``bdc_image_mem``,
 ``bdc_image_port``, ``bdc_tx_mux``, ``bdc_redundancy`` and
@@ -148,22 +148,31 @@ clock on the netlist as written before buffering.
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_top``
-     - 380,613
-     - 690,123
-     - 171,560
-     - +20 ps, met
-     - ``clk`` −1,609, ``gmii_tx_clk`` +3,355, each ``gmii_rx_clk<i>`` +2,420
+     - 398,253
+     - 788,334
+     - 189,984
+     - −21 ps, missed
+     - ``clk`` −1,675, ``gmii_tx_clk`` +3,335, each ``gmii_rx_clk<i>`` +2,420
 
-The latest path of the estimate runs in the transmit mux of ring 1, from
-``g1_now_q`` of port 0 to ``g2_next_low_q`` of port 1, a chain of full adders
-with 20 ps to spare. Every path of the estimate meets, so no path of the block
-run is handed to a designer. The per-clock slack of the netlist before
-buffering is set by unbuffered nets of high fan-out, the worst being the read
-address of the receive buffer (``g_ring[0].u_ring.g_rx[1].u_rx_buffer``),
-whose ``u_publish.read_pointer`` drives the address pins of a column of 64
-``fakeram7_256x32`` macros without a buffer (−1,609 ps). Layout buffers such
-nets. The unit layout of the receive buffer below times this net after
-buffering.
+The run fails, because the estimate misses the core clock by 21 ps. The
+latest path of the estimate runs in the transmit mux of ring 0, from
+``g1_now_q`` of port 1 to ``g2_next_low_q[32]`` of port 0, which is the
+33-bit difference of the next launch time and the present time. Synthesis
+shares the ``g1_now_q`` register of the two ports of a ring and builds the
+difference as a chain of 16 full adders and 10 majority cells behind an
+inverter with a fan-out of 7, which arrives 1,643 ps after the register's
+clock pin. On the tree of commit 068ebb0 the same path met with 20 ps to
+spare. It is handed back to the transmit mux.
+
+The per-clock slack of the netlist before buffering is set by unbuffered nets
+of high fan-out. The worst is the write address of the frame store of the
+builder of ring 0, where ``gen_state_q[4]`` reaches ``waddr_in[5]`` of all 16
+``fakeregfile_128x64`` macros without a buffer (−1,675 ps), and the next is
+the address of a receive buffer's column of 64 ``fakeram7_256x32`` macros
+(−1,621 ps). Layout buffers such nets.
+
+The run took 12.6 minutes of wall time on a shared machine with
+``JOBS=3`` and peaked at 2.9 GB.
 
 .. list-table:: Units, measured by ``make synth-units``
    :header-rows: 1
