@@ -564,11 +564,13 @@ Weaknesses
        clocks and resets and the clock crossings are not checked by the proof.
        Only the units that passed ``make pnr`` were proved.
    * - Gate level
-     - The block netlist ran ``top_smoke``, ``top_loop`` and ``top_loop1``
-       (frames on ring 0 and on ring 1, one ring at a time) from unknown
-       state. ``top_tx``, which sends frames on both rings at
-       once, was stopped by the machine's out-of-memory killer and has no
-       result, and the netlist was run without timing.
+     - The block netlist of commit 3e1c5a3 ran ``top_smoke`` (every control
+       output known after reset from unknown state) and ``top_launch``
+       (frames on both rings at once), and an earlier netlist ran
+       ``top_loop`` and ``top_loop1``. The runs have no timing, leave out the
+       top testbench's cover points and run without the tag and guard band
+       checkers, which bind to RTL modules that the flat netlist lacks.
+       ``top_tx``, with a 256-node ring, has no gate-level result.
    * - Node models
      - A frame goes round the ring model only once received whole, so on a
        ring whose loop time is shorter than the frame the return starts late.

@@ -600,11 +600,22 @@ gate cell. Every register starts at X. ``top_smoke`` releases the resets,
 waits for the register port and then checks that every GMII, sync,
 interrupt, register port and image port control output is known, before its
 register and ring settings tests. ``GATE_TEST=top_loop`` and
-``GATE_TEST=top_loop1`` send frames round ring 0 and ring 1. The top-level
-test that sends frames on both rings at once, ``GATE_TEST=top_tx``, was
-started once on the same netlist and was stopped by the machine's
-out-of-memory killer after 27 minutes, with 1.8 GB resident, before it
-finished, so it has no result.
+``GATE_TEST=top_loop1`` send frames round ring 0 and ring 1, and
+``GATE_TEST=top_launch`` runs the launch test of the top testbench, with
+frames on both rings at once.
+
+The top testbench's cover points read signals inside the RTL hierarchy,
+which the flat netlist does not have, so a gate-level run leaves them out.
+They hold no check. The checkers that the testbench binds into the tag
+tracker and the transmit mux find no such modules in the netlist and do not
+run, so the tag and guard band invariants are checked at RTL only. The
+netlist has no timing in these runs.
+
+A run of the top testbench on the block netlist needs about 2.3 GB. The run of
+``top_launch`` peaked at 2.28 GB resident and took 22.6 minutes of wall time
+on a shared machine. An earlier run of ``top_tx``, whose ring 1 has 256 node
+models, was stopped by the machine's out-of-memory killer after 27 minutes
+with 1.8 GB resident, while other jobs filled the memory, so it has no result.
 
 .. list-table:: The block netlist, measured by ``make gate-level``
    :header-rows: 1
@@ -614,7 +625,12 @@ finished, so it has no result.
      - Result
    * - ``top_smoke`` (seed 1)
      - passes after 4,675 core cycles, every control output known after
-       reset
+       reset (netlist of commit 3e1c5a3)
+   * - ``top_launch`` (seed 1)
+     - passes after 163,530 core cycles with 888 checks: 198 frames on each
+       ring go out and return on rings of four node models, six cycles
+       complete on each ring, and all 396 frames start within 3.825 ns of
+       their offsets (netlist of commit 3e1c5a3)
    * - ``top_loop`` (seed 1)
      - passes after 56,281 core cycles: frames of ring 0 loop back through a
        one-node ring model, and their data on the wire and the returned input
@@ -623,3 +639,6 @@ finished, so it has no result.
      - passes after 56,281 core cycles: frames of ring 1 loop back through a
        one-node ring model, and their data on the wire and the returned input
        image are checked
+
+The runs of ``top_loop`` and ``top_loop1`` above were made on the netlist of
+commit 068ebb0 and were not repeated on the present one.
