@@ -444,8 +444,9 @@ that the checker does not read:
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures below were measured by ``make pnr`` (``PNR_THREADS=2``) on the
-tree of commit 068ebb0 with the flow of this document. Slack is in
+The figures below were measured by ``make pnr`` with the flow of this
+document, on the tree of the commit given beside each unit (``PNR_THREADS=2``
+on commit 068ebb0, ``PNR_THREADS=3`` on commit 3e1c5a3). Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells.
@@ -462,7 +463,7 @@ fill cells.
      - Hold BC
      - DRC, unrouted
      - Result
-   * - ``bdc_mac``
+   * - ``bdc_mac`` (068ebb0)
      - 5,265 µm² (62 %)
      - +140.7 (``clk``)
      - +27.2 (``clk``)
@@ -470,7 +471,7 @@ fill cells.
      - +17.1 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_timebase``
+   * - ``bdc_timebase`` (068ebb0)
      - 8,977 µm² (61 %)
      - +59.1 (``clk``)
      - +37.5 (``clk``)
@@ -478,7 +479,7 @@ fill cells.
      - +14.5 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_tx_mux``
+   * - ``bdc_tx_mux`` (068ebb0)
      - not reached
      - −196.2 (``clk_ports``), worst setup at the clock tree step
      - not reached
@@ -486,7 +487,7 @@ fill cells.
      - not reached
      - not reached
      - fail
-   * - ``bdc_rx_buffer`` (core utilization 40 %)
+   * - ``bdc_rx_buffer`` (068ebb0, core utilization 40 %)
      - 26,540 µm² (42 %) after routing
      - not timed
      - not timed
@@ -494,7 +495,7 @@ fill cells.
      - not timed
      - 249, 0
      - fail
-   * - ``bdc_rx_buffer`` (core utilization 25 %)
+   * - ``bdc_rx_buffer`` (068ebb0, core utilization 25 %)
      - not timed
      - not timed
      - not timed
@@ -502,13 +503,21 @@ fill cells.
      - not timed
      - 919, 0
      - fail
-   * - ``bdc_image_mem``
+   * - ``bdc_image_mem`` (068ebb0)
      - 31,985 µm² (44 %)
      - −5.0 (``clk_ports``)
      - +17.6 (``clk``)
      - +412.9 (``clk``)
      - −109.3 (``clk_ports``)
      - 0, 0
+     - fail
+   * - ``bdc_frame_builder`` (3e1c5a3)
+     - 12,494 µm² (53 %) after routing
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - 1,231, 0
      - fail
 
 The transmit mux stopped in the clock tree step. Its worst setup path there,
@@ -547,12 +556,23 @@ routing, as the repair reported), and the response outputs are late for setup
 and early for hold at once, so they need a register of their own before the
 port.
 
-The return processor was stopped in its clock tree step to make room for the
-second run of the receive buffer. The tag tracker, frame builder, scheduler,
-image port, registers, DMA, redundancy manager and DC engine were not laid
-out in the time available. They stay in ``PNR_UNITS``, so ``make pnr`` runs
-them, and the block's layout is not signed off until they pass.
+The frame builder, on the tree of commit 3e1c5a3, met both corners at global
+routing (worst setup +23.1 ps, worst hold +20.0 ps, from the flow's global
+routing report) but left 1,231 violations after detailed routing (599 metal
+spacing, 194 end-of-line keep-outs, 181 end-of-line spacing, 133 shorts, 87
+corner spacing, 22 cut spacing, 13 dead ends and 2 minimum area), 1,141 of
+them on M4. Of these, 1,196 lie within the outlines of the 16
+``fakeregfile_128x64`` macros of its frame store. Each macro has its 212 pins
+on M4 along one long edge, and the macro placer set the macros side by side
+in two rows with channels of 1.8 to 4.9 µm between them, which the 2 µm halo
+of the config allows. The extraction of the final report refused the shorts,
+so the run has no timing after routing. A wider halo for the macros is the
+next step. It was not run.
 
+The return processor, tag tracker, scheduler, registers, DMA, redundancy
+manager and DC engine were not laid out on the present tree, and the
+transmit mux was not run again. They stay in ``PNR_UNITS``, so ``make pnr``
+runs them, and the block's layout is not signed off until they pass.
 
 The three runs of the MAC before the present config missed hold at ``BC``:
 with the ports on the real clock and a 20 ps hold margin (hold ``BC``
