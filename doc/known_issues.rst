@@ -484,13 +484,13 @@ Weaknesses
        report turn's bound, which ``make formal`` proves by induction, and on
        the index arithmetic of the pick. Row 7 rests on reading alone.
        Row 20 left the table because its line is gone (the tracker's update
-       condition became the last branch after the piece rules), and the
+       condition became the last branch after the piece rules). The
        replacement drawn for the tag tracker, row 35 (the report turn
-       updated when no report is taken instead of when one is), survives
-       the ``tag_tracker`` test under both simulators. It changes only the
-       order in which the tracker's changers are served, which no test or
-       assertion checks yet, so ``make mutants`` fails on it until a test of
-       that order is written.
+       updated when no report is taken instead of when one is), breaks the
+       bound within which a waiting changer is taken ("Tag tracker", Record
+       pipeline). The tracker asserts that bound and its testbench checks it
+       at the ports, and ``tag_tracker`` kills the row under the four-state
+       simulator.
    * - Launch checker
      - The clock offset between simulation and system time is chosen within
        its snapshot window, which takes up part of a constant launch error:

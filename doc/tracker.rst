@@ -51,6 +51,17 @@ port serves a lookup first, then the deadline check, then a launch report.
 The write port serves an update first, then the deadline check, then a launch
 report, then an allocation, and a write that loses waits.
 
+Launch reports, releases and starts share one stage that takes one of them
+at a time. Its five changers are served in turn in this order: the report of
+the builder, the reports of the muxes of copies P and S, the gate's release
+and the start of a forwarded frame. After a take the turn passes to the
+changer after the one taken. The changer picked is the first offered at or
+after the turn, and while it cannot be taken no other changer is taken
+either. A changer that stays offered is therefore taken within five takes,
+at most four of them of other changers, which an assertion checks. A release
+is offered only while its launch entry fits its queue. A report that changes
+nothing is taken without a read, in any cycle in which it is picked.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 82
@@ -260,6 +271,9 @@ Meeting points
    * - a retirement and an allocation
      - A tag is granted no earlier than the cycle after its retirement is
        taken.
+   * - a lookup and the allocation of its tag in one cycle
+     - The lookup reads the record before the allocation writes it, so it is
+       answered not live, as the lookup of a free tag.
    * - the last retirement of a cycle and its closed event
      - The cycle completes two cycles after the later of the two.
 
@@ -368,8 +382,10 @@ is lowered, every tag granted with the last 16 only to non-cyclic frames,
 cycles that close late or whose frames return out of order, the pipeline
 model's counterexamples (two copies of one tag back to back, a deadline that
 falls due during a lookup, a forwarded frame whose launch deadline passes),
-launch reports that meet a lookup, heavy backpressure on every port, and a
-reset in mid-traffic with an allocation offered in the first cycle after it.
+launch reports that meet a lookup, every changer offered at once and at full
+rate, heavy backpressure on every port, and a reset in mid-traffic with an
+allocation offered in the first cycle after it. The testbench counts the takes
+of other changers while a report or a start is offered and fails past four.
 The formal proof is described in "Formal proofs".
 
 Known limits

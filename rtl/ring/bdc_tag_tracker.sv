@@ -1327,6 +1327,32 @@ module bdc_tag_tracker #(
                      owned_q[0].word.pieces_taken + 1'b1 == owned_q[0].word.pieces_sent) ||
                     (owned_q[0].word.pieces_sent == '0 && update.first == '0)))
   else $error("bdc_tag_tracker: forwarded frame completed without every piece");
+
+  // changers in turn: takes of other changers while one is offered
+  logic [2:0] passed_over_q[Changers];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < Changers; i++) passed_over_q[i] <= '0;
+    end else begin
+      for (int i = 0; i < Changers; i++) begin
+        if (!source_valid[i] || (report_take && report_pick == 3'(i))) begin
+          passed_over_q[i] <= '0;
+        end else if (report_take && passed_over_q[i] != '1) begin
+          passed_over_q[i] <= passed_over_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < Changers; i++) begin : g_turn_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     source_valid[i] |-> 32'(passed_over_q[i]) < Changers)
+    else
+      $error(
+          "bdc_tag_tracker: changer %0d passed over by %0d takes", i, $sampled(passed_over_q[i])
+      );
+  end
 `endif
 
 endmodule

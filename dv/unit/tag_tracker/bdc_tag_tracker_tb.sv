@@ -17,6 +17,8 @@ module bdc_tag_tracker_tb;
   localparam longint CompleteLagCycles = 16;
   localparam int unsigned ClearCycles = 1100;
   localparam int unsigned BuilderSource = 0;
+  // the launch reports, the gate's release and the start of a forwarded frame
+  localparam int unsigned Changers = Sources + 2;
   // every frame retires well within the 32 cycles that the tracker counts
   localparam longint CyclePeriodNs = 600;
 
@@ -177,6 +179,7 @@ module bdc_tag_tracker_tb;
   bit          returns_paused;
   bit          close_request;
   bit          same_tag_lookups;
+  bit          changers_paused;
 
   task automatic default_scenario();
     traffic = 1'b0;
@@ -206,6 +209,7 @@ module bdc_tag_tracker_tb;
     returns_paused = 1'b0;
     close_request = 1'b0;
     same_tag_lookups = 1'b0;
+    changers_paused = 1'b0;
   endtask
 
   // stimulus queues
@@ -401,6 +405,11 @@ module bdc_tag_tracker_tb;
   release_item_t release_queue[$];
   release_item_t start_queue[$];
 
+  // takes of other changers while a report or a start is offered; a release
+  // is left out, because the tracker offers it only while its deadline fits
+  int            passed_over [Sources + 1];
+  int            passed_over_peak;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       alloc_valid <= 1'b0;
@@ -414,6 +423,7 @@ module bdc_tag_tracker_tb;
       update_valid <= 1'b0;
       retire_ready <= 1'b0;
       cycle_closed_valid <= 1'b0;
+      passed_over = '{default: 0};
       alloc_waiting   = 1'b0;
       lookup_expected = 1'b0;
       if (alloc_ready || lookup_ready || update_ready || retire_valid || report_ready[0] ||
@@ -429,6 +439,7 @@ module bdc_tag_tracker_tb;
 
       // handshakes of this edge
 
+      model_granted_now = -1;
       if (alloc_valid && alloc_ready) begin
         model_alloc_request(alloc);
         alloc_waiting = 1'b1;
@@ -464,6 +475,33 @@ module bdc_tag_tracker_tb;
         else void'(start_queue.pop_front());
       end
       if (missing_valid && !detect && !broken) model_missing(missing);
+
+      // changers in turn
+      begin
+        int takes;
+        bit offered[Sources+1];
+        bit taken[Sources+1];
+        takes = int'(release_valid && release_ready) + int'(start_valid && start_ready);
+        for (int s = 0; s < Sources; s++) begin
+          takes += int'(report_valid[s] && report_ready[s]);
+          offered[s] = report_valid[s];
+          taken[s] = report_valid[s] && report_ready[s];
+        end
+        offered[Sources] = start_valid;
+        taken[Sources] = start_valid && start_ready;
+        for (int s = 0; s <= Sources; s++) begin
+          if (!offered[s] || taken[s]) begin
+            passed_over[s] = 0;
+          end else begin
+            passed_over[s] += takes;
+            if (passed_over[s] > passed_over_peak) passed_over_peak = passed_over[s];
+            if (passed_over[s] >= Changers) begin
+              fail($sformatf("changer %0d passed over by %0d takes", s, passed_over[s]));
+              passed_over[s] = 0;
+            end
+          end
+        end
+      end
 
       if (lookup_expected) begin
         if (!lookup_rsp_valid) fail("lookup answered late");
@@ -585,7 +623,7 @@ module bdc_tag_tracker_tb;
       // the gate releases non-cyclic frames in grant order
       if (!release_valid || release_ready) begin
         release_valid <= 1'b0;
-        if (release_queue.size() > 0 && release_queue[0].at <= cycle_count &&
+        if (!changers_paused && release_queue.size() > 0 && release_queue[0].at <= cycle_count &&
             chance(source_percent)) begin
           release_valid <= 1'b1;
           release_frame <= '{
@@ -600,7 +638,7 @@ module bdc_tag_tracker_tb;
       // the gate starts handed-off frames, whole or in pieces, on the other port
       if (!start_valid || start_ready) begin
         start_valid <= 1'b0;
-        if (start_queue.size() > 0 && start_queue[0].at <= cycle_count &&
+        if (!changers_paused && start_queue.size() > 0 && start_queue[0].at <= cycle_count &&
             chance(source_percent)) begin
           start_valid <= 1'b1;
           start <= '{
@@ -610,7 +648,7 @@ module bdc_tag_tracker_tb;
               default: '0
           };
           start_from_pieces = 1'b0;
-        end else if (piece_start_queue.size() > 0 &&
+        end else if (!changers_paused && piece_start_queue.size() > 0 &&
                      piece_start_queue[0].at <= longint'(now_ns) && chance(source_percent)) begin
           start_valid <= 1'b1;
           start <= piece_start_queue[0].start;
@@ -622,7 +660,8 @@ module bdc_tag_tracker_tb;
       for (int s = 0; s < Sources; s++) begin
         if (!report_valid[s] || report_ready[s]) begin
           report_valid[s] <= 1'b0;
-          if (report_queue[s].size() > 0 && report_queue[s][0].at <= cycle_count && chance(
+          if (!changers_paused && report_queue[s].size() > 0 &&
+              report_queue[s][0].at <= cycle_count && chance(
                   source_percent
               )) begin
             report_valid[s] <= 1'b1;

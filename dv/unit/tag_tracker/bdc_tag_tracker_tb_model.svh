@@ -55,6 +55,9 @@ int model_cyclic_live;
 // cyclic frames refused a tag, waiting for their not-launched retirement
 bdc_tag_alloc_req_t model_refused[$];
 int retired_count[3];
+// tag granted at this edge; a lookup answered at the same edge read the
+// record in the cycle of the grant's write and saw it free
+int model_granted_now;
 // frames forwarded in more than one piece
 int pieces_taken_seen;
 int pieces_lost_seen;
@@ -152,6 +155,7 @@ function automatic void model_alloc_response(bdc_tag_alloc_req_t request,
          ));
   end
   t = response.tag;
+  model_granted_now = t;
   if (model_tags[t].live) fail($sformatf("tag %0d allocated while in flight", t));
   void'(model_free.pop_front());
   // a lookup of the tag's last use may still be on its way to its update
@@ -245,10 +249,13 @@ function automatic void model_lookup(bdc_tag_lookup_req_t request, bdc_tag_looku
   int t;
   bit may_be_valid;
   bit may_be_invalid;
+  bit before_grant;
   t = request.tag;
-  may_be_valid = model_tags[t].live && model_tags[t].gen == request.gen && !model_settled(t);
+  before_grant = t == model_granted_now;
+  may_be_valid = model_tags[t].live && model_tags[t].gen == request.gen && !model_settled(t) &&
+      !before_grant;
   may_be_invalid = !model_tags[t].live || model_tags[t].gen != request.gen ||
-      model_tags[t].allowed != 0;
+      model_tags[t].allowed != 0 || before_grant;
   if (response.valid && !may_be_valid) begin
     fail($sformatf("lookup of tag %0d gen %0d answered valid", t, request.gen));
   end
@@ -271,8 +278,10 @@ function automatic void model_lookup(bdc_tag_lookup_req_t request, bdc_tag_looku
                    model_tags[t].next_first));
   end
   if (response.valid && !response.live) fail($sformatf("lookup of tag %0d valid but not live", t));
-  if (response.live != model_tags[t].live &&
-      !(model_tags[t].live && model_tags[t].allowed != 0)) begin
+  if (before_grant) begin
+    if (response.live) fail($sformatf("lookup of tag %0d in the cycle of its grant answered live", t));
+  end else if (response.live != model_tags[t].live &&
+               !(model_tags[t].live && model_tags[t].allowed != 0)) begin
     fail($sformatf("lookup of tag %0d: live %0d, expected %0d", t, response.live, model_tags[t].live
          ));
   end

@@ -324,6 +324,33 @@ task automatic forwarded_lost_phase();
   default_scenario();
 endtask
 
+// Reports of all three sources and releases are held back, then offered at
+// once and at full rate, so that each changer waits behind the others.
+task automatic turn_phase();
+  phase = "changers in turn";
+  changers_paused = 1'b1;
+  for (int i = 0; i < 12; i++) begin
+    alloc_item_t item;
+    item = directed_alloc(KIND_CYCLIC, 2'b11, FateReturn, 1500, 1'b1);
+    if (i % 2 == 1) item.fate[0] = FateBuildLate;
+    alloc_script.push_back(item);
+    alloc_script.push_back(directed_alloc(i % 2 ? KIND_DC : KIND_ACYCLIC, 2'b11, FateReturn, 1500,
+                                          1'b1));
+  end
+  wait_allocated();
+  source_percent  = 100;
+  passed_over_peak = 0;
+  changers_paused = 1'b0;
+  close_cycle();
+  wait_cycles(4000);
+  if (passed_over_peak < Changers - 2) begin
+    fail($sformatf("no changer waited behind three others (at most %0d takes)", passed_over_peak));
+  end
+  drain();
+  restart_cycles();
+  default_scenario();
+endtask
+
 task automatic reset_traffic_phase();
   phase = "reset in traffic";
   traffic = 1'b1;
@@ -375,6 +402,7 @@ task automatic run_phases();
   counterexample_phase();
   release_mode_phase();
   forwarded_lost_phase();
+  turn_phase();
 
   retire_percent = 5;
   source_percent = 10;
