@@ -54,10 +54,13 @@ Features not built
    * - Module size
      - The house limit of about 600 lines of logic a module is not met by
        ``bdc_return_proc`` (about 1,700 lines), ``bdc_frame_builder`` (about
-       1,460), ``bdc_tag_tracker`` (about 1,250), ``bdc_dc_engine`` (about
-       1,180), ``bdc_sched_table`` (about 1,000), ``bdc_tx_mux`` (about 950)
-       and ``bdc_sched`` (about 880). The DMA is split along its stages, and
-       the DC engine and the scheduler only in part.
+       1,460), ``bdc_dc_engine`` (about 1,180), ``bdc_sched_table`` (about
+       1,000), ``bdc_tx_mux`` (about 950) and ``bdc_sched`` (about 880). The
+       DMA and the tag tracker are split along their stages, and the DC
+       engine and the scheduler only in part. The tracker's top module keeps
+       the arbiter of its changers, whose lines carry mutant rows 21 and 35,
+       because the mutant script finds a row's line only in the file the row
+       names.
    * - Time datagrams of the S copy
      - Both copies of the system frame carry the egress time with
        ``PORT_TX_LATENCY`` of P (see DC engine under Weaknesses).

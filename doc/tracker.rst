@@ -13,6 +13,36 @@ The unit runs on the core clock ``clk`` with the asynchronous reset
 holds its valid and payload until the transfer. A response marked "no ready"
 is high for one cycle and must be taken.
 
+The tracker is built from one module per stage. The top module holds the
+record array and the queues, and decides which stage reads or writes a record
+in each cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``bdc_tag_tracker``
+     - record array, clear after reset, free list, retirement queue, the four
+       deadline queues, the read and write ports with their order, the turn
+       of the changers, and the tag counts
+   * - ``bdc_tag_alloc``
+     - allocation requests, with their grant or refusal
+   * - ``bdc_tag_lookup``
+     - lookups and updates of the return processor and the two tags it owns
+   * - ``bdc_tag_change``
+     - the read and write of a record for a launch report, release or start
+   * - ``bdc_tag_deadline_check``
+     - choice of a queue head, its check against the record and the arrival
+       marks, and the missing event
+   * - ``bdc_tag_arrivals``
+     - arrival queues and the arrival marks of each copy
+   * - ``bdc_tag_deadline_queue``
+     - one deadline queue and the due flag of its head
+   * - ``bdc_tag_cycles``
+     - frames in flight per cycle and per bank, and cycle completion
+
 Records and free list
 ---------------------
 

@@ -512,6 +512,56 @@ package bdc_pkg;
     bdc_tag_rec_t     rec;
   } bdc_tag_retire_t;
 
+  // tracker stages and its deadline queues
+  localparam int unsigned TAG_SERIAL_W = 16;
+  localparam int unsigned TAG_QUEUES = 4;
+  localparam int unsigned TAG_QUEUE_W = 2;
+  localparam int unsigned TAG_QUEUE_NORMAL = 0;
+  localparam int unsigned TAG_QUEUE_BROKEN = 1;
+  localparam int unsigned TAG_QUEUE_EXTENSION = 2;
+  localparam int unsigned TAG_QUEUE_FORWARDING = 3;
+
+  // held: a due deadline was dropped because every copy it waited for had arrived;
+  // started: a caught frame went out on the other port; pieces of a forwarded
+  // frame: started, taken, first index of the next to take, and whether the
+  // last one has started
+  typedef struct packed {
+    logic                    live;
+    logic [GEN_W-1:0]        gen;
+    logic                    extended;
+    logic                    held;
+    logic                    started;
+    logic [TAG_SERIAL_W-1:0] serial;
+    logic [PIECE_W-1:0]      pieces_sent;
+    logic [PIECE_W-1:0]      pieces_taken;
+    logic [PIECE_W-1:0]      next_first;
+    logic                    last_sent;
+    bdc_tag_rec_t            rec;
+  } bdc_tag_word_t;
+
+  // arrival mark of one copy, valid for one generation and cycle, with the
+  // piece field of a forwarded frame
+  typedef struct packed {
+    logic                    valid;
+    logic [GEN_W-1:0]        gen;
+    logic [WIRE_CYCLE_W-1:0] cycle;
+    logic                    whole;
+    logic [PIECE_W-1:0]      first;
+    logic                    more;
+  } bdc_tag_mark_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]        tag;
+    logic [GEN_W-1:0]        gen;
+    logic [TAG_SERIAL_W-1:0] serial;
+  } bdc_tag_entry_t;
+
+  typedef enum logic [1:0] {
+    CHANGE_REPORT,
+    CHANGE_RELEASE,
+    CHANGE_START
+  } bdc_tag_change_e;
+
   // process image access, one 128-bit line
   typedef struct packed {
     logic                    write;

@@ -40,6 +40,11 @@ rtl/ring/bdc_image_banks.sv
 rtl/ring/bdc_image_mem.sv
 rtl/ring/bdc_tag_deadline_queue.sv
 rtl/ring/bdc_tag_cycles.sv
+rtl/ring/bdc_tag_arrivals.sv
+rtl/ring/bdc_tag_lookup.sv
+rtl/ring/bdc_tag_change.sv
+rtl/ring/bdc_tag_deadline_check.sv
+rtl/ring/bdc_tag_alloc.sv
 rtl/ring/bdc_tag_tracker.sv
 rtl/ring/bdc_dc_engine_check.sv
 rtl/ring/bdc_return_stream.sv
