@@ -60,7 +60,7 @@ top_of = $(if $(filter $(1),$(BUILDS)),$(1),$($(1)_TOP))
 
 .PHONY: help check-tools lint test elab model mutants ci synth synth-units clean FORCE
 .PHONY: sim4-check lint-summary test-summary elab-summary mutants-summary formal-summary
-.PHONY: formal coverage coverage-summary pnr equivalence gate-level
+.PHONY: formal formal-long coverage coverage-summary pnr equivalence gate-level
 
 help:
 	@echo "make check-tools  every tool that ci needs is on PATH"
@@ -74,6 +74,7 @@ help:
 	@echo "make model-counterexamples  each model rule switched off gives its error"
 	@echo "make mutants   mutants of the units in MUTANT_UNITS"
 	@echo "make formal    every proof in dv/formal"
+	@echo "make formal-long  the proofs in dv/formal/long, which make ci leaves out"
 	@echo "make ci        lint, test, elab, coverage, mutants and formal, with one summary line"
 	@echo "make synth     synthesis of the whole block at the slow corner, into build/synth"
 	@echo "make synth-units  each unit of SYNTH_UNITS synthesized alone"
@@ -274,6 +275,16 @@ formal:
 	@rm -f $(BUILD)/formal/*.result
 	@$(MAKE) --no-print-directory -j$(JOBS) $(FORMAL_RESULTS)
 	$(call summarize,formal,$(FORMAL_RESULTS))
+
+# proofs kept out of make ci for their run time, each also with FORMAL_LIMIT
+FORMAL_LONG_PROOFS := $(wildcard dv/formal/long/*.sby)
+FORMAL_LONG_RESULTS := $(patsubst dv/formal/%.sby,$(BUILD)/formal/%.result,$(FORMAL_LONG_PROOFS))
+
+formal-long:
+	@mkdir -p $(BUILD)/formal/long
+	@rm -f $(BUILD)/formal/long/*.result
+	@$(MAKE) --no-print-directory -j$(JOBS) $(FORMAL_LONG_RESULTS)
+	$(call summarize,formal-long,$(FORMAL_LONG_RESULTS))
 
 $(BUILD)/formal/%.result: dv/formal/%.sby FORCE
 	@log=$(BUILD)/formal/$*.log; start=$$(date +%s); \

@@ -72,10 +72,11 @@ size every record array and queue is built from flops. All inputs are free:
 the time, the timeouts, the mode and ``detect``, allocation requests, launch
 reports from the three sources, the arrival reports of both buffers, the
 gate's releases and starts, lookups, the contents of updates (``unarrive``
-included), the retirement ready and the closed events. The only constraints
-are one reset at the start and that an update comes only while a lookup is
-outstanding and carries the tag and generation of the oldest one, as the
-return processor keeps them. The checker ``bdc_tag_tracker_check``, instantiated by the harness, keeps a
+and the piece fields included), the retirement ready and the closed events.
+The only constraints are one reset at the start and that an update comes only
+while a lookup is outstanding and carries the tag and generation of the
+oldest one, as the return processor keeps them. The checker
+``bdc_tag_tracker_check``, instantiated by the harness, keeps a
 shadow bit and generation per tag, set by a granted allocation and cleared
 when the retirement is taken, and a count of the granted tags not yet
 retired.
@@ -107,22 +108,73 @@ retired.
        not had its retirement yet, so each refused frame retires once and frees
        no tag.
 
-The proof is bounded: a depth of 24 cycles, of which the reset and the clear
-take the first 10, so it covers 14 cycles of traffic. The tracker's own
-concurrent assertions (a shadow bit per tag, cycles in order) check the same
-rules in simulation in every run of ``bdc_tag_tracker_tb``, and the checker,
+The proof ``bdc_tag_pieces`` (``make formal-long``) runs the same harness
+with its parameter ``Pieces`` set. It constrains the piece fields as the
+forwarder and the return processor drive them:
+
+- a start names a tag below the configured count. For the generation of the
+  tag's last grant, the first start has first index 0, each later start has
+  a first index above the one before, and no start follows the one with
+  ``more`` clear;
+- an update with ``piece`` set returns no copy, sets neither ``complete`` nor
+  ``forwarded`` and holds at least one datagram.
+
+The first index and the datagram count of other updates, and the piece
+fields of arrival reports, stay free, so the tracker is checked against
+pieces that come back out of order, twice or with a wrong index. Besides the
+properties above, the checker ``bdc_tag_pieces_check`` states the piece rules
+of "Tag tracker", Pieces, on the records that the tracker's stages read and
+write. It is connected to the stages inside the tracker, so its properties
+are stated on the design's own record fields, not on a model of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Statement
+   * - taken bounded
+     - Every write of a live record has no more pieces taken than started.
+   * - piece taken
+     - A piece update of a forwarded frame whose first index is the expected
+       one, while fewer pieces are taken than started, takes one piece and
+       moves the expected index past its datagrams.
+   * - piece kept
+     - Any other piece update leaves the pieces taken and the expected index
+       as they were.
+   * - piece alone
+     - A piece update changes neither the returned copies nor the pieces
+       started, and never retires the frame.
+   * - last completes
+     - An update retires a forwarded frame complete only with the last piece
+       after every earlier one taken, or with the frame whole at index 0
+       before any start.
+   * - start counted
+     - A start of a forwarded frame comes before its last piece, counts one
+       more piece started, marks the last one from ``more`` and leaves the
+       pieces taken and the expected index as they were.
+   * - last holds
+     - A due deadline holds a forwarded frame that still awaits a copy only
+       on the arrival mark of its last piece after every earlier one taken,
+       or of the frame whole before any start.
+
+Both proofs are bounded: a depth of 24 cycles, of which the reset and the
+clear take the first 10, so they cover 14 cycles of traffic. A piece update
+that takes a piece comes no earlier than step 21 (see the planted fault
+below), so ``bdc_tag_pieces`` reaches only the first pieces of a frame, in
+its last steps. ``bdc_tag_pieces`` is kept out of ``make formal`` and
+``make ci`` because it runs far longer than ``bdc_tag_tracker`` (Results).
+The tracker's own concurrent assertions (a shadow bit per tag, cycles in
+order, pieces) check the same rules in simulation in every run of
+``bdc_tag_tracker_tb``, which also instantiates ``bdc_tag_pieces_check`` on
+its tracker. The checker ``bdc_tag_tracker_check``,
 bound into both trackers of the top-level testbench at 1,024 tags, checks
-them in every top-level test.
+its rules in every top-level test.
 
 The tracker's records, deadline queues, arrival queues and pending
 retirements hold far more state than the shadow, and a proof by induction
 needs an invariant that ties every record and queue entry to the shadow. No
 such invariant has been written, so no unbounded proof is claimed.
-The exactly-once proof was last run before the forwarding of caught frames
-in pieces was added to the tracker. The harness leaves the piece fields of
-``start``, ``update`` and ``arrival`` free without the constraints that the
-return processor keeps, and the proof was not run on the tracker with pieces,
-so it does not cover them.
 
 That every allocated tag retires at all is not proved here. It rests on every
 live tag keeping a current entry in a deadline queue, which the testbench
@@ -137,6 +189,14 @@ launch report sources, the release and the start). Each index that the report pi
 below five, reduced once modulo five, so the padding entries 5 to 7 of the
 source arrays are never read. The checker ``bdc_tag_turn_check`` states the
 property, and it is bound into both trackers of the top-level testbench.
+
+The same proof shows the service bound of the changers ("Tag tracker",
+Record pipeline). The checker ``bdc_tag_service_check`` counts, for each
+changer that is offered, the takes of other changers since it was last taken
+or withdrawn, and asserts that this count plus the distance from the turn to
+the changer never exceeds four. The property is inductive, so a changer that
+stays offered is taken within five takes in every reachable state. It also
+runs in ``bdc_tag_tracker_tb``.
 
 Results
 -------
@@ -183,3 +243,30 @@ allowed to read a tag that the return processor holds. Both proofs failed on
 the copy. These are deliberate test faults and are not part of the design.
 The planted fault was not applied again to the extended tracker. The turn
 proof failed, as it must, on a copy whose bound was lowered to four changers.
+
+After the tracker was split along its stages and the piece rules were added,
+the tracker proofs were run with ``sby`` directly, with the options of their
+files, on the shared machine at a load average of about 50 on its 8 cores.
+``bdc_tag_turn`` with the service bound passed by k-induction in 39 s.
+``bdc_tag_pieces`` and ``bdc_tag_tracker`` ran side by side and reached step
+22 after 1,153 s and 666 s. ``bdc_tag_pieces`` thus takes about 1.7 times as
+long per step, which puts it near 900 to 1,000 s on the machine on which
+``bdc_tag_tracker`` took 521 to 556 s. This is an estimate, not a run.
+``bdc_tag_pieces`` found no failure through step 22 and had not finished
+step 23 when it was stopped at 3,600 s, so it is an undecided run, not a
+pass. At depth 14 it passed, and ``bdc_tag_tracker`` passed at depth 12, as
+checks that the harness elaborates. Two deliberate test faults were applied
+to copies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Outcome
+   * - the expected index of a taken piece moved by one instead of by its
+       datagrams
+     - ``bdc_tag_pieces`` at depth 22 failed ``piece taken`` in step 21, and
+       ``bdc_tag_tracker_tb`` (seed 1, four-state) failed the same check
+   * - the report turn moved when no report is taken (mutant row 35)
+     - ``bdc_tag_turn`` failed its induction step on the service bound

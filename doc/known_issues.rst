@@ -42,14 +42,18 @@ Features not built
        check takes every piece of a frame in order and has not been run on
        pieces returned out of order.
    * - Exactly-once proof of pieces
-     - The tracker's concurrent assertions cover pieces (none taken past
-       those started, none started after the last, the first at index 0,
-       completion only by the last after every earlier one). The formal
-       harness of the tracker does not constrain or drive the piece fields
-       of ``start``, ``update`` and ``arrival`` beyond leaving them free,
-       and checks none of the piece rules. Its proof, run once on this tree
-       on a loaded machine, reached its 1,800 s limit in step 23 of 24 with
-       no assertion failed through step 22, which counts as a failure.
+     - The proof ``bdc_tag_pieces`` (``make formal-long``) constrains the
+       piece fields of starts and updates as the forwarder and the return
+       processor drive them and asserts the piece rules of "Tag tracker",
+       Pieces (Formal proofs, Tag exactly-once). It is left out of
+       ``make formal`` and ``make ci`` because it runs far longer than
+       ``bdc_tag_tracker``, and it has not yet passed to its depth of 24
+       (Formal proofs, Results). A piece is first taken in step 21, so the
+       depth reaches only the first pieces of a frame. The piece checker
+       is stated on the tracker's internal record words, not on a model of
+       its own, and the arrival piece fields stay free. ``make formal`` runs
+       ``bdc_tag_tracker`` as before, which leaves the piece fields free and
+       checks no piece rule.
 
    * - Module size
      - The house limit of about 600 lines of logic a module is not met by

@@ -416,7 +416,9 @@ launch reports that meet a lookup, every changer offered at once and at full
 rate, heavy backpressure on every port, and a reset in mid-traffic with an
 allocation offered in the first cycle after it. The testbench counts the takes
 of other changers while a report or a start is offered and fails past four.
-The formal proof is described in "Formal proofs".
+It also runs the checkers of the formal proofs for the turn of the changers
+and for the piece rules on its tracker. The formal proofs are described in
+"Formal proofs".
 
 Known limits
 ------------

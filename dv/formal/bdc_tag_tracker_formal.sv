@@ -1,6 +1,8 @@
 module bdc_tag_tracker_formal #(
     // clear for the proof of the report turn alone, which is by induction
-    parameter bit ExactlyOnce = 1'b1
+    parameter bit ExactlyOnce = 1'b1,
+    // set for the longer proof that adds the piece rules and their constraints
+    parameter bit Pieces = 1'b0
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
@@ -40,6 +42,7 @@ module bdc_tag_tracker_formal #(
   localparam bdc_cfg_t Cfg = small_cfg();
   localparam int unsigned Tags = Cfg.tags;
   localparam int unsigned CountWidth = $clog2(Tags + 1);
+  localparam int unsigned TagWidth = $clog2(Tags);
 
   logic                                 ready;
   logic                                 alloc_ready;
@@ -158,6 +161,42 @@ module bdc_tag_tracker_formal #(
     end
   end
 
+  // The forwarder starts the pieces of a frame in order, the first at index 0
+  // and each later one past the one before, and none after the last. It holds
+  // only tags of the ring. These rules bind the starts of a tag's current
+  // generation, as the grants give it.
+  logic [    Tags-1:0] piece_started_q;
+  logic [    Tags-1:0] piece_last_q;
+  logic [ PIECE_W-1:0] piece_first_q   [Tags];
+  logic [   GEN_W-1:0] granted_gen_q   [Tags];
+  logic [TagWidth-1:0] start_index;
+  logic                start_current;
+
+  assign start_index   = start.tag[TagWidth-1:0];
+  assign start_current = start.gen == granted_gen_q[start_index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      piece_started_q <= '0;
+      piece_last_q <= '0;
+      for (int t = 0; t < Tags; t++) begin
+        piece_first_q[t] <= '0;
+        granted_gen_q[t] <= '0;
+      end
+    end else begin
+      if (start_valid && start_ready && start_current) begin
+        piece_started_q[start_index] <= 1'b1;
+        piece_last_q[start_index] <= !start.more;
+        piece_first_q[start_index] <= start.first;
+      end
+      if (alloc_rsp_valid && alloc_rsp.ok) begin
+        piece_started_q[alloc_rsp.tag[TagWidth-1:0]] <= 1'b0;
+        piece_last_q[alloc_rsp.tag[TagWidth-1:0]] <= 1'b0;
+        granted_gen_q[alloc_rsp.tag[TagWidth-1:0]] <= alloc_rsp.gen;
+      end
+    end
+  end
+
   if (ExactlyOnce) begin : g_exactly_once
     bdc_tag_tracker_check #(
         .Tags(Tags)
@@ -176,6 +215,30 @@ module bdc_tag_tracker_formal #(
         .tags_free      (tags_free),
         .tags_live      (tags_live)
     );
+
+    // the piece rules of the tracker, on its stages' records
+    if (Pieces) begin : g_pieces
+      bdc_tag_pieces_check u_pieces (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .write_enable  (u_dut.write_enable),
+          .write_word    (u_dut.write_word),
+          .update_write  (u_dut.update_write),
+          .update        (update),
+          .update_old    (u_dut.u_lookup.owned_q[0].word),
+          .update_new    (u_dut.update_word),
+          .update_retire (u_dut.update_retire),
+          .update_lost   (u_dut.update_late || u_dut.update_forward_full),
+          .start_write   (u_dut.report_write && u_dut.u_change.kind_q == CHANGE_START),
+          .start_more    (u_dut.u_change.more_q),
+          .start_old     (u_dut.u_change.word_q),
+          .start_new     (u_dut.report_new),
+          .deadline_write(u_dut.deadline_write),
+          .deadline_old  (u_dut.u_deadline.word_q),
+          .deadline_new  (u_dut.deadline_new),
+          .deadline_marks(u_dut.u_deadline.marks_q)
+      );
+    end
   end else begin : g_turn
     // The report turn stays below the five changers, so the padding entries
     // of the source arrays are never picked.
@@ -183,6 +246,22 @@ module bdc_tag_tracker_formal #(
         .clk        (clk),
         .rst_n      (rst_n),
         .report_turn(u_dut.report_turn_q)
+    );
+
+    // a changer that stays offered is taken within five takes
+    logic offered[5];
+
+    for (genvar i = 0; i < 5; i++) begin : g_offered
+      assign offered[i] = u_dut.source_valid[i];
+    end
+
+    bdc_tag_service_check u_service (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .report_turn(u_dut.report_turn_q),
+        .offered    (offered),
+        .take       (u_dut.report_take),
+        .pick       (u_dut.report_pick)
     );
   end
 
@@ -194,6 +273,19 @@ module bdc_tag_tracker_formal #(
   always_comb begin
     assume (rst_n == !start_q);
     assume (!update_valid || looked_valid[0]);
+    if (ExactlyOnce && Pieces) begin
+      assume (!start_valid || 32'(start.tag) < Tags);
+      if (start_valid && start_current) begin
+        assume (!piece_last_q[start_index]);
+        assume (piece_started_q[start_index] ? start.first > piece_first_q[start_index] :
+                                               start.first == '0);
+      end
+      // a piece taken before the last returns no copy and holds a datagram
+      if (update_valid && update_free.piece) begin
+        assume (update_free.returned == '0 && !update_free.complete && !update_free.forwarded &&
+                update_free.datagrams != '0);
+      end
+    end
   end
 
 endmodule

@@ -148,6 +148,44 @@ module bdc_tag_tracker_tb;
       .deadlines_full      (deadlines_full)
   );
 
+  // the piece rules of the formal proof, on the tracker's stages
+  bdc_tag_pieces_check u_pieces (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .write_enable  (u_dut.write_enable),
+      .write_word    (u_dut.write_word),
+      .update_write  (u_dut.update_write),
+      .update        (update),
+      .update_old    (u_dut.u_lookup.owned_q[0].word),
+      .update_new    (u_dut.update_word),
+      .update_retire (u_dut.update_retire),
+      .update_lost   (u_dut.update_late || u_dut.update_forward_full),
+      .start_write   (u_dut.report_write && u_dut.u_change.kind_q == CHANGE_START),
+      .start_more    (u_dut.u_change.more_q),
+      .start_old     (u_dut.u_change.word_q),
+      .start_new     (u_dut.report_new),
+      .deadline_write(u_dut.deadline_write),
+      .deadline_old  (u_dut.u_deadline.word_q),
+      .deadline_new  (u_dut.deadline_new),
+      .deadline_marks(u_dut.u_deadline.marks_q)
+  );
+
+  // the turn of the changers, as the formal proof states it
+  logic offered[Changers];
+
+  for (genvar i = 0; i < Changers; i++) begin : g_offered
+    assign offered[i] = u_dut.source_valid[i];
+  end
+
+  bdc_tag_service_check u_service (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .report_turn(u_dut.report_turn_q),
+      .offered    (offered),
+      .take       (u_dut.report_take),
+      .pick       (u_dut.report_pick)
+  );
+
   `include "bdc_tag_tracker_tb_model.svh"
 
   // scenario settings, changed by the phases

@@ -135,7 +135,9 @@ build, line, branch and cover point coverage of the Verilator runs, the
 mutants of the units whose tests pass and the formal proofs, all in one
 parallel make, and ends with a line `N passed, N failed`. The exactly-once
 proof is bounded at a depth of 24 cycles, and the guard band proof is
-unbounded (by induction). The fifteen
+unbounded (by induction). Its variant with the piece rules of the tag
+tracker runs far longer, so `make ci` leaves it out, and `make formal-long`
+runs it. The fifteen
 longest top-level tests (the DC measurements, which span the DC engine's
 2^24 ns rate baseline, the long break tests and the healing tests) run under
 the four-state simulator only, which runs this testbench 10 to 15 times
