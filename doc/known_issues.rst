@@ -47,22 +47,29 @@ Features not built
        check takes every piece of a frame in order and has not been run on
        pieces returned out of order.
    * - Exactly-once proof of pieces
-     - The tracker's concurrent assertions cover pieces (none taken past
-       those started, none started after the last, the first at index 0,
-       completion only by the last after every earlier one). The formal
-       harness of the tracker does not constrain or drive the piece fields
-       of ``start``, ``update`` and ``arrival`` beyond leaving them free,
-       and checks none of the piece rules. Its proof, run once on this tree
-       on a loaded machine, reached its 1,800 s limit in step 23 of 24 with
-       no assertion failed through step 22, which counts as a failure.
+     - The proof ``bdc_tag_pieces`` (``make formal-long``) constrains the
+       piece fields of starts and updates as the forwarder and the return
+       processor drive them and asserts the piece rules of "Tag tracker",
+       Pieces (Formal proofs, Tag exactly-once). It is left out of
+       ``make formal`` and ``make ci`` because it runs far longer than
+       ``bdc_tag_tracker``, and it has not yet passed to its depth of 24
+       (Formal proofs, Results). A piece is first taken in step 21, so the
+       depth reaches only the first pieces of a frame. The piece checker
+       is stated on the tracker's internal record words, not on a model of
+       its own, and the arrival piece fields stay free. ``make formal`` runs
+       ``bdc_tag_tracker`` as before, which leaves the piece fields free and
+       checks no piece rule.
 
    * - Module size
      - The house limit of about 600 lines of logic a module is not met by
        ``bdc_return_proc`` (about 1,700 lines), ``bdc_frame_builder`` (about
-       1,460), ``bdc_tag_tracker`` (about 1,250), ``bdc_dc_engine`` (about
-       1,180), ``bdc_sched_table`` (about 1,000), ``bdc_tx_mux`` (about 950)
-       and ``bdc_sched`` (about 880). The DMA is split along its stages, and
-       the DC engine and the scheduler only in part.
+       1,460), ``bdc_dc_engine`` (about 1,180), ``bdc_sched_table`` (about
+       1,000), ``bdc_tx_mux`` (about 950) and ``bdc_sched`` (about 880). The
+       DMA and the tag tracker are split along their stages, and the DC
+       engine and the scheduler only in part. The tracker's top module keeps
+       the arbiter of its changers, whose lines carry mutant rows 21 and 35,
+       because the mutant script finds a row's line only in the file the row
+       names.
    * - Time datagrams of the S copy
      - Both copies of the system frame carry the egress time with
        ``PORT_TX_LATENCY`` of P (see DC engine under Weaknesses).
@@ -505,13 +512,13 @@ Weaknesses
        report turn's bound, which ``make formal`` proves by induction, and on
        the index arithmetic of the pick. Row 7 rests on reading alone.
        Row 20 left the table because its line is gone (the tracker's update
-       condition became the last branch after the piece rules), and the
+       condition became the last branch after the piece rules). The
        replacement drawn for the tag tracker, row 35 (the report turn
-       updated when no report is taken instead of when one is), survives
-       the ``tag_tracker`` test under both simulators. It changes only the
-       order in which the tracker's changers are served, which no test or
-       assertion checks yet, so ``make mutants`` fails on it until a test of
-       that order is written.
+       updated when no report is taken instead of when one is), breaks the
+       bound within which a waiting changer is taken ("Tag tracker", Record
+       pipeline). The tracker asserts that bound and its testbench checks it
+       at the ports, and ``tag_tracker`` kills the row under the four-state
+       simulator.
    * - Launch checker
      - The clock offset between simulation and system time is chosen within
        its snapshot window, which takes up part of a constant launch error:
