@@ -375,7 +375,11 @@ The offer is taken by the arbiter (``out_sent``, the word goes to a mux) or
 drained. A drained piece gives up the rest of its frame. A frame that can
 never be forwarded is dropped at once (see "Architecture", Forwarding in
 pieces), and a piece that finds no room for a slow cycle, counted in fast
-cycles like the arbiter's wait, gives up the rest of its frame.
+cycles like the arbiter's wait, gives up the rest of its frame. Both waits
+are counted by one module, ``bdc_fast_cycle_wait``, which marks the time when
+the wait starts, adds ``fast_cycle_ns`` to the mark each time that much has
+passed, and reports the wait over once ``slow_multiple`` fast cycles (at
+least one) have been counted.
 
 ==========================  =====  ===============================================
 Port                        Dir    Use

@@ -297,61 +297,29 @@ module bdc_redundancy_gate #(
   // the tracker retires it lost at its hand-off deadline. A later caught frame
   // at least as long is drained at once, until a frame that long is sent or
   // the ring is enabled again.
-  logic            waiting_q;
-  logic [    31:0] now_q;
-  logic [    31:0] fast_cycle_q;
-  logic [    31:0] mark_q;
-  logic [    31:0] elapsed_q;
-  logic            cycle_past_q;
-  logic [    16:0] cycles_q;
-  logic [    16:0] wait_limit;
-  logic            waited_out_q;
+  logic            waited_out;
   logic [LEN_W:0]  no_fit_q;
   logic            head_waits;
 
   assign head_waits = catch_valid && catch_word.sof && !forward_active_q && !discard_q;
-  assign wait_limit = slow_multiple == '0 ? 17'd1 : {1'b0, slow_multiple};
   assign give_up = head_waits && state_q == GATE_IDLE &&
-      (waited_out_q || {1'b0, catch_info.bytes} >= no_fit_q);
+      (waited_out || {1'b0, catch_info.bytes} >= no_fit_q);
+
+  bdc_fast_cycle_wait u_wait (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .waiting      (head_waits),
+      .now_low_ns   (now_low_ns),
+      .fast_cycle_ns(fast_cycle_ns),
+      .slow_multiple(slow_multiple),
+      .waited_out   (waited_out)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      waiting_q <= 1'b0;
-      now_q <= '0;
-      fast_cycle_q <= '0;
-      mark_q <= '0;
-      elapsed_q <= '0;
-      cycle_past_q <= 1'b0;
-      cycles_q <= '0;
-      waited_out_q <= 1'b0;
       no_fit_q <= '1;
     end else begin
-      // the time and the cycle length are taken into flops first, because
-      // they come from across the ring
-      now_q <= now_low_ns;
-      fast_cycle_q <= fast_cycle_ns;
-      elapsed_q <= now_q - mark_q;
-      cycle_past_q <= elapsed_q >= fast_cycle_q;
-      if (!head_waits) begin
-        waiting_q <= 1'b0;
-        cycles_q <= '0;
-        waited_out_q <= 1'b0;
-      end else if (!waiting_q) begin
-        waiting_q <= 1'b1;
-        mark_q <= now_q;
-        elapsed_q <= '0;
-        cycle_past_q <= 1'b0;
-      end else if (cycle_past_q) begin
-        // a fast cycle has passed since the mark; both stages restart from
-        // zero, because they still hold the old mark's time
-        mark_q <= mark_q + fast_cycle_q;
-        elapsed_q <= '0;
-        cycle_past_q <= 1'b0;
-        cycles_q <= cycles_q + 1'b1;
-      end
-      waited_out_q <= waiting_q && cycles_q >= wait_limit;
-
-      if (give_up && waited_out_q && {1'b0, catch_info.bytes} < no_fit_q) begin
+      if (give_up && waited_out && {1'b0, catch_info.bytes} < no_fit_q) begin
         no_fit_q <= {1'b0, catch_info.bytes};
       end
       if (commit && asked_q.source == SOURCE_FORWARD && {1'b0, asked_q.bytes} >= no_fit_q) begin

@@ -170,51 +170,20 @@ module bdc_return_pieces #(
 
   // a piece that finds no room for a slow cycle is given up, with the frame
 
-  logic        waiting_q;
-  logic [31:0] now_q;
-  logic [31:0] fast_cycle_q;
-  logic [31:0] mark_q;
-  logic [31:0] elapsed_q;
-  logic        cycle_past_q;
-  logic [16:0] cycles_q;
-  logic        waited_out_q;
-  logic [16:0] wait_limit;
+  logic piece_waiting;
+  logic waited_out;
 
-  assign wait_limit = slow_multiple == '0 ? 17'd1 : {1'b0, slow_multiple};
+  assign piece_waiting = state_q == PIECES_CUT || state_q == PIECES_WALK;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      waiting_q <= 1'b0;
-      now_q <= '0;
-      fast_cycle_q <= '0;
-      mark_q <= '0;
-      elapsed_q <= '0;
-      cycle_past_q <= 1'b0;
-      cycles_q <= '0;
-      waited_out_q <= 1'b0;
-    end else begin
-      now_q <= now_low_ns;
-      fast_cycle_q <= fast_cycle_ns;
-      elapsed_q <= now_q - mark_q;
-      cycle_past_q <= elapsed_q >= fast_cycle_q;
-      if (!(state_q == PIECES_CUT || state_q == PIECES_WALK)) begin
-        waiting_q <= 1'b0;
-        cycles_q <= '0;
-        waited_out_q <= 1'b0;
-      end else if (!waiting_q) begin
-        waiting_q <= 1'b1;
-        mark_q <= now_q;
-        elapsed_q <= '0;
-        cycle_past_q <= 1'b0;
-      end else if (cycle_past_q) begin
-        mark_q <= mark_q + fast_cycle_q;
-        elapsed_q <= '0;
-        cycle_past_q <= 1'b0;
-        cycles_q <= cycles_q + 1'b1;
-      end
-      waited_out_q <= waiting_q && cycles_q >= wait_limit;
-    end
-  end
+  bdc_fast_cycle_wait u_wait (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .waiting      (piece_waiting),
+      .now_low_ns   (now_low_ns),
+      .fast_cycle_ns(fast_cycle_ns),
+      .slow_multiple(slow_multiple),
+      .waited_out   (waited_out)
+  );
 
   // piece being sent
 
@@ -470,7 +439,7 @@ module bdc_return_pieces #(
         PIECES_CUT: begin
           walk_index_q <= next_first_q;
           walk_found_q <= 1'b0;
-          if (!enable || waited_out_q) begin
+          if (!enable || waited_out) begin
             state_q <= PIECES_IDLE;
           end else if (room_valid[target_port] &&
                        room_bytes > WireExtraBytes + MarginBytes) begin

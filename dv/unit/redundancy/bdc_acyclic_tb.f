@@ -2,5 +2,6 @@
 rtl/bdc_pkg.sv
 rtl/common/bdc_fifo.sv
 rtl/ring/bdc_tx_mux.sv
+rtl/ring/bdc_fast_cycle_wait.sv
 rtl/ring/bdc_redundancy_gate.sv
 dv/unit/redundancy/bdc_acyclic_tb.sv
