@@ -649,6 +649,13 @@ on the port during the reset do not arrive, so their frames are lost at their
 deadlines and flagged. The cable is intact, so none of this is a break event.
 Launches continue on the port and the ring keeps its mode.
 
+The block tells these returns from those of a break by time alone. A
+truncated return on port p, and a missing return of a copy expected on port p,
+are no break event from the assertion of ``gmii_rx_rst_n[p]`` until
+``RING_TIMEOUT_NORMAL`` plus 4.096 µs after port p is ready again. A break in
+that window is still detected from link status, from copies that return on
+their launch port or with a hop count below N, and from the other port.
+
 Port p is ready again no later than 256 ``gmii_rx_clk[p]`` cycles (2.048 µs)
 after ``gmii_rx_rst_n[p]`` rises, once its time map is valid again.
 ``BDC_STATUS.RX_READY`` shows it. A frame whose ``gmii_rx_dv`` rises after the

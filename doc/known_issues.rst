@@ -187,12 +187,6 @@ as passing once they pass.
        1-node difference in node 1's ``DELAY`` appears in
        ``top_heal_reversed``. Whether the design or the derivation is wrong
        has not been settled.
-   * - ``top_rx_short``
-     - Fails on seed 1 under the four-state simulator. A receive reset of
-       1 ns on S in mid-return is seen: the copy is truncated, one
-       ``ERR_RX_TRUNCATED`` is logged and one frame is lost. The ring then
-       enters broken mode and launches on both ports, although a receive
-       reset is no break event ("Interface", Receive reset).
 
 Targets
 -------
@@ -313,6 +307,17 @@ Weaknesses
        ``RING_LEAD`` longer than the reset such a frame is lost where it could
        have been sent. The room output for forwarded pieces is checked by no
        unit test, only through the forwarder's use of it at the top level.
+   * - Receive buffer
+     - The truncated and missing returns of a receive reset are told from
+       those of a break by time alone ("Interface", Receive reset), so for
+       ``RING_TIMEOUT_NORMAL`` plus 4.096 µs after the port is ready again a
+       break shows on that port only by link, wrong-port or short-hop
+       events. A time step inside that window can close it early. The
+       tracker extends the deadline of a frame whose copy is missing on a
+       port in that window whenever ``DETECT`` is set, although the ring does
+       not enter broken mode, so the frame retires ``LOST`` one
+       ``RING_TIMEOUT_BROKEN`` after its launch and its cycle completes that
+       much later.
    * - Forwarder
      - A piece is cut against the room 40 bytes short and is not cut again
        when the gate refuses it. If the room shrank in between, the same

@@ -77,7 +77,7 @@ word, because every MAC word is registered before it is used.
    * - any bit of its status set
      - error record with the first failing check in the order of "Interface",
        section Error log, and a ``EVENT_TRUNCATED`` event with the port's
-       copy; tag zero
+       copy unless ``reset_quiet`` is set; tag zero
    * - clean, EtherType other than ``ethertype``
      - ``foreign_drop`` pulse, no record
    * - clean, found the buffer full
@@ -89,9 +89,21 @@ with its first word, does not fit. It is dropped even if space is freed
 before its end. The ``full`` port holds four tags. A tag that finds it full
 is lost and only the error record remains.
 
-The events of port resets are not filtered here. A truncated frame caused by
-a receive reset of the port is reported like any other, and the redundancy
-manager discounts it.
+Receive reset window
+~~~~~~~~~~~~~~~~~~~~
+
+A receive reset leaves the cable intact, so the buffer keeps the returns that
+it spoils from counting as a break. ``reset_quiet`` is set while
+``port_ready`` is low, and stays set until ``timeout_ns`` plus 4,096 ns of
+``now_low_ns`` have passed since ``port_ready`` was last seen low. The window
+opens again at every reset of the core. While it is set, a failed frame logs
+its error record but raises no event. The ring masks the tracker's missing
+return of a copy expected on the port with the same signal, because a copy
+expected during the reset is lost at a deadline that can lie up to one normal
+timeout after the port is ready again. The margin covers the tracker's delay
+in reporting a head that falls due together with others. A time step in
+either direction during the window makes the elapsed time that it measures
+jump, so the window can close early.
 
 Ports
 ~~~~~
@@ -101,6 +113,11 @@ Port                           Dir    Use
 =============================  =====  =============================================
 ``port``                       in     port number, for records and events
 ``ethertype``                  in     the ring's EtherType
+``port_ready``                 in     receive domain of the port ready, with its
+                                      time map valid
+``now_low_ns``                 in     low 32 bits of the system time
+``timeout_ns``                 in     ``RING_TIMEOUT_NORMAL``
+``reset_quiet``                out    receive reset window open
 ``mac_valid/ready/word``       in     MAC receive words, ``bdc_mac_rx_t``
 ``main_valid``, ``main_head``  out    head of the main queue, ``bdc_rx_desc_t``
 ``main_pop``                   in     pop the main head
@@ -553,7 +570,12 @@ except ``acyclic_ready``, and a cycle watchdog ends a hung run.
 
 ``bdc_rx_buffer_tb`` also checks that every stored frame of the buffer's
 ring is reported once, in order, with its tag word, cycle number and hop
-count.
+count. It drops ``port_ready`` in mid-traffic and sends failed frames while
+the port is not ready and while the window is still open, which must log
+their records without an event, and after the window, which must raise one.
+It checks that the window closes between the timeout plus the margin and
+24 ns later, after that receive reset, after power-up and after a reset in
+mid-frame.
 
 Known limits
 ~~~~~~~~~~~~

@@ -63,10 +63,12 @@ enabled and not already broken (or broken but found closed):
    * - link down on P or S
      - falling effective link, seen by the manager itself
    * - truncated return
-     - ``EVENT_TRUNCATED`` from the receive buffer of either port
+     - ``EVENT_TRUNCATED`` from the receive buffer of either port, outside
+       its receive reset window
    * - missing return
      - ``EVENT_MISSING`` from the tracker, when a normal-deadline head falls
-       due with a copy missing
+       due with a copy missing, unless the receive buffer of the port that
+       the copy was expected on has its receive reset window open
    * - WKC shortfall of a partial copy
      - ``EVENT_WKC_SHORT`` from the return processor
    * - copy back on its launch port

@@ -134,7 +134,7 @@ Unit tests
        frame model
      - exists
    * - ``rx_buffer``
-     - receive buffer against its own model
+     - receive buffer against its own model, and its receive reset window
      - exists
    * - ``image_directed``, ``image_random``, ``image_short``
      - process image banks, swaps and the copy engine
@@ -640,8 +640,8 @@ Top-level tests
      - a receive reset of 1 ns, below a core period, on S of each ring in the
        middle of a returning copy: one ``ERR_RX_TRUNCATED`` on that port,
        ``RING_FRAMES_LOST`` 1, every other cycle good and no broken mode
-     - exists, known failing on seed 1 under both simulators: the
-       ring enters broken mode after the reset
+     - passes on seed 1 under the four-state simulator; not run under
+       Verilator since the receive reset window was added
    * - ``top_heal_lost``
      - a seven-node measured ring broken and healed to normal mode twice,
        with ring 1 running and ``DETECT`` clear while latch frames are

@@ -1,3 +1,4 @@
 rtl/bdc_pkg.sv
 -f rtl/bdc_common.f
+rtl/ring/bdc_rx_reset_window.sv
 rtl/ring/bdc_rx_buffer.sv

@@ -35,6 +35,7 @@ rtl/ring/bdc_sched_table.sv
 rtl/ring/bdc_sched.sv
 rtl/ring/bdc_frame_builder.sv
 rtl/ring/bdc_tx_mux.sv
+rtl/ring/bdc_rx_reset_window.sv
 rtl/ring/bdc_rx_buffer.sv
 rtl/ring/bdc_image_banks.sv
 rtl/ring/bdc_image_mem.sv

@@ -44,6 +44,7 @@ module bdc_ring #(
     input  logic        [ bdc_pkg::COPIES-1:0] mac_rx_valid,
     output logic        [ bdc_pkg::COPIES-1:0] mac_rx_ready,
     input  mac_rx_t                            mac_rx             [bdc_pkg::COPIES],
+    input  logic        [ bdc_pkg::COPIES-1:0] rx_port_ready,
     // image port side of the image memory
     input  logic                               output_commit,
     output logic                               image_ready,
@@ -660,6 +661,8 @@ module bdc_ring #(
   logic          [        COPIES-1:0] buffer_error_valid;
   error_t                             buffer_error       [COPIES];
 
+  logic [COPIES-1:0] rx_reset_quiet;
+
   for (genvar c = 0; c < COPIES; c++) begin : g_rx
     bdc_rx_buffer #(
         .Cfg       (Cfg),
@@ -674,6 +677,10 @@ module bdc_ring #(
         .rst_n          (rst_n),
         .port           ({ring, 1'(c)}),
         .ethertype      (ctrl.ethertype),
+        .port_ready     (rx_port_ready[c]),
+        .now_low_ns     (now_ns[31:0]),
+        .timeout_ns     (ctrl.timeout_normal_ns),
+        .reset_quiet    (rx_reset_quiet[c]),
         .mac_valid      (mac_rx_valid[c]),
         .mac_ready      (mac_rx_ready[c]),
         .mac_word       (mac_rx[c]),
@@ -867,7 +874,8 @@ module bdc_ring #(
   logic   [RedEvents-1:0] red_event_valid;
   event_t                 red_event        [RedEvents];
 
-  assign red_event_valid = {missing_valid, event_valid};
+  // a copy missing on a port that was in receive reset is no break
+  assign red_event_valid = {missing_valid && !rx_reset_quiet[missing.port], event_valid};
 
   for (genvar e = 0; e < Events; e++) begin : g_red_events
     assign red_event[e] = event_record[e];

@@ -13,6 +13,11 @@ module bdc_rx_buffer #(
     input  logic                            rst_n,
     input  logic      [bdc_pkg::PORT_W-1:0] port,
     input  logic      [               15:0] ethertype,
+    // receive domain of the port ready, and the normal timeout
+    input  logic                            port_ready,
+    input  logic      [               31:0] now_low_ns,
+    input  logic      [               31:0] timeout_ns,
+    output logic                            reset_quiet,
     // MAC receive words
     input  logic                            mac_valid,
     output logic                            mac_ready,
@@ -336,6 +341,19 @@ module bdc_rx_buffer #(
     end
   end
 
+  // receive reset window
+
+  // A receive reset leaves the cable intact, so the truncated and missing
+  // returns that it causes must not count as a break.
+  bdc_rx_reset_window u_reset_window (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .port_ready(port_ready),
+      .now_low_ns(now_low_ns),
+      .timeout_ns(timeout_ns),
+      .quiet     (reset_quiet)
+  );
+
   // drop reports
 
   logic            full_push;
@@ -393,7 +411,7 @@ module bdc_rx_buffer #(
       // the tracker learns of a copy as it becomes visible in its queue
       arrival_valid <= publish_pop && publish_job.arrival;
       arrival <= publish_job.report;
-      event_valid <= frame_end && frame_failed;
+      event_valid <= frame_end && frame_failed && !reset_quiet;
       error_valid <= frame_end && drop_code != ERR_NONE;
       foreign_drop <= frame_end && !frame_failed &&
           (foreign_now || (foreign_q && !word_q.word.sof));

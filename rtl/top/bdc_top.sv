@@ -466,6 +466,7 @@ module bdc_top #(
         .mac_rx_valid       (mac_rx_valid[2*r+1:2*r]),
         .mac_rx_ready       (mac_rx_ready[2*r+1:2*r]),
         .mac_rx             (ring_rx),
+        .rx_port_ready      (rx_ready[2*r+1:2*r]),
         .output_commit      (output_commit[r]),
         .image_ready        (image_ready[r]),
         .image_out_req_valid(image_out_req_valid[r]),

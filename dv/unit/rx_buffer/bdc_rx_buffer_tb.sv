@@ -16,6 +16,10 @@ module bdc_rx_buffer_tb;
   localparam int unsigned Watchdog = 2_000_000;
   localparam int unsigned HeaderWords = 2;
   localparam logic [15:0] OurEthertype = 16'h88B5;
+  // receive reset window: the timeout given to the buffer and the margin that
+  // "Interface", Receive reset, adds to it
+  localparam int unsigned TimeoutNs = 1000;
+  localparam int unsigned WindowMarginNs = 4096;
 
   function automatic bdc_cfg_t test_cfg();
     bdc_cfg_t cfg;
@@ -87,6 +91,11 @@ module bdc_rx_buffer_tb;
   logic                             error_valid;
   bdc_error_t                       error_record;
   logic                             foreign_drop;
+  logic                             port_ready;
+  logic          [            31:0] now_ns;
+  logic                             reset_quiet;
+
+  always @(posedge clk) now_ns <= now_ns + 32'd2;
 
   bdc_rx_buffer #(
       .Cfg(Cfg)
@@ -95,6 +104,10 @@ module bdc_rx_buffer_tb;
       .rst_n          (rst_n),
       .port           (port),
       .ethertype      (OurEthertype),
+      .port_ready     (port_ready),
+      .now_low_ns     (now_ns),
+      .timeout_ns     (TimeoutNs),
+      .reset_quiet    (reset_quiet),
       .mac_valid      (mac_valid),
       .mac_ready      (mac_ready),
       .mac_word       (mac_word),
@@ -233,6 +246,10 @@ module bdc_rx_buffer_tb;
     mac_valid = 1'b0;
   endtask
 
+  // a failed frame raises a truncated return event only outside a receive
+  // reset window
+  bit event_expected = 1'b1;
+
   task automatic send_frame(rx_frame f, int unsigned gap_limit);
     int unsigned     words;
     int unsigned     used_at_start;
@@ -270,13 +287,17 @@ module bdc_rx_buffer_tb;
     code = first_failure(f.status);
     if (f.status != '0) begin
       frames_failed++;
-      pulses_expected += 2;
+      pulses_expected += event_expected ? 2 : 1;
       if (!error_valid || error_record.code != code || error_record.port != port ||
           error_record.ring != port[1] || error_record.tag != 0) begin
         fail($sformatf("frame %0d: no error record %s", f.id, code.name()));
       end
-      if (!event_valid || event_record.kind != EVENT_TRUNCATED || event_record.copy != port[0]) begin
+      if (event_expected && (!event_valid || event_record.kind != EVENT_TRUNCATED ||
+                             event_record.copy != port[0])) begin
         fail($sformatf("frame %0d: no truncated return event", f.id));
+      end
+      if (!event_expected && event_valid) begin
+        fail($sformatf("frame %0d: truncated return event inside a receive reset window", f.id));
       end
     end else if (f.foreign) begin
       frames_foreign++;
@@ -559,10 +580,58 @@ module bdc_rx_buffer_tb;
     drain(400000);
   endtask
 
+  // The window must open with the port's receive reset and close the timeout
+  // plus the margin after the port is ready again, within a few cycles.
+  task automatic wait_window(string where, logic [31:0] ready_at);
+    int unsigned waited;
+    waited = 0;
+    while (reset_quiet && waited < 10_000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (reset_quiet) begin
+      fail($sformatf("%s: receive reset window still open %0d cycles after the port is ready",
+                     where, waited));
+    end else if (now_ns - ready_at < TimeoutNs + WindowMarginNs ||
+                 now_ns - ready_at > TimeoutNs + WindowMarginNs + 24) begin
+      fail($sformatf("%s: receive reset window closed %0d ns after the port is ready", where,
+                     now_ns - ready_at));
+    end
+  endtask
+
+  // failed frames while the port is not ready and while the window is still
+  // open raise no break event, those after it do
+  task automatic receive_reset_window();
+    logic [31:0] ready_at;
+    @(negedge clk);
+    port_ready = 1'b0;
+    repeat (3) @(negedge clk);
+    if (!reset_quiet) fail("receive reset window closed while the port is not ready");
+    event_expected = 1'b0;
+    send_frame(make_frame(2, 0), 1);
+    repeat (20) @(negedge clk);
+    port_ready = 1'b1;
+    ready_at = now_ns;
+    repeat (4) begin
+      send_frame(make_frame(2, 0), 1);
+      send_frame(make_frame(0, 0), 1);
+      repeat (5) @(negedge clk);
+    end
+    if (!reset_quiet) fail("receive reset window closed before its time");
+    wait_window("receive reset", ready_at);
+    event_expected = 1'b1;
+    repeat (2) begin
+      send_frame(make_frame(2, 0), 1);
+      repeat (5) @(negedge clk);
+    end
+    drain(100000);
+  endtask
+
   // Reset with frames stored and one being received, then a word and a read
   // offered from the release. The readers are held so that no read is in
   // progress when the reset comes.
   task automatic reset_mid_frame();
+    logic [31:0] released_at;
     rx_frame f;
     int unsigned cut;
     int unsigned edges;
@@ -595,6 +664,7 @@ module bdc_rx_buffer_tb;
 
     // the rest of the cut frame arrives first and must be ignored
     rst_n = 1'b1;
+    released_at = now_ns;
     read_valid = 1'b1;
     read_address = '0;
     mac_valid = 1'b1;
@@ -616,6 +686,7 @@ module bdc_rx_buffer_tb;
     mac_valid = 1'b0;
     main_enable = 1'b1;
     forward_enable = 1'b1;
+    wait_window("core reset", released_at);
     send_frame(make_frame(0, 0), 0);
     repeat (2) @(negedge clk);
     send_frame(make_frame(0, 0), 0);
@@ -624,6 +695,7 @@ module bdc_rx_buffer_tb;
   endtask
 
   initial begin
+    logic [31:0] released_at;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     driver_state = tb_seed(seed, 0);
     main_state = tb_seed(seed, 1);
@@ -640,17 +712,22 @@ module bdc_rx_buffer_tb;
     read_valid = 1'b0;
     read_address = '0;
     full_ready = 1'b0;
+    port_ready = 1'b1;
+    now_ns = 32'hFFFF_F000;
     main_enable = 1'b1;
     forward_enable = 1'b1;
     #0.5 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    released_at = now_ns;
     @(negedge clk);
+    wait_window("power-up", released_at);
 
     random_traffic(300, 3, 10);
     drain(100000);
     forwarded_past_main();
     fill_buffer();
+    receive_reset_window();
     reset_mid_frame();
     // words at up to four times the line rate, with short bursts
     random_traffic(200, 6, 20);
