@@ -323,8 +323,9 @@ so one queue per port keeps them in cycle order.
 A caught copy leaves its receive buffer at hand-off. It is copied whole into
 the forwarder's store, which holds one caught frame until its last piece has
 left or it is given up, and its space in the buffer is freed like that of any
-other popped frame. The next caught copy waits in the return processor's
-check stage until the store is free.
+other popped frame. The next caught copy is put back at the head of its
+receive buffer queue and waits there until the store is free, so only the
+returns behind it on its own port wait with it.
 
 Receive buffer size
 ~~~~~~~~~~~~~~~~~~~

@@ -2611,6 +2611,13 @@ returned. A caught frame holding a datagram that with a piece's framing and
 ``RING_GUARD`` exceeds ``RING_GAP`` cannot be forwarded and is lost. Caught
 DC engine and DMA frames are never cut.
 
+Caught frames are forwarded one at a time, in the order in which they are
+caught. While one is being forwarded, the next caught copy stays at the head
+of its receive buffer's main queue, and the returns behind it on that port
+wait with it until the frame before it has been sent, given up or dropped. The
+other port's returns, and the forwarded returns of both ports, are processed
+meanwhile.
+
 DMA descriptors
 ---------------
 

@@ -23,14 +23,6 @@ Features not built
        run again before the forwarding in pieces was merged: the full runs of
        both models pass with the state counts of "Tag protocol", Results.
        The two-slot run to a depth of 30 rules passes too.
-   * - Caught queue of the receive buffer
-     - The plan keeps a caught copy in its receive buffer until its last
-       piece has been read. The forwarder's own store of one frame is built
-       instead, which frees the buffer at hand-off. While the store holds a
-       frame, the next caught copy waits in the return processor's check
-       stage and stalls the returns of both ports, for as long as one slow
-       cycle when a piece finds no room. Frames that can never be forwarded
-       are dropped at once and no longer stall it.
    * - Top-level tests of pieces
      - The reference model and the testbench's check of a forwarded frame
        know pieces, and ``top_break_pieces`` cuts caught frames into three
@@ -318,6 +310,11 @@ Weaknesses
        not enter broken mode, so the frame retires ``LOST`` one
        ``RING_TIMEOUT_BROKEN`` after its launch and its cycle completes that
        much later.
+   * - Return processor
+     - A caught copy that finds the forwarder busy is put back at its head,
+       and only its own queue waits ("Interface", Limits of redundancy).
+       This runs in the unit testbench only. ``top_break_pieces`` on seed 1
+       catches two copies per ring and never finds the forwarder busy.
    * - Forwarder
      - A piece is cut against the room 40 bytes short and is not cut again
        when the gate refuses it. If the room shrank in between, the same

@@ -199,10 +199,13 @@ was launched from (copy bit equal to the arrival port) with F clear and a hop
 count below N, is looked up whatever its cycle. When its record expects that
 copy alone and ``forward_open`` is set for the other port, the copy is caught:
 it is passed whole on the ``catch`` port and handed to forwarding by an update
-with ``forwarded`` set, and it writes nothing. A home copy that is not caught
-and whose cycle is later than the fill cycle is put back: its update changes
-nothing, and its queue is held as above. Any other home copy is checked like
-every copy.
+with ``forwarded`` set, and it writes nothing. The forwarder holds one caught
+copy at a time, so when ``catch_free`` is low at the lookup the copy is put
+back instead: its update changes nothing, and its queue is held until
+``catch_free`` is set, when the copy is picked and looked up again. Only that
+queue waits, so the other port's returns go on. A home copy that is not caught
+and whose cycle is later than the fill cycle is put back in the same way, and
+its queue is held as above. Any other home copy is checked like every copy.
 
 Checks
 ~~~~~~
@@ -371,7 +374,10 @@ Forwarder
 the acyclic arbiter. It stores one caught copy whole in a ``bdc_ram_1r1w`` of
 512 words, which frees the receive buffer at hand-off, and offers it to the
 arbiter with the same word stream and ``bdc_catch_t``, whole or one piece at
-a time.
+a time. ``store_free`` is set while the store holds no frame, and the return
+processor passes a caught copy only then. The next caught copy waits at the
+head of its receive buffer queue until the last piece of the frame before it
+has been issued, the frame is given up, or it is dropped.
 
 A frame is cut when ``cuttable`` is set, the frame is not a system frame and
 its wire time plus ``guard_ns`` exceeds ``gap_ns``. The unit then walks the
@@ -410,6 +416,7 @@ Port                        Dir    Use
 ``room_ns``                        from its transmit mux
 ``in_valid/ready/word``     in     caught copy, ``bdc_word_t``
 ``in_info``                 in     ``bdc_catch_t``, valid with the first word
+``store_free``              out    the store holds no frame
 ``out_valid/ready/word``    out    whole frame or piece, to the acyclic arbiter
 ``out_info``                out    ``bdc_catch_t`` of the piece
 ``out_sent``                in     the word taken leaves by a port, not drained
@@ -528,6 +535,7 @@ Port                             Dir    Use
 ``dc_*``, ``acyclic_*``          out    whole frames with their tag and
                                         ``bdc_dc_return_t``
 ``catch_*``                      out    caught copies, whole, ``bdc_catch_t``
+``catch_free``                   in     the forwarder holds no caught copy
 ``block_record_*``               in     block layout of each system frame
 ``sys_return_*``                 out    block area of accepted system copies
 ``seen_valid``, ``seen``         out    copies accepted or caught, pulse
@@ -558,8 +566,9 @@ partial copies merged in both orders, a complete copy after a partial one, a
 late copy after completion, lost and not launched frames, and forwarded
 returns, and one DC engine frame checked word by word on its port. Phases
 hold a later cycle at the head of S while P completes the
-fill cycle, serve the forwarded queue past a held main head, fill the buffer
-of S until copies are dropped, and reset with copies in flight and a
+fill cycle, serve the forwarded queue past a held main head, catch a home
+copy of P that first waits for a busy forwarder while every copy of S is
+accepted, fill the buffer of S until copies are dropped, and reset with copies in flight and a
 retirement offered from the release. A copy with a wrong length or bad
 structure must write nothing, and its frame retires lost with
 ``LENGTH_ERROR``. The tracker model reports a lookup of a tag that is held, a
@@ -583,8 +592,11 @@ Known limits
 - A cyclic copy is read from its buffer twice, which doubles the read time
   of the return processor. At 32 bits a cycle the two passes of a 1,514-byte
   frame take about 760 cycles (1.6 µs), against 12 µs on the wire.
-- The unit testbench opens no port for caught frames, so catching, the
-  hand-off and the put-back of a home copy run only at the top level.
+- The unit testbench catches one copy, which first waits at its head while
+  ``catch_free`` is low and the copies of S are accepted. Two caught copies
+  in a row run only at the top level, and ``top_break_pieces`` on seed 1
+  catches two copies per ring without ever finding the forwarder busy, so
+  no top-level test puts a caught copy back.
 - The unit testbench gives no block layout, so the block check and
   ``sys_return`` run only at the top level and in the checker's own test
   (``make test TEST=dc_check``).

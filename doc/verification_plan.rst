@@ -153,7 +153,8 @@ Unit tests
    * - ``return_pieces``
      - the forwarder's cut at every window from one datagram to the whole
        frame, each piece byte for byte against the caught copy, frames sent
-       whole, frames given up or drained
+       whole, frames given up or drained, the store free between frames and
+       never while it holds one
      - exists
    * - ``dc_engine``
      - latch rounds, rate estimate, delay formula, offset and delay writes

@@ -23,6 +23,8 @@ module bdc_return_pieces #(
     input  word_t                           in_word,
     /* verilator lint_on UNUSEDSIGNAL */
     input  catch_t                          in_info,
+    // the store holds no frame, so the next caught copy can be passed
+    output logic                            store_free,
     // whole frames and pieces to the gate, valid with their first word
     output logic                            out_valid,
     input  logic                            out_ready,
@@ -97,6 +99,7 @@ module bdc_return_pieces #(
   logic in_fire;
 
   assign in_ready = state_q == PIECES_IDLE || state_q == PIECES_LOAD;
+  assign store_free = state_q == PIECES_IDLE;
   assign in_fire = in_valid && in_ready;
   assign store_write = in_fire;
   assign store_waddr = in_word.sof ? '0 : load_index_q;

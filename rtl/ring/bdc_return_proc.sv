@@ -101,6 +101,8 @@ module bdc_return_proc #(
     input  logic                               catch_ready,
     output word_t                              catch_word,
     output catch_t                             catch_info,
+    // the forwarder holds no caught copy
+    input  logic                               catch_free,
     // reports
     output logic                               event_valid,
     output event_t                             event_record,
@@ -172,6 +174,7 @@ module bdc_return_proc #(
     logic              last_copy;
     logic              broken;
     logic              dual;
+    logic              catch_wait;
     logic              bank;
     logic [SLOT_W-1:0] slot;
     logic [CYCLE_W-1:0] rec_cycle;
@@ -211,6 +214,7 @@ module bdc_return_proc #(
   rx_desc_t                    head         [Queues];
   logic     [      Queues-1:0] held_q;
   logic     [WIRE_CYCLE_W-1:0] held_cycle_q [Queues];
+  logic     [      Queues-1:0] held_catch_q;
   logic     [      Queues-1:0] in_use;
   logic     [      Queues-1:0] eligible;
   logic     [      Queues-1:0] release_hold;
@@ -237,7 +241,8 @@ module bdc_return_proc #(
 
   always_comb begin
     for (int unsigned q = 0; q < Queues; q++) begin
-      release_hold[q] = held_q[q] && !is_later(held_cycle_q[q], fill_q[WIRE_CYCLE_W-1:0]);
+      release_hold[q] = held_q[q] && (held_catch_q[q] ? catch_free :
+          !is_later(held_cycle_q[q], fill_q[WIRE_CYCLE_W-1:0]));
       eligible[q] = head_valid[q] && !held_q[q] && !in_use[q];
     end
   end
@@ -282,6 +287,7 @@ module bdc_return_proc #(
   logic      [GEN_W-1:0] reject_gen;
   queue_t                hold_queue;
   logic [WIRE_CYCLE_W-1:0] hold_cycle;
+  logic                  hold_catch;
 
   assign header_done = header_busy_q && header_got_q == 3'(HeaderWords);
   assign header_read = header_busy_q && header_issued_q != 3'(HeaderWords);
@@ -422,6 +428,7 @@ module bdc_return_proc #(
       header_got_q <= '0;
       for (int unsigned w = 0; w < HeaderWords; w++) header_word_q[w] <= '0;
       held_q <= '0;
+      held_catch_q <= '0;
       for (int unsigned q = 0; q < Queues; q++) held_cycle_q[q] <= '0;
       last_pick_q <= '0;
     end else begin
@@ -448,10 +455,12 @@ module bdc_return_proc #(
       end
       if (header_done && header_hold) begin
         held_q[header_queue_q] <= 1'b1;
+        held_catch_q[header_queue_q] <= 1'b0;
         held_cycle_q[header_queue_q] <= header_copy.cycle;
       end
       if (hold_set) begin
         held_q[hold_queue] <= 1'b1;
+        held_catch_q[hold_queue] <= hold_catch;
         held_cycle_q[hold_queue] <= hold_cycle;
       end
     end
@@ -953,6 +962,7 @@ module bdc_return_proc #(
   assign hold_set = check_done && check_to_update && frame_q.action == ACT_HOLD;
   assign hold_queue = frame_q.copy.source;
   assign hold_cycle = frame_q.copy.cycle;
+  assign hold_catch = frame_q.catch_wait;
 
   // table port: descriptors of the stream, the slot of the check, retirements
 
@@ -1280,8 +1290,11 @@ module bdc_return_proc #(
       check_frame.action = ACT_DROP_LATE;
     end else if (lookup_copy_q.home && lookup_rsp.rec.expected == copy_bit &&
                  forward_open[!port_of(lookup_copy_q.source)]) begin
-      // launched on this port alone and cut by a break: forwarded out of the other
-      check_frame.action = ACT_CATCH;
+      // Launched on this port alone and cut by a break: forwarded out of the
+      // other. While the forwarder holds an earlier copy this one goes back to
+      // its head, so that only its own queue waits.
+      check_frame.action = catch_free ? ACT_CATCH : ACT_HOLD;
+      check_frame.catch_wait = !catch_free;
     end else if (lookup_copy_q.home && lookup_copy_q.cyclic &&
                  is_later(lookup_copy_q.cycle, fill_q[WIRE_CYCLE_W-1:0])) begin
       check_frame.action = ACT_HOLD;
@@ -1722,6 +1735,10 @@ module bdc_return_proc #(
 
   assert property (@(posedge clk) disable iff (!rst_n) feed_push |-> feed_count != FeedCountWidth'(FeedDepth))
   else $error("bdc_return_proc: word feed overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   catch_valid && catch_ready && catch_word.sof |-> catch_free)
+  else $error("bdc_return_proc: caught copy passed while the forwarder holds one");
 
   assert property (@(posedge clk) disable iff (!rst_n) drained |=> !drained)
   else $error("bdc_return_proc: drained high in two cycles in a row");

@@ -558,6 +558,7 @@ module bdc_ring #(
   logic                                    catch_ready;
   bdc_word_t                               catch_word;
   bdc_catch_t                              catch_info;
+  logic                                    catch_free;
   logic                                    piece_valid;
   logic                                    piece_ready;
   bdc_word_t                               piece_word;
@@ -847,6 +848,7 @@ module bdc_ring #(
       .catch_ready     (catch_ready),
       .catch_word      (catch_word),
       .catch_info      (catch_info),
+      .catch_free      (catch_free),
       .event_valid     (event_valid[COPIES]),
       .event_record    (event_record[COPIES]),
       .seen_valid      (seen_valid),
@@ -1147,6 +1149,7 @@ module bdc_ring #(
       .in_ready     (catch_ready),
       .in_word      (catch_word),
       .in_info      (catch_info),
+      .store_free   (catch_free),
       .out_valid    (piece_valid),
       .out_ready    (piece_ready),
       .out_word     (piece_word),

@@ -45,6 +45,7 @@ module bdc_return_pieces_tb;
   logic        [          31:0] room_ns    [COPIES];
   logic                         in_valid;
   logic                         in_ready;
+  logic                         store_free;
   bdc_word_t                    in_word;
   bdc_catch_t                   in_info;
   logic                         out_valid;
@@ -71,6 +72,7 @@ module bdc_return_pieces_tb;
       .in_ready     (in_ready),
       .in_word      (in_word),
       .in_info      (in_info),
+      .store_free   (store_free),
       .out_valid    (out_valid),
       .out_ready    (out_ready),
       .out_word     (out_word),
@@ -117,10 +119,23 @@ module bdc_return_pieces_tb;
     return (bytes < 60 ? 60 : bytes) + WireExtra;
   endfunction
 
+  // the return processor passes a caught copy only while the store is free,
+  // so the store must be free between frames and never while it holds one
+  always @(negedge clk) begin
+    if (rst_n && store_free && !in_ready) fail("store free but not ready for a caught copy");
+  end
+
   task automatic send_frame(bit cyclic, bit time_dgs, int port);
     int words;
+    int waited;
     words = (frame_bytes + 3) / 4;
     @(negedge clk);
+    waited = 0;
+    while (!store_free && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!store_free) fail("store not free after the last frame was finished");
     in_info = '0;
     in_info.tag.tag = 10'(random_below(1024));
     in_info.tag.gen = 4'(random_below(16));
@@ -139,6 +154,10 @@ module bdc_return_pieces_tb;
       in_word.bytes = (w == words - 1 && frame_bytes % 4 != 0) ? 3'(frame_bytes % 4) : 3'd4;
       do @(posedge clk); while (!in_ready);
       @(negedge clk);
+      // a frame that can never be forwarded is dropped at its last word
+      if (store_free && w < words - 1) begin
+        fail($sformatf("store free with word %0d of a frame taken", w));
+      end
     end
     in_valid = 1'b0;
   endtask
@@ -178,6 +197,7 @@ module bdc_return_pieces_tb;
                      !whole && last + 1 < ends.size()));
     end
     if (out_info.time_dgs && out_info.first != 0) fail("time datagrams marked in a later piece");
+    if (out_info.more && store_free) fail("store free with a piece still to come");
     for (int w = 0; w < words; w++) begin
       logic [31:0] want;
       while (!out_valid) @(negedge clk);

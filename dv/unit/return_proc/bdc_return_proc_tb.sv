@@ -248,6 +248,7 @@ module bdc_return_proc_tb;
       .catch_ready     (1'b1),
       .catch_word      (catch_word),
       .catch_info      (catch_info),
+      .catch_free      (catch_free),
       .event_valid     (event_valid),
       .event_record    (event_record),
       .seen_valid      (seen_valid),
@@ -289,6 +290,13 @@ module bdc_return_proc_tb;
   int          catch_words_seen;
   int          catches_seen;
   bit          catch_open;
+  // the forwarder's store, busy in part of the catch phase
+  bit          catch_free = 1'b1;
+  int          seen_on_s;
+
+  always @(posedge clk) begin
+    if (rst_n && seen_valid && seen.port == 1'b1) seen_on_s++;
+  end
 
   assign forward_open = {catch_open, 1'b0};
 

@@ -438,6 +438,8 @@ task automatic run_catch();
   tb_copy  others[$];
   longint  cycle;
   int      catches_before;
+  int      seen_before;
+  int      waited;
   cycle = next_cycle++;
   for (int s = 0; s < SlotsUsed; s++) begin
     tb_frame f;
@@ -474,9 +476,25 @@ task automatic run_catch();
   catch_tag_expected = caught.tag;
   catches_before = catches_seen;
 
+  // The forwarder is busy at first: the home copy waits at its head, and the
+  // returns of S go on meanwhile.
+  catch_free = 1'b0;
+  seen_before = seen_on_s;
   catch_open = 1'b1;
   send_queue[0].push_back(home);
   foreach (others[i]) send_queue[1].push_back(others[i]);
+  waited = 0;
+  while (seen_on_s - seen_before < others.size() && waited < 200_000) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (seen_on_s - seen_before < others.size()) begin
+    fail($sformatf("%0d of %0d copies on S accepted while the forwarder was busy",
+                   seen_on_s - seen_before, others.size()));
+  end
+  repeat (200) @(negedge clk);
+  if (catches_seen != catches_before) fail("copy caught while the forwarder was busy");
+  catch_free = 1'b1;
   while (catches_seen == catches_before) @(negedge clk);
   catch_open = 1'b0;
   send_queue[1].push_back(back);
