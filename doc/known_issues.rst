@@ -153,12 +153,11 @@ as passing once they pass.
        new time (4.17 to 5.83 ns after their programmed time).
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
-       queue full, four runs are enabled again after 17 to 78 µs of
-       refusals while ring 0 drains, and the fifth enable is refused 700
-       times (``DRAINING`` held for 700 µs), which ends the test. Whether
-       the scheduler's drain or the tracker holds ``DRAINING`` was not
-       traced. ``top_reenable`` passes since the scheduler starts a run at
-       the first slow boundary ahead and waits for its own drain.
+       queue full, all six enables of ring 0 are accepted after 16 to 107
+       refusals while the ring drains. Two acyclic frames of ring 0 end
+       21 ns and 29 ns inside the guard band before the cyclic launches at
+       1,867.0 µs and 2,037.0 µs (the sixth enable is at 1,980.3 µs). The
+       gate's next launch at those points has not been traced.
    * - ``top_heal_reversed``
      - Fails on seed 1 under the four-state simulator since the node checks
        derived from the specification ("Verification plan", Expectations

@@ -232,6 +232,13 @@ once the drain has ended and no count conversion of the old run is in
 flight, because their done pulses and responses would otherwise be counted
 in the new run and hold its first boundary.
 
+The return processor fills the oldest incomplete cycle. During a run that
+fill cycle follows the input swaps, and it starts at the cycle of the first
+swap of each run. That swap is taken even while acyclic or DC engine frames
+hold tags, because an enable is accepted only once nothing of the earlier
+run is left. A later swap sets the fill cycle only while the ring is quiet
+(the tracker idle and no completion or input swap pending).
+
 Next cyclic launch
 ~~~~~~~~~~~~~~~~~~
 

@@ -617,8 +617,9 @@ Top-level tests
        its guard band before the next cyclic launch included, which after an
        enable is the first launch of the new run, and acyclic frames sent in
        every run
-     - exists, known failing on seed 1 under the four-state simulator for
-       the reason of ``top_reenable``
+     - exists, known failing on seed 1 under the four-state simulator: two
+       acyclic frames of ring 0 end 21 ns and 29 ns inside the guard band
+       before a cyclic launch
    * - ``top_tx_restart``
      - transmit resets of 1 µs at 5 µs before a boundary of ring 0, 1.5 µs
        after one and across the launch of slot 2, on both rings, each frame

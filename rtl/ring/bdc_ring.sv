@@ -1378,18 +1378,31 @@ module bdc_ring #(
   end
 
   // The fill cycle starts at the first cycle of a run, taken from its swap
-  // point while nothing of an earlier run is left.
+  // point while nothing of an earlier run is left. An enable is refused until
+  // then, so the first swap after it is taken even while acyclic frames hold
+  // tags, which would otherwise leave the run's copies held for ever.
   logic ring_quiet;
+  logic run_first_q;
 
   assign ring_quiet = tracker_idle && !cycle_complete_valid && !completed_valid &&
       !image_in_swap_due;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      run_first_q <= 1'b1;
+    end else if (!ctrl.enable) begin
+      run_first_q <= 1'b1;
+    end else if (cycle_swap_valid) begin
+      run_first_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fill_q <= '0;
     end else if (input_swap_take) begin
       fill_q <= completed_cycle + 1'b1;
-    end else if (cycle_swap_valid && ring_quiet) begin
+    end else if (cycle_swap_valid && (ring_quiet || (ctrl.enable && run_first_q))) begin
       fill_q <= cycle_swap.cycle;
     end
   end
