@@ -44,7 +44,7 @@ $(eval $(call top_test,break_frame_fit,4000000))
 $(eval $(call top_test,break_sweep,20000000))
 $(eval $(call top_test,break_sweep_2,20000000))
 $(eval $(call top_test,break_flap,28000000))
-$(eval $(call top_test,break_second,14000000))
+$(eval $(call top_test,break_second,16000000))
 $(eval $(call top_test,break_commit,2000000))
 $(eval $(call top_test,break_pieces,4000000))
 $(eval $(call top_test,break_pieces_dc,24000000))
@@ -56,7 +56,12 @@ $(eval $(call top_test,c6,14000000))
 # the other orders of a second break while broken and its repairs
 RED2_TESTS := break_order_24_42 break_order_42_24 break_order_42_42
 TESTS += $(addprefix top_,$(RED2_TESTS))
-$(foreach test,$(RED2_TESTS),$(eval $(call top_test,$(test),14000000)))
+$(foreach test,$(RED2_TESTS),$(eval $(call top_test,$(test),16000000)))
+
+# break sources alone, each on a ring with no break
+RED3_TESTS := break_sources
+TESTS += $(addprefix top_,$(RED3_TESTS))
+$(eval $(call top_test,break_sources,3000000))
 
 # acyclic DMA and table commit
 DMA_TESTS := dma dma_launch dma_guard dma_errors dma_reset table
@@ -110,10 +115,12 @@ $(eval $(call top_test,table_overlap,600000))
 
 # healing with the DC engine: a lost latch frame, a break in the healing on
 # either side; every one spans the engine's 2^24 ns baseline
-HEAL_TESTS := heal_lost heal_break_near heal_break_far
+HEAL_TESTS := heal_lost heal_break_near heal_break_far heal_reset_start break_reversed
 TESTS += $(addprefix top_,$(HEAL_TESTS))
 $(eval $(call top_test,heal_lost,40000000))
 $(eval $(call top_test,heal_break_near,40000000))
 $(eval $(call top_test,heal_break_far,40000000))
+$(eval $(call top_test,heal_reset_start,44000000))
+$(eval $(call top_test,break_reversed,30000000))
 LONG_TOP_TESTS += $(HEAL_TESTS)
 $(foreach test,$(HEAL_TESTS),$(eval top_$(test)_SIMS := sim4))
