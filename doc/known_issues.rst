@@ -28,14 +28,6 @@ Features not built
        test of its own. The test cases listed in "Tag protocol", Test cases
        from the models, are scenarios; none is a test of that name, and their
        mapping onto the tests of the suite has not been written down.
-   * - Caught queue of the receive buffer
-     - The plan keeps a caught copy in its receive buffer until its last
-       piece has been read. The forwarder's own store of one frame is built
-       instead, which frees the buffer at hand-off. While the store holds a
-       frame, the next caught copy waits in the return processor's check
-       stage and stalls the returns of both ports, for as long as one slow
-       cycle when a piece finds no room. Frames that can never be forwarded
-       are dropped at once and no longer stall it.
    * - Top-level tests of pieces
      - The reference model and the testbench's check of a forwarded frame
        know pieces, and ``top_break_pieces`` cuts caught frames into three
@@ -178,12 +170,11 @@ as passing once they pass.
        new time (4.17 to 5.83 ns after their programmed time).
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
-       queue full, four runs are enabled again after 17 to 78 µs of
-       refusals while ring 0 drains, and the fifth enable is refused 700
-       times (``DRAINING`` held for 700 µs), which ends the test. Whether
-       the scheduler's drain or the tracker holds ``DRAINING`` was not
-       traced. ``top_reenable`` passes since the scheduler starts a run at
-       the first slow boundary ahead and waits for its own drain.
+       queue full, all six enables of ring 0 are accepted after 16 to 107
+       refusals while the ring drains. Two acyclic frames of ring 0 end
+       21 ns and 29 ns inside the guard band before the cyclic launches at
+       1,867.0 µs and 2,037.0 µs (the sixth enable is at 1,980.3 µs). The
+       gate's next launch at those points has not been traced.
    * - ``top_heal_reversed``
      - Fails on seed 1 under the four-state simulator since the node checks
        derived from the specification ("Verification plan", Expectations
@@ -204,12 +195,6 @@ as passing once they pass.
        1-node difference in node 1's ``DELAY`` appears in
        ``top_heal_reversed``. Whether the design or the derivation is wrong
        has not been settled.
-   * - ``top_rx_short``
-     - Fails on seed 1 under the four-state simulator. A receive reset of
-       1 ns on S in mid-return is seen: the copy is truncated, one
-       ``ERR_RX_TRUNCATED`` is logged and one frame is lost. The ring then
-       enters broken mode and launches on both ports, although a receive
-       reset is no break event ("Interface", Receive reset).
 
 Targets
 -------
@@ -331,6 +316,17 @@ Weaknesses
        ``RING_LEAD`` longer than the reset such a frame is lost where it could
        have been sent. The room output for forwarded pieces is checked by no
        unit test, only through the forwarder's use of it at the top level.
+   * - Receive buffer
+     - The truncated and missing returns of a receive reset are told from
+       those of a break by time alone ("Interface", Receive reset), so for
+       ``RING_TIMEOUT_NORMAL`` plus 4.096 µs after the port is ready again a
+       break shows on that port only by link, wrong-port or short-hop
+       events. A time step inside that window can close it early. The
+       tracker extends the deadline of a frame whose copy is missing on a
+       port in that window whenever ``DETECT`` is set, although the ring does
+       not enter broken mode, so the frame retires ``LOST`` one
+       ``RING_TIMEOUT_BROKEN`` after its launch and its cycle completes that
+       much later.
    * - Forwarder
      - A piece is cut against the room 40 bytes short and is not cut again
        when the gate refuses it. If the room shrank in between, the same
@@ -417,7 +413,11 @@ Weaknesses
      - A cyclic copy is read from its buffer twice,
        once to check it and once to write it. Catching, the hand-off and the
        block area check are unit-tested only in part (one caught copy, no
-       block layout), and no top-level test has yet sent a caught frame.
+       block layout). A caught copy that finds the forwarder busy is put back
+       at its head, and only its own queue waits ("Interface", Limits of
+       redundancy). That runs in the unit testbench only, because
+       ``top_break_pieces`` and ``top_c5`` on seed 1 catch 4 and 21 copies
+       over both rings and never find the forwarder busy.
    * - Image memory
      - One beat per cycle in each direction is not reached when reads and
        writes meet on one ring's output image, which is one single-port

@@ -136,7 +136,7 @@ Unit tests
        frame model
      - exists
    * - ``rx_buffer``
-     - receive buffer against its own model
+     - receive buffer against its own model, and its receive reset window
      - exists
    * - ``image_directed``, ``image_random``, ``image_short``
      - process image banks, swaps and the copy engine
@@ -155,7 +155,8 @@ Unit tests
    * - ``return_pieces``
      - the forwarder's cut at every window from one datagram to the whole
        frame, each piece byte for byte against the caught copy, frames sent
-       whole, frames given up or drained
+       whole, frames given up or drained, the store free between frames and
+       never while it holds one
      - exists
    * - ``dc_engine``
      - latch rounds, rate estimate, delay formula, offset and delay writes
@@ -697,8 +698,9 @@ Top-level tests
        its guard band before the next cyclic launch included, which after an
        enable is the first launch of the new run, and acyclic frames sent in
        every run
-     - exists, known failing on seed 1 under the four-state simulator for
-       the reason of ``top_reenable``
+     - exists, known failing on seed 1 under the four-state simulator: two
+       acyclic frames of ring 0 end 21 ns and 29 ns inside the guard band
+       before a cyclic launch
    * - ``top_tx_restart``
      - transmit resets of 1 µs at 5 µs before a boundary of ring 0, 1.5 µs
        after one and across the launch of slot 2, on both rings, each frame
@@ -721,8 +723,8 @@ Top-level tests
      - a receive reset of 1 ns, below a core period, on S of each ring in the
        middle of a returning copy: one ``ERR_RX_TRUNCATED`` on that port,
        ``RING_FRAMES_LOST`` 1, every other cycle good and no broken mode
-     - exists, known failing on seed 1 under both simulators: the
-       ring enters broken mode after the reset
+     - passes on seed 1 under the four-state simulator; not run under
+       Verilator since the receive reset window was added
    * - ``top_heal_lost``
      - a seven-node measured ring broken and healed to normal mode twice,
        with ring 1 running and ``DETECT`` clear while latch frames are

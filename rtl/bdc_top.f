@@ -35,6 +35,7 @@ rtl/ring/bdc_sched_table.sv
 rtl/ring/bdc_sched.sv
 rtl/ring/bdc_frame_builder.sv
 rtl/ring/bdc_tx_mux.sv
+rtl/ring/bdc_rx_reset_window.sv
 rtl/ring/bdc_rx_buffer.sv
 rtl/ring/bdc_image_banks.sv
 rtl/ring/bdc_image_mem.sv
@@ -50,6 +51,7 @@ rtl/ring/bdc_dc_engine_check.sv
 rtl/ring/bdc_return_stream.sv
 rtl/ring/bdc_return_image.sv
 rtl/ring/bdc_return_retire.sv
+rtl/ring/bdc_fast_cycle_wait.sv
 rtl/ring/bdc_return_pieces.sv
 rtl/ring/bdc_return_proc.sv
 rtl/ring/bdc_redundancy_heal.sv
