@@ -561,10 +561,7 @@ once, until a copy gives the position, because on a long ring those copies
 take longer than two cycles to cross it. It is reported within two cycles.
 A second break while broken leaves the position at the break nearest to P,
 because the P copies return from it, and S copies no longer move a position
-that a P copy has given. The nodes between the two breaks keep their ports
-at both breaks closed, so neither copy reaches them, the healing cannot read
-node k+1, and the ring stays broken even after both segments are repaired.
-No way to reopen the ports of such nodes is given yet.
+that a P copy has given. It is handled as described in Second break.
 
 A copy of a frame sent in broken mode that returns on the other port, with F
 clear and hop count N, has crossed the whole ring, so the ring is closed. This
@@ -847,11 +844,19 @@ below this margin of 336 ns. A node that is synchronized keeps its error
 within 20 ns. A node that is held, or whose delay is being rewritten after an
 interrupted healing measurement, can be off by more than a path delay (1.1 µs
 in ``top_break_sweep``), which the table's s_P or s_S would not show and which
-the read removes. The last read is at most one round trip and five fast
-cycles older than t0. The node's own oscillator is within 100 ppm, and the
+the read removes. The node's own oscillator is within 100 ppm, and the
 loop of the nodes used at the top level corrects by at most 500 ppm, so a
-node held at that correction stays within the margin for 600 µs after its
-read. Frames launched before t0 are turned back as before, and their copies
+node held at that correction stays within the margin for 560 µs after its
+read. The manager therefore takes the opening times only from reads whose
+copies were launched at most 560 µs before t0. The arrivals are those of the
+last reads before the HOLD answer, and t0 lies three fast cycles after the
+boundary announced before that answer, so a read is at most four fast
+cycles, the round trip and the lead time older than t0. A ring meets the
+bound when these three together stay below 560 µs, which the rings of the
+top-level tests do at fast cycles of 31.25 and 40 µs. Otherwise the
+healing starts again from new reads, and a ring whose fast cycle is too long
+for the bound is never healed and keeps running on both ports, which loses
+no cycle. Frames launched before t0 are turned back as before, and their copies
 return and merge as usual. The frames from t0 are expected on one port with
 hop count N. The manager confirms from the port status that both ports
 opened, and a port that did not open shows up as a new break.
@@ -929,6 +934,70 @@ by the change of that segment's delay until a measurement succeeds. After a
 new break the writes wait for its position, and the nodes past it get the
 time datagram as NOP meanwhile, as at any break. HOLD is therefore never left
 set by a measurement that ends.
+
+Second break
+~~~~~~~~~~~~
+
+A second break while broken leaves nodes that neither copy reaches: with
+breaks in segments k and m (k < m), the P copies return with hop count k,
+the S copies with N - m, and nodes k+1 to m receive nothing. The manager
+sees this from the two hop counts, whose sum falls below N, and counts it as
+a break. The position stays k.
+
+A repaired break cannot be healed while the other remains, because the node
+past it cannot be reached to write its opening time. The protocol resolves
+this ("Fieldbus protocol", Closed ports and timed opening): a node that has
+received no frame for 2^21 ns is isolated and opens at once a port that gains
+link. Once the nodes between the breaks are isolated, a port at one break
+that gains link is opened on the far side by the isolated node itself, and
+the manager opens the near side at once (node k's port 1, node m+1's port 0,
+or P or S of the block at segment 0 or N). No copy straddles the join,
+because no frame passes the isolated nodes and the join only lengthens the
+line from one port. The other break must still have no link, or the
+lengthened line would pass its closed port. The join counts as a healing.
+The copies then show one break again, at m after a join of segment k and at
+k after a join of segment m, and the remaining break is healed as a first
+one, with the timed opening above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Step (breaks first in segment k, then m)
+     - ``RED_STATUS``
+     - ``RED_BREAKS``
+     - ``RED_HEALS``
+   * - first break seen
+     - broken, position k
+     - 1
+     - 0
+   * - second break seen
+     - broken, position k
+     - 2
+     - 0
+   * - segment k joined, P copies reach m
+     - broken, position m
+     - 2
+     - 1
+   * - segment m joined instead, S copies reach k+1
+     - broken, position k
+     - 2
+     - 1
+   * - remaining break healed
+     - normal or reversed
+     - 2
+     - 2
+
+With the second break nearer P (m first, then k), the position moves from m
+to k when the P copies show it, and the steps are the same. A port that
+gained link before the nodes between were isolated is never joined, because
+the isolated node past it kept its own port closed, and the ring stays broken
+until it is enabled again. The same holds when both breaks have link when
+the nodes become isolated.
+
+After a join of the far break the DC engine rewrites the nodes k+1 to N for
+their path through S, as after any position. After a join of the near break
+the nodes k+1 to m, now reached from P, keep the delay they last had.
 
 Breaks in reversed mode
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -713,7 +713,7 @@ from each node's own time, bounded port status reads), to time steps, to the
 disable and enable of a ring and to forwarding in pieces were reviewed in the
 same way by a reviewer who had no part in them and who read the requirements
 and the specification alone. The reviewer worked every case by hand and
-simulated nothing. None of the three findings is fixed yet, and each is
+simulated nothing. Q1 is fixed. Q2 and Q3 are not fixed yet, and each is
 listed in "Known issues".
 
 .. list-table::
@@ -735,11 +735,14 @@ listed in "Known issues".
        launched before t0, that frame's copies do not merge and the healing
        loses a cycle.
      - high
-     - Not fixed. The proposed fix takes the opening time only from a read
-       whose SFD lies at most 560 µs before t0, with a fresh read after the
-       HOLD answer, restarts the healing when that cannot be met, and states
-       the resulting limit on the fast cycle and the round trip.
-     - none
+     - Fixed. The opening times are taken only from time reads whose copies
+       were launched at most 560 µs before t0, the newest before the HOLD
+       answer. An older read writes nothing and the healing starts again
+       from new reads. "Architecture" (Healing) states the resulting limit:
+       four fast cycles, the round trip and the lead time together below
+       560 µs.
+     - ``redundancy`` unit test, stale time reads (``make test
+       TEST=redundancy``)
    * - Q2
      - A time step passes stale inputs as good. With a 31.25 µs fast cycle,
        a 10 µs lead, slot 0 at offset 0 and slot 1 at 20 µs, a step at

@@ -1965,12 +1965,12 @@ Redundancy
      - ``RED_BREAKS``
      - RO
      - 0x00000000
-     - [31:0] entries into broken mode
+     - [31:0] entries into broken mode and second breaks while broken
    * - 0x090
      - ``RED_HEALS``
      - RO
      - 0x00000000
-     - [31:0] returns to normal mode
+     - [31:0] returns to normal or reversed mode and joins of a second break
    * - 0x094
      - ``RED_CMD``
      - WO
@@ -1984,7 +1984,8 @@ that returns on P, or an S copy that returns on S, gives a position. A break
 in the first segment gives 0 and one in the last segment gives N. While no
 copy has given a position, a port of the block without link gives it at
 once, 0 for P and N for S, because the copies that would give it must
-otherwise cross the whole ring.
+otherwise cross the whole ring. P without link gives 0 even after a copy has
+given a position.
 
 Every event kind sets its bit in ``RED_EVENTS`` when seen, and with ``DETECT``
 set the first one enters broken mode. A copy of a frame that was sent on both
@@ -2037,6 +2038,46 @@ sets ``CLOSED``, and the S copies keep both time datagrams as NOP. Unless
 ``FORCE_BROKEN`` is set, the ring returns to normal mode at the next fast-cycle
 boundary, which raises the ``HEALED`` cause and counts in ``RED_HEALS``. While
 the ring is broken and closed, the servo takes no sample from it.
+
+A second break while broken is seen when the hop counts of the P copies
+and the S copies add up to less than N, so that no copy reaches the nodes
+between the break nearest P and the break nearest S. It counts in
+``RED_BREAKS`` and raises the ``BREAK`` cause, and ``POSITION`` stays at, or
+moves to, the break nearest P. With ``HEAL`` set and the ring measured, a
+repaired one of the two breaks is joined once the nodes between them have
+received no frame for 2\ :sup:`21` + 2\ :sup:`18` ns from the moment the
+second break was seen, provided its port gained link only after that and the
+other break still has no link ("Architecture", Second break). The join opens
+the near port at once, which counts in ``RED_HEALS`` and raises the
+``HEALED`` cause when the copies show a single break again. ``POSITION``
+then names the remaining break, which is healed as a first one. A port that
+gained link earlier is never joined, and the ring stays broken until it is
+enabled again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 22 16 16
+
+   * - Breaks in segments k < m, either first
+     - ``RED_STATUS``
+     - ``RED_BREAKS``
+     - ``RED_HEALS``
+   * - both breaks seen
+     - ``BROKEN``, ``POSITION`` k
+     - 2
+     - 0
+   * - segment k repaired and joined
+     - ``BROKEN``, ``POSITION`` m
+     - 2
+     - 1
+   * - segment m repaired and joined
+     - ``BROKEN``, ``POSITION`` k
+     - 2
+     - 1
+   * - the other segment repaired and healed
+     - clear, or ``REVERSED``
+     - 2
+     - 2
 
 With ``HEAL`` set the manager opens the healed ports and ends broken mode
 without losing a cycle, as defined in "Architecture", section Healing. It

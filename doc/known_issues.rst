@@ -62,12 +62,14 @@ Features not built
      - Both copies of the system frame carry the egress time with
        ``PORT_TX_LATENCY`` of P (see DC engine under Weaknesses).
    * - Findings of the last design review
-     - Q1 to Q3 of "Design review" (Healing, time steps and forwarding
-       rules) are not fixed: the opening-time margin of a healing, stale
-       inputs of a slot that had not reached its build time when a step
-       came, and the forwarder's 40-byte margin missing from the forwarding
-       bound. Q2 lets an input image hold one slot's inputs of the cycle
-       before a step, so it is a known data error on a time step.
+     - Q2 and Q3 of "Design review" (Healing, time steps and forwarding
+       rules) are not fixed: stale inputs of a slot that had not reached its
+       build time when a step came, and the forwarder's 40-byte margin
+       missing from the forwarding bound. Q2 lets an input image hold one
+       slot's inputs of the cycle before a step, so it is a known data error
+       on a time step. The handling of a second break ("Architecture",
+       Second break) changes the architecture and has not had the review
+       that the plan requires.
 
 Failing tests
 -------------
@@ -356,11 +358,18 @@ Weaknesses
        P are chosen from the low word of the launch time, so the window is
        dropped about 2^30 ns after the return. It is checked in the
        ``redundancy`` and ``retire_window`` unit testbenches only, and no
-       top-level test returns a reversed ring to P. After a second break
-       while broken the nodes between the two breaks cannot be reached, so
-       no healing can read them and the ring stays broken after both repairs
-       (``top_break_second``, four-state, seed 1, with the position kept at
-       the break nearest to P). A DC engine frame sent
+       top-level test returns a reversed ring to P. A second break is
+       joined only when its port gains link after the nodes between the
+       breaks are isolated, 2^21 + 2^18 ns after the second break was seen,
+       and while the other break has no link, so two repairs within that
+       time leave the ring broken until it is enabled again. The joins are
+       tested in the ``redundancy`` unit testbench only. After a join of the
+       break nearer P, the nodes that the P copies now reach keep the delay
+       of their path through S, because the DC engine's ``PATH_POSITION``
+       rewrites only the nodes past the position. Frames that were between
+       the two breaks when the second one came are turned back at both
+       ends, and the protocol does not say when they are dropped, so they
+       may keep those nodes from becoming isolated. A DC engine frame sent
        on one port in broken mode that comes back on that port with a hop
        count below N is caught and forwarded like a cyclic one, as
        "Architecture", Receive path, allows, which takes time on the other
@@ -368,9 +377,10 @@ Weaknesses
        broken mode never counts as a break by its port or hop count, so a
        port that did not open at a healing is seen by the frames built after
        the switch and by the port status reads, a few µs later than by the
-       first frame of the cycle. The opening times hold while a node's time
-       error changes by less than 336 ns between its last time read and its
-       opening, at most one round trip and five fast cycles. Before a
+       first frame of the cycle. The opening times are taken only from time
+       reads launched at most 560 µs before t0, so a ring whose four fast
+       cycles, round trip and lead time exceed that is never healed, and each
+       attempt asks the DC engine for its HOLD writes again. Before a
        healing the port status reads go out in every system frame while the
        ring is broken with a position, whether the nodes answer or not. A
        healing given up because its HOLD writes failed is not tried again

@@ -105,14 +105,76 @@ it until the ring leaves broken mode or breaks again, so a second break on
 the S side of the first leaves the position at the first. Until a copy has
 given one, a port without link gives 0 (P) or N (S), so a break next to the
 main device is placed at once rather than after a copy has crossed the whole
-ring. A new or changed position sends
-``PATH_POSITION``. The return processor reports a caught copy when it is
+ring. P without link gives 0 even after a copy has given a position, because
+no P copy can come home any more. A new or changed position sends
+``PATH_POSITION``, except while the ring has two breaks (below). The return processor reports a caught copy when it is
 caught, before it waits for a gap on the other port. A copy of a
 frame sent on both ports that returns on the other port with F clear and hop
 count N sets ``CLOSED`` and sends ``PATH_CLOSED``, and from then on no
 position is taken. A closed ring returns to normal mode at the next
 fast-cycle boundary unless ``FORCE_BROKEN`` is set, which counts in
 ``RED_HEALS`` and raises the ``HEALED`` cause.
+
+Second break
+------------
+
+Beside the position, the manager keeps the break nearest P (near, from the P
+copies) and the break nearest S (far, N less the hop count of the S copies).
+P without link sets near to 0 and S without link sets far to N. While both
+are known and near is below far, the nodes near+1 to far are reached by
+neither copy and the ring has two breaks (split).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Step
+     - What the manager does
+   * - split starts
+     - counts in ``RED_BREAKS`` and raises ``BREAK``, sends no path event. A
+       position moved by the second break is not sent to the DC engine,
+       because it names nodes that nothing reaches
+   * - split lasts 2\ :sup:`21` + 2\ :sup:`18` ns
+     - the nodes between are taken as isolated ("Fieldbus protocol", Closed
+       ports and timed opening). The second break came before the copies
+       showed it, so they have then received no frame for 2\ :sup:`21` ns,
+       and 2\ :sup:`18` ns covers the round trip of a read that is still in
+       flight
+   * - join
+     - see below
+   * - split ends
+     - counts in ``RED_HEALS``, raises ``HEALED`` and sends
+       ``PATH_POSITION`` with the position of that moment. The healing unit
+       starts again, and the remaining break is healed as a first one
+
+The split ends when the copies show near and far in the same segment again.
+It is cleared without a count when the ring leaves broken mode, breaks again
+(an entry from a closed ring) or is enabled. At ``PATH_POSITION`` the DC
+engine rewrites nodes k+1 to N for their path through S, which covers a join
+at the far break. After a join at the near break the nodes that the P copies
+now reach keep the delay they last had, which is that of their path through
+S when the S copies reached them before the second break. The engine's
+interface has no event that rewrites them ("Known issues").
+
+``bdc_redundancy_heal`` reads, while split, node k (the position) and node
+far+1, the first node reached from each side, with the same list as at a
+healing. It joins under the conditions of a healing (``HEAL`` set and a
+ring that the DC engine has measured). It joins a break once the nodes between are isolated, the port of
+the near node at that break reported no link in a read taken since then and
+now reports link, and the node at the other break reports no link. The port
+has then gained link while the node past it was isolated, so that node has
+opened its own port, and nothing passes the other break. A join of node k
+(port 1) or node far+1 (port 0) is one ``CFG_WR`` of 14 bytes at
+``PORT_CONTROL`` to that node alone, with the ARM bit of the port at the
+break and an ``OPENING_TIME`` of zero, which opens the port at the next
+frame. A join at
+segment 0 or N opens P or S of the block at once. No copy can straddle a
+join, because it only lengthens the line from one side. After the write the
+unit waits eight boundaries for the split to end, and then reads again.
+
+A port that gained link before the nodes between were isolated is never
+joined, because the node past it kept its own port closed. The ring then
+stays split until it is enabled again.
 
 Boundaries
 ----------
@@ -143,7 +205,9 @@ direction comes from the DC node table.
    copy whose WKC is not zero, so each node is read through the copy that
    reaches it. The time read less the launch time of its copy is the node's
    arrival a_k (node k) or a_(k+1) (node k+1): its path time plus its own
-   time error. The arrivals are taken until the HOLD answer of step 3.
+   time error. The arrivals are taken until the HOLD answer of step 3, each
+   with the launch time of its copy. While the ring has two breaks the step
+   does not go on (see Second break).
 2. When port 1 of node k and port 0 of node k+1 report link and both
    arrivals are known, it asks the DC
    engine for s_P, f_k, s_S and r_(k+1) of segment k (``heal_query``) and
@@ -167,7 +231,11 @@ direction comes from the DC node table.
    ``ERROR_COUNTERS``, and ``OPENING_TIME``, which is t0 + a_k - 336 ns for
    node k and t0 + a_(k+1) - 336 ns for node k+1 (see "Architecture",
    Healing). The node applies both fields of
-   one datagram together. The write is offered to the frames of the next two
+   one datagram together. When either arrival comes from a copy launched
+   more than 560 µs before t0, nothing is written and the sequence starts
+   again at step 1 with new reads, because the node's time error can have
+   moved by more than the 336 ns margin. The write is offered to the frames
+   of the next two
    boundaries only, so it never leaves in a frame launched at t0. If the
    builder has not taken it by then, the sequence starts again at step 1.
 5. At the switch point of t0 the mode becomes normal or reversed, both ports
@@ -337,7 +405,14 @@ never answer the reads after the switch (eight read lists, then
 for a return, and copies of frames built in broken mode that come back on
 their launch port after a healing of segment 0 or N. After each return it
 checks the window against launch times on and next to each of its edges, the
-cycle's last launch and launches a cycle away.
+cycle's last launch and launches a cycle away. Two breaks are run in all four
+orders of breaks and repairs, with a break at segment 0 and one at segment N,
+and with a repair before the nodes between are isolated: the second break
+counted, the reads of the first node from each side, no join before
+isolation, the join write or port, its count, the path event, and the
+healing of the remaining break. A healing whose time reads stop for 600 µs
+before its HOLD answer writes no opening time, starts again, and opens from
+the new reads.
 
 A third testbench (``make test TEST=retire_window``, three seeds) runs the
 return processor's retirement stage alone. It retires frames sent on P, on S

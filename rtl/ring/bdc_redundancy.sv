@@ -12,63 +12,63 @@ module bdc_redundancy #(
     parameter type hold_answer_t = bdc_pkg::bdc_hold_answer_t,
     parameter int unsigned EVENT_INPUTS = 4
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
+    input  logic                               clk,
+    input  logic                               rst_n,
     // ring settings
-    input  logic                                enable,
-    input  logic        [  bdc_pkg::NODE_W-1:0] node_count,
-    input  logic        [    bdc_pkg::NS_W-1:0] now_ns,
-    input  logic        [                 31:0] fast_cycle_ns,
-    input  logic        [                 15:0] ref_address,
+    input  logic                               enable,
+    input  logic         [bdc_pkg::NODE_W-1:0] node_count,
+    input  logic         [  bdc_pkg::NS_W-1:0] now_ns,
+    input  logic         [               31:0] fast_cycle_ns,
+    input  logic         [               15:0] ref_address,
     // registers
-    input  ctrl_t                               ctrl,
-    output status_t                             status,
+    input  ctrl_t                              ctrl,
+    output status_t                            status,
     // mode and ports, to the ring's units
-    output state_t                              state,
+    output state_t                             state,
     // effective link of P and S
-    input  logic        [  bdc_pkg::COPIES-1:0] link,
+    input  logic         [bdc_pkg::COPIES-1:0] link,
     // break events of the receive buffers, return processor and tracker
-    input  logic        [     EVENT_INPUTS-1:0] event_valid,
-    input  event_t                              event_record       [EVENT_INPUTS],
+    input  logic         [   EVENT_INPUTS-1:0] event_valid,
+    input  event_t                             event_record        [EVENT_INPUTS],
     // every accepted copy; its tag and completion are not needed here
-    input  logic                                seen_valid,
+    input  logic                               seen_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  seen_t                               seen,
+    input  seen_t                              seen,
     /* verilator lint_on UNUSEDSIGNAL */
     // launch time of every slot 0 frame, which is its fast-cycle boundary
-    input  logic                                boundary_valid,
-    input  logic        [    bdc_pkg::NS_W-1:0] boundary_ns,
+    input  logic                               boundary_valid,
+    input  logic         [  bdc_pkg::NS_W-1:0] boundary_ns,
     // launch time of every build request, in launch order; an idle time
     // fits in its low word
-    input  logic                                request_valid,
+    input  logic                               request_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [    bdc_pkg::NS_W-1:0] request_ns,
+    input  logic         [  bdc_pkg::NS_W-1:0] request_ns,
     /* verilator lint_on UNUSEDSIGNAL */
     // DC engine
-    output logic                                path_valid,
-    output path_event_t                         path_event,
-    input  logic                                dc_hold_answer_valid,
-    input  hold_answer_t                        dc_hold_answer,
+    output logic                               path_valid,
+    output path_event_t                        path_event,
+    input  logic                               dc_hold_answer_valid,
+    input  hold_answer_t                       dc_hold_answer,
     // DC_STATUS.DONE; a ring is healed only once it has been measured
-    input  logic                                dc_done,
-    output logic                                heal_query_valid,
-    output logic        [  bdc_pkg::NODE_W-1:0] heal_query_position,
-    input  logic                                heal_answer_valid,
-    input  heal_times_t                         heal_answer,
+    input  logic                               dc_done,
+    output logic                               heal_query_valid,
+    output logic         [bdc_pkg::NODE_W-1:0] heal_query_position,
+    input  logic                               heal_answer_valid,
+    input  heal_times_t                        heal_answer,
     // S launches overtaken at the last return to P: low word of the launch
     // time less from, below span
-    output logic                                overtake_valid,
-    output logic        [                 31:0] overtake_from,
-    output logic        [                 31:0] overtake_span,
+    output logic                               overtake_valid,
+    output logic         [               31:0] overtake_from,
+    output logic         [               31:0] overtake_span,
     // datagrams of the system frame
-    output logic                                sys_dg_valid,
-    input  logic                                sys_dg_ready,
-    output sys_dg_t                             sys_dg,
-    input  logic                                sys_data_ready,
-    output logic        [  bdc_pkg::WORD_W-1:0] sys_data,
-    input  logic                                sys_return_valid,
-    input  word_t                               sys_return_word,
-    input  dc_return_t                          sys_return_info
+    output logic                               sys_dg_valid,
+    input  logic                               sys_dg_ready,
+    output sys_dg_t                            sys_dg,
+    input  logic                               sys_data_ready,
+    output logic         [bdc_pkg::WORD_W-1:0] sys_data,
+    input  logic                               sys_return_valid,
+    input  word_t                              sys_return_word,
+    input  dc_return_t                         sys_return_info
 );
 
   import bdc_pkg::*;
@@ -141,7 +141,7 @@ module bdc_redundancy #(
       kinds_seen[EVENT_LINK_UP] = 1'b1;
     end
     if (home_copy) begin
-      kinds_seen[EVENT_WRONG_PORT] = 1'b1;
+      kinds_seen[EVENT_WRONG_PORT]  = 1'b1;
       kinds_break[EVENT_WRONG_PORT] = !seen.dual && !seen.broken;
     end
     // A port that did not open at a healing turns the frames back, so it
@@ -151,7 +151,7 @@ module bdc_redundancy #(
       kinds_break[EVENT_WRONG_PORT] = 1'b1;
     end
     if (short_copy) begin
-      kinds_seen[EVENT_SHORT_HOP] = 1'b1;
+      kinds_seen[EVENT_SHORT_HOP]  = 1'b1;
       kinds_break[EVENT_SHORT_HOP] = !seen.dual && !seen.broken;
     end
   end
@@ -161,7 +161,7 @@ module bdc_redundancy #(
   logic              position_candidate_q;
   logic              position_candidate_copy_q;
   logic [NODE_W-1:0] position_candidate_q_value;
-  logic [  HOP_W:0] remaining;
+  logic [   HOP_W:0] remaining;
 
   assign remaining = {1'b0, HOP_W'(node_count)} - {1'b0, seen.hop};
 
@@ -231,7 +231,7 @@ module bdc_redundancy #(
       end
       if (!enable) begin
         boundary_known_q <= 1'b0;
-        switch_armed_q <= 1'b0;
+        switch_armed_q   <= 1'b0;
       end
     end
   end
@@ -255,51 +255,98 @@ module bdc_redundancy #(
 
   // mode
 
-  logic              return_allowed;
-  logic              delta_busy;
-  logic              delta_known;
-  bdc_ring_mode_e    mode_q;
-  logic [COPIES-1:0] open_q;
-  logic              closed_q;
-  logic              position_valid_q;
-  logic [NODE_W-1:0] position_q;
-  logic              returning_q;
-  logic              return_hold_ok;
-  logic              return_ordered_q;
-  logic              return_held_q;
-  logic              return_blocked_q;
-  logic              return_hold_failed;
-  logic [      31:0] breaks_q;
-  logic [      31:0] heals_q;
-  logic              break_pulse;
-  logic              heal_pulse;
-  logic              enter_broken;
-  logic              closed_return;
-  logic              reverse_return;
-  logic              break_seen;
-  logic              healing;
-  logic              heal_switch;
-  bdc_ring_mode_e    heal_mode;
-  logic              heal_abandoned;
-  bdc_heal_abandon_e heal_abandon_reason;
+  logic                           return_allowed;
+  logic                           delta_busy;
+  logic                           delta_known;
+  bdc_ring_mode_e                 mode_q;
+  logic              [COPIES-1:0] open_q;
+  logic                           closed_q;
+  logic                           position_valid_q;
+  logic              [NODE_W-1:0] position_q;
+  logic                           returning_q;
+  logic                           return_hold_ok;
+  logic                           return_ordered_q;
+  logic                           return_held_q;
+  logic                           return_blocked_q;
+  logic                           return_hold_failed;
+  logic              [      31:0] breaks_q;
+  logic              [      31:0] heals_q;
+  logic                           break_pulse;
+  logic                           heal_pulse;
+  logic                           enter_broken;
+  logic                           closed_return;
+  logic                           reverse_return;
+  logic                           break_seen;
+  logic                           healing;
+  logic                           heal_switch;
+  bdc_ring_mode_e                 heal_mode;
+  logic                           heal_abandoned;
+  bdc_heal_abandon_e              heal_abandon_reason;
+  logic              [COPIES-1:0] join_open;
 
   // A port of the block without link puts the break next to it at once: the
   // copies that would give the position must otherwise cross the whole ring.
   // Once a P copy has given the position, S copies no longer move it, so a
   // second break on the far side does not make it alternate.
-  logic              position_from_link;
-  logic              position_from_p_q;
-  logic              position_candidate;
-  logic              position_take;
-  logic [NODE_W-1:0] position_value;
+  logic                           position_from_link;
+  logic                           position_from_p_q;
+  logic                           position_candidate;
+  logic                           position_take;
+  logic              [NODE_W-1:0] position_value;
 
   assign position_candidate = position_candidate_q &&
       !(position_candidate_copy_q && position_from_p_q);
-  assign position_from_link = link_known_q && link_q != '1 && !position_candidate_q &&
-      !position_valid_q;
+  // P without link puts the break nearest P in segment 0 even after a copy
+  // has given a position, because no P copy can come home any more.
+  assign position_from_link = link_known_q && !position_candidate_q &&
+      (link_q != '1 && !position_valid_q || !link_q[0] && position_q != '0);
   assign position_take = (position_candidate || position_from_link) && !closed_q;
   assign position_value = position_candidate ? position_candidate_q_value :
       link_q[0] ? node_count : '0;
+
+  // two breaks
+
+  // The break nearest P comes from the P copies and the one nearest S from the
+  // S copies. While they differ the nodes between them are reached by neither
+  // copy, which is a second break.
+  logic              near_known_q;
+  logic [NODE_W-1:0] near_q;
+  logic              far_known_q;
+  logic [NODE_W-1:0] far_q;
+  logic              near_known_next;
+  logic [NODE_W-1:0] near_next;
+  logic              far_known_next;
+  logic [NODE_W-1:0] far_next;
+  logic              split_q;
+  logic              split_next;
+  logic              split_start;
+  logic              split_end;
+  logic              track;
+
+  always_comb begin
+    near_known_next = near_known_q;
+    near_next = near_q;
+    far_known_next = far_known_q;
+    far_next = far_q;
+    if (position_candidate_q && !position_candidate_copy_q) begin
+      near_known_next = 1'b1;
+      near_next = position_candidate_q_value;
+    end
+    if (position_candidate_q && position_candidate_copy_q) begin
+      far_known_next = 1'b1;
+      far_next = position_candidate_q_value;
+    end
+    if (!link_q[0]) begin
+      near_known_next = 1'b1;
+      near_next = '0;
+    end
+    if (!link_q[1]) begin
+      far_known_next = 1'b1;
+      far_next = node_count;
+    end
+  end
+
+  assign split_next = near_known_next && far_known_next && near_next < far_next;
 
   assign break_seen = kinds_break != '0 && ctrl.detect;
   assign enter_broken = enable && ((mode_q != MODE_BROKEN || closed_q) && break_seen ||
@@ -308,8 +355,13 @@ module bdc_redundancy #(
       !enter_broken;
   assign reverse_return = mode_q == MODE_REVERSED && returning_q && return_held_q &&
       delta_known && switch_point && (return_ordered_q || return_allowed) && !enter_broken;
-  assign break_pulse = enter_broken;
-  assign heal_pulse = closed_return || (heal_switch && mode_q == MODE_BROKEN && !enter_broken);
+  assign track = enable && mode_q == MODE_BROKEN && !closed_q && !enter_broken && !closed_return &&
+      !heal_switch && !enable_rise;
+  assign split_start = track && !split_q && split_next;
+  assign split_end = track && split_q && !split_next;
+  assign break_pulse = enter_broken || split_start;
+  assign heal_pulse = closed_return || (heal_switch && mode_q == MODE_BROKEN && !enter_broken) ||
+      split_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,7 +416,16 @@ module bdc_redundancy #(
         if (position_take) begin
           position_valid_q <= 1'b1;
           position_q <= position_value;
-          if (position_candidate && !position_candidate_copy_q) position_from_p_q <= 1'b1;
+          if (position_candidate ? !position_candidate_copy_q : !link_q[0]) begin
+            position_from_p_q <= 1'b1;
+          end
+        end
+        open_q <= (open_q | (join_open & link)) & ~link_fall;
+        if (split_start) begin
+          breaks_q <= breaks_q + 1'b1;
+        end
+        if (split_end) begin
+          heals_q <= heals_q + 1'b1;
         end
         if (closed_return) begin
           mode_q <= MODE_NORMAL;
@@ -406,18 +467,80 @@ module bdc_redundancy #(
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      near_known_q <= 1'b0;
+      near_q <= '0;
+      far_known_q <= 1'b0;
+      far_q <= '0;
+      split_q <= 1'b0;
+    end else if (track) begin
+      near_known_q <= near_known_next;
+      near_q <= near_next;
+      far_known_q <= far_known_next;
+      far_q <= far_next;
+      split_q <= split_next;
+    end else if (mode_q != MODE_BROKEN || enter_broken || closed_return || heal_switch ||
+                 enable_rise) begin
+      near_known_q <= 1'b0;
+      far_known_q <= 1'b0;
+      split_q <= 1'b0;
+    end
+  end
+
+  // The nodes between two breaks have received nothing since the second one,
+  // which came before it was seen. Once they are isolated they open a port
+  // that gains link by themselves ("Fieldbus protocol", Closed ports and timed
+  // opening), and only then may a repaired break be joined. The wait is
+  // 2^21 ns of isolation and 2^18 ns for a read still in flight.
+  localparam logic [31:0] IsolationWait = 32'd2_359_296;
+
+  logic [31:0] split_since_q;
+  logic [31:0] split_age_q;
+  logic [ 1:0] split_settle_q;
+  logic        isolation_reached_q;
+  logic        isolated;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_since_q <= '0;
+      split_age_q <= '0;
+      split_settle_q <= '0;
+      isolation_reached_q <= 1'b0;
+    end else begin
+      split_age_q <= now_ns[31:0] - split_since_q;
+      split_settle_q <= {split_settle_q[0], 1'b1};
+      if (split_start) begin
+        split_since_q  <= now_ns[31:0];
+        split_settle_q <= '0;
+      end
+      if (!split_q || split_start) begin
+        isolation_reached_q <= 1'b0;
+      end else if (split_settle_q[1] && split_age_q >= IsolationWait) begin
+        isolation_reached_q <= 1'b1;
+      end
+    end
+  end
+
+  assign isolated = split_q && isolation_reached_q;
+
   // path events for the DC engine, at most one a cycle
 
-  logic        returning_start;
-  logic        position_new;
-  logic        closed_new;
-  logic        heal_decided;
-  logic        heal_reversed;
+  logic returning_start;
+  logic position_new;
+  logic closed_new;
+  logic heal_decided;
+  logic heal_reversed;
 
   assign returning_start = mode_q == MODE_REVERSED && !returning_q && !enter_broken &&
       (ctrl.return_cmd || (return_allowed && !return_blocked_q));
+  // A position that a second break moved names nodes that nothing reaches, so
+  // the engine hears of it only once the breaks are joined again.
+  logic path_position;
+
   assign position_new = mode_q == MODE_BROKEN && !enter_broken && position_take &&
       (!position_valid_q || position_q != position_value);
+  assign path_position = (position_new && !split_next && !split_q) || split_end;
   assign closed_new = mode_q == MODE_BROKEN && !enter_broken && crossed_copy && !closed_q;
 
   // Each healing and return prepare asks for HOLD writes under a new
@@ -429,7 +552,7 @@ module bdc_redundancy #(
   logic                          hold_taken;
 
   assign hold_request = !enter_broken &&
-      (heal_decided || (!position_new && !closed_new && returning_start));
+      (heal_decided || (!path_position && !closed_new && returning_start));
   assign hold_taken = dc_hold_answer_valid && hold_pending_q &&
       dc_hold_answer.id == hold_pending_id_q;
   assign return_hold_ok = hold_taken && dc_hold_answer.ok;
@@ -468,9 +591,9 @@ module bdc_redundancy #(
         path_event.kind <= PATH_BREAK;
       end else if (heal_decided) begin
         path_event.kind <= heal_reversed ? PATH_HEAL_REVERSED : PATH_HEAL_NORMAL;
-      end else if (position_new) begin
+      end else if (path_position) begin
         path_event.kind <= PATH_POSITION;
-        path_event.position <= position_value;
+        path_event.position <= position_take ? position_value : position_q;
       end else if (closed_new) begin
         path_event.kind <= PATH_CLOSED;
       end else if (returning_start) begin
@@ -497,17 +620,17 @@ module bdc_redundancy #(
     DELTA_KNOWN
   } delta_state_e;
 
-  delta_state_e      delta_state_q;
-  logic              delta_query_q;
-  logic [NODE_W-1:0] delta_position_q;
-  logic              delta_open_q;
-  logic [      31:0] node1_s_q;
-  logic [      32:0] delta_q;
-  logic [      31:0] last_request_q;
-  logic [      31:0] idle_q;
-  logic              allowed_q;
-  logic              heal_query;
-  logic [NODE_W-1:0] heal_position;
+  delta_state_e              delta_state_q;
+  logic                      delta_query_q;
+  logic         [NODE_W-1:0] delta_position_q;
+  logic                      delta_open_q;
+  logic         [      31:0] node1_s_q;
+  logic         [      32:0] delta_q;
+  logic         [      31:0] last_request_q;
+  logic         [      31:0] idle_q;
+  logic                      allowed_q;
+  logic                      heal_query;
+  logic         [NODE_W-1:0] heal_position;
 
   assign delta_busy = delta_open_q || delta_query_q;
   assign delta_known = delta_state_q == DELTA_KNOWN;
@@ -570,8 +693,7 @@ module bdc_redundancy #(
       if (boundary_valid) begin
         idle_q <= boundary_ns[31:0] - last_request_q;
       end
-      allowed_q <= delta_state_q == DELTA_KNOWN &&
-          (delta_q[32] || {1'b0, idle_q} >= delta_q);
+      allowed_q <= delta_state_q == DELTA_KNOWN && (delta_q[32] || {1'b0, idle_q} >= delta_q);
     end
   end
 
@@ -603,8 +725,8 @@ module bdc_redundancy #(
       overtake_settle_q <= {1'b0, overtake_settle_q[1]};
       if (reverse_return) begin
         overtake_settle_q <= 2'b11;
-        overtake_valid_q <= 1'b1;
-        overtake_until_q <= boundary_q[31:0];
+        overtake_valid_q  <= 1'b1;
+        overtake_until_q  <= boundary_q[31:0];
         if (delta_q[32] || delta_q[31:0] == '0) begin
           overtake_from_q <= boundary_q[31:0];
           overtake_span_q <= '0;
@@ -637,50 +759,54 @@ module bdc_redundancy #(
   end
 
   bdc_redundancy_heal #(
-      .heal_times_t(heal_times_t),
-      .sys_dg_t    (sys_dg_t),
-      .word_t      (word_t),
-      .dc_return_t (dc_return_t),
+      .heal_times_t (heal_times_t),
+      .sys_dg_t     (sys_dg_t),
+      .word_t       (word_t),
+      .dc_return_t  (dc_return_t),
       .hold_answer_t(hold_answer_t)
   ) u_heal (
-      .clk                (clk),
-      .rst_n              (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .allowed            (ctrl.heal && enable && measured_q && mode_q == MODE_BROKEN &&
                            position_valid_q && !closed_q && !enter_broken && !position_new &&
-                           !delta_busy),
-      .confirm_allowed    (enable && (mode_q != MODE_BROKEN || heal_switch)),
-      .node_count         (node_count),
-      .position           (position_q),
-      .link               (link),
-      .fast_cycle_ns      (fast_cycle_ns),
-      .ref_address        (ref_address),
-      .boundary_valid     (boundary_valid),
-      .switch_point       (switch_point),
-      .boundary_current   (boundary_q),
-      .healing            (healing),
-      .decided            (heal_decided),
-      .decided_reversed   (heal_reversed),
-      .dc_hold_pending    (hold_pending_q),
-      .dc_hold_id         (hold_pending_id_q),
+                           !split_start && !split_end && !delta_busy),
+      .confirm_allowed(enable && (mode_q != MODE_BROKEN || heal_switch)),
+      .node_count(node_count),
+      .position(position_q),
+      .split(split_q),
+      .isolated(isolated),
+      .far_segment(split_q ? far_q : position_q),
+      .join_open(join_open),
+      .link(link),
+      .fast_cycle_ns(fast_cycle_ns),
+      .ref_address(ref_address),
+      .boundary_valid(boundary_valid),
+      .switch_point(switch_point),
+      .boundary_current(boundary_q),
+      .healing(healing),
+      .decided(heal_decided),
+      .decided_reversed(heal_reversed),
+      .dc_hold_pending(hold_pending_q),
+      .dc_hold_id(hold_pending_id_q),
       .dc_hold_answer_valid(dc_hold_answer_valid),
-      .dc_hold_answer     (dc_hold_answer),
-      .heal_query_valid   (heal_query),
+      .dc_hold_answer(dc_hold_answer),
+      .heal_query_valid(heal_query),
       .heal_query_position(heal_position),
-      .heal_answer_valid  (heal_answer_valid),
-      .heal_answer        (heal_answer),
-      .switch_valid       (heal_switch),
-      .switch_mode        (heal_mode),
-      .open_failed        (open_failed),
-      .abandoned          (heal_abandoned),
-      .abandon_reason     (heal_abandon_reason),
-      .sys_dg_valid       (sys_dg_valid),
-      .sys_dg_ready       (sys_dg_ready),
-      .sys_dg             (sys_dg),
-      .sys_data_ready     (sys_data_ready),
-      .sys_data           (sys_data),
-      .sys_return_valid   (sys_return_valid),
-      .sys_return_word    (sys_return_word),
-      .sys_return_info    (sys_return_info)
+      .heal_answer_valid(heal_answer_valid),
+      .heal_answer(heal_answer),
+      .switch_valid(heal_switch),
+      .switch_mode(heal_mode),
+      .open_failed(open_failed),
+      .abandoned(heal_abandoned),
+      .abandon_reason(heal_abandon_reason),
+      .sys_dg_valid(sys_dg_valid),
+      .sys_dg_ready(sys_dg_ready),
+      .sys_dg(sys_dg),
+      .sys_data_ready(sys_data_ready),
+      .sys_data(sys_data),
+      .sys_return_valid(sys_return_valid),
+      .sys_return_word(sys_return_word),
+      .sys_return_info(sys_return_info)
   );
 
   // last healing given up, until the next decision or enable
@@ -738,8 +864,16 @@ module bdc_redundancy #(
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {event_valid, seen_valid, boundary_valid, link, enable, dc_hold_answer_valid, dc_done,
-       heal_answer_valid}
+      {
+        event_valid,
+        seen_valid,
+        boundary_valid,
+        link,
+        enable,
+        dc_hold_answer_valid,
+        dc_done,
+        heal_answer_valid
+      }
   ))
   else $error("bdc_redundancy: unknown control input");
 
@@ -753,15 +887,19 @@ module bdc_redundancy #(
   assert property (@(posedge clk) disable iff (!rst_n) returning_q |-> mode_q == MODE_REVERSED)
   else $error("bdc_redundancy: returning outside reversed mode");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   mode_q != MODE_BROKEN |-> !position_valid_q)
+  assert property (@(posedge clk) disable iff (!rst_n) mode_q != MODE_BROKEN |-> !position_valid_q)
   else $error("bdc_redundancy: position kept outside broken mode");
+
+  assert property (@(posedge clk) disable iff (!rst_n) split_q |-> mode_q == MODE_BROKEN)
+  else $error("bdc_redundancy: two breaks outside broken mode");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(split_start && split_end))
+  else $error("bdc_redundancy: second break seen and joined together");
 
   assert property (@(posedge clk) disable iff (!rst_n) !(closed_return && heal_switch))
   else $error("bdc_redundancy: closed return and healing together");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ctrl.force_broken && enable && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl.force_broken && enable && $past(
       ctrl.force_broken && enable
   ) && $past(
       ctrl.force_broken && enable, 2

@@ -5,56 +5,64 @@ module bdc_redundancy_heal #(
     parameter type dc_return_t = bdc_pkg::bdc_dc_return_t,
     parameter type hold_answer_t = bdc_pkg::bdc_hold_answer_t
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
+    input  logic                                                clk,
+    input  logic                                                rst_n,
     // broken with a position, HEAL set
-    input  logic                                 allowed,
+    input  logic                                                allowed,
     // enabled and not broken, so the openings can still be confirmed
-    input  logic                                 confirm_allowed,
-    input  logic                 [bdc_pkg::NODE_W-1:0] node_count,
-    input  logic                 [bdc_pkg::NODE_W-1:0] position,
-    input  logic                 [bdc_pkg::COPIES-1:0] link,
-    input  logic                 [               31:0] fast_cycle_ns,
-    input  logic                 [               15:0] ref_address,
+    input  logic                                                confirm_allowed,
+    input  logic                       [   bdc_pkg::NODE_W-1:0] node_count,
+    input  logic                       [   bdc_pkg::NODE_W-1:0] position,
+    // a second break: the nodes after far_segment are reached from S, those
+    // between position and far_segment by neither copy, and isolated once
+    // isolated is set
+    input  logic                                                split,
+    input  logic                                                isolated,
+    input  logic                       [   bdc_pkg::NODE_W-1:0] far_segment,
+    // open a port of the block at once, pulse
+    output logic                       [   bdc_pkg::COPIES-1:0] join_open,
+    input  logic                       [   bdc_pkg::COPIES-1:0] link,
+    input  logic                       [                  31:0] fast_cycle_ns,
+    input  logic                       [                  15:0] ref_address,
     // fast-cycle boundaries
-    input  logic                                 boundary_valid,
-    input  logic                                 switch_point,
-    input  logic                 [  bdc_pkg::NS_W-1:0] boundary_current,
+    input  logic                                                boundary_valid,
+    input  logic                                                switch_point,
+    input  logic                       [     bdc_pkg::NS_W-1:0] boundary_current,
     // to the mode
-    output logic                                 healing,
-    output logic                                 decided,
-    output logic                                 decided_reversed,
-    output logic                                 switch_valid,
-    output bdc_pkg::bdc_ring_mode_e              switch_mode,
+    output logic                                                healing,
+    output logic                                                decided,
+    output logic                                                decided_reversed,
+    output logic                                                switch_valid,
+    output bdc_pkg::bdc_ring_mode_e                             switch_mode,
     // a port at the healed segment did not open, pulse
-    output logic                                 open_failed,
+    output logic                                                open_failed,
     // the healing was given up, pulse, with its reason
-    output logic                                 abandoned,
-    output bdc_pkg::bdc_heal_abandon_e           abandon_reason,
+    output logic                                                abandoned,
+    output bdc_pkg::bdc_heal_abandon_e                          abandon_reason,
     // DC engine
     // the manager's HOLD request and the engine's answers
-    input  logic                                 dc_hold_pending,
-    input  logic                 [bdc_pkg::HOLD_ID_W-1:0] dc_hold_id,
-    input  logic                                 dc_hold_answer_valid,
-    input  hold_answer_t                         dc_hold_answer,
-    output logic                                 heal_query_valid,
-    output logic                 [bdc_pkg::NODE_W-1:0] heal_query_position,
-    input  logic                                 heal_answer_valid,
-    input  heal_times_t                          heal_answer,
+    input  logic                                                dc_hold_pending,
+    input  logic                       [bdc_pkg::HOLD_ID_W-1:0] dc_hold_id,
+    input  logic                                                dc_hold_answer_valid,
+    input  hold_answer_t                                        dc_hold_answer,
+    output logic                                                heal_query_valid,
+    output logic                       [   bdc_pkg::NODE_W-1:0] heal_query_position,
+    input  logic                                                heal_answer_valid,
+    input  heal_times_t                                         heal_answer,
     // datagrams of the system frame
-    output logic                                 sys_dg_valid,
-    input  logic                                 sys_dg_ready,
-    output sys_dg_t                              sys_dg,
-    input  logic                                 sys_data_ready,
-    output logic                 [bdc_pkg::WORD_W-1:0] sys_data,
-    input  logic                                 sys_return_valid,
+    output logic                                                sys_dg_valid,
+    input  logic                                                sys_dg_ready,
+    output sys_dg_t                                             sys_dg,
+    input  logic                                                sys_data_ready,
+    output logic                       [   bdc_pkg::WORD_W-1:0] sys_data,
+    input  logic                                                sys_return_valid,
     // the byte count of a word is not needed, the chain gives the lengths
     /* verilator lint_off UNUSEDSIGNAL */
-    input  word_t                                sys_return_word,
+    input  word_t                                               sys_return_word,
     /* verilator lint_on UNUSEDSIGNAL */
     // the return's port, tag and times are not needed, its datagrams are
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dc_return_t                           sys_return_info
+    input  dc_return_t                                          sys_return_info
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -70,6 +78,9 @@ module bdc_redundancy_heal #(
   localparam logic [DG_LEN_W-1:0] OpeningBytes = DG_LEN_W'(14);
   localparam int unsigned OpeningWords = 4;
   localparam logic [31:0] OpeningLead = 32'd336;
+  // A node's time error changes by up to 600 ppm (100 ppm of oscillator and
+  // 500 ppm of correction held), so the 336 ns margin lasts 560 us.
+  localparam logic [31:0] ReadAgeLimit = 32'd560_000;
   localparam int unsigned PosWidth = 12;
   localparam int unsigned WindowBytes = 16;
   localparam logic [7:0] Link0 = 8'h01;
@@ -88,35 +99,37 @@ module bdc_redundancy_heal #(
     HEAL_WRITE,
     HEAL_WAIT,
     HEAL_CONFIRM,
-    HEAL_STOPPED
+    HEAL_STOPPED,
+    HEAL_JOIN,
+    HEAL_JOINED
   } heal_state_e;
 
-  heal_state_e state_q;
-  logic        near_open_q;
-  logic        far_open_q;
-  logic        confirm_done;
-  logic        confirm_closed;
+  heal_state_e        state_q;
+  logic               near_open_q;
+  logic               far_open_q;
+  logic               confirm_done;
+  logic               confirm_closed;
 
   // nodes at the break; node 0 and node N+1 are the main device's own ports
 
   // A new position stops the sequence for a cycle, so these may follow it a
   // cycle late.
-  logic        near_exists;
-  logic        far_exists;
-  logic [15:0] near_address_q;
-  logic [15:0] far_address_q;
+  logic               near_exists;
+  logic               far_exists;
+  logic        [15:0] near_address_q;
+  logic        [15:0] far_address_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       near_exists <= 1'b0;
       far_exists <= 1'b0;
       near_address_q <= '0;
-      far_address_q  <= '0;
+      far_address_q <= '0;
     end else begin
       near_exists <= position != '0;
-      far_exists <= position < node_count;
+      far_exists <= far_segment < node_count;
       near_address_q <= ref_address + 16'(position) - 16'd1;
-      far_address_q  <= ref_address + 16'(position);
+      far_address_q <= ref_address + 16'(far_segment);
     end
   end
 
@@ -133,9 +146,19 @@ module bdc_redundancy_heal #(
 
   logic near_link;
   logic far_link;
+  logic near_quiet_q;
+  logic far_quiet_q;
+  logic join_near_ready;
+  logic join_far_ready;
 
   assign near_link = near_exists ? near_link_q : link[0];
-  assign far_link  = far_exists ? far_link_q : link[1];
+  assign far_link = far_exists ? far_link_q : link[1];
+
+  // A break is joined only when its port gained link while the nodes between
+  // were isolated, so that the node past it has opened its own port, and
+  // while the other break still has no link, so that nothing passes it.
+  assign join_near_ready = isolated && near_quiet_q && near_link && far_quiet_q && !far_link;
+  assign join_far_ready = isolated && far_quiet_q && far_link && near_quiet_q && !near_link;
 
   // datagram queue
 
@@ -165,8 +188,16 @@ module bdc_redundancy_heal #(
   logic            list_write_q;
   logic            list_long_q;
 
-  assign send_near = near_exists;
-  assign send_far = far_exists;
+  // A join writes one node alone, the one whose port is opened.
+  logic            join_far_q;
+  logic            offer_join;
+  logic            content_join;
+  logic            list_join_q;
+
+  assign offer_join = state_q == HEAL_JOIN && !write_taken_q;
+  assign content_join = list_open_q ? list_join_q : offer_join;
+  assign send_near = near_exists && !(content_join && join_far_q);
+  assign send_far = far_exists && !(content_join && !join_far_q);
   // The write is offered until the second boundary after the plan has been
   // announced, so it leaves at the latest in that boundary's frame and never
   // in the frame launched at t0 itself.
@@ -175,7 +206,7 @@ module bdc_redundancy_heal #(
   logic [1:0] boundaries_q;
 
   assign offer_write = state_q == HEAL_WRITE && !write_taken_q && boundaries_q < 2'd2;
-  assign content_write = list_open_q ? list_write_q : offer_write;
+  assign content_write = list_open_q ? list_write_q : offer_write || offer_join;
   assign list_long = list_open_q ? list_long_q : state_q == HEAL_CONFIRM;
 
   // A status list before the switch starts with a NOP that carries the
@@ -187,23 +218,25 @@ module bdc_redundancy_heal #(
 
   always_comb begin
     if (list_timed) begin
-      dg_mark = dg_index_q == '0;
-      dg_time = !dg_mark && node_index >= ((send_near && send_far) ? 3'd2 : 3'd1);
+      dg_mark   = dg_index_q == '0;
+      dg_time   = !dg_mark && node_index >= ((send_near && send_far) ? 3'd2 : 3'd1);
       dg_second = send_near && send_far && node_index[0] == 1'b1;
-      dg_last = dg_index_q == ((send_near && send_far) ? 3'd4 : 3'd2);
+      dg_last   = dg_index_q == ((send_near && send_far) ? 3'd4 : 3'd2);
     end else begin
-      dg_mark = 1'b0;
-      dg_time = 1'b0;
+      dg_mark   = 1'b0;
+      dg_time   = 1'b0;
       dg_second = dg_index_q[0];
-      dg_last = dg_index_q[0] || !(send_near && send_far);
+      dg_last   = dg_index_q[0] || !(send_near && send_far);
     end
   end
 
   assign dg_is_near = !dg_second && send_near;
   // After the last confirmation list only the answers are awaited.
-  logic [$clog2(ConfirmLists+1)-1:0]      confirm_lists_q;
+  logic [     $clog2(ConfirmLists+1)-1:0] confirm_lists_q;
   logic [$clog2(ConfirmBoundaries+1)-1:0] confirm_boundaries_q;
   logic                                   confirm_quiet;
+  localparam logic [3:0] JoinBoundaries = 4'd8;
+  logic [3:0] join_boundaries_q;
 
   assign confirm_quiet = state_q == HEAL_CONFIRM && 32'(confirm_lists_q) == ConfirmLists &&
       !list_open_q;
@@ -218,8 +251,10 @@ module bdc_redundancy_heal #(
 
   always_comb begin
     sys_dg = '0;
-    sys_dg.address = {content_write ? PortControl : dg_time ? SystemTime : PortStatus,
-                      dg_is_near ? near_address_q : far_address_q};
+    sys_dg.address = {
+      content_write ? PortControl : dg_time ? SystemTime : PortStatus,
+      dg_is_near ? near_address_q : far_address_q
+    };
     if (dg_mark) begin
       sys_dg.command = CMD_NOP;
       sys_dg.address = LaunchMark;
@@ -229,7 +264,7 @@ module bdc_redundancy_heal #(
       sys_dg.out_len = OpeningBytes;
     end else begin
       sys_dg.command = CMD_CFG_RD;
-      sys_dg.in_len = dg_time ? TimeBytes : list_long ? ConfirmBytes : StatusBytes;
+      sys_dg.in_len  = dg_time ? TimeBytes : list_long ? ConfirmBytes : StatusBytes;
     end
     sys_dg.last = dg_last;
   end
@@ -240,7 +275,8 @@ module bdc_redundancy_heal #(
   logic [NS_W-1:0] opening;
   logic [    15:0] arm;
 
-  assign opening = dg_is_near ? opening_near_q : opening_far_q;
+  // a join opens at the next frame, so its opening time is one long past
+  assign opening = content_join ? '0 : dg_is_near ? opening_near_q : opening_far_q;
   assign arm = dg_is_near ? 16'h0002 : 16'h0001;
 
   always_comb begin
@@ -262,11 +298,13 @@ module bdc_redundancy_heal #(
       write_taken_q <= 1'b0;
       list_open_q <= 1'b0;
       list_write_q <= 1'b0;
+      list_join_q <= 1'b0;
       list_long_q <= 1'b0;
     end else begin
       if (dg_taken) begin
         list_open_q  <= 1'b1;
         list_write_q <= content_write;
+        list_join_q  <= content_join;
         list_long_q  <= list_open_q ? list_long_q : state_q == HEAL_CONFIRM;
       end
       if (sys_data_ready) begin
@@ -284,13 +322,13 @@ module bdc_redundancy_heal #(
           dg_index_q <= dg_index_q + 3'd1;
         end
       end
-      if (state_q == HEAL_PLAN) begin
+      if (state_q inside {HEAL_PLAN, HEAL_POLL}) begin
         write_taken_q <= 1'b0;
       end
       if (state_q == HEAL_IDLE) begin
-        dg_index_q <= '0;
+        dg_index_q   <= '0;
         data_index_q <= '0;
-        list_open_q <= 1'b0;
+        list_open_q  <= 1'b0;
       end
     end
   end
@@ -302,6 +340,8 @@ module bdc_redundancy_heal #(
   logic        far_arrival_valid_q;
   logic [31:0] near_arrival_q;
   logic [31:0] far_arrival_q;
+  logic [31:0] near_launch_q;
+  logic [31:0] far_launch_q;
   logic        arrivals_open;
 
   // decision and opening times
@@ -320,13 +360,16 @@ module bdc_redundancy_heal #(
   logic        hold_asked_q;
   logic [31:0] near_offset_q;
   logic [31:0] far_offset_q;
+  logic [31:0] near_age_q;
+  logic [31:0] far_age_q;
+  logic        reads_fresh_q;
 
   // Only the answer to this healing's own request is taken. The request goes
   // out a cycle after the decision, so an answer to an earlier one can still
   // arrive in between.
-  logic plan_start;
-  logic hold_take;
-  logic hold_failed;
+  logic        plan_start;
+  logic        hold_take;
+  logic        hold_failed;
 
   assign hold_take = state_q == HEAL_HOLD && hold_asked_q && dc_hold_pending &&
       dc_hold_answer_valid && dc_hold_answer.id == dc_hold_id;
@@ -355,6 +398,9 @@ module bdc_redundancy_heal #(
       opening_near_q <= '0;
       opening_far_q <= '0;
       plan_stage_q <= '0;
+      near_age_q <= '0;
+      far_age_q <= '0;
+      reads_fresh_q <= 1'b0;
     end else begin
       answer_stage_q <= {answer_stage_q[0], state_q == HEAL_QUERY && heal_answer_valid};
       if (state_q == HEAL_QUERY && heal_answer_valid) begin
@@ -368,7 +414,7 @@ module bdc_redundancy_heal #(
       // t0 three fast cycles after the latest boundary, then the two opening
       // times, each add split at bit 32
       three_cycles_q <= fast_cycle_ns + {fast_cycle_ns[30:0], 1'b0};
-      plan_stage_q <= {plan_stage_q[1:0], plan_start};
+      plan_stage_q   <= {plan_stage_q[1:0], plan_start};
       if (plan_start) begin
         t0_low_q <= {1'b0, boundary_current[31:0]} + {1'b0, three_cycles_q};
         near_offset_q <= near_arrival_q - OpeningLead;
@@ -376,12 +422,18 @@ module bdc_redundancy_heal #(
       end
       if (plan_stage_q[0]) begin
         t0_q <= {boundary_current[NS_W-1:32] + 32'(t0_low_q[32]), t0_low_q[31:0]};
+        near_age_q <= t0_low_q[31:0] - near_launch_q;
+        far_age_q <= t0_low_q[31:0] - far_launch_q;
       end
       if (plan_stage_q[1]) begin
-        near_low_q <= {1'b0, t0_q[31:0]} + {1'b0, near_offset_q};
-        far_low_q  <= {1'b0, t0_q[31:0]} + {1'b0, far_offset_q};
+        reads_fresh_q <= (!near_exists || near_age_q <= ReadAgeLimit) &&
+            (!far_exists || far_age_q <= ReadAgeLimit);
+      end
+      if (plan_stage_q[1]) begin
+        near_low_q  <= {1'b0, t0_q[31:0]} + {1'b0, near_offset_q};
+        far_low_q   <= {1'b0, t0_q[31:0]} + {1'b0, far_offset_q};
         near_high_q <= t0_q[NS_W-1:32] - 32'(near_offset_q[31]);
-        far_high_q <= t0_q[NS_W-1:32] - 32'(far_offset_q[31]);
+        far_high_q  <= t0_q[NS_W-1:32] - 32'(far_offset_q[31]);
       end
       if (plan_stage_q[2]) begin
         opening_near_q <= {near_high_q + 32'(near_low_q[32]), near_low_q[31:0]};
@@ -405,9 +457,18 @@ module bdc_redundancy_heal #(
       abandon_reason <= ABANDON_NONE;
       confirm_lists_q <= '0;
       confirm_boundaries_q <= '0;
+      join_open <= '0;
+      join_far_q <= 1'b0;
+      join_boundaries_q <= '0;
     end else begin
       heal_query_valid <= 1'b0;
       switch_valid <= 1'b0;
+      join_open <= '0;
+      if (state_q != HEAL_JOINED) begin
+        join_boundaries_q <= '0;
+      end else if (boundary_valid && join_boundaries_q != JoinBoundaries) begin
+        join_boundaries_q <= join_boundaries_q + 1'b1;
+      end
       if (state_q != HEAL_HOLD) begin
         hold_asked_q <= 1'b0;
       end else if (decided) begin
@@ -419,7 +480,7 @@ module bdc_redundancy_heal #(
         boundaries_q <= boundaries_q + 1'b1;
       end
       open_failed <= 1'b0;
-      abandoned <= 1'b0;
+      abandoned   <= 1'b0;
 
       // confirmation lists sent, then boundaries waited for their answers
       if (state_q != HEAL_CONFIRM) begin
@@ -429,8 +490,7 @@ module bdc_redundancy_heal #(
         if (dg_done && sys_dg.last && 32'(confirm_lists_q) != ConfirmLists) begin
           confirm_lists_q <= confirm_lists_q + 1'b1;
         end
-        if (confirm_quiet && boundary_valid &&
-            32'(confirm_boundaries_q) != ConfirmBoundaries) begin
+        if (confirm_quiet && boundary_valid && 32'(confirm_boundaries_q) != ConfirmBoundaries) begin
           confirm_boundaries_q <= confirm_boundaries_q + 1'b1;
         end
       end
@@ -454,10 +514,32 @@ module bdc_redundancy_heal #(
         case (state_q)
           HEAL_IDLE: state_q <= HEAL_POLL;
           HEAL_POLL: begin
-            if (near_link && far_link && (near_arrival_valid_q || !near_exists) &&
-                (far_arrival_valid_q || !far_exists)) begin
+            if (split) begin
+              if (join_near_ready || join_far_ready) begin
+                join_far_q <= !join_near_ready;
+                if (join_near_ready ? near_exists : far_exists) begin
+                  state_q <= HEAL_JOIN;
+                end else begin
+                  join_open <= join_near_ready ? 2'b01 : 2'b10;
+                  state_q   <= HEAL_JOINED;
+                end
+              end
+            end else if (near_link && far_link && (near_arrival_valid_q || !near_exists) &&
+                         (far_arrival_valid_q || !far_exists)) begin
               state_q <= HEAL_QUERY;
               heal_query_valid <= 1'b1;
+            end
+          end
+          HEAL_JOIN: begin
+            if (write_taken_q) begin
+              state_q <= HEAL_JOINED;
+            end
+          end
+          // The manager restarts the unit when the copies show the line
+          // joined; without that the port status is read again.
+          HEAL_JOINED: begin
+            if (join_boundaries_q == JoinBoundaries) begin
+              state_q <= HEAL_IDLE;
             end
           end
           HEAL_QUERY: begin
@@ -474,9 +556,11 @@ module bdc_redundancy_heal #(
               state_q <= HEAL_STOPPED;
             end
           end
+          // Opening times from a time read older than the margin allows at
+          // t0 are not written, and the healing starts again from the reads.
           HEAL_PLAN: begin
             if (plan_stage_q[2] && !list_open_q) begin
-              state_q <= HEAL_WRITE;
+              state_q <= reads_fresh_q ? HEAL_WRITE : HEAL_IDLE;
             end
           end
           HEAL_WRITE: begin
@@ -530,19 +614,19 @@ module bdc_redundancy_heal #(
   // before the header of the next one does.
   logic [WindowBytes-1:0][7:0] window_q;
   logic [WindowBytes-1:0][7:0] window;
-  logic [PosWidth-1:0]         word_end;
-  logic [PosWidth-1:0]         word_end_q;
-  logic [PosWidth-1:0]         header_q;
+  logic [   PosWidth-1:0]      word_end;
+  logic [   PosWidth-1:0]      word_end_q;
+  logic [   PosWidth-1:0]      header_q;
   logic                        walking_q;
   logic                        capture_q;
   logic                        capture_near_q;
   logic                        capture_long_q;
   logic                        capture_time_q;
   logic                        capture_mark_q;
-  logic [PosWidth-1:0]         capture_end_q;
-  logic [PosWidth-1:0]         header_end;
+  logic [   PosWidth-1:0]      capture_end_q;
+  logic [   PosWidth-1:0]      header_end;
   logic                        header_here;
-  logic [PosWidth-1:0]         area_length;
+  logic [   PosWidth-1:0]      area_length;
 
   always_comb begin
     window = window_q;
@@ -564,9 +648,9 @@ module bdc_redundancy_heal #(
     return bytes[index];
   endfunction
 
-  logic [7:0]          dg_command;
+  logic [         7:0] dg_command;
   logic                dg_more;
-  logic [31:0]         dg_address;
+  logic [        31:0] dg_address;
   logic [DG_LEN_W-1:0] dg_out;
   logic [DG_LEN_W-1:0] dg_in;
   logic                dg_mine_read_near;
@@ -628,15 +712,15 @@ module bdc_redundancy_heal #(
       capture_end_q <= '0;
     end else begin
       if (return_valid_q) begin
-        window_q <= window;
+        window_q   <= window;
         word_end_q <= word_end;
       end
       if (return_valid_q && return_word_q.sof) begin
         walking_q <= 1'b1;
         capture_q <= 1'b0;
-        header_q <= PosWidth'(2);
+        header_q  <= PosWidth'(2);
       end else if (header_here) begin
-        header_q <= header_q + PosWidth'(12) + area_length;
+        header_q  <= header_q + PosWidth'(12) + area_length;
         walking_q <= dg_more;
         if (dg_mine_read_near || dg_mine_read_far || dg_mine_time_near || dg_mine_time_far ||
             dg_mine_mark) begin
@@ -666,8 +750,9 @@ module bdc_redundancy_heal #(
     byte_at(window, word_end[3:0], capture_end_q[3:0]),
     byte_at(window, word_end[3:0], capture_end_q[3:0] - 4'd1)
   };
-  assign result_status = byte_at(window, word_end[3:0],
-                                 capture_end_q[3:0] - (capture_long_q ? 4'd5 : 4'd3));
+  assign result_status = byte_at(
+      window, word_end[3:0], capture_end_q[3:0] - (capture_long_q ? 4'd5 : 4'd3)
+  );
   assign result_word = {
     byte_at(window, word_end[3:0], capture_end_q[3:0] - 4'd2),
     byte_at(window, word_end[3:0], capture_end_q[3:0] - 4'd3),
@@ -686,6 +771,8 @@ module bdc_redundancy_heal #(
       far_arrival_valid_q <= 1'b0;
       near_arrival_q <= '0;
       far_arrival_q <= '0;
+      near_launch_q <= '0;
+      far_launch_q <= '0;
     end else begin
       if (return_valid_q && return_word_q.sof) begin
         mark_valid_q <= 1'b0;
@@ -698,14 +785,16 @@ module bdc_redundancy_heal #(
         if (result_near) begin
           near_arrival_valid_q <= 1'b1;
           near_arrival_q <= result_word - mark_q;
+          near_launch_q <= mark_q;
         end else begin
           far_arrival_valid_q <= 1'b1;
           far_arrival_q <= result_word - mark_q;
+          far_launch_q <= mark_q;
         end
       end
       if (state_q == HEAL_IDLE) begin
         near_arrival_valid_q <= 1'b0;
-        far_arrival_valid_q <= 1'b0;
+        far_arrival_valid_q  <= 1'b0;
       end
     end
   end
@@ -715,17 +804,43 @@ module bdc_redundancy_heal #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       near_link_q <= 1'b0;
-      far_link_q <= 1'b0;
+      far_link_q  <= 1'b0;
     end else begin
       if (state_q == HEAL_IDLE) begin
         near_link_q <= 1'b0;
-        far_link_q <= 1'b0;
+        far_link_q  <= 1'b0;
       end
       if (result_status_read && result_wkc != '0 && !capture_long_q && state_q == HEAL_POLL) begin
         if (result_near) begin
           near_link_q <= (result_status & Link1) != '0;
         end else begin
           far_link_q <= (result_status & Link0) != '0;
+        end
+      end
+    end
+  end
+
+  // no link seen at a break while the nodes between were isolated
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      near_quiet_q <= 1'b0;
+      far_quiet_q  <= 1'b0;
+    end else if (!isolated) begin
+      near_quiet_q <= 1'b0;
+      far_quiet_q  <= 1'b0;
+    end else if (state_q == HEAL_POLL) begin
+      if (!near_exists && !link[0]) begin
+        near_quiet_q <= 1'b1;
+      end
+      if (!far_exists && !link[1]) begin
+        far_quiet_q <= 1'b1;
+      end
+      if (result_status_read && result_wkc != '0 && !capture_long_q) begin
+        if (result_near && (result_status & Link1) == '0) begin
+          near_quiet_q <= 1'b1;
+        end
+        if (!result_near && (result_status & Link0) == '0) begin
+          far_quiet_q <= 1'b1;
         end
       end
     end
@@ -740,10 +855,10 @@ module bdc_redundancy_heal #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       near_open_q <= 1'b0;
-      far_open_q <= 1'b0;
+      far_open_q  <= 1'b0;
     end else if (state_q != HEAL_CONFIRM) begin
       near_open_q <= 1'b0;
-      far_open_q <= 1'b0;
+      far_open_q  <= 1'b0;
     end else if (result_status_read && result_wkc != '0 && capture_long_q) begin
       if (result_near) begin
         near_open_q <= near_open_q || (result_status & Open1) != '0;
@@ -755,8 +870,14 @@ module bdc_redundancy_heal #(
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {allowed, sys_dg_ready, sys_data_ready, sys_return_valid, heal_answer_valid,
-       dc_hold_answer_valid}
+      {
+        allowed,
+        sys_dg_ready,
+        sys_data_ready,
+        sys_return_valid,
+        heal_answer_valid,
+        dc_hold_answer_valid
+      }
   ))
   else $error("bdc_redundancy_heal: unknown control input");
 
@@ -775,8 +896,9 @@ module bdc_redundancy_heal #(
                    !dg_taken || !list_open_q)
   else $error("bdc_redundancy_heal: next datagram taken before the write data");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   abandoned |-> $past(state_q) inside {HEAL_CONFIRM, HEAL_HOLD})
+  assert property (@(posedge clk) disable iff (!rst_n) abandoned |-> $past(
+      state_q
+  ) inside {HEAL_CONFIRM, HEAL_HOLD})
   else $error("bdc_redundancy_heal: healing given up outside its waits");
 
   assert property (@(posedge clk) disable iff (!rst_n) hold_failed && allowed |=>
@@ -793,8 +915,17 @@ module bdc_redundancy_heal #(
   else $error("bdc_redundancy_heal: confirmation read past its bound");
 
   assert property (@(posedge clk) disable iff (!rst_n) hold_take |-> dc_hold_pending &&
-                   dc_hold_answer.id == dc_hold_id && $past(hold_asked_q))
+                   dc_hold_answer.id == dc_hold_id && $past(
+      hold_asked_q
+  ))
   else $error("bdc_redundancy_heal: HOLD answer taken for a request not made");
+
+  assert property (@(posedge clk) disable iff (!rst_n) join_open != '0 |-> split && isolated)
+  else $error("bdc_redundancy_heal: port of the block joined without a split ring");
+
+  assert property (@(posedge clk) disable iff (!rst_n) dg_taken && content_join |->
+                   sys_dg.last && sys_dg.command == CMD_CFG_WR && !dg_mark)
+  else $error("bdc_redundancy_heal: join write not a list of its own");
 
   assert property (@(posedge clk) disable iff (!rst_n) switch_valid |-> !healing)
   else $error("bdc_redundancy_heal: switch while still healing");

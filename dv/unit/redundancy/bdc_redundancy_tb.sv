@@ -127,9 +127,12 @@ module bdc_redundancy_tb;
   int     boundaries_passed;
   bit     boundaries_on;
 
+  longint jump_ns;
+
   always @(posedge clk) begin
     cycle  <= cycle + 1;
-    now_ns <= now_ns + 2;
+    now_ns <= now_ns + 2 + 64'(jump_ns);
+    jump_ns = 0;
   end
 
   // the last launch of each cycle lies idle_ns before the next boundary, and
@@ -137,6 +140,7 @@ module bdc_redundancy_tb;
   longint idle_ns = 1000;
   bit     ports_opened;
   bit     confirm_silent;
+  bit     time_silent;
   // launch time of the system frame taken last, and each node's own time at
   // its SFD less that launch time (path time and time error together)
   longint frame_launch;
@@ -606,8 +610,8 @@ module bdc_redundancy_tb;
         // SYSTEM_TIME of the node at its SFD
         longint node_time;
         node_time = frame_launch + (near ? arrive_near : arrive_far);
-        put_le(area, reached ? node_time : 0, 4);
-        put_le(area, reached ? 1 : 0, 2);
+        put_le(area, reached && !time_silent ? node_time : 0, 4);
+        put_le(area, reached && !time_silent ? 1 : 0, 2);
       end else begin
         if (taken[i].dg.in_len == 2) begin
           if (!reached) put_le(area, 0, 2);
@@ -713,10 +717,11 @@ module bdc_redundancy_tb;
     end
   endtask
 
-  function automatic int check_reads(int k, int nodes);
+  function automatic int check_reads(int k, int nodes, int m = -1);
     int n;
     int expected;
-    n = int'(k != 0) + int'(k != nodes);
+    if (m < 0) m = k;
+    n = int'(k != 0) + int'(m != nodes);
     expected = 1 + 2 * n;
     if (taken.size() != expected) begin
       fail($sformatf("%0d datagrams in the read list for segment %0d, expected %0d", taken.size(), k,
@@ -735,9 +740,9 @@ module bdc_redundancy_tb;
           taken[i].dg.address[31:16] != (time_read ? 16'h0030 : 16'h0008) ||
           taken[i].dg.in_len != (time_read ? 4 : 2) || taken[i].dg.out_len != 0)
         fail($sformatf("read %0d malformed: %p", i, taken[i].dg));
-      if (taken[i].dg.address[15:0] != 16'(RefAddress + (near ? k - 1 : k)))
+      if (taken[i].dg.address[15:0] != 16'(RefAddress + (near ? k - 1 : m)))
         fail($sformatf("read %0d to %h, node %0d expected", i, taken[i].dg.address[15:0],
-                       near ? k : k + 1));
+                       near ? k : m + 1));
     end
     return taken.size();
   endfunction
@@ -1038,6 +1043,308 @@ module bdc_redundancy_tb;
     boundaries_on = 1'b0;
   endtask
 
+  // time passes with no frame, as while the nodes between two breaks become
+  // isolated; the boundaries move with it
+  task automatic skip_time(longint ns);
+    longint step;
+    step = (ns + FastNs - 1) / FastNs * FastNs;
+    @(negedge clk);
+    jump_ns = step;
+    next_boundary += step;
+    @(posedge clk);
+    settle();
+  endtask
+
+  // a break in segment k as the copies and the links show it
+  task automatic break_from_p(int k, int nodes);
+    if (k == 0) set_link(0, 1'b0);
+    else send_seen(1'b0, 1'b0, k, 1'b0, 1'b1);
+  endtask
+
+  task automatic break_from_s(int m, int nodes);
+    if (m == nodes) set_link(1, 1'b0);
+    else send_seen(1'b1, 1'b1, nodes - m, 1'b0, 1'b1);
+  endtask
+
+  // repair of one side, the main device's own port or a node's
+  task automatic repair_side(bit near, int segment, int nodes);
+    if (near && segment == 0) begin
+      link[0] <= 1'b1;
+      model_link(0, 1'b1);
+      settle();
+    end else if (!near && segment == nodes) begin
+      link[1] <= 1'b1;
+      model_link(1, 1'b1);
+      settle();
+    end else if (near) begin
+      near_link_up = 1'b1;
+    end else begin
+      far_link_up = 1'b1;
+    end
+  endtask
+
+  // the remaining break healed as a first one, to normal mode except in
+  // segment 0
+  task automatic heal_remaining(int nodes, int k);
+    bit reversed;
+    int writes;
+    healing_position = k;
+    near_link_up = 1'b0;
+    far_link_up = 1'b0;
+    system_frame();
+    void'(check_reads(k, nodes));
+    if (taken.size() == 0) fail("no reads of the remaining break");
+    repair_side(1'b1, k, nodes);
+    repair_side(1'b0, k, nodes);
+    near_link_up = 1'b1;
+    far_link_up = 1'b1;
+    compare("remaining break repaired");
+    fork
+      repeat (3) system_frame();
+      while (!heal_query_valid) @(posedge clk);
+    join_any
+    disable fork;
+    end_frames();
+    if (heal_query_position != NODE_W'(k)) fail("healing times asked for the wrong segment");
+    reversed = k == 0;
+    settle(3);
+    heal_answer_valid <= 1'b1;
+    heal_answer <= '{s_p: reversed ? 32'd0 : 32'd90000, f_k: 32'd100, s_s: k == nodes ? 32'd0 : 32'd800,
+                     r_k1: 32'd100};
+    @(posedge clk);
+    heal_answer_valid <= 1'b0;
+    settle(8);
+    model_decided(reversed);
+    answer_hold();
+    writes = 0;
+    for (int f = 0; f < 8 && writes == 0; f++) begin
+      system_frame();
+      foreach (taken[i]) if (taken[i].dg.command == CMD_CFG_WR) writes++;
+    end
+    if (writes != int'(k != 0) + int'(k != nodes))
+      fail($sformatf("%0d opening writes for the remaining break, expected %0d", writes,
+                     int'(k != 0) + int'(k != nodes)));
+    fork
+      while (state.mode == MODE_BROKEN) @(posedge clk);
+      repeat (6) system_frame();
+    join_any
+    disable fork;
+    end_frames();
+    model_healed(reversed);
+    settle();
+    compare($sformatf("remaining break in segment %0d healed", k));
+    ports_opened = 1'b1;
+    fork
+      repeat (3) system_frame();
+      while (sys_dg_valid || taken.size() == 0) @(posedge clk);
+    join_any
+    disable fork;
+    end_frames();
+    settle();
+    compare("openings of the remaining break confirmed");
+  endtask
+
+  // Two breaks, in segments k < m, in either order. The second counts as a
+  // break, the position stays at the break nearest P, and the nodes k+1 to m
+  // are reached by neither copy. A repair before those nodes are isolated is
+  // never joined. One after it is joined at once by opening the near port, and
+  // the other break is then healed as a first one.
+  task automatic second_break(int nodes, int k, int m, bit near_first, bit near_repaired_first,
+                              bit early = 0);
+    bit joined;
+    reset_all(nodes);
+    boundaries_on = 1'b1;
+    next_boundary = (longint'(now_ns) / FastNs + 2) * FastNs;
+    start_ring(nodes);
+    dc_done <= 1'b1;
+    @(posedge clk);
+    dc_done <= 1'b0;
+    healing_position = k;
+    arrive_near = 500 + random_below(100000);
+    arrive_far = 500 + random_below(100000);
+    near_link_up = 1'b0;
+    far_link_up = 1'b0;
+    ports_opened = 1'b0;
+
+    // breaks
+    if (near_first) begin
+      if (k != 0) send_event(EVENT_TRUNCATED, 0);
+      break_from_p(k, nodes);
+      if (k != nodes) send_seen(1'b1, 1'b1, nodes - k, 1'b0, 1'b1);
+      compare($sformatf("first break in segment %0d", k));
+      break_from_s(m, nodes);
+    end else begin
+      if (m != nodes) send_event(EVENT_TRUNCATED, 0);
+      break_from_s(m, nodes);
+      if (m != 0) send_seen(1'b0, 1'b0, m, 1'b0, 1'b1);
+      compare($sformatf("first break in segment %0d", m));
+      break_from_p(k, nodes);
+    end
+    compare($sformatf("second break in segment %0d", near_first ? m : k));
+    if (model.breaks != 2 || !model.split || model.position != k)
+      fail($sformatf("second break: %0d breaks, split %b, position %0d", model.breaks, model.split,
+                     model.position));
+
+    // reads of the node reached first from each side
+    system_frame();
+    void'(check_reads(k, nodes, m));
+    if (early) repair_side(near_repaired_first, near_repaired_first ? k : m, nodes);
+    repeat (2) begin
+      system_frame();
+      foreach (taken[i])
+        if (taken[i].dg.command == CMD_CFG_WR) fail("join before the nodes between were isolated");
+    end
+    skip_time(2 ** 21 + 2 ** 18 + FastNs);
+    repeat (2) begin
+      system_frame();
+      foreach (taken[i]) if (taken[i].dg.command == CMD_CFG_WR) fail("join with no break repaired");
+    end
+    if (early) begin
+      repeat (4) begin
+        system_frame();
+        foreach (taken[i])
+          if (taken[i].dg.command == CMD_CFG_WR) fail("join of a port that gained link too early");
+      end
+      compare("repaired before the nodes between were isolated");
+      boundaries_on = 1'b0;
+      return;
+    end
+
+    // join
+    repair_side(near_repaired_first, near_repaired_first ? k : m, nodes);
+    joined = 1'b0;
+    for (int f = 0; f < 4 && !joined; f++) begin
+      system_frame();
+      foreach (taken[i]) begin
+        if (taken[i].dg.command == CMD_CFG_WR) begin
+          joined = 1'b1;
+          if (taken.size() != 1 || taken[i].dg.address !=
+              {16'h000A, 16'(RefAddress + (near_repaired_first ? k - 1 : m))} ||
+              taken[i].dg.out_len != 14 || taken[i].dg.in_len != 0 ||
+              taken[i].data[0] != (near_repaired_first ? 32'h0000_0002 : 32'h0000_0001) ||
+              taken[i].data[1][31:16] != 0 || taken[i].data[2] != 0 || taken[i].data[3][15:0] != 0)
+            fail($sformatf("join write malformed: %0d datagrams, %p, data %h %h %h %h", taken.size(),
+                           taken[i].dg, taken[i].data[0], taken[i].data[1], taken[i].data[2],
+                           taken[i].data[3]));
+        end
+      end
+      if (near_repaired_first && k == 0 && state.open[0]) joined = 1'b1;
+      if (!near_repaired_first && m == nodes && state.open[1]) joined = 1'b1;
+    end
+    if (!joined) fail("repaired break never joined");
+    if (near_repaired_first && k == 0) model.open[0] = 1'b1;
+    if (!near_repaired_first && m == nodes) model.open[1] = 1'b1;
+    compare("joined");
+
+    // the line from one side lengthens to the other break
+    if (near_repaired_first) send_seen(1'b0, 1'b0, m, 1'b0, 1'b1);
+    else send_seen(1'b1, 1'b1, nodes - k, 1'b0, 1'b1);
+    compare("line lengthened");
+    if (model.heals != 1 || model.split) fail("join not counted as a healing");
+    if (path_positions.size() != 0) fail("position events left over");
+    heal_remaining(nodes, near_repaired_first ? m : k);
+    if (model.breaks != 2 || model.heals != 2) fail("second break not healed twice");
+    boundaries_on = 1'b0;
+  endtask
+
+  // design review Q1: a healing whose last time reads are older than 560 us
+  // at t0 writes no opening time and starts again from the reads, and the
+  // next one opens from fresh reads
+  task automatic stale_reads(int nodes, int k);
+    int writes;
+    int decisions;
+    longint opening;
+    longint switch_boundary;
+    reset_all(nodes);
+    boundaries_on = 1'b1;
+    next_boundary = (longint'(now_ns) / FastNs + 2) * FastNs;
+    start_ring(nodes);
+    dc_done <= 1'b1;
+    @(posedge clk);
+    dc_done <= 1'b0;
+    healing_position = k;
+    arrive_near = 500 + random_below(100000);
+    arrive_far = 500 + random_below(100000);
+    near_link_up = 1'b0;
+    far_link_up = 1'b0;
+    time_silent = 1'b0;
+    send_event(EVENT_TRUNCATED, 0);
+    send_seen(1'b0, 1'b0, k, 1'b0, 1'b1);
+    compare("broken before stale reads");
+    near_link_up = 1'b1;
+    far_link_up = 1'b1;
+    decisions = 0;
+    while (decisions < 2) begin
+      fork
+        repeat (4) system_frame();
+        while (!heal_query_valid) @(posedge clk);
+      join_any
+      disable fork;
+      end_frames();
+      if (!heal_query_valid && !status.healing) begin
+        fail("no healing decision asked");
+        break;
+      end
+      settle(3);
+      heal_answer_valid <= 1'b1;
+      heal_answer <= '{s_p: 32'd90000, f_k: 32'd100, s_s: 32'd800, r_k1: 32'd100};
+      @(posedge clk);
+      heal_answer_valid <= 1'b0;
+      settle(8);
+      model_decided(1'b0);
+      decisions++;
+      if (decisions == 1) begin
+        // the nodes stop answering the time reads for longer than the margin
+        time_silent = 1'b1;
+        skip_time(600_000);
+        while (!boundary_valid) @(posedge clk);
+        settle();
+        answer_hold();
+        writes = 0;
+        repeat (4) begin
+          system_frame();
+          foreach (taken[i]) if (taken[i].dg.command == CMD_CFG_WR) writes++;
+        end
+        if (writes != 0) fail($sformatf("%0d opening writes from time reads older than 560 us", writes));
+        if (status.healing) fail("HEALING kept after stale time reads");
+        compare("stale time reads");
+        time_silent = 1'b0;
+      end
+    end
+    answer_hold();
+    writes = 0;
+    for (int f = 0; f < 8 && writes == 0; f++) begin
+      system_frame();
+      foreach (taken[i]) begin
+        if (taken[i].dg.command == CMD_CFG_WR) begin
+          writes++;
+          if (taken[i].dg.address[15:0] == 16'(RefAddress + k - 1))
+            opening = {taken[i].data[3][15:0], taken[i].data[2], taken[i].data[1][31:16]};
+        end
+      end
+    end
+    if (writes != 2) fail($sformatf("%0d opening writes from fresh reads, expected 2", writes));
+    switch_boundary = 0;
+    fork
+      begin
+        while (state.mode == MODE_BROKEN) @(posedge clk);
+        switch_boundary = last_boundary;
+      end
+      repeat (6) system_frame();
+    join_any
+    disable fork;
+    end_frames();
+    if (switch_boundary == 0) fail("ring never left broken mode after fresh reads");
+    else if (opening != switch_boundary + arrive_near - 336)
+      fail($sformatf("node %0d opens at %0d after fresh reads, expected %0d", k, opening,
+                     switch_boundary + arrive_near - 336));
+    model_healed(1'b0);
+    settle();
+    compare("healed from fresh reads");
+    boundaries_on = 1'b0;
+  endtask
+
+  // random sequences against the model
   // random sequences against the model
 
   task automatic random_run(int steps, int nodes);
@@ -1111,6 +1418,22 @@ module bdc_redundancy_tb;
     healing(nodes, 0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1);
     healing(nodes, 1 + random_below(nodes - 1), random_below(2), 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1);
     healing(nodes, 1 + random_below(nodes - 1), 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 2);
+    begin
+      int k;
+      int m;
+      int n;
+      n = 4 + random_below(60);
+      k = 1 + random_below(n - 3);
+      m = k + 1 + random_below(n - k - 2);
+      second_break(n, k, m, 1'b1, 1'b1);
+      second_break(n, k, m, 1'b1, 1'b0);
+      second_break(n, k, m, 1'b0, 1'b1);
+      second_break(n, k, m, 1'b0, 1'b0);
+      second_break(n, 0, m, random_below(2), 1'b1);
+      second_break(n, k, n, random_below(2), 1'b0);
+      second_break(n, k, m, random_below(2), random_below(2), 1'b1);
+    end
+    stale_reads(nodes < 3 ? 3 : nodes, 1 + random_below((nodes < 3 ? 3 : nodes) - 1));
     random_run(300, nodes);
     random_run(200, 3);
 

@@ -23,6 +23,12 @@ typedef struct {
   bit             detect;
   bit             force_broken;
   int             nodes;
+  // breaks nearest P and nearest S while broken, and two breaks between them
+  bit             near_known;
+  int             near;
+  bit             far_known;
+  int             far;
+  bit             split;
 } red_model_t;
 
 red_model_t model;
@@ -35,19 +41,80 @@ function automatic void model_reset(int nodes);
   expected_paths.delete();
 endfunction
 
+function automatic void model_clear_split();
+  model.near_known = 1'b0;
+  model.far_known = 1'b0;
+  model.split = 1'b0;
+endfunction
+
+// The P copies give the break nearest P and the S copies the one nearest S,
+// and a port without link puts it next to that port. While the two differ the
+// nodes between are reached by neither copy: the second break counts in
+// RED_BREAKS when seen, and its join in RED_HEALS, with the position given to
+// the DC engine again ("Architecture", Second break).
+function automatic bit model_split_next(bit near_known, int near, bit far_known, int far);
+  return near_known && far_known && near < far;
+endfunction
+
+function automatic void model_track(bit p_copy = 0, bit s_copy = 0, int value = 0,
+                                    bit position_changed = 0);
+  bit next;
+  if (model.mode != MODE_BROKEN || model.closed || !model.enabled) return;
+  if (p_copy) begin
+    model.near_known = 1'b1;
+    model.near = value;
+  end
+  if (s_copy) begin
+    model.far_known = 1'b1;
+    model.far = value;
+  end
+  if (!model.link[0]) begin
+    model.near_known = 1'b1;
+    model.near = 0;
+  end
+  if (!model.link[1]) begin
+    model.far_known = 1'b1;
+    model.far = model.nodes;
+  end
+  next = model_split_next(model.near_known, model.near, model.far_known, model.far);
+  if (next && !model.split) model.breaks++;
+  if (!next && model.split) begin
+    model.heals++;
+    expected_paths.push_back(PATH_POSITION);
+  end else if (position_changed && !next && !model.split) begin
+    expected_paths.push_back(PATH_POSITION);
+  end
+  model.split = next;
+endfunction
+
 function automatic bit model_breakable();
   return model.enabled && model.detect && (model.mode != MODE_BROKEN || model.closed);
 endfunction
 
 // a port of the block without link gives the position while none is known
+// P without link gives segment 0 even after a copy has given a position
 function automatic void model_link_position();
-  if (model.mode != MODE_BROKEN || model.closed || model.position_valid || model.link == 2'b11) return;
-  model.position_valid = 1'b1;
-  model.position = model.link[0] ? model.nodes : 0;
-  expected_paths.push_back(PATH_POSITION);
+  bit changed;
+  if (model.mode != MODE_BROKEN || model.closed) begin
+    model_track();
+    return;
+  end
+  if (!model.link[0] && !(model.position_valid && model.position == 0)) begin
+    changed = 1'b1;
+    model.position_valid = 1'b1;
+    model.position = 0;
+    model.position_from_p = 1'b1;
+  end else if (model.link != 2'b11 && !model.position_valid) begin
+    changed = 1'b1;
+    model.position_valid = 1'b1;
+    model.position = model.link[0] ? model.nodes : 0;
+    if (!model.link[0]) model.position_from_p = 1'b1;
+  end
+  model_track(0, 0, 0, changed);
 endfunction
 
 function automatic void model_enter_broken();
+  model_clear_split();
   model.mode = MODE_BROKEN;
   model.closed = 1'b0;
   model.position_valid = 1'b0;
@@ -60,6 +127,7 @@ function automatic void model_enter_broken();
 endfunction
 
 function automatic void model_enable();
+  model_clear_split();
   model.enabled = 1'b1;
   model.abandoned = 1'b0;
   model.abandon_reason = 0;
@@ -117,14 +185,18 @@ function automatic void model_seen(bit copy, bit port, int hop, bit forwarded, b
   // Only a P copy home on P or an S copy home on S gives the position, and
   // once a P copy has given it an S copy no longer does ("Architecture",
   // Healing).
+  k = copy ? model.nodes - hop : hop;
+  if (k < 0) k = 0;
+  if (k > model.nodes) k = model.nodes;
   if (home && !model.closed && !(copy && model.position_from_p)) begin
-    k = copy ? model.nodes - hop : hop;
-    if (k < 0) k = 0;
-    if (k > model.nodes) k = model.nodes;
-    if (!model.position_valid || model.position != k) expected_paths.push_back(PATH_POSITION);
+    bit changed;
+    changed = !model.position_valid || model.position != k;
     model.position_valid = 1'b1;
     model.position = k;
     if (!copy) model.position_from_p = 1'b1;
+    model_track(!copy, copy, k, changed);
+  end else if (home && !model.closed) begin
+    model_track(!copy, copy, k);
   end
   if (crossed && !model.closed) begin
     model.closed = 1'b1;
@@ -168,6 +240,7 @@ endfunction
 // a fast-cycle boundary has passed
 function automatic void model_boundary();
   if (model.mode == MODE_BROKEN && model.closed && !model.force_broken) begin
+    model_clear_split();
     model.mode = MODE_NORMAL;
     model.closed = 1'b0;
     model.position_valid = 1'b0;
@@ -199,6 +272,7 @@ endfunction
 
 // the healing switch at t0
 function automatic void model_healed(bit reversed);
+  model_clear_split();
   model.mode = reversed ? MODE_REVERSED : MODE_NORMAL;
   model.open = model.link;
   model.closed = 1'b0;

@@ -54,8 +54,9 @@ AXI. The specification is in `doc/` (start with `doc/index.rst`).
   tag tracker with 1,024 tags, generations, piece counts, four deadline
   queues and cycle completion in order.
 - Per ring: a redundancy manager with break detection from link, wrong-port,
-  truncated, missing and short returns, break position, closed-ring recovery
-  and the timed healing sequence with opening times from the nodes' own
+  truncated, missing and short returns, break position, closed-ring recovery,
+  a second break while broken and the join of its first repaired break, and
+  the timed healing sequence with opening times from the nodes' own
   time, a HOLD request and answer with the DC engine, and healings given up
   with a reason, copies decided at each transmit mux 256 ns before launch,
   and an arbiter that sends forwarded, DC engine and DMA frames
