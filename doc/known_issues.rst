@@ -123,34 +123,30 @@ as passing once they pass.
        long`` at 33.9 and 50.7 ms, and ``RED_STATUS`` still reads
        0x00000088 at the end. Every other check passes.
    * - ``top_break_second``
-     - Fails under the four-state simulator on seed 1. The position now
-       stays at the break nearer P (2), but neither repair heals the ring:
-       the nodes between the two breaks keep the ports towards both breaks
-       closed, so neither copy reaches them and the healing cannot read node
-       k+1. At the end ``RED_BREAKS`` reads 1 and ``RED_HEALS`` 0 against 2
-       each, and cycles are lost after the last repair. "Architecture"
-       (Healing) states the case and gives no way yet to reopen those ports.
-       One way would be to open the near port of the first break at once
-       when it regains link while a second break remains, which only
-       lengthens the line from P, and then to heal the second break as a
-       first one. Node k+1 cannot be written before port 1 of node k opens,
-       and until its own port 0 opens every frame that comes back to it is
-       turned back towards the second break ("Fieldbus protocol", Ports and
-       loop-back). The write that opens node k+1 would therefore have to
-       ride in the first frame through node k and take effect before that
-       frame's head comes back to node k+1, which a short line past it does
-       not allow. The ``top_break_order`` tests below run the other orders
-       of breaks and repairs.
-   * - ``top_break_order_24_42``, ``top_break_order_42_24``,
-       ``top_break_order_42_42``
-     - Fail under the four-state simulator on seed 1, for the reason of
-       ``top_break_second``. They run a second break while broken and both
-       repairs in the orders that test leaves out (breaks in segments 2 then
-       4 repaired 4 then 2, and breaks in 4 then 2 repaired 2 then 4 and 4
-       then 2). On both rings of each test neither repair heals the ring,
-       ``RED_STATUS`` stays 0x00020005 (broken, position 2), ``RED_BREAKS``
-       reads 1 and ``RED_HEALS`` 0 against 2 each, and nodes 2 to 5 keep a
-       port closed at the end.
+     - Fails under the four-state simulator on seed 1. The second break now
+       counts, so ``RED_BREAKS`` reads 2, but ``RED_HEALS`` reads 0 against
+       2, the ring stays broken at position 2 and cycles are lost after the
+       last repair. The repairs come 143 to 161 µs and about 1.18 ms after
+       the second break, before the nodes between the breaks can be
+       isolated (2^21 ns, "Fieldbus protocol", Closed ports and timed
+       opening). Such a node keeps a port that gains link closed, and
+       nothing can reach it to open it, so the manager joins neither break
+       ("Architecture", Second break). The joins pass in the ``redundancy``
+       unit testbench. The testbench's node model does not isolate nodes
+       yet.
+   * - ``top_break_order_24_42``
+     - Fails under the four-state simulator on seed 1, for the reason of
+       ``top_break_second``: the repairs come 164 to 179 µs and about 1.2 ms
+       after the second break, ``RED_BREAKS`` reads 2 and ``RED_HEALS`` 0,
+       and ``RED_STATUS`` stays 0x00020005. The test also expects
+       ``BROKEN`` to clear within 800 µs of the first repair, while the
+       other break remains.
+   * - ``top_break_order_42_24``, ``top_break_order_42_42``
+     - Failed under the four-state simulator on seed 1 before the second
+       break was handled: neither repair healed on either ring,
+       ``RED_STATUS`` stayed 0x00020005 (broken, position 2), ``RED_BREAKS``
+       read 1 and ``RED_HEALS`` 0 against 2 each, and nodes 2 to 5 kept a
+       port closed. Not yet run on the present tree.
    * - ``top_step``
      - Fails on seed 1 under the four-state simulator. The pacer follows the
        grid of the new time, but frames handed to a transmit mux before a
