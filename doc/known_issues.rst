@@ -66,12 +66,14 @@ Features not built
      - Both copies of the system frame carry the egress time with
        ``PORT_TX_LATENCY`` of P (see DC engine under Weaknesses).
    * - Findings of the last design review
-     - Q1 to Q3 of "Design review" (Healing, time steps and forwarding
-       rules) are not fixed: the opening-time margin of a healing, stale
-       inputs of a slot that had not reached its build time when a step
-       came, and the forwarder's 40-byte margin missing from the forwarding
-       bound. Q2 lets an input image hold one slot's inputs of the cycle
-       before a step, so it is a known data error on a time step.
+     - Q2 and Q3 of "Design review" (Healing, time steps and forwarding
+       rules) are not fixed: stale inputs of a slot that had not reached its
+       build time when a step came, and the forwarder's 40-byte margin
+       missing from the forwarding bound. Q2 lets an input image hold one
+       slot's inputs of the cycle before a step, so it is a known data error
+       on a time step. The handling of a second break ("Architecture",
+       Second break) changes the architecture and has not had the review
+       that the plan requires.
 
 Failing tests
 -------------
@@ -133,31 +135,30 @@ as passing once they pass.
        long`` at 33.9 and 50.7 ms, and ``RED_STATUS`` still reads
        0x00000088 at the end. Every other check passes.
    * - ``top_break_second``
-     - Failed under the four-state simulator on seed 1 before "Fieldbus
-       protocol" (Closed ports and timed opening) let an isolated node open a
-       port that regains link. The position stayed at the break nearer P
-       (2), but neither repair healed the ring, because the nodes between
-       the two breaks kept the ports towards both breaks closed. At the end
-       ``RED_BREAKS`` read 1 and ``RED_HEALS`` 0 against 2 each, and cycles
-       were lost after the last repair. The node models now follow the rule,
-       and the test makes its first repair only once the nodes between the
-       breaks are isolated. The main device's side of such a healing is not
-       built yet, and the test has not been run to its end since. Its final
-       counts of two breaks and two healings were written before the rule
-       and must follow what "Interface" gives the main device for it. The
-       ``top_break_order`` tests below run the other orders of breaks and
-       repairs.
-   * - ``top_break_order_24_42``, ``top_break_order_42_24``,
-       ``top_break_order_42_42``
-     - Fail under the four-state simulator on seed 1, for the reason of
-       ``top_break_second``. They run a second break while broken and both
-       repairs in the orders that test leaves out (breaks in segments 2 then
-       4 repaired 4 then 2, and breaks in 4 then 2 repaired 2 then 4 and 4
-       then 2). On both rings of each test neither repair heals the ring,
-       ``RED_STATUS`` stays 0x00020005 (broken, position 2), ``RED_BREAKS``
-       reads 1 and ``RED_HEALS`` 0 against 2 each, and nodes 2 to 5 keep a
-       port closed at the end. This was seen before the first repair waited
-       for the nodes between the breaks to be isolated.
+     - Fails under the four-state simulator on seed 1 with the main
+       device's handling of a second break ("Architecture", Second break) and
+       node models that did not yet isolate: ``RED_BREAKS`` read 2, but the
+       repairs came 143 to 161 µs and about 1.18 ms after the second break,
+       before the nodes between the breaks could be isolated (2^21 ns,
+       "Fieldbus protocol", Closed ports and timed opening), so neither break
+       was joined, ``RED_HEALS`` read 0 against 2 and cycles were lost after
+       the last repair. The node models now isolate, and the test makes its
+       first repair once the nodes between the breaks are isolated. It has
+       not been run with both. The joins pass in the ``redundancy`` unit
+       testbench.
+   * - ``top_break_order_24_42``
+     - Fails under the four-state simulator on seed 1, for the reason of
+       ``top_break_second``: the repairs come 164 to 179 µs and about 1.2 ms
+       after the second break, ``RED_BREAKS`` reads 2 and ``RED_HEALS`` 0,
+       and ``RED_STATUS`` stays 0x00020005. The test also expects
+       ``BROKEN`` to clear within 800 µs of the first repair, while the
+       other break remains.
+   * - ``top_break_order_42_24``, ``top_break_order_42_42``
+     - Failed under the four-state simulator on seed 1 before the second
+       break was handled: neither repair healed on either ring,
+       ``RED_STATUS`` stayed 0x00020005 (broken, position 2), ``RED_BREAKS``
+       read 1 and ``RED_HEALS`` 0 against 2 each, and nodes 2 to 5 kept a
+       port closed. Not yet run on the present tree.
    * - ``top_step``
      - Fails on seed 1 under the four-state simulator. The pacer follows the
        grid of the new time, but frames handed to a transmit mux before a
@@ -370,11 +371,18 @@ Weaknesses
        P are chosen from the low word of the launch time, so the window is
        dropped about 2^30 ns after the return. It is checked in the
        ``redundancy`` and ``retire_window`` unit testbenches only, and no
-       top-level test returns a reversed ring to P. After a second break
-       while broken the nodes between the two breaks cannot be reached, so
-       no healing can read them and the ring stays broken after both repairs
-       (``top_break_second``, four-state, seed 1, with the position kept at
-       the break nearest to P). A DC engine frame sent
+       top-level test returns a reversed ring to P. A second break is
+       joined only when its port gains link after the nodes between the
+       breaks are isolated, 2^21 + 2^18 ns after the second break was seen,
+       and while the other break has no link, so two repairs within that
+       time leave the ring broken until it is enabled again. The joins are
+       tested in the ``redundancy`` unit testbench only. After a join of the
+       break nearer P, the nodes that the P copies now reach keep the delay
+       of their path through S, because the DC engine's ``PATH_POSITION``
+       rewrites only the nodes past the position. Frames that were between
+       the two breaks when the second one came are turned back at both
+       ends, and the protocol does not say when they are dropped, so they
+       may keep those nodes from becoming isolated. A DC engine frame sent
        on one port in broken mode that comes back on that port with a hop
        count below N is caught and forwarded like a cyclic one, as
        "Architecture", Receive path, allows, which takes time on the other
@@ -382,9 +390,10 @@ Weaknesses
        broken mode never counts as a break by its port or hop count, so a
        port that did not open at a healing is seen by the frames built after
        the switch and by the port status reads, a few µs later than by the
-       first frame of the cycle. The opening times hold while a node's time
-       error changes by less than 336 ns between its last time read and its
-       opening, at most one round trip and five fast cycles. Before a
+       first frame of the cycle. The opening times are taken only from time
+       reads launched at most 560 µs before t0, so a ring whose four fast
+       cycles, round trip and lead time exceed that is never healed, and each
+       attempt asks the DC engine for its HOLD writes again. Before a
        healing the port status reads go out in every system frame while the
        ring is broken with a position, whether the nodes answer or not. A
        healing given up because its HOLD writes failed is not tried again
