@@ -536,7 +536,12 @@ Weaknesses
        nodes, because the DC measurement it needs spans at least 2^24 ns.
        ``top_r10`` outside the break cost bound checks only that no flagged
        frame is passed as good. No test was run against a deliberately wrong
-       expectation yet.
+       expectation yet. The line that ``bdc_tb_cover`` prints at every entry
+       into broken mode gave the event kinds as 0000000 in
+       ``top_break_first`` and ``top_break_sources``, although the points
+       that sample the same kinds were hit (``break_link_down_alone`` and
+       the three points of ``top_break_sources``), so the printed kinds
+       cannot be relied on.
    * - Step, reset and healing tests at the top level
      - The grid tests read each ring's status words four times a cycle, so
        cycles that complete together after a late return are judged by the

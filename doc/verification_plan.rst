@@ -479,7 +479,9 @@ Top-level tests
        ``break_missing_alone``, ``break_short_hop_alone`` and
        ``break_wkc_short_alone``
      - exists; passes under the four-state simulator on seed 1 (1.08 ms
-       simulated), and hits the three points; not yet run under Verilator
+       simulated), and hits the three points; a Verilator build of the top
+       testbench on the loaded machine was stopped before it ended, so it
+       has not been run under Verilator
    * - ``top_errors``
      - every receive error kind on every port, error log and interrupts
      - planned
