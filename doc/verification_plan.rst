@@ -273,6 +273,21 @@ Top-level tests
        that cycle, so that no image mixes two cycles
      - exists; passes under Verilator on seed 1 (26 images compared), and the
        four-state run is known failing on the tag tracker's unknown input
+   * - ``top_image_due``
+     - an eight-node ring at 40 µs whose every frame reads the nodes'
+       ``OUTPUT_CYCLE``, which slot 1 rewrites each cycle, so that no two
+       cycles return the same inputs. The returns of slot 1 in cycle 3 and
+       of slot 2 in cycle 9 are dropped, so each of those cycles waits for
+       its deadline of 200 µs while later returns wait in the receive
+       buffer, and the held cycles then complete and swap one after the
+       other. Reads of 1 KiB of the input image run without pause with
+       ``RREADY`` high a quarter of the time, so that each swap waits for the
+       burst in progress and stays due while the next cycle's returns are
+       ready. The images read after each swap are compared with the model's
+       as in ``top_cyclic``, and the error log with the two ``ERR_LOST``
+       records
+     - passes under the four-state simulator on seed 1 (15 cycles completed,
+       7 images compared); catches row 4 of the checker bugs
    * - ``top_commands``
      - every command in cyclic and acyclic frames through the nodes
      - planned
@@ -1232,10 +1247,13 @@ under the four-state simulator, and a row is caught when the test fails.
      - image
      - the return processor is not held while an input swap is due
        (``bdc_image_mem``)
-     - ``top_cyclic``
-     - not caught: ``top_cyclic`` passed on seeds 1 and 2. It is not known
-       whether a return reached the image while a swap was due in these
-       runs, so row 6 was added
+     - ``top_image_due``
+     - caught on seed 1: the input image of cycle 13 read 0x0D in byte 0,
+       the ``OUTPUT_CYCLE`` returned by the system frame of cycle 14, against
+       the model's 0x0C. ``top_cyclic`` had passed on seeds 1 and 2 with this
+       row. Its frames return the same inputs in every cycle, so a write of
+       the next cycle that lands before a swap leaves the image equal to the
+       model, and its swaps are seldom held while a return is ready
    * - 5
      - DMA
      - ``WKC_SUM`` of every completion is one too large

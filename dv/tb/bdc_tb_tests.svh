@@ -1223,6 +1223,7 @@ endtask
 `include "bdc_tb_tests_step.svh"
 `include "bdc_tb_tests_heal.svh"
 `include "bdc_tb_tests_pieces.svh"
+`include "bdc_tb_tests_due.svh"
 
 `BDC_TB_TEST("regs", test_regs())
 `BDC_TB_TEST("ref_self", test_ref_self())

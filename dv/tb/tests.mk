@@ -117,3 +117,7 @@ $(eval $(call top_test,heal_break_near,40000000))
 $(eval $(call top_test,heal_break_far,40000000))
 LONG_TOP_TESTS += $(HEAL_TESTS)
 $(foreach test,$(HEAL_TESTS),$(eval top_$(test)_SIMS := sim4))
+
+# returns that meet a due input swap
+TESTS += top_image_due
+$(eval $(call top_test,image_due,1500000))
