@@ -650,8 +650,10 @@ the row says so.
        Forwarding in pieces; "Tag tracker", Pieces.
      - ``tag_tracker`` (phase "pieces": frames of up to four pieces, a fifth
        of the pieces lost, every retirement against the model, which allows
-       completion only by the last piece after every earlier one); no
-       top-level test yet
+       completion only by the last piece after every earlier one);
+       ``top_break_pieces_lost`` (a middle piece of three and the last of
+       two returned with a bad FCS, each frame ``LOST`` and ``OVERTAKEN``
+       and its cycle flagged)
    * - P2
      - The time-datagram patch hits every piece. The second piece of a caught
        system frame starts with a LOG_RD whose command and an input byte sit
@@ -674,7 +676,9 @@ the row says so.
        exceeds ``RING_GAP`` is cut. Every other caught frame waits for a gap
        that holds it whole. "Architecture", Forwarding in pieces.
      - ``return_pieces`` (a frame of another unit and a frame that fits the
-       largest gap leave whole); no top-level test yet
+       largest gap leave whole); ``top_break_pieces_dma`` (a caught DMA
+       frame passes a window of S too short for it and leaves whole in the
+       next gap)
    * - P4
      - The header has no room for the piece index. Three spare bits remain
        while a full area holds 124 datagrams, so a piece that starts at
@@ -687,7 +691,9 @@ the row says so.
      - ``return_pieces`` (a 24-datagram frame cut at every window, with
        pieces that start past datagram 7); ``tag_tracker`` (first indices up
        to 120); ``acyclic`` and ``top_break_middle_fit`` (byte 11 of a frame
-       forwarded whole); no top-level test of a later piece yet
+       forwarded whole); ``top_break_pieces`` and ``top_break_pieces_lost``
+       (pieces from datagrams 11, 12 and 23 on the wire, checked byte for
+       byte)
    * - P5
      - The bound leaves out the cost of pieces. Each piece adds 46 bytes of
        framing and each gap a guard band. On the ring of the middle-segment

@@ -32,15 +32,16 @@ Features not built
        cycle when a piece finds no room. Frames that can never be forwarded
        are dropped at once and no longer stall it.
    * - Top-level tests of pieces
-     - The reference model and the testbench's check of a forwarded frame
-       know pieces, and ``top_break_pieces`` cuts caught frames into three
-       pieces, one of them past datagram 7, on both rings. Still missing are
-       a break with a piece lost, a caught DMA frame at a short window, the
-       break sweep on a table that needs pieces, and a run with the DC engine
-       running, which only the failing ``top_break_pieces_dc`` gives (see
-       Failing tests). The
-       check takes every piece of a frame in order and has not been run on
-       pieces returned out of order.
+     - ``top_break_pieces_lost`` loses a middle and a last piece,
+       ``top_break_pieces_dma`` holds a caught DMA frame past a short window,
+       and ``top_break_pieces_long_1`` to ``_3`` break a 256-node ring whose
+       table needs pieces. The break sweep with healing on that ring,
+       ``top_break_sweep_pieces``, has no result yet, so the figure of no
+       cycle lost at healing is not measured on a table that needs pieces,
+       and a run with the DC engine running comes only from the failing
+       ``top_break_pieces_dc`` (see Failing tests). The check takes every
+       piece of a frame in order and has not been run on pieces returned out
+       of order.
    * - Exactly-once proof of pieces
      - The tracker's concurrent assertions cover pieces (none taken past
        those started, none started after the last, the first at index 0,
@@ -91,8 +92,25 @@ as passing once they pass.
        was flagged. Ring 0 healed into reversed mode, and ``RED_STATUS`` read
        0x00040088 (``REVERSED`` and ``RETURNING``) at the final check, which
        allows neither. Healing into reversed mode is a normal outcome, so the
-       final check of this test is taken to be at fault. It has not been run
-       again.
+       final check now allows it, with ``RETURNING`` exactly when the
+       table's idle time allows a return, as in the break sweeps. It has not
+       been run since.
+   * - ``top_break_pieces_long_3``
+     - On the six-node ring a break of the last segment, 21,429 ns into
+       cycle 4, lost slot 1 of that cycle (launched at 205,000 ns, 10.64 µs
+       on the wire), whose S copy with hop count N the ring model had
+       delivered whole. From the frame's length and the ring's forwarding
+       times its last byte reached S about 3 µs before the link fell. Its status word read ``LOST``
+       (0x00000004) with zero inputs, where "Interface" (Ring settings and
+       status) never declares lost a frame whose copy with hop count N was
+       stored whole, and the model gives ``RETURNED_S`` with ``HOP`` 6
+       (0x00000302). ``RING_FRAMES_LOST`` read 2 against 1 (seed 1,
+       four-state). The frame cut on the broken cable is lost as expected.
+       The cause is not traced.
+   * - ``top_break_sweep_pieces``
+     - No run has reached a result. Its DC measurement spans 2^24 ns on a
+       256-node ring, and on a machine at a load near 60 the four-state
+       simulator ran these rings at about 1 µs of simulated time a second.
    * - ``top_break_middle``, ``top_break_frame``
      - On the 256-node ring the frames of slots 1 and 3 caught on P after a
        break in segment 129 can be forwarded neither whole nor in pieces.

@@ -406,7 +406,76 @@ Top-level tests
        three pieces (datagrams 0 to 10, 11 to 22 and 23), no cycle flagged,
        position after 0.22 cycles. ``top_break_pieces_dc`` is known failing
        at its final check of ``RED_STATUS``, with its pieces and its
-       forwarded system frame matching the reference model
+       forwarded system frame matching the reference model. That check now
+       allows a ring healed into reversed mode, as the sweeps do, and has
+       not been run since
+   * - ``top_break_pieces_lost``
+     - as ``top_break_pieces``, with slot 1 of the ten-node ring cut to 16
+       datagrams and launched at 4.5 µs, so that its caught frame leaves in
+       two pieces while that of the six-node ring leaves in three. One
+       returned piece of each ring is given a bad FCS in the ring model: the
+       middle piece on the six-node ring and the last piece on the ten-node
+       ring (design review P1). "Interface" (Limits of redundancy, Frame
+       status word) makes such a frame ``LOST`` at its forwarding deadline
+       with ``OVERTAKEN`` set, because it was forwarded, and zero inputs and
+       WKCs, whatever its other pieces did. The model retires it so, every
+       status word and image is compared with it, and the test checks that
+       the frame's cycle was flagged, passed no frame as good and matched
+       the model, and that the next cycle is complete
+     - passes under the four-state simulator on seed 1: three pieces
+       (datagrams 0 to 10, 11 to 22 and 23) and two pieces (0 to 11 and 12
+       to 15), each frame ``LOST`` with ``OVERTAKEN``, one cycle flagged per
+       ring, position after 0.21 and 0.28 cycles
+   * - ``top_break_pieces_dma``
+     - the rings of ``top_break_pieces``, each with one DMA frame of 500
+       bytes (4.37 µs on the wire) posted early in cycle 4, which fits only
+       the gap at the end of the cycle and launches there on P. A break in
+       segment 2, 400 ns after that gap opens, turns it back partial. It is
+       caught while the window of S after the next system frame is open,
+       and that window is shorter than the frame with ``RING_GUARD``. The
+       forwarded frame must be the caught copy with F set and a piece field
+       of first index 0 with L set, never cut (design review P3), and must
+       end a guard band before the next cyclic launch of S. The test counts
+       the windows of S between the catch and the forwarding that were open
+       but too short, and requires one. The completion must read
+       ``RETURNED``, with ``WKC_SUM``, ``WKC_FIRST``, ``TAG`` and ``GEN``
+       and the written-back area from the forwarded copy as it returned.
+       "Interface" gives no rule for ``HOP``, ``RETURNED_P`` and
+       ``RETURNED_S`` of a caught DMA frame, so these are printed and not
+       checked
+     - passes under the four-state simulator on seed 1: both frames caught,
+       each forwarded whole in the end gap of cycle 5 after one shorter
+       window; the frame on the broken cable lost, one cycle flagged
+   * - ``top_break_pieces_long_1``, ``_2``, ``_3``
+     - a 256-node ring (cables up to 20 ns, nodes forwarding in up to
+       350 ns) whose slot 1 carries the 24 datagrams of ``top_break_pieces``
+       (10.64 µs) and slot 2 one short frame at 20 µs, so that ``RING_GAP``
+       is 10.58 µs and slot 1 fits no gap with ``RING_GUARD`` while the
+       longest datagram as a piece (1.10 µs) does. Beside it, the six-node
+       ring of ``top_break_pieces``. The rings are not measured. Each part
+       breaks both rings once in cycle 4; the three instants are drawn over
+       thirds of the cycle and the segments over thirds of each ring. The
+       checks are those of ``top_break_middle``: every copy, forwarded frame,
+       piece, status word and image against the model, the position within
+       two cycles, the cycles flagged, flagged frames passed as good and the
+       next cycle complete
+     - ``_1`` and ``_2`` pass under the four-state simulator on seed 1. On
+       the 256-node ring (segments 18 and 162 at 7.2 and 16.8 µs into the
+       cycle) no cycle was flagged, the next cycle was complete and the
+       position came after 0.59 and 0.79 cycles, with 3 and 6 pieces
+       forwarded. ``_3`` fails (known failing): on the six-node ring a break
+       of the last segment loses slot 1, whose copy had returned on S, and
+       on the 256-node ring (segment 202, 27.0 µs into the cycle) no cycle
+       was flagged, the next cycle was complete and the position came after
+       1.05 cycles, with 6 pieces forwarded
+   * - ``top_break_sweep_pieces``
+     - the rings of ``top_break_pieces_long_1``, measured by the DC engine,
+       then six breaks on each ring at instants over sixths of the cycle and
+       at segments over the ring, each healed at a random instant. The four
+       break figures are checked for every break as in
+       ``top_break_sweep`` and the worst of each is printed per ring on a
+       line that starts with ``pieces sweep``
+     - exists, no result yet (see "Known issues")
    * - ``top_break_sweep``, ``top_break_sweep_2``
      - 32 breaks over an eight-node and a six-node ring after a DC
        measurement, at instants spread over one cycle and over every

@@ -215,6 +215,7 @@ class bdc_ref_copies;
       frame.status.returned_s = accepted[1] != null;
       if (!complete()) begin
         frame.status.lost = 1'b1;
+        frame.status.overtaken = forwarded != null;
         frame.status.hop  = accepted[0] != null ? int'(accepted[0].hop()) :
                             accepted[1] != null ? int'(accepted[1].hop()) : 0;
         return;

@@ -118,6 +118,18 @@ $(eval $(call top_test,heal_break_far,40000000))
 LONG_TOP_TESTS += $(HEAL_TESTS)
 $(foreach test,$(HEAL_TESTS),$(eval top_$(test)_SIMS := sim4))
 
+# forwarding in pieces: a piece lost, single breaks on a 256-node ring, and
+# a break sweep on it after a DC measurement, which runs under the
+# four-state simulator only
+PIECE_TESTS := break_pieces_lost break_pieces_dma break_pieces_long_1 break_pieces_long_2 break_pieces_long_3 break_sweep_pieces
+TESTS += $(addprefix top_,$(PIECE_TESTS))
+$(eval $(call top_test,break_pieces_lost,4000000))
+$(eval $(call top_test,break_pieces_dma,4000000))
+$(foreach part,1 2 3,$(eval $(call top_test,break_pieces_long_$(part),4000000)))
+$(eval $(call top_test,break_sweep_pieces,24000000))
+LONG_TOP_TESTS += break_sweep_pieces
+top_break_sweep_pieces_SIMS := sim4
+
 # returns that meet a due input swap
 TESTS += top_image_due
 $(eval $(call top_test,image_due,1500000))
