@@ -1304,8 +1304,10 @@ under the four-state simulator, and a row is caught when the test fails.
      - every ``OFFSET`` written to a node is 100 ns too large
        (``bdc_dc_engine_frame``)
      - ``top_dc_delay``
-     - not known: the run on the copy ended without a result when its
-       simulator process was lost on the shared machine, and was not repeated
+     - caught on seed 1: every node's ``OFFSET`` on both rings read 100 ns
+       (0x64) above the model's, for example 0xFFFFFFFF978E94A0 against
+       0xFFFFFFFF978E943C on node 1 of ring 0, and the run failed with 264
+       failures. It took 57 minutes of wall time on a loaded machine
    * - 3
      - launch
      - every cyclic frame is given a launch time 8 ns late
