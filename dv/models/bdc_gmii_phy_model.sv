@@ -239,7 +239,9 @@ module bdc_gmii_phy_model #(
       record = frame.copy();
       record.sfd_time = sfd_sample;
       record.port = PORT;
-      record.cut_len = cut ? frame.cut_len : -1;
+      // a frame that the link cut here, and no cable before, keeps what was sent
+      record.cut_len = !cut ? -1 : frame.cut_len >= 0 ? frame.cut_len :
+          index > header_bytes ? index - header_bytes : 0;
       returned.put(record);
       ->returned_put;
     end
