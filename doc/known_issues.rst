@@ -95,18 +95,6 @@ as passing once they pass.
        final check now allows it, with ``RETURNING`` exactly when the
        table's idle time allows a return, as in the break sweeps. It has not
        been run since.
-   * - ``top_break_pieces_long_3``
-     - On the six-node ring a break of the last segment, 21,429 ns into
-       cycle 4, lost slot 1 of that cycle (launched at 205,000 ns, 10.64 µs
-       on the wire), whose S copy with hop count N the ring model had
-       delivered whole. From the frame's length and the ring's forwarding
-       times its last byte reached S about 3 µs before the link fell. Its status word read ``LOST``
-       (0x00000004) with zero inputs, where "Interface" (Ring settings and
-       status) never declares lost a frame whose copy with hop count N was
-       stored whole, and the model gives ``RETURNED_S`` with ``HOP`` 6
-       (0x00000302). ``RING_FRAMES_LOST`` read 2 against 1 (seed 1,
-       four-state). The frame cut on the broken cable is lost as expected.
-       The cause is not traced.
    * - ``top_break_sweep_pieces``
      - No run has reached a result. Its DC measurement spans 2^24 ns on a
        256-node ring, and on a machine at a load near 60 the four-state

@@ -459,15 +459,11 @@ Top-level tests
        piece, status word and image against the model, the position within
        two cycles, the cycles flagged, flagged frames passed as good and the
        next cycle complete
-     - ``_1`` and ``_2`` pass under the four-state simulator on seed 1. On
-       the 256-node ring (segments 18 and 162 at 7.2 and 16.8 µs into the
-       cycle) no cycle was flagged, the next cycle was complete and the
-       position came after 0.59 and 0.79 cycles, with 3 and 6 pieces
-       forwarded. ``_3`` fails (known failing): on the six-node ring a break
-       of the last segment loses slot 1, whose copy had returned on S, and
-       on the 256-node ring (segment 202, 27.0 µs into the cycle) no cycle
-       was flagged, the next cycle was complete and the position came after
-       1.05 cycles, with 6 pieces forwarded
+     - pass under the four-state simulator on seed 1. On the 256-node ring
+       (segments 18, 162 and 202 at 7.2, 16.8 and 27.0 µs into the cycle) no
+       cycle was flagged, the next cycle was complete and the position came
+       after 0.59, 0.79 and 1.05 cycles, with 3, 6 and 6 pieces forwarded.
+       On the six-node ring one cycle was flagged per break
    * - ``top_break_sweep_pieces``
      - the rings of ``top_break_pieces_long_1``, measured by the DC engine,
        then six breaks on each ring at instants over sixths of the cycle and
@@ -1049,7 +1045,14 @@ the tests named here.
      - ``top_break_sweep`` and ``top_break_sweep_2`` (four-state, seed 1):
        one cycle flagged per break at worst, none passed as good, the next
        cycle complete after all 32 breaks, the position within 0.55 cycles
-       and no cycle lost over 32 healings, so met
+       and no cycle lost over 32 healings, so met. On the 256-node ring with
+       a table that needs pieces, ``top_break_pieces_long_1`` to ``_3``
+       (``make test TEST="top_break_pieces_long_1 top_break_pieces_long_2
+       top_break_pieces_long_3"``, four-state, seed 1) gave no cycle flagged,
+       none passed as good, the next cycle complete and the position within
+       1.05 cycles over three breaks. These rings are not measured, so they
+       do not heal, and the healing figure on such a table is left to
+       ``top_break_sweep_pieces``, which has no result yet
 
 The model self-test exercises the same measurements without the block, so a
 fault in a model is found before it is blamed on the RTL. Its figures check
