@@ -271,8 +271,8 @@ Top-level tests
        and status words read through the image port after every swap, between
        two reads of ``INPUT_SWAPS``, and compared with the model's image of
        that cycle, so that no image mixes two cycles
-     - exists; passes under Verilator on seed 1 (26 images compared), and the
-       four-state run is known failing on the tag tracker's unknown input
+     - exists; passes under Verilator on seed 1 (26 images compared) on an
+       earlier tree, and under the four-state simulator on seeds 1 and 2
    * - ``top_image_due``
      - an eight-node ring at 40 µs whose every frame reads the nodes'
        ``OUTPUT_CYCLE``, which slot 1 rewrites each cycle, so that no two
