@@ -36,10 +36,8 @@ Features not built
        ``top_break_pieces_dma`` holds a caught DMA frame past a short window,
        and ``top_break_pieces_long_1`` to ``_3`` break a 256-node ring whose
        table needs pieces. The break sweep with healing on that ring,
-       ``top_break_sweep_pieces``, has no result yet, so the figure of no
-       cycle lost at healing is not measured on a table that needs pieces,
-       and a run with the DC engine running comes only from the failing
-       ``top_break_pieces_dc`` (see Failing tests). The check takes every
+       ``top_break_sweep_pieces``, and ``top_break_pieces_dc`` fail (see
+       Failing tests). The check takes every
        piece of a frame in order and has not been run on pieces returned out
        of order.
    * - Exactly-once proof of pieces
@@ -96,9 +94,28 @@ as passing once they pass.
        table's idle time allows a return, as in the break sweeps. It has not
        been run since.
    * - ``top_break_sweep_pieces``
-     - No run has reached a result. Its DC measurement spans 2^24 ns on a
-       256-node ring, and on a machine at a load near 60 the four-state
-       simulator ran these rings at about 1 µs of simulated time a second.
+     - Fails on seed 1 under the four-state simulator (26.2 ms simulated,
+       six breaks on each ring, each healed). On the six-node ring, after
+       the break of segment 1 at 19,299,955 ns, slots 0 and 1 of cycle 616
+       were caught on P, then forwarded whole and in three pieces, and read
+       0x00010302 (``RETURNED_S``, ``HOP`` 6, ``OVERTAKEN``). The scoreboard
+       counts the last deadline of a caught frame from its catch, and had
+       retired both ``LOST`` before their first piece was sent. "Interface"
+       (Ring settings and status) counts it from the hand-off to
+       forwarding, which the forwarder's store of one frame (see Caught
+       queue of the receive buffer) delays behind the pieces of slot 2 of
+       cycle 615, so the scoreboard is likely at fault. It follows that two
+       frames were counted as passed good, the next cycle differed from the
+       model and ``RING_FRAMES_LOST`` read 9 against 11. On the 256-node
+       ring the position of the break of segment 88 at 21,653,128 ns was
+       first read 63 µs later, 2.02 cycles, with ``RED_STATUS`` read every
+       2 µs, so the requirement's two cycles may or may not have been
+       missed. The same ring entered broken mode at 20,383,943 ns with no
+       break applied, about 120 µs after it healed into reversed mode
+       (``RED_STATUS`` 0x00030041, ``BROKEN`` and ``CLOSED``, then
+       0x00030000), so ``RED_BREAKS`` and ``RED_HEALS`` read 7 against 6,
+       and a node discarded one frame on a busy path. Neither cause is
+       traced.
    * - ``top_break_middle``, ``top_break_frame``
      - On the 256-node ring the frames of slots 1 and 3 caught on P after a
        break in segment 129 can be forwarded neither whole nor in pieces.

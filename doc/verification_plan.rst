@@ -471,7 +471,15 @@ Top-level tests
        break figures are checked for every break as in
        ``top_break_sweep`` and the worst of each is printed per ring on a
        line that starts with ``pieces sweep``
-     - exists, no result yet (see "Known issues")
+     - fails under the four-state simulator on seed 1 (known failing, 26.2 ms
+       simulated). On the 256-node ring over six breaks and six healings: at
+       most one cycle flagged per break, none passed as good, the next
+       cycle complete after every break, no cycle lost at healing, and the
+       position within 2.02 cycles at worst, read at the 2 µs steps of the
+       watcher, which fails the check once. The same ring counted a break
+       that was not applied. On the six-node ring two caught frames that the
+       scoreboard had retired ``LOST`` were forwarded and returned good (see
+       "Known issues")
    * - ``top_break_sweep``, ``top_break_sweep_2``
      - 32 breaks over an eight-node and a six-node ring after a DC
        measurement, at instants spread over one cycle and over every
@@ -1051,8 +1059,11 @@ the tests named here.
        top_break_pieces_long_3"``, four-state, seed 1) gave no cycle flagged,
        none passed as good, the next cycle complete and the position within
        1.05 cycles over three breaks. These rings are not measured, so they
-       do not heal, and the healing figure on such a table is left to
-       ``top_break_sweep_pieces``, which has no result yet
+       do not heal. ``top_break_sweep_pieces`` (``make test
+       TEST=top_break_sweep_pieces``, four-state, seed 1) measures the ring
+       and heals six breaks: at most one cycle flagged, none passed as good,
+       the next cycle complete after every break, no cycle lost at healing,
+       and the position within 2.02 cycles, so not met by that reading
 
 The model self-test exercises the same measurements without the block, so a
 fault in a model is found before it is blamed on the RTL. Its figures check
