@@ -285,8 +285,23 @@ Top-level tests
        and status words read through the image port after every swap, between
        two reads of ``INPUT_SWAPS``, and compared with the model's image of
        that cycle, so that no image mixes two cycles
-     - exists; passes under Verilator on seed 1 (26 images compared), and the
-       four-state run is known failing on the tag tracker's unknown input
+     - exists; passes under Verilator on seed 1 (26 images compared) on an
+       earlier tree, and under the four-state simulator on seeds 1 and 2
+   * - ``top_image_due``
+     - an eight-node ring at 40 µs whose every frame reads the nodes'
+       ``OUTPUT_CYCLE``, which slot 1 rewrites each cycle, so that no two
+       cycles return the same inputs. The returns of slot 1 in cycle 3 and
+       of slot 2 in cycle 9 are dropped, so each of those cycles waits for
+       its deadline of 200 µs while later returns wait in the receive
+       buffer, and the held cycles then complete and swap one after the
+       other. Reads of 1 KiB of the input image run without pause with
+       ``RREADY`` high a quarter of the time, so that each swap waits for the
+       burst in progress and stays due while the next cycle's returns are
+       ready. The images read after each swap are compared with the model's
+       as in ``top_cyclic``, and the error log with the two ``ERR_LOST``
+       records
+     - passes under the four-state simulator on seed 1 (15 cycles completed,
+       7 images compared); catches row 4 of the checker bugs
    * - ``top_commands``
      - every command in cyclic and acyclic frames through the nodes
      - planned
@@ -415,6 +430,77 @@ Top-level tests
        at its final check of ``RED_STATUS`` before that check followed
        "Interface", with its pieces and its forwarded system frame matching
        the reference model, and has not been rerun since
+   * - ``top_break_pieces_lost``
+     - as ``top_break_pieces``, with slot 1 of the ten-node ring cut to 16
+       datagrams and launched at 4.5 µs, so that its caught frame leaves in
+       two pieces while that of the six-node ring leaves in three. One
+       returned piece of each ring is given a bad FCS in the ring model: the
+       middle piece on the six-node ring and the last piece on the ten-node
+       ring (design review P1). "Interface" (Limits of redundancy, Frame
+       status word) makes such a frame ``LOST`` at its forwarding deadline
+       with ``OVERTAKEN`` set, because it was forwarded, and zero inputs and
+       WKCs, whatever its other pieces did. The model retires it so, every
+       status word and image is compared with it, and the test checks that
+       the frame's cycle was flagged, passed no frame as good and matched
+       the model, and that the next cycle is complete
+     - passes under the four-state simulator on seed 1: three pieces
+       (datagrams 0 to 10, 11 to 22 and 23) and two pieces (0 to 11 and 12
+       to 15), each frame ``LOST`` with ``OVERTAKEN``, one cycle flagged per
+       ring, position after 0.21 and 0.28 cycles
+   * - ``top_break_pieces_dma``
+     - the rings of ``top_break_pieces``, each with one DMA frame of 500
+       bytes (4.37 µs on the wire) posted early in cycle 4, which fits only
+       the gap at the end of the cycle and launches there on P. A break in
+       segment 2, 400 ns after that gap opens, turns it back partial. It is
+       caught while the window of S after the next system frame is open,
+       and that window is shorter than the frame with ``RING_GUARD``. The
+       forwarded frame must be the caught copy with F set and a piece field
+       of first index 0 with L set, never cut (design review P3), and must
+       end a guard band before the next cyclic launch of S. The test counts
+       the windows of S between the catch and the forwarding that were open
+       but too short, and requires one. The completion must read
+       ``RETURNED``, with ``WKC_SUM``, ``WKC_FIRST``, ``TAG`` and ``GEN``
+       and the written-back area from the forwarded copy as it returned.
+       "Interface" gives no rule for ``HOP``, ``RETURNED_P`` and
+       ``RETURNED_S`` of a caught DMA frame, so these are printed and not
+       checked
+     - passes under the four-state simulator on seed 1: both frames caught,
+       each forwarded whole in the end gap of cycle 5 after one shorter
+       window; the frame on the broken cable lost, one cycle flagged
+   * - ``top_break_pieces_long_1``, ``_2``, ``_3``
+     - a 256-node ring (cables up to 20 ns, nodes forwarding in up to
+       350 ns) whose slot 1 carries the 24 datagrams of ``top_break_pieces``
+       (10.64 µs) and slot 2 one short frame at 20 µs, so that ``RING_GAP``
+       is 10.58 µs and slot 1 fits no gap with ``RING_GUARD`` while the
+       longest datagram as a piece (1.10 µs) does. Beside it, the six-node
+       ring of ``top_break_pieces``. The rings are not measured. Each part
+       breaks both rings once in cycle 4; the three instants are drawn over
+       thirds of the cycle and the segments over thirds of each ring. The
+       checks are those of ``top_break_middle``: every copy, forwarded frame,
+       piece, status word and image against the model, the position within
+       two cycles, the cycles flagged, flagged frames passed as good and the
+       next cycle complete
+     - pass under the four-state simulator on seed 1. On the 256-node ring
+       (segments 18, 162 and 202 at 7.2, 16.8 and 27.0 µs into the cycle) no
+       cycle was flagged, the next cycle was complete and the position came
+       after 0.59, 0.79 and 1.05 cycles, with 3, 6 and 6 pieces forwarded.
+       On the six-node ring one cycle was flagged per break
+   * - ``top_break_sweep_pieces``
+     - the rings of ``top_break_pieces_long_1``, measured by the DC engine,
+       then six breaks on each ring at instants over sixths of the cycle and
+       at segments over the ring, each healed at a random instant. The four
+       break figures are checked for every break as in
+       ``top_break_sweep`` and the worst of each is printed per ring on a
+       line that starts with ``pieces sweep``
+     - fails under the four-state simulator on seed 1 (known failing, 26.2 ms
+       simulated). On the 256-node ring over six breaks and six healings: at
+       most one cycle flagged per break, none passed as good, the next
+       cycle complete after every break, no cycle lost at healing, and the
+       position within 2.02 cycles at worst, read at the 2 µs steps of the
+       watcher, which fails the check once. The same ring counted a break
+       that was not applied. On the six-node ring two caught frames that the
+       scoreboard had retired ``LOST`` were forwarded and returned good (see
+       "Known issues")
    * - ``top_break_sweep``, ``top_break_sweep_2``
      - 32 breaks over an eight-node and a six-node ring after a DC
        measurement, at instants spread over one cycle and over every
@@ -1059,7 +1145,17 @@ the tests named here.
      - ``top_break_sweep`` and ``top_break_sweep_2`` (four-state, seed 1):
        one cycle flagged per break at worst, none passed as good, the next
        cycle complete after all 32 breaks, the position within 0.55 cycles
-       and no cycle lost over 32 healings, so met
+       and no cycle lost over 32 healings, so met. On the 256-node ring with
+       a table that needs pieces, ``top_break_pieces_long_1`` to ``_3``
+       (``make test TEST="top_break_pieces_long_1 top_break_pieces_long_2
+       top_break_pieces_long_3"``, four-state, seed 1) gave no cycle flagged,
+       none passed as good, the next cycle complete and the position within
+       1.05 cycles over three breaks. These rings are not measured, so they
+       do not heal. ``top_break_sweep_pieces`` (``make test
+       TEST=top_break_sweep_pieces``, four-state, seed 1) measures the ring
+       and heals six breaks: at most one cycle flagged, none passed as good,
+       the next cycle complete after every break, no cycle lost at healing,
+       and the position within 2.02 cycles, so not met by that reading
 
 The model self-test exercises the same measurements without the block, so a
 fault in a model is found before it is blamed on the RTL. Its figures check
@@ -1316,8 +1412,10 @@ under the four-state simulator, and a row is caught when the test fails.
      - every ``OFFSET`` written to a node is 100 ns too large
        (``bdc_dc_engine_frame``)
      - ``top_dc_delay``
-     - not known: the run on the copy ended without a result when its
-       simulator process was lost on the shared machine, and was not repeated
+     - caught on seed 1: every node's ``OFFSET`` on both rings read 100 ns
+       (0x64) above the model's, for example 0xFFFFFFFF978E94A0 against
+       0xFFFFFFFF978E943C on node 1 of ring 0, and the run failed with 264
+       failures. It took 57 minutes of wall time on a loaded machine
    * - 3
      - launch
      - every cyclic frame is given a launch time 8 ns late
@@ -1328,10 +1426,13 @@ under the four-state simulator, and a row is caught when the test fails.
      - image
      - the return processor is not held while an input swap is due
        (``bdc_image_mem``)
-     - ``top_cyclic``
-     - not caught: ``top_cyclic`` passed on seeds 1 and 2. It is not known
-       whether a return reached the image while a swap was due in these
-       runs, so row 6 was added
+     - ``top_image_due``
+     - caught on seed 1: the input image of cycle 13 read 0x0D in byte 0,
+       the ``OUTPUT_CYCLE`` returned by the system frame of cycle 14, against
+       the model's 0x0C. ``top_cyclic`` had passed on seeds 1 and 2 with this
+       row. Its frames return the same inputs in every cycle, so a write of
+       the next cycle that lands before a swap leaves the image equal to the
+       model, and its swaps are seldom held while a return is ready
    * - 5
      - DMA
      - ``WKC_SUM`` of every completion is one too large
