@@ -990,11 +990,14 @@ one, with the timed opening above.
      - 2
 
 With the second break nearer P (m first, then k), the position moves from m
-to k when the P copies show it, and the steps are the same. A port that
-gained link before the nodes between were isolated is never joined, because
-the isolated node past it kept its own port closed, and the ring stays broken
-until it is enabled again. The same holds when both breaks have link when
-the nodes become isolated.
+to k when the P copies show it, and the steps are the same. The manager
+knows only when it saw the second break, so it takes the nodes as isolated
+2^21 ns after that, and joins a port only when a read launched after that
+time found it without link. A port that gained link earlier, or whose link
+came before such a read reached it, is never joined, because the node past
+it may have kept its own port closed, and the ring stays broken until it is
+enabled again. The same holds when both breaks have link when the nodes are
+taken as isolated.
 
 After a join of the far break the DC engine rewrites the nodes k+1 to N for
 their path through S, as after any position. After a join of the near break

@@ -2051,15 +2051,15 @@ and the S copies add up to less than N, so that no copy reaches the nodes
 between the break nearest P and the break nearest S. It counts in
 ``RED_BREAKS`` and raises the ``BREAK`` cause, and ``POSITION`` stays at, or
 moves to, the break nearest P. With ``HEAL`` set and the ring measured, a
-repaired one of the two breaks is joined once the nodes between them have
-received no frame for 2\ :sup:`21` + 2\ :sup:`18` ns from the moment the
-second break was seen, provided its port gained link only after that and the
-other break still has no link ("Architecture", Second break). The join opens
+repaired one of the two breaks is joined once 2\ :sup:`21` ns have passed
+since the second break was seen, so that the nodes between are isolated,
+provided a port status read launched after that still found no link there
+and the other break still has no link ("Architecture", Second break). The join opens
 the near port at once, which counts in ``RED_HEALS`` and raises the
 ``HEALED`` cause when the copies show a single break again. ``POSITION``
 then names the remaining break, which is healed as a first one. A port that
-gained link earlier is never joined, and the ring stays broken until it is
-enabled again.
+no such read found without link is never joined, and the ring stays broken
+until it is enabled again.
 
 .. list-table::
    :header-rows: 1

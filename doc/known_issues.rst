@@ -394,10 +394,12 @@ Weaknesses
        dropped about 2^30 ns after the return. It is checked in the
        ``redundancy`` and ``retire_window`` unit testbenches only, and no
        top-level test returns a reversed ring to P. A second break is
-       joined only when its port gains link after the nodes between the
-       breaks are isolated, 2^21 + 2^18 ns after the second break was seen,
-       and while the other break has no link, so two repairs within that
-       time leave the ring broken until it is enabled again. The joins are
+       joined only when its port is seen without link by a read launched
+       once the nodes between the breaks are isolated, 2^21 ns after the
+       second break was seen, and while the other break has no link. The
+       manager cannot know the instant of the second break, so a repair
+       between the true isolation and that read is never joined, and the
+       ring stays broken until it is enabled again. The joins are
        tested in the ``redundancy`` unit testbench only. After a join of the
        break nearer P, the nodes that the P copies now reach keep the delay
        of their path through S, because the DC engine's ``PATH_POSITION``

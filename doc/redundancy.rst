@@ -136,12 +136,10 @@ neither copy and the ring has two breaks (split).
      - counts in ``RED_BREAKS`` and raises ``BREAK``, sends no path event. A
        position moved by the second break is not sent to the DC engine,
        because it names nodes that nothing reaches
-   * - split lasts 2\ :sup:`21` + 2\ :sup:`18` ns
+   * - split lasts 2\ :sup:`21` ns
      - the nodes between are taken as isolated ("Fieldbus protocol", Closed
        ports and timed opening). The second break came before the copies
-       showed it, so they have then received no frame for 2\ :sup:`21` ns,
-       and 2\ :sup:`18` ns covers the round trip of a read that is still in
-       flight
+       showed it, so they have then received no frame for 2\ :sup:`21` ns
    * - join
      - see below
    * - split ends
@@ -161,22 +159,23 @@ interface has no event that rewrites them ("Known issues").
 ``bdc_redundancy_heal`` reads, while split, node k (the position) and node
 far+1, the first node reached from each side, with the same list as at a
 healing. It joins under the conditions of a healing (``HEAL`` set and a
-ring that the DC engine has measured). It joins a break once the nodes between are isolated, the port of
-the near node at that break reported no link in a read taken since then and
-now reports link, and the node at the other break reports no link. The port
-has then gained link while the node past it was isolated, so that node has
-opened its own port, and nothing passes the other break. A join of node k
-(port 1) or node far+1 (port 0) is one ``CFG_WR`` of 14 bytes at
-``PORT_CONTROL`` to that node alone, with the ARM bit of the port at the
-break and an ``OPENING_TIME`` of zero, which opens the port at the next
-frame. A join at
-segment 0 or N opens P or S of the block at once. No copy can straddle a
+ring that the DC engine has measured). It joins a break once the nodes
+between are taken as isolated, the port of the near node at that break
+reported no link in a read whose copy was launched after that time and now
+reports link, and the node at the other break reports no link. A read
+launched earlier may have reached the node before the isolation, so it does
+not count. The port has then gained link while the node past it was
+isolated, so that node has opened its own port, and nothing passes the other
+break. A join of node k (port 1) or node far+1 (port 0) is one ``CFG_WR`` of
+14 bytes at ``PORT_CONTROL`` to that node alone, with the ARM bit of the port
+at the break and an ``OPENING_TIME`` of zero, which opens the port at the
+next frame. A join at segment 0 or N opens P or S of the block at once. No copy can straddle a
 join, because it only lengthens the line from one side. After the write the
 unit waits eight boundaries for the split to end, and then reads again.
 
-A port that gained link before the nodes between were isolated is never
-joined, because the node past it kept its own port closed. The ring then
-stays split until it is enabled again.
+A port that already reports link in the first read launched after that time
+is never joined, because the node past it may have kept its own port closed.
+The ring then stays split until it is enabled again.
 
 Boundaries
 ----------

@@ -491,9 +491,8 @@ module bdc_redundancy #(
   // The nodes between two breaks have received nothing since the second one,
   // which came before it was seen. Once they are isolated they open a port
   // that gains link by themselves ("Fieldbus protocol", Closed ports and timed
-  // opening), and only then may a repaired break be joined. The wait is
-  // 2^21 ns of isolation and 2^18 ns for a read still in flight.
-  localparam logic [31:0] IsolationWait = 32'd2_359_296;
+  // opening), and only then may a repaired break be joined.
+  localparam logic [31:0] IsolationWait = 32'd2_097_152;
 
   logic [31:0] split_since_q;
   logic [31:0] split_age_q;
@@ -775,6 +774,7 @@ module bdc_redundancy #(
       .position(position_q),
       .split(split_q),
       .isolated(isolated),
+      .isolated_from(split_since_q + IsolationWait),
       .far_segment(split_q ? far_q : position_q),
       .join_open(join_open),
       .link(link),

@@ -18,6 +18,8 @@ module bdc_redundancy_heal #(
     // isolated is set
     input  logic                                                split,
     input  logic                                                isolated,
+    // low word of the time from which they are isolated
+    input  logic                       [                  31:0] isolated_from,
     input  logic                       [   bdc_pkg::NODE_W-1:0] far_segment,
     // open a port of the block at once, pulse
     output logic                       [   bdc_pkg::COPIES-1:0] join_open,
@@ -821,6 +823,10 @@ module bdc_redundancy_heal #(
   end
 
   // no link seen at a break while the nodes between were isolated
+  logic launch_before_isolation;
+
+  assign launch_before_isolation = mark_q - isolated_from >= 32'h8000_0000;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       near_quiet_q <= 1'b0;
@@ -835,7 +841,9 @@ module bdc_redundancy_heal #(
       if (!far_exists && !link[1]) begin
         far_quiet_q <= 1'b1;
       end
-      if (result_status_read && result_wkc != '0 && !capture_long_q) begin
+      // only a read whose copy was launched once the nodes were isolated
+      if (result_status_read && result_wkc != '0 && !capture_long_q && mark_valid_q &&
+          !launch_before_isolation) begin
         if (result_near && (result_status & Link1) == '0) begin
           near_quiet_q <= 1'b1;
         end
