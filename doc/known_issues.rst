@@ -156,31 +156,22 @@ as passing once they pass.
        simulator reports ``bdc_dc_engine_frame: job without nodes or too
        long`` at 33.9 and 50.7 ms, and ``RED_STATUS`` still reads
        0x00000088 at the end. Every other check passes.
-   * - ``top_break_second``
-     - Fails under the four-state simulator on seed 1 with the main
-       device's handling of a second break ("Architecture", Second break) and
-       node models that did not yet isolate: ``RED_BREAKS`` read 2, but the
-       repairs came 143 to 161 µs and about 1.18 ms after the second break,
-       before the nodes between the breaks could be isolated (2^21 ns,
-       "Fieldbus protocol", Closed ports and timed opening), so neither break
-       was joined, ``RED_HEALS`` read 0 against 2 and cycles were lost after
-       the last repair. The node models now isolate, and the test makes its
-       first repair once the nodes between the breaks are isolated. It has
-       not been run with both. The joins pass in the ``redundancy`` unit
-       testbench.
-   * - ``top_break_order_24_42``
-     - Fails under the four-state simulator on seed 1, for the reason of
-       ``top_break_second``: the repairs come 164 to 179 µs and about 1.2 ms
-       after the second break, ``RED_BREAKS`` reads 2 and ``RED_HEALS`` 0,
-       and ``RED_STATUS`` stays 0x00020005. The test also expects
-       ``BROKEN`` to clear within 800 µs of the first repair, while the
-       other break remains.
-   * - ``top_break_order_42_24``, ``top_break_order_42_42``
-     - Failed under the four-state simulator on seed 1 before the second
-       break was handled: neither repair healed on either ring,
-       ``RED_STATUS`` stayed 0x00020005 (broken, position 2), ``RED_BREAKS``
-       read 1 and ``RED_HEALS`` 0 against 2 each, and nodes 2 to 5 kept a
-       port closed. Not yet run on the present tree.
+   * - ``top_break_order_24_42``, ``top_break_order_42_42``
+     - Not run on the present tree. Before the test waited for the nodes
+       between the breaks to be isolated, no repair was joined under the
+       four-state simulator on seed 1. Like ``top_break_order_42_24``, the
+       test expects ``BROKEN`` to clear within 800 µs of the first repair,
+       while the other break remains, which "Architecture" (Second break)
+       does not do.
+   * - ``top_break_order_42_24``
+     - Fails under the four-state simulator on seed 1. Both rings are still
+       broken 800 µs after the first repair (segment 2), which the test
+       expects cleared while the break in segment 4 remains. Ring 1 then
+       joins, heals the remaining break and reads 2 in ``RED_BREAKS`` and
+       ``RED_HEALS``. Ring 0 is repaired 50 µs after its nodes between the
+       breaks are isolated, before any port status read launched 2^21 ns
+       after the second break was seen, so it is never joined,
+       ``RED_HEALS`` reads 0 and nodes 2 and 5 keep a port closed.
    * - ``top_step``
      - Fails on seed 1 under the four-state simulator. The pacer follows the
        grid of the new time, but frames handed to a transmit mux before a

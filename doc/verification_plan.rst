@@ -528,9 +528,8 @@ Top-level tests
        at once ("Fieldbus protocol", Closed ports and timed opening). The
        first repair heals one break, the other is found again, and the
        second repair heals the ring
-     - known failing under the four-state simulator on seed 1 before the
-       nodes could open by isolation; the first repair never healed. Not yet
-       rerun with the wait for isolation
+     - passes under the four-state simulator on seed 1 with the wait for
+       isolation (32,059 checks). Not run under Verilator
    * - ``top_break_order_24_42``, ``top_break_order_42_24``,
        ``top_break_order_42_42``
      - as ``top_break_second``, in the other orders: breaks in segments 2
