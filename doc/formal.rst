@@ -248,15 +248,18 @@ After the tracker was split along its stages and the piece rules were added,
 the tracker proofs were run with ``sby`` directly, with the options of their
 files, on the shared machine at a load average of about 50 on its 8 cores.
 ``bdc_tag_turn`` with the service bound passed by k-induction in 39 s.
-``bdc_tag_pieces`` and ``bdc_tag_tracker`` ran side by side and reached step
-22 after 1,153 s and 666 s. ``bdc_tag_pieces`` thus takes about 1.7 times as
-long per step, which puts it near 900 to 1,000 s on the machine on which
-``bdc_tag_tracker`` took 521 to 556 s. This is an estimate, not a run.
-``bdc_tag_pieces`` found no failure through step 22 and had not finished
-step 23 when it was stopped at 3,600 s, so it is an undecided run, not a
-pass. At depth 14 it passed, and ``bdc_tag_tracker`` passed at depth 12, as
-checks that the harness elaborates. Two deliberate test faults were applied
-to copies:
+``bdc_tag_pieces`` and ``bdc_tag_tracker`` ran side by side and both found
+no failure to depth 24. ``bdc_tag_pieces`` took 2,988 s (731 s of process
+time) and ``bdc_tag_tracker`` 1,870 s (422 s of process time), both past the
+1,800 s limit of ``make formal``, so on such a machine ``make formal-long``
+needs a larger ``FORMAL_LIMIT``. ``bdc_tag_pieces`` takes about 1.7 times as
+long, which puts it near 900 to 1,000 s on the machine on which
+``bdc_tag_tracker`` took 521 to 556 s. This is an estimate, not a run. The
+run of ``bdc_tag_pieces`` was made with its constraints and checker always
+on, just before they were put behind the parameter ``Pieces``, which
+elaborates to the same design. At depth 14 it passed, and
+``bdc_tag_tracker`` passed at depth 12, as checks that the harness elaborates.
+Two deliberate test faults were applied to copies:
 
 .. list-table::
    :header-rows: 1

@@ -46,9 +46,11 @@ Features not built
        piece fields of starts and updates as the forwarder and the return
        processor drive them and asserts the piece rules of "Tag tracker",
        Pieces (Formal proofs, Tag exactly-once). It is left out of
-       ``make formal`` and ``make ci`` because it runs far longer than
-       ``bdc_tag_tracker``, and it has not yet passed to its depth of 24
-       (Formal proofs, Results). A piece is first taken in step 21, so the
+       ``make formal`` and ``make ci`` because it runs about 1.7 times as
+       long as ``bdc_tag_tracker``. It found no failure to its depth of 24 in
+       2,988 s on a loaded machine, past the 1,800 s limit of
+       ``make formal`` (Formal proofs, Results). A piece is first taken in
+       step 21, so the
        depth reaches only the first pieces of a frame. The piece checker
        is stated on the tracker's internal record words, not on a model of
        its own, and the arrival piece fields stay free. ``make formal`` runs
@@ -431,7 +433,8 @@ Weaknesses
        machine, loaded about eight times over its cores, the bounded run
        took 2,134 s, past the 30-minute limit of ``make formal`` (Formal
        proofs, Results), so ``make ci`` on such a machine fails it. In the last
-       ``.ci/run`` it passed in 556 s. And
+       ``.ci/run`` it passed in 556 s, and on the split tracker, run beside
+       other jobs, it passed in 1,870 s. And
        "every tag eventually retires" rests on the testbench's overdue bound.
        A non-cyclic tag that is never released and never reported keeps its
        tag, because no reclaim at a deadline is built. The unit that holds
