@@ -200,6 +200,16 @@ begin
   return false;
 end;
 
+function journey_stored(t: tag_t; g: gen_t; f: boolean): boolean;
+begin
+  for p: port_t do
+    for k: queue_kind_t do
+      if journey_in(rx[p][k], t, g, f) then return true; endif;
+    endfor;
+  endfor;
+  return journey_in(forward_out, t, g, f);
+end;
+
 function in_flight_before_opening(): boolean;
 begin
   for s: seg_t do
@@ -752,16 +762,6 @@ endruleset;
 function caught_stored(t: tag_t; g: gen_t; f: boolean): boolean;
 begin
   return !f & !tags[t].expected[S] & journey_in(rx[P][0], t, g, false);
-end;
-
-function journey_stored(t: tag_t; g: gen_t; f: boolean): boolean;
-begin
-  for p: port_t do
-    for k: queue_kind_t do
-      if journey_in(rx[p][k], t, g, f) then return true; endif;
-    endfor;
-  endfor;
-  return journey_in(forward_out, t, g, f);
 end;
 
 function deadline_may_pass(e: deadline_t): boolean;
