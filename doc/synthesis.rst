@@ -552,9 +552,41 @@ output ``return_rsp[61]``. Hold at ``BC`` misses by 109.3 ps from
 ``status_front_q[6][3]`` to the output ``core_in_rsp[67]``, and by 20.8 ps
 from ``u_input.written_q[977]`` to ``u_input.pending_q[977]``. Making room
 for the hold cells cost setup slack (from +25.6 to −30.5 ps in global
-routing, as the repair reported), and the response outputs are late for setup
-and early for hold at once, so they need a register of their own before the
-port.
+routing, as the repair reported).
+
+The second run of the image memory, on the tree of commit 3e1c5a3 with the
+same config and constraints, gave exactly the figures of the first, because
+its RTL is unchanged but for the package. These are its best figures after
+two runs. The paths below were read by hand from the routed design and
+parasitics that ``make pnr`` left.
+
+* The router's timer gives a virtual clock one latency for both corners: the
+  earliest arrival of the unit's tree at either corner (152.8 ps, at ``BC``)
+  for the capture edge of a setup check at an output, and a late one (314.4
+  ps, at ``WC``) for the capture edge of a hold check. The tree itself
+  arrives at 259 to 331 ps at ``WC`` and at 153 to 188 ps at ``BC``. An
+  output is therefore charged about 107 ps of setup at ``WC`` and about 126
+  ps of hold at ``BC`` beyond what a neighbour on the same tree at the same
+  corner would see. Inputs are not affected, because their launch edge takes
+  the late latency for setup and the early one for hold.
+* ``return_rsp[61]`` is driven by the register ``u_input.back_rsp[61]`` with
+  no logic between them, but through 16 hold buffers, which the hold check
+  at ``BC`` asks for and which take about 620 ps at ``WC``. It misses setup
+  at ``WC`` by 5.0 ps.
+* ``core_in_rsp[67]`` leaves ``status_front_q[6][3]`` through the status
+  line multiplexer and an output buffer, 202 ps at ``BC`` after the clock
+  pin, and misses hold at ``BC`` by 109.3 ps. The repair left it unpadded,
+  and its log reports that it stopped where padding would have cost setup.
+* The hold misses between registers (20.8 ps at most, on the ``pending_q``
+  flags of both banks) are where the rows are packed: the repair reported
+  that the cells it would have to move cost setup, and stopped.
+
+Each output miss is smaller than what the single latency charges at that
+output, and ``return_rsp`` has no logic after its register, so no path is
+handed back to the designer of the unit. The output misses need a timing mode for each corner, so
+that each virtual clock takes the latency of the tree at its own corner. The
+misses between registers need more room around the flags. Neither change was
+run.
 
 The frame builder, on the tree of commit 3e1c5a3, met both corners at global
 routing (worst setup +23.1 ps, worst hold +20.0 ps, from the flow's global
