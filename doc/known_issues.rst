@@ -549,15 +549,19 @@ Weaknesses
    * - Layout
      - The block is laid out unit by unit, never whole, so the wires between
        units, the top-level clock tree and the skew between the trees of two
-       units are not measured. Each unit's virtual port clocks take one
-       latency for both corners, which makes a path from an input straight to
-       an output read worse than it is. Hold at the fast corner with the 50 ps
-       uncertainty takes about a third of the MAC's and the time base's cell
-       area in hold buffers. Several units of ``PNR_UNITS`` were not laid out
-       on the present tree, and the transmit mux, the receive buffer (two
-       runs, 249 and 919 router DRC violations) and the image memory (−5.0 ps
-       setup and −109.3 ps hold on its response outputs) failed (see
-       "Synthesis", Layout results).
+       units are not measured. The router's timer gives each virtual port
+       clock one latency for both corners, which charges every output of a
+       unit more setup at ``WC`` and more hold at ``BC`` than a neighbour on
+       the same tree would (107 ps and 126 ps in the image memory). Hold at the fast corner with the
+       50 ps uncertainty takes about a third of the MAC's and the time base's
+       cell area in hold buffers. On the present tree the image memory failed
+       again with the same figures (−5.0 ps setup and −109.3 ps hold at its
+       outputs, −20.8 ps hold between its flags), and the frame builder left
+       1,231 router DRC violations at its 16 register file macros. The
+       transmit mux and the receive buffer (two runs, 249 and 919 router DRC
+       violations) failed on an earlier tree, and several units of
+       ``PNR_UNITS`` were not laid out on the present tree (see "Synthesis",
+       Layout results).
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
        ``control_rule: off``: registers are matched freely, and glitches on
