@@ -519,6 +519,30 @@ fill cells.
      - not timed
      - 1,231, 0
      - fail
+   * - ``bdc_image_mem`` (3e1c5a3)
+     - 31,985 µm² (44 %)
+     - −5.0 (``clk_ports``)
+     - +17.6 (``clk``)
+     - +412.9 (``clk``)
+     - −109.3 (``clk_ports``)
+     - 0, 0
+     - fail
+   * - ``bdc_image_port`` (3e1c5a3)
+     - 4,658 µm² (62 %)
+     - +17.9 (``clk_ports``)
+     - +33.9 (``clk``)
+     - +514.1 (``clk``)
+     - +18.6 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_regs`` (3e1c5a3)
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - fail
 
 The transmit mux stopped in the clock tree step. Its worst setup path there,
 −196.2 ps, runs from the input ``launch_valid`` to the output
@@ -601,9 +625,19 @@ of the config allows. The extraction of the final report refused the shorts,
 so the run has no timing after routing. A wider halo for the macros is the
 next step. It was not run.
 
-The return processor, tag tracker, scheduler, registers, DMA, redundancy
-manager and DC engine were not laid out on the present tree, and the
-transmit mux was not run again. They stay in ``PNR_UNITS``, so ``make pnr``
+The image port passes. Its smallest margins are setup at ``WC`` on its
+outputs (+17.9 ps) and hold at ``BC`` between its registers (+18.6 ps).
+
+The register unit stopped at pin placement. It has 4,418 pins, and the die
+that a core utilization of 40 % gives it (100.7 µm on a side, a perimeter of
+402.7 µm) has room for 4,132 pins at the placer's default of every second
+track. The placer asked for a perimeter of 424.1 µm. A lower core
+utilization for this unit, or pins on every track, is the next step. It was
+not run.
+
+The return processor, tag tracker, scheduler, redundancy manager and DC
+engine were not laid out on the present tree, and the transmit mux was not
+run again. They stay in ``PNR_UNITS``, so ``make pnr``
 runs them, and the block's layout is not signed off until they pass.
 
 The three runs of the MAC before the present config missed hold at ``BC``:
@@ -639,8 +673,16 @@ run that reaches its wall budget fails.
    * - ``bdc_timebase``
      - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk`` and the four
        bits of ``gmii_rx_clk``
+   * - ``bdc_image_port``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3
+   * - ``bdc_image_mem``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3,
+       whose layout fails timing
 
-The netlists of the units that did not pass ``make pnr`` were not proved.
+The MAC and the time base were proved on the routed netlists of commit
+068ebb0. The image memory's netlist was proved although its layout fails
+timing, because it routed without a violation. The netlists of the other
+units that did not pass ``make pnr`` were not proved.
 
 Gate level
 ----------
