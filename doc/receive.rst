@@ -77,7 +77,7 @@ word, because every MAC word is registered before it is used.
    * - any bit of its status set
      - error record with the first failing check in the order of "Interface",
        section Error log, and a ``EVENT_TRUNCATED`` event with the port's
-       copy; tag zero
+       copy unless ``reset_quiet`` is set; tag zero
    * - clean, EtherType other than ``ethertype``
      - ``foreign_drop`` pulse, no record
    * - clean, found the buffer full
@@ -89,9 +89,21 @@ with its first word, does not fit. It is dropped even if space is freed
 before its end. The ``full`` port holds four tags. A tag that finds it full
 is lost and only the error record remains.
 
-The events of port resets are not filtered here. A truncated frame caused by
-a receive reset of the port is reported like any other, and the redundancy
-manager discounts it.
+Receive reset window
+~~~~~~~~~~~~~~~~~~~~
+
+A receive reset leaves the cable intact, so the buffer keeps the returns that
+it spoils from counting as a break. ``reset_quiet`` is set while
+``port_ready`` is low, and stays set until ``timeout_ns`` plus 4,096 ns of
+``now_low_ns`` have passed since ``port_ready`` was last seen low. The window
+opens again at every reset of the core. While it is set, a failed frame logs
+its error record but raises no event. The ring masks the tracker's missing
+return of a copy expected on the port with the same signal, because a copy
+expected during the reset is lost at a deadline that can lie up to one normal
+timeout after the port is ready again. The margin covers the tracker's delay
+in reporting a head that falls due together with others. A time step in
+either direction during the window makes the elapsed time that it measures
+jump, so the window can close early.
 
 Ports
 ~~~~~
@@ -101,6 +113,11 @@ Port                           Dir    Use
 =============================  =====  =============================================
 ``port``                       in     port number, for records and events
 ``ethertype``                  in     the ring's EtherType
+``port_ready``                 in     receive domain of the port ready, with its
+                                      time map valid
+``now_low_ns``                 in     low 32 bits of the system time
+``timeout_ns``                 in     ``RING_TIMEOUT_NORMAL``
+``reset_quiet``                out    receive reset window open
 ``mac_valid/ready/word``       in     MAC receive words, ``bdc_mac_rx_t``
 ``main_valid``, ``main_head``  out    head of the main queue, ``bdc_rx_desc_t``
 ``main_pop``                   in     pop the main head
@@ -182,10 +199,13 @@ was launched from (copy bit equal to the arrival port) with F clear and a hop
 count below N, is looked up whatever its cycle. When its record expects that
 copy alone and ``forward_open`` is set for the other port, the copy is caught:
 it is passed whole on the ``catch`` port and handed to forwarding by an update
-with ``forwarded`` set, and it writes nothing. A home copy that is not caught
-and whose cycle is later than the fill cycle is put back: its update changes
-nothing, and its queue is held as above. Any other home copy is checked like
-every copy.
+with ``forwarded`` set, and it writes nothing. The forwarder holds one caught
+copy at a time, so when ``catch_free`` is low at the lookup the copy is put
+back instead: its update changes nothing, and its queue is held until
+``catch_free`` is set, when the copy is picked and looked up again. Only that
+queue waits, so the other port's returns go on. A home copy that is not caught
+and whose cycle is later than the fill cycle is put back in the same way, and
+its queue is held as above. Any other home copy is checked like every copy.
 
 Checks
 ~~~~~~
@@ -354,7 +374,10 @@ Forwarder
 the acyclic arbiter. It stores one caught copy whole in a ``bdc_ram_1r1w`` of
 512 words, which frees the receive buffer at hand-off, and offers it to the
 arbiter with the same word stream and ``bdc_catch_t``, whole or one piece at
-a time.
+a time. ``store_free`` is set while the store holds no frame, and the return
+processor passes a caught copy only then. The next caught copy waits at the
+head of its receive buffer queue until the last piece of the frame before it
+has been issued, the frame is given up, or it is dropped.
 
 A frame is cut when ``cuttable`` is set, the frame is not a system frame and
 its wire time plus ``guard_ns`` exceeds ``gap_ns``. The unit then walks the
@@ -375,7 +398,11 @@ The offer is taken by the arbiter (``out_sent``, the word goes to a mux) or
 drained. A drained piece gives up the rest of its frame. A frame that can
 never be forwarded is dropped at once (see "Architecture", Forwarding in
 pieces), and a piece that finds no room for a slow cycle, counted in fast
-cycles like the arbiter's wait, gives up the rest of its frame.
+cycles like the arbiter's wait, gives up the rest of its frame. Both waits
+are counted by one module, ``bdc_fast_cycle_wait``, which marks the time when
+the wait starts, adds ``fast_cycle_ns`` to the mark each time that much has
+passed, and reports the wait over once ``slow_multiple`` fast cycles (at
+least one) have been counted.
 
 ==========================  =====  ===============================================
 Port                        Dir    Use
@@ -389,6 +416,7 @@ Port                        Dir    Use
 ``room_ns``                        from its transmit mux
 ``in_valid/ready/word``     in     caught copy, ``bdc_word_t``
 ``in_info``                 in     ``bdc_catch_t``, valid with the first word
+``store_free``              out    the store holds no frame
 ``out_valid/ready/word``    out    whole frame or piece, to the acyclic arbiter
 ``out_info``                out    ``bdc_catch_t`` of the piece
 ``out_sent``                in     the word taken leaves by a port, not drained
@@ -507,6 +535,7 @@ Port                             Dir    Use
 ``dc_*``, ``acyclic_*``          out    whole frames with their tag and
                                         ``bdc_dc_return_t``
 ``catch_*``                      out    caught copies, whole, ``bdc_catch_t``
+``catch_free``                   in     the forwarder holds no caught copy
 ``block_record_*``               in     block layout of each system frame
 ``sys_return_*``                 out    block area of accepted system copies
 ``seen_valid``, ``seen``         out    copies accepted or caught, pulse
@@ -537,8 +566,9 @@ partial copies merged in both orders, a complete copy after a partial one, a
 late copy after completion, lost and not launched frames, and forwarded
 returns, and one DC engine frame checked word by word on its port. Phases
 hold a later cycle at the head of S while P completes the
-fill cycle, serve the forwarded queue past a held main head, fill the buffer
-of S until copies are dropped, and reset with copies in flight and a
+fill cycle, serve the forwarded queue past a held main head, catch a home
+copy of P that first waits for a busy forwarder while every copy of S is
+accepted, fill the buffer of S until copies are dropped, and reset with copies in flight and a
 retirement offered from the release. A copy with a wrong length or bad
 structure must write nothing, and its frame retires lost with
 ``LENGTH_ERROR``. The tracker model reports a lookup of a tag that is held, a
@@ -549,7 +579,12 @@ except ``acyclic_ready``, and a cycle watchdog ends a hung run.
 
 ``bdc_rx_buffer_tb`` also checks that every stored frame of the buffer's
 ring is reported once, in order, with its tag word, cycle number and hop
-count.
+count. It drops ``port_ready`` in mid-traffic and sends failed frames while
+the port is not ready and while the window is still open, which must log
+their records without an event, and after the window, which must raise one.
+It checks that the window closes between the timeout plus the margin and
+24 ns later, after that receive reset, after power-up and after a reset in
+mid-frame.
 
 Known limits
 ~~~~~~~~~~~~
@@ -557,8 +592,11 @@ Known limits
 - A cyclic copy is read from its buffer twice, which doubles the read time
   of the return processor. At 32 bits a cycle the two passes of a 1,514-byte
   frame take about 760 cycles (1.6 µs), against 12 µs on the wire.
-- The unit testbench opens no port for caught frames, so catching, the
-  hand-off and the put-back of a home copy run only at the top level.
+- The unit testbench catches one copy, which first waits at its head while
+  ``catch_free`` is low and the copies of S are accepted. Two caught copies
+  in a row run only at the top level, and ``top_break_pieces`` on seed 1
+  catches two copies per ring without ever finding the forwarder busy, so
+  no top-level test puts a caught copy back.
 - The unit testbench gives no block layout, so the block check and
   ``sys_return`` run only at the top level and in the checker's own test
   (``make test TEST=dc_check``).

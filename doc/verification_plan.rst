@@ -70,7 +70,9 @@ who has not read the RTL. It keeps:
   point, with the output commit rule;
 - the input image and status words of every completed cycle, from the copies
   that the ring model returned and the outcome of each frame (returned, lost,
-  not launched, WKC short, length error).
+  not launched, WKC short, length error). A frame is complete once a copy
+  has returned for every copy launched, on whichever port it arrives, so a
+  partial copy on an intact ring completes its frame.
 
 The scoreboard of the top-level testbench keeps the rest: the tag of every
 frame on the wire, which must not be in flight already and whose generation
@@ -134,7 +136,7 @@ Unit tests
        frame model
      - exists
    * - ``rx_buffer``
-     - receive buffer against its own model
+     - receive buffer against its own model, and its receive reset window
      - exists
    * - ``image_directed``, ``image_random``, ``image_short``
      - process image banks, swaps and the copy engine
@@ -153,7 +155,8 @@ Unit tests
    * - ``return_pieces``
      - the forwarder's cut at every window from one datagram to the whole
        frame, each piece byte for byte against the caught copy, frames sent
-       whole, frames given up or drained
+       whole, frames given up or drained, the store free between frames and
+       never while it holds one
      - exists
    * - ``dc_engine``
      - latch rounds, rate estimate, delay formula, offset and delay writes
@@ -193,6 +196,17 @@ generator that plays the main device on both ports of a ring, with no RTL.
        ports, S copies and forwarded P copies, healed links with closed
        ports, a closed port that still accepts, PORT_STATUS, and a timed
        opening before and after its time
+   * - ``isolation``
+     - two breaks on a six-node ring: the nodes between them isolated
+       exactly 2^21 ns after their last frame and the outer nodes never, the
+       isolated node opening its port at the repair while its neighbour
+       waits for a timed opening, the timer restarted by the next frame, and
+       both nodes of the second repair waiting
+   * - ``faults``
+     - a frame lost whole on one cable and the next one carried, a node that
+       passes a frame unprocessed (hop count and WKC one short) and one that
+       processes it without adding to the WKC (hop count N, WKC one short,
+       its data still read)
    * - ``mid_frame``
      - a break inside a passing frame: truncated return with a bad FCS,
        writes kept before the cut and dropped after it, node error counters,
@@ -271,8 +285,23 @@ Top-level tests
        and status words read through the image port after every swap, between
        two reads of ``INPUT_SWAPS``, and compared with the model's image of
        that cycle, so that no image mixes two cycles
-     - exists; passes under Verilator on seed 1 (26 images compared), and the
-       four-state run is known failing on the tag tracker's unknown input
+     - exists; passes under Verilator on seed 1 (26 images compared) on an
+       earlier tree, and under the four-state simulator on seeds 1 and 2
+   * - ``top_image_due``
+     - an eight-node ring at 40 µs whose every frame reads the nodes'
+       ``OUTPUT_CYCLE``, which slot 1 rewrites each cycle, so that no two
+       cycles return the same inputs. The returns of slot 1 in cycle 3 and
+       of slot 2 in cycle 9 are dropped, so each of those cycles waits for
+       its deadline of 200 µs while later returns wait in the receive
+       buffer, and the held cycles then complete and swap one after the
+       other. Reads of 1 KiB of the input image run without pause with
+       ``RREADY`` high a quarter of the time, so that each swap waits for the
+       burst in progress and stays due while the next cycle's returns are
+       ready. The images read after each swap are compared with the model's
+       as in ``top_cyclic``, and the error log with the two ``ERR_LOST``
+       records
+     - passes under the four-state simulator on seed 1 (15 cycles completed,
+       7 images compared); catches row 4 of the checker bugs
    * - ``top_commands``
      - every command in cyclic and acyclic frames through the nodes
      - planned
@@ -385,13 +414,93 @@ Top-level tests
        test, so the system frame carries no time datagrams. Its variant
        ``top_break_pieces_dc`` runs a DC measurement first, so that the
        forwarded system frame carries both time datagrams, and heals after
-       the repair
+       the repair. Its final ``RED_STATUS`` follows "Interface"
+       (Redundancy): a ring may heal into reversed mode, and it cannot yet
+       have returned to P, because a reversed ring returns only after the
+       healing measurement, which spans 2^24 ns from the healing and has not
+       ended when the test stops. A ring that reads ``REVERSED`` must
+       therefore read no other mode bit, with ``RETURNING`` set exactly when
+       the table's idle time before a boundary is at least Δ of node 1,
+       taken from the ring model's cables and return times. A ring healed
+       into normal mode must read no mode bit
      - passes under the four-state simulator on seed 1: on each ring the
        system frame of cycle 4 forwarded whole and the frame of slot 1 in
        three pieces (datagrams 0 to 10, 11 to 22 and 23), no cycle flagged,
-       position after 0.22 cycles. ``top_break_pieces_dc`` is known failing
-       at its final check of ``RED_STATUS``, with its pieces and its
-       forwarded system frame matching the reference model
+       position after 0.22 cycles. ``top_break_pieces_dc`` was known failing
+       at its final check of ``RED_STATUS`` before that check followed
+       "Interface", with its pieces and its forwarded system frame matching
+       the reference model, and has not been rerun since
+   * - ``top_break_pieces_lost``
+     - as ``top_break_pieces``, with slot 1 of the ten-node ring cut to 16
+       datagrams and launched at 4.5 µs, so that its caught frame leaves in
+       two pieces while that of the six-node ring leaves in three. One
+       returned piece of each ring is given a bad FCS in the ring model: the
+       middle piece on the six-node ring and the last piece on the ten-node
+       ring (design review P1). "Interface" (Limits of redundancy, Frame
+       status word) makes such a frame ``LOST`` at its forwarding deadline
+       with ``OVERTAKEN`` set, because it was forwarded, and zero inputs and
+       WKCs, whatever its other pieces did. The model retires it so, every
+       status word and image is compared with it, and the test checks that
+       the frame's cycle was flagged, passed no frame as good and matched
+       the model, and that the next cycle is complete
+     - passes under the four-state simulator on seed 1: three pieces
+       (datagrams 0 to 10, 11 to 22 and 23) and two pieces (0 to 11 and 12
+       to 15), each frame ``LOST`` with ``OVERTAKEN``, one cycle flagged per
+       ring, position after 0.21 and 0.28 cycles
+   * - ``top_break_pieces_dma``
+     - the rings of ``top_break_pieces``, each with one DMA frame of 500
+       bytes (4.37 µs on the wire) posted early in cycle 4, which fits only
+       the gap at the end of the cycle and launches there on P. A break in
+       segment 2, 400 ns after that gap opens, turns it back partial. It is
+       caught while the window of S after the next system frame is open,
+       and that window is shorter than the frame with ``RING_GUARD``. The
+       forwarded frame must be the caught copy with F set and a piece field
+       of first index 0 with L set, never cut (design review P3), and must
+       end a guard band before the next cyclic launch of S. The test counts
+       the windows of S between the catch and the forwarding that were open
+       but too short, and requires one. The completion must read
+       ``RETURNED``, with ``WKC_SUM``, ``WKC_FIRST``, ``TAG`` and ``GEN``
+       and the written-back area from the forwarded copy as it returned.
+       "Interface" gives no rule for ``HOP``, ``RETURNED_P`` and
+       ``RETURNED_S`` of a caught DMA frame, so these are printed and not
+       checked
+     - passes under the four-state simulator on seed 1: both frames caught,
+       each forwarded whole in the end gap of cycle 5 after one shorter
+       window; the frame on the broken cable lost, one cycle flagged
+   * - ``top_break_pieces_long_1``, ``_2``, ``_3``
+     - a 256-node ring (cables up to 20 ns, nodes forwarding in up to
+       350 ns) whose slot 1 carries the 24 datagrams of ``top_break_pieces``
+       (10.64 µs) and slot 2 one short frame at 20 µs, so that ``RING_GAP``
+       is 10.58 µs and slot 1 fits no gap with ``RING_GUARD`` while the
+       longest datagram as a piece (1.10 µs) does. Beside it, the six-node
+       ring of ``top_break_pieces``. The rings are not measured. Each part
+       breaks both rings once in cycle 4; the three instants are drawn over
+       thirds of the cycle and the segments over thirds of each ring. The
+       checks are those of ``top_break_middle``: every copy, forwarded frame,
+       piece, status word and image against the model, the position within
+       two cycles, the cycles flagged, flagged frames passed as good and the
+       next cycle complete
+     - pass under the four-state simulator on seed 1. On the 256-node ring
+       (segments 18, 162 and 202 at 7.2, 16.8 and 27.0 µs into the cycle) no
+       cycle was flagged, the next cycle was complete and the position came
+       after 0.59, 0.79 and 1.05 cycles, with 3, 6 and 6 pieces forwarded.
+       On the six-node ring one cycle was flagged per break
+   * - ``top_break_sweep_pieces``
+     - the rings of ``top_break_pieces_long_1``, measured by the DC engine,
+       then six breaks on each ring at instants over sixths of the cycle and
+       at segments over the ring, each healed at a random instant. The four
+       break figures are checked for every break as in
+       ``top_break_sweep`` and the worst of each is printed per ring on a
+       line that starts with ``pieces sweep``
+     - fails under the four-state simulator on seed 1 (known failing, 26.2 ms
+       simulated). On the 256-node ring over six breaks and six healings: at
+       most one cycle flagged per break, none passed as good, the next
+       cycle complete after every break, no cycle lost at healing, and the
+       position within 2.02 cycles at worst, read at the 2 µs steps of the
+       watcher, which fails the check once. The same ring counted a break
+       that was not applied. On the six-node ring two caught frames that the
+       scoreboard had retired ``LOST`` were forwarded and returned good (see
+       "Known issues")
    * - ``top_break_sweep``, ``top_break_sweep_2``
      - 32 breaks over an eight-node and a six-node ring after a DC
        measurement, at instants spread over one cycle and over every
@@ -412,17 +521,22 @@ Top-level tests
      - known failing under the four-state simulator on seed 1: ring 0,
        healed in segment 0, never returns to P (52.2 ms simulated)
    * - ``top_break_second``
-     - after a DC measurement, a second break while broken; the first
-       repair heals one break, the other is found again, and the second
-       repair heals the ring
-     - fails under the four-state simulator on seed 1: the position
-       alternates between the two breaks and the ring never heals (known
-       failing)
+     - after a DC measurement, a second break while broken. The first repair
+       comes once the nodes between the two breaks have received no frame
+       for 2^21 ns, which the test checks in the ring model, so the node on
+       the far side of the repaired segment is isolated and opens its port
+       at once ("Fieldbus protocol", Closed ports and timed opening). The
+       first repair heals one break, the other is found again, and the
+       second repair heals the ring
+     - known failing under the four-state simulator on seed 1 before the
+       nodes could open by isolation; the first repair never healed. Not yet
+       rerun with the wait for isolation
    * - ``top_break_order_24_42``, ``top_break_order_42_24``,
        ``top_break_order_42_42``
      - as ``top_break_second``, in the other orders: breaks in segments 2
        then 4 repaired 4 then 2, and breaks in segments 4 then 2 repaired 2
-       then 4 and 4 then 2. Each repair must heal, and at the end the ring
+       then 4 and 4 then 2, each first repair after the nodes between the
+       breaks are isolated. Each repair must heal, and at the end the ring
        must be whole with no cycle lost after the last repair and
        ``RED_BREAKS`` and ``RED_HEALS`` reading 2 each
      - fail under the four-state simulator on seed 1: no repair heals
@@ -431,6 +545,30 @@ Top-level tests
      - a break while a table commit waits for the next slow cycle, whose new
        table must take effect in broken mode
      - exists; passes under the four-state simulator on seed 1
+   * - ``top_break_sources``
+     - each break source alone on an intact six-node and eight-node ring at
+       40 µs, with a table whose datagrams need no node N and whose slot 2
+       reads node 2 alone: a frame lost whole on the cable into S (a missing
+       return), node N passing one P copy unprocessed (a hop count below N
+       with every WKC met), and, in the closed ring that follows a second
+       lost frame, node 2 passing both copies of the frame of slot 2 (a WKC
+       shortfall of two partial copies, whose ports and hop counts are no
+       break event because the frame was built in broken mode). Each must
+       enter broken mode within the normal timeout and two cycles, give no
+       position, read ``CLOSED`` and return to normal mode ("Interface",
+       Redundancy), with ``RED_EVENTS`` holding exactly its own event and,
+       for the shortfall, the short hop counts it shows. Node 2 then adds
+       nothing to the WKC of one complete copy, which is no break event
+       ("Architecture", Detection) and must only flag the frame. Every copy,
+       status word and image is checked against the reference model, and at
+       the end ``RED_BREAKS`` reads 4 and ``RED_HEALS`` 3, because the
+       shortfall breaks the closed ring again before it returns. It hits
+       ``break_missing_alone``, ``break_short_hop_alone`` and
+       ``break_wkc_short_alone``
+     - exists; passes under the four-state simulator on seed 1 (1.08 ms
+       simulated), and hits the three points; a Verilator build of the top
+       testbench on the loaded machine was stopped before it ended, so it
+       has not been run under Verilator
    * - ``top_errors``
      - every receive error kind on every port, error log and interrupts
      - planned
@@ -574,6 +712,25 @@ Top-level tests
        path from P, and the S frames launched within Δ before t1 flagged
        ``OVERTAKEN`` (design review V4, V5, V14)
      - exists, four-state simulator only; passes on seed 1
+   * - ``top_break_reversed``
+     - the rings of ``top_c6`` (five nodes, long cables from segment 2),
+       measured, broken in segment 1 and healed into reversed mode. After
+       the healing measurement node 1 of ring 0 must hold the delay of its
+       path from S and stay held, and the other nodes their registers
+       unchanged, and ``RED_STATUS`` must read ``REVERSED`` alone, because
+       the table's idle time of 9 µs is shorter than Δ. Then a break in
+       segment 3 at a random instant, handled with P and S exchanged
+       ("Architecture", Breaks in reversed mode): position within two
+       cycles, only the break cycle flagged, the next cycle complete and
+       equal to the reference, and nodes 1 to 3 of ring 0 holding the delay
+       of their path from P with ``HOLD`` clear and their OFFSET kept, nodes
+       4 and 5 unchanged ("Interface", DC engine). Every DC engine frame
+       forwarded after a break must equal its caught copy with F set and a
+       piece field of first index 0 with L set ("Architecture", Receive
+       path; "Fieldbus protocol", Pieces), and at least one must be
+       forwarded. The repair of segment 3 must heal with no cycle lost
+     - exists, four-state simulator only; not yet run to its end (see
+       "Known issues")
    * - ``top_heal_reset``
      - a core reset of a measured four-node ring as soon as ``HEALING`` reads
        set: register port and outputs quiet in reset, the first read issued
@@ -584,6 +741,19 @@ Top-level tests
        position 2 and no healing, every cycle against the reference
        (design review V13)
      - exists, four-state simulator only; passes on seed 1 (``make test TEST=top_heal_reset``)
+   * - ``top_heal_reset_start``
+     - ``top_heal_reset``, then the nodes at the old break opened as software
+       would with its own frames, the ring run again and a fresh ``START``
+       of the DC engine, then a break in segment 3, which heals to normal
+       mode because node 3 is reached from P later than node 4 from S
+       ("Architecture", Healing). The healing measurement must end with
+       ``DONE`` and ``PATH_CHANGE``, node 4 must hold the delay of its path
+       from P with a new offset and nodes 1 to 3 their registers unchanged
+       (Expectations after a healing), no cycle may be lost from the repair
+       on, and ``RED_BREAKS`` and ``RED_HEALS`` must each count one more
+       than after the restart
+     - exists, four-state simulator only; not yet run to its end (see
+       "Known issues")
    * - ``top_step``
      - both rings of four nodes, three slots each, with sixteen software
        steps of +12,345 ns, −20,000 ns and ±120,000 ns (three fast cycles of
@@ -616,8 +786,9 @@ Top-level tests
        its guard band before the next cyclic launch included, which after an
        enable is the first launch of the new run, and acyclic frames sent in
        every run
-     - exists, known failing on seed 1 under the four-state simulator for
-       the reason of ``top_reenable``
+     - exists, known failing on seed 1 under the four-state simulator: two
+       acyclic frames of ring 0 end 21 ns and 29 ns inside the guard band
+       before a cyclic launch
    * - ``top_tx_restart``
      - transmit resets of 1 µs at 5 µs before a boundary of ring 0, 1.5 µs
        after one and across the launch of slot 2, on both rings, each frame
@@ -640,8 +811,8 @@ Top-level tests
      - a receive reset of 1 ns, below a core period, on S of each ring in the
        middle of a returning copy: one ``ERR_RX_TRUNCATED`` on that port,
        ``RING_FRAMES_LOST`` 1, every other cycle good and no broken mode
-     - exists, known failing on seed 1 under both simulators: the
-       ring enters broken mode after the reset
+     - passes on seed 1 under the four-state simulator; not run under
+       Verilator since the receive reset window was added
    * - ``top_heal_lost``
      - a seven-node measured ring broken and healed to normal mode twice,
        with ring 1 running and ``DETECT`` clear while latch frames are
@@ -729,14 +900,19 @@ They apply as follows.
      - for b > k, nodes k+1 to b written with a new offset on their path
        from P, and every other node with its offset kept, nodes 1 to b on
        their path from P and the others on their path from S
+   * - break in segment b while reversed
+     - nodes 1 to b written with the offset kept on their path from P, node 1
+       released, the others unchanged
 
 ``top_dc_heal`` applies the first two rows after its healing and after its
 aborted healing, beside its own checks of the DC node window.
 ``top_heal_reversed`` applies the second row, in reversed mode with nodes 1
 to k on their path from S, after its aborted healing, and the fourth after
 its return. ``top_heal_lost`` and ``top_heal_break_near`` and ``_far`` apply
-them to every node after each event. No test yet completes a healing to
-reversed mode, so the third row is not exercised. On seed 1 under the
+them to every node after each event. ``top_break_reversed`` applies the
+third row after a completed healing measurement to reversed mode and the
+last row after its break while reversed, and ``top_heal_reset_start`` the
+first row after a fresh measurement that follows a core reset. On seed 1 under the
 four-state simulator ``top_heal_lost`` passes these checks, while
 ``top_dc_heal``, ``top_heal_reversed``, ``top_heal_break_near`` and
 ``top_heal_break_far`` fail them ("Known issues", Failing tests).
@@ -885,11 +1061,15 @@ it is listed in ``dv/known_failures.txt`` (Coverage, below).
    * - ``dma_rejected_too_long``, ``dma_rejected_gate_timeout``, ``dma_error_descriptor_read``, ``dma_error_malformed``, ``dma_error_buffer_read``, ``dma_error_buffer_write``
      - a completion of each ``REJECTED`` and ``ERROR`` detail of "Interface", Acyclic DMA, written by the DMA
      - ``top_dma_errors``, ``top_regs_unbuilt``
-   * - ``break_link_down_alone``, ``break_wrong_port_alone``, ``break_short_hop_alone``, ``break_truncated_alone``, ``break_missing_alone``, ``break_wkc_short_alone``
+   * - ``break_link_down_alone``, ``break_wrong_port_alone``, ``break_truncated_alone``
      - the cycle in which a ring enters broken mode with exactly one break
        event kind seen; a copy back on its launch port also comes back short
        of hops, so the wrong-port point allows a short hop beside it
      - the break tests
+   * - ``break_missing_alone``, ``break_short_hop_alone``, ``break_wkc_short_alone``
+     - the same for a missing return, a hop count below N and a WKC
+       shortfall of partial copies
+     - ``top_break_sources``
    * - ``break_entered``
      - every entry into broken mode, printed with its event kinds
      - the break tests
@@ -965,7 +1145,17 @@ the tests named here.
      - ``top_break_sweep`` and ``top_break_sweep_2`` (four-state, seed 1):
        one cycle flagged per break at worst, none passed as good, the next
        cycle complete after all 32 breaks, the position within 0.55 cycles
-       and no cycle lost over 32 healings, so met
+       and no cycle lost over 32 healings, so met. On the 256-node ring with
+       a table that needs pieces, ``top_break_pieces_long_1`` to ``_3``
+       (``make test TEST="top_break_pieces_long_1 top_break_pieces_long_2
+       top_break_pieces_long_3"``, four-state, seed 1) gave no cycle flagged,
+       none passed as good, the next cycle complete and the position within
+       1.05 cycles over three breaks. These rings are not measured, so they
+       do not heal. ``top_break_sweep_pieces`` (``make test
+       TEST=top_break_sweep_pieces``, four-state, seed 1) measures the ring
+       and heals six breaks: at most one cycle flagged, none passed as good,
+       the next cycle complete after every break, no cycle lost at healing,
+       and the position within 2.02 cycles, so not met by that reading
 
 The model self-test exercises the same measurements without the block, so a
 fault in a model is found before it is blamed on the RTL. Its figures check
@@ -985,11 +1175,13 @@ selected tests with ``verilator_coverage`` and reports it, so CI builds and
 runs each testbench once. ``make coverage`` runs ``make test`` and then the
 same report. The mutant runs build without the counters.
 
-The fifteen tests of ``LONG_TOP_TESTS`` (``top_dc_delay``, ``top_dc_sync``,
+The tests of ``LONG_TOP_TESTS`` (``top_dc_delay``, ``top_dc_sync``,
 ``top_dc_servo``, ``top_dc_c3``, ``top_dc_heal``, ``top_break_sweep``,
 ``top_break_sweep_2``, ``top_break_flap``, ``top_break_second``, the three
-``top_break_order`` tests, ``top_c6``, ``top_heal_reversed`` and
-``top_heal_reset``) run under the four-state
+``top_break_order`` tests, ``top_c6``, ``top_heal_reversed``,
+``top_heal_reset``, ``top_break_pieces_dc``, ``top_heal_lost``,
+``top_heal_break_near``, ``top_heal_break_far``, ``top_heal_reset_start``
+and ``top_break_reversed``) run under the four-state
 simulator only, which counts no coverage. Their code is outside the line and
 branch measurement, and they add only the cover points that they print
 (Cover properties, above).
@@ -1220,8 +1412,10 @@ under the four-state simulator, and a row is caught when the test fails.
      - every ``OFFSET`` written to a node is 100 ns too large
        (``bdc_dc_engine_frame``)
      - ``top_dc_delay``
-     - not known: the run on the copy ended without a result when its
-       simulator process was lost on the shared machine, and was not repeated
+     - caught on seed 1: every node's ``OFFSET`` on both rings read 100 ns
+       (0x64) above the model's, for example 0xFFFFFFFF978E94A0 against
+       0xFFFFFFFF978E943C on node 1 of ring 0, and the run failed with 264
+       failures. It took 57 minutes of wall time on a loaded machine
    * - 3
      - launch
      - every cyclic frame is given a launch time 8 ns late
@@ -1232,10 +1426,13 @@ under the four-state simulator, and a row is caught when the test fails.
      - image
      - the return processor is not held while an input swap is due
        (``bdc_image_mem``)
-     - ``top_cyclic``
-     - not caught: ``top_cyclic`` passed on seeds 1 and 2. It is not known
-       whether a return reached the image while a swap was due in these
-       runs, so row 6 was added
+     - ``top_image_due``
+     - caught on seed 1: the input image of cycle 13 read 0x0D in byte 0,
+       the ``OUTPUT_CYCLE`` returned by the system frame of cycle 14, against
+       the model's 0x0C. ``top_cyclic`` had passed on seeds 1 and 2 with this
+       row. Its frames return the same inputs in every cycle, so a write of
+       the next cycle that lands before a swap leaves the image equal to the
+       model, and its swaps are seldom held while a return is ready
    * - 5
      - DMA
      - ``WKC_SUM`` of every completion is one too large

@@ -54,8 +54,9 @@ AXI. The specification is in `doc/` (start with `doc/index.rst`).
   tag tracker with 1,024 tags, generations, piece counts, four deadline
   queues and cycle completion in order.
 - Per ring: a redundancy manager with break detection from link, wrong-port,
-  truncated, missing and short returns, break position, closed-ring recovery
-  and the timed healing sequence with opening times from the nodes' own
+  truncated, missing and short returns, break position, closed-ring recovery,
+  a second break while broken and the join of its first repaired break, and
+  the timed healing sequence with opening times from the nodes' own
   time, a HOLD request and answer with the DC engine, and healings given up
   with a reason, copies decided at each transmit mux 256 ns before launch,
   and an arbiter that sends forwarded, DC engine and DMA frames
@@ -135,7 +136,9 @@ build, line, branch and cover point coverage of the Verilator runs, the
 mutants of the units whose tests pass and the formal proofs, all in one
 parallel make, and ends with a line `N passed, N failed`. The exactly-once
 proof is bounded at a depth of 24 cycles, and the guard band proof is
-unbounded (by induction). The fifteen
+unbounded (by induction). Its variant with the piece rules of the tag
+tracker runs far longer, so `make ci` leaves it out, and `make formal-long`
+runs it. The fifteen
 longest top-level tests (the DC measurements, which span the DC engine's
 2^24 ns rate baseline, the long break tests and the healing tests) run under
 the four-state simulator only, which runs this testbench 10 to 15 times
