@@ -519,6 +519,30 @@ fill cells.
      - not timed
      - 1,231, 0
      - fail
+   * - ``bdc_image_mem`` (3e1c5a3)
+     - 31,985 µm² (44 %)
+     - −5.0 (``clk_ports``)
+     - +17.6 (``clk``)
+     - +412.9 (``clk``)
+     - −109.3 (``clk_ports``)
+     - 0, 0
+     - fail
+   * - ``bdc_image_port`` (3e1c5a3)
+     - 4,658 µm² (62 %)
+     - +17.9 (``clk_ports``)
+     - +33.9 (``clk``)
+     - +514.1 (``clk``)
+     - +18.6 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_regs`` (3e1c5a3)
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - fail
 
 The transmit mux stopped in the clock tree step. Its worst setup path there,
 −196.2 ps, runs from the input ``launch_valid`` to the output
@@ -552,9 +576,41 @@ output ``return_rsp[61]``. Hold at ``BC`` misses by 109.3 ps from
 ``status_front_q[6][3]`` to the output ``core_in_rsp[67]``, and by 20.8 ps
 from ``u_input.written_q[977]`` to ``u_input.pending_q[977]``. Making room
 for the hold cells cost setup slack (from +25.6 to −30.5 ps in global
-routing, as the repair reported), and the response outputs are late for setup
-and early for hold at once, so they need a register of their own before the
-port.
+routing, as the repair reported).
+
+The second run of the image memory, on the tree of commit 3e1c5a3 with the
+same config and constraints, gave exactly the figures of the first, because
+its RTL is unchanged but for the package. These are its best figures after
+two runs. The paths below were read by hand from the routed design and
+parasitics that ``make pnr`` left.
+
+* The router's timer gives a virtual clock one latency for both corners: the
+  earliest arrival of the unit's tree at either corner (152.8 ps, at ``BC``)
+  for the capture edge of a setup check at an output, and a late one (314.4
+  ps, at ``WC``) for the capture edge of a hold check. The tree itself
+  arrives at 259 to 331 ps at ``WC`` and at 153 to 188 ps at ``BC``. An
+  output is therefore charged about 107 ps of setup at ``WC`` and about 126
+  ps of hold at ``BC`` beyond what a neighbour on the same tree at the same
+  corner would see. Inputs are not affected, because their launch edge takes
+  the late latency for setup and the early one for hold.
+* ``return_rsp[61]`` is driven by the register ``u_input.back_rsp[61]`` with
+  no logic between them, but through 16 hold buffers, which the hold check
+  at ``BC`` asks for and which take about 620 ps at ``WC``. It misses setup
+  at ``WC`` by 5.0 ps.
+* ``core_in_rsp[67]`` leaves ``status_front_q[6][3]`` through the status
+  line multiplexer and an output buffer, 202 ps at ``BC`` after the clock
+  pin, and misses hold at ``BC`` by 109.3 ps. The repair left it unpadded,
+  and its log reports that it stopped where padding would have cost setup.
+* The hold misses between registers (20.8 ps at most, on the ``pending_q``
+  flags of both banks) are where the rows are packed: the repair reported
+  that the cells it would have to move cost setup, and stopped.
+
+Each output miss is smaller than what the single latency charges at that
+output, and ``return_rsp`` has no logic after its register, so no path is
+handed back to the designer of the unit. The output misses need a timing mode for each corner, so
+that each virtual clock takes the latency of the tree at its own corner. The
+misses between registers need more room around the flags. Neither change was
+run.
 
 The frame builder, on the tree of commit 3e1c5a3, met both corners at global
 routing (worst setup +23.1 ps, worst hold +20.0 ps, from the flow's global
@@ -569,9 +625,19 @@ of the config allows. The extraction of the final report refused the shorts,
 so the run has no timing after routing. A wider halo for the macros is the
 next step. It was not run.
 
-The return processor, tag tracker, scheduler, registers, DMA, redundancy
-manager and DC engine were not laid out on the present tree, and the
-transmit mux was not run again. They stay in ``PNR_UNITS``, so ``make pnr``
+The image port passes. Its smallest margins are setup at ``WC`` on its
+outputs (+17.9 ps) and hold at ``BC`` between its registers (+18.6 ps).
+
+The register unit stopped at pin placement. It has 4,418 pins, and the die
+that a core utilization of 40 % gives it (100.7 µm on a side, a perimeter of
+402.7 µm) has room for 4,132 pins at the placer's default of every second
+track. The placer asked for a perimeter of 424.1 µm. A lower core
+utilization for this unit, or pins on every track, is the next step. It was
+not run.
+
+The return processor, tag tracker, scheduler, redundancy manager and DC
+engine were not laid out on the present tree, and the transmit mux was not
+run again. They stay in ``PNR_UNITS``, so ``make pnr``
 runs them, and the block's layout is not signed off until they pass.
 
 The three runs of the MAC before the present config missed hold at ``BC``:
@@ -607,8 +673,16 @@ run that reaches its wall budget fails.
    * - ``bdc_timebase``
      - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk`` and the four
        bits of ``gmii_rx_clk``
+   * - ``bdc_image_port``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3
+   * - ``bdc_image_mem``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3,
+       whose layout fails timing
 
-The netlists of the units that did not pass ``make pnr`` were not proved.
+The MAC and the time base were proved on the routed netlists of commit
+068ebb0. The image memory's netlist was proved although its layout fails
+timing, because it routed without a violation. The netlists of the other
+units that did not pass ``make pnr`` were not proved.
 
 Gate level
 ----------
