@@ -224,9 +224,11 @@ that ``SERVO_CTRL.REF_RING`` selects, the P copy carries the source datagram
 as REF_TIME and the main-time datagram as NOP. On the other ring the P copy
 carries the main-time datagram as REF_TIME.
 
-The builder writes the egress time of the launch into both datagrams: the
-system time of the launch count through the transmit map, plus 64 ns to the
-first byte after the SFD and ``PORT_TX_LATENCY`` of P, rounded to ns. A
+Both datagrams of a copy carry the egress time of that copy: the system time
+of the launch count through the transmit map, plus 64 ns to the first byte
+after the SFD and ``PORT_TX_LATENCY`` of the copy's port, rounded to ns. The
+builder writes the time of P, and the transmit mux of S replaces it with the
+time of S ("Ring transmit path", Transmit mux). A
 returned system copy whose source datagram is REF_TIME with a nonzero WKC
 gives a servo sample on the reference ring: the source datagram's data less
 the main-time datagram's data, modulo 2^32 ns, in 1/256 ns, with the epoch of

@@ -713,7 +713,7 @@ from each node's own time, bounded port status reads), to time steps, to the
 disable and enable of a ring and to forwarding in pieces were reviewed in the
 same way by a reviewer who had no part in them and who read the requirements
 and the specification alone. The reviewer worked every case by hand and
-simulated nothing. None of the three findings is fixed yet, and each is
+simulated nothing. Q2 is fixed. Q1 and Q3 are not fixed yet, and each is
 listed in "Known issues".
 
 .. list-table::
@@ -748,11 +748,17 @@ listed in "Known issues".
        areas of cycle c − 1. Cycle c completes with those inputs, and the
        status word has no cycle field, so the image mixes two cycles.
      - high
-     - Not fixed. The proposed fix marks every valid slot of the step cycle
-       that did not launch ``NOT_LAUNCHED`` and zeroes its input areas and
-       WKCs, as for a frame whose build time had passed, and adds the case to
-       the meeting points of "Interface".
-     - none
+     - Fixed. After a step the scheduler requests every slot of the step
+       cycle not yet requested at once with the epoch before the step, so the
+       builder takes a tag for it and drops it, and it retires
+       ``NOT_LAUNCHED`` with zero inputs and WKCs through the usual path. The
+       transmit muxes drop the frames of the old epoch handed to them.
+       "Interface" states the case in Ring settings and status and in its
+       meeting points.
+     - ``sched_table`` (every slot of the step cycle requested with the old
+       epoch before the new boundary, for steps of both signs up to 1 s);
+       ``top_step`` (at most one flagged cycle per step). No test reads the
+       input image of a step cycle.
    * - Q3
      - The restated forwarding bound omits the forwarder's 40-byte margin.
        On the break tests' ring at an exchange of 365 bytes (``RING_GAP``

@@ -1696,18 +1696,32 @@ through the step. A slow cycle begins at the new boundary when its n is a
 multiple of ``RING_SLOW_MULTIPLE``. Otherwise the fast slots launch in the
 rest of that slow cycle and the slow slots launch again from the next slow
 boundary. Every frame launched after a step launches at its boundary plus its
-offset in the new time, and the acyclic gate stays closed on the ring's ports
-while the new boundary is being found, for at most 250 ns.
+offset in the new time. The acyclic gate stays closed on the ring's ports from
+the step until the new boundary has been found, which takes at most 250 ns
+after the last frame of the step cycle (below) has been handed to the frame
+builder.
 
-A frame whose build time was passed before the step and which has not yet
-started on the wire is not launched. Its status word has ``NOT_LAUNCHED`` set
-and ``ERR_BUILD_LATE`` is logged. These frames belong to the cycle of the
-last build time passed before the step, which is flagged in this way, and
-that cycle completes as usual. Its frames whose build time had not yet come
-are not built and leave their status words as they were. No other cycle is
-flagged by the step. A table commit waiting for its swap at a step swaps at
-the first slow cycle that begins after the step, and a swap made before the
-step stands. The sync pulses follow the new time as given in Sync and latch.
+The step cycle is the cycle of the last build time passed before the step.
+None of its frames that has not yet been handed to its MAC is launched, and
+each of them retires with ``NOT_LAUNCHED`` and zero inputs and WKCs, as a
+lost frame does, so no input image holds data of two cycles:
+
+- a frame whose build time was passed before the step and which is still
+  with the frame builder logs ``ERR_BUILD_LATE``;
+- a frame already handed to a transmit port logs ``ERR_TX_LATE`` for each of
+  its copies, because its launch count belongs to the old time;
+- a frame whose build time had not yet come is requested at once after the
+  step, takes a tag and is dropped by the builder, and logs
+  ``ERR_BUILD_LATE``.
+
+A frame is handed to its MAC 256 ns before its launch time. A frame whose
+launch time lies within 256 ns after the step may therefore already be there,
+and it then leaves at the instant set before the step, which in the new time
+lies away from its offset by the step. Its copies retire as they return. The
+step cycle completes as usual and is the only cycle flagged by the step. A
+table commit waiting for its swap at a step swaps at the first slow cycle
+that begins after the step, and a swap made before the step stands. The sync
+pulses follow the new time as given in Sync outputs.
 
 ``RING_OUTPUT_COMMIT`` marks the output back bank for the next swap point of
 the ring, which is the build time of the next cycle. Without a commit the
@@ -2934,9 +2948,11 @@ reference model must allow both.
        the new run starts at ``RING_START`` and its first slow cycle is
        complete, whatever the frames of the earlier run still do.
    * - time step and frames already requested
-     - A frame whose build time came before the step is not launched and is
-       flagged ``NOT_LAUNCHED``. Frames whose build time comes after the step
-       launch on the grid of the new time (Ring settings and status).
+     - Every frame of the step cycle that has not reached its MAC is not
+       launched, retires ``NOT_LAUNCHED`` with zero inputs and WKCs, and logs
+       ``ERR_BUILD_LATE`` or ``ERR_TX_LATE``, whether its build time came
+       before the step or not. Frames of later cycles launch on the grid of
+       the new time (Ring settings and status).
    * - time step during a table swap
      - A swap that has not happened by the step happens at the first slow
        cycle that begins after it.

@@ -54,20 +54,14 @@ Features not built
    * - Module size
      - The house limit of about 600 lines of logic a module is not met by
        ``bdc_return_proc`` (about 1,700 lines), ``bdc_frame_builder`` (about
-       1,460), ``bdc_tag_tracker`` (about 1,250), ``bdc_dc_engine`` (about
-       1,180), ``bdc_sched_table`` (about 1,000), ``bdc_tx_mux`` (about 950)
-       and ``bdc_sched`` (about 880). The DMA is split along its stages, and
+       1,470), ``bdc_tag_tracker`` (about 1,250), ``bdc_dc_engine`` (about
+       1,180), ``bdc_sched_table`` (about 1,000), ``bdc_tx_mux`` (about
+       1,010) and ``bdc_sched`` (about 920). The DMA is split along its stages, and
        the DC engine and the scheduler only in part.
-   * - Time datagrams of the S copy
-     - Both copies of the system frame carry the egress time with
-       ``PORT_TX_LATENCY`` of P (see DC engine under Weaknesses).
    * - Findings of the last design review
-     - Q1 to Q3 of "Design review" (Healing, time steps and forwarding
-       rules) are not fixed: the opening-time margin of a healing, stale
-       inputs of a slot that had not reached its build time when a step
-       came, and the forwarder's 40-byte margin missing from the forwarding
-       bound. Q2 lets an input image hold one slot's inputs of the cycle
-       before a step, so it is a known data error on a time step.
+     - Q1 and Q3 of "Design review" (Healing, time steps and forwarding
+       rules) are not fixed: the opening-time margin of a healing and the
+       forwarder's 40-byte margin missing from the forwarding bound.
 
 Failing tests
 -------------
@@ -150,15 +144,17 @@ as passing once they pass.
        reads 1 and ``RED_HEALS`` 0 against 2 each, and nodes 2 to 5 keep a
        port closed at the end.
    * - ``top_step``
-     - Fails on seed 1 under the four-state simulator. The pacer follows the
-       grid of the new time, but frames handed to a transmit mux before a
-       step still launch at their old launch count, 12,342 to 20,001 ns from
-       their offsets in the new time, because ``bdc_launch_t`` carries no
-       epoch and the mux does not compare it. After five of the sixteen
-       steps a second cycle is flagged, and the cycle numbers seen at
-       completion skip three to five across one step, which was not traced
-       further. The sync pulses away from the steps keep their phase in the
-       new time (4.17 to 5.83 ns after their programmed time).
+     - Fails on seed 1 under the four-state simulator with five failures in
+       1,021 checks, all of one kind: a frame that left on its offset in the
+       old time about 100 ns before a step taken at 10,100 ns into the cycle
+       (steps 2, 6, 10 and 14) is judged against its offset in the new time,
+       because the testbench checks a frame when its last byte has arrived,
+       after the step, and allows the time before the step only for a launch
+       inside the window of the register write. This is judged a fault of the
+       test, not yet confirmed by its author. Every other check passes: at
+       most one flagged cycle for each step, the last two cycles good, every
+       first boundary after a step as specified, and no frame away from its
+       offset apart from those five.
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
        queue full, four runs are enabled again after 17 to 78 µs of
@@ -383,16 +379,14 @@ Weaknesses
    * - Frame builder
      - A frame dropped because it is late or of an old epoch still takes the
        image lines already requested for it, so a stalled image memory holds
-       the frames behind it as well. A frame handed to a transmit mux before
-       a time step is sent at its old launch count, because ``bdc_launch_t``
-       carries no epoch and the mux does not compare it, so the rule of
-       "Interface", Ring settings and status, for frames requested before a
-       step is met only for frames still in the scheduler or the builder.
-       ``ring_tx`` checks that frames held for a blocked port are dropped
-       at their deadlines and that the frames after the block launch on
-       time, but no unit test sends a request of an old epoch through the
-       builder (``top_step`` steps the time under traffic at the top
-       level). The builder is still one module of about 1,460 lines, past
+       the frames behind it as well. ``ring_tx`` checks that frames held for
+       a blocked port are dropped at their deadlines and that the frames
+       after the block launch on time, but no unit test sends a request or a
+       launch of an old epoch through the builder or a transmit mux
+       (``top_step`` steps the time under traffic at the top level). A frame
+       whose launch time lies within 256 ns after a step may already be with
+       its MAC and then leaves at its launch count of the old time, as
+       "Interface", Ring settings and status, states. The builder is still one module of about 1,460 lines, past
        the house limit of about 600 lines of logic, and has not been split
        along its stages.
    * - Return processor
@@ -440,11 +434,7 @@ Weaknesses
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.
    * - DC engine
-     - The egress time in both time datagrams carries ``PORT_TX_LATENCY`` of
-       P, so the S copy's time is off by the difference of the two ports'
-       latencies. The builder writes one egress time into the frame that
-       both transmit muxes read, so a fix needs the S mux to replace it with
-       the time of S. An engine frame withdrawn from the gate when the ring
+     - An engine frame withdrawn from the gate when the ring
        stops keeps its tag, because a non-cyclic tag takes its deadline only
        when the gate releases the frame. The ring therefore stays draining,
        cannot be enabled again and takes no ``START`` until the gate releases
@@ -468,13 +458,20 @@ Weaknesses
        ring can still overlap the first launch of the next run when
        ``RING_START`` is moved earlier after its release, and on a disabled
        ring whose ``RING_START`` has passed a frame longer than ``RING_LEAD``
-       less ``RING_GUARD`` waits at the gate. The sync pulses do not search
-       the grid after a step as the pacer does. After a backward step they
-       wait for their next boundary in the new time, so they miss the
-       boundaries that the pacer takes again, and after a forward step they
-       catch up at five to seven core cycles a fast cycle, so a step of
-       seconds leaves them without pulses for a long time. ``bdc_sched``
-       (about 880 lines) and ``bdc_sched_table`` (about 1,000 lines) are
+       less ``RING_GUARD`` waits at the gate. After a step, the slots of the
+       step cycle not yet requested are requested at once and dropped by the
+       builder, through a request queue of four, so a step cycle with many
+       slots left holds the first requests of the new time until the builder
+       has dropped all but four of them, and the acyclic gate stays closed
+       that long. ``sched_table`` checks the requests of the step cycle
+       against its model, but the time the builder takes to drop them is
+       measured by no test. The sync pulses do not search the grid after a
+       step as the pacer does. After a backward step they wait for their next
+       boundary in the new time, so they miss the boundaries that the pacer
+       takes again, and after a forward step they catch up at five to seven
+       core cycles a fast cycle, so a step of seconds leaves them without
+       pulses for a long time. ``bdc_sched``
+       (about 920 lines) and ``bdc_sched_table`` (about 1,000 lines) are
        still past the house limit of about 600 lines of logic. Only the
        boundary search, the request stage and the next-launch export have
        been moved into modules of their own.

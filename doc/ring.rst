@@ -170,20 +170,34 @@ Time steps
 ~~~~~~~~~~
 
 The time base changes ``epoch`` in the cycle in which ``now_ns`` first shows
-a step or load. The scheduler registers ``epoch``, and a change seen while it
-runs stops the pacer: no further request is made, both cursors are stopped
-and emptied, the item waiting for its lead point is dropped, and every launch
-queue is emptied, because its entries belong to the old time. Requests made
-before the step carry the old epoch and are dropped by the builder.
+a step or load. The scheduler registers ``epoch`` and, on a change seen while
+it runs, keeps ``now_ns`` of that cycle, the first value of the new time.
+Requests made before the step carry the old epoch. The builder drops those it
+still holds, and a transmit mux drops those handed to it and not yet started.
+
+The cycle still open at the step (between the request of its boundary and
+the choice of the next) is then recorded. The merge goes on taking the items
+of that cycle up to the next fast boundary, and requests each at once,
+whatever its lead point, with the epoch before the step and no need of a
+valid launch count. The builder takes a tag for each and drops it, so the
+slot retires not launched with zero inputs through the tracker's usual path.
+These requests go through the request queue of four like any other, so the
+recording lasts as long as the builder takes to drop all but the last four.
+When the next boundary reaches the head of the merge, the pacer stops: both
+cursors are stopped and emptied, the item waiting for its lead point is
+dropped, and every launch queue is emptied, because its entries belong to
+the old time.
 
 ``bdc_sched_anchor`` then finds the new boundary. It adds ``lead_ns`` and a
-margin of 1,024 ns to the time sampled at its start, subtracts ``start_ns``,
+margin of 1,024 ns to the time kept at the step, subtracts ``start_ns``,
 and takes the result modulo the slow cycle and that rest modulo the fast
 cycle, each by restoring division one bit a cycle (64 and 32 cycles). The
 first fast boundary at or after the target and its position in the slow
 cycle follow from the two rests, and so does the next slow boundary. A target
 before ``start_ns`` gives ``start_ns`` itself. The search takes about 110
-cycles, which the margin covers.
+cycles, which the margin covers when the step cycle is recorded within about
+390 cycles. A longer recording only makes the first requests of the new time
+late.
 
 The fast cursor starts again at the new boundary, with slot 0, and the slow
 cursor at the next slow boundary. The new boundary's cycle number is one above
@@ -192,8 +206,10 @@ set from the search. A cycle closes only while it is open, that is, between
 the request of its boundary and the choice of the next one, so the cycle in
 progress at a step closes once, when the new boundary is chosen, and is not
 closed again when a boundary chosen before the step is chosen once more. The
-launch queues count the requests still untaken at the step apart, so a
-disable later takes back only launches of the new time.
+launch queues count the requests still untaken at the search start apart, so
+a disable later takes back only launches of the new time. While a step is
+handled, from the step until the cursors start again, ``next_launch_valid`` is
+low on both ports, so the acyclic gate stays closed.
 
 The output image swaps between the last image read of one cycle and the first
 of the next. Slot 0's request and the swap event of a cycle are therefore
@@ -286,8 +302,8 @@ Port                         Dir    Use
 ``draining``                 out    the builder holds requests of the last run
 ``bank_idle``                in     per bank, no frame of it in flight (tracker)
 ``table_bank``, ``_busy``,   out    ``RING_TABLE_STATUS`` fields and ``RING_GAP``
-``_pending``, ``_rejected``,
-``_reason``, ``_gap``
+``_pending``, ``_reason``,
+``_rejected``, ``_gap``
 ``table_event``              out    commit ended or rejected, pulse
 ===========================  =====  ================================================
 
@@ -344,9 +360,15 @@ a whole line a cycle, and a frame that had not yet found room in the memory
 does not wait for it. A dropped frame is not launched. It is reported with
 ``late`` set, one report per copy, with its tag, and the tracker retires the
 tag through its normal path. Otherwise the
-builder writes one ``bdc_launch_t`` to each mux in the frame's copies. Every
-request ends with one ``build_done`` pulse, in request order, after its image
-reads.
+builder writes one ``bdc_launch_t`` to each mux in the frame's copies, with
+the frame's epoch. Every request ends with one ``build_done`` pulse, in
+request order, after its image reads.
+
+The time datagrams of a system frame hold the egress time of the P copy: the
+system time of the launch count on ``tx_map``, plus 64 ns to the first byte
+after the SFD and ``tx_latency`` of P, rounded to ns. The builder computes the
+egress time of the S copy in the same way with ``tx_latency`` of S and hands
+it to the muxes in ``secondary_egress_ns`` of ``bdc_launch_t``.
 
 The memory space of a frame is freed when every copy has been released by
 its mux. Each mux releases its frames in order, so a count of releases per
@@ -359,6 +381,9 @@ Port                           Dir    Use
 ``ctrl``                       in     addresses and EtherType
 ``now_ns``                     in     system time, for the launch deadline
 ``epoch``                      in     step epoch, against that of each request
+``tx_map``, ``tx_latency``     in     transmit map and the latency of each copy's
+                                      port, for the egress times
+``time_dgs``, ``ref_address``  in     time datagrams in the system frame
 ``build_req_*``                in     build requests, valid/ready
 ``build_done``                 out    pulse per request done
 ``tag_req_*``                  out    tag allocation, valid/ready
@@ -393,9 +418,17 @@ Transmit mux
 The mux takes one launch at a time and reads its words from the frame memory,
 at most four ahead of the MAC. Each word goes to the MAC as ``bdc_mac_tx_t``
 with the launch count, ``timed`` set and a sequence number as ``id``. The mux
-of the S port sets the copy bit of the tag word (bit 14 of bytes 14-15). The
-frame's memory is released as soon as its last word has been read, because the
-words then sit in the mux and the MAC FIFO.
+of the S port sets the copy bit of the tag word (bit 14 of bytes 14-15) and,
+in a system frame with time datagrams, writes ``secondary_egress_ns`` into
+the time of both datagrams (bytes 32-39 and 52-59). The frame's memory is
+released as soon as its last word has been read, because the words then sit
+in the mux and the MAC FIFO.
+
+A cyclic launch is started 256 ns before its launch time. A launch whose epoch
+differs from ``epoch`` was built before a step, and its launch count belongs
+to the old time. It is taken at once, without waiting for that point, as soon
+as no frame is being read, released without a read and reported with
+``launched`` clear and ``late`` set. It never counts in the busy-until time.
 
 The MAC reports its frames in order. Each report is matched to its frame by
 ``id`` and turned into a ``bdc_launch_report_t`` with the frame's tag, slot and
@@ -469,6 +502,7 @@ Port                        Dir    Use
 ``frame_data_*``            in     read data one cycle after the transfer
 ``frame_release``           out    pulse when a frame has been read
 ``lead_ns``                 in     lead time, for launches after a transmit reset
+``epoch``                   in     step epoch, against that of each launch
 ``tx_domain_ready``         in     transmit side of the MAC out of reset
 ``mac_valid/ready/mac_tx``  out    words to the MAC
 ``mac_report_*``            in     MAC reports, always taken
@@ -488,7 +522,9 @@ The unit testbench ``bdc_ring_tx_tb`` (``make test TEST=ring_tx``) connects the
 scheduler, the builder and both muxes to models of the tag tracker, the output
 image, the transmit map and two MACs. It writes a random table of fast and
 slow slots, descriptors and image, and checks every frame byte against its own
-frame model, every build request and launch count against its own schedule,
+frame model, including the two time datagrams of every system frame, whose
+time it computes from its transmit map and the latency of the copy's port
+(the two ports' latencies are 16 ns apart after rounding), every build request and launch count against its own schedule,
 the request time against the lead point, every cycle event, every report, and
 every gate decision against the rule above. Its phases cover dual launches,
 tag exhaustion, an image stall that makes a frame late, a transmit reset
@@ -526,22 +562,31 @@ it) by +12,345 ns, -20,000 ns, +3 and -3 fast cycles, +1,000,000,007 ns and
 -1,000,000,000 ns, each at a random point of the slow cycle, and checks that
 the first request of the new epoch is slot 0 at the model's boundary with the
 next cycle number, and that every later request follows the schedule of the
-new grid, the rest of the slow cycle with its fast slots alone. Last, it
+new grid, the rest of the slow cycle with its fast slots alone. The requests
+of the old epoch after a step must be, in order, the launches that the model
+still expected at the step, and every one of them up to the end of the step
+cycle must come before the first request of the new epoch. Last, it
 enables the ring again long after ``start_ns`` and checks that the first
 request is slot 0 at the first slow boundary whose lead point follows the
 enable, numbered by its grid index.
 
-Copies of the scheduler with deliberate test bugs, each applied to a copy
-outside the repository, were run on the three seeds of ``sched_table`` under
-Verilator. They are not part of the test suite.
+Copies of the units with deliberate test bugs, each applied to a copy
+outside the repository, were run to see that the testbenches fail. They are
+not part of the test suite. The first four were run on the three seeds of
+``sched_table`` under Verilator, the last two on seed 1 of their test under
+the four-state simulator.
 
 =============================================  ============================================
-Deliberate test bug                            Result on seeds 1 to 3
+Deliberate test bug                            Result
 =============================================  ============================================
 last rejection reason reported, not the first  reason mismatch on each seed
 swap at any fast boundary                      bank change inside a slow cycle on each seed
 frame time on the wire left out of the gap     ``RING_GAP`` mismatch on each seed
 copy without waiting for the tracker           the unit's assertion on the copy, each seed
+step cycle not recorded after a step           ``sched_table``: slots of the step cycle not
+                                               requested
+S mux keeps the egress time of P               ``ring_tx``: byte 32 of the S copy's system
+                                               frame 16 ns off
 =============================================  ============================================
 
 Known limits
@@ -549,11 +594,11 @@ Known limits
 
 - A dropped frame still takes the image lines that were requested for it,
   so an image memory that stalls holds the frames behind it as well.
-- A frame that the builder has handed to a transmit mux before a step is
-  sent at its old launch count, because ``bdc_launch_t`` carries no epoch and
-  the mux does not compare it. Until it does, a frame whose launch lies
-  within about the lead time after a step can leave away from its offset in
-  the new time.
+- A frame whose launch time lies within 256 ns after a step may already have
+  been started by its mux, and then leaves at its launch count of the old
+  time, away from its offset in the new time by the step.
+- A step cycle with many slots still to record holds the first requests of
+  the new time until the builder has dropped all but the last four of them.
 - A frame requested before a transmit reset is never launched, even when its
   launch time lies 2.048 us or more after the release. Its launch count would
   need a new conversion on the restarted transmit count, which the mux does

@@ -599,9 +599,10 @@ Top-level tests
        for each step and the last two cycles before the next step good, and
        the rises of ``sync_out[0]`` and ``sync_out[2]`` away from the steps
        on their programmed phases in the new time
-     - exists, known failing on seed 1 under the four-state simulator:
-       frames still launch on the old grid after a forward step, and 7 of
-       16 first boundaries on ring 0 are as specified
+     - exists, known failing on seed 1 under the four-state simulator with
+       five failures, each a frame launched on its old offset about 100 ns
+       before a step and checked after it against the new time (see "Known
+       issues"); 16 of 16 first boundaries on both rings as specified
    * - ``top_reenable``
      - ring 0 disabled at the build point and after slot 0, and enabled
        again after 0 to 6 µs, retried every microsecond while refused, with

@@ -395,6 +395,9 @@ package bdc_pkg;
     logic [CYCLE_W-1:0] cycle;
     logic [NS_W-1:0]    launch_ns;
     logic               time_dgs;
+    logic [EPOCH_W-1:0] epoch;
+    // egress time of the S copy, which the S mux writes into its time datagrams
+    logic [NS_W-1:0]    secondary_egress_ns;
   } bdc_launch_t;
 
   // where a transmit mux takes a frame from

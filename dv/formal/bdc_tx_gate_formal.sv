@@ -55,6 +55,8 @@ module bdc_tx_gate_formal (
       .now_ns                 (now_ns),
       .guard_ns               (guard_ns),
       .lead_ns                (32'd10000),
+      // every launch of the current epoch, so none is dropped as stale
+      .epoch                  (launch.epoch),
       .red_state              (red_state),
       .time_form              ('0),
       .slot_read_valid        (),

@@ -25,9 +25,9 @@ module bdc_frame_builder #(
     input  logic                    [    bdc_pkg::NS_W-1:0] now_ns,
     // step epoch of the time base, against that of each request
     input  logic                    [ bdc_pkg::EPOCH_W-1:0] epoch,
-    // egress time of the system frame
+    // egress time of the system frame, with the latency of each copy's port
     input  map_t                                            tx_map,
-    input  logic                    [                 23:0] tx_latency,
+    input  logic                    [                 23:0] tx_latency        [bdc_pkg::COPIES],
     // block datagrams of the system frame
     input  logic                                            time_dgs,
     input  logic                    [                 15:0] ref_address,
@@ -516,7 +516,7 @@ module bdc_frame_builder #(
   logic [DG_HEADER_BYTES-1:0][7:0] sys_byte;
   logic                         sys_more;
   logic                         egress_valid_q;
-  logic      [        NS_W-1:0] egress_ns_q;
+  logic      [        NS_W-1:0] egress_ns_q       [COPIES];
 
   logic                         chunk_valid;
   logic                         chunk_counted;
@@ -615,7 +615,7 @@ module bdc_frame_builder #(
       time_byte[d*TIME_DG_BYTES] = CMD_REF_TIME;
       time_byte[d*TIME_DG_BYTES+6] = 8'd8;
       for (int b = 0; b < 8; b++) begin
-        time_byte[d*TIME_DG_BYTES+10+b] = egress_ns_q[8*b+:8];
+        time_byte[d*TIME_DG_BYTES+10+b] = egress_ns_q[0][8*b+:8];
       end
     end
     time_byte[1] = 8'h80;
@@ -1032,8 +1032,8 @@ module bdc_frame_builder #(
   bdc_count_to_time_rsp_t convert_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                   fine_valid_q;
-  logic [           23:0] fine_q;
-  logic [           31:0] latency_q;
+  logic [           23:0] fine_q            [COPIES];
+  logic [           31:0] latency_q         [COPIES];
   logic [      NS_W-1:0] coarse_q;
 
   assign convert_valid = gen_state_q == GEN_IDLE && frame_job_valid && frame_job.slot == '0;
@@ -1072,23 +1072,33 @@ module bdc_frame_builder #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fine_valid_q <= 1'b0;
-      fine_q <= '0;
       coarse_q <= '0;
-      latency_q <= '0;
       egress_valid_q <= 1'b0;
-      egress_ns_q <= '0;
+      for (int c = 0; c < COPIES; c++) begin
+        fine_q[c] <= '0;
+        latency_q[c] <= '0;
+        egress_ns_q[c] <= '0;
+      end
     end else begin
-      latency_q <= 32'(tx_latency) + SfdLead + 32'h80;
       fine_valid_q <= convert_rsp_valid;
       if (convert_rsp_valid) begin
-        fine_q <= 24'(({convert_rsp.at.ns[23:0], convert_rsp.at.frac[31:24]} + latency_q) >> 8);
         coarse_q <= convert_rsp.at.ns;
       end
       if (convert_valid) begin
         egress_valid_q <= 1'b0;
       end else if (fine_valid_q) begin
         egress_valid_q <= 1'b1;
-        egress_ns_q <= {coarse_q[NS_W-1:24] + (NS_W - 24)'(fine_q < coarse_q[23:0]), fine_q};
+      end
+      for (int c = 0; c < COPIES; c++) begin
+        latency_q[c] <= 32'(tx_latency[c]) + SfdLead + 32'h80;
+        if (convert_rsp_valid) begin
+          fine_q[c] <= 24'(({convert_rsp.at.ns[23:0], convert_rsp.at.frac[31:24]} + latency_q[c]) >>
+                           8);
+        end
+        if (!convert_valid && fine_valid_q) begin
+          egress_ns_q[c] <= {coarse_q[NS_W-1:24] + (NS_W - 24)'(fine_q[c] < coarse_q[23:0]),
+                             fine_q[c]};
+        end
       end
     end
   end
@@ -1253,6 +1263,8 @@ module bdc_frame_builder #(
     launch_in.cycle = frame_q.cycle;
     launch_in.launch_ns = frame_q.launch_ns;
     launch_in.time_dgs = time_q;
+    launch_in.epoch = frame_q.epoch;
+    launch_in.secondary_egress_ns = egress_ns_q[1];
   end
 
   for (genvar c = 0; c < COPIES; c++) begin : g_launch

@@ -196,34 +196,56 @@ module bdc_sched #(
   // time steps
 
   // A step of system time comes with a new epoch in the same cycle. The
-  // pacer then stops, drops what it has walked and searches the first
-  // boundary of the grid whose lead point still lies ahead in the new time.
-  // Requests made before the step carry the old epoch and are dropped by the
-  // builder.
+  // frames of the cycle in progress that were not yet requested are then
+  // requested at once with the old epoch, so the builder takes a tag for
+  // each, drops it and reports it not launched, and their slots retire with
+  // zero inputs. The pacer then stops, drops what it has walked and searches
+  // the first boundary of the grid whose lead point lies ahead of the first
+  // value of the new time. Requests made before the step carry the old epoch
+  // and are dropped by the builder or the transmit mux.
   logic [EPOCH_W-1:0] epoch_q;
   logic               step_request_q;
+  logic               step_seen;
+  logic [   NS_W-1:0] step_now_q;
+  logic               skipping_q;
+  logic [EPOCH_W-1:0] skip_epoch_q;
+  logic               skip_end;
   logic               anchor_start;
   logic [   NS_W-1:0] anchor_boundary_ns;
   logic [       15:0] anchor_position;
   logic               stepping;
   logic               restart_pending;
+  logic               open_q;
+
+  assign step_seen = epoch != epoch_q && enable_q && run_q != RUN_IDLE;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       epoch_q <= '0;
       step_request_q <= 1'b0;
+      step_now_q <= '0;
+      skipping_q <= 1'b0;
+      skip_epoch_q <= '0;
     end else begin
       epoch_q <= epoch;
-      if (epoch != epoch_q && enable_q && run_q != RUN_IDLE) begin
+      if (step_seen) begin
         step_request_q <= 1'b1;
+        step_now_q <= now_ns;
       end else if (anchor_start || !enable_q || run_q == RUN_IDLE) begin
         step_request_q <= 1'b0;
+      end
+      // only a cycle still open has slots left to record
+      if (step_seen && running && run_q == RUN_ACTIVE && open_q && !stepping) begin
+        skipping_q <= 1'b1;
+        skip_epoch_q <= epoch_q;
+      end else if (skip_end || !running) begin
+        skipping_q <= 1'b0;
       end
     end
   end
 
   assign anchor_start = step_request_q && running && run_q == RUN_ACTIVE && !anchor_busy &&
-      !restart_pending;
+      !restart_pending && !skipping_q;
   assign stepping = step_request_q || anchor_busy || anchor_done;
 
   bdc_sched_anchor u_anchor (
@@ -231,7 +253,7 @@ module bdc_sched #(
       .rst_n           (rst_n),
       .start           (anchor_start || search_go_q),
       .cancel          (!enable_q),
-      .now_ns          (now_ns),
+      .now_ns          (run_q == RUN_SEARCH ? now_ns : step_now_q),
       .grid_ns         (start_ns_q),
       .fast_ns         (fast_ns_q),
       .slow_ns         (slow_ns_q),
@@ -317,10 +339,11 @@ module bdc_sched #(
   logic [   NS_W-1:0] slow_start_ns;
   logic [CYCLE_W-1:0] anchor_cycle;
   logic               walking;
-  logic               open_q;
+  logic               listing;
 
   assign restart_pending = restart_q;
   assign walking = running && !stepping;
+  assign listing = walking || skipping_q;
   assign cursor_restart = cursor_start || restart_q || (anchor_done && running);
   assign cursor_start_ns = anchor_done ? anchor_boundary_ns :
       (restart_q ? restart_ns_q : first_ns_q);
@@ -360,7 +383,7 @@ module bdc_sched #(
   ) u_fast (
       .clk           (clk),
       .rst_n         (rst_n),
-      .run           (walking || (anchor_done && running)),
+      .run           (listing || (anchor_done && running)),
       .start         (cursor_restart),
       .start_cycle   (cursor_start_cycle),
       .start_after_boundary(restart_q),
@@ -389,7 +412,7 @@ module bdc_sched #(
   ) u_slow (
       .clk           (clk),
       .rst_n         (rst_n),
-      .run           (walking || (anchor_done && running)),
+      .run           (listing || (anchor_done && running)),
       .start         (cursor_restart),
       .start_cycle   (cursor_start_cycle),
       .start_after_boundary(1'b0),
@@ -468,7 +491,7 @@ module bdc_sched #(
       high_equal_q <= 1'b0;
       fast_low_not_greater_q <= 1'b0;
     end else begin
-      compare_valid_q <= walking && fast_valid && slow_valid && !pop_fast && !pop_slow &&
+      compare_valid_q <= listing && fast_valid && slow_valid && !pop_fast && !pop_slow &&
           !swap_fire && !restart_q;
       fast_high_less_q <= fast_launch_ns[NS_W-1:32] < slow_launch_ns[NS_W-1:32];
       high_equal_q <= fast_launch_ns[NS_W-1:32] == slow_launch_ns[NS_W-1:32];
@@ -483,8 +506,12 @@ module bdc_sched #(
   // an open cycle closes, which leaves out the first boundary of a run and a
   // boundary chosen again after a step.
   assign closing = pick_fast && fast_boundary && (open_q || (fire && next_q.boundary));
-  assign select = walking && compare_valid_q && fast_valid && slow_valid && next_free &&
-      !(closing && closed_pending_q) && !swap_fire && !restart_q;
+  // While the step cycle is recorded, the walk stops at the next boundary.
+  assign select = listing && epoch == epoch_q && compare_valid_q && fast_valid && slow_valid &&
+      next_free && !(closing && closed_pending_q) && !swap_fire && !restart_q &&
+      !(skipping_q && pick_fast && fast_boundary);
+  assign skip_end = skipping_q && (next_valid_q ? next_q.boundary :
+      (compare_valid_q && fast_valid && slow_valid && pick_fast && fast_boundary));
   assign pop_fast = select && pick_fast;
   assign pop_slow = select && !pick_fast;
   assign fast_ready = pop_fast;
@@ -543,7 +570,7 @@ module bdc_sched #(
       // the first boundary of a run starts a slow cycle
       slow_position_q <= slow_multiple_q - 1'b1;
       cycle_q <= first_cycle_q;
-    end else if (stepping) begin
+    end else if (stepping && !skipping_q) begin
       next_valid_q <= 1'b0;
       if (anchor_done) begin
         slow_position_q <= (anchor_position == '0 ? slow_multiple_q : anchor_position) - 1'b1;
@@ -614,8 +641,13 @@ module bdc_sched #(
   // first of the next, so a boundary waits until every earlier request is done.
   assign swap_allowed = !next_q.boundary || resolved_all;
   assign fire_build = next_q.build;
-  assign fire = running && !stepping && epoch == epoch_q && lead_reached && swap_allowed &&
+  // the frames of the step cycle go at once, whatever their lead point
+  logic skip_fire;
+
+  assign skip_fire = running && skipping_q && next_valid_q && !next_q.boundary &&
       (!fire_build || (pending_room && launch_room));
+  assign fire = skip_fire || (running && !stepping && epoch == epoch_q && lead_reached &&
+      swap_allowed && (!fire_build || (pending_room && launch_room)));
 
   // transmit count and build request
 
@@ -637,8 +669,9 @@ module bdc_sched #(
       .push_ns        (next_q.launch_ns),
       .push_copies    (launch_copies),
       .push_broken    (broken),
-      .push_epoch     (epoch),
+      .push_epoch     (skipping_q ? skip_epoch_q : epoch),
       .push_bank      (fire_bank),
+      .push_skip      (skipping_q),
       .room           (pending_room),
       .build_req_valid(build_req_valid),
       .build_req_ready(build_req_ready),
@@ -807,6 +840,7 @@ module bdc_sched #(
       .running          (running),
       .flush_edge       (flush_edge),
       .anchor_start     (anchor_start),
+      .hold             (stepping),
       .now_ns           (now_ns),
       .start_ns         (ctrl.start_ns),
       .lead_ns          (ctrl.lead_ns),
@@ -860,8 +894,15 @@ module bdc_sched #(
   assert property (@(posedge clk) disable iff (!rst_n) restart_q |-> !select)
   else $error("bdc_sched: item taken while the cursors restart");
 
-  assert property (@(posedge clk) disable iff (!rst_n) stepping |-> !fire && !select)
+  assert property (@(posedge clk) disable iff (!rst_n) stepping && !skipping_q |-> !fire && !select)
   else $error("bdc_sched: request made during a step");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   skipping_q && fire |-> !next_q.boundary && !swap_fire)
+  else $error("bdc_sched: boundary requested while the step cycle is recorded");
+
+  assert property (@(posedge clk) disable iff (!rst_n) anchor_start |-> !skipping_q)
+  else $error("bdc_sched: boundary search started before the step cycle was recorded");
 
   assert property (@(posedge clk) disable iff (!rst_n) anchor_start |-> !restart_q && !flush_edge)
   else $error("bdc_sched: step search started with a restart");

@@ -9,6 +9,8 @@ module bdc_sched_gate #(
     input  logic                       running,
     input  logic                       flush_edge,
     input  logic                       anchor_start,
+    // a step is being handled, and no launch is known
+    input  logic                       hold,
     input  logic [  bdc_pkg::NS_W-1:0] now_ns,
     input  logic [  bdc_pkg::NS_W-1:0] start_ns,
     input  logic [               31:0] lead_ns,
@@ -169,7 +171,7 @@ module bdc_sched_gate #(
       if (!rst_n) begin
         launch_known_q[c] <= 1'b1;
       end else begin
-        launch_known_q[c] <= !enable || launch_queue_valid[c] || item_valid;
+        launch_known_q[c] <= !enable || ((launch_queue_valid[c] || item_valid) && !hold);
       end
     end
 

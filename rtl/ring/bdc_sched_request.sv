@@ -16,6 +16,8 @@ module bdc_sched_request #(
     input  logic                              push_broken,
     input  logic       [bdc_pkg::EPOCH_W-1:0] push_epoch,
     input  logic                              push_bank,
+    // a frame of the step cycle, dropped by the builder, needs no count
+    input  logic                              push_skip,
     output logic                              room,
     // build requests
     output logic                              build_req_valid,
@@ -42,6 +44,7 @@ module bdc_sched_request #(
     logic               broken;
     logic [EPOCH_W-1:0] epoch;
     logic               bank;
+    logic               skip;
   } pending_t;
 
   logic       [                  3:0] converting_q;
@@ -64,6 +67,7 @@ module bdc_sched_request #(
   assign pending_in.broken = push_broken;
   assign pending_in.epoch = push_epoch;
   assign pending_in.bank = push_bank;
+  assign pending_in.skip = push_skip;
 
   logic                                 count_req_valid;
   bdc_time_to_count_req_t               count_req;
@@ -150,7 +154,7 @@ module bdc_sched_request #(
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (!running),
-      .in_valid (count_rsp_valid && pending_valid && count_rsp_ok),
+      .in_valid (count_rsp_valid && pending_valid && (count_rsp_ok || pending_out.skip)),
       .in_ready (request_in_ready),
       .in_data  (request_in),
       .out_valid(build_req_valid),
@@ -159,7 +163,7 @@ module bdc_sched_request #(
       .count    (request_count)
   );
 
-  assign unmapped = count_rsp_valid && pending_valid && !count_rsp_ok;
+  assign unmapped = count_rsp_valid && pending_valid && !count_rsp_ok && !pending_out.skip;
   assign unmapped_copies = pending_out.copies;
   assign idle = converting_q == '0;
 
@@ -180,7 +184,7 @@ module bdc_sched_request #(
   else $error("bdc_sched_request: conversion count overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   count_rsp_valid && count_rsp_ok |-> request_in_ready)
+                   count_rsp_valid && (count_rsp_ok || pending_out.skip) |-> request_in_ready)
   else $error("bdc_sched_request: build request queue overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n) push |-> pending_in_ready)

@@ -18,6 +18,8 @@ module bdc_tx_mux #(
     input  logic           [    bdc_pkg::NS_W-1:0] now_ns,
     input  logic           [                 31:0] guard_ns,
     input  logic           [                 31:0] lead_ns,
+    // step epoch of the time base, against that of each cyclic frame
+    input  logic           [ bdc_pkg::EPOCH_W-1:0] epoch,
     // mode and ports of the ring, form of the time datagrams of this copy
     // (only the mode and this port's open bit are used)
     /* verilator lint_off UNUSEDSIGNAL */
@@ -113,6 +115,8 @@ module bdc_tx_mux #(
   localparam int unsigned SourceDgWord = SOURCE_DG_OFFSET / WORD_BYTES;
   localparam int unsigned MainDgWord = MAIN_DG_OFFSET / WORD_BYTES;
   localparam int unsigned CommandLow = 8 * (SOURCE_DG_OFFSET % WORD_BYTES);
+  localparam int unsigned SourceTimeWord = (SOURCE_DG_OFFSET + DG_HEADER_BYTES) / WORD_BYTES;
+  localparam int unsigned MainTimeWord = (MAIN_DG_OFFSET + DG_HEADER_BYTES) / WORD_BYTES;
   localparam int unsigned AbortSlots = 2 * PendingDepth;
   localparam int unsigned AbortIndexWidth = $clog2(AbortSlots);
   localparam logic [31:0] DecisionLead = 32'd256;
@@ -120,6 +124,7 @@ module bdc_tx_mux #(
   typedef struct packed {
     bdc_tx_source_e         source;
     logic                   skipped;
+    logic                   stale;
     logic [TAG_W-1:0]       tag;
     logic [GEN_W-1:0]       gen;
     logic [SLOT_W-1:0]      slot;
@@ -162,11 +167,11 @@ module bdc_tx_mux #(
       due_low_past_q <= 1'b0;
       due_valid_q <= 1'b0;
     end else begin
-      due_low_valid_q <= launch_valid && !start_cyclic;
+      due_low_valid_q <= launch_valid && !launch_ready;
       due_low_q <= {1'b0, launch.launch_ns[31:0]} - {1'b0, DecisionLead};
-      due_high_valid_q <= due_low_valid_q && launch_valid && !start_cyclic;
+      due_high_valid_q <= due_low_valid_q && launch_valid && !launch_ready;
       due_high_q <= launch.launch_ns[NS_W-1:32] - 32'(due_low_q[32]);
-      due_valid_q <= due_high_valid_q && launch_valid && !start_cyclic;
+      due_valid_q <= due_high_valid_q && launch_valid && !launch_ready;
       due_high_past_q <= now_ns[NS_W-1:32] > due_high_q;
       due_high_equal_q <= now_ns[NS_W-1:32] == due_high_q;
       due_low_past_q <= now_ns[31:0] >= due_low_q[31:0];
@@ -203,6 +208,7 @@ module bdc_tx_mux #(
   logic           [                  7:0]   piece_q;
   time_form_t                               form_q;
   logic           [          COUNT_W-1:0]   launch_count_q;
+  logic           [             NS_W-1:0]   egress_q;
   logic           [      REPORT_ID_W-1:0]   id_q;
   logic           [    OutCountWidth-1:0]   out_count;
   logic                                     out_ready;
@@ -233,19 +239,29 @@ module bdc_tx_mux #(
   logic           [            TAG_W-1:0]   skip_tag_q;
   logic           [            GEN_W-1:0]   skip_gen_q;
   logic                                     push_skip;
+  logic                                     stale;
+  logic                                     drop_stale;
   logic           [        LEN_W-1:0]       stream_bytes;
 
   // a committed acyclic frame goes ahead of the next cyclic one
   assign start_acyclic = !active_q && acyclic_pending_q && pending_ready;
   // An offered commit goes first, so that the commit's ready comes from
   // flops; the cyclic frame starts a cycle later, well within its 256 ns.
-  assign start_cyclic = !active_q && !acyclic_pending_q && launch_valid && due && pending_ready &&
-      !updating && !gate_commit_valid;
+  assign start_cyclic = !active_q && !acyclic_pending_q && launch_valid && !stale && due &&
+      pending_ready && !updating && !gate_commit_valid;
   assign skip = start_cyclic && !send;
   assign start_stream = start_acyclic || (start_cyclic && send);
-  assign launch_ready = start_cyclic;
-  assign push_skip = skip_pending_q && !start_acyclic && !start_cyclic && pending_ready;
-  assign pending_push = start_acyclic || start_cyclic || push_skip;
+
+  // A frame built before the last step has a launch count of the old time,
+  // so it is taken at once, released and reported as not sent. It waits for
+  // the frame in progress, because the builder frees its memory in order.
+  assign stale = launch.epoch != epoch;
+  assign drop_stale = !active_q && !acyclic_pending_q && launch_valid && stale && pending_ready;
+
+  assign launch_ready = start_cyclic || drop_stale;
+  assign push_skip = skip_pending_q && !start_acyclic && !start_cyclic && !drop_stale &&
+      pending_ready;
+  assign pending_push = start_acyclic || start_cyclic || drop_stale || push_skip;
   assign gate_skip_ready = !skip_pending_q;
 
   assign stream_bytes = start_acyclic ? padded_bytes(acyclic_q.bytes) : launch.bytes;
@@ -312,6 +328,7 @@ module bdc_tx_mux #(
       piece_q <= '0;
       form_q <= '0;
       launch_count_q <= '0;
+      egress_q <= '0;
       id_q <= '0;
       frame_release <= 1'b0;
       drop_q <= 1'b0;
@@ -330,7 +347,7 @@ module bdc_tx_mux #(
       end else if (push_skip) begin
         skip_pending_q <= 1'b0;
       end
-      frame_release <= skip;
+      frame_release <= skip || drop_stale;
       outstanding_q <= outstanding_q + (OutCountWidth + 1)'(read_fire) -
           (OutCountWidth + 1)'(data_valid && source_q != SOURCE_FORWARD);
       if (!tx_domain_ready) begin
@@ -364,6 +381,7 @@ module bdc_tx_mux #(
           time_dgs_q <= launch.time_dgs;
           form_q <= time_form;
           launch_count_q <= launch.launch_count;
+          egress_q <= launch.secondary_egress_ns;
         end
       end else if (active_q) begin
         if (read_fire) begin
@@ -458,6 +476,17 @@ module bdc_tx_mux #(
         (source_q == SOURCE_FORWARD || !form_q.main)) begin
       out_word.word.data[CommandLow+:8] = CMD_NOP;
     end
+    // the S copy carries the egress time of its own port
+    if (time_dgs_q && copy && source_q == SOURCE_CYCLIC) begin
+      if (return_index_q == FrameWordsWidth'(SourceTimeWord) ||
+          return_index_q == FrameWordsWidth'(MainTimeWord)) begin
+        out_word.word.data = egress_q[31:0];
+      end
+      if (return_index_q == FrameWordsWidth'(SourceTimeWord + 1) ||
+          return_index_q == FrameWordsWidth'(MainTimeWord + 1)) begin
+        out_word.word.data = egress_q[NS_W-1:32];
+      end
+    end
     out_word.word.bytes = 3'd4;
     if (return_index_q == words_q - 1'b1 && tail_bytes_q != '0) begin
       out_word.word.bytes = {1'b0, tail_bytes_q};
@@ -503,7 +532,8 @@ module bdc_tx_mux #(
       pending_in.gen = acyclic_q.gen;
     end else begin
       pending_in.source = SOURCE_CYCLIC;
-      pending_in.skipped = !send;
+      pending_in.skipped = !send || drop_stale;
+      pending_in.stale = drop_stale;
       pending_in.tag = launch.tag;
       pending_in.gen = launch.gen;
       pending_in.slot = launch.slot;
@@ -623,6 +653,7 @@ module bdc_tx_mux #(
     report.source = pending_out.source;
     if (head_skipped) begin
       report.launched = 1'b0;
+      report.late = pending_out.stale;
     end else if (head_aborted) begin
       report.aborted = 1'b1;
     end else begin
@@ -836,6 +867,13 @@ module bdc_tx_mux #(
   end
 
 `ifndef SYNTHESIS
+  // the time values of both time datagrams lie on whole words
+  initial begin
+    assert ((SOURCE_DG_OFFSET + DG_HEADER_BYTES) % WORD_BYTES == 0 &&
+            (MAIN_DG_OFFSET + DG_HEADER_BYTES) % WORD_BYTES == 0)
+    else $error("bdc_tx_mux: time values not word aligned");
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
         launch_valid,
@@ -953,6 +991,14 @@ module bdc_tx_mux #(
 
   assert property (@(posedge clk) disable iff (!rst_n) !(start_acyclic && start_cyclic))
   else $error("bdc_tx_mux: two frames started at once");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   launch_valid |-> !$isunknown(launch.epoch) && !$isunknown(epoch))
+  else $error("bdc_tx_mux: unknown epoch");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drop_stale |-> !start_cyclic && !start_acyclic && !push_skip)
+  else $error("bdc_tx_mux: stale frame dropped with another start");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    gate_skip_valid |-> !(gate_commit_valid && gate_commit_start_valid))

@@ -17,6 +17,10 @@ module bdc_ring_tx_tb;
   localparam int unsigned ImageBytes = Cfg.image_bytes;
   localparam int unsigned Watchdog = 3_000_000;
   localparam logic RingIndex = 1'b1;
+  // port latencies of P and S in 1/256 ns, apart by more than a nanosecond
+  // and away from a tie of the rounding, and the time source of the system frame
+  localparam logic [23:0] TxLatency[COPIES] = '{24'd5000, 24'd9100};
+  localparam logic [15:0] RefAddress = 16'h1001;
 
   // request timing, in core cycles after the lead point: two for the split
   // compare, seven for the count conversion and two for the queues
@@ -201,9 +205,9 @@ module bdc_ring_tx_tb;
       .now_ns            (now_ns),
       .epoch             (8'd3),
       .tx_map            (tx_map),
-      .tx_latency        (24'd0),
-      .time_dgs          (1'b0),
-      .ref_address       (16'h0000),
+      .tx_latency        (TxLatency),
+      .time_dgs          (1'b1),
+      .ref_address       (RefAddress),
       .sys_dg_valid      ('0),
       .sys_dg_ready      (),
       .sys_dg            ('{default: '0}),
@@ -255,8 +259,9 @@ module bdc_ring_tx_tb;
         .now_ns            (now_ns),
         .guard_ns          (ctrl.guard_ns),
         .lead_ns           (ctrl.lead_ns),
+        .epoch             (8'd3),
         .red_state         (TbRedState),
-        .time_form         ('0),
+        .time_form         ('1),
         .slot_read_valid   (),
         .slot_read_ready   (1'b0),
         .slot_read_slot    (),
@@ -1032,6 +1037,8 @@ module bdc_ring_tx_tb;
 
   // MAC models and the independent frame model
 
+  longint time_frames_checked[COPIES];
+
   function automatic void model_frame(int tag, bit copy, ref logic [7:0] bytes[$]);
     tag_record_t        r = tag_records[tag];
     bdc_slot_t          s = slot_model[r.slot];
@@ -1050,10 +1057,32 @@ module bdc_ring_tx_tb;
       bdc_desc_t d = desc_model[(s.first_desc+i)%Cfg.descriptors];
       area += 12 + d.out_len + d.in_len;
     end
+    if (r.slot == 0) area += 2 * TIME_DG_BYTES;
     bytes.push_back(8'(area));
     bytes.push_back({1'b1, 1'b0, 3'b000, 3'(area >> 8)});
     bytes.push_back(8'(r.cycle));
     bytes.push_back(8'(r.cycle >> 8));
+    // the system frame opens with the source and main-time datagrams, both
+    // REF_TIME here, holding the egress time of this copy's own port: the
+    // time of the launch count on the map, 64 ns to the byte after the SFD
+    // and the port latency, rounded to ns
+    if (r.slot == 0) begin
+      longint egress = map_base_ns + longint'(r.count) * 8 + 64 + (longint'(TxLatency[copy]) + 128) / 256;
+      for (int g = 0; g < 2; g++) begin
+        logic [31:0] address = (g == 0) ? 32'(RefAddress) : 32'h0000_FFFF;
+        bytes.push_back(CMD_REF_TIME);
+        bytes.push_back((g == 0 || s.desc_count != 0) ? 8'h80 : 8'h00);
+        for (int b = 0; b < 4; b++) bytes.push_back(address[8*b+:8]);
+        bytes.push_back(8'd8);
+        bytes.push_back(8'd0);
+        bytes.push_back(8'd0);
+        bytes.push_back(8'd0);
+        for (int b = 0; b < 8; b++) bytes.push_back(8'(egress >> (8 * b)));
+        bytes.push_back(8'h00);
+        bytes.push_back(8'h00);
+      end
+      time_frames_checked[copy]++;
+    end
     for (int i = 0; i < s.desc_count; i++) begin
       bdc_desc_t d = desc_model[(s.first_desc+i)%Cfg.descriptors];
       bytes.push_back(d.command);
@@ -1675,10 +1704,14 @@ module bdc_ring_tx_tb;
     if (gate_near_open == 0 || gate_near_close == 0)
       fail("gate never decided within 16 ns of the guard band on both sides");
     if (frames_dual == 0) fail("no frame on the S port");
+    if (time_frames_checked[0] == 0 || time_frames_checked[1] == 0)
+      fail("no system frame with its time datagrams checked on both ports");
     if (seed % 2 == 1 && commits_rejected == 0) fail("order error not rejected by the commit");
 
     $display("frames %0d (S %0d), requests %0d, closed %0d, late %0d, untagged %0d",
              frames_checked, frames_dual, requests_seen, closed_events, late_reports, no_tag_seen);
+    $display("system frames with time datagrams: %0d on P, %0d on S", time_frames_checked[0],
+             time_frames_checked[1]);
     $display("gate open %0d closed %0d, near edge open %0d closed %0d, export checks %0d",
              gate_opens, gate_closes, gate_near_open, gate_near_close, export_checks);
     $display("transmit reset: flushed %0d, aborted %0d, in reset %0d, cut %0d",

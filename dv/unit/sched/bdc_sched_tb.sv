@@ -563,11 +563,28 @@ module bdc_sched_tb;
   longint  stale_requests;
   longint  anchors_seen;
 
+  // the launches still expected at a step, which the scheduler requests at
+  // once with the old epoch up to the end of the step cycle
+  longint  skip_launch[$];
+  int      skip_slot[$];
+  int      skip_index;
+  longint  skips_checked;
+  longint  last_boundary_ns;
+
   always @(posedge clk) begin
-    if (rst_n && checking && build_req_valid && build_req_ready && build_req.slot == 0)
+    automatic longint step_cycle_end = last_boundary_ns + FastNs;
+    if (rst_n && checking && build_req_valid && build_req_ready && build_req.slot == 0) begin
       last_boundary_cycle = longint'(build_req.cycle);
+      last_boundary_ns = longint'(build_req.launch_ns);
+    end
     if (rst_n && checking && build_req_valid && build_req_ready && build_req.epoch != epoch) begin
       stale_requests++;
+      if (skip_index >= skip_slot.size() || build_req.slot != skip_slot[skip_index] ||
+          longint'(build_req.launch_ns) != skip_launch[skip_index])
+        fail($sformatf("request of an old epoch for slot %0d at %0d, expected %s", build_req.slot,
+                       build_req.launch_ns, skip_index >= skip_slot.size() ? "none" :
+                       $sformatf("slot %0d at %0d", skip_slot[skip_index], skip_launch[skip_index])));
+      else skip_index++;
     end else if (rst_n && checking && build_req_valid && build_req_ready) begin
       automatic longint lead_point = longint'(build_req.launch_ns) - LeadNs;
       automatic longint slack = longint'(now_ns) - lead_point;
@@ -575,8 +592,18 @@ module bdc_sched_tb;
         automatic longint k;
         automatic longint position;
         launch_t partial[$];
+        automatic int left = 0;
         anchor_expected = 1'b0;
         anchors_seen++;
+        // every slot of the step cycle has been requested before the new boundary
+        foreach (skip_launch[i]) if (i >= skip_index && skip_launch[i] < step_cycle_end) left++;
+        if (left != 0)
+          fail($sformatf("%0d slots of the step cycle before %0d not requested after a step", left,
+                         step_cycle_end));
+        skips_checked += skip_index;
+        skip_launch.delete();
+        skip_slot.delete();
+        skip_index = 0;
         // a boundary whose lead point lies within 16 ns of the limit may be taken or skipped
         if (build_req.slot != 0 ||
             !(longint'(build_req.launch_ns) == anchor_ns ||
@@ -675,6 +702,13 @@ module bdc_sched_tb;
     foreach (live[i]) live[i].retire_ns += delta_ns;
     @(negedge clk);
     t_new = longint'(now_ns);
+    skip_launch.delete();
+    skip_slot.delete();
+    skip_index = 0;
+    foreach (expected[i]) begin
+      skip_launch.push_back(expected_base + expected[i].offset);
+      skip_slot.push_back(expected[i].slot);
+    end
     anchor_limit_ns = t_new + 1024;
     target = anchor_limit_ns + LeadNs;
     k = target <= start_ns ? 0 : (target - start_ns + FastNs - 1) / FastNs;
@@ -958,8 +992,9 @@ module bdc_sched_tb;
     if (errors == 0 && requests_checked < 200) fail("too few build requests checked");
     $display("bdc_sched_tb: %0d requests in %0d slow cycles, %0d swaps, %0d TABLE causes",
              requests_checked, slow_cycles_seen, swaps_at_boundary, table_events);
-    $display("bdc_sched_tb: %0d steps, %0d requests of an old epoch", anchors_seen,
-             stale_requests);
+    $display("bdc_sched_tb: %0d steps, %0d requests of an old epoch, %0d of them checked",
+             anchors_seen, stale_requests, skips_checked);
+    if (errors == 0 && skips_checked == 0) fail("no request of a step cycle checked");
     $display("bdc_sched_tb: BUSY at most %0d cycles after a swap, %0d order cases over a copy",
              busy_cycles_max, order_cases);
     if (errors == 0) $display("PASS bdc_sched_tb seed %0d", seed);
