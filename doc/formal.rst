@@ -45,13 +45,16 @@ check holds across the wrap of the 64-bit time. It asserts two properties.
 
 The harness ``bdc_tx_gate_formal`` instantiates ``bdc_tx_mux`` with the
 default configuration and leaves every input free, the ring's mode and open
-ports included, except that the proof starts with one reset and every length
-(launch, request and commit) is at most 1,514 bytes. The proof therefore
+ports included, except that the proof starts with one reset, every length
+(launch, request and commit) is at most 1,514 bytes, and the mux's epoch and
+that of every launch offered are zero. A launch of an old epoch, which the mux drops
+without counting it in its busy time, is therefore outside the proof. The proof therefore
 holds in normal, broken and reversed mode. The mux counts every cyclic launch
 of its ring in its busy time whether it sends the frame or not, so the mode
 changes only which copies go out. The gate does not tell the sources of
 acyclic frames apart, so the property holds alike for DMA, DC engine and
-forwarded frames, which all pass through it. The mux's busy-until pipeline is tied to the checker's busy time
+forwarded frames, which all pass through it. The busy-until pipeline of the
+mux (in its submodule ``bdc_tx_mux_gate``) is tied to the checker's busy time
 by helper assertions on its internal registers, so that the induction does
 not start from states that cannot be reached. The gate property covers the
 decision from the values sampled at the request. A launch accepted between a

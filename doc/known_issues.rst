@@ -55,9 +55,11 @@ Features not built
      - The house limit of about 600 lines of logic a module is not met by
        ``bdc_return_proc`` (about 1,700 lines), ``bdc_frame_builder`` (about
        1,470), ``bdc_tag_tracker`` (about 1,250), ``bdc_dc_engine`` (about
-       1,180), ``bdc_sched_table`` (about 1,000), ``bdc_tx_mux`` (about
-       1,010) and ``bdc_sched`` (about 920). The DMA is split along its stages, and
-       the DC engine and the scheduler only in part.
+       1,180), ``bdc_sched_table`` (about 1,000) and ``bdc_sched`` (about
+       920). The DMA is split along its stages, and the DC engine, the
+       scheduler and the transmit mux only in part (the mux's busy-until time
+       and acyclic gate are ``bdc_tx_mux_gate``, which leaves about 580 lines
+       of logic in ``bdc_tx_mux``).
    * - Findings of the last design review
      - Q1 and Q3 of "Design review" (Healing, time steps and forwarding
        rules) are not fixed: the opening-time margin of a healing and the

@@ -429,6 +429,9 @@ differs from ``epoch`` was built before a step, and its launch count belongs
 to the old time. It is taken at once, without waiting for that point, as soon
 as no frame is being read, released without a read and reported with
 ``launched`` clear and ``late`` set. It never counts in the busy-until time.
+The compare is registered, one cycle behind the step, as the decision point
+is, so a launch whose decision point the old time reached before the step is
+still started, and none starts on the new time with a count of the old.
 
 The MAC reports its frames in order. Each report is matched to its frame by
 ``id`` and turned into a ``bdc_launch_report_t`` with the frame's tag, slot and
@@ -461,7 +464,8 @@ acyclic and forwarding sources join it there.
 Acyclic gate
 ~~~~~~~~~~~~
 
-The mux keeps the port's busy-until time. A cyclic launch moves it to the
+The mux keeps the port's busy-until time, in its submodule
+``bdc_tx_mux_gate`` together with the gate's decision pipeline. A cyclic launch moves it to the
 later of itself and the launch time, plus the frame's wire time. A committed
 acyclic frame moves it to the later of itself and the time of the commit,
 plus the frame's wire time. The wire time of a frame of n bytes without FCS is

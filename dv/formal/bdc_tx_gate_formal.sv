@@ -56,7 +56,7 @@ module bdc_tx_gate_formal (
       .guard_ns               (guard_ns),
       .lead_ns                (32'd10000),
       // every launch of the current epoch, so none is dropped as stale
-      .epoch                  (launch.epoch),
+      .epoch                  ('0),
       .red_state              (red_state),
       .time_form              ('0),
       .slot_read_valid        (),
@@ -150,30 +150,30 @@ module bdc_tx_gate_formal (
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      assert ((u_mux.update_stage_q & (u_mux.update_stage_q - 1'b1)) == '0);
-      assert (u_check.recent_update == u_mux.update_stage_q);
-      assert (u_mux.update_stage_q != '0 || u_mux.busy_q == u_check.busy_ns);
-      assert (u_mux.update_stage_q == '0 || u_mux.busy_q == before_ns);
-      assert (u_mux.update_stage_q == '0 || u_check.busy_ns == from_ns + u_check.wire_ns(
+      assert ((u_mux.u_gate.update_stage_q & (u_mux.u_gate.update_stage_q - 1'b1)) == '0);
+      assert (u_check.recent_update == u_mux.u_gate.update_stage_q);
+      assert (u_mux.u_gate.update_stage_q != '0 || u_mux.u_gate.busy_q == u_check.busy_ns);
+      assert (u_mux.u_gate.update_stage_q == '0 || u_mux.u_gate.busy_q == before_ns);
+      assert (u_mux.u_gate.update_stage_q == '0 || u_check.busy_ns == from_ns + u_check.wire_ns(
           update_bytes
       ));
-      assert (!u_mux.update_stage_q[0] || (u_mux.update_base_q == base_ns &&
-              19'(u_mux.update_wire_q) == 19'(u_check.wire_ns(
+      assert (!u_mux.u_gate.update_stage_q[0] || (u_mux.u_gate.update_base_q == base_ns &&
+              19'(u_mux.u_gate.update_wire_q) == 19'(u_check.wire_ns(
           update_bytes
       ))));
-      assert (!u_mux.update_stage_q[1] || (u_mux.busy_high_greater_q ==
-              (before_ns[NS_W-1:32] > base_ns[NS_W-1:32]) && u_mux.busy_high_equal_q ==
-              (before_ns[NS_W-1:32] == base_ns[NS_W-1:32]) && u_mux.busy_low_not_less_q ==
-              (before_ns[31:0] >= base_ns[31:0]) && u_mux.update_wire_q ==
+      assert (!u_mux.u_gate.update_stage_q[1] || (u_mux.u_gate.busy_high_greater_q ==
+              (before_ns[NS_W-1:32] > base_ns[NS_W-1:32]) && u_mux.u_gate.busy_high_equal_q ==
+              (before_ns[NS_W-1:32] == base_ns[NS_W-1:32]) && u_mux.u_gate.busy_low_not_less_q ==
+              (before_ns[31:0] >= base_ns[31:0]) && u_mux.u_gate.update_wire_q ==
               19'(u_check.wire_ns(
           update_bytes
       ))));
-      assert (!u_mux.update_stage_q[2] || (u_mux.update_from_q == from_ns &&
-              u_mux.update_wire_q == 19'(u_check.wire_ns(
+      assert (!u_mux.u_gate.update_stage_q[2] || (u_mux.u_gate.update_from_q == from_ns &&
+              u_mux.u_gate.update_wire_q == 19'(u_check.wire_ns(
           update_bytes
       ))));
-      assert (!u_mux.update_stage_q[3] || (u_mux.update_from_q == from_ns &&
-              u_mux.update_low_q == {1'b0, from_ns[31:0]} + 33'(u_check.wire_ns(
+      assert (!u_mux.u_gate.update_stage_q[3] || (u_mux.u_gate.update_from_q == from_ns &&
+              u_mux.u_gate.update_low_q == {1'b0, from_ns[31:0]} + 33'(u_check.wire_ns(
           update_bytes
       ))));
     end
@@ -187,6 +187,7 @@ module bdc_tx_gate_formal (
   always_comb begin
     assume (rst_n == !start_q);
     assume (launch.bytes <= LEN_W'(MAX_FRAME_BYTES));
+    assume (launch.epoch == '0);
     assume (gate_req_bytes <= LEN_W'(MAX_FRAME_BYTES));
     assume (gate_commit_bytes <= LEN_W'(MAX_FRAME_BYTES));
   end
