@@ -128,7 +128,7 @@ Results
 -------
 
 The block figures below were measured by ``make synth`` on the tree of
-commit 068ebb0, which has every unit in the block. The unit figures were
+commit 3e1c5a3, which has every unit in the block. The unit figures were
 measured by ``make synth-units`` on earlier trees and were not measured
 again. The units ``bdc_sched``, ``bdc_frame_builder``, ``bdc_image_mem``,
 ``bdc_image_port``, ``bdc_tx_mux``, ``bdc_redundancy`` and
@@ -148,22 +148,31 @@ clock on the netlist as written before buffering.
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_top``
-     - 380,613
-     - 690,123
-     - 171,560
-     - +20 ps, met
-     - ``clk`` −1,609, ``gmii_tx_clk`` +3,355, each ``gmii_rx_clk<i>`` +2,420
+     - 398,253
+     - 788,334
+     - 189,984
+     - −21 ps, missed
+     - ``clk`` −1,675, ``gmii_tx_clk`` +3,335, each ``gmii_rx_clk<i>`` +2,420
 
-The latest path of the estimate runs in the transmit mux of ring 1, from
-``g1_now_q`` of port 0 to ``g2_next_low_q`` of port 1, a chain of full adders
-with 20 ps to spare. Every path of the estimate meets, so no path of the block
-run is handed to a designer. The per-clock slack of the netlist before
-buffering is set by unbuffered nets of high fan-out, the worst being the read
-address of the receive buffer (``g_ring[0].u_ring.g_rx[1].u_rx_buffer``),
-whose ``u_publish.read_pointer`` drives the address pins of a column of 64
-``fakeram7_256x32`` macros without a buffer (−1,609 ps). Layout buffers such
-nets. The unit layout of the receive buffer below times this net after
-buffering.
+The run fails, because the estimate misses the core clock by 21 ps. The
+latest path of the estimate runs in the transmit mux of ring 0, from
+``g1_now_q`` of port 1 to ``g2_next_low_q[32]`` of port 0, which is the
+33-bit difference of the next launch time and the present time. Synthesis
+shares the ``g1_now_q`` register of the two ports of a ring and builds the
+difference as a chain of 16 full adders and 10 majority cells behind an
+inverter with a fan-out of 7, which arrives 1,643 ps after the register's
+clock pin. On the tree of commit 068ebb0 the same path met with 20 ps to
+spare. It is handed back to the transmit mux.
+
+The per-clock slack of the netlist before buffering is set by unbuffered nets
+of high fan-out. The worst is the write address of the frame store of the
+builder of ring 0, where ``gen_state_q[4]`` reaches ``waddr_in[5]`` of all 16
+``fakeregfile_128x64`` macros without a buffer (−1,675 ps), and the next is
+the address of a receive buffer's column of 64 ``fakeram7_256x32`` macros
+(−1,621 ps). Layout buffers such nets.
+
+The run took 12.6 minutes of wall time on a shared machine with
+``JOBS=3`` and peaked at 2.9 GB.
 
 .. list-table:: Units, measured by ``make synth-units``
    :header-rows: 1
@@ -435,8 +444,9 @@ that the checker does not read:
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures below were measured by ``make pnr`` (``PNR_THREADS=2``) on the
-tree of commit 068ebb0 with the flow of this document. Slack is in
+The figures below were measured by ``make pnr`` with the flow of this
+document, on the tree of the commit given beside each unit (``PNR_THREADS=2``
+on commit 068ebb0, ``PNR_THREADS=3`` on commit 3e1c5a3). Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells.
@@ -453,7 +463,7 @@ fill cells.
      - Hold BC
      - DRC, unrouted
      - Result
-   * - ``bdc_mac``
+   * - ``bdc_mac`` (068ebb0)
      - 5,265 µm² (62 %)
      - +140.7 (``clk``)
      - +27.2 (``clk``)
@@ -461,7 +471,7 @@ fill cells.
      - +17.1 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_timebase``
+   * - ``bdc_timebase`` (068ebb0)
      - 8,977 µm² (61 %)
      - +59.1 (``clk``)
      - +37.5 (``clk``)
@@ -469,7 +479,7 @@ fill cells.
      - +14.5 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_tx_mux``
+   * - ``bdc_tx_mux`` (068ebb0)
      - not reached
      - −196.2 (``clk_ports``), worst setup at the clock tree step
      - not reached
@@ -477,7 +487,7 @@ fill cells.
      - not reached
      - not reached
      - fail
-   * - ``bdc_rx_buffer`` (core utilization 40 %)
+   * - ``bdc_rx_buffer`` (068ebb0, core utilization 40 %)
      - 26,540 µm² (42 %) after routing
      - not timed
      - not timed
@@ -485,7 +495,7 @@ fill cells.
      - not timed
      - 249, 0
      - fail
-   * - ``bdc_rx_buffer`` (core utilization 25 %)
+   * - ``bdc_rx_buffer`` (068ebb0, core utilization 25 %)
      - not timed
      - not timed
      - not timed
@@ -493,13 +503,21 @@ fill cells.
      - not timed
      - 919, 0
      - fail
-   * - ``bdc_image_mem``
+   * - ``bdc_image_mem`` (068ebb0)
      - 31,985 µm² (44 %)
      - −5.0 (``clk_ports``)
      - +17.6 (``clk``)
      - +412.9 (``clk``)
      - −109.3 (``clk_ports``)
      - 0, 0
+     - fail
+   * - ``bdc_frame_builder`` (3e1c5a3)
+     - 12,494 µm² (53 %) after routing
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - 1,231, 0
      - fail
 
 The transmit mux stopped in the clock tree step. Its worst setup path there,
@@ -538,12 +556,23 @@ routing, as the repair reported), and the response outputs are late for setup
 and early for hold at once, so they need a register of their own before the
 port.
 
-The return processor was stopped in its clock tree step to make room for the
-second run of the receive buffer. The tag tracker, frame builder, scheduler,
-image port, registers, DMA, redundancy manager and DC engine were not laid
-out in the time available. They stay in ``PNR_UNITS``, so ``make pnr`` runs
-them, and the block's layout is not signed off until they pass.
+The frame builder, on the tree of commit 3e1c5a3, met both corners at global
+routing (worst setup +23.1 ps, worst hold +20.0 ps, from the flow's global
+routing report) but left 1,231 violations after detailed routing (599 metal
+spacing, 194 end-of-line keep-outs, 181 end-of-line spacing, 133 shorts, 87
+corner spacing, 22 cut spacing, 13 dead ends and 2 minimum area), 1,141 of
+them on M4. Of these, 1,196 lie within the outlines of the 16
+``fakeregfile_128x64`` macros of its frame store. Each macro has its 212 pins
+on M4 along one long edge, and the macro placer set the macros side by side
+in two rows with channels of 1.8 to 4.9 µm between them, which the 2 µm halo
+of the config allows. The extraction of the final report refused the shorts,
+so the run has no timing after routing. A wider halo for the macros is the
+next step. It was not run.
 
+The return processor, tag tracker, scheduler, registers, DMA, redundancy
+manager and DC engine were not laid out on the present tree, and the
+transmit mux was not run again. They stay in ``PNR_UNITS``, so ``make pnr``
+runs them, and the block's layout is not signed off until they pass.
 
 The three runs of the MAC before the present config missed hold at ``BC``:
 with the ports on the real clock and a 20 ps hold margin (hold ``BC``
@@ -591,11 +620,22 @@ gate cell. Every register starts at X. ``top_smoke`` releases the resets,
 waits for the register port and then checks that every GMII, sync,
 interrupt, register port and image port control output is known, before its
 register and ring settings tests. ``GATE_TEST=top_loop`` and
-``GATE_TEST=top_loop1`` send frames round ring 0 and ring 1. The top-level
-test that sends frames on both rings at once, ``GATE_TEST=top_tx``, was
-started once on the same netlist and was stopped by the machine's
-out-of-memory killer after 27 minutes, with 1.8 GB resident, before it
-finished, so it has no result.
+``GATE_TEST=top_loop1`` send frames round ring 0 and ring 1, and
+``GATE_TEST=top_launch`` runs the launch test of the top testbench, with
+frames on both rings at once.
+
+The top testbench's cover points read signals inside the RTL hierarchy,
+which the flat netlist does not have, so a gate-level run leaves them out.
+They hold no check. The checkers that the testbench binds into the tag
+tracker and the transmit mux find no such modules in the netlist and do not
+run, so the tag and guard band invariants are checked at RTL only. The
+netlist has no timing in these runs.
+
+A run of the top testbench on the block netlist needs about 2.3 GB. The run of
+``top_launch`` peaked at 2.28 GB resident and took 22.6 minutes of wall time
+on a shared machine. An earlier run of ``top_tx``, whose ring 1 has 256 node
+models, was stopped by the machine's out-of-memory killer after 27 minutes
+with 1.8 GB resident, while other jobs filled the memory, so it has no result.
 
 .. list-table:: The block netlist, measured by ``make gate-level``
    :header-rows: 1
@@ -605,7 +645,12 @@ finished, so it has no result.
      - Result
    * - ``top_smoke`` (seed 1)
      - passes after 4,675 core cycles, every control output known after
-       reset
+       reset (netlist of commit 3e1c5a3)
+   * - ``top_launch`` (seed 1)
+     - passes after 163,530 core cycles with 888 checks: 198 frames on each
+       ring go out and return on rings of four node models, six cycles
+       complete on each ring, and all 396 frames start within 3.825 ns of
+       their offsets (netlist of commit 3e1c5a3)
    * - ``top_loop`` (seed 1)
      - passes after 56,281 core cycles: frames of ring 0 loop back through a
        one-node ring model, and their data on the wire and the returned input
@@ -614,3 +659,6 @@ finished, so it has no result.
      - passes after 56,281 core cycles: frames of ring 1 loop back through a
        one-node ring model, and their data on the wire and the returned input
        image are checked
+
+The runs of ``top_loop`` and ``top_loop1`` above were made on the netlist of
+commit 068ebb0 and were not repeated on the present one.

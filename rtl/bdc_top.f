@@ -36,16 +36,23 @@ rtl/ring/bdc_sched.sv
 rtl/ring/bdc_frame_builder.sv
 rtl/ring/bdc_tx_mux_gate.sv
 rtl/ring/bdc_tx_mux.sv
+rtl/ring/bdc_rx_reset_window.sv
 rtl/ring/bdc_rx_buffer.sv
 rtl/ring/bdc_image_banks.sv
 rtl/ring/bdc_image_mem.sv
 rtl/ring/bdc_tag_deadline_queue.sv
 rtl/ring/bdc_tag_cycles.sv
+rtl/ring/bdc_tag_arrivals.sv
+rtl/ring/bdc_tag_lookup.sv
+rtl/ring/bdc_tag_change.sv
+rtl/ring/bdc_tag_deadline_check.sv
+rtl/ring/bdc_tag_alloc.sv
 rtl/ring/bdc_tag_tracker.sv
 rtl/ring/bdc_dc_engine_check.sv
 rtl/ring/bdc_return_stream.sv
 rtl/ring/bdc_return_image.sv
 rtl/ring/bdc_return_retire.sv
+rtl/ring/bdc_fast_cycle_wait.sv
 rtl/ring/bdc_return_pieces.sv
 rtl/ring/bdc_return_proc.sv
 rtl/ring/bdc_redundancy_heal.sv

@@ -135,9 +135,11 @@ module bdc_ring_model #(
     if (segment == node_count) u_phy_s.set_link(1'b0);
   endfunction
 
-  // the node ports stay closed until opened
+  // the node ports stay closed until opened, except on an isolated node
   function automatic void heal_segment(int unsigned segment);
     cables[segment].restore($realtime);
+    if (segment > 0) nodes[segment].gain_link(1, $realtime);
+    if (segment < node_count) nodes[segment+1].gain_link(0, $realtime);
     if (segment == 0) u_phy_p.set_link(1'b1);
     if (segment == node_count) u_phy_s.set_link(1'b1);
   endfunction
@@ -146,6 +148,16 @@ module bdc_ring_model #(
   function automatic void open_port(int unsigned index, int port, longint open_at);
     nodes[index].poke_field(NODE_OPENING_TIME, open_at, 8, $realtime);
     nodes[index].poke(NODE_PORT_CONTROL, 8'(1 << port), $realtime);
+  endfunction
+
+  // the next frames to enter a cable from the given instant are lost whole
+  function automatic void drop_on_cable(int unsigned segment, int unsigned frames, real from);
+    cables[segment].drop_frames = frames;
+    cables[segment].drop_from = from;
+  endfunction
+
+  function automatic void set_node_fault(bdc_model_node_fault fault);
+    for (int unsigned j = 1; j <= node_count; j++) nodes[j].fault = fault;
   endfunction
 
   function automatic bit segment_up(int unsigned segment);
@@ -257,6 +269,7 @@ module bdc_ring_model #(
       current = nodes[index];
       if (arrival > $realtime) #(arrival - $realtime);
       current.settle(arrival);
+      current.note_frame(arrival);
       current.check_opening(arrival);
       turned = !current.port_usable(1 - port, arrival);
       out_port = turned ? port : 1 - port;

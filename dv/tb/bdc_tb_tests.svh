@@ -1217,12 +1217,14 @@ endtask
 
 `include "bdc_tb_tests_red.svh"
 `include "bdc_tb_tests_red2.svh"
+`include "bdc_tb_tests_red3.svh"
 `include "bdc_tb_tests_dma.svh"
 `include "bdc_tb_tests_dc.svh"
 `include "bdc_tb_tests_top.svh"
 `include "bdc_tb_tests_step.svh"
 `include "bdc_tb_tests_heal.svh"
 `include "bdc_tb_tests_pieces.svh"
+`include "bdc_tb_tests_due.svh"
 
 `BDC_TB_TEST("regs", test_regs())
 `BDC_TB_TEST("ref_self", test_ref_self())
