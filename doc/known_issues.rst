@@ -42,8 +42,7 @@ Features not built
        pieces, one of them past datagram 7, on both rings. Still missing are
        a break with a piece lost, a caught DMA frame at a short window, the
        break sweep on a table that needs pieces, and a run with the DC engine
-       running, which only the failing ``top_break_pieces_dc`` gives (see
-       Failing tests). The
+       running, which ``top_break_pieces_dc`` gives. The
        check takes every piece of a frame in order and has not been run on
        pieces returned out of order.
    * - Exactly-once proof of pieces
@@ -88,16 +87,6 @@ as passing once they pass.
 
    * - Test
      - Reason
-   * - ``top_break_pieces_dc``
-     - The variant of ``top_break_pieces`` that runs a DC measurement first
-       (17 ms) and heals after the repair. Every piece, and the forwarded
-       system frame with its two time datagrams turned into NOP, matched the
-       reference model on seed 1 under the four-state simulator, and no cycle
-       was flagged. Ring 0 healed into reversed mode, and ``RED_STATUS`` read
-       0x00040088 (``REVERSED`` and ``RETURNING``) at the final check, which
-       then allowed neither. Healing into reversed mode is a normal outcome,
-       so the final check now follows "Interface" (Redundancy) as
-       "Verification plan" states for this test. It has not been run again.
    * - ``top_heal_reset_start``, ``top_break_reversed``
      - Added without a run to their end. ``top_heal_reset_start`` runs
        ``top_heal_reset`` and then a fresh DC measurement and a healing
@@ -134,20 +123,20 @@ as passing once they pass.
        long`` at 33.9 and 50.7 ms, and ``RED_STATUS`` still reads
        0x00000088 at the end. Every other check passes.
    * - ``top_break_second``
-     - Failed under the four-state simulator on seed 1 before "Fieldbus
-       protocol" (Closed ports and timed opening) let an isolated node open a
-       port that regains link. The position stayed at the break nearer P
-       (2), but neither repair healed the ring, because the nodes between
-       the two breaks kept the ports towards both breaks closed. At the end
-       ``RED_BREAKS`` read 1 and ``RED_HEALS`` 0 against 2 each, and cycles
-       were lost after the last repair. The node models now follow the rule,
-       and the test makes its first repair only once the nodes between the
-       breaks are isolated. The main device's side of such a healing is not
-       built yet, and the test has not been run to its end since. Its final
-       counts of two breaks and two healings were written before the rule
-       and must follow what "Interface" gives the main device for it. The
-       ``top_break_order`` tests below run the other orders of breaks and
-       repairs.
+     - Fails under the four-state simulator on seed 1. The first repair comes
+       once nodes 3 and 4, between the breaks in segments 2 and 4, are
+       isolated, and at the repair of segment 2 node 3 opens its port 0 by
+       itself, as "Fieldbus protocol" (Closed ports and timed opening) now
+       gives. The main device never opens port 1 of node 2, so nodes 3 and 4
+       stay unreached and node 4, still isolated, opens its port 1 at the
+       repair of segment 4 as well. Port 1 of node 2 and port 0 of node 5
+       stay closed, ``RED_STATUS`` stays 0x00020005 (broken, position 2),
+       ``RED_BREAKS`` reads 1 and ``RED_HEALS`` 0 against 2 each, and cycles
+       are lost after the last repair. The main device's side of such a
+       healing is not built yet. The final counts of two breaks and two
+       healings were written before the isolation rule and must follow what
+       "Interface" gives the main device for it. The ``top_break_order``
+       tests below run the other orders of breaks and repairs.
    * - ``top_break_order_24_42``, ``top_break_order_42_24``,
        ``top_break_order_42_42``
      - Fail under the four-state simulator on seed 1, for the reason of

@@ -410,10 +410,13 @@ Top-level tests
      - passes under the four-state simulator on seed 1: on each ring the
        system frame of cycle 4 forwarded whole and the frame of slot 1 in
        three pieces (datagrams 0 to 10, 11 to 22 and 23), no cycle flagged,
-       position after 0.22 cycles. ``top_break_pieces_dc`` was known failing
-       at its final check of ``RED_STATUS`` before that check followed
-       "Interface", with its pieces and its forwarded system frame matching
-       the reference model, and has not been rerun since
+       position after 0.22 cycles. ``top_break_pieces_dc`` passes under the
+       four-state simulator on seed 1 (17.58 ms simulated): ring 0 healed
+       into reversed mode 167 µs after the repair and read ``REVERSED`` and
+       ``RETURNING`` at the end, its idle time of 17.55 µs being longer than
+       Δ of node 1 (2.37 µs), ring 1 healed 158 µs after the repair, no cycle
+       was flagged or lost, and the forwarded system frame of each ring
+       carried its time datagrams as NOP
    * - ``top_break_sweep``, ``top_break_sweep_2``
      - 32 breaks over an eight-node and a six-node ring after a DC
        measurement, at instants spread over one cycle and over every
@@ -441,9 +444,10 @@ Top-level tests
        at once ("Fieldbus protocol", Closed ports and timed opening). The
        first repair heals one break, the other is found again, and the
        second repair heals the ring
-     - known failing under the four-state simulator on seed 1 before the
-       nodes could open by isolation; the first repair never healed. Not yet
-       rerun with the wait for isolation
+     - known failing under the four-state simulator on seed 1: the isolated
+       node opens its port at each repair, but the main device opens neither
+       node 2 nor node 5, so the ring stays broken with position 2 (21.79 ms
+       simulated)
    * - ``top_break_order_24_42``, ``top_break_order_42_24``,
        ``top_break_order_42_42``
      - as ``top_break_second``, in the other orders: breaks in segments 2
