@@ -33,8 +33,7 @@ Features not built
        ``top_break_pieces_dma`` holds a caught DMA frame past a short window,
        and ``top_break_pieces_long_1`` to ``_3`` break a 256-node ring whose
        table needs pieces. The break sweep with healing on that ring,
-       ``top_break_sweep_pieces``, and ``top_break_pieces_dc`` fail (see
-       Failing tests). The check takes every
+       ``top_break_sweep_pieces``, fails (see Failing tests). The check takes every
        piece of a frame in order and has not been run on pieces returned out
        of order.
    * - Exactly-once proof of pieces
@@ -85,16 +84,6 @@ as passing once they pass.
 
    * - Test
      - Reason
-   * - ``top_break_pieces_dc``
-     - The variant of ``top_break_pieces`` that runs a DC measurement first
-       (17 ms) and heals after the repair. Every piece, and the forwarded
-       system frame with its two time datagrams turned into NOP, matched the
-       reference model on seed 1 under the four-state simulator, and no cycle
-       was flagged. Ring 0 healed into reversed mode, and ``RED_STATUS`` read
-       0x00040088 (``REVERSED`` and ``RETURNING``) at the final check, which
-       then allowed neither. Healing into reversed mode is a normal outcome,
-       so the final check now follows "Interface" (Redundancy) as
-       "Verification plan" states for this test. It has not been run again.
    * - ``top_heal_reset_start``, ``top_break_reversed``
      - Added without a run to their end. ``top_heal_reset_start`` runs
        ``top_heal_reset`` and then a fresh DC measurement and a healing
