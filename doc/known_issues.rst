@@ -35,9 +35,9 @@ Features not built
      - ``top_break_pieces_lost`` loses a middle and a last piece,
        ``top_break_pieces_dma`` holds a caught DMA frame past a short window,
        and ``top_break_pieces_long_1`` to ``_3`` break a 256-node ring whose
-       table needs pieces. The break sweep with healing on that ring,
-       ``top_break_sweep_pieces``, and ``top_break_pieces_dc`` fail (see
-       Failing tests). The check takes every
+       table needs pieces, and ``top_break_pieces_dc`` forwards a system
+       frame with its time datagrams. The break sweep with healing on that
+       ring, ``top_break_sweep_pieces``, fails (see Failing tests). The check takes every
        piece of a frame in order and has not been run on pieces returned out
        of order.
    * - Exactly-once proof of pieces
@@ -82,17 +82,6 @@ as passing once they pass.
 
    * - Test
      - Reason
-   * - ``top_break_pieces_dc``
-     - The variant of ``top_break_pieces`` that runs a DC measurement first
-       (17 ms) and heals after the repair. Every piece, and the forwarded
-       system frame with its two time datagrams turned into NOP, matched the
-       reference model on seed 1 under the four-state simulator, and no cycle
-       was flagged. Ring 0 healed into reversed mode, and ``RED_STATUS`` read
-       0x00040088 (``REVERSED`` and ``RETURNING``) at the final check, which
-       allows neither. Healing into reversed mode is a normal outcome, so the
-       final check now allows it, with ``RETURNING`` exactly when the
-       table's idle time allows a return, as in the break sweeps. It has not
-       been run since.
    * - ``top_break_sweep_pieces``
      - Fails on seed 1 under the four-state simulator (26.2 ms simulated,
        six breaks on each ring, each healed). On the six-node ring, after

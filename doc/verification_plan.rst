@@ -404,11 +404,12 @@ Top-level tests
      - passes under the four-state simulator on seed 1: on each ring the
        system frame of cycle 4 forwarded whole and the frame of slot 1 in
        three pieces (datagrams 0 to 10, 11 to 22 and 23), no cycle flagged,
-       position after 0.22 cycles. ``top_break_pieces_dc`` is known failing
-       at its final check of ``RED_STATUS``, with its pieces and its
-       forwarded system frame matching the reference model. That check now
-       allows a ring healed into reversed mode, as the sweeps do, and has
-       not been run since
+       position after 0.22 cycles. ``top_break_pieces_dc`` passes under the
+       four-state simulator on seed 1 (17.6 ms simulated): the same pieces,
+       the forwarded system frame with both time datagrams turned into NOP,
+       no cycle flagged, position after 0.21 and 0.28 cycles, both rings
+       healed within 167 µs of the repair and no cycle lost. Its final check
+       allows a ring healed into reversed mode, as the sweeps do
    * - ``top_break_pieces_lost``
      - as ``top_break_pieces``, with slot 1 of the ten-node ring cut to 16
        datagrams and launched at 4.5 µs, so that its caught frame leaves in
