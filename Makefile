@@ -60,7 +60,7 @@ top_of = $(if $(filter $(1),$(BUILDS)),$(1),$($(1)_TOP))
 
 .PHONY: help check-tools lint test elab model mutants ci synth synth-units clean FORCE
 .PHONY: sim4-check lint-summary test-summary elab-summary mutants-summary formal-summary
-.PHONY: formal coverage coverage-summary pnr equivalence gate-level
+.PHONY: formal formal-long coverage coverage-summary pnr equivalence gate-level
 
 help:
 	@echo "make check-tools  every tool that ci needs is on PATH"
@@ -74,6 +74,7 @@ help:
 	@echo "make model-counterexamples  each model rule switched off gives its error"
 	@echo "make mutants   mutants of the units in MUTANT_UNITS"
 	@echo "make formal    every proof in dv/formal"
+	@echo "make formal-long  the proofs in dv/formal/long, which make ci leaves out"
 	@echo "make ci        lint, test, elab, coverage, mutants and formal, with one summary line"
 	@echo "make synth     synthesis of the whole block at the slow corner, into build/synth"
 	@echo "make synth-units  each unit of SYNTH_UNITS synthesized alone"
@@ -275,6 +276,16 @@ formal:
 	@$(MAKE) --no-print-directory -j$(JOBS) $(FORMAL_RESULTS)
 	$(call summarize,formal,$(FORMAL_RESULTS))
 
+# proofs kept out of make ci for their run time, each also with FORMAL_LIMIT
+FORMAL_LONG_PROOFS := $(wildcard dv/formal/long/*.sby)
+FORMAL_LONG_RESULTS := $(patsubst dv/formal/%.sby,$(BUILD)/formal/%.result,$(FORMAL_LONG_PROOFS))
+
+formal-long:
+	@mkdir -p $(BUILD)/formal/long
+	@rm -f $(BUILD)/formal/long/*.result
+	@$(MAKE) --no-print-directory -j$(JOBS) $(FORMAL_LONG_RESULTS)
+	$(call summarize,formal-long,$(FORMAL_LONG_RESULTS))
+
 $(BUILD)/formal/%.result: dv/formal/%.sby FORCE
 	@log=$(BUILD)/formal/$*.log; start=$$(date +%s); \
 	timeout $(FORMAL_LIMIT) $(SBY) -f -d $(BUILD)/formal/$* $< > $$log 2>&1; rc=$$?; \
@@ -456,6 +467,9 @@ $(BUILD)/equivalence/%.result: FORCE
 # reset is released
 GATE_TEST := top_smoke
 GATE_SEED := 1
+# The cover points of the top testbench read signals inside the RTL hierarchy, which the
+# flat netlist does not have, so they are left out. They hold no check.
+GATE_LEAVE_OUT := $(COVERAGE_POINTS)
 GATE_NETLIST := $(BUILD)/synth/$(SYNTH_TOP)/$(SYNTH_TOP).v
 GATE_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -466,7 +480,8 @@ gate-level:
 	@folder=$(BUILD)/gate; log=$$folder/$(GATE_TEST).log; \
 	{ echo rtl/bdc_pkg.sv; printf '%s\n' $(GATE_CELL_MODELS); \
 	  echo "-f $(ELAB_MODELS)"; echo $(GATE_NETLIST); \
-	  grep -v -e '^-f rtl/' $($(GATE_TEST)_FILES); } > $$folder/$(GATE_TEST).f; \
+	  grep -v -e '^-f rtl/' $(addprefix -e ,$(GATE_LEAVE_OUT)) $($(GATE_TEST)_FILES); } \
+	  > $$folder/$(GATE_TEST).f; \
 	if [ -s $(GATE_NETLIST) ]; then \
 	  $(call SIM4_RUN,$$folder/$(GATE_TEST).f,$($(GATE_TEST)_TOP),$(GATE_SEED),$($(GATE_TEST)_PLUSARGS) $(SIM4_GATE_FLAGS)) \
 	    > $$log 2>&1; rc=$$?; else echo "no netlist: run make synth first" > $$log; rc=1; fi; \

@@ -16,57 +16,68 @@ Features not built
 
    * - Item
      - Reason or state
-   * - Protocol models of arrival and release
-     - The Murphi models of "Tag protocol" do not model the arrival marks,
-       the held state, the release of non-cyclic frames at the gate or the
-       retirement of a frame refused a tag, nor pieces. ``make model`` was
-       run again before the forwarding in pieces was merged: the full runs of
-       both models pass with the state counts of "Tag protocol", Results.
-       The two-slot run to a depth of 30 rules passes too.
-   * - Caught queue of the receive buffer
-     - The plan keeps a caught copy in its receive buffer until its last
-       piece has been read. The forwarder's own store of one frame is built
-       instead, which frees the buffer at hand-off. While the store holds a
-       frame, the next caught copy waits in the return processor's check
-       stage and stalls the returns of both ports, for as long as one slow
-       cycle when a piece finds no room. Frames that can never be forwarded
-       are dropped at once and no longer stall it.
+   * - Protocol models of release and pieces
+     - The message model of "Tag protocol" now holds the arrival marks and
+       the held state, bounded at a depth of 40 rules (``make model``, run
+       once through the model's run script on a heavily loaded machine, see
+       "Tag protocol", Results). It still leaves out the release of
+       non-cyclic frames at the gate, the retirement of a frame refused a tag,
+       pieces and a second break. ``make model-counterexamples`` was not run
+       again after the marks were added, and the scenario of the
+       ``ARRIVAL_HOLD`` counterexample (a copy stored at its deadline) has no
+       test of its own. The test cases listed in "Tag protocol", Test cases
+       from the models, are scenarios; none is a test of that name, and their
+       mapping onto the tests of the suite has not been written down.
    * - Top-level tests of pieces
      - ``top_break_pieces_lost`` loses a middle and a last piece,
        ``top_break_pieces_dma`` holds a caught DMA frame past a short window,
        and ``top_break_pieces_long_1`` to ``_3`` break a 256-node ring whose
-       table needs pieces, and ``top_break_pieces_dc`` forwards a system
-       frame with its time datagrams. The break sweep with healing on that
-       ring, ``top_break_sweep_pieces``, fails (see Failing tests). The check takes every
-       piece of a frame in order and has not been run on pieces returned out
-       of order.
+       table needs pieces. The break sweep with healing on that ring,
+       ``top_break_sweep_pieces``, fails, and ``top_break_pieces_dc``, the
+       only run with time datagrams in a forwarded system frame, has not been
+       rerun since its final check changed (see Failing tests). These results
+       come from the tree before the tag tracker was split and the healing
+       reworked, and were not repeated after. The check takes every piece of
+       a frame in order and has not been run on pieces returned out of
+       order.
    * - Exactly-once proof of pieces
-     - The tracker's concurrent assertions cover pieces (none taken past
-       those started, none started after the last, the first at index 0,
-       completion only by the last after every earlier one). The formal
-       harness of the tracker does not constrain or drive the piece fields
-       of ``start``, ``update`` and ``arrival`` beyond leaving them free,
-       and checks none of the piece rules. Its proof, run once on this tree
-       on a loaded machine, reached its 1,800 s limit in step 23 of 24 with
-       no assertion failed through step 22, which counts as a failure.
+     - The proof ``bdc_tag_pieces`` (``make formal-long``) constrains the
+       piece fields of starts and updates as the forwarder and the return
+       processor drive them and asserts the piece rules of "Tag tracker",
+       Pieces (Formal proofs, Tag exactly-once). It is left out of
+       ``make formal`` and ``make ci`` because it runs about 1.7 times as
+       long as ``bdc_tag_tracker``. It found no failure to its depth of 24 in
+       2,988 s on a loaded machine, past the 1,800 s limit of
+       ``make formal`` (Formal proofs, Results). A piece is first taken in
+       step 21, so the
+       depth reaches only the first pieces of a frame. The piece checker
+       is stated on the tracker's internal record words, not on a model of
+       its own, and the arrival piece fields stay free. ``make formal`` runs
+       ``bdc_tag_tracker`` as before, which leaves the piece fields free and
+       checks no piece rule.
 
    * - Module size
      - The house limit of about 600 lines of logic a module is not met by
        ``bdc_return_proc`` (about 1,700 lines), ``bdc_frame_builder`` (about
-       1,460), ``bdc_tag_tracker`` (about 1,250), ``bdc_dc_engine`` (about
-       1,180), ``bdc_sched_table`` (about 1,000), ``bdc_tx_mux`` (about 950)
-       and ``bdc_sched`` (about 880). The DMA is split along its stages, and
-       the DC engine and the scheduler only in part.
+       1,460), ``bdc_dc_engine`` (about 1,180), ``bdc_sched_table`` (about
+       1,000), ``bdc_tx_mux`` (about 950) and ``bdc_sched`` (about 880). The
+       DMA and the tag tracker are split along their stages, and the DC
+       engine and the scheduler only in part. The tracker's top module keeps
+       the arbiter of its changers, whose lines carry mutant rows 21 and 35,
+       because the mutant script finds a row's line only in the file the row
+       names.
    * - Time datagrams of the S copy
      - Both copies of the system frame carry the egress time with
        ``PORT_TX_LATENCY`` of P (see DC engine under Weaknesses).
    * - Findings of the last design review
-     - Q1 to Q3 of "Design review" (Healing, time steps and forwarding
-       rules) are not fixed: the opening-time margin of a healing, stale
-       inputs of a slot that had not reached its build time when a step
-       came, and the forwarder's 40-byte margin missing from the forwarding
-       bound. Q2 lets an input image hold one slot's inputs of the cycle
-       before a step, so it is a known data error on a time step.
+     - Q2 and Q3 of "Design review" (Healing, time steps and forwarding
+       rules) are not fixed: stale inputs of a slot that had not reached its
+       build time when a step came, and the forwarder's 40-byte margin
+       missing from the forwarding bound. Q2 lets an input image hold one
+       slot's inputs of the cycle before a step, so it is a known data error
+       on a time step. The handling of a second break ("Architecture",
+       Second break) changes the architecture and has not had the review
+       that the plan requires.
 
 Failing tests
 -------------
@@ -82,6 +93,24 @@ as passing once they pass.
 
    * - Test
      - Reason
+   * - ``top_break_pieces_dc``
+     - The variant of ``top_break_pieces`` that runs a DC measurement first
+       (17 ms) and heals after the repair. Every piece, and the forwarded
+       system frame with its two time datagrams turned into NOP, matched the
+       reference model on seed 1 under the four-state simulator, and no cycle
+       was flagged. Ring 0 healed into reversed mode, and ``RED_STATUS`` read
+       0x00040088 (``REVERSED`` and ``RETURNING``) at the final check, which
+       then allowed neither. Healing into reversed mode is a normal outcome,
+       so the final check now follows "Interface" (Redundancy) as
+       "Verification plan" states for this test. It has not been run again.
+   * - ``top_heal_reset_start``, ``top_break_reversed``
+     - Added without a run to their end. ``top_heal_reset_start`` runs
+       ``top_heal_reset`` and then a fresh DC measurement and a healing
+       measurement, and ``top_break_reversed`` a DC measurement and a
+       healing measurement before its break while reversed, each of at least
+       2^24 ns. On a heavily loaded shared machine the four-state simulator
+       ran about 6 µs of simulated time a second during a measurement, so
+       neither was run to its end.
    * - ``top_break_sweep_pieces``
      - Fails on seed 1 under the four-state simulator (26.2 ms simulated,
        six breaks on each ring, each healed). On the six-node ring, after
@@ -133,34 +162,30 @@ as passing once they pass.
        long`` at 33.9 and 50.7 ms, and ``RED_STATUS`` still reads
        0x00000088 at the end. Every other check passes.
    * - ``top_break_second``
-     - Fails under the four-state simulator on seed 1. The position now
-       stays at the break nearer P (2), but neither repair heals the ring:
-       the nodes between the two breaks keep the ports towards both breaks
-       closed, so neither copy reaches them and the healing cannot read node
-       k+1. At the end ``RED_BREAKS`` reads 1 and ``RED_HEALS`` 0 against 2
-       each, and cycles are lost after the last repair. "Architecture"
-       (Healing) states the case and gives no way yet to reopen those ports.
-       One way would be to open the near port of the first break at once
-       when it regains link while a second break remains, which only
-       lengthens the line from P, and then to heal the second break as a
-       first one. Node k+1 cannot be written before port 1 of node k opens,
-       and until its own port 0 opens every frame that comes back to it is
-       turned back towards the second break ("Fieldbus protocol", Ports and
-       loop-back). The write that opens node k+1 would therefore have to
-       ride in the first frame through node k and take effect before that
-       frame's head comes back to node k+1, which a short line past it does
-       not allow. The ``top_break_order`` tests below run the other orders
-       of breaks and repairs.
-   * - ``top_break_order_24_42``, ``top_break_order_42_24``,
-       ``top_break_order_42_42``
-     - Fail under the four-state simulator on seed 1, for the reason of
-       ``top_break_second``. They run a second break while broken and both
-       repairs in the orders that test leaves out (breaks in segments 2 then
-       4 repaired 4 then 2, and breaks in 4 then 2 repaired 2 then 4 and 4
-       then 2). On both rings of each test neither repair heals the ring,
-       ``RED_STATUS`` stays 0x00020005 (broken, position 2), ``RED_BREAKS``
-       reads 1 and ``RED_HEALS`` 0 against 2 each, and nodes 2 to 5 keep a
-       port closed at the end.
+     - Fails under the four-state simulator on seed 1 with the main
+       device's handling of a second break ("Architecture", Second break) and
+       node models that did not yet isolate: ``RED_BREAKS`` read 2, but the
+       repairs came 143 to 161 µs and about 1.18 ms after the second break,
+       before the nodes between the breaks could be isolated (2^21 ns,
+       "Fieldbus protocol", Closed ports and timed opening), so neither break
+       was joined, ``RED_HEALS`` read 0 against 2 and cycles were lost after
+       the last repair. The node models now isolate, and the test makes its
+       first repair once the nodes between the breaks are isolated. It has
+       not been run with both. The joins pass in the ``redundancy`` unit
+       testbench.
+   * - ``top_break_order_24_42``
+     - Fails under the four-state simulator on seed 1, for the reason of
+       ``top_break_second``: the repairs come 164 to 179 µs and about 1.2 ms
+       after the second break, ``RED_BREAKS`` reads 2 and ``RED_HEALS`` 0,
+       and ``RED_STATUS`` stays 0x00020005. The test also expects
+       ``BROKEN`` to clear within 800 µs of the first repair, while the
+       other break remains.
+   * - ``top_break_order_42_24``, ``top_break_order_42_42``
+     - Failed under the four-state simulator on seed 1 before the second
+       break was handled: neither repair healed on either ring,
+       ``RED_STATUS`` stayed 0x00020005 (broken, position 2), ``RED_BREAKS``
+       read 1 and ``RED_HEALS`` 0 against 2 each, and nodes 2 to 5 kept a
+       port closed. Not yet run on the present tree.
    * - ``top_step``
      - Fails on seed 1 under the four-state simulator. The pacer follows the
        grid of the new time, but frames handed to a transmit mux before a
@@ -173,12 +198,11 @@ as passing once they pass.
        new time (4.17 to 5.83 ns after their programmed time).
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
-       queue full, four runs are enabled again after 17 to 78 µs of
-       refusals while ring 0 drains, and the fifth enable is refused 700
-       times (``DRAINING`` held for 700 µs), which ends the test. Whether
-       the scheduler's drain or the tracker holds ``DRAINING`` was not
-       traced. ``top_reenable`` passes since the scheduler starts a run at
-       the first slow boundary ahead and waits for its own drain.
+       queue full, all six enables of ring 0 are accepted after 16 to 107
+       refusals while the ring drains. Two acyclic frames of ring 0 end
+       21 ns and 29 ns inside the guard band before the cyclic launches at
+       1,867.0 µs and 2,037.0 µs (the sixth enable is at 1,980.3 µs). The
+       gate's next launch at those points has not been traced.
    * - ``top_heal_reversed``
      - Fails on seed 1 under the four-state simulator since the node checks
        derived from the specification ("Verification plan", Expectations
@@ -199,12 +223,6 @@ as passing once they pass.
        1-node difference in node 1's ``DELAY`` appears in
        ``top_heal_reversed``. Whether the design or the derivation is wrong
        has not been settled.
-   * - ``top_rx_short``
-     - Fails on seed 1 under the four-state simulator. A receive reset of
-       1 ns on S in mid-return is seen: the copy is truncated, one
-       ``ERR_RX_TRUNCATED`` is logged and one frame is lost. The ring then
-       enters broken mode and launches on both ports, although a receive
-       reset is no break event ("Interface", Receive reset).
 
 Targets
 -------
@@ -258,20 +276,21 @@ Targets
        it needs no second build or run; the counters made the generated C++
        of the top-level testbench 18 % larger (62.6 MB against 52.8 MB).
    * - 480 MHz
-     - Met by the estimate of layout for the whole block, and met after
-       layout by the units that ``make pnr`` has laid out and passed (see
-       "Synthesis", Layout results). With every unit in the block, ``make
-       synth`` gives 690,123 cells and the estimate meets 2,083 ps with 20 ps
-       to spare, its latest path in the transmit mux's gate sums. The slack of
-       the netlist before any repair, with ideal clocks and wires by fan-out
-       alone, is −1,609 ps, on the unbuffered read address of a receive
-       buffer's 64 macros. The block is not laid out whole, and the paths
-       between units are judged only through the half-cycle port budget of
-       each unit's layout. The units alone (``make synth-units``) were last
-       run on earlier trees, where the tag tracker missed by 461 ps, the
-       transmit mux by 32 ps, the redundancy gate by 81 ps and the common lint
-       top by 126 ps, each on a path from an input port to an output port,
-       which the unit constraints leave no time.
+     - Not met. On the tree of commit 3e1c5a3, ``make synth`` gives 788,334
+       cells, and the estimate of layout misses 2,083 ps by 21 ps on the
+       33-bit launch time difference of the transmit mux of ring 0 (see
+       "Synthesis", Results). The slack of the netlist before any repair, with
+       ideal clocks and wires by fan-out alone, is −1,675 ps, on the
+       unbuffered write address of the 16 macros of a frame builder's frame
+       store. The block is not laid out whole, and the paths between units are
+       judged only through the half-cycle port budget of each unit's layout,
+       where the MAC and the time base met both corners on the tree of commit
+       068ebb0 (see "Synthesis", Layout results). The units alone (``make
+       synth-units``) were last run on earlier trees,
+       where the tag tracker missed by 461 ps, the transmit mux by 32 ps, the
+       redundancy gate by 81 ps and the common lint top by 126 ps, each on a
+       path from an input port to an output port, which the unit constraints
+       leave no time.
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
@@ -325,6 +344,17 @@ Weaknesses
        ``RING_LEAD`` longer than the reset such a frame is lost where it could
        have been sent. The room output for forwarded pieces is checked by no
        unit test, only through the forwarder's use of it at the top level.
+   * - Receive buffer
+     - The truncated and missing returns of a receive reset are told from
+       those of a break by time alone ("Interface", Receive reset), so for
+       ``RING_TIMEOUT_NORMAL`` plus 4.096 µs after the port is ready again a
+       break shows on that port only by link, wrong-port or short-hop
+       events. A time step inside that window can close it early. The
+       tracker extends the deadline of a frame whose copy is missing on a
+       port in that window whenever ``DETECT`` is set, although the ring does
+       not enter broken mode, so the frame retires ``LOST`` one
+       ``RING_TIMEOUT_BROKEN`` after its launch and its cycle completes that
+       much later.
    * - Forwarder
      - A piece is cut against the room 40 bytes short and is not cut again
        when the gate refuses it. If the room shrank in between, the same
@@ -368,11 +398,18 @@ Weaknesses
        P are chosen from the low word of the launch time, so the window is
        dropped about 2^30 ns after the return. It is checked in the
        ``redundancy`` and ``retire_window`` unit testbenches only, and no
-       top-level test returns a reversed ring to P. After a second break
-       while broken the nodes between the two breaks cannot be reached, so
-       no healing can read them and the ring stays broken after both repairs
-       (``top_break_second``, four-state, seed 1, with the position kept at
-       the break nearest to P). A DC engine frame sent
+       top-level test returns a reversed ring to P. A second break is
+       joined only when its port gains link after the nodes between the
+       breaks are isolated, 2^21 + 2^18 ns after the second break was seen,
+       and while the other break has no link, so two repairs within that
+       time leave the ring broken until it is enabled again. The joins are
+       tested in the ``redundancy`` unit testbench only. After a join of the
+       break nearer P, the nodes that the P copies now reach keep the delay
+       of their path through S, because the DC engine's ``PATH_POSITION``
+       rewrites only the nodes past the position. Frames that were between
+       the two breaks when the second one came are turned back at both
+       ends, and the protocol does not say when they are dropped, so they
+       may keep those nodes from becoming isolated. A DC engine frame sent
        on one port in broken mode that comes back on that port with a hop
        count below N is caught and forwarded like a cyclic one, as
        "Architecture", Receive path, allows, which takes time on the other
@@ -380,9 +417,10 @@ Weaknesses
        broken mode never counts as a break by its port or hop count, so a
        port that did not open at a healing is seen by the frames built after
        the switch and by the port status reads, a few µs later than by the
-       first frame of the cycle. The opening times hold while a node's time
-       error changes by less than 336 ns between its last time read and its
-       opening, at most one round trip and five fast cycles. Before a
+       first frame of the cycle. The opening times are taken only from time
+       reads launched at most 560 µs before t0, so a ring whose four fast
+       cycles, round trip and lead time exceed that is never healed, and each
+       attempt asks the DC engine for its HOLD writes again. Before a
        healing the port status reads go out in every system frame while the
        ring is broken with a position, whether the nodes answer or not. A
        healing given up because its HOLD writes failed is not tried again
@@ -411,7 +449,11 @@ Weaknesses
      - A cyclic copy is read from its buffer twice,
        once to check it and once to write it. Catching, the hand-off and the
        block area check are unit-tested only in part (one caught copy, no
-       block layout), and no top-level test has yet sent a caught frame.
+       block layout). A caught copy that finds the forwarder busy is put back
+       at its head, and only its own queue waits ("Interface", Limits of
+       redundancy). That runs in the unit testbench only, because
+       ``top_break_pieces`` and ``top_c5`` on seed 1 catch 4 and 21 copies
+       over both rings and never find the forwarder busy.
    * - Image memory
      - One beat per cycle in each direction is not reached when reads and
        writes meet on one ring's output image, which is one single-port
@@ -430,13 +472,24 @@ Weaknesses
        frame's release from the gate's queue, a few cycles after the gate's
        commit, so a mode change in between gives the frame the new mode's
        ``BROKEN`` and deadline while its copies follow the old one.
+       An arrival mark is cleared only when its copy is handed to
+       forwarding, so a mark written by an earlier allocation of a tag stays
+       valid until the next report of its copy bit. A due deadline counts such
+       a mark when the generation matches, and for a cyclic frame the low 16
+       bits of the cycle number too. A non-cyclic frame launched in broken
+       mode whose S copy is lost, on a reserved tag whose S mark was last
+       written 16 allocations earlier, is therefore held with no deadline and
+       never retires, which would stop its DMA slot and the ring's drain. This
+       was found by reading and is not tested. Clearing both marks at
+       allocation would remove it.
        The exactly-once proof is bounded at depth 24 (``make formal``).
        A proof by k-induction at depth 12 failed its induction step on the
        retirement property, so no unbounded proof exists. On the shared
        machine, loaded about eight times over its cores, the bounded run
        took 2,134 s, past the 30-minute limit of ``make formal`` (Formal
        proofs, Results), so ``make ci`` on such a machine fails it. In the last
-       ``.ci/run`` it passed in 556 s. And
+       ``.ci/run`` it passed in 556 s, and on the split tracker, run beside
+       other jobs, it passed in 1,870 s. And
        "every tag eventually retires" rests on the testbench's overdue bound.
        A non-cyclic tag that is never released and never reported keeps its
        tag, because no reclaim at a deadline is built. The unit that holds
@@ -496,13 +549,13 @@ Weaknesses
        report turn's bound, which ``make formal`` proves by induction, and on
        the index arithmetic of the pick. Row 7 rests on reading alone.
        Row 20 left the table because its line is gone (the tracker's update
-       condition became the last branch after the piece rules), and the
+       condition became the last branch after the piece rules). The
        replacement drawn for the tag tracker, row 35 (the report turn
-       updated when no report is taken instead of when one is), survives
-       the ``tag_tracker`` test under both simulators. It changes only the
-       order in which the tracker's changers are served, which no test or
-       assertion checks yet, so ``make mutants`` fails on it until a test of
-       that order is written.
+       updated when no report is taken instead of when one is), breaks the
+       bound within which a waiting changer is taken ("Tag tracker", Record
+       pipeline). The tracker asserts that bound and its testbench checks it
+       at the ports, and ``tag_tracker`` kills the row under the four-state
+       simulator.
    * - Launch checker
      - The clock offset between simulation and system time is chosen within
        its snapshot window, which takes up part of a constant launch error:
@@ -515,10 +568,10 @@ Weaknesses
        14 µs a second of processor time, so ``top_dc_delay``, ``top_dc_sync``,
        ``top_dc_servo``, ``top_dc_c3`` and ``top_dc_heal`` take 25 minutes to
        an hour each, well past the CI aim. The
-       delay test keeps node rates 1.5 ppm apart (design review S7). Healing
-       is tested on an eight-node ring that heals to normal mode only, with
-       neither the retries after a lost frame nor a core reset during a
-       healing, and reversed mode has no top-level test. The node offsets are
+       delay test keeps node rates 1.5 ppm apart (design review S7).
+       ``top_dc_heal`` heals an eight-node ring to normal mode only, and the
+       retries, the core reset, reversed mode and a break while reversed are
+       left to the healing tests of "Verification plan". The node offsets are
        checked only against the main device's time right after the writes.
        The main device's error in ``top_dc_sync`` and ``top_dc_servo`` is
        mostly a constant offset (a mean of 4.0 to 6.7 ns within 4.1 to 7.0 ns
@@ -543,7 +596,12 @@ Weaknesses
        nodes, because the DC measurement it needs spans at least 2^24 ns.
        ``top_r10`` outside the break cost bound checks only that no flagged
        frame is passed as good. No test was run against a deliberately wrong
-       expectation yet.
+       expectation yet. The line that ``bdc_tb_cover`` prints at every entry
+       into broken mode gave the event kinds as 0000000 in
+       ``top_break_first`` and ``top_break_sources``, although the points
+       that sample the same kinds were hit (``break_link_down_alone`` and
+       the three points of ``top_break_sources``), so the printed kinds
+       cannot be relied on.
    * - Step, reset and healing tests at the top level
      - The grid tests read each ring's status words four times a cycle, so
        cycles that complete together after a late return are judged by the
@@ -552,11 +610,17 @@ Weaknesses
        step is forced. No test yet makes a frame late and the next one on
        time, because no build time is specified from which a table could do
        so. There is no top-level test of a received frame meeting a full MAC
-       receive FIFO, of a break while the
-       ring is reversed, of a fresh ``START`` and healing after a core reset
-       in a healing, or of a forwarded DC engine or DMA frame compared field
-       by field with its caught copy. No test completes a healing to
-       reversed mode, so the derived expectations of that case are unused.
+       receive FIFO, or of a caught DMA frame, so a forwarded DMA frame is
+       never compared with its caught copy. Forwarded DC engine frames are
+       compared field by field with their caught copies in
+       ``top_break_reversed`` only. ``top_break_reversed`` (a healing to
+       reversed mode and a break while reversed) and
+       ``top_heal_reset_start`` (a fresh ``START`` and a healing after a core
+       reset in a healing) need two DC measurements of 2^24 ns each and
+       were not run to their end (see Failing tests). ``top_break_sources``
+       takes a node that adds nothing to the WKC of a complete copy as no
+       break event, because "Architecture" (Detection) names only the
+       shortfall of a partial copy.
    * - Layout
      - The block is laid out unit by unit, never whole, so the wires between
        units, the top-level clock tree and the skew between the trees of two
@@ -575,14 +639,22 @@ Weaknesses
        clocks and resets and the clock crossings are not checked by the proof.
        Only the units that passed ``make pnr`` were proved.
    * - Gate level
-     - The block netlist ran ``top_smoke``, ``top_loop`` and ``top_loop1``
-       (frames on ring 0 and on ring 1, one ring at a time) from unknown
-       state. ``top_tx``, which sends frames on both rings at
-       once, was stopped by the machine's out-of-memory killer and has no
-       result, and the netlist was run without timing.
+     - The block netlist of commit 3e1c5a3 ran ``top_smoke`` (every control
+       output known after reset from unknown state) and ``top_launch``
+       (frames on both rings at once), and an earlier netlist ran
+       ``top_loop`` and ``top_loop1``. The runs have no timing, leave out the
+       top testbench's cover points and run without the tag and guard band
+       checkers, which bind to RTL modules that the flat netlist lacks.
+       ``top_tx``, with a 256-node ring, has no gate-level result.
    * - Node models
      - A frame goes round the ring model only once received whole, so on a
        ring whose loop time is shorter than the frame the return starts late.
+       The isolation timer of a node runs in true time, not in the node's
+       own clock, which moves its end by at most 210 ns. The model opens a
+       port of an isolated node only at the instant that port gains link, so
+       a port that regained link before its node became isolated stays
+       closed until it is opened. "Fieldbus protocol" (Closed ports and
+       timed opening) does not say which of the two is meant.
        A node within about 1 ppm of the main device does not average out its
        timestamp error (design review S7).
    * - Specification

@@ -13,6 +13,36 @@ The unit runs on the core clock ``clk`` with the asynchronous reset
 holds its valid and payload until the transfer. A response marked "no ready"
 is high for one cycle and must be taken.
 
+The tracker is built from one module per stage. The top module holds the
+record array and the queues, and decides which stage reads or writes a record
+in each cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``bdc_tag_tracker``
+     - record array, clear after reset, free list, retirement queue, the four
+       deadline queues, the read and write ports with their order, the turn
+       of the changers, and the tag counts
+   * - ``bdc_tag_alloc``
+     - allocation requests, with their grant or refusal
+   * - ``bdc_tag_lookup``
+     - lookups and updates of the return processor and the two tags it owns
+   * - ``bdc_tag_change``
+     - the read and write of a record for a launch report, release or start
+   * - ``bdc_tag_deadline_check``
+     - choice of a queue head, its check against the record and the arrival
+       marks, and the missing event
+   * - ``bdc_tag_arrivals``
+     - arrival queues and the arrival marks of each copy
+   * - ``bdc_tag_deadline_queue``
+     - one deadline queue and the due flag of its head
+   * - ``bdc_tag_cycles``
+     - frames in flight per cycle and per bank, and cycle completion
+
 Records and free list
 ---------------------
 
@@ -50,6 +80,17 @@ report and the deadline check each from their read to their write. The read
 port serves a lookup first, then the deadline check, then a launch report.
 The write port serves an update first, then the deadline check, then a launch
 report, then an allocation, and a write that loses waits.
+
+Launch reports, releases and starts share one stage that takes one of them
+at a time. Its five changers are served in turn in this order: the report of
+the builder, the reports of the muxes of copies P and S, the gate's release
+and the start of a forwarded frame. After a take the turn passes to the
+changer after the one taken. The changer picked is the first offered at or
+after the turn, and while it cannot be taken no other changer is taken
+either. A changer that stays offered is therefore taken within five takes,
+at most four of them of other changers, which an assertion checks. A release
+is offered only while its launch entry fits its queue. A report that changes
+nothing is taken without a read, in any cycle in which it is picked.
 
 .. list-table::
    :header-rows: 1
@@ -260,6 +301,9 @@ Meeting points
    * - a retirement and an allocation
      - A tag is granted no earlier than the cycle after its retirement is
        taken.
+   * - a lookup and the allocation of its tag in one cycle
+     - The lookup reads the record before the allocation writes it, so it is
+       answered not live, as the lookup of a free tag.
    * - the last retirement of a cycle and its closed event
      - The cycle completes two cycles after the later of the two.
 
@@ -368,9 +412,13 @@ is lowered, every tag granted with the last 16 only to non-cyclic frames,
 cycles that close late or whose frames return out of order, the pipeline
 model's counterexamples (two copies of one tag back to back, a deadline that
 falls due during a lookup, a forwarded frame whose launch deadline passes),
-launch reports that meet a lookup, heavy backpressure on every port, and a
-reset in mid-traffic with an allocation offered in the first cycle after it.
-The formal proof is described in "Formal proofs".
+launch reports that meet a lookup, every changer offered at once and at full
+rate, heavy backpressure on every port, and a reset in mid-traffic with an
+allocation offered in the first cycle after it. The testbench counts the takes
+of other changers while a report or a start is offered and fails past four.
+It also runs the checkers of the formal proofs for the turn of the changers
+and for the piece rules on its tracker. The formal proofs are described in
+"Formal proofs".
 
 Known limits
 ------------

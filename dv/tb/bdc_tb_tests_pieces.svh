@@ -51,16 +51,6 @@ function automatic void piece_check_table(int unsigned r);
         $sformatf("ring %0d: the longest datagram fits no gap as a piece", r));
 endfunction
 
-// the first reading after the last repair with the ring out of broken mode
-function automatic real piece_healed_at(int unsigned r);
-  if (red_breaks[r].size() == 0) return -1.0;
-  foreach (red_readings[r][i]) begin
-    if (red_readings[r][i].at >= red_breaks[r][$].healed_at && !red_readings[r][i].value[0])
-      return red_readings[r][i].at;
-  end
-  return -1.0;
-endfunction
-
 // with measured set, the DC engine runs before the break, so the forwarded
 // system frame carries time datagrams and the ring heals after the repair
 task automatic test_break_pieces(bit measured = 1'b0);
@@ -114,7 +104,7 @@ task automatic test_break_pieces(bit measured = 1'b0);
     check(red_high_index[r] > 0, $sformatf("ring %0d: no piece started past datagram 7", r));
     check(red_system_forwarded[r] > 0, $sformatf("ring %0d: no system frame was forwarded", r));
     if (measured) check(red_time_patched[r] > 0, $sformatf("ring %0d: no forwarded system frame carried time datagrams", r));
-    red_final(r, 1, int'(measured), measured, piece_healed_at(r));
+    red_final(r, 1, int'(measured), measured, measured ? red_healed_at(r) : -1.0);
   end
 endtask
 
@@ -388,7 +378,7 @@ task automatic test_break_sweep_pieces();
     check(red_breaks[r].size() == PIECE_SWEEP_BREAKS, $sformatf("ring %0d: %0d breaks swept, %0d expected", r,
                                                                  red_breaks[r].size(), PIECE_SWEEP_BREAKS));
     check(red_pieces[r] > 0, $sformatf("ring %0d: no caught frame was cut", r));
-    red_final(r, PIECE_SWEEP_BREAKS, PIECE_SWEEP_BREAKS, 1'b1, piece_healed_at(r));
+    red_final(r, PIECE_SWEEP_BREAKS, PIECE_SWEEP_BREAKS, 1'b1, red_healed_at(r));
   end
 endtask
 
