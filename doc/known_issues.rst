@@ -33,8 +33,9 @@ Features not built
        ``top_break_pieces_dma`` holds a caught DMA frame past a short window,
        and ``top_break_pieces_long_1`` to ``_3`` break a 256-node ring whose
        table needs pieces. The break sweep with healing on that ring,
-       ``top_break_sweep_pieces``, and ``top_break_pieces_dc`` fail (see
-       Failing tests). The check takes every
+       ``top_break_sweep_pieces``, fails (see Failing tests). The pieces
+       results come from the tree before the tag tracker was split and the
+       healing reworked, and were not repeated after. The check takes every
        piece of a frame in order and has not been run on pieces returned out
        of order.
    * - Exactly-once proof of pieces
@@ -42,9 +43,11 @@ Features not built
        piece fields of starts and updates as the forwarder and the return
        processor drive them and asserts the piece rules of "Tag tracker",
        Pieces (Formal proofs, Tag exactly-once). It is left out of
-       ``make formal`` and ``make ci`` because it runs far longer than
-       ``bdc_tag_tracker``, and it has not yet passed to its depth of 24
-       (Formal proofs, Results). A piece is first taken in step 21, so the
+       ``make formal`` and ``make ci`` because it runs about 1.7 times as
+       long as ``bdc_tag_tracker``. It found no failure to its depth of 24 in
+       2,988 s on a loaded machine, past the 1,800 s limit of
+       ``make formal`` (Formal proofs, Results). A piece is first taken in
+       step 21, so the
        depth reaches only the first pieces of a frame. The piece checker
        is stated on the tracker's internal record words, not on a model of
        its own, and the arrival piece fields stay free. ``make formal`` runs
@@ -54,25 +57,20 @@ Features not built
    * - Module size
      - The house limit of about 600 lines of logic a module is not met by
        ``bdc_return_proc`` (about 1,700 lines), ``bdc_frame_builder`` (about
-       1,460), ``bdc_dc_engine`` (about 1,180), ``bdc_sched_table`` (about
-       1,000), ``bdc_tx_mux`` (about 950) and ``bdc_sched`` (about 880). The
-       DMA and the tag tracker are split along their stages, and the DC
-       engine and the scheduler only in part. The tracker's top module keeps
-       the arbiter of its changers, whose lines carry mutant rows 21 and 35,
-       because the mutant script finds a row's line only in the file the row
-       names.
-   * - Time datagrams of the S copy
-     - Both copies of the system frame carry the egress time with
-       ``PORT_TX_LATENCY`` of P (see DC engine under Weaknesses).
+       1,470), ``bdc_dc_engine`` (about 1,180), ``bdc_sched_table`` (about
+       1,000) and ``bdc_sched`` (about 920). The DMA and the tag tracker are
+       split along their stages, and the DC engine, the scheduler and the
+       transmit mux only in part (the mux's busy-until time and acyclic gate
+       are ``bdc_tx_mux_gate``, which leaves about 580 lines of logic in
+       ``bdc_tx_mux``). The tracker's top module keeps the arbiter of its
+       changers, whose lines carry mutant rows 21 and 35, because the mutant
+       script finds a row's line only in the file the row names.
    * - Findings of the last design review
-     - Q2 and Q3 of "Design review" (Healing, time steps and forwarding
-       rules) are not fixed: stale inputs of a slot that had not reached its
-       build time when a step came, and the forwarder's 40-byte margin
-       missing from the forwarding bound. Q2 lets an input image hold one
-       slot's inputs of the cycle before a step, so it is a known data error
-       on a time step. The handling of a second break ("Architecture",
-       Second break) changes the architecture and has not had the review
-       that the plan requires.
+     - Q3 of "Design review" (Healing, time steps and forwarding rules) is
+       not fixed: the forwarder's 40-byte margin missing from the forwarding
+       bound. The handling of a second break ("Architecture", Second break)
+       changes the architecture and has not had the review that the plan
+       requires.
 
 Failing tests
 -------------
@@ -88,16 +86,6 @@ as passing once they pass.
 
    * - Test
      - Reason
-   * - ``top_break_pieces_dc``
-     - The variant of ``top_break_pieces`` that runs a DC measurement first
-       (17 ms) and heals after the repair. Every piece, and the forwarded
-       system frame with its two time datagrams turned into NOP, matched the
-       reference model on seed 1 under the four-state simulator, and no cycle
-       was flagged. Ring 0 healed into reversed mode, and ``RED_STATUS`` read
-       0x00040088 (``REVERSED`` and ``RETURNING``) at the final check, which
-       then allowed neither. Healing into reversed mode is a normal outcome,
-       so the final check now follows "Interface" (Redundancy) as
-       "Verification plan" states for this test. It has not been run again.
    * - ``top_heal_reset_start``, ``top_break_reversed``
      - Added without a run to their end. ``top_heal_reset_start`` runs
        ``top_heal_reset`` and then a fresh DC measurement and a healing
@@ -173,15 +161,17 @@ as passing once they pass.
        after the second break was seen, so it is never joined,
        ``RED_HEALS`` reads 0 and nodes 2 and 5 keep a port closed.
    * - ``top_step``
-     - Fails on seed 1 under the four-state simulator. The pacer follows the
-       grid of the new time, but frames handed to a transmit mux before a
-       step still launch at their old launch count, 12,342 to 20,001 ns from
-       their offsets in the new time, because ``bdc_launch_t`` carries no
-       epoch and the mux does not compare it. After five of the sixteen
-       steps a second cycle is flagged, and the cycle numbers seen at
-       completion skip three to five across one step, which was not traced
-       further. The sync pulses away from the steps keep their phase in the
-       new time (4.17 to 5.83 ns after their programmed time).
+     - Fails on seed 1 under the four-state simulator with five failures in
+       1,021 checks, all of one kind: a frame that left on its offset in the
+       old time about 100 ns before a step taken at 10,100 ns into the cycle
+       (steps 2, 6, 10 and 14) is judged against its offset in the new time,
+       because the testbench checks a frame when its last byte has arrived,
+       after the step, and allows the time before the step only for a launch
+       inside the window of the register write. This is judged a fault of the
+       test, not yet confirmed by its author. Every other check passes: at
+       most one flagged cycle for each step, the last two cycles good, every
+       first boundary after a step as specified, and no frame away from its
+       offset apart from those five.
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
        queue full, all six enables of ring 0 are accepted after 16 to 107
@@ -421,16 +411,14 @@ Weaknesses
    * - Frame builder
      - A frame dropped because it is late or of an old epoch still takes the
        image lines already requested for it, so a stalled image memory holds
-       the frames behind it as well. A frame handed to a transmit mux before
-       a time step is sent at its old launch count, because ``bdc_launch_t``
-       carries no epoch and the mux does not compare it, so the rule of
-       "Interface", Ring settings and status, for frames requested before a
-       step is met only for frames still in the scheduler or the builder.
-       ``ring_tx`` checks that frames held for a blocked port are dropped
-       at their deadlines and that the frames after the block launch on
-       time, but no unit test sends a request of an old epoch through the
-       builder (``top_step`` steps the time under traffic at the top
-       level). The builder is still one module of about 1,460 lines, past
+       the frames behind it as well. ``ring_tx`` checks that frames held for
+       a blocked port are dropped at their deadlines and that the frames
+       after the block launch on time, but no unit test sends a request or a
+       launch of an old epoch through the builder or a transmit mux
+       (``top_step`` steps the time under traffic at the top level). A frame
+       whose launch time lies within 256 ns after a step may already be with
+       its MAC and then leaves at its launch count of the old time, as
+       "Interface", Ring settings and status, states. The builder is still one module of about 1,460 lines, past
        the house limit of about 600 lines of logic, and has not been split
        along its stages.
    * - Return processor
@@ -476,7 +464,8 @@ Weaknesses
        machine, loaded about eight times over its cores, the bounded run
        took 2,134 s, past the 30-minute limit of ``make formal`` (Formal
        proofs, Results), so ``make ci`` on such a machine fails it. In the last
-       ``.ci/run`` it passed in 556 s. And
+       ``.ci/run`` it passed in 556 s, and on the split tracker, run beside
+       other jobs, it passed in 1,870 s. And
        "every tag eventually retires" rests on the testbench's overdue bound.
        A non-cyclic tag that is never released and never reported keeps its
        tag, because no reclaim at a deadline is built. The unit that holds
@@ -492,11 +481,7 @@ Weaknesses
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.
    * - DC engine
-     - The egress time in both time datagrams carries ``PORT_TX_LATENCY`` of
-       P, so the S copy's time is off by the difference of the two ports'
-       latencies. The builder writes one egress time into the frame that
-       both transmit muxes read, so a fix needs the S mux to replace it with
-       the time of S. An engine frame withdrawn from the gate when the ring
+     - An engine frame withdrawn from the gate when the ring
        stops keeps its tag, because a non-cyclic tag takes its deadline only
        when the gate releases the frame. The ring therefore stays draining,
        cannot be enabled again and takes no ``START`` until the gate releases
@@ -520,13 +505,15 @@ Weaknesses
        ring can still overlap the first launch of the next run when
        ``RING_START`` is moved earlier after its release, and on a disabled
        ring whose ``RING_START`` has passed a frame longer than ``RING_LEAD``
-       less ``RING_GUARD`` waits at the gate. The sync pulses do not search
-       the grid after a step as the pacer does. After a backward step they
-       wait for their next boundary in the new time, so they miss the
-       boundaries that the pacer takes again, and after a forward step they
-       catch up at five to seven core cycles a fast cycle, so a step of
-       seconds leaves them without pulses for a long time. ``bdc_sched``
-       (about 880 lines) and ``bdc_sched_table`` (about 1,000 lines) are
+       less ``RING_GUARD`` waits at the gate. After a step, the slots of the
+       step cycle not yet requested are requested at once and dropped by the
+       builder, through a request queue of four, so a step cycle with many
+       slots left holds the first requests of the new time until the builder
+       has dropped all but four of them, and the acyclic gate stays closed
+       that long. ``sched_table`` checks the requests of the step cycle
+       against its model, but the time the builder takes to drop them is
+       measured by no test. ``bdc_sched``
+       (about 920 lines) and ``bdc_sched_table`` (about 1,000 lines) are
        still past the house limit of about 600 lines of logic. Only the
        boundary search, the request stage and the next-launch export have
        been moved into modules of their own.
@@ -611,20 +598,28 @@ Weaknesses
    * - Layout
      - The block is laid out unit by unit, never whole, so the wires between
        units, the top-level clock tree and the skew between the trees of two
-       units are not measured. Each unit's virtual port clocks take one
-       latency for both corners, which makes a path from an input straight to
-       an output read worse than it is. Hold at the fast corner with the 50 ps
-       uncertainty takes about a third of the MAC's and the time base's cell
-       area in hold buffers. Several units of ``PNR_UNITS`` were not laid out
-       on the present tree, and the transmit mux, the receive buffer (two
-       runs, 249 and 919 router DRC violations) and the image memory (−5.0 ps
-       setup and −109.3 ps hold on its response outputs) failed (see
-       "Synthesis", Layout results).
+       units are not measured. The router's timer gives each virtual port
+       clock one latency for both corners, which charges every output of a
+       unit more setup at ``WC`` and more hold at ``BC`` than a neighbour on
+       the same tree would (107 ps and 126 ps in the image memory). Hold at the fast corner with the
+       50 ps uncertainty takes about a third of the MAC's and the time base's
+       cell area in hold buffers. On the present tree the image memory failed
+       again with the same figures (−5.0 ps setup and −109.3 ps hold at its
+       outputs, −20.8 ps hold between its flags), and the frame builder left
+       1,231 router DRC violations at its 16 register file macros, the
+       register unit stopped at pin placement with more pins than its die
+       edge holds, and the image port passed. The
+       transmit mux and the receive buffer (two runs, 249 and 919 router DRC
+       violations) failed on an earlier tree, and several units of
+       ``PNR_UNITS`` were not laid out on the present tree (see "Synthesis",
+       Layout results).
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
        ``control_rule: off``: registers are matched freely, and glitches on
        clocks and resets and the clock crossings are not checked by the proof.
-       Only the units that passed ``make pnr`` were proved.
+       The MAC and the time base (earlier tree), the image port, and the
+       image memory, whose layout fails timing, were proved. The other units
+       have no routed netlist that passed ``make pnr``.
    * - Gate level
      - The block netlist of commit 3e1c5a3 ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``
