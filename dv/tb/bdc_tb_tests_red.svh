@@ -1452,6 +1452,11 @@ task automatic red_wait_isolated(int unsigned r, int unsigned first, int unsigne
   last = 0.0;
   for (int unsigned j = low + 1; j <= high; j++) if (node_of(r, j).last_frame() > last) last = node_of(r, j).last_frame();
   if (last + NODE_ISOLATION_NS + 1_000.0 > $realtime) #(last + NODE_ISOLATION_NS + 1_000.0 - $realtime);
+
+  // the main device counts the isolation from its own sight of the second
+  // break, which may come two cycles after the break, and joins only after a
+  // read launched past that count ("Architecture", Second break)
+  #(3.0 * real'(model.rings[r].fast_ns) + real'(ring_loop_ns(r)));
   for (int unsigned j = 1; j <= node_count(r); j++) begin
     check(node_of(r, j).isolated($realtime) == (j > low && j <= high), $sformatf(
           "ring %0d: node %0d %s isolated between breaks in segments %0d and %0d", r, j,

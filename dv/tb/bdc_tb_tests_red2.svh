@@ -35,8 +35,9 @@ task automatic test_break_order(int unsigned first, int unsigned second, int uns
         red_wait_isolated(ring_index, first, second);
         wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 1) + longint'(random.below(ring.fast_ns)));
 
-        // repairs
-        red_heal(ring_index, first_repaired, 20.0 * real'(ring.fast_ns), healed_at);
+        // repairs; the first joins its break and leaves the ring broken at
+        // the other ("Interface", Redundancy)
+        red_heal(ring_index, first_repaired, 20.0 * real'(ring.fast_ns), healed_at, 1'b0);
         wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 6) + longint'(random.below(ring.fast_ns)));
         red_heal(ring_index, last_repaired, 30.0 * real'(ring.fast_ns), healed_at);
         healed[ring_index] = healed_at;

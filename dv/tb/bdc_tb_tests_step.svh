@@ -67,10 +67,14 @@ function automatic real grid_abs(real value);
   return value < 0.0 ? -value : value;
 endfunction
 
-// the launch's system time under the offset in force, or under the one
-// before the latest step when the launch falls in the window of that step
+// the launch's system time under the offset in force at the launch: the one
+// before the latest step for a launch before its register write, and either
+// for a launch in the window of that write. A frame is checked once its last
+// byte has arrived, which can be after a step that followed its launch.
 function automatic real grid_launch_error(int unsigned r, int unsigned s, real launch_at);
   real error;
+  if (grid_step_list.size() > 0 && launch_at < grid_step_list[$].from)
+    return grid_error(r, s, launch_at + grid_offset_before);
   error = grid_error(r, s, launch_at + clock_offset);
   if (grid_step_list.size() > 0 && launch_at >= grid_step_list[$].from
       && launch_at <= grid_step_list[$].upto) begin
