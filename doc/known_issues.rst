@@ -628,7 +628,7 @@ Weaknesses
        outputs, −20.8 ps hold between its flags), and the frame builder left
        1,231 router DRC violations at its 16 register file macros, the
        register unit stopped at pin placement with more pins than its die
-       edge holds, and the image port passed. The
+       edge holds, and the image port and the DMA passed. The
        transmit mux and the receive buffer (two runs, 249 and 919 router DRC
        violations) failed on an earlier tree, and several units of
        ``PNR_UNITS`` were not laid out on the present tree (see "Synthesis",
@@ -637,8 +637,8 @@ Weaknesses
      - The routed netlists are proved in the checker's mode ``replace`` with
        ``control_rule: off``: registers are matched freely, and glitches on
        clocks and resets and the clock crossings are not checked by the proof.
-       The MAC and the time base (earlier tree), the image port, and the
-       image memory, whose layout fails timing, were proved. The other units
+       The MAC and the time base (earlier tree), the image port, the DMA,
+       and the image memory, whose layout fails timing, were proved. The other units
        have no routed netlist that passed ``make pnr``.
    * - Gate level
      - The block netlist of commit 3e1c5a3 ran ``top_smoke`` (every control

@@ -535,6 +535,14 @@ fill cells.
      - +18.6 (``clk``)
      - 0, 0
      - pass
+   * - ``bdc_dma`` (3e1c5a3)
+     - 17,768 µm² (50 %)
+     - +7.7 (``clk_ports``)
+     - +26.0 (``clk``)
+     - +408.0 (``clk``)
+     - +8.1 (``clk``)
+     - 0, 0
+     - pass
    * - ``bdc_regs`` (3e1c5a3)
      - not reached
      - not reached
@@ -625,8 +633,11 @@ of the config allows. The extraction of the final report refused the shorts,
 so the run has no timing after routing. A wider halo for the macros is the
 next step. It was not run.
 
-The image port passes. Its smallest margins are setup at ``WC`` on its
-outputs (+17.9 ps) and hold at ``BC`` between its registers (+18.6 ps).
+The image port and the DMA pass. The smallest margins of the image port are
+setup at ``WC`` on its outputs (+17.9 ps) and hold at ``BC`` between its
+registers (+18.6 ps), and those of the DMA setup at ``WC`` on its outputs
+(+7.7 ps) and between its registers (+8.8 ps) and hold at ``BC`` between its
+registers (+8.1 ps).
 
 The register unit stopped at pin placement. It has 4,418 pins, and the die
 that a core utilization of 40 % gives it (100.7 µm on a side, a perimeter of
@@ -678,6 +689,10 @@ run that reaches its wall budget fails.
    * - ``bdc_image_mem``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3,
        whose layout fails timing
+   * - ``bdc_dma``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3
+       against the RTL of commit ffa386b, whose DMA differs from that of
+       commit 3e1c5a3 only in the package
 
 The MAC and the time base were proved on the routed netlists of commit
 068ebb0. The image memory's netlist was proved although its layout fails
