@@ -354,7 +354,8 @@ The config follows the platform notes for ASAP7: the fakeram and fakeregfile
 macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, the slow (``WC``) and
 fast (``BC``) corners, each with the macros' libraries, ``MACRO_PLACE_HALO``
 of 2 µm and ``GDS_ALLOW_EMPTY`` for the macros. The core utilization is
-40 % (25 % for the receive buffer) and the placement density 0.60.
+40 % (25 % for the receive buffer, 30 % for the register unit) and the
+placement density 0.60.
 
 Layout constraints
 ~~~~~~~~~~~~~~~~~~
@@ -446,10 +447,10 @@ Layout results
 
 The figures below were measured by ``make pnr`` with the flow of this
 document, on the tree of the commit given beside each unit (``PNR_THREADS=2``
-on commit 068ebb0, ``PNR_THREADS=3`` on commit 3e1c5a3). Slack is in
-picoseconds, the worst over the clocks of the unit (the core clock, the GMII
-clocks and their virtual copies). Area is the flow's design area, without
-fill cells.
+on commit 068ebb0, ``PNR_THREADS=3`` on commits 3e1c5a3 and ffa386b). Slack
+is in picoseconds, the worst over the clocks of the unit (the core clock, the
+GMII clocks and their virtual copies). Area is the flow's design area,
+without fill cells.
 
 .. list-table:: Units, measured by ``make pnr``
    :header-rows: 1
@@ -551,6 +552,14 @@ fill cells.
      - not reached
      - not reached
      - fail
+   * - ``bdc_regs`` (ffa386b, core utilization 30 %)
+     - 6,825 µm² (53 %)
+     - +37.5 (``clk_ports``)
+     - +27.2 (``clk``)
+     - +447.9 (``clk``)
+     - +16.3 (``clk``)
+     - 0, 0
+     - pass
 
 The transmit mux stopped in the clock tree step. Its worst setup path there,
 −196.2 ps, runs from the input ``launch_valid`` to the output
@@ -639,12 +648,13 @@ registers (+18.6 ps), and those of the DMA setup at ``WC`` on its outputs
 (+7.7 ps) and between its registers (+8.8 ps) and hold at ``BC`` between its
 registers (+8.1 ps).
 
-The register unit stopped at pin placement. It has 4,418 pins, and the die
-that a core utilization of 40 % gives it (100.7 µm on a side, a perimeter of
-402.7 µm) has room for 4,132 pins at the placer's default of every second
-track. The placer asked for a perimeter of 424.1 µm. A lower core
-utilization for this unit, or pins on every track, is the next step. It was
-not run.
+The first run of the register unit stopped at pin placement. It has 4,418
+pins, and the die that a core utilization of 40 % gives it (100.7 µm on a
+side, a perimeter of 402.7 µm) has room for 4,132 pins at the placer's
+default of every second track. The placer asked for a perimeter of
+424.1 µm. The config now gives this unit a core utilization of 30 %, and the
+second run, on the tree of commit ffa386b, passes with its smallest margin in
+hold at ``BC`` between its registers (+16.3 ps).
 
 The return processor, tag tracker, scheduler, redundancy manager and DC
 engine were not laid out on the present tree, and the transmit mux was not
@@ -693,6 +703,8 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3
        against the RTL of commit ffa386b, whose DMA differs from that of
        commit 3e1c5a3 only in the package
+   * - ``bdc_regs``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit ffa386b
 
 The MAC and the time base were proved on the routed netlists of commit
 068ebb0. The image memory's netlist was proved although its layout fails

@@ -38,6 +38,11 @@ export CORE_UTILIZATION ?= 40
 ifeq ($(BDC_DESIGN),bdc_rx_buffer)
 export CORE_UTILIZATION = 25
 endif
+# The register unit has more pins than the edge of a die at 40 % holds with a pin on every
+# second track, so it gets a larger die.
+ifeq ($(BDC_DESIGN),bdc_regs)
+export CORE_UTILIZATION = 30
+endif
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
 

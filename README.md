@@ -108,8 +108,8 @@ failing tests and a data error after a time step (design review Q2).
 | Break sweep: break position reported | within 0.55 cycles | 2 cycles | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: cycles lost at healing | 0 over 32 healings | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Block synthesis at the slow corner, every unit in it | 788,334 cells, 189,984 registers, 398,253 µm²; the estimate of the layout misses 2,083 ps by 21 ps, on the transmit mux's launch time difference; the netlist before buffering is −1,675 ps, on a frame builder's unbuffered macro write address. Tree of commit 3e1c5a3 | 480 MHz | `make synth` |
-| Layout unit by unit, slow and fast corner | the MAC and the time base pass (earlier tree); the transmit mux (−196.2 ps setup from input to output) and the receive buffer (249 and 919 router DRC violations in two runs) fail (earlier tree); on the present tree the image memory fails again (−5.0 ps setup, −109.3 ps hold at its outputs, −20.8 ps hold between registers) the frame builder leaves 1,231 router DRC violations at its macros, the register unit stops at pin placement, and the image port and the DMA pass; the other units are not laid out on the present tree | every net routed, no router DRC violation, no negative slack | `make pnr` |
-| Routed netlists against the RTL | the MAC and the time base (earlier tree), the image port, the DMA and the image memory proved equal, with registers matched freely and crossings and clock glitches not checked | each routed netlist proved | `make equivalence` |
+| Layout unit by unit, slow and fast corner | the MAC and the time base pass (earlier tree); the transmit mux (−196.2 ps setup from input to output) and the receive buffer (249 and 919 router DRC violations in two runs) fail (earlier tree); on the present tree the image memory fails again (−5.0 ps setup, −109.3 ps hold at its outputs, −20.8 ps hold between registers), the frame builder leaves 1,231 router DRC violations at its macros, and the image port, the DMA and the register unit pass; the other units are not laid out on the present tree | every net routed, no router DRC violation, no negative slack | `make pnr` |
+| Routed netlists against the RTL | the MAC and the time base (earlier tree), the image port, the DMA, the register unit and the image memory proved equal, with registers matched freely and crossings and clock glitches not checked | each routed netlist proved | `make equivalence` |
 | Block netlist from unknown state, four-state simulator | `top_smoke` passes with every control output known after reset, and `top_launch` passes with 396 frames on both rings at once (netlist of commit 3e1c5a3, 2.3 GB); `top_loop` and `top_loop1` passed on an earlier netlist | one test with frames on both rings | `make gate-level` |
 | Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) and cover points | not measured on this tree: the coverage step of the last `.ci/run` had not reported when the tree landed (97.0 % of lines and 96.8 % of branches on an earlier tree, measured by a separate coverage build) | 90 % each, every cover point hit | `make ci`, coverage step |
 
