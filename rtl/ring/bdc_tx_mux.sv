@@ -18,6 +18,8 @@ module bdc_tx_mux #(
     input  logic           [    bdc_pkg::NS_W-1:0] now_ns,
     input  logic           [                 31:0] guard_ns,
     input  logic           [                 31:0] lead_ns,
+    // step epoch of the time base, against that of each cyclic frame
+    input  logic           [ bdc_pkg::EPOCH_W-1:0] epoch,
     // mode and ports of the ring, form of the time datagrams of this copy
     // (only the mode and this port's open bit are used)
     /* verilator lint_off UNUSEDSIGNAL */
@@ -103,7 +105,6 @@ module bdc_tx_mux #(
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned FrameWordsWidth = LEN_W - 1;
-  localparam int unsigned WireWidth = 19;
   localparam int unsigned TagWordIndex = FB_HEADER_OFFSET / WORD_BYTES;
   localparam int unsigned CopyBit = 8 * (FB_HEADER_OFFSET % WORD_BYTES) + 14;
   localparam int unsigned FlagsWordIndex = (FB_HEADER_OFFSET + 4) / WORD_BYTES;
@@ -113,6 +114,8 @@ module bdc_tx_mux #(
   localparam int unsigned SourceDgWord = SOURCE_DG_OFFSET / WORD_BYTES;
   localparam int unsigned MainDgWord = MAIN_DG_OFFSET / WORD_BYTES;
   localparam int unsigned CommandLow = 8 * (SOURCE_DG_OFFSET % WORD_BYTES);
+  localparam int unsigned SourceTimeWord = (SOURCE_DG_OFFSET + DG_HEADER_BYTES) / WORD_BYTES;
+  localparam int unsigned MainTimeWord = (MAIN_DG_OFFSET + DG_HEADER_BYTES) / WORD_BYTES;
   localparam int unsigned AbortSlots = 2 * PendingDepth;
   localparam int unsigned AbortIndexWidth = $clog2(AbortSlots);
   localparam logic [31:0] DecisionLead = 32'd256;
@@ -120,19 +123,13 @@ module bdc_tx_mux #(
   typedef struct packed {
     bdc_tx_source_e         source;
     logic                   skipped;
+    logic                   stale;
     logic [TAG_W-1:0]       tag;
     logic [GEN_W-1:0]       gen;
     logic [SLOT_W-1:0]      slot;
     logic [CYCLE_W-1:0]     cycle;
     logic [REPORT_ID_W-1:0] id;
   } pending_t;
-
-  // wire time of a frame, padded, with FCS, preamble and gap
-  function automatic logic [WireWidth-1:0] wire_ns(input logic [LEN_W-1:0] bytes);
-    logic [LEN_W-1:0] padded;
-    padded = (bytes < LEN_W'(MIN_FRAME_BYTES)) ? LEN_W'(MIN_FRAME_BYTES) : bytes;
-    return {padded + LEN_W'(FCS_BYTES + PREAMBLE_BYTES + IFG_BYTES), 3'b000};
-  endfunction
 
   function automatic logic [LEN_W-1:0] padded_bytes(input logic [LEN_W-1:0] bytes);
     return (bytes < LEN_W'(MIN_FRAME_BYTES)) ? LEN_W'(MIN_FRAME_BYTES) : bytes;
@@ -162,11 +159,11 @@ module bdc_tx_mux #(
       due_low_past_q <= 1'b0;
       due_valid_q <= 1'b0;
     end else begin
-      due_low_valid_q <= launch_valid && !start_cyclic;
+      due_low_valid_q <= launch_valid && !launch_ready;
       due_low_q <= {1'b0, launch.launch_ns[31:0]} - {1'b0, DecisionLead};
-      due_high_valid_q <= due_low_valid_q && launch_valid && !start_cyclic;
+      due_high_valid_q <= due_low_valid_q && launch_valid && !launch_ready;
       due_high_q <= launch.launch_ns[NS_W-1:32] - 32'(due_low_q[32]);
-      due_valid_q <= due_high_valid_q && launch_valid && !start_cyclic;
+      due_valid_q <= due_high_valid_q && launch_valid && !launch_ready;
       due_high_past_q <= now_ns[NS_W-1:32] > due_high_q;
       due_high_equal_q <= now_ns[NS_W-1:32] == due_high_q;
       due_low_past_q <= now_ns[31:0] >= due_low_q[31:0];
@@ -203,6 +200,7 @@ module bdc_tx_mux #(
   logic           [                  7:0]   piece_q;
   time_form_t                               form_q;
   logic           [          COUNT_W-1:0]   launch_count_q;
+  logic           [             NS_W-1:0]   egress_q;
   logic           [      REPORT_ID_W-1:0]   id_q;
   logic           [    OutCountWidth-1:0]   out_count;
   logic                                     out_ready;
@@ -233,19 +231,45 @@ module bdc_tx_mux #(
   logic           [            TAG_W-1:0]   skip_tag_q;
   logic           [            GEN_W-1:0]   skip_gen_q;
   logic                                     push_skip;
+  logic                                     stale;
+  logic                                     drop_stale;
   logic           [        LEN_W-1:0]       stream_bytes;
 
   // a committed acyclic frame goes ahead of the next cyclic one
   assign start_acyclic = !active_q && acyclic_pending_q && pending_ready;
   // An offered commit goes first, so that the commit's ready comes from
   // flops; the cyclic frame starts a cycle later, well within its 256 ns.
-  assign start_cyclic = !active_q && !acyclic_pending_q && launch_valid && due && pending_ready &&
-      !updating && !gate_commit_valid;
+  assign start_cyclic = !active_q && !acyclic_pending_q && launch_valid && !stale && due &&
+      pending_ready && !updating && !gate_commit_valid;
   assign skip = start_cyclic && !send;
   assign start_stream = start_acyclic || (start_cyclic && send);
-  assign launch_ready = start_cyclic;
-  assign push_skip = skip_pending_q && !start_acyclic && !start_cyclic && pending_ready;
-  assign pending_push = start_acyclic || start_cyclic || push_skip;
+
+  // A frame built before the last step has a launch count of the old time,
+  // so it is taken at once, released and reported as not sent. It waits for
+  // the frame in progress, because the builder frees its memory in order.
+  // The epoch and the launch come from across the block, so the compare is
+  // registered for the launch at the head. It is one cycle behind a step,
+  // as the decision point is, so no frame starts on the new time with a
+  // count of the old. A new head counts as current for one cycle, which its
+  // decision point, three cycles on, never sees.
+  logic stale_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= 1'b0;
+    end else begin
+      stale_q <= launch_valid && !launch_ready && launch.epoch != epoch;
+    end
+  end
+
+  // a launch offered is held until it is taken, so a stale head is still there
+  assign stale = stale_q;
+  assign drop_stale = !active_q && !acyclic_pending_q && stale && pending_ready;
+
+  assign launch_ready = start_cyclic || drop_stale;
+  assign push_skip = skip_pending_q && !start_acyclic && !start_cyclic && !drop_stale &&
+      pending_ready;
+  assign pending_push = start_acyclic || start_cyclic || drop_stale || push_skip;
   assign gate_skip_ready = !skip_pending_q;
 
   assign stream_bytes = start_acyclic ? padded_bytes(acyclic_q.bytes) : launch.bytes;
@@ -312,6 +336,7 @@ module bdc_tx_mux #(
       piece_q <= '0;
       form_q <= '0;
       launch_count_q <= '0;
+      egress_q <= '0;
       id_q <= '0;
       frame_release <= 1'b0;
       drop_q <= 1'b0;
@@ -330,7 +355,7 @@ module bdc_tx_mux #(
       end else if (push_skip) begin
         skip_pending_q <= 1'b0;
       end
-      frame_release <= skip;
+      frame_release <= skip || drop_stale;
       outstanding_q <= outstanding_q + (OutCountWidth + 1)'(read_fire) -
           (OutCountWidth + 1)'(data_valid && source_q != SOURCE_FORWARD);
       if (!tx_domain_ready) begin
@@ -364,6 +389,7 @@ module bdc_tx_mux #(
           time_dgs_q <= launch.time_dgs;
           form_q <= time_form;
           launch_count_q <= launch.launch_count;
+          egress_q <= launch.secondary_egress_ns;
         end
       end else if (active_q) begin
         if (read_fire) begin
@@ -458,6 +484,17 @@ module bdc_tx_mux #(
         (source_q == SOURCE_FORWARD || !form_q.main)) begin
       out_word.word.data[CommandLow+:8] = CMD_NOP;
     end
+    // the S copy carries the egress time of its own port
+    if (time_dgs_q && copy && source_q == SOURCE_CYCLIC) begin
+      if (return_index_q == FrameWordsWidth'(SourceTimeWord) ||
+          return_index_q == FrameWordsWidth'(MainTimeWord)) begin
+        out_word.word.data = egress_q[31:0];
+      end
+      if (return_index_q == FrameWordsWidth'(SourceTimeWord + 1) ||
+          return_index_q == FrameWordsWidth'(MainTimeWord + 1)) begin
+        out_word.word.data = egress_q[NS_W-1:32];
+      end
+    end
     out_word.word.bytes = 3'd4;
     if (return_index_q == words_q - 1'b1 && tail_bytes_q != '0) begin
       out_word.word.bytes = {1'b0, tail_bytes_q};
@@ -503,7 +540,8 @@ module bdc_tx_mux #(
       pending_in.gen = acyclic_q.gen;
     end else begin
       pending_in.source = SOURCE_CYCLIC;
-      pending_in.skipped = !send;
+      pending_in.skipped = !send || drop_stale;
+      pending_in.stale = drop_stale;
       pending_in.tag = launch.tag;
       pending_in.gen = launch.gen;
       pending_in.slot = launch.slot;
@@ -623,6 +661,7 @@ module bdc_tx_mux #(
     report.source = pending_out.source;
     if (head_skipped) begin
       report.launched = 1'b0;
+      report.late = pending_out.stale;
     end else if (head_aborted) begin
       report.aborted = 1'b1;
     end else begin
@@ -636,206 +675,40 @@ module bdc_tx_mux #(
     report.no_tag = 1'b0;
   end
 
-  // busy-until time
+  // busy-until time and acyclic gate
 
-  logic [     NS_W-1:0] busy_q;
-  logic [          3:0] update_stage_q;
-  logic                 update_start;
-  logic [     NS_W-1:0] update_base;
-  logic [    LEN_W-1:0] update_bytes;
-  logic [     NS_W-1:0] update_base_q;
-  logic [WireWidth-1:0] update_wire_q;
-  logic                 busy_high_greater_q;
-  logic                 busy_high_equal_q;
-  logic                 busy_low_not_less_q;
-  logic [     NS_W-1:0] update_from_q;
-  logic [         32:0] update_low_q;
-
-  // Every cyclic launch of the ring counts on this port, sent or not, so the
-  // gate never releases a frame into a launch the other mode would use.
-  assign updating = update_stage_q != '0;
-  assign gate_commit_ready = !updating && !acyclic_pending_q;
-  assign update_start = start_cyclic || (gate_commit_valid && gate_commit_ready);
-  assign update_base = start_cyclic ? launch.launch_ns : now_ns;
-  assign update_bytes = start_cyclic ? launch.bytes : gate_commit_bytes;
-
-  // max of busy and base, then the wire time added a half at a time
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q <= '0;
-      update_stage_q <= '0;
-      update_base_q <= '0;
-      update_wire_q <= '0;
-      busy_high_greater_q <= 1'b0;
-      busy_high_equal_q <= 1'b0;
-      busy_low_not_less_q <= 1'b0;
-      update_from_q <= '0;
-      update_low_q <= '0;
-    end else begin
-      update_stage_q <= {update_stage_q[2:0], update_start};
-      if (update_start) begin
-        update_base_q <= update_base;
-        update_wire_q <= wire_ns(update_bytes);
-      end
-      if (update_stage_q[0]) begin
-        busy_high_greater_q <= busy_q[NS_W-1:32] > update_base_q[NS_W-1:32];
-        busy_high_equal_q   <= busy_q[NS_W-1:32] == update_base_q[NS_W-1:32];
-        busy_low_not_less_q <= busy_q[31:0] >= update_base_q[31:0];
-      end
-      if (update_stage_q[1]) begin
-        update_from_q <= (busy_high_greater_q || (busy_high_equal_q && busy_low_not_less_q)) ?
-            busy_q : update_base_q;
-      end
-      if (update_stage_q[2]) begin
-        update_low_q <= {1'b0, update_from_q[31:0]} + 33'(update_wire_q);
-      end
-      if (update_stage_q[3]) begin
-        busy_q <= {update_from_q[NS_W-1:32] + 32'(update_low_q[32]), update_low_q[31:0]};
-      end
-    end
-  end
-
-  // acyclic gate
-
-  // The times are taken relative to now, so each stage holds one 32-bit
-  // add. A decision made while the busy time is being updated is refused.
-  logic                 g1_valid_q;
-  logic [    LEN_W-1:0] g1_bytes_q;
-  logic [     NS_W-1:0] g1_now_q;
-  logic                 g1_next_valid_q;
-  logic [     NS_W-1:0] g1_next_q;
-  logic [     NS_W-1:0] g1_busy_q;
-  logic [         31:0] g1_guard_q;
-  logic                 g1_updating_q;
-
-  logic                 g2_valid_q;
-  logic                 g2_next_valid_q;
-  logic                 g2_updating_q;
-  logic [WireWidth-1:0] g2_wire_q;
-  logic [         31:0] g2_guard_q;
-  logic [         32:0] g2_next_low_q;
-  logic [         31:0] g2_next_high_q;
-  logic [         31:0] g2_next_high_borrow_q;
-  logic [         32:0] g2_busy_low_q;
-  logic [         31:0] g2_busy_high_q;
-  logic [         31:0] g2_busy_high_borrow_q;
-
-  logic                 g3_valid_q;
-  logic                 g3_next_valid_q;
-  logic                 g3_updating_q;
-  logic [WireWidth-1:0] g3_wire_q;
-  logic [         31:0] g3_guard_q;
-  logic [         31:0] g3_next_q;
-  logic [         31:0] g3_busy_q;
-
-  logic                 g4_valid_q;
-  logic                 g4_allowed_q;
-  logic [         32:0] g4_end_q;
-  logic [         32:0] g4_room_q;
-  logic [         31:0] g4_busy_q;
-
-  logic [         31:0] next_high;
-  logic [         31:0] busy_high;
-
-  assign next_high = g2_next_low_q[32] ? g2_next_high_borrow_q : g2_next_high_q;
-  assign busy_high = g2_busy_low_q[32] ? g2_busy_high_borrow_q : g2_busy_high_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      g1_valid_q <= 1'b0;
-      g1_bytes_q <= '0;
-      g1_now_q <= '0;
-      g1_next_valid_q <= 1'b0;
-      g1_next_q <= '0;
-      g1_busy_q <= '0;
-      g1_guard_q <= '0;
-      g1_updating_q <= 1'b0;
-      g2_valid_q <= 1'b0;
-      g2_next_valid_q <= 1'b0;
-      g2_updating_q <= 1'b0;
-      g2_wire_q <= '0;
-      g2_guard_q <= '0;
-      g2_next_low_q <= '0;
-      g2_next_high_q <= '0;
-      g2_next_high_borrow_q <= '0;
-      g2_busy_low_q <= '0;
-      g2_busy_high_q <= '0;
-      g2_busy_high_borrow_q <= '0;
-      g3_valid_q <= 1'b0;
-      g3_next_valid_q <= 1'b0;
-      g3_updating_q <= 1'b0;
-      g3_wire_q <= '0;
-      g3_guard_q <= '0;
-      g3_next_q <= '0;
-      g3_busy_q <= '0;
-      g4_valid_q <= 1'b0;
-      g4_allowed_q <= 1'b0;
-      g4_end_q <= '0;
-      g4_room_q <= '0;
-      g4_busy_q <= '0;
-      room_valid <= 1'b0;
-      room_ns <= '0;
-      gate_rsp_valid <= 1'b0;
-      gate_rsp_open <= 1'b0;
-    end else begin
-      // sample
-      g1_valid_q <= gate_req_valid;
-      g1_bytes_q <= gate_req_bytes;
-      g1_now_q <= now_ns;
-      // acyclic frames wait at a gate held shut while the transmitter is in reset
-      g1_next_valid_q <= next_launch_valid && tx_domain_ready;
-      g1_next_q <= next_launch_ns;
-      g1_busy_q <= busy_q;
-      g1_guard_q <= guard_ns;
-      g1_updating_q <= updating || update_start;
-
-      // differences from now, both borrows prepared
-      g2_valid_q <= g1_valid_q;
-      g2_next_valid_q <= g1_next_valid_q;
-      g2_updating_q <= g1_updating_q;
-      g2_wire_q <= wire_ns(g1_bytes_q);
-      g2_guard_q <= g1_guard_q;
-      g2_next_low_q <= {1'b0, g1_next_q[31:0]} - {1'b0, g1_now_q[31:0]};
-      g2_next_high_q <= g1_next_q[NS_W-1:32] - g1_now_q[NS_W-1:32];
-      g2_next_high_borrow_q <= g1_next_q[NS_W-1:32] + ~g1_now_q[NS_W-1:32];
-      g2_busy_low_q <= {1'b0, g1_busy_q[31:0]} - {1'b0, g1_now_q[31:0]};
-      g2_busy_high_q <= g1_busy_q[NS_W-1:32] - g1_now_q[NS_W-1:32];
-      g2_busy_high_borrow_q <= g1_busy_q[NS_W-1:32] + ~g1_now_q[NS_W-1:32];
-
-      // saturate to 32 bits, a time already passed counts as zero
-      g3_valid_q <= g2_valid_q;
-      g3_next_valid_q <= g2_next_valid_q;
-      g3_updating_q <= g2_updating_q;
-      g3_wire_q <= g2_wire_q;
-      g3_guard_q <= g2_guard_q;
-      if (next_high == '0) begin
-        g3_next_q <= g2_next_low_q[31:0];
-      end else begin
-        g3_next_q <= next_high[31] ? '0 : '1;
-      end
-      if (busy_high == '0) begin
-        g3_busy_q <= g2_busy_low_q[31:0];
-      end else begin
-        g3_busy_q <= busy_high[31] ? '0 : '1;
-      end
-
-      // predicted end and room before the guard band
-      g4_valid_q <= g3_valid_q;
-      g4_allowed_q <= g3_next_valid_q && !g3_updating_q;
-      g4_end_q <= {1'b0, g3_busy_q} + 33'(g3_wire_q);
-      g4_room_q <= {1'b0, g3_next_q} - {1'b0, g3_guard_q};
-      g4_busy_q <= g3_busy_q;
-
-      // the room is sampled every cycle, whether or not a frame is asked for
-      room_valid <= g4_allowed_q && !g4_room_q[32] && g4_room_q[31:0] > g4_busy_q;
-      room_ns <= g4_room_q[31:0] - g4_busy_q;
-
-      gate_rsp_valid <= g4_valid_q;
-      gate_rsp_open <= g4_valid_q && g4_allowed_q && !g4_room_q[32] && g4_end_q <= g4_room_q;
-    end
-  end
+  bdc_tx_mux_gate u_gate (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .now_ns           (now_ns),
+      .guard_ns         (guard_ns),
+      .tx_domain_ready  (tx_domain_ready),
+      .launch_start     (start_cyclic),
+      .launch_ns        (launch.launch_ns),
+      .launch_bytes     (launch.bytes),
+      .commit_held      (acyclic_pending_q),
+      .updating         (updating),
+      .next_launch_valid(next_launch_valid),
+      .next_launch_ns   (next_launch_ns),
+      .gate_req_valid   (gate_req_valid),
+      .gate_req_bytes   (gate_req_bytes),
+      .gate_rsp_valid   (gate_rsp_valid),
+      .gate_rsp_open    (gate_rsp_open),
+      .room_valid       (room_valid),
+      .room_ns          (room_ns),
+      .gate_commit_valid(gate_commit_valid),
+      .gate_commit_ready(gate_commit_ready),
+      .gate_commit_bytes(gate_commit_bytes)
+  );
 
 `ifndef SYNTHESIS
+  // the time values of both time datagrams lie on whole words
+  initial begin
+    assert ((SOURCE_DG_OFFSET + DG_HEADER_BYTES) % WORD_BYTES == 0 &&
+            (MAIN_DG_OFFSET + DG_HEADER_BYTES) % WORD_BYTES == 0)
+    else $error("bdc_tx_mux: time values not word aligned");
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
         launch_valid,
@@ -942,9 +815,6 @@ module bdc_tx_mux #(
   ))
   else $error("bdc_tx_mux: report changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n) update_start |-> !updating)
-  else $error("bdc_tx_mux: busy time updates overlap");
-
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_count) <= PendingDepth)
   else $error("bdc_tx_mux: pending count past depth");
 
@@ -953,6 +823,17 @@ module bdc_tx_mux #(
 
   assert property (@(posedge clk) disable iff (!rst_n) !(start_acyclic && start_cyclic))
   else $error("bdc_tx_mux: two frames started at once");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   launch_valid |-> !$isunknown(launch.epoch) && !$isunknown(epoch))
+  else $error("bdc_tx_mux: unknown epoch");
+
+  assert property (@(posedge clk) disable iff (!rst_n) stale |-> launch_valid)
+  else $error("bdc_tx_mux: launch withdrawn before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drop_stale |-> !start_cyclic && !start_acyclic && !push_skip)
+  else $error("bdc_tx_mux: stale frame dropped with another start");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    gate_skip_valid |-> !(gate_commit_valid && gate_commit_start_valid))
