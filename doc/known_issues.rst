@@ -610,27 +610,26 @@ Weaknesses
        units are not measured. The router's timer gives each virtual port
        clock one latency for both corners, which charges every output of a
        unit more setup at ``WC`` and more hold at ``BC`` than a neighbour on
-       the same tree would (107 ps and 126 ps in the image memory). Hold at the fast corner with the
-       50 ps uncertainty takes about a third of the MAC's and the time base's
-       cell area in hold buffers. On the present tree the image memory failed
-       again with the same figures (−5.0 ps setup and −109.3 ps hold at its
-       outputs, −20.8 ps hold between its flags), and the frame builder left
-       1,231 router DRC violations at its 16 register file macros, and the
-       image port, the DMA and the register unit (at a core utilization of
-       30 %, after a first run that had more pins than its die edge held)
-       passed. The
-       transmit mux and the receive buffer (two runs, 249 and 919 router DRC
-       violations) failed on an earlier tree, and several units of
-       ``PNR_UNITS`` were not laid out on the present tree (see "Synthesis",
-       Layout results).
+       the same tree would (107 ps and 126 ps in the image memory). Hold at
+       the fast corner with the 50 ps uncertainty takes about a third of the
+       MAC's and the time base's cell area in hold buffers. On the present
+       tree the image memory failed again with the same figures (−5.0 ps
+       setup and −109.3 ps hold at its outputs, −20.8 ps hold between its
+       flags), the frame builder left 1,231 router DRC violations at its 16
+       register file macros, and the image port, the DMA and the register
+       unit (at a core utilization of 30 %, after a first run that had more
+       pins than its die edge held) passed. The transmit mux and the receive
+       buffer (two runs, 249 and 919 router DRC violations) failed on an
+       earlier tree, and several units of ``PNR_UNITS`` were not laid out on
+       the present tree (see "Synthesis", Layout results).
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
        ``control_rule: off``: registers are matched freely, and glitches on
        clocks and resets and the clock crossings are not checked by the proof.
-       The MAC and the time base (earlier tree), the image port, the DMA,
-       the register unit, and the image memory, whose layout fails timing,
-       were proved. The other units
-       have no routed netlist that passed ``make pnr``.
+       The MAC and the time base (earlier tree), the image port, the DMA, the
+       register unit, and the image memory, whose layout fails timing, were
+       proved. The other units have no routed netlist that passed ``make
+       pnr``.
    * - Gate level
      - The block netlist of commit 3e1c5a3 ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``
