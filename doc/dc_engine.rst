@@ -327,7 +327,10 @@ the path of the offset belong to the same copy. The egress time of a read
 frame on S takes ``PORT_TX_LATENCY`` of S. The state then becomes running
 with ``DONE`` set. The time datagrams are sent throughout, and in reversed
 mode the S copy carries the source datagram as NOP until node 1 has been
-written.
+written. A healing of segment 0 into reversed mode, or of segment N into
+normal mode, changes no node's path. Its HOLD request is answered with
+``ok`` set and no write, and its measurement writes the segment delays and
+then reads and writes no node.
 
 A healing attempt that fails with reason 1 or 2 is started again, up to four
 attempts in all. The entries of the failed attempt's frames are marked stale:
@@ -342,7 +345,11 @@ writes them as above. A lost or short frame of this fallback logs
 starts again from its walk, up to four tries in all. After the fourth failed
 try the held nodes are written DELAY and DC_CONTROL (0x0040, 6 bytes) with
 the delay of their present path and HOLD clear, as an update with no time
-reads, so they keep their OFFSET. A break ends the fallback as it ends an
+reads, so they keep their OFFSET. A lost or short frame of this release logs
+``ERR_DC_FAILED``, and once the frames in flight have returned the whole
+range is written again, up to four times in all. Another update that already
+waits at the failure takes the place of the next sending, because it holds
+or rewrites these nodes itself. A break ends the fallback as it ends an
 attempt. In reversed mode the S copy carries the source datagram again when
 these writes have returned.
 
@@ -356,10 +363,14 @@ fallback of their own: the table is walked for their path from P (from S
 after a healing to reversed mode), and they are read and written OFFSET,
 DELAY and DC_CONTROL with HOLD clear, in frames on that port. In broken mode
 the frames of a fallback return from the break, so their hop count is not
-checked and every WKC must be 1. When the ring leaves broken mode before the
-break's writes have returned, because the break was found closed, every held
-node gets the fallback in normal mode instead, with its path from P and its
-reads and writes on P.
+checked and every WKC must be 1. The near side is taken from the last
+position. A ``PATH_POSITION`` that moves the break while the writes of an
+earlier position run or wait delays the fallback until the writes of the new
+position have returned, and one that comes during the fallback ends it, so
+that the fallback starts again after those writes. When the ring leaves
+broken mode before the break's writes have returned, because the break was
+found closed, every held node gets the fallback in normal mode instead, with
+its path from P and its reads and writes on P.
 
 ``PATH_RETURN_PREPARE`` holds every node with DC_CONTROL writes in frames on
 S, answered as above. These writes, like every update,
@@ -578,6 +589,22 @@ node's system time at the instant of the time read.
      - every attempt of a healing and every time read of its fallback are
        lost: four tries, then the held nodes have their present path, HOLD
        clear and their old OFFSET
+   * - ``dc_heal_break_moved``
+     - a break in segment 2 during a healing of segment 3, whose position is
+       given as 5 and moves to 2 while the writes of nodes 6 to 8 run: nodes
+       3 to 8 their path from S, no near-side fallback, no HOLD left
+   * - ``dc_heal_break_moved_far``
+     - a break in segment 5 during a healing of segment 3, whose position is
+       given as 7 and moves to 5 during the fallback of nodes 4 to 7: nodes
+       6 to 8 their path from S, nodes 4 and 5 a new OFFSET and their path
+       from P, no HOLD left
+   * - ``dc_heal_release_lost``
+     - as ``dc_heal_fallback_release``, with the first frame of the release
+       lost before it reaches a node: the range is written again and every
+       held node is released
+   * - ``dc_heal_first``
+     - 6 nodes, a break in segment 0 healed to reversed mode: no node held,
+       read or written by the healing, then a return
    * - ``dc_heal_break_closed``
      - a break during a healing of segment 3 is found closed before its
        position: reason 3, then nodes 4 to 8 read again with their path from

@@ -2144,7 +2144,9 @@ and then written OFFSET, DELAY and DC_CONTROL as in any measurement, with the
 delay and the offset of its new path, in frames sent on the port of that
 path. The other nodes keep their DELAY and OFFSET, and their ``PATH_DELAY``
 in the DC node window stays the value written to them, while every
-``SEGMENT_DELAY`` takes the new result.
+``SEGMENT_DELAY`` takes the new result. A healing of segment 0 into reversed
+mode, or of segment N into normal mode, changes no node's path, so it holds,
+reads and writes no node.
 
 In reversed mode the reads after every latch round, the time reads and the
 writes of a measurement go out on S, and the offsets and delays are those of
@@ -2163,17 +2165,21 @@ with HOLD clear (the fallback). A lost or short frame of the fallback logs
 ``ERR_DC_FAILED``, and the fallback is tried again from its start, up to four
 tries in all. After the fourth failed try the held nodes are written the
 delay of their present path with HOLD clear and keep their OFFSET, in one
-more pass with no time reads. On reason 3 the held nodes on the near side of
-the new break (nodes k+1 to m for a healing of segment k to normal mode and a
-new break in segment m > k, nodes m+1 to k for a healing to reversed mode and
-m < k) are given a fallback of their own once the new break's writes have
+more pass with no time reads. A lost or short frame of that pass logs
+``ERR_DC_FAILED`` and the pass is sent again, up to four times in all. On
+reason 3 the held nodes on the near side of the new break (nodes k+1 to m for
+a healing of segment k to normal mode and a new break in segment m > k,
+nodes m+1 to k for a healing to reversed mode and m < k) are given a
+fallback of their own once the new break's writes have
 returned: they are read and written the delay and the offset of their path
 from the port of their side, with HOLD clear, in frames on that port (P after
 a healing to normal mode, S after one to reversed mode). The frames of this
 fallback return from the break, so their hop count is not checked. The held
 nodes on the far side of the new break are written by the break's own writes
-and keep their OFFSET. When the ring leaves broken mode before the new
-break's writes have returned (the break is found closed), every held node is
+and keep their OFFSET. Where the break's position moves before that
+fallback has ended, the near and far sides are those of the last position.
+When the ring leaves broken mode before the new break's writes have
+returned (the break is found closed), every held node is
 given such a fallback instead, with its path from P and in frames on P. ``RING_DC`` is raised when a healing ends either way,
 and ``PATH_CHANGE`` stays set until the next ``START``.
 

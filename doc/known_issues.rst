@@ -119,7 +119,12 @@ as passing once they pass.
        of 34.8 ms (one healing measurement and 10 ms for the return). The
        simulator reports ``bdc_dc_engine_frame: job without nodes or too
        long`` at 33.9 and 50.7 ms, and ``RED_STATUS`` still reads
-       0x00000088 at the end. Every other check passes.
+       0x00000088 at the end. Every other check passes. The healing
+       measurement of that ring asked for a time read of no node, which
+       ``dc_heal_first`` reproduces in the unit testbench and which the
+       engine now skips. A run with that change stopped at the limit of
+       5,400 s of wall time on a loaded machine at 17.1 ms of simulated
+       time, after both rings had healed, so the test has no result since.
    * - ``top_break_second``
      - Fails under the four-state simulator on seed 1. The position now
        stays at the break nearer P (2), but neither repair heals the ring:
@@ -173,20 +178,41 @@ as passing once they pass.
        after a healing) were added. After the aborted healing node 2's time
        is 21.9 ns from the main device's at its release, and after the
        return node 1's ``DELAY`` is 414.637 ns against its path from P of
-       407.102 ns. Whether the design or the derivation is wrong has not
-       been settled.
-   * - ``top_dc_heal``, ``top_heal_break_near``, ``top_heal_break_far``
+       407.102 ns. The test measures the ring with one latch round
+       (``LOG2_ROUNDS`` 0), while the 3 ns a segment that the checks allow
+       is the target after 16 rounds ("DC engine", Measured figures). Node
+       1's ``DELAY`` after the return is d_0 of that first measurement,
+       because the aborted healing computed nothing. With one round every
+       node latch and every arrival stamp is a whole 8 ns count that no
+       average smooths, so a segment can be several ns from its true delay,
+       and the time at release carries the error of the path written with
+       it.
+   * - ``top_dc_heal``
+     - Fails on seed 1 under the four-state simulator in the checks derived
+       from the specification: nodes 6 to 8 are 310 to 316 ns from the main
+       device's time at their release after the healing, and about 350 ns
+       after the aborted healing. The check takes the main device's time as
+       the simulation time plus the offset read once before the servo was
+       switched on, while the servo then steers the main device's time after
+       node 1. The three nodes differ by 6 ns and the difference grows with
+       time, which points at that reference rather than at the written
+       offsets. This has not been confirmed by a run.
+   * - ``top_heal_break_near``, ``top_heal_break_far``
      - Fail on seed 1 under the four-state simulator, in the checks derived
-       from the specification. In ``top_dc_heal`` nodes 6 to 8 are 310 to
-       316 ns from the main device's time at their release after the
-       healing, and about 350 ns after the aborted healing. After a break
-       during the healing, node 1's ``DELAY`` is 414.711 ns against its path
-       from P of 407.102 ns, nodes 4 and 5 (segment 2) or 4 to 6 (segment 4)
-       are still held, and after the break in segment 2 node 3's ``DELAY``
-       is 1945.754 ns against its path from S of 2508.931 ns. The same
-       1-node difference in node 1's ``DELAY`` appears in
-       ``top_heal_reversed``. Whether the design or the derivation is wrong
-       has not been settled.
+       from the specification. After a break during the healing, node 1's
+       ``DELAY`` is 414.711 ns against its path from P of 407.102 ns, for the
+       reason given for ``top_heal_reversed`` (one latch round). On an
+       earlier tree, where the engine did not follow a moved break position,
+       nodes 4 and 5 (segment 2) or 4 to 6 (segment 4) were left held, and
+       after the break in segment 2 node 3's ``DELAY`` was 1945.754 ns
+       against its path from S of 2508.931 ns. The unit testbench gives the same pattern when the
+       position of the new break is first given as 5 (or 7) and then moves
+       to 2 (or 5): the writes of the first position release the last
+       nodes, the near-side fallback of that position cannot reach the
+       nodes past the true break, and its release pass took the place of
+       the writes of the new position. ``dc_heal_break_moved`` and
+       ``dc_heal_break_moved_far`` pass with the change. These tests have
+       not been run to their end since.
    * - ``top_rx_short``
      - Fails on seed 1 under the four-state simulator. A receive reset of
        1 ns on S in mid-return is seen: the copy is truncated, one
@@ -450,10 +476,15 @@ Weaknesses
        cannot be enabled again and takes no ``START`` until the gate releases
        a withdrawn engine frame as it releases a sent one, so at the top
        level the stall ends only with that change. The release pass
-       after four failed fallback tries is sent once, and a lost or short
-       frame of it leaves the nodes not yet written held until the next
-       ``START`` or healing. Matching returns by the tag's generation has no
-       test with a late return of an earlier holder of the tag. The
+       after four failed fallback tries is sent up to four times, so nodes
+       that miss all four stay held until the next ``START`` or healing.
+       A break position that moves after the near side's fallback of a
+       healing broken again has ended is not followed by a second fallback.
+       When the first position was too far from P, that fallback could not
+       read the nodes past the true break, and the nodes of the true near
+       side are then released with their OFFSET kept.
+       Matching returns by the tag's generation has no test with a late
+       return of an earlier holder of the tag. The
        refusal of ``START`` while ``BUSY`` is set is tested only through the
        engine's own ``BUSY``, not through the register block. No test resets
        the core during a healing (design review V13). The unit testbench's

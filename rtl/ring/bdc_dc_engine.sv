@@ -575,7 +575,7 @@ module bdc_dc_engine #(
         job.port = measure_reversed_q;
       end
       STEP_TIME_READ: begin
-        job_valid = !expect_sent_q;
+        job_valid = !expect_sent_q && !all_jobs_issued;
         job.kind = DC_JOB_READ_TIME;
         job.port = ranged ? write_port_q : measure_reversed_q;
       end
@@ -859,6 +859,11 @@ module bdc_dc_engine #(
           if (sent_valid && sent_ok) begin
             step_q <= STEP_TIME_BACK;
           end
+          // a healing at either end of the ring may leave no node to read
+          if (all_jobs_issued && !expect_sent_q) begin
+            step_q <= STEP_WRITE;
+            next_node_q <= ranged ? write_first_q : NODE_W'(1);
+          end
         end
         STEP_TIME_BACK: begin
           if (frame_valid && frame_ok) begin
@@ -930,7 +935,8 @@ module bdc_dc_engine #(
         fallback_tries_q <= fallback_tries_q + 1'b1;
         step_q <= STEP_WALK;
       end
-      if (fallback_release || (fallback_q && path_valid && path_event.kind == PATH_BREAK)) begin
+      if (fallback_release || (fallback_q && path_valid &&
+                               path_event.kind inside {PATH_BREAK, PATH_POSITION})) begin
         step_q <= STEP_NONE;
         fallback_q <= 1'b0;
       end

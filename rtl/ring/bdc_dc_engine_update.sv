@@ -73,12 +73,15 @@ module bdc_dc_engine_update #(
   logic [NODE_W-1:0] update_first_q;
   logic [NODE_W-1:0] update_last_q;
   logic              update_port_q;
+  logic              update_hold_first_q;
   logic              update_end;
   logic              last_reversed_q;
   logic              heal_left_q;
   logic              heal_hold_q;
   logic [1:0]        hold_tries_q;
+  logic [1:0]        release_tries_q;
   logic              break_near;
+  logic              break_waiting;
   logic              closed_start;
 
   // HOLD requests of the redundancy manager
@@ -105,6 +108,7 @@ module bdc_dc_engine_update #(
       update_first_q <= '0;
       update_last_q <= '0;
       update_port_q <= 1'b0;
+      update_hold_first_q <= 1'b0;
       pending_q <= 1'b0;
       pending_update_q <= '0;
       paths_written_q <= 1'b0;
@@ -120,6 +124,7 @@ module bdc_dc_engine_update #(
       heal_left_q <= 1'b0;
       heal_hold_q <= 1'b0;
       hold_tries_q <= '0;
+      release_tries_q <= '0;
       attempt_q <= '0;
     end else begin
       if (!broken) begin
@@ -136,6 +141,7 @@ module bdc_dc_engine_update #(
         update_first_q <= pending_update_q.first;
         update_last_q <= pending_update_q.last;
         update_port_q <= pending_update_q.port;
+        update_hold_first_q <= pending_update_q.hold_first;
       end
       if (break_done && rewrite_q) begin
         rewrite_jobs_q <= 1'b1;
@@ -156,7 +162,7 @@ module bdc_dc_engine_update #(
           default: begin
           end
         endcase
-        if (update_kind_q == UPDATE_BREAK && heal_left_q) begin
+        if (update_kind_q == UPDATE_BREAK && heal_left_q && !break_waiting) begin
           heal_left_q <= 1'b0;
         end
       end
@@ -167,6 +173,7 @@ module bdc_dc_engine_update #(
       if (fallback_release) begin
         pending_q <= 1'b1;
         pending_update_q <= release_update;
+        release_tries_q <= '0;
       end
       if (rewrite_fail || (rewrite_q && update_kind_q == UPDATE_BREAK && !broken) || start_ok) begin
         rewrite_q <= 1'b0;
@@ -183,6 +190,22 @@ module bdc_dc_engine_update #(
         pending_update_q.first <= update_first_q;
         pending_update_q.last <= update_last_q;
         pending_update_q.port <= update_port_q;
+      end
+      // The release is written again in the same way, unless another update
+      // already waits, because that one rewrites or holds these nodes too.
+      if (rewrite_fail && update_kind_q == UPDATE_FALLBACK && !pending_q &&
+          release_tries_q != 2'd3) begin
+        release_tries_q <= release_tries_q + 1'b1;
+        pending_q <= 1'b1;
+        pending_update_q <= '0;
+        pending_update_q.kind <= UPDATE_FALLBACK;
+        pending_update_q.walk <= 1'b1;
+        pending_update_q.forward <= update_forward_q;
+        pending_update_q.position <= update_position_q;
+        pending_update_q.first <= update_first_q;
+        pending_update_q.last <= update_last_q;
+        pending_update_q.port <= update_port_q;
+        pending_update_q.hold_first <= update_hold_first_q;
       end
       if (!broken || start_ok) begin
         paths_written_q <= 1'b0;
@@ -234,6 +257,11 @@ module bdc_dc_engine_update #(
             heal_armed_q <= 1'b0;
           end
           PATH_POSITION: begin
+            // a moved position ends a near-side fallback, which is taken
+            // again from the new position
+            if (fallback) begin
+              heal_left_q <= 1'b1;
+            end
             position_q <= path_event.position;
             position_known_q <= 1'b1;
             paths_written_q <= 1'b0;
@@ -344,10 +372,13 @@ module bdc_dc_engine_update #(
   assign update_end = rewrite_q && rewrite_jobs_q && jobs_done && frames_idle && !rewrite_fail;
   assign rewrite_fail = rewrite_q && frame_failed;
 
-  // Held nodes on the near side of a new break wait for its writes. A break
-  // found closed before its writes leaves every held node to a fallback in
-  // normal mode, with its path from P.
+  // Held nodes on the near side of a new break wait for its writes, and for
+  // those of a newer position. A break found closed before its writes leaves
+  // every held node to a fallback in normal mode, with its path from P.
+  assign break_waiting = (pending_q && pending_update_q.kind == UPDATE_BREAK) ||
+      (path_valid && path_event.kind == PATH_POSITION);
   assign break_near = update_end && update_kind_q == UPDATE_BREAK && heal_left_q &&
+      !break_waiting &&
       (heal_reversed_q ? update_position_q < heal_position_q :
                          update_position_q > heal_position_q);
   assign closed_start = heal_left_q && !broken && !reversed && engine_running && !rewrite_q &&

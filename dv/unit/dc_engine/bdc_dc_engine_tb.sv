@@ -342,6 +342,8 @@ module bdc_dc_engine_tb;
   int lose_time_read;
   bit lose_time_reads_all;
   bit lose_hold_all;
+  int lose_path_write;
+  int path_write_frames;
   bit gate_stall;
   int read_frames;
   int reads_on_p;
@@ -371,6 +373,7 @@ module bdc_dc_engine_tb;
     int node;
     bit lost;
     bit has_hold;
+    bit dropped;
     bit has_time_read;
 
     // arrival of the frame at every node's processing port
@@ -396,6 +399,7 @@ module bdc_dc_engine_tb;
     end
 
     lost = 1'b0;
+    dropped = 1'b0;
     has_hold = 1'b0;
     has_time_read = 1'b0;
     position = 22;
@@ -440,7 +444,15 @@ module bdc_dc_engine_tb;
           end
         end
         CMD_CFG_WR: begin
-          if (node >= 1 && node <= nodes && !silent[node] && reached(node, frame.port)) begin
+          // a frame of DELAY writes alone, lost before it reaches a node
+          if (position == 22 && register == 'h40) begin
+            path_write_frames++;
+            if (path_write_frames == lose_path_write) begin
+              dropped = 1'b1;
+              lost = 1'b1;
+            end
+          end
+          if (node >= 1 && node <= nodes && !silent[node] && !dropped && reached(node, frame.port)) begin
             if (register == 'h38 && out_len == 8) begin
               longint value;
               value = 0;
@@ -1159,9 +1171,15 @@ module bdc_dc_engine_tb;
              failing ? "fallback" : "measured");
   endtask
 
-  // A new break in segment b > k during a healing to normal mode: reason 3,
-  // the nodes past b get their path from S, and the held nodes k+1 to b their
-  // present path from P, so that no HOLD is left.
+  // A new break in segment b during a healing of segment k to normal mode:
+  // reason 3, the nodes past b get their path from S, and for b > k the held
+  // nodes k+1 to b their present path from P, so that no HOLD is left. With
+  // moved_from set, the position is first given as moved_from and then moves
+  // to b moved_wait cycles later, or with moved_wait of zero at the first
+  // time read after it.
+  int moved_from;
+  int moved_wait;
+
   task automatic run_heal_break(input int k, input int b);
     int waited;
     bit cleared;
@@ -1190,6 +1208,13 @@ module bdc_dc_engine_tb;
                      status.reason, status.done));
     end
     repeat (100) @(posedge clk);
+    if (moved_from >= 0) begin
+      int reads_before;
+      reads_before = time_read_frames;
+      send_path(PATH_POSITION, moved_from);
+      if (moved_wait > 0) repeat (moved_wait) @(posedge clk);
+      else while (time_read_frames == reads_before) @(posedge clk);
+    end
     send_path(PATH_POSITION, b);
     waited = 0;
     cleared = 1'b0;
@@ -1204,6 +1229,11 @@ module bdc_dc_engine_tb;
     for (int j = 1; j <= nodes; j++) begin
       real expected;
       if (node_control[j] != 16'h0000) fail($sformatf("node %0d: HOLD left after the healing broke", j));
+      if (j <= k && j > b &&
+          magnitude(signed_fine(node_delay[j]) - path_from_s(j)) > ModelToleranceNs * real'(nodes)) begin
+        fail($sformatf("node %0d: delay %f after the healing broke, path from S %f", j,
+                       signed_fine(node_delay[j]), path_from_s(j)));
+      end
       if (j <= k) continue;
       expected = j > b ? path_from_s(j) : first_path[j];
       if (magnitude(signed_fine(node_delay[j]) - expected) > ModelToleranceNs * real'(nodes)) begin
@@ -1220,9 +1250,9 @@ module bdc_dc_engine_tb;
         end
       end
     end
-    if (offset_writes - offsets != b - k) begin
+    if (offset_writes - offsets != (b > k ? b - k : 0)) begin
       fail($sformatf("%0d OFFSET writes after the healing broke, %0d near-side nodes", offset_writes - offsets,
-                     b - k));
+                     b > k ? b - k : 0));
     end
     if (!time_form[1].main) fail("S copy without the main time after the new break");
     $display("dc_engine %s: healing of segment %0d broken in segment %0d, no HOLD left", test_name, k, b);
@@ -1813,6 +1843,10 @@ module bdc_dc_engine_tb;
     hold_id_counter = '0;
     lose_time_reads_all = 1'b0;
     lose_hold_all = 1'b0;
+    lose_path_write = 0;
+    path_write_frames = 0;
+    moved_from = -1;
+    moved_wait = 0;
     gate_stall = 1'b0;
     read_frames = 0;
     reads_on_p = 0;
@@ -2044,6 +2078,40 @@ module bdc_dc_engine_tb;
           end
         end
         $display("dc_engine %s: START in reversed mode on %0d nodes", test_name, nodes);
+      end
+      "heal_release_lost": begin
+        // the first frame of the release after the fourth fallback try is lost
+        measure(8, 2, 1'b1);
+        run_break(3);
+        path_write_frames = 0;
+        lose_path_write = 1;
+        run_heal_fallback_lost(3, 1'b1);
+        if (path_write_frames < 2) fail("the lost release frame was not sent again");
+      end
+      "heal_break_moved": begin
+        // the position of the new break is given as 5 and moves to 2 while
+        // the writes of nodes 6 to 8 run
+        measure(8, 2, 1'b1);
+        run_break(3);
+        moved_from = 5;
+        moved_wait = 300;
+        run_heal_break(3, 2);
+      end
+      "heal_break_moved_far": begin
+        // the position is given as 7 and moves to 5 during the near side's
+        // fallback of nodes 4 to 7
+        measure(8, 2, 1'b1);
+        run_break(3);
+        moved_from = 7;
+        moved_wait = 0;
+        run_heal_break(3, 5);
+      end
+      "heal_first": begin
+        // a healing of segment 0 into reversed mode holds and reads no node
+        measure(6, 2, 1'b1);
+        run_break(0);
+        run_heal(0, 1'b1, 0, 1'b0);
+        run_return();
       end
       "heal_abort": begin
         measure(8, 2, 1'b1);

@@ -2,7 +2,8 @@ DC_ENGINE_TESTS := dc_exact dc_precise dc_long dc_short dc_lost dc_silent dc_abo
                    dc_heal dc_heal_reversed dc_heal_return dc_heal_retry dc_heal_fallback dc_heal_abort \
                    dc_heal_break dc_heal_hold_lost dc_heal_fallback_lost \
                    dc_heal_return_retry dc_heal_fallback_release dc_hold_failed dc_heal_stale dc_withdraw \
-                   dc_start_busy dc_reversed_start dc_heal_break_closed
+                   dc_start_busy dc_reversed_start dc_heal_break_closed dc_heal_first \
+                   dc_heal_release_lost dc_heal_break_moved dc_heal_break_moved_far
 TESTS += $(DC_ENGINE_TESTS)
 
 # every DC engine test shares one simulator build
@@ -67,3 +68,11 @@ dc_reversed_start_SEEDS := 1
 dc_reversed_start_PLUSARGS := +test=reversed_start
 dc_heal_break_closed_SEEDS := 1
 dc_heal_break_closed_PLUSARGS := +test=heal_break_closed
+dc_heal_first_SEEDS := 1
+dc_heal_first_PLUSARGS := +test=heal_first
+dc_heal_release_lost_SEEDS := 1
+dc_heal_release_lost_PLUSARGS := +test=heal_release_lost
+dc_heal_break_moved_SEEDS := 1
+dc_heal_break_moved_PLUSARGS := +test=heal_break_moved
+dc_heal_break_moved_far_SEEDS := 1
+dc_heal_break_moved_far_PLUSARGS := +test=heal_break_moved_far
