@@ -562,6 +562,18 @@ the output path. The output is low while the ring is not running, while
 ``SYNC_PHASE`` is not below the cycle length. A width that reaches the next
 pulse holds the output high. New settings take effect at the next boundary.
 
+After a step or load of the system time the outputs follow the grid in the
+new time, as the scheduler does. The unit searches the grid for the first
+boundary B that lies at least 512 ns after the system time two core cycles
+after the step, and pulses every boundary from B on, whatever the size and
+sign of the step. A backward step therefore repeats the boundaries that it
+moved ahead of the time. The boundary before B is pulsed too when the unit had
+not reached it before the step, so that a pulse which the step left in
+progress is still sent. A pulse whose rise lies behind the new time is sent at
+once with its full width when the new time is still before its fall, and is
+dropped otherwise. A pulse in progress at the step keeps the width it had
+left, and a pulse prepared before the step for an earlier boundary is kept.
+
 Latch inputs
 ~~~~~~~~~~~~
 
@@ -648,6 +660,13 @@ receiving is ended as truncated and logs ``ERR_RX_TRUNCATED``. Copies expected
 on the port during the reset do not arrive, so their frames are lost at their
 deadlines and flagged. The cable is intact, so none of this is a break event.
 Launches continue on the port and the ring keeps its mode.
+
+The block tells these returns from those of a break by time alone. A
+truncated return on port p, and a missing return of a copy expected on port p,
+are no break event from the assertion of ``gmii_rx_rst_n[p]`` until
+``RING_TIMEOUT_NORMAL`` plus 4.096 µs after port p is ready again. A break in
+that window is still detected from link status, from copies that return on
+their launch port or with a hop count below N, and from the other port.
 
 Port p is ready again no later than 256 ``gmii_rx_clk[p]`` cycles (2.048 µs)
 after ``gmii_rx_rst_n[p]`` rises, once its time map is valid again.
@@ -1696,18 +1715,32 @@ through the step. A slow cycle begins at the new boundary when its n is a
 multiple of ``RING_SLOW_MULTIPLE``. Otherwise the fast slots launch in the
 rest of that slow cycle and the slow slots launch again from the next slow
 boundary. Every frame launched after a step launches at its boundary plus its
-offset in the new time, and the acyclic gate stays closed on the ring's ports
-while the new boundary is being found, for at most 250 ns.
+offset in the new time. The acyclic gate stays closed on the ring's ports from
+the step until the new boundary has been found, which takes at most 250 ns
+after the last frame of the step cycle (below) has been handed to the frame
+builder.
 
-A frame whose build time was passed before the step and which has not yet
-started on the wire is not launched. Its status word has ``NOT_LAUNCHED`` set
-and ``ERR_BUILD_LATE`` is logged. These frames belong to the cycle of the
-last build time passed before the step, which is flagged in this way, and
-that cycle completes as usual. Its frames whose build time had not yet come
-are not built and leave their status words as they were. No other cycle is
-flagged by the step. A table commit waiting for its swap at a step swaps at
-the first slow cycle that begins after the step, and a swap made before the
-step stands. The sync pulses follow the new time as given in Sync and latch.
+The step cycle is the cycle of the last build time passed before the step.
+None of its frames that has not yet been handed to its MAC is launched, and
+each of them retires with ``NOT_LAUNCHED`` and zero inputs and WKCs, as a
+lost frame does, so no input image holds data of two cycles:
+
+- a frame whose build time was passed before the step and which is still
+  with the frame builder logs ``ERR_BUILD_LATE``;
+- a frame already handed to a transmit port logs ``ERR_TX_LATE`` for each of
+  its copies, because its launch count belongs to the old time;
+- a frame whose build time had not yet come is requested at once after the
+  step, takes a tag and is dropped by the builder, and logs
+  ``ERR_BUILD_LATE``.
+
+A frame is handed to its MAC 256 ns before its launch time. A frame whose
+launch time lies within 256 ns after the step may therefore already be there,
+and it then leaves at the instant set before the step, which in the new time
+lies away from its offset by the step. Its copies retire as they return. The
+step cycle completes as usual and is the only cycle flagged by the step. A
+table commit waiting for its swap at a step swaps at the first slow cycle
+that begins after the step, and a swap made before the step stands. The sync
+pulses follow the new time as given in Sync outputs.
 
 ``RING_OUTPUT_COMMIT`` marks the output back bank for the next swap point of
 the ring, which is the build time of the next cycle. Without a commit the
@@ -1965,12 +1998,12 @@ Redundancy
      - ``RED_BREAKS``
      - RO
      - 0x00000000
-     - [31:0] entries into broken mode
+     - [31:0] entries into broken mode and second breaks while broken
    * - 0x090
      - ``RED_HEALS``
      - RO
      - 0x00000000
-     - [31:0] returns to normal mode
+     - [31:0] returns to normal or reversed mode and joins of a second break
    * - 0x094
      - ``RED_CMD``
      - WO
@@ -1984,7 +2017,8 @@ that returns on P, or an S copy that returns on S, gives a position. A break
 in the first segment gives 0 and one in the last segment gives N. While no
 copy has given a position, a port of the block without link gives it at
 once, 0 for P and N for S, because the copies that would give it must
-otherwise cross the whole ring.
+otherwise cross the whole ring. P without link gives 0 even after a copy has
+given a position.
 
 Every event kind sets its bit in ``RED_EVENTS`` when seen, and with ``DETECT``
 set the first one enters broken mode. A copy of a frame that was sent on both
@@ -2037,6 +2071,46 @@ sets ``CLOSED``, and the S copies keep both time datagrams as NOP. Unless
 ``FORCE_BROKEN`` is set, the ring returns to normal mode at the next fast-cycle
 boundary, which raises the ``HEALED`` cause and counts in ``RED_HEALS``. While
 the ring is broken and closed, the servo takes no sample from it.
+
+A second break while broken is seen when the hop counts of the P copies
+and the S copies add up to less than N, so that no copy reaches the nodes
+between the break nearest P and the break nearest S. It counts in
+``RED_BREAKS`` and raises the ``BREAK`` cause, and ``POSITION`` stays at, or
+moves to, the break nearest P. With ``HEAL`` set and the ring measured, a
+repaired one of the two breaks is joined once 2\ :sup:`21` ns have passed
+since the second break was seen, so that the nodes between are isolated,
+provided a port status read launched after that still found no link there
+and the other break still has no link ("Architecture", Second break). The join opens
+the near port at once, which counts in ``RED_HEALS`` and raises the
+``HEALED`` cause when the copies show a single break again. ``POSITION``
+then names the remaining break, which is healed as a first one. A port that
+no such read found without link is never joined, and the ring stays broken
+until it is enabled again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 22 16 16
+
+   * - Breaks in segments k < m, either first
+     - ``RED_STATUS``
+     - ``RED_BREAKS``
+     - ``RED_HEALS``
+   * - both breaks seen
+     - ``BROKEN``, ``POSITION`` k
+     - 2
+     - 0
+   * - segment k repaired and joined
+     - ``BROKEN``, ``POSITION`` m
+     - 2
+     - 1
+   * - segment m repaired and joined
+     - ``BROKEN``, ``POSITION`` k
+     - 2
+     - 1
+   * - the other segment repaired and healed
+     - clear, or ``REVERSED``
+     - 2
+     - 2
 
 With ``HEAL`` set the manager opens the healed ports and ends broken mode
 without losing a cycle, as defined in "Architecture", section Healing. It
@@ -2610,6 +2684,13 @@ returned. A caught frame holding a datagram that with a piece's framing and
 ``RING_GUARD`` exceeds ``RING_GAP`` cannot be forwarded and is lost. Caught
 DC engine and DMA frames are never cut.
 
+Caught frames are forwarded one at a time, in the order in which they are
+caught. While one is being forwarded, the next caught copy stays at the head
+of its receive buffer's main queue, and the returns behind it on that port
+wait with it until the frame before it has been sent, given up or dropped. The
+other port's returns, and the forwarded returns of both ports, are processed
+meanwhile.
+
 DMA descriptors
 ---------------
 
@@ -2940,9 +3021,11 @@ reference model must allow both.
        the new run starts at ``RING_START`` and its first slow cycle is
        complete, whatever the frames of the earlier run still do.
    * - time step and frames already requested
-     - A frame whose build time came before the step is not launched and is
-       flagged ``NOT_LAUNCHED``. Frames whose build time comes after the step
-       launch on the grid of the new time (Ring settings and status).
+     - Every frame of the step cycle that has not reached its MAC is not
+       launched, retires ``NOT_LAUNCHED`` with zero inputs and WKCs, and logs
+       ``ERR_BUILD_LATE`` or ``ERR_TX_LATE``, whether its build time came
+       before the step or not. Frames of later cycles launch on the grid of
+       the new time (Ring settings and status).
    * - time step during a table swap
      - A swap that has not happened by the step happens at the first slow
        cycle that begins after it.

@@ -128,7 +128,7 @@ Results
 -------
 
 The block figures below were measured by ``make synth`` on the tree of
-commit 068ebb0, which has every unit in the block. The unit figures were
+commit 3e1c5a3, which has every unit in the block. The unit figures were
 measured by ``make synth-units`` on earlier trees and were not measured
 again. The units ``bdc_sched``, ``bdc_frame_builder``, ``bdc_image_mem``,
 ``bdc_image_port``, ``bdc_tx_mux``, ``bdc_redundancy`` and
@@ -148,22 +148,31 @@ clock on the netlist as written before buffering.
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_top``
-     - 380,613
-     - 690,123
-     - 171,560
-     - +20 ps, met
-     - ``clk`` −1,609, ``gmii_tx_clk`` +3,355, each ``gmii_rx_clk<i>`` +2,420
+     - 398,253
+     - 788,334
+     - 189,984
+     - −21 ps, missed
+     - ``clk`` −1,675, ``gmii_tx_clk`` +3,335, each ``gmii_rx_clk<i>`` +2,420
 
-The latest path of the estimate runs in the transmit mux of ring 1, from
-``g1_now_q`` of port 0 to ``g2_next_low_q`` of port 1, a chain of full adders
-with 20 ps to spare. Every path of the estimate meets, so no path of the block
-run is handed to a designer. The per-clock slack of the netlist before
-buffering is set by unbuffered nets of high fan-out, the worst being the read
-address of the receive buffer (``g_ring[0].u_ring.g_rx[1].u_rx_buffer``),
-whose ``u_publish.read_pointer`` drives the address pins of a column of 64
-``fakeram7_256x32`` macros without a buffer (−1,609 ps). Layout buffers such
-nets. The unit layout of the receive buffer below times this net after
-buffering.
+The run fails, because the estimate misses the core clock by 21 ps. The
+latest path of the estimate runs in the transmit mux of ring 0, from
+``g1_now_q`` of port 1 to ``g2_next_low_q[32]`` of port 0, which is the
+33-bit difference of the next launch time and the present time. Synthesis
+shares the ``g1_now_q`` register of the two ports of a ring and builds the
+difference as a chain of 16 full adders and 10 majority cells behind an
+inverter with a fan-out of 7, which arrives 1,643 ps after the register's
+clock pin. On the tree of commit 068ebb0 the same path met with 20 ps to
+spare. It is handed back to the transmit mux.
+
+The per-clock slack of the netlist before buffering is set by unbuffered nets
+of high fan-out. The worst is the write address of the frame store of the
+builder of ring 0, where ``gen_state_q[4]`` reaches ``waddr_in[5]`` of all 16
+``fakeregfile_128x64`` macros without a buffer (−1,675 ps), and the next is
+the address of a receive buffer's column of 64 ``fakeram7_256x32`` macros
+(−1,621 ps). Layout buffers such nets.
+
+The run took 12.6 minutes of wall time on a shared machine with
+``JOBS=3`` and peaked at 2.9 GB.
 
 .. list-table:: Units, measured by ``make synth-units``
    :header-rows: 1
@@ -435,8 +444,9 @@ that the checker does not read:
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures below were measured by ``make pnr`` (``PNR_THREADS=2``) on the
-tree of commit 068ebb0 with the flow of this document. Slack is in
+The figures below were measured by ``make pnr`` with the flow of this
+document, on the tree of the commit given beside each unit (``PNR_THREADS=2``
+on commit 068ebb0, ``PNR_THREADS=3`` on commit 3e1c5a3). Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells.
@@ -453,7 +463,7 @@ fill cells.
      - Hold BC
      - DRC, unrouted
      - Result
-   * - ``bdc_mac``
+   * - ``bdc_mac`` (068ebb0)
      - 5,265 µm² (62 %)
      - +140.7 (``clk``)
      - +27.2 (``clk``)
@@ -461,7 +471,7 @@ fill cells.
      - +17.1 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_timebase``
+   * - ``bdc_timebase`` (068ebb0)
      - 8,977 µm² (61 %)
      - +59.1 (``clk``)
      - +37.5 (``clk``)
@@ -469,7 +479,7 @@ fill cells.
      - +14.5 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_tx_mux``
+   * - ``bdc_tx_mux`` (068ebb0)
      - not reached
      - −196.2 (``clk_ports``), worst setup at the clock tree step
      - not reached
@@ -477,7 +487,7 @@ fill cells.
      - not reached
      - not reached
      - fail
-   * - ``bdc_rx_buffer`` (core utilization 40 %)
+   * - ``bdc_rx_buffer`` (068ebb0, core utilization 40 %)
      - 26,540 µm² (42 %) after routing
      - not timed
      - not timed
@@ -485,7 +495,7 @@ fill cells.
      - not timed
      - 249, 0
      - fail
-   * - ``bdc_rx_buffer`` (core utilization 25 %)
+   * - ``bdc_rx_buffer`` (068ebb0, core utilization 25 %)
      - not timed
      - not timed
      - not timed
@@ -493,13 +503,45 @@ fill cells.
      - not timed
      - 919, 0
      - fail
-   * - ``bdc_image_mem``
+   * - ``bdc_image_mem`` (068ebb0)
      - 31,985 µm² (44 %)
      - −5.0 (``clk_ports``)
      - +17.6 (``clk``)
      - +412.9 (``clk``)
      - −109.3 (``clk_ports``)
      - 0, 0
+     - fail
+   * - ``bdc_frame_builder`` (3e1c5a3)
+     - 12,494 µm² (53 %) after routing
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - 1,231, 0
+     - fail
+   * - ``bdc_image_mem`` (3e1c5a3)
+     - 31,985 µm² (44 %)
+     - −5.0 (``clk_ports``)
+     - +17.6 (``clk``)
+     - +412.9 (``clk``)
+     - −109.3 (``clk_ports``)
+     - 0, 0
+     - fail
+   * - ``bdc_image_port`` (3e1c5a3)
+     - 4,658 µm² (62 %)
+     - +17.9 (``clk_ports``)
+     - +33.9 (``clk``)
+     - +514.1 (``clk``)
+     - +18.6 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_regs`` (3e1c5a3)
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
      - fail
 
 The transmit mux stopped in the clock tree step. Its worst setup path there,
@@ -534,16 +576,69 @@ output ``return_rsp[61]``. Hold at ``BC`` misses by 109.3 ps from
 ``status_front_q[6][3]`` to the output ``core_in_rsp[67]``, and by 20.8 ps
 from ``u_input.written_q[977]`` to ``u_input.pending_q[977]``. Making room
 for the hold cells cost setup slack (from +25.6 to −30.5 ps in global
-routing, as the repair reported), and the response outputs are late for setup
-and early for hold at once, so they need a register of their own before the
-port.
+routing, as the repair reported).
 
-The return processor was stopped in its clock tree step to make room for the
-second run of the receive buffer. The tag tracker, frame builder, scheduler,
-image port, registers, DMA, redundancy manager and DC engine were not laid
-out in the time available. They stay in ``PNR_UNITS``, so ``make pnr`` runs
-them, and the block's layout is not signed off until they pass.
+The second run of the image memory, on the tree of commit 3e1c5a3 with the
+same config and constraints, gave exactly the figures of the first, because
+its RTL is unchanged but for the package. These are its best figures after
+two runs. The paths below were read by hand from the routed design and
+parasitics that ``make pnr`` left.
 
+* The router's timer gives a virtual clock one latency for both corners: the
+  earliest arrival of the unit's tree at either corner (152.8 ps, at ``BC``)
+  for the capture edge of a setup check at an output, and a late one (314.4
+  ps, at ``WC``) for the capture edge of a hold check. The tree itself
+  arrives at 259 to 331 ps at ``WC`` and at 153 to 188 ps at ``BC``. An
+  output is therefore charged about 107 ps of setup at ``WC`` and about 126
+  ps of hold at ``BC`` beyond what a neighbour on the same tree at the same
+  corner would see. Inputs are not affected, because their launch edge takes
+  the late latency for setup and the early one for hold.
+* ``return_rsp[61]`` is driven by the register ``u_input.back_rsp[61]`` with
+  no logic between them, but through 16 hold buffers, which the hold check
+  at ``BC`` asks for and which take about 620 ps at ``WC``. It misses setup
+  at ``WC`` by 5.0 ps.
+* ``core_in_rsp[67]`` leaves ``status_front_q[6][3]`` through the status
+  line multiplexer and an output buffer, 202 ps at ``BC`` after the clock
+  pin, and misses hold at ``BC`` by 109.3 ps. The repair left it unpadded,
+  and its log reports that it stopped where padding would have cost setup.
+* The hold misses between registers (20.8 ps at most, on the ``pending_q``
+  flags of both banks) are where the rows are packed: the repair reported
+  that the cells it would have to move cost setup, and stopped.
+
+Each output miss is smaller than what the single latency charges at that
+output, and ``return_rsp`` has no logic after its register, so no path is
+handed back to the designer of the unit. The output misses need a timing mode for each corner, so
+that each virtual clock takes the latency of the tree at its own corner. The
+misses between registers need more room around the flags. Neither change was
+run.
+
+The frame builder, on the tree of commit 3e1c5a3, met both corners at global
+routing (worst setup +23.1 ps, worst hold +20.0 ps, from the flow's global
+routing report) but left 1,231 violations after detailed routing (599 metal
+spacing, 194 end-of-line keep-outs, 181 end-of-line spacing, 133 shorts, 87
+corner spacing, 22 cut spacing, 13 dead ends and 2 minimum area), 1,141 of
+them on M4. Of these, 1,196 lie within the outlines of the 16
+``fakeregfile_128x64`` macros of its frame store. Each macro has its 212 pins
+on M4 along one long edge, and the macro placer set the macros side by side
+in two rows with channels of 1.8 to 4.9 µm between them, which the 2 µm halo
+of the config allows. The extraction of the final report refused the shorts,
+so the run has no timing after routing. A wider halo for the macros is the
+next step. It was not run.
+
+The image port passes. Its smallest margins are setup at ``WC`` on its
+outputs (+17.9 ps) and hold at ``BC`` between its registers (+18.6 ps).
+
+The register unit stopped at pin placement. It has 4,418 pins, and the die
+that a core utilization of 40 % gives it (100.7 µm on a side, a perimeter of
+402.7 µm) has room for 4,132 pins at the placer's default of every second
+track. The placer asked for a perimeter of 424.1 µm. A lower core
+utilization for this unit, or pins on every track, is the next step. It was
+not run.
+
+The return processor, tag tracker, scheduler, redundancy manager and DC
+engine were not laid out on the present tree, and the transmit mux was not
+run again. They stay in ``PNR_UNITS``, so ``make pnr``
+runs them, and the block's layout is not signed off until they pass.
 
 The three runs of the MAC before the present config missed hold at ``BC``:
 with the ports on the real clock and a 20 ps hold margin (hold ``BC``
@@ -578,8 +673,16 @@ run that reaches its wall budget fails.
    * - ``bdc_timebase``
      - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk`` and the four
        bits of ``gmii_rx_clk``
+   * - ``bdc_image_port``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3
+   * - ``bdc_image_mem``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3,
+       whose layout fails timing
 
-The netlists of the units that did not pass ``make pnr`` were not proved.
+The MAC and the time base were proved on the routed netlists of commit
+068ebb0. The image memory's netlist was proved although its layout fails
+timing, because it routed without a violation. The netlists of the other
+units that did not pass ``make pnr`` were not proved.
 
 Gate level
 ----------
@@ -591,11 +694,22 @@ gate cell. Every register starts at X. ``top_smoke`` releases the resets,
 waits for the register port and then checks that every GMII, sync,
 interrupt, register port and image port control output is known, before its
 register and ring settings tests. ``GATE_TEST=top_loop`` and
-``GATE_TEST=top_loop1`` send frames round ring 0 and ring 1. The top-level
-test that sends frames on both rings at once, ``GATE_TEST=top_tx``, was
-started once on the same netlist and was stopped by the machine's
-out-of-memory killer after 27 minutes, with 1.8 GB resident, before it
-finished, so it has no result.
+``GATE_TEST=top_loop1`` send frames round ring 0 and ring 1, and
+``GATE_TEST=top_launch`` runs the launch test of the top testbench, with
+frames on both rings at once.
+
+The top testbench's cover points read signals inside the RTL hierarchy,
+which the flat netlist does not have, so a gate-level run leaves them out.
+They hold no check. The checkers that the testbench binds into the tag
+tracker and the transmit mux find no such modules in the netlist and do not
+run, so the tag and guard band invariants are checked at RTL only. The
+netlist has no timing in these runs.
+
+A run of the top testbench on the block netlist needs about 2.3 GB. The run of
+``top_launch`` peaked at 2.28 GB resident and took 22.6 minutes of wall time
+on a shared machine. An earlier run of ``top_tx``, whose ring 1 has 256 node
+models, was stopped by the machine's out-of-memory killer after 27 minutes
+with 1.8 GB resident, while other jobs filled the memory, so it has no result.
 
 .. list-table:: The block netlist, measured by ``make gate-level``
    :header-rows: 1
@@ -605,7 +719,12 @@ finished, so it has no result.
      - Result
    * - ``top_smoke`` (seed 1)
      - passes after 4,675 core cycles, every control output known after
-       reset
+       reset (netlist of commit 3e1c5a3)
+   * - ``top_launch`` (seed 1)
+     - passes after 163,530 core cycles with 888 checks: 198 frames on each
+       ring go out and return on rings of four node models, six cycles
+       complete on each ring, and all 396 frames start within 3.825 ns of
+       their offsets (netlist of commit 3e1c5a3)
    * - ``top_loop`` (seed 1)
      - passes after 56,281 core cycles: frames of ring 0 loop back through a
        one-node ring model, and their data on the wire and the returned input
@@ -614,3 +733,6 @@ finished, so it has no result.
      - passes after 56,281 core cycles: frames of ring 1 loop back through a
        one-node ring model, and their data on the wire and the returned input
        image are checked
+
+The runs of ``top_loop`` and ``top_loop1`` above were made on the netlist of
+commit 068ebb0 and were not repeated on the present one.

@@ -194,6 +194,48 @@ function automatic void red_check_piece(int unsigned r, bdc_ref_copies record, b
   if (first == 0 && record.time_datagrams()) red_time_patched[r]++;
 endfunction
 
+// Caught DC engine and DMA frames, and the check of their forwarded frames
+// against them ("Architecture", Receive path; "Fieldbus protocol", Pieces):
+// the frame as it returned, with F set and a piece field of first index 0
+// and L set. Such frames are never cut, and only the system frame carries
+// time datagrams. Tests that set red_acyclic_forward_check apply it.
+bit             red_acyclic_forward_check = 1'b0;
+bdc_model_frame red_acyclic_returns   [RINGS][int];
+int unsigned    red_acyclic_forwarded [RINGS];
+
+function automatic void red_check_acyclic_forward(int unsigned r, int side, bdc_model_frame frame);
+  logic [9:0] tag;
+  logic [3:0] gen;
+  int key;
+  bdc_model_frame expected;
+  get_tag(frame.data, tag, gen);
+  key = 2 * red_key(gen, tag) + (1 - side);
+  checks++;
+  if (!red_acyclic_returns[r].exists(key)) begin
+    fail($sformatf("ring %0d: forwarded non-cyclic frame with tag %0d generation %0d on side %0d, no copy caught on side %0d",
+                   r, tag, gen, side, 1 - side));
+    return;
+  end
+  expected = red_acyclic_returns[r][key].copy();
+  expected.data[AREA_OFFSET+1][AREA_FORWARDED_BIT-8] = 1'b1;
+  expected.data[bdc_ref_copies::PIECE_OFFSET] = 8'h80;
+  if (frame.data.size() != expected.data.size()) begin
+    fail($sformatf("ring %0d: forwarded non-cyclic frame with tag %0d generation %0d of %0d bytes, caught copy %0d", r,
+                   tag, gen, frame.data.size(), expected.data.size()));
+    return;
+  end
+  foreach (expected.data[i]) begin
+    if (frame.data[i] != expected.data[i]) begin
+      fail($sformatf("ring %0d: forwarded non-cyclic frame with tag %0d generation %0d byte %0d is %02h, the caught copy gives %02h",
+                     r, tag, gen, i, frame.data[i], expected.data[i]));
+      return;
+    end
+  end
+  red_acyclic_forwarded[r]++;
+  $display("ring %0d: forwarded non-cyclic frame with tag %0d generation %0d on side %0d equals its caught copy, %0d bytes",
+           r, tag, gen, side, frame.data.size());
+endfunction
+
 // a copy on the wire of P (side 0) or S (side 1)
 function automatic void red_on_wire(int unsigned r, int side, bdc_model_frame frame);
   real launch_at;
@@ -236,8 +278,10 @@ function automatic void red_on_wire(int unsigned r, int side, bdc_model_frame fr
     return;
   end
 
-  // frames of the DC engine and the DMA are theirs to check
+  // frames of the DC engine and the DMA are theirs to check, but for their
+  // forwarding
   if (!frame.cyclic()) begin
+    if (frame.forwarded() && red_acyclic_forward_check) red_check_acyclic_forward(r, side, frame);
     red_acyclic[r]++;
     return;
   end
@@ -308,9 +352,15 @@ function automatic void red_on_return(int unsigned r, int side, bdc_model_frame 
   int key;
   bdc_ref_copies record;
   bdc_model_frame view;
-  if (frame.data.size() <= DG_AREA_OFFSET || !frame.cyclic()) return;
+  if (frame.data.size() <= DG_AREA_OFFSET) return;
   get_tag(frame.data, tag, gen);
   key = red_key(gen, tag);
+  if (!frame.cyclic()) begin
+    if (!frame.forwarded() && frame.cut_len < 0 && !frame.damaged && frame.inject == INJECT_NONE
+        && bdc_ref_copies::side_of_copy(frame) == side)
+      red_acyclic_returns[r][2 * key + side] = frame.copy();
+    return;
+  end
   if (!red_records[r].exists(key)) begin
     fail($sformatf("ring %0d: a return on side %0d with tag %0d generation %0d matches no launch", r, side, tag,
                    gen));
@@ -725,8 +775,17 @@ task automatic red_break(int unsigned r, int unsigned segment);
 endtask
 
 task automatic red_repair(int unsigned r, int unsigned segment);
+  bit isolated[2];
+  isolated[0] = segment > 0 && node_of(r, segment).isolated($realtime);
+  isolated[1] = segment < node_count(r) && node_of(r, segment + 1).isolated($realtime);
   if (r == 0) u_ring0.heal_segment(segment);
   else u_ring1.heal_segment(segment);
+  if (isolated[0])
+    red_progress($sformatf("ring %0d: isolated node %0d %s port 1 at the repair", r, segment,
+                           node_of(r, segment).port_open(1, $realtime) ? "opened" : "did not open"));
+  if (isolated[1])
+    red_progress($sformatf("ring %0d: isolated node %0d %s port 0 at the repair", r, segment + 1,
+                           node_of(r, segment + 1).port_open(0, $realtime) ? "opened" : "did not open"));
   red_windows[r].push_back('{$realtime, $realtime + 1.0e9});
   if (red_breaks[r].size() > 0) begin
     red_breaks[r][$].healed_at = $realtime;
@@ -909,13 +968,22 @@ function automatic bit red_return_due(int unsigned r);
   return real'(longint'(ring.fast_ns) - last_launch) >= delta;
 endfunction
 
+// the first reading out of broken mode since the last repair, or -1
+function automatic real red_healed_at(int unsigned r);
+  int found;
+  if (red_breaks[r].size() == 0 || red_breaks[r][$].healed_at <= 0.0) return -1.0;
+  found = red_reading_since(r, red_breaks[r][$].healed_at, 32'h0000_0001, 32'h0000_0000);
+  return found < 0 ? -1.0 : red_readings[r][found].at;
+endfunction
+
 // counters and status after the run. A ring that healed to reversed mode
 // less than the healing measurement's rate baseline of 2^24 ns before the
 // end cannot have returned to P yet, because the return waits for that
 // measurement. It must read REVERSED, with RETURNING set exactly when the
-// table's idle time allows the return.
+// table's idle time allows the return. whole says that the ring ends whole
+// although it counted fewer healings than breaks.
 task automatic red_final(int unsigned r, int unsigned breaks, int unsigned heals, bit reversed_allowed = 1'b0,
-                         real healed_at = -1.0);
+                         real healed_at = -1.0, bit whole = 1'b0);
   bit left_broken;
   logic [31:0] value;
   int unsigned discarded;
@@ -928,7 +996,7 @@ task automatic red_final(int unsigned r, int unsigned breaks, int unsigned heals
   end
   reg_read(16'(RING_WINDOW * (r + 1) + R_RED_HEALS), value);
   check(value == heals, $sformatf("ring %0d RED_HEALS reads %0d, expected %0d", r, value, heals));
-  left_broken = heals < breaks;
+  left_broken = heals < breaks && !whole;
   reg_read(16'(RING_WINDOW * (r + 1) + R_RED_STATUS), value);
   if (left_broken) begin
     check(value[0] && value[2], $sformatf("ring %0d RED_STATUS reads %h, expected broken with a position", r,
@@ -991,13 +1059,10 @@ bit red_done[RINGS];
 task automatic red_break_and_heal(int unsigned r, int unsigned segment, longint unsigned cycle,
                                   bdc_model_random random, bit mid_frame = 1'b0, bit heal = 1'b1,
                                   longint break_offset = -1);
-  red_cost_t cost;
-  real delay;
   real healed_at;
   bdc_ref_ring ring;
   longint unsigned heal_from;
   longint unsigned break_cycle;
-  int unsigned heal_lost;
   longint unsigned flight;
   ring = model.rings[r];
   flight = flight_cycles(r);
@@ -1010,6 +1075,20 @@ task automatic red_break_and_heal(int unsigned r, int unsigned segment, longint 
   heal_from = cycle_at(r, $realtime);
   if (heal) red_heal(r, segment, 40.0 * real'(ring.fast_ns), healed_at);
   else red_repair_unmeasured(r, segment);
+  red_break_checks(r, segment, break_cycle, heal_from);
+endtask
+
+// position, break cost and losses at healing of the last break, two cycles
+// plus the flight after the repair
+task automatic red_break_checks(int unsigned r, int unsigned segment, longint unsigned break_cycle,
+                                longint unsigned heal_from);
+  red_cost_t cost;
+  real delay;
+  bdc_ref_ring ring;
+  int unsigned heal_lost;
+  longint unsigned flight;
+  ring = model.rings[r];
+  flight = flight_cycles(r);
   wait_system(ring.boundary(cycle_at(r, $realtime) + 2 + flight));
   delay = red_position_delay(r, red_breaks[r][$], segment);
   cost = red_cost(r, break_cycle > flight ? break_cycle - flight : 0, break_cycle, heal_from - 1);
@@ -1361,10 +1440,30 @@ task automatic test_break_flap();
   for (int unsigned r = 0; r < RINGS; r++) red_final(r, 1, 1, 1'b1, healed[r]);
 endtask
 
+// Waits until the nodes between two breaks are isolated ("Fieldbus
+// protocol", Closed ports and timed opening), so that the first repair
+// finds the node on its far side ready to open by itself.
+task automatic red_wait_isolated(int unsigned r, int unsigned first, int unsigned second);
+  real last;
+  int unsigned low;
+  int unsigned high;
+  low = first < second ? first : second;
+  high = first < second ? second : first;
+  last = 0.0;
+  for (int unsigned j = low + 1; j <= high; j++) if (node_of(r, j).last_frame() > last) last = node_of(r, j).last_frame();
+  if (last + NODE_ISOLATION_NS + 1_000.0 > $realtime) #(last + NODE_ISOLATION_NS + 1_000.0 - $realtime);
+  for (int unsigned j = 1; j <= node_count(r); j++) begin
+    check(node_of(r, j).isolated($realtime) == (j > low && j <= high), $sformatf(
+          "ring %0d: node %0d %s isolated between breaks in segments %0d and %0d", r, j,
+          node_of(r, j).isolated($realtime) ? "is" : "is not", low, high));
+  end
+  red_progress($sformatf("ring %0d: nodes %0d to %0d isolated", r, low + 1, high));
+endtask
+
 // a second break while broken cuts off the nodes between the two, so
-// those cycles are short of WKC and never good. Repairing the first break
-// heals it, the second is then found as a new break, and its repair heals
-// the ring.
+// those cycles are short of WKC and never good. Once those nodes are
+// isolated, repairing the first break heals it, the second is then found
+// as a new break, and its repair heals the ring.
 task automatic test_break_second();
   bdc_model_random random;
   random = new(run_seed, 93);
@@ -1388,6 +1487,8 @@ task automatic test_break_second();
         wait_system(ring.boundary(first_cycle + 8) + longint'(random.below(ring.fast_ns)));
         delay = red_position_delay(ring_index, red_breaks[ring_index][0], 2);
         check(delay <= 2.0, $sformatf("ring %0d: first position after %0.2f cycles", ring_index, delay));
+        red_wait_isolated(ring_index, 2, 4);
+        wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 1) + longint'(random.below(ring.fast_ns)));
         red_heal(ring_index, 2, 20.0 * real'(ring.fast_ns), healed_at, 1'b0);
         wait_system(ring.boundary(cycle_at(ring_index, $realtime) + 6) + longint'(random.below(ring.fast_ns)));
         red_heal(ring_index, 4, 30.0 * real'(ring.fast_ns), healed_at);

@@ -44,6 +44,7 @@ module bdc_ring #(
     input  logic        [ bdc_pkg::COPIES-1:0] mac_rx_valid,
     output logic        [ bdc_pkg::COPIES-1:0] mac_rx_ready,
     input  mac_rx_t                            mac_rx             [bdc_pkg::COPIES],
+    input  logic        [ bdc_pkg::COPIES-1:0] rx_port_ready,
     // image port side of the image memory
     input  logic                               output_commit,
     output logic                               image_ready,
@@ -304,7 +305,7 @@ module bdc_ring #(
       .now_ns            (now_ns),
       .epoch             (epoch),
       .tx_map            (tx_map),
-      .tx_latency        (tx_latency[0]),
+      .tx_latency        (tx_latency),
       .time_dgs          (time_dgs),
       .ref_address       (dc_ctrl.ref_address),
       .sys_dg_valid      (sys_dg_valid),
@@ -397,6 +398,7 @@ module bdc_ring #(
         .now_ns            (now_ns),
         .guard_ns          (ctrl.guard_ns),
         .lead_ns           (ctrl.lead_ns),
+        .epoch             (epoch),
         .red_state         (red_state),
         .time_form         (time_form[c]),
         .launch_valid      (launch_valid[c]),
@@ -557,6 +559,7 @@ module bdc_ring #(
   logic                                    catch_ready;
   bdc_word_t                               catch_word;
   bdc_catch_t                              catch_info;
+  logic                                    catch_free;
   logic                                    piece_valid;
   logic                                    piece_ready;
   bdc_word_t                               piece_word;
@@ -660,6 +663,8 @@ module bdc_ring #(
   logic          [        COPIES-1:0] buffer_error_valid;
   error_t                             buffer_error       [COPIES];
 
+  logic [COPIES-1:0] rx_reset_quiet;
+
   for (genvar c = 0; c < COPIES; c++) begin : g_rx
     bdc_rx_buffer #(
         .Cfg       (Cfg),
@@ -674,6 +679,10 @@ module bdc_ring #(
         .rst_n          (rst_n),
         .port           ({ring, 1'(c)}),
         .ethertype      (ctrl.ethertype),
+        .port_ready     (rx_port_ready[c]),
+        .now_low_ns     (now_ns[31:0]),
+        .timeout_ns     (ctrl.timeout_normal_ns),
+        .reset_quiet    (rx_reset_quiet[c]),
         .mac_valid      (mac_rx_valid[c]),
         .mac_ready      (mac_rx_ready[c]),
         .mac_word       (mac_rx[c]),
@@ -840,6 +849,7 @@ module bdc_ring #(
       .catch_ready     (catch_ready),
       .catch_word      (catch_word),
       .catch_info      (catch_info),
+      .catch_free      (catch_free),
       .event_valid     (event_valid[COPIES]),
       .event_record    (event_record[COPIES]),
       .seen_valid      (seen_valid),
@@ -867,7 +877,8 @@ module bdc_ring #(
   logic   [RedEvents-1:0] red_event_valid;
   event_t                 red_event        [RedEvents];
 
-  assign red_event_valid = {missing_valid, event_valid};
+  // a copy missing on a port that was in receive reset is no break
+  assign red_event_valid = {missing_valid && !rx_reset_quiet[missing.port], event_valid};
 
   for (genvar e = 0; e < Events; e++) begin : g_red_events
     assign red_event[e] = event_record[e];
@@ -1139,6 +1150,7 @@ module bdc_ring #(
       .in_ready     (catch_ready),
       .in_word      (catch_word),
       .in_info      (catch_info),
+      .store_free   (catch_free),
       .out_valid    (piece_valid),
       .out_ready    (piece_ready),
       .out_word     (piece_word),
@@ -1367,18 +1379,31 @@ module bdc_ring #(
   end
 
   // The fill cycle starts at the first cycle of a run, taken from its swap
-  // point while nothing of an earlier run is left.
+  // point while nothing of an earlier run is left. An enable is refused until
+  // then, so the first swap after it is taken even while acyclic frames hold
+  // tags, which would otherwise leave the run's copies held for ever.
   logic ring_quiet;
+  logic run_first_q;
 
   assign ring_quiet = tracker_idle && !cycle_complete_valid && !completed_valid &&
       !image_in_swap_due;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      run_first_q <= 1'b1;
+    end else if (!ctrl.enable) begin
+      run_first_q <= 1'b1;
+    end else if (cycle_swap_valid) begin
+      run_first_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fill_q <= '0;
     end else if (input_swap_take) begin
       fill_q <= completed_cycle + 1'b1;
-    end else if (cycle_swap_valid && ring_quiet) begin
+    end else if (cycle_swap_valid && (ring_quiet || (ctrl.enable && run_first_q))) begin
       fill_q <= cycle_swap.cycle;
     end
   end

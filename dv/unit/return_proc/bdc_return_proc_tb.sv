@@ -103,6 +103,10 @@ module bdc_return_proc_tb;
         .rst_n          (rst_n),
         .port           ({RingIndex, 1'(p)}),
         .ethertype      (Ethertype),
+        .port_ready     (1'b1),
+        .now_low_ns     (32'(2 * cycle_count)),
+        .timeout_ns     ('0),
+        .reset_quiet    (),
         .mac_valid      (mac_valid[p]),
         .mac_ready      (mac_ready[p]),
         .mac_word       (mac_word[p]),
@@ -244,6 +248,7 @@ module bdc_return_proc_tb;
       .catch_ready     (1'b1),
       .catch_word      (catch_word),
       .catch_info      (catch_info),
+      .catch_free      (catch_free),
       .event_valid     (event_valid),
       .event_record    (event_record),
       .seen_valid      (seen_valid),
@@ -285,6 +290,13 @@ module bdc_return_proc_tb;
   int          catch_words_seen;
   int          catches_seen;
   bit          catch_open;
+  // the forwarder's store, busy in part of the catch phase
+  bit          catch_free = 1'b1;
+  int          seen_on_s;
+
+  always @(posedge clk) begin
+    if (rst_n && seen_valid && seen.port == 1'b1) seen_on_s++;
+  end
 
   assign forward_open = {catch_open, 1'b0};
 
