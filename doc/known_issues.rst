@@ -35,11 +35,11 @@ Features not built
        table needs pieces. The break sweep with healing on that ring,
        ``top_break_sweep_pieces``, fails, and ``top_break_pieces_dc``, the
        only run with time datagrams in a forwarded system frame, has not been
-       rerun since its final check changed (see Failing tests). These results
-       come from the tree before the tag tracker was split and the healing
-       reworked, and were not repeated after. The check takes every piece of
-       a frame in order and has not been run on pieces returned out of
-       order.
+       rerun since its final check changed (see Failing tests). After the
+       tag tracker was split and the healing reworked, the lost, DMA and
+       256-node tests passed again on seed 1 under the four-state simulator,
+       and the sweep was not repeated. The check takes every piece of a frame
+       in order and has not been run on pieces returned out of order.
    * - Exactly-once proof of pieces
      - The proof ``bdc_tag_pieces`` (``make formal-long``) constrains the
        piece fields of starts and updates as the forwarder and the return
