@@ -33,11 +33,12 @@ Features not built
        ``top_break_pieces_dma`` holds a caught DMA frame past a short window,
        and ``top_break_pieces_long_1`` to ``_3`` break a 256-node ring whose
        table needs pieces. The break sweep with healing on that ring,
-       ``top_break_sweep_pieces``, fails (see Failing tests). The pieces
-       results come from the tree before the tag tracker was split and the
-       healing reworked, and were not repeated after. The check takes every
-       piece of a frame in order and has not been run on pieces returned out
-       of order.
+       ``top_break_sweep_pieces``, fails (see Failing tests). After the tag
+       tracker was split and the healing reworked, the lost, DMA, 256-node
+       and DC tests of pieces passed again on seed 1 under the four-state
+       simulator, and the sweep was not repeated. The check takes every piece
+       of a frame in order and has not been run on pieces returned out of
+       order.
    * - Exactly-once proof of pieces
      - The proof ``bdc_tag_pieces`` (``make formal-long``) constrains the
        piece fields of starts and updates as the forwarder and the return
