@@ -166,18 +166,6 @@ as passing once they pass.
        breaks are isolated, before any port status read launched 2^21 ns
        after the second break was seen, so it is never joined,
        ``RED_HEALS`` reads 0 and nodes 2 and 5 keep a port closed.
-   * - ``top_step``
-     - Fails on seed 1 under the four-state simulator with five failures in
-       1,021 checks, all of one kind: a frame that left on its offset in the
-       old time about 100 ns before a step taken at 10,100 ns into the cycle
-       (steps 2, 6, 10 and 14) is judged against its offset in the new time,
-       because the testbench checks a frame when its last byte has arrived,
-       after the step, and allows the time before the step only for a launch
-       inside the window of the register write. This is judged a fault of the
-       test, not yet confirmed by its author. Every other check passes: at
-       most one flagged cycle for each step, the last two cycles good, every
-       first boundary after a step as specified, and no frame away from its
-       offset apart from those five.
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
        queue full, all six enables of ring 0 are accepted after 16 to 107

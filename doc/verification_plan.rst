@@ -770,15 +770,20 @@ Top-level tests
        frame's bytes against the reference model's frame of the cycle number
        it carries, the cycle numbers of slot 0 counting up by one with at
        most one cycle lost at a step, as "Interface" (Ring settings and
-       status) gives for a step, a snapshot after each
+       status) gives for a step. A launch is judged in the time in force at
+       its start: a frame that started before the step's register write in
+       the time before the step, one that started during the write in
+       either, because "Interface" moves only the frames launched after a
+       step to the new grid, and a frame is checked when its last byte has
+       arrived, which can be after the step. Also a snapshot after each
        step the old time plus the step within 3 ns, at most one flagged cycle
        for each step and the last two cycles before the next step good, and
        the rises of ``sync_out[0]`` and ``sync_out[2]`` away from the steps
        on their programmed phases in the new time
-     - exists, known failing on seed 1 under the four-state simulator with
-       five failures, each a frame launched on its old offset about 100 ns
-       before a step and checked after it against the new time (see "Known
-       issues"); 16 of 16 first boundaries on both rings as specified
+     - passes under the four-state simulator on seed 1. It failed five
+       checks, each a frame launched on its old offset about 100 ns before a
+       step, until the check judged a launch in the time in force at its
+       start
    * - ``top_reenable``
      - ring 0 disabled at the build point and after slot 0, and enabled
        again after 0 to 6 µs, retried every microsecond while refused, with
