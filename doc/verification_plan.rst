@@ -790,8 +790,7 @@ Top-level tests
        ring 1 running: the first cycle after each enable the one the start
        rule of "Interface" (Ring settings and status) gives, every launch on
        the grid and against the model, and every cycle of each new run good
-     - exists, known failing on seed 1 under the four-state simulator: the
-       ring's fill order assertion fires from the first new run
+     - passes under the four-state simulator on seed 1
    * - ``top_dma_reenable``
      - the same disables and enables of ring 0 with the acyclic queue of both
        rings kept full: every acyclic frame checked as in ``top_dma_launch``,
