@@ -80,8 +80,9 @@ AXI. The specification is in `doc/` (start with `doc/index.rst`).
 
 `doc/known_issues.rst` lists what is missing, every failing test and every
 target not met or not measured. The block is not released: `make pnr` does
-not pass, some features are not fully built, and "Known issues" lists
-failing tests and a data error after a time step (design review Q2).
+not pass, the block synthesis misses 480 MHz by 21 ps, not every feature is
+fully built, and "Known issues" lists failing tests and a stale arrival mark
+of the tag tracker that can hold a frame for ever.
 
 ## Measured results
 
@@ -107,6 +108,8 @@ failing tests and a data error after a time step (design review Q2).
 | Break sweep: cycle after the break complete, with the reference model's WKCs | after all 32 breaks | after every break | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: break position reported | within 0.55 cycles | 2 cycles | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: cycles lost at healing | 0 over 32 healings | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
+| Single breaks on a 256-node ring whose table needs pieces (segments 18, 162 and 202) | no cycle flagged, the next cycle complete, position after 0.59, 0.79 and 1.05 cycles, with 3, 6 and 6 pieces forwarded | 1 cycle, position within 2 cycles | `make test TEST="top_break_pieces_long_1 top_break_pieces_long_2 top_break_pieces_long_3"` (four-state, seed 1) |
+| Break sweep with healing on that ring, six breaks | at most 1 cycle flagged per break, none passed as good, the next cycle complete after every break, no cycle lost at healing; position within 2.02 cycles at worst, read every 2 µs, and one break counted that was not applied (the test fails, see "Known issues") | as above | `make test TEST=top_break_sweep_pieces` (four-state, seed 1) |
 | Block synthesis at the slow corner, every unit in it | 788,334 cells, 189,984 registers, 398,253 µm²; the estimate of the layout misses 2,083 ps by 21 ps, on the transmit mux's launch time difference; the netlist before buffering is −1,675 ps, on a frame builder's unbuffered macro write address. Tree of commit 3e1c5a3 | 480 MHz | `make synth` |
 | Layout unit by unit, slow and fast corner | the MAC and the time base pass (earlier tree); the transmit mux (−196.2 ps setup from input to output) and the receive buffer (249 and 919 router DRC violations in two runs) fail (earlier tree); on the present tree the image memory fails again (−5.0 ps setup, −109.3 ps hold at its outputs, −20.8 ps hold between registers), the frame builder leaves 1,231 router DRC violations at its macros, and the image port, the DMA and the register unit pass; the other units are not laid out on the present tree | every net routed, no router DRC violation, no negative slack | `make pnr` |
 | Routed netlists against the RTL | the MAC and the time base (earlier tree), the image port, the DMA, the register unit and the image memory proved equal, with registers matched freely and crossings and clock glitches not checked | each routed netlist proved | `make equivalence` |
@@ -138,7 +141,7 @@ parallel make, and ends with a line `N passed, N failed`. The exactly-once
 proof is bounded at a depth of 24 cycles, and the guard band proof is
 unbounded (by induction). Its variant with the piece rules of the tag
 tracker runs far longer, so `make ci` leaves it out, and `make formal-long`
-runs it. The fifteen
+runs it. The twenty-two
 longest top-level tests (the DC measurements, which span the DC engine's
 2^24 ns rate baseline, the long break tests and the healing tests) run under
 the four-state simulator only, which runs this testbench 10 to 15 times
