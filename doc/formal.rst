@@ -273,3 +273,10 @@ Two deliberate test faults were applied to copies:
        ``bdc_tag_tracker_tb`` (seed 1, four-state) failed the same check
    * - the report turn moved when no report is taken (mutant row 35)
      - ``bdc_tag_turn`` failed its induction step on the service bound
+
+After the allocation was made to clear the arrival marks of its tag
+("Tag tracker", Arrivals), ``bdc_tag_tracker`` and ``bdc_tag_turn`` were
+run one at a time through the rule of ``make formal``, at a load average of
+about 30. ``bdc_tag_tracker`` found no failure to depth 24 in 706 s (429 s
+of process time), and ``bdc_tag_turn`` passed in 22 s. ``bdc_tx_gate`` and
+``bdc_tag_pieces`` were not run again.

@@ -23,11 +23,12 @@ Features not built
        "Tag protocol", Results). It still leaves out the release of
        non-cyclic frames at the gate, the retirement of a frame refused a tag,
        pieces and a second break. ``make model-counterexamples`` was not run
-       again after the marks were added, and the scenario of the
-       ``ARRIVAL_HOLD`` counterexample (a copy stored at its deadline) has no
-       test of its own. The test cases listed in "Tag protocol", Test cases
-       from the models, are scenarios; none is a test of that name, and their
-       mapping onto the tests of the suite has not been written down.
+       again after the marks were added. The scenario of the
+       ``ARRIVAL_HOLD`` counterexample (a copy stored at its deadline) is
+       tested in the ``tag_tracker`` unit testbench only. The test cases
+       listed in "Tag protocol", Test cases from the models, are scenarios;
+       none is a test of that name, and their mapping onto the tests of the
+       suite has not been written down.
    * - Top-level tests of pieces
      - ``top_break_pieces_lost`` loses a middle and a last piece,
        ``top_break_pieces_dma`` holds a caught DMA frame past a short window,
@@ -469,16 +470,13 @@ Weaknesses
        frame's release from the gate's queue, a few cycles after the gate's
        commit, so a mode change in between gives the frame the new mode's
        ``BROKEN`` and deadline while its copies follow the old one.
-       An arrival mark is cleared only when its copy is handed to
-       forwarding, so a mark written by an earlier allocation of a tag stays
-       valid until the next report of its copy bit. A due deadline counts such
-       a mark when the generation matches, and for a cyclic frame the low 16
-       bits of the cycle number too. A non-cyclic frame launched in broken
-       mode whose S copy is lost, on a reserved tag whose S mark was last
-       written 16 allocations earlier, is therefore held with no deadline and
-       never retires, which would stop its DMA slot and the ring's drain. This
-       was found by reading and is not tested. Clearing both marks at
-       allocation would remove it.
+       A copy of a tag's holder that is released by its receive buffer after
+       16 further allocations of the tag writes a mark of the generation of
+       the present holder, which counts for it ("Tag tracker", Arrivals).
+       A report of an earlier holder's copy that comes after the present
+       holder's own copy of the same copy bit replaces that copy's mark, so
+       the present frame can retire lost at its deadline while its copy is
+       stored. Both were found by reading and are not tested.
        The exactly-once proof is bounded at depth 24 (``make formal``).
        A proof by k-induction at depth 12 failed its induction step on the
        retirement property, so no unbounded proof exists. On the shared
@@ -496,8 +494,9 @@ Weaknesses
        retired generation while its descriptor waits for a retirement that
        never comes. A reclaim needs that unit to drop a reclaimed tag. The
        arbiter gives the tag of a withdrawn DMA frame back as a release with
-       no copy, which retires it. The unit testbench drives no ``detect``,
-       and its arrival reports never cover a frame.
+       no copy, which retires it. The unit testbench drives no ``detect``.
+       Its reports cover a frame only in two directed phases, and never with
+       hop count N or for a forwarded frame's piece.
    * - Servo
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.

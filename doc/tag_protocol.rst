@@ -256,8 +256,9 @@ rule, which includes a held frame whose copy never comes.
 
 A receive buffer writes the mark of every frame it queues, stale or not, when
 it queues it, and the model writes it at once where the design queues the
-report. A mark is cleared only when its copy is handed to forwarding, as in the
-design, and not at allocation or retirement. The constant ``MARKS`` set to 0
+report. A mark is cleared only when its copy is handed to forwarding, and not
+at allocation or retirement. The design also clears both marks of a tag at
+its allocation ("Tag tracker", Arrivals), which the model leaves out. The constant ``MARKS`` set to 0
 leaves the marks out and lets a deadline pass in the first mode only once no
 copy is stored, which is their effect. That form keeps the state space small
 enough for the full run.
@@ -292,8 +293,8 @@ Left out of the models:
   still sends it and drops its return as stale;
 - more than one break, a break during healing, FCS errors, truncation other
   than the loss of the copies in a broken segment, and full receive buffers,
-  so no copy is lost while a stale mark of its tag and copy bit is valid (see
-  "Known issues", Tag tracker);
+  so no copy is lost while a stale mark of its tag and copy bit is valid,
+  which the clear at allocation rules out in the design;
 - WKC values, datagram structure and the merge of partial copies by WKC (the
   image holds the set of nodes that processed each slot);
 - the pacer's timing (it waits while two cycles are incomplete), the timeout

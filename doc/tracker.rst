@@ -100,8 +100,8 @@ nothing is taken without a read, in any cycle in which it is picked.
      - Effect
    * - allocation
      - writes the record, live, with the request's fields, the generation from
-       the free list and nothing returned, and queues the launch deadline of a
-       cyclic frame
+       the free list and nothing returned, clears both arrival marks of the
+       tag, and queues the launch deadline of a cyclic frame
    * - release
      - gives a non-cyclic frame its launch time (the time of the release) and
        queues its launch deadline in the normal or broken FIFO by the ring's
@@ -123,6 +123,8 @@ nothing is taken without a read, in any cycle in which it is picked.
        ``forwarded`` set the frame is marked forwarded and gets its hand-off
        deadline. The copies in ``unarrive`` lose their arrival mark, and a held
        frame whose update clears a mark and completes nothing retires lost.
+       An update of a tag that is not live with its generation clears no
+       mark.
    * - deadline check
      - discards a head that is not the tag's current entry, leaves a head that
        is not due, and holds, moves or retires the frame of a due head
@@ -202,6 +204,20 @@ both heads name one copy, so the P queue is served at least once in three
 cycles and the S queue at least once in four. An update clears the marks of its ``unarrive``
 copies, which the return processor sets for a copy dropped for its length or
 structure and for a copy handed to forwarding.
+
+An allocation clears both marks of its tag in the cycle in which it writes
+the record, so that a mark left by an earlier holder of the tag never counts
+once the generation comes round again. The grant waits for a cycle in which
+both queues are empty and no update clears a mark, and then takes both
+arrays. It never takes an array from a report, so the service of the queues
+above is unchanged. The wait is short, because a queue holds at most four
+reports and is served at least once in four cycles. A report queued before
+the grant is written first and cleared with the others. A report of an
+earlier holder that comes after the grant writes a mark of its own
+generation, which cannot count for the new holder, and the next allocation
+clears it. A mark can therefore count for a later holder only when the copy
+of a holder 16 allocations earlier is released after all of them, the same
+limit under which a lookup tells generations apart.
 
 The deadline check reads the two marks beside the record. A mark counts when it
 is valid, its generation is the record's, its cycle number is the record's for
@@ -339,7 +355,8 @@ Ports
    * - ``alloc_rsp_valid``, ``alloc_rsp``
      - out
      - ``bdc_tag_alloc_rsp_t``, no ready, two cycles after the transfer
-       unless the write port or a full queue holds it
+       unless the write port, a full queue or a queued arrival report holds
+       it
    * - ``report_valid/ready``, ``report``
      - in
      - ``bdc_launch_report_t``: index 0 from the builder, 1 and 2 from the
@@ -397,12 +414,12 @@ Verification
 
 ``bdc_tag_tracker_tb`` (``make test TEST=tag_tracker``) plays the builder,
 both transmit muxes, the scheduler's closed events and the return processor
-against its own model of the records, the free list, the four deadline queues
-and the cycles. The model predicts every grant (tag and generation from its
-own free list), every lookup answer and record, and the outcomes that each
-retirement may have. A lost retirement is allowed only once the model's own
-queue head for the tag is due, and every allowed retirement must come within
-20 µs. The testbench's gate releases each non-cyclic frame a few cycles after
+against its own model of the records, the free list, the four deadline
+queues, the arrival marks and the cycles. The model predicts every grant (tag
+and generation from its own free list), every lookup answer and record, and
+the outcomes that each retirement may have. A lost retirement is allowed only
+once the model's own queue head for the tag is due and its marks do not cover
+the frame, and every allowed retirement must come within 20 µs. The testbench's gate releases each non-cyclic frame a few cycles after
 its grant, and every refused cyclic request must retire exactly once as not
 launched, with its slot, cycle and bank. Cycle completions are checked for order, for the closing condition and
 for a lag of at most 16 cycles. The phases cover random traffic in normal and
@@ -412,6 +429,12 @@ is lowered, every tag granted with the last 16 only to non-cyclic frames,
 cycles that close late or whose frames return out of order, the pipeline
 model's counterexamples (two copies of one tag back to back, a deadline that
 falls due during a lookup, a forwarded frame whose launch deadline passes),
+the message model's ``ARRIVAL_HOLD`` (a copy stored before its frame's
+deadline holds the frame, which retires complete when the copy is taken
+after the deadline and lost when the copy is dropped), a stale mark (the S
+copy of a tag is marked once, the tag comes round to the same generation 16
+allocations later with every other tag in flight, and the new frame's S copy
+never comes, so it must retire lost at its deadline),
 launch reports that meet a lookup, every changer offered at once and at full
 rate, heavy backpressure on every port, and a reset in mid-traffic with an
 allocation offered in the first cycle after it. The testbench counts the takes
@@ -427,7 +450,8 @@ Known limits
   frame that is never released and never reported stays live.
 - ``deadlines_full`` carries no tag, and the error record is left to the ring.
 - The testbench drives arrival reports at the highest rate a port gives, the
-  clear after each reset included, but with generations that no frame of the
-  test reaches, and starts of handed-off frames, but no ``detect``. The marks
-  that cover a frame and the held state are exercised only by the formal run
-  with free inputs and by the top-level tests.
+  clear after each reset included, each with a generation eight away from
+  its tag's present one, and starts of handed-off frames, but no ``detect``.
+  Its model keeps the marks, so it predicts the held state, but only the
+  directed phases send reports that cover a frame. A mark of a forwarded
+  frame's piece and a mark with hop count N are not among them.

@@ -29,6 +29,8 @@ module bdc_tag_alloc #(
     input  logic                                   retire_room,
     input  logic                                   write_wanted_before,
     input  logic                                   write_before,
+    // the arrival marks of the granted tag are cleared in the cycle of the grant
+    input  logic                                   marks_free,
     output logic                                   grant,
     output word_t                                  write_word,
     output logic                                   push,
@@ -73,7 +75,7 @@ module bdc_tag_alloc #(
   assign refuse = busy_q && (!enough || (!fits && request_q.kind == KIND_CYCLIC));
   assign refused_cyclic = refuse && request_q.kind == KIND_CYCLIC;
   assign wanted = busy_q && enough && fits && free_valid;
-  assign grant = wanted && !write_wanted_before;
+  assign grant = wanted && !write_wanted_before && marks_free;
 
   // a refused cyclic frame retires as not launched, so it waits for the retirement queue
   assign decline = refuse && (!refused_cyclic || (retire_room && !write_before));

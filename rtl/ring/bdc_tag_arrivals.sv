@@ -16,6 +16,10 @@ module bdc_tag_arrivals #(
     // marks cleared by an update
     input  logic     [bdc_pkg::COPIES-1:0] mark_clear,
     input  logic     [ bdc_pkg::TAG_W-1:0] mark_clear_tag,
+    // both marks cleared by an allocation, only while the arrays are free
+    output logic                           alloc_free,
+    input  logic                           alloc_clear,
+    input  logic     [ bdc_pkg::TAG_W-1:0] alloc_clear_tag,
     // marks read beside the record by the deadline check
     input  logic                           mark_read,
     input  logic     [       TagWidth-1:0] mark_read_index,
@@ -79,7 +83,13 @@ module bdc_tag_arrivals #(
     );
   end
 
-  // the clear after reset, then an update's clear, then the buffers in port order
+  // An allocation clears the marks its tag's earlier holders left, so that no
+  // mark of another allocation can count once the generation comes round. It
+  // waits for a cycle in which no report or update wants an array, so the
+  // service of the queues is the same as without it.
+  assign alloc_free = !clearing && mark_clear == '0 && !head_valid[0] && !head_valid[1];
+
+  // the clear after reset, an update's clear or an allocation's, then the buffers in port order
   always_comb begin
     logic [COPIES-1:0] taken;
     taken = '0;
@@ -93,6 +103,9 @@ module bdc_tag_arrivals #(
       end else if (mark_clear[c]) begin
         mark_write[c] = 1'b1;
         mark_index[c] = mark_clear_tag[TagWidth-1:0];
+      end else if (alloc_clear) begin
+        mark_write[c] = 1'b1;
+        mark_index[c] = alloc_clear_tag[TagWidth-1:0];
       end
     end
     for (int p = 0; p < COPIES; p++) begin
@@ -129,6 +142,9 @@ module bdc_tag_arrivals #(
     assert property (@(posedge clk) disable iff (!rst_n) 32'(count[p]) <= ArrivalBound)
     else $error("bdc_tag_arrivals: arrival queue of port %0d above its bound", p);
   end
+
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_clear |-> alloc_free)
+  else $error("bdc_tag_arrivals: allocation clear while a mark array is taken");
 `endif
 
 endmodule

@@ -17,7 +17,6 @@ module bdc_tag_lookup #(
     input  logic                                    update_valid,
     output logic                                    update_ready,
     input  update_t                                 update,
-    output logic                                    update_fire,
     // write request, which the write port serves first
     input  logic                                    retire_room,
     input  logic                                    forward_room,
@@ -44,6 +43,7 @@ module bdc_tag_lookup #(
   } owned_t;
 
   owned_t              owned_q             [2];
+  logic                update_fire;
   owned_t              owned_next          [2];
   logic                capture_lookup_q;
   logic                capture_slot_q;

@@ -170,6 +170,9 @@ module bdc_tag_tracker #(
   logic                 mark_read;
   logic  [TagWidth-1:0] mark_read_index;
   logic  [  COPIES-1:0] mark_clear;
+  logic                 marks_free;
+  logic                 alloc_grant;
+  logic  [   TAG_W-1:0] alloc_tag;
 
   bdc_tag_arrivals #(
       .TAGS     (Tags),
@@ -185,6 +188,9 @@ module bdc_tag_tracker #(
       .arrival        (arrival),
       .mark_clear     (mark_clear),
       .mark_clear_tag (update.tag),
+      .alloc_free     (marks_free),
+      .alloc_clear    (alloc_grant),
+      .alloc_clear_tag(alloc_tag),
       .mark_read      (mark_read),
       .mark_read_index(mark_read_index),
       .mark_rdata     (mark_rdata),
@@ -300,7 +306,6 @@ module bdc_tag_tracker #(
   // lookup and update
 
   logic              lookup_fire;
-  logic              update_fire;
   logic              update_write;
   word_t             update_word;
   logic              update_retire;
@@ -327,7 +332,6 @@ module bdc_tag_tracker #(
       .update_valid       (update_valid),
       .update_ready       (update_ready),
       .update             (update),
-      .update_fire        (update_fire),
       .retire_room        (retire_room),
       .forward_room       (queue_room[QueueForwarding]),
       .serial             (serial_q),
@@ -341,7 +345,8 @@ module bdc_tag_tracker #(
       .owned_tag          (owned_tag)
   );
 
-  assign mark_clear = update_fire ? update.unarrive : '0;
+  // an update of another generation leaves the marks, which may be the current holder's
+  assign mark_clear = update_write ? update.unarrive : '0;
 
   // read port: lookup, then deadline check, then launch report
 
@@ -583,7 +588,6 @@ module bdc_tag_tracker #(
 
   // allocation
 
-  logic                     alloc_grant;
   word_t                    alloc_word;
   logic                     alloc_push;
   logic    [QueueWidth-1:0] alloc_push_queue;
@@ -596,6 +600,8 @@ module bdc_tag_tracker #(
   logic                     alloc_cyclic_grant;
   logic    [   CYCLE_W-1:0] alloc_grant_cycle;
   logic                     alloc_grant_bank;
+
+  assign alloc_tag = free_head.tag;
 
   bdc_tag_alloc #(
       .Cfg        (Cfg),
@@ -624,6 +630,7 @@ module bdc_tag_tracker #(
       .retire_room        (retire_room),
       .write_wanted_before(update_write || deadline_write_wanted || report_write_wanted),
       .write_before       (update_write || deadline_write || report_write),
+      .marks_free         (marks_free),
       .grant              (alloc_grant),
       .write_word         (alloc_word),
       .push               (alloc_push),

@@ -281,6 +281,8 @@ module bdc_tag_tracker_tb;
     int               first;
     int               datagrams;
     bit               more;
+    // dropped by the return processor, so its mark is cleared
+    bit               drop;
   } return_item_t;
 
   // pieces of a handed-off frame, each started in turn on the other port
@@ -380,6 +382,7 @@ module bdc_tag_tracker_tb;
         back.copy = c;
         back.complete = item.complete[c];
         back.stale = 1'b0;
+        back.drop = 1'b0;
         back.at = longint'(now_ns) + item.delay[c];
         return_queue.push_back(back);
       end
@@ -513,6 +516,9 @@ module bdc_tag_tracker_tb;
         else void'(start_queue.pop_front());
       end
       if (missing_valid && !detect && !broken) model_missing(missing);
+      for (int p = 0; p < COPIES; p++) begin
+        if (arrival_valid[p] && ready) model_arrival(arrival[p]);
+      end
 
       // changers in turn
       begin
@@ -581,6 +587,8 @@ module bdc_tag_tracker_tb;
             entry.update.piece = 1'b1;
             entry.update.first = PIECE_W'(entry.item.first);
             entry.update.datagrams = PIECE_W'(entry.item.datagrams);
+          end else if (entry.item.drop) begin
+            entry.update.unarrive[entry.item.copy] = 1'b1;
           end else if (rec.expected[entry.item.copy] && !rec.returned[entry.item.copy]) begin
             entry.update.first = PIECE_W'(entry.item.first);
             entry.update.returned[entry.item.copy] = 1'b1;
@@ -766,13 +774,20 @@ module bdc_tag_tracker_tb;
   end
 
   // Arrival reports at the highest rate a receive buffer gives: two in a row,
-  // then one per 15 cycles. Their generations lie above any that a tag
-  // reaches in this test, so their marks never cover a frame, and they run
-  // through the clear after every reset.
-  bit arrival_stress;
-  int arrival_wait [COPIES];
-  int arrival_burst[COPIES];
-  int arrivals_sent;
+  // then one per 15 cycles. Each names a generation eight away from its
+  // tag's present one, so its mark never covers a frame, and they run through
+  // the clear after every reset. The directed phases send their own reports
+  // with the stress off.
+  typedef struct {
+    int           port;
+    bdc_arrival_t value;
+  } arrival_item_t;
+
+  bit            arrival_stress;
+  arrival_item_t arrival_script[$];
+  int            arrival_wait  [COPIES];
+  int            arrival_burst [COPIES];
+  int            arrivals_sent;
 
   always @(posedge clk) begin
     for (int p = 0; p < COPIES; p++) begin
@@ -781,14 +796,20 @@ module bdc_tag_tracker_tb;
       // in the first cycle after it
       if (!rst_n) begin
         arrival_wait[p] = 1 + p;
+      end else if (arrival_script.size() > 0 && arrival_script[0].port == p) begin
+        arrival_valid[p] <= 1'b1;
+        arrival[p] <= arrival_script[0].value;
+        void'(arrival_script.pop_front());
       end else if (arrival_stress) begin
         if (arrival_wait[p] > 0) begin
           arrival_wait[p]--;
         end else begin
+          int t;
+          t = random_below(Tags);
           arrival_valid[p] <= 1'b1;
           arrival[p] <= '{
-              tag: '{ring: 1'b0, copy: 1'(random_below(2)), gen: GEN_W'(8 + random_below(8)),
-                     tag: TAG_W'(random_below(Tags))},
+              tag: '{ring: 1'b0, copy: 1'(random_below(2)), gen: model_tags[t].gen + GEN_W'(8),
+                     tag: TAG_W'(t)},
               cycle: WIRE_CYCLE_W'(random_below(1 << WIRE_CYCLE_W)),
               hop: HOP_W'(random_below(4)),
               default: '0

@@ -1,5 +1,5 @@
-// tracker model: tags, free list, deadline queue and cycles, kept from the
-// handshakes seen at the ports
+// tracker model: tags, free list, deadline queue, arrival marks and cycles,
+// kept from the handshakes seen at the ports
 
 localparam int unsigned OutcomeComplete = 1;
 localparam int unsigned OutcomeLost = 2;
@@ -20,7 +20,18 @@ typedef struct {
   int               pieces_taken;
   int               next_first;
   bit               last_sent;
+  bit               held;
 } model_tag_t;
+
+// arrival mark of one copy of a tag
+typedef struct {
+  bit                      valid;
+  logic [GEN_W-1:0]        gen;
+  logic [WIRE_CYCLE_W-1:0] cycle;
+  bit                      whole;
+  int                      first;
+  bit                      more;
+} model_mark_t;
 
 typedef struct {
   int               tag;
@@ -42,6 +53,7 @@ typedef struct {
 } model_deadline_t;
 
 model_tag_t model_tags[Tags];
+model_mark_t model_marks[COPIES][Tags];
 model_free_t model_free[$];
 model_deadline_t model_deadlines[Queues][$];
 int model_serial;
@@ -73,6 +85,7 @@ function automatic void model_reset();
   for (int t = 0; t < Tags; t++) begin
     model_tags[t] = '{default: '0};
     model_free.push_back('{tag: t, gen: '0});
+    for (int c = 0; c < COPIES; c++) model_marks[c][t] = '{default: '0};
   end
   model_serial = 0;
   model_bank[0] = 0;
@@ -172,6 +185,8 @@ function automatic void model_alloc_response(bdc_tag_alloc_req_t request,
   model_tags[t].rec.epoch = request.epoch;
   model_tags[t].rec.expected = request.expected;
   model_tags[t].rec.broken = request.broken;
+  // marks left by earlier holders of the tag are cleared
+  for (int c = 0; c < COPIES; c++) model_marks[c][t] = '{default: '0};
   // a non-cyclic frame takes its deadline when the gate releases it
   timeout = request.broken ? ctrl.timeout_broken_ns : ctrl.timeout_normal_ns;
   if (request.kind == KIND_CYCLIC) begin
@@ -228,6 +243,54 @@ function automatic void model_missing(bdc_event_t event_record);
   if (event_record.kind != EVENT_MISSING || !model_tags[t].live) begin
     fail($sformatf("missing return of tag %0d reported, kind %0d", t, event_record.kind));
   end
+endfunction
+
+// a copy released by a receive buffer marks its tag and copy
+function automatic void model_arrival(bdc_arrival_t value);
+  int t;
+  t = value.tag.tag;
+  if (t >= Tags) return;
+  model_marks[value.tag.copy][t] = '{
+      valid: 1'b1,
+      gen: value.tag.gen,
+      cycle: value.cycle,
+      whole: value.hop == HOP_W'(ctrl.node_count),
+      first: int'(value.first),
+      more: value.more
+  };
+endfunction
+
+// every copy still awaited is marked for this holder, or one is marked whole
+function automatic bit model_covered(int t);
+  bit whole;
+  bit absent;
+  whole  = 1'b0;
+  absent = 1'b0;
+  for (int c = 0; c < COPIES; c++) begin
+    model_mark_t mark;
+    bit awaited;
+    bit arrived;
+    mark = model_marks[c][t];
+    awaited = model_tags[t].rec.expected[c] && !model_tags[t].rec.returned[c];
+    arrived = awaited && mark.valid && mark.gen == model_tags[t].gen &&
+        (model_tags[t].rec.kind != KIND_CYCLIC ||
+         mark.cycle == model_tags[t].rec.cycle[WIRE_CYCLE_W-1:0]);
+    // a forwarded frame counts only its last piece with every earlier one taken
+    if (model_tags[t].rec.forwarded) begin
+      arrived = arrived && !mark.more && mark.first == model_tags[t].next_first &&
+          ((model_tags[t].last_sent && model_tags[t].pieces_taken + 1 == model_tags[t].pieces_sent) ||
+           (model_tags[t].pieces_sent == 0 && mark.first == 0));
+    end
+    if (arrived && mark.whole) whole = 1'b1;
+    if (awaited && !arrived) absent = 1'b1;
+  end
+  return whole || !absent;
+endfunction
+
+// a passed deadline holds a frame whose copies are stored, and loses any other
+function automatic void model_due(int t);
+  if (model_covered(t)) model_tags[t].held = 1'b1;
+  else model_allow(t, OutcomeLost);
 endfunction
 
 function automatic void model_report(bdc_launch_report_t report);
@@ -294,7 +357,11 @@ function automatic void model_update(bdc_tag_update_t update);
   if (model_tags[t].owned == 0) fail($sformatf("update of tag %0d without a lookup", t));
   else model_tags[t].owned--;
   if (!model_tags[t].live || model_tags[t].gen != update.gen || model_settled(t)) return;
+  for (int c = 0; c < COPIES; c++) begin
+    if (update.unarrive[c]) model_marks[c][t] = '{default: '0};
+  end
   if (update.forwarded) begin
+    model_tags[t].held = 1'b0;
     model_tags[t].rec.forwarded = 1'b1;
     model_push_deadline(QueueForwarding, t, longint'(now_ns) + longint'(ctrl.timeout_broken_ns));
     model_tags[t].lost_due = 1'b0;
@@ -308,7 +375,7 @@ function automatic void model_update(bdc_tag_update_t update);
       model_tags[t].next_first += int'(update.datagrams);
       pieces_taken_seen++;
     end
-    if (model_tags[t].lost_due && model_tags[t].owned == 0) model_allow(t, OutcomeLost);
+    if (model_tags[t].lost_due && model_tags[t].owned == 0) model_due(t);
     return;
   end
   if (model_tags[t].rec.forwarded && !update.forwarded &&
@@ -316,7 +383,9 @@ function automatic void model_update(bdc_tag_update_t update);
       !(int'(update.first) == model_tags[t].next_first &&
         ((model_tags[t].last_sent && model_tags[t].pieces_taken + 1 == model_tags[t].pieces_sent) ||
          (model_tags[t].pieces_sent == 0 && update.first == '0)))) begin
-    if (model_tags[t].lost_due && model_tags[t].owned == 0) model_allow(t, OutcomeLost);
+    // a held frame has no deadline left, so it is lost at once
+    if (model_tags[t].held) model_allow(t, OutcomeLost);
+    else if (model_tags[t].lost_due && model_tags[t].owned == 0) model_due(t);
     return;
   end
   model_tags[t].rec.returned |= update.returned & model_tags[t].rec.expected;
@@ -324,8 +393,11 @@ function automatic void model_update(bdc_tag_update_t update);
                           model_tags[t].rec.returned == model_tags[t].rec.expected)) begin
     model_tags[t].allowed = 0;
     model_allow(t, OutcomeComplete);
-  end else if (model_tags[t].lost_due && model_tags[t].owned == 0) begin
+  end else if (update.unarrive != '0 && model_tags[t].held && !update.forwarded) begin
+    // the copy that held the frame was dropped
     model_allow(t, OutcomeLost);
+  end else if (model_tags[t].lost_due && model_tags[t].owned == 0) begin
+    model_due(t);
   end
 endfunction
 
@@ -403,8 +475,8 @@ function automatic void model_retire(bdc_tag_retire_t retire);
 endfunction
 
 // Only the heads are looked at. A head whose tag has retired or has a later
-// deadline is dropped, and a due one retires its tag unless it moves to the
-// extension queue.
+// deadline is dropped, and a due one holds a frame whose copies are stored,
+// moves it to the extension queue or retires it.
 function automatic void model_deadline_step();
   for (int q = 0; q < Queues; q++) begin
     while (model_deadlines[q].size() > 0) begin
@@ -418,7 +490,9 @@ function automatic void model_deadline_step();
       end
       if (longint'(now_ns) < head.deadline) break;
       void'(model_deadlines[q].pop_front());
-      if (q == QueueNormal && broken && !model_tags[t].extended) begin
+      if (model_tags[t].owned == 0 && model_covered(t)) begin
+        model_tags[t].held = 1'b1;
+      end else if (q == QueueNormal && broken && !model_tags[t].extended) begin
         model_tags[t].extended = 1'b1;
         model_push_deadline(
             QueueExtension, t,

@@ -351,6 +351,149 @@ task automatic turn_phase();
   default_scenario();
 endtask
 
+// the script is empty a moment before its last request is driven, so the
+// response is awaited once more after a few cycles
+task automatic wait_granted();
+  wait_allocated();
+  wait_cycles(6);
+  wait (alloc_script.size() == 0 && !alloc_waiting && !alloc_valid);
+endtask
+
+// a receive buffer releases a copy of the tag, which marks it
+task automatic send_arrival(int t, logic [GEN_W-1:0] gen, logic copy, logic [31:0] cycle,
+                            int unsigned hop);
+  arrival_item_t item;
+  item.port = copy ? 0 : 1;
+  item.value = '{
+      tag: '{ring: 1'b0, copy: copy, gen: gen, tag: TAG_W'(t)},
+      cycle: WIRE_CYCLE_W'(cycle),
+      hop: HOP_W'(hop),
+      default: '0
+  };
+  arrival_script.push_back(item);
+  wait (arrival_script.size() == 0);
+  wait_cycles(2);
+endtask
+
+task automatic wait_retired(int t, longint limit_ns);
+  longint start;
+  start = longint'(now_ns);
+  wait (!model_tags[t].live || longint'(now_ns) - start > limit_ns);
+  if (model_tags[t].live) fail($sformatf("tag %0d not retired within %0d ns", t, limit_ns));
+endtask
+
+// A mark left by an earlier holder of a tag never counts. The S copy of a
+// tag is marked once, the tag then comes round to the same generation 16
+// allocations later, with every other tag in flight, and goes to a
+// non-cyclic frame in broken mode whose S copy never comes. At its deadline
+// the frame must retire lost, not be held.
+task automatic stale_mark_phase();
+  int               t;
+  logic [GEN_W-1:0] gen;
+  alloc_item_t      item;
+  phase = "stale arrival mark";
+  arrival_stress = 1'b0;
+  wait_cycles(8);
+  if (model_free.size() != Tags) fail($sformatf("%0d tags free at the start", model_free.size()));
+  ctrl.timeout_normal_ns = 60_000;
+  ctrl.timeout_broken_ns = 60_000;
+  t = model_free[0].tag;
+  gen = model_free[0].gen;
+
+  // the first holder's S copy is stored, then returns and completes it
+  alloc_script.push_back(directed_alloc(KIND_ACYCLIC, 2'b10, FateReturn, 1500, 1'b1));
+  wait_granted();
+  send_arrival(t, gen, 1'b1, launch_cycle, 1);
+  wait_retired(t, 4000);
+
+  // every other tag stays in flight, so the tag is granted next each time
+  for (int i = 0; i < Tags - 1; i++) begin
+    bdc_frame_kind_e kind;
+    kind = (i < Tags - Cfg.reserved_tags) ? KIND_CYCLIC : KIND_ACYCLIC;
+    alloc_script.push_back(directed_alloc(kind, 2'b01, FateSilent, 0, 1'b0));
+  end
+  wait_granted();
+  if (model_free.size() != 1 || model_free[0].tag != t) begin
+    fail($sformatf("%0d tags free, expected tag %0d alone", model_free.size(), t));
+  end
+
+  // 15 holders in between, none of which reports an S copy
+  for (int k = 1; k < 16; k++) begin
+    alloc_script.push_back(directed_alloc(KIND_ACYCLIC, 2'b01, FateAborted, 0, 1'b0));
+    wait_granted();
+    // an aborted holder may have retired already, and its generation stays
+    if (model_tags[t].gen != gen + GEN_W'(k)) begin
+      fail($sformatf("holder %0d of tag %0d not granted with generation %0d", k, t, gen + k));
+    end
+    wait_retired(t, 4000);
+  end
+
+  // the holder of the first generation again, whose P copy returns alone
+  broken = 1'b1;
+  ctrl.timeout_broken_ns = 3000;
+  item = directed_alloc(KIND_ACYCLIC, 2'b11, FateReturn, 300, 1'b0);
+  item.fate[1] = FateSilent;
+  alloc_script.push_back(item);
+  wait_granted();
+  if (!model_tags[t].live || model_tags[t].gen != gen) begin
+    fail($sformatf("tag %0d not granted again with generation %0d", t, gen));
+  end
+  begin
+    int lost_before;
+    lost_before = retired_count[1];
+    wait_retired(t, 3000 + OverdueNs);
+    if (retired_count[1] != lost_before + 1) fail($sformatf("tag %0d did not retire lost", t));
+  end
+  broken = 1'b0;
+  close_cycle();
+  drain(400_000);
+  ctrl.timeout_normal_ns = 3000;
+  ctrl.timeout_broken_ns = 6000;
+  arrival_stress = 1'b1;
+  restart_cycles();
+  default_scenario();
+endtask
+
+// The counterexample ARRIVAL_HOLD of the protocol model: a copy stored in a
+// receive buffer when its frame's deadline passes holds the frame, which
+// retires complete when the copy is taken, or lost when it is dropped.
+task automatic arrival_hold_phase();
+  int               t;
+  logic [GEN_W-1:0] gen;
+  int               counts[3];
+  phase = "copy stored at the deadline";
+  arrival_stress = 1'b0;
+  ctrl.timeout_normal_ns = 3000;
+  for (int drop = 0; drop < 2; drop++) begin
+    wait_cycles(8);
+    t = model_free[0].tag;
+    gen = model_free[0].gen;
+    counts = retired_count;
+    // the copy returns 6 us after the grant, past the deadline of about 3.2 us
+    alloc_script.push_back(directed_alloc(KIND_CYCLIC, 2'b01, FateReturn, 6000, 1'b0));
+    wait_granted();
+    foreach (return_queue[i]) if (return_queue[i].tag == t) return_queue[i].drop = drop[0];
+    wait_cycles(200);
+    send_arrival(t, gen, 1'b0, model_tags[t].rec.cycle, 1);
+    close_cycle();
+    // held past the deadline
+    wait (longint'(now_ns) > longint'(model_tags[t].rec.launch_ns) + 4000);
+    if (!model_tags[t].live || !model_tags[t].held) fail($sformatf("tag %0d not held", t));
+    wait_retired(t, 4000);
+    if (drop == 0 && retired_count[0] != counts[0] + 1) begin
+      fail($sformatf("held tag %0d did not retire complete", t));
+    end
+    if (drop == 1 && retired_count[1] != counts[1] + 1) begin
+      fail($sformatf("held tag %0d did not retire lost after its copy was dropped", t));
+    end
+    drain();
+  end
+  ctrl.timeout_normal_ns = 3000;
+  arrival_stress = 1'b1;
+  restart_cycles();
+  default_scenario();
+endtask
+
 task automatic reset_traffic_phase();
   phase = "reset in traffic";
   traffic = 1'b1;
@@ -410,6 +553,9 @@ task automatic run_phases();
   hold_max = 40;
   dual_percent = 50;
   random_phase("backpressure", 20_000);
+
+  arrival_hold_phase();
+  stale_mark_phase();
 
   reset_traffic_phase();
 endtask
