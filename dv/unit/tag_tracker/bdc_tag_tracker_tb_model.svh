@@ -356,7 +356,14 @@ function automatic void model_update(bdc_tag_update_t update);
   t = update.tag;
   if (model_tags[t].owned == 0) fail($sformatf("update of tag %0d without a lookup", t));
   else model_tags[t].owned--;
-  if (!model_tags[t].live || model_tags[t].gen != update.gen || model_settled(t)) return;
+  if (!model_tags[t].live || model_tags[t].gen != update.gen || model_settled(t)) begin
+    // a lookup of another generation held the check of a passed deadline
+    if (model_tags[t].live && !model_settled(t) && model_tags[t].lost_due &&
+        model_tags[t].owned == 0) begin
+      model_due(t);
+    end
+    return;
+  end
   for (int c = 0; c < COPIES; c++) begin
     if (update.unarrive[c]) model_marks[c][t] = '{default: '0};
   end

@@ -359,6 +359,11 @@ task automatic wait_granted();
   wait (alloc_script.size() == 0 && !alloc_waiting && !alloc_valid);
 endtask
 
+task automatic wait_releases();
+  wait (release_queue.size() == 0 && !release_valid);
+  @(negedge clk);
+endtask
+
 // a receive buffer releases a copy of the tag, which marks it
 task automatic send_arrival(int t, logic [GEN_W-1:0] gen, logic copy, logic [31:0] cycle,
                             int unsigned hop);
@@ -417,6 +422,13 @@ task automatic stale_mark_phase();
     fail($sformatf("%0d tags free, expected tag %0d alone", model_free.size(), t));
   end
 
+  // The fillers fill the normal queue, so the holders after them are
+  // released in broken mode. The mode and the timeout change only while no
+  // release is offered, because a release waiting for its queue would see
+  // them change under it.
+  wait_releases();
+  broken = 1'b1;
+
   // 15 holders in between, none of which reports an S copy
   for (int k = 1; k < 16; k++) begin
     alloc_script.push_back(directed_alloc(KIND_ACYCLIC, 2'b01, FateAborted, 0, 1'b0));
@@ -429,7 +441,7 @@ task automatic stale_mark_phase();
   end
 
   // the holder of the first generation again, whose P copy returns alone
-  broken = 1'b1;
+  wait_releases();
   ctrl.timeout_broken_ns = 3000;
   item = directed_alloc(KIND_ACYCLIC, 2'b11, FateReturn, 300, 1'b0);
   item.fate[1] = FateSilent;
@@ -444,6 +456,7 @@ task automatic stale_mark_phase();
     wait_retired(t, 3000 + OverdueNs);
     if (retired_count[1] != lost_before + 1) fail($sformatf("tag %0d did not retire lost", t));
   end
+  wait_releases();
   broken = 1'b0;
   close_cycle();
   drain(400_000);
