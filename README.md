@@ -81,8 +81,7 @@ AXI. The specification is in `doc/` (start with `doc/index.rst`).
 `doc/known_issues.rst` lists what is missing, every failing test and every
 target not met or not measured. The block is not released: `make pnr` does
 not pass, the block synthesis misses 480 MHz by 21 ps, not every feature is
-fully built, and "Known issues" lists failing tests and a stale arrival mark
-of the tag tracker that can hold a frame for ever.
+fully built, and "Known issues" lists failing tests.
 
 ## Measured results
 
