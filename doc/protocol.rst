@@ -467,11 +467,6 @@ leave through it.
 - A frame that cannot leave through port 0 is turned back into the path from
   port 0 to port 1, as if it had arrived on port 0, and leaves through port 1.
 - A frame that would have to be turned back at both ports is dropped.
-- A frame is turned back once at most. A P copy is turned back at port 1
-  only, and an S copy or a forwarded P copy (F set) at port 0 only. A node
-  drops a frame that it would turn back at the other port, because that frame
-  has been turned back before and is caught between two breaks, where it
-  would otherwise circulate and be processed again on every pass.
 
 A turned-back frame is processed on the one of its two legs through the node
 that matches its copy bit, so no node processes a frame twice.

@@ -60,7 +60,6 @@ module bdc_ring_model #(
   int unsigned    frames_returned;
   int unsigned    frames_lost;
   int unsigned    frames_dropped;
-  int unsigned    frames_trapped;
   int unsigned    node_visits;
 
   // settings applied by configure
@@ -277,14 +276,6 @@ module bdc_ring_model #(
       first_leg = port == 0 ? current.forward_ns : current.return_ns;
       out_at = arrival + first_leg + (turned ? (port == 0 ? current.return_ns : current.forward_ns) : 0.0);
       copy = frame.tag_word()[14];
-
-      // a frame is turned back once at most: a P copy at port 1, an S copy or
-      // a forwarded P copy at port 0; any other turn means the frame is caught
-      // between two breaks, and the node drops it
-      if (turned && port != ((copy || frame.forwarded()) ? 1 : 0)) begin
-        frames_trapped++;
-        return;
-      end
       processing = copy == port[0] || turned;
       processing_at = copy == port[0] ? arrival : arrival + first_leg;
       node_visits++;
