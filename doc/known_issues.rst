@@ -198,7 +198,10 @@ as passing once they pass.
        node latch and every arrival stamp is a whole 8 ns count that no
        average smooths, so a segment can be several ns from its true delay,
        and the time at release carries the error of the path written with
-       it.
+       it. The test now measures with 16 rounds, and the time check takes
+       the written ``DELAY``'s error off before it applies its 16 ns
+       ("Verification plan", Expectations after a healing). It has not been
+       run since.
    * - ``top_dc_heal``
      - Fails on seed 1 under the four-state simulator in the checks derived
        from the specification: nodes 6 to 8 are 310 to 316 ns from the main
@@ -208,13 +211,16 @@ as passing once they pass.
        switched on, while the servo then steers the main device's time after
        node 1. The three nodes lie within 6 ns of one another and the error
        grows from the first check to the later one, which points at that
-       reference rather than at the written offsets. This has not been
-       confirmed by a run.
+       reference rather than at the written offsets. The test now reads
+       the ``SYSTEM_TIME`` snapshot again before each healing and after the
+       releases and interpolates the main device's time at each release. It
+       has not been run since.
    * - ``top_heal_break_near``, ``top_heal_break_far``
      - Fail on seed 1 under the four-state simulator, in the checks derived
        from the specification. After a break during the healing, node 1's
        ``DELAY`` is 414.711 ns against its path from P of 407.102 ns, for the
-       reason given for ``top_heal_reversed`` (one latch round). On an
+       reason given for ``top_heal_reversed`` (one latch round), and the
+       tests now measure with 16 rounds as that test does. On an
        earlier tree, where the engine did not follow a moved break position,
        nodes 4 and 5 (segment 2) or 4 to 6 (segment 4) were left held, and
        after the break in segment 2 node 3's ``DELAY`` was 1945.754 ns

@@ -876,10 +876,9 @@ three cases.
    * - written with a new offset
      - ``HOLD`` clear, DELAY within 3 ns per segment crossed of the true
        path along the port of the new mode, and, in the microsecond in
-       which ``HOLD`` is seen clear, the node's system time within 16 ns (two
-       8 ns stamp periods, the egress stamp of the read frame and the node's
-       own) of the main device's, because the written offset gives the node
-       the main device's time at its SFD of the read frame
+       which ``HOLD`` is seen clear, the node's system time minus the error
+       of its written DELAY within 16 ns (two 8 ns stamp periods, the egress
+       stamp of the read frame and the node's own) of the main device's
    * - written with the offset kept
      - ``HOLD`` clear, DELAY as in the case above, OFFSET exactly as before
 
@@ -911,6 +910,23 @@ They apply as follows.
      - nodes 1 to b written with the offset kept on their path from P, node 1
        released, the others unchanged
 
+The new offset is OFFSET + E + P - SYSTEM_TIME with P the written DELAY,
+so it gives the node the main device's time at its SFD of the read frame
+plus the error of that DELAY. The time check therefore takes the DELAY
+error off before it applies the 16 ns, and a node may lie up to 16 ns plus
+its DELAY allowance from the main device's time (28 ns for node 2 of a
+five-node ring on its path from S). The DELAY allowance is the requirement's
+±3 ns per segment, which is stated for 16 rounds, so the tests that apply
+these checks measure the ring with ``LOG2_ROUNDS`` at 4 (``DC_ROUNDS``
+0x1804), and their healing measurements use the same 16 rounds. The one
+exception is ``top_break_reversed``, which still measures with one round. The rounds
+are spread over the rate baseline of 2^24 ns, which sets the length of a
+measurement whatever their number. The main device's time is taken as the
+simulation time plus the calibration from a ``SYSTEM_TIME`` snapshot. Where
+the servo is on (``top_dc_heal``) the main device's time is steered, so the
+snapshot is read again before each event and after the releases, and the
+offset at each release is interpolated between the two.
+
 ``top_dc_heal`` applies the first two rows after its healing and after its
 aborted healing, beside its own checks of the DC node window.
 ``top_heal_reversed`` applies the second row, in reversed mode with nodes 1
@@ -920,9 +936,11 @@ them to every node after each event. ``top_break_reversed`` applies the
 third row after a completed healing measurement to reversed mode and the
 last row after its break while reversed, and ``top_heal_reset_start`` the
 first row after a fresh measurement that follows a core reset. On seed 1 under the
-four-state simulator ``top_heal_lost`` passes these checks, while
-``top_dc_heal``, ``top_heal_reversed``, ``top_heal_break_near`` and
-``top_heal_break_far`` fail them ("Known issues", Failing tests).
+four-state simulator ``top_heal_lost`` passed these checks with one latch
+round, while ``top_dc_heal``, ``top_heal_reversed``, ``top_heal_break_near``
+and ``top_heal_break_far`` failed them ("Known issues", Failing tests).
+None of these tests has been run since the 16 rounds, the DELAY error in the
+time check and the repeated calibration were introduced.
 
 Cover points
 ------------

@@ -1463,6 +1463,7 @@ task automatic test_dc_heal();
   calibrate_time();
   dc_ring(0, 8, 100_000);
   dc_servo_on();
+  heal_follow_servo();
   start_ring(0);
   count = dc_model[0].count;
   k = DcHealSegment;

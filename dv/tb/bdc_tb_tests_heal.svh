@@ -38,6 +38,17 @@ real heal_released_at[int];
 real heal_release_error[int];
 real heal_held_at[int];
 
+// with the servo on, the main device's time is steered away from the start's
+// calibration, so the calibration is repeated around each healing and the
+// offset at a release taken between the two
+bit heal_recalibrate = 1'b0;
+real heal_calibrated_at;
+real heal_calibrated_offset;
+
+task automatic heal_follow_servo();
+  heal_recalibrate = 1'b1;
+endtask
+
 function automatic void heal_snapshot(int unsigned r);
   for (int unsigned j = 1; j <= node_count(r); j++) begin
     heal_offset_before[j] = node_of(r, j).time_offset();
@@ -69,11 +80,29 @@ task automatic heal_watch(int unsigned r);
 endtask
 
 task automatic heal_watch_start(int unsigned r);
+  if (heal_recalibrate) calibrate_time();
+  heal_calibrated_at = $realtime;
+  heal_calibrated_offset = clock_offset;
   heal_snapshot(r);
   heal_watching = 1'b1;
   fork
     heal_watch(r);
   join_none
+endtask
+
+// release errors against the main device's time from a calibration after
+// the releases, interpolated back to each release
+task automatic heal_main_time(int unsigned r);
+  real span;
+  if (!heal_recalibrate) return;
+  calibrate_time();
+  span = $realtime - heal_calibrated_at;
+  for (int unsigned j = 1; j <= node_count(r); j++) begin
+    if (heal_released_at[j] < 0.0 || span <= 0.0) continue;
+    heal_release_error[j] -= (clock_offset - heal_calibrated_offset) * (heal_released_at[j] - heal_calibrated_at) / span;
+  end
+  $display("main device's time moved %0.1f ns against the simulation over %0.3f ms of healing",
+           clock_offset - heal_calibrated_offset, span / 1.0e6);
 endtask
 
 function automatic real heal_abs(real value);
@@ -85,7 +114,8 @@ endfunction
 // exactly; a written node gets the delay of its path (from S when from_s),
 // which must lie within 3 ns a segment of the ring model's true path; and a
 // node written a new offset has, when its HOLD is seen clear, the main
-// device's time within 16 ns. keep_offset asks for the OFFSET it had before.
+// device's time plus the error of its written DELAY within 16 ns, because
+// the offset adds the written delay and not the true one
 typedef enum int {
   HEAL_UNCHANGED,
   HEAL_PATH_NEW_OFFSET,
@@ -159,12 +189,13 @@ function automatic void heal_expect(int unsigned r, int unsigned j, heal_expect_
   end
   if (heal_abs(heal_release_error[j]) > heal_worst_offset)
     heal_worst_offset = heal_abs(heal_release_error[j]);
-  if (heal_abs(heal_release_error[j]) > HealOffsetLimit + 110.0e-6 * 1_000.0)
+  if (heal_abs(heal_release_error[j] - (written - truth)) > HealOffsetLimit + 110.0e-6 * 1_000.0)
     fail($sformatf(
-         "%s: node %0d time %0.1f ns from the main device's at its release",
+         "%s: node %0d time %0.1f ns from the main device's at its release, its DELAY %0.3f ns off",
          label,
          j,
-         heal_release_error[j]
+         heal_release_error[j],
+         written - truth
          ));
   $display(
       "%s: node %0d DELAY %0.3f ns (true %0.3f ns), %0.1f ns from the main device's time at its release",
@@ -176,6 +207,7 @@ endfunction
 task automatic heal_expect_normal(int unsigned r, int unsigned k, string label);
   heal_watching = 1'b0;
   #2_000.0;
+  heal_main_time(r);
   for (int unsigned j = 1; j <= node_count(r); j++)
     heal_expect(r, j, j > k ? HEAL_PATH_NEW_OFFSET : HEAL_UNCHANGED, 1'b0, label);
   $display("%s: DELAY within %0.3f ns of the true paths, new offsets within %0.1f ns", label,
@@ -187,6 +219,7 @@ endtask
 task automatic heal_expect_reversed(int unsigned r, int unsigned k, string label);
   heal_watching = 1'b0;
   #2_000.0;
+  heal_main_time(r);
   for (int unsigned j = 1; j <= node_count(r); j++)
     heal_expect(r, j,
                 j > k ? HEAL_UNCHANGED : j == 1 && r == 0 ? HEAL_PATH_HELD : HEAL_PATH_NEW_OFFSET,
@@ -309,7 +342,7 @@ task automatic heal_setup(output int unsigned k);
   start_ring(0);
   top_scoreboard(0, 100_000, 1360);
   top_consumers(0);
-  top_measure(0);
+  top_measure(0, 30.0e6, 3'd4);
   top_read_segments(0);
 endtask
 
@@ -499,7 +532,7 @@ task automatic test_heal_reset_start();
 
   // a fresh measurement, then a break nearer S, whose repair heals to
   // normal mode because node 3 is reached from P later than node 4 from S
-  top_measure(0);
+  top_measure(0, 30.0e6, 3'd4);
   top_read_segments(0);
   k = 3;
   heal_break_and_wait(0, k);

@@ -132,10 +132,10 @@ endtask
 
 // one ring measured by the DC engine, with the same settings as the break
 // tests; START is refused until the ring runs, so it waits for the first cycle
-task automatic top_measure(int unsigned r, real limit_ns = 30.0e6);
+task automatic top_measure(int unsigned r, real limit_ns = 30.0e6, logic [2:0] log2_rounds = 3'd0);
   logic [31:0] status;
   wait_system(model.rings[r].boundary(model.rings[r].first_cycle) + 2_000);
-  guarded_write(16'(RING_WINDOW * (r + 1) + 16'h0C8), 32'h0000_1800, 4'hF, RESP_OKAY);
+  guarded_write(16'(RING_WINDOW * (r + 1) + 16'h0C8), {24'h0000_18, 5'd0, log2_rounds}, 4'hF, RESP_OKAY);
   guarded_write(16'(RING_WINDOW * (r + 1) + 16'h0C0), 32'h0101_0001, 4'hF, RESP_OKAY);
   guarded_write(16'(RING_WINDOW * (r + 1) + 16'h0C4), 32'h0000_0001, 4'hF, RESP_OKAY);
   status = '0;
@@ -578,7 +578,7 @@ task automatic test_heal_reversed();
   start_ring(0);
   top_scoreboard(0, 100_000, 1360);
   top_consumers(0);
-  top_measure(0);
+  top_measure(0, 30.0e6, 3'd4);
   top_read_segments(0);
 
   // break
