@@ -23,21 +23,23 @@ Features not built
        "Tag protocol", Results). It still leaves out the release of
        non-cyclic frames at the gate, the retirement of a frame refused a tag,
        pieces and a second break. ``make model-counterexamples`` was not run
-       again after the marks were added, and the scenario of the
-       ``ARRIVAL_HOLD`` counterexample (a copy stored at its deadline) has no
-       test of its own. The test cases listed in "Tag protocol", Test cases
-       from the models, are scenarios; none is a test of that name, and their
-       mapping onto the tests of the suite has not been written down.
+       again after the marks were added. The scenario of the
+       ``ARRIVAL_HOLD`` counterexample (a copy stored at its deadline) is
+       tested in the ``tag_tracker`` unit testbench only. The test cases
+       listed in "Tag protocol", Test cases from the models, are scenarios;
+       none is a test of that name, and their mapping onto the tests of the
+       suite has not been written down.
    * - Top-level tests of pieces
      - ``top_break_pieces_lost`` loses a middle and a last piece,
        ``top_break_pieces_dma`` holds a caught DMA frame past a short window,
        and ``top_break_pieces_long_1`` to ``_3`` break a 256-node ring whose
        table needs pieces. The break sweep with healing on that ring,
-       ``top_break_sweep_pieces``, fails (see Failing tests). The pieces
-       results come from the tree before the tag tracker was split and the
-       healing reworked, and were not repeated after. The check takes every
-       piece of a frame in order and has not been run on pieces returned out
-       of order.
+       ``top_break_sweep_pieces``, fails (see Failing tests). After the tag
+       tracker was split and the healing reworked, the lost, DMA, 256-node
+       and DC tests of pieces passed again on seed 1 under the four-state
+       simulator, and the sweep was not repeated. The check takes every piece
+       of a frame in order and has not been run on pieces returned out of
+       order.
    * - Exactly-once proof of pieces
      - The proof ``bdc_tag_pieces`` (``make formal-long``) constrains the
        piece fields of starts and updates as the forwarder and the return
@@ -165,18 +167,6 @@ as passing once they pass.
        breaks are isolated, before any port status read launched 2^21 ns
        after the second break was seen, so it is never joined,
        ``RED_HEALS`` reads 0 and nodes 2 and 5 keep a port closed.
-   * - ``top_step``
-     - Fails on seed 1 under the four-state simulator with five failures in
-       1,021 checks, all of one kind: a frame that left on its offset in the
-       old time about 100 ns before a step taken at 10,100 ns into the cycle
-       (steps 2, 6, 10 and 14) is judged against its offset in the new time,
-       because the testbench checks a frame when its last byte has arrived,
-       after the step, and allows the time before the step only for a launch
-       inside the window of the register write. This is judged a fault of the
-       test, not yet confirmed by its author. Every other check passes: at
-       most one flagged cycle for each step, the last two cycles good, every
-       first boundary after a step as specified, and no frame away from its
-       offset apart from those five.
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
        queue full, all six enables of ring 0 are accepted after 16 to 107
@@ -481,16 +471,13 @@ Weaknesses
        frame's release from the gate's queue, a few cycles after the gate's
        commit, so a mode change in between gives the frame the new mode's
        ``BROKEN`` and deadline while its copies follow the old one.
-       An arrival mark is cleared only when its copy is handed to
-       forwarding, so a mark written by an earlier allocation of a tag stays
-       valid until the next report of its copy bit. A due deadline counts such
-       a mark when the generation matches, and for a cyclic frame the low 16
-       bits of the cycle number too. A non-cyclic frame launched in broken
-       mode whose S copy is lost, on a reserved tag whose S mark was last
-       written 16 allocations earlier, is therefore held with no deadline and
-       never retires, which would stop its DMA slot and the ring's drain. This
-       was found by reading and is not tested. Clearing both marks at
-       allocation would remove it.
+       A copy of a tag's holder that is released by its receive buffer after
+       16 further allocations of the tag writes a mark of the generation of
+       the present holder, which counts for it ("Tag tracker", Arrivals).
+       A report of an earlier holder's copy that comes after the present
+       holder's own copy of the same copy bit replaces that copy's mark, so
+       the present frame can retire lost at its deadline while its copy is
+       stored. Both were found by reading and are not tested.
        The exactly-once proof is bounded at depth 24 (``make formal``).
        A proof by k-induction at depth 12 failed its induction step on the
        retirement property, so no unbounded proof exists. On the shared
@@ -508,8 +495,9 @@ Weaknesses
        retired generation while its descriptor waits for a retirement that
        never comes. A reclaim needs that unit to drop a reclaimed tag. The
        arbiter gives the tag of a withdrawn DMA frame back as a release with
-       no copy, which retires it. The unit testbench drives no ``detect``,
-       and its arrival reports never cover a frame.
+       no copy, which retires it. The unit testbench drives no ``detect``.
+       Its reports cover a frame only in two directed phases, and never with
+       hop count N or for a forwarded frame's piece.
    * - Servo
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.
