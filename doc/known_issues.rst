@@ -190,8 +190,12 @@ as passing once they pass.
        and the time at release carries the error of the path written with
        it. The test now measures with 16 rounds, and the time check takes
        the written ``DELAY``'s error off before it applies its 16 ns
-       ("Verification plan", Expectations after a healing). It has not been
-       run since.
+       ("Verification plan", Expectations after a healing). With 16 rounds
+       it still fails on seed 1 under the four-state simulator: after the
+       return node 1's ``DELAY`` is 413.121 ns against 407.102 ns, so d_0 is
+       about 6 ns off whatever the number of rounds, which quantization does
+       not explain. Node 2 is 18.8 ns from the main device's time at its
+       release with a ``DELAY`` 5.616 ns off, and passes the time check.
    * - ``top_dc_heal``
      - Fails on seed 1 under the four-state simulator in the checks derived
        from the specification: nodes 6 to 8 are 310 to 316 ns from the main
@@ -209,8 +213,8 @@ as passing once they pass.
      - Fail on seed 1 under the four-state simulator, in the checks derived
        from the specification. After a break during the healing, node 1's
        ``DELAY`` is 414.711 ns against its path from P of 407.102 ns, for the
-       reason given for ``top_heal_reversed`` (one latch round), and the
-       tests now measure with 16 rounds as that test does. On an
+       reason given for ``top_heal_reversed``. The tests now measure with
+       16 rounds as that test does and have not been run since. On an
        earlier tree, where the engine did not follow a moved break position,
        nodes 4 and 5 (segment 2) or 4 to 6 (segment 4) were left held, and
        after the break in segment 2 node 3's ``DELAY`` was 1945.754 ns

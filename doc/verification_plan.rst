@@ -943,8 +943,10 @@ first row after a fresh measurement that follows a core reset. On seed 1 under t
 four-state simulator ``top_heal_lost`` passed these checks with one latch
 round, while ``top_dc_heal``, ``top_heal_reversed``, ``top_heal_break_near``
 and ``top_heal_break_far`` failed them ("Known issues", Failing tests).
-None of these tests has been run since the 16 rounds, the DELAY error in the
-time check and the repeated calibration were introduced.
+With 16 rounds, the DELAY error in the time check and the repeated
+calibration, ``top_heal_reversed`` still fails on seed 1 under the
+four-state simulator in node 1's DELAY after the return (6.0 ns off), and
+the other three tests have not been run since.
 
 Cover points
 ------------
