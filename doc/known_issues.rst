@@ -152,21 +152,19 @@ as passing once they pass.
        5,400 s of wall time on a loaded machine at 17.1 ms of simulated
        time, after both rings had healed, so the test has no result since.
    * - ``top_break_order_24_42``, ``top_break_order_42_42``
-     - Not run on the present tree. Before the test waited for the nodes
-       between the breaks to be isolated, no repair was joined under the
-       four-state simulator on seed 1. Like ``top_break_order_42_24``, the
-       test expects ``BROKEN`` to clear within 800 µs of the first repair,
-       while the other break remains, which "Architecture" (Second break)
-       does not do.
-   * - ``top_break_order_42_24``
-     - Fails under the four-state simulator on seed 1. Both rings are still
-       broken 800 µs after the first repair (segment 2), which the test
-       expects cleared while the break in segment 4 remains. Ring 1 then
-       joins, heals the remaining break and reads 2 in ``RED_BREAKS`` and
-       ``RED_HEALS``. Ring 0 is repaired 50 µs after its nodes between the
-       breaks are isolated, before any port status read launched 2^21 ns
-       after the second break was seen, so it is never joined,
-       ``RED_HEALS`` reads 0 and nodes 2 and 5 keep a port closed.
+     - Fail under the four-state simulator on seed 1 on every ring: nodes 3
+       and 4, between the breaks in segments 2 and 4, are not isolated when
+       the test checks them, no repair is joined, ``RED_HEALS`` reads 0
+       against 2, two node ports stay closed and the nodes discard 394
+       frames on a busy path. The second break cuts off frames that were
+       between the two segments. Such a frame is turned back at each break
+       in turn and circulates for ever, because "Fieldbus protocol" (Ports
+       and loop-back) drops only a frame that one node would turn back at
+       both ports, so the nodes it passes never become isolated. A rule that
+       drops a frame turned back a second time made both tests pass in the
+       node model, but ``top_break_second`` then failed its last healing
+       (nodes 4 and 5 kept a port closed), and the rule was taken out again
+       untraced. The main device's side is not at fault in these runs.
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
        queue full, all six enables of ring 0 are accepted after 16 to 107

@@ -544,9 +544,17 @@ Top-level tests
        then 4 and 4 then 2, each first repair after the nodes between the
        breaks are isolated. Each repair must heal, and at the end the ring
        must be whole with no cycle lost after the last repair and
-       ``RED_BREAKS`` and ``RED_HEALS`` reading 2 each
-     - fail under the four-state simulator on seed 1: no repair heals
-       (known failing)
+       ``RED_BREAKS`` and ``RED_HEALS`` reading 2 each. The first repair
+       comes three fast cycles and a loop time after the nodes are isolated,
+       because the main device counts the isolation from its own sight of
+       the second break, which may come two cycles late, and joins only
+       after a port status read launched past that count ("Architecture",
+       Second break). After the first repair the ring must still read
+       broken, with the remaining break's position
+     - ``top_break_order_42_24`` passes under the four-state simulator on
+       seed 1. ``top_break_order_24_42`` and ``top_break_order_42_42`` fail
+       (known failing): frames cut off between the breaks circulate, so
+       the nodes between are never isolated (see "Known issues")
    * - ``top_break_commit``
      - a break while a table commit waits for the next slow cycle, whose new
        table must take effect in broken mode
