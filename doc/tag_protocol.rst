@@ -236,8 +236,9 @@ Models
        on FIFO wires per segment and direction, a main and a forwarded queue
        per receive buffer, the deadline FIFO, the arrival marks (generation,
        cycle number and hop count N per tag and copy bit) with the held
-       state, the image as a cycle label and a set of nodes per slot, and each
-       node's last output cycle
+       state, a queue of the cyclic frames refused a tag, which count in their
+       cycle until the return processor takes them, the image as a cycle
+       label and a set of nodes per slot, and each node's last output cycle
    * - ``bdc_tag_pipeline.m``
      - one rule per core cycle, 2 tags with a 1-bit generation, the lookup,
        check and update stages with a check that can hold for any number of
@@ -258,10 +259,10 @@ A receive buffer writes the mark of every frame it queues, stale or not, when
 it queues it, and the model writes it at once where the design queues the
 report. A mark is cleared only when its copy is handed to forwarding, and not
 at allocation or retirement. The design also clears both marks of a tag at
-its allocation ("Tag tracker", Arrivals), which the model leaves out. The constant ``MARKS`` set to 0
-leaves the marks out and lets a deadline pass in the first mode only once no
-copy is stored, which is their effect. That form keeps the state space small
-enough for the full run.
+its allocation ("Tag tracker", Arrivals), which the model leaves out. The
+constant ``MARKS`` set to 0 leaves the marks out and lets a deadline pass in
+the first mode only once no copy is stored, which is their effect. That form
+keeps the state space small enough for the full run.
 
 The message model checks:
 
@@ -271,9 +272,10 @@ The message model checks:
 - no node processes a frame twice and no node applies older outputs;
 - a cycle completes only when closed with every frame retired, and every
   image area then holds that cycle;
-- the per-cycle counts of frames in flight match the live tags, every live
-  tag that is not held has its current deadline queued, every held frame has
-  a copy stored, and no queue or FIFO overflows;
+- the per-cycle counts of frames in flight match the live tags and the
+  refusals not yet taken, every live tag that is not held has its current
+  deadline queued, every held frame has a copy stored, and no queue or FIFO
+  overflows;
 - no deadlock.
 
 The pipeline model checks that every update finds the record as its lookup
@@ -286,8 +288,10 @@ Left out of the models:
 - acyclic and DC engine frames, their release at the gate and the reserved
   tags;
 - the queues of arrival reports (a mark is written when its copy is queued),
-  a held frame whose stored copy is dropped for its length or structure, and
-  frames refused a tag;
+  the clear of both marks at allocation, and a held frame whose stored copy
+  is dropped for its length or structure;
+- the queue of retirements shared by tagged frames and refusals (a tag is
+  freed at once, and only refusals wait in a queue of their own);
 - the return of a held frame's caught copy: its hand-off clears the mark and
   retires the frame lost, and the model then drops the copy, where the design
   still sends it and drops its return as stale;

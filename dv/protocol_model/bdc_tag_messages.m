@@ -10,6 +10,7 @@ const
   COPIES: 4;
   DEADLINES: 6;
   BREAKS: 1;
+  REFUSALS: 2;
 
   -- rules that the models led to, 1 as specified
   RX_QUEUES: 1;
@@ -77,6 +78,11 @@ type
     whole: boolean;
   end;
 
+  refusal_t: record
+    cycle: cycle_t;
+    slot: slot_t;
+  end;
+
   deadline_t: record
     tag: tag_t;
     gen: gen_t;
@@ -101,7 +107,9 @@ var
   marks: array [tag_t] of array [port_t] of mark_t;
   deadline_count: 0..DEADLINES;
   deadlines: array [0..DEADLINES-1] of deadline_t;
-  outstanding: array [cycle_t] of 0..TAGS;
+  outstanding: array [cycle_t] of 0..TAGS+REFUSALS;
+  refusal_count: 0..REFUSALS;
+  refusals: array [0..REFUSALS-1] of refusal_t;
 
   -- pacer and images
   launch_cycle: cycle_t;
@@ -490,6 +498,8 @@ begin
   deadline_count := 0;
   undefine deadlines;
   for c: cycle_t do outstanding[c] := 0; endfor;
+  refusal_count := 0;
+  undefine refusals;
   launch_cycle := 0;
   next_slot := 0;
   fill_cycle := 0;
@@ -575,7 +585,16 @@ begin
   on_p := mode != REVERSED & link[0] & (!left_closed[0] | opening);
   on_s := (mode = BROKEN | mode = REVERSED) & s_port_open();
 
-  if free_count = 0 | (!on_p & !on_s) then
+  if free_count = 0 then
+    -- a frame refused a tag passes the retirement queue once, with no tag, and
+    -- counts in its cycle until the return processor takes it
+    assert refusal_count < REFUSALS "refusal queue overflow";
+    refusals[refusal_count].cycle := launch_cycle;
+    refusals[refusal_count].slot := next_slot;
+    refusal_count := refusal_count + 1;
+    outstanding[launch_cycle] := outstanding[launch_cycle] + 1;
+    status[launch_cycle][next_slot] := PENDING;
+  elsif !on_p & !on_s then
     status[launch_cycle][next_slot] := LOST;
   else
     t := free_list[0];
@@ -756,6 +775,23 @@ ruleset p: port_t; k: queue_kind_t do
   endrule;
 endruleset;
 
+rule "take refusal"
+  refusal_count > 0
+==>
+var
+  e: refusal_t;
+begin
+  e := refusals[0];
+  for i: 0..REFUSALS-2 do
+    if i + 1 < refusal_count then refusals[i] := refusals[i + 1]; endif;
+  endfor;
+  refusal_count := refusal_count - 1;
+  undefine refusals[refusal_count];
+  status[e.cycle][e.slot] := LOST;
+  assert outstanding[e.cycle] > 0 "outstanding count underflow";
+  outstanding[e.cycle] := outstanding[e.cycle] - 1;
+endrule;
+
 -- deadline fifo, head only
 
 -- a caught copy of a frame launched on P alone, stored and not yet handed to forwarding
@@ -924,8 +960,21 @@ endrule;
 
 -- invariants
 
-invariant "outstanding count matches live tags"
-  forall c: cycle_t do outstanding[c] = live_in_cycle(c) endforall;
+function refused_in_cycle(c: cycle_t): 0..REFUSALS;
+var
+  n: 0..REFUSALS;
+begin
+  n := 0;
+  for i: 0..REFUSALS-1 do
+    if i < refusal_count then
+      if refusals[i].cycle = c then n := n + 1; endif;
+    endif;
+  endfor;
+  return n;
+end;
+
+invariant "outstanding count matches live tags and refusals"
+  forall c: cycle_t do outstanding[c] = live_in_cycle(c) + refused_in_cycle(c) endforall;
 
 invariant "every tag is live or free exactly once"
   forall t: tag_t do holders(t) = 1 endforall;
