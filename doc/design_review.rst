@@ -780,3 +780,106 @@ simulated nothing. Q1 and Q2 are fixed. Q3 is not fixed yet and is listed in
        ``RING_GAP``, with 320 ns more subtracted per gap in the caught load,
        and the exchange limits of the test ring computed again.
      - none
+
+Second breaks, time steps and receive resets
+--------------------------------------------
+
+The later changes to the handling of a second break while broken, the age
+limit of the healing's time reads, the step epoch on the transmit path, the
+receive reset window, the return of a caught copy that finds the forwarder
+busy and the clearing of arrival marks at allocation were reviewed in the same
+way, by a reviewer who had no part in them and who read the requirements and
+the specification alone. The reviewer worked every case by hand on the
+256-node example ring of "Architecture" (cables of 100 ns, forward time
+1,000 ns, return time 500 ns), recomputed the 560 µs age limit, the isolation
+time and the receive reset window, and simulated nothing. No fault could be
+shown in the return of a caught copy to the head of its queue or in the
+clearing of arrival marks. The designers have not answered yet, so none of
+the findings below is fixed, and each one is listed in "Known issues".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 38 14
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - S1
+     - A caught frame of a reversed ring is dropped at the break. With the
+       ring reversed and a break in segment 200, the copies launched on S
+       alone before detection return partial on S and are forwarded out of
+       P with their copy bit kept and F set. Node 200 has to turn each of
+       them back at its port 1, but "Fieldbus protocol" (Ports and
+       loop-back) turns an S copy back at port 0 only, so node 200 drops it.
+       Every caught frame retires ``LOST`` at its forwarding deadline, and
+       the up to five cycles that "Architecture" (Breaks in reversed mode)
+       completes are flagged.
+     - high
+     - Not fixed.
+     - none
+   * - S2
+     - The nodes between two breaks are taken as isolated too early. First
+       break in segment 10, second in segment 250. An S copy that has just
+       entered node 250 at the second break is processed down to node 11,
+       turned back there, and reaches node 250 again on its other leg about
+       408 µs later, where it is dropped. The S copies show the second break
+       within about 25 µs, so the manager takes node 250 as isolated about
+       380 µs before it is. Segment 250 is repaired inside that span, after
+       a read launched past the manager's isolation time has found node 251
+       without link. Node 250 was not isolated when its port 1 gained link,
+       so the port stays closed. The join then opens port 0 of node 251,
+       every S copy enters node 250, is turned back at node 11 and is
+       dropped at the closed port 1 of node 250, which is no longer
+       isolated. Every frame misses its S copy and retires ``LOST``, in
+       every cycle until the ring is enabled again.
+     - high
+     - Not fixed.
+     - none
+   * - S3
+     - A join at the near break gives the nodes between a time about 100 µs
+       off. Breaks in segments 100 and 200, then segment 100 joined. Node 150
+       keeps the delay of its path through S written after the first break,
+       63.7 µs, while its path from P is 164.0 µs. The P copy carries the
+       main-time datagram as REF_TIME in broken mode, so node 150 takes a
+       time 100.3 µs off against the ±20 ns of the requirements. The
+       remaining break then heals to normal mode (s_P + f_200 = 220 µs
+       against s_S + r_201 = 33.6 µs), whose HOLD writes and measurement
+       reach only nodes 201 to 256, so nodes 101 to 200 stay off until
+       software starts a measurement.
+     - high
+     - Not fixed.
+     - none
+   * - S4
+     - A healing that fails the 560 µs age check leaves its nodes held. The
+       newest read at t0 is older than two fast cycles, the lead time and its
+       own round trip, because t0 lies three fast cycles after a boundary
+       announced at most one lead time before the HOLD answer. At a fast
+       cycle of 300 µs and a lead time of 10 µs every attempt therefore
+       fails, each after its HOLD answer, and the sequence goes back to step
+       1 and asks for HOLD again. No measurement follows, so nothing clears
+       HOLD. A held node runs at its last rate, and with 0.1 ppm/s of wander
+       it leaves ±20 ns about 0.63 s after it was held. "Architecture"
+       (Healing) has such a ring run on both ports without loss, but its
+       held nodes are never synchronized again.
+     - high
+     - Not fixed.
+     - none
+   * - S5
+     - A forward step makes the deadlines of frames in flight fall due early.
+       Normal mode, ``DETECT`` set, a forward time of 281.6 µs,
+       ``RING_TIMEOUT_NORMAL`` of 296 µs and ``RING_TIMEOUT_BROKEN`` of
+       450 µs at T = 31.25 µs. A software step of +1 ms puts the system
+       time, which the tracker compares with its deadlines, past the launch
+       deadline and the extension of every frame launched in the last
+       282 µs, whose copies are still on the ring. The first of them is a
+       missing return that puts the ring into broken mode, and each of them
+       retires ``LOST``, so about nine cycles before the step cycle are
+       flagged. "Interface" (Ring settings and status) has the step cycle as
+       the only cycle flagged by a step and no deadline honoured early. A
+       step of +20 µs already passes the launch deadlines and breaks the
+       ring, though the extension then keeps the frames.
+     - high
+     - Not fixed.
+     - none

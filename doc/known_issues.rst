@@ -70,9 +70,23 @@ Features not built
    * - Findings of the last design review
      - Q3 of "Design review" (Healing, time steps and forwarding rules) is
        not fixed: the forwarder's 40-byte margin missing from the forwarding
-       bound. The handling of a second break ("Architecture", Second break)
-       changes the architecture and has not had the review that the plan
-       requires.
+       bound. The review of the second break, the healing's read age, time
+       steps and the receive reset window ("Design review", Second breaks,
+       time steps and receive resets) found the faults below, and none of
+       them is fixed yet.
+
+       - S1. A caught frame of a reversed ring is dropped by the node at the
+         break, because an S copy is turned back at port 0 only.
+       - S2. The nodes between two breaks are taken as isolated while frames
+         caught between the breaks still reach them, so a join can shut out
+         every S copy until the ring is enabled again.
+       - S3. After a join at the near break the nodes between take the time
+         with the delay of their path through S, about 100 µs off on the
+         example ring.
+       - S4. A healing that fails the 560 µs age check on every attempt, as
+         at a fast cycle of 300 µs, leaves its nodes held for good.
+       - S5. A forward step puts the deadlines of frames in flight behind the
+         time, so they retire lost and the ring breaks.
 
 Failing tests
 -------------
