@@ -166,21 +166,19 @@ as passing once they pass.
        5,400 s of wall time on a loaded machine at 17.1 ms of simulated
        time, after both rings had healed, so the test has no result since.
    * - ``top_break_order_24_42``, ``top_break_order_42_42``
-     - Not run on the present tree. Before the test waited for the nodes
-       between the breaks to be isolated, no repair was joined under the
-       four-state simulator on seed 1. Like ``top_break_order_42_24``, the
-       test expects ``BROKEN`` to clear within 800 µs of the first repair,
-       while the other break remains, which "Architecture" (Second break)
-       does not do.
-   * - ``top_break_order_42_24``
-     - Fails under the four-state simulator on seed 1. Both rings are still
-       broken 800 µs after the first repair (segment 2), which the test
-       expects cleared while the break in segment 4 remains. Ring 1 then
-       joins, heals the remaining break and reads 2 in ``RED_BREAKS`` and
-       ``RED_HEALS``. Ring 0 is repaired 50 µs after its nodes between the
-       breaks are isolated, before any port status read launched 2^21 ns
-       after the second break was seen, so it is never joined,
-       ``RED_HEALS`` reads 0 and nodes 2 and 5 keep a port closed.
+     - Fail under the four-state simulator on seed 1 on every ring: nodes 3
+       and 4, between the breaks in segments 2 and 4, are not isolated when
+       the test checks them, no repair is joined, ``RED_HEALS`` reads 0
+       against 2, two node ports stay closed and the nodes discard 394
+       frames on a busy path. The second break cuts off frames that were
+       between the two segments. Such a frame is turned back at each break
+       in turn and circulates for ever, because "Fieldbus protocol" (Ports
+       and loop-back) drops only a frame that one node would turn back at
+       both ports, so the nodes it passes never become isolated. A rule that
+       drops a frame turned back a second time made both tests pass in the
+       node model, but ``top_break_second`` then failed its last healing
+       (nodes 4 and 5 kept a port closed), and the rule was taken out again
+       untraced. The main device's side is not at fault in these runs.
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
        queue full, all six enables of ring 0 are accepted after 16 to 107
@@ -202,7 +200,14 @@ as passing once they pass.
        node latch and every arrival stamp is a whole 8 ns count that no
        average smooths, so a segment can be several ns from its true delay,
        and the time at release carries the error of the path written with
-       it.
+       it. The test now measures with 16 rounds, and the time check takes
+       the written ``DELAY``'s error off before it applies its 16 ns
+       ("Verification plan", Expectations after a healing). With 16 rounds
+       it still fails on seed 1 under the four-state simulator: after the
+       return node 1's ``DELAY`` is 413.121 ns against 407.102 ns, so d_0 is
+       about 6 ns off whatever the number of rounds, which quantization does
+       not explain. Node 2 is 18.8 ns from the main device's time at its
+       release with a ``DELAY`` 5.616 ns off, and passes the time check.
    * - ``top_dc_heal``
      - Fails on seed 1 under the four-state simulator in the checks derived
        from the specification: nodes 6 to 8 are 310 to 316 ns from the main
@@ -212,13 +217,16 @@ as passing once they pass.
        switched on, while the servo then steers the main device's time after
        node 1. The three nodes lie within 6 ns of one another and the error
        grows from the first check to the later one, which points at that
-       reference rather than at the written offsets. This has not been
-       confirmed by a run.
+       reference rather than at the written offsets. The test now reads
+       the ``SYSTEM_TIME`` snapshot again before each healing and after the
+       releases and interpolates the main device's time at each release. It
+       has not been run since.
    * - ``top_heal_break_near``, ``top_heal_break_far``
      - Fail on seed 1 under the four-state simulator, in the checks derived
        from the specification. After a break during the healing, node 1's
        ``DELAY`` is 414.711 ns against its path from P of 407.102 ns, for the
-       reason given for ``top_heal_reversed`` (one latch round). On an
+       reason given for ``top_heal_reversed``. The tests now measure with
+       16 rounds as that test does and have not been run since. On an
        earlier tree, where the engine did not follow a moved break position,
        nodes 4 and 5 (segment 2) or 4 to 6 (segment 4) were left held, and
        after the break in segment 2 node 3's ``DELAY`` was 1945.754 ns
