@@ -806,38 +806,42 @@ the findings below is fixed, and each one is listed in "Known issues".
      - Severity
      - Fix, or reason for none
      - Covered by
-   * - S1
-     - A caught frame of a reversed ring is dropped at the break. With the
-       ring reversed and a break in segment 200, the copies launched on S
-       alone before detection return partial on S and are forwarded out of
-       P with their copy bit kept and F set. Node 200 has to turn each of
-       them back at its port 1, but "Fieldbus protocol" (Ports and
-       loop-back) turns an S copy back at port 0 only, so node 200 drops it.
-       Every caught frame retires ``LOST`` at its forwarding deadline, and
-       the up to five cycles that "Architecture" (Breaks in reversed mode)
-       completes are flagged.
+   * - T1
+     - The single turn-back of a frame drops the caught frames of a reversed
+       ring. With the ring reversed and a break in segment 200, the copies
+       launched on S alone before detection return partial on S and are
+       forwarded out of P with their copy bit kept and F set. Node 200 has to
+       turn each of them back at its port 1, but the rule under review turned
+       an S copy back at port 0 only, so node 200 drops it. Every caught frame
+       retires ``LOST`` at its forwarding deadline, and the up to five cycles
+       that "Architecture" (Breaks in reversed mode) completes are flagged.
+       The rule has since been taken out of "Fieldbus protocol" (Ports and
+       loop-back), which leaves frames between two breaks circulating, and
+       the case holds again for any rule that turns a forwarded S copy back
+       at port 0 only.
      - high
      - Not fixed.
      - none
-   * - S2
+   * - T2
      - The nodes between two breaks are taken as isolated too early. First
        break in segment 10, second in segment 250. An S copy that has just
        entered node 250 at the second break is processed down to node 11,
        turned back there, and reaches node 250 again on its other leg about
-       408 µs later, where it is dropped. The S copies show the second break
-       within about 25 µs, so the manager takes node 250 as isolated about
-       380 µs before it is. Segment 250 is repaired inside that span, after
-       a read launched past the manager's isolation time has found node 251
-       without link. Node 250 was not isolated when its port 1 gained link,
-       so the port stays closed. The join then opens port 0 of node 251,
-       every S copy enters node 250, is turned back at node 11 and is
-       dropped at the closed port 1 of node 250, which is no longer
-       isolated. Every frame misses its S copy and retires ``LOST``, in
-       every cycle until the ring is enabled again.
+       408 µs later. Even a node that dropped it there would have received
+       it that late, and under the present rule it circulates. The S copies
+       show the second break within about 25 µs, so the manager takes node
+       250 as isolated at least 380 µs before it is. Segment 250 is repaired
+       inside that span, after a read launched past the manager's isolation
+       time has found node 251 without link. Node 250 was not isolated when
+       its port 1 gained link, so the port stays closed. The join then opens
+       port 0 of node 251, and every S copy enters node 250, is turned back
+       at node 11 and cannot leave through the closed port 1 of node 250,
+       which is no longer isolated. Every frame misses its S copy and
+       retires ``LOST``, in every cycle until the ring is enabled again.
      - high
      - Not fixed.
      - none
-   * - S3
+   * - T3
      - A join at the near break gives the nodes between a time about 100 µs
        off. Breaks in segments 100 and 200, then segment 100 joined. Node 150
        keeps the delay of its path through S written after the first break,
@@ -851,7 +855,7 @@ the findings below is fixed, and each one is listed in "Known issues".
      - high
      - Not fixed.
      - none
-   * - S4
+   * - T4
      - A healing that fails the 560 µs age check leaves its nodes held. The
        newest read at t0 is older than two fast cycles, the lead time and its
        own round trip, because t0 lies three fast cycles after a boundary
@@ -866,7 +870,7 @@ the findings below is fixed, and each one is listed in "Known issues".
      - high
      - Not fixed.
      - none
-   * - S5
+   * - T5
      - A forward step makes the deadlines of frames in flight fall due early.
        Normal mode, ``DETECT`` set, a forward time of 281.6 µs,
        ``RING_TIMEOUT_NORMAL`` of 296 µs and ``RING_TIMEOUT_BROKEN`` of

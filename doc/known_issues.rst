@@ -75,17 +75,18 @@ Features not built
        time steps and receive resets) found the faults below, and none of
        them is fixed yet.
 
-       - S1. A caught frame of a reversed ring is dropped by the node at the
-         break, because an S copy is turned back at port 0 only.
-       - S2. The nodes between two breaks are taken as isolated while frames
+       - T1. The single turn-back rule as reviewed drops every caught frame
+         of a reversed ring at the break, because a forwarded S copy must be
+         turned back at port 1. The rule has since been taken out.
+       - T2. The nodes between two breaks are taken as isolated while frames
          caught between the breaks still reach them, so a join can shut out
          every S copy until the ring is enabled again.
-       - S3. After a join at the near break the nodes between take the time
+       - T3. After a join at the near break the nodes between take the time
          with the delay of their path through S, about 100 µs off on the
          example ring.
-       - S4. A healing that fails the 560 µs age check on every attempt, as
+       - T4. A healing that fails the 560 µs age check on every attempt, as
          at a fast cycle of 300 µs, leaves its nodes held for good.
-       - S5. A forward step puts the deadlines of frames in flight behind the
+       - T5. A forward step puts the deadlines of frames in flight behind the
          time, so they retire lost and the ring breaks.
 
 Failing tests
