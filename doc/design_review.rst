@@ -887,3 +887,15 @@ the findings below is fixed, and each one is listed in "Known issues".
      - high
      - Not fixed.
      - none
+   * - T6
+     - The 560 µs age limit rests on a bound that the protocol does not set.
+       "Architecture" (Healing) takes it from the loop of the node models,
+       which corrects by at most 500 ppm, while "Fieldbus protocol" bounds
+       neither a node's correction nor the rate at which a held node runs.
+       A node held at a correction of 1,000 ppm with an oscillator 100 ppm
+       off moves 616 ns in 560 µs, past the 336 ns margin, so it opens its
+       port for a frame launched before t0 and that frame's copies do not
+       merge, as in Q1.
+     - medium
+     - Not fixed.
+     - none
