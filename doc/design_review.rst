@@ -845,11 +845,12 @@ the findings below is fixed, and each one is listed in "Known issues".
      - A join at the near break gives the nodes between a time about 100 µs
        off. Breaks in segments 100 and 200, then segment 100 joined. Node 150
        keeps the delay of its path through S written after the first break,
-       63.7 µs, while its path from P is 164.0 µs. The P copy carries the
-       main-time datagram as REF_TIME in broken mode, so node 150 takes a
+       63.7 µs, while its path from P is 164.0 µs. On the reference ring the
+       P copy carries the source datagram as REF_TIME in broken mode, and
+       every node after node 1 takes the time from it, so node 150 takes a
        time 100.3 µs off against the ±20 ns of the requirements. The
        remaining break then heals to normal mode (s_P + f_200 = 220 µs
-       against s_S + r_201 = 33.6 µs), whose HOLD writes and measurement
+       against s_S + r_201 = 33.6 µs), whose HOLD writes and new delays
        reach only nodes 201 to 256, so nodes 101 to 200 stay off until
        software starts a measurement.
      - high
