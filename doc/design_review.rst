@@ -785,16 +785,18 @@ Second breaks, time steps and receive resets
 --------------------------------------------
 
 The later changes to the handling of a second break while broken, the age
-limit of the healing's time reads, the step epoch on the transmit path, the
-receive reset window, the return of a caught copy that finds the forwarder
-busy and the clearing of arrival marks at allocation were reviewed in the same
-way, by a reviewer who had no part in them and who read the requirements and
-the specification alone. The reviewer worked every case by hand on the
-256-node example ring of "Architecture" (cables of 100 ns, forward time
-1,000 ns, return time 500 ns), recomputed the 560 µs age limit, the isolation
-time and the receive reset window, and simulated nothing. No fault could be
-shown in the return of a caught copy to the head of its queue or in the
-clearing of arrival marks. The designers have not answered yet, so none of
+limit of the healing's time reads, time steps on the transmit path and at the
+sync outputs, the S copy's egress time, the receive reset window, the return
+of a caught copy that finds the forwarder busy and the clearing of arrival
+marks at allocation were reviewed in the same way, by a reviewer who had no
+part in them and who read the requirements and the specification alone. The
+reviewer worked every case by hand on the 256-node example ring of
+"Architecture" (cables of 100 ns, forward time 1,000 ns, return time 500 ns),
+recomputed the 560 µs age limit, the isolation time and the receive reset
+window, and simulated nothing. No fault could be shown in the receive reset
+window, the sync outputs' boundary search, the S copy's egress time, the
+return of a caught copy to the head of its queue or the clearing of arrival
+marks. The designers have not answered yet, so none of
 the findings below is fixed, and each one is listed in "Known issues".
 
 .. list-table::
