@@ -70,9 +70,27 @@ Features not built
    * - Findings of the last design review
      - Q3 of "Design review" (Healing, time steps and forwarding rules) is
        not fixed: the forwarder's 40-byte margin missing from the forwarding
-       bound. The handling of a second break ("Architecture", Second break)
-       changes the architecture and has not had the review that the plan
-       requires.
+       bound. The review of the second break, the healing's read age, time
+       steps and the receive reset window ("Design review", Second breaks,
+       time steps and receive resets) found the faults below, and none of
+       them is fixed yet.
+
+       - T1. The single turn-back rule as reviewed drops every caught frame
+         of a reversed ring at the break, because a forwarded S copy must be
+         turned back at port 1. The rule has since been taken out.
+       - T2. The nodes between two breaks are taken as isolated while frames
+         caught between the breaks still reach them, so a join can shut out
+         every S copy until the ring is enabled again.
+       - T3. After a join at the near break the nodes between take the time
+         with the delay of their path through S, about 100 µs off on the
+         example ring.
+       - T4. A healing that fails the 560 µs age check on every attempt, as
+         at a fast cycle of 300 µs, leaves its nodes held for good.
+       - T5. A forward step puts the deadlines of frames in flight behind the
+         time, so they retire lost and the ring breaks.
+       - T6. The 560 µs age limit of the opening times assumes a node
+         correction of at most 500 ppm, which "Fieldbus protocol" does not
+         require of a node.
 
 Failing tests
 -------------
