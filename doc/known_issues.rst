@@ -151,24 +151,6 @@ as passing once they pass.
        The frames of slots 0 and 2 are forwarded whole and complete with
        ``OVERTAKEN``. ``top_break_middle_fit`` and ``top_break_frame_fit``
        run the same breaks with a table that meets the bound, and pass.
-   * - ``top_break_flap``
-     - Fails under the four-state simulator on seed 1. Both rings heal into
-       reversed mode about 150 µs after the repair and read ``REVERSED`` and
-       ``RETURNING`` while the healing measurement runs, because the table's
-       idle time of 9 µs exceeds Δ of node 1 (1.5 and 1.9 µs) and the
-       return waits for that measurement ("Interface", DC engine). Ring 1,
-       healed in segment 2, returns to P 16.84 ms after the healing with no
-       cycle lost. Ring 0, healed in segment 0, where the healing to
-       reversed mode holds no node, does not return within the test's bound
-       of 34.8 ms (one healing measurement and 10 ms for the return). The
-       simulator reports ``bdc_dc_engine_frame: job without nodes or too
-       long`` at 33.9 and 50.7 ms, and ``RED_STATUS`` still reads
-       0x00000088 at the end. Every other check passes. The healing
-       measurement of that ring asked for a time read of no node, which
-       ``dc_heal_first`` reproduces in the unit testbench and which the
-       engine now skips. A run with that change stopped at the limit of
-       5,400 s of wall time on a loaded machine at 17.1 ms of simulated
-       time, after both rings had healed, so the test has no result since.
    * - ``top_break_order_24_42``, ``top_break_order_42_42``
      - Fail under the four-state simulator on seed 1 on every ring: nodes 3
        and 4, between the breaks in segments 2 and 4, are not isolated when

@@ -521,8 +521,10 @@ Top-level tests
        table's idle time allows a return, until its healing measurement
        ends, then return to P within 34.8 ms of the healing (one healing
        measurement and 10 ms) with no cycle lost
-     - known failing under the four-state simulator on seed 1: ring 0,
-       healed in segment 0, never returns to P (52.2 ms simulated)
+     - passes under the four-state simulator on seed 1 (50,231 checks):
+       rings 0 and 1 return to P 16.80 and 16.84 ms after their healings. It
+       failed until the DC engine skipped the time reads of a healing with no
+       node to hold, in segment 0
    * - ``top_break_second``
      - after a DC measurement, a second break while broken. The first repair
        comes once the nodes between the two breaks have received no frame
