@@ -106,14 +106,18 @@ as passing once they pass.
 
    * - Test
      - Reason
-   * - ``top_heal_reset_start``, ``top_break_reversed``
-     - Added without a run to their end. ``top_heal_reset_start`` runs
-       ``top_heal_reset`` and then a fresh DC measurement and a healing
-       measurement, and ``top_break_reversed`` a DC measurement and a
-       healing measurement before its break while reversed, each of at least
-       2^24 ns. On a heavily loaded shared machine the four-state simulator
-       ran about 6 µs of simulated time a second during a measurement, so
-       neither was run to its end.
+   * - ``top_heal_reset_start``
+     - Fails on seed 1 under the four-state simulator with one failure in
+       41,077 checks: at 52.80 ms, after the core reset in the healing, the
+       fresh measurement and the new break, ring 0 reads ``RED_STATUS``
+       0x00030000 where the test expects broken with a position. Not
+       traced.
+   * - ``top_break_reversed``
+     - Fails on seed 1 under the four-state simulator with one failure in
+       56,655 checks: after the break while reversed, node 1's ``DELAY`` is
+       416.727 ns against its path from P of 407.102 ns, the bias of d_0
+       given for ``top_heal_reversed``. The test measures with one latch
+       round.
    * - ``top_break_sweep_pieces``
      - Fails on seed 1 under the four-state simulator (26.2 ms simulated,
        six breaks on each ring, each healed). On the six-node ring, after
@@ -209,21 +213,18 @@ as passing once they pass.
        has not been run since.
    * - ``top_heal_break_near``, ``top_heal_break_far``
      - Fail on seed 1 under the four-state simulator, in the checks derived
-       from the specification. After a break during the healing, node 1's
-       ``DELAY`` is 414.711 ns against its path from P of 407.102 ns, for the
-       reason given for ``top_heal_reversed``. The tests now measure with
-       16 rounds as that test does and have not been run since. On an
-       earlier tree, where the engine did not follow a moved break position,
-       nodes 4 and 5 (segment 2) or 4 to 6 (segment 4) were left held, and
-       after the break in segment 2 node 3's ``DELAY`` was 1945.754 ns
+       from the specification, with 16 latch rounds. After a break during
+       the healing, node 1's ``DELAY`` is 413.215 ns against its path from P
+       of 407.102 ns, the bias of d_0 given for ``top_heal_reversed``. Nodes
+       4 and 5 (break in segment 2) or 4 to 6 (segment 4) are still held, and
+       after the break in segment 2 node 3's ``DELAY`` is 1947.250 ns
        against its path from S of 2508.931 ns. The unit testbench gives the
        same pattern when the position of the new break is first given as 5
-       (or 7) and then moves to 2 (or 5): the writes of the first position release the last
-       nodes, the near-side fallback of that position cannot reach the
-       nodes past the true break, and its release pass took the place of
-       the writes of the new position. ``dc_heal_break_moved`` and
-       ``dc_heal_break_moved_far`` pass with the change. These tests have
-       not been run to their end since.
+       (or 7) and then moves to 2 (or 5), and the DC engine now follows such
+       a moved position (``dc_heal_break_moved`` and
+       ``dc_heal_break_moved_far`` pass), but the top-level runs still show
+       it, so the cause at the top level is not that one, or not that one
+       alone. Not traced further.
 
 Targets
 -------
