@@ -562,18 +562,6 @@ the output path. The output is low while the ring is not running, while
 ``SYNC_PHASE`` is not below the cycle length. A width that reaches the next
 pulse holds the output high. New settings take effect at the next boundary.
 
-After a step or load of the system time the outputs follow the grid in the
-new time, as the scheduler does. The unit searches the grid for the first
-boundary B that lies at least 512 ns after the system time two core cycles
-after the step, and pulses every boundary from B on, whatever the size and
-sign of the step. A backward step therefore repeats the boundaries that it
-moved ahead of the time. The boundary before B is pulsed too when the unit had
-not reached it before the step, so that a pulse which the step left in
-progress is still sent. A pulse whose rise lies behind the new time is sent at
-once with its full width when the new time is still before its fall, and is
-dropped otherwise. A pulse in progress at the step keeps the width it had
-left, and a pulse prepared before the step for an earlier boundary is kept.
-
 Latch inputs
 ~~~~~~~~~~~~
 

@@ -541,7 +541,12 @@ Weaknesses
        has dropped all but four of them, and the acyclic gate stays closed
        that long. ``sched_table`` checks the requests of the step cycle
        against its model, but the time the builder takes to drop them is
-       measured by no test. ``bdc_sched``
+       measured by no test. The sync pulses do not search the grid after a
+       step as the pacer does. After a backward step they wait for their next
+       boundary in the new time, so they miss the boundaries that the pacer
+       takes again, and after a forward step they catch up at five to seven
+       core cycles a fast cycle, so a step of seconds leaves them without
+       pulses for a long time. ``bdc_sched``
        (about 920 lines) and ``bdc_sched_table`` (about 1,000 lines) are
        still past the house limit of about 600 lines of logic. Only the
        boundary search, the request stage and the next-launch export have

@@ -61,40 +61,22 @@ Steps and loads
 
 A step or load of the time base changes ``epoch`` in the cycle in which
 ``system_time`` first shows it. The unit compares against the stepped time
-from then on, so pulses after a step follow the new time scale. Each ring has
-a boundary search, ``bdc_sched_anchor`` as in the scheduler, which starts two
-core cycles after the step. It takes the time at its start plus 512 ns, and by
-restoring division finds the first boundary B at or after it and B's position
-in the slow cycle, in about 120 core cycles. A step during the search starts
-it again.
-
-The walk of each output stops at the step and waits for the search. It then
-starts again at the boundary before B, so that a pulse which the step left in
-progress in the new time is still sent, unless the walk had already taken
-that boundary before the step, and then at B. It starts at B also when B is
-``RING_START``. A pulse prepared before the step for a boundary before the
-restart boundary is kept, and one prepared for the restart boundary or a
-later one is dropped, because the walk prepares it again. A pulse being
-prepared at the step is finished first. Every boundary from the restart
-boundary on is therefore walked once in the new time, whatever the size and
-sign of the step: a backward step repeats the boundaries that it moved ahead
-of the time, as the scheduler takes them again, and a forward step of any
-size costs no walk. The 512 ns cover the search and the first stages of the
-walk, so B is prepared before its time.
-
-A step never gives a runt pulse and never holds the output high, by these
-rules.
+from then on, so pulses after a step follow the new time scale. A step never
+gives a runt pulse and never holds the output high, by these rules.
 
 * A pulse in progress keeps the width it had left before the step, in whole
   nanoseconds less 2 ns for the tick of the step, counted from the stepped
   time. Its fall is placed again within two core cycles, and it is never
   further ahead than ``SYNC_WIDTH``.
-* A pulse whose rise lies behind the new time, with the new time still
-  before F, is sent at once with its full width. This holds for a pulse
-  prepared before the step and for the restart boundary's pulse, which the
-  walk prepares after its rise.
-* A pulse whose rise and fall both lie behind the new time is dropped.
-* A pulse whose rise lies ahead in the new time waits for it.
+* A rise that a forward step passes, with the stepped time still before F,
+  is sent at once with its full width.
+* A rise that a forward step passes together with its fall is dropped.
+* A pulse whose rise lies ahead after a backward step waits for its time in
+  the new scale. Boundaries already taken are not repeated, in line with the
+  scheduler, which does not repeat cycles either.
+* After a forward step over several cycles, the walk catches up at five to
+  seven core cycles per fast cycle and drops every pulse that the time has
+  passed whole.
 
 A rise first seen in the cycle of a step, or on the first compare of a pulse
 prepared after its time, counts as passed by the step. Steps on consecutive
@@ -138,8 +120,7 @@ ring_ctrl         in     2 x ``ring_ctrl_t``       ring settings, of which ``sta
                                                    ``fast_cycle_ns`` and ``slow_multiple``
 ring_running      in     2                         ``RING_STATUS.RUNNING`` of each ring
 system_time       in     ``bdc_time_t``            system time of ``bdc_timebase``
-epoch             in     8                         step epoch of ``bdc_timebase``, whose
-                                                   change starts the boundary search
+epoch             in     8                         step epoch of ``bdc_timebase``
 sync_out          out    4                         sync outputs, bit k = 2r+i
 latch_in          in     4                         latch inputs, asynchronous, bit k = 2r+i
 ================  =====  ========================  ==============================================
@@ -182,12 +163,8 @@ slow multiple of 2 or 3.
 Around a step the exact check is relaxed for a window that covers the pulse
 in progress or passed, and each pulse length is checked instead against
 ``SYNC_WIDTH`` within two core periods less and three more. A rise that a step
-passed inside its pulse must give a pulse. After each step the model restarts
-its walk by the rules above, keeps and drops the prepared pulses as the unit
-does and checks every later pulse exactly. A boundary that lies within 12 ns of that limit may be
-taken or passed over, since the search starts two or three samples after the
-step, and its pulse is not checked. Steps are taken in mid-pulse both ways,
-into the window of the next pulse, over a whole pulse, backward by up to
+passed inside its pulse must give a pulse. Steps are taken in mid-pulse both
+ways, into the window of the next pulse, over a whole pulse, backward by up to
 20 µs just after a rise, on two consecutive cycles, as a load 2 ms ahead and
 as a forward step over five cycles.
 
@@ -202,13 +179,11 @@ cycle after its release the latch settings, a clear and both rings are
 started. A cycle watchdog ends a run that hangs.
 
 Copies of the unit with deliberate test bugs, each applied by hand to a copy
-outside the repository, were run to see that the testbench fails. They are
-not part of the test suite. The first five were run on seeds 1 to 3 under
-Verilator before the boundary search was added, and the last on seed 1 under
-the four-state simulator after it.
+outside the repository, were run on seeds 1 to 3 of the final testbench under
+Verilator to see that it fails. They are not part of the test suite.
 
 =============================================  ============================================
-Deliberate test bug                            Result
+Deliberate test bug                            Result on seeds 1 to 3
 =============================================  ============================================
 rise compare ``>=`` made ``>``                 sync edge mismatch on each seed
 no new fall after a step in mid-pulse          fails on each seed, on seed 3 by the unit's
@@ -216,8 +191,6 @@ no new fall after a step in mid-pulse          fails on each seed, on seed 3 by 
 latch time one cycle late                      record mismatch on each seed
 a clear wins over an edge in the same cycle    record and event mismatch on each seed
 no pulse for a rise passed by a step           missing pulse on each seed
-walk resumed where it stopped after a step,    sync output mismatch on seed 1
-without the search's boundary
 =============================================  ============================================
 
 Measured figures
@@ -232,7 +205,7 @@ output, in whole nanoseconds.
 Figure                                            Measured           Test
 ================================================  =================  ==============
 sync edge time less its programmed time           4 to 6 ns          ``sync_io``
-sync edges checked to the core cycle, per seed    412 to 465         ``sync_io``
+sync edges checked to the core cycle, per seed    396 to 453         ``sync_io``
 first sample of a latch edge after the pin edge   0.001 to 2.082 ns  ``sync_io``
 latch edges recorded, per seed                    663 to 703         ``sync_io``
 ================================================  =================  ==============

@@ -24,10 +24,6 @@ module bdc_sync_io #(
   import bdc_pkg::*;
 
   localparam int unsigned HalfW = 32;
-  // After a step the walk starts at the first boundary this far after the
-  // time at the start of the search, which covers the search and the walk's
-  // first stages.
-  localparam logic [31:0] SearchMarginNs = 32'd512;
 
   // time one cycle late, with the step flag of that value
   logic [   NS_W-1:0] sample_ns_q;
@@ -55,9 +51,6 @@ module bdc_sync_io #(
   logic [     15:0] ring_multiple_q[RINGS];
   logic [     15:0] ring_steps_q   [RINGS];
   logic [     32:0] ring_slow_ns_q [RINGS];
-  logic [RINGS-1:0] search_done;
-  logic [ NS_W-1:0] search_ns      [RINGS];
-  logic [     15:0] search_position[RINGS];
 
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
     logic [HalfW:0] slow_sum_q;
@@ -118,48 +111,6 @@ module bdc_sync_io #(
         ring_start_q[r] <= 1'b0;
       end
     end
-
-    // First boundary after a step, found by division as the scheduler does.
-    // A step during the search starts it again.
-    logic search_pending_q;
-    logic search_busy;
-    logic search_start;
-
-    assign search_start = search_pending_q && !search_busy && !stepped_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        search_pending_q <= 1'b0;
-      end else if (!ring_active_q[r] || !ring_running[r]) begin
-        search_pending_q <= 1'b0;
-      end else if (stepped_q) begin
-        search_pending_q <= 1'b1;
-      end else if (search_start) begin
-        search_pending_q <= 1'b0;
-      end
-    end
-
-    /* verilator lint_off PINCONNECTEMPTY */
-    bdc_sched_anchor u_search (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .start           (search_start),
-        .cancel          (!ring_active_q[r] || !ring_running[r] || (stepped_q && search_busy)),
-        .now_ns          (system_time.ns),
-        .grid_ns         (ring_start_ns_q[r]),
-        .fast_ns         (ring_fast_ns_q[r]),
-        .slow_ns         (ring_slow_ns_q[r][HalfW-1:0]),
-        .slow_multiple   (ring_multiple_q[r]),
-        .lead_ns         (32'd0),
-        .margin_ns       (SearchMarginNs),
-        .busy            (search_busy),
-        .done            (search_done[r]),
-        .boundary_ns     (search_ns[r]),
-        .slow_boundary_ns(),
-        .position        (search_position[r]),
-        .slow_index      ()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
   end
 
   // sync outputs
@@ -181,9 +132,6 @@ module bdc_sync_io #(
         .now_ns       (system_time.ns),
         .sample_ns    (sample_ns_q),
         .stepped      (stepped_q),
-        .search_done  (search_done[Ring]),
-        .search_ns    (search_ns[Ring]),
-        .search_position(search_position[Ring]),
         .sync_out     (sync_out[k])
     );
   end

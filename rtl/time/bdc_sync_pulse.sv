@@ -13,11 +13,6 @@ module bdc_sync_pulse #(
     input  logic      [bdc_pkg::NS_W-1:0] now_ns,
     input  logic      [bdc_pkg::NS_W-1:0] sample_ns,
     input  logic                          stepped,
-    // first boundary after a step and its position in the slow cycle, from
-    // the ring's search
-    input  logic                          search_done,
-    input  logic      [bdc_pkg::NS_W-1:0] search_ns,
-    input  logic      [             15:0] search_position,
     output logic                          sync_out
 );
 
@@ -30,18 +25,14 @@ module bdc_sync_pulse #(
   // with phase zero is ready before the time reaches its rising edge.
   localparam logic [HalfW-1:0] MarkNs = 32'd32;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     PREP_IDLE,
     PREP_BASE_HIGH,
     PREP_MARK_HIGH,
     PREP_WAIT,
     PREP_FALL_LOW,
     PREP_FALL_HIGH,
-    PREP_ADVANCE,
-    PREP_SEARCH,
-    PREP_BACK_HIGH,
-    PREP_KEEP,
-    PREP_DROP
+    PREP_ADVANCE
   } prep_e;
 
   // settings stage
@@ -71,7 +62,6 @@ module bdc_sync_pulse #(
   end
 
   // contexts, written by the boundary walk and retired in order
-  logic  [    NS_W-1:0] context_base_q         [Contexts];
   logic  [    NS_W-1:0] context_rise_q         [Contexts];
   logic  [    NS_W-1:0] context_fall_q         [Contexts];
   logic  [   HalfW-1:0] context_width_q        [Contexts];
@@ -88,17 +78,6 @@ module bdc_sync_pulse #(
   logic  [Contexts-1:0] context_rise_due;
   logic  [Contexts-1:0] context_fall_due;
   logic  [Contexts-1:0] context_retire;
-  logic  [Contexts-1:0] context_drop;
-  logic  [Contexts-1:0] keep_high_less_q;
-  logic  [Contexts-1:0] keep_high_equal_q;
-  logic  [Contexts-1:0] keep_low_less_q;
-  logic  [Contexts-1:0] keep_low_equal_q;
-  logic  [    NS_W-1:0] taken_q;
-  logic                 origin_q;
-  logic                 taken_high_greater_q;
-  logic                 taken_high_equal_q;
-  logic                 taken_low_not_less_q;
-  logic                 taken_again;
   logic                 head_q;
   logic                 write_q;
 
@@ -110,7 +89,6 @@ module bdc_sync_pulse #(
   logic                 mark_borrow_q;
   logic  [        15:0] position_q;
   logic                 searching_q;
-  logic                 step_held_q;
   logic                 slow_mode_q;
   logic                 prep_carry_q;
   logic                 mark_high_greater_q;
@@ -131,8 +109,7 @@ module bdc_sync_pulse #(
   assign pulse_wanted = pulse_ok_q && (slow_next ? phase_slow_ok_q : phase_fast_ok_q) &&
       (!slow_next || position_q == '0) && !(searching_q && mark_first_q);
   assign context_free = !context_valid_q[write_q];
-  assign mark_take = prep_q == PREP_WAIT && mark_due && (!pulse_wanted || context_free) &&
-      !stepped;
+  assign mark_take = prep_q == PREP_WAIT && mark_due && (!pulse_wanted || context_free);
   assign position_next = (position_q + 16'd1 >= slow_multiple) ? '0 : position_q + 16'd1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -144,21 +121,10 @@ module bdc_sync_pulse #(
       mark_borrow_q <= 1'b0;
       position_q    <= '0;
       searching_q   <= 1'b0;
-      step_held_q   <= 1'b0;
       slow_mode_q   <= 1'b0;
       prep_carry_q  <= 1'b0;
       write_q       <= 1'b0;
-      keep_high_less_q  <= '0;
-      keep_high_equal_q <= '0;
-      keep_low_less_q   <= '0;
-      keep_low_equal_q  <= '0;
-      taken_q <= '0;
-      origin_q <= 1'b0;
-      taken_high_greater_q <= 1'b0;
-      taken_high_equal_q <= 1'b0;
-      taken_low_not_less_q <= 1'b0;
       for (int c = 0; c < Contexts; c++) begin
-        context_base_q[c]  <= '0;
         context_rise_q[c]  <= '0;
         context_fall_q[c]  <= '0;
         context_width_q[c] <= '0;
@@ -166,16 +132,11 @@ module bdc_sync_pulse #(
     end else if (!active) begin
       prep_q      <= PREP_IDLE;
       searching_q <= 1'b0;
-      step_held_q <= 1'b0;
       write_q     <= 1'b0;
-    end else if (stepped && !(prep_q inside {PREP_IDLE, PREP_FALL_LOW, PREP_FALL_HIGH})) begin
-      // the walk stops at a step and waits for the ring's search
-      prep_q <= PREP_SEARCH;
     end else begin
       case (prep_q)
         PREP_IDLE: begin
           if (start) begin
-            taken_q      <= '0;
             base_q       <= start_ns;
             base_carry_q <= 1'b0;
             position_q   <= '0;
@@ -199,12 +160,10 @@ module bdc_sync_pulse #(
             searching_q <= 1'b0;
           end
           if (mark_take) begin
-            taken_q <= base_q;
             if (position_q == '0) begin
               slow_mode_q <= slow_setting_q;
             end
             if (pulse_wanted) begin
-              context_base_q[write_q] <= base_q;
               {prep_carry_q, context_rise_q[write_q][HalfW-1:0]} <=
                   {1'b0, base_q[HalfW-1:0]} + {1'b0, phase_setting_q};
               context_width_q[write_q] <= width_setting_q;
@@ -218,68 +177,18 @@ module bdc_sync_pulse #(
           context_rise_q[write_q][NS_W-1:HalfW] <= base_q[NS_W-1:HalfW] + HalfW'(prep_carry_q);
           {prep_carry_q, context_fall_q[write_q][HalfW-1:0]} <=
               {1'b0, context_rise_q[write_q][HalfW-1:0]} + {1'b0, context_width_q[write_q]};
-          step_held_q <= stepped;
           prep_q <= PREP_FALL_HIGH;
         end
-        // a pulse being prepared at a step is finished first
         PREP_FALL_HIGH: begin
           context_fall_q[write_q][NS_W-1:HalfW] <=
               context_rise_q[write_q][NS_W-1:HalfW] + HalfW'(prep_carry_q);
           write_q <= !write_q;
-          step_held_q <= 1'b0;
-          prep_q <= (stepped || step_held_q) ? PREP_SEARCH : PREP_ADVANCE;
+          prep_q <= PREP_ADVANCE;
         end
         PREP_ADVANCE: begin
           {base_carry_q, base_q[HalfW-1:0]} <= {1'b0, base_q[HalfW-1:0]} + {1'b0, fast_ns};
           position_q <= position_next;
           prep_q <= PREP_BASE_HIGH;
-        end
-        // The walk starts again one boundary before the one found after the
-        // step, so that a pulse which the step left in progress is still
-        // sent, unless the walk had taken that boundary before the step. A
-        // pulse prepared before the step for the restart boundary or a later
-        // one is dropped, because the walk prepares it again.
-        PREP_SEARCH: begin
-          if (search_done) begin
-            origin_q <= search_ns == start_ns;
-            if (search_ns == start_ns) begin
-              base_q <= search_ns;
-              base_carry_q <= 1'b0;
-              position_q <= search_position;
-            end else begin
-              {base_carry_q, base_q[HalfW-1:0]} <= {1'b0, search_ns[HalfW-1:0]} -
-                  {1'b0, fast_ns};
-              base_q[NS_W-1:HalfW] <= search_ns[NS_W-1:HalfW];
-              position_q <= (search_position == '0 ? slow_multiple : search_position) - 16'd1;
-            end
-            prep_q <= PREP_BACK_HIGH;
-          end
-        end
-        PREP_BACK_HIGH: begin
-          base_q[NS_W-1:HalfW] <= base_q[NS_W-1:HalfW] - HalfW'(base_carry_q);
-          base_carry_q <= 1'b0;
-          prep_q <= PREP_KEEP;
-        end
-        PREP_KEEP: begin
-          for (int c = 0; c < Contexts; c++) begin
-            keep_high_less_q[c]  <= context_base_q[c][NS_W-1:HalfW] < base_q[NS_W-1:HalfW];
-            keep_high_equal_q[c] <= context_base_q[c][NS_W-1:HalfW] == base_q[NS_W-1:HalfW];
-            keep_low_less_q[c]   <= context_base_q[c][HalfW-1:0] < base_q[HalfW-1:0];
-            keep_low_equal_q[c]  <= context_base_q[c][HalfW-1:0] == base_q[HalfW-1:0];
-          end
-          taken_high_greater_q <= taken_q[NS_W-1:HalfW] > base_q[NS_W-1:HalfW];
-          taken_high_equal_q <= taken_q[NS_W-1:HalfW] == base_q[NS_W-1:HalfW];
-          taken_low_not_less_q <= taken_q[HalfW-1:0] >= base_q[HalfW-1:0];
-          prep_q <= PREP_DROP;
-        end
-        PREP_DROP: begin
-          if (context_drop[head_q]) begin
-            write_q <= head_q;
-          end else if (context_drop[!head_q]) begin
-            write_q <= !head_q;
-          end
-          searching_q <= 1'b0;
-          prep_q <= taken_again ? PREP_ADVANCE : PREP_BASE_HIGH;
         end
         default: begin
           prep_q <= PREP_IDLE;
@@ -310,9 +219,6 @@ module bdc_sync_pulse #(
     logic written;
 
     assign written = active && prep_q == PREP_FALL_HIGH && write_q == 1'(c);
-    assign context_drop[c] = active && prep_q == PREP_DROP && !stepped && context_valid_q[c] &&
-        !context_retire[c] && !(keep_high_less_q[c] || (keep_high_equal_q[c] &&
-                                (keep_low_less_q[c] || (keep_low_equal_q[c] && taken_again))));
     assign context_rise_due[c] = context_rise_greater_q[c] ||
         (context_rise_equal_q[c] && context_rise_reached_q[c]);
     assign context_fall_due[c] = context_fall_greater_q[c] ||
@@ -340,7 +246,7 @@ module bdc_sync_pulse #(
         context_seen_q[c] <= active && context_valid_q[c] && !context_retire[c];
         context_first_q[c]     <= active && context_valid_q[c] && !context_retire[c] &&
             !context_seen_q[c];
-        if (!active || context_retire[c] || context_drop[c]) begin
+        if (!active || context_retire[c]) begin
           context_valid_q[c] <= 1'b0;
         end else if (written) begin
           context_valid_q[c] <= 1'b1;
@@ -355,11 +261,6 @@ module bdc_sync_pulse #(
       end
     end
   end
-
-  // the boundary before the search's was taken before the step, so the walk
-  // starts after it
-  assign taken_again = !origin_q &&
-      (taken_high_greater_q || (taken_high_equal_q && taken_low_not_less_q));
 
   // head decision
   logic head_due;
@@ -516,11 +417,6 @@ module bdc_sync_pulse #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    active && prep_q == PREP_FALL_LOW |-> !context_valid_q[write_q])
   else $error("bdc_sync_pulse: context written while in use");
-
-  // contexts are kept in time order, so a drop takes the younger one too
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   context_drop[head_q] && context_valid_q[!head_q] |-> context_drop[!head_q])
-  else $error("bdc_sync_pulse: older pulse dropped before a younger one");
 
   // contexts retire in time order
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -7,7 +7,6 @@ rtl/time/bdc_time_map.sv
 rtl/time/bdc_count_to_time.sv
 rtl/time/bdc_time_to_count.sv
 rtl/time/bdc_timebase.sv
-rtl/ring/bdc_sched_anchor.sv
 rtl/time/bdc_sync_pulse.sv
 rtl/time/bdc_sync_latch.sv
 rtl/time/bdc_sync_io.sv

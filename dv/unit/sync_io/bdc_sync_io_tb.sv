@@ -8,12 +8,6 @@ module bdc_sync_io_tb;
   localparam real HalfPeriodNs = 1.042;
   localparam longint MarkNs = 32;
   localparam longint CatchUpNs = 30;
-  // first boundary after a step: this far after the time at the start of the
-  // search, which starts up to 12 ns after the first value of the new time
-  localparam longint SearchMarginNs = 512;
-  localparam longint SearchSlackNs = 12;
-  // the search and the restart of the walk, in time after the step
-  localparam longint SearchNs = 300;
   localparam longint WatchdogCycles = 2_500_000;
 
   logic clk;
@@ -591,8 +585,7 @@ module bdc_sync_io_tb;
              edges_checked, relaxed_cycles);
     $display("bdc_sync_io_tb: sync edge time less programmed time %0.3f to %0.3f ns", rise_lag_min,
              rise_lag_max);
-    $display("bdc_sync_io_tb: %0d pulses sent after a step passed their rise, %0d searches",
-             anchors_seen, searches_seen);
+    $display("bdc_sync_io_tb: %0d pulses sent after a step passed their rise", anchors_seen);
     $display("bdc_sync_io_tb: pulses per output %0d %0d %0d %0d", pulses_seen[0], pulses_seen[1],
              pulses_seen[2], pulses_seen[3]);
     $display("bdc_sync_io_tb: %0d latch edges recorded, %0d missed, %0d clears met an edge",
@@ -600,8 +593,7 @@ module bdc_sync_io_tb;
     $display(
         "bdc_sync_io_tb: latch first sample after the pin edge %0.3f to %0.3f ns over %0d edges",
         latch_lead_min, latch_lead_max, bound_checks);
-    if (edges_checked < 200 || edges_recorded < 200 || clears_with_edge < 5 || anchors_seen < 1 ||
-        searches_seen < 10) begin
+    if (edges_checked < 200 || edges_recorded < 200 || clears_with_edge < 5 || anchors_seen < 1) begin
       fail("too little was checked");
     end
     if (failures == 0) $display("PASS bdc_sync_io_tb seed %0d", seed);

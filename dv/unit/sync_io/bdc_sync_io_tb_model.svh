@@ -1,7 +1,6 @@
 // sync output model, one sample per core cycle
 
 typedef struct {
-  longint boundary;
   longint rise;
   longint fall;
   longint width;
@@ -26,7 +25,6 @@ longint edge_at[SYNC_LINES][4];
 bit relaxed[SYNC_LINES];
 bit anchor_wait[SYNC_LINES];
 int anchors_seen;
-int searches_seen;
 
 // expected value of each output at the next posedges, with don't care
 bit expect_value[SYNC_LINES][4];
@@ -98,34 +96,13 @@ function automatic void model_sync_step(int line, longint now_ns, longint previo
     return;
   end
 
-  // A step stops the walk until the ring's search has found the first
-  // boundary at least SearchMarginNs after the time at its start, two or
-  // three samples on, so a boundary just past the limit may be taken or
-  // passed over. The walk starts again one boundary before it, unless it
-  // had taken that boundary before the step. Pulses prepared for the restart
-  // boundary or a later one are dropped and prepared again.
+  // boundaries reached by this sample
+  // a step moves the walk of the unit with the time
   if (stepped) begin
-    longint limit;
-    longint n;
-    limit = now_ns + SearchMarginNs;
-    n = 0;
-    if (limit > ring_start_ns[ring])
-      n = (limit - ring_start_ns[ring] + ring_fast_ns[ring] - 1) / ring_fast_ns[ring];
-    if (boundary(ring, n) < limit + SearchSlackNs) begin
-      relax(line, boundary(ring, n) + longint'(settings.phase_ns) + longint'(settings.width_ns) + 64);
-      n++;
-    end
-    if (n > 0 && next_boundary[line] - 1 < n - 1) n--;
-    for (int i = pending[line].size() - 1; i >= 0; i--) begin
-      if (pending[line][i].boundary >= boundary(ring, n)) pending[line].delete(i);
-    end
-    next_boundary[line] = n;
-    // the walk goes on once the search is done
-    walk_ns[line] = now_ns + SearchNs;
-    searches_seen++;
+    walk_ns[line] = now_ns + ((walk_ns[line] > previous_ns) ? walk_ns[line] - previous_ns : 0);
   end
   marks = 0;
-  while (!stepped && boundary(
+  while (boundary(
       ring, next_boundary[line]
   ) - MarkNs <= now_ns) begin
     mark  = boundary(ring, next_boundary[line]);
@@ -137,7 +114,6 @@ function automatic void model_sync_step(int line, longint now_ns, longint previo
         (!slow_mode[line] || next_boundary[line] % ring_multiple[ring] == 0);
     if (pulse) begin
       model_pulse_t item;
-      item.boundary = mark;
       item.rise  = mark + longint'(settings.phase_ns);
       item.fall  = item.rise + longint'(settings.width_ns);
       item.width = longint'(settings.width_ns);
