@@ -546,7 +546,14 @@ Weaknesses
        boundary in the new time, so they miss the boundaries that the pacer
        takes again, and after a forward step they catch up at five to seven
        core cycles a fast cycle, so a step of seconds leaves them without
-       pulses for a long time. ``bdc_sched``
+       pulses for a long time. A grid search like the pacer's was built and
+       taken out again before landing, because ``top_dc_pulse`` then failed
+       under both simulators on seed 1: after the −20,000 ns step the
+       boundary of cycle 18 pulsed twice, and the edges after the steps came
+       1.25 ns later against their programmed times than before, so no clock
+       offset of the test placed every sync and latch edge (1.0 ns off at
+       best). Whether the test or that design was at fault was not settled.
+       ``bdc_sched``
        (about 920 lines) and ``bdc_sched_table`` (about 1,000 lines) are
        still past the house limit of about 600 lines of logic. Only the
        boundary search, the request stage and the next-launch export have
