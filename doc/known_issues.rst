@@ -198,19 +198,6 @@ as passing once they pass.
        about 6 ns off whatever the number of rounds, which quantization does
        not explain. Node 2 is 18.8 ns from the main device's time at its
        release with a ``DELAY`` 5.616 ns off, and passes the time check.
-   * - ``top_dc_heal``
-     - Fails on seed 1 under the four-state simulator in the checks derived
-       from the specification: nodes 6 to 8 are 310 to 316 ns from the main
-       device's time at their release after the healing, and about 350 ns
-       after the aborted healing. The check takes the main device's time as
-       the simulation time plus the offset read once before the servo was
-       switched on, while the servo then steers the main device's time after
-       node 1. The three nodes lie within 6 ns of one another and the error
-       grows from the first check to the later one, which points at that
-       reference rather than at the written offsets. The test now reads
-       the ``SYSTEM_TIME`` snapshot again before each healing and after the
-       releases and interpolates the main device's time at each release. It
-       has not been run since.
    * - ``top_heal_break_near``, ``top_heal_break_far``
      - Fail on seed 1 under the four-state simulator, in the checks derived
        from the specification, with 16 latch rounds. After a break during

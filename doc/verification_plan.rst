@@ -363,8 +363,13 @@ Top-level tests
        have ``HOLD`` clear and the delay of their path from P out of the DC
        node window, the reference time is still sent and 30 cycles of the
        sync figure follow (design review C3, V12, V13)
-     - passes on seed 1 under both simulators (nodes within 9.25 ns after the
-       healing and 6.30 ns after the aborted one)
+     - passes under the four-state simulator on seed 1 with the checks
+       derived from the specification (Expectations after a healing): every
+       held node's new ``DELAY`` within 0.43 ns of its true path and its new
+       offset within 6.6 ns, and after the aborted healing the nodes within
+       5.73 ns of the reference node. It failed those checks until the test
+       read the main device's time again around each healing, because the
+       servo steers it
    * - ``top_break_first``, ``top_break_last``, ``top_break_middle``
      - a break in the first, the last or a middle segment at a random
        instant, on a four-node ring and a 256-node ring at once: every copy on

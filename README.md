@@ -117,9 +117,11 @@ fully built, and "Known issues" lists failing tests.
 
 The delay and sync figures above come from the tree with every unit built,
 including the DC engine's healing part (`make ci`, seed 1). After
-a healing to normal mode of an eight-node ring every node stays within 9.25 ns
-of the reference node over 60 cycles, and within 6.30 ns over 30 cycles
-after an aborted healing (`make test TEST=top_dc_heal`, seed 1, the same under both simulators, on an earlier tree). On the present tree `top_dc_heal` fails the node checks derived from the specification, with nodes 6 to 8 about 310 ns from the main device's time at their release ("Known issues").
+an aborted healing of an eight-node ring every node stays within 5.73 ns of
+the reference node over 30 cycles, the main device within 4.08 ns RMS, and
+after the healing and the aborted healing every held node's new `DELAY` is
+within 0.43 ns of its true path and its new offset within 6.6 ns
+(`make test TEST=top_dc_heal`, four-state, seed 1, in the last `.ci/run`).
 The break targets are not met on the 256-node ring: `doc/known_issues.rst`
 gives the state of each. `top_break_sweep` and `top_break_sweep_2` measure
 the break targets over 32 breaks and print the worst figure of each on their
