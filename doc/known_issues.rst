@@ -18,11 +18,11 @@ Features not built
      - Reason or state
    * - Protocol models of release and pieces
      - The message model of "Tag protocol" now holds the arrival marks and
-       the held state, bounded at a depth of 40 rules (``make model``, run
-       once through the model's run script on a heavily loaded machine, see
-       "Tag protocol", Results). It still leaves out the release of
-       non-cyclic frames at the gate, the retirement of a frame refused a tag,
-       pieces and a second break. ``make model-counterexamples`` was not run
+       the held state, bounded at a depth of 40 rules, and the cyclic frames
+       refused a tag (``make model``, each run once through the model's run
+       script on a loaded machine, see "Tag protocol", Results). It still
+       leaves out the release of non-cyclic frames at the gate and the
+       reserved tags, pieces and a second break. ``make model-counterexamples`` was not run
        again after the marks were added. The scenario of the
        ``ARRIVAL_HOLD`` counterexample (a copy stored at its deadline) is
        tested in the ``tag_tracker`` unit testbench only. The test cases

@@ -321,10 +321,12 @@ Each run of ``make model`` must finish within five minutes on the checker's
 threads, one per core. The times exclude compiling the checkers, which takes
 one to five minutes each on an idle machine. The runs of the message model
 below were made one at a time through the model's run script, each with the
-constants and bound that ``make model`` gives it, on an 8-core machine whose
-load stood at 50 to 70, so their times are far above those of an idle machine.
-The pipeline model has not changed since its last run, which is given as it
-was measured on a machine loaded about eight times over its cores.
+constants and bound that ``make model`` gives it, on the 8-core machine while
+a ``make ci`` of the block ran on it, so their times are well above those of
+an idle machine. The two-slot checker, which the script had first run at the
+lowest priority until its time limit, was run again as built at normal
+priority. The pipeline model has not changed since its last run, which is
+given as it was measured on a machine loaded about eight times over its cores.
 
 .. list-table::
    :header-rows: 1
@@ -337,22 +339,23 @@ was measured on a machine loaded about eight times over its cores.
    * - ``bdc_tag_messages``, no marks
      - 858,787
      - 3,014,041
-     - 73 s
+     - 190 s
    * - ``bdc_tag_messages``, depth 40
-     - 873,192
-     - 2,711,301
-     - 210 s
+     - 872,897
+     - 2,711,715
+     - 185 s
    * - ``bdc_tag_messages``, two slots, depth 30
-     - 1,667,615
-     - 5,265,282
-     - 264 s
+     - 2,569,014
+     - 8,849,594
+     - 32 s
    * - ``bdc_tag_pipeline``
      - 1,445,684
      - 11,191,368
      - 100 s
 
 The run without marks reaches the same states as the message model did before
-the marks were added, since it then behaves as that model did.
+the marks and the refusals were added: with one slot a frame is never refused
+a tag, because the pacer waits while two cycles are incomplete.
 
 ``make model-counterexamples`` switches each rule off on a copy of its model
 and passes only if the checker reports the counterexample again. Every rule
