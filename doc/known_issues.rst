@@ -247,23 +247,22 @@ Targets
        within 0.55 cycles, no cycle is lost at any of the 32 healings and
        ``RED_BREAKS`` and ``RED_HEALS`` count exactly.
    * - CI time
-     - Not met, and not measured to the end. ``.ci/run`` on a clean clone of
-       the tree before the last test and document changes, on 8 cores shared
-       with other simulations for its first half, had 61 of its 458 results
-       after 54 minutes. The long four-state tests, which ``make ci`` starts
-       first, had all ended after 46 minutes, and the top-level Verilator
-       build with the coverage counters took 1,113 s of wall time on 6
-       threads. The run had not ended when the tree landed, so its total
-       time, the coverage figures and the mutant and formal results of this
-       tree are not known. The long tests now number 19 (the DC
-       measurements, which span the 2^24 ns rate baseline, the break, healing
-       and break-order tests, and ``top_break_flap``, which now waits about
-       52 ms for the return to P), so a machine with 2 cores would need well
-       over the two-hour limit. The Verilator top-level testbench was not
-       profiled. Coverage is counted in the Verilator builds and runs of
-       ``make test`` and reported by the ``coverage`` step of ``make ci``, so
-       it needs no second build or run; the counters made the generated C++
-       of the top-level testbench 18 % larger (62.6 MB against 52.8 MB).
+     - Not met. The last landing's ``.ci/run``, on 8 cores, took 4,411 s and
+       ended with 436 passed and 5 failed (mutant row 35 and the Verilator
+       build of the ``acyclic`` testbench, both mended since). On this tree,
+       ``.ci/run`` on a clean clone, on 8 cores shared with a few other runs,
+       had 309 of its 398 test results, every lint and elab result, the three
+       formal proofs and most mutant rows after about 80 minutes, and had
+       not ended when the tree landed, so its total time and the coverage
+       figures of this tree are not known. The long four-state tests now
+       number 22 (the DC measurements, which span the 2^24 ns rate baseline,
+       and the break, healing, break-order and pieces sweep tests). In that
+       run they took 494 to 1,236 s each and 17,848 s together, all of them
+       started first, so they alone hold a machine with 2 cores for about two
+       and a half hours, past the two-hour limit. The Verilator
+       top-level testbench was not profiled. Coverage is counted in the
+       Verilator builds and runs of ``make test`` and reported by the
+       ``coverage`` step of ``make ci``, so it needs no second build or run.
    * - 480 MHz
      - Not met. On the tree of commit 3e1c5a3, ``make synth`` gives 788,334
        cells, and the estimate of layout misses 2,083 ps by 21 ps on the
