@@ -249,12 +249,13 @@ Targets
    * - CI time
      - Not met. The last landing's ``.ci/run``, on 8 cores, took 4,411 s and
        ended with 436 passed and 5 failed (mutant row 35 and the Verilator
-       build of the ``acyclic`` testbench, both mended since). On this tree,
-       ``.ci/run`` on a clean clone, on 8 cores shared with a few other runs,
-       had 309 of its 398 test results, every lint and elab result, the three
-       formal proofs and most mutant rows after about 80 minutes, and had
-       not ended when the tree landed, so its total time and the coverage
-       figures of this tree are not known. The long four-state tests now
+       build of the ``acyclic`` testbench, both mended since). On this tree
+       before the sync pulse change was taken back, ``.ci/run`` on a clean
+       clone, on 8 cores shared with a few other runs, took 5,773 s and ended
+       with 470 passed and 2 failed (``top_dc_pulse`` under both simulators,
+       which passes under the four-state simulator once that change is taken
+       back), with 97.60 % of line points, 97.13 % of branch points and 37 of
+       37 cover points. The long four-state tests now
        number 22 (the DC measurements, which span the 2^24 ns rate baseline,
        and the break, healing, break-order and pieces sweep tests). In that
        run they took 494 to 1,236 s each and 17,848 s together, all of them
@@ -283,14 +284,10 @@ Targets
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
    * - Line and branch coverage
-     - Not measured on the present tree. The ``coverage`` step of ``make
-       ci`` reports it from the Verilator runs of ``make test``, and no
-       whole ``make ci`` has run since it was added. The last measurement,
-       on an earlier tree with coverage builds of its own, gave 97.0 % of
-       line points and 96.8 % of branch points against 90 % each, with the
-       frame builder's branches at 85.1 %. The long top-level tests
-       run under the four-state simulator only and are outside the
-       measurement.
+     - Met: 97.60 % of line points and 97.13 % of branch points against 90 %
+       each, and every cover point hit by a passing run, in the last
+       ``.ci/run`` (``make ci``, coverage step). The long top-level tests run
+       under the four-state simulator only and are outside the measurement.
    * - Cover properties
      - Not all measured. The runs made while the cover properties were
        written, and the long four-state runs of the last ``.ci/run`` that

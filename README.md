@@ -113,7 +113,7 @@ fully built, and "Known issues" lists failing tests.
 | Layout unit by unit, slow and fast corner | the MAC and the time base pass (earlier tree); the transmit mux (−196.2 ps setup from input to output) and the receive buffer (249 and 919 router DRC violations in two runs) fail (earlier tree); on the present tree the image memory fails again (−5.0 ps setup, −109.3 ps hold at its outputs, −20.8 ps hold between registers), the frame builder leaves 1,231 router DRC violations at its macros, and the image port, the DMA and the register unit pass; the other units are not laid out on the present tree | every net routed, no router DRC violation, no negative slack | `make pnr` |
 | Routed netlists against the RTL | the MAC and the time base (earlier tree), the image port, the DMA, the register unit and the image memory proved equal, with registers matched freely and crossings and clock glitches not checked | each routed netlist proved | `make equivalence` |
 | Block netlist from unknown state, four-state simulator | `top_smoke` passes with every control output known after reset, and `top_launch` passes with 396 frames on both rings at once (netlist of commit 3e1c5a3, 2.3 GB); `top_loop` and `top_loop1` passed on an earlier netlist | one test with frames on both rings | `make gate-level` |
-| Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) and cover points | not measured on this tree: the coverage step of the last `.ci/run` had not reported when the tree landed (97.0 % of lines and 96.8 % of branches on an earlier tree, measured by a separate coverage build) | 90 % each, every cover point hit | `make ci`, coverage step |
+| Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) and cover points | 97.60 % of line points and 97.13 % of branch points, 37 of 37 cover points hit by a passing run (`.ci/run` on the tree before the sync pulse change was taken back) | 90 % each, every cover point hit | `make ci`, coverage step |
 
 The delay and sync figures above come from the tree with every unit built,
 including the DC engine's healing part (`make ci`, seed 1). After
