@@ -461,7 +461,8 @@ level held for at least three core cycles is seen. The effective link of port p
 is up while the synchronized ``link_up[p]`` is high and bit p of
 ``BDC_CONTROL.PORT_ENABLE`` is set. It is shown in ``BDC_STATUS.LINK`` and is
 the link that the redundancy manager uses. Every change raises the ``LINK``
-interrupt cause, and a fall also logs ``ERR_LINK_DOWN``. A reset of a GMII
+interrupt cause, and a fall also logs ``ERR_LINK_DOWN``. The first rise after a
+core reset is a change. A reset of a GMII
 domain does not change the effective link (see Resets).
 
 AXI4-Lite
@@ -501,8 +502,8 @@ AXI4 image port
 ~~~~~~~~~~~~~~~
 
 The port accepts INCR bursts of 1 to 256 beats and WRAP bursts of 2, 4, 8 or
-16 beats, with any size from 1 to 16 bytes per beat. A FIXED burst gets SLVERR
-and has no effect. A burst must not cross a 4 KiB boundary, and the outcome of
+16 beats, with any size from 1 to 16 bytes per beat. A FIXED burst gets SLVERR,
+or DECERR in a range that answers DECERR, returns zero data and has no effect. A burst must not cross a 4 KiB boundary, and the outcome of
 one that does is not defined. A write with narrow beats or with clear byte
 strobes is carried out by read-modify-write of the 128-bit line, which the
 manager sees only as latency. In a narrow read beat the byte lanes outside
@@ -752,7 +753,8 @@ Identification and global control
      - 0x0000000F
      - [3:0] ``PORT_ENABLE``, one bit per port. A port whose bit is clear
        sends idle once any frame in progress has ended, drops what it
-       receives and counts as link down.
+       receives and counts as link down. Its statistics and error records
+       still count what it receives.
    * - 0x014
      - ``BDC_STATUS``
      - RO
@@ -863,7 +865,8 @@ the software command, and the servo's step is dropped.
 
 While the servo is enabled ``TIME_RATE`` reads the servo's output and a write
 to it is refused. A write of a value outside ±4,473,924 (500 ppm of the
-nominal step) is refused.
+nominal step) is refused. A new rate is added to every tick from at most four
+core cycles after the write's response.
 
 Servo
 ~~~~~
@@ -908,9 +911,10 @@ Servo
      - RO
      - 0x00000000
      - [0] ``RUNNING``, enabled and at least one sample taken; [1] ``HOLD``,
-       no sample in the last completed cycle of the reference ring;
+       no sample in the last completed cycle of the reference ring, or the
+       ring's hold input asserted, and clear while ``ENABLE`` is clear;
        [2] ``SETTLING``, enabled with fewer than three samples since the
-       start or the last step
+       sample history last restarted
    * - 0x018
      - ``SERVO_OFFSET``
      - RO
@@ -941,16 +945,26 @@ Servo
 The servo takes at most one sample per completed cycle of the reference ring.
 A sample is the reference node's time less the main device's time at the same
 instant, taken modulo 2^32 ns as a signed value, in units of 1/256 ns and
-saturated to 32 bits. The update uses e, the median of the last three samples
+saturated to 32 bits. A sample that arrives while an update is in progress or
+while the ring's hold input is asserted is ignored and counted nowhere. The
+DC engine asserts the hold input while the ring's system frames carry no time
+datagrams, that is before a measurement has finished, after one has failed,
+and while ``DC_CTRL.REF_TIME`` is clear.
+
+The sample history restarts at a software load or step, at a step of the
+servo, while the hold input is asserted, while ``ENABLE`` is clear and when
+``REF_RING`` changes. The update uses e, the median of the last three samples
 (or the latest sample while ``SETTLING``):
 
 - if ``STEP_ENABLE`` is set and \|e\| exceeds ``SERVO_STEP_THRESHOLD``, the
   time is stepped by e rounded to whole ns, the integrator is cleared, the
   sample history restarts and ``SERVO_STEPS`` increments;
 - otherwise the integrator becomes I + round(``KI.MANTISSA`` × e /
-  2^``KI.SHIFT``), clamped to ±``SERVO_CLAMP``, and the rate becomes
-  round(``KP.MANTISSA`` × e / 2^``KP.SHIFT``) + I, clamped to ±4,473,924.
+  2^``KI.SHIFT``), clamped to ± the smaller of ``SERVO_CLAMP`` and
+  4,473,924, and the rate becomes round(``KP.MANTISSA`` × e /
+  2^``KP.SHIFT``) + I, clamped to ±4,473,924.
 
+A rounded term above 2^28 in magnitude is held at 2^28 before it is added.
 Every rounding is to nearest, ties to even. A positive rate makes the main
 device's time run faster. When a cycle completes without a sample the rate is
 held. Changes to the gains take effect at the next update, and clearing
@@ -1226,11 +1240,13 @@ where the table below gives them no meaning.
    * - 0x07
      - ``ERR_UNKNOWN_TAG``
      - a copy carries a tag that is not in flight, or a ring number other
-       than its port's
+       than its port's, including a copy that arrives after its frame has
+       completed
      - port of arrival, tag of the copy
    * - 0x08
      - ``ERR_STALE_GEN``
-     - a copy's generation differs from its tag's
+     - a copy's generation differs from its tag's, or a returned piece
+       whose first index is not the one expected
      - port of arrival, tag
    * - 0x09
      - ``ERR_LENGTH``
@@ -1284,7 +1300,7 @@ where the table below gives them no meaning.
      - ``ERR_DMA_AXI``
      - the DMA port got SLVERR or DECERR
      - ``TAG`` holds bits [9:0] of the descriptor index, ``RING`` the
-       descriptor's ring
+       descriptor's ring, ``RING`` 0 after a failed descriptor read
    * - 0x15
      - ``ERR_DMA_DESCRIPTOR``
      - a DMA descriptor is malformed
@@ -1636,8 +1652,8 @@ it was built in broken mode. A frame whose ``RING_TIMEOUT_NORMAL`` deadline
 falls due while the ring is broken, or whose missing return puts the ring into
 broken mode, is extended once, to its launch time plus
 ``RING_TIMEOUT_BROKEN``. A caught frame gets the deadline of its hand-off to
-forwarding plus ``RING_TIMEOUT_BROKEN``, and then that of its start, or of
-the start of each of its pieces, on the other port plus
+forwarding plus ``RING_TIMEOUT_BROKEN``, and then that of its release by the
+acyclic gate, or that of each of its pieces, on the other port plus
 ``RING_TIMEOUT_BROKEN``. A frame is never declared lost while
 every copy that it expects has been stored whole with a good FCS in its
 receive buffer before the deadline, or one copy with hop count N has. It then
@@ -1660,7 +1676,8 @@ and a slow cycle begins at every n that is a multiple of
 ``RING_SLOW_MULTIPLE``. Setting ``ENABLE`` is refused when a setting above is
 out of its range, when slot 0 of the active table is not valid, or when a valid
 slot of the active table has an offset that is not below the cycle length of
-its class. Otherwise the ring starts with the smallest n that begins a slow
+its class. The timeouts are not checked, and values above 500 µs are
+forbidden. Otherwise the ring starts with the smallest n that begins a slow
 cycle and whose build time (boundary minus ``RING_LEAD``) is later than the
 write. A slow boundary whose build time lies within 10 ns after the write
 may be passed over for the next. Cycle numbers are 32 bits wide and wrap.
@@ -1715,8 +1732,8 @@ lost frame does, so no input image holds data of two cycles:
 
 - a frame whose build time was passed before the step and which is still
   with the frame builder logs ``ERR_BUILD_LATE``;
-- a frame already handed to a transmit port logs ``ERR_TX_LATE`` for each of
-  its copies, because its launch count belongs to the old time;
+- a frame already handed to a transmit port logs ``ERR_TX_LATE`` on each port
+  of its ring, because its launch count belongs to the old time;
 - a frame whose build time had not yet come is requested at once after the
   step, takes a tag and is dropped by the builder, and logs
   ``ERR_BUILD_LATE``.
@@ -1991,7 +2008,9 @@ Redundancy
      - ``RED_HEALS``
      - RO
      - 0x00000000
-     - [31:0] returns to normal or reversed mode and joins of a second break
+     - [31:0] returns to normal or reversed mode and joins of a second
+       break. A return of a reversed ring to P is not a healing, counts
+       nowhere and raises no cause.
    * - 0x094
      - ``RED_CMD``
      - WO
@@ -2416,7 +2435,8 @@ They follow the fields of ``bdc_mac_stats_t``.
      - frames received with an SFD, failing ones included
    * - 0x0C
      - ``BYTES_IN``
-     - bytes received from destination address through FCS
+     - bytes of the frames that pass every check, from destination address
+       through FCS
    * - 0x10
      - ``FCS_ERRORS``
      - frames with a bad FCS

@@ -654,8 +654,7 @@ Weaknesses
        A node within about 1 ppm of the main device does not average out its
        timestamp error (design review S7).
    * - Specification
-     - The servo's settled arithmetic (``doc/servo.rst``) and the sync and
-       latch gaps noted in "Sync and latch" are not yet carried into
-       "Interface". The register header check (``make lint``) covers the
+     - The sync and latch gaps noted in "Sync and latch" are not yet carried
+       into "Interface". The register header check (``make lint``) covers the
        group tables, causes and error codes, not the statistics, slot,
        descriptor and DC node windows or the DMA and status word layouts.

@@ -9,9 +9,7 @@ clock ``clk`` with the asynchronous reset ``rst_n``. One update takes a few
 tens of core cycles, far less than the shortest fast cycle, so one 16x16
 multiplier serves both gains in turn.
 
-This page settles the points of the arithmetic that "Interface", section
-Servo, leaves open. Where the two differ, "Interface" is to be brought in line
-with this page.
+This page gives the arithmetic behind "Interface", section Servo.
 
 Samples
 -------
