@@ -161,7 +161,9 @@ cycles later, because the request and the map are registered before the
 conversion. The
 copies, broken flag and step epoch are taken from ``launch_copies``,
 ``broken`` and ``epoch`` at the lead point. A frame whose launch count has no
-valid conversion is dropped and flagged with ``launch_unmapped``.
+valid conversion is still requested, with ``no_count`` set, and flagged with
+``launch_unmapped``. The builder retires it as not launched, so it resolves
+and counts in its cycle like every other request.
 
 Every frame carries the number of the fast cycle in which it launches, slow
 frames included.
@@ -344,7 +346,10 @@ Each request first sends one ``bdc_tag_alloc_req_t`` (kind cyclic, slot,
 cycle, bank, launch time, epoch, expected copies, broken) and reads the slot.
 A response without ``ok`` gives no frame. The builder then reports one
 ``bdc_launch_report_t`` per copy with ``no_tag`` set and ``launched``
-clear.
+clear. A request with ``no_count`` set takes its tag but builds nothing and
+fetches no descriptor. It is reported once per copy with ``launched``,
+``late`` and ``aborted`` clear, and the tracker retires the tag as not
+launched.
 
 A frame is written whole from a word boundary, and frames follow each other
 round the memory with wrap-around. Assembly starts only when 379 words (a
@@ -615,8 +620,8 @@ Known limits
   need a new conversion on the restarted transmit count, which the mux does
   not make.
 - The testbench keeps its transmit map valid through a transmit reset, so the
-  restarted count and the unmapped requests during the reset are not
-  exercised there.
+  restarted count is not exercised there. The map is made invalid on its own
+  around one lead point to exercise a request without a count.
 - The gap merge takes eight cycles for each frame of a slow cycle, so a
   table of 63 fast slots at a slow multiple of 320 takes about 340 µs to
   check, and the swap then comes some slow cycles later.

@@ -60,8 +60,9 @@ processor, the scheduler and the retirements. The last logs ``ERR_LOST`` on
 the P port with the tag for every retirement that the tracker marks
 ``lost`` with a copy expected, because neither the tracker nor the return
 processor logs it. The scheduler's input logs ``ERR_NOT_LAUNCHED`` on the P
-port for every frame dropped because its launch time had no transmit count,
-which happens while the transmit domain is in reset or not ready. The inputs for the fall of the effective links follow those of the
+port for every frame whose launch time had no transmit count, which happens
+while the transmit domain is in reset or not ready. Such a frame still takes a
+tag and retires as not launched. The inputs for the fall of the effective links follow those of the
 rings inside the register block.
 
 Cycle completion

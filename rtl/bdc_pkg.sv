@@ -380,6 +380,8 @@ package bdc_pkg;
     logic [COPIES-1:0]  copies;
     logic               broken;
     logic [EPOCH_W-1:0] epoch;
+    // no transmit count, so the frame is only retired as not launched
+    logic               no_count;
   } bdc_build_req_t;
 
   // builder to transmit mux

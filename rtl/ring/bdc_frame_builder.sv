@@ -113,6 +113,7 @@ module bdc_frame_builder #(
     logic [TAG_W-1:0]   tag;
     logic [GEN_W-1:0]   gen;
     logic               tag_ok;
+    logic               no_count;
     logic [DESC_W-1:0]  first_desc;
     logic [DESC_W:0]    desc_count;
   } job_t;
@@ -249,6 +250,7 @@ module bdc_frame_builder #(
     job_in.tag = tag_q.tag;
     job_in.gen = tag_q.gen;
     job_in.tag_ok = tag_q.ok;
+    job_in.no_count = alloc_req_q.no_count;
     job_in.first_desc = slot_first_q;
     job_in.desc_count = slot_valid_q ? slot_count_q : '0;
   end
@@ -304,7 +306,7 @@ module bdc_frame_builder #(
     end else begin
       fetch_inflight_q <= desc_read && table_fire;
       if (job_pop) begin
-        fetch_busy_q <= job_out.tag_ok && job_out.desc_count != '0;
+        fetch_busy_q <= job_out.tag_ok && !job_out.no_count && job_out.desc_count != '0;
         fetch_index_q <= job_out.first_desc;
         fetch_bank_q <= job_out.bank;
         fetch_remaining_q <= job_out.desc_count;
@@ -839,7 +841,7 @@ module bdc_frame_builder #(
             system_q <= frame_job.slot == '0;
             time_q <= frame_job.slot == '0 && time_dgs;
             sources_q <= frame_job.slot == '0 ? sys_dg_valid : '0;
-            gen_state_q <= frame_job.tag_ok ? GEN_SPACE : GEN_REPORT;
+            gen_state_q <= frame_job.tag_ok && !frame_job.no_count ? GEN_SPACE : GEN_REPORT;
           end
         end
         GEN_SPACE: begin
@@ -1345,7 +1347,7 @@ module bdc_frame_builder #(
     report_in.gen = frame_q.gen;
     report_in.copy = report_copy == COPIES'(2);
     report_in.launched = 1'b0;
-    report_in.late = frame_q.tag_ok && !too_long_q;
+    report_in.late = frame_q.tag_ok && !frame_q.no_count && !too_long_q;
     report_in.aborted = frame_q.tag_ok && too_long_q;
     report_in.slot = frame_q.slot;
     report_in.cycle = frame_q.cycle;

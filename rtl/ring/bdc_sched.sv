@@ -651,9 +651,6 @@ module bdc_sched #(
 
   // transmit count and build request
 
-  logic              unmapped;
-  logic [COPIES-1:0] unmapped_copies;
-
   bdc_sched_request #(
       .build_req_t(build_req_t),
       .map_t      (map_t),
@@ -676,15 +673,12 @@ module bdc_sched #(
       .build_req_valid(build_req_valid),
       .build_req_ready(build_req_ready),
       .build_req      (build_req),
-      .unmapped       (unmapped),
-      .unmapped_copies(unmapped_copies),
       .launch_unmapped(launch_unmapped),
       .idle           (request_idle)
   );
 
   // cycle events
 
-  // An unmapped launch never reaches the builder, so it resolves here.
   assign resolved_all = fired_count_q == resolved_count_q;
 
   // A disable flushes the requests not yet taken by the builder, so the
@@ -762,8 +756,7 @@ module bdc_sched #(
       end else begin
         draining_q <= 1'b1;
         fired_count_q <= fired_count_q + DoneWidth'(fire && fire_build);
-        resolved_count_q <= resolved_count_q + DoneWidth'(build_done) +
-            DoneWidth'(unmapped);
+        resolved_count_q <= resolved_count_q + DoneWidth'(build_done);
 
         if (select && closing) begin
           closed_pending_q <= 1'b1;
@@ -796,9 +789,6 @@ module bdc_sched #(
   // requests of the old bank still unresolved after a swap; they resolve
   // in request order, so a count is enough
   logic [DoneWidth-1:0] old_left_q;
-  logic [          1:0] resolving;
-
-  assign resolving = 2'(build_done) + 2'(unmapped);
   assign old_requests_done = old_left_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -807,11 +797,11 @@ module bdc_sched #(
     end else if (!running && (!draining_q || drain_done)) begin
       old_left_q <= '0;
     end else if (swap_now) begin
-      old_left_q <= fired_count_q - resolved_count_q - DoneWidth'(resolving);
-    end else if (old_left_q <= DoneWidth'(resolving)) begin
+      old_left_q <= fired_count_q - resolved_count_q - DoneWidth'(build_done);
+    end else if (old_left_q <= DoneWidth'(build_done)) begin
       old_left_q <= '0;
     end else begin
-      old_left_q <= old_left_q - DoneWidth'(resolving);
+      old_left_q <= old_left_q - DoneWidth'(build_done);
     end
   end
 
@@ -851,8 +841,6 @@ module bdc_sched #(
       .launch_room      (launch_room),
       .taken            (build_req_valid && build_req_ready),
       .taken_copies     (build_req.copies),
-      .unmapped         (unmapped),
-      .unmapped_copies  (unmapped_copies),
       .next_launch_valid(next_launch_valid),
       .next_launch_ns   (next_launch_ns)
   );

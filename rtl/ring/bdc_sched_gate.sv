@@ -20,11 +20,9 @@ module bdc_sched_gate #(
     input  logic                       push,
     input  logic [bdc_pkg::COPIES-1:0] push_copies,
     output logic                       launch_room,
-    // requests leaving untaken: taken by the builder or unmapped
+    // requests taken by the builder
     input  logic                       taken,
     input  logic [bdc_pkg::COPIES-1:0] taken_copies,
-    input  logic                       unmapped,
-    input  logic [bdc_pkg::COPIES-1:0] unmapped_copies,
     // next cyclic launch per copy port
     output logic [bdc_pkg::COPIES-1:0] next_launch_valid,
     output logic [  bdc_pkg::NS_W-1:0] next_launch_ns   [bdc_pkg::COPIES]
@@ -104,7 +102,7 @@ module bdc_sched_gate #(
   logic [COPIES-1:0] leaving;
 
   for (genvar c = 0; c < COPIES; c++) begin : g_port
-    assign leaving[c] = (taken && taken_copies[c]) || (unmapped && unmapped_copies[c]);
+    assign leaving[c] = taken && taken_copies[c];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -203,7 +201,7 @@ module bdc_sched_gate #(
     else $error("bdc_sched_gate: more untaken requests than queued launches");
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push, taken, unmapped}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push, taken}))
   else $error("bdc_sched_gate: unknown control input");
 
   assert property (@(posedge clk) disable iff (!rst_n) push |-> running && !flush_edge)

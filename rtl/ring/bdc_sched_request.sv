@@ -23,9 +23,7 @@ module bdc_sched_request #(
     output logic                              build_req_valid,
     input  logic                              build_req_ready,
     output build_req_t                        build_req,
-    // a launch without a valid count
-    output logic                              unmapped,
-    output logic       [ bdc_pkg::COPIES-1:0] unmapped_copies,
+    // a launch without a valid count, which the builder retires unlaunched
     output logic                              launch_unmapped,
     // no conversion in flight
     output logic                              idle
@@ -145,6 +143,7 @@ module bdc_sched_request #(
     request_in.copies = pending_out.copies;
     request_in.broken = pending_out.broken;
     request_in.epoch = pending_out.epoch;
+    request_in.no_count = !count_rsp_ok && !pending_out.skip;
   end
 
   bdc_fifo #(
@@ -154,7 +153,7 @@ module bdc_sched_request #(
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (!running),
-      .in_valid (count_rsp_valid && pending_valid && (count_rsp_ok || pending_out.skip)),
+      .in_valid (count_rsp_valid && pending_valid),
       .in_ready (request_in_ready),
       .in_data  (request_in),
       .out_valid(build_req_valid),
@@ -163,15 +162,13 @@ module bdc_sched_request #(
       .count    (request_count)
   );
 
-  assign unmapped = count_rsp_valid && pending_valid && !count_rsp_ok && !pending_out.skip;
-  assign unmapped_copies = pending_out.copies;
   assign idle = converting_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       launch_unmapped <= 1'b0;
     end else begin
-      launch_unmapped <= unmapped;
+      launch_unmapped <= count_rsp_valid && pending_valid && request_in.no_count;
     end
   end
 
@@ -184,7 +181,7 @@ module bdc_sched_request #(
   else $error("bdc_sched_request: conversion count overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   count_rsp_valid && (count_rsp_ok || pending_out.skip) |-> request_in_ready)
+                   count_rsp_valid && pending_valid |-> request_in_ready)
   else $error("bdc_sched_request: build request queue overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n) push |-> pending_in_ready)

@@ -640,11 +640,21 @@ module bdc_ring_tx_tb;
     return COUNT_W'((launch_ns - map_base_ns + 4) >> 3);
   endfunction
 
+  // The map goes invalid for a window, as in a transmit reset, so that no
+  // launch count can be taken for a lead point inside it.
+  bit     map_invalid;
+  longint map_invalid_start_ns;
+  longint map_invalid_end_ns;
+  longint unmapped_requests;
+  longint unmapped_reports;
+  longint unmapped_errors;
+  int     unmapped_keys        [string];
+
   // transmit map one count behind now, no skew
   always @(posedge clk) begin
     longint count;
     count = (longint'(now_ns) - map_base_ns) >>> 3;
-    tx_map.valid <= 1'b1;
+    tx_map.valid <= !map_invalid;
     tx_map.count <= COUNT_W'(count);
     tx_map.at.ns <= 64'(map_base_ns + count * 8);
     tx_map.at.frac <= '0;
@@ -697,7 +707,18 @@ module bdc_ring_tx_tb;
                  e.cycle,
                  e.launch_ns
                  ));
-          if (build_req.launch_count != expected_count(e.launch_ns))
+          lead_point = e.launch_ns - lead_ns;
+          // a request without a count must have met the invalid map at its lead point
+          if (build_req.no_count) begin
+            if (lead_point < map_invalid_start_ns - 100 || lead_point > map_invalid_end_ns + 100)
+              fail($sformatf("request with its lead point %0d ns outside the invalid map has no count",
+                             lead_point));
+            unmapped_keys[$sformatf("%0d.%0d", e.cycle, e.slot)] = 1;
+            unmapped_requests++;
+          end else if (lead_point >= map_invalid_start_ns + 100 &&
+                       lead_point <= map_invalid_end_ns - 100) begin
+            fail("request with its lead point inside the invalid map has a count");
+          end else if (build_req.launch_count != expected_count(e.launch_ns))
             fail($sformatf(
                  "launch count %0d, expected %0d",
                  build_req.launch_count,
@@ -708,7 +729,6 @@ module bdc_ring_tx_tb;
           if (build_req.bank != active_bank_model || build_req.epoch != 8'd3 ||
               !(build_req.copies inside {2'b01, 2'b11}) || build_req.broken != build_req.copies[1])
             fail("build request bank, epoch or copies wrong");
-          lead_point = e.launch_ns - lead_ns;
           slack = longint'(now_ns) - lead_point;
           // a boundary waits for the build before it, which shares its lead window
           if (slack < 0 || (slack > longint'(RequestSlackCycles) * 25 / 12 + 1 &&
@@ -765,7 +785,11 @@ module bdc_ring_tx_tb;
           fail($sformatf("table error on slot %0d", table_error_slot));
         else table_errors_expected_seen++;
       end
-      if (launch_unmapped) fail("launch outside the transmit map");
+      if (launch_unmapped) begin
+        if (!map_invalid && longint'(now_ns) > map_invalid_end_ns + 1000)
+          fail("launch outside the transmit map");
+        unmapped_errors++;
+      end
       if (frame_too_long) fail("frame reported too long");
     end
   end
@@ -783,6 +807,7 @@ module bdc_ring_tx_tb;
     logic [COPIES-1:0]  reported;
     logic [COUNT_W-1:0] count;
     logic               bank;
+    bit                 no_count;
   } tag_record_t;
 
   // frames of each table bank in flight, for the scheduler's busy time
@@ -858,6 +883,7 @@ module bdc_ring_tx_tb;
           tag_records[t].reported = '0;
           tag_records[t].count = expected_count(tag_req.launch_ns);
           tag_records[t].bank = tag_req.bank;
+          tag_records[t].no_count = unmapped_keys.exists($sformatf("%0d.%0d", tag_req.cycle, tag_req.slot));
           bank_live[tag_req.bank]++;
         end
         tag_responses.push_back(r);
@@ -931,7 +957,12 @@ module bdc_ring_tx_tb;
       mux_report_ready <= COPIES'(tb_random(state));
       if (builder_report_valid && builder_report_ready && checking) begin
         if (builder_report.launched) fail("builder reported a launch");
-        if (!builder_report.no_tag) begin
+        if (!builder_report.no_tag && tag_records[builder_report.tag].no_count) begin
+          // a frame without a count is only reported not launched
+          if (builder_report.late || builder_report.aborted)
+            fail("frame without a launch count reported late or aborted");
+          unmapped_reports++;
+        end else if (!builder_report.no_tag) begin
           if (!builder_report.late) fail("builder report neither late nor without a tag");
           // it must really have missed its deadline
           if (longint'(now_ns) < longint'(builder_report.late ? 0 : 0) +
@@ -1178,6 +1209,7 @@ module bdc_ring_tx_tb;
               fail($sformatf("port %0d sent tag %0d that is not in flight", c, tag));
             end else begin
               if (!tag_records[tag].expected[c]) fail("frame sent on a port not in its copies");
+              if (tag_records[tag].no_count) fail($sformatf("tag %0d sent without a launch count", tag));
               model_frame(tag, 1'(c), expected);
               if (expected.size() != received.size()) begin
                 fail(
@@ -1442,6 +1474,12 @@ module bdc_ring_tx_tb;
     image_stall = 1'b0;
     tx_reset = 1'b0;
     tx_reset_seen = 1'b0;
+    map_invalid = 1'b0;
+    map_invalid_start_ns = 64'h3fff_ffff_ffff_ffff;
+    map_invalid_end_ns = -1;
+    unmapped_requests = 0;
+    unmapped_reports = 0;
+    unmapped_errors = 0;
     old_run = 1'b0;
     mac_block = 1'b0;
     block_start_ns = 64'h3fff_ffff_ffff_ffff;
@@ -1606,6 +1644,38 @@ module bdc_ring_tx_tb;
       phase_end = phase_end + fast_ns;
     end
 
+    // The map is invalid around the next lead point. That frame takes a tag,
+    // is never sent and retires with every copy reported not launched, and
+    // its cycle closes.
+    begin
+      automatic longint lead_point = 0;
+      foreach (expected_launches[i]) begin
+        if (expected_launches[i] - lead_ns > longint'(now_ns) + 2000) begin
+          lead_point = expected_launches[i] - lead_ns;
+          break;
+        end
+      end
+      if (lead_point == 0) fail("no lead point left for the invalid map");
+      map_invalid_start_ns = lead_point - 400;
+      map_invalid_end_ns = lead_point + 400;
+      run_until(map_invalid_start_ns);
+      map_invalid = 1'b1;
+      run_until(map_invalid_end_ns);
+      map_invalid = 1'b0;
+      phase_end = lead_point + lead_ns + 2 * fast_ns;
+      run_until(phase_end);
+      if (unmapped_requests == 0) fail("no request without a count reached the builder");
+      if (unmapped_errors != unmapped_requests)
+        fail($sformatf("%0d requests without a count, %0d logged", unmapped_requests,
+                       unmapped_errors));
+      foreach (unmapped_keys[k]) begin
+        automatic longint k_cycle;
+        void'($sscanf(k, "%d.", k_cycle));
+        if (last_closed < k_cycle) fail($sformatf("cycle of request %s without a count not closed", k));
+      end
+      unmapped_keys.delete();
+    end
+
     // disable in mid-cycle, the cycle in progress still closes, unless its
     // last frame was already requested and the cycle closed before
     run_until(phase_end + fast_ns + fast_ns / 2);
@@ -1716,6 +1786,8 @@ module bdc_ring_tx_tb;
              gate_opens, gate_closes, gate_near_open, gate_near_close, export_checks);
     $display("transmit reset: flushed %0d, aborted %0d, in reset %0d, cut %0d",
              flushed_tags.size(), aborted_reports, launches_in_reset_aborted, cut_frames);
+    $display("invalid map: %0d requests without a count, %0d copies reported not launched",
+             unmapped_requests, unmapped_reports);
     $display("blocked port: %0d dropped by the builder (at most %0d ns after the deadline), %0d late in the MAC",
              block_builder_late, block_drop_latency_max, block_mac_late);
     $display("request slack max %0d ns, return reads %0d, image reads %0d, tags retired %0d",
