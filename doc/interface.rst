@@ -1635,7 +1635,9 @@ it was built in normal or reversed mode, and plus ``RING_TIMEOUT_BROKEN`` when
 it was built in broken mode. A frame whose ``RING_TIMEOUT_NORMAL`` deadline
 falls due while the ring is broken, or whose missing return puts the ring into
 broken mode, is extended once, to its launch time plus
-``RING_TIMEOUT_BROKEN``. A caught frame gets the deadline of its hand-off to
+``RING_TIMEOUT_BROKEN``. A normal deadline that falls due while the ring is
+broken is no missing return, so it is no break event and sets no bit of
+``RED_EVENTS``. A caught frame gets the deadline of its hand-off to
 forwarding plus ``RING_TIMEOUT_BROKEN``, and then that of its start, or of
 the start of each of its pieces, on the other port plus
 ``RING_TIMEOUT_BROKEN``. A frame is never declared lost while
@@ -2058,7 +2060,10 @@ clear and hop count N shows that the ring is closed. It gives no position and
 sets ``CLOSED``, and the S copies keep both time datagrams as NOP. Unless
 ``FORCE_BROKEN`` is set, the ring returns to normal mode at the next fast-cycle
 boundary, which raises the ``HEALED`` cause and counts in ``RED_HEALS``. While
-the ring is broken and closed, the servo takes no sample from it.
+the ring is broken and closed, the servo takes no sample from it. A break
+event while ``CLOSED`` is set clears ``CLOSED`` and ``POSITION_VALID``, and
+the ring stays broken. It is no entry into broken mode, so it does not count
+in ``RED_BREAKS`` and raises no ``BREAK`` cause.
 
 A second break while broken is seen when the hop counts of the P copies
 and the S copies add up to less than N, so that no copy reaches the nodes

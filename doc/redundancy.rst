@@ -67,8 +67,9 @@ enabled and not already broken (or broken but found closed):
        its receive reset window
    * - missing return
      - ``EVENT_MISSING`` from the tracker, when a normal-deadline head falls
-       due with a copy missing, unless the receive buffer of the port that
-       the copy was expected on has its receive reset window open
+       due with a copy missing while the ring is not broken, unless the
+       receive buffer of the port that the copy was expected on has its
+       receive reset window open
    * - WKC shortfall of a partial copy
      - ``EVENT_WKC_SHORT`` from the return processor
    * - copy back on its launch port
@@ -94,7 +95,9 @@ processor's ``EVENT_WRONG_PORT`` and ``EVENT_SHORT_HOP`` are shown in
 
 ``FORCE_BROKEN`` enters broken mode whatever the events. Every entry counts
 in ``RED_BREAKS``, raises the ``BREAK`` cause and sends ``PATH_BREAK`` to the
-DC engine. Every event kind sets its bit of ``RED_EVENTS`` when seen, whether
+DC engine. An event on a closed ring clears ``CLOSED`` and the position and
+sends ``PATH_BREAK`` as an entry does, but it neither counts nor raises the
+cause, because the ring was still broken. Every event kind sets its bit of ``RED_EVENTS`` when seen, whether
 ``DETECT`` is set or not.
 
 Position and closed ring
@@ -149,7 +152,7 @@ neither copy and the ring has two breaks (split).
 
 The split ends when the copies show near and far in the same segment again.
 It is cleared without a count when the ring leaves broken mode, breaks again
-(an entry from a closed ring) or is enabled. At ``PATH_POSITION`` the DC
+(an event on a closed ring) or is enabled. At ``PATH_POSITION`` the DC
 engine rewrites nodes k+1 to N for their path through S, which covers a join
 at the far break. After a join at the near break the nodes that the P copies
 now reach keep the delay they last had, which is that of their path through

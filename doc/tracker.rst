@@ -174,9 +174,11 @@ tag is not live, or whose generation or serial differs from the record's, is
 discarded. A due head whose frame has every copy that it still awaits marked
 arrived, or one arrived with hop count N, is dropped and the frame is marked
 held (see Arrivals). A due head of the normal queue whose frame has not been
-extended and still misses a copy pulses ``missing_valid`` with the first such
-copy, and moves the frame to the extension queue when ``broken`` or ``detect``
-is set. Any other due head retires its tag lost.
+extended and still misses a copy moves the frame to the extension queue when
+``broken`` or ``detect`` is set. While ``broken`` is clear it also pulses
+``missing_valid`` with the first such copy, because a missing return is a
+break event only on a ring that is not yet broken. Any other due head retires
+its tag lost.
 
 An entry that does not fit its queue is not set. A cyclic request whose launch
 entry does not fit is answered with ``ok`` clear, retires as not launched and
@@ -389,7 +391,7 @@ Ports
    * - ``missing_valid``, ``missing``
      - out
      - ``bdc_event_t`` with ``EVENT_MISSING``, pulse, two cycles after the
-       check of a due normal head with a copy missing
+       check of a due normal head with a copy missing and ``broken`` clear
    * - ``cycle_closed_valid``, ``cycle_closed``
      - in
      - ``bdc_cycle_event_t`` from the scheduler, no ready

@@ -359,7 +359,9 @@ module bdc_redundancy #(
       !heal_switch && !enable_rise;
   assign split_start = track && !split_q && split_next;
   assign split_end = track && split_q && !split_next;
-  assign break_pulse = enter_broken || split_start;
+  // A break event on a closed ring starts broken mode afresh, but the ring
+  // never left it, so that is no entry and is neither counted nor raised.
+  assign break_pulse = (enter_broken && mode_q != MODE_BROKEN) || split_start;
   assign heal_pulse = closed_return || (heal_switch && mode_q == MODE_BROKEN && !enter_broken) ||
       split_end;
 
@@ -408,7 +410,9 @@ module bdc_redundancy #(
         returning_q <= 1'b0;
         return_ordered_q <= 1'b0;
         return_held_q <= 1'b0;
-        breaks_q <= breaks_q + 1'b1;
+        if (mode_q != MODE_BROKEN) begin
+          breaks_q <= breaks_q + 1'b1;
+        end
       end else if (mode_q == MODE_BROKEN) begin
         if (crossed_copy) begin
           closed_q <= 1'b1;

@@ -193,13 +193,14 @@ module bdc_tag_deadline_check #(
     assign head_pop[q] = done && queue_q == TAG_QUEUE_W'(q) && (stale || due);
   end
 
-  // a missing return, for the redundancy manager
+  // A missing return is a break event only on a ring that is not broken, so
+  // a normal deadline that falls due in broken mode is extended silently.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       missing_valid <= 1'b0;
       missing <= '0;
     end else begin
-      missing_valid <= write && missing_copy;
+      missing_valid <= write && missing_copy && !broken;
       missing <= '0;
       missing.kind <= EVENT_MISSING;
       missing.tag <= entry_q.tag;

@@ -528,7 +528,8 @@ module bdc_redundancy_tb;
     set_ctrl(1'b1, 1'b0);
     pass_boundary();
     compare("released");
-    // a real break while found closed counts again
+    // a break while found closed keeps the ring broken and clears CLOSED,
+    // without a count because the ring never left broken mode
     set_ctrl(1'b1, 1'b1);
     send_seen(1'b0, 1'b1, nodes, 1'b0, 1'b1);
     send_event(EVENT_MISSING, 2);

@@ -114,6 +114,8 @@ function automatic void model_link_position();
 endfunction
 
 function automatic void model_enter_broken();
+  // a closed ring is still broken, so only a change of mode is an entry
+  if (model.mode != MODE_BROKEN) model.breaks++;
   model_clear_split();
   model.mode = MODE_BROKEN;
   model.closed = 1'b0;
@@ -122,7 +124,6 @@ function automatic void model_enter_broken();
   model.returning = 1'b0;
   model.return_ordered = 1'b0;
   model.return_held = 1'b0;
-  model.breaks++;
   expected_paths.push_back(PATH_BREAK);
 endfunction
 

@@ -450,6 +450,9 @@ module bdc_tag_tracker_tb;
   // is left out, because the tracker offers it only while its deadline fits
   int            passed_over [Sources + 1];
   int            passed_over_peak;
+  logic          broken_q;
+
+  always @(posedge clk) broken_q <= broken;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -516,6 +519,9 @@ module bdc_tag_tracker_tb;
         else void'(start_queue.pop_front());
       end
       if (missing_valid && !detect && !broken) model_missing(missing);
+      // the check wrote one cycle before the pulse, under the mode of then
+      if (missing_valid && broken && broken_q)
+        fail($sformatf("missing return of tag %0d reported while the ring is broken", missing.tag));
       for (int p = 0; p < COPIES; p++) begin
         if (arrival_valid[p] && ready) model_arrival(arrival[p]);
       end
