@@ -458,6 +458,8 @@ Each ring has the four FIFOs of the table. An entry names its tag, its
 generation and a serial number that the tag's record keeps for its current
 deadline. Within one FIFO every entry falls due a fixed time after it is set,
 so the FIFO is in deadline order and only its head is compared with the time.
+The tracker keeps deadlines in a time that steps do not move ("Tag tracker",
+Deadlines), so a step makes none of them due early or late.
 Two exceptions make an entry fall due after the one behind it, never before:
 the launch entry of a non-cyclic frame is set at its release rather than a
 lead time ahead, so it can be honoured up to the lead time late, and after a

@@ -888,8 +888,8 @@ the findings below is fixed, and each one is listed in "Known issues".
        step of +20 µs already passes the launch deadlines and breaks the
        ring, though the extension then keeps the frames.
      - high
-     - Not fixed.
-     - none
+     - Fixed. The tracker keeps deadlines in a time that steps do not move.
+     - ``tag_tracker`` (time steps)
    * - T6
      - The 560 µs age limit rests on a bound that the protocol does not set.
        "Architecture" (Healing) takes it from the loop of the node models,

@@ -1645,7 +1645,10 @@ every copy that it expects has been stored whole with a good FCS in its
 receive buffer before the deadline, or one copy with hop count N has. It then
 retires when its copies are taken from the buffers. The deadlines of a ring
 are kept in four FIFOs in the order of "Architecture", section Deadlines,
-which also gives their sizes. A deadline is never honoured early, and a
+which also gives their sizes. A deadline is kept in time that a step or load
+of the system time does not move, so it falls due its timeout after the
+launch, hand-off or start in elapsed time, whatever the steps in between. A
+deadline is never honoured early, and a
 frame whose deadline finds no room is not launched, or retires lost at once,
 and logs ``ERR_DEADLINES_FULL``.
 

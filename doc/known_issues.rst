@@ -86,8 +86,6 @@ Features not built
          example ring.
        - T4. A healing that fails the 560 µs age check on every attempt, as
          at a fast cycle of 300 µs, leaves its nodes held for good.
-       - T5. A forward step puts the deadlines of frames in flight behind the
-         time, so they retire lost and the ring breaks.
        - T6. The 560 µs age limit of the opening times assumes a node
          correction of at most 500 ppm, which "Fieldbus protocol" does not
          require of a node.

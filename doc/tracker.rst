@@ -103,8 +103,8 @@ nothing is taken without a read, in any cycle in which it is picked.
        the free list and nothing returned, clears both arrival marks of the
        tag, and queues the launch deadline of a cyclic frame
    * - release
-     - gives a non-cyclic frame its launch time (the time of the release) and
-       queues its launch deadline in the normal or broken FIFO by the ring's
+     - gives a non-cyclic frame its launch time and epoch (those of the
+       release) and queues its launch deadline in the normal or broken FIFO by the ring's
        mode
    * - start
      - queues the forwarding deadline of a frame handed to forwarding; a
@@ -136,7 +136,20 @@ Deadlines
 ---------
 
 Deadlines are kept in four queues, each a ``bdc_fifo`` behind a two-stage
-adder that forms the deadline in 32-bit halves.
+adder that adds the timeout to the base time and then shifts it into steady
+time.
+
+Steady time (``bdc_tag_time``) is a 32-bit count of nanoseconds that follows
+the advance of ``now_ns`` from tick to tick but ignores a step: the tick in
+which ``epoch`` changes advances it by 2 ns. A step therefore moves no
+deadline, and steady time falls behind the true time by less than 1 ns per
+step, so a deadline is honoured late by that much and never early. Every
+deadline lies less than 2\ :sup:`31` ns from the time, so steady time is
+kept modulo 2\ :sup:`32`. For each of the last four epochs the unit keeps
+the difference between steady time and ``now_ns``, and a base given in system
+time (the launch time of an allocation, or the record's launch time for an
+extension) is shifted by that of its own epoch. A release and a start take
+steady time directly.
 
 .. list-table::
    :header-rows: 1
@@ -166,9 +179,9 @@ adder that forms the deadline in 32-bit halves.
      - 2 x ``Cfg.tags``
 
 An entry holds the tag, its generation and a 16-bit serial number, which the
-record keeps for its current entry. The head of each queue is compared with
-the time in 32-bit halves, so its due flag settles two cycles after the head
-changes. The check reads a head's record when the head is new, when its
+record keeps for its current entry. The distance of each queue's head from
+steady time is registered before its sign is taken, so its due flag settles
+two cycles after the head changes. The check reads a head's record when the head is new, when its
 record has been written since the last check, or when it is due. A head whose
 tag is not live, or whose generation or serial differs from the record's, is
 discarded. A due head whose frame has every copy that it still awaits marked
@@ -342,6 +355,9 @@ Ports
    * - ``now_ns``
      - in
      - system time
+   * - ``epoch``
+     - in
+     - step epoch of the time base, which changes in the tick of a step
    * - ``broken``
      - in
      - ring in broken mode, for the extension and the queue of a release
@@ -438,8 +454,13 @@ copy of a tag is marked once, the tag comes round to the same generation 16
 allocations later with every other tag in flight, and the new frame's S copy
 never comes, so it must retire lost at its deadline),
 launch reports that meet a lookup, every changer offered at once and at full
-rate, heavy backpressure on every port, and a reset in mid-traffic with an
-allocation offered in the first cycle after it. The testbench counts the takes
+rate, heavy backpressure on every port, a reset in mid-traffic with an
+allocation offered in the first cycle after it, and time steps of +40 µs,
++300 µs, +1 s and −40 µs with a 25 µs normal timeout. At each step a frame in
+flight either returns 10 µs after its launch and must retire complete, or
+never returns and must retire lost 25 µs after its launch, and a frame
+requested after the step with the old epoch and time must retire not
+launched. The model keeps its deadlines in time that the steps do not move. The testbench counts the takes
 of other changers while a report or a start is offered and fails past four.
 It also runs the checkers of the formal proofs for the turn of the changers
 and for the piece rules on its tracker. The formal proofs are described in
@@ -450,6 +471,10 @@ Known limits
 
 - A non-cyclic frame has no deadline until its release, so a tag granted to a
   frame that is never released and never reported stays live.
+- Steady time keeps the offsets of the last four epochs. A frame whose
+  extension is set after four or more further steps is shifted by the offset
+  of the current epoch instead of its own, so that deadline can be early or
+  late by the sum of the steps since its launch.
 - ``deadlines_full`` carries no tag, and the error record is left to the ring.
 - The testbench drives arrival reports at the highest rate a port gives, the
   clear after each reset included, each with a generation eight away from

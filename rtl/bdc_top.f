@@ -40,6 +40,7 @@ rtl/ring/bdc_rx_reset_window.sv
 rtl/ring/bdc_rx_buffer.sv
 rtl/ring/bdc_image_banks.sv
 rtl/ring/bdc_image_mem.sv
+rtl/ring/bdc_tag_time.sv
 rtl/ring/bdc_tag_deadline_queue.sv
 rtl/ring/bdc_tag_cycles.sv
 rtl/ring/bdc_tag_arrivals.sv

@@ -596,6 +596,7 @@ module bdc_ring #(
       .rst_n               (rst_n),
       .ctrl                (ctrl),
       .now_ns              (now_ns),
+      .epoch               (epoch),
       .broken              (red_broken),
       .detect              (red_state.detect),
       .ready               (tracker_ready),

@@ -35,7 +35,8 @@ module bdc_tag_alloc #(
     output word_t                                  write_word,
     output logic                                   push,
     output logic       [ bdc_pkg::TAG_QUEUE_W-1:0] push_queue,
-    output logic       [        bdc_pkg::NS_W-1:0] push_base,
+    output logic       [                     31:0] push_base,
+    output logic       [     bdc_pkg::EPOCH_W-1:0] push_epoch,
     output logic       [                     31:0] push_offset,
     // a refused cyclic request retires as not launched
     output logic                                   unlaunched,
@@ -99,7 +100,8 @@ module bdc_tag_alloc #(
 
   assign push = request_q.kind == KIND_CYCLIC;
   assign push_queue = queue;
-  assign push_base = request_q.launch_ns;
+  assign push_base = request_q.launch_ns[31:0];
+  assign push_epoch = request_q.epoch;
   assign push_offset = request_q.broken ? timeout_broken_ns : timeout_normal_ns;
 
   always_comb begin

@@ -5,6 +5,8 @@ module bdc_tag_change #(
     input logic clk,
     input logic rst_n,
     input logic [bdc_pkg::NS_W-1:0] now_ns,
+    input logic [bdc_pkg::EPOCH_W-1:0] epoch,
+    input logic [31:0] steady_ns,
     input logic [31:0] timeout_normal_ns,
     input logic [31:0] timeout_broken_ns,
     input logic broken,
@@ -34,7 +36,7 @@ module bdc_tag_change #(
     output logic lost,
     output logic push,
     output logic [bdc_pkg::TAG_QUEUE_W-1:0] push_queue,
-    output logic [bdc_pkg::NS_W-1:0] push_base,
+    output logic [31:0] push_base,
     output logic [31:0] push_offset
 );
 
@@ -47,6 +49,8 @@ module bdc_tag_change #(
   logic                              copy_q;
   bdc_tag_change_e                   kind_q;
   logic            [       NS_W-1:0] time_q;
+  logic            [    EPOCH_W-1:0] epoch_q;
+  logic            [           31:0] steady_q;
   logic            [           31:0] offset_q;
   logic            [     COPIES-1:0] copies_q;
   logic            [    PIECE_W-1:0] first_q;
@@ -79,6 +83,7 @@ module bdc_tag_change #(
         // the gate says which copies it sends; with none the frame is not launched
         write_word.serial = serial;
         write_word.rec.launch_ns = time_q;
+        write_word.rec.epoch = epoch_q;
         write_word.rec.expected = copies_q;
         write_word.rec.broken = queue_q == TAG_QUEUE_W'(TAG_QUEUE_BROKEN);
         retire = copies_q == '0;
@@ -109,7 +114,7 @@ module bdc_tag_change #(
   assign busy_tag = tag_q;
   assign write_gen = gen_q;
   assign push_queue = queue_q;
-  assign push_base = time_q;
+  assign push_base = steady_q;
   assign push_offset = offset_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -120,6 +125,8 @@ module bdc_tag_change #(
       copy_q <= 1'b0;
       kind_q <= CHANGE_REPORT;
       time_q <= '0;
+      epoch_q <= '0;
+      steady_q <= '0;
       offset_q <= '0;
       copies_q <= '0;
       first_q <= '0;
@@ -138,6 +145,8 @@ module bdc_tag_change #(
         kind_q <= kind;
         // the time and the timeout as the gate gave them
         time_q <= now_ns;
+        epoch_q <= epoch;
+        steady_q <= steady_ns;
         copies_q <= copies;
         first_q <= first;
         more_q <= more;

@@ -40,7 +40,7 @@ module bdc_tag_deadline_check #(
     output logic                                              covered,
     output logic                                              retire,
     output logic                                              extend_full,
-    output logic                  [        bdc_pkg::NS_W-1:0] launch_ns,
+    output logic                  [                     31:0] launch_ns,
     output bdc_pkg::bdc_tag_rec_t                             retire_rec,
     // any write of a record, which makes a checked head worth reading again
     input  logic                                              record_write,
@@ -138,7 +138,7 @@ module bdc_tag_deadline_check #(
 
   assign busy_tag = entry_q.tag;
   assign entry_gen = entry_q.gen;
-  assign launch_ns = word_q.rec.launch_ns;
+  assign launch_ns = word_q.rec.launch_ns[31:0];
 
   // a caught frame lost before it went out on the other port was not overtaken
   always_comb begin

@@ -2,34 +2,38 @@ module bdc_tag_deadline_queue #(
     parameter int unsigned DEPTH = 1024,
     parameter type entry_t = logic [15:0]
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic   [bdc_pkg::NS_W-1:0] now_ns,
-    input  logic                       push_valid,
-    input  entry_t                     push_entry,
-    input  logic   [bdc_pkg::NS_W-1:0] push_base,
-    input  logic   [             31:0] push_offset,
-    output logic                       room,
-    output logic                       head_valid,
-    output entry_t                     head_entry,
-    output logic                       head_due,
-    input  logic                       pop
+    input  logic          clk,
+    input  logic          rst_n,
+    // steady time, which steps do not move, modulo 2^32
+    input  logic   [31:0] steady_ns,
+    input  logic          push_valid,
+    input  entry_t        push_entry,
+    // low half of the base time, the timeout, and the shift to steady time
+    input  logic   [31:0] push_base,
+    input  logic   [31:0] push_offset,
+    input  logic   [31:0] push_shift,
+    output logic          room,
+    output logic          head_valid,
+    output entry_t        head_entry,
+    output logic          head_due,
+    input  logic          pop
 );
 
-  import bdc_pkg::*;
 
   localparam int unsigned CountWidth = $clog2(DEPTH + 1);
 
+  // Deadlines lie less than 2^31 ns from the time, so steady time modulo
+  // 2^32 orders them by the sign of a difference.
   typedef struct packed {
-    entry_t          entry;
-    logic [NS_W-1:0] deadline;
+    entry_t      entry;
+    logic [31:0] deadline;
   } stored_t;
 
-  // deadline added a half at a time
-  logic                     low_valid_q;
-  entry_t                   low_entry_q;
-  logic    [          32:0] low_sum_q;
-  logic    [          31:0] low_base_high_q;
+  // timeout, then shift
+  logic                     sum_valid_q;
+  entry_t                   sum_entry_q;
+  logic    [          31:0] sum_q;
+  logic    [          31:0] shift_q;
   logic                     high_valid_q;
   stored_t                  high_q;
   logic                     fifo_ready;
@@ -37,30 +41,30 @@ module bdc_tag_deadline_queue #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      low_valid_q <= 1'b0;
-      low_entry_q <= '0;
-      low_sum_q <= '0;
-      low_base_high_q <= '0;
+      sum_valid_q <= 1'b0;
+      sum_entry_q <= '0;
+      sum_q <= '0;
+      shift_q <= '0;
       high_valid_q <= 1'b0;
       high_q <= '0;
     end else begin
-      low_valid_q <= push_valid;
+      sum_valid_q <= push_valid;
       if (push_valid) begin
-        low_entry_q <= push_entry;
-        low_sum_q <= {1'b0, push_base[31:0]} + {1'b0, push_offset};
-        low_base_high_q <= push_base[NS_W-1:32];
+        sum_entry_q <= push_entry;
+        sum_q <= push_base + push_offset;
+        shift_q <= push_shift;
       end
-      high_valid_q <= low_valid_q;
-      if (low_valid_q) begin
-        high_q.entry <= low_entry_q;
-        high_q.deadline <= {low_base_high_q + 32'(low_sum_q[32]), low_sum_q[31:0]};
+      high_valid_q <= sum_valid_q;
+      if (sum_valid_q) begin
+        high_q.entry <= sum_entry_q;
+        high_q.deadline <= sum_q + shift_q;
       end
     end
   end
 
   // room for one more beside the two in the adder
   assign room = fifo_ready &&
-      32'(fifo_count) + 32'(low_valid_q) + 32'(high_valid_q) + 32'd1 <= DEPTH;
+      32'(fifo_count) + 32'(sum_valid_q) + 32'(high_valid_q) + 32'd1 <= DEPTH;
 
   logic    out_valid;
   stored_t out_data;
@@ -81,28 +85,22 @@ module bdc_tag_deadline_queue #(
       .count    (fifo_count)
   );
 
-  // The head is compared with the time in halves, so its due flag settles two
-  // cycles after the head changes.
-  logic [1:0] age_q;
-  logic       high_later_q;
-  logic       high_equal_q;
-  logic       low_reached_q;
-  logic       due_q;
+  // The head's distance from the time is registered before its sign, so its
+  // due flag settles two cycles after the head changes.
+  logic [ 1:0] age_q;
+  logic [31:0] ahead_q;
+  logic        due_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age_q <= '0;
-      high_later_q <= 1'b0;
-      high_equal_q <= 1'b0;
-      low_reached_q <= 1'b0;
-      due_q <= 1'b0;
+      age_q   <= '0;
+      ahead_q <= '0;
+      due_q   <= 1'b0;
     end else begin
       if (pop || !out_valid) age_q <= '0;
       else if (age_q != 2'd2) age_q <= age_q + 1'b1;
-      high_later_q <= now_ns[NS_W-1:32] > out_data.deadline[NS_W-1:32];
-      high_equal_q <= now_ns[NS_W-1:32] == out_data.deadline[NS_W-1:32];
-      low_reached_q <= now_ns[31:0] >= out_data.deadline[31:0];
-      due_q <= high_later_q || (high_equal_q && low_reached_q);
+      ahead_q <= out_data.deadline - steady_ns;
+      due_q   <= ahead_q == '0 || ahead_q[31];
     end
   end
 

@@ -23,6 +23,7 @@ module bdc_tag_tracker #(
     input  ctrl_t                                 ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [   bdc_pkg::NS_W-1:0] now_ns,
+    input  logic           [bdc_pkg::EPOCH_W-1:0] epoch,
     input  logic                                  broken,
     input  logic                                  detect,
     output logic                                  ready,
@@ -264,10 +265,28 @@ module bdc_tag_tracker #(
 
   assign tags_free = free_count;
 
+  // Deadlines are kept in steady time, which steps do not move, so a step
+  // makes none of them due early or late. A base in system time is shifted
+  // by the offset of its own epoch.
+  logic [       31:0] steady_ns;
+  logic [EPOCH_W-1:0] push_epoch;
+  logic               push_steady;
+  logic [       31:0] epoch_shift;
+
+  bdc_tag_time u_time (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now_ns     (now_ns[31:0]),
+      .epoch      (epoch),
+      .steady_ns  (steady_ns),
+      .shift_epoch(push_epoch),
+      .shift      (epoch_shift)
+  );
+
   // deadline queues
 
   logic                     push_valid  [Queues];
-  logic   [       NS_W-1:0] push_base;
+  logic   [           31:0] push_base;
   logic   [           31:0] push_offset;
   entry_t                   push_entry;
   logic                     queue_room  [Queues];
@@ -285,11 +304,12 @@ module bdc_tag_tracker #(
     ) u_queue (
         .clk        (clk),
         .rst_n      (rst_n),
-        .now_ns     (now_ns),
+        .steady_ns  (steady_ns),
         .push_valid (push_valid[q]),
         .push_entry (push_entry),
         .push_base  (push_base),
         .push_offset(push_offset),
+        .push_shift (push_steady ? '0 : epoch_shift),
         .room       (queue_room[q]),
         .head_valid (head_valid[q]),
         .head_entry (head_entry[q]),
@@ -489,7 +509,7 @@ module bdc_tag_tracker #(
   logic                   report_lost;
   logic                   report_push;
   logic  [QueueWidth-1:0] report_queue;
-  logic  [      NS_W-1:0] report_time;
+  logic  [          31:0] report_time;
   logic  [          31:0] report_offset;
 
   bdc_tag_change #(
@@ -499,6 +519,8 @@ module bdc_tag_tracker #(
       .clk              (clk),
       .rst_n            (rst_n),
       .now_ns           (now_ns),
+      .epoch            (epoch),
+      .steady_ns        (steady_ns),
       .timeout_normal_ns(ctrl.timeout_normal_ns),
       .timeout_broken_ns(ctrl.timeout_broken_ns),
       .broken           (broken),
@@ -538,7 +560,7 @@ module bdc_tag_tracker #(
   logic              deadline_covered;
   logic              deadline_retire;
   logic              deadline_extend_full;
-  logic  [ NS_W-1:0] deadline_launch_ns;
+  logic  [     31:0] deadline_launch_ns;
   rec_t              deadline_rec;
 
   bdc_tag_deadline_check #(
@@ -591,7 +613,8 @@ module bdc_tag_tracker #(
   word_t                    alloc_word;
   logic                     alloc_push;
   logic    [QueueWidth-1:0] alloc_push_queue;
-  logic    [      NS_W-1:0] alloc_push_base;
+  logic    [          31:0] alloc_push_base;
+  logic    [   EPOCH_W-1:0] alloc_push_epoch;
   logic    [          31:0] alloc_push_offset;
   logic                     alloc_unlaunched;
   retire_t                  alloc_unlaunched_retire;
@@ -636,6 +659,7 @@ module bdc_tag_tracker #(
       .push               (alloc_push),
       .push_queue         (alloc_push_queue),
       .push_base          (alloc_push_base),
+      .push_epoch         (alloc_push_epoch),
       .push_offset        (alloc_push_offset),
       .unlaunched         (alloc_unlaunched),
       .unlaunched_retire  (alloc_unlaunched_retire),
@@ -659,7 +683,9 @@ module bdc_tag_tracker #(
     retire_push = 1'b0;
     retire_in = '0;
     for (int q = 0; q < Queues; q++) push_valid[q] = 1'b0;
-    push_base = now_ns;
+    push_base = steady_ns;
+    push_epoch = epoch;
+    push_steady = 1'b1;
     push_offset = ctrl.timeout_broken_ns;
     push_entry = '0;
     serial_take = 1'b0;
@@ -686,6 +712,8 @@ module bdc_tag_tracker #(
       write_word = deadline_new;
       push_entry = '{tag: deadline_tag, gen: deadline_gen, serial: serial_q};
       push_base = deadline_launch_ns;
+      push_epoch = deadline_rec.epoch;
+      push_steady = 1'b0;
       push_valid[QueueExtension] = !deadline_retire && !deadline_covered;
       serial_take = !deadline_retire && !deadline_covered;
       deadlines_full = deadline_extend_full;
@@ -717,6 +745,8 @@ module bdc_tag_tracker #(
       write_word = alloc_word;
       push_entry = '{tag: free_head.tag, gen: free_head.gen, serial: serial_q};
       push_base = alloc_push_base;
+      push_epoch = alloc_push_epoch;
+      push_steady = 1'b0;
       push_offset = alloc_push_offset;
       push_valid[alloc_push_queue] = alloc_push;
       serial_take = alloc_push;

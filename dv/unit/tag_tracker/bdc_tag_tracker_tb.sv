@@ -40,6 +40,21 @@ module bdc_tag_tracker_tb;
       .now_ns     (now_ns)
   );
 
+  // Steps of the time move now_ns and the epoch together. The testbench
+  // schedules in steady time, which no step moves, and keeps the sum of the
+  // steps that each epoch's times carry.
+  logic   [ 7:0] epoch;
+  longint        step_total;
+  longint        epoch_steps  [int];
+
+  function automatic longint steady_now();
+    return longint'(now_ns) - step_total;
+  endfunction
+
+  function automatic longint steady_of(logic [63:0] at_ns, logic [7:0] at_epoch);
+    return longint'(at_ns) - (epoch_steps.exists(int'(at_epoch)) ? epoch_steps[int'(at_epoch)] : 0);
+  endfunction
+
   function automatic int unsigned random_below(int unsigned limit);
     return (limit == 0) ? 0 : tb_random(state) % limit;
   endfunction
@@ -105,6 +120,7 @@ module bdc_tag_tracker_tb;
       .rst_n               (rst_n),
       .ctrl                (ctrl),
       .now_ns              (now_ns),
+      .epoch               (epoch),
       .broken              (broken),
       .detect              (detect),
       .ready               (ready),
@@ -383,7 +399,7 @@ module bdc_tag_tracker_tb;
         back.complete = item.complete[c];
         back.stale = 1'b0;
         back.drop = 1'b0;
-        back.at = longint'(now_ns) + item.delay[c];
+        back.at = steady_now() + item.delay[c];
         return_queue.push_back(back);
       end
     end
@@ -398,7 +414,7 @@ module bdc_tag_tracker_tb;
     longint at;
     pieces = 1 + random_below(pieces_max);
     first = 0;
-    at = longint'(now_ns) + 50 + random_below(forward_delay_ns / 4 + 1);
+    at = steady_now() + 50 + random_below(forward_delay_ns / 4 + 1);
     for (int k = 0; k < pieces; k++) begin
       piece_start_t go;
       return_item_t back;
@@ -582,7 +598,7 @@ module bdc_tag_tracker_tb;
             entry.update.forwarded = 1'b1;
             again = entry.item;
             again.complete = chance(80);
-            again.at = longint'(now_ns) + forward_delay_ns + random_below(return_delay_ns);
+            again.at = steady_now() + forward_delay_ns + random_below(return_delay_ns);
             // in pieces, the pieces are planned when the hand-off is taken
             if (pieces_max <= 1 && chance(forward_return_percent)) return_queue.push_back(again);
             if (pieces_max <= 1 && chance(start_percent)) begin
@@ -659,8 +675,8 @@ module bdc_tag_tracker_tb;
             alloc <= alloc_current.request;
           end else if ((traffic && frames_left == 0 && !hold_closing && chance(
                   20
-              ) && longint'(now_ns) - cycle_started_ns >= CyclePeriodNs) || close_request) begin
-            cycle_started_ns = longint'(now_ns);
+              ) && steady_now() - cycle_started_ns >= CyclePeriodNs) || close_request) begin
+            cycle_started_ns = steady_now();
             close_request = 1'b0;
             cycle_closed_valid <= 1'b1;
             cycle_closed.cycle <= launch_cycle;
@@ -701,7 +717,7 @@ module bdc_tag_tracker_tb;
           };
           start_from_pieces = 1'b0;
         end else if (!changers_paused && piece_start_queue.size() > 0 &&
-                     piece_start_queue[0].at <= longint'(now_ns) && chance(source_percent)) begin
+                     piece_start_queue[0].at <= steady_now() && chance(source_percent)) begin
           start_valid <= 1'b1;
           start <= piece_start_queue[0].start;
           start_from_pieces = 1'b1;
@@ -732,7 +748,7 @@ module bdc_tag_tracker_tb;
           pick = -1;
           if (!returns_paused) begin
             foreach (return_queue[i]) begin
-              if (return_queue[i].at <= longint'(now_ns) && (same_tag_lookups || !tag_looked_up(
+              if (return_queue[i].at <= steady_now() && (same_tag_lookups || !tag_looked_up(
                       return_queue[i].tag
                   ))) begin
                 pick = i;
@@ -851,6 +867,8 @@ module bdc_tag_tracker_tb;
     ctrl.timeout_broken_ns = 6000;
     broken = 1'b0;
     detect = 1'b0;
+    epoch = '0;
+    step_total = 0;
     arrival_valid = '{default: 1'b0};
     arrival = '{default: '0};
     arrival_stress = 1'b1;

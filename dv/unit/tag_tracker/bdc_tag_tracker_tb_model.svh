@@ -108,7 +108,7 @@ function automatic void model_push_deadline(int queue, int t, longint deadline);
 endfunction
 
 function automatic void model_allow(int t, int outcome);
-  if (model_tags[t].allowed == 0) model_tags[t].allowed_since = longint'(now_ns);
+  if (model_tags[t].allowed == 0) model_tags[t].allowed_since = steady_now();
   model_tags[t].allowed |= outcome;
 endfunction
 
@@ -191,7 +191,7 @@ function automatic void model_alloc_response(bdc_tag_alloc_req_t request,
   timeout = request.broken ? ctrl.timeout_broken_ns : ctrl.timeout_normal_ns;
   if (request.kind == KIND_CYCLIC) begin
     model_push_deadline(request.broken ? QueueBroken : QueueNormal, t,
-                        longint'(request.launch_ns) + timeout);
+                        steady_of(request.launch_ns, request.epoch) + timeout);
   end
   if (request.kind == KIND_CYCLIC) begin
     model_cycle_count[longint'(request.cycle)] = cycle_outstanding(request.cycle) + 1;
@@ -210,10 +210,11 @@ function automatic void model_release(bdc_tag_release_t frame, logic [63:0] at_n
   if (model_tags[t].rec.kind == KIND_CYCLIC) fail($sformatf("release of cyclic tag %0d", t));
   timeout = broken ? ctrl.timeout_broken_ns : ctrl.timeout_normal_ns;
   model_tags[t].rec.launch_ns = at_ns;
+  model_tags[t].rec.epoch = epoch;
   // the gate's copies replace the expected ones, which launch reports may have narrowed
   model_tags[t].rec.expected = frame.copies;
   model_tags[t].rec.broken = broken;
-  model_push_deadline(broken ? QueueBroken : QueueNormal, t, longint'(at_ns) + timeout);
+  model_push_deadline(broken ? QueueBroken : QueueNormal, t, steady_of(at_ns, epoch) + timeout);
 endfunction
 
 // a handed-off frame sent on the other port takes a new forwarding deadline
@@ -232,7 +233,7 @@ function automatic void model_start(bdc_tag_release_t frame, logic [63:0] at_ns)
   model_tags[t].started = 1'b1;
   model_tags[t].pieces_sent++;
   model_tags[t].last_sent = !frame.more;
-  model_push_deadline(QueueForwarding, t, longint'(at_ns) + longint'(ctrl.timeout_broken_ns));
+  model_push_deadline(QueueForwarding, t, steady_of(at_ns, epoch) + longint'(ctrl.timeout_broken_ns));
   model_tags[t].lost_due = 1'b0;
 endfunction
 
@@ -370,7 +371,7 @@ function automatic void model_update(bdc_tag_update_t update);
   if (update.forwarded) begin
     model_tags[t].held = 1'b0;
     model_tags[t].rec.forwarded = 1'b1;
-    model_push_deadline(QueueForwarding, t, longint'(now_ns) + longint'(ctrl.timeout_broken_ns));
+    model_push_deadline(QueueForwarding, t, steady_now() + longint'(ctrl.timeout_broken_ns));
     model_tags[t].lost_due = 1'b0;
   end
   // pieces of a forwarded frame are taken in order, and only the last one
@@ -495,7 +496,7 @@ function automatic void model_deadline_step();
         void'(model_deadlines[q].pop_front());
         continue;
       end
-      if (longint'(now_ns) < head.deadline) break;
+      if (steady_now() < head.deadline) break;
       void'(model_deadlines[q].pop_front());
       if (model_tags[t].owned == 0 && model_covered(t)) begin
         model_tags[t].held = 1'b1;
@@ -503,7 +504,8 @@ function automatic void model_deadline_step();
         model_tags[t].extended = 1'b1;
         model_push_deadline(
             QueueExtension, t,
-            longint'(model_tags[t].rec.launch_ns) + longint'(ctrl.timeout_broken_ns));
+            steady_of(model_tags[t].rec.launch_ns, model_tags[t].rec.epoch) +
+            longint'(ctrl.timeout_broken_ns));
       end else if (model_tags[t].owned > 0) begin
         model_tags[t].lost_due = 1'b1;
       end else begin
@@ -542,14 +544,14 @@ endfunction
 function automatic void model_overdue();
   for (int t = 0; t < Tags; t++) begin
     if (model_tags[t].live && model_tags[t].allowed != 0 &&
-        longint'(now_ns) - model_tags[t].allowed_since > OverdueNs) begin
+        steady_now() - model_tags[t].allowed_since > OverdueNs) begin
       fail($sformatf(
            "tag %0d not retired %0d ns after its outcome %0d was due",
            t,
            OverdueNs,
            model_tags[t].allowed
            ));
-      model_tags[t].allowed_since = longint'(now_ns);
+      model_tags[t].allowed_since = steady_now();
     end
   end
   if (model_seeded && model_head != model_closed_next && cycle_outstanding(model_head) == 0) begin

@@ -520,6 +520,72 @@ task automatic reset_traffic_phase();
   random_phase("after reset", 8000);
 endtask
 
+// A step moves now_ns and the epoch at the same edge, as the time base does.
+task automatic time_step(longint delta_ns);
+  @(negedge clk);
+  u_clock.step(delta_ns);
+  epoch_steps[int'(epoch + 8'd1)] = step_total + delta_ns;
+  @(posedge clk);
+  epoch <= epoch + 8'd1;
+  step_total <= step_total + delta_ns;
+  @(negedge clk);
+endtask
+
+// Deadlines run in time that steps do not move ("Interface", Ring settings
+// and status: a deadline is never honoured early). A frame in flight at the
+// step returns 10 us after its launch, inside its 25 us timeout, or returns
+// never and is lost 25 us after its launch, whatever the step. A frame of the
+// step cycle requested after the step carries the old epoch and time and is
+// reported not launched by the builder a few microseconds later, before its
+// deadline.
+task automatic step_phase();
+  longint steps[4] = '{40_000, 300_000, 1_000_000_000, -40_000};
+  int saved_delay;
+  phase = "time steps";
+  broken = 1'b0;
+  detect = 1'b0;
+  ctrl.timeout_normal_ns = 25_000;
+  ctrl.timeout_broken_ns = 60_000;
+  saved_delay = report_delay_max;
+  foreach (steps[i]) begin
+    alloc_item_t flight;
+    alloc_item_t late;
+    logic [7:0] old_epoch;
+    int counts_before[3];
+    int wanted[3];
+    counts_before = retired_count;
+    wanted = steps[i] > 0 ? '{1, 0, 1} : '{0, 1, 1};
+    flight = directed_alloc(KIND_CYCLIC, 2'b10, steps[i] > 0 ? FateReturn : FateSilent, 10_000,
+                            1'b1);
+    flight.request.epoch = epoch;
+    report_delay_max = 40;
+    alloc_script.push_back(flight);
+    wait_allocated();
+    wait_cycles(2000);
+    old_epoch = epoch;
+    time_step(steps[i]);
+    late = directed_alloc(KIND_CYCLIC, 2'b10, FateBuildLate, 0, 1'b0);
+    late.request.epoch = old_epoch;
+    late.request.launch_ns = now_ns - steps[i] + 3000;
+    report_delay_max = 3000;
+    alloc_script.push_back(late);
+    close_cycle();
+    wait_cycles(40_000);
+    drain();
+    for (int k = 0; k < 3; k++) begin
+      if (retired_count[k] - counts_before[k] != wanted[k]) begin
+        fail($sformatf("step of %0d ns: %0d complete, %0d lost, %0d not launched, expected %p",
+                       steps[i], retired_count[0] - counts_before[0], retired_count[1] - counts_before[1],
+                       retired_count[2] - counts_before[2], wanted));
+        break;
+      end
+    end
+    restart_cycles();
+  end
+  report_delay_max = saved_delay;
+  default_scenario();
+endtask
+
 task automatic run_phases();
   phase = "reset";
   ctrl.enable = 1'b1;
@@ -571,4 +637,7 @@ task automatic run_phases();
   stale_mark_phase();
 
   reset_traffic_phase();
+
+  // last, because the requests of every other phase carry random epochs
+  step_phase();
 endtask
