@@ -470,7 +470,11 @@ Weaknesses
        arbiter gives the tag of a withdrawn DMA frame back as a release with
        no copy, which retires it. The unit testbench drives no ``detect``.
        Its reports cover a frame only in two directed phases, and never with
-       hop count N or for a forwarded frame's piece.
+       hop count N or for a forwarded frame's piece. Deadlines are kept in
+       steady time with the offsets of the last four epochs ("Tag tracker",
+       Deadlines), so a frame whose extension is set after four or more
+       further steps is shifted by the offset of the current epoch and that
+       deadline can be early. This follows from the design and is not tested.
    * - Servo
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.
