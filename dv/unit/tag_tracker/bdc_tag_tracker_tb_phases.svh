@@ -547,6 +547,8 @@ task automatic step_phase();
   ctrl.timeout_normal_ns = 25_000;
   ctrl.timeout_broken_ns = 60_000;
   saved_delay = report_delay_max;
+  // no random frames after the closed events, so each drain ends at once
+  frames_max = 0;
   foreach (steps[i]) begin
     alloc_item_t flight;
     alloc_item_t late;
@@ -570,7 +572,7 @@ task automatic step_phase();
     report_delay_max = 3000;
     alloc_script.push_back(late);
     close_cycle();
-    wait_cycles(40_000);
+    wait_cycles(14_000);
     drain();
     for (int k = 0; k < 3; k++) begin
       if (retired_count[k] - counts_before[k] != wanted[k]) begin
