@@ -86,8 +86,6 @@ Features not built
          example ring.
        - T4. A healing that fails the 560 µs age check on every attempt, as
          at a fast cycle of 300 µs, leaves its nodes held for good.
-       - T5. A forward step puts the deadlines of frames in flight behind the
-         time, so they retire lost and the ring breaks.
        - T6. The 560 µs age limit of the opening times assumes a node
          correction of at most 500 ppm, which "Fieldbus protocol" does not
          require of a node.
@@ -472,7 +470,11 @@ Weaknesses
        arbiter gives the tag of a withdrawn DMA frame back as a release with
        no copy, which retires it. The unit testbench drives no ``detect``.
        Its reports cover a frame only in two directed phases, and never with
-       hop count N or for a forwarded frame's piece.
+       hop count N or for a forwarded frame's piece. Deadlines are kept in
+       steady time with the offsets of the last four epochs ("Tag tracker",
+       Deadlines), so a frame whose extension is set after four or more
+       further steps is shifted by the offset of the current epoch and that
+       deadline can be early. This follows from the design and is not tested.
    * - Servo
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.
