@@ -562,6 +562,13 @@ the output path. The output is low while the ring is not running, while
 ``SYNC_PHASE`` is not below the cycle length. A width that reaches the next
 pulse holds the output high. New settings take effect at the next boundary.
 
+After a step or load of the system time the outputs pulse in every cycle that
+the ring runs on the grid of the new time (Ring settings and status), from the
+boundary after the step on, and a boundary that the ring runs again is pulsed
+again. A pulse of the step cycle whose rise has not come when the ring has
+found that boundary is not sent. A pulse in progress at the step is neither
+cut to a runt nor held high.
+
 Latch inputs
 ~~~~~~~~~~~~
 

@@ -513,18 +513,7 @@ Weaknesses
        has dropped all but four of them, and the acyclic gate stays closed
        that long. ``sched_table`` checks the requests of the step cycle
        against its model, but the time the builder takes to drop them is
-       measured by no test. The sync pulses do not search the grid after a
-       step as the pacer does. After a backward step they wait for their next
-       boundary in the new time, so they miss the boundaries that the pacer
-       takes again, and after a forward step they catch up at five to seven
-       core cycles a fast cycle, so a step of seconds leaves them without
-       pulses for a long time. A grid search like the pacer's was built and
-       taken out again before landing, because ``top_dc_pulse`` then failed
-       under both simulators on seed 1: after the −20,000 ns step the
-       boundary of cycle 18 pulsed twice, and the edges after the steps came
-       1.25 ns later against their programmed times than before, so no clock
-       offset of the test placed every sync and latch edge (1.0 ns off at
-       best). Whether the test or that design was at fault was not settled.
+       measured by no test.
        ``bdc_sched``
        (about 920 lines) and ``bdc_sched_table`` (about 1,000 lines) are
        still past the house limit of about 600 lines of logic. Only the

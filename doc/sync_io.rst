@@ -16,9 +16,10 @@ Sync outputs
 
 Cycle n of ring r has its boundary at B = ``RING_START`` + n ×
 ``RING_FAST_CYCLE``, and a slow cycle begins at every n that is a multiple of
-``RING_SLOW_MULTIPLE``. The unit keeps these boundaries itself from the ring
-settings, which cannot change while the ring runs, so it needs no event from
-the scheduler. When the ring's running input rises, the unit sums the slow
+``RING_SLOW_MULTIPLE``. The unit walks these boundaries itself from the ring
+settings, which cannot change while the ring runs, and takes only the first
+boundary after a step from the scheduler (see Steps and loads). When the
+ring's running input rises, the unit sums the slow
 cycle length one fast cycle per core cycle and then walks the boundaries from
 ``RING_START``. The first cycle that gets a pulse is the first one whose
 boundary is more than 32 ns ahead of the time when the walk reaches it. The
@@ -61,8 +62,20 @@ Steps and loads
 
 A step or load of the time base changes ``epoch`` in the cycle in which
 ``system_time`` first shows it. The unit compares against the stepped time
-from then on, so pulses after a step follow the new time scale. A step never
-gives a runt pulse and never holds the output high, by these rules.
+from then on. The walk stops at the step and takes no further boundary until
+the ring's scheduler has found the first boundary of the new time
+(``bdc_sched_anchor``, see Time steps in the ring document). The scheduler
+passes that boundary and its position in the slow cycle on ``grid_valid``,
+``grid_ns`` and ``grid_position``. The unit registers them, drops every
+prepared pulse that has not yet risen and walks on from the new boundary, so
+the outputs pulse in exactly the cycles that the ring launches after the step.
+A boundary that the ring runs again after a backward step is pulsed again, and
+after a forward step no cycle that the ring runs is missed. A walk that is
+writing a prepared pulse finishes it first, and a rise that is due in the same
+cycle is sent before the boundary is taken.
+
+Until the new boundary is taken, the pulses already prepared follow these
+rules, so a step never gives a runt pulse and never holds the output high.
 
 * A pulse in progress keeps the width it had left before the step, in whole
   nanoseconds less 2 ns for the tick of the step, counted from the stepped
@@ -71,17 +84,13 @@ gives a runt pulse and never holds the output high, by these rules.
 * A rise that a forward step passes, with the stepped time still before F,
   is sent at once with its full width.
 * A rise that a forward step passes together with its fall is dropped.
-* A pulse whose rise lies ahead after a backward step waits for its time in
-  the new scale. Boundaries already taken are not repeated, in line with the
-  scheduler, which does not repeat cycles either.
-* After a forward step over several cycles, the walk catches up at five to
-  seven core cycles per fast cycle and drops every pulse that the time has
-  passed whole.
+* A rise that lies ahead after the step waits for its time in the new scale.
 
 A rise first seen in the cycle of a step, or on the first compare of a pulse
 prepared after its time, counts as passed by the step. Steps on consecutive
 cycles keep the width left at the first of them, so the pulse can be up to
-two core periods longer.
+two core periods longer. A pulse in progress when the new boundary is taken
+is kept.
 
 Latch inputs
 ------------
@@ -119,6 +128,9 @@ status            out    ``status_t``              latch records and ``latch_eve
 ring_ctrl         in     2 x ``ring_ctrl_t``       ring settings, of which ``start_ns``,
                                                    ``fast_cycle_ns`` and ``slow_multiple``
 ring_running      in     2                         ``RING_STATUS.RUNNING`` of each ring
+grid_valid        in     2                         first boundary after a step found, per ring
+grid_ns           in     2 x 64                    that boundary, in ns
+grid_position     in     2 x 16                    its position in the slow cycle
 system_time       in     ``bdc_time_t``            system time of ``bdc_timebase``
 epoch             in     8                         step epoch of ``bdc_timebase``
 sync_out          out    4                         sync outputs, bit k = 2r+i
@@ -165,8 +177,13 @@ in progress or passed, and each pulse length is checked instead against
 ``SYNC_WIDTH`` within two core periods less and three more. A rise that a step
 passed inside its pulse must give a pulse. Steps are taken in mid-pulse both
 ways, into the window of the next pulse, over a whole pulse, backward by up to
-20 µs just after a rise, on two consecutive cycles, as a load 2 ms ahead and
-as a forward step over five cycles.
+20 µs just after a rise, on two consecutive cycles, backward by 15 to 40 µs,
+forward and backward by 1 s, backward by 2 to 6 µs, as a load 2 ms ahead and
+as a forward step over five cycles. The testbench stands in for the
+scheduler. From 100 to 400 cycles after each step it gives the first boundary
+whose build time lies at least 1,024 ns after the first value of the new time,
+with a lead time of 1 to 4 µs, as "Interface" (Ring settings and status)
+gives it, and the model walks on from there.
 
 Latch edges come at random instants never on a clock edge, on one pin or on
 several at once, with random enables and clears, and with a clear of all four

@@ -368,6 +368,9 @@ package bdc_pkg;
     logic                frame_lost;
     logic                not_launched;
     logic                copy_dropped;
+    logic                grid_valid;
+    logic [NS_W-1:0]     grid_ns;
+    logic [15:0]         grid_position;
   } bdc_ring_status_t;
 
   // scheduler to builder

@@ -179,6 +179,9 @@ module bdc_ring #(
   logic              table_bank;
   logic              table_busy;
   logic              sched_draining;
+  logic              grid_valid;
+  logic [  NS_W-1:0] grid_ns;
+  logic [      15:0] grid_position;
   logic              table_pending;
   logic              table_rejected;
   logic [       3:0] table_reason;
@@ -231,6 +234,9 @@ module bdc_ring #(
       .table_error_slot  (table_error_slot),
       .launch_unmapped   (launch_unmapped),
       .draining          (sched_draining),
+      .grid_valid        (grid_valid),
+      .grid_ns           (grid_ns),
+      .grid_position     (grid_position),
       .bank_idle         (bank_idle),
       .table_bank        (table_bank),
       .table_busy        (table_busy),
@@ -1491,6 +1497,9 @@ module bdc_ring #(
     status.not_launched = retire_valid && retire_ready && retire.rec.kind == KIND_CYCLIC &&
         retire.rec.expected == '0;
     status.copy_dropped = copy_dropped;
+    status.grid_valid = grid_valid;
+    status.grid_ns = grid_ns;
+    status.grid_position = grid_position;
     status.broken = red_status.broken;
     status.break_event = red_status.break_event;
     status.healed = red_status.healed;

@@ -57,6 +57,10 @@ module bdc_sched #(
     output logic                                           launch_unmapped,
     // requests of the last run still held by the builder
     output logic                                           draining,
+    // first boundary after a step and its position in the slow cycle
+    output logic                                           grid_valid,
+    output logic                    [   bdc_pkg::NS_W-1:0] grid_ns,
+    output logic                    [                15:0] grid_position,
     // table banks, for RING_TABLE_STATUS, RING_GAP and the TABLE cause
     output logic                                           table_bank,
     output logic                                           table_busy,
@@ -267,6 +271,10 @@ module bdc_sched #(
       .position        (anchor_position),
       .slow_index      (anchor_slow_index)
   );
+
+  assign grid_valid = anchor_done && running;
+  assign grid_ns = anchor_boundary_ns;
+  assign grid_position = anchor_position;
 
   // table banks
 

@@ -9,9 +9,13 @@ module bdc_sync_io #(
     output status_t                                      status,
     // only the cycle settings of each ring are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ring_ctrl_t                                   ring_ctrl   [bdc_pkg::RINGS],
+    input  ring_ctrl_t                                   ring_ctrl    [bdc_pkg::RINGS],
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic               [     bdc_pkg::RINGS-1:0] ring_running,
+    // first boundary of each ring after a step, from its scheduler
+    input  logic               [     bdc_pkg::RINGS-1:0] grid_valid,
+    input  logic               [      bdc_pkg::NS_W-1:0] grid_ns      [bdc_pkg::RINGS],
+    input  logic               [                   15:0] grid_position[bdc_pkg::RINGS],
     // the fraction is not needed, because every programmed time is whole
     /* verilator lint_off UNUSEDSIGNAL */
     input  bdc_pkg::bdc_time_t                           system_time,
@@ -113,6 +117,29 @@ module bdc_sync_io #(
     end
   end
 
+  // grid after a step
+  logic [RINGS-1:0] grid_valid_q;
+  logic [ NS_W-1:0] grid_ns_q      [RINGS];
+  logic [     15:0] grid_position_q[RINGS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_valid_q <= '0;
+      for (int r = 0; r < RINGS; r++) begin
+        grid_ns_q[r]       <= '0;
+        grid_position_q[r] <= '0;
+      end
+    end else begin
+      grid_valid_q <= grid_valid;
+      for (int r = 0; r < RINGS; r++) begin
+        if (grid_valid[r]) begin
+          grid_ns_q[r]       <= grid_ns[r];
+          grid_position_q[r] <= grid_position[r];
+        end
+      end
+    end
+  end
+
   // sync outputs
   for (genvar k = 0; k < SYNC_LINES; k++) begin : g_sync
     localparam int unsigned Ring = k / SYNC_PER_RING;
@@ -132,6 +159,9 @@ module bdc_sync_io #(
         .now_ns       (system_time.ns),
         .sample_ns    (sample_ns_q),
         .stepped      (stepped_q),
+        .grid_valid   (grid_valid_q[Ring]),
+        .grid_ns      (grid_ns_q[Ring]),
+        .grid_position(grid_position_q[Ring]),
         .sync_out     (sync_out[k])
     );
   end

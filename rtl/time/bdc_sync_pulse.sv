@@ -13,6 +13,9 @@ module bdc_sync_pulse #(
     input  logic      [bdc_pkg::NS_W-1:0] now_ns,
     input  logic      [bdc_pkg::NS_W-1:0] sample_ns,
     input  logic                          stepped,
+    input  logic                          grid_valid,
+    input  logic      [bdc_pkg::NS_W-1:0] grid_ns,
+    input  logic      [             15:0] grid_position,
     output logic                          sync_out
 );
 
@@ -32,7 +35,8 @@ module bdc_sync_pulse #(
     PREP_WAIT,
     PREP_FALL_LOW,
     PREP_FALL_HIGH,
-    PREP_ADVANCE
+    PREP_ADVANCE,
+    PREP_HOLD
   } prep_e;
 
   // settings stage
@@ -102,6 +106,19 @@ module bdc_sync_pulse #(
   logic                 pulse_wanted;
   logic                 context_free;
   logic  [        15:0] position_next;
+  logic                 hold_pending_q;
+  logic                 grid_pending_q;
+  logic                 walk_free;
+  logic                 grid_take;
+  logic                 hold_take;
+  logic                 head_due;
+
+  // After a step the walk stops until the scheduler has found the boundary of
+  // the new time, and then starts again there, so the pulses follow the cycles
+  // that the ring runs. A context write in progress is finished first.
+  assign walk_free = prep_q != PREP_IDLE && prep_q != PREP_FALL_LOW && prep_q != PREP_FALL_HIGH;
+  assign grid_take = active && (grid_pending_q || grid_valid) && walk_free && !head_due;
+  assign hold_take = active && (hold_pending_q || stepped) && walk_free && !grid_take;
 
   assign mark_due = mark_seen_q &&
       (mark_high_greater_q || (mark_high_equal_q && mark_low_reached_q));
@@ -109,31 +126,56 @@ module bdc_sync_pulse #(
   assign pulse_wanted = pulse_ok_q && (slow_next ? phase_slow_ok_q : phase_fast_ok_q) &&
       (!slow_next || position_q == '0) && !(searching_q && mark_first_q);
   assign context_free = !context_valid_q[write_q];
-  assign mark_take = prep_q == PREP_WAIT && mark_due && (!pulse_wanted || context_free);
+  assign mark_take = prep_q == PREP_WAIT && mark_due && (!pulse_wanted || context_free) &&
+      !grid_take && !hold_take;
   assign position_next = (position_q + 16'd1 >= slow_multiple) ? '0 : position_q + 16'd1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prep_q        <= PREP_IDLE;
-      base_q        <= '0;
-      base_carry_q  <= 1'b0;
-      mark_q        <= '0;
-      mark_borrow_q <= 1'b0;
-      position_q    <= '0;
-      searching_q   <= 1'b0;
-      slow_mode_q   <= 1'b0;
-      prep_carry_q  <= 1'b0;
-      write_q       <= 1'b0;
+      prep_q         <= PREP_IDLE;
+      base_q         <= '0;
+      base_carry_q   <= 1'b0;
+      mark_q         <= '0;
+      mark_borrow_q  <= 1'b0;
+      position_q     <= '0;
+      searching_q    <= 1'b0;
+      slow_mode_q    <= 1'b0;
+      prep_carry_q   <= 1'b0;
+      write_q        <= 1'b0;
+      hold_pending_q <= 1'b0;
+      grid_pending_q <= 1'b0;
       for (int c = 0; c < Contexts; c++) begin
         context_rise_q[c]  <= '0;
         context_fall_q[c]  <= '0;
         context_width_q[c] <= '0;
       end
     end else if (!active) begin
-      prep_q      <= PREP_IDLE;
-      searching_q <= 1'b0;
-      write_q     <= 1'b0;
+      prep_q         <= PREP_IDLE;
+      searching_q    <= 1'b0;
+      write_q        <= 1'b0;
+      hold_pending_q <= 1'b0;
+      grid_pending_q <= 1'b0;
+    end else if (grid_take) begin
+      // a boundary of the new grid already behind the time is skipped
+      base_q <= grid_ns;
+      base_carry_q <= 1'b0;
+      position_q <= grid_position;
+      searching_q <= 1'b1;
+      write_q <= 1'b0;
+      grid_pending_q <= 1'b0;
+      hold_pending_q <= stepped;
+      prep_q <= PREP_BASE_HIGH;
+    end else if (hold_take) begin
+      hold_pending_q <= 1'b0;
+      grid_pending_q <= grid_pending_q || grid_valid;
+      prep_q <= PREP_HOLD;
     end else begin
+      if (stepped) begin
+        hold_pending_q <= 1'b1;
+      end
+      if (grid_valid) begin
+        grid_pending_q <= 1'b1;
+      end
       case (prep_q)
         PREP_IDLE: begin
           if (start) begin
@@ -189,6 +231,8 @@ module bdc_sync_pulse #(
           {base_carry_q, base_q[HalfW-1:0]} <= {1'b0, base_q[HalfW-1:0]} + {1'b0, fast_ns};
           position_q <= position_next;
           prep_q <= PREP_BASE_HIGH;
+        end
+        PREP_HOLD: begin
         end
         default: begin
           prep_q <= PREP_IDLE;
@@ -246,7 +290,7 @@ module bdc_sync_pulse #(
         context_seen_q[c] <= active && context_valid_q[c] && !context_retire[c];
         context_first_q[c]     <= active && context_valid_q[c] && !context_retire[c] &&
             !context_seen_q[c];
-        if (!active || context_retire[c]) begin
+        if (!active || context_retire[c] || grid_take) begin
           context_valid_q[c] <= 1'b0;
         end else if (written) begin
           context_valid_q[c] <= 1'b1;
@@ -263,7 +307,6 @@ module bdc_sync_pulse #(
   end
 
   // head decision
-  logic head_due;
   logic head_clean;
   logic rise_clean;
   logic rise_anchor;
@@ -281,7 +324,7 @@ module bdc_sync_pulse #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_q <= 1'b0;
-    end else if (!active) begin
+    end else if (!active || grid_take) begin
       head_q <= 1'b0;
     end else if (head_due) begin
       head_q <= !head_q;
@@ -413,6 +456,9 @@ module bdc_sync_pulse #(
 
   assert property (@(posedge clk) disable iff (!rst_n) !active |=> !sync_out)
   else $error("bdc_sync_pulse: output high while the ring is not running");
+
+  assert property (@(posedge clk) disable iff (!rst_n) grid_take |-> grid_position < slow_multiple)
+  else $error("bdc_sync_pulse: new grid position past the slow cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    active && prep_q == PREP_FALL_LOW |-> !context_valid_q[write_q])

@@ -867,9 +867,15 @@ module bdc_top #(
   bdc_sync_io_ctrl_t   sync_ctrl;
   bdc_sync_io_status_t sync_status;
   logic [RINGS-1:0]    ring_running;
+  logic [RINGS-1:0]    ring_grid_valid;
+  logic [ NS_W-1:0]    ring_grid_ns        [RINGS];
+  logic [     15:0]    ring_grid_position  [RINGS];
 
   for (genvar r = 0; r < RINGS; r++) begin : g_ring_running
     assign ring_running[r] = ring_status[r].running;
+    assign ring_grid_valid[r] = ring_status[r].grid_valid;
+    assign ring_grid_ns[r] = ring_status[r].grid_ns;
+    assign ring_grid_position[r] = ring_status[r].grid_position;
   end
 
   bdc_regs_sync #(
@@ -894,16 +900,19 @@ module bdc_top #(
       .status_t   (bdc_sync_io_status_t),
       .ring_ctrl_t(bdc_ring_ctrl_t)
   ) u_sync_io (
-      .clk         (clk),
-      .rst_n       (core_rst_n),
-      .ctrl        (sync_ctrl),
-      .status      (sync_status),
-      .ring_ctrl   (ring_ctrl),
-      .ring_running(ring_running),
-      .system_time (system_time),
-      .epoch       (epoch),
-      .sync_out    (sync_out),
-      .latch_in    (latch_in)
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .ctrl         (sync_ctrl),
+      .status       (sync_status),
+      .ring_ctrl    (ring_ctrl),
+      .ring_running (ring_running),
+      .grid_valid   (ring_grid_valid),
+      .grid_ns      (ring_grid_ns),
+      .grid_position(ring_grid_position),
+      .system_time  (system_time),
+      .epoch        (epoch),
+      .sync_out     (sync_out),
+      .latch_in     (latch_in)
   );
 
   assign unit_cause[IRQ_LATCH] = sync_status.latch_event;

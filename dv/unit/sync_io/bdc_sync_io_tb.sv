@@ -54,6 +54,9 @@ module bdc_sync_io_tb;
   bdc_sync_io_status_t                  status;
   bdc_ring_ctrl_t                       ring_ctrl    [RINGS];
   logic                [     RINGS-1:0] ring_running;
+  logic                [     RINGS-1:0] grid_valid;
+  logic                [      NS_W-1:0] grid_ns      [RINGS];
+  logic                [          15:0] grid_position[RINGS];
   logic                [SYNC_LINES-1:0] sync_out;
   logic                [SYNC_LINES-1:0] latch_in;
 
@@ -75,16 +78,19 @@ module bdc_sync_io_tb;
   );
 
   bdc_sync_io u_dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ctrl        (ctrl),
-      .status      (status),
-      .ring_ctrl   (ring_ctrl),
-      .ring_running(ring_running),
-      .system_time (system_time),
-      .epoch       (epoch),
-      .sync_out    (sync_out),
-      .latch_in    (latch_in)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctrl         (ctrl),
+      .status       (status),
+      .ring_ctrl    (ring_ctrl),
+      .ring_running (ring_running),
+      .grid_valid   (grid_valid),
+      .grid_ns      (grid_ns),
+      .grid_position(grid_position),
+      .system_time  (system_time),
+      .epoch        (epoch),
+      .sync_out     (sync_out),
+      .latch_in     (latch_in)
   );
 
   // checker, one call per rising edge with the values of the cycle before it
@@ -101,6 +107,9 @@ module bdc_sync_io_tb;
   real    time_before_real;
   real    previous_real;
   real    now_real;
+  longint grid_due_cycle   [     RINGS];
+  longint grid_from_ns     [     RINGS];
+  longint ring_lead_ns     [     RINGS];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,6 +122,7 @@ module bdc_sync_io_tb;
         previous_out[k] = 1'b0;
       end
       foreach (running_seen[r]) running_seen[r] = 1'b0;
+      foreach (grid_due_cycle[r]) grid_due_cycle[r] = -1;
       latch_model_reset();
       previous_ns = 0;
       previous_epoch = 0;
@@ -205,6 +215,15 @@ module bdc_sync_io_tb;
         end
       end
       running_seen[r] = ring_running[r];
+    end
+
+    for (int r = 0; r < RINGS; r++) begin
+      if (grid_valid[r] && ring_running[r]) model_grid(r, longint'(grid_ns[r]), now_ns);
+      // the scheduler finds the boundary of the new time some cycles later
+      if (stepped && ring_running[r]) begin
+        grid_due_cycle[r] = cycle + draw(100, 400);
+        grid_from_ns[r]   = now_ns;
+      end
     end
 
     for (int k = 0; k < SYNC_LINES; k++) begin
@@ -308,6 +327,38 @@ module bdc_sync_io_tb;
     time_ctrl.rate_valid = 1'b0;
   endtask
 
+
+  // The boundary after a step is the first one whose build time lies at
+  // least 1,024 ns after the first value of the new time, as "Interface"
+  // gives it for the scheduler, and the origin for a time before it.
+  initial begin : grid_driver
+    grid_valid = '0;
+    foreach (grid_ns[r]) begin
+      grid_ns[r] = '0;
+      grid_position[r] = '0;
+      grid_due_cycle[r] = -1;
+    end
+    forever begin
+      @(negedge clk);
+      for (int r = 0; r < RINGS; r++) begin
+        grid_valid[r] = 1'b0;
+        if (cycle == grid_due_cycle[r] && ring_running[r]) begin
+          longint target;
+          longint n;
+          target = grid_from_ns[r] + 1024 + ring_lead_ns[r];
+          n = 0;
+          if (target > ring_start_ns[r]) begin
+            n = (target - ring_start_ns[r] + ring_fast_ns[r] - 1) / ring_fast_ns[r];
+          end
+          grid_valid[r] = 1'b1;
+          grid_ns[r] = NS_W'(boundary(r, n));
+          grid_position[r] = 16'(n % ring_multiple[r]);
+          grid_due_cycle[r] = -1;
+        end
+      end
+    end
+  end
+
   function automatic longint now_time();
     return longint'(system_time.ns);
   endfunction
@@ -325,6 +376,9 @@ module bdc_sync_io_tb;
     ring_ctrl[ring].fast_cycle_ns = 32'(fast_ns);
     ring_ctrl[ring].slow_multiple = 16'(multiple);
     ring_ctrl[ring].start_ns = NS_W'(first - draw(0, 3) * multiple * fast_ns);
+    ring_ctrl[ring].lead_ns = 32'(draw(1_000, 4_000));
+    ring_lead_ns[ring] = longint'(ring_ctrl[ring].lead_ns);
+    grid_due_cycle[ring] = -1;
     ring_running[ring] = 1'b1;
   endtask
 
@@ -447,6 +501,20 @@ module bdc_sync_io_tb;
     time_ctrl.step = 1'b0;
     wait_cycles(6000);
 
+    // steps after which the ring runs cycles again, or skips a second of them
+    for (int i = 0; i < 4; i++) begin
+      longint amount;
+      wait_high(int'(draw(0, longint'(SYNC_LINES) - 1)));
+      case (i)
+        0: amount = -draw(15_000, 40_000);
+        1: amount = 64'sd1_000_000_000 + draw(0, 99_999);
+        2: amount = -64'sd1_000_000_000 - draw(0, 99_999);
+        default: amount = -draw(2_000, 6_000);
+      endcase
+      time_command(1'b0, amount);
+      wait_cycles(12_000);
+    end
+
     // a load far ahead and a step over several cycles
     time_command(1'b1, now_time() + 2_000_000 + draw(0, 9_999));
     wait_cycles(12_000);
@@ -561,6 +629,7 @@ module bdc_sync_io_tb;
     foreach (ring_ctrl[r]) ring_ctrl[r] = '0;
     foreach (width_fixed[k]) width_fixed[k] = 0;
     foreach (ring_fast_ns[r]) begin
+      ring_lead_ns[r]  = 2_000;
       ring_fast_ns[r]  = 1;
       ring_multiple[r] = 1;
       ring_start_ns[r] = 0;
@@ -586,6 +655,8 @@ module bdc_sync_io_tb;
     $display("bdc_sync_io_tb: sync edge time less programmed time %0.3f to %0.3f ns", rise_lag_min,
              rise_lag_max);
     $display("bdc_sync_io_tb: %0d pulses sent after a step passed their rise", anchors_seen);
+    $display("bdc_sync_io_tb: %0d grids taken after steps, %0d pending pulses dropped",
+             grids_taken, pulses_dropped);
     $display("bdc_sync_io_tb: pulses per output %0d %0d %0d %0d", pulses_seen[0], pulses_seen[1],
              pulses_seen[2], pulses_seen[3]);
     $display("bdc_sync_io_tb: %0d latch edges recorded, %0d missed, %0d clears met an edge",
@@ -593,7 +664,8 @@ module bdc_sync_io_tb;
     $display(
         "bdc_sync_io_tb: latch first sample after the pin edge %0.3f to %0.3f ns over %0d edges",
         latch_lead_min, latch_lead_max, bound_checks);
-    if (edges_checked < 200 || edges_recorded < 200 || clears_with_edge < 5 || anchors_seen < 1) begin
+    if (edges_checked < 200 || edges_recorded < 200 || clears_with_edge < 5 || anchors_seen < 1 ||
+        grids_taken < 10) begin
       fail("too little was checked");
     end
     if (failures == 0) $display("PASS bdc_sync_io_tb seed %0d", seed);

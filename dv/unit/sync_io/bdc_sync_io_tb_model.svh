@@ -25,6 +25,9 @@ longint edge_at[SYNC_LINES][4];
 bit relaxed[SYNC_LINES];
 bit anchor_wait[SYNC_LINES];
 int anchors_seen;
+bit holding[SYNC_LINES];
+int grids_taken;
+int pulses_dropped;
 
 // expected value of each output at the next posedges, with don't care
 bit expect_value[SYNC_LINES][4];
@@ -51,6 +54,7 @@ function automatic void model_reset_output(int line);
   relax_until[line] = 0;
   anchor_wait[line] = 1'b0;
   high_cycles[line] = 0;
+  holding[line] = 1'b0;
 endfunction
 
 function automatic void relax(int line, longint until_ns);
@@ -72,6 +76,26 @@ function automatic void model_start_ring(int ring, longint now_ns);
     model_reset_output(line);
     walk_ns[line] = now_ns;
   end
+endfunction
+
+// The walk starts again at the boundary that the scheduler found after a
+// step, and the pulses of the step cycle that have not risen are dropped.
+function automatic void model_grid(int ring, longint grid_at, longint now_ns);
+  for (int i = 0; i < SYNC_PER_RING; i++) begin
+    int line = ring * SYNC_PER_RING + i;
+    foreach (pending[line][j]) begin
+      // the unit takes the grid a cycle after a rise that is due as it comes
+      if (pending[line][j].rise <= now_ns + 16) begin
+        relax(line, pending[line][j].fall + 16);
+      end
+      pulses_dropped++;
+    end
+    pending[line].delete();
+    holding[line] = 1'b0;
+    next_boundary[line] = (grid_at - ring_start_ns[ring]) / ring_fast_ns[ring];
+    walk_ns[line] = now_ns;
+  end
+  grids_taken++;
 endfunction
 
 // one output, for the sample that the unit decides on two edges later
@@ -101,8 +125,10 @@ function automatic void model_sync_step(int line, longint now_ns, longint previo
   if (stepped) begin
     walk_ns[line] = now_ns + ((walk_ns[line] > previous_ns) ? walk_ns[line] - previous_ns : 0);
   end
+  // no boundary is taken from a step until the scheduler's grid comes
+  if (stepped) holding[line] = 1'b1;
   marks = 0;
-  while (boundary(
+  while (!holding[line] && boundary(
       ring, next_boundary[line]
   ) - MarkNs <= now_ns) begin
     mark  = boundary(ring, next_boundary[line]);
