@@ -440,7 +440,15 @@ Weaknesses
        synchronizer, so a reset shorter than a core cycle can pass it unseen,
        while the MAC and the asynchronous FIFOs see it. This was found by
        reading, and no test resets a GMII domain for less than a core cycle
-       at the top level.
+       at the top level. After a rate change a map still starts from a count
+       before the change for up to 72 counts, so a conversion made then is
+       off by up to 72 times the change of the period (0.58 ns for a change
+       from −500 ppm to +500 ppm, 0.40 ns measured by ``timebase_map``), and
+       a launch requested then can leave that much further than 4 ns from its
+       time. A count from before a rate change converted after it is off by
+       the change of the period for every count between the two, so an
+       ingress or egress timestamp taken across a large rate change carries
+       that error.
    * - Tag tracker
      - A non-cyclic frame takes the mode the tracker sees when it takes the
        frame's release from the gate's queue, a few cycles after the gate's

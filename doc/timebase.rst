@@ -116,13 +116,24 @@ core tick, the mean lateness of the earliest of 25 beat phases. The map time
 (``at``) is then the system time of the rising GMII edge at which the counter
 took the value ``count``.
 
-The period of each domain is measured in system time, because the PHY clocks
-may be up to ±100 ppm off and system time follows the reference node. The map
-compares its own estimates of the same edge a baseline of counts apart. The
-baseline starts at 128 counts after a reset and doubles on one anchor up to
-16,384 counts, and from then on each period estimate uses a fresh baseline of
-16,384 counts. The result is published as ``skew``, the period less 8 ns in
-units of 2^-32 ns per count, rounded to nearest.
+The period of each domain is measured against system time, because the PHY
+clocks may be up to ±100 ppm off and system time follows the reference node.
+The map compares its own estimates of the same edge a baseline of counts
+apart. The baseline starts at 128 counts after a reset and doubles on one
+anchor up to 16,384 counts, and from then on each period estimate uses a
+fresh baseline of 16,384 counts.
+
+The rate correction is taken out of every measurement, so the period is kept
+at the nominal rate and a rate change within a baseline does not bias it. The
+time base sums the applied rate on every tick (``rate_sum``, 48 bits, in step
+with the published fraction), and the map subtracts the sum over the
+baseline from the span of system time, and the sum since the first arrival of
+a window from every arrival in it. The time base also gives the skew that the
+applied rate adds to a GMII period, rate × 96/25 (``rate_skew``), formed as
+rate × (4 − 41/256) and rounded to nearest. The published ``skew`` is the
+nominal period less 8 ns plus that term, in units of 2^-32 ns per count. It
+follows a new rate five core cycles after it shows on the ``rate`` output,
+with no new window needed.
 
 ========  ======  =========================================================
 Field     Width   Meaning
@@ -130,12 +141,23 @@ Field     Width   Meaning
 valid     1       the map may be used
 count     32      first count of the last complete window
 at        96      system time at which ``count`` began
-skew      28      measured period less 8 ns, signed, 2^-32 ns per count
+skew      28      period at the applied rate less 8 ns, signed, 2^-32 ns per count
 ========  ======  =========================================================
 
 A new map is published at the end of every window, that is once every 32
 counts (256 ns), and all four fields change in the same cycle. At publication
-``count`` is about 32 counts old.
+``count`` is about 32 counts old. Between publications only ``skew`` changes,
+when the rate does.
+
+A conversion extends the map with the rate that runs when it is made. After
+a rate change of Δ units the period changes by Δ × 96/25 units per count, so
+a conversion is off by that much for every count between the change and the
+count that the map starts from, or the count converted, whichever lies on the
+other side of the change. Until a window that starts after the change has
+been published, up to 72 counts after the change, a conversion forward is
+off by at most 72 such steps, 0.58 ns for a change from −500 ppm to
++500 ppm. A count from before the change converted after it is off by one
+step for every count between it and the change.
 
 Validity
 ~~~~~~~~
@@ -217,22 +239,34 @@ GMII clock also wanders by ±1 ppm over a 1 ms period, far faster than the
 ±0.5 ppm every 31.25 µs. The true time of each GMII edge is interpolated from
 the system time of the core edges around it. Timestamps are conversions of
 counts up to 2,000 counts old. The test fails if a map or a timestamp after
-full accuracy is off by more than 0.1 ns.
+full accuracy is off by more than 0.1 ns. Once every domain has converged
+again after a receive reset, the rate is set to +500 ppm and 300 µs later to
+−500 ppm. Every 100 to 400 core cycles the maps of the transmit domain and
+the first receive domain then convert a count 2,000 to 2,500 counts ahead,
+and each answer is held against the true edge when that count comes. The test
+fails if an answer made from 1 µs after a change on is off by more than
+0.1 ns, or an earlier one by more than 0.1 ns plus 72 steps of the change.
+Conversions requested in the 20 µs after each of these changes are checked
+bit for bit but not held to the bound, because their counts may lie before
+the change.
 
 ===============================================  ================  =========================
 Figure                                           Measured          Test
 ===============================================  ================  =========================
-map error, worst                                 50.2 ps           ``timebase_map``
-map error, RMS                                   24.0 ps           ``timebase_map``
-timestamp error, worst                           62.6 ps           ``timebase_map``
-timestamp error, RMS                             25.1 ps           ``timebase_map``
+map error, worst                                 53.6 ps           ``timebase_map``
+map error, RMS                                   24.3 to 24.5 ps   ``timebase_map``
+timestamp error, worst                           57.3 ps           ``timebase_map``
+timestamp error, RMS                             24.8 ps           ``timebase_map``
+forward conversion across ±500 ppm, worst        59.7 ps           ``timebase_map``
+forward conversion, first µs after a change      398 ps            ``timebase_map``
 map valid after a reset                          1.58 µs           ``timebase_map``
 map valid again after a step                     285 ns            ``timebase_map``
 time against the rational model, 10^6 ticks      exact             ``timebase_exact``
 ===============================================  ================  =========================
 
 Before full accuracy the timestamp error stayed within 45 ps plus 0.66 ps per
-count of distance from the map count. ``timebase_map`` also checks every
+count of distance from the map count.
+``timebase_map`` also checks every
 ``bdc_count_to_time`` answer bit for bit and every ``bdc_time_to_count``
 answer against exact rational arithmetic on the same map, including made-up
 maps with skews up to the range limit, and the nearest count against the true

@@ -26,6 +26,7 @@ package bdc_pkg;
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned GMII_PERIOD_NS = 8;
   localparam int unsigned SKEW_W = 28;
+  localparam int unsigned RATE_SUM_W = 48;
 
   // frame stream
   localparam int unsigned WORD_W = 32;

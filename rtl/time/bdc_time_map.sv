@@ -4,20 +4,24 @@ module bdc_time_map #(
     parameter int unsigned FIRST_SHIFT = 7,
     parameter int unsigned BASELINE_SHIFT = 14
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      domain_up,
-    input  logic               [bdc_pkg::COUNT_W-1:0] seen_count,
-    input  bdc_pkg::bdc_time_t                        system_time,
-    input  logic               [bdc_pkg::EPOCH_W-1:0] epoch,
-    input  logic                                      jump_next,
-    output map_t                                      map
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         domain_up,
+    input  logic               [   bdc_pkg::COUNT_W-1:0] seen_count,
+    input  bdc_pkg::bdc_time_t                           system_time,
+    input  logic               [   bdc_pkg::EPOCH_W-1:0] epoch,
+    input  logic                                         jump_next,
+    // sum of the applied rate, and the skew that the rate adds
+    input  logic               [bdc_pkg::RATE_SUM_W-1:0] rate_sum,
+    input  logic signed        [    bdc_pkg::SKEW_W-1:0] rate_skew,
+    output map_t                                         map
 );
 
   localparam int unsigned HalfW = 32;
   localparam int unsigned CountW = bdc_pkg::COUNT_W;
   localparam int unsigned EpochW = bdc_pkg::EPOCH_W;
   localparam int unsigned SkewW = bdc_pkg::SKEW_W;
+  localparam int unsigned RateSumW = bdc_pkg::RATE_SUM_W;
   localparam int unsigned Window = Cfg.map_window;
   localparam int unsigned IndexW = $clog2(Window + 1);
   localparam int unsigned WindowShift = $clog2(Window);
@@ -50,47 +54,52 @@ module bdc_time_map #(
   assign arrival = domain_up && (seen_q[0] != seen_prev);
 
   // stage a, capture count and time
-  logic                            a_valid;
-  logic               [CountW-1:0] a_count;
-  bdc_pkg::bdc_time_t              a_time;
-  logic               [EpochW-1:0] a_epoch;
+  logic                              a_valid;
+  logic               [  CountW-1:0] a_count;
+  bdc_pkg::bdc_time_t                a_time;
+  logic               [  EpochW-1:0] a_epoch;
+  logic               [RateSumW-1:0] a_rate_sum;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_valid <= 1'b0;
       a_count <= '0;
-      a_time  <= '0;
+      a_time <= '0;
       a_epoch <= '0;
+      a_rate_sum <= '0;
     end else begin
       a_valid <= arrival;
       if (arrival) begin
         a_count <= seen_q;
-        a_time  <= system_time;
+        a_time <= system_time;
         a_epoch <= epoch;
+        a_rate_sum <= rate_sum;
       end
     end
   end
 
   // stage b, sequence and window index
-  logic                            tracking;
-  logic               [CountW-1:0] expected;
-  logic               [EpochW-1:0] last_epoch;
-  logic               [IndexW-1:0] index;
-  logic                            a_in_sequence;
-  logic                            a_first;
+  logic                              tracking;
+  logic               [  CountW-1:0] expected;
+  logic               [  EpochW-1:0] last_epoch;
+  logic               [  IndexW-1:0] index;
+  logic                              a_in_sequence;
+  logic                              a_first;
 
-  logic                            b_valid;
-  logic                            b_first;
-  logic                            b_joined;
-  logic               [IndexW-1:0] b_index;
-  logic               [CountW-1:0] b_count;
-  logic               [ HalfW-1:0] b_arrival;
+  logic                              b_valid;
+  logic                              b_first;
+  logic                              b_joined;
+  logic               [  IndexW-1:0] b_index;
+  logic               [  CountW-1:0] b_count;
+  logic               [   HalfW-1:0] b_arrival;
 
   // full time of the window's first arrival, and a copy for publishing taken
   // at its last arrival, before the next window can overwrite it
-  bdc_pkg::bdc_time_t              base_time;
-  bdc_pkg::bdc_time_t              hold_time;
-  logic               [EpochW-1:0] b_epoch;
+  bdc_pkg::bdc_time_t                base_time;
+  bdc_pkg::bdc_time_t                hold_time;
+  logic               [RateSumW-1:0] base_rate_sum;
+  logic               [RateSumW-1:0] hold_rate_sum;
+  logic               [  EpochW-1:0] b_epoch;
 
   // An arrival out of sequence only restarts tracking. Its time is not a
   // count edge (a jump after a reset, or a step), so no window starts on it.
@@ -101,20 +110,22 @@ module bdc_time_map #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tracking   <= 1'b0;
-      expected   <= '0;
-      last_epoch <= '0;
-      index      <= IndexW'(Window);
-      rejoin     <= 1'b0;
-      b_valid    <= 1'b0;
-      b_first    <= 1'b0;
-      b_joined   <= 1'b0;
-      b_index    <= '0;
-      b_count    <= '0;
-      b_arrival  <= '0;
-      base_time  <= '0;
-      hold_time  <= '0;
-      b_epoch    <= '0;
+      tracking      <= 1'b0;
+      expected      <= '0;
+      last_epoch    <= '0;
+      index         <= IndexW'(Window);
+      rejoin        <= 1'b0;
+      b_valid       <= 1'b0;
+      b_first       <= 1'b0;
+      b_joined      <= 1'b0;
+      b_index       <= '0;
+      b_count       <= '0;
+      b_arrival     <= '0;
+      base_time     <= '0;
+      hold_time     <= '0;
+      base_rate_sum <= '0;
+      hold_rate_sum <= '0;
+      b_epoch       <= '0;
     end else begin
       b_valid <= a_valid && a_in_sequence && domain_up;
       if (!domain_up) begin
@@ -136,13 +147,18 @@ module bdc_time_map #(
             b_joined <= rejoin;
             rejoin   <= 1'b1;
           end
-          b_count   <= a_count;
-          b_arrival <= {a_time.ns[15:0], a_time.frac[HalfW-1:ResidualShift]};
+          b_count <= a_count;
+          // arrivals are compared at the nominal rate, so a rate change in
+          // the window does not bias the earliest
+          b_arrival <= {a_time.ns[15:0], a_time.frac[HalfW-1:ResidualShift]} -
+              a_rate_sum[RateSumW-1:ResidualShift];
           if (a_first) begin
             base_time <= a_time;
+            base_rate_sum <= a_rate_sum;
           end
           if (index == IndexW'(Window - 1)) begin
             hold_time <= base_time;
+            hold_rate_sum <= base_rate_sum;
           end
           b_epoch <= a_epoch;
         end
@@ -343,6 +359,7 @@ module bdc_time_map #(
   logic               [CountW-1:0] map_count;
   bdc_pkg::bdc_time_t              map_at;
   logic signed        [ SkewW-1:0] map_skew;
+  logic signed        [ SkewW-1:0] map_skew_nominal;
   logic                            skew_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -380,17 +397,29 @@ module bdc_time_map #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      map_valid <= 1'b0;
-      map_count <= '0;
-      map_at    <= '0;
-      map_skew  <= '0;
+      map_valid        <= 1'b0;
+      map_count        <= '0;
+      map_at           <= '0;
+      map_skew_nominal <= '0;
     end else if (!domain_up || jump_next) begin
       map_valid <= 1'b0;
     end else if (publish) begin
-      map_valid <= publish_ok && skew_valid;
-      map_count <= hold_count;
-      map_at    <= {k_ns_hi, j_ns_lo, i_frac};
-      map_skew  <= skew;
+      map_valid        <= publish_ok && skew_valid;
+      map_count        <= hold_count;
+      map_at           <= {k_ns_hi, j_ns_lo, i_frac};
+      map_skew_nominal <= skew;
+    end
+  end
+
+  // The period is kept at the nominal rate, and the skew of the rate is added
+  // on every cycle, so a rate change reaches the map at once.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_skew <= '0;
+    end else if (domain_up && !jump_next && publish) begin
+      map_skew <= skew + rate_skew;
+    end else begin
+      map_skew <= map_skew_nominal + rate_skew;
     end
   end
 
@@ -402,14 +431,15 @@ module bdc_time_map #(
   // Period over a baseline that doubles from 2^FIRST_SHIFT counts up to
   // 2^BASELINE_SHIFT counts on one anchor, so the map is usable soon after a
   // reset and reaches full accuracy later. At full length the anchor moves on.
-  logic               baseline_run;
-  logic [BaselineW:0] baseline_windows;
-  logic [BaselineW:0] baseline_target;
-  logic [ ShiftW-1:0] baseline_shift;
-  logic               baseline_full;
-  logic [  HalfW-1:0] anchor_frac;
-  logic [  HalfW-1:0] anchor_ns;
-  logic               baseline_end;
+  logic                baseline_run;
+  logic [ BaselineW:0] baseline_windows;
+  logic [ BaselineW:0] baseline_target;
+  logic [  ShiftW-1:0] baseline_shift;
+  logic                baseline_full;
+  logic [   HalfW-1:0] anchor_frac;
+  logic [   HalfW-1:0] anchor_ns;
+  logic [RateSumW-1:0] anchor_rate_sum;
+  logic                baseline_end;
 
   assign baseline_target = (BaselineW + 1)'(1) << (baseline_shift - ShiftW'(WindowShift));
   assign baseline_full = baseline_shift == ShiftW'(BASELINE_SHIFT);
@@ -423,6 +453,7 @@ module bdc_time_map #(
       baseline_shift   <= ShiftW'(FIRST_SHIFT);
       anchor_frac      <= '0;
       anchor_ns        <= '0;
+      anchor_rate_sum  <= '0;
     end else if (!domain_up) begin
       baseline_run   <= 1'b0;
       baseline_shift <= ShiftW'(FIRST_SHIFT);
@@ -434,6 +465,7 @@ module bdc_time_map #(
         baseline_windows <= '0;
         anchor_frac      <= i_frac;
         anchor_ns        <= j_ns_lo;
+        anchor_rate_sum  <= hold_rate_sum;
       end else begin
         baseline_windows <= baseline_windows + 1'b1;
         if (baseline_end) begin
@@ -445,75 +477,94 @@ module bdc_time_map #(
     end
   end
 
-  logic                      q1_valid;
-  logic        [  HalfW-1:0] q1_frac;
-  logic                      q1_borrow;
-  logic        [  HalfW-1:0] q1_now_ns;
-  logic        [  HalfW-1:0] q1_anchor_ns;
-  logic        [ ShiftW-1:0] q1_shift;
-  logic                      q2_valid;
-  logic        [  HalfW-1:0] q2_ns;
-  logic        [  HalfW-1:0] q2_frac;
-  logic                      q2_round_carry;
-  logic        [ ShiftW-1:0] q2_shift;
-  logic                      q3_valid;
-  logic        [  HalfW-1:0] q3_ns;
-  logic        [  HalfW-1:0] q3_frac;
-  logic                      q3_round_carry;
-  logic        [ ShiftW-1:0] q3_shift;
-  logic                      q4_valid;
-  logic        [2*HalfW-1:0] q4_deviation;
-  logic        [ ShiftW-1:0] q4_shift;
-  logic                      q5_valid;
-  logic signed [2*HalfW-1:0] q5_skew;
+  localparam int unsigned SumHighW = RateSumW - HalfW;
+
+  logic                       q1_valid;
+  logic        [   HalfW-1:0] q1_frac;
+  logic                       q1_borrow;
+  logic        [   HalfW-1:0] q1_now_ns;
+  logic        [   HalfW-1:0] q1_anchor_ns;
+  logic        [   HalfW-1:0] q1_sum_lo;
+  logic                       q1_sum_borrow;
+  logic        [SumHighW-1:0] q1_sum_hi_now;
+  logic        [SumHighW-1:0] q1_sum_hi_anchor;
+  logic        [  ShiftW-1:0] q1_shift;
+  logic                       q2_valid;
+  logic        [   HalfW-1:0] q2_ns;
+  logic        [   HalfW-1:0] q2_frac;
+  logic                       q2_frac_borrow;
+  logic signed [SumHighW-1:0] q2_sum_hi;
+  logic        [  ShiftW-1:0] q2_shift;
+  logic                       q3_valid;
+  logic        [   HalfW-1:0] q3_ns;
+  logic        [   HalfW-1:0] q3_frac;
+  logic                       q3_round_carry;
+  logic        [  ShiftW-1:0] q3_shift;
+  logic                       q4_valid;
+  logic        [ 2*HalfW-1:0] q4_deviation;
+  logic        [  ShiftW-1:0] q4_shift;
+  logic                       q5_valid;
+  logic signed [ 2*HalfW-1:0] q5_skew;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q1_valid       <= 1'b0;
-      q1_frac        <= '0;
-      q1_borrow      <= 1'b0;
-      q1_now_ns      <= '0;
-      q1_anchor_ns   <= '0;
-      q1_shift       <= '0;
-      q2_valid       <= 1'b0;
-      q2_ns          <= '0;
-      q2_frac        <= '0;
-      q2_round_carry <= 1'b0;
-      q2_shift       <= '0;
-      q3_valid       <= 1'b0;
-      q3_ns          <= '0;
-      q3_frac        <= '0;
-      q3_round_carry <= 1'b0;
-      q3_shift       <= '0;
-      q4_valid       <= 1'b0;
-      q4_deviation   <= '0;
-      q4_shift       <= '0;
-      q5_valid       <= 1'b0;
-      q5_skew        <= '0;
+      q1_valid         <= 1'b0;
+      q1_frac          <= '0;
+      q1_borrow        <= 1'b0;
+      q1_now_ns        <= '0;
+      q1_anchor_ns     <= '0;
+      q1_sum_lo        <= '0;
+      q1_sum_borrow    <= 1'b0;
+      q1_sum_hi_now    <= '0;
+      q1_sum_hi_anchor <= '0;
+      q1_shift         <= '0;
+      q2_valid         <= 1'b0;
+      q2_ns            <= '0;
+      q2_frac          <= '0;
+      q2_frac_borrow   <= 1'b0;
+      q2_sum_hi        <= '0;
+      q2_shift         <= '0;
+      q3_valid         <= 1'b0;
+      q3_ns            <= '0;
+      q3_frac          <= '0;
+      q3_round_carry   <= 1'b0;
+      q3_shift         <= '0;
+      q4_valid         <= 1'b0;
+      q4_deviation     <= '0;
+      q4_shift         <= '0;
+      q5_valid         <= 1'b0;
+      q5_skew          <= '0;
     end else begin
       q1_valid <= baseline_end;
       if (baseline_end) begin
         {q1_borrow, q1_frac} <= {1'b0, i_frac} - {1'b0, anchor_frac};
-        q1_now_ns            <= j_ns_lo;
-        q1_anchor_ns         <= anchor_ns;
-        q1_shift             <= baseline_shift;
+        q1_now_ns <= j_ns_lo;
+        q1_anchor_ns <= anchor_ns;
+        {q1_sum_borrow, q1_sum_lo} <= {1'b0, hold_rate_sum[HalfW-1:0]} -
+            {1'b0, anchor_rate_sum[HalfW-1:0]};
+        q1_sum_hi_now <= hold_rate_sum[RateSumW-1:HalfW];
+        q1_sum_hi_anchor <= anchor_rate_sum[RateSumW-1:HalfW];
+        q1_shift <= baseline_shift;
       end
 
-      // half a unit of the result for rounding
+      // the rate's share of the baseline is taken out
       q2_valid <= q1_valid && domain_up;
       q2_ns <= q1_now_ns - q1_anchor_ns - HalfW'(q1_borrow);
-      {q2_round_carry, q2_frac} <= {1'b0, q1_frac} + ((HalfW + 1)'(1) << (q1_shift - 1'b1));
+      {q2_frac_borrow, q2_frac} <= {1'b0, q1_frac} - {1'b0, q1_sum_lo};
+      q2_sum_hi <= q1_sum_hi_now - q1_sum_hi_anchor - SumHighW'(q1_sum_borrow);
       q2_shift <= q1_shift;
 
-      // less the nominal length of the baseline
+      // half a unit of the result for rounding
       q3_valid <= q2_valid && domain_up;
-      q3_ns <= q2_ns - (bdc_pkg::GMII_PERIOD_NS << q2_shift);
-      q3_frac <= q2_frac;
-      q3_round_carry <= q2_round_carry;
+      q3_ns <= q2_ns - HalfW'(q2_sum_hi) - HalfW'(q2_frac_borrow);
+      {q3_round_carry, q3_frac} <= {1'b0, q2_frac} + ((HalfW + 1)'(1) << (q2_shift - 1'b1));
       q3_shift <= q2_shift;
 
+      // less the nominal length of the baseline
       q4_valid <= q3_valid && domain_up;
-      q4_deviation <= {q3_ns + HalfW'(q3_round_carry), q3_frac};
+      q4_deviation <= {
+        q3_ns - (bdc_pkg::GMII_PERIOD_NS << q3_shift) + HalfW'(q3_round_carry), q3_frac
+      };
       q4_shift <= q3_shift;
 
       q5_valid <= q4_valid && domain_up;

@@ -146,6 +146,73 @@ module bdc_timebase #(
     end
   end
 
+  // Sum of the applied rate, in step with the published fraction, so the maps
+  // can take the rate out of a span of system time. Only differences are
+  // used, so it wraps and ignores steps and loads.
+  localparam int unsigned RateSumW = bdc_pkg::RATE_SUM_W;
+
+  logic signed [bdc_pkg::RATE_W-1:0] rate_applied;
+  logic        [          HalfW-1:0] rate_sum_lo;
+  logic                              rate_sum_carry;
+  logic                              rate_sign;
+  logic        [ RateSumW-HalfW-1:0] rate_sum_hi;
+  logic        [          HalfW-1:0] rate_sum_lo_delay1;
+  logic        [          HalfW-1:0] rate_sum_lo_delay2;
+  logic        [ RateSumW-HalfW-1:0] rate_sum_hi_delay1;
+  logic        [       RateSumW-1:0] rate_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_applied       <= '0;
+      rate_sum_lo        <= '0;
+      rate_sum_carry     <= 1'b0;
+      rate_sign          <= 1'b0;
+      rate_sum_hi        <= '0;
+      rate_sum_lo_delay1 <= '0;
+      rate_sum_lo_delay2 <= '0;
+      rate_sum_hi_delay1 <= '0;
+    end else begin
+      rate_applied <= rate;
+      {rate_sum_carry, rate_sum_lo} <= {1'b0, rate_sum_lo} + {1'b0, $unsigned(rate_applied)};
+      rate_sign <= rate_applied[bdc_pkg::RATE_W-1];
+      rate_sum_hi <= rate_sum_hi + {(RateSumW - HalfW) {rate_sign}} +
+          (RateSumW - HalfW)'(rate_sum_carry);
+      rate_sum_lo_delay1 <= rate_sum_lo;
+      rate_sum_lo_delay2 <= rate_sum_lo_delay1;
+      rate_sum_hi_delay1 <= rate_sum_hi;
+    end
+  end
+
+  assign rate_sum = {rate_sum_hi_delay1, rate_sum_lo_delay2};
+
+  // The period of a GMII clock in system time is its period at the nominal
+  // rate times 1 + rate / (25/12 ns x 2^32), so the rate adds 96/25 of itself
+  // to the skew. The factor is taken as 4 - 41/256, within 0.004 %.
+  logic signed [          HalfW-1:0] skew_rate_40;
+  logic signed [          HalfW-1:0] skew_rate_41;
+  logic signed [          HalfW-1:0] skew_rate_part;
+  logic signed [bdc_pkg::RATE_W-1:0] skew_rate_base [3];
+  logic signed [bdc_pkg::SKEW_W-1:0] rate_skew;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skew_rate_40   <= '0;
+      skew_rate_41   <= '0;
+      skew_rate_part <= '0;
+      skew_rate_base <= '{default: '0};
+      rate_skew      <= '0;
+    end else begin
+      skew_rate_base[0] <= rate;
+      skew_rate_base[1] <= skew_rate_base[0];
+      skew_rate_base[2] <= skew_rate_base[1];
+      skew_rate_40 <= (rate <<< 5) + (rate <<< 3);
+      skew_rate_41 <= skew_rate_40 + skew_rate_base[0];
+      // divide by 256, to nearest with ties to even
+      skew_rate_part <= (skew_rate_41 + 32'sd127 + $signed({31'b0, skew_rate_41[8]})) >>> 8;
+      rate_skew <= bdc_pkg::SKEW_W'((skew_rate_base[2] <<< 2) - skew_rate_part);
+    end
+  end
+
   // fraction with the modulo-12 remainder
   logic [HalfW-1:0] frac;
   logic             frac_carry;
@@ -291,6 +358,8 @@ module bdc_timebase #(
         .system_time(system_time),
         .epoch      (epoch),
         .jump_next  (jump_next),
+        .rate_sum   (rate_sum),
+        .rate_skew  (rate_skew),
         .map        (domain_map[d])
     );
   end

@@ -64,6 +64,126 @@ function automatic bit settled(input int d);
   return real'(core_posedge_fs - settle_start_fs[d]) / 1.0e6 > SettleNs;
 endfunction
 
+// Full-scale rate changes. A map converts with the rate that runs now, so a
+// count before the change, converted after it, is off by the change of the
+// period for every count between the two. Requests of the 20 us after such a
+// change are therefore not held to the bound, and forward probes check the
+// maps instead.
+localparam longint RateSkipEdges = 9_600;
+localparam longint RateNearEdges = 480;
+
+bit     rate_hold;
+longint rate_walker_value;
+longint rate_jump_edges;
+real    rate_jump_period_ps;
+longint rate_skips;
+int     rate_jump_number;
+
+typedef struct {
+  int                 domain;
+  logic [COUNT_W-1:0] count;
+  units_t             expected;
+  longint             made;
+  int                 generation;
+  int                 jump_number;
+} probe_entry_t;
+
+probe_entry_t probe_queue           [$];
+bit           probe_active;
+longint       forward_checks;
+longint       forward_near_checks;
+real          forward_worst_ps;
+real          forward_near_worst_ps;
+real          forward_sum_sq;
+
+function automatic bit after_rate_jump(input longint request_edges);
+  return rate_jump_edges >= 0 && request_edges > rate_jump_edges &&
+      request_edges <= rate_jump_edges + RateSkipEdges;
+endfunction
+
+task automatic jump_rate(input longint value);
+  @(negedge clk);
+  rate_jump_period_ps = 8000.0 * magnitude(real'(value - longint'($signed(rate)))) /
+      (4294967296.0 * 25.0 / 12.0);
+  rate_jump_edges = core_edges;
+  rate_jump_number++;
+  ctrl.rate_valid = 1'b1;
+  ctrl.rate = RATE_W'(value);
+  @(negedge clk);
+  ctrl.rate_valid = 1'b0;
+endtask
+
+// A probe converts a count 2,000 to 2,500 counts ahead of the map, about the
+// lead time plus the offset of a launch, and is held against the true edge
+// when that count comes. In the first microsecond after a rate change the map
+// can still have an anchor from before it, for up to 72 counts.
+always @(negedge clk) begin
+  probe_entry_t entry;
+  real error_ps;
+  real allowed_ps;
+  logic [BufferBits-1:0] index;
+  if (!rst_n) begin
+    probe_queue.delete();
+  end else begin
+    for (int i = probe_queue.size() - 1; i >= 0; i--) begin
+      entry = probe_queue[i];
+      index = slot(longint'(entry.count));
+      // a probe made before a change cannot know of it
+      if (entry.generation != domain_generation[entry.domain] ||
+          entry.jump_number != rate_jump_number || core_edges - entry.made > 12_000) begin
+        probe_queue.delete(i);
+      end else if (domain_count_log[entry.domain][index] == entry.count &&
+                   domain_gen_log[entry.domain][index] == entry.generation) begin
+        probe_queue.delete(i);
+        if (count_error(entry.domain, entry.count, entry.expected, error_ps)) begin
+          if (entry.made - rate_jump_edges <= RateNearEdges) begin
+            forward_near_checks++;
+            allowed_ps = MapBoundPs + 72.0 * rate_jump_period_ps;
+            if (magnitude(error_ps) > forward_near_worst_ps)
+              forward_near_worst_ps = magnitude(error_ps);
+          end else begin
+            forward_checks++;
+            allowed_ps = MapBoundPs;
+            forward_sum_sq += error_ps * error_ps;
+            if (magnitude(error_ps) > forward_worst_ps) forward_worst_ps = magnitude(error_ps);
+          end
+          if (magnitude(error_ps) > allowed_ps)
+            fail($sformatf(
+                 "domain %0d count %0d converted %0d edges after a rate change is %0.1f ps off",
+                 entry.domain,
+                 entry.count,
+                 entry.made - rate_jump_edges,
+                 error_ps
+                 ));
+        end
+      end
+    end
+  end
+end
+
+task automatic probe_driver();
+  logic [31:0] state;
+  state = seed_stream(5);
+  forever begin
+    repeat (int'(draw(state, 300)) + 100) @(negedge clk);
+    if (probe_active && rst_n) begin
+      for (int d = 0; d < 2; d++) begin
+        probe_entry_t  entry;
+        bdc_time_map_t m;
+        m = domain_map[d];
+        if (m.valid && settled(d)) begin
+          entry.domain = d;
+          entry.count = m.count + COUNT_W'(draw(state, 501) + 2000);
+          entry.made = core_edges;
+          entry.generation = domain_generation[d];
+          entry.jump_number = rate_jump_number;
+          if (c2t_expected(m, entry.count, entry.expected)) probe_queue.push_back(entry);
+        end
+      end
+    end
+  end
+endtask
+
 // new maps, convergence and invalidation
 always @(negedge clk) begin
   bdc_time_map_t m;
@@ -173,7 +293,9 @@ always @(negedge clk) begin
             fail($sformatf(
                  "count-to-time %h expected %h", {c2t_rsp.at.ns, c2t_rsp.at.frac}, expected));
           // until the full baseline the bound grows with the distance from the map
-          if (entry.past && !settled(
+          if (entry.past && after_rate_jump(entry.due - CountToTimeLatency)) begin
+            rate_skips++;
+          end else if (entry.past && !settled(
                   entry.domain
               ) && count_error(
                   entry.domain, entry.count, {c2t_rsp.at.ns, c2t_rsp.at.frac}, error_ps
@@ -283,7 +405,11 @@ always @(negedge clk) begin
               t2c_ties++;
             else fail($sformatf("time-to-count %0d expected %0d", t2c_rsp.count, expected));
           end
-          if (entry.past && edge_distance(entry.domain, t2c_rsp.count, entry.ns, own_ps)) begin
+          if (entry.past && after_rate_jump(entry.due - TimeToCountLatency)) begin
+            rate_skips++;
+          end else if (entry.past && edge_distance(
+                  entry.domain, t2c_rsp.count, entry.ns, own_ps
+              )) begin
             known   = 1'b1;
             best_ps = own_ps;
             nearest = t2c_rsp.count;
@@ -457,7 +583,7 @@ task automatic rate_walker();
   value = 268_435;
   forever begin
     @(negedge clk);
-    if (rst_n) begin
+    if (rst_n && !rate_hold) begin
       ctrl.rate_valid = 1'b1;
       ctrl.rate = RATE_W'(value);
       @(negedge clk);
@@ -466,6 +592,7 @@ task automatic rate_walker();
     value = value + longint'(draw(state, 8949)) - 4474;
     if (value > 447_392) value = 447_392;
     if (value < -447_392) value = -447_392;
+    rate_walker_value = value;
     repeat (15_000) @(negedge clk);
   end
 endtask
@@ -500,7 +627,7 @@ endtask
 task automatic run_map();
   logic [31:0] state;
   state = seed_stream(2);
-  watchdog_limit = 500_000;
+  watchdog_limit = 900_000;
   domain_ppm[0] = 100.0;
   domain_ppm[1] = -100.0;
   for (int d = 2; d < Domains; d++) domain_ppm[d] = real'(int'(draw(state, 201)) - 100);
@@ -518,12 +645,23 @@ task automatic run_map();
   epoch_seen = '0;
   jump_fs = 0;
   first_cycle_domain = -1;
+  rate_hold = 1'b0;
+  rate_jump_edges = -1;
+  rate_skips = 0;
+  rate_jump_number = 0;
+  probe_active = 1'b0;
+  forward_checks = 0;
+  forward_near_checks = 0;
+  forward_worst_ps = 0.0;
+  forward_near_worst_ps = 0.0;
+  forward_sum_sq = 0.0;
 
   core_reset(4, 0.3);
   map_monitor = 1'b1;
   fork
     rate_walker();
     request_driver();
+    probe_driver();
   join_none
 
   // domains start at scattered times
@@ -549,6 +687,18 @@ task automatic run_map();
   for (int d = 0; d < Domains; d++)
     if (converge_waiting[d] || rejoin_waiting[d])
       fail($sformatf("domain %0d did not return after steps and reset", d));
+
+  // the rate to +500 ppm and 300 us later to -500 ppm, then back to the walk
+  rate_hold = 1'b1;
+  probe_active = 1'b1;
+  jump_rate(RateLimit);
+  #(300_000.0 + real'(draw(state, 1000)));
+  jump_rate(-RateLimit);
+  #(300_000.0 + real'(draw(state, 1000)));
+  probe_active = 1'b0;
+  jump_rate(rate_walker_value);
+  rate_hold = 1'b0;
+  #(25_000.0);
 
   // core reset in mid-traffic, then requests in the first cycle after it
   drive_requests = 1'b0;
@@ -593,7 +743,16 @@ task automatic run_map();
       t2c_exact_checks, t2c_ties, t2c_rejects, t2c_true_checks, t2c_true_near);
   $display("bdc_timebase_tb: convergence worst %0.1f ns, return after step worst %0.1f ns",
            converge_worst_ns, rejoin_worst_ns);
+  $display(
+      "bdc_timebase_tb: forward conversions across full-scale rate changes, %0d probes: worst %0.1f ps, rms %0.1f ps",
+      forward_checks, forward_worst_ps, $sqrt(forward_sum_sq / real'(forward_checks)));
+  $display(
+      "bdc_timebase_tb: forward conversions made in the first microsecond after a change, %0d probes: worst %0.1f ps",
+      forward_near_checks, forward_near_worst_ps);
+  $display("bdc_timebase_tb: %0d past-count checks skipped in the 20 us after a rate change",
+           rate_skips);
   if (map_samples < 1000 || c2t_samples < 5000 || t2c_true_checks < 5000
-      || c2t_rejects < 100 || t2c_rejects < 100 || first_cycle_checks < 2 || fresh_checks < 6)
+      || c2t_rejects < 100 || t2c_rejects < 100 || first_cycle_checks < 2 || fresh_checks < 6
+      || forward_checks < 500)
     fail("too few measurements");
 endtask

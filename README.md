@@ -89,8 +89,9 @@ fully built, and "Known issues" lists failing tests.
 | --- | --- | --- | --- |
 | Launch error of every cyclic frame at the pins | 3.825 ns at worst over 396 frames | one 8 ns slot | `make test`, `top_launch` |
 | Launch error with the acyclic queue full (all eight DMA slots held, both rings) | 3.825 ns at worst over 594 cyclic frames | one 8 ns slot | `make test`, `top_dma_launch` (both simulators, seed 1) |
-| Time map error, worst and RMS | 50.2 ps and 24.0 ps | about 0.1 ns | `make test`, `timebase_map` |
-| Timestamp error after calibration, worst | 62.6 ps plus the 8 ns quantization | one 8 ns period | `make test`, `timebase_map` |
+| Time map error, worst and RMS | 53.6 ps and 24.5 ps | about 0.1 ns | `make test`, `timebase_map` |
+| Timestamp error after calibration, worst | 57.3 ps plus the 8 ns quantization | one 8 ns period | `make test`, `timebase_map` |
+| Time map error 2,000 to 2,500 counts ahead, from 1 µs after a rate change of ±500 ppm | 59.7 ps | about 0.1 ns | `make test`, `timebase_map` |
 | Main device against the reference, 2,000 servo updates | 1.03 ns RMS, 3.33 ns worst | 10 ns RMS | `make test`, `servo_real` |
 | Segment delay against the true delay after 16 rounds, DC engine alone, 8 ns quantization and 2 ns jitter | 1.735 ns at worst | ±3 ns | `make test`, `dc_precise` |
 | Segment delay against the true delay after 16 rounds at the top level, a 256-node ring over ±100 ppm and an 8-node ring measured together, 15 node times wrapping 2^32 ns in mid-round | 1.627 ns at worst on the 256-node ring, 0.781 ns on the 8-node ring, 0.593 ns RMS over 266 segments | ±3 ns | `make test TEST=top_dc_delay` (four-state, seed 1; Verilator gave the same on an earlier tree) |
