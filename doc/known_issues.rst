@@ -448,7 +448,11 @@ Weaknesses
        time. A count from before a rate change converted after it is off by
        the change of the period for every count between the two, so an
        ingress or egress timestamp taken across a large rate change carries
-       that error.
+       that error. A frame requested before a rate change keeps the launch
+       count converted at its lead point, so it leaves off by the change of
+       the period for every count from the change to its launch (about 4 ns
+       for a change of 500 ppm 8 µs before the launch). The maps cannot mend
+       this, because the count is no longer converted after the request.
    * - Tag tracker
      - A non-cyclic frame takes the mode the tracker sees when it takes the
        frame's release from the gate's queue, a few cycles after the gate's

@@ -222,9 +222,9 @@ output, in whole nanoseconds.
 Figure                                            Measured           Test
 ================================================  =================  ==============
 sync edge time less its programmed time           4 to 6 ns          ``sync_io``
-sync edges checked to the core cycle, per seed    396 to 453         ``sync_io``
-first sample of a latch edge after the pin edge   0.001 to 2.082 ns  ``sync_io``
-latch edges recorded, per seed                    663 to 703         ``sync_io``
+sync edges checked to the core cycle, per seed    465 to 519         ``sync_io``
+first sample of a latch edge after the pin edge   0.001 to 2.083 ns  ``sync_io``
+latch edges recorded, per seed                    643 to 690         ``sync_io``
 ================================================  =================  ==============
 
 Points the specification leaves open
