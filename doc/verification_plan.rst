@@ -126,7 +126,8 @@ Unit tests
      - exists
    * - ``timebase_exact``, ``timebase_map``
      - time step of 25/12 ns with the modulo-12 remainder, rate and step,
-       time maps for the GMII domains
+       time maps for the GMII domains, conversions ahead through rate
+       changes of ±500 ppm
      - exists
    * - ``mac_unit``
      - port MAC, timed transmit, receive checks, statistics, clock crossings
