@@ -239,7 +239,7 @@ metastable first stage, which simulation does not show.
 "Interface", section Sync outputs, does not say when a rise and a fall fall on
 the same edge, which a width below one core period gives. The unit sends one
 core period. It also does not say which boundary a change of ``SLOW`` waits
-for, what a step or load does to a pulse, or at what instant in the cycle the
-settings are taken. This page gives the unit's rules. The section's "low while
+for, what a step or load does to a pulse in progress, or at what instant in
+the cycle the settings are taken. This page gives the unit's rules. The section's "low while
 the ring is not running" is followed as written, so a ring disabled in
 mid-pulse cuts the pulse short.
