@@ -140,3 +140,15 @@ top_break_sweep_pieces_SIMS := sim4
 # returns that meet a due input swap
 TESTS += top_image_due
 $(eval $(call top_test,image_due,1500000))
+
+# cases at the pins: overlapping register accesses, receive without
+# preamble, port statistics, port enable, a frame after a receive reset and
+# the time rate read back
+DEFECT_A_TESTS := d01_axil_overlap d02_no_preamble d03_port_stats d04_port_disable d05_rx_reset_frame d17_time_rate
+TESTS += $(addprefix top_,$(DEFECT_A_TESTS))
+$(eval $(call top_test,d01_axil_overlap,200000))
+$(eval $(call top_test,d02_no_preamble,1000000))
+$(eval $(call top_test,d03_port_stats,800000))
+$(eval $(call top_test,d04_port_disable,1000000))
+$(eval $(call top_test,d05_rx_reset_frame,800000))
+$(eval $(call top_test,d17_time_rate,300000))
