@@ -228,10 +228,12 @@ endtask
 
 // item 2: a good 96-byte frame with zero to seven preamble bytes before the
 // SFD on every port is counted once in FRAMES_IN; then a one-node ring whose
-// S port PHY passes no preamble returns every frame
+// S port PHY passes no preamble gets every frame back
 task automatic test_d02_no_preamble();
   longint unsigned last[RINGS];
   int unsigned span[RINGS];
+  logic [31:0] frames_before;
+  logic [31:0] frames_after;
   reset_all();
   build_ring(0, 1, 16);
   wait_ready();
@@ -254,25 +256,33 @@ task automatic test_d02_no_preamble();
   logged_errors.delete();
   expected_errors.delete();
 
-  // returns with no preamble
+  // returns with no preamble; the frames above leave the scoreboard's box
+  u_ring0.u_phy_s.returned.frames.delete();
   calibrate_time();
   phy_preamble(1, 0);
-  small_ring(0, 1, 40_000, 200_000);
+  small_ring(0, 1, 40_000, 100_000);
+  stat_read(1, STAT_FRAMES_IN, frames_before);
   start_ring(0);
   ring_used = '{1'b1, 1'b0};
   last = '{4, 0};
   span = '{416, 0};
   run_rings(last, span);
   summary();
-  check(frames_returned[0] == 3 * 5, $sformatf(
-        "%0d of 15 frames returned through a PHY that passes no preamble", frames_returned[0]));
+
+  // past every deadline, each return accepted by the block
+  #120000.0;
+  stat_read(1, STAT_FRAMES_IN, frames_after);
+  check(frames_after - frames_before == 15, $sformatf(
+        "FRAMES_IN of S moved by %0d for 15 returns through a PHY that passes no preamble",
+        frames_after - frames_before));
+  check_ring_counter(0, R_FRAMES_LOST, 0, "RING_FRAMES_LOST");
   drain_errors();
   compare_errors();
 endtask
 
 // item 3: statistics at the pins. Nine cyclic frames of a one-node ring give
 // BYTES_OUT of P and BYTES_IN of S equal to the bytes counted on the pins
-// from destination address through FCS. Then on S of the idle ring, one
+// from destination address through FCS. Then on S of ring 1, one
 // frame per case: the counter of the first failing check only, FRAMES_IN for
 // every frame and the one record of that check
 typedef struct {
@@ -328,7 +338,8 @@ task automatic test_d03_port_stats();
   logged_errors.delete();
   expected_errors.delete();
 
-  // one frame per case on S of the idle ring; counter 0 is none of its own
+  // one frame per case on S of ring 1, which has no scoreboard; counter 0
+  // is none of its own
   cases = '{
       '{"a good frame", 96, INJECT_NONE, 0, -1, 0, 8'h00},
       '{"a bad FCS", 96, INJECT_BAD_FCS, 0, -1, 1, 8'h01},
@@ -347,24 +358,24 @@ task automatic test_d03_port_stats();
     frame = foreign_frame(cases[c].length, 40 + c);
     frame.inject = cases[c].inject;
     frame.inject_index = cases[c].inject_index;
-    receive_counters(1, earlier);
+    receive_counters(3, earlier);
     if (cases[c].cut_after < 0) begin
-      send_and_settle(1, frame);
+      send_and_settle(3, frame);
     end else begin
-      phy_send(1, frame);
-      wait (gmii_rx_dv[1] === 1'b1);
-      repeat (PREAMBLE_BYTES + cases[c].cut_after) @(posedge gmii_rx_clk[1]);
-      phy_set_link(1, 1'b0);
+      phy_send(3, frame);
+      wait (gmii_rx_dv[3] === 1'b1);
+      repeat (PREAMBLE_BYTES + cases[c].cut_after) @(posedge gmii_rx_clk[3]);
+      phy_set_link(3, 1'b0);
       #2000.0;
-      phy_set_link(1, 1'b1);
+      phy_set_link(3, 1'b1);
       #2000.0;
-      expect_error(8'h13, 1, '0);
+      expect_error(8'h13, 3, '0);
     end
     increments = '{1, 0, 0, 0, 0, -1};
     if (cases[c].counter > 0) increments[cases[c].counter] = 1;
     if (cases[c].code == 8'h00) increments[5] = cases[c].length + FCS_BYTES;
-    expect_receive_counters(1, earlier, increments, cases[c].name, later);
-    if (cases[c].code != 8'h00) expect_error(cases[c].code, 1, '0);
+    expect_receive_counters(3, earlier, increments, cases[c].name, later);
+    if (cases[c].code != 8'h00) expect_error(cases[c].code, 3, '0);
   end
   drain_errors();
   compare_errors();
@@ -485,7 +496,7 @@ task automatic test_d05_rx_reset_frame();
 endtask
 
 // item 17: the rate that the time advances by, from two time snapshots K
-// ticks apart: some K that the read windows allow must give the advance
+// ticks apart: the K that the read windows allow must give the advance
 // exactly, within the one fraction unit of the modulo-12 remainder
 task automatic snapshot(output longint unsigned fraction_time, output real first_edge,
                         output real last_edge);
@@ -500,7 +511,9 @@ task automatic snapshot(output longint unsigned fraction_time, output real first
   fraction_time = {high, low, fraction};
 endtask
 
-task automatic measure_rate(int rate, string what);
+// every rate within the limit that some tick count of the read windows
+// gives exactly; a wrong count leaves a remainder, so one rate is expected
+task automatic solve_rate(output int rates[$], output longint advance);
   longint unsigned first;
   longint unsigned second;
   real first_low;
@@ -509,22 +522,33 @@ task automatic measure_rate(int rate, string what);
   real second_high;
   longint fewest;
   longint most;
-  bit found;
   snapshot(first, first_low, first_high);
   #20000.0;
   snapshot(second, second_low, second_high);
+  advance = longint'(second - first);
   fewest = longint'((second_low - first_high) / CorePeriod) - 1;
-  most   = longint'((second_high - first_low) / CorePeriod) + 1;
-  found  = 1'b0;
+  most = longint'((second_high - first_low) / CorePeriod) + 1;
+  rates = {};
   for (longint ticks = fewest; ticks <= most; ticks++) begin
-    longint difference;
+    longint rest;
+    longint estimate;
     // 25/12 ns is 2^32 * 25 / 12 fraction units, 8,947,848,533 and a third
-    difference = longint'(second - first) - (ticks * 64'sd107_374_182_400 / 12) - ticks * longint'(rate);
-    if (difference >= -1 && difference <= 1) found = 1'b1;
+    rest = advance - ticks * 64'sd107_374_182_400 / 12;
+    estimate = rest / ticks;
+    for (longint guess = estimate - 1; guess <= estimate + 1; guess++) begin
+      if (guess < -4_473_924 || guess > 4_473_924) continue;
+      if (rest - ticks * guess >= -1 && rest - ticks * guess <= 1) rates.push_back(int'(guess));
+    end
   end
-  check(found, $sformatf(
-        "%s: the time did not advance by %0d per tick over %0d to %0d ticks (advance %0d)", what,
-        rate, fewest, most, second - first));
+endtask
+
+task automatic measure_rate(int rate, string what);
+  int rates[$];
+  longint advance;
+  solve_rate(rates, advance);
+  check(rate inside {rates}, $sformatf(
+        "%s: the time did not advance by %0d per tick (advance %0d, rates that fit %p)", what, rate,
+        advance, rates));
 endtask
 
 task automatic test_d17_time_rate();
@@ -557,9 +581,52 @@ task automatic test_d17_time_rate();
         "TIME_RATE reads %0d after ENABLE was cleared, %0d in force", int'(value), WrittenRate));
 endtask
 
+// item 17 with samples: a measured two-node ring feeds the servo, then
+// ENABLE is cleared while samples arrive; the time keeps the last rate, which
+// is solved from two snapshots, and TIME_RATE reads it
+task automatic test_d17_rate_servo();
+  logic [31:0] status;
+  logic [31:0] value;
+  int rates[$];
+  int held[$];
+  longint advance;
+  reset_all();
+  wait_ready();
+  calibrate_time();
+  dc_ring(0, 2, 200_000);
+  dc_servo_on();
+  start_ring(0);
+  dc_start(0);
+  dc_follow(0, 30.0e6, status);
+  check(status[2:0] == 3'(REF_DC_RUNNING), $sformatf("DC_STATUS %h, running expected", status));
+  dc_sync_cycles(20);
+  reg_read(16'h0214, status);
+  reg_read(16'h0220, value);
+  check(status[0] === 1'b1 && value > 0, $sformatf(
+        "SERVO_STATUS %h and SERVO_SAMPLES %0d after 20 cycles of reference time", status, value));
+
+  // ENABLE cleared with samples arriving
+  reg_write(16'h0200, 32'h0000_0004);
+  sync_registers();
+  solve_rate(rates, advance);
+  check(rates.size() == 1 && rates[0] != 0, $sformatf(
+        "rates that fit the advance %0d after ENABLE was cleared: %p, one non-zero rate expected",
+        advance, rates));
+  reg_read(16'h0124, value);
+  check(int'(value) inside {rates}, $sformatf(
+        "TIME_RATE reads %0d after ENABLE was cleared, the time advances by %p", int'(value), rates));
+  dc_sync_cycles(4);
+  solve_rate(held, advance);
+  check(held.size() == 1 && rates.size() == 1 && held[0] == rates[0], $sformatf("rate %p four cycles after ENABLE was cleared, %p before", held,
+                                 rates));
+  ring_write(0, R_CTRL, 32'h0);
+  sync_registers();
+endtask
+
 `BDC_TB_TEST("d01_axil_overlap", test_d01_axil_overlap())
 `BDC_TB_TEST("d02_no_preamble", test_d02_no_preamble())
 `BDC_TB_TEST("d03_port_stats", test_d03_port_stats())
 `BDC_TB_TEST("d04_port_disable", test_d04_port_disable())
 `BDC_TB_TEST("d05_rx_reset_frame", test_d05_rx_reset_frame())
 `BDC_TB_TEST("d17_time_rate", test_d17_time_rate())
+`BDC_TB_TEST("d17_rate_servo", test_d17_rate_servo())

@@ -152,3 +152,10 @@ $(eval $(call top_test,d03_port_stats,800000))
 $(eval $(call top_test,d04_port_disable,1000000))
 $(eval $(call top_test,d05_rx_reset_frame,800000))
 $(eval $(call top_test,d17_time_rate,300000))
+
+# the servo's last rate after ENABLE is cleared, once a DC measurement has
+# fed it; it spans the engine's 2^24 ns baseline
+TESTS += top_d17_rate_servo
+$(eval $(call top_test,d17_rate_servo,19000000))
+LONG_TOP_TESTS += d17_rate_servo
+top_d17_rate_servo_SIMS := sim4
