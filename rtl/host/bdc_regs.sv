@@ -330,8 +330,12 @@ module bdc_regs #(
             op_data_q <= w_data_q;
             op_strobes_q <= w_strobes_q;
             prefer_read_q <= take_write;
-            write_issued_q <= write_issued_q || take_write;
-            read_issued_q <= read_issued_q || take_read;
+            if (take_write) begin
+              write_issued_q <= 1'b1;
+            end
+            if (take_read) begin
+              read_issued_q <= 1'b1;
+            end
             engine_q <= ENGINE_DECODE;
           end
         end
@@ -558,6 +562,15 @@ module bdc_regs #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    !init_done |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
   else $error("bdc_regs: ready during the clear after reset");
+
+  // an issued access is in the engine or waiting for its response handshake
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_issued_q == (s_axil_bvalid || (engine_q != ENGINE_IDLE && op_write_q)))
+  else $error("bdc_regs: write issued but neither executing nor answered");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   read_issued_q == (s_axil_rvalid || (engine_q != ENGINE_IDLE && !op_write_q)))
+  else $error("bdc_regs: read issued but neither executing nor answered");
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(access_valid_q))
   else $error("bdc_regs: two groups addressed at once");
