@@ -37,6 +37,7 @@ rx_ready             in     1                           receive word taken
 rx_word              out    ``bdc_mac_rx_t``            receive word, status and count at eof
 link_up_core         out    1                           link status as the PHY gives it
 rx_domain_ready      out    1                           receive side out of reset
+rx_enable            in     1                           frames may start while high
 tx_domain_ready      out    1                           transmit side out of reset
 stats                out    ``bdc_mac_stats_t``         counters
 stats_clear          in     1                           clear every counter
@@ -90,10 +91,15 @@ count of the SFD cycle for launched and aborted frames, and
 Receive
 -------
 
-The receiver takes a preamble of one to seven bytes of ``0x55`` followed by
-``0xD5``. Any other start (no preamble, eight or more preamble bytes, another
-byte, or ``gmii_rx_er`` in the preamble) is ignored until ``gmii_rx_dv``
-falls. Every byte after the SFD belongs to the frame until ``gmii_rx_dv``
+The receiver takes a preamble of zero to seven bytes of ``0x55`` followed by
+``0xD5``. Any other start (eight or more preamble bytes, another byte, or
+``gmii_rx_er`` in the preamble) is ignored until ``gmii_rx_dv`` falls. A frame
+is ignored in the same way when ``rx_enable`` is low as its first byte is
+taken, and the top level drives ``rx_enable`` with the port's readiness. The
+receive side sees ``rx_enable`` through a two-stage synchronizer, which
+matches the two register stages of the data, so a frame whose ``gmii_rx_dv``
+rises from the first receive edge after ``rx_enable`` rises is received.
+Every byte after the SFD belongs to the frame until ``gmii_rx_dv``
 falls or the link is lost. The last four bytes are the FCS, which is checked
 and not delivered. ``sfd_count`` is the ``rx_count`` of the cycle in which the
 SFD was on ``gmii_rxd``, and every word of the frame carries it.
@@ -143,10 +149,10 @@ receive words the core takes and from the reports.
 ==============  ==========================================================
 Counter         Counts
 ==============  ==========================================================
-frames_out      reports with ``launched``
-bytes_out       frame bytes (without FCS) of those frames
-frames_in       received frames with no status flag
-bytes_in        delivered bytes of those frames
+frames_out      reports with ``launched`` or ``aborted``
+bytes_out       frame bytes and FCS of the frames reported ``launched``
+frames_in       received frames, failing ones included
+bytes_in        delivered bytes and FCS of the frames with no status flag
 fcs_errors      received frames with ``fcs_error``
 runts           received frames with ``runt``
 oversize        received frames with ``oversize``
@@ -156,7 +162,10 @@ overflows       received frames with ``overflow``
 late            reports with ``late``
 ==============  ==========================================================
 
-A truncated frame has no counter of its own. An event reaches its counter one
+A frame with several status flags counts only under the first of
+``overflow``, ``rx_error``, ``truncated``, ``oversize``, ``runt`` and
+``fcs_error``, the order of the error log. ``truncated`` has no counter of its
+own, so a truncated frame counts under ``frames_in`` alone. An event reaches its counter one
 core cycle after the handshake or report. ``stats_clear`` zeroes every
 counter, and an increment that reaches a counter in the same cycle as the
 clear is kept.
@@ -205,10 +214,13 @@ Reset              Effect
                    receive reset is not a link event. ``rx_domain_ready`` comes from a
                    reset synchronizer in the core domain that the domain reset clears
                    asynchronously, so a reset of any length, one shorter than a core
-                   cycle included, holds it low for at least two core cycles. A frame that the core had begun to take
-                   is closed with one zero byte and ``truncated``. A frame whose
-                   preamble starts in the first receive cycle after the release is
-                   received.
+                   cycle included, holds it low for at least two core cycles. The
+                   output stage closes a frame that the core had begun to take with
+                   one zero byte and ``truncated``. It sees the domain state through
+                   a further two-stage synchronizer, because the reset clears it
+                   asynchronously, and keeps the cut due while the core stalls. A
+                   frame whose preamble starts in the first receive cycle after the
+                   release is received while ``rx_enable`` is high.
 ``rst_n``          The receive side is reset through a synchronizer in its own
                    domain, every FIFO is flushed and the counters clear. The
                    transmitter is not reset. It sees the core reset through a
@@ -218,7 +230,7 @@ Reset              Effect
                    sent until the reset has ended. The receive side leaves reset two
                    receive edges after ``rst_n`` rises, so a frame that starts at the
                    release loses up to two preamble bytes and is received if its
-                   preamble has three bytes or more.
+                   preamble has two bytes or more and ``rx_enable`` is high.
 =================  ===================================================================
 
 A reset does not keep the inter-frame gap: a frame can follow a frame cut by a
@@ -228,19 +240,22 @@ Verification
 ------------
 
 The unit testbench ``bdc_mac_tb`` holds its own CRC-32 (a most significant
-bit first form on reversed bytes) and a receive model that predicts payload
-and status. It sends every frame length from 60 to 1514 bytes in random order
+bit first form on reversed bytes), a receive model that predicts payload and
+status, and counts the statistics as "Interface", section Port statistics,
+gives them. It sends every frame length from 60 to 1514 bytes in random order
 with random preambles and gaps, mixed with runts, oversize frames, FCS errors,
-``gmii_rx_er``, link loss and ignored preambles, while the core side applies
-random back-pressure. The transmit side is checked byte for byte on the pins,
-including preamble, SFD, FCS and gap, for random untimed frames and timed
-frames, and every report is checked. Directed cases cover exact launches on
-the twelve-byte gap, late frames (one byte short of the gap, count passed,
-count half the counter away, overlap with a long frame), an underrun, a
-receive overflow in which at least three frames find the FIFO full from start
-to end and every frame must reach the core, both sides of the statistics
-clear, a reset of each domain alone mid-frame followed by a frame at once, and
-a receive reset of 1 ns placed between two core clock edges in mid-frame,
+``gmii_rx_er``, link loss, frames without a preamble and ignored preambles,
+while the core side applies random back-pressure. The transmit side is
+checked byte for byte on the pins, including preamble, SFD, FCS and gap, for
+random untimed frames and timed frames, and every report is checked. Directed
+cases cover exact launches on the twelve-byte gap, late frames (one byte short
+of the gap, count passed, count half the counter away, overlap with a long
+frame), an underrun, a receive overflow in which at least three frames find
+the FIFO full from start to end and every frame must reach the core, both
+sides of the statistics clear, frames whose first byte is the SFD, frames that
+start while ``rx_enable`` is low (one of them still in progress when it
+rises), a reset of each domain alone mid-frame followed by a frame at once,
+and a receive reset of 1 ns placed between two core clock edges in mid-frame,
 which the core must see. A frame cut by a core
 reset must end with exactly one error byte within five transmit cycles of the
 reset, its bytes before it a prefix of the frame. A transmit reset must drop

@@ -17,6 +17,15 @@ normal mode and launches on P alone, and its redundancy events leave
 top. The DC engine and DMA frames that the return processor hands on are
 taken and dropped, because no such frame is launched.
 
+Port readiness
+--------------
+
+A port is ready to receive once its receive time map is valid and its MAC
+reports the receive domain out of reset. That readiness is
+``BDC_STATUS.RX_READY`` and also drives the MAC's ``rx_enable``, so a frame
+that starts before the port is ready, or is in progress when it becomes
+ready, is ignored by the receiver and is neither counted nor logged.
+
 Launch reports
 --------------
 

@@ -18,6 +18,7 @@ module bdc_mac #(
     output rx_t                            rx_word,
     output logic                           link_up_core,
     output logic                           rx_domain_ready,
+    input  logic                           rx_enable,
     output logic                           tx_domain_ready,
     output stats_t                         stats,
     input  logic                           stats_clear,
@@ -233,6 +234,7 @@ module bdc_mac #(
       .gmii_rx_dv(gmii_rx_dv),
       .gmii_rx_er(gmii_rx_er),
       .link_up   (link_up),
+      .enable    (rx_enable),
       .push_valid(rx_push_valid),
       .push_ready(rx_push_ready),
       .push_count(rx_push_count),
@@ -299,7 +301,7 @@ module bdc_mac #(
   else $error("bdc_mac: unknown core control output");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {tx_valid, rx_ready, stats_clear}
+      {tx_valid, rx_ready, rx_enable, stats_clear}
   ))
   else $error("bdc_mac: unknown core control input");
 

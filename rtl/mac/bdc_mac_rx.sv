@@ -10,6 +10,7 @@ module bdc_mac_rx #(
     input  logic                        gmii_rx_dv,
     input  logic                        gmii_rx_er,
     input  logic                        link_up,
+    input  logic                        enable,
     output logic                        push_valid,
     input  logic                        push_ready,
     input  logic [  FifoCountWidth-1:0] push_count,
@@ -51,6 +52,7 @@ module bdc_mac_rx #(
   gmii_sample_t                              sample_q     [InputStages];
   gmii_sample_t                              sample;
   logic                                      link_q;
+  logic                                      enable_q;
   rx_state_e                                 state_q;
   logic                    [            2:0] preamble_q;
   logic                    [ CountWidth-1:0] sfd_count_q;
@@ -63,6 +65,7 @@ module bdc_mac_rx #(
   logic                                      first_q;
   logic                                      overflow_q;
   logic                                      rx_error_q;
+  logic                                      sfd_seen;
   logic                                      take_byte;
   logic                                      deliver;
   logic                                      word_full;
@@ -100,11 +103,25 @@ module bdc_mac_rx #(
       .sync_out(link_q)
   );
 
+  // frames may start only while the core is ready for the port
+  bdc_sync_bit #(
+      .STAGES(2)
+  ) u_enable_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(enable),
+      .sync_out(enable_q)
+  );
+
   bdc_mac_crc32 u_crc (
       .crc_in (crc_q),
       .data   (sample.data),
       .crc_out(crc_next)
   );
+
+  // the preamble may be absent, so an sfd also starts a frame from idle
+  assign sfd_seen = ((state_q == RX_IDLE && enable_q) || state_q == RX_PREAMBLE) && link_q &&
+      sample.dv && !sample.er && sample.data == SfdByte;
 
   // frame byte stream, fcs held back four bytes
   assign take_byte = state_q == RX_FRAME && link_q && sample.dv;
@@ -179,10 +196,10 @@ module bdc_mac_rx #(
       case (state_q)
         RX_IDLE: begin
           if (link_q && sample.dv) begin
-            if (sample.data == PreambleByte && !sample.er) begin
+            if (sample.data == PreambleByte && !sample.er && enable_q) begin
               state_q <= RX_PREAMBLE;
               preamble_q <= 3'd1;
-            end else begin
+            end else if (!sfd_seen) begin
               state_q <= RX_SKIP;
             end
           end
@@ -195,19 +212,9 @@ module bdc_mac_rx #(
             state_q <= RX_IDLE;
           end else if (sample.er) begin
             state_q <= RX_SKIP;
-          end else if (sample.data == SfdByte) begin
-            state_q <= RX_FRAME;
-            sfd_count_q <= rx_count - InputLatency;
-            crc_q <= '1;
-            length_q <= '0;
-            word_q <= '0;
-            word_bytes_q <= '0;
-            first_q <= 1'b1;
-            overflow_q <= 1'b0;
-            rx_error_q <= 1'b0;
           end else if (sample.data == PreambleByte && preamble_q != MaxPreamble) begin
             preamble_q <= preamble_q + 3'd1;
-          end else begin
+          end else if (!sfd_seen) begin
             state_q <= RX_SKIP;
           end
         end
@@ -249,6 +256,18 @@ module bdc_mac_rx #(
 
         default: state_q <= RX_SKIP;
       endcase
+
+      if (sfd_seen) begin
+        state_q <= RX_FRAME;
+        sfd_count_q <= rx_count - InputLatency;
+        crc_q <= '1;
+        length_q <= '0;
+        word_q <= '0;
+        word_bytes_q <= '0;
+        first_q <= 1'b1;
+        overflow_q <= 1'b0;
+        rx_error_q <= 1'b0;
+      end
     end
   end
 

@@ -17,6 +17,7 @@ module bdc_mac_stats #(
 );
 
   localparam int unsigned LenWidth = bdc_pkg::LEN_W;
+  localparam logic [31:0] FcsBytes = bdc_pkg::FCS_BYTES;
 
   logic                    [LenWidth-1:0] frame_bytes_q;
   logic                    [LenWidth-1:0] frame_bytes_next;
@@ -29,6 +30,11 @@ module bdc_mac_stats #(
   logic                                   aborted_q;
   logic                    [LenWidth-1:0] tx_bytes_q;
   logic                                   rx_good;
+  logic                                   count_overflow;
+  logic                                   count_rx_error;
+  logic                                   count_oversize;
+  logic                                   count_runt;
+  logic                                   count_fcs_error;
   stats_t                                 stats_q;
   stats_t                                 base;
 
@@ -63,6 +69,28 @@ module bdc_mac_stats #(
 
   assign rx_good = rx_done_q && rx_status_q == '0;
 
+  // a frame counts under its first failing check only, and a truncated one under none
+  always_comb begin
+    count_overflow = 1'b0;
+    count_rx_error = 1'b0;
+    count_oversize = 1'b0;
+    count_runt = 1'b0;
+    count_fcs_error = 1'b0;
+    if (rx_status_q.overflow) begin
+      count_overflow = 1'b1;
+    end else if (rx_status_q.rx_error) begin
+      count_rx_error = 1'b1;
+    end else if (!rx_status_q.truncated) begin
+      if (rx_status_q.oversize) begin
+        count_oversize = 1'b1;
+      end else if (rx_status_q.runt) begin
+        count_runt = 1'b1;
+      end else if (rx_status_q.fcs_error) begin
+        count_fcs_error = 1'b1;
+      end
+    end
+  end
+
   // a clear keeps an increment that lands in the same cycle
   assign base = clear ? '0 : stats_q;
 
@@ -70,16 +98,17 @@ module bdc_mac_stats #(
     if (!rst_n) begin
       stats_q <= '0;
     end else begin
-      stats_q.frames_out <= base.frames_out + 32'(report_q && launched_q);
-      stats_q.bytes_out <= base.bytes_out + (report_q && launched_q ? 32'(tx_bytes_q) : 32'd0);
-      stats_q.frames_in <= base.frames_in + 32'(rx_good);
-      stats_q.bytes_in <= base.bytes_in + (rx_good ? 32'(rx_bytes_q) : 32'd0);
-      stats_q.fcs_errors <= base.fcs_errors + 32'(rx_done_q && rx_status_q.fcs_error);
-      stats_q.runts <= base.runts + 32'(rx_done_q && rx_status_q.runt);
-      stats_q.oversize <= base.oversize + 32'(rx_done_q && rx_status_q.oversize);
-      stats_q.rx_errors <= base.rx_errors + 32'(rx_done_q && rx_status_q.rx_error);
+      stats_q.frames_out <= base.frames_out + 32'(report_q && (launched_q || aborted_q));
+      stats_q.bytes_out <= base.bytes_out +
+          (report_q && launched_q ? 32'(tx_bytes_q) + FcsBytes : 32'd0);
+      stats_q.frames_in <= base.frames_in + 32'(rx_done_q);
+      stats_q.bytes_in <= base.bytes_in + (rx_good ? 32'(rx_bytes_q) + FcsBytes : 32'd0);
+      stats_q.fcs_errors <= base.fcs_errors + 32'(rx_done_q && count_fcs_error);
+      stats_q.runts <= base.runts + 32'(rx_done_q && count_runt);
+      stats_q.oversize <= base.oversize + 32'(rx_done_q && count_oversize);
+      stats_q.rx_errors <= base.rx_errors + 32'(rx_done_q && count_rx_error);
       stats_q.aborted <= base.aborted + 32'(report_q && aborted_q);
-      stats_q.overflows <= base.overflows + 32'(rx_done_q && rx_status_q.overflow);
+      stats_q.overflows <= base.overflows + 32'(rx_done_q && count_overflow);
       stats_q.late <= base.late + 32'(report_q && late_q);
     end
   end

@@ -224,6 +224,7 @@ module bdc_top #(
   logic               [PORTS-1:0] mac_rx_valid;
   bdc_mac_rx_t                    mac_rx              [PORTS];
   logic               [PORTS-1:0] mac_rx_ready;
+  logic               [PORTS-1:0] rx_ready;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_mac
     bdc_mac #(
@@ -245,6 +246,7 @@ module bdc_top #(
         .rx_word        (mac_rx[p]),
         .link_up_core   (mac_link[p]),
         .rx_domain_ready(mac_rx_domain_ready[p]),
+        .rx_enable      (rx_ready[p]),
         .tx_domain_ready(mac_tx_domain_ready[p]),
         .stats          (mac_stats[p]),
         .stats_clear    (stats_clear[p]),
@@ -264,9 +266,8 @@ module bdc_top #(
     );
   end
 
-  // domain readiness as software sees it
-  logic             tx_ready;
-  logic [PORTS-1:0] rx_ready;
+  // domain readiness as software sees it, which also lets a port's receiver start frames
+  logic tx_ready;
 
   assign tx_ready = tx_map.valid && &mac_tx_domain_ready;
 

@@ -32,6 +32,7 @@ module bdc_mac_tb;
   bdc_mac_rx_t               rx_word;
   logic                      link_up_core;
   logic                      rx_domain_ready;
+  logic                      rx_enable;
   logic                      tx_domain_ready;
   bdc_mac_stats_t            stats;
   logic                      stats_clear;
@@ -66,6 +67,7 @@ module bdc_mac_tb;
       .rx_word        (rx_word),
       .link_up_core   (link_up_core),
       .rx_domain_ready(rx_domain_ready),
+      .rx_enable      (rx_enable),
       .tx_domain_ready(tx_domain_ready),
       .stats          (stats),
       .stats_clear    (stats_clear),
@@ -199,7 +201,7 @@ module bdc_mac_tb;
     RX_NO_SFD
   } rx_kind_e;
 
-  // queue one frame on the sent; returns the expected delivery or null when it must be ignored
+  // queue one frame on the stream; returns the expected delivery or null when it must be ignored
   function automatic rx_expect stream_frame(input rx_kind_e kind, input int length,
                                             input int preamble,
                                             input bit avoid_preamble_byte = 1'b0);
@@ -238,7 +240,7 @@ module bdc_mac_tb;
 
     sfd = symbol(1'b1, 8'hD5);
     expect_frame = null;
-    if (kind inside {RX_GOOD, RX_BAD_FCS, RX_ERROR, RX_CUT}) begin
+    if (kind inside {RX_GOOD, RX_BAD_FCS, RX_ERROR, RX_CUT, RX_NO_PREAMBLE}) begin
       sfd.sfd_frame = rx_frame_index;
     end
     rx_stream.push_back(sfd);
@@ -298,16 +300,18 @@ module bdc_mac_tb;
     return 1'b1;
   endfunction
 
+  // every frame counts once, failing ones under their first failing check in
+  // the order of the error log, good ones with their bytes through the fcs
   task automatic count_rx(input bdc_rx_status_t status, input int bytes);
-    if (status == '0) begin
-      counted.frames_in++;
-      counted.bytes_in += bytes;
-    end
-    if (status.fcs_error) counted.fcs_errors++;
-    if (status.runt) counted.runts++;
-    if (status.oversize) counted.oversize++;
-    if (status.rx_error) counted.rx_errors++;
+    counted.frames_in++;
     if (status.overflow) counted.overflows++;
+    else if (status.rx_error) counted.rx_errors++;
+    else if (!status.truncated) begin
+      if (status.oversize) counted.oversize++;
+      else if (status.runt) counted.runts++;
+      else if (status.fcs_error) counted.fcs_errors++;
+      else counted.bytes_in += bytes + 4;
+    end
   endtask
 
   task automatic check_rx_frame(input bdc_rx_status_t status, input logic [31:0] sfd_count,
@@ -685,7 +689,7 @@ module bdc_mac_tb;
                    ));
             tx_launched++;
             counted.frames_out++;
-            counted.bytes_out += frame.data.size();
+            counted.bytes_out += frame.data.size() + 4;
             if (frame.data.size() == 60 && !frame.timed) begin
               int latency;
               latency = int'(core_cycle - frame.push_cycle);
@@ -707,6 +711,7 @@ module bdc_mac_tb;
             if (!frame.seen || report.sfd_count != frame.sfd_seen)
               fail($sformatf("aborted frame id %0d report count %0d", frame.id, report.sfd_count));
             tx_aborted++;
+            counted.frames_out++;
             counted.aborted++;
           end
         endcase
@@ -909,7 +914,7 @@ module bdc_mac_tb;
     wait_rx_done();
     counted = '0;
     counted.frames_in = 1;
-    counted.bytes_in = 96;
+    counted.bytes_in = 100;
     check_stats("clear with increment");
 
     // clear one cycle after the increment drops it
@@ -976,6 +981,38 @@ module bdc_mac_tb;
     repeat (3) send_rx(RX_GOOD, pick(64, 300), pick(1, 7), pick(12, 30));
     wait_rx_done();
     if (rx_down_cycles == down_before) fail("a receive reset of 1 ns was not seen by the core");
+  endtask
+
+  // frames whose first byte is the sfd, one idle byte apart at the end
+  task automatic no_preamble_case();
+    wait_rx_done();
+    for (int i = 0; i < 3; i++) send_rx(RX_NO_PREAMBLE, pick(64, 400), 0, pick(1, 24));
+    send_rx(RX_GOOD, 96, 1, 1);
+    send_rx(RX_NO_PREAMBLE, 96, 0, 1);
+    send_rx(RX_NO_PREAMBLE, 96, 0, 20);
+    wait_rx_done();
+  endtask
+
+  // frames that start while the receiver is not enabled are ignored and not
+  // counted, one in progress when it is enabled included
+  task automatic rx_enable_case();
+    wait_rx_done();
+    rx_enable <= 1'b0;
+    repeat (4) @(posedge gmii_rx_clk);
+    void'(stream_frame(RX_GOOD, 200, 7));
+    stream_idle(pick(1, 24));
+    void'(stream_frame(RX_BAD_FCS, 300, 3));
+    stream_idle(pick(1, 24));
+    void'(stream_frame(RX_NO_PREAMBLE, 100, 0));
+    stream_idle(pick(1, 24));
+    void'(stream_frame(RX_GOOD, 40, 2));
+    stream_idle(pick(1, 24));
+    void'(stream_frame(RX_GOOD, 1200, 7, 1'b1));
+    wait_rx_stream(600);
+    rx_enable <= 1'b1;
+    stream_idle(pick(1, 24));
+    for (int i = 0; i < 4; i++) send_rx(RX_GOOD, pick(64, 400), pick(0, 7), pick(1, 24));
+    wait_rx_done();
   endtask
 
   task automatic tx_reset_case();
@@ -1084,6 +1121,7 @@ module bdc_mac_tb;
     gmii_tx_rst_n = 1'b1;
     gmii_rx_rst_n = 1'b1;
     rx_pulse_n = 1'b1;
+    rx_enable = 1'b1;
     #0.1;
     rst_n = 1'b0;
     gmii_tx_rst_n = 1'b0;
@@ -1144,6 +1182,12 @@ module bdc_mac_tb;
     gmii_tx_rst_n <= 1'b1;
     wait (tx_domain_ready);
     repeat (10) @(posedge clk);
+
+    no_preamble_case();
+    check_stats("no preamble");
+
+    rx_enable_case();
+    check_stats("receiver not enabled");
 
     // mixed traffic both ways
     fork
