@@ -83,6 +83,14 @@ word, because every MAC word is registered before it is used.
    * - clean, found the buffer full
      - ``ERR_BUFFER_FULL`` with the tag of bytes 14-15 when they arrived, and
        the whole tag word on the ``full`` port for the return processor
+   * - started while ``port_enable`` was low
+     - the error record of a failing status only, with no event and no
+       ``foreign_drop``
+
+``port_enable`` is registered and read with the first word of each frame, so
+a frame is dropped whole or kept whole. The MAC has counted such a frame
+already, and the buffer still logs its failing checks. A frame that starts
+before the bit is cleared is kept.
 
 A frame finds the buffer full when one of its words, or the two header words
 with its first word, does not fit. It is dropped even if space is freed
@@ -115,6 +123,7 @@ Port                           Dir    Use
 ``ethertype``                  in     the ring's EtherType
 ``port_ready``                 in     receive domain of the port ready, with its
                                       time map valid
+``port_enable``                in     the port's ``PORT_ENABLE`` bit
 ``now_low_ns``                 in     low 32 bits of the system time
 ``timeout_ns``                 in     ``RING_TIMEOUT_NORMAL``
 ``reset_quiet``                out    receive reset window open
@@ -158,8 +167,9 @@ failing, foreign and forwarded frames mixed in. Two readers with random
 backpressure check every byte, length and SFD count of both queues against
 the frames sent. A model of the space in use, freed in arrival order, decides
 which frames must be stored and which must be dropped, exactly when no reader
-runs. Phases cover the forwarded queue served while the main head waits, a
-full buffer, and a reset with frames stored and one in progress, followed by
+runs. Phases cover the forwarded queue served while the main head waits, 80
+frames on a disabled port, which must be dropped with only the records of
+their failing checks, a full buffer, and a reset with frames stored and one in progress, followed by
 a word and a read in the first cycle that the ports allow. A cycle watchdog
 ends a hung run.
 

@@ -238,8 +238,8 @@ Groups
    * - Group
      - Notes
    * - identification, global control, port latencies
-     - ``PORT_ENABLE`` gates the effective link only, because the MAC has no
-       enable input.
+     - ``PORT_ENABLE`` gates the effective link, and the receive buffer of
+       the port drops the frames that start while its bit is clear.
    * - time base
      - While ``SERVO_CTRL.ENABLE`` is set ``TIME_RATE`` reads the servo's rate
        and a write to it is refused.

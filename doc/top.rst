@@ -25,6 +25,9 @@ reports the receive domain out of reset. That readiness is
 ``BDC_STATUS.RX_READY`` and also drives the MAC's ``rx_enable``, so a frame
 that starts before the port is ready, or is in progress when it becomes
 ready, is ignored by the receiver and is neither counted nor logged.
+``PORT_ENABLE`` masks the link that the register block and the redundancy
+manager see, and reaches the port's receive buffer, which drops what the port
+receives after the MAC statistics and the error records.
 
 Launch reports
 --------------

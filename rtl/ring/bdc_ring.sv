@@ -45,6 +45,7 @@ module bdc_ring #(
     output logic        [ bdc_pkg::COPIES-1:0] mac_rx_ready,
     input  mac_rx_t                            mac_rx             [bdc_pkg::COPIES],
     input  logic        [ bdc_pkg::COPIES-1:0] rx_port_ready,
+    input  logic        [ bdc_pkg::COPIES-1:0] rx_port_enable,
     // image port side of the image memory
     input  logic                               output_commit,
     output logic                               image_ready,
@@ -680,6 +681,7 @@ module bdc_ring #(
         .port           ({ring, 1'(c)}),
         .ethertype      (ctrl.ethertype),
         .port_ready     (rx_port_ready[c]),
+        .port_enable    (rx_port_enable[c]),
         .now_low_ns     (now_ns[31:0]),
         .timeout_ns     (ctrl.timeout_normal_ns),
         .reset_quiet    (rx_reset_quiet[c]),

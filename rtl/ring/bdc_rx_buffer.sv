@@ -15,6 +15,8 @@ module bdc_rx_buffer #(
     input  logic      [               15:0] ethertype,
     // receive domain of the port ready, and the normal timeout
     input  logic                            port_ready,
+    // port enabled, read at the start of each frame
+    input  logic                            port_enable,
     input  logic      [               31:0] now_low_ns,
     input  logic      [               31:0] timeout_ns,
     output logic                            reset_quiet,
@@ -118,6 +120,9 @@ module bdc_rx_buffer #(
   rx_t                          word_q;
   logic                         in_frame_q;
   logic                         store_q;
+  logic                         enable_q;
+  logic                         blocked_q;
+  logic                         frame_blocked;
   logic                         full_q;
   logic                         foreign_q;
   logic                         forwarded_q;
@@ -166,7 +171,8 @@ module bdc_rx_buffer #(
   // frame in progress after this word
   always_comb begin
     index = word_q.word.sof ? '0 : index_q;
-    frame_store = word_q.word.sof ? 1'b1 : store_q;
+    frame_blocked = word_q.word.sof ? !enable_q : blocked_q;
+    frame_store = word_q.word.sof ? enable_q : store_q;
     frame_forwarded = word_q.word.sof ? 1'b0 : forwarded_q;
     frame_tag_known = word_q.word.sof ? 1'b0 : tag_known_q;
     frame_tag = tag_q;
@@ -210,7 +216,7 @@ module bdc_rx_buffer #(
   assign frame_failed = word_q.status != '0;
   assign frame_full = (full_q && !word_q.word.sof) || (frame_store && !foreign_now && !room);
   assign frame_good = !frame_failed && !(foreign_q && !word_q.word.sof) && !foreign_now &&
-      !frame_full;
+      !frame_full && !frame_blocked;
 
   // header writes of finished frames
   logic     publish_push;
@@ -267,6 +273,7 @@ module bdc_rx_buffer #(
       word_valid_q <= 1'b0;
       word_q <= '0;
       ethertype_q <= '0;
+      enable_q <= 1'b0;
       write_pending_q <= 1'b0;
       write_address_q <= '0;
       write_data_q <= '0;
@@ -276,6 +283,7 @@ module bdc_rx_buffer #(
         word_q <= mac_word;
       end
       ethertype_q <= ethertype;
+      enable_q <= port_enable;
 
       // the memory write goes out a cycle after the decision
       write_pending_q <= data_write;
@@ -291,6 +299,7 @@ module bdc_rx_buffer #(
       ready_q <= 1'b0;
       in_frame_q <= 1'b0;
       store_q <= 1'b0;
+      blocked_q <= 1'b0;
       full_q <= 1'b0;
       foreign_q <= 1'b0;
       forwarded_q <= 1'b0;
@@ -315,6 +324,7 @@ module bdc_rx_buffer #(
       if (word_valid_q && (word_q.word.sof || in_frame_q)) begin
         in_frame_q <= !word_q.word.eof;
         store_q <= frame_store && !foreign_now && room;
+        blocked_q <= frame_blocked;
         full_q <= frame_full;
         foreign_q <= (foreign_q && !word_q.word.sof) || foreign_now;
         forwarded_q <= frame_forwarded;
@@ -411,9 +421,9 @@ module bdc_rx_buffer #(
       // the tracker learns of a copy as it becomes visible in its queue
       arrival_valid <= publish_pop && publish_job.arrival;
       arrival <= publish_job.report;
-      event_valid <= frame_end && frame_failed && !reset_quiet;
+      event_valid <= frame_end && frame_failed && !reset_quiet && !frame_blocked;
       error_valid <= frame_end && drop_code != ERR_NONE;
-      foreign_drop <= frame_end && !frame_failed &&
+      foreign_drop <= frame_end && !frame_failed && !frame_blocked &&
           (foreign_now || (foreign_q && !word_q.word.sof));
       if (frame_end) begin
         event_record <= '0;

@@ -381,6 +381,7 @@ module bdc_top #(
   bdc_red_ctrl_t                      red_ctrl            [      RINGS];
   bdc_red_status_t                    red_status          [      RINGS];
   logic             [      PORTS-1:0] ring_link;
+  logic             [      PORTS-1:0] port_enable;
 
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
     logic               [    COPIES-1:0] ring_tx_valid;
@@ -468,6 +469,7 @@ module bdc_top #(
         .mac_rx_ready       (mac_rx_ready[2*r+1:2*r]),
         .mac_rx             (ring_rx),
         .rx_port_ready      (rx_ready[2*r+1:2*r]),
+        .rx_port_enable     (port_enable[2*r+1:2*r]),
         .output_commit      (output_commit[r]),
         .image_ready        (image_ready[r]),
         .image_out_req_valid(image_out_req_valid[r]),
@@ -530,15 +532,13 @@ module bdc_top #(
   end
 
   // registers
-  // Port enables and latencies have no consumer until the MAC gains an
-  // enable and the time stamps are corrected.
+  // the end of the clear after reset has no consumer at this level
   /* verilator lint_off UNUSEDSIGNAL */
   logic             init_done;
-  logic [PORTS-1:0] port_enable;
-  logic [PORTS-1:0] link;
-  logic [     23:0] tx_latency  [PORTS];
-  logic [     23:0] rx_latency  [PORTS];
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [PORTS-1:0] link;
+  logic [     23:0] tx_latency[PORTS];
+  logic [     23:0] rx_latency[PORTS];
 
   bdc_regs #(
       .Cfg          (Cfg),

@@ -92,6 +92,7 @@ module bdc_rx_buffer_tb;
   bdc_error_t                       error_record;
   logic                             foreign_drop;
   logic                             port_ready;
+  logic                             port_enable;
   logic          [            31:0] now_ns;
   logic                             reset_quiet;
 
@@ -105,6 +106,7 @@ module bdc_rx_buffer_tb;
       .port           (port),
       .ethertype      (OurEthertype),
       .port_ready     (port_ready),
+      .port_enable    (port_enable),
       .now_low_ns     (now_ns),
       .timeout_ns     (TimeoutNs),
       .reset_quiet    (reset_quiet),
@@ -173,6 +175,7 @@ module bdc_rx_buffer_tb;
   int unsigned   frames_failed;
   int unsigned   frames_foreign;
   int unsigned   frames_full;
+  int unsigned   frames_disabled;
   int unsigned   pulses_expected;
   int unsigned   pulses_seen;
   int unsigned   model_used;
@@ -285,7 +288,22 @@ module bdc_rx_buffer_tb;
     must_drop = frees == frees_at_start && used_at_start + f.stored_words() > Words;
     stored_frame = 1'b0;
     code = first_failure(f.status);
-    if (f.status != '0) begin
+    if (!port_enable) begin
+      // a disabled port drops every frame, and only the MAC's checks are logged
+      frames_disabled++;
+      if (f.status != '0) begin
+        pulses_expected += 1;
+        if (!error_valid || error_record.code != code || error_record.port != port ||
+            error_record.ring != port[1] || error_record.tag != 0) begin
+          fail($sformatf("frame %0d of a disabled port: no error record %s", f.id, code.name()));
+        end
+        if (event_valid || foreign_drop) begin
+          fail($sformatf("frame %0d of a disabled port: event or foreign drop", f.id));
+        end
+      end else if (error_valid || event_valid || foreign_drop) begin
+        fail($sformatf("frame %0d of a disabled port: pulse for a clean frame", f.id));
+      end
+    end else if (f.status != '0) begin
       frames_failed++;
       pulses_expected += event_expected ? 2 : 1;
       if (!error_valid || error_record.code != code || error_record.port != port ||
@@ -627,6 +645,20 @@ module bdc_rx_buffer_tb;
     drain(100000);
   endtask
 
+  // frames received while the port is disabled are dropped, and those after
+  // it is enabled again are stored
+  task automatic disabled_port();
+    repeat (4) @(negedge clk);
+    port_enable = 1'b0;
+    repeat (2) @(negedge clk);
+    random_traffic(80, 3, 10);
+    port_enable = 1'b1;
+    repeat (2) @(negedge clk);
+    random_traffic(40, 3, 10);
+    drain(100000);
+    if (frames_disabled < 80) fail("disabled port case did not run");
+  endtask
+
   // Reset with frames stored and one being received, then a word and a read
   // offered from the release. The readers are held so that no read is in
   // progress when the reset comes.
@@ -713,6 +745,8 @@ module bdc_rx_buffer_tb;
     read_address = '0;
     full_ready = 1'b0;
     port_ready = 1'b1;
+    port_enable = 1'b1;
+    frames_disabled = 0;
     now_ns = 32'hFFFF_F000;
     main_enable = 1'b1;
     forward_enable = 1'b1;
@@ -726,6 +760,7 @@ module bdc_rx_buffer_tb;
     random_traffic(300, 3, 10);
     drain(100000);
     forwarded_past_main();
+    disabled_port();
     fill_buffer();
     receive_reset_window();
     reset_mid_frame();
@@ -748,9 +783,10 @@ module bdc_rx_buffer_tb;
       fail($sformatf("%0d arrivals seen, %0d stored frames not reported", arrivals_seen,
                      expected_arrival.size()));
     end
-    $display("rx_buffer: %0d frames, %0d stored, %0d forwarded, %0d failed, %0d foreign, %0d full",
-             frames_sent, frames_stored, frames_forwarded, frames_failed, frames_foreign,
-             frames_full);
+    $display(
+        "rx_buffer: %0d frames, %0d stored, %0d forwarded, %0d failed, %0d foreign, %0d full, %0d on a disabled port",
+        frames_sent, frames_stored, frames_forwarded, frames_failed, frames_foreign, frames_full,
+        frames_disabled);
     if (errors == 0) begin
       $display("PASS rx_buffer seed %0d", seed);
     end else begin
