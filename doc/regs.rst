@@ -241,8 +241,9 @@ Groups
      - ``PORT_ENABLE`` gates the effective link, and the receive buffer of
        the port drops the frames that start while its bit is clear.
    * - time base
-     - While ``SERVO_CTRL.ENABLE`` is set ``TIME_RATE`` reads the servo's rate
-       and a write to it is refused.
+     - ``TIME_RATE`` reads the rate that the time base applies after its
+       clamp, and a write to it is refused while ``SERVO_CTRL.ENABLE`` is
+       set.
    * - interrupts
      - every cause of "Interface", section Interrupts
    * - error log

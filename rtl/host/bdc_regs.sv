@@ -50,7 +50,7 @@ module bdc_regs #(
     input  logic               [bdc_pkg::EPOCH_W-1:0] epoch,
     output time_ctrl_t                                time_ctrl,
     input  logic                                      servo_enable,
-    input  logic               [ bdc_pkg::RATE_W-1:0] servo_rate,
+    input  logic               [ bdc_pkg::RATE_W-1:0] time_rate,
     // ports
     input  logic               [  bdc_pkg::PORTS-1:0] link_up,
     input  logic               [  bdc_pkg::PORTS-1:0] rx_ready,
@@ -424,7 +424,7 @@ module bdc_regs #(
       .epoch       (epoch),
       .time_ctrl   (time_ctrl),
       .servo_enable(servo_enable),
-      .servo_rate  (servo_rate)
+      .applied_rate(time_rate)
   );
 
   // error records: the units first, then link falls

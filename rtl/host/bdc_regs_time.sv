@@ -15,9 +15,9 @@ module bdc_regs_time #(
     input  bdc_pkg::bdc_time_t                        system_time,
     input  logic               [bdc_pkg::EPOCH_W-1:0] epoch,
     output time_ctrl_t                                time_ctrl,
-    // while the servo is enabled TIME_RATE shows its rate and is not writable
+    // TIME_RATE reads the rate the time base applies, and is not writable while the servo is enabled
     input  logic                                      servo_enable,
-    input  logic               [bdc_pkg::RATE_W-1:0] servo_rate
+    input  logic               [bdc_pkg::RATE_W-1:0] applied_rate
 );
 
   import bdc_pkg::*;
@@ -144,7 +144,7 @@ module bdc_regs_time #(
             WordLoadHi: rdata <= load_q[63:32];
             WordStepLo: rdata <= step_q[31:0];
             WordStepHi: rdata <= step_q[63:32];
-            WordRate: rdata <= servo_enable ? servo_rate : rate_q;
+            WordRate: rdata <= applied_rate;
             default: rdata <= '0;
           endcase
         end

@@ -180,10 +180,7 @@ module bdc_top #(
   bdc_time_map_t                tx_map;
   logic           [COUNT_W-1:0] rx_count    [PORTS];
   bdc_time_map_t                rx_map      [PORTS];
-  // the rate is read back by the servo, which is not in this build
-  /* verilator lint_off UNUSEDSIGNAL */
   logic signed    [ RATE_W-1:0] rate;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   bdc_timebase #(
       .Cfg   (Cfg),
@@ -578,7 +575,7 @@ module bdc_top #(
       .epoch          (epoch),
       .time_ctrl      (regs_time_ctrl),
       .servo_enable   (servo_settings.enable),
-      .servo_rate     (servo_status.rate),
+      .time_rate      (rate),
       .link_up        (mac_link),
       .rx_ready       (rx_ready),
       .tx_ready       (tx_ready),
