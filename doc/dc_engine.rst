@@ -210,8 +210,11 @@ when both agree (the generation is read from the tag word of the returned
 header), so a late return of an earlier holder of the tag is dropped. A return with a hop count other than N or a
 datagram whose WKC differs from the expected one (N for a LATCH, 1 for the
 others) fails it with reason 2. Broken mode during the measurement fails it
-with reason 3, and ``ABORT`` with reason 4. A failure logs ``ERR_DC_FAILED``,
-raises ``RING_DC`` and leaves every node as it was. Frames still in flight
+with reason 3, and ``ABORT`` with reason 4. A failure logs ``ERR_DC_FAILED``
+with its reason in ``TAG``, raises ``RING_DC`` and leaves every node as it
+was. A lost or short frame of the writes made outside a measurement logs
+``ERR_DC_FAILED`` with ``TAG`` 1 or 2, the reason it would have in a
+measurement. Frames still in flight
 then return unmatched and are dropped.
 
 Reference time
@@ -463,7 +466,7 @@ Ports
      - servo sample and hold of the ring
    * - ``error_valid``, ``error_record``
      - out
-     - ``ERR_DC_FAILED``
+     - ``ERR_DC_FAILED`` on the P port, with a reason in ``TAG``
 
 Registers
 ---------
@@ -507,7 +510,9 @@ and the main device's timestamps and computes the delays with the exact
 ratio of the two baselines. Every segment and path delay of the DC node
 window is checked against the model (within 1/16 ns) and against the true
 delay, each node's DELAY, OFFSET and HOLD against what was written, and each
-node's system time at the instant of the time read.
+node's system time at the instant of the time read. Every failure must log
+``ERR_DC_FAILED`` with the reason of ``DC_STATUS`` in ``TAG``, and every
+record of a lost HOLD frame ``TAG`` 1.
 
 .. list-table::
    :header-rows: 1

@@ -1100,26 +1100,29 @@ module bdc_dc_engine #(
     status.done_event = event_q;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      error_record <= '0;
-    end else begin
-      error_record <= '0;
-      error_record.code <= ERR_DC_FAILED;
-      error_record.ring <= ring;
-      error_record.port <= {ring, 1'b0};
-    end
-  end
-  logic rewrite_fail_q;
+  // failed writes outside a measurement, lost or short
+  logic       rewrite_fail_q;
+  logic [3:0] rewrite_reason_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rewrite_fail_q <= 1'b0;
+      rewrite_fail_q   <= 1'b0;
+      rewrite_reason_q <= '0;
     end else begin
-      rewrite_fail_q <= rewrite_fail || fallback_fail;
+      rewrite_fail_q   <= rewrite_fail || fallback_fail;
+      rewrite_reason_q <= (sent_valid && !sent_ok) || frame_lost ? ReasonLost : ReasonShort;
     end
   end
+
   assign error_valid = (event_q && failed_q) || rewrite_fail_q;
+
+  always_comb begin
+    error_record = '0;
+    error_record.code = ERR_DC_FAILED;
+    error_record.ring = ring;
+    error_record.port = {ring, 1'b0};
+    error_record.tag = TAG_W'(event_q && failed_q ? reason_q : rewrite_reason_q);
+  end
 
   bdc_dc_engine_time #(
       .return_t(return_t),

@@ -1509,7 +1509,10 @@ module bdc_dc_engine_tb;
       begin
         forever begin
           @(posedge clk);
-          if (error_valid) errors++;
+          if (error_valid) begin
+            errors++;
+            check_record(1);
+          end
         end
       end
     join_any
@@ -1608,15 +1611,29 @@ module bdc_dc_engine_tb;
     #0.1;
   endtask
 
+  // the record carries the failure reason in TAG
+  task automatic check_record(input int reason);
+    if (error_record.code != ERR_DC_FAILED || error_record.tag != TAG_W'(reason)) begin
+      fail($sformatf("record %s TAG %0d, expected ERR_DC_FAILED TAG %0d", error_record.code.name(),
+                     error_record.tag, reason));
+    end
+  endtask
+
   task automatic expect_failure(input int reason);
     bit logged;
     logged = 1'b0;
     while (status.state != 3'd6 && status.state != 3'd5) begin
       @(posedge clk);
-      if (error_valid) logged = 1'b1;
+      if (error_valid) begin
+        logged = 1'b1;
+        check_record(reason);
+      end
     end
     @(posedge clk);
-    if (error_valid) logged = 1'b1;
+    if (error_valid) begin
+      logged = 1'b1;
+      check_record(reason);
+    end
     if (status.state != 3'd6 || !status.failed || status.reason != 4'(reason)) begin
       fail($sformatf("expected failure with reason %0d, state %0d reason %0d", reason,
                      status.state, status.reason));
