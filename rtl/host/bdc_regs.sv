@@ -50,7 +50,7 @@ module bdc_regs #(
     input  logic               [bdc_pkg::EPOCH_W-1:0] epoch,
     output time_ctrl_t                                time_ctrl,
     input  logic                                      servo_enable,
-    input  logic               [ bdc_pkg::RATE_W-1:0] servo_rate,
+    input  logic               [ bdc_pkg::RATE_W-1:0] time_rate,
     // ports
     input  logic               [  bdc_pkg::PORTS-1:0] link_up,
     input  logic               [  bdc_pkg::PORTS-1:0] rx_ready,
@@ -330,8 +330,12 @@ module bdc_regs #(
             op_data_q <= w_data_q;
             op_strobes_q <= w_strobes_q;
             prefer_read_q <= take_write;
-            write_issued_q <= write_issued_q || take_write;
-            read_issued_q <= read_issued_q || take_read;
+            if (take_write) begin
+              write_issued_q <= 1'b1;
+            end
+            if (take_read) begin
+              read_issued_q <= 1'b1;
+            end
             engine_q <= ENGINE_DECODE;
           end
         end
@@ -420,7 +424,7 @@ module bdc_regs #(
       .epoch       (epoch),
       .time_ctrl   (time_ctrl),
       .servo_enable(servo_enable),
-      .servo_rate  (servo_rate)
+      .applied_rate(time_rate)
   );
 
   // error records: the units first, then link falls
@@ -558,6 +562,15 @@ module bdc_regs #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    !init_done |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
   else $error("bdc_regs: ready during the clear after reset");
+
+  // an issued access is in the engine or waiting for its response handshake
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_issued_q == (s_axil_bvalid || (engine_q != ENGINE_IDLE && op_write_q)))
+  else $error("bdc_regs: write issued but neither executing nor answered");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   read_issued_q == (s_axil_rvalid || (engine_q != ENGINE_IDLE && !op_write_q)))
+  else $error("bdc_regs: read issued but neither executing nor answered");
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(access_valid_q))
   else $error("bdc_regs: two groups addressed at once");

@@ -180,10 +180,7 @@ module bdc_top #(
   bdc_time_map_t                tx_map;
   logic           [COUNT_W-1:0] rx_count    [PORTS];
   bdc_time_map_t                rx_map      [PORTS];
-  // the rate is read back by the servo, which is not in this build
-  /* verilator lint_off UNUSEDSIGNAL */
   logic signed    [ RATE_W-1:0] rate;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   bdc_timebase #(
       .Cfg   (Cfg),
@@ -224,6 +221,7 @@ module bdc_top #(
   logic               [PORTS-1:0] mac_rx_valid;
   bdc_mac_rx_t                    mac_rx              [PORTS];
   logic               [PORTS-1:0] mac_rx_ready;
+  logic               [PORTS-1:0] rx_ready;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_mac
     bdc_mac #(
@@ -245,6 +243,7 @@ module bdc_top #(
         .rx_word        (mac_rx[p]),
         .link_up_core   (mac_link[p]),
         .rx_domain_ready(mac_rx_domain_ready[p]),
+        .rx_enable      (rx_ready[p]),
         .tx_domain_ready(mac_tx_domain_ready[p]),
         .stats          (mac_stats[p]),
         .stats_clear    (stats_clear[p]),
@@ -264,9 +263,8 @@ module bdc_top #(
     );
   end
 
-  // domain readiness as software sees it
-  logic             tx_ready;
-  logic [PORTS-1:0] rx_ready;
+  // domain readiness as software sees it, which also lets a port's receiver start frames
+  logic tx_ready;
 
   assign tx_ready = tx_map.valid && &mac_tx_domain_ready;
 
@@ -380,6 +378,7 @@ module bdc_top #(
   bdc_red_ctrl_t                      red_ctrl            [      RINGS];
   bdc_red_status_t                    red_status          [      RINGS];
   logic             [      PORTS-1:0] ring_link;
+  logic             [      PORTS-1:0] port_enable;
 
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
     logic               [    COPIES-1:0] ring_tx_valid;
@@ -467,6 +466,7 @@ module bdc_top #(
         .mac_rx_ready       (mac_rx_ready[2*r+1:2*r]),
         .mac_rx             (ring_rx),
         .rx_port_ready      (rx_ready[2*r+1:2*r]),
+        .rx_port_enable     (port_enable[2*r+1:2*r]),
         .output_commit      (output_commit[r]),
         .image_ready        (image_ready[r]),
         .image_out_req_valid(image_out_req_valid[r]),
@@ -529,15 +529,13 @@ module bdc_top #(
   end
 
   // registers
-  // Port enables and latencies have no consumer until the MAC gains an
-  // enable and the time stamps are corrected.
+  // the end of the clear after reset has no consumer at this level
   /* verilator lint_off UNUSEDSIGNAL */
   logic             init_done;
-  logic [PORTS-1:0] port_enable;
-  logic [PORTS-1:0] link;
-  logic [     23:0] tx_latency  [PORTS];
-  logic [     23:0] rx_latency  [PORTS];
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [PORTS-1:0] link;
+  logic [     23:0] tx_latency[PORTS];
+  logic [     23:0] rx_latency[PORTS];
 
   bdc_regs #(
       .Cfg          (Cfg),
@@ -577,7 +575,7 @@ module bdc_top #(
       .epoch          (epoch),
       .time_ctrl      (regs_time_ctrl),
       .servo_enable   (servo_settings.enable),
-      .servo_rate     (servo_status.rate),
+      .time_rate      (rate),
       .link_up        (mac_link),
       .rx_ready       (rx_ready),
       .tx_ready       (tx_ready),
