@@ -284,7 +284,8 @@ endtask
 // BYTES_OUT of P and BYTES_IN of S equal to the bytes counted on the pins
 // from destination address through FCS. Then on S of ring 1, one
 // frame per case: the counter of the first failing check only, FRAMES_IN for
-// every frame and the one record of that check
+// every frame, BYTES_IN for the good frame alone and the one record of that
+// check
 typedef struct {
   string name;
   int unsigned length;
@@ -371,7 +372,7 @@ task automatic test_d03_port_stats();
       #2000.0;
       expect_error(8'h13, 3, '0);
     end
-    increments = '{1, 0, 0, 0, 0, -1};
+    increments = '{1, 0, 0, 0, 0, 0};
     if (cases[c].counter > 0) increments[cases[c].counter] = 1;
     if (cases[c].code == 8'h00) increments[5] = cases[c].length + FCS_BYTES;
     expect_receive_counters(3, earlier, increments, cases[c].name, later);
@@ -382,9 +383,9 @@ task automatic test_d03_port_stats();
 endtask
 
 // item 4: ring 0 with two nodes running three slots; S disabled through
-// PORT_ENABLE in mid-run. S then sends idle, FRAMES_IN of S stays still,
-// and after 250 us the visible cycle, launched after the write, has every
-// frame LOST with no copy accepted
+// PORT_ENABLE in mid-run. S then sends idle and its statistics still count
+// the frames that reach it, and after 250 us the visible cycle, launched
+// after the write, has every frame LOST with no copy accepted
 task automatic test_d04_port_disable();
   logic [31:0] frames_before;
   logic [31:0] frames_after;
@@ -424,8 +425,8 @@ task automatic test_d04_port_disable();
   end
   check(!tx_seen, "S transmitted with its PORT_ENABLE bit clear");
   stat_read(1, STAT_FRAMES_IN, frames_after);
-  check(frames_after - frames_before <= 1, $sformatf(
-        "FRAMES_IN of S moved by %0d in 250 us with its PORT_ENABLE bit clear",
+  check(frames_after - frames_before >= 6, $sformatf(
+        "FRAMES_IN of S moved by %0d in 250 us with its PORT_ENABLE bit clear, which still counts",
         frames_after - frames_before));
 
   image_read(0, IMG_STATUS_CYCLE, 4, words, ok);
@@ -522,6 +523,8 @@ task automatic solve_rate(output int rates[$], output longint advance);
   real second_high;
   longint fewest;
   longint most;
+  // a new rate applies from four cycles after the write response
+  repeat (8) @(posedge clk);
   snapshot(first, first_low, first_high);
   #20000.0;
   snapshot(second, second_low, second_high);
