@@ -212,38 +212,6 @@ as passing once they pass.
        ``dc_heal_break_moved_far`` pass), but the top-level runs still show
        it, so the cause at the top level is not that one, or not that one
        alone. Not traced further.
-   * - ``top_d01_axil_overlap``
-     - Fails on seed 1 under the four-state simulator: with a read of
-       ``BDC_ID`` issued four cycles before a write of ``BDC_SCRATCH``, both
-       answered, the next read of the register port gets no response within
-       400 cycles and the port answers no read after it.
-   * - ``top_d02_no_preamble``
-     - Fails on seed 1 under the four-state simulator: a good frame whose
-       first byte with ``gmii_rx_dv`` high is the SFD leaves ``FRAMES_IN``
-       unchanged on every port, and on a one-node ring whose S PHY passes no
-       preamble every return is lost (``RING_FRAMES_LOST`` 9 of 15, the rest
-       after the ring entered broken mode).
-   * - ``top_d03_port_stats``
-     - Fails on seed 1 under the four-state simulator: ``BYTES_OUT`` and
-       ``BYTES_IN`` read 558 against 594 bytes on the pins for nine frames,
-       ``FRAMES_IN`` does not count failing frames, and a frame that fails
-       several checks also moves the counter of a later check (a runt with a
-       bad FCS, an oversize frame with a bad FCS, ``gmii_rx_er`` in a runt and
-       a frame cut by a link loss).
-   * - ``top_d04_port_disable``
-     - Fails on seed 1 under the four-state simulator: with the
-       ``PORT_ENABLE`` bit of S clear, ``FRAMES_IN`` of S moves by 18 in
-       250 µs and the frames of the visible cycle read ``RETURNED_S`` with
-       hop count 2 instead of ``LOST``.
-   * - ``top_d05_rx_reset_frame``
-     - Fails on seed 1 under the four-state simulator: a frame whose
-       ``gmii_rx_dv`` rises in the first receive clock after a receive reset
-       is counted in ``FRAMES_IN``, or in ``FCS_ERRORS`` with a bad FCS, on
-       every port.
-   * - ``top_d17_time_rate``
-     - Fails on seed 1 under the four-state simulator: with ``TIME_RATE``
-       written to −3,956,318 and the servo then enabled with no sample,
-       ``TIME_RATE`` reads 0 while the time advances by −3,956,318 per tick.
 
 Targets
 -------
