@@ -57,7 +57,7 @@ function automatic string receive_counter_name(int unsigned index);
 endfunction
 
 function automatic logic [15:0] stat_address(int unsigned p, logic [15:0] offset);
-  return 16'(RING_WINDOW * (p / 2 + 1) + 16'h100 + 16'h40 * (p % 2) + offset);
+  return 16'(int'(RING_WINDOW) * int'(p / 2 + 1) + 'h100 + 'h40 * int'(p % 2) + int'(offset));
 endfunction
 
 task automatic stat_read(int unsigned p, logic [15:0] offset, output logic [31:0] value);
@@ -150,16 +150,18 @@ task automatic bounded_access(bit write, logic [15:0] address, logic [31:0] data
                               output logic [31:0] value, input string context_text);
   localparam int unsigned HangCycles = 400;
   bit done;
-  done  = 1'b0;
-  value = '0;
+  logic [31:0] result;
+  done   = 1'b0;
+  result = '0;
   fork
     begin
       if (write) u_axil.write(address, data);
-      else u_axil.read(address, value);
+      else u_axil.read(address, result);
       done = 1'b1;
     end
   join_none
   for (int unsigned i = 0; i < HangCycles && !done; i++) @(posedge clk);
+  value = result;
   checks++;
   if (!done)
     end_test($sformatf("%s of %h unanswered after %0d cycles, %s", write ? "write" : "read",
@@ -430,7 +432,7 @@ task automatic test_d04_port_disable();
         frames_after - frames_before));
 
   image_read(0, IMG_STATUS_CYCLE, 4, words, ok);
-  cycle = {words[3], words[2], words[1], words[0]};
+  cycle = 64'({words[3], words[2], words[1], words[0]});
   check(ok && model.rings[0].boundary(cycle) > disabled_at, $sformatf(
         "visible cycle %0d began at %0d ns, before S was disabled at %0d ns", cycle,
         model.rings[0].boundary(cycle), disabled_at));
@@ -499,17 +501,16 @@ endtask
 // item 17: the rate that the time advances by, from two time snapshots K
 // ticks apart: the K that the read windows allow must give the advance
 // exactly, within the one fraction unit of the modulo-12 remainder
+// low word of the ns count and the fraction, enough for a difference under 4 s
 task automatic snapshot(output longint unsigned fraction_time, output real first_edge,
                         output real last_edge);
   logic [31:0] low;
-  logic [31:0] high;
   logic [31:0] fraction;
   reg_read(16'h0100, low);
   first_edge = time_read_edges[0];
   last_edge = time_read_edges[$];
-  reg_read(16'h0104, high);
   reg_read(16'h0108, fraction);
-  fraction_time = {high, low, fraction};
+  fraction_time = {low, fraction};
 endtask
 
 // every rate within the limit that some tick count of the read windows
