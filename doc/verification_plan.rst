@@ -871,6 +871,69 @@ Top-level tests
        random initial state, three seeds, against the reference model
      - exists; passes under Verilator on seed 1, and the four-state run is
        known failing on the tag tracker's unknown input; the DMA is not yet part of it
+   * - ``top_d01_axil_overlap``
+     - a write of ``BDC_SCRATCH`` and a read of ``BDC_ID`` in progress
+       together, the read issued from 12 cycles before to 12 cycles after the
+       write with both response readies high. Each pair must be answered
+       within 128 cycles ("Interface", AXI4-Lite), ``BDC_ID`` must read its
+       reset value, and a further read, write and read of ``BDC_SCRATCH``
+       must return what was written last, each within 400 cycles
+     - exists; passes on seed 1 under the four-state simulator, not run under
+       Verilator
+   * - ``top_d02_no_preamble``
+     - a good 96-byte frame under a foreign EtherType with zero to seven
+       preamble bytes on every port must move ``FRAMES_IN`` by one ("Interface",
+       GMII receive). A one-node ring whose S PHY sends no preamble must then
+       count its 15 returns in ``FRAMES_IN`` of S and lose none
+       (``RING_FRAMES_LOST`` 0, no error record)
+     - exists; passes on seed 1 under the four-state simulator, not run under
+       Verilator
+   * - ``top_d03_port_stats``
+     - nine cyclic frames of a one-node ring: ``BYTES_OUT`` of P and
+       ``BYTES_IN`` of S must equal the bytes from destination address
+       through FCS that the testbench counts on the pins. Then one frame per
+       case on S of ring 1 (bad FCS, runt, oversize, ``gmii_rx_er``, the
+       three pairs of failing checks, a link loss after 120 and after 30
+       bytes): ``FRAMES_IN`` must move for each, only the counter of the
+       first failing check in the order of "Interface", Error log, and
+       ``BYTES_IN`` only for the good frame, and the log must hold that one
+       record (with ``ERR_LINK_DOWN`` for a link loss)
+     - exists; passes on seed 1 under the four-state simulator, not run under
+       Verilator
+   * - ``top_d04_port_disable``
+     - a two-node ring running three slots, with the ``PORT_ENABLE`` bit of S
+       cleared in mid-run: S must send idle, its ``FRAMES_IN`` still counts
+       ("Interface", ``BDC_CONTROL``), and 250 µs later every status word of
+       the visible cycle, launched after the write, must have ``LOST`` set and
+       ``RETURNED_P`` and ``RETURNED_S`` clear, because the copy sent on P comes
+       back only on S
+     - exists; passes on seed 1 under the four-state simulator, not run under
+       Verilator
+   * - ``top_d05_rx_reset_frame``
+     - a receive reset of 0.1 or 2 µs on each port, then a good frame or one
+       with a bad FCS whose ``gmii_rx_dv`` rises in the first receive clock
+       after the release. No receive counter may move and no record may be
+       logged ("Interface", Receive reset). A frame sent after ``RX_READY`` is
+       set must be counted
+     - exists; passes on seed 1 under the four-state simulator, not run under
+       Verilator
+   * - ``top_d17_time_rate``
+     - ``TIME_RATE`` written to −3,956,318, then the servo enabled with no
+       sample, then disabled: in each state the rate is solved from two time
+       snapshots about 9,600 ticks apart (the tick count that the read
+       windows allow must give the advance exactly, within one fraction unit
+       of the modulo-12 remainder), and ``TIME_RATE`` must read that rate,
+       because the servo holds the rate while no sample comes and clearing
+       ``ENABLE`` holds the last rate ("Interface", Servo)
+     - exists; passes on seed 1 under the four-state simulator, not run under
+       Verilator
+   * - ``top_d17_rate_servo``
+     - a measured two-node ring feeding the servo for 20 cycles, then
+       ``ENABLE`` cleared while samples arrive: the rate solved from two
+       snapshots must be one non-zero value, ``TIME_RATE`` must read it, and
+       it must be the same four cycles later
+     - exists, four-state simulator only, because it spans the DC engine's
+       2^24 ns baseline
 
 Expectations after a healing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -130,7 +130,7 @@ task automatic send_and_settle(int unsigned p, bdc_model_frame frame);
   #1500.0;
 endtask
 
-// the receive counters of port p against their values earlier, plus the
+// the receive counters of port p against the values read earlier, plus the
 // increments given in the order of ReceiveCounterOffsets; a negative
 // increment leaves that counter unchecked
 task automatic expect_receive_counters(int unsigned p, logic [31:0] earlier[ReceiveCounters],
@@ -168,7 +168,7 @@ task automatic bounded_access(bit write, logic [15:0] address, logic [31:0] data
                        address, HangCycles, context_text));
 endtask
 
-// item 1: a write of BDC_SCRATCH and a read of BDC_ID in progress together,
+// a write of BDC_SCRATCH and a read of BDC_ID in progress together,
 // the read issued from twelve cycles before the write to twelve after, both
 // response readies held high; each pair is answered within the response
 // limit and the port then still executes and answers a further write and read
@@ -228,7 +228,7 @@ task automatic test_d01_axil_overlap();
   end
 endtask
 
-// item 2: a good 96-byte frame with zero to seven preamble bytes before the
+// a good 96-byte frame with zero to seven preamble bytes before the
 // SFD on every port is counted once in FRAMES_IN; then a one-node ring whose
 // S port PHY passes no preamble gets every frame back
 task automatic test_d02_no_preamble();
@@ -282,7 +282,7 @@ task automatic test_d02_no_preamble();
   compare_errors();
 endtask
 
-// item 3: statistics at the pins. Nine cyclic frames of a one-node ring give
+// statistics at the pins. Nine cyclic frames of a one-node ring give
 // BYTES_OUT of P and BYTES_IN of S equal to the bytes counted on the pins
 // from destination address through FCS. Then on S of ring 1, one
 // frame per case: the counter of the first failing check only, FRAMES_IN for
@@ -384,7 +384,7 @@ task automatic test_d03_port_stats();
   compare_errors();
 endtask
 
-// item 4: ring 0 with two nodes running three slots; S disabled through
+// ring 0 with two nodes running three slots; S disabled through
 // PORT_ENABLE in mid-run. S then sends idle and its statistics still count
 // the frames that reach it, and after 250 us the visible cycle, launched
 // after the write, has every frame LOST with no copy accepted
@@ -448,7 +448,7 @@ task automatic test_d04_port_disable();
   sync_registers();
 endtask
 
-// item 5: a receive reset of 0.1 or 2 us on each port, then a frame whose
+// a receive reset of 0.1 or 2 us on each port, then a frame whose
 // gmii_rx_dv rises in the first receive clock after the release, good or
 // with a bad FCS: it is not counted or logged. A frame sent once RX_READY is
 // set is counted.
@@ -498,9 +498,6 @@ task automatic test_d05_rx_reset_frame();
   compare_errors();
 endtask
 
-// item 17: the rate that the time advances by, from two time snapshots K
-// ticks apart: the K that the read windows allow must give the advance
-// exactly, within the one fraction unit of the modulo-12 remainder
 // low word of the ns count and the fraction, enough for a difference under 4 s
 task automatic snapshot(output longint unsigned fraction_time, output real first_edge,
                         output real last_edge);
@@ -513,8 +510,10 @@ task automatic snapshot(output longint unsigned fraction_time, output real first
   fraction_time = {low, fraction};
 endtask
 
-// every rate within the limit that some tick count of the read windows
-// gives exactly; a wrong count leaves a remainder, so one rate is expected
+// The rate that the time advances by, from two snapshots K ticks apart.
+// Every K that the read windows allow is tried, and a rate within the limit
+// fits when it gives the advance exactly, within the one fraction unit of the
+// modulo-12 remainder. A wrong K leaves a remainder, so one rate is expected.
 task automatic solve_rate(output int rates[$], output longint advance);
   longint unsigned first;
   longint unsigned second;
@@ -585,7 +584,7 @@ task automatic test_d17_time_rate();
         "TIME_RATE reads %0d after ENABLE was cleared, %0d in force", int'(value), WrittenRate));
 endtask
 
-// item 17 with samples: a measured two-node ring feeds the servo, then
+// a measured two-node ring feeds the servo, then
 // ENABLE is cleared while samples arrive; the time keeps the last rate, which
 // is solved from two snapshots, and TIME_RATE reads it
 task automatic test_d17_rate_servo();
