@@ -212,10 +212,6 @@ as passing once they pass.
        ``dc_heal_break_moved_far`` pass), but the top-level runs still show
        it, so the cause at the top level is not that one, or not that one
        alone. Not traced further.
-   * - ``top_d17_rate_servo``
-     - Fails on seed 1 under the four-state simulator: after ``ENABLE`` is
-       cleared with samples arriving, ``TIME_RATE`` reads 0 while the time
-       advances by the servo's last rate of 918,536 per tick.
 
 Targets
 -------

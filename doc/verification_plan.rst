@@ -933,7 +933,7 @@ Top-level tests
        snapshots must be one non-zero value, ``TIME_RATE`` must read it, and
        it must be the same four cycles later
      - exists, four-state simulator only, because it spans the DC engine's
-       2^24 ns baseline
+       2^24 ns baseline; passes on seed 1
 
 Expectations after a healing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
