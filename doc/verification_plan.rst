@@ -878,7 +878,7 @@ Top-level tests
        within 128 cycles ("Interface", AXI4-Lite), ``BDC_ID`` must read its
        reset value, and a further read, write and read of ``BDC_SCRATCH``
        must return what was written last, each within 400 cycles
-     - exists; passes on seed 1 under the four-state simulator, not run under
+     - exists; passes on seed 1 under the four-state simulator and under
        Verilator
    * - ``top_d02_no_preamble``
      - a good 96-byte frame under a foreign EtherType with zero to seven
