@@ -1225,6 +1225,7 @@ endtask
 `include "bdc_tb_tests_heal.svh"
 `include "bdc_tb_tests_pieces.svh"
 `include "bdc_tb_tests_due.svh"
+`include "bdc_tb_tests_defects_b.svh"
 
 `BDC_TB_TEST("regs", test_regs())
 `BDC_TB_TEST("ref_self", test_ref_self())

@@ -4,12 +4,14 @@
 
 localparam int unsigned GridNodes = 4;
 localparam int unsigned GridSlots = 3;
+localparam int unsigned GridSlotsMost = 4;
 localparam real GridBound = 8.0;
 
 typedef struct {
   longint unsigned cycle;
   logic [31:0]     swaps;
-  logic [31:0]     words[GridSlots];
+  int unsigned     slots;
+  logic [31:0]     words[GridSlotsMost];
   real             seen_at;
 } grid_visible_t;
 
@@ -19,8 +21,11 @@ typedef struct {
   longint amount;
 } grid_step_t;
 
-longint unsigned        grid_slot_offset                [RINGS]             [GridSlots];
-int unsigned            grid_slot_length                [RINGS]             [GridSlots];
+longint unsigned        grid_slot_offset                [RINGS]             [GridSlotsMost];
+int unsigned            grid_slot_length                [RINGS]             [GridSlotsMost];
+int unsigned            grid_slots                      [RINGS] = '{GridSlots, GridSlots};
+real                    grid_slot0_launches             [RINGS]             [        $];
+longint                 grid_slot0_index                [RINGS]             [        $];
 bit                     grid_on                         [RINGS];
 int unsigned            grid_frames                     [RINGS];
 real                    grid_worst                      [RINGS];
@@ -85,6 +90,16 @@ function automatic real grid_launch_error(int unsigned r, int unsigned s, real l
   return error;
 endfunction
 
+// grid index of a launch, under the offset in force at it as above
+function automatic longint grid_index(int unsigned r, real launch_at);
+  real offset;
+  real error;
+  offset = clock_offset;
+  if (grid_step_list.size() > 0 && launch_at < grid_step_list[$].from) offset = grid_offset_before;
+  error = launch_at + offset - real'(model.rings[r].start_ns);
+  return longint'($floor(error / real'(model.rings[r].fast_ns) + 0.5));
+endfunction
+
 // full cycle number nearest the grid index of the launch with the header's
 // low sixteen bits
 function automatic longint unsigned grid_number(int unsigned r, real system_at, logic [15:0] low);
@@ -126,7 +141,7 @@ function automatic void grid_on_wire(int unsigned r, int side, bdc_model_frame f
     return;
   end
   slot = -1;
-  for (int unsigned s = 0; s < GridSlots; s++)
+  for (int unsigned s = 0; s < grid_slots[r]; s++)
   if (grid_slot_length[r][s] == frame.data.size()) slot = s;
   if (slot < 0) begin
     fail($sformatf(
@@ -157,6 +172,8 @@ function automatic void grid_on_wire(int unsigned r, int side, bdc_model_frame f
   // cost one cycle
   if (slot == 0) begin
     int unsigned steps_before;
+    grid_slot0_launches[r].push_back(launch_at);
+    grid_slot0_index[r].push_back(grid_index(r, launch_at));
     steps_before = 0;
     foreach (grid_step_list[i]) if (grid_step_list[i].from <= launch_at) steps_before++;
     foreach (grid_tx_resets[i]) if (grid_tx_resets[i] <= launch_at) steps_before++;
@@ -253,7 +270,7 @@ task automatic grid_status_watch(int unsigned r);
     end
     entry.swaps = {first_read[7], first_read[6], first_read[5], first_read[4]};
     if (entry.swaps == last_swaps) continue;
-    image_read(r, IMG_STATUS, 4 * GridSlots, status, ok);
+    image_read(r, IMG_STATUS, 4 * grid_slots[r], status, ok);
     image_read(r, IMG_STATUS_CYCLE, 8, second_read, ok);
     if (second_read != first_read) continue;
     if (entry.swaps != last_swaps + 1 && last_swaps != 0) begin
@@ -262,7 +279,8 @@ task automatic grid_status_watch(int unsigned r);
     end
     last_swaps  = entry.swaps;
     entry.cycle = longint'({first_read[3], first_read[2], first_read[1], first_read[0]});
-    for (int unsigned s = 0; s < GridSlots; s++)
+    entry.slots = grid_slots[r];
+    for (int unsigned s = 0; s < grid_slots[r]; s++)
     entry.words[s] = {status[4*s+3], status[4*s+2], status[4*s+1], status[4*s]};
     entry.seen_at = $realtime;
     grid_visible[r].push_back(entry);
@@ -280,7 +298,7 @@ function automatic bit grid_word_good(logic [31:0] word);
 endfunction
 
 function automatic bit grid_cycle_good(grid_visible_t entry);
-  for (int unsigned s = 0; s < GridSlots; s++) if (!grid_word_good(entry.words[s])) return 1'b0;
+  for (int unsigned s = 0; s < entry.slots; s++) if (!grid_word_good(entry.words[s])) return 1'b0;
   return 1'b1;
 endfunction
 

@@ -140,3 +140,15 @@ top_break_sweep_pieces_SIMS := sim4
 # returns that meet a due input swap
 TESTS += top_image_due
 $(eval $(call top_test,image_due,1500000))
+
+# cases at the pins: a transmit reset over a lead point, time steps against
+# the timeout, the sync outputs and a late slot, DC failure records, and
+# launches through changes of the time base's rate
+D_TESTS := d06_tx_reset_lead d07_step_timeout d08_step_sync d11_dc_failed_tag d14_rate_launch d16_step_last_slot
+TESTS += $(addprefix top_,$(D_TESTS))
+$(eval $(call top_test,d06_tx_reset_lead,800000))
+$(eval $(call top_test,d07_step_timeout,1500000))
+$(eval $(call top_test,d08_step_sync,1200000))
+$(eval $(call top_test,d11_dc_failed_tag,4000000))
+$(eval $(call top_test,d14_rate_launch,1200000))
+$(eval $(call top_test,d16_step_last_slot,1200000))
