@@ -169,6 +169,41 @@ as passing once they pass.
        node model, but ``top_break_second`` then failed its last healing
        (nodes 4 and 5 kept a port closed), and the rule was taken out again
        untraced. The main device's side is not at fault in these runs.
+   * - ``top_d06_tx_reset_lead``
+     - Fails on seed 1 under the four-state simulator. Slot 0 of cycle 2,
+       whose lead point falls in a transmit reset, logs
+       ``ERR_NOT_LAUNCHED``, but its status word reads 0x00000202
+       (``RETURNED_S``, ``HOP`` 4) and its inputs and WKC are those of
+       cycle 1, so data of the previous cycle are presented as good.
+   * - ``top_d07_step_timeout``
+     - Fails on seed 1 under the four-state simulator. After forward steps
+       of 250 µs and 1.2 s, longer than ``RING_TIMEOUT_NORMAL`` (25 µs),
+       every slot of the step cycle reads ``LOST`` where slots 0 and 1 must
+       hold their returned data and slot 2 ``NOT_LAUNCHED``. The returning
+       copies are then dropped with ``ERR_UNKNOWN_TAG`` on both rings. The
+       step of 40 µs passes.
+   * - ``top_d08_step_sync``
+     - Fails on seed 1 under the four-state simulator. From the cycle run
+       again after a step of −38,069 ns on, 16 of 28 boundaries that ring 0
+       ran have no pulse of the fast output and 9 even boundaries none of the
+       slow output, because the outputs keep to the grid of the time before
+       each step.
+   * - ``top_d11_dc_failed_tag``
+     - Fails on seed 1 under the four-state simulator. ``DC_STATUS`` shows
+       reasons 1, 4 and 3, but every ``ERR_DC_FAILED`` record has ``TAG`` 0.
+   * - ``top_d14_rate_launch``
+     - Fails on seed 1 under the four-state simulator. For 120 µs to 190 µs
+       after each write of ``TIME_RATE`` (+4,473,924, −4,473,924, then 0)
+       the launches lie up to 8.8 ns, −13.9 ns and 9.2 ns from their
+       offsets, against 4.1 ns. The time that the test follows from the
+       rates agrees with snapshots within 0.01 ns.
+   * - ``top_d16_step_last_slot``
+     - Fails on seed 1 under the four-state simulator. With a slot at
+       29.25 µs of a 31.25 µs cycle and ``RING_LEAD`` 10 µs, each step 22 µs
+       to 25 µs into a cycle leaves five frames not launched where the step
+       cycle has four. The last frame of the cycle before, requested but
+       still with the frame builder, is dropped too, so two cycles are
+       flagged for one step.
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
        queue full, all six enables of ring 0 are accepted after 16 to 107
@@ -310,6 +345,15 @@ Weaknesses
        lost without trace, which an assertion reports. ``top_resets`` on seed 1
        cuts no frame with its transmit reset, so the cut on the wire is
        checked only by the MAC's own testbench.
+   * - Scheduler
+     - "Interface" (Ring settings and status) flags only the step cycle and
+       launches every frame after a step at its offset in the new time. A
+       frame of the cycle before the step cycle that is still with the frame
+       builder (a slot later than the next build time) can meet neither rule
+       when a forward step carries the new time past its offset, because it
+       can then only be launched late or not at all. ``top_d16_step_last_slot``
+       therefore steps forward by 3 µs and 5 µs only, which leave that slot
+       ahead of the new time.
    * - Transmit mux
      - A frame requested before a transmit reset is not launched, even when
        its launch falls well after the release, because its count would need

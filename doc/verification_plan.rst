@@ -839,6 +839,74 @@ Top-level tests
        ``RING_FRAMES_LOST`` 1, every other cycle good and no broken mode
      - passes on seed 1 under the four-state simulator; not run under
        Verilator since the receive reset window was added
+   * - ``top_d06_tx_reset_lead``
+     - ring 0 of four nodes at 31.25 µs with ``RING_LEAD`` 10 µs and slots
+       at 0, 3 and 10 µs, ring 1 running beside it, and a transmit reset of
+       3 µs from 1 µs before the lead point of slot 0 of cycle 2. Cycle 2 is
+       read through the image port while it is visible, and each slot is
+       classed by its launch time and lead point as in ``top_tx_restart``.
+       From "Interface" (Transmit reset, Frame status word): slot 0 reads
+       exactly ``NOT_LAUNCHED`` (0x00000008) with its inputs and WKC zero,
+       slot 2 good, slot 1 either, and ``ERR_NOT_LAUNCHED`` logged on port 0
+     - exists, known failing
+   * - ``top_d07_step_timeout``
+     - the grid rings with ``RING_TIMEOUT_NORMAL`` 25 µs and steps of
+       +40 µs, +250 µs and +1.2 s, each 4 µs into a cycle of ring 0, while
+       slot 1 (3 µs) is on the ring and slot 2 (10 µs) is not yet with its
+       MAC. The step cycle is named by the cycle number of its slot 0 on the
+       wire, and slot 1's copy must be seen to return after the step. From
+       "Interface" (Ring settings and status): slots 0 and 1 of the step
+       cycle returned and good, slot 2 exactly ``NOT_LAUNCHED``, no
+       ``ERR_LOST`` or ``ERR_UNKNOWN_TAG`` on either ring, and
+       ``RING_FRAMES_LOST`` and ``RING_DROPPED`` zero, because a deadline is
+       never honoured early
+     - exists, known failing
+   * - ``top_d08_step_sync``
+     - ring 0 at 31.25 µs with slow multiple 2, ``sync_out[0]`` of the fast
+       class at phase 1.5 µs and ``sync_out[1]`` of the slow class at
+       3.7 µs, and steps of −38,069 ns, −120,500 ns, +1,000,032,219 ns and
+       −1,000,060,650 ns, 8.5 to 17 µs into a cycle. Every cycle the ring
+       runs is told by its slot 0 launch L, which the grid checks hold to its
+       boundary B within 8 ns. From "Interface" (Sync outputs, Ring settings
+       and status): a rise of ``sync_out[0]`` from 8 ns before to 24 ns
+       after L + 1.5 µs, and of ``sync_out[1]`` after L + 3.7 µs when the
+       grid index of B is even. No step falls between B and B + phase, so L
+       and the pulse share one time
+     - exists, known failing
+   * - ``top_d11_dc_failed_tag``
+     - the four-node measured ring of ``top_dc_fail``: a measurement ended
+       by a dropped latch frame with ``DETECT`` clear, one aborted after its
+       first round, and one ended by a break of segment 0 with ``DETECT``
+       set. ``DC_STATUS`` is judged against the DC model as in
+       ``top_dc_fail``, and from "Interface" (Error log) every
+       ``ERR_DC_FAILED`` record logged for each must name port 0 and carry
+       the reason (1, 4 and 3) in ``TAG``. The log is read while the broken
+       measurement runs, and ``OVERFLOW`` must stay clear
+     - exists, known failing
+   * - ``top_d14_rate_launch``
+     - ring 0 with slots at 0, 3, 5.5 and 8 µs of a 31.25 µs cycle and
+       ``RING_LEAD`` 10 µs, and ``TIME_RATE`` written +4,473,924, 600 µs
+       later −4,473,924 and 600 µs later 0. The test follows the time base
+       from the rates written ("Interface", Time base), each taken to apply
+       halfway between the write's address handshake and its response, and
+       confirms the followed time against a fresh snapshot within 3 ns
+       before each write. Every first preamble byte must lie within 4.1 ns of
+       its offset in that time ("Interface", GMII transmit), judged as
+       ``report_launch`` does over the offsets of the first calibration. The
+       servo driving its rate to the limit is not part of the test
+     - exists, known failing
+   * - ``top_d16_step_last_slot``
+     - ring 0 with slots at 0, 4, 8 and 29.25 µs of a 31.25 µs cycle and
+       ``RING_LEAD`` 10 µs, so that the next build time (21.25 µs) comes
+       before the last launch, and steps of +3, −12, +5 and −20 µs at 22 to
+       25 µs into a cycle, with the grid checks of ``top_step`` on both
+       rings. The forward steps leave the last slot ahead of the new time.
+       From "Interface" (Ring settings and status): ``RING_NOT_LAUNCHED`` of
+       ring 0 rises by exactly four for each step (the frames of the step
+       cycle), ``RING_FRAMES_LOST`` stays zero, and at most one cycle
+       seen between two steps is flagged. The counter is the sharper check,
+       because cycles that complete together are seen as the last of them
+     - exists, known failing
    * - ``top_heal_lost``
      - a seven-node measured ring broken and healed to normal mode twice,
        with ring 1 running and ``DETECT`` clear while latch frames are
