@@ -144,11 +144,23 @@ $(eval $(call top_test,image_due,1500000))
 # cases at the pins: a transmit reset over a lead point, time steps against
 # the timeout, the sync outputs and a late slot, DC failure records, and
 # launches through changes of the time base's rate
-D_TESTS := d06_tx_reset_lead d07_step_timeout d08_step_sync d11_dc_failed_tag d14_rate_launch d16_step_last_slot
-TESTS += $(addprefix top_,$(D_TESTS))
+DEFECT_B_TESTS := d06_tx_reset_lead d07_step_timeout d08_step_sync d11_dc_failed_tag d14_rate_launch d16_step_last_slot
+TESTS += $(addprefix top_,$(DEFECT_B_TESTS))
 $(eval $(call top_test,d06_tx_reset_lead,800000))
 $(eval $(call top_test,d07_step_timeout,1500000))
 $(eval $(call top_test,d08_step_sync,1200000))
 $(eval $(call top_test,d11_dc_failed_tag,4000000))
 $(eval $(call top_test,d14_rate_launch,1200000))
 $(eval $(call top_test,d16_step_last_slot,1200000))
+
+# cases at the pins: overlapping register accesses, receive without
+# preamble, port statistics, port enable, a frame after a receive reset and
+# the time rate read back
+DEFECT_A_TESTS := d01_axil_overlap d02_no_preamble d03_port_stats d04_port_disable d05_rx_reset_frame d17_time_rate
+TESTS += $(addprefix top_,$(DEFECT_A_TESTS))
+$(eval $(call top_test,d01_axil_overlap,200000))
+$(eval $(call top_test,d02_no_preamble,1000000))
+$(eval $(call top_test,d03_port_stats,800000))
+$(eval $(call top_test,d04_port_disable,1000000))
+$(eval $(call top_test,d05_rx_reset_frame,800000))
+$(eval $(call top_test,d17_time_rate,300000))
