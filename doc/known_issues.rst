@@ -167,28 +167,12 @@ as passing once they pass.
        node model, but ``top_break_second`` then failed its last healing
        (nodes 4 and 5 kept a port closed), and the rule was taken out again
        untraced. The main device's side is not at fault in these runs.
-   * - ``top_d06_tx_reset_lead``
-     - Fails on seed 1 under the four-state simulator. Slot 0 of cycle 2,
-       whose lead point falls in a transmit reset, logs
-       ``ERR_NOT_LAUNCHED``, but its status word reads 0x00000202
-       (``RETURNED_S``, ``HOP`` 4) and its inputs and WKC are those of
-       cycle 1, so data of the previous cycle are presented as good.
-   * - ``top_d07_step_timeout``
-     - Fails on seed 1 under the four-state simulator. After forward steps
-       of 250 µs and 1.2 s, longer than ``RING_TIMEOUT_NORMAL`` (25 µs),
-       every slot of the step cycle reads ``LOST`` where slots 0 and 1 must
-       hold their returned data and slot 2 ``NOT_LAUNCHED``. The returning
-       copies are then dropped with ``ERR_UNKNOWN_TAG`` on both rings. The
-       step of 40 µs passes.
    * - ``top_d08_step_sync``
      - Fails on seed 1 under the four-state simulator. From the cycle run
        again after a step of −38,069 ns on, 16 of 28 boundaries that ring 0
        ran have no pulse of the fast output and 9 even boundaries none of the
        slow output, because the outputs keep to the grid of the time before
        each step.
-   * - ``top_d11_dc_failed_tag``
-     - Fails on seed 1 under the four-state simulator. ``DC_STATUS`` shows
-       reasons 1, 4 and 3, but every ``ERR_DC_FAILED`` record has ``TAG`` 0.
    * - ``top_d14_rate_launch``
      - Fails on seed 1 under the four-state simulator. For 120 µs to 190 µs
        after each write of ``TIME_RATE`` (+4,473,924, −4,473,924, then 0)

@@ -848,7 +848,8 @@ Top-level tests
        From "Interface" (Transmit reset, Frame status word): slot 0 reads
        exactly ``NOT_LAUNCHED`` (0x00000008) with its inputs and WKC zero,
        slot 2 good, slot 1 either, and ``ERR_NOT_LAUNCHED`` logged on port 0
-     - exists, known failing
+     - passes on seed 1 under the four-state simulator; not run under
+       Verilator
    * - ``top_d07_step_timeout``
      - the grid rings with ``RING_TIMEOUT_NORMAL`` 25 µs and steps of
        +40 µs, +250 µs and +1.2 s, each 4 µs into a cycle of ring 0, while
@@ -860,7 +861,8 @@ Top-level tests
        ``ERR_LOST`` or ``ERR_UNKNOWN_TAG`` on either ring, and
        ``RING_FRAMES_LOST`` and ``RING_DROPPED`` zero, because a deadline is
        never honoured early
-     - exists, known failing
+     - passes on seed 1 under the four-state simulator; not run under
+       Verilator
    * - ``top_d08_step_sync``
      - ring 0 at 31.25 µs with slow multiple 2, ``sync_out[0]`` of the fast
        class at phase 1.5 µs and ``sync_out[1]`` of the slow class at
@@ -882,7 +884,8 @@ Top-level tests
        ``ERR_DC_FAILED`` record logged for each must name port 0 and carry
        the reason (1, 4 and 3) in ``TAG``. The log is read while the broken
        measurement runs, and ``OVERFLOW`` must stay clear
-     - exists, known failing
+     - passes on seed 1 under the four-state simulator; not run under
+       Verilator
    * - ``top_d14_rate_launch``
      - ring 0 with slots at 0, 3, 5.5 and 8 µs of a 31.25 µs cycle and
        ``RING_LEAD`` 10 µs, and ``TIME_RATE`` written +4,473,924, 600 µs
