@@ -466,7 +466,15 @@ Weaknesses
        synchronizer, so a reset shorter than a core cycle can pass it unseen,
        while the MAC and the asynchronous FIFOs see it. This was found by
        reading, and no test resets a GMII domain for less than a core cycle
-       at the top level.
+       at the top level. After a rate change a map still starts from a count
+       before the change for up to 72 counts, so a conversion made then is
+       off by up to 72 times the change of the period (0.58 ns for a change
+       from −500 ppm to +500 ppm, 0.40 ns measured by ``timebase_map``), and
+       a launch requested then can leave that much further than 4 ns from its
+       time. A count from before a rate change converted after it is off by
+       the change of the period for every count between the two, so an
+       ingress or egress timestamp taken across a large rate change carries
+       that error.
    * - Tag tracker
      - A non-cyclic frame takes the mode the tracker sees when it takes the
        frame's release from the gate's queue, a few cycles after the gate's
@@ -539,18 +547,7 @@ Weaknesses
        has dropped all but four of them, and the acyclic gate stays closed
        that long. ``sched_table`` checks the requests of the step cycle
        against its model, but the time the builder takes to drop them is
-       measured by no test. The sync pulses do not search the grid after a
-       step as the pacer does. After a backward step they wait for their next
-       boundary in the new time, so they miss the boundaries that the pacer
-       takes again, and after a forward step they catch up at five to seven
-       core cycles a fast cycle, so a step of seconds leaves them without
-       pulses for a long time. A grid search like the pacer's was built and
-       taken out again before landing, because ``top_dc_pulse`` then failed
-       under both simulators on seed 1: after the −20,000 ns step the
-       boundary of cycle 18 pulsed twice, and the edges after the steps came
-       1.25 ns later against their programmed times than before, so no clock
-       offset of the test placed every sync and latch edge (1.0 ns off at
-       best). Whether the test or that design was at fault was not settled.
+       measured by no test.
        ``bdc_sched``
        (about 920 lines) and ``bdc_sched_table`` (about 1,000 lines) are
        still past the house limit of about 600 lines of logic. Only the

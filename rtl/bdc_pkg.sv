@@ -26,6 +26,7 @@ package bdc_pkg;
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned GMII_PERIOD_NS = 8;
   localparam int unsigned SKEW_W = 28;
+  localparam int unsigned RATE_SUM_W = 48;
 
   // frame stream
   localparam int unsigned WORD_W = 32;
@@ -368,6 +369,9 @@ package bdc_pkg;
     logic                frame_lost;
     logic                not_launched;
     logic                copy_dropped;
+    logic                grid_valid;
+    logic [NS_W-1:0]     grid_ns;
+    logic [15:0]         grid_position;
   } bdc_ring_status_t;
 
   // scheduler to builder
