@@ -167,18 +167,13 @@ as passing once they pass.
        node model, but ``top_break_second`` then failed its last healing
        (nodes 4 and 5 kept a port closed), and the rule was taken out again
        untraced. The main device's side is not at fault in these runs.
-   * - ``top_d08_step_sync``
-     - Fails on seed 1 under the four-state simulator. From the cycle run
-       again after a step of −38,069 ns on, 16 of 28 boundaries that ring 0
-       ran have no pulse of the fast output and 9 even boundaries none of the
-       slow output, because the outputs keep to the grid of the time before
-       each step.
    * - ``top_d14_rate_launch``
-     - Fails on seed 1 under the four-state simulator. For 120 µs to 190 µs
-       after each write of ``TIME_RATE`` (+4,473,924, −4,473,924, then 0)
-       the launches lie up to 8.8 ns, −13.9 ns and 9.2 ns from their
-       offsets, against 4.1 ns. The time that the test follows from the
-       rates agrees with snapshots within 0.01 ns.
+     - Fails on seed 1 under the four-state simulator. One launch of 240
+       starts 5.17 ns late, 8.0 µs after ``TIME_RATE`` is written
+       +4,473,924, against 4.1 ns. It fits a launch count converted at the
+       old rate before the write, which "Interface" (GMII transmit) gives no
+       room for. The time that the test follows from the rates agrees with
+       snapshots within 0.01 ns.
    * - ``top_d16_step_last_slot``
      - Fails on seed 1 under the four-state simulator. With a slot at
        29.25 µs of a 31.25 µs cycle and ``RING_LEAD`` 10 µs, each step 22 µs

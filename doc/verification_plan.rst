@@ -874,7 +874,8 @@ Top-level tests
        after L + 1.5 µs, and of ``sync_out[1]`` after L + 3.7 µs when the
        grid index of B is even. No step falls between B and B + phase, so L
        and the pulse share one time
-     - exists, known failing
+     - passes on seed 1 under the four-state simulator; not run under
+       Verilator
    * - ``top_d11_dc_failed_tag``
      - the four-node measured ring of ``top_dc_fail``: a measurement ended
        by a dropped latch frame with ``DETECT`` clear, one aborted after its

@@ -461,6 +461,7 @@ endtask
 // report_launch, and the worst in each span between rate writes
 real defect_span_worst[$];
 real defect_span_last_off[$];
+int unsigned defect_span_beyond[$];
 
 task automatic defect_watch_launches(longint offsets[$]);
   forever begin
@@ -484,11 +485,15 @@ task automatic defect_watch_launches(longint offsets[$]);
     while (defect_span_worst.size() <= defect_rate_at.size()) begin
       defect_span_worst.push_back(0.0);
       defect_span_last_off.push_back(0.0);
+      defect_span_beyond.push_back(0);
     end
     if (grid_abs(best) > grid_abs(defect_span_worst[defect_rate_at.size()]))
       defect_span_worst[defect_rate_at.size()] = best;
-    if (grid_abs(best) > 4.1 && defect_rate_at.size() > 0)
-      defect_span_last_off[defect_rate_at.size()] = launch_at - defect_rate_at[$];
+    if (grid_abs(best) > 4.1) begin
+      defect_span_beyond[defect_rate_at.size()]++;
+      if (defect_rate_at.size() > 0)
+        defect_span_last_off[defect_rate_at.size()] = launch_at - defect_rate_at[$];
+    end
   end
 endtask
 
@@ -524,8 +529,10 @@ task automatic test_d14_rate_launch();
   sync_registers();
   #20_000.0;
   foreach (defect_span_worst[i]) begin
-    $display("d14: worst launch error %0.2f ns at rate %0d, the last beyond 4.1 ns %0.1f us after the write",
-             defect_span_worst[i], i == 0 ? 0 : rates[i-1], defect_span_last_off[i] / 1000.0);
+    $display(
+        "d14: worst launch error %0.2f ns at rate %0d, %0d launches beyond 4.1 ns, the last %0.1f us after the write",
+        defect_span_worst[i], i == 0 ? 0 : rates[i-1], defect_span_beyond[i],
+        defect_span_last_off[i] / 1000.0);
   end
   report_launch(4.1);
 
