@@ -167,6 +167,20 @@ as passing once they pass.
        node model, but ``top_break_second`` then failed its last healing
        (nodes 4 and 5 kept a port closed), and the rule was taken out again
        untraced. The main device's side is not at fault in these runs.
+   * - ``top_d14_rate_launch``
+     - Fails on seed 1 under the four-state simulator. One launch of 240
+       starts 5.17 ns late, 8.0 µs after ``TIME_RATE`` is written
+       +4,473,924, against 4.1 ns. It fits a launch count converted at the
+       old rate before the write, which "Interface" (GMII transmit) gives no
+       room for. The time that the test follows from the rates agrees with
+       snapshots within 0.01 ns.
+   * - ``top_d16_step_last_slot``
+     - Fails on seed 1 under the four-state simulator. With a slot at
+       29.25 µs of a 31.25 µs cycle and ``RING_LEAD`` 10 µs, each step 22 µs
+       to 25 µs into a cycle leaves five frames not launched where the step
+       cycle has four. The last frame of the cycle before, requested but
+       still with the frame builder, is dropped too, so two cycles are
+       flagged for one step.
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
        queue full, all six enables of ring 0 are accepted after 16 to 107
@@ -320,6 +334,15 @@ Weaknesses
        cut. An aborted frame counts in ``FRAMES_OUT`` and adds nothing to
        ``BYTES_OUT``, because the port statistics give no byte count for a
        frame cut short.
+   * - Scheduler
+     - "Interface" (Ring settings and status) flags only the step cycle and
+       launches every frame after a step at its offset in the new time. A
+       frame of the cycle before the step cycle that is still with the frame
+       builder (a slot later than the next build time) can meet neither rule
+       when a forward step carries the new time past its offset, because it
+       can then only be launched late or not at all. ``top_d16_step_last_slot``
+       therefore steps forward by 3 µs and 5 µs only, which leave that slot
+       ahead of the new time.
    * - Transmit mux
      - A frame requested before a transmit reset is not launched, even when
        its launch falls well after the release, because its count would need
