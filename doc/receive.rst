@@ -575,7 +575,8 @@ structure must write nothing, and its frame retires lost with
 lookup of a later cycle other than of a home copy, and an update out of
 order. The image is compared at each completion, which the testbench takes
 only in a cycle with ``drained`` high. Every ready has random backpressure
-except ``acyclic_ready``, and a cycle watchdog ends a hung run.
+except ``acyclic_ready``, and a cycle watchdog ends a hung run. The image
+model also fails a request that changes before it is taken.
 
 ``bdc_rx_buffer_tb`` also checks that every stored frame of the buffer's
 ring is reported once, in order, with its tag word, cycle number and hop

@@ -205,9 +205,21 @@ module bdc_return_image #(
       .count    ()
   );
 
+  // A write back goes ahead of an op, except of one already offered and not
+  // taken, because a request must stay unchanged until the bank takes it.
+  logic op_waiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_waiting_q <= 1'b0;
+    end else begin
+      op_waiting_q <= issue && !image_req_ready;
+    end
+  end
+
   assign pending_head = pending_q[pending_head_q];
   assign merged_data = rdata | pending_head.data;
-  assign writeback = rdata_valid;
+  assign writeback = rdata_valid && !op_waiting_q;
   assign issue = !writeback && op_valid && !conflict &&
       !(op.merge && 32'(pending_count_q) == PENDING);
   assign read_issue = issue && op.merge;
@@ -282,8 +294,13 @@ module bdc_return_image #(
   else $error("bdc_return_image: chunk without bytes");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   image_req_valid && !image_req_ready |=> image_req_valid)
+                   image_req_valid && !image_req_ready |=> image_req_valid && $stable(
+      image_req
+  ))
   else $error("bdc_return_image: image request withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n) op_waiting_q |-> issue)
+  else $error("bdc_return_image: waiting op no longer issued");
 
   assert property (@(posedge clk) disable iff (!rst_n) image_rsp_valid |-> pending_count_q != '0)
   else $error("bdc_return_image: image response without a read");

@@ -65,6 +65,24 @@ always @(posedge clk) begin
   status_ready <= random_below(model_state, 3) != 0;
 end
 
+// a request not taken is held unchanged until it is
+
+logic image_req_waiting;
+bdc_image_req_t image_req_waited;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    image_req_waiting <= 1'b0;
+  end else begin
+    if (image_req_waiting && !(image_req_valid && image_req == image_req_waited)) begin
+      fail($sformatf("image request of line %0d changed before it was taken",
+                     image_req_waited.line));
+    end
+    image_req_waiting <= image_req_valid && !image_req_ready;
+    image_req_waited  <= image_req;
+  end
+end
+
 // tag tracker
 
 typedef struct {
