@@ -862,6 +862,16 @@ return and merge as usual. The frames from t0 are expected on one port with
 hop count N. The manager confirms from the port status that both ports
 opened, and a port that did not open shows up as a new break.
 
+In a healing to reversed mode node k+1 turns the last S copies of broken
+mode back into its path from port 0 to port 1, which a frame launched on P
+from t0 also takes. Node k does the same with the last P copies in a healing
+to normal mode, for a frame launched on S. No acyclic frame therefore leaves
+the port that the new mode does not launch on, from the switch until those
+copies have passed, for the difference of the two path times plus the
+longest frame ("Interface", Redundancy). This holds back the first frames of
+the DC engine's healing measurement, whose latch frames go out on both
+ports.
+
 In reversed mode the ring is complete and every cycle is complete, with S and
 P exchanging roles for launch and return. Every node has the delay of its path
 from S.

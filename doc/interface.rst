@@ -2106,6 +2106,12 @@ heals to normal mode, or to reversed mode with ``REVERSED`` set when the
 nodes before the break would otherwise be reached earlier than before. The
 DC engine then measures the ring with ``PATH_CHANGE`` set and rewrites the
 delays of the nodes whose path changed.
+From the switch of a healing until t0 + \|(s_S + r_(k+1)) - (s_P + f_k)\| +
+12,640 ns ("Architecture", Healing), no acyclic frame (DMA, DC engine or
+forwarded) starts on the port that the new mode does not launch on. The
+copies of broken mode that were turned back next to the repaired segment can
+still be in the path that such a frame takes. The 12,640 ns are the longest
+frame with preamble and gap and the 336 ns margin of the opening times.
 A ring that the DC engine has not measured since reset is not healed. It
 stays broken, with ``HEALING`` clear, and keeps launching on both ports.
 

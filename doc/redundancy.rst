@@ -37,6 +37,9 @@ cycle after it changes.
      - ``MODE_NORMAL``, ``MODE_BROKEN`` or ``MODE_REVERSED``
    * - ``open``
      - per port, P then S: link and open, so a copy may be sent on it
+   * - ``settling``
+     - per port: left out of the mode of the last healing, and not yet
+       given acyclic frames (see Acyclic frames)
    * - ``detect``
      - ``RED_CTRL.DETECT``, for the tracker's extension rule
    * - ``closed``
@@ -240,7 +243,8 @@ direction comes from the DC node table.
    boundaries only, so it never leaves in a frame launched at t0. If the
    builder has not taken it by then, the sequence starts again at step 1.
 5. At the switch point of t0 the mode becomes normal or reversed, both ports
-   open, ``HEALING`` clears, ``RED_HEALS`` counts and ``HEALED`` is raised.
+   open, the port left out of the new mode settles, ``HEALING`` clears,
+   ``RED_HEALS`` counts and ``HEALED`` is raised.
 6. It goes on queuing reads of the two nodes, now four bytes long
    (``PORT_STATUS`` and ``PORT_CONTROL``), so that no read queued before the
    switch is taken for the answer. It stops when port 1 of node k and port 0
@@ -341,12 +345,20 @@ Acyclic frames
 the return processor's catch stream, the DC engine's frame and the DMA's
 frame. A caught copy leaves by the port it did not come back on, a DC engine
 frame by the port it names, and a DMA frame by the ports of the mode (each
-open port while broken). A candidate whose port is not open waits. The
+open port while broken). A candidate whose port is not open, or settles,
+waits. The
 arbiter asks the gate of every port the frame leaves by, and in the cycle the
 answers come back open (five cycles later) commits on all of them at once,
 provided every mux can take the commit. A mux refuses a commit while its busy
 time is being updated or a cyclic frame starts, so a cyclic start between the
 question and the commit turns the answer stale, and the arbiter asks again.
+
+At the switch of a healing the manager marks the port that the new mode
+does not launch on as settling, until the time that "Interface",
+Redundancy gives. The healing unit computes it once t0 is planned, from the
+path times of its decision. The arbiter checks the mark when it picks a
+candidate and again in the cycle before the commit. A new break or an
+enable ends it.
 
 A caught copy that has waited at the head of the catch stream for one slow
 cycle (``RING_FAST_CYCLE`` times the slow multiple, counted in fast cycles
@@ -413,7 +425,9 @@ counted, the reads of the first node from each side, no join before
 isolation, the join write or port, its count, the path event, and the
 healing of the remaining break. A healing whose time reads stop for 600 µs
 before its HOLD answer writes no opening time, starts again, and opens from
-the new reads.
+the new reads. After each healing it checks that the port left out of the
+new mode settles until the time given in "Interface", Redundancy, from the
+path times it answered, and no longer.
 
 A third testbench (``make test TEST=retire_window``, three seeds) runs the
 return processor's retirement stage alone. It retires frames sent on P, on S
@@ -429,6 +443,9 @@ and forwarded frames, with the gates closed for a while in some rounds, and
 checks every word on each port (copy bit, F and the time datagram commands),
 the launch reports and skip reports, and the release and start records. It
 then withdraws DMA frames that find no port and checks that each reserved tag
-comes back exactly once as a release with no copy. The
+comes back exactly once as a release with no copy. Last, in normal and in
+reversed mode, it marks the port left out of the mode as settling and checks
+that DC engine and forwarded frames for that port wait until the mark is
+cleared, while DMA frames go by the mode. The
 arbiter's time stands still in it, so the drain of a caught copy that finds
 no gap is exercised only by the top-level break tests.

@@ -635,10 +635,12 @@ package bdc_pkg;
     MODE_REVERSED = 2'd2
   } bdc_ring_mode_e;
 
-  // redundancy state of a ring; open is effective link and open, P then S
+  // redundancy state of a ring; open is effective link and open, P then S;
+  // settling holds acyclic frames off a port just after a healing
   typedef struct packed {
     bdc_ring_mode_e    mode;
     logic [COPIES-1:0] open;
+    logic [COPIES-1:0] settling;
     logic              detect;
     logic              closed;
     logic              position_valid;

@@ -283,6 +283,7 @@ module bdc_redundancy #(
   logic                           heal_abandoned;
   bdc_heal_abandon_e              heal_abandon_reason;
   logic              [COPIES-1:0] join_open;
+  logic              [      31:0] heal_settle_until;
 
   // A port of the block without link puts the break next to it at once: the
   // copies that would give the position must otherwise cross the whole ring.
@@ -796,6 +797,7 @@ module bdc_redundancy #(
       .heal_answer(heal_answer),
       .switch_valid(heal_switch),
       .switch_mode(heal_mode),
+      .settle_until(heal_settle_until),
       .open_failed(open_failed),
       .abandoned(heal_abandoned),
       .abandon_reason(heal_abandon_reason),
@@ -808,6 +810,38 @@ module bdc_redundancy #(
       .sys_return_word(sys_return_word),
       .sys_return_info(sys_return_info)
   );
+
+  // port left out of the new mode after a healing
+
+  // The copies that broken mode turned back at the repaired segment can
+  // still be in the path of a frame from that port, so it carries no acyclic
+  // frame until the healing unit's settle time has passed. Cyclic frames
+  // never use it in the new mode.
+  logic [COPIES-1:0] settling_q;
+  logic [      31:0] settle_end_q;
+  logic              settle_over_q;
+  logic [       1:0] settle_fresh_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settling_q <= '0;
+      settle_end_q <= '0;
+      settle_over_q <= 1'b0;
+      settle_fresh_q <= '0;
+    end else begin
+      settle_over_q  <= now_ns[31:0] - settle_end_q < 32'h8000_0000;
+      settle_fresh_q <= {settle_fresh_q[0], 1'b1};
+      if (enable_rise || enter_broken) begin
+        settling_q <= '0;
+      end else if (heal_switch && mode_q == MODE_BROKEN) begin
+        settling_q <= heal_mode == MODE_REVERSED ? COPIES'(1) : COPIES'(2);
+        settle_end_q <= heal_settle_until;
+        settle_fresh_q <= '0;
+      end else if (settle_fresh_q[1] && settle_over_q) begin
+        settling_q <= '0;
+      end
+    end
+  end
 
   // last healing given up, until the next decision or enable
   logic              abandoned_q;
@@ -838,6 +872,7 @@ module bdc_redundancy #(
     end else begin
       state.mode <= mode_q;
       state.open <= open_q & link;
+      state.settling <= settling_q;
       state.detect <= ctrl.detect;
       state.closed <= closed_q;
       state.position_valid <= position_valid_q;
@@ -923,6 +958,10 @@ module bdc_redundancy #(
                    return_hold_failed && mode_q == MODE_REVERSED && !enter_broken && !enable_rise
                    |=> !returning_q && mode_q == MODE_REVERSED)
   else $error("bdc_redundancy: return kept after its HOLD writes failed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   settling_q != '0 |-> mode_q inside {MODE_NORMAL, MODE_REVERSED})
+  else $error("bdc_redundancy: port settling outside a healed mode");
 
   assert property (@(posedge clk) disable iff (!rst_n) switch_point |=> !switch_point)
   else $error("bdc_redundancy: one boundary switched twice");

@@ -82,14 +82,20 @@ module bdc_redundancy_gate #(
     GATE_WAIT
   } gate_state_e;
 
+  // A port left out of the mode just after a healing carries no acyclic
+  // frame until the copies of broken mode have cleared the repaired segment.
+  logic [COPIES-1:0] free_ports;
+
+  assign free_ports = red_state.open & ~red_state.settling;
+
   // ports a DMA frame is sent on in each mode
   logic [COPIES-1:0] mode_ports;
 
   always_comb begin
     case (red_state.mode)
-      MODE_BROKEN:   mode_ports = red_state.open;
-      MODE_REVERSED: mode_ports = red_state.open & COPIES'(2);
-      default:       mode_ports = red_state.open & COPIES'(1);
+      MODE_BROKEN:   mode_ports = free_ports;
+      MODE_REVERSED: mode_ports = free_ports & COPIES'(2);
+      default:       mode_ports = free_ports & COPIES'(1);
     endcase
   end
 
@@ -152,9 +158,9 @@ module bdc_redundancy_gate #(
 
   assign other_port = !catch_info.port;
   assign pick_forward = catch_valid && !forward_active_q && !discard_q && !give_up &&
-      red_state.open[other_port];
+      free_ports[other_port];
   assign pick_dc = !pick_forward && dc_frame_valid && dc_frame.ports != '0 &&
-      (dc_frame.ports & ~red_state.open) == '0;
+      (dc_frame.ports & ~free_ports) == '0;
   assign pick_dma = !pick_forward && !pick_dc && dma_frame_valid && tag_held_q &&
       mode_ports != '0;
 
@@ -266,7 +272,7 @@ module bdc_redundancy_gate #(
       ports_open_q <= 1'b0;
     end else begin
       same_offer_q <= same_offer && source_valid && state_q != GATE_IDLE;
-      ports_open_q <= (asked_ports_q & ~red_state.open) == '0 && state_q != GATE_IDLE;
+      ports_open_q <= (asked_ports_q & ~free_ports) == '0 && state_q != GATE_IDLE;
       case (state_q)
         GATE_IDLE: begin
           if (pick_ports != '0 && events_room) begin

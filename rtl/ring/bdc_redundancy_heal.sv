@@ -36,6 +36,9 @@ module bdc_redundancy_heal #(
     output logic                                                decided_reversed,
     output logic                                                switch_valid,
     output bdc_pkg::bdc_ring_mode_e                             switch_mode,
+    // low word of the time until which the port left out of the new mode
+    // carries no acyclic frame
+    output logic                       [                  31:0] settle_until,
     // a port at the healed segment did not open, pulse
     output logic                                                open_failed,
     // the healing was given up, pulse, with its reason
@@ -89,6 +92,12 @@ module bdc_redundancy_heal #(
   localparam logic [7:0] Link1 = 8'h10;
   localparam logic [7:0] Open0 = 8'h02;
   localparam logic [7:0] Open1 = 8'h20;
+  // The turned-back copies of broken mode on the far side of the repaired
+  // segment may still be in the path that a frame from the port left out of
+  // the new mode takes. That port waits for the difference of the two path
+  // times plus the longest frame with preamble and gap (1,538 bytes), and the
+  // margin of the opening times.
+  localparam logic [31:0] SettleFrame = 32'd12_304 + 32'd336;
   localparam int unsigned ConfirmLists = 8;
   localparam int unsigned ConfirmBoundaries = 32;
 
@@ -365,6 +374,10 @@ module bdc_redundancy_heal #(
   logic [31:0] near_age_q;
   logic [31:0] far_age_q;
   logic        reads_fresh_q;
+  logic [31:0] gap_p_q;
+  logic [31:0] gap_s_q;
+  logic [31:0] settle_q;
+  logic [31:0] settle_until_q;
 
   // Only the answer to this healing's own request is taken. The request goes
   // out a cycle after the decision, so an answer to an earlier one can still
@@ -403,6 +416,10 @@ module bdc_redundancy_heal #(
       near_age_q <= '0;
       far_age_q <= '0;
       reads_fresh_q <= 1'b0;
+      gap_p_q <= '0;
+      gap_s_q <= '0;
+      settle_q <= '0;
+      settle_until_q <= '0;
     end else begin
       answer_stage_q <= {answer_stage_q[0], state_q == HEAL_QUERY && heal_answer_valid};
       if (state_q == HEAL_QUERY && heal_answer_valid) begin
@@ -411,6 +428,11 @@ module bdc_redundancy_heal #(
       end
       if (answer_stage_q[0]) begin
         reversed_q <= via_p_q < via_s_q;
+        gap_p_q <= via_p_q[31:0] - via_s_q[31:0];
+        gap_s_q <= via_s_q[31:0] - via_p_q[31:0];
+      end
+      if (answer_stage_q[1]) begin
+        settle_q <= (reversed_q ? gap_s_q : gap_p_q) + SettleFrame;
       end
 
       // t0 three fast cycles after the latest boundary, then the two opening
@@ -430,6 +452,7 @@ module bdc_redundancy_heal #(
       if (plan_stage_q[1]) begin
         reads_fresh_q <= (!near_exists || near_age_q <= ReadAgeLimit) &&
             (!far_exists || far_age_q <= ReadAgeLimit);
+        settle_until_q <= t0_q[31:0] + settle_q;
       end
       if (plan_stage_q[1]) begin
         near_low_q  <= {1'b0, t0_q[31:0]} + {1'b0, near_offset_q};
@@ -586,6 +609,8 @@ module bdc_redundancy_heal #(
       end
     end
   end
+
+  assign settle_until = settle_until_q;
 
   assign healing = state_q inside {HEAL_HOLD, HEAL_PLAN, HEAL_WRITE, HEAL_WAIT} ||
       (state_q == HEAL_QUERY);

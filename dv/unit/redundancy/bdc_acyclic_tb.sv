@@ -558,6 +558,18 @@ module bdc_acyclic_tb;
     gates_held = 1'b0;
   endtask
 
+  // A port that settles after a healing takes no acyclic commit
+  // ("Interface", Redundancy). The state must have held it for a cycle, as
+  // the arbiter registers the port check ahead of the commit.
+  logic [COPIES-1:0] settling_before;
+  int                settling_holds;
+
+  always @(posedge clk) begin
+    if (rst_n && (gate_commit_valid & red_state.settling & settling_before) != '0)
+      fail($sformatf("commit on ports %b while %b settle", gate_commit_valid, red_state.settling));
+    settling_before <= red_state.settling;
+  end
+
   task automatic set_mode(bdc_ring_mode_e mode, logic [1:0] open);
     @(negedge clk);
     red_state = '0;
@@ -623,6 +635,32 @@ module bdc_acyclic_tb;
     end
     if (reserved_live.size() != 0)
       fail($sformatf("%0d reserved tags never released", reserved_live.size()));
+
+    // the port left out of a healed mode settles: DC engine and forwarded
+    // frames for it wait until it is released, DMA frames go by the mode
+    for (int round = 0; round < 6; round++) begin
+      int held;
+      held = round % 2 == 0 ? 0 : 1;
+      set_mode(held == 0 ? MODE_REVERSED : MODE_NORMAL, 2'b11);
+      @(negedge clk);
+      red_state.settling = held == 0 ? 2'b01 : 2'b10;
+      repeat (2) @(posedge clk);
+      fork
+        if (round < 4) send_dc(held, 22 + random_below(300));
+        if (round >= 2) send_forward(1 - held, 60 + random_below(1455), 1'b0, random_below(2));
+        send_dma((round + 5) % 8, 60 + random_below(1400));
+        begin
+          repeat (300 + random_below(300)) @(posedge clk);
+          if (!dc_frame_valid && expected_frames[held].size() == 0)
+            fail("no frame waited for a settling port");
+          @(negedge clk);
+          red_state.settling = '0;
+          settling_holds++;
+        end
+      join
+      drain($sformatf("settling round %0d", round));
+    end
+    if (settling_holds != 6) fail($sformatf("%0d settling rounds", settling_holds));
 
     if (frames_checked < 100) fail($sformatf("only %0d frames checked", frames_checked));
     if (failures == 0) $display("PASS bdc_acyclic_tb seed %0d (%0d frames)", seed, frames_checked);

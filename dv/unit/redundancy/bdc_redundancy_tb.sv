@@ -201,6 +201,44 @@ module bdc_redundancy_tb;
     end
   end
 
+  // After a healing the port left out of the new mode carries no acyclic
+  // frame from the switch until t0 + |(s_S + r_(k+1)) - (s_P + f_k)| +
+  // 12,640 ns ("Interface", Redundancy). The healing task arms the check with
+  // the path times it answered.
+  bit             settle_armed;
+  bit             settle_open;
+  int             settle_windows;
+  longint         settle_gap;
+  longint         settle_end;
+  logic    [ 1:0] settle_port;
+  bdc_ring_mode_e settle_mode_before;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      settle_armed = 1'b0;
+      settle_open = 1'b0;
+    end else begin
+      if (settle_armed && state.mode != MODE_BROKEN && settle_mode_before == MODE_BROKEN) begin
+        settle_armed = 1'b0;
+        settle_open = 1'b1;
+        settle_port = state.mode == MODE_REVERSED ? 2'b01 : 2'b10;
+        settle_end = last_boundary + settle_gap + 12_640;
+      end
+      if (settle_open && state.mode == MODE_BROKEN) settle_open = 1'b0;
+      if (settle_open && longint'(now_ns) <= settle_end - 4 && state.settling !== settle_port)
+        fail($sformatf("settling %b at %0d, expected %b until %0d", state.settling, now_ns,
+                       settle_port, settle_end));
+      if (settle_open && longint'(now_ns) >= settle_end + 20) begin
+        settle_open = 1'b0;
+        settle_windows++;
+        if (state.settling !== '0)
+          fail($sformatf("settling %b at %0d, after its end at %0d", state.settling, now_ns,
+                         settle_end));
+      end
+    end
+    settle_mode_before = state.mode;
+  end
+
   // A frame launched on S at L is overtaken at the return when the P copy
   // launched at t1 reaches node 1 first: t1 - delta < L < t1, delta being
   // node 1's s_S - s_P. Launch times around each edge of that window, the
@@ -832,6 +870,10 @@ module bdc_redundancy_tb;
       if (!want_reversed && s_p + f_k < s_s + r_k1) s_p = s_s + r_k1 + random_below(50);
     end
     reversed = s_p + f_k < s_s + r_k1;
+    settle_gap = reversed ? s_s + r_k1 - s_p - f_k : s_p + f_k - s_s - r_k1;
+    settle_armed = 1'b1;
+    settle_end = 0;
+    if (state.settling !== '0) fail($sformatf("settling %b while broken", state.settling));
     settle(3);
     heal_answer_valid <= 1'b1;
     heal_answer <= '{s_p: 32'(s_p), f_k: 32'(f_k), s_s: 32'(s_s), r_k1: 32'(r_k1)};
@@ -1438,6 +1480,7 @@ module bdc_redundancy_tb;
     random_run(200, 3);
 
     if (checks < 300) fail($sformatf("only %0d comparisons", checks));
+    if (settle_windows < 4) fail($sformatf("only %0d settling windows checked", settle_windows));
     if (failures == 0) $display("PASS bdc_redundancy_tb seed %0d (%0d comparisons)", seed, checks);
     else $display("FAIL bdc_redundancy_tb seed %0d: %0d errors", seed, failures);
     $finish;
