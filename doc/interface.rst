@@ -2129,6 +2129,12 @@ time before t1, these launches span at most Δ less the idle time. Either way
 takes place at the first suitable boundary after every node has confirmed its
 HOLD. The engine then writes every node its delay of the path from P and
 clears its HOLD. ``RETURN`` is ignored while ``REVERSED`` is clear.
+A step or load of the system time is never idle time, so a boundary whose
+preceding last launch was made before a step allows no return.
+A return that started by itself and finds no boundary with an idle time of
+Δ among the ``RING_SLOW_MULTIPLE`` boundaries after the HOLD confirmation
+(at least one) takes place at the last of them as if ``RETURN`` had been
+written, with the same ``OVERTAKEN`` flags.
 
 DC engine
 ~~~~~~~~~

@@ -269,16 +269,22 @@ s_S - s_P is the largest path difference Δ of the ring. Each time the ring
 is reversed the manager asks the DC engine, on the healing query port, for
 segment 0 (whose s_S is that of node 1) and then for segment 1 (whose s_P is
 that of node 1). A healing waits while such a question is open, because both
-share the engine's answer. The manager takes the launch time of every build
-request, and at each boundary the idle time is the boundary less the launch
-time of the request before it, the last frame of the cycle.
+share the engine's answer. The manager takes the launch time and step epoch
+of every build request, and at each boundary the idle time is the boundary
+less the launch time of the request before it, the last frame of the cycle.
+When the two requests carry different epochs a step lies between them, and
+the boundary has no idle time.
 
 In reversed mode ``RED_CMD.RETURN``, or an idle time at least Δ before the
 next boundary, sets ``RETURNING`` and sends ``PATH_RETURN_PREPARE``. Once
 the engine has answered that request with ``ok`` set and Δ is known, the ring returns to normal mode at
 the switch point of the first boundary where the return was ordered or is
-allowed, and sends ``PATH_RETURN_DONE``. A break while reversed is handled as
-any other. An answer with ``ok`` clear gives the return up: ``RETURNING``
+allowed, and sends ``PATH_RETURN_DONE``. A return by itself counts the
+boundaries announced after the HOLD answer, and when ``slow_multiple`` of
+them (at least one) have passed without a return it is ordered, so it takes
+place at the switch point of the last of them. The schedule repeats every
+slow cycle, so no later boundary would allow it, and the nodes would stay
+held. A break while reversed is handled as any other. An answer with ``ok`` clear gives the return up: ``RETURNING``
 clears, ``ABANDONED`` is set with ``ABANDON_HOLD`` and the ring stays
 reversed. It does not return by itself again until ``RETURN`` is written or
 the mode changes.
@@ -305,8 +311,8 @@ alone, was launched after t1 - Δ and before t1, and did not retire lost.
        window when L - ``overtake_from``, taken modulo 2\ :sup:`32`, is below
        ``overtake_span``
 
-A return by itself needs an idle time of at least Δ, so its window holds no
-launch and no frame is flagged.
+A return by itself at a boundary that allows it needs an idle time of at
+least Δ, so its window holds no launch and no frame is flagged.
 
 Copies at launch
 ----------------
@@ -410,8 +416,11 @@ segments 0, N, a middle one and one of a four-node ring in both directions
 mode actually changes, the switch point and the confirmation reads), a port
 that reports closed after the switch, no healing before a measurement, the
 return from reversed mode on ``RETURN`` with an idle time short of Δ and by
-itself with an idle time of Δ, a break while reversed, and 500 random
-steps. Each node reports its own time with an error of up to 3 µs either
+itself with an idle time of Δ, a step of the time between a cycle's last
+launch and its boundary that would make the idle time long enough, a return
+by itself whose later boundaries have too little idle time (it takes place
+at the third boundary after the HOLD answer, the slow multiple of the
+testbench), a break while reversed, and 500 random steps. Each node reports its own time with an error of up to 3 µs either
 way, and the opening times are checked against it. It also checks nodes that
 never answer the reads after the switch (eight read lists, then
 ``ABANDON_UNANSWERED``), a HOLD answer with ``ok`` clear for a healing and

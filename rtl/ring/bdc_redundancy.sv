@@ -19,6 +19,7 @@ module bdc_redundancy #(
     input  logic         [bdc_pkg::NODE_W-1:0] node_count,
     input  logic         [  bdc_pkg::NS_W-1:0] now_ns,
     input  logic         [               31:0] fast_cycle_ns,
+    input  logic         [               15:0] slow_multiple,
     input  logic         [               15:0] ref_address,
     // registers
     input  ctrl_t                              ctrl,
@@ -44,6 +45,8 @@ module bdc_redundancy #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic         [  bdc_pkg::NS_W-1:0] request_ns,
     /* verilator lint_on UNUSEDSIGNAL */
+    // step epoch of every build request, boundaries included
+    input  logic         [bdc_pkg::EPOCH_W-1:0] request_epoch,
     // DC engine
     output logic                               path_valid,
     output path_event_t                        path_event,
@@ -269,6 +272,7 @@ module bdc_redundancy #(
   logic                           return_held_q;
   logic                           return_blocked_q;
   logic                           return_hold_failed;
+  logic                           return_overdue_q;
   logic              [      31:0] breaks_q;
   logic              [      31:0] heals_q;
   logic                           break_pulse;
@@ -446,7 +450,7 @@ module bdc_redundancy #(
         if (ctrl.return_cmd || (return_allowed && !returning_q && !return_blocked_q)) begin
           returning_q <= 1'b1;
         end
-        if (ctrl.return_cmd) begin
+        if (ctrl.return_cmd || return_overdue_q) begin
           return_ordered_q <= 1'b1;
         end
         if (returning_q && return_hold_ok) begin
@@ -627,7 +631,9 @@ module bdc_redundancy #(
   logic         [      31:0] node1_s_q;
   logic         [      32:0] delta_q;
   logic         [      31:0] last_request_q;
+  logic         [ EPOCH_W-1:0] last_epoch_q;
   logic         [      31:0] idle_q;
+  logic                      idle_known_q;
   logic                      allowed_q;
   logic                      heal_query;
   logic         [NODE_W-1:0] heal_position;
@@ -647,7 +653,9 @@ module bdc_redundancy #(
       node1_s_q <= '0;
       delta_q <= '0;
       last_request_q <= '0;
+      last_epoch_q <= '0;
       idle_q <= '0;
+      idle_known_q <= 1'b0;
       allowed_q <= 1'b0;
     end else begin
       delta_query_q <= 1'b0;
@@ -689,11 +697,49 @@ module bdc_redundancy #(
       // idle time from the last launch before the latest boundary to it
       if (request_valid) begin
         last_request_q <= request_ns[31:0];
+        last_epoch_q   <= request_epoch;
       end
+
+      // A step between the two launches would count as idle time, so a
+      // boundary whose last launch came before a step has no idle time.
       if (boundary_valid) begin
         idle_q <= boundary_ns[31:0] - last_request_q;
+        idle_known_q <= request_epoch == last_epoch_q;
       end
-      allowed_q <= delta_state_q == DELTA_KNOWN && (delta_q[32] || {1'b0, idle_q} >= delta_q);
+      if (!enable) begin
+        idle_known_q <= 1'b0;
+      end
+      allowed_q <= delta_state_q == DELTA_KNOWN && idle_known_q &&
+          (delta_q[32] || {1'b0, idle_q} >= delta_q);
+    end
+  end
+
+  // a return by itself that finds no idle time
+
+  // Every node is held until the return, and the schedule repeats each slow
+  // cycle, so a return that has waited a slow cycle of boundaries since the
+  // HOLD answer would wait for good. It then takes place at the next switch
+  // point as an ordered one, with its overtaken window.
+  logic [16:0] return_waits_q;
+  logic [16:0] return_wait_limit;
+
+  assign return_wait_limit = slow_multiple == '0 ? 17'd1 : {1'b0, slow_multiple};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_waits_q <= '0;
+      return_overdue_q <= 1'b0;
+    end else begin
+      return_overdue_q <= 1'b0;
+      if (mode_q != MODE_REVERSED || !return_held_q || return_ordered_q) begin
+        return_waits_q <= '0;
+      end else if (boundary_valid) begin
+        return_waits_q <= return_waits_q + 17'd1;
+      end
+      if (mode_q == MODE_REVERSED && return_held_q && !return_ordered_q &&
+          return_waits_q >= return_wait_limit) begin
+        return_overdue_q <= 1'b1;
+      end
     end
   end
 
@@ -962,6 +1008,10 @@ module bdc_redundancy #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    settling_q != '0 |-> mode_q inside {MODE_NORMAL, MODE_REVERSED})
   else $error("bdc_redundancy: port settling outside a healed mode");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   return_overdue_q |-> returning_q && return_held_q)
+  else $error("bdc_redundancy: overdue return that was not held");
 
   assert property (@(posedge clk) disable iff (!rst_n) switch_point |=> !switch_point)
   else $error("bdc_redundancy: one boundary switched twice");

@@ -11,6 +11,7 @@ module bdc_redundancy_tb;
   localparam int unsigned Events = 3;
   localparam longint FastNs = 6000;
   localparam longint AnnounceNs = 2000;
+  localparam int SlowMultiple = 3;
   localparam logic [15:0] RefAddress = 16'h0101;
 
   logic        clk;
@@ -54,6 +55,8 @@ module bdc_redundancy_tb;
   logic            [     NS_W-1:0]   boundary_ns;
   logic                              request_valid;
   logic            [     NS_W-1:0]   request_ns;
+  logic            [  EPOCH_W-1:0]   request_epoch;
+  logic            [  EPOCH_W-1:0]   epoch_now;
   logic                              path_valid;
   bdc_path_event_t                   path_event;
   logic                              dc_hold_answer_valid;
@@ -84,6 +87,7 @@ module bdc_redundancy_tb;
       .node_count         (node_count),
       .now_ns             (now_ns),
       .fast_cycle_ns      (32'(FastNs)),
+      .slow_multiple      (16'(SlowMultiple)),
       .ref_address        (RefAddress),
       .ctrl               (ctrl),
       .status             (status),
@@ -97,6 +101,7 @@ module bdc_redundancy_tb;
       .boundary_ns        (boundary_ns),
       .request_valid      (request_valid),
       .request_ns         (request_ns),
+      .request_epoch      (request_epoch),
       .path_valid         (path_valid),
       .path_event         (path_event),
       .dc_hold_answer_valid(dc_hold_answer_valid),
@@ -154,12 +159,14 @@ module bdc_redundancy_tb;
     if (boundaries_on && !last_asked && longint'(now_ns) >= next_boundary - AnnounceNs - 100) begin
       request_valid <= 1'b1;
       request_ns <= 64'(next_boundary - idle_ns);
+      request_epoch <= epoch_now;
       last_asked = 1'b1;
     end else if (boundaries_on && longint'(now_ns) >= next_boundary - AnnounceNs) begin
       boundary_valid <= 1'b1;
       request_valid <= 1'b1;
       boundary_ns <= 64'(next_boundary);
       request_ns <= 64'(next_boundary);
+      request_epoch <= epoch_now;
       last_boundary = next_boundary;
       next_boundary += FastNs;
       last_asked = 1'b0;
@@ -788,7 +795,7 @@ module bdc_redundancy_tb;
   // a whole healing of segment k, the decision forced either way by the times
   task automatic healing(int nodes, int k, bit want_reversed, bit break_reversed = 0,
                          bit measured = 1, bit by_itself = 0, bit open_fails = 0,
-                         bit silent = 0, int hold_fails = 0);
+                         bit silent = 0, int hold_fails = 0, int return_case = 0);
     longint s_p, f_k, s_s, r_k1;
     longint opening_near, opening_far;
     longint switch_boundary;
@@ -1030,6 +1037,37 @@ module bdc_redundancy_tb;
       compare("break while reversed");
       send_seen(1'b1, 1'b1, nodes - 1, 1'b0, 1'b1);
       compare("position while broken from reversed");
+    end else if (reversed && return_case == 1) begin
+      // a step between the cycle's last launch and its boundary is no idle
+      // time, however long it is
+      repeat (3) pass_boundary();
+      compare("idle time too short before the step");
+      while (!last_asked) @(posedge clk);
+      epoch_now++;
+      skip_time(2 * FastNs + node1_s_s);
+      repeat (3) pass_boundary();
+      compare("step before a boundary");
+    end else if (reversed && return_case == 2) begin
+      // a return by itself whose later boundaries have too little idle time
+      // takes place a slow cycle of boundaries after its HOLD answer, with
+      // the window of overtaken launches
+      idle_ns = node1_s_s - node1_s_p + random_below(3);
+      repeat (3) pass_boundary();
+      model_return_allowed(1'b1);
+      compare("returning by itself");
+      idle_ns = node1_s_s - node1_s_p - 1 - random_below(500);
+      pass_boundary();
+      model_return_allowed(1'b0);
+      answer_hold();
+      settle();
+      model_hold_done();
+      repeat (SlowMultiple - 1) begin
+        pass_boundary();
+        compare("return by itself waits for idle time");
+      end
+      pass_boundary();
+      compare("return by itself after a slow cycle");
+      check_overtaken("return by itself after a slow cycle");
     end else if (reversed && by_itself) begin
       // an idle time that covers node 1's path difference returns the ring
       idle_ns = node1_s_s - node1_s_p + random_below(3);
@@ -1435,6 +1473,8 @@ module bdc_redundancy_tb;
     boundaries_on = 1'b0;
     boundary_valid = 1'b0;
     boundary_ns = '0;
+    epoch_now = '0;
+    request_epoch = '0;
     ctrl = '0;
     nodes = 2 + random_below(255);
 
@@ -1460,6 +1500,9 @@ module bdc_redundancy_tb;
     healing(nodes, 0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1);
     healing(nodes, 1 + random_below(nodes - 1), random_below(2), 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1);
     healing(nodes, 1 + random_below(nodes - 1), 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 2);
+    healing(nodes, 1 + random_below(nodes - 1), 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 0, 1);
+    healing(nodes, 0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 0, 2);
+    healing(4, 2, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 0, 2);
     begin
       int k;
       int m;

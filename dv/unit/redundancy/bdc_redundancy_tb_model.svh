@@ -15,6 +15,7 @@ typedef struct {
   bit             return_ordered;
   bit             return_held;
   bit             return_allowed;
+  int             return_waits;
   bit             abandoned;
   int             abandon_reason;
   int unsigned    breaks;
@@ -237,8 +238,16 @@ function automatic void model_hold_done();
   if (model.mode == MODE_REVERSED && model.returning) model.return_held = 1'b1;
 endfunction
 
-// a fast-cycle boundary has passed
+// a fast-cycle boundary has passed; a return by itself that has waited a slow
+// cycle of boundaries since its HOLD answer takes place as an ordered one
 function automatic void model_boundary();
+  if (model.mode == MODE_REVERSED && model.returning && model.return_held &&
+      !model.return_ordered) begin
+    model.return_waits++;
+    if (model.return_waits >= SlowMultiple) model.return_ordered = 1'b1;
+  end else begin
+    model.return_waits = 0;
+  end
   if (model.mode == MODE_BROKEN && model.closed && !model.force_broken) begin
     model_clear_split();
     model.mode = MODE_NORMAL;
