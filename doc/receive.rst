@@ -56,10 +56,10 @@ Arrival reports
 
 When a frame is released to its queue and its tag word names the buffer's
 ring, the buffer pulses ``arrival_valid`` with ``bdc_arrival_t`` (the tag
-word, the cycle number of bytes 20-21 and the hop count of bytes 16-17) to
-the tag tracker. A frame shorter than 24 bytes is not reported. Forwarded
-returns are reported like any other frame, with the first index and the
-last-piece mark of their piece field in byte 11. Releases are at least two cycles
+word, the cycle number of bytes 20-21, the hop count of bytes 16-17 and F)
+to the tag tracker and the redundancy manager. A frame shorter than 24 bytes
+is not reported. Forwarded returns are reported like any other frame, with
+the first index and the last-piece mark of their piece field in byte 11. Releases are at least two cycles
 apart, so the pulses are too.
 
 Drops

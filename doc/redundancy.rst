@@ -105,15 +105,19 @@ Position and closed ring
 
 While broken, a copy that came back home with F clear gives the position:
 the hop count k of a P copy, or N minus the hop count of an S copy, limited
-to 0 to N. Once a P copy has given the position, S copies no longer change
+to 0 to N. The manager takes it from the arrival reports of the two receive
+buffers, because a copy can wait in its buffer behind a cut frame until that
+frame retires at the broken-mode timeout. It also takes it from the copy
+report of the return processor, because the copy that shows a break can
+arrive before the ring is broken. One copy is taken a cycle, the arrival on
+P first, then that on S, then the copy report. Once a P copy has given the position, S copies no longer change
 it until the ring leaves broken mode or breaks again, so a second break on
 the S side of the first leaves the position at the first. Until a copy has
 given one, a port without link gives 0 (P) or N (S), so a break next to the
 main device is placed at once rather than after a copy has crossed the whole
 ring. P without link gives 0 even after a copy has given a position, because
 no P copy can come home any more. A new or changed position sends
-``PATH_POSITION``, except while the ring has two breaks (below). The return processor reports a caught copy when it is
-caught, before it waits for a gap on the other port. A copy of a
+``PATH_POSITION``, except while the ring has two breaks (below). A copy of a
 frame sent on both ports that returns on the other port with F clear and hop
 count N sets ``CLOSED`` and sends ``PATH_CLOSED``, and from then on no
 position is taken. A closed ring returns to normal mode at the next
@@ -409,7 +413,8 @@ The unit testbench (``make test TEST=redundancy``, four seeds) drives
 ``bdc_redundancy`` against a reference model written from the specification
 that works on whole events. It checks each break source alone with
 ``DETECT`` set and with it clear, that copies of dual launches and forwarded
-frames do not break the ring, the position from either copy, the closed ring
+frames do not break the ring, the position from either copy, from arrival
+reports alone and from two arrivals in one cycle, the closed ring
 and ``FORCE_BROKEN``, closed ports and their reopening on enable, healing of
 segments 0, N, a middle one and one of a four-node ring in both directions
 (the list of datagrams, the opening times against the boundary where the

@@ -497,11 +497,13 @@ package bdc_pkg;
   } bdc_tag_update_t;
 
   // a copy stored whole with a good FCS, from a receive buffer to the tracker
-  // first and more come from the piece field of a frame with F set
+  // and the redundancy manager; first and more come from the piece field of a
+  // frame with F set
   typedef struct packed {
     bdc_wire_tag_t           tag;
     logic [WIRE_CYCLE_W-1:0] cycle;
     logic [HOP_W-1:0]        hop;
+    logic                    forwarded;
     logic [PIECE_W-1:0]      first;
     logic                    more;
   } bdc_arrival_t;

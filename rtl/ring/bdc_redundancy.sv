@@ -4,6 +4,7 @@ module bdc_redundancy #(
     parameter type state_t = bdc_pkg::bdc_red_state_t,
     parameter type event_t = bdc_pkg::bdc_event_t,
     parameter type seen_t = bdc_pkg::bdc_copy_seen_t,
+    parameter type arrival_t = bdc_pkg::bdc_arrival_t,
     parameter type path_event_t = bdc_pkg::bdc_path_event_t,
     parameter type heal_times_t = bdc_pkg::bdc_heal_times_t,
     parameter type sys_dg_t = bdc_pkg::bdc_sys_dg_t,
@@ -35,6 +36,12 @@ module bdc_redundancy #(
     input  logic                               seen_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  seen_t                              seen,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // copies stored by the receive buffers of P and S, as they arrive; only
+    // the copy bit, hop count and F are needed
+    input  logic                               arrival_valid       [bdc_pkg::COPIES],
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  arrival_t                           arrival             [bdc_pkg::COPIES],
     /* verilator lint_on UNUSEDSIGNAL */
     // launch time of every slot 0 frame, which is its fast-cycle boundary
     input  logic                               boundary_valid,
@@ -159,26 +166,62 @@ module bdc_redundancy #(
     end
   end
 
-  // position from a copy that came home, registered
+  // position from a copy that came home, as its receive buffer stores it
 
+  // A copy can wait in its buffer behind a cut frame until that frame
+  // retires, up to the broken-mode timeout, so the position is taken from the
+  // arrival reports. The copies the return processor takes count as well,
+  // because the copy that shows a break may arrive before the ring is broken.
+  // Only one copy is taken a cycle, P's arrival first, and a later copy
+  // gives the same position.
+  logic [COPIES-1:0] home_arrival;
+  logic              arrival_copy;
+  logic [ HOP_W-1:0] arrival_hop;
+
+  always_comb begin
+    for (int unsigned c = 0; c < COPIES; c++) begin
+      home_arrival[c] = arrival_valid[c] && arrival[c].tag.copy == 1'(c) &&
+          !arrival[c].forwarded;
+    end
+    if (home_arrival[0]) begin
+      arrival_copy = 1'b0;
+      arrival_hop  = arrival[0].hop;
+    end else if (home_arrival[1]) begin
+      arrival_copy = 1'b1;
+      arrival_hop  = arrival[1].hop;
+    end else begin
+      arrival_copy = seen.copy;
+      arrival_hop  = seen.hop;
+    end
+  end
+
+  logic              arrival_valid_q;
+  logic              arrival_copy_q;
+  logic [ HOP_W-1:0] arrival_hop_q;
   logic              position_candidate_q;
   logic              position_candidate_copy_q;
   logic [NODE_W-1:0] position_candidate_q_value;
   logic [   HOP_W:0] remaining;
 
-  assign remaining = {1'b0, HOP_W'(node_count)} - {1'b0, seen.hop};
+  assign remaining = {1'b0, HOP_W'(node_count)} - {1'b0, arrival_hop_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      arrival_valid_q <= 1'b0;
+      arrival_copy_q <= 1'b0;
+      arrival_hop_q <= '0;
       position_candidate_q <= 1'b0;
       position_candidate_copy_q <= 1'b0;
       position_candidate_q_value <= '0;
     end else begin
-      position_candidate_q <= home_copy;
-      position_candidate_copy_q <= seen.copy;
-      if (seen.copy == 1'b0) begin
-        position_candidate_q_value <= (seen.hop > HOP_W'(node_count)) ? node_count :
-            NODE_W'(seen.hop);
+      arrival_valid_q <= home_arrival != '0 || home_copy;
+      arrival_copy_q <= arrival_copy;
+      arrival_hop_q <= arrival_hop;
+      position_candidate_q <= arrival_valid_q;
+      position_candidate_copy_q <= arrival_copy_q;
+      if (arrival_copy_q == 1'b0) begin
+        position_candidate_q_value <= (arrival_hop_q > HOP_W'(node_count)) ? node_count :
+            NODE_W'(arrival_hop_q);
       end else begin
         position_candidate_q_value <= remaining[HOP_W] ? '0 : NODE_W'(remaining);
       end

@@ -1106,6 +1106,8 @@ module bdc_ring #(
       .event_record       (red_event),
       .seen_valid         (seen_valid),
       .seen               (seen),
+      .arrival_valid      (rx_arrival_valid),
+      .arrival            (rx_arrival),
       .boundary_valid     (boundary_valid),
       .boundary_ns        (build_req.launch_ns),
       .request_valid      (build_req_valid && build_req_ready),

@@ -236,6 +236,7 @@ module bdc_rx_buffer #(
     publish_in.report.tag = frame_tag;
     publish_in.report.cycle = frame_cycle;
     publish_in.report.hop = frame_hop;
+    publish_in.report.forwarded = frame_forwarded;
     // the piece field of a forwarded frame, whose bit 7 marks the last piece
     if (frame_forwarded) begin
       publish_in.report.first = frame_piece[PIECE_W-1:0];

@@ -51,6 +51,8 @@ module bdc_redundancy_tb;
   bdc_event_t                        event_record   [Events];
   logic                              seen_valid;
   bdc_copy_seen_t                    seen;
+  logic                              arrival_valid [COPIES];
+  bdc_arrival_t                      arrival       [COPIES];
   logic                              boundary_valid;
   logic            [     NS_W-1:0]   boundary_ns;
   logic                              request_valid;
@@ -97,6 +99,8 @@ module bdc_redundancy_tb;
       .event_record       (event_record),
       .seen_valid         (seen_valid),
       .seen               (seen),
+      .arrival_valid      (arrival_valid),
+      .arrival            (arrival),
       .boundary_valid     (boundary_valid),
       .boundary_ns        (boundary_ns),
       .request_valid      (request_valid),
@@ -384,6 +388,13 @@ module bdc_redundancy_tb;
 
   task automatic send_seen(bit copy, bit port, int hop, bit forwarded = 0, bit dual = 0,
                           bit built_broken = 0);
+    // the receive buffer reports the copy as it stores it, here in the same
+    // cycle as the return processor
+    arrival_valid[port] <= 1'b1;
+    arrival[port] <= '0;
+    arrival[port].tag.copy <= copy;
+    arrival[port].hop <= HOP_W'(hop);
+    arrival[port].forwarded <= forwarded;
     seen_valid <= 1'b1;
     seen <= '0;
     seen.broken <= built_broken;
@@ -395,8 +406,60 @@ module bdc_redundancy_tb;
     seen.complete <= hop == model.nodes;
     @(posedge clk);
     seen_valid <= 1'b0;
+    arrival_valid[port] <= 1'b0;
     model_seen(copy, port, hop, forwarded, dual, built_broken);
     settle();
+  endtask
+
+  // a copy stored by a receive buffer that the return processor has not
+  // taken yet, as behind a cut frame that waits for its timeout
+  task automatic send_arrival(bit copy, bit port, int hop, bit forwarded = 0);
+    arrival_valid[port] <= 1'b1;
+    arrival[port] <= '0;
+    arrival[port].tag.copy <= copy;
+    arrival[port].hop <= HOP_W'(hop);
+    arrival[port].forwarded <= forwarded;
+    @(posedge clk);
+    arrival_valid[port] <= 1'b0;
+    model_arrival(copy, port, hop, forwarded);
+    settle();
+  endtask
+
+  // the position from arrivals alone
+  task automatic position_on_arrival(int nodes);
+    int k;
+    reset_all(nodes);
+    start_ring(nodes);
+    k = 1 + random_below(nodes - 1);
+    send_event(EVENT_TRUNCATED, 0);
+    compare("broken, no copy yet");
+    send_arrival(1'b1, 1'b0, nodes);
+    send_arrival(1'b0, 1'b1, nodes);
+    send_arrival(1'b1, 1'b1, nodes - k, 1'b1);
+    compare("copies that give no position");
+    send_arrival(1'b1, 1'b1, nodes - k);
+    compare("position from an S copy as it arrives");
+    send_arrival(1'b0, 1'b0, k);
+    compare("position from a P copy as it arrives");
+    send_arrival(1'b1, 1'b1, nodes - k + 1);
+    compare("S copy after a P copy");
+    // both ports in one cycle: P gives the position
+    reset_all(nodes);
+    start_ring(nodes);
+    send_event(EVENT_TRUNCATED, 0);
+    arrival_valid[0] <= 1'b1;
+    arrival[0] <= '0;
+    arrival[0].hop <= HOP_W'(k);
+    arrival_valid[1] <= 1'b1;
+    arrival[1] <= '0;
+    arrival[1].tag.copy <= 1'b1;
+    arrival[1].hop <= HOP_W'(nodes - k - 1);
+    @(posedge clk);
+    arrival_valid[0] <= 1'b0;
+    arrival_valid[1] <= 1'b0;
+    model_arrival(1'b0, 1'b0, k, 1'b0);
+    settle();
+    compare("P and S copies arrive together");
   endtask
 
   task automatic set_ctrl(bit detect, bit force_broken, bit heal = 1);
@@ -436,6 +499,10 @@ module bdc_redundancy_tb;
     for (int i = 0; i < Events; i++) event_record[i] <= '0;
     seen_valid <= 1'b0;
     seen <= '0;
+    for (int c = 0; c < COPIES; c++) begin
+      arrival_valid[c] <= 1'b0;
+      arrival[c] <= '0;
+    end
     last_asked = 1'b0;
     idle_ns = 1000;
     dc_hold_answer_valid <= 1'b0;
@@ -1483,6 +1550,7 @@ module bdc_redundancy_tb;
     not_breaks(nodes);
     position_and_closed(nodes);
     position_and_closed(3);
+    position_on_arrival(nodes < 3 ? 3 : nodes);
     forced(nodes);
     closed_ports(nodes);
     healing(nodes, 1 + random_below(nodes - 1), 1'b0);

@@ -206,6 +206,27 @@ function automatic void model_seen(bit copy, bit port, int hop, bit forwarded, b
   model_link_position();
 endfunction
 
+// a copy as its receive buffer stores it: a P copy home on P or an S copy
+// home on S, with F clear, gives the position while broken
+function automatic void model_arrival(bit copy, bit port, int hop, bit forwarded);
+  int k;
+  bit changed;
+  if (model.mode != MODE_BROKEN || model.closed || forwarded || port != copy) return;
+  k = copy ? model.nodes - hop : hop;
+  if (k < 0) k = 0;
+  if (k > model.nodes) k = model.nodes;
+  if (copy && model.position_from_p) begin
+    model_track(1'b0, 1'b1, k);
+  end else begin
+    changed = !model.position_valid || model.position != k;
+    model.position_valid = 1'b1;
+    model.position = k;
+    if (!copy) model.position_from_p = 1'b1;
+    model_track(!copy, copy, k, changed);
+  end
+  model_link_position();
+endfunction
+
 function automatic void model_force(bit value);
   model.force_broken = value;
   if (value && model.enabled && model.mode != MODE_BROKEN) model_enter_broken();

@@ -352,7 +352,7 @@ module bdc_rx_buffer_tb;
         f = expected_arrival.pop_front();
         arrivals_seen++;
         if (arrival.tag != f.tag() || arrival.cycle != {f.data[21], f.data[20]} ||
-            arrival.hop != {f.data[17], f.data[16]}) begin
+            arrival.hop != {f.data[17], f.data[16]} || arrival.forwarded != f.data[19][6]) begin
           fail($sformatf("frame %0d: arrival %p", f.id, arrival));
         end
       end
