@@ -438,6 +438,7 @@ bdc_tb_log log = new();
   `include "bdc_tb_scoreboard.svh"
   `include "bdc_tb_setup.svh"
   `include "bdc_tb_tests.svh"
+  `include "bdc_tb_tests_defects_c.svh"
 
   function automatic void report_failures();
     failures += log.failure_count;

@@ -140,3 +140,10 @@ top_break_sweep_pieces_SIMS := sim4
 # returns that meet a due input swap
 TESTS += top_image_due
 $(eval $(call top_test,image_due,1500000))
+
+# breaks and returns at the pins: a position after a cut last frame and a
+# bad FCS on an intact ring
+DEFECT_C_TESTS := d09_position_late d10_fcs_extend
+TESTS += $(addprefix top_,$(DEFECT_C_TESTS))
+$(eval $(call top_test,d09_position_late,2000000))
+$(eval $(call top_test,d10_fcs_extend,1500000))
