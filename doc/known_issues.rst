@@ -106,6 +106,21 @@ as passing once they pass.
 
    * - Test
      - Reason
+   * - ``top_d09_position_late``
+     - Fails on seed 1 under the four-state simulator. The last frame of
+       cycle 3 is cut on segment 2 of a four-node ring whose
+       ``RING_TIMEOUT_BROKEN`` is 300 µs. ``BROKEN`` is read at once, but
+       ``POSITION_VALID`` is first read 298.1 µs after the break, about the
+       broken-mode timeout, where "Interface", Redundancy, gives at most
+       two cycles (62.5 µs).
+   * - ``top_d10_fcs_extend``
+     - Fails on seed 1 under the four-state simulator on both rings. One S
+       return with a bad FCS puts the intact ring into broken mode and
+       ``CLOSED`` is read. At the damaged frame's normal deadline ``CLOSED``
+       clears and ``RED_BREAKS`` reads 2, where the frame should be
+       extended once and the ring return to normal mode at the boundary
+       after ``CLOSED`` ("Interface", Ring settings and status, and
+       Redundancy). Normal mode is read about 62 µs after that boundary.
    * - ``top_heal_reset_start``
      - Fails on seed 1 under the four-state simulator with one failure in
        41,077 checks: at 52.80 ms, after the core reset in the healing, the
