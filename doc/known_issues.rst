@@ -106,13 +106,6 @@ as passing once they pass.
 
    * - Test
      - Reason
-   * - ``top_d09_position_late``
-     - Fails on seed 1 under the four-state simulator. The last frame of
-       cycle 3 is cut on segment 2 of a four-node ring whose
-       ``RING_TIMEOUT_BROKEN`` is 300 µs. ``BROKEN`` is read at once, but
-       ``POSITION_VALID`` is first read 298.1 µs after the break, about the
-       broken-mode timeout, where "Interface", Redundancy, gives at most
-       two cycles (62.5 µs).
    * - ``top_d10_fcs_extend``
      - Fails on seed 1 under the four-state simulator on both rings. One S
        return with a bad FCS puts the intact ring into broken mode and
