@@ -13,72 +13,72 @@ module bdc_redundancy #(
     parameter type hold_answer_t = bdc_pkg::bdc_hold_answer_t,
     parameter int unsigned EVENT_INPUTS = 4
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // ring settings
-    input  logic                               enable,
-    input  logic         [bdc_pkg::NODE_W-1:0] node_count,
-    input  logic         [  bdc_pkg::NS_W-1:0] now_ns,
-    input  logic         [               31:0] fast_cycle_ns,
-    input  logic         [               15:0] slow_multiple,
-    input  logic         [               15:0] ref_address,
+    input  logic                                enable,
+    input  logic         [ bdc_pkg::NODE_W-1:0] node_count,
+    input  logic         [   bdc_pkg::NS_W-1:0] now_ns,
+    input  logic         [                31:0] fast_cycle_ns,
+    input  logic         [                15:0] slow_multiple,
+    input  logic         [                15:0] ref_address,
     // registers
-    input  ctrl_t                              ctrl,
-    output status_t                            status,
+    input  ctrl_t                               ctrl,
+    output status_t                             status,
     // mode and ports, to the ring's units
-    output state_t                             state,
+    output state_t                              state,
     // effective link of P and S
-    input  logic         [bdc_pkg::COPIES-1:0] link,
+    input  logic         [ bdc_pkg::COPIES-1:0] link,
     // break events of the receive buffers, return processor and tracker
-    input  logic         [   EVENT_INPUTS-1:0] event_valid,
-    input  event_t                             event_record        [EVENT_INPUTS],
+    input  logic         [    EVENT_INPUTS-1:0] event_valid,
+    input  event_t                              event_record        [   EVENT_INPUTS],
     // every accepted copy; its tag and completion are not needed here
-    input  logic                               seen_valid,
+    input  logic                                seen_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  seen_t                              seen,
+    input  seen_t                               seen,
     /* verilator lint_on UNUSEDSIGNAL */
     // copies stored by the receive buffers of P and S, as they arrive; only
     // the copy bit, hop count and F are needed
-    input  logic                               arrival_valid       [bdc_pkg::COPIES],
+    input  logic                                arrival_valid       [bdc_pkg::COPIES],
     /* verilator lint_off UNUSEDSIGNAL */
-    input  arrival_t                           arrival             [bdc_pkg::COPIES],
+    input  arrival_t                            arrival             [bdc_pkg::COPIES],
     /* verilator lint_on UNUSEDSIGNAL */
     // launch time of every slot 0 frame, which is its fast-cycle boundary
-    input  logic                               boundary_valid,
-    input  logic         [  bdc_pkg::NS_W-1:0] boundary_ns,
+    input  logic                                boundary_valid,
+    input  logic         [   bdc_pkg::NS_W-1:0] boundary_ns,
     // launch time of every build request, in launch order; an idle time
     // fits in its low word
-    input  logic                               request_valid,
+    input  logic                                request_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [  bdc_pkg::NS_W-1:0] request_ns,
+    input  logic         [   bdc_pkg::NS_W-1:0] request_ns,
     /* verilator lint_on UNUSEDSIGNAL */
     // step epoch of every build request, boundaries included
     input  logic         [bdc_pkg::EPOCH_W-1:0] request_epoch,
     // DC engine
-    output logic                               path_valid,
-    output path_event_t                        path_event,
-    input  logic                               dc_hold_answer_valid,
-    input  hold_answer_t                       dc_hold_answer,
+    output logic                                path_valid,
+    output path_event_t                         path_event,
+    input  logic                                dc_hold_answer_valid,
+    input  hold_answer_t                        dc_hold_answer,
     // DC_STATUS.DONE; a ring is healed only once it has been measured
-    input  logic                               dc_done,
-    output logic                               heal_query_valid,
-    output logic         [bdc_pkg::NODE_W-1:0] heal_query_position,
-    input  logic                               heal_answer_valid,
-    input  heal_times_t                        heal_answer,
+    input  logic                                dc_done,
+    output logic                                heal_query_valid,
+    output logic         [ bdc_pkg::NODE_W-1:0] heal_query_position,
+    input  logic                                heal_answer_valid,
+    input  heal_times_t                         heal_answer,
     // S launches overtaken at the last return to P: low word of the launch
     // time less from, below span
-    output logic                               overtake_valid,
-    output logic         [               31:0] overtake_from,
-    output logic         [               31:0] overtake_span,
+    output logic                                overtake_valid,
+    output logic         [                31:0] overtake_from,
+    output logic         [                31:0] overtake_span,
     // datagrams of the system frame
-    output logic                               sys_dg_valid,
-    input  logic                               sys_dg_ready,
-    output sys_dg_t                            sys_dg,
-    input  logic                               sys_data_ready,
-    output logic         [bdc_pkg::WORD_W-1:0] sys_data,
-    input  logic                               sys_return_valid,
-    input  word_t                              sys_return_word,
-    input  dc_return_t                         sys_return_info
+    output logic                                sys_dg_valid,
+    input  logic                                sys_dg_ready,
+    output sys_dg_t                             sys_dg,
+    input  logic                                sys_data_ready,
+    output logic         [ bdc_pkg::WORD_W-1:0] sys_data,
+    input  logic                                sys_return_valid,
+    input  word_t                               sys_return_word,
+    input  dc_return_t                          sys_return_info
 );
 
   import bdc_pkg::*;
@@ -175,53 +175,52 @@ module bdc_redundancy #(
   // Only one copy is taken a cycle, P's arrival first, and a later copy
   // gives the same position.
   logic [COPIES-1:0] home_arrival;
-  logic              arrival_copy;
-  logic [ HOP_W-1:0] arrival_hop;
+  logic              home_copy_bit;
+  logic [ HOP_W-1:0] home_hop;
 
   always_comb begin
     for (int unsigned c = 0; c < COPIES; c++) begin
-      home_arrival[c] = arrival_valid[c] && arrival[c].tag.copy == 1'(c) &&
-          !arrival[c].forwarded;
+      home_arrival[c] = arrival_valid[c] && arrival[c].tag.copy == 1'(c) && !arrival[c].forwarded;
     end
     if (home_arrival[0]) begin
-      arrival_copy = 1'b0;
-      arrival_hop  = arrival[0].hop;
+      home_copy_bit = 1'b0;
+      home_hop      = arrival[0].hop;
     end else if (home_arrival[1]) begin
-      arrival_copy = 1'b1;
-      arrival_hop  = arrival[1].hop;
+      home_copy_bit = 1'b1;
+      home_hop      = arrival[1].hop;
     end else begin
-      arrival_copy = seen.copy;
-      arrival_hop  = seen.hop;
+      home_copy_bit = seen.copy;
+      home_hop      = seen.hop;
     end
   end
 
-  logic              arrival_valid_q;
-  logic              arrival_copy_q;
-  logic [ HOP_W-1:0] arrival_hop_q;
+  logic              home_q;
+  logic              home_copy_q;
+  logic [ HOP_W-1:0] home_hop_q;
   logic              position_candidate_q;
   logic              position_candidate_copy_q;
   logic [NODE_W-1:0] position_candidate_q_value;
   logic [   HOP_W:0] remaining;
 
-  assign remaining = {1'b0, HOP_W'(node_count)} - {1'b0, arrival_hop_q};
+  assign remaining = {1'b0, HOP_W'(node_count)} - {1'b0, home_hop_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arrival_valid_q <= 1'b0;
-      arrival_copy_q <= 1'b0;
-      arrival_hop_q <= '0;
+      home_q <= 1'b0;
+      home_copy_q <= 1'b0;
+      home_hop_q <= '0;
       position_candidate_q <= 1'b0;
       position_candidate_copy_q <= 1'b0;
       position_candidate_q_value <= '0;
     end else begin
-      arrival_valid_q <= home_arrival != '0 || home_copy;
-      arrival_copy_q <= arrival_copy;
-      arrival_hop_q <= arrival_hop;
-      position_candidate_q <= arrival_valid_q;
-      position_candidate_copy_q <= arrival_copy_q;
-      if (arrival_copy_q == 1'b0) begin
-        position_candidate_q_value <= (arrival_hop_q > HOP_W'(node_count)) ? node_count :
-            NODE_W'(arrival_hop_q);
+      home_q <= home_arrival != '0 || home_copy;
+      home_copy_q <= home_copy_bit;
+      home_hop_q <= home_hop;
+      position_candidate_q <= home_q;
+      position_candidate_copy_q <= home_copy_q;
+      if (home_copy_q == 1'b0) begin
+        position_candidate_q_value <= (home_hop_q > HOP_W'(node_count)) ? node_count :
+            NODE_W'(home_hop_q);
       end else begin
         position_candidate_q_value <= remaining[HOP_W] ? '0 : NODE_W'(remaining);
       end
@@ -667,19 +666,19 @@ module bdc_redundancy #(
     DELTA_KNOWN
   } delta_state_e;
 
-  delta_state_e              delta_state_q;
-  logic                      delta_query_q;
-  logic         [NODE_W-1:0] delta_position_q;
-  logic                      delta_open_q;
-  logic         [      31:0] node1_s_q;
-  logic         [      32:0] delta_q;
-  logic         [      31:0] last_request_q;
-  logic         [ EPOCH_W-1:0] last_epoch_q;
-  logic         [      31:0] idle_q;
-  logic                      idle_known_q;
-  logic                      allowed_q;
-  logic                      heal_query;
-  logic         [NODE_W-1:0] heal_position;
+  delta_state_e               delta_state_q;
+  logic                       delta_query_q;
+  logic         [ NODE_W-1:0] delta_position_q;
+  logic                       delta_open_q;
+  logic         [       31:0] node1_s_q;
+  logic         [       32:0] delta_q;
+  logic         [       31:0] last_request_q;
+  logic         [EPOCH_W-1:0] last_epoch_q;
+  logic         [       31:0] idle_q;
+  logic                       idle_known_q;
+  logic                       allowed_q;
+  logic                       heal_query;
+  logic         [ NODE_W-1:0] heal_position;
 
   assign delta_busy = delta_open_q || delta_query_q;
   assign delta_known = delta_state_q == DELTA_KNOWN;
@@ -770,7 +769,7 @@ module bdc_redundancy #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      return_waits_q <= '0;
+      return_waits_q   <= '0;
       return_overdue_q <= 1'b0;
     end else begin
       return_overdue_q <= 1'b0;
