@@ -2133,8 +2133,8 @@ A step or load of the system time is never idle time, so a boundary whose
 preceding last launch was made before a step allows no return.
 A return that started by itself and finds no boundary with an idle time of
 Δ among the ``RING_SLOW_MULTIPLE`` boundaries after the HOLD confirmation
-(at least one) takes place at the last of them as if ``RETURN`` had been
-written, with the same ``OVERTAKEN`` flags.
+takes place at the last of them as if ``RETURN`` had been written, with the
+same ``OVERTAKEN`` flags.
 
 DC engine
 ~~~~~~~~~
