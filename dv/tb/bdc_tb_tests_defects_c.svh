@@ -215,5 +215,352 @@ task automatic test_d10_fcs_extend();
   for (int unsigned r = 0; r < RINGS; r++) red_final(r, 1, 1);
 endtask
 
+// item 12: a caught frame whose second piece returns with a bad FCS, then
+// broken-mode cycles whose two partial copies of slot 1 reach the pins a few
+// ns apart. Slot 1 is one frame of about 460 bytes that needs two pieces,
+// and its first datagram alone needs 2.3 us with the guard band.
+// Seven frames of 3 us follow it 0.3 us apart, so that the only gap that
+// holds a piece is the one of about 3 us at the end of the cycle.
+localparam int unsigned D12_FILLERS = 7;
+
+task automatic d12_table(int unsigned r);
+  int unsigned n;
+  n = node_count(r);
+  set_desc(r, 0, CMD_BC_RD, 32'h0008_0000, n, 0, 0, 0, 2);
+  set_desc(r, 1, CMD_NOP, 32'h0, 0, 200, 180, 400, 0);
+  set_desc(r, 2, CMD_LOG_RW, 32'h0001_0000, 3 * n, 0, 16 * n, 16, 16 * n);
+  set_desc(r, 3, CMD_BC_RD, 32'h0008_0000, n, 0, 0, 100, 2);
+  set_desc(r, 4, CMD_NOP, 32'h0, 0, 400, 60, 400, 0);
+  set_desc(r, 5, CMD_BC_RD, 32'h0018_0000, n, 0, 0, 104, 4);
+  for (int unsigned f = 0; f < D12_FILLERS; f++) set_desc(r, 6 + f, CMD_NOP, 32'h0, 0, 800, 317, 400, 0);
+  set_slot(r, 0, 0, 0, 1);
+  set_slot(r, 1, 1_200, 1, 5);
+  for (int unsigned f = 0; f < D12_FILLERS; f++) set_slot(r, 2 + f, 5_400 + 3_300 * longint'(f), 6 + f, 1);
+  commit_table(r);
+  red_slots[r] = 2 + D12_FILLERS;
+endtask
+
+// the arrival of a broken-mode P copy on P less that of its S copy on S,
+// with segment k broken, from the ring model's delays
+function automatic real d12_skew(int unsigned r, int unsigned k);
+  real p_trip;
+  real s_trip;
+  p_trip = 0.0;
+  for (int unsigned s = 0; s < k; s++) p_trip += 2.0 * cable_ns(r, s);
+  for (int unsigned j = 1; j <= k; j++) p_trip += node_of(r, j).forward_ns + node_of(r, j).return_ns;
+  s_trip = 0.0;
+  for (int unsigned s = k + 1; s <= node_count(r); s++) s_trip += 2.0 * cable_ns(r, s);
+  for (int unsigned j = k + 1; j <= node_count(r); j++) s_trip += node_of(r, j).forward_ns + node_of(r, j).return_ns;
+  return p_trip - s_trip;
+endfunction
+
+task automatic test_d12_piece_skew();
+  bdc_tb_piece_hook piece_hook;
+  bdc_ref_ring ring;
+  bdc_ref_copies record;
+  longint launch[$];
+  int unsigned length[$];
+  longint unsigned cycle;
+  real reach;
+  real first_cable;
+  red_piece_log = 1'b1;
+  reset_all();
+  red_done = '{1'b0, 1'b0};
+  build_ring(0, 4, 16);
+  build_ring(1, 6, 16);
+  for (int unsigned s = 0; s <= 4; s++) u_ring0.set_cable(s, cable_ns(0, s), 0.0);
+  piece_hook = new(1'b1);
+  u_ring0.return_hook = piece_hook;
+  wait_ready();
+  calibrate_time();
+  set_ring(0, 31_250, 1, 12_000, ring_forward_ns(0) + 30_000);
+  ring_write(0, R_TIMEOUT_BROKEN, ring_loop_ns(0) + 30_000);
+  ring_write(0, R_GUARD, 358);
+  d12_table(0);
+  red_settings(1, 31_250, 16);
+  for (int unsigned r = 0; r < RINGS; r++) begin
+    red_detect_bound[r] = real'(model.rings[r].fast_ns) + real'(ring_loop_ns(r)) + 20_000.0;
+    start_ring(r);
+    start_red_scoreboard(r, 100_000, 1360);
+  end
+
+  // slot 1 must need two pieces, each of which fits the gap
+  ring = model.rings[0];
+  ring.slow_cycle_launches(ring.active, launch, length);
+  $display("ring 0: RING_GAP %0d ns, RING_GUARD %0d ns, slot 1 of %0d bytes takes %0d ns on the wire", ring.gap_ns,
+           ring.guard_ns, length[1], wire_ns(length[1]));
+  check(wire_ns(length[1]) + longint'(ring.guard_ns) > longint'(ring.gap_ns), "ring 0: slot 1 fits a gap whole");
+  check(wire_ns(length[1]) + longint'(ring.guard_ns) <= 2 * (longint'(ring.gap_ns) - longint'(ring.guard_ns)),
+        "ring 0: slot 1 needs more than two pieces");
+
+  // break of segment 1 just before the P copy of slot 1 of cycle 3 reaches
+  // node 1, which then turns it back
+  cycle = ring.first_cycle + 3;
+  reach = red_launch_at(0, cycle, 1) + PREAMBLE_TIME + cable_ns(0, 0);
+  #(reach - $realtime - 100.0);
+  red_break(0, 1);
+
+  // the partial copies of slot 1 from cycle 9 on reach the pins from 30 ns
+  // apart to 30 ns apart the other way, one step of 1 ns a cycle
+  wait_system(ring.boundary(cycle + 6) + 1_000);
+  first_cable = cable_ns(0, 0);
+  for (int step = -30; step <= 30; step++) begin
+    real wanted;
+    real cable;
+    wanted = real'(step);
+    cable = first_cable + (wanted - d12_skew(0, 1)) / 2.0;
+    if (cable < 5.0) begin
+      fail($sformatf("ring 0: a skew of %0.1f ns needs a first cable of %0.1f ns", wanted, cable));
+      break;
+    end
+    u_ring0.set_cable(0, cable, 0.0);
+    first_cable = cable;
+    if (step == -30) red_progress($sformatf("ring 0: first cable %0.1f ns, skew of slot 1 %0.1f ns", cable,
+                                            d12_skew(0, 1)));
+    wait_system(ring.boundary(cycle_at(0, $realtime) + 1) + 1_000);
+  end
+  red_stop();
+  red_summary();
+
+  check(piece_hook.done, "ring 0: no last piece past datagram 0 returned");
+  if (piece_hook.done && red_records[0].exists(piece_hook.damaged_key)) begin
+    record = red_records[0][piece_hook.damaged_key];
+    $display("%s: %0d pieces, the one from datagram %0d damaged at %0.1f ns", record.frame.describe(),
+             record.pieces_sent, piece_hook.damaged_first, piece_hook.damaged_at);
+    check(record.frame.slot == 1 && record.frame.cycle == cycle, $sformatf(
+          "ring 0: the damaged piece belongs to %s, slot 1 of cycle %0d expected", record.frame.describe(), cycle));
+    check(record.pieces_sent == 2, $sformatf("%s: forwarded in %0d pieces, 2 expected", record.frame.describe(),
+                                             record.pieces_sent));
+    check(record.frame.retired && record.frame.status.lost && record.frame.status.overtaken, $sformatf(
+          "%s: not retired LOST and OVERTAKEN after its last piece was lost", record.frame.describe()));
+    check(cycle_seen[0].exists(cycle) && cycle_flagged[0][cycle], $sformatf("ring 0: cycle %0d not flagged", cycle));
+  end else if (piece_hook.done) begin
+    fail("ring 0: the damaged piece belongs to no frame on record");
+  end
+  for (longint unsigned n = cycle + 1; n < cycle_at(0, $realtime) - flight_cycles(0) - 4; n++) begin
+    check(cycle_seen[0].exists(n) && !cycle_flagged[0][n] && cycle_matched[0][n], $sformatf(
+          "ring 0: cycle %0d after the break not read, flagged or unequal to the model", n));
+  end
+  red_final(0, 1, 0);
+  red_final(1, 0, 0);
+endtask
+
+// frames on the wire and returns taken and dropped, for tests that check
+// registers and nodes alone, with RED_STATUS read every 2 us; the SFD of
+// every frame sent is kept, with its length and whether it is cyclic
+typedef struct {
+  real         sfd;
+  int unsigned bytes;
+  bit          cyclic;
+} defect_sent_t;
+
+defect_sent_t defect_sent[RINGS][2][$];
+
+task automatic defect_light_watch(int unsigned r);
+  ring_active[r] = 1'b1;
+  red_steps[r].push_back('{0.0, EXPECT_NORMAL});
+  for (int side = 0; side < 2; side++) begin
+    automatic int port_side = side;
+    fork
+      forever begin
+        bdc_model_frame frame;
+        get_transmitted(r, port_side, frame);
+        defect_sent[r][port_side].push_back('{frame.sfd_time, frame.data.size(),
+                                             frame.data.size() > DG_AREA_OFFSET && frame.cyclic()});
+      end
+      forever begin
+        bdc_model_frame frame;
+        get_returned(r, port_side, frame);
+      end
+    join_none
+  end
+  fork
+    red_watcher(r);
+  join_none
+endtask
+
+// item 15: a reversed ring whose every boundary has 1.25 us of idle time,
+// less than delta, so it never returns to P by itself. A step of the time
+// during the healing measurement is no idle time, so RETURNING must stay
+// clear and the ring reversed.
+localparam longint D15_STEP = 16_700_000;
+
+task automatic test_d15_step_idle();
+  real delta;
+  real healed_at;
+  real stepped_at;
+  logic [31:0] status;
+  logic [31:0] value;
+  int first;
+  reset_all();
+  u_ring0.min_cable_ns = 400.0;
+  u_ring0.max_cable_ns = 700.0;
+  build_ring(0, 6, 16);
+  dc_attach(0);
+  delta = dc_model[0].path_from_s(1) - dc_model[0].path_from_p(1);
+  $display("ring 0: delta of node 1 %0.1f ns", delta);
+  if (delta < 2_500.0) end_test("delta of node 1 is below twice the idle time, so the case is not reached");
+  wait_ready();
+  calibrate_time();
+  red_settings(0, 31_250, 16);
+  set_slot(0, 1, 3_500, 1, 1);
+  set_slot(0, 2, 30_000, 2, 1);
+  set_slot(0, 3, 0, 0, 1, CLASS_FAST, 1'b0);
+  commit_table(0);
+  red_slots[0] = 3;
+  red_detect_bound[0] = real'(model.rings[0].fast_ns) + real'(ring_loop_ns(0)) + 20_000.0;
+  start_ring(0);
+  defect_light_watch(0);
+  top_measure(0, 30.0e6);
+
+  // break of segment 0 and its healing into reversed mode
+  heal_break_and_wait(0, 0);
+  red_heal(0, 0, 40.0 * 31_250.0, healed_at);
+  if (healed_at < 0.0) end_test("the ring did not heal");
+  check(red_reading_since(0, red_breaks[0][0].healed_at, 32'h0000_0009, 32'h0000_0008) >= 0,
+        "the ring did not heal to reversed mode");
+  heal_engine_started(0, 10.0e6, status);
+  red_progress($sformatf("ring 0: healing measurement running, DC_STATUS %h", status));
+
+  // the block's time and every node's stepped together, 0.1 ms into a cycle
+  wait_system(model.rings[0].boundary(cycle_at(0, $realtime) + 2) + 100);
+  reg_write(16'h0118, D15_STEP[31:0]);
+  reg_write(16'h011C, D15_STEP[63:32]);
+  sync_registers();
+  reg_write(16'h0120, 32'h2);
+  for (int unsigned j = 1; j <= node_count(0); j++) begin
+    bdc_node_model node;
+    node = node_of(0, j);
+    node.poke_field(NODE_OFFSET, node.time_offset() + D15_STEP, 8, $realtime);
+  end
+  sync_registers();
+  stepped_at = $realtime;
+  clock_offset += real'(D15_STEP);
+  foreach (clock_offsets[i]) clock_offsets[i] += real'(D15_STEP);
+  red_progress($sformatf("ring 0: time stepped by %0d ns", D15_STEP));
+
+  // no return starts after the step, for 40 cycles
+  #(40.0 * 31_250.0);
+  first = red_reading_since(0, stepped_at, 32'h0000_0080, 32'h0000_0080);
+  check(first < 0, $sformatf("ring 0: RETURNING read %0.1f us after the step, with no boundary idle for delta",
+                             first < 0 ? 0.0 : (red_readings[0][first].at - stepped_at) / 1000.0));
+  first = red_reading_since(0, stepped_at, 32'h0000_0009, 32'h0000_0000);
+  check(first < 0, "ring 0: left reversed mode after the step, with no boundary idle for delta");
+  top_red_read(0, R_RED_STATUS, value);
+  check(value[7:0] == 8'h08, $sformatf("ring 0: RED_STATUS %h 40 cycles after the step, REVERSED alone expected",
+                                       value));
+  if (first >= 0 || value[7]) defect_readings(0);
+  ring_active[0] = 1'b0;
+endtask
+
+// item 13: healing into reversed mode on a measured six-node ring whose
+// last slot is launched delta/2 before every boundary. From t0 nothing may
+// start on P until the last S copies of broken mode have passed node 2,
+// which turns them back until the repaired segment 1 is opened.
+task automatic test_d13_heal_p_quiet();
+  real delta;
+  real healed_at;
+  real repaired_at;
+  real t0;
+  real last_dual;
+  int unsigned last_bytes;
+  real clear_at;
+  logic [31:0] status;
+  logic [31:0] value;
+  int unsigned discarded;
+  int unsigned k;
+  k = 1;
+  reset_all();
+  u_ring0.min_cable_ns = 400.0;
+  u_ring0.max_cable_ns = 700.0;
+  build_ring(0, 6, 16);
+  dc_attach(0);
+  delta = dc_model[0].path_from_s(1) - dc_model[0].path_from_p(1);
+  $display("ring 0: delta of node 1 %0.1f ns", delta);
+  if (dc_model[0].path_from_p(k) + node_of(0, k).forward_ns
+      >= dc_model[0].path_from_s(k + 1) + node_of(0, k + 1).return_ns)
+    end_test("the drawn ring heals to normal mode, so the case is not reached");
+  wait_ready();
+  calibrate_time();
+  red_settings(0, 31_250, 16);
+  set_slot(0, 1, 4_000, 1, 1);
+  set_slot(0, 2, 8_000, 4, 1);
+  set_slot(0, 3, 31_250 - longint'(delta / 2.0), 2, 2);
+  commit_table(0);
+  red_detect_bound[0] = real'(model.rings[0].fast_ns) + real'(ring_loop_ns(0)) + 20_000.0;
+  start_ring(0);
+  defect_light_watch(0);
+  top_measure(0, 30.0e6);
+
+  // break of segment 1 and its healing into reversed mode
+  heal_break_and_wait(0, k);
+  red_heal(0, k, 40.0 * 31_250.0, healed_at);
+  if (healed_at < 0.0) end_test("the ring did not heal");
+  repaired_at = red_breaks[0][0].healed_at;
+  check(red_reading_since(0, repaired_at, 32'h0000_0009, 32'h0000_0008) >= 0, "the ring did not heal to reversed mode");
+  #(20.0 * 31_250.0);
+
+  // t0 is the first cyclic launch on S with no P copy beside it, and the
+  // last dual launch before it is the last S copy of broken mode
+  t0 = -1.0;
+  last_dual = -1.0;
+  last_bytes = 0;
+  foreach (defect_sent[0][1][i]) begin
+    bit dual;
+    if (!defect_sent[0][1][i].cyclic || defect_sent[0][1][i].sfd < repaired_at) continue;
+    dual = 1'b0;
+    foreach (defect_sent[0][0][j]) begin
+      if (defect_sent[0][0][j].cyclic && defect_sent[0][0][j].sfd > defect_sent[0][1][i].sfd - 16.0
+          && defect_sent[0][0][j].sfd < defect_sent[0][1][i].sfd + 16.0)
+        dual = 1'b1;
+    end
+    if (dual) begin
+      last_dual = defect_sent[0][1][i].sfd;
+      last_bytes = defect_sent[0][1][i].bytes;
+    end else begin
+      t0 = defect_sent[0][1][i].sfd - PREAMBLE_TIME;
+      break;
+    end
+  end
+  check(t0 >= 0.0 && last_dual >= 0.0, "no switch from launches on both ports to launches on S alone");
+  if (t0 >= 0.0 && last_dual >= 0.0) begin
+    // the last S copy of broken mode enters node 2 on port 1, is turned
+    // back there and leaves it on port 1 with its last byte
+    clear_at = last_dual + dc_model[0].path_from_s(k + 1) + node_of(0, k + 1).return_ns + node_of(0, k + 1).forward_ns +
+        GMII_PERIOD * real'((last_bytes < MIN_FRAME_BYTES ? MIN_FRAME_BYTES : last_bytes) + FCS_BYTES);
+    red_progress($sformatf("ring 0: t0 at %0.1f us, the last S copy of broken mode clears node %0d at %0.1f us", t0 / 1000.0,
+                           k + 1, clear_at / 1000.0));
+    foreach (defect_sent[0][0][i]) begin
+      checks++;
+      if (defect_sent[0][0][i].sfd >= t0 && defect_sent[0][0][i].sfd - PREAMBLE_TIME < clear_at)
+        fail($sformatf("ring 0: a %s frame of %0d bytes starts on P at %0.1f us, %0.0f ns after t0 and before the last S copy of broken mode has passed node %0d",
+                       defect_sent[0][0][i].cyclic ? "cyclic" : "acyclic", defect_sent[0][0][i].bytes,
+                       defect_sent[0][0][i].sfd / 1000.0, defect_sent[0][0][i].sfd - t0, k + 1));
+    end
+  end
+
+  // no frame met another at a node, and the healing stands
+  discarded = 0;
+  for (int unsigned j = 1; j <= node_count(0); j++) begin
+    logic [23:0] counters;
+    counters = node_of(0, j).error_counters();
+    discarded += int'(counters[23:16]);
+  end
+  check(discarded == 0, $sformatf("ring 0: nodes discarded %0d frames on a busy path after the healing", discarded));
+  top_red_read(0, R_RED_BREAKS, value);
+  check(value == 1, $sformatf("ring 0: RED_BREAKS reads %0d after the healing, 1 expected", value));
+  top_red_read(0, R_RED_HEALS, value);
+  check(value == 1, $sformatf("ring 0: RED_HEALS reads %0d after the healing, 1 expected", value));
+  top_red_read(0, R_RED_STATUS, value);
+  check(value[7:0] == 8'h08, $sformatf("ring 0: RED_STATUS %h after the healing, REVERSED alone expected", value));
+  top_dc_status(0, status);
+  check(status[17] == 1'b0, $sformatf("ring 0: DC_STATUS %h, the healing measurement failed", status));
+  if (value[7:0] != 8'h08) defect_readings(0);
+  ring_active[0] = 1'b0;
+endtask
+
 `BDC_TB_TEST("d09_position_late", test_d09_position_late())
 `BDC_TB_TEST("d10_fcs_extend", test_d10_fcs_extend())
+`BDC_TB_TEST("d12_piece_skew", test_d12_piece_skew())
+`BDC_TB_TEST("d15_step_idle", test_d15_step_idle())
+`BDC_TB_TEST("d13_heal_p_quiet", test_d13_heal_p_quiet())

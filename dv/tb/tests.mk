@@ -142,8 +142,20 @@ TESTS += top_image_due
 $(eval $(call top_test,image_due,1500000))
 
 # breaks and returns at the pins: a position after a cut last frame and a
-# bad FCS on an intact ring
-DEFECT_C_TESTS := d09_position_late d10_fcs_extend
+# bad FCS on an intact ring, and pieces followed by copies that reach the
+# pins close together
+DEFECT_C_TESTS := d09_position_late d10_fcs_extend d12_piece_skew
 TESTS += $(addprefix top_,$(DEFECT_C_TESTS))
 $(eval $(call top_test,d09_position_late,2000000))
 $(eval $(call top_test,d10_fcs_extend,1500000))
+$(eval $(call top_test,d12_piece_skew,2500000))
+
+# healings into reversed mode, one with a time step during its measurement;
+# the measurements span the DC engine's rate baseline of 2^24 ns, so these
+# run under the four-state simulator only
+DEFECT_C_LONG_TESTS := d13_heal_p_quiet d15_step_idle
+TESTS += $(addprefix top_,$(DEFECT_C_LONG_TESTS))
+$(eval $(call top_test,d13_heal_p_quiet,24000000))
+$(eval $(call top_test,d15_step_idle,30000000))
+LONG_TOP_TESTS += $(DEFECT_C_LONG_TESTS)
+$(foreach test,$(DEFECT_C_LONG_TESTS),$(eval top_$(test)_SIMS := sim4))
