@@ -2106,6 +2106,12 @@ heals to normal mode, or to reversed mode with ``REVERSED`` set when the
 nodes before the break would otherwise be reached earlier than before. The
 DC engine then measures the ring with ``PATH_CHANGE`` set and rewrites the
 delays of the nodes whose path changed.
+From the switch of a healing until t0 + \|(s_S + r_(k+1)) - (s_P + f_k)\| +
+12,640 ns ("Architecture", Healing), no acyclic frame (DMA, DC engine or
+forwarded) starts on the port that the new mode does not launch on. The
+copies of broken mode that were turned back next to the repaired segment can
+still be in the path that such a frame takes. The 12,640 ns are the longest
+frame with preamble and gap and the 336 ns margin of the opening times.
 A ring that the DC engine has not measured since reset is not healed. It
 stays broken, with ``HEALING`` clear, and keeps launching on both ports.
 
@@ -2123,6 +2129,12 @@ time before t1, these launches span at most Δ less the idle time. Either way
 takes place at the first suitable boundary after every node has confirmed its
 HOLD. The engine then writes every node its delay of the path from P and
 clears its HOLD. ``RETURN`` is ignored while ``REVERSED`` is clear.
+A step or load of the system time is never idle time, so a boundary whose
+preceding last launch was made before a step allows no return.
+A return that started by itself and finds no boundary with an idle time of
+Δ among the ``RING_SLOW_MULTIPLE`` boundaries after the HOLD confirmation
+(at least one) takes place at the last of them as if ``RETURN`` had been
+written, with the same ``OVERTAKEN`` flags.
 
 DC engine
 ~~~~~~~~~

@@ -37,6 +37,9 @@ cycle after it changes.
      - ``MODE_NORMAL``, ``MODE_BROKEN`` or ``MODE_REVERSED``
    * - ``open``
      - per port, P then S: link and open, so a copy may be sent on it
+   * - ``settling``
+     - per port: left out of the mode of the last healing, and not yet
+       given acyclic frames (see Acyclic frames)
    * - ``detect``
      - ``RED_CTRL.DETECT``, for the tracker's extension rule
    * - ``closed``
@@ -102,15 +105,19 @@ Position and closed ring
 
 While broken, a copy that came back home with F clear gives the position:
 the hop count k of a P copy, or N minus the hop count of an S copy, limited
-to 0 to N. Once a P copy has given the position, S copies no longer change
+to 0 to N. The manager takes it from the arrival reports of the two receive
+buffers, because a copy can wait in its buffer behind a cut frame until that
+frame retires at the broken-mode timeout. It also takes it from the copy
+report of the return processor, because the copy that shows a break can
+arrive before the ring is broken. One copy is taken a cycle, the arrival on
+P first, then that on S, then the copy report. Once a P copy has given the position, S copies no longer change
 it until the ring leaves broken mode or breaks again, so a second break on
 the S side of the first leaves the position at the first. Until a copy has
 given one, a port without link gives 0 (P) or N (S), so a break next to the
 main device is placed at once rather than after a copy has crossed the whole
 ring. P without link gives 0 even after a copy has given a position, because
 no P copy can come home any more. A new or changed position sends
-``PATH_POSITION``, except while the ring has two breaks (below). The return processor reports a caught copy when it is
-caught, before it waits for a gap on the other port. A copy of a
+``PATH_POSITION``, except while the ring has two breaks (below). A copy of a
 frame sent on both ports that returns on the other port with F clear and hop
 count N sets ``CLOSED`` and sends ``PATH_CLOSED``, and from then on no
 position is taken. A closed ring returns to normal mode at the next
@@ -240,7 +247,8 @@ direction comes from the DC node table.
    boundaries only, so it never leaves in a frame launched at t0. If the
    builder has not taken it by then, the sequence starts again at step 1.
 5. At the switch point of t0 the mode becomes normal or reversed, both ports
-   open, ``HEALING`` clears, ``RED_HEALS`` counts and ``HEALED`` is raised.
+   open, the port left out of the new mode settles, ``HEALING`` clears,
+   ``RED_HEALS`` counts and ``HEALED`` is raised.
 6. It goes on queuing reads of the two nodes, now four bytes long
    (``PORT_STATUS`` and ``PORT_CONTROL``), so that no read queued before the
    switch is taken for the answer. It stops when port 1 of node k and port 0
@@ -265,16 +273,22 @@ s_S - s_P is the largest path difference Δ of the ring. Each time the ring
 is reversed the manager asks the DC engine, on the healing query port, for
 segment 0 (whose s_S is that of node 1) and then for segment 1 (whose s_P is
 that of node 1). A healing waits while such a question is open, because both
-share the engine's answer. The manager takes the launch time of every build
-request, and at each boundary the idle time is the boundary less the launch
-time of the request before it, the last frame of the cycle.
+share the engine's answer. The manager takes the launch time and step epoch
+of every build request, and at each boundary the idle time is the boundary
+less the launch time of the request before it, the last frame of the cycle.
+When the two requests carry different epochs a step lies between them, and
+the boundary has no idle time.
 
 In reversed mode ``RED_CMD.RETURN``, or an idle time at least Δ before the
 next boundary, sets ``RETURNING`` and sends ``PATH_RETURN_PREPARE``. Once
 the engine has answered that request with ``ok`` set and Δ is known, the ring returns to normal mode at
 the switch point of the first boundary where the return was ordered or is
-allowed, and sends ``PATH_RETURN_DONE``. A break while reversed is handled as
-any other. An answer with ``ok`` clear gives the return up: ``RETURNING``
+allowed, and sends ``PATH_RETURN_DONE``. A return by itself counts the
+boundaries announced after the HOLD answer, and when ``slow_multiple`` of
+them (at least one) have passed without a return it is ordered, so it takes
+place at the switch point of the last of them. The schedule repeats every
+slow cycle, so no later boundary would allow it, and the nodes would stay
+held. A break while reversed is handled as any other. An answer with ``ok`` clear gives the return up: ``RETURNING``
 clears, ``ABANDONED`` is set with ``ABANDON_HOLD`` and the ring stays
 reversed. It does not return by itself again until ``RETURN`` is written or
 the mode changes.
@@ -301,8 +315,8 @@ alone, was launched after t1 - Δ and before t1, and did not retire lost.
        window when L - ``overtake_from``, taken modulo 2\ :sup:`32`, is below
        ``overtake_span``
 
-A return by itself needs an idle time of at least Δ, so its window holds no
-launch and no frame is flagged.
+A return by itself at a boundary that allows it needs an idle time of at
+least Δ, so its window holds no launch and no frame is flagged.
 
 Copies at launch
 ----------------
@@ -341,12 +355,20 @@ Acyclic frames
 the return processor's catch stream, the DC engine's frame and the DMA's
 frame. A caught copy leaves by the port it did not come back on, a DC engine
 frame by the port it names, and a DMA frame by the ports of the mode (each
-open port while broken). A candidate whose port is not open waits. The
+open port while broken). A candidate whose port is not open, or settles,
+waits. The
 arbiter asks the gate of every port the frame leaves by, and in the cycle the
 answers come back open (five cycles later) commits on all of them at once,
 provided every mux can take the commit. A mux refuses a commit while its busy
 time is being updated or a cyclic frame starts, so a cyclic start between the
 question and the commit turns the answer stale, and the arbiter asks again.
+
+At the switch of a healing the manager marks the port that the new mode
+does not launch on as settling, until the time that "Interface",
+Redundancy gives. The healing unit computes it once t0 is planned, from the
+path times of its decision. The arbiter checks the mark when it picks a
+candidate and again in the cycle before the commit. A new break or an
+enable ends it.
 
 A caught copy that has waited at the head of the catch stream for one slow
 cycle (``RING_FAST_CYCLE`` times the slow multiple, counted in fast cycles
@@ -391,15 +413,19 @@ The unit testbench (``make test TEST=redundancy``, four seeds) drives
 ``bdc_redundancy`` against a reference model written from the specification
 that works on whole events. It checks each break source alone with
 ``DETECT`` set and with it clear, that copies of dual launches and forwarded
-frames do not break the ring, the position from either copy, the closed ring
+frames do not break the ring, the position from either copy, from arrival
+reports alone and from two arrivals in one cycle, the closed ring
 and ``FORCE_BROKEN``, closed ports and their reopening on enable, healing of
 segments 0, N, a middle one and one of a four-node ring in both directions
 (the list of datagrams, the opening times against the boundary where the
 mode actually changes, the switch point and the confirmation reads), a port
 that reports closed after the switch, no healing before a measurement, the
 return from reversed mode on ``RETURN`` with an idle time short of Δ and by
-itself with an idle time of Δ, a break while reversed, and 500 random
-steps. Each node reports its own time with an error of up to 3 µs either
+itself with an idle time of Δ, a step of the time between a cycle's last
+launch and its boundary that would make the idle time long enough, a return
+by itself whose later boundaries have too little idle time (it takes place
+at the third boundary after the HOLD answer, the slow multiple of the
+testbench), a break while reversed, and 500 random steps. Each node reports its own time with an error of up to 3 µs either
 way, and the opening times are checked against it. It also checks nodes that
 never answer the reads after the switch (eight read lists, then
 ``ABANDON_UNANSWERED``), a HOLD answer with ``ok`` clear for a healing and
@@ -413,7 +439,9 @@ counted, the reads of the first node from each side, no join before
 isolation, the join write or port, its count, the path event, and the
 healing of the remaining break. A healing whose time reads stop for 600 µs
 before its HOLD answer writes no opening time, starts again, and opens from
-the new reads.
+the new reads. After each healing it checks that the port left out of the
+new mode settles until the time given in "Interface", Redundancy, from the
+path times it answered, and no longer.
 
 A third testbench (``make test TEST=retire_window``, three seeds) runs the
 return processor's retirement stage alone. It retires frames sent on P, on S
@@ -429,6 +457,9 @@ and forwarded frames, with the gates closed for a while in some rounds, and
 checks every word on each port (copy bit, F and the time datagram commands),
 the launch reports and skip reports, and the release and start records. It
 then withdraws DMA frames that find no port and checks that each reserved tag
-comes back exactly once as a release with no copy. The
+comes back exactly once as a release with no copy. Last, in normal and in
+reversed mode, it marks the port left out of the mode as settling and checks
+that DC engine and forwarded frames for that port wait until the mark is
+cleared, while DMA frames go by the mode. The
 arbiter's time stands still in it, so the drain of a caught copy that finds
 no gap is exercised only by the top-level break tests.
