@@ -104,14 +104,6 @@ as passing once they pass.
 
    * - Test
      - Reason
-   * - ``top_d10_fcs_extend``
-     - Fails on seed 1 under the four-state simulator on both rings. One S
-       return with a bad FCS puts the intact ring into broken mode and
-       ``CLOSED`` is read. At the damaged frame's normal deadline ``CLOSED``
-       clears and ``RED_BREAKS`` reads 2, where the frame should be
-       extended once and the ring return to normal mode at the boundary
-       after ``CLOSED`` ("Interface", Ring settings and status, and
-       Redundancy). Normal mode is read about 62 µs after that boundary.
    * - ``top_heal_reset_start``
      - Fails on seed 1 under the four-state simulator with one failure in
        41,077 checks: at 52.80 ms, after the core reset in the healing, the
