@@ -301,8 +301,18 @@ task automatic test_d12_piece_skew();
   red_break(0, 1);
 
   // the partial copies of slot 1 from cycle 9 on reach the pins from 30 ns
-  // apart to 30 ns apart the other way, one step of 1 ns a cycle
+  // apart to 30 ns apart the other way, one step of 1 ns a cycle, while
+  // slow reads of the input image keep the image port busy
   wait_system(ring.boundary(cycle + 6) + 1_000);
+  u_image.ready_percent = 25;
+  fork
+    while (ring_active[0] && !image_port_dead) begin
+      bytes_t inputs;
+      bit ok;
+      image_read(0, IMG_INPUT, 1024, inputs, ok);
+      check(ok, "ring 0: image port gave no OKAY read of the input image");
+    end
+  join_none
   first_cable = cable_ns(0, 0);
   for (int step = -30; step <= 30; step++) begin
     real wanted;
@@ -385,13 +395,8 @@ endtask
 // clear and the ring reversed.
 localparam longint D15_STEP = 16_700_000;
 
-task automatic test_d15_step_idle();
-  real delta;
+task automatic d15_reversed(bit scoreboard, output real delta, output logic [31:0] status);
   real healed_at;
-  real stepped_at;
-  logic [31:0] status;
-  logic [31:0] value;
-  int first;
   reset_all();
   u_ring0.min_cable_ns = 400.0;
   u_ring0.max_cable_ns = 700.0;
@@ -410,7 +415,12 @@ task automatic test_d15_step_idle();
   red_slots[0] = 3;
   red_detect_bound[0] = real'(model.rings[0].fast_ns) + real'(ring_loop_ns(0)) + 20_000.0;
   start_ring(0);
-  defect_light_watch(0);
+  if (scoreboard) begin
+    top_scoreboard(0, 100_000, 1360);
+    top_consumers(0);
+  end else begin
+    defect_light_watch(0);
+  end
   top_measure(0, 30.0e6);
 
   // break of segment 0 and its healing into reversed mode
@@ -420,6 +430,15 @@ task automatic test_d15_step_idle();
   check(red_reading_since(0, red_breaks[0][0].healed_at, 32'h0000_0009, 32'h0000_0008) >= 0,
         "the ring did not heal to reversed mode");
   heal_engine_started(0, 10.0e6, status);
+endtask
+
+task automatic test_d15_step_idle();
+  real delta;
+  real stepped_at;
+  logic [31:0] status;
+  logic [31:0] value;
+  int first;
+  d15_reversed(1'b0, delta, status);
   red_progress($sformatf("ring 0: healing measurement running, DC_STATUS %h", status));
 
   // the block's time and every node's stepped together, 0.1 ms into a cycle
@@ -533,8 +552,8 @@ task automatic test_d13_heal_p_quiet();
     foreach (defect_sent[0][0][i]) begin
       checks++;
       if (defect_sent[0][0][i].sfd >= t0 && defect_sent[0][0][i].sfd - PREAMBLE_TIME < clear_at)
-        fail($sformatf("ring 0: a %s frame of %0d bytes starts on P at %0.1f us, %0.0f ns after t0 and before the last S copy of broken mode has passed node %0d",
-                       defect_sent[0][0][i].cyclic ? "cyclic" : "acyclic", defect_sent[0][0][i].bytes,
+        fail($sformatf("ring 0: %s frame of %0d bytes starts on P at %0.1f us, %0.0f ns after t0 and before the last S copy of broken mode has passed node %0d",
+                       defect_sent[0][0][i].cyclic ? "a cyclic" : "an acyclic", defect_sent[0][0][i].bytes,
                        defect_sent[0][0][i].sfd / 1000.0, defect_sent[0][0][i].sfd - t0, k + 1));
     end
   end
@@ -559,8 +578,70 @@ task automatic test_d13_heal_p_quiet();
   ring_active[0] = 1'b0;
 endtask
 
+// item 15, second part: after the healing measurement, a table with no
+// launch after 3.5 us lets the return start by itself, and the first table
+// is committed again at once, so that no boundary after the HOLD answers
+// has delta of idle time. The return must then take place within 16
+// cycles of RETURNING, as if RETURN had been written, with the frames sent
+// on S alone within delta before t1 OVERTAKEN, and every node released.
+task automatic test_d15_return_bound();
+  real delta;
+  real started;
+  real returning_at;
+  real returned_at;
+  logic [31:0] status;
+  logic [31:0] value;
+  d15_reversed(1'b1, delta, status);
+  heal_engine_end(0, 30.0e6, status);
+  red_progress($sformatf("ring 0: healing measurement ended, DC_STATUS %h", status));
+  top_red_read(0, R_RED_STATUS, value);
+  check(value[7:0] == 8'h08, $sformatf("ring 0: RED_STATUS %h after the healing measurement, REVERSED alone expected",
+                                       value));
+
+  top_delta_ns = delta;
+  top_hold_p = 1'b1;
+  started = $realtime;
+  top_return_ordered = started;
+  set_slot(0, 2, 30_000, 2, 1, CLASS_FAST, 1'b0);
+  commit_table(0);
+  set_slot(0, 2, 30_000, 2, 1);
+  commit_table(0);
+  red_progress("ring 0: table without the late slot active for one cycle");
+
+  red_wait_status(0, started, 32'h0000_0080, 32'h0000_0080, 6.0 * 31_250.0, returning_at);
+  check(returning_at >= 0.0, "ring 0: RETURNING never read after a boundary whose idle time allows the return");
+  red_wait_status(0, started, 32'h0000_008F, 32'h0000_0000, 24.0 * 31_250.0, returned_at);
+  check(returned_at >= 0.0 && (returning_at < 0.0 || returned_at - returning_at <= 16.0 * 31_250.0 + DefectPollSlack),
+        $sformatf("ring 0: the return that started by itself did not take place within 16 cycles (%0.1f us)",
+                  returned_at < 0.0 ? -1.0 : (returned_at - returning_at) / 1000.0));
+  if (returned_at < 0.0) begin
+    defect_readings(0);
+    top_hold_p = 1'b0;
+    end_test("the ring did not return to P");
+  end
+  wait (top_t1 >= 0);
+  top_hold_p = 1'b0;
+  top_wait_released(0, 1, node_count(0), 2.0e6);
+  for (int unsigned j = 1; j <= node_count(0); j++)
+    check(!node_of(0, j).hold(), $sformatf("return: node %0d still held 2 ms after t1", j));
+
+  wait_system(model.rings[0].boundary(cycle_at(0, $realtime) + 2));
+  top_stop(0);
+  red_summary();
+  $display("ring 0: RETURNING %0.1f us after the table change, normal %0.1f us later, t1 %0d ns, %0d frames OVERTAKEN",
+           (returning_at - started) / 1000.0, (returned_at - returning_at) / 1000.0, top_t1, top_overtaken);
+  check(top_overtaken > 0, "no frame launched on S within delta before t1, so the return flagged nothing");
+  top_red_read(0, R_RED_STATUS, value);
+  check(value[7:0] == 8'h00, $sformatf("RED_STATUS %h after the return", value));
+  top_red_read(0, R_RED_BREAKS, value);
+  check(value == 1, $sformatf("RED_BREAKS reads %0d, expected 1", value));
+  check(red_mode_errors[0] == 0, $sformatf("%0d launches in the wrong mode", red_mode_errors[0]));
+  check_ring_counter(0, R_FRAMES_LOST, frames_lost[0], "RING_FRAMES_LOST");
+endtask
+
 `BDC_TB_TEST("d09_position_late", test_d09_position_late())
 `BDC_TB_TEST("d10_fcs_extend", test_d10_fcs_extend())
 `BDC_TB_TEST("d12_piece_skew", test_d12_piece_skew())
 `BDC_TB_TEST("d15_step_idle", test_d15_step_idle())
 `BDC_TB_TEST("d13_heal_p_quiet", test_d13_heal_p_quiet())
+`BDC_TB_TEST("d15_return_bound", test_d15_return_bound())

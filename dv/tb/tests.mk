@@ -153,9 +153,10 @@ $(eval $(call top_test,d12_piece_skew,2500000))
 # healings into reversed mode, one with a time step during its measurement;
 # the measurements span the DC engine's rate baseline of 2^24 ns, so these
 # run under the four-state simulator only
-DEFECT_C_LONG_TESTS := d13_heal_p_quiet d15_step_idle
+DEFECT_C_LONG_TESTS := d13_heal_p_quiet d15_step_idle d15_return_bound
 TESTS += $(addprefix top_,$(DEFECT_C_LONG_TESTS))
 $(eval $(call top_test,d13_heal_p_quiet,24000000))
 $(eval $(call top_test,d15_step_idle,30000000))
+$(eval $(call top_test,d15_return_bound,44000000))
 LONG_TOP_TESTS += $(DEFECT_C_LONG_TESTS)
 $(foreach test,$(DEFECT_C_LONG_TESTS),$(eval top_$(test)_SIMS := sim4))
