@@ -86,8 +86,6 @@ Features not built
          example ring.
        - T4. A healing that fails the 560 µs age check on every attempt, as
          at a fast cycle of 300 µs, leaves its nodes held for good.
-       - T5. A forward step puts the deadlines of frames in flight behind the
-         time, so they retire lost and the ring breaks.
        - T6. The 560 µs age limit of the opening times assumes a node
          correction of at most 500 ppm, which "Fieldbus protocol" does not
          require of a node.
@@ -106,14 +104,6 @@ as passing once they pass.
 
    * - Test
      - Reason
-   * - ``top_d10_fcs_extend``
-     - Fails on seed 1 under the four-state simulator on both rings. One S
-       return with a bad FCS puts the intact ring into broken mode and
-       ``CLOSED`` is read. At the damaged frame's normal deadline ``CLOSED``
-       clears and ``RED_BREAKS`` reads 2, where the frame should be
-       extended once and the ring return to normal mode at the boundary
-       after ``CLOSED`` ("Interface", Ring settings and status, and
-       Redundancy). Normal mode is read about 62 µs after that boundary.
    * - ``top_heal_reset_start``
      - Fails on seed 1 under the four-state simulator with one failure in
        41,077 checks: at 52.80 ms, after the core reset in the healing, the

@@ -40,7 +40,7 @@ module bdc_tag_deadline_check #(
     output logic                                              covered,
     output logic                                              retire,
     output logic                                              extend_full,
-    output logic                  [        bdc_pkg::NS_W-1:0] launch_ns,
+    output logic                  [                     31:0] launch_ns,
     output bdc_pkg::bdc_tag_rec_t                             retire_rec,
     // any write of a record, which makes a checked head worth reading again
     input  logic                                              record_write,
@@ -138,7 +138,7 @@ module bdc_tag_deadline_check #(
 
   assign busy_tag = entry_q.tag;
   assign entry_gen = entry_q.gen;
-  assign launch_ns = word_q.rec.launch_ns;
+  assign launch_ns = word_q.rec.launch_ns[31:0];
 
   // a caught frame lost before it went out on the other port was not overtaken
   always_comb begin
@@ -193,13 +193,14 @@ module bdc_tag_deadline_check #(
     assign head_pop[q] = done && queue_q == TAG_QUEUE_W'(q) && (stale || due);
   end
 
-  // a missing return, for the redundancy manager
+  // A missing return is a break event only on a ring that is not broken, so
+  // a normal deadline that falls due in broken mode is extended silently.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       missing_valid <= 1'b0;
       missing <= '0;
     end else begin
-      missing_valid <= write && missing_copy;
+      missing_valid <= write && missing_copy && !broken;
       missing <= '0;
       missing.kind <= EVENT_MISSING;
       missing.tag <= entry_q.tag;
