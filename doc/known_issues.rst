@@ -401,7 +401,10 @@ Weaknesses
        until a new break, a write of ``HEAL`` from clear to set or an enable,
        and a return given up the same way waits for the next ``RETURN``. The
        HOLD failures and the unanswered reads are tested in the
-       ``redundancy`` unit testbench only. The arbiter's commit and the source handshakes
+       ``redundancy`` unit testbench only. The port left out of a healed
+       mode settles until a time given in system time, so a step of the time
+       in those few tens of µs shortens or lengthens it by the step. The
+       arbiter's commit and the source handshakes
        are combinational from their inputs, so its unit synthesis misses on
        those paths, which are judged in the block run.
    * - Frame builder
