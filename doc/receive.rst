@@ -56,10 +56,10 @@ Arrival reports
 
 When a frame is released to its queue and its tag word names the buffer's
 ring, the buffer pulses ``arrival_valid`` with ``bdc_arrival_t`` (the tag
-word, the cycle number of bytes 20-21 and the hop count of bytes 16-17) to
-the tag tracker. A frame shorter than 24 bytes is not reported. Forwarded
-returns are reported like any other frame, with the first index and the
-last-piece mark of their piece field in byte 11. Releases are at least two cycles
+word, the cycle number of bytes 20-21, the hop count of bytes 16-17 and F)
+to the tag tracker and the redundancy manager. A frame shorter than 24 bytes
+is not reported. Forwarded returns are reported like any other frame, with
+the first index and the last-piece mark of their piece field in byte 11. Releases are at least two cycles
 apart, so the pulses are too.
 
 Drops
@@ -585,7 +585,8 @@ structure must write nothing, and its frame retires lost with
 lookup of a later cycle other than of a home copy, and an update out of
 order. The image is compared at each completion, which the testbench takes
 only in a cycle with ``drained`` high. Every ready has random backpressure
-except ``acyclic_ready``, and a cycle watchdog ends a hung run.
+except ``acyclic_ready``, and a cycle watchdog ends a hung run. The image
+model also fails a request that changes before it is taken.
 
 ``bdc_rx_buffer_tb`` also checks that every stored frame of the buffer's
 ring is reported once, in order, with its tag word, cycle number and hop

@@ -4,6 +4,7 @@ module bdc_redundancy #(
     parameter type state_t = bdc_pkg::bdc_red_state_t,
     parameter type event_t = bdc_pkg::bdc_event_t,
     parameter type seen_t = bdc_pkg::bdc_copy_seen_t,
+    parameter type arrival_t = bdc_pkg::bdc_arrival_t,
     parameter type path_event_t = bdc_pkg::bdc_path_event_t,
     parameter type heal_times_t = bdc_pkg::bdc_heal_times_t,
     parameter type sys_dg_t = bdc_pkg::bdc_sys_dg_t,
@@ -12,63 +13,72 @@ module bdc_redundancy #(
     parameter type hold_answer_t = bdc_pkg::bdc_hold_answer_t,
     parameter int unsigned EVENT_INPUTS = 4
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // ring settings
-    input  logic                               enable,
-    input  logic         [bdc_pkg::NODE_W-1:0] node_count,
-    input  logic         [  bdc_pkg::NS_W-1:0] now_ns,
-    input  logic         [               31:0] fast_cycle_ns,
-    input  logic         [               15:0] ref_address,
+    input  logic                                enable,
+    input  logic         [ bdc_pkg::NODE_W-1:0] node_count,
+    input  logic         [   bdc_pkg::NS_W-1:0] now_ns,
+    input  logic         [                31:0] fast_cycle_ns,
+    input  logic         [                15:0] slow_multiple,
+    input  logic         [                15:0] ref_address,
     // registers
-    input  ctrl_t                              ctrl,
-    output status_t                            status,
+    input  ctrl_t                               ctrl,
+    output status_t                             status,
     // mode and ports, to the ring's units
-    output state_t                             state,
+    output state_t                              state,
     // effective link of P and S
-    input  logic         [bdc_pkg::COPIES-1:0] link,
+    input  logic         [ bdc_pkg::COPIES-1:0] link,
     // break events of the receive buffers, return processor and tracker
-    input  logic         [   EVENT_INPUTS-1:0] event_valid,
-    input  event_t                             event_record        [EVENT_INPUTS],
+    input  logic         [    EVENT_INPUTS-1:0] event_valid,
+    input  event_t                              event_record        [   EVENT_INPUTS],
     // every accepted copy; its tag and completion are not needed here
-    input  logic                               seen_valid,
+    input  logic                                seen_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  seen_t                              seen,
+    input  seen_t                               seen,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // copies stored by the receive buffers of P and S, as they arrive; only
+    // the copy bit, hop count and F are needed
+    input  logic                                arrival_valid       [bdc_pkg::COPIES],
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  arrival_t                            arrival             [bdc_pkg::COPIES],
     /* verilator lint_on UNUSEDSIGNAL */
     // launch time of every slot 0 frame, which is its fast-cycle boundary
-    input  logic                               boundary_valid,
-    input  logic         [  bdc_pkg::NS_W-1:0] boundary_ns,
+    input  logic                                boundary_valid,
+    input  logic         [   bdc_pkg::NS_W-1:0] boundary_ns,
     // launch time of every build request, in launch order; an idle time
     // fits in its low word
-    input  logic                               request_valid,
+    input  logic                                request_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [  bdc_pkg::NS_W-1:0] request_ns,
+    input  logic         [   bdc_pkg::NS_W-1:0] request_ns,
     /* verilator lint_on UNUSEDSIGNAL */
+    // step epoch of every build request, boundaries included
+    input  logic         [bdc_pkg::EPOCH_W-1:0] request_epoch,
     // DC engine
-    output logic                               path_valid,
-    output path_event_t                        path_event,
-    input  logic                               dc_hold_answer_valid,
-    input  hold_answer_t                       dc_hold_answer,
+    output logic                                path_valid,
+    output path_event_t                         path_event,
+    input  logic                                dc_hold_answer_valid,
+    input  hold_answer_t                        dc_hold_answer,
     // DC_STATUS.DONE; a ring is healed only once it has been measured
-    input  logic                               dc_done,
-    output logic                               heal_query_valid,
-    output logic         [bdc_pkg::NODE_W-1:0] heal_query_position,
-    input  logic                               heal_answer_valid,
-    input  heal_times_t                        heal_answer,
+    input  logic                                dc_done,
+    output logic                                heal_query_valid,
+    output logic         [ bdc_pkg::NODE_W-1:0] heal_query_position,
+    input  logic                                heal_answer_valid,
+    input  heal_times_t                         heal_answer,
     // S launches overtaken at the last return to P: low word of the launch
     // time less from, below span
-    output logic                               overtake_valid,
-    output logic         [               31:0] overtake_from,
-    output logic         [               31:0] overtake_span,
+    output logic                                overtake_valid,
+    output logic         [                31:0] overtake_from,
+    output logic         [                31:0] overtake_span,
     // datagrams of the system frame
-    output logic                               sys_dg_valid,
-    input  logic                               sys_dg_ready,
-    output sys_dg_t                            sys_dg,
-    input  logic                               sys_data_ready,
-    output logic         [bdc_pkg::WORD_W-1:0] sys_data,
-    input  logic                               sys_return_valid,
-    input  word_t                              sys_return_word,
-    input  dc_return_t                         sys_return_info
+    output logic                                sys_dg_valid,
+    input  logic                                sys_dg_ready,
+    output sys_dg_t                             sys_dg,
+    input  logic                                sys_data_ready,
+    output logic         [ bdc_pkg::WORD_W-1:0] sys_data,
+    input  logic                                sys_return_valid,
+    input  word_t                               sys_return_word,
+    input  dc_return_t                          sys_return_info
 );
 
   import bdc_pkg::*;
@@ -156,26 +166,61 @@ module bdc_redundancy #(
     end
   end
 
-  // position from a copy that came home, registered
+  // position from a copy that came home, as its receive buffer stores it
 
+  // A copy can wait in its buffer behind a cut frame until that frame
+  // retires, up to the broken-mode timeout, so the position is taken from the
+  // arrival reports. The copies the return processor takes count as well,
+  // because the copy that shows a break may arrive before the ring is broken.
+  // Only one copy is taken a cycle, P's arrival first, and a later copy
+  // gives the same position.
+  logic [COPIES-1:0] home_arrival;
+  logic              home_copy_bit;
+  logic [ HOP_W-1:0] home_hop;
+
+  always_comb begin
+    for (int unsigned c = 0; c < COPIES; c++) begin
+      home_arrival[c] = arrival_valid[c] && arrival[c].tag.copy == 1'(c) && !arrival[c].forwarded;
+    end
+    if (home_arrival[0]) begin
+      home_copy_bit = 1'b0;
+      home_hop      = arrival[0].hop;
+    end else if (home_arrival[1]) begin
+      home_copy_bit = 1'b1;
+      home_hop      = arrival[1].hop;
+    end else begin
+      home_copy_bit = seen.copy;
+      home_hop      = seen.hop;
+    end
+  end
+
+  logic              home_q;
+  logic              home_copy_q;
+  logic [ HOP_W-1:0] home_hop_q;
   logic              position_candidate_q;
   logic              position_candidate_copy_q;
   logic [NODE_W-1:0] position_candidate_q_value;
   logic [   HOP_W:0] remaining;
 
-  assign remaining = {1'b0, HOP_W'(node_count)} - {1'b0, seen.hop};
+  assign remaining = {1'b0, HOP_W'(node_count)} - {1'b0, home_hop_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      home_q <= 1'b0;
+      home_copy_q <= 1'b0;
+      home_hop_q <= '0;
       position_candidate_q <= 1'b0;
       position_candidate_copy_q <= 1'b0;
       position_candidate_q_value <= '0;
     end else begin
-      position_candidate_q <= home_copy;
-      position_candidate_copy_q <= seen.copy;
-      if (seen.copy == 1'b0) begin
-        position_candidate_q_value <= (seen.hop > HOP_W'(node_count)) ? node_count :
-            NODE_W'(seen.hop);
+      home_q <= home_arrival != '0 || home_copy;
+      home_copy_q <= home_copy_bit;
+      home_hop_q <= home_hop;
+      position_candidate_q <= home_q;
+      position_candidate_copy_q <= home_copy_q;
+      if (home_copy_q == 1'b0) begin
+        position_candidate_q_value <= (home_hop_q > HOP_W'(node_count)) ? node_count :
+            NODE_W'(home_hop_q);
       end else begin
         position_candidate_q_value <= remaining[HOP_W] ? '0 : NODE_W'(remaining);
       end
@@ -269,6 +314,7 @@ module bdc_redundancy #(
   logic                           return_held_q;
   logic                           return_blocked_q;
   logic                           return_hold_failed;
+  logic                           return_overdue_q;
   logic              [      31:0] breaks_q;
   logic              [      31:0] heals_q;
   logic                           break_pulse;
@@ -283,6 +329,7 @@ module bdc_redundancy #(
   logic                           heal_abandoned;
   bdc_heal_abandon_e              heal_abandon_reason;
   logic              [COPIES-1:0] join_open;
+  logic              [      31:0] heal_settle_until;
 
   // A port of the block without link puts the break next to it at once: the
   // copies that would give the position must otherwise cross the whole ring.
@@ -449,7 +496,7 @@ module bdc_redundancy #(
         if (ctrl.return_cmd || (return_allowed && !returning_q && !return_blocked_q)) begin
           returning_q <= 1'b1;
         end
-        if (ctrl.return_cmd) begin
+        if (ctrl.return_cmd || return_overdue_q) begin
           return_ordered_q <= 1'b1;
         end
         if (returning_q && return_hold_ok) begin
@@ -623,17 +670,19 @@ module bdc_redundancy #(
     DELTA_KNOWN
   } delta_state_e;
 
-  delta_state_e              delta_state_q;
-  logic                      delta_query_q;
-  logic         [NODE_W-1:0] delta_position_q;
-  logic                      delta_open_q;
-  logic         [      31:0] node1_s_q;
-  logic         [      32:0] delta_q;
-  logic         [      31:0] last_request_q;
-  logic         [      31:0] idle_q;
-  logic                      allowed_q;
-  logic                      heal_query;
-  logic         [NODE_W-1:0] heal_position;
+  delta_state_e               delta_state_q;
+  logic                       delta_query_q;
+  logic         [ NODE_W-1:0] delta_position_q;
+  logic                       delta_open_q;
+  logic         [       31:0] node1_s_q;
+  logic         [       32:0] delta_q;
+  logic         [       31:0] last_request_q;
+  logic         [EPOCH_W-1:0] last_epoch_q;
+  logic         [       31:0] idle_q;
+  logic                       idle_known_q;
+  logic                       allowed_q;
+  logic                       heal_query;
+  logic         [ NODE_W-1:0] heal_position;
 
   assign delta_busy = delta_open_q || delta_query_q;
   assign delta_known = delta_state_q == DELTA_KNOWN;
@@ -650,7 +699,9 @@ module bdc_redundancy #(
       node1_s_q <= '0;
       delta_q <= '0;
       last_request_q <= '0;
+      last_epoch_q <= '0;
       idle_q <= '0;
+      idle_known_q <= 1'b0;
       allowed_q <= 1'b0;
     end else begin
       delta_query_q <= 1'b0;
@@ -692,11 +743,49 @@ module bdc_redundancy #(
       // idle time from the last launch before the latest boundary to it
       if (request_valid) begin
         last_request_q <= request_ns[31:0];
+        last_epoch_q   <= request_epoch;
       end
+
+      // A step between the two launches would count as idle time, so a
+      // boundary whose last launch came before a step has no idle time.
       if (boundary_valid) begin
         idle_q <= boundary_ns[31:0] - last_request_q;
+        idle_known_q <= request_epoch == last_epoch_q;
       end
-      allowed_q <= delta_state_q == DELTA_KNOWN && (delta_q[32] || {1'b0, idle_q} >= delta_q);
+      if (!enable) begin
+        idle_known_q <= 1'b0;
+      end
+      allowed_q <= delta_state_q == DELTA_KNOWN && idle_known_q &&
+          (delta_q[32] || {1'b0, idle_q} >= delta_q);
+    end
+  end
+
+  // a return by itself that finds no idle time
+
+  // Every node is held until the return, and the schedule repeats each slow
+  // cycle, so a return that has waited a slow cycle of boundaries since the
+  // HOLD answer would wait for good. It then takes place at the next switch
+  // point as an ordered one, with its overtaken window.
+  logic [16:0] return_waits_q;
+  logic [16:0] return_wait_limit;
+
+  assign return_wait_limit = slow_multiple == '0 ? 17'd1 : {1'b0, slow_multiple};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_waits_q   <= '0;
+      return_overdue_q <= 1'b0;
+    end else begin
+      return_overdue_q <= 1'b0;
+      if (mode_q != MODE_REVERSED || !return_held_q || return_ordered_q) begin
+        return_waits_q <= '0;
+      end else if (boundary_valid) begin
+        return_waits_q <= return_waits_q + 17'd1;
+      end
+      if (mode_q == MODE_REVERSED && return_held_q && !return_ordered_q &&
+          return_waits_q >= return_wait_limit) begin
+        return_overdue_q <= 1'b1;
+      end
     end
   end
 
@@ -800,6 +889,7 @@ module bdc_redundancy #(
       .heal_answer(heal_answer),
       .switch_valid(heal_switch),
       .switch_mode(heal_mode),
+      .settle_until(heal_settle_until),
       .open_failed(open_failed),
       .abandoned(heal_abandoned),
       .abandon_reason(heal_abandon_reason),
@@ -812,6 +902,38 @@ module bdc_redundancy #(
       .sys_return_word(sys_return_word),
       .sys_return_info(sys_return_info)
   );
+
+  // port left out of the new mode after a healing
+
+  // The copies that broken mode turned back at the repaired segment can
+  // still be in the path of a frame from that port, so it carries no acyclic
+  // frame until the healing unit's settle time has passed. Cyclic frames
+  // never use it in the new mode.
+  logic [COPIES-1:0] settling_q;
+  logic [      31:0] settle_end_q;
+  logic              settle_over_q;
+  logic [       1:0] settle_fresh_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settling_q <= '0;
+      settle_end_q <= '0;
+      settle_over_q <= 1'b0;
+      settle_fresh_q <= '0;
+    end else begin
+      settle_over_q  <= now_ns[31:0] - settle_end_q < 32'h8000_0000;
+      settle_fresh_q <= {settle_fresh_q[0], 1'b1};
+      if (enable_rise || enter_broken) begin
+        settling_q <= '0;
+      end else if (heal_switch && mode_q == MODE_BROKEN) begin
+        settling_q <= heal_mode == MODE_REVERSED ? COPIES'(1) : COPIES'(2);
+        settle_end_q <= heal_settle_until;
+        settle_fresh_q <= '0;
+      end else if (settle_fresh_q[1] && settle_over_q) begin
+        settling_q <= '0;
+      end
+    end
+  end
 
   // last healing given up, until the next decision or enable
   logic              abandoned_q;
@@ -842,6 +964,7 @@ module bdc_redundancy #(
     end else begin
       state.mode <= mode_q;
       state.open <= open_q & link;
+      state.settling <= settling_q;
       state.detect <= ctrl.detect;
       state.closed <= closed_q;
       state.position_valid <= position_valid_q;
@@ -927,6 +1050,14 @@ module bdc_redundancy #(
                    return_hold_failed && mode_q == MODE_REVERSED && !enter_broken && !enable_rise
                    |=> !returning_q && mode_q == MODE_REVERSED)
   else $error("bdc_redundancy: return kept after its HOLD writes failed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   settling_q != '0 |-> mode_q inside {MODE_NORMAL, MODE_REVERSED})
+  else $error("bdc_redundancy: port settling outside a healed mode");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   return_overdue_q |-> returning_q && return_held_q)
+  else $error("bdc_redundancy: overdue return that was not held");
 
   assert property (@(posedge clk) disable iff (!rst_n) switch_point |=> !switch_point)
   else $error("bdc_redundancy: one boundary switched twice");

@@ -11,6 +11,7 @@ module bdc_redundancy_tb;
   localparam int unsigned Events = 3;
   localparam longint FastNs = 6000;
   localparam longint AnnounceNs = 2000;
+  localparam int SlowMultiple = 3;
   localparam logic [15:0] RefAddress = 16'h0101;
 
   logic        clk;
@@ -50,10 +51,14 @@ module bdc_redundancy_tb;
   bdc_event_t                        event_record   [Events];
   logic                              seen_valid;
   bdc_copy_seen_t                    seen;
+  logic                              arrival_valid [COPIES];
+  bdc_arrival_t                      arrival       [COPIES];
   logic                              boundary_valid;
   logic            [     NS_W-1:0]   boundary_ns;
   logic                              request_valid;
   logic            [     NS_W-1:0]   request_ns;
+  logic            [  EPOCH_W-1:0]   request_epoch;
+  logic            [  EPOCH_W-1:0]   epoch_now;
   logic                              path_valid;
   bdc_path_event_t                   path_event;
   logic                              dc_hold_answer_valid;
@@ -84,6 +89,7 @@ module bdc_redundancy_tb;
       .node_count         (node_count),
       .now_ns             (now_ns),
       .fast_cycle_ns      (32'(FastNs)),
+      .slow_multiple      (16'(SlowMultiple)),
       .ref_address        (RefAddress),
       .ctrl               (ctrl),
       .status             (status),
@@ -93,10 +99,13 @@ module bdc_redundancy_tb;
       .event_record       (event_record),
       .seen_valid         (seen_valid),
       .seen               (seen),
+      .arrival_valid      (arrival_valid),
+      .arrival            (arrival),
       .boundary_valid     (boundary_valid),
       .boundary_ns        (boundary_ns),
       .request_valid      (request_valid),
       .request_ns         (request_ns),
+      .request_epoch      (request_epoch),
       .path_valid         (path_valid),
       .path_event         (path_event),
       .dc_hold_answer_valid(dc_hold_answer_valid),
@@ -154,12 +163,14 @@ module bdc_redundancy_tb;
     if (boundaries_on && !last_asked && longint'(now_ns) >= next_boundary - AnnounceNs - 100) begin
       request_valid <= 1'b1;
       request_ns <= 64'(next_boundary - idle_ns);
+      request_epoch <= epoch_now;
       last_asked = 1'b1;
     end else if (boundaries_on && longint'(now_ns) >= next_boundary - AnnounceNs) begin
       boundary_valid <= 1'b1;
       request_valid <= 1'b1;
       boundary_ns <= 64'(next_boundary);
       request_ns <= 64'(next_boundary);
+      request_epoch <= epoch_now;
       last_boundary = next_boundary;
       next_boundary += FastNs;
       last_asked = 1'b0;
@@ -199,6 +210,44 @@ module bdc_redundancy_tb;
     if (rst_n && return_boundary == 0 && overtake_valid === 1'b1 && state.mode != MODE_REVERSED) begin
       fail("a window of overtaken launches with no return since reset");
     end
+  end
+
+  // After a healing the port left out of the new mode carries no acyclic
+  // frame from the switch until t0 + |(s_S + r_(k+1)) - (s_P + f_k)| +
+  // 12,640 ns ("Interface", Redundancy). The healing task arms the check with
+  // the path times it answered.
+  bit             settle_armed;
+  bit             settle_open;
+  int             settle_windows;
+  longint         settle_gap;
+  longint         settle_end;
+  logic    [ 1:0] settle_port;
+  bdc_ring_mode_e settle_mode_before;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      settle_armed = 1'b0;
+      settle_open = 1'b0;
+    end else begin
+      if (settle_armed && state.mode != MODE_BROKEN && settle_mode_before == MODE_BROKEN) begin
+        settle_armed = 1'b0;
+        settle_open = 1'b1;
+        settle_port = state.mode == MODE_REVERSED ? 2'b01 : 2'b10;
+        settle_end = last_boundary + settle_gap + 12_640;
+      end
+      if (settle_open && state.mode == MODE_BROKEN) settle_open = 1'b0;
+      if (settle_open && longint'(now_ns) <= settle_end - 4 && state.settling !== settle_port)
+        fail($sformatf("settling %b at %0d, expected %b until %0d", state.settling, now_ns,
+                       settle_port, settle_end));
+      if (settle_open && longint'(now_ns) >= settle_end + 20) begin
+        settle_open = 1'b0;
+        settle_windows++;
+        if (state.settling !== '0)
+          fail($sformatf("settling %b at %0d, after its end at %0d", state.settling, now_ns,
+                         settle_end));
+      end
+    end
+    settle_mode_before = state.mode;
   end
 
   // A frame launched on S at L is overtaken at the return when the P copy
@@ -339,6 +388,13 @@ module bdc_redundancy_tb;
 
   task automatic send_seen(bit copy, bit port, int hop, bit forwarded = 0, bit dual = 0,
                           bit built_broken = 0);
+    // the receive buffer reports the copy as it stores it, here in the same
+    // cycle as the return processor
+    arrival_valid[port] <= 1'b1;
+    arrival[port] <= '0;
+    arrival[port].tag.copy <= copy;
+    arrival[port].hop <= HOP_W'(hop);
+    arrival[port].forwarded <= forwarded;
     seen_valid <= 1'b1;
     seen <= '0;
     seen.broken <= built_broken;
@@ -350,8 +406,60 @@ module bdc_redundancy_tb;
     seen.complete <= hop == model.nodes;
     @(posedge clk);
     seen_valid <= 1'b0;
+    arrival_valid[port] <= 1'b0;
     model_seen(copy, port, hop, forwarded, dual, built_broken);
     settle();
+  endtask
+
+  // a copy stored by a receive buffer that the return processor has not
+  // taken yet, as behind a cut frame that waits for its timeout
+  task automatic send_arrival(bit copy, bit port, int hop, bit forwarded = 0);
+    arrival_valid[port] <= 1'b1;
+    arrival[port] <= '0;
+    arrival[port].tag.copy <= copy;
+    arrival[port].hop <= HOP_W'(hop);
+    arrival[port].forwarded <= forwarded;
+    @(posedge clk);
+    arrival_valid[port] <= 1'b0;
+    model_arrival(copy, port, hop, forwarded);
+    settle();
+  endtask
+
+  // the position from arrivals alone
+  task automatic position_on_arrival(int nodes);
+    int k;
+    reset_all(nodes);
+    start_ring(nodes);
+    k = 1 + random_below(nodes - 1);
+    send_event(EVENT_TRUNCATED, 0);
+    compare("broken, no copy yet");
+    send_arrival(1'b1, 1'b0, nodes);
+    send_arrival(1'b0, 1'b1, nodes);
+    send_arrival(1'b1, 1'b1, nodes - k, 1'b1);
+    compare("copies that give no position");
+    send_arrival(1'b1, 1'b1, nodes - k);
+    compare("position from an S copy as it arrives");
+    send_arrival(1'b0, 1'b0, k);
+    compare("position from a P copy as it arrives");
+    send_arrival(1'b1, 1'b1, nodes - k + 1);
+    compare("S copy after a P copy");
+    // both ports in one cycle: P gives the position
+    reset_all(nodes);
+    start_ring(nodes);
+    send_event(EVENT_TRUNCATED, 0);
+    arrival_valid[0] <= 1'b1;
+    arrival[0] <= '0;
+    arrival[0].hop <= HOP_W'(k);
+    arrival_valid[1] <= 1'b1;
+    arrival[1] <= '0;
+    arrival[1].tag.copy <= 1'b1;
+    arrival[1].hop <= HOP_W'(nodes - k - 1);
+    @(posedge clk);
+    arrival_valid[0] <= 1'b0;
+    arrival_valid[1] <= 1'b0;
+    model_arrival(1'b0, 1'b0, k, 1'b0);
+    settle();
+    compare("P and S copies arrive together");
   endtask
 
   task automatic set_ctrl(bit detect, bit force_broken, bit heal = 1);
@@ -391,6 +499,10 @@ module bdc_redundancy_tb;
     for (int i = 0; i < Events; i++) event_record[i] <= '0;
     seen_valid <= 1'b0;
     seen <= '0;
+    for (int c = 0; c < COPIES; c++) begin
+      arrival_valid[c] <= 1'b0;
+      arrival[c] <= '0;
+    end
     last_asked = 1'b0;
     idle_ns = 1000;
     dc_hold_answer_valid <= 1'b0;
@@ -751,7 +863,7 @@ module bdc_redundancy_tb;
   // a whole healing of segment k, the decision forced either way by the times
   task automatic healing(int nodes, int k, bit want_reversed, bit break_reversed = 0,
                          bit measured = 1, bit by_itself = 0, bit open_fails = 0,
-                         bit silent = 0, int hold_fails = 0);
+                         bit silent = 0, int hold_fails = 0, int return_case = 0);
     longint s_p, f_k, s_s, r_k1;
     longint opening_near, opening_far;
     longint switch_boundary;
@@ -833,6 +945,10 @@ module bdc_redundancy_tb;
       if (!want_reversed && s_p + f_k < s_s + r_k1) s_p = s_s + r_k1 + random_below(50);
     end
     reversed = s_p + f_k < s_s + r_k1;
+    settle_gap = reversed ? s_s + r_k1 - s_p - f_k : s_p + f_k - s_s - r_k1;
+    settle_armed = 1'b1;
+    settle_end = 0;
+    if (state.settling !== '0) fail($sformatf("settling %b while broken", state.settling));
     settle(3);
     heal_answer_valid <= 1'b1;
     heal_answer <= '{s_p: 32'(s_p), f_k: 32'(f_k), s_s: 32'(s_s), r_k1: 32'(r_k1)};
@@ -989,6 +1105,37 @@ module bdc_redundancy_tb;
       compare("break while reversed");
       send_seen(1'b1, 1'b1, nodes - 1, 1'b0, 1'b1);
       compare("position while broken from reversed");
+    end else if (reversed && return_case == 1) begin
+      // a step between the cycle's last launch and its boundary is no idle
+      // time, however long it is
+      repeat (3) pass_boundary();
+      compare("idle time too short before the step");
+      while (!last_asked) @(posedge clk);
+      epoch_now++;
+      skip_time(2 * FastNs + node1_s_s);
+      repeat (3) pass_boundary();
+      compare("step before a boundary");
+    end else if (reversed && return_case == 2) begin
+      // a return by itself whose later boundaries have too little idle time
+      // takes place a slow cycle of boundaries after its HOLD answer, with
+      // the window of overtaken launches
+      idle_ns = node1_s_s - node1_s_p + random_below(3);
+      repeat (3) pass_boundary();
+      model_return_allowed(1'b1);
+      compare("returning by itself");
+      idle_ns = node1_s_s - node1_s_p - 1 - random_below(500);
+      pass_boundary();
+      model_return_allowed(1'b0);
+      answer_hold();
+      settle();
+      model_hold_done();
+      repeat (SlowMultiple - 1) begin
+        pass_boundary();
+        compare("return by itself waits for idle time");
+      end
+      pass_boundary();
+      compare("return by itself after a slow cycle");
+      check_overtaken("return by itself after a slow cycle");
     end else if (reversed && by_itself) begin
       // an idle time that covers node 1's path difference returns the ring
       idle_ns = node1_s_s - node1_s_p + random_below(3);
@@ -1394,6 +1541,8 @@ module bdc_redundancy_tb;
     boundaries_on = 1'b0;
     boundary_valid = 1'b0;
     boundary_ns = '0;
+    epoch_now = '0;
+    request_epoch = '0;
     ctrl = '0;
     nodes = 2 + random_below(255);
 
@@ -1402,6 +1551,7 @@ module bdc_redundancy_tb;
     not_breaks(nodes);
     position_and_closed(nodes);
     position_and_closed(3);
+    position_on_arrival(nodes < 3 ? 3 : nodes);
     forced(nodes);
     closed_ports(nodes);
     healing(nodes, 1 + random_below(nodes - 1), 1'b0);
@@ -1419,6 +1569,9 @@ module bdc_redundancy_tb;
     healing(nodes, 0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1);
     healing(nodes, 1 + random_below(nodes - 1), random_below(2), 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1);
     healing(nodes, 1 + random_below(nodes - 1), 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 2);
+    healing(nodes, 1 + random_below(nodes - 1), 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 0, 1);
+    healing(nodes, 0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 0, 2);
+    healing(4, 2, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 0, 2);
     begin
       int k;
       int m;
@@ -1439,6 +1592,7 @@ module bdc_redundancy_tb;
     random_run(200, 3);
 
     if (checks < 300) fail($sformatf("only %0d comparisons", checks));
+    if (settle_windows < 4) fail($sformatf("only %0d settling windows checked", settle_windows));
     if (failures == 0) $display("PASS bdc_redundancy_tb seed %0d (%0d comparisons)", seed, checks);
     else $display("FAIL bdc_redundancy_tb seed %0d: %0d errors", seed, failures);
     $finish;
