@@ -104,6 +104,22 @@ as passing once they pass.
 
    * - Test
      - Reason
+   * - ``top_d13_heal_p_quiet``
+     - Failed on seed 1 under the four-state simulator before the acyclic
+       arbiter kept the port left out of a healed mode free after t0: a
+       60-byte engine frame started on P 128 ns after t0 and before the
+       last S copy of broken mode had passed node 2, node 2 discarded one
+       frame, ``RED_BREAKS`` and ``RED_HEALS`` read 2 and the healing
+       measurement failed with reason 3. Not yet run to its end with that
+       mend.
+   * - ``top_d15_step_idle``
+     - Failed on seed 1 under the four-state simulator before the manager
+       took no idle time across a step: ``RETURNING`` was read 7.6 µs after
+       a step of 16.7 ms during the healing measurement, although no
+       boundary has Δ of idle time, and ``RED_STATUS`` still read 0x88 40
+       cycles later. Not yet run to its end with that mend.
+   * - ``top_d15_return_bound``
+     - Not yet run to its end.
    * - ``top_heal_reset_start``
      - Fails on seed 1 under the four-state simulator with one failure in
        41,077 checks: at 52.80 ms, after the core reset in the healing, the
@@ -426,6 +442,15 @@ Weaknesses
        redundancy). That runs in the unit testbench only, because
        ``top_break_pieces`` and ``top_c5`` on seed 1 catch 4 and 21 copies
        over both rings and never find the forwarder busy.
+       The image writer's rule that an op request offered to the input back
+       bank stays unchanged until taken is tested in the unit testbench
+       only. ``top_d12_piece_skew`` drives the case in which the design's
+       assertion on that rule was reported (a caught frame whose second
+       piece returns with a bad FCS, then partial copies reaching the pins
+       from 30 ns apart to 30 ns apart the other way, with the image port
+       busy), but it passes on seed 1 under the four-state simulator on the
+       tree before the writer was mended as well as after, so it does not
+       reproduce the assertion.
    * - Image memory
      - One beat per cycle in each direction is not reached when reads and
        writes meet on one ring's output image, which is one single-port

@@ -590,6 +590,97 @@ Top-level tests
        simulated), and hits the three points; a Verilator build of the top
        testbench on the loaded machine was stopped before it ended, so it
        has not been run under Verilator
+   * - ``top_d09_position_late``
+     - the last frame of cycle 3 cut on segment 2 of a four-node ring at
+       31.25 µs with ``RING_TIMEOUT_BROKEN`` 300 µs, beside an intact
+       six-node ring. The position must be read within two cycles of the
+       break, the bound of "Interface", Redundancy, and of the requirements,
+       with 2.5 µs added for the 2 µs poll of ``RED_STATUS``. Every copy,
+       status word and image is checked against the reference model
+     - exists; failed on seed 1 under the four-state simulator before the
+       manager took the position from the receive buffers' arrival
+       reports (first read 298.1 µs after the break), and passes since
+       (11.8 µs)
+   * - ``top_d10_fcs_extend``
+     - one S return with a bad FCS on intact rings of four and five nodes,
+       ``RING_TIMEOUT_BROKEN`` 60 µs, the normal timeout the forward time
+       plus 20 µs. The test first checks that the damaged frame's normal
+       deadline falls after ``CLOSED`` is read and before the next
+       boundary. "Interface", Ring settings and status, extends that
+       deadline once, so ``RING_FRAMES_LOST`` reads 0 3 µs after it and 1
+       3 µs after the extended one, and ``RED_BREAKS`` still reads 1.
+       ``CLOSED`` must stay set until the ring is normal again, which
+       "Interface", Redundancy, places at the next boundary (2.5 µs
+       allowed for the poll). At the end ``RED_BREAKS`` and ``RED_HEALS``
+       read 1
+     - exists; failed on seed 1 under the four-state simulator before the
+       tracker held its missing event off on a broken ring (``RED_BREAKS``
+       2, normal mode 62 µs late), and passes since on both rings
+   * - ``top_d12_piece_skew``
+     - ring 0 of four nodes with ``RING_GUARD`` 358 ns and a table whose
+       ``RING_GAP`` is about 3 µs and whose slot 1 of 456 bytes needs two
+       pieces, and whose first datagram alone needs 2.3 µs with the guard
+       band. Segment 1 breaks just before the P copy of slot 1 of cycle 3
+       reaches node 1, the caught copy is forwarded in two pieces and the
+       second returns with a bad FCS. From cycle 9 the first cable's delay
+       is set each cycle so that the two partial copies of every frame
+       reach the pins from 30 ns apart one way to 30 ns the other, in steps
+       of 1 ns, from the ring model's path times. The frame must retire
+       ``LOST`` and ``OVERTAKEN`` ("Interface", Frame status word), its
+       cycle flagged, every later cycle complete and equal to the reference
+       model, and the run must not stop on an assertion
+     - exists; passes on seed 1 under the four-state simulator both before
+       and after the image writer was mended, so it does not reproduce the
+       reported assertion (see "Known issues")
+   * - ``top_d13_heal_p_quiet``
+     - a measured six-node ring with segments of 400 to 700 ns and slots at
+       0, 4 and 8 µs and at 31.25 µs less Δ/2, healed into reversed mode
+       after a break of segment 1. t0 is taken at the pins as the first
+       cyclic launch on S with no P copy, and the last launch on both ports
+       before it is the last S copy of broken mode. From the ring model's
+       path time to node 2, its turn-back there and the copy's length, no
+       frame may start on P from t0 until that copy has left node 2
+       ("Architecture", Healing: from t0 every frame is launched on S
+       alone). Then no node has discarded a frame on a busy path,
+       ``RED_BREAKS`` and ``RED_HEALS`` read 1, ``RED_STATUS`` reads
+       ``REVERSED`` alone and the healing measurement has not failed
+     - exists, four-state simulator only; failed on seed 1 before the mend of
+       the acyclic arbiter (a 60-byte engine frame started on P 128 ns
+       after t0, node 2 discarded one frame, ``RED_BREAKS`` and
+       ``RED_HEALS`` read 2 and the healing measurement failed with reason
+       3); not yet run to its end with the mend
+   * - ``top_d15_step_idle``
+     - a measured six-node ring with segments of 400 to 700 ns (Δ of node 1
+       3.66 µs on seed 1) and slots at 0, 3.5 and 30 µs, so every boundary
+       follows 1.25 µs of idle time, healed into reversed mode after a break
+       of segment 0. During the healing measurement the block's time and
+       every node's are stepped by 16.7 ms. A step is never idle time
+       ("Interface", Redundancy), so no boundary allows a return: for 40
+       cycles after the step ``RETURNING`` must never be read and the ring
+       must stay reversed, with ``RED_STATUS`` reading ``REVERSED`` alone at
+       the end
+     - exists, four-state simulator only; failed on seed 1 before the
+       manager took no idle time across a step (``RETURNING`` read 7.6 µs
+       after the step and ``RED_STATUS`` 0x88 40 cycles later); not yet run
+       to its end with the mend
+   * - ``top_d15_return_bound``
+     - the ring of ``top_d15_step_idle`` without the step, under the
+       redundancy scoreboard. Once the healing measurement has ended, the
+       slot at 30 µs is taken out for one commit and put back by the next,
+       so the return starts by itself at the boundary after the first
+       commit and no boundary after the HOLD answers has Δ of idle time.
+       "Interface", Redundancy, then places the return at the last of the
+       ``RING_SLOW_MULTIPLE`` (here 1) boundaries after the HOLD answers, as
+       if ``RETURN`` had been written. The specification gives no figure
+       for the HOLD answers, so the test allows 16 cycles from
+       ``RETURNING`` to normal mode. t1 is the first cyclic launch on P,
+       the frames sent on S alone within Δ before it must read
+       ``OVERTAKEN`` in the reference model's status words, and every node
+       must be released within 2 ms of t1
+     - exists, four-state simulator only; failed on seed 1 before the
+       manager took no idle time across a step (``RETURNING`` read 7.6 µs
+       after the step and ``RED_STATUS`` 0x88 40 cycles later); not yet run
+       to its end with the mendB
    * - ``top_errors``
      - every receive error kind on every port, error log and interrupts
      - planned
