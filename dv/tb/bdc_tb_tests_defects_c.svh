@@ -602,10 +602,12 @@ task automatic test_d15_return_bound();
   top_hold_p = 1'b1;
   started = $realtime;
   top_return_ordered = started;
+  // a commit waits for the next slow cycle, up to 31.25 us, so the polls
+  // span more than one cycle
   set_slot(0, 2, 30_000, 2, 1, CLASS_FAST, 1'b0);
-  commit_table(0);
+  commit_table(0, 1'b1, 1_000);
   set_slot(0, 2, 30_000, 2, 1);
-  commit_table(0);
+  commit_table(0, 1'b1, 1_000);
   red_progress("ring 0: table without the late slot active for one cycle");
 
   red_wait_status(0, started, 32'h0000_0080, 32'h0000_0080, 6.0 * 31_250.0, returning_at);
