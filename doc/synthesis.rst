@@ -116,7 +116,12 @@ domain, and the other two enter through synchronizer wrappers.
 A unit alone (``syn/bdc_unit_core.sdc``, ``syn/bdc_mac.sdc``,
 ``syn/bdc_timebase.sdc`` and ``syn/bdc_common.sdc``) gives each core-clock
 port half of the core period, 1,042 ps maximum and 104 ps minimum, because
-its ports meet a neighbouring unit in the same clock. A combinational path
+its ports meet a neighbouring unit in the same clock. The reset ports of a
+unit keep half the period of their domain and a minimum of 0 ps, and their
+recovery is timed, because in the block they carry the outputs of the reset
+synchronizers, which are released on the unit's clock. Only the block's own
+pins stay untimed: ``link_up`` of the MAC, which synchronizes it, and
+``rst_n`` of the wrapper build, which feeds its own reset synchronizer. A combinational path
 from an input port straight to an output port therefore has no time left in
 a unit run, and such paths are judged in the block run, where both ends are
 registers. The MAC and time base keep the GMII delays of the block on their
@@ -394,8 +399,12 @@ separate minimum and maximum delay.
      - ``gmii_rx_clk<i>``
      - 5,500 ps
      - 500 ps
-   * - resets, ``link_up``, ``latch_in``
-     - clock of their domain
+   * - resets of a unit
+     - virtual copy of the clock of their domain
+     - half the period
+     - 0 ps
+   * - ``link_up`` of the MAC, ``latch_in``, and the resets of the block
+     - clock of their domain, not timed
      - half the period
      - 0 ps
 
@@ -406,9 +415,14 @@ clock tree, so the layout gives each virtual clock the latency of the tree
 after clock tree synthesis. Without it the tree's 150 ps of latency is
 charged to the port's hold and setup, and in the first runs of the MAC
 thousands of hold buffers went to ports. The GMII pins are timed against the
-real clock ports, since the PHY sees those clocks. The resets, ``link_up``
-and ``latch_in`` have no timed path, for the reasons given under
-Constraints.
+real clock ports, since the PHY sees those clocks. A unit's resets are timed
+against the virtual copy of their clock, because the reset synchronizer that
+releases them hangs on the same tree, so recovery and removal are checked
+from the port. ``link_up`` of the register unit comes from the MACs in the
+core clock and is timed as any other core port. The block's own asynchronous
+pins are found by name and have no timed path: ``latch_in``, ``link_up`` of a
+unit with GMII receive pins (the MAC), and the resets of the design that has
+both the GMII receive pins and the register port (the block).
 
 Hold repair
 ~~~~~~~~~~~

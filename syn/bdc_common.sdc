@@ -35,6 +35,6 @@ set_input_delay -clock clk -min 0 [get_ports rst_n]
 set_input_delay -clock gmii_tx_clk -max [expr {0.5 * $gmii_period}] [get_ports other_rst_n]
 set_input_delay -clock gmii_tx_clk -min 0 [get_ports other_rst_n]
 
-# Resets are asserted asynchronously and released by reset synchronizers, so these ports
-# have no timing relation to any clock.
-set_false_path -from [get_ports {rst_n other_rst_n}]
+# The wrapper's own reset synchronizer releases rst_n, so that port has no timing relation
+# to any clock. other_rst_n stands for a reset released in its own domain and is timed.
+set_false_path -from [get_ports rst_n]

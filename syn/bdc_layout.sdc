@@ -28,6 +28,8 @@ proc bdc_bit_of {port} {
 set clock_ports [bdc_ports_matching [all_inputs] {^(clk|gmii_tx_clk|gmii_rx_clk(\[[0-9]+\])?)$}]
 set reset_ports [bdc_ports_matching [all_inputs] {^(rst_n|gmii_tx_rst_n|gmii_rx_rst_n(\[[0-9]+\])?)$}]
 set status_ports [bdc_ports_matching [all_inputs] {^(link_up|latch_in)(\[[0-9]+\])?$}]
+set register_ports [bdc_ports_matching [all_inputs] {^s_axil_}]
+set rx_data_ports [bdc_ports_matching [all_inputs] {^gmii_rxd}]
 
 # clocks; a receive clock takes the number of its port, or 0 in a unit of one port
 create_clock -name clk -period $core_period [get_ports clk]
@@ -87,10 +89,32 @@ foreach port [bdc_ports_matching [all_outputs] {^gmii_rx_count}] {
   set_output_delay -clock $clock -min [expr {-0.05 * $gmii_period}] $port
 }
 
+# Only the block's own pins are asynchronous: its resets ahead of the reset synchronizers,
+# the link status that the mac synchronizes and the latch inputs of the sync unit. Inside
+# the block, the resets of a unit are released by a synchronizer on the unit's own clock,
+# and the register unit takes link status from the macs in the core clock.
+set block [expr {[llength $register_ports] > 0 && [llength $rx_data_ports] > 0}]
+set async_status_ports [bdc_ports_matching $status_ports {^latch_in}]
+if {[llength $rx_data_ports] > 0} {
+  lappend async_status_ports {*}[bdc_ports_matching $status_ports {^link_up}]
+}
+set async_ports $async_status_ports
+if {$block} {
+  lappend async_ports {*}$reset_ports
+}
+set own_delay_names {}
+foreach port [concat $reset_ports $async_status_ports] {
+  lappend own_delay_names [get_full_name $port]
+}
+
 # Every other port meets a neighbouring unit in the core clock, and each side gets half
 # of the cycle.
-set core_inputs [bdc_ports_matching [all_inputs] \
-  {^(?!((clk|rst_n|link_up|latch_in)(\[[0-9]+\])?$|gmii_|tx_count|rx_count))}]
+set core_inputs {}
+foreach port [bdc_ports_matching [all_inputs] {^(?!(clk(\[[0-9]+\])?$|gmii_|tx_count|rx_count))}] {
+  if {[lsearch -exact $own_delay_names [get_full_name $port]] < 0} {
+    lappend core_inputs $port
+  }
+}
 set core_outputs [bdc_ports_matching [all_outputs] {^(?!gmii_tx(d|_en|_er|_count)|gmii_rx_count)}]
 set clock [bdc_neighbour_clock clk]
 if {[llength $core_inputs] > 0} {
@@ -102,8 +126,11 @@ if {[llength $core_outputs] > 0} {
   set_output_delay -clock $clock -min [expr {-0.05 * $core_period}] $core_outputs
 }
 
-# resets and status inputs, each against the clock of its own domain
-foreach port [concat $reset_ports $status_ports] {
+# Resets and asynchronous pins get half the period of their domain and no minimum. A
+# unit's reset is timed against the virtual copy of its clock, because the reset
+# synchronizer that releases it hangs on the same tree, so recovery and removal are
+# checked at the port.
+foreach port [concat $reset_ports $async_status_ports] {
   set name [get_full_name $port]
   if {[regexp {^gmii_tx_rst_n} $name]} {
     set clock gmii_tx_clk
@@ -115,15 +142,18 @@ foreach port [concat $reset_ports $status_ports] {
     set clock clk
     set period $core_period
   }
+  if {!$block && [regexp {rst_n} $name]} {
+    set clock [bdc_neighbour_clock $clock]
+  }
   set_input_delay -clock $clock -max [expr {0.5 * $period}] $port
   set_input_delay -clock $clock -min 0 $port
 }
 
-# The resets are asserted asynchronously and released by a reset synchronizer in their
-# own domain, and link status and latch inputs enter through synchronizer wrappers, so no
-# path from these ports has a timing relation to any clock.
-if {[llength [concat $reset_ports $status_ports]] > 0} {
-  set_false_path -from [concat $reset_ports $status_ports]
+# The block's resets are asserted asynchronously and released by its reset synchronizers,
+# and link status and latch inputs enter through synchronizer wrappers, so no path from
+# these pins has a timing relation to any clock.
+if {[llength $async_ports] > 0} {
+  set_false_path -from $async_ports
 }
 
 # every crossing goes through the synchronizer and fifo wrappers, so each clock and its

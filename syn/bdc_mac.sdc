@@ -59,7 +59,7 @@ set_input_delay -clock gmii_rx_clk0 -min 0 [get_ports gmii_rx_rst_n]
 set_input_delay -clock clk -max [expr {0.5 * $core_period}] [get_ports link_up]
 set_input_delay -clock clk -min 0 [get_ports link_up]
 
-# Resets are asserted asynchronously and released by reset synchronizers in the top, and
-# link status enters through a synchronizer wrapper, so these ports have no timing
-# relation to any clock.
-set_false_path -from [get_ports {rst_n gmii_tx_rst_n gmii_rx_rst_n link_up}]
+# The resets are released by the reset synchronizers of the block on their own clocks, so
+# their recovery is timed. Link status is a pin of the block and enters through a
+# synchronizer wrapper, so it has no timing relation to any clock.
+set_false_path -from [get_ports link_up]

@@ -53,7 +53,8 @@ for {set port 0} {$port < $ports} {incr port} {
   set_output_delay -clock gmii_rx_clk$port -min [expr {-0.05 * $gmii_period}] $rx_count
 }
 
-# resets
+# Resets are released by the reset synchronizers of the block on their own clocks, so their
+# recovery is timed.
 set_input_delay -clock clk -max [expr {0.5 * $core_period}] [get_ports rst_n]
 set_input_delay -clock clk -min 0 [get_ports rst_n]
 set_input_delay -clock gmii_tx_clk -max [expr {0.5 * $gmii_period}] [get_ports gmii_tx_rst_n]
@@ -63,8 +64,3 @@ for {set port 0} {$port < $ports} {incr port} {
     [get_ports "gmii_rx_rst_n\[$port\]"]
   set_input_delay -clock gmii_rx_clk$port -min 0 [get_ports "gmii_rx_rst_n\[$port\]"]
 }
-
-# Resets are asserted asynchronously and released by reset synchronizers in the top, so
-# these ports have no timing relation to any clock.
-set_false_path -from [concat [get_ports rst_n] [get_ports gmii_tx_rst_n] \
-  [bdc_ports_matching [all_inputs] {^gmii_rx_rst_n}]]

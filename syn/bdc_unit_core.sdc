@@ -18,10 +18,7 @@ set_input_delay -clock clk -min [expr {0.05 * $core_period}] $unit_inputs
 set_output_delay -clock clk -max [expr {0.5 * $core_period}] [all_outputs]
 set_output_delay -clock clk -min [expr {-0.05 * $core_period}] [all_outputs]
 
-# reset
+# The reset is released by the reset synchronizer of the block on the same clock, so its
+# recovery is timed from the port.
 set_input_delay -clock clk -max [expr {0.5 * $core_period}] [get_ports rst_n]
 set_input_delay -clock clk -min 0 [get_ports rst_n]
-
-# The reset is asserted asynchronously and released by the reset synchronizer in the
-# top, so the port has no timing relation to the clock.
-set_false_path -from [get_ports rst_n]
