@@ -403,9 +403,10 @@ $(BUILD)/synth/units/%.result: FORCE
 # layout of the block unit by unit under one config and one set of constraints, each unit
 # synthesized anew with the inner stages kept for the equivalence check. A unit passes when
 # the checks of its sign-off report all pass.
-PNR_UNITS ?= bdc_mac bdc_timebase bdc_rx_buffer bdc_image_mem bdc_tx_mux bdc_return_proc \
-  bdc_tag_tracker bdc_frame_builder bdc_sched bdc_image_port bdc_regs bdc_dma \
-  bdc_redundancy bdc_dc_engine
+PNR_UNITS ?= bdc_mac bdc_timebase bdc_servo bdc_sync_io bdc_rx_buffer bdc_image_mem bdc_tx_mux \
+  bdc_return_proc bdc_return_pieces bdc_tag_tracker bdc_frame_builder bdc_sched bdc_image_port \
+  bdc_regs bdc_regs_sync bdc_regs_red bdc_regs_servo bdc_regs_dc bdc_regs_dma bdc_dma \
+  bdc_redundancy bdc_redundancy_gate bdc_dc_engine bdc_dc_engine_alloc
 PNR_SDC := syn/bdc_layout.sdc
 PNR_THREADS ?= 4
 PNR_RESULTS := $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit).result)

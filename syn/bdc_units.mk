@@ -15,6 +15,14 @@ SYNTH_UNITS += bdc_timebase
 bdc_timebase_SYNTH_FILES := rtl/bdc_timebase.f
 bdc_timebase_SYNTH_SDC := syn/bdc_timebase.sdc
 
+SYNTH_UNITS += bdc_servo
+bdc_servo_SYNTH_FILES := rtl/bdc_servo.f
+bdc_servo_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_sync_io
+bdc_sync_io_SYNTH_FILES := rtl/bdc_sync_io.f
+bdc_sync_io_SYNTH_SDC := syn/bdc_unit_core.sdc
+
 SYNTH_UNITS += bdc_count_to_time
 bdc_count_to_time_SYNTH_FILES := rtl/bdc_timebase.f
 bdc_count_to_time_SYNTH_SDC := syn/bdc_unit_core.sdc
@@ -38,6 +46,26 @@ bdc_tx_mux_SYNTH_SDC := syn/bdc_unit_core.sdc
 SYNTH_UNITS += bdc_regs
 bdc_regs_SYNTH_FILES := rtl/bdc_top.f
 bdc_regs_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_regs_sync
+bdc_regs_sync_SYNTH_FILES := rtl/bdc_top.f
+bdc_regs_sync_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_regs_red
+bdc_regs_red_SYNTH_FILES := rtl/bdc_redundancy.f
+bdc_regs_red_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_regs_servo
+bdc_regs_servo_SYNTH_FILES := rtl/bdc_top.f
+bdc_regs_servo_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_regs_dc
+bdc_regs_dc_SYNTH_FILES := rtl/bdc_top.f
+bdc_regs_dc_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_regs_dma
+bdc_regs_dma_SYNTH_FILES := rtl/bdc_top.f
+bdc_regs_dma_SYNTH_SDC := syn/bdc_unit_core.sdc
 
 SYNTH_UNITS += bdc_image_mem
 bdc_image_mem_SYNTH_FILES := rtl/bdc_image_mem.f
@@ -78,6 +106,10 @@ bdc_redundancy_gate_SYNTH_SDC := syn/bdc_unit_core.sdc
 SYNTH_UNITS += bdc_dc_engine
 bdc_dc_engine_SYNTH_FILES := rtl/bdc_dc_engine.f
 bdc_dc_engine_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_dc_engine_alloc
+bdc_dc_engine_alloc_SYNTH_FILES := rtl/bdc_dc_engine.f
+bdc_dc_engine_alloc_SYNTH_SDC := syn/bdc_unit_core.sdc
 
 SYNTH_UNITS += bdc_dc_engine_check
 bdc_dc_engine_check_SYNTH_FILES := rtl/bdc_dc_engine.f
