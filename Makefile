@@ -429,7 +429,7 @@ $(BUILD)/pnr/%.result: FORCE
 	! grep -Eq '$(SYNTH_ERROR_PATTERN)' $$folder/synth/synth.log && \
 	cp $$folder/synth/$*.v $$results/1_2_yosys.v && cp $(PNR_SDC) $$results/1_2_yosys.sdc && \
 	echo "$*: layout" && \
-	$(call PNR_RUN,$*,$($*_SYNTH_FILES),$$folder,$(PNR_THREADS),$$results) > $$folder/flow.log 2>&1; \
+	$(call PNR_RUN,$*,$($*_SYNTH_FILES),$(BUILD)/pnr/$*,$(PNR_THREADS),$(call pnr_results_of,$*)) > $$folder/flow.log 2>&1; \
 	rc=$$?; \
 	$(PYTHON) syn/bdc_layout_check.py $* $(call pnr_reports_of,$*) > $$folder/summary.txt 2>&1 \
 	  && [ $$rc -eq 0 ] && status=pass || status=fail; \
