@@ -43,6 +43,11 @@ endif
 ifeq ($(BDC_DESIGN),bdc_regs)
 export CORE_UTILIZATION = 30
 endif
+# The tag allocator of the DC engine has 478 pins round 23 um2 of cells, which a die at
+# 40 % cannot hold.
+ifeq ($(BDC_DESIGN),bdc_dc_engine_alloc)
+export CORE_UTILIZATION = 20
+endif
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
 
