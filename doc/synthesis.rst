@@ -72,9 +72,22 @@ alone use the same clock names as the block.
      - 8,000 ps (125 MHz)
      - bits of port ``gmii_rx_clk``
 
-Every clock has an uncertainty of 50 ps. The clocks are asynchronous to each
-other, because every crossing goes through the synchronizer and FIFO
-wrappers.
+Every clock has an uncertainty of 50 ps. The clocks have no fixed phase to
+each other, and every crossing goes through the synchronizer and FIFO
+wrappers. A path from one clock into another is held to one period of the
+destination clock, 2,083 ps into the core and 8,000 ps into a GMII domain,
+counted without the clock trees. This bounds the Gray pointers and the memory
+read of the asynchronous FIFOs and the Gray counts of the GMII domains, whose
+arrival in the core the calibration of the time maps assumes (see "Time
+base", Time maps). Hold is not checked between clocks. Synthesis and the
+router do not read ``-datapath_only``, so the bound is a ``set_max_delay``
+between the two clocks with ``-ignore_clock_latency``.
+
+A reset that crosses into another domain only asserts a reset synchronizer
+there, or the first flop of the synchronizer of a reset level (the MAC
+transmitter's view of the core reset and the time base's domain flags), and
+that domain releases it on its own clock. These inputs are found by the
+register names of the wrappers and are not timed.
 
 .. list-table:: Port delays of the block
    :header-rows: 1
@@ -410,7 +423,7 @@ separate minimum and maximum delay.
 
 A port that meets another unit is timed against a virtual copy of its clock
 (``clk_ports``, ``gmii_tx_clk_ports`` and ``gmii_rx_clk<i>_ports``), in the
-same clock group as the clock. The neighbour's registers hang on the same
+same domain as the clock. The neighbour's registers hang on the same
 clock tree, so the layout gives each virtual clock the latency of the tree
 after clock tree synthesis. Without it the tree's 150 ps of latency is
 charged to the port's hold and setup, and in the first runs of the MAC

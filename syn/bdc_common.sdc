@@ -9,8 +9,20 @@ create_clock -name clk -period $core_period [get_ports clk]
 create_clock -name gmii_tx_clk -period $gmii_period [get_ports other_clk]
 set_clock_uncertainty 50 [all_clocks]
 
-# every crossing goes through the synchronizer and fifo wrappers
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks gmii_tx_clk]
+# Every crossing goes through the synchronizer and fifo wrappers. A path from one clock
+# into another is held to one period of the destination clock without the clock trees,
+# which bounds the Gray pointers and the memory read of the asynchronous fifos. Hold is
+# not checked between clocks.
+foreach source [all_clocks] {
+  foreach destination [all_clocks] {
+    if {[get_full_name $source] eq [get_full_name $destination]} {
+      continue
+    }
+    set_max_delay -ignore_clock_latency -from $source -to $destination \
+      [get_property $destination period]
+    set_false_path -hold -from $source -to $destination
+  }
+}
 
 set unit_inputs {}
 foreach port [all_inputs] {
@@ -38,3 +50,14 @@ set_input_delay -clock gmii_tx_clk -min 0 [get_ports other_rst_n]
 # The wrapper's own reset synchronizer releases rst_n, so that port has no timing relation
 # to any clock. other_rst_n stands for a reset released in its own domain and is timed.
 set_false_path -from [get_ports rst_n]
+
+# A reset that crosses into another domain only asserts a reset synchronizer there, or
+# sets the first flop of the synchronizer of a domain's up flag, and that domain releases
+# it on its own clock, so these inputs are not timed. The names are those of the register
+# in bdc_reset_sync and of the two synchronizers of a reset level (the mac transmitter's
+# view of the core reset, the time base's domain flags).
+set reset_sync_pins [get_pins -quiet \
+  {*rst_n_stage*/RESETN *u_core_sync.stage?0?*/D *u_up_sync.stage?0?*/D}]
+if {[llength $reset_sync_pins] > 0} {
+  set_false_path -to $reset_sync_pins
+}

@@ -130,19 +130,19 @@ if {[llength $core_outputs] > 0} {
 # unit's reset is timed against the virtual copy of its clock, because the reset
 # synchronizer that releases it hangs on the same tree, so recovery and removal are
 # checked at the port.
-foreach port [concat $reset_ports $async_status_ports] {
+proc bdc_domain_of {port} {
   set name [get_full_name $port]
   if {[regexp {^gmii_tx_rst_n} $name]} {
-    set clock gmii_tx_clk
-    set period $gmii_period
+    return gmii_tx_clk
   } elseif {[regexp {^gmii_rx_rst_n} $name]} {
-    set clock gmii_rx_clk[bdc_bit_of $port]
-    set period $gmii_period
-  } else {
-    set clock clk
-    set period $core_period
+    return gmii_rx_clk[bdc_bit_of $port]
   }
-  if {!$block && [regexp {rst_n} $name]} {
+  return clk
+}
+foreach port [concat $reset_ports $async_status_ports] {
+  set clock [bdc_domain_of $port]
+  set period [get_property [get_clocks $clock] period]
+  if {!$block && [regexp {rst_n} [get_full_name $port]]} {
     set clock [bdc_neighbour_clock $clock]
   }
   set_input_delay -clock $clock -max [expr {0.5 * $period}] $port
@@ -156,10 +156,13 @@ if {[llength $async_ports] > 0} {
   set_false_path -from $async_ports
 }
 
-# every crossing goes through the synchronizer and fifo wrappers, so each clock and its
-# virtual copy form a group of their own
+# Every crossing goes through the synchronizer and fifo wrappers. A path from one domain
+# into another is held to one period of the destination clock without the clock trees,
+# which bounds the Gray pointers and the memory read of the asynchronous fifos and the
+# Gray counts that the time maps calibrate. Each clock and its virtual copy form one
+# domain, and hold is not checked between domains.
 set_clock_uncertainty 50 [all_clocks]
-set clock_groups {}
+set domains {}
 foreach clock [all_clocks] {
   set name [get_full_name $clock]
   if {[regexp {_ports$} $name]} {
@@ -169,8 +172,27 @@ foreach clock [all_clocks] {
   if {[llength [get_clocks -quiet ${name}_ports]] > 0} {
     lappend members ${name}_ports
   }
-  lappend clock_groups -group [get_clocks $members]
+  lappend domains [list $members [get_property $clock period]]
 }
-if {[llength $clock_groups] > 2} {
-  set_clock_groups -asynchronous {*}$clock_groups
+foreach source $domains {
+  foreach destination $domains {
+    if {$source eq $destination} {
+      continue
+    }
+    set from [get_clocks [lindex $source 0]]
+    set to [get_clocks [lindex $destination 0]]
+    set_max_delay -ignore_clock_latency -from $from -to $to [lindex $destination 1]
+    set_false_path -hold -from $from -to $to
+  }
+}
+
+# A reset that crosses into another domain only asserts a reset synchronizer there, or
+# sets the first flop of the synchronizer of a domain's up flag, and that domain releases
+# it on its own clock, so these inputs are not timed. The names are those of the register
+# in bdc_reset_sync and of the two synchronizers of a reset level (the mac transmitter's
+# view of the core reset, the time base's domain flags).
+set reset_sync_pins [get_pins -quiet \
+  {*rst_n_stage*/RESETN *u_core_sync.stage?0?*/D *u_up_sync.stage?0?*/D}]
+if {[llength $reset_sync_pins] > 0} {
+  set_false_path -to $reset_sync_pins
 }

@@ -14,14 +14,20 @@ for {set port 0} {$port < $ports} {incr port} {
 
 set_clock_uncertainty 50 [all_clocks]
 
-# every crossing goes through the synchronizer and fifo wrappers
-set_clock_groups -asynchronous \
-  -group [get_clocks clk] \
-  -group [get_clocks gmii_tx_clk] \
-  -group [get_clocks gmii_rx_clk0] \
-  -group [get_clocks gmii_rx_clk1] \
-  -group [get_clocks gmii_rx_clk2] \
-  -group [get_clocks gmii_rx_clk3]
+# Every crossing goes through the synchronizer and fifo wrappers. A path from one clock
+# into another is held to one period of the destination clock without the clock trees,
+# which bounds the Gray pointers and the memory read of the asynchronous fifos and the
+# Gray counts that the time maps calibrate. Hold is not checked between clocks.
+foreach source [all_clocks] {
+  foreach destination [all_clocks] {
+    if {[get_full_name $source] eq [get_full_name $destination]} {
+      continue
+    }
+    set_max_delay -ignore_clock_latency -from $source -to $destination \
+      [get_property $destination period]
+    set_false_path -hold -from $source -to $destination
+  }
+}
 
 # port bits by name, since array ports are written as one flat bus
 proc bdc_ports_matching {ports pattern} {
@@ -84,3 +90,14 @@ set_input_delay -clock clk -min 0 $status_inputs
 set async_inputs [concat [get_ports rst_n] [get_ports gmii_tx_rst_n] \
   [bdc_ports_matching [all_inputs] {^gmii_rx_rst_n\[}] $status_inputs]
 set_false_path -from $async_inputs
+
+# A reset that crosses into another domain only asserts a reset synchronizer there, or
+# sets the first flop of the synchronizer of a domain's up flag, and that domain releases
+# it on its own clock, so these inputs are not timed. The names are those of the register
+# in bdc_reset_sync and of the two synchronizers of a reset level (the mac transmitter's
+# view of the core reset, the time base's domain flags).
+set reset_sync_pins [get_pins -quiet \
+  {*rst_n_stage*/RESETN *u_core_sync.stage?0?*/D *u_up_sync.stage?0?*/D}]
+if {[llength $reset_sync_pins] > 0} {
+  set_false_path -to $reset_sync_pins
+}
