@@ -106,6 +106,29 @@ GMII
      - asynchronous
      - link status of port p from its PHY, high when the link is up
 
+The pins keep the timing of IEEE 802.3 clause 35 at the block's edge. The
+transmit outputs are valid at least 2.5 ns before and held at least 0.5 ns
+after each rising edge of ``gmii_tx_clk``. The receive inputs of port p need
+only the 2.0 ns setup and 0 ns hold before and after each rising edge of
+``gmii_rx_clk[p]`` that the clause guarantees at the receiver.
+
+.. list-table:: GMII pin timing at the block's pins, in ns
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Pins
+     - Clock
+     - Setup
+     - Hold
+   * - ``gmii_txd``, ``gmii_tx_en``, ``gmii_tx_er`` (driven)
+     - ``gmii_tx_clk``
+     - 2.5
+     - 0.5
+   * - ``gmii_rxd``, ``gmii_rx_dv``, ``gmii_rx_er`` (sampled)
+     - ``gmii_rx_clk[p]``
+     - 2.0
+     - 0
+
 AXI4-Lite register port
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -107,12 +107,12 @@ register names of the wrappers and are not timed.
      - −104 ps
    * - ``gmii_txd``, ``gmii_tx_en``, ``gmii_tx_er``
      - ``gmii_tx_clk``
-     - 2,000 ps
+     - 2,500 ps
      - −500 ps
    * - ``gmii_rxd``, ``gmii_rx_dv``, ``gmii_rx_er`` of port i
      - ``gmii_rx_clk<i>``
-     - 5,500 ps
-     - 500 ps
+     - 6,000 ps
+     - 0 ps
    * - ``rst_n``, ``link_up``, ``latch_in``
      - ``clk``
      - 1,042 ps
@@ -121,6 +121,11 @@ register names of the wrappers and are not timed.
      - own GMII clock
      - 4,000 ps
      - 0 ps
+
+The GMII delays give the pin timing of "Interface" (GMII), which is that of
+IEEE 802.3 clause 35: 2.5 ns setup and 0.5 ns hold at the transmit outputs,
+and the 2.0 ns setup and 0 ns hold that the clause guarantees at the receive
+inputs.
 
 No path from a reset input, ``link_up`` or ``latch_in`` is timed. The resets
 are asserted asynchronously and released by a reset synchronizer in their own
@@ -406,12 +411,12 @@ separate minimum and maximum delay.
      - 400 ps in, −400 ps out
    * - ``gmii_txd``, ``gmii_tx_en``, ``gmii_tx_er``
      - ``gmii_tx_clk``
-     - 2,000 ps
+     - 2,500 ps
      - −500 ps
    * - ``gmii_rxd``, ``gmii_rx_dv``, ``gmii_rx_er`` of port i
      - ``gmii_rx_clk<i>``
-     - 5,500 ps
-     - 500 ps
+     - 6,000 ps
+     - 0 ps
    * - resets of a unit
      - virtual copy of the clock of their domain
      - half the period

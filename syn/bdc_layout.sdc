@@ -52,9 +52,10 @@ proc bdc_neighbour_clock {clock} {
   return $name
 }
 
-# gmii pins against their own clock
+# gmii pins against their own clock, with the setup and hold of IEEE 802.3 clause 35 at the
+# driver and at the receiver
 foreach port [bdc_ports_matching [all_outputs] {^gmii_tx(d|_en|_er)}] {
-  set_output_delay -clock gmii_tx_clk -max 2000 $port
+  set_output_delay -clock gmii_tx_clk -max 2500 $port
   set_output_delay -clock gmii_tx_clk -min -500 $port
 }
 foreach port [bdc_ports_matching [all_inputs] {^gmii_rx(d|_dv|_er)}] {
@@ -62,8 +63,8 @@ foreach port [bdc_ports_matching [all_inputs] {^gmii_rx(d|_dv|_er)}] {
   if {[regexp {^gmii_rxd} [get_full_name $port]]} {
     set bit [expr {$bit / $gmii_width}]
   }
-  set_input_delay -clock gmii_rx_clk$bit -max 5500 $port
-  set_input_delay -clock gmii_rx_clk$bit -min 500 $port
+  set_input_delay -clock gmii_rx_clk$bit -max 6000 $port
+  set_input_delay -clock gmii_rx_clk$bit -min 0 $port
 }
 
 # The free-running counts pass between the time base and the macs in one gmii domain,

@@ -47,7 +47,7 @@ set tx_count [bdc_ports_matching [all_inputs] {^tx_count}]
 set_input_delay -clock gmii_tx_clk -max [expr {0.5 * $gmii_period}] $tx_count
 set_input_delay -clock gmii_tx_clk -min [expr {0.05 * $gmii_period}] $tx_count
 set gmii_tx_outputs [bdc_ports_matching [all_outputs] {^gmii_tx(d|_en|_er)}]
-set_output_delay -clock gmii_tx_clk -max 2000 $gmii_tx_outputs
+set_output_delay -clock gmii_tx_clk -max 2500 $gmii_tx_outputs
 set_output_delay -clock gmii_tx_clk -min -500 $gmii_tx_outputs
 
 # receive side
@@ -55,8 +55,8 @@ set rx_count [bdc_ports_matching [all_inputs] {^rx_count}]
 set_input_delay -clock gmii_rx_clk0 -max [expr {0.5 * $gmii_period}] $rx_count
 set_input_delay -clock gmii_rx_clk0 -min [expr {0.05 * $gmii_period}] $rx_count
 set gmii_rx_inputs [bdc_ports_matching [all_inputs] {^gmii_rx(d|_dv|_er)}]
-set_input_delay -clock gmii_rx_clk0 -max 5500 $gmii_rx_inputs
-set_input_delay -clock gmii_rx_clk0 -min 500 $gmii_rx_inputs
+set_input_delay -clock gmii_rx_clk0 -max 6000 $gmii_rx_inputs
+set_input_delay -clock gmii_rx_clk0 -min 0 $gmii_rx_inputs
 
 # resets and link status
 set_input_delay -clock clk -max [expr {0.5 * $core_period}] [get_ports rst_n]

@@ -57,16 +57,17 @@ set core_outputs [bdc_ports_matching [all_outputs] {^(s_axil_|s_axi_|m_axi_|sync
 set_output_delay -clock clk -max [expr {0.6 * $core_period}] $core_outputs
 set_output_delay -clock clk -min [expr {-0.05 * $core_period}] $core_outputs
 
-# gmii ports, each receive port against its own clock
+# gmii ports, each receive port against its own clock, with the setup and hold of IEEE
+# 802.3 clause 35 at the driver and at the receiver
 set gmii_tx_outputs [bdc_ports_matching [all_outputs] {^gmii_tx(d|_en|_er)\[}]
-set_output_delay -clock gmii_tx_clk -max 2000 $gmii_tx_outputs
+set_output_delay -clock gmii_tx_clk -max 2500 $gmii_tx_outputs
 set_output_delay -clock gmii_tx_clk -min -500 $gmii_tx_outputs
 
 for {set port 0} {$port < $ports} {incr port} {
   set rx_inputs [bdc_bus_bits gmii_rxd [expr {$port * $gmii_width}] $gmii_width]
   lappend rx_inputs [get_ports "gmii_rx_dv\[$port\]"] [get_ports "gmii_rx_er\[$port\]"]
-  set_input_delay -clock gmii_rx_clk$port -max 5500 $rx_inputs
-  set_input_delay -clock gmii_rx_clk$port -min 500 $rx_inputs
+  set_input_delay -clock gmii_rx_clk$port -max 6000 $rx_inputs
+  set_input_delay -clock gmii_rx_clk$port -min 0 $rx_inputs
 }
 
 # resets and asynchronous inputs
