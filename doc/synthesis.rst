@@ -356,17 +356,25 @@ the time a release allows, so ``make pnr`` lays it out unit by unit. Each
 unit of ``PNR_UNITS`` is synthesized anew under ``syn/bdc_layout.sdc`` and
 taken through the stock OpenROAD flow scripts for ASAP7 to GDS under
 ``syn/config.mk``, with the router named in ``tools/``. The one config and
-the one set of constraints serve every unit. The units cover each kind of
-path that the block has:
+the one set of constraints serve every unit. ``PNR_UNITS`` holds every unit
+that the block and a ring instantiate:
 
 * the MAC, with its GMII transmit and receive clocks and their crossings,
 * the time base, with its four receive clocks and the counts that it passes
-  to the MACs,
+  to the MACs, the servo and the sync unit,
 * the receive buffer and the image memory, which carry the RAM macros of the
-  ring, and the other units of the ring (transmit mux, return processor,
-  tag tracker, frame builder and scheduler),
-* the host units (registers, image port, DMA), the redundancy manager and the
-  DC engine.
+  ring, and the other units of the ring (scheduler, frame builder, transmit
+  mux, return processor and its piece unit ``bdc_return_pieces``, tag
+  tracker, redundancy manager and its gate ``bdc_redundancy_gate``, DC engine
+  and its tag allocator ``bdc_dc_engine_alloc``),
+* the host units: the register unit, the register groups outside it
+  (``bdc_regs_sync``, ``bdc_regs_red``, ``bdc_regs_servo``, ``bdc_regs_dc``
+  and ``bdc_regs_dma``), the image port and the DMA.
+
+Only the logic of ``bdc_top`` and ``bdc_ring`` themselves is in no unit
+layout: the three kinds of reset synchronizer of the top, and each ring's
+FIFO of completed cycles and its few registers for errors and the running
+state.
 
 The paths between units are not laid out. Each unit port gives half of the
 cycle to each side, so a path between two units that meets in both unit

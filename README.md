@@ -156,10 +156,12 @@ and `make synth-units` the synthesis runs, `make pnr` the layout,
 `make gate-level` the block's netlist from unknown state. The block has about
 690,000 cells, far more than the layout flow takes whole, so `make pnr` lays
 out each unit of `PNR_UNITS` alone from one config (`syn/config.mk`) and one
-set of constraints (`syn/bdc_layout.sdc`). The units cover every kind of path
-in the block: the MAC with its GMII clocks, the time base with its four
-receive clocks, the receive buffer and image memory with the ring's RAM
-macros, the ring's other units and the host units. Each unit port gives half
+set of constraints (`syn/bdc_layout.sdc`). `PNR_UNITS` holds every unit that the
+block and a ring instantiate, the MAC with its GMII clocks, the time base
+with its four receive clocks and the receive buffer and image memory with the
+ring's RAM macros among them. Only the logic of `bdc_top` and `bdc_ring`
+themselves (the top's reset synchronizers and each ring's FIFO of completed
+cycles and its few registers) is in no unit layout. Each unit port gives half
 the cycle to each side, so a path between two units that meets in both unit
 layouts meets in the block, apart from the wire between them and the skew
 between their clock trees.
