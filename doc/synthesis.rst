@@ -151,9 +151,13 @@ Results
 -------
 
 The block figures below were measured by ``make synth`` on the tree of
-commit 3e1c5a3, which has every unit in the block. The unit figures were
-measured by ``make synth-units`` on earlier trees and were not measured
-again. The units ``bdc_sched``, ``bdc_frame_builder``, ``bdc_image_mem``,
+commit 3e1c5a3, which has every unit in the block. The unit figures of
+``bdc_mac``, ``bdc_timebase`` and the wrapper build were measured by ``make
+synth-units`` on the tree of commit f230a46, and those of the servo, the sync
+unit, the register groups outside the register unit, the return pieces, the
+redundancy gate and the tag allocator of the DC engine on the tree of commit
+64ba0b8, whose RTL and unit constraints are the same. The other unit figures
+were measured on earlier trees and were not measured again. The units ``bdc_sched``, ``bdc_frame_builder``, ``bdc_image_mem``,
 ``bdc_image_port``, ``bdc_tx_mux``, ``bdc_redundancy`` and
 ``bdc_redundancy_gate`` were measured after the timing fixes described below.
 Area is in square micrometres and includes the macros. Slack is the worst
@@ -208,17 +212,29 @@ The run took 12.6 minutes of wall time on a shared machine with
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_mac``
-     - 3,396
-     - 22,788
-     - 6,200
-     - +36 ps, met
-     - ``clk`` −164, ``gmii_tx_clk`` +1,061, ``gmii_rx_clk0`` +2,420
+     - 3,410
+     - 22,631
+     - 6,210
+     - +46 ps, met
+     - ``clk`` −109, ``gmii_tx_clk`` +854, ``gmii_rx_clk0`` +1,920
    * - ``bdc_timebase``
-     - 5,878
-     - 32,768
+     - 5,890
+     - 32,884
      - 9,954
-     - +5 ps, met
-     - ``clk`` +14, ``gmii_tx_clk`` +3,793, ``gmii_rx_clk<i>`` +6,336 or more
+     - +22 ps, met
+     - ``clk`` −12, ``gmii_tx_clk`` +3,784, ``gmii_rx_clk<i>`` +3,822 or more
+   * - ``bdc_servo``
+     - 723
+     - 4,572
+     - 952
+     - −30 ps, missed
+     - ``clk`` −78
+   * - ``bdc_sync_io``
+     - 3,015
+     - 17,880
+     - 4,219
+     - +3 ps, met
+     - ``clk`` −99
    * - ``bdc_count_to_time``
      - 573
      - 3,403
@@ -256,17 +272,59 @@ The run took 12.6 minutes of wall time on a shared machine with
      - +4 ps, met
      - ``clk`` −112
    * - ``bdc_redundancy_gate``
-     - 145
-     - 1,065
-     - 207
-     - −81 ps, missed
-     - ``clk`` −132
+     - 295
+     - 1,899
+     - 445
+     - −91 ps, missed
+     - ``clk`` −140
+   * - ``bdc_return_pieces``
+     - 3,104
+     - 11,964
+     - 2,836
+     - +8 ps, met
+     - ``clk`` −169
+   * - ``bdc_dc_engine_alloc``
+     - 23
+     - 149
+     - 3
+     - −173 ps, missed
+     - ``clk`` −215
    * - ``bdc_regs``
      - 3,883
      - 23,983
      - 5,458
      - +7 ps, met
      - ``clk`` −204
+   * - ``bdc_regs_sync``
+     - 232
+     - 1,433
+     - 322
+     - +133 ps, met
+     - ``clk`` +105
+   * - ``bdc_regs_red``
+     - 28
+     - 167
+     - 45
+     - +529 ps, met
+     - ``clk`` +517
+   * - ``bdc_regs_servo``
+     - 97
+     - 577
+     - 145
+     - +262 ps, met
+     - ``clk`` +222
+   * - ``bdc_regs_dc``
+     - 65
+     - 400
+     - 96
+     - −1 ps, missed
+     - ``clk`` −72
+   * - ``bdc_regs_dma``
+     - 101
+     - 635
+     - 149
+     - +176 ps, met
+     - ``clk`` +132
    * - ``bdc_image_mem``
      - 27,916
      - 37,336
@@ -286,11 +344,11 @@ The run took 12.6 minutes of wall time on a shared machine with
      - −132 ps, missed
      - ``clk`` −2,063
    * - wrappers (``bdc_common_lint_top``)
-     - 9,659
-     - 13,852
+     - 9,653
+     - 13,176
      - 3,667
-     - −126 ps, missed
-     - ``clk`` −708, ``gmii_tx_clk`` +7,179
+     - −106 ps, missed
+     - ``clk`` −720, ``gmii_tx_clk`` +3,966
 
 The worst miss of every unit that misses is a combinational path from an
 input port to an output port, which a unit run leaves no time for. Once such
@@ -301,9 +359,12 @@ smaller misses follow on other paths of the same unit. The worst paths are:
   ``frame_read_ready`` of the other.
 * ``bdc_tx_mux``: ``tx_domain_ready`` to ``mac_valid``, and ``launch_valid``
   to ``launch_ready``.
-* ``bdc_redundancy_gate``: ``gate_commit_ready`` of one port to
-  ``gate_commit_valid`` of the other, because a frame is committed on every
-  port it leaves by in the cycle the answers come back.
+* ``bdc_redundancy_gate``: ``gate_rsp_valid`` to ``gate_commit_valid``,
+  because a frame is committed on every port it leaves by in the cycle the
+  answers come back.
+* ``bdc_servo``: ``settings`` to ``status``.
+* ``bdc_regs_dc``: ``access_word`` to ``entry_index``.
+* ``bdc_dc_engine_alloc``: ``req_valid`` to ``tracker_req``.
 * ``bdc_rx_buffer``: ``mac_word`` to ``read_ready``, and a register to
   ``forward_head`` that misses by 15 ps.
 * the wrapper build: the bypass of the FIFO from ``data_in`` to
