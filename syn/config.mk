@@ -43,11 +43,6 @@ endif
 ifeq ($(BDC_DESIGN),bdc_regs)
 export CORE_UTILIZATION = 30
 endif
-# The tag allocator of the DC engine has 478 pins round 23 um2 of cells, which a die at
-# 40 % cannot hold.
-ifeq ($(BDC_DESIGN),bdc_dc_engine_alloc)
-export CORE_UTILIZATION = 20
-endif
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
 # share of the unit's cells that the second hold repair may add as buffers
@@ -58,6 +53,11 @@ export BDC_HOLD_BUFFER_PERCENT ?= 60
 ifneq ($(filter bdc_regs_sync bdc_regs_red bdc_regs_servo bdc_regs_dc bdc_regs_dma bdc_dc_engine_alloc,$(BDC_DESIGN)),)
 export BDC_HOLD_BUFFER_PERCENT = 100
 export CORE_UTILIZATION = 20
+endif
+# The tag allocator of the DC engine has 478 pins round 23 um2 of cells, and the pins need
+# a die of 12 %.
+ifeq ($(BDC_DESIGN),bdc_dc_engine_alloc)
+export CORE_UTILIZATION = 12
 endif
 
 # hold repair after the clock tree
