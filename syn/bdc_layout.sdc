@@ -84,8 +84,13 @@ foreach port [bdc_ports_matching [all_inputs] {^rx_count}] {
   set_input_delay -clock $clock -max [expr {0.5 * $gmii_period}] $port
   set_input_delay -clock $clock -min [expr {0.05 * $gmii_period}] $port
 }
-foreach port [bdc_ports_matching [all_outputs] {^gmii_rx_count}] {
-  set clock [bdc_neighbour_clock gmii_rx_clk[expr {[bdc_bit_of $port] / $count_width}]]
+# The counts leave as an unpacked array, which the netlist flattens with port 0 in the top
+# bits.
+set rx_count_outputs [bdc_ports_matching [all_outputs] {^gmii_rx_count}]
+set rx_count_ports [expr {[llength $rx_count_outputs] / $count_width}]
+foreach port $rx_count_outputs {
+  set rx_port [expr {$rx_count_ports - 1 - [bdc_bit_of $port] / $count_width}]
+  set clock [bdc_neighbour_clock gmii_rx_clk$rx_port]
   set_output_delay -clock $clock -max [expr {0.5 * $gmii_period}] $port
   set_output_delay -clock $clock -min [expr {-0.05 * $gmii_period}] $port
 }

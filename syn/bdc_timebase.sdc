@@ -49,10 +49,13 @@ set_output_delay -clock clk -min [expr {-0.05 * $core_period}] $core_outputs
 set tx_count [bdc_ports_matching [all_outputs] {^gmii_tx_count}]
 set_output_delay -clock gmii_tx_clk -max [expr {0.5 * $gmii_period}] $tx_count
 set_output_delay -clock gmii_tx_clk -min [expr {-0.05 * $gmii_period}] $tx_count
+# The counts leave as an unpacked array, which the netlist flattens with port 0 in the top
+# bits.
 for {set port 0} {$port < $ports} {incr port} {
   set rx_count {}
+  set first [expr {($ports - 1 - $port) * $count_width}]
   for {set bit 0} {$bit < $count_width} {incr bit} {
-    lappend rx_count [get_ports "gmii_rx_count\[[expr {$port * $count_width + $bit}]\]"]
+    lappend rx_count [get_ports "gmii_rx_count\[[expr {$first + $bit}]\]"]
   }
   set_output_delay -clock gmii_rx_clk$port -max [expr {0.5 * $gmii_period}] $rx_count
   set_output_delay -clock gmii_rx_clk$port -min [expr {-0.05 * $gmii_period}] $rx_count
