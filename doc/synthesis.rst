@@ -152,8 +152,9 @@ Results
 
 The block figures below were measured by ``make synth`` on the tree of
 commit 3e1c5a3, which has every unit in the block. The unit figures of
-``bdc_mac``, ``bdc_timebase`` and the wrapper build were measured by ``make
-synth-units`` on the tree of commit f230a46, and those of the servo, the sync
+``bdc_mac`` and the wrapper build were measured by ``make synth-units`` on
+the tree of commit f230a46, that of ``bdc_timebase`` on the tree of commit
+8d26810, and those of the servo, the sync
 unit, the register groups outside the register unit, the return pieces, the
 redundancy gate and the tag allocator of the DC engine on the tree of commit
 64ba0b8, whose RTL and unit constraints are the same. The other unit figures
@@ -219,10 +220,10 @@ The run took 12.6 minutes of wall time on a shared machine with
      - ``clk`` −109, ``gmii_tx_clk`` +854, ``gmii_rx_clk0`` +1,920
    * - ``bdc_timebase``
      - 5,890
-     - 32,884
+     - 32,922
      - 9,954
-     - +22 ps, met
-     - ``clk`` −12, ``gmii_tx_clk`` +3,784, ``gmii_rx_clk<i>`` +3,822 or more
+     - +15 ps, met
+     - ``clk`` −41, ``gmii_tx_clk`` +3,780, ``gmii_rx_clk<i>`` +3,772 or more
    * - ``bdc_servo``
      - 723
      - 4,572
