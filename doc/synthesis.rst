@@ -72,9 +72,22 @@ alone use the same clock names as the block.
      - 8,000 ps (125 MHz)
      - bits of port ``gmii_rx_clk``
 
-Every clock has an uncertainty of 50 ps. The clocks are asynchronous to each
-other, because every crossing goes through the synchronizer and FIFO
-wrappers.
+Every clock has an uncertainty of 50 ps. The clocks have no fixed phase to
+each other, and every crossing goes through the synchronizer and FIFO
+wrappers. A path from one clock into another is held to one period of the
+destination clock, 2,083 ps into the core and 8,000 ps into a GMII domain,
+counted without the clock trees. This bounds the Gray pointers and the memory
+read of the asynchronous FIFOs and the Gray counts of the GMII domains, whose
+arrival in the core the calibration of the time maps assumes (see "Time
+base", Time maps). Hold is not checked between clocks. Synthesis and the
+router do not read ``-datapath_only``, so the bound is a ``set_max_delay``
+between the two clocks with ``-ignore_clock_latency``.
+
+A reset that crosses into another domain only asserts a reset synchronizer
+there, or the first flop of the synchronizer of a reset level (the MAC
+transmitter's view of the core reset and the time base's domain flags), and
+that domain releases it on its own clock. These inputs are found by the
+register names of the wrappers and are not timed.
 
 .. list-table:: Port delays of the block
    :header-rows: 1
@@ -94,12 +107,12 @@ wrappers.
      - −104 ps
    * - ``gmii_txd``, ``gmii_tx_en``, ``gmii_tx_er``
      - ``gmii_tx_clk``
-     - 2,000 ps
+     - 2,500 ps
      - −500 ps
    * - ``gmii_rxd``, ``gmii_rx_dv``, ``gmii_rx_er`` of port i
      - ``gmii_rx_clk<i>``
-     - 5,500 ps
-     - 500 ps
+     - 6,000 ps
+     - 0 ps
    * - ``rst_n``, ``link_up``, ``latch_in``
      - ``clk``
      - 1,042 ps
@@ -109,6 +122,11 @@ wrappers.
      - 4,000 ps
      - 0 ps
 
+The GMII delays give the pin timing of "Interface" (GMII), which is that of
+IEEE 802.3 clause 35: 2.5 ns setup and 0.5 ns hold at the transmit outputs,
+and the 2.0 ns setup and 0 ns hold that the clause guarantees at the receive
+inputs.
+
 No path from a reset input, ``link_up`` or ``latch_in`` is timed. The resets
 are asserted asynchronously and released by a reset synchronizer in their own
 domain, and the other two enter through synchronizer wrappers.
@@ -116,7 +134,12 @@ domain, and the other two enter through synchronizer wrappers.
 A unit alone (``syn/bdc_unit_core.sdc``, ``syn/bdc_mac.sdc``,
 ``syn/bdc_timebase.sdc`` and ``syn/bdc_common.sdc``) gives each core-clock
 port half of the core period, 1,042 ps maximum and 104 ps minimum, because
-its ports meet a neighbouring unit in the same clock. A combinational path
+its ports meet a neighbouring unit in the same clock. The reset ports of a
+unit keep half the period of their domain and a minimum of 0 ps, and their
+recovery is timed, because in the block they carry the outputs of the reset
+synchronizers, which are released on the unit's clock. Only the block's own
+pins stay untimed: ``link_up`` of the MAC, which synchronizes it, and
+``rst_n`` of the wrapper build, which feeds its own reset synchronizer. A combinational path
 from an input port straight to an output port therefore has no time left in
 a unit run, and such paths are judged in the block run, where both ends are
 registers. The MAC and time base keep the GMII delays of the block on their
@@ -128,9 +151,14 @@ Results
 -------
 
 The block figures below were measured by ``make synth`` on the tree of
-commit 3e1c5a3, which has every unit in the block. The unit figures were
-measured by ``make synth-units`` on earlier trees and were not measured
-again. The units ``bdc_sched``, ``bdc_frame_builder``, ``bdc_image_mem``,
+commit 3e1c5a3, which has every unit in the block. The unit figures of
+``bdc_mac`` and the wrapper build were measured by ``make synth-units`` on
+the tree of commit f230a46, that of ``bdc_timebase`` on the tree of commit
+8d26810, and those of the servo, the sync
+unit, the register groups outside the register unit, the return pieces, the
+redundancy gate and the tag allocator of the DC engine on the tree of commit
+64ba0b8, whose RTL and unit constraints are the same. The other unit figures
+were measured on earlier trees and were not measured again. The units ``bdc_sched``, ``bdc_frame_builder``, ``bdc_image_mem``,
 ``bdc_image_port``, ``bdc_tx_mux``, ``bdc_redundancy`` and
 ``bdc_redundancy_gate`` were measured after the timing fixes described below.
 Area is in square micrometres and includes the macros. Slack is the worst
@@ -185,17 +213,29 @@ The run took 12.6 minutes of wall time on a shared machine with
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_mac``
-     - 3,396
-     - 22,788
-     - 6,200
-     - +36 ps, met
-     - ``clk`` −164, ``gmii_tx_clk`` +1,061, ``gmii_rx_clk0`` +2,420
+     - 3,410
+     - 22,631
+     - 6,210
+     - +46 ps, met
+     - ``clk`` −109, ``gmii_tx_clk`` +854, ``gmii_rx_clk0`` +1,920
    * - ``bdc_timebase``
-     - 5,878
-     - 32,768
+     - 5,890
+     - 32,922
      - 9,954
-     - +5 ps, met
-     - ``clk`` +14, ``gmii_tx_clk`` +3,793, ``gmii_rx_clk<i>`` +6,336 or more
+     - +15 ps, met
+     - ``clk`` −41, ``gmii_tx_clk`` +3,780, ``gmii_rx_clk<i>`` +3,772 or more
+   * - ``bdc_servo``
+     - 723
+     - 4,572
+     - 952
+     - −30 ps, missed
+     - ``clk`` −78
+   * - ``bdc_sync_io``
+     - 3,015
+     - 17,880
+     - 4,219
+     - +3 ps, met
+     - ``clk`` −99
    * - ``bdc_count_to_time``
      - 573
      - 3,403
@@ -233,17 +273,59 @@ The run took 12.6 minutes of wall time on a shared machine with
      - +4 ps, met
      - ``clk`` −112
    * - ``bdc_redundancy_gate``
-     - 145
-     - 1,065
-     - 207
-     - −81 ps, missed
-     - ``clk`` −132
+     - 295
+     - 1,899
+     - 445
+     - −91 ps, missed
+     - ``clk`` −140
+   * - ``bdc_return_pieces``
+     - 3,104
+     - 11,964
+     - 2,836
+     - +8 ps, met
+     - ``clk`` −169
+   * - ``bdc_dc_engine_alloc``
+     - 23
+     - 149
+     - 3
+     - −173 ps, missed
+     - ``clk`` −215
    * - ``bdc_regs``
      - 3,883
      - 23,983
      - 5,458
      - +7 ps, met
      - ``clk`` −204
+   * - ``bdc_regs_sync``
+     - 232
+     - 1,433
+     - 322
+     - +133 ps, met
+     - ``clk`` +105
+   * - ``bdc_regs_red``
+     - 28
+     - 167
+     - 45
+     - +529 ps, met
+     - ``clk`` +517
+   * - ``bdc_regs_servo``
+     - 97
+     - 577
+     - 145
+     - +262 ps, met
+     - ``clk`` +222
+   * - ``bdc_regs_dc``
+     - 65
+     - 400
+     - 96
+     - −1 ps, missed
+     - ``clk`` −72
+   * - ``bdc_regs_dma``
+     - 101
+     - 635
+     - 149
+     - +176 ps, met
+     - ``clk`` +132
    * - ``bdc_image_mem``
      - 27,916
      - 37,336
@@ -263,11 +345,11 @@ The run took 12.6 minutes of wall time on a shared machine with
      - −132 ps, missed
      - ``clk`` −2,063
    * - wrappers (``bdc_common_lint_top``)
-     - 9,659
-     - 13,852
+     - 9,653
+     - 13,176
      - 3,667
-     - −126 ps, missed
-     - ``clk`` −708, ``gmii_tx_clk`` +7,179
+     - −106 ps, missed
+     - ``clk`` −720, ``gmii_tx_clk`` +3,966
 
 The worst miss of every unit that misses is a combinational path from an
 input port to an output port, which a unit run leaves no time for. Once such
@@ -278,9 +360,12 @@ smaller misses follow on other paths of the same unit. The worst paths are:
   ``frame_read_ready`` of the other.
 * ``bdc_tx_mux``: ``tx_domain_ready`` to ``mac_valid``, and ``launch_valid``
   to ``launch_ready``.
-* ``bdc_redundancy_gate``: ``gate_commit_ready`` of one port to
-  ``gate_commit_valid`` of the other, because a frame is committed on every
-  port it leaves by in the cycle the answers come back.
+* ``bdc_redundancy_gate``: ``gate_rsp_valid`` to ``gate_commit_valid``,
+  because a frame is committed on every port it leaves by in the cycle the
+  answers come back.
+* ``bdc_servo``: ``settings`` to ``status``.
+* ``bdc_regs_dc``: ``access_word`` to ``entry_index``.
+* ``bdc_dc_engine_alloc``: ``req_valid`` to ``tracker_req``.
 * ``bdc_rx_buffer``: ``mac_word`` to ``read_ready``, and a register to
   ``forward_head`` that misses by 15 ps.
 * the wrapper build: the bypass of the FIFO from ``data_in`` to
@@ -333,17 +418,25 @@ the time a release allows, so ``make pnr`` lays it out unit by unit. Each
 unit of ``PNR_UNITS`` is synthesized anew under ``syn/bdc_layout.sdc`` and
 taken through the stock OpenROAD flow scripts for ASAP7 to GDS under
 ``syn/config.mk``, with the router named in ``tools/``. The one config and
-the one set of constraints serve every unit. The units cover each kind of
-path that the block has:
+the one set of constraints serve every unit. ``PNR_UNITS`` holds every unit
+that the block and a ring instantiate:
 
 * the MAC, with its GMII transmit and receive clocks and their crossings,
 * the time base, with its four receive clocks and the counts that it passes
-  to the MACs,
+  to the MACs, the servo and the sync unit,
 * the receive buffer and the image memory, which carry the RAM macros of the
-  ring, and the other units of the ring (transmit mux, return processor,
-  tag tracker, frame builder and scheduler),
-* the host units (registers, image port, DMA), the redundancy manager and the
-  DC engine.
+  ring, and the other units of the ring (scheduler, frame builder, transmit
+  mux, return processor and its piece unit ``bdc_return_pieces``, tag
+  tracker, redundancy manager and its gate ``bdc_redundancy_gate``, DC engine
+  and its tag allocator ``bdc_dc_engine_alloc``),
+* the host units: the register unit, the register groups outside it
+  (``bdc_regs_sync``, ``bdc_regs_red``, ``bdc_regs_servo``, ``bdc_regs_dc``
+  and ``bdc_regs_dma``), the image port and the DMA.
+
+Only the logic of ``bdc_top`` and ``bdc_ring`` themselves is in no unit
+layout: the three kinds of reset synchronizer of the top, and each ring's
+FIFO of completed cycles and its few registers for errors and the running
+state.
 
 The paths between units are not laid out. Each unit port gives half of the
 cycle to each side, so a path between two units that meets in both unit
@@ -388,27 +481,36 @@ separate minimum and maximum delay.
      - 400 ps in, −400 ps out
    * - ``gmii_txd``, ``gmii_tx_en``, ``gmii_tx_er``
      - ``gmii_tx_clk``
-     - 2,000 ps
+     - 2,500 ps
      - −500 ps
    * - ``gmii_rxd``, ``gmii_rx_dv``, ``gmii_rx_er`` of port i
      - ``gmii_rx_clk<i>``
-     - 5,500 ps
-     - 500 ps
-   * - resets, ``link_up``, ``latch_in``
-     - clock of their domain
+     - 6,000 ps
+     - 0 ps
+   * - resets of a unit
+     - virtual copy of the clock of their domain
+     - half the period
+     - 0 ps
+   * - ``link_up`` of the MAC, ``latch_in``, and the resets of the block
+     - clock of their domain, not timed
      - half the period
      - 0 ps
 
 A port that meets another unit is timed against a virtual copy of its clock
 (``clk_ports``, ``gmii_tx_clk_ports`` and ``gmii_rx_clk<i>_ports``), in the
-same clock group as the clock. The neighbour's registers hang on the same
+same domain as the clock. The neighbour's registers hang on the same
 clock tree, so the layout gives each virtual clock the latency of the tree
 after clock tree synthesis. Without it the tree's 150 ps of latency is
 charged to the port's hold and setup, and in the first runs of the MAC
 thousands of hold buffers went to ports. The GMII pins are timed against the
-real clock ports, since the PHY sees those clocks. The resets, ``link_up``
-and ``latch_in`` have no timed path, for the reasons given under
-Constraints.
+real clock ports, since the PHY sees those clocks. A unit's resets are timed
+against the virtual copy of their clock, because the reset synchronizer that
+releases them hangs on the same tree, so recovery and removal are checked
+from the port. ``link_up`` of the register unit comes from the MACs in the
+core clock and is timed as any other core port. The block's own asynchronous
+pins are found by name and have no timed path: ``latch_in``, ``link_up`` of a
+unit with GMII receive pins (the MAC), and the resets of the design that has
+both the GMII receive pins and the register port (the block).
 
 Hold repair
 ~~~~~~~~~~~

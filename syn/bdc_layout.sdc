@@ -28,6 +28,8 @@ proc bdc_bit_of {port} {
 set clock_ports [bdc_ports_matching [all_inputs] {^(clk|gmii_tx_clk|gmii_rx_clk(\[[0-9]+\])?)$}]
 set reset_ports [bdc_ports_matching [all_inputs] {^(rst_n|gmii_tx_rst_n|gmii_rx_rst_n(\[[0-9]+\])?)$}]
 set status_ports [bdc_ports_matching [all_inputs] {^(link_up|latch_in)(\[[0-9]+\])?$}]
+set register_ports [bdc_ports_matching [all_inputs] {^s_axil_}]
+set rx_data_ports [bdc_ports_matching [all_inputs] {^gmii_rxd}]
 
 # clocks; a receive clock takes the number of its port, or 0 in a unit of one port
 create_clock -name clk -period $core_period [get_ports clk]
@@ -50,9 +52,10 @@ proc bdc_neighbour_clock {clock} {
   return $name
 }
 
-# gmii pins against their own clock
+# gmii pins against their own clock, with the setup and hold of IEEE 802.3 clause 35 at the
+# driver and at the receiver
 foreach port [bdc_ports_matching [all_outputs] {^gmii_tx(d|_en|_er)}] {
-  set_output_delay -clock gmii_tx_clk -max 2000 $port
+  set_output_delay -clock gmii_tx_clk -max 2500 $port
   set_output_delay -clock gmii_tx_clk -min -500 $port
 }
 foreach port [bdc_ports_matching [all_inputs] {^gmii_rx(d|_dv|_er)}] {
@@ -60,8 +63,8 @@ foreach port [bdc_ports_matching [all_inputs] {^gmii_rx(d|_dv|_er)}] {
   if {[regexp {^gmii_rxd} [get_full_name $port]]} {
     set bit [expr {$bit / $gmii_width}]
   }
-  set_input_delay -clock gmii_rx_clk$bit -max 5500 $port
-  set_input_delay -clock gmii_rx_clk$bit -min 500 $port
+  set_input_delay -clock gmii_rx_clk$bit -max 6000 $port
+  set_input_delay -clock gmii_rx_clk$bit -min 0 $port
 }
 
 # The free-running counts pass between the time base and the macs in one gmii domain,
@@ -81,16 +84,43 @@ foreach port [bdc_ports_matching [all_inputs] {^rx_count}] {
   set_input_delay -clock $clock -max [expr {0.5 * $gmii_period}] $port
   set_input_delay -clock $clock -min [expr {0.05 * $gmii_period}] $port
 }
-foreach port [bdc_ports_matching [all_outputs] {^gmii_rx_count}] {
-  set clock [bdc_neighbour_clock gmii_rx_clk[expr {[bdc_bit_of $port] / $count_width}]]
+# The counts leave as an unpacked array, which the netlist flattens with port 0 in the top
+# bits.
+set rx_count_outputs [bdc_ports_matching [all_outputs] {^gmii_rx_count}]
+set rx_count_ports [expr {[llength $rx_count_outputs] / $count_width}]
+foreach port $rx_count_outputs {
+  set rx_port [expr {$rx_count_ports - 1 - [bdc_bit_of $port] / $count_width}]
+  set clock [bdc_neighbour_clock gmii_rx_clk$rx_port]
   set_output_delay -clock $clock -max [expr {0.5 * $gmii_period}] $port
   set_output_delay -clock $clock -min [expr {-0.05 * $gmii_period}] $port
 }
 
+# Only the block's own pins are asynchronous: its resets ahead of the reset synchronizers,
+# the link status that the mac synchronizes and the latch inputs of the sync unit. Inside
+# the block, the resets of a unit are released by a synchronizer on the unit's own clock,
+# and the register unit takes link status from the macs in the core clock.
+set block [expr {[llength $register_ports] > 0 && [llength $rx_data_ports] > 0}]
+set async_status_ports [bdc_ports_matching $status_ports {^latch_in}]
+if {[llength $rx_data_ports] > 0} {
+  lappend async_status_ports {*}[bdc_ports_matching $status_ports {^link_up}]
+}
+set async_ports $async_status_ports
+if {$block} {
+  lappend async_ports {*}$reset_ports
+}
+set own_delay_names {}
+foreach port [concat $reset_ports $async_status_ports] {
+  lappend own_delay_names [get_full_name $port]
+}
+
 # Every other port meets a neighbouring unit in the core clock, and each side gets half
 # of the cycle.
-set core_inputs [bdc_ports_matching [all_inputs] \
-  {^(?!((clk|rst_n|link_up|latch_in)(\[[0-9]+\])?$|gmii_|tx_count|rx_count))}]
+set core_inputs {}
+foreach port [bdc_ports_matching [all_inputs] {^(?!(clk(\[[0-9]+\])?$|gmii_|tx_count|rx_count))}] {
+  if {[lsearch -exact $own_delay_names [get_full_name $port]] < 0} {
+    lappend core_inputs $port
+  }
+}
 set core_outputs [bdc_ports_matching [all_outputs] {^(?!gmii_tx(d|_en|_er|_count)|gmii_rx_count)}]
 set clock [bdc_neighbour_clock clk]
 if {[llength $core_inputs] > 0} {
@@ -102,34 +132,43 @@ if {[llength $core_outputs] > 0} {
   set_output_delay -clock $clock -min [expr {-0.05 * $core_period}] $core_outputs
 }
 
-# resets and status inputs, each against the clock of its own domain
-foreach port [concat $reset_ports $status_ports] {
+# Resets and asynchronous pins get half the period of their domain and no minimum. A
+# unit's reset is timed against the virtual copy of its clock, because the reset
+# synchronizer that releases it hangs on the same tree, so recovery and removal are
+# checked at the port.
+proc bdc_domain_of {port} {
   set name [get_full_name $port]
   if {[regexp {^gmii_tx_rst_n} $name]} {
-    set clock gmii_tx_clk
-    set period $gmii_period
+    return gmii_tx_clk
   } elseif {[regexp {^gmii_rx_rst_n} $name]} {
-    set clock gmii_rx_clk[bdc_bit_of $port]
-    set period $gmii_period
-  } else {
-    set clock clk
-    set period $core_period
+    return gmii_rx_clk[bdc_bit_of $port]
+  }
+  return clk
+}
+foreach port [concat $reset_ports $async_status_ports] {
+  set clock [bdc_domain_of $port]
+  set period [get_property [get_clocks $clock] period]
+  if {!$block && [regexp {rst_n} [get_full_name $port]]} {
+    set clock [bdc_neighbour_clock $clock]
   }
   set_input_delay -clock $clock -max [expr {0.5 * $period}] $port
   set_input_delay -clock $clock -min 0 $port
 }
 
-# The resets are asserted asynchronously and released by a reset synchronizer in their
-# own domain, and link status and latch inputs enter through synchronizer wrappers, so no
-# path from these ports has a timing relation to any clock.
-if {[llength [concat $reset_ports $status_ports]] > 0} {
-  set_false_path -from [concat $reset_ports $status_ports]
+# The block's resets are asserted asynchronously and released by its reset synchronizers,
+# and link status and latch inputs enter through synchronizer wrappers, so no path from
+# these pins has a timing relation to any clock.
+if {[llength $async_ports] > 0} {
+  set_false_path -from $async_ports
 }
 
-# every crossing goes through the synchronizer and fifo wrappers, so each clock and its
-# virtual copy form a group of their own
+# Every crossing goes through the synchronizer and fifo wrappers. A path from one domain
+# into another is held to one period of the destination clock without the clock trees,
+# which bounds the Gray pointers and the memory read of the asynchronous fifos and the
+# Gray counts that the time maps calibrate. Each clock and its virtual copy form one
+# domain, and hold is not checked between domains.
 set_clock_uncertainty 50 [all_clocks]
-set clock_groups {}
+set domains {}
 foreach clock [all_clocks] {
   set name [get_full_name $clock]
   if {[regexp {_ports$} $name]} {
@@ -139,8 +178,27 @@ foreach clock [all_clocks] {
   if {[llength [get_clocks -quiet ${name}_ports]] > 0} {
     lappend members ${name}_ports
   }
-  lappend clock_groups -group [get_clocks $members]
+  lappend domains [list $members [get_property $clock period]]
 }
-if {[llength $clock_groups] > 2} {
-  set_clock_groups -asynchronous {*}$clock_groups
+foreach source $domains {
+  foreach destination $domains {
+    if {$source eq $destination} {
+      continue
+    }
+    set from [get_clocks [lindex $source 0]]
+    set to [get_clocks [lindex $destination 0]]
+    set_max_delay -ignore_clock_latency -from $from -to $to [lindex $destination 1]
+    set_false_path -hold -from $from -to $to
+  }
+}
+
+# A reset that crosses into another domain only asserts a reset synchronizer there, or
+# sets the first flop of the synchronizer of a domain's up flag, and that domain releases
+# it on its own clock, so these inputs are not timed. The names are those of the register
+# in bdc_reset_sync and of the two synchronizers of a reset level (the mac transmitter's
+# view of the core reset, the time base's domain flags).
+set reset_sync_pins [get_pins -quiet \
+  {*rst_n_stage*/RESETN *u_core_sync.stage?0?*/D *u_up_sync.stage?0?*/D}]
+if {[llength $reset_sync_pins] > 0} {
+  set_false_path -to $reset_sync_pins
 }

@@ -13,14 +13,19 @@ for {set port 0} {$port < $ports} {incr port} {
 }
 set_clock_uncertainty 50 [all_clocks]
 
-# every crossing goes through the synchronizer wrappers
-set_clock_groups -asynchronous \
-  -group [get_clocks clk] \
-  -group [get_clocks gmii_tx_clk] \
-  -group [get_clocks gmii_rx_clk0] \
-  -group [get_clocks gmii_rx_clk1] \
-  -group [get_clocks gmii_rx_clk2] \
-  -group [get_clocks gmii_rx_clk3]
+# Every crossing goes through the synchronizer wrappers. A path from one clock into another
+# is held to one period of the destination clock without the clock trees, which bounds the
+# Gray counts that the time maps calibrate. Hold is not checked between clocks.
+foreach source [all_clocks] {
+  foreach destination [all_clocks] {
+    if {[get_full_name $source] eq [get_full_name $destination]} {
+      continue
+    }
+    set_max_delay -ignore_clock_latency -from $source -to $destination \
+      [get_property $destination period]
+    set_false_path -hold -from $source -to $destination
+  }
+}
 
 proc bdc_ports_matching {ports pattern} {
   set matched {}
@@ -44,16 +49,20 @@ set_output_delay -clock clk -min [expr {-0.05 * $core_period}] $core_outputs
 set tx_count [bdc_ports_matching [all_outputs] {^gmii_tx_count}]
 set_output_delay -clock gmii_tx_clk -max [expr {0.5 * $gmii_period}] $tx_count
 set_output_delay -clock gmii_tx_clk -min [expr {-0.05 * $gmii_period}] $tx_count
+# The counts leave as an unpacked array, which the netlist flattens with port 0 in the top
+# bits.
 for {set port 0} {$port < $ports} {incr port} {
   set rx_count {}
+  set first [expr {($ports - 1 - $port) * $count_width}]
   for {set bit 0} {$bit < $count_width} {incr bit} {
-    lappend rx_count [get_ports "gmii_rx_count\[[expr {$port * $count_width + $bit}]\]"]
+    lappend rx_count [get_ports "gmii_rx_count\[[expr {$first + $bit}]\]"]
   }
   set_output_delay -clock gmii_rx_clk$port -max [expr {0.5 * $gmii_period}] $rx_count
   set_output_delay -clock gmii_rx_clk$port -min [expr {-0.05 * $gmii_period}] $rx_count
 }
 
-# resets
+# Resets are released by the reset synchronizers of the block on their own clocks, so their
+# recovery is timed.
 set_input_delay -clock clk -max [expr {0.5 * $core_period}] [get_ports rst_n]
 set_input_delay -clock clk -min 0 [get_ports rst_n]
 set_input_delay -clock gmii_tx_clk -max [expr {0.5 * $gmii_period}] [get_ports gmii_tx_rst_n]
@@ -64,7 +73,13 @@ for {set port 0} {$port < $ports} {incr port} {
   set_input_delay -clock gmii_rx_clk$port -min 0 [get_ports "gmii_rx_rst_n\[$port\]"]
 }
 
-# Resets are asserted asynchronously and released by reset synchronizers in the top, so
-# these ports have no timing relation to any clock.
-set_false_path -from [concat [get_ports rst_n] [get_ports gmii_tx_rst_n] \
-  [bdc_ports_matching [all_inputs] {^gmii_rx_rst_n}]]
+# A reset that crosses into another domain only asserts a reset synchronizer there, or
+# sets the first flop of the synchronizer of a domain's up flag, and that domain releases
+# it on its own clock, so these inputs are not timed. The names are those of the register
+# in bdc_reset_sync and of the two synchronizers of a reset level (the mac transmitter's
+# view of the core reset, the time base's domain flags).
+set reset_sync_pins [get_pins -quiet \
+  {*rst_n_stage*/RESETN *u_core_sync.stage?0?*/D *u_up_sync.stage?0?*/D}]
+if {[llength $reset_sync_pins] > 0} {
+  set_false_path -to $reset_sync_pins
+}
