@@ -548,13 +548,15 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The figures below were measured by ``make pnr`` with the flow of this
-document, on the tree of the commit given beside each unit (``PNR_THREADS=2``
-on commit 068ebb0, ``PNR_THREADS=3`` on commits 3e1c5a3 and ffa386b). Slack
-is in picoseconds, the worst over the clocks of the unit (the core clock, the
-GMII clocks and their virtual copies). Area is the flow's design area,
-without fill cells.
+document, on the tree of the commit given beside each unit. Slack is in
+picoseconds, the worst over the clocks of the unit (the core clock, the GMII
+clocks and their virtual copies). Area is the flow's design area, without
+fill cells. The first table holds the runs under the present constraints,
+with ``PNR_THREADS=3``. The trees of commits e27b220 and b35c40c differ only
+in the tag allocator's utilization, and that of commit 8d26810 only in the
+output delays of the time base's receive counts.
 
-.. list-table:: Units, measured by ``make pnr``
+.. list-table:: Units under the present constraints, measured by ``make pnr``
    :header-rows: 1
    :widths: 18 12 10 10 10 10 10 20
 
@@ -566,22 +568,137 @@ without fill cells.
      - Hold BC
      - DRC, unrouted
      - Result
-   * - ``bdc_mac`` (068ebb0)
+   * - ``bdc_mac`` (e27b220)
      - 5,265 µm² (62 %)
-     - +140.7 (``clk``)
-     - +27.2 (``clk``)
-     - +495.7 (``clk``)
-     - +17.1 (``clk``)
+     - +122.5 (``clk``)
+     - +45.1 (``clk``)
+     - +505.4 (``clk``)
+     - +17.2 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_timebase`` (068ebb0)
-     - 8,977 µm² (61 %)
-     - +59.1 (``clk``)
-     - +37.5 (``clk``)
-     - +640.6 (``clk_ports``)
-     - +14.5 (``clk``)
+   * - ``bdc_servo`` (e27b220)
+     - 1,148 µm² (64 %)
+     - −182.5 (``clk_ports``)
+     - −53.5 (``clk_ports``)
+     - −146.4 (``clk_ports``)
+     - −124.2 (``clk_ports``)
+     - 0, 0
+     - fail
+   * - ``bdc_sync_io`` (e27b220)
+     - 4,352 µm² (58 %)
+     - +72.3 (``clk``)
+     - +29.0 (``clk``)
+     - +439.1 (``clk``)
+     - +16.6 (``clk``)
      - 0, 0
      - pass
+   * - ``bdc_return_pieces`` (e27b220)
+     - 3,733 µm² (48 %)
+     - +68.1 (``clk``)
+     - +24.2 (``clk``)
+     - +461.8 (``clk``)
+     - +18.0 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_redundancy_gate`` (e27b220)
+     - 512 µm² (70 %)
+     - −239.0 (``clk_ports``)
+     - −16.5 (``clk_ports``)
+     - −163.9 (``clk_ports``)
+     - −94.8 (``clk_ports``)
+     - 0, 0
+     - fail
+   * - ``bdc_dc_engine_alloc`` (b35c40c)
+     - 121 µm² (65 %)
+     - −293.6 (``clk_ports``)
+     - +61.1 (``clk_ports``)
+     - −177.8 (``clk_ports``)
+     - +0.8 (``clk_ports``)
+     - 0, 0
+     - fail
+   * - ``bdc_regs_sync`` (e27b220)
+     - 643 µm² (56 %)
+     - +295.2 (``clk``)
+     - +34.7 (``clk``)
+     - +617.4 (``clk``)
+     - +22.8 (``clk_ports``)
+     - 0, 0
+     - pass
+   * - ``bdc_regs_red`` (e27b220)
+     - 75 µm² (55 %)
+     - +516.0 (``clk_ports``)
+     - +40.8 (``clk``)
+     - +781.7 (``clk_ports``)
+     - +21.8 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_regs_servo`` (e27b220)
+     - 268 µm² (56 %)
+     - +444.0 (``clk_ports``)
+     - +32.3 (``clk``)
+     - +693.4 (``clk``)
+     - +20.9 (``clk_ports``)
+     - 0, 0
+     - pass
+   * - ``bdc_regs_dc`` (e27b220)
+     - 199 µm² (62 %)
+     - −141.5 (``clk_ports``)
+     - −57.1 (``clk_ports``)
+     - −116.8 (``clk_ports``)
+     - −75.1 (``clk_ports``)
+     - 0, 0
+     - fail
+   * - ``bdc_regs_dma`` (e27b220)
+     - 275 µm² (55 %)
+     - +384.1 (``clk_ports``)
+     - +33.6 (``clk``)
+     - +661.9 (``clk``)
+     - +21.0 (``clk_ports``)
+     - 0, 0
+     - pass
+
+The unit reset is timed in every run above. Its recovery and removal at the
+unit ports met in each, with the removal of the servo's register group, for
+example, 20.7 ps inside its limit at ``BC``.
+
+The servo, the redundancy gate, the DC register group and the tag allocator
+route with no violation but miss setup on a path from an input port straight
+to an output port, which the half cycle of each side leaves no time:
+``settings`` to ``status`` in the servo (−182.5 ps at ``WC``),
+``dma_frame_valid`` to ``gate_commit_valid`` in the redundancy gate
+(−239.0 ps), ``access_word`` to ``entry_index`` in the DC register group
+(−141.5 ps) and ``req_valid`` to ``tracker_req`` in the tag allocator
+(−293.6 ps). The same paths miss in ``make synth-units``. They are handed
+back to the designers of these units. In the servo and the redundancy gate
+the second hold repair also stopped at its share of buffers (2,579 and
+1,369), so their outputs stay 124.2 and 94.8 ps short of hold at ``BC``,
+which the settings of the register groups (below) were not tried on.
+
+The first runs of the four register groups and of the tag allocator, at a
+core utilization of 40 % and a buffer share of 60 %, missed hold at ``BC`` on
+their outputs by 107 to 127 ps. The second hold repair stopped at its share
+and then found the rows full. The tag allocator also had more pins than the
+edge of its die held, at 40 % and at 20 %. These units now have a core
+utilization of 20 % (12 % for the tag allocator) and a buffer share of 100 %.
+
+The second table holds earlier runs under the constraints before the present
+ones, which false-pathed every unit reset, left the clock crossings unbounded
+and gave the GMII pins 2.0 ns output setup and receive delays of 5.5 and
+0.5 ns. Its figures are not sign-off under the present constraints, and these
+units were not laid out again.
+
+.. list-table:: Units under the earlier constraints, measured by ``make pnr``
+   :header-rows: 1
+   :widths: 18 12 10 10 10 10 10 20
+
+   * - Unit
+     - Area (utilization)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC, unrouted
+     - Result
    * - ``bdc_tx_mux`` (068ebb0)
      - not reached
      - −196.2 (``clk_ports``), worst setup at the clock tree step
@@ -758,20 +875,12 @@ default of every second track. The placer asked for a perimeter of
 second run, on the tree of commit ffa386b, passes with its smallest margin in
 hold at ``BC`` between its registers (+16.3 ps).
 
-The return processor, tag tracker, scheduler, redundancy manager and DC
-engine were not laid out on the present tree, and the transmit mux was not
-run again. They stay in ``PNR_UNITS``, so ``make pnr``
-runs them, and the block's layout is not signed off until they pass.
-
-The three runs of the MAC before the present config missed hold at ``BC``:
-with the ports on the real clock and a 20 ps hold margin (hold ``BC``
-−17.9 ps on ``clk``), with the virtual clocks set but not following the tree
-and an 80 ps margin (−8.6 ps), and with them following the tree and a 40 ps
-margin (−8.6 ps). In each, the flow's hold repair had stopped at its buffer
-limit. The first run of the time base, with the
-virtual clocks following the tree but without ``syn/bdc_hold.tcl``, missed
-hold at ``BC`` by 13.3 ps on ``clk``, between the two stages of a
-synchronizer, for the same reason.
+The receive buffer, the image memory, the transmit mux, the return processor,
+the tag tracker, the frame builder, the scheduler, the image port, the
+register unit, the DMA, the redundancy manager and the DC engine were not
+laid out under the present constraints. They stay in ``PNR_UNITS``, so
+``make pnr`` runs them, and the block's layout is not signed off until they
+pass.
 
 Equivalence
 -----------
