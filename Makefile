@@ -45,6 +45,8 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign
 VERILATOR_JOBS := 2
 VERILATOR_ERROR_PATTERN := ^%(Error|Fatal)|Assertion failed
 KNOWN_FAILURES := dv/known_failures.txt
+# a listed run is known only where every failure line of its log matches its row
+KNOWN_CHECK := dv/bdc_known_failure.py
 # A run that prints more than this is cut off and fails, so that a design stuck in an
 # assertion loop cannot fill the disk.
 LOG_LIMIT := 20000000
@@ -186,8 +188,9 @@ $(BUILD)/test/%/verilator/built: FORCE
 	then find $(@D) -mindepth 1 ! -name sim -delete; touch $@; \
 	else cat $(BUILD)/test/$*.verilator.build.log || true; fi
 
-# pass needs exit status 0, a PASS line, and no error or FAIL line; a listed test counts as
-# known only once it ran to an error or FAIL line, so a build that fails still fails
+# pass needs exit status 0, a PASS line, and no error or FAIL line; a listed run counts as
+# known only once it ran to an error or FAIL line and every such line is its recorded
+# failure, so a build that fails, or a listed test that fails in another way, still fails
 .SECONDEXPANSION:
 $(BUILD)/test/%.result: $$(call verilator_build,$$*) FORCE
 	@test=$(call test_of,$*); sim=$(call sim_of,$*); seed=$(call seed_of,$*); \
@@ -212,7 +215,8 @@ $(BUILD)/test/%.result: $$(call verilator_build,$$*) FORCE
 	if [ "$$(cat $$log.rc)" = 124 ]; then echo "FAIL stopped at the limit of $(TEST_TIME_LIMIT) s" >> $$log; fi; \
 	if [ "$$(cat $$log.rc)" = 0 ] && grep -q '^PASS' $$log && ! grep -Eq "$$pattern|^FAIL" $$log; \
 	then status=pass; \
-	elif grep -Eq "$$pattern|^FAIL" $$log && grep -Eq "^$$test( |$$)" $(KNOWN_FAILURES); \
+	elif grep -Eq "$$pattern|^FAIL" $$log && \
+	  $(PYTHON) $(KNOWN_CHECK) $(KNOWN_FAILURES) $$test $$sim $$seed $$log "$$pattern" >> $$log; \
 	then status=known; \
 	else status=fail; fi; \
 	echo "$$status $$test $$sim seed $$seed" > $@

@@ -3,9 +3,10 @@ Known issues
 
 This list holds every feature not yet built, every test that fails, every
 target not yet met or measured and every weakness found by a probe or by
-reading, a line and a reason each. A failing test stays in the suite and is
-also listed in ``dv/known_failures.txt``, where it is reported without failing
-``make test``.
+reading, a line and a reason each. A failing test stays in the suite and each
+of its failing runs is also listed in ``dv/known_failures.txt`` by test,
+simulator and seed with its recorded failure, where it is reported without
+failing ``make test`` as long as it fails in that way alone.
 
 Features not built
 ------------------
@@ -104,14 +105,6 @@ as passing once they pass.
 
    * - Test
      - Reason
-   * - ``top_d13_heal_p_quiet``
-     - Failed on seed 1 under the four-state simulator before the acyclic
-       arbiter kept the port left out of a healed mode free after t0: a
-       60-byte engine frame started on P 128 ns after t0 and before the
-       last S copy of broken mode had passed node 2, node 2 discarded one
-       frame, ``RED_BREAKS`` and ``RED_HEALS`` read 2 and the healing
-       measurement failed with reason 3. Not yet run to its end with that
-       mend.
    * - ``top_d15_step_idle``
      - Failed on seed 1 under the four-state simulator before the manager
        took no idle time across a step: ``RETURNING`` was read 7.6 µs after

@@ -149,9 +149,10 @@ longest top-level tests (the DC measurements, which span the DC engine's
 the four-state simulator only, which runs this testbench 10 to 15 times
 faster than the Verilator build, and `make ci` starts them first. A run still
 going after 90 minutes of wall time is stopped and fails. `.ci/run` installs what the flow needs and runs the same
-command. A test that is known to fail is listed with its reason in
-`dv/known_failures.txt`. It still runs and is reported, but does not fail
-`make test`. Outside CI, `make model` runs the protocol models, `make synth`
+command. A run that is known to fail is listed in `dv/known_failures.txt`
+by test, simulator and seed, with its recorded failure and its reason. It
+still runs and is reported, and it does not fail `make test` as long as every
+failure line of its log matches the recorded failure. Outside CI, `make model` runs the protocol models, `make synth`
 and `make synth-units` the synthesis runs, `make pnr` the layout,
 `make equivalence` the proof of each routed netlist against its RTL, and
 `make gate-level` the block's netlist from unknown state. The block has about
