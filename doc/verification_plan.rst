@@ -1650,7 +1650,7 @@ protocol", Models.
 Mutants
 -------
 
-``make mutants``, a step of ``make ci``, runs the 30 rows of the mutant table
+``make mutants``, a step of ``make ci``, runs the 32 rows of the mutant table
 (``dv/mutants/bdc_mutants.csv``) as the README of ``dv/mutants`` describes.
 Rows 7 and 21 survive and are waived with their reasons in
 ``dv/mutants/bdc_mutant_waivers.txt``.
