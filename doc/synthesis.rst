@@ -447,7 +447,8 @@ The config follows the platform notes for ASAP7: the fakeram and fakeregfile
 macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, the slow (``WC``) and
 fast (``BC``) corners, each with the macros' libraries, ``MACRO_PLACE_HALO``
 of 2 µm and ``GDS_ALLOW_EMPTY`` for the macros. The core utilization is
-40 % (25 % for the receive buffer, 30 % for the register unit) and the
+40 % (25 % for the receive buffer, 30 % for the register unit, 20 % for the
+register groups outside it and 12 % for the tag allocator) and the
 placement density 0.60.
 
 Layout constraints
@@ -519,8 +520,9 @@ With the 50 ps uncertainty, most short paths between registers miss hold at
 the fast corner by a few picoseconds, and the GMII transmit outputs need
 about 430 ps of delay for their −500 ps minimum output delay. The flow's own
 repair after the clock tree stops at its default buffer limit with thousands of ends still missing. ``syn/bdc_hold.tcl``, run after the
-clock tree, repairs hold again with a limit of 60 % and ``HOLD_SLACK_MARGIN``
-of 20 ps. In the MAC this adds 12,774 buffers to the flow's 5,242, about a
+clock tree, repairs hold again with a share of buffers of
+``BDC_HOLD_BUFFER_PERCENT`` (60 %, and 100 % for the register groups and the
+tag allocator) and ``HOLD_SLACK_MARGIN`` of 20 ps. In the MAC this adds 12,774 buffers to the flow's 5,242, about a
 third of the unit's cell area. The margin, the uncertainty and the port
 delays are not lowered to save them.
 
@@ -658,8 +660,8 @@ output delays of the time base's receive counts.
      - pass
 
 The unit reset is timed in every run above. Its recovery and removal at the
-unit ports met in each, with the removal of the servo's register group, for
-example, 20.7 ps inside its limit at ``BC``.
+unit ports met in each (the removal of the DC register group, for example,
+with 20.7 ps to spare at ``BC``).
 
 The servo, the redundancy gate, the DC register group and the tag allocator
 route with no violation but miss setup on a path from an input port straight
@@ -684,8 +686,9 @@ utilization of 20 % (12 % for the tag allocator) and a buffer share of 100 %.
 The second table holds earlier runs under the constraints before the present
 ones, which false-pathed every unit reset, left the clock crossings unbounded
 and gave the GMII pins 2.0 ns output setup and receive delays of 5.5 and
-0.5 ns. Its figures are not sign-off under the present constraints, and these
-units were not laid out again.
+0.5 ns, with ``PNR_THREADS=2`` on commit 068ebb0 and 3 on commits 3e1c5a3
+and ffa386b. Its figures are not sign-off under the present constraints, and
+these units were not laid out again.
 
 .. list-table:: Units under the earlier constraints, measured by ``make pnr``
    :header-rows: 1
@@ -901,10 +904,19 @@ run that reaches its wall budget fails.
    * - Unit
      - Result
    * - ``bdc_mac``
-     - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk``, ``gmii_rx_clk``
+     - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk``, ``gmii_rx_clk``,
+       routed netlist of commit e27b220
    * - ``bdc_timebase``
      - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk`` and the four
-       bits of ``gmii_rx_clk``
+       bits of ``gmii_rx_clk``, routed netlist of commit 068ebb0
+   * - ``bdc_sync_io``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit e27b220
+   * - ``bdc_return_pieces``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit e27b220
+   * - ``bdc_regs_sync``, ``bdc_regs_red``, ``bdc_regs_servo``,
+       ``bdc_regs_dma``
+     - each proved equal (exit 0), clock ``clk``, routed netlists of commit
+       e27b220
    * - ``bdc_image_port``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3
    * - ``bdc_image_mem``
@@ -917,8 +929,8 @@ run that reaches its wall budget fails.
    * - ``bdc_regs``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit ffa386b
 
-The MAC and the time base were proved on the routed netlists of commit
-068ebb0. The image memory's netlist was proved although its layout fails
+Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commit
+e27b220. The image memory's netlist was proved although its layout fails
 timing, because it routed without a violation. The netlists of the other
 units that did not pass ``make pnr`` were not proved.
 
