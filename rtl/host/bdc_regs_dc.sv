@@ -165,13 +165,13 @@ module bdc_regs_dc #(
   logic       beyond;
 
   assign beyond = bdc_pkg::NODE_W'(access_word[9:2]) >= node_count;
-  assign entry_index = access_word[9:2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_busy_q <= 1'b0;
       field_q <= '0;
       entry_valid <= 1'b0;
+      entry_index <= '0;
       window_done <= 1'b0;
       window_rdata <= '0;
       window_error <= 1'b0;
@@ -188,6 +188,7 @@ module bdc_regs_dc #(
         end else begin
           window_busy_q <= 1'b1;
           entry_valid <= 1'b1;
+          entry_index <= access_word[9:2];
           field_q <= access_word[1:0];
         end
       end
