@@ -139,7 +139,8 @@ status         out    ``status_t``                state and counters for the reg
 The type parameters default to ``bdc_servo_sample_t``, ``bdc_servo_ctrl_t``,
 ``bdc_servo_status_t`` and ``bdc_time_ctrl_t``. The servo never asserts
 ``load``. ``time_ctrl`` comes straight from registers, and the status from
-registers through at most one gate.
+registers through at most one gate, so no input reaches an output in the
+same cycle. ``settling`` follows ``enable`` one cycle later.
 
 Settings
 ~~~~~~~~

@@ -534,6 +534,7 @@ module bdc_servo #(
 
   // status
   logic           running;
+  logic           settling;
   logic           locked;
   logic           stepped;
   logic    [31:0] samples;
@@ -544,6 +545,7 @@ module bdc_servo #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running     <= 1'b0;
+      settling    <= 1'b0;
       locked      <= 1'b0;
       stepped     <= 1'b0;
       samples     <= '0;
@@ -556,6 +558,7 @@ module bdc_servo #(
       end else if (accepted) begin
         running <= 1'b1;
       end
+      settling <= settings.enable && (fresh || depth != HistoryFull);
       if (!settings.enable || holding || step_now) begin
         locked <= 1'b0;
       end else if (rate_sum_valid) begin
@@ -585,7 +588,7 @@ module bdc_servo #(
     status            = '0;
     status.running    = running;
     status.holding    = holding_q;
-    status.settling   = settings.enable && (fresh || depth != HistoryFull);
+    status.settling   = settling;
     status.locked     = locked;
     status.stepped    = stepped;
     status.step_event = time_ctrl.step;
