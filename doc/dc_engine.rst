@@ -48,7 +48,9 @@ asynchronous reset ``rst_n``.
        return processor
    * - ``bdc_dc_engine_alloc``
      - arbiter of the tracker's allocation port: builder, DC engine, then the
-       reserved tag that the acyclic gate holds for the DMA
+       reserved tag that the acyclic gate holds for the DMA. The grant, the
+       request to the tracker and the response each pass a register, which
+       adds three cycles to an allocation.
 
 Measurement
 -----------

@@ -1,5 +1,6 @@
 module bdc_dc_engine_alloc #(
     parameter type alloc_req_t = bdc_pkg::bdc_tag_alloc_req_t,
+    parameter type alloc_rsp_t = bdc_pkg::bdc_tag_alloc_rsp_t,
     parameter int unsigned REQUESTERS = 3,
     localparam int unsigned OwnerW = $clog2(REQUESTERS)
 ) (
@@ -8,21 +9,31 @@ module bdc_dc_engine_alloc #(
     // requesters, the lowest index first
     input  logic [REQUESTERS-1:0] req_valid,
     output logic [REQUESTERS-1:0] req_ready,
-    input  alloc_req_t            req       [REQUESTERS],
-    // the response itself goes to every requester from the tracker
+    input  alloc_req_t            req              [REQUESTERS],
+    // the response goes to every requester, with the valid of its owner
     output logic [REQUESTERS-1:0] rsp_valid,
+    output alloc_rsp_t            rsp,
     // tracker, one request outstanding
     output logic                  tracker_valid,
     input  logic                  tracker_ready,
     output alloc_req_t            tracker_req,
-    input  logic                  tracker_rsp_valid
+    input  logic                  tracker_rsp_valid,
+    input  alloc_rsp_t            tracker_rsp
 );
 
-  logic              busy_q;
-  logic [OwnerW-1:0] owner_q;
-  logic [OwnerW-1:0] pick;
-  logic              any;
+  // Every output comes from a register, because each port meets another unit
+  // with half of the cycle. The grant is picked from the valids of one cycle
+  // and offered as ready in the next, where a held request still waits.
+  logic [REQUESTERS-1:0] grant_q;
+  logic                  pending_q;
+  logic                  busy_q;
+  logic [    OwnerW-1:0] owner_q;
+  logic [    OwnerW-1:0] pick;
+  logic                  any;
+  logic                  idle;
+  logic                  taken;
 
+  // priority pick
   always_comb begin
     pick = '0;
     any = 1'b0;
@@ -34,31 +45,51 @@ module bdc_dc_engine_alloc #(
     end
   end
 
-  assign tracker_valid = !busy_q && any;
-  assign tracker_req = 32'(pick) < REQUESTERS ? req[pick] : req[0];
-
-  always_comb begin
-    req_ready = '0;
-    req_ready[pick] = !busy_q && any && tracker_ready;
-  end
+  assign idle = grant_q == '0 && !pending_q && !busy_q;
+  assign taken = (grant_q & req_valid) != '0;
+  assign req_ready = grant_q;
+  assign tracker_valid = pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      grant_q <= '0;
+      pending_q <= 1'b0;
       busy_q <= 1'b0;
       owner_q <= '0;
+      tracker_req <= '0;
     end else begin
-      if (tracker_valid && tracker_ready) begin
-        busy_q <= 1'b1;
+      if (idle && any) begin
+        grant_q <= REQUESTERS'(1) << pick;
         owner_q <= pick;
-      end else if (tracker_rsp_valid) begin
+      end else begin
+        grant_q <= '0;
+      end
+      if (taken) begin
+        pending_q <= 1'b1;
+        tracker_req <= req[owner_q];
+      end
+      if (pending_q && tracker_ready) begin
+        pending_q <= 1'b0;
+        busy_q <= 1'b1;
+      end
+      if (tracker_rsp_valid) begin
         busy_q <= 1'b0;
       end
     end
   end
 
-  always_comb begin
-    rsp_valid = '0;
-    rsp_valid[owner_q] = tracker_rsp_valid;
+  // response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid <= '0;
+      rsp <= '0;
+    end else begin
+      rsp_valid <= '0;
+      if (tracker_rsp_valid) begin
+        rsp_valid[owner_q] <= 1'b1;
+        rsp <= tracker_rsp;
+      end
+    end
   end
 
 `ifndef SYNTHESIS

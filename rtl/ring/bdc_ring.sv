@@ -255,6 +255,7 @@ module bdc_ring #(
   bdc_tag_alloc_req_t                         tag_req;
   logic                                       tag_rsp_valid;
   bdc_tag_alloc_rsp_t                         tag_rsp;
+  bdc_tag_alloc_rsp_t                         alloc_rsp;
   logic                                       builder_tag_valid;
   logic                                       builder_tag_ready;
   bdc_tag_alloc_req_t                         builder_tag;
@@ -330,7 +331,7 @@ module bdc_ring #(
       .tag_req_ready     (builder_tag_ready),
       .tag_req           (builder_tag),
       .tag_rsp_valid     (builder_tag_rsp_valid),
-      .tag_rsp           (tag_rsp),
+      .tag_rsp           (alloc_rsp),
       .table_read_valid  (build_read_valid),
       .table_read_ready  (build_read_ready),
       .table_read        (build_read),
@@ -1000,7 +1001,7 @@ module bdc_ring #(
       .tag_req_ready   (engine_tag_ready),
       .tag_req         (engine_tag),
       .tag_rsp_valid   (engine_tag_rsp_valid),
-      .tag_rsp         (tag_rsp),
+      .tag_rsp         (alloc_rsp),
       .gate_valid      (dc_frame_valid),
       .gate_ready      (dc_frame_ready),
       .gate_frame      (dc_frame),
@@ -1062,10 +1063,11 @@ module bdc_ring #(
   assign builder_tag_rsp_valid = alloc_rsp_valid[0];
   assign engine_tag_rsp_valid = alloc_rsp_valid[1];
   assign red_alloc_rsp_valid = alloc_rsp_valid[2];
-  assign red_alloc_rsp = tag_rsp;
+  assign red_alloc_rsp = alloc_rsp;
 
   bdc_dc_engine_alloc #(
       .alloc_req_t(bdc_tag_alloc_req_t),
+      .alloc_rsp_t(bdc_tag_alloc_rsp_t),
       .REQUESTERS (3)
   ) u_alloc (
       .clk              (clk),
@@ -1074,10 +1076,12 @@ module bdc_ring #(
       .req_ready        (alloc_ready),
       .req              (alloc_req),
       .rsp_valid        (alloc_rsp_valid),
+      .rsp              (alloc_rsp),
       .tracker_valid    (tag_req_valid),
       .tracker_ready    (tag_req_ready),
       .tracker_req      (tag_req),
-      .tracker_rsp_valid(tag_rsp_valid)
+      .tracker_rsp_valid(tag_rsp_valid),
+      .tracker_rsp      (tag_rsp)
   );
 
   // the launch of each slot 0 frame is its fast-cycle boundary
