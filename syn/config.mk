@@ -47,10 +47,11 @@ export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
 # share of the unit's cells that the second hold repair may add as buffers
 export BDC_HOLD_BUFFER_PERCENT ?= 60
-# The register groups and the tag allocator drive nearly every output from a register,
-# and each such output needs about five hold buffers at the fast corner, more than 60 % of
-# these small units, so the repair may double them.
-ifneq ($(filter bdc_regs_sync bdc_regs_red bdc_regs_servo bdc_regs_dc bdc_regs_dma bdc_dc_engine_alloc,$(BDC_DESIGN)),)
+# The register groups, the tag allocator, the servo and the redundancy gate drive nearly
+# every output from a register, and each such output needs about five hold buffers at the
+# fast corner, more than 60 % of these small units, so the repair may double them.
+ifneq ($(filter bdc_regs_sync bdc_regs_red bdc_regs_servo bdc_regs_dc bdc_regs_dma bdc_dc_engine_alloc \
+  bdc_servo bdc_redundancy_gate,$(BDC_DESIGN)),)
 export BDC_HOLD_BUFFER_PERCENT = 100
 export CORE_UTILIZATION = 20
 endif
