@@ -24,7 +24,7 @@ module bdc_dc_engine_alloc #(
   // Every output comes from a register, because each port meets another unit
   // with half of the cycle. The grant is picked from the valids of one cycle
   // and offered as ready in the next, where a held request still waits.
-  logic [REQUESTERS-1:0] grant_q;
+  logic                  granted_q;
   logic                  pending_q;
   logic                  busy_q;
   logic [    OwnerW-1:0] owner_q;
@@ -45,28 +45,30 @@ module bdc_dc_engine_alloc #(
     end
   end
 
-  assign idle = grant_q == '0 && !pending_q && !busy_q;
-  assign taken = (grant_q & req_valid) != '0;
-  assign req_ready = grant_q;
+  assign idle = !granted_q && !pending_q && !busy_q;
+  assign taken = granted_q && req_valid[owner_q];
   assign tracker_valid = pending_q;
+
+  always_comb begin
+    req_ready = '0;
+    req_ready[owner_q] = granted_q;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grant_q <= '0;
+      granted_q <= 1'b0;
       pending_q <= 1'b0;
       busy_q <= 1'b0;
       owner_q <= '0;
       tracker_req <= '0;
     end else begin
+      granted_q <= idle && any;
       if (idle && any) begin
-        grant_q <= REQUESTERS'(1) << pick;
         owner_q <= pick;
-      end else begin
-        grant_q <= '0;
       end
       if (taken) begin
         pending_q <= 1'b1;
-        tracker_req <= req[owner_q];
+        tracker_req <= 32'(owner_q) < REQUESTERS ? req[owner_q] : req[0];
       end
       if (pending_q && tracker_ready) begin
         pending_q <= 1'b0;
