@@ -32,6 +32,8 @@ module bdc_dc_engine_alloc #(
   logic                  any;
   logic                  idle;
   logic                  taken;
+  logic [REQUESTERS-1:0] owner;
+  alloc_req_t            owner_req;
 
   // priority pick
   always_comb begin
@@ -45,14 +47,22 @@ module bdc_dc_engine_alloc #(
     end
   end
 
-  assign idle = !granted_q && !pending_q && !busy_q;
-  assign taken = granted_q && req_valid[owner_q];
-  assign tracker_valid = pending_q;
-
+  // owner decoded without an index, so that an owner past the last requester
+  // selects nothing
   always_comb begin
-    req_ready = '0;
-    req_ready[owner_q] = granted_q;
+    owner_req = '0;
+    for (int i = 0; i < REQUESTERS; i++) begin
+      owner[i] = 32'(owner_q) == i;
+      if (owner[i]) begin
+        owner_req = req[i];
+      end
+    end
   end
+
+  assign idle = !granted_q && !pending_q && !busy_q;
+  assign taken = granted_q && (owner & req_valid) != '0;
+  assign tracker_valid = pending_q;
+  assign req_ready = granted_q ? owner : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,7 +78,7 @@ module bdc_dc_engine_alloc #(
       end
       if (taken) begin
         pending_q <= 1'b1;
-        tracker_req <= 32'(owner_q) < REQUESTERS ? req[owner_q] : req[0];
+        tracker_req <= owner_req;
       end
       if (pending_q && tracker_ready) begin
         pending_q <= 1'b0;
@@ -86,9 +96,8 @@ module bdc_dc_engine_alloc #(
       rsp_valid <= '0;
       rsp <= '0;
     end else begin
-      rsp_valid <= '0;
+      rsp_valid <= tracker_rsp_valid ? owner : '0;
       if (tracker_rsp_valid) begin
-        rsp_valid[owner_q] <= 1'b1;
         rsp <= tracker_rsp;
       end
     end
