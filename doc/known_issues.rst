@@ -301,6 +301,18 @@ Targets
        redundancy gate by 81 ps and the common lint top by 126 ps, each on a
        path from an input port to an output port, which the unit constraints
        leave no time.
+   * - Layout of the redundancy gate
+     - Not met. ``bdc_redundancy_gate`` routes with no violation but misses
+       setup by 240.5 ps at ``WC`` and hold by 95.3 ps at ``BC`` (``make
+       pnr``, tree of commit d200d24, with the floorplan and hold buffer
+       share of the register groups). An earlier tree, at a core utilization
+       of 40 % and a share of 60 %, missed by 239.0 and 94.8 ps. The misses
+       are on paths from the transmit muxes' answers and the sources' valids
+       straight to the commit outputs, because a frame is committed in the
+       cycle in which the muxes answer open. The half cycle on each side of a
+       unit port leaves such a path no time, so the gate passes only with a
+       registered commit, which changes the handshake with the transmit
+       muxes, or in a layout of ``bdc_ring``, which was not run.
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
@@ -675,24 +687,27 @@ Weaknesses
        unit more setup at ``WC`` and more hold at ``BC`` than a neighbour on
        the same tree would (107 ps and 126 ps in the image memory). Hold at
        the fast corner with the 50 ps uncertainty takes about a third of the
-       MAC's and the time base's cell area in hold buffers. On the present
-       tree the image memory failed again with the same figures (−5.0 ps
-       setup and −109.3 ps hold at its outputs, −20.8 ps hold between its
-       flags), the frame builder left 1,231 router DRC violations at its 16
-       register file macros, and the image port, the DMA and the register
-       unit (at a core utilization of 30 %, after a first run that had more
-       pins than its die edge held) passed. The transmit mux and the receive
-       buffer (two runs, 249 and 919 router DRC violations) failed on an
-       earlier tree, and several units of ``PNR_UNITS`` were not laid out on
-       the present tree (see "Synthesis", Layout results).
+       MAC's and the time base's cell area in hold buffers. Under the present
+       constraints the register unit, the image port, the DMA, the servo,
+       the DC register group and the tag allocator pass on the tree of
+       commit f667909 or an earlier one with the same RTL, and the
+       redundancy gate fails (see Targets). Under the earlier constraints the
+       image memory failed twice with the same figures (−5.0 ps setup and
+       −109.3 ps hold at its outputs, −20.8 ps hold between its flags), the
+       frame builder left 1,231 router DRC violations at its 16 register
+       file macros, and the transmit mux and the receive buffer (two runs,
+       249 and 919 router DRC violations) failed. Several units of
+       ``PNR_UNITS`` were not laid out under the present constraints (see
+       "Synthesis", Layout results).
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
        ``control_rule: off``: registers are matched freely, and glitches on
        clocks and resets and the clock crossings are not checked by the proof.
-       The MAC and the time base (earlier tree), the image port, the DMA, the
-       register unit, and the image memory, whose layout fails timing, were
-       proved. The other units have no routed netlist that passed ``make
-       pnr``.
+       The MAC and the time base (earlier tree), the sync unit, the return
+       pieces, the register unit and the five register groups outside it, the
+       servo, the tag allocator, the image port, the DMA, and the image
+       memory, whose layout fails timing, were proved. The other units have
+       no routed netlist that passed ``make pnr``.
    * - Gate level
      - The block netlist of commit 3e1c5a3 ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``

@@ -154,10 +154,11 @@ The block figures below were measured by ``make synth`` on the tree of
 commit 3e1c5a3, which has every unit in the block. The unit figures of
 ``bdc_mac`` and the wrapper build were measured by ``make synth-units`` on
 the tree of commit f230a46, that of ``bdc_timebase`` on the tree of commit
-8d26810, and those of the servo, the sync
-unit, the register groups outside the register unit, the return pieces, the
-redundancy gate and the tag allocator of the DC engine on the tree of commit
-64ba0b8, whose RTL and unit constraints are the same. The other unit figures
+8d26810, those of the servo, the DC register group and the tag allocator of
+the DC engine on the tree of commit f667909, and those of the sync unit, the
+other register groups outside the register unit, the return pieces and the
+redundancy gate on the tree of commit 64ba0b8, whose RTL and unit
+constraints are the same. The other unit figures
 were measured on earlier trees and were not measured again. The units ``bdc_sched``, ``bdc_frame_builder``, ``bdc_image_mem``,
 ``bdc_image_port``, ``bdc_tx_mux``, ``bdc_redundancy`` and
 ``bdc_redundancy_gate`` were measured after the timing fixes described below.
@@ -226,10 +227,10 @@ The run took 12.6 minutes of wall time on a shared machine with
      - ``clk`` −41, ``gmii_tx_clk`` +3,780, ``gmii_rx_clk<i>`` +3,772 or more
    * - ``bdc_servo``
      - 723
-     - 4,572
-     - 952
-     - −30 ps, missed
-     - ``clk`` −78
+     - 4,554
+     - 953
+     - +11 ps, met
+     - ``clk`` −129
    * - ``bdc_sync_io``
      - 3,015
      - 17,880
@@ -285,11 +286,11 @@ The run took 12.6 minutes of wall time on a shared machine with
      - +8 ps, met
      - ``clk`` −169
    * - ``bdc_dc_engine_alloc``
-     - 23
-     - 149
-     - 3
-     - −173 ps, missed
-     - ``clk`` −215
+     - 91
+     - 549
+     - 139
+     - +379 ps, met
+     - ``clk`` +399
    * - ``bdc_regs``
      - 3,883
      - 23,983
@@ -315,11 +316,11 @@ The run took 12.6 minutes of wall time on a shared machine with
      - +262 ps, met
      - ``clk`` +222
    * - ``bdc_regs_dc``
-     - 65
-     - 400
-     - 96
-     - −1 ps, missed
-     - ``clk`` −72
+     - 68
+     - 415
+     - 104
+     - +420 ps, met
+     - ``clk`` +389
    * - ``bdc_regs_dma``
      - 101
      - 635
@@ -363,9 +364,6 @@ smaller misses follow on other paths of the same unit. The worst paths are:
 * ``bdc_redundancy_gate``: ``gate_rsp_valid`` to ``gate_commit_valid``,
   because a frame is committed on every port it leaves by in the cycle the
   answers come back.
-* ``bdc_servo``: ``settings`` to ``status``.
-* ``bdc_regs_dc``: ``access_word`` to ``entry_index``.
-* ``bdc_dc_engine_alloc``: ``req_valid`` to ``tracker_req``.
 * ``bdc_rx_buffer``: ``mac_word`` to ``read_ready``, and a register to
   ``forward_head`` that misses by 15 ps.
 * the wrapper build: the bypass of the FIFO from ``data_in`` to
@@ -409,6 +407,12 @@ The timing fixes behind the present figures are these.
   Both now pass a register. The acyclic arbiter asked the gates with a
   candidate chosen in the same cycle from its sources, and the candidate is
   now registered first, as is the check that its source still offers it.
+* The servo's ``settling`` status bit, the index of the DC node window of the
+  DC register group and every output of the tag allocator followed an input
+  within the cycle, which the half cycle on each side of a unit port leaves
+  no time for. Each now comes from a register. The allocator offers its
+  ready a cycle after it sees the valids and registers the request to the
+  tracker and the response, so an allocation takes three cycles longer.
 
 Layout
 ------
@@ -448,7 +452,8 @@ macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, the slow (``WC``) and
 fast (``BC``) corners, each with the macros' libraries, ``MACRO_PLACE_HALO``
 of 2 µm and ``GDS_ALLOW_EMPTY`` for the macros. The core utilization is
 40 % (25 % for the receive buffer, 30 % for the register unit, 20 % for the
-register groups outside it and 12 % for the tag allocator) and the
+register groups outside it, the servo and the redundancy gate, and 12 % for
+the tag allocator) and the
 placement density 0.60.
 
 Layout constraints
@@ -521,8 +526,8 @@ the fast corner by a few picoseconds, and the GMII transmit outputs need
 about 430 ps of delay for their −500 ps minimum output delay. The flow's own
 repair after the clock tree stops at its default buffer limit with thousands of ends still missing. ``syn/bdc_hold.tcl``, run after the
 clock tree, repairs hold again with a share of buffers of
-``BDC_HOLD_BUFFER_PERCENT`` (60 %, and 100 % for the register groups and the
-tag allocator) and ``HOLD_SLACK_MARGIN`` of 20 ps. In the MAC this adds 12,774 buffers to the flow's 5,242, about a
+``BDC_HOLD_BUFFER_PERCENT`` (60 %, and 100 % for the register groups, the
+tag allocator, the servo and the redundancy gate) and ``HOLD_SLACK_MARGIN`` of 20 ps. In the MAC this adds 12,774 buffers to the flow's 5,242, about a
 third of the unit's cell area. The margin, the uncertainty and the port
 delays are not lowered to save them.
 
@@ -554,9 +559,10 @@ document, on the tree of the commit given beside each unit. Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells. The first table holds the runs under the present constraints,
-with ``PNR_THREADS=3``. The trees of commits e27b220 and b35c40c differ only
-in the tag allocator's utilization, and that of commit 8d26810 only in the
-output delays of the time base's receive counts.
+with ``PNR_THREADS=3``. The tree of commit 8d26810 differs from that of
+commit e27b220 only in the output delays of the time base's receive counts.
+The servo and the redundancy gate were laid out with the floorplan and
+buffer share of the register groups.
 
 .. list-table:: Units under the present constraints, measured by ``make pnr``
    :header-rows: 1
@@ -578,14 +584,14 @@ output delays of the time base's receive counts.
      - +17.2 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_servo`` (e27b220)
-     - 1,148 µm² (64 %)
-     - −182.5 (``clk_ports``)
-     - −53.5 (``clk_ports``)
-     - −146.4 (``clk_ports``)
-     - −124.2 (``clk_ports``)
+   * - ``bdc_servo`` (d200d24)
+     - 1,130 µm² (31 %)
+     - +94.4 (``clk``)
+     - +24.8 (``clk``)
+     - +498.6 (``clk``)
+     - +15.1 (``clk``)
      - 0, 0
-     - fail
+     - pass
    * - ``bdc_sync_io`` (e27b220)
      - 4,352 µm² (58 %)
      - +72.3 (``clk``)
@@ -602,22 +608,22 @@ output delays of the time base's receive counts.
      - +18.0 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_redundancy_gate`` (e27b220)
-     - 512 µm² (70 %)
-     - −239.0 (``clk_ports``)
-     - −16.5 (``clk_ports``)
-     - −163.9 (``clk_ports``)
-     - −94.8 (``clk_ports``)
+   * - ``bdc_redundancy_gate`` (d200d24)
+     - 515 µm² (35 %)
+     - −240.5 (``clk_ports``)
+     - −17.6 (``clk_ports``)
+     - −160.2 (``clk_ports``)
+     - −95.3 (``clk_ports``)
      - 0, 0
      - fail
-   * - ``bdc_dc_engine_alloc`` (b35c40c)
-     - 121 µm² (65 %)
-     - −293.6 (``clk_ports``)
-     - +61.1 (``clk_ports``)
-     - −177.8 (``clk_ports``)
-     - +0.8 (``clk_ports``)
+   * - ``bdc_dc_engine_alloc`` (f667909)
+     - 289 µm² (39 %)
+     - +355.0 (``clk_ports``)
+     - +35.3 (``clk``)
+     - +708.4 (``clk_ports``)
+     - +18.7 (``clk_ports``)
      - 0, 0
-     - fail
+     - pass
    * - ``bdc_regs_sync`` (e27b220)
      - 643 µm² (56 %)
      - +295.2 (``clk``)
@@ -642,14 +648,14 @@ output delays of the time base's receive counts.
      - +20.9 (``clk_ports``)
      - 0, 0
      - pass
-   * - ``bdc_regs_dc`` (e27b220)
-     - 199 µm² (62 %)
-     - −141.5 (``clk_ports``)
-     - −57.1 (``clk_ports``)
-     - −116.8 (``clk_ports``)
-     - −75.1 (``clk_ports``)
+   * - ``bdc_regs_dc`` (3927872)
+     - 205 µm² (62 %)
+     - +429.5 (``clk_ports``)
+     - +26.6 (``clk``)
+     - +707.6 (``clk``)
+     - +20.1 (``clk``)
      - 0, 0
-     - fail
+     - pass
    * - ``bdc_regs_dma`` (e27b220)
      - 275 µm² (55 %)
      - +384.1 (``clk_ports``)
@@ -658,23 +664,59 @@ output delays of the time base's receive counts.
      - +21.0 (``clk_ports``)
      - 0, 0
      - pass
+   * - ``bdc_regs`` (f667909)
+     - 6,853 µm² (53 %)
+     - +64.4 (``clk``)
+     - +27.7 (``clk``)
+     - +440.7 (``clk``)
+     - +16.3 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_image_port`` (f667909)
+     - 4,713 µm² (63 %)
+     - +44.4 (``clk_ports``)
+     - +34.9 (``clk``)
+     - +482.8 (``clk``)
+     - +18.7 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_dma`` (f667909)
+     - 17,842 µm² (50 %)
+     - +22.3 (``clk``)
+     - +34.7 (``clk``)
+     - +412.7 (``clk``)
+     - +11.5 (``clk``)
+     - 0, 0
+     - pass
 
 The unit reset is timed in every run above. Its recovery and removal at the
 unit ports met in each (the removal of the DC register group, for example,
-with 20.7 ps to spare at ``BC``).
+with 29.2 ps to spare at ``BC``).
 
-The servo, the redundancy gate, the DC register group and the tag allocator
-route with no violation but miss setup on a path from an input port straight
-to an output port, which the half cycle of each side leaves no time:
-``settings`` to ``status`` in the servo (−182.5 ps at ``WC``),
-``dma_frame_valid`` to ``gate_commit_valid`` in the redundancy gate
-(−239.0 ps), ``access_word`` to ``entry_index`` in the DC register group
-(−141.5 ps) and ``req_valid`` to ``tracker_req`` in the tag allocator
-(−293.6 ps). The same paths miss in ``make synth-units``. They are handed
-back to the designers of these units. In the servo and the redundancy gate
-the second hold repair also stopped at its share of buffers (2,579 and
-1,369), so their outputs stay 124.2 and 94.8 ps short of hold at ``BC``,
-which the settings of the register groups (below) were not tried on.
+The servo, the DC register group and the tag allocator pass since each of
+their outputs comes from a register (see Results). The redundancy gate
+routes with no violation but misses at both corners on paths from an input
+port straight to an output port. The worst setup path runs from
+``gate_commit_ready`` to ``gate_commit_valid`` (−240.5 ps at ``WC``), and
+``gate_rsp_valid``, ``gate_rsp_open`` and the valids of the three sources
+reach the same outputs and ``dc_frame_ready`` and ``dma_frame_ready``. The
+commit is offered in the cycle in which both transmit muxes answer open,
+because a cyclic start after that cycle would make the answer stale, so a
+register on this path would change the handshake with the muxes. With an
+input delay and an output delay of 1,041.5 ps each and 50 ps of
+uncertainty, such a path misses by 50 ps before any cell, even with the
+same clock latency at both ends, and no layout setting can close it. The hold misses at ``BC`` (−95.3 ps, from
+``asked_q`` to ``dc_frame_ready``) are on the same outputs. The hold repair
+left 52 ends unpadded there, because padding would take setup slack that
+those ends do not have. The gate sits in ``bdc_ring``, which holds the
+receive buffers and the frame builder and is not laid out whole, so the gate
+is listed in "Known issues" with these figures.
+
+The register unit has 4,418 pins, more than the 4,132 that the edge of its
+die at a core utilization of 40 % holds with a pin on every second track, so
+it is laid out at 30 %. The register unit, the image port and the DMA pass
+with their smallest margins in hold at ``BC`` between their registers
+(+16.3, +18.7 and +11.5 ps).
 
 The first runs of the four register groups and of the tag allocator, at a
 core utilization of 40 % and a buffer share of 60 %, missed hold at ``BC`` on
@@ -686,9 +728,9 @@ utilization of 20 % (12 % for the tag allocator) and a buffer share of 100 %.
 The second table holds earlier runs under the constraints before the present
 ones, which false-pathed every unit reset, left the clock crossings unbounded
 and gave the GMII pins 2.0 ns output setup and receive delays of 5.5 and
-0.5 ns, with ``PNR_THREADS=2`` on commit 068ebb0 and 3 on commits 3e1c5a3
-and ffa386b. Its figures are not sign-off under the present constraints, and
-these units were not laid out again.
+0.5 ns, with ``PNR_THREADS=2`` on commit 068ebb0 and 3 on commit 3e1c5a3.
+Its figures are not sign-off under the present constraints, and these units
+were not laid out again.
 
 .. list-table:: Units under the earlier constraints, measured by ``make pnr``
    :header-rows: 1
@@ -750,38 +792,6 @@ these units were not laid out again.
      - −109.3 (``clk_ports``)
      - 0, 0
      - fail
-   * - ``bdc_image_port`` (3e1c5a3)
-     - 4,658 µm² (62 %)
-     - +17.9 (``clk_ports``)
-     - +33.9 (``clk``)
-     - +514.1 (``clk``)
-     - +18.6 (``clk``)
-     - 0, 0
-     - pass
-   * - ``bdc_dma`` (3e1c5a3)
-     - 17,768 µm² (50 %)
-     - +7.7 (``clk_ports``)
-     - +26.0 (``clk``)
-     - +408.0 (``clk``)
-     - +8.1 (``clk``)
-     - 0, 0
-     - pass
-   * - ``bdc_regs`` (3e1c5a3)
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - fail
-   * - ``bdc_regs`` (ffa386b, core utilization 30 %)
-     - 6,825 µm² (53 %)
-     - +37.5 (``clk_ports``)
-     - +27.2 (``clk``)
-     - +447.9 (``clk``)
-     - +16.3 (``clk``)
-     - 0, 0
-     - pass
 
 The transmit mux stopped in the clock tree step. Its worst setup path there,
 −196.2 ps, runs from the input ``launch_valid`` to the output
@@ -864,24 +874,9 @@ of the config allows. The extraction of the final report refused the shorts,
 so the run has no timing after routing. A wider halo for the macros is the
 next step. It was not run.
 
-The image port and the DMA pass. The smallest margins of the image port are
-setup at ``WC`` on its outputs (+17.9 ps) and hold at ``BC`` between its
-registers (+18.6 ps), and those of the DMA setup at ``WC`` on its outputs
-(+7.7 ps) and between its registers (+8.8 ps) and hold at ``BC`` between its
-registers (+8.1 ps).
-
-The first run of the register unit stopped at pin placement. It has 4,418
-pins, and the die that a core utilization of 40 % gives it (100.7 µm on a
-side, a perimeter of 402.7 µm) has room for 4,132 pins at the placer's
-default of every second track. The placer asked for a perimeter of
-424.1 µm. The config now gives this unit a core utilization of 30 %, and the
-second run, on the tree of commit ffa386b, passes with its smallest margin in
-hold at ``BC`` between its registers (+16.3 ps).
-
 The receive buffer, the image memory, the transmit mux, the return processor,
-the tag tracker, the frame builder, the scheduler, the image port, the
-register unit, the DMA, the redundancy manager and the DC engine were not
-laid out under the present constraints. They stay in ``PNR_UNITS``, so
+the tag tracker, the frame builder, the scheduler, the redundancy manager
+and the DC engine were not laid out under the present constraints. They stay in ``PNR_UNITS``, so
 ``make pnr`` runs them, and the block's layout is not signed off until they
 pass.
 
@@ -913,25 +908,29 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clock ``clk``, routed netlist of commit e27b220
    * - ``bdc_return_pieces``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit e27b220
+   * - ``bdc_servo``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit d200d24
+   * - ``bdc_regs_dc``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 3927872
+   * - ``bdc_dc_engine_alloc``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_regs_sync``, ``bdc_regs_red``, ``bdc_regs_servo``,
        ``bdc_regs_dma``
      - each proved equal (exit 0), clock ``clk``, routed netlists of commit
        e27b220
    * - ``bdc_image_port``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_image_mem``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3,
        whose layout fails timing
    * - ``bdc_dma``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3
-       against the RTL of commit ffa386b, whose DMA differs from that of
-       commit 3e1c5a3 only in the package
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_regs``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit ffa386b
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
 
-Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commit
-e27b220. The image memory's netlist was proved although its layout fails
-timing, because it routed without a violation. The netlists of the other
+Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
+e27b220, 3927872, d200d24 and f667909. The image memory's netlist was proved
+although its layout fails timing, because it routed without a violation. The netlists of the other
 units that did not pass ``make pnr`` were not proved.
 
 Gate level

@@ -111,8 +111,8 @@ fully built, and "Known issues" lists failing tests.
 | Single breaks on a 256-node ring whose table needs pieces (segments 18, 162 and 202) | no cycle flagged, the next cycle complete, position after 0.59, 0.79 and 1.05 cycles, with 3, 6 and 6 pieces forwarded | 1 cycle, position within 2 cycles | `make test TEST="top_break_pieces_long_1 top_break_pieces_long_2 top_break_pieces_long_3"` (four-state, seed 1) |
 | Break sweep with healing on that ring, six breaks | at most 1 cycle flagged per break, none passed as good, the next cycle complete after every break, no cycle lost at healing; position within 2.02 cycles at worst, read every 2 µs, and one break counted that was not applied (the test fails, see "Known issues") | as above | `make test TEST=top_break_sweep_pieces` (four-state, seed 1) |
 | Block synthesis at the slow corner, every unit in it | 788,334 cells, 189,984 registers, 398,253 µm²; the estimate of the layout misses 2,083 ps by 21 ps, on the transmit mux's launch time difference; the netlist before buffering is −1,675 ps, on a frame builder's unbuffered macro write address. Tree of commit 3e1c5a3 | 480 MHz | `make synth` |
-| Layout unit by unit, slow and fast corner | the MAC and the time base pass (earlier tree); the transmit mux (−196.2 ps setup from input to output) and the receive buffer (249 and 919 router DRC violations in two runs) fail (earlier tree); on the present tree the image memory fails again (−5.0 ps setup, −109.3 ps hold at its outputs, −20.8 ps hold between registers), the frame builder leaves 1,231 router DRC violations at its macros, and the image port, the DMA and the register unit pass; the other units are not laid out on the present tree | every net routed, no router DRC violation, no negative slack | `make pnr` |
-| Routed netlists against the RTL | the MAC and the time base (earlier tree), the image port, the DMA, the register unit and the image memory proved equal, with registers matched freely and crossings and clock glitches not checked | each routed netlist proved | `make equivalence` |
+| Layout unit by unit, slow and fast corner | under the present constraints the register unit, the image port, the DMA, the servo, the DC register group and the tag allocator pass (present RTL), as do the MAC, the sync unit, the return pieces and the other register groups (earlier tree); the redundancy gate misses setup by 240.5 ps and hold by 95.3 ps on paths from input to output; under earlier constraints the transmit mux and the receive buffer failed, the image memory missed by −5.0 ps setup and −109.3 ps hold at its outputs, and the frame builder left 1,231 router DRC violations at its macros; the other units are not laid out under the present constraints | every net routed, no router DRC violation, no negative slack | `make pnr` |
+| Routed netlists against the RTL | the register unit, the image port, the DMA, the servo, the DC register group and the tag allocator (present RTL), the MAC, the time base, the sync unit, the return pieces, the other register groups and the image memory (earlier trees) proved equal, with registers matched freely and crossings and clock glitches not checked | each routed netlist proved | `make equivalence` |
 | Block netlist from unknown state, four-state simulator | `top_smoke` passes with every control output known after reset, and `top_launch` passes with 396 frames on both rings at once (netlist of commit 3e1c5a3, 2.3 GB); `top_loop` and `top_loop1` passed on an earlier netlist | one test with frames on both rings | `make gate-level` |
 | Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) and cover points | 97.60 % of line points and 97.13 % of branch points, 37 of 37 cover points hit by a passing run (`.ci/run` on the tree before the sync pulse change was taken back) | 90 % each, every cover point hit | `make ci`, coverage step |
 
