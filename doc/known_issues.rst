@@ -193,10 +193,10 @@ as passing once they pass.
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
        queue full, all six enables of ring 0 are accepted after 16 to 107
-       refusals while the ring drains. Two acyclic frames of ring 0 end
-       21 ns and 29 ns inside the guard band before the cyclic launches at
-       1,867.0 µs and 2,037.0 µs (the sixth enable is at 1,980.3 µs). The
-       gate's next launch at those points has not been traced.
+       refusals while the ring drains. An acyclic frame of ring 0 ends 21 ns
+       inside the guard band before the cyclic launch at 2,037.0 µs (the
+       sixth enable is at 1,980.3 µs). The gate's next launch at that point
+       has not been traced.
    * - ``top_heal_reversed``
      - Fails on seed 1 under the four-state simulator since the node checks
        derived from the specification ("Verification plan", Expectations
