@@ -120,11 +120,11 @@ as passing once they pass.
        0x00030000 where the test expects broken with a position. Not
        traced.
    * - ``top_break_reversed``
-     - Fails on seed 1 under the four-state simulator with one failure in
-       56,655 checks: after the break while reversed, node 1's ``DELAY`` is
-       416.727 ns against its path from P of 407.102 ns, the bias of d_0
-       given for ``top_heal_reversed``. The test measures with one latch
-       round.
+     - Fails on seed 1 under the four-state simulator with two failures in
+       56,840 checks. After the break while reversed, node 1's ``DELAY`` is
+       416.730 ns against its path from P of 407.102 ns and node 2's
+       1,247.832 ns against 1,238.382 ns, the bias of d_0 given for
+       ``top_heal_reversed``. The test measures with one latch round.
    * - ``top_break_sweep_pieces``
      - Fails on seed 1 under the four-state simulator (26.2 ms simulated,
        six breaks on each ring, each healed). On the six-node ring, after
@@ -223,16 +223,12 @@ as passing once they pass.
      - Fail on seed 1 under the four-state simulator, in the checks derived
        from the specification, with 16 latch rounds. After a break during
        the healing, node 1's ``DELAY`` is 413.215 ns against its path from P
-       of 407.102 ns, the bias of d_0 given for ``top_heal_reversed``. Nodes
-       4 and 5 (break in segment 2) or 4 to 6 (segment 4) are still held, and
-       after the break in segment 2 node 3's ``DELAY`` is 1947.250 ns
-       against its path from S of 2508.931 ns. The unit testbench gives the
-       same pattern when the position of the new break is first given as 5
-       (or 7) and then moves to 2 (or 5), and the DC engine now follows such
-       a moved position (``dc_heal_break_moved`` and
-       ``dc_heal_break_moved_far`` pass), but the top-level runs still show
-       it, so the cause at the top level is not that one, or not that one
-       alone. Not traced further.
+       of 407.102 ns, the bias of d_0 given for ``top_heal_reversed``, and
+       nodes 6 and 7 are 6.6 ns and 6.5 ns off their paths from S (919.738
+       against 913.175 ns and 449.984 against 443.487 ns), a bias of the
+       same size at the S end. After the second healing of
+       ``top_heal_break_near`` the ``OFFSET`` and ``DELAY`` of nodes 1 and 2
+       change although their paths did not. Not traced further.
 
 Targets
 -------
