@@ -286,21 +286,22 @@ Targets
        Verilator builds and runs of ``make test`` and reported by the
        ``coverage`` step of ``make ci``, so it needs no second build or run.
    * - 480 MHz
-     - Not met. On the tree of commit 3e1c5a3, ``make synth`` gives 788,334
-       cells, and the estimate of layout misses 2,083 ps by 21 ps on the
-       33-bit launch time difference of the transmit mux of ring 0 (see
-       "Synthesis", Results). The slack of the netlist before any repair, with
-       ideal clocks and wires by fan-out alone, is −1,675 ps, on the
-       unbuffered write address of the 16 macros of a frame builder's frame
-       store. The block is not laid out whole, and the paths between units are
-       judged only through the half-cycle port budget of each unit's layout,
-       where the MAC and the time base met both corners on the tree of commit
-       068ebb0 (see "Synthesis", Layout results). The units alone (``make
-       synth-units``) were last run on earlier trees,
-       where the tag tracker missed by 461 ps, the transmit mux by 32 ps, the
-       redundancy gate by 81 ps and the common lint top by 126 ps, each on a
-       path from an input port to an output port, which the unit constraints
-       leave no time.
+     - Not met. On the tree of commit 3f176be, ``make synth`` gives 800,283
+       cells, and the estimate of layout misses 2,083 ps by 7 ps on one step
+       of the restoring division in the scheduler's search for the first
+       cycle boundary after a start or a time step, a 34-bit subtraction whose
+       sign chooses the next remainder (see "Synthesis", Results). The slack
+       of the netlist before any repair, with ideal clocks and wires by
+       fan-out alone, is −1,721 ps, on the unbuffered read address of a
+       receive buffer's column of 64 macros. The block is not laid out whole,
+       and the paths between units are judged only through the half-cycle
+       port budget of each unit's layout, where the time base met both
+       corners on the tree of commit 3f176be and the MAC on the tree of
+       commit e27b220 (see "Synthesis", Layout results). The units alone
+       (``make synth-units``) were last run on earlier trees, and every
+       unit that misses there misses worst on a path from an input port to an
+       output port, which the unit constraints leave no time (see
+       "Synthesis", Results).
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
@@ -675,23 +676,26 @@ Weaknesses
        unit more setup at ``WC`` and more hold at ``BC`` than a neighbour on
        the same tree would (107 ps and 126 ps in the image memory). Hold at
        the fast corner with the 50 ps uncertainty takes about a third of the
-       MAC's and the time base's cell area in hold buffers. On the present
-       tree the image memory failed again with the same figures (−5.0 ps
-       setup and −109.3 ps hold at its outputs, −20.8 ps hold between its
-       flags), the frame builder left 1,231 router DRC violations at its 16
-       register file macros, and the image port, the DMA and the register
-       unit (at a core utilization of 30 %, after a first run that had more
-       pins than its die edge held) passed. The transmit mux and the receive
-       buffer (two runs, 249 and 919 router DRC violations) failed on an
-       earlier tree, and several units of ``PNR_UNITS`` were not laid out on
-       the present tree (see "Synthesis", Layout results).
+       MAC's and the time base's cell area in hold buffers. On the tree of
+       commit 3f176be the time base passes with 14.9 ps of hold to spare at
+       ``BC``. Under the earlier constraints, on the tree of commit 3e1c5a3,
+       the image memory failed again with the same figures (−5.0 ps setup
+       and −109.3 ps hold at its outputs, −20.8 ps hold between its flags),
+       the frame builder left 1,231 router DRC violations at its 16 register
+       file macros, and the image port, the DMA and the register unit (at a
+       core utilization of 30 %, after a first run that had more pins than
+       its die edge held) passed. The transmit mux and the receive buffer
+       (two runs, 249 and 919 router DRC violations) failed on an earlier
+       tree, and several units of ``PNR_UNITS`` were not laid out under the
+       present constraints (see "Synthesis", Layout results).
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
        ``control_rule: off``: registers are matched freely, and glitches on
        clocks and resets and the clock crossings are not checked by the proof.
-       The MAC and the time base (earlier tree), the image port, the DMA, the
-       register unit, and the image memory, whose layout fails timing, were
-       proved. The other units have no routed netlist that passed ``make
+       The time base (routed netlist of commit 3f176be), the MAC, the sync
+       unit, the return pieces and four register groups (commit e27b220),
+       the image port, the DMA, the register unit, and the image memory,
+       whose layout fails timing, were proved. The other units have no routed netlist that passed ``make
        pnr``.
    * - Gate level
      - The block netlist of commit 3e1c5a3 ran ``top_smoke`` (every control

@@ -151,7 +151,7 @@ Results
 -------
 
 The block figures below were measured by ``make synth`` on the tree of
-commit 3e1c5a3, which has every unit in the block. The unit figures of
+commit 3f176be, which has every unit in the block. The unit figures of
 ``bdc_mac`` and the wrapper build were measured by ``make synth-units`` on
 the tree of commit f230a46, that of ``bdc_timebase`` on the tree of commit
 8d26810, and those of the servo, the sync
@@ -176,31 +176,38 @@ clock on the netlist as written before buffering.
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_top``
-     - 398,253
-     - 788,334
-     - 189,984
-     - −21 ps, missed
-     - ``clk`` −1,675, ``gmii_tx_clk`` +3,335, each ``gmii_rx_clk<i>`` +2,420
+     - 378,613
+     - 800,283
+     - 193,470
+     - −7 ps, missed
+     - ``clk`` −1,721, ``gmii_tx_clk`` +3,986, each ``gmii_rx_clk<i>`` +1,920
 
-The run fails, because the estimate misses the core clock by 21 ps. The
-latest path of the estimate runs in the transmit mux of ring 0, from
-``g1_now_q`` of port 1 to ``g2_next_low_q[32]`` of port 0, which is the
-33-bit difference of the next launch time and the present time. Synthesis
-shares the ``g1_now_q`` register of the two ports of a ring and builds the
-difference as a chain of 16 full adders and 10 majority cells behind an
-inverter with a fan-out of 7, which arrives 1,643 ps after the register's
-clock pin. On the tree of commit 068ebb0 the same path met with 20 ps to
-spare. It is handed back to the transmit mux.
+The run fails, because the estimate misses the core clock by 7 ps. The
+latest path of the estimate runs in the scheduler of ring 1, in the search
+for the first cycle boundary after a start or a time step (``u_anchor``),
+from ``offset_q[63]`` to ``fast_dividend_q[22]``. It is one step of the
+restoring division of the offset by the slow cycle. The remainder shifted by
+the dividend's top bit is compared with ``slow_ns`` in a 34-bit subtraction,
+which synthesis builds as a chain of 32 full adders, and its sign then
+chooses the next ``slow_remainder_q`` and, on the last step, the
+``fast_dividend_q`` through one gate with a fan-out of 30. The path arrives
+2,002 ps after the clock edge against 1,995 ps needed (−7.4 ps). The
+estimate lists the four latest paths between registers, and all four end in
+this step (``fast_dividend_q`` and ``slow_remainder_q``, −7.4 to −6.9 ps),
+so the difference of launch time and present time in the transmit mux, the
+latest path of the run on commit 3e1c5a3, is no longer among them. The path
+is handed back to the scheduler.
 
 The per-clock slack of the netlist before buffering is set by unbuffered nets
-of high fan-out. The worst is the write address of the frame store of the
-builder of ring 0, where ``gen_state_q[4]`` reaches ``waddr_in[5]`` of all 16
-``fakeregfile_128x64`` macros without a buffer (−1,675 ps), and the next is
-the address of a receive buffer's column of 64 ``fakeram7_256x32`` macros
-(−1,621 ps). Layout buffers such nets.
+of high fan-out. The worst is the read address of the receive buffer of
+port 0 of ring 1, where ``read_pointer`` of its publish stage passes the
+address adder and then drives ``addr_in[7]`` of all 64 ``fakeram7_256x32``
+macros of a column through one inverter without a buffer (−1,721 ps). The
+twenty worst endpoints of the netlist are all on this net. Layout buffers
+such nets.
 
-The run took 12.6 minutes of wall time on a shared machine with
-``JOBS=3`` and peaked at 2.9 GB.
+The run took 6.0 minutes of wall time on a shared machine with ``JOBS=3``
+and peaked at 4.6 GB.
 
 .. list-table:: Units, measured by ``make synth-units``
    :header-rows: 1
@@ -413,13 +420,13 @@ The timing fixes behind the present figures are these.
 Layout
 ------
 
-The block has 690,123 cells, far above what the layout flow takes whole in
-the time a release allows, so ``make pnr`` lays it out unit by unit. Each
-unit of ``PNR_UNITS`` is synthesized anew under ``syn/bdc_layout.sdc`` and
-taken through the stock OpenROAD flow scripts for ASAP7 to GDS under
-``syn/config.mk``, with the router named in ``tools/``. The one config and
-the one set of constraints serve every unit. ``PNR_UNITS`` holds every unit
-that the block and a ring instantiate:
+The block has 800,283 cells (``make synth``), far above what the layout
+flow takes whole in the time a release allows, so ``make pnr`` lays it out
+unit by unit. Each unit of ``PNR_UNITS`` is synthesized anew under
+``syn/bdc_layout.sdc`` and taken through the stock OpenROAD flow scripts
+for ASAP7 to GDS under ``syn/config.mk``, with the router named in
+``tools/``. The one config and the one set of constraints serve every unit.
+``PNR_UNITS`` holds every unit that the block and a ring instantiate:
 
 * the MAC, with its GMII transmit and receive clocks and their crossings,
 * the time base, with its four receive clocks and the counts that it passes
@@ -555,8 +562,7 @@ picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells. The first table holds the runs under the present constraints,
 with ``PNR_THREADS=3``. The trees of commits e27b220 and b35c40c differ only
-in the tag allocator's utilization, and that of commit 8d26810 only in the
-output delays of the time base's receive counts.
+in the tag allocator's utilization.
 
 .. list-table:: Units under the present constraints, measured by ``make pnr``
    :header-rows: 1
@@ -576,6 +582,14 @@ output delays of the time base's receive counts.
      - +45.1 (``clk``)
      - +505.4 (``clk``)
      - +17.2 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_timebase`` (3f176be)
+     - 10,524 µm² (60 %)
+     - +59.5 (``clk``)
+     - +34.8 (``clk``)
+     - +640.0 (``clk``)
+     - +14.9 (``clk``)
      - 0, 0
      - pass
    * - ``bdc_servo`` (e27b220)
@@ -658,6 +672,15 @@ output delays of the time base's receive counts.
      - +21.0 (``clk_ports``)
      - 0, 0
      - pass
+
+The time base passed on the tree of commit a6a4b40 as well, before the last
+change of its time maps, with +54.0 ps of setup at ``WC``, +11.6 ps of hold
+at ``BC`` and no router DRC violation. On the present tree its smallest
+margin is hold at ``BC`` into registers of the core clock (+14.9 ps), and
+every GMII clock and virtual port clock keeps at least +18.7 ps of hold at
+``BC``. The closest reset check is the removal of ``gmii_rx_rst_n[3]`` at
+``BC`` (+26.8 ps), and the worst recovery, that of ``rst_n`` at ``WC``, has
+349.9 ps to spare.
 
 The unit reset is timed in every run above. Its recovery and removal at the
 unit ports met in each (the removal of the DC register group, for example,
@@ -908,7 +931,7 @@ run that reaches its wall budget fails.
        routed netlist of commit e27b220
    * - ``bdc_timebase``
      - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk`` and the four
-       bits of ``gmii_rx_clk``, routed netlist of commit 068ebb0
+       bits of ``gmii_rx_clk``, routed netlist of commit 3f176be
    * - ``bdc_sync_io``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit e27b220
    * - ``bdc_return_pieces``
@@ -930,9 +953,11 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clock ``clk``, routed netlist of commit ffa386b
 
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commit
-e27b220. The image memory's netlist was proved although its layout fails
-timing, because it routed without a violation. The netlists of the other
-units that did not pass ``make pnr`` were not proved.
+e27b220, and four (the default) for the time base, whose proof took
+19 seconds of wall time and 0.9 GB. The image memory's netlist was proved
+although its layout fails timing, because it routed without a violation.
+The netlists of the other units that did not pass ``make pnr`` were not
+proved.
 
 Gate level
 ----------

@@ -80,7 +80,7 @@ AXI. The specification is in `doc/` (start with `doc/index.rst`).
 
 `doc/known_issues.rst` lists what is missing, every failing test and every
 target not met or not measured. The block is not released: `make pnr` does
-not pass, the block synthesis misses 480 MHz by 21 ps, not every feature is
+not pass, the block synthesis misses 480 MHz by 7 ps, not every feature is
 fully built, and "Known issues" lists failing tests.
 
 ## Measured results
@@ -110,9 +110,9 @@ fully built, and "Known issues" lists failing tests.
 | Break sweep: cycles lost at healing | 0 over 32 healings | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Single breaks on a 256-node ring whose table needs pieces (segments 18, 162 and 202) | no cycle flagged, the next cycle complete, position after 0.59, 0.79 and 1.05 cycles, with 3, 6 and 6 pieces forwarded | 1 cycle, position within 2 cycles | `make test TEST="top_break_pieces_long_1 top_break_pieces_long_2 top_break_pieces_long_3"` (four-state, seed 1) |
 | Break sweep with healing on that ring, six breaks | at most 1 cycle flagged per break, none passed as good, the next cycle complete after every break, no cycle lost at healing; position within 2.02 cycles at worst, read every 2 µs, and one break counted that was not applied (the test fails, see "Known issues") | as above | `make test TEST=top_break_sweep_pieces` (four-state, seed 1) |
-| Block synthesis at the slow corner, every unit in it | 788,334 cells, 189,984 registers, 398,253 µm²; the estimate of the layout misses 2,083 ps by 21 ps, on the transmit mux's launch time difference; the netlist before buffering is −1,675 ps, on a frame builder's unbuffered macro write address. Tree of commit 3e1c5a3 | 480 MHz | `make synth` |
-| Layout unit by unit, slow and fast corner | the MAC and the time base pass (earlier tree); the transmit mux (−196.2 ps setup from input to output) and the receive buffer (249 and 919 router DRC violations in two runs) fail (earlier tree); on the present tree the image memory fails again (−5.0 ps setup, −109.3 ps hold at its outputs, −20.8 ps hold between registers), the frame builder leaves 1,231 router DRC violations at its macros, and the image port, the DMA and the register unit pass; the other units are not laid out on the present tree | every net routed, no router DRC violation, no negative slack | `make pnr` |
-| Routed netlists against the RTL | the MAC and the time base (earlier tree), the image port, the DMA, the register unit and the image memory proved equal, with registers matched freely and crossings and clock glitches not checked | each routed netlist proved | `make equivalence` |
+| Block synthesis at the slow corner, every unit in it | 800,283 cells, 193,470 registers, 378,613 µm²; the estimate of the layout misses 2,083 ps by 7 ps, on a step of the division in the scheduler's search for the first cycle boundary after a start or a time step; the netlist before buffering is −1,721 ps, on a receive buffer's unbuffered macro read address. Tree of commit 3f176be | 480 MHz | `make synth` (`JOBS=3`, 6.0 minutes, 4.6 GB) |
+| Layout unit by unit, slow and fast corner | Under the present constraints the time base passes (tree of commit 3f176be, +59.5 ps setup at `WC`, +14.9 ps hold at `BC`), the MAC, the sync unit, the return pieces and four register groups pass (commit e27b220), and the servo, the redundancy gate, the DC register group and the tag allocator fail on a path from an input to an output (commits e27b220 and b35c40c). Under the earlier constraints the image port, the DMA and the register unit passed, the image memory failed (−5.0 ps setup, −109.3 ps hold at its outputs, −20.8 ps hold between registers) and the frame builder left 1,231 router DRC violations at its macros (commits 3e1c5a3 and ffa386b), and the transmit mux (−196.2 ps setup from input to output) and the receive buffer (249 and 919 router DRC violations in two runs) failed (commit 068ebb0). The other units are not laid out | every net routed, no router DRC violation, no negative slack | `make pnr` |
+| Routed netlists against the RTL | proved equal: the time base (routed netlist of commit 3f176be), the MAC, the sync unit, the return pieces and four register groups (commit e27b220), the image port, the image memory and the DMA (commit 3e1c5a3) and the register unit (commit ffa386b), with registers matched freely and crossings and clock glitches not checked | each routed netlist proved | `make equivalence` |
 | Block netlist from unknown state, four-state simulator | `top_smoke` passes with every control output known after reset, and `top_launch` passes with 396 frames on both rings at once (netlist of commit 3e1c5a3, 2.3 GB); `top_loop` and `top_loop1` passed on an earlier netlist | one test with frames on both rings | `make gate-level` |
 | Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) and cover points | 97.60 % of line points and 97.13 % of branch points, 37 of 37 cover points hit by a passing run (`.ci/run` on the tree before the sync pulse change was taken back) | 90 % each, every cover point hit | `make ci`, coverage step |
 
@@ -156,7 +156,7 @@ failure line of its log matches the recorded failure. Outside CI, `make model` r
 and `make synth-units` the synthesis runs, `make pnr` the layout,
 `make equivalence` the proof of each routed netlist against its RTL, and
 `make gate-level` the block's netlist from unknown state. The block has about
-690,000 cells, far more than the layout flow takes whole, so `make pnr` lays
+800,000 cells, far more than the layout flow takes whole, so `make pnr` lays
 out each unit of `PNR_UNITS` alone from one config (`syn/config.mk`) and one
 set of constraints (`syn/bdc_layout.sdc`). `PNR_UNITS` holds every unit that the
 block and a ring instantiate, the MAC with its GMII clocks, the time base
