@@ -698,7 +698,7 @@ Weaknesses
        whose layout fails timing, were proved. The other units have no routed netlist that passed ``make
        pnr``.
    * - Gate level
-     - The block netlist of commit 3e1c5a3 ran ``top_smoke`` (every control
+     - The block netlist of commit 3f176be ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``
        (frames on both rings at once), and an earlier netlist ran
        ``top_loop`` and ``top_loop1``. The runs have no timing, leave out the

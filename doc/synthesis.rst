@@ -967,8 +967,8 @@ the four-state simulator with the platform's cell models, the timing checks
 of the models off, and the behavioural models of the macros and of the clock
 gate cell. Every register starts at X. ``top_smoke`` releases the resets,
 waits for the register port and then checks that every GMII, sync,
-interrupt, register port and image port control output is known, before its
-register and ring settings tests. ``GATE_TEST=top_loop`` and
+interrupt, register port, image port and DMA port control output is known,
+before its register and ring settings tests. ``GATE_TEST=top_loop`` and
 ``GATE_TEST=top_loop1`` send frames round ring 0 and ring 1, and
 ``GATE_TEST=top_launch`` runs the launch test of the top testbench, with
 frames on both rings at once.
@@ -980,9 +980,10 @@ tracker and the transmit mux find no such modules in the netlist and do not
 run, so the tag and guard band invariants are checked at RTL only. The
 netlist has no timing in these runs.
 
-A run of the top testbench on the block netlist needs about 2.3 GB. The run of
-``top_launch`` peaked at 2.28 GB resident and took 22.6 minutes of wall time
-on a shared machine. An earlier run of ``top_tx``, whose ring 1 has 256 node
+A run of the top testbench on the block netlist needs about 3 GB. On the
+netlist of commit 3f176be the run of ``top_smoke`` took 45 seconds of wall
+time on a shared machine and peaked at 3.5 GB resident, and that of
+``top_launch`` took 12.0 minutes and peaked at 2.8 GB. An earlier run of ``top_tx``, whose ring 1 has 256 node
 models, was stopped by the machine's out-of-memory killer after 27 minutes
 with 1.8 GB resident, while other jobs filled the memory, so it has no result.
 
@@ -994,12 +995,12 @@ with 1.8 GB resident, while other jobs filled the memory, so it has no result.
      - Result
    * - ``top_smoke`` (seed 1)
      - passes after 4,675 core cycles, every control output known after
-       reset (netlist of commit 3e1c5a3)
+       reset (netlist of commit 3f176be)
    * - ``top_launch`` (seed 1)
      - passes after 163,530 core cycles with 888 checks: 198 frames on each
        ring go out and return on rings of four node models, six cycles
        complete on each ring, and all 396 frames start within 3.825 ns of
-       their offsets (netlist of commit 3e1c5a3)
+       their offsets (netlist of commit 3f176be)
    * - ``top_loop`` (seed 1)
      - passes after 56,281 core cycles: frames of ring 0 loop back through a
        one-node ring model, and their data on the wire and the returned input
