@@ -154,11 +154,12 @@ The block figures below were measured by ``make synth`` on the tree of
 commit 3f176be, which has every unit in the block. The unit figures of
 ``bdc_mac`` and the wrapper build were measured by ``make synth-units`` on
 the tree of commit f230a46, that of ``bdc_timebase`` on the tree of commit
-8d26810, and those of the servo, the sync
-unit, the register groups outside the register unit, the return pieces, the
-redundancy gate and the tag allocator of the DC engine on the tree of commit
-64ba0b8, whose RTL and unit constraints are the same. The other unit figures
-were measured on earlier trees and were not measured again. The units ``bdc_sched``, ``bdc_frame_builder``, ``bdc_image_mem``,
+8d26810, that of ``bdc_sched`` on the tree of commit 3f176be, and those of
+the servo, the sync unit, the register groups outside the register unit, the
+return pieces, the redundancy gate and the tag allocator of the DC engine on
+the tree of commit 64ba0b8, whose RTL and unit constraints are the same. The
+other unit figures were measured on earlier trees and were not measured
+again. The units ``bdc_frame_builder``, ``bdc_image_mem``,
 ``bdc_image_port``, ``bdc_tx_mux``, ``bdc_redundancy`` and
 ``bdc_redundancy_gate`` were measured after the timing fixes described below.
 Area is in square micrometres and includes the macros. Slack is the worst
@@ -256,11 +257,11 @@ and peaked at 4.6 GB.
      - +3 ps, met
      - ``clk`` −106
    * - ``bdc_sched``
-     - 16,677
-     - 40,069
-     - 10,945
-     - +21 ps, met
-     - ``clk`` −348
+     - 17,977
+     - 47,978
+     - 12,783
+     - +15 ps, met
+     - ``clk`` −318
    * - ``bdc_frame_builder``
      - 8,531
      - 27,591
@@ -378,14 +379,14 @@ smaller misses follow on other paths of the same unit. The worst paths are:
 * the wrapper build: the bypass of the FIFO from ``data_in`` to
   ``fifo_data`` and the status outputs.
 
-These close in the block run, where both ends are registers. In the
-``bdc_sched`` run the smaller misses behind them are ``now_ns`` into the lead
-point compare (19 ps), which has half a period of input delay in the unit
-run, and one register path in the time-to-count conversion (8 ps). The same
-conversion meets in the block run, where it is the latest path. Every
-register path of ``bdc_frame_builder`` meets in its unit run, and its only
-other misses are the launch queue outputs to ``launch`` (8 ps at most),
-which reach the transmit muxes and meet in the block run.
+These close in the block run, where both ends are registers. The
+``bdc_sched`` run meets. Its latest path is in the time-to-count conversion
+of its build requests (+15 ps), and the step of the boundary search that
+misses in the block run is not among its four latest paths between
+registers, the last of which has 22 ps to spare. Every register path of
+``bdc_frame_builder`` meets in its unit run, and its only other misses are
+the launch queue outputs to ``launch`` (8 ps at most), which reach the
+transmit muxes and meet in the block run.
 
 The timing fixes behind the present figures are these.
 
