@@ -695,8 +695,8 @@ Weaknesses
        The time base (routed netlist of commit 3f176be), the MAC, the sync
        unit, the return pieces and four register groups (commit e27b220),
        the image port, the DMA, the register unit, and the image memory,
-       whose layout fails timing, were proved. The other units have no routed netlist that passed ``make
-       pnr``.
+       whose layout fails timing, were proved. The other units have no
+       routed netlist that passed ``make pnr``.
    * - Gate level
      - The block netlist of commit 3f176be ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``

@@ -984,9 +984,10 @@ netlist has no timing in these runs.
 A run of the top testbench on the block netlist needs about 3 GB. On the
 netlist of commit 3f176be the run of ``top_smoke`` took 45 seconds of wall
 time on a shared machine and peaked at 3.5 GB resident, and that of
-``top_launch`` took 12.0 minutes and peaked at 2.8 GB. An earlier run of ``top_tx``, whose ring 1 has 256 node
-models, was stopped by the machine's out-of-memory killer after 27 minutes
-with 1.8 GB resident, while other jobs filled the memory, so it has no result.
+``top_launch`` took 12.0 minutes and peaked at 2.8 GB. An earlier run of
+``top_tx``, whose ring 1 has 256 node models, was stopped by the machine's
+out-of-memory killer after 27 minutes with 1.8 GB resident, while other jobs
+filled the memory, so it has no result.
 
 .. list-table:: The block netlist, measured by ``make gate-level``
    :header-rows: 1
