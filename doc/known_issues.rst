@@ -105,14 +105,6 @@ as passing once they pass.
 
    * - Test
      - Reason
-   * - ``top_d15_step_idle``
-     - Failed on seed 1 under the four-state simulator before the manager
-       took no idle time across a step: ``RETURNING`` was read 7.6 µs after
-       a step of 16.7 ms during the healing measurement, although no
-       boundary has Δ of idle time, and ``RED_STATUS`` still read 0x88 40
-       cycles later. Not yet run to its end with that mend.
-   * - ``top_d15_return_bound``
-     - Not yet run to its end.
    * - ``top_heal_reset_start``
      - Fails on seed 1 under the four-state simulator with one failure in
        41,077 checks: at 52.80 ms, after the core reset in the healing, the
@@ -476,12 +468,14 @@ Weaknesses
        The image writer's rule that an op request offered to the input back
        bank stays unchanged until taken is tested in the unit testbench
        only. ``top_d12_piece_skew`` drives the case in which the design's
-       assertion on that rule was reported (a caught frame whose second
-       piece returns with a bad FCS, then partial copies reaching the pins
-       from 30 ns apart to 30 ns apart the other way, with the image port
-       busy), but it passes on seed 1 under the four-state simulator on the
-       tree before the writer was mended as well as after, so it does not
-       reproduce the assertion.
+       assertion on that rule was reported: a slot of 468 bytes caught in
+       two pieces whose second returns with a bad FCS, ``RING_GAP`` 3,220 ns,
+       partial copies reaching the pins 9 ns apart, and four long reads of
+       the input image kept outstanding across each input swap and merge.
+       It passes on seed 1 under the four-state simulator with the mended
+       writer. It has not been run against the writer before the mend, so
+       it is not known to reproduce the assertion, and the pins show
+       neither the bank's ready nor the writer's request.
    * - Image memory
      - One beat per cycle in each direction is not reached when reads and
        writes meet on one ring's output image, which is one single-port
@@ -583,7 +577,16 @@ Weaknesses
        has dropped all but four of them, and the acyclic gate stays closed
        that long. ``sched_table`` checks the requests of the step cycle
        against its model, but the time the builder takes to drop them is
-       measured by no test.
+       measured by no test. In two runs of an earlier form of
+       ``top_d15_return_bound`` on a reversed six-node ring with segments of
+       1.5 to 1.9 µs, the shadow was found free after a commit only about
+       14 µs past the boundary that ends the first cycle of the new table
+       (55 µs and 86 µs after the swap, with fast cycles of 31.25 µs and
+       62.5 µs, as read by polling ``RING_TABLE_STATUS``), while the last frame of the old
+       table was launched 1.25 µs before that first cycle and its return on
+       these rings takes about 13 µs. "Interface" (Table
+       commit) frees the shadow once no frame built from it is in flight.
+       Which of the block's frames held it was not traced.
        ``bdc_sched``
        (about 920 lines) and ``bdc_sched_table`` (about 1,000 lines) are
        still past the house limit of about 600 lines of logic. Only the
@@ -713,7 +716,17 @@ Weaknesses
        A node within about 1 ppm of the main device does not average out its
        timestamp error (design review S7).
    * - Specification
-     - The sync and latch gaps noted in "Sync and latch" are not yet carried
+     - "Interface" (Ring settings and status) does not say what the status
+       word and inputs of a slot hold when clearing ``ENABLE`` drops its
+       build request. At the head of main the block left the word and inputs
+       of the previous cycle in the last cycle's image: slot 2 of the last
+       cycle read 0x00000302 (``RETURNED_S``, ``HOP`` 6) with input byte 1320
+       at 01 in ``top_d15_return_bound`` on seed 1, where the reference
+       model expects ``NOT_LAUNCHED`` and zero inputs, so the image holds
+       data of two cycles as good. The top-level tests now clear ``ENABLE``
+       after the last build time of the last cycle they check, so no test
+       covers the case.
+       The sync and latch gaps noted in "Sync and latch" are not yet carried
        into "Interface". The register header check (``make lint``) covers the
        group tables, causes and error codes, not the statistics, slot,
        descriptor and DC node windows or the DMA and status word layouts.

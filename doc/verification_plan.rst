@@ -619,20 +619,32 @@ Top-level tests
        2, normal mode 62 µs late), and passes since on both rings
    * - ``top_d12_piece_skew``
      - ring 0 of four nodes with ``RING_GUARD`` 358 ns and a table whose
-       ``RING_GAP`` is about 3 µs and whose slot 1 of 456 bytes needs two
+       ``RING_GAP`` is 3,220 ns and whose slot 1 of 468 bytes needs two
        pieces, and whose first datagram alone needs 2.3 µs with the guard
-       band. Segment 1 breaks just before the P copy of slot 1 of cycle 3
-       reaches node 1, the caught copy is forwarded in two pieces and the
-       second returns with a bad FCS. From cycle 9 the first cable's delay
-       is set each cycle so that the two partial copies of every frame
-       reach the pins from 30 ns apart one way to 30 ns the other, in steps
-       of 1 ns, from the ring model's path times. The frame must retire
-       ``LOST`` and ``OVERTAKEN`` ("Interface", Frame status word), its
-       cycle flagged, every later cycle complete and equal to the reference
-       model, and the run must not stop on an assertion
-     - exists; passes on seed 1 under the four-state simulator both before
-       and after the image writer was mended, so it does not reproduce the
-       reported assertion (see "Known issues")
+       band. Seven frames follow slot 1, each reading 300 bytes at a logical
+       address that no node maps, so that every input swap leaves the copy
+       engine about 130 lines. Segment 1 breaks just before the P copy of
+       slot 1 of cycle 3 reaches node 1, the caught copy is forwarded in two
+       pieces and the second returns with a bad FCS. From cycle 9 the first
+       cable's delay is set each cycle from the ring model's path times, so
+       that the two partial copies of slot 1 reach the pins 9 ns apart, the
+       P copy first and last in turn, for 32 cycles, and then from 12 ns
+       apart one way to 12 ns the other in steps of 1 ns. From 6 µs before
+       each boundary to 10 µs after it, which spans the input swap, its copy
+       and the merge of slot 1, four reads of 256 beats over the four
+       quarters of ring 0's input image are kept outstanding, with the read
+       data taken on every cycle for the first 16 cycles and on a quarter of
+       them afterwards, so that the swap waits for the bursts. The frame
+       must retire ``LOST`` and ``OVERTAKEN`` ("Interface", Frame status
+       word), its cycle flagged, every later cycle complete and equal to the
+       reference model, and the run must not stop on an assertion
+     - exists; passes on seed 1 under the four-state simulator (6,708
+       checks, 1,052 reads of 4 KiB). The earlier form of the test, with a
+       slot of 456 bytes, a sweep from 30 ns to −30 ns and one slow read at
+       a time, passed both before and after the image writer was mended, so
+       it did not reproduce the reported assertion. Whether this form
+       reproduces it is known only from a run against the design with the
+       mend taken out, which has not been made (see "Known issues")
    * - ``top_d13_heal_p_quiet``
      - a measured six-node ring with segments of 400 to 700 ns and slots at
        0, 4 and 8 µs and at 31.25 µs less Δ/2, healed into reversed mode
@@ -649,7 +661,7 @@ Top-level tests
        the acyclic arbiter (a 60-byte engine frame started on P 128 ns
        after t0, node 2 discarded one frame, ``RED_BREAKS`` and
        ``RED_HEALS`` read 2 and the healing measurement failed with reason
-       3); not yet run to its end with the mend
+       3), and passes on seed 1 with the mend (11,567 checks)
    * - ``top_d15_step_idle``
      - a measured six-node ring with segments of 400 to 700 ns (Δ of node 1
        3.66 µs on seed 1) and slots at 0, 3.5 and 30 µs, so every boundary
@@ -662,26 +674,38 @@ Top-level tests
        the end
      - exists, four-state simulator only; failed on seed 1 before the
        manager took no idle time across a step (``RETURNING`` read 7.6 µs
-       after the step and ``RED_STATUS`` 0x88 40 cycles later); not yet run
-       to its end with the mend
+       after the step and ``RED_STATUS`` 0x88 40 cycles later), and passes
+       on seed 1 with the mend (9,657 checks)
    * - ``top_d15_return_bound``
-     - the ring of ``top_d15_step_idle`` without the step, under the
-       redundancy scoreboard. Once the healing measurement has ended, the
-       slot at 30 µs is taken out for one commit and put back by the next,
-       so the return starts by itself at the boundary after the first
-       commit and no boundary after the HOLD answers has Δ of idle time.
-       "Interface", Redundancy, then places the return at the last of the
-       ``RING_SLOW_MULTIPLE`` (here 1) boundaries after the HOLD answers, as
-       if ``RETURN`` had been written. The specification gives no figure
-       for the HOLD answers, so the test allows 16 cycles from
-       ``RETURNING`` to normal mode. t1 is the first cyclic launch on P,
-       the frames sent on S alone within Δ before it must read
-       ``OVERTAKEN`` in the reference model's status words, and every node
-       must be released within 2 ms of t1
-     - exists, four-state simulator only; failed on seed 1 before the
-       manager took no idle time across a step (``RETURNING`` read 7.6 µs
-       after the step and ``RED_STATUS`` 0x88 40 cycles later); not yet run
-       to its end with the mendB
+     - the ring of ``top_d15_step_idle`` under the redundancy scoreboard,
+       built without the slot at 30 µs, so that every boundary while the
+       healing measurement runs has Δ of idle time and the return starts by
+       itself and waits for the measurement ("Interface", DC engine). Four
+       boundaries on, while the measurement still runs, the slot is
+       committed again, so that no boundary after the HOLD answers has Δ of
+       idle time. "Interface", Redundancy, then places the return at the
+       last of the ``RING_SLOW_MULTIPLE`` (here 1) boundaries after the HOLD
+       confirmation, as if ``RETURN`` had been written. The confirmation is
+       taken at the pins from the returns of the last CFG_WR of DC_CONTROL
+       with HOLD set and a WKC of 1 to each node: no earlier than the last
+       byte of the latest of them, and no later than its SFD plus the
+       14.3 µs that "Interface" (Ring settings and status) gives a frame's
+       reception and check. t1, the first cyclic launch on P, must be the
+       first boundary after that confirmation. The frames sent on S alone
+       within Δ before t1 must read ``OVERTAKEN`` in the reference model's
+       status words, at least one such frame must exist, and every node
+       must be released within 2 ms of t1. The commit is written 1 µs after
+       a build time, because the model cannot tell whether a commit check
+       that ends near a build time is taken there
+     - exists, four-state simulator only. At the head of main it failed on
+       seed 1 in its earlier form, which removed the slot for one commit
+       and put it back with the next: the HOLD answers came before the
+       boundary that the first commit had made idle, so the return took
+       place there as "Interface" requires, with no frame ``OVERTAKEN``,
+       and the ring was then disabled 250 ns before the build time of the
+       last predicted cycle's slot at 30 µs. In the present form it passes
+       on seed 1 (25,101 checks, the HOLD writes back at the pins 24.4 µs
+       before t1, one frame ``OVERTAKEN``)
    * - ``top_errors``
      - every receive error kind on every port, error log and interrupts
      - planned

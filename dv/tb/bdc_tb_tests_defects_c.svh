@@ -216,12 +216,17 @@ task automatic test_d10_fcs_extend();
 endtask
 
 // item 12: a caught frame whose second piece returns with a bad FCS, then
-// broken-mode cycles whose two partial copies of slot 1 reach the pins a few
-// ns apart. Slot 1 is one frame of about 460 bytes that needs two pieces,
-// and its first datagram alone needs 2.3 us with the guard band.
-// Seven frames of 3 us follow it 0.3 us apart, so that the only gap that
-// holds a piece is the one of about 3 us at the end of the cycle.
+// broken-mode cycles whose two partial copies of slot 1 reach the pins 9 ns
+// apart while the input image is read hard through the image port. Slot 1
+// is one frame of 468 bytes that needs two pieces, and its first datagram
+// alone needs 2.3 us with the guard band. Seven frames of 2.9 us follow it
+// 0.4 us apart, so that the only gap that holds a piece is RING_GAP, 3,220 ns
+// at the end of the cycle, and a caught one of them fits no gap with the
+// guard band. Each of them reads 300 bytes at a logical address that no node
+// maps, so every swap leaves the copy engine some 130 lines.
 localparam int unsigned D12_FILLERS = 7;
+localparam int unsigned D12_SLOT_BYTES = 468;
+localparam int unsigned D12_GAP_NS = 3_220;
 
 task automatic d12_table(int unsigned r);
   int unsigned n;
@@ -230,14 +235,43 @@ task automatic d12_table(int unsigned r);
   set_desc(r, 1, CMD_NOP, 32'h0, 0, 200, 180, 400, 0);
   set_desc(r, 2, CMD_LOG_RW, 32'h0001_0000, 3 * n, 0, 16 * n, 16, 16 * n);
   set_desc(r, 3, CMD_BC_RD, 32'h0008_0000, n, 0, 0, 100, 2);
-  set_desc(r, 4, CMD_NOP, 32'h0, 0, 400, 60, 400, 0);
+  set_desc(r, 4, CMD_NOP, 32'h0, 0, 400, 72, 400, 0);
   set_desc(r, 5, CMD_BC_RD, 32'h0018_0000, n, 0, 0, 104, 4);
-  for (int unsigned f = 0; f < D12_FILLERS; f++) set_desc(r, 6 + f, CMD_NOP, 32'h0, 0, 800, 317, 400, 0);
+  for (int unsigned f = 0; f < D12_FILLERS; f++)
+    set_desc(r, 6 + f, CMD_LOG_RD, 32'h0100_0000, 0, 0, 0, 2_048 + 304 * f, 300);
   set_slot(r, 0, 0, 0, 1);
   set_slot(r, 1, 1_200, 1, 5);
-  for (int unsigned f = 0; f < D12_FILLERS; f++) set_slot(r, 2 + f, 5_400 + 3_300 * longint'(f), 6 + f, 1);
+  for (int unsigned f = 0; f < D12_FILLERS; f++) set_slot(r, 2 + f, 5_366 + 3_300 * longint'(f), 6 + f, 1);
   commit_table(r);
   red_slots[r] = 2 + D12_FILLERS;
+endtask
+
+// four 256-beat reads, one on each quarter of ring r's input image, kept
+// outstanding while d12_reads_on is set
+bit          d12_reads_on = 1'b0;
+int unsigned d12_bursts = 0;
+
+task automatic d12_heavy_reads(int unsigned r);
+  for (int unsigned q = 0; q < 4; q++) begin
+    automatic int unsigned quarter = q;
+    fork
+      while (ring_active[r] && !image_port_dead) begin
+        logic [127:0] data[$];
+        logic [1:0] response[$];
+        bit ok;
+        if (!d12_reads_on) begin
+          @(posedge clk);
+          continue;
+        end
+        u_image.read(4'(4 + quarter), IMG_RING_WINDOW * r + IMG_INPUT + 32'(4096 * quarter), 8'd255, 3'd4,
+                     AXI_BURST_INCR, data, response);
+        ok = data.size() == 256 && response.size() == 256;
+        foreach (response[i]) if (response[i] != AXI_OKAY) ok = 1'b0;
+        check(ok, $sformatf("ring %0d: read of input quarter %0d gave %0d beats or no OKAY", r, quarter, data.size()));
+        d12_bursts++;
+      end
+    join_none
+  end
 endtask
 
 // the arrival of a broken-mode P copy on P less that of its S copy on S,
@@ -263,6 +297,8 @@ task automatic test_d12_piece_skew();
   longint unsigned cycle;
   real reach;
   real first_cable;
+  int skews[$];
+  int unsigned readies[$];
   red_piece_log = 1'b1;
   reset_all();
   red_done = '{1'b0, 1'b0};
@@ -284,11 +320,14 @@ task automatic test_d12_piece_skew();
     start_red_scoreboard(r, 100_000, 1360);
   end
 
-  // slot 1 must need two pieces, each of which fits the gap
+  // slot 1 of 468 bytes must need two pieces, each of which fits the gap
   ring = model.rings[0];
   ring.slow_cycle_launches(ring.active, launch, length);
   $display("ring 0: RING_GAP %0d ns, RING_GUARD %0d ns, slot 1 of %0d bytes takes %0d ns on the wire", ring.gap_ns,
            ring.guard_ns, length[1], wire_ns(length[1]));
+  check(length[1] == D12_SLOT_BYTES && ring.gap_ns == D12_GAP_NS, $sformatf(
+        "ring 0: slot 1 of %0d bytes and RING_GAP %0d ns, %0d and %0d expected", length[1], ring.gap_ns,
+        D12_SLOT_BYTES, D12_GAP_NS));
   check(wire_ns(length[1]) + longint'(ring.guard_ns) > longint'(ring.gap_ns), "ring 0: slot 1 fits a gap whole");
   check(wire_ns(length[1]) + longint'(ring.guard_ns) <= 2 * (longint'(ring.gap_ns) - longint'(ring.guard_ns)),
         "ring 0: slot 1 needs more than two pieces");
@@ -300,35 +339,55 @@ task automatic test_d12_piece_skew();
   #(reach - $realtime - 100.0);
   red_break(0, 1);
 
-  // the partial copies of slot 1 from cycle 9 on reach the pins from 30 ns
-  // apart to 30 ns apart the other way, one step of 1 ns a cycle, while
-  // slow reads of the input image keep the image port busy
+  // From cycle 9 the partial copies of slot 1 reach the pins 9 ns apart,
+  // the P copy first and last in turn, and then from 12 ns apart one way to
+  // 12 ns the other in steps of 1 ns. From 6 us before each boundary until
+  // 10 us after it, which spans the input swap, its copy and the merge of
+  // slot 1, four long reads of the input image stay outstanding, with the
+  // read data taken at full rate or slowly so that the swap waits for them.
+  for (int i = 0; i < 16; i++) begin
+    skews.push_back(i % 2 == 0 ? 9 : -9);
+    readies.push_back(100);
+  end
+  for (int i = 0; i < 16; i++) begin
+    skews.push_back(i % 2 == 0 ? 9 : -9);
+    readies.push_back(25);
+  end
+  for (int step = -12; step <= 12; step++) begin
+    skews.push_back(step);
+    readies.push_back(40);
+  end
   wait_system(ring.boundary(cycle + 6) + 1_000);
-  u_image.ready_percent = 25;
+  u_image.stall_percent = 0;
+  d12_heavy_reads(0);
   fork
     while (ring_active[0] && !image_port_dead) begin
-      bytes_t inputs;
-      bit ok;
-      image_read(0, IMG_INPUT, 1024, inputs, ok);
-      check(ok, "ring 0: image port gave no OKAY read of the input image");
+      longint unsigned next;
+      next = cycle_at(0, $realtime) + 1;
+      wait_system(ring.boundary(next) - 6_000);
+      d12_reads_on = 1'b1;
+      wait_system(ring.boundary(next) + 10_000);
+      d12_reads_on = 1'b0;
     end
   join_none
   first_cable = cable_ns(0, 0);
-  for (int step = -30; step <= 30; step++) begin
-    real wanted;
+  foreach (skews[i]) begin
     real cable;
-    wanted = real'(step);
-    cable = first_cable + (wanted - d12_skew(0, 1)) / 2.0;
+    cable = first_cable + (real'(skews[i]) - d12_skew(0, 1)) / 2.0;
     if (cable < 5.0) begin
-      fail($sformatf("ring 0: a skew of %0.1f ns needs a first cable of %0.1f ns", wanted, cable));
+      fail($sformatf("ring 0: a skew of %0d ns needs a first cable of %0.1f ns", skews[i], cable));
       break;
     end
     u_ring0.set_cable(0, cable, 0.0);
     first_cable = cable;
-    if (step == -30) red_progress($sformatf("ring 0: first cable %0.1f ns, skew of slot 1 %0.1f ns", cable,
-                                            d12_skew(0, 1)));
+    u_image.ready_percent = readies[i];
+    if (i == 0) red_progress($sformatf("ring 0: first cable %0.1f ns, skew of slot 1 %0.1f ns", cable,
+                                       d12_skew(0, 1)));
     wait_system(ring.boundary(cycle_at(0, $realtime) + 1) + 1_000);
   end
+  d12_reads_on = 1'b0;
+  $display("ring 0: %0d reads of 4 KiB of the input image", d12_bursts);
+  check(d12_bursts > 0, "ring 0: no read of the input image was made");
   red_stop();
   red_summary();
 
@@ -395,7 +454,7 @@ endtask
 // clear and the ring reversed.
 localparam longint D15_STEP = 16_700_000;
 
-task automatic d15_reversed(bit scoreboard, output real delta, output logic [31:0] status);
+task automatic d15_reversed(bit scoreboard, output real delta, output logic [31:0] status, input bit late_slot = 1'b1);
   real healed_at;
   reset_all();
   u_ring0.min_cable_ns = 400.0;
@@ -409,7 +468,7 @@ task automatic d15_reversed(bit scoreboard, output real delta, output logic [31:
   calibrate_time();
   red_settings(0, 31_250, 16);
   set_slot(0, 1, 3_500, 1, 1);
-  set_slot(0, 2, 30_000, 2, 1);
+  set_slot(0, 2, 30_000, 2, 1, CLASS_FAST, late_slot);
   set_slot(0, 3, 0, 0, 1, CLASS_FAST, 1'b0);
   commit_table(0);
   red_slots[0] = 3;
@@ -578,44 +637,59 @@ task automatic test_d13_heal_p_quiet();
   ring_active[0] = 1'b0;
 endtask
 
-// item 15, second part: after the healing measurement, a table with no
-// launch after 3.5 us lets the return start by itself, and the first table
-// is committed again at once, so that no boundary after the HOLD answers
-// has delta of idle time. The return must then take place within 16
-// cycles of RETURNING, as if RETURN had been written, with the frames sent
-// on S alone within delta before t1 OVERTAKEN, and every node released.
+// item 15, second part: the ring of item 15 heals into reversed mode with a
+// table whose last launch is at 3.5 us, so that every boundary during the
+// healing measurement has delta of idle time and the return starts by
+// itself, and waits for the measurement. The table with the slot at 30 us
+// is committed while the measurement runs, so that no boundary after the
+// HOLD answers has delta of idle time. With RING_SLOW_MULTIPLE 1 the return
+// then takes place at the first boundary after the HOLD confirmation, as if
+// RETURN had been written, with the frames sent on S alone within delta
+// before t1 OVERTAKEN, and every node released. The confirmation is taken
+// at the pins, no earlier than the last byte of the last HOLD write's
+// return and no later than its SFD plus the 14.3 us that "Interface" gives
+// a frame's reception and check. The commit is written well clear of a
+// build time, because the model cannot tell whether a commit check ends
+// before it.
+localparam real D15_CHECK_NS = 14_300.0;
+
 task automatic test_d15_return_bound();
   real delta;
   real started;
   real returning_at;
   real returned_at;
+  real confirmed_from;
+  real confirmed_upto;
+  longint first_t1;
+  longint last_t1;
   logic [31:0] status;
   logic [31:0] value;
-  d15_reversed(1'b1, delta, status);
-  heal_engine_end(0, 30.0e6, status);
-  red_progress($sformatf("ring 0: healing measurement ended, DC_STATUS %h", status));
-  top_red_read(0, R_RED_STATUS, value);
-  check(value[7:0] == 8'h08, $sformatf("ring 0: RED_STATUS %h after the healing measurement, REVERSED alone expected",
-                                       value));
-
+  d15_reversed(1'b1, delta, status, 1'b0);
+  red_progress($sformatf("ring 0: healing measurement running, DC_STATUS %h", status));
   top_delta_ns = delta;
   top_hold_p = 1'b1;
+  top_hold_write_sfd.delete();
+  top_hold_write_end.delete();
+  top_hold_writes_watch = 1'b1;
   started = $realtime;
   top_return_ordered = started;
-  // a commit waits for the next slow cycle, up to 31.25 us, so the polls
-  // span more than one cycle
-  set_slot(0, 2, 30_000, 2, 1, CLASS_FAST, 1'b0);
-  commit_table(0, 1'b1, 1_000);
+
+  // four idle boundaries, then the late slot back while the measurement runs
+  wait_system(model.rings[0].swap_point(cycle_at(0, $realtime) + 4) + 1_000);
+  returning_at = -1.0;
+  if (red_reading_since(0, started, 32'h0000_0080, 32'h0000_0080) >= 0)
+    returning_at = red_readings[0][red_reading_since(0, started, 32'h0000_0080, 32'h0000_0080)].at;
+  top_dc_status(0, status);
+  check(status[2:0] inside {[3'd1 : 3'd4]} && status[18], $sformatf(
+        "ring 0: the healing measurement ended before the late slot was committed (DC_STATUS %h)", status));
   set_slot(0, 2, 30_000, 2, 1);
   commit_table(0, 1'b1, 1_000);
-  red_progress("ring 0: table without the late slot active for one cycle");
+  red_progress($sformatf("ring 0: slot at 30 us committed, RETURNING %s", returning_at < 0.0 ? "not yet read" :
+                         $sformatf("read %0.1f us after the healing measurement started", (returning_at - started) / 1000.0)));
 
-  red_wait_status(0, started, 32'h0000_0080, 32'h0000_0080, 6.0 * 31_250.0, returning_at);
-  check(returning_at >= 0.0, "ring 0: RETURNING never read after a boundary whose idle time allows the return");
-  red_wait_status(0, started, 32'h0000_008F, 32'h0000_0000, 24.0 * 31_250.0, returned_at);
-  check(returned_at >= 0.0 && (returning_at < 0.0 || returned_at - returning_at <= 16.0 * 31_250.0 + DefectPollSlack),
-        $sformatf("ring 0: the return that started by itself did not take place within 16 cycles (%0.1f us)",
-                  returned_at < 0.0 ? -1.0 : (returned_at - returning_at) / 1000.0));
+  heal_engine_end(0, 30.0e6, status);
+  red_progress($sformatf("ring 0: healing measurement ended, DC_STATUS %h", status));
+  red_wait_status(0, started, 32'h0000_008F, 32'h0000_0000, $realtime - started + 24.0 * 31_250.0, returned_at);
   if (returned_at < 0.0) begin
     defect_readings(0);
     top_hold_p = 1'b0;
@@ -623,6 +697,25 @@ task automatic test_d15_return_bound();
   end
   wait (top_t1 >= 0);
   top_hold_p = 1'b0;
+  top_hold_writes_watch = 1'b0;
+
+  // t1 is the first boundary after the confirmation of every node's HOLD
+  check(top_hold_write_sfd.size() == node_count(0), $sformatf(
+        "ring 0: HOLD writes of %0d of %0d nodes returned before t1", top_hold_write_sfd.size(), node_count(0)));
+  confirmed_from = 0.0;
+  confirmed_upto = 0.0;
+  foreach (top_hold_write_end[node]) begin
+    if (top_hold_write_end[node] > confirmed_from) confirmed_from = top_hold_write_end[node];
+    if (top_hold_write_sfd[node] + D15_CHECK_NS > confirmed_upto)
+      confirmed_upto = top_hold_write_sfd[node] + D15_CHECK_NS;
+  end
+  first_t1 = model.rings[0].boundary(cycle_at(0, confirmed_from) + 1);
+  last_t1 = model.rings[0].boundary(cycle_at(0, confirmed_upto) + 1);
+  red_progress($sformatf("ring 0: HOLD writes back at the pins by %0d ns, t1 %0d ns, expected %0d to %0d ns",
+                         longint'(confirmed_from + clock_offset), top_t1, first_t1, last_t1));
+  check(top_hold_write_sfd.size() == node_count(0) && top_t1 >= first_t1 && top_t1 <= last_t1, $sformatf(
+        "ring 0: the return that started by itself took place at %0d ns, not at the first boundary after the HOLD confirmation (%0d to %0d ns)",
+        top_t1, first_t1, last_t1));
   top_wait_released(0, 1, node_count(0), 2.0e6);
   for (int unsigned j = 1; j <= node_count(0); j++)
     check(!node_of(0, j).hold(), $sformatf("return: node %0d still held 2 ms after t1", j));
@@ -630,9 +723,9 @@ task automatic test_d15_return_bound();
   wait_system(model.rings[0].boundary(cycle_at(0, $realtime) + 2));
   top_stop(0);
   red_summary();
-  $display("ring 0: RETURNING %0.1f us after the table change, normal %0.1f us later, t1 %0d ns, %0d frames OVERTAKEN",
-           (returning_at - started) / 1000.0, (returned_at - returning_at) / 1000.0, top_t1, top_overtaken);
-  check(top_overtaken > 0, "no frame launched on S within delta before t1, so the return flagged nothing");
+  $display("ring 0: normal %0.1f us after the healing measurement started, t1 %0d ns, %0d frames OVERTAKEN",
+           (returned_at - started) / 1000.0, top_t1, top_overtaken);
+  check(top_overtaken > 0, "no frame launched on S within delta before t1, so the case of no idle boundary was not reached");
   top_red_read(0, R_RED_STATUS, value);
   check(value[7:0] == 8'h00, $sformatf("RED_STATUS %h after the return", value));
   top_red_read(0, R_RED_BREAKS, value);

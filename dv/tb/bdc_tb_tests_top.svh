@@ -21,6 +21,32 @@ longint      top_t1 = -1;
 real         top_delta_ns = 0.0;
 int unsigned top_overtaken = 0;
 
+// the last return at the pins before t1 of a HOLD write that a node took
+// (CFG_WR of DC_CONTROL with HOLD set and a WKC of 1), by node selector:
+// SFD and last byte
+bit          top_hold_writes_watch = 1'b0;
+real         top_hold_write_sfd[int];
+real         top_hold_write_end[int];
+
+function automatic void top_note_hold_writes(bdc_model_frame frame);
+  if (!top_hold_writes_watch || top_t1 >= 0 || !frame.fcs_ok || frame.is_cut()) return;
+  for (int k = 0; frame.datagram_offset(k) >= 0; k++) begin
+    int offset;
+    logic [31:0] address;
+    bytes_t outputs;
+    byte unsigned control;
+    offset = frame.datagram_offset(k);
+    address = frame.get32(offset + 2);
+    if (frame.data[offset] != 8'(CMD_CFG_WR) || address[31:16] != 16'(NODE_DC_CONTROL)) continue;
+    outputs = frame.output_data(k);
+    if (outputs.size() == 0) continue;
+    control = outputs[0];
+    if (!control[0] || frame.wkc(k) != 16'd1) continue;
+    top_hold_write_sfd[int'(address[15:0])] = frame.sfd_time;
+    top_hold_write_end[int'(address[15:0])] = frame.sfd_time + GMII_PERIOD * real'(frame.wire_bytes());
+  end
+endfunction
+
 function automatic void top_expect_overtaken(int unsigned r, bdc_ref_copies record);
   if (top_t1 < 0 || !record.frame.retired || !record.sent[1] || record.sent[0]) return;
   if (record.frame.launch_ns >= top_t1 || real'(record.frame.launch_ns) < real'(top_t1) - top_delta_ns) return;
@@ -67,6 +93,7 @@ task automatic top_return(int unsigned r, int side);
     if (top_quiet[r]) continue;
     if (frame.data.size() > DG_AREA_OFFSET && !frame.cyclic() && !frame.forwarded()) begin
       if (top_dma_frames) top_dma_on_return(r, side, frame);
+      else top_note_hold_writes(frame);
       continue;
     end
     // A copy launched within delta before t1 returns after t1 is on the
@@ -118,9 +145,23 @@ endtask
 // ring r stops two cycles from now and drains
 task automatic top_stop(int unsigned r);
   longint unsigned last;
+  longint launch[$];
+  int unsigned length[$];
+  longint latest;
+  longint disable_at;
   last = cycle_at(r, $realtime) + 2;
   predict_last[r] = last;
-  wait_system(model.rings[r].swap_point(last + 1) - 1_500);
+
+  // A disable drops every build request not yet made, so it waits for the
+  // last slot of cycle last, which can lie past the usual 1.5 us margin.
+  model.rings[r].slow_cycle_launches(model.rings[r].active, launch, length);
+  latest = 0;
+  foreach (launch[i]) if (launch[i] % longint'(model.rings[r].fast_ns) > latest)
+    latest = launch[i] % longint'(model.rings[r].fast_ns);
+  disable_at = model.rings[r].swap_point(last + 1) - 1_500;
+  if (model.rings[r].swap_point(last) + latest + 250 > disable_at)
+    disable_at = model.rings[r].swap_point(last) + latest + 250;
+  wait_system(disable_at);
   ring_write(r, R_CTRL, 32'h0);
   sync_registers();
   for (int unsigned waited = 0; waited < 600 && complete_next[r] <= last; waited++) #2000.0;
