@@ -470,8 +470,9 @@ Weaknesses
        only. ``top_d12_piece_skew`` drives the case in which the design's
        assertion on that rule was reported: a slot of 468 bytes caught in
        two pieces whose second returns with a bad FCS, ``RING_GAP`` 3,220 ns,
-       partial copies reaching the pins 9 ns apart, and four long reads of
-       the input image kept outstanding across each input swap and merge.
+       partial copies reaching the pins 9 ns apart, and four reads of the
+       input image kept outstanding from the break on, through the burst of
+       merges, swaps and copies that follows the caught frame's deadline.
        It passes on seed 1 under the four-state simulator with the mended
        writer. It has not been run against the writer before the mend, so
        it is not known to reproduce the assertion, and the pins show

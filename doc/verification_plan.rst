@@ -625,23 +625,27 @@ Top-level tests
        address that no node maps, so that every input swap leaves the copy
        engine about 130 lines. Segment 1 breaks just before the P copy of
        slot 1 of cycle 3 reaches node 1, the caught copy is forwarded in two
-       pieces and the second returns with a bad FCS. From cycle 9 the first
-       cable's delay is set each cycle from the ring model's path times, so
-       that the two partial copies of slot 1 reach the pins 9 ns apart, the
-       P copy first and last in turn, for 32 cycles, and then from 12 ns
-       apart one way to 12 ns the other in steps of 1 ns. From 6 µs before
-       each boundary to 10 µs after it, which spans the input swap, its copy
-       and the merge of slot 1, four reads of 256 beats over the four
-       quarters of ring 0's input image are kept outstanding, with the read
-       data taken on every cycle for the first 16 cycles and on a quarter of
-       them afterwards, so that the swap waits for the bursts. The frame
+       pieces and the second returns with a bad FCS. The first cable's delay
+       is set each cycle from the ring model's path times, so that from
+       cycle 4, the first launched on both ports, the two partial
+       copies of slot 1 reach the pins 9 ns apart, the P copy first and last
+       in turn, for 32 cycles, and then from 12 ns apart one way to 12 ns the
+       other in steps of 1 ns. The caught frame holds cycle 3 until its
+       forwarding deadline, so the returns of the next cycles wait in the
+       receive buffers and are then merged in a burst, with one input swap
+       and copy after another. From the break to the end, four reads of 16
+       beats over the four quarters of ring 0's input image are kept
+       outstanding, with ``RREADY`` high on every clock for 20 cycles of the
+       ring, on a quarter of the clocks for 12 and on 60% for the rest. The
+       frame
        must retire ``LOST`` and ``OVERTAKEN`` ("Interface", Frame status
        word), its cycle flagged, every later cycle complete and equal to the
        reference model, and the run must not stop on an assertion
-     - exists; passes on seed 1 under the four-state simulator (6,708
-       checks, 1,052 reads of 4 KiB). The earlier form of the test, with a
-       slot of 456 bytes, a sweep from 30 ns to −30 ns and one slow read at
-       a time, passed both before and after the image writer was mended, so
+     - exists; passes on seed 1 under the four-state simulator (39,314
+       checks, 34,171 reads of 256 bytes, no input swap missed by the image
+       reader), and has not been run under Verilator in this form. The
+       earlier form of the test, with a slot of 456 bytes, a sweep from 30 ns
+       to −30 ns and one slow read at a time, passed both before and after the image writer was mended, so
        it did not reproduce the reported assertion. Whether this form
        reproduces it is known only from a run against the design with the
        mend taken out, which has not been made (see "Known issues")

@@ -217,7 +217,10 @@ endtask
 
 // item 12: a caught frame whose second piece returns with a bad FCS, then
 // broken-mode cycles whose two partial copies of slot 1 reach the pins 9 ns
-// apart while the input image is read hard through the image port. Slot 1
+// apart while the input image is read hard through the image port. The
+// caught frame holds its cycle until its forwarding deadline, so the returns
+// of the next cycles wait in the receive buffers and are then merged in a
+// burst, with one input swap and copy after another. Slot 1
 // is one frame of 468 bytes that needs two pieces, and its first datagram
 // alone needs 2.3 us with the guard band. Seven frames of 2.9 us follow it
 // 0.4 us apart, so that the only gap that holds a piece is RING_GAP, 3,220 ns
@@ -246,8 +249,9 @@ task automatic d12_table(int unsigned r);
   red_slots[r] = 2 + D12_FILLERS;
 endtask
 
-// four 256-beat reads, one on each quarter of ring r's input image, kept
-// outstanding while d12_reads_on is set
+// four reads of 16 beats, each walking one quarter of ring r's input image,
+// kept outstanding while d12_reads_on is set; short bursts keep the front
+// bank busy without holding the image reader's bursts back for long
 bit          d12_reads_on = 1'b0;
 int unsigned d12_bursts = 0;
 
@@ -255,7 +259,7 @@ task automatic d12_heavy_reads(int unsigned r);
   for (int unsigned q = 0; q < 4; q++) begin
     automatic int unsigned quarter = q;
     fork
-      while (ring_active[r] && !image_port_dead) begin
+      for (int unsigned line = 0; ring_active[r] && !image_port_dead; line = (line + 16) % 256) begin
         logic [127:0] data[$];
         logic [1:0] response[$];
         bit ok;
@@ -263,9 +267,9 @@ task automatic d12_heavy_reads(int unsigned r);
           @(posedge clk);
           continue;
         end
-        u_image.read(4'(4 + quarter), IMG_RING_WINDOW * r + IMG_INPUT + 32'(4096 * quarter), 8'd255, 3'd4,
-                     AXI_BURST_INCR, data, response);
-        ok = data.size() == 256 && response.size() == 256;
+        u_image.read(4'(4 + quarter), IMG_RING_WINDOW * r + IMG_INPUT + 32'(4096 * quarter + 16 * line), 8'd15,
+                     3'd4, AXI_BURST_INCR, data, response);
+        ok = data.size() == 16 && response.size() == 16;
         foreach (response[i]) if (response[i] != AXI_OKAY) ok = 1'b0;
         check(ok, $sformatf("ring %0d: read of input quarter %0d gave %0d beats or no OKAY", r, quarter, data.size()));
         d12_bursts++;
@@ -339,37 +343,29 @@ task automatic test_d12_piece_skew();
   #(reach - $realtime - 100.0);
   red_break(0, 1);
 
-  // From cycle 9 the partial copies of slot 1 reach the pins 9 ns apart,
-  // the P copy first and last in turn, and then from 12 ns apart one way to
-  // 12 ns the other in steps of 1 ns. From 6 us before each boundary until
-  // 10 us after it, which spans the input swap, its copy and the merge of
-  // slot 1, four long reads of the input image stay outstanding, with the
-  // read data taken at full rate or slowly so that the swap waits for them.
-  for (int i = 0; i < 16; i++) begin
+  // From cycle 4, the first whose frames go out on both ports, the partial
+  // copies of slot 1 reach the pins 9 ns apart, the P copy first and last in
+  // turn, and then from 12 ns apart one way to 12 ns the other in steps of
+  // 1 ns. From the break on, four reads of the input image stay outstanding,
+  // through the merges after the caught frame's deadline and every later
+  // merge, with the read data taken on every cycle or on a quarter of them.
+  for (int i = 0; i < 20; i++) begin
     skews.push_back(i % 2 == 0 ? 9 : -9);
     readies.push_back(100);
   end
-  for (int i = 0; i < 16; i++) begin
+  for (int i = 0; i < 12; i++) begin
     skews.push_back(i % 2 == 0 ? 9 : -9);
     readies.push_back(25);
   end
   for (int step = -12; step <= 12; step++) begin
     skews.push_back(step);
-    readies.push_back(40);
+    readies.push_back(60);
   end
-  wait_system(ring.boundary(cycle + 6) + 1_000);
   u_image.stall_percent = 0;
+  u_image.ready_percent = 100;
+  d12_reads_on = 1'b1;
   d12_heavy_reads(0);
-  fork
-    while (ring_active[0] && !image_port_dead) begin
-      longint unsigned next;
-      next = cycle_at(0, $realtime) + 1;
-      wait_system(ring.boundary(next) - 6_000);
-      d12_reads_on = 1'b1;
-      wait_system(ring.boundary(next) + 10_000);
-      d12_reads_on = 1'b0;
-    end
-  join_none
+  wait_system(ring.boundary(cycle + 1) - 2_000);
   first_cable = cable_ns(0, 0);
   foreach (skews[i]) begin
     real cable;
@@ -386,7 +382,7 @@ task automatic test_d12_piece_skew();
     wait_system(ring.boundary(cycle_at(0, $realtime) + 1) + 1_000);
   end
   d12_reads_on = 1'b0;
-  $display("ring 0: %0d reads of 4 KiB of the input image", d12_bursts);
+  $display("ring 0: %0d reads of 256 bytes of the input image", d12_bursts);
   check(d12_bursts > 0, "ring 0: no read of the input image was made");
   red_stop();
   red_summary();
