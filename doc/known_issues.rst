@@ -471,9 +471,9 @@ Weaknesses
        input image kept outstanding from the break on, through the burst of
        merges, swaps and copies that follows the caught frame's deadline.
        It passes on seed 1 under the four-state simulator with the mended
-       writer. It has not been run against the writer before the mend, so
-       it is not known to reproduce the assertion, and the pins show
-       neither the bank's ready nor the writer's request.
+       writer and also on a copy of the design with the mend taken out, so
+       it does not reproduce the assertion. The pins show neither the
+       bank's ready nor the writer's request.
    * - Image memory
      - One beat per cycle in each direction is not reached when reads and
        writes meet on one ring's output image, which is one single-port

@@ -646,9 +646,10 @@ Top-level tests
        reader), and has not been run under Verilator in this form. The
        earlier form of the test, with a slot of 456 bytes, a sweep from 30 ns
        to −30 ns and one slow read at a time, passed both before and after the image writer was mended, so
-       it did not reproduce the reported assertion. Whether this form
-       reproduces it is known only from a run against the design with the
-       mend taken out, which has not been made (see "Known issues")
+       it did not reproduce the reported assertion. This form also passes on seed 1 under
+       the four-state simulator on a copy of the design with the writer's
+       mend taken out, so it does not reproduce the assertion either (see
+       "Known issues")
    * - ``top_d13_heal_p_quiet``
      - a measured six-node ring with segments of 400 to 700 ns and slots at
        0, 4 and 8 µs and at 31.25 µs less Δ/2, healed into reversed mode
