@@ -105,14 +105,6 @@ as passing once they pass.
 
    * - Test
      - Reason
-   * - ``top_d15_step_idle``
-     - Failed on seed 1 under the four-state simulator before the manager
-       took no idle time across a step: ``RETURNING`` was read 7.6 µs after
-       a step of 16.7 ms during the healing measurement, although no
-       boundary has Δ of idle time, and ``RED_STATUS`` still read 0x88 40
-       cycles later. Not yet run to its end with that mend.
-   * - ``top_d15_return_bound``
-     - Not yet run to its end.
    * - ``top_heal_reset_start``
      - Fails on seed 1 under the four-state simulator with one failure in
        41,077 checks: at 52.80 ms, after the core reset in the healing, the
@@ -120,11 +112,11 @@ as passing once they pass.
        0x00030000 where the test expects broken with a position. Not
        traced.
    * - ``top_break_reversed``
-     - Fails on seed 1 under the four-state simulator with one failure in
-       56,655 checks: after the break while reversed, node 1's ``DELAY`` is
-       416.727 ns against its path from P of 407.102 ns, the bias of d_0
-       given for ``top_heal_reversed``. The test measures with one latch
-       round.
+     - Fails on seed 1 under the four-state simulator with two failures in
+       56,840 checks. After the break while reversed, node 1's ``DELAY`` is
+       416.730 ns against its path from P of 407.102 ns and node 2's
+       1,247.832 ns against 1,238.382 ns, the bias of d_0 given for
+       ``top_heal_reversed``. The test measures with one latch round.
    * - ``top_break_sweep_pieces``
      - Fails on seed 1 under the four-state simulator (26.2 ms simulated,
        six breaks on each ring, each healed). On the six-node ring, after
@@ -223,16 +215,12 @@ as passing once they pass.
      - Fail on seed 1 under the four-state simulator, in the checks derived
        from the specification, with 16 latch rounds. After a break during
        the healing, node 1's ``DELAY`` is 413.215 ns against its path from P
-       of 407.102 ns, the bias of d_0 given for ``top_heal_reversed``. Nodes
-       4 and 5 (break in segment 2) or 4 to 6 (segment 4) are still held, and
-       after the break in segment 2 node 3's ``DELAY`` is 1947.250 ns
-       against its path from S of 2508.931 ns. The unit testbench gives the
-       same pattern when the position of the new break is first given as 5
-       (or 7) and then moves to 2 (or 5), and the DC engine now follows such
-       a moved position (``dc_heal_break_moved`` and
-       ``dc_heal_break_moved_far`` pass), but the top-level runs still show
-       it, so the cause at the top level is not that one, or not that one
-       alone. Not traced further.
+       of 407.102 ns, the bias of d_0 given for ``top_heal_reversed``, and
+       nodes 6 and 7 are 6.6 ns and 6.5 ns off their paths from S (919.738
+       against 913.175 ns and 449.984 against 443.487 ns), a bias of the
+       same size at the S end. After the second healing of
+       ``top_heal_break_near`` the ``OFFSET`` and ``DELAY`` of nodes 1 and 2
+       change although their paths did not. Not traced further.
 
 Targets
 -------
@@ -286,21 +274,22 @@ Targets
        Verilator builds and runs of ``make test`` and reported by the
        ``coverage`` step of ``make ci``, so it needs no second build or run.
    * - 480 MHz
-     - Not met. On the tree of commit 3e1c5a3, ``make synth`` gives 788,334
-       cells, and the estimate of layout misses 2,083 ps by 21 ps on the
-       33-bit launch time difference of the transmit mux of ring 0 (see
-       "Synthesis", Results). The slack of the netlist before any repair, with
-       ideal clocks and wires by fan-out alone, is −1,675 ps, on the
-       unbuffered write address of the 16 macros of a frame builder's frame
-       store. The block is not laid out whole, and the paths between units are
-       judged only through the half-cycle port budget of each unit's layout,
-       where the MAC and the time base met both corners on the tree of commit
-       068ebb0 (see "Synthesis", Layout results). The units alone (``make
-       synth-units``) were last run on earlier trees,
-       where the tag tracker missed by 461 ps, the transmit mux by 32 ps, the
-       redundancy gate by 81 ps and the common lint top by 126 ps, each on a
-       path from an input port to an output port, which the unit constraints
-       leave no time.
+     - Not met. On the tree of commit 3f176be, ``make synth`` gives 800,283
+       cells, and the estimate of layout misses 2,083 ps by 7 ps on one step
+       of the restoring division in the scheduler's search for the first
+       cycle boundary after a start or a time step, a 34-bit subtraction whose
+       sign chooses the next remainder (see "Synthesis", Results). The slack
+       of the netlist before any repair, with ideal clocks and wires by
+       fan-out alone, is −1,721 ps, on the unbuffered read address of a
+       receive buffer's column of 64 macros. The block is not laid out whole,
+       and the paths between units are judged only through the half-cycle
+       port budget of each unit's layout, where the time base met both
+       corners on the tree of commit 3f176be and the MAC on the tree of
+       commit e27b220 (see "Synthesis", Layout results). The units alone
+       (``make synth-units``) were last run on earlier trees, and every
+       unit that misses there misses worst on a path from an input port to an
+       output port, which the unit constraints leave no time (see
+       "Synthesis", Results).
    * - Layout of the redundancy gate
      - Not met. ``bdc_redundancy_gate`` routes with no violation but misses
        setup by 240.5 ps at ``WC`` and hold by 95.3 ps at ``BC`` (``make
@@ -488,12 +477,15 @@ Weaknesses
        The image writer's rule that an op request offered to the input back
        bank stays unchanged until taken is tested in the unit testbench
        only. ``top_d12_piece_skew`` drives the case in which the design's
-       assertion on that rule was reported (a caught frame whose second
-       piece returns with a bad FCS, then partial copies reaching the pins
-       from 30 ns apart to 30 ns apart the other way, with the image port
-       busy), but it passes on seed 1 under the four-state simulator on the
-       tree before the writer was mended as well as after, so it does not
-       reproduce the assertion.
+       assertion on that rule was reported: a slot of 468 bytes caught in
+       two pieces whose second returns with a bad FCS, ``RING_GAP`` 3,220 ns,
+       partial copies reaching the pins 9 ns apart, and four reads of the
+       input image kept outstanding from the break on, through the burst of
+       merges, swaps and copies that follows the caught frame's deadline.
+       It passes on seed 1 under the four-state simulator with the mended
+       writer and also on a copy of the design with the mend taken out, so
+       it does not reproduce the assertion. The pins show neither the
+       bank's ready nor the writer's request.
    * - Image memory
      - One beat per cycle in each direction is not reached when reads and
        writes meet on one ring's output image, which is one single-port
@@ -595,7 +587,16 @@ Weaknesses
        has dropped all but four of them, and the acyclic gate stays closed
        that long. ``sched_table`` checks the requests of the step cycle
        against its model, but the time the builder takes to drop them is
-       measured by no test.
+       measured by no test. In two runs of an earlier form of
+       ``top_d15_return_bound`` on a reversed six-node ring with segments of
+       1.5 to 1.9 µs, the shadow was found free after a commit only about
+       14 µs past the boundary that ends the first cycle of the new table
+       (55 µs and 86 µs after the swap, with fast cycles of 31.25 µs and
+       62.5 µs, as read by polling ``RING_TABLE_STATUS``), while the last frame of the old
+       table was launched 1.25 µs before that first cycle and its return on
+       these rings takes about 13 µs. "Interface" (Table
+       commit) frees the shadow once no frame built from it is in flight.
+       Which of the block's frames held it was not traced.
        ``bdc_sched``
        (about 920 lines) and ``bdc_sched_table`` (about 1,000 lines) are
        still past the house limit of about 600 lines of logic. Only the
@@ -690,26 +691,30 @@ Weaknesses
        MAC's and the time base's cell area in hold buffers. Under the present
        constraints the register unit, the image port, the DMA, the servo,
        the DC register group and the tag allocator pass on the tree of
-       commit f667909 or an earlier one with the same RTL, and the
-       redundancy gate fails (see Targets). Under the earlier constraints the
-       image memory failed twice with the same figures (−5.0 ps setup and
-       −109.3 ps hold at its outputs, −20.8 ps hold between its flags), the
-       frame builder left 1,231 router DRC violations at its 16 register
-       file macros, and the transmit mux and the receive buffer (two runs,
-       249 and 919 router DRC violations) failed. Several units of
+       commit f667909 or an earlier one with the same RTL, the time base
+       passes on the tree of commit 3f176be with 14.9 ps of hold to spare at
+       ``BC``, and the redundancy gate fails (see Targets). Under the earlier
+       constraints, on the tree of commit 3e1c5a3, the image memory failed
+       again with the same figures (−5.0 ps setup and −109.3 ps hold at its
+       outputs, −20.8 ps hold between its flags) and the frame builder left
+       1,231 router DRC violations at its 16 register file macros. The
+       transmit mux and the receive buffer (two runs, 249 and 919 router DRC
+       violations) failed on an earlier tree, and several units of
        ``PNR_UNITS`` were not laid out under the present constraints (see
        "Synthesis", Layout results).
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
        ``control_rule: off``: registers are matched freely, and glitches on
        clocks and resets and the clock crossings are not checked by the proof.
-       The MAC and the time base (earlier tree), the sync unit, the return
-       pieces, the register unit and the five register groups outside it, the
-       servo, the tag allocator, the image port, the DMA, and the image
-       memory, whose layout fails timing, were proved. The other units have
-       no routed netlist that passed ``make pnr``.
+       The register unit, the image port, the DMA and the tag allocator
+       (routed netlists of commit f667909), the servo (commit d200d24), the
+       DC register group (commit 3927872), the time base (commit 3f176be),
+       the MAC, the sync unit, the return pieces and four register groups
+       (commit e27b220), and the image memory, whose layout fails timing
+       (commit 3e1c5a3), were proved. The other units have no routed netlist
+       that passed ``make pnr``.
    * - Gate level
-     - The block netlist of commit 3e1c5a3 ran ``top_smoke`` (every control
+     - The block netlist of commit 3f176be ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``
        (frames on both rings at once), and an earlier netlist ran
        ``top_loop`` and ``top_loop1``. The runs have no timing, leave out the
@@ -728,7 +733,17 @@ Weaknesses
        A node within about 1 ppm of the main device does not average out its
        timestamp error (design review S7).
    * - Specification
-     - The sync and latch gaps noted in "Sync and latch" are not yet carried
+     - "Interface" (Ring settings and status) does not say what the status
+       word and inputs of a slot hold when clearing ``ENABLE`` drops its
+       build request. At the head of main the block left the word and inputs
+       of the previous cycle in the last cycle's image: slot 2 of the last
+       cycle read 0x00000302 (``RETURNED_S``, ``HOP`` 6) with input byte 1320
+       at 01 in ``top_d15_return_bound`` on seed 1, where the reference
+       model expects ``NOT_LAUNCHED`` and zero inputs, so the image holds
+       data of two cycles as good. The top-level tests now clear ``ENABLE``
+       after the last build time of the last cycle they check, so no test
+       covers the case.
+       The sync and latch gaps noted in "Sync and latch" are not yet carried
        into "Interface". The register header check (``make lint``) covers the
        group tables, causes and error codes, not the statistics, slot,
        descriptor and DC node windows or the DMA and status word layouts.
