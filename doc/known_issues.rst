@@ -551,7 +551,14 @@ Weaknesses
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.
    * - DC engine
-     - An engine frame withdrawn from the gate when the ring
+     - The tag allocator takes every output from a register, so an
+       allocation takes three cycles longer than before, which is within the
+       builder's rule but was not measured against short lead times. A
+       requester that drops its valid in the cycle before its grant, as the
+       gate's tag request does when the DMA withdraws a frame, loses its
+       grant safely but fires the allocator's assertion that a request is
+       never withdrawn. This was found by reading, and no test hits it.
+       An engine frame withdrawn from the gate when the ring
        stops keeps its tag, because a non-cyclic tag takes its deadline only
        when the gate releases the frame. The ring therefore stays draining,
        cannot be enabled again and takes no ``START`` until the gate releases
