@@ -662,8 +662,8 @@ or not launched, and is never launched late.
 
 A frame requested before the reset (its lead point before the assertion)
 whose launch time falls after the assertion is never launched on the transmit
-count that restarts after the release, because its count was taken from the
-map before the reset. It is not launched, however long after the release its
+count that restarts after the release, because it was requested on the map
+before the reset. It is not launched, however long after the release its
 launch time lies, so its status word has ``NOT_LAUNCHED`` set, and each of its
 copies logs ``ERR_TX_ABORTED``. A frame whose lead point lies from the
 assertion until the domain is ready is not launched either and logs

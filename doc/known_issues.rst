@@ -176,13 +176,6 @@ as passing once they pass.
        node model, but ``top_break_second`` then failed its last healing
        (nodes 4 and 5 kept a port closed), and the rule was taken out again
        untraced. The main device's side is not at fault in these runs.
-   * - ``top_d14_rate_launch``
-     - Fails on seed 1 under the four-state simulator. One launch of 240
-       starts 5.17 ns late, 8.0 µs after ``TIME_RATE`` is written
-       +4,473,924, against 4.1 ns. It fits a launch count converted at the
-       old rate before the write, which "Interface" (GMII transmit) gives no
-       room for. The time that the test follows from the rates agrees with
-       snapshots within 0.01 ns.
    * - ``top_d16_step_last_slot``
      - Fails on seed 1 under the four-state simulator. With a slot at
        29.25 µs of a 31.25 µs cycle and ``RING_LEAD`` 10 µs, each step 22 µs
@@ -354,9 +347,9 @@ Weaknesses
        ahead of the new time.
    * - Transmit mux
      - A frame requested before a transmit reset is not launched, even when
-       its launch falls well after the release, because its count would need
-       converting again. "Interface" (Transmit reset) states this as the
-       outcome, and the ``ring_tx`` unit test checks it, but with a
+       its launch falls well after the release, although its count is now
+       converted again at its hand-off. "Interface" (Transmit reset) states
+       this as the outcome, and the ``ring_tx`` unit test checks it, but with a
        ``RING_LEAD`` longer than the reset such a frame is lost where it could
        have been sent. The room output for forwarded pieces is checked by no
        unit test, only through the forwarder's use of it at the top level.
@@ -498,15 +491,22 @@ Weaknesses
        before the change for up to 72 counts, so a conversion made then is
        off by up to 72 times the change of the period (0.58 ns for a change
        from −500 ppm to +500 ppm, 0.40 ns measured by ``timebase_map``), and
-       a launch requested then can leave that much further than 4 ns from its
-       time. A count from before a rate change converted after it is off by
-       the change of the period for every count between the two, so an
+       a launch handed to its MAC then can leave that much further than 4 ns
+       from its time. A count from before a rate change converted after it is
+       off by the change of the period for every count between the two, so an
        ingress or egress timestamp taken across a large rate change carries
-       that error. A frame requested before a rate change keeps the launch
-       count converted at its lead point, so it leaves off by the change of
-       the period for every count from the change to its launch (about 4 ns
-       for a change of 500 ppm 8 µs before the launch). The maps cannot mend
-       this, because the count is no longer converted after the request.
+       that error. A cyclic frame's launch count is converted again at its
+       hand-off, from a conversion about 20 ns older, so a rate change in the
+       last 280 ns before a launch is not followed and moves the launch by up
+       to 0.28 ns for a change from −500 ppm to +500 ppm. This residual was
+       worked out by reading, and no test makes a rate change that close to a
+       launch. The time datagrams of a system frame still hold the egress
+       time of the count converted at its request, so a rate change between
+       the request and the launch leaves that time off by the change of the
+       period for every count in between (about 4 ns for 500 ppm 8 µs
+       before the launch), while the frame itself leaves on time. This was
+       found by reading, and no test checks those datagrams across a rate
+       change.
    * - Tag tracker
      - A non-cyclic frame takes the mode the tracker sees when it takes the
        frame's release from the gate's queue, a few cycles after the gate's

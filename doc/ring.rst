@@ -378,8 +378,17 @@ builder writes one ``bdc_launch_t`` to each mux in the frame's copies, with
 the frame's epoch. Every request ends with one ``build_done`` pulse, in
 request order, after its image reads.
 
+The launch queue of each copy converts the launch time of its head through
+``tx_map`` again on every cycle (``bdc_launch_count``) and gives the mux the
+answer to the request of eight cycles before, with ``count_valid`` set. The
+count handed to the MAC is therefore about 20 ns older than the hand-off, and
+a rate change before then reaches it. While the map is not valid the head
+keeps the last count converted for it, or the count of its request, until the
+epoch changes. A head that has neither in the present epoch has
+``count_valid`` clear.
+
 The time datagrams of a system frame hold the egress time of the P copy: the
-system time of the launch count on ``tx_map``, plus 64 ns to the first byte
+system time of the launch count of its request on ``tx_map``, plus 64 ns to the first byte
 after the SFD and ``tx_latency`` of P, rounded to ns. The builder computes the
 egress time of the S copy in the same way with ``tx_latency`` of S and hands
 it to the muxes in ``secondary_egress_ns`` of ``bdc_launch_t``.
@@ -396,7 +405,7 @@ Port                           Dir    Use
 ``now_ns``                     in     system time, for the launch deadline
 ``epoch``                      in     step epoch, against that of each request
 ``tx_map``, ``tx_latency``     in     transmit map and the latency of each copy's
-                                      port, for the egress times
+                                      port, for the launch counts and egress times
 ``time_dgs``, ``ref_address``  in     time datagrams in the system frame
 ``build_req_*``                in     build requests, valid/ready
 ``build_done``                 out    pulse per request done
@@ -438,7 +447,9 @@ the time of both datagrams (bytes 32-39 and 52-59). The frame's memory is
 released as soon as its last word has been read, because the words then sit
 in the mux and the MAC FIFO.
 
-A cyclic launch is started 256 ns before its launch time. A launch whose epoch
+A cyclic launch is started 256 ns before its launch time, or later once
+``count_valid`` is set, and its words carry the count of that cycle. A launch
+that the mux marks at its start (below) does not wait for the count. A launch whose epoch
 differs from ``epoch`` was built before a step, and its launch count belongs
 to the old time. It is taken at once, without waiting for that point, as soon
 as no frame is being read, released without a read and reported with
@@ -466,11 +477,11 @@ the first word after the reset is the ``sof`` of a new frame. The acyclic gate
 answers closed while ``tx_domain_ready`` is low, so acyclic frames wait at the
 gate through a transmit reset.
 
-After a transmit reset the transmit count restarts, so a launch count
-converted before the reset is wrong. The mux therefore also marks every
+After a transmit reset the transmit count restarts. The mux marks every
 launch whose time is earlier than the last cycle of the reset plus
-``lead_ns``, because its lead point, and with it the count conversion, lay
-before the end of the reset. A later frame was converted on the new map.
+``lead_ns``, because its lead point lay before the end of the reset, which
+"Interface" (Transmit reset) gives as not launched although its count is now
+converted again at the hand-off.
 
 The mux has a source select in which only the cyclic source is wired. The
 acyclic and forwarding sources join it there.

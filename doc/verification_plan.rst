@@ -134,7 +134,9 @@ Unit tests
      - exists
    * - ``ring_tx``
      - scheduler, frame builder and transmit mux against an independent
-       frame model
+       frame model. The transmit map moves by one count while frames are in
+       flight and no system frame is, and each frame requested before the
+       move must carry the count of the moved map at its hand-off
      - exists
    * - ``rx_buffer``
      - receive buffer against its own model, and its receive reset window
@@ -990,7 +992,7 @@ Top-level tests
        its offset in that time ("Interface", GMII transmit), judged as
        ``report_launch`` does over the offsets of the first calibration. The
        servo driving its rate to the limit is not part of the test
-     - exists, known failing
+     - passes on seed 1 under the four-state simulator
    * - ``top_d16_step_last_slot``
      - ring 0 with slots at 0, 4, 8 and 29.25 µs of a 31.25 µs cycle and
        ``RING_LEAD`` 10 µs, so that the next build time (21.25 µs) comes

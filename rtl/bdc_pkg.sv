@@ -397,6 +397,8 @@ package bdc_pkg;
     logic [COPIES-1:0]  copies;
     logic               timed;
     logic [COUNT_W-1:0] launch_count;
+    // the count was converted in the present step epoch
+    logic               count_valid;
     logic [SLOT_W-1:0]  slot;
     logic [CYCLE_W-1:0] cycle;
     logic [NS_W-1:0]    launch_ns;

@@ -25,7 +25,8 @@ module bdc_frame_builder #(
     input  logic                    [    bdc_pkg::NS_W-1:0] now_ns,
     // step epoch of the time base, against that of each request
     input  logic                    [ bdc_pkg::EPOCH_W-1:0] epoch,
-    // egress time of the system frame, with the latency of each copy's port
+    // launch counts, and the egress time of the system frame with the latency
+    // of each copy's port
     input  map_t                                            tx_map,
     input  logic                    [                 23:0] tx_latency        [bdc_pkg::COPIES],
     // block datagrams of the system frame
@@ -1270,6 +1271,10 @@ module bdc_frame_builder #(
   end
 
   for (genvar c = 0; c < COPIES; c++) begin : g_launch
+    logic    queued_valid;
+    logic    queued_ready;
+    launch_t queued;
+
     bdc_fifo #(
         .data_t(launch_t),
         .DEPTH (LaunchDepth)
@@ -1280,10 +1285,26 @@ module bdc_frame_builder #(
         .in_valid (launch_push && frame_q.copies[c]),
         .in_ready (launch_fifo_ready[c]),
         .in_data  (launch_in),
+        .out_valid(queued_valid),
+        .out_ready(queued_ready),
+        .out_data (queued),
+        .count    ()                                   // fill level unused
+    );
+
+    bdc_launch_count #(
+        .launch_t(launch_t),
+        .map_t   (map_t)
+    ) u_count (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .tx_map   (tx_map),
+        .epoch    (epoch),
+        .in_valid (queued_valid),
+        .in_ready (queued_ready),
+        .in       (queued),
         .out_valid(launch_valid[c]),
         .out_ready(launch_ready[c]),
-        .out_data (launch[c]),
-        .count    ()                                   // fill level unused
+        .out      (launch[c])
     );
   end
 

@@ -147,6 +147,7 @@ module bdc_tx_mux #(
   logic        due_valid_q;
   logic        due;
   logic        start_cyclic;
+  logic        count_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,7 +241,7 @@ module bdc_tx_mux #(
   // An offered commit goes first, so that the commit's ready comes from
   // flops; the cyclic frame starts a cycle later, well within its 256 ns.
   assign start_cyclic = !active_q && !acyclic_pending_q && launch_valid && !stale && due &&
-      pending_ready && !updating && !gate_commit_valid;
+      !count_wait && pending_ready && !updating && !gate_commit_valid;
   assign skip = start_cyclic && !send;
   assign start_stream = start_acyclic || (start_cyclic && send);
 
@@ -460,6 +461,22 @@ module bdc_tx_mux #(
   end
 
   assign stale_launch = !start_acyclic && launch.launch_ns < stale_until_q;
+
+  // A cyclic frame waits at its decision point for a count converted in the
+  // present epoch, which after a step takes until the map is valid again
+  // (up to 0.31 us). A frame that is dropped at its start needs none.
+  logic count_bypass_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_bypass_q <= 1'b0;
+    end else begin
+      count_bypass_q <= !tx_domain_ready || stale_stage_q != '0 ||
+          launch.launch_ns < stale_until_q;
+    end
+  end
+
+  assign count_wait = !launch.count_valid && !count_bypass_q;
   assign drop_start = !tx_domain_ready || stale_launch || stale_stage_q != '0;
   assign out_push = data_valid && !drop_q && tx_domain_ready;
 

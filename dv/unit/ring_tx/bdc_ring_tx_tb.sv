@@ -643,6 +643,18 @@ module bdc_ring_tx_tb;
     return COUNT_W'((launch_ns - map_base_ns + 4) >> 3);
   endfunction
 
+  // The map moves by one whole count at map_shift_ns, as it does over 8 us
+  // of a 1,000 ppm rate change, so every frame in flight then must carry the
+  // count of the map at its hand-off. A whole count leaves the time of the
+  // nearest count, and so the egress time, where it was.
+  longint map_shift_ns = 64'h3fff_ffff_ffff_ffff;
+  longint map_base_before_ns;
+  longint shift_frames;
+
+  function automatic logic [COUNT_W-1:0] count_before_shift(longint launch_ns);
+    return COUNT_W'((launch_ns - map_base_before_ns + 4) >> 3);
+  endfunction
+
   // The map goes invalid for a window, as in a transmit reset, so that no
   // launch count can be taken for a lead point inside it.
   bit     map_invalid;
@@ -1234,9 +1246,20 @@ module bdc_ring_tx_tb;
                   end
                 end
               end
-              if (frame_count != tag_records[tag].count)
+              // the count of the map at the hand-off, which is converted up
+              // to 100 ns before the first word reaches the MAC
+              if (first_word_ns >= map_shift_ns && tag_records[tag].launch_ns - lead_ns < map_shift_ns) begin
+                automatic logic [COUNT_W-1:0] moved_count = expected_count(tag_records[tag].launch_ns);
+                automatic logic [COUNT_W-1:0] kept_count = count_before_shift(tag_records[tag].launch_ns);
+                if (frame_count != moved_count && !(frame_count == kept_count && first_word_ns < map_shift_ns + 100))
+                  fail($sformatf("frame requested before the map moved carries count %0d, expected %0d",
+                                 frame_count, moved_count));
+                if (frame_count == moved_count) shift_frames++;
+                tag_records[tag].count = frame_count;
+              end else if (frame_count != tag_records[tag].count) begin
                 fail($sformatf(
                      "frame launch count %0d, expected %0d", frame_count, tag_records[tag].count));
+              end
               if (first_word_ns > tag_records[tag].launch_ns && !in_block(tag))
                 fail("first word reached the MAC after the launch time");
               // its count may come from the counter before the reset
@@ -1679,6 +1702,38 @@ module bdc_ring_tx_tb;
       unmapped_keys.delete();
     end
 
+    // The map moves one count between the requests of the frames in flight
+    // and their hand-off. No system frame is in flight then, and no lead
+    // point lies near the move.
+    begin
+      automatic longint shift_at = 0;
+      foreach (expected_launches[i]) begin
+        automatic longint candidate = expected_launches[i] - lead_ns / 2;
+        automatic bit clear = candidate > longint'(now_ns) + lead_ns + 2000;
+        foreach (expected_launches[j]) begin
+          automatic longint launch_j = expected_launches[j];
+          if (launch_j - lead_ns > candidate - 300 && launch_j - lead_ns < candidate + 300)
+            clear = 1'b0;
+          if ((launch_j - start_ns) % fast_ns == 0 && candidate > launch_j - lead_ns - 300 &&
+              candidate < launch_j + 300)
+            clear = 1'b0;
+        end
+        if (clear) begin
+          shift_at = candidate;
+          break;
+        end
+      end
+      if (shift_at == 0) fail("no instant with frames in flight for the map to move");
+      $display("map moves at %0d ns, now %0d ns", shift_at, now_ns);
+      run_until(shift_at);
+      map_base_before_ns = map_base_ns;
+      map_base_ns = map_base_ns + 8;
+      map_shift_ns = longint'(now_ns);
+      phase_end = map_shift_ns + lead_ns + fast_ns;
+      run_until(phase_end);
+      if (shift_frames == 0) fail("no frame was in flight when the map moved");
+    end
+
     // disable in mid-cycle, the cycle in progress still closes, unless its
     // last frame was already requested and the cycle closed before
     run_until(phase_end + fast_ns + fast_ns / 2);
@@ -1791,6 +1846,7 @@ module bdc_ring_tx_tb;
              flushed_tags.size(), aborted_reports, launches_in_reset_aborted, cut_frames);
     $display("invalid map: %0d requests without a count, %0d copies reported not launched",
              unmapped_requests, unmapped_reports);
+    $display("map moved one count: %0d copies in flight sent with the new count", shift_frames);
     $display("blocked port: %0d dropped by the builder (at most %0d ns after the deadline), %0d late in the MAC",
              block_builder_late, block_drop_latency_max, block_mac_late);
     $display("request slack max %0d ns, return reads %0d, image reads %0d, tags retired %0d",

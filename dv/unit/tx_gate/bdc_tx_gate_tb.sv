@@ -192,6 +192,7 @@ module bdc_tx_gate_tb;
         launch.bytes <= LEN_W'(60 + random_below(1455));
         launch.launch_ns <= now_ns + random_below(5_000);
         launch.timed <= 1'b1;
+        launch.count_valid <= 1'b1;
       end
 
       if (random_below(512) == 0) begin
