@@ -992,7 +992,7 @@ Top-level tests
        its offset in that time ("Interface", GMII transmit), judged as
        ``report_launch`` does over the offsets of the first calibration. The
        servo driving its rate to the limit is not part of the test
-     - passes on seed 1 under the four-state simulator
+     - passes on seed 1 under the four-state simulator and Verilator
    * - ``top_d16_step_last_slot``
      - ring 0 with slots at 0, 4, 8 and 29.25 µs of a 31.25 µs cycle and
        ``RING_LEAD`` 10 µs, so that the next build time (21.25 µs) comes
