@@ -761,7 +761,8 @@ simulated nothing. Q1 and Q2 are fixed. Q3 is not fixed yet and is listed in
        cycle not yet requested at once with the epoch before the step, so the
        builder takes a tag for it and drops it, and it retires
        ``NOT_LAUNCHED`` with zero inputs and WKCs through the usual path. The
-       transmit muxes drop the frames of the old epoch handed to them.
+       builder and the transmit muxes drop the frames of the old epoch for
+       the step cycle, and launch those of earlier cycles in the new time.
        "Interface" states the case in Ring settings and status and in its
        meeting points.
      - ``sched_table`` (every slot of the step cycle requested with the old

@@ -1768,7 +1768,7 @@ lost frame does, so no input image holds data of two cycles:
 - a frame whose build time was passed before the step and which is still
   with the frame builder logs ``ERR_BUILD_LATE``;
 - a frame already handed to a transmit port logs ``ERR_TX_LATE`` on each port
-  of its ring, because its launch count belongs to the old time;
+  of its ring;
 - a frame whose build time had not yet come is requested at once after the
   step, takes a tag and is dropped by the builder, and logs
   ``ERR_BUILD_LATE``.
@@ -1777,10 +1777,23 @@ A frame is handed to its MAC 256 ns before its launch time. A frame whose
 launch time lies within 256 ns after the step may therefore already be there,
 and it then leaves at the instant set before the step, which in the new time
 lies away from its offset by the step. Its copies retire as they return. The
-step cycle completes as usual and is the only cycle flagged by the step. A
-table commit waiting for its swap at a step swaps at the first slow cycle
+step cycle completes as usual and is the only cycle flagged by the step,
+except as given below for the cycles before it. A table commit waiting for its swap at a step swaps at the first slow cycle
 that begins after the step, and a swap made before the step stands. The sync
 pulses follow the new time as given in Sync outputs.
+
+A frame of a cycle before the step cycle that has not reached its MAC at the
+step is launched at its boundary plus its offset in the new time, and its
+tag and cycle stay as they were. When that time has passed in the new time,
+or comes before the frame can reach its MAC (256 ns before it, plus up to
+0.31 µs after the step while the transmit time map is made valid again),
+the frame is not launched. It then retires with ``NOT_LAUNCHED`` and zero
+inputs and WKCs, logs ``ERR_BUILD_LATE`` or ``ERR_TX_LATE``, and its cycle is
+flagged as well. A frame that meets a second step before it reaches its MAC
+is not launched either. A frame launched after a step in this way takes
+its deadline again from its launch report, so the deadline falls due its
+timeout after the report, which follows the launch by the frame's time on
+the wire and the report's crossing from the transmit domain.
 
 ``RING_OUTPUT_COMMIT`` marks the output back bank for the next swap point of
 the ring, which is the build time of the next cycle. Without a commit the
@@ -3082,8 +3095,10 @@ reference model must allow both.
      - Every frame of the step cycle that has not reached its MAC is not
        launched, retires ``NOT_LAUNCHED`` with zero inputs and WKCs, and logs
        ``ERR_BUILD_LATE`` or ``ERR_TX_LATE``, whether its build time came
-       before the step or not. Frames of later cycles launch on the grid of
-       the new time (Ring settings and status).
+       before the step or not. A frame of an earlier cycle launches at its
+       offset in the new time, or is not launched when that time has passed
+       or is too close, and frames of later cycles launch on the grid of the
+       new time (Ring settings and status).
    * - time step during a table swap
      - A swap that has not happened by the step happens at the first slow
        cycle that begins after it.

@@ -176,13 +176,6 @@ as passing once they pass.
        node model, but ``top_break_second`` then failed its last healing
        (nodes 4 and 5 kept a port closed), and the rule was taken out again
        untraced. The main device's side is not at fault in these runs.
-   * - ``top_d16_step_last_slot``
-     - Fails on seed 1 under the four-state simulator. With a slot at
-       29.25 µs of a 31.25 µs cycle and ``RING_LEAD`` 10 µs, each step 22 µs
-       to 25 µs into a cycle leaves five frames not launched where the step
-       cycle has four. The last frame of the cycle before, requested but
-       still with the frame builder, is dropped too, so two cycles are
-       flagged for one step.
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
        queue full, all six enables of ring 0 are accepted after 16 to 107
@@ -337,14 +330,19 @@ Weaknesses
        ``BYTES_OUT``, because the port statistics give no byte count for a
        frame cut short.
    * - Scheduler
-     - "Interface" (Ring settings and status) flags only the step cycle and
-       launches every frame after a step at its offset in the new time. A
-       frame of the cycle before the step cycle that is still with the frame
-       builder (a slot later than the next build time) can meet neither rule
-       when a forward step carries the new time past its offset, because it
-       can then only be launched late or not at all. ``top_d16_step_last_slot``
-       therefore steps forward by 3 µs and 5 µs only, which leave that slot
-       ahead of the new time.
+     - A frame of a cycle before the step cycle that a forward step carries
+       the new time past, or too close to, is not launched and flags its
+       cycle besides the step cycle, as "Interface" (Ring settings and
+       status) gives it. No test makes such a step: ``top_d16_step_last_slot``
+       steps forward by 3 µs and 5 µs only, which leave that slot ahead of the
+       new time. A frame kept through a step takes its deadline again from
+       its launch report, and no test checks that deadline: the ``tag_tracker``
+       unit testbench sends no report with ``relaunched`` set, and the
+       timeout of ``top_d16_step_last_slot`` (300 µs) is far longer than the
+       steps, so a deadline left in the old epoch would pass there too. The
+       ``sched_table`` testbench checks the launches kept in the acyclic
+       gate's queue after backward steps, and the builder's and the
+       mux's choice of the frames to keep is checked at the top level only.
    * - Transmit mux
      - A frame requested before a transmit reset is not launched, even when
        its launch falls well after the release, although its count is now

@@ -174,8 +174,17 @@ Time steps
 The time base changes ``epoch`` in the cycle in which ``now_ns`` first shows
 a step or load. The scheduler registers ``epoch`` and, on a change seen while
 it runs, keeps ``now_ns`` of that cycle, the first value of the new time.
-Requests made before the step carry the old epoch. The builder drops those it
-still holds, and a transmit mux drops those handed to it and not yet started.
+Requests made before the step carry the old epoch. The scheduler records the
+step in ``step_epoch`` (the epoch before it), ``step_cycle`` (the cycle of
+the last boundary requested, which is the step cycle) and ``step_keep`` (the
+ring had a grid), one cycle after ``epoch`` changes. A request of the old
+epoch for a cycle before the step cycle is kept: the builder builds it, its
+launch queue converts its launch time in the new time, and the mux starts it
+at its decision point in the new time. The builder drops every other request
+of an old epoch that it still holds, and the mux drops those handed to it and
+not yet started. Both compare ``epoch`` one cycle late, to meet the record.
+A kept frame whose launch time has passed, or is too close, is dropped by the
+builder's deadline or reported late by the MAC.
 
 The cycle still open at the step (between the request of its boundary and
 the choice of the next) is then recorded. The merge goes on taking the items
@@ -187,8 +196,10 @@ These requests go through the request queue of four like any other, so the
 recording lasts as long as the builder takes to drop all but the last four.
 When the next boundary reaches the head of the merge, the pacer stops: both
 cursors are stopped and emptied, the item waiting for its lead point is
-dropped, and every launch queue is emptied, because its entries belong to
-the old time.
+dropped, and the launches of the step cycle, the youngest of each launch
+queue, are taken out of it. The launches of earlier cycles stay, because
+those frames launch in the new time and the acyclic gate must not release a
+frame into them.
 
 ``bdc_sched_anchor`` then finds the new boundary. It adds ``lead_ns`` and a
 margin of 1,024 ns to the time kept at the step, subtracts ``start_ns``,
@@ -293,6 +304,8 @@ Port                         Dir    Use
 ``launch_copies``            in     copies of a frame requested now
 ``broken``, ``epoch``        in     recorded in each build request, and a new
                                     ``epoch`` starts a search for the boundary
+``step_*``                   out    the last step: epoch before it, step cycle,
+                                    and whether the ring had a grid
 ``table_req_*``              in     register access, valid/ready, ``bdc_table_req_t``
 ``table_rsp_*``              out    register read data, one cycle after the
                                     transfer, no ready
@@ -404,6 +417,7 @@ Port                           Dir    Use
 ``ctrl``                       in     addresses and EtherType
 ``now_ns``                     in     system time, for the launch deadline
 ``epoch``                      in     step epoch, against that of each request
+``step_*``                     in     the last step, from the scheduler
 ``tx_map``, ``tx_latency``     in     transmit map and the latency of each copy's
                                       port, for the launch counts and egress times
 ``time_dgs``, ``ref_address``  in     time datagrams in the system frame
@@ -449,14 +463,18 @@ in the mux and the MAC FIFO.
 
 A cyclic launch is started 256 ns before its launch time, or later once
 ``count_valid`` is set, and its words carry the count of that cycle. A launch
-that the mux marks at its start (below) does not wait for the count. A launch whose epoch
-differs from ``epoch`` was built before a step, and its launch count belongs
-to the old time. It is taken at once, without waiting for that point, as soon
-as no frame is being read, released without a read and reported with
-``launched`` clear and ``late`` set. It never counts in the busy-until time.
-The compare is registered, one cycle behind the step, as the decision point
-is, so a launch whose decision point the old time reached before the step is
-still started, and none starts on the new time with a count of the old.
+that the mux marks at its start (below) does not wait for the count. A launch
+with ``stale`` set was built before a step for the step cycle or a later one.
+It is taken at once, without waiting for that point, as soon as no frame is
+being read, released without a read and reported with ``launched`` clear and
+``late`` set. It never counts in the busy-until time. The mark is set by the
+launch queue two cycles after a step and registered again in the mux, and
+``count_valid`` stays clear for a launch of an old epoch until a count of the
+new time is known, so none starts on the new time with a count of the old. A
+launch whose decision point the old time reached before the step may still be
+started in the cycle of the step. A kept launch (``relaunched`` set) is
+reported with ``relaunched`` set when it is launched, so that the tracker
+takes its deadline again.
 
 The MAC reports its frames in order. Each report is matched to its frame by
 ``id`` and turned into a ``bdc_launch_report_t`` with the frame's tag, slot and
@@ -531,7 +549,6 @@ Port                        Dir    Use
 ``frame_data_*``            in     read data one cycle after the transfer
 ``frame_release``           out    pulse when a frame has been read
 ``lead_ns``                 in     lead time, for launches after a transmit reset
-``epoch``                   in     step epoch, against that of each launch
 ``tx_domain_ready``         in     transmit side of the MAC out of reset
 ``mac_valid/ready/mac_tx``  out    words to the MAC
 ``mac_report_*``            in     MAC reports, always taken
@@ -594,7 +611,11 @@ next cycle number, and that every later request follows the schedule of the
 new grid, the rest of the slow cycle with its fast slots alone. The requests
 of the old epoch after a step must be, in order, the launches that the model
 still expected at the step, and every one of them up to the end of the step
-cycle must come before the first request of the new epoch. Last, it
+cycle must come before the first request of the new epoch. Two backward
+steps are then taken just after the lead point of a boundary while a launch
+of the cycle before is still ahead, and after every step the next launch that
+the scheduler gives the acyclic gate for P must be no later than the first
+launch of a cycle before the step cycle still ahead in the new time. Last, it
 enables the ring again long after ``start_ns`` and checks that the first
 request is slot 0 at the first slow boundary whose lead point follows the
 enable, numbered by its grid index.

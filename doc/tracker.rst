@@ -113,8 +113,13 @@ nothing is taken without a read, in any cycle in which it is picked.
      - a copy reported with ``launched`` clear is no longer expected. A frame
        with no copy left expected retires as not launched, and one whose
        expected copies have all returned retires complete. A report with
-       ``no_tag`` or ``launched`` set is taken without a read, and one whose tag
-       is not live with its generation is dropped.
+       ``launched`` and ``relaunched`` set (a cyclic frame built before a step
+       and launched after it) gives the record the present epoch, takes a new
+       serial and queues a deadline from the report's time plus the timeout of
+       the frame's mode, in the normal or broken FIFO, so the deadline pushed
+       at allocation goes stale. Any other report with ``no_tag`` or
+       ``launched`` set is taken without a read, and one whose tag is not live
+       with its generation is dropped.
    * - lookup
      - reads the record for the return processor
    * - update

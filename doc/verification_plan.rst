@@ -1004,7 +1004,7 @@ Top-level tests
        cycle), ``RING_FRAMES_LOST`` stays zero, and at most one cycle
        seen between two steps is flagged. The counter is the sharper check,
        because cycles that complete together are seen as the last of them
-     - exists, known failing
+     - passes on seed 1 under the four-state simulator
    * - ``top_heal_lost``
      - a seven-node measured ring broken and healed to normal mode twice,
        with ring 1 running and ``DETECT`` clear while latch frames are

@@ -399,6 +399,10 @@ package bdc_pkg;
     logic [COUNT_W-1:0] launch_count;
     // the count was converted in the present step epoch
     logic               count_valid;
+    // built before a step for the step cycle or one after it
+    logic               stale;
+    // built before a step for an earlier cycle, so launched in the new time
+    logic               relaunched;
     logic [SLOT_W-1:0]  slot;
     logic [CYCLE_W-1:0] cycle;
     logic [NS_W-1:0]    launch_ns;
@@ -429,6 +433,8 @@ package bdc_pkg;
     logic [CYCLE_W-1:0] cycle;
     logic               no_tag;
     bdc_tx_source_e     source;
+    // a cyclic frame built before a step and launched after it
+    logic               relaunched;
   } bdc_launch_report_t;
 
   // scheduler cycle events
@@ -572,7 +578,8 @@ package bdc_pkg;
   typedef enum logic [1:0] {
     CHANGE_REPORT,
     CHANGE_RELEASE,
-    CHANGE_START
+    CHANGE_START,
+    CHANGE_RELAUNCH
   } bdc_tag_change_e;
 
   // process image access, one 128-bit line
@@ -1075,5 +1082,13 @@ package bdc_pkg;
   } bdc_dma_status_t;
 
   /* verilator lint_on UNUSEDPARAM */
+
+  // cycle numbers wrap, so a cycle lies before another when their difference is negative
+  function automatic logic before_step(input logic [CYCLE_W-1:0] cycle,
+                                       input logic [CYCLE_W-1:0] step_cycle);
+    logic [CYCLE_W-1:0] difference;
+    difference = cycle - step_cycle;
+    return difference[CYCLE_W-1];
+  endfunction
 
 endpackage

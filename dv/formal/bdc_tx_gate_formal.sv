@@ -55,8 +55,6 @@ module bdc_tx_gate_formal (
       .now_ns                 (now_ns),
       .guard_ns               (guard_ns),
       .lead_ns                (32'd10000),
-      // every launch of the current epoch, so none is dropped as stale
-      .epoch                  ('0),
       .red_state              (red_state),
       .time_form              ('0),
       .slot_read_valid        (),
@@ -187,7 +185,8 @@ module bdc_tx_gate_formal (
   always_comb begin
     assume (rst_n == !start_q);
     assume (launch.bytes <= LEN_W'(MAX_FRAME_BYTES));
-    assume (launch.epoch == '0);
+    // none is dropped as built before a step
+    assume (!launch.stale);
     assume (gate_req_bytes <= LEN_W'(MAX_FRAME_BYTES));
     assume (gate_commit_bytes <= LEN_W'(MAX_FRAME_BYTES));
   end

@@ -25,6 +25,10 @@ module bdc_frame_builder #(
     input  logic                    [    bdc_pkg::NS_W-1:0] now_ns,
     // step epoch of the time base, against that of each request
     input  logic                    [ bdc_pkg::EPOCH_W-1:0] epoch,
+    // the last step, from the scheduler
+    input  logic                                            step_keep,
+    input  logic                    [ bdc_pkg::EPOCH_W-1:0] step_epoch,
+    input  logic                    [ bdc_pkg::CYCLE_W-1:0] step_cycle,
     // launch counts, and the egress time of the system frame with the latency
     // of each copy's port
     input  map_t                                            tx_map,
@@ -497,6 +501,9 @@ module bdc_frame_builder #(
   logic                         deadline_known_q;
   logic      [             1:0] deadline_age_q;
   logic                         stale_q;
+  // The scheduler records a step one cycle after the epoch changes, so the
+  // epoch is compared one cycle late to meet that record.
+  logic      [     EPOCH_W-1:0] epoch_late_q;
   logic                         drop_now;
   logic      [             4:0] skip_bytes;
   logic      [      COPIES-1:0] report_left_q;
@@ -554,6 +561,7 @@ module bdc_frame_builder #(
       equal_high_q <= 1'b0;
       late_low_q <= 1'b0;
       stale_q <= 1'b0;
+      epoch_late_q <= '0;
       deadline_age_q <= '0;
       deadline_known_q <= 1'b0;
     end else begin
@@ -561,7 +569,9 @@ module bdc_frame_builder #(
       late_high_q <= now_ns[NS_W-1:32] > deadline_high_q;
       equal_high_q <= now_ns[NS_W-1:32] == deadline_high_q;
       late_low_q <= now_ns[31:0] >= deadline_low_q[31:0];
-      stale_q <= frame_q.epoch != epoch;
+      epoch_late_q <= epoch;
+      stale_q <= frame_q.epoch != epoch_late_q &&
+          !(step_keep && frame_q.epoch == step_epoch && before_step(frame_q.cycle, step_cycle));
       if (gen_state_q == GEN_IDLE) begin
         deadline_age_q <= '0;
         deadline_known_q <= 1'b0;
@@ -1295,10 +1305,13 @@ module bdc_frame_builder #(
         .launch_t(launch_t),
         .map_t   (map_t)
     ) u_count (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .tx_map   (tx_map),
-        .epoch    (epoch),
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .tx_map    (tx_map),
+        .epoch     (epoch),
+        .step_keep (step_keep),
+        .step_epoch(step_epoch),
+        .step_cycle(step_cycle),
         .in_valid (queued_valid),
         .in_ready (queued_ready),
         .in       (queued),

@@ -6,6 +6,9 @@ module bdc_launch_count #(
     input  logic                        rst_n,
     input  map_t                        tx_map,
     input  logic [bdc_pkg::EPOCH_W-1:0] epoch,
+    input  logic                        step_keep,
+    input  logic [bdc_pkg::EPOCH_W-1:0] step_epoch,
+    input  logic [bdc_pkg::CYCLE_W-1:0] step_cycle,
     // launch queue head
     input  logic                        in_valid,
     output logic                        in_ready,
@@ -99,6 +102,21 @@ module bdc_launch_count #(
     end
   end
 
+  // A head built before the last step is dropped by the mux unless its cycle
+  // lies before the step cycle. The epoch is compared one cycle late to meet
+  // the scheduler's record of the step, and a new head is judged a cycle
+  // after it arrives, well before any answer of its own conversion.
+  logic stale_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= 1'b0;
+    end else begin
+      stale_q <= in_valid && !taken && in.epoch != epoch_q &&
+          !(step_keep && in.epoch == step_epoch && before_step(in.cycle, step_cycle));
+    end
+  end
+
   assign in_ready = out_ready;
   assign out_valid = in_valid;
 
@@ -112,6 +130,8 @@ module bdc_launch_count #(
       out.launch_count = held_count_q;
     end
     out.count_valid = fresh || held_valid_q || in.epoch == epoch;
+    out.stale = stale_q;
+    out.relaunched = in.epoch != epoch;
   end
 
 `ifndef SYNTHESIS

@@ -189,6 +189,10 @@ module bdc_ring #(
   logic [      31:0] table_gap;
   logic              table_event;
 
+  logic                 step_keep;
+  logic [  EPOCH_W-1:0] step_epoch;
+  logic [  CYCLE_W-1:0] step_cycle;
+
   bdc_sched #(
       .Cfg          (Cfg),
       .table_req_t  (table_req_t),
@@ -206,6 +210,9 @@ module bdc_ring #(
       .launch_copies     (BothCopies),
       .broken            (red_broken),
       .epoch             (epoch),
+      .step_keep         (step_keep),
+      .step_epoch        (step_epoch),
+      .step_cycle        (step_cycle),
       .table_req_valid   (table_req_valid),
       .table_req_ready   (table_req_ready),
       .table_req         (table_req),
@@ -311,6 +318,9 @@ module bdc_ring #(
       .ctrl              (ctrl),
       .now_ns            (now_ns),
       .epoch             (epoch),
+      .step_keep         (step_keep),
+      .step_epoch        (step_epoch),
+      .step_cycle        (step_cycle),
       .tx_map            (tx_map),
       .tx_latency        (tx_latency),
       .time_dgs          (time_dgs),
@@ -405,7 +415,6 @@ module bdc_ring #(
         .now_ns            (now_ns),
         .guard_ns          (ctrl.guard_ns),
         .lead_ns           (ctrl.lead_ns),
-        .epoch             (epoch),
         .red_state         (red_state),
         .time_form         (time_form[c]),
         .launch_valid      (launch_valid[c]),

@@ -18,6 +18,11 @@ module bdc_sched #(
     input  logic                    [ bdc_pkg::COPIES-1:0] launch_copies,
     input  logic                                           broken,
     input  logic                    [bdc_pkg::EPOCH_W-1:0] epoch,
+    // the last step: the epoch before it and its step cycle, whose frames
+    // and those of later cycles are dropped, while earlier ones are kept
+    output logic                                           step_keep,
+    output logic                    [bdc_pkg::EPOCH_W-1:0] step_epoch,
+    output logic                    [bdc_pkg::CYCLE_W-1:0] step_cycle,
     // register access
     input  logic                                           table_req_valid,
     output logic                                           table_req_ready,
@@ -794,6 +799,20 @@ module bdc_sched #(
     end
   end
 
+  // The step cycle is the cycle of the last boundary requested, open or
+  // closed. A step seen while the ring has no grid keeps nothing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_keep <= 1'b0;
+      step_epoch <= '0;
+      step_cycle <= '0;
+    end else if (epoch != epoch_q) begin
+      step_keep <= running && run_q == RUN_ACTIVE;
+      step_epoch <= epoch_q;
+      step_cycle <= open_cycle_q;
+    end
+  end
+
   // requests of the old bank still unresolved after a swap; they resolve
   // in request order, so a count is enough
   logic [DoneWidth-1:0] old_left_q;
@@ -845,6 +864,7 @@ module bdc_sched #(
       .item_valid       (next_valid_q),
       .item_ns          (next_q.launch_ns),
       .push             (fire && fire_build),
+      .push_boundary    (next_q.boundary),
       .push_copies      (launch_copies),
       .launch_room      (launch_room),
       .taken            (build_req_valid && build_req_ready),

@@ -18,6 +18,7 @@ module bdc_sched_gate #(
     input  logic                       item_valid,
     input  logic [  bdc_pkg::NS_W-1:0] item_ns,
     input  logic                       push,
+    input  logic                       push_boundary,
     input  logic [bdc_pkg::COPIES-1:0] push_copies,
     output logic                       launch_room,
     // requests taken by the builder
@@ -101,6 +102,11 @@ module bdc_sched_gate #(
   logic [LaunchCountWidth-1:0] stale_q[COPIES];
   logic [COPIES-1:0] leaving;
 
+  // A step drops the launches of the step cycle, which are the youngest,
+  // and keeps those of earlier cycles, which still launch in the new time.
+  logic [LaunchCountWidth-1:0] cycle_pushes_q[COPIES];
+  logic [LaunchCountWidth-1:0] step_drop    [COPIES];
+
   for (genvar c = 0; c < COPIES; c++) begin : g_port
     assign leaving[c] = taken && taken_copies[c];
 
@@ -123,6 +129,21 @@ module bdc_sched_gate #(
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cycle_pushes_q[c] <= '0;
+      end else if (!running) begin
+        cycle_pushes_q[c] <= '0;
+      end else if (push && push_boundary) begin
+        cycle_pushes_q[c] <= LaunchCountWidth'(push_copies[c]);
+      end else if (push && push_copies[c] && cycle_pushes_q[c] != '1) begin
+        cycle_pushes_q[c] <= cycle_pushes_q[c] + 1'b1;
+      end
+    end
+
+    assign step_drop[c] = cycle_pushes_q[c] < launch_queue_count[c] ? cycle_pushes_q[c] :
+        launch_queue_count[c];
+
     // A disable keeps the queue, because the frames already built are still
     // launched and the gate must not release an acyclic frame into them.
     bdc_sched_launches #(
@@ -134,7 +155,7 @@ module bdc_sched_gate #(
         .push_ready(launch_queue_ready[c]),
         .push_ns   (item_ns),
         .drop      (flush_edge || anchor_start),
-        .drop_count(anchor_start ? launch_queue_count[c] : untaken_q[c]),
+        .drop_count(anchor_start ? step_drop[c] : untaken_q[c]),
         .head_valid(launch_queue_valid[c]),
         .pop       (launch_queue_pop[c]),
         .head_ns   (launch_queue_head[c]),

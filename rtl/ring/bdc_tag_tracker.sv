@@ -423,7 +423,9 @@ module bdc_tag_tracker #(
     end
     for (int i = 0; i < Sources; i++) begin
       source_valid[i] = report_valid[i];
-      source_change[i] = !report[i].no_tag && !report[i].launched;
+      // a frame launched in the time of a later step takes its deadline again
+      source_change[i] = !report[i].no_tag && (!report[i].launched || report[i].relaunched);
+      source_kind[i] = report[i].launched ? CHANGE_RELAUNCH : CHANGE_REPORT;
       source_tag[i] = report[i].tag;
       source_gen[i] = report[i].gen;
       source_copy[i] = report[i].copy;

@@ -18,8 +18,6 @@ module bdc_tx_mux #(
     input  logic           [    bdc_pkg::NS_W-1:0] now_ns,
     input  logic           [                 31:0] guard_ns,
     input  logic           [                 31:0] lead_ns,
-    // step epoch of the time base, against that of each cyclic frame
-    input  logic           [ bdc_pkg::EPOCH_W-1:0] epoch,
     // mode and ports of the ring, form of the time datagrams of this copy
     // (only the mode and this port's open bit are used)
     /* verilator lint_off UNUSEDSIGNAL */
@@ -124,6 +122,7 @@ module bdc_tx_mux #(
     bdc_tx_source_e         source;
     logic                   skipped;
     logic                   stale;
+    logic                   relaunched;
     logic [TAG_W-1:0]       tag;
     logic [GEN_W-1:0]       gen;
     logic [SLOT_W-1:0]      slot;
@@ -245,21 +244,19 @@ module bdc_tx_mux #(
   assign skip = start_cyclic && !send;
   assign start_stream = start_acyclic || (start_cyclic && send);
 
-  // A frame built before the last step has a launch count of the old time,
-  // so it is taken at once, released and reported as not sent. It waits for
-  // the frame in progress, because the builder frees its memory in order.
-  // The epoch and the launch come from across the block, so the compare is
-  // registered for the launch at the head. It is one cycle behind a step,
-  // as the decision point is, so no frame starts on the new time with a
-  // count of the old. A new head counts as current for one cycle, which its
-  // decision point, three cycles on, never sees.
+  // A frame built before the last step for the step cycle is taken at once,
+  // released and reported as not sent. It waits for the frame in progress,
+  // because the builder frees its memory in order. The mark comes from
+  // across the block, so it is registered for the launch at the head. A
+  // frame built before the step for an earlier cycle is kept, and its count
+  // of the new time holds it until it is marked or started.
   logic stale_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stale_q <= 1'b0;
     end else begin
-      stale_q <= launch_valid && !launch_ready && launch.epoch != epoch;
+      stale_q <= launch_valid && !launch_ready && launch.stale;
     end
   end
 
@@ -559,6 +556,7 @@ module bdc_tx_mux #(
       pending_in.source = SOURCE_CYCLIC;
       pending_in.skipped = !send || drop_stale;
       pending_in.stale = drop_stale;
+      pending_in.relaunched = launch.relaunched && !drop_stale;
       pending_in.tag = launch.tag;
       pending_in.gen = launch.gen;
       pending_in.slot = launch.slot;
@@ -690,6 +688,7 @@ module bdc_tx_mux #(
     report.slot   = pending_out.slot;
     report.cycle  = pending_out.cycle;
     report.no_tag = 1'b0;
+    report.relaunched = pending_out.relaunched && report.launched;
   end
 
   // busy-until time and acyclic gate
@@ -842,8 +841,8 @@ module bdc_tx_mux #(
   else $error("bdc_tx_mux: two frames started at once");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   launch_valid |-> !$isunknown(launch.epoch) && !$isunknown(epoch))
-  else $error("bdc_tx_mux: unknown epoch");
+                   launch_valid |-> !$isunknown({launch.stale, launch.count_valid}))
+  else $error("bdc_tx_mux: unknown stale or count mark");
 
   assert property (@(posedge clk) disable iff (!rst_n) stale |-> launch_valid)
   else $error("bdc_tx_mux: launch withdrawn before it was taken");

@@ -183,7 +183,6 @@ module bdc_acyclic_tb;
         .now_ns                 (now_ns),
         .guard_ns               (32'd200),
         .lead_ns                (32'd10000),
-        .epoch                  ('0),
         .red_state              (red_state),
         .time_form              ('1),
         .launch_valid           (1'b0),

@@ -62,6 +62,9 @@ module bdc_ring_tx_tb;
   bdc_time_map_t                              tx_map;
   logic               [           COPIES-1:0] launch_copies;
   logic                                       broken;
+  logic                                       step_keep;
+  logic               [          EPOCH_W-1:0] step_epoch;
+  logic               [          CYCLE_W-1:0] step_cycle;
 
   logic                                       table_req_valid;
   logic                                       table_req_ready;
@@ -156,6 +159,9 @@ module bdc_ring_tx_tb;
       .launch_copies     (launch_copies),
       .broken            (broken),
       .epoch             (8'd3),
+      .step_keep         (step_keep),
+      .step_epoch        (step_epoch),
+      .step_cycle        (step_cycle),
       .table_req_valid   (table_req_valid),
       .table_req_ready   (table_req_ready),
       .table_req         (table_req),
@@ -207,6 +213,9 @@ module bdc_ring_tx_tb;
       .ctrl              (ctrl),
       .now_ns            (now_ns),
       .epoch             (8'd3),
+      .step_keep         (step_keep),
+      .step_epoch        (step_epoch),
+      .step_cycle        (step_cycle),
       .tx_map            (tx_map),
       .tx_latency        (TxLatency),
       .time_dgs          (1'b1),
@@ -262,7 +271,6 @@ module bdc_ring_tx_tb;
         .now_ns            (now_ns),
         .guard_ns          (ctrl.guard_ns),
         .lead_ns           (ctrl.lead_ns),
-        .epoch             (8'd3),
         .red_state         (TbRedState),
         .time_form         ('1),
         .slot_read_valid   (),

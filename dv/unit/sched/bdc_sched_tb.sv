@@ -100,6 +100,9 @@ module bdc_sched_tb;
       .launch_copies     (2'b01),
       .broken            (1'b0),
       .epoch             (epoch),
+      .step_keep         (),
+      .step_epoch        (),
+      .step_cycle        (),
       .table_req_valid   (table_req_valid),
       .table_req_ready   (table_req_ready),
       .table_req         (table_req),
@@ -690,6 +693,42 @@ module bdc_sched_tb;
     ctrl.enable = 1'b1;
   endtask
 
+  // Launches of cycles before the step cycle were requested in the old time
+  // and still launch at their offsets in the new one ("Interface", Ring
+  // settings and status), so the next launch given to the acyclic gate is
+  // never later than the first of them still ahead.
+  typedef struct {
+    longint             launch_ns;
+    longint             cycle;
+    logic [EPOCH_W-1:0] epoch;
+    bit                 on_p;
+  } taken_t;
+  taken_t taken_launches[$];
+  longint kept_next_ns;
+  longint kept_steps;
+  longint kept_checks;
+
+  always @(posedge clk) begin
+    if (!rst_n || !checking) begin
+      taken_launches.delete();
+      kept_next_ns = 0;
+    end else begin
+      if (build_req_valid && build_req_ready && build_req.epoch == epoch)
+        taken_launches.push_back('{longint'(build_req.launch_ns), longint'(build_req.cycle),
+                                   build_req.epoch, build_req.copies[0]});
+      while (taken_launches.size() > 64) void'(taken_launches.pop_front());
+      if (kept_next_ns != 0 && longint'(now_ns) + 16 >= kept_next_ns) kept_next_ns = 0;
+      if (kept_next_ns != 0 && next_launch_valid[0]) begin
+        kept_checks++;
+        if (longint'(next_launch_ns[0]) > kept_next_ns) begin
+          fail($sformatf("next launch %0d given to the gate after a step, a kept launch at %0d",
+                         next_launch_ns[0], kept_next_ns));
+          kept_next_ns = 0;
+        end
+      end
+    end
+  end
+
   // A step moves the time and the transmit map's origin at one edge and
   // gives a new epoch with them.
   task automatic time_step(longint delta_ns);
@@ -705,6 +744,15 @@ module bdc_sched_tb;
     foreach (live[i]) live[i].retire_ns += delta_ns;
     @(negedge clk);
     t_new = longint'(now_ns);
+    kept_next_ns = 0;
+    foreach (taken_launches[i]) begin
+      if (taken_launches[i].epoch == epoch - 1'b1 && taken_launches[i].cycle < last_boundary_cycle &&
+          taken_launches[i].on_p && taken_launches[i].launch_ns > t_new + 600 &&
+          taken_launches[i].launch_ns > t_new - delta_ns &&
+          (kept_next_ns == 0 || taken_launches[i].launch_ns < kept_next_ns))
+        kept_next_ns = taken_launches[i].launch_ns;
+    end
+    if (kept_next_ns != 0) kept_steps++;
     skip_launch.delete();
     skip_slot.delete();
     skip_index = 0;
@@ -962,6 +1010,23 @@ module bdc_sched_tb;
         if (anchors_seen != swaps_before + 1) fail("no request after a step");
       end
     end
+    // backward steps taken after the next boundary's lead point while a
+    // launch of the cycle before is still ahead, which keeps that launch
+    for (int i = 0; i < 2; i++) begin
+      automatic bit found = 1'b0;
+      automatic longint give_up = longint'(now_ns) + 20 * SlowMultiple * FastNs;
+      while (!found && longint'(now_ns) < give_up) begin
+        @(negedge clk);
+        foreach (taken_launches[j]) begin
+          if (taken_launches[j].cycle == last_boundary_cycle - 1 && taken_launches[j].on_p &&
+              taken_launches[j].launch_ns > longint'(now_ns) + 1500 && !anchor_expected)
+            found = 1'b1;
+        end
+      end
+      if (!found) fail("no launch found ahead after the next boundary's lead point");
+      time_step(-5_000 - 1_000 * i);
+      run_ns(SlowMultiple * FastNs + 3 * FastNs);
+    end
     stop_ring();
 
     // enabled again long after RING_START: the first slow boundary whose
@@ -998,6 +1063,9 @@ module bdc_sched_tb;
     $display("bdc_sched_tb: %0d steps, %0d requests of an old epoch, %0d of them checked",
              anchors_seen, stale_requests, skips_checked);
     if (errors == 0 && skips_checked == 0) fail("no request of a step cycle checked");
+    $display("bdc_sched_tb: %0d steps with a launch kept from before, next launch checked %0d times",
+             kept_steps, kept_checks);
+    if (errors == 0 && kept_checks == 0) fail("no launch kept through a step checked");
     $display("bdc_sched_tb: BUSY at most %0d cycles after a swap, %0d order cases over a copy",
              busy_cycles_max, order_cases);
     if (errors == 0) $display("PASS bdc_sched_tb seed %0d", seed);

@@ -75,7 +75,6 @@ module bdc_tx_gate_tb;
       .now_ns            (now_ns),
       .guard_ns          (guard_ns),
       .lead_ns           (32'd10000),
-      .epoch             ('0),
       .red_state         (TbRedState),
       .time_form         ('0),
       .slot_read_valid   (),
