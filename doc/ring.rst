@@ -470,9 +470,8 @@ being read, released without a read and reported with ``launched`` clear and
 ``late`` set. It never counts in the busy-until time. The mark is set by the
 launch queue two cycles after a step and registered again in the mux, and
 ``count_valid`` stays clear for a launch of an old epoch until a count of the
-new time is known, so none starts on the new time with a count of the old. A
-launch whose decision point the old time reached before the step may still be
-started in the cycle of the step. A kept launch (``relaunched`` set) is
+new time is known, so none starts on the new time with a count of the old.
+No count is valid in the cycle in which the epoch changes. A kept launch (``relaunched`` set) is
 reported with ``relaunched`` set when it is launched, so that the tracker
 takes its deadline again.
 
