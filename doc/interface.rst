@@ -1790,10 +1790,9 @@ or comes before the frame can reach its MAC (256 ns before it, plus up to
 the frame is not launched. It then retires with ``NOT_LAUNCHED`` and zero
 inputs and WKCs, logs ``ERR_BUILD_LATE`` or ``ERR_TX_LATE``, and its cycle is
 flagged as well. A frame that meets a second step before it reaches its MAC
-is not launched either. A frame launched after a step in this way takes
-its deadline again from its launch report, so the deadline falls due its
-timeout after the report, which follows the launch by the frame's time on
-the wire and the report's crossing from the transmit domain.
+is not launched either. The launch deadline of a frame kept in this way
+falls due its timeout after its launch time in the new time, or later when a
+forward step moved that time earlier.
 
 ``RING_OUTPUT_COMMIT`` marks the output back bank for the next swap point of
 the ring, which is the build time of the next cycle. Without a commit the

@@ -335,14 +335,15 @@ Weaknesses
        cycle besides the step cycle, as "Interface" (Ring settings and
        status) gives it. No test makes such a step: ``top_d16_step_last_slot``
        steps forward by 3 µs and 5 µs only, which leave that slot ahead of the
-       new time. A frame kept through a step takes its deadline again from
-       its launch report, and no test checks that deadline: the ``tag_tracker``
-       unit testbench sends no report with ``relaunched`` set, and the
-       timeout of ``top_d16_step_last_slot`` (300 µs) is far longer than the
-       steps, so a deadline left in the old epoch would pass there too. The
-       ``sched_table`` testbench checks the launches kept in the acyclic
-       gate's queue after backward steps, and the builder's and the
-       mux's choice of the frames to keep is checked at the top level only.
+       new time. The deadline of a frame kept through a step is taken again
+       in the new time when its old one is due, which the ``tag_tracker``
+       unit testbench checks for one backward step of 40 µs and the formal
+       proofs leave out (they tie ``step_keep`` low). The timeout of
+       ``top_d16_step_last_slot`` (300 µs) is far longer than its steps, so
+       that test would pass with the old deadline too. The ``sched_table``
+       testbench checks the launches kept in the acyclic gate's queue after
+       backward steps, and the builder's and the mux's choice of the frames
+       to keep is checked at the top level only.
    * - Transmit mux
      - A frame requested before a transmit reset is not launched, even when
        its launch falls well after the release, although its count is now

@@ -113,13 +113,8 @@ nothing is taken without a read, in any cycle in which it is picked.
      - a copy reported with ``launched`` clear is no longer expected. A frame
        with no copy left expected retires as not launched, and one whose
        expected copies have all returned retires complete. A report with
-       ``launched`` and ``relaunched`` set (a cyclic frame built before a step
-       and launched after it) gives the record the present epoch, takes a new
-       serial and queues a deadline from the report's time plus the timeout of
-       the frame's mode, in the normal or broken FIFO, so the deadline pushed
-       at allocation goes stale. Any other report with ``no_tag`` or
-       ``launched`` set is taken without a read, and one whose tag is not live
-       with its generation is dropped.
+       ``no_tag`` or ``launched`` set is taken without a read, and one whose tag
+       is not live with its generation is dropped.
    * - lookup
      - reads the record for the return processor
    * - update
@@ -132,7 +127,12 @@ nothing is taken without a read, in any cycle in which it is picked.
        mark.
    * - deadline check
      - discards a head that is not the tag's current entry, leaves a head that
-       is not due, and holds, moves or retires the frame of a due head
+       is not due, and holds, moves or retires the frame of a due head. A due
+       launch deadline of a cyclic frame that the last step kept (its epoch
+       is ``step_epoch`` and its cycle lies before ``step_cycle``, with
+       ``step_keep`` set) is instead taken again once: the record gets the
+       present epoch and a new serial, and a deadline from its launch time in
+       the present epoch plus the timeout of its mode goes into its own queue
    * - retirement
      - clears the live bit and pushes ``bdc_tag_retire_t`` into a queue of four
        towards the ``retire`` port
@@ -363,6 +363,9 @@ Ports
    * - ``epoch``
      - in
      - step epoch of the time base, which changes in the tick of a step
+   * - ``step_keep``, ``step_epoch``, ``step_cycle``
+     - in
+     - the scheduler's record of the last step
    * - ``broken``
      - in
      - ring in broken mode, for the extension and the queue of a release
@@ -465,7 +468,10 @@ allocation offered in the first cycle after it, and time steps of +40 µs,
 flight either returns 10 µs after its launch and must retire complete, or
 never returns and must retire lost 25 µs after its launch, and a frame
 requested after the step with the old epoch and time must retire not
-launched. The model keeps its deadlines in time that the steps do not move. The testbench counts the takes
+launched. A last phase steps by −40 µs after a frame of a cycle before the
+step cycle was built, with its copy returning 45 µs after that, and the
+frame must retire complete, because its deadline is taken again from its
+launch time in the new time. The model keeps its deadlines in time that the steps do not move. The testbench counts the takes
 of other changers while a report or a start is offered and fails past four.
 It also runs the checkers of the formal proofs for the turn of the changers
 and for the piece rules on its tracker. The formal proofs are described in
@@ -481,6 +487,11 @@ Known limits
   of the current epoch instead of its own, so that deadline can be early or
   late by the sum of the steps since its launch.
 - ``deadlines_full`` carries no tag, and the error record is left to the ring.
+- A kept frame's deadline is taken again only when its old one is due and
+  only while its epoch is the one before the last step, so a frame that meets
+  two steps keeps the deadline of its first epoch. Such a frame is not
+  launched, so only its not-launched reports retire it. The formal proofs tie
+  ``step_keep`` low, so the taking again is checked in simulation alone.
 - The testbench drives arrival reports at the highest rate a port gives, the
   clear after each reset included, each with a generation eight away from
   its tag's present one, and starts of handed-off frames, but no ``detect``.

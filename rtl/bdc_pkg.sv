@@ -401,8 +401,6 @@ package bdc_pkg;
     logic               count_valid;
     // built before a step for the step cycle or one after it
     logic               stale;
-    // built before a step for an earlier cycle, so launched in the new time
-    logic               relaunched;
     logic [SLOT_W-1:0]  slot;
     logic [CYCLE_W-1:0] cycle;
     logic [NS_W-1:0]    launch_ns;
@@ -433,8 +431,6 @@ package bdc_pkg;
     logic [CYCLE_W-1:0] cycle;
     logic               no_tag;
     bdc_tx_source_e     source;
-    // a cyclic frame built before a step and launched after it
-    logic               relaunched;
   } bdc_launch_report_t;
 
   // scheduler cycle events
@@ -578,8 +574,7 @@ package bdc_pkg;
   typedef enum logic [1:0] {
     CHANGE_REPORT,
     CHANGE_RELEASE,
-    CHANGE_START,
-    CHANGE_RELAUNCH
+    CHANGE_START
   } bdc_tag_change_e;
 
   // process image access, one 128-bit line

@@ -77,6 +77,10 @@ module bdc_tag_tracker_formal #(
       .ctrl                (ctrl),
       .now_ns              (now_ns),
       .epoch               (epoch),
+      // no frame is kept through a step here
+      .step_keep           (1'b0),
+      .step_epoch          ('0),
+      .step_cycle          ('0),
       .broken              (broken),
       .detect              (detect),
       .ready               (ready),

@@ -122,8 +122,8 @@ module bdc_launch_count #(
 
   // While the map is not valid the head keeps the last count converted in the
   // present epoch, which is the count of its request until a step. No count
-  // is valid in the cycle in which the epoch changes, so a frame marked
-  // relaunched always leaves on a count of the new time.
+  // is valid in the cycle in which the epoch changes, so a frame of an old
+  // epoch always leaves on a count of the new time.
   always_comb begin
     out = in;
     if (fresh) begin
@@ -133,7 +133,6 @@ module bdc_launch_count #(
     end
     out.count_valid = fresh || (held_valid_q && epoch == epoch_q) || in.epoch == epoch;
     out.stale = stale_q;
-    out.relaunched = in.epoch != epoch;
   end
 
 `ifndef SYNTHESIS

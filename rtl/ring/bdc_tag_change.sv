@@ -89,11 +89,6 @@ module bdc_tag_change #(
         retire = copies_q == '0;
         push = !retire;
       end
-      CHANGE_RELAUNCH: begin
-        write_word.serial = serial;
-        write_word.rec.epoch = epoch_q;
-        push = 1'b1;
-      end
       CHANGE_START: begin
         // only a frame handed to forwarding starts on the other port
         write_wanted = write_wanted && word_q.rec.forwarded && !word_q.last_sent;
@@ -115,17 +110,12 @@ module bdc_tag_change #(
   end
 
   assign write_request = write_wanted && (!retire || retire_room) &&
-      (!(kind_q inside {CHANGE_RELEASE, CHANGE_RELAUNCH}) || queue_room[push_queue]);
+      (kind_q != CHANGE_RELEASE || queue_room[queue_q]);
   assign busy_tag = tag_q;
   assign write_gen = gen_q;
-  // A relaunched frame keeps the mode it was built in, and its deadline
-  // counts from its report, a frame's time after its launch, so it is late
-  // by that much and never early.
-  assign push_queue = kind_q != CHANGE_RELAUNCH ? queue_q :
-      word_q.rec.broken ? TAG_QUEUE_W'(TAG_QUEUE_BROKEN) : TAG_QUEUE_W'(TAG_QUEUE_NORMAL);
+  assign push_queue = queue_q;
   assign push_base = steady_q;
-  assign push_offset = kind_q != CHANGE_RELAUNCH ? offset_q :
-      word_q.rec.broken ? timeout_broken_ns : timeout_normal_ns;
+  assign push_offset = offset_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

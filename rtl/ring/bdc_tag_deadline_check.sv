@@ -11,6 +11,11 @@ module bdc_tag_deadline_check #(
     input  logic                                              ready,
     input  logic                                              broken,
     input  logic                                              detect,
+    // the present epoch and the last step, from the scheduler
+    input  logic                  [     bdc_pkg::EPOCH_W-1:0] epoch,
+    input  logic                                              step_keep,
+    input  logic                  [     bdc_pkg::EPOCH_W-1:0] step_epoch,
+    input  logic                  [     bdc_pkg::CYCLE_W-1:0] step_cycle,
     // queue heads
     input  logic                                              head_valid    [bdc_pkg::TAG_QUEUES],
     input  entry_t                                            head_entry    [bdc_pkg::TAG_QUEUES],
@@ -40,6 +45,10 @@ module bdc_tag_deadline_check #(
     output logic                                              covered,
     output logic                                              retire,
     output logic                                              extend_full,
+    // a launch deadline taken again in the present epoch, into its own queue
+    output logic                                              refresh,
+    output logic                  [     bdc_pkg::TAG_QUEUE_W-1:0] refresh_queue,
+    input  logic                                              refresh_room,
     output logic                  [                     31:0] launch_ns,
     output bdc_pkg::bdc_tag_rec_t                             retire_rec,
     // any write of a record, which makes a checked head worth reading again
@@ -115,17 +124,33 @@ module bdc_tag_deadline_check #(
     covered = absent == '0 || whole;
   end
 
+  // A cyclic frame built before the last step for an earlier cycle launches
+  // in the new time, so its launch deadline, set in the old epoch, is taken
+  // again once from its launch time in the present epoch. A forward step
+  // leaves that deadline late, never early, and a backward one is met here.
+  logic kept;
+
+  assign kept = word_q.rec.kind == KIND_CYCLIC && step_keep && word_q.rec.epoch == step_epoch &&
+      word_q.rec.epoch != epoch && before_step(word_q.rec.cycle, step_cycle) &&
+      (queue_q == TAG_QUEUE_W'(TAG_QUEUE_NORMAL) || queue_q == TAG_QUEUE_W'(TAG_QUEUE_BROKEN));
+  assign refresh_queue = queue_q;
+
   always_comb begin
     stale = !word_q.live || word_q.gen != entry_q.gen || word_q.serial != entry_q.serial;
     due = head_due[queue_q];
-    missing_copy = queue_q == TAG_QUEUE_W'(TAG_QUEUE_NORMAL) && !word_q.extended && !covered;
+    refresh = kept && !covered && refresh_room;
+    missing_copy = queue_q == TAG_QUEUE_W'(TAG_QUEUE_NORMAL) && !word_q.extended && !covered &&
+        !refresh;
     extend = missing_copy && (broken || detect);
     extend_full = extend && !extension_room;
     write_wanted = ready_q && !stale && due;
-    retire = write_wanted && !covered && !(extend && !extend_full);
+    retire = write_wanted && !covered && !refresh && !(extend && !extend_full);
     write_word = word_q;
     if (covered) begin
       write_word.held = 1'b1;
+    end else if (refresh) begin
+      write_word.rec.epoch = epoch;
+      write_word.serial = serial;
     end else if (extend && !extend_full) begin
       write_word.extended = 1'b1;
       write_word.serial   = serial;

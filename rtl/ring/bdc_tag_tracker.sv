@@ -24,6 +24,10 @@ module bdc_tag_tracker #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [   bdc_pkg::NS_W-1:0] now_ns,
     input  logic           [bdc_pkg::EPOCH_W-1:0] epoch,
+    // the last step, from the scheduler
+    input  logic                                  step_keep,
+    input  logic           [bdc_pkg::EPOCH_W-1:0] step_epoch,
+    input  logic           [bdc_pkg::CYCLE_W-1:0] step_cycle,
     input  logic                                  broken,
     input  logic                                  detect,
     output logic                                  ready,
@@ -423,9 +427,7 @@ module bdc_tag_tracker #(
     end
     for (int i = 0; i < Sources; i++) begin
       source_valid[i] = report_valid[i];
-      // a frame launched in the time of a later step takes its deadline again
-      source_change[i] = !report[i].no_tag && (!report[i].launched || report[i].relaunched);
-      source_kind[i] = report[i].launched ? CHANGE_RELAUNCH : CHANGE_REPORT;
+      source_change[i] = !report[i].no_tag && !report[i].launched;
       source_tag[i] = report[i].tag;
       source_gen[i] = report[i].gen;
       source_copy[i] = report[i].copy;
@@ -562,6 +564,8 @@ module bdc_tag_tracker #(
   logic              deadline_covered;
   logic              deadline_retire;
   logic              deadline_extend_full;
+  logic              deadline_refresh;
+  logic [QueueWidth-1:0] deadline_refresh_queue;
   logic  [     31:0] deadline_launch_ns;
   rec_t              deadline_rec;
 
@@ -577,6 +581,10 @@ module bdc_tag_tracker #(
       .ready         (ready_q),
       .broken        (broken),
       .detect        (detect),
+      .epoch         (epoch),
+      .step_keep     (step_keep),
+      .step_epoch    (step_epoch),
+      .step_cycle    (step_cycle),
       .head_valid    (head_valid),
       .head_entry    (head_entry),
       .head_due      (head_due),
@@ -602,6 +610,9 @@ module bdc_tag_tracker #(
       .covered       (deadline_covered),
       .retire        (deadline_retire),
       .extend_full   (deadline_extend_full),
+      .refresh       (deadline_refresh),
+      .refresh_queue (deadline_refresh_queue),
+      .refresh_room  (queue_room[deadline_refresh_queue]),
       .launch_ns     (deadline_launch_ns),
       .retire_rec    (deadline_rec),
       .record_write  (write_enable),
@@ -716,8 +727,13 @@ module bdc_tag_tracker #(
       push_base = deadline_launch_ns;
       push_epoch = deadline_rec.epoch;
       push_steady = 1'b0;
-      push_valid[QueueExtension] = !deadline_retire && !deadline_covered;
+      push_valid[QueueExtension] = !deadline_retire && !deadline_covered && !deadline_refresh;
       serial_take = !deadline_retire && !deadline_covered;
+      if (deadline_refresh) begin
+        push_epoch = epoch;
+        push_offset = deadline_rec.broken ? ctrl.timeout_broken_ns : ctrl.timeout_normal_ns;
+        push_valid[deadline_refresh_queue] = 1'b1;
+      end
       deadlines_full = deadline_extend_full;
       if (deadline_retire) begin
         retire_push = 1'b1;

@@ -122,7 +122,6 @@ module bdc_tx_mux #(
     bdc_tx_source_e         source;
     logic                   skipped;
     logic                   stale;
-    logic                   relaunched;
     logic [TAG_W-1:0]       tag;
     logic [GEN_W-1:0]       gen;
     logic [SLOT_W-1:0]      slot;
@@ -556,7 +555,6 @@ module bdc_tx_mux #(
       pending_in.source = SOURCE_CYCLIC;
       pending_in.skipped = !send || drop_stale;
       pending_in.stale = drop_stale;
-      pending_in.relaunched = launch.relaunched && !drop_stale;
       pending_in.tag = launch.tag;
       pending_in.gen = launch.gen;
       pending_in.slot = launch.slot;
@@ -688,7 +686,6 @@ module bdc_tx_mux #(
     report.slot   = pending_out.slot;
     report.cycle  = pending_out.cycle;
     report.no_tag = 1'b0;
-    report.relaunched = pending_out.relaunched && report.launched;
   end
 
   // busy-until time and acyclic gate

@@ -44,6 +44,10 @@ module bdc_tag_tracker_tb;
   // schedules in steady time, which no step moves, and keeps the sum of the
   // steps that each epoch's times carry.
   logic   [ 7:0] epoch;
+  // the scheduler's record of the last step
+  logic          step_keep;
+  logic   [ 7:0] step_epoch;
+  logic   [31:0] step_cycle;
   longint        step_total;
   longint        epoch_steps  [int];
 
@@ -121,6 +125,9 @@ module bdc_tag_tracker_tb;
       .ctrl                (ctrl),
       .now_ns              (now_ns),
       .epoch               (epoch),
+      .step_keep           (step_keep),
+      .step_epoch          (step_epoch),
+      .step_cycle          (step_cycle),
       .broken              (broken),
       .detect              (detect),
       .ready               (ready),
@@ -868,6 +875,9 @@ module bdc_tag_tracker_tb;
     broken = 1'b0;
     detect = 1'b0;
     epoch = '0;
+    step_keep = 1'b0;
+    step_epoch = '0;
+    step_cycle = '0;
     step_total = 0;
     arrival_valid = '{default: 1'b0};
     arrival = '{default: '0};

@@ -482,6 +482,14 @@ function automatic void model_retire(bdc_tag_retire_t retire);
   end
 endfunction
 
+// a cyclic frame built before the last step for a cycle before its step cycle
+function automatic bit model_kept(int t);
+  logic [31:0] difference;
+  difference = model_tags[t].rec.cycle - step_cycle;
+  return model_tags[t].rec.kind == KIND_CYCLIC && step_keep &&
+      model_tags[t].rec.epoch == step_epoch && model_tags[t].rec.epoch != epoch && difference[31];
+endfunction
+
 // Only the heads are looked at. A head whose tag has retired or has a later
 // deadline is dropped, and a due one holds a frame whose copies are stored,
 // moves it to the extension queue or retires it.
@@ -500,6 +508,13 @@ function automatic void model_deadline_step();
       void'(model_deadlines[q].pop_front());
       if (model_tags[t].owned == 0 && model_covered(t)) begin
         model_tags[t].held = 1'b1;
+      end else if ((q == QueueNormal || q == QueueBroken) && model_kept(t)) begin
+        // launched in the time of the last step, so its deadline counts from there
+        model_tags[t].rec.epoch = epoch;
+        model_push_deadline(
+            q, t,
+            steady_of(model_tags[t].rec.launch_ns, epoch) +
+            longint'(model_tags[t].rec.broken ? ctrl.timeout_broken_ns : ctrl.timeout_normal_ns));
       end else if (q == QueueNormal && broken && !model_tags[t].extended) begin
         model_tags[t].extended = 1'b1;
         model_push_deadline(

@@ -588,6 +588,45 @@ task automatic step_phase();
   default_scenario();
 endtask
 
+// A cyclic frame built before a backward step of 40 us, longer than its
+// 25 us timeout, for a cycle before the step cycle launches at its time in
+// the new time ("Interface", Ring settings and status), 40 us later than in
+// the old, and returns 5 us after that. Its deadline must follow it, so it
+// retires complete, where the deadline of its old epoch would lose it.
+task automatic kept_frame_phase();
+  int               t;
+  logic [GEN_W-1:0] gen;
+  alloc_item_t      flight;
+  int               counts_before[3];
+  phase = "frame kept through a step";
+  broken = 1'b0;
+  detect = 1'b0;
+  ctrl.timeout_normal_ns = 25_000;
+  ctrl.timeout_broken_ns = 60_000;
+  frames_max = 0;
+  wait_cycles(8);
+  counts_before = retired_count;
+  t = model_free[0].tag;
+  gen = model_free[0].gen;
+  flight = directed_alloc(KIND_CYCLIC, 2'b01, FateReturn, 45_000, 1'b1);
+  flight.request.epoch = epoch;
+  alloc_script.push_back(flight);
+  wait_granted();
+  step_epoch = epoch;
+  step_cycle = flight.request.cycle + 1;
+  step_keep = 1'b1;
+  time_step(-40_000);
+  close_cycle();
+  wait_retired(t, 80_000);
+  drain();
+  if (retired_count[0] - counts_before[0] != 1 || retired_count[1] != counts_before[1])
+    fail($sformatf("kept frame: %0d complete, %0d lost, expected one complete",
+                   retired_count[0] - counts_before[0], retired_count[1] - counts_before[1]));
+  step_keep = 1'b0;
+  restart_cycles();
+  default_scenario();
+endtask
+
 task automatic run_phases();
   phase = "reset";
   ctrl.enable = 1'b1;
@@ -642,4 +681,5 @@ task automatic run_phases();
 
   // last, because the requests of every other phase carry random epochs
   step_phase();
+  kept_frame_phase();
 endtask
