@@ -471,9 +471,7 @@ being read, released without a read and reported with ``launched`` clear and
 launch queue two cycles after a step and registered again in the mux, and
 ``count_valid`` stays clear for a launch of an old epoch until a count of the
 new time is known, so none starts on the new time with a count of the old.
-No count is valid in the cycle in which the epoch changes. A kept launch (``relaunched`` set) is
-reported with ``relaunched`` set when it is launched, so that the tracker
-takes its deadline again.
+No count is valid in the cycle in which the epoch changes.
 
 The MAC reports its frames in order. Each report is matched to its frame by
 ``id`` and turned into a ``bdc_launch_report_t`` with the frame's tag, slot and
