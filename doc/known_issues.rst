@@ -343,7 +343,11 @@ Weaknesses
        that test would pass with the old deadline too. The ``sched_table``
        testbench checks the launches kept in the acyclic gate's queue after
        backward steps, and the builder's and the mux's choice of the frames
-       to keep is checked at the top level only.
+       to keep is checked at the top level only. A kept request that the
+       builder has not yet taken when the ring is disabled soon after the
+       step is flushed, but its launch stays in the acyclic gate's queue and
+       holds the gate closed until its time, because the disable takes back
+       only the requests counted since the step. This was found by reading.
    * - Transmit mux
      - A frame requested before a transmit reset is not launched, even when
        its launch falls well after the release, although its count is now
