@@ -168,20 +168,6 @@ as passing once they pass.
        node model, but ``top_break_second`` then failed its last healing
        (nodes 4 and 5 kept a port closed), and the rule was taken out again
        untraced. The main device's side is not at fault in these runs.
-   * - ``top_d14_rate_launch``
-     - Fails on seed 1 under the four-state simulator. One launch of 240
-       starts 5.17 ns late, 8.0 µs after ``TIME_RATE`` is written
-       +4,473,924, against 4.1 ns. It fits a launch count converted at the
-       old rate before the write, which "Interface" (GMII transmit) gives no
-       room for. The time that the test follows from the rates agrees with
-       snapshots within 0.01 ns.
-   * - ``top_d16_step_last_slot``
-     - Fails on seed 1 under the four-state simulator. With a slot at
-       29.25 µs of a 31.25 µs cycle and ``RING_LEAD`` 10 µs, each step 22 µs
-       to 25 µs into a cycle leaves five frames not launched where the step
-       cycle has four. The last frame of the cycle before, requested but
-       still with the frame builder, is dropped too, so two cycles are
-       flagged for one step.
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
        queue full, all six enables of ring 0 are accepted after 16 to 107
@@ -345,19 +331,29 @@ Weaknesses
        ``BYTES_OUT``, because the port statistics give no byte count for a
        frame cut short.
    * - Scheduler
-     - "Interface" (Ring settings and status) flags only the step cycle and
-       launches every frame after a step at its offset in the new time. A
-       frame of the cycle before the step cycle that is still with the frame
-       builder (a slot later than the next build time) can meet neither rule
-       when a forward step carries the new time past its offset, because it
-       can then only be launched late or not at all. ``top_d16_step_last_slot``
-       therefore steps forward by 3 µs and 5 µs only, which leave that slot
-       ahead of the new time.
+     - A frame of a cycle before the step cycle that a forward step carries
+       the new time past, or too close to, is not launched and flags its
+       cycle besides the step cycle, as "Interface" (Ring settings and
+       status) gives it. No test makes such a step: ``top_d16_step_last_slot``
+       steps forward by 3 µs and 5 µs only, which leave that slot ahead of the
+       new time. The deadline of a frame kept through a step is taken again
+       in the new time when its old one is due, which the ``tag_tracker``
+       unit testbench checks for one backward step of 40 µs and the formal
+       proofs leave out (they tie ``step_keep`` low). The timeout of
+       ``top_d16_step_last_slot`` (300 µs) is far longer than its steps, so
+       that test would pass with the old deadline too. The ``sched_table``
+       testbench checks the launches kept in the acyclic gate's queue after
+       backward steps, and the builder's and the mux's choice of the frames
+       to keep is checked at the top level only. A kept request that the
+       builder has not yet taken when the ring is disabled soon after the
+       step is flushed, but its launch stays in the acyclic gate's queue and
+       holds the gate closed until its time, because the disable takes back
+       only the requests counted since the step. This was found by reading.
    * - Transmit mux
      - A frame requested before a transmit reset is not launched, even when
-       its launch falls well after the release, because its count would need
-       converting again. "Interface" (Transmit reset) states this as the
-       outcome, and the ``ring_tx`` unit test checks it, but with a
+       its launch falls well after the release, although its count is now
+       converted again at its hand-off. "Interface" (Transmit reset) states
+       this as the outcome, and the ``ring_tx`` unit test checks it, but with a
        ``RING_LEAD`` longer than the reset such a frame is lost where it could
        have been sent. The room output for forwarded pieces is checked by no
        unit test, only through the forwarder's use of it at the top level.
@@ -502,15 +498,22 @@ Weaknesses
        before the change for up to 72 counts, so a conversion made then is
        off by up to 72 times the change of the period (0.58 ns for a change
        from −500 ppm to +500 ppm, 0.40 ns measured by ``timebase_map``), and
-       a launch requested then can leave that much further than 4 ns from its
-       time. A count from before a rate change converted after it is off by
-       the change of the period for every count between the two, so an
+       a launch handed to its MAC then can leave that much further than 4 ns
+       from its time. A count from before a rate change converted after it is
+       off by the change of the period for every count between the two, so an
        ingress or egress timestamp taken across a large rate change carries
-       that error. A frame requested before a rate change keeps the launch
-       count converted at its lead point, so it leaves off by the change of
-       the period for every count from the change to its launch (about 4 ns
-       for a change of 500 ppm 8 µs before the launch). The maps cannot mend
-       this, because the count is no longer converted after the request.
+       that error. A cyclic frame's launch count is converted again at its
+       hand-off, from a conversion about 20 ns older, so a rate change in the
+       last 280 ns before a launch is not followed and moves the launch by up
+       to 0.28 ns for a change from −500 ppm to +500 ppm. This residual was
+       worked out by reading, and no test makes a rate change that close to a
+       launch. The time datagrams of a system frame still hold the egress
+       time of the count converted at its request, so a rate change between
+       the request and the launch leaves that time off by the change of the
+       period for every count in between (about 4 ns for 500 ppm 8 µs
+       before the launch), while the frame itself leaves on time. This was
+       found by reading, and no test checks those datagrams across a rate
+       change.
    * - Tag tracker
      - A non-cyclic frame takes the mode the tracker sees when it takes the
        frame's release from the gate's queue, a few cycles after the gate's

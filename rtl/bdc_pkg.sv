@@ -397,6 +397,10 @@ package bdc_pkg;
     logic [COPIES-1:0]  copies;
     logic               timed;
     logic [COUNT_W-1:0] launch_count;
+    // the count was converted in the present step epoch
+    logic               count_valid;
+    // built before a step for the step cycle or one after it
+    logic               stale;
     logic [SLOT_W-1:0]  slot;
     logic [CYCLE_W-1:0] cycle;
     logic [NS_W-1:0]    launch_ns;
@@ -1073,5 +1077,13 @@ package bdc_pkg;
   } bdc_dma_status_t;
 
   /* verilator lint_on UNUSEDPARAM */
+
+  // cycle numbers wrap, so a cycle lies before another when their difference is negative
+  function automatic logic before_step(input logic [CYCLE_W-1:0] cycle,
+                                       input logic [CYCLE_W-1:0] step_cycle);
+    logic [CYCLE_W-1:0] difference;
+    difference = cycle - step_cycle;
+    return difference[CYCLE_W-1];
+  endfunction
 
 endpackage

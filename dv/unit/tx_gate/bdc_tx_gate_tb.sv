@@ -75,7 +75,6 @@ module bdc_tx_gate_tb;
       .now_ns            (now_ns),
       .guard_ns          (guard_ns),
       .lead_ns           (32'd10000),
-      .epoch             ('0),
       .red_state         (TbRedState),
       .time_form         ('0),
       .slot_read_valid   (),
@@ -192,6 +191,7 @@ module bdc_tx_gate_tb;
         launch.bytes <= LEN_W'(60 + random_below(1455));
         launch.launch_ns <= now_ns + random_below(5_000);
         launch.timed <= 1'b1;
+        launch.count_valid <= 1'b1;
       end
 
       if (random_below(512) == 0) begin
