@@ -33,11 +33,11 @@ module bdc_sched_anchor (
     ANCHOR_OFFSET_LOW,
     ANCHOR_OFFSET_HIGH,
     ANCHOR_SLOW_DIVIDE,
+    ANCHOR_SLOW_REST,
     ANCHOR_FAST_DIVIDE,
     ANCHOR_ADDENDS,
     ANCHOR_SUM_LOW,
     ANCHOR_SUM_HIGH,
-    ANCHOR_INDEX,
     ANCHOR_DONE
   } anchor_e;
 
@@ -140,20 +140,38 @@ module bdc_sched_anchor (
           offset_q <= {offset_q[DividendWidth-2:0], 1'b0};
           step_q <= step_q + 1'b1;
           if (step_q == 7'(DividendWidth - 1)) begin
-            fast_remainder_q <= '0;
-            fast_dividend_q <= slow_trial[RemainderWidth] ? slow_shifted[31:0] : slow_trial[31:0];
-            quotient_q <= '0;
-            step_q <= '0;
-            state_q <= ANCHOR_FAST_DIVIDE;
+            state_q <= ANCHOR_SLOW_REST;
           end
         end
 
-        // position in the slow cycle, and the rest to its fast boundary
+        // The fast dividend is loaded from the remainder register a cycle
+        // after the last step, not from the last trial, because the trial's
+        // sign cannot drive both registers within the clock period.
+        ANCHOR_SLOW_REST: begin
+          fast_remainder_q <= '0;
+          fast_dividend_q <= slow_remainder_q[31:0];
+          quotient_q <= '0;
+          slow_addend_q <= slow_ns - slow_remainder_q[31:0];
+          // the slow cycle after the target's, unless it starts on it
+          if (slow_remainder_q != '0) begin
+            slow_quotient_q <= slow_quotient_q + 1'b1;
+          end
+          index_q <= '0;
+          step_q <= '0;
+          state_q <= ANCHOR_FAST_DIVIDE;
+        end
+
+        // Position in the slow cycle, and the rest to its fast boundary. The
+        // grid index of the slow boundary is multiplied out by shift and add
+        // in the first 16 steps.
         ANCHOR_FAST_DIVIDE: begin
           fast_remainder_q <= fast_trial[RemainderWidth] ? fast_shifted :
               fast_trial[RemainderWidth-1:0];
           quotient_q <= {quotient_q[14:0], !fast_trial[RemainderWidth]};
           fast_dividend_q <= {fast_dividend_q[30:0], 1'b0};
+          if (!step_q[4] && slow_multiple[step_q[3:0]]) begin
+            index_q <= index_q + (slow_quotient_q << step_q[3:0]);
+          end
           step_q <= step_q + 1'b1;
           if (step_q == 7'd31) begin
             state_q <= ANCHOR_ADDENDS;
@@ -162,11 +180,6 @@ module bdc_sched_anchor (
 
         ANCHOR_ADDENDS: begin
           fast_addend_q <= fast_remainder_q == '0 ? 32'd0 : fast_ns - fast_remainder_q[31:0];
-          slow_addend_q <= slow_ns - slow_remainder_q[31:0];
-          // the slow cycle after the target's, unless it starts on it
-          if (slow_remainder_q != '0) begin
-            slow_quotient_q <= slow_quotient_q + 1'b1;
-          end
           if (fast_remainder_q != '0) begin
             quotient_q <= quotient_q + 1'b1;
           end
@@ -185,20 +198,7 @@ module bdc_sched_anchor (
           boundary_ns[NS_W-1:32] <= target_q[NS_W-1:32] + 32'(carry_q);
           slow_boundary_ns[NS_W-1:32] <= target_q[NS_W-1:32] + 32'(slow_carry_q);
           position <= quotient_q;
-          index_q <= '0;
-          step_q <= '0;
-          state_q <= ANCHOR_INDEX;
-        end
-
-        // slow cycles times the multiple, by shift and add
-        ANCHOR_INDEX: begin
-          if (slow_multiple[step_q[3:0]]) begin
-            index_q <= index_q + (slow_quotient_q << step_q[3:0]);
-          end
-          step_q <= step_q + 1'b1;
-          if (step_q == 7'd15) begin
-            state_q <= ANCHOR_DONE;
-          end
+          state_q <= ANCHOR_DONE;
         end
 
         // a target at or before the origin starts at the origin
