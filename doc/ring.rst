@@ -147,9 +147,8 @@ the first slow boundary whose lead point is not before the time of its start,
 a few cycles after the enable, together with its grid index k, which becomes
 its cycle number. With ``start_ns`` ahead of the enable by more than
 ``lead_ns`` this is boundary 0. The lists start there, and later boundaries
-are kept by accumulation. The search takes about 130 cycles, so a boundary
-whose lead point lies that close after the enable is requested that much
-late.
+are kept by accumulation. The search takes 97 cycles, so a boundary whose
+lead point lies that close after its start is requested that much late.
 
 Each list is walked by its own cursor, one slot a cycle, with the launch time
 (boundary plus offset) and the lead point (launch time minus ``lead_ns``)
@@ -193,13 +192,15 @@ the old time.
 ``bdc_sched_anchor`` then finds the new boundary. It adds ``lead_ns`` and a
 margin of 1,024 ns to the time kept at the step, subtracts ``start_ns``,
 and takes the result modulo the slow cycle and that rest modulo the fast
-cycle, each by restoring division one bit a cycle (64 and 32 cycles). The
-first fast boundary at or after the target and its position in the slow
-cycle follow from the two rests, and so does the next slow boundary. A target
-before ``start_ns`` gives ``start_ns`` itself. The search takes about 110
-cycles, which the margin covers when the step cycle is recorded within about
-390 cycles. A longer recording only makes the first requests of the new time
-late.
+cycle, each by restoring division one bit a cycle (64 and 24 cycles). The
+divider takes the slow cycle as 24 bits and the fast cycle as 20 bits, which
+is enough for the longest cycles that ``ENABLE`` accepts. The first fast
+boundary at or after the target and its position in the slow cycle follow
+from the two rests, and so does the next slow boundary. A target before
+``start_ns`` gives ``start_ns`` itself. The search takes 97 cycles from its start to the new
+boundary, which the margin covers when the step cycle is recorded within
+about 380 cycles. A longer recording only makes the first requests of the new
+time late.
 
 The fast cursor starts again at the new boundary, with slot 0, and the slow
 cursor at the next slow boundary. The new boundary's cycle number is one above

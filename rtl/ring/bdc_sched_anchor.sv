@@ -24,7 +24,11 @@ module bdc_sched_anchor (
   import bdc_pkg::*;
 
   localparam int unsigned DividendWidth = NS_W;
-  localparam int unsigned RemainderWidth = 33;
+  // The divisors are cut to the longest cycles that ENABLE accepts (10,000,000
+  // ns slow, 1,000,000 ns fast). Full 32-bit trial subtractions missed the
+  // core clock in the block.
+  localparam int unsigned SlowWidth = 24;
+  localparam int unsigned FastWidth = 20;
 
   typedef enum logic [3:0] {
     ANCHOR_IDLE,
@@ -41,35 +45,39 @@ module bdc_sched_anchor (
     ANCHOR_DONE
   } anchor_e;
 
-  anchor_e                      state_q;
-  logic    [              32:0] extra_q;
-  logic    [          NS_W-1:0] now_q;
-  logic    [          NS_W-1:0] target_q;
-  logic                         carry_q;
-  logic    [          NS_W-1:0] offset_q;
-  logic                         before_grid_q;
-  logic    [               6:0] step_q;
-  logic    [RemainderWidth-1:0] slow_remainder_q;
-  logic    [RemainderWidth-1:0] fast_remainder_q;
-  logic    [              31:0] fast_dividend_q;
-  logic    [              15:0] quotient_q;
-  logic    [       CYCLE_W-1:0] slow_quotient_q;
-  logic    [       CYCLE_W-1:0] index_q;
-  logic    [              31:0] fast_addend_q;
-  logic    [              31:0] slow_addend_q;
-  logic                         slow_carry_q;
-  logic    [RemainderWidth-1:0] slow_shifted;
-  logic    [RemainderWidth-1:0] fast_shifted;
-  logic    [  RemainderWidth:0] slow_trial;
-  logic    [  RemainderWidth:0] fast_trial;
+  anchor_e                 state_q;
+  logic    [         32:0] extra_q;
+  logic    [     NS_W-1:0] now_q;
+  logic    [     NS_W-1:0] target_q;
+  logic                    carry_q;
+  logic    [     NS_W-1:0] offset_q;
+  logic                    before_grid_q;
+  logic    [          6:0] step_q;
+  logic    [SlowWidth-1:0] slow_remainder_q;
+  logic    [FastWidth-1:0] fast_remainder_q;
+  logic    [SlowWidth-1:0] fast_dividend_q;
+  logic    [         15:0] quotient_q;
+  logic    [  CYCLE_W-1:0] slow_quotient_q;
+  logic    [  CYCLE_W-1:0] index_q;
+  logic    [         31:0] fast_addend_q;
+  logic    [         31:0] slow_addend_q;
+  logic                    slow_carry_q;
+  logic    [  SlowWidth:0] slow_shifted;
+  logic    [  FastWidth:0] fast_shifted;
+  logic    [SlowWidth+1:0] slow_trial;
+  logic    [FastWidth+1:0] fast_trial;
+  logic                    multiple_bit;
 
   assign busy = state_q != ANCHOR_IDLE;
 
   // one quotient bit a cycle, by restoring division
-  assign slow_shifted = {slow_remainder_q[RemainderWidth-2:0], offset_q[DividendWidth-1]};
-  assign slow_trial = {1'b0, slow_shifted} - {2'b00, slow_ns};
-  assign fast_shifted = {fast_remainder_q[RemainderWidth-2:0], fast_dividend_q[31]};
-  assign fast_trial = {1'b0, fast_shifted} - {2'b00, fast_ns};
+  assign slow_shifted = {slow_remainder_q, offset_q[DividendWidth-1]};
+  assign slow_trial = {1'b0, slow_shifted} - {2'b00, slow_ns[SlowWidth-1:0]};
+  assign fast_shifted = {fast_remainder_q, fast_dividend_q[SlowWidth-1]};
+  assign fast_trial = {1'b0, fast_shifted} - {2'b00, fast_ns[FastWidth-1:0]};
+
+  // multiple bits from the top, for the index by shift and add
+  assign multiple_bit = slow_multiple[~step_q[3:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,9 +142,9 @@ module bdc_sched_anchor (
 
         // offset modulo the slow cycle
         ANCHOR_SLOW_DIVIDE: begin
-          slow_remainder_q <= slow_trial[RemainderWidth] ? slow_shifted :
-              slow_trial[RemainderWidth-1:0];
-          slow_quotient_q <= {slow_quotient_q[CYCLE_W-2:0], !slow_trial[RemainderWidth]};
+          slow_remainder_q <= slow_trial[SlowWidth+1] ? slow_shifted[SlowWidth-1:0] :
+              slow_trial[SlowWidth-1:0];
+          slow_quotient_q <= {slow_quotient_q[CYCLE_W-2:0], !slow_trial[SlowWidth+1]};
           offset_q <= {offset_q[DividendWidth-2:0], 1'b0};
           step_q <= step_q + 1'b1;
           if (step_q == 7'(DividendWidth - 1)) begin
@@ -145,41 +153,40 @@ module bdc_sched_anchor (
         end
 
         // The fast dividend is loaded from the remainder register a cycle
-        // after the last step, not from the last trial, because the trial's
-        // sign cannot drive both registers within the clock period.
+        // after the last step, not from the last trial, so that the sign of
+        // the trial drives the remainder alone.
         ANCHOR_SLOW_REST: begin
           fast_remainder_q <= '0;
-          fast_dividend_q <= slow_remainder_q[31:0];
+          fast_dividend_q <= slow_remainder_q;
           quotient_q <= '0;
-          slow_addend_q <= slow_ns - slow_remainder_q[31:0];
+          slow_addend_q <= slow_ns - 32'(slow_remainder_q);
           // the slow cycle after the target's, unless it starts on it
           if (slow_remainder_q != '0) begin
             slow_quotient_q <= slow_quotient_q + 1'b1;
           end
           index_q <= '0;
-          step_q <= '0;
+          step_q  <= '0;
           state_q <= ANCHOR_FAST_DIVIDE;
         end
 
         // Position in the slow cycle, and the rest to its fast boundary. The
-        // grid index of the slow boundary is multiplied out by shift and add
-        // in the first 16 steps.
+        // slow cycles are multiplied by the multiple in the first 16 steps.
         ANCHOR_FAST_DIVIDE: begin
-          fast_remainder_q <= fast_trial[RemainderWidth] ? fast_shifted :
-              fast_trial[RemainderWidth-1:0];
-          quotient_q <= {quotient_q[14:0], !fast_trial[RemainderWidth]};
-          fast_dividend_q <= {fast_dividend_q[30:0], 1'b0};
-          if (!step_q[4] && slow_multiple[step_q[3:0]]) begin
-            index_q <= index_q + (slow_quotient_q << step_q[3:0]);
+          fast_remainder_q <= fast_trial[FastWidth+1] ? fast_shifted[FastWidth-1:0] :
+              fast_trial[FastWidth-1:0];
+          quotient_q <= {quotient_q[14:0], !fast_trial[FastWidth+1]};
+          fast_dividend_q <= {fast_dividend_q[SlowWidth-2:0], 1'b0};
+          if (!step_q[4]) begin
+            index_q <= {index_q[CYCLE_W-2:0], 1'b0} + (multiple_bit ? slow_quotient_q : '0);
           end
           step_q <= step_q + 1'b1;
-          if (step_q == 7'd31) begin
+          if (step_q == 7'(SlowWidth - 1)) begin
             state_q <= ANCHOR_ADDENDS;
           end
         end
 
         ANCHOR_ADDENDS: begin
-          fast_addend_q <= fast_remainder_q == '0 ? 32'd0 : fast_ns - fast_remainder_q[31:0];
+          fast_addend_q <= fast_remainder_q == '0 ? 32'd0 : fast_ns - 32'(fast_remainder_q);
           if (fast_remainder_q != '0) begin
             quotient_q <= quotient_q + 1'b1;
           end
@@ -227,12 +234,17 @@ module bdc_sched_anchor (
   else $error("bdc_sched_anchor: start while busy");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q == ANCHOR_SLOW_DIVIDE && !cancel |-> slow_remainder_q < {1'b0, slow_ns})
+                   state_q == ANCHOR_SLOW_DIVIDE && !cancel |-> 32'(slow_remainder_q) < slow_ns)
   else $error("bdc_sched_anchor: slow remainder not below the slow cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q == ANCHOR_FAST_DIVIDE && !cancel |-> fast_remainder_q < {1'b0, fast_ns})
+                   state_q == ANCHOR_FAST_DIVIDE && !cancel |-> 32'(fast_remainder_q) < fast_ns)
   else $error("bdc_sched_anchor: fast remainder not below the fast cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   start && !cancel |-> slow_ns < 32'(2 ** SlowWidth) &&
+                   fast_ns < 32'(2 ** FastWidth))
+  else $error("bdc_sched_anchor: cycle longer than the divider takes");
 
   assert property (@(posedge clk) disable iff (!rst_n) done |-> position < slow_multiple)
   else $error("bdc_sched_anchor: position past the slow cycle");
