@@ -242,8 +242,7 @@ module bdc_sched_anchor (
   else $error("bdc_sched_anchor: fast remainder not below the fast cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   start && !cancel |-> slow_ns < 32'(2 ** SlowWidth) &&
-                   fast_ns < 32'(2 ** FastWidth))
+                   start && !cancel |-> slow_ns[31:SlowWidth] == '0 && fast_ns[31:FastWidth] == '0)
   else $error("bdc_sched_anchor: cycle longer than the divider takes");
 
   assert property (@(posedge clk) disable iff (!rst_n) done |-> position < slow_multiple)
