@@ -282,13 +282,13 @@ Targets
        Verilator builds and runs of ``make test`` and reported by the
        ``coverage`` step of ``make ci``, so it needs no second build or run.
    * - 480 MHz
-     - Not met. On the tree of commit 3f176be, ``make synth`` gives 800,283
-       cells, and the estimate of layout misses 2,083 ps by 7 ps on one step
-       of the restoring division in the scheduler's search for the first
-       cycle boundary after a start or a time step, a 34-bit subtraction whose
-       sign chooses the next remainder (see "Synthesis", Results). The slack
-       of the netlist before any repair, with ideal clocks and wires by
-       fan-out alone, is −1,721 ps, on the unbuffered read address of a
+     - Not met. On the tree of commit 39f3036, ``make synth`` gives 797,661
+       cells, and the estimate of layout misses 2,083 ps by 47 ps in the
+       sync unit, on the 32-bit subtraction of the present time from the
+       fall time in the pulse unit of sync outputs 2 and 3, fed from the
+       system time register of the time base (see "Synthesis", Results). The
+       slack of the netlist before any repair, with ideal clocks and wires
+       by fan-out alone, is −1,641 ps, on the unbuffered read address of a
        receive buffer's column of 64 macros. The block is not laid out whole,
        and the paths between units are judged only through the half-cycle
        port budget of each unit's layout, where the time base met both

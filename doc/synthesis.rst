@@ -151,7 +151,7 @@ Results
 -------
 
 The block figures below were measured by ``make synth`` on the tree of
-commit 3f176be, which has every unit in the block. The unit figures of
+commit 39f3036, which has every unit in the block. The unit figures of
 ``bdc_mac`` and the wrapper build were measured by ``make synth-units`` on
 the tree of commit f230a46, that of ``bdc_timebase`` on the tree of commit
 8d26810, that of ``bdc_sched`` on the tree of commit 3f176be, and those of
@@ -177,37 +177,37 @@ clock on the netlist as written before buffering.
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_top``
-     - 378,613
-     - 800,283
-     - 193,470
-     - −7 ps, missed
-     - ``clk`` −1,721, ``gmii_tx_clk`` +3,986, each ``gmii_rx_clk<i>`` +1,920
+     - 378,609
+     - 797,661
+     - 193,410
+     - −47 ps, missed
+     - ``clk`` −1,641, ``gmii_tx_clk`` +3,789, each ``gmii_rx_clk<i>`` +1,920
 
-The run fails, because the estimate misses the core clock by 7 ps. The
-latest path of the estimate runs in the scheduler of ring 1, in the search
-for the first cycle boundary after a start or a time step (``u_anchor``),
-from ``offset_q[63]`` to ``fast_dividend_q[22]``. It is one step of the
-restoring division of the offset by the slow cycle. The remainder shifted by
-the dividend's top bit is compared with ``slow_ns`` in a 34-bit subtraction,
-which synthesis builds as a chain of 32 full adders, and its sign then
-chooses the next ``slow_remainder_q`` and, on the last step, the
-``fast_dividend_q`` through one gate with a fan-out of 30. The path arrives
-2,002 ps after the clock edge against 1,995 ps needed (−7.4 ps). The
-estimate lists the four latest paths between registers, and all four end in
-this step (``fast_dividend_q`` and ``slow_remainder_q``, −7.4 to −6.9 ps),
-so the difference of launch time and present time in the transmit mux, the
-latest path of the run on commit 3e1c5a3, is no longer among them. The path
-is handed back to the scheduler.
+The run fails, because the estimate misses the core clock by 47 ps. The
+latest path of the estimate runs from the low half of the system time in the
+time base (``u_timebase.ns_lo_delay1``) to ``remaining_q[31]`` of the pulse
+unit of sync output 3 in ``bdc_sync_io``, which takes the difference of the
+fall time and the present time in a 32-bit subtraction. Synthesis builds it
+as a chain of full adders. The estimate starts the path 167 ps after the
+clock edge, and it arrives 2,040 ps after the edge against 1,994 ps needed
+(−46.7 ps). The four latest paths between registers all end in
+``remaining_q`` of sync outputs 2 and 3 (−46.7 to −7.0 ps). The sync unit
+has not been changed for this path.
+
+The step of the scheduler's search for the first cycle boundary after a start
+or a time step (``u_anchor``), the latest path of the run on commit 3f176be
+(−7.4 ps), is no longer among the four, so its slack in this run is above
+−7.0 ps. The run gives no closer figure for it.
 
 The per-clock slack of the netlist before buffering is set by unbuffered nets
 of high fan-out. The worst is the read address of the receive buffer of
-port 0 of ring 1, where ``read_pointer`` of its publish stage passes the
+port 0 of ring 0, where ``read_pointer`` of its publish stage passes the
 address adder and then drives ``addr_in[7]`` of all 64 ``fakeram7_256x32``
-macros of a column through one inverter without a buffer (−1,721 ps). The
+macros of a column through one inverter without a buffer (−1,641 ps). The
 twenty worst endpoints of the netlist are all on this net. Layout buffers
 such nets.
 
-The run took 6.0 minutes of wall time on a shared machine with ``JOBS=3``
+The run took 11.5 minutes of wall time on a shared machine with ``JOBS=3``
 and peaked at 4.6 GB.
 
 .. list-table:: Units, measured by ``make synth-units``
@@ -382,9 +382,9 @@ smaller misses follow on other paths of the same unit. The worst paths are:
 These close in the block run, where both ends are registers. The
 ``bdc_sched`` run meets. Its latest path is in the time-to-count conversion
 of its build requests (+15 ps), and the step of the boundary search that
-misses in the block run is not among its four latest paths between
-registers, the last of which has 22 ps to spare. Every register path of
-``bdc_frame_builder`` meets in its unit run, and its only other misses are
+missed in the block run on the same tree is not among its four latest paths
+between registers, the last of which has 22 ps to spare. Every register path
+of ``bdc_frame_builder`` meets in its unit run, and its only other misses are
 the launch queue outputs to ``launch`` (8 ps at most), which reach the
 transmit muxes and meet in the block run.
 
@@ -417,11 +417,18 @@ The timing fixes behind the present figures are these.
   Both now pass a register. The acyclic arbiter asked the gates with a
   candidate chosen in the same cycle from its sources, and the candidate is
   now registered first, as is the check that its source still offers it.
+* The scheduler's boundary search compared the remainder of its restoring
+  division with the slow cycle in a 34-bit subtraction, whose sign chose
+  both the next remainder and the fast dividend (7 ps missed in the block
+  run on commit 3f176be). The divider now takes the slow cycle as 24 bits
+  and the fast cycle as 20 bits, which is enough for every cycle that
+  ``ENABLE`` accepts, and loads the fast dividend a cycle after the last
+  slow step. The search takes 97 cycles instead of 120.
 
 Layout
 ------
 
-The block has 800,283 cells (``make synth``), far above what the layout
+The block has 797,661 cells (``make synth``), far above what the layout
 flow takes whole in the time a release allows, so ``make pnr`` lays it out
 unit by unit. Each unit of ``PNR_UNITS`` is synthesized anew under
 ``syn/bdc_layout.sdc`` and taken through the stock OpenROAD flow scripts
