@@ -580,7 +580,12 @@ Weaknesses
        has dropped all but four of them, and the acyclic gate stays closed
        that long. ``sched_table`` checks the requests of the step cycle
        against its model, but the time the builder takes to drop them is
-       measured by no test.
+       measured by no test. No test measures either the 250 ns within which
+       the new boundary is found after the last frame of the step cycle has
+       been handed to the builder ("Interface", Ring settings and status).
+       The search takes 97 cycles (202 ns) of that time, and the cycles
+       from the hand-over to the start of the search are known from the RTL
+       only.
        ``bdc_sched``
        (about 920 lines) and ``bdc_sched_table`` (about 1,000 lines) are
        still past the house limit of about 600 lines of logic. Only the
