@@ -185,7 +185,11 @@ entries:
 
 The read port serves the node results of the returns first, then the
 computation and the write frames, then the register window, which waits
-while the engine uses the port. ``DC_REF_DELAY`` is P_1 and
+while the engine uses the port. A write frame reads its node's entry as the
+node's first datagram starts and keeps the values it builds from, because
+the window and the updates read the port again during the datagram. Read
+frames read no entry, because they are built while the results of the
+frames before them update the table. ``DC_REF_DELAY`` is P_1 and
 ``DC_LAST_SEGMENT`` is d_N.
 
 Frames
@@ -340,7 +344,12 @@ then reads and writes no node.
 A healing attempt that fails with reason 1 or 2 is started again, up to four
 attempts in all. The entries of the failed attempt's frames are marked stale:
 the next attempt waits until they have returned or retired, and their results,
-losses and WKCs are not counted. After the fourth, or on ``ABORT``, the state returns to
+losses and WKCs are not counted. Every failed measurement marks its frames
+stale in the same way, including a frame that the frame module still holds
+and that leaves after the failure, and a frame whose return is being walked
+stops giving results. The writes after a break begin only once the frame
+module is empty and no frame is in flight, so a read frame of a measurement
+that the break ended never joins them. After the fourth, or on ``ABORT``, the state returns to
 running at once, with ``FAILED`` and the reason set and ``DONE`` clear, so the
 reference time is still sent. Once the failed attempt's frames have returned
 or retired, the engine walks the table for the present paths of the held
@@ -630,6 +639,18 @@ record of a lost HOLD frame ``TAG`` 1.
    * - ``dc_reversed_start``
      - a ``START`` in reversed mode: no read on P, every node's delay of its
        path from S, its time at its time read and HOLD in node 1 alone
+   * - ``dc_read_overlap``
+     - 256 nodes, four rounds, the returns held back to come in pairs, the
+       second started 0 to 13 cycles late in turn, so that read frames are
+       built while earlier results update the table at every phase
+   * - ``dc_window_writes``
+     - 40 nodes measured and a break in segment 25, with the DC node window
+       read every other cycle while the engine writes nodes: every node's
+       DELAY and OFFSET as in the window and the model
+   * - ``dc_heal_break_gate``
+     - as ``dc_heal_break``, with a read frame of the healing held at the
+       gate when the break comes and sent after the position is known: no
+       node result outside a measurement, and the same writes
 
 Measured figures
 ----------------

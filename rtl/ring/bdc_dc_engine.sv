@@ -255,6 +255,9 @@ module bdc_dc_engine #(
   logic              busy;
   logic              measure_reversed_q;
 
+  // a frame of a failed measurement still in the frame unit
+  logic              orphan_q;
+
   // held nodes on the near side of a break that ended a healing
   logic              near_start;
   logic [NODE_W-1:0] near_first;
@@ -332,7 +335,7 @@ module bdc_dc_engine #(
       .rst_n              (rst_n),
       .node_count         (node_count_q),
       .clear              (!active),
-      .stale              (retry_q || (fail && retry)),
+      .stale              (retry_q || fail || orphan_q),
       .broken             (broken),
       .sent_valid         (sent_valid && sent_ok && active),
       .sent_tag           (sent_tag),
@@ -600,6 +603,21 @@ module bdc_dc_engine #(
   logic start_ok;
 
   assign job_taken = job_valid && job_ready;
+
+  // The frames of a failed measurement are stale, and so is one that the
+  // frame unit still holds when it fails, which leaves after the failure.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      orphan_q <= 1'b0;
+    end else begin
+      if (sent_valid) begin
+        orphan_q <= 1'b0;
+      end
+      if (fail && (expect_sent_q && !sent_valid || job_taken)) begin
+        orphan_q <= 1'b1;
+      end
+    end
+  end
   assign start_ok = start_request_q && running && !measuring && !rewrite_q && !fallback_q &&
       job_ready && outstanding == '0;
   // the registers refuse a START while the engine writes nodes outside a measurement
@@ -1019,7 +1037,7 @@ module bdc_dc_engine #(
       .query_issued     (query_issued_q),
       .start_request    (start_request_q),
       .start_ok         (start_ok),
-      .frames_idle      (outstanding == '0),
+      .frames_idle      (outstanding == '0 && job_ready),
       .jobs_done        (all_jobs_issued && !expect_sent_q),
       .frame_failed     ((sent_valid && !sent_ok) || frame_lost || (frame_valid && !frame_ok)),
       .break_done       (break_done),

@@ -21,7 +21,7 @@ module bdc_dc_engine_frame #(
     input  logic                                       job_valid,
     output logic                                       job_ready,
     input  job_t                                       job,
-    // values written by a write job, one cycle after the read
+    // values of a write job, valid in the cycle after the read
     output logic                                       value_read,
     output logic                    [  NodeIndexW-1:0] value_node,
     input  logic                    [            31:0] value_delay,
@@ -181,12 +181,33 @@ module bdc_dc_engine_frame #(
   assign node_address = ref_address + 16'(node) - 16'd1;
   assign last_datagram = datagram_q == job_q.count - 1'b1 && (!two_datagrams || second_q);
   assign data_half = dg_half_q - 5'd5;
+
+  // The values are kept as read, because the register window and the
+  // updates read the table again while the datagram is built.
+  logic        value_read_q;
+  logic [31:0] value_delay_q;
+  logic [63:0] value_offset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      value_read_q <= 1'b0;
+      value_delay_q <= '0;
+      value_offset_q <= '0;
+    end else begin
+      value_read_q <= value_read;
+      if (value_read_q) begin
+        value_delay_q <= value_delay;
+        value_offset_q <= value_offset;
+      end
+    end
+  end
+
   always_comb begin
-    write_data = {32'b0, value_offset};
+    write_data = {32'b0, value_offset_q};
     if (job_q.kind == DC_JOB_HOLD) begin
       write_data = 96'h1;
     end else if (second_q || job_q.kind == DC_JOB_WRITE_PATH) begin
-      write_data = {48'b0, 15'b0, value_hold, value_delay};
+      write_data = {48'b0, 15'b0, value_hold, value_delay_q};
     end
   end
   // padded to eight halves, so that every index of the walk is in range
@@ -208,9 +229,11 @@ module bdc_dc_engine_frame #(
     endcase
   end
 
-  // the values of the node are read as its first datagram starts
+  // The values of the node are read as its first datagram starts, by the
+  // write jobs alone. A read frame is built while the results of the frames
+  // before it update the table, which has one read port.
   assign value_read = state_q == FRAME_BUILD && part_q == PART_DATAGRAM && dg_half_q == '0 &&
-      !second_q;
+      !second_q && job_q.kind inside {DC_JOB_WRITE, DC_JOB_WRITE_PATH};
   assign value_node = node;
 
   logic [HalfW-1:0] half_data;

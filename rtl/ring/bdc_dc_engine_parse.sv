@@ -273,12 +273,15 @@ module bdc_dc_engine_parse #(
       if (lost_hit) begin
         entries_q[lost_index].valid <= 1'b0;
       end
+      // a frame being walked belongs to the entries made stale or cleared
       if (stale) begin
+        match_stale_q <= 1'b1;
         for (int i = 0; i < Outstanding; i++) begin
           entries_q[i].stale <= 1'b1;
         end
       end
       if (clear) begin
+        match_stale_q <= 1'b1;
         for (int i = 0; i < Outstanding; i++) begin
           entries_q[i].valid <= 1'b0;
         end
@@ -323,8 +326,9 @@ module bdc_dc_engine_parse #(
   assert property (@(posedge clk) disable iff (!rst_n) sent_valid |-> used < OutstandingW'(Outstanding))
   else $error("bdc_dc_engine_parse: more frames in flight than entries");
 
-  assert property (@(posedge clk) disable iff (!rst_n) node_valid && !node_ready |=> node_valid &&
-                   $stable(node_index))
+  // a result waiting for the table is withdrawn only when its frame turns stale
+  assert property (@(posedge clk) disable iff (!rst_n) node_valid && !node_ready && !stale && !clear
+                   |=> node_valid && $stable(node_index))
   else $error("bdc_dc_engine_parse: node result withdrawn");
 `endif
 

@@ -350,6 +350,16 @@ module bdc_dc_engine_tb;
   int time_read_frames;
   bit return_on_loss;
   bit hold_errors;
+  // returns held back to arrive in pairs, the second 0 to 13 cycles late in
+  // turn, so that the results of a frame meet the build of a later one at
+  // every phase
+  bit return_gap_sweep;
+  int returns_started;
+  // register window reads of random entries while the engine writes nodes
+  bit window_hammer;
+  int hammer_reads;
+  // the gate holds the frame it is offered across a break in a healing
+  bit stall_break;
 
   // with a break in segment k a frame on P reaches nodes 1 to k and one on S
   // nodes k+1 to N, each turned back to its own port
@@ -626,6 +636,15 @@ module bdc_dc_engine_tb;
       if (returns.size() != 0 && rst_n) begin
         return_frame_t frame;
         int words;
+        if (return_gap_sweep) begin
+          // returns held back to come in pairs, as from a busy receive buffer
+          if (returns_started % 2 == 0) begin
+            for (int w = 0; w < 3000 && returns.size() < 2; w++) @(negedge clk);
+          end else begin
+            repeat ((returns_started / 2) % 14) @(negedge clk);
+          end
+        end
+        returns_started++;
         frame = returns.pop_front();
         words = (frame.bytes.size() + 3) / 4;
         for (int w = 0; w < words; w++) begin
@@ -648,6 +667,21 @@ module bdc_dc_engine_tb;
         end
         return_valid = 1'b0;
       end
+    end
+  end
+
+  // window reads while the engine writes nodes, one every other cycle
+  bit hammer_driving;
+
+  always @(negedge clk) begin
+    if (rst_n && window_hammer && (status.state == 3'd4 || u_dut.fallback_q || u_dut.rewrite_q)) begin
+      hammer_driving = 1'b1;
+      window_valid = !window_valid;
+      window_index = 8'(next_random() % 32'(nodes));
+      if (window_valid) hammer_reads++;
+    end else if (hammer_driving) begin
+      hammer_driving = 1'b0;
+      window_valid = 1'b0;
     end
   end
 
@@ -1197,6 +1231,14 @@ module bdc_dc_engine_tb;
     broken = 1'b0;
     break_at = -1;
     while (!(status.state == 3'd2 && status.round == 5'd1)) @(posedge clk);
+    if (stall_break) begin
+      // the reads after the latch frames of round 1
+      while (status.state == 3'd2) @(posedge clk);
+      while (status.state != 3'd2) @(posedge clk);
+      gate_stall = 1'b1;
+      while (!gate_valid) @(posedge clk);
+      repeat (20) @(posedge clk);
+    end
     @(negedge clk);
     broken = 1'b1;
     break_at = b;
@@ -1216,6 +1258,12 @@ module bdc_dc_engine_tb;
       else while (time_read_frames == reads_before) @(posedge clk);
     end
     send_path(PATH_POSITION, b);
+    // the read frame held at the gate leaves once the break is known
+    if (stall_break) begin
+      repeat (3000) @(posedge clk);
+      @(negedge clk);
+      gate_stall = 1'b0;
+    end
     waited = 0;
     cleared = 1'b0;
     while (!cleared && waited < 4_000_000) begin
@@ -1865,6 +1913,12 @@ module bdc_dc_engine_tb;
     moved_from = -1;
     moved_wait = 0;
     gate_stall = 1'b0;
+    return_gap_sweep = 1'b0;
+    returns_started = 0;
+    window_hammer = 1'b0;
+    hammer_reads = 0;
+    hammer_driving = 1'b0;
+    stall_break = 1'b0;
     read_frames = 0;
     reads_on_p = 0;
     break_at = -1;
@@ -2122,6 +2176,28 @@ module bdc_dc_engine_tb;
         moved_from = 7;
         moved_wait = 0;
         run_heal_break(3, 5);
+      end
+      "read_overlap": begin
+        // read frames built while the results of earlier ones update the table
+        return_gap_sweep = 1'b1;
+        measure(256, 2, 1'b1);
+        if (returns_started < 40) fail($sformatf("only %0d returns", returns_started));
+      end
+      "window_writes": begin
+        // the register window read while the write frames are built
+        window_hammer = 1'b1;
+        measure(40, 1, 1'b1);
+        run_break(25);
+        window_hammer = 1'b0;
+        if (hammer_reads < 100) fail($sformatf("only %0d window reads during the writes", hammer_reads));
+      end
+      "heal_break_gate": begin
+        // a read frame of the healing waits at the gate when the new break
+        // comes, and leaves during the break's writes
+        measure(8, 2, 1'b1);
+        run_break(3);
+        stall_break = 1'b1;
+        run_heal_break(3, 6);
       end
       "heal_first": begin
         // a healing of segment 0 into reversed mode holds and reads no node

@@ -3,7 +3,8 @@ DC_ENGINE_TESTS := dc_exact dc_precise dc_long dc_short dc_lost dc_silent dc_abo
                    dc_heal_break dc_heal_hold_lost dc_heal_fallback_lost \
                    dc_heal_return_retry dc_heal_fallback_release dc_hold_failed dc_heal_stale dc_withdraw \
                    dc_start_busy dc_reversed_start dc_heal_break_closed dc_heal_first \
-                   dc_heal_release_lost dc_heal_break_moved dc_heal_break_moved_far
+                   dc_heal_release_lost dc_heal_break_moved dc_heal_break_moved_far \
+                   dc_read_overlap dc_window_writes dc_heal_break_gate
 TESTS += $(DC_ENGINE_TESTS)
 
 # every DC engine test shares one simulator build
@@ -76,3 +77,9 @@ dc_heal_break_moved_SEEDS := 1
 dc_heal_break_moved_PLUSARGS := +test=heal_break_moved
 dc_heal_break_moved_far_SEEDS := 1
 dc_heal_break_moved_far_PLUSARGS := +test=heal_break_moved_far
+dc_read_overlap_SEEDS := 1
+dc_read_overlap_PLUSARGS := +test=read_overlap
+dc_window_writes_SEEDS := 1
+dc_window_writes_PLUSARGS := +test=window_writes
+dc_heal_break_gate_SEEDS := 1
+dc_heal_break_gate_PLUSARGS := +test=heal_break_gate
