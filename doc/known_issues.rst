@@ -126,7 +126,7 @@ as passing once they pass.
        given for ``top_heal_reversed``. The test measures with one latch
        round.
    * - ``top_break_sweep_pieces``
-     - Fails on seed 1 under the four-state simulator (26.2 ms simulated,
+     - Fails on seed 1 under the four-state simulator (27.3 ms simulated,
        six breaks on each ring, each healed). On the six-node ring, after
        the break of segment 1 at 19,299,955 ns, slots 0 and 1 of cycle 616
        were caught on P, then forwarded whole and in three pieces, and read
@@ -139,15 +139,18 @@ as passing once they pass.
        cycle 615, so the scoreboard is likely at fault. It follows that two
        frames were counted as passed good, the next cycle differed from the
        model and ``RING_FRAMES_LOST`` read 9 against 11. On the 256-node
-       ring the position of the break of segment 88 at 21,653,128 ns was
-       first read 63 µs later, 2.02 cycles, with ``RED_STATUS`` read every
-       2 µs, so the requirement's two cycles may or may not have been
-       missed. The same ring entered broken mode at 20,383,943 ns with no
-       break applied, about 120 µs after it healed into reversed mode
-       (``RED_STATUS`` 0x00030041, ``BROKEN`` and ``CLOSED``, then
-       0x00030000), so ``RED_BREAKS`` and ``RED_HEALS`` read 7 against 6,
-       and a node discarded one frame on a busy path. Neither cause is
-       traced.
+       ring, reversed since the healing of segment 3, the position of the
+       break of segment 45 at 20,554,713 ns was first read 2.39 cycles
+       later, with ``RED_STATUS`` read every 2 µs. The first copy that can
+       give it reaches node 46 after the break, is turned back there and
+       crosses nodes 47 to 256 toward S on their forward times (up to
+       350 ns each, against return times of up to 100 ns in the direction
+       the ring launches). By the ring model's cables and node times that
+       way back takes 71.3 µs (2.28 cycles), against 21.6 µs from S to node
+       46 and 26.5 µs for the whole loop from S. The first such copy was
+       stored on S 73.5 µs after the break and gave the position two core
+       cycles later, so on this ring no copy can give it within the two
+       cycles that "Interface" (Redundancy) states.
    * - ``top_break_middle``, ``top_break_frame``
      - On the 256-node ring the frames of slots 1 and 3 caught on P after a
        break in segment 129 can be forwarded neither whole nor in pieces.
