@@ -71,6 +71,14 @@ function automatic void dc_attach(int unsigned r);
   else dc_model[r].attach(u_ring1.nodes, u_ring1.cables);
 endfunction
 
+// PORT_RX_LATENCY of both ports of ring r, as software calibrates it; a
+// test that checks a delay against its true value needs it
+task automatic dc_rx_latency(int unsigned r);
+  reg_write(16'(16'h0044 + 16 * r), DcRxLatency);
+  reg_write(16'(16'h004C + 16 * r), DcRxLatency);
+  sync_registers();
+endtask
+
 // a ring of count nodes addressed from DcRefAddress, slot 0 alone in its
 // table, and the engine's registers; the ring model draws the rest
 task automatic dc_ring(int unsigned r, int unsigned count, int unsigned timeout_ns);
@@ -83,8 +91,7 @@ task automatic dc_ring(int unsigned r, int unsigned count, int unsigned timeout_
     u_ring1.u_phy_p.set_clock(-17.0, 0.1, run_seed + 13);
     u_ring1.u_phy_s.set_clock(41.0, 0.1, run_seed + 14);
   end
-  reg_write(16'(16'h0044 + 16 * r), DcRxLatency);
-  reg_write(16'(16'h004C + 16 * r), DcRxLatency);
+  dc_rx_latency(r);
   set_ring(r, DcFastCycle, 1, 12_000, timeout_ns);
   set_desc(r, 0, CMD_BC_RD, {16'(NODE_TYPE), 16'h0000}, count, 0, 0, 0, 2);
   set_slot(r, 0, 0, 0, 1);

@@ -333,6 +333,7 @@ task automatic heal_setup(output int unsigned k);
   build_ring(1, GridNodes, 16);
   wait_ready();
   calibrate_time();
+  dc_rx_latency(0);
   found = heal_normal_segment(0);
   if (found < 0) end_test("no segment of the drawn ring heals to normal mode");
   k = found;
@@ -574,6 +575,7 @@ task automatic test_break_reversed();
   red_acyclic_forward_check = 1'b1;
   red_start_long_cables(5, 2, 25_000.0, 40_000);
   dc_attach(0);
+  dc_rx_latency(0);
   red_measure();
   for (int unsigned r = 0; r < RINGS; r++) begin
     automatic int unsigned ring_index = r;

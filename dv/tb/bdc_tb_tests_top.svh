@@ -573,6 +573,7 @@ task automatic test_heal_reversed();
     end_test("the drawn ring heals to normal mode, so the case is not reached");
   wait_ready();
   calibrate_time();
+  dc_rx_latency(0);
   red_settings(0, 40_000, 16);
   red_detect_bound[0] = real'(model.rings[0].fast_ns) + real'(ring_loop_ns(0)) + 20_000.0;
   start_ring(0);
