@@ -569,28 +569,41 @@ Top-level tests
      - exists; passes under the four-state simulator on seed 1
    * - ``top_break_sources``
      - each break source alone on an intact six-node and eight-node ring at
-       40 µs, with a table whose datagrams need no node N and whose slot 2
-       reads node 2 alone: a frame lost whole on the cable into S (a missing
-       return), node N passing one P copy unprocessed (a hop count below N
-       with every WKC met), and, in the closed ring that follows a second
-       lost frame, node 2 passing both copies of the frame of slot 2 (a WKC
-       shortfall of two partial copies, whose ports and hop counts are no
-       break event because the frame was built in broken mode). Each must
-       enter broken mode within the normal timeout and two cycles, give no
-       position, read ``CLOSED`` and return to normal mode ("Interface",
-       Redundancy), with ``RED_EVENTS`` holding exactly its own event and,
-       for the shortfall, the short hop counts it shows. Node 2 then adds
-       nothing to the WKC of one complete copy, which is no break event
-       ("Architecture", Detection) and must only flag the frame. Every copy,
-       status word and image is checked against the reference model, and at
-       the end ``RED_BREAKS`` reads 4 and ``RED_HEALS`` 3, because the
-       shortfall breaks the closed ring again before it returns. It hits
-       ``break_missing_alone``, ``break_short_hop_alone`` and
-       ``break_wkc_short_alone``
-     - exists; passes under the four-state simulator on seed 1 (1.08 ms
-       simulated), and hits the three points; a Verilator build of the top
-       testbench on the loaded machine was stopped before it ended, so it
-       has not been run under Verilator
+       40 µs, with a table whose datagrams need no node N and whose slots 2
+       and 3 read node 2 alone, slot 3 launched 3 µs before each boundary:
+       a frame lost whole on the cable into S (a missing return), node N
+       passing one P copy unprocessed (a hop count below N with every WKC
+       met), and, in the closed ring that follows a second lost frame,
+       node 2 passing both copies of the frame of slot 2 (a WKC shortfall
+       of two partial copies, whose ports and hop counts are no break event
+       because the frame was built in broken mode). Each must enter broken
+       mode within the normal timeout and two cycles, give no position,
+       read ``CLOSED`` and return to normal mode ("Interface", Redundancy),
+       with ``RED_EVENTS`` holding exactly its own event and, for the
+       shortfall, the short hop counts it shows. The shortfall of slot 2
+       comes while ``CLOSED`` is set, so it must clear ``CLOSED`` and leave
+       the ring broken, and "Interface", Redundancy, makes it no entry:
+       ``RED_BREAKS`` must read as before it and the ``BREAK`` cause,
+       cleared just before, must stay clear. A third lost frame then gives
+       a closed ring again, and node 2 passes both copies of slot 3 of that
+       cycle, whose later copy is back at least 1 µs after the next
+       boundary by the ring model's path times. The ring is normal from
+       that boundary, so this shortfall is an entry from normal mode:
+       ``RED_BREAKS`` must count one more and the ``BREAK`` cause be set
+       again. Node 2 then adds nothing to the WKC of one complete copy,
+       which is no break event ("Architecture", Detection) and must only
+       flag the frame. Every copy, status word and image is checked against
+       the reference model. At the end ``RED_BREAKS`` and ``RED_HEALS`` read
+       5 (the lost frames three times, the short hop count and the
+       shortfall after the boundary, each healed by a closed ring), and the
+       ``BREAK`` and ``HEALED`` causes are set. It hits
+       ``break_missing_alone``, ``break_short_hop_alone``,
+       ``break_wkc_short_alone`` and ``break_event_broken``
+     - exists; passes on seed 1 under the four-state simulator (2,032
+       checks, 1.29 ms simulated) and under Verilator (2,033 checks), with
+       ``make test TEST=top_break_sources``. Before the test followed "Interface" on a break event while
+       ``CLOSED`` is set, it expected 4 breaks and 3 healings and failed
+       with ``RED_BREAKS`` reading 3
    * - ``top_d09_position_late``
      - the last frame of cycle 3 cut on segment 2 of a four-node ring at
        31.25 µs with ``RING_TIMEOUT_BROKEN`` 300 µs, beside an intact
@@ -1344,8 +1357,14 @@ it is listed in ``dv/known_failures.txt`` (Coverage, below).
        shortfall of partial copies
      - ``top_break_sources``
    * - ``break_entered``
-     - every entry into broken mode, printed with its event kinds
+     - every entry into broken mode, printed with its event kinds. A break
+       event taken while the ring is in broken mode (found closed) is no
+       entry and counts in none of the points above
      - the break tests
+   * - ``break_event_broken``
+     - a break event taken while the ring is in broken mode, printed with
+       its time
+     - ``top_break_sources``
    * - ``break_mid_frame``
      - a ring enters broken mode with a truncated copy among its events
      - ``top_break_frame_fit``

@@ -139,10 +139,14 @@ module bdc_tb_cover (
 
     // break sources, each alone in the cycle that breaks the ring
     logic [6:0] kinds;
+    logic       event_taken;
     logic       enter;
 
+    // A break event on a broken ring that was found closed is no entry into
+    // broken mode, so an entry needs another mode in the cycle of the event.
     assign kinds = bdc_tb.u_dut.g_ring[r].u_ring.u_redundancy.kinds_break;
-    assign enter = bdc_tb.u_dut.g_ring[r].u_ring.u_redundancy.enter_broken;
+    assign event_taken = bdc_tb.u_dut.g_ring[r].u_ring.u_redundancy.enter_broken;
+    assign enter = event_taken && bdc_tb.u_dut.g_ring[r].u_ring.u_redundancy.mode_q != MODE_BROKEN;
 
     // every break, with the event kinds that gave it
     break_entered :
@@ -177,6 +181,13 @@ module bdc_tb_cover (
     cover property (@(posedge clk) enter && kinds == 7'(1 << EVENT_WKC_SHORT))
       note("break_wkc_short_alone");
 
+    // a break event taken while the ring is already broken
+    break_event_broken :
+    cover property (@(posedge clk) event_taken && !enter) begin
+      note("break_event_broken");
+      $display("bdc_tb_cover: ring %0d took a break event in broken mode at %0t", r, $time);
+    end
+
     // a break that cut a frame on its way round
     break_mid_frame :
     cover property (@(posedge clk) enter && kinds[EVENT_TRUNCATED]) note("break_mid_frame");
@@ -187,7 +198,7 @@ module bdc_tb_cover (
     logic [NODE_W-1:0] node_count;
 
     assign position_take = bdc_tb.u_dut.g_ring[r].u_ring.u_redundancy.position_take &&
-        bdc_tb.u_dut.g_ring[r].u_ring.u_redundancy.mode_q == MODE_BROKEN && !enter;
+        bdc_tb.u_dut.g_ring[r].u_ring.u_redundancy.mode_q == MODE_BROKEN && !event_taken;
     assign position_value = bdc_tb.u_dut.g_ring[r].u_ring.u_redundancy.position_value;
     assign node_count = bdc_tb.u_dut.g_ring[r].u_ring.u_redundancy.node_count;
 

@@ -60,6 +60,7 @@ int unsigned     red_dual         [RINGS];
 int unsigned     red_acyclic      [RINGS];
 int unsigned     red_mode_errors  [RINGS];
 real             red_detect_bound [RINGS];
+int unsigned     red_breaks_at_clear[RINGS];
 
 // per completed cycle, from the block's status words
 bit              cycle_seen       [RINGS][longint unsigned];
@@ -980,10 +981,11 @@ endfunction
 // less than the healing measurement's rate baseline of 2^24 ns before the
 // end cannot have returned to P yet, because the return waits for that
 // measurement. It must read REVERSED, with RETURNING set exactly when the
-// table's idle time allows the return. whole says that the ring ends whole
-// although it counted fewer healings than breaks.
+// table's idle time allows the return. The BREAK cause must be set exactly
+// when RED_BREAKS has counted past its reading at the last clear of that
+// cause by the test.
 task automatic red_final(int unsigned r, int unsigned breaks, int unsigned heals, bit reversed_allowed = 1'b0,
-                         real healed_at = -1.0, bit whole = 1'b0);
+                         real healed_at = -1.0);
   bit left_broken;
   logic [31:0] value;
   int unsigned discarded;
@@ -996,7 +998,7 @@ task automatic red_final(int unsigned r, int unsigned breaks, int unsigned heals
   end
   reg_read(16'(RING_WINDOW * (r + 1) + R_RED_HEALS), value);
   check(value == heals, $sformatf("ring %0d RED_HEALS reads %0d, expected %0d", r, value, heals));
-  left_broken = heals < breaks && !whole;
+  left_broken = heals < breaks;
   reg_read(16'(RING_WINDOW * (r + 1) + R_RED_STATUS), value);
   if (left_broken) begin
     check(value[0] && value[2], $sformatf("ring %0d RED_STATUS reads %h, expected broken with a position", r,
@@ -1013,7 +1015,8 @@ task automatic red_final(int unsigned r, int unsigned breaks, int unsigned heals
   end
   check_ring_counter(r, R_FRAMES_LOST, frames_lost[r], "RING_FRAMES_LOST");
   reg_read(16'h0400, value);
-  check(value[4+r] === (breaks > 0), $sformatf("IRQ_STATUS %h, break cause of ring %0d", value, r));
+  check(value[4+r] === (breaks > red_breaks_at_clear[r]), $sformatf("IRQ_STATUS %h, break cause of ring %0d", value,
+                                                                     r));
   check(value[6+r] === (heals > 0), $sformatf("IRQ_STATUS %h, healed cause of ring %0d", value, r));
 
   // no two streams met at a node, and every port is open again

@@ -1,27 +1,32 @@
 // break sources alone: a frame lost on a cable, a node that passes a frame
 // unprocessed, and a WKC shortfall of two partial copies, each the only
-// event that breaks the ring
+// event that breaks the ring, and the same shortfall on a ring that is
+// broken and found closed, which is no new break
 
 // a node that passes the copies it would process within a span of time, or
-// processes them without adding to any WKC
+// processes them without adding to any WKC; cycle, when given, must match
+// the cycle field of the frame
 class red_node_fault extends bdc_model_node_fault;
 
   int unsigned     nodes   [$];
   real             from    [$];
   real             upto    [$];
   bdc_node_fault_e actions [$];
+  int              cycles  [$];
   int unsigned     hits;
 
-  function void add(int unsigned index, real start, real stop, bdc_node_fault_e kind);
+  function void add(int unsigned index, real start, real stop, bdc_node_fault_e kind, int cycle = -1);
     nodes.push_back(index);
     from.push_back(start);
     upto.push_back(stop);
     actions.push_back(kind);
+    cycles.push_back(cycle);
   endfunction
 
   virtual function bdc_node_fault_e act(bdc_model_frame frame, int unsigned index, real at);
     foreach (nodes[i]) begin
-      if (nodes[i] == index && at >= from[i] && at <= upto[i]) begin
+      if (nodes[i] == index && at >= from[i] && at <= upto[i] &&
+          (cycles[i] < 0 || frame.cycle() == 16'(cycles[i]))) begin
         hits++;
         return actions[i];
       end
@@ -55,19 +60,34 @@ function automatic real red_arrival(int unsigned r, real launch_at, int unsigned
 endfunction
 
 // No datagram needs node N, so a copy that node N passed unprocessed comes
-// back one hop short with every WKC met. Slot 2 reads node 2 alone.
+// back one hop short with every WKC met. Slots 2 and 3 read node 2 alone,
+// and the copies of slot 3 return after the next boundary.
+localparam int unsigned RedLastSlotLead = 3_000;
+
 task automatic table_alone(int unsigned r, int unsigned fast_ns);
   int unsigned n;
   n = node_count(r);
   set_desc(r, 0, CMD_CFG_RD, 32'h0000_0101, 1, 0, 0, 0, 2);
   set_desc(r, 1, CMD_LOG_RW, 32'h0001_0000, 3 * (n - 1), 0, 16 * (n - 1), 16, 16 * (n - 1));
   set_desc(r, 2, CMD_CFG_RD, 32'h0000_0102, 1, 0, 0, 1320, 2);
+  set_desc(r, 3, CMD_CFG_RD, 32'h0000_0102, 1, 0, 0, 1324, 2);
   set_slot(r, 0, 0, 0, 1);
   set_slot(r, 1, 2_000, 1, 1);
   set_slot(r, 2, longint'(fast_ns) / 2, 2, 1);
+  set_slot(r, 3, longint'(fast_ns) - longint'(RedLastSlotLead), 3, 1);
   commit_table(r, 1'b0);
-  red_slots[r] = 3;
+  red_slots[r] = 4;
 endtask
+
+// SFD of a copy of a launch at the other port of the block, through every
+// node, which passes it on its forward path (P copy) or return path (S copy)
+function automatic real red_round(int unsigned r, real launch_at, bit from_s);
+  real at;
+  at = launch_at + PREAMBLE_TIME;
+  for (int unsigned s = 0; s <= node_count(r); s++) at += cable_ns(r, s);
+  for (int unsigned j = 1; j <= node_count(r); j++) at += from_s ? node_of(r, j).return_ns : node_of(r, j).forward_ns;
+  return at;
+endfunction
 
 // Mode checks pause from a fault until its detection bound, and the
 // watcher's readings set the modes that follow.
@@ -142,7 +162,9 @@ task automatic red_sources(int unsigned r);
   // a frame lost again, and in the closed ring that follows node 2 passes
   // both copies of the frame of slot 2, whose only datagram reads node 2:
   // their hop counts and launch ports are no break event in broken mode,
-  // but their merged WKC falls short
+  // but their merged WKC falls short. That event clears CLOSED on a ring
+  // that never left broken mode, so RED_BREAKS keeps its count and the
+  // BREAK cause, cleared here, stays clear.
   wait_system(ring.boundary(cycle_at(r, $realtime) + 2) - 2_000);
   cycle = cycle_at(r, $realtime) + 1;
   launch = red_launch_at(r, cycle, 1);
@@ -152,6 +174,8 @@ task automatic red_sources(int unsigned r);
   red_fault_window(r, fault_at, fault_at + bound);
   begin
     real broken_at;
+    logic [31:0] breaks;
+    logic [31:0] value;
     red_wait_status(r, fault_at, 32'h0000_0041, 32'h0000_0041, bound + 4.0 * real'(ring.fast_ns), closed_at);
     if (closed_at < 0.0) begin
       fail($sformatf("ring %0d: no closed ring after the second missing return", r));
@@ -164,6 +188,9 @@ task automatic red_sources(int unsigned r);
                      r, cycle));
       return;
     end
+    reg_read(16'(RING_WINDOW * (r + 1) + R_RED_BREAKS), breaks);
+    red_breaks_at_clear[r] = breaks;
+    guarded_write(16'h0400, 32'(1) << (4 + r), 4'hF, RESP_OKAY);
     hits = red_faults[r].hits;
     red_faults[r].add(2, red_arrival(r, launch, 2, 1'b0) - 300.0, red_arrival(r, launch, 2, 1'b0) + 300.0,
                       NODE_FAULT_PASS);
@@ -174,9 +201,89 @@ task automatic red_sources(int unsigned r);
     check(red_faults[r].hits == hits + 2, $sformatf(
           "ring %0d: node 2 passed %0d copies of slot 2 of cycle %0d unprocessed, both copies expected", r,
           red_faults[r].hits - hits, cycle));
-    check(broken_at >= 0.0, $sformatf("ring %0d: the WKC shortfall of two partial copies did not break the ring", r));
+    check(broken_at >= 0.0, $sformatf(
+          "ring %0d: the WKC shortfall of two partial copies did not clear CLOSED with the ring left broken", r));
+    reg_read(16'(RING_WINDOW * (r + 1) + R_RED_BREAKS), value);
+    check(value == breaks, $sformatf(
+          "ring %0d: RED_BREAKS went from %0d to %0d at the WKC shortfall on the closed ring", r, breaks, value));
+    reg_read(16'h0400, value);
+    check(value[4+r] === 1'b0, $sformatf(
+          "IRQ_STATUS %h, the WKC shortfall on the closed ring raised the break cause of ring %0d", value, r));
     red_alone_outcome(r, "a WKC shortfall", launch - 300.0, bound, 7'(1 << EVENT_MISSING | 1 << EVENT_WKC_SHORT |
                                                                      1 << EVENT_SHORT_HOP), closed_at);
+  end
+
+  // a frame lost again, and in the closed ring node 2 passes both copies of
+  // the frame of slot 3 of that cycle. The ring returns to normal mode at
+  // the boundary before the later copy is back, so the merged shortfall
+  // enters broken mode from normal mode and counts as a break.
+  wait_system(ring.boundary(cycle_at(r, $realtime) + 2) - 2_000);
+  guarded_write(16'(RING_WINDOW * (r + 1) + R_RED_EVENTS), 32'h0000_007F, 4'hF, RESP_OKAY);
+  cycle = cycle_at(r, $realtime) + 1;
+  launch = red_launch_at(r, cycle, 1);
+  fault_at = launch - 300.0;
+  if (r == 0) u_ring0.drop_on_cable(n, 1, red_arrival(r, launch, n, 1'b0) + cable_ns(r, n) - 500.0);
+  else u_ring1.drop_on_cable(n, 1, red_arrival(r, launch, n, 1'b0) + cable_ns(r, n) - 500.0);
+  red_fault_window(r, fault_at, fault_at + bound);
+  begin
+    real boundary_at;
+    real later_at;
+    real broken_at;
+    real normal_at;
+    logic [31:0] breaks;
+    logic [31:0] value;
+    red_wait_status(r, fault_at, 32'h0000_0041, 32'h0000_0041, bound + 4.0 * real'(ring.fast_ns), closed_at);
+    if (closed_at < 0.0) begin
+      fail($sformatf("ring %0d: no closed ring after the third missing return", r));
+      return;
+    end
+    cycle = cycle_at(r, closed_at);
+    launch = red_launch_at(r, cycle, 3);
+    boundary_at = sim_of(ring.boundary(cycle + 1));
+    later_at = red_round(r, launch, 1'b0);
+    if (red_round(r, launch, 1'b1) > later_at) later_at = red_round(r, launch, 1'b1);
+    if (launch < $realtime + 1_000.0 || later_at < boundary_at + 1_000.0) begin
+      fail($sformatf(
+           "ring %0d: slot 3 of cycle %0d launches %0.1f us after CLOSED and its later copy is back %0.1f us after the boundary, so the case is not reached",
+           r, cycle, (launch - $realtime) / 1000.0, (later_at - boundary_at) / 1000.0));
+      return;
+    end
+    reg_read(16'(RING_WINDOW * (r + 1) + R_RED_BREAKS), breaks);
+    red_breaks_at_clear[r] = breaks;
+    guarded_write(16'h0400, 32'(1) << (4 + r), 4'hF, RESP_OKAY);
+    hits = red_faults[r].hits;
+    red_faults[r].add(2, red_arrival(r, launch, 2, 1'b0) - 300.0, red_arrival(r, launch, 2, 1'b0) + 300.0,
+                      NODE_FAULT_PASS, int'(cycle[15:0]));
+    red_faults[r].add(2, red_arrival(r, launch, 2, 1'b1) - 300.0, red_arrival(r, launch, 2, 1'b1) + 300.0,
+                      NODE_FAULT_PASS, int'(cycle[15:0]));
+    red_fault_window(r, launch - 300.0, launch + bound);
+    #(later_at + 4_000.0 - $realtime);
+    check(red_faults[r].hits == hits + 2, $sformatf(
+          "ring %0d: node 2 passed %0d copies of slot 3 of cycle %0d unprocessed, both copies expected", r,
+          red_faults[r].hits - hits, cycle));
+    reg_read(16'(RING_WINDOW * (r + 1) + R_RED_BREAKS), value);
+    check(value == breaks + 1, $sformatf(
+          "ring %0d: RED_BREAKS went from %0d to %0d at the WKC shortfall after the return to normal mode, one entry expected",
+          r, breaks, value));
+    reg_read(16'h0400, value);
+    check(value[4+r] === 1'b1, $sformatf(
+          "IRQ_STATUS %h, the WKC shortfall after the return to normal mode raised no break cause of ring %0d", value,
+          r));
+    red_wait_status(r, boundary_at, 32'h0000_0041, 32'h0000_0001, 4.0 * real'(ring.fast_ns), broken_at);
+    check(broken_at >= 0.0, $sformatf("ring %0d: no broken mode after the WKC shortfall of slot 3", r));
+    red_wait_status(r, later_at, 32'h0000_0041, 32'h0000_0041, 8.0 * real'(ring.fast_ns), closed_at);
+    check(closed_at >= 0.0, $sformatf("ring %0d: the intact ring never read CLOSED after the shortfall of slot 3", r));
+    red_wait_status(r, later_at, 32'h0000_0001, 32'h0000_0000, 10.0 * real'(ring.fast_ns), normal_at);
+    check(normal_at >= 0.0, $sformatf("ring %0d: still broken 10 cycles after the shortfall of slot 3", r));
+    reg_read(16'(RING_WINDOW * (r + 1) + R_RED_EVENTS), value);
+    check(value[6:0] == 7'(1 << EVENT_MISSING | 1 << EVENT_WKC_SHORT | 1 << EVENT_SHORT_HOP), $sformatf(
+          "ring %0d, a WKC shortfall after the boundary: RED_EVENTS %h, %h expected", r, value,
+          7'(1 << EVENT_MISSING | 1 << EVENT_WKC_SHORT | 1 << EVENT_SHORT_HOP)));
+    red_progress($sformatf(
+                 "ring %0d, a WKC shortfall after the boundary: later copy back %0.1f us after it, broken read %0.1f us, closed %0.1f us, normal %0.1f us after it",
+                 r, (later_at - boundary_at) / 1000.0, (broken_at - boundary_at) / 1000.0,
+                 (closed_at - boundary_at) / 1000.0, (normal_at - boundary_at) / 1000.0));
+    guarded_write(16'(RING_WINDOW * (r + 1) + R_RED_EVENTS), 32'h0000_007F, 4'hF, RESP_OKAY);
   end
 
   // node 2 adds nothing to the WKC of one whole copy: a complete copy,
@@ -229,9 +336,9 @@ task automatic test_break_sources();
   wait (red_done[0] && red_done[1]);
   red_stop();
   red_summary();
-  // the WKC shortfall breaks the ring again before the closed ring returns
-  // to normal mode, so the four breaks end in three healings
-  for (int unsigned r = 0; r < RINGS; r++) red_final(r, 4, 3, 1'b0, -1.0, 1'b1);
+  // five entries into broken mode, each healed; the shortfall on the
+  // closed ring is none of them
+  for (int unsigned r = 0; r < RINGS; r++) red_final(r, 5, 5);
 endtask
 
 `BDC_TB_TEST("break_sources", test_break_sources())
