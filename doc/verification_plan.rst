@@ -1121,8 +1121,15 @@ they follow, and Redundancy) and from the protocol's definition of
 DELAY and OFFSET in "Fieldbus protocol" (Node times), and never from the engine's
 results. The true path of node j is taken from the ring model: the cable
 delays before it and the forwarding times of the nodes between, from P to its
-port 0 or from S to its port 1 (``bdc_ref_dc``). Each node falls into one of
-three cases.
+port 0 or from S to its port 1 (``bdc_ref_dc``). Because that path ends at
+the pins, the healing and reversed tests set ``PORT_RX_LATENCY`` of P and S of
+the measured ring to 12 ns before its first measurement, as software
+calibrates it. The block stamps the receive edge after the one that samples
+the SFD ("Interface", GMII receive), which is 8 ns later, and in the PHY
+model that sampling edge comes 0 to 8 ns after the arrival, 4 ns on average.
+``top_heal_reset_start`` does not set the latency again after its core
+reset, so its measurement after the reset runs uncalibrated. Each node falls
+into one of three cases.
 
 .. list-table::
    :header-rows: 1
