@@ -644,7 +644,17 @@ Weaknesses
        ``top_break_first`` and ``top_break_sources``, although the points
        that sample the same kinds were hit (``break_link_down_alone`` and
        the three points of ``top_break_sources``), so the printed kinds
-       cannot be relied on.
+       cannot be relied on under the four-state simulator. Under Verilator
+       ``top_break_sources`` prints the kinds of each entry. ``red_stop``
+       disables the rings 1.5 µs before the next cycle's build time and
+       expects every frame of the last cycle to have been requested by then.
+       A slot launched 1 µs before a boundary is requested 0.5 µs after
+       the disable write is queued, and in a trial run of
+       ``top_break_sources`` with such a slot the test saw no copy of the
+       last cycle's frame and expected ``NOT_LAUNCHED``, while its status
+       word read ``RETURNED_S`` with hop count N. ``top_break_sources``
+       therefore launches its last slot 3 µs before the boundary. The case
+       was not traced further.
    * - Step, reset and healing tests at the top level
      - The grid tests read each ring's status words four times a cycle, so
        cycles that complete together after a late return are judged by the
