@@ -762,6 +762,22 @@ Weaknesses
        A node within about 1 ppm of the main device does not average out its
        timestamp error (design review S7).
    * - Specification
+     - The paragraph of "Interface" (Ring settings and status) on frames
+       of a cycle before the step cycle leaves four points open, found by a
+       verifier's reading and not tested. A backward step longer than about
+       one fast cycle plus 1,024 ns can put a kept frame on the same count as
+       the same slot of a later cycle of the new grid, and after frames of
+       later cycles, so that it can pass as good although nodes may have
+       applied later outputs, and its cycle holds every later swap until it
+       retires. The kept frame's deadline after a forward step is not given
+       as an exact time. The band of launch times from 256 ns to 566 ns
+       after the step, in which either outcome can occur, is not stated as a
+       band, and the error code of a kept frame that is not launched (and of
+       one that meets a second step) is not told apart by where the frame
+       is. No test steps forward past a kept frame's offset, steps back by
+       more than a fast cycle over a kept frame, or steps twice before a
+       kept frame reaches its MAC.
+   * - Specification
      - "Interface" (Ring settings and status) does not say what the status
        word and inputs of a slot hold when clearing ``ENABLE`` drops its
        build request. At the head of main the block left the word and inputs
