@@ -168,27 +168,13 @@ as passing once they pass.
        node model, but ``top_break_second`` then failed its last healing
        (nodes 4 and 5 kept a port closed), and the rule was taken out again
        untraced. The main device's side is not at fault in these runs.
-   * - ``top_d14_rate_launch``
-     - Fails on seed 1 under the four-state simulator. One launch of 240
-       starts 5.17 ns late, 8.0 µs after ``TIME_RATE`` is written
-       +4,473,924, against 4.1 ns. It fits a launch count converted at the
-       old rate before the write, which "Interface" (GMII transmit) gives no
-       room for. The time that the test follows from the rates agrees with
-       snapshots within 0.01 ns.
-   * - ``top_d16_step_last_slot``
-     - Fails on seed 1 under the four-state simulator. With a slot at
-       29.25 µs of a 31.25 µs cycle and ``RING_LEAD`` 10 µs, each step 22 µs
-       to 25 µs into a cycle leaves five frames not launched where the step
-       cycle has four. The last frame of the cycle before, requested but
-       still with the frame builder, is dropped too, so two cycles are
-       flagged for one step.
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
        queue full, all six enables of ring 0 are accepted after 16 to 107
-       refusals while the ring drains. Two acyclic frames of ring 0 end
-       21 ns and 29 ns inside the guard band before the cyclic launches at
-       1,867.0 µs and 2,037.0 µs (the sixth enable is at 1,980.3 µs). The
-       gate's next launch at those points has not been traced.
+       refusals while the ring drains. An acyclic frame of ring 0 ends 21 ns
+       inside the guard band before the cyclic launch at 2,037.0 µs (the
+       sixth enable is at 1,980.3 µs). The gate's next launch at that point
+       has not been traced.
    * - ``top_heal_reversed``
      - Fails on seed 1 under the four-state simulator since the node checks
        derived from the specification ("Verification plan", Expectations
@@ -274,13 +260,13 @@ Targets
        Verilator builds and runs of ``make test`` and reported by the
        ``coverage`` step of ``make ci``, so it needs no second build or run.
    * - 480 MHz
-     - Not met. On the tree of commit 3f176be, ``make synth`` gives 800,283
-       cells, and the estimate of layout misses 2,083 ps by 7 ps on one step
-       of the restoring division in the scheduler's search for the first
-       cycle boundary after a start or a time step, a 34-bit subtraction whose
-       sign chooses the next remainder (see "Synthesis", Results). The slack
-       of the netlist before any repair, with ideal clocks and wires by
-       fan-out alone, is −1,721 ps, on the unbuffered read address of a
+     - Not met. On the tree of commit 39f3036, ``make synth`` gives 797,661
+       cells, and the estimate of layout misses 2,083 ps by 47 ps in the
+       sync unit, on the 32-bit subtraction of the present time from the
+       fall time in the pulse unit of sync outputs 2 and 3, fed from the
+       system time register of the time base (see "Synthesis", Results). The
+       slack of the netlist before any repair, with ideal clocks and wires
+       by fan-out alone, is −1,641 ps, on the unbuffered read address of a
        receive buffer's column of 64 macros. The block is not laid out whole,
        and the paths between units are judged only through the half-cycle
        port budget of each unit's layout, where the time base met both
@@ -290,6 +276,18 @@ Targets
        unit that misses there misses worst on a path from an input port to an
        output port, which the unit constraints leave no time (see
        "Synthesis", Results).
+   * - Layout of the redundancy gate
+     - Not met. ``bdc_redundancy_gate`` routes with no violation but misses
+       setup by 240.5 ps at ``WC`` and hold by 95.3 ps at ``BC`` (``make
+       pnr``, tree of commit d200d24, with the floorplan and hold buffer
+       share of the register groups). An earlier tree, at a core utilization
+       of 40 % and a share of 60 %, missed by 239.0 and 94.8 ps. The misses
+       are on paths from the transmit muxes' answers and the sources' valids
+       straight to the commit outputs, because a frame is committed in the
+       cycle in which the muxes answer open. The half cycle on each side of a
+       unit port leaves such a path no time, so the gate passes only with a
+       registered commit, which changes the handshake with the transmit
+       muxes, or in a layout of ``bdc_ring``, which was not run.
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
@@ -333,19 +331,29 @@ Weaknesses
        ``BYTES_OUT``, because the port statistics give no byte count for a
        frame cut short.
    * - Scheduler
-     - "Interface" (Ring settings and status) flags only the step cycle and
-       launches every frame after a step at its offset in the new time. A
-       frame of the cycle before the step cycle that is still with the frame
-       builder (a slot later than the next build time) can meet neither rule
-       when a forward step carries the new time past its offset, because it
-       can then only be launched late or not at all. ``top_d16_step_last_slot``
-       therefore steps forward by 3 µs and 5 µs only, which leave that slot
-       ahead of the new time.
+     - A frame of a cycle before the step cycle that a forward step carries
+       the new time past, or too close to, is not launched and flags its
+       cycle besides the step cycle, as "Interface" (Ring settings and
+       status) gives it. No test makes such a step: ``top_d16_step_last_slot``
+       steps forward by 3 µs and 5 µs only, which leave that slot ahead of the
+       new time. The deadline of a frame kept through a step is taken again
+       in the new time when its old one is due, which the ``tag_tracker``
+       unit testbench checks for one backward step of 40 µs and the formal
+       proofs leave out (they tie ``step_keep`` low). The timeout of
+       ``top_d16_step_last_slot`` (300 µs) is far longer than its steps, so
+       that test would pass with the old deadline too. The ``sched_table``
+       testbench checks the launches kept in the acyclic gate's queue after
+       backward steps, and the builder's and the mux's choice of the frames
+       to keep is checked at the top level only. A kept request that the
+       builder has not yet taken when the ring is disabled soon after the
+       step is flushed, but its launch stays in the acyclic gate's queue and
+       holds the gate closed until its time, because the disable takes back
+       only the requests counted since the step. This was found by reading.
    * - Transmit mux
      - A frame requested before a transmit reset is not launched, even when
-       its launch falls well after the release, because its count would need
-       converting again. "Interface" (Transmit reset) states this as the
-       outcome, and the ``ring_tx`` unit test checks it, but with a
+       its launch falls well after the release, although its count is now
+       converted again at its hand-off. "Interface" (Transmit reset) states
+       this as the outcome, and the ``ring_tx`` unit test checks it, but with a
        ``RING_LEAD`` longer than the reset such a frame is lost where it could
        have been sent. The room output for forwarded pieces is checked by no
        unit test, only through the forwarder's use of it at the top level.
@@ -490,15 +498,22 @@ Weaknesses
        before the change for up to 72 counts, so a conversion made then is
        off by up to 72 times the change of the period (0.58 ns for a change
        from −500 ppm to +500 ppm, 0.40 ns measured by ``timebase_map``), and
-       a launch requested then can leave that much further than 4 ns from its
-       time. A count from before a rate change converted after it is off by
-       the change of the period for every count between the two, so an
+       a launch handed to its MAC then can leave that much further than 4 ns
+       from its time. A count from before a rate change converted after it is
+       off by the change of the period for every count between the two, so an
        ingress or egress timestamp taken across a large rate change carries
-       that error. A frame requested before a rate change keeps the launch
-       count converted at its lead point, so it leaves off by the change of
-       the period for every count from the change to its launch (about 4 ns
-       for a change of 500 ppm 8 µs before the launch). The maps cannot mend
-       this, because the count is no longer converted after the request.
+       that error. A cyclic frame's launch count is converted again at its
+       hand-off, from a conversion about 20 ns older, so a rate change in the
+       last 280 ns before a launch is not followed and moves the launch by up
+       to 0.28 ns for a change from −500 ppm to +500 ppm. This residual was
+       worked out by reading, and no test makes a rate change that close to a
+       launch. The time datagrams of a system frame still hold the egress
+       time of the count converted at its request, so a rate change between
+       the request and the launch leaves that time off by the change of the
+       period for every count in between (about 4 ns for 500 ppm 8 µs
+       before the launch), while the frame itself leaves on time. This was
+       found by reading, and no test checks those datagrams across a rate
+       change.
    * - Tag tracker
      - A non-cyclic frame takes the mode the tracker sees when it takes the
        frame's release from the gate's queue, a few cycles after the gate's
@@ -539,7 +554,14 @@ Weaknesses
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.
    * - DC engine
-     - An engine frame withdrawn from the gate when the ring
+     - The tag allocator takes every output from a register, so an
+       allocation takes three cycles longer than before, which is within the
+       builder's rule but was not measured against short lead times. A
+       requester that drops its valid in the cycle before its grant, as the
+       gate's tag request does when the DMA withdraws a frame, loses its
+       grant safely but fires the allocator's assertion that a request is
+       never withdrawn. This was found by reading, and no test hits it.
+       An engine frame withdrawn from the gate when the ring
        stops keeps its tag, because a non-cyclic tag takes its deadline only
        when the gate releases the frame. The ring therefore stays draining,
        cannot be enabled again and takes no ``START`` until the gate releases
@@ -575,7 +597,13 @@ Weaknesses
        has dropped all but four of them, and the acyclic gate stays closed
        that long. ``sched_table`` checks the requests of the step cycle
        against its model, but the time the builder takes to drop them is
-       measured by no test. In two runs of an earlier form of
+       measured by no test. No test measures either the 250 ns within which
+       the new boundary is found after the last frame of the step cycle has
+       been handed to the builder ("Interface", Ring settings and status).
+       The search takes 97 cycles (202 ns) of that time, and the cycles
+       from the hand-over to the start of the search are known from the RTL
+       only.
+       In two runs of an earlier form of
        ``top_d15_return_bound`` on a reversed six-node ring with segments of
        1.5 to 1.9 µs, the shadow was found free after a commit only about
        14 µs past the boundary that ends the first cycle of the new table
@@ -676,27 +704,31 @@ Weaknesses
        unit more setup at ``WC`` and more hold at ``BC`` than a neighbour on
        the same tree would (107 ps and 126 ps in the image memory). Hold at
        the fast corner with the 50 ps uncertainty takes about a third of the
-       MAC's and the time base's cell area in hold buffers. On the tree of
-       commit 3f176be the time base passes with 14.9 ps of hold to spare at
-       ``BC``. Under the earlier constraints, on the tree of commit 3e1c5a3,
-       the image memory failed again with the same figures (−5.0 ps setup
-       and −109.3 ps hold at its outputs, −20.8 ps hold between its flags),
-       the frame builder left 1,231 router DRC violations at its 16 register
-       file macros, and the image port, the DMA and the register unit (at a
-       core utilization of 30 %, after a first run that had more pins than
-       its die edge held) passed. The transmit mux and the receive buffer
-       (two runs, 249 and 919 router DRC violations) failed on an earlier
-       tree, and several units of ``PNR_UNITS`` were not laid out under the
-       present constraints (see "Synthesis", Layout results).
+       MAC's and the time base's cell area in hold buffers. Under the present
+       constraints the register unit, the image port, the DMA, the servo,
+       the DC register group and the tag allocator pass on the tree of
+       commit f667909 or an earlier one with the same RTL, the time base
+       passes on the tree of commit 3f176be with 14.9 ps of hold to spare at
+       ``BC``, and the redundancy gate fails (see Targets). Under the earlier
+       constraints, on the tree of commit 3e1c5a3, the image memory failed
+       again with the same figures (−5.0 ps setup and −109.3 ps hold at its
+       outputs, −20.8 ps hold between its flags) and the frame builder left
+       1,231 router DRC violations at its 16 register file macros. The
+       transmit mux and the receive buffer (two runs, 249 and 919 router DRC
+       violations) failed on an earlier tree, and several units of
+       ``PNR_UNITS`` were not laid out under the present constraints (see
+       "Synthesis", Layout results).
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
        ``control_rule: off``: registers are matched freely, and glitches on
        clocks and resets and the clock crossings are not checked by the proof.
-       The time base (routed netlist of commit 3f176be), the MAC, the sync
-       unit, the return pieces and four register groups (commit e27b220),
-       the image port, the DMA, the register unit, and the image memory,
-       whose layout fails timing, were proved. The other units have no
-       routed netlist that passed ``make pnr``.
+       The register unit, the image port, the DMA and the tag allocator
+       (routed netlists of commit f667909), the servo (commit d200d24), the
+       DC register group (commit 3927872), the time base (commit 3f176be),
+       the MAC, the sync unit, the return pieces and four register groups
+       (commit e27b220), and the image memory, whose layout fails timing
+       (commit 3e1c5a3), were proved. The other units have no routed netlist
+       that passed ``make pnr``.
    * - Gate level
      - The block netlist of commit 3f176be ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``

@@ -147,9 +147,8 @@ the first slow boundary whose lead point is not before the time of its start,
 a few cycles after the enable, together with its grid index k, which becomes
 its cycle number. With ``start_ns`` ahead of the enable by more than
 ``lead_ns`` this is boundary 0. The lists start there, and later boundaries
-are kept by accumulation. The search takes about 130 cycles, so a boundary
-whose lead point lies that close after the enable is requested that much
-late.
+are kept by accumulation. The search takes 97 cycles, so a boundary whose
+lead point lies that close after its start is requested that much late.
 
 Each list is walked by its own cursor, one slot a cycle, with the launch time
 (boundary plus offset) and the lead point (launch time minus ``lead_ns``)
@@ -175,8 +174,17 @@ Time steps
 The time base changes ``epoch`` in the cycle in which ``now_ns`` first shows
 a step or load. The scheduler registers ``epoch`` and, on a change seen while
 it runs, keeps ``now_ns`` of that cycle, the first value of the new time.
-Requests made before the step carry the old epoch. The builder drops those it
-still holds, and a transmit mux drops those handed to it and not yet started.
+Requests made before the step carry the old epoch. The scheduler records the
+step in ``step_epoch`` (the epoch before it), ``step_cycle`` (the cycle of
+the last boundary requested, which is the step cycle) and ``step_keep`` (the
+ring had a grid), one cycle after ``epoch`` changes. A request of the old
+epoch for a cycle before the step cycle is kept: the builder builds it, its
+launch queue converts its launch time in the new time, and the mux starts it
+at its decision point in the new time. The builder drops every other request
+of an old epoch that it still holds, and the mux drops those handed to it and
+not yet started. Both compare ``epoch`` one cycle late, to meet the record.
+A kept frame whose launch time has passed, or is too close, is dropped by the
+builder's deadline or reported late by the MAC.
 
 The cycle still open at the step (between the request of its boundary and
 the choice of the next) is then recorded. The merge goes on taking the items
@@ -188,19 +196,23 @@ These requests go through the request queue of four like any other, so the
 recording lasts as long as the builder takes to drop all but the last four.
 When the next boundary reaches the head of the merge, the pacer stops: both
 cursors are stopped and emptied, the item waiting for its lead point is
-dropped, and every launch queue is emptied, because its entries belong to
-the old time.
+dropped, and the launches of the step cycle, the youngest of each launch
+queue, are taken out of it. The launches of earlier cycles stay, because
+those frames launch in the new time and the acyclic gate must not release a
+frame into them.
 
 ``bdc_sched_anchor`` then finds the new boundary. It adds ``lead_ns`` and a
 margin of 1,024 ns to the time kept at the step, subtracts ``start_ns``,
 and takes the result modulo the slow cycle and that rest modulo the fast
-cycle, each by restoring division one bit a cycle (64 and 32 cycles). The
-first fast boundary at or after the target and its position in the slow
-cycle follow from the two rests, and so does the next slow boundary. A target
-before ``start_ns`` gives ``start_ns`` itself. The search takes about 110
-cycles, which the margin covers when the step cycle is recorded within about
-390 cycles. A longer recording only makes the first requests of the new time
-late.
+cycle, each by restoring division one bit a cycle (64 and 24 cycles). The
+divider takes the slow cycle as 24 bits and the fast cycle as 20 bits, which
+is enough for the longest cycles that ``ENABLE`` accepts. The first fast
+boundary at or after the target and its position in the slow cycle follow
+from the two rests, and so does the next slow boundary. A target before
+``start_ns`` gives ``start_ns`` itself. The search takes 97 cycles from its start to the new
+boundary, which the margin covers when the step cycle is recorded within
+about 380 cycles. A longer recording only makes the first requests of the new
+time late.
 
 The fast cursor starts again at the new boundary, with slot 0, and the slow
 cursor at the next slow boundary. The new boundary's cycle number is one above
@@ -301,6 +313,8 @@ Port                         Dir    Use
 ``launch_copies``            in     copies of a frame requested now
 ``broken``, ``epoch``        in     recorded in each build request, and a new
                                     ``epoch`` starts a search for the boundary
+``step_*``                   out    the last step: epoch before it, step cycle,
+                                    and whether the ring had a grid
 ``table_req_*``              in     register access, valid/ready, ``bdc_table_req_t``
 ``table_rsp_*``              out    register read data, one cycle after the
                                     transfer, no ready
@@ -386,8 +400,17 @@ builder writes one ``bdc_launch_t`` to each mux in the frame's copies, with
 the frame's epoch. Every request ends with one ``build_done`` pulse, in
 request order, after its image reads.
 
+The launch queue of each copy converts the launch time of its head through
+``tx_map`` again on every cycle (``bdc_launch_count``) and gives the mux the
+answer to the request of eight cycles before, with ``count_valid`` set. The
+count handed to the MAC is therefore about 20 ns older than the hand-off, and
+a rate change before then reaches it. While the map is not valid the head
+keeps the last count converted for it, or the count of its request, until the
+epoch changes. A head that has neither in the present epoch has
+``count_valid`` clear.
+
 The time datagrams of a system frame hold the egress time of the P copy: the
-system time of the launch count on ``tx_map``, plus 64 ns to the first byte
+system time of the launch count of its request on ``tx_map``, plus 64 ns to the first byte
 after the SFD and ``tx_latency`` of P, rounded to ns. The builder computes the
 egress time of the S copy in the same way with ``tx_latency`` of S and hands
 it to the muxes in ``secondary_egress_ns`` of ``bdc_launch_t``.
@@ -403,8 +426,9 @@ Port                           Dir    Use
 ``ctrl``                       in     addresses and EtherType
 ``now_ns``                     in     system time, for the launch deadline
 ``epoch``                      in     step epoch, against that of each request
+``step_*``                     in     the last step, from the scheduler
 ``tx_map``, ``tx_latency``     in     transmit map and the latency of each copy's
-                                      port, for the egress times
+                                      port, for the launch counts and egress times
 ``time_dgs``, ``ref_address``  in     time datagrams in the system frame
 ``build_req_*``                in     build requests, valid/ready
 ``build_done``                 out    pulse per request done
@@ -446,14 +470,17 @@ the time of both datagrams (bytes 32-39 and 52-59). The frame's memory is
 released as soon as its last word has been read, because the words then sit
 in the mux and the MAC FIFO.
 
-A cyclic launch is started 256 ns before its launch time. A launch whose epoch
-differs from ``epoch`` was built before a step, and its launch count belongs
-to the old time. It is taken at once, without waiting for that point, as soon
-as no frame is being read, released without a read and reported with
-``launched`` clear and ``late`` set. It never counts in the busy-until time.
-The compare is registered, one cycle behind the step, as the decision point
-is, so a launch whose decision point the old time reached before the step is
-still started, and none starts on the new time with a count of the old.
+A cyclic launch is started 256 ns before its launch time, or later once
+``count_valid`` is set, and its words carry the count of that cycle. A launch
+that the mux marks at its start (below) does not wait for the count. A launch
+with ``stale`` set was built before a step for the step cycle or a later one.
+It is taken at once, without waiting for that point, as soon as no frame is
+being read, released without a read and reported with ``launched`` clear and
+``late`` set. It never counts in the busy-until time. The mark is set by the
+launch queue two cycles after a step and registered again in the mux, and
+``count_valid`` stays clear for a launch of an old epoch until a count of the
+new time is known, so none starts on the new time with a count of the old.
+No count is valid in the cycle in which the epoch changes.
 
 The MAC reports its frames in order. Each report is matched to its frame by
 ``id`` and turned into a ``bdc_launch_report_t`` with the frame's tag, slot and
@@ -474,11 +501,11 @@ the first word after the reset is the ``sof`` of a new frame. The acyclic gate
 answers closed while ``tx_domain_ready`` is low, so acyclic frames wait at the
 gate through a transmit reset.
 
-After a transmit reset the transmit count restarts, so a launch count
-converted before the reset is wrong. The mux therefore also marks every
+After a transmit reset the transmit count restarts. The mux marks every
 launch whose time is earlier than the last cycle of the reset plus
-``lead_ns``, because its lead point, and with it the count conversion, lay
-before the end of the reset. A later frame was converted on the new map.
+``lead_ns``, because its lead point lay before the end of the reset, which
+"Interface" (Transmit reset) gives as not launched although its count is now
+converted again at the hand-off.
 
 The mux has a source select in which only the cyclic source is wired. The
 acyclic and forwarding sources join it there.
@@ -528,7 +555,6 @@ Port                        Dir    Use
 ``frame_data_*``            in     read data one cycle after the transfer
 ``frame_release``           out    pulse when a frame has been read
 ``lead_ns``                 in     lead time, for launches after a transmit reset
-``epoch``                   in     step epoch, against that of each launch
 ``tx_domain_ready``         in     transmit side of the MAC out of reset
 ``mac_valid/ready/mac_tx``  out    words to the MAC
 ``mac_report_*``            in     MAC reports, always taken
@@ -591,7 +617,11 @@ next cycle number, and that every later request follows the schedule of the
 new grid, the rest of the slow cycle with its fast slots alone. The requests
 of the old epoch after a step must be, in order, the launches that the model
 still expected at the step, and every one of them up to the end of the step
-cycle must come before the first request of the new epoch. Last, it
+cycle must come before the first request of the new epoch. Two backward
+steps are then taken just after the lead point of a boundary while a launch
+of the cycle before is still ahead, and after every step the next launch that
+the scheduler gives the acyclic gate for P must be no later than the first
+launch of a cycle before the step cycle still ahead in the new time. Last, it
 enables the ring again long after ``start_ns`` and checks that the first
 request is slot 0 at the first slow boundary whose lead point follows the
 enable, numbered by its grid index.

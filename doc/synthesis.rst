@@ -151,14 +151,15 @@ Results
 -------
 
 The block figures below were measured by ``make synth`` on the tree of
-commit 3f176be, which has every unit in the block. The unit figures of
+commit 39f3036, which has every unit in the block. The unit figures of
 ``bdc_mac`` and the wrapper build were measured by ``make synth-units`` on
 the tree of commit f230a46, that of ``bdc_timebase`` on the tree of commit
-8d26810, that of ``bdc_sched`` on the tree of commit 3f176be, and those of
-the servo, the sync unit, the register groups outside the register unit, the
-return pieces, the redundancy gate and the tag allocator of the DC engine on
-the tree of commit 64ba0b8, whose RTL and unit constraints are the same. The
-other unit figures were measured on earlier trees and were not measured
+8d26810, that of ``bdc_sched`` on the tree of commit 3f176be, those of the
+servo, the DC register group and the tag allocator of the DC engine on the
+tree of commit f667909, and those of the sync unit, the other register
+groups outside the register unit, the return pieces and the redundancy gate
+on the tree of commit 64ba0b8, whose RTL and unit constraints are the same.
+The other unit figures were measured on earlier trees and were not measured
 again. The units ``bdc_frame_builder``, ``bdc_image_mem``,
 ``bdc_image_port``, ``bdc_tx_mux``, ``bdc_redundancy`` and
 ``bdc_redundancy_gate`` were measured after the timing fixes described below.
@@ -177,37 +178,37 @@ clock on the netlist as written before buffering.
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_top``
-     - 378,613
-     - 800,283
-     - 193,470
-     - −7 ps, missed
-     - ``clk`` −1,721, ``gmii_tx_clk`` +3,986, each ``gmii_rx_clk<i>`` +1,920
+     - 378,609
+     - 797,661
+     - 193,410
+     - −47 ps, missed
+     - ``clk`` −1,641, ``gmii_tx_clk`` +3,789, each ``gmii_rx_clk<i>`` +1,920
 
-The run fails, because the estimate misses the core clock by 7 ps. The
-latest path of the estimate runs in the scheduler of ring 1, in the search
-for the first cycle boundary after a start or a time step (``u_anchor``),
-from ``offset_q[63]`` to ``fast_dividend_q[22]``. It is one step of the
-restoring division of the offset by the slow cycle. The remainder shifted by
-the dividend's top bit is compared with ``slow_ns`` in a 34-bit subtraction,
-which synthesis builds as a chain of 32 full adders, and its sign then
-chooses the next ``slow_remainder_q`` and, on the last step, the
-``fast_dividend_q`` through one gate with a fan-out of 30. The path arrives
-2,002 ps after the clock edge against 1,995 ps needed (−7.4 ps). The
-estimate lists the four latest paths between registers, and all four end in
-this step (``fast_dividend_q`` and ``slow_remainder_q``, −7.4 to −6.9 ps),
-so the difference of launch time and present time in the transmit mux, the
-latest path of the run on commit 3e1c5a3, is no longer among them. The path
-is handed back to the scheduler.
+The run fails, because the estimate misses the core clock by 47 ps. The
+latest path of the estimate runs from the low half of the system time in the
+time base (``u_timebase.ns_lo_delay1``) to ``remaining_q[31]`` of the pulse
+unit of sync output 3 in ``bdc_sync_io``, which takes the difference of the
+fall time and the present time in a 32-bit subtraction. Synthesis builds it
+as a chain of full adders. The estimate starts the path 167 ps after the
+clock edge, and it arrives 2,040 ps after the edge against 1,994 ps needed
+(−46.7 ps). The four latest paths between registers all end in
+``remaining_q`` of sync outputs 2 and 3 (−46.7 to −7.0 ps). The sync unit
+has not been changed for this path.
+
+The step of the scheduler's search for the first cycle boundary after a start
+or a time step (``u_anchor``), the latest path of the run on commit 3f176be
+(−7.4 ps), is no longer among the four, so its slack in this run is above
+−7.0 ps. The run gives no closer figure for it.
 
 The per-clock slack of the netlist before buffering is set by unbuffered nets
 of high fan-out. The worst is the read address of the receive buffer of
-port 0 of ring 1, where ``read_pointer`` of its publish stage passes the
+port 0 of ring 0, where ``read_pointer`` of its publish stage passes the
 address adder and then drives ``addr_in[7]`` of all 64 ``fakeram7_256x32``
-macros of a column through one inverter without a buffer (−1,721 ps). The
+macros of a column through one inverter without a buffer (−1,641 ps). The
 twenty worst endpoints of the netlist are all on this net. Layout buffers
 such nets.
 
-The run took 6.0 minutes of wall time on a shared machine with ``JOBS=3``
+The run took 11.5 minutes of wall time on a shared machine with ``JOBS=3``
 and peaked at 4.6 GB.
 
 .. list-table:: Units, measured by ``make synth-units``
@@ -234,10 +235,10 @@ and peaked at 4.6 GB.
      - ``clk`` −41, ``gmii_tx_clk`` +3,780, ``gmii_rx_clk<i>`` +3,772 or more
    * - ``bdc_servo``
      - 723
-     - 4,572
-     - 952
-     - −30 ps, missed
-     - ``clk`` −78
+     - 4,554
+     - 953
+     - +11 ps, met
+     - ``clk`` −129
    * - ``bdc_sync_io``
      - 3,015
      - 17,880
@@ -293,11 +294,11 @@ and peaked at 4.6 GB.
      - +8 ps, met
      - ``clk`` −169
    * - ``bdc_dc_engine_alloc``
-     - 23
-     - 149
-     - 3
-     - −173 ps, missed
-     - ``clk`` −215
+     - 91
+     - 549
+     - 139
+     - +379 ps, met
+     - ``clk`` +399
    * - ``bdc_regs``
      - 3,883
      - 23,983
@@ -323,11 +324,11 @@ and peaked at 4.6 GB.
      - +262 ps, met
      - ``clk`` +222
    * - ``bdc_regs_dc``
-     - 65
-     - 400
-     - 96
-     - −1 ps, missed
-     - ``clk`` −72
+     - 68
+     - 415
+     - 104
+     - +420 ps, met
+     - ``clk`` +389
    * - ``bdc_regs_dma``
      - 101
      - 635
@@ -371,9 +372,6 @@ smaller misses follow on other paths of the same unit. The worst paths are:
 * ``bdc_redundancy_gate``: ``gate_rsp_valid`` to ``gate_commit_valid``,
   because a frame is committed on every port it leaves by in the cycle the
   answers come back.
-* ``bdc_servo``: ``settings`` to ``status``.
-* ``bdc_regs_dc``: ``access_word`` to ``entry_index``.
-* ``bdc_dc_engine_alloc``: ``req_valid`` to ``tracker_req``.
 * ``bdc_rx_buffer``: ``mac_word`` to ``read_ready``, and a register to
   ``forward_head`` that misses by 15 ps.
 * the wrapper build: the bypass of the FIFO from ``data_in`` to
@@ -382,9 +380,9 @@ smaller misses follow on other paths of the same unit. The worst paths are:
 These close in the block run, where both ends are registers. The
 ``bdc_sched`` run meets. Its latest path is in the time-to-count conversion
 of its build requests (+15 ps), and the step of the boundary search that
-misses in the block run is not among its four latest paths between
-registers, the last of which has 22 ps to spare. Every register path of
-``bdc_frame_builder`` meets in its unit run, and its only other misses are
+missed in the block run on the same tree is not among its four latest paths
+between registers, the last of which has 22 ps to spare. Every register path
+of ``bdc_frame_builder`` meets in its unit run, and its only other misses are
 the launch queue outputs to ``launch`` (8 ps at most), which reach the
 transmit muxes and meet in the block run.
 
@@ -417,11 +415,24 @@ The timing fixes behind the present figures are these.
   Both now pass a register. The acyclic arbiter asked the gates with a
   candidate chosen in the same cycle from its sources, and the candidate is
   now registered first, as is the check that its source still offers it.
+* The servo's ``settling`` status bit, the index of the DC node window of the
+  DC register group and every output of the tag allocator followed an input
+  within the cycle, which the half cycle on each side of a unit port leaves
+  no time for. Each now comes from a register. The allocator offers its
+  ready a cycle after it sees the valids and registers the request to the
+  tracker and the response, so an allocation takes three cycles longer.
+* The scheduler's boundary search compared the remainder of its restoring
+  division with the slow cycle in a 34-bit subtraction, whose sign chose
+  both the next remainder and the fast dividend (7 ps missed in the block
+  run on commit 3f176be). The divider now takes the slow cycle as 24 bits
+  and the fast cycle as 20 bits, which is enough for every cycle that
+  ``ENABLE`` accepts, and loads the fast dividend a cycle after the last
+  slow step. The search takes 97 cycles instead of 120.
 
 Layout
 ------
 
-The block has 800,283 cells (``make synth``), far above what the layout
+The block has 797,661 cells (``make synth``), far above what the layout
 flow takes whole in the time a release allows, so ``make pnr`` lays it out
 unit by unit. Each unit of ``PNR_UNITS`` is synthesized anew under
 ``syn/bdc_layout.sdc`` and taken through the stock OpenROAD flow scripts
@@ -456,7 +467,8 @@ macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, the slow (``WC``) and
 fast (``BC``) corners, each with the macros' libraries, ``MACRO_PLACE_HALO``
 of 2 µm and ``GDS_ALLOW_EMPTY`` for the macros. The core utilization is
 40 % (25 % for the receive buffer, 30 % for the register unit, 20 % for the
-register groups outside it and 12 % for the tag allocator) and the
+register groups outside it, the servo and the redundancy gate, and 12 % for
+the tag allocator) and the
 placement density 0.60.
 
 Layout constraints
@@ -529,8 +541,8 @@ the fast corner by a few picoseconds, and the GMII transmit outputs need
 about 430 ps of delay for their −500 ps minimum output delay. The flow's own
 repair after the clock tree stops at its default buffer limit with thousands of ends still missing. ``syn/bdc_hold.tcl``, run after the
 clock tree, repairs hold again with a share of buffers of
-``BDC_HOLD_BUFFER_PERCENT`` (60 %, and 100 % for the register groups and the
-tag allocator) and ``HOLD_SLACK_MARGIN`` of 20 ps. In the MAC this adds 12,774 buffers to the flow's 5,242, about a
+``BDC_HOLD_BUFFER_PERCENT`` (60 %, and 100 % for the register groups, the
+tag allocator, the servo and the redundancy gate) and ``HOLD_SLACK_MARGIN`` of 20 ps. In the MAC this adds 12,774 buffers to the flow's 5,242, about a
 third of the unit's cell area. The margin, the uncertainty and the port
 delays are not lowered to save them.
 
@@ -562,8 +574,8 @@ document, on the tree of the commit given beside each unit. Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells. The first table holds the runs under the present constraints,
-with ``PNR_THREADS=3``. The trees of commits e27b220 and b35c40c differ only
-in the tag allocator's utilization.
+with ``PNR_THREADS=3``. The servo and the redundancy gate were laid out with
+the floorplan and buffer share of the register groups.
 
 .. list-table:: Units under the present constraints, measured by ``make pnr``
    :header-rows: 1
@@ -593,14 +605,14 @@ in the tag allocator's utilization.
      - +14.9 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_servo`` (e27b220)
-     - 1,148 µm² (64 %)
-     - −182.5 (``clk_ports``)
-     - −53.5 (``clk_ports``)
-     - −146.4 (``clk_ports``)
-     - −124.2 (``clk_ports``)
+   * - ``bdc_servo`` (d200d24)
+     - 1,130 µm² (31 %)
+     - +94.4 (``clk``)
+     - +24.8 (``clk``)
+     - +498.6 (``clk``)
+     - +15.1 (``clk``)
      - 0, 0
-     - fail
+     - pass
    * - ``bdc_sync_io`` (e27b220)
      - 4,352 µm² (58 %)
      - +72.3 (``clk``)
@@ -617,22 +629,22 @@ in the tag allocator's utilization.
      - +18.0 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_redundancy_gate`` (e27b220)
-     - 512 µm² (70 %)
-     - −239.0 (``clk_ports``)
-     - −16.5 (``clk_ports``)
-     - −163.9 (``clk_ports``)
-     - −94.8 (``clk_ports``)
+   * - ``bdc_redundancy_gate`` (d200d24)
+     - 515 µm² (35 %)
+     - −240.5 (``clk_ports``)
+     - −17.6 (``clk_ports``)
+     - −160.2 (``clk_ports``)
+     - −95.3 (``clk_ports``)
      - 0, 0
      - fail
-   * - ``bdc_dc_engine_alloc`` (b35c40c)
-     - 121 µm² (65 %)
-     - −293.6 (``clk_ports``)
-     - +61.1 (``clk_ports``)
-     - −177.8 (``clk_ports``)
-     - +0.8 (``clk_ports``)
+   * - ``bdc_dc_engine_alloc`` (f667909)
+     - 289 µm² (39 %)
+     - +355.0 (``clk_ports``)
+     - +35.3 (``clk``)
+     - +708.4 (``clk_ports``)
+     - +18.7 (``clk_ports``)
      - 0, 0
-     - fail
+     - pass
    * - ``bdc_regs_sync`` (e27b220)
      - 643 µm² (56 %)
      - +295.2 (``clk``)
@@ -657,20 +669,44 @@ in the tag allocator's utilization.
      - +20.9 (``clk_ports``)
      - 0, 0
      - pass
-   * - ``bdc_regs_dc`` (e27b220)
-     - 199 µm² (62 %)
-     - −141.5 (``clk_ports``)
-     - −57.1 (``clk_ports``)
-     - −116.8 (``clk_ports``)
-     - −75.1 (``clk_ports``)
+   * - ``bdc_regs_dc`` (3927872)
+     - 205 µm² (62 %)
+     - +429.5 (``clk_ports``)
+     - +26.6 (``clk``)
+     - +707.6 (``clk``)
+     - +20.1 (``clk``)
      - 0, 0
-     - fail
+     - pass
    * - ``bdc_regs_dma`` (e27b220)
      - 275 µm² (55 %)
      - +384.1 (``clk_ports``)
      - +33.6 (``clk``)
      - +661.9 (``clk``)
      - +21.0 (``clk_ports``)
+     - 0, 0
+     - pass
+   * - ``bdc_regs`` (f667909)
+     - 6,853 µm² (53 %)
+     - +64.4 (``clk``)
+     - +27.7 (``clk``)
+     - +440.7 (``clk``)
+     - +16.3 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_image_port`` (f667909)
+     - 4,713 µm² (63 %)
+     - +44.4 (``clk_ports``)
+     - +34.9 (``clk``)
+     - +482.8 (``clk``)
+     - +18.7 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_dma`` (f667909)
+     - 17,842 µm² (50 %)
+     - +22.3 (``clk``)
+     - +34.7 (``clk``)
+     - +412.7 (``clk``)
+     - +11.5 (``clk``)
      - 0, 0
      - pass
 
@@ -685,20 +721,32 @@ every GMII clock and virtual port clock keeps at least +18.7 ps of hold at
 
 The unit reset is timed in every run above. Its recovery and removal at the
 unit ports met in each (the removal of the DC register group, for example,
-with 20.7 ps to spare at ``BC``).
+with 29.2 ps to spare at ``BC``).
 
-The servo, the redundancy gate, the DC register group and the tag allocator
-route with no violation but miss setup on a path from an input port straight
-to an output port, which the half cycle of each side leaves no time:
-``settings`` to ``status`` in the servo (−182.5 ps at ``WC``),
-``dma_frame_valid`` to ``gate_commit_valid`` in the redundancy gate
-(−239.0 ps), ``access_word`` to ``entry_index`` in the DC register group
-(−141.5 ps) and ``req_valid`` to ``tracker_req`` in the tag allocator
-(−293.6 ps). The same paths miss in ``make synth-units``. They are handed
-back to the designers of these units. In the servo and the redundancy gate
-the second hold repair also stopped at its share of buffers (2,579 and
-1,369), so their outputs stay 124.2 and 94.8 ps short of hold at ``BC``,
-which the settings of the register groups (below) were not tried on.
+The servo, the DC register group and the tag allocator pass since each of
+their outputs comes from a register (see Results). The redundancy gate
+routes with no violation but misses at both corners on paths from an input
+port straight to an output port. The worst setup path runs from
+``gate_commit_ready`` to ``gate_commit_valid`` (−240.5 ps at ``WC``), and
+``gate_rsp_valid``, ``gate_rsp_open`` and the valids of the three sources
+reach the same outputs and ``dc_frame_ready`` and ``dma_frame_ready``. The
+commit is offered in the cycle in which both transmit muxes answer open,
+because a cyclic start after that cycle would make the answer stale, so a
+register on this path would change the handshake with the muxes. With an
+input delay and an output delay of 1,041.5 ps each and 50 ps of
+uncertainty, such a path misses by 50 ps before any cell, even with the
+same clock latency at both ends, and no layout setting can close it. The hold misses at ``BC`` (−95.3 ps, from
+``asked_q`` to ``dc_frame_ready``) are on the same outputs. The hold repair
+left 52 ends unpadded there, because padding would take setup slack that
+those ends do not have. The gate sits in ``bdc_ring``, which holds the
+receive buffers and the frame builder and is not laid out whole, so the gate
+is listed in "Known issues" with these figures.
+
+The register unit has 4,418 pins, more than the 4,132 that the edge of its
+die at a core utilization of 40 % holds with a pin on every second track, so
+it is laid out at 30 %. The register unit, the image port and the DMA pass
+with their smallest margins in hold at ``BC`` between their registers
+(+16.3, +18.7 and +11.5 ps).
 
 The first runs of the four register groups and of the tag allocator, at a
 core utilization of 40 % and a buffer share of 60 %, missed hold at ``BC`` on
@@ -710,9 +758,9 @@ utilization of 20 % (12 % for the tag allocator) and a buffer share of 100 %.
 The second table holds earlier runs under the constraints before the present
 ones, which false-pathed every unit reset, left the clock crossings unbounded
 and gave the GMII pins 2.0 ns output setup and receive delays of 5.5 and
-0.5 ns, with ``PNR_THREADS=2`` on commit 068ebb0 and 3 on commits 3e1c5a3
-and ffa386b. Its figures are not sign-off under the present constraints, and
-these units were not laid out again.
+0.5 ns, with ``PNR_THREADS=2`` on commit 068ebb0 and 3 on commit 3e1c5a3.
+Its figures are not sign-off under the present constraints, and these units
+were not laid out again.
 
 .. list-table:: Units under the earlier constraints, measured by ``make pnr``
    :header-rows: 1
@@ -774,38 +822,6 @@ these units were not laid out again.
      - −109.3 (``clk_ports``)
      - 0, 0
      - fail
-   * - ``bdc_image_port`` (3e1c5a3)
-     - 4,658 µm² (62 %)
-     - +17.9 (``clk_ports``)
-     - +33.9 (``clk``)
-     - +514.1 (``clk``)
-     - +18.6 (``clk``)
-     - 0, 0
-     - pass
-   * - ``bdc_dma`` (3e1c5a3)
-     - 17,768 µm² (50 %)
-     - +7.7 (``clk_ports``)
-     - +26.0 (``clk``)
-     - +408.0 (``clk``)
-     - +8.1 (``clk``)
-     - 0, 0
-     - pass
-   * - ``bdc_regs`` (3e1c5a3)
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - fail
-   * - ``bdc_regs`` (ffa386b, core utilization 30 %)
-     - 6,825 µm² (53 %)
-     - +37.5 (``clk_ports``)
-     - +27.2 (``clk``)
-     - +447.9 (``clk``)
-     - +16.3 (``clk``)
-     - 0, 0
-     - pass
 
 The transmit mux stopped in the clock tree step. Its worst setup path there,
 −196.2 ps, runs from the input ``launch_valid`` to the output
@@ -888,24 +904,9 @@ of the config allows. The extraction of the final report refused the shorts,
 so the run has no timing after routing. A wider halo for the macros is the
 next step. It was not run.
 
-The image port and the DMA pass. The smallest margins of the image port are
-setup at ``WC`` on its outputs (+17.9 ps) and hold at ``BC`` between its
-registers (+18.6 ps), and those of the DMA setup at ``WC`` on its outputs
-(+7.7 ps) and between its registers (+8.8 ps) and hold at ``BC`` between its
-registers (+8.1 ps).
-
-The first run of the register unit stopped at pin placement. It has 4,418
-pins, and the die that a core utilization of 40 % gives it (100.7 µm on a
-side, a perimeter of 402.7 µm) has room for 4,132 pins at the placer's
-default of every second track. The placer asked for a perimeter of
-424.1 µm. The config now gives this unit a core utilization of 30 %, and the
-second run, on the tree of commit ffa386b, passes with its smallest margin in
-hold at ``BC`` between its registers (+16.3 ps).
-
 The receive buffer, the image memory, the transmit mux, the return processor,
-the tag tracker, the frame builder, the scheduler, the image port, the
-register unit, the DMA, the redundancy manager and the DC engine were not
-laid out under the present constraints. They stay in ``PNR_UNITS``, so
+the tag tracker, the frame builder, the scheduler, the redundancy manager
+and the DC engine were not laid out under the present constraints. They stay in ``PNR_UNITS``, so
 ``make pnr`` runs them, and the block's layout is not signed off until they
 pass.
 
@@ -937,28 +938,32 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clock ``clk``, routed netlist of commit e27b220
    * - ``bdc_return_pieces``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit e27b220
+   * - ``bdc_servo``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit d200d24
+   * - ``bdc_regs_dc``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 3927872
+   * - ``bdc_dc_engine_alloc``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_regs_sync``, ``bdc_regs_red``, ``bdc_regs_servo``,
        ``bdc_regs_dma``
      - each proved equal (exit 0), clock ``clk``, routed netlists of commit
        e27b220
    * - ``bdc_image_port``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_image_mem``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3,
        whose layout fails timing
    * - ``bdc_dma``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3
-       against the RTL of commit ffa386b, whose DMA differs from that of
-       commit 3e1c5a3 only in the package
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_regs``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit ffa386b
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
 
-Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commit
-e27b220, and four (the default) for the time base, whose proof took
-19 seconds of wall time and 0.9 GB. The image memory's netlist was proved
-although its layout fails timing, because it routed without a violation.
-The netlists of the other units that did not pass ``make pnr`` were not
-proved.
+Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
+e27b220, 3927872, d200d24 and f667909, and four (the default) for the time
+base, whose proof took 19 seconds of wall time and 0.9 GB. The image
+memory's netlist was proved although its layout fails timing, because it
+routed without a violation. The netlists of the other units that did not
+pass ``make pnr`` were not proved.
 
 Gate level
 ----------

@@ -189,6 +189,10 @@ module bdc_ring #(
   logic [      31:0] table_gap;
   logic              table_event;
 
+  logic                 step_keep;
+  logic [  EPOCH_W-1:0] step_epoch;
+  logic [  CYCLE_W-1:0] step_cycle;
+
   bdc_sched #(
       .Cfg          (Cfg),
       .table_req_t  (table_req_t),
@@ -206,6 +210,9 @@ module bdc_ring #(
       .launch_copies     (BothCopies),
       .broken            (red_broken),
       .epoch             (epoch),
+      .step_keep         (step_keep),
+      .step_epoch        (step_epoch),
+      .step_cycle        (step_cycle),
       .table_req_valid   (table_req_valid),
       .table_req_ready   (table_req_ready),
       .table_req         (table_req),
@@ -255,6 +262,7 @@ module bdc_ring #(
   bdc_tag_alloc_req_t                         tag_req;
   logic                                       tag_rsp_valid;
   bdc_tag_alloc_rsp_t                         tag_rsp;
+  bdc_tag_alloc_rsp_t                         alloc_rsp;
   logic                                       builder_tag_valid;
   logic                                       builder_tag_ready;
   bdc_tag_alloc_req_t                         builder_tag;
@@ -311,6 +319,9 @@ module bdc_ring #(
       .ctrl              (ctrl),
       .now_ns            (now_ns),
       .epoch             (epoch),
+      .step_keep         (step_keep),
+      .step_epoch        (step_epoch),
+      .step_cycle        (step_cycle),
       .tx_map            (tx_map),
       .tx_latency        (tx_latency),
       .time_dgs          (time_dgs),
@@ -330,7 +341,7 @@ module bdc_ring #(
       .tag_req_ready     (builder_tag_ready),
       .tag_req           (builder_tag),
       .tag_rsp_valid     (builder_tag_rsp_valid),
-      .tag_rsp           (tag_rsp),
+      .tag_rsp           (alloc_rsp),
       .table_read_valid  (build_read_valid),
       .table_read_ready  (build_read_ready),
       .table_read        (build_read),
@@ -405,7 +416,6 @@ module bdc_ring #(
         .now_ns            (now_ns),
         .guard_ns          (ctrl.guard_ns),
         .lead_ns           (ctrl.lead_ns),
-        .epoch             (epoch),
         .red_state         (red_state),
         .time_form         (time_form[c]),
         .launch_valid      (launch_valid[c]),
@@ -604,6 +614,9 @@ module bdc_ring #(
       .ctrl                (ctrl),
       .now_ns              (now_ns),
       .epoch               (epoch),
+      .step_keep           (step_keep),
+      .step_epoch          (step_epoch),
+      .step_cycle          (step_cycle),
       .broken              (red_broken),
       .detect              (red_state.detect),
       .ready               (tracker_ready),
@@ -1000,7 +1013,7 @@ module bdc_ring #(
       .tag_req_ready   (engine_tag_ready),
       .tag_req         (engine_tag),
       .tag_rsp_valid   (engine_tag_rsp_valid),
-      .tag_rsp         (tag_rsp),
+      .tag_rsp         (alloc_rsp),
       .gate_valid      (dc_frame_valid),
       .gate_ready      (dc_frame_ready),
       .gate_frame      (dc_frame),
@@ -1062,10 +1075,11 @@ module bdc_ring #(
   assign builder_tag_rsp_valid = alloc_rsp_valid[0];
   assign engine_tag_rsp_valid = alloc_rsp_valid[1];
   assign red_alloc_rsp_valid = alloc_rsp_valid[2];
-  assign red_alloc_rsp = tag_rsp;
+  assign red_alloc_rsp = alloc_rsp;
 
   bdc_dc_engine_alloc #(
       .alloc_req_t(bdc_tag_alloc_req_t),
+      .alloc_rsp_t(bdc_tag_alloc_rsp_t),
       .REQUESTERS (3)
   ) u_alloc (
       .clk              (clk),
@@ -1074,10 +1088,12 @@ module bdc_ring #(
       .req_ready        (alloc_ready),
       .req              (alloc_req),
       .rsp_valid        (alloc_rsp_valid),
+      .rsp              (alloc_rsp),
       .tracker_valid    (tag_req_valid),
       .tracker_ready    (tag_req_ready),
       .tracker_req      (tag_req),
-      .tracker_rsp_valid(tag_rsp_valid)
+      .tracker_rsp_valid(tag_rsp_valid),
+      .tracker_rsp      (tag_rsp)
   );
 
   // the launch of each slot 0 frame is its fast-cycle boundary

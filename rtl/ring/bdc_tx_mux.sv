@@ -18,8 +18,6 @@ module bdc_tx_mux #(
     input  logic           [    bdc_pkg::NS_W-1:0] now_ns,
     input  logic           [                 31:0] guard_ns,
     input  logic           [                 31:0] lead_ns,
-    // step epoch of the time base, against that of each cyclic frame
-    input  logic           [ bdc_pkg::EPOCH_W-1:0] epoch,
     // mode and ports of the ring, form of the time datagrams of this copy
     // (only the mode and this port's open bit are used)
     /* verilator lint_off UNUSEDSIGNAL */
@@ -147,6 +145,7 @@ module bdc_tx_mux #(
   logic        due_valid_q;
   logic        due;
   logic        start_cyclic;
+  logic        count_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,25 +239,23 @@ module bdc_tx_mux #(
   // An offered commit goes first, so that the commit's ready comes from
   // flops; the cyclic frame starts a cycle later, well within its 256 ns.
   assign start_cyclic = !active_q && !acyclic_pending_q && launch_valid && !stale && due &&
-      pending_ready && !updating && !gate_commit_valid;
+      !count_wait && pending_ready && !updating && !gate_commit_valid;
   assign skip = start_cyclic && !send;
   assign start_stream = start_acyclic || (start_cyclic && send);
 
-  // A frame built before the last step has a launch count of the old time,
-  // so it is taken at once, released and reported as not sent. It waits for
-  // the frame in progress, because the builder frees its memory in order.
-  // The epoch and the launch come from across the block, so the compare is
-  // registered for the launch at the head. It is one cycle behind a step,
-  // as the decision point is, so no frame starts on the new time with a
-  // count of the old. A new head counts as current for one cycle, which its
-  // decision point, three cycles on, never sees.
+  // A frame built before the last step for the step cycle is taken at once,
+  // released and reported as not sent. It waits for the frame in progress,
+  // because the builder frees its memory in order. The mark comes from
+  // across the block, so it is registered for the launch at the head. A
+  // frame built before the step for an earlier cycle is kept, and its count
+  // of the new time holds it until it is marked or started.
   logic stale_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stale_q <= 1'b0;
     end else begin
-      stale_q <= launch_valid && !launch_ready && launch.epoch != epoch;
+      stale_q <= launch_valid && !launch_ready && launch.stale;
     end
   end
 
@@ -460,6 +457,22 @@ module bdc_tx_mux #(
   end
 
   assign stale_launch = !start_acyclic && launch.launch_ns < stale_until_q;
+
+  // A cyclic frame waits at its decision point for a count converted in the
+  // present epoch, which after a step takes until the map is valid again
+  // (up to 0.31 us). A frame that is dropped at its start needs none.
+  logic count_bypass_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_bypass_q <= 1'b0;
+    end else begin
+      count_bypass_q <= !tx_domain_ready || stale_stage_q != '0 ||
+          launch.launch_ns < stale_until_q;
+    end
+  end
+
+  assign count_wait = !launch.count_valid && !count_bypass_q;
   assign drop_start = !tx_domain_ready || stale_launch || stale_stage_q != '0;
   assign out_push = data_valid && !drop_q && tx_domain_ready;
 
@@ -825,8 +838,8 @@ module bdc_tx_mux #(
   else $error("bdc_tx_mux: two frames started at once");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   launch_valid |-> !$isunknown(launch.epoch) && !$isunknown(epoch))
-  else $error("bdc_tx_mux: unknown epoch");
+                   launch_valid |-> !$isunknown({launch.stale, launch.count_valid}))
+  else $error("bdc_tx_mux: unknown stale or count mark");
 
   assert property (@(posedge clk) disable iff (!rst_n) stale |-> launch_valid)
   else $error("bdc_tx_mux: launch withdrawn before it was taken");
