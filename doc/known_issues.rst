@@ -200,28 +200,6 @@ as passing once they pass.
        21 ns and 29 ns inside the guard band before the cyclic launches at
        1,867.0 µs and 2,037.0 µs (the sixth enable is at 1,980.3 µs). The
        gate's next launch at those points has not been traced.
-   * - ``top_heal_reversed``
-     - Fails on seed 1 under the four-state simulator since the node checks
-       derived from the specification ("Verification plan", Expectations
-       after a healing) were added. After the aborted healing node 2's time
-       is 21.9 ns from the main device's at its release, and after the
-       return node 1's ``DELAY`` is 414.637 ns against its path from P of
-       407.102 ns. The test measures the ring with one latch round
-       (``LOG2_ROUNDS`` 0), while the 3 ns a segment that the checks allow
-       is the target after 16 rounds ("DC engine", Measured figures). Node
-       1's ``DELAY`` after the return is d_0 of that first measurement,
-       because the aborted healing computed nothing. With one round every
-       node latch and every arrival stamp is a whole 8 ns count that no
-       average smooths, so a segment can be several ns from its true delay,
-       and the time at release carries the error of the path written with
-       it. The test now measures with 16 rounds, and the time check takes
-       the written ``DELAY``'s error off before it applies its 16 ns
-       ("Verification plan", Expectations after a healing). With 16 rounds
-       it still fails on seed 1 under the four-state simulator: after the
-       return node 1's ``DELAY`` is 413.121 ns against 407.102 ns, so d_0 is
-       about 6 ns off whatever the number of rounds, which quantization does
-       not explain. Node 2 is 18.8 ns from the main device's time at its
-       release with a ``DELAY`` 5.616 ns off, and passes the time check.
    * - ``top_heal_break_near``, ``top_heal_break_far``
      - Fail on seed 1 under the four-state simulator, in the checks derived
        from the specification, with 16 latch rounds. After a break during
