@@ -756,15 +756,16 @@ Weaknesses
        more than a fast cycle over a kept frame, or steps twice before a
        kept frame reaches its MAC.
    * - Specification
-     - The frames of the cycle in progress that clearing ``ENABLE`` leaves
-       unlaunched ("Interface", Ring settings and status) are checked in the
-       ``sched_table`` and ``ring_tx`` unit testbenches, which see each of
-       them requested without a count and, in ``ring_tx``, retired as not
-       launched by a testbench tracker. No top-level test clears ``ENABLE``
-       before the last build time of a cycle it checks, so the status words,
-       zero inputs and ``RING_NOT_LAUNCHED`` count of these frames are not
-       checked through the tracker and the return processor, and the 10 ns
-       window around the write is not measured.
+     - "Interface" (Ring settings and status) does not say what the status
+       word and inputs of a slot hold when clearing ``ENABLE`` drops its
+       build request. At the head of main the block left the word and inputs
+       of the previous cycle in the last cycle's image: slot 2 of the last
+       cycle read 0x00000302 (``RETURNED_S``, ``HOP`` 6) with input byte 1320
+       at 01 in ``top_d15_return_bound`` on seed 1, where the reference
+       model expects ``NOT_LAUNCHED`` and zero inputs, so the image holds
+       data of two cycles as good. The top-level tests now clear ``ENABLE``
+       after the last build time of the last cycle they check, so no test
+       covers the case.
        The sync and latch gaps noted in "Sync and latch" are not yet carried
        into "Interface". The register header check (``make lint``) covers the
        group tables, causes and error codes, not the statistics, slot,
