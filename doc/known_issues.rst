@@ -756,16 +756,20 @@ Weaknesses
        more than a fast cycle over a kept frame, or steps twice before a
        kept frame reaches its MAC.
    * - Specification
-     - "Interface" (Ring settings and status) does not say what the status
-       word and inputs of a slot hold when clearing ``ENABLE`` drops its
-       build request. At the head of main the block left the word and inputs
-       of the previous cycle in the last cycle's image: slot 2 of the last
-       cycle read 0x00000302 (``RETURNED_S``, ``HOP`` 6) with input byte 1320
-       at 01 in ``top_d15_return_bound`` on seed 1, where the reference
-       model expects ``NOT_LAUNCHED`` and zero inputs, so the image holds
-       data of two cycles as good. The top-level tests now clear ``ENABLE``
-       after the last build time of the last cycle they check, so no test
-       covers the case.
+     - Clearing ``ENABLE`` stops the scheduler at once, so the frames of the
+       cycle in progress whose build time has not come take no tag, while the
+       cycle still completes and swaps. Their status words and inputs keep
+       those of the cycle before, so the last image holds data of two cycles
+       as good: slot 2 of the last cycle read 0x00000302 (``RETURNED_S``,
+       ``HOP`` 6) with input byte 1320 at 01 in a run of
+       ``top_d15_return_bound`` on seed 1, where the reference model expects
+       ``NOT_LAUNCHED`` and zero inputs. "Interface" (Ring settings and
+       status) does not yet say what such a slot holds. A mend that retires
+       these frames ``NOT_LAUNCHED`` passes the scheduler's unit tests but
+       flags the cycle in progress, which ``top_dma_reenable`` does not
+       allow for, so it is not in the design. The top-level tests clear
+       ``ENABLE`` after the last build time of the last cycle they check, so
+       no top-level test covers the case.
        The sync and latch gaps noted in "Sync and latch" are not yet carried
        into "Interface". The register header check (``make lint``) covers the
        group tables, causes and error codes, not the statistics, slot,
