@@ -112,11 +112,11 @@ as passing once they pass.
        0x00030000 where the test expects broken with a position. Not
        traced.
    * - ``top_break_reversed``
-     - Fails on seed 1 under the four-state simulator with two failures in
-       56,840 checks. After the break while reversed, node 1's ``DELAY`` is
-       416.730 ns against its path from P of 407.102 ns and node 2's
-       1,247.832 ns against 1,238.382 ns, the bias of d_0 given for
-       ``top_heal_reversed``. The test measures with one latch round.
+     - Fails on seed 1 under the four-state simulator with one failure in
+       56,842 checks. After the break while reversed, node 1's ``DELAY`` is
+       410.730 ns against its path from P of 407.102 ns, 3 ns allowed. The
+       test measures with one latch round, whose whole 8 ns counts no
+       average smooths, while the 3 ns are the target after 16 rounds.
    * - ``top_break_sweep_pieces``
      - Fails on seed 1 under the four-state simulator (27.3 ms simulated,
        six breaks on each ring, each healed). On the six-node ring, after
@@ -178,16 +178,12 @@ as passing once they pass.
        inside the guard band before the cyclic launch at 2,037.0 µs (the
        sixth enable is at 1,980.3 µs). The gate's next launch at that point
        has not been traced.
-   * - ``top_heal_break_near``, ``top_heal_break_far``
-     - Fail on seed 1 under the four-state simulator, in the checks derived
-       from the specification, with 16 latch rounds. After a break during
-       the healing, node 1's ``DELAY`` is 413.215 ns against its path from P
-       of 407.102 ns, the bias of d_0 given for ``top_heal_reversed``, and
-       nodes 6 and 7 are 6.6 ns and 6.5 ns off their paths from S (919.738
-       against 913.175 ns and 449.984 against 443.487 ns), a bias of the
-       same size at the S end. After the second healing of
-       ``top_heal_break_near`` the ``OFFSET`` and ``DELAY`` of nodes 1 and 2
-       change although their paths did not. Not traced further.
+   * - ``top_heal_break_near``
+     - Fails on seed 1 under the four-state simulator, with 16 latch rounds
+       and the receive latency programmed. After the second healing the
+       ``OFFSET`` and ``DELAY`` written to nodes 1 and 2 differ from those
+       written before (``DELAY`` 0x196b8 against 0x19737, and 0x57392
+       against 0x573f9), although their paths did not change. Not traced.
 
 Targets
 -------
