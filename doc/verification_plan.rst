@@ -1070,9 +1070,9 @@ Top-level tests
        held nodes before a later break with a new offset and every other node
        with the offset it had before the healing, then the second break repaired
        and healed in full with the derived expectations
-     - exists, four-state simulator only; not yet run to its end (a run of
-       ``top_heal_break_near`` on a loaded machine reached the limit of
-       90 minutes)
+     - exists, four-state simulator only; on seed 1 ``top_heal_break_far``
+       passes and ``top_heal_break_near`` fails on the writes of its second
+       healing (see "Known issues")
    * - ``top_random``
      - random node counts and tables on both rings, outputs rewritten and
        committed every few cycles, random back-pressure on both AXI ports,
@@ -1233,13 +1233,11 @@ them to every node after each event. ``top_break_reversed`` applies the
 third row after a completed healing measurement to reversed mode and the
 last row after its break while reversed, and ``top_heal_reset_start`` the
 first row after a fresh measurement that follows a core reset. On seed 1 under the
-four-state simulator ``top_heal_lost`` passed these checks with one latch
-round, while ``top_dc_heal``, ``top_heal_reversed``, ``top_heal_break_near``
-and ``top_heal_break_far`` failed them ("Known issues", Failing tests).
-With 16 rounds, the DELAY error in the time check and the repeated
-calibration, ``top_heal_reversed`` still fails on seed 1 under the
-four-state simulator in node 1's DELAY after the return (6.0 ns off), and
-the other three tests have not been run since.
+four-state simulator, with 16 rounds where the test sets them and the
+receive latency programmed, ``top_heal_reversed`` and ``top_heal_break_far``
+pass these checks, ``top_heal_break_near`` fails them only after its second
+healing, and ``top_break_reversed`` fails node 1's ``DELAY`` by 0.63 ns
+beyond the 3 ns with its one latch round ("Known issues", Failing tests).
 
 Cover points
 ------------
