@@ -886,8 +886,9 @@ Top-level tests
        piece field of first index 0 with L set ("Architecture", Receive
        path; "Fieldbus protocol", Pieces), and at least one must be
        forwarded. The repair of segment 3 must heal with no cycle lost
-     - exists, four-state simulator only; not yet run to its end (see
-       "Known issues")
+     - exists, four-state simulator only; runs to its end on seed 1 and
+       fails one check, node 1's ``DELAY`` after the break while reversed
+       (see "Known issues")
    * - ``top_heal_reset``
      - a core reset of a measured four-node ring as soon as ``HEALING`` reads
        set: register port and outputs quiet in reset, the first read issued
