@@ -219,22 +219,15 @@ Targets
        within 0.55 cycles, no cycle is lost at any of the 32 healings and
        ``RED_BREAKS`` and ``RED_HEALS`` count exactly.
    * - CI time
-     - Not met. The last landing's ``.ci/run``, on 8 cores, took 4,411 s and
-       ended with 436 passed and 5 failed (mutant row 35 and the Verilator
-       build of the ``acyclic`` testbench, both mended since). On this tree
-       before the sync pulse change was taken back, ``.ci/run`` on a clean
-       clone, on 8 cores shared with a few other runs, took 5,773 s and ended
-       with 470 passed and 2 failed (``top_dc_pulse`` under both simulators,
-       which passes under the four-state simulator once that change is taken
-       back), with 97.60 % of line points, 97.13 % of branch points and 37 of
-       37 cover points. The long four-state tests now
-       number 22 (the DC measurements, which span the 2^24 ns rate baseline,
-       and the break, healing, break-order and pieces sweep tests). In that
-       run they took 494 to 1,236 s each and 17,848 s together, all of them
-       started first, so they alone hold a machine with 2 cores for about two
-       and a half hours, past the two-hour limit. The Verilator
-       top-level testbench was not profiled. Coverage is counted in the
-       Verilator builds and runs of ``make test`` and reported by the
+     - Not met. ``.ci/run`` on a clean clone of the tree of commit d44943d,
+       on 8 cores, ended with 516 passed and 0 failed, and its runs took
+       3,769 s against the aim of half an hour. The long four-state tests
+       number 26 (the DC measurements, which span the 2^24 ns rate baseline,
+       and the break, healing, break-order and pieces sweep tests), all of
+       them started first, and on a machine with 2 cores they alone would
+       take about two and a half hours, past the two-hour limit. The
+       Verilator top-level testbench was not profiled. Coverage is counted
+       in the Verilator builds and runs of ``make test`` and reported by the
        ``coverage`` step of ``make ci``, so it needs no second build or run.
    * - 480 MHz
      - Not met. On the tree of commit 39f3036, ``make synth`` gives 797,661
@@ -269,12 +262,12 @@ Targets
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
    * - Line and branch coverage
-     - Met: 97.60 % of line points and 97.13 % of branch points against 90 %
-       each, and every cover point hit by a passing run, in the last
-       ``.ci/run`` (``make ci``, coverage step). The long top-level tests run
-       under the four-state simulator only and are outside the measurement.
+     - Met: 97.65 % of line points and 97.18 % of branch points against 90 %
+       each, in the ``.ci/run`` of the tree of commit d44943d (``make ci``,
+       coverage step). The long top-level tests run under the four-state
+       simulator only and are outside the measurement.
    * - Cover properties
-     - Met: all 37 cover properties were hit by a passing run in the last
+     - Met: all 38 cover properties were hit by a passing run in that
        ``.ci/run``, with none listed as a known miss (``make ci``, coverage
        step). The count of cover properties in Verilator's coverage data
        was tried on a small example only.
