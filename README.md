@@ -143,7 +143,7 @@ parallel make, and ends with a line `N passed, N failed`. The exactly-once
 proof is bounded at a depth of 24 cycles, and the guard band proof is
 unbounded (by induction). Its variant with the piece rules of the tag
 tracker runs far longer, so `make ci` leaves it out, and `make formal-long`
-runs it. The twenty-two
+runs it. The twenty-six
 longest top-level tests (the DC measurements, which span the DC engine's
 2^24 ns rate baseline, the long break tests and the healing tests) run under
 the four-state simulator only, which runs this testbench 10 to 15 times
