@@ -22,6 +22,7 @@ module bdc_sync_pulse #(
   import bdc_pkg::*;
 
   localparam int unsigned HalfW = 32;
+  localparam int unsigned QuarterW = HalfW / 2;
   localparam int unsigned Contexts = 2;
 
   // Each boundary is taken up this long before it, so the pulse of a cycle
@@ -332,30 +333,37 @@ module bdc_sync_pulse #(
   end
 
   // fall of the pulse on the output
-  logic [ NS_W-1:0] fall_q;
-  logic             fall_valid_q;
-  logic [HalfW-1:0] width_q;
-  logic             fall_seen_q;
-  logic             fall_high_greater_q;
-  logic             fall_high_equal_q;
-  logic             fall_low_reached_q;
-  logic             fall_reached;
-  logic [HalfW-1:0] remaining_q;
-  logic [HalfW-1:0] left_q;
-  logic             left_valid_q;
-  logic             just_rose_q;
-  logic             anchoring_q;
-  logic [HalfW-1:0] anchor_high_q;
-  logic             anchor_carry_q;
-  logic [HalfW-1:0] anchor_extra_q;
-  logic [HalfW-1:0] step_extra;
-  logic [  HalfW:0] anchor_sum_rise;
-  logic [  HalfW:0] anchor_sum_step;
-  logic             fall_due;
-  logic             step_anchor;
-  logic             fall_load;
+  logic [    NS_W-1:0] fall_q;
+  logic                fall_valid_q;
+  logic [   HalfW-1:0] width_q;
+  logic                fall_seen_q;
+  logic                fall_high_greater_q;
+  logic                fall_high_equal_q;
+  logic                fall_low_reached_q;
+  logic                fall_reached;
+  logic [  QuarterW:0] remaining_low_q;
+  logic [QuarterW-1:0] remaining_high_q;
+  logic [QuarterW-1:0] remaining_high_less_q;
+  logic [   HalfW-1:0] remaining;
+  logic [   HalfW-1:0] left_q;
+  logic                left_valid_q;
+  logic                just_rose_q;
+  logic                anchoring_q;
+  logic [   HalfW-1:0] anchor_high_q;
+  logic                anchor_carry_q;
+  logic [   HalfW-1:0] anchor_extra_q;
+  logic [   HalfW-1:0] step_extra;
+  logic [     HalfW:0] anchor_sum_rise;
+  logic [     HalfW:0] anchor_sum_step;
+  logic                fall_due;
+  logic                step_anchor;
+  logic                fall_load;
 
   assign fall_reached = fall_high_greater_q || (fall_high_equal_q && fall_low_reached_q);
+  assign remaining = {
+    remaining_low_q[QuarterW] ? remaining_high_less_q : remaining_high_q,
+    remaining_low_q[QuarterW-1:0]
+  };
   assign fall_due = just_rose_q ? context_fall_due[!head_q] : (fall_seen_q && fall_reached);
   assign step_anchor = active && sync_out && stepped && !rise_clean && !rise_anchor;
   assign fall_load = rise_clean || rise_anchor || step_anchor || anchoring_q;
@@ -369,24 +377,33 @@ module bdc_sync_pulse #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fall_high_greater_q <= 1'b0;
-      fall_high_equal_q   <= 1'b0;
-      fall_low_reached_q  <= 1'b0;
-      fall_seen_q         <= 1'b0;
-      remaining_q         <= '0;
-      left_q              <= '0;
-      left_valid_q        <= 1'b0;
+      fall_high_greater_q   <= 1'b0;
+      fall_high_equal_q     <= 1'b0;
+      fall_low_reached_q    <= 1'b0;
+      fall_seen_q           <= 1'b0;
+      remaining_low_q       <= '0;
+      remaining_high_q      <= '0;
+      remaining_high_less_q <= '0;
+      left_q                <= '0;
+      left_valid_q          <= 1'b0;
     end else begin
-      fall_high_greater_q <= now_ns[NS_W-1:HalfW] > fall_q[NS_W-1:HalfW];
-      fall_high_equal_q   <= now_ns[NS_W-1:HalfW] == fall_q[NS_W-1:HalfW];
-      fall_low_reached_q  <= now_ns[HalfW-1:0] >= fall_q[HalfW-1:0];
-      fall_seen_q         <= fall_valid_q && !fall_load;
-      remaining_q         <= fall_q[HalfW-1:0] - now_ns[HalfW-1:0];
-      left_valid_q        <= fall_seen_q && !fall_load;
-      if (fall_reached || remaining_q <= 32'd2) begin
+      fall_high_greater_q   <= now_ns[NS_W-1:HalfW] > fall_q[NS_W-1:HalfW];
+      fall_high_equal_q     <= now_ns[NS_W-1:HalfW] == fall_q[NS_W-1:HalfW];
+      fall_low_reached_q    <= now_ns[HalfW-1:0] >= fall_q[HalfW-1:0];
+      fall_seen_q           <= fall_valid_q && !fall_load;
+      left_valid_q          <= fall_seen_q && !fall_load;
+
+      // The time left to the fall is taken in two halves, with the high half
+      // ready for either borrow, because the whole 32-bit subtraction from the
+      // system time misses the core clock.
+      remaining_low_q       <= {1'b0, fall_q[QuarterW-1:0]} - {1'b0, now_ns[QuarterW-1:0]};
+      remaining_high_q      <= fall_q[HalfW-1:QuarterW] - now_ns[HalfW-1:QuarterW];
+      remaining_high_less_q <= fall_q[HalfW-1:QuarterW] + ~now_ns[HalfW-1:QuarterW];
+
+      if (fall_reached || remaining <= 32'd2) begin
         left_q <= '0;
       end else begin
-        left_q <= remaining_q - 32'd2;
+        left_q <= remaining - 32'd2;
       end
     end
   end
@@ -464,6 +481,14 @@ module bdc_sync_pulse #(
                    active && prep_q == PREP_FALL_LOW |-> !context_valid_q[write_q])
   else $error("bdc_sync_pulse: context written while in use");
 
+  // split time left against the whole difference
+  logic [HalfW-1:0] difference;
+
+  assign difference = fall_q[HalfW-1:0] - now_ns[HalfW-1:0];
+
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> remaining == $past(difference))
+  else $error("bdc_sync_pulse: time left to the fall differs from the difference");
+
   // contexts retire in time order
   assert property (@(posedge clk) disable iff (!rst_n)
                    active && &context_valid_q |->
@@ -474,7 +499,7 @@ module bdc_sync_pulse #(
   // output high
   assert property (@(posedge clk) disable iff (!rst_n)
                    active && sync_out && fall_seen_q && !fall_reached && step_history_q == '0 &&
-                   !stepped |-> remaining_q <= width_q)
+                   !stepped |-> remaining <= width_q)
   else $error("bdc_sync_pulse: fall further ahead than the width");
 `endif
 
