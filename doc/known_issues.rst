@@ -230,22 +230,22 @@ Targets
        in the Verilator builds and runs of ``make test`` and reported by the
        ``coverage`` step of ``make ci``, so it needs no second build or run.
    * - 480 MHz
-     - Not met. On the tree of commit 39f3036, ``make synth`` gives 797,661
-       cells, and the estimate of layout misses 2,083 ps by 47 ps in the
-       sync unit, on the 32-bit subtraction of the present time from the
-       fall time in the pulse unit of sync outputs 2 and 3, fed from the
-       system time register of the time base (see "Synthesis", Results). The
-       slack of the netlist before any repair, with ideal clocks and wires
-       by fan-out alone, is −1,641 ps, on the unbuffered read address of a
-       receive buffer's column of 64 macros. The block is not laid out whole,
-       and the paths between units are judged only through the half-cycle
-       port budget of each unit's layout, where the time base met both
-       corners on the tree of commit 3f176be and the MAC on the tree of
-       commit e27b220 (see "Synthesis", Layout results). The units alone
-       (``make synth-units``) were last run on earlier trees, and every
-       unit that misses there misses worst on a path from an input port to an
-       output port, which the unit constraints leave no time (see
-       "Synthesis", Results).
+     - Not shown after layout. On the tree of commit 1d6601a, ``make synth``
+       gives 820,450 cells, and the estimate of layout meets 2,083 ps with
+       10.9 ps to spare, the latest path being the 33-bit subtraction of the
+       present time from the next launch time in the transmit mux gate (see
+       "Synthesis", Results). The slack of the netlist before any repair,
+       with ideal clocks and wires by fan-out alone, is −1,770 ps, on the
+       unbuffered read address of a receive buffer's column of 64 macros.
+       The block is not laid out whole, and the paths between units are
+       judged only through the half-cycle port budget of each unit's layout,
+       where the time base met both corners on the tree of commit 3f176be,
+       the MAC on the tree of commit e27b220 and the sync unit on the tree
+       of commit 1d6601a (see "Synthesis", Layout results). The units alone
+       (``make synth-units``) were last run on earlier trees, but for the
+       sync unit, and every unit that misses there misses worst on a path
+       from an input port to an output port, which the unit constraints
+       leave no time (see "Synthesis", Results).
    * - Layout of the redundancy gate
      - Not met. ``bdc_redundancy_gate`` routes with no violation but misses
        setup by 240.5 ps at ``WC`` and hold by 95.3 ps at ``BC`` (``make

@@ -151,14 +151,15 @@ Results
 -------
 
 The block figures below were measured by ``make synth`` on the tree of
-commit 39f3036, which has every unit in the block. The unit figures of
+commit 1d6601a, which has every unit in the block. The unit figures of
 ``bdc_mac`` and the wrapper build were measured by ``make synth-units`` on
 the tree of commit f230a46, that of ``bdc_timebase`` on the tree of commit
 8d26810, that of ``bdc_sched`` on the tree of commit 3f176be, those of the
 servo, the DC register group and the tag allocator of the DC engine on the
-tree of commit f667909, and those of the sync unit, the other register
-groups outside the register unit, the return pieces and the redundancy gate
-on the tree of commit 64ba0b8, whose RTL and unit constraints are the same.
+tree of commit f667909, that of the sync unit on the tree of commit 1d6601a,
+and those of the other register groups outside the register unit, the return
+pieces and the redundancy gate on the tree of commit 64ba0b8, whose RTL and
+unit constraints are the same.
 The other unit figures were measured on earlier trees and were not measured
 again. The units ``bdc_frame_builder``, ``bdc_image_mem``,
 ``bdc_image_port``, ``bdc_tx_mux``, ``bdc_redundancy`` and
@@ -178,38 +179,35 @@ clock on the netlist as written before buffering.
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_top``
-     - 378,609
-     - 797,661
-     - 193,410
-     - −47 ps, missed
-     - ``clk`` −1,641, ``gmii_tx_clk`` +3,789, each ``gmii_rx_clk<i>`` +1,920
+     - 382,135
+     - 820,450
+     - 198,347
+     - +11 ps, met
+     - ``clk`` −1,770, ``gmii_tx_clk`` +3,796, each ``gmii_rx_clk<i>`` +1,920
 
-The run fails, because the estimate misses the core clock by 47 ps. The
-latest path of the estimate runs from the low half of the system time in the
-time base (``u_timebase.ns_lo_delay1``) to ``remaining_q[31]`` of the pulse
-unit of sync output 3 in ``bdc_sync_io``, which takes the difference of the
-fall time and the present time in a 32-bit subtraction. Synthesis builds it
-as a chain of full adders. The estimate starts the path 167 ps after the
-clock edge, and it arrives 2,040 ps after the edge against 1,994 ps needed
-(−46.7 ps). The four latest paths between registers all end in
-``remaining_q`` of sync outputs 2 and 3 (−46.7 to −7.0 ps). The sync unit
-has not been changed for this path.
-
-The step of the scheduler's search for the first cycle boundary after a start
-or a time step (``u_anchor``), the latest path of the run on commit 3f176be
-(−7.4 ps), is no longer among the four, so its slack in this run is above
-−7.0 ps. The run gives no closer figure for it.
+The run passes, and the estimate meets the core clock with 10.9 ps to spare.
+The latest path of the estimate runs from the present time of the tag
+tracker of ring 0 (``u_tracker.u_time.now_q``, which synthesis merged with
+the equal copy in the transmit mux gate) to ``g2_next_low_q[32]`` of the gate
+of port 0 of ring 1 in ``bdc_tx_mux_gate``, the borrow of a 33-bit
+subtraction of the present time from the next launch time, which synthesis
+builds as a chain of full adders. It starts 167 ps after the clock edge and
+arrives 1,984 ps after the edge against 1,995 ps needed. The four latest
+paths between registers all end in ``g2_next_low_q`` and ``g2_busy_low_q``
+of that gate (+10.9 to +22.9 ps). No path of the sync unit or of the
+scheduler's boundary search (``u_anchor``) is among them, so their slack in
+this run is above +22.9 ps. The run gives no closer figure for them.
 
 The per-clock slack of the netlist before buffering is set by unbuffered nets
 of high fan-out. The worst is the read address of the receive buffer of
-port 0 of ring 0, where ``read_pointer`` of its publish stage passes the
+port 1 of ring 1, where ``read_pointer`` of its publish stage passes the
 address adder and then drives ``addr_in[7]`` of all 64 ``fakeram7_256x32``
-macros of a column through one inverter without a buffer (−1,641 ps). The
+macros of a column through one inverter without a buffer (−1,770 ps). The
 twenty worst endpoints of the netlist are all on this net. Layout buffers
 such nets.
 
-The run took 11.5 minutes of wall time on a shared machine with ``JOBS=3``
-and peaked at 4.6 GB.
+The run took 8.3 minutes of wall time on a shared machine with ``JOBS=2``
+and peaked at 3.7 GB.
 
 .. list-table:: Units, measured by ``make synth-units``
    :header-rows: 1
@@ -240,11 +238,11 @@ and peaked at 4.6 GB.
      - +11 ps, met
      - ``clk`` −129
    * - ``bdc_sync_io``
-     - 3,015
-     - 17,880
-     - 4,219
-     - +3 ps, met
-     - ``clk`` −99
+     - 3,180
+     - 18,693
+     - 4,457
+     - +8 ps, met
+     - ``clk`` −110
    * - ``bdc_count_to_time``
      - 573
      - 3,403
@@ -428,11 +426,18 @@ The timing fixes behind the present figures are these.
   and the fast cycle as 20 bits, which is enough for every cycle that
   ``ENABLE`` accepts, and loads the fast dividend a cycle after the last
   slow step. The search takes 97 cycles instead of 120.
+* The pulse unit of each sync output took the time left to its fall from
+  the system time in one 32-bit subtraction, built as a chain of full adders
+  (47 ps missed in the block run on commit 39f3036). The low half and both
+  values of the high half, with and without the borrow, are now registered,
+  and the borrow chooses between them in the next cycle. The figure, and the
+  width that a pulse keeps across a step, are the same as before in every
+  cycle.
 
 Layout
 ------
 
-The block has 797,661 cells (``make synth``), far above what the layout
+The block has 820,450 cells (``make synth``), far above what the layout
 flow takes whole in the time a release allows, so ``make pnr`` lays it out
 unit by unit. Each unit of ``PNR_UNITS`` is synthesized anew under
 ``syn/bdc_layout.sdc`` and taken through the stock OpenROAD flow scripts
@@ -575,7 +580,8 @@ picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells. The first table holds the runs under the present constraints,
 with ``PNR_THREADS=3``. The servo and the redundancy gate were laid out with
-the floorplan and buffer share of the register groups.
+the floorplan and buffer share of the register groups. The sync unit was
+laid out with ``PNR_THREADS=2``.
 
 .. list-table:: Units under the present constraints, measured by ``make pnr``
    :header-rows: 1
@@ -613,12 +619,12 @@ the floorplan and buffer share of the register groups.
      - +15.1 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_sync_io`` (e27b220)
-     - 4,352 µm² (58 %)
-     - +72.3 (``clk``)
-     - +29.0 (``clk``)
-     - +439.1 (``clk``)
-     - +16.6 (``clk``)
+   * - ``bdc_sync_io`` (1d6601a)
+     - 4,514 µm² (57 %)
+     - +43.1 (``clk``)
+     - +26.5 (``clk``)
+     - +444.6 (``clk``)
+     - +17.6 (``clk``)
      - 0, 0
      - pass
    * - ``bdc_return_pieces`` (e27b220)
@@ -935,7 +941,7 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk`` and the four
        bits of ``gmii_rx_clk``, routed netlist of commit 3f176be
    * - ``bdc_sync_io``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit e27b220
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 1d6601a
    * - ``bdc_return_pieces``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit e27b220
    * - ``bdc_servo``
@@ -960,7 +966,9 @@ run that reaches its wall budget fails.
 
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
 e27b220, 3927872, d200d24 and f667909, and four (the default) for the time
-base, whose proof took 19 seconds of wall time and 0.9 GB. The image
+base, whose proof took 19 seconds of wall time and 0.9 GB. The sync unit's
+netlist of commit 1d6601a was proved with two threads in 9 seconds and
+0.6 GB. The image
 memory's netlist was proved although its layout fails timing, because it
 routed without a violation. The netlists of the other units that did not
 pass ``make pnr`` were not proved.
