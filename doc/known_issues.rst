@@ -705,12 +705,12 @@ Weaknesses
        The register unit, the image port, the DMA and the tag allocator
        (routed netlists of commit f667909), the servo (commit d200d24), the
        DC register group (commit 3927872), the time base (commit 3f176be),
-       the MAC, the sync unit, the return pieces and four register groups
-       (commit e27b220), and the image memory, whose layout fails timing
+       the sync unit (commit 1d6601a), the MAC, the return pieces and four
+       register groups (commit e27b220), and the image memory, whose layout fails timing
        (commit 3e1c5a3), were proved. The other units have no routed netlist
        that passed ``make pnr``.
    * - Gate level
-     - The block netlist of commit 3f176be ran ``top_smoke`` (every control
+     - The block netlist of commit 1d6601a ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``
        (frames on both rings at once), and an earlier netlist ran
        ``top_loop`` and ``top_loop1``. The runs have no timing, leave out the
