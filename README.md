@@ -95,8 +95,8 @@ tests.
 | Main device against the reference, 2,000 servo updates | 1.03 ns RMS, 3.33 ns worst | 10 ns RMS | `make test`, `servo_real` |
 | Segment delay against the true delay after 16 rounds, DC engine alone, 8 ns quantization and 2 ns jitter | 1.735 ns at worst | ±3 ns | `make test`, `dc_precise` |
 | Segment delay against the true delay after 16 rounds at the top level, a 256-node ring over ±100 ppm and an 8-node ring measured together, 15 node times wrapping 2^32 ns in mid-round | 1.627 ns at worst on the 256-node ring, 0.781 ns on the 8-node ring, 0.593 ns RMS over 266 segments | ±3 ns | `make test TEST=top_dc_delay` (four-state, seed 1; Verilator gave the same on an earlier tree) |
-| Every node of both rings against the reference node after convergence, 200 cycles, 0.1 ppm/s wander and 2 ns cable jitter | 7.15 ns at worst on ring 0, 6.14 ns on ring 1 | ±20 ns | `make test TEST=top_dc_sync` (four-state, seed 1; Verilator gave the same on an earlier tree) |
-| Main device against the reference node over the same 200 cycles | 4.06 ns RMS, 6.01 ns worst | 10 ns RMS | `make test TEST=top_dc_sync` (four-state, seed 1; Verilator gave the same on an earlier tree) |
+| Every node of both rings against the reference node after convergence, 200 cycles, 0.1 ppm/s wander and 2 ns cable jitter | 7.14 ns at worst on ring 0, 6.01 ns on ring 1 | ±20 ns | `make test TEST=top_dc_sync` (four-state, seed 1) |
+| Main device against the reference node over the same 200 cycles | 4.09 ns RMS, 6.01 ns worst | 10 ns RMS | `make test TEST=top_dc_sync` (four-state, seed 1) |
 | Every node's time stepped 40 µs with 2.9 system frames in flight (design review R6) | exactly one servo step, 3 samples discarded | one step | `make test TEST=top_dc_servo` (four-state, seed 1; Verilator gave the same on an earlier tree) |
 | Reference time withheld for 48 cycles, then sent again | rate held for the 48 cycles; 37 samples and no step after it, main device 6.29 ns RMS over the next 30 cycles | rate held, no step | `make test TEST=top_dc_servo` (four-state, seed 1; Verilator gave the same on an earlier tree) |
 | Time step exactness | 1,000,940 ticks exact against an integer model | exact | `make test`, `timebase_exact` |
