@@ -359,19 +359,24 @@ the return processor's catch stream, the DC engine's frame and the DMA's
 frame. A caught copy leaves by the port it did not come back on, a DC engine
 frame by the port it names, and a DMA frame by the ports of the mode (each
 open port while broken). A candidate whose port is not open, or settles,
-waits. The
-arbiter asks the gate of every port the frame leaves by, and in the cycle the
-answers come back open (five cycles later) commits on all of them at once,
-provided every mux can take the commit. A mux refuses a commit while its busy
-time is being updated or a cyclic frame starts, so a cyclic start between the
-question and the commit turns the answer stale, and the arbiter asks again.
+waits. The arbiter asks the gate of every port the frame leaves by. When
+every answer comes back open (five cycles later), the arbiter tells the
+source ready in the next cycle and, if the source still offers the frame
+then, commits on all of the ports at once in the cycle after. An answer that
+is not open, or a source that withdraws its frame, sends the arbiter back to
+its pick. A mux answers open only while its busy time is not being updated
+and no commit waits in it, and it then starts no cyclic frame until the
+commit has had its cycle, so an open answer cannot turn stale and every
+commit is taken. Every output of the arbiter comes from a register, so
+that the unit has no path from an input to an output within a cycle.
 
 At the switch of a healing the manager marks the port that the new mode
 does not launch on as settling, until the time that "Interface",
 Redundancy gives. The healing unit computes it once t0 is planned, from the
 path times of its decision. The arbiter checks the mark when it picks a
-candidate and again in the cycle before the commit. A new break or an
-enable ends it.
+candidate and again in the cycle before it tells the source ready, so a
+mark set in that cycle or the next one still meets the commit. A new break
+or an enable ends it.
 
 A caught copy that has waited at the head of the catch stream for one slow
 cycle (``RING_FAST_CYCLE`` times the slow multiple, counted in fast cycles
@@ -386,15 +391,16 @@ drained frame lost at its hand-off deadline, and its status word has
 A committed frame waits in its mux for the frame being streamed and goes
 ahead of the next cyclic one. DMA and DC engine words are read from their
 memories at most four words ahead of the MAC queue. A forwarded frame's
-words are taken from the catch stream one a cycle. The commit of a DMA or DC
-engine frame gives the tracker its release (launch deadline), and that of a
+words are taken from the catch stream one a cycle into a queue of two
+words in the arbiter, which the mux of the outgoing port reads. The commit
+of a DMA or DC engine frame gives the tracker its release (launch deadline), and that of a
 forwarded frame the start of its forwarding deadline, both with the copies
 sent, through queues of four entries. The arbiter asks only while both
 queues have room.
 
 The DMA's frame needs its tag in the cycle it is taken. The arbiter asks the
-tracker for a reserved tag as soon as a DMA frame is offered and keeps it for
-the next DMA frame taken. When the DMA withdraws its frame (at the gate-wait
+tracker for a reserved tag in the cycle after a DMA frame is offered and
+keeps it for the next DMA frame taken. When the DMA withdraws its frame (at the gate-wait
 timeout) and no other is offered, the arbiter gives the tag back while idle
 with a release that names no copy, which the tracker retires as not launched.
 The DMA drops that retirement because no frame of its own was launched with

@@ -463,7 +463,12 @@ released as soon as its last word has been read, because the words then sit
 in the mux and the MAC FIFO.
 
 A cyclic launch is started 256 ns before its launch time, or later once
-``count_valid`` is set, and its words carry the count of that cycle. A launch
+``count_valid`` is set, and its words carry the count of that cycle. The
+start is decided one cycle ahead from the mux's registered state and the
+launch seen in that cycle, so ``launch_ready`` comes from a flop. The
+builder holds a launch until it is taken, which this relies on. No start is
+decided while the gate gives or holds an open answer (below), which delays
+a launch by at most three cycles. A launch
 that the mux marks at its start (below) does not wait for the count. A launch
 with ``stale`` set was built before a step for the step cycle or a later one.
 It is taken at once, without waiting for that point, as soon as no frame is
@@ -483,7 +488,9 @@ its queue of frames handed to the MAC and not yet reported. A stalled
 ``report_ready`` therefore delays the launch reports but loses none of them.
 
 While the MAC's ``tx_domain_ready`` is low the mux sends nothing to the MAC
-and empties its word queue. The MAC reports none of the frames that its
+and empties its word queue. The mux takes ``tx_domain_ready`` through a flop
+and sees a transmit reset one cycle late, in which cycle the MAC itself
+refuses every word. The MAC reports none of the frames that its
 transmit FIFOs held, so every frame after the last MAC report is marked, and
 so is every launch that the mux takes while the transmit side is not ready.
 A marked frame is still read from the frame memory and released, but never
@@ -515,22 +522,31 @@ gap.
 
 A request (``gate_req_valid`` with the frame length) is answered
 ``gate_rsp_open`` exactly five cycles later, from the values sampled in the
-request cycle. The gate opens when all of these hold:
+request cycle and the updates that follow it. The gate opens when all of
+these hold:
 
 - ``next_launch_valid`` is set,
-- max(busy-until, now) + wire time + ``guard_ns`` is not after
+- max(busy-until, now + 5 ns) + wire time + ``guard_ns`` is not after
   ``next_launch_ns``,
-- no launch or commit was accepted in the request cycle or the four cycles
-  before it, while the busy-until time is updated.
+- no launch or commit was accepted in the request cycle, the four cycles
+  before it or the four cycles after it, while the busy-until time is
+  updated,
+- no committed frame waits in the mux in the cycle before the answer.
 
-A source that was told open commits the frame with ``gate_commit_*``
-(valid/ready) when it releases it. ``guard_ns`` must cover the time from the
-commit to the start of the frame on the wire.
+An open answer holds for a commit exactly two cycles after it. The 5 ns
+stand for the system time of those two cycles, by which a frame on an idle
+port starts later. The mux decides no cyclic start
+in the cycle before the answer, in the answer cycle or in the cycle after,
+so it starts none until the commit, and ``gate_commit_ready`` is then high.
+The arbiter commits in that cycle and in no other (see "Redundancy",
+Acyclic frames). ``guard_ns`` must cover the time from the commit to the
+start of the frame on the wire.
 
 The same stages give, every cycle, the room that a forwarded piece may take:
-``room_ns`` is the time from max(busy-until, now) to ``guard_ns`` before
-``next_launch_ns``, valid under the first and last conditions above and when
-it is positive. The forwarder cuts pieces against it ("Receive path",
+``room_ns`` is the time from max(busy-until, now + 5 ns) to ``guard_ns``
+before ``next_launch_ns``. It is valid when it is positive, while
+``next_launch_valid`` is set and no launch or commit was accepted in the
+sampling cycle or the four cycles before it. The forwarder cuts pieces against it ("Receive path",
 Forwarder), and the gate still decides on each piece.
 
 A forwarded frame or piece is sent with F set and with the piece field of
@@ -554,7 +570,8 @@ Port                        Dir    Use
 ``next_launch_*``           in     from the scheduler
 ``gate_req_*``              in     gate requests, one a cycle, no ready
 ``gate_rsp_*``              out    decision five cycles later
-``gate_commit_*``           in     frame released through the gate, valid/ready
+``gate_commit_*``           in     frame released through the gate, two cycles
+                                   after an open answer
 ``room_valid``,             out    room for a forwarded piece, each cycle
 ``room_ns``
 ==========================  =====  ===============================================

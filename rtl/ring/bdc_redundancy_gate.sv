@@ -22,6 +22,8 @@ module bdc_redundancy_gate #(
     // caught copies from the return processor, valid with their first word
     input  logic                                    catch_valid,
     output logic                                    catch_ready,
+    // the caught frame is being forwarded, not drained
+    output logic                                    catch_sent,
     input  word_t                                   catch_word,
     // only the port, length, tag and time datagram mark are needed
     /* verilator lint_off UNUSEDSIGNAL */
@@ -58,7 +60,10 @@ module bdc_redundancy_gate #(
     input  logic               [bdc_pkg::COPIES-1:0] gate_rsp_valid,
     input  logic               [bdc_pkg::COPIES-1:0] gate_rsp_open,
     output logic               [bdc_pkg::COPIES-1:0] gate_commit_valid,
+    // an open answer promises the commit two cycles later, so ready is only checked
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic               [bdc_pkg::COPIES-1:0] gate_commit_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic               [bdc_pkg::LEN_W-1:0] gate_commit_bytes,
     output start_t                                  gate_commit_start,
     // ports a DMA frame is not sent on, which report its copy there as not sent
@@ -76,11 +81,18 @@ module bdc_redundancy_gate #(
   localparam int unsigned EventCountWidth = $clog2(EventDepth + 1);
   localparam int unsigned GateLatency = 5;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     GATE_IDLE,
     GATE_ASK,
-    GATE_WAIT
+    GATE_WAIT,
+    GATE_TAKE,
+    GATE_COMMIT
   } gate_state_e;
+
+  typedef struct packed {
+    logic  port;
+    word_t word;
+  } forward_entry_t;
 
   // A port left out of the mode just after a healing carries no acyclic
   // frame until the copies of broken mode have cleared the repaired segment.
@@ -106,15 +118,32 @@ module bdc_redundancy_gate #(
   logic [TAG_W-1:0]  tag_q;
   logic [GEN_W-1:0]  gen_q;
   logic              dma_take;
+  logic              dma_take_q;
   logic              tag_return;
+  logic              dma_offered_q;
+  logic [       2:0] dma_offered_slot_q;
 
-  assign tag_alloc_valid = dma_frame_valid && !tag_held_q && !tag_asked_q;
+  // The request follows the DMA's offer of the cycle before. The offer falls
+  // for a cycle after each take, so the cycle after a take asks for nothing.
+  assign tag_alloc_valid = dma_offered_q && !dma_take_q && !tag_held_q && !tag_asked_q;
 
   always_comb begin
     tag_alloc = '0;
     tag_alloc.kind = KIND_ACYCLIC;
-    tag_alloc.slot = SLOT_W'(dma_frame_slot);
+    tag_alloc.slot = SLOT_W'(dma_offered_slot_q);
     tag_alloc.expected = '1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_offered_q <= 1'b0;
+      dma_offered_slot_q <= '0;
+      dma_take_q <= 1'b0;
+    end else begin
+      dma_offered_q <= dma_frame_valid;
+      dma_offered_slot_q <= dma_frame_slot;
+      dma_take_q <= dma_take;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -192,39 +221,43 @@ module bdc_redundancy_gate #(
     end
   end
 
-  // pick, ask, then commit in the cycle the answers come back open
+  // pick, ask, take from the source, then commit
 
-  // The commit is offered only in the cycle of the answer, because a cyclic
-  // start after it would make the answer stale; a refused commit asks again.
+  // Every output of the handshake comes from a flop. A mux that answers open
+  // takes a commit two cycles later, and the source is taken in the cycle
+  // between, so that a DMA frame withdrawn at its timeout is never committed.
   // The candidate is registered before it is asked for, and whether its
-  // source still offers it is compared a cycle ahead, so that only the valid
-  // bits of the sources reach the commit within the cycle.
+  // source still offers it is compared a cycle ahead.
   gate_state_e       state_q;
   start_t            asked_q;
   logic [COPIES-1:0] asked_ports_q;
   logic [       2:0] wait_q;
+  logic              answered;
   logic              answers_open;
   logic              same_offer;
   logic              same_offer_q;
   logic              ports_open_q;
   logic              still_offered;
+  logic              taken;
   logic              commit;
 
-  logic              skip_room;
+  logic [COPIES-1:0] pick_skip_ports;
+  logic              pick_skip_room;
   logic [COPIES-1:0] skip_ports;
-
-  assign skip_room = (gate_skip_ready & skip_ports) == skip_ports;
-  assign gate_req_valid = (state_q == GATE_ASK && skip_room) ? asked_ports_q : '0;
-  assign gate_req_bytes = asked_q.bytes;
 
   // A DMA tag is allocated for both copies, so the port it is not sent on
   // reports its copy as not sent. Only this arbiter fills a mux's skip slot,
-  // so a slot free when the frame is asked for is still free at the commit.
-
+  // so a slot free when the frame is picked is still free at the commit.
+  assign pick_skip_ports = pick_dma ? ~pick_ports : '0;
+  assign pick_skip_room = (gate_skip_ready & pick_skip_ports) == pick_skip_ports;
   assign skip_ports = asked_q.source == SOURCE_DMA ? ~asked_ports_q : '0;
+
+  assign gate_req_valid = state_q == GATE_ASK ? asked_ports_q : '0;
+  assign gate_req_bytes = asked_q.bytes;
+
+  assign answered = (gate_rsp_valid & asked_ports_q) != '0;
   assign answers_open = (gate_rsp_valid & asked_ports_q) == asked_ports_q &&
-      (gate_rsp_open & asked_ports_q) == asked_ports_q &&
-      (gate_commit_ready & asked_ports_q) == asked_ports_q;
+      (gate_rsp_open & asked_ports_q) == asked_ports_q;
 
   always_comb begin
     case (asked_q.source)
@@ -240,18 +273,22 @@ module bdc_redundancy_gate #(
     endcase
   end
 
-  assign commit = state_q == GATE_WAIT && answers_open && still_offered && ports_open_q;
+  // the source is told ready only from flops, and is taken if it still offers
+  assign dc_frame_ready = state_q == GATE_TAKE && asked_q.source == SOURCE_DC && same_offer_q &&
+      ports_open_q;
+  assign dma_frame_ready = state_q == GATE_TAKE && asked_q.source == SOURCE_DMA &&
+      same_offer_q && ports_open_q;
+  assign dma_take = dma_frame_valid && dma_frame_ready;
+  assign taken = state_q == GATE_TAKE && still_offered && ports_open_q;
+
+  assign commit = state_q == GATE_COMMIT;
   assign gate_commit_valid = commit ? asked_ports_q : '0;
   assign gate_skip_valid = commit ? skip_ports : '0;
   assign gate_commit_bytes = asked_q.bytes;
   assign gate_commit_start = asked_q;
 
-  assign dc_frame_ready = commit && asked_q.source == SOURCE_DC;
-  assign dma_frame_ready = commit && asked_q.source == SOURCE_DMA;
-  assign dma_take = dma_frame_ready;
-
-  // A source that stops offering in the cycle before the commit is not
-  // committed, so the comparison needs its valid in both cycles.
+  // A source that stops offering in the cycle before the take is not taken,
+  // so the comparison needs its valid in both cycles.
   logic source_valid;
 
   always_comb begin
@@ -275,21 +312,27 @@ module bdc_redundancy_gate #(
       ports_open_q <= (asked_ports_q & ~free_ports) == '0 && state_q != GATE_IDLE;
       case (state_q)
         GATE_IDLE: begin
-          if (pick_ports != '0 && events_room) begin
+          if (pick_ports != '0 && events_room && pick_skip_room) begin
             state_q <= GATE_ASK;
             asked_q <= pick_start;
             asked_ports_q <= pick_ports;
           end
         end
         GATE_ASK: begin
-          state_q <= skip_room ? GATE_WAIT : GATE_IDLE;
+          state_q <= GATE_WAIT;
           wait_q <= '0;
         end
-        default: begin
+        GATE_WAIT: begin
           wait_q <= wait_q + 1'b1;
-          if ((gate_rsp_valid & asked_ports_q) != '0 || 32'(wait_q) >= GateLatency) begin
-            state_q <= GATE_IDLE;
+          if (answered || 32'(wait_q) >= GateLatency) begin
+            state_q <= (answers_open && still_offered && ports_open_q) ? GATE_TAKE : GATE_IDLE;
           end
+        end
+        GATE_TAKE: begin
+          state_q <= taken ? GATE_COMMIT : GATE_IDLE;
+        end
+        default: begin
+          state_q <= GATE_IDLE;
         end
       endcase
     end
@@ -339,12 +382,42 @@ module bdc_redundancy_gate #(
 
   // forwarded words
 
-  logic forward_word_taken;
+  // The words pass a two-entry queue with their port, so that the mux's ready
+  // does not reach the return side within the cycle.
+  logic           forward_word_taken;
+  logic           forward_in_ready;
+  forward_entry_t forward_in;
+  logic           forward_out_valid;
+  forward_entry_t forward_out;
+  // the fill level is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0]     forward_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign forward_word = catch_word;
-  assign forward_valid[0] = catch_valid && forward_active_q && !forward_port_q;
-  assign forward_valid[1] = catch_valid && forward_active_q && forward_port_q;
-  assign catch_ready = forward_active_q ? forward_ready[forward_port_q] : discard_q;
+  assign forward_in.port = forward_port_q;
+  assign forward_in.word = catch_word;
+
+  bdc_fifo #(
+      .data_t(forward_entry_t),
+      .DEPTH (2)
+  ) u_forward (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (catch_valid && forward_active_q),
+      .in_ready (forward_in_ready),
+      .in_data  (forward_in),
+      .out_valid(forward_out_valid),
+      .out_ready(forward_out_valid && forward_ready[forward_out.port]),
+      .out_data (forward_out),
+      .count    (forward_count)
+  );
+
+  assign forward_word = forward_out.word;
+  assign forward_valid[0] = forward_out_valid && !forward_out.port;
+  assign forward_valid[1] = forward_out_valid && forward_out.port;
+  assign catch_ready = forward_active_q ? forward_in_ready : discard_q;
+  assign catch_sent = forward_active_q;
   assign forward_word_taken = catch_valid && catch_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -452,9 +525,12 @@ module bdc_redundancy_gate #(
   else $error("bdc_redundancy_gate: unknown control input");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   gate_commit_valid != '0 |-> (gate_rsp_valid & gate_commit_valid) ==
-                   gate_commit_valid && (gate_rsp_open & gate_commit_valid) == gate_commit_valid)
-  else $error("bdc_redundancy_gate: commit without an open answer");
+                   gate_commit_valid != '0 |-> $past(
+      (gate_rsp_valid & gate_commit_valid) == gate_commit_valid &&
+          (gate_rsp_open & gate_commit_valid) == gate_commit_valid,
+      2
+  ))
+  else $error("bdc_redundancy_gate: commit without an open answer two cycles before");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    gate_commit_valid != '0 |-> (gate_commit_ready & gate_commit_valid) ==
@@ -469,6 +545,21 @@ module bdc_redundancy_gate #(
   assert property (@(posedge clk) disable iff (!rst_n) (gate_rsp_valid & asked_ports_q) != '0 |->
                    state_q == GATE_WAIT)
   else $error("bdc_redundancy_gate: answer without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) gate_req_valid != '0 |->
+                   (gate_skip_ready & skip_ports) == skip_ports)
+  else $error("bdc_redundancy_gate: request without a free skip slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == GATE_TAKE |=>
+                   state_q == GATE_COMMIT || state_q == GATE_IDLE)
+  else $error("bdc_redundancy_gate: take not followed by its commit");
+
+  assert property (@(posedge clk) disable iff (!rst_n) dma_take |=> commit)
+  else $error("bdc_redundancy_gate: DMA frame taken without a commit");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dc_frame_valid && dc_frame_ready |=> commit)
+  else $error("bdc_redundancy_gate: DC engine frame taken without a commit");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    gate_req_valid != '0 |=> state_q == GATE_WAIT)

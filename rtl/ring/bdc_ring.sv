@@ -387,6 +387,7 @@ module bdc_ring #(
   logic               [COPIES-1:0] forward_valid;
   logic               [COPIES-1:0] forward_ready;
   bdc_word_t                       forward_word;
+  logic                            catch_sent;
   bdc_time_form_t                  time_form          [COPIES];
   logic               [COPIES-1:0] slot_read_valid;
   logic               [COPIES-1:0] slot_read_ready;
@@ -1184,7 +1185,7 @@ module bdc_ring #(
       .out_ready    (piece_ready),
       .out_word     (piece_word),
       .out_info     (piece_info),
-      .out_sent     (forward_valid != '0)
+      .out_sent     (catch_sent)
   );
 
   bdc_redundancy_gate #(
@@ -1206,6 +1207,7 @@ module bdc_ring #(
       .red_state          (red_state),
       .catch_valid        (piece_valid),
       .catch_ready        (piece_ready),
+      .catch_sent         (catch_sent),
       .catch_word         (piece_word),
       .catch_info         (piece_info),
       .dc_frame_valid     (dc_frame_valid),

@@ -233,13 +233,47 @@ module bdc_tx_mux #(
   logic                                     stale;
   logic                                     drop_stale;
   logic           [        LEN_W-1:0]       stream_bytes;
+  logic                                     hold_launch;
+  logic                                     arm;
+  logic                                     armed_q;
+  logic                                     commit_fire;
+  logic                                     tx_ready_q;
+  logic                                     copy_q;
+
+  // The MAC's domain state and the strap of the copy are taken into flops, so
+  // that no input reaches an output within the cycle. The MAC refuses words
+  // in the first cycle of its reset, before the mux sees it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_ready_q <= 1'b0;
+      copy_q <= 1'b0;
+    end else begin
+      tx_ready_q <= tx_domain_ready;
+      copy_q <= copy;
+    end
+  end
 
   // a committed acyclic frame goes ahead of the next cyclic one
   assign start_acyclic = !active_q && acyclic_pending_q && pending_ready;
-  // An offered commit goes first, so that the commit's ready comes from
-  // flops; the cyclic frame starts a cycle later, well within its 256 ns.
-  assign start_cyclic = !active_q && !acyclic_pending_q && launch_valid && !stale && due &&
-      !count_wait && pending_ready && !updating && !gate_commit_valid;
+
+  // A cyclic start is decided a cycle ahead, so that launch_ready and the
+  // commit's ready come from flops. The decision waits while the gate holds
+  // an open answer, which costs the launch at most three cycles of its 256 ns.
+  assign commit_fire = gate_commit_valid && gate_commit_ready;
+  assign arm = !launch_ready && launch_valid && !stale && due && !count_wait && !active_q &&
+      !acyclic_pending_q && pending_ready && !push_skip && !updating && !commit_fire &&
+      !hold_launch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else begin
+      armed_q <= arm;
+    end
+  end
+
+  // a launch marked stale in the cycle of its start is dropped instead
+  assign start_cyclic = armed_q && launch_valid && !stale;
   assign skip = start_cyclic && !send;
   assign start_stream = start_acyclic || (start_cyclic && send);
 
@@ -263,7 +297,7 @@ module bdc_tx_mux #(
   assign stale = stale_q;
   assign drop_stale = !active_q && !acyclic_pending_q && stale && pending_ready;
 
-  assign launch_ready = start_cyclic || drop_stale;
+  assign launch_ready = armed_q || drop_stale;
   assign push_skip = skip_pending_q && !start_acyclic && !start_cyclic && !drop_stale &&
       pending_ready;
   assign pending_push = start_acyclic || start_cyclic || drop_stale || push_skip;
@@ -355,7 +389,7 @@ module bdc_tx_mux #(
       frame_release <= skip || drop_stale;
       outstanding_q <= outstanding_q + (OutCountWidth + 1)'(read_fire) -
           (OutCountWidth + 1)'(data_valid && source_q != SOURCE_FORWARD);
-      if (!tx_domain_ready) begin
+      if (!tx_ready_q) begin
         drop_q <= 1'b1;
       end
       if (gate_commit_valid && gate_commit_ready && gate_commit_start_valid) begin
@@ -467,14 +501,14 @@ module bdc_tx_mux #(
     if (!rst_n) begin
       count_bypass_q <= 1'b0;
     end else begin
-      count_bypass_q <= !tx_domain_ready || stale_stage_q != '0 ||
+      count_bypass_q <= !tx_ready_q || stale_stage_q != '0 ||
           launch.launch_ns < stale_until_q;
     end
   end
 
   assign count_wait = !launch.count_valid && !count_bypass_q;
-  assign drop_start = !tx_domain_ready || stale_launch || stale_stage_q != '0;
-  assign out_push = data_valid && !drop_q && tx_domain_ready;
+  assign drop_start = !tx_ready_q || stale_launch || stale_stage_q != '0;
+  assign out_push = data_valid && !drop_q && tx_ready_q;
 
   // patches: copy bit, forwarded flag and the two time datagram commands
   always_comb begin
@@ -525,17 +559,17 @@ module bdc_tx_mux #(
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (!tx_domain_ready),
+      .flush    (!tx_ready_q),
       .in_valid (out_push),
       .in_ready (out_ready),
       .in_data  (out_word),
       .out_valid(out_valid),
-      .out_ready(mac_ready && tx_domain_ready),
+      .out_ready(mac_ready && tx_ready_q),
       .out_data (mac_tx),
       .count    (out_count)
   );
 
-  assign mac_valid = out_valid && tx_domain_ready;
+  assign mac_valid = out_valid && tx_ready_q;
 
   // reports
 
@@ -646,7 +680,7 @@ module bdc_tx_mux #(
       if (mac_report_valid) begin
         mac_next_id_q <= mac_report.id + 1'b1;
       end
-      if (!tx_domain_ready) begin
+      if (!tx_ready_q) begin
         for (int i = 0; i < AbortSlots; i++) begin
           if (AbortIndexWidth'(i) - abort_first[AbortIndexWidth-1:0] <
               abort_span[AbortIndexWidth-1:0]) begin
@@ -670,7 +704,7 @@ module bdc_tx_mux #(
     report = '0;
     report.tag = pending_out.tag;
     report.gen = pending_out.gen;
-    report.copy = copy;
+    report.copy = copy_q;
     report.source = pending_out.source;
     if (head_skipped) begin
       report.launched = 1'b0;
@@ -695,12 +729,14 @@ module bdc_tx_mux #(
       .rst_n            (rst_n),
       .now_ns           (now_ns),
       .guard_ns         (guard_ns),
-      .tx_domain_ready  (tx_domain_ready),
+      .tx_domain_ready  (tx_ready_q),
       .launch_start     (start_cyclic),
+      .launch_armed     (armed_q),
       .launch_ns        (launch.launch_ns),
       .launch_bytes     (launch.bytes),
       .commit_held      (acyclic_pending_q),
       .updating         (updating),
+      .hold_launch      (hold_launch),
       .next_launch_valid(next_launch_valid),
       .next_launch_ns   (next_launch_ns),
       .gate_req_valid   (gate_req_valid),
@@ -786,7 +822,7 @@ module bdc_tx_mux #(
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready)
   else $error("bdc_tx_mux: word queue overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !tx_domain_ready |-> !mac_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) !tx_ready_q |-> !mac_valid)
   else $error("bdc_tx_mux: word sent while the transmit side is in reset");
 
   assert property (@(posedge clk) disable iff (!rst_n) mac_report_valid |-> tx_domain_ready)
@@ -831,8 +867,14 @@ module bdc_tx_mux #(
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_count) <= PendingDepth)
   else $error("bdc_tx_mux: pending count past depth");
 
-  assert property (@(posedge clk) disable iff (!rst_n) start_cyclic |-> due)
+  assert property (@(posedge clk) disable iff (!rst_n) start_cyclic |-> $past(due))
   else $error("bdc_tx_mux: cyclic frame started before its decision point");
+
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> launch_valid)
+  else $error("bdc_tx_mux: launch withdrawn after its start was decided");
+
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> !start_acyclic && !active_q)
+  else $error("bdc_tx_mux: cyclic start decided while another frame starts");
 
   assert property (@(posedge clk) disable iff (!rst_n) !(start_acyclic && start_cyclic))
   else $error("bdc_tx_mux: two frames started at once");

@@ -6,12 +6,16 @@ module bdc_tx_mux_gate (
     input  logic                      tx_domain_ready,
     // cyclic launch taken by the mux
     input  logic                      launch_start,
+    // a cyclic start decided for this cycle, which no commit may meet
+    input  logic                      launch_armed,
     input  logic [ bdc_pkg::NS_W-1:0] launch_ns,
     input  logic [bdc_pkg::LEN_W-1:0] launch_bytes,
     // a committed frame not yet started holds the next commit
     input  logic                      commit_held,
     // the busy-until time is being updated
     output logic                      updating,
+    // an open answer is being given or held, so no cyclic start may be decided
+    output logic                      hold_launch,
     input  logic                      next_launch_valid,
     input  logic [ bdc_pkg::NS_W-1:0] next_launch_ns,
     input  logic                      gate_req_valid,
@@ -28,6 +32,10 @@ module bdc_tx_mux_gate (
   import bdc_pkg::*;
 
   localparam int unsigned WireWidth = 19;
+  // The commit comes two cycles after the answer, so a frame on an idle port
+  // is taken to start no sooner than two core cycles (4.17 ns, rounded up)
+  // after the time sampled with the request.
+  localparam logic [31:0] CommitMarginNs = 32'd5;
 
   // wire time of a frame, padded, with FCS, preamble and gap
   function automatic logic [WireWidth-1:0] wire_ns(input logic [LEN_W-1:0] bytes);
@@ -54,7 +62,7 @@ module bdc_tx_mux_gate (
   // Every cyclic launch of the ring counts on this port, sent or not, so the
   // gate never releases a frame into a launch the other mode would use.
   assign updating = update_stage_q != '0;
-  assign gate_commit_ready = !updating && !commit_held;
+  assign gate_commit_ready = !updating && !commit_held && !launch_armed;
   assign update_start = launch_start || (gate_commit_valid && gate_commit_ready);
   assign update_base = launch_start ? launch_ns : now_ns;
   assign update_bytes = launch_start ? launch_bytes : gate_commit_bytes;
@@ -133,12 +141,32 @@ module bdc_tx_mux_gate (
   logic [         32:0] g4_end_q;
   logic [         32:0] g4_room_q;
   logic [         31:0] g4_busy_q;
+  logic                 open_next;
+  logic                 open_held_q;
 
   logic [         31:0] next_high;
   logic [         31:0] busy_high;
 
   assign next_high = g2_next_low_q[32] ? g2_next_high_borrow_q : g2_next_high_q;
   assign busy_high = g2_busy_low_q[32] ? g2_busy_high_borrow_q : g2_busy_high_q;
+
+  // busy time ahead of now, saturated to 32 bits, a time already passed as zero
+  logic [31:0] busy_ahead;
+
+  always_comb begin
+    if (busy_high == '0) begin
+      busy_ahead = g2_busy_low_q[31:0];
+    end else begin
+      busy_ahead = busy_high[31] ? '0 : '1;
+    end
+  end
+
+  // An open answer is a promise that a commit two cycles later is taken on the
+  // same busy time. It is therefore given only while no update or commit is
+  // under way, and no cyclic start is decided while it is being given or held.
+  assign open_next = g4_valid_q && g4_allowed_q && !g4_room_q[32] && g4_end_q <= g4_room_q &&
+      !updating && !update_start && !commit_held;
+  assign hold_launch = open_next || (gate_rsp_valid && gate_rsp_open) || open_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,6 +205,7 @@ module bdc_tx_mux_gate (
       room_ns <= '0;
       gate_rsp_valid <= 1'b0;
       gate_rsp_open <= 1'b0;
+      open_held_q <= 1'b0;
     end else begin
       // sample
       g1_valid_q <= gate_req_valid;
@@ -213,11 +242,7 @@ module bdc_tx_mux_gate (
       end else begin
         g3_next_q <= next_high[31] ? '0 : '1;
       end
-      if (busy_high == '0) begin
-        g3_busy_q <= g2_busy_low_q[31:0];
-      end else begin
-        g3_busy_q <= busy_high[31] ? '0 : '1;
-      end
+      g3_busy_q <= busy_ahead < CommitMarginNs ? CommitMarginNs : busy_ahead;
 
       // predicted end and room before the guard band
       g4_valid_q <= g3_valid_q;
@@ -231,7 +256,8 @@ module bdc_tx_mux_gate (
       room_ns <= g4_room_q[31:0] - g4_busy_q;
 
       gate_rsp_valid <= g4_valid_q;
-      gate_rsp_open <= g4_valid_q && g4_allowed_q && !g4_room_q[32] && g4_end_q <= g4_room_q;
+      gate_rsp_open <= open_next;
+      open_held_q <= gate_rsp_valid && gate_rsp_open;
     end
   end
 
@@ -243,6 +269,15 @@ module bdc_tx_mux_gate (
 
   assert property (@(posedge clk) disable iff (!rst_n) update_start |-> !updating)
   else $error("bdc_tx_mux_gate: busy time updates overlap");
+
+  // the promise holds for a source that commits only two cycles after the answer
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gate_rsp_valid && gate_rsp_open && !gate_commit_valid ##1 !gate_commit_valid
+                   |=> gate_commit_ready)
+  else $error("bdc_tx_mux_gate: commit refused after an open answer");
+
+  assert property (@(posedge clk) disable iff (!rst_n) launch_start |-> launch_armed)
+  else $error("bdc_tx_mux_gate: cyclic start not decided a cycle ahead");
 `endif
 
 endmodule

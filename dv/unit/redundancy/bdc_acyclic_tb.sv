@@ -57,6 +57,7 @@ module bdc_acyclic_tb;
   bdc_red_state_t                      red_state;
   logic                                catch_valid;
   logic                                catch_ready;
+  logic                                catch_sent;
   bdc_word_t                           catch_word;
   bdc_catch_t                          catch_info;
   logic                                dc_frame_valid;
@@ -107,6 +108,7 @@ module bdc_acyclic_tb;
       .red_state          (red_state),
       .catch_valid        (catch_valid),
       .catch_ready        (catch_ready),
+      .catch_sent         (catch_sent),
       .catch_word         (catch_word),
       .catch_info         (catch_info),
       .dc_frame_valid     (dc_frame_valid),
@@ -519,6 +521,8 @@ module bdc_acyclic_tb;
       catch_word.sof = w == 0;
       catch_word.eof = w == words - 1;
       do @(posedge clk); while (!(catch_valid && catch_ready));
+      // no caught frame of this testbench waits long enough to be drained
+      if (!catch_sent) fail($sformatf("caught frame %0d word %0d taken as drained", id, w));
       @(negedge clk);
     end
     catch_valid = 1'b0;

@@ -29,6 +29,9 @@ module bdc_ring_tx_tb;
   localparam longint LaunchMarginNs = 256;
   localparam int unsigned GateLatency = 5;
   localparam int unsigned GateUpdateCycles = 4;
+  // a frame on an idle port is taken to start this long after the request,
+  // which allows for its commit two cycles after the answer
+  localparam longint GateCommitMarginNs = 5;
 
   // clock, reset and system time
 
@@ -1302,6 +1305,8 @@ module bdc_ring_tx_tb;
 
   longint busy_model[COPIES];
   longint last_update[COPIES];
+  // launches and commits taken in the cycles before this one, latest in bit 0
+  logic [GateUpdateCycles-1:0] update_history[COPIES];
   longint gate_opens;
   longint gate_closes;
   longint gate_near_open;
@@ -1329,19 +1334,23 @@ module bdc_ring_tx_tb;
         expects.delete();
         busy_model[c]  = 0;
         last_update[c] = -100;
+        update_history[c] = '0;
       end else begin
+        automatic logic updated = 1'b0;
         // busy-until model, launches at their time and commits at now
         if (launch_valid[c] && launch_ready[c]) begin
           automatic longint base = longint'(launch[c].launch_ns);
           busy_model[c] = ((busy_model[c] > base) ? busy_model[c] : base) +
               wire_ns(launch[c].bytes);
           last_update[c] = cycle_count;
+          updated = 1'b1;
         end
         if (gate_commit_valid[c] && gate_commit_ready[c]) begin
           automatic longint base = longint'(now_ns);
           busy_model[c] = ((busy_model[c] > base) ? busy_model[c] : base) +
               wire_ns(gate_commit_bytes[c]);
           last_update[c] = cycle_count;
+          updated = 1'b1;
           gate_commit_valid[c] <= 1'b0;
         end else if (!gate_commit_valid[c] && checking && random_below(3000) == 0) begin
           gate_commit_valid[c] <= 1'b1;
@@ -1352,6 +1361,9 @@ module bdc_ring_tx_tb;
           if (expects.size() == 0 || expects[0].due != cycle_count) begin
             fail("gate response at the wrong time");
           end else begin
+            // nor is one answered open after a launch or commit taken since
+            // the request, which would leave the answer stale at the commit
+            if (update_history[c] != '0) expects[0].open = 1'b0;
             if (gate_rsp_open[c] != expects[0].open)
               fail($sformatf(
                    "port %0d gate %s, expected %s (margin %0d ns)",
@@ -1374,7 +1386,7 @@ module bdc_ring_tx_tb;
         // the expectation uses what the gate samples with the request
         if (gate_req_valid[c]) begin
           gate_expect_t e;
-          automatic longint now = longint'(now_ns);
+          automatic longint now = longint'(now_ns) + GateCommitMarginNs;
           automatic longint start = (busy_model[c] > now) ? busy_model[c] : now;
           e.due = cycle_count + GateLatency;
           if (!next_launch_valid[c]) begin
@@ -1392,10 +1404,12 @@ module bdc_ring_tx_tb;
           expects.push_back(e);
         end
 
+        update_history[c] = {update_history[c][GateUpdateCycles-2:0], updated};
+
         gate_req_valid[c] <= 1'b0;
         if (checking && random_below(40) == 0) begin
           longint bytes;
-          automatic longint now = longint'(now_ns);
+          automatic longint now = longint'(now_ns) + GateCommitMarginNs;
           automatic longint start = (busy_model[c] > now) ? busy_model[c] : now;
           automatic longint room = longint'(next_launch_ns[c]) - longint'(ctrl.guard_ns) - start;
           // half the requests are aimed at the edge of the guard band
@@ -1778,9 +1792,11 @@ module bdc_ring_tx_tb;
       reenable_ns = longint'(now_ns) + delay_ns;
       while (longint'(now_ns) < reenable_ns) @(posedge clk);
       image_stall = 1'b0;
-      // the gate of a disabled ring is held by built frames alone
+      // The gate of a disabled ring is held by built frames alone. A built
+      // launch stays in the scheduler's queue until its time has passed, plus
+      // a few cycles, so only launches more than 10 ns past are dropped here.
       @(posedge clk);
-      while (taken_launches.size() > 0 && taken_launches[0] < longint'(now_ns) + 40)
+      while (taken_launches.size() > 0 && taken_launches[0] < longint'(now_ns) - 10)
         void'(taken_launches.pop_front());
       if (taken_launches.size() == 0 && delay_ns > 100 &&
           longint'(next_launch_ns[0]) < longint'(now_ns) + lead_ns - 100)
