@@ -526,16 +526,17 @@ request cycle and the updates that follow it. The gate opens when all of
 these hold:
 
 - ``next_launch_valid`` is set,
-- max(busy-until, now + 5 ns) + wire time + ``guard_ns`` is not after
+- max(busy-until, now + 8 ns) + wire time + ``guard_ns`` is not after
   ``next_launch_ns``,
 - no launch or commit was accepted in the request cycle, the four cycles
   before it or the four cycles after it, while the busy-until time is
   updated,
 - no committed frame waits in the mux in the cycle before the answer.
 
-An open answer holds for a commit exactly two cycles after it. The 5 ns
-stand for the system time of those two cycles, by which a frame on an idle
-port starts later. The mux decides no cyclic start
+An open answer holds for a commit exactly two cycles after it. The 8 ns
+are one transmit slot. They cover the system time of those two cycles
+(4.17 ns), by which a frame on an idle port is committed later, and the
+slot boundary that its start on the wire can then miss. The mux decides no cyclic start
 in the cycle before the answer, in the answer cycle or in the cycle after,
 so it starts none until the commit, and ``gate_commit_ready`` is then high.
 The arbiter commits in that cycle and in no other (see "Redundancy",
@@ -543,7 +544,7 @@ Acyclic frames). ``guard_ns`` must cover the time from the commit to the
 start of the frame on the wire.
 
 The same stages give, every cycle, the room that a forwarded piece may take:
-``room_ns`` is the time from max(busy-until, now + 5 ns) to ``guard_ns``
+``room_ns`` is the time from max(busy-until, now + 8 ns) to ``guard_ns``
 before ``next_launch_ns``. It is valid when it is positive, while
 ``next_launch_valid`` is set and no launch or commit was accepted in the
 sampling cycle or the four cycles before it. The forwarder cuts pieces against it ("Receive path",

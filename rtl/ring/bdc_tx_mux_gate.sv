@@ -33,9 +33,10 @@ module bdc_tx_mux_gate (
 
   localparam int unsigned WireWidth = 19;
   // The commit comes two cycles after the answer, so a frame on an idle port
-  // is taken to start no sooner than two core cycles (4.17 ns, rounded up)
-  // after the time sampled with the request.
-  localparam logic [31:0] CommitMarginNs = 32'd5;
+  // is taken to start one transmit slot after the time sampled with the
+  // request. The slot covers the two cycles (4.17 ns) and the start on the
+  // wire that they can push to the next slot.
+  localparam logic [31:0] CommitMarginNs = 32'd8;
 
   // wire time of a frame, padded, with FCS, preamble and gap
   function automatic logic [WireWidth-1:0] wire_ns(input logic [LEN_W-1:0] bytes);

@@ -29,9 +29,9 @@ module bdc_ring_tx_tb;
   localparam longint LaunchMarginNs = 256;
   localparam int unsigned GateLatency = 5;
   localparam int unsigned GateUpdateCycles = 4;
-  // a frame on an idle port is taken to start this long after the request,
-  // which allows for its commit two cycles after the answer
-  localparam longint GateCommitMarginNs = 5;
+  // a frame on an idle port is taken to start one transmit slot after the
+  // request, which allows for its commit two cycles after the answer
+  localparam longint GateCommitMarginNs = 8;
 
   // clock, reset and system time
 
