@@ -174,10 +174,10 @@ as passing once they pass.
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
        queue full, all six enables of ring 0 are accepted after 16 to 107
-       refusals while the ring drains. An acyclic frame of ring 0 ends 21 ns
-       inside the guard band before the cyclic launch at 2,037.0 µs (the
-       sixth enable is at 1,980.3 µs). The gate's next launch at that point
-       has not been traced.
+       refusals while the ring drains. Two acyclic frames of ring 0 end
+       29 ns and 13 ns inside the guard band before the cyclic launches at
+       2,037.0 µs and 2,067.0 µs (the sixth enable is at 1,980.3 µs). The
+       gate's next launch at those points has not been traced.
    * - ``top_heal_break_near``
      - Fails on seed 1 under the four-state simulator, with 16 latch rounds
        and the receive latency programmed. After the second healing the
