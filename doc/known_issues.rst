@@ -246,18 +246,6 @@ Targets
        unit that misses there misses worst on a path from an input port to an
        output port, which the unit constraints leave no time (see
        "Synthesis", Results).
-   * - Layout of the redundancy gate
-     - Not met. ``bdc_redundancy_gate`` routes with no violation but misses
-       setup by 240.5 ps at ``WC`` and hold by 95.3 ps at ``BC`` (``make
-       pnr``, tree of commit d200d24, with the floorplan and hold buffer
-       share of the register groups). An earlier tree, at a core utilization
-       of 40 % and a share of 60 %, missed by 239.0 and 94.8 ps. The misses
-       are on paths from the transmit muxes' answers and the sources' valids
-       straight to the commit outputs, because a frame is committed in the
-       cycle in which the muxes answer open. The half cycle on each side of a
-       unit port leaves such a path no time, so the gate passes only with a
-       registered commit, which changes the handshake with the transmit
-       muxes, or in a layout of ``bdc_ring``, which was not run.
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
@@ -327,6 +315,16 @@ Weaknesses
        ``RING_LEAD`` longer than the reset such a frame is lost where it could
        have been sent. The room output for forwarded pieces is checked by no
        unit test, only through the forwarder's use of it at the top level.
+       The gate predicts a frame's start as max(busy-until, now + 8 ns) and
+       leaves out the time from its commit to the start on the wire, which
+       ``guard_ns`` must cover. A frame committed shortly before the end of
+       the port's busy time can therefore start after it, and in
+       ``top_dma_reenable`` two frames end 29 ns and 13 ns inside the guard
+       band. The first of them started one 8 ns slot later than before the
+       commit was moved two cycles after the answer. The decision of a
+       cyclic start one cycle ahead relies on the builder holding a launch
+       until it is taken, which an assertion in the mux checks in
+       simulation only.
    * - Receive buffer
      - The truncated and missing returns of a receive reset are told from
        those of a break by time alone ("Interface", Receive reset), so for
@@ -415,9 +413,11 @@ Weaknesses
        ``redundancy`` unit testbench only. The port left out of a healed
        mode settles until a time given in system time, so a step of the time
        in those few tens of µs shortens or lengthens it by the step. The
-       arbiter's commit and the source handshakes
-       are combinational from their inputs, so its unit synthesis misses on
-       those paths, which are judged in the block run.
+       arbiter reads the mark through a register and tells the source ready a
+       cycle before the commit, so a mark set in the cycle before a commit or
+       in the commit cycle does not stop it. The ``acyclic`` testbench sets the
+       mark two cycles before its frames and checks only that the mark had
+       been set for a cycle at a commit.
    * - Frame builder
      - A frame dropped because it is late or of an old epoch still takes the
        image lines already requested for it, so a stalled image memory holds
@@ -689,13 +689,14 @@ Weaknesses
        the DC register group and the tag allocator pass on the tree of
        commit f667909 or an earlier one with the same RTL, the time base
        passes on the tree of commit 3f176be with 14.9 ps of hold to spare at
-       ``BC``, and the redundancy gate fails (see Targets). Under the earlier
+       ``BC``, and the redundancy gate and the transmit mux pass on the
+       trees of commits 0cc9093 and 30763a5. Under the earlier
        constraints, on the tree of commit 3e1c5a3, the image memory failed
        again with the same figures (−5.0 ps setup and −109.3 ps hold at its
        outputs, −20.8 ps hold between its flags) and the frame builder left
        1,231 router DRC violations at its 16 register file macros. The
-       transmit mux and the receive buffer (two runs, 249 and 919 router DRC
-       violations) failed on an earlier tree, and several units of
+       receive buffer (two runs, 249 and 919 router DRC violations) failed
+       on an earlier tree, and several units of
        ``PNR_UNITS`` were not laid out under the present constraints (see
        "Synthesis", Layout results).
    * - Equivalence
@@ -706,7 +707,8 @@ Weaknesses
        (routed netlists of commit f667909), the servo (commit d200d24), the
        DC register group (commit 3927872), the time base (commit 3f176be),
        the MAC, the sync unit, the return pieces and four register groups
-       (commit e27b220), and the image memory, whose layout fails timing
+       (commit e27b220), the redundancy gate (commit 0cc9093), the transmit
+       mux (commit 30763a5), and the image memory, whose layout fails timing
        (commit 3e1c5a3), were proved. The other units have no routed netlist
        that passed ``make pnr``.
    * - Gate level

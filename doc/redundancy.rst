@@ -375,8 +375,8 @@ does not launch on as settling, until the time that "Interface",
 Redundancy gives. The healing unit computes it once t0 is planned, from the
 path times of its decision. The arbiter checks the mark when it picks a
 candidate and again in the cycle before it tells the source ready, so a
-mark set in that cycle or the next one still meets the commit. A new break
-or an enable ends it.
+mark set in the cycle before the commit or in the commit cycle does not
+stop it. A new break or an enable ends it.
 
 A caught copy that has waited at the head of the catch stream for one slow
 cycle (``RING_FAST_CYCLE`` times the slow multiple, counted in fast cycles

@@ -156,9 +156,10 @@ commit 39f3036, which has every unit in the block. The unit figures of
 the tree of commit f230a46, that of ``bdc_timebase`` on the tree of commit
 8d26810, that of ``bdc_sched`` on the tree of commit 3f176be, those of the
 servo, the DC register group and the tag allocator of the DC engine on the
-tree of commit f667909, and those of the sync unit, the other register
-groups outside the register unit, the return pieces and the redundancy gate
-on the tree of commit 64ba0b8, whose RTL and unit constraints are the same.
+tree of commit f667909, those of the sync unit, the other register
+groups outside the register unit and the return pieces on the tree of
+commit 64ba0b8, whose RTL and unit constraints are the same, and those of
+the transmit mux and the redundancy gate on the tree of commit 30763a5.
 The other unit figures were measured on earlier trees and were not measured
 again. The units ``bdc_frame_builder``, ``bdc_image_mem``,
 ``bdc_image_port``, ``bdc_tx_mux``, ``bdc_redundancy`` and
@@ -270,11 +271,11 @@ and peaked at 4.6 GB.
      - −56 ps, missed
      - ``clk`` −107
    * - ``bdc_tx_mux``
-     - 1,441
-     - 8,640
-     - 2,480
-     - −33 ps, missed
-     - ``clk`` −117
+     - 1,582
+     - 9,475
+     - 2,734
+     - +3 ps, met
+     - ``clk`` −77
    * - ``bdc_redundancy``
      - 778
      - 4,852
@@ -282,11 +283,11 @@ and peaked at 4.6 GB.
      - +4 ps, met
      - ``clk`` −112
    * - ``bdc_redundancy_gate``
-     - 295
-     - 1,899
-     - 445
-     - −91 ps, missed
-     - ``clk`` −140
+     - 336
+     - 2,128
+     - 532
+     - +8 ps, met
+     - ``clk`` −75
    * - ``bdc_return_pieces``
      - 3,104
      - 11,964
@@ -367,11 +368,6 @@ smaller misses follow on other paths of the same unit. The worst paths are:
 
 * ``bdc_frame_builder``: ``frame_read_valid`` of one copy to
   ``frame_read_ready`` of the other.
-* ``bdc_tx_mux``: ``tx_domain_ready`` to ``mac_valid``, and ``launch_valid``
-  to ``launch_ready``.
-* ``bdc_redundancy_gate``: ``gate_rsp_valid`` to ``gate_commit_valid``,
-  because a frame is committed on every port it leaves by in the cycle the
-  answers come back.
 * ``bdc_rx_buffer``: ``mac_word`` to ``read_ready``, and a register to
   ``forward_head`` that misses by 15 ps.
 * the wrapper build: the bypass of the FIFO from ``data_in`` to
@@ -574,8 +570,10 @@ document, on the tree of the commit given beside each unit. Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells. The first table holds the runs under the present constraints,
-with ``PNR_THREADS=3``. The servo and the redundancy gate were laid out with
-the floorplan and buffer share of the register groups.
+with ``PNR_THREADS=3``, except the redundancy gate and the transmit mux,
+which were laid out with ``PNR_THREADS=2``. The servo and the redundancy
+gate were laid out with the floorplan and buffer share of the register
+groups.
 
 .. list-table:: Units under the present constraints, measured by ``make pnr``
    :header-rows: 1
@@ -629,14 +627,22 @@ the floorplan and buffer share of the register groups.
      - +18.0 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_redundancy_gate`` (d200d24)
-     - 515 µm² (35 %)
-     - −240.5 (``clk_ports``)
-     - −17.6 (``clk_ports``)
-     - −160.2 (``clk_ports``)
-     - −95.3 (``clk_ports``)
+   * - ``bdc_redundancy_gate`` (0cc9093)
+     - 606 µm² (36 %)
+     - +90.7 (``clk_ports``)
+     - +28.7 (``clk``)
+     - +549.5 (``clk``)
+     - +16.9 (``clk``)
      - 0, 0
-     - fail
+     - pass
+   * - ``bdc_tx_mux`` (30763a5)
+     - 2,517 µm² (64 %)
+     - +35.8 (``clk_ports``)
+     - +24.9 (``clk``)
+     - +489.4 (``clk``)
+     - +16.9 (``clk``)
+     - 0, 0
+     - pass
    * - ``bdc_dc_engine_alloc`` (f667909)
      - 289 µm² (39 %)
      - +355.0 (``clk_ports``)
@@ -724,23 +730,22 @@ unit ports met in each (the removal of the DC register group, for example,
 with 29.2 ps to spare at ``BC``).
 
 The servo, the DC register group and the tag allocator pass since each of
-their outputs comes from a register (see Results). The redundancy gate
-routes with no violation but misses at both corners on paths from an input
-port straight to an output port. The worst setup path runs from
-``gate_commit_ready`` to ``gate_commit_valid`` (−240.5 ps at ``WC``), and
-``gate_rsp_valid``, ``gate_rsp_open`` and the valids of the three sources
-reach the same outputs and ``dc_frame_ready`` and ``dma_frame_ready``. The
-commit is offered in the cycle in which both transmit muxes answer open,
-because a cyclic start after that cycle would make the answer stale, so a
-register on this path would change the handshake with the muxes. With an
-input delay and an output delay of 1,041.5 ps each and 50 ps of
-uncertainty, such a path misses by 50 ps before any cell, even with the
-same clock latency at both ends, and no layout setting can close it. The hold misses at ``BC`` (−95.3 ps, from
-``asked_q`` to ``dc_frame_ready``) are on the same outputs. The hold repair
-left 52 ends unpadded there, because padding would take setup slack that
-those ends do not have. The gate sits in ``bdc_ring``, which holds the
-receive buffers and the frame builder and is not laid out whole, so the gate
-is listed in "Known issues" with these figures.
+their outputs comes from a register (see Results). With an input delay and
+an output delay of 1,041.5 ps each and 50 ps of uncertainty, a path from an
+input port straight to an output port misses by 50 ps before any cell, and
+no layout setting can close it. The redundancy gate and the transmit mux
+had such paths and failed on earlier trees: the gate from the muxes'
+answers, ``gate_commit_ready`` and the sources' valids to its commit and
+ready outputs (−240.5 ps setup at ``WC`` and −95.3 ps hold at ``BC`` on the
+tree of commit d200d24), the mux from ``launch_valid`` to ``launch_ready``
+(−196.2 ps at the clock tree step under the earlier constraints) and from
+``tx_domain_ready`` to ``mac_valid``. Both now drive every output from a
+register. The gate commits two cycles after the muxes answer open, and a
+mux that answers open holds the answer for that commit ("Redundancy",
+Acyclic frames, and "Ring", Acyclic gate). A search of the flattened RTL of
+each unit for a path from an input to an output that meets no register
+found none before these layouts. The gate's RTL is the same on the tree of
+commit 30763a5.
 
 The register unit has 4,418 pins, more than the 4,132 that the edge of its
 die at a core utilization of 40 % holds with a pin on every second track, so
@@ -760,7 +765,7 @@ ones, which false-pathed every unit reset, left the clock crossings unbounded
 and gave the GMII pins 2.0 ns output setup and receive delays of 5.5 and
 0.5 ns, with ``PNR_THREADS=2`` on commit 068ebb0 and 3 on commit 3e1c5a3.
 Its figures are not sign-off under the present constraints, and these units
-were not laid out again.
+were not laid out again, except the transmit mux.
 
 .. list-table:: Units under the earlier constraints, measured by ``make pnr``
    :header-rows: 1
@@ -774,14 +779,6 @@ were not laid out again.
      - Hold BC
      - DRC, unrouted
      - Result
-   * - ``bdc_tx_mux`` (068ebb0)
-     - not reached
-     - −196.2 (``clk_ports``), worst setup at the clock tree step
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - fail
    * - ``bdc_rx_buffer`` (068ebb0, core utilization 40 %)
      - 26,540 µm² (42 %) after routing
      - not timed
@@ -957,10 +954,15 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_regs``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
+   * - ``bdc_redundancy_gate``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 0cc9093
+   * - ``bdc_tx_mux``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 30763a5
 
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
-e27b220, 3927872, d200d24 and f667909, and four (the default) for the time
-base, whose proof took 19 seconds of wall time and 0.9 GB. The image
+e27b220, 3927872, d200d24 and f667909, two for those of commits 0cc9093 and
+30763a5, and four (the default) for the time base, whose proof took 19
+seconds of wall time and 0.9 GB. The image
 memory's netlist was proved although its layout fails timing, because it
 routed without a violation. The netlists of the other units that did not
 pass ``make pnr`` were not proved.
