@@ -616,6 +616,10 @@ record of a lost HOLD frame ``TAG`` 1.
        given as 7 and moves to 5 during the fallback of nodes 4 to 7: nodes
        6 to 8 their path from S, nodes 4 and 5 a new OFFSET and their path
        from P, no HOLD left
+   * - ``dc_heal_break_near_again``
+     - a break in segment 2 during a healing of segment 3, then the healing
+       of segment 2 to normal mode: nodes 3 to 8 held and written, nodes 1
+       and 2 neither held nor written
    * - ``dc_heal_release_lost``
      - as ``dc_heal_fallback_release``, with the first frame of the release
        lost before it reaches a node: the range is written again and every

@@ -2191,6 +2191,14 @@ module bdc_dc_engine_tb;
         window_hammer = 1'b0;
         if (hammer_reads < 100) fail($sformatf("only %0d window reads during the writes", hammer_reads));
       end
+      "heal_break_near_again": begin
+        // a break in segment 2 during a healing of segment 3, then the
+        // healing of segment 2: nodes 1 and 2 are neither held nor written
+        measure(8, 2, 1'b1);
+        run_break(3);
+        run_heal_break(3, 2);
+        run_heal(2, 1'b0, 0, 1'b0);
+      end
       "heal_break_gate": begin
         // a read frame of the healing waits at the gate when the new break
         // comes, and leaves during the break's writes

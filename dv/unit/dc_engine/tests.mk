@@ -4,7 +4,7 @@ DC_ENGINE_TESTS := dc_exact dc_precise dc_long dc_short dc_lost dc_silent dc_abo
                    dc_heal_return_retry dc_heal_fallback_release dc_hold_failed dc_heal_stale dc_withdraw \
                    dc_start_busy dc_reversed_start dc_heal_break_closed dc_heal_first \
                    dc_heal_release_lost dc_heal_break_moved dc_heal_break_moved_far \
-                   dc_read_overlap dc_window_writes dc_heal_break_gate
+                   dc_read_overlap dc_window_writes dc_heal_break_gate dc_heal_break_near_again
 TESTS += $(DC_ENGINE_TESTS)
 
 # every DC engine test shares one simulator build
@@ -83,3 +83,5 @@ dc_window_writes_SEEDS := 1
 dc_window_writes_PLUSARGS := +test=window_writes
 dc_heal_break_gate_SEEDS := 1
 dc_heal_break_gate_PLUSARGS := +test=heal_break_gate
+dc_heal_break_near_again_SEEDS := 1
+dc_heal_break_near_again_PLUSARGS := +test=heal_break_near_again
