@@ -1357,7 +1357,9 @@ where the table below gives them no meaning.
 
 A frame that is not launched logs exactly one record, with the first reason in
 the order ``ERR_TAGS_EXHAUSTED``, ``ERR_DEADLINES_FULL``, ``ERR_BUILD_LATE``,
-``ERR_NOT_LAUNCHED``.
+``ERR_NOT_LAUNCHED``. A frame not launched because ``ENABLE`` was cleared
+before its build time logs none, unless the free list or a deadline FIFO
+refuses it.
 A received frame that fails several checks logs one record, with the first
 failing check in the order ``ERR_RX_OVERFLOW``, ``ERR_RX_ERROR``,
 ``ERR_RX_TRUNCATED``, ``ERR_RX_OVERSIZE``, ``ERR_RX_RUNT``, ``ERR_RX_FCS``.
@@ -1717,18 +1719,25 @@ cycle and whose build time (boundary minus ``RING_LEAD``) is later than the
 write. A slow boundary whose build time lies within 10 ns after the write
 may be passed over for the next. Cycle numbers are 32 bits wide and wrap.
 
-Clearing ``ENABLE`` stops build requests at once. Frames already built are
-launched, frames in flight retire normally, and the ring is draining until
-its last tag has retired, its last cycle has completed and the frame builder
-has finished every request it took before the disable. Setting ``ENABLE``
-while draining is refused.
+Clearing ``ENABLE`` ends the run with the cycle in progress, the cycle of the
+last boundary whose build time has passed. A frame of that cycle whose build
+time lies before the write is built and launched as usual. Every later frame
+of that cycle is not launched: it takes a tag and retires with
+``NOT_LAUNCHED`` and zero inputs and WKCs, counts in ``RING_NOT_LAUNCHED``
+and logs no error. A frame whose build time lies within 10 ns of the write
+may fall on either side. The cycle then completes once its launched frames
+have retired, and its input image swaps as usual with a status word for each
+of its frames. No frame of a later cycle is requested. The ring is draining
+until its last tag has retired, its last cycle has completed and the frame
+builder has finished every request of the run. Setting ``ENABLE`` while
+draining is refused.
 
 While a ring is disabled, the next cyclic launch of each of its ports, which
 the acyclic gate compares against (see Meeting points), is the earliest launch
 of a frame that the builder took before the disable and that has not yet been
 sent. When there is none, it is the later of ``RING_START`` and the current
-time plus ``RING_LEAD``. A frame whose build request was dropped at the
-disable is not counted. An acyclic frame released while the ring is disabled
+time plus ``RING_LEAD``. A frame not launched because of the disable is not
+counted. An acyclic frame released while the ring is disabled
 therefore ends a guard band before the first cyclic launch after an enable,
 provided that ``RING_START`` lies at least ``RING_LEAD`` after the write of
 ``ENABLE`` and is not moved earlier after the frame's release. On a disabled

@@ -745,20 +745,19 @@ Weaknesses
        more than a fast cycle over a kept frame, or steps twice before a
        kept frame reaches its MAC.
    * - Specification
-     - Clearing ``ENABLE`` stops the scheduler at once, so the frames of the
-       cycle in progress whose build time has not come take no tag, while the
-       cycle still completes and swaps. Their status words and inputs keep
-       those of the cycle before, so the last image holds data of two cycles
-       as good: slot 2 of the last cycle read 0x00000302 (``RETURNED_S``,
-       ``HOP`` 6) with input byte 1320 at 01 in a run of
-       ``top_d15_return_bound`` on seed 1, where the reference model expects
-       ``NOT_LAUNCHED`` and zero inputs. "Interface" (Ring settings and
-       status) does not yet say what such a slot holds. A mend that retires
-       these frames ``NOT_LAUNCHED`` passes the scheduler's unit tests but
-       flags the cycle in progress, which ``top_dma_reenable`` does not
-       allow for, so it is not in the design. The top-level tests clear
-       ``ENABLE`` after the last build time of the last cycle they check, so
-       no top-level test covers the case.
+     - The frames of the cycle in progress that clearing ``ENABLE`` leaves
+       unlaunched ("Interface", Ring settings and status) are checked in the
+       ``sched_table`` and ``ring_tx`` unit testbenches, which see each of
+       them requested without a count and, in ``ring_tx``, retired as not
+       launched by a testbench tracker. No top-level test clears ``ENABLE``
+       on purpose between two build times of a cycle it checks, so the
+       status words, zero inputs and ``RING_NOT_LAUNCHED`` count of these
+       frames are not checked through the tracker and the return processor,
+       and the 10 ns window around the write is not measured. The stop
+       helpers of the redundancy tests and of ``run_rings`` write the
+       disable a fixed 1.5 µs before the next build time, so a table with a
+       slot whose build time falls in that last 1.5 µs leaves a frame that
+       their scoreboards do not expect to be not launched.
        The sync and latch gaps noted in "Sync and latch" are not yet carried
        into "Interface". The register header check (``make lint``) covers the
        group tables, causes and error codes, not the statistics, slot,

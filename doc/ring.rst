@@ -162,7 +162,8 @@ copies, broken flag and step epoch are taken from ``launch_copies``,
 ``broken`` and ``epoch`` at the lead point. A frame whose launch count has no
 valid conversion is still requested, with ``no_count`` set, and flagged with
 ``launch_unmapped``. The builder retires it as not launched, so it resolves
-and counts in its cycle like every other request.
+and counts in its cycle like every other request. A frame withdrawn by a
+disable (Cycle events) is requested in the same way, without the flag.
 
 Every frame carries the number of the fast cycle in which it launches, slow
 frames included.
@@ -250,11 +251,17 @@ Event                    Meaning
                          after the swap of k and before the swap of k+1.
 =======================  ==========================================================
 
-When the ring is disabled, the scheduler issues no further build request and
-drops the requests that the builder has not taken. It then waits until the
-builder has reported every request it took as done, gives a closed event that
-was still waiting, and closes the cycle in progress (the cycle of the last
-swap) with ``slow_boundary`` set, because its slow cycle ends with it. A ring
+When the ring is disabled, the scheduler requests no further frame at its
+lead point. The requests already made are passed on as usual. If a cycle is
+open, the cursors walk on to its next fast boundary, and each frame before it
+is requested at once with ``no_count`` set, so the builder retires it as not
+launched and no slot of the last cycle keeps the data of the cycle before.
+Such a request raises no ``launch_unmapped`` and takes no place in the launch
+queues. The run ends once the builder has taken every request. The scheduler
+then waits until the builder has reported each of them as done, gives a
+closed event that was still waiting, and closes the cycle in progress (the
+cycle of the last swap) with ``slow_boundary`` set, because its slow cycle
+ends with it. A ring
 disabled before its first swap closes nothing. The ``draining`` output is set
 from the first disabled cycle until then, and keeps ``DRAINING`` of
 ``RING_STATUS`` set. A ring enabled again during the drain starts its run only
@@ -280,8 +287,9 @@ low while no frame is known, which closes the gate. The launch queues are
 kept when the ring is disabled, because the frames that the builder has
 already taken are still launched. Each port counts the launches it holds
 whose requests the builder has not yet taken. These are the youngest of the
-queue, and in the first disabled cycle the queue's write pointer is moved
-back over them, so a dropped request never holds the gate. A disabled ring
+queue, and in the first cycle after a run ends the queue's write pointer is
+moved back over any left, so a dropped request never holds the gate. A
+request withdrawn by a disable is never queued. A disabled ring
 reports the head of its queue while it holds a launch, and otherwise the
 later of ``start_ns`` and the system time plus ``lead_ns`` of the settings,
 from the second cycle after ``ctrl.enable`` falls. The sum and the compare

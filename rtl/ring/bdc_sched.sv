@@ -108,6 +108,8 @@ module bdc_sched #(
   logic            running;
   logic            cursor_start;
   logic            enable_q;
+  logic            stopping_q;
+  logic            stop_done;
   logic            summing_q;
   logic            search_go_q;
   logic [NS_W-1:0] first_ns_q;
@@ -140,6 +142,11 @@ module bdc_sched #(
       fast_ns_q <= '0;
       slow_multiple_q <= '0;
       lead_ns_q <= '0;
+    end else if (stopping_q) begin
+      // a new enable waits for the end of the stop
+      if (stop_done) begin
+        run_q <= RUN_IDLE;
+      end
     end else if (!enable_q) begin
       run_q <= RUN_IDLE;
       summing_q <= 1'b0;
@@ -199,7 +206,7 @@ module bdc_sched #(
     end
   end
 
-  assign running = enable_q && (run_q == RUN_START || run_q == RUN_ACTIVE);
+  assign running = (enable_q || stopping_q) && (run_q == RUN_START || run_q == RUN_ACTIVE);
   assign cursor_start = enable_q && run_q == RUN_START;
 
   // time steps
@@ -219,6 +226,12 @@ module bdc_sched #(
   logic               skipping_q;
   logic [EPOCH_W-1:0] skip_epoch_q;
   logic               skip_end;
+  logic               withdrawing_q;
+  logic               withdraw_end;
+  logic               cycle_end_next;
+  logic               request_withdrawn;
+  logic               request_empty;
+  logic               open_next;
   logic               anchor_start;
   logic [   NS_W-1:0] anchor_boundary_ns;
   logic [       15:0] anchor_position;
@@ -226,7 +239,7 @@ module bdc_sched #(
   logic               restart_pending;
   logic               open_q;
 
-  assign step_seen = epoch != epoch_q && enable_q && run_q != RUN_IDLE;
+  assign step_seen = epoch != epoch_q && enable_q && !stopping_q && run_q != RUN_IDLE;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,8 +368,8 @@ module bdc_sched #(
   logic               listing;
 
   assign restart_pending = restart_q;
-  assign walking = running && !stepping;
-  assign listing = walking || skipping_q;
+  assign walking = running && !stepping && !stopping_q;
+  assign listing = walking || skipping_q || withdrawing_q;
   assign cursor_restart = cursor_start || restart_q || (anchor_done && running);
   assign cursor_start_ns = anchor_done ? anchor_boundary_ns :
       (restart_q ? restart_ns_q : first_ns_q);
@@ -522,9 +535,11 @@ module bdc_sched #(
   // While the step cycle is recorded, the walk stops at the next boundary.
   assign select = listing && epoch == epoch_q && compare_valid_q && fast_valid && slow_valid &&
       next_free && !(closing && closed_pending_q) && !swap_fire && !restart_q &&
-      !(skipping_q && pick_fast && fast_boundary);
-  assign skip_end = skipping_q && (next_valid_q ? next_q.boundary :
-      (compare_valid_q && fast_valid && slow_valid && pick_fast && fast_boundary));
+      !((skipping_q || withdrawing_q) && pick_fast && fast_boundary);
+  assign cycle_end_next = next_valid_q ? next_q.boundary :
+      (compare_valid_q && fast_valid && slow_valid && pick_fast && fast_boundary);
+  assign skip_end = skipping_q && cycle_end_next;
+  assign withdraw_end = withdrawing_q && cycle_end_next;
   assign pop_fast = select && pick_fast;
   assign pop_slow = select && !pick_fast;
   assign fast_ready = pop_fast;
@@ -583,7 +598,7 @@ module bdc_sched #(
       // the first boundary of a run starts a slow cycle
       slow_position_q <= slow_multiple_q - 1'b1;
       cycle_q <= first_cycle_q;
-    end else if (stepping && !skipping_q) begin
+    end else if (stepping && !skipping_q && !withdrawing_q) begin
       next_valid_q <= 1'b0;
       if (anchor_done) begin
         slow_position_q <= (anchor_position == '0 ? slow_multiple_q : anchor_position) - 1'b1;
@@ -657,9 +672,9 @@ module bdc_sched #(
   // the frames of the step cycle go at once, whatever their lead point
   logic skip_fire;
 
-  assign skip_fire = running && skipping_q && next_valid_q && !next_q.boundary &&
-      (!fire_build || (pending_room && launch_room));
-  assign fire = skip_fire || (running && !stepping && epoch == epoch_q && lead_reached &&
+  assign skip_fire = running && (skipping_q || withdrawing_q) && next_valid_q &&
+      !next_q.boundary && (!fire_build || (pending_room && (stopping_q || launch_room)));
+  assign fire = skip_fire || (walking && epoch == epoch_q && lead_reached &&
       swap_allowed && (!fire_build || (pending_room && launch_room)));
 
   // transmit count and build request
@@ -682,21 +697,47 @@ module bdc_sched #(
       .push_epoch     (skipping_q ? skip_epoch_q : epoch),
       .push_bank      (fire_bank),
       .push_skip      (skipping_q),
+      .push_withdrawn (stopping_q),
       .room           (pending_room),
       .build_req_valid(build_req_valid),
       .build_req_ready(build_req_ready),
       .build_req      (build_req),
+      .build_req_withdrawn(request_withdrawn),
       .launch_unmapped(launch_unmapped),
-      .idle           (request_idle)
+      .idle           (request_idle),
+      .empty          (request_empty)
   );
+
+  // A disable ends the run only once the rest of the cycle in progress has
+  // been requested as withdrawn and taken by the builder. Each such frame
+  // then takes a tag and retires not launched, so no slot of the last
+  // cycle keeps the data of the cycle before.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopping_q <= 1'b0;
+      withdrawing_q <= 1'b0;
+    end else if (enable_q && !ctrl.enable && run_q == RUN_ACTIVE && !stopping_q) begin
+      stopping_q <= 1'b1;
+      withdrawing_q <= open_next && !stepping;
+    end else begin
+      if (withdraw_end) begin
+        withdrawing_q <= 1'b0;
+      end
+      if (stop_done) begin
+        stopping_q <= 1'b0;
+      end
+    end
+  end
+
+  assign stop_done = stopping_q && !withdrawing_q && !skipping_q && request_empty;
 
   // cycle events
 
   assign resolved_all = fired_count_q == resolved_count_q;
 
-  // A disable flushes the requests not yet taken by the builder, so the
-  // drain waits only for those it took. The cycle in progress then closes
-  // with the slow flag set, because its slow cycle ends with it.
+  // The run ends with every request taken by the builder, so the drain
+  // waits for their done pulses. The cycle in progress then closes with the
+  // slow flag set, because its slow cycle ends with it.
   logic [  CYCLE_W-1:0] open_cycle_q;
   logic                 open_bank_q;
   logic [DoneWidth-1:0] taken_count_q;
@@ -704,6 +745,7 @@ module bdc_sched #(
   logic                 drain_done;
 
   assign drain_done = taken_count_q == done_count_q;
+  assign open_next = !(select && closing) && (open_q || (fire && next_q.boundary));
 
   // the first cycle after a step follows the last one whose boundary was requested
   assign anchor_cycle = open_q ? cycle_q + 1'b1 : cycle_q;
@@ -781,6 +823,9 @@ module bdc_sched #(
           closed_pending_q <= 1'b0;
           cycle_closed_valid <= 1'b1;
           cycle_closed <= closed_event_q;
+          // the last cycle of a stopped run ends its slow cycle
+          cycle_closed.slow_boundary <= closed_event_q.slow_boundary ||
+              (stopping_q && closed_event_q.cycle == open_cycle_q);
         end
 
         if (fire && next_q.boundary) begin
@@ -863,11 +908,11 @@ module bdc_sched #(
       .lead_ns          (ctrl.lead_ns),
       .item_valid       (next_valid_q),
       .item_ns          (next_q.launch_ns),
-      .push             (fire && fire_build),
+      .push             (fire && fire_build && !stopping_q),
       .push_boundary    (next_q.boundary),
       .push_copies      (launch_copies),
       .launch_room      (launch_room),
-      .taken            (build_req_valid && build_req_ready),
+      .taken            (build_req_valid && build_req_ready && !request_withdrawn),
       .taken_copies     (build_req.copies),
       .next_launch_valid(next_launch_valid),
       .next_launch_ns   (next_launch_ns)

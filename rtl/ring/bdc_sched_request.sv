@@ -18,15 +18,20 @@ module bdc_sched_request #(
     input  logic                              push_bank,
     // a frame of the step cycle, dropped by the builder, needs no count
     input  logic                              push_skip,
+    // a frame withdrawn by a disable, which the builder retires unlaunched
+    input  logic                              push_withdrawn,
     output logic                              room,
     // build requests
     output logic                              build_req_valid,
     input  logic                              build_req_ready,
     output build_req_t                        build_req,
+    output logic                              build_req_withdrawn,
     // a launch without a valid count, which the builder retires unlaunched
     output logic                              launch_unmapped,
     // no conversion in flight
-    output logic                              idle
+    output logic                              idle,
+    // no request held
+    output logic                              empty
 );
 
   import bdc_pkg::*;
@@ -43,7 +48,13 @@ module bdc_sched_request #(
     logic [EPOCH_W-1:0] epoch;
     logic               bank;
     logic               skip;
+    logic               withdrawn;
   } pending_t;
+
+  typedef struct packed {
+    logic       withdrawn;
+    build_req_t request;
+  } request_t;
 
   logic       [                  3:0] converting_q;
 
@@ -53,7 +64,8 @@ module bdc_sched_request #(
   pending_t                           pending_out;
   logic       [PendingCountWidth-1:0] pending_count;
   logic                               request_in_ready;
-  build_req_t                         request_in;
+  request_t                           request_in;
+  request_t                           request_out;
   logic       [PendingCountWidth-1:0] request_count;
 
   assign room = 32'(pending_count) + 32'(request_count) < PendingDepth;
@@ -66,6 +78,7 @@ module bdc_sched_request #(
   assign pending_in.epoch = push_epoch;
   assign pending_in.bank = push_bank;
   assign pending_in.skip = push_skip;
+  assign pending_in.withdrawn = push_withdrawn;
 
   logic                                 count_req_valid;
   bdc_time_to_count_req_t               count_req;
@@ -135,19 +148,20 @@ module bdc_sched_request #(
 
   always_comb begin
     request_in = '0;
-    request_in.slot = pending_out.slot;
-    request_in.cycle = pending_out.cycle;
-    request_in.bank = pending_out.bank;
-    request_in.launch_ns = pending_out.launch_ns;
-    request_in.launch_count = count_rsp_count;
-    request_in.copies = pending_out.copies;
-    request_in.broken = pending_out.broken;
-    request_in.epoch = pending_out.epoch;
-    request_in.no_count = !count_rsp_ok && !pending_out.skip;
+    request_in.withdrawn = pending_out.withdrawn;
+    request_in.request.slot = pending_out.slot;
+    request_in.request.cycle = pending_out.cycle;
+    request_in.request.bank = pending_out.bank;
+    request_in.request.launch_ns = pending_out.launch_ns;
+    request_in.request.launch_count = count_rsp_count;
+    request_in.request.copies = pending_out.copies;
+    request_in.request.broken = pending_out.broken;
+    request_in.request.epoch = pending_out.epoch;
+    request_in.request.no_count = pending_out.withdrawn || (!count_rsp_ok && !pending_out.skip);
   end
 
   bdc_fifo #(
-      .data_t(build_req_t),
+      .data_t(request_t),
       .DEPTH (PendingDepth)
   ) u_requests (
       .clk      (clk),
@@ -158,17 +172,22 @@ module bdc_sched_request #(
       .in_data  (request_in),
       .out_valid(build_req_valid),
       .out_ready(build_req_ready),
-      .out_data (build_req),
+      .out_data (request_out),
       .count    (request_count)
   );
 
-  assign idle = converting_q == '0;
+  assign build_req = request_out.request;
+  assign build_req_withdrawn = request_out.withdrawn;
+
+  assign idle  = converting_q == '0;
+  assign empty = idle && pending_count == '0 && request_count == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       launch_unmapped <= 1'b0;
     end else begin
-      launch_unmapped <= count_rsp_valid && pending_valid && request_in.no_count;
+      launch_unmapped <= count_rsp_valid && pending_valid && !count_rsp_ok && !pending_out.skip &&
+          !pending_out.withdrawn;
     end
   end
 

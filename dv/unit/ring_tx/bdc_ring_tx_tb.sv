@@ -672,6 +672,11 @@ module bdc_ring_tx_tb;
   longint unmapped_reports;
   longint unmapped_errors;
   int     unmapped_keys        [string];
+  // After a disable the rest of the cycle in progress is requested without
+  // a count, behind the requests made before the disable.
+  int     withdrawn_keys       [string];
+  longint withdrawn_requests;
+  bit     withdraw_started;
 
   // transmit map one count behind now, no skew
   always @(posedge clk) begin
@@ -709,12 +714,16 @@ module bdc_ring_tx_tb;
     end else begin
       build_req_valid_q <= build_req_valid && !build_req_ready;
       disabled_q <= {disabled_q[0], !ctrl.enable};
-      if (disabled_q[1] && build_req_valid) fail("build request after the ring was disabled");
+      if (!disabled_q[1] && !old_run) withdraw_started = 1'b0;
+      if ((disabled_q[1] || old_run) && build_req_valid && !build_req.no_count && withdraw_started)
+        fail("build request with a count after a withdrawn one");
       if (build_req_valid && build_req_ready) taken_launches.push_back(longint'(build_req.launch_ns));
       if (build_req_valid && !build_req_valid_q) begin
         expected_request_t e;
         longint lead_point;
         longint slack;
+        bit     withdrawn;
+        withdrawn = 1'b0;
         if (expected_requests.size() == 0) begin
           fail("build request past the end of the expected schedule");
         end else begin
@@ -732,7 +741,15 @@ module bdc_ring_tx_tb;
                  ));
           lead_point = e.launch_ns - lead_ns;
           // a request without a count must have met the invalid map at its lead point
-          if (build_req.no_count) begin
+          if (build_req.no_count && (disabled_q[1] || old_run)) begin
+            withdrawn = 1'b1;
+            withdraw_started = 1'b1;
+            if (e.cycle != last_swap || e.slot == 0)
+              fail($sformatf("slot %0d of cycle %0d withdrawn, cycle %0d in progress", e.slot,
+                             e.cycle, last_swap));
+            withdrawn_keys[$sformatf("%0d.%0d", e.cycle, e.slot)] = 1;
+            withdrawn_requests++;
+          end else if (build_req.no_count) begin
             if (lead_point < map_invalid_start_ns - 100 || lead_point > map_invalid_end_ns + 100)
               fail($sformatf("request with its lead point %0d ns outside the invalid map has no count",
                              lead_point));
@@ -754,12 +771,14 @@ module bdc_ring_tx_tb;
             fail("build request bank, epoch or copies wrong");
           slack = longint'(now_ns) - lead_point;
           // a boundary waits for the build before it, which shares its lead window
-          if (slack < 0 || (slack > longint'(RequestSlackCycles) * 25 / 12 + 1 &&
+          if (!withdrawn && (slack < 0 || slack > longint'(RequestSlackCycles) * 25 / 12 + 1 &&
                             !(e.slot == 0 && lead_point - previous_request_lead < 2000) &&
                             longint'(now_ns) > timing_exempt_until))
             fail($sformatf("build request %0d ns after its lead point", slack));
-          if (slack > request_lead_slack_max) request_lead_slack_max = slack;
-          previous_request_lead = lead_point;
+          if (!withdrawn) begin
+            if (slack > request_lead_slack_max) request_lead_slack_max = slack;
+            previous_request_lead = lead_point;
+          end
           if (cycle_requests_seen.exists(e.cycle)) cycle_requests_seen[e.cycle]++;
           else cycle_requests_seen[e.cycle] = 1;
           if (e.cycle <= last_closed) fail("build request of a closed cycle");
@@ -770,10 +789,14 @@ module bdc_ring_tx_tb;
       if (cycle_closed_valid) begin
         automatic longint k = longint'(cycle_closed.cycle);
         if (k != last_closed + 1) fail($sformatf("cycle %0d closed after %0d", k, last_closed));
-        // a disable drops the requests not yet taken by the builder
+        // the cycle in progress at a disable closes with every frame requested
         if (disabled_q[1] || old_run) begin
           if (cycle_requests_seen.exists(k) && cycle_requests_seen[k] > expected_cycle_requests[k])
             fail($sformatf("cycle %0d closed after more requests than it has", k));
+          if (!cycle_requests_seen.exists(k) || cycle_requests_seen[k] != expected_cycle_requests[k])
+            fail($sformatf("cycle %0d closed at a disable with %0d of its %0d frames requested", k,
+                           cycle_requests_seen.exists(k) ? cycle_requests_seen[k] : 0,
+                           expected_cycle_requests[k]));
           if (k == last_swap && !cycle_closed.slow_boundary)
             fail("cycle in progress closed at a disable without the slow flag");
           if (k == last_swap) closed_at_disable++;
@@ -907,6 +930,11 @@ module bdc_ring_tx_tb;
           tag_records[t].count = expected_count(tag_req.launch_ns);
           tag_records[t].bank = tag_req.bank;
           tag_records[t].no_count = unmapped_keys.exists($sformatf("%0d.%0d", tag_req.cycle, tag_req.slot));
+          // a withdrawn key is taken once, as cycle numbers start again in the next run
+          if (withdrawn_keys.exists($sformatf("%0d.%0d", tag_req.cycle, tag_req.slot))) begin
+            tag_records[t].no_count = 1'b1;
+            withdrawn_keys.delete($sformatf("%0d.%0d", tag_req.cycle, tag_req.slot));
+          end
           bank_live[tag_req.bank]++;
         end
         tag_responses.push_back(r);
@@ -1512,6 +1540,8 @@ module bdc_ring_tx_tb;
     map_invalid_start_ns = 64'h3fff_ffff_ffff_ffff;
     map_invalid_end_ns = -1;
     unmapped_requests = 0;
+    withdrawn_requests = 0;
+    withdraw_started = 1'b0;
     unmapped_reports = 0;
     unmapped_errors = 0;
     old_run = 1'b0;
@@ -1852,8 +1882,9 @@ module bdc_ring_tx_tb;
              gate_opens, gate_closes, gate_near_open, gate_near_close, export_checks);
     $display("transmit reset: flushed %0d, aborted %0d, in reset %0d, cut %0d",
              flushed_tags.size(), aborted_reports, launches_in_reset_aborted, cut_frames);
-    $display("invalid map: %0d requests without a count, %0d copies reported not launched",
-             unmapped_requests, unmapped_reports);
+    $display("invalid map and disables: %0d and %0d requests without a count, %0d copies reported not launched",
+             unmapped_requests, withdrawn_requests, unmapped_reports);
+    if (errors == 0 && withdrawn_requests == 0) fail("no request withdrawn at a disable");
     $display("map moved one count: %0d copies in flight sent with the new count", shift_frames);
     $display("blocked port: %0d dropped by the builder (at most %0d ns after the deadline), %0d late in the MAC",
              block_builder_late, block_drop_latency_max, block_mac_late);

@@ -496,9 +496,11 @@ module bdc_sched_tb;
       if (build_req_valid && build_req_ready) begin
         done_due.push_back(cycle_count + 2 + random_below(8));
         bank_live[build_req.bank]++;
-        // a request of an old epoch is dropped by the builder and retires soon
-        live.push_back('{build_req.bank, (build_req.epoch == epoch ? longint'(build_req.launch_ns) :
-                                          longint'(now_ns)) + 2000 + random_below(60000)});
+        // a request of an old epoch or without a count is dropped by the
+        // builder and retires soon
+        live.push_back('{build_req.bank, (build_req.epoch == epoch && !build_req.no_count ?
+                                          longint'(build_req.launch_ns) : longint'(now_ns)) +
+                         2000 + random_below(60000)});
       end
       for (int i = 0; i < live.size(); i++) begin
         if (live[i].retire_ns <= longint'(now_ns)) begin
@@ -577,6 +579,27 @@ module bdc_sched_tb;
   longint  skips_checked;
   longint  last_boundary_ns;
 
+  // After a disable the rest of the cycle in progress is requested at once
+  // without a count, behind the requests made before it, and nothing later.
+  bit      stopping;
+  bit      withdrawn_started;
+  // requests made before the disable are taken within a few cycles of it
+  longint  disable_cycle;
+  longint  withdrawn_checked;
+  longint  last_closed_cycle;
+  bit      last_closed_slow;
+  longint  last_closed_at;
+  int      closed_done_left;
+
+  always @(posedge clk) begin
+    if (rst_n && cycle_closed_valid) begin
+      last_closed_cycle = longint'(cycle_closed.cycle);
+      last_closed_slow = cycle_closed.slow_boundary;
+      last_closed_at = cycle_count;
+      closed_done_left = done_due.size();
+    end
+  end
+
   always @(posedge clk) begin
     automatic longint step_cycle_end = last_boundary_ns + FastNs;
     if (rst_n && checking && build_req_valid && build_req_ready && build_req.slot == 0) begin
@@ -594,6 +617,26 @@ module bdc_sched_tb;
     end else if (rst_n && checking && build_req_valid && build_req_ready) begin
       automatic longint lead_point = longint'(build_req.launch_ns) - LeadNs;
       automatic longint slack = longint'(now_ns) - lead_point;
+      if (stopping) begin
+        if (build_req.no_count) begin
+          withdrawn_started = 1'b1;
+          withdrawn_checked++;
+          if (build_req.slot == 0) fail("boundary requested after a disable");
+          if (longint'(build_req.launch_ns) >= last_boundary_ns + FastNs)
+            fail($sformatf("slot %0d at %0d requested after a disable, past the cycle in progress",
+                           build_req.slot, build_req.launch_ns));
+          if (build_req.epoch != epoch) fail("withdrawn request with an old epoch");
+          // withdrawn requests go at once
+          slack = 0;
+        end else if (withdrawn_started) begin
+          fail("request with a count after a withdrawn one");
+        end else if (cycle_count > disable_cycle + 40) begin
+          fail($sformatf("slot %0d requested with a count %0d cycles after the disable",
+                         build_req.slot, cycle_count - disable_cycle));
+        end
+      end else if (build_req.no_count) begin
+        fail("request without a count while enabled");
+      end
       if (anchor_expected) begin
         automatic longint k;
         automatic longint position;
@@ -768,10 +811,35 @@ module bdc_sched_tb;
     anchor_expected = 1'b1;
   endtask
 
+  // Disabled a random time after a boundary request, so the cycle in
+  // progress mostly has frames left. Each of them must be requested, and
+  // the cycle must close after the done of the last.
   task automatic stop_ring();
+    automatic longint cycle_end;
+    automatic int left = 0;
+    automatic longint first_boundary = last_boundary_ns;
+    while (last_boundary_ns == first_boundary) @(posedge clk);
+    run_ns(random_below(32'(FastNs)));
+    @(negedge clk);
+    stopping = 1'b1;
+    withdrawn_started = 1'b0;
     ctrl.enable = 1'b0;
-    checking = 1'b0;
+    disable_cycle = cycle_count;
     run_ns(LeadNs + 70_000);
+    cycle_end = last_boundary_ns + FastNs;
+    foreach (expected[i]) if (expected_base + expected[i].offset < cycle_end) left++;
+    if (left != 0)
+      fail($sformatf("%0d frames of cycle %0d before %0d not requested after the disable", left,
+                     last_boundary_cycle, cycle_end));
+    // a cycle whose last frame was requested before the disable may have closed before it
+    if (last_closed_cycle != last_boundary_cycle ||
+        (last_closed_at > disable_cycle && !last_closed_slow))
+      fail($sformatf("cycle %0d closed last, slow flag %0b, after a disable in cycle %0d",
+                     last_closed_cycle, last_closed_slow, last_boundary_cycle));
+    if (closed_done_left != 0) fail("cycle closed at the disable before every request was done");
+    if (sched_draining) fail("scheduler still draining after the disable");
+    stopping = 1'b0;
+    checking = 1'b0;
   endtask
 
   initial begin
@@ -795,6 +863,13 @@ module bdc_sched_tb;
     epoch = '0;
     stale_requests = 0;
     anchors_seen = 0;
+    stopping = 1'b0;
+    withdrawn_started = 1'b0;
+    withdrawn_checked = 0;
+    last_closed_cycle = -1;
+    last_closed_slow = 1'b0;
+    last_closed_at = 0;
+    closed_done_left = 0;
     last_boundary_cycle = -1;
     order_cases = 0;
     busy_cycles_max = 0;
@@ -1066,6 +1141,8 @@ module bdc_sched_tb;
     $display("bdc_sched_tb: %0d steps with a launch kept from before, next launch checked %0d times",
              kept_steps, kept_checks);
     if (errors == 0 && kept_checks == 0) fail("no launch kept through a step checked");
+    $display("bdc_sched_tb: %0d requests withdrawn at a disable", withdrawn_checked);
+    if (errors == 0 && withdrawn_checked == 0) fail("no request withdrawn at a disable checked");
     $display("bdc_sched_tb: BUSY at most %0d cycles after a swap, %0d order cases over a copy",
              busy_cycles_max, order_cases);
     if (errors == 0) $display("PASS bdc_sched_tb seed %0d", seed);
