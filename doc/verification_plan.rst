@@ -942,7 +942,9 @@ Top-level tests
        ring 1 running: the first cycle after each enable the one the start
        rule of "Interface" (Ring settings and status) gives, every launch on
        the grid and against the model, and every cycle of each new run good
-     - passes under the four-state simulator on seed 1
+     - exists, known failing on seed 1 under the four-state simulator: the
+       last cycle of each run is flagged by the frames that the disable
+       leaves not launched
    * - ``top_dma_reenable``
      - the same disables and enables of ring 0 with the acyclic queue of both
        rings kept full: every acyclic frame checked as in ``top_dma_launch``,
@@ -951,7 +953,8 @@ Top-level tests
        every run
      - exists, known failing on seed 1 under the four-state simulator: two
        acyclic frames of ring 0 end 21 ns and 29 ns inside the guard band
-       before a cyclic launch
+       before a cyclic launch, and the last cycle of runs 1 and 2 is flagged
+       by the frames that the disable leaves not launched
    * - ``top_tx_restart``
      - transmit resets of 1 µs at 5 µs before a boundary of ring 0, 1.5 µs
        after one and across the launch of slot 2, on both rings, each frame
