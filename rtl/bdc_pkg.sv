@@ -1086,4 +1086,14 @@ package bdc_pkg;
     return difference[CYCLE_W-1];
   endfunction
 
+  // a frame of a cycle before the step cycle, built in the epoch just before
+  // the last step, is kept across it
+  function automatic logic kept_over_step(input logic step_keep,
+                                          input logic [EPOCH_W-1:0] step_epoch,
+                                          input logic [CYCLE_W-1:0] step_cycle,
+                                          input logic [EPOCH_W-1:0] epoch,
+                                          input logic [CYCLE_W-1:0] cycle);
+    return step_keep && epoch == step_epoch && before_step(cycle, step_cycle);
+  endfunction
+
 endpackage

@@ -571,7 +571,7 @@ module bdc_frame_builder #(
       late_low_q <= now_ns[31:0] >= deadline_low_q[31:0];
       epoch_late_q <= epoch;
       stale_q <= frame_q.epoch != epoch_late_q &&
-          !(step_keep && frame_q.epoch == step_epoch && before_step(frame_q.cycle, step_cycle));
+          !kept_over_step(step_keep, step_epoch, step_cycle, frame_q.epoch, frame_q.cycle);
       if (gen_state_q == GEN_IDLE) begin
         deadline_age_q <= '0;
         deadline_known_q <= 1'b0;

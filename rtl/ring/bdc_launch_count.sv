@@ -113,7 +113,7 @@ module bdc_launch_count #(
       stale_q <= 1'b0;
     end else begin
       stale_q <= in_valid && !taken && in.epoch != epoch_q &&
-          !(step_keep && in.epoch == step_epoch && before_step(in.cycle, step_cycle));
+          !kept_over_step(step_keep, step_epoch, step_cycle, in.epoch, in.cycle);
     end
   end
 

@@ -130,8 +130,8 @@ module bdc_tag_deadline_check #(
   // leaves that deadline late, never early, and a backward one is met here.
   logic kept;
 
-  assign kept = word_q.rec.kind == KIND_CYCLIC && step_keep && word_q.rec.epoch == step_epoch &&
-      word_q.rec.epoch != epoch && before_step(word_q.rec.cycle, step_cycle) &&
+  assign kept = word_q.rec.kind == KIND_CYCLIC && word_q.rec.epoch != epoch &&
+      kept_over_step(step_keep, step_epoch, step_cycle, word_q.rec.epoch, word_q.rec.cycle) &&
       (queue_q == TAG_QUEUE_W'(TAG_QUEUE_NORMAL) || queue_q == TAG_QUEUE_W'(TAG_QUEUE_BROKEN));
   assign refresh_queue = queue_q;
 
