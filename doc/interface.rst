@@ -1792,16 +1792,48 @@ that begins after the step, and a swap made before the step stands. The sync
 pulses follow the new time as given in Sync outputs.
 
 A frame of a cycle before the step cycle that has not reached its MAC at the
-step is launched at its boundary plus its offset in the new time, and its
-tag and cycle stay as they were. When that time has passed in the new time,
-or comes before the frame can reach its MAC (256 ns before it, plus up to
-0.31 µs after the step while the transmit time map is made valid again),
-the frame is not launched. It then retires with ``NOT_LAUNCHED`` and zero
-inputs and WKCs, logs ``ERR_BUILD_LATE`` or ``ERR_TX_LATE``, and its cycle is
-flagged as well. A frame that meets a second step before it reaches its MAC
-is not launched either. The launch deadline of a frame kept in this way
-falls due its timeout after its launch time in the new time, or later when a
-forward step moved that time earlier.
+step is kept, when the step keeps such frames. It is launched at its
+boundary plus its offset in the new time, and its tag and cycle stay as they
+were. Such a frame launches before the step cycle's boundary, so a step keeps
+these frames only when the first boundary after the step is not earlier than
+the step cycle's boundary. This is the case exactly when the build time of
+the cycle before the step cycle lies less than 1,024 ns after the first value
+of the new time. Every forward step, and every step back by less than
+``RING_FAST_CYCLE`` plus 1,024 ns, therefore keeps them. A step that keeps
+none leaves each of these frames not launched, so a kept frame never
+launches at or after a frame of a later cycle.
+
+A kept frame is launched when its launch time lies 566 ns or more after the
+first value of the new time. It is not launched when its launch time lies
+before that value plus 256 ns, because it can no longer reach its MAC 256 ns
+before its launch. Between 256 ns and 566 ns either can occur, because the
+transmit time map takes up to 0.31 µs after the step to become valid again.
+A kept frame that meets a second step before it reaches its MAC is not
+launched either.
+
+A frame of a cycle before the step cycle that is not launched retires with
+``NOT_LAUNCHED`` and zero inputs and WKCs, and its cycle is flagged as well.
+Its error code depends on where the frame is when it is dropped, at the step
+that drops it or, for a kept frame, when its launch time comes too close.
+It logs ``ERR_BUILD_LATE`` when the frame builder has not finished building
+it, and ``ERR_TX_LATE`` on each port that holds a copy of it when the build
+has finished. A frame whose build ends within 20 ns of that instant can log
+either.
+
+The launch deadline of a frame of a cycle before the step cycle that was
+built before the step, whether launched, at its MAC or kept, first falls due its
+timeout after its launch time in the old time. In the new time that instant
+lies at its launch time plus the step plus its timeout. If a copy has not
+returned by then, the step kept frames and no later step has been made, a
+new deadline is taken, its timeout after its launch time in the new time,
+and it is queued behind every launch deadline of the same mode then
+waiting. The frame is then handled as any frame whose launch deadline
+passes, at the later of the new deadline and the instant at which each
+deadline ahead of it has passed or its frame has retired. After a forward
+step the new deadline has already passed, so the frame is handled as soon as
+the deadlines ahead of it are cleared. After a step that kept no frame, after
+a later step, or when the deadline queue has no room for the new deadline,
+the frame is handled at its first deadline.
 
 ``RING_OUTPUT_COMMIT`` marks the output back bank for the next swap point of
 the ring, which is the build time of the next cycle. Without a commit the

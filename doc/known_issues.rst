@@ -740,21 +740,26 @@ Weaknesses
        A node within about 1 ppm of the main device does not average out its
        timestamp error (design review S7).
    * - Specification
-     - The paragraph of "Interface" (Ring settings and status) on frames
-       of a cycle before the step cycle leaves four points open, found by a
-       verifier's reading and not tested. A backward step longer than about
-       one fast cycle plus 1,024 ns can put a kept frame on the same count as
-       the same slot of a later cycle of the new grid, and after frames of
-       later cycles, so that it can pass as good although nodes may have
-       applied later outputs, and its cycle holds every later swap until it
-       retires. The kept frame's deadline after a forward step is not given
-       as an exact time. The band of launch times from 256 ns to 566 ns
-       after the step, in which either outcome can occur, is not stated as a
-       band, and the error code of a kept frame that is not launched (and of
-       one that meets a second step) is not told apart by where the frame
-       is. No test steps forward past a kept frame's offset, steps back by
-       more than a fast cycle over a kept frame, or steps twice before a
-       kept frame reaches its MAC.
+     - The rules of "Interface" (Ring settings and status) for frames of a
+       cycle before the step cycle are checked only in part. The
+       ``sched_table`` testbench checks the record of each step, whether it
+       keeps these frames, and that every launch it keeps lies before the new
+       boundary. No test checks the band
+       of launch times from 256 ns to 566 ns after the step, which rests on
+       the 0.31 µs that the transmit time map takes to become valid, the
+       error code of a kept frame that is not launched, or its launch
+       deadline. No top-level test steps forward past a kept frame's offset,
+       steps twice before a kept frame reaches its MAC, or steps back far
+       enough over a kept frame to keep nothing. A kept frame launched shortly
+       before the first boundary after the step can still be on the wire
+       when the first frame of the new grid is due, and what the transmit
+       mux then does with that frame has not been worked through. A kept
+       frame that loses a copy waits for its new deadline behind every
+       deadline queued before it, so it can be declared lost later than its
+       own timeout. A frame dropped on the transmit side logs
+       ``ERR_TX_LATE`` on each port that holds a copy, which while broken is
+       two records, against the one record per frame not launched that the
+       Error log states.
    * - Specification
      - The frames of the cycle in progress that clearing ``ENABLE`` leaves
        unlaunched ("Interface", Ring settings and status) are checked in the

@@ -176,15 +176,30 @@ a step or load. The scheduler registers ``epoch`` and, on a change seen while
 it runs, keeps ``now_ns`` of that cycle, the first value of the new time.
 Requests made before the step carry the old epoch. The scheduler records the
 step in ``step_epoch`` (the epoch before it), ``step_cycle`` (the cycle of
-the last boundary requested, which is the step cycle) and ``step_keep`` (the
-ring had a grid), one cycle after ``epoch`` changes. A request of the old
-epoch for a cycle before the step cycle is kept: the builder builds it, its
-launch queue converts its launch time in the new time, and the mux starts it
-at its decision point in the new time. The builder drops every other request
-of an old epoch that it still holds, and the mux drops those handed to it and
-not yet started. Both compare ``epoch`` one cycle late, to meet the record.
-A kept frame whose launch time has passed, or is too close, is dropped by the
-builder's deadline or reported late by the MAC.
+the last boundary requested, which is the step cycle) and ``step_keep``, one
+cycle after ``epoch`` changes. ``step_keep`` is set when the ring had a grid
+and the new boundary will not lie before the step cycle's (below). A request of the old
+epoch for a cycle before the step cycle is then kept: the builder builds it,
+its launch queue converts its launch time in the new time, and the mux starts
+it at its decision point in the new time. The builder, the launch count and
+the tracker's deadline check all judge this with ``kept_over_step`` of the
+package. The builder drops every other request of an old epoch that it still
+holds, and the mux drops those handed to it and not yet started. Both compare
+``epoch`` one cycle late, to meet the record. A kept frame whose launch time
+has passed, or is too close, is dropped by the builder's deadline or reported
+late by the MAC.
+
+A kept frame launches before the step cycle's boundary. The new boundary is
+the first grid point at or after the first value of the new time plus
+``lead_ns`` and 1,024 ns, so it lies at or after the step cycle's boundary
+exactly when the boundary before that one lies below this target. The
+scheduler records each boundary it requests, and two stages subtract the fast
+cycle, ``lead_ns`` and 1,024 ns from it (a negative floor keeps). Two cycles after
+the step it compares the time kept at the step with this floor, and one
+cycle later clears ``step_keep`` when the time is not above it. Until then
+``step_keep`` stands, which is harmless because the launch count has no count
+for a frame of an old epoch in the first eight cycles of a new one, and the
+search of the new boundary waits for the decision.
 
 The cycle still open at the step (between the request of its boundary and
 the choice of the next) is then recorded. The merge goes on taking the items
@@ -199,7 +214,9 @@ cursors are stopped and emptied, the item waiting for its lead point is
 dropped, and the launches of the step cycle, the youngest of each launch
 queue, are taken out of it. The launches of earlier cycles stay, because
 those frames launch in the new time and the acyclic gate must not release a
-frame into them.
+frame into them. When ``step_keep`` is clear, every launch of the queue is
+taken out, because none of those frames is launched and a launch left in
+the queue would hold the gate's next launch past the new grid's first.
 
 ``bdc_sched_anchor`` then finds the new boundary. It adds ``lead_ns`` and a
 margin of 1,024 ns to the time kept at the step, subtracts ``start_ns``,
@@ -314,7 +331,7 @@ Port                         Dir    Use
 ``broken``, ``epoch``        in     recorded in each build request, and a new
                                     ``epoch`` starts a search for the boundary
 ``step_*``                   out    the last step: epoch before it, step cycle,
-                                    and whether the ring had a grid
+                                    and whether it keeps the earlier cycles
 ``table_req_*``              in     register access, valid/ready, ``bdc_table_req_t``
 ``table_rsp_*``              out    register read data, one cycle after the
                                     transfer, no ready
@@ -617,11 +634,17 @@ next cycle number, and that every later request follows the schedule of the
 new grid, the rest of the slow cycle with its fast slots alone. The requests
 of the old epoch after a step must be, in order, the launches that the model
 still expected at the step, and every one of them up to the end of the step
-cycle must come before the first request of the new epoch. Two backward
-steps are then taken just after the lead point of a boundary while a launch
-of the cycle before is still ahead, and after every step the next launch that
-the scheduler gives the acyclic gate for P must be no later than the first
-launch of a cycle before the step cycle still ahead in the new time. Last, it
+cycle must come before the first request of the new epoch. Eight backward
+steps (-400, -1,000, -1,020, -1,023, -1,030 and -120,000 ns, and two placed
+12 ns either side of the rule of Time steps) are then taken just after the
+lead point of a boundary while a launch of the cycle before is still ahead.
+After every step the testbench checks ``step_epoch`` and ``step_cycle``, and
+``step_keep`` against that rule, and that every launch of a cycle
+before the step cycle still ahead in the new time lies before the model's new
+boundary when ``step_keep`` is set. The next launch that the scheduler gives
+the acyclic gate for P must be no later than the first kept launch still
+ahead, and from the first request of the new grid until its launch, no later
+than that launch. Last, it
 enables the ring again long after ``start_ns`` and checks that the first
 request is slot 0 at the first slow boundary whose lead point follows the
 enable, numbered by its grid index.

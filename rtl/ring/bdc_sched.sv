@@ -236,6 +236,8 @@ module bdc_sched #(
   logic [   NS_W-1:0] anchor_boundary_ns;
   logic [       15:0] anchor_position;
   logic               stepping;
+  // cycles left before the step's record is final
+  logic [        1:0] keep_wait_q;
   logic               restart_pending;
   logic               open_q;
 
@@ -267,7 +269,7 @@ module bdc_sched #(
   end
 
   assign anchor_start = step_request_q && running && run_q == RUN_ACTIVE && !anchor_busy &&
-      !restart_pending && !skipping_q;
+      !restart_pending && !skipping_q && keep_wait_q == '0;
   assign stepping = step_request_q || anchor_busy || anchor_done;
 
   bdc_sched_anchor u_anchor (
@@ -846,15 +848,71 @@ module bdc_sched #(
 
   // The step cycle is the cycle of the last boundary requested, open or
   // closed. A step seen while the ring has no grid keeps nothing.
+  //
+  // A kept frame launches before the step cycle's boundary. The first
+  // boundary after the step is the first grid point at or after the new time
+  // plus the lead and StepMarginNs, so it lies at or after the step cycle's
+  // boundary exactly when the boundary before that one lies below this
+  // target. Otherwise a kept frame could launch after frames of the new
+  // grid, and the step keeps nothing. The floor below follows the boundary
+  // of the step cycle two cycles late, so the test is made two cycles after
+  // the step, and step_keep stands provisionally until then. No kept frame
+  // can reach its mux in that time, because the launch count has no count
+  // for a frame of an old epoch in the first eight cycles of a new one.
+  logic [  NS_W-1:0] open_boundary_ns_q;
+  logic [      32:0] reach_q;
+  logic [      32:0] floor_low_q;
+  logic [      31:0] floor_boundary_high_q;
+  logic [  NS_W-1:0] floor_q;
+  logic              floor_under_q;
+  logic [  NS_W-1:0] step_new_ns_q;
+  logic              step_far_q;
+  logic [      32:0] floor_high;
+
+  assign floor_high = {1'b0, floor_boundary_high_q} - 33'(reach_q[32]) - 33'(floor_low_q[32]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_boundary_ns_q <= '0;
+      reach_q <= '0;
+      floor_low_q <= '0;
+      floor_boundary_high_q <= '0;
+      floor_q <= '0;
+      floor_under_q <= 1'b1;
+    end else begin
+      if (fire && next_q.boundary) begin
+        open_boundary_ns_q <= next_q.launch_ns;
+      end
+      reach_q <= {1'b0, fast_ns_q} + {1'b0, lead_ns_q} + {1'b0, StepMarginNs};
+      floor_low_q <= {1'b0, open_boundary_ns_q[31:0]} - {1'b0, reach_q[31:0]};
+      floor_boundary_high_q <= open_boundary_ns_q[NS_W-1:32];
+      floor_q <= {floor_high[31:0], floor_low_q[31:0]};
+      floor_under_q <= floor_high[32];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_keep <= 1'b0;
       step_epoch <= '0;
       step_cycle <= '0;
+      step_new_ns_q <= '0;
+      keep_wait_q <= '0;
+      step_far_q <= 1'b0;
     end else if (epoch != epoch_q) begin
       step_keep <= running && run_q == RUN_ACTIVE;
       step_epoch <= epoch_q;
       step_cycle <= open_cycle_q;
+      step_new_ns_q <= now_ns;
+      keep_wait_q <= 2'd3;
+    end else if (keep_wait_q != '0) begin
+      keep_wait_q <= keep_wait_q - 1'b1;
+      if (keep_wait_q == 2'd2) begin
+        step_far_q <= !floor_under_q && step_new_ns_q <= floor_q;
+      end
+      if (keep_wait_q == 2'd1 && step_far_q) begin
+        step_keep <= 1'b0;
+      end
     end
   end
 
@@ -902,6 +960,7 @@ module bdc_sched #(
       .running          (running),
       .flush_edge       (flush_edge),
       .anchor_start     (anchor_start),
+      .step_keep        (step_keep),
       .hold             (stepping),
       .now_ns           (now_ns),
       .start_ns         (ctrl.start_ns),

@@ -9,6 +9,8 @@ module bdc_sched_gate #(
     input  logic                       running,
     input  logic                       flush_edge,
     input  logic                       anchor_start,
+    // the last step keeps the frames of cycles before its step cycle
+    input  logic                       step_keep,
     // a step is being handled, and no launch is known
     input  logic                       hold,
     input  logic [  bdc_pkg::NS_W-1:0] now_ns,
@@ -103,7 +105,8 @@ module bdc_sched_gate #(
   logic [COPIES-1:0] leaving;
 
   // A step drops the launches of the step cycle, which are the youngest,
-  // and keeps those of earlier cycles, which still launch in the new time.
+  // and keeps those of earlier cycles, which still launch in the new time,
+  // unless it keeps no frame at all.
   logic [LaunchCountWidth-1:0] cycle_pushes_q[COPIES];
   logic [LaunchCountWidth-1:0] step_drop    [COPIES];
 
@@ -155,7 +158,8 @@ module bdc_sched_gate #(
         .push_ready(launch_queue_ready[c]),
         .push_ns   (item_ns),
         .drop      (flush_edge || anchor_start),
-        .drop_count(anchor_start ? step_drop[c] : untaken_q[c]),
+        .drop_count(!anchor_start ? untaken_q[c] : step_keep ? step_drop[c] :
+                    launch_queue_count[c]),
         .head_valid(launch_queue_valid[c]),
         .pop       (launch_queue_pop[c]),
         .head_ns   (launch_queue_head[c]),

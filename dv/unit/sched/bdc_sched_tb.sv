@@ -80,6 +80,9 @@ module bdc_sched_tb;
   logic                               launch_unmapped;
   logic                               sched_draining;
   logic               [EPOCH_W-1:0]   epoch;
+  logic                               step_keep;
+  logic               [EPOCH_W-1:0]   step_epoch;
+  logic               [CYCLE_W-1:0]   step_cycle;
   logic               [        1:0]   bank_idle;
   logic                               table_bank;
   logic                               table_busy;
@@ -100,9 +103,9 @@ module bdc_sched_tb;
       .launch_copies     (2'b01),
       .broken            (1'b0),
       .epoch             (epoch),
-      .step_keep         (),
-      .step_epoch        (),
-      .step_cycle        (),
+      .step_keep         (step_keep),
+      .step_epoch        (step_epoch),
+      .step_cycle        (step_cycle),
       .table_req_valid   (table_req_valid),
       .table_req_ready   (table_req_ready),
       .table_req         (table_req),
@@ -578,6 +581,8 @@ module bdc_sched_tb;
   int      skip_index;
   longint  skips_checked;
   longint  last_boundary_ns;
+  longint  new_grid_first_ns;
+  longint  new_grid_checks;
 
   // After a disable the rest of the cycle in progress is requested at once
   // without a count, behind the requests made before it, and nothing later.
@@ -644,6 +649,7 @@ module bdc_sched_tb;
         automatic int left = 0;
         anchor_expected = 1'b0;
         anchors_seen++;
+        new_grid_first_ns = longint'(build_req.launch_ns);
         // every slot of the step cycle has been requested before the new boundary
         foreach (skip_launch[i]) if (i >= skip_index && skip_launch[i] < step_cycle_end) left++;
         if (left != 0)
@@ -750,6 +756,29 @@ module bdc_sched_tb;
   longint kept_next_ns;
   longint kept_steps;
   longint kept_checks;
+  // Frames are kept only when the build time of the cycle before the step
+  // cycle lies less than 1,024 ns after the new time, so that the first
+  // boundary after the step is not before the step cycle's own.
+  longint keep_checks;
+  longint keep_refused;
+  longint keep_order_checks;
+
+  // Once the first request of the new grid is made, no launch of the old
+  // epoch may be given to the gate as the next one behind it.
+  always @(posedge clk) begin
+    if (rst_n && checking && new_grid_first_ns != 0) begin
+      if (longint'(now_ns) + 16 >= new_grid_first_ns) begin
+        new_grid_first_ns = 0;
+      end else if (next_launch_valid[0]) begin
+        new_grid_checks++;
+        if (longint'(next_launch_ns[0]) > new_grid_first_ns) begin
+          fail($sformatf("next launch %0d given to the gate, the first of the new grid at %0d",
+                         next_launch_ns[0], new_grid_first_ns));
+          new_grid_first_ns = 0;
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || !checking) begin
@@ -776,6 +805,8 @@ module bdc_sched_tb;
   // gives a new epoch with them.
   task automatic time_step(longint delta_ns);
     longint t_new;
+    longint step_boundary_cycle;
+    bit keep_expected;
     longint target;
     longint k;
     @(negedge clk);
@@ -787,15 +818,11 @@ module bdc_sched_tb;
     foreach (live[i]) live[i].retire_ns += delta_ns;
     @(negedge clk);
     t_new = longint'(now_ns);
-    kept_next_ns = 0;
-    foreach (taken_launches[i]) begin
-      if (taken_launches[i].epoch == epoch - 1'b1 && taken_launches[i].cycle < last_boundary_cycle &&
-          taken_launches[i].on_p && taken_launches[i].launch_ns > t_new + 600 &&
-          taken_launches[i].launch_ns > t_new - delta_ns &&
-          (kept_next_ns == 0 || taken_launches[i].launch_ns < kept_next_ns))
-        kept_next_ns = taken_launches[i].launch_ns;
-    end
-    if (kept_next_ns != 0) kept_steps++;
+    anchor_limit_ns = t_new + 1024;
+    target = anchor_limit_ns + LeadNs;
+    k = target <= start_ns ? 0 : (target - start_ns + FastNs - 1) / FastNs;
+    anchor_ns = start_ns + k * FastNs;
+
     skip_launch.delete();
     skip_slot.delete();
     skip_index = 0;
@@ -803,23 +830,59 @@ module bdc_sched_tb;
       skip_launch.push_back(expected_base + expected[i].offset);
       skip_slot.push_back(expected[i].slot);
     end
-    anchor_limit_ns = t_new + 1024;
-    target = anchor_limit_ns + LeadNs;
-    k = target <= start_ns ? 0 : (target - start_ns + FastNs - 1) / FastNs;
-    anchor_ns = start_ns + k * FastNs;
     expected.delete();
     anchor_expected = 1'b1;
+    step_boundary_cycle = last_boundary_cycle;
+    keep_expected = last_boundary_ns - FastNs - LeadNs < t_new + 1024;
+
+    // the record of the step, then the order of every launch it keeps
+    repeat (6) @(negedge clk);
+    keep_checks++;
+    if (step_epoch != EPOCH_W'(epoch - 1'b1))
+      fail($sformatf("step epoch %0d, expected %0d", step_epoch, EPOCH_W'(epoch - 1'b1)));
+    if (longint'(step_cycle) != step_boundary_cycle)
+      fail($sformatf("step cycle %0d, expected %0d", step_cycle, step_boundary_cycle));
+    if (step_keep != keep_expected)
+      fail($sformatf("step of %0d ns %s the frames before the step cycle", delta_ns,
+                     step_keep ? "keeps" : "does not keep"));
+    if (!step_keep) keep_refused++;
+    kept_next_ns = 0;
+    foreach (taken_launches[i]) begin
+      if (step_keep && taken_launches[i].epoch == epoch - 1'b1 &&
+          taken_launches[i].cycle < step_boundary_cycle && taken_launches[i].launch_ns > t_new) begin
+        keep_order_checks++;
+        if (taken_launches[i].launch_ns >= anchor_ns)
+          fail($sformatf("launch at %0d kept through a step of %0d ns, first boundary after it %0d",
+                         taken_launches[i].launch_ns, delta_ns, anchor_ns));
+      end
+      if (step_keep && taken_launches[i].epoch == epoch - 1'b1 &&
+          taken_launches[i].cycle < step_boundary_cycle &&
+          taken_launches[i].on_p && taken_launches[i].launch_ns > t_new + 600 &&
+          taken_launches[i].launch_ns > t_new - delta_ns &&
+          (kept_next_ns == 0 || taken_launches[i].launch_ns < kept_next_ns))
+        kept_next_ns = taken_launches[i].launch_ns;
+    end
+    if (kept_next_ns != 0) kept_steps++;
   endtask
 
-  // Disabled a random time after a boundary request, so the cycle in
-  // progress mostly has frames left. Each of them must be requested, and
+  // Disabled a random time after a boundary request and before the last
+  // lead point of its cycle, so the cycle in progress has frames left. Each of them must be requested, and
   // the cycle must close after the done of the last.
   task automatic stop_ring();
     automatic longint cycle_end;
     automatic int left = 0;
     automatic longint first_boundary = last_boundary_ns;
+    automatic longint latest_lead = 0;
     while (last_boundary_ns == first_boundary) @(posedge clk);
-    run_ns(random_below(32'(FastNs)));
+    // before the last lead point of the cycle, so that a frame is left
+    foreach (expected[i]) begin
+      if (expected_base + expected[i].offset < last_boundary_ns + FastNs &&
+          expected_base + expected[i].offset - LeadNs > latest_lead)
+        latest_lead = expected_base + expected[i].offset - LeadNs;
+    end
+    if (latest_lead > longint'(now_ns) + 100)
+      run_ns(random_below(32'(latest_lead - longint'(now_ns) - 100)));
+    else run_ns(random_below(32'(FastNs)));
     @(negedge clk);
     stopping = 1'b1;
     withdrawn_started = 1'b0;
@@ -863,6 +926,11 @@ module bdc_sched_tb;
     epoch = '0;
     stale_requests = 0;
     anchors_seen = 0;
+    keep_checks = 0;
+    keep_refused = 0;
+    new_grid_first_ns = 0;
+    new_grid_checks = 0;
+    keep_order_checks = 0;
     stopping = 1'b0;
     withdrawn_started = 1'b0;
     withdrawn_checked = 0;
@@ -1086,8 +1154,12 @@ module bdc_sched_tb;
       end
     end
     // backward steps taken after the next boundary's lead point while a
-    // launch of the cycle before is still ahead, which keeps that launch
-    for (int i = 0; i < 2; i++) begin
+    // launch of the cycle before is still ahead: the short ones keep that
+    // launch, the long one would put it after the first boundary of the new
+    // grid and keeps nothing, and two are placed 12 ns either side of the
+    // rule (1 and 2 below)
+    for (int i = 0; i < 8; i++) begin
+      automatic longint back_steps[8] = '{-400, -1_000, -1_020, -1_023, -1_030, 1, 2, -120_000};
       automatic bit found = 1'b0;
       automatic longint give_up = longint'(now_ns) + 20 * SlowMultiple * FastNs;
       while (!found && longint'(now_ns) < give_up) begin
@@ -1099,7 +1171,10 @@ module bdc_sched_tb;
         end
       end
       if (!found) fail("no launch found ahead after the next boundary's lead point");
-      time_step(-5_000 - 1_000 * i);
+      if (back_steps[i] > 0)
+        back_steps[i] = last_boundary_ns - FastNs - LeadNs - 1024 - longint'(now_ns) +
+            (back_steps[i] == 1 ? 12 : -12);
+      time_step(back_steps[i]);
       run_ns(SlowMultiple * FastNs + 3 * FastNs);
     end
     stop_ring();
@@ -1141,6 +1216,12 @@ module bdc_sched_tb;
     $display("bdc_sched_tb: %0d steps with a launch kept from before, next launch checked %0d times",
              kept_steps, kept_checks);
     if (errors == 0 && kept_checks == 0) fail("no launch kept through a step checked");
+    $display("bdc_sched_tb: %0d step records checked, %0d keeping nothing, %0d kept launches ordered",
+             keep_checks, keep_refused, keep_order_checks);
+    $display("bdc_sched_tb: next launch checked %0d times against the first of a new grid",
+             new_grid_checks);
+    if (errors == 0 && (keep_refused == 0 || keep_order_checks == 0 || new_grid_checks == 0))
+      fail("no step keeping nothing, or no kept launch ordered");
     $display("bdc_sched_tb: %0d requests withdrawn at a disable", withdrawn_checked);
     if (errors == 0 && withdrawn_checked == 0) fail("no request withdrawn at a disable checked");
     $display("bdc_sched_tb: BUSY at most %0d cycles after a swap, %0d order cases over a copy",
