@@ -177,8 +177,9 @@ it runs, keeps ``now_ns`` of that cycle, the first value of the new time.
 Requests made before the step carry the old epoch. The scheduler records the
 step in ``step_epoch`` (the epoch before it), ``step_cycle`` (the cycle of
 the last boundary requested, which is the step cycle) and ``step_keep``, one
-cycle after ``epoch`` changes. ``step_keep`` is set when the ring had a grid
-and the new boundary will not lie before the step cycle's (below). A request of the old
+cycle after ``epoch`` changes. ``step_keep`` is set then when the ring had a
+grid, and cleared three cycles later when the new boundary would lie before
+the step cycle's own (below). A request of the old
 epoch for a cycle before the step cycle is then kept: the builder builds it,
 its launch queue converts its launch time in the new time, and the mux starts
 it at its decision point in the new time. The builder, the launch count and
