@@ -177,14 +177,14 @@ as passing once they pass.
        refusals while the ring drains. An acyclic frame of ring 0 ends 21 ns
        inside the guard band before the cyclic launch at 2,037.0 µs (the
        sixth enable is at 1,980.3 µs). The gate's next launch at that point
-       has not been traced. Runs 1 and 2 of ring 0 also end with one flagged
-       cycle each, the cycle in progress at the disable, whose frames after
+       has not been traced. Under both simulators, runs 1 and 2 of ring 0
+       also end with one flagged cycle each, the cycle in progress at the disable, whose frames after
        the write retire ``NOT_LAUNCHED`` as "Interface" (Ring settings and
        status) states. The test still expects every cycle of a run to be
        good.
    * - ``top_reenable``
-     - Fails on seed 1 under the four-state simulator with 7 failures in
-       1,005 checks. Ring 0 is disabled after slot 0 of a cycle, so every
+     - Fails on seed 1 with 7 failures in 1,005 checks under the four-state
+       simulator and 8 under Verilator. Ring 0 is disabled after slot 0 of a cycle, so every
        one of its runs ends with one flagged cycle, the cycle in progress at
        the disable, whose frames after the write retire ``NOT_LAUNCHED`` as
        "Interface" (Ring settings and status) states. The test still expects
