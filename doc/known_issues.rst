@@ -759,7 +759,10 @@ Weaknesses
        own timeout. A frame dropped on the transmit side logs
        ``ERR_TX_LATE`` on each port that holds a copy, which while broken is
        two records, against the one record per frame not launched that the
-       Error log states.
+       Error log states. The scheduler decides whether a step keeps these
+       frames three cycles after it and sets ``step_keep`` until then, so a
+       frame whose first launch deadline falls due in those cycles is given
+       a new deadline even when the step keeps nothing.
    * - Specification
      - The frames of the cycle in progress that clearing ``ENABLE`` leaves
        unlaunched ("Interface", Ring settings and status) are checked in the
