@@ -177,7 +177,18 @@ as passing once they pass.
        refusals while the ring drains. Two acyclic frames of ring 0 end
        29 ns and 13 ns inside the guard band before the cyclic launches at
        2,037.0 µs and 2,067.0 µs (the sixth enable is at 1,980.3 µs). The
-       gate's next launch at those points has not been traced.
+       gate's next launch at those points has not been traced. Under both simulators, runs 1 and 2 of ring 0
+       also end with one flagged cycle each, the cycle in progress at the disable, whose frames after
+       the write retire ``NOT_LAUNCHED`` as "Interface" (Ring settings and
+       status) states. The test still expects every cycle of a run to be
+       good.
+   * - ``top_reenable``
+     - Fails on seed 1 with 7 failures in 1,005 checks under the four-state
+       simulator and 8 under Verilator. Ring 0 is disabled after slot 0 of a cycle, so every
+       one of its runs ends with one flagged cycle, the cycle in progress at
+       the disable, whose frames after the write retire ``NOT_LAUNCHED`` as
+       "Interface" (Ring settings and status) states. The test still expects
+       every cycle of a run to be good.
    * - ``top_heal_break_near``
      - Fails on seed 1 under the four-state simulator, with 16 latch rounds
        and the receive latency programmed. After the second healing the
@@ -731,36 +742,43 @@ Weaknesses
        A node within about 1 ppm of the main device does not average out its
        timestamp error (design review S7).
    * - Specification
-     - The paragraph of "Interface" (Ring settings and status) on frames
-       of a cycle before the step cycle leaves four points open, found by a
-       verifier's reading and not tested. A backward step longer than about
-       one fast cycle plus 1,024 ns can put a kept frame on the same count as
-       the same slot of a later cycle of the new grid, and after frames of
-       later cycles, so that it can pass as good although nodes may have
-       applied later outputs, and its cycle holds every later swap until it
-       retires. The kept frame's deadline after a forward step is not given
-       as an exact time. The band of launch times from 256 ns to 566 ns
-       after the step, in which either outcome can occur, is not stated as a
-       band, and the error code of a kept frame that is not launched (and of
-       one that meets a second step) is not told apart by where the frame
-       is. No test steps forward past a kept frame's offset, steps back by
-       more than a fast cycle over a kept frame, or steps twice before a
-       kept frame reaches its MAC.
+     - The rules of "Interface" (Ring settings and status) for frames of a
+       cycle before the step cycle are checked only in part. The
+       ``sched_table`` testbench checks the record of each step, whether it
+       keeps these frames, and that every launch it keeps lies before the new
+       boundary. No test checks the band
+       of launch times from 256 ns to 566 ns after the step, which rests on
+       the 0.31 µs that the transmit time map takes to become valid, the
+       error code of a kept frame that is not launched, or its launch
+       deadline. No top-level test steps forward past a kept frame's offset,
+       steps twice before a kept frame reaches its MAC, or steps back far
+       enough over a kept frame to keep nothing. A kept frame launched shortly
+       before the first boundary after the step can still be on the wire
+       when the first frame of the new grid is due, and what the transmit
+       mux then does with that frame has not been worked through. A kept
+       frame that loses a copy waits for its new deadline behind every
+       deadline queued before it, so it can be declared lost later than its
+       own timeout. A frame dropped on the transmit side logs
+       ``ERR_TX_LATE`` on each port that holds a copy, which while broken is
+       two records, against the one record per frame not launched that the
+       Error log states. The scheduler decides whether a step keeps these
+       frames three cycles after it and sets ``step_keep`` until then, so a
+       frame whose first launch deadline falls due in those cycles is given
+       a new deadline even when the step keeps nothing.
    * - Specification
-     - Clearing ``ENABLE`` stops the scheduler at once, so the frames of the
-       cycle in progress whose build time has not come take no tag, while the
-       cycle still completes and swaps. Their status words and inputs keep
-       those of the cycle before, so the last image holds data of two cycles
-       as good: slot 2 of the last cycle read 0x00000302 (``RETURNED_S``,
-       ``HOP`` 6) with input byte 1320 at 01 in a run of
-       ``top_d15_return_bound`` on seed 1, where the reference model expects
-       ``NOT_LAUNCHED`` and zero inputs. "Interface" (Ring settings and
-       status) does not yet say what such a slot holds. A mend that retires
-       these frames ``NOT_LAUNCHED`` passes the scheduler's unit tests but
-       flags the cycle in progress, which ``top_dma_reenable`` does not
-       allow for, so it is not in the design. The top-level tests clear
-       ``ENABLE`` after the last build time of the last cycle they check, so
-       no top-level test covers the case.
+     - The frames of the cycle in progress that clearing ``ENABLE`` leaves
+       unlaunched ("Interface", Ring settings and status) are checked in the
+       ``sched_table`` and ``ring_tx`` unit testbenches, which see each of
+       them requested without a count and, in ``ring_tx``, retired as not
+       launched by a testbench tracker. No top-level test clears ``ENABLE``
+       on purpose between two build times of a cycle it checks, so the
+       status words, zero inputs and ``RING_NOT_LAUNCHED`` count of these
+       frames are not checked through the tracker and the return processor,
+       and the 10 ns window around the write is not measured. The stop
+       helpers of the redundancy tests and of ``run_rings`` write the
+       disable a fixed 1.5 µs before the next build time, so a table with a
+       slot whose build time falls in that last 1.5 µs leaves a frame that
+       their scoreboards do not expect to be not launched.
        The sync and latch gaps noted in "Sync and latch" are not yet carried
        into "Interface". The register header check (``make lint``) covers the
        group tables, causes and error codes, not the statistics, slot,
