@@ -105,12 +105,6 @@ as passing once they pass.
 
    * - Test
      - Reason
-   * - ``top_heal_reset_start``
-     - Fails on seed 1 under the four-state simulator with one failure in
-       41,077 checks: at 52.80 ms, after the core reset in the healing, the
-       fresh measurement and the new break, ring 0 reads ``RED_STATUS``
-       0x00030000 where the test expects broken with a position. Not
-       traced.
    * - ``top_break_reversed``
      - Fails on seed 1 under the four-state simulator with one failure in
        56,842 checks. After the break while reversed, node 1's ``DELAY`` is
@@ -672,7 +666,7 @@ Weaknesses
        reversed mode and a break while reversed) and
        ``top_heal_reset_start`` (a fresh ``START`` and a healing after a core
        reset in a healing) need two DC measurements of 2^24 ns each and
-       were not run to their end (see Failing tests). ``top_break_sources``
+       run under the four-state simulator only. ``top_break_sources``
        takes a node that adds nothing to the WKC of a complete copy as no
        break event, because "Architecture" (Detection) names only the
        shortfall of a partial copy.

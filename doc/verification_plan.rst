@@ -909,9 +909,14 @@ Top-level tests
        from P with a new offset and nodes 1 to 3 their registers unchanged
        (Expectations after a healing), no cycle may be lost from the repair
        on, and ``RED_BREAKS`` and ``RED_HEALS`` must each count one more
-       than after the restart
-     - exists, four-state simulator only; not yet run to its end (see
-       "Known issues")
+       than after the restart. A break that the reset test left is ended by
+       the enable of the restart and counts in neither ("Interface",
+       Redundancy), so the ring must end in normal mode even where
+       ``RED_BREAKS`` stays above ``RED_HEALS``
+     - exists, four-state simulator only; passes on seed 1
+       (``make test TEST=top_heal_reset_start``), node 4's ``DELAY``
+       0.478 ns from its true path and its time 7.4 ns from the main
+       device's at its release
    * - ``top_step``
      - both rings of four nodes, three slots each, with sixteen software
        steps of +12,345 ns, −20,000 ns and ±120,000 ns (three fast cycles of
@@ -1159,9 +1164,9 @@ the measured ring to 12 ns before its first measurement, as software
 calibrates it. The block stamps the receive edge after the one that samples
 the SFD ("Interface", GMII receive), which is 8 ns later, and in the PHY
 model that sampling edge comes 0 to 8 ns after the arrival, 4 ns on average.
-``top_heal_reset_start`` does not set the latency again after its core
-reset, so its measurement after the reset runs uncalibrated. Each node falls
-into one of three cases.
+The core reset returns the latency to its reset value, so
+``top_heal_reset_start`` sets it again before its measurement after the
+reset. Each node falls into one of three cases.
 
 .. list-table::
    :header-rows: 1
@@ -1235,8 +1240,8 @@ third row after a completed healing measurement to reversed mode and the
 last row after its break while reversed, and ``top_heal_reset_start`` the
 first row after a fresh measurement that follows a core reset. On seed 1 under the
 four-state simulator, with 16 rounds where the test sets them and the
-receive latency programmed, ``top_heal_reversed`` and ``top_heal_break_far``
-pass these checks, ``top_heal_break_near`` fails them only after its second
+receive latency programmed, ``top_heal_reversed``, ``top_heal_break_far``
+and ``top_heal_reset_start`` pass these checks, ``top_heal_break_near`` fails them only after its second
 healing, and ``top_break_reversed`` fails node 1's ``DELAY`` by 0.63 ns
 beyond the 3 ns with its one latch round ("Known issues", Failing tests).
 

@@ -521,6 +521,7 @@ task automatic test_heal_reset_start();
   frames_lost[0] = lost;
   dc_attach(0);
   for (int unsigned j = 1; j <= node_count(0); j++) node_of(0, j).poke_field(NODE_OUTPUT_CYCLE, 0, 3, $realtime);
+  dc_rx_latency(0);
   red_settings(0, 40_000, 16);
   red_detect_bound[0] = real'(model.rings[0].fast_ns) + real'(ring_loop_ns(0)) + 20_000.0;
   start_ring(0);
@@ -556,7 +557,9 @@ task automatic test_heal_reset_start();
   $display("heal reset start: healed %0.1f us after the repair", (healed_at - repaired_at) / 1.0e3);
   check(red_heal_losses(0, heal_from, cycle_at(0, $realtime) - 4) == 0, $sformatf(
         "%0d cycles lost from the repair to the end", red_heal_losses(0, heal_from, cycle_at(0, $realtime) - 4)));
-  red_final(0, breaks + 1, heals + 1);
+  // a ring left broken by the reset test came out of broken mode when it
+  // was enabled again, which counts in neither counter
+  red_final(0, breaks + 1, heals + 1, 1'b0, -1.0, breaks - heals);
 endtask
 
 // A break while reversed, on the rings of top_c6: a break in segment 1

@@ -977,7 +977,9 @@ function automatic real red_healed_at(int unsigned r);
   return found < 0 ? -1.0 : red_readings[r][found].at;
 endfunction
 
-// counters and status after the run. A ring that healed to reversed mode
+// counters and status after the run. A break ends with a healing or when
+// the ring is enabled again, and re_enabled counts the breaks ended by an
+// enable. A ring that healed to reversed mode
 // less than the healing measurement's rate baseline of 2^24 ns before the
 // end cannot have returned to P yet, because the return waits for that
 // measurement. It must read REVERSED, with RETURNING set exactly when the
@@ -985,7 +987,7 @@ endfunction
 // when RED_BREAKS has counted past its reading at the last clear of that
 // cause by the test.
 task automatic red_final(int unsigned r, int unsigned breaks, int unsigned heals, bit reversed_allowed = 1'b0,
-                         real healed_at = -1.0);
+                         real healed_at = -1.0, int unsigned re_enabled = 0);
   bit left_broken;
   logic [31:0] value;
   int unsigned discarded;
@@ -998,7 +1000,7 @@ task automatic red_final(int unsigned r, int unsigned breaks, int unsigned heals
   end
   reg_read(16'(RING_WINDOW * (r + 1) + R_RED_HEALS), value);
   check(value == heals, $sformatf("ring %0d RED_HEALS reads %0d, expected %0d", r, value, heals));
-  left_broken = heals < breaks;
+  left_broken = heals + re_enabled < breaks;
   reg_read(16'(RING_WINDOW * (r + 1) + R_RED_STATUS), value);
   if (left_broken) begin
     check(value[0] && value[2], $sformatf("ring %0d RED_STATUS reads %h, expected broken with a position", r,
