@@ -1077,8 +1077,10 @@ Top-level tests
        with the offset it had before the healing, then the second break repaired
        and healed in full with the derived expectations
      - exists, four-state simulator only; on seed 1 ``top_heal_break_far``
-       passes and ``top_heal_break_near`` fails on the writes of its second
-       healing (see "Known issues")
+       passes and ``top_heal_break_near`` fails because its second healing
+       holds and rewrites nodes 1 and 2, whose path did not change, while
+       nodes 3 to 7 are written within 1.172 ns of their true paths (see
+       "Known issues")
    * - ``top_random``
      - random node counts and tables on both rings, outputs rewritten and
        committed every few cycles, random back-pressure on both AXI ports,

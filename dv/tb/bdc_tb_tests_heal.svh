@@ -144,7 +144,7 @@ function automatic void heal_expect(int unsigned r, int unsigned j, heal_expect_
             NODE_DELAY, 4
         ) != heal_delay_before[j])
       fail($sformatf(
-           "%s: node %0d OFFSET %0h DELAY %0h, %0h and %0h before, its path did not change",
+           "%s: node %0d OFFSET %0h DELAY %0h, %0h and %0h before, its path did not change (HOLD %s)",
            label,
            j,
            node.time_offset(),
@@ -152,7 +152,9 @@ function automatic void heal_expect(int unsigned r, int unsigned j, heal_expect_
                NODE_DELAY, 4
            ),
            heal_offset_before[j],
-           heal_delay_before[j]
+           heal_delay_before[j],
+           heal_held_at.exists(j) && heal_held_at[j] >= 0.0 ?
+               $sformatf("last set at %0d ns", longint'(heal_held_at[j] + clock_offset)) : "not seen set"
            ));
     return;
   end
