@@ -105,12 +105,6 @@ as passing once they pass.
 
    * - Test
      - Reason
-   * - ``top_break_reversed``
-     - Fails on seed 1 under the four-state simulator with one failure in
-       56,842 checks. After the break while reversed, node 1's ``DELAY`` is
-       410.730 ns against its path from P of 407.102 ns, 3 ns allowed. The
-       test measures with one latch round, whose whole 8 ns counts no
-       average smooths, while the 3 ns are the target after 16 rounds.
    * - ``top_break_sweep_pieces``
      - Fails on seed 1 under the four-state simulator (27.3 ms simulated,
        six breaks on each ring, each healed). On the six-node ring, after

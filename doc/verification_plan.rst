@@ -886,9 +886,10 @@ Top-level tests
        piece field of first index 0 with L set ("Architecture", Receive
        path; "Fieldbus protocol", Pieces), and at least one must be
        forwarded. The repair of segment 3 must heal with no cycle lost
-     - exists, four-state simulator only; runs to its end on seed 1 and
-       fails one check, node 1's ``DELAY`` after the break while reversed
-       (see "Known issues")
+     - exists, four-state simulator only; passes on seed 1
+       (``make test TEST=top_break_reversed``, 57,022 checks) with 16 latch
+       rounds, nodes 1 to 3 within 0.894 ns of their paths from P after the
+       break while reversed and four DC engine frames forwarded on each ring
    * - ``top_heal_reset``
      - a core reset of a measured four-node ring as soon as ``HEALING`` reads
        set: register port and outputs quiet in reset, the first read issued
@@ -1223,8 +1224,7 @@ its DELAY allowance from the main device's time (28 ns for node 2 of a
 five-node ring on its path from S). The DELAY allowance is the requirement's
 ±3 ns per segment, which is stated for 16 rounds, so the tests that apply
 these checks measure the ring with ``LOG2_ROUNDS`` at 4 (``DC_ROUNDS``
-0x1804), and their healing measurements use the same 16 rounds. The one
-exception is ``top_break_reversed``, which still measures with one round. The rounds
+0x1804), and their healing measurements use the same 16 rounds. The rounds
 are spread over the rate baseline of 2^24 ns, which sets the length of a
 measurement whatever their number. The main device's time is taken as the
 simulation time plus the calibration from a ``SYSTEM_TIME`` snapshot. Where
@@ -1242,10 +1242,10 @@ third row after a completed healing measurement to reversed mode and the
 last row after its break while reversed, and ``top_heal_reset_start`` the
 first row after a fresh measurement that follows a core reset. On seed 1 under the
 four-state simulator, with 16 rounds where the test sets them and the
-receive latency programmed, ``top_heal_reversed``, ``top_heal_break_far``
-and ``top_heal_reset_start`` pass these checks, ``top_heal_break_near`` fails them only after its second
-healing, and ``top_break_reversed`` fails node 1's ``DELAY`` by 0.63 ns
-beyond the 3 ns with its one latch round ("Known issues", Failing tests).
+receive latency programmed, ``top_heal_reversed``, ``top_heal_break_far``,
+``top_heal_reset_start`` and ``top_break_reversed`` pass these checks, and
+``top_heal_break_near`` fails them only after its second healing ("Known
+issues", Failing tests).
 
 Cover points
 ------------

@@ -581,7 +581,7 @@ task automatic test_break_reversed();
   red_start_long_cables(5, 2, 25_000.0, 40_000);
   dc_attach(0);
   dc_rx_latency(0);
-  red_measure();
+  red_measure(30.0e6, DcRounds);
   for (int unsigned r = 0; r < RINGS; r++) begin
     automatic int unsigned ring_index = r;
     fork
@@ -625,9 +625,12 @@ task automatic test_break_reversed();
         break_cycle = red_breaks[ring_index][$].cycle;
         wait_system(ring.boundary(break_cycle + 4 + flight) + longint'(random.below(ring.fast_ns)));
         if (ring_index == 0) begin
+          heal_worst_delay = 0.0;
           for (int unsigned j = 1; j <= node_count(0); j++)
             heal_expect(0, j, j <= 3 ? HEAL_PATH_KEEP_OFFSET : HEAL_UNCHANGED, 1'b0,
                         "break while reversed, derived");
+          $display("break while reversed, derived: DELAY of nodes 1 to 3 within %0.3f ns of their paths from P",
+                   heal_worst_delay);
         end
         heal_from = cycle_at(ring_index, $realtime);
         red_heal(ring_index, 3, 40.0 * real'(ring.fast_ns), healed_at);

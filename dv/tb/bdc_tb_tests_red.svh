@@ -1113,7 +1113,7 @@ endtask
 
 // one measurement of each ring before any break, because the healing
 // times its openings from the DC node table and the nodes' system times
-task automatic red_measure(real limit_ns = 30.0e6);
+task automatic red_measure(real limit_ns = 30.0e6, logic [31:0] rounds = 32'h0000_1800);
   logic [31:0] status[RINGS];
   bit ended;
   bit idle;
@@ -1121,7 +1121,7 @@ task automatic red_measure(real limit_ns = 30.0e6);
   // START is refused until the ring launches cycles
   for (int unsigned r = 0; r < RINGS; r++) wait_system(model.rings[r].boundary(model.rings[r].first_cycle) + 2_000);
   for (int unsigned r = 0; r < RINGS; r++) begin
-    guarded_write(16'(RING_WINDOW * (r + 1) + 16'h0C8), 32'h0000_1800, 4'hF, RESP_OKAY);
+    guarded_write(16'(RING_WINDOW * (r + 1) + 16'h0C8), rounds, 4'hF, RESP_OKAY);
     guarded_write(16'(RING_WINDOW * (r + 1) + 16'h0C0), 32'h0101_0001, 4'hF, RESP_OKAY);
     guarded_write(16'(RING_WINDOW * (r + 1) + 16'h0C4), 32'h0000_0001, 4'hF, RESP_OKAY);
   end
