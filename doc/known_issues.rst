@@ -35,10 +35,9 @@ Features not built
        ``top_break_pieces_dma`` holds a caught DMA frame past a short window,
        and ``top_break_pieces_long_1`` to ``_3`` break a 256-node ring whose
        table needs pieces. The break sweep with healing on that ring,
-       ``top_break_sweep_pieces``, fails (see Failing tests). After the tag
-       tracker was split and the healing reworked, the lost, DMA, 256-node
-       and DC tests of pieces passed again on seed 1 under the four-state
-       simulator, and the sweep was not repeated. The check takes every piece
+       ``top_break_sweep_pieces``, fails (see Failing tests). After the tag tracker was split and the
+       healing reworked, the lost, DMA, 256-node and DC tests of pieces
+       passed again on seed 1 under the four-state simulator. The check takes every piece
        of a frame in order and has not been run on pieces returned out of
        order.
    * - Exactly-once proof of pieces
@@ -107,18 +106,27 @@ as passing once they pass.
      - Reason
    * - ``top_break_sweep_pieces``
      - Fails on seed 1 under the four-state simulator (27.3 ms simulated,
-       six breaks on each ring, each healed). On the six-node ring, after
-       the break of segment 1 at 19,299,955 ns, slots 0 and 1 of cycle 616
-       were caught on P, then forwarded whole and in three pieces, and read
-       0x00010302 (``RETURNED_S``, ``HOP`` 6, ``OVERTAKEN``). The scoreboard
-       counts the last deadline of a caught frame from its catch, and had
-       retired both ``LOST`` before their first piece was sent. "Interface"
-       (Ring settings and status) counts it from the hand-off to
-       forwarding, which the forwarder's store of one frame (see Caught
-       queue of the receive buffer) delays behind the pieces of slot 2 of
-       cycle 615, so the scoreboard is likely at fault. It follows that two
-       frames were counted as passed good, the next cycle differed from the
-       model and ``RING_FRAMES_LOST`` read 9 against 11. On the 256-node
+       six breaks on each ring, each healed). On the six-node ring
+       (``RING_TIMEOUT_BROKEN`` 38,857 ns), after the break of segment 1,
+       slot 2 of cycle 615 was caught on P at 19,330,556 ns with no frame
+       ahead of it, and its first piece left on S at 19,382,653 ns, past
+       its catch plus the timeout. Both pieces returned whole in time for
+       their own deadlines, yet it reads ``LOST``, so it was given up before
+       its release. The block still sent both pieces and held slots 0 and 1
+       of cycle 616, caught behind it, until the second had gone. Slot 0
+       was then forwarded whole at 19,445,157 ns, about 37 µs past the
+       deadline that "Interface" gives it from its hand-off at the give-up
+       (Ring settings and status, and Limits of redundancy: the next caught
+       copy waits until the frame before it "has been sent, given up or
+       dropped"), and read 0x00010302 (``RETURNED_S``, ``HOP`` 6,
+       ``OVERTAKEN``) where the scoreboard retired it ``LOST``. One flagged
+       frame was counted as passed good, the next cycle differed from the
+       model and ``RING_FRAMES_LOST`` read 9 against 10. The design is
+       likely at fault, or "Interface" does not state that a frame given up
+       is still sent. Why the first piece waited 52 µs, past one gap of S,
+       was not traced. The same late first piece of slot 2, read ``LOST``
+       although its pieces returned whole, followed the breaks of segments
+       2 and 3. On the 256-node
        ring, reversed since the healing of segment 3, the position of the
        break of segment 45 at 20,554,713 ns was first read 2.39 cycles
        later, with ``RED_STATUS`` read every 2 µs. The first copy that can
@@ -627,7 +635,12 @@ Weaknesses
        20 µs elsewhere) and around each change of ``RED_STATUS``, so a late
        detection within it passes. The block's own datagrams in slot 0 are
        stripped before the comparison and are not checked by these tests, and
-       the error log is not compared. The 256-node rings use short cables and
+       the error log is not compared. The hand-off of a caught frame to
+       forwarding is not seen at the pins. The scoreboard bounds it by the
+       catch and by the end of every cyclic frame caught before it (its last
+       piece sent, or its retirement), leaves caught DC engine and DMA frames
+       out of that order, and does not check that a hand-off comes no later
+       than that bound. The 256-node rings use short cables and
        quick nodes (a loop of about 110 µs), so no break test comes near the
        500 µs copy skew, and healing is exercised only on rings of up to eight
        nodes, because the DC measurement it needs spans at least 2^24 ns.

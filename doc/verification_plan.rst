@@ -503,15 +503,22 @@ Top-level tests
        break figures are checked for every break as in
        ``top_break_sweep`` and the worst of each is printed per ring on a
        line that starts with ``pieces sweep``
-     - fails under the four-state simulator on seed 1 (known failing, 26.2 ms
-       simulated). On the 256-node ring over six breaks and six healings: at
-       most one cycle flagged per break, none passed as good, the next
-       cycle complete after every break, no cycle lost at healing, and the
-       position within 2.02 cycles at worst, read at the 2 µs steps of the
-       watcher, which fails the check once. The same ring counted a break
-       that was not applied. On the six-node ring two caught frames that the
-       scoreboard had retired ``LOST`` were forwarded and returned good (see
-       "Known issues")
+     - fails under the four-state simulator on seed 1 (known failing,
+       27.3 ms simulated). On each ring over six breaks and six healings:
+       at most one cycle flagged per break and no cycle lost at healing. On
+       the 256-node ring none was passed as good, the next cycle was
+       complete after every break, and the position came within 2.39
+       cycles at worst, read at the 2 µs steps of the watcher, which fails
+       the check once. On the six-node ring the position came within 1.04
+       cycles, and after the break of segment 1 a caught frame forwarded
+       past the deadline of its hand-off returned good, so one flagged
+       frame passed as good and the next cycle was not as the model
+       (see "Known issues"). The scoreboard gives a caught frame the
+       deadline of its hand-off to forwarding ("Interface", Ring settings
+       and status), which it bounds by the catch and by the end of every
+       frame caught before it (its last piece sent, or its retirement),
+       because caught frames are forwarded one at a time in the order of
+       their catch ("Interface", Limits of redundancy)
    * - ``top_break_sweep``, ``top_break_sweep_2``
      - 32 breaks over an eight-node and a six-node ring after a DC
        measurement, at instants spread over one cycle and over every
@@ -1489,9 +1496,11 @@ the tests named here.
        1.05 cycles over three breaks. These rings are not measured, so they
        do not heal. ``top_break_sweep_pieces`` (``make test
        TEST=top_break_sweep_pieces``, four-state, seed 1) measures the ring
-       and heals six breaks: at most one cycle flagged, none passed as good,
-       the next cycle complete after every break, no cycle lost at healing,
-       and the position within 2.02 cycles, so not met by that reading
+       and heals six breaks: at most one cycle flagged and no cycle lost at
+       healing, but one flagged frame passed as good and the next cycle
+       not as the model after one break of the six-node ring, and the
+       position within 2.39 cycles on the 256-node ring, so not met by that
+       reading
 
 The model self-test exercises the same measurements without the block, so a
 fault in a model is found before it is blamed on the RTL. Its figures check

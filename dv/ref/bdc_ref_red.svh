@@ -25,6 +25,8 @@ class bdc_ref_copies;
   bit              forwardable;
   bdc_model_frame  forwarded;
   real             forwarded_at;
+  real             forward_done_at;
+  real             retired_at;
   bdc_model_frame  forward_return;
   bit              damaged        [2];
 
@@ -48,6 +50,8 @@ class bdc_ref_copies;
     taken = '{1'b0, 1'b0};
     whole_side = -1;
     caught_side = -1;
+    forward_done_at = -1.0;
+    retired_at = -1.0;
   endfunction
 
   function int unsigned copy_count();

@@ -43,8 +43,8 @@ function automatic void piece_check_table(int unsigned r);
   foreach (launch[i]) if (launch[i] % longint'(ring.fast_ns) != 0 && wire_ns(length[i]) > longest)
     longest = wire_ns(length[i]);
   single = wire_ns(DG_AREA_OFFSET + PIECE_LONGEST_DATAGRAM);
-  $display("ring %0d: RING_GAP %0d ns, RING_GUARD %0d ns, the longest frame takes %0d ns on the wire, the longest datagram as a piece %0d ns",
-           r, ring.gap_ns, ring.guard_ns, longest, single);
+  $display("ring %0d: RING_GAP %0d ns, RING_GUARD %0d ns, RING_TIMEOUT_BROKEN %0d ns, the longest frame takes %0d ns on the wire, the longest datagram as a piece %0d ns",
+           r, ring.gap_ns, ring.guard_ns, ring.timeout_broken_ns, longest, single);
   check(longest + longint'(ring.guard_ns) > longint'(ring.gap_ns),
         $sformatf("ring %0d: the longest frame fits a gap whole, so no piece is needed", r));
   check(single + longint'(ring.guard_ns) <= longint'(ring.gap_ns),

@@ -42,6 +42,8 @@ typedef struct {
 bdc_ref_copies   red_records      [RINGS][int];
 bdc_ref_copies   red_recent       [RINGS][$];
 bdc_ref_copies   red_open         [RINGS][$];
+bdc_ref_copies   red_catch_order  [RINGS][$];
+real             red_forward_free [RINGS];
 red_step_t       red_steps        [RINGS][$];
 red_window_t     red_windows      [RINGS][$];
 red_reading_t    red_readings     [RINGS][$];
@@ -168,8 +170,9 @@ function automatic void red_check_piece(int unsigned r, bdc_ref_copies record, b
     fail($sformatf("%s: %0d bytes fit no gap of %0d ns, and were forwarded whole", name,
                    record.caught_raw.data.size(), model.rings[r].gap_ns));
   if (red_piece_log)
-    $display("%s: forwarded datagrams %0d to %0d of %0d, L = %0b, %s", name, first, int'(first) + count - 1, total,
-             bdc_ref_copies::piece_last(frame), cut ? "in pieces" : "whole");
+    $display("%s: forwarded datagrams %0d to %0d of %0d, L = %0b, %s, SFD at %0d ns", name, first,
+             int'(first) + count - 1, total, bdc_ref_copies::piece_last(frame), cut ? "in pieces" : "whole",
+             longint'(frame.sfd_time + clock_offset));
   if (bdc_ref_copies::piece_last(frame) != (int'(first) + count == total))
     fail($sformatf("%s: piece from datagram %0d of %0d carries L = %0b", name, first, total,
                    bdc_ref_copies::piece_last(frame)));
@@ -274,6 +277,7 @@ function automatic void red_on_wire(int unsigned r, int side, bdc_model_frame fr
                                                     record.frame.describe()));
     if (record.forwarded == null) record.forwarded = view;
     record.forwarded_at = $realtime;
+    if (bdc_ref_copies::piece_last(frame)) record.forward_done_at = $realtime;
     red_check_piece(r, record, frame);
     red_forwarded[r]++;
     return;
@@ -282,6 +286,9 @@ function automatic void red_on_wire(int unsigned r, int side, bdc_model_frame fr
   // frames of the DC engine and the DMA are theirs to check, but for their
   // forwarding
   if (!frame.cyclic()) begin
+    if (frame.forwarded() && red_piece_log)
+      $display("ring %0d: forwarded non-cyclic frame of %0d bytes on side %0d, SFD at %0d ns", r,
+               frame.data.size(), side, longint'(frame.sfd_time + clock_offset));
     if (frame.forwarded() && red_acyclic_forward_check) red_check_acyclic_forward(r, side, frame);
     red_acyclic[r]++;
     return;
@@ -375,33 +382,69 @@ function automatic void red_on_return(int unsigned r, int side, bdc_model_frame 
   if (record.frame.retired) return;
   view = software_view(frame, record.frame.descs.size());
   record.forwardable = port_usable(r, 1 - side);
-  if (record.take_return(side, view)) red_retire(r, record);
+  begin
+    bit was_caught;
+    was_caught = record.caught != null;
+    if (record.take_return(side, view)) red_retire(r, record);
+    if (!was_caught && record.caught != null) red_catch_order[r].push_back(record);
+  end
   if (record.caught == view && record.caught_raw == null) record.caught_raw = frame;
 endfunction
 
 function automatic void red_retire(int unsigned r, bdc_ref_copies record);
   record.finish();
+  record.retired_at = $realtime;
   if (record.frame.status.lost) begin
-    $display("%s: lost, %s", record.frame.describe(),
+    $display("%s: lost at %0d ns, %s", record.frame.describe(), longint'($realtime + clock_offset),
              record.caught == null ? "no copy caught" :
-             record.forwarded == null ? $sformatf("caught on side %0d at %0.1f ns, never forwarded", record.caught_side,
-                                                  record.caught_at) :
-             $sformatf("caught on side %0d, forwarded at %0.1f ns, no forwarded return", record.caught_side,
-                       record.forwarded_at));
+             record.forwarded == null ? $sformatf("caught on side %0d at %0d ns, never forwarded", record.caught_side,
+                                                  longint'(record.caught_at + clock_offset)) :
+             $sformatf("caught on side %0d, forwarded at %0d ns, no forwarded return", record.caught_side,
+                       longint'(record.forwarded_at + clock_offset)));
   end
   if (record.frame.status.lost) frames_lost[r]++;
   else if (record.frame.status.not_launched) frames_missing[r]++;
   else frames_returned[r]++;
 endfunction
 
-// the last deadline that "Architecture" (Deadlines) can give a frame
+// when the forwarder was done with a caught frame: its last piece sent, or
+// its retirement, which gives it up or drops it; negative while neither
+function automatic real red_forward_done(bdc_ref_copies record);
+  if (record.forward_done_at >= 0.0) return record.forward_done_at;
+  return record.retired_at;
+endfunction
+
+// the latest hand-off to forwarding of a caught frame. Caught frames are
+// handed off one at a time in the order of their catch, so a frame waits
+// for the one before it; negative while that one is still in the forwarder.
+function automatic real red_handoff_bound(int unsigned r, bdc_ref_copies record);
+  real free;
+  free = red_forward_free[r];
+  foreach (red_catch_order[r][i]) begin
+    real done;
+    if (red_catch_order[r][i] == record) break;
+    done = red_forward_done(red_catch_order[r][i]);
+    if (done < 0.0) return -1.0;
+    if (done > free) free = done;
+  end
+  return record.caught_at > free ? record.caught_at : free;
+endfunction
+
+// the last deadline that "Interface" (Ring settings and status) can give a
+// frame; none yet for a caught frame whose hand-off may still be to come
 function automatic real red_deadline(int unsigned r, bdc_ref_copies record);
   real deadline;
   real launch;
+  real handoff;
   bdc_ref_ring ring;
   ring = model.rings[r];
   launch = sim_of(record.frame.launch_ns);
   deadline = launch + real'(red_broken_once[r] ? ring.timeout_broken_ns : ring.timeout_normal_ns);
+  if (record.caught != null && record.forwarded == null) begin
+    handoff = red_handoff_bound(r, record);
+    if (handoff < 0.0) return $realtime + 1_000_000.0;
+    if (handoff + real'(ring.timeout_broken_ns) > deadline) deadline = handoff + real'(ring.timeout_broken_ns);
+  end
   if (record.caught != null && record.caught_at + real'(ring.timeout_broken_ns) > deadline)
     deadline = record.caught_at + real'(ring.timeout_broken_ns);
   if (record.forwarded != null && record.forwarded_at + real'(ring.timeout_broken_ns) > deadline)
@@ -425,6 +468,11 @@ task automatic red_retirer(int unsigned r);
     end
 
     // deadlines
+    while (red_catch_order[r].size() > 0 && red_forward_done(red_catch_order[r][0]) >= 0.0) begin
+      real done;
+      done = red_forward_done(red_catch_order[r].pop_front());
+      if (done > red_forward_free[r]) red_forward_free[r] = done;
+    end
     for (int i = red_open[r].size() - 1; i >= 0; i--) begin
       if (red_open[r][i].frame.retired) red_open[r].delete(i);
       else if (red_deadline(r, red_open[r][i]) <= $realtime) begin

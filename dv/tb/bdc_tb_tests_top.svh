@@ -751,6 +751,8 @@ function automatic void top_forget(int unsigned r);
   red_records[r].delete();
   red_recent[r].delete();
   red_open[r].delete();
+  red_catch_order[r].delete();
+  red_forward_free[r] = 0.0;
   red_steps[r].delete();
   red_windows[r].delete();
   red_readings[r].delete();

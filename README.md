@@ -109,7 +109,7 @@ fully built, and "Known issues" lists failing tests.
 | Break sweep: break position reported | within 0.55 cycles | 2 cycles | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Break sweep: cycles lost at healing | 0 over 32 healings | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Single breaks on a 256-node ring whose table needs pieces (segments 18, 162 and 202) | no cycle flagged, the next cycle complete, position after 0.59, 0.79 and 1.05 cycles, with 3, 6 and 6 pieces forwarded | 1 cycle, position within 2 cycles | `make test TEST="top_break_pieces_long_1 top_break_pieces_long_2 top_break_pieces_long_3"` (four-state, seed 1) |
-| Break sweep with healing on that ring, six breaks | at most 1 cycle flagged per break, none passed as good, the next cycle complete after every break, no cycle lost at healing; position within 2.02 cycles at worst, read every 2 µs, and one break counted that was not applied (the test fails, see "Known issues") | as above | `make test TEST=top_break_sweep_pieces` (four-state, seed 1) |
+| Break sweep with healing on that ring, six breaks | at most 1 cycle flagged per break, none passed as good, the next cycle complete after every break, no cycle lost at healing; position within 2.39 cycles at worst, read every 2 µs. On the six-node ring of the same test one flagged frame passed as good after one break (the test fails, see "Known issues") | as above | `make test TEST=top_break_sweep_pieces` (four-state, seed 1) |
 | Block synthesis at the slow corner, every unit in it | 797,661 cells, 193,410 registers, 378,609 µm²; the estimate of the layout misses 2,083 ps by 47 ps, on the subtraction of the present time from the fall time in the pulse unit of a sync output; the netlist before buffering is −1,641 ps, on a receive buffer's unbuffered macro read address. Tree of commit 39f3036 | 480 MHz | `make synth` (`JOBS=3`, 11.5 minutes, 4.6 GB) |
 | Layout unit by unit, slow and fast corner | Under the present constraints the register unit, the image port, the DMA, the servo, the DC register group and the tag allocator pass (commits f667909, d200d24 and 3927872), the time base passes (commit 3f176be, +59.5 ps setup at `WC`, +14.9 ps hold at `BC`), the MAC, the sync unit, the return pieces and four register groups pass (commit e27b220), and the redundancy gate misses setup by 240.5 ps and hold by 95.3 ps on paths from an input to an output (commit d200d24). Under the earlier constraints the image memory failed (−5.0 ps setup, −109.3 ps hold at its outputs, −20.8 ps hold between registers) and the frame builder left 1,231 router DRC violations at its macros (commit 3e1c5a3), and the transmit mux (−196.2 ps setup from input to output) and the receive buffer (249 and 919 router DRC violations in two runs) failed (commit 068ebb0). The other units are not laid out | every net routed, no router DRC violation, no negative slack | `make pnr` |
 | Routed netlists against the RTL | proved equal: the register unit, the image port, the DMA and the tag allocator (routed netlists of commit f667909), the servo (commit d200d24), the DC register group (commit 3927872), the time base (commit 3f176be), the MAC, the sync unit, the return pieces and four register groups (commit e27b220) and the image memory (commit 3e1c5a3), with registers matched freely and crossings and clock glitches not checked | each routed netlist proved | `make equivalence` |
