@@ -503,15 +503,22 @@ Top-level tests
        break figures are checked for every break as in
        ``top_break_sweep`` and the worst of each is printed per ring on a
        line that starts with ``pieces sweep``
-     - fails under the four-state simulator on seed 1 (known failing, 26.2 ms
-       simulated). On the 256-node ring over six breaks and six healings: at
-       most one cycle flagged per break, none passed as good, the next
-       cycle complete after every break, no cycle lost at healing, and the
-       position within 2.02 cycles at worst, read at the 2 µs steps of the
-       watcher, which fails the check once. The same ring counted a break
-       that was not applied. On the six-node ring two caught frames that the
-       scoreboard had retired ``LOST`` were forwarded and returned good (see
-       "Known issues")
+     - fails under the four-state simulator on seed 1 (known failing,
+       27.3 ms simulated). On each ring over six breaks and six healings:
+       at most one cycle flagged per break and no cycle lost at healing. On
+       the 256-node ring none was passed as good, the next cycle was
+       complete after every break, and the position came within 2.39
+       cycles at worst, read at the 2 µs steps of the watcher, which fails
+       the check once. On the six-node ring the position came within 1.04
+       cycles, and after the break of segment 1 a caught frame forwarded
+       past the deadline of its hand-off returned good, so one flagged
+       frame passed as good and the next cycle was not as the model
+       (see "Known issues"). The scoreboard gives a caught frame the
+       deadline of its hand-off to forwarding ("Interface", Ring settings
+       and status), which it bounds by the catch and by the end of every
+       frame caught before it (its last piece sent, or its retirement),
+       because caught frames are forwarded one at a time in the order of
+       their catch ("Interface", Limits of redundancy)
    * - ``top_break_sweep``, ``top_break_sweep_2``
      - 32 breaks over an eight-node and a six-node ring after a DC
        measurement, at instants spread over one cycle and over every
@@ -886,9 +893,10 @@ Top-level tests
        piece field of first index 0 with L set ("Architecture", Receive
        path; "Fieldbus protocol", Pieces), and at least one must be
        forwarded. The repair of segment 3 must heal with no cycle lost
-     - exists, four-state simulator only; runs to its end on seed 1 and
-       fails one check, node 1's ``DELAY`` after the break while reversed
-       (see "Known issues")
+     - exists, four-state simulator only; passes on seed 1
+       (``make test TEST=top_break_reversed``, 57,022 checks) with 16 latch
+       rounds, nodes 1 to 3 within 0.894 ns of their paths from P after the
+       break while reversed and four DC engine frames forwarded on each ring
    * - ``top_heal_reset``
      - a core reset of a measured four-node ring as soon as ``HEALING`` reads
        set: register port and outputs quiet in reset, the first read issued
@@ -909,9 +917,14 @@ Top-level tests
        from P with a new offset and nodes 1 to 3 their registers unchanged
        (Expectations after a healing), no cycle may be lost from the repair
        on, and ``RED_BREAKS`` and ``RED_HEALS`` must each count one more
-       than after the restart
-     - exists, four-state simulator only; not yet run to its end (see
-       "Known issues")
+       than after the restart. A break that the reset test left is ended by
+       the enable of the restart and counts in neither ("Interface",
+       Redundancy), so the ring must end in normal mode even where
+       ``RED_BREAKS`` stays above ``RED_HEALS``
+     - exists, four-state simulator only; passes on seed 1
+       (``make test TEST=top_heal_reset_start``), node 4's ``DELAY``
+       0.478 ns from its true path and its time 7.4 ns from the main
+       device's at its release
    * - ``top_step``
      - both rings of four nodes, three slots each, with sixteen software
        steps of +12,345 ns, −20,000 ns and ±120,000 ns (three fast cycles of
@@ -1075,8 +1088,10 @@ Top-level tests
        with the offset it had before the healing, then the second break repaired
        and healed in full with the derived expectations
      - exists, four-state simulator only; on seed 1 ``top_heal_break_far``
-       passes and ``top_heal_break_near`` fails on the writes of its second
-       healing (see "Known issues")
+       passes and ``top_heal_break_near`` fails because its second healing
+       holds and rewrites nodes 1 and 2, whose path did not change, while
+       nodes 3 to 7 are written within 1.172 ns of their true paths (see
+       "Known issues")
    * - ``top_random``
      - random node counts and tables on both rings, outputs rewritten and
        committed every few cycles, random back-pressure on both AXI ports,
@@ -1162,9 +1177,9 @@ the measured ring to 12 ns before its first measurement, as software
 calibrates it. The block stamps the receive edge after the one that samples
 the SFD ("Interface", GMII receive), which is 8 ns later, and in the PHY
 model that sampling edge comes 0 to 8 ns after the arrival, 4 ns on average.
-``top_heal_reset_start`` does not set the latency again after its core
-reset, so its measurement after the reset runs uncalibrated. Each node falls
-into one of three cases.
+The core reset returns the latency to its reset value, so
+``top_heal_reset_start`` sets it again before its measurement after the
+reset. Each node falls into one of three cases.
 
 .. list-table::
    :header-rows: 1
@@ -1219,8 +1234,7 @@ its DELAY allowance from the main device's time (28 ns for node 2 of a
 five-node ring on its path from S). The DELAY allowance is the requirement's
 ±3 ns per segment, which is stated for 16 rounds, so the tests that apply
 these checks measure the ring with ``LOG2_ROUNDS`` at 4 (``DC_ROUNDS``
-0x1804), and their healing measurements use the same 16 rounds. The one
-exception is ``top_break_reversed``, which still measures with one round. The rounds
+0x1804), and their healing measurements use the same 16 rounds. The rounds
 are spread over the rate baseline of 2^24 ns, which sets the length of a
 measurement whatever their number. The main device's time is taken as the
 simulation time plus the calibration from a ``SYSTEM_TIME`` snapshot. Where
@@ -1238,10 +1252,10 @@ third row after a completed healing measurement to reversed mode and the
 last row after its break while reversed, and ``top_heal_reset_start`` the
 first row after a fresh measurement that follows a core reset. On seed 1 under the
 four-state simulator, with 16 rounds where the test sets them and the
-receive latency programmed, ``top_heal_reversed`` and ``top_heal_break_far``
-pass these checks, ``top_heal_break_near`` fails them only after its second
-healing, and ``top_break_reversed`` fails node 1's ``DELAY`` by 0.63 ns
-beyond the 3 ns with its one latch round ("Known issues", Failing tests).
+receive latency programmed, ``top_heal_reversed``, ``top_heal_break_far``,
+``top_heal_reset_start`` and ``top_break_reversed`` pass these checks, and
+``top_heal_break_near`` fails them only after its second healing ("Known
+issues", Failing tests).
 
 Cover points
 ------------
@@ -1485,9 +1499,11 @@ the tests named here.
        1.05 cycles over three breaks. These rings are not measured, so they
        do not heal. ``top_break_sweep_pieces`` (``make test
        TEST=top_break_sweep_pieces``, four-state, seed 1) measures the ring
-       and heals six breaks: at most one cycle flagged, none passed as good,
-       the next cycle complete after every break, no cycle lost at healing,
-       and the position within 2.02 cycles, so not met by that reading
+       and heals six breaks: at most one cycle flagged and no cycle lost at
+       healing, but one flagged frame passed as good and the next cycle
+       not as the model after one break of the six-node ring, and the
+       position within 2.39 cycles on the 256-node ring, so not met by that
+       reading
 
 The model self-test exercises the same measurements without the block, so a
 fault in a model is found before it is blamed on the RTL. Its figures check

@@ -144,7 +144,7 @@ function automatic void heal_expect(int unsigned r, int unsigned j, heal_expect_
             NODE_DELAY, 4
         ) != heal_delay_before[j])
       fail($sformatf(
-           "%s: node %0d OFFSET %0h DELAY %0h, %0h and %0h before, its path did not change",
+           "%s: node %0d OFFSET %0h DELAY %0h, %0h and %0h before, its path did not change (HOLD %s)",
            label,
            j,
            node.time_offset(),
@@ -152,7 +152,9 @@ function automatic void heal_expect(int unsigned r, int unsigned j, heal_expect_
                NODE_DELAY, 4
            ),
            heal_offset_before[j],
-           heal_delay_before[j]
+           heal_delay_before[j],
+           heal_held_at.exists(j) && heal_held_at[j] >= 0.0 ?
+               $sformatf("last set at %0d ns", longint'(heal_held_at[j] + clock_offset)) : "not seen set"
            ));
     return;
   end
@@ -521,6 +523,7 @@ task automatic test_heal_reset_start();
   frames_lost[0] = lost;
   dc_attach(0);
   for (int unsigned j = 1; j <= node_count(0); j++) node_of(0, j).poke_field(NODE_OUTPUT_CYCLE, 0, 3, $realtime);
+  dc_rx_latency(0);
   red_settings(0, 40_000, 16);
   red_detect_bound[0] = real'(model.rings[0].fast_ns) + real'(ring_loop_ns(0)) + 20_000.0;
   start_ring(0);
@@ -556,7 +559,9 @@ task automatic test_heal_reset_start();
   $display("heal reset start: healed %0.1f us after the repair", (healed_at - repaired_at) / 1.0e3);
   check(red_heal_losses(0, heal_from, cycle_at(0, $realtime) - 4) == 0, $sformatf(
         "%0d cycles lost from the repair to the end", red_heal_losses(0, heal_from, cycle_at(0, $realtime) - 4)));
-  red_final(0, breaks + 1, heals + 1);
+  // a ring left broken by the reset test came out of broken mode when it
+  // was enabled again, which counts in neither counter
+  red_final(0, breaks + 1, heals + 1, 1'b0, -1.0, breaks - heals);
 endtask
 
 // A break while reversed, on the rings of top_c6: a break in segment 1
@@ -576,7 +581,7 @@ task automatic test_break_reversed();
   red_start_long_cables(5, 2, 25_000.0, 40_000);
   dc_attach(0);
   dc_rx_latency(0);
-  red_measure();
+  red_measure(30.0e6, DcRounds);
   for (int unsigned r = 0; r < RINGS; r++) begin
     automatic int unsigned ring_index = r;
     fork
@@ -620,9 +625,12 @@ task automatic test_break_reversed();
         break_cycle = red_breaks[ring_index][$].cycle;
         wait_system(ring.boundary(break_cycle + 4 + flight) + longint'(random.below(ring.fast_ns)));
         if (ring_index == 0) begin
+          heal_worst_delay = 0.0;
           for (int unsigned j = 1; j <= node_count(0); j++)
             heal_expect(0, j, j <= 3 ? HEAL_PATH_KEEP_OFFSET : HEAL_UNCHANGED, 1'b0,
                         "break while reversed, derived");
+          $display("break while reversed, derived: DELAY of nodes 1 to 3 within %0.3f ns of their paths from P",
+                   heal_worst_delay);
         end
         heal_from = cycle_at(ring_index, $realtime);
         red_heal(ring_index, 3, 40.0 * real'(ring.fast_ns), healed_at);
