@@ -121,6 +121,13 @@ package bdc_ref_pkg;
     };
   endfunction
 
+  // what clearing ENABLE leaves a frame of the cycle in progress
+  typedef enum int {
+    DISABLE_LAUNCHED,
+    DISABLE_EITHER,
+    DISABLE_DROPPED
+  } disable_outcome_e;
+
   // time a frame of the given length before the fcs takes on the wire,
   // preamble and gap included
   function automatic longint wire_ns(int unsigned frame_bytes);

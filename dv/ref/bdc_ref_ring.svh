@@ -48,6 +48,11 @@ class bdc_ref_ring;
   longint unsigned        first_cycle;
   bdc_ref_frame           frames[longint unsigned]                    [          $];
 
+  // writes that cleared ENABLE, each from its address handshake to its
+  // response in system time, since the instant of the write lies between
+  longint                 disable_from[$];
+  longint                 disable_upto[$];
+
   function new(int unsigned ring);
     index = ring;
     reset();
@@ -88,6 +93,8 @@ class bdc_ref_ring;
     running = 1'b0;
     first_cycle = 0;
     frames.delete();
+    disable_from.delete();
+    disable_upto.delete();
   endfunction
 
   function int unsigned shadow();
@@ -532,6 +539,31 @@ class bdc_ref_ring;
       end
     end
     frames[n] = cycle_frames;
+  endfunction
+
+  function void disabled(longint from_ns, longint upto_ns);
+    disable_from.push_back(from_ns);
+    disable_upto.push_back(upto_ns);
+  endfunction
+
+  // A disable ends the run with the cycle in progress. Its frames whose
+  // build time lies before the write launch, the later ones retire
+  // NOT_LAUNCHED, and within 10 ns of the write either may happen. The
+  // disable that counts is the first whose write ends at or after the
+  // build time of the frame's own cycle.
+  function disable_outcome_e disable_outcome(bdc_ref_frame frame);
+    longint cycle_build;
+    longint frame_build;
+    cycle_build = swap_point(frame.cycle);
+    frame_build = frame.launch_ns - longint'(lead_ns);
+    foreach (disable_upto[i]) begin
+      if (disable_upto[i] + 10 < cycle_build) continue;
+      if (frame_build < disable_from[i] - 10) return DISABLE_LAUNCHED;
+      if (frame_build > disable_upto[i] + 10 && cycle_build < disable_from[i] - 10)
+        return DISABLE_DROPPED;
+      return DISABLE_EITHER;
+    end
+    return DISABLE_LAUNCHED;
   endfunction
 
   function bdc_ref_frame build(int unsigned bank, int unsigned s, longint unsigned n);

@@ -35,6 +35,7 @@ int unsigned frames_seen[RINGS];
 int unsigned frames_returned[RINGS];
 int unsigned frames_lost[RINGS];
 int unsigned frames_missing[RINGS];
+int unsigned frames_disabled[RINGS];
 int unsigned cycles_checked[RINGS];
 int unsigned cycles_completed[RINGS];
 real launch_offsets[$];
@@ -42,6 +43,33 @@ error_record_t expected_errors[$];
 error_record_t logged_errors[$];
 bit check_images = 1'b1;
 bit image_port_dead = 1'b0;
+
+// writes that clear ENABLE, from the address handshake to the response
+int unsigned control_ring = RINGS;
+real         control_aw_at = 0.0;
+logic [31:0] control_data = '0;
+logic [ 3:0] control_strobe = '0;
+
+always @(posedge clk) begin
+  if (s_axil_bvalid && s_axil_bready && control_ring < RINGS) begin
+    if (s_axil_bresp == RESP_OKAY && control_strobe[0] && !control_data[0]) begin
+      model.rings[control_ring].disabled(longint'(control_aw_at + clock_offset),
+                                         longint'($realtime + clock_offset));
+    end
+    control_ring = RINGS;
+  end
+  if (s_axil_awvalid && s_axil_awready) begin
+    control_ring = RINGS;
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      if (s_axil_awaddr == 16'(RING_WINDOW * (r + 1) + R_CTRL)) control_ring = r;
+    end
+    control_aw_at = $realtime;
+  end
+  if (s_axil_wvalid && s_axil_wready) begin
+    control_data   = s_axil_wdata;
+    control_strobe = s_axil_wstrb;
+  end
+end
 
 function automatic void get_tag(const ref byte unsigned data[$], output logic [9:0] tag,
                                 output logic [3:0] gen);
@@ -146,6 +174,8 @@ function automatic void on_wire(int unsigned r, int unsigned side, bdc_model_fra
   end
   expected = pending_frames[r][found];
   pending_frames[r].delete(found);
+  if (model.rings[r].disable_outcome(expected) == DISABLE_DROPPED)
+    fail($sformatf("%s: launched, although ENABLE was cleared before its build time", expected.describe()));
 
   // a copy cut short by a transmit reset counts as not launched
   if (!frame.fcs_ok && allow_missing[r]) begin
@@ -258,7 +288,8 @@ task automatic retirer(int unsigned r);
       frame = pending_frames[r].pop_front();
       ring.retire(frame, null, 1'b0);
       frames_missing[r]++;
-      if (!allow_missing[r]) fail($sformatf("%s: not launched", frame.describe()));
+      if (ring.disable_outcome(frame) != DISABLE_LAUNCHED) frames_disabled[r]++;
+      else if (!allow_missing[r]) fail($sformatf("%s: not launched", frame.describe()));
     end
 
     // a cycle completes once it is closed and all its frames have retired

@@ -578,7 +578,7 @@ task automatic check_after_drain(bit frame_errors);
     if (!ring_used[r]) continue;
     check(causes[r] === 1'b1, $sformatf("IRQ_STATUS %h lacks the cycle cause of ring %0d", causes, r
           ));
-    check(causes[2+r] === frame_errors, $sformatf(
+    check(causes[2+r] === (frame_errors || frames_disabled[r] > 0), $sformatf(
           "IRQ_STATUS %h, frame error cause of ring %0d", causes, r));
   end
   check(causes[13] === frame_errors, $sformatf("IRQ_STATUS %h, error cause", causes));

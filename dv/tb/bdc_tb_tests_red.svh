@@ -320,6 +320,8 @@ function automatic void red_on_wire(int unsigned r, int side, bdc_model_frame fr
     end
     record = new(pending_frames[r][found], node_count(r));
     pending_frames[r].delete(found);
+    if (model.rings[r].disable_outcome(record.frame) == DISABLE_DROPPED)
+      fail($sformatf("%s: launched, although ENABLE was cleared before its build time", record.frame.describe()));
     if (red_records[r].exists(key) && !red_records[r][key].frame.retired)
       fail($sformatf("%s: tag %0d generation %0d reused while in flight", record.frame.describe(), tag, gen));
     record.tag = tag;
@@ -438,7 +440,8 @@ task automatic red_retirer(int unsigned r);
       bdc_ref_copies record;
       record = new(pending_frames[r].pop_front(), node_count(r));
       red_retire(r, record);
-      if (!red_any(r, sim_of(record.frame.launch_ns) - 256.0))
+      if (ring.disable_outcome(record.frame) != DISABLE_LAUNCHED) frames_disabled[r]++;
+      else if (!red_any(r, sim_of(record.frame.launch_ns) - 256.0))
         fail($sformatf("%s: not launched outside a mode change", record.frame.describe()));
     end
 

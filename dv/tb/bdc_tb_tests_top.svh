@@ -766,6 +766,7 @@ function automatic void top_forget(int unsigned r);
   frames_lost[r] = 0;
   frames_returned[r] = 0;
   frames_missing[r] = 0;
+  frames_disabled[r] = 0;
   red_mode_errors[r] = 0;
 endfunction
 
