@@ -42,6 +42,7 @@ longint                 grid_first_expected             [RINGS] = '{-1, -1};
 int unsigned            grid_boundaries_checked         [RINGS] = '{0, 0};
 int unsigned            grid_boundaries_good            [RINGS] = '{0, 0};
 real                    grid_tx_resets                  [    $];
+bit                     grid_judged                     [RINGS][longint unsigned];
 
 // register write handshakes, for the window in which a command took effect
 real                    grid_command_aw = 0.0;
@@ -474,6 +475,7 @@ function automatic void grid_window(int unsigned r, real from, real upto, output
   good_tail = 0;
   foreach (grid_visible[r][i]) begin
     if (grid_visible[r][i].seen_at < from || grid_visible[r][i].seen_at >= upto) continue;
+    if (grid_judged[r].exists(grid_visible[r][i].cycle)) continue;
     seen++;
     if (grid_cycle_good(grid_visible[r][i])) good_tail++;
     else begin
@@ -482,6 +484,55 @@ function automatic void grid_window(int unsigned r, real from, real upto, output
     end
   end
   tail_good = good_tail >= 2;
+endfunction
+
+// the cycle in progress at the latest write that cleared ENABLE of ring r,
+// the cycle of the last build time before the write
+function automatic longint unsigned grid_disable_cycle(int unsigned r);
+  bdc_ref_ring ring;
+  ring = model.rings[r];
+  return longint'((ring.disable_from[$] + longint'(ring.lead_ns) - longint'(ring.start_ns)) /
+                  longint'(ring.fast_ns));
+endfunction
+
+// status words of the last cycle of a run: a slot built before the disable
+// is good, a later one NOT_LAUNCHED alone, and within 10 ns of the write
+// either; the cycle must have become visible
+function automatic void grid_check_last_cycle(int unsigned r, longint unsigned n);
+  bdc_ref_status_t dropped;
+  int found;
+  dropped = '{default: 0};
+  dropped.not_launched = 1'b1;
+  found = -1;
+  foreach (grid_visible[r][i]) if (grid_visible[r][i].cycle == n) found = i;
+  checks++;
+  if (found < 0) begin
+    fail($sformatf("ring %0d: the last cycle %0d before a disable never became visible", r, n));
+    return;
+  end
+  for (int unsigned s = 0; s < grid_slots[r]; s++) begin
+    bdc_ref_frame frame;
+    disable_outcome_e outcome;
+    logic [31:0] word;
+    bit good;
+    frame = model.rings[r].build(model.rings[r].active, s, n);
+    outcome = model.rings[r].disable_outcome(frame);
+    word = grid_visible[r][found].words[s];
+    good = grid_word_good(word);
+    checks++;
+    if ((outcome == DISABLE_LAUNCHED && !good) || (outcome == DISABLE_DROPPED && word != status_word(dropped))
+        || (outcome == DISABLE_EITHER && !good && word != status_word(dropped))) begin
+      fail($sformatf(
+           "ring %0d: slot %0d of the last cycle %0d before a disable reads %h, expected %s",
+           r,
+           s,
+           n,
+           word,
+           outcome == DISABLE_LAUNCHED ? "good" : outcome == DISABLE_DROPPED ? "NOT_LAUNCHED" :
+           "good or NOT_LAUNCHED"
+           ));
+    end
+  end
 endfunction
 
 // steps of both signs, small and of three fast cycles of ring 0, each at
@@ -564,6 +615,7 @@ task automatic test_reenable();
   real disabled_at[$];
   real enabled_at[$];
   int unsigned refusals[$];
+  longint unsigned last_cycles[$];
   control = 16'(RING_WINDOW + R_CTRL);
   grid_setup();
   wait_system(model.rings[0].boundary(4));
@@ -575,6 +627,7 @@ task automatic test_reenable();
       ring_write(0, R_CTRL, 32'h0);
       sync_registers();
       disabled_at.push_back($realtime);
+      last_cycles.push_back(grid_disable_cycle(0));
       #(real'(delays[d]));
       tries = 0;
       do begin
@@ -604,7 +657,12 @@ task automatic test_reenable();
   for (int unsigned r = 0; r < RINGS; r++) grid_on[r] = 1'b0;
   #1000.0;
 
-  // every cycle of a new run good, and at least two of them before the next disable
+  // every cycle of a new run good, and at least two of them before the
+  // next disable; the last cycle of each run is judged by its slots
+  foreach (last_cycles[k]) begin
+    grid_check_last_cycle(0, last_cycles[k]);
+    grid_judged[0][last_cycles[k]] = 1'b1;
+  end
   foreach (enabled_at[i]) begin
     int unsigned seen;
     int unsigned flagged;
@@ -860,6 +918,7 @@ task automatic test_dma_reenable();
   real disabled_at[$];
   int unsigned launched_at_enable[$];
   int unsigned launched_at_disable[$];
+  longint unsigned last_cycles[$];
   bit done_cause;
   bit error_cause;
   control = 16'(RING_WINDOW + R_CTRL);
@@ -914,6 +973,7 @@ task automatic test_dma_reenable();
       sync_registers();
       disabled_at.push_back($realtime);
       launched_at_disable.push_back(dma_launched[0]);
+      last_cycles.push_back(grid_disable_cycle(0));
       #(real'(delays[d]));
       tries = 0;
       do begin
@@ -945,7 +1005,12 @@ task automatic test_dma_reenable();
   for (int unsigned r = 0; r < RINGS; r++) grid_on[r] = 1'b0;
   #1000.0;
 
-  // each run completes good cycles and sends acyclic frames
+  // The cycle in progress at each disable completes with its frames built
+  // after the write NOT_LAUNCHED, and every other cycle of a run is good.
+  foreach (last_cycles[k]) begin
+    grid_check_last_cycle(0, last_cycles[k]);
+    grid_judged[0][last_cycles[k]] = 1'b1;
+  end
   foreach (enabled_at[i]) begin
     int unsigned seen;
     int unsigned flagged;
