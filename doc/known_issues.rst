@@ -177,18 +177,7 @@ as passing once they pass.
        refusals while the ring drains. An acyclic frame of ring 0 ends 21 ns
        inside the guard band before the cyclic launch at 2,037.0 µs (the
        sixth enable is at 1,980.3 µs). The gate's next launch at that point
-       has not been traced. Runs 1 and 2 of ring 0 also end with one flagged
-       cycle each, the cycle in progress at the disable, whose frames after
-       the write retire ``NOT_LAUNCHED`` as "Interface" (Ring settings and
-       status) states. The test still expects every cycle of a run to be
-       good.
-   * - ``top_reenable``
-     - Fails on seed 1 under the four-state simulator with 7 failures in
-       1,005 checks. Ring 0 is disabled after slot 0 of a cycle, so every
-       one of its runs ends with one flagged cycle, the cycle in progress at
-       the disable, whose frames after the write retire ``NOT_LAUNCHED`` as
-       "Interface" (Ring settings and status) states. The test still expects
-       every cycle of a run to be good.
+       has not been traced.
    * - ``top_heal_break_near``
      - Fails on seed 1 under the four-state simulator, with 16 latch rounds
        and the receive latency programmed. After the second healing the
@@ -758,17 +747,16 @@ Weaknesses
    * - Specification
      - The frames of the cycle in progress that clearing ``ENABLE`` leaves
        unlaunched ("Interface", Ring settings and status) are checked in the
-       ``sched_table`` and ``ring_tx`` unit testbenches, which see each of
-       them requested without a count and, in ``ring_tx``, retired as not
-       launched by a testbench tracker. No top-level test clears ``ENABLE``
-       on purpose between two build times of a cycle it checks, so the
-       status words, zero inputs and ``RING_NOT_LAUNCHED`` count of these
-       frames are not checked through the tracker and the return processor,
-       and the 10 ns window around the write is not measured. The stop
-       helpers of the redundancy tests and of ``run_rings`` write the
-       disable a fixed 1.5 µs before the next build time, so a table with a
-       slot whose build time falls in that last 1.5 µs leaves a frame that
-       their scoreboards do not expect to be not launched.
+       ``sched_table`` and ``ring_tx`` unit testbenches and, through the
+       tracker and the return processor, by ``top_disable_mid_cycle``,
+       ``top_reenable`` and ``top_dma_reenable``. Every top-level scoreboard
+       takes the instant of the write as lying between its address handshake
+       and its response, which the specification does not name, and accepts
+       either outcome within 10 ns of that window, so a frame whose build
+       time falls in the window itself is never judged. No test places a
+       build time within 10 ns of the write, so the window is not measured,
+       and no test clears ``ENABLE`` in a slow cycle with a slow slot still
+       to come or in broken mode.
        The sync and latch gaps noted in "Sync and latch" are not yet carried
        into "Interface". The register header check (``make lint``) covers the
        group tables, causes and error codes, not the statistics, slot,

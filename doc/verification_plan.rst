@@ -72,7 +72,16 @@ who has not read the RTL. It keeps:
   that the ring model returned and the outcome of each frame (returned, lost,
   not launched, WKC short, length error). A frame is complete once a copy
   has returned for every copy launched, on whichever port it arrives, so a
-  partial copy on an intact ring completes its frame.
+  partial copy on an intact ring completes its frame;
+- the outcome of a disable for each frame of the cycle in progress, from
+  the write that clears ``ENABLE`` and the frame's build time (launch time
+  less ``RING_LEAD``). The instant of the write is taken as lying between
+  its address handshake and its response at the register port. A frame
+  built more than 10 ns before the handshake must launch, one built more
+  than 10 ns after the response must not launch and retires
+  ``NOT_LAUNCHED`` with no error record, and either outcome is accepted in
+  between ("Interface", Ring settings and status). Both scoreboards count
+  such frames, so the frame error cause is expected after the drain.
 
 The scoreboard of the top-level testbench keeps the rest: the tag of every
 frame on the wire, which must not be in flight already and whose generation
@@ -942,19 +951,22 @@ Top-level tests
        ring 1 running: the first cycle after each enable the one the start
        rule of "Interface" (Ring settings and status) gives, every launch on
        the grid and against the model, and every cycle of each new run good
-     - exists, known failing on seed 1 under the four-state simulator: the
-       last cycle of each run is flagged by the frames that the disable
-       leaves not launched
+       except the last. That one, the cycle in progress at the disable, must
+       become visible with each slot judged by the disable rule above: at
+       the build point slot 0 good and slots 1 and 2 (built 2.8 µs and
+       9.8 µs after the write) ``NOT_LAUNCHED`` alone, after slot 0 all
+       three good
+     - passes under the four-state simulator on seed 1
    * - ``top_dma_reenable``
      - the same disables and enables of ring 0 with the acyclic queue of both
        rings kept full: every acyclic frame checked as in ``top_dma_launch``,
        its guard band before the next cyclic launch included, which after an
        enable is the first launch of the new run, and acyclic frames sent in
-       every run
+       every run. The last cycle of each run is judged as in
+       ``top_reenable``
      - exists, known failing on seed 1 under the four-state simulator: two
        acyclic frames of ring 0 end 21 ns and 29 ns inside the guard band
-       before a cyclic launch, and the last cycle of runs 1 and 2 is flagged
-       by the frames that the disable leaves not launched
+       before a cyclic launch
    * - ``top_tx_restart``
      - transmit resets of 1 µs at 5 µs before a boundary of ring 0, 1.5 µs
        after one and across the launch of slot 2, on both rings, each frame
@@ -1051,6 +1063,24 @@ Top-level tests
        seen between two steps is flagged. The counter is the sharper check,
        because cycles that complete together are seen as the last of them
      - passes on seed 1 under the four-state simulator
+   * - ``top_disable_mid_cycle``
+     - both rings of eight nodes with slots at 0, 4, 8, 20 and 29.25 µs of a
+       31.25 µs cycle, each slot with its own input area, and ``RING_LEAD``
+       10 µs. Ring 0 is disabled 4 µs after the boundary of its last cycle
+       (between the build times of slots 2 and 3) and ring 1 4 µs before it
+       (between those of slots 1 and 2). The expectations follow
+       "Interface" (Ring settings and status) from the write window and the
+       build times alone: the last cycle becomes visible, slots built before
+       the write read ``RETURNED_S`` with hop count 8, every later slot reads
+       ``NOT_LAUNCHED`` alone with its inputs and WKC zero (two on ring 0,
+       three on ring 1), ``RING_NOT_LAUNCHED`` equals that number,
+       ``RING_FRAMES_LOST`` is zero, ``RING_STATUS`` shows neither
+       ``RUNNING`` nor ``DRAINING``, ``RING_CYCLE`` stays at the last cycle
+       for three more cycles in which no frame is launched, and the error
+       log is empty. The scoreboard checks every cycle's image against the
+       model as in ``top_cyclic``
+     - passes on seed 1 under the four-state simulator, not run under
+       Verilator
    * - ``top_heal_lost``
      - a seven-node measured ring broken and healed to normal mode twice,
        with ring 1 running and ``DETECT`` clear while latch frames are

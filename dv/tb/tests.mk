@@ -191,3 +191,7 @@ $(eval $(call top_test,d15_step_idle,30000000))
 $(eval $(call top_test,d15_return_bound,44000000))
 LONG_TOP_TESTS += $(DEFECT_C_LONG_TESTS)
 $(foreach test,$(DEFECT_C_LONG_TESTS),$(eval top_$(test)_SIMS := sim4))
+
+# a disable between two build times of one cycle on each ring
+TESTS += top_disable_mid_cycle
+$(eval $(call top_test,disable_mid_cycle,1200000))
