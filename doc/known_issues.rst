@@ -178,6 +178,18 @@ as passing once they pass.
        inside the guard band before the cyclic launch at 2,037.0 µs (the
        sixth enable is at 1,980.3 µs). The gate's next launch at that point
        has not been traced.
+   * - ``top_kept_back_120``
+     - Fails on seed 1 under the four-state simulator with 16 failures in
+       545 checks. After each step of −120 µs, 22 µs and 25 µs into a cycle,
+       the kept frame (slot 3 at 29.25 µs) is launched at its boundary plus
+       its offset in the new time, although "Interface" (Ring settings and
+       status) keeps no frame over a backward step of 1,020 ns or more. The
+       three cycles whose boundaries fall between the step and that launch
+       are requested but not launched (``RING_NOT_LAUNCHED`` rises by 16
+       against 4, with 13 ``ERR_BUILD_LATE`` and 3 ``ERR_TX_LATE``
+       records), so slot 0 first launches three cycles after the boundary
+       that the step rule gives, numbered four above the step cycle, and the
+       step cycle is replaced in the image at once. Not traced.
    * - ``top_heal_break_near``
      - Fails on seed 1 under the four-state simulator, with 16 latch rounds
        and the receive latency programmed. After the second healing the
@@ -304,9 +316,8 @@ Weaknesses
      - A frame of a cycle before the step cycle that a forward step carries
        the new time past, or too close to, is not launched and flags its
        cycle besides the step cycle, as "Interface" (Ring settings and
-       status) gives it. No test makes such a step: ``top_d16_step_last_slot``
-       steps forward by 3 µs and 5 µs only, which leave that slot ahead of the
-       new time. The deadline of a frame kept through a step is taken again
+       status) gives it. ``top_kept_forward`` makes such a step at the top
+       level. The deadline of a frame kept through a step is taken again
        in the new time when its old one is due, which the ``tag_tracker``
        unit testbench checks for one backward step of 40 µs and the formal
        proofs leave out (they tie ``step_keep`` low). The timeout of
@@ -741,9 +752,12 @@ Weaknesses
        after the step, in which either outcome can occur, is not stated as a
        band, and the error code of a kept frame that is not launched (and of
        one that meets a second step) is not told apart by where the frame
-       is. No test steps forward past a kept frame's offset, steps back by
-       more than a fast cycle over a kept frame, or steps twice before a
-       kept frame reaches its MAC.
+       is. ``top_kept_forward`` steps forward past a kept frame's offset and
+       to 1 µs and 400 ns short of it, ``top_kept_second_step`` steps twice
+       before a kept frame reaches its MAC, and ``top_kept_back_120`` steps
+       back by 120 µs over a kept frame (see Failing tests). No test places
+       a kept launch at the edges of the band, and no test checks the
+       deadline of a kept frame.
    * - Specification
      - The frames of the cycle in progress that clearing ``ENABLE`` leaves
        unlaunched ("Interface", Ring settings and status) are checked in the

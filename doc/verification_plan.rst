@@ -1063,6 +1063,31 @@ Top-level tests
        seen between two steps is flagged. The counter is the sharper check,
        because cycles that complete together are seen as the last of them
      - passes on seed 1 under the four-state simulator
+   * - ``top_kept_forward``, ``top_kept_second_step``, ``top_kept_back_120``
+     - the table of ``top_d16_step_last_slot`` with the grid checks of
+       ``top_step``. Each step falls 22 µs or 25 µs into cycle n, after the
+       build time of n + 1, so n + 1 is the step cycle and slot 3 of n (at
+       29.25 µs) the kept frame. The forward test steps +10 µs (past its
+       offset), +6.25 µs (1 µs short) and +6.85 µs (400 ns short). The
+       second-step test steps +1 µs and then, 3.5 µs later and before the
+       frame reaches its MAC, +1 µs or −0.5 µs. The backward test steps
+       −120 µs twice. From "Interface" (Ring settings and status), with the
+       first value of the new time taken between the step's handshake and
+       its response: the kept frame launches within 8 ns of its boundary
+       plus 29.25 µs in the new time when that lies 566 ns or more after
+       the new time, is not launched when it lies less than 256 ns after it,
+       after a second step or after a backward step of 1,020 ns or more, and
+       may go either way otherwise. No frame of n + 1 launches, n + 1
+       becomes visible with four ``NOT_LAUNCHED`` words and zero inputs and
+       WKCs, ``RING_NOT_LAUNCHED`` rises by four plus one for a kept frame
+       not launched, ``RING_FRAMES_LOST`` does not move, the swap count
+       follows the input cycle number, cycle n if seen reads good except a
+       slot 3 not launched, every later cycle seen is good, and each frame
+       not launched logs either one ``ERR_BUILD_LATE`` or ``ERR_TX_LATE`` on
+       one or both ports of ring 0, grouped by tag. Cycle n completes with
+       n + 1 and so is seldom seen on its own
+     - the forward and second-step tests pass on seed 1 under the four-state
+       simulator. ``top_kept_back_120`` fails there (see the known issues)
    * - ``top_disable_mid_cycle``
      - both rings of eight nodes with slots at 0, 4, 8, 20 and 29.25 µs of a
        31.25 µs cycle, each slot with its own input area, and ``RING_LEAD``

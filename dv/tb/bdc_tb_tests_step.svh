@@ -21,6 +21,12 @@ typedef struct {
   longint amount;
 } grid_step_t;
 
+typedef struct {
+  int unsigned     slot;
+  longint unsigned cycle;
+  real             at;
+} grid_launch_t;
+
 longint unsigned        grid_slot_offset                [RINGS]             [GridSlotsMost];
 int unsigned            grid_slot_length                [RINGS]             [GridSlotsMost];
 int unsigned            grid_slots                      [RINGS] = '{GridSlots, GridSlots};
@@ -43,6 +49,7 @@ int unsigned            grid_boundaries_checked         [RINGS] = '{0, 0};
 int unsigned            grid_boundaries_good            [RINGS] = '{0, 0};
 real                    grid_tx_resets                  [    $];
 bit                     grid_judged                     [RINGS][longint unsigned];
+grid_launch_t           grid_launches                   [RINGS]             [        $];
 
 // register write handshakes, for the window in which a command took effect
 real                    grid_command_aw = 0.0;
@@ -165,6 +172,7 @@ function automatic void grid_on_wire(int unsigned r, int side, bdc_model_frame f
 
   // contents against the model's frame of the cycle number carried
   number = grid_number(r, launch_at + clock_offset, frame.cycle());
+  grid_launches[r].push_back('{slot: slot, cycle: number, at: launch_at});
   expected = model.rings[r].build(model.rings[r].active, slot, number);
   difference = expected.compare(frame.data);
   if (difference != "") fail($sformatf("%s: %s", expected.describe(), difference));

@@ -195,3 +195,8 @@ $(foreach test,$(DEFECT_C_LONG_TESTS),$(eval top_$(test)_SIMS := sim4))
 # a disable between two build times of one cycle on each ring
 TESTS += top_disable_mid_cycle
 $(eval $(call top_test,disable_mid_cycle,1200000))
+
+# frames kept across a time step, on the table of top_d16_step_last_slot
+KEPT_TESTS := kept_forward kept_second_step kept_back_120
+TESTS += $(addprefix top_,$(KEPT_TESTS))
+$(foreach test,$(KEPT_TESTS),$(eval $(call top_test,$(test),1500000)))
