@@ -1087,7 +1087,8 @@ Top-level tests
        one or both ports of ring 0, grouped by tag. Cycle n completes with
        n + 1 and so is seldom seen on its own
      - the forward and second-step tests pass on seed 1 under the four-state
-       simulator. ``top_kept_back_120`` fails there (see the known issues)
+       simulator. ``top_kept_back_120`` fails there (see the known issues).
+       None of the three was run under Verilator
    * - ``top_disable_mid_cycle``
      - both rings of eight nodes with slots at 0, 4, 8, 20 and 29.25 µs of a
        31.25 µs cycle, each slot with its own input area, and ``RING_LEAD``
