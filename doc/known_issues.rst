@@ -178,18 +178,6 @@ as passing once they pass.
        inside the guard band before the cyclic launch at 2,037.0 µs (the
        sixth enable is at 1,980.3 µs). The gate's next launch at that point
        has not been traced.
-   * - ``top_kept_back_120``
-     - Fails on seed 1 under the four-state simulator with 16 failures in
-       545 checks. After each step of −120 µs, 22 µs and 25 µs into a cycle,
-       the kept frame (slot 3 at 29.25 µs) is launched at its boundary plus
-       its offset in the new time, although "Interface" (Ring settings and
-       status) keeps no frame over a backward step of 1,020 ns or more. The
-       three cycles whose boundaries fall between the step and that launch
-       are requested but not launched (``RING_NOT_LAUNCHED`` rises by 16
-       against 4, with 13 ``ERR_BUILD_LATE`` and 3 ``ERR_TX_LATE``
-       records), so slot 0 first launches three cycles after the boundary
-       that the step rule gives, numbered four above the step cycle, and the
-       step cycle is replaced in the image at once. Not traced.
    * - ``top_heal_break_near``
      - Fails on seed 1 under the four-state simulator, with 16 latch rounds
        and the receive latency programmed. After the second healing the

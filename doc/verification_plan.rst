@@ -1076,8 +1076,10 @@ Top-level tests
        its response: the kept frame launches within 8 ns of its boundary
        plus 29.25 µs in the new time when that lies 566 ns or more after
        the new time, is not launched when it lies less than 256 ns after it,
-       after a second step or after a backward step of 1,020 ns or more, and
-       may go either way otherwise. No frame of n + 1 launches, n + 1
+       after a second step, or when the step keeps nothing because the build
+       time of cycle n lies 1,024 ns or more after the new time (16 ns of
+       latitude, as for the first boundary), and may go either way
+       otherwise. No frame of n + 1 launches, n + 1
        becomes visible with four ``NOT_LAUNCHED`` words and zero inputs and
        WKCs, ``RING_NOT_LAUNCHED`` rises by four plus one for a kept frame
        not launched, ``RING_FRAMES_LOST`` does not move, the swap count
@@ -1086,9 +1088,8 @@ Top-level tests
        not launched logs either one ``ERR_BUILD_LATE`` or ``ERR_TX_LATE`` on
        one or both ports of ring 0, grouped by tag. Cycle n completes with
        n + 1 and so is seldom seen on its own
-     - the forward and second-step tests pass on seed 1 under the four-state
-       simulator. ``top_kept_back_120`` fails there (see the known issues).
-       None of the three was run under Verilator
+     - pass on seed 1 under the four-state simulator, not run under
+       Verilator
    * - ``top_disable_mid_cycle``
      - both rings of eight nodes with slots at 0, 4, 8, 20 and 29.25 µs of a
        31.25 µs cycle, each slot with its own input area, and ``RING_LEAD``

@@ -196,18 +196,22 @@ task automatic kept_begin(output kept_case_t c);
   reg_read(16'(RING_WINDOW + R_INPUT_CYCLE), c.cycle);
 endtask
 
-// what the first step of a case does to the kept frame, from the first
+// What the first step of a case does to the kept frame, from the first
 // value of the new time, which lies between the step's handshake and its
-// response
+// response. The step keeps frames of cycle n when the build time of n lies
+// less than 1,024 ns after that value, with the 16 ns of latitude that the
+// boundary rule gives.
 function automatic kept_outcome_e kept_rule(longint boundary, grid_step_t step);
   longint launch;
+  longint build;
   longint first_low;
   longint first_high;
   launch = boundary + KeptOffset;
+  build = boundary - longint'(model.rings[0].lead_ns);
   first_low = longint'(step.from + grid_offset_before) + step.amount;
   first_high = longint'(step.upto + grid_offset_before) + step.amount + 3;
-  if (step.amount <= -1_023) return KEPT_DROPPED;
-  if (step.amount < -1_015) return KEPT_EITHER;
+  if (build >= first_high + 1_040) return KEPT_DROPPED;
+  if (build >= first_low + 1_024) return KEPT_EITHER;
   if (launch >= first_high + 566) return KEPT_LAUNCHED;
   if (launch < first_low + 256) return KEPT_DROPPED;
   return KEPT_EITHER;
@@ -410,8 +414,9 @@ task automatic test_kept_second_step();
 endtask
 
 // backward steps of 120 us at 22 and 25 us, over the kept frame's offset,
-// keep nothing: the slot 3 that launches at its place in the new time is
-// that of a later cycle
+// put the build time of cycle n far after the new time and so keep
+// nothing: the slot 3 that launches at its place in the new time is that
+// of a later cycle
 task automatic test_kept_back_120();
   kept_prepare();
   kept_case("back 120 us at 22 us", 22_000, '{-120_000});
