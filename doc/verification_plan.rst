@@ -1088,8 +1088,7 @@ Top-level tests
        not launched logs either one ``ERR_BUILD_LATE`` or ``ERR_TX_LATE`` on
        one or both ports of ring 0, grouped by tag. Cycle n completes with
        n + 1 and so is seldom seen on its own
-     - pass on seed 1 under the four-state simulator, not run under
-       Verilator
+     - pass on seed 1 under the four-state simulator and Verilator
    * - ``top_disable_mid_cycle``
      - both rings of eight nodes with slots at 0, 4, 8, 20 and 29.25 µs of a
        31.25 µs cycle, each slot with its own input area, and ``RING_LEAD``
@@ -1106,8 +1105,7 @@ Top-level tests
        for three more cycles in which no frame is launched, and the error
        log is empty. The scoreboard checks every cycle's image against the
        model as in ``top_cyclic``
-     - passes on seed 1 under the four-state simulator, not run under
-       Verilator
+     - passes on seed 1 under the four-state simulator and Verilator
    * - ``top_heal_lost``
      - a seven-node measured ring broken and healed to normal mode twice,
        with ring 1 running and ``DETECT`` clear while latch frames are
