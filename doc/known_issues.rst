@@ -173,18 +173,7 @@ as passing once they pass.
        refusals while the ring drains. Two acyclic frames of ring 0 end
        29 ns and 13 ns inside the guard band before the cyclic launches at
        2,037.0 µs and 2,067.0 µs (the sixth enable is at 1,980.3 µs). The
-       gate's next launch at those points has not been traced. Under both simulators, runs 1 and 2 of ring 0
-       also end with one flagged cycle each, the cycle in progress at the disable, whose frames after
-       the write retire ``NOT_LAUNCHED`` as "Interface" (Ring settings and
-       status) states. The test still expects every cycle of a run to be
-       good.
-   * - ``top_reenable``
-     - Fails on seed 1 with 7 failures in 1,005 checks under the four-state
-       simulator and 8 under Verilator. Ring 0 is disabled after slot 0 of a cycle, so every
-       one of its runs ends with one flagged cycle, the cycle in progress at
-       the disable, whose frames after the write retire ``NOT_LAUNCHED`` as
-       "Interface" (Ring settings and status) states. The test still expects
-       every cycle of a run to be good.
+       gate's next launch at those points has not been traced.
    * - ``top_heal_break_near``
      - Fails on seed 1 under the four-state simulator, with 16 latch rounds
        and the receive latency programmed. The second healing, of segment 2
@@ -303,9 +292,8 @@ Weaknesses
      - A frame of a cycle before the step cycle that a forward step carries
        the new time past, or too close to, is not launched and flags its
        cycle besides the step cycle, as "Interface" (Ring settings and
-       status) gives it. No test makes such a step: ``top_d16_step_last_slot``
-       steps forward by 3 µs and 5 µs only, which leave that slot ahead of the
-       new time. The deadline of a frame kept through a step is taken again
+       status) gives it. ``top_kept_forward`` makes such a step at the top
+       level. The deadline of a frame kept through a step is taken again
        in the new time when its old one is due, which the ``tag_tracker``
        unit testbench checks for one backward step of 40 µs and the formal
        proofs leave out (they tie ``step_keep`` low). The timeout of
@@ -753,11 +741,15 @@ Weaknesses
        keeps these frames, and that every launch it keeps lies before the new
        boundary. No test checks the band
        of launch times from 256 ns to 566 ns after the step, which rests on
-       the 0.31 µs that the transmit time map takes to become valid, the
-       error code of a kept frame that is not launched, or its launch
-       deadline. No top-level test steps forward past a kept frame's offset,
-       steps twice before a kept frame reaches its MAC, or steps back far
-       enough over a kept frame to keep nothing. A kept frame launched shortly
+       the 0.31 µs that the transmit time map takes to become valid
+       (``top_kept_forward`` places one kept launch 400 ns after the step,
+       where either outcome passes), which of the two error codes a kept
+       frame that is not launched logs (the top-level tests accept either,
+       one frame for each tag), or its launch deadline. At the top level,
+       ``top_kept_forward`` steps forward past a kept frame's offset and to
+       1 µs short of it, ``top_kept_second_step`` steps twice before a kept
+       frame reaches its MAC, and ``top_kept_back_120`` steps back by 120 µs
+       over a kept frame, which keeps nothing. A kept frame launched shortly
        before the first boundary after the step can still be on the wire
        when the first frame of the new grid is due, and what the transmit
        mux then does with that frame has not been worked through. A kept
@@ -773,17 +765,16 @@ Weaknesses
    * - Specification
      - The frames of the cycle in progress that clearing ``ENABLE`` leaves
        unlaunched ("Interface", Ring settings and status) are checked in the
-       ``sched_table`` and ``ring_tx`` unit testbenches, which see each of
-       them requested without a count and, in ``ring_tx``, retired as not
-       launched by a testbench tracker. No top-level test clears ``ENABLE``
-       on purpose between two build times of a cycle it checks, so the
-       status words, zero inputs and ``RING_NOT_LAUNCHED`` count of these
-       frames are not checked through the tracker and the return processor,
-       and the 10 ns window around the write is not measured. The stop
-       helpers of the redundancy tests and of ``run_rings`` write the
-       disable a fixed 1.5 µs before the next build time, so a table with a
-       slot whose build time falls in that last 1.5 µs leaves a frame that
-       their scoreboards do not expect to be not launched.
+       ``sched_table`` and ``ring_tx`` unit testbenches and, through the
+       tracker and the return processor, by ``top_disable_mid_cycle``,
+       ``top_reenable`` and ``top_dma_reenable``. Every top-level scoreboard
+       takes the instant of the write as lying between its address handshake
+       and its response, which the specification does not name, and accepts
+       either outcome within 10 ns of that window, so a frame whose build
+       time falls in the window itself is never judged. No test places a
+       build time within 10 ns of the write, so the window is not measured,
+       and no test clears ``ENABLE`` in a slow cycle with a slow slot still
+       to come or in broken mode.
        The sync and latch gaps noted in "Sync and latch" are not yet carried
        into "Interface". The register header check (``make lint``) covers the
        group tables, causes and error codes, not the statistics, slot,
