@@ -349,8 +349,9 @@ Port                         Dir    Use
 ``table_error_*``            out    slot out of order or out of its cycle, pulse
 ``launch_unmapped``          out    launch without a valid count, pulse
 ``draining``                 out    the builder holds requests of the last run
-``grid_valid``, ``grid_ns``, out    first boundary after a step and its position
-``grid_position``                   in the slow cycle, pulse, to the sync outputs
+``grid_valid``,              out    first boundary after a step and its position
+``grid_ns``,                        in the slow cycle, pulse, to the sync outputs
+``grid_position``
 ``bank_idle``                in     per bank, no frame of it in flight (tracker)
 ``table_bank``, ``_busy``,   out    ``RING_TABLE_STATUS`` fields and ``RING_GAP``
 ``_pending``, ``_reason``,
