@@ -185,16 +185,6 @@ as passing once they pass.
        the disable, whose frames after the write retire ``NOT_LAUNCHED`` as
        "Interface" (Ring settings and status) states. The test still expects
        every cycle of a run to be good.
-   * - ``top_heal_break_near``
-     - Fails on seed 1 under the four-state simulator, with 16 latch rounds
-       and the receive latency programmed. The second healing, of segment 2
-       to normal mode, holds nodes 1 and 2 (node 1 at the switch, node 2
-       while the measurement writes) and writes them a new ``OFFSET`` and
-       ``DELAY`` (``DELAY`` 0x196b8 against 0x19737, and 0x57392 against
-       0x573f9), although their path from P did not change. "Interface"
-       (DC engine) writes only nodes 3 to 7 in that case and keeps the
-       ``DELAY`` and ``OFFSET`` of every other node, so the design is at
-       fault. Not traced in the design.
 
 Targets
 -------

@@ -1086,12 +1086,19 @@ Top-level tests
        position, every node on its present path with ``HOLD`` clear, the
        held nodes before a later break with a new offset and every other node
        with the offset it had before the healing, then the second break repaired
-       and healed in full with the derived expectations
-     - exists, four-state simulator only; on seed 1 ``top_heal_break_far``
-       passes and ``top_heal_break_near`` fails because its second healing
-       holds and rewrites nodes 1 and 2, whose path did not change, while
-       nodes 3 to 7 are written within 1.172 ns of their true paths (see
-       "Known issues")
+       and healed in full in the direction that the ring model's paths give
+       ("Architecture", Healing). After a healing to normal mode the derived
+       expectations apply at once. After one to reversed mode the ring must
+       return to P by itself, and every node is then checked on its path
+       from P, the nodes before the repaired segment with the offset of the
+       healing and the others with the offset they had before it
+     - exists, four-state simulator only; both pass on seed 1. In
+       ``top_heal_break_far`` segment 4 heals to normal mode, and in
+       ``top_heal_break_near`` segment 2 heals to reversed mode and returns
+       to P, with every DELAY within 1.172 ns of its true path. The state
+       between the healing measurement to reversed mode and the return is
+       not checked, because the return's HOLD writes start as soon as that
+       measurement has ended
    * - ``top_random``
      - random node counts and tables on both rings, outputs rewritten and
        committed every few cycles, random back-pressure on both AXI ports,
@@ -1252,10 +1259,9 @@ third row after a completed healing measurement to reversed mode and the
 last row after its break while reversed, and ``top_heal_reset_start`` the
 first row after a fresh measurement that follows a core reset. On seed 1 under the
 four-state simulator, with 16 rounds where the test sets them and the
-receive latency programmed, ``top_heal_reversed``, ``top_heal_break_far``,
-``top_heal_reset_start`` and ``top_break_reversed`` pass these checks, and
-``top_heal_break_near`` fails them only after its second healing ("Known
-issues", Failing tests).
+receive latency programmed, ``top_heal_reversed``, ``top_heal_break_near``,
+``top_heal_break_far``, ``top_heal_reset_start`` and ``top_break_reversed``
+pass these checks.
 
 Cover points
 ------------

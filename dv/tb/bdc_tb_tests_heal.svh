@@ -239,6 +239,28 @@ task automatic heal_expect_return(int unsigned r, string label);
   $display("%s: DELAY within %0.3f ns of the true paths", label, heal_worst_delay);
 endtask
 
+// after the return to P that follows a healing of segment k to reversed
+// mode: every node on its path from P, nodes 1 to k with the offset of the
+// healing and the others with the offset they had before it
+task automatic heal_expect_returned(int unsigned r, int unsigned k, string label);
+  heal_watching = 1'b0;
+  #2_000.0;
+  heal_main_time(r);
+  for (int unsigned j = 1; j <= node_count(r); j++)
+    heal_expect(r, j, j > k ? HEAL_PATH_KEEP_OFFSET : HEAL_PATH_NEW_OFFSET, 1'b0, label);
+  $display("%s: DELAY within %0.3f ns of the true paths, new offsets within %0.1f ns", label,
+           heal_worst_delay, heal_worst_offset);
+endtask
+
+// the direction of a healing of segment k ("Architecture", Healing)
+function automatic bit heal_to_normal(int unsigned r, int unsigned k);
+  real near_end;
+  real far_end;
+  near_end = dc_model[r].path_from_p(k) + node_of(r, k).forward_ns;
+  far_end  = dc_model[r].path_from_s(k + 1) + node_of(r, k + 1).return_ns;
+  return near_end >= far_end;
+endfunction
+
 // segment whose repair heals to normal mode, nearest the middle
 function automatic int heal_normal_segment(int unsigned r);
   int best;
@@ -246,11 +268,7 @@ function automatic int heal_normal_segment(int unsigned r);
   best   = -1;
   middle = int'(node_count(r)) / 2;
   for (int unsigned k = 2; k + 1 < node_count(r); k++) begin
-    real near_end;
-    real far_end;
-    near_end = dc_model[r].path_from_p(k) + node_of(r, k).forward_ns;
-    far_end  = dc_model[r].path_from_s(k + 1) + node_of(r, k + 1).return_ns;
-    if (near_end < far_end) continue;
+    if (!heal_to_normal(r, k)) continue;
     if (best < 0 || (int'(k) - middle) ** 2 < (best - middle) ** 2) best = k;
   end
   return best;
@@ -438,8 +456,11 @@ task automatic test_heal_break(bit far_side);
   int unsigned k;
   int unsigned second;
   real healed_at;
+  real returned_at;
   logic [31:0] status;
   logic [31:0] value;
+  bit to_normal;
+  int reading;
   heal_setup(k);
   second = far_side ? k + 1 : k - 1;
 
@@ -477,17 +498,31 @@ task automatic test_heal_break(bit far_side);
     heal_expect(0, j, kind, j > second, $sformatf("break in segment %0d in the healing", second));
   end
 
-  // the second break repaired and healed in full
+  // the second break repaired and healed in full, in the direction that the
+  // model's paths give; a reversed ring then returns to P by itself
   wait_system(model.rings[0].boundary(cycle_at(0, $realtime) + flight_cycles(0) + 2) + 7_000);
+  to_normal = heal_to_normal(0, second);
+  $display("second healing: segment %0d heals to %s mode", second, to_normal ? "normal" : "reversed");
   heal_watch_start(0);
   red_heal(0, second, 40.0 * 40_000.0, healed_at);
   if (healed_at < 0.0) end_test("the ring did not heal after the second repair");
+  reading = red_reading_since(0, red_breaks[0][$].healed_at, 32'h0000_0001, 32'h0000_0000);
+  check(reading >= 0 && red_readings[0][reading].value[3] == !to_normal, $sformatf(
+        "second healing: RED_STATUS %h when broken mode ended, %s mode expected",
+        reading >= 0 ? red_readings[0][reading].value : 32'hx, to_normal ? "normal" : "reversed"));
   heal_engine_started(0, 10.0e6, status);
   heal_engine_end(0, 80.0e6, status);
   check((status & 32'h0F07_0007) == 32'h0005_0005, $sformatf(
         "DC_STATUS %h after the second healing, running, DONE and PATH_CHANGE expected", status));
-  top_wait_released(0, 1, HealNodes, 2.0e6);
-  heal_expect_normal(0, second, "second healing");
+  if (to_normal) begin
+    top_wait_released(0, 1, HealNodes, 2.0e6);
+    heal_expect_normal(0, second, "second healing");
+  end else begin
+    red_wait_status(0, healed_at, 32'h0000_008F, 32'h0, $realtime - healed_at + 40.0 * 40_000.0, returned_at);
+    if (returned_at < 0.0) end_test("the ring did not return to P after the second healing");
+    top_wait_released(0, 1, HealNodes, 2.0e6);
+    heal_expect_returned(0, second, "second healing and return to P");
+  end
 
   wait_system(model.rings[0].boundary(cycle_at(0, $realtime) + 2));
   top_stop(0);
