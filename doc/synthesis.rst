@@ -533,6 +533,25 @@ pins are found by name and have no timed path: ``latch_in``, ``link_up`` of a
 unit with GMII receive pins (the MAC), and the resets of the design that has
 both the GMII receive pins and the register port (the block).
 
+Each corner is timed in a mode of its own. ``syn/bdc_corner_modes.tcl``,
+which the flow sources at every step right after it reads the step's
+constraints, reads the same constraints into a mode for ``WC`` and a mode
+for ``BC``, each with the libraries of its corner. The latency that a virtual
+clock takes from the tree is the earliest arrival at the unit's registers for
+the capture edge of a setup check and the latest of the early arrivals for
+that of a hold check. A single mode for both corners took both over the two
+corners, so an output was timed for setup at ``WC`` against the tree at
+``BC`` and for hold at ``BC`` against a latency near that of ``WC``. In the
+image memory that charged about 107 ps of setup at ``WC`` and 126 ps of hold
+at ``BC`` to an output beyond what a neighbour on the same tree sees. With a
+mode for each corner, every check at a port takes the tree of its own corner,
+at inputs as well as at outputs. Nothing else changes: the clocks, the port
+delays, the uncertainty, the hold margin and the paths between registers are
+timed as before. The scenes that the flow makes for the corners are left in a
+third mode without constraints, where they time nothing, and the sign-off
+report reads each corner, and its check of the constraints, in that corner's
+own mode.
+
 Hold repair
 ~~~~~~~~~~~
 

@@ -31,8 +31,9 @@ foreach clock [all_clocks] {
   puts $signoff [format "%s %s %s" [get_full_name $clock] [get_property $clock period] $kind]
 }
 
-# worst slack per clock, at each corner
+# worst slack per clock, at each corner in its own mode
 foreach corner $::env(CORNERS) {
+  set_scene $corner
   foreach {check delay} {setup max hold min} {
     signoff_section "$check $corner"
     foreach clock [all_clocks] {
@@ -52,8 +53,11 @@ foreach corner $::env(CORNERS) {
 
 # ports without a minimum or maximum delay, and endpoints that no clock times
 signoff_section constraints
-puts $signoff [string trim [signoff_capture \
-  "check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints"]]
+foreach corner $::env(CORNERS) {
+  set_scene $corner
+  puts $signoff [string trim [signoff_capture \
+    "check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints"]]
+}
 
 # signal nets with two or more pins and no wire
 signoff_section unrouted

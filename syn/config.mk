@@ -30,6 +30,8 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# a timing mode for each corner, built at every step after the constraints are read
+export LAYER_PARASITICS_FILE = $(BDC_ROOT)/syn/bdc_corner_modes.tcl
 
 # floorplan
 export CORE_UTILIZATION ?= 40
