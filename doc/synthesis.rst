@@ -576,10 +576,12 @@ that the checker does not read:
 
 * the worst setup and the worst hold slack of every clock are zero or more
   at both the ``WC`` and the ``BC`` corner, read from ``report_checks`` to
-  that clock at that corner (a virtual clock may capture nothing, if the unit
-  has no output in its domain),
-* ``check_setup`` finds no port without a minimum or maximum delay, and no
-  untimed endpoint other than the first flop of a synchronizer wrapper,
+  that clock at that corner as the worst of all of its path groups, the
+  recovery and removal checks of the resets among them (a virtual clock may
+  capture nothing, if the unit has no output in its domain),
+* ``check_setup`` finds, in the mode of either corner, no port without a
+  minimum or maximum delay, and no untimed endpoint other than the first flop
+  of a synchronizer wrapper,
 * every signal and clock net with two or more pins has a wire, and
   ``check_wiring`` finds no open,
 * the router's DRC report lists no violation (the router writes the report

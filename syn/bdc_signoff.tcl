@@ -40,10 +40,17 @@ foreach corner $::env(CORNERS) {
       set name [get_full_name $clock]
       set text [signoff_capture \
         "report_checks -path_delay $delay -scenes $corner -to \[get_clocks $name\] -format end"]
+      # The report has a group for the recovery and removal checks of the resets beside
+      # that of the clock, so the worst of all of its groups is taken.
+      set slacks {}
+      foreach {line slack} [regexp -all -inline -line \
+        {(-?[0-9]+\.[0-9]+)\s+\(?(?:MET|VIOLATED)\)?\s*$} $text] {
+        lappend slacks $slack
+      }
       if {[regexp {No paths found} $text]} {
         puts $signoff "$name untimed"
-      } elseif {[regexp {(-?[0-9]+\.[0-9]+)\s+\(?(MET|VIOLATED)\)?\s*$} [string trim $text] -> slack]} {
-        puts $signoff "$name $slack"
+      } elseif {[llength $slacks] > 0} {
+        puts $signoff "$name [lindex [lsort -real $slacks] 0]"
       } else {
         puts $signoff "$name unread"
       }
