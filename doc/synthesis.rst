@@ -595,7 +595,10 @@ document, on the tree of the commit given beside each unit. Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells. The first table holds the runs under the present constraints,
-with ``PNR_THREADS=3``. The servo and the redundancy gate were laid out with
+with ``PNR_THREADS=3``, but ``PNR_THREADS=2`` for the image memory and the
+units below it. The runs on commit 859b229 and later time each corner in a
+mode of its own (see Layout constraints), and the earlier runs timed both
+corners in one mode. The servo and the redundancy gate were laid out with
 the floorplan and buffer share of the register groups.
 
 .. list-table:: Units under the present constraints, measured by ``make pnr``
@@ -730,6 +733,14 @@ the floorplan and buffer share of the register groups.
      - +11.5 (``clk``)
      - 0, 0
      - pass
+   * - ``bdc_image_mem`` (859b229)
+     - 31,644 µm² (44 %)
+     - +125.3 (``clk_ports``)
+     - +38.3 (``clk``)
+     - +565.4 (``clk_ports``)
+     - +9.8 (``clk``)
+     - 0, 0
+     - pass
 
 The time base passed on the tree of commit a6a4b40 as well, before the last
 change of its time maps, with +54.0 ps of setup at ``WC``, +11.6 ps of hold
@@ -768,6 +779,15 @@ die at a core utilization of 40 % holds with a pin on every second track, so
 it is laid out at 30 %. The register unit, the image port and the DMA pass
 with their smallest margins in hold at ``BC`` between their registers
 (+16.3, +18.7 and +11.5 ps).
+
+The image memory passes in its first run with a mode for each corner. Its
+smallest margin is hold at ``BC`` into the write data of a
+``fakeram7_128x64`` macro of its output bank (+9.8 ps). The two outputs that
+missed in the earlier runs under one mode now meet: ``core_in_rsp[67]`` has
+the worst setup at ``WC`` (+125.3 ps), and hold at ``BC`` into the outputs
+keeps at least +29.9 ps. The ``pending_q`` flags of the input bank, which
+missed hold by 20.8 ps in those runs, meet with +16.2 ps at ``BC`` in the same
+floorplan. The removal of the unit reset has +46.2 ps at ``BC``.
 
 The first runs of the four register groups and of the tag allocator, at a
 core utilization of 40 % and a buffer share of 60 %, missed hold at ``BC`` on
@@ -819,14 +839,6 @@ were not laid out again.
      - not timed
      - 919, 0
      - fail
-   * - ``bdc_image_mem`` (068ebb0)
-     - 31,985 µm² (44 %)
-     - −5.0 (``clk_ports``)
-     - +17.6 (``clk``)
-     - +412.9 (``clk``)
-     - −109.3 (``clk_ports``)
-     - 0, 0
-     - fail
    * - ``bdc_frame_builder`` (3e1c5a3)
      - 12,494 µm² (53 %) after routing
      - not timed
@@ -834,14 +846,6 @@ were not laid out again.
      - not timed
      - not timed
      - 1,231, 0
-     - fail
-   * - ``bdc_image_mem`` (3e1c5a3)
-     - 31,985 µm² (44 %)
-     - −5.0 (``clk_ports``)
-     - +17.6 (``clk``)
-     - +412.9 (``clk``)
-     - −109.3 (``clk_ports``)
-     - 0, 0
      - fail
 
 The transmit mux stopped in the clock tree step. Its worst setup path there,
@@ -870,48 +874,6 @@ the receive buffer's best figures after two runs. Its macro address net,
 the worst path of the block netlist before buffering, was never timed after
 layout.
 
-The image memory routed with no violation, but misses timing at three
-places. Setup at ``WC`` misses by 5.0 ps from ``u_input.back_rsp[61]`` to the
-output ``return_rsp[61]``. Hold at ``BC`` misses by 109.3 ps from
-``status_front_q[6][3]`` to the output ``core_in_rsp[67]``, and by 20.8 ps
-from ``u_input.written_q[977]`` to ``u_input.pending_q[977]``. Making room
-for the hold cells cost setup slack (from +25.6 to −30.5 ps in global
-routing, as the repair reported).
-
-The second run of the image memory, on the tree of commit 3e1c5a3 with the
-same config and constraints, gave exactly the figures of the first, because
-its RTL is unchanged but for the package. These are its best figures after
-two runs. The paths below were read by hand from the routed design and
-parasitics that ``make pnr`` left.
-
-* The router's timer gives a virtual clock one latency for both corners: the
-  earliest arrival of the unit's tree at either corner (152.8 ps, at ``BC``)
-  for the capture edge of a setup check at an output, and a late one (314.4
-  ps, at ``WC``) for the capture edge of a hold check. The tree itself
-  arrives at 259 to 331 ps at ``WC`` and at 153 to 188 ps at ``BC``. An
-  output is therefore charged about 107 ps of setup at ``WC`` and about 126
-  ps of hold at ``BC`` beyond what a neighbour on the same tree at the same
-  corner would see. Inputs are not affected, because their launch edge takes
-  the late latency for setup and the early one for hold.
-* ``return_rsp[61]`` is driven by the register ``u_input.back_rsp[61]`` with
-  no logic between them, but through 16 hold buffers, which the hold check
-  at ``BC`` asks for and which take about 620 ps at ``WC``. It misses setup
-  at ``WC`` by 5.0 ps.
-* ``core_in_rsp[67]`` leaves ``status_front_q[6][3]`` through the status
-  line multiplexer and an output buffer, 202 ps at ``BC`` after the clock
-  pin, and misses hold at ``BC`` by 109.3 ps. The repair left it unpadded,
-  and its log reports that it stopped where padding would have cost setup.
-* The hold misses between registers (20.8 ps at most, on the ``pending_q``
-  flags of both banks) are where the rows are packed: the repair reported
-  that the cells it would have to move cost setup, and stopped.
-
-Each output miss is smaller than what the single latency charges at that
-output, and ``return_rsp`` has no logic after its register, so no path is
-handed back to the designer of the unit. The output misses need a timing mode for each corner, so
-that each virtual clock takes the latency of the tree at its own corner. The
-misses between registers need more room around the flags. Neither change was
-run.
-
 The frame builder, on the tree of commit 3e1c5a3, met both corners at global
 routing (worst setup +23.1 ps, worst hold +20.0 ps, from the flow's global
 routing report) but left 1,231 violations after detailed routing (599 metal
@@ -925,7 +887,7 @@ of the config allows. The extraction of the final report refused the shorts,
 so the run has no timing after routing. A wider halo for the macros is the
 next step. It was not run.
 
-The receive buffer, the image memory, the transmit mux, the return processor,
+The receive buffer, the transmit mux, the return processor,
 the tag tracker, the frame builder, the scheduler, the redundancy manager
 and the DC engine were not laid out under the present constraints. They stay in ``PNR_UNITS``, so
 ``make pnr`` runs them, and the block's layout is not signed off until they
@@ -972,8 +934,8 @@ run that reaches its wall budget fails.
    * - ``bdc_image_port``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_image_mem``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3,
-       whose layout fails timing
+     - proved equal (exit 0), clock ``clk``, its 64 macros compared at their
+       pins, routed netlist of commit 859b229
    * - ``bdc_dma``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_regs``
@@ -981,10 +943,9 @@ run that reaches its wall budget fails.
 
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
 e27b220, 3927872, d200d24 and f667909, and four (the default) for the time
-base, whose proof took 19 seconds of wall time and 0.9 GB. The image
-memory's netlist was proved although its layout fails timing, because it
-routed without a violation. The netlists of the other units that did not
-pass ``make pnr`` were not proved.
+base, whose proof took 19 seconds of wall time and 0.9 GB. The netlists of
+commit 859b229 and later were proved with two threads (``EQUIV_THREADS=2``).
+The netlists of the units that did not pass ``make pnr`` were not proved.
 
 Gate level
 ----------
