@@ -38,6 +38,14 @@ export CORE_UTILIZATION ?= 40
 ifeq ($(BDC_DESIGN),bdc_rx_buffer)
 export CORE_UTILIZATION = 25
 endif
+# The macro placer set macros side by side with their pin edges a few um apart, where the
+# router left most of its faults in the receive buffer and the frame builder. These units
+# place their macros in back-to-back pairs with wide channels between the columns.
+ifneq ($(filter bdc_rx_buffer bdc_frame_builder,$(BDC_DESIGN)),)
+export MACRO_PLACEMENT_TCL = $(BDC_ROOT)/syn/bdc_macro_place.tcl
+export BDC_MACRO_MARGIN = 10
+export BDC_MACRO_GAP = 1
+endif
 # The register unit has more pins than the edge of a die at 40 % holds with a pin on every
 # second track, so it gets a larger die.
 ifeq ($(BDC_DESIGN),bdc_regs)

@@ -1,0 +1,118 @@
+# The macro placer set these macros side by side with their pin edges a few um apart, and
+# the router could not reach all of the pins. They are placed here back to back in pairs,
+# every pin edge facing a channel of standard cells, with room above and below for the
+# unit's pins.
+
+set block [ord::get_db_block]
+set tech [[ord::get_db] getTech]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+foreach name {BDC_MACRO_MARGIN BDC_MACRO_GAP} {
+  if {![info exists ::env($name)]} {
+    error "bdc_macro_place: $name is not set"
+  }
+}
+set margin [expr {round($::env(BDC_MACRO_MARGIN) * $dbu)}]
+set gap [expr {round($::env(BDC_MACRO_GAP) * $dbu)}]
+
+set macros {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    lappend macros [list [$inst getName] $inst]
+  }
+}
+set macros [lsort -dictionary -index 0 $macros]
+set count [llength $macros]
+if {$count == 0} {
+  error "bdc_macro_place: no macro in the design"
+}
+
+set width 0
+set height 0
+foreach entry $macros {
+  set master [[lindex $entry 1] getMaster]
+  set width [expr {max($width, [$master getWidth])}]
+  set height [expr {max($height, [$master getHeight])}]
+}
+
+# centre of the first M4 signal pin of a master
+proc bdc_pin_centre {master} {
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] ne "SIGNAL"} {
+      continue
+    }
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        if {[[$box getTechLayer] getName] eq "M4"} {
+          return [list [expr {([$box xMin] + [$box xMax]) / 2}] \
+            [expr {([$box yMin] + [$box yMax]) / 2}]]
+        }
+      }
+    }
+  }
+  error "bdc_macro_place: no M4 signal pin on [$master getName]"
+}
+
+# lowest position from value up at which a pin offset by offset sits on a track
+proc bdc_snap {value offset origin pitch} {
+  set steps [expr {int(ceil(double($value + $offset - $origin) / $pitch))}]
+  return [expr {$origin + $steps * $pitch - $offset}]
+}
+
+# grid
+set core_width [expr {[$core xMax] - [$core xMin]}]
+set core_height [expr {[$core yMax] - [$core yMin]}]
+set pairs [expr {($count + 1) / 2}]
+set rows [expr {($core_height - 2 * $margin) / ($height + $gap)}]
+if {$rows < 1} {
+  error "bdc_macro_place: core of [expr {$core_height / $dbu}] um holds no row of macros"
+}
+set columns [expr {($pairs + $rows - 1) / $rows}]
+set rows [expr {($pairs + $columns - 1) / $columns}]
+set channel [expr {($core_width - (2 * $width + $gap) * $columns) / ($columns + 1)}]
+if {$channel < 10 * $dbu} {
+  error "bdc_macro_place: channels of [expr {double($channel) / $dbu}] um between macro columns"
+}
+
+# The supply rails of these macros on M4 end 24 nm from the signal pins, so a via dropped
+# onto a pin from M5 collides with them. Each pin is centred on an M4 track and halfway
+# between two M5 tracks, where the router reaches it along M4 from the channel.
+lassign [[$block findTrackGrid [$tech findLayer M4]] getGridPatternY 0] row_origin - row_pitch
+lassign [[$block findTrackGrid [$tech findLayer M5]] getGridPatternX 0] column_origin - column_pitch
+set column_origin [expr {$column_origin + $column_pitch / 2}]
+
+set bottom [expr {[$core yMin] + ($core_height - $rows * ($height + $gap)) / 2}]
+set index 0
+for {set column 0} {$column < $columns} {incr column} {
+  set left [expr {[$core xMin] + $channel * ($column + 1) + (2 * $width + $gap) * $column}]
+  set next_y $bottom
+  for {set row 0} {$row < $rows} {incr row} {
+    set x $left
+    set top $next_y
+    foreach side {R0 MY} {
+      if {$index >= $count} {
+        break
+      }
+      set inst [lindex $macros $index 1]
+      set master [$inst getMaster]
+      lassign [bdc_pin_centre $master] pin_x pin_y
+      if {$side eq "MY"} {
+        set pin_x [expr {[$master getWidth] - $pin_x}]
+      }
+      set x [bdc_snap $x $pin_x $column_origin $column_pitch]
+      set y [bdc_snap $next_y $pin_y $row_origin $row_pitch]
+      set top [expr {max($top, $y + [$master getHeight] + $gap)}]
+      $inst setOrient $side
+      $inst setLocation $x $y
+      $inst setPlacementStatus FIRM
+      set x [expr {$x + [$master getWidth] + $gap}]
+      incr index
+    }
+    set next_y $top
+  }
+  if {$next_y > [$core yMax]} {
+    error "bdc_macro_place: column $column ends above the core"
+  }
+}
+puts "bdc_macro_place: $count macros in $columns columns of $rows pairs,\
+  channels of [expr {double($channel) / $dbu}] um"
