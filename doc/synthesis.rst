@@ -741,6 +741,14 @@ the floorplan and buffer share of the register groups.
      - +9.8 (``clk``)
      - 0, 0
      - pass
+   * - ``bdc_return_proc`` (8610aac)
+     - 22,707 µm² (48 %)
+     - −71.8 (``clk``)
+     - +27.2 (``clk``)
+     - +430.1 (``clk``)
+     - +15.6 (``clk``)
+     - 3, 0
+     - fail
 
 The time base passed on the tree of commit a6a4b40 as well, before the last
 change of its time maps, with +54.0 ps of setup at ``WC``, +11.6 ps of hold
@@ -788,6 +796,26 @@ the worst setup at ``WC`` (+125.3 ps), and hold at ``BC`` into the outputs
 keeps at least +29.9 ps. The ``pending_q`` flags of the input bank, which
 missed hold by 20.8 ps in those runs, meet with +16.2 ps at ``BC`` in the same
 floorplan. The removal of the unit reset has +46.2 ps at ``BC``.
+
+The return processor fails. Its first run, on commit 859b229 with the macro
+placer, left 4,182 router violations (1,859 metal spacing, 764 end-of-line
+keep-outs, 651 end-of-line spacing, 407 shorts, 286 corner spacing, 209 cut
+spacing and 6 cut shorts), 3,589 of them on M4 at the pin edges of its 32
+``fakeregfile_128x64`` macros. The extraction of the final report refused the
+shorts, so that run has no timing after routing. The second run, in the table,
+places the macros as the receive buffer does (``syn/bdc_macro_place.tcl``)
+and leaves 3 violations, all on M4 at one pin of the macro in row 14 of
+``u_retire.u_pending``, against its VSS rail. It misses setup at ``WC`` by
+71.8 ps on paths from the input ``full_tag`` into the generation flags
+``u_retire.flagged_gen_q``. The tag of a flag report selects one of 1,024
+entries, whose generation is compared with that of the report before the
+entry is written, all in the cycle in which the input arrives. The worst
+path has 28 cells and takes 1,037 ps after the input delay of 1,041.5 ps. It
+met the synthesis estimate with 0.02 ps to spare, and the clock tree step
+found it 109 ps short in the first run and 254 ps short in the second. These
+are the return processor's best figures after two runs. The unit passes only
+once the flag report is registered before the lookup, or the lookup spread
+over two cycles, which is a change of the RTL.
 
 The first runs of the four register groups and of the tag allocator, at a
 core utilization of 40 % and a buffer share of 60 %, missed hold at ``BC`` on
