@@ -258,6 +258,16 @@ Targets
        unit port leaves such a path no time, so the gate passes only with a
        registered commit, which changes the handshake with the transmit
        muxes, or in a layout of ``bdc_ring``, which was not run.
+   * - Layout of the return processor
+     - Not met. ``bdc_return_proc`` misses setup at ``WC`` by 71.8 ps and
+       leaves 3 router DRC violations at one pin of a register file macro
+       (``make pnr``, tree of commit 8610aac, its second run). The misses
+       are on paths from the input ``full_tag`` into the generation flags of
+       the retirement, which select one of 1,024 entries, compare its
+       generation and write it in the cycle in which the input arrives, 28
+       cells after the half-cycle input delay. The unit passes only once the
+       flag report is registered before the lookup, or the lookup takes two
+       cycles.
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
@@ -679,20 +689,21 @@ Weaknesses
    * - Layout
      - The block is laid out unit by unit, never whole, so the wires between
        units, the top-level clock tree and the skew between the trees of two
-       units are not measured. The router's timer gives each virtual port
-       clock one latency for both corners, which charges every output of a
-       unit more setup at ``WC`` and more hold at ``BC`` than a neighbour on
-       the same tree would (107 ps and 126 ps in the image memory). Hold at
+       units are not measured. Layouts before commit 0d0b8fe timed both
+       corners in one mode, where each virtual port clock has one latency
+       for both, which charged every output of a unit more setup at ``WC``
+       and more hold at ``BC`` than a neighbour on the same tree would (107
+       ps and 126 ps in the image memory), and the units laid out then were
+       not laid out again with a mode for each corner. Hold at
        the fast corner with the 50 ps uncertainty takes about a third of the
        MAC's and the time base's cell area in hold buffers. Under the present
        constraints the register unit, the image port, the DMA, the servo,
        the DC register group and the tag allocator pass on the tree of
        commit f667909 or an earlier one with the same RTL, the time base
        passes on the tree of commit 3f176be with 14.9 ps of hold to spare at
-       ``BC``, and the redundancy gate fails (see Targets). Under the earlier
-       constraints, on the tree of commit 3e1c5a3, the image memory failed
-       again with the same figures (−5.0 ps setup and −109.3 ps hold at its
-       outputs, −20.8 ps hold between its flags) and the frame builder left
+       ``BC``, the image memory passes on the tree of commit 859b229, and the
+       redundancy gate and the return processor fail (see Targets). Under the
+       earlier constraints, on the tree of commit 3e1c5a3, the frame builder left
        1,231 router DRC violations at its 16 register file macros. The
        transmit mux and the receive buffer (two runs, 249 and 919 router DRC
        violations) failed on an earlier tree, and several units of
@@ -706,8 +717,7 @@ Weaknesses
        (routed netlists of commit f667909), the servo (commit d200d24), the
        DC register group (commit 3927872), the time base (commit 3f176be),
        the MAC, the sync unit, the return pieces and four register groups
-       (commit e27b220), and the image memory, whose layout fails timing
-       (commit 3e1c5a3), were proved. The other units have no routed netlist
+       (commit e27b220), and the image memory (commit 859b229) were proved. The other units have no routed netlist
        that passed ``make pnr``.
    * - Gate level
      - The block netlist of commit 3f176be ran ``top_smoke`` (every control
