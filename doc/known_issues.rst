@@ -701,7 +701,8 @@ Weaknesses
        the DC register group and the tag allocator pass on the tree of
        commit f667909 or an earlier one with the same RTL, the time base
        passes on the tree of commit 3f176be with 14.9 ps of hold to spare at
-       ``BC``, the image memory passes on the tree of commit 859b229, and the
+       ``BC``, the image memory and the redundancy manager pass on the trees
+       of commits 859b229 and 8610aac, and the
        redundancy gate and the return processor fail (see Targets). Under the
        earlier constraints, on the tree of commit 3e1c5a3, the frame builder left
        1,231 router DRC violations at its 16 register file macros. The
@@ -717,7 +718,8 @@ Weaknesses
        (routed netlists of commit f667909), the servo (commit d200d24), the
        DC register group (commit 3927872), the time base (commit 3f176be),
        the MAC, the sync unit, the return pieces and four register groups
-       (commit e27b220), and the image memory (commit 859b229) were proved. The other units have no routed netlist
+       (commit e27b220), the image memory (commit 859b229) and the
+       redundancy manager (commit 8610aac) were proved. The other units have no routed netlist
        that passed ``make pnr``.
    * - Gate level
      - The block netlist of commit 3f176be ran ``top_smoke`` (every control

@@ -749,6 +749,14 @@ the floorplan and buffer share of the register groups.
      - +15.6 (``clk``)
      - 3, 0
      - fail
+   * - ``bdc_redundancy`` (8610aac)
+     - 1,940 µm² (55 %)
+     - +31.9 (``clk``)
+     - +37.3 (``clk``)
+     - +519.4 (``clk``)
+     - +16.7 (``clk``)
+     - 0, 0
+     - pass
 
 The time base passed on the tree of commit a6a4b40 as well, before the last
 change of its time maps, with +54.0 ps of setup at ``WC``, +11.6 ps of hold
@@ -915,9 +923,8 @@ of the config allows. The extraction of the final report refused the shorts,
 so the run has no timing after routing. A wider halo for the macros is the
 next step. It was not run.
 
-The receive buffer, the transmit mux, the return processor,
-the tag tracker, the frame builder, the scheduler, the redundancy manager
-and the DC engine were not laid out under the present constraints. They stay in ``PNR_UNITS``, so
+The receive buffer, the transmit mux, the tag tracker, the frame builder,
+the scheduler and the DC engine were not laid out under the present constraints. They stay in ``PNR_UNITS``, so
 ``make pnr`` runs them, and the block's layout is not signed off until they
 pass.
 
@@ -964,6 +971,8 @@ run that reaches its wall budget fails.
    * - ``bdc_image_mem``
      - proved equal (exit 0), clock ``clk``, its 64 macros compared at their
        pins, routed netlist of commit 859b229
+   * - ``bdc_redundancy``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 8610aac
    * - ``bdc_dma``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_regs``
