@@ -174,10 +174,10 @@ as passing once they pass.
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
        queue full, all six enables of ring 0 are accepted after 16 to 107
-       refusals while the ring drains. An acyclic frame of ring 0 ends 21 ns
-       inside the guard band before the cyclic launch at 2,037.0 µs (the
-       sixth enable is at 1,980.3 µs). The gate's next launch at that point
-       has not been traced.
+       refusals while the ring drains. Two acyclic frames of ring 0 end
+       29 ns and 13 ns inside the guard band before the cyclic launches at
+       2,037.0 µs and 2,067.0 µs (the sixth enable is at 1,980.3 µs). The
+       gate's next launch at those points has not been traced.
    * - ``top_heal_break_near``
      - Fails on seed 1 under the four-state simulator, with 16 latch rounds
        and the receive latency programmed. After the second healing the
@@ -230,34 +230,22 @@ Targets
        in the Verilator builds and runs of ``make test`` and reported by the
        ``coverage`` step of ``make ci``, so it needs no second build or run.
    * - 480 MHz
-     - Not met. On the tree of commit 39f3036, ``make synth`` gives 797,661
-       cells, and the estimate of layout misses 2,083 ps by 47 ps in the
-       sync unit, on the 32-bit subtraction of the present time from the
-       fall time in the pulse unit of sync outputs 2 and 3, fed from the
-       system time register of the time base (see "Synthesis", Results). The
-       slack of the netlist before any repair, with ideal clocks and wires
-       by fan-out alone, is −1,641 ps, on the unbuffered read address of a
-       receive buffer's column of 64 macros. The block is not laid out whole,
-       and the paths between units are judged only through the half-cycle
-       port budget of each unit's layout, where the time base met both
-       corners on the tree of commit 3f176be and the MAC on the tree of
-       commit e27b220 (see "Synthesis", Layout results). The units alone
-       (``make synth-units``) were last run on earlier trees, and every
-       unit that misses there misses worst on a path from an input port to an
-       output port, which the unit constraints leave no time (see
-       "Synthesis", Results).
-   * - Layout of the redundancy gate
-     - Not met. ``bdc_redundancy_gate`` routes with no violation but misses
-       setup by 240.5 ps at ``WC`` and hold by 95.3 ps at ``BC`` (``make
-       pnr``, tree of commit d200d24, with the floorplan and hold buffer
-       share of the register groups). An earlier tree, at a core utilization
-       of 40 % and a share of 60 %, missed by 239.0 and 94.8 ps. The misses
-       are on paths from the transmit muxes' answers and the sources' valids
-       straight to the commit outputs, because a frame is committed in the
-       cycle in which the muxes answer open. The half cycle on each side of a
-       unit port leaves such a path no time, so the gate passes only with a
-       registered commit, which changes the handshake with the transmit
-       muxes, or in a layout of ``bdc_ring``, which was not run.
+     - Not shown after layout. On the tree of commit 1d6601a, ``make synth``
+       gives 820,450 cells, and the estimate of layout meets 2,083 ps with
+       10.9 ps to spare, the latest path being the 33-bit subtraction of the
+       present time from the next launch time in the transmit mux gate (see
+       "Synthesis", Results). The slack of the netlist before any repair,
+       with ideal clocks and wires by fan-out alone, is −1,770 ps, on the
+       unbuffered read address of a receive buffer's column of 64 macros.
+       The block is not laid out whole, and the paths between units are
+       judged only through the half-cycle port budget of each unit's layout,
+       where the time base met both corners on the tree of commit 3f176be,
+       the MAC on the tree of commit e27b220 and the sync unit on the tree
+       of commit 1d6601a (see "Synthesis", Layout results). The units alone
+       (``make synth-units``) were last run on earlier trees, but for the
+       sync unit, and every unit that misses there misses worst on a path
+       from an input port to an output port, which the unit constraints
+       leave no time (see "Synthesis", Results).
    * - Layout of the return processor
      - Not met. ``bdc_return_proc`` misses setup at ``WC`` by 71.8 ps and
        leaves 3 router DRC violations at one pin of a register file macro
@@ -337,6 +325,16 @@ Weaknesses
        ``RING_LEAD`` longer than the reset such a frame is lost where it could
        have been sent. The room output for forwarded pieces is checked by no
        unit test, only through the forwarder's use of it at the top level.
+       The gate predicts a frame's start as max(busy-until, now + 8 ns) and
+       leaves out the time from its commit to the start on the wire, which
+       ``guard_ns`` must cover. A frame committed shortly before the end of
+       the port's busy time can therefore start after it, and in
+       ``top_dma_reenable`` two frames end 29 ns and 13 ns inside the guard
+       band. The first of them started one 8 ns slot later than before the
+       commit was moved two cycles after the answer. The decision of a
+       cyclic start one cycle ahead relies on the builder holding a launch
+       until it is taken, which an assertion in the mux checks in
+       simulation only.
    * - Receive buffer
      - The truncated and missing returns of a receive reset are told from
        those of a break by time alone ("Interface", Receive reset), so for
@@ -425,9 +423,11 @@ Weaknesses
        ``redundancy`` unit testbench only. The port left out of a healed
        mode settles until a time given in system time, so a step of the time
        in those few tens of µs shortens or lengthens it by the step. The
-       arbiter's commit and the source handshakes
-       are combinational from their inputs, so its unit synthesis misses on
-       those paths, which are judged in the block run.
+       arbiter reads the mark through a register and tells the source ready a
+       cycle before the commit, so a mark set in the cycle before a commit or
+       in the commit cycle does not stop it. The ``acyclic`` testbench sets the
+       mark two cycles before its frames and checks only that the mark had
+       been set for a cycle at a commit.
    * - Frame builder
      - A frame dropped because it is late or of an old epoch still takes the
        image lines already requested for it, so a stalled image memory holds
@@ -701,13 +701,14 @@ Weaknesses
        the DC register group and the tag allocator pass on the tree of
        commit f667909 or an earlier one with the same RTL, the time base
        passes on the tree of commit 3f176be with 14.9 ps of hold to spare at
-       ``BC``, the image memory and the redundancy manager pass on the trees
-       of commits 859b229 and 8610aac, and the
-       redundancy gate and the return processor fail (see Targets). Under the
-       earlier constraints, on the tree of commit 3e1c5a3, the frame builder left
+       ``BC``, the redundancy gate and the transmit mux pass on the trees of
+       commits 0cc9093 and 30763a5, the image memory and the redundancy
+       manager pass on the trees of commits 859b229 and 8610aac, and the
+       return processor fails (see Targets). Under the earlier constraints, on
+       the tree of commit 3e1c5a3, the frame builder left
        1,231 router DRC violations at its 16 register file macros. The
-       transmit mux and the receive buffer (two runs, 249 and 919 router DRC
-       violations) failed on an earlier tree, and several units of
+       receive buffer (two runs, 249 and 919 router DRC violations) failed
+       on an earlier tree, and several units of
        ``PNR_UNITS`` were not laid out under the present constraints (see
        "Synthesis", Layout results).
    * - Equivalence
@@ -717,12 +718,13 @@ Weaknesses
        The register unit, the image port, the DMA and the tag allocator
        (routed netlists of commit f667909), the servo (commit d200d24), the
        DC register group (commit 3927872), the time base (commit 3f176be),
-       the MAC, the sync unit, the return pieces and four register groups
-       (commit e27b220), the image memory (commit 859b229) and the
-       redundancy manager (commit 8610aac) were proved. The other units have no routed netlist
+       the sync unit (commit 1d6601a), the MAC, the return pieces and four
+       register groups (commit e27b220), the redundancy gate (commit 0cc9093),
+       the transmit mux (commit 30763a5), the image memory (commit 859b229)
+       and the redundancy manager (commit 8610aac) were proved. The other units have no routed netlist
        that passed ``make pnr``.
    * - Gate level
-     - The block netlist of commit 3f176be ran ``top_smoke`` (every control
+     - The block netlist of commit 1d6601a ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``
        (frames on both rings at once), and an earlier netlist ran
        ``top_loop`` and ``top_loop1``. The runs have no timing, leave out the

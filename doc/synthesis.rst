@@ -151,14 +151,16 @@ Results
 -------
 
 The block figures below were measured by ``make synth`` on the tree of
-commit 39f3036, which has every unit in the block. The unit figures of
+commit 1d6601a, which has every unit in the block. The unit figures of
 ``bdc_mac`` and the wrapper build were measured by ``make synth-units`` on
 the tree of commit f230a46, that of ``bdc_timebase`` on the tree of commit
 8d26810, that of ``bdc_sched`` on the tree of commit 3f176be, those of the
 servo, the DC register group and the tag allocator of the DC engine on the
-tree of commit f667909, and those of the sync unit, the other register
-groups outside the register unit, the return pieces and the redundancy gate
-on the tree of commit 64ba0b8, whose RTL and unit constraints are the same.
+tree of commit f667909, that of the sync unit on the tree of commit 1d6601a,
+those of the other register groups outside the register unit and the return
+pieces on the tree of commit 64ba0b8, whose RTL and unit constraints are the
+same, and those of the transmit mux and the redundancy gate on the tree of
+commit 30763a5.
 The other unit figures were measured on earlier trees and were not measured
 again. The units ``bdc_frame_builder``, ``bdc_image_mem``,
 ``bdc_image_port``, ``bdc_tx_mux``, ``bdc_redundancy`` and
@@ -178,38 +180,35 @@ clock on the netlist as written before buffering.
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_top``
-     - 378,609
-     - 797,661
-     - 193,410
-     - −47 ps, missed
-     - ``clk`` −1,641, ``gmii_tx_clk`` +3,789, each ``gmii_rx_clk<i>`` +1,920
+     - 382,135
+     - 820,450
+     - 198,347
+     - +11 ps, met
+     - ``clk`` −1,770, ``gmii_tx_clk`` +3,796, each ``gmii_rx_clk<i>`` +1,920
 
-The run fails, because the estimate misses the core clock by 47 ps. The
-latest path of the estimate runs from the low half of the system time in the
-time base (``u_timebase.ns_lo_delay1``) to ``remaining_q[31]`` of the pulse
-unit of sync output 3 in ``bdc_sync_io``, which takes the difference of the
-fall time and the present time in a 32-bit subtraction. Synthesis builds it
-as a chain of full adders. The estimate starts the path 167 ps after the
-clock edge, and it arrives 2,040 ps after the edge against 1,994 ps needed
-(−46.7 ps). The four latest paths between registers all end in
-``remaining_q`` of sync outputs 2 and 3 (−46.7 to −7.0 ps). The sync unit
-has not been changed for this path.
-
-The step of the scheduler's search for the first cycle boundary after a start
-or a time step (``u_anchor``), the latest path of the run on commit 3f176be
-(−7.4 ps), is no longer among the four, so its slack in this run is above
-−7.0 ps. The run gives no closer figure for it.
+The run passes, and the estimate meets the core clock with 10.9 ps to spare.
+The latest path of the estimate runs from the present time of the tag
+tracker of ring 0 (``u_tracker.u_time.now_q``, which synthesis merged with
+the equal copy in the transmit mux gate) to ``g2_next_low_q[32]`` of the gate
+of port 0 of ring 1 in ``bdc_tx_mux_gate``, the borrow of a 33-bit
+subtraction of the present time from the next launch time, which synthesis
+builds as a chain of full adders. It starts 167 ps after the clock edge and
+arrives 1,984 ps after the edge against 1,995 ps needed. The four latest
+paths between registers all end in ``g2_next_low_q`` and ``g2_busy_low_q``
+of that gate (+10.9 to +22.9 ps). No path of the sync unit or of the
+scheduler's boundary search (``u_anchor``) is among them, so their slack in
+this run is above +22.9 ps. The run gives no closer figure for them.
 
 The per-clock slack of the netlist before buffering is set by unbuffered nets
 of high fan-out. The worst is the read address of the receive buffer of
-port 0 of ring 0, where ``read_pointer`` of its publish stage passes the
+port 1 of ring 1, where ``read_pointer`` of its publish stage passes the
 address adder and then drives ``addr_in[7]`` of all 64 ``fakeram7_256x32``
-macros of a column through one inverter without a buffer (−1,641 ps). The
+macros of a column through one inverter without a buffer (−1,770 ps). The
 twenty worst endpoints of the netlist are all on this net. Layout buffers
 such nets.
 
-The run took 11.5 minutes of wall time on a shared machine with ``JOBS=3``
-and peaked at 4.6 GB.
+The run took 8.3 minutes of wall time on a shared machine with ``JOBS=2``
+and peaked at 3.7 GB.
 
 .. list-table:: Units, measured by ``make synth-units``
    :header-rows: 1
@@ -240,11 +239,11 @@ and peaked at 4.6 GB.
      - +11 ps, met
      - ``clk`` −129
    * - ``bdc_sync_io``
-     - 3,015
-     - 17,880
-     - 4,219
-     - +3 ps, met
-     - ``clk`` −99
+     - 3,180
+     - 18,693
+     - 4,457
+     - +8 ps, met
+     - ``clk`` −110
    * - ``bdc_count_to_time``
      - 573
      - 3,403
@@ -270,11 +269,11 @@ and peaked at 4.6 GB.
      - −56 ps, missed
      - ``clk`` −107
    * - ``bdc_tx_mux``
-     - 1,441
-     - 8,640
-     - 2,480
-     - −33 ps, missed
-     - ``clk`` −117
+     - 1,582
+     - 9,475
+     - 2,734
+     - +3 ps, met
+     - ``clk`` −77
    * - ``bdc_redundancy``
      - 778
      - 4,852
@@ -282,11 +281,11 @@ and peaked at 4.6 GB.
      - +4 ps, met
      - ``clk`` −112
    * - ``bdc_redundancy_gate``
-     - 295
-     - 1,899
-     - 445
-     - −91 ps, missed
-     - ``clk`` −140
+     - 336
+     - 2,128
+     - 532
+     - +8 ps, met
+     - ``clk`` −75
    * - ``bdc_return_pieces``
      - 3,104
      - 11,964
@@ -367,11 +366,6 @@ smaller misses follow on other paths of the same unit. The worst paths are:
 
 * ``bdc_frame_builder``: ``frame_read_valid`` of one copy to
   ``frame_read_ready`` of the other.
-* ``bdc_tx_mux``: ``tx_domain_ready`` to ``mac_valid``, and ``launch_valid``
-  to ``launch_ready``.
-* ``bdc_redundancy_gate``: ``gate_rsp_valid`` to ``gate_commit_valid``,
-  because a frame is committed on every port it leaves by in the cycle the
-  answers come back.
 * ``bdc_rx_buffer``: ``mac_word`` to ``read_ready``, and a register to
   ``forward_head`` that misses by 15 ps.
 * the wrapper build: the bypass of the FIFO from ``data_in`` to
@@ -428,11 +422,18 @@ The timing fixes behind the present figures are these.
   and the fast cycle as 20 bits, which is enough for every cycle that
   ``ENABLE`` accepts, and loads the fast dividend a cycle after the last
   slow step. The search takes 97 cycles instead of 120.
+* The pulse unit of each sync output took the time left to its fall from
+  the system time in one 32-bit subtraction, built as a chain of full adders
+  (47 ps missed in the block run on commit 39f3036). The low half and both
+  values of the high half, with and without the borrow, are now registered,
+  and the borrow chooses between them in the next cycle. The figure, and the
+  width that a pulse keeps across a step, are the same as before in every
+  cycle.
 
 Layout
 ------
 
-The block has 797,661 cells (``make synth``), far above what the layout
+The block has 820,450 cells (``make synth``), far above what the layout
 flow takes whole in the time a release allows, so ``make pnr`` lays it out
 unit by unit. Each unit of ``PNR_UNITS`` is synthesized anew under
 ``syn/bdc_layout.sdc`` and taken through the stock OpenROAD flow scripts
@@ -595,11 +596,13 @@ document, on the tree of the commit given beside each unit. Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells. The first table holds the runs under the present constraints,
-with ``PNR_THREADS=3``, but ``PNR_THREADS=2`` for the image memory and the
-units below it. The runs on commit 859b229 and later time each corner in a
-mode of its own (see Layout constraints), and the earlier runs timed both
-corners in one mode. The servo and the redundancy gate were laid out with
-the floorplan and buffer share of the register groups.
+with ``PNR_THREADS=3``, except the sync unit, the redundancy gate, the
+transmit mux and the units below the DMA, which were laid out with
+``PNR_THREADS=2``. The runs of the image memory, the return processor, the
+redundancy manager and the DC engine time each corner in a mode of its own
+(see Layout constraints), and the other runs timed both corners in one mode.
+The servo and the redundancy gate were laid out with the floorplan and buffer
+share of the register groups.
 
 .. list-table:: Units under the present constraints, measured by ``make pnr``
    :header-rows: 1
@@ -637,12 +640,12 @@ the floorplan and buffer share of the register groups.
      - +15.1 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_sync_io`` (e27b220)
-     - 4,352 µm² (58 %)
-     - +72.3 (``clk``)
-     - +29.0 (``clk``)
-     - +439.1 (``clk``)
-     - +16.6 (``clk``)
+   * - ``bdc_sync_io`` (1d6601a)
+     - 4,514 µm² (57 %)
+     - +43.1 (``clk``)
+     - +26.5 (``clk``)
+     - +444.6 (``clk``)
+     - +17.6 (``clk``)
      - 0, 0
      - pass
    * - ``bdc_return_pieces`` (e27b220)
@@ -653,14 +656,22 @@ the floorplan and buffer share of the register groups.
      - +18.0 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_redundancy_gate`` (d200d24)
-     - 515 µm² (35 %)
-     - −240.5 (``clk_ports``)
-     - −17.6 (``clk_ports``)
-     - −160.2 (``clk_ports``)
-     - −95.3 (``clk_ports``)
+   * - ``bdc_redundancy_gate`` (0cc9093)
+     - 606 µm² (36 %)
+     - +90.7 (``clk_ports``)
+     - +28.7 (``clk``)
+     - +549.5 (``clk``)
+     - +16.9 (``clk``)
      - 0, 0
-     - fail
+     - pass
+   * - ``bdc_tx_mux`` (30763a5)
+     - 2,517 µm² (64 %)
+     - +35.8 (``clk_ports``)
+     - +24.9 (``clk``)
+     - +489.4 (``clk``)
+     - +16.9 (``clk``)
+     - 0, 0
+     - pass
    * - ``bdc_dc_engine_alloc`` (f667909)
      - 289 µm² (39 %)
      - +355.0 (``clk_ports``)
@@ -772,23 +783,22 @@ unit ports met in each (the removal of the DC register group, for example,
 with 29.2 ps to spare at ``BC``).
 
 The servo, the DC register group and the tag allocator pass since each of
-their outputs comes from a register (see Results). The redundancy gate
-routes with no violation but misses at both corners on paths from an input
-port straight to an output port. The worst setup path runs from
-``gate_commit_ready`` to ``gate_commit_valid`` (−240.5 ps at ``WC``), and
-``gate_rsp_valid``, ``gate_rsp_open`` and the valids of the three sources
-reach the same outputs and ``dc_frame_ready`` and ``dma_frame_ready``. The
-commit is offered in the cycle in which both transmit muxes answer open,
-because a cyclic start after that cycle would make the answer stale, so a
-register on this path would change the handshake with the muxes. With an
-input delay and an output delay of 1,041.5 ps each and 50 ps of
-uncertainty, such a path misses by 50 ps before any cell, even with the
-same clock latency at both ends, and no layout setting can close it. The hold misses at ``BC`` (−95.3 ps, from
-``asked_q`` to ``dc_frame_ready``) are on the same outputs. The hold repair
-left 52 ends unpadded there, because padding would take setup slack that
-those ends do not have. The gate sits in ``bdc_ring``, which holds the
-receive buffers and the frame builder and is not laid out whole, so the gate
-is listed in "Known issues" with these figures.
+their outputs comes from a register (see Results). With an input delay and
+an output delay of 1,041.5 ps each and 50 ps of uncertainty, a path from an
+input port straight to an output port misses by 50 ps before any cell, and
+no layout setting can close it. The redundancy gate and the transmit mux
+had such paths and failed on earlier trees: the gate from the muxes'
+answers, ``gate_commit_ready`` and the sources' valids to its commit and
+ready outputs (−240.5 ps setup at ``WC`` and −95.3 ps hold at ``BC`` on the
+tree of commit d200d24), the mux from ``launch_valid`` to ``launch_ready``
+(−196.2 ps at the clock tree step under the earlier constraints) and from
+``tx_domain_ready`` to ``mac_valid``. Both now drive every output from a
+register. The gate commits two cycles after the muxes answer open, and a
+mux that answers open holds the answer for that commit ("Redundancy",
+Acyclic frames, and "Ring", Acyclic gate). A search of the flattened RTL of
+each unit for a path from an input to an output that meets no register
+found none before these layouts. The gate's RTL is the same on the tree of
+commit 30763a5.
 
 The register unit has 4,418 pins, more than the 4,132 that the edge of its
 die at a core utilization of 40 % holds with a pin on every second track, so
@@ -837,7 +847,7 @@ ones, which false-pathed every unit reset, left the clock crossings unbounded
 and gave the GMII pins 2.0 ns output setup and receive delays of 5.5 and
 0.5 ns, with ``PNR_THREADS=2`` on commit 068ebb0 and 3 on commit 3e1c5a3.
 Its figures are not sign-off under the present constraints, and these units
-were not laid out again.
+were not laid out again, except the transmit mux.
 
 .. list-table:: Units under the earlier constraints, measured by ``make pnr``
    :header-rows: 1
@@ -851,14 +861,6 @@ were not laid out again.
      - Hold BC
      - DRC, unrouted
      - Result
-   * - ``bdc_tx_mux`` (068ebb0)
-     - not reached
-     - −196.2 (``clk_ports``), worst setup at the clock tree step
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - fail
    * - ``bdc_rx_buffer`` (068ebb0, core utilization 40 %)
      - 26,540 µm² (42 %) after routing
      - not timed
@@ -953,7 +955,7 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk`` and the four
        bits of ``gmii_rx_clk``, routed netlist of commit 3f176be
    * - ``bdc_sync_io``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit e27b220
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 1d6601a
    * - ``bdc_return_pieces``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit e27b220
    * - ``bdc_servo``
@@ -977,12 +979,17 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_regs``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
+   * - ``bdc_redundancy_gate``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 0cc9093
+   * - ``bdc_tx_mux``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 30763a5
 
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
-e27b220, 3927872, d200d24 and f667909, and four (the default) for the time
-base, whose proof took 19 seconds of wall time and 0.9 GB. The netlists of
-commit 859b229 and later were proved with two threads (``EQUIV_THREADS=2``).
-The netlists of the units that did not pass ``make pnr`` were not proved.
+e27b220, 3927872, d200d24 and f667909, two for those of commits 1d6601a,
+0cc9093, 30763a5, 859b229 and 8610aac, and four (the default) for the time
+base, whose proof took 19 seconds of wall time and 0.9 GB. The sync unit's
+netlist took 9 seconds and 0.6 GB. The netlists of the units that did not
+pass ``make pnr`` were not proved.
 
 Gate level
 ----------
@@ -1006,9 +1013,10 @@ run, so the tag and guard band invariants are checked at RTL only. The
 netlist has no timing in these runs.
 
 A run of the top testbench on the block netlist needs about 3 GB. On the
-netlist of commit 3f176be the run of ``top_smoke`` took 45 seconds of wall
-time on a shared machine and peaked at 3.5 GB resident, and that of
-``top_launch`` took 12.0 minutes and peaked at 2.8 GB. An earlier run of
+netlist of commit 1d6601a the run of ``top_smoke`` took 60 seconds of wall
+time on a shared machine and peaked at 2.3 GB resident, and that of
+``top_launch`` took 22.1 minutes, with the machine's eight cores loaded by
+other jobs, and peaked at 2.9 GB. An earlier run of
 ``top_tx``, whose ring 1 has 256 node models, was stopped by the machine's
 out-of-memory killer after 27 minutes with 1.8 GB resident, while other jobs
 filled the memory, so it has no result.
@@ -1021,12 +1029,12 @@ filled the memory, so it has no result.
      - Result
    * - ``top_smoke`` (seed 1)
      - passes after 4,675 core cycles, every control output known after
-       reset (netlist of commit 3f176be)
+       reset (netlist of commit 1d6601a)
    * - ``top_launch`` (seed 1)
      - passes after 163,530 core cycles with 888 checks: 198 frames on each
        ring go out and return on rings of four node models, six cycles
        complete on each ring, and all 396 frames start within 3.825 ns of
-       their offsets (netlist of commit 3f176be)
+       their offsets (netlist of commit 1d6601a)
    * - ``top_loop`` (seed 1)
      - passes after 56,281 core cycles: frames of ring 0 loop back through a
        one-node ring model, and their data on the wire and the returned input
