@@ -70,9 +70,10 @@ endif
 ifeq ($(BDC_DESIGN),bdc_dc_engine_alloc)
 export CORE_UTILIZATION = 12
 endif
-# The 32 register files of the return processor drew 4,182 router faults at their pin
-# edges from the macro placer, and take the placement of the receive buffer's.
-ifeq ($(BDC_DESIGN),bdc_return_proc)
+# The register files of the return processor and the DC engine drew 4,182 and 1,201 router
+# faults at their pin edges from the macro placer, and take the placement of the receive
+# buffer's.
+ifneq ($(filter bdc_return_proc bdc_dc_engine,$(BDC_DESIGN)),)
 export MACRO_PLACEMENT_TCL = $(BDC_ROOT)/syn/bdc_macro_place.tcl
 export BDC_MACRO_MARGIN = 10
 export BDC_MACRO_GAP = 1
