@@ -256,6 +256,15 @@ Targets
        cells after the half-cycle input delay. The unit passes only once the
        flag report is registered before the lookup, or the lookup takes two
        cycles.
+   * - Layout of the DC engine
+     - Not met. ``bdc_dc_engine`` routes with no violation, and every path
+       between registers meets, but the path from the input ``ring`` to the
+       ring and port fields of the error record (``error_record[75]`` and
+       ``[76]``) misses setup by 167.5 ps and hold by 88.3 ps at ``WC``
+       (``make pnr``, tree of commit cb9d57d, its second run). The block ties
+       ``ring`` to a constant, so the path exists only in the unit run, and
+       the unit passes only once the fields come from a register or a
+       parameter.
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
@@ -704,7 +713,7 @@ Weaknesses
        ``BC``, the redundancy gate and the transmit mux pass on the trees of
        commits 0cc9093 and 30763a5, the image memory and the redundancy
        manager pass on the trees of commits 859b229 and 8610aac, and the
-       return processor fails (see Targets). Under the earlier constraints, on
+       return processor and the DC engine fail (see Targets). Under the earlier constraints, on
        the tree of commit 3e1c5a3, the frame builder left
        1,231 router DRC violations at its 16 register file macros. The
        receive buffer (two runs, 249 and 919 router DRC violations) failed

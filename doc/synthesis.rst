@@ -768,6 +768,14 @@ share of the register groups.
      - +16.7 (``clk``)
      - 0, 0
      - pass
+   * - ``bdc_dc_engine`` (cb9d57d)
+     - 7,483 µm² (48 %)
+     - −167.5 (``clk_ports``)
+     - −88.3 (``clk_ports``)
+     - −113.7 (``clk_ports``)
+     - −73.5 (``clk_ports``)
+     - 0, 0
+     - fail
 
 The time base passed on the tree of commit a6a4b40 as well, before the last
 change of its time maps, with +54.0 ps of setup at ``WC``, +11.6 ps of hold
@@ -834,6 +842,25 @@ found it 109 ps short in the first run and 254 ps short in the second. These
 are the return processor's best figures after two runs. The unit passes only
 once the flag report is registered before the lookup, or the lookup spread
 over two cycles, which is a change of the RTL.
+
+The DC engine fails on two outputs alone. Its first run, on commit a53990a
+with the macro placer, left 1,201 router violations (610 metal spacing, 211
+end-of-line keep-outs, 160 shorts, 152 end-of-line spacing, 63 corner
+spacing and 5 cut spacing), 1,136 of them on M4 at the pin edges of its ten
+``fakeregfile_128x64`` macros, and has no timing after routing. The second
+run, in the table, places the macros as the receive buffer does and routes
+with no violation. Every path between registers meets, with +14.2 ps of hold
+at ``BC`` at least. The misses at both corners are on the path from the input
+``ring`` through two buffers to ``error_record[75]`` and ``error_record[76]``,
+the ring and port fields of the error record. Such a path from an input port
+to an output port has no time in a unit run. At ``WC`` the virtual clock
+takes 135 to 209 ps from the tree, so the path is charged 74 ps of the tree's
+spread beside the 50 ps uncertainty and its own 43 ps. ``bdc_top`` ties
+``ring`` of each ring to a constant, so the path does not exist in the block,
+but the unit passes only once the fields come from a register or from a
+parameter, which is a change of the RTL. These are the DC engine's best
+figures after two runs. The next outputs, ``error_record[64]`` and
+``error_record[65]``, keep +2.6 ps of setup at ``WC``.
 
 The first runs of the four register groups and of the tag allocator, at a
 core utilization of 40 % and a buffer share of 60 %, missed hold at ``BC`` on
@@ -925,8 +952,8 @@ of the config allows. The extraction of the final report refused the shorts,
 so the run has no timing after routing. A wider halo for the macros is the
 next step. It was not run.
 
-The receive buffer, the transmit mux, the tag tracker, the frame builder,
-the scheduler and the DC engine were not laid out under the present constraints. They stay in ``PNR_UNITS``, so
+The receive buffer, the transmit mux, the tag tracker, the frame builder
+and the scheduler were not laid out under the present constraints. They stay in ``PNR_UNITS``, so
 ``make pnr`` runs them, and the block's layout is not signed off until they
 pass.
 
