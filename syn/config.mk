@@ -72,8 +72,8 @@ export CORE_UTILIZATION = 12
 endif
 # The register files of the return processor and the DC engine drew 4,182 and 1,201 router
 # faults at their pin edges from the macro placer, and take the placement of the receive
-# buffer's.
-ifneq ($(filter bdc_return_proc bdc_dc_engine,$(BDC_DESIGN)),)
+# buffer's, as do the 88 of the tag tracker.
+ifneq ($(filter bdc_return_proc bdc_dc_engine bdc_tag_tracker,$(BDC_DESIGN)),)
 export MACRO_PLACEMENT_TCL = $(BDC_ROOT)/syn/bdc_macro_place.tcl
 export BDC_MACRO_MARGIN = 10
 export BDC_MACRO_GAP = 1
