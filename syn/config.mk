@@ -78,6 +78,11 @@ export MACRO_PLACEMENT_TCL = $(BDC_ROOT)/syn/bdc_macro_place.tcl
 export BDC_MACRO_MARGIN = 10
 export BDC_MACRO_GAP = 1
 endif
+# In a die at 40 % the tag tracker's channels between the macro columns were 17.7 um wide,
+# and the router left 3,419 faults in them, so the unit gets a larger die.
+ifeq ($(BDC_DESIGN),bdc_tag_tracker)
+export CORE_UTILIZATION = 25
+endif
 
 # hold repair after the clock tree
 export POST_CTS_TCL = $(BDC_ROOT)/syn/bdc_hold.tcl
