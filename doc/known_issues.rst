@@ -276,6 +276,15 @@ Targets
        ``ring`` to a constant, so the path exists only in the unit run, and
        the unit passes only once the fields come from a register or a
        parameter.
+   * - Layout of the tag tracker
+     - Not met. ``bdc_tag_tracker`` leaves 2,658 router DRC violations beside
+       the pin edges of its 88 register file macros, at a core utilization of
+       25 % (``make pnr``, tree of commit 4a79fcd, its second run; 3,419 at
+       40 %), and has no timing after routing. Its readies ``report_ready``
+       and ``release_ready`` follow the input ``broken`` and the report
+       valids within the cycle, which misses the synthesis estimate by 517 ps
+       and setup after global routing by 735.7 ps, so it also needs these
+       readies from registers.
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
@@ -724,7 +733,8 @@ Weaknesses
        ``BC``, the redundancy gate and the transmit mux pass on the trees of
        commits 0cc9093 and 30763a5, the image memory and the redundancy
        manager pass on the trees of commits 859b229 and 8610aac, and the
-       return processor and the DC engine fail (see Targets). Under the earlier constraints, on
+       return processor, the DC engine and the tag tracker fail (see
+       Targets). Under the earlier constraints, on
        the tree of commit 3e1c5a3, the frame builder left
        1,231 router DRC violations at its 16 register file macros. The
        receive buffer (two runs, 249 and 919 router DRC violations) failed

@@ -776,6 +776,14 @@ share of the register groups.
      - −73.5 (``clk_ports``)
      - 0, 0
      - fail
+   * - ``bdc_tag_tracker`` (4a79fcd)
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - 2,658, 0
+     - fail
 
 The time base passed on the tree of commit a6a4b40 as well, before the last
 change of its time maps, with +54.0 ps of setup at ``WC``, +11.6 ps of hold
@@ -861,6 +869,28 @@ but the unit passes only once the fields come from a register or from a
 parameter, which is a change of the RTL. These are the DC engine's best
 figures after two runs. The next outputs, ``error_record[64]`` and
 ``error_record[65]``, keep +2.6 ps of setup at ``WC``.
+
+The tag tracker fails in routing, and its timing fails as well. Its 88
+``fakeregfile_128x64`` macros are placed as the receive buffer's. The first
+run, on commit ae065c1 in a die at 40 % with channels of 17.7 µm between
+the macro columns, left 3,419 router violations (1,186 end-of-line
+keep-outs, 985 cut spacing, 633 end-of-line spacing, 306 shorts, 282 metal
+spacing and 27 others), 2,768 of them between signal nets. The second run, in
+the table, at 25 % (a die of 338 µm, channels of 41.2 µm), left 2,658 (776
+cut spacing, 772 end-of-line keep-outs, 453 end-of-line spacing, 314 shorts,
+289 metal spacing and 54 others), 1,205 of them on M4 and 593 on V4, in three
+bands of the core beside the pin edges of the macro columns, where global
+routing reported 313 tracks of overflow. The extraction of the final report
+refused the shorts in both runs, so neither has timing after routing. These
+are its best figures after two runs. The way out of the pin edges is the
+next step, not the size of the die. After global routing the setup repair
+reported −735.7 ps at ``report_ready[1]`` with 659 ends missing. The
+synthesis estimate misses by 517 ps on paths from the input ``broken`` through
+the arbiter of the tag reports to ``report_ready`` and ``release_ready``: the
+pick of a source, the check of its tag against the owned tags and the
+deadline check, and the ready all follow the inputs within the cycle, which
+a unit run leaves no time for. The unit passes only once these readies come
+from registers, which is a change of the RTL.
 
 The first runs of the four register groups and of the tag allocator, at a
 core utilization of 40 % and a buffer share of 60 %, missed hold at ``BC`` on
@@ -952,8 +982,7 @@ of the config allows. The extraction of the final report refused the shorts,
 so the run has no timing after routing. A wider halo for the macros is the
 next step. It was not run.
 
-The receive buffer, the transmit mux, the tag tracker, the frame builder
-and the scheduler were not laid out under the present constraints. They stay in ``PNR_UNITS``, so
+The receive buffer, the frame builder and the scheduler were not laid out under the present constraints. They stay in ``PNR_UNITS``, so
 ``make pnr`` runs them, and the block's layout is not signed off until they
 pass.
 
