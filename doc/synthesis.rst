@@ -599,7 +599,8 @@ fill cells. The first table holds the runs under the present constraints,
 with ``PNR_THREADS=3``, except the sync unit, the redundancy gate, the
 transmit mux and the units below the DMA, which were laid out with
 ``PNR_THREADS=2``. The runs of the image memory, the return processor, the
-redundancy manager and the DC engine time each corner in a mode of its own
+redundancy manager, the DC engine and the tag tracker time each corner in a
+mode of its own
 (see Layout constraints), and the other runs timed both corners in one mode.
 The servo and the redundancy gate were laid out with the floorplan and buffer
 share of the register groups.
