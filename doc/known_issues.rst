@@ -236,6 +236,34 @@ Targets
        sync unit, and every unit that misses there misses worst on a path
        from an input port to an output port, which the unit constraints
        leave no time (see "Synthesis", Results).
+   * - Layout of the return processor
+     - Not met. ``bdc_return_proc`` misses setup at ``WC`` by 71.8 ps and
+       leaves 3 router DRC violations at one pin of a register file macro
+       (``make pnr``, tree of commit 8610aac, its second run). The misses
+       are on paths from the input ``full_tag`` into the generation flags of
+       the retirement, which select one of 1,024 entries, compare its
+       generation and write it in the cycle in which the input arrives, 28
+       cells after the half-cycle input delay. The unit passes only once the
+       flag report is registered before the lookup, or the lookup takes two
+       cycles.
+   * - Layout of the DC engine
+     - Not met. ``bdc_dc_engine`` routes with no violation, and every path
+       between registers meets, but the path from the input ``ring`` to the
+       ring and port fields of the error record (``error_record[75]`` and
+       ``[76]``) misses setup by 167.5 ps and hold by 88.3 ps at ``WC``
+       (``make pnr``, tree of commit cb9d57d, its second run). The block ties
+       ``ring`` to a constant, so the path exists only in the unit run, and
+       the unit passes only once the fields come from a register or a
+       parameter.
+   * - Layout of the tag tracker
+     - Not met. ``bdc_tag_tracker`` leaves 2,658 router DRC violations beside
+       the pin edges of its 88 register file macros, at a core utilization of
+       25 % (``make pnr``, tree of commit 4a79fcd, its second run; 3,419 at
+       40 %), and has no timing after routing. Its readies ``report_ready``
+       and ``release_ready`` follow the input ``broken`` and the report
+       valids within the cycle, which misses the synthesis estimate by 517 ps
+       and setup after global routing by 735.7 ps, so it also needs these
+       readies from registers.
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
@@ -673,21 +701,24 @@ Weaknesses
    * - Layout
      - The block is laid out unit by unit, never whole, so the wires between
        units, the top-level clock tree and the skew between the trees of two
-       units are not measured. The router's timer gives each virtual port
-       clock one latency for both corners, which charges every output of a
-       unit more setup at ``WC`` and more hold at ``BC`` than a neighbour on
-       the same tree would (107 ps and 126 ps in the image memory). Hold at
+       units are not measured. Layouts before commit 0d0b8fe timed both
+       corners in one mode, where each virtual port clock has one latency
+       for both, which charged every output of a unit more setup at ``WC``
+       and more hold at ``BC`` than a neighbour on the same tree would (107
+       ps and 126 ps in the image memory), and the units laid out then were
+       not laid out again with a mode for each corner. Hold at
        the fast corner with the 50 ps uncertainty takes about a third of the
        MAC's and the time base's cell area in hold buffers. Under the present
        constraints the register unit, the image port, the DMA, the servo,
        the DC register group and the tag allocator pass on the tree of
        commit f667909 or an earlier one with the same RTL, the time base
        passes on the tree of commit 3f176be with 14.9 ps of hold to spare at
-       ``BC``, and the redundancy gate and the transmit mux pass on the
-       trees of commits 0cc9093 and 30763a5. Under the earlier
-       constraints, on the tree of commit 3e1c5a3, the image memory failed
-       again with the same figures (−5.0 ps setup and −109.3 ps hold at its
-       outputs, −20.8 ps hold between its flags) and the frame builder left
+       ``BC``, the redundancy gate and the transmit mux pass on the trees of
+       commits 0cc9093 and 30763a5, the image memory and the redundancy
+       manager pass on the trees of commits 859b229 and 8610aac, and the
+       return processor, the DC engine and the tag tracker fail (see
+       Targets). Under the earlier constraints, on
+       the tree of commit 3e1c5a3, the frame builder left
        1,231 router DRC violations at its 16 register file macros. The
        receive buffer (two runs, 249 and 919 router DRC violations) failed
        on an earlier tree, and several units of
@@ -702,8 +733,8 @@ Weaknesses
        DC register group (commit 3927872), the time base (commit 3f176be),
        the sync unit (commit 1d6601a), the MAC, the return pieces and four
        register groups (commit e27b220), the redundancy gate (commit 0cc9093),
-       the transmit mux (commit 30763a5), and the image memory, whose layout fails timing
-       (commit 3e1c5a3), were proved. The other units have no routed netlist
+       the transmit mux (commit 30763a5), the image memory (commit 859b229)
+       and the redundancy manager (commit 8610aac) were proved. The other units have no routed netlist
        that passed ``make pnr``.
    * - Gate level
      - The block netlist of commit 1d6601a ran ``top_smoke`` (every control

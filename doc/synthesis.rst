@@ -534,6 +534,25 @@ pins are found by name and have no timed path: ``latch_in``, ``link_up`` of a
 unit with GMII receive pins (the MAC), and the resets of the design that has
 both the GMII receive pins and the register port (the block).
 
+Each corner is timed in a mode of its own. ``syn/bdc_corner_modes.tcl``,
+which the flow sources at every step right after it reads the step's
+constraints, reads the same constraints into a mode for ``WC`` and a mode
+for ``BC``, each with the libraries of its corner. The latency that a virtual
+clock takes from the tree is the earliest arrival at the unit's registers for
+the capture edge of a setup check and the latest of the early arrivals for
+that of a hold check. A single mode for both corners took both over the two
+corners, so an output was timed for setup at ``WC`` against the tree at
+``BC`` and for hold at ``BC`` against a latency near that of ``WC``. In the
+image memory that charged about 107 ps of setup at ``WC`` and 126 ps of hold
+at ``BC`` to an output beyond what a neighbour on the same tree sees. With a
+mode for each corner, every check at a port takes the tree of its own corner,
+at inputs as well as at outputs. Nothing else changes: the clocks, the port
+delays, the uncertainty, the hold margin and the paths between registers are
+timed as before. The scenes that the flow makes for the corners are left in a
+third mode without constraints, where they time nothing, and the sign-off
+report reads each corner, and its check of the constraints, in that corner's
+own mode.
+
 Hold repair
 ~~~~~~~~~~~
 
@@ -558,10 +577,12 @@ that the checker does not read:
 
 * the worst setup and the worst hold slack of every clock are zero or more
   at both the ``WC`` and the ``BC`` corner, read from ``report_checks`` to
-  that clock at that corner (a virtual clock may capture nothing, if the unit
-  has no output in its domain),
-* ``check_setup`` finds no port without a minimum or maximum delay, and no
-  untimed endpoint other than the first flop of a synchronizer wrapper,
+  that clock at that corner as the worst of all of its path groups, the
+  recovery and removal checks of the resets among them (a virtual clock may
+  capture nothing, if the unit has no output in its domain),
+* ``check_setup`` finds, in the mode of either corner, no port without a
+  minimum or maximum delay, and no untimed endpoint other than the first flop
+  of a synchronizer wrapper,
 * every signal and clock net with two or more pins has a wire, and
   ``check_wiring`` finds no open,
 * the router's DRC report lists no violation (the router writes the report
@@ -575,10 +596,14 @@ document, on the tree of the commit given beside each unit. Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells. The first table holds the runs under the present constraints,
-with ``PNR_THREADS=3``, except the sync unit, the redundancy gate and the
-transmit mux, which were laid out with ``PNR_THREADS=2``. The servo and the
-redundancy gate were laid out with the floorplan and buffer share of the
-register groups.
+with ``PNR_THREADS=3``, except the sync unit, the redundancy gate, the
+transmit mux and the units below the DMA, which were laid out with
+``PNR_THREADS=2``. The runs of the image memory, the return processor, the
+redundancy manager, the DC engine and the tag tracker time each corner in a
+mode of its own
+(see Layout constraints), and the other runs timed both corners in one mode.
+The servo and the redundancy gate were laid out with the floorplan and buffer
+share of the register groups.
 
 .. list-table:: Units under the present constraints, measured by ``make pnr``
    :header-rows: 1
@@ -720,6 +745,46 @@ register groups.
      - +11.5 (``clk``)
      - 0, 0
      - pass
+   * - ``bdc_image_mem`` (859b229)
+     - 31,644 µm² (44 %)
+     - +125.3 (``clk_ports``)
+     - +38.3 (``clk``)
+     - +565.4 (``clk_ports``)
+     - +9.8 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_return_proc`` (8610aac)
+     - 22,707 µm² (48 %)
+     - −71.8 (``clk``)
+     - +27.2 (``clk``)
+     - +430.1 (``clk``)
+     - +15.6 (``clk``)
+     - 3, 0
+     - fail
+   * - ``bdc_redundancy`` (8610aac)
+     - 1,940 µm² (55 %)
+     - +31.9 (``clk``)
+     - +37.3 (``clk``)
+     - +519.4 (``clk``)
+     - +16.7 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_dc_engine`` (cb9d57d)
+     - 7,483 µm² (48 %)
+     - −167.5 (``clk_ports``)
+     - −88.3 (``clk_ports``)
+     - −113.7 (``clk_ports``)
+     - −73.5 (``clk_ports``)
+     - 0, 0
+     - fail
+   * - ``bdc_tag_tracker`` (4a79fcd)
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - 2,658, 0
+     - fail
 
 The time base passed on the tree of commit a6a4b40 as well, before the last
 change of its time maps, with +54.0 ps of setup at ``WC``, +11.6 ps of hold
@@ -757,6 +822,76 @@ die at a core utilization of 40 % holds with a pin on every second track, so
 it is laid out at 30 %. The register unit, the image port and the DMA pass
 with their smallest margins in hold at ``BC`` between their registers
 (+16.3, +18.7 and +11.5 ps).
+
+The image memory passes in its first run with a mode for each corner. Its
+smallest margin is hold at ``BC`` into the write data of a
+``fakeram7_128x64`` macro of its output bank (+9.8 ps). The two outputs that
+missed in the earlier runs under one mode now meet: ``core_in_rsp[67]`` has
+the worst setup at ``WC`` (+125.3 ps), and hold at ``BC`` into the outputs
+keeps at least +29.9 ps. The ``pending_q`` flags of the input bank, which
+missed hold by 20.8 ps in those runs, meet with +16.2 ps at ``BC`` in the same
+floorplan. The removal of the unit reset has +46.2 ps at ``BC``.
+
+The return processor fails. Its first run, on commit 859b229 with the macro
+placer, left 4,182 router violations (1,859 metal spacing, 764 end-of-line
+keep-outs, 651 end-of-line spacing, 407 shorts, 286 corner spacing, 209 cut
+spacing and 6 cut shorts), 3,589 of them on M4 at the pin edges of its 32
+``fakeregfile_128x64`` macros. The extraction of the final report refused the
+shorts, so that run has no timing after routing. The second run, in the table,
+places the macros as the receive buffer does (``syn/bdc_macro_place.tcl``)
+and leaves 3 violations, all on M4 at one pin of the macro in row 14 of
+``u_retire.u_pending``, against its VSS rail. It misses setup at ``WC`` by
+71.8 ps on paths from the input ``full_tag`` into the generation flags
+``u_retire.flagged_gen_q``. The tag of a flag report selects one of 1,024
+entries, whose generation is compared with that of the report before the
+entry is written, all in the cycle in which the input arrives. The worst
+path has 28 cells and takes 1,037 ps after the input delay of 1,041.5 ps. It
+met the synthesis estimate with 0.02 ps to spare, and the clock tree step
+found it 109 ps short in the first run and 254 ps short in the second. These
+are the return processor's best figures after two runs. The unit passes only
+once the flag report is registered before the lookup, or the lookup spread
+over two cycles, which is a change of the RTL.
+
+The DC engine fails on two outputs alone. Its first run, on commit a53990a
+with the macro placer, left 1,201 router violations (610 metal spacing, 211
+end-of-line keep-outs, 160 shorts, 152 end-of-line spacing, 63 corner
+spacing and 5 cut spacing), 1,136 of them on M4 at the pin edges of its ten
+``fakeregfile_128x64`` macros, and has no timing after routing. The second
+run, in the table, places the macros as the receive buffer does and routes
+with no violation. Every path between registers meets, with +14.2 ps of hold
+at ``BC`` at least. The misses at both corners are on the path from the input
+``ring`` through two buffers to ``error_record[75]`` and ``error_record[76]``,
+the ring and port fields of the error record. Such a path from an input port
+to an output port has no time in a unit run. At ``WC`` the virtual clock
+takes 135 to 209 ps from the tree, so the path is charged 74 ps of the tree's
+spread beside the 50 ps uncertainty and its own 43 ps. ``bdc_top`` ties
+``ring`` of each ring to a constant, so the path does not exist in the block,
+but the unit passes only once the fields come from a register or from a
+parameter, which is a change of the RTL. These are the DC engine's best
+figures after two runs. The next outputs, ``error_record[64]`` and
+``error_record[65]``, keep +2.6 ps of setup at ``WC``.
+
+The tag tracker fails in routing, and its timing fails as well. Its 88
+``fakeregfile_128x64`` macros are placed as the receive buffer's. The first
+run, on commit ae065c1 in a die at 40 % with channels of 17.7 µm between
+the macro columns, left 3,419 router violations (1,186 end-of-line
+keep-outs, 985 cut spacing, 633 end-of-line spacing, 306 shorts, 282 metal
+spacing and 27 others), 2,768 of them between signal nets. The second run, in
+the table, at 25 % (a die of 338 µm, channels of 41.2 µm), left 2,658 (776
+cut spacing, 772 end-of-line keep-outs, 453 end-of-line spacing, 314 shorts,
+289 metal spacing and 54 others), 1,205 of them on M4 and 593 on V4, in three
+bands of the core beside the pin edges of the macro columns, where global
+routing reported 313 tracks of overflow. The extraction of the final report
+refused the shorts in both runs, so neither has timing after routing. These
+are its best figures after two runs. The way out of the pin edges is the
+next step, not the size of the die. After global routing the setup repair
+reported −735.7 ps at ``report_ready[1]`` with 659 ends missing. The
+synthesis estimate misses by 517 ps on paths from the input ``broken`` through
+the arbiter of the tag reports to ``report_ready`` and ``release_ready``: the
+pick of a source, the check of its tag against the owned tags and the
+deadline check, and the ready all follow the inputs within the cycle, which
+a unit run leaves no time for. The unit passes only once these readies come
+from registers, which is a change of the RTL.
 
 The first runs of the four register groups and of the tag allocator, at a
 core utilization of 40 % and a buffer share of 60 %, missed hold at ``BC`` on
@@ -800,14 +935,6 @@ were not laid out again, except the transmit mux.
      - not timed
      - 919, 0
      - fail
-   * - ``bdc_image_mem`` (068ebb0)
-     - 31,985 µm² (44 %)
-     - −5.0 (``clk_ports``)
-     - +17.6 (``clk``)
-     - +412.9 (``clk``)
-     - −109.3 (``clk_ports``)
-     - 0, 0
-     - fail
    * - ``bdc_frame_builder`` (3e1c5a3)
      - 12,494 µm² (53 %) after routing
      - not timed
@@ -815,14 +942,6 @@ were not laid out again, except the transmit mux.
      - not timed
      - not timed
      - 1,231, 0
-     - fail
-   * - ``bdc_image_mem`` (3e1c5a3)
-     - 31,985 µm² (44 %)
-     - −5.0 (``clk_ports``)
-     - +17.6 (``clk``)
-     - +412.9 (``clk``)
-     - −109.3 (``clk_ports``)
-     - 0, 0
      - fail
 
 The transmit mux stopped in the clock tree step. Its worst setup path there,
@@ -851,48 +970,6 @@ the receive buffer's best figures after two runs. Its macro address net,
 the worst path of the block netlist before buffering, was never timed after
 layout.
 
-The image memory routed with no violation, but misses timing at three
-places. Setup at ``WC`` misses by 5.0 ps from ``u_input.back_rsp[61]`` to the
-output ``return_rsp[61]``. Hold at ``BC`` misses by 109.3 ps from
-``status_front_q[6][3]`` to the output ``core_in_rsp[67]``, and by 20.8 ps
-from ``u_input.written_q[977]`` to ``u_input.pending_q[977]``. Making room
-for the hold cells cost setup slack (from +25.6 to −30.5 ps in global
-routing, as the repair reported).
-
-The second run of the image memory, on the tree of commit 3e1c5a3 with the
-same config and constraints, gave exactly the figures of the first, because
-its RTL is unchanged but for the package. These are its best figures after
-two runs. The paths below were read by hand from the routed design and
-parasitics that ``make pnr`` left.
-
-* The router's timer gives a virtual clock one latency for both corners: the
-  earliest arrival of the unit's tree at either corner (152.8 ps, at ``BC``)
-  for the capture edge of a setup check at an output, and a late one (314.4
-  ps, at ``WC``) for the capture edge of a hold check. The tree itself
-  arrives at 259 to 331 ps at ``WC`` and at 153 to 188 ps at ``BC``. An
-  output is therefore charged about 107 ps of setup at ``WC`` and about 126
-  ps of hold at ``BC`` beyond what a neighbour on the same tree at the same
-  corner would see. Inputs are not affected, because their launch edge takes
-  the late latency for setup and the early one for hold.
-* ``return_rsp[61]`` is driven by the register ``u_input.back_rsp[61]`` with
-  no logic between them, but through 16 hold buffers, which the hold check
-  at ``BC`` asks for and which take about 620 ps at ``WC``. It misses setup
-  at ``WC`` by 5.0 ps.
-* ``core_in_rsp[67]`` leaves ``status_front_q[6][3]`` through the status
-  line multiplexer and an output buffer, 202 ps at ``BC`` after the clock
-  pin, and misses hold at ``BC`` by 109.3 ps. The repair left it unpadded,
-  and its log reports that it stopped where padding would have cost setup.
-* The hold misses between registers (20.8 ps at most, on the ``pending_q``
-  flags of both banks) are where the rows are packed: the repair reported
-  that the cells it would have to move cost setup, and stopped.
-
-Each output miss is smaller than what the single latency charges at that
-output, and ``return_rsp`` has no logic after its register, so no path is
-handed back to the designer of the unit. The output misses need a timing mode for each corner, so
-that each virtual clock takes the latency of the tree at its own corner. The
-misses between registers need more room around the flags. Neither change was
-run.
-
 The frame builder, on the tree of commit 3e1c5a3, met both corners at global
 routing (worst setup +23.1 ps, worst hold +20.0 ps, from the flow's global
 routing report) but left 1,231 violations after detailed routing (599 metal
@@ -906,9 +983,7 @@ of the config allows. The extraction of the final report refused the shorts,
 so the run has no timing after routing. A wider halo for the macros is the
 next step. It was not run.
 
-The receive buffer, the image memory, the transmit mux, the return processor,
-the tag tracker, the frame builder, the scheduler, the redundancy manager
-and the DC engine were not laid out under the present constraints. They stay in ``PNR_UNITS``, so
+The receive buffer, the frame builder and the scheduler were not laid out under the present constraints. They stay in ``PNR_UNITS``, so
 ``make pnr`` runs them, and the block's layout is not signed off until they
 pass.
 
@@ -953,8 +1028,10 @@ run that reaches its wall budget fails.
    * - ``bdc_image_port``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_image_mem``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit 3e1c5a3,
-       whose layout fails timing
+     - proved equal (exit 0), clock ``clk``, its 64 macros compared at their
+       pins, routed netlist of commit 859b229
+   * - ``bdc_redundancy``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 8610aac
    * - ``bdc_dma``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_regs``
@@ -966,11 +1043,9 @@ run that reaches its wall budget fails.
 
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
 e27b220, 3927872, d200d24 and f667909, two for those of commits 1d6601a,
-0cc9093 and 30763a5, and four (the default) for the time base, whose proof
-took 19 seconds of wall time and 0.9 GB. The sync unit's netlist took 9
-seconds and 0.6 GB. The image
-memory's netlist was proved although its layout fails timing, because it
-routed without a violation. The netlists of the other units that did not
+0cc9093, 30763a5, 859b229 and 8610aac, and four (the default) for the time
+base, whose proof took 19 seconds of wall time and 0.9 GB. The sync unit's
+netlist took 9 seconds and 0.6 GB. The netlists of the units that did not
 pass ``make pnr`` were not proved.
 
 Gate level

@@ -31,18 +31,26 @@ foreach clock [all_clocks] {
   puts $signoff [format "%s %s %s" [get_full_name $clock] [get_property $clock period] $kind]
 }
 
-# worst slack per clock, at each corner
+# worst slack per clock, at each corner in its own mode
 foreach corner $::env(CORNERS) {
+  set_scene $corner
   foreach {check delay} {setup max hold min} {
     signoff_section "$check $corner"
     foreach clock [all_clocks] {
       set name [get_full_name $clock]
       set text [signoff_capture \
         "report_checks -path_delay $delay -scenes $corner -to \[get_clocks $name\] -format end"]
+      # The report has a group for the recovery and removal checks of the resets beside
+      # that of the clock, so the worst of all of its groups is taken.
+      set slacks {}
+      foreach {line slack} [regexp -all -inline -line \
+        {(-?[0-9]+\.[0-9]+)\s+\(?(?:MET|VIOLATED)\)?\s*$} $text] {
+        lappend slacks $slack
+      }
       if {[regexp {No paths found} $text]} {
         puts $signoff "$name untimed"
-      } elseif {[regexp {(-?[0-9]+\.[0-9]+)\s+\(?(MET|VIOLATED)\)?\s*$} [string trim $text] -> slack]} {
-        puts $signoff "$name $slack"
+      } elseif {[llength $slacks] > 0} {
+        puts $signoff "$name [lindex [lsort -real $slacks] 0]"
       } else {
         puts $signoff "$name unread"
       }
@@ -52,8 +60,11 @@ foreach corner $::env(CORNERS) {
 
 # ports without a minimum or maximum delay, and endpoints that no clock times
 signoff_section constraints
-puts $signoff [string trim [signoff_capture \
-  "check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints"]]
+foreach corner $::env(CORNERS) {
+  set_scene $corner
+  puts $signoff [string trim [signoff_capture \
+    "check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints"]]
+}
 
 # signal nets with two or more pins and no wire
 signoff_section unrouted

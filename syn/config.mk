@@ -30,6 +30,8 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# a timing mode for each corner, built at every step after the constraints are read
+export LAYER_PARASITICS_FILE = $(BDC_ROOT)/syn/bdc_corner_modes.tcl
 
 # floorplan
 export CORE_UTILIZATION ?= 40
@@ -37,6 +39,14 @@ export CORE_UTILIZATION ?= 40
 # shorts and spacing faults beside the macros and pins at one edge, so this unit gets room.
 ifeq ($(BDC_DESIGN),bdc_rx_buffer)
 export CORE_UTILIZATION = 25
+endif
+# The macro placer set macros side by side with their pin edges a few um apart, where the
+# router left most of its faults in the receive buffer and the frame builder. These units
+# place their macros in back-to-back pairs with wide channels between the columns.
+ifneq ($(filter bdc_rx_buffer bdc_frame_builder,$(BDC_DESIGN)),)
+export MACRO_PLACEMENT_TCL = $(BDC_ROOT)/syn/bdc_macro_place.tcl
+export BDC_MACRO_MARGIN = 10
+export BDC_MACRO_GAP = 1
 endif
 # The register unit has more pins than the edge of a die at 40 % holds with a pin on every
 # second track, so it gets a larger die.
@@ -59,6 +69,19 @@ endif
 # a die of 12 %.
 ifeq ($(BDC_DESIGN),bdc_dc_engine_alloc)
 export CORE_UTILIZATION = 12
+endif
+# The register files of the return processor and the DC engine drew 4,182 and 1,201 router
+# faults at their pin edges from the macro placer, and take the placement of the receive
+# buffer's, as do the 88 of the tag tracker.
+ifneq ($(filter bdc_return_proc bdc_dc_engine bdc_tag_tracker,$(BDC_DESIGN)),)
+export MACRO_PLACEMENT_TCL = $(BDC_ROOT)/syn/bdc_macro_place.tcl
+export BDC_MACRO_MARGIN = 10
+export BDC_MACRO_GAP = 1
+endif
+# In a die at 40 % the tag tracker's channels between the macro columns were 17.7 um wide,
+# and the router left 3,419 faults in them, so the unit gets a larger die.
+ifeq ($(BDC_DESIGN),bdc_tag_tracker)
+export CORE_UTILIZATION = 25
 endif
 
 # hold repair after the clock tree
