@@ -151,7 +151,7 @@ Results
 -------
 
 The block figures below were measured by ``make synth`` on the tree of
-commit 1d6601a, which has every unit in the block. The unit figures of
+commit abe748b, which has every unit in the block. The unit figures of
 ``bdc_mac`` and the wrapper build were measured by ``make synth-units`` on
 the tree of commit f230a46, that of ``bdc_timebase`` on the tree of commit
 8d26810, that of ``bdc_sched`` on the tree of commit 3f176be, those of the
@@ -180,35 +180,31 @@ clock on the netlist as written before buffering.
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_top``
-     - 382,135
-     - 820,450
-     - 198,347
-     - +11 ps, met
-     - ``clk`` −1,770, ``gmii_tx_clk`` +3,796, each ``gmii_rx_clk<i>`` +1,920
+     - 382,671
+     - 821,457
+     - 199,057
+     - +0.6 ps, met
+     - ``clk`` −1,676, ``gmii_tx_clk`` +3,875, each ``gmii_rx_clk<i>`` +1,920
 
-The run passes, and the estimate meets the core clock with 10.9 ps to spare.
-The latest path of the estimate runs from the present time of the tag
-tracker of ring 0 (``u_tracker.u_time.now_q``, which synthesis merged with
-the equal copy in the transmit mux gate) to ``g2_next_low_q[32]`` of the gate
-of port 0 of ring 1 in ``bdc_tx_mux_gate``, the borrow of a 33-bit
-subtraction of the present time from the next launch time, which synthesis
-builds as a chain of full adders. It starts 167 ps after the clock edge and
-arrives 1,984 ps after the edge against 1,995 ps needed. The four latest
-paths between registers all end in ``g2_next_low_q`` and ``g2_busy_low_q``
-of that gate (+10.9 to +22.9 ps). No path of the sync unit or of the
-scheduler's boundary search (``u_anchor``) is among them, so their slack in
-this run is above +22.9 ps. The run gives no closer figure for them.
+The run passes, and the estimate meets the core clock with 0.6 ps to spare.
+The latest path of the estimate runs in ring 1 from ``read_pointer`` of the
+pending queue of the transmit mux of port 0 (``u_tx_mux.u_pending``) to
+``report_id_q[7]`` of the transmit mux of port 1, through 34 cells, and
+arrives 1,994.4 ps after the clock edge against 1,995.0 ps needed. The next
+path ends in ``report_id_q[6]`` of the same mux (+3.8 ps), and the next two
+in the time converter of the DC engine of ring 0 (+11.0 ps) and in the
+gate of the transmit mux of port 0 of ring 0, ``g2_next_low_q``
+(+21.8 ps). No path of the sync unit or of the scheduler's boundary search
+(``u_anchor``) is among them, so their slack in this run is above +21.8 ps.
+The run gives no closer figure for them.
 
 The per-clock slack of the netlist before buffering is set by unbuffered nets
-of high fan-out. The worst is the read address of the receive buffer of
-port 1 of ring 1, where ``read_pointer`` of its publish stage passes the
-address adder and then drives ``addr_in[7]`` of all 64 ``fakeram7_256x32``
-macros of a column through one inverter without a buffer (−1,770 ps). The
-twenty worst endpoints of the netlist are all on this net. Layout buffers
-such nets.
+of high fan-out. The worst is the write address of the frame store of the
+frame builder of ring 1, where ``gen_state_q`` drives ``waddr_in[5]`` of
+all 16 ``fakeregfile_128x64`` macros of a column (−1,676 ps). The twenty
+worst endpoints of the netlist are all on such nets. Layout buffers them.
 
-The run took 8.3 minutes of wall time on a shared machine with ``JOBS=2``
-and peaked at 3.7 GB.
+The run took 4.9 minutes of wall time with ``JOBS=2`` and peaked at 3.7 GB.
 
 .. list-table:: Units, measured by ``make synth-units``
    :header-rows: 1
