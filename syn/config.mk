@@ -38,10 +38,15 @@ export CORE_UTILIZATION ?= 40
 ifeq ($(BDC_DESIGN),bdc_rx_buffer)
 export CORE_UTILIZATION = 25
 endif
+# The channels of the scheduler's 37 register files were too crowded at 40 % for the
+# router to clear the pin edges.
+ifeq ($(BDC_DESIGN),bdc_sched)
+export CORE_UTILIZATION = 35
+endif
 # The macro placer set macros side by side with their pin edges a few um apart, where the
-# router left most of its faults in the receive buffer and the frame builder. These units
-# place their macros in back-to-back pairs with wide channels between the columns.
-ifneq ($(filter bdc_rx_buffer bdc_frame_builder,$(BDC_DESIGN)),)
+# router left most of its faults. These units place their macros in back-to-back pairs
+# with wide channels between the columns.
+ifneq ($(filter bdc_rx_buffer bdc_frame_builder bdc_sched,$(BDC_DESIGN)),)
 export MACRO_PLACEMENT_TCL = $(BDC_ROOT)/syn/bdc_macro_place.tcl
 export BDC_MACRO_MARGIN = 10
 export BDC_MACRO_GAP = 1
