@@ -471,6 +471,20 @@ register groups outside it, the servo and the redundancy gate, and 12 % for
 the tag allocator) and the
 placement density 0.60.
 
+Every signal pin of the fakeram and fakeregfile macros lies on M4 along one
+edge, and their M4 supply rails end 24 nm from those pins, so a via dropped
+onto a pin from M5 collides with the rails and the router reaches a pin
+cleanly only along M4. In the receive buffer, the frame builder and the
+scheduler, ``syn/bdc_macro_place.tcl`` places the macros in place of the
+macro placer. The macros stand back to back in pairs, 1 µm apart
+(``BDC_MACRO_GAP``), so that every pin edge faces a channel of standard
+cells. The pairs are stacked in columns spread evenly across the core, with
+10 µm above and below them for the unit's pins (``BDC_MACRO_MARGIN``). Each
+pin is centred on an M4 track and halfway between two M5 tracks. In two
+runs with the macro placer, which set the frame builder's macros 0.3 to 5 µm
+apart, the router left 1,231 and 2,036 violations, nearly all at the pin
+edges of the macros.
+
 Layout constraints
 ~~~~~~~~~~~~~~~~~~
 
@@ -574,7 +588,7 @@ document, on the tree of the commit given beside each unit. Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells. The first table holds the runs under the present constraints,
-with ``PNR_THREADS=3``. The servo and the redundancy gate were laid out with
+with ``PNR_THREADS=3`` (2 for the receive buffer). The servo and the redundancy gate were laid out with
 the floorplan and buffer share of the register groups.
 
 .. list-table:: Units under the present constraints, measured by ``make pnr``
@@ -709,6 +723,14 @@ the floorplan and buffer share of the register groups.
      - +11.5 (``clk``)
      - 0, 0
      - pass
+   * - ``bdc_rx_buffer`` (a52fa21)
+     - 27,180 µm² (27 %)
+     - +19.8 (``clk_ports``)
+     - +28.4 (``clk``)
+     - +397.9 (``clk``)
+     - −118.5 (``clk_ports``)
+     - 0, 0
+     - fail
 
 The time base passed on the tree of commit a6a4b40 as well, before the last
 change of its time maps, with +54.0 ps of setup at ``WC``, +11.6 ps of hold
@@ -755,6 +777,28 @@ and then found the rows full. The tag allocator also had more pins than the
 edge of its die held, at 40 % and at 20 %. These units now have a core
 utilization of 20 % (12 % for the tag allocator) and a buffer share of 100 %.
 
+The receive buffer routes with no violation and meets setup at both corners,
+but misses hold at ``BC`` on its outputs. The worst, ``read_data[16]``,
+leaves ``u_ram.g_macro.u_tiled.read_row[0]`` through the read multiplexer and
+arrives 382.4 ps after the clock edge. The capture edge of the virtual clock
+takes a latency of 346.7 ps, while the tree reaches the launching register at
+177.3 ps at ``BC``, so the output is charged about 170 ps more than a
+neighbour on the same tree would see, and with the latency of its own corner
+it would meet by about 51 ps. The hold repair left
+these outputs unpadded, because padding would take setup slack that they
+lack at ``WC``, where the same latency charges them (the worst output,
+``error_record[66]``, has +19.8 ps). The tree is long because the 72 macros
+(64 ``fakeram7_256x32`` of the frame buffer and 8 ``fakeregfile_128x64`` of
+the forward queue) set the die at 321 µm. The first run under the present
+constraints, with every pin centred on an M5 track, left 3,254 router
+violations, 2,427 of them at the pin edges of the eight register files. These
+are the best figures after two runs. Every path into the macros, the read
+address of the 64 frame buffer macros among them, which was the worst net of
+the block netlist before buffering, meets setup with at least 74.5 ps to
+spare at ``WC``. No timed path runs from ``mac_word`` to
+``read_ready`` in this netlist, and ``read_ready`` meets setup at ``WC`` by
+69.3 ps and misses hold at ``BC`` by 95.4 ps through the same latency.
+
 The second table holds earlier runs under the constraints before the present
 ones, which false-pathed every unit reset, left the clock crossings unbounded
 and gave the GMII pins 2.0 ns output setup and receive delays of 5.5 and
@@ -781,22 +825,6 @@ were not laid out again.
      - not reached
      - not reached
      - not reached
-     - fail
-   * - ``bdc_rx_buffer`` (068ebb0, core utilization 40 %)
-     - 26,540 µm² (42 %) after routing
-     - not timed
-     - not timed
-     - not timed
-     - not timed
-     - 249, 0
-     - fail
-   * - ``bdc_rx_buffer`` (068ebb0, core utilization 25 %)
-     - not timed
-     - not timed
-     - not timed
-     - not timed
-     - not timed
-     - 919, 0
      - fail
    * - ``bdc_image_mem`` (068ebb0)
      - 31,985 µm² (44 %)
@@ -831,23 +859,6 @@ second hold repair then reached its buffer limit, which stopped the run. The
 repair now only warns at its limit, and the unit was not run again. The
 path has to leave through a register, or the ready be taken from registers,
 for the unit to pass.
-
-The first run of the receive buffer left 249 violations after detailed
-routing (127 metal spacing, 70 shorts, 48 end-of-line keep-outs, 3 cut
-spacing and 1 cut short, on M4 to M6), all between 210 and 220 µm in x and
-below 40 µm in y, beside its macros at the lower edge of the core. The
-extraction of the final report refused the shorts, so the run has no timing.
-The config now gives this unit a core utilization of 25 %.
-
-The second run of the receive buffer, at a core utilization of 25 % (a die
-of 321 µm), left 919 violations, nearly all on M4 (370 metal spacing, 264
-end-of-line spacing, 123 end-of-line keep-outs, 122 corner spacing, 15
-shorts) within 60 µm of the upper left corner, and again has no timing.
-Both runs crowd one edge of the core beside the macros, so the next step is
-the placement of the unit's pins and macros, not the utilization. These are
-the receive buffer's best figures after two runs. Its macro address net,
-the worst path of the block netlist before buffering, was never timed after
-layout.
 
 The image memory routed with no violation, but misses timing at three
 places. Setup at ``WC`` misses by 5.0 ps from ``u_input.back_rsp[61]`` to the
@@ -904,8 +915,7 @@ of the config allows. The extraction of the final report refused the shorts,
 so the run has no timing after routing. A wider halo for the macros is the
 next step. It was not run.
 
-The receive buffer, the image memory, the transmit mux, the return processor,
-the tag tracker, the frame builder, the scheduler, the redundancy manager
+The image memory, the transmit mux, the return processor, the tag tracker, the frame builder, the scheduler, the redundancy manager
 and the DC engine were not laid out under the present constraints. They stay in ``PNR_UNITS``, so
 ``make pnr`` runs them, and the block's layout is not signed off until they
 pass.
@@ -957,12 +967,15 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_regs``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
+   * - ``bdc_rx_buffer``
+     - proved equal (exit 0), clock ``clk``, 72 macros compared at their pins,
+       routed netlist of commit a52fa21, whose layout fails timing
 
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
-e27b220, 3927872, d200d24 and f667909, and four (the default) for the time
-base, whose proof took 19 seconds of wall time and 0.9 GB. The image
-memory's netlist was proved although its layout fails timing, because it
-routed without a violation. The netlists of the other units that did not
+e27b220, 3927872, d200d24, f667909 and a52fa21, and four (the default) for the time
+base, whose proof took 19 seconds of wall time and 0.9 GB. The netlists
+of the image memory and the receive buffer were proved although their
+layouts fail timing, because they routed without a violation. The netlists of the other units that did not
 pass ``make pnr`` were not proved.
 
 Gate level
