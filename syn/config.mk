@@ -30,6 +30,8 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# a timing mode for each corner, built at every step after the constraints are read
+export LAYER_PARASITICS_FILE = $(BDC_ROOT)/syn/bdc_corner_modes.tcl
 
 # floorplan
 export CORE_UTILIZATION ?= 40
@@ -72,6 +74,13 @@ endif
 # a die of 12 %.
 ifeq ($(BDC_DESIGN),bdc_dc_engine_alloc)
 export CORE_UTILIZATION = 12
+endif
+# The 32 register files of the return processor drew 4,182 router faults at their pin
+# edges from the macro placer, and take the placement of the receive buffer's.
+ifeq ($(BDC_DESIGN),bdc_return_proc)
+export MACRO_PLACEMENT_TCL = $(BDC_ROOT)/syn/bdc_macro_place.tcl
+export BDC_MACRO_MARGIN = 10
+export BDC_MACRO_GAP = 1
 endif
 
 # hold repair after the clock tree
