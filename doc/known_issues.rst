@@ -694,11 +694,10 @@ Weaknesses
        again with the same figures (−5.0 ps setup and −109.3 ps hold at its
        outputs, −20.8 ps hold between its flags) and the frame builder left
        1,231 router DRC violations at its 16 register file macros. The
-       transmit mux failed on an earlier tree. The receive buffer routes with
-       no violation on the tree of commit a52fa21 but misses hold at ``BC``
-       on its outputs by up to 118.5 ps, where the single latency charges
-       about 170 ps. Several units of ``PNR_UNITS`` were not laid out under
-       the present constraints (see "Synthesis", Layout results).
+       transmit mux failed on an earlier tree. The receive buffer passes on
+       the tree of commit cffa7c2, timed in a mode for each corner. Several
+       units of ``PNR_UNITS`` were not laid out under the present
+       constraints (see "Synthesis", Layout results).
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
        ``control_rule: off``: registers are matched freely, and glitches on
@@ -707,8 +706,8 @@ Weaknesses
        (routed netlists of commit f667909), the servo (commit d200d24), the
        DC register group (commit 3927872), the time base (commit 3f176be),
        the MAC, the sync unit, the return pieces and four register groups
-       (commit e27b220), and the image memory and the receive buffer, whose
-       layouts fail timing (commits 3e1c5a3 and a52fa21), were proved. The other units have no routed netlist
+       (commit e27b220), the receive buffer (commit cffa7c2), and the image
+       memory, whose layout fails timing (commit 3e1c5a3), were proved. The other units have no routed netlist
        that passed ``make pnr``.
    * - Gate level
      - The block netlist of commit 3f176be ran ``top_smoke`` (every control

@@ -755,14 +755,14 @@ the floorplan and buffer share of the register groups.
      - +9.8 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_rx_buffer`` (a52fa21)
-     - 27,180 µm² (27 %)
-     - +19.8 (``clk_ports``)
-     - +28.4 (``clk``)
-     - +397.9 (``clk``)
-     - −118.5 (``clk_ports``)
+   * - ``bdc_rx_buffer`` (cffa7c2)
+     - 26,795 µm² (26 %)
+     - +104.1 (``clk_ports``)
+     - +52.6 (``clk``)
+     - +419.5 (``clk_ports``)
+     - +14.2 (``clk``)
      - 0, 0
-     - fail
+     - pass
 
 The time base passed on the tree of commit a6a4b40 as well, before the last
 change of its time maps, with +54.0 ps of setup at ``WC``, +11.6 ps of hold
@@ -818,27 +818,20 @@ and then found the rows full. The tag allocator also had more pins than the
 edge of its die held, at 40 % and at 20 %. These units now have a core
 utilization of 20 % (12 % for the tag allocator) and a buffer share of 100 %.
 
-The receive buffer routes with no violation and meets setup at both corners,
-but misses hold at ``BC`` on its outputs. The worst, ``read_data[16]``,
-leaves ``u_ram.g_macro.u_tiled.read_row[0]`` through the read multiplexer and
-arrives 382.4 ps after the clock edge. The capture edge of the virtual clock
-takes a latency of 346.7 ps, while the tree reaches the launching register at
-177.3 ps at ``BC``, so the output is charged about 170 ps more than a
-neighbour on the same tree would see, and with the latency of its own corner
-it would meet by about 51 ps. The hold repair left
-these outputs unpadded, because padding would take setup slack that they
-lack at ``WC``, where the same latency charges them (the worst output,
-``error_record[66]``, has +19.8 ps). The tree is long because the 72 macros
-(64 ``fakeram7_256x32`` of the frame buffer and 8 ``fakeregfile_128x64`` of
-the forward queue) set the die at 321 µm. The first run under the present
-constraints, with every pin centred on an M5 track, left 3,254 router
-violations, 2,427 of them at the pin edges of the eight register files. These
-are the best figures after two runs. Every path into the macros, the read
-address of the 64 frame buffer macros among them, which was the worst net of
-the block netlist before buffering, meets setup with at least 74.5 ps to
-spare at ``WC``. No timed path runs from ``mac_word`` to
-``read_ready`` in this netlist, and ``read_ready`` meets setup at ``WC`` by
-69.3 ps and misses hold at ``BC`` by 95.4 ps through the same latency.
+The receive buffer passes in its third run, the first with a mode for each
+corner. Its smallest margin is hold at ``BC`` between its registers
+(+14.2 ps), and every path into its 72 macros (64 ``fakeram7_256x32`` of the
+frame buffer and 8 ``fakeregfile_128x64`` of the forward queue) meets setup
+at ``WC`` with 104.2 ps to spare, the read address of the frame buffer among
+them, which is the worst net of the block netlist before buffering. The
+second run, on the tree of commit a52fa21 under one mode, routed without a
+violation but missed hold at ``BC`` on its outputs by up to 118.5 ps (at
+``read_data[16]``), where the tree of ``WC`` (346.7 ps) took the place of
+that of ``BC`` (177.3 ps). The first run, with every macro pin centred on an
+M5 track, left 3,254 router violations, 2,427 of them at the pin edges of the
+eight register files. ``read_ready`` is driven from 40 registers and from no
+input port, so the path from ``mac_word`` to ``read_ready`` of earlier trees
+is gone.
 
 The second table holds earlier runs under the constraints before the present
 ones, which false-pathed every unit reset, left the clock crossings unbounded
@@ -953,16 +946,15 @@ run that reaches its wall budget fails.
    * - ``bdc_regs``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_rx_buffer``
-     - proved equal (exit 0), clock ``clk``, 72 macros compared at their pins,
-       routed netlist of commit a52fa21, whose layout fails timing
+     - proved equal (exit 0), clock ``clk``, its 72 macros compared at their
+       pins, routed netlist of commit cffa7c2
 
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
-e27b220, 3927872, d200d24, f667909 and a52fa21, and four (the default) for
+e27b220, 3927872, d200d24, f667909 and cffa7c2, and four (the default) for
 the time base, whose proof took 19 seconds of wall time and 0.9 GB. The
-netlists of commit 859b229 and later were proved with two threads
-(``EQUIV_THREADS=2``). The receive buffer's netlist was proved although its
-layout fails timing, because it routed without a violation. The netlists of
-the other units that did not pass ``make pnr`` were not proved.
+other netlists of commit 859b229 and later were proved with two threads
+(``EQUIV_THREADS=2``). The netlists of the units that did not pass ``make
+pnr`` were not proved.
 
 Gate level
 ----------
