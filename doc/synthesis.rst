@@ -818,20 +818,15 @@ and then found the rows full. The tag allocator also had more pins than the
 edge of its die held, at 40 % and at 20 %. These units now have a core
 utilization of 20 % (12 % for the tag allocator) and a buffer share of 100 %.
 
-The receive buffer passes in its third run, the first with a mode for each
-corner. Its smallest margin is hold at ``BC`` between its registers
-(+14.2 ps), and every path into its 72 macros (64 ``fakeram7_256x32`` of the
-frame buffer and 8 ``fakeregfile_128x64`` of the forward queue) meets setup
-at ``WC`` with 104.2 ps to spare, the read address of the frame buffer among
-them, which is the worst net of the block netlist before buffering. The
-second run, on the tree of commit a52fa21 under one mode, routed without a
-violation but missed hold at ``BC`` on its outputs by up to 118.5 ps (at
-``read_data[16]``), where the tree of ``WC`` (346.7 ps) took the place of
-that of ``BC`` (177.3 ps). The first run, with every macro pin centred on an
-M5 track, left 3,254 router violations, 2,427 of them at the pin edges of the
-eight register files. ``read_ready`` is driven from 40 registers and from no
-input port, so the path from ``mac_word`` to ``read_ready`` of earlier trees
-is gone.
+The receive buffer passes with its smallest margin in hold at ``BC``
+between its registers (+14.2 ps). Every path into its 72 macros (64
+``fakeram7_256x32`` of the frame buffer and 8 ``fakeregfile_128x64`` of the
+forward queue) meets setup at ``WC`` with 104.2 ps to spare, the read address
+of the frame buffer among them, which is the worst net of the block netlist
+before buffering. Timed in one mode for both corners (tree of commit
+a52fa21), the same layout missed hold at ``BC`` on its outputs by up to
+118.5 ps. ``read_ready`` is driven from 40 registers and from no input port,
+so the path from ``mac_word`` to ``read_ready`` of earlier trees is gone.
 
 The second table holds earlier runs under the constraints before the present
 ones, which false-pathed every unit reset, left the clock crossings unbounded
