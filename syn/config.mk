@@ -40,9 +40,9 @@ export CORE_UTILIZATION ?= 40
 ifeq ($(BDC_DESIGN),bdc_rx_buffer)
 export CORE_UTILIZATION = 25
 endif
-# The channels of the scheduler's 37 register files were too crowded at 40 % for the
-# router to clear the pin edges.
-ifeq ($(BDC_DESIGN),bdc_sched)
+# The router left a few faults at the pin edges of the register files of the scheduler and
+# the frame builder at 40 %, and none at 35 %.
+ifneq ($(filter bdc_sched bdc_frame_builder,$(BDC_DESIGN)),)
 export CORE_UTILIZATION = 35
 endif
 # The macro placer set macros side by side with their pin edges a few um apart, where the
