@@ -824,7 +824,7 @@ between its registers (+14.2 ps). Every path into its 72 macros (64
 forward queue) meets setup at ``WC`` with 104.2 ps to spare, the read address
 of the frame buffer among them, which is the worst net of the block netlist
 before buffering. Timed in one mode for both corners (tree of commit
-a52fa21), the same layout missed hold at ``BC`` on its outputs by up to
+a52fa21), the same placement missed hold at ``BC`` on its outputs by up to
 118.5 ps. ``read_ready`` is driven from 40 registers and from no input port,
 so the path from ``mac_word`` to ``read_ready`` of earlier trees is gone.
 
