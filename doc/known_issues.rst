@@ -174,10 +174,21 @@ as passing once they pass.
    * - ``top_dma_reenable``
      - Fails on seed 1 under the four-state simulator. With the acyclic
        queue full, all six enables of ring 0 are accepted after 16 to 107
-       refusals while the ring drains. An acyclic frame of ring 0 ends 21 ns
-       inside the guard band before the cyclic launch at 2,037.0 µs (the
-       sixth enable is at 1,980.3 µs). The gate's next launch at that point
-       has not been traced.
+       refusals while the ring drains. Two acyclic frames of ring 0 end
+       29 ns and 13 ns inside the guard band before the cyclic launches at
+       2,037.0 µs and 2,067.0 µs (the sixth enable is at 1,980.3 µs). The
+       gate's next launch at those points has not been traced. Under both simulators, runs 1 and 2 of ring 0
+       also end with one flagged cycle each, the cycle in progress at the disable, whose frames after
+       the write retire ``NOT_LAUNCHED`` as "Interface" (Ring settings and
+       status) states. The test still expects every cycle of a run to be
+       good.
+   * - ``top_reenable``
+     - Fails on seed 1 with 7 failures in 1,005 checks under the four-state
+       simulator and 8 under Verilator. Ring 0 is disabled after slot 0 of a cycle, so every
+       one of its runs ends with one flagged cycle, the cycle in progress at
+       the disable, whose frames after the write retire ``NOT_LAUNCHED`` as
+       "Interface" (Ring settings and status) states. The test still expects
+       every cycle of a run to be good.
    * - ``top_heal_break_near``
      - Fails on seed 1 under the four-state simulator, with 16 latch rounds
        and the receive latency programmed. After the second healing the
@@ -230,34 +241,31 @@ Targets
        in the Verilator builds and runs of ``make test`` and reported by the
        ``coverage`` step of ``make ci``, so it needs no second build or run.
    * - 480 MHz
-     - Not met. On the tree of commit 39f3036, ``make synth`` gives 797,661
-       cells, and the estimate of layout misses 2,083 ps by 47 ps in the
-       sync unit, on the 32-bit subtraction of the present time from the
-       fall time in the pulse unit of sync outputs 2 and 3, fed from the
-       system time register of the time base (see "Synthesis", Results). The
-       slack of the netlist before any repair, with ideal clocks and wires
-       by fan-out alone, is −1,641 ps, on the unbuffered read address of a
-       receive buffer's column of 64 macros. The block is not laid out whole,
-       and the paths between units are judged only through the half-cycle
-       port budget of each unit's layout, where the time base met both
-       corners on the tree of commit 3f176be and the MAC on the tree of
-       commit e27b220 (see "Synthesis", Layout results). The units alone
-       (``make synth-units``) were last run on earlier trees, and every
-       unit that misses there misses worst on a path from an input port to an
-       output port, which the unit constraints leave no time (see
-       "Synthesis", Results).
-   * - Layout of the redundancy gate
-     - Not met. ``bdc_redundancy_gate`` routes with no violation but misses
-       setup by 240.5 ps at ``WC`` and hold by 95.3 ps at ``BC`` (``make
-       pnr``, tree of commit d200d24, with the floorplan and hold buffer
-       share of the register groups). An earlier tree, at a core utilization
-       of 40 % and a share of 60 %, missed by 239.0 and 94.8 ps. The misses
-       are on paths from the transmit muxes' answers and the sources' valids
-       straight to the commit outputs, because a frame is committed in the
-       cycle in which the muxes answer open. The half cycle on each side of a
-       unit port leaves such a path no time, so the gate passes only with a
-       registered commit, which changes the handshake with the transmit
-       muxes, or in a layout of ``bdc_ring``, which was not run.
+     - Not shown after layout. On the tree of commit 1d6601a, ``make synth``
+       gives 820,450 cells, and the estimate of layout meets 2,083 ps with
+       10.9 ps to spare, the latest path being the 33-bit subtraction of the
+       present time from the next launch time in the transmit mux gate (see
+       "Synthesis", Results). The slack of the netlist before any repair,
+       with ideal clocks and wires by fan-out alone, is −1,770 ps, on the
+       unbuffered read address of a receive buffer's column of 64 macros.
+       The block is not laid out whole, and the paths between units are
+       judged only through the half-cycle port budget of each unit's layout,
+       where the time base met both corners on the tree of commit 3f176be,
+       the MAC on the tree of commit e27b220 and the sync unit on the tree
+       of commit 1d6601a (see "Synthesis", Layout results). The units alone
+       (``make synth-units``) were last run on earlier trees, but for the
+       sync unit, and every unit that misses there misses worst on a path
+       from an input port to an output port, which the unit constraints
+       leave no time (see "Synthesis", Results).
+   * - Layout of the frame builder
+     - Not met. ``bdc_frame_builder`` routes with no violation and meets
+       hold, but misses setup by 331.4 ps at ``WC`` and 194.6 ps at ``BC``
+       (``make pnr``, tree of commit c47d323). The misses are on the paths
+       from the input ``epoch`` through ``bdc_launch_count`` to the output
+       ``launch``, where the count of a launch is marked valid and chosen by
+       comparing ``epoch`` with its registered copy in the same cycle. The
+       half cycle on each side of a unit port leaves such a path no time,
+       so the unit passes only once that compare is taken from registers.
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
@@ -327,6 +335,16 @@ Weaknesses
        ``RING_LEAD`` longer than the reset such a frame is lost where it could
        have been sent. The room output for forwarded pieces is checked by no
        unit test, only through the forwarder's use of it at the top level.
+       The gate predicts a frame's start as max(busy-until, now + 8 ns) and
+       leaves out the time from its commit to the start on the wire, which
+       ``guard_ns`` must cover. A frame committed shortly before the end of
+       the port's busy time can therefore start after it, and in
+       ``top_dma_reenable`` two frames end 29 ns and 13 ns inside the guard
+       band. The first of them started one 8 ns slot later than before the
+       commit was moved two cycles after the answer. The decision of a
+       cyclic start one cycle ahead relies on the builder holding a launch
+       until it is taken, which an assertion in the mux checks in
+       simulation only.
    * - Receive buffer
      - The truncated and missing returns of a receive reset are told from
        those of a break by time alone ("Interface", Receive reset), so for
@@ -415,9 +433,11 @@ Weaknesses
        ``redundancy`` unit testbench only. The port left out of a healed
        mode settles until a time given in system time, so a step of the time
        in those few tens of µs shortens or lengthens it by the step. The
-       arbiter's commit and the source handshakes
-       are combinational from their inputs, so its unit synthesis misses on
-       those paths, which are judged in the block run.
+       arbiter reads the mark through a register and tells the source ready a
+       cycle before the commit, so a mark set in the cycle before a commit or
+       in the commit cycle does not stop it. The ``acyclic`` testbench sets the
+       mark two cycles before its frames and checks only that the mark had
+       been set for a cycle at a commit.
    * - Frame builder
      - A frame dropped because it is late or of an old epoch still takes the
        image lines already requested for it, so a stalled image memory holds
@@ -689,15 +709,15 @@ Weaknesses
        the DC register group and the tag allocator pass on the tree of
        commit f667909 or an earlier one with the same RTL, the time base
        passes on the tree of commit 3f176be with 14.9 ps of hold to spare at
-       ``BC``, and the redundancy gate fails (see Targets). Under the earlier
+       ``BC``, and the redundancy gate and the transmit mux pass on the
+       trees of commits 0cc9093 and 30763a5. Under the earlier
        constraints, on the tree of commit 3e1c5a3, the image memory failed
        again with the same figures (−5.0 ps setup and −109.3 ps hold at its
-       outputs, −20.8 ps hold between its flags) and the frame builder left
-       1,231 router DRC violations at its 16 register file macros. The
-       transmit mux failed on an earlier tree. The receive buffer passes on
-       the tree of commit cffa7c2, timed in a mode for each corner. Several
-       units of ``PNR_UNITS`` were not laid out under the present
-       constraints (see "Synthesis", Layout results).
+       outputs, −20.8 ps hold between its flags). The receive buffer passes on the tree of commit cffa7c2, timed in a mode
+       for each corner, and the frame builder routes without a violation but
+       misses setup by 331.4 ps on its path from ``epoch`` to ``launch`` (see
+       Targets). Several units of ``PNR_UNITS`` were not laid out under the
+       present constraints (see "Synthesis", Layout results).
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
        ``control_rule: off``: registers are matched freely, and glitches on
@@ -705,12 +725,14 @@ Weaknesses
        The register unit, the image port, the DMA and the tag allocator
        (routed netlists of commit f667909), the servo (commit d200d24), the
        DC register group (commit 3927872), the time base (commit 3f176be),
-       the MAC, the sync unit, the return pieces and four register groups
-       (commit e27b220), the receive buffer (commit cffa7c2), and the image
-       memory, whose layout fails timing (commit 3e1c5a3), were proved. The other units have no routed netlist
+       the sync unit (commit 1d6601a), the MAC, the return pieces and four
+       register groups (commit e27b220), the redundancy gate (commit 0cc9093),
+       the transmit mux (commit 30763a5), the receive buffer (commit
+       cffa7c2), and the image memory, whose layout fails timing (commit
+       3e1c5a3), were proved. The other units have no routed netlist
        that passed ``make pnr``.
    * - Gate level
-     - The block netlist of commit 3f176be ran ``top_smoke`` (every control
+     - The block netlist of commit 1d6601a ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``
        (frames on both rings at once), and an earlier netlist ran
        ``top_loop`` and ``top_loop1``. The runs have no timing, leave out the
@@ -729,36 +751,43 @@ Weaknesses
        A node within about 1 ppm of the main device does not average out its
        timestamp error (design review S7).
    * - Specification
-     - The paragraph of "Interface" (Ring settings and status) on frames
-       of a cycle before the step cycle leaves four points open, found by a
-       verifier's reading and not tested. A backward step longer than about
-       one fast cycle plus 1,024 ns can put a kept frame on the same count as
-       the same slot of a later cycle of the new grid, and after frames of
-       later cycles, so that it can pass as good although nodes may have
-       applied later outputs, and its cycle holds every later swap until it
-       retires. The kept frame's deadline after a forward step is not given
-       as an exact time. The band of launch times from 256 ns to 566 ns
-       after the step, in which either outcome can occur, is not stated as a
-       band, and the error code of a kept frame that is not launched (and of
-       one that meets a second step) is not told apart by where the frame
-       is. No test steps forward past a kept frame's offset, steps back by
-       more than a fast cycle over a kept frame, or steps twice before a
-       kept frame reaches its MAC.
+     - The rules of "Interface" (Ring settings and status) for frames of a
+       cycle before the step cycle are checked only in part. The
+       ``sched_table`` testbench checks the record of each step, whether it
+       keeps these frames, and that every launch it keeps lies before the new
+       boundary. No test checks the band
+       of launch times from 256 ns to 566 ns after the step, which rests on
+       the 0.31 µs that the transmit time map takes to become valid, the
+       error code of a kept frame that is not launched, or its launch
+       deadline. No top-level test steps forward past a kept frame's offset,
+       steps twice before a kept frame reaches its MAC, or steps back far
+       enough over a kept frame to keep nothing. A kept frame launched shortly
+       before the first boundary after the step can still be on the wire
+       when the first frame of the new grid is due, and what the transmit
+       mux then does with that frame has not been worked through. A kept
+       frame that loses a copy waits for its new deadline behind every
+       deadline queued before it, so it can be declared lost later than its
+       own timeout. A frame dropped on the transmit side logs
+       ``ERR_TX_LATE`` on each port that holds a copy, which while broken is
+       two records, against the one record per frame not launched that the
+       Error log states. The scheduler decides whether a step keeps these
+       frames three cycles after it and sets ``step_keep`` until then, so a
+       frame whose first launch deadline falls due in those cycles is given
+       a new deadline even when the step keeps nothing.
    * - Specification
-     - Clearing ``ENABLE`` stops the scheduler at once, so the frames of the
-       cycle in progress whose build time has not come take no tag, while the
-       cycle still completes and swaps. Their status words and inputs keep
-       those of the cycle before, so the last image holds data of two cycles
-       as good: slot 2 of the last cycle read 0x00000302 (``RETURNED_S``,
-       ``HOP`` 6) with input byte 1320 at 01 in a run of
-       ``top_d15_return_bound`` on seed 1, where the reference model expects
-       ``NOT_LAUNCHED`` and zero inputs. "Interface" (Ring settings and
-       status) does not yet say what such a slot holds. A mend that retires
-       these frames ``NOT_LAUNCHED`` passes the scheduler's unit tests but
-       flags the cycle in progress, which ``top_dma_reenable`` does not
-       allow for, so it is not in the design. The top-level tests clear
-       ``ENABLE`` after the last build time of the last cycle they check, so
-       no top-level test covers the case.
+     - The frames of the cycle in progress that clearing ``ENABLE`` leaves
+       unlaunched ("Interface", Ring settings and status) are checked in the
+       ``sched_table`` and ``ring_tx`` unit testbenches, which see each of
+       them requested without a count and, in ``ring_tx``, retired as not
+       launched by a testbench tracker. No top-level test clears ``ENABLE``
+       on purpose between two build times of a cycle it checks, so the
+       status words, zero inputs and ``RING_NOT_LAUNCHED`` count of these
+       frames are not checked through the tracker and the return processor,
+       and the 10 ns window around the write is not measured. The stop
+       helpers of the redundancy tests and of ``run_rings`` write the
+       disable a fixed 1.5 µs before the next build time, so a table with a
+       slot whose build time falls in that last 1.5 µs leaves a frame that
+       their scoreboards do not expect to be not launched.
        The sync and latch gaps noted in "Sync and latch" are not yet carried
        into "Interface". The register header check (``make lint``) covers the
        group tables, causes and error codes, not the statistics, slot,

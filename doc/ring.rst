@@ -162,7 +162,8 @@ copies, broken flag and step epoch are taken from ``launch_copies``,
 ``broken`` and ``epoch`` at the lead point. A frame whose launch count has no
 valid conversion is still requested, with ``no_count`` set, and flagged with
 ``launch_unmapped``. The builder retires it as not launched, so it resolves
-and counts in its cycle like every other request.
+and counts in its cycle like every other request. A frame withdrawn by a
+disable (Cycle events) is requested in the same way, without the flag.
 
 Every frame carries the number of the fast cycle in which it launches, slow
 frames included.
@@ -175,15 +176,31 @@ a step or load. The scheduler registers ``epoch`` and, on a change seen while
 it runs, keeps ``now_ns`` of that cycle, the first value of the new time.
 Requests made before the step carry the old epoch. The scheduler records the
 step in ``step_epoch`` (the epoch before it), ``step_cycle`` (the cycle of
-the last boundary requested, which is the step cycle) and ``step_keep`` (the
-ring had a grid), one cycle after ``epoch`` changes. A request of the old
-epoch for a cycle before the step cycle is kept: the builder builds it, its
-launch queue converts its launch time in the new time, and the mux starts it
-at its decision point in the new time. The builder drops every other request
-of an old epoch that it still holds, and the mux drops those handed to it and
-not yet started. Both compare ``epoch`` one cycle late, to meet the record.
-A kept frame whose launch time has passed, or is too close, is dropped by the
-builder's deadline or reported late by the MAC.
+the last boundary requested, which is the step cycle) and ``step_keep``, one
+cycle after ``epoch`` changes. ``step_keep`` is set then when the ring had a
+grid, and cleared three cycles later when the new boundary would lie before
+the step cycle's own (below). A request of the old
+epoch for a cycle before the step cycle is then kept: the builder builds it,
+its launch queue converts its launch time in the new time, and the mux starts
+it at its decision point in the new time. The builder, the launch count and
+the tracker's deadline check all judge this with ``kept_over_step`` of the
+package. The builder drops every other request of an old epoch that it still
+holds, and the mux drops those handed to it and not yet started. Both compare
+``epoch`` one cycle late, to meet the record. A kept frame whose launch time
+has passed, or is too close, is dropped by the builder's deadline or reported
+late by the MAC.
+
+A kept frame launches before the step cycle's boundary. The new boundary is
+the first grid point at or after the first value of the new time plus
+``lead_ns`` and 1,024 ns, so it lies at or after the step cycle's boundary
+exactly when the boundary before that one lies below this target. The
+scheduler records each boundary it requests, and two stages subtract the fast
+cycle, ``lead_ns`` and 1,024 ns from it (a negative floor keeps). Two cycles after
+the step it compares the time kept at the step with this floor, and one
+cycle later clears ``step_keep`` when the time is not above it. Until then
+``step_keep`` stands, which is harmless because the launch count has no count
+for a frame of an old epoch in the first eight cycles of a new one, and the
+search of the new boundary waits for the decision.
 
 The cycle still open at the step (between the request of its boundary and
 the choice of the next) is then recorded. The merge goes on taking the items
@@ -198,7 +215,9 @@ cursors are stopped and emptied, the item waiting for its lead point is
 dropped, and the launches of the step cycle, the youngest of each launch
 queue, are taken out of it. The launches of earlier cycles stay, because
 those frames launch in the new time and the acyclic gate must not release a
-frame into them.
+frame into them. When ``step_keep`` is clear, every launch of the queue is
+taken out, because none of those frames is launched and a launch left in
+the queue would hold the gate's next launch past the new grid's first.
 
 ``bdc_sched_anchor`` then finds the new boundary. It adds ``lead_ns`` and a
 margin of 1,024 ns to the time kept at the step, subtracts ``start_ns``,
@@ -250,11 +269,17 @@ Event                    Meaning
                          after the swap of k and before the swap of k+1.
 =======================  ==========================================================
 
-When the ring is disabled, the scheduler issues no further build request and
-drops the requests that the builder has not taken. It then waits until the
-builder has reported every request it took as done, gives a closed event that
-was still waiting, and closes the cycle in progress (the cycle of the last
-swap) with ``slow_boundary`` set, because its slow cycle ends with it. A ring
+When the ring is disabled, the scheduler requests no further frame at its
+lead point. The requests already made are passed on as usual. If a cycle is
+open, the cursors walk on to its next fast boundary, and each frame before it
+is requested at once with ``no_count`` set, so the builder retires it as not
+launched and no slot of the last cycle keeps the data of the cycle before.
+Such a request raises no ``launch_unmapped`` and takes no place in the launch
+queues. The run ends once the builder has taken every request. The scheduler
+then waits until the builder has reported each of them as done, gives a
+closed event that was still waiting, and closes the cycle in progress (the
+cycle of the last swap) with ``slow_boundary`` set, because its slow cycle
+ends with it. A ring
 disabled before its first swap closes nothing. The ``draining`` output is set
 from the first disabled cycle until then, and keeps ``DRAINING`` of
 ``RING_STATUS`` set. A ring enabled again during the drain starts its run only
@@ -280,8 +305,9 @@ low while no frame is known, which closes the gate. The launch queues are
 kept when the ring is disabled, because the frames that the builder has
 already taken are still launched. Each port counts the launches it holds
 whose requests the builder has not yet taken. These are the youngest of the
-queue, and in the first disabled cycle the queue's write pointer is moved
-back over them, so a dropped request never holds the gate. A disabled ring
+queue, and in the first cycle after a run ends the queue's write pointer is
+moved back over any left, so a dropped request never holds the gate. A
+request withdrawn by a disable is never queued. A disabled ring
 reports the head of its queue while it holds a launch, and otherwise the
 later of ``start_ns`` and the system time plus ``lead_ns`` of the settings,
 from the second cycle after ``ctrl.enable`` falls. The sum and the compare
@@ -306,7 +332,7 @@ Port                         Dir    Use
 ``broken``, ``epoch``        in     recorded in each build request, and a new
                                     ``epoch`` starts a search for the boundary
 ``step_*``                   out    the last step: epoch before it, step cycle,
-                                    and whether the ring had a grid
+                                    and whether it keeps the earlier cycles
 ``table_req_*``              in     register access, valid/ready, ``bdc_table_req_t``
 ``table_rsp_*``              out    register read data, one cycle after the
                                     transfer, no ready
@@ -463,7 +489,12 @@ released as soon as its last word has been read, because the words then sit
 in the mux and the MAC FIFO.
 
 A cyclic launch is started 256 ns before its launch time, or later once
-``count_valid`` is set, and its words carry the count of that cycle. A launch
+``count_valid`` is set, and its words carry the count of that cycle. The
+start is decided one cycle ahead from the mux's registered state and the
+launch seen in that cycle, so ``launch_ready`` comes from a flop. The
+builder holds a launch until it is taken, which this relies on. No start is
+decided while the gate gives or holds an open answer (below), which delays
+a launch by at most three cycles. A launch
 that the mux marks at its start (below) does not wait for the count. A launch
 with ``stale`` set was built before a step for the step cycle or a later one.
 It is taken at once, without waiting for that point, as soon as no frame is
@@ -483,7 +514,9 @@ its queue of frames handed to the MAC and not yet reported. A stalled
 ``report_ready`` therefore delays the launch reports but loses none of them.
 
 While the MAC's ``tx_domain_ready`` is low the mux sends nothing to the MAC
-and empties its word queue. The MAC reports none of the frames that its
+and empties its word queue. The mux takes ``tx_domain_ready`` through a flop
+and sees a transmit reset one cycle late, in which cycle the MAC itself
+refuses every word. The MAC reports none of the frames that its
 transmit FIFOs held, so every frame after the last MAC report is marked, and
 so is every launch that the mux takes while the transmit side is not ready.
 A marked frame is still read from the frame memory and released, but never
@@ -515,22 +548,32 @@ gap.
 
 A request (``gate_req_valid`` with the frame length) is answered
 ``gate_rsp_open`` exactly five cycles later, from the values sampled in the
-request cycle. The gate opens when all of these hold:
+request cycle and the updates that follow it. The gate opens when all of
+these hold:
 
 - ``next_launch_valid`` is set,
-- max(busy-until, now) + wire time + ``guard_ns`` is not after
+- max(busy-until, now + 8 ns) + wire time + ``guard_ns`` is not after
   ``next_launch_ns``,
-- no launch or commit was accepted in the request cycle or the four cycles
-  before it, while the busy-until time is updated.
+- no launch or commit was accepted in the request cycle, the four cycles
+  before it or the four cycles after it, while the busy-until time is
+  updated,
+- no committed frame waits in the mux in the cycle before the answer.
 
-A source that was told open commits the frame with ``gate_commit_*``
-(valid/ready) when it releases it. ``guard_ns`` must cover the time from the
-commit to the start of the frame on the wire.
+An open answer holds for a commit exactly two cycles after it. The 8 ns
+are one transmit slot. They cover the system time of those two cycles
+(4.17 ns), by which a frame on an idle port is committed later, and the
+slot boundary that its start on the wire can then miss. The mux decides no cyclic start
+in the cycle before the answer, in the answer cycle or in the cycle after,
+so it starts none until the commit, and ``gate_commit_ready`` is then high.
+The arbiter commits in that cycle and in no other (see "Redundancy",
+Acyclic frames). ``guard_ns`` must cover the time from the commit to the
+start of the frame on the wire.
 
 The same stages give, every cycle, the room that a forwarded piece may take:
-``room_ns`` is the time from max(busy-until, now) to ``guard_ns`` before
-``next_launch_ns``, valid under the first and last conditions above and when
-it is positive. The forwarder cuts pieces against it ("Receive path",
+``room_ns`` is the time from max(busy-until, now + 8 ns) to ``guard_ns``
+before ``next_launch_ns``. It is valid when it is positive, while
+``next_launch_valid`` is set and no launch or commit was accepted in the
+sampling cycle or the four cycles before it. The forwarder cuts pieces against it ("Receive path",
 Forwarder), and the gate still decides on each piece.
 
 A forwarded frame or piece is sent with F set and with the piece field of
@@ -554,7 +597,8 @@ Port                        Dir    Use
 ``next_launch_*``           in     from the scheduler
 ``gate_req_*``              in     gate requests, one a cycle, no ready
 ``gate_rsp_*``              out    decision five cycles later
-``gate_commit_*``           in     frame released through the gate, valid/ready
+``gate_commit_*``           in     frame released through the gate, two cycles
+                                   after an open answer
 ``room_valid``,             out    room for a forwarded piece, each cycle
 ``room_ns``
 ==========================  =====  ===============================================
@@ -609,11 +653,17 @@ next cycle number, and that every later request follows the schedule of the
 new grid, the rest of the slow cycle with its fast slots alone. The requests
 of the old epoch after a step must be, in order, the launches that the model
 still expected at the step, and every one of them up to the end of the step
-cycle must come before the first request of the new epoch. Two backward
-steps are then taken just after the lead point of a boundary while a launch
-of the cycle before is still ahead, and after every step the next launch that
-the scheduler gives the acyclic gate for P must be no later than the first
-launch of a cycle before the step cycle still ahead in the new time. Last, it
+cycle must come before the first request of the new epoch. Eight backward
+steps (-400, -1,000, -1,020, -1,023, -1,030 and -120,000 ns, and two placed
+12 ns either side of the rule of Time steps) are then taken just after the
+lead point of a boundary while a launch of the cycle before is still ahead.
+After every step the testbench checks ``step_epoch`` and ``step_cycle``, and
+``step_keep`` against that rule, and that every launch of a cycle
+before the step cycle still ahead in the new time lies before the model's new
+boundary when ``step_keep`` is set. The next launch that the scheduler gives
+the acyclic gate for P must be no later than the first kept launch still
+ahead, and from the first request of the new grid until its launch, no later
+than that launch. Last, it
 enables the ring again long after ``start_ns`` and checks that the first
 request is slot 0 at the first slow boundary whose lead point follows the
 enable, numbered by its grid index.

@@ -29,6 +29,9 @@ module bdc_ring_tx_tb;
   localparam longint LaunchMarginNs = 256;
   localparam int unsigned GateLatency = 5;
   localparam int unsigned GateUpdateCycles = 4;
+  // a frame on an idle port is taken to start one transmit slot after the
+  // request, which allows for its commit two cycles after the answer
+  localparam longint GateCommitMarginNs = 8;
 
   // clock, reset and system time
 
@@ -672,6 +675,11 @@ module bdc_ring_tx_tb;
   longint unmapped_reports;
   longint unmapped_errors;
   int     unmapped_keys        [string];
+  // After a disable the rest of the cycle in progress is requested without
+  // a count, behind the requests made before the disable.
+  int     withdrawn_keys       [string];
+  longint withdrawn_requests;
+  bit     withdraw_started;
 
   // transmit map one count behind now, no skew
   always @(posedge clk) begin
@@ -709,12 +717,16 @@ module bdc_ring_tx_tb;
     end else begin
       build_req_valid_q <= build_req_valid && !build_req_ready;
       disabled_q <= {disabled_q[0], !ctrl.enable};
-      if (disabled_q[1] && build_req_valid) fail("build request after the ring was disabled");
+      if (!disabled_q[1] && !old_run) withdraw_started = 1'b0;
+      if ((disabled_q[1] || old_run) && build_req_valid && !build_req.no_count && withdraw_started)
+        fail("build request with a count after a withdrawn one");
       if (build_req_valid && build_req_ready) taken_launches.push_back(longint'(build_req.launch_ns));
       if (build_req_valid && !build_req_valid_q) begin
         expected_request_t e;
         longint lead_point;
         longint slack;
+        bit     withdrawn;
+        withdrawn = 1'b0;
         if (expected_requests.size() == 0) begin
           fail("build request past the end of the expected schedule");
         end else begin
@@ -732,7 +744,15 @@ module bdc_ring_tx_tb;
                  ));
           lead_point = e.launch_ns - lead_ns;
           // a request without a count must have met the invalid map at its lead point
-          if (build_req.no_count) begin
+          if (build_req.no_count && (disabled_q[1] || old_run)) begin
+            withdrawn = 1'b1;
+            withdraw_started = 1'b1;
+            if (e.cycle != last_swap || e.slot == 0)
+              fail($sformatf("slot %0d of cycle %0d withdrawn, cycle %0d in progress", e.slot,
+                             e.cycle, last_swap));
+            withdrawn_keys[$sformatf("%0d.%0d", e.cycle, e.slot)] = 1;
+            withdrawn_requests++;
+          end else if (build_req.no_count) begin
             if (lead_point < map_invalid_start_ns - 100 || lead_point > map_invalid_end_ns + 100)
               fail($sformatf("request with its lead point %0d ns outside the invalid map has no count",
                              lead_point));
@@ -754,12 +774,14 @@ module bdc_ring_tx_tb;
             fail("build request bank, epoch or copies wrong");
           slack = longint'(now_ns) - lead_point;
           // a boundary waits for the build before it, which shares its lead window
-          if (slack < 0 || (slack > longint'(RequestSlackCycles) * 25 / 12 + 1 &&
+          if (!withdrawn && (slack < 0 || slack > longint'(RequestSlackCycles) * 25 / 12 + 1 &&
                             !(e.slot == 0 && lead_point - previous_request_lead < 2000) &&
                             longint'(now_ns) > timing_exempt_until))
             fail($sformatf("build request %0d ns after its lead point", slack));
-          if (slack > request_lead_slack_max) request_lead_slack_max = slack;
-          previous_request_lead = lead_point;
+          if (!withdrawn) begin
+            if (slack > request_lead_slack_max) request_lead_slack_max = slack;
+            previous_request_lead = lead_point;
+          end
           if (cycle_requests_seen.exists(e.cycle)) cycle_requests_seen[e.cycle]++;
           else cycle_requests_seen[e.cycle] = 1;
           if (e.cycle <= last_closed) fail("build request of a closed cycle");
@@ -770,10 +792,14 @@ module bdc_ring_tx_tb;
       if (cycle_closed_valid) begin
         automatic longint k = longint'(cycle_closed.cycle);
         if (k != last_closed + 1) fail($sformatf("cycle %0d closed after %0d", k, last_closed));
-        // a disable drops the requests not yet taken by the builder
+        // the cycle in progress at a disable closes with every frame requested
         if (disabled_q[1] || old_run) begin
           if (cycle_requests_seen.exists(k) && cycle_requests_seen[k] > expected_cycle_requests[k])
             fail($sformatf("cycle %0d closed after more requests than it has", k));
+          if (!cycle_requests_seen.exists(k) || cycle_requests_seen[k] != expected_cycle_requests[k])
+            fail($sformatf("cycle %0d closed at a disable with %0d of its %0d frames requested", k,
+                           cycle_requests_seen.exists(k) ? cycle_requests_seen[k] : 0,
+                           expected_cycle_requests[k]));
           if (k == last_swap && !cycle_closed.slow_boundary)
             fail("cycle in progress closed at a disable without the slow flag");
           if (k == last_swap) closed_at_disable++;
@@ -907,6 +933,11 @@ module bdc_ring_tx_tb;
           tag_records[t].count = expected_count(tag_req.launch_ns);
           tag_records[t].bank = tag_req.bank;
           tag_records[t].no_count = unmapped_keys.exists($sformatf("%0d.%0d", tag_req.cycle, tag_req.slot));
+          // a withdrawn key is taken once, as cycle numbers start again in the next run
+          if (withdrawn_keys.exists($sformatf("%0d.%0d", tag_req.cycle, tag_req.slot))) begin
+            tag_records[t].no_count = 1'b1;
+            withdrawn_keys.delete($sformatf("%0d.%0d", tag_req.cycle, tag_req.slot));
+          end
           bank_live[tag_req.bank]++;
         end
         tag_responses.push_back(r);
@@ -1302,6 +1333,8 @@ module bdc_ring_tx_tb;
 
   longint busy_model[COPIES];
   longint last_update[COPIES];
+  // launches and commits taken in the cycles before this one, latest in bit 0
+  logic [GateUpdateCycles-1:0] update_history[COPIES];
   longint gate_opens;
   longint gate_closes;
   longint gate_near_open;
@@ -1329,19 +1362,23 @@ module bdc_ring_tx_tb;
         expects.delete();
         busy_model[c]  = 0;
         last_update[c] = -100;
+        update_history[c] = '0;
       end else begin
+        automatic logic updated = 1'b0;
         // busy-until model, launches at their time and commits at now
         if (launch_valid[c] && launch_ready[c]) begin
           automatic longint base = longint'(launch[c].launch_ns);
           busy_model[c] = ((busy_model[c] > base) ? busy_model[c] : base) +
               wire_ns(launch[c].bytes);
           last_update[c] = cycle_count;
+          updated = 1'b1;
         end
         if (gate_commit_valid[c] && gate_commit_ready[c]) begin
           automatic longint base = longint'(now_ns);
           busy_model[c] = ((busy_model[c] > base) ? busy_model[c] : base) +
               wire_ns(gate_commit_bytes[c]);
           last_update[c] = cycle_count;
+          updated = 1'b1;
           gate_commit_valid[c] <= 1'b0;
         end else if (!gate_commit_valid[c] && checking && random_below(3000) == 0) begin
           gate_commit_valid[c] <= 1'b1;
@@ -1352,6 +1389,9 @@ module bdc_ring_tx_tb;
           if (expects.size() == 0 || expects[0].due != cycle_count) begin
             fail("gate response at the wrong time");
           end else begin
+            // nor is one answered open after a launch or commit taken since
+            // the request, which would leave the answer stale at the commit
+            if (update_history[c] != '0) expects[0].open = 1'b0;
             if (gate_rsp_open[c] != expects[0].open)
               fail($sformatf(
                    "port %0d gate %s, expected %s (margin %0d ns)",
@@ -1374,7 +1414,7 @@ module bdc_ring_tx_tb;
         // the expectation uses what the gate samples with the request
         if (gate_req_valid[c]) begin
           gate_expect_t e;
-          automatic longint now = longint'(now_ns);
+          automatic longint now = longint'(now_ns) + GateCommitMarginNs;
           automatic longint start = (busy_model[c] > now) ? busy_model[c] : now;
           e.due = cycle_count + GateLatency;
           if (!next_launch_valid[c]) begin
@@ -1392,10 +1432,12 @@ module bdc_ring_tx_tb;
           expects.push_back(e);
         end
 
+        update_history[c] = {update_history[c][GateUpdateCycles-2:0], updated};
+
         gate_req_valid[c] <= 1'b0;
         if (checking && random_below(40) == 0) begin
           longint bytes;
-          automatic longint now = longint'(now_ns);
+          automatic longint now = longint'(now_ns) + GateCommitMarginNs;
           automatic longint start = (busy_model[c] > now) ? busy_model[c] : now;
           automatic longint room = longint'(next_launch_ns[c]) - longint'(ctrl.guard_ns) - start;
           // half the requests are aimed at the edge of the guard band
@@ -1512,6 +1554,8 @@ module bdc_ring_tx_tb;
     map_invalid_start_ns = 64'h3fff_ffff_ffff_ffff;
     map_invalid_end_ns = -1;
     unmapped_requests = 0;
+    withdrawn_requests = 0;
+    withdraw_started = 1'b0;
     unmapped_reports = 0;
     unmapped_errors = 0;
     old_run = 1'b0;
@@ -1778,9 +1822,11 @@ module bdc_ring_tx_tb;
       reenable_ns = longint'(now_ns) + delay_ns;
       while (longint'(now_ns) < reenable_ns) @(posedge clk);
       image_stall = 1'b0;
-      // the gate of a disabled ring is held by built frames alone
+      // The gate of a disabled ring is held by built frames alone. A built
+      // launch stays in the scheduler's queue until its time has passed, plus
+      // a few cycles, so only launches more than 10 ns past are dropped here.
       @(posedge clk);
-      while (taken_launches.size() > 0 && taken_launches[0] < longint'(now_ns) + 40)
+      while (taken_launches.size() > 0 && taken_launches[0] < longint'(now_ns) - 10)
         void'(taken_launches.pop_front());
       if (taken_launches.size() == 0 && delay_ns > 100 &&
           longint'(next_launch_ns[0]) < longint'(now_ns) + lead_ns - 100)
@@ -1852,8 +1898,9 @@ module bdc_ring_tx_tb;
              gate_opens, gate_closes, gate_near_open, gate_near_close, export_checks);
     $display("transmit reset: flushed %0d, aborted %0d, in reset %0d, cut %0d",
              flushed_tags.size(), aborted_reports, launches_in_reset_aborted, cut_frames);
-    $display("invalid map: %0d requests without a count, %0d copies reported not launched",
-             unmapped_requests, unmapped_reports);
+    $display("invalid map and disables: %0d and %0d requests without a count, %0d copies reported not launched",
+             unmapped_requests, withdrawn_requests, unmapped_reports);
+    if (errors == 0 && withdrawn_requests == 0) fail("no request withdrawn at a disable");
     $display("map moved one count: %0d copies in flight sent with the new count", shift_frames);
     $display("blocked port: %0d dropped by the builder (at most %0d ns after the deadline), %0d late in the MAC",
              block_builder_late, block_drop_latency_max, block_mac_late);
