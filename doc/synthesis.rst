@@ -467,10 +467,10 @@ The config follows the platform notes for ASAP7: the fakeram and fakeregfile
 macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, the slow (``WC``) and
 fast (``BC``) corners, each with the macros' libraries, ``MACRO_PLACE_HALO``
 of 2 µm and ``GDS_ALLOW_EMPTY`` for the macros. The core utilization is
-40 % (25 % for the receive buffer, 30 % for the register unit, 20 % for the
-register groups outside it, the servo and the redundancy gate, and 12 % for
-the tag allocator) and the
-placement density 0.60.
+40 % (25 % for the receive buffer, 35 % for the frame builder and the
+scheduler, 30 % for the register unit, 20 % for the register groups outside
+it, the servo and the redundancy gate, and 12 % for the tag allocator) and
+the placement density 0.60.
 
 Every signal pin of the fakeram and fakeregfile macros lies on M4 along one
 edge, and their M4 supply rails end 24 nm from those pins, so a via dropped
