@@ -782,6 +782,14 @@ the register groups.
      - +11.2 (``clk``)
      - 0, 0
      - fail
+   * - ``bdc_sched`` (e005466)
+     - 21,910 µm² (42 %) after routing
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - 3, 0
+     - fail
 
 The time base passed on the tree of commit a6a4b40 as well, before the last
 change of its time maps, with +54.0 ps of setup at ``WC``, +11.6 ps of hold
@@ -858,6 +866,20 @@ figures. On the tree of commit ba99dd2, timed in one mode for both corners
 at a core utilization of 40 %, the same path missed by 422.5 ps, and at
 40 % with a mode for each corner the router left 33 violations at the pin
 edges of three register files, which 35 % removes.
+
+The scheduler, on the tree of commit e005466 at a core utilization of 35 %,
+met both corners at global routing (worst setup +46.6 ps, worst hold
++20.0 ps, from the flow's global routing report), but the router left 3
+violations at one pin of one of its 37 ``fakeregfile_128x64`` macros
+(``u_table.g_desc_copy[0]``, row 3), a short and two spacing faults against
+the macro's own VDD rail on M4. The extraction of the final report refused
+the short, so the run has no timing after routing. On the tree of branch
+h/sched before its merge (commit 81daf72), timed in one mode for both
+corners, the same settings routed without a violation and missed only hold
+at ``BC`` at the output ``table_rsp[10]`` (−5.7 ps), and at 40 % on the tree
+of commit ba99dd2 the router left 16 violations at the pin edges. These are
+its best figures on the present tree after one run. A second run was not
+made.
 
 The return processor, the tag tracker, the redundancy manager and the DC
 engine were not laid out under the present constraints. They stay in
