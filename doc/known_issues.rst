@@ -716,7 +716,9 @@ Weaknesses
        outputs, −20.8 ps hold between its flags). The receive buffer passes on the tree of commit cffa7c2, timed in a mode
        for each corner, and the frame builder routes without a violation but
        misses setup by 331.4 ps on its path from ``epoch`` to ``launch`` (see
-       Targets). Several units of ``PNR_UNITS`` were not laid out under the
+       Targets). The scheduler, on the tree of commit e005466, meets both
+       corners at global routing but leaves 3 router violations at one pin of
+       one register file macro, so it has no routed timing. Several units of ``PNR_UNITS`` were not laid out under the
        present constraints (see "Synthesis", Layout results).
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
