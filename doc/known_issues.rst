@@ -264,6 +264,22 @@ Targets
        valids within the cycle, which misses the synthesis estimate by 517 ps
        and setup after global routing by 735.7 ps, so it also needs these
        readies from registers.
+   * - Layout of the frame builder
+     - Not met. ``bdc_frame_builder`` routes with no violation and meets
+       hold, but misses setup by 331.4 ps at ``WC`` and 194.6 ps at ``BC``
+       (``make pnr``, tree of commit c47d323). The misses are on the paths
+       from the input ``epoch`` through ``bdc_launch_count`` to the output
+       ``launch``, where the count of a launch is marked valid and chosen by
+       comparing ``epoch`` with its registered copy in the same cycle. The
+       half cycle on each side of a unit port leaves such a path no time,
+       so the unit passes only once that compare is taken from registers.
+   * - Layout of the scheduler
+     - Not met. ``bdc_sched`` meets both corners at global routing, but the
+       router leaves 3 violations at one pin of one register file macro, a
+       short and two spacing faults against the macro's own VDD rail on M4,
+       and the extraction refuses the short, so it has no routed timing
+       (``make pnr``, tree of commit e005466, its one run on the present
+       RTL).
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
@@ -715,14 +731,10 @@ Weaknesses
        passes on the tree of commit 3f176be with 14.9 ps of hold to spare at
        ``BC``, the redundancy gate and the transmit mux pass on the trees of
        commits 0cc9093 and 30763a5, the image memory and the redundancy
-       manager pass on the trees of commits 859b229 and 8610aac, and the
-       return processor, the DC engine and the tag tracker fail (see
-       Targets). Under the earlier constraints, on
-       the tree of commit 3e1c5a3, the frame builder left
-       1,231 router DRC violations at its 16 register file macros. The
-       receive buffer (two runs, 249 and 919 router DRC violations) failed
-       on an earlier tree, and several units of
-       ``PNR_UNITS`` were not laid out under the present constraints (see
+       manager pass on the trees of commits 859b229 and 8610aac, the receive
+       buffer passes on the tree of commit cffa7c2, and the return processor,
+       the DC engine, the tag tracker, the frame builder and the scheduler
+       fail (see Targets), so the block's layout is not signed off (see
        "Synthesis", Layout results).
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
@@ -733,8 +745,9 @@ Weaknesses
        DC register group (commit 3927872), the time base (commit 3f176be),
        the sync unit (commit 1d6601a), the MAC, the return pieces and four
        register groups (commit e27b220), the redundancy gate (commit 0cc9093),
-       the transmit mux (commit 30763a5), the image memory (commit 859b229)
-       and the redundancy manager (commit 8610aac) were proved. The other units have no routed netlist
+       the transmit mux (commit 30763a5), the image memory (commit 859b229),
+       the redundancy manager (commit 8610aac) and the receive buffer
+       (commit cffa7c2) were proved. The other units have no routed netlist
        that passed ``make pnr``.
    * - Gate level
      - The block netlist of commit 1d6601a ran ``top_smoke`` (every control

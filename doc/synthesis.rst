@@ -463,10 +463,24 @@ The config follows the platform notes for ASAP7: the fakeram and fakeregfile
 macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, the slow (``WC``) and
 fast (``BC``) corners, each with the macros' libraries, ``MACRO_PLACE_HALO``
 of 2 µm and ``GDS_ALLOW_EMPTY`` for the macros. The core utilization is
-40 % (25 % for the receive buffer, 30 % for the register unit, 20 % for the
-register groups outside it, the servo and the redundancy gate, and 12 % for
-the tag allocator) and the
-placement density 0.60.
+40 % (25 % for the receive buffer, 35 % for the frame builder and the
+scheduler, 30 % for the register unit, 20 % for the register groups outside
+it, the servo and the redundancy gate, and 12 % for the tag allocator) and
+the placement density 0.60.
+
+Every signal pin of the fakeram and fakeregfile macros lies on M4 along one
+edge, and their M4 supply rails end 24 nm from those pins, so a via dropped
+onto a pin from M5 collides with the rails and the router reaches a pin
+cleanly only along M4. In the receive buffer, the frame builder and the
+scheduler, ``syn/bdc_macro_place.tcl`` places the macros in place of the
+macro placer. The macros stand back to back in pairs, 1 µm apart
+(``BDC_MACRO_GAP``), so that every pin edge faces a channel of standard
+cells. The pairs are stacked in columns spread evenly across the core, with
+10 µm above and below them for the unit's pins (``BDC_MACRO_MARGIN``). Each
+pin is centred on an M4 track and halfway between two M5 tracks. In two
+runs with the macro placer, which set the frame builder's macros 0.3 to 5 µm
+apart, the router left 1,231 and 2,036 violations, nearly all at the pin
+edges of the macros.
 
 Layout constraints
 ~~~~~~~~~~~~~~~~~~
@@ -593,13 +607,13 @@ picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells. The first table holds the runs under the present constraints,
 with ``PNR_THREADS=3``, except the sync unit, the redundancy gate, the
-transmit mux and the units below the DMA, which were laid out with
-``PNR_THREADS=2``. The runs of the image memory, the return processor, the
-redundancy manager, the DC engine and the tag tracker time each corner in a
-mode of its own
-(see Layout constraints), and the other runs timed both corners in one mode.
-The servo and the redundancy gate were laid out with the floorplan and buffer
-share of the register groups.
+transmit mux and every unit laid out with a mode for each corner, which
+were laid out with ``PNR_THREADS=2``. The runs of the image memory, the
+receive buffer, the return processor, the redundancy manager, the DC engine,
+the tag tracker, the frame builder and the scheduler time each corner in a
+mode of its own (see Layout constraints), and the other runs timed both
+corners in one mode. The servo and the redundancy gate were laid out with
+the floorplan and buffer share of the register groups.
 
 .. list-table:: Units under the present constraints, measured by ``make pnr``
    :header-rows: 1
@@ -781,6 +795,30 @@ share of the register groups.
      - not timed
      - 2,658, 0
      - fail
+   * - ``bdc_rx_buffer`` (cffa7c2)
+     - 26,795 µm² (26 %)
+     - +104.1 (``clk_ports``)
+     - +52.6 (``clk``)
+     - +419.5 (``clk_ports``)
+     - +14.2 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_frame_builder`` (c47d323)
+     - 14,329 µm² (44 %)
+     - −331.4 (``clk_ports``)
+     - +29.2 (``clk``)
+     - −194.6 (``clk_ports``)
+     - +11.2 (``clk``)
+     - 0, 0
+     - fail
+   * - ``bdc_sched`` (e005466)
+     - 21,910 µm² (42 %) after routing
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - 3, 0
+     - fail
 
 The time base passed on the tree of commit a6a4b40 as well, before the last
 change of its time maps, with +54.0 ps of setup at ``WC``, +11.6 ps of hold
@@ -896,92 +934,46 @@ and then found the rows full. The tag allocator also had more pins than the
 edge of its die held, at 40 % and at 20 %. These units now have a core
 utilization of 20 % (12 % for the tag allocator) and a buffer share of 100 %.
 
-The second table holds earlier runs under the constraints before the present
-ones, which false-pathed every unit reset, left the clock crossings unbounded
-and gave the GMII pins 2.0 ns output setup and receive delays of 5.5 and
-0.5 ns, with ``PNR_THREADS=2`` on commit 068ebb0 and 3 on commit 3e1c5a3.
-Its figures are not sign-off under the present constraints, and these units
-were not laid out again, except the transmit mux.
+The receive buffer passes with its smallest margin in hold at ``BC``
+between its registers (+14.2 ps). Every path into its 72 macros (64
+``fakeram7_256x32`` of the frame buffer and 8 ``fakeregfile_128x64`` of the
+forward queue) meets setup at ``WC`` with 104.2 ps to spare, the read address
+of the frame buffer among them, which is the worst net of the block netlist
+before buffering. Timed in one mode for both corners (tree of commit
+a52fa21), the same placement missed hold at ``BC`` on its outputs by up to
+118.5 ps. ``read_ready`` is driven from 40 registers and from no input port,
+so the path from ``mac_word`` to ``read_ready`` of earlier trees is gone.
 
-.. list-table:: Units under the earlier constraints, measured by ``make pnr``
-   :header-rows: 1
-   :widths: 18 12 10 10 10 10 10 20
+The frame builder routes with no violation and meets hold at both corners,
+but misses setup at both on the paths from the input ``epoch`` to the output
+``launch``, the worst from ``epoch[3]`` to ``launch[434]`` (−331.4 ps at
+``WC``). In each copy's ``bdc_launch_count`` the count of a launch is marked
+valid and chosen by comparing ``epoch`` with its registered copy in the same
+cycle, so the path runs from the port through the compare and the count
+multiplexer to the port, which the half-cycle budget of each side leaves no
+time. The path is left to the designer of the unit. These are its best
+figures. On the tree of commit ba99dd2, timed in one mode for both corners
+at a core utilization of 40 %, the same path missed by 422.5 ps, and at
+40 % with a mode for each corner the router left 33 violations at the pin
+edges of three register files, which 35 % removes.
 
-   * - Unit
-     - Area (utilization)
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - DRC, unrouted
-     - Result
-   * - ``bdc_rx_buffer`` (068ebb0, core utilization 40 %)
-     - 26,540 µm² (42 %) after routing
-     - not timed
-     - not timed
-     - not timed
-     - not timed
-     - 249, 0
-     - fail
-   * - ``bdc_rx_buffer`` (068ebb0, core utilization 25 %)
-     - not timed
-     - not timed
-     - not timed
-     - not timed
-     - not timed
-     - 919, 0
-     - fail
-   * - ``bdc_frame_builder`` (3e1c5a3)
-     - 12,494 µm² (53 %) after routing
-     - not timed
-     - not timed
-     - not timed
-     - not timed
-     - 1,231, 0
-     - fail
+The scheduler, on the tree of commit e005466 at a core utilization of 35 %,
+met both corners at global routing (worst setup +46.6 ps, worst hold
++20.0 ps, from the flow's global routing report), but the router left 3
+violations at one pin of one of its 37 ``fakeregfile_128x64`` macros
+(``u_table.g_desc_copy[0]``, row 3), a short and two spacing faults against
+the macro's own VDD rail on M4. The extraction of the final report refused
+the short, so the run has no timing after routing. On the tree of commit
+81daf72, before the scheduler's last change, timed in one mode for both
+corners, the same settings routed without a violation and missed only hold
+at ``BC`` at the output ``table_rsp[10]`` (−5.7 ps), and at 40 % on the tree
+of commit ba99dd2 the router left 16 violations at the pin edges. These are
+its best figures on the present tree after one run. A second run was not
+made.
 
-The transmit mux stopped in the clock tree step. Its worst setup path there,
-−196.2 ps, runs from the input ``launch_valid`` to the output
-``launch_ready`` through logic alone, which the half-cycle budget of each
-side leaves no time (the same path missed in ``make synth-units``). The
-second hold repair then reached its buffer limit, which stopped the run. The
-repair now only warns at its limit, and the unit was not run again. The
-path has to leave through a register, or the ready be taken from registers,
-for the unit to pass.
-
-The first run of the receive buffer left 249 violations after detailed
-routing (127 metal spacing, 70 shorts, 48 end-of-line keep-outs, 3 cut
-spacing and 1 cut short, on M4 to M6), all between 210 and 220 µm in x and
-below 40 µm in y, beside its macros at the lower edge of the core. The
-extraction of the final report refused the shorts, so the run has no timing.
-The config now gives this unit a core utilization of 25 %.
-
-The second run of the receive buffer, at a core utilization of 25 % (a die
-of 321 µm), left 919 violations, nearly all on M4 (370 metal spacing, 264
-end-of-line spacing, 123 end-of-line keep-outs, 122 corner spacing, 15
-shorts) within 60 µm of the upper left corner, and again has no timing.
-Both runs crowd one edge of the core beside the macros, so the next step is
-the placement of the unit's pins and macros, not the utilization. These are
-the receive buffer's best figures after two runs. Its macro address net,
-the worst path of the block netlist before buffering, was never timed after
-layout.
-
-The frame builder, on the tree of commit 3e1c5a3, met both corners at global
-routing (worst setup +23.1 ps, worst hold +20.0 ps, from the flow's global
-routing report) but left 1,231 violations after detailed routing (599 metal
-spacing, 194 end-of-line keep-outs, 181 end-of-line spacing, 133 shorts, 87
-corner spacing, 22 cut spacing, 13 dead ends and 2 minimum area), 1,141 of
-them on M4. Of these, 1,196 lie within the outlines of the 16
-``fakeregfile_128x64`` macros of its frame store. Each macro has its 212 pins
-on M4 along one long edge, and the macro placer set the macros side by side
-in two rows with channels of 1.8 to 4.9 µm between them, which the 2 µm halo
-of the config allows. The extraction of the final report refused the shorts,
-so the run has no timing after routing. A wider halo for the macros is the
-next step. It was not run.
-
-The receive buffer, the frame builder and the scheduler were not laid out under the present constraints. They stay in ``PNR_UNITS``, so
-``make pnr`` runs them, and the block's layout is not signed off until they
-pass.
+The return processor, the DC engine, the tag tracker, the frame builder and
+the scheduler fail under the present constraints, so the block's layout is
+not signed off. They stay in ``PNR_UNITS``, so ``make pnr`` runs them.
 
 Equivalence
 -----------
@@ -1032,17 +1024,20 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_regs``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
+   * - ``bdc_rx_buffer``
+     - proved equal (exit 0), clock ``clk``, its 72 macros compared at their
+       pins, routed netlist of commit cffa7c2
    * - ``bdc_redundancy_gate``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit 0cc9093
    * - ``bdc_tx_mux``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit 30763a5
 
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
-e27b220, 3927872, d200d24 and f667909, two for those of commits 1d6601a,
-0cc9093, 30763a5, 859b229 and 8610aac, and four (the default) for the time
-base, whose proof took 19 seconds of wall time and 0.9 GB. The sync unit's
-netlist took 9 seconds and 0.6 GB. The netlists of the units that did not
-pass ``make pnr`` were not proved.
+e27b220, 3927872, d200d24, f667909 and cffa7c2, two (``EQUIV_THREADS=2``)
+for those of commits 1d6601a, 0cc9093, 30763a5, 859b229 and 8610aac, and
+four (the default) for the time base, whose proof took 19 seconds of wall
+time and 0.9 GB. The sync unit's netlist took 9 seconds and 0.6 GB. The
+netlists of the units that did not pass ``make pnr`` were not proved.
 
 Gate level
 ----------
