@@ -220,22 +220,18 @@ Targets
        in the Verilator builds and runs of ``make test`` and reported by the
        ``coverage`` step of ``make ci``, so it needs no second build or run.
    * - 480 MHz
-     - Not shown after layout. On the tree of commit 1d6601a, ``make synth``
-       gives 820,450 cells, and the estimate of layout meets 2,083 ps with
-       10.9 ps to spare, the latest path being the 33-bit subtraction of the
-       present time from the next launch time in the transmit mux gate (see
-       "Synthesis", Results). The slack of the netlist before any repair,
-       with ideal clocks and wires by fan-out alone, is −1,770 ps, on the
-       unbuffered read address of a receive buffer's column of 64 macros.
-       The block is not laid out whole, and the paths between units are
-       judged only through the half-cycle port budget of each unit's layout,
-       where the time base met both corners on the tree of commit 3f176be,
-       the MAC on the tree of commit e27b220 and the sync unit on the tree
-       of commit 1d6601a (see "Synthesis", Layout results). The units alone
+     - Not shown after layout. On the tree of commit abe748b, ``make synth``
+       gives 821,457 cells, and the estimate of layout meets 2,083 ps with
+       0.6 ps to spare, the latest path running between the transmit muxes
+       of the two ports of ring 1 (see "Synthesis", Results). The slack of
+       the netlist before any repair, with ideal clocks and wires by fan-out
+       alone, is −1,676 ps, on the unbuffered write address of a frame
+       builder's column of 16 register file macros. The block is not laid
+       out whole, and the paths between units are judged only through the
+       half-cycle port budget of each unit's layout, which five units miss
+       (see the rows below and "Synthesis", Layout results). The units alone
        (``make synth-units``) were last run on earlier trees, but for the
-       sync unit, and every unit that misses there misses worst on a path
-       from an input port to an output port, which the unit constraints
-       leave no time (see "Synthesis", Results).
+       sync unit, the transmit mux and the redundancy gate.
    * - Layout of the return processor
      - Not met. ``bdc_return_proc`` misses setup at ``WC`` by 71.8 ps and
        leaves 3 router DRC violations at one pin of a register file macro
