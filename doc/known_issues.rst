@@ -746,7 +746,7 @@ Weaknesses
        (commit cffa7c2) were proved. The other units have no routed netlist
        that passed ``make pnr``.
    * - Gate level
-     - The block netlist of commit 1d6601a ran ``top_smoke`` (every control
+     - The block netlist of commit abe748b ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``
        (frames on both rings at once), and an earlier netlist ran
        ``top_loop`` and ``top_loop1``. The runs have no timing, leave out the
