@@ -829,9 +829,14 @@ every GMII clock and virtual port clock keeps at least +18.7 ps of hold at
 ``BC`` (+26.8 ps), and the worst recovery, that of ``rst_n`` at ``WC``, has
 349.9 ps to spare.
 
-The unit reset is timed in every run above. Its recovery and removal at the
-unit ports met in each (the removal of the DC register group, for example,
-with 29.2 ps to spare at ``BC``).
+The unit reset is timed in every run above. Before commit 859b229 the sign-off
+report took only the slack of the clock's own path group, so in the runs on
+earlier trees the recovery and removal checks were read from the flow's
+final report and not judged by the checker. They met in each (the removal of
+the DC register group, for example, with 29.2 ps to spare at ``BC``). Of those
+runs, the final reports still kept of the time base, the servo, the sync
+unit, the DC register group, the tag allocator, the register unit, the image
+port and the DMA give at least +12.6 ps for these checks.
 
 The servo, the DC register group and the tag allocator pass since each of
 their outputs comes from a register (see Results). With an input delay and
