@@ -41,9 +41,12 @@ ifeq ($(BDC_DESIGN),bdc_rx_buffer)
 export CORE_UTILIZATION = 25
 endif
 # The router left a few faults at the pin edges of the register files of the scheduler and
-# the frame builder at 40 %, and none at 35 %.
-ifneq ($(filter bdc_sched bdc_frame_builder,$(BDC_DESIGN)),)
+# the frame builder at 40 %, none in the frame builder at 35 % and three in the scheduler.
+ifeq ($(BDC_DESIGN),bdc_frame_builder)
 export CORE_UTILIZATION = 35
+endif
+ifeq ($(BDC_DESIGN),bdc_sched)
+export CORE_UTILIZATION = 30
 endif
 # The macro placer set macros side by side with their pin edges a few um apart, where the
 # router left most of its faults. These units place their macros in back-to-back pairs
