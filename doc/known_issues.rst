@@ -228,7 +228,7 @@ Targets
        alone, is −1,676 ps, on the unbuffered write address of a frame
        builder's column of 16 register file macros. The block is not laid
        out whole, and the paths between units are judged only through the
-       half-cycle port budget of each unit's layout, which five units miss
+       half-cycle port budget of each unit's layout, which four units miss
        (see the rows below and "Synthesis", Layout results). The units alone
        (``make synth-units``) were last run on earlier trees, but for the
        sync unit, the transmit mux and the redundancy gate.
@@ -269,13 +269,6 @@ Targets
        comparing ``epoch`` with its registered copy in the same cycle. The
        half cycle on each side of a unit port leaves such a path no time,
        so the unit passes only once that compare is taken from registers.
-   * - Layout of the scheduler
-     - Not met. ``bdc_sched`` meets both corners at global routing, but the
-       router leaves 3 violations at one pin of one register file macro, a
-       short and two spacing faults against the macro's own VDD rail on M4,
-       and the extraction refuses the short, so it has no routed timing
-       (``make pnr``, tree of commit e005466, its one run on the present
-       RTL).
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
@@ -728,9 +721,9 @@ Weaknesses
        ``BC``, the redundancy gate and the transmit mux pass on the trees of
        commits 0cc9093 and 30763a5, the image memory and the redundancy
        manager pass on the trees of commits 859b229 and 8610aac, the receive
-       buffer passes on the tree of commit cffa7c2, and the return processor,
-       the DC engine, the tag tracker, the frame builder and the scheduler
-       fail (see Targets), so the block's layout is not signed off (see
+       buffer and the scheduler pass on the trees of commits cffa7c2 and
+       19aa2b6, and the return processor, the DC engine, the tag tracker and
+       the frame builder fail (see Targets), so the block's layout is not signed off (see
        "Synthesis", Layout results).
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
@@ -742,8 +735,8 @@ Weaknesses
        the sync unit (commit 1d6601a), the MAC, the return pieces and four
        register groups (commit e27b220), the redundancy gate (commit 0cc9093),
        the transmit mux (commit 30763a5), the image memory (commit 859b229),
-       the redundancy manager (commit 8610aac) and the receive buffer
-       (commit cffa7c2) were proved. The other units have no routed netlist
+       the redundancy manager (commit 8610aac), the receive buffer
+       (commit cffa7c2) and the scheduler (commit 19aa2b6) were proved. The other units have no routed netlist
        that passed ``make pnr``.
    * - Gate level
      - The block netlist of commit abe748b ran ``top_smoke`` (every control

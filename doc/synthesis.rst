@@ -811,14 +811,14 @@ the floorplan and buffer share of the register groups.
      - +11.2 (``clk``)
      - 0, 0
      - fail
-   * - ``bdc_sched`` (e005466)
-     - 21,910 µm² (42 %) after routing
-     - not timed
-     - not timed
-     - not timed
-     - not timed
-     - 3, 0
-     - fail
+   * - ``bdc_sched`` (19aa2b6)
+     - 21,944 µm² (36 %)
+     - +60.8 (``clk``)
+     - +8.0 (``clk``)
+     - +520.9 (``clk_ports``)
+     - +15.3 (``clk``)
+     - 0, 0
+     - pass
 
 The time base passed on the tree of commit a6a4b40 as well, before the last
 change of its time maps, with +54.0 ps of setup at ``WC``, +11.6 ps of hold
@@ -962,22 +962,18 @@ at a core utilization of 40 %, the same path missed by 422.5 ps, and at
 40 % with a mode for each corner the router left 33 violations at the pin
 edges of three register files, which 35 % removes.
 
-The scheduler, on the tree of commit e005466 at a core utilization of 35 %,
-met both corners at global routing (worst setup +46.6 ps, worst hold
-+20.0 ps, from the flow's global routing report), but the router left 3
-violations at one pin of one of its 37 ``fakeregfile_128x64`` macros
+The scheduler passes at a core utilization of 30 % with its smallest margin
+in hold at ``WC`` between its registers (+8.0 ps). Its first run on the
+present RTL, on the tree of commit e005466 at 35 %, met both corners at
+global routing (worst setup +46.6 ps), but the router left 3 violations at
+one pin of one of its 37 ``fakeregfile_128x64`` macros
 (``u_table.g_desc_copy[0]``, row 3), a short and two spacing faults against
-the macro's own VDD rail on M4. The extraction of the final report refused
-the short, so the run has no timing after routing. On the tree of commit
-81daf72, before the scheduler's last change, timed in one mode for both
-corners, the same settings routed without a violation and missed only hold
-at ``BC`` at the output ``table_rsp[10]`` (−5.7 ps), and at 40 % on the tree
-of commit ba99dd2 the router left 16 violations at the pin edges. These are
-its best figures on the present tree after one run. A second run was not
-made.
+the macro's own VDD rail on M4, and the extraction of the final report
+refused the short, so that run has no timing after routing. At 40 % on the
+tree of commit ba99dd2 the router left 16 violations at the pin edges.
 
-The return processor, the DC engine, the tag tracker, the frame builder and
-the scheduler fail under the present constraints, so the block's layout is
+The return processor, the DC engine, the tag tracker and the frame builder
+fail under the present constraints, so the block's layout is
 not signed off. They stay in ``PNR_UNITS``, so ``make pnr`` runs them.
 
 Equivalence
@@ -1036,10 +1032,14 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clock ``clk``, routed netlist of commit 0cc9093
    * - ``bdc_tx_mux``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit 30763a5
+   * - ``bdc_sched``
+     - proved equal (exit 0), clock ``clk``, its 37 macros compared at their
+       pins, routed netlist of commit 19aa2b6
 
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
 e27b220, 3927872, d200d24, f667909 and cffa7c2, two (``EQUIV_THREADS=2``)
-for those of commits 1d6601a, 0cc9093, 30763a5, 859b229 and 8610aac, and
+for those of commits 1d6601a, 0cc9093, 30763a5, 859b229, 8610aac and
+19aa2b6, and
 four (the default) for the time base, whose proof took 19 seconds of wall
 time and 0.9 GB. The sync unit's netlist took 9 seconds and 0.6 GB. The
 netlists of the units that did not pass ``make pnr`` were not proved.
