@@ -150,6 +150,15 @@ as passing once they pass.
        278 bytes against the 600 it runs. The forwarder drops both at once
        and they retire ``LOST``, equal to the reference, and three cycles are
        flagged, in ``top_break_frame`` the cycle after the break among them.
+       The break scoreboard bounds the hand-off of each caught frame by the
+       end of the one before it, and takes the retirement as the end of a
+       frame that the forwarder drops, where "Interface" (Limits of
+       redundancy) frees the forwarder at the drop. It therefore predicts
+       the ``LOST`` retirements of ring 1 in ``top_break_frame`` one deadline
+       after another, up to 991.8 µs, and counts the cycles still waiting at
+       its check as six cycles unseen and nine lost at healing under the
+       four-state simulator. Whether the block holds these cycles that long
+       was not traced.
        The frames of slots 0 and 2 are forwarded whole and complete with
        ``OVERTAKEN``. ``top_break_middle_fit`` and ``top_break_frame_fit``
        run the same breaks with a table that meets the bound, and pass.
