@@ -49,9 +49,11 @@ ifeq ($(BDC_DESIGN),bdc_sched)
 export CORE_UTILIZATION = 30
 endif
 # The macro placer set macros side by side with their pin edges a few um apart, where the
-# router left most of its faults. These units place their macros in back-to-back pairs
-# with wide channels between the columns.
-ifneq ($(filter bdc_rx_buffer bdc_frame_builder bdc_sched,$(BDC_DESIGN)),)
+# router left most of its faults (4,182 in the return processor and 1,201 in the DC
+# engine). These units place their macros in back-to-back pairs with wide channels
+# between the columns.
+ifneq ($(filter bdc_rx_buffer bdc_frame_builder bdc_sched bdc_return_proc bdc_dc_engine \
+  bdc_tag_tracker,$(BDC_DESIGN)),)
 export MACRO_PLACEMENT_TCL = $(BDC_ROOT)/syn/bdc_macro_place.tcl
 export BDC_MACRO_MARGIN = 10
 export BDC_MACRO_GAP = 1
@@ -77,14 +79,6 @@ endif
 # a die of 12 %.
 ifeq ($(BDC_DESIGN),bdc_dc_engine_alloc)
 export CORE_UTILIZATION = 12
-endif
-# The register files of the return processor and the DC engine drew 4,182 and 1,201 router
-# faults at their pin edges from the macro placer, and take the placement of the receive
-# buffer's, as do the 88 of the tag tracker.
-ifneq ($(filter bdc_return_proc bdc_dc_engine bdc_tag_tracker,$(BDC_DESIGN)),)
-export MACRO_PLACEMENT_TCL = $(BDC_ROOT)/syn/bdc_macro_place.tcl
-export BDC_MACRO_MARGIN = 10
-export BDC_MACRO_GAP = 1
 endif
 # In a die at 40 % the tag tracker's channels between the macro columns were 17.7 um wide,
 # and the router left 3,419 faults in them, so the unit gets a larger die.
