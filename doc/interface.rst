@@ -1346,7 +1346,9 @@ where the table below gives them no meaning.
      - descriptor index
    * - 0x18
      - ``ERR_DC_FAILED``
-     - the DC engine of a ring fails
+     - the DC engine of a ring fails, also for each frame of its node reads
+       and writes outside a measurement that is lost (``TAG`` 1) or returns
+       short (``TAG`` 2), while ``DC_STATUS`` shows no failure
      - P port of the ring, ``TAG`` holds the failure reason of
        ``DC_STATUS``
    * - 0x19
@@ -1357,9 +1359,11 @@ where the table below gives them no meaning.
 
 A frame that is not launched logs exactly one record, with the first reason in
 the order ``ERR_TAGS_EXHAUSTED``, ``ERR_DEADLINES_FULL``, ``ERR_BUILD_LATE``,
-``ERR_NOT_LAUNCHED``. A frame not launched because ``ENABLE`` was cleared
-before its build time logs none, unless the free list or a deadline FIFO
-refuses it.
+``ERR_NOT_LAUNCHED``. A frame dropped at its transmit ports logs
+``ERR_TX_LATE`` or ``ERR_TX_ABORTED`` instead, on the ports given under Ring
+settings and status and Transmit reset. A frame not launched because
+``ENABLE`` was cleared before its build time logs none, unless the free list
+or a deadline FIFO refuses it.
 A received frame that fails several checks logs one record, with the first
 failing check in the order ``ERR_RX_OVERFLOW``, ``ERR_RX_ERROR``,
 ``ERR_RX_TRUNCATED``, ``ERR_RX_OVERSIZE``, ``ERR_RX_RUNT``, ``ERR_RX_FCS``.

@@ -790,10 +790,7 @@ Weaknesses
        mux then does with that frame has not been worked through. A kept
        frame that loses a copy waits for its new deadline behind every
        deadline queued before it, so it can be declared lost later than its
-       own timeout. A frame dropped on the transmit side logs
-       ``ERR_TX_LATE`` on each port that holds a copy, which while broken is
-       two records, against the one record per frame not launched that the
-       Error log states. The scheduler decides whether a step keeps these
+       own timeout. The scheduler decides whether a step keeps these
        frames three cycles after it and sets ``step_keep`` until then, so a
        frame whose first launch deadline falls due in those cycles is given
        a new deadline even when the step keeps nothing.
