@@ -2,6 +2,7 @@
 rtl/common/bdc_reset_sync.sv
 rtl/common/bdc_sync_bit.sv
 rtl/common/bdc_sync_gray.sv
+rtl/common/bdc_reset_bridge.sv
 rtl/common/bdc_clock_gate.sv
 rtl/common/bdc_ram_sp_macro.sv
 rtl/common/bdc_ram_sp_tiled.sv

@@ -3,6 +3,7 @@ rtl/bdc_pkg.sv
 rtl/common/bdc_reset_sync.sv
 rtl/common/bdc_sync_bit.sv
 rtl/common/bdc_sync_gray.sv
+rtl/common/bdc_reset_bridge.sv
 rtl/common/bdc_async_fifo.sv
 rtl/mac/bdc_mac_crc32.sv
 rtl/mac/bdc_mac_tx.sv
