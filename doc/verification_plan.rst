@@ -127,6 +127,11 @@ Unit tests
    * - ``common_fifo``, ``common_async_fifo``
      - FIFO wrappers under random traffic and resets, flush on either reset
      - exists
+   * - ``common_async_fifo_reset``
+     - asynchronous FIFO under resets of either side, some shorter than a
+       clock period: clock of every output change, flush entry, order, loss
+       only near a reset, release
+     - exists
    * - ``common_ram``, ``common_ram_macro``
      - RAM wrappers, flop and macro mapping
      - exists

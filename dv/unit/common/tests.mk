@@ -1,4 +1,4 @@
-TESTS += common_fifo common_async_fifo common_ram common_ram_macro common_sync
+TESTS += common_fifo common_async_fifo common_async_fifo_reset common_ram common_ram_macro common_sync
 
 common_fifo_FILES := dv/unit/common/bdc_fifo_tb.f
 common_fifo_TOP := bdc_fifo_tb
@@ -11,6 +11,12 @@ common_async_fifo_TOP := bdc_async_fifo_tb
 common_async_fifo_SEEDS := 1 2 3
 common_async_fifo_PLUSARGS :=
 common_async_fifo_UNIT := common
+
+common_async_fifo_reset_FILES := dv/unit/common/bdc_async_fifo_reset_tb.f
+common_async_fifo_reset_TOP := bdc_async_fifo_reset_tb
+common_async_fifo_reset_SEEDS := 1 2 3
+common_async_fifo_reset_PLUSARGS :=
+common_async_fifo_reset_UNIT := common
 
 common_ram_FILES := dv/unit/common/bdc_ram_tb.f
 common_ram_TOP := bdc_ram_tb
