@@ -48,9 +48,6 @@ module bdc_mac #(
     logic [bdc_pkg::LEN_W-1:0] bytes;
   } report_entry_t;
 
-  logic                               tx_core_rst_n;
-  logic                               tx_side_rst_n;
-  logic                               rx_core_rst_n;
   logic                               rx_side_rst_n;
   logic                               tx_domain_up;
   logic                               rx_domain_up;
@@ -78,53 +75,92 @@ module bdc_mac #(
   logic                               rx_pop_ready;
   rx_t                                rx_pop;
 
-  // gmii side resets also follow the core reset, except the transmitter,
-  // which must end a frame on the wire with an error byte
-  bdc_reset_sync #(
-      .STAGES(2)
-  ) u_tx_core_reset_sync (
-      .clk       (gmii_tx_clk),
-      .rst_n     (rst_n),
-      .sync_rst_n(tx_core_rst_n)
-  );
-
-  bdc_reset_sync #(
-      .STAGES(2)
-  ) u_rx_core_reset_sync (
-      .clk       (gmii_rx_clk),
-      .rst_n     (rst_n),
-      .sync_rst_n(rx_core_rst_n)
-  );
-
-  assign tx_side_rst_n = gmii_tx_rst_n & tx_core_rst_n;
-  assign rx_side_rst_n = gmii_rx_rst_n & rx_core_rst_n;
-
-  // domain state seen from the core
+  // resets seen across the domains
   //
-  // A domain reset clears these synchronizers asynchronously, so the core
-  // sees a reset shorter than its own cycle for at least two cycles, as the
-  // asynchronous fifo between them does.
-  logic tx_domain_rst_n;
-  logic rx_domain_rst_n;
+  // Each side learns of a reset in another domain through a handshake on its
+  // own clock, which catches a reset of any length. No register is cleared by
+  // the reset of another domain.
+  logic                               core_down_at_tx;
+  logic                               core_down_at_rx;
+  logic                               tx_down_at_core;
+  logic                               rx_down_at_core;
 
-  assign tx_domain_rst_n = rst_n & gmii_tx_rst_n;
-  assign rx_domain_rst_n = rst_n & gmii_rx_rst_n;
-
-  bdc_reset_sync #(
+  // only the destination view of these bridges is needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  bdc_reset_bridge #(
       .STAGES(2)
-  ) u_tx_domain_sync (
-      .clk       (clk),
-      .rst_n     (tx_domain_rst_n),
-      .sync_rst_n(tx_domain_up)
+  ) u_tx_core_bridge (
+      .src_clk  (clk),
+      .src_rst_n(rst_n),
+      .src_hold (),
+      .dst_clk  (gmii_tx_clk),
+      .dst_rst_n(gmii_tx_rst_n),
+      .dst_down (core_down_at_tx)
   );
 
-  bdc_reset_sync #(
+  bdc_reset_bridge #(
       .STAGES(2)
-  ) u_rx_domain_sync (
-      .clk       (clk),
-      .rst_n     (rx_domain_rst_n),
-      .sync_rst_n(rx_domain_up)
+  ) u_rx_core_bridge (
+      .src_clk  (clk),
+      .src_rst_n(rst_n),
+      .src_hold (),
+      .dst_clk  (gmii_rx_clk),
+      .dst_rst_n(gmii_rx_rst_n),
+      .dst_down (core_down_at_rx)
   );
+
+  bdc_reset_bridge #(
+      .STAGES(2)
+  ) u_tx_domain_bridge (
+      .src_clk  (gmii_tx_clk),
+      .src_rst_n(gmii_tx_rst_n),
+      .src_hold (),
+      .dst_clk  (clk),
+      .dst_rst_n(rst_n),
+      .dst_down (tx_down_at_core)
+  );
+
+  bdc_reset_bridge #(
+      .STAGES(2)
+  ) u_rx_domain_bridge (
+      .src_clk  (gmii_rx_clk),
+      .src_rst_n(rx_side_rst_n),
+      .src_hold (),
+      .dst_clk  (clk),
+      .dst_rst_n(rst_n),
+      .dst_down (rx_down_at_core)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // The receiver is held while the core is down, and after any reset until
+  // the receive fifo takes words again, so it never pushes into a flush. The
+  // core sees the receive side down for as long as the receiver is held.
+  logic rx_run_q;
+
+  always_ff @(posedge gmii_rx_clk or negedge gmii_rx_rst_n) begin
+    if (!gmii_rx_rst_n) begin
+      rx_run_q <= 1'b0;
+    end else begin
+      rx_run_q <= !core_down_at_rx && (rx_run_q || rx_push_ready);
+    end
+  end
+
+  assign rx_side_rst_n = rx_run_q;
+
+  // Every core reset holds the receiver, so after one the receive side
+  // counts as up only once the core has seen it down and up again.
+  logic rx_seen_down_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_seen_down_q <= 1'b0;
+    end else if (rx_down_at_core) begin
+      rx_seen_down_q <= 1'b1;
+    end
+  end
+
+  assign tx_domain_up = !tx_down_at_core;
+  assign rx_domain_up = rx_seen_down_q && !rx_down_at_core;
 
   bdc_sync_bit #(
       .STAGES(2)
@@ -171,7 +207,7 @@ module bdc_mac #(
   ) u_tx (
       .clk         (gmii_tx_clk),
       .rst_n       (gmii_tx_rst_n),
-      .core_rst_n  (rst_n),
+      .core_down   (core_down_at_tx),
       .tx_count    (tx_count),
       .head_valid  (tx_head_valid),
       .head_ready  (tx_head_ready),
@@ -322,7 +358,8 @@ module bdc_mac #(
   assert property (@(posedge gmii_rx_clk) disable iff (!rx_side_rst_n) rx_push_valid |-> rx_push_ready)
   else $error("bdc_mac: receive push while the fifo is not ready");
 
-  assert property (@(posedge gmii_tx_clk) disable iff (!tx_side_rst_n) report_push_valid |-> report_push_ready)
+  assert property (@(posedge gmii_tx_clk) disable iff (!gmii_tx_rst_n || core_down_at_tx)
+                   report_push_valid |-> report_push_ready)
   else $error("bdc_mac: report push while the fifo is not ready");
 `endif
 

@@ -16,31 +16,20 @@ module bdc_mac_rx_out #(
   rx_t  word_q;
   logic open_q;
   logic in_frame;
-  logic domain_up;
   logic domain_down_q;
   logic load;
   logic cut;
   rx_t  cut_word;
 
-  // The domain state falls asynchronously with a receive reset, so it is
-  // synchronized again before any register here uses it as data.
-  bdc_sync_bit #(
-      .STAGES(2)
-  ) u_domain_sync (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .async_in(rx_domain_up),
-      .sync_out(domain_up)
-  );
-
-  // Only valid_q samples the fifo's valid, which a receive reset also clears
-  // asynchronously, and the open frame is derived from it.
   assign in_frame = valid_q ? !word_q.word.eof : open_q;
 
   // a receive reset flushes the fifo, so the open frame is closed here
-  assign cut = in_frame && (!domain_up || domain_down_q);
+  assign cut = in_frame && (!rx_domain_up || domain_down_q);
   assign load = !valid_q || rx_ready;
-  assign fifo_ready = load && !cut;
+
+  // nothing is taken while the receive side is down, so the words of a cut
+  // frame never follow its cut
+  assign fifo_ready = load && !cut && rx_domain_up;
 
   always_comb begin
     cut_word = '0;
@@ -54,7 +43,7 @@ module bdc_mac_rx_out #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       domain_down_q <= 1'b0;
-    end else if (!domain_up) begin
+    end else if (!rx_domain_up) begin
       domain_down_q <= 1'b1;
     end else if (load) begin
       domain_down_q <= 1'b0;
@@ -78,8 +67,8 @@ module bdc_mac_rx_out #(
         valid_q <= 1'b1;
         word_q  <= cut_word;
       end else begin
-        valid_q <= fifo_valid;
-        if (fifo_valid) begin
+        valid_q <= fifo_valid && rx_domain_up;
+        if (fifo_valid && rx_domain_up) begin
           word_q <= fifo_word;
         end
       end
@@ -100,10 +89,6 @@ module bdc_mac_rx_out #(
 
   assert property (@(posedge clk) disable iff (!rst_n) fifo_valid && fifo_ready |-> fifo_word.word.sof == !in_frame)
   else $error("bdc_mac_rx_out: frame order broken");
-
-  // the fifo restarts after a reset well before a frame can reach it
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_valid && fifo_ready |-> domain_up)
-  else $error("bdc_mac_rx_out: word taken before the receive side was seen up");
 `endif
 
 endmodule

@@ -4,8 +4,8 @@ module bdc_mac_tx #(
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
-    // core reset, asynchronous; it cuts a frame but does not reset this side
-    input  logic                           core_rst_n,
+    // core reset seen on this clock; it cuts a frame but does not reset this side
+    input  logic                           core_down,
     input  logic    [bdc_pkg::COUNT_W-1:0] tx_count,
     input  logic                           head_valid,
     output logic                           head_ready,
@@ -87,21 +87,6 @@ module bdc_mac_tx #(
   logic                                   late_now;
   logic                                   start_now;
   logic        [                    31:0] fcs;
-
-  // core reset as seen in this domain
-  logic core_down;
-  logic core_up;
-
-  bdc_sync_bit #(
-      .STAGES(2)
-  ) u_core_sync (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .async_in(core_rst_n),
-      .sync_out(core_up)
-  );
-
-  assign core_down = !core_up;
 
   assign current_byte = data_q[8*index_q[1:0]+:8];
   assign last_byte = index_q + 3'd1 == bytes_q;
@@ -330,8 +315,7 @@ module bdc_mac_tx #(
   else $error("bdc_mac_tx: pop from an empty fifo");
 
   // the report fifo is flushed by a core reset
-  assert property (@(posedge clk) disable iff (!rst_n || !core_rst_n)
-                   report_valid |-> report_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || core_down) report_valid |-> report_ready)
   else $error("bdc_mac_tx: report fifo full");
 
   assert property (@(posedge clk) disable iff (!rst_n)
