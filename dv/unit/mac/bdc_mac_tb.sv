@@ -18,6 +18,7 @@ module bdc_mac_tb;
   logic                      gmii_rx_clk;
   logic                      gmii_rx_rst_n;
   logic                      rx_pulse_n;
+  logic                      tx_pulse_n;
   realtime                   rx_half;
   int                        rx_ppm;
 
@@ -72,7 +73,7 @@ module bdc_mac_tb;
       .stats          (stats),
       .stats_clear    (stats_clear),
       .gmii_tx_clk    (gmii_tx_clk),
-      .gmii_tx_rst_n  (gmii_tx_rst_n),
+      .gmii_tx_rst_n  (gmii_tx_rst_n && tx_pulse_n),
       .tx_count       (tx_count),
       .gmii_txd       (gmii_txd),
       .gmii_tx_en     (gmii_tx_en),
@@ -722,10 +723,43 @@ module bdc_mac_tb;
   // link status as the core sees it
   int link_low_cycles;
   int rx_down_cycles;
+  int tx_down_cycles;
+  longint rx_release_cycle;
+  always @(posedge gmii_rx_rst_n) rx_release_cycle = core_cycle;
   always @(posedge clk) begin
     if (!link_up_core) link_low_cycles++;
     if (!rx_domain_ready) rx_down_cycles++;
+    if (!tx_domain_ready) tx_down_cycles++;
   end
+
+  // core side timing
+  //
+  // Outside its own reset the core side changes only at rising core edges,
+  // whatever the other domains do ("Port MAC", Resets). This covers the ports
+  // and what the core registers of the block take from the receive and report
+  // fifos.
+  realtime core_edge_time;
+  logic    edge_monitor_on;
+
+  always @(posedge clk) core_edge_time = $realtime;
+
+  task automatic check_core_edge(input string name);
+    if (edge_monitor_on && rst_n === 1'b1 && $realtime != core_edge_time)
+      fail($sformatf("%s changed at %0.3f ns, between core edges", name, $realtime));
+  endtask
+
+  always @(tx_ready) check_core_edge("tx_ready");
+  always @(tx_domain_ready) check_core_edge("tx_domain_ready");
+  always @(rx_domain_ready) check_core_edge("rx_domain_ready");
+  always @(link_up_core) check_core_edge("link_up_core");
+  always @(rx_valid or rx_word) check_core_edge("receive word");
+  always @(report_valid or report) check_core_edge("report");
+  always @(stats) check_core_edge("statistics");
+  always @(u_dut.rx_pop_valid) check_core_edge("receive fifo valid");
+  always @(u_dut.rx_pop) if (u_dut.rx_pop_valid === 1'b1) check_core_edge("receive fifo word");
+  always @(u_dut.report_pop_valid) check_core_edge("report fifo valid");
+  always @(u_dut.report_pop_entry)
+    if (u_dut.report_pop_valid === 1'b1) check_core_edge("report fifo entry");
 
   task automatic check_stats(input string where);
     repeat (8) @(posedge clk);
@@ -945,11 +979,17 @@ module bdc_mac_tb;
     low_before = link_low_cycles;
     down_before = rx_down_cycles;
 
-    // reset mid-frame, then a frame with the shortest preamble on the first cycle after it
+    // reset mid-frame, then a frame with the shortest preamble in the first
+    // receive cycle after the port is ready again
     rx_stream.delete();
     reset_symbol = symbol(1'b1, 8'h33);
     reset_symbol.rst_n = 1'b0;
     repeat (pick(2, 6)) rx_stream.push_back(reset_symbol);
+    stream_idle(1);
+    wait (!rx_domain_ready);
+    wait (rx_domain_ready);
+    $display("bdc_mac_tb: receive reset release to rx_domain_ready: %0d core cycles",
+             core_cycle - rx_release_cycle);
     first = stream_frame(RX_GOOD, 200, 1);
     rx_expected.push_back(first);
     stream_idle(20);
@@ -981,6 +1021,26 @@ module bdc_mac_tb;
     repeat (3) send_rx(RX_GOOD, pick(64, 300), pick(1, 7), pick(12, 30));
     wait_rx_done();
     if (rx_down_cycles == down_before) fail("a receive reset of 1 ns was not seen by the core");
+  endtask
+
+  // a transmit reset of 1 ns between two core edges, with frames before and after it
+  task automatic short_tx_reset_case();
+    int down_before;
+
+    wait_tx_idle();
+    down_before = tx_down_cycles;
+    @(posedge clk);
+    #0.4;
+    tx_pulse_n = 1'b0;
+    #1.0;
+    tx_pulse_n = 1'b1;
+    wait (!tx_domain_ready);
+    wait (tx_domain_ready);
+    tx_random(4);
+    wait_tx_idle();
+    if (tx_down_cycles - down_before < 2)
+      fail($sformatf("a transmit reset of 1 ns held tx_domain_ready low for %0d core cycles",
+                     tx_down_cycles - down_before));
   endtask
 
   // frames whose first byte is the sfd, one idle byte apart at the end
@@ -1095,16 +1155,24 @@ module bdc_mac_tb;
     rx_expected.delete();
     tx_abandon <= 1'b0;
 
-    // release, then a frame on each side at once
+    // release, then a frame on each side at once, the received one as soon as
+    // the port is ready
     rst_n <= 1'b1;
     @(posedge clk);
     release_cycle = core_cycle;
-    rx_first = stream_frame(RX_GOOD, 150, 7);
-    rx_expected.push_back(rx_first);
-    stream_idle(20);
     first = make_tx(70, 1'b0, 32'd0, OUTCOME_LAUNCHED);
     tx_release_cycle = core_cycle;
-    push_tx(first);
+    fork
+      push_tx(first);
+      begin
+        wait (rx_domain_ready);
+        $display("bdc_mac_tb: core reset release to rx_domain_ready: %0d core cycles",
+                 core_cycle - release_cycle);
+        rx_first = stream_frame(RX_GOOD, 150, 1);
+        rx_expected.push_back(rx_first);
+        stream_idle(20);
+      end
+    join
     ready_wait = tx_accept_after_release;
     wait_tx_idle();
     wait_rx_done();
@@ -1121,7 +1189,9 @@ module bdc_mac_tb;
     gmii_tx_rst_n = 1'b1;
     gmii_rx_rst_n = 1'b1;
     rx_pulse_n = 1'b1;
+    tx_pulse_n = 1'b1;
     rx_enable = 1'b1;
+    edge_monitor_on = 1'b0;
     #0.1;
     rst_n = 1'b0;
     gmii_tx_rst_n = 1'b0;
@@ -1168,6 +1238,7 @@ module bdc_mac_tb;
     rx_stubs = 0;
     link_low_cycles = 0;
     rx_down_cycles = 0;
+    tx_down_cycles = 0;
     begin
       rx_symbol_t held;
       held = symbol(1'b0, 8'h00);
@@ -1181,7 +1252,9 @@ module bdc_mac_tb;
     @(posedge gmii_tx_clk);
     gmii_tx_rst_n <= 1'b1;
     wait (tx_domain_ready);
+    wait (rx_domain_ready);
     repeat (10) @(posedge clk);
+    edge_monitor_on = 1'b1;
 
     no_preamble_case();
     check_stats("no preamble");
@@ -1214,6 +1287,7 @@ module bdc_mac_tb;
       tx_random(6);
     join
     short_rx_reset_case();
+    short_tx_reset_case();
     wait_tx_idle();
     fork
       tx_reset_case();
