@@ -131,10 +131,11 @@ Clock domains and resets
      - MAC receiver p
 
 Every reset is asserted asynchronously and released through a reset
-synchronizer in its own domain. Each MAC joins the core through one
-asynchronous FIFO per direction, and either side's reset flushes both sides of
-the FIFO. Link status and latch inputs pass through synchronizer wrappers, and
-GMII counts cross as Gray code.
+synchronizer in its own domain, and no register is cleared by the reset of
+another domain. Each MAC joins the core through one asynchronous FIFO per
+direction, and either side's reset flushes both sides of the FIFO, the other
+side on its own clock. Link status and latch inputs pass through synchronizer
+wrappers, and GMII counts cross as Gray code.
 
 A reset of one domain alone has the outcome below. The exact timing is given in
 "Interface", section Resets.

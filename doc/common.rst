@@ -98,29 +98,49 @@ Asynchronous FIFO
 
 ``bdc_async_fifo`` moves words of type ``data_t`` from the write clock
 (``wr_clk``) to the read clock (``rd_clk``). ``DEPTH`` is a power of two of at
-least 2, and the storage is built from flops. Each pointer crosses through
-``bdc_sync_gray`` as a Gray code, with ``STAGES`` synchronizer flops (2 by
-default). ``wr_count`` and ``rd_count`` give the fill level as each side sees
-it. A word written at a write edge reaches the read side one write edge and
-``STAGES`` read edges later. Space freed by a read reaches the write side one
-read edge and ``STAGES`` plus one write edges later, because ``in_ready`` is
-registered.
+least 2, and the storage is built from flops. Each side keeps its pointer in
+binary and as a Gray code register. The Gray code crosses through ``STAGES``
+``bdc_sync_bit`` flops per bit (2 by default) and one more register after its
+conversion to binary. ``wr_count`` and ``rd_count`` give the fill level as
+each side sees it. A word written at a write edge reaches the read side
+``STAGES`` + 1 read edges later. Space freed by a read reaches the write side
+``STAGES`` + 2 write edges later, because ``in_ready`` is registered.
+``out_data`` is zero while ``out_valid`` is low.
 
-Both sides are flushed when either reset is asserted. The AND of
-``wr_rst_n`` and ``rd_rst_n`` drives a reset synchronizer in each clock
-domain, so each side sees the other's reset as a synchronized flag. The
-assertion takes effect at once on both sides, and each side leaves reset on
-its own clock.
+Every register is reset by the reset of its own side alone. A side learns of
+the other side's reset through ``bdc_reset_bridge``, a handshake on
+synchronizer wrappers. The reset sets a request flag on its own side, which
+stays set until the other side has answered it, so a reset of any length is
+seen. A side that sees the request flushes on its own clock: it offers
+nothing, its count reads zero and its pointer is set to zero. It answers at
+the edge at which it first clears its pointer, and stays in its flush until
+the request has fallen and its answer with it. The side that was reset stays
+in its flush until it has seen the answer, and one edge longer. The crossed
+pointer is registered once more than the request, so the other side is in
+its flush before the jump of a pointer to zero can be sampled, even when
+either synchronizer resolves one edge late.
 
-* While either reset is low, ``in_ready`` and ``out_valid`` are low and both
-  counts are zero. A reset of one side alone therefore also stops the other
-  side, and a transfer that was waiting is withdrawn without a handshake.
-* Every word stored when a reset is asserted is lost, on both sides.
-* Once both resets are high, ``in_ready`` rises after the ``STAGES`` + 1
-  rising edge of ``wr_clk`` (the third with the default), so the first word is
-  accepted at edge ``STAGES`` + 2. The read side leaves reset after
-  ``STAGES`` rising edges of ``rd_clk``, and ``out_valid`` rises when the
-  first word written after the reset arrives.
+The table gives the edge counts for ``STAGES`` = 2 and a reset that lasts
+longer than the round trip of its request and answer. A shorter reset ends
+each flush correspondingly later. Once both resets are high, the FIFO works
+normally after at most ten rising edges of each clock.
+
+===========================  ======================================================
+Event                        Effect on a side
+===========================  ======================================================
+own reset falls              offers nothing at once, and its count reads zero
+other side's reset falls     offers nothing after its second rising edge from the
+                             fall, or its third if a synchronizer flop resolves late
+own reset rises              leaves its flush after its fourth rising edge, so the
+                             first word can pass at the fifth
+other side's reset rises     leaves its flush after the third of its own edges
+                             from the one that first samples the request low, and
+                             the request falls at the third edge of the reset side
+===========================  ======================================================
+
+Words stored when either reset falls are lost, apart from those that the
+read side takes before it has seen a write reset. Words written before the
+write side has seen a read reset (two write edges, or three) are lost too.
 
 =========  =========  =============  ===========================================
 Signal     Direction  Width          Description
@@ -151,6 +171,25 @@ at most one per source clock, which an assertion checks. ``bdc_reset_sync``
 asserts its output at once when ``rst_n`` falls and releases it after
 ``STAGES`` rising edges (2 by default).
 
+``bdc_reset_bridge`` carries the reset of a source domain into a destination
+domain without clearing any register of the destination. ``src_hold`` is high
+from the source reset until the destination has answered it and one source
+edge more. ``dst_down`` rises ``STAGES`` destination edges after the source
+reset falls, however short the reset, and falls one destination edge after the
+destination sees the request fall. The asynchronous FIFO uses one bridge each
+way, and the MAC uses it for the state of each domain as the others see it.
+
+=========  =========  ===========================================================
+Signal     Direction  Description
+=========  =========  ===========================================================
+src_clk    in         source clock
+src_rst_n  in         source reset, active low
+src_hold   out        source reset not yet answered by the destination
+dst_clk    in         destination clock
+dst_rst_n  in         destination reset, active low
+dst_down   out        source seen in reset, on the destination clock
+=========  =========  ===========================================================
+
 ``bdc_clock_gate`` latches ``enable`` or ``test_enable`` while the clock is
 low and ANDs the latch with the clock. Under ``SYNTHESIS`` it is the PDK's
 integrated clock gate cell, and the synthesis lint keeps it as a black box.
@@ -165,4 +204,11 @@ and both together, checks ``in_ready`` and ``out_valid`` during every reset,
 checks the release edge count given above and offers a word in the first
 cycle that ``in_ready`` allows. A reset edge that meets a clock edge in the
 same simulation step is a race, so the release count is not checked for that
-reset. The results are those of ``make test``.
+reset. ``common_async_fifo_reset`` numbers every word and resets either side
+or both, half of the time for 0.3 ns. It checks that each side changes
+only at its own rising edge or when its own reset falls, that neither side
+offers a word or space once the other reset has lasted four of its edges,
+that words arrive in order without repeats and are lost only near a reset,
+and that an empty FIFO takes a word ten edges of each clock after both resets
+rose. It prints the largest entry and release counts. The results are those of
+``make test``.

@@ -310,19 +310,9 @@ Weaknesses
        from start to end are held as a count, and beyond that they would be
        lost without trace, which an assertion reports. ``top_resets`` on seed 1
        cuts no frame with its transmit reset, so the cut on the wire is
-       checked only by the MAC's own testbench. The asynchronous FIFO holds
-       each side in reset while either reset is asserted, so a receive reset
-       clears the receive FIFO's valid and head word asynchronously to the
-       core clock, and a transmit reset does the same to the report FIFO. The
-       receive output stage samples the FIFO's valid in one register and
-       derives the open frame from it, but a reset inside the capture window
-       of a core edge can still tear the word taken with it, flags included,
-       and a torn report can reach the statistics. This was found by reading.
-       No zero-delay simulation can show it, and the MAC testbench's 1 ns
-       receive reset between two core edges covers only the ordering of the
-       cut. An aborted frame counts in ``FRAMES_OUT`` and adds nothing to
-       ``BYTES_OUT``, because the port statistics give no byte count for a
-       frame cut short.
+       checked only by the MAC's own testbench. An aborted frame counts in
+       ``FRAMES_OUT`` and adds nothing to ``BYTES_OUT``, because the port
+       statistics give no byte count for a frame cut short.
    * - Scheduler
      - A frame of a cycle before the step cycle that a forward step carries
        the new time past, or too close to, is not launched and flags its

@@ -36,7 +36,7 @@ rx_valid             out    1                           receive word offered
 rx_ready             in     1                           receive word taken
 rx_word              out    ``bdc_mac_rx_t``            receive word, status and count at eof
 link_up_core         out    1                           link status as the PHY gives it
-rx_domain_ready      out    1                           receive side out of reset
+rx_domain_ready      out    1                           receiver running, as the core sees it
 rx_enable            in     1                           frames may start while high
 tx_domain_ready      out    1                           transmit side out of reset
 stats                out    ``bdc_mac_stats_t``         counters
@@ -187,8 +187,10 @@ timed start to ``tx_count``                         exactly ``launch_count``
 SFD on ``gmii_txd`` to reported count               0 counts
 SFD on ``gmii_rxd`` to stamped count                0 counts
 push of a 60-byte untimed frame to its report        293 to 296 core cycles
-``gmii_tx_rst_n`` released to first word taken      3 core cycles
-``rst_n`` released to first word taken              3 core cycles
+``gmii_tx_rst_n`` released to first word taken      14 core cycles
+``rst_n`` released to first word taken              4 core cycles
+``gmii_rx_rst_n`` released to ``rx_domain_ready``   34 core cycles
+``rst_n`` released to ``rx_domain_ready``           30 to 32 core cycles
 ==================================================  ======================
 
 The report of a launched frame follows its last FCS byte, so the push to
@@ -198,7 +200,11 @@ Resets
 ------
 
 Each domain can be reset alone. No port takes a transfer while the logic
-behind it is in reset.
+behind it is in reset. No register is cleared by the reset of another domain.
+Each domain learns of a reset elsewhere through a handshake on its own clock
+(``bdc_reset_bridge``, see "Common wrappers", Asynchronous FIFO), which sees a
+reset of any length, so every core-side output changes only at a rising edge
+of ``clk`` outside the core reset.
 
 =================  ===================================================================
 Reset              Effect
@@ -206,31 +212,32 @@ Reset              Effect
 ``gmii_tx_rst_n``  The transmitter sends idle at once, cutting a frame in progress
                    without an error byte. Both transmit FIFOs are flushed, and no
                    report is given for the frames they held. ``tx_ready`` and
-                   ``tx_domain_ready`` are low, the latter for at least two core
-                   cycles however short the reset, as for the receive reset. Words of a frame that the core goes on
-                   pushing after the release without ``sof`` are discarded.
+                   ``tx_domain_ready`` fall at the second core edge after the reset
+                   falls (the third if a synchronizer flop resolves late) and stay low for at least two core cycles, however short the
+                   reset. Words that the core pushes before then are flushed too.
+                   Words of a frame that the core goes on pushing after the release
+                   without ``sof`` are discarded.
 ``gmii_rx_rst_n``  The receiver drops its input and the receive FIFO is flushed.
-                   ``rx_domain_ready`` is low and ``link_up_core`` is unchanged, because a
-                   receive reset is not a link event. ``rx_domain_ready`` comes from a
-                   reset synchronizer in the core domain that the domain reset clears
-                   asynchronously, so a reset of any length, one shorter than a core
-                   cycle included, holds it low for at least two core cycles. The
-                   output stage closes a frame that the core had begun to take with
-                   one zero byte and ``truncated``. It sees the domain state through
-                   a further two-stage synchronizer, because the reset clears it
-                   asynchronously, and keeps the cut due while the core stalls. A
-                   frame whose preamble starts in the first receive cycle after the
-                   release is received while ``rx_enable`` is high.
-``rst_n``          The receive side is reset through a synchronizer in its own
-                   domain, every FIFO is flushed and the counters clear. The
-                   transmitter is not reset. It sees the core reset through a
-                   two-stage synchronizer and ends a frame in progress with one
-                   byte with ``gmii_tx_er`` high in place of the next byte, then
+                   ``rx_domain_ready`` falls at the second or third core edge after
+                   the reset falls, and ``link_up_core`` is unchanged, because a receive reset is
+                   not a link event. After the release the receiver is held until the
+                   receive FIFO takes words again, and ``rx_domain_ready`` rises once
+                   the core has seen the receiver run. The output stage closes a
+                   frame that the core had begun to take with one zero byte and
+                   ``truncated``, and keeps the cut due while the core stalls. It
+                   takes no word while ``rx_domain_ready`` is low. A frame whose
+                   preamble starts once ``rx_domain_ready`` is high is received while
+                   ``rx_enable`` is high.
+``rst_n``          Every FIFO is flushed on both sides and the counters clear. Neither
+                   GMII domain is reset. The transmitter sees the core reset two
+                   transmit edges after it falls and ends a frame in progress with
+                   one byte with ``gmii_tx_er`` high in place of the next byte, then
                    drops ``gmii_tx_en``. That frame is not reported, and nothing is
-                   sent until the reset has ended. The receive side leaves reset two
-                   receive edges after ``rst_n`` rises, so a frame that starts at the
-                   release loses up to two preamble bytes and is received if its
-                   preamble has two bytes or more and ``rx_enable`` is high.
+                   sent until the core has released the handshake. The receiver is
+                   held from two receive edges after the fall until the handshake has
+                   ended and the receive FIFO takes words again, so frames received
+                   meanwhile are dropped. ``rx_domain_ready`` is low from the reset
+                   until the core has seen the receiver held and running again.
 =================  ===================================================================
 
 A reset does not keep the inter-frame gap: a frame can follow a frame cut by a
@@ -254,9 +261,13 @@ frame), an underrun, a receive overflow in which at least three frames find
 the FIFO full from start to end and every frame must reach the core, both
 sides of the statistics clear, frames whose first byte is the SFD, frames that
 start while ``rx_enable`` is low (one of them still in progress when it
-rises), a reset of each domain alone mid-frame followed by a frame at once,
-and a receive reset of 1 ns placed between two core clock edges in mid-frame,
-which the core must see. A frame cut by a core
+rises), a reset of each domain alone mid-frame followed by a frame as soon as
+the port is ready, a receive reset of 1 ns placed between two core clock
+edges in mid-frame, which the core must see, and a transmit reset of 1 ns
+between two core edges, which must hold ``tx_domain_ready`` low for at least
+two core cycles. A monitor checks that every core-side output, and the
+outputs of the receive and report FIFOs that core registers take, change only
+at a rising core edge outside the core reset. A frame cut by a core
 reset must end with exactly one error byte within five transmit cycles of the
 reset, its bytes before it a prefix of the frame. A transmit reset must drop
 ``gmii_tx_en`` and ``gmii_tx_er`` at once, with no error byte. Each seed must
