@@ -83,11 +83,13 @@ base", Time maps). Hold is not checked between clocks. Synthesis and the
 router do not read ``-datapath_only``, so the bound is a ``set_max_delay``
 between the two clocks with ``-ignore_clock_latency``.
 
-A reset that crosses into another domain only asserts a reset synchronizer
-there, or the first flop of the synchronizer of a reset level (the MAC
-transmitter's view of the core reset and the time base's domain flags), and
-that domain releases it on its own clock. These inputs are found by the
-register names of the wrappers and are not timed.
+A reset input only asserts the reset synchronizer of its own domain, and a
+reset that crosses into another domain only sets the first flop of the
+synchronizer of a domain's up flag in the time base. Each domain releases these
+on its own clock. These inputs are found by the register names of the wrappers
+and are not timed. The MAC and the asynchronous FIFOs carry a reset into
+another domain only through the handshake of ``bdc_reset_bridge``, whose flops
+are timed as any other crossing.
 
 .. list-table:: Port delays of the block
    :header-rows: 1

@@ -192,13 +192,13 @@ foreach source $domains {
   }
 }
 
-# A reset that crosses into another domain only asserts a reset synchronizer there, or
-# sets the first flop of the synchronizer of a domain's up flag, and that domain releases
-# it on its own clock, so these inputs are not timed. The names are those of the register
-# in bdc_reset_sync and of the two synchronizers of a reset level (the mac transmitter's
-# view of the core reset, the time base's domain flags).
+# A reset input only asserts the reset synchronizer of its own domain, and a reset that
+# crosses into another domain only sets the first flop of the synchronizer of a domain's
+# up flag in the time base. Each domain releases these on its own clock, so these inputs
+# are not timed. The names are those of the register in bdc_reset_sync and of that
+# synchronizer. The reset handshakes of the mac and the fifos are timed as crossings.
 set reset_sync_pins [get_pins -quiet \
-  {*rst_n_stage*/RESETN *u_core_sync.stage?0?*/D *u_up_sync.stage?0?*/D}]
+  {*rst_n_stage*/RESETN *u_up_sync.stage?0?*/D}]
 if {[llength $reset_sync_pins] > 0} {
   set_false_path -to $reset_sync_pins
 }
