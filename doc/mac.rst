@@ -213,31 +213,34 @@ Reset              Effect
                    without an error byte. Both transmit FIFOs are flushed, and no
                    report is given for the frames they held. ``tx_ready`` and
                    ``tx_domain_ready`` fall at the second core edge after the reset
-                   falls (the third if a synchronizer flop resolves late) and stay low for at least two core cycles, however short the
-                   reset. Words that the core pushes before then are flushed too.
-                   Words of a frame that the core goes on pushing after the release
-                   without ``sof`` are discarded.
+                   falls (the third if a synchronizer flop resolves late) and stay low
+                   for at least two core cycles, however short the reset. Words that
+                   the core pushes before then are flushed too. Words of a frame that
+                   the core goes on pushing after the release without ``sof`` are
+                   discarded.
 ``gmii_rx_rst_n``  The receiver drops its input and the receive FIFO is flushed.
                    ``rx_domain_ready`` falls at the second or third core edge after
-                   the reset falls, and ``link_up_core`` is unchanged, because a receive reset is
-                   not a link event. After the release the receiver is held until the
-                   receive FIFO takes words again, and ``rx_domain_ready`` rises once
-                   the core has seen the receiver run. The output stage closes a
-                   frame that the core had begun to take with one zero byte and
-                   ``truncated``, and keeps the cut due while the core stalls. It
-                   takes no word while ``rx_domain_ready`` is low. A frame whose
-                   preamble starts once ``rx_domain_ready`` is high is received while
-                   ``rx_enable`` is high.
-``rst_n``          Every FIFO is flushed on both sides and the counters clear. Neither
-                   GMII domain is reset. The transmitter sees the core reset two
-                   transmit edges after it falls and ends a frame in progress with
-                   one byte with ``gmii_tx_er`` high in place of the next byte, then
-                   drops ``gmii_tx_en``. That frame is not reported, and nothing is
-                   sent until the core has released the handshake. The receiver is
-                   held from two receive edges after the fall until the handshake has
-                   ended and the receive FIFO takes words again, so frames received
-                   meanwhile are dropped. ``rx_domain_ready`` is low from the reset
-                   until the core has seen the receiver held and running again.
+                   the reset falls, and ``link_up_core`` is unchanged, because a
+                   receive reset is not a link event. After the release the receiver
+                   is held until the receive FIFO takes words again, and
+                   ``rx_domain_ready`` rises once the core has seen the receiver run.
+                   The output stage closes a frame that the core had begun to take
+                   with one zero byte and ``truncated``, and keeps the cut due while
+                   the core stalls. It takes no word while ``rx_domain_ready`` is low.
+                   A frame whose preamble starts once ``rx_domain_ready`` is high is
+                   received while ``rx_enable`` is high.
+``rst_n``          Every FIFO is flushed on both sides and the counters clear. The
+                   core reset clears no register of a GMII domain. The transmitter
+                   sees the core reset two transmit edges after it falls and ends a
+                   frame in progress with one byte with ``gmii_tx_er`` high in place
+                   of the next byte, then drops ``gmii_tx_en``. That frame is not
+                   reported, and nothing is sent until the core has released the
+                   handshake. A register of the receive domain holds the receiver in
+                   reset from the third receive edge after the fall until the
+                   handshake has ended and the receive FIFO takes words again, so
+                   frames received meanwhile are dropped. ``rx_domain_ready`` is low
+                   from the reset until the core has seen the receiver held and
+                   running again.
 =================  ===================================================================
 
 A reset does not keep the inter-frame gap: a frame can follow a frame cut by a
