@@ -48,7 +48,9 @@ default configuration and leaves every input free, the ring's mode and open
 ports included, except that the proof starts with one reset, every length
 (launch, request and commit) is at most 1,514 bytes, and the mux's epoch and
 that of every launch offered are zero. A launch of an old epoch, which the mux drops
-without counting it in its busy time, is therefore outside the proof. The proof therefore
+without counting it in its busy time, is therefore outside the proof. A launch
+that the mux drops as late, because its launch time came before its count, is
+not counted by the checker either, as it never reaches the wire. The proof therefore
 holds in normal, broken and reversed mode. The mux counts every cyclic launch
 of its ring in its busy time whether it sends the frame or not, so the mode
 changes only which copies go out. The gate does not tell the sources of

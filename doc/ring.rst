@@ -187,8 +187,9 @@ the tracker's deadline check all judge this with ``kept_over_step`` of the
 package. The builder drops every other request of an old epoch that it still
 holds, and the mux drops those handed to it and not yet started. Both compare
 ``epoch`` one cycle late, to meet the record. A kept frame whose launch time
-has passed, or is too close, is dropped by the builder's deadline or reported
-late by the MAC.
+has passed, or is too close, is dropped by the builder's deadline, dropped by
+its mux when its launch time comes before its count (Transmit mux), or
+reported late by the MAC.
 
 A kept frame launches before the step cycle's boundary. The new boundary is
 the first grid point at or after the first value of the new time plus
@@ -426,7 +427,10 @@ count handed to the MAC is therefore about 20 ns older than the hand-off, and
 a rate change before then reaches it. While the map is not valid the head
 keeps the last count converted for it, or the count of its request, until the
 epoch changes. A head that has neither in the present epoch has
-``count_valid`` clear.
+``count_valid`` clear. The conversion answers only for a time within 2^17 ns
+of the map's anchor, which lies near the present time, so a kept head
+further away than that has no count. One ahead of the time gets its count
+as its launch comes near, and one behind it never does.
 
 The time datagrams of a system frame hold the egress time of the P copy: the
 system time of the launch count of its request on ``tx_map``, plus 64 ns to the first byte
@@ -504,7 +508,11 @@ being read, released without a read and reported with ``launched`` clear and
 launch queue two cycles after a step and registered again in the mux, and
 ``count_valid`` stays clear for a launch of an old epoch until a count of the
 new time is known, so none starts on the new time with a count of the old.
-No count is valid in the cycle in which the epoch changes.
+No count is valid in the cycle in which the epoch changes. A launch whose
+launch time comes while ``count_valid`` is still clear is dropped in the same
+way about two cycles after that time, and reported with ``late`` set only
+where the port sends this copy in the present mode, as the MAC reports a copy
+that reaches it late.
 
 The MAC reports its frames in order. Each report is matched to its frame by
 ``id`` and turned into a ``bdc_launch_report_t`` with the frame's tag, slot and

@@ -43,7 +43,8 @@ module bdc_tx_gate_formal (
   logic                                       launch_accept;
   logic                                       commit_accept;
 
-  assign launch_accept = launch_valid && launch_ready;
+  // a launch dropped as late for want of a count never reaches the wire
+  assign launch_accept = launch_valid && launch_ready && !u_mux.drop_late;
   assign commit_accept = gate_commit_valid && gate_commit_ready;
 
   bdc_tx_mux #(

@@ -121,7 +121,7 @@ module bdc_tx_mux #(
   typedef struct packed {
     bdc_tx_source_e         source;
     logic                   skipped;
-    logic                   stale;
+    logic                   late;
     logic [TAG_W-1:0]       tag;
     logic [GEN_W-1:0]       gen;
     logic [SLOT_W-1:0]      slot;
@@ -170,6 +170,29 @@ module bdc_tx_mux #(
   end
 
   assign due = due_valid_q && (due_high_past_q || (due_high_equal_q && due_low_past_q));
+
+  // launch time of the head reached
+  logic passed_valid_q;
+  logic passed_high_q;
+  logic passed_high_equal_q;
+  logic passed_low_q;
+  logic passed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_valid_q <= 1'b0;
+      passed_high_q <= 1'b0;
+      passed_high_equal_q <= 1'b0;
+      passed_low_q <= 1'b0;
+    end else begin
+      passed_valid_q <= launch_valid && !launch_ready;
+      passed_high_q <= now_ns[NS_W-1:32] > launch.launch_ns[NS_W-1:32];
+      passed_high_equal_q <= now_ns[NS_W-1:32] == launch.launch_ns[NS_W-1:32];
+      passed_low_q <= now_ns[31:0] >= launch.launch_ns[31:0];
+    end
+  end
+
+  assign passed = passed_valid_q && (passed_high_q || (passed_high_equal_q && passed_low_q));
 
   // copies at launch
 
@@ -232,6 +255,10 @@ module bdc_tx_mux #(
   logic                                     push_skip;
   logic                                     stale;
   logic                                     drop_stale;
+  logic                                     late_arm;
+  logic                                     late_q;
+  logic                                     drop_late;
+  logic                                     drop_head;
   logic           [        LEN_W-1:0]       stream_bytes;
   logic                                     hold_launch;
   logic                                     arm;
@@ -282,7 +309,7 @@ module bdc_tx_mux #(
   // because the builder frees its memory in order. The mark comes from
   // across the block, so it is registered for the launch at the head. A
   // frame built before the step for an earlier cycle is kept, and its count
-  // of the new time holds it until it is marked or started.
+  // of the new time holds it until it is marked, started or found late.
   logic stale_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -297,10 +324,28 @@ module bdc_tx_mux #(
   assign stale = stale_q;
   assign drop_stale = !active_q && !acyclic_pending_q && stale && pending_ready;
 
-  assign launch_ready = armed_q || drop_stale;
-  assign push_skip = skip_pending_q && !start_acyclic && !start_cyclic && !drop_stale &&
+  // A head still without a count when its launch time comes is dropped as
+  // late, like a stale one. A kept frame left far behind the new time by a
+  // step never gets a count, because the conversion answers only near the
+  // map's anchor. The decision is registered, as the start's is, so that
+  // launch_ready does not follow the count mark within the cycle.
+  assign late_arm = launch_valid && !launch_ready && !stale && passed && count_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_q <= 1'b0;
+    end else begin
+      late_q <= late_arm;
+    end
+  end
+
+  assign drop_late = !active_q && !acyclic_pending_q && late_q && !stale && pending_ready;
+  assign drop_head = drop_stale || drop_late;
+
+  assign launch_ready = armed_q || drop_head;
+  assign push_skip = skip_pending_q && !start_acyclic && !start_cyclic && !drop_head &&
       pending_ready;
-  assign pending_push = start_acyclic || start_cyclic || drop_stale || push_skip;
+  assign pending_push = start_acyclic || start_cyclic || drop_head || push_skip;
   assign gate_skip_ready = !skip_pending_q;
 
   assign stream_bytes = start_acyclic ? padded_bytes(acyclic_q.bytes) : launch.bytes;
@@ -386,7 +431,7 @@ module bdc_tx_mux #(
       end else if (push_skip) begin
         skip_pending_q <= 1'b0;
       end
-      frame_release <= skip || drop_stale;
+      frame_release <= skip || drop_head;
       outstanding_q <= outstanding_q + (OutCountWidth + 1)'(read_fire) -
           (OutCountWidth + 1)'(data_valid && source_q != SOURCE_FORWARD);
       if (!tx_ready_q) begin
@@ -587,8 +632,9 @@ module bdc_tx_mux #(
       pending_in.gen = acyclic_q.gen;
     end else begin
       pending_in.source = SOURCE_CYCLIC;
-      pending_in.skipped = !send || drop_stale;
-      pending_in.stale = drop_stale;
+      pending_in.skipped = !send || drop_head;
+      // a late head counts only on a port that sends this copy
+      pending_in.late = drop_stale || (drop_late && send);
       pending_in.tag = launch.tag;
       pending_in.gen = launch.gen;
       pending_in.slot = launch.slot;
@@ -708,7 +754,7 @@ module bdc_tx_mux #(
     report.source = pending_out.source;
     if (head_skipped) begin
       report.launched = 1'b0;
-      report.late = pending_out.stale;
+      report.late = pending_out.late;
     end else if (head_aborted) begin
       report.aborted = 1'b1;
     end else begin
@@ -889,6 +935,13 @@ module bdc_tx_mux #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    drop_stale |-> !start_cyclic && !start_acyclic && !push_skip)
   else $error("bdc_tx_mux: stale frame dropped with another start");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drop_late |-> !start_cyclic && !start_acyclic && !push_skip && !armed_q)
+  else $error("bdc_tx_mux: late frame dropped with another start");
+
+  assert property (@(posedge clk) disable iff (!rst_n) late_q |-> launch_valid)
+  else $error("bdc_tx_mux: late launch withdrawn before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    gate_skip_valid |-> !(gate_commit_valid && gate_commit_start_valid))
