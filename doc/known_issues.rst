@@ -336,7 +336,8 @@ Weaknesses
        that test would pass with the old deadline too. The ``sched_table``
        testbench checks the launches kept in the acyclic gate's queue after
        backward steps, and the builder's and the mux's choice of the frames
-       to keep is checked at the top level only. A kept request that the
+       to keep is checked at the top level and, for one forward and one
+       backward step, in ``ring_tx``. A kept request that the
        builder has not yet taken when the ring is disabled soon after the
        step is flushed, but its launch stays in the acyclic gate's queue and
        holds the gate closed until its time, because the disable takes back
@@ -457,9 +458,10 @@ Weaknesses
        image lines already requested for it, so a stalled image memory holds
        the frames behind it as well. ``ring_tx`` checks that frames held for
        a blocked port are dropped at their deadlines and that the frames
-       after the block launch on time, but no unit test sends a request or a
-       launch of an old epoch through the builder or a transmit mux
-       (``top_step`` steps the time under traffic at the top level). A frame
+       after the block launch on time. It sends requests and launches of an
+       old epoch through the builder and both transmit muxes in two time
+       steps only (``top_step`` steps the time under traffic at the top
+       level). A frame
        whose launch time lies within 256 ns after a step may already be with
        its MAC and then leaves at its launch count of the old time, as
        "Interface", Ring settings and status, states. The builder is still one module of about 1,460 lines, past

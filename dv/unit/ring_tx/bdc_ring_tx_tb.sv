@@ -65,6 +65,7 @@ module bdc_ring_tx_tb;
   bdc_time_map_t                              tx_map;
   logic               [           COPIES-1:0] launch_copies;
   logic                                       broken;
+  logic               [          EPOCH_W-1:0] epoch;
   logic                                       step_keep;
   logic               [          EPOCH_W-1:0] step_epoch;
   logic               [          CYCLE_W-1:0] step_cycle;
@@ -161,7 +162,7 @@ module bdc_ring_tx_tb;
       .tx_map            (tx_map),
       .launch_copies     (launch_copies),
       .broken            (broken),
-      .epoch             (8'd3),
+      .epoch             (epoch),
       .step_keep         (step_keep),
       .step_epoch        (step_epoch),
       .step_cycle        (step_cycle),
@@ -215,7 +216,7 @@ module bdc_ring_tx_tb;
       .ring              (RingIndex),
       .ctrl              (ctrl),
       .now_ns            (now_ns),
-      .epoch             (8'd3),
+      .epoch             (epoch),
       .step_keep         (step_keep),
       .step_epoch        (step_epoch),
       .step_cycle        (step_cycle),
@@ -769,7 +770,7 @@ module bdc_ring_tx_tb;
                      e.launch_ns
                  )
                  ));
-          if (build_req.bank != active_bank_model || build_req.epoch != 8'd3 ||
+          if (build_req.bank != active_bank_model || build_req.epoch != epoch ||
               !(build_req.copies inside {2'b01, 2'b11}) || build_req.broken != build_req.copies[1])
             fail("build request bank, epoch or copies wrong");
           slack = longint'(now_ns) - lead_point;
@@ -975,6 +976,30 @@ module bdc_ring_tx_tb;
   longint late_reports;
   longint launched_reports;
 
+  // Frames around a time step: each copy's outcome by cycle and slot, and
+  // each copy sent after the step by launch time.
+  localparam longint KeptCycle = 1;
+  longint kept_offsets[4];
+  bit     stepping;
+  bit     step_done;
+  longint step_first_ns;
+  string  step_outcome      [string];
+  int     step_sent         [string];
+  longint step_sent_cycle   [string];
+  longint step_sent_launches[$];
+
+  task automatic step_report(bdc_launch_report_t r, bit from_builder);
+    string key = $sformatf("%0d.%0d.%0d", r.cycle, r.slot, r.copy);
+    if (r.launched && from_builder) fail("builder reported a launch");
+    if (step_outcome.exists(key)) fail($sformatf("copy %s reported twice around the step", key));
+    if (from_builder) step_outcome[key] = r.late ? "late in the builder" : "not built";
+    else if (r.aborted) step_outcome[key] = "aborted";
+    else if (r.launched) step_outcome[key] = "launched";
+    else if (r.late) step_outcome[key] = "late";
+    else step_outcome[key] = "not sent";
+    take_report(r, from_builder);
+  endtask
+
   // port P blocked past the deadlines of the frames held for it
   bit     mac_block;
   longint block_start_ns;
@@ -1041,6 +1066,8 @@ module bdc_ring_tx_tb;
           late_reports++;
         end
         take_report(builder_report, 1'b1);
+      end else if (builder_report_valid && builder_report_ready && stepping) begin
+        step_report(builder_report, 1'b1);
       end
       for (int c = 0; c < COPIES; c++) begin
         if (mux_report_valid[c] && mux_report_ready[c] && checking && mux_report[c].aborted) begin
@@ -1078,6 +1105,9 @@ module bdc_ring_tx_tb;
             fail("transmit report SFD count wrong");
           launched_reports++;
           take_report(mux_report[c], 1'b0);
+        end else if (mux_report_valid[c] && mux_report_ready[c] && stepping) begin
+          if (mux_report[c].copy != 1'(c)) fail("transmit report copy wrong");
+          step_report(mux_report[c], 1'b0);
         end
       end
     end
@@ -1191,6 +1221,7 @@ module bdc_ring_tx_tb;
     logic [COUNT_W-1:0] frame_count;
     logic [REPORT_ID_W-1:0] frame_id;
     longint first_word_ns;
+    bit first_word_stepped;
     typedef struct {
       longint             due;
       int                 tag;
@@ -1248,6 +1279,7 @@ module bdc_ring_tx_tb;
             frame_count = mac_tx[c].launch_count;
             frame_id = mac_tx[c].id;
             first_word_ns = longint'(now_ns);
+            first_word_stepped = step_done;
             if (!mac_tx[c].timed) fail("cyclic frame not timed");
           end else if (mac_tx[c].launch_count != frame_count || mac_tx[c].id != frame_id) begin
             fail("launch count or id changed inside a frame");
@@ -1306,6 +1338,12 @@ module bdc_ring_tx_tb;
                   tag_records[tag].launch_ns - lead_ns < tx_reset_end_ns - 8)
                 fail($sformatf(
                      "port %0d sent tag %0d requested before the transmit reset ended", c, tag));
+              if (stepping && first_word_stepped) begin
+                automatic string key = $sformatf("%0d.%0d", tag_records[tag].launch_ns, c);
+                step_sent[key] = step_sent.exists(key) ? step_sent[key] + 1 : 1;
+                step_sent_cycle[key] = tag_records[tag].cycle;
+                step_sent_launches.push_back(tag_records[tag].launch_ns);
+              end
               if (c == 1) frames_dual++;
               frames_checked++;
             end
@@ -1532,6 +1570,150 @@ module bdc_ring_tx_tb;
       if (untagged[k] != 0) fail($sformatf("refused request %s never reported", k));
   endtask
 
+  // Cycle m (KeptCycle) has four fast slots, the last of which launches
+  // after the lead point of m + 1. The time steps while that frame waits at
+  // both muxes, after the lead point of m + 1, so m + 1 is the step cycle
+  // and the step keeps the frame of m. The kept frame launches at its
+  // boundary plus its offset in the new time, or is reported late on both
+  // ports when that time lies before the new time. The step cycle launches
+  // nowhere, and the cycles after it launch at their boundaries plus their
+  // offsets in the new time, numbered on from m + 2.
+  task automatic kept_step(longint cycle_ns, longint kept_offset, longint step_phase,
+                           longint step_ns, bit kept_launches);
+    longint kept_boundary;
+    longint kept_launch;
+    longint first_index;
+    longint first_build;
+    int     kept_tag;
+    int     new_sent;
+    string  expected_outcome;
+
+    kept_offsets = '{0, 4_000, 8_000, kept_offset};
+    fast_ns = cycle_ns;
+    slow_multiple = 1;
+    lead_ns = 10_000;
+    ctrl.fast_cycle_ns = 32'(fast_ns);
+    ctrl.slow_multiple = 16'(slow_multiple);
+    ctrl.lead_ns = 32'(lead_ns);
+    // the return processor's reads stop while the model runs ahead of the banks
+    tables_written = 1'b0;
+    repeat (4) @(posedge clk);
+    for (int s = 0; s < Cfg.slots; s++) begin
+      slot_model[s].valid = s < 4;
+      slot_model[s].cycle_class = CLASS_FAST;
+      if (s < 4) slot_model[s].offset_ns = 32'(kept_offsets[s]);
+      if (s > 0 && s < 4) slot_model[s].desc_count = 1;
+      table_write(TABLE_SLOT, s, slot_model[s], '0);
+    end
+    commit_tables(0);
+    tables_written = 1'b1;
+    step_outcome.delete();
+    step_sent.delete();
+    step_sent_cycle.delete();
+    step_sent_launches.delete();
+    step_done = 1'b0;
+    step_first_ns = 64'h3fff_ffff_ffff_ffff;
+    launch_copies = 2'b11;
+    broken = 1'b1;
+    start_ring(40);
+    kept_boundary = start_ns + KeptCycle * fast_ns;
+    kept_launch = kept_boundary + kept_offset;
+
+    run_until(kept_boundary + step_phase);
+    checking = 1'b0;
+    stepping = 1'b1;
+    while (!(launch_valid == '1 && launch[0].launch_ns == 64'(kept_launch) &&
+             launch[1].launch_ns == 64'(kept_launch)) &&
+           longint'(now_ns) < kept_boundary + step_phase + 1800)
+      @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (!(launch_valid == '1 && launch[0].launch_ns == 64'(kept_launch) &&
+          launch[1].launch_ns == 64'(kept_launch) && launch[0].cycle == CYCLE_W'(KeptCycle)))
+      fail("the last slot of cycle m is not waiting at both muxes before the step");
+    kept_tag = int'(launch[0].tag);
+
+    @(negedge clk);
+    map_invalid = 1'b1;
+    u_clock.step(step_ns);
+    @(posedge clk);
+    epoch <= epoch + 1'b1;
+    map_base_ns = map_base_ns + step_ns;
+    step_done = 1'b1;
+    // a frame launched after the step carries the count of the new time
+    tag_records[kept_tag].count = expected_count(kept_launch);
+    @(negedge clk);
+    step_first_ns = longint'(now_ns);
+    $display("step of %0d ns at cycle %0d, new time %0d ns, kept launch %0d ns from it", step_ns,
+             cycle_count, step_first_ns, kept_launch - step_first_ns);
+    // the transmit map is valid again within 0.31 us
+    run_until(step_first_ns + 300);
+    map_invalid = 1'b0;
+
+    // the first boundary whose build time lies 1,024 ns or more after the
+    // first value of the new time, away from the 16 ns where either is taken
+    first_index = (step_first_ns + 1024 + lead_ns - start_ns + fast_ns - 1) / fast_ns;
+    first_build = start_ns + first_index * fast_ns - lead_ns;
+    if (first_build < step_first_ns + 1040) fail("the step lands where either boundary may be taken");
+    run_until(start_ns + (first_index + 2) * fast_ns + 2000);
+
+    // the kept frame and the step cycle
+    expected_outcome = kept_launches ? "launched" : "late";
+    for (int c = 0; c < COPIES; c++) begin
+      automatic string key = $sformatf("%0d.3.%0d", KeptCycle, c);
+      automatic string outcome = step_outcome.exists(key) ? step_outcome[key] : "never";
+      automatic string sent_key = $sformatf("%0d.%0d", kept_launch, c);
+      if (outcome != expected_outcome)
+        fail($sformatf("kept frame of cycle %0d reported %s on port %0d, expected %s", KeptCycle,
+                       outcome, c, expected_outcome));
+      if (kept_launches && (!step_sent.exists(sent_key) || step_sent[sent_key] != 1))
+        fail($sformatf("kept frame of cycle %0d not sent exactly once on port %0d", KeptCycle, c));
+      for (int s = 0; s < 4; s++) begin
+        key = $sformatf("%0d.%0d.%0d", KeptCycle + 1, s, c);
+        outcome = step_outcome.exists(key) ? step_outcome[key] : "never";
+        if (outcome == "launched" || outcome == "never")
+          fail($sformatf("slot %0d of the step cycle %0d reported %s on port %0d", s,
+                         KeptCycle + 1, outcome, c));
+      end
+    end
+
+    // every frame sent after the step on the grid of the new time
+    foreach (step_sent_launches[i]) begin
+      automatic longint from_start = step_sent_launches[i] - start_ns;
+      automatic bit on_grid = 1'b0;
+      foreach (kept_offsets[s]) if (from_start % fast_ns == kept_offsets[s]) on_grid = 1'b1;
+      if (!(kept_launches && step_sent_launches[i] == kept_launch) &&
+          (!on_grid || from_start / fast_ns < first_index))
+        fail($sformatf("frame of launch %0d ns sent after the step, off the grid of the new time",
+                       step_sent_launches[i]));
+    end
+    new_sent = 0;
+    for (longint k = first_index; k < first_index + 2; k++) begin
+      for (int s = 0; s < 4; s++) begin
+        for (int c = 0; c < COPIES; c++) begin
+          automatic longint launch_ns = start_ns + k * fast_ns + kept_offsets[s];
+          automatic string key = $sformatf("%0d.%0d", launch_ns, c);
+          automatic longint number = KeptCycle + 2 + k - first_index;
+          if (!step_sent.exists(key) || step_sent[key] != 1)
+            fail($sformatf("slot %0d at %0d ns in the new time sent %0d times on port %0d", s,
+                           launch_ns, step_sent.exists(key) ? step_sent[key] : 0, c));
+          else if (step_sent_cycle[key] != number)
+            fail($sformatf("slot %0d at %0d ns in the new time sent as cycle %0d, expected %0d", s,
+                           launch_ns, step_sent_cycle[key], number));
+          else new_sent++;
+        end
+      end
+    end
+    $display("kept frame across the step: %s on P, %s on S, %0d copies of the new grid sent",
+             step_outcome.exists($sformatf("%0d.3.0", KeptCycle)) ?
+                 step_outcome[$sformatf("%0d.3.0", KeptCycle)] : "never",
+             step_outcome.exists($sformatf("%0d.3.1", KeptCycle)) ?
+                 step_outcome[$sformatf("%0d.3.1", KeptCycle)] : "never",
+             new_sent);
+    drain();
+    stepping = 1'b0;
+    check_retired();
+  endtask
+
   longint stall_late_before;
   longint launched_before;
   longint phase_end;
@@ -1551,6 +1733,10 @@ module bdc_ring_tx_tb;
     tx_reset = 1'b0;
     tx_reset_seen = 1'b0;
     map_invalid = 1'b0;
+    epoch = 8'd3;
+    stepping = 1'b0;
+    step_done = 1'b0;
+    step_first_ns = 64'h3fff_ffff_ffff_ffff;
     map_invalid_start_ns = 64'h3fff_ffff_ffff_ffff;
     map_invalid_end_ns = -1;
     unmapped_requests = 0;
@@ -1881,6 +2067,11 @@ module bdc_ring_tx_tb;
     drain();
     checking = 1'b0;
     check_retired();
+
+    // a kept frame left 1 ms behind the new time by a forward step, and one
+    // left 153 us ahead of it by a backward step
+    kept_step(31_250, 29_250, 22_200, 1_007_589, 1'b0);
+    kept_step(200_000, 195_000, 192_000, -150_000, 1'b1);
 
     if (closed_events < 4) fail("too few cycle-closed events");
     if (gate_near_open == 0 || gate_near_close == 0)
