@@ -510,9 +510,11 @@ launch queue two cycles after a step and registered again in the mux, and
 new time is known, so none starts on the new time with a count of the old.
 No count is valid in the cycle in which the epoch changes. A launch whose
 launch time comes while ``count_valid`` is still clear is dropped in the same
-way about two cycles after that time, and reported with ``late`` set only
-where the port sends this copy in the present mode, as the MAC reports a copy
-that reaches it late.
+way four cycles after that time, and reported with ``late`` set only where
+the port sends this copy in the present mode, as the MAC reports a copy that
+reaches it late. The stale mark of a step reaches the mux three cycles after
+the epoch changes, no later than that drop, so a frame of the step cycle
+whose launch time lies before the new time is still dropped as stale.
 
 The MAC reports its frames in order. Each report is matched to its frame by
 ``id`` and turned into a ``bdc_launch_report_t`` with the frame's tag, slot and

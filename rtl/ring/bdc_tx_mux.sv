@@ -256,7 +256,7 @@ module bdc_tx_mux #(
   logic                                     stale;
   logic                                     drop_stale;
   logic                                     late_arm;
-  logic                                     late_q;
+  logic           [                  2:0]   late_q;
   logic                                     drop_late;
   logic                                     drop_head;
   logic           [        LEN_W-1:0]       stream_bytes;
@@ -328,18 +328,21 @@ module bdc_tx_mux #(
   // late, like a stale one. A kept frame left far behind the new time by a
   // step never gets a count, because the conversion answers only near the
   // map's anchor. The decision is registered, as the start's is, so that
-  // launch_ready does not follow the count mark within the cycle.
+  // launch_ready does not follow the count mark within the cycle. It must
+  // hold for three cycles, because the stale mark of a step reaches the mux
+  // three cycles after the epoch changes, and a frame of the step cycle is
+  // dropped as stale on every port.
   assign late_arm = launch_valid && !launch_ready && !stale && passed && count_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      late_q <= 1'b0;
+      late_q <= '0;
     end else begin
-      late_q <= late_arm;
+      late_q <= {late_q[1:0], 1'b1} & {3{late_arm}};
     end
   end
 
-  assign drop_late = !active_q && !acyclic_pending_q && late_q && !stale && pending_ready;
+  assign drop_late = !active_q && !acyclic_pending_q && late_q[2] && !stale && pending_ready;
   assign drop_head = drop_stale || drop_late;
 
   assign launch_ready = armed_q || drop_head;
@@ -940,7 +943,7 @@ module bdc_tx_mux #(
                    drop_late |-> !start_cyclic && !start_acyclic && !push_skip && !armed_q)
   else $error("bdc_tx_mux: late frame dropped with another start");
 
-  assert property (@(posedge clk) disable iff (!rst_n) late_q |-> launch_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) late_q != '0 |-> launch_valid)
   else $error("bdc_tx_mux: late launch withdrawn before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
