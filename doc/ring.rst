@@ -641,17 +641,19 @@ into the units has random backpressure, and a cycle watchdog ends a hung run.
 Its tables pass the commit check, and on odd seeds the first commit is
 rejected for slot order and the corrected table is committed.
 
-``ring_tx`` ends with two time steps on a table of four fast slots, the last
-of which launches after the lead point of the next cycle. Each step is made
-while that frame waits at both muxes in broken mode, after that lead point,
-so the step keeps it. A step of +1,007,589 ns on a 31.25 µs cycle leaves it
-1 ms before the new time, and both muxes must report it late. A step of
--150,000 ns on a 200 µs cycle leaves it 153 µs ahead of the new time, and it
-must be sent on both ports at its offset in the new time. In both, no frame
-of the step cycle may be launched, and the two cycles from the first
-boundary whose build time lies 1,040 ns or more after the new time must be
-sent on both ports at their boundaries plus their offsets in the new time,
-numbered on from the step cycle.
+``ring_tx`` ends with three time steps on a table of four fast slots, the
+last of which launches after the lead point of the next cycle. The first two
+are made while that frame waits at both muxes in broken mode, after that lead
+point, so the step keeps it. A step of +1,007,589 ns on a 31.25 µs cycle
+leaves it 1 ms before the new time, and both muxes must report it late. A
+step of -150,000 ns on a 200 µs cycle leaves it 153 µs ahead of the new time,
+and it must be sent on both ports at its offset in the new time. The third,
++1,007,589 ns in normal mode, is made while slot 0 of the step cycle waits at
+both muxes, and both must report it late. In all three, no frame of the step
+cycle may be launched, and the two cycles from the first boundary whose build
+time lies 1,040 ns or more after the new time must be sent at their
+boundaries plus their offsets in the new time, numbered on from the step
+cycle, on both ports in broken mode and on P in normal mode.
 
 The testbench ``bdc_sched_tb`` (``make test TEST=sched_table``) runs the
 scheduler alone at the fastest cycle (31.25 µs, slow multiple 3) with its own

@@ -66,6 +66,7 @@ module bdc_ring_tx_tb;
   logic               [           COPIES-1:0] launch_copies;
   logic                                       broken;
   logic               [          EPOCH_W-1:0] epoch;
+  bdc_red_state_t                             red_state;
   logic                                       step_keep;
   logic               [          EPOCH_W-1:0] step_epoch;
   logic               [          CYCLE_W-1:0] step_cycle;
@@ -275,7 +276,7 @@ module bdc_ring_tx_tb;
         .now_ns            (now_ns),
         .guard_ns          (ctrl.guard_ns),
         .lead_ns           (ctrl.lead_ns),
-        .red_state         (TbRedState),
+        .red_state         (red_state),
         .time_form         ('1),
         .slot_read_valid   (),
         .slot_read_ready   (1'b0),
@@ -1577,11 +1578,16 @@ module bdc_ring_tx_tb;
   // boundary plus its offset in the new time, or is reported late on both
   // ports when that time lies before the new time. The step cycle launches
   // nowhere, and the cycles after it launch at their boundaries plus their
-  // offsets in the new time, numbered on from m + 2.
+  // offsets in the new time, numbered on from m + 2. With step_cycle_head
+  // set the ring is in normal mode and the step comes once the kept frame
+  // has gone, while slot 0 of the step cycle waits at both muxes. That frame
+  // was handed to both ports, so both report it late.
   task automatic kept_step(longint cycle_ns, longint kept_offset, longint step_phase,
-                           longint step_ns, bit kept_launches);
+                           longint step_ns, bit kept_launches, bit step_cycle_head = 1'b0);
     longint kept_boundary;
     longint kept_launch;
+    longint head_launch;
+    longint head_cycle;
     longint first_index;
     longint first_build;
     int     kept_tag;
@@ -1618,18 +1624,23 @@ module bdc_ring_tx_tb;
     start_ring(40);
     kept_boundary = start_ns + KeptCycle * fast_ns;
     kept_launch = kept_boundary + kept_offset;
+    head_launch = step_cycle_head ? kept_boundary + fast_ns : kept_launch;
+    head_cycle = step_cycle_head ? KeptCycle + 1 : KeptCycle;
 
     run_until(kept_boundary + step_phase);
     checking = 1'b0;
     stepping = 1'b1;
-    while (!(launch_valid == '1 && launch[0].launch_ns == 64'(kept_launch) &&
-             launch[1].launch_ns == 64'(kept_launch)) &&
+    // in normal mode only the P copy is sent, which the checks above do not expect
+    if (step_cycle_head) red_state = '{mode: MODE_NORMAL, open: '1, default: '0};
+    while (!(launch_valid == '1 && launch[0].launch_ns == 64'(head_launch) &&
+             launch[1].launch_ns == 64'(head_launch)) &&
            longint'(now_ns) < kept_boundary + step_phase + 1800)
       @(posedge clk);
     repeat (20) @(posedge clk);
-    if (!(launch_valid == '1 && launch[0].launch_ns == 64'(kept_launch) &&
-          launch[1].launch_ns == 64'(kept_launch) && launch[0].cycle == CYCLE_W'(KeptCycle)))
-      fail("the last slot of cycle m is not waiting at both muxes before the step");
+    if (!(launch_valid == '1 && launch[0].launch_ns == 64'(head_launch) &&
+          launch[1].launch_ns == 64'(head_launch) && launch[0].cycle == CYCLE_W'(head_cycle)))
+      fail($sformatf("the frame launching at %0d ns is not waiting at both muxes before the step",
+                     head_launch));
     kept_tag = int'(launch[0].tag);
 
     @(negedge clk);
@@ -1640,11 +1651,11 @@ module bdc_ring_tx_tb;
     map_base_ns = map_base_ns + step_ns;
     step_done = 1'b1;
     // a frame launched after the step carries the count of the new time
-    tag_records[kept_tag].count = expected_count(kept_launch);
+    if (!step_cycle_head) tag_records[kept_tag].count = expected_count(kept_launch);
     @(negedge clk);
     step_first_ns = longint'(now_ns);
-    $display("step of %0d ns at cycle %0d, new time %0d ns, kept launch %0d ns from it", step_ns,
-             cycle_count, step_first_ns, kept_launch - step_first_ns);
+    $display("step of %0d ns at cycle %0d, new time %0d ns, head launch %0d ns from it", step_ns,
+             cycle_count, step_first_ns, head_launch - step_first_ns);
     // the transmit map is valid again within 0.31 us
     run_until(step_first_ns + 300);
     map_invalid = 1'b0;
@@ -1662,11 +1673,17 @@ module bdc_ring_tx_tb;
       automatic string key = $sformatf("%0d.3.%0d", KeptCycle, c);
       automatic string outcome = step_outcome.exists(key) ? step_outcome[key] : "never";
       automatic string sent_key = $sformatf("%0d.%0d", kept_launch, c);
-      if (outcome != expected_outcome)
+      if (!step_cycle_head && outcome != expected_outcome)
         fail($sformatf("kept frame of cycle %0d reported %s on port %0d, expected %s", KeptCycle,
                        outcome, c, expected_outcome));
-      if (kept_launches && (!step_sent.exists(sent_key) || step_sent[sent_key] != 1))
+      if (!step_cycle_head && kept_launches &&
+          (!step_sent.exists(sent_key) || step_sent[sent_key] != 1))
         fail($sformatf("kept frame of cycle %0d not sent exactly once on port %0d", KeptCycle, c));
+      key = $sformatf("%0d.0.%0d", KeptCycle + 1, c);
+      outcome = step_outcome.exists(key) ? step_outcome[key] : "never";
+      if (step_cycle_head && outcome != "late")
+        fail($sformatf("slot 0 of the step cycle %0d reported %s on port %0d, expected late",
+                       KeptCycle + 1, outcome, c));
       for (int s = 0; s < 4; s++) begin
         key = $sformatf("%0d.%0d.%0d", KeptCycle + 1, s, c);
         outcome = step_outcome.exists(key) ? step_outcome[key] : "never";
@@ -1689,7 +1706,7 @@ module bdc_ring_tx_tb;
     new_sent = 0;
     for (longint k = first_index; k < first_index + 2; k++) begin
       for (int s = 0; s < 4; s++) begin
-        for (int c = 0; c < COPIES; c++) begin
+        for (int c = 0; c < (step_cycle_head ? 1 : COPIES); c++) begin
           automatic longint launch_ns = start_ns + k * fast_ns + kept_offsets[s];
           automatic string key = $sformatf("%0d.%0d", launch_ns, c);
           automatic longint number = KeptCycle + 2 + k - first_index;
@@ -1703,14 +1720,16 @@ module bdc_ring_tx_tb;
         end
       end
     end
-    $display("kept frame across the step: %s on P, %s on S, %0d copies of the new grid sent",
-             step_outcome.exists($sformatf("%0d.3.0", KeptCycle)) ?
-                 step_outcome[$sformatf("%0d.3.0", KeptCycle)] : "never",
-             step_outcome.exists($sformatf("%0d.3.1", KeptCycle)) ?
-                 step_outcome[$sformatf("%0d.3.1", KeptCycle)] : "never",
-             new_sent);
+    begin
+      automatic string head_key = $sformatf("%0d.%0d", head_cycle, step_cycle_head ? 0 : 3);
+      $display("frame at the head across the step: %s on P, %s on S, %0d copies of the new grid sent",
+               step_outcome.exists({head_key, ".0"}) ? step_outcome[{head_key, ".0"}] : "never",
+               step_outcome.exists({head_key, ".1"}) ? step_outcome[{head_key, ".1"}] : "never",
+               new_sent);
+    end
     drain();
     stepping = 1'b0;
+    red_state = TbRedState;
     check_retired();
   endtask
 
@@ -1734,6 +1753,7 @@ module bdc_ring_tx_tb;
     tx_reset_seen = 1'b0;
     map_invalid = 1'b0;
     epoch = 8'd3;
+    red_state = TbRedState;
     stepping = 1'b0;
     step_done = 1'b0;
     step_first_ns = 64'h3fff_ffff_ffff_ffff;
@@ -2068,10 +2088,12 @@ module bdc_ring_tx_tb;
     checking = 1'b0;
     check_retired();
 
-    // a kept frame left 1 ms behind the new time by a forward step, and one
-    // left 153 us ahead of it by a backward step
+    // a kept frame left 1 ms behind the new time by a forward step, one left
+    // 153 us ahead of it by a backward step, and a frame of the step cycle
+    // at both muxes left 1 ms behind it
     kept_step(31_250, 29_250, 22_200, 1_007_589, 1'b0);
     kept_step(200_000, 195_000, 192_000, -150_000, 1'b1);
+    kept_step(31_250, 29_250, 30_000, 1_007_589, 1'b0, 1'b1);
 
     if (closed_events < 4) fail("too few cycle-closed events");
     if (gate_near_open == 0 || gate_near_close == 0)
