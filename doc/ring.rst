@@ -187,8 +187,9 @@ the tracker's deadline check all judge this with ``kept_over_step`` of the
 package. The builder drops every other request of an old epoch that it still
 holds, and the mux drops those handed to it and not yet started. Both compare
 ``epoch`` one cycle late, to meet the record. A kept frame whose launch time
-has passed, or is too close, is dropped by the builder's deadline or reported
-late by the MAC.
+has passed, or is too close, is dropped by the builder's deadline, dropped by
+its mux when its launch time comes before its count (Transmit mux), or
+reported late by the MAC.
 
 A kept frame launches before the step cycle's boundary. The new boundary is
 the first grid point at or after the first value of the new time plus
@@ -426,7 +427,10 @@ count handed to the MAC is therefore about 20 ns older than the hand-off, and
 a rate change before then reaches it. While the map is not valid the head
 keeps the last count converted for it, or the count of its request, until the
 epoch changes. A head that has neither in the present epoch has
-``count_valid`` clear.
+``count_valid`` clear. The conversion answers only for a time within 2^17 ns
+of the map's anchor, which lies near the present time, so a kept head
+further away than that has no count. One ahead of the time gets its count
+as its launch comes near, and one behind it never does.
 
 The time datagrams of a system frame hold the egress time of the P copy: the
 system time of the launch count of its request on ``tx_map``, plus 64 ns to the first byte
@@ -504,7 +508,13 @@ being read, released without a read and reported with ``launched`` clear and
 launch queue two cycles after a step and registered again in the mux, and
 ``count_valid`` stays clear for a launch of an old epoch until a count of the
 new time is known, so none starts on the new time with a count of the old.
-No count is valid in the cycle in which the epoch changes.
+No count is valid in the cycle in which the epoch changes. A launch whose
+launch time comes while ``count_valid`` is still clear is dropped in the same
+way four cycles after that time, and reported with ``late`` set only where
+the port sends this copy in the present mode, as the MAC reports a copy that
+reaches it late. The stale mark of a step reaches the mux three cycles after
+the epoch changes, no later than that drop, so a frame of the step cycle
+whose launch time lies before the new time is still dropped as stale.
 
 The MAC reports its frames in order. Each report is matched to its frame by
 ``id`` and turned into a ``bdc_launch_report_t`` with the frame's tag, slot and
@@ -630,6 +640,20 @@ launch. Every handshake
 into the units has random backpressure, and a cycle watchdog ends a hung run.
 Its tables pass the commit check, and on odd seeds the first commit is
 rejected for slot order and the corrected table is committed.
+
+``ring_tx`` ends with three time steps on a table of four fast slots, the
+last of which launches after the lead point of the next cycle. The first two
+are made while that frame waits at both muxes in broken mode, after that lead
+point, so the step keeps it. A step of +1,007,589 ns on a 31.25 µs cycle
+leaves it 1 ms before the new time, and both muxes must report it late. A
+step of -150,000 ns on a 200 µs cycle leaves it 153 µs ahead of the new time,
+and it must be sent on both ports at its offset in the new time. The third,
++1,007,589 ns in normal mode, is made while slot 0 of the step cycle waits at
+both muxes, and both must report it late. In all three, no frame of the step
+cycle may be launched, and the two cycles from the first boundary whose build
+time lies 1,040 ns or more after the new time must be sent at their
+boundaries plus their offsets in the new time, numbered on from the step
+cycle, on both ports in broken mode and on P in normal mode.
 
 The testbench ``bdc_sched_tb`` (``make test TEST=sched_table``) runs the
 scheduler alone at the fastest cycle (31.25 µs, slow multiple 3) with its own
