@@ -87,7 +87,7 @@ module bdc_async_fifo_agent #(
   logic        [31:0] clock_state;
   int unsigned        in_rate;
   int unsigned        out_rate;
-  int unsigned        printed;
+  int unsigned        printed     [string];
   bit                 armed;
 
   // clocks
@@ -97,10 +97,12 @@ module bdc_async_fifo_agent #(
   realtime            rd_phase;
   bit                 clocks_set;
 
-  function automatic void fault(string message);
+  // the first few failures of each check are printed, all are counted
+  function automatic void fault(string kind, string message);
     errors++;
-    if (printed < PrintLimit) begin
-      printed++;
+    if (!printed.exists(kind)) printed[kind] = 0;
+    if (printed[kind] < PrintLimit) begin
+      printed[kind]++;
       $error("async fifo %0d at %0.3f ns: %s", STREAM, $realtime, message);
     end
   endfunction
@@ -187,7 +189,6 @@ module bdc_async_fifo_agent #(
     normal_checks = 0;
     lost_words = 0;
     errors = 0;
-    printed = 0;
     next_write = 0;
     in_rate = 50;
     out_rate = 50;
@@ -245,7 +246,7 @@ module bdc_async_fifo_agent #(
     shortest = 2.0 * (wr_half < rd_half ? wr_half : rd_half);
     #(10.0 * slowest);
     if (in_ready !== 1'b0 || wr_count !== '0 || out_valid !== 1'b0 || rd_count !== '0)
-      fault($sformatf(
+      fault("start", $sformatf(
             "in_ready %b wr_count %0d out_valid %b rd_count %0d at the end of the first reset",
             in_ready,
             wr_count,
@@ -407,7 +408,7 @@ module bdc_async_fifo_agent #(
     if (rd_low_at_wr_edge && wr_edges_after_rd_fall - 1 >= FlushEdges && wr_rst_n) begin
       flush_checks++;
       if (in_ready !== 1'b0)
-        fault($sformatf(
+        fault("flush", $sformatf(
               "in_ready %b after %0d wr_clk edges with rd_rst_n low (fell at %0.3f ns)",
               in_ready,
               wr_edges_after_rd_fall - 1,
@@ -421,7 +422,7 @@ module bdc_async_fifo_agent #(
       if (occupancy() < DEPTH) begin
         normal_checks++;
         if (in_ready !== 1'b1)
-          fault($sformatf(
+          fault("normal", $sformatf(
                 "in_ready %b with %0d words stored of %0d, %0d wr_clk edges after both resets rose",
                 in_ready,
                 occupancy(),
@@ -431,12 +432,13 @@ module bdc_async_fifo_agent #(
       end
     end
     if (wr_rst_n && !$isunknown(wr_count) && int'(wr_count) > int'(DEPTH))
-      fault($sformatf("wr_count %0d above the depth", wr_count));
+      fault("count", $sformatf("wr_count %0d above the depth", wr_count));
 
     // a word taken
     if (wr_rst_n && in_valid && in_ready === 1'b1) begin
       record_t entry;
-      if (in_data !== encode(next_write)) fault("stimulus offered a word out of sequence");
+      if (in_data !== encode(next_write))
+        fault("stimulus", "stimulus offered a word out of sequence");
       entry.index = next_write;
       entry.data = in_data;
       entry.may_lose = 1'b0;
@@ -466,7 +468,7 @@ module bdc_async_fifo_agent #(
     int found;
     found = -1;
     if ($isunknown(data)) begin
-      fault($sformatf("out_data %h unknown while taken", data));
+      fault("data", $sformatf("out_data %h unknown while taken", data));
       return;
     end
     for (int j = 0; j < stored.size(); j++) begin
@@ -477,9 +479,9 @@ module bdc_async_fifo_agent #(
       end
     end
     if (found < 0) begin
-      if (stored.size() == 0) fault($sformatf("word %h taken with nothing written", data));
+      if (stored.size() == 0) fault("data", $sformatf("word %h taken with nothing written", data));
       else
-        fault($sformatf(
+        fault("data", $sformatf(
               "word %h taken, expected %h (word %0d)%s",
               data,
               stored[0].data,
@@ -507,7 +509,7 @@ module bdc_async_fifo_agent #(
     if (wr_low_at_rd_edge && rd_edges_after_wr_fall - 1 >= FlushEdges && rd_rst_n) begin
       flush_checks++;
       if (out_valid !== 1'b0)
-        fault($sformatf(
+        fault("flush", $sformatf(
               "out_valid %b after %0d rd_clk edges with wr_rst_n low (fell at %0.3f ns)",
               out_valid,
               rd_edges_after_wr_fall - 1,
@@ -524,7 +526,7 @@ module bdc_async_fifo_agent #(
       if (first >= 0 && stored[first].normal) begin
         normal_checks++;
         if ($realtime > stored[first].offer_by)
-          fault($sformatf(
+          fault("normal", $sformatf(
                 "word %0d written %0.3f ns ago not offered (out_valid %b)",
                 stored[first].index,
                 $realtime - stored[first].offer_by + 2.0 * wr_half + 2.0 * rd_half * real'(STAGES + 2),
@@ -533,10 +535,11 @@ module bdc_async_fifo_agent #(
       end
     end
     if (rd_rst_n && !$isunknown(rd_count) && int'(rd_count) > int'(DEPTH))
-      fault($sformatf("rd_count %0d above the depth", rd_count));
+      fault("count", $sformatf("rd_count %0d above the depth", rd_count));
 
     if (rd_rst_n && out_valid === 1'b1 && out_ready) take(out_data);
-    else if (rd_rst_n && armed && $isunknown(out_valid)) fault("out_valid unknown out of reset");
+    else if (rd_rst_n && armed && $isunknown(out_valid))
+      fault("valid", "out_valid unknown out of reset");
 
     wr_low_at_rd_edge = !wr_rst_n;
     if (releasing && rd_high_edges < 1_000_000) rd_high_edges++;
@@ -546,7 +549,7 @@ module bdc_async_fifo_agent #(
   // of its own clock. The read side's word counts only while offered.
   always @(in_ready or wr_count) begin
     if (armed && wr_rst_n === 1'b1 && $realtime != wr_edge_at)
-      fault($sformatf(
+      fault("edge", $sformatf(
             "in_ready %b wr_count %0d changed between rising edges of wr_clk (wr_rst_n high, rd_rst_n %b)",
             in_ready,
             wr_count,
@@ -560,13 +563,14 @@ module bdc_async_fifo_agent #(
     if (armed && wr_rst_n === 1'b0) begin
       #0.001;
       if (wr_rst_n === 1'b0 && (in_ready !== 1'b0 || wr_count !== '0))
-        fault($sformatf("in_ready %b wr_count %0d while wr_rst_n is low", in_ready, wr_count));
+        fault("own reset", $sformatf(
+              "in_ready %b wr_count %0d while wr_rst_n is low", in_ready, wr_count));
     end
   end
 
   always @(out_valid or rd_count) begin
     if (armed && rd_rst_n === 1'b1 && $realtime != rd_edge_at)
-      fault($sformatf(
+      fault("edge", $sformatf(
             "out_valid %b rd_count %0d changed between rising edges of rd_clk (rd_rst_n high, wr_rst_n %b)",
             out_valid,
             rd_count,
@@ -578,13 +582,14 @@ module bdc_async_fifo_agent #(
     if (armed && rd_rst_n === 1'b0) begin
       #0.001;
       if (rd_rst_n === 1'b0 && (out_valid !== 1'b0 || rd_count !== '0))
-        fault($sformatf("out_valid %b rd_count %0d while rd_rst_n is low", out_valid, rd_count));
+        fault("own reset", $sformatf(
+              "out_valid %b rd_count %0d while rd_rst_n is low", out_valid, rd_count));
     end
   end
 
   always @(out_data) begin
     if (armed && rd_rst_n === 1'b1 && $realtime != rd_edge_at && out_valid !== 1'b0)
-      fault($sformatf(
+      fault("edge", $sformatf(
             "out_data changed to %h between rising edges of rd_clk while offered (wr_rst_n %b)",
             out_data,
             wr_rst_n
@@ -596,14 +601,16 @@ module bdc_async_fifo_agent #(
     wr_fall_at = $realtime;
     #0.001;
     if (armed && !wr_rst_n && (in_ready !== 1'b0 || wr_count !== '0))
-      fault($sformatf("in_ready %b wr_count %0d just after wr_rst_n fell", in_ready, wr_count));
+      fault("own reset", $sformatf(
+            "in_ready %b wr_count %0d just after wr_rst_n fell", in_ready, wr_count));
   end
 
   always @(negedge rd_rst_n) begin
     rd_fall_at = $realtime;
     #0.001;
     if (armed && !rd_rst_n && (out_valid !== 1'b0 || rd_count !== '0))
-      fault($sformatf("out_valid %b rd_count %0d just after rd_rst_n fell", out_valid, rd_count));
+      fault("own reset", $sformatf(
+            "out_valid %b rd_count %0d just after rd_rst_n fell", out_valid, rd_count));
   end
 
   // drained: every word that must arrive has arrived
