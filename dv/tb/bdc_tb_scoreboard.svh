@@ -42,6 +42,8 @@ real launch_offsets[$];
 error_record_t expected_errors[$];
 error_record_t logged_errors[$];
 bit check_images = 1'b1;
+// cycles whose image and status words the image checker compared
+bit image_compared[RINGS][longint unsigned];
 bit image_port_dead = 1'b0;
 
 // writes that clear ENABLE, from the address handshake to the response
@@ -388,6 +390,7 @@ task automatic image_checker(int unsigned r, int unsigned span);
         break;
       end
     end
+    image_compared[r][64'(cycle)] = 1'b1;
     cycles_checked[r]++;
   end
 endtask

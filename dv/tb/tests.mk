@@ -104,12 +104,13 @@ $(eval $(call top_test,heal_reset,22000000))
 
 
 # time steps, disable and enable, and resets under both rings' traffic
-STEP_TESTS := step reenable tx_restart rx_short dma_reenable table_overlap
+STEP_TESTS := step reenable tx_restart rx_short rx_reset_phase dma_reenable table_overlap
 TESTS += $(addprefix top_,$(STEP_TESTS))
 $(eval $(call top_test,step,3500000))
 $(eval $(call top_test,reenable,3000000))
 $(eval $(call top_test,tx_restart,1000000))
 $(eval $(call top_test,rx_short,800000))
+$(eval $(call top_test,rx_reset_phase,3000000))
 $(eval $(call top_test,dma_reenable,1500000))
 $(eval $(call top_test,table_overlap,600000))
 
