@@ -160,9 +160,38 @@ Verification
 
 The testbenches in ``dv/unit/common`` compare every wrapper with a queue or
 array model, from random stimulus on fixed seeds, with backpressure, flushes
-and resets in mid-traffic. The asynchronous FIFO test resets each side alone
-and both together, checks ``in_ready`` and ``out_valid`` during every reset,
-checks the release edge count given above and offers a word in the first
-cycle that ``in_ready`` allows. A reset edge that meets a clock edge in the
-same simulation step is a race, so the release count is not checked for that
-reset. The results are those of ``make test``.
+and resets in mid-traffic. The results are those of ``make test``.
+
+The asynchronous FIFO test runs five FIFOs at once: 125 against 480 MHz in
+both directions, near-equal clocks, and two clock ratios drawn from the seed,
+one of them with three synchronizer stages. Each side is reset alone and both
+together, with every reset edge placed at a random phase between clock edges
+and at least 10 ps from any of them, because an edge that meets a clock edge in
+one simulation step is a race. About a third of the pulses are shorter than
+one period of either clock. The test checks the following.
+
+* From the instant its own reset falls until it rises, a side holds its ready
+  or valid output low and its count at zero. Otherwise its outputs change only
+  at a rising edge of its own clock, except ``out_data`` while ``out_valid``
+  is low.
+* From the ``STAGES`` + 2 rising edge of its own clock after the other
+  side's reset falls, and for as long as that reset stays low, a side offers
+  nothing and accepts nothing.
+* Once both resets have been high for 2 x ``STAGES`` + 6 rising edges of each
+  clock, a word offered is taken unless ``DEPTH`` words are stored, counting
+  those taken in the last read period and ``STAGES`` + 2 write periods, whose
+  space may not have crossed yet. A stored word is offered within one write
+  period and ``STAGES`` + 2 read periods of being written.
+* Every word taken was written, in the order written, once and whole. Each
+  word carries its own index, so a torn or repeated word matches none. Only
+  the words stored when a reset falls may be lost, and the words that the
+  write side takes in the ``STAGES`` + 2 edges after a read side reset
+  falls, before it can know of it. Every other word must arrive, also after
+  the last reset.
+* A word held offered through a reset is taken in the first cycle that
+  ``in_ready`` allows, and must arrive. Every FIFO must see this at least
+  once.
+
+A reset pulse of either side has no observable of its own at the other side
+when it ends before that side's flush, so that it has been seen is checked
+only through the words that arrive and the normal operation that follows.

@@ -124,9 +124,28 @@ Unit tests
    * - Test
      - Checks
      - Status
-   * - ``common_fifo``, ``common_async_fifo``
-     - FIFO wrappers under random traffic and resets, flush on either reset
+   * - ``common_fifo``
+     - synchronous FIFO wrapper under random traffic, flushes and resets
      - exists
+   * - ``common_async_fifo``
+     - the reset behaviour of the asynchronous FIFO ("Common wrappers",
+       Asynchronous FIFO) at 125 against 480 MHz in both directions, at
+       near-equal clocks and at two ratios drawn from the seed. Its own reset
+       clears a side at once. Outside it, a side's outputs change only at
+       rising edges of its own clock, so the other side's reset reaches it
+       only through its clock, which is checked with reset edges at random
+       phases between clock edges and pulses shorter than a period of either
+       clock. A side offers nothing from ``STAGES`` + 2 edges after the other
+       side's reset falls until it rises, and works normally after
+       2 x ``STAGES`` + 6 edges of both clocks with both resets high. Every
+       word is checked against a queue model in which only words stored at a
+       fall, or taken by the write side before it can know of a read side
+       reset, may be lost. The crossing latencies of normal operation are
+       those of the description of the FIFO, with one edge of margin. The
+       checks are listed in "Common wrappers" (Verification)
+     - exists, known failing on seeds 1 to 3 under both simulators: a reset
+       of one side changes the other side's ready, valid and count between
+       that side's clock edges
    * - ``common_ram``, ``common_ram_macro``
      - RAM wrappers, flop and macro mapping
      - exists
@@ -1004,6 +1023,50 @@ Top-level tests
        ``RING_FRAMES_LOST`` 1, every other cycle good and no broken mode
      - passes on seed 1 under the four-state simulator; not run under
        Verilator since the receive reset window was added
+   * - ``top_rx_reset_phase``
+     - both rings of eight nodes at 40 and 50 µs with ``RING_TIMEOUT_NORMAL``
+       25 µs, so that a cycle held by a lost frame completes on its own,
+       under the scoreboard of ``top_cyclic``. Receive resets of 0.25, 0.8,
+       1.4 and 2.0 ns, each below a core period, start 0.08, 0.33, 0.58 and
+       0.83 of a core period after a rising edge of ``clk``: four 200 ns into
+       a return on S of either ring, four 300 ns after such a return ends,
+       and one on each P port, which receives nothing in normal mode. Then
+       transmit resets of the same widths and phases, four 300 ns into a
+       launch on P of ring 0 and four between launches. "Interface" (Receive
+       reset, Transmit reset) gives the outcome for a reset of any length. A
+       return in progress at a receive reset is truncated and logs one
+       ``ERR_RX_TRUNCATED`` on its port, its frame retires ``LOST`` at its
+       deadline with ``ERR_LOST``, and nothing is a break event. No copy may
+       start within 2.1 µs after a receive reset, where either outcome would
+       be allowed. A copy on the wire at a transmit reset is cut, and its
+       frame is ``NOT_LAUNCHED`` with ``ERR_TX_ABORTED``, as is a frame
+       requested before the reset that launches after it. A frame whose lead
+       point falls in the reset is ``NOT_LAUNCHED`` with
+       ``ERR_NOT_LAUNCHED``, one whose lead point lies in the 2.048 µs after
+       the release may go either way, and every other frame is launched. The
+       return of a cut copy logs ``ERR_RX_RUNT`` or ``ERR_RX_FCS`` on S,
+       which "Interface" does not name. Every image and status word read after
+       a swap is compared with the reference model, so exactly these frames
+       and their cycles are flagged and no frame passes as good with other
+       data. Each flagged cycle and the two after it must have been read and
+       every other cycle must be good. Both rings must stay in normal mode,
+       ``BDC_STATUS`` read in the first core cycle after each reset must show
+       every ``LINK``, the domain must be ready 2.1 µs later, and the error
+       log must hold exactly the records above. ``RX_READY`` and ``TX_READY``
+       in that first read are printed and not checked, because "Interface"
+       gives only the latest time at which a port is ready again. Zero-delay
+       simulation cannot tear a word at the core-clock side of an
+       asynchronous FIFO, so on the receive side this test guards the
+       outcome that the FIFO's reset must keep and shows no fault of its own
+     - exists, known failing under the four-state simulator on seed 1. The
+       receive resets pass. After each of the four transmit resets in the
+       middle of a launch, the block launches the three frames of the next
+       cycle of ring 0 on both ports, the copies sent on S return on P and
+       complete their frames (0x00000401 against 0x00000402), and the P
+       copies then log ``ERR_UNKNOWN_TAG``, as if the truncated return of
+       the cut copy were a break event. Transmit resets of 1 µs in the same
+       places give the same, so the length of the reset is not the cause.
+       Not traced
    * - ``top_d06_tx_reset_lead``
      - ring 0 of four nodes at 31.25 µs with ``RING_LEAD`` 10 µs and slots
        at 0, 3 and 10 µs, ring 1 running beside it, and a transmit reset of
@@ -1340,7 +1403,7 @@ point is marked covered, the named test reaches it and checks the outcome.
      - models covered except overflow, top planned
    * - each reset alone in mid-traffic (core, transmit, each receive), and
        an access in the first cycle after it
-     - ``top_resets``
+     - ``top_resets``, ``top_rx_reset_phase``
      - exists, known failing
    * - a break in each segment, including the first
      - ``models`` (``breaks``); ``top_break_first``, ``top_break_last``,
