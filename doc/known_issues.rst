@@ -183,6 +183,21 @@ as passing once they pass.
        29 ns and 13 ns inside the guard band before the cyclic launches at
        2,037.0 µs and 2,067.0 µs (the sixth enable is at 1,980.3 µs). The
        gate's next launch at those points has not been traced.
+   * - ``common_async_fifo``
+     - Fails on seeds 1 to 3 under both simulators. A reset of one side of
+       the asynchronous FIFO changes the other side's ready, valid and count
+       at once, between that side's clock edges, where they may change only
+       at its own rising edges ("Common wrappers", Asynchronous FIFO). Every
+       other check of the test passes under the four-state simulator.
+   * - ``top_rx_reset_phase``
+     - Fails on seed 1 under the four-state simulator. The receive resets
+       pass. After each of the four transmit resets in the middle of a
+       launch on P of ring 0, the block launches the three frames of the
+       next cycle on both ports, the copies sent on S return on P and
+       complete their frames, and the late P copies log
+       ``ERR_UNKNOWN_TAG``, as if the truncated return of the cut copy were
+       a break event, which "Interface" (Transmit reset) rules out.
+       Transmit resets of 1 µs in the same places give the same. Not traced.
 
 Targets
 -------
