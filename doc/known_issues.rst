@@ -190,8 +190,8 @@ as passing once they pass.
        at its own rising edges ("Common wrappers", Asynchronous FIFO). Every
        other check of the test passes under the four-state simulator.
    * - ``top_rx_reset_phase``
-     - Fails on seed 1 under the four-state simulator. The receive resets
-       pass. After each of the four transmit resets in the middle of a
+     - Fails on seed 1 under both simulators. The receive resets pass.
+       After each of the four transmit resets in the middle of a
        launch on P of ring 0, the block launches the three frames of the
        next cycle on both ports, the copies sent on S return on P and
        complete their frames, and the late P copies log

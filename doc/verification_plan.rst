@@ -1058,8 +1058,8 @@ Top-level tests
        simulation cannot tear a word at the core-clock side of an
        asynchronous FIFO, so on the receive side this test guards the
        outcome that the FIFO's reset must keep and shows no fault of its own
-     - exists, known failing under the four-state simulator on seed 1. The
-       receive resets pass. After each of the four transmit resets in the
+     - exists, known failing on seed 1 under both simulators. The receive
+       resets pass. After each of the four transmit resets in the
        middle of a launch, the block launches the three frames of the next
        cycle of ring 0 on both ports, the copies sent on S return on P and
        complete their frames (0x00000401 against 0x00000402), and the P
