@@ -365,6 +365,30 @@ Weaknesses
        cyclic start one cycle ahead relies on the builder holding a launch
        until it is taken, which an assertion in the mux checks in
        simulation only.
+   * - Time state across a step
+     - Four places keep a time in system time across a step, found by reading
+       and not tested. The acyclic gate's busy-until time is not moved by a
+       step, so after a backward step of B every gate answer is closed for
+       about B: no DMA, DC engine or forwarded frame leaves, a DC engine
+       frame waits at its offer, and DMA frames end with ``GATE_TIMEOUT``, or
+       wait without limit when ``DMA_GATE_TIMEOUT`` is zero. After a load of
+       the time far back the gate does not open again. The transmit reset
+       cutoff of the transmit mux (launches whose time lies before the time
+       at the reset plus ``RING_LEAD`` are dropped) is also kept in system
+       time, so a backward step to before that cutoff drops every cyclic
+       launch of all four ports as ``ERR_TX_ABORTED`` until the time passes
+       it again. The new deadline of a kept frame is taken as a 32-bit
+       distance, so after a forward step of more than 2^31 ns it can read as
+       far in the future (about 1.29 s after a step of 3 s), and every later
+       deadline of the ring's normal queue waits behind it. The wait of one
+       fast cycle before a caught frame is given up is counted in system
+       time, so a backward step, or a forward one longer than a slow cycle,
+       ends it early, and the size of the frame given up then stays in the
+       redundancy gate's "fits no gap" mark until the ring is disabled, so
+       later caught frames of that size are lost at each break.
+       "Interface" sets no upper limit on ``RING_LEAD``: above 131 µs every
+       request falls outside the transmit map's reach, so every frame is
+       requested without a count and is not launched.
    * - Receive buffer
      - The truncated and missing returns of a receive reset are told from
        those of a break by time alone ("Interface", Receive reset), so for
