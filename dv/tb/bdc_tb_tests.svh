@@ -1228,6 +1228,7 @@ endtask
 `include "bdc_tb_tests_defects_b.svh"
 `include "bdc_tb_tests_defects_a.svh"
 `include "bdc_tb_tests_disable.svh"
+`include "bdc_tb_tests_far_step.svh"
 
 `BDC_TB_TEST("regs", test_regs())
 `BDC_TB_TEST("ref_self", test_ref_self())

@@ -200,3 +200,12 @@ $(eval $(call top_test,disable_mid_cycle,1200000))
 KEPT_TESTS := kept_forward kept_second_step kept_back_120
 TESTS += $(addprefix top_,$(KEPT_TESTS))
 $(foreach test,$(KEPT_TESTS),$(eval $(call top_test,$(test),1500000)))
+
+# frames kept across a step that leaves their launch far from the new time,
+# on rings of two nodes, each step followed by 20 cycles
+FAR_STEP_TESTS := kept_far_forward kept_far_sweep kept_far_broken kept_far_back
+TESTS += $(addprefix top_,$(FAR_STEP_TESTS))
+$(eval $(call top_test,kept_far_forward,1500000))
+$(eval $(call top_test,kept_far_sweep,2500000))
+$(eval $(call top_test,kept_far_broken,2000000))
+$(eval $(call top_test,kept_far_back,1500000))
