@@ -1102,6 +1102,68 @@ Top-level tests
        one or both ports of ring 0, grouped by tag. Cycle n completes with
        n + 1 and so is seldom seen on its own
      - pass on seed 1 under the four-state simulator and Verilator
+   * - ``top_kept_far_forward``, ``top_kept_far_sweep``, ``top_kept_far_broken``
+     - rings of two nodes with four fast slots at 0, 4, 8 and 29.25 µs of a
+       31.25 µs cycle, one datagram each, ``RING_LEAD`` 10 µs and
+       ``RING_TIMEOUT_NORMAL`` 25 µs. Each step falls 22.2 to 24.5 µs into
+       cycle n, after the build time of n + 1, so n + 1 is the step cycle
+       and slot 3 of n the kept frame. The forward test steps ring 0 by
+       +1,007,589 ns at 23 µs. The sweep runs both rings on one
+       ``RING_START`` and steps +131,100 ns (2^17 + 28), +137,900 ns (the
+       launch 131.6 µs behind the new time, just past 2^17 ns), +0.2 ms at
+       22.2 µs and +5 ms. The broken test cuts segment 1 of ring 0 so that
+       both ports carry every frame, then steps +131,100 ns and
+       +1,007,589 ns. From "Interface" (Ring settings and status): the kept
+       frame is not launched, because its launch time lies before the new
+       time plus 256 ns, and ``RING_NOT_LAUNCHED`` rises by five. No frame
+       of n + 1 launches, and n + 1 becomes visible with four
+       ``NOT_LAUNCHED`` words and zero inputs and WKCs. Cycle n + 2 starts
+       at the first boundary of the grid whose build time lies 1,024 ns
+       (or up to 16 ns more) after the first value of the new time, taken
+       between the step's handshake and its response, and for 20 cycles
+       from n + 2 every slot launches exactly once on each port of the mode
+       within 8 ns of its boundary plus its offset in the new time, and
+       every one of these cycles becomes visible in order and good.
+       ``RING_FRAMES_LOST`` and ``RING_DROPPED`` do not move, the swap count
+       follows the input cycle number and ``RING_STATUS`` keeps the mode.
+       The records, grouped by tag, are those of "Interface" (Ring settings
+       and status, Error log): one ``ERR_BUILD_LATE`` on P for each of slots
+       1 to 3 of n + 1, ``ERR_TX_LATE`` on each port of the ring for slot 0
+       of n + 1, and ``ERR_TX_LATE`` for the kept frame, on both ports in
+       broken mode and on P, or on P and S, in normal mode. Slot 0 of n + 1
+       may log ``ERR_BUILD_LATE`` instead when the step comes less than
+       1,234 ns after its build time, the longest build that the lower
+       bound of ``RING_LEAD`` allows plus 20 ns. Cycle n completes with
+       n + 1 and is judged only when seen on its own
+     - fail on seed 1 under the four-state simulator and Verilator alike: no
+       cyclic frame launches after a step that leaves the kept frame's
+       launch more than 2^17 ns behind the new time. The kept frame logs
+       nothing, cycle n + 1 never becomes visible, every later frame is
+       not launched and logs ``ERR_BUILD_LATE`` until the log overflows,
+       four frames retire ``LOST`` and the ring enters broken mode. The
+       cases of +131,100 ns pass on both rings and in broken mode
+   * - ``top_kept_far_back``
+     - the table of ``top_kept_far_forward`` on both rings, stepped back by
+       30 µs at 22.5 µs into cycle n. The step keeps the frames of n,
+       because the build time of n lies 2.5 µs before the new time, and
+       puts the kept frame 36.75 µs ahead of it. A step back by
+       ``RING_FAST_CYCLE`` plus 1,024 ns or more keeps none, so on this
+       table no kept frame can lie more than about 39 µs ahead. From
+       "Interface" (Ring settings and status): the kept frame launches
+       within 8 ns of its boundary plus 29.25 µs in the new time and
+       returns good. Its first deadline falls due its timeout after its
+       launch time in the old time, 31.75 µs after the step and before the
+       launch, so a new deadline is taken and the frame is handled only at
+       it, with no missing return and no break event. The other checks are
+       those of ``top_kept_far_forward``, with ``RING_NOT_LAUNCHED`` rising
+       by four and one ``ERR_TX_LATE`` frame
+     - fails on seed 1 under the four-state simulator and Verilator alike:
+       both rings enter broken mode 31.7 µs after the step, at the kept
+       frame's first deadline, launch on S for about 31 µs, cycle n + 2 reads
+       ``RETURNED_P`` with hop 2 in every slot, and five copies log
+       ``ERR_UNKNOWN_TAG`` on S, so ``RING_DROPPED`` rises by five. The
+       kept frame itself launches within 1.2 ns of its offset in the new
+       time
    * - ``top_disable_mid_cycle``
      - both rings of eight nodes with slots at 0, 4, 8, 20 and 29.25 µs of a
        31.25 µs cycle, each slot with its own input area, and ``RING_LEAD``
