@@ -10,6 +10,21 @@ module bdc_mac_tb;
   localparam longint WatchdogCycles = 64'd40_000_000;
   localparam longint StallLimit = 64'd400_000;
 
+  // core edges in 2.048 us, within which "Interface" has a port ready again
+  // after the release of its reset
+  localparam int ReadyLimitEdges = 984;
+
+  // core edges from a release to readiness, as "Port MAC", Latencies gives them
+  localparam int TxReadyFirst = 14;
+  localparam int TxReadyLast = 15;
+  localparam int TxWordFirst = 15;
+  localparam int TxWordLast = 16;
+  localparam int RxReadyFirst = 33;
+  localparam int RxReadyLast = 34;
+  localparam int CoreWordEdge = 5;
+  localparam int CoreRxReadyFirst = 29;
+  localparam int CoreRxReadyLast = 32;
+
   // clocks and resets
   logic                      clk;
   logic                      rst_n;
@@ -34,6 +49,7 @@ module bdc_mac_tb;
   logic                      link_up_core;
   logic                      rx_domain_ready;
   logic                      rx_enable;
+  logic                      rx_enable_set;
   logic                      tx_domain_ready;
   bdc_mac_stats_t            stats;
   logic                      stats_clear;
@@ -86,6 +102,9 @@ module bdc_mac_tb;
       .gmii_rx_er     (gmii_rx_er),
       .link_up        (link_up)
   );
+
+  // the receiver may start frames only while the port is ready, as at the top level
+  assign rx_enable = rx_enable_set && rx_domain_ready;
 
   function automatic int unsigned pick(input int unsigned low, input int unsigned high);
     return low + tb_random(random_state) % (high - low + 1);
@@ -465,6 +484,24 @@ module bdc_mac_tb;
     return frame;
   endfunction
 
+  function automatic bdc_mac_tx_t tx_frame_word(input tx_expect frame, input int w);
+    bdc_mac_tx_t value;
+    int          words;
+    int          bytes;
+    words = (frame.data.size() + 3) / 4;
+    bytes = frame.data.size() - 4 * w;
+    if (bytes > 4) bytes = 4;
+    value = '0;
+    for (int i = 0; i < bytes; i++) value.word.data[8*i+:8] = frame.data[4*w+i];
+    value.word.bytes = 3'(bytes);
+    value.word.sof = w == 0;
+    value.word.eof = w == words - 1;
+    value.timed = frame.timed;
+    value.launch_count = frame.launch;
+    value.id = frame.id;
+    return value;
+  endfunction
+
   // push one frame, at most seven idle cycles between words unless a stall is asked for
   task automatic push_tx(input tx_expect frame, input int stall_word = -1,
                          input int stall_cycles = 0, input int max_gap = 6);
@@ -475,17 +512,7 @@ module bdc_mac_tb;
     @(posedge clk);
     for (int w = 0; w < words; w++) begin
       bdc_mac_tx_t value;
-      int          bytes;
-      bytes = frame.data.size() - 4 * w;
-      if (bytes > 4) bytes = 4;
-      value = '0;
-      for (int i = 0; i < bytes; i++) value.word.data[8*i+:8] = frame.data[4*w+i];
-      value.word.bytes = 3'(bytes);
-      value.word.sof = w == 0;
-      value.word.eof = w == words - 1;
-      value.timed = frame.timed;
-      value.launch_count = frame.launch;
-      value.id = frame.id;
+      value = tx_frame_word(frame, w);
 
       // one assignment of valid per cycle, and it drops only for a gap
       gap = w == 0 ? 0 : (w == stall_word ? stall_cycles : pick(0, max_gap));
@@ -510,8 +537,9 @@ module bdc_mac_tb;
         frame.push_cycle = core_cycle;
         tx_reports.push_back(frame);
         if (frame.outcome != OUTCOME_LATE) tx_pins.push_back(frame);
+        // core_cycle still reads the count before this edge
         if (tx_release_cycle >= 0) begin
-          tx_accept_after_release = int'(core_cycle - tx_release_cycle);
+          tx_accept_after_release = int'(core_cycle - tx_release_cycle) + 1;
           tx_release_cycle = -1;
         end
       end
@@ -731,6 +759,51 @@ module bdc_mac_tb;
     if (!rx_domain_ready) rx_down_cycles++;
     if (!tx_domain_ready) tx_down_cycles++;
   end
+
+  // readiness after a reset
+  //
+  // Each wait counts rising core edges from the reset edge, read in the
+  // middle of a core cycle, where no output of the core side moves.
+  //
+  // A core edge in the same simulation step as a release counts before it,
+  // as the registers of the core take it, whichever of the two the simulator
+  // runs first. The count is therefore read at the next falling core edge.
+  task automatic edges_before(input realtime release_time, output longint cycle);
+    @(negedge clk);
+    cycle = core_edge_time > release_time ? core_cycle - 1 : core_cycle;
+  endtask
+
+  task automatic wait_domain_ready(input bit transmit, input longint release_cycle,
+                                   output int edges);
+    logic ready;
+    do begin
+      @(negedge clk);
+      edges = int'(core_cycle - release_cycle);
+      ready = transmit ? tx_domain_ready : rx_domain_ready;
+    end while (ready !== 1'b1 && edges < ReadyLimitEdges);
+    if (ready !== 1'b1)
+      fail($sformatf("%s not ready 2.048 us after the release", transmit ? "transmit" : "receive"));
+  endtask
+
+  // readiness falls at the second or third core edge after a reset falls
+  task automatic wait_domain_down(input bit transmit, input longint fall_cycle);
+    logic ready;
+    int   edges;
+    do begin
+      @(negedge clk);
+      edges = int'(core_cycle - fall_cycle);
+      ready = transmit ? tx_domain_ready : rx_domain_ready;
+    end while (ready !== 1'b0 && edges < 3);
+    if (ready !== 1'b0 || edges < 2)
+      fail($sformatf("%s readiness fell at core edge %0d after the reset",
+                     transmit ? "transmit" : "receive", edges));
+  endtask
+
+  task automatic check_edges(input string path, input int edges, input int first, input int last);
+    $display("bdc_mac_tb: %s at core edge %0d", path, edges);
+    if (edges < first || edges > last)
+      fail($sformatf("%s at core edge %0d, expected %0d to %0d", path, edges, first, last));
+  endtask
 
   // core side timing
   //
@@ -969,6 +1042,8 @@ module bdc_mac_tb;
     rx_symbol_t reset_symbol;
     int low_before;
     int down_before;
+    int edges;
+    longint release_cycle;
 
     wait_rx_done();
     cut = stream_frame(RX_GOOD, 1200, 7, 1'b1);
@@ -979,17 +1054,32 @@ module bdc_mac_tb;
     low_before = link_low_cycles;
     down_before = rx_down_cycles;
 
-    // reset mid-frame, then a frame with the shortest preamble in the first
-    // receive cycle after the port is ready again
+    // Reset mid-frame, then a frame whose gmii_rx_dv rises in the first
+    // receive cycle after the release. It starts before the port is ready,
+    // so it must not reach the core or the counters ("Interface", Receive
+    // reset), and it is expected nowhere.
     rx_stream.delete();
     reset_symbol = symbol(1'b1, 8'h33);
     reset_symbol.rst_n = 1'b0;
+    repeat (pick(1, 5)) rx_stream.push_back(reset_symbol);
+    reset_symbol = symbol(1'b0, 8'h00);
+    reset_symbol.rst_n = 1'b0;
+    rx_stream.push_back(reset_symbol);
+    void'(stream_frame(RX_GOOD, pick(64, 200), pick(1, 7)));
+    stream_idle(20);
+    @(posedge gmii_rx_rst_n);
+    edges_before($realtime, release_cycle);
+    wait_domain_ready(1'b0, release_cycle, edges);
+    check_edges("receive reset release to rx_domain_ready", edges, RxReadyFirst, RxReadyLast);
+    wait_rx_done();
+
+    // again between frames, and a frame with the shortest preamble in the
+    // first receive cycle after the port is ready
     repeat (pick(2, 6)) rx_stream.push_back(reset_symbol);
-    stream_idle(1);
-    wait (!rx_domain_ready);
-    wait (rx_domain_ready);
-    $display("bdc_mac_tb: receive reset release to rx_domain_ready: %0d core cycles",
-             core_cycle - rx_release_cycle);
+    @(posedge gmii_rx_rst_n);
+    edges_before($realtime, release_cycle);
+    wait_domain_ready(1'b0, release_cycle, edges);
+    check_edges("receive reset release to rx_domain_ready", edges, RxReadyFirst, RxReadyLast);
     first = stream_frame(RX_GOOD, 200, 1);
     rx_expected.push_back(first);
     stream_idle(20);
@@ -1025,22 +1115,74 @@ module bdc_mac_tb;
 
   // a transmit reset of 1 ns between two core edges, with frames before and after it
   task automatic short_tx_reset_case();
-    int down_before;
+    int     down_before;
+    int     edges;
+    longint fall_cycle;
+    longint release_cycle;
 
     wait_tx_idle();
     down_before = tx_down_cycles;
     @(posedge clk);
     #0.4;
-    tx_pulse_n = 1'b0;
-    #1.0;
-    tx_pulse_n = 1'b1;
-    wait (!tx_domain_ready);
-    wait (tx_domain_ready);
+    fall_cycle = core_cycle;
+    fork
+      begin
+        tx_pulse_n = 1'b0;
+        #1.0;
+        tx_pulse_n = 1'b1;
+        release_cycle = core_cycle;
+      end
+      wait_domain_down(1'b1, fall_cycle);
+    join
+    wait_domain_ready(1'b1, release_cycle, edges);
     tx_random(4);
     wait_tx_idle();
     if (tx_down_cycles - down_before < 2)
       fail($sformatf("a transmit reset of 1 ns held tx_domain_ready low for %0d core cycles",
                      tx_down_cycles - down_before));
+  endtask
+
+  // The core side takes words until it sees a transmit reset, at the second
+  // or third core edge after the fall. A frame begun in that window is
+  // flushed: no byte of it reaches the pins and it gets no report, which the
+  // pin monitor and report checker would flag, since it is expected nowhere.
+  task automatic tx_window_case();
+    tx_expect frame;
+    tx_expect after;
+    longint   release_cycle;
+    int       taken;
+    int       edges;
+    logic     accepted;
+
+    wait_tx_idle();
+    frame = make_tx(200, 1'b0, 32'd0, OUTCOME_LAUNCHED);
+    @(posedge clk);
+    tx_valid <= 1'b1;
+    tx_word  <= tx_frame_word(frame, 0);
+    #0.4;
+    gmii_tx_rst_n = 1'b0;
+    taken = 0;
+    do begin
+      @(negedge clk);
+      accepted = tx_ready;
+      @(posedge clk);
+      if (accepted) begin
+        taken++;
+        tx_word <= tx_frame_word(frame, taken);
+      end
+    end while (accepted && taken < 4);
+    tx_valid <= 1'b0;
+    if (taken < 2 || taken > 3)
+      fail($sformatf("%0d words taken after the transmit reset fell, expected 2 or 3", taken));
+
+    repeat (pick(2, 5)) @(posedge gmii_tx_clk);
+    gmii_tx_rst_n <= 1'b1;
+    edges_before($realtime, release_cycle);
+    wait_domain_ready(1'b1, release_cycle, edges);
+    check_edges("transmit reset release to tx_domain_ready", edges, TxReadyFirst, TxReadyLast);
+    after = make_tx(80, 1'b0, 32'd0, OUTCOME_LAUNCHED);
+    push_tx(after);
+    wait_tx_idle();
   endtask
 
   // frames whose first byte is the sfd, one idle byte apart at the end
@@ -1057,7 +1199,7 @@ module bdc_mac_tb;
   // counted, one in progress when it is enabled included
   task automatic rx_enable_case();
     wait_rx_done();
-    rx_enable <= 1'b0;
+    rx_enable_set <= 1'b0;
     repeat (4) @(posedge gmii_rx_clk);
     void'(stream_frame(RX_GOOD, 200, 7));
     stream_idle(pick(1, 24));
@@ -1069,7 +1211,7 @@ module bdc_mac_tb;
     stream_idle(pick(1, 24));
     void'(stream_frame(RX_GOOD, 1200, 7, 1'b1));
     wait_rx_stream(600);
-    rx_enable <= 1'b1;
+    rx_enable_set <= 1'b1;
     stream_idle(pick(1, 24));
     for (int i = 0; i < 4; i++) send_rx(RX_GOOD, pick(64, 400), pick(0, 7), pick(1, 24));
     wait_rx_done();
@@ -1108,15 +1250,13 @@ module bdc_mac_tb;
       begin
         repeat (4) @(posedge gmii_tx_clk);
         gmii_tx_rst_n <= 1'b1;
-        @(posedge clk);
-        tx_release_cycle = core_cycle;
+        edges_before($realtime, tx_release_cycle);
       end
     join
     wait_cycles = tx_accept_after_release;
     wait_tx_idle();
     tx_cut_allowed <= 1'b0;
-    $display("bdc_mac_tb: transmit reset release to first accepted word: %0d core cycles",
-             wait_cycles);
+    check_edges("transmit reset release to first word taken", wait_cycles, TxWordFirst, TxWordLast);
   endtask
 
   task automatic core_reset_case();
@@ -1125,7 +1265,9 @@ module bdc_mac_tb;
     rx_expect cut;
     rx_expect rx_first;
     longint   release_cycle;
+    realtime  release_time;
     int       ready_wait;
+    int       ready_edges;
 
     wait_tx_idle();
     wait_rx_done();
@@ -1155,19 +1297,23 @@ module bdc_mac_tb;
     rx_expected.delete();
     tx_abandon <= 1'b0;
 
-    // release, then a frame on each side at once, the received one as soon as
-    // the port is ready
+    // Release, then a frame on each side at once. The received one has its
+    // gmii_rx_dv rise in the first receive cycle after the release, before
+    // the port is ready, so it must not reach the core or the counters and is
+    // expected nowhere. The next follows it once the port is ready.
     rst_n <= 1'b1;
-    @(posedge clk);
-    release_cycle = core_cycle;
+    release_time = $realtime;
+    void'(stream_frame(RX_GOOD, pick(64, 200), pick(1, 7)));
+    stream_idle(20);
+    edges_before(release_time, release_cycle);
+    tx_release_cycle = release_cycle;
     first = make_tx(70, 1'b0, 32'd0, OUTCOME_LAUNCHED);
-    tx_release_cycle = core_cycle;
     fork
       push_tx(first);
       begin
-        wait (rx_domain_ready);
-        $display("bdc_mac_tb: core reset release to rx_domain_ready: %0d core cycles",
-                 core_cycle - release_cycle);
+        wait_domain_ready(1'b0, release_cycle, ready_edges);
+        check_edges("core reset release to rx_domain_ready", ready_edges, CoreRxReadyFirst,
+                    CoreRxReadyLast);
         rx_first = stream_frame(RX_GOOD, 150, 1);
         rx_expected.push_back(rx_first);
         stream_idle(20);
@@ -1177,12 +1323,13 @@ module bdc_mac_tb;
     wait_tx_idle();
     wait_rx_done();
     tx_cut_allowed <= 1'b0;
-    $display("bdc_mac_tb: core reset release to first accepted word: %0d core cycles", ready_wait);
-    if (release_cycle < 0) fail("core reset release not seen");
+    check_edges("core reset release to first word taken", ready_wait, CoreWordEdge, CoreWordEdge);
   endtask
 
   initial begin
-    int value;
+    int     value;
+    int     start_edges;
+    longint start_release;
 
     // a falling edge on every reset, whatever the start state
     rst_n = 1'b1;
@@ -1190,7 +1337,7 @@ module bdc_mac_tb;
     gmii_rx_rst_n = 1'b1;
     rx_pulse_n = 1'b1;
     tx_pulse_n = 1'b1;
-    rx_enable = 1'b1;
+    rx_enable_set = 1'b1;
     edge_monitor_on = 1'b0;
     #0.1;
     rst_n = 1'b0;
@@ -1247,12 +1394,16 @@ module bdc_mac_tb;
     end
     $display("bdc_mac_tb: seed %0d, receive clock %0d ppm", seed, rx_ppm);
 
+    // start-up: each side ready within 2.048 us of its last release
     repeat (20) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge gmii_tx_clk);
     gmii_tx_rst_n <= 1'b1;
-    wait (tx_domain_ready);
-    wait (rx_domain_ready);
+    start_release = core_cycle;
+    wait_domain_ready(1'b1, start_release, start_edges);
+    while (gmii_rx_rst_n !== 1'b1) @(posedge gmii_rx_clk);
+    wait_domain_ready(1'b0, rx_release_cycle > start_release ? rx_release_cycle : start_release,
+                      start_edges);
     repeat (10) @(posedge clk);
     edge_monitor_on = 1'b1;
 
@@ -1288,6 +1439,7 @@ module bdc_mac_tb;
     join
     short_rx_reset_case();
     short_tx_reset_case();
+    tx_window_case();
     wait_tx_idle();
     fork
       tx_reset_case();
