@@ -38,7 +38,7 @@ rx_word              out    ``bdc_mac_rx_t``            receive word, status and
 link_up_core         out    1                           link status as the PHY gives it
 rx_domain_ready      out    1                           receiver running, as the core sees it
 rx_enable            in     1                           frames may start while high
-tx_domain_ready      out    1                           transmit side out of reset
+tx_domain_ready      out    1                           transmitter out of reset, as the core sees it
 stats                out    ``bdc_mac_stats_t``         counters
 stats_clear          in     1                           clear every counter
 gmii_tx_clk          in     1                           transmit clock, 125 MHz
@@ -187,24 +187,55 @@ timed start to ``tx_count``                         exactly ``launch_count``
 SFD on ``gmii_txd`` to reported count               0 counts
 SFD on ``gmii_rxd`` to stamped count                0 counts
 push of a 60-byte untimed frame to its report        293 to 296 core cycles
-``gmii_tx_rst_n`` released to first word taken      14 core cycles
-``rst_n`` released to first word taken              4 core cycles
-``gmii_rx_rst_n`` released to ``rx_domain_ready``   34 core cycles
-``rst_n`` released to ``rx_domain_ready``           30 to 32 core cycles
 ==================================================  ======================
 
 The report of a launched frame follows its last FCS byte, so the push to
 report figure grows by one transmit cycle (3.84 core cycles) per frame byte.
 
+The next table gives the rising edge of ``clk``, counted from the release of a
+reset, at which the core side is ready again. The figures follow from the edge
+counts of the handshakes under Resets and hold at every phase of the clocks,
+for a core reset of at least 16 core cycles and a GMII reset of at least one
+cycle of its own clock. A shorter reset adds the rest of its handshake. After
+a transmit reset the request falls at the third transmit edge after the
+release. After a receive reset the receiver runs from the fifth receive edge,
+once its FIFO takes words, and its request falls three receive edges later.
+After a core reset the request to the receive side falls at the third core
+edge, the receiver runs from the fourth receive edge after that, and its
+request falls three receive edges later. The core side is ready at the third
+core edge after the fall of the request (two edges of synchronizer and one of
+the answer register), and it takes the first word offered at the next edge.
+The transmit FIFO takes its first word at the fifth core edge after a core
+reset, as "Common wrappers", Asynchronous FIFO gives for a side's own reset. A
+synchronizer flop that resolves late adds one edge of its own clock, which the
+last column allows for on every crossing of the path. ``make test
+TEST=mac_unit`` checks the first column at every reset of these lengths that
+it applies in mid-run.
+
+=================================================  ==============  ======================
+Path                                               Core edge       With late synchronizers
+=================================================  ==============  ======================
+``gmii_tx_rst_n`` rises to ``tx_domain_ready``     14th or 15th    14th to 16th
+``gmii_tx_rst_n`` rises to first word taken        15th or 16th    15th to 17th
+``gmii_rx_rst_n`` rises to ``rx_domain_ready``     33rd or 34th    33rd to 35th
+``rst_n`` rises to first word taken                5th             5th
+``rst_n`` rises to ``rx_domain_ready``             29th to 32nd    29th to 37th
+=================================================  ==============  ======================
+
 Resets
 ------
 
-Each domain can be reset alone. No port takes a transfer while the logic
-behind it is in reset. No register is cleared by the reset of another domain.
-Each domain learns of a reset elsewhere through a handshake on its own clock
-(``bdc_reset_bridge``, see "Common wrappers", Asynchronous FIFO), which sees a
-reset of any length, so every core-side output changes only at a rising edge
-of ``clk`` outside the core reset.
+Each domain can be reset alone. No register is cleared by the reset of
+another domain. Each domain learns of a reset elsewhere through a handshake
+on its own clock (``bdc_reset_bridge``, see "Common wrappers", Synchronizers
+and clock gate), which sees a reset of any length, so every core-side output
+changes only at a rising edge of ``clk`` outside the core reset.
+
+No port takes a transfer while the logic behind it is in reset, with one
+exception. The write side of the transmit FIFO is core logic, so
+``tx_ready`` stays high after ``gmii_tx_rst_n`` falls until the second core
+edge (the third if a synchronizer flop resolves late). Words taken up to that
+edge are flushed with the FIFO: they never reach the pins and give no report.
 
 =================  ===================================================================
 Reset              Effect
@@ -214,21 +245,30 @@ Reset              Effect
                    report is given for the frames they held. ``tx_ready`` and
                    ``tx_domain_ready`` fall at the second core edge after the reset
                    falls (the third if a synchronizer flop resolves late) and stay low
-                   for at least two core cycles, however short the reset. Words that
-                   the core pushes before then are flushed too. Words of a frame that
-                   the core goes on pushing after the release without ``sof`` are
-                   discarded.
+                   for at least two core cycles, however short the reset. Words of a
+                   frame that the core goes on pushing after the release without
+                   ``sof`` are discarded.
 ``gmii_rx_rst_n``  The receiver drops its input and the receive FIFO is flushed.
                    ``rx_domain_ready`` falls at the second or third core edge after
                    the reset falls, and ``link_up_core`` is unchanged, because a
                    receive reset is not a link event. After the release the receiver
-                   is held until the receive FIFO takes words again, and
-                   ``rx_domain_ready`` rises once the core has seen the receiver run.
-                   The output stage closes a frame that the core had begun to take
-                   with one zero byte and ``truncated``, and keeps the cut due while
-                   the core stalls. It takes no word while ``rx_domain_ready`` is low.
-                   A frame whose preamble starts once ``rx_domain_ready`` is high is
-                   received while ``rx_enable`` is high.
+                   is held until the receive FIFO takes words again (from the fifth
+                   receive edge), and ``rx_domain_ready`` rises once the core has
+                   seen the receiver run. The output stage closes a frame that the
+                   core had begun to take with one zero byte and ``truncated``, and
+                   keeps the cut due while the core stalls. It takes no word while
+                   ``rx_domain_ready`` is low. A frame whose preamble starts once
+                   ``rx_domain_ready`` is high is received while ``rx_enable`` is
+                   high.
+
+                   The top level holds ``rx_enable`` low until the port is ready, so
+                   a frame that starts between the release and the rise of
+                   ``rx_domain_ready`` is dropped whole there. It reaches neither the
+                   core nor the counters. The held receiver ignores its pins, and
+                   once it runs it skips a frame already past its SFD up to the fall
+                   of ``gmii_rx_dv``. With ``rx_enable`` high, a frame whose preamble
+                   byte or SFD the running receiver takes is received, and its words
+                   wait in the FIFO until ``rx_domain_ready`` rises.
 ``rst_n``          Every FIFO is flushed on both sides and the counters clear. The
                    core reset clears no register of a GMII domain. The transmitter
                    sees the core reset two transmit edges after it falls and ends a
@@ -240,7 +280,8 @@ Reset              Effect
                    handshake has ended and the receive FIFO takes words again, so
                    frames received meanwhile are dropped. ``rx_domain_ready`` is low
                    from the reset until the core has seen the receiver held and
-                   running again.
+                   running again. A frame that starts between the release and the
+                   rise of ``rx_domain_ready`` is treated as after a receive reset.
 =================  ===================================================================
 
 A reset does not keep the inter-frame gap: a frame can follow a frame cut by a
@@ -249,34 +290,46 @@ transmit reset with fewer than twelve idle bytes.
 Verification
 ------------
 
-The unit testbench ``bdc_mac_tb`` holds its own CRC-32 (a most significant
-bit first form on reversed bytes), a receive model that predicts payload and
+The unit testbench ``bdc_mac_tb`` holds its own CRC-32 (a most significant bit
+first form on reversed bytes), a receive model that predicts payload and
 status, and counts the statistics as "Interface", section Port statistics,
 gives them. It sends every frame length from 60 to 1514 bytes in random order
 with random preambles and gaps, mixed with runts, oversize frames, FCS errors,
 ``gmii_rx_er``, link loss, frames without a preamble and ignored preambles,
-while the core side applies random back-pressure. The transmit side is
-checked byte for byte on the pins, including preamble, SFD, FCS and gap, for
-random untimed frames and timed frames, and every report is checked. Directed
-cases cover exact launches on the twelve-byte gap, late frames (one byte short
-of the gap, count passed, count half the counter away, overlap with a long
+while the core side applies random back-pressure. The transmit side is checked
+byte for byte on the pins, including preamble, SFD, FCS and gap, for random
+untimed frames and timed frames, and every report is checked. Directed cases
+cover exact launches on the twelve-byte gap, late frames (one byte short of
+the gap, count passed, count half the counter away, overlap with a long
 frame), an underrun, a receive overflow in which at least three frames find
 the FIFO full from start to end and every frame must reach the core, both
 sides of the statistics clear, frames whose first byte is the SFD, frames that
 start while ``rx_enable`` is low (one of them still in progress when it
-rises), a reset of each domain alone mid-frame followed by a frame as soon as
-the port is ready, a receive reset of 1 ns placed between two core clock
-edges in mid-frame, which the core must see, and a transmit reset of 1 ns
-between two core edges, which must hold ``tx_domain_ready`` low for at least
-two core cycles. A monitor checks that every core-side output, and the
-outputs of the receive and report FIFOs that core registers take, change only
-at a rising core edge outside the core reset. A frame cut by a core
-reset must end with exactly one error byte within five transmit cycles of the
-reset, its bytes before it a prefix of the frame. A transmit reset must drop
-``gmii_tx_en`` and ``gmii_tx_er`` at once, with no error byte. Each seed must
-cut one frame each way. The core clock is
-2.0833 ns, the transmit clock 8 ns and the receive clock 8 ns off by a
-per-seed amount within 100 ppm. ``tx_count`` starts near its wrap.
+rises), a reset of each domain alone mid-frame followed by a frame once the
+port is ready, a receive reset of 1 ns placed between two core clock edges in
+mid-frame, which the core must see, and a transmit reset of 1 ns between two
+core edges, which must hold ``tx_domain_ready`` low for at least two core
+cycles. After a receive reset and after a core reset, a frame whose
+``gmii_rx_dv`` rises in the first receive cycle after the release must reach
+neither the core nor the counters. The receive reset is then repeated between
+frames, with a frame as soon as the port is ready. A ``sof`` word is offered
+as a transmit reset falls, and the words taken before ``tx_ready`` falls (two
+or three) must give no bytes on the pins and no report. The testbench drives
+``rx_enable`` with ``rx_domain_ready``, as the top level does. Every wait for
+``tx_domain_ready`` or ``rx_domain_ready`` after a release fails past the
+2.048 µs that "Interface", Receive reset and Transmit reset allow. After the 1
+ns transmit reset ``tx_domain_ready`` must fall at the second or third core
+edge. Every release in mid-run of a reset that lasts the lengths given under
+Latencies is checked against the first column of its reset table, and the
+start-up and the 1 ns transmit reset only against the limit. A monitor checks
+that every core-side output, and the outputs of the receive and report FIFOs
+that core registers take, change only at a rising core edge outside the core
+reset. A frame cut by a core reset must end with exactly one error byte within
+five transmit cycles of the reset, its bytes before it a prefix of the frame.
+A transmit reset must drop ``gmii_tx_en`` and ``gmii_tx_er`` at once, with no
+error byte. Each seed must cut one frame each way. The core clock is 2.0833
+ns, the transmit clock 8 ns and the receive clock 8 ns off by a per-seed
+amount within 100 ppm. ``tx_count`` starts near its wrap.
 
 The testbench does not reach counter wrap, and does not check the exact
 boundary of the minimum start latency, because the FIFO crossing time is not
