@@ -180,14 +180,14 @@ which the SFD was on ``gmii_rxd``. The time base calibrates only what lies
 outside the block. The figures below were measured by ``make test
 TEST=mac_unit``.
 
-==================================================  ======================
-Path                                                Figure
-==================================================  ======================
-timed start to ``tx_count``                         exactly ``launch_count``
-SFD on ``gmii_txd`` to reported count               0 counts
-SFD on ``gmii_rxd`` to stamped count                0 counts
-push of a 60-byte untimed frame to its report        293 to 296 core cycles
-==================================================  ======================
+========================================================  ========================
+Path                                                      Figure
+========================================================  ========================
+timed start to ``tx_count``                               exactly ``launch_count``
+SFD on ``gmii_txd`` to reported count                     0 counts
+SFD on ``gmii_rxd`` to stamped count                      0 counts
+push of a 60-byte untimed frame to an idle port, report   293 to 296 core cycles
+========================================================  ========================
 
 The report of a launched frame follows its last FCS byte, so the push to
 report figure grows by one transmit cycle (3.84 core cycles) per frame byte.

@@ -535,6 +535,7 @@ module bdc_mac_tb;
       end while (!accepted);
       if (w == 0) begin
         frame.push_cycle = core_cycle;
+        frame.alone = tx_reports.size() == 0;
         tx_reports.push_back(frame);
         if (frame.outcome != OUTCOME_LATE) tx_pins.push_back(frame);
         // core_cycle still reads the count before this edge
@@ -719,7 +720,7 @@ module bdc_mac_tb;
             tx_launched++;
             counted.frames_out++;
             counted.bytes_out += frame.data.size() + 4;
-            if (frame.data.size() == 60 && !frame.timed) begin
+            if (frame.data.size() == 60 && !frame.timed && frame.alone) begin
               int latency;
               latency = int'(core_cycle - frame.push_cycle);
               if (latency < report_latency_min) report_latency_min = latency;
@@ -1461,8 +1462,8 @@ module bdc_mac_tb;
         "bdc_mac_tb: received %0d (overflowed %0d, vanished %0d, cut %0d), launched %0d, late %0d, aborted %0d",
         rx_delivered, rx_overflowed, rx_vanished, rx_truncated_cut, tx_launched, tx_late,
         tx_aborted);
-    $display("bdc_mac_tb: 60-byte push to report %0d..%0d core cycles", report_latency_min,
-             report_latency_max);
+    $display("bdc_mac_tb: 60-byte push to an idle port to report %0d..%0d core cycles",
+             report_latency_min, report_latency_max);
     $display("bdc_mac_tb: frames cut by a core reset %0d, by a transmit reset %0d", tx_core_cuts,
              tx_reset_cuts);
     if (tx_late < 4 || tx_aborted < 1 || rx_overflowed < 1 || tx_core_cuts < 1 ||

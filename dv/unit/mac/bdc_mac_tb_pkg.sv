@@ -85,6 +85,8 @@ package bdc_mac_tb_pkg;
     logic        [31:0] sfd_seen;
     bit                 seen;
     longint             push_cycle;
+    // no other frame outstanding when its first word was taken
+    bit                 alone;
   endclass
 
 endpackage
