@@ -761,6 +761,35 @@ module bdc_mac_tb;
     if (!tx_domain_ready) tx_down_cycles++;
   end
 
+  // core side timing
+  //
+  // Outside its own reset the core side changes only at rising core edges,
+  // whatever the other domains do ("Port MAC", Resets). This covers the ports
+  // and what the core registers of the block take from the receive and report
+  // fifos.
+  realtime core_edge_time;
+  logic    edge_monitor_on;
+
+  always @(posedge clk) core_edge_time = $realtime;
+
+  task automatic check_core_edge(input string name);
+    if (edge_monitor_on && rst_n === 1'b1 && $realtime != core_edge_time)
+      fail($sformatf("%s changed at %0.3f ns, between core edges", name, $realtime));
+  endtask
+
+  always @(tx_ready) check_core_edge("tx_ready");
+  always @(tx_domain_ready) check_core_edge("tx_domain_ready");
+  always @(rx_domain_ready) check_core_edge("rx_domain_ready");
+  always @(link_up_core) check_core_edge("link_up_core");
+  always @(rx_valid or rx_word) check_core_edge("receive word");
+  always @(report_valid or report) check_core_edge("report");
+  always @(stats) check_core_edge("statistics");
+  always @(u_dut.rx_pop_valid) check_core_edge("receive fifo valid");
+  always @(u_dut.rx_pop) if (u_dut.rx_pop_valid === 1'b1) check_core_edge("receive fifo word");
+  always @(u_dut.report_pop_valid) check_core_edge("report fifo valid");
+  always @(u_dut.report_pop_entry)
+    if (u_dut.report_pop_valid === 1'b1) check_core_edge("report fifo entry");
+
   // readiness after a reset
   //
   // Each wait counts rising core edges from the reset edge, read in the
@@ -805,35 +834,6 @@ module bdc_mac_tb;
     if (edges < first || edges > last)
       fail($sformatf("%s at core edge %0d, expected %0d to %0d", path, edges, first, last));
   endtask
-
-  // core side timing
-  //
-  // Outside its own reset the core side changes only at rising core edges,
-  // whatever the other domains do ("Port MAC", Resets). This covers the ports
-  // and what the core registers of the block take from the receive and report
-  // fifos.
-  realtime core_edge_time;
-  logic    edge_monitor_on;
-
-  always @(posedge clk) core_edge_time = $realtime;
-
-  task automatic check_core_edge(input string name);
-    if (edge_monitor_on && rst_n === 1'b1 && $realtime != core_edge_time)
-      fail($sformatf("%s changed at %0.3f ns, between core edges", name, $realtime));
-  endtask
-
-  always @(tx_ready) check_core_edge("tx_ready");
-  always @(tx_domain_ready) check_core_edge("tx_domain_ready");
-  always @(rx_domain_ready) check_core_edge("rx_domain_ready");
-  always @(link_up_core) check_core_edge("link_up_core");
-  always @(rx_valid or rx_word) check_core_edge("receive word");
-  always @(report_valid or report) check_core_edge("report");
-  always @(stats) check_core_edge("statistics");
-  always @(u_dut.rx_pop_valid) check_core_edge("receive fifo valid");
-  always @(u_dut.rx_pop) if (u_dut.rx_pop_valid === 1'b1) check_core_edge("receive fifo word");
-  always @(u_dut.report_pop_valid) check_core_edge("report fifo valid");
-  always @(u_dut.report_pop_entry)
-    if (u_dut.report_pop_valid === 1'b1) check_core_edge("report fifo entry");
 
   task automatic check_stats(input string where);
     repeat (8) @(posedge clk);
