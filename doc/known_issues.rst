@@ -327,7 +327,11 @@ Weaknesses
        cuts no frame with its transmit reset, so the cut on the wire is
        checked only by the MAC's own testbench. An aborted frame counts in
        ``FRAMES_OUT`` and adds nothing to ``BYTES_OUT``, because the port
-       statistics give no byte count for a frame cut short.
+       statistics give no byte count for a frame cut short. The receiver
+       samples its enable in step with the data, so a frame whose
+       ``gmii_rx_dv`` rises up to one ``gmii_rx_clk`` cycle before the port is
+       ready can still be received, where "Interface" (Receive reset) drops
+       every frame that starts before then. This was found by reading.
    * - Scheduler
      - A frame of a cycle before the step cycle that a forward step carries
        the new time past, or too close to, is not launched and flags its
