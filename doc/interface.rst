@@ -1824,20 +1824,25 @@ it, and ``ERR_TX_LATE`` on each port that holds a copy of it when the build
 has finished. A frame whose build ends within 20 ns of that instant can log
 either.
 
-The launch deadline of a frame of a cycle before the step cycle that was built
-before the step, whether launched, at its MAC or kept, first falls due its
-timeout after its launch time in the old time. In the new time that instant
-lies at its launch time plus the step plus its timeout. If a copy has not
-returned by then, the step kept the frames of earlier cycles and no later step
-has been made, a new deadline is taken, its timeout after its launch time in
-the new time, and it is queued behind every launch deadline of the same mode
-then waiting. The frame is then handled as any frame whose launch deadline
-passes, at the later of the new deadline and the instant at which each
-deadline ahead of it has passed or its frame has retired. After a forward step
-the new deadline has already passed, so the frame is handled as soon as the
-deadlines ahead of it are cleared. After a step that kept none, after a later
-step, or when the deadline queue has no room for the new deadline, the frame
-is handled at its first deadline.
+The launch deadline of a frame of the step cycle or of a cycle before it that
+was built before the step, whether launched, at its MAC, kept or not yet
+dropped, first falls due its timeout after its launch time in the old time. In
+the new time that instant lies at its launch time plus the step plus its
+timeout. If a copy has not returned by then, the step kept the frames of
+earlier cycles and no later step has been made, a new deadline is taken, its
+timeout after its launch time in the new time, and it is queued behind every
+launch deadline of the same mode then waiting. The frame is then handled as
+any frame whose launch deadline passes, at the later of the new deadline and
+the instant at which each deadline ahead of it has passed or its frame has
+retired. After a forward step the new deadline has already passed, so the
+frame is handled as soon as the deadlines ahead of it are cleared. After a
+step that kept none, after a later step, or when the deadline queue has no
+room for the new deadline, the frame is handled at its first deadline.
+
+A frame of the step cycle that is not launched can wait in its launch queue
+behind a kept frame, and it is dropped there only once that frame has left.
+Its new deadline lies after that instant, so it retires with ``NOT_LAUNCHED``
+and its missing copies are no break event.
 
 ``RING_OUTPUT_COMMIT`` marks the output back bank for the next swap point of
 the ring, which is the build time of the next cycle. Without a commit the

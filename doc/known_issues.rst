@@ -333,9 +333,10 @@ Weaknesses
        the new time past, or too close to, is not launched and flags its
        cycle besides the step cycle, as "Interface" (Ring settings and
        status) gives it. ``top_kept_forward`` makes such a step at the top
-       level. The deadline of a frame kept through a step is taken again
-       in the new time when its old one is due, which the ``tag_tracker``
-       unit testbench checks for one backward step of 40 µs and the formal
+       level. The deadline of a frame kept through a step, and that of a
+       frame of the step cycle built before it, is taken again in the new
+       time when its old one is due, which the ``tag_tracker`` unit
+       testbench checks for one backward step of 40 µs each and the formal
        proofs leave out (they tie ``step_keep`` low). The timeout of
        ``top_d16_step_last_slot`` (300 µs) is far longer than its steps, so
        that test would pass with the old deadline too. The ``sched_table``

@@ -128,11 +128,13 @@ nothing is taken without a read, in any cycle in which it is picked.
    * - deadline check
      - discards a head that is not the tag's current entry, leaves a head that
        is not due, and holds, moves or retires the frame of a due head. A due
-       launch deadline of a cyclic frame that the last step kept (its epoch
-       is ``step_epoch`` and its cycle lies before ``step_cycle``, with
-       ``step_keep`` set) is instead taken again once: the record gets the
-       present epoch and a new serial, and a deadline from its launch time in
-       the present epoch plus the timeout of its mode goes into its own queue
+       launch deadline of a cyclic frame built before a step that kept
+       frames (its epoch is ``step_epoch`` and its cycle is ``step_cycle`` or
+       earlier, with ``step_keep`` set) is instead taken again once: the
+       record gets the present epoch and a new serial, and a deadline from its
+       launch time in the present epoch plus the timeout of its mode goes into
+       its own queue. A frame of the step cycle is taken too, because it can
+       wait behind a kept frame in its launch queue past its old deadline
    * - retirement
      - clears the live bit and pushes ``bdc_tag_retire_t`` into a queue of four
        towards the ``retire`` port
@@ -468,10 +470,13 @@ allocation offered in the first cycle after it, and time steps of +40 µs,
 flight either returns 10 µs after its launch and must retire complete, or
 never returns and must retire lost 25 µs after its launch, and a frame
 requested after the step with the old epoch and time must retire not
-launched. A last phase steps by −40 µs after a frame of a cycle before the
+launched. A later phase steps by −40 µs after a frame of a cycle before the
 step cycle was built, with its copy returning 45 µs after that, and the
 frame must retire complete, because its deadline is taken again from its
-launch time in the new time. The model keeps its deadlines in time that the steps do not move. The testbench counts the takes
+launch time in the new time. The last phase steps by −40 µs after a frame of
+the step cycle was built, which both muxes report not launched 35 µs after
+its launch time, and the frame must retire not launched with no missing
+return. The model keeps its deadlines in time that the steps do not move. The testbench counts the takes
 of other changers while a report or a start is offered and fails past four.
 It also runs the checkers of the formal proofs for the turn of the changers
 and for the piece rules on its tracker. The formal proofs are described in

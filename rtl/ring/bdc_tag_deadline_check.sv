@@ -47,7 +47,7 @@ module bdc_tag_deadline_check #(
     output logic                                              extend_full,
     // a launch deadline taken again in the present epoch, into its own queue
     output logic                                              refresh,
-    output logic                  [     bdc_pkg::TAG_QUEUE_W-1:0] refresh_queue,
+    output logic                  [ bdc_pkg::TAG_QUEUE_W-1:0] refresh_queue,
     input  logic                                              refresh_room,
     output logic                  [                     31:0] launch_ns,
     output bdc_pkg::bdc_tag_rec_t                             retire_rec,
@@ -124,21 +124,27 @@ module bdc_tag_deadline_check #(
     covered = absent == '0 || whole;
   end
 
-  // A cyclic frame built before the last step for an earlier cycle launches
-  // in the new time, so its launch deadline, set in the old epoch, is taken
-  // again once from its launch time in the present epoch. A forward step
-  // leaves that deadline late, never early, and a backward one is met here.
-  logic kept;
+  // A cyclic frame built before the last step for the step cycle or an
+  // earlier one takes its launch deadline again once, from its launch time
+  // in the present epoch. A kept frame launches in the new time, and a frame
+  // of the step cycle can wait behind one in its launch queue until it is
+  // dropped there. After a forward step the new deadline has passed already,
+  // so the frame is handled late, never early.
+  logic launch_queue;
+  logic later_cycle;
+  logic stepped;
 
-  assign kept = word_q.rec.kind == KIND_CYCLIC && word_q.rec.epoch != epoch &&
-      kept_over_step(step_keep, step_epoch, step_cycle, word_q.rec.epoch, word_q.rec.cycle) &&
-      (queue_q == TAG_QUEUE_W'(TAG_QUEUE_NORMAL) || queue_q == TAG_QUEUE_W'(TAG_QUEUE_BROKEN));
+  assign launch_queue = queue_q == TAG_QUEUE_W'(TAG_QUEUE_NORMAL) ||
+      queue_q == TAG_QUEUE_W'(TAG_QUEUE_BROKEN);
+  assign later_cycle = before_step(step_cycle, word_q.rec.cycle);
+  assign stepped = word_q.rec.kind == KIND_CYCLIC && step_keep && word_q.rec.epoch == step_epoch &&
+      word_q.rec.epoch != epoch && !later_cycle && launch_queue;
   assign refresh_queue = queue_q;
 
   always_comb begin
     stale = !word_q.live || word_q.gen != entry_q.gen || word_q.serial != entry_q.serial;
     due = head_due[queue_q];
-    refresh = kept && !covered && refresh_room;
+    refresh = stepped && !covered && refresh_room;
     missing_copy = queue_q == TAG_QUEUE_W'(TAG_QUEUE_NORMAL) && !word_q.extended && !covered &&
         !refresh;
     extend = missing_copy && (broken || detect);
