@@ -234,6 +234,7 @@ module bdc_tag_tracker_tb;
   int unsigned hold_max;
   int unsigned return_delay_ns;
   int unsigned forward_delay_ns;
+  int unsigned report_delay_min;
   int unsigned report_delay_max;
   int unsigned lead_ns;
   bit          hold_closing;
@@ -264,6 +265,7 @@ module bdc_tag_tracker_tb;
     hold_max = 8;
     return_delay_ns = 1500;
     forward_delay_ns = 200;
+    report_delay_min = 0;
     report_delay_max = 40;
     lead_ns = 400;
     hold_closing = 1'b0;
@@ -287,6 +289,7 @@ module bdc_tag_tracker_tb;
   localparam int unsigned FateReturn = 1;
   localparam int unsigned FateBuildLate = 2;
   localparam int unsigned FateAborted = 3;
+  localparam int unsigned FateTxLate = 4;
 
   typedef struct {
     bdc_launch_report_t report;
@@ -375,7 +378,7 @@ module bdc_tag_tracker_tb;
       entry.report.copy = c;
       entry.report.slot = item.request.slot;
       entry.report.cycle = item.request.cycle;
-      entry.at = cycle_count + random_below(report_delay_max + 1);
+      entry.at = cycle_count + report_delay_min + random_below(report_delay_max + 1);
       if (!response.ok) begin
         entry.report.tag = '0;
         entry.report.gen = '0;
@@ -390,6 +393,10 @@ module bdc_tag_tracker_tb;
         end
         FateAborted: begin
           entry.report.aborted = 1'b1;
+          report_queue[1+c].push_back(entry);
+        end
+        FateTxLate: begin
+          entry.report.late = 1'b1;
           report_queue[1+c].push_back(entry);
         end
         default: begin

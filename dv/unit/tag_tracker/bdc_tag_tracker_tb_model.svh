@@ -67,6 +67,7 @@ int model_cyclic_live;
 // cyclic frames refused a tag, waiting for their not-launched retirement
 bdc_tag_alloc_req_t model_refused[$];
 int retired_count[3];
+int missing_count;
 // tag granted at this edge; a lookup answered at the same edge read the
 // record in the cycle of the grant's write and saw it free
 int model_granted_now;
@@ -241,6 +242,7 @@ endfunction
 function automatic void model_missing(bdc_event_t event_record);
   int t;
   t = event_record.tag;
+  missing_count++;
   if (event_record.kind != EVENT_MISSING || !model_tags[t].live) begin
     fail($sformatf("missing return of tag %0d reported, kind %0d", t, event_record.kind));
   end
@@ -482,12 +484,14 @@ function automatic void model_retire(bdc_tag_retire_t retire);
   end
 endfunction
 
-// a cyclic frame built before the last step for a cycle before its step cycle
+// a cyclic frame built before the last step for its step cycle or an
+// earlier one
 function automatic bit model_kept(int t);
   logic [31:0] difference;
   difference = model_tags[t].rec.cycle - step_cycle;
   return model_tags[t].rec.kind == KIND_CYCLIC && step_keep &&
-      model_tags[t].rec.epoch == step_epoch && model_tags[t].rec.epoch != epoch && difference[31];
+      model_tags[t].rec.epoch == step_epoch && model_tags[t].rec.epoch != epoch &&
+      (difference[31] || difference == '0);
 endfunction
 
 // Only the heads are looked at. A head whose tag has retired or has a later

@@ -627,6 +627,54 @@ task automatic kept_frame_phase();
   default_scenario();
 endtask
 
+// A frame of the step cycle built before a backward step of 40 us that
+// keeps the frames of earlier cycles can wait behind a kept frame in its
+// launch queue. Here both muxes report it not launched 35 us after its
+// launch time, past its 25 us timeout. Its deadline is taken again from its
+// launch time in the new time ("Interface", Ring settings and status), so it
+// retires not launched and reports no missing return.
+task automatic step_cycle_frame_phase();
+  int          t;
+  alloc_item_t flight;
+  int          counts_before[3];
+  int          missing_before;
+  phase = "step cycle frame behind a kept one";
+  broken = 1'b0;
+  detect = 1'b0;
+  ctrl.timeout_normal_ns = 25_000;
+  ctrl.timeout_broken_ns = 60_000;
+  frames_max = 0;
+  wait_cycles(8);
+  counts_before = retired_count;
+  missing_before = missing_count;
+  t = model_free[0].tag;
+  flight = directed_alloc(KIND_CYCLIC, 2'b11, FateTxLate, 0, 1'b0);
+  flight.request.epoch = epoch;
+  // 35 us of core cycles
+  report_delay_min = 16_800;
+  report_delay_max = 0;
+  alloc_script.push_back(flight);
+  wait_granted();
+  step_epoch = epoch;
+  step_cycle = flight.request.cycle;
+  step_keep = 1'b1;
+  time_step(-40_000);
+  close_cycle();
+  wait_retired(t, 80_000);
+  drain();
+  if (retired_count[2] - counts_before[2] != 1 || retired_count[1] != counts_before[1] ||
+      retired_count[0] != counts_before[0])
+    fail($sformatf("step cycle frame: %0d complete, %0d lost, %0d not launched, expected one not launched",
+                   retired_count[0] - counts_before[0], retired_count[1] - counts_before[1],
+                   retired_count[2] - counts_before[2]));
+  if (missing_count != missing_before)
+    fail($sformatf("step cycle frame: %0d missing returns reported, expected none",
+                   missing_count - missing_before));
+  step_keep = 1'b0;
+  restart_cycles();
+  default_scenario();
+endtask
+
 task automatic run_phases();
   phase = "reset";
   ctrl.enable = 1'b1;
@@ -682,4 +730,5 @@ task automatic run_phases();
   // last, because the requests of every other phase carry random epochs
   step_phase();
   kept_frame_phase();
+  step_cycle_frame_phase();
 endtask
