@@ -341,7 +341,11 @@ Weaknesses
        frame of the step cycle built before it, is taken again in the new
        time when its old one is due, which the ``tag_tracker`` unit
        testbench checks for one backward step of 40 µs each and the formal
-       proofs leave out (they tie ``step_keep`` low). The timeout of
+       proofs leave out (they tie ``step_keep`` low). A deadline taken again
+       gives the record the new epoch, so a second keeping step can take it
+       again once more, where "Interface" handles the frame at its deadline
+       after a later step. It is then honoured late, never early. This was
+       found by reading. The timeout of
        ``top_d16_step_last_slot`` (300 µs) is far longer than its steps, so
        that test would pass with the old deadline too. The ``sched_table``
        testbench checks the launches kept in the acyclic gate's queue after
