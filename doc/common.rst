@@ -216,7 +216,7 @@ one period of either clock. The test checks the following.
 * From the ``STAGES`` + 2 rising edge of its own clock after the other
   side's reset falls, and for as long as that reset stays low, a side offers
   nothing and accepts nothing.
-* Once both resets have been high for 2 x ``STAGES`` + 6 rising edges of each
+* Once both resets have been high for 4 x ``STAGES`` + 12 rising edges of each
   clock, a word offered is taken unless ``DEPTH`` words are stored, counting
   those taken in the last read period and ``STAGES`` + 2 write periods, whose
   space may not have crossed yet. A stored word is offered within one write
@@ -240,5 +240,6 @@ half of the time for 0.3 ns. It checks that each side changes only at its own
 rising edge or when its own reset falls, that neither side offers a word or
 space once the other reset has lasted four of its edges, that words arrive in
 order without repeats and are lost only near a reset, and that an empty FIFO
-takes a word ten edges of each clock after both resets rose. It prints the
+takes a word 4 x ``STAGES`` + 12 edges of each clock after both resets rose
+(20 edges, because it builds every FIFO with two stages). It prints the
 largest entry and release counts.

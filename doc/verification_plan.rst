@@ -142,15 +142,15 @@ Unit tests
        phases between clock edges and pulses shorter than a period of either
        clock. A side offers nothing from ``STAGES`` + 2 edges after the other
        side's reset falls until it rises, and works normally after
-       2 x ``STAGES`` + 6 edges of both clocks with both resets high. Every
+       4 x ``STAGES`` + 12 edges of both clocks with both resets high. Every
        word is checked against a queue model in which only words stored at a
        fall, or taken by the write side before it can know of a read side
        reset, may be lost. The crossing latencies of normal operation are
        those of the description of the FIFO, with one edge of margin. The
        checks are listed in "Common wrappers" (Verification)
-     - exists, known failing on seeds 1 to 3 under both simulators: a reset
-       of one side changes the other side's ready, valid and count between
-       that side's clock edges
+     - exists, known failing on seeds 1, 6 and 7 under both simulators:
+       data corruption after resets close together on seeds 1 and 7, and an
+       assertion of the FIFO on seed 6
    * - ``common_ram``, ``common_ram_macro``
      - RAM wrappers, flop and macro mapping
      - exists

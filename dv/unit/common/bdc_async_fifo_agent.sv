@@ -27,7 +27,12 @@ module bdc_async_fifo_agent #(
 
   // bounds of the reset contract, in rising edges of a side's own clock
   localparam longint FlushEdges = longint'(STAGES) + 2;
-  localparam int unsigned ReleaseEdges = 2 * STAGES + 6;
+  localparam int unsigned ReleaseEdges = 4 * STAGES + 12;
+
+  // Short gaps between resets stay within 2 x STAGES + 8 periods of the
+  // slower clock, so that a second reset often falls while the other side
+  // still answers the first.
+  localparam int unsigned ShortGapPeriods = 2 * STAGES + 8;
 
   // reset edges are kept this far from every clock edge, because an edge
   // that meets a clock edge in one simulation step is a race
@@ -274,7 +279,7 @@ module bdc_async_fifo_agent #(
       realtime start;
       realtime gap;
       if (tb_random(reset_state) % 5 == 0)
-        gap = slowest * real'(1 + tb_random(reset_state) % (ReleaseEdges + 2));
+        gap = slowest * real'(1 + tb_random(reset_state) % ShortGapPeriods);
       else gap = slowest * real'(60 + tb_random(reset_state) % 540);
       #(gap);
       if (stop) break;

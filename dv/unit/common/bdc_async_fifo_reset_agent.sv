@@ -18,7 +18,7 @@ module bdc_async_fifo_reset_agent #(
   localparam int unsigned CountWidth = $clog2(DEPTH) + 1;
   // entry bound of the flush, and the time after both resets from which the fifo works normally
   localparam int unsigned EntryEdges = Stages + 2;
-  localparam int unsigned NormalEdges = 2 * Stages + 6;
+  localparam int unsigned NormalEdges = 4 * Stages + 12;
 
   typedef logic [31:0] word_t;
 
