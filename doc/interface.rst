@@ -653,6 +653,13 @@ point. A copy whose transmission was cut off by the reset is treated as not laun
 so no copy is expected from it, and its truncated return is no break event. Acyclic frames wait at the gate while the
 transmitters are in reset, and their gate-wait time keeps running.
 
+The block tells the return of a cut copy from that of a break by time alone.
+A truncated return on either port of a ring is no break event from the
+assertion of ``gmii_tx_rst_n`` until that ring's ``RING_TIMEOUT_NORMAL`` plus
+4.096 µs after ``gmii_tx_rst_n`` rises. A break in that window is
+still detected from link status, from missing returns, and from copies that
+return on their launch port or with a hop count below N.
+
 The transmit domain is ready no later than 256 ``gmii_tx_clk`` cycles
 (2.048 µs) after ``gmii_tx_rst_n`` rises, once its time map is valid again.
 ``BDC_STATUS.TX_READY`` shows it. A cyclic frame whose lead point (its launch

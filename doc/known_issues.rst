@@ -370,9 +370,16 @@ Weaknesses
        those of a break by time alone ("Interface", Receive reset), so for
        ``RING_TIMEOUT_NORMAL`` plus 4.096 µs after the port is ready again a
        break shows on that port only by link, wrong-port or short-hop
-       events. A time step inside that window can close it early. The
+       events. The truncated return of a copy cut by a transmit reset is
+       told apart in the same way ("Interface", Transmit reset), so for
+       ``RING_TIMEOUT_NORMAL`` plus 4.096 µs after the release no truncated
+       return on either port is a break event. A time step inside either
+       window can close it early. Every time step invalidates the receive
+       time maps, which the receive window takes as the port not being
+       ready, so every step also opens the receive window of each port. This
+       was found by reading and has not been run. The
        tracker extends the deadline of a frame whose copy is missing on a
-       port in that window whenever ``DETECT`` is set, although the ring does
+       port in its receive window whenever ``DETECT`` is set, although the ring does
        not enter broken mode, so the frame retires ``LOST`` one
        ``RING_TIMEOUT_BROKEN`` after its launch and its cycle completes that
        much later.

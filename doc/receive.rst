@@ -77,7 +77,7 @@ word, because every MAC word is registered before it is used.
    * - any bit of its status set
      - error record with the first failing check in the order of "Interface",
        section Error log, and a ``EVENT_TRUNCATED`` event with the port's
-       copy unless ``reset_quiet`` is set; tag zero
+       copy unless a reset window is open; tag zero
    * - clean, EtherType other than ``ethertype``
      - ``foreign_drop`` pulse, no record
    * - clean, found the buffer full
@@ -97,8 +97,8 @@ with its first word, does not fit. It is dropped even if space is freed
 before its end. The ``full`` port holds four tags. A tag that finds it full
 is lost and only the error record remains.
 
-Receive reset window
-~~~~~~~~~~~~~~~~~~~~
+Reset windows
+~~~~~~~~~~~~~
 
 A receive reset leaves the cable intact, so the buffer keeps the returns that
 it spoils from counting as a break. ``reset_quiet`` is set while
@@ -113,6 +113,18 @@ in reporting a head that falls due together with others. A time step in
 either direction during the window makes the elapsed time that it measures
 jump, so the window can close early.
 
+A transmit reset cuts off the copy on the wire, which then returns truncated
+on an intact ring within one round trip. A second window of the same form
+follows ``tx_ready`` in place of ``port_ready``. While it is open, a failed
+frame also logs its record and raises no event. The tag of a failed frame
+cannot be trusted, so the window covers every truncated return rather than
+the cut copy alone. It leaves the missing returns and ``reset_quiet`` alone,
+because a cut copy is no longer expected once its launch report reaches the
+tracker. ``tx_ready`` is the MAC's own flag without the time map, so that a
+time step does not open the window. It falls two to three core cycles after
+the transmit reset asserts and rises about 40 ns after the release, and the
+window follows it two cycles later, long before a cut copy can come back.
+
 Ports
 ~~~~~
 
@@ -123,6 +135,8 @@ Port                           Dir    Use
 ``ethertype``                  in     the ring's EtherType
 ``port_ready``                 in     receive domain of the port ready, with its
                                       time map valid
+``tx_ready``                   in     transmit domain of both ports of the ring
+                                      ready
 ``port_enable``                in     the port's ``PORT_ENABLE`` bit
 ``now_low_ns``                 in     low 32 bits of the system time
 ``timeout_ns``                 in     ``RING_TIMEOUT_NORMAL``
@@ -595,7 +609,10 @@ the port is not ready and while the window is still open, which must log
 their records without an event, and after the window, which must raise one.
 It checks that the window closes between the timeout plus the margin and
 24 ns later, after that receive reset, after power-up and after a reset in
-mid-frame.
+mid-frame. It then drops ``tx_ready`` and sends failed frames while the
+transmitters are not ready and until 600 ns before the window closes, which
+must log their records without an event and leave ``reset_quiet`` clear, and
+after the window, which must raise one.
 
 Known limits
 ~~~~~~~~~~~~

@@ -67,7 +67,7 @@ enabled and not already broken (or broken but found closed):
      - falling effective link, seen by the manager itself
    * - truncated return
      - ``EVENT_TRUNCATED`` from the receive buffer of either port, outside
-       its receive reset window
+       its receive and transmit reset windows
    * - missing return
      - ``EVENT_MISSING`` from the tracker, when a normal-deadline head falls
        due with a copy missing while the ring is not broken, unless the

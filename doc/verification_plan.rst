@@ -172,7 +172,8 @@ Unit tests
        move must carry the count of the moved map at its hand-off
      - exists
    * - ``rx_buffer``
-     - receive buffer against its own model, and its receive reset window
+     - receive buffer against its own model, and its receive and transmit
+       reset windows
      - exists
    * - ``image_directed``, ``image_random``, ``image_short``
      - process image banks, swaps and the copy engine

@@ -702,6 +702,7 @@ module bdc_ring #(
         .port           ({ring, 1'(c)}),
         .ethertype      (ctrl.ethertype),
         .port_ready     (rx_port_ready[c]),
+        .tx_ready       (&mac_tx_domain_ready),
         .port_enable    (rx_port_enable[c]),
         .now_low_ns     (now_ns[31:0]),
         .timeout_ns     (ctrl.timeout_normal_ns),

@@ -13,8 +13,10 @@ module bdc_rx_buffer #(
     input  logic                            rst_n,
     input  logic      [bdc_pkg::PORT_W-1:0] port,
     input  logic      [               15:0] ethertype,
-    // receive domain of the port ready, and the normal timeout
+    // receive domain of the port ready, transmit domain of the ring's ports
+    // ready, and the normal timeout
     input  logic                            port_ready,
+    input  logic                            tx_ready,
     // port enabled, read at the start of each frame
     input  logic                            port_enable,
     input  logic      [               31:0] now_low_ns,
@@ -352,7 +354,7 @@ module bdc_rx_buffer #(
     end
   end
 
-  // receive reset window
+  // receive and transmit reset windows
 
   // A receive reset leaves the cable intact, so the truncated and missing
   // returns that it causes must not count as a break.
@@ -363,6 +365,21 @@ module bdc_rx_buffer #(
       .now_low_ns(now_low_ns),
       .timeout_ns(timeout_ns),
       .quiet     (reset_quiet)
+  );
+
+  // A copy cut off by a transmit reset comes back truncated on an intact
+  // ring, within one round trip of the cut. Its tag cannot be trusted, so
+  // every truncated return is kept from counting as a break for the same
+  // span after the transmitters are ready again.
+  logic tx_quiet;
+
+  bdc_rx_reset_window u_tx_reset_window (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .port_ready(tx_ready),
+      .now_low_ns(now_low_ns),
+      .timeout_ns(timeout_ns),
+      .quiet     (tx_quiet)
   );
 
   // drop reports
@@ -422,7 +439,7 @@ module bdc_rx_buffer #(
       // the tracker learns of a copy as it becomes visible in its queue
       arrival_valid <= publish_pop && publish_job.arrival;
       arrival <= publish_job.report;
-      event_valid <= frame_end && frame_failed && !reset_quiet && !frame_blocked;
+      event_valid <= frame_end && frame_failed && !reset_quiet && !tx_quiet && !frame_blocked;
       error_valid <= frame_end && drop_code != ERR_NONE;
       foreign_drop <= frame_end && !frame_failed && !frame_blocked &&
           (foreign_now || (foreign_q && !word_q.word.sof));

@@ -104,6 +104,7 @@ module bdc_return_proc_tb;
         .port           ({RingIndex, 1'(p)}),
         .ethertype      (Ethertype),
         .port_ready     (1'b1),
+        .tx_ready       (1'b1),
         .port_enable    (1'b1),
         .now_low_ns     (32'(2 * cycle_count)),
         .timeout_ns     ('0),

@@ -16,8 +16,8 @@ module bdc_rx_buffer_tb;
   localparam int unsigned Watchdog = 2_000_000;
   localparam int unsigned HeaderWords = 2;
   localparam logic [15:0] OurEthertype = 16'h88B5;
-  // receive reset window: the timeout given to the buffer and the margin that
-  // "Interface", Receive reset, adds to it
+  // receive and transmit reset windows: the timeout given to the buffer and
+  // the margin that "Interface", Receive reset, adds to it
   localparam int unsigned TimeoutNs = 1000;
   localparam int unsigned WindowMarginNs = 4096;
 
@@ -92,6 +92,7 @@ module bdc_rx_buffer_tb;
   bdc_error_t                       error_record;
   logic                             foreign_drop;
   logic                             port_ready;
+  logic                             tx_ready;
   logic                             port_enable;
   logic          [            31:0] now_ns;
   logic                             reset_quiet;
@@ -106,6 +107,7 @@ module bdc_rx_buffer_tb;
       .port           (port),
       .ethertype      (OurEthertype),
       .port_ready     (port_ready),
+      .tx_ready       (tx_ready),
       .port_enable    (port_enable),
       .now_low_ns     (now_ns),
       .timeout_ns     (TimeoutNs),
@@ -315,7 +317,7 @@ module bdc_rx_buffer_tb;
         fail($sformatf("frame %0d: no truncated return event", f.id));
       end
       if (!event_expected && event_valid) begin
-        fail($sformatf("frame %0d: truncated return event inside a receive reset window", f.id));
+        fail($sformatf("frame %0d: truncated return event inside a reset window", f.id));
       end
     end else if (f.foreign) begin
       frames_foreign++;
@@ -645,6 +647,37 @@ module bdc_rx_buffer_tb;
     drain(100000);
   endtask
 
+  // A copy cut by a transmit reset returns truncated, so failed frames from
+  // the transmit reset until the timeout plus the margin after the
+  // transmitters are ready again raise no break event, and those after it
+  // do. The receive reset window stays closed throughout.
+  task automatic transmit_reset_window();
+    logic [31:0] ready_at;
+    @(negedge clk);
+    tx_ready = 1'b0;
+    repeat (3) @(negedge clk);
+    event_expected = 1'b0;
+    send_frame(make_frame(2, 0), 1);
+    repeat (20) @(negedge clk);
+    tx_ready = 1'b1;
+    ready_at = now_ns;
+    repeat (4) begin
+      send_frame(make_frame(2, 0), 1);
+      send_frame(make_frame(0, 0), 1);
+      repeat (5) @(negedge clk);
+    end
+    while (now_ns - ready_at < TimeoutNs + WindowMarginNs - 600) @(negedge clk);
+    send_frame(make_frame(2, 0), 0);
+    if (reset_quiet) fail("receive reset window opened by a transmit reset");
+    while (now_ns - ready_at <= TimeoutNs + WindowMarginNs + 24) @(negedge clk);
+    event_expected = 1'b1;
+    repeat (2) begin
+      send_frame(make_frame(2, 0), 1);
+      repeat (5) @(negedge clk);
+    end
+    drain(100000);
+  endtask
+
   // frames received while the port is disabled are dropped, and those after
   // it is enabled again are stored
   task automatic disabled_port();
@@ -745,6 +778,7 @@ module bdc_rx_buffer_tb;
     read_address = '0;
     full_ready = 1'b0;
     port_ready = 1'b1;
+    tx_ready = 1'b1;
     port_enable = 1'b1;
     frames_disabled = 0;
     now_ns = 32'hFFFF_F000;
@@ -763,6 +797,7 @@ module bdc_rx_buffer_tb;
     disabled_port();
     fill_buffer();
     receive_reset_window();
+    transmit_reset_window();
     reset_mid_frame();
     // words at up to four times the line rate, with short bursts
     random_traffic(200, 6, 20);
