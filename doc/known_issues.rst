@@ -189,15 +189,6 @@ as passing once they pass.
        at once, between that side's clock edges, where they may change only
        at its own rising edges ("Common wrappers", Asynchronous FIFO). Every
        other check of the test passes under the four-state simulator.
-   * - ``top_rx_reset_phase``
-     - Fails on seed 1 under both simulators. The receive resets pass.
-       After each of the four transmit resets in the middle of a
-       launch on P of ring 0, the block launches the three frames of the
-       next cycle on both ports, the copies sent on S return on P and
-       complete their frames, and the late P copies log
-       ``ERR_UNKNOWN_TAG``, as if the truncated return of the cut copy were
-       a break event, which "Interface" (Transmit reset) rules out.
-       Transmit resets of 1 µs in the same places give the same. Not traced.
 
 Targets
 -------
@@ -324,8 +315,10 @@ Weaknesses
        is not kept after it. Up to 255 frames that find the receive FIFO full
        from start to end are held as a count, and beyond that they would be
        lost without trace, which an assertion reports. ``top_resets`` on seed 1
-       cuts no frame with its transmit reset, so the cut on the wire is
-       checked only by the MAC's own testbench. An aborted frame counts in
+       cuts no frame with its transmit reset. The cut on the wire is checked
+       by the MAC's own testbench and by ``top_rx_reset_phase``, whose PHY
+       model accepts a spoiled frame only when it ends on the first edge
+       after a transmit reset. An aborted frame counts in
        ``FRAMES_OUT`` and adds nothing to ``BYTES_OUT``, because the port
        statistics give no byte count for a frame cut short.
    * - Scheduler

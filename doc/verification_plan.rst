@@ -1064,15 +1064,7 @@ Top-level tests
        simulation cannot tear a word at the core-clock side of an
        asynchronous FIFO, so on the receive side this test guards the
        outcome that the FIFO's reset must keep and shows no fault of its own
-     - exists, known failing on seed 1 under both simulators. The receive
-       resets pass. After each of the four transmit resets in the
-       middle of a launch, the block launches the three frames of the next
-       cycle of ring 0 on both ports, the copies sent on S return on P and
-       complete their frames (0x00000401 against 0x00000402), and the P
-       copies then log ``ERR_UNKNOWN_TAG``, as if the truncated return of
-       the cut copy were a break event. Transmit resets of 1 µs in the same
-       places give the same, so the length of the reset is not the cause.
-       Not traced
+     - passes on seed 1 under both simulators
    * - ``top_d06_tx_reset_lead``
      - ring 0 of four nodes at 31.25 µs with ``RING_LEAD`` 10 µs and slots
        at 0, 3 and 10 µs, ring 1 running beside it, and a transmit reset of
