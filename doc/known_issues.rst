@@ -196,15 +196,6 @@ as passing once they pass.
        that its output changed while stalled fails, once, in the 480 to
        125 MHz FIFO, and every check of the testbench passes. That failure
        has not been traced. Seeds 2 to 5 and 8 pass.
-   * - ``top_rx_reset_phase``
-     - Fails on seed 1 under both simulators. The receive resets pass.
-       After each of the four transmit resets in the middle of a
-       launch on P of ring 0, the block launches the three frames of the
-       next cycle on both ports, the copies sent on S return on P and
-       complete their frames, and the late P copies log
-       ``ERR_UNKNOWN_TAG``, as if the truncated return of the cut copy were
-       a break event, which "Interface" (Transmit reset) rules out.
-       Transmit resets of 1 µs in the same places give the same. Not traced.
 
 Targets
 -------
@@ -331,8 +322,10 @@ Weaknesses
        is not kept after it. Up to 255 frames that find the receive FIFO full
        from start to end are held as a count, and beyond that they would be
        lost without trace, which an assertion reports. ``top_resets`` on seed 1
-       cuts no frame with its transmit reset, so the cut on the wire is
-       checked only by the MAC's own testbench. An aborted frame counts in
+       cuts no frame with its transmit reset. The cut on the wire is checked
+       by the MAC's own testbench and by ``top_rx_reset_phase``, whose PHY
+       model accepts a spoiled frame only when it ends on the first edge
+       after a transmit reset. An aborted frame counts in
        ``FRAMES_OUT`` and adds nothing to ``BYTES_OUT``, because the port
        statistics give no byte count for a frame cut short. The receiver
        samples its enable in step with the data, so a frame whose
@@ -410,9 +403,16 @@ Weaknesses
        those of a break by time alone ("Interface", Receive reset), so for
        ``RING_TIMEOUT_NORMAL`` plus 4.096 µs after the port is ready again a
        break shows on that port only by link, wrong-port or short-hop
-       events. A time step inside that window can close it early. The
+       events. The truncated return of a copy cut by a transmit reset is
+       told apart in the same way ("Interface", Transmit reset), so for
+       ``RING_TIMEOUT_NORMAL`` plus 4.096 µs after the release no truncated
+       return on either port is a break event. A time step inside either
+       window can close it early. Every time step invalidates the receive
+       time maps, which the receive window takes as the port not being
+       ready, so every step also opens the receive window of each port. This
+       was found by reading and has not been run. The
        tracker extends the deadline of a frame whose copy is missing on a
-       port in that window whenever ``DETECT`` is set, although the ring does
+       port in its receive window whenever ``DETECT`` is set, although the ring does
        not enter broken mode, so the frame retires ``LOST`` one
        ``RING_TIMEOUT_BROKEN`` after its launch and its cycle completes that
        much later.
