@@ -9,22 +9,45 @@ module bdc_reset_bridge #(
     output logic dst_down
 );
 
-  logic request_q;
-  logic settle_q;
-  logic request_at_dst;
-  logic acknowledge_q;
-  logic acknowledge_at_src;
+  localparam int unsigned AnswerEdges = STAGES + 5;
+  localparam int unsigned RunWidth = $clog2(AnswerEdges + 1);
+
+  logic                request_q;
+  logic                settle_q;
+  logic [RunWidth-1:0] answer_run_q;
+  logic                answer_fresh;
+  logic                request_at_dst;
+  logic                acknowledge_q;
+  logic                acknowledge_at_src;
 
   // The request is set by the source reset and held until the destination
   // has answered it, so a reset of any length is seen there. Every register
   // is reset by its own domain alone.
+  //
+  // A reset soon after the last release can find the answer to the earlier
+  // request still high, from a destination that is about to leave its flush.
+  // The request therefore falls only after the answer has been seen on
+  // AnswerEdges consecutive source edges. A stale answer falls at most
+  // STAGES - 1 destination periods after the new reset, so it breaks the run
+  // while (AnswerEdges - 2) source periods, one edge being lost to a late
+  // synchronizer, cover STAGES - 1 destination periods. This holds for a
+  // destination period of up to 5 source periods at STAGES = 2, and of up to
+  // 3 at STAGES = 3.
+  assign answer_fresh = acknowledge_at_src && answer_run_q == RunWidth'(AnswerEdges - 1);
+
   always_ff @(posedge src_clk or negedge src_rst_n) begin
     if (!src_rst_n) begin
-      request_q <= 1'b1;
-      settle_q  <= 1'b1;
+      request_q    <= 1'b1;
+      settle_q     <= 1'b1;
+      answer_run_q <= '0;
     end else begin
-      request_q <= request_q && !acknowledge_at_src;
+      request_q <= request_q && !answer_fresh;
       settle_q  <= request_q;
+      if (!acknowledge_at_src) begin
+        answer_run_q <= '0;
+      end else if (answer_run_q != RunWidth'(AnswerEdges)) begin
+        answer_run_q <= answer_run_q + 1'b1;
+      end
     end
   end
 
@@ -73,6 +96,14 @@ module bdc_reset_bridge #(
 
   assert property (@(posedge src_clk) disable iff (!src_rst_n) !$isunknown(src_hold))
   else $error("bdc_reset_bridge: unknown source hold");
+
+  // the request falls only on a full run of the answer
+  assert property (@(posedge src_clk) disable iff (!src_rst_n) $fell(
+      request_q
+  ) |-> $past(
+      answer_run_q
+  ) == RunWidth'(AnswerEdges - 1))
+  else $error("bdc_reset_bridge: request released on a short answer");
 `endif
 
 endmodule

@@ -15,15 +15,15 @@ module bdc_mac_tb;
   localparam int ReadyLimitEdges = 984;
 
   // core edges from a release to readiness, as "Port MAC", Latencies gives them
-  localparam int TxReadyFirst = 14;
-  localparam int TxReadyLast = 15;
-  localparam int TxWordFirst = 15;
-  localparam int TxWordLast = 16;
-  localparam int RxReadyFirst = 33;
-  localparam int RxReadyLast = 34;
-  localparam int CoreWordEdge = 5;
-  localparam int CoreRxReadyFirst = 29;
-  localparam int CoreRxReadyLast = 32;
+  localparam int TxReadyFirst = 37;
+  localparam int TxReadyLast = 38;
+  localparam int TxWordFirst = 38;
+  localparam int TxWordLast = 39;
+  localparam int RxReadyFirst = 79;
+  localparam int RxReadyLast = 80;
+  localparam int CoreWordEdge = 11;
+  localparam int CoreRxReadyFirst = 58;
+  localparam int CoreRxReadyLast = 61;
 
   // clocks and resets
   logic                      clk;
