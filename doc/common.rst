@@ -115,15 +115,31 @@ seen. A side that sees the request flushes on its own clock: it offers
 nothing, its count reads zero and its pointer is set to zero. It answers at
 the edge at which it first clears its pointer, and stays in its flush until
 the request has fallen and its answer with it. The side that was reset stays
-in its flush until it has seen the answer, and one edge longer. The crossed
-pointer is registered once more than the request, so the other side is in
-its flush before the jump of a pointer to zero can be sampled, even when
-either synchronizer resolves one edge late.
+in its flush until it has seen the answer on ``STAGES`` + 5 consecutive edges
+of its own clock, and one edge longer. The crossed pointer is registered once
+more than the request, so the other side is in its flush before the jump of a
+pointer to zero can be sampled, even when either synchronizer resolves one
+edge late.
+
+The run of answer samples matters when a side is reset again soon after a
+release. The answer to the earlier request can then still be high while the
+other side is about to leave its flush. A side that took it as the answer to
+the new request would leave its flush while the other side clears its pointer
+again. The stale answer of a side that is about to leave falls at most
+``STAGES`` - 1 periods of its clock after the new reset falls, because that
+side sampled the request low twice before the fall. The run breaks on it, even
+with one edge lost to a late synchronizer, as long as ``STAGES`` + 3 periods
+of the reset side's clock cover ``STAGES`` - 1 periods of the other clock. The
+period of either clock must therefore be at most 5 periods of the other at
+``STAGES`` = 2, and at most 3 at ``STAGES`` = 3. Every FIFO of the block meets
+this, at a ratio of 3.84 with ``STAGES`` = 2. Beyond the limit a second short
+reset can corrupt words.
 
 The table gives the edge counts for ``STAGES`` = 2 and a reset that lasts
 longer than the round trip of its request and answer. A shorter reset ends
 each flush correspondingly later. Once both resets are high, the FIFO works
-normally after at most ten rising edges of each clock.
+normally after at most 4 x ``STAGES`` + 12 rising edges of each clock (20 at
+``STAGES`` = 2).
 
 ===========================  ======================================================
 Event                        Effect on a side
@@ -131,11 +147,11 @@ Event                        Effect on a side
 own reset falls              offers nothing at once, and its count reads zero
 other side's reset falls     offers nothing after its second rising edge from the
                              fall, or its third if a synchronizer flop resolves late
-own reset rises              leaves its flush after its fourth rising edge, so the
-                             first word can pass at the fifth
+own reset rises              leaves its flush after its tenth rising edge, so the
+                             first word can pass at the eleventh
 other side's reset rises     leaves its flush after the third of its own edges
                              from the one that first samples the request low, and
-                             the request falls at the third edge of the reset side
+                             the request falls at the ninth edge of the reset side
 ===========================  ======================================================
 
 Words stored when either reset falls are lost, apart from those that the
@@ -173,11 +189,14 @@ asserts its output at once when ``rst_n`` falls and releases it after
 
 ``bdc_reset_bridge`` carries the reset of a source domain into a destination
 domain without clearing any register of the destination. ``src_hold`` is high
-from the source reset until the destination has answered it and one source
-edge more. ``dst_down`` rises ``STAGES`` destination edges after the source
-reset falls, however short the reset, and falls one destination edge after the
-destination sees the request fall. The asynchronous FIFO uses one bridge each
-way, and the MAC uses it for the state of each domain as the others see it.
+from the source reset until the answer of the destination has been seen on
+``STAGES`` + 5 consecutive source edges, and one source edge more. The run
+keeps a second reset from being taken as answered by the answer to the first,
+within the clock ratio that "Asynchronous FIFO" gives. ``dst_down`` rises
+``STAGES`` destination edges after the source reset falls, however short the
+reset, and falls one destination edge after the destination sees the request
+fall. The asynchronous FIFO uses one bridge each way, and the MAC uses it for
+the state of each domain as the others see it.
 
 =========  =========  ===========================================================
 Signal     Direction  Description

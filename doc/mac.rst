@@ -196,30 +196,33 @@ The next table gives the rising edge of ``clk``, counted from the release of a
 reset, at which the core side is ready again. The figures follow from the edge
 counts of the handshakes under Resets and hold at every phase of the clocks,
 for a core reset of at least 16 core cycles and a GMII reset of at least one
-cycle of its own clock. A shorter reset adds the rest of its handshake. After
-a transmit reset the request falls at the third transmit edge after the
-release. After a receive reset the receiver runs from the fifth receive edge,
-once its FIFO takes words, and its request falls three receive edges later.
-After a core reset the request to the receive side falls at the third core
-edge, the receiver runs from the fourth receive edge after that, and its
-request falls three receive edges later. The core side is ready at the third
-core edge after the fall of the request (two edges of synchronizer and one of
-the answer register), and it takes the first word offered at the next edge.
-The transmit FIFO takes its first word at the fifth core edge after a core
-reset, as "Common wrappers", Asynchronous FIFO gives for a side's own reset. A
-synchronizer flop that resolves late adds one edge of its own clock, which the
-last column allows for on every crossing of the path. ``make test
+cycle of its own clock. A shorter reset adds the rest of its handshake. Every
+request falls only after its answer has been seen on seven consecutive edges
+of the clock of the reset side, as "Common wrappers", Synchronizers and clock
+gate gives. After a transmit reset the request falls at the ninth transmit
+edge after the release. After a receive reset the receiver runs from the
+eleventh receive edge, once its FIFO takes words, and its request falls nine
+receive edges later. After a core reset the request to the receive side falls
+at the ninth core edge, the receiver runs from the fourth receive edge after
+that, and its request falls nine receive edges later. The core side is ready
+at the third core edge after the fall of the request (two edges of
+synchronizer and one of the answer register), and it takes the first word
+offered at the next edge. The transmit FIFO takes its first word at the
+eleventh core edge after a core reset, as "Common wrappers", Asynchronous FIFO
+gives for a side's own reset. A synchronizer flop that resolves late adds one
+edge of its own clock, which the last column allows for on every crossing of
+the path. ``make test
 TEST=mac_unit`` checks the first column at every reset of these lengths that
 it applies in mid-run.
 
 =================================================  ==============  ======================
 Path                                               Core edge       With late synchronizers
 =================================================  ==============  ======================
-``gmii_tx_rst_n`` rises to ``tx_domain_ready``     14th or 15th    14th to 16th
-``gmii_tx_rst_n`` rises to first word taken        15th or 16th    15th to 17th
-``gmii_rx_rst_n`` rises to ``rx_domain_ready``     33rd or 34th    33rd to 35th
-``rst_n`` rises to first word taken                5th             5th
-``rst_n`` rises to ``rx_domain_ready``             29th to 32nd    29th to 37th
+``gmii_tx_rst_n`` rises to ``tx_domain_ready``     37th or 38th    37th to 39th
+``gmii_tx_rst_n`` rises to first word taken        38th or 39th    38th to 40th
+``gmii_rx_rst_n`` rises to ``rx_domain_ready``     79th or 80th    79th to 81st
+``rst_n`` rises to first word taken                11th            11th
+``rst_n`` rises to ``rx_domain_ready``             58th to 61st    58th to 66th
 =================================================  ==============  ======================
 
 Resets
@@ -252,11 +255,11 @@ Reset              Effect
                    ``rx_domain_ready`` falls at the second or third core edge after
                    the reset falls, and ``link_up_core`` is unchanged, because a
                    receive reset is not a link event. After the release the receiver
-                   is held until the receive FIFO takes words again (from the fifth
-                   receive edge), and ``rx_domain_ready`` rises once the core has
-                   seen the receiver run. The output stage closes a frame that the
-                   core had begun to take with one zero byte and ``truncated``, and
-                   keeps the cut due while the core stalls. It takes no word while
+                   is held until the receive FIFO takes words again (from the
+                   eleventh receive edge), and ``rx_domain_ready`` rises once the
+                   core has seen the receiver run. The output stage closes a frame
+                   that the core had begun to take with one zero byte and
+                   ``truncated``, and keeps the cut due while the core stalls. It takes no word while
                    ``rx_domain_ready`` is low. A frame whose preamble starts once
                    ``rx_domain_ready`` is high is received while ``rx_enable`` is
                    high.
