@@ -317,6 +317,16 @@ Weaknesses
 
    * - Unit
      - Weakness
+   * - Asynchronous FIFO
+     - The reset handshake rejects a stale answer only within a clock ratio
+       of 5 at ``STAGES`` = 2 and 3 at ``STAGES`` = 3 ("Common wrappers",
+       Asynchronous FIFO). Every FIFO of the block lies inside it, but the
+       wrapper itself does not refuse a ratio beyond it, and a probe at a
+       ratio of 8.3 corrupted words after a second short reset. The
+       ``common_async_fifo`` test draws two of its clock ratios from the
+       seed, up to 9.3, so a seed other than those of ``make test`` can fall
+       outside the limit. The handshake has no formal proof, and rests on
+       its reasoning and on simulation.
    * - MAC
      - A transmit reset cuts the frame on the wire, as specified, and the gap
        is not kept after it. Up to 255 frames that find the receive FIFO full
