@@ -183,19 +183,6 @@ as passing once they pass.
        29 ns and 13 ns inside the guard band before the cyclic launches at
        2,037.0 µs and 2,067.0 µs (the sixth enable is at 1,980.3 µs). The
        gate's next launch at those points has not been traced.
-   * - ``common_async_fifo``
-     - Fails on seeds 1, 6 and 7 under both simulators, of seeds 1 to 8
-       run by hand (``make test`` runs seeds 1 to 3). On seeds 1 and 7 the
-       FIFO with three synchronizer stages corrupts data after resets that
-       come close together. Words are taken that were never written or out
-       of order, the counts read above the depth, and on seed 7 the FIFO
-       then refuses words 24 to 36 write edges after both resets rose
-       (its release bound is 24). Verilator stops at the first of the FIFO's own
-       assertions, which on seed 1 is in the FIFO with near-equal clocks
-       (read count past depth). On seed 6 only the FIFO's own assertion
-       that its output changed while stalled fails, once, in the 480 to
-       125 MHz FIFO, and every check of the testbench passes. That failure
-       has not been traced. Seeds 2 to 5 and 8 pass.
 
 Targets
 -------

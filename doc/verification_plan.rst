@@ -148,9 +148,7 @@ Unit tests
        reset, may be lost. The crossing latencies of normal operation are
        those of the description of the FIFO, with one edge of margin. The
        checks are listed in "Common wrappers" (Verification)
-     - exists, known failing on seeds 1, 6 and 7 under both simulators:
-       data corruption after resets close together on seeds 1 and 7, and an
-       assertion of the FIFO on seed 6
+     - exists
    * - ``common_ram``, ``common_ram_macro``
      - RAM wrappers, flop and macro mapping
      - exists
