@@ -37,8 +37,9 @@ export LAYER_PARASITICS_FILE = $(BDC_ROOT)/syn/bdc_corner_modes.tcl
 export CORE_UTILIZATION ?= 40
 # The 64 macros of the receive buffer fill most of a core at 40 %, and the router left
 # shorts and spacing faults beside the macros and pins at one edge, so this unit gets room.
+# At 25 % it left 69 spacing faults at two macro pin edges, none at 22 %.
 ifeq ($(BDC_DESIGN),bdc_rx_buffer)
-export CORE_UTILIZATION = 25
+export CORE_UTILIZATION = 22
 endif
 # The router left a few faults at the pin edges of the register files of the scheduler and
 # the frame builder at 40 %, none in the frame builder at 35 % and three in the scheduler.
