@@ -465,7 +465,7 @@ The config follows the platform notes for ASAP7: the fakeram and fakeregfile
 macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, the slow (``WC``) and
 fast (``BC``) corners, each with the macros' libraries, ``MACRO_PLACE_HALO``
 of 2 µm and ``GDS_ALLOW_EMPTY`` for the macros. The core utilization is
-40 % (25 % for the receive buffer, 35 % for the frame builder and the
+40 % (22 % for the receive buffer, 35 % for the frame builder and the
 scheduler, 30 % for the register unit, 20 % for the register groups outside
 it, the servo and the redundancy gate, and 12 % for the tag allocator) and
 the placement density 0.60.
@@ -607,14 +607,16 @@ The figures below were measured by ``make pnr`` with the flow of this
 document, on the tree of the commit given beside each unit. Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
-fill cells. The first table holds the runs under the present constraints,
-with ``PNR_THREADS=3``, except the sync unit, the redundancy gate, the
-transmit mux and every unit laid out with a mode for each corner, which
-were laid out with ``PNR_THREADS=2``. The runs of the image memory, the
-receive buffer, the return processor, the redundancy manager, the DC engine,
-the tag tracker, the frame builder and the scheduler time each corner in a
-mode of its own (see Layout constraints), and the other runs timed both
-corners in one mode. The servo and the redundancy gate were laid out with
+fill cells. The first table holds the runs under the present constraints.
+The receive buffer and the tag tracker were laid out with
+``PNR_THREADS=3``, as were the units laid out with one mode for both corners
+other than the sync unit and the redundancy gate. The sync unit, the
+redundancy gate and the other units with a mode for each corner were laid
+out with ``PNR_THREADS=2``. The runs of the MAC, the transmit mux, the image
+memory, the receive buffer, the return processor, the redundancy manager,
+the DC engine, the tag tracker, the frame builder and the scheduler time
+each corner in a mode of its own (see Layout constraints), and the other
+runs timed both corners in one mode. The servo and the redundancy gate were laid out with
 the floorplan and buffer share of the register groups.
 
 .. list-table:: Units under the present constraints, measured by ``make pnr``
@@ -629,12 +631,12 @@ the floorplan and buffer share of the register groups.
      - Hold BC
      - DRC, unrouted
      - Result
-   * - ``bdc_mac`` (e27b220)
-     - 5,265 µm² (62 %)
-     - +122.5 (``clk``)
-     - +45.1 (``clk``)
-     - +505.4 (``clk``)
-     - +17.2 (``clk``)
+   * - ``bdc_mac`` (c6af54b)
+     - 5,074 µm² (59 %)
+     - +188.8 (``clk``)
+     - +93.8 (``gmii_rx_clk0``)
+     - +596.1 (``clk``)
+     - +17.4 (``clk_ports``)
      - 0, 0
      - pass
    * - ``bdc_timebase`` (3f176be)
@@ -677,12 +679,12 @@ the floorplan and buffer share of the register groups.
      - +16.9 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_tx_mux`` (30763a5)
-     - 2,517 µm² (64 %)
-     - +35.8 (``clk_ports``)
-     - +24.9 (``clk``)
-     - +489.4 (``clk``)
-     - +16.9 (``clk``)
+   * - ``bdc_tx_mux`` (9490204)
+     - 2,323 µm² (59 %)
+     - +29.1 (``clk_ports``)
+     - +33.7 (``clk``)
+     - +535.4 (``clk_ports``)
+     - +17.3 (``clk``)
      - 0, 0
      - pass
    * - ``bdc_dc_engine_alloc`` (f667909)
@@ -789,23 +791,23 @@ the floorplan and buffer share of the register groups.
      - −73.5 (``clk_ports``)
      - 0, 0
      - fail
-   * - ``bdc_tag_tracker`` (4a79fcd)
+   * - ``bdc_tag_tracker`` (dd3d8d6)
      - not timed
      - not timed
      - not timed
      - not timed
      - not timed
-     - 2,658, 0
+     - 3,002, 0
      - fail
-   * - ``bdc_rx_buffer`` (cffa7c2)
-     - 26,795 µm² (26 %)
-     - +104.1 (``clk_ports``)
-     - +52.6 (``clk``)
-     - +419.5 (``clk_ports``)
-     - +14.2 (``clk``)
+   * - ``bdc_rx_buffer`` (ee91017)
+     - 26,923 µm² (23 %)
+     - +32.7 (``clk_ports``)
+     - +33.3 (``clk``)
+     - +425.6 (``clk_ports``)
+     - +12.6 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_frame_builder`` (c47d323)
+   * - ``bdc_frame_builder`` (9490204)
      - 14,329 µm² (44 %)
      - −331.4 (``clk_ports``)
      - +29.2 (``clk``)
@@ -925,7 +927,12 @@ bands of the core beside the pin edges of the macro columns, where global
 routing reported 313 tracks of overflow. The extraction of the final report
 refused the shorts in both runs, so neither has timing after routing. These
 are its best figures after two runs. The way out of the pin edges is the
-next step, not the size of the die. After global routing the setup repair
+next step, not the size of the die. A third run on the tree of commit
+dd3d8d6, with the same floorplan and the deadline check that takes the
+deadline of a frame of the step cycle again, left 3,002 (916 end-of-line
+keep-outs, 688 cut spacing, 585 end-of-line spacing, 393 shorts, 364 metal
+spacing and 56 others), 1,651 of them on M4, 516 on V4 and 445 on M5, so it
+has no timing after routing either. After global routing the setup repair
 reported −735.7 ps at ``report_ready[1]`` with 659 ends missing. The
 synthesis estimate misses by 517 ps on paths from the input ``broken`` through
 the arbiter of the tag reports to ``report_ready`` and ``release_ready``: the
@@ -941,10 +948,13 @@ and then found the rows full. The tag allocator also had more pins than the
 edge of its die held, at 40 % and at 20 %. These units now have a core
 utilization of 20 % (12 % for the tag allocator) and a buffer share of 100 %.
 
-The receive buffer passes with its smallest margin in hold at ``BC``
-between its registers (+14.2 ps). Every path into its 72 macros (64
+The receive buffer passes at a core utilization of 22 % with its smallest
+margin in hold at ``BC`` between its registers (+12.6 ps). On the tree of
+commit 7d62700, which adds the window of a transmit reset, the router left
+69 spacing faults at 25 %, at the pin edges of two macro columns. On the
+tree of commit cffa7c2, at 25 %, every path into its 72 macros (64
 ``fakeram7_256x32`` of the frame buffer and 8 ``fakeregfile_128x64`` of the
-forward queue) meets setup at ``WC`` with 104.2 ps to spare, the read address
+forward queue) met setup at ``WC`` with 104.2 ps to spare, the read address
 of the frame buffer among them, which is the worst net of the block netlist
 before buffering. Timed in one mode for both corners (tree of commit
 a52fa21), the same placement missed hold at ``BC`` on its outputs by up to
@@ -959,7 +969,9 @@ valid and chosen by comparing ``epoch`` with its registered copy in the same
 cycle, so the path runs from the port through the compare and the count
 multiplexer to the port, which the half-cycle budget of each side leaves no
 time. The path is left to the designer of the unit. These are its best
-figures. On the tree of commit ba99dd2, timed in one mode for both corners
+figures. The run on the tree of commit 9490204 gave the same figures as the
+one before it on the tree of commit c47d323, whose RTL lacked the package
+function that chooses the frames kept across a step. On the tree of commit ba99dd2, timed in one mode for both corners
 at a core utilization of 40 %, the same path missed by 422.5 ps, and at
 40 % with a mode for each corner the router left 33 violations at the pin
 edges of three register files, which 35 % removes.
