@@ -654,9 +654,16 @@ so no copy is expected from it, and its truncated return is no break event. Acyc
 transmitters are in reset, and their gate-wait time keeps running.
 
 The block tells the return of a cut copy from that of a break by time alone.
-A truncated return on either port of a ring is no break event from the
-assertion of ``gmii_tx_rst_n`` until that ring's ``RING_TIMEOUT_NORMAL`` plus
-4.096 µs after ``gmii_tx_rst_n`` rises. A break in that window is
+A truncated return is judged at the rising edge of ``clk`` at which the
+receive buffer of its port takes its last word. A truncated return on either
+port of a ring is no break event if that edge lies from 10.5 ns after the
+assertion of ``gmii_tx_rst_n`` until the ring's ``RING_TIMEOUT_NORMAL`` plus
+4.096 µs plus 87 ns after its release. It is a break event if the edge lies
+within 6 ns after the assertion, or from ``RING_TIMEOUT_NORMAL`` plus
+4.096 µs plus 113 ns after the release. In the two bands between, either
+outcome may occur, depending on the phase of the clocks and on synchronizers
+that resolve late. ``RING_TIMEOUT_NORMAL`` and the 4.096 µs are counted in
+system time. This holds for a reset of any length. A break in that window is
 still detected from link status, from missing returns, and from copies that
 return on their launch port or with a hop count below N.
 

@@ -401,9 +401,9 @@ Weaknesses
        ``RING_TIMEOUT_NORMAL`` plus 4.096 µs after the port is ready again a
        break shows on that port only by link, wrong-port or short-hop
        events. The truncated return of a copy cut by a transmit reset is
-       told apart in the same way ("Interface", Transmit reset), so for
-       ``RING_TIMEOUT_NORMAL`` plus 4.096 µs after the release no truncated
-       return on either port is a break event. A time step inside either
+       told apart in the same way ("Interface", Transmit reset), so until
+       about ``RING_TIMEOUT_NORMAL`` plus 4.2 µs after the release no
+       truncated return on either port is a break event. A time step inside either
        window can close it early. Every time step invalidates the receive
        time maps, which the receive window takes as the port not being
        ready, so every step also opens the receive window of each port. This

@@ -121,9 +121,12 @@ cannot be trusted, so the window covers every truncated return rather than
 the cut copy alone. It leaves the missing returns and ``reset_quiet`` alone,
 because a cut copy is no longer expected once its launch report reaches the
 tracker. ``tx_ready`` is the MAC's own flag without the time map, so that a
-time step does not open the window. It falls two to three core cycles after
-the transmit reset asserts and rises about 40 ns after the release, and the
-window follows it two cycles later, long before a cut copy can come back.
+time step does not open the window. It falls at the second or third core
+edge after the transmit reset asserts and rises at the 37th to 39th core edge
+after the MAC's transmit reset is released ("MAC", Latencies). The window
+opens at the second core edge after ``tx_ready`` falls, so a failed frame
+whose last word is taken at that edge or later raises no event. It closes in
+the same way as the receive window after ``tx_ready`` rises.
 
 Ports
 ~~~~~
@@ -609,10 +612,13 @@ the port is not ready and while the window is still open, which must log
 their records without an event, and after the window, which must raise one.
 It checks that the window closes between the timeout plus the margin and
 24 ns later, after that receive reset, after power-up and after a reset in
-mid-frame. It then drops ``tx_ready`` and sends failed frames while the
-transmitters are not ready and until 600 ns before the window closes, which
-must log their records without an event and leave ``reset_quiet`` clear, and
-after the window, which must raise one.
+mid-frame. It then drops ``tx_ready`` at the falling edge that drives the
+end word of a failed frame, which must raise an event, and later one edge
+earlier, which must not. Failed frames while the transmitters are not ready,
+and one whose end word is taken just before the timeout plus the margin after
+``tx_ready`` rises, must log their records without an event and leave
+``reset_quiet`` clear. One whose end word is taken just after the timeout
+plus the margin plus 24 ns must raise an event.
 
 Known limits
 ~~~~~~~~~~~~
