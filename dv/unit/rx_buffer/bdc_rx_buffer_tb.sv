@@ -610,12 +610,15 @@ module bdc_rx_buffer_tb;
       waited++;
     end
     if (reset_quiet) begin
-      fail($sformatf("%s: receive reset window still open %0d cycles after the port is ready",
-                     where, waited));
+      fail($sformatf(
+           "%s: receive reset window still open %0d cycles after the port is ready", where, waited
+           ));
     end else if (now_ns - ready_at < TimeoutNs + WindowMarginNs ||
                  now_ns - ready_at > TimeoutNs + WindowMarginNs + 24) begin
-      fail($sformatf("%s: receive reset window closed %0d ns after the port is ready", where,
-                     now_ns - ready_at));
+      fail(
+          $sformatf(
+          "%s: receive reset window closed %0d ns after the port is ready", where, now_ns - ready_at
+          ));
     end
   endtask
 
@@ -631,7 +634,7 @@ module bdc_rx_buffer_tb;
     send_frame(make_frame(2, 0), 1);
     repeat (20) @(negedge clk);
     port_ready = 1'b1;
-    ready_at = now_ns;
+    ready_at   = now_ns;
     repeat (4) begin
       send_frame(make_frame(2, 0), 1);
       send_frame(make_frame(0, 0), 1);
@@ -647,15 +650,64 @@ module bdc_rx_buffer_tb;
     drain(100000);
   endtask
 
+  // value of now_ns at the edge that takes the end word of a frame
+  logic [31:0] end_ns;
+  always @(posedge clk) if (mac_valid && mac_ready && mac_word.word.eof) end_ns <= now_ns;
+
+  // Drop tx_ready at the falling edge that drives the word lead words before
+  // the end word of a failed frame. The window opens two edges after the
+  // drop, so the frame raises an event at lead 0 and none at lead 1.
+  task automatic drop_tx_near_end(int unsigned lead);
+    rx_frame     f;
+    int unsigned words;
+    int unsigned driven;
+    f = make_frame(2, 0);
+    words = f.words();
+    event_expected = lead == 0;
+    fork
+      send_frame(f, 0);
+      begin
+        #0.2;
+        driven = mac_valid ? 1 : 0;
+        while (driven < words - lead) begin
+          @(negedge clk);
+          #0.2;
+          if (mac_valid) driven++;
+          if (!mac_ready) fail("buffer stalled a frame at the transmit window open");
+        end
+        tx_ready = 1'b0;
+      end
+    join
+  endtask
+
+  // send a failed frame whose end word is taken at an edge on one side of a
+  // mark, counted in ns of now_ns from start
+  task automatic fail_frame_ending(logic [31:0] start, int unsigned at_ns, bit ends_before,
+                                   bit expect_event);
+    rx_frame     f;
+    int unsigned words;
+    f = make_frame(2, 0);
+    words = f.words();
+    while (now_ns - start + 2 * (words - 1) < at_ns) @(negedge clk);
+    event_expected = expect_event;
+    send_frame(f, 0);
+    if (ends_before ? end_ns - start >= at_ns + 2 : end_ns - start < at_ns) begin
+      fail($sformatf(
+           "frame ending %0d ns after the mark missed its side of %0d ns", end_ns - start, at_ns));
+    end
+  endtask
+
   // A copy cut by a transmit reset returns truncated, so failed frames from
-  // the transmit reset until the timeout plus the margin after the
-  // transmitters are ready again raise no break event, and those after it
-  // do. The receive reset window stays closed throughout.
+  // two edges after tx_ready falls until the timeout plus the margin after
+  // it rises raise no break event, and those outside do. The window must
+  // close within 24 ns after the timeout plus the margin. The receive reset
+  // window stays closed throughout.
   task automatic transmit_reset_window();
     logic [31:0] ready_at;
+
+    // open, frame ending at the last edge before it
     @(negedge clk);
-    tx_ready = 1'b0;
-    repeat (3) @(negedge clk);
+    drop_tx_near_end(0);
     event_expected = 1'b0;
     send_frame(make_frame(2, 0), 1);
     repeat (20) @(negedge clk);
@@ -666,11 +718,22 @@ module bdc_rx_buffer_tb;
       send_frame(make_frame(0, 0), 1);
       repeat (5) @(negedge clk);
     end
-    while (now_ns - ready_at < TimeoutNs + WindowMarginNs - 600) @(negedge clk);
-    send_frame(make_frame(2, 0), 0);
+
+    // close, frames ending just before and just after it
+    fail_frame_ending(ready_at, TimeoutNs + WindowMarginNs - 2, 1'b1, 1'b0);
     if (reset_quiet) fail("receive reset window opened by a transmit reset");
-    while (now_ns - ready_at <= TimeoutNs + WindowMarginNs + 24) @(negedge clk);
-    event_expected = 1'b1;
+    fail_frame_ending(ready_at, TimeoutNs + WindowMarginNs + 26, 1'b0, 1'b1);
+    drain(100000);
+
+    // open, frame ending at the first edge inside it
+    @(negedge clk);
+    drop_tx_near_end(1);
+    event_expected = 1'b0;
+    repeat (10) @(negedge clk);
+    tx_ready = 1'b1;
+    ready_at = now_ns;
+    fail_frame_ending(ready_at, TimeoutNs + WindowMarginNs - 2, 1'b1, 1'b0);
+    fail_frame_ending(ready_at, TimeoutNs + WindowMarginNs + 26, 1'b0, 1'b1);
     repeat (2) begin
       send_frame(make_frame(2, 0), 1);
       repeat (5) @(negedge clk);
@@ -815,8 +878,11 @@ module bdc_rx_buffer_tb;
       fail("a frame class was never exercised");
     end
     if (expected_arrival.size() != 0 || arrivals_seen == 0) begin
-      fail($sformatf("%0d arrivals seen, %0d stored frames not reported", arrivals_seen,
-                     expected_arrival.size()));
+      fail($sformatf(
+           "%0d arrivals seen, %0d stored frames not reported",
+           arrivals_seen,
+           expected_arrival.size()
+           ));
     end
     $display(
         "rx_buffer: %0d frames, %0d stored, %0d forwarded, %0d failed, %0d foreign, %0d full, %0d on a disabled port",
