@@ -46,14 +46,53 @@ check holds across the wrap of the 64-bit time. It asserts two properties.
 The harness ``bdc_tx_gate_formal`` instantiates ``bdc_tx_mux`` with the
 default configuration and leaves every input free, the ring's mode and open
 ports included, except that the proof starts with one reset, every length
-(launch, request and commit) is at most 1,514 bytes, and the mux's epoch and
-that of every launch offered are zero. A launch of an old epoch, which the mux drops
-without counting it in its busy time, is therefore outside the proof. A launch
-that the mux drops as late, because its launch time came before its count, is
-not counted by the checker either, as it never reaches the wire. The proof therefore
-holds in normal, broken and reversed mode. The mux counts every cyclic launch
-of its ring in its busy time whether it sends the frame or not, so the mode
-changes only which copies go out. The gate does not tell the sources of
+(launch, request and commit) is at most 1,514 bytes, no launch offered is
+stale, and a launch offered and not taken is offered again in the next cycle
+with the same fields, as the builder holds it ("Ring transmit path",
+Transmit mux). Only the launch count, its valid bit, the stale mark and the
+S egress time may change while it waits, because the launch queue fills them
+in. A stale launch, which the mux drops without counting it in its busy time,
+is therefore outside the proof. The mux counts every other cyclic launch that
+it takes in its busy time, whether this port sends the copy in the present
+mode or not, so the proof holds in normal, broken and reversed mode. The one
+exception is a launch that the mux drops as late, because its launch time came
+before its count. The harness tells such a drop by the mux's own
+``drop_late`` and leaves it out of the checker's busy time, and the
+checker ``bdc_tx_late_check`` asserts that the drop was due.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Statement
+   * - late drop
+     - A launch taken while ``drop_late`` is high has its launch time at or
+       before the system time of one of the four cycles before the take.
+
+``bdc_tx_gate_words`` runs the same harness with its parameter ``Words``
+set, as a bounded check of depth 20. A launch offered without a count then
+carries the count 0xFFFFFFFF, a launch with a count never does, and a count
+once valid stays while its launch waits. The harness asserts that no word
+with that count reaches the MAC, so no word of a launch that the mux takes
+without a count, one dropped as late included, reaches the MAC within the
+bound. A late drop followed by the start of a frame at the MAC is first
+reached in step 12. The check is bounded because its induction step fails
+from states in which the mux's word queue already holds such a word, and no
+invariant ties that queue to the launches taken. The harness runs only in
+the formal tool, so the concurrent form of this assertion is not run in
+simulation.
+
+The simulation checkers do not use ``drop_late``. The guard band checker
+bound into the top-level testbench and the one in ``bdc_tx_gate_tb`` count
+every launch that the mux takes in their busy time, a late drop included, so
+after a late drop their busy time can lie after that of the mux.
+``bdc_tx_late_check`` runs on the mux of ``bdc_tx_gate_tb``, which offers
+every launch with its count, so no late drop occurs there, and on both muxes
+of ``bdc_ring_tx_tb``, whose first forward step leaves a kept frame without a
+count 1 ms before the new time. It is not bound into the top-level testbench.
+
+The gate does not tell the sources of
 acyclic frames apart, so the property holds alike for DMA, DC engine and
 forwarded frames, which all pass through it. The busy-until pipeline of the
 mux (in its submodule ``bdc_tx_mux_gate``) is tied to the checker's busy time
@@ -230,6 +269,10 @@ upper bounds.
      - smtbmc with Bitwuzla
      - proved by k-induction, depth 4
      - 43 to 62 s
+   * - ``bdc_tx_gate_words``
+     - smtbmc with Bitwuzla
+     - no failure to depth 20
+     - 132 s
 
 After the forwarding in pieces was merged, ``bdc_tx_gate`` (93 s) and
 ``bdc_tag_turn`` (32 s) were run again and pass. ``bdc_tag_tracker`` was not
@@ -285,3 +328,13 @@ run one at a time through the rule of ``make formal``, at a load average of
 about 30. ``bdc_tag_tracker`` found no failure to depth 24 in 706 s (429 s
 of process time), and ``bdc_tag_turn`` passed in 22 s. ``bdc_tx_gate`` and
 ``bdc_tag_pieces`` were not run again.
+
+After the late drop property and the rule that the builder holds a launch
+were added, ``bdc_tx_gate`` was run alone through ``make formal`` and was
+proved by k-induction at depth 8 in 10 s. Run through ``make formal`` with
+``bdc_tx_gate_words`` beside it, ``bdc_tx_gate`` passed in 16 s and
+``bdc_tx_gate_words`` found no failure to depth 20 in 132 s. The tag tracker
+proofs were not run on that tree. Two deliberate test faults were applied to
+copies of the harness, not of the design: without the hold rule, the late
+drop property failed in the base case in step 7, and with a launch that has
+a count allowed to carry 0xFFFFFFFF, ``bdc_tx_gate_words`` failed in step 8.

@@ -1,4 +1,8 @@
-module bdc_tx_gate_formal (
+module bdc_tx_gate_formal #(
+    // mark the count of a launch offered without one, and check that no word
+    // with that mark reaches the MAC
+    parameter bit Words = 1'b0
+) (
     input logic                                              clk,
     input logic                                              rst_n,
     input logic                                              copy,
@@ -124,6 +128,15 @@ module bdc_tx_gate_formal (
       .gate_rsp_open    (gate_rsp_open)
   );
 
+  bdc_tx_late_check u_late (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now_ns      (now_ns),
+      .launch_valid(launch_valid),
+      .launch_ready(launch_ready),
+      .launch_ns   (launch.launch_ns),
+      .drop_late   (u_mux.drop_late)
+  );
 
   // The busy-until pipeline of the mux is tied to the checker's own busy
   // time, so the induction does not start from unreachable states.
@@ -183,8 +196,60 @@ module bdc_tx_gate_formal (
 
   always_ff @(posedge clk) start_q <= 1'b0;
 
+  // The builder holds a launch until it is taken. Only the count, its valid bit,
+  // the stale mark and the S egress time, which its launch queue fills in while
+  // the launch waits, may change.
+  logic        launch_waiting_q;
+  bdc_launch_t launch_q;
+  logic        launch_held;
+
+  always_ff @(posedge clk) begin
+    launch_waiting_q <= rst_n && launch_valid && !launch_ready;
+    launch_q <= launch;
+  end
+
+  assign launch_held = launch_valid && launch.base == launch_q.base &&
+      launch.bytes == launch_q.bytes && launch.tag == launch_q.tag &&
+      launch.gen == launch_q.gen && launch.copies == launch_q.copies &&
+      launch.timed == launch_q.timed && launch.slot == launch_q.slot &&
+      launch.cycle == launch_q.cycle && launch.launch_ns == launch_q.launch_ns &&
+      launch.time_dgs == launch_q.time_dgs && launch.epoch == launch_q.epoch;
+
+  // A launch offered without a count carries NoCount, and one with a count
+  // keeps it until it is taken, so a word at the MAC with NoCount belongs to
+  // a launch started without a count, such as one dropped as late.
+  localparam logic [COUNT_W-1:0] NoCount = '1;
+  logic launch_counted_q;
+  logic words_counted;
+
+  always_ff @(posedge clk) begin
+    launch_counted_q <= rst_n && launch_valid && !launch_ready && launch.count_valid;
+  end
+
+  assign words_counted = !(mac_valid && mac_tx.launch_count == NoCount);
+
+  if (Words) begin : g_words
+    always_comb begin
+      assume (launch.count_valid == (launch.launch_count != NoCount));
+      assume (!(rst_n && launch_waiting_q && launch_counted_q) ||
+              (launch.count_valid && launch.launch_count == launch_q.launch_count));
+    end
+
+`ifdef FORMAL
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        assert (words_counted);
+      end
+    end
+`else
+    assert property (@(posedge clk) disable iff (!rst_n) words_counted)
+    else $error("bdc_tx_gate_formal: word of a launch without a count at the MAC");
+`endif
+  end
+
   always_comb begin
     assume (rst_n == !start_q);
+    assume (!(rst_n && launch_waiting_q) || launch_held);
     assume (launch.bytes <= LEN_W'(MAX_FRAME_BYTES));
     // none is dropped as built before a step
     assume (!launch.stale);

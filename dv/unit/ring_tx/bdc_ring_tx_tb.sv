@@ -327,6 +327,16 @@ module bdc_ring_tx_tb;
         .gate_skip_valid   (1'b0),
         .gate_skip_ready   ()
     );
+
+    bdc_tx_late_check u_late (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .now_ns      (now_ns),
+        .launch_valid(launch_valid[c]),
+        .launch_ready(launch_ready[c]),
+        .launch_ns   (launch[c].launch_ns),
+        .drop_late   (u_mux.drop_late)
+    );
   end
 
   // table and image models

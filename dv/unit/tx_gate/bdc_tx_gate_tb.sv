@@ -145,6 +145,16 @@ module bdc_tx_gate_tb;
       .gate_rsp_open    (gate_rsp_open)
   );
 
+  bdc_tx_late_check u_late (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now_ns      (now_ns),
+      .launch_valid(launch_valid),
+      .launch_ready(launch_ready),
+      .launch_ns   (launch.launch_ns),
+      .drop_late   (u_mux.drop_late)
+  );
+
   // frame memory, MAC and its reports
   int          report_ids [$];
   logic [15:0] open_bytes [$];
