@@ -649,8 +649,11 @@ leaves it 1 ms before the new time, and both muxes must report it late. A
 step of -150,000 ns on a 200 µs cycle leaves it 153 µs ahead of the new time,
 and it must be sent on both ports at its offset in the new time. The third,
 +1,007,589 ns in normal mode, is made while slot 0 of the step cycle waits at
-both muxes, and both must report it late. In all three, no frame of the step
-cycle may be launched, and the two cycles from the first boundary whose build
+both muxes, and both must report it late. Only the muxes are put into normal
+mode for it. The scheduler and the builder stay in broken mode, so that frame
+is handed to both ports, and no frame may be sent on S after the step. In all
+three, every frame of the step cycle must be reported late, by the builder or
+by its mux, and the two cycles from the first boundary whose build
 time lies 1,040 ns or more after the new time must be sent at their
 boundaries plus their offsets in the new time, numbered on from the step
 cycle, on both ports in broken mode and on P in normal mode.

@@ -1640,7 +1640,9 @@ module bdc_ring_tx_tb;
     run_until(kept_boundary + step_phase);
     checking = 1'b0;
     stepping = 1'b1;
-    // in normal mode only the P copy is sent, which the checks above do not expect
+    // In normal mode only the P copy is sent, which the checks above do not
+    // expect. Only the muxes see normal mode here: the scheduler and the builder
+    // stay broken, so every frame is still handed to both ports.
     if (step_cycle_head) red_state = '{mode: MODE_NORMAL, open: '1, default: '0};
     while (!(launch_valid == '1 && launch[0].launch_ns == 64'(head_launch) &&
              launch[1].launch_ns == 64'(head_launch)) &&
@@ -1697,11 +1699,18 @@ module bdc_ring_tx_tb;
       for (int s = 0; s < 4; s++) begin
         key = $sformatf("%0d.%0d.%0d", KeptCycle + 1, s, c);
         outcome = step_outcome.exists(key) ? step_outcome[key] : "never";
-        if (outcome == "launched" || outcome == "never")
-          fail($sformatf("slot %0d of the step cycle %0d reported %s on port %0d", s,
-                         KeptCycle + 1, outcome, c));
+        if (outcome != "late in the builder" && outcome != "late")
+          fail($sformatf("slot %0d of the step cycle %0d reported %s on port %0d, expected late",
+                         s, KeptCycle + 1, outcome, c));
       end
     end
+
+    // nothing on S in normal mode
+    if (step_cycle_head)
+      foreach (step_sent[key])
+        if (key.substr(key.len() - 2, key.len() - 1) == ".1")
+          fail($sformatf("frame of launch %s sent on S after the step in normal mode",
+                         key.substr(0, key.len() - 3)));
 
     // every frame sent after the step on the grid of the new time
     foreach (step_sent_launches[i]) begin
