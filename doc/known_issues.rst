@@ -264,10 +264,11 @@ Targets
        the unit passes only once the fields come from a register or a
        parameter.
    * - Layout of the tag tracker
-     - Not met. ``bdc_tag_tracker`` leaves 2,658 router DRC violations beside
+     - Not met. ``bdc_tag_tracker`` leaves 3,002 router DRC violations beside
        the pin edges of its 88 register file macros, at a core utilization of
-       25 % (``make pnr``, tree of commit 4a79fcd, its second run; 3,419 at
-       40 %), and has no timing after routing. Its readies ``report_ready``
+       25 % (``make pnr``, tree of commit dd3d8d6, its third run; 2,658 on the
+       tree of commit 4a79fcd at 25 %, 3,419 at 40 %), and has no timing after
+       routing. Its readies ``report_ready``
        and ``release_ready`` follow the input ``broken`` and the report
        valids within the cycle, which misses the synthesis estimate by 517 ps
        and setup after global routing by 735.7 ps, so it also needs these
@@ -275,7 +276,7 @@ Targets
    * - Layout of the frame builder
      - Not met. ``bdc_frame_builder`` routes with no violation and meets
        hold, but misses setup by 331.4 ps at ``WC`` and 194.6 ps at ``BC``
-       (``make pnr``, tree of commit c47d323). The misses are on the paths
+       (``make pnr``, trees of commits c47d323 and 9490204). The misses are on the paths
        from the input ``epoch`` through ``bdc_launch_count`` to the output
        ``launch``, where the count of a launch is marked valid and chosen by
        comparing ``epoch`` with its registered copy in the same cycle. The
@@ -779,10 +780,10 @@ Weaknesses
        commit f667909 or an earlier one with the same RTL, the time base
        passes on the tree of commit 3f176be with 14.9 ps of hold to spare at
        ``BC``, the redundancy gate and the transmit mux pass on the trees of
-       commits 0cc9093 and 30763a5, the image memory and the redundancy
+       commits 0cc9093 and 9490204, the image memory and the redundancy
        manager pass on the trees of commits 859b229 and 8610aac, the receive
-       buffer and the scheduler pass on the trees of commits cffa7c2 and
-       19aa2b6, and the return processor, the DC engine, the tag tracker and
+       buffer, the MAC and the scheduler pass on the trees of commits ee91017,
+       c6af54b and 19aa2b6, and the return processor, the DC engine, the tag tracker and
        the frame builder fail (see Targets), so the block's layout is not signed off (see
        "Synthesis", Layout results).
    * - Equivalence
@@ -792,12 +793,14 @@ Weaknesses
        The register unit, the image port, the DMA and the tag allocator
        (routed netlists of commit f667909), the servo (commit d200d24), the
        DC register group (commit 3927872), the time base (commit 3f176be),
-       the sync unit (commit 1d6601a), the MAC, the return pieces and four
-       register groups (commit e27b220), the redundancy gate (commit 0cc9093),
-       the transmit mux (commit 30763a5), the image memory (commit 859b229),
-       the redundancy manager (commit 8610aac), the receive buffer
-       (commit cffa7c2) and the scheduler (commit 19aa2b6) were proved. The other units have no routed netlist
-       that passed ``make pnr``.
+       the sync unit (commit 1d6601a), the return pieces and four register
+       groups (commit e27b220), the redundancy gate (commit 0cc9093), the
+       transmit mux and the frame builder (commit 9490204), the MAC (commit
+       c6af54b), the image memory (commit 859b229), the redundancy manager
+       (commit 8610aac), the receive buffer (commit ee91017) and the
+       scheduler (commit 19aa2b6) were proved. The frame builder's layout
+       misses setup. The return processor and the DC engine were not proved,
+       and the tag tracker has no routed netlist.
    * - Gate level
      - The block netlist of commit abe748b ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``

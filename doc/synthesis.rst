@@ -1010,7 +1010,7 @@ run that reaches its wall budget fails.
      - Result
    * - ``bdc_mac``
      - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk``, ``gmii_rx_clk``,
-       routed netlist of commit e27b220
+       routed netlist of commit c6af54b
    * - ``bdc_timebase``
      - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk`` and the four
        bits of ``gmii_rx_clk``, routed netlist of commit 3f176be
@@ -1041,22 +1041,27 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_rx_buffer``
      - proved equal (exit 0), clock ``clk``, its 72 macros compared at their
-       pins, routed netlist of commit cffa7c2
+       pins, routed netlist of commit ee91017
    * - ``bdc_redundancy_gate``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit 0cc9093
    * - ``bdc_tx_mux``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit 30763a5
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 9490204
    * - ``bdc_sched``
      - proved equal (exit 0), clock ``clk``, its 37 macros compared at their
        pins, routed netlist of commit 19aa2b6
+   * - ``bdc_frame_builder``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 9490204,
+       whose layout misses setup (see Layout results)
 
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
-e27b220, 3927872, d200d24, f667909 and cffa7c2, two (``EQUIV_THREADS=2``)
-for those of commits 1d6601a, 0cc9093, 30763a5, 859b229, 8610aac and
-19aa2b6, and
+e27b220, 3927872, d200d24 and f667909, two (``EQUIV_THREADS=2``)
+for those of commits 1d6601a, 0cc9093, 859b229, 8610aac, 19aa2b6, 9490204,
+c6af54b and ee91017, and
 four (the default) for the time base, whose proof took 19 seconds of wall
 time and 0.9 GB. The sync unit's netlist took 9 seconds and 0.6 GB. The
-netlists of the units that did not pass ``make pnr`` were not proved.
+return processor, the DC engine and the tag tracker were not proved. The
+tag tracker's layout stops in routing and writes no routed netlist, so
+``make equivalence`` fails on it.
 
 Gate level
 ----------
