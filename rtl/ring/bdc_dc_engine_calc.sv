@@ -108,12 +108,24 @@ module bdc_dc_engine_calc #(
 
   // deviation of the measured baseline from its power of two
   logic signed [31:0] baseline_error;
+  logic signed [31:0] baseline_error_q;
 
   assign baseline_error = $signed(baseline_ns - (32'd1 << log2_baseline));
 
+  // The subtract is registered to keep it apart from the multiplier's
+  // negation. Its inputs hold from the rate round to the end of the
+  // computation, so the value is current at every scale multiply.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      baseline_error_q <= '0;
+    end else begin
+      baseline_error_q <= baseline_error;
+    end
+  end
+
   assign mul_start = state_q == CALC_RATE || state_q == CALC_SCALE;
   assign mul_a = state_q == CALC_RATE ? $signed(entry_q[31:0]) : corr_first_q[31:0];
-  assign mul_b = state_q == CALC_RATE ? $signed(entry_q[63:32]) : baseline_error;
+  assign mul_b = state_q == CALC_RATE ? $signed(entry_q[63:32]) : baseline_error_q;
 
   assign access_read = state_q == CALC_READ;
   assign access_index = IndexW'(node_q - 1'b1);
@@ -285,6 +297,10 @@ module bdc_dc_engine_calc #(
   assert property (@(posedge clk) disable iff (!rst_n) start |-> log2_baseline >= 6'd24 &&
                    log2_baseline <= 6'd30 && log2_rounds <= 3'd4)
   else $error("bdc_dc_engine_calc: settings out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == CALC_SCALE |->
+                   baseline_error_q == baseline_error)
+  else $error("bdc_dc_engine_calc: registered baseline error is stale");
 `endif
 
 endmodule
