@@ -232,12 +232,12 @@ Targets
        in the Verilator builds and runs of ``make test`` and reported by the
        ``coverage`` step of ``make ci``, so it needs no second build or run.
    * - 480 MHz
-     - Not shown after layout. On the tree of commit abe748b, ``make synth``
-       gives 821,457 cells, and the estimate of layout meets 2,083 ps with
-       0.6 ps to spare, the latest path running between the transmit muxes
-       of the two ports of ring 1 (see "Synthesis", Results). The slack of
+     - Not shown after layout. On the tree of commit 7294506, ``make synth``
+       gives 847,608 cells, and the estimate of layout meets 2,083 ps with
+       18.5 ps to spare, the latest path running from a register of ring 1
+       to the output ``m_axi_bready`` (see "Synthesis", Results). The slack of
        the netlist before any repair, with ideal clocks and wires by fan-out
-       alone, is −1,676 ps, on the unbuffered write address of a frame
+       alone, is −1,626 ps, on the unbuffered write address of a frame
        builder's column of 16 register file macros. The block is not laid
        out whole, and the paths between units are judged only through the
        half-cycle port budget of each unit's layout, which four units miss

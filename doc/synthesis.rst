@@ -153,7 +153,8 @@ Results
 -------
 
 The block figures below were measured by ``make synth`` on the tree of
-commit abe748b, which has every unit in the block. The unit figures of
+commit 7294506, which has every unit in the block and the RTL of commit
+af114fe. The unit figures of
 ``bdc_mac`` and the wrapper build were measured by ``make synth-units`` on
 the tree of commit f230a46, that of ``bdc_timebase`` on the tree of commit
 8d26810, that of ``bdc_sched`` on the tree of commit 3f176be, those of the
@@ -182,31 +183,30 @@ clock on the netlist as written before buffering.
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_top``
-     - 382,671
-     - 821,457
-     - 199,057
-     - +0.6 ps, met
-     - ``clk`` −1,676, ``gmii_tx_clk`` +3,875, each ``gmii_rx_clk<i>`` +1,920
+     - 383,924
+     - 847,608
+     - 199,811
+     - +18.5 ps, met
+     - ``clk`` −1,626, ``gmii_tx_clk`` +3,840, each ``gmii_rx_clk<i>`` +1,920
 
-The run passes, and the estimate meets the core clock with 0.6 ps to spare.
-The latest path of the estimate runs in ring 1 from ``read_pointer`` of the
-pending queue of the transmit mux of port 0 (``u_tx_mux.u_pending``) to
-``report_id_q[7]`` of the transmit mux of port 1, through 34 cells, and
-arrives 1,994.4 ps after the clock edge against 1,995.0 ps needed. The next
-path ends in ``report_id_q[6]`` of the same mux (+3.8 ps), and the next two
-in the time converter of the DC engine of ring 0 (+11.0 ps) and in the
-gate of the transmit mux of port 0 of ring 0, ``g2_next_low_q``
-(+21.8 ps). No path of the sync unit or of the scheduler's boundary search
-(``u_anchor``) is among them, so their slack in this run is above +21.8 ps.
-The run gives no closer figure for them.
+The run passes, and the estimate meets the core clock with 18.5 ps to spare.
+Its latest path runs from the register ``lost_error[75]`` of ring 1 to the
+output ``m_axi_bready``, and the next from ``sample_ns_q[32]`` of the sync
+unit to ``g2_next_high_q[31]`` of the gate of the transmit mux of port 1 of
+ring 1 (+19.5 ps). The run on the tree of commit c6af54b missed by 3.3 ps,
+on a path in the DC engine of ring 0 from ``log2_baseline_q`` through the
+subtraction of the baseline error and the negation of the multiplier's
+operand into ``u_calc.u_mul.b_q``. Since commit 7294506 the baseline error
+is taken from a register, which the multiply reads at least one cycle after
+its inputs last changed, as an assertion in the calculation unit checks.
 
 The per-clock slack of the netlist before buffering is set by unbuffered nets
 of high fan-out. The worst is the write address of the frame store of the
 frame builder of ring 1, where ``gen_state_q`` drives ``waddr_in[5]`` of
-all 16 ``fakeregfile_128x64`` macros of a column (−1,676 ps). The twenty
+all 16 ``fakeregfile_128x64`` macros of a column (−1,626 ps). The twenty
 worst endpoints of the netlist are all on such nets. Layout buffers them.
 
-The run took 4.9 minutes of wall time with ``JOBS=2`` and peaked at 3.7 GB.
+The run took 8.2 minutes of processor time and peaked at 3.7 GB.
 
 .. list-table:: Units, measured by ``make synth-units``
    :header-rows: 1
