@@ -396,6 +396,14 @@ Weaknesses
        "Interface" sets no upper limit on ``RING_LEAD``: above 131 µs every
        request falls outside the transmit map's reach, so every frame is
        requested without a count and is not launched.
+   * - Guard band checks
+     - The proof of the guard band leaves out of the busy time every launch
+       that the transmit mux drops as late, and proves that such a launch's
+       time had come. That no word of it reaches the MAC is proved to a
+       depth of 20 cycles only (``make formal``). The simulation checkers of
+       the top testbench and of the ``tx_gate`` unit testbench still count
+       every launch the mux takes, late drops included, so after a late drop
+       their busy time can run past the mux's and flag a false failure.
    * - Receive buffer
      - The truncated and missing returns of a receive reset are told from
        those of a break by time alone ("Interface", Receive reset), so for
@@ -607,7 +615,13 @@ Weaknesses
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.
    * - DC engine
-     - The tag allocator takes every output from a register, so an
+     - A measurement that fails while its calculation runs leaves the
+       calculation running, and a new measurement started then rewrites
+       ``log2_baseline_q`` under it. Should that write fall on the edge into
+       the scaling step, the registered baseline error would be one cycle
+       old and the calculation unit's assertion would fire, although the
+       result of that calculation is discarded. This was found by reading
+       and is not tested. The tag allocator takes every output from a register, so an
        allocation takes three cycles longer than before, which is within the
        builder's rule but was not measured against short lead times. A
        requester that drops its valid in the cycle before its grant, as the
