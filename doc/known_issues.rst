@@ -258,8 +258,9 @@ Targets
      - Not met. ``bdc_dc_engine`` routes with no violation, and every path
        between registers meets, but the path from the input ``ring`` to the
        ring and port fields of the error record (``error_record[75]`` and
-       ``[76]``) misses setup by 167.5 ps and hold by 88.3 ps at ``WC``
-       (``make pnr``, tree of commit cb9d57d, its second run). The block ties
+       ``[76]``) misses setup by 162.7 ps and hold by 83.7 ps at ``WC``
+       (``make pnr``, tree of commit af114fe, its third run; 167.5 ps and
+       88.3 ps on the tree of commit cb9d57d). The block ties
        ``ring`` to a constant, so the path exists only in the unit run, and
        the unit passes only once the fields come from a register or a
        parameter.

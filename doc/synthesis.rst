@@ -783,12 +783,12 @@ the floorplan and buffer share of the register groups.
      - +16.7 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_dc_engine`` (cb9d57d)
-     - 7,483 µm² (48 %)
-     - −167.5 (``clk_ports``)
-     - −88.3 (``clk_ports``)
-     - −113.7 (``clk_ports``)
-     - −73.5 (``clk_ports``)
+   * - ``bdc_dc_engine`` (af114fe)
+     - 7,553 µm² (48 %)
+     - −162.7 (``clk_ports``)
+     - −83.7 (``clk_ports``)
+     - −110.7 (``clk_ports``)
+     - −70.8 (``clk_ports``)
      - 0, 0
      - fail
    * - ``bdc_tag_tracker`` (dd3d8d6)
@@ -910,8 +910,12 @@ takes 135 to 209 ps from the tree, so the path is charged 74 ps of the tree's
 spread beside the 50 ps uncertainty and its own 43 ps. ``bdc_top`` ties
 ``ring`` of each ring to a constant, so the path does not exist in the block,
 but the unit passes only once the fields come from a register or from a
-parameter, which is a change of the RTL. These are the DC engine's best
-figures after two runs. The next outputs, ``error_record[64]`` and
+parameter, which is a change of the RTL. A third run, in the table, on the
+tree of commit af114fe with the registered baseline error of the
+calculation unit, routes with no violation and misses on the same
+outputs by 162.7 ps of setup and 83.7 ps of hold at ``WC``, against
+167.5 ps and 88.3 ps on the tree of commit cb9d57d. These are the DC
+engine's best figures. The next outputs, ``error_record[64]`` and
 ``error_record[65]``, keep +2.6 ps of setup at ``WC``.
 
 The tag tracker fails in routing, and its timing fails as well. Its 88
