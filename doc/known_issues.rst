@@ -813,11 +813,12 @@ Weaknesses
        transmit mux and the frame builder (commit 9490204), the MAC (commit
        c6af54b), the image memory (commit 859b229), the redundancy manager
        (commit 8610aac), the receive buffer (commit ee91017) and the
-       scheduler (commit 19aa2b6) were proved. The frame builder's layout
-       misses setup. The return processor and the DC engine were not proved,
-       and the tag tracker has no routed netlist.
+       scheduler (commit 19aa2b6) were proved, and so were the frame builder
+       and the DC engine (commit af114fe), whose layouts miss timing. The
+       return processor was not proved, and the tag tracker has no routed
+       netlist.
    * - Gate level
-     - The block netlist of commit abe748b ran ``top_smoke`` (every control
+     - The block netlist of commit 7294506 ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``
        (frames on both rings at once), and an earlier netlist ran
        ``top_loop`` and ``top_loop1``. The runs have no timing, leave out the

@@ -1056,14 +1056,17 @@ run that reaches its wall budget fails.
    * - ``bdc_frame_builder``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit 9490204,
        whose layout misses setup (see Layout results)
+   * - ``bdc_dc_engine``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit af114fe,
+       whose layout misses setup and hold (see Layout results)
 
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
 e27b220, 3927872, d200d24 and f667909, two (``EQUIV_THREADS=2``)
 for those of commits 1d6601a, 0cc9093, 859b229, 8610aac, 19aa2b6, 9490204,
-c6af54b and ee91017, and
+c6af54b, ee91017 and af114fe, and
 four (the default) for the time base, whose proof took 19 seconds of wall
 time and 0.9 GB. The sync unit's netlist took 9 seconds and 0.6 GB. The
-return processor, the DC engine and the tag tracker were not proved. The
+return processor and the tag tracker were not proved. The
 tag tracker's layout stops in routing and writes no routed netlist, so
 ``make equivalence`` fails on it.
 
@@ -1092,7 +1095,8 @@ A run of the top testbench on the block netlist needs about 3 GB. On the
 netlist of commit 1d6601a the run of ``top_smoke`` peaked at 2.3 GB
 resident and that of ``top_launch`` at 2.9 GB. On the netlist of commit
 abe748b the run of ``top_launch`` took 15.0 minutes of wall time on a
-shared machine. An earlier run of
+shared machine, and on that of commit 7294506 about 25 minutes beside other
+jobs. An earlier run of
 ``top_tx``, whose ring 1 has 256 node models, was stopped by the machine's
 out-of-memory killer after 27 minutes with 1.8 GB resident, while other jobs
 filled the memory, so it has no result.
@@ -1105,12 +1109,12 @@ filled the memory, so it has no result.
      - Result
    * - ``top_smoke`` (seed 1)
      - passes after 4,675 core cycles, every control output known after
-       reset (netlist of commit abe748b)
+       reset (netlist of commit 7294506)
    * - ``top_launch`` (seed 1)
      - passes after 163,530 core cycles with 888 checks: 198 frames on each
        ring go out and return on rings of four node models, six cycles
        complete on each ring, and all 396 frames start within 3.825 ns of
-       their offsets (netlist of commit abe748b)
+       their offsets (netlist of commit 7294506)
    * - ``top_loop`` (seed 1)
      - passes after 56,281 core cycles: frames of ring 0 loop back through a
        one-node ring model, and their data on the wire and the returned input
