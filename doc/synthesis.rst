@@ -1095,7 +1095,7 @@ A run of the top testbench on the block netlist needs about 3 GB. On the
 netlist of commit 1d6601a the run of ``top_smoke`` peaked at 2.3 GB
 resident and that of ``top_launch`` at 2.9 GB. On the netlist of commit
 abe748b the run of ``top_launch`` took 15.0 minutes of wall time on a
-shared machine, and on that of commit 7294506 about 25 minutes beside other
+shared machine, and on that of commit 7294506 15.8 minutes beside other
 jobs. An earlier run of
 ``top_tx``, whose ring 1 has 256 node models, was stopped by the machine's
 out-of-memory killer after 27 minutes with 1.8 GB resident, while other jobs
