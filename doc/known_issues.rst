@@ -218,12 +218,10 @@ Targets
        within 0.55 cycles, no cycle is lost at any of the 32 healings and
        ``RED_BREAKS`` and ``RED_HEALS`` count exactly.
    * - CI time
-     - Not met. ``.ci/run`` on a clean clone of the tree of commit bf496b3,
-       on 8 cores shared with a layout run, ended with 529 passed and 2
-       failed after 66 minutes of wall time, against the aim of half an
-       hour. The two failures were the runs of ``top_break_frame``, whose
-       failure had changed with the break scoreboard, and whose rows were
-       then changed to that failure. The long four-state tests
+     - Not met. ``.ci/run`` on a clean clone of the tree of commit af114fe,
+       on 8 cores shared at first with a gate-level run and a layout, ended
+       with 546 passed and 0 failed after 72 minutes of wall time, against
+       the aim of half an hour. The long four-state tests
        number 26 (the DC measurements, which span the 2^24 ns rate baseline,
        and the break, healing, break-order and pieces sweep tests), all of
        them started first, and on a machine with 2 cores they alone would
@@ -287,8 +285,8 @@ Targets
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
    * - Line and branch coverage
-     - Met: 97.67 % of line points and 97.24 % of branch points against 90 %
-       each, in the ``.ci/run`` of the tree of commit bf496b3 (``make ci``,
+     - Met: 97.69 % of line points and 97.29 % of branch points against 90 %
+       each, in the ``.ci/run`` of the tree of commit af114fe (``make ci``,
        coverage step). The long top-level tests run under the four-state
        simulator only and are outside the measurement.
    * - Cover properties
