@@ -1096,4 +1096,14 @@ package bdc_pkg;
     return step_keep && epoch == step_epoch && before_step(cycle, step_cycle);
   endfunction
 
+  // a frame of the step cycle or of an earlier cycle, built in the epoch just
+  // before the last step that kept frames
+  function automatic logic built_for_step(input logic step_keep,
+                                          input logic [EPOCH_W-1:0] step_epoch,
+                                          input logic [CYCLE_W-1:0] step_cycle,
+                                          input logic [EPOCH_W-1:0] epoch,
+                                          input logic [CYCLE_W-1:0] cycle);
+    return step_keep && epoch == step_epoch && !before_step(step_cycle, cycle);
+  endfunction
+
 endpackage

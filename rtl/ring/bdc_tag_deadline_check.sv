@@ -131,14 +131,12 @@ module bdc_tag_deadline_check #(
   // dropped there. After a forward step the new deadline has passed already,
   // so the frame is handled late, never early.
   logic launch_queue;
-  logic later_cycle;
   logic stepped;
 
   assign launch_queue = queue_q == TAG_QUEUE_W'(TAG_QUEUE_NORMAL) ||
       queue_q == TAG_QUEUE_W'(TAG_QUEUE_BROKEN);
-  assign later_cycle = before_step(step_cycle, word_q.rec.cycle);
-  assign stepped = word_q.rec.kind == KIND_CYCLIC && step_keep && word_q.rec.epoch == step_epoch &&
-      word_q.rec.epoch != epoch && !later_cycle && launch_queue;
+  assign stepped = word_q.rec.kind == KIND_CYCLIC && word_q.rec.epoch != epoch && launch_queue &&
+      built_for_step(step_keep, step_epoch, step_cycle, word_q.rec.epoch, word_q.rec.cycle);
   assign refresh_queue = queue_q;
 
   always_comb begin
