@@ -11,5 +11,6 @@ rtl/ring/bdc_sched_table.sv
 rtl/ring/bdc_sched.sv
 rtl/ring/bdc_launch_count.sv
 rtl/ring/bdc_frame_builder.sv
+rtl/ring/bdc_steady_time.sv
 rtl/ring/bdc_tx_mux_gate.sv
 rtl/ring/bdc_tx_mux.sv

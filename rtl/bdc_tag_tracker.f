@@ -3,6 +3,7 @@ rtl/common/bdc_ram_1r1w_macro.sv
 rtl/common/bdc_ram_1r1w_tiled.sv
 rtl/common/bdc_ram_1r1w.sv
 rtl/common/bdc_fifo.sv
+rtl/ring/bdc_steady_time.sv
 rtl/ring/bdc_tag_time.sv
 rtl/ring/bdc_tag_deadline_queue.sv
 rtl/ring/bdc_tag_cycles.sv
