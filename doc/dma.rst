@@ -203,10 +203,13 @@ which is where the first byte after the SFD is sampled. Each ring converts one c
 cycles after the event, and keeps at most one waiting event of each kind,
 which is enough because a frame gives at most one of each.
 
-The gate-wait timer of a ring counts system nanoseconds from the low byte of
-the time while the head frame is offered, and saturates at 2^32 − 1 ns. It
-restarts for every frame. The frame is rejected in the cycle after the count
-exceeds ``DMA_GATE_TIMEOUT``.
+The gate-wait timer of a ring counts nanoseconds from the low byte of a
+steady time (``bdc_steady_time``) while the head frame is offered, and
+saturates at 2^32 − 1 ns. A step or load of the system time does not move the
+steady time, so the wait is elapsed time whatever the steps during it. The
+tick that shows a step counts 2 ns, which can only lengthen the wait, by less
+than 1 ns a step. The timer restarts for every frame. The frame is rejected in
+the cycle after the count exceeds ``DMA_GATE_TIMEOUT``.
 
 Manager port
 ------------
@@ -363,7 +366,15 @@ ring did, and checks them when ``DMA_HEAD`` passes the descriptor.
        ``MERGED``, ``LENGTH_ERROR`` and the sum of the two hop counts. One
        frame in five has a complete copy, first (the tag retires with it
        alone) or second (it replaces the partial copy).
+   * - ``dma_steps``
+     - 100 descriptors with a 2,500 ns ``DMA_GATE_TIMEOUT`` and a ring whose
+       gate seldom takes a frame, while the system time is stepped every
+       0.6 to 3.7 µs: small steps either way, steps back of 60 to 150 µs,
+       steps forward of 10 to 27 ms, and jumps to a random time below
+       2^40 ns as a load gives. The testbench keeps its own elapsed time, and
+       a frame that is rejected before it has waited ``DMA_GATE_TIMEOUT``, or
+       released more than 100 ns after that, fails the test
 
-They run with ``make test TEST='dma_normal dma_errors dma_halt dma_reset dma_merge'``.
+They run with ``make test TEST='dma_normal dma_errors dma_halt dma_reset dma_merge dma_steps'``.
 The DMA uses ID 0 alone, as "Interface" requires, so out-of-order completion
 across IDs cannot arise at this port and is not tested.

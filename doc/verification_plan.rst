@@ -197,9 +197,10 @@ Unit tests
      - latch rounds, rate estimate, delay formula, offset and delay writes
      - planned
    * - ``dma_normal``, ``dma_errors``, ``dma_halt``, ``dma_reset``,
-       ``dma_merge``
+       ``dma_merge``, ``dma_steps``
      - descriptor ring, eight outstanding reads, completion writeback, error
-       recovery and the merge of two partial copies, against
+       recovery, the merge of two partial copies and the gate wait across
+       steps and loads of the time, against
        ``bdc_axi_memory_model`` ("Acyclic DMA", Verification)
      - exists
 

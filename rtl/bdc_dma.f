@@ -4,6 +4,7 @@ rtl/common/bdc_ram_sp_tiled.sv
 rtl/common/bdc_ram_sp.sv
 rtl/common/bdc_fifo.sv
 rtl/time/bdc_count_to_time.sv
+rtl/ring/bdc_steady_time.sv
 rtl/host/bdc_dma_read.sv
 rtl/host/bdc_dma_write.sv
 rtl/host/bdc_dma_slots.sv

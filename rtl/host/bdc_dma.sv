@@ -13,94 +13,95 @@ module bdc_dma #(
     parameter type report_t = bdc_pkg::bdc_launch_report_t,
     parameter type return_info_t = bdc_pkg::bdc_dc_return_t
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    // the gate wait needs only the low bits of the time
+    input  logic                                clk,
+    input  logic                                rst_n,
+    // the gate wait needs only the low half of the time
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [ bdc_pkg::NS_W-1:0] now_ns,
+    input  logic         [   bdc_pkg::NS_W-1:0] now_ns,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [bdc_pkg::EPOCH_W-1:0] epoch,
     // registers
-    input  ctrl_t                             ctrl,
-    output status_t                           status,
+    input  ctrl_t                               ctrl,
+    output status_t                             status,
     // rings
-    input  ring_ctrl_t                        ring_ctrl    [bdc_pkg::RINGS],
-    input  logic         [bdc_pkg::RINGS-1:0] ring_running,
-    input  logic         [              31:0] ring_gap_ns  [bdc_pkg::RINGS],
+    input  ring_ctrl_t                          ring_ctrl    [bdc_pkg::RINGS],
+    input  logic         [  bdc_pkg::RINGS-1:0] ring_running,
+    input  logic         [                31:0] ring_gap_ns  [bdc_pkg::RINGS],
     // time maps and port latencies, for the time stamps
-    input  map_t                              tx_map,
-    input  map_t                              rx_map       [bdc_pkg::PORTS],
-    input  logic         [              23:0] tx_latency   [bdc_pkg::PORTS],
-    input  logic         [              23:0] rx_latency   [bdc_pkg::PORTS],
+    input  map_t                                tx_map,
+    input  map_t                                rx_map       [bdc_pkg::PORTS],
+    input  logic         [                23:0] tx_latency   [bdc_pkg::PORTS],
+    input  logic         [                23:0] rx_latency   [bdc_pkg::PORTS],
     // launch reports of the muxes, port 2r + c
-    input  logic         [bdc_pkg::PORTS-1:0] launch_valid,
-    input  report_t                           launch       [bdc_pkg::PORTS],
+    input  logic         [  bdc_pkg::PORTS-1:0] launch_valid,
+    input  report_t                             launch       [bdc_pkg::PORTS],
     // frame at the head of each ring's queue, taken at its release
-    output logic         [bdc_pkg::RINGS-1:0] frame_valid,
-    input  logic         [bdc_pkg::RINGS-1:0] frame_ready,
-    output frame_t                            frame        [bdc_pkg::RINGS],
-    input  tag_t                              release_tag  [bdc_pkg::RINGS],
+    output logic         [  bdc_pkg::RINGS-1:0] frame_valid,
+    input  logic         [  bdc_pkg::RINGS-1:0] frame_ready,
+    output frame_t                              frame        [bdc_pkg::RINGS],
+    input  tag_t                                release_tag  [bdc_pkg::RINGS],
     // slot words for the transmit muxes, port 2r + c
-    input  logic         [bdc_pkg::PORTS-1:0] read_valid,
-    output logic         [bdc_pkg::PORTS-1:0] read_ready,
-    input  slot_read_t                        read         [bdc_pkg::PORTS],
-    output logic         [bdc_pkg::PORTS-1:0] data_valid,
-    output word_t                             data         [bdc_pkg::PORTS],
+    input  logic         [  bdc_pkg::PORTS-1:0] read_valid,
+    output logic         [  bdc_pkg::PORTS-1:0] read_ready,
+    input  slot_read_t                          read         [bdc_pkg::PORTS],
+    output logic         [  bdc_pkg::PORTS-1:0] data_valid,
+    output word_t                               data         [bdc_pkg::PORTS],
     // returned copies and retirements of acyclic tags
-    input  logic         [bdc_pkg::RINGS-1:0] return_valid,
-    output logic         [bdc_pkg::RINGS-1:0] return_ready,
-    input  word_t                             return_word  [bdc_pkg::RINGS],
-    input  logic         [bdc_pkg::TAG_W-1:0] return_tag   [bdc_pkg::RINGS],
+    input  logic         [  bdc_pkg::RINGS-1:0] return_valid,
+    output logic         [  bdc_pkg::RINGS-1:0] return_ready,
+    input  word_t                               return_word  [bdc_pkg::RINGS],
+    input  logic         [  bdc_pkg::TAG_W-1:0] return_tag   [bdc_pkg::RINGS],
     // the copy's arrival port and SFD count are the only fields used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  return_info_t                      return_info  [bdc_pkg::RINGS],
+    input  return_info_t                        return_info  [bdc_pkg::RINGS],
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [bdc_pkg::RINGS-1:0] retire_valid,
-    output logic         [bdc_pkg::RINGS-1:0] retire_ready,
-    input  retire_t                           retire       [bdc_pkg::RINGS],
+    input  logic         [  bdc_pkg::RINGS-1:0] retire_valid,
+    output logic         [  bdc_pkg::RINGS-1:0] retire_ready,
+    input  retire_t                             retire       [bdc_pkg::RINGS],
     // error log
-    output logic                              error_valid,
-    output error_t                            error_record,
+    output logic                                error_valid,
+    output error_t                              error_record,
     // AXI4 manager
-    output logic         [               3:0] m_axi_awid,
-    output logic         [              63:0] m_axi_awaddr,
-    output logic         [               7:0] m_axi_awlen,
-    output logic         [               2:0] m_axi_awsize,
-    output logic         [               1:0] m_axi_awburst,
-    output logic                              m_axi_awlock,
-    output logic         [               3:0] m_axi_awcache,
-    output logic         [               2:0] m_axi_awprot,
-    output logic                              m_axi_awvalid,
-    input  logic                              m_axi_awready,
-    output logic         [             127:0] m_axi_wdata,
-    output logic         [              15:0] m_axi_wstrb,
-    output logic                              m_axi_wlast,
-    output logic                              m_axi_wvalid,
-    input  logic                              m_axi_wready,
+    output logic         [                 3:0] m_axi_awid,
+    output logic         [                63:0] m_axi_awaddr,
+    output logic         [                 7:0] m_axi_awlen,
+    output logic         [                 2:0] m_axi_awsize,
+    output logic         [                 1:0] m_axi_awburst,
+    output logic                                m_axi_awlock,
+    output logic         [                 3:0] m_axi_awcache,
+    output logic         [                 2:0] m_axi_awprot,
+    output logic                                m_axi_awvalid,
+    input  logic                                m_axi_awready,
+    output logic         [               127:0] m_axi_wdata,
+    output logic         [                15:0] m_axi_wstrb,
+    output logic                                m_axi_wlast,
+    output logic                                m_axi_wvalid,
+    input  logic                                m_axi_wready,
     // the DMA uses ID 0 alone
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [               3:0] m_axi_bid,
+    input  logic         [                 3:0] m_axi_bid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [               1:0] m_axi_bresp,
-    input  logic                              m_axi_bvalid,
-    output logic                              m_axi_bready,
-    output logic         [               3:0] m_axi_arid,
-    output logic         [              63:0] m_axi_araddr,
-    output logic         [               7:0] m_axi_arlen,
-    output logic         [               2:0] m_axi_arsize,
-    output logic         [               1:0] m_axi_arburst,
-    output logic                              m_axi_arlock,
-    output logic         [               3:0] m_axi_arcache,
-    output logic         [               2:0] m_axi_arprot,
-    output logic                              m_axi_arvalid,
-    input  logic                              m_axi_arready,
+    input  logic         [                 1:0] m_axi_bresp,
+    input  logic                                m_axi_bvalid,
+    output logic                                m_axi_bready,
+    output logic         [                 3:0] m_axi_arid,
+    output logic         [                63:0] m_axi_araddr,
+    output logic         [                 7:0] m_axi_arlen,
+    output logic         [                 2:0] m_axi_arsize,
+    output logic         [                 1:0] m_axi_arburst,
+    output logic                                m_axi_arlock,
+    output logic         [                 3:0] m_axi_arcache,
+    output logic         [                 2:0] m_axi_arprot,
+    output logic                                m_axi_arvalid,
+    input  logic                                m_axi_arready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [               3:0] m_axi_rid,
+    input  logic         [                 3:0] m_axi_rid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [             127:0] m_axi_rdata,
-    input  logic         [               1:0] m_axi_rresp,
-    input  logic                              m_axi_rlast,
-    input  logic                              m_axi_rvalid,
-    output logic                              m_axi_rready
+    input  logic         [               127:0] m_axi_rdata,
+    input  logic         [                 1:0] m_axi_rresp,
+    input  logic                                m_axi_rlast,
+    input  logic                                m_axi_rvalid,
+    output logic                                m_axi_rready
 );
 
   import bdc_pkg::*;
@@ -298,6 +299,27 @@ module bdc_dma #(
   assign frame_read_valid = assign_give;
   assign frame_read_entry = assign_entry;
 
+  // The gate wait is counted in steady time, so a step or load of the
+  // system time during a wait neither lengthens nor shortens it.
+  // only the low byte is taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] steady_ns;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bdc_steady_time u_steady (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .now_ns        (now_ns[31:0]),
+      .epoch         (epoch),
+      .steady_ns     (steady_ns),
+      .shift         (),
+      .shift_valid   (),
+      .now_aligned_ns(),
+      .epoch_aligned ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // gate queue of each ring, in index order
 
   logic [     RINGS-1:0] release_fire;
@@ -311,7 +333,7 @@ module bdc_dma #(
   ) u_gate (
       .clk             (clk),
       .rst_n           (rst_n),
-      .now_low         (now_ns[7:0]),
+      .now_low         (steady_ns[7:0]),
       .gate_timeout_ns (ctrl.gate_timeout_ns),
       .frame_done_valid(frame_done_valid),
       .frame_done_error(frame_done_error),

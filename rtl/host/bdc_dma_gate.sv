@@ -100,7 +100,7 @@ module bdc_dma_gate #(
       end
     end
 
-    // wait at the gate, in ns of system time, saturating
+    // wait at the gate, in ns of steady time, saturating
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         elapsed_q[r] <= '0;

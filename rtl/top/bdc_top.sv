@@ -706,6 +706,7 @@ module bdc_top #(
       .clk          (clk),
       .rst_n        (core_rst_n),
       .now_ns       (system_time.ns),
+      .epoch        (epoch),
       .ctrl         (dma_ctrl),
       .status       (dma_status),
       .ring_ctrl    (ring_ctrl),

@@ -59,6 +59,7 @@ module bdc_dma_tb;
   bit     halt_on_error;
   bit     gap_check;
   bit     reset_midway;
+  bit     step_time;
 
   int     failures;
   longint cycle;
@@ -79,6 +80,11 @@ module bdc_dma_tb;
   logic clk;
   logic rst_n;
   logic [NS_W-1:0] now_ns;
+  logic [EPOCH_W-1:0] epoch;
+  // time that no step moves, which the gate wait is checked against
+  longint unsigned elapsed_ns;
+  longint unsigned step_ns;
+  bit step_request;
   int unsigned tick_phase;
 
   initial begin
@@ -89,7 +95,10 @@ module bdc_dma_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     tick_phase <= (tick_phase == 11) ? 0 : tick_phase + 1;
-    now_ns <= now_ns + ((tick_phase == 11) ? 3 : 2);
+    now_ns <= now_ns + ((tick_phase == 11) ? 3 : 2) + (step_request ? step_ns : 0);
+    epoch <= epoch + EPOCH_W'(step_request);
+    step_request <= 1'b0;
+    elapsed_ns <= elapsed_ns + ((tick_phase == 11) ? 3 : 2);
   end
 
   // device
@@ -187,6 +196,7 @@ module bdc_dma_tb;
       .clk              (clk),
       .rst_n            (rst_n),
       .now_ns           (now_ns),
+      .epoch            (epoch),
       .ctrl             (ctrl),
       .status           (status),
       .ring_ctrl        (ring_ctrl),

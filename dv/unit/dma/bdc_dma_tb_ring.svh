@@ -98,13 +98,13 @@ for (genvar r = 0; r < Rings; r++) begin : g_gate
   always @(posedge clk) begin
     if (present_seen[r] && (!rst_n || !frame_valid[r] || present_index[r] != frame[r].index) &&
         posted.exists(present_index[r]) && !posted[present_index[r]].taken) begin
-      presented_ns[present_index[r]] = now_ns - present_start[r];
+      presented_ns[present_index[r]] = elapsed_ns - present_start[r];
     end
     if (rst_n && frame_valid[r]) begin
       if (!present_seen[r] || present_index[r] != frame[r].index) begin
         present_seen[r] = 1'b1;
         present_index[r] = frame[r].index;
-        present_start[r] = now_ns;
+        present_start[r] = elapsed_ns;
       end
     end else begin
       present_seen[r] = 1'b0;
@@ -137,9 +137,9 @@ for (genvar r = 0; r < Rings; r++) begin : g_gate
         next_tag[r] = (next_tag[r] == 1023) ? 1008 : next_tag[r] + 1;
         next_gen[r] = (next_gen[r] + 1) % 16;
         d.slot = frame[r].slot;
-        if (present_seen[r] && gate_timeout_ns != 0 && now_ns - present_start[r] > gate_timeout_ns + 100)
+        if (present_seen[r] && gate_timeout_ns != 0 && elapsed_ns - present_start[r] > gate_timeout_ns + 100)
           fail($sformatf("index %0d taken after %0d ns at the gate, past the timeout", d.index,
-                         now_ns - present_start[r]));
+                         elapsed_ns - present_start[r]));
       end
     end
   end

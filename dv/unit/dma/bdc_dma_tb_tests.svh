@@ -13,6 +13,7 @@ int unsigned     expected_counts[int];
 int unsigned     last_failed_index;
 bit              any_failed;
 longint          watchdog_cycles;
+int unsigned     time_steps;
 int unsigned     halt_count;
 int unsigned     outcome_counts[int];
 
@@ -207,6 +208,26 @@ initial begin
   end
 end
 
+// steps and loads of the system time: small ones, steps back and forward
+// over a slow cycle, and loads far back or far ahead
+initial begin
+  #1;
+  forever begin
+    repeat (300 + random.below(1500)) @(posedge clk);
+    if (step_time && rst_n) begin
+      @(negedge clk);
+      case (random.below(4))
+        0: step_ns = longint'(random.below(1 << 16)) - (1 << 15);
+        1: step_ns = -longint'(60_000 + random.below(90_000));
+        2: step_ns = longint'(10_000_000 + random.below(1 << 24));
+        default: step_ns = (longint'(random.below(1 << 30)) << 10) - now_ns;
+      endcase
+      step_request = 1'b1;
+      time_steps++;
+    end
+  end
+end
+
 task automatic run_batch(input int count, input bit with_reset);
   int posted_here;
   longint start;
@@ -285,6 +306,11 @@ initial begin
   random = new(seed, 7);
   cycle = 0;
   now_ns = 64'h0000_0012_3456_0000;
+  elapsed_ns = 0;
+  epoch = '0;
+  step_ns = 0;
+  step_request = 1'b0;
+  time_steps = 0;
   tick_phase = 0;
   failures = 0;
   run = 0;
@@ -305,6 +331,7 @@ initial begin
   halt_on_error = 1'b0;
   gap_check = 1'b0;
   reset_midway = 1'b0;
+  step_time = 1'b0;
   gate_timeout_ns = 0;
   watchdog_cycles = 3_000_000;
   next_buffer = BufferBase;
@@ -333,6 +360,13 @@ initial begin
       descriptors = 60;
       reset_midway = 1'b1;
       log2_entries = 4;
+    end
+    "steps": begin
+      descriptors = 100;
+      hold_ring = 0;
+      take_percent = 5;
+      gate_timeout_ns = 2500;
+      step_time = 1'b1;
     end
     "merge": begin
       descriptors = 80;
@@ -425,6 +459,13 @@ initial begin
   $display("bdc_dma_tb: %0d posted, %0d completed, %0d taken, %0d returned, %0d lost, most reads %0d, slot peaks %0d %0d, memory reads %0d writes %0d",
            posted_total, completed_total, frames_taken, frames_returned, frames_lost, most_reads,
            slot_peak[0], slot_peak[1], u_memory.reads, u_memory.writes);
+  if (step_time) begin
+    int unsigned timeouts;
+    timeouts = outcome_counts.exists(42) ? outcome_counts[42] : 0;
+    $display("bdc_dma_tb: %0d time steps, %0d gate timeouts", time_steps, timeouts);
+    if (time_steps < 10) fail("fewer than ten time steps");
+    if (timeouts < 5) fail("fewer than five gate timeouts");
+  end
   if (merge_percent != 0) begin
     $display("bdc_dma_tb: %0d frames returned as two partial copies, %0d of them with a position datagram in both, %0d with a complete copy",
              merged_returns, position_returns, whole_returns);

@@ -1,6 +1,6 @@
 # the acyclic DMA against the AXI memory model, with a reference of each
 # descriptor's completion written from the specification
-TESTS += dma_normal dma_errors dma_halt dma_reset dma_merge
+TESTS += dma_normal dma_errors dma_halt dma_reset dma_merge dma_steps
 
 dma_normal_FILES := dv/unit/dma/bdc_dma_tb.f
 dma_normal_TOP := bdc_dma_tb
@@ -35,3 +35,10 @@ dma_merge_SEEDS := 1 2
 dma_merge_PLUSARGS := +test=merge
 dma_merge_UNIT := dma
 dma_merge_BUILD := dma_normal
+
+dma_steps_FILES := dv/unit/dma/bdc_dma_tb.f
+dma_steps_TOP := bdc_dma_tb
+dma_steps_SEEDS := 1 2 3
+dma_steps_PLUSARGS := +test=steps
+dma_steps_UNIT := dma
+dma_steps_BUILD := dma_normal
