@@ -704,8 +704,10 @@ their launch port or with a hop count below N, and from the other port.
 Port p is ready again no later than 256 ``gmii_rx_clk[p]`` cycles (2.048 µs)
 after ``gmii_rx_rst_n[p]`` rises, once its time map is valid again.
 ``BDC_STATUS.RX_READY`` shows it. A frame whose ``gmii_rx_dv`` rises after the
-port is ready is received normally. A frame that starts earlier, or is in
-progress at the release, is dropped without a count or a log record.
+port is ready is received normally. A frame whose ``gmii_rx_dv`` rises in the
+``gmii_rx_clk`` cycle before the port is ready may be received or dropped. A
+frame that starts earlier, or is in progress at the release, is dropped
+without a count or a log record.
 
 A receive reset of any length, one shorter than a core cycle included, has
 the outcome given above. The same holds for a transmit reset.
@@ -1713,10 +1715,10 @@ retires when its copies are taken from the buffers. The deadlines of a ring
 are kept in four FIFOs in the order of "Architecture", section Deadlines,
 which also gives their sizes. A deadline is kept in time that a step or load
 of the system time does not move, so it falls due its timeout after the
-launch, hand-off or start in elapsed time, whatever the steps in between. A
-deadline is never honoured early, and a
-frame whose deadline finds no room is not launched, or retires lost at once,
-and logs ``ERR_DEADLINES_FULL``.
+launch, hand-off or start in elapsed time, whatever the steps in between,
+apart from the new deadline that a step takes for a frame built before it,
+given below. A deadline is never honoured early, and a frame whose deadline
+finds no room is not launched, or retires lost at once, and logs ``ERR_DEADLINES_FULL``.
 
 Both timeouts must be at most 500 µs, because the returns of later cycles wait
 in the receive buffers until an earlier frame has retired, and the deadline

@@ -324,11 +324,7 @@ Weaknesses
        model accepts a spoiled frame only when it ends on the first edge
        after a transmit reset. An aborted frame counts in
        ``FRAMES_OUT`` and adds nothing to ``BYTES_OUT``, because the port
-       statistics give no byte count for a frame cut short. The receiver
-       samples its enable in step with the data, so a frame whose
-       ``gmii_rx_dv`` rises up to one ``gmii_rx_clk`` cycle before the port is
-       ready can still be received, where "Interface" (Receive reset) drops
-       every frame that starts before then. This was found by reading.
+       statistics give no byte count for a frame cut short.
    * - Scheduler
      - A frame of a cycle before the step cycle that a forward step carries
        the new time past, or too close to, is not launched and flags its
@@ -392,9 +388,6 @@ Weaknesses
        ends it early, and the size of the frame given up then stays in the
        redundancy gate's "fits no gap" mark until the ring is disabled, so
        later caught frames of that size are lost at each break.
-       "Interface" sets no upper limit on ``RING_LEAD``: above 131 µs every
-       request falls outside the transmit map's reach, so every frame is
-       requested without a count and is not launched.
    * - Guard band checks
      - The proof of the guard band leaves out of the busy time every launch
        that the transmit mux drops as late, and proves that such a launch's
