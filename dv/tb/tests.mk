@@ -210,3 +210,9 @@ $(eval $(call top_test,kept_far_forward,1500000))
 $(eval $(call top_test,kept_far_sweep,2500000))
 $(eval $(call top_test,kept_far_broken,2000000))
 $(eval $(call top_test,kept_far_back,1500000))
+
+# a frame whose copy is lost just before a forward step, on steps of 0.5 s
+# and from 2^31 ns plus 0.1 s to 12 s, each case from a reset
+TESTS += top_far_step_lost top_far_step_lost_control
+$(eval $(call top_test,far_step_lost,3500000))
+$(eval $(call top_test,far_step_lost_control,800000))
