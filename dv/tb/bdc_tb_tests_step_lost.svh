@@ -11,8 +11,8 @@ localparam longint LostOffsets[LostSlots] = '{0, 3_000, 5_500};
 localparam int unsigned LostInLength[LostSlots] = '{2, 48, 64};
 localparam int unsigned LostInOffset[LostSlots] = '{0, 64, 128};
 localparam longint LostLoad = 64'd3_400_000_000;
-localparam int unsigned LostStepCycle = 3;
-localparam int unsigned LostProgress = 5;
+localparam longint unsigned LostStepCycle = 3;
+localparam longint unsigned LostProgress = 5;
 localparam real LostWindow = 200_000.0;
 
 // Latitude of the testbench for the retirement of a lost frame after its
@@ -326,7 +326,7 @@ task automatic lost_case(string label, longint amount);
   reg_read(16'(RING_WINDOW + R_INPUT_SWAPS), swaps_before);
   reg_read(16'(RING_WINDOW + R_INPUT_CYCLE), cycle_before);
   guarded_write(16'(RING_WINDOW + 16'h088), 32'h7F, 4'hF, RESP_OKAY);
-  check(cycle_before == number - 1 || cycle_before == number - 2, $sformatf(
+  check(longint'(cycle_before) == number - 1 || longint'(cycle_before) == number - 2, $sformatf(
         "%s: cycle %0d visible before the step cycle %0d", label, cycle_before, number));
 
   launch_sim = sim_of(boundary + LostOffsets[0]);
@@ -409,7 +409,7 @@ task automatic lost_case(string label, longint amount);
   // point within 100 ns of the first deadline may fall on either side.
   retire_low  = deadline_sim;
   retire_high = deadline_sim;
-  for (int unsigned k = 0; k <= LostProgress; k++) begin
+  for (longint unsigned k = 0; k <= LostProgress; k++) begin
     for (int unsigned s = 0; s < LostSlots; s++) begin
       longint place;
       real lead_point;
@@ -442,7 +442,7 @@ task automatic lost_case(string label, longint amount);
            retire_high - deadline_sim + LostLatitude
            ));
   end
-  for (int unsigned k = 0; k <= LostProgress; k++) begin
+  for (longint unsigned k = 0; k <= LostProgress; k++) begin
     for (int unsigned s = 0; s < LostSlots; s++) begin
       int unsigned found;
       real place;
@@ -549,15 +549,16 @@ task automatic lost_case(string label, longint amount);
   check(value == 0, $sformatf("%s: RING_DROPPED reads %0d", label, value));
   reg_read(16'(RING_WINDOW + R_INPUT_SWAPS), value);
   reg_read(16'(RING_WINDOW + R_INPUT_CYCLE), cycle_after);
-  check(value - swaps_before == cycle_after - cycle_before && cycle_after >= number + LostProgress,
-        $sformatf(
-        "%s: %0d swaps for input cycles %0d to %0d, expected up to %0d or later",
-        label,
-        value - swaps_before,
-        cycle_before,
-        cycle_after,
-        number + LostProgress
-        ));
+  check(
+      value - swaps_before == cycle_after - cycle_before && longint'(cycle_after) >= number + LostProgress,
+      $sformatf(
+      "%s: %0d swaps for input cycles %0d to %0d, expected up to %0d or later",
+      label,
+      value - swaps_before,
+      cycle_before,
+      cycle_after,
+      number + LostProgress
+      ));
   reg_read(16'(RING_WINDOW + 16'h088), events);
   check(events == 32'h1 << EVENT_MISSING, $sformatf(
         "%s: RED_EVENTS reads %h, expected %h", label, events, 32'h1 << EVENT_MISSING));
@@ -591,12 +592,12 @@ endtask
 // 2^31 ns.
 task automatic test_far_step_lost();
   longint amounts[6] = '{
-      500_000_000,
-      2_247_483_648,
-      2_505_382_454,
-      3_147_483_648,
-      10_000_000_000,
-      12_000_000_000
+      64'd500_000_000,
+      64'd2_247_483_648,
+      64'd2_505_382_454,
+      64'd3_147_483_648,
+      64'd10_000_000_000,
+      64'd12_000_000_000
   };
   lost_watchers();
   foreach (amounts[a]) lost_case($sformatf("step of %0d ns", amounts[a]), amounts[a]);
