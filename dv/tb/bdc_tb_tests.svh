@@ -1230,6 +1230,7 @@ endtask
 `include "bdc_tb_tests_disable.svh"
 `include "bdc_tb_tests_reset_phase.svh"
 `include "bdc_tb_tests_far_step.svh"
+`include "bdc_tb_tests_step_gate.svh"
 
 `BDC_TB_TEST("regs", test_regs())
 `BDC_TB_TEST("ref_self", test_ref_self())

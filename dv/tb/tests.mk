@@ -210,3 +210,10 @@ $(eval $(call top_test,kept_far_forward,1500000))
 $(eval $(call top_test,kept_far_sweep,2500000))
 $(eval $(call top_test,kept_far_broken,2000000))
 $(eval $(call top_test,kept_far_back,1500000))
+
+# the acyclic gate and the transmit-reset cutoff after steps back and loads,
+# on a ring of three nodes with the time loaded to 3.5 s
+STEP_GATE_TESTS := step_back_gate tx_reset_step_back
+TESTS += $(addprefix top_,$(STEP_GATE_TESTS))
+$(eval $(call top_test,step_back_gate,1500000))
+$(eval $(call top_test,tx_reset_step_back,1500000))
