@@ -282,6 +282,7 @@ function automatic void gate_judge_launches(string label, gate_case_t c, output 
   longint first_boundary;
   longint last_boundary;
   int unsigned seen[longint][int unsigned];
+  int unsigned misnumbered;
   start = longint'(model.rings[0].start_ns);
   fast = longint'(model.rings[0].fast_ns);
   lead = longint'(model.rings[0].lead_ns);
@@ -291,6 +292,7 @@ function automatic void gate_judge_launches(string label, gate_case_t c, output 
   latest = start + ((latest + fast - 1) / fast) * fast;
   first_at = -1.0;
   first_boundary = -1;
+  misnumbered = 0;
   foreach (gate_launches[i]) begin
     gate_launch_t entry;
     entry = gate_launches[i];
@@ -308,11 +310,9 @@ function automatic void gate_judge_launches(string label, gate_case_t c, output 
              earliest,
              earliest - longint'(c.step.from + clock_offset)
              ));
-        first_boundary = entry.boundary;
-      end else begin
-        first_boundary = entry.boundary;
-        first_at = entry.at;
       end
+      first_boundary = entry.boundary;
+      first_at = entry.at;
       check(entry.cycle == c.number + 1, $sformatf(
             "%s: first cycle after the command is %0d, expected %0d", label, entry.cycle, c.number + 1));
     end
@@ -328,15 +328,18 @@ function automatic void gate_judge_launches(string label, gate_case_t c, output 
            ));
       continue;
     end
-    if (entry.cycle != c.number + 1 + longint'((entry.boundary - first_boundary) / fast))
-      fail($sformatf(
-           "%s: slot %0d of boundary %0d carries cycle %0d, expected %0d",
-           label,
-           entry.slot,
-           entry.boundary,
-           entry.cycle,
-           c.number + 1 + longint'((entry.boundary - first_boundary) / fast)
-           ));
+    if (entry.cycle != c.number + 1 + longint'((entry.boundary - first_boundary) / fast)) begin
+      if (misnumbered == 0)
+        fail($sformatf(
+             "%s: slot %0d of boundary %0d carries cycle %0d, expected %0d",
+             label,
+             entry.slot,
+             entry.boundary,
+             entry.cycle,
+             c.number + 1 + longint'((entry.boundary - first_boundary) / fast)
+             ));
+      misnumbered++;
+    end
     if (seen.exists(entry.boundary) && seen[entry.boundary].exists(entry.slot)) seen[entry.boundary][entry.slot]++;
     else seen[entry.boundary][entry.slot] = 1;
   end
@@ -351,6 +354,8 @@ function automatic void gate_judge_launches(string label, gate_case_t c, output 
          ));
     return;
   end
+  if (misnumbered > 1)
+    $display("%s: %0d frames after the command carry a cycle number off the count", label, misnumbered);
   $display("%s: first launch after the command %0.1f ns after it, at boundary %0d", label, first_at - c.step.from,
            first_boundary);
 
@@ -400,12 +405,14 @@ endtask
 // with kind 2
 function automatic void gate_judge_cycles(string label, gate_case_t c, int kinds[longint unsigned][int unsigned]);
   int unsigned count;
+  bit wrong;
   count = 0;
   foreach (grid_visible[0][i]) begin
     grid_visible_t entry;
     entry = grid_visible[0][i];
     if (entry.seen_at < c.step.from) continue;
     count++;
+    wrong = 1'b0;
     for (int unsigned s = 0; s < GateSlots; s++) begin
       int kind;
       logic [31:0] word;
@@ -421,15 +428,20 @@ function automatic void gate_judge_cycles(string label, gate_case_t c, int kinds
           ) && !gate_word_dropped(
               word
           )))
-        fail($sformatf(
-             "%s: cycle %0d slot %0d reads %h, expected %s",
-             label,
-             entry.cycle,
-             s,
-             word,
-             kind == 0 ? "good" : kind == 1 ? "NOT_LAUNCHED" : "good or NOT_LAUNCHED"
-             ));
+        wrong = 1'b1;
     end
+    if (wrong)
+      fail($sformatf(
+           "%s: cycle %0d reads %h %h %h, expected %s",
+           label,
+           entry.cycle,
+           entry.words[0],
+           entry.words[1],
+           entry.words[2],
+           kinds.exists(
+               entry.cycle
+           ) ? "as the transmit reset allows" : "every frame good"
+           ));
   end
   check(count >= 3, $sformatf("%s: %0d cycles became visible after the command", label, count));
 endfunction
@@ -447,11 +459,12 @@ function automatic void gate_judge_dma(string label, bdc_tb_dma_post posts[$], r
     checks++;
     if (!post.launched) begin
       fail($sformatf(
-           "%s: DMA descriptor %0d posted at %0.1f ns was not sent (%0.1f us later)",
+           "%s: DMA descriptor %0d posted at %0.1f ns was not sent (%0.1f us later)%s",
            label,
            post.index,
            post.posted_at,
-           ($realtime - post.posted_at) / 1000.0
+           ($realtime - post.posted_at) / 1000.0,
+           post.completion_responded ? "" : " and has no completion"
            ));
     end else begin
       $display("%s: DMA descriptor %0d sent %0.1f ns after its posting", label, post.index,
@@ -487,7 +500,7 @@ function automatic void gate_judge_dma(string label, bdc_tb_dma_post posts[$], r
     end
     checks++;
     if (!post.completion_responded) begin
-      fail($sformatf("%s: DMA descriptor %0d has no completion", label, post.index));
+      if (post.launched) fail($sformatf("%s: DMA descriptor %0d has no completion", label, post.index));
       continue;
     end
     word = u_memory.peek(post.entry_address + 32);
@@ -528,11 +541,13 @@ endfunction
 // one step or load 10 us into a cycle, between its last launch and the
 // next build time, then six DMA frames from 3 us after it
 task automatic gate_dma_case(string label, bdc_model_random random, bit load, longint amount);
+  int unsigned failures_before;
   gate_case_t c;
   bdc_tb_dma_post posts[$];
   real first_at;
   int kinds[longint unsigned][int unsigned];
   longint boundary;
+  failures_before = log.failure_count;
   boundary = grid_next_boundary(0, 45_000);
   gate_counters(c);
   gate_command(load, boundary + 10_000, amount, c);
@@ -548,6 +563,7 @@ task automatic gate_dma_case(string label, bdc_model_random random, bit load, lo
   gate_judge_cycles(label, c, kinds);
   gate_judge_counters(label, c);
   gate_dma_settle();
+  $display("%s: %0d failures in this case", label, log.failure_count - failures_before);
 endtask
 
 // DMA frames after steps back of 73,860 ns and 150 us, a forward step of
@@ -577,8 +593,8 @@ task automatic test_step_back_gate();
   grid_on[0] = 1'b0;
   gate_dma = 1'b0;
   check(u_memory.errors == 0, $sformatf("%0d protocol errors at the DMA port", u_memory.errors));
-  $display("step_back_gate: %0d copies within %0.2f ns of their offsets, %0d acyclic frames", grid_frames[0],
-           grid_worst[0], dma_launched[0]);
+  $display("step_back_gate: %0d copies within %0.2f ns of their offsets, %0d acyclic frames sent and %0d returned",
+           grid_frames[0], grid_worst[0], dma_launched[0], dma_returned[0]);
   check(grid_frames[0] > 0, "ring 0 launched no frame");
 endtask
 
@@ -633,6 +649,7 @@ endfunction
 // after TX_READY. The cycles after the step launch on the grid of the new
 // time from its first boundary, about a cycle after the step.
 task automatic gate_reset_case(string label, real low_ns, longint amount, real after_ready_ns);
+  int unsigned failures_before;
   gate_case_t c;
   longint boundary;
   real reset_at;
@@ -643,6 +660,7 @@ task automatic gate_reset_case(string label, real low_ns, longint amount, real a
   int kinds[longint unsigned][int unsigned];
   int unsigned low;
   int unsigned high;
+  failures_before = log.failure_count;
   boundary = grid_next_boundary(0, 45_000);
   gate_counters(c);
   wait_system(boundary + GateOffsets[GateSlots-1] + 3_000);
@@ -690,6 +708,7 @@ task automatic gate_reset_case(string label, real low_ns, longint amount, real a
          "%s: first whole cycle of the new grid launched %0.1f ns after the step", label, first_at - c.step.from));
   gate_judge_cycles(label, c, kinds);
   gate_judge_counters(label, c);
+  $display("%s: %0d failures in this case", label, log.failure_count - failures_before);
 endtask
 
 // transmit resets of 0.5 to 2 us, each followed by a step back of 60 to
