@@ -216,3 +216,10 @@ $(eval $(call top_test,kept_far_back,1500000))
 TESTS += top_far_step_lost top_far_step_lost_control
 $(eval $(call top_test,far_step_lost,3500000))
 $(eval $(call top_test,far_step_lost_control,800000))
+
+# the acyclic gate and the transmit-reset cutoff after steps back and loads,
+# on a ring of three nodes with the time loaded to 3.5 s
+STEP_GATE_TESTS := step_back_gate tx_reset_step_back
+TESTS += $(addprefix top_,$(STEP_GATE_TESTS))
+$(eval $(call top_test,step_back_gate,1500000))
+$(eval $(call top_test,tx_reset_step_back,1500000))
