@@ -705,6 +705,7 @@ module bdc_ring #(
         .tx_ready       (&mac_tx_domain_ready),
         .port_enable    (rx_port_enable[c]),
         .now_low_ns     (now_ns[31:0]),
+        .epoch          (epoch),
         .timeout_ns     (ctrl.timeout_normal_ns),
         .reset_quiet    (rx_reset_quiet[c]),
         .mac_valid      (mac_rx_valid[c]),

@@ -9,49 +9,50 @@ module bdc_rx_buffer #(
     localparam int unsigned Words = Cfg.rx_buffer_bytes / bdc_pkg::WORD_BYTES,
     localparam int unsigned AddressWidth = $clog2(Words)
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic      [bdc_pkg::PORT_W-1:0] port,
-    input  logic      [               15:0] ethertype,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic      [ bdc_pkg::PORT_W-1:0] port,
+    input  logic      [                15:0] ethertype,
     // receive domain of the port ready, transmit domain of the ring's ports
     // ready, and the normal timeout
-    input  logic                            port_ready,
-    input  logic                            tx_ready,
+    input  logic                             port_ready,
+    input  logic                             tx_ready,
     // port enabled, read at the start of each frame
-    input  logic                            port_enable,
-    input  logic      [               31:0] now_low_ns,
-    input  logic      [               31:0] timeout_ns,
-    output logic                            reset_quiet,
+    input  logic                             port_enable,
+    input  logic      [                31:0] now_low_ns,
+    input  logic      [bdc_pkg::EPOCH_W-1:0] epoch,
+    input  logic      [                31:0] timeout_ns,
+    output logic                             reset_quiet,
     // MAC receive words
-    input  logic                            mac_valid,
-    output logic                            mac_ready,
-    input  rx_t                             mac_word,
+    input  logic                             mac_valid,
+    output logic                             mac_ready,
+    input  rx_t                              mac_word,
     // queue heads
-    output logic                            main_valid,
-    output desc_t                           main_head,
-    input  logic                            main_pop,
-    output logic                            forward_valid,
-    output desc_t                           forward_head,
-    input  logic                            forward_pop,
+    output logic                             main_valid,
+    output desc_t                            main_head,
+    input  logic                             main_pop,
+    output logic                             forward_valid,
+    output desc_t                            forward_head,
+    input  logic                             forward_pop,
     // word reads
-    input  logic                            read_valid,
-    output logic                            read_ready,
-    input  logic      [   AddressWidth-1:0] read_address,
-    output logic                            read_data_valid,
-    output logic      [bdc_pkg::WORD_W-1:0] read_data,
+    input  logic                             read_valid,
+    output logic                             read_ready,
+    input  logic      [    AddressWidth-1:0] read_address,
+    output logic                             read_data_valid,
+    output logic      [ bdc_pkg::WORD_W-1:0] read_data,
     // tags of copies dropped on a full buffer
-    output logic                            full_valid,
-    input  logic                            full_ready,
-    output wire_tag_t                       full_tag,
+    output logic                             full_valid,
+    input  logic                             full_ready,
+    output wire_tag_t                        full_tag,
     // a frame of the ring released to its queue, pulse
-    output logic                            arrival_valid,
-    output arrival_t                        arrival,
+    output logic                             arrival_valid,
+    output arrival_t                         arrival,
     // pulses
-    output logic                            event_valid,
-    output event_t                          event_record,
-    output logic                            error_valid,
-    output error_t                          error_record,
-    output logic                            foreign_drop
+    output logic                             event_valid,
+    output event_t                           event_record,
+    output logic                             error_valid,
+    output error_t                           error_record,
+    output logic                             foreign_drop
 );
 
   import bdc_pkg::*;
@@ -248,7 +249,7 @@ module bdc_rx_buffer #(
     // the piece field of a forwarded frame, whose bit 7 marks the last piece
     if (frame_forwarded) begin
       publish_in.report.first = frame_piece[PIECE_W-1:0];
-      publish_in.report.more = !frame_piece[7];
+      publish_in.report.more  = !frame_piece[7];
     end
   end
 
@@ -356,13 +357,29 @@ module bdc_rx_buffer #(
 
   // receive and transmit reset windows
 
+  // Both windows are waits in elapsed time, so they are counted in steady
+  // time and a step of the system time inside one neither ends nor holds it.
+  logic [31:0] steady_ns;
+
+  bdc_steady_time u_steady_time (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .now_ns        (now_low_ns),
+      .epoch         (epoch),
+      .steady_ns     (steady_ns),
+      .shift         (),
+      .shift_valid   (),
+      .now_aligned_ns(),
+      .epoch_aligned ()
+  );
+
   // A receive reset leaves the cable intact, so the truncated and missing
   // returns that it causes must not count as a break.
   bdc_rx_reset_window u_reset_window (
       .clk       (clk),
       .rst_n     (rst_n),
       .port_ready(port_ready),
-      .now_low_ns(now_low_ns),
+      .steady_ns (steady_ns),
       .timeout_ns(timeout_ns),
       .quiet     (reset_quiet)
   );
@@ -377,7 +394,7 @@ module bdc_rx_buffer #(
       .clk       (clk),
       .rst_n     (rst_n),
       .port_ready(tx_ready),
-      .now_low_ns(now_low_ns),
+      .steady_ns (steady_ns),
       .timeout_ns(timeout_ns),
       .quiet     (tx_quiet)
   );
@@ -428,9 +445,9 @@ module bdc_rx_buffer #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_valid  <= 1'b0;
+      event_valid <= 1'b0;
       event_record <= '0;
-      error_valid  <= 1'b0;
+      error_valid <= 1'b0;
       error_record <= '0;
       foreign_drop <= 1'b0;
       arrival_valid <= 1'b0;

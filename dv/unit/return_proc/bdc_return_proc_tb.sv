@@ -107,6 +107,7 @@ module bdc_return_proc_tb;
         .tx_ready       (1'b1),
         .port_enable    (1'b1),
         .now_low_ns     (32'(2 * cycle_count)),
+        .epoch          ('0),
         .timeout_ns     ('0),
         .reset_quiet    (),
         .mac_valid      (mac_valid[p]),

@@ -95,9 +95,17 @@ module bdc_rx_buffer_tb;
   logic                             tx_ready;
   logic                             port_enable;
   logic          [            31:0] now_ns;
+  logic          [     EPOCH_W-1:0] epoch;
   logic                             reset_quiet;
 
-  always @(posedge clk) now_ns <= now_ns + 32'd2;
+  // The windows are judged in elapsed time, which a step of now_ns leaves
+  // alone.
+  logic          [            31:0] elapsed_ns;
+
+  always @(posedge clk) begin
+    now_ns <= now_ns + 32'd2;
+    elapsed_ns <= elapsed_ns + 32'd2;
+  end
 
   bdc_rx_buffer #(
       .Cfg(Cfg)
@@ -110,6 +118,7 @@ module bdc_rx_buffer_tb;
       .tx_ready       (tx_ready),
       .port_enable    (port_enable),
       .now_low_ns     (now_ns),
+      .epoch          (epoch),
       .timeout_ns     (TimeoutNs),
       .reset_quiet    (reset_quiet),
       .mac_valid      (mac_valid),
@@ -613,12 +622,13 @@ module bdc_rx_buffer_tb;
       fail($sformatf(
            "%s: receive reset window still open %0d cycles after the port is ready", where, waited
            ));
-    end else if (now_ns - ready_at < TimeoutNs + WindowMarginNs ||
-                 now_ns - ready_at > TimeoutNs + WindowMarginNs + 24) begin
-      fail(
-          $sformatf(
-          "%s: receive reset window closed %0d ns after the port is ready", where, now_ns - ready_at
-          ));
+    end else if (elapsed_ns - ready_at < TimeoutNs + WindowMarginNs ||
+                 elapsed_ns - ready_at > TimeoutNs + WindowMarginNs + 24) begin
+      fail($sformatf(
+           "%s: receive reset window closed %0d ns after the port is ready",
+           where,
+           elapsed_ns - ready_at
+           ));
     end
   endtask
 
@@ -634,7 +644,7 @@ module bdc_rx_buffer_tb;
     send_frame(make_frame(2, 0), 1);
     repeat (20) @(negedge clk);
     port_ready = 1'b1;
-    ready_at   = now_ns;
+    ready_at   = elapsed_ns;
     repeat (4) begin
       send_frame(make_frame(2, 0), 1);
       send_frame(make_frame(0, 0), 1);
@@ -650,9 +660,9 @@ module bdc_rx_buffer_tb;
     drain(100000);
   endtask
 
-  // value of now_ns at the edge that takes the end word of a frame
+  // elapsed time at the edge that takes the end word of a frame
   logic [31:0] end_ns;
-  always @(posedge clk) if (mac_valid && mac_ready && mac_word.word.eof) end_ns <= now_ns;
+  always @(posedge clk) if (mac_valid && mac_ready && mac_word.word.eof) end_ns <= elapsed_ns;
 
   // Drop tx_ready at the falling edge that drives the word lead words before
   // the end word of a failed frame. The window opens two edges after the
@@ -681,14 +691,14 @@ module bdc_rx_buffer_tb;
   endtask
 
   // send a failed frame whose end word is taken at an edge on one side of a
-  // mark, counted in ns of now_ns from start
+  // mark, counted in elapsed ns from start
   task automatic fail_frame_ending(logic [31:0] start, int unsigned at_ns, bit ends_before,
                                    bit expect_event);
     rx_frame     f;
     int unsigned words;
     f = make_frame(2, 0);
     words = f.words();
-    while (now_ns - start + 2 * (words - 1) < at_ns) @(negedge clk);
+    while (elapsed_ns - start + 2 * (words - 1) < at_ns) @(negedge clk);
     event_expected = expect_event;
     send_frame(f, 0);
     if (ends_before ? end_ns - start >= at_ns + 2 : end_ns - start < at_ns) begin
@@ -712,7 +722,7 @@ module bdc_rx_buffer_tb;
     send_frame(make_frame(2, 0), 1);
     repeat (20) @(negedge clk);
     tx_ready = 1'b1;
-    ready_at = now_ns;
+    ready_at = elapsed_ns;
     repeat (4) begin
       send_frame(make_frame(2, 0), 1);
       send_frame(make_frame(0, 0), 1);
@@ -731,7 +741,7 @@ module bdc_rx_buffer_tb;
     event_expected = 1'b0;
     repeat (10) @(negedge clk);
     tx_ready = 1'b1;
-    ready_at = now_ns;
+    ready_at = elapsed_ns;
     fail_frame_ending(ready_at, TimeoutNs + WindowMarginNs - 2, 1'b1, 1'b0);
     fail_frame_ending(ready_at, TimeoutNs + WindowMarginNs + 26, 1'b0, 1'b1);
     repeat (2) begin
@@ -739,6 +749,60 @@ module bdc_rx_buffer_tb;
       repeat (5) @(negedge clk);
     end
     drain(100000);
+  endtask
+
+  // a step or load of the system time at a negative edge, as the time base
+  // makes it: the time jumps and the epoch moves in the same cycle
+  task automatic step_time(logic signed [31:0] step);
+    @(negedge clk);
+    now_ns = now_ns + step;
+    epoch  = epoch + 1'b1;
+  endtask
+
+  // A step back of 76,533 ns or forward of 5 ms, 1 us into each window,
+  // leaves it open for its full length in elapsed time.
+  task automatic windows_across_steps();
+    logic signed [31:0] steps    [2] = '{-32'sd76_533, 32'sd5_000_000};
+    logic        [31:0] ready_at;
+    foreach (steps[i]) begin
+      // receive reset window
+      @(negedge clk);
+      port_ready = 1'b0;
+      event_expected = 1'b0;
+      repeat (20) @(negedge clk);
+      port_ready = 1'b1;
+      ready_at   = elapsed_ns;
+      while (elapsed_ns - ready_at < 1000) @(negedge clk);
+      step_time(steps[i]);
+      repeat (4) begin
+        send_frame(make_frame(2, 0), 1);
+        repeat (5) @(negedge clk);
+      end
+      if (!reset_quiet)
+        fail($sformatf("receive reset window closed by a step of %0d ns", steps[i]));
+      wait_window($sformatf("receive reset with a step of %0d ns", steps[i]), ready_at);
+      event_expected = 1'b1;
+      send_frame(make_frame(2, 0), 1);
+      drain(100000);
+
+      // transmit reset window
+      @(negedge clk);
+      tx_ready = 1'b0;
+      event_expected = 1'b0;
+      repeat (20) @(negedge clk);
+      tx_ready = 1'b1;
+      ready_at = elapsed_ns;
+      while (elapsed_ns - ready_at < 1000) @(negedge clk);
+      step_time(steps[i]);
+      repeat (4) begin
+        send_frame(make_frame(2, 0), 1);
+        repeat (5) @(negedge clk);
+      end
+      fail_frame_ending(ready_at, TimeoutNs + WindowMarginNs - 2, 1'b1, 1'b0);
+      if (reset_quiet) fail("receive reset window opened by a transmit reset");
+      fail_frame_ending(ready_at, TimeoutNs + WindowMarginNs + 26, 1'b0, 1'b1);
+      drain(100000);
+    end
   endtask
 
   // frames received while the port is disabled are dropped, and those after
@@ -792,7 +856,7 @@ module bdc_rx_buffer_tb;
 
     // the rest of the cut frame arrives first and must be ignored
     rst_n = 1'b1;
-    released_at = now_ns;
+    released_at = elapsed_ns;
     read_valid = 1'b1;
     read_address = '0;
     mac_valid = 1'b1;
@@ -845,12 +909,14 @@ module bdc_rx_buffer_tb;
     port_enable = 1'b1;
     frames_disabled = 0;
     now_ns = 32'hFFFF_F000;
+    elapsed_ns = '0;
+    epoch = '0;
     main_enable = 1'b1;
     forward_enable = 1'b1;
     #0.5 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    released_at = now_ns;
+    released_at = elapsed_ns;
     @(negedge clk);
     wait_window("power-up", released_at);
 
@@ -861,6 +927,7 @@ module bdc_rx_buffer_tb;
     fill_buffer();
     receive_reset_window();
     transmit_reset_window();
+    windows_across_steps();
     reset_mid_frame();
     // words at up to four times the line rate, with short bursts
     random_traffic(200, 6, 20);
