@@ -102,16 +102,18 @@ Reset windows
 
 A receive reset leaves the cable intact, so the buffer keeps the returns that
 it spoils from counting as a break. ``reset_quiet`` is set while
-``port_ready`` is low, and stays set until ``timeout_ns`` plus 4,096 ns of
-``now_low_ns`` have passed since ``port_ready`` was last seen low. The window
-opens again at every reset of the core. While it is set, a failed frame logs
+``port_ready`` is low, and stays set until ``timeout_ns`` plus 4,096 ns have
+passed since ``port_ready`` was last seen low. The window is a wait in
+elapsed time, so it is counted in steady time (``bdc_steady_time``, fed from
+``now_low_ns`` and ``epoch``), which a step or load of the system time does
+not move. A step inside the window therefore neither ends nor holds it, and
+each step makes it close less than 1 ns later. The window opens again at
+every reset of the core. While it is set, a failed frame logs
 its error record but raises no event. The ring masks the tracker's missing
 return of a copy expected on the port with the same signal, because a copy
 expected during the reset is lost at a deadline that can lie up to one normal
 timeout after the port is ready again. The margin covers the tracker's delay
-in reporting a head that falls due together with others. A time step in
-either direction during the window makes the elapsed time that it measures
-jump, so the window can close early.
+in reporting a head that falls due together with others.
 
 A transmit reset cuts off the copy on the wire, which then returns truncated
 on an intact ring within one round trip. A second window of the same form
@@ -142,6 +144,7 @@ Port                           Dir    Use
                                       ready
 ``port_enable``                in     the port's ``PORT_ENABLE`` bit
 ``now_low_ns``                 in     low 32 bits of the system time
+``epoch``                      in     step epoch of the time base
 ``timeout_ns``                 in     ``RING_TIMEOUT_NORMAL``
 ``reset_quiet``                out    receive reset window open
 ``mac_valid/ready/word``       in     MAC receive words, ``bdc_mac_rx_t``
@@ -618,7 +621,11 @@ earlier, which must not. Failed frames while the transmitters are not ready,
 and one whose end word is taken just before the timeout plus the margin after
 ``tx_ready`` rises, must log their records without an event and leave
 ``reset_quiet`` clear. One whose end word is taken just after the timeout
-plus the margin plus 24 ns must raise an event.
+plus the margin plus 24 ns must raise an event. Each window is then opened
+twice more, with a step of the time 1 µs after the port or the transmitters
+are ready again, once back by 76,533 ns and once forward by 5 ms. Every
+window must stay open, and close, by the same rules in elapsed time as
+without the step.
 
 Known limits
 ~~~~~~~~~~~~
