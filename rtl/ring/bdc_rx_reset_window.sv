@@ -13,7 +13,6 @@ module bdc_rx_reset_window (
   localparam logic [31:0] MarginNs = 32'd4096;
 
   logic [ 1:0] ready_q;
-  logic [ 3:0] primed_q;
   logic [31:0] now_q;
   logic [31:0] limit_q;
   logic [31:0] mark_q;
@@ -23,7 +22,6 @@ module bdc_rx_reset_window (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q <= '0;
-      primed_q <= '0;
       now_q <= '0;
       limit_q <= '0;
       mark_q <= '0;
@@ -32,15 +30,12 @@ module bdc_rx_reset_window (
     end else begin
       // two stages, so that the time is in its flop before the first mark
       ready_q <= {ready_q[0], port_ready};
-      primed_q <= {primed_q[2:0], 1'b1};
       now_q <= steady_ns;
       limit_q <= timeout_ns + MarginNs;
       elapsed_q <= now_q - mark_q;
 
-      // The mark follows the time until the port is ready again. It also
-      // follows it for the first cycles after a core reset, because the first
-      // advance of the steady time after a reset is not a real one.
-      if (!ready_q[1] || !primed_q[3]) begin
+      // the mark follows the time until the port is ready again
+      if (!ready_q[1]) begin
         mark_q <= now_q;
         elapsed_q <= '0;
         held_q <= 1'b1;

@@ -29,7 +29,8 @@ module bdc_steady_time (
   // Steady time follows the advance of the system time, except that the
   // tick which shows a step or load advances it by 2 ns. It therefore falls
   // behind elapsed time by less than a nanosecond a step, so a time kept in
-  // it is reached late, never early.
+  // it is reached late, never early. The first tick after a reset has no
+  // earlier time to take a difference from, so it advances by 2 ns as well.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q <= '0;
@@ -45,7 +46,7 @@ module bdc_steady_time (
       primed_q <= {primed_q[1:0], 1'b1};
       now_q <= now_ns;
       epoch_q <= epoch;
-      advance_q <= epoch != epoch_q ? 8'd2 : now_ns[7:0] - now_q[7:0];
+      advance_q <= (epoch != epoch_q || !primed_q[0]) ? 8'd2 : now_ns[7:0] - now_q[7:0];
       steady_q <= steady_q + 32'(advance_q);
       now_aligned_q <= now_q;
       epoch_aligned_q <= epoch_q;
