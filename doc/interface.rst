@@ -654,18 +654,20 @@ so no copy is expected from it, and its truncated return is no break event. Acyc
 transmitters are in reset, and their gate-wait time keeps running.
 
 The block tells the return of a cut copy from that of a break by time alone.
-A truncated return is judged at the rising edge of ``clk`` at which the
-receive buffer of its port takes its last word. A truncated return on either
-port of a ring is no break event if that edge lies from 10.5 ns after the
+A truncated return is dated by the rising edge of ``gmii_rx_clk`` of its port
+that samples its last byte on ``gmii_rxd``. A truncated return on either port
+of a ring is no break event if that edge lies from 21.5 ns before the
 assertion of ``gmii_tx_rst_n`` until the ring's ``RING_TIMEOUT_NORMAL`` plus
-4.096 µs plus 87 ns after its release. It is a break event if the edge lies
-within 6 ns after the assertion, or from ``RING_TIMEOUT_NORMAL`` plus
-4.096 µs plus 113 ns after the release. In the two bands between, either
+4.096 µs plus 50.5 ns after its release. It is a break event if the edge lies
+30.5 ns or more before the assertion, or from ``RING_TIMEOUT_NORMAL`` plus
+4.096 µs plus 81 ns after the release. In the two bands between, either
 outcome may occur, depending on the phase of the clocks and on synchronizers
-that resolve late. ``RING_TIMEOUT_NORMAL`` and the 4.096 µs are counted in
-system time. This holds for a reset of any length. A break in that window is
-still detected from link status, from missing returns, and from copies that
-return on their launch port or with a hop count below N.
+that resolve late. ``RING_TIMEOUT_NORMAL`` and the 4.096 µs are counted at the
+rate of the system time, and a step or load of the time inside the window
+neither shortens nor lengthens it. This holds for a reset of any length. A
+break in that window is still detected from link status, from missing
+returns, and from copies that return on their launch port or with a hop count
+below N.
 
 The transmit domain is ready no later than 256 ``gmii_tx_clk`` cycles
 (2.048 µs) after ``gmii_tx_rst_n`` rises, once its time map is valid again.
@@ -697,7 +699,8 @@ Launches continue on the port and the ring keeps its mode.
 The block tells these returns from those of a break by time alone. A
 truncated return on port p, and a missing return of a copy expected on port p,
 are no break event from the assertion of ``gmii_rx_rst_n[p]`` until
-``RING_TIMEOUT_NORMAL`` plus 4.096 µs after port p is ready again. A break in
+``RING_TIMEOUT_NORMAL`` plus 4.096 µs after port p is ready again, and a step
+or load of the time inside the window does not move its end. A break in
 that window is still detected from link status, from copies that return on
 their launch port or with a hop count below N, and from the other port.
 

@@ -404,12 +404,8 @@ Weaknesses
        events. The truncated return of a copy cut by a transmit reset is
        told apart in the same way ("Interface", Transmit reset), so until
        about ``RING_TIMEOUT_NORMAL`` plus 4.2 µs after the release no
-       truncated return on either port is a break event. "Interface" dates
-       such a return by the core edge at which the receive buffer takes its
-       last word, and gives no delay from the receive pins to that edge, so
-       the window cannot be checked at the pins alone, and no top-level test
-       checks its bands. A time step inside either
-       window can close it early. Every time step invalidates the receive
+       truncated return on either port is a break event. No top-level test
+       checks the bands of that window. Every time step invalidates the receive
        time maps, which the receive window takes as the port not being
        ready, so every step also opens the receive window of each port. This
        was found by reading and has not been run. The
