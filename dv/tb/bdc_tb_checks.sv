@@ -23,6 +23,7 @@ bind bdc_tx_mux bdc_tx_gate_check u_guard_band (
     .clk              (clk),
     .rst_n            (rst_n),
     .now_ns           (now_ns),
+    .epoch            (epoch),
     .guard_ns         (guard_ns),
     .launch_accept    (launch_valid && launch_ready),
     .launch_ns        (launch.launch_ns),

@@ -415,6 +415,7 @@ module bdc_ring #(
         .rst_n             (rst_n),
         .copy              (1'(c)),
         .now_ns            (now_ns),
+        .epoch             (epoch),
         .guard_ns          (ctrl.guard_ns),
         .lead_ns           (ctrl.lead_ns),
         .red_state         (red_state),

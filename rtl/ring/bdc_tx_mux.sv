@@ -16,6 +16,7 @@ module bdc_tx_mux #(
     input  logic                                   rst_n,
     input  logic                                   copy,
     input  logic           [    bdc_pkg::NS_W-1:0] now_ns,
+    input  logic           [ bdc_pkg::EPOCH_W-1:0] epoch,
     input  logic           [                 31:0] guard_ns,
     input  logic           [                 31:0] lead_ns,
     // mode and ports of the ring, form of the time datagrams of this copy
@@ -208,64 +209,83 @@ module bdc_tx_mux #(
 
   // frame stream
 
-  logic                                     active_q;
-  bdc_tx_source_e                           source_q;
-  logic           [FrameAddressWidth-1:0]   base_q;
-  logic           [                  2:0]   slot_q;
-  logic           [  FrameWordsWidth-1:0]   words_q;
-  logic           [                  1:0]   tail_bytes_q;
-  logic           [  FrameWordsWidth-1:0]   read_index_q;
-  logic           [  FrameWordsWidth-1:0]   return_index_q;
-  logic           [        OutCountWidth:0] outstanding_q;
-  logic                                     timed_q;
-  logic                                     time_dgs_q;
-  logic           [                  7:0]   piece_q;
-  time_form_t                               form_q;
-  logic           [          COUNT_W-1:0]   launch_count_q;
-  logic           [             NS_W-1:0]   egress_q;
-  logic           [      REPORT_ID_W-1:0]   id_q;
-  logic           [    OutCountWidth-1:0]   out_count;
-  logic                                     out_ready;
-  logic                                     pending_ready;
-  logic                                     updating;
-  logic                                     start_acyclic;
-  logic                                     start_stream;
-  logic                                     skip;
-  logic                                     data_valid;
-  logic           [           WORD_W-1:0]   data;
-  logic                                     last_return;
-  logic                                     read_request;
-  logic                                     read_fire;
-  logic                                     drop_q;
-  logic                                     drop_start;
-  logic                                     out_push;
-  logic                                     stale_launch;
-  mac_tx_t                                  out_word;
-  logic                                     out_valid;
-  pending_t                                 pending_in;
-  logic                                     pending_push;
-  logic                                     pending_valid;
-  pending_t                                 pending_out;
-  logic                                     acyclic_pending_q;
-  acyclic_start_t                           acyclic_q;
-  logic                                     skip_pending_q;
-  bdc_tx_source_e                           skip_source_q;
-  logic           [            TAG_W-1:0]   skip_tag_q;
-  logic           [            GEN_W-1:0]   skip_gen_q;
-  logic                                     push_skip;
-  logic                                     stale;
-  logic                                     drop_stale;
-  logic                                     late_arm;
-  logic           [                  2:0]   late_q;
-  logic                                     drop_late;
-  logic                                     drop_head;
-  logic           [        LEN_W-1:0]       stream_bytes;
-  logic                                     hold_launch;
-  logic                                     arm;
-  logic                                     armed_q;
-  logic                                     commit_fire;
-  logic                                     tx_ready_q;
-  logic                                     copy_q;
+  logic                                   active_q;
+  bdc_tx_source_e                         source_q;
+  logic           [FrameAddressWidth-1:0] base_q;
+  logic           [                  2:0] slot_q;
+  logic           [  FrameWordsWidth-1:0] words_q;
+  logic           [                  1:0] tail_bytes_q;
+  logic           [  FrameWordsWidth-1:0] read_index_q;
+  logic           [  FrameWordsWidth-1:0] return_index_q;
+  logic           [      OutCountWidth:0] outstanding_q;
+  logic                                   timed_q;
+  logic                                   time_dgs_q;
+  logic           [                  7:0] piece_q;
+  time_form_t                             form_q;
+  logic           [          COUNT_W-1:0] launch_count_q;
+  logic           [             NS_W-1:0] egress_q;
+  logic           [      REPORT_ID_W-1:0] id_q;
+  logic           [    OutCountWidth-1:0] out_count;
+  logic                                   out_ready;
+  logic                                   pending_ready;
+  logic                                   updating;
+  logic                                   start_acyclic;
+  logic                                   start_stream;
+  logic                                   skip;
+  logic                                   data_valid;
+  logic           [           WORD_W-1:0] data;
+  logic                                   last_return;
+  logic                                   read_request;
+  logic                                   read_fire;
+  logic                                   drop_q;
+  logic                                   drop_start;
+  logic                                   out_push;
+  logic                                   stale_launch;
+  mac_tx_t                                out_word;
+  logic                                   out_valid;
+  pending_t                               pending_in;
+  logic                                   pending_push;
+  logic                                   pending_valid;
+  pending_t                               pending_out;
+  logic                                   acyclic_pending_q;
+  acyclic_start_t                         acyclic_q;
+  logic                                   skip_pending_q;
+  bdc_tx_source_e                         skip_source_q;
+  logic           [            TAG_W-1:0] skip_tag_q;
+  logic           [            GEN_W-1:0] skip_gen_q;
+  logic                                   push_skip;
+  logic                                   stale;
+  logic                                   drop_stale;
+  logic                                   late_arm;
+  logic           [                  2:0] late_q;
+  logic                                   drop_late;
+  logic                                   drop_head;
+  logic           [            LEN_W-1:0] stream_bytes;
+  logic                                   hold_launch;
+  logic                                   arm;
+  logic                                   armed_q;
+  logic                                   commit_fire;
+  logic                                   tx_ready_q;
+  logic                                   copy_q;
+  logic           [                 31:0] steady_ns;
+  logic           [                 31:0] shift;
+  logic                                   shift_valid;
+
+  // steady time, which steps and loads do not move
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bdc_steady_time u_steady (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .now_ns        (now_ns[31:0]),
+      .epoch         (epoch),
+      .steady_ns     (steady_ns),
+      .shift         (shift),
+      .shift_valid   (shift_valid),
+      .now_aligned_ns(),
+      .epoch_aligned ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // The MAC's domain state and the strap of the copy are taken into flops, so
   // that no input reaches an output within the cycle. The MAC refuses words
@@ -286,10 +306,12 @@ module bdc_tx_mux #(
   // A cyclic start is decided a cycle ahead, so that launch_ready and the
   // commit's ready come from flops. The decision waits while the gate holds
   // an open answer, which costs the launch at most three cycles of its 256 ns.
+  // It also waits for the shift of a new epoch, which only a launch dropped
+  // at its start can meet, because a count of the new time comes later.
   assign commit_fire = gate_commit_valid && gate_commit_ready;
   assign arm = !launch_ready && launch_valid && !stale && due && !count_wait && !active_q &&
       !acyclic_pending_q && pending_ready && !push_skip && !updating && !commit_fire &&
-      !hold_launch;
+      !hold_launch && shift_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -491,54 +513,59 @@ module bdc_tx_mux #(
   // never reaches the MAC. The lead point of such a frame lies before the end
   // of the reset, because the scheduler converts no launch while the transmit
   // map is invalid.
-  logic [NS_W-1:0] reset_seen_ns_q;
-  logic [    31:0] lead_q;
-  logic [    16:0] stale_low_q;
-  logic [    16:0] stale_mid_q;
-  logic [    15:0] stale_low_keep_q;
-  logic [    15:0] stale_mid_seen_q;
-  logic [    31:0] stale_high_seen_q;
-  logic [    31:0] stale_high_q;
-  logic [NS_W-1:0] stale_until_q;
-  logic [     2:0] stale_stage_q;
+  localparam logic [31:0] StaleMarginNs = 32'd8;
+  localparam logic [1:0] LongPassed = 2'b10;
 
-  // The lead comes from the register block across the ring, so it is taken
-  // into a flop, and the sum is built in 16-bit steps over three cycles.
+  logic [31:0] reset_seen_q;
+  logic [31:0] lead_q;
+  logic [31:0] stale_until_q;
+  logic        stale_live_q;
+  logic [ 1:0] stale_left;
+  logic [ 1:0] stale_left_q;
+  logic [31:0] stale_present_q;
+  logic        stale_present_valid_q;
+  logic [ 2:0] stale_stage_q;
+  logic        before_cutoff;
+
+  assign stale_left = 2'((stale_until_q - steady_ns) >> 30);
+
+  // The cutoff is kept in steady time, so a step or load does not move it,
+  // and it is dropped once it lies 2^30 ns behind, long after the last launch
+  // it marks. In the cycles after a step, when no shift is valid, the last
+  // time of the reset is taken as the steady time plus one transmit slot,
+  // which lies after that instant. Each cycle it is brought to the present
+  // epoch, against which the launch at the head is compared.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reset_seen_ns_q   <= '0;
-      lead_q            <= '0;
-      stale_low_q       <= '0;
-      stale_mid_q       <= '0;
-      stale_low_keep_q  <= '0;
-      stale_mid_seen_q  <= '0;
-      stale_high_seen_q <= '0;
-      stale_high_q      <= '0;
-      stale_until_q     <= '0;
-      stale_stage_q     <= '0;
+      reset_seen_q          <= '0;
+      lead_q                <= '0;
+      stale_until_q         <= '0;
+      stale_live_q          <= 1'b0;
+      stale_left_q          <= '0;
+      stale_present_q       <= '0;
+      stale_present_valid_q <= 1'b0;
+      stale_stage_q         <= '0;
     end else begin
       lead_q <= lead_ns;
       stale_stage_q <= {stale_stage_q[1:0], !tx_domain_ready};
       if (!tx_domain_ready) begin
-        reset_seen_ns_q <= now_ns;
+        reset_seen_q <= shift_valid ? now_ns[31:0] + shift : steady_ns + StaleMarginNs;
       end
+      stale_left_q <= stale_left;
       if (stale_stage_q[0]) begin
-        stale_low_q       <= {1'b0, reset_seen_ns_q[15:0]} + {1'b0, lead_q[15:0]};
-        stale_mid_seen_q  <= reset_seen_ns_q[31:16];
-        stale_high_seen_q <= reset_seen_ns_q[NS_W-1:32];
+        stale_until_q <= reset_seen_q + lead_q;
+        stale_live_q  <= 1'b1;
+      end else if (stale_stage_q == '0 && stale_left_q == LongPassed) begin
+        stale_live_q <= 1'b0;
       end
-      if (stale_stage_q[1]) begin
-        stale_mid_q <= {1'b0, stale_mid_seen_q} + {1'b0, lead_q[31:16]} + 17'(stale_low_q[16]);
-        stale_low_keep_q <= stale_low_q[15:0];
-        stale_high_q <= stale_high_seen_q;
-      end
-      if (stale_stage_q[2]) begin
-        stale_until_q <= {stale_high_q + 32'(stale_mid_q[16]), stale_mid_q[15:0], stale_low_keep_q};
-      end
+      stale_present_q <= stale_until_q - shift;
+      stale_present_valid_q <= stale_live_q && shift_valid && stale_stage_q[1:0] == '0;
     end
   end
 
-  assign stale_launch = !start_acyclic && launch.launch_ns < stale_until_q;
+  assign before_cutoff = stale_present_valid_q &&
+      launch.launch_ns[31:0] - stale_present_q >= 32'h8000_0000;
+  assign stale_launch = !start_acyclic && before_cutoff;
 
   // A cyclic frame waits at its decision point for a count converted in the
   // present epoch, which after a step takes until the map is valid again
@@ -549,14 +576,13 @@ module bdc_tx_mux #(
     if (!rst_n) begin
       count_bypass_q <= 1'b0;
     end else begin
-      count_bypass_q <= !tx_ready_q || stale_stage_q != '0 ||
-          launch.launch_ns < stale_until_q;
+      count_bypass_q <= !tx_ready_q || stale_stage_q != '0 || before_cutoff;
     end
   end
 
   assign count_wait = !launch.count_valid && !count_bypass_q;
   assign drop_start = !tx_ready_q || stale_launch || stale_stage_q != '0;
-  assign out_push = data_valid && !drop_q && tx_ready_q;
+  assign out_push   = data_valid && !drop_q && tx_ready_q;
 
   // patches: copy bit, forwarded flag and the two time datagram commands
   always_comb begin
@@ -777,11 +803,14 @@ module bdc_tx_mux #(
       .clk              (clk),
       .rst_n            (rst_n),
       .now_ns           (now_ns),
+      .steady_ns        (steady_ns),
+      .shift            (shift),
+      .shift_valid      (shift_valid),
       .guard_ns         (guard_ns),
       .tx_domain_ready  (tx_ready_q),
       .launch_start     (start_cyclic),
       .launch_armed     (armed_q),
-      .launch_ns        (launch.launch_ns),
+      .launch_ns        (launch.launch_ns[31:0]),
       .launch_bytes     (launch.bytes),
       .commit_held      (acyclic_pending_q),
       .updating         (updating),
@@ -928,8 +957,9 @@ module bdc_tx_mux #(
   assert property (@(posedge clk) disable iff (!rst_n) !(start_acyclic && start_cyclic))
   else $error("bdc_tx_mux: two frames started at once");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   launch_valid |-> !$isunknown({launch.stale, launch.count_valid}))
+  assert property (@(posedge clk) disable iff (!rst_n) launch_valid |-> !$isunknown(
+      {launch.stale, launch.count_valid}
+  ))
   else $error("bdc_tx_mux: unknown stale or count mark");
 
   assert property (@(posedge clk) disable iff (!rst_n) stale |-> launch_valid)

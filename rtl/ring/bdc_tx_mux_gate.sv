@@ -2,13 +2,18 @@ module bdc_tx_mux_gate (
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic [ bdc_pkg::NS_W-1:0] now_ns,
+    // steady time and the shift of the present epoch into it
+    input  logic [              31:0] steady_ns,
+    input  logic [              31:0] shift,
+    input  logic                      shift_valid,
     input  logic [              31:0] guard_ns,
     input  logic                      tx_domain_ready,
     // cyclic launch taken by the mux
     input  logic                      launch_start,
     // a cyclic start decided for this cycle, which no commit may meet
     input  logic                      launch_armed,
-    input  logic [ bdc_pkg::NS_W-1:0] launch_ns,
+    // low half of the launch time
+    input  logic [              31:0] launch_ns,
     input  logic [bdc_pkg::LEN_W-1:0] launch_bytes,
     // a committed frame not yet started holds the next commit
     input  logic                      commit_held,
@@ -47,73 +52,123 @@ module bdc_tx_mux_gate (
 
   // busy-until time
 
-  logic [     NS_W-1:0] busy_q;
+  // The busy-until time is kept in steady time, so a step or load neither
+  // moves it nor is seen by it. It is held only while it lies less than 2^30
+  // ns behind the steady time, and is then dropped as passed, so it never
+  // wraps into the future.
+  localparam logic [1:0] LongPassed = 2'b10;
+
+  logic [         31:0] busy_q;
+  logic                 busy_live_q;
+  logic [          1:0] busy_left;
+  logic [          1:0] busy_left_q;
+  logic                 busy_checked_q;
   logic [          3:0] update_stage_q;
   logic                 update_start;
-  logic [     NS_W-1:0] update_base;
+  logic [         31:0] update_base;
   logic [    LEN_W-1:0] update_bytes;
-  logic [     NS_W-1:0] update_base_q;
+  logic [         31:0] update_base_q;
+  logic [         31:0] update_shift_q;
+  logic                 update_estimate_q;
   logic [WireWidth-1:0] update_wire_q;
-  logic                 busy_high_greater_q;
-  logic                 busy_high_equal_q;
-  logic                 busy_low_not_less_q;
-  logic [     NS_W-1:0] update_from_q;
-  logic [         32:0] update_low_q;
+  logic [         31:0] update_steady_q;
+  logic                 update_behind;
+  logic                 update_behind_q;
+  logic                 update_live_q;
+  logic [         31:0] update_from_q;
+  logic                 shift_before_valid_q;
+  logic [         31:0] shift_before_q;
+  logic                 steady_started_q;
 
   // Every cyclic launch of the ring counts on this port, sent or not, so the
-  // gate never releases a frame into a launch the other mode would use.
+  // gate never releases a frame into a launch the other mode would use. A
+  // commit waits until the steady time runs after reset.
   assign updating = update_stage_q != '0;
-  assign gate_commit_ready = !updating && !commit_held && !launch_armed;
+  assign gate_commit_ready = !updating && !commit_held && !launch_armed && steady_started_q;
   assign update_start = launch_start || (gate_commit_valid && gate_commit_ready);
-  assign update_base = launch_start ? launch_ns : now_ns;
+  assign update_base = launch_start ? launch_ns : now_ns[31:0];
   assign update_bytes = launch_start ? launch_bytes : gate_commit_bytes;
 
-  // max of busy and base, then the wire time added a half at a time
+  // A launch was decided a cycle ahead on a count of that cycle's epoch, so it
+  // takes the shift of that cycle. A commit in the cycles after a step, when
+  // no shift is valid, is based on the steady time plus one transmit slot,
+  // which lies after the present instant.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_before_valid_q <= 1'b0;
+      shift_before_q <= '0;
+      steady_started_q <= 1'b0;
+    end else begin
+      shift_before_valid_q <= shift_valid;
+      shift_before_q <= shift;
+      steady_started_q <= steady_started_q || shift_valid;
+    end
+  end
+
+  assign busy_left = 2'((busy_q - steady_ns) >> 30);
+  assign update_behind = 1'((busy_q - update_steady_q) >> 31);
+
+  // base to steady time, then max of busy and base, then the wire time added
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= '0;
+      busy_live_q <= 1'b0;
+      busy_left_q <= '0;
+      busy_checked_q <= 1'b0;
       update_stage_q <= '0;
       update_base_q <= '0;
+      update_shift_q <= '0;
+      update_estimate_q <= 1'b0;
       update_wire_q <= '0;
-      busy_high_greater_q <= 1'b0;
-      busy_high_equal_q <= 1'b0;
-      busy_low_not_less_q <= 1'b0;
+      update_steady_q <= '0;
+      update_behind_q <= 1'b0;
+      update_live_q <= 1'b0;
       update_from_q <= '0;
-      update_low_q <= '0;
     end else begin
       update_stage_q <= {update_stage_q[2:0], update_start};
       if (update_start) begin
         update_base_q <= update_base;
+        update_shift_q <= launch_start ? shift_before_q : shift;
+        update_estimate_q <= launch_start ? !shift_before_valid_q : !shift_valid;
         update_wire_q <= wire_ns(update_bytes);
       end
       if (update_stage_q[0]) begin
-        busy_high_greater_q <= busy_q[NS_W-1:32] > update_base_q[NS_W-1:32];
-        busy_high_equal_q   <= busy_q[NS_W-1:32] == update_base_q[NS_W-1:32];
-        busy_low_not_less_q <= busy_q[31:0] >= update_base_q[31:0];
+        update_steady_q <= update_estimate_q ? steady_ns + CommitMarginNs :
+            update_base_q + update_shift_q;
       end
       if (update_stage_q[1]) begin
-        update_from_q <= (busy_high_greater_q || (busy_high_equal_q && busy_low_not_less_q)) ?
-            busy_q : update_base_q;
+        update_behind_q <= update_behind;
+        update_live_q   <= busy_live_q;
       end
       if (update_stage_q[2]) begin
-        update_low_q <= {1'b0, update_from_q[31:0]} + 33'(update_wire_q);
+        update_from_q <= (update_live_q && !update_behind_q) ? busy_q : update_steady_q;
       end
+
+      // the distance is taken from the busy time held in the cycle before
+      busy_left_q <= busy_left;
+      busy_checked_q <= !update_stage_q[3];
       if (update_stage_q[3]) begin
-        busy_q <= {update_from_q[NS_W-1:32] + 32'(update_low_q[32]), update_low_q[31:0]};
+        busy_q <= update_from_q + 32'(update_wire_q);
+        busy_live_q <= 1'b1;
+      end else if (busy_checked_q && busy_left_q == LongPassed) begin
+        busy_live_q <= 1'b0;
       end
     end
   end
 
   // acyclic gate
 
-  // The times are taken relative to now, so each stage holds one 32-bit
-  // add. A decision made while the busy time is being updated is refused.
+  // The times are taken relative to now in system time, so each stage holds
+  // one 32-bit add. The busy time goes back to the present epoch with its
+  // shift, and no decision is made without one. A decision made while the
+  // busy time is being updated is refused.
   logic                 g1_valid_q;
   logic [    LEN_W-1:0] g1_bytes_q;
   logic [     NS_W-1:0] g1_now_q;
   logic                 g1_next_valid_q;
   logic [     NS_W-1:0] g1_next_q;
-  logic [     NS_W-1:0] g1_busy_q;
+  logic [         31:0] g1_busy_q;
+  logic                 g1_busy_live_q;
   logic [         31:0] g1_guard_q;
   logic                 g1_updating_q;
 
@@ -125,9 +180,8 @@ module bdc_tx_mux_gate (
   logic [         32:0] g2_next_low_q;
   logic [         31:0] g2_next_high_q;
   logic [         31:0] g2_next_high_borrow_q;
-  logic [         32:0] g2_busy_low_q;
-  logic [         31:0] g2_busy_high_q;
-  logic [         31:0] g2_busy_high_borrow_q;
+  logic [         31:0] g2_busy_low_q;
+  logic                 g2_busy_live_q;
 
   logic                 g3_valid_q;
   logic                 g3_next_valid_q;
@@ -146,21 +200,13 @@ module bdc_tx_mux_gate (
   logic                 open_held_q;
 
   logic [         31:0] next_high;
-  logic [         31:0] busy_high;
 
   assign next_high = g2_next_low_q[32] ? g2_next_high_borrow_q : g2_next_high_q;
-  assign busy_high = g2_busy_low_q[32] ? g2_busy_high_borrow_q : g2_busy_high_q;
 
-  // busy time ahead of now, saturated to 32 bits, a time already passed as zero
+  // busy time ahead of now, a time already passed as zero
   logic [31:0] busy_ahead;
 
-  always_comb begin
-    if (busy_high == '0) begin
-      busy_ahead = g2_busy_low_q[31:0];
-    end else begin
-      busy_ahead = busy_high[31] ? '0 : '1;
-    end
-  end
+  assign busy_ahead = (g2_busy_live_q && !g2_busy_low_q[31]) ? g2_busy_low_q : '0;
 
   // An open answer is a promise that a commit two cycles later is taken on the
   // same busy time. It is therefore given only while no update or commit is
@@ -177,6 +223,7 @@ module bdc_tx_mux_gate (
       g1_next_valid_q <= 1'b0;
       g1_next_q <= '0;
       g1_busy_q <= '0;
+      g1_busy_live_q <= 1'b0;
       g1_guard_q <= '0;
       g1_updating_q <= 1'b0;
       g2_valid_q <= 1'b0;
@@ -188,8 +235,7 @@ module bdc_tx_mux_gate (
       g2_next_high_q <= '0;
       g2_next_high_borrow_q <= '0;
       g2_busy_low_q <= '0;
-      g2_busy_high_q <= '0;
-      g2_busy_high_borrow_q <= '0;
+      g2_busy_live_q <= 1'b0;
       g3_valid_q <= 1'b0;
       g3_next_valid_q <= 1'b0;
       g3_updating_q <= 1'b0;
@@ -213,9 +259,10 @@ module bdc_tx_mux_gate (
       g1_bytes_q <= gate_req_bytes;
       g1_now_q <= now_ns;
       // acyclic frames wait at a gate held shut while the transmitter is in reset
-      g1_next_valid_q <= next_launch_valid && tx_domain_ready;
+      g1_next_valid_q <= next_launch_valid && tx_domain_ready && shift_valid;
       g1_next_q <= next_launch_ns;
-      g1_busy_q <= busy_q;
+      g1_busy_q <= busy_q - shift;
+      g1_busy_live_q <= busy_live_q;
       g1_guard_q <= guard_ns;
       g1_updating_q <= updating || update_start;
 
@@ -228,9 +275,8 @@ module bdc_tx_mux_gate (
       g2_next_low_q <= {1'b0, g1_next_q[31:0]} - {1'b0, g1_now_q[31:0]};
       g2_next_high_q <= g1_next_q[NS_W-1:32] - g1_now_q[NS_W-1:32];
       g2_next_high_borrow_q <= g1_next_q[NS_W-1:32] + ~g1_now_q[NS_W-1:32];
-      g2_busy_low_q <= {1'b0, g1_busy_q[31:0]} - {1'b0, g1_now_q[31:0]};
-      g2_busy_high_q <= g1_busy_q[NS_W-1:32] - g1_now_q[NS_W-1:32];
-      g2_busy_high_borrow_q <= g1_busy_q[NS_W-1:32] + ~g1_now_q[NS_W-1:32];
+      g2_busy_low_q <= g1_busy_q - g1_now_q[31:0];
+      g2_busy_live_q <= g1_busy_live_q;
 
       // saturate to 32 bits, a time already passed counts as zero
       g3_valid_q <= g2_valid_q;
@@ -279,6 +325,15 @@ module bdc_tx_mux_gate (
 
   assert property (@(posedge clk) disable iff (!rst_n) launch_start |-> launch_armed)
   else $error("bdc_tx_mux_gate: cyclic start not decided a cycle ahead");
+
+  // a launch starts on a count of the present epoch, long after a step
+  assert property (@(posedge clk) disable iff (!rst_n) launch_start |-> shift_before_valid_q)
+  else $error("bdc_tx_mux_gate: cyclic start without the shift of its epoch");
+
+  // a held busy time lies within a frame and a launch lead of the time
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   busy_live_q && busy_checked_q |-> busy_left_q != 2'b01)
+  else $error("bdc_tx_mux_gate: busy time too far ahead");
 `endif
 
 endmodule

@@ -183,6 +183,7 @@ module bdc_acyclic_tb;
         .rst_n                  (rst_n),
         .copy                   (1'(c)),
         .now_ns                 (now_ns),
+        .epoch                  ('0),
         .guard_ns               (32'd200),
         .lead_ns                (32'd10000),
         .red_state              (red_state),

@@ -274,6 +274,7 @@ module bdc_ring_tx_tb;
         .rst_n             (rst_n),
         .copy              (c == 1),
         .now_ns            (now_ns),
+        .epoch             (epoch),
         .guard_ns          (ctrl.guard_ns),
         .lead_ns           (ctrl.lead_ns),
         .red_state         (red_state),
