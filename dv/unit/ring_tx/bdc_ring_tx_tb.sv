@@ -147,8 +147,8 @@ module bdc_ring_tx_tb;
   logic               [            LEN_W-1:0] gate_req_bytes       [COPIES];
   logic               [           COPIES-1:0] gate_rsp_valid;
   logic               [           COPIES-1:0] gate_rsp_open;
-  logic               [    COPIES-1:0] room_valid;
-  logic               [          31:0] room_ns          [COPIES];
+  logic               [           COPIES-1:0] room_valid;
+  logic               [                 31:0] room_ns              [COPIES];
   logic               [           COPIES-1:0] gate_commit_valid;
   logic               [           COPIES-1:0] gate_commit_ready;
   logic               [            LEN_W-1:0] gate_commit_bytes    [COPIES];
@@ -270,63 +270,63 @@ module bdc_ring_tx_tb;
     bdc_tx_mux #(
         .Cfg(Cfg)
     ) u_mux (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .copy              (c == 1),
-        .now_ns            (now_ns),
-        .epoch             (epoch),
-        .guard_ns          (ctrl.guard_ns),
-        .lead_ns           (ctrl.lead_ns),
-        .red_state         (red_state),
-        .time_form         ('1),
-        .slot_read_valid   (),
-        .slot_read_ready   (1'b0),
-        .slot_read_slot    (),
-        .slot_read_word    (),
-        .slot_data_valid   (1'b0),
-        .slot_data         ('0),
-        .dc_read_valid     (),
-        .dc_read_ready     (1'b0),
-        .dc_read_word      (),
-        .dc_data_valid     (1'b0),
-        .dc_data           ('0),
-        .forward_valid     (1'b0),
-        .forward_ready     (),
-        .forward_word      ('0),
-        .launch_valid      (launch_valid[c]),
-        .launch_ready      (launch_ready[c]),
-        .launch            (launch[c]),
-        .frame_read_valid  (frame_read_valid[c]),
-        .frame_read_ready  (frame_read_ready[c]),
-        .frame_read_address(frame_read_address[c]),
-        .frame_data_valid  (frame_data_valid[c]),
-        .frame_data        (frame_data),
-        .frame_release     (frame_release[c]),
-        .tx_domain_ready   (tx_domain_ready[c]),
-        .mac_valid         (mac_valid[c]),
-        .mac_ready         (mac_ready[c]),
-        .mac_tx            (mac_tx[c]),
-        .mac_report_valid  (mac_report_valid[c]),
-        .mac_report_ready  (mac_report_ready[c]),
-        .mac_report        (mac_report[c]),
-        .report_valid      (mux_report_valid[c]),
-        .report_ready      (mux_report_ready[c]),
-        .report            (mux_report[c]),
-        .next_launch_valid (next_launch_valid[c]),
-        .next_launch_ns    (next_launch_ns[c]),
-        .gate_req_valid    (gate_req_valid[c]),
-        .gate_req_bytes    (gate_req_bytes[c]),
-        .gate_rsp_valid    (gate_rsp_valid[c]),
-        .gate_rsp_open     (gate_rsp_open[c]),
-        .room_valid        (room_valid[c]),
-        .room_ns           (room_ns[c]),
-        .gate_commit_valid (gate_commit_valid[c]),
-        .gate_commit_ready (gate_commit_ready[c]),
-        .gate_commit_bytes (gate_commit_bytes[c]),
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .copy                   (c == 1),
+        .now_ns                 (now_ns),
+        .epoch                  (epoch),
+        .guard_ns               (ctrl.guard_ns),
+        .lead_ns                (ctrl.lead_ns),
+        .red_state              (red_state),
+        .time_form              ('1),
+        .slot_read_valid        (),
+        .slot_read_ready        (1'b0),
+        .slot_read_slot         (),
+        .slot_read_word         (),
+        .slot_data_valid        (1'b0),
+        .slot_data              ('0),
+        .dc_read_valid          (),
+        .dc_read_ready          (1'b0),
+        .dc_read_word           (),
+        .dc_data_valid          (1'b0),
+        .dc_data                ('0),
+        .forward_valid          (1'b0),
+        .forward_ready          (),
+        .forward_word           ('0),
+        .launch_valid           (launch_valid[c]),
+        .launch_ready           (launch_ready[c]),
+        .launch                 (launch[c]),
+        .frame_read_valid       (frame_read_valid[c]),
+        .frame_read_ready       (frame_read_ready[c]),
+        .frame_read_address     (frame_read_address[c]),
+        .frame_data_valid       (frame_data_valid[c]),
+        .frame_data             (frame_data),
+        .frame_release          (frame_release[c]),
+        .tx_domain_ready        (tx_domain_ready[c]),
+        .mac_valid              (mac_valid[c]),
+        .mac_ready              (mac_ready[c]),
+        .mac_tx                 (mac_tx[c]),
+        .mac_report_valid       (mac_report_valid[c]),
+        .mac_report_ready       (mac_report_ready[c]),
+        .mac_report             (mac_report[c]),
+        .report_valid           (mux_report_valid[c]),
+        .report_ready           (mux_report_ready[c]),
+        .report                 (mux_report[c]),
+        .next_launch_valid      (next_launch_valid[c]),
+        .next_launch_ns         (next_launch_ns[c]),
+        .gate_req_valid         (gate_req_valid[c]),
+        .gate_req_bytes         (gate_req_bytes[c]),
+        .gate_rsp_valid         (gate_rsp_valid[c]),
+        .gate_rsp_open          (gate_rsp_open[c]),
+        .room_valid             (room_valid[c]),
+        .room_ns                (room_ns[c]),
+        .gate_commit_valid      (gate_commit_valid[c]),
+        .gate_commit_ready      (gate_commit_ready[c]),
+        .gate_commit_bytes      (gate_commit_bytes[c]),
         .gate_commit_start_valid(1'b0),
-        .gate_commit_start('0),
-        .gate_skip_valid   (1'b0),
-        .gate_skip_ready   ()
+        .gate_commit_start      ('0),
+        .gate_skip_valid        (1'b0),
+        .gate_skip_ready        ()
     );
 
     bdc_tx_late_check u_late (
@@ -479,8 +479,8 @@ module bdc_ring_tx_tb;
   endtask
 
   // commit the shadow and wait until the swap and copy end
-  int order_error_slots[$];
-  int commits_rejected;
+  int   order_error_slots [$];
+  int   commits_rejected;
   // a commit of a stopped ring swaps the banks at once, and a reset
   // starts from bank 0
   logic active_bank_model;
@@ -491,8 +491,12 @@ module bdc_ring_tx_tb;
     for (int i = 0; i < 20000 && table_busy; i++) @(posedge clk);
     if (table_busy) fail("table still busy after its commit");
     if (table_rejected != (expected_reason != 0) || table_reason != 4'(expected_reason))
-      fail($sformatf("commit ended with rejected %0b reason %0d, expected reason %0d",
-                     table_rejected, table_reason, expected_reason));
+      fail($sformatf(
+           "commit ended with rejected %0b reason %0d, expected reason %0d",
+           table_rejected,
+           table_reason,
+           expected_reason
+           ));
     if (table_rejected) commits_rejected++;
     else active_bank_model = !active_bank_model;
     if (table_bank != active_bank_model) fail("active bank not swapped by the commit");
@@ -722,7 +726,7 @@ module bdc_ring_tx_tb;
   // set from a disable until the scheduler has drained the run, for an
   // enable that comes before the drain has ended
   bit           old_run;
-  longint       taken_launches[$];
+  longint       taken_launches             [$];
 
   always @(posedge clk) begin
     if (!rst_n || !checking) begin
@@ -733,12 +737,13 @@ module bdc_ring_tx_tb;
       if (!disabled_q[1] && !old_run) withdraw_started = 1'b0;
       if ((disabled_q[1] || old_run) && build_req_valid && !build_req.no_count && withdraw_started)
         fail("build request with a count after a withdrawn one");
-      if (build_req_valid && build_req_ready) taken_launches.push_back(longint'(build_req.launch_ns));
+      if (build_req_valid && build_req_ready)
+        taken_launches.push_back(longint'(build_req.launch_ns));
       if (build_req_valid && !build_req_valid_q) begin
         expected_request_t e;
-        longint lead_point;
-        longint slack;
-        bit     withdrawn;
+        longint            lead_point;
+        longint            slack;
+        bit                withdrawn;
         withdrawn = 1'b0;
         if (expected_requests.size() == 0) begin
           fail("build request past the end of the expected schedule");
@@ -761,14 +766,20 @@ module bdc_ring_tx_tb;
             withdrawn = 1'b1;
             withdraw_started = 1'b1;
             if (e.cycle != last_swap || e.slot == 0)
-              fail($sformatf("slot %0d of cycle %0d withdrawn, cycle %0d in progress", e.slot,
-                             e.cycle, last_swap));
+              fail($sformatf(
+                   "slot %0d of cycle %0d withdrawn, cycle %0d in progress",
+                   e.slot,
+                   e.cycle,
+                   last_swap
+                   ));
             withdrawn_keys[$sformatf("%0d.%0d", e.cycle, e.slot)] = 1;
             withdrawn_requests++;
           end else if (build_req.no_count) begin
             if (lead_point < map_invalid_start_ns - 100 || lead_point > map_invalid_end_ns + 100)
-              fail($sformatf("request with its lead point %0d ns outside the invalid map has no count",
-                             lead_point));
+              fail($sformatf(
+                   "request with its lead point %0d ns outside the invalid map has no count",
+                   lead_point
+                   ));
             unmapped_keys[$sformatf("%0d.%0d", e.cycle, e.slot)] = 1;
             unmapped_requests++;
           end else if (lead_point >= map_invalid_start_ns + 100 &&
@@ -809,10 +820,17 @@ module bdc_ring_tx_tb;
         if (disabled_q[1] || old_run) begin
           if (cycle_requests_seen.exists(k) && cycle_requests_seen[k] > expected_cycle_requests[k])
             fail($sformatf("cycle %0d closed after more requests than it has", k));
-          if (!cycle_requests_seen.exists(k) || cycle_requests_seen[k] != expected_cycle_requests[k])
-            fail($sformatf("cycle %0d closed at a disable with %0d of its %0d frames requested", k,
-                           cycle_requests_seen.exists(k) ? cycle_requests_seen[k] : 0,
-                           expected_cycle_requests[k]));
+          if (!cycle_requests_seen.exists(
+                  k
+              ) || cycle_requests_seen[k] != expected_cycle_requests[k])
+            fail($sformatf(
+                 "cycle %0d closed at a disable with %0d of its %0d frames requested",
+                 k,
+                 cycle_requests_seen.exists(
+                     k
+                 ) ? cycle_requests_seen[k] : 0,
+                 expected_cycle_requests[k]
+                 ));
           if (k == last_swap && !cycle_closed.slow_boundary)
             fail("cycle in progress closed at a disable without the slow flag");
           if (k == last_swap) closed_at_disable++;
@@ -945,7 +963,8 @@ module bdc_ring_tx_tb;
           tag_records[t].reported = '0;
           tag_records[t].count = expected_count(tag_req.launch_ns);
           tag_records[t].bank = tag_req.bank;
-          tag_records[t].no_count = unmapped_keys.exists($sformatf("%0d.%0d", tag_req.cycle, tag_req.slot));
+          tag_records[t].no_count =
+              unmapped_keys.exists($sformatf("%0d.%0d", tag_req.cycle, tag_req.slot));
           // a withdrawn key is taken once, as cycle numbers start again in the next run
           if (withdrawn_keys.exists($sformatf("%0d.%0d", tag_req.cycle, tag_req.slot))) begin
             tag_records[t].no_count = 1'b1;
@@ -991,7 +1010,7 @@ module bdc_ring_tx_tb;
   // Frames around a time step: each copy's outcome by cycle and slot, and
   // each copy sent after the step by launch time.
   localparam longint KeptCycle = 1;
-  longint kept_offsets[4];
+  longint kept_offsets      [4];
   bit     stepping;
   bit     step_done;
   longint step_first_ns;
@@ -1068,11 +1087,15 @@ module bdc_ring_tx_tb;
               if (longint'(now_ns) - deadline > block_drop_latency_max)
                 block_drop_latency_max = longint'(now_ns) - deadline;
               if (longint'(now_ns) - deadline > 2000)
-                fail($sformatf("frame held for a blocked port dropped %0d ns after its deadline",
-                               longint'(now_ns) - deadline));
+                fail($sformatf(
+                     "frame held for a blocked port dropped %0d ns after its deadline",
+                     longint'(now_ns) - deadline
+                     ));
             end else if (deadline > block_end_ns + 4000) begin
-              fail($sformatf("frame with its deadline %0d ns after the block reported late",
-                             deadline - block_end_ns));
+              fail($sformatf(
+                   "frame with its deadline %0d ns after the block reported late",
+                   deadline - block_end_ns
+                   ));
             end
           end
           late_reports++;
@@ -1102,7 +1125,9 @@ module bdc_ring_tx_tb;
           aborted_reports++;
           take_report(mux_report[c], 1'b0);
         end else if (mux_report_valid[c] && mux_report_ready[c] && checking &&
-                     mux_report[c].late && in_block(int'(mux_report[c].tag))) begin
+                     mux_report[c].late && in_block(
+                int'(mux_report[c].tag)
+            )) begin
           // sent after its launch count because the port was blocked
           take_report(mux_report[c], 1'b0);
         end else if (mux_report_valid[c] && mux_report_ready[c] && checking) begin
@@ -1225,6 +1250,106 @@ module bdc_ring_tx_tb;
     while (bytes.size() < MIN_FRAME_BYTES) bytes.push_back(8'h00);
   endfunction
 
+  // The transmitters are reset for 1 us, 3 us after the last launch of a
+  // cycle, and the time steps by step_ns 2 us after they are ready again.
+  // Every frame of the first two cycles of the new grid launches on both
+  // ports at its boundary plus its offset in the new time. The reset and
+  // its release are instants, so the step moves them in system time.
+  task automatic reset_step(longint step_ns);
+    longint reset_boundary;
+    longint first_index;
+    longint first_build;
+    int     new_sent;
+
+    kept_offsets = '{0, 3_000, 5_500, 8_000};
+    fast_ns = 31_250;
+    slow_multiple = 1;
+    lead_ns = 10_000;
+    ctrl.fast_cycle_ns = 32'(fast_ns);
+    ctrl.slow_multiple = 16'(slow_multiple);
+    ctrl.lead_ns = 32'(lead_ns);
+    tables_written = 1'b0;
+    repeat (4) @(posedge clk);
+    for (int s = 0; s < Cfg.slots; s++) begin
+      slot_model[s].valid = s < 4;
+      slot_model[s].cycle_class = CLASS_FAST;
+      if (s < 4) slot_model[s].offset_ns = 32'(kept_offsets[s]);
+      if (s > 0 && s < 4) slot_model[s].desc_count = 1;
+      table_write(TABLE_SLOT, s, slot_model[s], '0);
+    end
+    commit_tables(0);
+    tables_written = 1'b1;
+    step_outcome.delete();
+    step_sent.delete();
+    step_sent_cycle.delete();
+    step_sent_launches.delete();
+    step_done = 1'b0;
+    step_first_ns = 64'h3fff_ffff_ffff_ffff;
+    launch_copies = 2'b11;
+    broken = 1'b1;
+    start_ring(40);
+    reset_boundary = start_ns + 2 * fast_ns;
+
+    run_until(reset_boundary + kept_offsets[3] + 3_000);
+    tx_reset_start_ns = longint'(now_ns);
+    tx_reset_end_ns = 64'h3fff_ffff_ffff_ffff;
+    tx_reset_seen = 1'b1;
+    tx_reset <= 1'b1;
+    run_until(tx_reset_start_ns + 1_000);
+    tx_reset <= 1'b0;
+    while (tx_domain_ready != '1) @(posedge clk);
+    tx_reset_end_ns = longint'(now_ns);
+    run_until(tx_reset_end_ns + 2_000);
+
+    checking = 1'b0;
+    stepping = 1'b1;
+    @(negedge clk);
+    map_invalid = 1'b1;
+    u_clock.step(step_ns);
+    @(posedge clk);
+    epoch <= epoch + 1'b1;
+    map_base_ns = map_base_ns + step_ns;
+    tx_reset_start_ns += step_ns;
+    tx_reset_end_ns += step_ns;
+    step_done = 1'b1;
+    @(negedge clk);
+    step_first_ns = longint'(now_ns);
+    $display("step of %0d ns %0d ns after the transmit reset, new time %0d ns", step_ns,
+             step_first_ns - tx_reset_end_ns, step_first_ns);
+    run_until(step_first_ns + 300);
+    map_invalid = 1'b0;
+
+    first_index = (step_first_ns + 1024 + lead_ns - start_ns + fast_ns - 1) / fast_ns;
+    first_build = start_ns + first_index * fast_ns - lead_ns;
+    if (first_build < step_first_ns + 1040)
+      fail("the step lands where either boundary may be taken");
+    run_until(start_ns + (first_index + 2) * fast_ns + 2000);
+
+    new_sent = 0;
+    for (longint k = first_index; k < first_index + 2; k++) begin
+      for (int s = 0; s < 4; s++) begin
+        for (int c = 0; c < COPIES; c++) begin
+          automatic longint launch_ns = start_ns + k * fast_ns + kept_offsets[s];
+          automatic string  key = $sformatf("%0d.%0d", launch_ns, c);
+          if (!step_sent.exists(key) || step_sent[key] != 1)
+            fail($sformatf(
+                 "slot %0d at %0d ns in the new time after a transmit reset sent %0d times on port %0d",
+                 s,
+                 launch_ns,
+                 step_sent.exists(
+                     key
+                 ) ? step_sent[key] : 0,
+                 c
+                 ));
+          else new_sent++;
+        end
+      end
+    end
+    $display("%0d copies of the new grid sent after the transmit reset and the step", new_sent);
+    drain();
+    stepping = 1'b0;
+  endtask
+
   longint frames_checked;
   longint frames_dual;
 
@@ -1307,7 +1432,8 @@ module bdc_ring_tx_tb;
               fail($sformatf("port %0d sent tag %0d that is not in flight", c, tag));
             end else begin
               if (!tag_records[tag].expected[c]) fail("frame sent on a port not in its copies");
-              if (tag_records[tag].no_count) fail($sformatf("tag %0d sent without a launch count", tag));
+              if (tag_records[tag].no_count)
+                fail($sformatf("tag %0d sent without a launch count", tag));
               model_frame(tag, 1'(c), expected);
               if (expected.size() != received.size()) begin
                 fail(
@@ -1332,11 +1458,22 @@ module bdc_ring_tx_tb;
               // the count of the map at the hand-off, which is converted up
               // to 100 ns before the first word reaches the MAC
               if (first_word_ns >= map_shift_ns && tag_records[tag].launch_ns - lead_ns < map_shift_ns) begin
-                automatic logic [COUNT_W-1:0] moved_count = expected_count(tag_records[tag].launch_ns);
-                automatic logic [COUNT_W-1:0] kept_count = count_before_shift(tag_records[tag].launch_ns);
+                automatic
+                logic [COUNT_W-1:0]
+                moved_count = expected_count(
+                    tag_records[tag].launch_ns
+                );
+                automatic
+                logic [COUNT_W-1:0]
+                kept_count = count_before_shift(
+                    tag_records[tag].launch_ns
+                );
                 if (frame_count != moved_count && !(frame_count == kept_count && first_word_ns < map_shift_ns + 100))
-                  fail($sformatf("frame requested before the map moved carries count %0d, expected %0d",
-                                 frame_count, moved_count));
+                  fail($sformatf(
+                       "frame requested before the map moved carries count %0d, expected %0d",
+                       frame_count,
+                       moved_count
+                       ));
                 if (frame_count == moved_count) shift_frames++;
                 tag_records[tag].count = frame_count;
               end else if (frame_count != tag_records[tag].count) begin
@@ -1366,7 +1503,9 @@ module bdc_ring_tx_tb;
             response.report.launched = 1'b1;
             response.report.sfd_count = frame_count;
             // a frame that reaches the MAC after its count is not sent
-            if (tag_records[tag].live && first_word_ns > tag_records[tag].launch_ns && in_block(tag)) begin
+            if (tag_records[tag].live && first_word_ns > tag_records[tag].launch_ns && in_block(
+                    tag
+                )) begin
               response.report.launched = 1'b0;
               response.report.late = 1'b1;
               block_mac_late++;
@@ -1410,7 +1549,7 @@ module bdc_ring_tx_tb;
         gate_req_valid[c] <= 1'b0;
         gate_commit_valid[c] <= 1'b0;
         expects.delete();
-        busy_model[c]  = 0;
+        busy_model[c] = 0;
         last_update[c] = -100;
         update_history[c] = '0;
       end else begin
@@ -1652,8 +1791,9 @@ module bdc_ring_tx_tb;
     repeat (20) @(posedge clk);
     if (!(launch_valid == '1 && launch[0].launch_ns == 64'(head_launch) &&
           launch[1].launch_ns == 64'(head_launch) && launch[0].cycle == CYCLE_W'(head_cycle)))
-      fail($sformatf("the frame launching at %0d ns is not waiting at both muxes before the step",
-                     head_launch));
+      fail($sformatf(
+           "the frame launching at %0d ns is not waiting at both muxes before the step", head_launch
+           ));
     kept_tag = int'(launch[0].tag);
 
     @(negedge clk);
@@ -1662,7 +1802,7 @@ module bdc_ring_tx_tb;
     @(posedge clk);
     epoch <= epoch + 1'b1;
     map_base_ns = map_base_ns + step_ns;
-    step_done = 1'b1;
+    step_done   = 1'b1;
     // a frame launched after the step carries the count of the new time
     if (!step_cycle_head) tag_records[kept_tag].count = expected_count(kept_launch);
     @(negedge clk);
@@ -1677,7 +1817,8 @@ module bdc_ring_tx_tb;
     // first value of the new time, away from the 16 ns where either is taken
     first_index = (step_first_ns + 1024 + lead_ns - start_ns + fast_ns - 1) / fast_ns;
     first_build = start_ns + first_index * fast_ns - lead_ns;
-    if (first_build < step_first_ns + 1040) fail("the step lands where either boundary may be taken");
+    if (first_build < step_first_ns + 1040)
+      fail("the step lands where either boundary may be taken");
     run_until(start_ns + (first_index + 2) * fast_ns + 2000);
 
     // the kept frame and the step cycle
@@ -1687,22 +1828,37 @@ module bdc_ring_tx_tb;
       automatic string outcome = step_outcome.exists(key) ? step_outcome[key] : "never";
       automatic string sent_key = $sformatf("%0d.%0d", kept_launch, c);
       if (!step_cycle_head && outcome != expected_outcome)
-        fail($sformatf("kept frame of cycle %0d reported %s on port %0d, expected %s", KeptCycle,
-                       outcome, c, expected_outcome));
-      if (!step_cycle_head && kept_launches &&
-          (!step_sent.exists(sent_key) || step_sent[sent_key] != 1))
+        fail($sformatf(
+             "kept frame of cycle %0d reported %s on port %0d, expected %s",
+             KeptCycle,
+             outcome,
+             c,
+             expected_outcome
+             ));
+      if (!step_cycle_head && kept_launches && (!step_sent.exists(
+              sent_key
+          ) || step_sent[sent_key] != 1))
         fail($sformatf("kept frame of cycle %0d not sent exactly once on port %0d", KeptCycle, c));
       key = $sformatf("%0d.0.%0d", KeptCycle + 1, c);
       outcome = step_outcome.exists(key) ? step_outcome[key] : "never";
       if (step_cycle_head && outcome != "late")
-        fail($sformatf("slot 0 of the step cycle %0d reported %s on port %0d, expected late",
-                       KeptCycle + 1, outcome, c));
+        fail($sformatf(
+             "slot 0 of the step cycle %0d reported %s on port %0d, expected late",
+             KeptCycle + 1,
+             outcome,
+             c
+             ));
       for (int s = 0; s < 4; s++) begin
         key = $sformatf("%0d.%0d.%0d", KeptCycle + 1, s, c);
         outcome = step_outcome.exists(key) ? step_outcome[key] : "never";
         if (outcome != "late in the builder" && outcome != "late")
-          fail($sformatf("slot %0d of the step cycle %0d reported %s on port %0d, expected late",
-                         s, KeptCycle + 1, outcome, c));
+          fail($sformatf(
+               "slot %0d of the step cycle %0d reported %s on port %0d, expected late",
+               s,
+               KeptCycle + 1,
+               outcome,
+               c
+               ));
       end
     end
 
@@ -1710,8 +1866,12 @@ module bdc_ring_tx_tb;
     if (step_cycle_head)
       foreach (step_sent[key])
         if (key.substr(key.len() - 2, key.len() - 1) == ".1")
-          fail($sformatf("frame of launch %s sent on S after the step in normal mode",
-                         key.substr(0, key.len() - 3)));
+          fail($sformatf(
+               "frame of launch %s sent on S after the step in normal mode",
+               key.substr(
+                   0, key.len() - 3
+               )
+               ));
 
     // every frame sent after the step on the grid of the new time
     foreach (step_sent_launches[i]) begin
@@ -1720,35 +1880,50 @@ module bdc_ring_tx_tb;
       foreach (kept_offsets[s]) if (from_start % fast_ns == kept_offsets[s]) on_grid = 1'b1;
       if (!(kept_launches && step_sent_launches[i] == kept_launch) &&
           (!on_grid || from_start / fast_ns < first_index))
-        fail($sformatf("frame of launch %0d ns sent after the step, off the grid of the new time",
-                       step_sent_launches[i]));
+        fail($sformatf(
+             "frame of launch %0d ns sent after the step, off the grid of the new time",
+             step_sent_launches[i]
+             ));
     end
     new_sent = 0;
     for (longint k = first_index; k < first_index + 2; k++) begin
       for (int s = 0; s < 4; s++) begin
         for (int c = 0; c < (step_cycle_head ? 1 : COPIES); c++) begin
           automatic longint launch_ns = start_ns + k * fast_ns + kept_offsets[s];
-          automatic string key = $sformatf("%0d.%0d", launch_ns, c);
+          automatic string  key = $sformatf("%0d.%0d", launch_ns, c);
           automatic longint number = KeptCycle + 2 + k - first_index;
           if (!step_sent.exists(key) || step_sent[key] != 1)
-            fail($sformatf("slot %0d at %0d ns in the new time sent %0d times on port %0d", s,
-                           launch_ns, step_sent.exists(key) ? step_sent[key] : 0, c));
+            fail($sformatf(
+                 "slot %0d at %0d ns in the new time sent %0d times on port %0d",
+                 s,
+                 launch_ns,
+                 step_sent.exists(
+                     key
+                 ) ? step_sent[key] : 0,
+                 c
+                 ));
           else if (step_sent_cycle[key] != number)
-            fail($sformatf("slot %0d at %0d ns in the new time sent as cycle %0d, expected %0d", s,
-                           launch_ns, step_sent_cycle[key], number));
+            fail($sformatf(
+                 "slot %0d at %0d ns in the new time sent as cycle %0d, expected %0d",
+                 s,
+                 launch_ns,
+                 step_sent_cycle[key],
+                 number
+                 ));
           else new_sent++;
         end
       end
     end
     begin
       automatic string head_key = $sformatf("%0d.%0d", head_cycle, step_cycle_head ? 0 : 3);
-      $display("frame at the head across the step: %s on P, %s on S, %0d copies of the new grid sent",
-               step_outcome.exists({head_key, ".0"}) ? step_outcome[{head_key, ".0"}] : "never",
-               step_outcome.exists({head_key, ".1"}) ? step_outcome[{head_key, ".1"}] : "never",
-               new_sent);
+      $display(
+          "frame at the head across the step: %s on P, %s on S, %0d copies of the new grid sent",
+          step_outcome.exists({head_key, ".0"}) ? step_outcome[{head_key, ".0"}] : "never",
+          step_outcome.exists({head_key, ".1"}) ? step_outcome[{head_key, ".1"}] : "never",
+          new_sent);
     end
     drain();
-    stepping = 1'b0;
+    stepping  = 1'b0;
     red_state = TbRedState;
     check_retired();
   endtask
@@ -1760,9 +1935,9 @@ module bdc_ring_tx_tb;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    state = tb_seed(seed, 0);
+    state  = tb_seed(seed, 0);
     errors = 0;
-    rst_n = 1'b0;
+    rst_n  = 1'b0;
     u_clock.start(64'd1_000_000 + 64'(tb_random(state) % 100000));
     map_base_ns = 1_000_000 - 64'(tb_random(state) % 8);
     checking = 1'b0;
@@ -1928,7 +2103,7 @@ module bdc_ring_tx_tb;
       end
       if (target_ns == 0) fail("no requested launch found for the short transmit reset");
       tx_reset_start_ns = longint'(now_ns);
-      tx_reset_end_ns = 64'h3fff_ffff_ffff_ffff;
+      tx_reset_end_ns   = 64'h3fff_ffff_ffff_ffff;
       tx_reset <= 1'b1;
       repeat (100) @(posedge clk);
       tx_reset <= 1'b0;
@@ -1961,21 +2136,22 @@ module bdc_ring_tx_tb;
       end
       if (lead_point == 0) fail("no lead point left for the invalid map");
       map_invalid_start_ns = lead_point - 400;
-      map_invalid_end_ns = lead_point + 400;
+      map_invalid_end_ns   = lead_point + 400;
       run_until(map_invalid_start_ns);
       map_invalid = 1'b1;
       run_until(map_invalid_end_ns);
       map_invalid = 1'b0;
-      phase_end = lead_point + lead_ns + 2 * fast_ns;
+      phase_end   = lead_point + lead_ns + 2 * fast_ns;
       run_until(phase_end);
       if (unmapped_requests == 0) fail("no request without a count reached the builder");
       if (unmapped_errors != unmapped_requests)
-        fail($sformatf("%0d requests without a count, %0d logged", unmapped_requests,
-                       unmapped_errors));
+        fail($sformatf(
+             "%0d requests without a count, %0d logged", unmapped_requests, unmapped_errors));
       foreach (unmapped_keys[k]) begin
         automatic longint k_cycle;
         void'($sscanf(k, "%d.", k_cycle));
-        if (last_closed < k_cycle) fail($sformatf("cycle of request %s without a count not closed", k));
+        if (last_closed < k_cycle)
+          fail($sformatf("cycle of request %s without a count not closed", k));
       end
       unmapped_keys.delete();
     end
@@ -2053,16 +2229,22 @@ module bdc_ring_tx_tb;
       // a few cycles, so only launches more than 10 ns past are dropped here.
       @(posedge clk);
       while (taken_launches.size() > 0 && taken_launches[0] < longint'(now_ns) - 10)
-        void'(taken_launches.pop_front());
+      void'(taken_launches.pop_front());
       if (taken_launches.size() == 0 && delay_ns > 100 &&
           longint'(next_launch_ns[0]) < longint'(now_ns) + lead_ns - 100)
-        fail($sformatf("disabled ring reports a launch at %0d, %0d ns ahead", next_launch_ns[0],
-                       longint'(next_launch_ns[0]) - longint'(now_ns)));
+        fail($sformatf(
+             "disabled ring reports a launch at %0d, %0d ns ahead",
+             next_launch_ns[0],
+             longint'(next_launch_ns[0]) - longint'(now_ns)
+             ));
       // the next run's first launch lies a lead time after the enable
       ctrl.start_ns = 64'(longint'(now_ns) + lead_ns + 20000);
       if (next_launch_valid[0] && longint'(next_launch_ns[0]) > longint'(ctrl.start_ns))
-        fail($sformatf("disabled ring reports %0d, after the next run's first launch %0d",
-                       next_launch_ns[0], ctrl.start_ns));
+        fail($sformatf(
+             "disabled ring reports %0d, after the next run's first launch %0d",
+             next_launch_ns[0],
+             ctrl.start_ns
+             ));
       ctrl.enable = 1'b1;
       begin
         automatic longint drain_limit = longint'(now_ns) + lead_ns;
@@ -2070,7 +2252,7 @@ module bdc_ring_tx_tb;
         if (sched_draining) fail("scheduler still draining a lead time after the disable");
       end
       repeat (4) @(posedge clk);
-      old_run = 1'b0;
+      old_run  = 1'b0;
       start_ns = longint'(ctrl.start_ns);
       make_schedule(200);
       cycle_requests_seen.delete();
@@ -2079,8 +2261,9 @@ module bdc_ring_tx_tb;
       previous_request_lead = 0;
       run_until(start_ns + 2 * fast_ns);
       if (last_swap < 1)
-        fail($sformatf("run enabled %0d ns after its disable swapped %0d boundaries", delay_ns,
-                       last_swap + 1));
+        fail($sformatf(
+             "run enabled %0d ns after its disable swapped %0d boundaries", delay_ns, last_swap + 1
+             ));
       drain();
       checking = 1'b0;
       check_retired();
@@ -2114,6 +2297,8 @@ module bdc_ring_tx_tb;
     kept_step(31_250, 29_250, 22_200, 1_007_589, 1'b0);
     kept_step(200_000, 195_000, 192_000, -150_000, 1'b1);
     kept_step(31_250, 29_250, 30_000, 1_007_589, 1'b0, 1'b1);
+    // a step back after a transmit reset, within a lead time of its release
+    reset_step(-76_533);
 
     if (closed_events < 4) fail("too few cycle-closed events");
     if (gate_near_open == 0 || gate_near_close == 0)
@@ -2131,12 +2316,14 @@ module bdc_ring_tx_tb;
              gate_opens, gate_closes, gate_near_open, gate_near_close, export_checks);
     $display("transmit reset: flushed %0d, aborted %0d, in reset %0d, cut %0d",
              flushed_tags.size(), aborted_reports, launches_in_reset_aborted, cut_frames);
-    $display("invalid map and disables: %0d and %0d requests without a count, %0d copies reported not launched",
-             unmapped_requests, withdrawn_requests, unmapped_reports);
+    $display(
+        "invalid map and disables: %0d and %0d requests without a count, %0d copies reported not launched",
+        unmapped_requests, withdrawn_requests, unmapped_reports);
     if (errors == 0 && withdrawn_requests == 0) fail("no request withdrawn at a disable");
     $display("map moved one count: %0d copies in flight sent with the new count", shift_frames);
-    $display("blocked port: %0d dropped by the builder (at most %0d ns after the deadline), %0d late in the MAC",
-             block_builder_late, block_drop_latency_max, block_mac_late);
+    $display(
+        "blocked port: %0d dropped by the builder (at most %0d ns after the deadline), %0d late in the MAC",
+        block_builder_late, block_drop_latency_max, block_mac_late);
     $display("request slack max %0d ns, return reads %0d, image reads %0d, tags retired %0d",
              request_lead_slack_max, return_reads, image_reads, tags_retired);
     if (errors == 0) $display("PASS bdc_ring_tx_tb seed %0d", seed);
