@@ -44,6 +44,8 @@ module bdc_tx_gate_check #(
   // the shortest, which leaves the busy time no earlier than the frame's end.
   // A launch accepted in the cycle of a step was decided on the old time.
   localparam logic [NS_W-1:0] StepTickNs = NS_W'(2);
+  // a busy time this far behind is forgotten, before the differences wrap
+  localparam longint ForgetNs = 64'sd1 <<< 40;
 
   logic [        NS_W-1:0] busy_ns;
   logic                    busy_valid;
@@ -77,6 +79,8 @@ module bdc_tx_gate_check #(
       if (launch_accept || commit_accept) begin
         busy_ns <= update_from + wire_ns(launch_accept ? launch_bytes : commit_bytes);
         busy_valid <= 1'b1;
+      end else if (busy_valid && $signed(busy_present - now_ns) < -ForgetNs) begin
+        busy_valid <= 1'b0;
       end
       recent_update <= {recent_update[UpdateWindow-3:0], launch_accept || commit_accept};
     end

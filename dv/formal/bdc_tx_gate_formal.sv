@@ -140,56 +140,109 @@ module bdc_tx_gate_formal #(
       .drop_late   (u_mux.drop_late)
   );
 
-  // The busy-until pipeline of the mux is tied to the checker's own busy
-  // time, so the induction does not start from unreachable states.
-  logic [ NS_W-1:0] before_ns;
-  logic [ NS_W-1:0] base_ns;
-  logic [LEN_W-1:0] update_bytes;
+  // The busy-until pipeline of the mux, kept in steady time, is tied to the
+  // checker's own busy time in system time, so the induction does not start
+  // from unreachable states. The time does not step in the proof, so the
+  // shift is fixed once the steady time runs.
+  localparam longint unsigned Booked = 64'd1 << 28;
+  localparam longint Near = 64'sd1 << 29;
+  localparam longint Behind = -(64'sd1 << 30);
+
+  logic   [ NS_W-1:0] before_ns;
+  logic               before_valid;
+  logic   [ NS_W-1:0] base_ns;
+  logic   [ NS_W-1:0] from_ns;
+  logic   [LEN_W-1:0] update_bytes;
+  logic   [ NS_W-1:0] now_before_q;
+  logic   [ NS_W-1:0] now_aligned_q;
+  logic   [     31:0] steady_before_q;
+  logic               written_q;
+  logic   [     31:0] shift;
+  logic               live;
+  logic   [      3:0] stage;
+  longint             busy_ahead;
+  longint             before_ahead;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       before_ns <= '0;
+      before_valid <= 1'b0;
       base_ns <= '0;
+      from_ns <= '0;
       update_bytes <= '0;
-    end else if (launch_accept || commit_accept) begin
-      before_ns <= u_check.busy_ns;
-      base_ns <= launch_accept ? launch.launch_ns : now_ns;
-      update_bytes <= launch_accept ? launch.bytes : gate_commit_bytes;
+      now_before_q <= '0;
+      now_aligned_q <= '0;
+      steady_before_q <= '0;
+      written_q <= 1'b0;
+    end else begin
+      now_before_q <= now_ns;
+      now_aligned_q <= now_before_q;
+      steady_before_q <= u_mux.steady_ns;
+      written_q <= u_mux.u_gate.update_stage_q[3];
+      if (launch_accept || commit_accept) begin
+        before_ns <= u_check.busy_present;
+        before_valid <= u_check.busy_valid;
+        base_ns <= u_check.update_base;
+        from_ns <= u_check.update_from;
+        update_bytes <= launch_accept ? launch.bytes : gate_commit_bytes;
+      end
     end
   end
 
-  logic [NS_W-1:0] from_ns;
-
-  assign from_ns = (before_ns >= base_ns) ? before_ns : base_ns;
+  assign shift = u_mux.u_steady.shift_q;
+  assign live = u_mux.u_gate.busy_live_q;
+  assign stage = u_mux.u_gate.update_stage_q;
+  assign busy_ahead = longint'(u_check.busy_ns - now_ns);
+  assign before_ahead = longint'(before_ns - now_ns);
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
+      // steady time without steps
+      assert (u_mux.u_steady.primed_q inside {3'b000, 3'b001, 3'b011, 3'b111});
+      assert (u_mux.u_steady.epoch_q == '0 && u_mux.u_steady.epoch_aligned_q == '0 &&
+              u_mux.u_steady.shift_epoch_q == '0);
+      assert (u_mux.u_steady.now_q == now_before_q[31:0]);
+      assert (u_mux.u_steady.now_aligned_q == now_aligned_q[31:0]);
+      assert (!u_mux.u_steady.primed_q[1] ||
+              u_mux.u_steady.advance_q == 8'(now_before_q - now_aligned_q));
+      assert (!u_mux.u_steady.primed_q[2] ||
+              shift == u_mux.u_steady.steady_q - u_mux.u_steady.now_aligned_q);
+      assert (!u_mux.u_gate.steady_started_q || u_mux.u_steady.primed_q == 3'b111);
+      assert (!u_mux.u_gate.shift_before_valid_q ||
+              (u_mux.u_steady.primed_q == 3'b111 && u_mux.u_gate.shift_before_q == shift));
+      assert (!(live || stage != '0) || u_mux.u_gate.steady_started_q);
+
+      // the check of a long passed busy time
+      assert (u_mux.u_gate.busy_checked_q == !written_q);
+      assert (!u_mux.u_gate.busy_checked_q ||
+              u_mux.u_gate.busy_left_q == 2'((u_mux.u_gate.busy_q - steady_before_q) >> 30));
+
+      // the busy time held, and the one before an update
       assert ((u_mux.u_gate.update_stage_q & (u_mux.u_gate.update_stage_q - 1'b1)) == '0);
-      assert (u_check.recent_update == u_mux.u_gate.update_stage_q);
-      assert (u_mux.u_gate.update_stage_q != '0 || u_mux.u_gate.busy_q == u_check.busy_ns);
-      assert (u_mux.u_gate.update_stage_q == '0 || u_mux.u_gate.busy_q == before_ns);
-      assert (u_mux.u_gate.update_stage_q == '0 || u_check.busy_ns == from_ns + u_check.wire_ns(
-          update_bytes
-      ));
-      assert (!u_mux.u_gate.update_stage_q[0] || (u_mux.u_gate.update_base_q == base_ns &&
-              19'(u_mux.u_gate.update_wire_q) == 19'(u_check.wire_ns(
-          update_bytes
-      ))));
-      assert (!u_mux.u_gate.update_stage_q[1] || (u_mux.u_gate.busy_high_greater_q ==
-              (before_ns[NS_W-1:32] > base_ns[NS_W-1:32]) && u_mux.u_gate.busy_high_equal_q ==
-              (before_ns[NS_W-1:32] == base_ns[NS_W-1:32]) && u_mux.u_gate.busy_low_not_less_q ==
-              (before_ns[31:0] >= base_ns[31:0]) && u_mux.u_gate.update_wire_q ==
-              19'(u_check.wire_ns(
-          update_bytes
-      ))));
-      assert (!u_mux.u_gate.update_stage_q[2] || (u_mux.u_gate.update_from_q == from_ns &&
-              u_mux.u_gate.update_wire_q == 19'(u_check.wire_ns(
-          update_bytes
-      ))));
-      assert (!u_mux.u_gate.update_stage_q[3] || (u_mux.u_gate.update_from_q == from_ns &&
-              u_mux.u_gate.update_low_q == {1'b0, from_ns[31:0]} + 33'(u_check.wire_ns(
-          update_bytes
-      ))));
+      assert (u_check.recent_update == stage);
+      assert (!live || u_check.busy_valid || stage != '0);
+      assert (stage != '0 || !live || (u_mux.u_gate.busy_q == u_check.busy_ns[31:0] + shift &&
+              busy_ahead >= Behind - 64 && busy_ahead < Near));
+      assert (stage != '0 || live || !u_check.busy_valid ||
+              (busy_ahead < Behind + 64 && busy_ahead >= -(64'sd1 <<< 40) - 64));
+      assert (stage == '0 || !live || (before_valid && u_mux.u_gate.busy_q ==
+              before_ns[31:0] + shift && before_ahead >= Behind - 64 && before_ahead < Near));
+      assert (stage == '0 || live || !before_valid ||
+              (before_ahead < Behind + 64 && before_ahead >= -(64'sd1 <<< 40) - 64));
+      assert (stage == '0 || u_check.busy_valid);
+      assert (stage == '0 || u_check.busy_ns == from_ns + u_check.wire_ns(update_bytes));
+      assert (stage == '0 || longint'(base_ns - now_ns) >= -longint'(Booked) - 64 &&
+              longint'(base_ns - now_ns) < Near);
+
+      // the update pipeline
+      assert (!stage[0] || (u_mux.u_gate.update_base_q == base_ns[31:0] &&
+              u_mux.u_gate.update_shift_q == shift && !u_mux.u_gate.update_estimate_q));
+      assert (stage == '0 || 19'(u_mux.u_gate.update_wire_q) == 19'(u_check.wire_ns(update_bytes)));
+      assert (!(stage[1] || stage[2] || stage[3]) ||
+              u_mux.u_gate.update_steady_q == base_ns[31:0] + shift);
+      assert (!stage[2] || ((u_mux.u_gate.update_live_q && !u_mux.u_gate.update_behind_q) ==
+              (from_ns == before_ns && before_valid)));
+      assert (!stage[3] || u_mux.u_gate.update_from_q == from_ns[31:0] + shift);
     end
   end
 
@@ -249,8 +302,19 @@ module bdc_tx_gate_formal #(
 `endif
   end
 
+  // the time advances a few ns a tick and does not step
+  logic [NS_W-1:0] now_q;
+
+  always_ff @(posedge clk) now_q <= now_ns;
+
   always_comb begin
     assume (rst_n == !start_q);
+    assume (start_q || now_ns - now_q < NS_W'(8));
+    // the port is never booked far ahead, and a launch offered lies near the time
+    assume (!(launch_valid || gate_commit_valid) || !u_check.busy_valid ||
+            longint'(u_check.busy_ns - now_ns) < longint'(Booked));
+    assume (!launch_valid || (longint'(launch.launch_ns - now_ns) >= -longint'(Booked) &&
+                              longint'(launch.launch_ns - now_ns) < longint'(Booked)));
     assume (!(rst_n && launch_waiting_q) || launch_held);
     assume (launch.bytes <= LEN_W'(MAX_FRAME_BYTES));
     // none is dropped as built before a step

@@ -1542,7 +1542,11 @@ module bdc_ring_tx_tb;
   endfunction
 
   for (genvar c = 0; c < COPIES; c++) begin : g_gate
-    gate_expect_t expects[$];
+    gate_expect_t expects       [$];
+    // the mux takes the transmit side's state through a flop
+    logic         tx_ready_seen;
+
+    always @(posedge clk) tx_ready_seen <= tx_domain_ready[c];
 
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -1615,8 +1619,8 @@ module bdc_ring_tx_tb;
                 wire_ns(gate_req_bytes[c]);
           end
           // a request while the busy time is being updated, or while the
-          // transmitter is in reset, is refused
-          e.open = e.margin >= 0 && tx_domain_ready[c] &&
+          // mux sees the transmitter in reset, is refused
+          e.open = e.margin >= 0 && tx_ready_seen &&
               (cycle_count - last_update[c] > GateUpdateCycles);
           expects.push_back(e);
         end
