@@ -21,9 +21,13 @@ simulators, and a failed assertion fails the test.
 Guard band
 ----------
 
-``bdc_tx_gate_check`` keeps its own busy-until time of the port, moved by
-every launch and commit the mux accepts in the cycle of acceptance, and
-delays each gate request by the gate latency of five cycles. Times are taken
+``bdc_tx_gate_check`` keeps its own busy-until time of the port in system
+time, moved by every launch and commit the mux accepts in the cycle of
+acceptance, and delays each gate request by the gate latency of five cycles.
+The port is idle until its first frame, and a busy time 2^40 ns behind the
+time is forgotten. A step or load of the time (a new epoch) moves the busy
+time, and a launch accepted in the cycle of the step, by the step less a
+tick of 2 ns, because the end of a frame is an instant. Times are taken
 as signed differences from the system time sampled with the request, so the
 check holds across the wrap of the 64-bit time. It asserts two properties.
 
@@ -45,8 +49,11 @@ check holds across the wrap of the 64-bit time. It asserts two properties.
 
 The harness ``bdc_tx_gate_formal`` instantiates ``bdc_tx_mux`` with the
 default configuration and leaves every input free, the ring's mode and open
-ports included, except that the proof starts with one reset, every length
-(launch, request and commit) is at most 1,514 bytes, no launch offered is
+ports included, except that the proof starts with one reset, the epoch does
+not change and the time advances by less than 8 ns a cycle, the checker's
+busy time lies less than 2^28 ns ahead of the time whenever a launch or
+commit is offered, a launch offered lies within 2^28 ns of the time, every
+length (launch, request and commit) is at most 1,514 bytes, no launch offered is
 stale, and a launch offered and not taken is offered again in the next cycle
 with the same fields, as the builder holds it ("Ring transmit path",
 Transmit mux). Only the launch count, its valid bit, the stale mark and the
@@ -95,9 +102,13 @@ count 1 ms before the new time. It is not bound into the top-level testbench.
 The gate does not tell the sources of
 acyclic frames apart, so the property holds alike for DMA, DC engine and
 forwarded frames, which all pass through it. The busy-until pipeline of the
-mux (in its submodule ``bdc_tx_mux_gate``) is tied to the checker's busy time
-by helper assertions on its internal registers, so that the induction does
-not start from states that cannot be reached. The gate property covers the
+mux (in its submodule ``bdc_tx_mux_gate``, in steady time) is tied to the
+checker's busy time, and the steady time of the mux to the system time, by
+helper assertions on their internal registers, so that the induction does
+not start from states that cannot be reached. Steps and loads of the time
+are therefore outside the proof. They are checked in simulation, where the
+checker moves its busy time with each step, in ``bdc_tx_gate_tb`` and in
+every top-level test. The gate property covers the
 decision from the values sampled at the request. A launch accepted between a
 request and the commit of its frame is outside it, and is the scheduler's
 ``next_launch_ns`` rule.

@@ -541,7 +541,13 @@ After a transmit reset the transmit count restarts. The mux marks every
 launch whose time is earlier than the last cycle of the reset plus
 ``lead_ns``, because its lead point lay before the end of the reset, which
 "Interface" (Transmit reset) gives as not launched although its count is now
-converted again at the hand-off.
+converted again at the hand-off. This cutoff is held in the mux's steady time
+(``bdc_steady_time``, a 32-bit time that a step or load does not move), so it
+stays the same instant across a step. Each cycle it is brought back to the
+present epoch with the epoch's shift and compared with the low half of the
+launch time. No launch is marked while no shift is valid, which lasts three
+cycles after a step, and the cutoff is dropped once it lies 2^30 ns behind
+the steady time, so it never wraps into the future.
 
 The mux has a source select in which only the cyclic source is wired. The
 acyclic and forwarding sources join it there.
@@ -556,6 +562,23 @@ acyclic frame moves it to the later of itself and the time of the commit,
 plus the frame's wire time. The wire time of a frame of n bytes without FCS is
 (max(n, 60) + 24) x 8 ns, which counts the FCS, the preamble with SFD and the
 gap.
+
+The busy-until time is held in steady time, so it marks the end of the
+port's frame as the same instant across a step or load. A launch time is
+taken into steady time with the shift of the cycle in which its start was
+decided, and the time of a commit with the present shift. An assertion
+checks that a launch starts only with a valid shift, which the mux ensures
+by deciding no cyclic start while no shift is valid. A commit in the three
+cycles after a step, when no shift is valid, is based on the steady time
+plus 8 ns, which lies after the instant of the commit. After a core reset
+the gate takes no commit until the steady time runs (three cycles). The
+update takes four cycles, each with at most one 32-bit add: the base into
+steady time, the signed distance from the busy time, the later of the two,
+and the wire time added. The busy time is dropped as passed once it lies
+2^30 ns behind the steady time, so it never wraps into the future. For the
+decision it is brought back to the present epoch with the present shift and
+taken as a distance from now, as is ``next_launch_ns``, so both compare in
+system time. No gate answer is open while no shift is valid.
 
 A request (``gate_req_valid`` with the frame length) is answered
 ``gate_rsp_open`` exactly five cycles later, from the values sampled in the
@@ -596,6 +619,7 @@ Port                        Dir    Use
 ==========================  =====  ===============================================
 ``copy``                    in     0 on the P port, 1 on the S port
 ``now_ns``, ``guard_ns``    in     system time and guard band
+``epoch``                   in     step epoch of the system time
 ``launch_*``                in     cyclic frames from the builder, valid/ready
 ``frame_read_*``            out    frame memory reads, valid/ready
 ``frame_data_*``            in     read data one cycle after the transfer
@@ -657,6 +681,24 @@ by its mux, and the two cycles from the first boundary whose build
 time lies 1,040 ns or more after the new time must be sent at their
 boundaries plus their offsets in the new time, numbered on from the step
 cycle, on both ports in broken mode and on P in normal mode.
+
+A fourth step follows a transmit reset. On a table of four fast slots (0,
+3,000, 5,500 and 8,000 ns) at 31.25 µs, in broken mode, the transmitters are
+reset for 1 µs from 3 µs after the last launch of a cycle, and the time steps
+by -76,533 ns 2 µs after they are ready again, within ``RING_LEAD`` of the
+release. Every frame of the first two cycles of the new grid must then be
+sent once on each port. The gate reference is not run across any of the
+four steps.
+
+The testbench ``bdc_tx_gate_tb`` (``make test TEST=tx_gate``) runs one mux
+with random launches, requests and commits under the guard band checker, and
+ends with three directed cases. In each, a launch of 1,514 bytes makes the
+port busy for about 12 µs, the time then steps by -73,860 ns, is loaded back
+by 3 s, or steps by +2,505,382,454 ns, and three requests follow in gaps of
+the new grid: one that fits well before the next launch, one that would end
+in the guard band and one with 208 ns to spare after the end of the launch in
+the new time. Each answer must match the rule above, with the end of the
+launch moved by the step.
 
 The testbench ``bdc_sched_tb`` (``make test TEST=sched_table``) runs the
 scheduler alone at the fastest cycle (31.25 µs, slow multiple 3) with its own

@@ -150,6 +150,7 @@ module bdc_tx_gate_formal #(
 
   logic   [ NS_W-1:0] before_ns;
   logic               before_valid;
+  logic               picked_busy;
   logic   [ NS_W-1:0] base_ns;
   logic   [ NS_W-1:0] from_ns;
   logic   [LEN_W-1:0] update_bytes;
@@ -167,13 +168,14 @@ module bdc_tx_gate_formal #(
     if (!rst_n) begin
       before_ns <= '0;
       before_valid <= 1'b0;
+      picked_busy <= 1'b0;
       base_ns <= '0;
       from_ns <= '0;
       update_bytes <= '0;
       now_before_q <= '0;
       now_aligned_q <= '0;
       steady_before_q <= '0;
-      written_q <= 1'b0;
+      written_q <= 1'b1;
     end else begin
       now_before_q <= now_ns;
       now_aligned_q <= now_before_q;
@@ -182,6 +184,9 @@ module bdc_tx_gate_formal #(
       if (launch_accept || commit_accept) begin
         before_ns <= u_check.busy_present;
         before_valid <= u_check.busy_valid;
+        picked_busy <= u_check.busy_valid && $signed(
+            u_check.busy_present - u_check.update_base
+        ) >= 0;
         base_ns <= u_check.update_base;
         from_ns <= u_check.update_from;
         update_bytes <= launch_accept ? launch.bytes : gate_commit_bytes;
@@ -241,7 +246,7 @@ module bdc_tx_gate_formal #(
       assert (!(stage[1] || stage[2] || stage[3]) ||
               u_mux.u_gate.update_steady_q == base_ns[31:0] + shift);
       assert (!stage[2] || ((u_mux.u_gate.update_live_q && !u_mux.u_gate.update_behind_q) ==
-              (from_ns == before_ns && before_valid)));
+              picked_busy));
       assert (!stage[3] || u_mux.u_gate.update_from_q == from_ns[31:0] + shift);
     end
   end
