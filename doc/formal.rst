@@ -349,3 +349,13 @@ proofs were not run on that tree. Two deliberate test faults were applied to
 copies of the harness, not of the design: without the hold rule, the late
 drop property failed in the base case in step 7, and with a launch that has
 a count allowed to carry 0xFFFFFFFF, ``bdc_tx_gate_words`` failed in step 8.
+
+After the busy-until time and the transmit reset cutoff were moved into
+steady time, ``bdc_tx_gate`` and ``bdc_tx_gate_words`` were run one after the
+other through ``make formal``. ``bdc_tx_gate`` was proved by k-induction at
+depth 8 in 174 s, and ``bdc_tx_gate_words`` found no failure to depth 20 in
+1,066 s. A deliberate test fault applied to a copy of the gate, which took
+the busy time 16 ns early into the decision, made the induction step fail
+on the guard band property, while the base case passed to depth 8. The step
+at which a late drop followed by a frame start is first reached was not
+measured again.
