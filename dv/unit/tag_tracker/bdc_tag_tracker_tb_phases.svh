@@ -675,6 +675,80 @@ task automatic step_cycle_frame_phase();
   default_scenario();
 endtask
 
+// A frame of the step cycle built before a forward step of more than 2^31 ns
+// that keeps frames never returns. Its launch deadline is taken again from
+// its launch time read in the new time, which passed long ago, so it must
+// retire lost at once ("Interface", Ring settings and status). In the first
+// round a frame launched after that is queued behind it in the normal queue
+// and must retire lost at its own deadline. In the second the ring breaks
+// before the first deadline, so the frame is extended from the same launch
+// time, which has passed as well.
+task automatic far_step_phase();
+  longint far_step_ns = 64'd2_505_382_454;
+  phase = "forward step past 2^31 ns";
+  detect = 1'b0;
+  ctrl.timeout_normal_ns = 25_000;
+  ctrl.timeout_broken_ns = 60_000;
+  frames_max = 0;
+  for (int round = 0; round < 2; round++) begin
+    int          t;
+    int          behind_tag;
+    alloc_item_t flight;
+    alloc_item_t behind;
+    longint      first_due;
+    longint      behind_due;
+    int          counts_before[3];
+    int          wanted[3];
+    broken = 1'b0;
+    wait_cycles(8);
+    counts_before = retired_count;
+    t = model_free[0].tag;
+    flight = directed_alloc(KIND_CYCLIC, 2'b10, FateSilent, 0, 1'b0);
+    flight.request.epoch = epoch;
+    alloc_script.push_back(flight);
+    wait_granted();
+    first_due = steady_of(flight.request.launch_ns, flight.request.epoch) +
+        longint'(ctrl.timeout_normal_ns);
+    step_epoch = epoch;
+    step_cycle = flight.request.cycle;
+    step_keep = 1'b1;
+    time_step(far_step_ns);
+    close_cycle();
+    if (round == 1) broken = 1'b1;
+    while (steady_now() < first_due) @(posedge clk);
+    // checked by the model too, but only to its 20 us bound
+    wait_retired(t, 1000);
+    if (round == 0) begin
+      wait_cycles(100);
+      behind_tag = model_free[0].tag;
+      behind = directed_alloc(KIND_CYCLIC, 2'b10, FateSilent, 0, 1'b0);
+      behind.request.epoch = epoch;
+      alloc_script.push_back(behind);
+      wait_granted();
+      behind_due = steady_of(behind.request.launch_ns, behind.request.epoch) +
+          longint'(ctrl.timeout_normal_ns);
+      while (steady_now() < behind_due) @(posedge clk);
+      wait_retired(behind_tag, 1000);
+      close_cycle();
+    end
+    drain();
+    wanted = round == 0 ? '{0, 2, 0} : '{0, 1, 0};
+    for (int k = 0; k < 3; k++) begin
+      if (retired_count[k] - counts_before[k] != wanted[k]) begin
+        fail($sformatf("step of %0d ns, round %0d: %0d complete, %0d lost, %0d not launched, expected %p",
+                       far_step_ns, round, retired_count[0] - counts_before[0],
+                       retired_count[1] - counts_before[1], retired_count[2] - counts_before[2],
+                       wanted));
+        break;
+      end
+    end
+    step_keep = 1'b0;
+    restart_cycles();
+  end
+  broken = 1'b0;
+  default_scenario();
+endtask
+
 task automatic run_phases();
   phase = "reset";
   ctrl.enable = 1'b1;
@@ -731,4 +805,5 @@ task automatic run_phases();
   step_phase();
   kept_frame_phase();
   step_cycle_frame_phase();
+  far_step_phase();
 endtask
