@@ -11,8 +11,11 @@ module bdc_tag_deadline_check #(
     input  logic                                              ready,
     input  logic                                              broken,
     input  logic                                              detect,
-    // the present epoch and the last step, from the scheduler
+    // the present time and epoch, and the last step, from the scheduler
+    input  logic                  [        bdc_pkg::NS_W-1:0] now_ns,
     input  logic                  [     bdc_pkg::EPOCH_W-1:0] epoch,
+    input  logic                  [                     31:0] timeout_normal,
+    input  logic                  [                     31:0] timeout_broken,
     input  logic                                              step_keep,
     input  logic                  [     bdc_pkg::EPOCH_W-1:0] step_epoch,
     input  logic                  [     bdc_pkg::CYCLE_W-1:0] step_cycle,
@@ -45,6 +48,8 @@ module bdc_tag_deadline_check #(
     output logic                                              covered,
     output logic                                              retire,
     output logic                                              extend_full,
+    // the deadline written is read in the present epoch and has passed
+    output logic                                              passed,
     // a launch deadline taken again in the present epoch, into its own queue
     output logic                                              refresh,
     output logic                  [ bdc_pkg::TAG_QUEUE_W-1:0] refresh_queue,
@@ -132,23 +137,76 @@ module bdc_tag_deadline_check #(
   // so the frame is handled late, never early.
   logic launch_queue;
   logic stepped;
+  logic present;
+  logic compared;
+  logic hold;
 
   assign launch_queue = queue_q == TAG_QUEUE_W'(TAG_QUEUE_NORMAL) ||
       queue_q == TAG_QUEUE_W'(TAG_QUEUE_BROKEN);
   assign stepped = word_q.rec.kind == KIND_CYCLIC && word_q.rec.epoch != epoch && launch_queue &&
-      built_for_step(step_keep, step_epoch, step_cycle, word_q.rec.epoch, word_q.rec.cycle);
+      built_for_step(
+      step_keep, step_epoch, step_cycle, word_q.rec.epoch, word_q.rec.cycle
+  );
   assign refresh_queue = queue_q;
+
+  // The launch time of a refresh, or of an extension in the present epoch,
+  // is read in the present epoch and compared with the present time in full
+  // width. After a forward step of 2^31 ns or more the 32-bit distance in
+  // the queue would read such a deadline as ahead, so a passed one is queued
+  // at the present time instead. The compare runs in two stages on word_q
+  // and holds the write of a due head until it has settled in this epoch.
+  logic [       32:0] elapsed_low_q;
+  logic [       31:0] now_high_q;
+  logic [       31:0] elapsed_high_q;
+  logic               past_normal_q;
+  logic               past_broken_q;
+  logic [EPOCH_W-1:0] compare_epoch_q[2];
+  logic [        1:0] compare_age_q;
+  logic               passed_normal;
+  logic               passed_broken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elapsed_low_q <= '0;
+      now_high_q <= '0;
+      elapsed_high_q <= '0;
+      past_normal_q <= 1'b0;
+      past_broken_q <= 1'b0;
+      compare_epoch_q <= '{default: '0};
+      compare_age_q <= '0;
+    end else begin
+      elapsed_low_q <= {1'b0, now_ns[31:0]} - {1'b0, word_q.rec.launch_ns[31:0]};
+      now_high_q <= now_ns[63:32];
+      compare_epoch_q[0] <= epoch;
+
+      elapsed_high_q <= now_high_q - word_q.rec.launch_ns[63:32] - 32'(elapsed_low_q[32]);
+      past_normal_q <= elapsed_low_q[31:0] >= timeout_normal;
+      past_broken_q <= elapsed_low_q[31:0] >= timeout_broken;
+      compare_epoch_q[1] <= compare_epoch_q[0];
+
+      if (capture_q) compare_age_q <= '0;
+      else if (compare_age_q != 2'd2) compare_age_q <= compare_age_q + 1'b1;
+    end
+  end
+
+  assign passed_normal = !elapsed_high_q[31] && (elapsed_high_q != '0 || past_normal_q);
+  assign passed_broken = !elapsed_high_q[31] && (elapsed_high_q != '0 || past_broken_q);
+  assign present = stepped || word_q.rec.epoch == epoch;
+  assign compared = compare_age_q == 2'd2 && compare_epoch_q[1] == epoch;
 
   always_comb begin
     stale = !word_q.live || word_q.gen != entry_q.gen || word_q.serial != entry_q.serial;
     due = head_due[queue_q];
+    hold = ready_q && launch_queue && present && !compared && !stale && due && !covered;
     refresh = stepped && !covered && refresh_room;
     missing_copy = queue_q == TAG_QUEUE_W'(TAG_QUEUE_NORMAL) && !word_q.extended && !covered &&
         !refresh;
     extend = missing_copy && (broken || detect);
     extend_full = extend && !extension_room;
-    write_wanted = ready_q && !stale && due;
+    write_wanted = ready_q && !hold && !stale && due;
     retire = write_wanted && !covered && !refresh && !(extend && !extend_full);
+    passed = present && (refresh ? (word_q.rec.broken ? passed_broken : passed_normal) :
+                                   passed_broken);
     write_word = word_q;
     if (covered) begin
       write_word.held = 1'b1;
@@ -163,7 +221,7 @@ module bdc_tag_deadline_check #(
     end
   end
 
-  assign done = ready_q && (!write_wanted || write);
+  assign done = ready_q && !hold && (!write_wanted || write);
 
   assign busy_tag = entry_q.tag;
   assign entry_gen = entry_q.gen;
@@ -244,6 +302,28 @@ module bdc_tag_deadline_check #(
 
   assert property (@(posedge clk) disable iff (!rst_n) write |-> write_wanted)
   else $error("bdc_tag_deadline_check: write granted without a request");
+
+  // the time of the compare, in full width
+  logic [NS_W-1:0] now_sampled_q[2];
+  logic [NS_W-1:0] deadline_ns;
+
+  always_ff @(posedge clk) now_sampled_q <= '{now_ns, now_sampled_q[0]};
+
+  assign deadline_ns = word_q.rec.launch_ns + NS_W'(refresh && !word_q.rec.broken ?
+      timeout_normal : timeout_broken);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write && present && (refresh || extend && !extend_full) |->
+                   passed == (deadline_ns <= now_sampled_q[1]))
+  else $error("bdc_tag_deadline_check: tag %0d compared wrongly with the time", entry_q.tag);
+
+  // A refresh follows only a step that keeps frames, a forward one or one
+  // back by less than a fast cycle and 1,024 ns, so its new deadline lies
+  // less than 2^31 ns ahead and the 32-bit queue orders it.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write && present && (refresh || extend && !extend_full) && !passed |->
+                   deadline_ns - now_sampled_q[1] < NS_W'(64'h8000_0000))
+  else $error("bdc_tag_deadline_check: tag %0d deadline 2^31 ns or more ahead", entry_q.tag);
 `endif
 
 endmodule

@@ -17,47 +17,34 @@ module bdc_tag_time #(
 
   localparam int unsigned IndexWidth = $clog2(EPOCHS);
 
-  logic [          31:0] now_q;
-  logic [          31:0] now_aligned_q;
-  logic [   EPOCH_W-1:0] epoch_q;
-  logic [   EPOCH_W-1:0] epoch_aligned_q;
-  logic [           7:0] advance_q;
-  logic [          31:0] steady_q;
-  logic                  primed_q;
-  logic [          31:0] shift_q         [EPOCHS];
-  logic [   EPOCH_W-1:0] shift_epoch_q   [EPOCHS];
+  logic [          31:0] steady;
+  logic [          31:0] now_aligned;
+  logic [   EPOCH_W-1:0] epoch_aligned;
+  logic [          31:0] shift_q       [EPOCHS];
+  logic [   EPOCH_W-1:0] shift_epoch_q [EPOCHS];
   logic [    EPOCHS-1:0] shift_valid_q;
   logic [IndexWidth-1:0] index;
   logic [IndexWidth-1:0] current_index;
 
-  // Steady time follows the advance of the system time, except that a tick
-  // which shows a step advances it by 2 ns. It therefore falls behind the
-  // true time by less than a nanosecond a step, so a deadline kept in it is
-  // honoured late, never early.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      now_q <= '0;
-      epoch_q <= '0;
-      advance_q <= '0;
-      steady_q <= '0;
-      now_aligned_q <= '0;
-      epoch_aligned_q <= '0;
-      primed_q <= 1'b0;
-    end else begin
-      primed_q <= 1'b1;
-      now_q <= now_ns;
-      epoch_q <= epoch;
-      advance_q <= epoch != epoch_q ? 8'd2 : now_ns[7:0] - now_q[7:0];
-      steady_q <= steady_q + 32'(advance_q);
-      now_aligned_q <= now_q;
-      epoch_aligned_q <= epoch_q;
-    end
-  end
+  // the steady time's own shift is left for the table below
+  /* verilator lint_off PINCONNECTEMPTY */
+  bdc_steady_time u_steady (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .now_ns        (now_ns),
+      .epoch         (epoch),
+      .steady_ns     (steady),
+      .shift         (),
+      .shift_valid   (),
+      .now_aligned_ns(now_aligned),
+      .epoch_aligned (epoch_aligned)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign steady_ns = steady_q;
+  assign steady_ns = steady;
 
   // offset of each recent epoch, rewritten while it is current
-  assign current_index = epoch_aligned_q[IndexWidth-1:0];
+  assign current_index = epoch_aligned[IndexWidth-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,8 +55,8 @@ module bdc_tag_time #(
       end
     end else begin
       shift_valid_q[current_index] <= 1'b1;
-      shift_q[current_index] <= steady_q - now_aligned_q;
-      shift_epoch_q[current_index] <= epoch_aligned_q;
+      shift_q[current_index] <= steady - now_aligned;
+      shift_epoch_q[current_index] <= epoch_aligned;
     end
   end
 
@@ -78,15 +65,5 @@ module bdc_tag_time #(
   assign index = shift_epoch[IndexWidth-1:0];
   assign shift = shift_valid_q[index] && shift_epoch_q[index] == shift_epoch ?
       shift_q[index] : shift_q[current_index];
-
-`ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({now_ns, epoch}))
-  else $error("bdc_tag_time: unknown time or epoch");
-
-  // the time advances a few ns a tick between steps
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   primed_q && epoch == epoch_q |-> now_ns - now_q < 32'd8)
-  else $error("bdc_tag_time: the time moved without a new epoch");
-`endif
 
 endmodule

@@ -557,17 +557,18 @@ module bdc_tag_tracker #(
 
   // deadline check
 
-  logic              deadline_write_wanted;
-  logic              deadline_write;
-  word_t             deadline_new;
-  logic  [GEN_W-1:0] deadline_gen;
-  logic              deadline_covered;
-  logic              deadline_retire;
-  logic              deadline_extend_full;
-  logic              deadline_refresh;
-  logic [QueueWidth-1:0] deadline_refresh_queue;
-  logic  [     31:0] deadline_launch_ns;
-  rec_t              deadline_rec;
+  logic                   deadline_write_wanted;
+  logic                   deadline_write;
+  word_t                  deadline_new;
+  logic  [     GEN_W-1:0] deadline_gen;
+  logic                   deadline_covered;
+  logic                   deadline_retire;
+  logic                   deadline_extend_full;
+  logic                   deadline_passed;
+  logic                   deadline_refresh;
+  logic  [QueueWidth-1:0] deadline_refresh_queue;
+  logic  [          31:0] deadline_launch_ns;
+  rec_t                   deadline_rec;
 
   bdc_tag_deadline_check #(
       .TAGS   (Tags),
@@ -581,7 +582,10 @@ module bdc_tag_tracker #(
       .ready         (ready_q),
       .broken        (broken),
       .detect        (detect),
+      .now_ns        (now_ns),
       .epoch         (epoch),
+      .timeout_normal(ctrl.timeout_normal_ns),
+      .timeout_broken(ctrl.timeout_broken_ns),
       .step_keep     (step_keep),
       .step_epoch    (step_epoch),
       .step_cycle    (step_cycle),
@@ -610,6 +614,7 @@ module bdc_tag_tracker #(
       .covered       (deadline_covered),
       .retire        (deadline_retire),
       .extend_full   (deadline_extend_full),
+      .passed        (deadline_passed),
       .refresh       (deadline_refresh),
       .refresh_queue (deadline_refresh_queue),
       .refresh_room  (queue_room[deadline_refresh_queue]),
@@ -733,6 +738,11 @@ module bdc_tag_tracker #(
         push_epoch = epoch;
         push_offset = deadline_rec.broken ? ctrl.timeout_broken_ns : ctrl.timeout_normal_ns;
         push_valid[deadline_refresh_queue] = 1'b1;
+      end
+      if (deadline_passed) begin
+        push_base   = steady_ns;
+        push_offset = '0;
+        push_steady = 1'b1;
       end
       deadlines_full = deadline_extend_full;
       if (deadline_retire) begin
