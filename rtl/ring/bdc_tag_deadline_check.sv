@@ -322,7 +322,7 @@ module bdc_tag_deadline_check #(
   // less than 2^31 ns ahead and the 32-bit queue orders it.
   assert property (@(posedge clk) disable iff (!rst_n)
                    write && present && (refresh || extend && !extend_full) && !passed |->
-                   deadline_ns - now_sampled_q[1] < NS_W'(64'h8000_0000))
+                   deadline_ns - now_sampled_q[1] < 64'h8000_0000)
   else $error("bdc_tag_deadline_check: tag %0d deadline 2^31 ns or more ahead", entry_q.tag);
 `endif
 
