@@ -40,6 +40,9 @@ in each cycle.
      - arrival queues and the arrival marks of each copy
    * - ``bdc_tag_deadline_queue``
      - one deadline queue and the due flag of its head
+   * - ``bdc_tag_time``
+     - steady time, from ``bdc_steady_time``, and the shift of each of the
+       last four epochs
    * - ``bdc_tag_cycles``
      - frames in flight per cycle and per bank, and cycle completion
 
@@ -133,8 +136,10 @@ nothing is taken without a read, in any cycle in which it is picked.
        earlier, with ``step_keep`` set) is instead taken again once: the
        record gets the present epoch and a new serial, and a deadline from its
        launch time in the present epoch plus the timeout of its mode goes into
-       its own queue. A frame of the step cycle is taken too, because it can
-       wait behind a kept frame in its launch queue past its old deadline
+       its own queue, or the present steady time when that deadline has
+       passed (see Deadlines). A frame of the step cycle is taken too,
+       because it can wait behind a kept frame in its launch queue past its
+       old deadline
    * - retirement
      - clears the live bit and pushes ``bdc_tag_retire_t`` into a queue of four
        towards the ``retire`` port
@@ -146,9 +151,9 @@ Deadlines are kept in four queues, each a ``bdc_fifo`` behind a two-stage
 adder that adds the timeout to the base time and then shifts it into steady
 time.
 
-Steady time (``bdc_tag_time``) is a 32-bit count of nanoseconds that follows
-the advance of ``now_ns`` from tick to tick but ignores a step: the tick in
-which ``epoch`` changes advances it by 2 ns. A step therefore moves no
+Steady time (``bdc_steady_time``, inside ``bdc_tag_time``) is a 32-bit count
+of nanoseconds that follows the advance of ``now_ns`` from tick to tick but
+ignores a step: the tick in which ``epoch`` changes advances it by 2 ns. A step therefore moves no
 deadline, and steady time falls behind the true time by less than 1 ns per
 step, so a deadline is honoured late by that much and never early. Every
 deadline lies less than 2\ :sup:`31` ns from the time, so steady time is
@@ -157,6 +162,24 @@ the difference between steady time and ``now_ns``, and a base given in system
 time (the launch time of an allocation, or the record's launch time for an
 extension) is shifted by that of its own epoch. A release and a start take
 steady time directly.
+
+A deadline taken again after a step reads the record's launch time in the
+present epoch, although the frame was launched in the old time, and so does
+the extension of a frame whose record is in the present epoch. After a
+forward step of 2\ :sup:`31` ns or more such a deadline lies that far
+behind the time and would read as ahead in the queue. The deadline check
+therefore compares the launch time plus the timeout with the 64-bit
+``now_ns`` before it writes the record. When the deadline has passed, the
+entry is set at the present steady time, so it is due as soon as it is the
+head. Otherwise it is shifted as above. Only a step that keeps frames leads
+to a refresh, and such a step is forward or back by less than
+``RING_FAST_CYCLE`` plus 1,024 ns, so a deadline that has not passed lies
+less than 2\ :sup:`31` ns ahead, which an assertion checks. The compare
+takes two register stages, each with one 32-bit subtraction (the low half,
+then the high half with the borrow and the low half against both
+timeouts), on the record as read. A due head that may need it waits until
+it has settled in the present epoch, so such a check takes two cycles
+more, and the tag stays owned by the check meanwhile.
 
 .. list-table::
    :header-rows: 1
@@ -473,10 +496,17 @@ requested after the step with the old epoch and time must retire not
 launched. A later phase steps by −40 µs after a frame of a cycle before the
 step cycle was built, with its copy returning 45 µs after that, and the
 frame must retire complete, because its deadline is taken again from its
-launch time in the new time. The last phase steps by −40 µs after a frame of
+launch time in the new time. A further phase steps by −40 µs after a frame of
 the step cycle was built, which both muxes report not launched 35 µs after
 its launch time, and the frame must retire not launched with no missing
-return. The model keeps its deadlines in time that the steps do not move. The testbench counts the takes
+return. The last phase steps by +2,505,382,454 ns, which keeps frames,
+after a frame of the step cycle was built whose only copy never returns.
+The frame must retire lost within 1 µs of its first deadline. In the first
+round a frame launched after that deadline, whose copy never returns
+either, must retire lost within 1 µs of its own deadline, so the normal
+queue is not held. In the second round the ring breaks before the first
+deadline, and the extension from the same launch time must retire the
+frame lost within the same 1 µs. The model keeps its deadlines in time that the steps do not move. The testbench counts the takes
 of other changers while a report or a start is offered and fails past four.
 It also runs the checkers of the formal proofs for the turn of the changers
 and for the piece rules on its tracker. The formal proofs are described in
@@ -497,6 +527,10 @@ Known limits
   two steps keeps the deadline of its first epoch. Such a frame is not
   launched, so only its not-launched reports retire it. The formal proofs tie
   ``step_keep`` low, so the taking again is checked in simulation alone.
+- A frame whose deadline was taken again and whose extension is set after a
+  further step is extended from its launch time shifted by the offset of the
+  epoch of the refresh. After a first step forward of 2\ :sup:`31` ns or
+  more that extension can read as ahead and hold the extension queue.
 - The testbench drives arrival reports at the highest rate a port gives, the
   clear after each reset included, each with a generation eight away from
   its tag's present one, and starts of handed-off frames, but no ``detect``.
