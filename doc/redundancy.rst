@@ -15,6 +15,14 @@ The units run on the core clock ``clk`` with the asynchronous reset ``rst_n``.
 A valid/ready pair transfers on a cycle with both high. Pulses are high for
 one cycle and have no ready.
 
+The waits of these units are counted in steady time (``bdc_steady_time``),
+which a step or load of the system time does not move. These are a caught
+copy's wait for a gap, the isolation wait of a second break and the settle
+time after a healing, so each lasts its length in elapsed time whatever the
+steps in it. Boundaries, switch points, launch times and the window of
+overtaken launches are instants of the cycle grid and stay in system time,
+because a step moves the grid with the time.
+
 Mode and ports
 --------------
 
@@ -380,13 +388,16 @@ stop it. A new break or an enable ends it.
 
 A caught copy that has waited at the head of the catch stream for one slow
 cycle (``RING_FAST_CYCLE`` times the slow multiple, counted in fast cycles
-from its arrival at the head) without a commit is drained unsent. The
-schedule repeats every slow cycle, so it would never find a gap, and it
-would hold the receive buffer behind it. Its length is kept, and a later
-caught copy at least as long is drained at once, until a forwarded frame
-that long is committed or the ring is disabled. The tracker retires a
-drained frame lost at its hand-off deadline, and its status word has
-``LOST`` without ``OVERTAKEN``.
+of elapsed time from its arrival at the head) without a commit is drained
+unsent. The schedule repeats every slow cycle, so it would never find a gap,
+and it would hold the receive buffer behind it. Its length is kept, and a
+later caught copy at least as long is drained at once, until a forwarded
+frame that long is committed or the ring is disabled. A copy whose wait met
+a step or load of the time is drained after the same wait, but its length
+is not kept, because the wait saw parts of two grids and can have missed the
+largest gap. The tracker retires a drained frame lost at its hand-off
+deadline, and its status word has ``LOST`` without ``OVERTAKEN``. The piece
+unit gives a frame up after the same wait for room for its next piece.
 
 A committed frame waits in its mux for the frame being streamed and goes
 ahead of the next cyclic one. DMA and DC engine words are read from their
@@ -469,6 +480,17 @@ then withdraws DMA frames that find no port and checks that each reserved tag
 comes back exactly once as a release with no copy. Last, in normal and in
 reversed mode, it marks the port left out of the mode as settling and checks
 that DC engine and forwarded frames for that port wait until the mark is
-cleared, while DMA frames go by the mode. The
-arbiter's time stands still in it, so the drain of a caught copy that finds
-no gap is exercised only by the top-level break tests.
+cleared, while DMA frames go by the mode. The arbiter's time stands still in
+it.
+
+A fourth testbench (``make test TEST=forward_wait``, three seeds) runs
+``bdc_redundancy_gate`` alone against a model of the two gates that answers
+closed until a chosen instant, with slow multiples 1 and 2. Without a step
+it checks that a copy that finds no gap is drained one slow cycle after its
+arrival (not earlier, and at most 100 ns later), that a later copy as long
+or longer is drained at once, and that a shorter one is sent. It then meets
+a copy's wait with a step back of 73,860 ns, a load about 3 s back, a step
+forward of 1 ms (over a slow cycle) and a load 5 s forward. A copy whose gap
+comes late in the wait is sent once the gate opens, a copy that finds no gap
+is drained exactly one slow cycle of elapsed time after its arrival, and a
+later copy of the same length is sent when its gap fits.

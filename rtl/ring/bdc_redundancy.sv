@@ -19,6 +19,7 @@ module bdc_redundancy #(
     input  logic                                enable,
     input  logic         [ bdc_pkg::NODE_W-1:0] node_count,
     input  logic         [   bdc_pkg::NS_W-1:0] now_ns,
+    input  logic         [bdc_pkg::EPOCH_W-1:0] epoch,
     input  logic         [                31:0] fast_cycle_ns,
     input  logic         [                15:0] slow_multiple,
     input  logic         [                15:0] ref_address,
@@ -85,6 +86,30 @@ module bdc_redundancy #(
 
   localparam int unsigned EventKinds = 7;
   localparam logic [NS_W-1:0] SwitchLead = NS_W'(512);
+
+  // The isolation wait and the settle time are waits, so they are kept in
+  // steady time. Boundaries, switch points and launch times stay in system
+  // time, because a step moves the grid with it.
+  logic [       31:0] steady_ns;
+  logic [       31:0] steady_shift;
+  // the shift lags a step by three cycles, which is taken as it is
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               steady_shift_valid;
+  logic [       31:0] steady_now_ns;
+  logic [EPOCH_W-1:0] steady_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bdc_steady_time u_steady (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .now_ns        (now_ns[31:0]),
+      .epoch         (epoch),
+      .steady_ns     (steady_ns),
+      .shift         (steady_shift),
+      .shift_valid   (steady_shift_valid),
+      .now_aligned_ns(steady_now_ns),
+      .epoch_aligned (steady_epoch)
+  );
 
   // effective link, edges
 
@@ -547,6 +572,8 @@ module bdc_redundancy #(
 
   logic [31:0] split_since_q;
   logic [31:0] split_age_q;
+  logic [31:0] isolation_end_q;
+  logic [31:0] isolated_from_q;
   logic [ 1:0] split_settle_q;
   logic        isolation_reached_q;
   logic        isolated;
@@ -555,14 +582,19 @@ module bdc_redundancy #(
     if (!rst_n) begin
       split_since_q <= '0;
       split_age_q <= '0;
+      isolation_end_q <= '0;
+      isolated_from_q <= '0;
       split_settle_q <= '0;
       isolation_reached_q <= 1'b0;
     end else begin
-      split_age_q <= now_ns[31:0] - split_since_q;
+      split_age_q <= steady_ns - split_since_q;
       split_settle_q <= {split_settle_q[0], 1'b1};
+      // the launch times of the reads are compared in system time
+      isolated_from_q <= isolation_end_q - steady_shift;
       if (split_start) begin
-        split_since_q  <= now_ns[31:0];
-        split_settle_q <= '0;
+        split_since_q   <= steady_ns;
+        isolation_end_q <= steady_ns + IsolationWait;
+        split_settle_q  <= '0;
       end
       if (!split_q || split_start) begin
         isolation_reached_q <= 1'b0;
@@ -867,7 +899,7 @@ module bdc_redundancy #(
       .position(position_q),
       .split(split_q),
       .isolated(isolated),
-      .isolated_from(split_since_q + IsolationWait),
+      .isolated_from(isolated_from_q),
       .far_segment(split_q ? far_q : position_q),
       .join_open(join_open),
       .link(link),
@@ -913,6 +945,11 @@ module bdc_redundancy #(
   logic [      31:0] settle_end_q;
   logic              settle_over_q;
   logic [       1:0] settle_fresh_q;
+  logic [      31:0] settle_past;
+
+  // Steady time stands for the time two ticks (4.17 ns) back, so the end is
+  // taken when steady time is 4 ns short of it, which is still after it.
+  assign settle_past = steady_ns - settle_end_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -921,13 +958,13 @@ module bdc_redundancy #(
       settle_over_q <= 1'b0;
       settle_fresh_q <= '0;
     end else begin
-      settle_over_q  <= now_ns[31:0] - settle_end_q < 32'h8000_0000;
+      settle_over_q  <= settle_past < 32'h7fff_fffc || settle_past >= 32'hffff_fffc;
       settle_fresh_q <= {settle_fresh_q[0], 1'b1};
       if (enable_rise || enter_broken) begin
         settling_q <= '0;
       end else if (heal_switch && mode_q == MODE_BROKEN) begin
         settling_q <= heal_mode == MODE_REVERSED ? COPIES'(1) : COPIES'(2);
-        settle_end_q <= heal_settle_until;
+        settle_end_q <= heal_settle_until + steady_shift;
         settle_fresh_q <= '0;
       end else if (settle_fresh_q[1] && settle_over_q) begin
         settling_q <= '0;

@@ -8,71 +8,72 @@ module bdc_redundancy_gate #(
     parameter type alloc_rsp_t = bdc_pkg::bdc_tag_alloc_rsp_t,
     parameter type release_t = bdc_pkg::bdc_tag_release_t
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // ring enable, time and cycle lengths
-    input  logic                                    enable,
-    input  logic               [              31:0] now_low_ns,
-    input  logic               [              31:0] fast_cycle_ns,
-    input  logic               [              15:0] slow_multiple,
+    input  logic                                enable,
+    input  logic         [                31:0] now_low_ns,
+    input  logic         [bdc_pkg::EPOCH_W-1:0] epoch,
+    input  logic         [                31:0] fast_cycle_ns,
+    input  logic         [                15:0] slow_multiple,
     // mode and open ports; the position is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  state_t                                  red_state,
+    input  state_t                              red_state,
     /* verilator lint_on UNUSEDSIGNAL */
     // caught copies from the return processor, valid with their first word
-    input  logic                                    catch_valid,
-    output logic                                    catch_ready,
+    input  logic                                catch_valid,
+    output logic                                catch_ready,
     // the caught frame is being forwarded, not drained
-    output logic                                    catch_sent,
-    input  word_t                                   catch_word,
+    output logic                                catch_sent,
+    input  word_t                               catch_word,
     // only the port, length, tag and time datagram mark are needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  catch_t                                  catch_info,
+    input  catch_t                              catch_info,
     /* verilator lint_on UNUSEDSIGNAL */
     // DC engine frames
-    input  logic                                    dc_frame_valid,
-    output logic                                    dc_frame_ready,
-    input  acyclic_req_t                            dc_frame,
+    input  logic                                dc_frame_valid,
+    output logic                                dc_frame_ready,
+    input  acyclic_req_t                        dc_frame,
     // DMA frames; valid may fall while ready is low
-    input  logic                                    dma_frame_valid,
-    output logic                                    dma_frame_ready,
-    input  logic               [               2:0] dma_frame_slot,
-    input  logic               [bdc_pkg::LEN_W-1:0] dma_frame_bytes,
-    output logic               [bdc_pkg::TAG_W-1:0] dma_release_tag,
-    output logic               [bdc_pkg::GEN_W-1:0] dma_release_gen,
+    input  logic                                dma_frame_valid,
+    output logic                                dma_frame_ready,
+    input  logic         [                 2:0] dma_frame_slot,
+    input  logic         [  bdc_pkg::LEN_W-1:0] dma_frame_bytes,
+    output logic         [  bdc_pkg::TAG_W-1:0] dma_release_tag,
+    output logic         [  bdc_pkg::GEN_W-1:0] dma_release_gen,
     // reserved tag for the next DMA frame
-    output logic                                    tag_alloc_valid,
-    input  logic                                    tag_alloc_ready,
-    output alloc_req_t                              tag_alloc,
-    input  logic                                    tag_alloc_rsp_valid,
-    input  alloc_rsp_t                              tag_alloc_rsp,
+    output logic                                tag_alloc_valid,
+    input  logic                                tag_alloc_ready,
+    output alloc_req_t                          tag_alloc,
+    input  logic                                tag_alloc_rsp_valid,
+    input  alloc_rsp_t                          tag_alloc_rsp,
     // deadlines in the tracker: release of DMA and DC engine frames, start of
     // forwarded ones
-    output logic                                    release_valid,
-    input  logic                                    release_ready,
-    output release_t                                release_record,
-    output logic                                    forward_start_valid,
-    input  logic                                    forward_start_ready,
-    output release_t                                forward_start,
+    output logic                                release_valid,
+    input  logic                                release_ready,
+    output release_t                            release_record,
+    output logic                                forward_start_valid,
+    input  logic                                forward_start_ready,
+    output release_t                            forward_start,
     // gates of P and S
-    output logic               [bdc_pkg::COPIES-1:0] gate_req_valid,
-    output logic               [bdc_pkg::LEN_W-1:0] gate_req_bytes,
-    input  logic               [bdc_pkg::COPIES-1:0] gate_rsp_valid,
-    input  logic               [bdc_pkg::COPIES-1:0] gate_rsp_open,
-    output logic               [bdc_pkg::COPIES-1:0] gate_commit_valid,
+    output logic         [ bdc_pkg::COPIES-1:0] gate_req_valid,
+    output logic         [  bdc_pkg::LEN_W-1:0] gate_req_bytes,
+    input  logic         [ bdc_pkg::COPIES-1:0] gate_rsp_valid,
+    input  logic         [ bdc_pkg::COPIES-1:0] gate_rsp_open,
+    output logic         [ bdc_pkg::COPIES-1:0] gate_commit_valid,
     // an open answer promises the commit two cycles later, so ready is only checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic               [bdc_pkg::COPIES-1:0] gate_commit_ready,
+    input  logic         [ bdc_pkg::COPIES-1:0] gate_commit_ready,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic               [bdc_pkg::LEN_W-1:0] gate_commit_bytes,
-    output start_t                                  gate_commit_start,
+    output logic         [  bdc_pkg::LEN_W-1:0] gate_commit_bytes,
+    output start_t                              gate_commit_start,
     // ports a DMA frame is not sent on, which report its copy there as not sent
-    output logic               [bdc_pkg::COPIES-1:0] gate_skip_valid,
-    input  logic               [bdc_pkg::COPIES-1:0] gate_skip_ready,
+    output logic         [ bdc_pkg::COPIES-1:0] gate_skip_valid,
+    input  logic         [ bdc_pkg::COPIES-1:0] gate_skip_ready,
     // words of the forwarded frame, to the mux of the port it leaves by
-    output logic               [bdc_pkg::COPIES-1:0] forward_valid,
-    input  logic               [bdc_pkg::COPIES-1:0] forward_ready,
-    output word_t                                   forward_word
+    output logic         [ bdc_pkg::COPIES-1:0] forward_valid,
+    input  logic         [ bdc_pkg::COPIES-1:0] forward_ready,
+    output word_t                               forward_word
 );
 
   import bdc_pkg::*;
@@ -113,15 +114,15 @@ module bdc_redundancy_gate #(
 
   // reserved tag in hand
 
-  logic              tag_held_q;
-  logic              tag_asked_q;
-  logic [TAG_W-1:0]  tag_q;
-  logic [GEN_W-1:0]  gen_q;
-  logic              dma_take;
-  logic              dma_take_q;
-  logic              tag_return;
-  logic              dma_offered_q;
-  logic [       2:0] dma_offered_slot_q;
+  logic             tag_held_q;
+  logic             tag_asked_q;
+  logic [TAG_W-1:0] tag_q;
+  logic [GEN_W-1:0] gen_q;
+  logic             dma_take;
+  logic             dma_take_q;
+  logic             tag_return;
+  logic             dma_offered_q;
+  logic [      2:0] dma_offered_slot_q;
 
   // The request follows the DMA's offer of the cycle before. The offer falls
   // for a cycle after each take, so the cycle after a take asks for nothing.
@@ -173,25 +174,24 @@ module bdc_redundancy_gate #(
 
   // candidate: forwarded frames, then DC engine frames, then DMA frames
 
-  logic              forward_active_q;
-  logic              discard_q;
-  logic              give_up;
-  logic              forward_port_q;
-  logic              other_port;
-  logic              pick_forward;
-  logic              pick_dc;
-  logic              pick_dma;
-  logic [COPIES-1:0] pick_ports;
-  start_t            pick_start;
-  logic              events_room;
+  logic                forward_active_q;
+  logic                discard_q;
+  logic                give_up;
+  logic                forward_port_q;
+  logic                other_port;
+  logic                pick_forward;
+  logic                pick_dc;
+  logic                pick_dma;
+  logic   [COPIES-1:0] pick_ports;
+  start_t              pick_start;
+  logic                events_room;
 
   assign other_port = !catch_info.port;
   assign pick_forward = catch_valid && !forward_active_q && !discard_q && !give_up &&
       free_ports[other_port];
   assign pick_dc = !pick_forward && dc_frame_valid && dc_frame.ports != '0 &&
       (dc_frame.ports & ~free_ports) == '0;
-  assign pick_dma = !pick_forward && !pick_dc && dma_frame_valid && tag_held_q &&
-      mode_ports != '0;
+  assign pick_dma = !pick_forward && !pick_dc && dma_frame_valid && tag_held_q && mode_ports != '0;
 
   always_comb begin
     pick_start = '0;
@@ -228,22 +228,22 @@ module bdc_redundancy_gate #(
   // between, so that a DMA frame withdrawn at its timeout is never committed.
   // The candidate is registered before it is asked for, and whether its
   // source still offers it is compared a cycle ahead.
-  gate_state_e       state_q;
-  start_t            asked_q;
-  logic [COPIES-1:0] asked_ports_q;
-  logic [       2:0] wait_q;
-  logic              answered;
-  logic              answers_open;
-  logic              same_offer;
-  logic              same_offer_q;
-  logic              ports_open_q;
-  logic              still_offered;
-  logic              taken;
-  logic              commit;
+  gate_state_e              state_q;
+  start_t                   asked_q;
+  logic        [COPIES-1:0] asked_ports_q;
+  logic        [       2:0] wait_q;
+  logic                     answered;
+  logic                     answers_open;
+  logic                     same_offer;
+  logic                     same_offer_q;
+  logic                     ports_open_q;
+  logic                     still_offered;
+  logic                     taken;
+  logic                     commit;
 
-  logic [COPIES-1:0] pick_skip_ports;
-  logic              pick_skip_room;
-  logic [COPIES-1:0] skip_ports;
+  logic        [COPIES-1:0] pick_skip_ports;
+  logic                     pick_skip_room;
+  logic        [COPIES-1:0] skip_ports;
 
   // A DMA tag is allocated for both copies, so the port it is not sent on
   // reports its copy as not sent. Only this arbiter fills a mux's skip slot,
@@ -263,8 +263,8 @@ module bdc_redundancy_gate #(
     case (asked_q.source)
       SOURCE_FORWARD: same_offer = catch_word.sof && !forward_active_q && !discard_q;
       SOURCE_DC: same_offer = dc_frame.tag == asked_q.tag && dc_frame.gen == asked_q.gen;
-      default: same_offer = tag_held_q && dma_frame_slot == asked_q.slot &&
-          dma_frame_bytes == asked_q.bytes;
+      default:
+      same_offer = tag_held_q && dma_frame_slot == asked_q.slot && dma_frame_bytes == asked_q.bytes;
     endcase
     case (asked_q.source)
       SOURCE_FORWARD: still_offered = catch_valid && same_offer_q;
@@ -320,7 +320,7 @@ module bdc_redundancy_gate #(
         end
         GATE_ASK: begin
           state_q <= GATE_WAIT;
-          wait_q <= '0;
+          wait_q  <= '0;
         end
         GATE_WAIT: begin
           wait_q <= wait_q + 1'b1;
@@ -345,10 +345,12 @@ module bdc_redundancy_gate #(
   // unsent so that the frames behind it in the receive buffer can move, and
   // the tracker retires it lost at its hand-off deadline. A later caught frame
   // at least as long is drained at once, until a frame that long is sent or
-  // the ring is enabled again.
-  logic            waited_out;
-  logic [LEN_W:0]  no_fit_q;
-  logic            head_waits;
+  // the ring is enabled again. A wait that met a step saw part of two grids,
+  // so its frame is drained without marking its length.
+  logic           waited_out;
+  logic           wait_stepped;
+  logic [LEN_W:0] no_fit_q;
+  logic           head_waits;
 
   assign head_waits = catch_valid && catch_word.sof && !forward_active_q && !discard_q;
   assign give_up = head_waits && state_q == GATE_IDLE &&
@@ -359,16 +361,18 @@ module bdc_redundancy_gate #(
       .rst_n        (rst_n),
       .waiting      (head_waits),
       .now_low_ns   (now_low_ns),
+      .epoch        (epoch),
       .fast_cycle_ns(fast_cycle_ns),
       .slow_multiple(slow_multiple),
-      .waited_out   (waited_out)
+      .waited_out   (waited_out),
+      .stepped      (wait_stepped)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       no_fit_q <= '1;
     end else begin
-      if (give_up && waited_out && {1'b0, catch_info.bytes} < no_fit_q) begin
+      if (give_up && waited_out && !wait_stepped && {1'b0, catch_info.bytes} < no_fit_q) begin
         no_fit_q <= {1'b0, catch_info.bytes};
       end
       if (commit && asked_q.source == SOURCE_FORWARD && {1'b0, asked_q.bytes} >= no_fit_q) begin
@@ -384,14 +388,14 @@ module bdc_redundancy_gate #(
 
   // The words pass a two-entry queue with their port, so that the mux's ready
   // does not reach the return side within the cycle.
-  logic           forward_word_taken;
-  logic           forward_in_ready;
-  forward_entry_t forward_in;
-  logic           forward_out_valid;
-  forward_entry_t forward_out;
+  logic                 forward_word_taken;
+  logic                 forward_in_ready;
+  forward_entry_t       forward_in;
+  logic                 forward_out_valid;
+  forward_entry_t       forward_out;
   // the fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0]     forward_count;
+  logic           [1:0] forward_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign forward_in.port = forward_port_q;
@@ -433,11 +437,11 @@ module bdc_redundancy_gate #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       forward_active_q <= 1'b0;
-      forward_port_q <= 1'b0;
+      forward_port_q   <= 1'b0;
     end else begin
       if (commit && asked_q.source == SOURCE_FORWARD) begin
         forward_active_q <= 1'b1;
-        forward_port_q <= asked_ports_q[1];
+        forward_port_q   <= asked_ports_q[1];
       end else if (forward_word_taken && catch_word.eof && !discard_q) begin
         forward_active_q <= 1'b0;
       end
@@ -446,11 +450,11 @@ module bdc_redundancy_gate #(
 
   // deadline events for the tracker
 
-  logic                       release_in_ready;
-  logic                       start_in_ready;
-  logic [EventCountWidth-1:0] release_count;
-  logic [EventCountWidth-1:0] start_count;
-  release_t                   event_in;
+  logic                           release_in_ready;
+  logic                           start_in_ready;
+  logic     [EventCountWidth-1:0] release_count;
+  logic     [EventCountWidth-1:0] start_count;
+  release_t                       event_in;
 
   assign events_room = 32'(release_count) < EventDepth - 1 && 32'(start_count) < EventDepth - 1;
 
@@ -458,7 +462,7 @@ module bdc_redundancy_gate #(
   // to the tracker as a release with no copy, which retires it not launched.
   // It is given back only while idle, so it never meets a commit, and a pick
   // made in the same cycle still leaves room for its own release.
-  assign tag_return = tag_held_q && !dma_frame_valid && state_q == GATE_IDLE && release_in_ready;
+  assign tag_return  = tag_held_q && !dma_frame_valid && state_q == GATE_IDLE && release_in_ready;
 
   always_comb begin
     event_in = '0;
@@ -524,8 +528,7 @@ module bdc_redundancy_gate #(
   ))
   else $error("bdc_redundancy_gate: unknown control input");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   gate_commit_valid != '0 |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) gate_commit_valid != '0 |-> $past(
       (gate_rsp_valid & gate_commit_valid) == gate_commit_valid &&
           (gate_rsp_open & gate_commit_valid) == gate_commit_valid,
       2
@@ -557,8 +560,7 @@ module bdc_redundancy_gate #(
   assert property (@(posedge clk) disable iff (!rst_n) dma_take |=> commit)
   else $error("bdc_redundancy_gate: DMA frame taken without a commit");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   dc_frame_valid && dc_frame_ready |=> commit)
+  assert property (@(posedge clk) disable iff (!rst_n) dc_frame_valid && dc_frame_ready |=> commit)
   else $error("bdc_redundancy_gate: DC engine frame taken without a commit");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -569,8 +571,9 @@ module bdc_redundancy_gate #(
                    gate_skip_valid != '0 |-> (gate_skip_ready & gate_skip_valid) == gate_skip_valid)
   else $error("bdc_redundancy_gate: skip report refused by a port");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gate_commit_valid) ||
-                   asked_q.source == SOURCE_DMA)
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      gate_commit_valid
+  ) || asked_q.source == SOURCE_DMA)
   else $error("bdc_redundancy_gate: frame other than DMA sent on two ports");
 
   assert property (@(posedge clk) disable iff (!rst_n) tag_alloc_rsp_valid |-> tag_asked_q)

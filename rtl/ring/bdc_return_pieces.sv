@@ -1,37 +1,38 @@
 module bdc_return_pieces #(
     parameter type catch_t = bdc_pkg::bdc_catch_t,
-    parameter type word_t = bdc_pkg::bdc_word_t
+    parameter type word_t  = bdc_pkg::bdc_word_t
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            enable,
-    input  logic [                    31:0] now_low_ns,
-    input  logic [                    31:0] fast_cycle_ns,
-    input  logic [                    15:0] slow_multiple,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          enable,
+    input  logic   [                31:0] now_low_ns,
+    input  logic   [bdc_pkg::EPOCH_W-1:0] epoch,
+    input  logic   [                31:0] fast_cycle_ns,
+    input  logic   [                15:0] slow_multiple,
     // largest gap of the schedule and the guard band
-    input  logic [                    31:0] gap_ns,
-    input  logic [                    31:0] guard_ns,
+    input  logic   [                31:0] gap_ns,
+    input  logic   [                31:0] guard_ns,
     // time from the end of each port's current frame to a guard band before
     // its next cyclic launch
-    input  logic [     bdc_pkg::COPIES-1:0] room_valid,
-    input  logic [                    31:0] room_ns      [bdc_pkg::COPIES],
+    input  logic   [ bdc_pkg::COPIES-1:0] room_valid,
+    input  logic   [                31:0] room_ns      [bdc_pkg::COPIES],
     // caught copies from the return processor, valid with their first word
-    input  logic                            in_valid,
-    output logic                            in_ready,
+    input  logic                          in_valid,
+    output logic                          in_ready,
     // the byte count of the last word follows from the frame's length
     /* verilator lint_off UNUSEDSIGNAL */
-    input  word_t                           in_word,
+    input  word_t                         in_word,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  catch_t                          in_info,
+    input  catch_t                        in_info,
     // the store holds no frame, so the next caught copy can be passed
-    output logic                            store_free,
+    output logic                          store_free,
     // whole frames and pieces to the gate, valid with their first word
-    output logic                            out_valid,
-    input  logic                            out_ready,
-    output word_t                           out_word,
-    output catch_t                          out_info,
+    output logic                          out_valid,
+    input  logic                          out_ready,
+    output word_t                         out_word,
+    output catch_t                        out_info,
     // the word taken leaves by a port rather than being drained
-    input  logic                            out_sent
+    input  logic                          out_sent
 );
 
   import bdc_pkg::*;
@@ -63,22 +64,22 @@ module bdc_return_pieces #(
     PIECES_SEND
   } state_e;
 
-  state_e                   state_q;
-  catch_t                   info_q;
+  state_e                         state_q;
+  catch_t                         info_q;
   logic   [StoreAddressWidth-1:0] load_index_q;
-  logic   [ DG_LEN_W-1:0]   area_q;
-  logic   [         15:0]   cycle_word_q;
-  logic   [         31:0]   wire_q;
-  logic   [         31:0]   need_q;
-  logic                     split_q;
+  logic   [         DG_LEN_W-1:0] area_q;
+  logic   [                 15:0] cycle_word_q;
+  logic   [                 31:0] wire_q;
+  logic   [                 31:0] need_q;
+  logic                           split_q;
 
   // store of the caught copy, one frame
 
-  logic                         store_write;
-  logic [StoreAddressWidth-1:0] store_waddr;
-  logic                         store_read;
-  logic [StoreAddressWidth-1:0] store_raddr;
-  logic [           WORD_W-1:0] store_rdata;
+  logic                           store_write;
+  logic   [StoreAddressWidth-1:0] store_waddr;
+  logic                           store_read;
+  logic   [StoreAddressWidth-1:0] store_raddr;
+  logic   [           WORD_W-1:0] store_rdata;
 
   bdc_ram_1r1w #(
       .DEPTH(StoreWords),
@@ -113,24 +114,24 @@ module bdc_return_pieces #(
 
   // datagram ends, as byte offsets in the frame
 
-  logic      [   PIECE_W-1:0] parse_index_q;
-  logic      [   PIECE_W-1:0] count_q;
-  position_t                  parse_position_q;
-  position_t                  ends_q          [MaxDatagrams];
-  logic      [           1:0] parse_step_q;
-  logic      [   WORD_W-1:0] parse_low_q;
-  logic      [           1:0] parse_lane_q;
-  logic      [ 2*WORD_W-1:0] parse_pair;
+  logic      [ PIECE_W-1:0] parse_index_q;
+  logic      [ PIECE_W-1:0] count_q;
+  position_t                parse_position_q;
+  position_t                ends_q           [MaxDatagrams];
+  logic      [         1:0] parse_step_q;
+  logic      [  WORD_W-1:0] parse_low_q;
+  logic      [         1:0] parse_lane_q;
+  logic      [2*WORD_W-1:0] parse_pair;
   // the reserved bits above each length are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [   WORD_W-1:0] parse_shifted;
+  logic      [  WORD_W-1:0] parse_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
-  position_t                  parse_end;
-  position_t                  area_end;
-  position_t                  longest_q;
-  position_t                  longest_bytes;
-  logic      [         31:0] longest_need_q;
-  logic                       check_step_q;
+  position_t                parse_end;
+  position_t                area_end;
+  position_t                longest_q;
+  position_t                longest_bytes;
+  logic      [        31:0] longest_need_q;
+  logic                     check_step_q;
 
   assign longest_bytes = position_t'(DG_AREA_OFFSET) + longest_q < position_t'(MIN_FRAME_BYTES) ?
       position_t'(MIN_FRAME_BYTES) : position_t'(DG_AREA_OFFSET) + longest_q;
@@ -143,18 +144,18 @@ module bdc_return_pieces #(
 
   // cut: as many whole datagrams as fit the room, at least one
 
-  logic      [   PIECE_W-1:0] next_first_q;
-  position_t                  piece_start_q;
-  logic      [   PIECE_W-1:0] walk_index_q;
-  logic                       walk_found_q;
-  logic      [   PIECE_W-1:0] walk_best_q;
-  logic      [   PIECE_W-1:0] last_index_q;
-  logic      [         31:0] limit_q;
-  position_t                  walk_area;
-  position_t                  walk_bytes;
-  logic                       walk_fits;
-  logic                       target_port;
-  logic      [         31:0] room_bytes;
+  logic      [PIECE_W-1:0] next_first_q;
+  position_t               piece_start_q;
+  logic      [PIECE_W-1:0] walk_index_q;
+  logic                    walk_found_q;
+  logic      [PIECE_W-1:0] walk_best_q;
+  logic      [PIECE_W-1:0] last_index_q;
+  logic      [       31:0] limit_q;
+  position_t               walk_area;
+  position_t               walk_bytes;
+  logic                    walk_fits;
+  logic                    target_port;
+  logic      [       31:0] room_bytes;
 
   assign target_port = !info_q.port;
   assign room_bytes = {3'b000, room_ns[target_port][31:3]};
@@ -175,6 +176,10 @@ module bdc_return_pieces #(
 
   logic piece_waiting;
   logic waited_out;
+  // the frame is given up after a step as well, and no length is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic wait_stepped;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign piece_waiting = state_q == PIECES_CUT || state_q == PIECES_WALK;
 
@@ -183,32 +188,34 @@ module bdc_return_pieces #(
       .rst_n        (rst_n),
       .waiting      (piece_waiting),
       .now_low_ns   (now_low_ns),
+      .epoch        (epoch),
       .fast_cycle_ns(fast_cycle_ns),
       .slow_multiple(slow_multiple),
-      .waited_out   (waited_out)
+      .waited_out   (waited_out),
+      .stepped      (wait_stepped)
   );
 
   // piece being sent
 
-  position_t                  piece_bytes_q;
-  position_t                  piece_end_q;
-  position_t                  shift_q;
-  logic      [    LEN_W-1:0] words_q;
-  logic      [    LEN_W-1:0] issue_index_q;
-  logic                       issue_phase_q;
-  logic                       low_due_q;
-  logic                       high_due_q;
-  logic      [    LEN_W-1:0] due_index_q;
-  logic      [   WORD_W-1:0] low_q;
-  logic                       piece_sent_q;
-  logic                       issue_room;
-  logic      [OutCountWidth-1:0] out_count;
-  logic                       out_push;
-  logic                       out_in_ready;
-  word_t                      out_in;
-  logic                       out_fire;
-  logic                       piece_done;
-  logic                       more;
+  position_t                         piece_bytes_q;
+  position_t                         piece_end_q;
+  position_t                         shift_q;
+  logic      [            LEN_W-1:0] words_q;
+  logic      [            LEN_W-1:0] issue_index_q;
+  logic                              issue_phase_q;
+  logic                              low_due_q;
+  logic                              high_due_q;
+  logic      [            LEN_W-1:0] due_index_q;
+  logic      [           WORD_W-1:0] low_q;
+  logic                              piece_sent_q;
+  logic                              issue_room;
+  logic      [    OutCountWidth-1:0] out_count;
+  logic                              out_push;
+  logic                              out_in_ready;
+  word_t                             out_in;
+  logic                              out_fire;
+  logic                              piece_done;
+  logic                              more;
   logic      [StoreAddressWidth-1:0] low_address;
 
   assign more = split_q && last_index_q != count_q - 1'b1;
@@ -217,14 +224,14 @@ module bdc_return_pieces #(
       StoreAddressWidth'(issue_index_q + (shift_q >> 2));
 
   always_comb begin
-    store_read = 1'b0;
+    store_read  = 1'b0;
     store_raddr = '0;
     if (state_q == PIECES_PARSE && parse_step_q != 2'd2) begin
       store_read = 1'b1;
       store_raddr = StoreAddressWidth'((parse_position_q + position_t'(6)) >> 2) +
           StoreAddressWidth'(parse_step_q[0]);
     end else if (state_q == PIECES_SEND && issue_index_q != words_q && (issue_phase_q || issue_room)) begin
-      store_read = 1'b1;
+      store_read  = 1'b1;
       store_raddr = low_address + StoreAddressWidth'(issue_phase_q);
     end
   end
@@ -255,9 +262,9 @@ module bdc_return_pieces #(
         assembled[8*b+:8] = '0;
       end
     end
-    out_in.data = assembled;
-    out_in.sof = due_index_q == '0;
-    out_in.eof = due_index_q == words_q - 1'b1;
+    out_in.data  = assembled;
+    out_in.sof   = due_index_q == '0;
+    out_in.eof   = due_index_q == words_q - 1'b1;
     out_in.bytes = 3'(WORD_BYTES);
     if (out_in.eof && piece_bytes_q[1:0] != '0) out_in.bytes = {1'b0, piece_bytes_q[1:0]};
   end
@@ -280,7 +287,7 @@ module bdc_return_pieces #(
       .count    (out_count)
   );
 
-  assign out_fire = out_valid && out_ready;
+  assign out_fire   = out_valid && out_ready;
   assign piece_done = out_fire && out_word.eof;
 
   always_comb begin
@@ -444,8 +451,7 @@ module bdc_return_pieces #(
           walk_found_q <= 1'b0;
           if (!enable || waited_out) begin
             state_q <= PIECES_IDLE;
-          end else if (room_valid[target_port] &&
-                       room_bytes > WireExtraBytes + MarginBytes) begin
+          end else if (room_valid[target_port] && room_bytes > WireExtraBytes + MarginBytes) begin
             limit_q <= room_bytes - (WireExtraBytes + MarginBytes);
             state_q <= PIECES_WALK;
           end
@@ -454,7 +460,7 @@ module bdc_return_pieces #(
         PIECES_WALK: begin
           if (walk_fits) begin
             walk_found_q <= 1'b1;
-            walk_best_q <= walk_index_q;
+            walk_best_q  <= walk_index_q;
             walk_index_q <= walk_index_q + 1'b1;
           end
           if (!walk_fits || walk_index_q == count_q - 1'b1) begin
@@ -522,7 +528,11 @@ module bdc_return_pieces #(
   else $error("bdc_return_pieces: caught copy without its first word");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid && !out_ready |=> out_valid && $stable(out_word) && $stable(out_info))
+                   out_valid && !out_ready |=> out_valid && $stable(
+      out_word
+  ) && $stable(
+      out_info
+  ))
   else $error("bdc_return_pieces: offer changed while the gate holds it");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -537,7 +547,9 @@ module bdc_return_pieces #(
 
   // pieces follow each other in datagram order
   assert property (@(posedge clk) disable iff (!rst_n)
-                   piece_done && more && piece_sent_q |=> next_first_q == $past(last_index_q) + 1'b1)
+                   piece_done && more && piece_sent_q |=> next_first_q == $past(
+      last_index_q
+  ) + 1'b1)
   else $error("bdc_return_pieces: next piece does not follow the last");
 `endif
 

@@ -103,6 +103,7 @@ module bdc_acyclic_tb;
       .rst_n              (rst_n),
       .enable             (1'b1),
       .now_low_ns         (32'd0),
+      .epoch              ('0),
       .fast_cycle_ns      (32'd1000),
       .slow_multiple      (16'd1),
       .red_state          (red_state),

@@ -88,6 +88,7 @@ module bdc_redundancy_tb;
       .enable             (enable),
       .node_count         (node_count),
       .now_ns             (now_ns),
+      .epoch              (epoch_now),
       .fast_cycle_ns      (32'(FastNs)),
       .slow_multiple      (16'(SlowMultiple)),
       .ref_address        (RefAddress),
@@ -137,10 +138,18 @@ module bdc_redundancy_tb;
   bit     boundaries_on;
 
   longint jump_ns;
+  // time still to pass at the fast rate, 7 ns a tick
+  longint skip_left;
 
   always @(posedge clk) begin
-    cycle  <= cycle + 1;
-    now_ns <= now_ns + 2 + 64'(jump_ns);
+    cycle <= cycle + 1;
+    if (skip_left > 0) begin
+      now_ns <= now_ns + 64'(skip_left < 7 ? skip_left : 7);
+      skip_left = skip_left < 7 ? 0 : skip_left - 7;
+    end else begin
+      now_ns <= now_ns + 2 + 64'(jump_ns);
+    end
+    if (jump_ns != 0) epoch_now <= epoch_now + 1'b1;
     jump_ns = 0;
   end
 
@@ -1111,8 +1120,7 @@ module bdc_redundancy_tb;
       repeat (3) pass_boundary();
       compare("idle time too short before the step");
       while (!last_asked) @(posedge clk);
-      epoch_now++;
-      skip_time(2 * FastNs + node1_s_s);
+      step_time(2 * FastNs + node1_s_s);
       repeat (3) pass_boundary();
       compare("step before a boundary");
     end else if (reversed && return_case == 2) begin
@@ -1192,13 +1200,28 @@ module bdc_redundancy_tb;
   endtask
 
   // time passes with no frame, as while the nodes between two breaks become
-  // isolated; the boundaries move with it
+  // isolated; the boundaries move with it. The time runs fast meanwhile
+  // rather than jumping, because a jump without a step is no elapsed time to
+  // the design.
   task automatic skip_time(longint ns);
+    longint step;
+    step = (ns + FastNs - 1) / FastNs * FastNs;
+    @(negedge clk);
+    next_boundary += step;
+    skip_left = step;
+    while (skip_left > 0) @(posedge clk);
+    settle();
+  endtask
+
+  // a step of the time, with its new epoch on the same edge; the settle time
+  // of a healing is elapsed time, so its end moves with the step
+  task automatic step_time(longint ns);
     longint step;
     step = (ns + FastNs - 1) / FastNs * FastNs;
     @(negedge clk);
     jump_ns = step;
     next_boundary += step;
+    settle_end += step;
     @(posedge clk);
     settle();
   endtask

@@ -23,3 +23,12 @@ retire_window_TOP := bdc_retire_tb
 retire_window_SEEDS := 1 2 3
 retire_window_PLUSARGS :=
 retire_window_UNIT := redundancy
+
+# a caught copy's wait for a gap across steps and loads of the time
+TESTS += forward_wait
+
+forward_wait_FILES := dv/unit/redundancy/bdc_forward_wait_tb.f
+forward_wait_TOP := bdc_forward_wait_tb
+forward_wait_SEEDS := 1 2 3
+forward_wait_PLUSARGS :=
+forward_wait_UNIT := redundancy

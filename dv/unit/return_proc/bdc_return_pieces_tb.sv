@@ -62,6 +62,7 @@ module bdc_return_pieces_tb;
       .rst_n        (rst_n),
       .enable       (enable),
       .now_low_ns   (now_ns[31:0]),
+      .epoch        ('0),
       .fast_cycle_ns(32'(FastCycleNs)),
       .slow_multiple(16'd1),
       .gap_ns       (gap_ns),
