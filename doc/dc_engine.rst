@@ -216,7 +216,13 @@ when both agree (the generation is read from the tag word of the returned
 header), so a late return of an earlier holder of the tag is dropped. A return with a hop count other than N or a
 datagram whose WKC differs from the expected one (N for a LATCH, 1 for the
 others) fails it with reason 2. Broken mode during the measurement fails it
-with reason 3, and ``ABORT`` with reason 4. A failure logs ``ERR_DC_FAILED``
+with reason 3, and ``ABORT`` with reason 4. A step or load of the system
+time (a change of ``epoch``) from the start of the measurement until
+``DONE`` fails it with reason 5, because its round waits, its rate baseline,
+its round-trip terms and its time reads are all main device times that must
+come from one epoch. A step during the computation fails the measurement
+when the computation ends. The computation cannot be stopped, and it uses
+only times taken before the step. A failure logs ``ERR_DC_FAILED``
 with its reason in ``TAG``, raises ``RING_DC`` and leaves every node as it
 was. A lost or short frame of the writes made outside a measurement logs
 ``ERR_DC_FAILED`` with ``TAG`` 1 or 2, the reason it would have in a
@@ -343,8 +349,9 @@ normal mode, changes no node's path. Its HOLD request is answered with
 ``ok`` set and no write, and its measurement writes the segment delays and
 then reads and writes no node.
 
-A healing attempt that fails with reason 1 or 2 is started again, up to four
-attempts in all. The entries of the failed attempt's frames are marked stale:
+A healing attempt that fails with reason 1, 2 or 5 is started again, up to
+four attempts in all. A step while the next attempt waits to start does not
+count against it, because no time is held then. The entries of the failed attempt's frames are marked stale:
 the next attempt waits until they have returned or retired, and their results,
 losses and WKCs are not counted. Every failed measurement marks its frames
 stale in the same way, including a frame that the frame module still holds
@@ -427,9 +434,9 @@ Ports
    * - ``reference_ring``
      - in
      - this ring is ``SERVO_CTRL.REF_RING``
-   * - ``now_ns``, ``tx_map``, ``rx_map``
+   * - ``now_ns``, ``epoch``, ``tx_map``, ``rx_map``
      - in
-     - system time, transmit map, receive maps of P and S
+     - system time and its step epoch, transmit map, receive maps of P and S
    * - ``tx_latency``, ``rx_latency``
      - in
      - ``PORT_TX_LATENCY`` and ``PORT_RX_LATENCY`` of P and S
@@ -504,8 +511,9 @@ response without a request, exactly one answer to each HOLD request with its
 own identifier, no node result from a stale frame, no update begun while
 another runs, no conversion while one is in progress, no more frames in flight than entries, node
 results inside the table, no write of the table by the computation outside
-the computing state, settings in range at the start of a computation, and a
-single grant at the allocation arbiter.
+the computing state, settings in range at the start of a computation, no
+measurement done across a change of ``epoch``, and a single grant at the
+allocation arbiter.
 
 Verification
 ------------
@@ -521,7 +529,9 @@ and the main device's timestamps and computes the delays with the exact
 ratio of the two baselines. Every segment and path delay of the DC node
 window is checked against the model (within 1/16 ns) and against the true
 delay, each node's DELAY, OFFSET and HOLD against what was written, and each
-node's system time at the instant of the time read. Every failure must log
+node's system time at the instant of the time read. The main device's time
+is the simulation time plus the steps made so far. A step takes a new epoch
+and leaves the maps invalid for 150 cycles. Every failure must log
 ``ERR_DC_FAILED`` with the reason of ``DC_STATUS`` in ``TAG``, and every
 record of a lost HOLD frame ``TAG`` 1.
 
@@ -657,6 +667,19 @@ record of a lost HOLD frame ``TAG`` 1.
      - as ``dc_heal_break``, with a read frame of the healing held at the
        gate when the break comes and sent after the position is known: no
        node result outside a measurement, and the same writes
+   * - ``dc_step_rounds``
+     - 8 nodes, 4 rounds, a step of -73,860 ns while the P latch frame of
+       round 1 is on the ring: reason 5, ``RING_DC``, no node written, then a
+       ``START`` measures the ring in the new time
+   * - ``dc_step_rate``
+     - as ``dc_step_rounds``, with a step of +2,505,382,454 ns during the
+       wait for the rate frame
+   * - ``dc_heal_step``
+     - 8 nodes, a break in segment 3 healed to normal mode, with a step of
+       +150,000 ns while the P latch frame of round 1 of the first attempt
+       is on the ring: the attempt fails, the next starts from round 0 and
+       measures, and nodes 4 to 8 get their new path and an OFFSET in the
+       new time
 
 Measured figures
 ----------------

@@ -29,6 +29,7 @@ module bdc_dc_engine #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                    [ bdc_pkg::NS_W-1:0] now_ns,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    [bdc_pkg::EPOCH_W-1:0] epoch,
     input  map_t                                         tx_map,
     input  map_t                                         rx_map            [bdc_pkg::COPIES],
     input  logic                    [              23:0] tx_latency        [bdc_pkg::COPIES],
@@ -132,6 +133,7 @@ module bdc_dc_engine #(
   localparam logic [3:0] ReasonShort = 4'd2;
   localparam logic [3:0] ReasonBroken = 4'd3;
   localparam logic [3:0] ReasonAbort = 4'd4;
+  localparam logic [3:0] ReasonStep = 4'd5;
 
   dc_state_e              state_q;
   step_e                  step_q;
@@ -159,6 +161,9 @@ module bdc_dc_engine #(
   logic [31:0]            now_low_q;
   logic [31:0]            elapsed_q;
   logic [31:0]            round_start_q;
+  logic [EPOCH_W-1:0]     epoch_q;
+  logic                   step_seen_q;
+  logic                   stepped;
 
   // frame jobs, frames and returns
   logic                   job_valid;
@@ -630,8 +635,11 @@ module bdc_dc_engine #(
       !rewrite_q && !fallback_q && (!pending_q || retry_q) && job_ready && outstanding == '0 &&
       !start_ok;
 
-  // a frame that could not be sent, a lost frame, a bad return, a break, an
-  // abort
+  // step or load of the system time since the measurement or attempt began
+  assign stepped = step_seen_q || epoch != epoch_q;
+
+  // a frame that could not be sent, a lost frame, a bad return, a step, a
+  // break, an abort
   always_comb begin
     fail = 1'b0;
     fail_reason = ReasonLost;
@@ -642,6 +650,13 @@ module bdc_dc_engine #(
         fail = 1'b1;
         fail_reason = ReasonShort;
       end
+    end
+    // A step during the computation fails the measurement once the
+    // computation has ended, because it cannot be stopped and its results
+    // come from times taken before the step.
+    if (measuring && stepped && !retry_q && step_q != STEP_COMPUTE) begin
+      fail = 1'b1;
+      fail_reason = ReasonStep;
     end
     if (measuring) begin
       if (broken) begin
@@ -673,12 +688,13 @@ module bdc_dc_engine #(
   assign heal_first = heal_reversed_q ? NODE_W'(1) : heal_position_q + 1'b1;
   assign heal_last = heal_reversed_q ? heal_position_q : node_count_q;
 
-  // A healing attempt that fails on a lost or short frame is repeated, up to
-  // four in all. A last failure or an abort writes the held nodes their
-  // present path from the table, and a new break leaves that to the break's
-  // own writes.
+  // A healing attempt that fails on a lost or short frame or on a step is
+  // repeated, up to four in all. A last failure or an abort writes the held
+  // nodes their present path from the table, and a new break leaves that to
+  // the break's own writes.
   assign heal_fail = fail && path_change_q;
-  assign retry = heal_fail && fail_reason inside {ReasonLost, ReasonShort} && attempt_q != 2'd3;
+  assign retry = heal_fail && fail_reason inside {ReasonLost, ReasonShort, ReasonStep} &&
+      attempt_q != 2'd3;
 
   // walks of the node table inside a measurement, and at the start of an update
   logic              walk_forward_q;
@@ -725,6 +741,8 @@ module bdc_dc_engine #(
       now_low_q <= '0;
       elapsed_q <= '0;
       round_start_q <= '0;
+      epoch_q <= '0;
+      step_seen_q <= 1'b0;
       path_change_q <= 1'b0;
       retry_q <= 1'b0;
       walk_forward_q <= 1'b0;
@@ -749,6 +767,10 @@ module bdc_dc_engine #(
       // the time base's own add ends in now_ns, so it is registered first
       now_low_q <= now_ns[31:0];
       elapsed_q <= now_low_q - first_ns_q;
+      epoch_q <= epoch;
+      if (epoch != epoch_q) begin
+        step_seen_q <= 1'b1;
+      end
 
       if (job_taken) begin
         expect_sent_q <= 1'b1;
@@ -919,6 +941,10 @@ module bdc_dc_engine #(
         end
       endcase
 
+      // a failure in the cycle the writes end leaves DONE clear
+      if (fail) begin
+        done_q <= 1'b0;
+      end
       if (fail && retry) begin
         state_q <= DC_LATCHING;
         step_q <= STEP_NONE;
@@ -979,6 +1005,7 @@ module bdc_dc_engine #(
         retry_q <= 1'b0;
       end
       if (start_ok || heal_start) begin
+        step_seen_q <= 1'b0;
         fallback_q <= 1'b0;
         state_q <= DC_LATCHING;
         step_q <= STEP_WAIT_ROUND;
@@ -1182,6 +1209,9 @@ module bdc_dc_engine #(
   ))
   else $error("bdc_dc_engine: unknown control input");
 
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(epoch))
+  else $error("bdc_dc_engine: unknown epoch");
+
   assert property (@(posedge clk) disable iff (!rst_n) calc_write |-> state_q == DC_COMPUTING)
   else $error("bdc_dc_engine: table written outside the computation");
 
@@ -1200,6 +1230,28 @@ module bdc_dc_engine #(
 
   assert property (@(posedge clk) disable iff (!rst_n) sys_dg_ready |-> sys_dg_valid)
   else $error("bdc_dc_engine: block datagram taken that was not offered");
+
+  // epoch at the start of each measurement or attempt, and any change since
+  logic [EPOCH_W-1:0] start_epoch_q;
+  logic               epoch_moved_q;
+  logic               epoch_kept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_epoch_q <= '0;
+      epoch_moved_q <= 1'b0;
+    end else if (start_ok || heal_start) begin
+      start_epoch_q <= epoch;
+      epoch_moved_q <= 1'b0;
+    end else if (epoch != start_epoch_q) begin
+      epoch_moved_q <= 1'b1;
+    end
+  end
+
+  assign epoch_kept = !epoch_moved_q && epoch == start_epoch_q;
+
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(done_q) |-> $past(epoch_kept))
+  else $error("bdc_dc_engine: measurement done across a step or load of the system time");
 `endif
 
   // nothing is queued into the system frame

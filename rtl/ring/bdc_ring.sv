@@ -1001,6 +1001,7 @@ module bdc_ring #(
       .table_bank      (table_bank),
       .reference_ring  (reference_ring),
       .now_ns          (now_ns),
+      .epoch           (epoch),
       .tx_map          (tx_map),
       .rx_map          (rx_map),
       .tx_latency      (tx_latency),

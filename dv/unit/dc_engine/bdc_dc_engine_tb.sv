@@ -57,6 +57,7 @@ module bdc_dc_engine_tb;
   logic               reversed;
   logic               reference_ring;
   logic [NS_W-1:0]    now_ns;
+  logic [EPOCH_W-1:0] epoch;
   bdc_time_map_t      tx_map;
   bdc_time_map_t      rx_map          [COPIES];
   logic [23:0]        tx_latency      [COPIES];
@@ -119,6 +120,7 @@ module bdc_dc_engine_tb;
       .table_bank      (1'b0),
       .reference_ring  (reference_ring),
       .now_ns          (now_ns),
+      .epoch           (epoch),
       .tx_map          (tx_map),
       .rx_map          (rx_map),
       .tx_latency      (tx_latency),
@@ -204,10 +206,25 @@ module bdc_dc_engine_tb;
       .result_ok   (result_ok)
   );
 
-  // main device time is simulation time
+  // Main device time is simulation time plus the sum of the steps so far. A
+  // step takes a new epoch, and the maps are invalid for a while after it,
+  // as long as the time base takes to publish maps of the new time.
+  localparam int MapBlankCycles = 150;
+  longint main_shift;
+  int     map_blank;
+
+  task automatic step_time(input longint step_ns);
+    @(negedge clk);
+    main_shift = main_shift + step_ns;
+    epoch = epoch + 1'b1;
+    map_blank = MapBlankCycles;
+    $display("dc_engine %s: time stepped by %0d ns in state %0d round %0d", test_name, step_ns,
+             status.state, status.round);
+  endtask
+
   always @(posedge clk) begin
     cycles <= cycles + 1;
-    now_ns <= NS_W'(longint'($realtime));
+    now_ns <= NS_W'(longint'($realtime) + main_shift);
     if (cycles > WatchdogCycles) begin
       $display("FAIL dc_engine %s seed %0d: watchdog after %0d cycles, state %0d round %0d BUSY %0d",
                test_name, seed, cycles, status.state, status.round, status.busy);
@@ -221,9 +238,10 @@ module bdc_dc_engine_tb;
   always @(posedge clk) begin
     bdc_time_map_t map;
     map = '0;
-    map.valid = 1'b1;
+    map.valid = map_blank == 0;
     map.count = COUNT_W'(longint'($realtime) / 8 - 100);
-    map.at.ns = NS_W'(longint'(map.count) * 8);
+    map.at.ns = NS_W'(longint'(map.count) * 8 + main_shift);
+    if (map_blank > 0) map_blank--;
     tx_map <= map;
     rx_map[0] <= map;
     rx_map[1] <= map;
@@ -270,6 +288,7 @@ module bdc_dc_engine_tb;
   logic [15:0] node_control [MaxNodes+1];
   bit     silent     [MaxNodes+1];
   real    read_at    [MaxNodes+1];
+  longint read_shift [MaxNodes+1];
   bit     quantize;
   real    jitter_ns;
   int     wraps_seen;
@@ -281,6 +300,11 @@ module bdc_dc_engine_tb;
     whole = longint'($floor(value));
     if (quantize) whole = whole - (whole % 8);
     return whole;
+  endfunction
+
+  // node j's system time less the main device's, at the node's last time read
+  function automatic real read_error(input int j);
+    return real'(local_time(j, read_at[j]) + node_offset[j] - read_shift[j]) - read_at[j];
   endfunction
 
   function automatic real cable(input int j);
@@ -311,6 +335,11 @@ module bdc_dc_engine_tb;
   logic [31:0] latch1 [32][MaxNodes+1];
   logic [31:0] rate0  [MaxNodes+1];
   real    rate_egress;
+  // latch frames launched before this time belong to an earlier attempt
+  real    records_from;
+  // a step of the time while the latch frame of this number is on the ring
+  int     step_latch;
+  longint step_latch_ns;
   int     p_latches;
   int     s_latches;
 
@@ -433,6 +462,14 @@ module bdc_dc_engine_tb;
         CMD_LATCH: begin
           latch_frames++;
           if (latch_frames >= lose_latch && latch_frames < lose_latch + lose_count) lost = 1'b1;
+          if (latch_frames == step_latch) begin
+            fork
+              begin
+                repeat (20) @(posedge clk);
+                step_time(step_latch_ns);
+              end
+            join_none
+          end
           for (int j = 1; j <= nodes; j++) begin
             if (!frame.port) receive0[j] = 32'(local_time(j, arrive[j]));
             else receive1[j] = 32'(local_time(j, arrive[j]));
@@ -444,7 +481,10 @@ module bdc_dc_engine_tb;
             if (register == 'h20) read_frames++;
             if (!frame.port) reads_on_p++;
           end
-          if (node >= 1 && node <= nodes && register == 'h30) read_at[node] = arrive[node];
+          if (node >= 1 && node <= nodes && register == 'h30) begin
+            read_at[node] = arrive[node];
+            read_shift[node] = main_shift;
+          end
           if (register == 'h30) has_time_read = 1'b1;
           if (node >= 1 && node <= nodes && !silent[node] && reached(node, frame.port)) begin
             for (int i = 0; i < in_len; i++) begin
@@ -505,7 +545,7 @@ module bdc_dc_engine_tb;
     frame.bytes[17] = 8'((break_at < 0 ? nodes : frame.port ? nodes - break_at : break_at) >> 8);
 
     // main device's own records of the latch frames that return
-    if (command == CMD_LATCH && !lost) begin
+    if (command == CMD_LATCH && !lost && frame.egress >= records_from) begin
       if (!frame.port) begin
         if (p_latches < 32) begin
           egress_p[p_latches] = frame.egress;
@@ -797,7 +837,7 @@ module bdc_dc_engine_tb;
     // they drift apart after that.
     for (int j = 1; j <= nodes; j++) begin
       real error;
-      error = real'(local_time(j, read_at[j]) + node_offset[j]) - read_at[j];
+      error = read_error(j);
       if (magnitude(error) > worst_offset) worst_offset = magnitude(error);
       if (magnitude(error) > OffsetToleranceNs) begin
         fail($sformatf("node %0d: system time %f ns off after the offset write", j, error));
@@ -1034,6 +1074,10 @@ module bdc_dc_engine_tb;
   real first_segment[MaxNodes+1];
   real first_path[MaxNodes+1];
 
+  // a step of the time while this latch frame of a healing is on the ring
+  int     heal_step_latch;
+  longint heal_step_ns;
+
   task automatic run_heal(input int k, input bit to_reversed, input int lose, input bit abort_heal);
     logic [31:0] delay_before[MaxNodes+1];
     logic [15:0] control_before[MaxNodes+1];
@@ -1082,6 +1126,8 @@ module bdc_dc_engine_tb;
     latch_frames = 0;
     lose_latch = lose > 0 ? 1 : 0;
     lose_count = lose;
+    step_latch = heal_step_latch;
+    step_latch_ns = heal_step_ns;
     broken = 1'b0;
     break_at = -1;
     reversed = to_reversed;
@@ -1108,6 +1154,26 @@ module bdc_dc_engine_tb;
       settings.stop = 1'b1;
       @(negedge clk);
       settings.stop = 1'b0;
+    end
+    // the attempt with the step fails and the healing starts again from round 0
+    if (heal_step_latch > 0) begin
+      logic [EPOCH_W-1:0] epoch_before;
+      epoch_before = epoch;
+      while (epoch == epoch_before && status.state inside {3'd1, 3'd2, 3'd3, 3'd4}) @(posedge clk);
+      while (status.round != 5'd0 && status.state inside {3'd1, 3'd2, 3'd3, 3'd4}) @(posedge clk);
+      #0.1;
+      if (epoch == epoch_before) fail("no step during the healing measurement");
+      if (status.state != 3'd1 || status.round != 5'd0) begin
+        fail($sformatf(
+             "healing not repeated after the step: state %0d round %0d DONE %0d",
+             status.state,
+             status.round,
+             status.done
+             ));
+      end
+      p_latches = 0;
+      s_latches = 0;
+      records_from = $realtime;
     end
     while (!(status.state == 3'd5 && (status.done || status.failed)) && status.state != 3'd6) begin
       @(posedge clk);
@@ -1178,7 +1244,7 @@ module bdc_dc_engine_tb;
         // the held node's time against the main device's at its time read
         begin
           real error;
-          error = real'(local_time(j, read_at[j]) + node_offset[j]) - read_at[j];
+          error = read_error(j);
           if (magnitude(error) > OffsetToleranceNs) begin
             fail($sformatf("node %0d: system time %f ns off after the healing's offset write", j, error));
           end
@@ -1292,7 +1358,7 @@ module bdc_dc_engine_tb;
       if (j <= b) begin
         real error;
         if (read_at[j] < heal_began) fail($sformatf("node %0d: near side not read after the new break", j));
-        error = real'(local_time(j, read_at[j]) + node_offset[j]) - read_at[j];
+        error = read_error(j);
         if (magnitude(error) > OffsetToleranceNs) begin
           fail($sformatf("node %0d: system time %f ns off after the near-side offset write", j, error));
         end
@@ -1360,7 +1426,7 @@ module bdc_dc_engine_tb;
                        signed_fine(node_delay[j]), first_path[j]));
       end
       if (read_at[j] < heal_began) fail($sformatf("node %0d: not read after the closed break", j));
-      error = real'(local_time(j, read_at[j]) + node_offset[j]) - read_at[j];
+      error = read_error(j);
       if (magnitude(error) > OffsetToleranceNs) begin
         fail($sformatf("node %0d: system time %f ns off after the closed break", j, error));
       end
@@ -1511,7 +1577,7 @@ module bdc_dc_engine_tb;
       if (!lose_all) begin
         real error;
         if (read_at[j] < heal_began) fail($sformatf("node %0d: not read by the fallback", j));
-        error = real'(local_time(j, read_at[j]) + node_offset[j]) - read_at[j];
+        error = read_error(j);
         if (magnitude(error) > OffsetToleranceNs) begin
           fail($sformatf("node %0d: system time %f ns off after the fallback's offset write", j, error));
         end
@@ -1642,6 +1708,82 @@ module bdc_dc_engine_tb;
     end
     run_model(1 << settings.log2_rounds);
     run_return();
+  endtask
+
+  // RING_DC events of the engine
+  int dc_events;
+
+  always @(posedge clk) begin
+    if (rst_n && status.done_event) dc_events++;
+  end
+
+  // A step or load of the time during a measurement fails it with reason 5
+  // and leaves every node as it was. A rate_step_ns other than zero steps the
+  // time during the wait for the rate frame, and step_latch steps it while
+  // that latch frame is on the ring. The next START then measures the ring.
+  task automatic run_step_failure(input longint rate_step_ns);
+    logic [31:0] delay_before[MaxNodes+1];
+    logic [15:0] control_before[MaxNodes+1];
+    longint offset_before[MaxNodes+1];
+    logic [EPOCH_W-1:0] epoch_before;
+    int events_before;
+    int rounds;
+
+    rounds = 1 << settings.log2_rounds;
+    for (int j = 1; j <= nodes; j++) begin
+      delay_before[j]   = node_delay[j];
+      control_before[j] = node_control[j];
+      offset_before[j]  = node_offset[j];
+    end
+    epoch_before  = epoch;
+    events_before = dc_events;
+    if (rate_step_ns != 0) begin
+      fork
+        begin
+          while (!(status.state == 3'd1 && status.round == 5'(rounds))) @(posedge clk);
+          repeat (1000) @(posedge clk);
+          step_time(rate_step_ns);
+        end
+      join_none
+    end
+    start_measurement();
+    expect_failure(5);
+    if (epoch == epoch_before) fail("no step during the measurement");
+    if (dc_events != events_before + 1) begin
+      fail($sformatf("%0d RING_DC events for the failure", dc_events - events_before));
+    end
+    for (int j = 1; j <= nodes; j++) begin
+      if (node_delay[j] != delay_before[j] || node_control[j] != control_before[j] ||
+          node_offset[j] != offset_before[j]) begin
+        fail($sformatf("node %0d written by the measurement that failed", j));
+      end
+    end
+
+    // the frames in flight return unmatched, then a START measures the ring
+    step_latch = 0;
+    repeat (2000) @(posedge clk);
+    while (returns.size() != 0) @(posedge clk);
+    repeat (20000) @(posedge clk);
+    while (status.busy) @(posedge clk);
+    for (int j = 1; j <= nodes; j++) begin
+      if (node_delay[j] != delay_before[j] || node_control[j] != control_before[j] ||
+          node_offset[j] != offset_before[j]) begin
+        fail($sformatf("node %0d written after the measurement failed", j));
+      end
+    end
+    p_latches = 0;
+    s_latches = 0;
+    start_measurement();
+    wait_end(5);
+    if (status.state != 3'd5 || !status.done || status.failed) begin
+      fail($sformatf(
+           "START after the step ended in state %0d reason %0d", status.state, status.reason));
+      return;
+    end
+    if (p_latches != rounds + 1 || s_latches != rounds) begin
+      fail($sformatf("%0d P and %0d S latch frames after the step", p_latches, s_latches));
+    end
+    check_results(rounds, 1'b1);
   endtask
 
   // the engine takes a START two cycles after the register pulse
@@ -1923,6 +2065,15 @@ module bdc_dc_engine_tb;
     reads_on_p = 0;
     break_at = -1;
     gate_busy = 1'b0;
+    epoch = '0;
+    main_shift = 0;
+    map_blank = 0;
+    records_from = 0.0;
+    step_latch = 0;
+    step_latch_ns = 0;
+    heal_step_latch = 0;
+    heal_step_ns = 0;
+    dc_events = 0;
     path_valid = 1'b0;
     path_event = '0;
     heal_query_valid = 1'b0;
@@ -2140,7 +2291,7 @@ module bdc_dc_engine_tb;
             fail($sformatf("node %0d: delay %f in reversed mode, path from S %f", j,
                            signed_fine(node_delay[j]), path_from_s(j)));
           end
-          error = real'(local_time(j, read_at[j]) + node_offset[j]) - read_at[j];
+          error = read_error(j);
           if (magnitude(error) > OffsetToleranceNs) begin
             fail($sformatf("node %0d: system time %f ns off after a START in reversed mode", j, error));
           end
@@ -2213,6 +2364,27 @@ module bdc_dc_engine_tb;
         run_break(0);
         run_heal(0, 1'b1, 0, 1'b0);
         run_return();
+      end
+      "step_rounds": begin
+        // a step back while the P latch frame of round 1 is on the ring
+        build_ring(8, 2, 24);
+        step_latch = 3;
+        step_latch_ns = -64'sd73_860;
+        run_step_failure(0);
+      end
+      "step_rate": begin
+        // a step forward of more than 2^31 ns while the rate frame waits
+        build_ring(8, 2, 24);
+        run_step_failure(64'sd2_505_382_454);
+      end
+      "heal_step": begin
+        // a step forward while the P latch frame of round 1 of a healing is
+        // on the ring: the attempt fails and the healing is repeated
+        measure(8, 2, 1'b1);
+        run_break(3);
+        heal_step_latch = 3;
+        heal_step_ns = 64'sd150_000;
+        run_heal(3, 1'b0, 0, 1'b0);
       end
       "heal_abort": begin
         measure(8, 2, 1'b1);

@@ -4,7 +4,8 @@ DC_ENGINE_TESTS := dc_exact dc_precise dc_long dc_short dc_lost dc_silent dc_abo
                    dc_heal_return_retry dc_heal_fallback_release dc_hold_failed dc_heal_stale dc_withdraw \
                    dc_start_busy dc_reversed_start dc_heal_break_closed dc_heal_first \
                    dc_heal_release_lost dc_heal_break_moved dc_heal_break_moved_far \
-                   dc_read_overlap dc_window_writes dc_heal_break_gate dc_heal_break_near_again
+                   dc_read_overlap dc_window_writes dc_heal_break_gate dc_heal_break_near_again \
+                   dc_step_rounds dc_step_rate dc_heal_step
 TESTS += $(DC_ENGINE_TESTS)
 
 # every DC engine test shares one simulator build
@@ -85,3 +86,9 @@ dc_heal_break_gate_SEEDS := 1
 dc_heal_break_gate_PLUSARGS := +test=heal_break_gate
 dc_heal_break_near_again_SEEDS := 1
 dc_heal_break_near_again_PLUSARGS := +test=heal_break_near_again
+dc_step_rounds_SEEDS := 1 2
+dc_step_rounds_PLUSARGS := +test=step_rounds
+dc_step_rate_SEEDS := 1 2
+dc_step_rate_PLUSARGS := +test=step_rate
+dc_heal_step_SEEDS := 1
+dc_heal_step_PLUSARGS := +test=heal_step
