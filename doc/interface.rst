@@ -674,7 +674,9 @@ The transmit domain is ready no later than 256 ``gmii_tx_clk`` cycles
 ``BDC_STATUS.TX_READY`` shows it. A cyclic frame whose lead point (its launch
 time less ``RING_LEAD``) lies at least 2.048 µs after the release is launched
 normally. A frame whose launch time falls earlier is either launched on time
-or not launched, and is never launched late.
+or not launched, and is never launched late. When a step or load of the time
+comes after the release, the lead point is compared with the release in
+elapsed time, so the frames of the new grid launch normally.
 
 A frame requested before the reset (its lead point before the assertion)
 whose launch time falls after the assertion is never launched on the transmit
@@ -1854,9 +1856,10 @@ launch deadline of the same mode then waiting. The frame is then handled as
 any frame whose launch deadline passes, at the later of the new deadline and
 the instant at which each deadline ahead of it has passed or its frame has
 retired. After a forward step the new deadline has already passed, so the
-frame is handled as soon as the deadlines ahead of it are cleared. After a
-step that kept none, after a later step, or when the deadline queue has no
-room for the new deadline, the frame is handled at its first deadline.
+frame is handled as soon as the deadlines ahead of it are cleared, whatever
+the size of the step. After a step that kept none, after a later step, or
+when the deadline queue has no room for the new deadline, the frame is
+handled at its first deadline.
 
 A frame of the step cycle that is not launched can wait in its launch queue
 behind a kept frame, and it is dropped there only once that frame has left.
@@ -3061,7 +3064,9 @@ is fetched when its time on the wire plus ``RING_GUARD`` exceeds
 ``RING_GAP``. Its time on the wire is 8 ns for each byte of preamble, frame,
 FCS and gap, that is 8 × (8 + max(60, 22 + ``LENGTH``) + 4 + 12) ns. A frame
 is rejected as ``GATE_TIMEOUT`` when it has been ready at the gate for longer
-than ``DMA_GATE_TIMEOUT`` without being released. A released frame that
+than ``DMA_GATE_TIMEOUT`` without being released. The wait at the gate is
+counted in time that a step or load of the system time does not move, so a
+step during the wait neither lengthens nor shortens it. A released frame that
 reaches its deadline is ``LOST``.
 
 Every result other than ``RETURNED`` logs one record: ``ERR_DMA_AXI`` for

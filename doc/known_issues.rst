@@ -368,26 +368,20 @@ Weaknesses
        until it is taken, which an assertion in the mux checks in
        simulation only.
    * - Time state across a step
-     - Four places keep a time in system time across a step, found by reading
-       and not tested. The acyclic gate's busy-until time is not moved by a
-       step, so after a backward step of B every gate answer is closed for
-       about B: no DMA, DC engine or forwarded frame leaves, a DC engine
-       frame waits at its offer, and DMA frames end with ``GATE_TIMEOUT``, or
-       wait without limit when ``DMA_GATE_TIMEOUT`` is zero. After a load of
-       the time far back the gate does not open again. The transmit reset
-       cutoff of the transmit mux (launches whose time lies before the time
-       at the reset plus ``RING_LEAD`` are dropped) is also kept in system
-       time, so a backward step to before that cutoff drops every cyclic
-       launch of all four ports as ``ERR_TX_ABORTED`` until the time passes
-       it again. The new deadline of a kept frame is taken as a 32-bit
-       distance, so after a forward step of more than 2^31 ns it can read as
-       far in the future (about 1.29 s after a step of 3 s), and every later
-       deadline of the ring's normal queue waits behind it. The wait of one
-       fast cycle before a caught frame is given up is counted in system
-       time, so a backward step, or a forward one longer than a slow cycle,
-       ends it early, and the size of the frame given up then stays in the
-       redundancy gate's "fits no gap" mark until the ring is disabled, so
-       later caught frames of that size are lost at each break.
+     - Found by reading and not run. The DC engine converts a launch or
+       arrival count without checking that the time map is valid, and every
+       step leaves the maps invalid for up to 0.31 µs, so a time read or a
+       write outside a measurement in that window can use an invalid map. A
+       step that falls between a node's time read and its offset write
+       outside a measurement leaves that node's offset in the old time. A
+       step while a ring drains leaves the launch queue entry of a frame that
+       the transmit mux drops as stale until the time reaches it, so after a
+       step back the acyclic gate closes briefly near that instant for a
+       launch that never comes. If a second step comes between the new
+       deadline that a step takes for a frame and that frame's extension in
+       broken mode, the extension is read in the epoch of the new deadline,
+       so after a first forward step of 2^31 ns or more it can again read as
+       far ahead.
    * - Guard band checks
      - The proof of the guard band leaves out of the busy time every launch
        that the transmit mux drops as late, and proves that such a launch's
