@@ -2344,6 +2344,13 @@ no measurement runs. A write of ``DC_CMD`` with both bits set is refused, and
 so is a write of ``DC_ROUNDS`` with ``LOG2_ROUNDS`` above 4 or
 ``LOG2_BASELINE`` outside 24 to 30.
 
+A step or load of the system time while a measurement runs, from its start
+until ``DONE``, fails it with reason 5, because the latch rounds, the rate
+baseline and the time reads of one measurement must all be taken in one time.
+A step during the computation fails the measurement once the computation has
+ended. A step while a healing waits for the frames of a failed attempt before
+its next one does not count.
+
 The engine addresses node j (1 to N) at the configured address
 ``REF_ADDRESS`` + j - 1, so software gives the nodes consecutive configured
 addresses in ring order before it starts a measurement.
@@ -2367,8 +2374,8 @@ In reversed mode the reads after every latch round, the time reads and the
 writes of a measurement go out on S, and the offsets and delays are those of
 the path from S. A healing measurement to reversed mode does the same.
 
-A healing is repeated after a failure with reason 1 or 2, up to four attempts
-in all. The frames of a failed attempt that are still in flight are
+A healing is repeated after a failure with reason 1, 2 or 5, up to four
+attempts in all. The frames of a failed attempt that are still in flight are
 waited for before the next attempt starts, and their returns and losses are
 not counted against it. A return is matched to its frame by tag and by the
 tag's generation. When the last attempt fails, or on reason 4, the state returns to
@@ -2508,6 +2515,8 @@ other node whose path did not change is not written.
      - the ring entered broken mode during the measurement
    * - 4
      - aborted by software
+   * - 5
+     - the system time was stepped or loaded during the measurement
 
 DC node window
 ~~~~~~~~~~~~~~

@@ -59,7 +59,7 @@ Features not built
    * - Module size
      - The house limit of about 600 lines of logic a module is not met by
        ``bdc_return_proc`` (about 1,700 lines), ``bdc_frame_builder`` (about
-       1,470), ``bdc_dc_engine`` (about 1,180), ``bdc_sched_table`` (about
+       1,470), ``bdc_dc_engine`` (about 1,230), ``bdc_sched_table`` (about
        1,000) and ``bdc_sched`` (about 920). The DMA and the tag tracker are
        split along their stages, and the DC engine, the scheduler and the
        transmit mux only in part (the mux's busy-until time and acyclic gate
@@ -602,8 +602,13 @@ Weaknesses
        ``log2_baseline_q`` under it. Should that write fall on the edge into
        the scaling step, the registered baseline error would be one cycle
        old and the calculation unit's assertion would fire, although the
-       result of that calculation is discarded. This was found by reading
-       and is not tested. The tag allocator takes every output from a register, so an
+       result of that calculation is discarded. An ``ABORT`` or broken mode
+       during the calculation fails the measurement at once while the
+       calculation goes on writing the node table, which trips the assertion
+       that the table is written only in the calculation and, in a healing,
+       can race the fallback's walk of the table. A step waits for the
+       calculation to end before it fails the measurement. This was found by
+       reading and is not tested. The tag allocator takes every output from a register, so an
        allocation takes three cycles longer than before, which is within the
        builder's rule but was not measured against short lead times. A
        requester that drops its valid in the cycle before its grant, as the
