@@ -1195,13 +1195,10 @@ Top-level tests
        1,234 ns after its build time, the longest build that the lower
        bound of ``RING_LEAD`` allows plus 20 ns. Cycle n completes with
        n + 1 and is judged only when seen on its own
-     - fail on seed 1 under the four-state simulator and Verilator alike: no
-       cyclic frame launches after a step that leaves the kept frame's
-       launch more than 2^17 ns behind the new time. The kept frame logs
-       nothing, cycle n + 1 never becomes visible, every later frame is
-       not launched and logs ``ERR_BUILD_LATE`` until the log overflows,
-       four frames retire ``LOST`` and the ring enters broken mode. The
-       cases of +131,100 ns pass on both rings and in broken mode
+     - pass on seed 1 under the four-state simulator and Verilator; before
+       the transmit mux dropped a head left without a count as late, no
+       cyclic frame launched after a step that left the kept frame's launch
+       more than 2^17 ns behind the new time
    * - ``top_kept_far_back``
      - the table of ``top_kept_far_forward`` on both rings, stepped back by
        30 µs at 22.5 µs into cycle n. The step keeps the frames of n,
@@ -1217,13 +1214,63 @@ Top-level tests
        it, with no missing return and no break event. The other checks are
        those of ``top_kept_far_forward``, with ``RING_NOT_LAUNCHED`` rising
        by four and one ``ERR_TX_LATE`` frame
-     - fails on seed 1 under the four-state simulator and Verilator alike:
-       both rings enter broken mode 31.7 µs after the step, at the kept
-       frame's first deadline, launch on S for about 31 µs, cycle n + 2 reads
-       ``RETURNED_P`` with hop 2 in every slot, and five copies log
-       ``ERR_UNKNOWN_TAG`` on S, so ``RING_DROPPED`` rises by five. The
-       kept frame itself launches within 1.2 ns of its offset in the new
-       time
+     - pass on seed 1 under the four-state simulator and Verilator; before
+       the deadline check took a new deadline for frames of the step cycle
+       too, both rings entered broken mode 31.7 µs after the step
+   * - ``top_step_back_gate``
+     - one ring of three nodes with 100 ns cables, ``RING_FAST_CYCLE``
+       31,250, ``RING_LEAD`` 10,000, ``RING_TIMEOUT_NORMAL`` 25,000, slots at
+       0, 3,000 and 5,500 ns with one short datagram each, the time loaded
+       to 3.5 s and ``RING_START`` 36 µs ahead, ``RING_GUARD`` 500 and
+       ``DMA_GATE_TIMEOUT`` 45,000. Four DMA frames before any step, then a
+       step back of 73,860 ns, a step back of 150 µs, a forward step of 3 s
+       and a load back by 3 s, each followed 3 µs later by six short DMA
+       descriptors. From "Interface" (Ring settings and status, Meeting
+       points, DMA): the first boundary after each command is the first
+       whose build time lies at least 1,024 ns (up to 1,040 ns) after the
+       new time, every slot of every later boundary launches exactly once
+       within 8 ns of its offset, every visible cycle reads good,
+       ``RING_FRAMES_LOST`` and ``RING_DROPPED`` do not move, and each DMA
+       frame leaves within 31.25 µs of its posting (13 µs before the step),
+       completes ``RETURNED`` and ends a guard band before the next cyclic
+       launch seen on the wire
+     - pass on seed 1 under the four-state simulator; before the busy-until
+       time was kept in steady time it failed with 31 failures: the first
+       frame after the step back completed ``GATE_TIMEOUT``, the next five
+       left 67 to 71 µs after posting, and after the later commands no DMA
+       frame left
+   * - ``top_tx_reset_step_back``
+     - the ring of ``top_step_back_gate`` running about 250 µs; 3 µs after
+       the last launch of a cycle ``gmii_tx_rst_n`` is low for 0.5 to 2 µs,
+       and 1.5 to 5 µs after ``TX_READY`` the time steps back by 60 to
+       150 µs (four combinations). From "Interface" (Transmit reset, Ring
+       settings and status): the cycles after the step launch on the grid
+       of the new time within 8 ns of their offsets, the first whole cycle
+       of the new grid starts at the first boundary after the step, and
+       ``RING_NOT_LAUNCHED`` rises only by the frames whose lead point lies
+       in the reset, which with these timings is none
+     - pass on seed 1 under the four-state simulator; before the cutoff was
+       kept in steady time the first launch came 77 to 168 µs after the
+       step and ``RING_NOT_LAUNCHED`` rose by 6 to 15
+   * - ``top_far_step_lost``, ``top_far_step_lost_control``
+     - the ring of ``top_step_back_gate`` with ``DETECT`` clear, the time
+       loaded to 3.4 s. The copy of slot 0 of cycle 3 is dropped at S, and
+       0.3 µs after its launch the time steps forward by 2^31 ns plus 0.1 s,
+       2,505,382,454 ns, 2^31 ns plus 1 s, 10 s and 12 s (the control: 0.5 s),
+       each from a reset. From "Interface" (Ring settings and status): the
+       frame retires ``LOST`` once the launch deadlines queued ahead of it
+       have passed (the latest deadline of a frame of the new grid whose lead
+       point lies before its first deadline, with 4 µs for the retirement
+       and register read) and not before its first deadline,
+       ``RING_FRAMES_LOST`` rises by one, ``RED_EVENTS`` shows the missing
+       return, one ``ERR_LOST`` is logged on P, and cycles 4 to 8 become
+       visible in order and good within 200 µs, with ``RING_INPUT_SWAPS``
+       following ``RING_INPUT_CYCLE``. Every launch of the new grid is
+       checked as in ``top_step_back_gate``
+     - pass on seed 1 under the four-state simulator; before the deadline
+       check compared the new deadline with the time in full width, every
+       step whose remainder modulo 2^32 ns lies above 2^31 ns left the
+       frame never declared lost and no cycle complete
    * - ``top_disable_mid_cycle``
      - both rings of eight nodes with slots at 0, 4, 8, 20 and 29.25 µs of a
        31.25 µs cycle, each slot with its own input area, and ``RING_LEAD``
