@@ -390,6 +390,18 @@ Weaknesses
        the top testbench and of the ``tx_gate`` unit testbench still count
        every launch the mux takes, late drops included, so after a late drop
        their busy time can run past the mux's and flag a false failure.
+       Steps and loads of the time are outside the proof, whose harness
+       holds the epoch and lets the time advance by less than 8 ns a cycle,
+       and so is a busy time of the checker 2^28 ns or more ahead, which an
+       assumption cuts off and no assertion shows unreachable. Steps are
+       checked in simulation only, and the three directed step cases of
+       ``bdc_tx_gate_tb`` are weak: the frame of the case meant to end in
+       the guard band is longer than its gap, so the guard band decides none
+       of them, and a busy time put up to 2 µs early after a step would pass
+       them. The DMA unit testbench checks that a frame is never rejected
+       ``GATE_TIMEOUT`` before its wait, but sets no bound on how late the
+       rejection comes, so a wait that a step lengthened would pass whenever
+       a hold of the ring outlasts it.
    * - Receive buffer
      - The truncated and missing returns of a receive reset are told from
        those of a break by time alone ("Interface", Receive reset), so for
