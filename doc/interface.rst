@@ -2206,8 +2206,9 @@ and the S copies add up to less than N, so that no copy reaches the nodes
 between the break nearest P and the break nearest S. It counts in
 ``RED_BREAKS`` and raises the ``BREAK`` cause, and ``POSITION`` stays at, or
 moves to, the break nearest P. With ``HEAL`` set and the ring measured, a
-repaired one of the two breaks is joined once 2\ :sup:`21` ns have passed
-since the second break was seen, so that the nodes between are isolated,
+repaired one of the two breaks is joined once 2\ :sup:`21` ns of elapsed
+time, whatever steps of the system time fall in them, have passed since the
+second break was seen, so that the nodes between are isolated,
 provided a port status read launched after that still found no link there
 and the other break still has no link ("Architecture", Second break). The join opens
 the near port at once, which counts in ``RED_HEALS`` and raises the
@@ -2253,6 +2254,8 @@ forwarded) starts on the port that the new mode does not launch on. The
 copies of broken mode that were turned back next to the repaired segment can
 still be in the path that such a frame takes. The 12,640 ns are the longest
 frame with preamble and gap and the 336 ns margin of the opening times.
+This time is elapsed time: a step or load of the system time after the
+switch neither shortens nor lengthens it.
 A ring that the DC engine has not measured since reset is not healed. It
 stays broken, with ``HEALING`` clear, and keeps launching on both ports.
 

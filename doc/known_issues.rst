@@ -382,6 +382,19 @@ Weaknesses
        broken mode, the extension is read in the epoch of the new deadline,
        so after a first forward step of 2^31 ns or more it can again read as
        far ahead.
+       In the redundancy manager, a healing planned across a step takes the
+       age of its port status reads, and the node arrivals they carry, partly
+       in the old time, so it can write opening times off by the step. The
+       overtake window stays in the old time, so after a step back of less
+       than about 1 s a copy on S alone launched inside it again can be
+       marked ``OVERTAKEN``. A switch point armed before a forward step
+       fires at once after it, not at a boundary of the new grid, and a
+       status read launched before a step back can count as launched after
+       the isolation instant. The forwarder's mark of a length that fits no
+       gap is not cleared by a table swap or a ``RING_GUARD`` write, and is
+       also set when the other port was closed or settling through the
+       wait, so such a length is then given up at every later break until
+       the ring is disabled.
    * - Guard band checks
      - The proof of the guard band leaves out of the busy time every launch
        that the transmit mux drops as late, and proves that such a launch's
