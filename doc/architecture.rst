@@ -273,7 +273,9 @@ Acyclic gate
 An acyclic frame (DMA, DC engine or forwarded) carries no count and starts as
 soon as the gate releases it. The gate releases a frame only if its end on the
 wire plus the guard band falls at or before the port's next cyclic launch, and
-in broken mode on every port it launches on. Forwarded frames go first, then DC
+in broken mode on every port it launches on. The release does not count the
+time from the gate's decision to the frame's first preamble byte, at most
+100 ns, so a frame can end, with its gap, up to 100 ns inside ``RING_GUARD``. Forwarded frames go first, then DC
 engine frames, then DMA frames. The gate is the only path for non-cyclic
 traffic, so a full acyclic queue cannot delay a cyclic launch.
 

@@ -3168,7 +3168,10 @@ reference model must allow both.
      - The acyclic frame is released only if max(now, end of the port's
        current frame) plus its time on the wire plus ``RING_GUARD`` is at or
        before the port's next cyclic launch, on every port it launches on.
-       Otherwise it waits. A cyclic launch is never delayed.
+       Otherwise it waits. A cyclic launch is never delayed. The release
+       does not count the time from the gate's decision to the frame's
+       first preamble byte, at most 100 ns, so a frame can end, with its
+       gap, up to 100 ns inside ``RING_GUARD``.
    * - acyclic frame released on a disabled ring and a later enable
      - The frame ends a guard band before the first cyclic launch of the new
        run, under the conditions given in Ring settings and status.

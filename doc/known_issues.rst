@@ -357,13 +357,7 @@ Weaknesses
        ``RING_LEAD`` longer than the reset such a frame is lost where it could
        have been sent. The room output for forwarded pieces is checked by no
        unit test, only through the forwarder's use of it at the top level.
-       The gate predicts a frame's start as max(busy-until, now + 8 ns) and
-       leaves out the time from its commit to the start on the wire, which
-       ``guard_ns`` must cover. A frame committed shortly before the end of
-       the port's busy time can therefore start after it, and in
-       ``top_dma_reenable`` two frames end 29 ns and 13 ns inside the guard
-       band. The first of them started one 8 ns slot later than before the
-       commit was moved two cycles after the answer. The decision of a
+       The decision of a
        cyclic start one cycle ahead relies on the builder holding a launch
        until it is taken, which an assertion in the mux checks in
        simulation only.

@@ -86,6 +86,11 @@ endif
 ifeq ($(BDC_DESIGN),bdc_tag_tracker)
 export CORE_UTILIZATION = 25
 endif
+# With the steady time of the forwarder's wait the return pieces left 507 shorts and
+# spacing faults at 40 %.
+ifeq ($(BDC_DESIGN),bdc_return_pieces)
+export CORE_UTILIZATION = 32
+endif
 
 # hold repair after the clock tree
 export POST_CTS_TCL = $(BDC_ROOT)/syn/bdc_hold.tcl
