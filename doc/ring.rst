@@ -608,9 +608,10 @@ samples to the first preamble byte on ``gmii_txd`` of an idle port. A DMA
 frame is answered in the fifth cycle after the request, committed two cycles
 later, started, read from the slot memory and pushed through the word queue,
 so its first word enters the MAC's FIFO 14 core cycles (29.2 ns) after that
-instant. The transmit side sees the write pointer within one ``gmii_tx_clk``
-cycle plus two synchronizer stages and a register, and drives the preamble
-three transmit cycles later, which gives at most 62 ns. The slot memory
+instant. The transmit side captures the write pointer within one
+``gmii_tx_clk`` cycle and drives the first preamble byte three transmit
+cycles later (the second synchronizer stage, the pointer register and the
+start), which gives at most 62 ns. The slot memory
 grants its reads to the lowest port first, so three other ports starting
 acyclic frames in the same cycles can add about 31 ns. The 100 ns round this
 up. The bound is derived from the design and was not measured.
