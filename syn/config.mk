@@ -82,12 +82,13 @@ ifeq ($(BDC_DESIGN),bdc_dc_engine_alloc)
 export CORE_UTILIZATION = 12
 endif
 # In a die at 40 % the tag tracker's channels between the macro columns were 17.7 um wide,
-# and the router left 3,419 faults in them, so the unit gets a larger die.
+# and the router left 3,419 faults in them, so the unit gets a larger die. At 25 % it
+# still left 4,405 after the steady time joined its deadline check, and 2,068 at 18 %.
 ifeq ($(BDC_DESIGN),bdc_tag_tracker)
-export CORE_UTILIZATION = 25
+export CORE_UTILIZATION = 18
 endif
 # With the steady time of the forwarder's wait the return pieces left 507 shorts and
-# spacing faults at 40 %.
+# spacing faults at 40 %, 182 at 32 % and 302 at 25 %.
 ifeq ($(BDC_DESIGN),bdc_return_pieces)
 export CORE_UTILIZATION = 32
 endif
