@@ -608,8 +608,9 @@ document, on the tree of the commit given beside each unit. Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells. The first table holds the runs under the present constraints.
-The receive buffer and the tag tracker were laid out with
-``PNR_THREADS=3``, as were the units laid out with one mode for both corners
+The units laid out on the trees of commits e956bf3 and 5ec0de1 used
+``PNR_THREADS=2``. Before them, the receive buffer and the tag tracker were
+laid out with ``PNR_THREADS=3``, as were the units laid out with one mode for both corners
 other than the sync unit and the redundancy gate. The sync unit, the
 redundancy gate and the other units with a mode for each corner were laid
 out with ``PNR_THREADS=2``. The runs of the MAC, the transmit mux, the image
@@ -663,28 +664,28 @@ the floorplan and buffer share of the register groups.
      - +17.6 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_return_pieces`` (e27b220)
-     - 3,733 µm² (48 %)
-     - +68.1 (``clk``)
-     - +24.2 (``clk``)
-     - +461.8 (``clk``)
-     - +18.0 (``clk``)
+   * - ``bdc_return_pieces`` (5ec0de1)
+     - 3,774 µm² (30 %)
+     - +45.4 (``clk``)
+     - +26.2 (``clk``)
+     - +520.2 (``clk``)
+     - +16.8 (``clk``)
+     - 302, 0
+     - fail
+   * - ``bdc_redundancy_gate`` (e956bf3)
+     - 582 µm² (33 %)
+     - +166.2 (``clk``)
+     - +37.4 (``clk``)
+     - +588.4 (``clk``)
+     - +16.5 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_redundancy_gate`` (0cc9093)
-     - 606 µm² (36 %)
-     - +90.7 (``clk_ports``)
-     - +28.7 (``clk``)
-     - +549.5 (``clk``)
-     - +16.9 (``clk``)
-     - 0, 0
-     - pass
-   * - ``bdc_tx_mux`` (9490204)
-     - 2,323 µm² (59 %)
-     - +29.1 (``clk_ports``)
-     - +33.7 (``clk``)
-     - +535.4 (``clk_ports``)
-     - +17.3 (``clk``)
+   * - ``bdc_tx_mux`` (e956bf3)
+     - 2,207 µm² (57 %)
+     - +27.3 (``clk_ports``)
+     - +34.1 (``clk``)
+     - +524.9 (``clk_ports``)
+     - +18.6 (``clk``)
      - 0, 0
      - pass
    * - ``bdc_dc_engine_alloc`` (f667909)
@@ -751,12 +752,12 @@ the floorplan and buffer share of the register groups.
      - +18.7 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_dma`` (f667909)
-     - 17,842 µm² (50 %)
-     - +22.3 (``clk``)
-     - +34.7 (``clk``)
-     - +412.7 (``clk``)
-     - +11.5 (``clk``)
+   * - ``bdc_dma`` (e956bf3)
+     - 17,110 µm² (48 %)
+     - +38.2 (``clk``)
+     - +24.9 (``clk``)
+     - +533.9 (``clk``)
+     - +7.8 (``clk``)
      - 0, 0
      - pass
    * - ``bdc_image_mem`` (859b229)
@@ -767,44 +768,44 @@ the floorplan and buffer share of the register groups.
      - +9.8 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_return_proc`` (8610aac)
-     - 22,707 µm² (48 %)
+   * - ``bdc_return_proc`` (e956bf3)
+     - 22,708 µm² (48 %)
      - −71.8 (``clk``)
      - +27.2 (``clk``)
      - +430.1 (``clk``)
      - +15.6 (``clk``)
      - 3, 0
      - fail
-   * - ``bdc_redundancy`` (8610aac)
-     - 1,940 µm² (55 %)
-     - +31.9 (``clk``)
-     - +37.3 (``clk``)
-     - +519.4 (``clk``)
-     - +16.7 (``clk``)
+   * - ``bdc_redundancy`` (e956bf3)
+     - 2,089 µm² (54 %)
+     - +57.4 (``clk``)
+     - +37.0 (``clk``)
+     - +539.4 (``clk``)
+     - +18.1 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_dc_engine`` (af114fe)
-     - 7,553 µm² (48 %)
-     - −162.7 (``clk_ports``)
-     - −83.7 (``clk_ports``)
-     - −110.7 (``clk_ports``)
-     - −70.8 (``clk_ports``)
+   * - ``bdc_dc_engine`` (e956bf3)
+     - 7,538 µm² (48 %)
+     - −154.7 (``clk_ports``)
+     - −75.6 (``clk_ports``)
+     - −113.8 (``clk_ports``)
+     - −73.8 (``clk_ports``)
      - 0, 0
      - fail
-   * - ``bdc_tag_tracker`` (dd3d8d6)
+   * - ``bdc_tag_tracker`` (5ec0de1)
      - not timed
      - not timed
      - not timed
      - not timed
      - not timed
-     - 3,002, 0
+     - 2,068, 0
      - fail
-   * - ``bdc_rx_buffer`` (ee91017)
-     - 26,923 µm² (23 %)
-     - +32.7 (``clk_ports``)
-     - +33.3 (``clk``)
-     - +425.6 (``clk_ports``)
-     - +12.6 (``clk``)
+   * - ``bdc_rx_buffer`` (e956bf3)
+     - 26,916 µm² (23 %)
+     - +85.8 (``clk_ports``)
+     - +26.2 (``clk``)
+     - +427.5 (``clk_ports``)
+     - +17.5 (``clk``)
      - 0, 0
      - pass
    * - ``bdc_frame_builder`` (9490204)
@@ -915,8 +916,11 @@ tree of commit af114fe with the registered baseline error of the
 calculation unit, routes with no violation and misses on the same
 outputs by 162.7 ps of setup and 83.7 ps of hold at ``WC``, against
 167.5 ps and 88.3 ps on the tree of commit cb9d57d. These are the DC
-engine's best figures. The next outputs, ``error_record[64]`` and
-``error_record[65]``, keep +2.6 ps of setup at ``WC``.
+engine's figures on that tree. A fourth run, in the table, on the tree of
+commit e956bf3, whose engine fails a measurement on a step, misses on the
+same outputs by 154.7 ps of setup and 75.6 ps of hold at ``WC``. The next
+outputs, ``error_record[64]`` and ``error_record[65]``, keep +2.6 ps of setup
+at ``WC``.
 
 The tag tracker fails in routing, and its timing fails as well. Its 88
 ``fakeregfile_128x64`` macros are placed as the receive buffer's. The first
@@ -943,7 +947,21 @@ the arbiter of the tag reports to ``report_ready`` and ``release_ready``: the
 pick of a source, the check of its tag against the owned tags and the
 deadline check, and the ready all follow the inputs within the cycle, which
 a unit run leaves no time for. The unit passes only once these readies come
-from registers, which is a change of the RTL.
+from registers, which is a change of the RTL. On the tree of commit
+e956bf3, whose deadline check compares a new deadline with the time in full
+width and whose deadlines come from the shared steady time, the router left
+4,405 violations at 25 %. At 18 % (a die of 158,924 µm², in the table, commit
+5ec0de1) it left 2,068 (704 end-of-line keep-outs, 549 cut spacing, 383
+end-of-line spacing, 211 shorts, 177 metal spacing and 44 others), the
+fewest of its runs, and again no timing after routing.
+
+The return pieces passed at 40 % on the tree of commit e27b220. With the
+steady time of the forwarder's wait (tree of commit e956bf3) the router left
+507 violations at 40 % and 182 at 32 % (69 shorts, 66 metal spacing and 47
+end-of-line keep-outs), whose final report the extraction refused, and 302
+at 25 %, in the table, where every slack at both corners is positive.
+``syn/config.mk`` keeps 32 %, the run with the fewest violations. These are
+its best figures after two runs on this tree.
 
 The first runs of the four register groups and of the tag allocator, at a
 core utilization of 40 % and a buffer share of 60 %, missed hold at ``BC`` on
@@ -990,8 +1008,8 @@ the macro's own VDD rail on M4, and the extraction of the final report
 refused the short, so that run has no timing after routing. At 40 % on the
 tree of commit ba99dd2 the router left 16 violations at the pin edges.
 
-The return processor, the DC engine, the tag tracker and the frame builder
-fail under the present constraints, so the block's layout is
+The return processor, the return pieces, the DC engine, the tag tracker and
+the frame builder fail under the present constraints, so the block's layout is
 not signed off. They stay in ``PNR_UNITS``, so ``make pnr`` runs them.
 
 Equivalence
@@ -1021,7 +1039,8 @@ run that reaches its wall budget fails.
    * - ``bdc_sync_io``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit 1d6601a
    * - ``bdc_return_pieces``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit e27b220
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 5ec0de1
+       at 25 %, whose layout leaves router violations (see Layout results)
    * - ``bdc_servo``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit d200d24
    * - ``bdc_regs_dc``
@@ -1038,18 +1057,18 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clock ``clk``, its 64 macros compared at their
        pins, routed netlist of commit 859b229
    * - ``bdc_redundancy``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit 8610aac
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3
    * - ``bdc_dma``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3
    * - ``bdc_regs``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_rx_buffer``
      - proved equal (exit 0), clock ``clk``, its 72 macros compared at their
-       pins, routed netlist of commit ee91017
+       pins, routed netlist of commit e956bf3
    * - ``bdc_redundancy_gate``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit 0cc9093
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3
    * - ``bdc_tx_mux``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit 9490204
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3
    * - ``bdc_sched``
      - proved equal (exit 0), clock ``clk``, its 37 macros compared at their
        pins, routed netlist of commit 19aa2b6
@@ -1057,13 +1076,13 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clock ``clk``, routed netlist of commit 9490204,
        whose layout misses setup (see Layout results)
    * - ``bdc_dc_engine``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit af114fe,
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3,
        whose layout misses setup and hold (see Layout results)
 
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
 e27b220, 3927872, d200d24 and f667909, two (``EQUIV_THREADS=2``)
 for those of commits 1d6601a, 0cc9093, 859b229, 8610aac, 19aa2b6, 9490204,
-c6af54b, ee91017 and af114fe, and
+c6af54b, ee91017, af114fe, e956bf3 and 5ec0de1, and
 four (the default) for the time base, whose proof took 19 seconds of wall
 time and 0.9 GB. The sync unit's netlist took 9 seconds and 0.6 GB. The
 return processor and the tag tracker were not proved. The
