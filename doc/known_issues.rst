@@ -230,22 +230,25 @@ Targets
        in the Verilator builds and runs of ``make test`` and reported by the
        ``coverage`` step of ``make ci``, so it needs no second build or run.
    * - 480 MHz
-     - Not shown after layout. On the tree of commit 7294506, ``make synth``
-       gives 847,608 cells, and the estimate of layout meets 2,083 ps with
-       18.5 ps to spare, the latest path running from a register of ring 1
-       to the output ``m_axi_bready`` (see "Synthesis", Results). The slack of
-       the netlist before any repair, with ideal clocks and wires by fan-out
-       alone, is −1,626 ps, on the unbuffered write address of a frame
-       builder's column of 16 register file macros. The block is not laid
+     - Not met. On the tree of commit e956bf3, ``make synth`` gives 824,724
+       cells, and the estimate of layout misses 2,083 ps by 97.8 ps, on the
+       path from the steady-time shift register, which synthesis merges
+       across the units of a ring, through its fan-out and the 32-bit
+       subtractions of the transmit mux's reset cutoff and busy-until time
+       (see "Synthesis", Results). The tree of commit 7294506 met it with
+       18.5 ps to spare. The slack of the netlist before any repair, with
+       ideal clocks and wires by fan-out alone, is −1,492 ps, on the
+       unbuffered write address of a frame builder's column of 16 register
+       file macros. The block is not laid
        out whole, and the paths between units are judged only through the
-       half-cycle port budget of each unit's layout, which four units miss
+       half-cycle port budget of each unit's layout, which five units miss
        (see the rows below and "Synthesis", Layout results). The units alone
        (``make synth-units``) were last run on earlier trees, but for the
        sync unit, the transmit mux and the redundancy gate.
    * - Layout of the return processor
      - Not met. ``bdc_return_proc`` misses setup at ``WC`` by 71.8 ps and
        leaves 3 router DRC violations at one pin of a register file macro
-       (``make pnr``, tree of commit 8610aac, its second run). The misses
+       (``make pnr``, trees of commits 8610aac and e956bf3). The misses
        are on paths from the input ``full_tag`` into the generation flags of
        the retirement, which select one of 1,024 entries, compare its
        generation and write it in the cycle in which the input arrives, 28
@@ -256,22 +259,28 @@ Targets
      - Not met. ``bdc_dc_engine`` routes with no violation, and every path
        between registers meets, but the path from the input ``ring`` to the
        ring and port fields of the error record (``error_record[75]`` and
-       ``[76]``) misses setup by 162.7 ps and hold by 83.7 ps at ``WC``
-       (``make pnr``, tree of commit af114fe, its third run; 167.5 ps and
-       88.3 ps on the tree of commit cb9d57d). The block ties
+       ``[76]``) misses setup by 154.7 ps and hold by 75.6 ps at ``WC``
+       (``make pnr``, tree of commit e956bf3, its fourth run; 162.7 ps and
+       83.7 ps on the tree of commit af114fe). The block ties
        ``ring`` to a constant, so the path exists only in the unit run, and
        the unit passes only once the fields come from a register or a
        parameter.
    * - Layout of the tag tracker
-     - Not met. ``bdc_tag_tracker`` leaves 3,002 router DRC violations beside
+     - Not met. ``bdc_tag_tracker`` leaves 2,068 router DRC violations beside
        the pin edges of its 88 register file macros, at a core utilization of
-       25 % (``make pnr``, tree of commit dd3d8d6, its third run; 2,658 on the
-       tree of commit 4a79fcd at 25 %, 3,419 at 40 %), and has no timing after
-       routing. Its readies ``report_ready``
+       18 % (``make pnr``, tree of commit 5ec0de1; 4,405 at 25 % on the same
+       RTL, 3,002 at 25 % on the tree of commit dd3d8d6, 3,419 at 40 %), and
+       has no timing after routing. Its readies ``report_ready``
        and ``release_ready`` follow the input ``broken`` and the report
        valids within the cycle, which misses the synthesis estimate by 517 ps
        and setup after global routing by 735.7 ps, so it also needs these
        readies from registers.
+   * - Layout of the return pieces
+     - Not met. ``bdc_return_pieces``, which passed on the tree of commit
+       e27b220, leaves router DRC violations since the forwarder's wait
+       counts in steady time: 507 at 40 %, 182 at 32 % and 302 at 25 %, where
+       every slack is positive (``make pnr``, trees of commits e956bf3 and
+       5ec0de1). Its best figure is the 32 % run.
    * - Layout of the frame builder
      - Not met. ``bdc_frame_builder`` routes with no violation and meets
        hold, but misses setup by 331.4 ps at ``WC`` and 194.6 ps at ``BC``

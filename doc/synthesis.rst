@@ -153,8 +153,7 @@ Results
 -------
 
 The block figures below were measured by ``make synth`` on the tree of
-commit 7294506, which has every unit in the block and the RTL of commit
-af114fe. The unit figures of
+commit e956bf3, which has every unit in the block. The unit figures of
 ``bdc_mac`` and the wrapper build were measured by ``make synth-units`` on
 the tree of commit f230a46, that of ``bdc_timebase`` on the tree of commit
 8d26810, that of ``bdc_sched`` on the tree of commit 3f176be, those of the
@@ -183,30 +182,35 @@ clock on the netlist as written before buffering.
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_top``
-     - 383,924
-     - 847,608
-     - 199,811
-     - +18.5 ps, met
-     - ``clk`` −1,626, ``gmii_tx_clk`` +3,840, each ``gmii_rx_clk<i>`` +1,920
+     - 382,709
+     - 824,724
+     - 198,879
+     - −97.8 ps, missed
+     - ``clk`` −1,492, ``gmii_tx_clk`` +3,908, each ``gmii_rx_clk<i>`` +1,920
 
-The run passes, and the estimate meets the core clock with 18.5 ps to spare.
-Its latest path runs from the register ``lost_error[75]`` of ring 1 to the
-output ``m_axi_bready``, and the next from ``sample_ns_q[32]`` of the sync
-unit to ``g2_next_high_q[31]`` of the gate of the transmit mux of port 1 of
-ring 1 (+19.5 ps). The run on the tree of commit c6af54b missed by 3.3 ps,
-on a path in the DC engine of ring 0 from ``log2_baseline_q`` through the
-subtraction of the baseline error and the negation of the multiplier's
-operand into ``u_calc.u_mul.b_q``. Since commit 7294506 the baseline error
-is taken from a register, which the multiply reads at least one cycle after
-its inputs last changed, as an assertion in the calculation unit checks.
+The run fails: the estimate misses the core clock by 97.8 ps. Every ring
+unit that holds a time across a step has its own steady time, and synthesis
+merges these identical registers across the units of a ring. The latest path
+runs from the merged ``shift_q[0]`` (kept under the name of the tag
+tracker's copy in ring 0) through its fan-out buffers and the 32-bit
+subtraction of the transmit-reset cutoff into ``stale_present_q[31]`` of the
+transmit mux of port 0, and the next from the same register through the
+subtraction of the busy-until time into ``g1_busy_q[31]`` of the gate of
+port 1 of ring 1 (−87.5 ps). The adders are ripple chains of about 1.8 ns,
+so the fan-out of the merged register (about 70 ps) is what tips them over.
+The layout of the transmit mux alone meets the clock (Layout results),
+because its own copy drives only its own subtractions. The path is to be
+fixed in the RTL, by splitting these subtractions or by a register of the
+shift that synthesis cannot merge beside each consumer. The previous run, on
+the tree of commit 7294506, met the clock with 18.5 ps to spare.
 
 The per-clock slack of the netlist before buffering is set by unbuffered nets
 of high fan-out. The worst is the write address of the frame store of the
 frame builder of ring 1, where ``gen_state_q`` drives ``waddr_in[5]`` of
-all 16 ``fakeregfile_128x64`` macros of a column (−1,626 ps). The twenty
+all 16 ``fakeregfile_128x64`` macros of a column (−1,492 ps, ring 0). The twenty
 worst endpoints of the netlist are all on such nets. Layout buffers them.
 
-The run took 8.2 minutes of processor time and peaked at 3.7 GB.
+The run took 7.6 minutes of processor time and peaked at 3.6 GB.
 
 .. list-table:: Units, measured by ``make synth-units``
    :header-rows: 1
