@@ -832,7 +832,7 @@ Weaknesses
        return processor was not proved, and the tag tracker has no routed
        netlist.
    * - Gate level
-     - The block netlist of commit 7294506 ran ``top_smoke`` (every control
+     - The block netlist of commit e956bf3 ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``
        (frames on both rings at once), and an earlier netlist ran
        ``top_loop`` and ``top_loop1``. The runs have no timing, leave out the

@@ -1118,8 +1118,8 @@ A run of the top testbench on the block netlist needs about 3 GB. On the
 netlist of commit 1d6601a the run of ``top_smoke`` peaked at 2.3 GB
 resident and that of ``top_launch`` at 2.9 GB. On the netlist of commit
 abe748b the run of ``top_launch`` took 15.0 minutes of wall time on a
-shared machine, and on that of commit 7294506 15.8 minutes beside other
-jobs. An earlier run of
+shared machine, on that of commit 7294506 15.8 minutes beside other
+jobs, and on that of commit e956bf3 13 minutes beside a full CI run. An earlier run of
 ``top_tx``, whose ring 1 has 256 node models, was stopped by the machine's
 out-of-memory killer after 27 minutes with 1.8 GB resident, while other jobs
 filled the memory, so it has no result.
@@ -1132,12 +1132,12 @@ filled the memory, so it has no result.
      - Result
    * - ``top_smoke`` (seed 1)
      - passes after 4,675 core cycles, every control output known after
-       reset (netlist of commit 7294506)
+       reset (netlist of commit e956bf3)
    * - ``top_launch`` (seed 1)
      - passes after 163,530 core cycles with 888 checks: 198 frames on each
        ring go out and return on rings of four node models, six cycles
        complete on each ring, and all 396 frames start within 3.825 ns of
-       their offsets (netlist of commit 7294506)
+       their offsets (netlist of commit e956bf3)
    * - ``top_loop`` (seed 1)
      - passes after 56,281 core cycles: frames of ring 0 loop back through a
        one-node ring model, and their data on the wire and the returned input
