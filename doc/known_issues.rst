@@ -819,18 +819,17 @@ Weaknesses
      - The routed netlists are proved in the checker's mode ``replace`` with
        ``control_rule: off``: registers are matched freely, and glitches on
        clocks and resets and the clock crossings are not checked by the proof.
-       The register unit, the image port, the DMA and the tag allocator
-       (routed netlists of commit f667909), the servo (commit d200d24), the
-       DC register group (commit 3927872), the time base (commit 3f176be),
-       the sync unit (commit 1d6601a), the return pieces and four register
-       groups (commit e27b220), the redundancy gate (commit 0cc9093), the
-       transmit mux and the frame builder (commit 9490204), the MAC (commit
-       c6af54b), the image memory (commit 859b229), the redundancy manager
-       (commit 8610aac), the receive buffer (commit ee91017) and the
-       scheduler (commit 19aa2b6) were proved, and so were the frame builder
-       and the DC engine (commit af114fe), whose layouts miss timing. The
-       return processor was not proved, and the tag tracker has no routed
-       netlist.
+       The register unit, the image port and the tag allocator (routed
+       netlists of commit f667909), the servo (commit d200d24), the DC
+       register group (commit 3927872), the time base (commit 3f176be), the
+       sync unit (commit 1d6601a), four register groups (commit e27b220), the
+       MAC (commit c6af54b), the image memory (commit 859b229), the scheduler
+       (commit 19aa2b6), the frame builder (commit 9490204), and the DMA, the
+       transmit mux, the receive buffer, the redundancy manager and the
+       redundancy gate (commit e956bf3) were proved, and so were the return
+       processor and the DC engine (commit e956bf3), the return pieces
+       (commit 5ec0de1) and the frame builder, whose layouts miss. The tag
+       tracker has no routed netlist.
    * - Gate level
      - The block netlist of commit e956bf3 ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``

@@ -1079,6 +1079,9 @@ run that reaches its wall budget fails.
    * - ``bdc_frame_builder``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit 9490204,
        whose layout misses setup (see Layout results)
+   * - ``bdc_return_proc``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3,
+       whose layout misses setup (see Layout results)
    * - ``bdc_dc_engine``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3,
        whose layout misses setup and hold (see Layout results)
@@ -1089,8 +1092,7 @@ for those of commits 1d6601a, 0cc9093, 859b229, 8610aac, 19aa2b6, 9490204,
 c6af54b, ee91017, af114fe, e956bf3 and 5ec0de1, and
 four (the default) for the time base, whose proof took 19 seconds of wall
 time and 0.9 GB. The sync unit's netlist took 9 seconds and 0.6 GB. The
-return processor and the tag tracker were not proved. The
-tag tracker's layout stops in routing and writes no routed netlist, so
+tag tracker was not proved. Its layout stops in routing and writes no routed netlist, so
 ``make equivalence`` fails on it.
 
 Gate level
