@@ -824,11 +824,12 @@ Weaknesses
        register group (commit 3927872), the time base (commit 3f176be), the
        sync unit (commit 1d6601a), four register groups (commit e27b220), the
        MAC (commit c6af54b), the image memory (commit 859b229), the scheduler
-       (commit 19aa2b6), the frame builder (commit 9490204), and the DMA, the
+       (commit 19aa2b6), and the DMA, the
        transmit mux, the receive buffer, the redundancy manager and the
        redundancy gate (commit e956bf3) were proved, and so were the return
        processor and the DC engine (commit e956bf3), the return pieces
-       (commit 5ec0de1) and the frame builder, whose layouts miss. The tag
+       (commit 5ec0de1) and the frame builder (commit 9490204), whose layouts
+       miss. The tag
        tracker has no routed netlist.
    * - Gate level
      - The block netlist of commit e956bf3 ran ``top_smoke`` (every control
