@@ -218,10 +218,16 @@ Targets
        within 0.55 cycles, no cycle is lost at any of the 32 healings and
        ``RED_BREAKS`` and ``RED_HEALS`` count exactly.
    * - CI time
-     - Not met. ``.ci/run`` on a clean clone of the tree of commit af114fe,
-       on 8 cores shared at first with a gate-level run and a layout, ended
-       with 546 passed and 0 failed after 72 minutes of wall time, against
-       the aim of half an hour. The long four-state tests
+     - Not met. ``.ci/run`` on a clean clone of the tree of commit e956bf3,
+       on 8 cores shared with layouts, a block synthesis and a gate-level
+       run, ended with 573 passed and 3 failed after 80 minutes (4,820 s) of
+       wall time, against the aim of half an hour. The three failures were
+       the Verilator runs of the acyclic gate testbench, whose file list
+       named the steady time twice, which the tree after it mends (those
+       runs then pass under both simulators). The bounded proof
+       ``bdc_tx_gate_words`` took 1,765 s of its 1,800 s limit in that run
+       (1,066 s alone), because the gate's busy-until time moved into steady
+       time, so on a slower machine it can time out and fail. The long four-state tests
        number 26 (the DC measurements, which span the 2^24 ns rate baseline,
        and the break, healing, break-order and pieces sweep tests), all of
        them started first, and on a machine with 2 cores they alone would
@@ -294,9 +300,10 @@ Targets
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
    * - Line and branch coverage
-     - Met: 97.69 % of line points and 97.29 % of branch points against 90 %
-       each, in the ``.ci/run`` of the tree of commit af114fe (``make ci``,
-       coverage step). The long top-level tests run under the four-state
+     - Met: 97.8 % of line points and 97.2 % of branch points against 90 %
+       each, in the ``.ci/run`` of the tree of commit e956bf3 (``make ci``,
+       coverage step), without the three Verilator runs of the acyclic gate
+       testbench, which failed to build in that run. The long top-level tests run under the four-state
        simulator only and are outside the measurement.
    * - Cover properties
      - Met: all 38 cover properties were hit by a passing run in that

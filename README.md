@@ -114,7 +114,7 @@ tests.
 | Layout unit by unit, slow and fast corner | Under the present constraints 19 of the 24 units pass: the register unit, the image port, the servo, the DC register group and the tag allocator (commits f667909, d200d24 and 3927872), the time base (commit 3f176be), four register groups (commit e27b220), the sync unit (commit 1d6601a), the MAC (commit c6af54b), the image memory (commit 859b229), the scheduler (commit 19aa2b6), and the DMA, the transmit mux, the receive buffer, the redundancy manager and the redundancy gate (commit e956bf3). The return processor (−71.8 ps setup, 3 router DRC violations, commit e956bf3), the return pieces (182 router DRC violations at 32 %, commit 5ec0de1), the DC engine (−154.7 ps setup, −75.6 ps hold, on an input-to-output path, commit e956bf3), the frame builder (−331.4 ps setup on an input-to-output path, commit 9490204), and the tag tracker (2,068 router DRC violations, no routed timing, commit 5ec0de1) fail; see "Synthesis", Layout results | every net routed, no router DRC violation, no negative slack | `make pnr` |
 | Routed netlists against the RTL | proved equal: the 19 units that pass `make pnr`, the return processor, the return pieces, the frame builder and the DC engine, each on the routed netlist of the commit given in "Synthesis", Equivalence, with registers matched freely and crossings and clock glitches not checked | each routed netlist proved | `make equivalence` |
 | Block netlist from unknown state, four-state simulator | `top_smoke` passes with every control output known after reset, and `top_launch` passes with 396 frames on both rings at once, all within 3.825 ns of their offsets (netlist of commit e956bf3); `top_loop` and `top_loop1` passed on an earlier netlist | one test with frames on both rings | `make gate-level` (seed 1; `GATE_TEST=top_launch` for the second) |
-| Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) and cover points | 97.69 % of line points and 97.29 % of branch points, 38 of 38 cover points hit by a passing run (`.ci/run` on the tree of commit af114fe) | 90 % each, every cover point hit | `make ci`, coverage step |
+| Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) and cover points | 97.8 % of line points and 97.2 % of branch points, 38 of 38 cover points hit by a passing run (`.ci/run` on the tree of commit e956bf3, without the acyclic gate testbench's Verilator runs, see "Known issues", CI time) | 90 % each, every cover point hit | `make ci`, coverage step |
 
 The delay and sync figures above come from the tree with every unit built,
 including the DC engine's healing part (`make ci`, seed 1). After
