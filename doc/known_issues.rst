@@ -177,12 +177,16 @@ as passing once they pass.
        (nodes 4 and 5 kept a port closed), and the rule was taken out again
        untraced. The main device's side is not at fault in these runs.
    * - ``top_dma_reenable``
-     - Fails on seed 1 under the four-state simulator. With the acyclic
-       queue full, all six enables of ring 0 are accepted after 16 to 107
-       refusals while the ring drains. Two acyclic frames of ring 0 end
-       29 ns and 13 ns inside the guard band before the cyclic launches at
-       2,037.0 µs and 2,067.0 µs (the sixth enable is at 1,980.3 µs). The
-       gate's next launch at those points has not been traced.
+     - Fails on seed 1 under both simulators. With the acyclic queue full,
+       all six enables of ring 0 are accepted after 16 to 107 refusals while
+       the ring drains. Acyclic frames of ring 0 end 45 ns and 29 ns inside
+       the guard band before the cyclic launches at 627.0 µs and 2,037.0 µs
+       (Verilator; the four-state run gives the second). "Interface"
+       (Meeting points) now lets a frame end up to 100 ns inside
+       ``RING_GUARD``, because the gate does not count the time from its
+       decision to the first preamble byte, but the top testbench's guard
+       band check still holds every frame to the whole band, so the test
+       fails under the stricter check.
 
 Targets
 -------
