@@ -1255,19 +1255,15 @@ module bdc_ring_tx_tb;
   // Every frame of the first two cycles of the new grid launches on both
   // ports at its boundary plus its offset in the new time. The reset and
   // its release are instants, so the step moves them in system time.
-  task automatic reset_step(longint step_ns);
-    longint reset_boundary;
-    longint first_index;
-    longint first_build;
-    int     new_sent;
-
-    kept_offsets = '{0, 3_000, 5_500, 8_000};
-    fast_ns = 31_250;
+  // four fast slots at kept_offsets, sent on both ports, with the step records cleared
+  task automatic four_slot_ring(longint cycle_ns);
+    fast_ns = cycle_ns;
     slow_multiple = 1;
     lead_ns = 10_000;
     ctrl.fast_cycle_ns = 32'(fast_ns);
     ctrl.slow_multiple = 16'(slow_multiple);
     ctrl.lead_ns = 32'(lead_ns);
+    // the return processor's reads stop while the model runs ahead of the banks
     tables_written = 1'b0;
     repeat (4) @(posedge clk);
     for (int s = 0; s < Cfg.slots; s++) begin
@@ -1288,6 +1284,16 @@ module bdc_ring_tx_tb;
     launch_copies = 2'b11;
     broken = 1'b1;
     start_ring(40);
+  endtask
+
+  task automatic reset_step(longint step_ns);
+    longint reset_boundary;
+    longint first_index;
+    longint first_build;
+    int     new_sent;
+
+    kept_offsets = '{0, 3_000, 5_500, 8_000};
+    four_slot_ring(31_250);
     reset_boundary = start_ns + 2 * fast_ns;
 
     run_until(reset_boundary + kept_offsets[3] + 3_000);
@@ -1749,33 +1755,7 @@ module bdc_ring_tx_tb;
     string  expected_outcome;
 
     kept_offsets = '{0, 4_000, 8_000, kept_offset};
-    fast_ns = cycle_ns;
-    slow_multiple = 1;
-    lead_ns = 10_000;
-    ctrl.fast_cycle_ns = 32'(fast_ns);
-    ctrl.slow_multiple = 16'(slow_multiple);
-    ctrl.lead_ns = 32'(lead_ns);
-    // the return processor's reads stop while the model runs ahead of the banks
-    tables_written = 1'b0;
-    repeat (4) @(posedge clk);
-    for (int s = 0; s < Cfg.slots; s++) begin
-      slot_model[s].valid = s < 4;
-      slot_model[s].cycle_class = CLASS_FAST;
-      if (s < 4) slot_model[s].offset_ns = 32'(kept_offsets[s]);
-      if (s > 0 && s < 4) slot_model[s].desc_count = 1;
-      table_write(TABLE_SLOT, s, slot_model[s], '0);
-    end
-    commit_tables(0);
-    tables_written = 1'b1;
-    step_outcome.delete();
-    step_sent.delete();
-    step_sent_cycle.delete();
-    step_sent_launches.delete();
-    step_done = 1'b0;
-    step_first_ns = 64'h3fff_ffff_ffff_ffff;
-    launch_copies = 2'b11;
-    broken = 1'b1;
-    start_ring(40);
+    four_slot_ring(cycle_ns);
     kept_boundary = start_ns + KeptCycle * fast_ns;
     kept_launch = kept_boundary + kept_offset;
     head_launch = step_cycle_head ? kept_boundary + fast_ns : kept_launch;
