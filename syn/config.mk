@@ -87,10 +87,15 @@ endif
 ifeq ($(BDC_DESIGN),bdc_tag_tracker)
 export CORE_UTILIZATION = 18
 endif
-# With the steady time of the forwarder's wait the return pieces left 507 shorts and
-# spacing faults at 40 %, 182 at 32 % and 302 at 25 %.
+# The macro placer set the return pieces' four register files with the pin edge of one of
+# them 2 nm off an M5 track, and the router left 182 shorts and spacing faults against its
+# supply rails at 32 % (507 at 40 % and 302 at 25 %, with other offsets). The paired
+# placement puts every pin halfway between two M5 tracks.
 ifeq ($(BDC_DESIGN),bdc_return_pieces)
 export CORE_UTILIZATION = 32
+export MACRO_PLACEMENT_TCL = $(BDC_ROOT)/syn/bdc_macro_place.tcl
+export BDC_MACRO_MARGIN = 10
+export BDC_MACRO_GAP = 1
 endif
 
 # hold repair after the clock tree
