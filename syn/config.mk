@@ -87,10 +87,11 @@ endif
 ifeq ($(BDC_DESIGN),bdc_tag_tracker)
 export CORE_UTILIZATION = 18
 endif
-# The macro placer set the return pieces' four register files with the pin edge of one of
-# them 2 nm off an M5 track, and the router left 182 shorts and spacing faults against its
-# supply rails at 32 % (507 at 40 % and 302 at 25 %, with other offsets). The paired
-# placement puts every pin halfway between two M5 tracks.
+# The macro placer set the pin edge of one of the return pieces' four register files 2 nm
+# off an M5 track, and at 32 % the router left all of its 182 shorts and spacing faults at
+# that edge (507 at 40 % and 302 at 25 %). The paired placement puts every pin halfway
+# between two M5 tracks. At 40 % it makes two columns with channels of 17.7 um, where the
+# router left 3 faults at one pin, so the unit keeps 32 %.
 ifeq ($(BDC_DESIGN),bdc_return_pieces)
 export CORE_UTILIZATION = 32
 export MACRO_PLACEMENT_TCL = $(BDC_ROOT)/syn/bdc_macro_place.tcl
