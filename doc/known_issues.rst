@@ -286,11 +286,15 @@ Targets
        and setup after global routing by 735.7 ps, so it also needs these
        readies from registers.
    * - Layout of the return pieces
-     - Not met. ``bdc_return_pieces``, which passed on the tree of commit
-       e27b220, leaves router DRC violations since the forwarder's wait
-       counts in steady time: 507 at 40 %, 182 at 32 % and 302 at 25 %, where
-       every slack is positive (``make pnr``, trees of commits e956bf3 and
-       5ec0de1). Its best figure is the 32 % run.
+     - Met. ``bdc_return_pieces`` routes with no violation and meets setup
+       and hold at both corners, with +16.2 ps of hold at ``BC`` as its
+       smallest margin (``make pnr``, tree of commit e50e414), and its routed
+       netlist is proved equal to the RTL (``make equivalence``). On the tree
+       of commit 9f8ae7d the macro placer set the pins of one of its four
+       register files 2 nm from an M5 track, and the router left 182
+       violations at that pin edge at 32 %, as on the two trees before it.
+       The register files are now placed in back-to-back pairs (see
+       "Synthesis", Layout results).
    * - Layout of the frame builder
      - Not met. ``bdc_frame_builder`` routes with no violation and meets
        hold, but misses setup by 331.4 ps at ``WC`` and 194.6 ps at ``BC``
@@ -837,10 +841,10 @@ Weaknesses
        MAC (commit c6af54b), the image memory (commit 859b229), the scheduler
        (commit 19aa2b6), and the DMA, the
        transmit mux, the receive buffer, the redundancy manager and the
-       redundancy gate (commit e956bf3) were proved, and so were the return
-       processor and the DC engine (commit e956bf3), the return pieces
-       (commit 5ec0de1) and the frame builder (commit 9490204), whose layouts
-       miss. The tag
+       redundancy gate (commit e956bf3) and the return pieces (commit
+       e50e414) were proved, and so were the return processor and the DC
+       engine (commit e956bf3) and the frame builder (commit 9490204), whose
+       layouts miss. The tag
        tracker has no routed netlist.
    * - Gate level
      - The block netlist of commit e956bf3 ran ``top_smoke`` (every control

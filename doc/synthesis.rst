@@ -612,15 +612,15 @@ document, on the tree of the commit given beside each unit. Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells. The first table holds the runs under the present constraints.
-The units laid out on the trees of commits e956bf3 and 5ec0de1 used
-``PNR_THREADS=2``. Before them, the receive buffer and the tag tracker were
-laid out with ``PNR_THREADS=3``, as were the units laid out with one mode for both corners
+The units laid out on the trees of commits e956bf3, 5ec0de1 and e50e414
+used ``PNR_THREADS=2``. Before them, the receive buffer and the tag tracker
+were laid out with ``PNR_THREADS=3``, as were the units laid out with one mode for both corners
 other than the sync unit and the redundancy gate. The sync unit, the
 redundancy gate and the other units with a mode for each corner were laid
 out with ``PNR_THREADS=2``. The runs of the MAC, the transmit mux, the image
-memory, the receive buffer, the return processor, the redundancy manager,
-the DC engine, the tag tracker, the frame builder and the scheduler time
-each corner in a mode of its own (see Layout constraints), and the other
+memory, the receive buffer, the return processor, the return pieces, the
+redundancy manager, the DC engine, the tag tracker, the frame builder and the
+scheduler time each corner in a mode of its own (see Layout constraints), and the other
 runs timed both corners in one mode. The servo and the redundancy gate were laid out with
 the floorplan and buffer share of the register groups.
 
@@ -668,14 +668,14 @@ the floorplan and buffer share of the register groups.
      - +17.6 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_return_pieces`` (5ec0de1)
-     - 3,774 µm² (30 %)
-     - +45.4 (``clk``)
-     - +26.2 (``clk``)
-     - +520.2 (``clk``)
-     - +16.8 (``clk``)
-     - 302, 0
-     - fail
+   * - ``bdc_return_pieces`` (e50e414)
+     - 3,757 µm² (38 %)
+     - +84.7 (``clk``)
+     - +37.7 (``clk``)
+     - +540.1 (``clk``)
+     - +16.2 (``clk``)
+     - 0, 0
+     - pass
    * - ``bdc_redundancy_gate`` (e956bf3)
      - 582 µm² (33 %)
      - +166.2 (``clk``)
@@ -959,13 +959,30 @@ width and whose deadlines come from the shared steady time, the router left
 end-of-line spacing, 211 shorts, 177 metal spacing and 44 others), the
 fewest of its runs, and again no timing after routing.
 
-The return pieces passed at 40 % on the tree of commit e27b220. With the
-steady time of the forwarder's wait (tree of commit e956bf3) the router left
-507 violations at 40 % and 182 at 32 % (69 shorts, 66 metal spacing and 47
-end-of-line keep-outs), whose final report the extraction refused, and 302
-at 25 %, in the table, where every slack at both corners is positive.
-``syn/config.mk`` keeps 32 %, the run with the fewest violations. These are
-its best figures after two runs on this tree.
+The return pieces pass at a core utilization of 32 %, their four
+``fakeregfile_128x64`` macros placed in back-to-back pairs, with +16.2 ps of
+hold at ``BC`` as the smallest margin. Two runs, on the trees of commits
+ec522e9 and e50e414, which differ only in a comment, gave the same figures,
+and the table holds the second. The unit had passed at 40 % with the macro
+placer on the tree of commit e27b220. With the steady time of the
+forwarder's wait (trees of commits e956bf3 and 5ec0de1) the router left 507
+violations at 40 %, 182 at 32 % and 302 at 25 %, where every slack at both
+corners was positive. Two runs of the unchanged unit at 32 % on the tree of
+commit 9f8ae7d gave the same 182 (69 shorts, 66 metal spacing and 47
+end-of-line keep-outs). All of them lay within 0.1 µm of the pin edge of one
+macro (``u_store``, row 2), 175 on M4 and 7 on M5. Of these, 109 were
+against the macro's own supply rails and 66 against the macro itself, and
+global routing had reported no overflow. The macro placer had set the pin
+centres of that macro 2 nm from an M5 track, where a via dropped onto a pin
+meets the rails that end 24 nm from it, and those of the other three 5 nm
+and 20 nm from one. The paired placement puts every pin halfway between two
+M5 tracks, here in one column of two pairs with channels of 40.7 µm. At 40 %
+(the tree of commit ec522e9 with that one setting changed, not committed) it
+makes two columns with channels of 17.7 µm, and the router left 3
+violations at one pin of row 0 (a short with the macro's VDD rail, and a
+metal spacing and an end-of-line spacing fault against the macro), so
+``syn/config.mk`` keeps 32 %. The runs of the earlier trees at 40 % and
+25 % were not run again, and their violations were not located.
 
 The first runs of the four register groups and of the tag allocator, at a
 core utilization of 40 % and a buffer share of 60 %, missed hold at ``BC`` on
@@ -1012,9 +1029,9 @@ the macro's own VDD rail on M4, and the extraction of the final report
 refused the short, so that run has no timing after routing. At 40 % on the
 tree of commit ba99dd2 the router left 16 violations at the pin edges.
 
-The return processor, the return pieces, the DC engine, the tag tracker and
-the frame builder fail under the present constraints, so the block's layout is
-not signed off. They stay in ``PNR_UNITS``, so ``make pnr`` runs them.
+The return processor, the DC engine, the tag tracker and the frame builder
+fail under the present constraints, so the block's layout is not signed off.
+They stay in ``PNR_UNITS``, so ``make pnr`` runs them.
 
 Equivalence
 -----------
@@ -1043,8 +1060,8 @@ run that reaches its wall budget fails.
    * - ``bdc_sync_io``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit 1d6601a
    * - ``bdc_return_pieces``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit 5ec0de1
-       at 25 %, whose layout leaves router violations (see Layout results)
+     - proved equal (exit 0), clock ``clk``, its 4 macros compared at their
+       pins, routed netlist of commit e50e414
    * - ``bdc_servo``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit d200d24
    * - ``bdc_regs_dc``
