@@ -76,7 +76,7 @@ module bdc_launch_count #(
 
   assign taken = out_valid && out_ready;
   assign restart = !in_valid || taken || epoch != epoch_q || epoch_q != epoch_older_q;
-  assign fresh = age_q == AgeWidth'(Latency) && response.ok && epoch == epoch_q;
+  assign fresh = age_q == AgeWidth'(Latency) && response.ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,9 +121,12 @@ module bdc_launch_count #(
   assign out_valid = in_valid;
 
   // While the map is not valid the head keeps the last count converted in the
-  // present epoch, which is the count of its request until a step. No count
-  // is valid in the cycle in which the epoch changes, so a frame of an old
-  // epoch always leaves on a count of the new time.
+  // present epoch, which is the count of its request until a step. The count
+  // and its mark come from flops, so the epoch input reaches no launch within
+  // the cycle. In the cycle in which the epoch changes they still show the old
+  // epoch, but the mux arms no start then, because its shift is not valid.
+  // From the next cycle on no count is valid until the new map has answered,
+  // so a frame of an old epoch always leaves on a count of the new time.
   always_comb begin
     out = in;
     if (fresh) begin
@@ -131,7 +134,7 @@ module bdc_launch_count #(
     end else if (held_valid_q) begin
       out.launch_count = held_count_q;
     end
-    out.count_valid = fresh || (held_valid_q && epoch == epoch_q) || in.epoch == epoch;
+    out.count_valid = fresh || held_valid_q || in.epoch == epoch_q;
     out.stale = stale_q;
   end
 
