@@ -14,6 +14,11 @@ foreach name {BDC_MACRO_MARGIN BDC_MACRO_GAP} {
 }
 set margin [expr {round($::env(BDC_MACRO_MARGIN) * $dbu)}]
 set gap [expr {round($::env(BDC_MACRO_GAP) * $dbu)}]
+set keepout 0
+if {[info exists ::env(BDC_MACRO_PIN_KEEPOUT)]} {
+  set keepout [expr {round($::env(BDC_MACRO_PIN_KEEPOUT) * $dbu)}]
+}
+set m5 [$tech findLayer M5]
 
 set macros {}
 foreach inst [$block getInsts] {
@@ -105,6 +110,13 @@ for {set column 0} {$column < $columns} {incr column} {
       $inst setOrient $side
       $inst setLocation $x $y
       $inst setPlacementStatus FIRM
+
+      # M5 keepout over the pin edge
+      if {$keepout > 0} {
+        set edge [expr {$x + $pin_x}]
+        odb::dbObstruction_create $block $m5 [expr {$edge - $keepout}] $y \
+          [expr {$edge + $keepout}] [expr {$y + [$master getHeight]}]
+      }
       set x [expr {$x + [$master getWidth] + $gap}]
       incr index
     }
@@ -116,3 +128,6 @@ for {set column 0} {$column < $columns} {incr column} {
 }
 puts "bdc_macro_place: $count macros in $columns columns of $rows pairs,\
   channels of [expr {double($channel) / $dbu}] um"
+if {$keepout > 0} {
+  puts "bdc_macro_place: M5 kept [expr {double($keepout) / $dbu}] um clear on each side of the pin edges"
+}

@@ -43,8 +43,13 @@ export CORE_UTILIZATION = 22
 endif
 # The router left a few faults at the pin edges of the register files of the scheduler and
 # the frame builder at 40 %, none in the frame builder at 35 % and three in the scheduler.
+# The frame builder then left three at 35 % and 17 at 32 %, each where a via from M5 was
+# set on a write data pin of its frame store or beside it, against the macro's supply
+# rails. M5 is kept clear over the pin edges of its macros, so every pin is reached along
+# M4 from the channel.
 ifeq ($(BDC_DESIGN),bdc_frame_builder)
 export CORE_UTILIZATION = 35
+export BDC_MACRO_PIN_KEEPOUT = 0.1
 endif
 ifeq ($(BDC_DESIGN),bdc_sched)
 export CORE_UTILIZATION = 30
