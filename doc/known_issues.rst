@@ -291,15 +291,6 @@ Targets
        counts in steady time: 507 at 40 %, 182 at 32 % and 302 at 25 %, where
        every slack is positive (``make pnr``, trees of commits e956bf3 and
        5ec0de1). Its best figure is the 32 % run.
-   * - Layout of the frame builder
-     - Not met. ``bdc_frame_builder`` routes with no violation and meets
-       hold, but misses setup by 331.4 ps at ``WC`` and 194.6 ps at ``BC``
-       (``make pnr``, trees of commits c47d323 and 9490204). The misses are on the paths
-       from the input ``epoch`` through ``bdc_launch_count`` to the output
-       ``launch``, where the count of a launch is marked valid and chosen by
-       comparing ``epoch`` with its registered copy in the same cycle. The
-       half cycle on each side of a unit port leaves such a path no time,
-       so the unit passes only once that compare is taken from registers.
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
@@ -823,8 +814,9 @@ Weaknesses
        commits 0cc9093 and 9490204, the image memory and the redundancy
        manager pass on the trees of commits 859b229 and 8610aac, the receive
        buffer, the MAC and the scheduler pass on the trees of commits ee91017,
-       c6af54b and 19aa2b6, and the return processor, the DC engine, the tag tracker and
-       the frame builder fail (see Targets), so the block's layout is not signed off (see
+       c6af54b and 19aa2b6, the frame builder passes on the tree of commit
+       5193848, and the return processor, the DC engine and the tag tracker
+       fail (see Targets), so the block's layout is not signed off (see
        "Synthesis", Layout results).
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
@@ -837,10 +829,10 @@ Weaknesses
        MAC (commit c6af54b), the image memory (commit 859b229), the scheduler
        (commit 19aa2b6), and the DMA, the
        transmit mux, the receive buffer, the redundancy manager and the
-       redundancy gate (commit e956bf3) were proved, and so were the return
-       processor and the DC engine (commit e956bf3), the return pieces
-       (commit 5ec0de1) and the frame builder (commit 9490204), whose layouts
-       miss. The tag
+       redundancy gate (commit e956bf3) and the frame builder (commit
+       5193848) were proved, and so were the return processor and the DC
+       engine (commit e956bf3) and the return pieces (commit 5ec0de1), whose
+       layouts miss. The tag
        tracker has no routed netlist.
    * - Gate level
      - The block netlist of commit e956bf3 ran ``top_smoke`` (every control

@@ -508,7 +508,11 @@ being read, released without a read and reported with ``launched`` clear and
 launch queue two cycles after a step and registered again in the mux, and
 ``count_valid`` stays clear for a launch of an old epoch until a count of the
 new time is known, so none starts on the new time with a count of the old.
-No count is valid in the cycle in which the epoch changes. A launch whose
+The launch queue takes the count and ``count_valid`` from flops, so in the
+cycle in which the epoch changes they still follow the previous epoch. The
+mux decides no start in that cycle, because its shift of the new epoch is
+valid only three cycles later, and from the next cycle on no count of the
+previous epoch is valid. A launch whose
 launch time comes while ``count_valid`` is still clear is dropped in the same
 way four cycles after that time, and reported with ``late`` set only where
 the port sends this copy in the present mode, as the MAC reports a copy that

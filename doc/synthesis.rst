@@ -483,7 +483,10 @@ macro placer. The macros stand back to back in pairs, 1 µm apart
 (``BDC_MACRO_GAP``), so that every pin edge faces a channel of standard
 cells. The pairs are stacked in columns spread evenly across the core, with
 10 µm above and below them for the unit's pins (``BDC_MACRO_MARGIN``). Each
-pin is centred on an M4 track and halfway between two M5 tracks. In two
+pin is centred on an M4 track and halfway between two M5 tracks. The router
+can still set a via from M5 on the next M5 track, which lies over the pin
+edge, so in the frame builder an obstruction keeps M5 clear for 0.1 µm on
+each side of every pin edge (``BDC_MACRO_PIN_KEEPOUT``). In two
 runs with the macro placer, which set the frame builder's macros 0.3 to 5 µm
 apart, the router left 1,231 and 2,036 violations, nearly all at the pin
 edges of the macros.
@@ -812,14 +815,14 @@ the floorplan and buffer share of the register groups.
      - +17.5 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_frame_builder`` (9490204)
-     - 14,329 µm² (44 %)
-     - −331.4 (``clk_ports``)
-     - +29.2 (``clk``)
-     - −194.6 (``clk_ports``)
-     - +11.2 (``clk``)
+   * - ``bdc_frame_builder`` (5193848)
+     - 14,205 µm² (44 %)
+     - +102.6 (``clk_ports``)
+     - +28.8 (``clk``)
+     - +570.5 (``clk_ports``)
+     - +9.1 (``clk``)
      - 0, 0
-     - fail
+     - pass
    * - ``bdc_sched`` (19aa2b6)
      - 21,944 µm² (36 %)
      - +60.8 (``clk``)
@@ -987,20 +990,25 @@ a52fa21), the same placement missed hold at ``BC`` on its outputs by up to
 118.5 ps. ``read_ready`` is driven from 40 registers and from no input port,
 so the path from ``mac_word`` to ``read_ready`` of earlier trees is gone.
 
-The frame builder routes with no violation and meets hold at both corners,
-but misses setup at both on the paths from the input ``epoch`` to the output
-``launch``, the worst from ``epoch[3]`` to ``launch[434]`` (−331.4 ps at
-``WC``). In each copy's ``bdc_launch_count`` the count of a launch is marked
-valid and chosen by comparing ``epoch`` with its registered copy in the same
-cycle, so the path runs from the port through the compare and the count
-multiplexer to the port, which the half-cycle budget of each side leaves no
-time. The path is left to the designer of the unit. These are its best
-figures. The run on the tree of commit 9490204 gave the same figures as the
-one before it on the tree of commit c47d323, whose RTL lacked the package
-function that chooses the frames kept across a step. On the tree of commit ba99dd2, timed in one mode for both corners
-at a core utilization of 40 %, the same path missed by 422.5 ps, and at
-40 % with a mode for each corner the router left 33 violations at the pin
-edges of three register files, which 35 % removes.
+The frame builder passes with its smallest margin in hold at ``BC`` into the
+write address of its frame store (+9.1 ps). Its latest path at ``WC`` runs
+from the age of a launch count conversion to the output ``launch`` (+102.6
+ps). On the tree of commit 9490204 it missed setup by 331.4 ps at ``WC`` and
+194.6 ps at ``BC``, from the input ``epoch`` to the output ``launch``,
+because each copy's ``bdc_launch_count`` marked the count valid and chose it
+by comparing ``epoch`` with its registered copy in the same cycle. The count
+and its mark now come from flops. The first run with that RTL, on the tree of
+commit b31443d at 35 %, met every clock (+109.9 ps setup at ``WC``, +5.4 ps
+hold at ``BC``) but left 3 router violations at the write data pin
+``wdata_in[13]`` of one macro of the frame store, against its VSS rail on M4.
+The router had set a via from M5 on the pin. A second run at 32 % left 17 at
+the pin edges of four macros, with 5 shorts, so that run has no timing after
+routing. The run in the table keeps M5 clear for 0.1 µm on each side of the
+pin edges (see Layout) and routes with no violation. On the tree of commit
+ba99dd2, timed in one mode for both corners at a core utilization of 40 %,
+the path from ``epoch`` missed by 422.5 ps, and at 40 % with a mode for each
+corner the router left 33 violations at the pin edges of three register
+files.
 
 The scheduler passes at a core utilization of 30 % with its smallest margin
 in hold at ``WC`` between its registers (+8.0 ps). Its first run on the
@@ -1012,9 +1020,9 @@ the macro's own VDD rail on M4, and the extraction of the final report
 refused the short, so that run has no timing after routing. At 40 % on the
 tree of commit ba99dd2 the router left 16 violations at the pin edges.
 
-The return processor, the return pieces, the DC engine, the tag tracker and
-the frame builder fail under the present constraints, so the block's layout is
-not signed off. They stay in ``PNR_UNITS``, so ``make pnr`` runs them.
+The return processor, the return pieces, the DC engine and the tag tracker
+fail under the present constraints, so the block's layout is not signed
+off. They stay in ``PNR_UNITS``, so ``make pnr`` runs them.
 
 Equivalence
 -----------
@@ -1077,8 +1085,8 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clock ``clk``, its 37 macros compared at their
        pins, routed netlist of commit 19aa2b6
    * - ``bdc_frame_builder``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit 9490204,
-       whose layout misses setup (see Layout results)
+     - proved equal (exit 0), clock ``clk``, its 16 macros compared at their
+       pins, routed netlist of commit 5193848
    * - ``bdc_return_proc``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3,
        whose layout misses setup (see Layout results)
@@ -1088,7 +1096,7 @@ run that reaches its wall budget fails.
 
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
 e27b220, 3927872, d200d24 and f667909, two (``EQUIV_THREADS=2``)
-for those of commits 1d6601a, 0cc9093, 859b229, 8610aac, 19aa2b6, 9490204,
+for those of commits 1d6601a, 0cc9093, 859b229, 8610aac, 19aa2b6, 5193848,
 c6af54b, ee91017, af114fe, e956bf3 and 5ec0de1, and
 four (the default) for the time base, whose proof took 19 seconds of wall
 time and 0.9 GB. The sync unit's netlist took 9 seconds and 0.6 GB. The
