@@ -6,6 +6,17 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+SECTIONS = {"clocks", "constraints", "unrouted", "wiring"} | {
+    f"{check} {corner}" for corner in CORNERS for check in CHECKS}
+
+# longest period allowed for each clock of the block: 480 MHz core, 125 MHz GMII
+STATED_PERIODS = (
+    (re.compile(r"clk"), 1e6 / 480),
+    (re.compile(r"gmii_tx_clk"), 8000.0),
+    (re.compile(r"gmii_rx_clk[0-3]"), 8000.0),
+)
+# a virtual clock is the copy of a real clock at the ports that meet a neighbouring unit
+VIRTUAL_SUFFIX = "_ports"
 
 NUMBER = r"-?[0-9]+(?:\.[0-9]+)?"
 
@@ -30,7 +41,11 @@ def read_sections(path, verdict):
         heading = re.fullmatch(r"== (.+)", line)
         if heading:
             current = heading.group(1)
-            sections[current] = []
+            if current in sections:
+                verdict.fail(f"{path.name}:{number}: section '{current}' repeated")
+            elif current not in SECTIONS:
+                verdict.fail(f"{path.name}:{number}: unknown section '{current}'")
+            sections.setdefault(current, [])
         elif current is None:
             verdict.fail(f"{path.name}:{number}: line before the first section: {line!r}")
         else:
@@ -45,10 +60,23 @@ def check_clocks(sections, verdict):
         if not match:
             verdict.fail(f"clocks:{number}: unparsed line {line!r}")
             continue
-        clocks[match.group(1)] = match.group(3)
-    if "real" not in clocks.values():
+        clocks[match.group(1)] = (match.group(3), float(match.group(2)))
+    if "real" not in [kind for kind, _ in clocks.values()]:
         verdict.fail("no clock in the sign-off report")
-    return clocks
+    for name, (kind, period) in clocks.items():
+        if kind == "real":
+            stated = [limit for pattern, limit in STATED_PERIODS if pattern.fullmatch(name)]
+            if not stated:
+                verdict.fail(f"clock {name} is not a clock of the block")
+            elif period > stated[0] + 0.5:
+                verdict.fail(f"clock {name} period {period:.1f} ps, longer than {stated[0]:.1f} ps")
+        else:
+            base = name[:-len(VIRTUAL_SUFFIX)] if name.endswith(VIRTUAL_SUFFIX) else None
+            if base not in clocks or clocks[base][0] != "real":
+                verdict.fail(f"virtual clock {name} copies no real clock")
+            elif period != clocks[base][1]:
+                verdict.fail(f"virtual clock {name} period {period:.1f} ps, not that of {base}")
+    return {name: kind for name, (kind, _) in clocks.items()}
 
 
 def check_slack(sections, clocks, verdict):
@@ -64,7 +92,12 @@ def check_slack(sections, clocks, verdict):
                 if not match:
                     verdict.fail(f"{name}:{number}: unparsed line {line!r}")
                     continue
+                if match.group(1) in seen:
+                    verdict.fail(f"{name}:{number}: clock {match.group(1)} repeated")
                 seen[match.group(1)] = match.group(2)
+            for clock in seen:
+                if clock not in clocks:
+                    verdict.fail(f"{name}: clock {clock} is not in the clocks section")
             for clock in clocks:
                 value = seen.get(clock)
                 if value is None:
@@ -81,8 +114,9 @@ def check_slack(sections, clocks, verdict):
 
 
 # The first flop of a synchronizer wrapper samples another clock's signal or an
-# asynchronous input, so it is the one endpoint that may stay untimed.
-SYNCHRONIZER_INPUT = re.compile(r"\S*\bstage\[0\]\S*/D")
+# asynchronous input, so it is the one endpoint that may stay untimed. Every instance
+# of the wrapper has a name that ends in "sync".
+SYNCHRONIZER_INPUT = re.compile(r"(?:\S*[./])?\w*sync\.stage\[0\]\S*/D")
 
 
 def check_constraints(sections, verdict):
