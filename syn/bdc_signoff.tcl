@@ -58,20 +58,22 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# ports without a minimum or maximum delay, and endpoints that no clock times
+# ports without a minimum or maximum delay, endpoints that no clock times, registers
+# without a clock, and combinational loops
 signoff_section constraints
 foreach corner $::env(CORNERS) {
   set_scene $corner
   puts $signoff [string trim [signoff_capture \
-    "check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints"]]
+    "check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints \
+      -no_clock -loops"]]
 }
 
-# signal nets with two or more pins and no wire
+# nets other than supplies with two or more pins and no wire
 signoff_section unrouted
 set unrouted 0
 set routable 0
 foreach net [[ord::get_db_block] getNets] {
-  if {[$net getSigType] ne "SIGNAL" && [$net getSigType] ne "CLOCK"} {
+  if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
   if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
