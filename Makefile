@@ -366,7 +366,8 @@ ci:
 # synthesis at the slow corner; a run passes when every clock has a timed path and the
 # estimate of the layout, which counts the buffers that layout adds, misses no clock. The
 # per-clock slack of the netlist before any repair is reported beside it.
-# $(1) name, $(2) top, $(3) file list, $(4) constraints, $(5) folder, $(6) threads
+# $(1) name, $(2) top, $(3) file list, $(4) constraints, $(5) folder, $(6) threads, $(7) clocks
+# that must be there; a core clock slower than 480 MHz or a GMII clock slower than 125 MHz fails
 define synth_result
 	@mkdir -p $(strip $(5)); log=$(strip $(5))/synth.log; \
 	$(call SYNTH_RUN,$(2),$(3),$(4),$(strip $(5)),$(6)) > $$log 2>&1; rc=$$?; \
@@ -374,8 +375,10 @@ define synth_result
 	  cat $(strip $(5))/$(2).results.txt $(strip $(5))/$(2).clocks.txt; } > $(strip $(5))/summary.txt 2>&1; \
 	if [ $$rc -eq 0 ] && ! grep -Eq '$(SYNTH_ERROR_PATTERN)' $$log && \
 	  grep -Eq '$(SYNTH_RESULT_PATTERN)' $$log && ! grep -Eq '$(SYNTH_MISSED_PATTERN)' $$log && [ -s $(strip $(5))/$(2).clocks.txt ] && \
-	  awk 'NR > 1 { seen = 1; if ($$3 == "untimed") bad = 1 } \
-	    END { exit !(seen && !bad) }' $(strip $(5))/$(2).clocks.txt; then status=pass; \
+	  awk -v need="$(strip $(7))" 'NR > 1 { seen = 1; found[$$1] = 1; if ($$3 == "untimed") bad = 1; \
+	    if ($$1 == "clk" && $$2 > 2083.34) bad = 1; if ($$1 ~ /^gmii_/ && $$2 > 8000) bad = 1 } \
+	    END { count = split(need, clocks, " "); for (i = 1; i <= count; i++) if (!(clocks[i] in found)) bad = 1; \
+	    exit !(seen && !bad) }' $(strip $(5))/$(2).clocks.txt; then status=pass; \
 	else status=fail; fi; \
 	echo "$$status synth-$(1)" > $@
 endef
@@ -398,7 +401,7 @@ synth-units:
 
 $(BUILD)/synth/$(SYNTH_TOP).result: FORCE
 	$(call synth_result,$(SYNTH_TOP),$(SYNTH_TOP),$(SYNTH_TOP_FILES),$(SYNTH_TOP_SDC),\
-	  $(BUILD)/synth/$(SYNTH_TOP),$(JOBS))
+	  $(BUILD)/synth/$(SYNTH_TOP),$(JOBS),$(SYNTH_TOP_CLOCKS))
 
 $(BUILD)/synth/units/%.result: FORCE
 	$(call synth_result,$*,$(or $($*_SYNTH_TOP),$*),$($*_SYNTH_FILES),$($*_SYNTH_SDC),\
@@ -433,7 +436,8 @@ $(BUILD)/pnr/%.result: FORCE
 	! grep -Eq '$(SYNTH_ERROR_PATTERN)' $$folder/synth/synth.log && \
 	cp $$folder/synth/$*.v $$results/1_2_yosys.v && cp $(PNR_SDC) $$results/1_2_yosys.sdc && \
 	echo "$*: layout" && \
-	$(call PNR_RUN,$*,$($*_SYNTH_FILES),$(BUILD)/pnr/$*,$(PNR_THREADS),$(call pnr_results_of,$*)) > $$folder/flow.log 2>&1; \
+	$(call PNR_RUN,$*,$($*_SYNTH_FILES),$(BUILD)/pnr/$*,$(PNR_THREADS),$(call pnr_results_of,$*)) > $$folder/flow.log 2>&1 && \
+	! grep -Eq '$(PNR_ERROR_PATTERN)' $$folder/flow.log; \
 	rc=$$?; \
 	$(PYTHON) syn/bdc_layout_check.py $* $(call pnr_reports_of,$*) > $$folder/summary.txt 2>&1 \
 	  && [ $$rc -eq 0 ] && status=pass || status=fail; \

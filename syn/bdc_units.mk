@@ -119,3 +119,4 @@ bdc_dc_engine_check_SYNTH_SDC := syn/bdc_unit_core.sdc
 SYNTH_TOP := bdc_top
 SYNTH_TOP_FILES := rtl/bdc_top.f
 SYNTH_TOP_SDC := syn/bdc_top.sdc
+SYNTH_TOP_CLOCKS := clk gmii_tx_clk gmii_rx_clk0 gmii_rx_clk1 gmii_rx_clk2 gmii_rx_clk3
