@@ -30,8 +30,8 @@ SYNTH_RUN = TMPDIR=/tmp $(SYNTH_TOOL) $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) $(5) \
 # a log line that fails the run
 SYNTH_ERROR_PATTERN := ^ERROR
 
-# the estimate of the layout at the end of a run, the line that must be there, and its words
-# for a clock that is missed
+# the estimate of the layout at the end of a run, its words for a clock that is met, which
+# must be there, and its words for a clock that is missed
 SYNTH_ESTIMATE_PATTERN := FLOW-04[012]
-SYNTH_RESULT_PATTERN := FLOW-040
+SYNTH_RESULT_PATTERN := FLOW-040.* is met with [0-9.]+ ps to spare
 SYNTH_MISSED_PATTERN := FLOW-04[02].*(miss|out of reach)
