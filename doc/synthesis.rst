@@ -587,9 +587,14 @@ Pass criteria
 
 After the final report, ``syn/bdc_signoff.tcl`` writes ``6_signoff.rpt``
 beside the flow's reports, and ``syn/bdc_layout_check.py`` judges it together
-with the router's DRC report ``5_route_drc.rpt``. A unit passes when all of
-these hold, and fails on a report or section that is missing and on any line
-that the checker does not read:
+with the router's DRC report ``5_route_drc.rpt``. A unit passes when the flow
+ends without error and all of these hold, and fails on a report or section
+that is missing or repeated, on a section that the checker does not know and
+on any line that it does not read:
+
+* every real clock is one of the block's clocks at its stated frequency or
+  faster (480 MHz for ``clk``, 125 MHz for the GMII clocks), and every
+  virtual clock is the copy of a real clock with its period,
 
 * the worst setup and the worst hold slack of every clock are zero or more
   at both the ``WC`` and the ``BC`` corner, read from ``report_checks`` to
@@ -597,9 +602,10 @@ that the checker does not read:
   recovery and removal checks of the resets among them (a virtual clock may
   capture nothing, if the unit has no output in its domain),
 * ``check_setup`` finds, in the mode of either corner, no port without a
-  minimum or maximum delay, and no untimed endpoint other than the first flop
-  of a synchronizer wrapper,
-* every signal and clock net with two or more pins has a wire, and
+  minimum or maximum delay, no register without a clock, no combinational
+  loop, and no untimed endpoint other than the first flop of a synchronizer
+  wrapper,
+* every net other than the supplies with two or more pins has a wire, and
   ``check_wiring`` finds no open,
 * the router's DRC report lists no violation (the router writes the report
   empty when it has none).
