@@ -157,16 +157,24 @@ and `make synth-units` the synthesis runs, `make pnr` the layout,
 `make equivalence` the proof of each routed netlist against its RTL, and
 `make gate-level` the block's netlist from unknown state. The block has about
 800,000 cells, far more than the layout flow takes whole, so `make pnr` lays
-out each unit of `PNR_UNITS` alone from one config (`syn/config.mk`) and one
-set of constraints (`syn/bdc_layout.sdc`). `PNR_UNITS` holds every unit that the
-block and a ring instantiate, the MAC with its GMII clocks, the time base
-with its four receive clocks and the receive buffer and image memory with the
-ring's RAM macros among them. Only the logic of `bdc_top` and `bdc_ring`
-themselves (the top's reset synchronizers and each ring's FIFO of completed
-cycles and its few registers) is in no unit layout. Each unit port gives half
-the cycle to each side, so a path between two units that meets in both unit
-layouts meets in the block, apart from the wire between them and the skew
-between their clock trees.
+it out unit by unit. Each unit of `PNR_UNITS` is synthesized anew from its
+file list under one set of constraints (`syn/bdc_layout.sdc`) and laid out at
+the slow and fast corners under one config (`syn/config.mk`), which also holds
+the floorplan settings of the units that need their own. `make pnr` therefore
+does not use the netlist of `make synth`, and `make pnr PNR_UNITS=bdc_regs_sync`
+lays out one unit. The verdict of each unit is in
+`build/pnr/<unit>/summary.txt`, and "Synthesis", Pass criteria, lists the
+checks behind it. `PNR_UNITS` holds every unit that the block and a ring
+instantiate, the MAC with its GMII clocks, the time base with its four
+receive clocks and the receive buffer and image memory with the ring's RAM
+macros among them. Only the logic of `bdc_top` and `bdc_ring` themselves (the
+top's reset synchronizers and each ring's FIFO of completed cycles and its
+few registers) is in no unit layout. The register unit is laid out with its
+default parameters (`ERROR_INPUTS` 4 and `EXT_PRESENT` 0), where the block
+sets 25 and 511, so its layout is not that of the instance in the block. Each
+unit port gives half the cycle to each side, so a path between two units that
+meets in both unit layouts meets in the block, apart from the wire between
+them and the skew between their clock trees.
 Every Verilator build of `make test` counts line, branch and cover point
 coverage, and the coverage step of `make ci` reports it from those runs
 ("Verification plan", Coverage). `make coverage` runs `make test` and then
