@@ -1078,6 +1078,21 @@ package bdc_pkg;
 
   /* verilator lint_on UNUSEDPARAM */
 
+  // The high half is built for both borrows of the low half, so the carry
+  // chain is half as long. Synthesis of the whole block builds a plain
+  // 32-bit difference of two registers as one ripple chain, which misses the
+  // core clock once the layout's wires are counted. The borrow out is bit 32.
+  function automatic logic [32:0] split_difference(input logic [31:0] minuend,
+                                                   input logic [31:0] subtrahend);
+    logic [16:0] low;
+    logic [16:0] high;
+    logic [16:0] high_borrowed;
+    low = {1'b0, minuend[15:0]} - {1'b0, subtrahend[15:0]};
+    high = {1'b0, minuend[31:16]} - {1'b0, subtrahend[31:16]};
+    high_borrowed = {1'b0, minuend[31:16]} + {1'b1, ~subtrahend[31:16]};
+    return low[16] ? {high_borrowed, low[15:0]} : {high, low[15:0]};
+  endfunction
+
   // cycle numbers wrap, so a cycle lies before another when their difference is negative
   function automatic logic before_step(input logic [CYCLE_W-1:0] cycle,
                                        input logic [CYCLE_W-1:0] step_cycle);

@@ -590,7 +590,7 @@ module bdc_redundancy #(
       split_age_q <= steady_ns - split_since_q;
       split_settle_q <= {split_settle_q[0], 1'b1};
       // the launch times of the reads are compared in system time
-      isolated_from_q <= isolation_end_q - steady_shift;
+      isolated_from_q <= 32'(split_difference(isolation_end_q, steady_shift));
       if (split_start) begin
         split_since_q   <= steady_ns;
         isolation_end_q <= steady_ns + IsolationWait;

@@ -527,7 +527,7 @@ module bdc_tx_mux #(
   logic [ 2:0] stale_stage_q;
   logic        before_cutoff;
 
-  assign stale_left = 2'((stale_until_q - steady_ns) >> 30);
+  assign stale_left = 2'(split_difference(stale_until_q, steady_ns) >> 30);
 
   // The cutoff is kept in steady time, so a step or load does not move it,
   // and it is dropped once it lies 2^30 ns behind, long after the last launch
@@ -558,7 +558,7 @@ module bdc_tx_mux #(
       end else if (stale_stage_q == '0 && stale_left_q == LongPassed) begin
         stale_live_q <= 1'b0;
       end
-      stale_present_q <= stale_until_q - shift;
+      stale_present_q <= 32'(split_difference(stale_until_q, shift));
       stale_present_valid_q <= stale_live_q && shift_valid && stale_stage_q[1:0] == '0;
     end
   end

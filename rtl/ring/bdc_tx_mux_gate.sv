@@ -261,7 +261,7 @@ module bdc_tx_mux_gate (
       // acyclic frames wait at a gate held shut while the transmitter is in reset
       g1_next_valid_q <= next_launch_valid && tx_domain_ready && shift_valid;
       g1_next_q <= next_launch_ns;
-      g1_busy_q <= busy_q - shift;
+      g1_busy_q <= 32'(split_difference(busy_q, shift));
       g1_busy_live_q <= busy_live_q;
       g1_guard_q <= guard_ns;
       g1_updating_q <= updating || update_start;
@@ -295,7 +295,7 @@ module bdc_tx_mux_gate (
       g4_valid_q <= g3_valid_q;
       g4_allowed_q <= g3_next_valid_q && !g3_updating_q;
       g4_end_q <= {1'b0, g3_busy_q} + 33'(g3_wire_q);
-      g4_room_q <= {1'b0, g3_next_q} - {1'b0, g3_guard_q};
+      g4_room_q <= split_difference(g3_next_q, g3_guard_q);
       g4_busy_q <= g3_busy_q;
 
       // the room is sampled every cycle, whether or not a frame is asked for
