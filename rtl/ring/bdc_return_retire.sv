@@ -131,8 +131,14 @@ module bdc_return_retire #(
 
   logic     [               Tags-1:0] flagged_q;
   logic     [              GEN_W-1:0] flagged_gen_q   [Tags];
+  // A full-buffer report is held a cycle before it looks up its tag, because the input
+  // arrives late in the cycle. A retirement taken meanwhile matches the held report.
+  logic                               flag_held_q;
+  logic     [              TAG_W-1:0] flag_held_tag_q;
+  logic     [              GEN_W-1:0] flag_held_gen_q;
   logic                               flag_newer;
   logic                               reject_newer;
+  logic                               reject_after_flag;
   logic                               entry_flagged;
 
   // intake: the fill cycle now, later cycles into the pending table
@@ -167,8 +173,9 @@ module bdc_return_retire #(
 
   assign direct = entry.rec.cycle == fill_cycle;
   // a frame refused a tag carries tag zero, which must not take another frame's flag
-  assign entry_flagged = !entry.no_tag && flagged_q[entry.tag] &&
-      flagged_gen_q[entry.tag] == entry.gen;
+  assign entry_flagged = !entry.no_tag && ((flagged_q[entry.tag] &&
+      flagged_gen_q[entry.tag] == entry.gen) || (flag_held_q &&
+      flag_held_tag_q == entry.tag && flag_held_gen_q == entry.gen));
 
   // A report that comes after its tag retired carries the old generation and
   // must not flag the next frame. Of two reports for one tag the later
@@ -180,9 +187,13 @@ module bdc_return_retire #(
     return !ahead[GEN_W-1];
   endfunction
 
-  assign flag_newer = !flagged_q[flag_tag] || gen_not_older(flag_gen, flagged_gen_q[flag_tag]);
+  assign flag_newer = !flagged_q[flag_held_tag_q] ||
+      gen_not_older(flag_held_gen_q, flagged_gen_q[flag_held_tag_q]);
   assign reject_newer = !flagged_q[reject_tag] ||
       gen_not_older(reject_gen, flagged_gen_q[reject_tag]);
+  // a held report and a reject of one tag in one cycle keep the later generation
+  assign reject_after_flag = !(flag_held_q && flag_newer && flag_held_tag_q == reject_tag) ||
+      gen_not_older(reject_gen, flag_held_gen_q);
   assign later = !direct;
   assign needs_flags = direct && entry.rec.returned != '0;
 
@@ -299,6 +310,9 @@ module bdc_return_retire #(
       walk_slot_q <= '0;
       flagged_q <= '0;
       flagged_gen_q <= '{default: '0};
+      flag_held_q <= 1'b0;
+      flag_held_tag_q <= '0;
+      flag_held_gen_q <= '0;
     end else begin
       // valid bits in flops, so that nothing needs clearing after reset
       if (walk_clear) begin
@@ -319,11 +333,16 @@ module bdc_return_retire #(
         retire_forwarded_q <= entry.rec.forwarded || entry_overtaken;
         if (!entry.no_tag) flagged_q[entry.tag] <= 1'b0;
       end
-      if (flag_valid && flag_newer) begin
-        flagged_q[flag_tag] <= 1'b1;
-        flagged_gen_q[flag_tag] <= flag_gen;
+      flag_held_q <= flag_valid;
+      if (flag_valid) begin
+        flag_held_tag_q <= flag_tag;
+        flag_held_gen_q <= flag_gen;
       end
-      if (reject_valid && reject_newer) begin
+      if (flag_held_q && flag_newer) begin
+        flagged_q[flag_held_tag_q] <= 1'b1;
+        flagged_gen_q[flag_held_tag_q] <= flag_held_gen_q;
+      end
+      if (reject_valid && reject_newer && reject_after_flag) begin
         flagged_q[reject_tag] <= 1'b1;
         flagged_gen_q[reject_tag] <= reject_gen;
       end
