@@ -66,6 +66,8 @@ module bdc_retire_tb;
   logic             [GEN_W-1:0] reject_gen;
   int                      stale_reports;
   int                      own_reports;
+  int                      paired_reports;
+  int                      offer_reports;
 
   bdc_return_retire u_dut (
       .clk             (clk),
@@ -151,8 +153,7 @@ module bdc_retire_tb;
   // one retirement of the fill cycle; the window is that of a return at t1
   // with node 1's path difference delta, or none
   // one report for a tag, a full buffer's or a length check's
-  task automatic report(bit full, int tag, logic [GEN_W-1:0] gen);
-    @(negedge clk);
+  task automatic drive_report(bit full, int tag, logic [GEN_W-1:0] gen);
     if (full) begin
       flag_valid = 1'b1;
       flag_tag = TAG_W'(tag);
@@ -162,6 +163,25 @@ module bdc_retire_tb;
       reject_tag = TAG_W'(tag);
       reject_gen = gen;
     end
+  endtask
+
+  task automatic report(bit full, int tag, logic [GEN_W-1:0] gen);
+    @(negedge clk);
+    drive_report(full, tag, gen);
+    @(negedge clk);
+    flag_valid = 1'b0;
+    reject_valid = 1'b0;
+  endtask
+
+  // two reports for one tag in consecutive cycles
+  task automatic report_pair(bit first_full, logic [GEN_W-1:0] first_gen, bit second_full,
+                             logic [GEN_W-1:0] second_gen, int tag);
+    @(negedge clk);
+    drive_report(first_full, tag, first_gen);
+    @(negedge clk);
+    flag_valid = 1'b0;
+    reject_valid = 1'b0;
+    drive_report(second_full, tag, second_gen);
     @(negedge clk);
     flag_valid = 1'b0;
     reject_valid = 1'b0;
@@ -175,6 +195,8 @@ module bdc_retire_tb;
     longint launch;
     bit lost;
     bit in_window;
+    bit offer_report;
+    bit offer_full;
 
     entry = '0;
     entry.tag = TAG_W'(tag);
@@ -216,8 +238,12 @@ module bdc_retire_tb;
 
     // reports before the retirement: none, the frame's own, one of the
     // tag's earlier frame that came after that frame retired, or both in
-    // either order; only the frame's own flags it
-    unique case (random_below(8))
+    // either order, apart or in consecutive cycles; or the frame's own in
+    // the cycle in which the retirement is handed over. Only the frame's own
+    // flags it.
+    offer_report = 1'b0;
+    offer_full = 1'b0;
+    unique case (random_below(10))
       0: begin
         report(random_below(2) == 0, tag, gen);
         word.length_error = 1'b1;
@@ -241,6 +267,25 @@ module bdc_retire_tb;
         own_reports++;
         stale_reports++;
       end
+      4: begin
+        bit first_full;
+        bit second_full;
+        first_full = random_below(2) == 0;
+        second_full = random_below(2) == 0;
+        if (random_below(2) == 0) report_pair(first_full, gen, second_full, gen - 1'b1, tag);
+        else report_pair(first_full, gen - 1'b1, second_full, gen, tag);
+        word.length_error = 1'b1;
+        own_reports++;
+        stale_reports++;
+        paired_reports++;
+      end
+      5: begin
+        offer_report = 1'b1;
+        offer_full = random_below(2) == 0;
+        word.length_error = 1'b1;
+        own_reports++;
+        offer_reports++;
+      end
       default: ;
     endcase
     expected_status.push_back(word);
@@ -253,8 +298,11 @@ module bdc_retire_tb;
     retire_valid = 1'b1;
     retire = entry;
     while (!retire_ready) @(negedge clk);
+    if (offer_report) drive_report(offer_full, tag, gen);
     @(negedge clk);
     retire_valid = 1'b0;
+    flag_valid = 1'b0;
+    reject_valid = 1'b0;
     repeat (random_below(3)) @(negedge clk);
   endtask
 
@@ -278,6 +326,8 @@ module bdc_retire_tb;
     reject_gen = '0;
     stale_reports = 0;
     own_reports = 0;
+    paired_reports = 0;
+    offer_reports = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
@@ -301,6 +351,7 @@ module bdc_retire_tb;
     if (expected_status.size() != 0) fail($sformatf("%0d status words missing", expected_status.size()));
     if (windows_tried == 0 || overtaken_seen == 0) fail("no launch fell in a window");
     if (stale_reports == 0 || own_reports == 0) fail("no report of either generation");
+    if (paired_reports == 0 || offer_reports == 0) fail("no reports in consecutive cycles or at a retirement");
     if (failures == 0) begin
       $display("PASS bdc_retire_tb seed %0d (%0d checks, %0d launches in a window)", seed, checks,
                windows_tried);
