@@ -14,6 +14,10 @@ foreach name {BDC_MACRO_MARGIN BDC_MACRO_GAP} {
 }
 set margin [expr {round($::env(BDC_MACRO_MARGIN) * $dbu)}]
 set gap [expr {round($::env(BDC_MACRO_GAP) * $dbu)}]
+set via_keepout -1
+if {[info exists ::env(BDC_MACRO_VIA_KEEPOUT)] && $::env(BDC_MACRO_VIA_KEEPOUT) ne ""} {
+  set via_keepout [expr {round($::env(BDC_MACRO_VIA_KEEPOUT) * $dbu)}]
+}
 
 set macros {}
 foreach inst [$block getInsts] {
@@ -53,6 +57,24 @@ proc bdc_pin_centre {master} {
   error "bdc_macro_place: no M4 signal pin on [$master getName]"
 }
 
+# nearest x of an M4 supply shape of a master, the pin edge being at x = 0
+proc bdc_rail_start {master} {
+  set start [$master getWidth]
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] ni {POWER GROUND}} {
+      continue
+    }
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        if {[[$box getTechLayer] getName] eq "M4"} {
+          set start [expr {min($start, [$box xMin])}]
+        }
+      }
+    }
+  }
+  return $start
+}
+
 # lowest position from value up at which a pin offset by offset sits on a track
 proc bdc_snap {value offset origin pitch} {
   set steps [expr {int(ceil(double($value + $offset - $origin) / $pitch))}]
@@ -81,6 +103,24 @@ lassign [[$block findTrackGrid [$tech findLayer M4]] getGridPatternY 0] row_orig
 lassign [[$block findTrackGrid [$tech findLayer M5]] getGridPatternX 0] column_origin - column_pitch
 set column_origin [expr {$column_origin + $column_pitch / 2}]
 
+# Where a pin lies level with a supply rail, a via dropped from M5 onto the pin's wire
+# between the pin and the rail, or just outside the pin edge, leaves the wire too near the
+# rail or shorted to it. A V4 obstruction from the keep-out outside the pin edge to the
+# start of the rails makes the router reach the pin along M4 alone.
+proc bdc_via_keepout {block inst side keepout} {
+  set inner [bdc_rail_start [$inst getMaster]]
+  set box [$inst getBBox]
+  if {$side eq "MY"} {
+    set x_min [expr {[$box xMax] - $inner}]
+    set x_max [expr {[$box xMax] + $keepout}]
+  } else {
+    set x_min [expr {[$box xMin] - $keepout}]
+    set x_max [expr {[$box xMin] + $inner}]
+  }
+  set cut [[[ord::get_db] getTech] findLayer V4]
+  odb::dbObstruction_create $block $cut $x_min [$box yMin] $x_max [$box yMax]
+}
+
 set bottom [expr {[$core yMin] + ($core_height - $rows * ($height + $gap)) / 2}]
 set index 0
 for {set column 0} {$column < $columns} {incr column} {
@@ -105,6 +145,9 @@ for {set column 0} {$column < $columns} {incr column} {
       $inst setOrient $side
       $inst setLocation $x $y
       $inst setPlacementStatus FIRM
+      if {$via_keepout >= 0} {
+        bdc_via_keepout $block $inst $side $via_keepout
+      }
       set x [expr {$x + [$master getWidth] + $gap}]
       incr index
     }
@@ -116,3 +159,7 @@ for {set column 0} {$column < $columns} {incr column} {
 }
 puts "bdc_macro_place: $count macros in $columns columns of $rows pairs,\
   channels of [expr {double($channel) / $dbu}] um"
+if {$via_keepout >= 0} {
+  puts "bdc_macro_place: no V4 within [expr {double($via_keepout) / $dbu}] um outside a pin\
+    edge, nor between the pins and the rails"
+}

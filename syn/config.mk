@@ -59,6 +59,12 @@ export MACRO_PLACEMENT_TCL = $(BDC_ROOT)/syn/bdc_macro_place.tcl
 export BDC_MACRO_MARGIN = 10
 export BDC_MACRO_GAP = 1
 endif
+# In the return processor the router left a short and two spacing faults at a register file
+# pin level with the macro's M4 supply rail, where it had dropped a via from M5 onto the
+# pin's wire 24 nm from the rail, so no V4 may lie near the pin edges of its macros.
+ifeq ($(BDC_DESIGN),bdc_return_proc)
+export BDC_MACRO_VIA_KEEPOUT = 0.1
+endif
 # The register unit has more pins than the edge of a die at 40 % holds with a pin on every
 # second track, so it gets a larger die.
 ifeq ($(BDC_DESIGN),bdc_regs)
