@@ -256,15 +256,16 @@ Targets
        (``make synth-units``) were last run on earlier trees, but for the
        sync unit, the transmit mux and the redundancy gate.
    * - Layout of the return processor
-     - Not met. ``bdc_return_proc`` misses setup at ``WC`` by 71.8 ps and
-       leaves 3 router DRC violations at one pin of a register file macro
-       (``make pnr``, trees of commits 8610aac and e956bf3). The misses
-       are on paths from the input ``full_tag`` into the generation flags of
-       the retirement, which select one of 1,024 entries, compare its
-       generation and write it in the cycle in which the input arrives, 28
-       cells after the half-cycle input delay. The unit passes only once the
-       flag report is registered before the lookup, or the lookup takes two
-       cycles.
+     - Met on the tree of commit db4b14a (``make pnr``): no router violation,
+       +52.5 ps of setup at ``WC`` and +9.2 ps of hold at ``BC`` at least,
+       and the routed netlist proved equal (``make equivalence``). The
+       full-buffer report is held a cycle before it looks up the generation
+       flags, and a V4 obstruction along the pin edges of the register files
+       keeps the router from shorting a pin wire to a supply rail (see
+       "Synthesis", Layout results). On the trees of commits 8610aac and
+       e956bf3 the unit missed setup at ``WC`` by 71.8 ps. ``make synth`` and
+       ``make synth-units`` were not run on this tree, so the whole-block
+       estimate of the "480 MHz" row is still that of commit e956bf3.
    * - Layout of the DC engine
      - Not met. ``bdc_dc_engine`` routes with no violation, and every path
        between registers meets, but the path from the input ``ring`` to the
@@ -823,7 +824,8 @@ Weaknesses
        commits 0cc9093 and 9490204, the image memory and the redundancy
        manager pass on the trees of commits 859b229 and 8610aac, the receive
        buffer, the MAC and the scheduler pass on the trees of commits ee91017,
-       c6af54b and 19aa2b6, and the return processor, the DC engine, the tag tracker and
+       c6af54b and 19aa2b6, the return processor passes on the tree of commit
+       db4b14a, and the DC engine, the tag tracker and
        the frame builder fail (see Targets), so the block's layout is not signed off (see
        "Synthesis", Layout results).
    * - Equivalence
@@ -837,10 +839,10 @@ Weaknesses
        MAC (commit c6af54b), the image memory (commit 859b229), the scheduler
        (commit 19aa2b6), and the DMA, the
        transmit mux, the receive buffer, the redundancy manager and the
-       redundancy gate (commit e956bf3) were proved, and so were the return
-       processor and the DC engine (commit e956bf3), the return pieces
-       (commit 5ec0de1) and the frame builder (commit 9490204), whose layouts
-       miss. The tag
+       redundancy gate (commit e956bf3) and the return processor (commit
+       db4b14a) were proved, and so were the DC engine (commit e956bf3), the
+       return pieces (commit 5ec0de1) and the frame builder (commit 9490204),
+       whose layouts miss. The tag
        tracker has no routed netlist.
    * - Gate level
      - The block netlist of commit e956bf3 ran ``top_smoke`` (every control

@@ -533,7 +533,11 @@ caught copy as soon as the lookup catches it, because it may wait long for a
 gap on the other port before its update. When both fall in one cycle the
 caught copy's report follows a cycle later.
 
-The two ports' full-buffer tags are taken in turns, one port a cycle.
+The two ports' full-buffer tags are taken in turns, one port a cycle. A
+taken tag is held a cycle in a register before it marks its tag and
+generation for ``LENGTH_ERROR``. A retirement taken in that cycle matches the
+held tag, and when the held tag and a copy dropped for its length or
+structure name one tag in the same cycle, the later generation is kept.
 ``error_valid`` has three sources: the update stage (checks of a copy), the
 retirements (``ERR_WKC_SHORT``) and the header stage (a copy of the other
 ring). ``ERR_LOST`` is not logged here. ``copy_dropped`` pulses once for
@@ -641,8 +645,6 @@ Known limits
 - The unit testbench gives no block layout, so the block check and
   ``sys_return`` run only at the top level and in the checker's own test
   (``make test TEST=dc_check``).
-- A full-buffer report flags the tag without its generation, so a report
-  that arrives after the tag has retired flags the tag's next frame.
 - Two slots whose descriptor ranges overlap share the first-copy WKCs.
 - No test sends an acyclic frame.
 

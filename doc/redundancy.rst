@@ -467,7 +467,11 @@ A third testbench (``make test TEST=retire_window``, three seeds) runs the
 return processor's retirement stage alone. It retires frames sent on P, on S
 and on both, lost or not, forwarded or not, with launch times around the
 edges of the window of a return and across the cycle, with no window and with
-several, and compares every status word with the rule above.
+several, and compares every status word with the rule above. Before some
+retirements it sends full-buffer and length reports of the frame's own
+generation and of an earlier one, apart, in consecutive cycles in either
+order, or in the cycle in which the retirement is handed over, and only a
+report of the frame's own generation may set ``LENGTH_ERROR``.
 
 A second testbench (``make test TEST=acyclic``, three seeds) runs
 ``bdc_redundancy_gate`` with both transmit muxes against models of the slot

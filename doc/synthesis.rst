@@ -483,7 +483,12 @@ macro placer. The macros stand back to back in pairs, 1 µm apart
 (``BDC_MACRO_GAP``), so that every pin edge faces a channel of standard
 cells. The pairs are stacked in columns spread evenly across the core, with
 10 µm above and below them for the unit's pins (``BDC_MACRO_MARGIN``). Each
-pin is centred on an M4 track and halfway between two M5 tracks. In two
+pin is centred on an M4 track and halfway between two M5 tracks. Some pins lie
+level with one of the macro's M4 supply rails, which leaves no room for a via
+from M5 between the pin and the rail. For the return processor,
+``BDC_MACRO_VIA_KEEPOUT`` (0.1 µm) therefore also places a V4 obstruction
+along every pin edge, from 0.1 µm outside it to the start of the rails, and
+the other units leave it unset. In two
 runs with the macro placer, which set the frame builder's macros 0.3 to 5 µm
 apart, the router left 1,231 and 2,036 violations, nearly all at the pin
 edges of the macros.
@@ -612,8 +617,8 @@ document, on the tree of the commit given beside each unit. Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells. The first table holds the runs under the present constraints.
-The units laid out on the trees of commits e956bf3 and 5ec0de1 used
-``PNR_THREADS=2``. Before them, the receive buffer and the tag tracker were
+The units laid out on the trees of commits e956bf3, 5ec0de1, 92a702c and
+db4b14a used ``PNR_THREADS=2``. Before them, the receive buffer and the tag tracker were
 laid out with ``PNR_THREADS=3``, as were the units laid out with one mode for both corners
 other than the sync unit and the redundancy gate. The sync unit, the
 redundancy gate and the other units with a mode for each corner were laid
@@ -772,14 +777,14 @@ the floorplan and buffer share of the register groups.
      - +9.8 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_return_proc`` (e956bf3)
-     - 22,708 µm² (48 %)
-     - −71.8 (``clk``)
-     - +27.2 (``clk``)
-     - +430.1 (``clk``)
-     - +15.6 (``clk``)
-     - 3, 0
-     - fail
+   * - ``bdc_return_proc`` (db4b14a)
+     - 21,987 µm² (47 %)
+     - +52.5 (``clk_ports``)
+     - +28.6 (``clk``)
+     - +533.0 (``clk_ports``)
+     - +9.2 (``clk``)
+     - 0, 0
+     - pass
    * - ``bdc_redundancy`` (e956bf3)
      - 2,089 µm² (54 %)
      - +57.4 (``clk``)
@@ -880,25 +885,45 @@ keeps at least +29.9 ps. The ``pending_q`` flags of the input bank, which
 missed hold by 20.8 ps in those runs, meet with +16.2 ps at ``BC`` in the same
 floorplan. The removal of the unit reset has +46.2 ps at ``BC``.
 
-The return processor fails. Its first run, on commit 859b229 with the macro
+The return processor passes on the tree of commit db4b14a, in the table,
+with its smallest margins in hold at ``BC`` between its registers (+9.2 ps,
+``header_word_q[3][16]`` to ``error_record[64]``) and in setup at ``WC``
+from the register ``frame_q[99]`` to the output ``table_read[1]`` (+52.5 ps).
+The worst setup path between registers or from an input, at ``WC``, runs
+from ``table_data[55]`` to ``u_stream.next_start_q[13]`` (+77.6 ps). The
+routed netlist is proved equal to the RTL (Equivalence). The synthesis
+estimate of that run meets with 37.8 ps to spare, on the path from
+``table_data[55]`` to ``u_stream.current_q[161]``. Neither ``make synth`` nor
+``make synth-units`` was run on this tree.
+
+Two changes brought it there. In the earlier runs a full-buffer report from
+the input ``full_tag`` selected one of 1,024 generation flags of the
+retirement, compared its generation and wrote it in the cycle in which it
+arrived. The worst path had 28 cells and took 1,037 ps after the input delay
+of 1,041.5 ps, and the layout missed setup at ``WC`` by 71.8 ps (tree of
+commit e956bf3). The retirement now holds the report a cycle in a register
+before the lookup ("Receive path", Return processor). No path from that
+register is among the twelve that the estimate lists. The lookup for a copy
+dropped for its length or structure, which starts from a register as well,
+meets the estimate with 42.3 ps to spare. On the tree of commit 92a702c,
+with that change alone, the report after the clock tree gave a worst setup
+slack of +1.2 ps, but the router left 3 violations (a short, a metal spacing and an
+end-of-line spacing fault) on M4 at ``wdata_in[11]`` of the macro in row 4 of
+``u_stream.u_store``, and the extraction of the final report refused the
+short, so that run has no timing after routing. The pin lies level with the
+macro's VDD rail on M4, which starts 24 nm beyond the pin. The router had
+dropped a via from the M5 track 36 nm inside the macro edge and patched M4
+across the rail. The run on the tree of commit db4b14a differs only in the V4
+obstruction along the pin edges (see Layout), which leaves the floorplan and
+the supply grid otherwise exactly as before, and routes with no violation.
+
+The first run of the return processor, on commit 859b229 with the macro
 placer, left 4,182 router violations (1,859 metal spacing, 764 end-of-line
 keep-outs, 651 end-of-line spacing, 407 shorts, 286 corner spacing, 209 cut
 spacing and 6 cut shorts), 3,589 of them on M4 at the pin edges of its 32
-``fakeregfile_128x64`` macros. The extraction of the final report refused the
-shorts, so that run has no timing after routing. The second run, in the table,
-places the macros as the receive buffer does (``syn/bdc_macro_place.tcl``)
-and leaves 3 violations, all on M4 at one pin of the macro in row 14 of
-``u_retire.u_pending``, against its VSS rail. It misses setup at ``WC`` by
-71.8 ps on paths from the input ``full_tag`` into the generation flags
-``u_retire.flagged_gen_q``. The tag of a flag report selects one of 1,024
-entries, whose generation is compared with that of the report before the
-entry is written, all in the cycle in which the input arrives. The worst
-path has 28 cells and takes 1,037 ps after the input delay of 1,041.5 ps. It
-met the synthesis estimate with 0.02 ps to spare, and the clock tree step
-found it 109 ps short in the first run and 254 ps short in the second. These
-are the return processor's best figures after two runs. The unit passes only
-once the flag report is registered before the lookup, or the lookup spread
-over two cycles, which is a change of the RTL.
+``fakeregfile_128x64`` macros. With the macros placed as the receive buffer's
+(tree of commit e956bf3) it left 3 violations, all on M4 at one pin of the
+macro in row 14 of ``u_retire.u_pending``, against its VSS rail.
 
 The DC engine fails on two outputs alone. Its first run, on commit a53990a
 with the macro placer, left 1,201 router violations (610 metal spacing, 211
@@ -1012,8 +1037,8 @@ the macro's own VDD rail on M4, and the extraction of the final report
 refused the short, so that run has no timing after routing. At 40 % on the
 tree of commit ba99dd2 the router left 16 violations at the pin edges.
 
-The return processor, the return pieces, the DC engine, the tag tracker and
-the frame builder fail under the present constraints, so the block's layout is
+The return pieces, the DC engine, the tag tracker and the frame builder fail
+under the present constraints, so the block's layout is
 not signed off. They stay in ``PNR_UNITS``, so ``make pnr`` runs them.
 
 Equivalence
@@ -1080,8 +1105,8 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clock ``clk``, routed netlist of commit 9490204,
        whose layout misses setup (see Layout results)
    * - ``bdc_return_proc``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3,
-       whose layout misses setup (see Layout results)
+     - proved equal (exit 0), clock ``clk``, its 32 macros compared at their
+       pins, routed netlist of commit db4b14a
    * - ``bdc_dc_engine``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3,
        whose layout misses setup and hold (see Layout results)
@@ -1089,7 +1114,7 @@ run that reaches its wall budget fails.
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
 e27b220, 3927872, d200d24 and f667909, two (``EQUIV_THREADS=2``)
 for those of commits 1d6601a, 0cc9093, 859b229, 8610aac, 19aa2b6, 9490204,
-c6af54b, ee91017, af114fe, e956bf3 and 5ec0de1, and
+c6af54b, ee91017, af114fe, e956bf3, 5ec0de1 and db4b14a, and
 four (the default) for the time base, whose proof took 19 seconds of wall
 time and 0.9 GB. The sync unit's netlist took 9 seconds and 0.6 GB. The
 tag tracker was not proved. Its layout stops in routing and writes no routed netlist, so
