@@ -251,7 +251,7 @@ Targets
        unbuffered write address of a frame builder's column of 16 register
        file macros. The block is not laid
        out whole, and the paths between units are judged only through the
-       half-cycle port budget of each unit's layout, which five units miss
+       half-cycle port budget of each unit's layout, which three units miss
        (see the rows below and "Synthesis", Layout results). The units alone
        (``make synth-units``) were last run on earlier trees, but for the
        sync unit, the transmit mux and the redundancy gate.
@@ -287,11 +287,15 @@ Targets
        and setup after global routing by 735.7 ps, so it also needs these
        readies from registers.
    * - Layout of the return pieces
-     - Not met. ``bdc_return_pieces``, which passed on the tree of commit
-       e27b220, leaves router DRC violations since the forwarder's wait
-       counts in steady time: 507 at 40 %, 182 at 32 % and 302 at 25 %, where
-       every slack is positive (``make pnr``, trees of commits e956bf3 and
-       5ec0de1). Its best figure is the 32 % run.
+     - Met. ``bdc_return_pieces`` routes with no violation and meets setup
+       and hold at both corners, with +16.2 ps of hold at ``BC`` as its
+       smallest margin (``make pnr``, tree of commit e50e414), and its routed
+       netlist is proved equal to the RTL (``make equivalence``). On the tree
+       of commit 9f8ae7d the macro placer set the pins of one of its four
+       register files 2 nm from an M5 track, and the router left 182
+       violations at that pin edge at 32 %, as on the two trees before it.
+       The register files are now placed in back-to-back pairs (see
+       "Synthesis", Layout results).
    * - Layout of the frame builder
      - Not met. ``bdc_frame_builder`` routes with no violation and meets
        hold, but misses setup by 331.4 ps at ``WC`` and 194.6 ps at ``BC``
@@ -824,8 +828,8 @@ Weaknesses
        commits 0cc9093 and 9490204, the image memory and the redundancy
        manager pass on the trees of commits 859b229 and 8610aac, the receive
        buffer, the MAC and the scheduler pass on the trees of commits ee91017,
-       c6af54b and 19aa2b6, the return processor passes on the tree of commit
-       db4b14a, and the DC engine, the tag tracker and
+       c6af54b and 19aa2b6, the return pieces and the return processor pass
+       on the trees of commits e50e414 and db4b14a, and the DC engine, the tag tracker and
        the frame builder fail (see Targets), so the block's layout is not signed off (see
        "Synthesis", Layout results).
    * - Equivalence
@@ -839,9 +843,9 @@ Weaknesses
        MAC (commit c6af54b), the image memory (commit 859b229), the scheduler
        (commit 19aa2b6), and the DMA, the
        transmit mux, the receive buffer, the redundancy manager and the
-       redundancy gate (commit e956bf3) and the return processor (commit
-       db4b14a) were proved, and so were the DC engine (commit e956bf3), the
-       return pieces (commit 5ec0de1) and the frame builder (commit 9490204),
+       redundancy gate (commit e956bf3), the return pieces (commit e50e414)
+       and the return processor (commit db4b14a) were proved, and so were
+       the DC engine (commit e956bf3) and the frame builder (commit 9490204),
        whose layouts miss. The tag
        tracker has no routed netlist.
    * - Gate level
