@@ -477,9 +477,10 @@ the placement density 0.60.
 Every signal pin of the fakeram and fakeregfile macros lies on M4 along one
 edge, and their M4 supply rails end 24 nm from those pins, so a via dropped
 onto a pin from M5 collides with the rails and the router reaches a pin
-cleanly only along M4. In the receive buffer, the frame builder and the
-scheduler, ``syn/bdc_macro_place.tcl`` places the macros in place of the
-macro placer. The macros stand back to back in pairs, 1 µm apart
+cleanly only along M4. In the receive buffer, the frame builder, the
+scheduler, the return processor, the return pieces, the DC engine and the tag
+tracker, ``syn/bdc_macro_place.tcl`` places the macros in place of the macro
+placer. The macros stand back to back in pairs, 1 µm apart
 (``BDC_MACRO_GAP``), so that every pin edge faces a channel of standard
 cells. The pairs are stacked in columns spread evenly across the core, with
 10 µm above and below them for the unit's pins (``BDC_MACRO_MARGIN``). Each
