@@ -1161,11 +1161,24 @@ module bdc_dc_engine #(
 
   assign error_valid = (event_q && failed_q) || rewrite_fail_q;
 
+  // The ring number of the record comes from a register, because a unit input taken
+  // straight to an output has no time on either side. The block ties the input to a
+  // constant, and no record is valid before the first clock edge after reset.
+  logic record_ring_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_ring_q <= 1'b0;
+    end else begin
+      record_ring_q <= ring;
+    end
+  end
+
   always_comb begin
     error_record = '0;
     error_record.code = ERR_DC_FAILED;
-    error_record.ring = ring;
-    error_record.port = {ring, 1'b0};
+    error_record.ring = record_ring_q;
+    error_record.port = {record_ring_q, 1'b0};
     error_record.tag = TAG_W'(event_q && failed_q ? reason_q : rewrite_reason_q);
   end
 
@@ -1211,6 +1224,9 @@ module bdc_dc_engine #(
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(epoch))
   else $error("bdc_dc_engine: unknown epoch");
+
+  assert property (@(posedge clk) disable iff (!rst_n) error_valid |-> record_ring_q == ring)
+  else $error("bdc_dc_engine: error record of a ring number that has changed");
 
   assert property (@(posedge clk) disable iff (!rst_n) calc_write |-> state_q == DC_COMPUTING)
   else $error("bdc_dc_engine: table written outside the computation");
