@@ -73,6 +73,7 @@ rtl/ring/bdc_dc_engine_time.sv
 rtl/ring/bdc_dc_engine_update.sv
 rtl/ring/bdc_dc_engine_alloc.sv
 rtl/ring/bdc_dc_engine.sv
+rtl/ring/bdc_ring_status.sv
 rtl/ring/bdc_ring.sv
 rtl/host/bdc_regs_global.sv
 rtl/host/bdc_regs_time.sv

@@ -15,7 +15,7 @@ UNITS = [
     (r"rtl/mac/", "mac"),
     (r"rtl/bdc_pkg\.sv$", "pkg"),
     (r"rtl/top/", "top"),
-    (r"rtl/ring/bdc_ring\.sv$", "ring"),
+    (r"rtl/ring/bdc_ring(_status)?\.sv$", "ring"),
     (r"rtl/ring/bdc_sched", "sched"),
     (r"rtl/ring/bdc_frame_builder", "frame_builder"),
     (r"rtl/ring/bdc_tx_mux", "tx_mux"),

@@ -133,9 +133,6 @@ module bdc_ring #(
   localparam int unsigned ErrorReturn = Reporters + COPIES;
   localparam int unsigned ErrorSched = ErrorReturn + ReturnErrors;
   localparam int unsigned ErrorLost = ErrorSched + 1;
-  // The tracker completes at most the 32 cycles of its window at once, and
-  // each input swap waits for the copy of the one before.
-  localparam int unsigned CompleteDepth = 32;
 
   // Every frame is built for both ports, and each transmit mux decides at
   // launch whether its copy is sent.
@@ -471,67 +468,9 @@ module bdc_ring #(
     );
   end
 
-  // launch reports to the error log
-
-  // Every report goes to the tracker, and the error log takes its record in
-  // the cycle the tracker accepts it, so a report held by the tracker is
-  // logged exactly once. A frame not built logs one record, not one per copy.
-  logic                 builder_logged_q;
-  logic [   SLOT_W-1:0] builder_slot_q;
-  logic [  CYCLE_W-1:0] builder_cycle_q;
-  logic [Reporters-1:0] report_taken;
-
-  for (genvar i = 0; i < Reporters; i++) begin : g_report_log
-    assign report_taken[i] = report_valid[i] && report_ready[i];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      builder_logged_q <= 1'b0;
-      builder_slot_q   <= '0;
-      builder_cycle_q  <= '0;
-    end else if (report_taken[ReportBuilder]) begin
-      builder_logged_q <= 1'b1;
-      builder_slot_q   <= report[ReportBuilder].slot;
-      builder_cycle_q  <= report[ReportBuilder].cycle;
-    end
-  end
-
-  logic builder_repeat;
-
-  assign builder_repeat = builder_logged_q && report[ReportBuilder].slot == builder_slot_q &&
-      report[ReportBuilder].cycle == builder_cycle_q;
-
+  // launch reports to the error log, recorded by u_status
   logic   [Reporters-1:0] report_error_valid;
   error_t                 report_error       [Reporters];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_error_valid <= '0;
-      for (int unsigned reporter = 0; reporter < Reporters; reporter++) begin
-        report_error[reporter] <= '0;
-      end
-    end else begin
-      report_error_valid[ReportBuilder] <= report_taken[ReportBuilder] && !builder_repeat &&
-          (report[ReportBuilder].no_tag || report[ReportBuilder].late);
-      report_error[ReportBuilder] <= '0;
-      report_error[ReportBuilder].code <=
-          report[ReportBuilder].no_tag ? ERR_TAGS_EXHAUSTED : ERR_BUILD_LATE;
-      report_error[ReportBuilder].ring <= ring;
-      report_error[ReportBuilder].port <= {ring, 1'b0};
-      report_error[ReportBuilder].tag <=
-          report[ReportBuilder].no_tag ? '0 : report[ReportBuilder].tag;
-
-      for (int unsigned copy = 0; copy < COPIES; copy++) begin
-        report_error_valid[1+copy] <= report_taken[1+copy] && (report[1+copy].late || report[1+copy].aborted);
-        report_error[1+copy] <= '0;
-        report_error[1+copy].code <= report[1+copy].late ? ERR_TX_LATE : ERR_TX_ABORTED;
-        report_error[1+copy].ring <= ring;
-        report_error[1+copy].port <= {ring, 1'(copy)};
-        report_error[1+copy].tag <= report[1+copy].tag;
-      end
-    end
-  end
 
   // tag tracker
 
@@ -1252,42 +1191,12 @@ module bdc_ring #(
       .forward_word       (forward_word)
   );
 
-  // a launch with no transmit count finds the transmit domain not ready
+  // records of a launch with no transmit count and of a frame lost at its
+  // deadline, from u_status
   logic   sched_error_valid;
   error_t sched_error;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sched_error_valid <= 1'b0;
-    end else begin
-      sched_error_valid <= launch_unmapped;
-    end
-  end
-
-  always_comb begin
-    sched_error = '0;
-    sched_error.code = ERR_NOT_LAUNCHED;
-    sched_error.ring = ring;
-    sched_error.port = {ring, 1'b0};
-  end
-
-  // no unit logs a frame lost at its deadline, so its retirement does here
   logic   lost_error_valid;
   error_t lost_error;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_error_valid <= 1'b0;
-      lost_error <= '0;
-    end else begin
-      lost_error_valid <= retire_valid && retire_ready && retire.lost && retire.rec.expected != '0;
-      lost_error <= '0;
-      lost_error.code <= ERR_LOST;
-      lost_error.ring <= ring;
-      lost_error.port <= {ring, 1'b0};
-      lost_error.tag <= retire.tag;
-    end
-  end
 
   // error records in input order
   assign error_valid = {
@@ -1378,36 +1287,72 @@ module bdc_ring #(
       .input_swaps       (input_swaps)
   );
 
-  // cycle completion
+  // cycle completion, fill cycle, error records and status flags
 
-  // The tracker's completions wait here until the return processor has
-  // nothing of the fill cycle left, and the fill cycle moves on when the
-  // image memory takes the swap, whose writes it then holds back itself.
-  logic                               completed_valid;
-  logic [                CYCLE_W-1:0] completed_cycle;
-  logic                               completed_ready;
-  // the fill level is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(CompleteDepth+1)-1:0] completed_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                               input_swap_take;
+  logic               completed_valid;
+  logic [CYCLE_W-1:0] completed_cycle;
+  logic               input_swap_take;
+  logic               ring_quiet;
+  logic [       31:0] input_swaps_seen;
+  logic               swap_fault;
+  logic               ring_running;
+  logic [CYCLE_W-1:0] ring_cycle;
+  logic               hops_seen_valid;
+  logic [ NODE_W-1:0] hops_seen;
 
-  bdc_fifo #(
-      .data_t(logic [CYCLE_W-1:0]),
-      .DEPTH (CompleteDepth)
-  ) u_completed (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (cycle_complete_valid),
-      .in_ready (completed_ready),
-      .in_data  (cycle_complete),
-      .out_valid(completed_valid),
-      .out_ready(input_swap_take),
-      .out_data (completed_cycle),
-      .count    (completed_count)
+  bdc_ring_status #(
+      .report_t      (bdc_launch_report_t),
+      .retire_t      (bdc_tag_retire_t),
+      .frame_status_t(bdc_frame_status_t),
+      .cycle_event_t (bdc_cycle_event_t),
+      .build_req_t   (bdc_build_req_t),
+      .error_t       (error_t)
+  ) u_status (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ring                (ring),
+      .enable              (ctrl.enable),
+      .report_valid        (report_valid),
+      .report_ready        (report_ready),
+      .report              (report),
+      .launch_unmapped     (launch_unmapped),
+      .retire_valid        (retire_valid),
+      .retire_ready        (retire_ready),
+      .retire              (retire),
+      .report_error_valid  (report_error_valid),
+      .report_error        (report_error),
+      .sched_error_valid   (sched_error_valid),
+      .sched_error         (sched_error),
+      .lost_error_valid    (lost_error_valid),
+      .lost_error          (lost_error),
+      .cycle_complete_valid(cycle_complete_valid),
+      .cycle_complete      (cycle_complete),
+      .completed_valid     (completed_valid),
+      .completed_cycle     (completed_cycle),
+      .input_swap_take     (input_swap_take),
+      .ring_quiet          (ring_quiet),
+      .cycle_swap_valid    (cycle_swap_valid),
+      .cycle_swap          (cycle_swap),
+      .fill_cycle          (fill_q),
+      .input_swaps         (input_swaps),
+      .input_swaps_seen    (input_swaps_seen),
+      .status_valid        (status_valid),
+      .status_ready        (status_ready),
+      .frame_status        (frame_status),
+      .swap_fault          (swap_fault),
+      .build_req_valid     (build_req_valid),
+      .build_req_ready     (build_req_ready),
+      .build_req           (build_req),
+      .hops_valid          (hops_valid),
+      .hops                (hops),
+      .running             (ring_running),
+      .cycle               (ring_cycle),
+      .hops_seen_valid     (hops_seen_valid),
+      .hops_seen           (hops_seen)
   );
 
+  // The gates below join inputs of u_status to its outputs without a
+  // register, so they stay here and are timed with the whole block.
   assign input_swap_valid = completed_valid && drained;
   assign input_swap_take  = input_swap_valid && input_swap_ready;
 
@@ -1416,100 +1361,23 @@ module bdc_ring #(
     input_swap.cycle = completed_cycle;
   end
 
-  // The fill cycle starts at the first cycle of a run, taken from its swap
-  // point while nothing of an earlier run is left. An enable is refused until
-  // then, so the first swap after it is taken even while acyclic frames hold
-  // tags, which would otherwise leave the run's copies held for ever.
-  logic ring_quiet;
-  logic run_first_q;
-
   assign ring_quiet = tracker_idle && !cycle_complete_valid && !completed_valid &&
       !image_in_swap_due;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_first_q <= 1'b1;
-    end else if (!ctrl.enable) begin
-      run_first_q <= 1'b1;
-    end else if (cycle_swap_valid) begin
-      run_first_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_q <= '0;
-    end else if (input_swap_take) begin
-      fill_q <= completed_cycle + 1'b1;
-    end else if (cycle_swap_valid && (ring_quiet || (ctrl.enable && run_first_q))) begin
-      fill_q <= cycle_swap.cycle;
-    end
-  end
 
   // status
 
   // the input swap is seen one cycle after it, with its cycle number
-  logic [31:0] input_swaps_seen_q;
-  logic        input_swapped;
-  logic        frame_fault;
-  logic        cycle_fault_q;
-  logic        swap_fault_q;
+  logic input_swapped;
 
-  assign input_swapped = input_swaps != input_swaps_seen_q;
-  assign frame_fault = status_valid && status_ready && (frame_status.lost ||
-      frame_status.not_launched || frame_status.wkc_short || frame_status.length_error);
-
-  // a faulty frame marks the cycle whose status words are being written
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      input_swaps_seen_q <= '0;
-      cycle_fault_q <= 1'b0;
-      swap_fault_q <= 1'b0;
-    end else begin
-      input_swaps_seen_q <= input_swaps;
-      if (input_swap_take) begin
-        swap_fault_q  <= cycle_fault_q || frame_fault;
-        cycle_fault_q <= 1'b0;
-      end else if (frame_fault) begin
-        cycle_fault_q <= 1'b1;
-      end
-    end
-  end
-
-  logic               running_q;
-  logic [CYCLE_W-1:0] cycle_q;
-  logic               hops_valid_q;
-  logic [ NODE_W-1:0] hops_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running_q <= 1'b0;
-      cycle_q <= '0;
-      hops_valid_q <= 1'b0;
-      hops_q <= '0;
-    end else begin
-      if (!ctrl.enable) begin
-        running_q <= 1'b0;
-      end else if (build_req_valid && build_req_ready) begin
-        running_q <= 1'b1;
-      end
-      if (build_req_valid && build_req_ready) begin
-        cycle_q <= build_req.cycle;
-      end
-      if (hops_valid) begin
-        hops_valid_q <= 1'b1;
-        hops_q <= hops;
-      end
-    end
-  end
+  assign input_swapped = input_swaps != input_swaps_seen;
 
   always_comb begin
     status = '0;
-    status.running = running_q;
+    status.running = ring_running;
     status.draining = !ctrl.enable && (!ring_quiet || sched_draining);
-    status.cycle = cycle_q;
-    status.hops_valid = hops_valid_q;
-    status.hops = hops_q;
+    status.cycle = ring_cycle;
+    status.hops_valid = hops_seen_valid;
+    status.hops = hops_seen;
     status.commit_pending = commit_pending;
     status.output_bank = output_bank;
     status.input_bank = input_bank;
@@ -1522,7 +1390,7 @@ module bdc_ring #(
     status.table_event = table_event;
     status.input_swap = input_swapped;
     status.input_cycle = input_cycle;
-    status.frame_error = input_swapped && swap_fault_q;
+    status.frame_error = input_swapped && swap_fault;
     // counted at retirement, since the status word waits for its cycle to be filled
     status.frame_lost = retire_valid && retire_ready && retire.rec.kind == KIND_CYCLIC &&
         retire.lost && retire.rec.expected != '0;
@@ -1542,12 +1410,6 @@ module bdc_ring #(
       {mac_tx_valid, mac_rx_ready, error_valid, event_valid}
   ))
   else $error("bdc_ring: unknown valid");
-
-  assert property (@(posedge clk) disable iff (!rst_n) cycle_complete_valid |-> completed_ready)
-  else $error("bdc_ring: cycle completion queue overflow");
-
-  assert property (@(posedge clk) disable iff (!rst_n) completed_valid |-> completed_cycle == fill_q)
-  else $error("bdc_ring: cycle completed out of fill order");
 `endif
 
 endmodule
