@@ -101,4 +101,5 @@ rtl/host/bdc_image_port_burst.sv
 rtl/host/bdc_image_port_read.sv
 rtl/host/bdc_image_port_write.sv
 rtl/host/bdc_image_port.sv
+rtl/top/bdc_resets.sv
 rtl/top/bdc_top.sv

@@ -141,31 +141,17 @@ module bdc_top #(
   logic             tx_rst_n;
   logic [PORTS-1:0] rx_rst_n;
 
-  bdc_reset_sync #(
-      .STAGES(2)
-  ) u_core_reset (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .sync_rst_n(core_rst_n)
+  bdc_resets u_resets (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .gmii_tx_clk  (gmii_tx_clk),
+      .gmii_tx_rst_n(gmii_tx_rst_n),
+      .gmii_rx_clk  (gmii_rx_clk),
+      .gmii_rx_rst_n(gmii_rx_rst_n),
+      .core_rst_n   (core_rst_n),
+      .tx_rst_n     (tx_rst_n),
+      .rx_rst_n     (rx_rst_n)
   );
-
-  bdc_reset_sync #(
-      .STAGES(2)
-  ) u_tx_reset (
-      .clk       (gmii_tx_clk),
-      .rst_n     (gmii_tx_rst_n),
-      .sync_rst_n(tx_rst_n)
-  );
-
-  for (genvar p = 0; p < PORTS; p++) begin : g_rx_reset
-    bdc_reset_sync #(
-        .STAGES(2)
-    ) u_rx_reset (
-        .clk       (gmii_rx_clk[p]),
-        .rst_n     (gmii_rx_rst_n[p]),
-        .sync_rst_n(rx_rst_n[p])
-    );
-  end
 
   // time base with the gmii counters and their maps
   bdc_time_t                    system_time;
