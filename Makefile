@@ -410,7 +410,7 @@ $(BUILD)/synth/units/%.result: FORCE
 PNR_UNITS ?= bdc_mac bdc_timebase bdc_servo bdc_sync_io bdc_rx_buffer bdc_image_mem bdc_tx_mux \
   bdc_return_proc bdc_return_pieces bdc_tag_tracker bdc_frame_builder bdc_sched bdc_image_port \
   bdc_regs bdc_regs_sync bdc_regs_red bdc_regs_servo bdc_regs_dc bdc_regs_dma bdc_dma \
-  bdc_redundancy bdc_redundancy_gate bdc_dc_engine bdc_dc_engine_alloc
+  bdc_redundancy bdc_redundancy_gate bdc_dc_engine bdc_dc_engine_alloc bdc_ring_status bdc_resets
 PNR_SDC := syn/bdc_layout.sdc
 PNR_THREADS ?= 4
 PNR_RESULTS := $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit).result)
@@ -446,6 +446,7 @@ EQUIV_THREADS ?= 4
 EQUIV_RESULTS := $(foreach unit,$(EQUIV_UNITS),$(BUILD)/equivalence/$(unit).result)
 bdc_mac_CLOCKS := clk gmii_tx_clk gmii_rx_clk
 bdc_timebase_CLOCKS := clk gmii_tx_clk gmii_rx_clk[0] gmii_rx_clk[1] gmii_rx_clk[2] gmii_rx_clk[3]
+bdc_resets_CLOCKS := clk gmii_tx_clk gmii_rx_clk[0] gmii_rx_clk[1] gmii_rx_clk[2] gmii_rx_clk[3]
 clocks_of = $(or $($(1)_CLOCKS),clk)
 
 equivalence:

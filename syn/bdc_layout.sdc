@@ -121,7 +121,7 @@ foreach port [bdc_ports_matching [all_inputs] {^(?!(clk(\[[0-9]+\])?$|gmii_|tx_c
     lappend core_inputs $port
   }
 }
-set core_outputs [bdc_ports_matching [all_outputs] {^(?!gmii_tx(d|_en|_er|_count)|gmii_rx_count)}]
+set core_outputs [bdc_ports_matching [all_outputs] {^(?!gmii_tx(d|_en|_er|_count)|gmii_rx_count|tx_rst_n|rx_rst_n)}]
 set clock [bdc_neighbour_clock clk]
 if {[llength $core_inputs] > 0} {
   set_input_delay -clock $clock -max [expr {0.5 * $core_period}] $core_inputs
@@ -130,6 +130,19 @@ if {[llength $core_inputs] > 0} {
 if {[llength $core_outputs] > 0} {
   set_output_delay -clock $clock -max [expr {0.5 * $core_period}] $core_outputs
   set_output_delay -clock $clock -min [expr {-0.05 * $core_period}] $core_outputs
+}
+
+# The reset synchronizers release the resets of the transmit and receive domains, whose
+# units time them against the virtual copy of their own clock, so each side gets half of
+# that period.
+foreach port [bdc_ports_matching [all_outputs] {^(tx|rx)_rst_n}] {
+  if {[regexp {^tx_} [get_full_name $port]]} {
+    set clock [bdc_neighbour_clock gmii_tx_clk]
+  } else {
+    set clock [bdc_neighbour_clock gmii_rx_clk[bdc_bit_of $port]]
+  }
+  set_output_delay -clock $clock -max [expr {0.5 * $gmii_period}] $port
+  set_output_delay -clock $clock -min [expr {-0.05 * $gmii_period}] $port
 }
 
 # Resets and asynchronous pins get half the period of their domain and no minimum. A

@@ -115,6 +115,14 @@ SYNTH_UNITS += bdc_dc_engine_check
 bdc_dc_engine_check_SYNTH_FILES := rtl/bdc_dc_engine.f
 bdc_dc_engine_check_SYNTH_SDC := syn/bdc_unit_core.sdc
 
+SYNTH_UNITS += bdc_ring_status
+bdc_ring_status_SYNTH_FILES := rtl/bdc_ring_status.f
+bdc_ring_status_SYNTH_SDC := syn/bdc_unit_core.sdc
+
+SYNTH_UNITS += bdc_resets
+bdc_resets_SYNTH_FILES := rtl/bdc_resets.f
+bdc_resets_SYNTH_SDC := syn/bdc_layout.sdc
+
 # the whole block
 SYNTH_TOP := bdc_top
 SYNTH_TOP_FILES := rtl/bdc_top.f

@@ -92,6 +92,13 @@ endif
 ifeq ($(BDC_DESIGN),bdc_return_pieces)
 export CORE_UTILIZATION = 32
 endif
+# The reset synchronizers are twelve registers whose outputs need several hundred ps of
+# hold buffers at the fast corner. At 40 % the rows of their die were full after 32
+# buffers, so the unit gets a die at 5 % and may double its cells in the second repair.
+ifeq ($(BDC_DESIGN),bdc_resets)
+export CORE_UTILIZATION = 5
+export BDC_HOLD_BUFFER_PERCENT = 100
+endif
 
 # hold repair after the clock tree
 export POST_CTS_TCL = $(BDC_ROOT)/syn/bdc_hold.tcl
