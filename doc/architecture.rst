@@ -57,9 +57,16 @@ Units
    * - ``bdc_sync_io``
      - 1
      - two sync outputs and two latch inputs per ring
+   * - ``bdc_resets``
+     - 1
+     - reset synchronizers of the core, transmit and four receive domains
    * - ``bdc_ring``
      - 2
      - one ring, built from the units below
+   * - ``bdc_ring_status``
+     - 1 per ring
+     - error records of launch reports, unmapped launches and lost frames,
+       queue of completed cycles, fill cycle, registers of the ring status
    * - ``bdc_sched``
      - 1 per ring
      - frame table with shadow bank, cycle boundaries, pacer, acyclic gate

@@ -249,12 +249,17 @@ Targets
        18.5 ps to spare. The slack of the netlist before any repair, with
        ideal clocks and wires by fan-out alone, is −1,492 ps, on the
        unbuffered write address of a frame builder's column of 16 register
-       file macros. The block is not laid
+       file macros. On the tree of commit ccd5679, which does not touch
+       that path, ``make synth`` passes with 0.3 ps to spare on the same
+       path, a difference of the synthesized netlist and no fix. The block
+       is not laid
        out whole, and the paths between units are judged only through the
-       half-cycle port budget of each unit's layout, which five units miss
+       half-cycle port budget of each unit's layout, which four units miss
        (see the rows below and "Synthesis", Layout results). The units alone
        (``make synth-units``) were last run on earlier trees, but for the
-       sync unit, the transmit mux and the redundancy gate.
+       sync unit, the transmit mux and the redundancy gate, and the ring's
+       status unit and the reset synchronizers, whose own targets were run on
+       the tree of commit ccd5679.
    * - Layout of the return processor
      - Not met. ``bdc_return_proc`` misses setup at ``WC`` by 71.8 ps and
        leaves 3 router DRC violations at one pin of a register file macro
@@ -265,16 +270,6 @@ Targets
        cells after the half-cycle input delay. The unit passes only once the
        flag report is registered before the lookup, or the lookup takes two
        cycles.
-   * - Layout of the DC engine
-     - Not met. ``bdc_dc_engine`` routes with no violation, and every path
-       between registers meets, but the path from the input ``ring`` to the
-       ring and port fields of the error record (``error_record[75]`` and
-       ``[76]``) misses setup by 154.7 ps and hold by 75.6 ps at ``WC``
-       (``make pnr``, tree of commit e956bf3, its fourth run; 162.7 ps and
-       83.7 ps on the tree of commit af114fe). The block ties
-       ``ring`` to a constant, so the path exists only in the unit run, and
-       the unit passes only once the fields come from a register or a
-       parameter.
    * - Layout of the tag tracker
      - Not met. ``bdc_tag_tracker`` leaves 2,068 router DRC violations beside
        the pin edges of its 88 register file macros, at a core utilization of
@@ -823,9 +818,16 @@ Weaknesses
        commits 0cc9093 and 9490204, the image memory and the redundancy
        manager pass on the trees of commits 859b229 and 8610aac, the receive
        buffer, the MAC and the scheduler pass on the trees of commits ee91017,
-       c6af54b and 19aa2b6, and the return processor, the DC engine, the tag tracker and
-       the frame builder fail (see Targets), so the block's layout is not signed off (see
-       "Synthesis", Layout results).
+       c6af54b and 19aa2b6, the DC engine passes on the tree of commit
+       abff88c, the ring's status unit and the reset synchronizers pass on
+       the tree of commit ccd5679, and the return processor, the return
+       pieces, the tag tracker and the frame builder fail (see Targets), so
+       the block's layout is not signed off (see "Synthesis", Layout
+       results). The other units were not laid out again on the trees of
+       commits abff88c and ccd5679. A few gates of ``bdc_ring`` that join
+       inputs of the status unit to its outputs, such as the offer of the
+       input swap and ``draining``, are in no unit and are timed only by
+       ``make synth``, which met them on the tree of commit ccd5679.
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
        ``control_rule: off``: registers are matched freely, and glitches on
@@ -838,9 +840,10 @@ Weaknesses
        (commit 19aa2b6), and the DMA, the
        transmit mux, the receive buffer, the redundancy manager and the
        redundancy gate (commit e956bf3) were proved, and so were the return
-       processor and the DC engine (commit e956bf3), the return pieces
-       (commit 5ec0de1) and the frame builder (commit 9490204), whose layouts
-       miss. The tag
+       processor (commit e956bf3), the return pieces (commit 5ec0de1) and the
+       frame builder (commit 9490204), whose layouts miss. The DC engine
+       (commit abff88c), the ring's status unit and the reset synchronizers
+       (commit ccd5679) were proved on their passing layouts. The tag
        tracker has no routed netlist.
    * - Gate level
      - The block netlist of commit e956bf3 ran ``top_smoke`` (every control

@@ -158,7 +158,9 @@ commit e956bf3, which has every unit in the block. The unit figures of
 the tree of commit f230a46, that of ``bdc_timebase`` on the tree of commit
 8d26810, that of ``bdc_sched`` on the tree of commit 3f176be, those of the
 servo, the DC register group and the tag allocator of the DC engine on the
-tree of commit f667909, that of the sync unit on the tree of commit 1d6601a,
+tree of commit f667909, those of the ring's status unit and the reset
+synchronizers on the tree of commit ccd5679 (their two targets of ``make
+synth-units`` alone), that of the sync unit on the tree of commit 1d6601a,
 those of the other register groups outside the register unit and the return
 pieces on the tree of commit 64ba0b8, whose RTL and unit constraints are the
 same, and those of the transmit mux and the redundancy gate on the tree of
@@ -211,6 +213,16 @@ all 16 ``fakeregfile_128x64`` macros of a column (−1,492 ps, ring 0). The twen
 worst endpoints of the netlist are all on such nets. Layout buffers them.
 
 The run took 7.6 minutes of processor time and peaked at 3.6 GB.
+
+A run on the tree of commit ccd5679, which adds the ring's status unit and
+the reset synchronizers as units and changes none of the paths above, meets
+the estimate with 0.3 ps to spare on the same path from ``shift_q[0]`` to
+``stale_present_q[31]`` (826,665 cells, 198,879 registers, area 382,828,
+``clk`` −1,610 ps before buffering, 13.6 minutes of processor time with
+``JOBS=2`` and 3.7 GB). The change of the source text drew a slightly
+different netlist. The path is no shorter, so it still has to be fixed in
+the RTL, and the figures in the table stay those of the tree of commit
+e956bf3.
 
 .. list-table:: Units, measured by ``make synth-units``
    :header-rows: 1
@@ -300,6 +312,18 @@ The run took 7.6 minutes of processor time and peaked at 3.6 GB.
      - 139
      - +379 ps, met
      - ``clk`` +399
+   * - ``bdc_ring_status``
+     - 695
+     - 4,808
+     - 1,240
+     - +53 ps, met
+     - ``clk`` +113
+   * - ``bdc_resets``
+     - 5
+     - 25
+     - 12
+     - +850 ps, met
+     - ``clk`` +1,900, ``clk_ports`` +899, the GMII clocks +3,858 or more
    * - ``bdc_regs``
      - 3,883
      - 23,983
@@ -450,15 +474,23 @@ for ASAP7 to GDS under ``syn/config.mk``, with the router named in
   ring, and the other units of the ring (scheduler, frame builder, transmit
   mux, return processor and its piece unit ``bdc_return_pieces``, tag
   tracker, redundancy manager and its gate ``bdc_redundancy_gate``, DC engine
-  and its tag allocator ``bdc_dc_engine_alloc``),
+  and its tag allocator ``bdc_dc_engine_alloc``, and ``bdc_ring_status``,
+  which holds the ring's own error records, its queue of completed cycles,
+  the fill cycle and the registers of the ring status),
 * the host units: the register unit, the register groups outside it
   (``bdc_regs_sync``, ``bdc_regs_red``, ``bdc_regs_servo``, ``bdc_regs_dc``
-  and ``bdc_regs_dma``), the image port and the DMA.
+  and ``bdc_regs_dma``), the image port and the DMA,
+* ``bdc_resets``, the reset synchronizers of the core, transmit and four
+  receive domains, with all six clocks.
 
-Only the logic of ``bdc_top`` and ``bdc_ring`` themselves is in no unit
-layout: the three kinds of reset synchronizer of the top, and each ring's
-FIFO of completed cycles and its few registers for errors and the running
-state.
+Every register of the block is in one of these units. What ``bdc_ring``
+keeps beside its instances are gates from inputs of ``bdc_ring_status`` to
+its outputs, which a unit run cannot time: the offer of the input swap
+(``completed_valid`` and ``drained``), the quiet ring, ``draining``, the
+compare of the swap count with its registered copy behind ``input_swap`` and
+``frame_error``, and ``frame_lost`` and ``not_launched`` of the retirements.
+These, and the few gates and the wiring between units in ``bdc_ring`` and
+``bdc_top``, are timed only by ``make synth``.
 
 The paths between units are not laid out. Each unit port gives half of the
 cycle to each side, so a path between two units that meets in both unit
@@ -471,8 +503,8 @@ fast (``BC``) corners, each with the macros' libraries, ``MACRO_PLACE_HALO``
 of 2 µm and ``GDS_ALLOW_EMPTY`` for the macros. The core utilization is
 40 % (22 % for the receive buffer, 35 % for the frame builder and the
 scheduler, 30 % for the register unit, 20 % for the register groups outside
-it, the servo and the redundancy gate, and 12 % for the tag allocator) and
-the placement density 0.60.
+it, the servo and the redundancy gate, 12 % for the tag allocator and 5 %
+for the reset synchronizers) and the placement density 0.60.
 
 Every signal pin of the fakeram and fakeregfile macros lies on M4 along one
 edge, and their M4 supply rails end 24 nm from those pins, so a via dropped
@@ -517,6 +549,11 @@ separate minimum and maximum delay.
      - ``gmii_rx_clk<i>_ports``
      - 4,000 ps
      - 400 ps in, −400 ps out
+   * - ``tx_rst_n`` and ``rx_rst_n`` of port i out of the reset
+       synchronizers
+     - ``gmii_tx_clk_ports``, ``gmii_rx_clk<i>_ports``
+     - 4,000 ps
+     - −400 ps
    * - ``gmii_txd``, ``gmii_tx_en``, ``gmii_tx_er``
      - ``gmii_tx_clk``
      - 2,500 ps
@@ -544,7 +581,10 @@ thousands of hold buffers went to ports. The GMII pins are timed against the
 real clock ports, since the PHY sees those clocks. A unit's resets are timed
 against the virtual copy of their clock, because the reset synchronizer that
 releases them hangs on the same tree, so recovery and removal are checked
-from the port. ``link_up`` of the register unit comes from the MACs in the
+from the port. The outputs of the reset synchronizers are timed against the
+same virtual clocks, ``core_rst_n`` as a core port and the transmit and
+receive resets as the counts of their domain are, so the synchronizer and
+the unit it releases each take half of the period. ``link_up`` of the register unit comes from the MACs in the
 core clock and is timed as any other core port. The block's own asynchronous
 pins are found by name and have no timed path: ``latch_in``, ``link_up`` of a
 unit with GMII receive pins (the MAC), and the resets of the design that has
@@ -578,7 +618,7 @@ about 430 ps of delay for their −500 ps minimum output delay. The flow's own
 repair after the clock tree stops at its default buffer limit with thousands of ends still missing. ``syn/bdc_hold.tcl``, run after the
 clock tree, repairs hold again with a share of buffers of
 ``BDC_HOLD_BUFFER_PERCENT`` (60 %, and 100 % for the register groups, the
-tag allocator, the servo and the redundancy gate) and ``HOLD_SLACK_MARGIN`` of 20 ps. In the MAC this adds 12,774 buffers to the flow's 5,242, about a
+tag allocator, the servo, the redundancy gate and the reset synchronizers) and ``HOLD_SLACK_MARGIN`` of 20 ps. In the MAC this adds 12,774 buffers to the flow's 5,242, about a
 third of the unit's cell area. The margin, the uncertainty and the port
 delays are not lowered to save them.
 
@@ -612,8 +652,8 @@ document, on the tree of the commit given beside each unit. Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells. The first table holds the runs under the present constraints.
-The units laid out on the trees of commits e956bf3 and 5ec0de1 used
-``PNR_THREADS=2``. Before them, the receive buffer and the tag tracker were
+The units laid out on the trees of commits e956bf3, 5ec0de1, abff88c and
+ccd5679 used ``PNR_THREADS=2``. Before them, the receive buffer and the tag tracker were
 laid out with ``PNR_THREADS=3``, as were the units laid out with one mode for both corners
 other than the sync unit and the redundancy gate. The sync unit, the
 redundancy gate and the other units with a mode for each corner were laid
@@ -788,14 +828,30 @@ the floorplan and buffer share of the register groups.
      - +18.1 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_dc_engine`` (e956bf3)
-     - 7,538 µm² (48 %)
-     - −154.7 (``clk_ports``)
-     - −75.6 (``clk_ports``)
-     - −113.8 (``clk_ports``)
-     - −73.8 (``clk_ports``)
+   * - ``bdc_dc_engine`` (abff88c)
+     - 7,499 µm² (48 %)
+     - +55.9 (``clk_ports``)
+     - +21.4 (``clk``)
+     - +544.7 (``clk``)
+     - +15.2 (``clk``)
      - 0, 0
-     - fail
+     - pass
+   * - ``bdc_ring_status`` (ccd5679)
+     - 1,079 µm² (62 %)
+     - +149.6 (``clk_ports``)
+     - +37.5 (``clk``)
+     - +581.2 (``clk_ports``)
+     - +19.5 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_resets`` (ccd5679)
+     - 25 µm² (25 %)
+     - +566.9 (``clk_ports``)
+     - +106.9 (``gmii_rx_clk1``)
+     - +797.5 (``clk_ports``)
+     - +21.8 (``gmii_rx_clk1``)
+     - 0, 0
+     - pass
    * - ``bdc_tag_tracker`` (5ec0de1)
      - not timed
      - not timed
@@ -900,31 +956,38 @@ are the return processor's best figures after two runs. The unit passes only
 once the flag report is registered before the lookup, or the lookup spread
 over two cycles, which is a change of the RTL.
 
-The DC engine fails on two outputs alone. Its first run, on commit a53990a
-with the macro placer, left 1,201 router violations (610 metal spacing, 211
-end-of-line keep-outs, 160 shorts, 152 end-of-line spacing, 63 corner
-spacing and 5 cut spacing), 1,136 of them on M4 at the pin edges of its ten
-``fakeregfile_128x64`` macros, and has no timing after routing. The second
-run, in the table, places the macros as the receive buffer does and routes
-with no violation. Every path between registers meets, with +14.2 ps of hold
-at ``BC`` at least. The misses at both corners are on the path from the input
-``ring`` through two buffers to ``error_record[75]`` and ``error_record[76]``,
-the ring and port fields of the error record. Such a path from an input port
-to an output port has no time in a unit run. At ``WC`` the virtual clock
-takes 135 to 209 ps from the tree, so the path is charged 74 ps of the tree's
-spread beside the 50 ps uncertainty and its own 43 ps. ``bdc_top`` ties
-``ring`` of each ring to a constant, so the path does not exist in the block,
-but the unit passes only once the fields come from a register or from a
-parameter, which is a change of the RTL. A third run, in the table, on the
-tree of commit af114fe with the registered baseline error of the
-calculation unit, routes with no violation and misses on the same
-outputs by 162.7 ps of setup and 83.7 ps of hold at ``WC``, against
-167.5 ps and 88.3 ps on the tree of commit cb9d57d. These are the DC
-engine's figures on that tree. A fourth run, in the table, on the tree of
-commit e956bf3, whose engine fails a measurement on a step, misses on the
-same outputs by 154.7 ps of setup and 75.6 ps of hold at ``WC``. The next
-outputs, ``error_record[64]`` and ``error_record[65]``, keep +2.6 ps of setup
-at ``WC``.
+The DC engine passes on the tree of commit abff88c with its smallest
+margin in hold at ``BC`` between its registers (+15.2 ps). The ring and port
+fields of its error record (``error_record[75]`` and ``[76]``) now come from
+a register that follows the input ``ring``. On the trees before it they
+followed ``ring`` through two buffers, and such a path from an input port to
+an output port has no time in a unit run: the fourth run, on the tree of
+commit e956bf3, missed on these outputs by 154.7 ps of setup and 75.6 ps of
+hold at ``WC`` and routed with no violation, with every path between
+registers met. ``bdc_top`` ties ``ring`` to a constant and the error valid
+comes from registers that are clear in reset, so the record is the same
+whenever it is valid, which an assertion of the engine checks. A search of
+the unit's netlist before layout (``report_checks`` from every input to
+every output) found these two outputs as its only paths from an input to an
+output, and none after the change. The first run, on commit a53990a with the
+macro placer, left 1,201 router violations, 1,136 of them on M4 at the pin
+edges of its ten ``fakeregfile_128x64`` macros. Every later run places the
+macros as the receive buffer does.
+
+The ring's status unit ``bdc_ring_status`` passes in its first run. It holds
+every register that ``bdc_ring`` had of its own, with the same behaviour at
+the ring's ports. Its record of an unmapped launch is now registered with its
+valid, as the DC engine's is. The gates from its inputs to its outputs stay
+in ``bdc_ring`` (see Layout), and a search of its netlist found no path from
+an input to an output.
+
+The reset synchronizers ``bdc_resets`` pass at a core utilization of 5 %
+with a buffer share of 100 %. In the first run, at 40 % with a share of
+60 %, the rows were full after 32 hold buffers and hold missed on every
+output, by up to
+394.8 ps at ``BC`` on ``rx_rst_n[2]``, whose minimum output delay of −400 ps
+asks for about 450 ps of delay, and by 18 ps between the two flops of each
+synchronizer. The passing run has 157 hold buffers.
 
 The tag tracker fails in routing, and its timing fails as well. Its 88
 ``fakeregfile_128x64`` macros are placed as the receive buffer's. The first
@@ -1012,9 +1075,9 @@ the macro's own VDD rail on M4, and the extraction of the final report
 refused the short, so that run has no timing after routing. At 40 % on the
 tree of commit ba99dd2 the router left 16 violations at the pin edges.
 
-The return processor, the return pieces, the DC engine, the tag tracker and
-the frame builder fail under the present constraints, so the block's layout is
-not signed off. They stay in ``PNR_UNITS``, so ``make pnr`` runs them.
+The return processor, the return pieces, the tag tracker and the frame
+builder fail under the present constraints, so the block's layout is not
+signed off. They stay in ``PNR_UNITS``, so ``make pnr`` runs them.
 
 Equivalence
 -----------
@@ -1083,13 +1146,18 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3,
        whose layout misses setup (see Layout results)
    * - ``bdc_dc_engine``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3,
-       whose layout misses setup and hold (see Layout results)
+     - proved equal (exit 0), clock ``clk``, its 10 macros compared at their
+       pins, routed netlist of commit abff88c
+   * - ``bdc_ring_status``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit ccd5679
+   * - ``bdc_resets``
+     - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk`` and the four
+       bits of ``gmii_rx_clk``, routed netlist of commit ccd5679
 
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
 e27b220, 3927872, d200d24 and f667909, two (``EQUIV_THREADS=2``)
 for those of commits 1d6601a, 0cc9093, 859b229, 8610aac, 19aa2b6, 9490204,
-c6af54b, ee91017, af114fe, e956bf3 and 5ec0de1, and
+c6af54b, ee91017, af114fe, e956bf3, 5ec0de1, abff88c and ccd5679, and
 four (the default) for the time base, whose proof took 19 seconds of wall
 time and 0.9 GB. The sync unit's netlist took 9 seconds and 0.6 GB. The
 tag tracker was not proved. Its layout stops in routing and writes no routed netlist, so

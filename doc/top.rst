@@ -1,11 +1,14 @@
 Block top and ring assembly
 ===========================
 
-``bdc_top`` holds the reset synchronizers, the time base, the four port MACs,
-the two rings, the image port and the register block. ``bdc_ring`` joins the
-units of one ring: the scheduler, the frame builder, a transmit mux and a
-receive buffer per port, the tag tracker, the return processor and the image
-memory. Port 2r is the P port and port 2r+1 the S port of ring r. Both run on
+``bdc_top`` holds the reset synchronizers (``bdc_resets``), the time base,
+the four port MACs, the two rings, the image port and the register block.
+``bdc_ring`` joins the units of one ring: the scheduler, the frame builder, a
+transmit mux and a receive buffer per port, the tag tracker, the return
+processor and the image memory. The ring's own registers, for the error
+records, the cycle completion and the ring status below, are in
+``bdc_ring_status``. The few gates that join inputs of that unit to its
+outputs without a register stay in ``bdc_ring``. Port 2r is the P port and port 2r+1 the S port of ring r. Both run on
 the core clock with the core reset, except the MAC front ends, which take the
 transmit and receive resets of their own domains.
 
