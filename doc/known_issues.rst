@@ -668,7 +668,11 @@ Weaknesses
        engine's own ``BUSY``, not through the register block. No test resets
        the core during a healing (design review V13). The unit testbench's
        nodes do not steer their rate, so their system time is checked at the
-       instant of the time read only.
+       instant of the time read only. The ring and port fields of the
+       engine's ``ERR_DC_FAILED`` record come from a register of the input
+       ``ring``. The unit testbench ties ``ring`` to 0, and
+       ``top_d11_dc_failed_tag`` checks the records of ring 0 only, so the
+       fields of a record of ring 1 have no test.
    * - Scheduler
      - The gap merge takes
        eight cycles for each frame of a slow cycle, so a large table at a
