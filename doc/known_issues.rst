@@ -249,12 +249,17 @@ Targets
        18.5 ps to spare. The slack of the netlist before any repair, with
        ideal clocks and wires by fan-out alone, is −1,492 ps, on the
        unbuffered write address of a frame builder's column of 16 register
-       file macros. The block is not laid
+       file macros. On the tree of commit ccd5679, which does not touch
+       that path, ``make synth`` passes with 0.3 ps to spare on the same
+       path, a difference of the synthesized netlist and no fix. The block
+       is not laid
        out whole, and the paths between units are judged only through the
-       half-cycle port budget of each unit's layout, which three units miss
+       half-cycle port budget of each unit's layout, which one unit misses
        (see the rows below and "Synthesis", Layout results). The units alone
        (``make synth-units``) were last run on earlier trees, but for the
-       sync unit, the transmit mux and the redundancy gate.
+       sync unit, the transmit mux and the redundancy gate, and the ring's
+       status unit and the reset synchronizers, whose own targets were run on
+       the tree of commit ccd5679.
    * - Layout of the return processor
      - Met on the tree of commit db4b14a (``make pnr``): no router violation,
        +52.5 ps of setup at ``WC`` and +9.2 ps of hold at ``BC`` at least,
@@ -266,16 +271,6 @@ Targets
        e956bf3 the unit missed setup at ``WC`` by 71.8 ps. ``make synth`` and
        ``make synth-units`` were not run on this tree, so the whole-block
        estimate of the "480 MHz" row is still that of commit e956bf3.
-   * - Layout of the DC engine
-     - Not met. ``bdc_dc_engine`` routes with no violation, and every path
-       between registers meets, but the path from the input ``ring`` to the
-       ring and port fields of the error record (``error_record[75]`` and
-       ``[76]``) misses setup by 154.7 ps and hold by 75.6 ps at ``WC``
-       (``make pnr``, tree of commit e956bf3, its fourth run; 162.7 ps and
-       83.7 ps on the tree of commit af114fe). The block ties
-       ``ring`` to a constant, so the path exists only in the unit run, and
-       the unit passes only once the fields come from a register or a
-       parameter.
    * - Layout of the tag tracker
      - Not met. ``bdc_tag_tracker`` leaves 2,068 router DRC violations beside
        the pin edges of its 88 register file macros, at a core utilization of
@@ -669,7 +664,11 @@ Weaknesses
        engine's own ``BUSY``, not through the register block. No test resets
        the core during a healing (design review V13). The unit testbench's
        nodes do not steer their rate, so their system time is checked at the
-       instant of the time read only.
+       instant of the time read only. The ring and port fields of the
+       engine's ``ERR_DC_FAILED`` record come from a register of the input
+       ``ring``. The unit testbench ties ``ring`` to 0, and
+       ``top_d11_dc_failed_tag`` checks the records of ring 0 only, so the
+       fields of a record of ring 1 have no test.
    * - Scheduler
      - The gap merge takes
        eight cycles for each frame of a slow cycle, so a large table at a
@@ -821,9 +820,13 @@ Weaknesses
        buffer, the MAC and the scheduler pass on the trees of commits ee91017,
        c6af54b and 19aa2b6, the return pieces, the frame builder and the
        return processor pass on the trees of commits e50e414, 5193848 and
-       db4b14a, and the DC engine and the tag tracker
-       fail (see Targets), so the block's layout is not signed off (see
-       "Synthesis", Layout results).
+       db4b14a, the DC engine passes on the tree of commit abff88c, the ring's
+       status unit and the reset synchronizers pass on the tree of commit
+       ccd5679, and the tag tracker fails (see Targets), so the block's
+       layout is not signed off (see "Synthesis", Layout results). A few
+       gates of ``bdc_ring`` that join inputs of the status unit to its
+       outputs, such as the offer of the input swap and ``draining``, are in
+       no unit and are timed only by ``make synth``.
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
        ``control_rule: off``: registers are matched freely, and glitches on
@@ -835,10 +838,11 @@ Weaknesses
        MAC (commit c6af54b), the image memory (commit 859b229), the scheduler
        (commit 19aa2b6), and the DMA, the
        transmit mux, the receive buffer, the redundancy manager and the
-       redundancy gate (commit e956bf3), the return pieces (commit e50e414)
-       the frame builder (commit 5193848) and the return processor (commit
-       db4b14a) were proved, and so was the DC engine (commit e956bf3), whose
-       layout misses. The tag
+       redundancy gate (commit e956bf3), the return pieces (commit e50e414),
+       the frame builder (commit 5193848), the return processor (commit
+       db4b14a), the DC engine (commit abff88c), the ring's status unit and
+       the reset synchronizers (commit ccd5679) were proved on their passing
+       layouts. The tag
        tracker has no routed netlist.
    * - Gate level
      - The block netlist of commit e956bf3 ran ``top_smoke`` (every control

@@ -73,6 +73,7 @@ rtl/ring/bdc_dc_engine_time.sv
 rtl/ring/bdc_dc_engine_update.sv
 rtl/ring/bdc_dc_engine_alloc.sv
 rtl/ring/bdc_dc_engine.sv
+rtl/ring/bdc_ring_status.sv
 rtl/ring/bdc_ring.sv
 rtl/host/bdc_regs_global.sv
 rtl/host/bdc_regs_time.sv
@@ -100,4 +101,5 @@ rtl/host/bdc_image_port_burst.sv
 rtl/host/bdc_image_port_read.sv
 rtl/host/bdc_image_port_write.sv
 rtl/host/bdc_image_port.sv
+rtl/top/bdc_resets.sv
 rtl/top/bdc_top.sv
