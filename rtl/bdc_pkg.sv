@@ -1003,6 +1003,21 @@ package bdc_pkg;
   localparam int unsigned REG_EXT_GROUPS = 9;
   localparam int unsigned REG_EXT_WORD_W = 10;
 
+  // register groups of the block answered by a connected unit
+  localparam logic [REG_EXT_GROUPS-1:0] REG_EXT_PRESENT =
+      REG_EXT_GROUPS'(1 << REG_EXT_SYNC) |
+      REG_EXT_GROUPS'(1 << REG_EXT_RED) | REG_EXT_GROUPS'(1 << (REG_EXT_RED + 1)) |
+      REG_EXT_GROUPS'(1 << REG_EXT_SERVO) |
+      REG_EXT_GROUPS'(1 << REG_EXT_DC) | REG_EXT_GROUPS'(1 << (REG_EXT_DC + 1)) |
+      REG_EXT_GROUPS'(1 << REG_EXT_DC_NODE) | REG_EXT_GROUPS'(1 << (REG_EXT_DC_NODE + 1)) |
+      REG_EXT_GROUPS'(1 << REG_EXT_DMA) |
+      REG_EXT_GROUPS'(0);
+
+  // error inputs of the registers: those of each ring, then one per unit outside the rings
+  localparam int unsigned REG_RING_ERRORS = 2 * COPIES + 6;
+  localparam int unsigned REG_UNIT_ERRORS = 5;
+  localparam int unsigned REG_ERROR_INPUTS = RINGS * REG_RING_ERRORS + REG_UNIT_ERRORS;
+
   // interrupt cause bits of IRQ_STATUS
   localparam int unsigned IRQ_RING_CYCLE = 0;  // + ring
   localparam int unsigned IRQ_RING_FRAME_ERROR = 2;

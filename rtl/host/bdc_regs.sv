@@ -7,9 +7,9 @@ module bdc_regs #(
     parameter type table_rsp_t = bdc_pkg::bdc_table_rsp_t,
     parameter type time_ctrl_t = bdc_pkg::bdc_time_ctrl_t,
     parameter type error_t = bdc_pkg::bdc_error_t,
-    parameter int unsigned ERROR_INPUTS = 4,
+    parameter int unsigned ERROR_INPUTS = bdc_pkg::REG_ERROR_INPUTS,
     // groups of bdc_pkg::REG_EXT_* whose unit is connected
-    parameter logic [bdc_pkg::REG_EXT_GROUPS-1:0] EXT_PRESENT = '0
+    parameter logic [bdc_pkg::REG_EXT_GROUPS-1:0] EXT_PRESENT = bdc_pkg::REG_EXT_PRESENT
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,

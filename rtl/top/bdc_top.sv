@@ -117,24 +117,11 @@ module bdc_top #(
 );
 
   import bdc_pkg::*;
-  localparam int unsigned RingErrors = 2 * COPIES + 6;
   localparam int unsigned RingEvents = COPIES + 1;
   // error records of the units outside the rings, one input each
   localparam int unsigned UnitErrorDma = 0;
   localparam int unsigned UnitErrorDc = 1;  // + ring
   localparam int unsigned UnitErrorRed = 3;  // + ring
-  localparam int unsigned UnitErrors = 5;
-  localparam int unsigned ErrorInputs = RINGS * RingErrors + UnitErrors;
-
-  // register groups of bdc_pkg::REG_EXT_* answered by a connected unit
-  localparam logic [REG_EXT_GROUPS-1:0] RegGroupsPresent =
-      REG_EXT_GROUPS'(1 << REG_EXT_SYNC) |
-      REG_EXT_GROUPS'(1 << REG_EXT_RED) | REG_EXT_GROUPS'(1 << (REG_EXT_RED + 1)) |
-      REG_EXT_GROUPS'(1 << REG_EXT_SERVO) |
-      REG_EXT_GROUPS'(1 << REG_EXT_DC) | REG_EXT_GROUPS'(1 << (REG_EXT_DC + 1)) |
-      REG_EXT_GROUPS'(1 << REG_EXT_DC_NODE) | REG_EXT_GROUPS'(1 << (REG_EXT_DC_NODE + 1)) |
-      REG_EXT_GROUPS'(1 << REG_EXT_DMA) |
-      REG_EXT_GROUPS'(0);
 
   // resets, released in their own domains
   logic             core_rst_n;
@@ -273,19 +260,19 @@ module bdc_top #(
   end
 
   // rings
-  bdc_ring_ctrl_t                     ring_ctrl           [      RINGS];
-  bdc_ring_status_t                   ring_status         [      RINGS];
-  logic             [      RINGS-1:0] table_req_valid;
-  logic             [      RINGS-1:0] table_req_ready;
-  bdc_table_req_t                     table_req           [      RINGS];
-  logic             [      RINGS-1:0] table_rsp_valid;
-  bdc_table_rsp_t                     table_rsp           [      RINGS];
-  logic             [ErrorInputs-1:0] error_valid;
-  bdc_error_t                         error_record        [ErrorInputs];
-  logic             [      RINGS-1:0] output_commit;
-  logic             [ UnitErrors-1:0] unit_error_valid;
-  bdc_error_t                         unit_error          [ UnitErrors];
-  logic             [ IRQ_CAUSES-1:0] unit_cause;
+  bdc_ring_ctrl_t                          ring_ctrl        [           RINGS];
+  bdc_ring_status_t                        ring_status      [           RINGS];
+  logic             [           RINGS-1:0] table_req_valid;
+  logic             [           RINGS-1:0] table_req_ready;
+  bdc_table_req_t                          table_req        [           RINGS];
+  logic             [           RINGS-1:0] table_rsp_valid;
+  bdc_table_rsp_t                          table_rsp        [           RINGS];
+  logic             [REG_ERROR_INPUTS-1:0] error_valid;
+  bdc_error_t                              error_record     [REG_ERROR_INPUTS];
+  logic             [           RINGS-1:0] output_commit;
+  logic             [ REG_UNIT_ERRORS-1:0] unit_error_valid;
+  bdc_error_t                              unit_error       [ REG_UNIT_ERRORS];
+  logic             [      IRQ_CAUSES-1:0] unit_cause;
 
   // register group port of the units, read by those connected
   /* verilator lint_off UNUSEDSIGNAL */
@@ -299,16 +286,16 @@ module bdc_top #(
   logic [REG_EXT_GROUPS-1:0] reg_ext_error;
 
   for (genvar g = 0; g < REG_EXT_GROUPS; g++) begin : g_reg_ext_absent
-    if (!RegGroupsPresent[g]) begin : g_absent
+    if (!REG_EXT_PRESENT[g]) begin : g_absent
       assign reg_ext_done[g]  = 1'b0;
       assign reg_ext_rdata[g] = '0;
       assign reg_ext_error[g] = 1'b0;
     end
   end
 
-  assign error_valid[RINGS*RingErrors+:UnitErrors] = unit_error_valid;
-  for (genvar e = 0; e < UnitErrors; e++) begin : g_unit_error
-    assign error_record[RINGS*RingErrors+e] = unit_error[e];
+  assign error_valid[RINGS*REG_RING_ERRORS+:REG_UNIT_ERRORS] = unit_error_valid;
+  for (genvar e = 0; e < REG_UNIT_ERRORS; e++) begin : g_unit_error
+    assign error_record[RINGS*REG_RING_ERRORS+e] = unit_error[e];
   end
 
   // error inputs and causes of units not connected
@@ -381,23 +368,23 @@ module bdc_top #(
   logic             [      PORTS-1:0] port_enable;
 
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
-    logic               [    COPIES-1:0] ring_tx_valid;
-    bdc_mac_tx_t                         ring_tx           [    COPIES];
-    logic               [    COPIES-1:0] ring_report_ready;
-    bdc_mac_tx_report_t                  ring_report       [    COPIES];
-    logic               [RingErrors-1:0] ring_error_valid;
-    bdc_error_t                          ring_error        [RingErrors];
-    bdc_mac_rx_t                         ring_rx           [    COPIES];
-    bdc_time_map_t                       ring_rx_map       [    COPIES];
-    logic               [          23:0] ring_tx_lat       [    COPIES];
-    logic               [          23:0] ring_rx_lat       [    COPIES];
-    bdc_dma_slot_read_t                  ring_dma_read     [    COPIES];
-    bdc_word_t                           ring_dma_data     [    COPIES];
-    bdc_launch_report_t                  ring_dma_launch   [    COPIES];
+    logic               [         COPIES-1:0] ring_tx_valid;
+    bdc_mac_tx_t                              ring_tx           [         COPIES];
+    logic               [         COPIES-1:0] ring_report_ready;
+    bdc_mac_tx_report_t                       ring_report       [         COPIES];
+    logic               [REG_RING_ERRORS-1:0] ring_error_valid;
+    bdc_error_t                               ring_error        [REG_RING_ERRORS];
+    bdc_mac_rx_t                              ring_rx           [         COPIES];
+    bdc_time_map_t                            ring_rx_map       [         COPIES];
+    logic               [               23:0] ring_tx_lat       [         COPIES];
+    logic               [               23:0] ring_rx_lat       [         COPIES];
+    bdc_dma_slot_read_t                       ring_dma_read     [         COPIES];
+    bdc_word_t                                ring_dma_data     [         COPIES];
+    bdc_launch_report_t                       ring_dma_launch   [         COPIES];
     // the ring's break events are read by its own redundancy manager
     /* verilator lint_off UNUSEDSIGNAL */
-    logic               [RingEvents-1:0] ring_event_valid;
-    bdc_event_t                          ring_event        [RingEvents];
+    logic               [     RingEvents-1:0] ring_event_valid;
+    bdc_event_t                               ring_event        [     RingEvents];
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign mac_tx_valid[2*r+1:2*r] = ring_tx_valid;
@@ -421,10 +408,10 @@ module bdc_top #(
     assign dma_launch[2*r] = ring_dma_launch[0];
     assign dma_launch[2*r+1] = ring_dma_launch[1];
     assign servo_cycle_end[r] = ring_status[r].input_swap;
-    assign error_valid[RingErrors*r+:RingErrors] = ring_error_valid;
+    assign error_valid[REG_RING_ERRORS*r+:REG_RING_ERRORS] = ring_error_valid;
 
-    for (genvar e = 0; e < RingErrors; e++) begin : g_error
-      assign error_record[RingErrors*r+e] = ring_error[e];
+    for (genvar e = 0; e < REG_RING_ERRORS; e++) begin : g_error
+      assign error_record[REG_RING_ERRORS*r+e] = ring_error[e];
     end
 
     bdc_ring #(
@@ -546,8 +533,8 @@ module bdc_top #(
       .table_rsp_t  (bdc_table_rsp_t),
       .time_ctrl_t  (bdc_time_ctrl_t),
       .error_t      (bdc_error_t),
-      .ERROR_INPUTS (ErrorInputs),
-      .EXT_PRESENT  (RegGroupsPresent)
+      .ERROR_INPUTS (REG_ERROR_INPUTS),
+      .EXT_PRESENT  (REG_EXT_PRESENT)
   ) u_regs (
       .clk            (clk),
       .rst_n          (core_rst_n),
