@@ -86,8 +86,17 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $signoff "unrouted $unrouted of $routable"
 
-# opens and dead ends in the metal
+# Opens and dead ends in the metal. The check is the router's own and comes from the file
+# named by BDC_PNR_CHECKS. Where it cannot run, the section holds a line that the checker
+# of the reports does not read, so the unit fails.
 signoff_section wiring
-puts $signoff "faults [check_wiring]"
+if {[catch {
+  source $::env(BDC_PNR_CHECKS)
+  bdc_wiring_faults
+} result]} {
+  puts $signoff "unchecked: [string map {\n { }} $result]"
+} else {
+  puts $signoff "faults $result"
+}
 
 close $signoff
