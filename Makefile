@@ -416,6 +416,10 @@ PNR_UNITS ?= bdc_mac bdc_timebase bdc_servo bdc_sync_io bdc_rx_buffer bdc_image_
   bdc_redundancy bdc_redundancy_gate bdc_dc_engine bdc_dc_engine_alloc
 PNR_SDC := syn/bdc_layout.sdc
 PNR_THREADS ?= 4
+# A unit still in synthesis or layout after this many seconds of wall time is stopped and
+# fails, so that a step that hangs cannot hold up the units after it. The largest unit took
+# about 20 minutes on two threads.
+PNR_TIME_LIMIT := 10800
 PNR_RESULTS := $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit).result)
 pnr_results_of = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base
 pnr_reports_of = $(BUILD)/pnr/$(1)/reports/asap7/$(1)/base
@@ -427,20 +431,30 @@ pnr:
 	@cat $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit)/summary.txt)
 	$(call summarize,pnr,$(PNR_RESULTS))
 
+# Both steps run under timeout, through env because each command starts with a variable
+# setting or with env. Its exit status 124, or 137 after the kill that follows a minute
+# later, marks a step that was stopped.
 $(BUILD)/pnr/%.result: FORCE
 	@folder=$(BUILD)/pnr/$*; results=$(call pnr_results_of,$*); \
 	rm -rf $$folder; mkdir -p $$folder/synth $$results; \
+	start=$$(date +%s); stopped=; \
 	echo "$*: synthesis"; \
-	$(call SYNTH_RUN,$(or $($*_SYNTH_TOP),$*),$($*_SYNTH_FILES),$(PNR_SDC),$$folder/synth,\
-	  $(PNR_THREADS),$$folder/synth/stages) > $$folder/synth/synth.log 2>&1 && \
-	! grep -Eq '$(SYNTH_ERROR_PATTERN)' $$folder/synth/synth.log && \
-	cp $$folder/synth/$*.v $$results/1_2_yosys.v && cp $(PNR_SDC) $$results/1_2_yosys.sdc && \
-	echo "$*: layout" && \
-	$(call PNR_RUN,$*,$($*_SYNTH_FILES),$(BUILD)/pnr/$*,$(PNR_THREADS),$(call pnr_results_of,$*)) > $$folder/flow.log 2>&1 && \
-	! grep -Eq '$(PNR_ERROR_PATTERN)' $$folder/flow.log; \
-	rc=$$?; \
-	$(PYTHON) syn/bdc_layout_check.py $* $(call pnr_reports_of,$*) > $$folder/summary.txt 2>&1 \
-	  && [ $$rc -eq 0 ] && status=pass || status=fail; \
+	timeout -k 60 $(PNR_TIME_LIMIT) env $(call SYNTH_RUN,$(or $($*_SYNTH_TOP),$*),$($*_SYNTH_FILES),$(PNR_SDC),$$folder/synth,\
+	  $(PNR_THREADS),$$folder/synth/stages) > $$folder/synth/synth.log 2>&1; \
+	rc=$$?; case $$rc in 124|137) stopped=synthesis;; esac; \
+	if [ $$rc -eq 0 ] && ! grep -Eq '$(SYNTH_ERROR_PATTERN)' $$folder/synth/synth.log && \
+	  cp $$folder/synth/$*.v $$results/1_2_yosys.v && cp $(PNR_SDC) $$results/1_2_yosys.sdc; then \
+	  echo "$*: layout"; \
+	  left=$$(( $(PNR_TIME_LIMIT) - ($$(date +%s) - start) )); [ $$left -ge 1 ] || left=1; \
+	  timeout -k 60 $$left env $(call PNR_RUN,$*,$($*_SYNTH_FILES),$(BUILD)/pnr/$*,$(PNR_THREADS),$(call pnr_results_of,$*)) \
+	    > $$folder/flow.log 2>&1; \
+	  rc=$$?; case $$rc in 124|137) stopped=layout;; esac; \
+	  [ $$rc -eq 0 ] && ! grep -Eq '$(PNR_ERROR_PATTERN)' $$folder/flow.log; rc=$$?; \
+	else rc=1; fi; \
+	{ if [ -n "$$stopped" ]; then \
+	    echo "$*: FAIL $$stopped stopped at the wall-time limit of $(PNR_TIME_LIMIT) s"; fi; \
+	  $(PYTHON) syn/bdc_layout_check.py $* $(call pnr_reports_of,$*); } > $$folder/summary.txt 2>&1 \
+	  && [ $$rc -eq 0 ] && [ -z "$$stopped" ] && status=pass || status=fail; \
 	echo "$$status pnr-$*" > $@
 
 # each routed netlist against its RTL, in a folder of its own with the inputs one folder
