@@ -64,10 +64,11 @@ export MACRO_PLACEMENT_TCL = $(BDC_ROOT)/syn/bdc_macro_place.tcl
 export BDC_MACRO_MARGIN = 10
 export BDC_MACRO_GAP = 1
 endif
-# The register unit has more pins than the edge of a die at 40 % holds with a pin on every
-# second track, so it gets a larger die.
+# The register unit has 6,386 pins, with the error inputs of both rings and the units
+# outside them. The edge of a die at 30 % holds 5,672 with a pin on every second track, and
+# one at 20 % about 6,940.
 ifeq ($(BDC_DESIGN),bdc_regs)
-export CORE_UTILIZATION = 30
+export CORE_UTILIZATION = 20
 endif
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
