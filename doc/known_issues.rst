@@ -810,9 +810,11 @@ Weaknesses
        not laid out again with a mode for each corner. Hold at
        the fast corner with the 50 ps uncertainty takes about a third of the
        MAC's and the time base's cell area in hold buffers. Under the present
-       constraints the register unit, the image port, the DMA, the servo,
-       the DC register group and the tag allocator pass on the tree of
-       commit f667909 or an earlier one with the same RTL, the time base
+       constraints the register unit, laid out as the block holds it, and
+       the sync register group pass on the tree of commit 039914f, the image
+       port, the DMA, the servo, the DC register group and the tag allocator
+       pass on the tree of commit f667909 or an earlier one with the same
+       RTL, the time base
        passes on the tree of commit 3f176be with 14.9 ps of hold to spare at
        ``BC``, the redundancy gate and the transmit mux pass on the trees of
        commits 0cc9093 and 9490204, the image memory and the redundancy
@@ -826,10 +828,11 @@ Weaknesses
      - The routed netlists are proved in the checker's mode ``replace`` with
        ``control_rule: off``: registers are matched freely, and glitches on
        clocks and resets and the clock crossings are not checked by the proof.
-       The register unit, the image port and the tag allocator (routed
-       netlists of commit f667909), the servo (commit d200d24), the DC
-       register group (commit 3927872), the time base (commit 3f176be), the
-       sync unit (commit 1d6601a), four register groups (commit e27b220), the
+       The register unit and the sync register group (routed netlists of
+       commit 039914f), the image port and the tag allocator (commit
+       f667909), the servo (commit d200d24), the DC register group (commit
+       3927872), the time base (commit 3f176be), the sync unit (commit
+       1d6601a), three register groups (commit e27b220), the
        MAC (commit c6af54b), the image memory (commit 859b229), the scheduler
        (commit 19aa2b6), and the DMA, the
        transmit mux, the receive buffer, the redundancy manager and the

@@ -93,7 +93,10 @@ External groups
 The groups of other units are indexed by ``REG_EXT_*`` of ``bdc_pkg`` and
 share one access port, which ``bdc_top`` wires to each unit's group module.
 The parameter ``EXT_PRESENT`` names the groups that are connected, and the
-addresses of any other group are unmapped.
+addresses of any other group are unmapped. The block connects all nine, and
+``EXT_PRESENT`` and the count of error inputs (``ERROR_INPUTS``) default to
+the block's values, ``REG_EXT_PRESENT`` and ``REG_ERROR_INPUTS`` of
+``bdc_pkg``.
 
 .. list-table::
    :header-rows: 1

@@ -460,6 +460,13 @@ layout: the three kinds of reset synchronizer of the top, and each ring's
 FIFO of completed cycles and its few registers for errors and the running
 state.
 
+A unit is laid out with the defaults of its module, so every default is the
+value that ``bdc_top`` or ``bdc_ring`` passes to each instance of it, the
+type parameters and the configuration struct among them. The register unit
+takes its count of error inputs (``REG_ERROR_INPUTS``, 25) and its connected
+register groups (``REG_EXT_PRESENT``, all nine) from ``bdc_pkg``, as
+``bdc_top`` does.
+
 The paths between units are not laid out. Each unit port gives half of the
 cycle to each side, so a path between two units that meets in both unit
 layouts meets in the block, but for the wire between the units and the skew
@@ -470,9 +477,9 @@ macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, the slow (``WC``) and
 fast (``BC``) corners, each with the macros' libraries, ``MACRO_PLACE_HALO``
 of 2 µm and ``GDS_ALLOW_EMPTY`` for the macros. The core utilization is
 40 % (22 % for the receive buffer, 35 % for the frame builder and the
-scheduler, 30 % for the register unit, 20 % for the register groups outside
-it, the servo and the redundancy gate, and 12 % for the tag allocator) and
-the placement density 0.60.
+scheduler, 20 % for the register unit, the register groups outside it, the
+servo and the redundancy gate, and 12 % for the tag allocator) and the
+placement density 0.60.
 
 Every signal pin of the fakeram and fakeregfile macros lies on M4 along one
 edge, and their M4 supply rails end 24 nm from those pins, so a via dropped
@@ -609,9 +616,26 @@ on any line that it does not read:
   loop, and no untimed endpoint other than the first flop of a synchronizer
   wrapper,
 * every net other than the supplies with two or more pins has a wire, and
-  ``check_wiring`` finds no open,
+  the router's wiring check, which follows the metal of each net alone,
+  finds no open, dead end, ring or joint,
 * the router's DRC report lists no violation (the router writes the report
   empty when it has none).
+
+The wiring check is a command of the router alone, so the sign-off script
+takes it from the file that ``tools/`` names to the flow. Where that file
+or the command is missing, or the check returns no count, the section holds
+a line that the checker does not read, and the unit fails. On copies of the
+routed sync register group of commit 039914f, the sign-off was run again
+with two deliberate test faults: with the wires of two signal nets swapped,
+the wiring check found 12 faults and the checker failed the unit, and with
+the file not named, the section held its ``unchecked`` line and the checker
+failed the unit. The same run on an unchanged copy found no wiring fault.
+
+Synthesis and layout of one unit together have a wall-time limit of three
+hours (``PNR_TIME_LIMIT``, 10,800 s), set well above the time of the largest
+unit on two threads so that only a step that hangs reaches it. A unit that
+reaches it is stopped and fails, and its ``summary.txt`` says which step was
+stopped.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -621,15 +645,16 @@ document, on the tree of the commit given beside each unit. Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells. The first table holds the runs under the present constraints.
-The units laid out on the trees of commits e956bf3, 5ec0de1 and e50e414
-used ``PNR_THREADS=2``. Before them, the receive buffer and the tag tracker
+The units laid out on the trees of commits e956bf3, 5ec0de1, e50e414 and
+039914f used ``PNR_THREADS=2``. Before them, the receive buffer and the tag tracker
 were laid out with ``PNR_THREADS=3``, as were the units laid out with one mode for both corners
 other than the sync unit and the redundancy gate. The sync unit, the
 redundancy gate and the other units with a mode for each corner were laid
 out with ``PNR_THREADS=2``. The runs of the MAC, the transmit mux, the image
 memory, the receive buffer, the return processor, the return pieces, the
-redundancy manager, the DC engine, the tag tracker, the frame builder and the
-scheduler time each corner in a mode of its own (see Layout constraints), and the other
+redundancy manager, the DC engine, the tag tracker, the frame builder, the
+scheduler, the register unit and the sync register group time each corner
+in a mode of its own (see Layout constraints), and the other
 runs timed both corners in one mode. The servo and the redundancy gate were laid out with
 the floorplan and buffer share of the register groups.
 
@@ -709,12 +734,12 @@ the floorplan and buffer share of the register groups.
      - +18.7 (``clk_ports``)
      - 0, 0
      - pass
-   * - ``bdc_regs_sync`` (e27b220)
-     - 643 µm² (56 %)
-     - +295.2 (``clk``)
-     - +34.7 (``clk``)
-     - +617.4 (``clk``)
-     - +22.8 (``clk_ports``)
+   * - ``bdc_regs_sync`` (039914f)
+     - 558 µm² (49 %)
+     - +298.0 (``clk``)
+     - +48.3 (``clk``)
+     - +658.5 (``clk``)
+     - +18.8 (``clk``)
      - 0, 0
      - pass
    * - ``bdc_regs_red`` (e27b220)
@@ -749,12 +774,12 @@ the floorplan and buffer share of the register groups.
      - +21.0 (``clk_ports``)
      - 0, 0
      - pass
-   * - ``bdc_regs`` (f667909)
-     - 6,853 µm² (53 %)
-     - +64.4 (``clk``)
-     - +27.7 (``clk``)
-     - +440.7 (``clk``)
-     - +16.3 (``clk``)
+   * - ``bdc_regs`` (039914f)
+     - 7,929 µm² (29 %)
+     - +69.2 (``clk``)
+     - +31.1 (``clk``)
+     - +540.7 (``clk``)
+     - +14.7 (``clk``)
      - 0, 0
      - pass
    * - ``bdc_image_port`` (f667909)
@@ -874,11 +899,18 @@ each unit for a path from an input to an output that meets no register
 found none before these layouts. The gate's RTL is the same on the tree of
 commit 30763a5.
 
-The register unit has 4,418 pins, more than the 4,132 that the edge of its
-die at a core utilization of 40 % holds with a pin on every second track, so
-it is laid out at 30 %. The register unit, the image port and the DMA pass
-with their smallest margins in hold at ``BC`` between their registers
-(+16.3, +18.7 and +11.5 ps).
+The register unit is laid out as the block holds it, with 25 error inputs
+and all nine register groups connected, and has 6,386 pins. The edge of its
+die at a core utilization of 30 % holds 5,672 with a pin on every second
+track, and pin placement stopped there in its first run (tree of commit
+cd71d33). At 20 % it passes in one run, with its smallest margin in hold at
+``BC`` on the core clock (+14.7 ps). The flow's own hold repair after the
+clock tree stopped at its share with 9,750 buffers, and the second repair
+added 7,211. The earlier run on the tree of commit f667909 laid out the
+module's former defaults of 4 error inputs and no connected group, with
+4,418 pins, at 30 %, and is not comparable. The image port and the DMA pass
+with their smallest margins in hold at ``BC`` between their registers (+18.7
+and +11.5 ps).
 
 The image memory passes in its first run with a mode for each corner. Its
 smallest margin is hold at ``BC`` into the write data of a
@@ -1082,10 +1114,11 @@ run that reaches its wall budget fails.
      - proved equal (exit 0), clock ``clk``, routed netlist of commit 3927872
    * - ``bdc_dc_engine_alloc``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
-   * - ``bdc_regs_sync``, ``bdc_regs_red``, ``bdc_regs_servo``,
-       ``bdc_regs_dma``
+   * - ``bdc_regs_red``, ``bdc_regs_servo``, ``bdc_regs_dma``
      - each proved equal (exit 0), clock ``clk``, routed netlists of commit
        e27b220
+   * - ``bdc_regs_sync``
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 039914f
    * - ``bdc_image_port``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
    * - ``bdc_image_mem``
@@ -1096,7 +1129,7 @@ run that reaches its wall budget fails.
    * - ``bdc_dma``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3
    * - ``bdc_regs``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
+     - proved equal (exit 0), clock ``clk``, routed netlist of commit 039914f
    * - ``bdc_rx_buffer``
      - proved equal (exit 0), clock ``clk``, its 72 macros compared at their
        pins, routed netlist of commit e956bf3
@@ -1120,7 +1153,7 @@ run that reaches its wall budget fails.
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
 e27b220, 3927872, d200d24 and f667909, two (``EQUIV_THREADS=2``)
 for those of commits 1d6601a, 0cc9093, 859b229, 8610aac, 19aa2b6, 5193848,
-c6af54b, ee91017, af114fe, e956bf3 and 5ec0de1, and
+c6af54b, ee91017, af114fe, e956bf3, 5ec0de1 and 039914f, and
 four (the default) for the time base, whose proof took 19 seconds of wall
 time and 0.9 GB. The sync unit's netlist took 9 seconds and 0.6 GB. The
 tag tracker was not proved. Its layout stops in routing and writes no routed netlist, so

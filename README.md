@@ -111,7 +111,7 @@ tests.
 | Single breaks on a 256-node ring whose table needs pieces (segments 18, 162 and 202) | no cycle flagged, the next cycle complete, position after 0.59, 0.79 and 1.05 cycles, with 3, 6 and 6 pieces forwarded | 1 cycle, position within 2 cycles | `make test TEST="top_break_pieces_long_1 top_break_pieces_long_2 top_break_pieces_long_3"` (four-state, seed 1) |
 | Break sweep with healing on that ring, six breaks | at most 1 cycle flagged per break, none passed as good, the next cycle complete after every break, no cycle lost at healing; position within 2.39 cycles at worst, read every 2 µs. On the six-node ring of the same test one flagged frame passed as good after one break (the test fails, see "Known issues") | as above | `make test TEST=top_break_sweep_pieces` (four-state, seed 1) |
 | Block synthesis at the slow corner, every unit in it | 824,724 cells, 198,879 registers, 382,709 µm²; the estimate of the layout misses 2,083 ps by 97.8 ps, on the steady-time shift register that synthesis merges across a ring's units, through its fan-out and a transmit mux's 32-bit subtraction; the netlist before buffering is −1,492 ps, on a frame builder's unbuffered macro write address. Tree of commit e956bf3 | 480 MHz | `make synth` (7.6 minutes of processor time, 3.6 GB) |
-| Layout unit by unit, slow and fast corner | Under the present constraints 19 of the 24 units pass: the register unit, the image port, the servo, the DC register group and the tag allocator (commits f667909, d200d24 and 3927872), the time base (commit 3f176be), four register groups (commit e27b220), the sync unit (commit 1d6601a), the MAC (commit c6af54b), the image memory (commit 859b229), the scheduler (commit 19aa2b6), and the DMA, the transmit mux, the receive buffer, the redundancy manager and the redundancy gate (commit e956bf3). The return processor (−71.8 ps setup, 3 router DRC violations, commit e956bf3), the return pieces (182 router DRC violations at 32 %, commit 5ec0de1), the DC engine (−154.7 ps setup, −75.6 ps hold, on an input-to-output path, commit e956bf3), the frame builder (−331.4 ps setup on an input-to-output path, commit 9490204), and the tag tracker (2,068 router DRC violations, no routed timing, commit 5ec0de1) fail; see "Synthesis", Layout results | every net routed, no router DRC violation, no negative slack | `make pnr` |
+| Layout unit by unit, slow and fast corner | Under the present constraints 19 of the 24 units pass: the register unit, laid out as the block holds it, and the sync register group (commit 039914f), the image port, the servo, the DC register group and the tag allocator (commits f667909, d200d24 and 3927872), the time base (commit 3f176be), three register groups (commit e27b220), the sync unit (commit 1d6601a), the MAC (commit c6af54b), the image memory (commit 859b229), the scheduler (commit 19aa2b6), and the DMA, the transmit mux, the receive buffer, the redundancy manager and the redundancy gate (commit e956bf3). The return processor (−71.8 ps setup, 3 router DRC violations, commit e956bf3), the return pieces (182 router DRC violations at 32 %, commit 5ec0de1), the DC engine (−154.7 ps setup, −75.6 ps hold, on an input-to-output path, commit e956bf3), the frame builder (−331.4 ps setup on an input-to-output path, commit 9490204), and the tag tracker (2,068 router DRC violations, no routed timing, commit 5ec0de1) fail; see "Synthesis", Layout results | every net routed, no router DRC violation, no negative slack | `make pnr` |
 | Routed netlists against the RTL | proved equal: the 19 units that pass `make pnr`, the return processor, the return pieces, the frame builder and the DC engine, each on the routed netlist of the commit given in "Synthesis", Equivalence, with registers matched freely and crossings and clock glitches not checked | each routed netlist proved | `make equivalence` |
 | Block netlist from unknown state, four-state simulator | `top_smoke` passes with every control output known after reset, and `top_launch` passes with 396 frames on both rings at once, all within 3.825 ns of their offsets (netlist of commit e956bf3); `top_loop` and `top_loop1` passed on an earlier netlist | one test with frames on both rings | `make gate-level` (seed 1; `GATE_TEST=top_launch` for the second) |
 | Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) and cover points | 97.8 % of line points and 97.2 % of branch points, 38 of 38 cover points hit by a passing run (`.ci/run` on the tree of commit e956bf3, without the acyclic gate testbench's Verilator runs, see "Known issues", CI time) | 90 % each, every cover point hit | `make ci`, coverage step |
@@ -169,12 +169,12 @@ instantiate, the MAC with its GMII clocks, the time base with its four
 receive clocks and the receive buffer and image memory with the ring's RAM
 macros among them. Only the logic of `bdc_top` and `bdc_ring` themselves (the
 top's reset synchronizers and each ring's FIFO of completed cycles and its
-few registers) is in no unit layout. The register unit is laid out with its
-default parameters (`ERROR_INPUTS` 4 and `EXT_PRESENT` 0), where the block
-sets 25 and 511, so its layout is not that of the instance in the block. Each
-unit port gives half the cycle to each side, so a path between two units that
-meets in both unit layouts meets in the block, apart from the wire between
-them and the skew between their clock trees.
+few registers) is in no unit layout. Each unit is laid out with the
+parameters that the block gives its instances, which are its module's
+defaults. Each unit port gives half the cycle to each side, so a path between
+two units that meets in both unit layouts meets in the block, apart from the
+wire between them and the skew between their clock trees. A unit still in
+synthesis or layout after three hours is stopped and fails.
 Every Verilator build of `make test` counts line, branch and cover point
 coverage, and the coverage step of `make ci` reports it from those runs
 ("Verification plan", Coverage). `make coverage` runs `make test` and then
