@@ -80,19 +80,30 @@ Every change to a record is a read of it followed by a write. A tag is owned
 from the read until the write, and while it is owned no other operation reads
 it. The return processor owns a tag from its lookup to its update, a launch
 report and the deadline check each from their read to their write. The read
-port serves a lookup first, then the deadline check, then a launch report.
+port serves a lookup first, then a launch report, then the deadline check.
 The write port serves an update first, then the deadline check, then a launch
 report, then an allocation, and a write that loses waits.
+
+The readies of the lookup, the launch reports, the release and the start are
+registered, so that no input reaches an output in the same cycle. Each grant
+is decided in the cycle before it from the offers of that cycle, which every
+sender holds until its transfer, and from every owner that the granted cycle
+can have: the owners of the deciding cycle and those that start in it. A
+lookup that waits gets ready once its tag has no such owner and one of the two
+lookups can be outstanding. A new lookup gets ready in the cycle after one in
+which no tag is owned, no record is being changed and no changer that needs a
+read waits. A changer is therefore taken one cycle after it is first offered
+at the earliest.
 
 Launch reports, releases and starts share one stage that takes one of them
 at a time. Its five changers are served in turn in this order: the report of
 the builder, the reports of the muxes of copies P and S, the gate's release
 and the start of a forwarded frame. After a take the turn passes to the
-changer after the one taken. The changer picked is the first offered at or
-after the turn, and while it cannot be taken no other changer is taken
-either. A changer that stays offered is therefore taken within five takes,
+changer after the one taken. The changer granted is the first at or after
+the turn among those offered and not taken in the deciding cycle, and while it
+cannot be taken no other changer is taken either. A changer that stays offered is therefore taken within five takes,
 at most four of them of other changers, which an assertion checks. A release
-is offered only while its launch entry fits its queue. A report that changes
+is offered only while its launch entry fits its queue in the deciding cycle. A report that changes
 nothing is taken without a read, in any cycle in which it is picked.
 
 .. list-table::
@@ -179,7 +190,10 @@ takes two register stages, each with one 32-bit subtraction (the low half,
 then the high half with the borrow and the low half against both
 timeouts), on the record as read. A due head that may need it waits until
 it has settled in the present epoch, so such a check takes two cycles
-more, and the tag stays owned by the check meanwhile.
+more, and the tag stays owned by the check meanwhile. The step record reaches
+the check two cycles after ``epoch`` changes, one cycle in the scheduler and
+one at the tracker's input, so a due head of a cyclic frame of another epoch
+that is read in those two cycles waits until they have passed.
 
 .. list-table::
    :header-rows: 1
@@ -325,7 +339,10 @@ Contract with the return processor
   ``complete``, ``forwarded`` and ``unarrive`` clear releases the tag and
   changes nothing.
 - At most two lookups are outstanding. ``lookup_ready`` is low for a tag that
-  the return processor, a launch report or the deadline check owns.
+  the return processor, a launch report or the deadline check owns, and in
+  the first cycle of a lookup unless no tag was owned in the cycle before
+  (see Record pipeline). The return processor holds a lookup until it is
+  taken.
 - ``lookup_rsp`` follows the transfer by exactly one cycle. ``live`` is set
   when the tag is live, ``valid`` when it is also of the generation asked for,
   and ``rec`` is the record as read.
@@ -355,7 +372,8 @@ Meeting points
      - The report waits while the return processor owns the tag, and the
        lookup waits while the report is applied.
    * - lookup, deadline check and launch report in one cycle
-     - The lookup reads, and the others wait.
+     - A lookup that waits is granted ahead of a launch report. A launch
+       report granted for a cycle reads in it, and the deadline check waits.
    * - update and another write in one cycle
      - The update writes, and the deadline check, report or allocation waits
        one cycle.
@@ -390,7 +408,7 @@ Ports
      - step epoch of the time base, which changes in the tick of a step
    * - ``step_keep``, ``step_epoch``, ``step_cycle``
      - in
-     - the scheduler's record of the last step
+     - the scheduler's record of the last step, registered at the input
    * - ``broken``
      - in
      - ring in broken mode, for the extension and the queue of a release
@@ -458,7 +476,7 @@ Ports
      - ready, no tag in flight and every closed cycle complete
    * - ``deadlines_full``
      - out
-     - pulse when a deadline entry did not fit
+     - pulse, one cycle after a deadline entry did not fit
 
 Verification
 ------------

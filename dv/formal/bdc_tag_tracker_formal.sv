@@ -271,6 +271,42 @@ module bdc_tag_tracker_formal #(
     );
   end
 
+  // Every sender holds an offer that is not taken, valid and payload, as the
+  // return processor, the builder, the muxes and the gate do. The tracker grants
+  // a cycle ahead on that rule.
+  logic                lookup_held_q = 1'b0;
+  bdc_tag_lookup_req_t        lookup_offer_q;
+  logic                       report_held_q [3];
+  bdc_launch_report_t         report_offer_q      [3];
+  logic                       start_held_q = 1'b0;
+  bdc_tag_release_t           start_offer_q;
+  logic                       release_held_q = 1'b0;
+  bdc_tag_release_t           release_offer_q;
+
+  initial for (int i = 0; i < 3; i++) report_held_q[i] = 1'b0;
+
+  always_ff @(posedge clk) begin
+    lookup_held_q <= rst_n && lookup_valid && !lookup_ready;
+    lookup_offer_q <= lookup;
+    for (int i = 0; i < 3; i++) begin
+      report_held_q[i] <= rst_n && report_valid[i] && !report_ready[i];
+      report_offer_q[i] <= report[i];
+    end
+    start_held_q <= rst_n && start_valid && !start_ready;
+    start_offer_q <= start;
+    release_held_q <= rst_n && release_valid && !release_ready;
+    release_offer_q <= release_frame;
+  end
+
+  always_comb begin
+    if (lookup_held_q) assume (lookup_valid && lookup == lookup_offer_q);
+    for (int i = 0; i < 3; i++) begin
+      if (report_held_q[i]) assume (report_valid[i] && report[i] == report_offer_q[i]);
+    end
+    if (start_held_q) assume (start_valid && start == start_offer_q);
+    if (release_held_q) assume (release_valid && release_frame == release_offer_q);
+  end
+
   // one reset at the start; the clear of the free list then runs
   logic start_q = 1'b1;
 

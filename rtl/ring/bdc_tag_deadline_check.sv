@@ -137,6 +137,7 @@ module bdc_tag_deadline_check #(
   // so the frame is handled late, never early.
   logic launch_queue;
   logic stepped;
+  logic step_behind;
   logic present;
   logic compared;
   logic hold;
@@ -148,6 +149,7 @@ module bdc_tag_deadline_check #(
       step_keep, step_epoch, step_cycle, word_q.rec.epoch, word_q.rec.cycle
   );
   assign refresh_queue = queue_q;
+
 
   // The launch time of a refresh, or of an extension in the present epoch,
   // is read in the present epoch and compared with the present time in full
@@ -189,6 +191,12 @@ module bdc_tag_deadline_check #(
     end
   end
 
+  // The step record reaches the check two cycles after the epoch changes (a
+  // cycle in the scheduler and one at the tracker's input), so a cyclic frame of
+  // another epoch waits that long after a step before it is judged.
+  assign step_behind = word_q.rec.kind == KIND_CYCLIC && word_q.rec.epoch != epoch &&
+      launch_queue && (compare_epoch_q[0] != epoch || compare_epoch_q[1] != epoch);
+
   assign passed_normal = !elapsed_high_q[31] && (elapsed_high_q != '0 || past_normal_q);
   assign passed_broken = !elapsed_high_q[31] && (elapsed_high_q != '0 || past_broken_q);
   assign present = stepped || word_q.rec.epoch == epoch;
@@ -197,7 +205,8 @@ module bdc_tag_deadline_check #(
   always_comb begin
     stale = !word_q.live || word_q.gen != entry_q.gen || word_q.serial != entry_q.serial;
     due = head_due[queue_q];
-    hold = ready_q && launch_queue && present && !compared && !stale && due && !covered;
+    hold = ready_q && (step_behind || (launch_queue && present && !compared)) && !stale && due &&
+        !covered;
     refresh = stepped && !covered && refresh_room;
     missing_copy = queue_q == TAG_QUEUE_W'(TAG_QUEUE_NORMAL) && !word_q.extended && !covered &&
         !refresh;

@@ -372,7 +372,12 @@ module bdc_tag_tracker #(
   // an update of another generation leaves the marks, which may be the current holder's
   assign mark_clear = update_write ? update.unarrive : '0;
 
-  // read port: lookup, then deadline check, then launch report
+  // read port: lookup, then launch report, then deadline check
+  //
+  // The readies of the lookup and of the changers come from registers, so that
+  // no input reaches an output within the cycle. A sender holds an offer that
+  // is not taken, so each grant is decided one cycle ahead from the offers of
+  // this cycle and from every owner that the next cycle can have.
 
   logic             deadline_start;
   logic [TAG_W-1:0] deadline_start_tag;
@@ -380,28 +385,21 @@ module bdc_tag_tracker #(
   logic [TAG_W-1:0] deadline_tag;
   logic             report_start;
   logic [      2:0] report_pick;
-  logic             report_found;
+  logic             report_take;
   logic [      2:0] report_turn_q;
   logic             report_busy;
   logic [TAG_W-1:0] report_tag;
-  logic             by_return          [2];
-  logic             by_report;
-  logic             by_deadline;
+  logic             lookup_ready_q;
+  logic             take_q;
+  logic [      2:0] take_pick_q;
 
-  always_comb begin
-    by_return[0] = holds(owned_valid[0], owned_tag[0], lookup.tag);
-    by_return[1] = holds(owned_valid[1], owned_tag[1], lookup.tag);
-    by_report = holds(report_busy, report_tag, lookup.tag);
-    by_deadline = holds(deadline_busy, deadline_tag, lookup.tag);
-  end
-
-  assign lookup_ready = ready_q && !(owned_valid[0] && owned_valid[1]) && !by_return[0] &&
-      !by_return[1] && !by_report && !by_deadline;
-  assign lookup_fire = lookup_valid && lookup_ready;
+  assign lookup_ready = lookup_ready_q;
+  assign lookup_fire = lookup_valid && lookup_ready_q;
   assign mark_read = deadline_start;
   assign mark_read_index = index_of(deadline_start_tag);
 
   // the sources padded to eight, so that every pick is in range
+  logic                             source_offer  [8];
   logic                             source_valid  [8];
   logic                             source_change [8];
   logic            [     TAG_W-1:0] source_tag    [8];
@@ -409,7 +407,6 @@ module bdc_tag_tracker #(
   logic                             source_copy   [8];
   bdc_tag_change_e                  source_kind   [8];
   logic            [    COPIES-1:0] source_copies [8];
-  logic                             report_take;
   logic            [QueueWidth-1:0] release_queue;
 
   // a release waits at the gate until its launch entry fits
@@ -417,6 +414,7 @@ module bdc_tag_tracker #(
 
   always_comb begin
     for (int i = 0; i < 8; i++) begin
+      source_offer[i] = 1'b0;
       source_valid[i] = 1'b0;
       source_change[i] = 1'b0;
       source_tag[i] = '0;
@@ -426,18 +424,21 @@ module bdc_tag_tracker #(
       source_copies[i] = '0;
     end
     for (int i = 0; i < Sources; i++) begin
+      source_offer[i] = report_valid[i];
       source_valid[i] = report_valid[i];
       source_change[i] = !report[i].no_tag && !report[i].launched;
       source_tag[i] = report[i].tag;
       source_gen[i] = report[i].gen;
       source_copy[i] = report[i].copy;
     end
+    source_offer[ChangerRelease] = release_valid;
     source_valid[ChangerRelease] = release_valid && queue_room[release_queue];
     source_change[ChangerRelease] = 1'b1;
     source_tag[ChangerRelease] = release_frame.tag;
     source_gen[ChangerRelease] = release_frame.gen;
     source_kind[ChangerRelease] = CHANGE_RELEASE;
     source_copies[ChangerRelease] = release_frame.copies;
+    source_offer[ChangerStart] = start_valid;
     source_valid[ChangerStart] = start_valid;
     source_change[ChangerStart] = 1'b1;
     source_tag[ChangerStart] = start.tag;
@@ -445,61 +446,132 @@ module bdc_tag_tracker #(
     source_kind[ChangerStart] = CHANGE_START;
   end
 
+  // takes of this cycle, granted in the one before
+
+  assign report_pick  = take_pick_q;
+  assign report_take  = take_q && source_offer[take_pick_q];
+  assign report_start = report_take && source_change[take_pick_q];
+
   always_comb begin
-    report_found = 1'b0;
-    report_pick  = '0;
+    for (int i = 0; i < Sources; i++) report_ready[i] = take_q && take_pick_q == 3'(i);
+    release_ready = take_q && take_pick_q == 3'(ChangerRelease);
+    start_ready   = take_q && take_pick_q == 3'(ChangerStart);
+  end
+
+  logic [2:0] turn_next;
+
+  always_comb begin
+    turn_next = report_turn_q;
+    if (report_take) begin
+      turn_next = (report_pick == 3'(Changers - 1)) ? '0 : report_pick + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) report_turn_q <= '0;
+    else report_turn_q <= turn_next;
+  end
+
+  // owners of the next cycle: those of this one and those that start in it
+  logic       slot_free_next;
+  logic       owned_none_next;
+  logic [1:0] owned_count;
+
+  always_comb begin
+    owned_count = 2'(owned_valid[0]) + 2'(owned_valid[1]) + 2'(lookup_fire) -
+        2'(update_valid && update_ready);
+    slot_free_next = owned_count < 2'd2;
+    owned_none_next = owned_count == '0;
+  end
+
+  function automatic logic owned_next(input logic [TAG_W-1:0] tag);
+    return holds(owned_valid[0], owned_tag[0], tag) || holds(owned_valid[1], owned_tag[1], tag) ||
+        holds(lookup_fire, lookup.tag, tag);
+  endfunction
+
+  function automatic logic checked_next(input logic [TAG_W-1:0] tag);
+    return holds(deadline_busy, deadline_tag, tag) ||
+        holds(deadline_start, deadline_start_tag, tag);
+  endfunction
+
+  function automatic logic changed_next(input logic [TAG_W-1:0] tag);
+    return holds(report_busy, report_tag, tag) ||
+        holds(report_start, source_tag[take_pick_q], tag);
+  endfunction
+
+  // Each changer offered in this cycle, other than the one taken, offers the
+  // same in the next, and its owners are checked before the pick.
+  logic waiting      [Changers];
+  logic blocked      [Changers];
+  logic change_waits;
+
+  always_comb begin
+    change_waits = 1'b0;
+    for (int i = 0; i < Changers; i++) begin
+      waiting[i] = source_valid[i] && !(take_q && take_pick_q == 3'(i));
+      blocked[i] = owned_next(source_tag[i]) || checked_next(source_tag[i]);
+      if (waiting[i] && source_change[i]) change_waits = 1'b1;
+    end
+  end
+
+  // A waiting lookup keeps its tag, so its ready can follow that tag. A new
+  // lookup gets ready only while no tag is owned and no change waits.
+  logic lookup_waits;
+  logic lookup_next;
+  logic lookup_any_next;
+
+  assign lookup_waits = lookup_valid && !lookup_fire;
+  assign lookup_next = ready_q && lookup_waits && slot_free_next && !owned_next(lookup.tag) &&
+      !checked_next(lookup.tag) && !changed_next(lookup.tag);
+  assign lookup_any_next = ready_q && owned_none_next && !deadline_busy && !deadline_start &&
+      !report_busy && !report_start && !change_waits;
+
+  // changer of the next cycle, the first offered at or after the turn
+  logic       next_found;
+  logic [2:0] next_pick;
+  logic       next_take;
+
+  always_comb begin
+    next_found = 1'b0;
+    next_pick  = '0;
     for (int i = 0; i < Changers; i++) begin
       logic [3:0] sum;
       logic [2:0] s;
-      sum = {1'b0, report_turn_q} + 4'(i);
+      sum = {1'b0, turn_next} + 4'(i);
       s   = (sum >= 4'(Changers)) ? 3'(sum - 4'(Changers)) : sum[2:0];
-      if (!report_found && source_valid[s]) begin
-        report_found = 1'b1;
-        report_pick  = s;
+      if (!next_found && waiting[s]) begin
+        next_found = 1'b1;
+        next_pick  = s;
       end
     end
   end
 
   // a report that changes nothing is taken without a read
-  logic report_held;
-
   always_comb begin
-    report_held = holds(owned_valid[0], owned_tag[0], source_tag[report_pick]) ||
-        holds(owned_valid[1], owned_tag[1], source_tag[report_pick]) ||
-        holds(deadline_busy, deadline_tag, source_tag[report_pick]);
+    next_take = 1'b0;
+    if (ready_q && next_found) begin
+      next_take = !source_change[next_pick] ||
+          (!lookup_next && !report_busy && !report_start && !blocked[next_pick]);
+    end
   end
 
-  always_comb begin
-    report_take  = 1'b0;
-    report_start = 1'b0;
-    if (ready_q && report_found) begin
-      if (!source_change[report_pick]) begin
-        report_take = 1'b1;
-      end else if (!lookup_fire && !deadline_start && !report_busy && !report_held) begin
-        report_take  = 1'b1;
-        report_start = 1'b1;
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_ready_q <= 1'b0;
+      take_q <= 1'b0;
+      take_pick_q <= '0;
+    end else begin
+      lookup_ready_q <= lookup_next || lookup_any_next;
+      take_q <= next_take;
+      take_pick_q <= next_pick;
     end
-    for (int i = 0; i < Sources; i++) report_ready[i] = report_take && report_pick == 3'(i);
-    release_ready = report_take && report_pick == 3'(ChangerRelease);
-    start_ready   = report_take && report_pick == 3'(ChangerStart);
   end
 
   always_comb begin
     read_enable = lookup_fire || deadline_start || report_start;
     read_index  = index_of(lookup.tag);
-    if (!lookup_fire && deadline_start) read_index = index_of(deadline_start_tag);
-    else if (!lookup_fire && report_start) read_index = index_of(source_tag[report_pick]);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_turn_q <= '0;
-    end else begin
-      if (report_take) begin
-        report_turn_q <= (report_pick == 3'(Changers - 1)) ? '0 : report_pick + 1'b1;
-      end
-    end
+    if (report_start) read_index = index_of(source_tag[report_pick]);
+    else if (!lookup_fire && deadline_start) read_index = index_of(deadline_start_tag);
   end
 
   // launch reports, releases and starts
@@ -557,6 +629,24 @@ module bdc_tag_tracker #(
 
   // deadline check
 
+  // The step record is registered here, because its compare with a record
+  // feeds the deadline queues. The check waits for the record of the last step.
+  logic               step_keep_q;
+  logic [EPOCH_W-1:0] step_epoch_q;
+  logic [CYCLE_W-1:0] step_cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_keep_q  <= 1'b0;
+      step_epoch_q <= '0;
+      step_cycle_q <= '0;
+    end else begin
+      step_keep_q  <= step_keep;
+      step_epoch_q <= step_epoch;
+      step_cycle_q <= step_cycle;
+    end
+  end
+
   logic                   deadline_write_wanted;
   logic                   deadline_write;
   word_t                  deadline_new;
@@ -586,9 +676,9 @@ module bdc_tag_tracker #(
       .epoch         (epoch),
       .timeout_normal(ctrl.timeout_normal_ns),
       .timeout_broken(ctrl.timeout_broken_ns),
-      .step_keep     (step_keep),
-      .step_epoch    (step_epoch),
-      .step_cycle    (step_cycle),
+      .step_keep     (step_keep_q),
+      .step_epoch    (step_epoch_q),
+      .step_cycle    (step_cycle_q),
       .head_valid    (head_valid),
       .head_entry    (head_entry),
       .head_due      (head_due),
@@ -597,7 +687,8 @@ module bdc_tag_tracker #(
       .owned_tag     (owned_tag),
       .change_busy   (report_busy),
       .change_tag    (report_tag),
-      .lookup_fire   (lookup_fire),
+      // a launch report granted a cycle ahead takes the read port first
+      .lookup_fire   (lookup_fire || report_start),
       .arrivals_quiet(arrivals_quiet),
       .start         (deadline_start),
       .start_tag     (deadline_start_tag),
@@ -690,6 +781,8 @@ module bdc_tag_tracker #(
 
   // write port: update, then deadline, then report, then allocation
 
+  logic deadline_missed;
+
   assign deadline_write = deadline_write_wanted && !update_write &&
       (!deadline_retire || retire_room);
   assign report_write = report_write_request && !update_write && !deadline_write_wanted;
@@ -707,7 +800,7 @@ module bdc_tag_tracker #(
     push_offset = ctrl.timeout_broken_ns;
     push_entry = '0;
     serial_take = 1'b0;
-    deadlines_full = 1'b0;
+    deadline_missed = 1'b0;
 
     if (update_write) begin
       write_index = index_of(update.tag);
@@ -715,7 +808,7 @@ module bdc_tag_tracker #(
       push_entry = '{tag: update.tag, gen: update.gen, serial: serial_q};
       push_valid[QueueForwarding] = update_forward;
       serial_take = update_forward;
-      deadlines_full = update_forward_full;
+      deadline_missed = update_forward_full;
       if (update_retire) begin
         retire_push = 1'b1;
         retire_in.tag = update.tag;
@@ -744,7 +837,7 @@ module bdc_tag_tracker #(
         push_offset = '0;
         push_steady = 1'b1;
       end
-      deadlines_full = deadline_extend_full;
+      deadline_missed = deadline_extend_full;
       if (deadline_retire) begin
         retire_push = 1'b1;
         retire_in.tag = deadline_tag;
@@ -760,7 +853,7 @@ module bdc_tag_tracker #(
       push_offset = report_offset;
       push_valid[report_queue] = report_push;
       serial_take = report_push;
-      deadlines_full = report_lost;
+      deadline_missed = report_lost;
       if (report_retire) begin
         retire_push    = 1'b1;
         retire_in.tag  = report_tag;
@@ -787,7 +880,12 @@ module bdc_tag_tracker #(
       retire_push = 1'b1;
       retire_in   = alloc_unlaunched_retire;
     end
-    if (alloc_full) deadlines_full = 1'b1;
+    if (alloc_full) deadline_missed = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) deadlines_full <= 1'b0;
+    else deadlines_full <= deadline_missed;
   end
 
   // counts and cycles
@@ -903,6 +1001,25 @@ module bdc_tag_tracker #(
       release_frame
   ))
   else $error("bdc_tag_tracker: release withdrawn");
+
+  // the grants of the next cycle rely on every offer being held
+  for (genvar i = 0; i < Sources; i++) begin : g_report_held
+    logic           waited_q;
+    launch_report_t offer_q;
+
+    always_ff @(posedge clk) begin
+      waited_q <= report_valid[i] && !report_ready[i];
+      offer_q  <= report[i];
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     waited_q |-> report_valid[i] && report[i] == offer_q)
+    else $error("bdc_tag_tracker: report %0d withdrawn", i);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take_q |-> source_offer[take_pick_q])
+  else $error("bdc_tag_tracker: changer granted without its offer");
 
   // a frame whose awaited copies are all stored is never declared lost
   assert property (@(posedge clk) disable iff (!rst_n)
