@@ -53,6 +53,29 @@ proc bdc_pin_centre {master} {
   error "bdc_macro_place: no M4 signal pin on [$master getName]"
 }
 
+# x extent of the first M4 signal pin of a master
+proc bdc_pin_span {master} {
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] ne "SIGNAL"} {
+      continue
+    }
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        if {[[$box getTechLayer] getName] eq "M4"} {
+          return [list [$box xMin] [$box xMax]]
+        }
+      }
+    }
+  }
+  error "bdc_macro_place: no M4 signal pin on [$master getName]"
+}
+
+# whether a line of a track pattern falls within low to high
+proc bdc_line_within {low high origin pitch} {
+  set steps [expr {int(ceil(double($low - $origin) / $pitch))}]
+  return [expr {$origin + $steps * $pitch <= $high}]
+}
+
 # lowest position from value up at which a pin offset by offset sits on a track
 proc bdc_snap {value offset origin pitch} {
   set steps [expr {int(ceil(double($value + $offset - $origin) / $pitch))}]
@@ -81,6 +104,13 @@ lassign [[$block findTrackGrid [$tech findLayer M4]] getGridPatternY 0] row_orig
 lassign [[$block findTrackGrid [$tech findLayer M5]] getGridPatternX 0] column_origin - column_pitch
 set column_origin [expr {$column_origin + $column_pitch / 2}]
 
+# The router took a line of the cross pattern of M4 that fell inside a pin, near its
+# inner end, as the access point of that pin, and left spacing faults at every such pin
+# edge. Where BDC_MACRO_CLEAR_PINS is set, a macro moves on by M5 tracks until its pins
+# hold no such line.
+set clear_pins [expr {[info exists ::env(BDC_MACRO_CLEAR_PINS)] && $::env(BDC_MACRO_CLEAR_PINS)}]
+lassign [[$block findTrackGrid [$tech findLayer M4]] getGridPatternX 0] cross_origin - cross_pitch
+
 set bottom [expr {[$core yMin] + ($core_height - $rows * ($height + $gap)) / 2}]
 set index 0
 for {set column 0} {$column < $columns} {incr column} {
@@ -100,6 +130,21 @@ for {set column 0} {$column < $columns} {incr column} {
         set pin_x [expr {[$master getWidth] - $pin_x}]
       }
       set x [bdc_snap $x $pin_x $column_origin $column_pitch]
+      if {$clear_pins} {
+        lassign [bdc_pin_span $master] pin_low pin_high
+        if {$side eq "MY"} {
+          lassign [list [expr {[$master getWidth] - $pin_high}] [expr {[$master getWidth] - $pin_low}]] \
+            pin_low pin_high
+        }
+        set moves 0
+        while {[bdc_line_within [expr {$x + $pin_low}] [expr {$x + $pin_high}] $cross_origin \
+                  $cross_pitch]} {
+          if {[incr moves] > 3} {
+            error "bdc_macro_place: no M5 track leaves the pins of [$inst getName] clear"
+          }
+          set x [expr {$x + $column_pitch}]
+        }
+      }
       set y [bdc_snap $next_y $pin_y $row_origin $row_pitch]
       set top [expr {max($top, $y + [$master getHeight] + $gap)}]
       $inst setOrient $side

@@ -86,6 +86,11 @@ endif
 # still left 4,405 after the steady time joined its deadline check, and 2,068 at 18 %.
 ifeq ($(BDC_DESIGN),bdc_tag_tracker)
 export CORE_UTILIZATION = 18
+# Only the macro columns whose pins held a line of the cross pattern of M4 had faults.
+export BDC_MACRO_CLEAR_PINS = 1
+# Hold into the write address of a deadline queue's macro lost 22 ps of its margin in
+# routing, so the repairs keep 30 ps in hand.
+export HOLD_SLACK_MARGIN = 30
 endif
 # With the steady time of the forwarder's wait the return pieces left 507 shorts and
 # spacing faults at 40 %, 182 at 32 % and 302 at 25 %.
