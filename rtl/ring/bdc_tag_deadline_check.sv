@@ -191,9 +191,9 @@ module bdc_tag_deadline_check #(
     end
   end
 
-  // The step record reaches the check two cycles after the epoch changes (a
-  // cycle in the scheduler and one at the tracker's input), so a cyclic frame of
-  // another epoch waits that long after a step before it is judged.
+  // The step record reaches the check a cycle after the epoch does, so a
+  // cyclic frame of another epoch waits two cycles after the epoch changes
+  // before it is judged.
   assign step_behind = word_q.rec.kind == KIND_CYCLIC && word_q.rec.epoch != epoch &&
       launch_queue && (compare_epoch_q[0] != epoch || compare_epoch_q[1] != epoch);
 

@@ -629,21 +629,32 @@ module bdc_tag_tracker #(
 
   // deadline check
 
-  // The step record is registered here, because its compare with a record
-  // feeds the deadline queues. The check waits for the record of the last step.
+  // The check takes the epoch, the step record and the timeouts from
+  // registers, because its decision feeds the adders of the deadline queues. It
+  // judges a due head as it stood a cycle earlier, and waits for the step
+  // record after an epoch change.
   logic               step_keep_q;
   logic [EPOCH_W-1:0] step_epoch_q;
   logic [CYCLE_W-1:0] step_cycle_q;
+  logic [EPOCH_W-1:0] epoch_q;
+  logic [       31:0] timeout_normal_q;
+  logic [       31:0] timeout_broken_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_keep_q  <= 1'b0;
-      step_epoch_q <= '0;
-      step_cycle_q <= '0;
+      step_keep_q      <= 1'b0;
+      step_epoch_q     <= '0;
+      step_cycle_q     <= '0;
+      epoch_q          <= '0;
+      timeout_normal_q <= '0;
+      timeout_broken_q <= '0;
     end else begin
-      step_keep_q  <= step_keep;
-      step_epoch_q <= step_epoch;
-      step_cycle_q <= step_cycle;
+      step_keep_q      <= step_keep;
+      step_epoch_q     <= step_epoch;
+      step_cycle_q     <= step_cycle;
+      epoch_q          <= epoch;
+      timeout_normal_q <= ctrl.timeout_normal_ns;
+      timeout_broken_q <= ctrl.timeout_broken_ns;
     end
   end
 
@@ -673,9 +684,9 @@ module bdc_tag_tracker #(
       .broken        (broken),
       .detect        (detect),
       .now_ns        (now_ns),
-      .epoch         (epoch),
-      .timeout_normal(ctrl.timeout_normal_ns),
-      .timeout_broken(ctrl.timeout_broken_ns),
+      .epoch         (epoch_q),
+      .timeout_normal(timeout_normal_q),
+      .timeout_broken(timeout_broken_q),
       .step_keep     (step_keep_q),
       .step_epoch    (step_epoch_q),
       .step_cycle    (step_cycle_q),
@@ -795,7 +806,7 @@ module bdc_tag_tracker #(
     retire_in = '0;
     for (int q = 0; q < Queues; q++) push_valid[q] = 1'b0;
     push_base = steady_ns;
-    push_epoch = epoch;
+    push_epoch = epoch_q;
     push_steady = 1'b1;
     push_offset = ctrl.timeout_broken_ns;
     push_entry = '0;
@@ -828,7 +839,7 @@ module bdc_tag_tracker #(
       push_valid[QueueExtension] = !deadline_retire && !deadline_covered && !deadline_refresh;
       serial_take = !deadline_retire && !deadline_covered;
       if (deadline_refresh) begin
-        push_epoch = epoch;
+        push_epoch = epoch_q;
         push_offset = deadline_rec.broken ? ctrl.timeout_broken_ns : ctrl.timeout_normal_ns;
         push_valid[deadline_refresh_queue] = 1'b1;
       end
@@ -902,6 +913,20 @@ module bdc_tag_tracker #(
 
   logic cycles_settled;
 
+  // closed events a cycle late, off the input
+  logic               closed_valid_q;
+  logic [CYCLE_W-1:0] closed_cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_valid_q <= 1'b0;
+      closed_cycle_q <= '0;
+    end else begin
+      closed_valid_q <= cycle_closed_valid;
+      closed_cycle_q <= cycle_closed.cycle;
+    end
+  end
+
   bdc_tag_cycles #(
       .TAGS  (Tags),
       .WINDOW(CycleWindow)
@@ -917,8 +942,8 @@ module bdc_tag_tracker #(
       .release_valid   (release_cyclic),
       .release_cycle   (retire.rec.cycle),
       .release_bank    (retire.rec.bank),
-      .closed_valid    (cycle_closed_valid),
-      .closed_cycle    (cycle_closed.cycle),
+      .closed_valid    (closed_valid_q),
+      .closed_cycle    (closed_cycle_q),
       .complete_valid  (cycle_complete_valid),
       .complete_cycle  (cycle_complete),
       .bank_outstanding(bank_outstanding),
