@@ -109,7 +109,9 @@ set column_origin [expr {$column_origin + $column_pitch / 2}]
 # edge. Where BDC_MACRO_CLEAR_PINS is set, a macro moves on by M5 tracks until its pins
 # hold no such line.
 set clear_pins [expr {[info exists ::env(BDC_MACRO_CLEAR_PINS)] && $::env(BDC_MACRO_CLEAR_PINS)}]
-lassign [[$block findTrackGrid [$tech findLayer M4]] getGridPatternX 0] cross_origin - cross_pitch
+if {$clear_pins} {
+  lassign [[$block findTrackGrid [$tech findLayer M4]] getGridPatternX 0] cross_origin - cross_pitch
+}
 
 set bottom [expr {[$core yMin] + ($core_height - $rows * ($height + $gap)) / 2}]
 set index 0
