@@ -484,32 +484,21 @@ module bdc_tag_tracker #(
     owned_none_next = owned_count == '0;
   end
 
-  function automatic logic owned_next(input logic [TAG_W-1:0] tag);
-    return holds(owned_valid[0], owned_tag[0], tag) || holds(owned_valid[1], owned_tag[1], tag) ||
-        holds(lookup_fire, lookup.tag, tag);
-  endfunction
-
-  function automatic logic checked_next(input logic [TAG_W-1:0] tag);
-    return holds(deadline_busy, deadline_tag, tag) ||
-        holds(deadline_start, deadline_start_tag, tag);
-  endfunction
-
-  function automatic logic changed_next(input logic [TAG_W-1:0] tag);
-    return holds(report_busy, report_tag, tag) ||
-        holds(report_start, source_tag[take_pick_q], tag);
-  endfunction
-
   // Each changer offered in this cycle, other than the one taken, offers the
   // same in the next, and its owners are checked before the pick.
-  logic waiting      [Changers];
-  logic blocked      [Changers];
+  logic waiting      [8];
+  logic blocked      [8];
   logic change_waits;
 
   always_comb begin
     change_waits = 1'b0;
-    for (int i = 0; i < Changers; i++) begin
+    for (int i = 0; i < 8; i++) begin
       waiting[i] = source_valid[i] && !(take_q && take_pick_q == 3'(i));
-      blocked[i] = owned_next(source_tag[i]) || checked_next(source_tag[i]);
+      blocked[i] = holds(owned_valid[0], owned_tag[0], source_tag[i]) ||
+          holds(owned_valid[1], owned_tag[1], source_tag[i]) ||
+          holds(lookup_fire, lookup.tag, source_tag[i]) ||
+          holds(deadline_busy, deadline_tag, source_tag[i]) ||
+          holds(deadline_start, deadline_start_tag, source_tag[i]);
       if (waiting[i] && source_change[i]) change_waits = 1'b1;
     end
   end
@@ -517,12 +506,18 @@ module bdc_tag_tracker #(
   // A waiting lookup keeps its tag, so its ready can follow that tag. A new
   // lookup gets ready only while no tag is owned and no change waits.
   logic lookup_waits;
+  logic lookup_held;
   logic lookup_next;
   logic lookup_any_next;
 
   assign lookup_waits = lookup_valid && !lookup_fire;
-  assign lookup_next = ready_q && lookup_waits && slot_free_next && !owned_next(lookup.tag) &&
-      !checked_next(lookup.tag) && !changed_next(lookup.tag);
+  assign lookup_held = holds(owned_valid[0], owned_tag[0], lookup.tag) ||
+      holds(owned_valid[1], owned_tag[1], lookup.tag) ||
+      holds(deadline_busy, deadline_tag, lookup.tag) ||
+      holds(deadline_start, deadline_start_tag, lookup.tag) ||
+      holds(report_busy, report_tag, lookup.tag) ||
+      holds(report_start, source_tag[take_pick_q], lookup.tag);
+  assign lookup_next = ready_q && lookup_waits && slot_free_next && !lookup_held;
   assign lookup_any_next = ready_q && owned_none_next && !deadline_busy && !deadline_start &&
       !report_busy && !report_start && !change_waits;
 
