@@ -128,9 +128,12 @@ the time, the timeouts, the mode and ``detect``, allocation requests, launch
 reports from the three sources, the arrival reports of both buffers, the
 gate's releases and starts, lookups, the contents of updates (``unarrive``
 and the piece fields included), the retirement ready and the closed events.
-The only constraints are one reset at the start and that an update comes only
+The only constraints are one reset at the start, that an update comes only
 while a lookup is outstanding and carries the tag and generation of the
-oldest one, as the return processor keeps them. The checker
+oldest one, as the return processor keeps them, and that a lookup, launch
+report, release or start that is not taken is offered again in the next cycle
+with the same payload, as every sender holds it. The tracker grants its
+readies a cycle ahead on that rule ("Tag tracker", Record pipeline). The checker
 ``bdc_tag_tracker_check``, instantiated by the harness, keeps a
 shadow bit and generation per tag, set by a granted allocation and cleared
 when the retirement is taken, and a count of the granted tags not yet
@@ -359,3 +362,16 @@ the busy time 16 ns early into the decision, made the induction step fail
 on the guard band property, while the base case passed to depth 8. The step
 at which a late drop followed by a frame start is first reached was not
 measured again.
+
+After the tracker's readies were made to come from registers and the inputs
+of its deadline check were registered ("Tag tracker", Record pipeline and
+Deadlines), ``bdc_tag_tracker`` and ``bdc_tag_turn`` were run through ``make
+formal`` on the tree of commit 9bbb271, with a layout and other jobs on the
+machine. ``bdc_tag_tracker`` found no failure to depth 24 in 363 s, and
+``bdc_tag_turn`` was proved by k-induction in 9 s. They passed as well on the
+trees of commits 330a21f and 688d0f0. The fault of mutant row 35, applied to
+a copy of the tracker with registered readies but before its step record was
+registered, made the induction step of ``bdc_tag_turn`` fail on the service
+bound.
+``bdc_tag_pieces``, ``bdc_tx_gate`` and ``bdc_tx_gate_words`` were not run
+again.

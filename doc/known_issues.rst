@@ -276,15 +276,16 @@ Targets
        the unit passes only once the fields come from a register or a
        parameter.
    * - Layout of the tag tracker
-     - Not met. ``bdc_tag_tracker`` leaves 2,068 router DRC violations beside
-       the pin edges of its 88 register file macros, at a core utilization of
-       18 % (``make pnr``, tree of commit 5ec0de1; 4,405 at 25 % on the same
-       RTL, 3,002 at 25 % on the tree of commit dd3d8d6, 3,419 at 40 %), and
-       has no timing after routing. Its readies ``report_ready``
-       and ``release_ready`` follow the input ``broken`` and the report
-       valids within the cycle, which misses the synthesis estimate by 517 ps
-       and setup after global routing by 735.7 ps, so it also needs these
-       readies from registers.
+     - Met. ``bdc_tag_tracker`` routes with no router DRC violation and meets
+       setup and hold at both corners, with +33.4 ps of setup at ``WC`` and
+       +14.2 ps of hold at ``BC`` (``make pnr``, tree of commit 9bbb271), and
+       its routed netlist is proved equal to its RTL (``make equivalence``).
+       Its readies and the inputs of its deadline check now come from
+       registers, and its macros are placed with no line of the cross pattern
+       of M4 inside a pin (see "Synthesis", Layout results). The block was not
+       synthesized or laid out again, and of the other units none was laid
+       out again with the changed placement script, whose new step only runs
+       for the tracker.
    * - Layout of the return pieces
      - Not met. ``bdc_return_pieces``, which passed on the tree of commit
        e27b220, leaves router DRC violations since the forwarder's wait
@@ -823,8 +824,9 @@ Weaknesses
        commits 0cc9093 and 9490204, the image memory and the redundancy
        manager pass on the trees of commits 859b229 and 8610aac, the receive
        buffer, the MAC and the scheduler pass on the trees of commits ee91017,
-       c6af54b and 19aa2b6, and the return processor, the DC engine, the tag tracker and
-       the frame builder fail (see Targets), so the block's layout is not signed off (see
+       c6af54b and 19aa2b6, the tag tracker passes on the tree of commit
+       9bbb271, and the return processor, the DC engine and the frame builder
+       fail (see Targets), so the block's layout is not signed off (see
        "Synthesis", Layout results).
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
@@ -840,8 +842,7 @@ Weaknesses
        redundancy gate (commit e956bf3) were proved, and so were the return
        processor and the DC engine (commit e956bf3), the return pieces
        (commit 5ec0de1) and the frame builder (commit 9490204), whose layouts
-       miss. The tag
-       tracker has no routed netlist.
+       miss, and the tag tracker (commit 9bbb271).
    * - Gate level
      - The block netlist of commit e956bf3 ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``

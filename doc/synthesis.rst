@@ -612,8 +612,8 @@ document, on the tree of the commit given beside each unit. Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII
 clocks and their virtual copies). Area is the flow's design area, without
 fill cells. The first table holds the runs under the present constraints.
-The units laid out on the trees of commits e956bf3 and 5ec0de1 used
-``PNR_THREADS=2``. Before them, the receive buffer and the tag tracker were
+The units laid out on the trees of commits e956bf3, 5ec0de1, 14db177,
+688d0f0 and 9bbb271 used ``PNR_THREADS=2``. Before them, the receive buffer and the tag tracker were
 laid out with ``PNR_THREADS=3``, as were the units laid out with one mode for both corners
 other than the sync unit and the redundancy gate. The sync unit, the
 redundancy gate and the other units with a mode for each corner were laid
@@ -796,14 +796,14 @@ the floorplan and buffer share of the register groups.
      - −73.8 (``clk_ports``)
      - 0, 0
      - fail
-   * - ``bdc_tag_tracker`` (5ec0de1)
-     - not timed
-     - not timed
-     - not timed
-     - not timed
-     - not timed
-     - 2,068, 0
-     - fail
+   * - ``bdc_tag_tracker`` (9bbb271)
+     - 31,389 µm² (20 %)
+     - +33.4 (``clk_ports``)
+     - +36.8 (``clk``)
+     - +500.1 (``clk_ports``)
+     - +14.2 (``clk``)
+     - 0, 0
+     - pass
    * - ``bdc_rx_buffer`` (e956bf3)
      - 26,916 µm² (23 %)
      - +85.8 (``clk_ports``)
@@ -926,38 +926,49 @@ same outputs by 154.7 ps of setup and 75.6 ps of hold at ``WC``. The next
 outputs, ``error_record[64]`` and ``error_record[65]``, keep +2.6 ps of setup
 at ``WC``.
 
-The tag tracker fails in routing, and its timing fails as well. Its 88
-``fakeregfile_128x64`` macros are placed as the receive buffer's. The first
-run, on commit ae065c1 in a die at 40 % with channels of 17.7 µm between
-the macro columns, left 3,419 router violations (1,186 end-of-line
-keep-outs, 985 cut spacing, 633 end-of-line spacing, 306 shorts, 282 metal
-spacing and 27 others), 2,768 of them between signal nets. The second run, in
-the table, at 25 % (a die of 338 µm, channels of 41.2 µm), left 2,658 (776
-cut spacing, 772 end-of-line keep-outs, 453 end-of-line spacing, 314 shorts,
-289 metal spacing and 54 others), 1,205 of them on M4 and 593 on V4, in three
-bands of the core beside the pin edges of the macro columns, where global
-routing reported 313 tracks of overflow. The extraction of the final report
-refused the shorts in both runs, so neither has timing after routing. These
-are its best figures after two runs. The way out of the pin edges is the
-next step, not the size of the die. A third run on the tree of commit
-dd3d8d6, with the same floorplan and the deadline check that takes the
-deadline of a frame of the step cycle again, left 3,002 (916 end-of-line
-keep-outs, 688 cut spacing, 585 end-of-line spacing, 393 shorts, 364 metal
-spacing and 56 others), 1,651 of them on M4, 516 on V4 and 445 on M5, so it
-has no timing after routing either. After global routing the setup repair
-reported −735.7 ps at ``report_ready[1]`` with 659 ends missing. The
-synthesis estimate misses by 517 ps on paths from the input ``broken`` through
-the arbiter of the tag reports to ``report_ready`` and ``release_ready``: the
-pick of a source, the check of its tag against the owned tags and the
-deadline check, and the ready all follow the inputs within the cycle, which
-a unit run leaves no time for. The unit passes only once these readies come
-from registers, which is a change of the RTL. On the tree of commit
-e956bf3, whose deadline check compares a new deadline with the time in full
-width and whose deadlines come from the shared steady time, the router left
-4,405 violations at 25 %. At 18 % (a die of 158,924 µm², in the table, commit
-5ec0de1) it left 2,068 (704 end-of-line keep-outs, 549 cut spacing, 383
-end-of-line spacing, 211 shorts, 177 metal spacing and 44 others), the
-fewest of its runs, and again no timing after routing.
+The tag tracker passes on the tree of commit 9bbb271 at a core utilization
+of 18 %, with its smallest margin in hold at ``BC`` between its registers
+(+14.2 ps) and +33.4 ps of setup at ``WC``, on a port path. Its 88 ``fakeregfile_128x64``
+macros (the records, both arrival mark arrays, the free list and the four
+deadline queues) are placed as the receive buffer's, in five columns of back
+to back pairs with channels of 51.3 µm.
+
+Its earlier runs, on the trees of commits ae065c1 to 5ec0de1, left 2,068 to
+4,405 router violations at 18 % to 40 % and had no timing after routing. In
+the run on the tree of commit 5ec0de1 (2,068 violations, its report read
+again), 1,789 of the 2,034 entries that give one box on one layer lay within
+2 µm of the pin edges of the second and fourth macro columns, and 51 within
+2 µm of those of the other three columns. The track grid of M4 also has a
+pattern of x positions 36 nm apart across its tracks. In the second and fourth
+columns a line of that pattern fell inside each 24 nm pin, 3 nm from one of
+its ends, and the faults at those edges are V4 cuts and M4 and M5 wire ends
+just outside the pins (366 cut spacing faults on V4, and 622 end-of-line
+faults on M4 and 303 on M5 at those edges). No such line fell inside a pin
+of the other columns. The macro placement now moves each macro of the
+tracker on by M5 tracks until no line of the pattern falls inside its pins
+(``BDC_MACRO_CLEAR_PINS``, set in ``syn/config.mk`` for the tracker alone),
+which moved the second and fourth columns by 96 nm. The placements of the
+other units are unchanged.
+
+Four runs were made with that placement. The first, on a tree with the
+readies of the tracker from registers that was not committed, routed with no
+violation and missed setup at ``WC`` by 60.0 ps, on paths from the input
+``step_cycle`` through the deadline check into the adders of the deadline
+queues, and hold at ``BC`` by 1.8 ps, into the write address of a deadline
+queue's macro. The second, on the tree of commit 14db177, which registers
+the step record at the input and lets the hold repairs keep 30 ps in hand
+for this unit, routed with no violation, met hold at both corners and missed
+setup at ``WC`` by 21.3 ps on 66 endpoints: from ``epoch`` through the
+deadline check into the deadline queues (−21.3 ps), from ``ctrl`` into the
+deadline check (−6.7 ps), from ``cycle_closed`` into the cycle counters
+(−6.4 ps) and from ``now_ns`` into the deadline check (−1.7 ps). The third, on
+the tree of commit 688d0f0, takes the epoch and the timeouts of the deadline
+check and the closed events through registers as well (see "Tag tracker",
+Deadlines and Cycles and banks) and passed, with +29.4 ps of setup at ``WC``
+and +8.4 ps of hold at ``BC``. The fourth, in the table, on the tree of
+commit 9bbb271, whose tracker writes out the owner checks that functions had
+read outside their arguments (which synthesis follows and simulation does
+not), passes as well.
 
 The return pieces passed at 40 % on the tree of commit e27b220. With the
 steady time of the forwarder's wait (tree of commit e956bf3) the router left
@@ -1012,9 +1023,9 @@ the macro's own VDD rail on M4, and the extraction of the final report
 refused the short, so that run has no timing after routing. At 40 % on the
 tree of commit ba99dd2 the router left 16 violations at the pin edges.
 
-The return processor, the return pieces, the DC engine, the tag tracker and
-the frame builder fail under the present constraints, so the block's layout is
-not signed off. They stay in ``PNR_UNITS``, so ``make pnr`` runs them.
+The return processor, the return pieces, the DC engine and the frame builder
+fail under the present constraints on the trees given above, so the block's
+layout is not signed off. They stay in ``PNR_UNITS``, so ``make pnr`` runs them.
 
 Equivalence
 -----------
@@ -1085,15 +1096,18 @@ run that reaches its wall budget fails.
    * - ``bdc_dc_engine``
      - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3,
        whose layout misses setup and hold (see Layout results)
+   * - ``bdc_tag_tracker``
+     - proved equal (exit 0), clock ``clk``, its 88 macros compared at their
+       pins, routed netlist of commit 9bbb271 (and of commit 688d0f0)
 
 Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
 e27b220, 3927872, d200d24 and f667909, two (``EQUIV_THREADS=2``)
 for those of commits 1d6601a, 0cc9093, 859b229, 8610aac, 19aa2b6, 9490204,
-c6af54b, ee91017, af114fe, e956bf3 and 5ec0de1, and
+c6af54b, ee91017, af114fe, e956bf3, 5ec0de1, 688d0f0 and 9bbb271, and
 four (the default) for the time base, whose proof took 19 seconds of wall
 time and 0.9 GB. The sync unit's netlist took 9 seconds and 0.6 GB. The
-tag tracker was not proved. Its layout stops in routing and writes no routed netlist, so
-``make equivalence`` fails on it.
+tag tracker's proof took 21 seconds of wall time on the netlist of commit
+9bbb271 and 28 seconds on that of commit 688d0f0.
 
 Gate level
 ----------

@@ -190,10 +190,15 @@ takes two register stages, each with one 32-bit subtraction (the low half,
 then the high half with the borrow and the low half against both
 timeouts), on the record as read. A due head that may need it waits until
 it has settled in the present epoch, so such a check takes two cycles
-more, and the tag stays owned by the check meanwhile. The step record reaches
-the check two cycles after ``epoch`` changes, one cycle in the scheduler and
-one at the tracker's input, so a due head of a cyclic frame of another epoch
-that is read in those two cycles waits until they have passed.
+more, and the tag stays owned by the check meanwhile.
+
+The check takes ``epoch``, the step record and the two timeouts through
+registers at the tracker's input, so it judges a due head on their values of
+the cycle before. The step record reaches the check a cycle after the epoch,
+because the scheduler records a step a cycle after ``epoch`` changes, so a due
+head of a cyclic frame of another epoch that is read in the two cycles after
+the check's epoch changes waits until they have passed. A refresh gives the
+record the check's epoch.
 
 .. list-table::
    :header-rows: 1
@@ -321,7 +326,9 @@ addressed by the low bits of the cycle number, and per table bank. A frame is
 counted from its allocation response until its retirement is taken at the
 ``retire`` port. A cycle completes when the scheduler has closed it
 (``cycle_closed``) and its counter is zero, and ``cycle_complete`` pulses with
-its number two cycles after the last of the two. Only the oldest incomplete
+its number two cycles after the last retirement is taken or three cycles after
+the closed event, whichever is later, because the closed event is registered
+at the input. Only the oldest incomplete
 cycle is looked at, so cycles complete in order. A frame must belong to a
 cycle that is not yet closed and within 32 cycles of the oldest incomplete
 one, which an assertion checks.
@@ -384,7 +391,8 @@ Meeting points
      - The lookup reads the record before the allocation writes it, so it is
        answered not live, as the lookup of a free tag.
    * - the last retirement of a cycle and its closed event
-     - The cycle completes two cycles after the later of the two.
+     - The cycle completes two cycles after the retirement is taken or three
+       after the closed event, whichever is later.
 
 Ports
 -----
@@ -408,7 +416,7 @@ Ports
      - step epoch of the time base, which changes in the tick of a step
    * - ``step_keep``, ``step_epoch``, ``step_cycle``
      - in
-     - the scheduler's record of the last step, registered at the input
+     - the scheduler's record of the last step
    * - ``broken``
      - in
      - ring in broken mode, for the extension and the queue of a release
