@@ -275,21 +275,21 @@ module bdc_tag_tracker_formal #(
   // return processor, the builder, the muxes and the gate do. The tracker grants
   // a cycle ahead on that rule.
   logic                lookup_held_q = 1'b0;
-  bdc_tag_lookup_req_t        lookup_offer_q;
-  logic                       report_held_q [3];
-  bdc_launch_report_t         report_offer_q      [3];
-  logic                       start_held_q = 1'b0;
-  bdc_tag_release_t           start_offer_q;
-  logic                       release_held_q = 1'b0;
-  bdc_tag_release_t           release_offer_q;
+  bdc_tag_lookup_req_t lookup_offer_q;
+  logic                report_held_q         [3];
+  bdc_launch_report_t  report_offer_q        [3];
+  logic                start_held_q = 1'b0;
+  bdc_tag_release_t    start_offer_q;
+  logic                release_held_q = 1'b0;
+  bdc_tag_release_t    release_offer_q;
 
   initial for (int i = 0; i < 3; i++) report_held_q[i] = 1'b0;
 
   always_ff @(posedge clk) begin
-    lookup_held_q <= rst_n && lookup_valid && !lookup_ready;
+    lookup_held_q  <= rst_n && lookup_valid && !lookup_ready;
     lookup_offer_q <= lookup;
     for (int i = 0; i < 3; i++) begin
-      report_held_q[i] <= rst_n && report_valid[i] && !report_ready[i];
+      report_held_q[i]  <= rst_n && report_valid[i] && !report_ready[i];
       report_offer_q[i] <= report[i];
     end
     start_held_q <= rst_n && start_valid && !start_ready;

@@ -511,12 +511,15 @@ module bdc_tag_tracker #(
   logic lookup_any_next;
 
   assign lookup_waits = lookup_valid && !lookup_fire;
-  assign lookup_held = holds(owned_valid[0], owned_tag[0], lookup.tag) ||
-      holds(owned_valid[1], owned_tag[1], lookup.tag) ||
-      holds(deadline_busy, deadline_tag, lookup.tag) ||
-      holds(deadline_start, deadline_start_tag, lookup.tag) ||
-      holds(report_busy, report_tag, lookup.tag) ||
-      holds(report_start, source_tag[take_pick_q], lookup.tag);
+  always_comb begin
+    lookup_held = holds(owned_valid[0], owned_tag[0], lookup.tag) ||
+        holds(owned_valid[1], owned_tag[1], lookup.tag) ||
+        holds(deadline_busy, deadline_tag, lookup.tag) ||
+        holds(deadline_start, deadline_start_tag, lookup.tag) ||
+        holds(report_busy, report_tag, lookup.tag) ||
+        holds(report_start, source_tag[take_pick_q], lookup.tag);
+  end
+
   assign lookup_next = ready_q && lookup_waits && slot_free_next && !lookup_held;
   assign lookup_any_next = ready_q && owned_none_next && !deadline_busy && !deadline_start &&
       !report_busy && !report_start && !change_waits;
@@ -906,7 +909,7 @@ module bdc_tag_tracker #(
       tags_live <= tags_live + CountWidth'(free_pop) - CountWidth'(retire_taken && !retire.no_tag);
   end
 
-  logic cycles_settled;
+  logic               cycles_settled;
 
   // closed events a cycle late, off the input
   logic               closed_valid_q;
@@ -1037,8 +1040,7 @@ module bdc_tag_tracker #(
     else $error("bdc_tag_tracker: report %0d withdrawn", i);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   take_q |-> source_offer[take_pick_q])
+  assert property (@(posedge clk) disable iff (!rst_n) take_q |-> source_offer[take_pick_q])
   else $error("bdc_tag_tracker: changer granted without its offer");
 
   // a frame whose awaited copies are all stored is never declared lost
