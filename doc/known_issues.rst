@@ -272,15 +272,16 @@ Targets
        ``make synth-units`` were not run on this tree, so the whole-block
        estimate of the "480 MHz" row is still that of commit e956bf3.
    * - Layout of the tag tracker
-     - Not met. ``bdc_tag_tracker`` leaves 2,068 router DRC violations beside
-       the pin edges of its 88 register file macros, at a core utilization of
-       18 % (``make pnr``, tree of commit 5ec0de1; 4,405 at 25 % on the same
-       RTL, 3,002 at 25 % on the tree of commit dd3d8d6, 3,419 at 40 %), and
-       has no timing after routing. Its readies ``report_ready``
-       and ``release_ready`` follow the input ``broken`` and the report
-       valids within the cycle, which misses the synthesis estimate by 517 ps
-       and setup after global routing by 735.7 ps, so it also needs these
-       readies from registers.
+     - Met. ``bdc_tag_tracker`` routes with no router DRC violation and meets
+       setup and hold at both corners, with +33.4 ps of setup at ``WC`` and
+       +14.2 ps of hold at ``BC`` (``make pnr``, tree of commit 9bbb271), and
+       its routed netlist is proved equal to its RTL (``make equivalence``).
+       Its readies and the inputs of its deadline check now come from
+       registers, and its macros are placed with no line of the cross pattern
+       of M4 inside a pin (see "Synthesis", Layout results). The block was not
+       synthesized or laid out again, and of the other units none was laid
+       out again with the changed placement script, whose new step only runs
+       for the tracker.
    * - Layout of the return pieces
      - Met. ``bdc_return_pieces`` routes with no violation and meets setup
        and hold at both corners, with +16.2 ps of hold at ``BC`` as its
@@ -824,9 +825,8 @@ Weaknesses
        return processor pass on the trees of commits e50e414, 5193848 and
        db4b14a, the DC engine passes on the tree of commit abff88c, the ring's
        status unit and the reset synchronizers pass on the tree of commit
-       ccd5679, and the tag tracker fails (see Targets), so the block's
-       layout is not signed off (see "Synthesis", Layout results). A few
-       gates of ``bdc_ring`` that join inputs of the status unit to its
+       ccd5679, and the tag tracker passes on the tree of commit 9bbb271. A
+       few gates of ``bdc_ring`` that join inputs of the status unit to its
        outputs, such as the offer of the input swap and ``draining``, are in
        no unit and are timed only by ``make synth``.
    * - Equivalence
@@ -844,9 +844,8 @@ Weaknesses
        redundancy gate (commit e956bf3), the return pieces (commit e50e414),
        the frame builder (commit 5193848), the return processor (commit
        db4b14a), the DC engine (commit abff88c), the ring's status unit and
-       the reset synchronizers (commit ccd5679) were proved on their passing
-       layouts. The tag
-       tracker has no routed netlist.
+       the reset synchronizers (commit ccd5679) and the tag tracker (commit
+       9bbb271) were proved on their passing layouts.
    * - Gate level
      - The block netlist of commit e956bf3 ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``

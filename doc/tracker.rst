@@ -80,19 +80,30 @@ Every change to a record is a read of it followed by a write. A tag is owned
 from the read until the write, and while it is owned no other operation reads
 it. The return processor owns a tag from its lookup to its update, a launch
 report and the deadline check each from their read to their write. The read
-port serves a lookup first, then the deadline check, then a launch report.
+port serves a lookup first, then a launch report, then the deadline check.
 The write port serves an update first, then the deadline check, then a launch
 report, then an allocation, and a write that loses waits.
+
+The readies of the lookup, the launch reports, the release and the start are
+registered, so that no input reaches an output in the same cycle. Each grant
+is decided in the cycle before it from the offers of that cycle, which every
+sender holds until its transfer, and from every owner that the granted cycle
+can have: the owners of the deciding cycle and those that start in it. A
+lookup that waits gets ready once its tag has no such owner and one of the two
+lookups can be outstanding. A new lookup gets ready in the cycle after one in
+which no tag is owned, no record is being changed and no changer that needs a
+read waits. A changer is therefore taken one cycle after it is first offered
+at the earliest.
 
 Launch reports, releases and starts share one stage that takes one of them
 at a time. Its five changers are served in turn in this order: the report of
 the builder, the reports of the muxes of copies P and S, the gate's release
 and the start of a forwarded frame. After a take the turn passes to the
-changer after the one taken. The changer picked is the first offered at or
-after the turn, and while it cannot be taken no other changer is taken
-either. A changer that stays offered is therefore taken within five takes,
+changer after the one taken. The changer granted is the first at or after
+the turn among those offered and not taken in the deciding cycle, and while it
+cannot be taken no other changer is taken either. A changer that stays offered is therefore taken within five takes,
 at most four of them of other changers, which an assertion checks. A release
-is offered only while its launch entry fits its queue. A report that changes
+is offered only while its launch entry fits its queue in the deciding cycle. A report that changes
 nothing is taken without a read, in any cycle in which it is picked.
 
 .. list-table::
@@ -180,6 +191,14 @@ then the high half with the borrow and the low half against both
 timeouts), on the record as read. A due head that may need it waits until
 it has settled in the present epoch, so such a check takes two cycles
 more, and the tag stays owned by the check meanwhile.
+
+The check takes ``epoch``, the step record and the two timeouts through
+registers at the tracker's input, so it judges a due head on their values of
+the cycle before. The step record reaches the check a cycle after the epoch,
+because the scheduler records a step a cycle after ``epoch`` changes, so a due
+head of a cyclic frame of another epoch that is read in the two cycles after
+the check's epoch changes waits until they have passed. A refresh gives the
+record the check's epoch.
 
 .. list-table::
    :header-rows: 1
@@ -307,7 +326,9 @@ addressed by the low bits of the cycle number, and per table bank. A frame is
 counted from its allocation response until its retirement is taken at the
 ``retire`` port. A cycle completes when the scheduler has closed it
 (``cycle_closed``) and its counter is zero, and ``cycle_complete`` pulses with
-its number two cycles after the last of the two. Only the oldest incomplete
+its number two cycles after the last retirement is taken or three cycles after
+the closed event, whichever is later, because the closed event is registered
+at the input. Only the oldest incomplete
 cycle is looked at, so cycles complete in order. A frame must belong to a
 cycle that is not yet closed and within 32 cycles of the oldest incomplete
 one, which an assertion checks.
@@ -325,7 +346,10 @@ Contract with the return processor
   ``complete``, ``forwarded`` and ``unarrive`` clear releases the tag and
   changes nothing.
 - At most two lookups are outstanding. ``lookup_ready`` is low for a tag that
-  the return processor, a launch report or the deadline check owns.
+  the return processor, a launch report or the deadline check owns, and in
+  the first cycle of a lookup unless no tag was owned in the cycle before
+  (see Record pipeline). The return processor holds a lookup until it is
+  taken.
 - ``lookup_rsp`` follows the transfer by exactly one cycle. ``live`` is set
   when the tag is live, ``valid`` when it is also of the generation asked for,
   and ``rec`` is the record as read.
@@ -355,7 +379,8 @@ Meeting points
      - The report waits while the return processor owns the tag, and the
        lookup waits while the report is applied.
    * - lookup, deadline check and launch report in one cycle
-     - The lookup reads, and the others wait.
+     - A lookup that waits is granted ahead of a launch report. A launch
+       report granted for a cycle reads in it, and the deadline check waits.
    * - update and another write in one cycle
      - The update writes, and the deadline check, report or allocation waits
        one cycle.
@@ -366,7 +391,8 @@ Meeting points
      - The lookup reads the record before the allocation writes it, so it is
        answered not live, as the lookup of a free tag.
    * - the last retirement of a cycle and its closed event
-     - The cycle completes two cycles after the later of the two.
+     - The cycle completes two cycles after the retirement is taken or three
+       after the closed event, whichever is later.
 
 Ports
 -----
@@ -458,7 +484,7 @@ Ports
      - ready, no tag in flight and every closed cycle complete
    * - ``deadlines_full``
      - out
-     - pulse when a deadline entry did not fit
+     - pulse, one cycle after a deadline entry did not fit
 
 Verification
 ------------
