@@ -766,7 +766,7 @@ module bdc_dc_engine #(
       end
       // the time base's own add ends in now_ns, so it is registered first
       now_low_q <= now_ns[31:0];
-      elapsed_q <= now_low_q - first_ns_q;
+      elapsed_q <= 32'(split_difference(now_low_q, first_ns_q));
       epoch_q <= epoch;
       if (epoch != epoch_q) begin
         step_seen_q <= 1'b1;

@@ -66,7 +66,7 @@ module bdc_fast_cycle_wait (
       fast_cycle_q <= fast_cycle_ns;
       epoch_q <= epoch;
       stepped_q <= waiting && (epoch != epoch_q || (waiting_q && stepped_q));
-      elapsed_q <= steady_ns - mark_q;
+      elapsed_q <= 32'(split_difference(steady_ns, mark_q));
       cycle_past_q <= elapsed_q >= fast_cycle_q;
       if (!waiting) begin
         waiting_q <= 1'b0;

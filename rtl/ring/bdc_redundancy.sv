@@ -587,7 +587,7 @@ module bdc_redundancy #(
       split_settle_q <= '0;
       isolation_reached_q <= 1'b0;
     end else begin
-      split_age_q <= steady_ns - split_since_q;
+      split_age_q <= 32'(split_difference(steady_ns, split_since_q));
       split_settle_q <= {split_settle_q[0], 1'b1};
       // the launch times of the reads are compared in system time
       isolated_from_q <= 32'(split_difference(isolation_end_q, steady_shift));
@@ -949,7 +949,7 @@ module bdc_redundancy #(
 
   // Steady time stands for the time two ticks (4.17 ns) back, so the end is
   // taken when steady time is 4 ns short of it, which is still after it.
-  assign settle_past = steady_ns - settle_end_q;
+  assign settle_past = 32'(split_difference(steady_ns, settle_end_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -32,7 +32,7 @@ module bdc_rx_reset_window (
       ready_q <= {ready_q[0], port_ready};
       now_q <= steady_ns;
       limit_q <= timeout_ns + MarginNs;
-      elapsed_q <= now_q - mark_q;
+      elapsed_q <= 32'(bdc_pkg::split_difference(now_q, mark_q));
 
       // the mark follows the time until the port is ready again
       if (!ready_q[1]) begin

@@ -99,7 +99,7 @@ module bdc_tag_deadline_queue #(
     end else begin
       if (pop || !out_valid) age_q <= '0;
       else if (age_q != 2'd2) age_q <= age_q + 1'b1;
-      ahead_q <= out_data.deadline - steady_ns;
+      ahead_q <= 32'(bdc_pkg::split_difference(out_data.deadline, steady_ns));
       due_q   <= ahead_q == '0 || ahead_q[31];
     end
   end
