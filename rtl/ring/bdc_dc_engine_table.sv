@@ -149,7 +149,7 @@ module bdc_dc_engine_table #(
               state_q <= UPDATE_WRITE;
             end
             DC_JOB_READ_RATE: begin
-              entry_q[63:32] <= low_q[31:0] - baseline_ns;
+              entry_q[63:32] <= 32'(bdc_pkg::split_difference(low_q[31:0], baseline_ns));
               state_q <= UPDATE_WRITE;
             end
             default: begin

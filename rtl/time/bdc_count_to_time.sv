@@ -34,7 +34,7 @@ module bdc_count_to_time #(
       s1_valid <= req_valid;
       if (req_valid) begin
         s1_map_valid <= map.valid;
-        s1_distance  <= req.count - map.count;
+        s1_distance  <= HalfW'(bdc_pkg::split_difference(req.count, map.count));
         s1_at        <= map.at;
         s1_skew      <= map.skew;
       end
