@@ -24,8 +24,15 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
 # $(1) top, $(2) file list, $(3) constraints, $(4) output folder, $(5) threads, $(6) folder of
 # the inner stages for the equivalence checker, if wanted
-SYNTH_RUN = TMPDIR=/tmp $(SYNTH_TOOL) $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) $(5) \
+SYNTH_RUN = TMPDIR=/tmp $(if $(filter $(SYNTH_TOP),$(1)),BDC_SYNTH_AIM=$(SYNTH_TOP_AIM)) \
+  $(SYNTH_TOOL) $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) $(5) \
   "$(SYNTH_DONT_USE)" "$(SYNTH_LIBS)" $(if $(6),$(6))
+
+# The whole block is built for this share of the core period (set_layout_estimate's aim),
+# which leaves about 62 ps for the wires that the estimate cannot foresee. The estimate is
+# still judged against the whole period. The units, alone and in make pnr, keep the
+# default of the whole period.
+SYNTH_TOP_AIM := 0.97
 
 # a log line that fails the run
 SYNTH_ERROR_PATTERN := ^ERROR

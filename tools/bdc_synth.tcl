@@ -38,6 +38,13 @@ set_design_rules -same_polarity
 read_rtl -top $top {*}[read_file_list $file_list]
 read_sdc $sdc_file
 
+# A share of the period to build for (BDC_SYNTH_AIM), given for the whole block only. At the
+# whole period its 32-bit sums came out as ripple chains with a few ps to spare, which the
+# estimate of the layout put past the clock by up to 7 ps on one draw or another.
+if {[info exists ::env(BDC_SYNTH_AIM)] && $::env(BDC_SYNTH_AIM) ne ""} {
+  set_layout_estimate -figures [list aim $::env(BDC_SYNTH_AIM)]
+}
+
 # high effort also builds at medium and keeps the better netlist; the stages guide the
 # equivalence check of a layout
 if {$stages_dir ne ""} {
