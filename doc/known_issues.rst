@@ -231,7 +231,11 @@ Targets
        runs then pass under both simulators). The bounded proof
        ``bdc_tx_gate_words`` took 1,765 s of its 1,800 s limit in that run
        (1,066 s alone), because the gate's busy-until time moved into steady
-       time, so on a slower machine it can time out and fail. The long four-state tests
+       time, so on a slower machine it can time out and fail. On a machine loaded
+       with about 13 runnable jobs on 8 cores it stopped at the limit in step
+       19 of 20, and with a limit of 3,000 s it ended in time with the
+       differences of the gate built in halves and timed out without them, so
+       the halves do not slow it. The long four-state tests
        number 26 (the DC measurements, which span the 2^24 ns rate baseline,
        and the break, healing, break-order and pieces sweep tests), all of
        them started first, and on a machine with 2 cores they alone would
@@ -240,58 +244,17 @@ Targets
        in the Verilator builds and runs of ``make test`` and reported by the
        ``coverage`` step of ``make ci``, so it needs no second build or run.
    * - 480 MHz
-     - Not met. On the tree of commit e956bf3, ``make synth`` gives 824,724
-       cells, and the estimate of layout misses 2,083 ps by 97.8 ps, on the
-       path from the steady-time shift register, which synthesis merges
-       across the units of a ring, through its fan-out and the 32-bit
-       subtractions of the transmit mux's reset cutoff and busy-until time
-       (see "Synthesis", Results). The tree of commit 7294506 met it with
-       18.5 ps to spare. The slack of the netlist before any repair, with
-       ideal clocks and wires by fan-out alone, is −1,492 ps, on the
-       unbuffered write address of a frame builder's column of 16 register
-       file macros. On the tree of commit ccd5679, which does not touch
-       that path, ``make synth`` passes with 0.3 ps to spare on the same
-       path, a difference of the synthesized netlist and no fix. The block
-       is not laid
-       out whole, and the paths between units are judged only through the
-       half-cycle port budget of each unit's layout, which one unit misses
-       (see the rows below and "Synthesis", Layout results). The units alone
-       (``make synth-units``) were last run on earlier trees, but for the
-       sync unit, the transmit mux and the redundancy gate, and the ring's
-       status unit and the reset synchronizers, whose own targets were run on
-       the tree of commit ccd5679.
-   * - Layout of the return processor
-     - Met on the tree of commit db4b14a (``make pnr``): no router violation,
-       +52.5 ps of setup at ``WC`` and +9.2 ps of hold at ``BC`` at least,
-       and the routed netlist proved equal (``make equivalence``). The
-       full-buffer report is held a cycle before it looks up the generation
-       flags, and a V4 obstruction along the pin edges of the register files
-       keeps the router from shorting a pin wire to a supply rail (see
-       "Synthesis", Layout results). On the trees of commits 8610aac and
-       e956bf3 the unit missed setup at ``WC`` by 71.8 ps. ``make synth`` and
-       ``make synth-units`` were not run on this tree, so the whole-block
-       estimate of the "480 MHz" row is still that of commit e956bf3.
-   * - Layout of the tag tracker
-     - Met. ``bdc_tag_tracker`` routes with no router DRC violation and meets
-       setup and hold at both corners, with +33.4 ps of setup at ``WC`` and
-       +14.2 ps of hold at ``BC`` (``make pnr``, tree of commit 9bbb271), and
-       its routed netlist is proved equal to its RTL (``make equivalence``).
-       Its readies and the inputs of its deadline check now come from
-       registers, and its macros are placed with no line of the cross pattern
-       of M4 inside a pin (see "Synthesis", Layout results). The block was not
-       synthesized or laid out again, and of the other units none was laid
-       out again with the changed placement script, whose new step only runs
-       for the tracker.
-   * - Layout of the return pieces
-     - Met. ``bdc_return_pieces`` routes with no violation and meets setup
-       and hold at both corners, with +16.2 ps of hold at ``BC`` as its
-       smallest margin (``make pnr``, tree of commit e50e414), and its routed
-       netlist is proved equal to the RTL (``make equivalence``). On the tree
-       of commit 9f8ae7d the macro placer set the pins of one of its four
-       register files 2 nm from an M5 track, and the router left 182
-       violations at that pin edge at 32 %, as on the two trees before it.
-       The register files are now placed in back-to-back pairs (see
-       "Synthesis", Layout results).
+     - Met by the estimate of ``make synth`` on the tree of commit af07d0e
+       (66 ps to spare, "Synthesis", Results) and by the layout of every
+       unit (``make pnr``, see the Layout row of Weaknesses for the trees).
+       The block is built for 97 % of the period, because at the whole
+       period its 32-bit sums come out as ripple chains and the estimate put
+       one of them or another past the clock by up to 7 ps. The block is not
+       laid out whole, so the paths between units are judged only through
+       the half-cycle port budget of each unit's layout and through the
+       estimate. The units alone (``make synth-units``) were last run on
+       earlier trees, but for the ring's status unit and the reset
+       synchronizers.
    * - Image copy after a swap
      - 1,024 lines take 2.14 µs alone and up to 4.3 µs beside the builder,
        against the plan's 2.1 µs (``make test``, ``image_short``).
@@ -624,6 +587,14 @@ Weaknesses
        Deadlines), so a frame whose extension is set after four or more
        further steps is shifted by the offset of the current epoch and that
        deadline can be early. This follows from the design and is not tested.
+       Its readies now come from registers, each grant decided a cycle
+       ahead on the rule that a sender holds its offer until it is taken,
+       so every lookup, report, release and start is taken at least a cycle
+       after it is offered, and a new lookup waits for a cycle in which no
+       tag is owned. The loss of throughput this costs was not measured
+       beyond the tests passing. A release is checked for room in the
+       deadline queue against ``broken`` a cycle before it is taken, while
+       its record takes ``broken`` at the take and its write waits for room.
    * - Servo
      - The testbench's plant takes the path delay as exact, and ``locked``
        is checked only after updates.
@@ -800,6 +771,30 @@ Weaknesses
        takes a node that adds nothing to the WKC of a complete copy as no
        break event, because "Architecture" (Detection) names only the
        shortfall of a partial copy.
+   * - Macro placement
+     - The placement script of the units with register file macros holds
+       three measures against the router's faults at the pin edges, each
+       set in ``syn/config.mk`` for the one unit whose layout needed it and
+       tried on no other: an M5 obstruction over the pin edges (frame
+       builder), a V4 obstruction from outside the pin edge to the supply
+       rails (return processor) and a shift of a macro by M5 tracks until no
+       line of the M4 cross pattern falls inside its pins (tag tracker). All
+       three answer the same fault, a via set where the macro's pins lie
+       close to its M4 supply rails, and one measure for every such unit has
+       not been sought. The script also finds the first M4 signal pin of a
+       master twice, once for its centre and once for its extent.
+   * - Layout checks
+     - The checker of a layout's reports does not find a timing exception
+       added to ``syn/bdc_layout.sdc`` (a false path into a register passed,
+       with its hold slack moved from 48.3 to 76.4 ps), nor a missing clock
+       uncertainty, since the requirements give it no figure. Only a reading
+       of the constraints finds these. The minimum output delay of the
+       domain resets of the reset synchronizers (−0.05 of the period, as for
+       the GMII counts) costs about 450 ps of hold buffers on each GMII reset
+       output, while the units that take these resets assume a minimum of 0.
+       In the register unit the first hold repair after the clock tree
+       stopped at its cap of 9,754 buffers and the second added 7,211, so its
+       hold is met by the second repair alone.
    * - Layout
      - The block is laid out unit by unit, never whole, so the wires between
        units, the top-level clock tree and the skew between the trees of two

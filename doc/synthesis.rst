@@ -42,7 +42,8 @@ the latest paths and the largest operators. ``summary.txt`` in each folder
 holds the figures that are quoted below.
 
 A run passes when the synthesis estimate of the layout meets every clock
-and every clock has at least one timed path. The estimate counts the wires,
+and every clock has at least one timed path. The whole block is built for
+97 % of the core period and judged against the whole period. The estimate counts the wires,
 the clock tree and the buffers that layout adds. The per-clock slack of the
 netlist as written, with ideal clocks and wire loads by fan-out alone and
 before any buffering, is reported beside it. It is much lower on nets with a
@@ -153,7 +154,7 @@ Results
 -------
 
 The block figures below were measured by ``make synth`` on the tree of
-commit e956bf3, which has every unit in the block. The unit figures of
+commit af07d0e, which has every unit in the block. The unit figures of
 ``bdc_mac`` and the wrapper build were measured by ``make synth-units`` on
 the tree of commit f230a46, that of ``bdc_timebase`` on the tree of commit
 8d26810, that of ``bdc_sched`` on the tree of commit 3f176be, those of the
@@ -184,45 +185,46 @@ clock on the netlist as written before buffering.
      - Estimate
      - Netlist before buffering, per clock
    * - ``bdc_top``
-     - 382,709
-     - 824,724
-     - 198,879
-     - −97.8 ps, missed
-     - ``clk`` −1,492, ``gmii_tx_clk`` +3,908, each ``gmii_rx_clk<i>`` +1,920
+     - 382,816
+     - 826,086
+     - 199,163
+     - +66 ps, met
+     - ``clk`` −1,781, ``gmii_tx_clk`` +3,901, each ``gmii_rx_clk<i>`` +1,920
 
-The run fails: the estimate misses the core clock by 97.8 ps. Every ring
-unit that holds a time across a step has its own steady time, and synthesis
-merges these identical registers across the units of a ring. The latest path
-runs from the merged ``shift_q[0]`` (kept under the name of the tag
-tracker's copy in ring 0) through its fan-out buffers and the 32-bit
-subtraction of the transmit-reset cutoff into ``stale_present_q[31]`` of the
-transmit mux of port 0, and the next from the same register through the
-subtraction of the busy-until time into ``g1_busy_q[31]`` of the gate of
-port 1 of ring 1 (−87.5 ps). The adders are ripple chains of about 1.8 ns,
-so the fan-out of the merged register (about 70 ps) is what tips them over.
-The layout of the transmit mux alone meets the clock (Layout results),
-because its own copy drives only its own subtractions. The path is to be
-fixed in the RTL, by splitting these subtractions or by a register of the
-shift that synthesis cannot merge beside each consumer. The previous run, on
-the tree of commit 7294506, met the clock with 18.5 ps to spare.
+The run passes. The block is built for 97 % of the core period (the aim of
+the estimate, see ``tools/``), and the estimate is judged against the whole
+period of 2,083 ps, which its latest path meets with 66 ps to spare. That
+path runs through the sum of the upper half of the time in the count
+conversion of a DMA stamp (``s2_periods_hi`` to ``s3_ns_hi[31]``), and the
+next ones through the gate of a transmit mux and the last stage of the DC
+engine's count conversion, each within 5 ps of one another.
+
+Synthesis of the whole block builds its 32-bit sums between registers as
+ripple chains of full adders, about 1.8 ns long, as long as its own timing
+finds them in time. Once the estimate adds the clock tree and the wires,
+one of them misses, and which one changes with every change of the text. On
+the tree of commit e956bf3 the estimate missed by 97.8 ps on the
+subtractions of the steady-time shift in the transmit mux, where synthesis
+had merged the identical steady-time registers of a ring's units into one
+of wide fan-out. Keeping those registers apart made it worse (208 ps, on the
+subtraction that forms the shift). The differences against the steady time
+and the count distance of the time conversion are now built from 16-bit
+halves, with the upper half formed for both borrows of the lower
+(``split_difference`` in the package), which halves their carry chains. With
+these the tree of commit f791119 met the clock with 16 ps to spare, the tree
+of commit 2dc8359 then missed by 7 ps on the last sum of a time conversion,
+and the aim of 97 % gives every path the room that the estimate needs. The
+units, alone and in ``make pnr``, are built for the whole period.
 
 The per-clock slack of the netlist before buffering is set by unbuffered nets
-of high fan-out. The worst is the write address of the frame store of the
-frame builder of ring 1, where ``gen_state_q`` drives ``waddr_in[5]`` of
-all 16 ``fakeregfile_128x64`` macros of a column (−1,492 ps, ring 0). The twenty
-worst endpoints of the netlist are all on such nets. Layout buffers them.
+of high fan-out, such as the write address of a frame builder's column of 16
+``fakeregfile_128x64`` macros. The twenty worst endpoints of the netlist are
+all on such nets. Layout buffers them.
 
-The run took 7.6 minutes of processor time and peaked at 3.6 GB.
-
-A run on the tree of commit ccd5679, which adds the ring's status unit and
-the reset synchronizers as units and changes none of the paths above, meets
-the estimate with 0.3 ps to spare on the same path from ``shift_q[0]`` to
-``stale_present_q[31]`` (826,665 cells, 198,879 registers, area 382,828,
-``clk`` −1,610 ps before buffering, 13.6 minutes of processor time with
-``JOBS=2`` and 3.7 GB). The change of the source text drew a slightly
-different netlist. The path is no shorter, so it still has to be fixed in
-the RTL, and the figures in the table stay those of the tree of commit
-e956bf3.
+The run took 15 minutes of processor time with ``JOBS=2`` and peaked at
+3.7 GB. The netlist of the tree of commit 2dc8359, whose logic is the same,
+ran ``top_smoke`` under ``make gate-level`` and passed (every control output
+known after reset from unknown state).
 
 .. list-table:: Units, measured by ``make synth-units``
    :header-rows: 1
