@@ -221,10 +221,10 @@ of high fan-out, such as the write address of a frame builder's column of 16
 ``fakeregfile_128x64`` macros. The twenty worst endpoints of the netlist are
 all on such nets. Layout buffers them.
 
-The run took 15 minutes of processor time with ``JOBS=2`` and peaked at
-3.7 GB. The netlist of the tree of commit 2dc8359, whose logic is the same,
-ran ``top_smoke`` under ``make gate-level`` and passed (every control output
-known after reset from unknown state).
+The run took 15 minutes of processor time and peaked at 4.7 GB (3.7 GB with
+``JOBS=2``). The netlist of the tree of commit 2dc8359, the same RTL built for
+the whole period, ran ``top_smoke`` under ``make gate-level`` and passed
+(every control output known after reset from unknown state).
 
 .. list-table:: Units, measured by ``make synth-units``
    :header-rows: 1
