@@ -222,20 +222,26 @@ Targets
        within 0.55 cycles, no cycle is lost at any of the 32 healings and
        ``RED_BREAKS`` and ``RED_HEALS`` count exactly.
    * - CI time
-     - Not met. ``.ci/run`` on a clean clone of the tree of commit e956bf3,
-       on 8 cores shared with layouts, a block synthesis and a gate-level
-       run, ended with 573 passed and 3 failed after 80 minutes (4,820 s) of
-       wall time, against the aim of half an hour. The three failures were
-       the Verilator runs of the acyclic gate testbench, whose file list
-       named the steady time twice, which the tree after it mends (those
-       runs then pass under both simulators). The bounded proof
-       ``bdc_tx_gate_words`` took 1,765 s of its 1,800 s limit in that run
-       (1,066 s alone), because the gate's busy-until time moved into steady
-       time, so on a slower machine it can time out and fail. On a machine loaded
-       with about 13 runnable jobs on 8 cores it stopped at the limit in step
-       19 of 20, and with a limit of 3,000 s it ended in time with the
-       differences of the gate built in halves and timed out without them, so
-       the halves do not slow it. The long four-state tests
+     - Not met, and the last run failed. ``.ci/run`` on a clean clone of the
+       tree of commit 2dc8359, the RTL of this release, ended with 575 passed
+       and 1 failed after 117 minutes (7,017 s) of wall time on 8 cores,
+       against the aim of half an hour and near the two-hour limit. Layouts
+       ran beside it until its proofs started and were then held. The
+       failure is the bounded proof ``bdc_tx_gate_words``, stopped at its
+       1,800 s limit while checking step 19 of 20, which counts as a
+       failure. Lint (37), elaboration (17), the tests (485, with the nine
+       known failing runs as recorded), coverage (97.8 % of lines, 97.3 % of
+       branches, 38 of 38 cover points), the 32 mutants and the other three
+       proofs passed. On the tree of commit e956bf3 the same proof took
+       1,765 s of its limit in CI and 1,066 s alone, because the gate's
+       busy-until time moved into steady time. On a machine loaded with
+       about 13 runnable jobs on 8 cores it also stopped at the limit, and
+       with a limit of 3,000 s it ended in 2,788 s with the differences of
+       the gate built in halves and timed out without them, so the halves
+       do not slow it. With the solver Yices it reached step 16 in 8
+       minutes against 11.6 minutes in CI and was stopped there, not
+       finished. The proof needs a smaller model or a faster engine to fit
+       its limit in CI. The long four-state tests
        number 26 (the DC measurements, which span the 2^24 ns rate baseline,
        and the break, healing, break-order and pieces sweep tests), all of
        them started first, and on a machine with 2 cores they alone would
@@ -805,24 +811,26 @@ Weaknesses
        ps and 126 ps in the image memory), and the units laid out then were
        not laid out again with a mode for each corner. Hold at
        the fast corner with the 50 ps uncertainty takes about a third of the
-       MAC's and the time base's cell area in hold buffers. Under the present
-       constraints the register unit, laid out as the block holds it, and
-       the sync register group pass on the tree of commit 039914f, the image
-       port, the DMA, the servo, the DC register group and the tag allocator
-       pass on the tree of commit f667909 or an earlier one with the same
-       RTL, the time base
-       passes on the tree of commit 3f176be with 14.9 ps of hold to spare at
-       ``BC``, the redundancy gate and the transmit mux pass on the trees of
-       commits 0cc9093 and 9490204, the image memory and the redundancy
-       manager pass on the trees of commits 859b229 and 8610aac, the receive
-       buffer, the MAC and the scheduler pass on the trees of commits ee91017,
-       c6af54b and 19aa2b6, the return pieces, the frame builder and the
-       return processor pass on the trees of commits e50e414, 5193848 and
-       db4b14a, the DC engine passes on the tree of commit abff88c, the ring's
-       status unit and the reset synchronizers pass on the tree of commit
-       ccd5679, and the tag tracker passes on the tree of commit 9bbb271. A
-       few gates of ``bdc_ring`` that join inputs of the status unit to its
-       outputs, such as the offer of the input swap and ``draining``, are in
+       MAC's and the time base's cell area in hold buffers. A plain
+       ``make pnr`` on the tree of commit 94a75cc passed 25 of its 26 units
+       and failed the tag tracker, whose RTL and placement changed after it.
+       On the tree of commit 2dc8359, the RTL of this release, the MAC, the
+       time base, the servo, the sync unit, the receive buffer, the image
+       memory, the transmit mux, the return processor, the return pieces,
+       the tag tracker, the frame builder, the DC engine and the redundancy
+       manager were laid out again and pass. The other units were not laid
+       out again on that tree. Of these, the RTL of the scheduler, the image
+       port, the register unit, the register groups outside it, the
+       redundancy gate, the tag allocator, the ring's status unit and the
+       reset synchronizers is the same as on the tree on which each last
+       passed (commit 94a75cc, and commit 039914f for the register unit),
+       while the sign-off report, the hold repair options and the macro
+       placement script changed after it. The DMA passed on the tree of
+       commit 94a75cc, before the count distance of its stamps' time
+       conversion was built in halves, and its run on the tree of commit
+       2dc8359 had not ended. A few gates of ``bdc_ring`` that join inputs
+       of the status unit to its outputs, such as the offer of the input
+       swap and ``draining``, are in
        no unit and are timed only by ``make synth``.
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
@@ -840,7 +848,10 @@ Weaknesses
        the frame builder (commit 5193848), the return processor (commit
        db4b14a), the DC engine (commit abff88c), the ring's status unit and
        the reset synchronizers (commit ccd5679) and the tag tracker (commit
-       9bbb271) were proved on their passing layouts.
+       9bbb271) were proved on their passing layouts. On the tree of commit
+       2dc8359 the routed netlists of the tag tracker, the frame builder, the
+       DC engine, the receive buffer, the return processor and the transmit
+       mux were proved again, and the other layouts of that tree were not.
    * - Gate level
      - The block netlist of commit e956bf3 ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``

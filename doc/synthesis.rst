@@ -688,6 +688,19 @@ stopped.
 Layout results
 ~~~~~~~~~~~~~~
 
+A plain ``make pnr`` (``PNR_THREADS=4``) on a clean clone of the tree of
+commit 94a75cc passed 25 of its 26 units and failed the tag tracker, whose
+RTL and placement changed after it. On a clean clone of the tree of commit
+2dc8359, which holds the RTL of this release, a plain ``make pnr`` passed
+the MAC, the time base, the servo, the sync unit, the receive buffer, the
+image memory, the transmit mux, the return processor, the return pieces and
+the tag tracker before it was stopped, and ``make pnr`` with
+``PNR_UNITS`` set to the units whose RTL changed after commit 94a75cc passed
+the tag tracker, the frame builder, the DC engine, the return pieces and
+the redundancy manager (``PNR_THREADS=2``), while its DMA run had not ended. The table below keeps the figures of
+the earlier runs. "Known issues", Layout, says which units were not laid out
+again on the tree of commit 2dc8359.
+
 The figures below were measured by ``make pnr`` with the flow of this
 document, on the tree of the commit given beside each unit. Slack is in
 picoseconds, the worst over the clocks of the unit (the core clock, the GMII

@@ -79,9 +79,9 @@ AXI. The specification is in `doc/` (start with `doc/index.rst`).
   checks against the register map.
 
 `doc/known_issues.rst` lists what is missing, every failing test and every
-target not met or not measured. The block is not released: `make pnr` does
-not pass, not every feature is fully built, and "Known issues" lists failing
-tests.
+target not met or not measured. The block is not released: not every feature
+is fully built, "Known issues" lists failing tests, and the last `.ci/run`
+failed one bounded proof at its time limit.
 
 ## Measured results
 
@@ -111,8 +111,8 @@ tests.
 | Single breaks on a 256-node ring whose table needs pieces (segments 18, 162 and 202) | no cycle flagged, the next cycle complete, position after 0.59, 0.79 and 1.05 cycles, with 3, 6 and 6 pieces forwarded | 1 cycle, position within 2 cycles | `make test TEST="top_break_pieces_long_1 top_break_pieces_long_2 top_break_pieces_long_3"` (four-state, seed 1) |
 | Break sweep with healing on that ring, six breaks | at most 1 cycle flagged per break, none passed as good, the next cycle complete after every break, no cycle lost at healing; position within 2.39 cycles at worst, read every 2 µs. On the six-node ring of the same test one flagged frame passed as good after one break (the test fails, see "Known issues") | as above | `make test TEST=top_break_sweep_pieces` (four-state, seed 1) |
 | Block synthesis at the slow corner, every unit in it | 826,086 cells, 199,163 registers, 382,816 µm²; the estimate of the layout meets 2,083 ps with 66 ps to spare, on the upper-half sum of a DMA stamp's time conversion, with the block built for 97 % of the period; the netlist before buffering is −1,781 ps, on unbuffered macro addresses. Tree of commit af07d0e | 480 MHz | `make synth` (15 minutes of processor time, 4.7 GB) |
-| Layout unit by unit, slow and fast corner | Under the present constraints 25 of the 26 units pass: the register unit, laid out as the block holds it, and the sync register group (commit 039914f), the image port, the servo, the DC register group and the tag allocator (commits f667909, d200d24 and 3927872), the time base (commit 3f176be), three register groups (commit e27b220), the sync unit (commit 1d6601a), the MAC (commit c6af54b), the image memory (commit 859b229), the scheduler (commit 19aa2b6), the DMA, the transmit mux, the receive buffer, the redundancy manager and the redundancy gate (commit e956bf3), the return pieces (commit e50e414), the frame builder (commit 5193848), the return processor (commit db4b14a), the DC engine (commit abff88c), and the ring's status unit and the reset synchronizers (commit ccd5679). The tag tracker (2,068 router DRC violations, no routed timing, commit 5ec0de1) fails; see "Synthesis", Layout results | every net routed, no router DRC violation, no negative slack | `make pnr` |
-| Routed netlists against the RTL | proved equal: the 25 units that pass `make pnr`, each on the routed netlist of the commit given in "Synthesis", Equivalence, with registers matched freely and crossings and clock glitches not checked | each routed netlist proved | `make equivalence` |
+| Layout unit by unit, slow and fast corner | Every unit passes on its latest run. A plain `make pnr` on the tree of commit 94a75cc passed 25 of 26 units and failed the tag tracker, which then changed. On the tree of commit 2dc8359, the RTL of this release, 13 units pass, the changed ones among them, and the DMA had not finished; the other units were last laid out on earlier trees, listed in "Known issues", Layout | every net routed, no router DRC violation, no negative slack | `make pnr` |
+| Routed netlists against the RTL | proved equal: every unit, each on the routed netlist of the commit given in "Synthesis", Equivalence; on the tree of commit 2dc8359 six of them were proved again. Registers are matched freely, and crossings and clock glitches are not checked | each routed netlist proved | `make equivalence` |
 | Block netlist from unknown state, four-state simulator | `top_smoke` passes with every control output known after reset, and `top_launch` passes with 396 frames on both rings at once, all within 3.825 ns of their offsets (netlist of commit e956bf3); `top_loop` and `top_loop1` passed on an earlier netlist | one test with frames on both rings | `make gate-level` (seed 1; `GATE_TEST=top_launch` for the second) |
 | Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) and cover points | 97.8 % of line points and 97.2 % of branch points, 38 of 38 cover points hit by a passing run (`.ci/run` on the tree of commit e956bf3, without the acyclic gate testbench's Verilator runs, see "Known issues", CI time) | 90 % each, every cover point hit | `make ci`, coverage step |
 
