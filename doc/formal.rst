@@ -86,7 +86,18 @@ without a count, one dropped as late included, reaches the MAC within the
 bound. A late drop followed by the start of a frame at the MAC is first
 reached in step 12. The check is bounded because its induction step fails
 from states in which the mux's word queue already holds such a word, and no
-invariant ties that queue to the launches taken. The harness runs only in
+invariant ties that queue to the launches taken. Every other assertion of
+the harness, its checkers and the mux is taken as an assumption in this
+check, because ``bdc_tx_gate`` proves each of them by induction on the same
+harness, and setting ``Words`` only adds assumptions, so they hold on every
+state that this check reaches. The helper assertions then keep the solver
+away from the states that the induction rules out, and the check ends well
+within its limit (Results). Its result therefore stands only together with
+a pass of ``bdc_tx_gate`` on the same tree. Assumptions apply to the values
+of the step in which they are read, so ``bdc_tx_gate`` checks its
+assertions in that step as well, not one step later. The script of the
+check stops with an error unless exactly one assertion is left, so a lost
+label cannot turn every assertion into an assumption. The harness runs only in
 the formal tool, so the concurrent form of this assertion is not run in
 simulation.
 
@@ -286,7 +297,7 @@ upper bounds.
    * - ``bdc_tx_gate_words``
      - smtbmc with Bitwuzla
      - no failure to depth 20
-     - 132 s
+     - 109 s
 
 After the forwarding in pieces was merged, ``bdc_tx_gate`` (93 s) and
 ``bdc_tag_turn`` (32 s) were run again and pass. ``bdc_tag_tracker`` was not
@@ -375,3 +386,24 @@ registered, made the induction step of ``bdc_tag_turn`` fail on the service
 bound.
 ``bdc_tag_pieces``, ``bdc_tx_gate`` and ``bdc_tx_gate_words`` were not run
 again.
+
+On the tree of the release, ``bdc_tx_gate_words`` ran into the 1,800 s
+limit of ``make formal`` in ``make ci`` while checking step 19, and a
+failure at the limit is a failure. The check was then given the other
+assertions as assumptions, as described above. Run through ``make formal``
+with only the two gate proofs selected, beside two layouts,
+``bdc_tx_gate_words`` found no failure to depth 20 in 109 s and
+``bdc_tx_gate``, with its assertions checked in their own step, was proved
+by k-induction at depth 8 in 258 s. Other forms of the check were run with
+``sby`` directly on a lightly loaded machine. With the helper assertions
+left out of it, the check was stopped at step 16, and with only the helper
+assertions taken as assumptions it passed in 444 s. A deliberate test fault
+applied to a copy of the harness, which lets a launch that has a count carry
+0xFFFFFFFF, made ``bdc_tx_gate_words`` fail on the words assertion in step
+8, within 4 s. Two deliberate test faults applied to copies of the mux also
+made it fail on that assertion: a frame started on a late drop (step 9),
+and the count wait taken with the count bypass inverted (step 8). A cover
+run of the check with its assumptions reached a late drop in step 8, a late
+drop followed by the first word of a frame at the MAC in step 12, and step
+19, so the assumptions leave traces over the whole depth. These runs were
+made with ``sby`` directly.

@@ -8,6 +8,7 @@ smtbmc bitwuzla
 [script]
 read_slang -DFORMAL -DSYNTHESIS --top bdc_tx_gate_formal bdc_pkg.sv bdc_ram_1r1w_macro.sv bdc_ram_1r1w_tiled.sv bdc_ram_1r1w.sv bdc_fifo.sv bdc_steady_time.sv bdc_tx_mux_gate.sv bdc_tx_mux.sv bdc_tx_gate_check.sv bdc_tx_late_check.sv bdc_tx_gate_formal.sv
 prep -top bdc_tx_gate_formal
+chformal -assert -early
 
 [files]
 rtl/bdc_pkg.sv

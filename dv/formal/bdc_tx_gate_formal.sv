@@ -298,7 +298,7 @@ module bdc_tx_gate_formal #(
 `ifdef FORMAL
     always_ff @(posedge clk) begin
       if (rst_n) begin
-        assert (words_counted);
+        words_check : assert (words_counted);
       end
     end
 `else
