@@ -804,54 +804,20 @@ Weaknesses
    * - Layout
      - The block is laid out unit by unit, never whole, so the wires between
        units, the top-level clock tree and the skew between the trees of two
-       units are not measured. Layouts before commit 0d0b8fe timed both
-       corners in one mode, where each virtual port clock has one latency
-       for both, which charged every output of a unit more setup at ``WC``
-       and more hold at ``BC`` than a neighbour on the same tree would (107
-       ps and 126 ps in the image memory), and the units laid out then were
-       not laid out again with a mode for each corner. Hold at
-       the fast corner with the 50 ps uncertainty takes about a third of the
-       MAC's and the time base's cell area in hold buffers. A plain
-       ``make pnr`` on the tree of commit 94a75cc passed 25 of its 26 units
-       and failed the tag tracker, whose RTL and placement changed after it.
-       On the tree of commit 2dc8359, the RTL of this release, the MAC, the
-       time base, the servo, the sync unit, the receive buffer, the image
-       memory, the transmit mux, the return processor, the return pieces,
-       the tag tracker, the frame builder, the DC engine and the redundancy
-       manager were laid out again and pass. The other units were not laid
-       out again on that tree. Of these, the RTL of the scheduler, the image
-       port, the register unit, the register groups outside it, the
-       redundancy gate, the tag allocator, the ring's status unit and the
-       reset synchronizers is the same as on the tree on which each last
-       passed (commit 94a75cc, and commit 039914f for the register unit),
-       while the sign-off report, the hold repair options and the macro
-       placement script changed after it. The DMA passed on the tree of
-       commit 94a75cc, before the count distance of its stamps' time
-       conversion was built in halves, and its run on the tree of commit
-       2dc8359 had not ended. A few gates of ``bdc_ring`` that join inputs
-       of the status unit to its outputs, such as the offer of the input
-       swap and ``draining``, are in
-       no unit and are timed only by ``make synth``.
+       units are not measured. On the RTL of this release every one of the
+       26 units passes ``make pnr``, each with a mode for each corner
+       ("Synthesis", Layout results). On earlier trees, hold at the fast
+       corner with the 50 ps uncertainty took about a third of the MAC's and
+       the time base's cell area in hold buffers. A few gates of
+       ``bdc_ring`` that join inputs of the status unit to its outputs, such
+       as the offer of the input swap and ``draining``, are in no unit and
+       are timed only by ``make synth``.
    * - Equivalence
      - The routed netlists are proved in the checker's mode ``replace`` with
        ``control_rule: off``: registers are matched freely, and glitches on
        clocks and resets and the clock crossings are not checked by the proof.
-       The register unit and the sync register group (routed netlists of
-       commit 039914f), the image port and the tag allocator (commit
-       f667909), the servo (commit d200d24), the DC register group (commit
-       3927872), the time base (commit 3f176be), the sync unit (commit
-       1d6601a), three register groups (commit e27b220), the
-       MAC (commit c6af54b), the image memory (commit 859b229), the scheduler
-       (commit 19aa2b6), and the DMA, the
-       transmit mux, the receive buffer, the redundancy manager and the
-       redundancy gate (commit e956bf3), the return pieces (commit e50e414),
-       the frame builder (commit 5193848), the return processor (commit
-       db4b14a), the DC engine (commit abff88c), the ring's status unit and
-       the reset synchronizers (commit ccd5679) and the tag tracker (commit
-       9bbb271) were proved on their passing layouts. On the tree of commit
-       2dc8359 the routed netlists of the tag tracker, the frame builder, the
-       DC engine, the receive buffer, the return processor and the transmit
-       mux were proved again, and the other layouts of that tree were not.
+       Within that mode the routed netlist of every unit of the release
+       layouts is proved equal to its RTL (``make equivalence``).
    * - Gate level
      - The block netlist of commit e956bf3 ran ``top_smoke`` (every control
        output known after reset from unknown state) and ``top_launch``
