@@ -250,9 +250,10 @@ Targets
        in the Verilator builds and runs of ``make test`` and reported by the
        ``coverage`` step of ``make ci``, so it needs no second build or run.
    * - 480 MHz
-     - Met by the estimate of ``make synth`` on the tree of commit af07d0e
-       (66 ps to spare, "Synthesis", Results) and by the layout of every
-       unit (``make pnr``, see the Layout row of Weaknesses for the trees).
+     - Met by the estimate of ``make synth`` on the trees of commits
+       af07d0e and 668ccea (66 ps to spare, "Synthesis", Results) and by the
+       layout of every unit on the RTL of this release (``make pnr``,
+       "Synthesis", Layout results).
        The block is built for 97 % of the period, because at the whole
        period its 32-bit sums come out as ripple chains and the estimate put
        one of them or another past the clock by up to 7 ps. The block is not

@@ -154,7 +154,10 @@ Results
 -------
 
 The block figures below were measured by ``make synth`` on the tree of
-commit af07d0e, which has every unit in the block. The unit figures of
+commit af07d0e, which has every unit in the block, and again, with the same
+figures, on a clean clone of the tree of commit 668ccea, whose RTL and
+synthesis settings are the same (8.4 minutes of wall time on 8 cores, with
+``make ci`` running beside it). The unit figures of
 ``bdc_mac`` and the wrapper build were measured by ``make synth-units`` on
 the tree of commit f230a46, that of ``bdc_timebase`` on the tree of commit
 8d26810, that of ``bdc_sched`` on the tree of commit 3f176be, those of the
@@ -688,38 +691,47 @@ stopped.
 Layout results
 ~~~~~~~~~~~~~~
 
-A plain ``make pnr`` (``PNR_THREADS=4``) on a clean clone of the tree of
-commit 94a75cc passed 25 of its 26 units and failed the tag tracker, whose
-RTL and placement changed after it. On a clean clone of the tree of commit
-2dc8359, which holds the RTL of this release, a plain ``make pnr`` passed
-the MAC, the time base, the servo, the sync unit, the receive buffer, the
-image memory, the transmit mux, the return processor, the return pieces and
-the tag tracker before it was stopped, and ``make pnr`` with
-``PNR_UNITS`` set to the units whose RTL changed after commit 94a75cc passed
-the tag tracker, the frame builder, the DC engine, the return pieces and
-the redundancy manager (``PNR_THREADS=2``), while its DMA run had not ended. The table below keeps the figures of
-the earlier runs. "Known issues", Layout, says which units were not laid out
-again on the tree of commit 2dc8359.
+Every unit of ``PNR_UNITS`` was laid out by ``make pnr`` with ``PNR_UNITS``
+set to part of the list, in three runs on clean clones of commits 7b39ede
+and cebbb40. Neither commit differs from commit 2dc8359, which holds the RTL
+of this release, in any file under ``rtl/`` or ``syn/``. Under ``tools/``
+they add only the share of the core period for which ``make synth`` builds
+the whole block, a setting that the unit synthesis of ``make pnr`` does not
+take, so these layouts are those of the release tree. All 26 units pass.
 
-The figures below were measured by ``make pnr`` with the flow of this
-document, on the tree of the commit given beside each unit. Slack is in
-picoseconds, the worst over the clocks of the unit (the core clock, the GMII
-clocks and their virtual copies). Area is the flow's design area, without
-fill cells. The first table holds the runs under the present constraints.
-The units laid out on the trees of commits e956bf3, 5ec0de1, e50e414,
-92a702c, db4b14a, abff88c, ccd5679, 039914f, 14db177, 688d0f0 and 9bbb271 used ``PNR_THREADS=2``. Before them, the receive buffer
-and the tag tracker were laid out with ``PNR_THREADS=3``, as were the units laid out with one mode for both corners
-other than the sync unit and the redundancy gate. The sync unit, the
-redundancy gate and the other units with a mode for each corner were laid
-out with ``PNR_THREADS=2``. The runs of the MAC, the transmit mux, the image
-memory, the receive buffer, the return processor, the return pieces, the
-redundancy manager, the DC engine, the tag tracker, the frame builder, the
-scheduler, the register unit and the sync register group time each corner
-in a mode of its own (see Layout constraints), and the other
-runs timed both corners in one mode. The servo and the redundancy gate were laid out with
-the floorplan and buffer share of the register groups.
+.. list-table:: Runs of ``make pnr`` on the release tree
+   :header-rows: 1
+   :widths: 16 16 68
 
-.. list-table:: Units under the present constraints, measured by ``make pnr``
+   * - Clone of commit
+     - ``PNR_THREADS``
+     - ``PNR_UNITS``
+   * - 7b39ede
+     - 4
+     - ``bdc_sched``, ``bdc_image_port``, ``bdc_regs``, ``bdc_regs_sync``,
+       ``bdc_regs_red``, ``bdc_regs_servo``, ``bdc_regs_dc``,
+       ``bdc_regs_dma``, ``bdc_dma``, ``bdc_redundancy_gate``,
+       ``bdc_dc_engine_alloc``, ``bdc_ring_status``, ``bdc_resets``
+   * - 7b39ede
+     - 3
+     - ``bdc_mac``, ``bdc_timebase``, ``bdc_servo``, ``bdc_sync_io``,
+       ``bdc_image_mem``, ``bdc_return_pieces``, ``bdc_redundancy``
+   * - cebbb40
+     - 4
+     - ``bdc_rx_buffer``, ``bdc_tx_mux``, ``bdc_return_proc``,
+       ``bdc_tag_tracker``, ``bdc_frame_builder``, ``bdc_dc_engine``
+
+Every unit of these runs times each corner in a mode of its own (see Layout
+constraints). The table below holds the 26 units of the release tree. Slack
+is in picoseconds, the worst over the clocks of the unit (the core clock,
+the GMII clocks and their virtual copies), with the clock that has it. Area
+is the flow's design area after routing, without fill cells, with the
+utilization that the flow gives beside it. Before these runs, a plain
+``make pnr`` (``PNR_THREADS=4``) on a clean clone of commit 94a75cc passed
+25 of its 26 units and failed the tag tracker, whose RTL and placement
+changed after it.
+
+.. list-table:: Units of the release tree, measured by ``make pnr``
    :header-rows: 1
    :widths: 18 12 10 10 10 10 10 20
 
@@ -731,7 +743,7 @@ the floorplan and buffer share of the register groups.
      - Hold BC
      - DRC, unrouted
      - Result
-   * - ``bdc_mac`` (c6af54b)
+   * - ``bdc_mac``
      - 5,074 µm² (59 %)
      - +188.8 (``clk``)
      - +93.8 (``gmii_rx_clk0``)
@@ -739,127 +751,39 @@ the floorplan and buffer share of the register groups.
      - +17.4 (``clk_ports``)
      - 0, 0
      - pass
-   * - ``bdc_timebase`` (3f176be)
-     - 10,524 µm² (60 %)
-     - +59.5 (``clk``)
-     - +34.8 (``clk``)
-     - +640.0 (``clk``)
-     - +14.9 (``clk``)
+   * - ``bdc_timebase``
+     - 9,972 µm² (57 %)
+     - +74.7 (``clk``)
+     - +52.3 (``clk``)
+     - +718.3 (``clk``)
+     - +14.5 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_servo`` (d200d24)
-     - 1,130 µm² (31 %)
-     - +94.4 (``clk``)
-     - +24.8 (``clk``)
-     - +498.6 (``clk``)
-     - +15.1 (``clk``)
-     - 0, 0
-     - pass
-   * - ``bdc_sync_io`` (1d6601a)
-     - 4,514 µm² (57 %)
-     - +43.1 (``clk``)
-     - +26.5 (``clk``)
-     - +444.6 (``clk``)
-     - +17.6 (``clk``)
-     - 0, 0
-     - pass
-   * - ``bdc_return_pieces`` (e50e414)
-     - 3,757 µm² (38 %)
-     - +84.7 (``clk``)
-     - +37.7 (``clk``)
-     - +540.1 (``clk``)
-     - +16.2 (``clk``)
-     - 0, 0
-     - pass
-   * - ``bdc_redundancy_gate`` (e956bf3)
-     - 582 µm² (33 %)
-     - +166.2 (``clk``)
+   * - ``bdc_servo``
+     - 1,051 µm² (29 %)
+     - +166.4 (``clk``)
      - +37.4 (``clk``)
-     - +588.4 (``clk``)
-     - +16.5 (``clk``)
+     - +590.8 (``clk``)
+     - +15.5 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_tx_mux`` (e956bf3)
-     - 2,207 µm² (57 %)
-     - +27.3 (``clk_ports``)
-     - +34.1 (``clk``)
-     - +524.9 (``clk_ports``)
-     - +18.6 (``clk``)
+   * - ``bdc_sync_io``
+     - 4,150 µm² (52 %)
+     - +70.5 (``clk``)
+     - +35.5 (``clk``)
+     - +530.0 (``clk``)
+     - +16.3 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_dc_engine_alloc`` (f667909)
-     - 289 µm² (39 %)
-     - +355.0 (``clk_ports``)
-     - +35.3 (``clk``)
-     - +708.4 (``clk_ports``)
-     - +18.7 (``clk_ports``)
+   * - ``bdc_rx_buffer``
+     - 26,939 µm² (23 %)
+     - +72.5 (``clk``)
+     - +30.7 (``clk``)
+     - +453.2 (``clk_ports``)
+     - +11.8 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_regs_sync`` (039914f)
-     - 558 µm² (49 %)
-     - +298.0 (``clk``)
-     - +48.3 (``clk``)
-     - +658.5 (``clk``)
-     - +18.8 (``clk``)
-     - 0, 0
-     - pass
-   * - ``bdc_regs_red`` (e27b220)
-     - 75 µm² (55 %)
-     - +516.0 (``clk_ports``)
-     - +40.8 (``clk``)
-     - +781.7 (``clk_ports``)
-     - +21.8 (``clk``)
-     - 0, 0
-     - pass
-   * - ``bdc_regs_servo`` (e27b220)
-     - 268 µm² (56 %)
-     - +444.0 (``clk_ports``)
-     - +32.3 (``clk``)
-     - +693.4 (``clk``)
-     - +20.9 (``clk_ports``)
-     - 0, 0
-     - pass
-   * - ``bdc_regs_dc`` (3927872)
-     - 205 µm² (62 %)
-     - +429.5 (``clk_ports``)
-     - +26.6 (``clk``)
-     - +707.6 (``clk``)
-     - +20.1 (``clk``)
-     - 0, 0
-     - pass
-   * - ``bdc_regs_dma`` (e27b220)
-     - 275 µm² (55 %)
-     - +384.1 (``clk_ports``)
-     - +33.6 (``clk``)
-     - +661.9 (``clk``)
-     - +21.0 (``clk_ports``)
-     - 0, 0
-     - pass
-   * - ``bdc_regs`` (039914f)
-     - 7,929 µm² (29 %)
-     - +69.2 (``clk``)
-     - +31.1 (``clk``)
-     - +540.7 (``clk``)
-     - +14.7 (``clk``)
-     - 0, 0
-     - pass
-   * - ``bdc_image_port`` (f667909)
-     - 4,713 µm² (63 %)
-     - +44.4 (``clk_ports``)
-     - +34.9 (``clk``)
-     - +482.8 (``clk``)
-     - +18.7 (``clk``)
-     - 0, 0
-     - pass
-   * - ``bdc_dma`` (e956bf3)
-     - 17,110 µm² (48 %)
-     - +38.2 (``clk``)
-     - +24.9 (``clk``)
-     - +533.9 (``clk``)
-     - +7.8 (``clk``)
-     - 0, 0
-     - pass
-   * - ``bdc_image_mem`` (859b229)
+   * - ``bdc_image_mem``
      - 31,644 µm² (44 %)
      - +125.3 (``clk_ports``)
      - +38.3 (``clk``)
@@ -867,7 +791,15 @@ the floorplan and buffer share of the register groups.
      - +9.8 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_return_proc`` (db4b14a)
+   * - ``bdc_tx_mux``
+     - 2,233 µm² (58 %)
+     - +53.6 (``clk_ports``)
+     - +33.9 (``clk``)
+     - +541.2 (``clk``)
+     - +17.1 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_return_proc``
      - 21,987 µm² (47 %)
      - +52.5 (``clk_ports``)
      - +28.6 (``clk``)
@@ -875,63 +807,31 @@ the floorplan and buffer share of the register groups.
      - +9.2 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_redundancy`` (e956bf3)
-     - 2,089 µm² (54 %)
-     - +57.4 (``clk``)
-     - +37.0 (``clk``)
-     - +539.4 (``clk``)
-     - +18.1 (``clk``)
+   * - ``bdc_return_pieces``
+     - 3,801 µm² (39 %)
+     - +86.6 (``clk``)
+     - +30.9 (``clk``)
+     - +528.3 (``clk``)
+     - +16.5 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_dc_engine`` (abff88c)
-     - 7,499 µm² (48 %)
-     - +55.9 (``clk_ports``)
-     - +21.4 (``clk``)
-     - +544.7 (``clk``)
-     - +15.2 (``clk``)
+   * - ``bdc_tag_tracker``
+     - 31,378 µm² (20 %)
+     - +33.5 (``clk``)
+     - +53.3 (``clk``)
+     - +494.4 (``clk_ports``)
+     - +9.4 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_ring_status`` (ccd5679)
-     - 1,079 µm² (62 %)
-     - +149.6 (``clk_ports``)
-     - +37.5 (``clk``)
-     - +581.2 (``clk_ports``)
-     - +19.5 (``clk``)
+   * - ``bdc_frame_builder``
+     - 14,273 µm² (44 %)
+     - +95.7 (``clk_ports``)
+     - +27.9 (``clk``)
+     - +556.7 (``clk_ports``)
+     - +13.4 (``clk``)
      - 0, 0
      - pass
-   * - ``bdc_resets`` (ccd5679)
-     - 25 µm² (25 %)
-     - +566.9 (``clk_ports``)
-     - +106.9 (``gmii_rx_clk1``)
-     - +797.5 (``clk_ports``)
-     - +21.8 (``gmii_rx_clk1``)
-     - 0, 0
-     - pass
-   * - ``bdc_tag_tracker`` (9bbb271)
-     - 31,389 µm² (20 %)
-     - +33.4 (``clk_ports``)
-     - +36.8 (``clk``)
-     - +500.1 (``clk_ports``)
-     - +14.2 (``clk``)
-     - 0, 0
-     - pass
-   * - ``bdc_rx_buffer`` (e956bf3)
-     - 26,916 µm² (23 %)
-     - +85.8 (``clk_ports``)
-     - +26.2 (``clk``)
-     - +427.5 (``clk_ports``)
-     - +17.5 (``clk``)
-     - 0, 0
-     - pass
-   * - ``bdc_frame_builder`` (5193848)
-     - 14,205 µm² (44 %)
-     - +102.6 (``clk_ports``)
-     - +28.8 (``clk``)
-     - +570.5 (``clk_ports``)
-     - +9.1 (``clk``)
-     - 0, 0
-     - pass
-   * - ``bdc_sched`` (19aa2b6)
+   * - ``bdc_sched``
      - 21,944 µm² (36 %)
      - +60.8 (``clk``)
      - +8.0 (``clk``)
@@ -939,75 +839,191 @@ the floorplan and buffer share of the register groups.
      - +15.3 (``clk``)
      - 0, 0
      - pass
+   * - ``bdc_image_port``
+     - 4,383 µm² (59 %)
+     - +74.7 (``clk_ports``)
+     - +48.7 (``clk``)
+     - +549.6 (``clk_ports``)
+     - +18.8 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_regs``
+     - 7,929 µm² (29 %)
+     - +69.2 (``clk``)
+     - +31.1 (``clk``)
+     - +540.7 (``clk``)
+     - +14.7 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_regs_sync``
+     - 558 µm² (49 %)
+     - +298.0 (``clk``)
+     - +48.3 (``clk``)
+     - +658.5 (``clk``)
+     - +18.8 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_regs_red``
+     - 73 µm² (54 %)
+     - +539.8 (``clk_ports``)
+     - +52.4 (``clk``)
+     - +786.4 (``clk_ports``)
+     - +21.5 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_regs_servo``
+     - 240 µm² (50 %)
+     - +468.0 (``clk``)
+     - +47.7 (``clk``)
+     - +733.6 (``clk``)
+     - +18.9 (``clk_ports``)
+     - 0, 0
+     - pass
+   * - ``bdc_regs_dc``
+     - 181 µm² (54 %)
+     - +483.3 (``clk_ports``)
+     - +52.2 (``clk``)
+     - +747.2 (``clk``)
+     - +19.6 (``clk_ports``)
+     - 0, 0
+     - pass
+   * - ``bdc_regs_dma``
+     - 243 µm² (49 %)
+     - +376.9 (``clk``)
+     - +51.3 (``clk``)
+     - +698.3 (``clk``)
+     - +21.0 (``clk_ports``)
+     - 0, 0
+     - pass
+   * - ``bdc_dma``
+     - 17,150 µm² (48 %)
+     - +31.0 (``clk``)
+     - +15.1 (``clk``)
+     - +537.9 (``clk``)
+     - +13.5 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_redundancy``
+     - 2,087 µm² (54 %)
+     - +47.8 (``clk``)
+     - +38.5 (``clk``)
+     - +530.9 (``clk_ports``)
+     - +18.0 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_redundancy_gate``
+     - 584 µm² (33 %)
+     - +152.3 (``clk``)
+     - +39.5 (``clk``)
+     - +609.7 (``clk_ports``)
+     - +19.5 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_dc_engine``
+     - 7,499 µm² (48 %)
+     - +91.0 (``clk_ports``)
+     - +22.5 (``clk``)
+     - +555.9 (``clk_ports``)
+     - +15.5 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_dc_engine_alloc``
+     - 249 µm² (33 %)
+     - +519.6 (``clk_ports``)
+     - +64.3 (``clk``)
+     - +765.7 (``clk_ports``)
+     - +20.7 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_ring_status``
+     - 1,079 µm² (62 %)
+     - +149.6 (``clk_ports``)
+     - +37.5 (``clk``)
+     - +581.2 (``clk_ports``)
+     - +19.5 (``clk``)
+     - 0, 0
+     - pass
+   * - ``bdc_resets``
+     - 25 µm² (25 %)
+     - +566.9 (``clk_ports``)
+     - +106.9 (``gmii_rx_clk1``)
+     - +797.5 (``clk_ports``)
+     - +21.8 (``gmii_rx_clk1``)
+     - 0, 0
+     - pass
 
 The time base passed on the tree of commit a6a4b40 as well, before the last
 change of its time maps, with +54.0 ps of setup at ``WC``, +11.6 ps of hold
-at ``BC`` and no router DRC violation. On the present tree its smallest
-margin is hold at ``BC`` into registers of the core clock (+14.9 ps), and
+at ``BC`` and no router DRC violation. On the release tree its smallest
+margin is hold at ``BC`` between registers of the core clock (+14.5 ps), and
 every GMII clock and virtual port clock keeps at least +18.7 ps of hold at
 ``BC``. The closest reset check is the removal of ``gmii_rx_rst_n[3]`` at
-``BC`` (+26.8 ps), and the worst recovery, that of ``rst_n`` at ``WC``, has
-349.9 ps to spare.
+``BC`` (+28.9 ps), and the worst recovery, that of ``rst_n`` at ``WC``, has
+421.0 ps to spare.
 
-The unit reset is timed in every run above. Before commit 859b229 the sign-off
-report took only the slack of the clock's own path group, so in the runs on
-earlier trees the recovery and removal checks were read from the flow's
-final report and not judged by the checker. They met in each (the removal of
-the DC register group, for example, with 29.2 ps to spare at ``BC``). Of those
-runs, the final reports still kept of the time base, the servo, the sync
-unit, the DC register group, the tag allocator, the register unit, the image
-port and the DMA give at least +12.6 ps for these checks.
+The unit reset is timed in every run of the table, and the checker judges
+the recovery and removal checks at its ports with the other checks of their
+clock. Before commit 859b229 the sign-off report took only the slack of the
+clock's own path group, so in the runs on earlier trees these checks were
+read from the flow's final report and not judged by the checker. They met in
+each (the removal of the DC register group, for example, with 29.2 ps to
+spare at ``BC`` on the tree of commit 3927872). Of those runs, the final
+reports still kept of the time base, the servo, the sync unit, the DC
+register group, the tag allocator, the register unit, the image port and the
+DMA give at least +12.6 ps for these checks.
 
 The servo, the DC register group and the tag allocator pass since each of
 their outputs comes from a register (see Results). With an input delay and
 an output delay of 1,041.5 ps each and 50 ps of uncertainty, a path from an
 input port straight to an output port misses by 50 ps before any cell, and
-no layout setting can close it. The redundancy gate and the transmit mux
-had such paths and failed on earlier trees: the gate from the muxes'
-answers, ``gate_commit_ready`` and the sources' valids to its commit and
-ready outputs (−240.5 ps setup at ``WC`` and −95.3 ps hold at ``BC`` on the
-tree of commit d200d24), the mux from ``launch_valid`` to ``launch_ready``
+no layout setting can close it. The redundancy gate and the transmit mux had
+such paths and failed on earlier trees: the gate from the muxes' answers,
+``gate_commit_ready`` and the sources' valids to its commit and ready
+outputs (−240.5 ps setup at ``WC`` and −95.3 ps hold at ``BC`` on the tree
+of commit d200d24), the mux from ``launch_valid`` to ``launch_ready``
 (−196.2 ps at the clock tree step under the earlier constraints) and from
 ``tx_domain_ready`` to ``mac_valid``. Both now drive every output from a
-register. The gate commits two cycles after the muxes answer open, and a
-mux that answers open holds the answer for that commit ("Redundancy",
-Acyclic frames, and "Ring", Acyclic gate). A search of the flattened RTL of
-each unit for a path from an input to an output that meets no register
-found none before these layouts. The gate's RTL is the same on the tree of
-commit 30763a5.
+register. The gate commits two cycles after the muxes answer open, and a mux
+that answers open holds the answer for that commit ("Redundancy", Acyclic
+frames, and "Ring", Acyclic gate). The gate and the mux first passed on the
+trees of commits 0cc9093 and 30763a5, and a search of the flattened RTL of
+each unit for a path from an input to an output that meets no register found
+none before those layouts.
 
 The register unit is laid out as the block holds it, with 25 error inputs
 and all nine register groups connected, and has 6,386 pins. The edge of its
 die at a core utilization of 30 % holds 5,672 with a pin on every second
 track, and pin placement stopped there in its first run (tree of commit
-cd71d33). At 20 % it passes in one run, with its smallest margin in hold at
-``BC`` on the core clock (+14.7 ps). The flow's own hold repair after the
-clock tree stopped at its share with 9,750 buffers, and the second repair
-added 7,211. The earlier run on the tree of commit f667909 laid out the
-module's former defaults of 4 error inputs and no connected group, with
+cd71d33). At 20 % it passed in one run on the tree of commit 039914f, and on
+the release tree it passes with its smallest margin in hold at ``BC``
+between registers of the core clock (+14.7 ps). The flow's own hold repair
+after the clock tree stopped at its share with 9,750 buffers, and the second
+repair added 7,211. The earlier run on the tree of commit f667909 laid out
+the module's former defaults of 4 error inputs and no connected group, with
 4,418 pins, at 30 %, and is not comparable. The image port and the DMA pass
-with their smallest margins in hold at ``BC`` between their registers (+18.7
-and +11.5 ps).
+with their smallest margins in hold at ``BC`` between their registers (+18.8
+and +13.5 ps).
 
-The image memory passes in its first run with a mode for each corner. Its
-smallest margin is hold at ``BC`` into the write data of a
+The image memory passed in its first run with a mode for each corner (tree
+of commit 859b229), and its run on the release tree gives the same area and
+slack. Its smallest margin is hold at ``BC`` into the write data of a
 ``fakeram7_128x64`` macro of its output bank (+9.8 ps). The two outputs that
 missed in the earlier runs under one mode now meet: ``core_in_rsp[67]`` has
 the worst setup at ``WC`` (+125.3 ps), and hold at ``BC`` into the outputs
 keeps at least +29.9 ps. The ``pending_q`` flags of the input bank, which
-missed hold by 20.8 ps in those runs, meet with +16.2 ps at ``BC`` in the same
-floorplan. The removal of the unit reset has +46.2 ps at ``BC``.
+missed hold by 20.8 ps in those runs, met with +16.2 ps at ``BC`` in the
+same floorplan on the tree of commit 859b229. The removal of the unit reset
+has +46.2 ps at ``BC``.
 
-The return processor passes on the tree of commit db4b14a, in the table,
-with its smallest margins in hold at ``BC`` between its registers (+9.2 ps,
-``header_word_q[3][16]`` to ``error_record[64]``) and in setup at ``WC``
-from the register ``frame_q[99]`` to the output ``table_read[1]`` (+52.5 ps).
-The worst setup path between registers or from an input, at ``WC``, runs
-from ``table_data[55]`` to ``u_stream.next_start_q[13]`` (+77.6 ps). The
-routed netlist is proved equal to the RTL (Equivalence). The synthesis
-estimate of that run meets with 37.8 ps to spare, on the path from
-``table_data[55]`` to ``u_stream.current_q[161]``. Neither ``make synth`` nor
-``make synth-units`` was run on this tree.
+The return processor passes with its smallest margins in hold at ``BC``
+between its registers (+9.2 ps, ``header_word_q[3][16]`` to
+``error_record[64]``) and in setup at ``WC`` from the register
+``frame_q[99]`` to the output ``table_read[1]`` (+52.5 ps), the same figures
+as on the tree of commit db4b14a. The worst setup path between registers or
+from an input, at ``WC``, runs from ``table_data[55]`` to
+``u_stream.next_start_q[13]`` (+77.6 ps). The synthesis estimate of the run
+meets with 37.8 ps to spare, on the path from ``table_data[55]`` to
+``u_stream.current_q[161]``.
 
 Two changes brought it there. In the earlier runs a full-buffer report from
 the input ``full_tag`` selected one of 1,024 generation flags of the
@@ -1038,45 +1054,48 @@ spacing and 6 cut shorts), 3,589 of them on M4 at the pin edges of its 32
 (tree of commit e956bf3) it left 3 violations, all on M4 at one pin of the
 macro in row 14 of ``u_retire.u_pending``, against its VSS rail.
 
-The DC engine passes on the tree of commit abff88c with its smallest
-margin in hold at ``BC`` between its registers (+15.2 ps). The ring and port
-fields of its error record (``error_record[75]`` and ``[76]``) now come from
-a register that follows the input ``ring``. On the trees before it they
-followed ``ring`` through two buffers, and such a path from an input port to
-an output port has no time in a unit run: the fourth run, on the tree of
-commit e956bf3, missed on these outputs by 154.7 ps of setup and 75.6 ps of
-hold at ``WC`` and routed with no violation, with every path between
-registers met. ``bdc_top`` ties ``ring`` to a constant and the error valid
-comes from registers that are clear in reset, so the record is the same
-whenever it is valid, which an assertion of the engine checks. A search of
-the unit's netlist before layout (``report_checks`` from every input to
-every output) found these two outputs as its only paths from an input to an
-output, and none after the change. The first run, on commit a53990a with the
-macro placer, left 1,201 router violations, 1,136 of them on M4 at the pin
-edges of its ten ``fakeregfile_128x64`` macros. Every later run places the
-macros as the receive buffer does.
+The DC engine passes with its smallest margin in hold at ``BC`` between its
+registers (+15.5 ps). The ring and port fields of its error record
+(``error_record[75]`` and ``[76]``) now come from a register that follows
+the input ``ring``. On the trees before it they followed ``ring`` through
+two buffers, and such a path from an input port to an output port has no
+time in a unit run: the fourth run, on the tree of commit e956bf3, missed on
+these outputs by 154.7 ps of setup and 75.6 ps of hold at ``WC`` and routed
+with no violation, with every path between registers met. ``bdc_top`` ties
+``ring`` to a constant and the error valid comes from registers that are
+clear in reset, so the record is the same whenever it is valid, which an
+assertion of the engine checks. A search of the unit's netlist before layout
+(``report_checks`` from every input to every output) found these two outputs
+as its only paths from an input to an output, and none after the change. The
+first run, on commit a53990a with the macro placer, left 1,201 router
+violations, 1,136 of them on M4 at the pin edges of its ten
+``fakeregfile_128x64`` macros. Every later run places the macros as the
+receive buffer does.
 
-The ring's status unit ``bdc_ring_status`` passes in its first run. It holds
-every register that ``bdc_ring`` had of its own, with the same behaviour at
-the ring's ports. Its record of an unmapped launch is now registered with its
-valid, as the DC engine's is. The gates from its inputs to its outputs stay
-in ``bdc_ring`` (see Layout), and a search of its netlist found no path from
-an input to an output.
+The ring's status unit ``bdc_ring_status`` passed in its first run (tree of
+commit ccd5679), and its run on the release tree gives the same area and
+slack. It holds every register that ``bdc_ring`` had of its own, with the
+same behaviour at the ring's ports. Its record of an unmapped launch is now
+registered with its valid, as the DC engine's is. The gates from its inputs
+to its outputs stay in ``bdc_ring`` (see Layout), and a search of its
+netlist found no path from an input to an output.
 
 The reset synchronizers ``bdc_resets`` pass at a core utilization of 5 %
-with a buffer share of 100 %. In the first run, at 40 % with a share of
-60 %, the rows were full after 32 hold buffers and hold missed on every
-output, by up to
-394.8 ps at ``BC`` on ``rx_rst_n[2]``, whose minimum output delay of −400 ps
-asks for about 450 ps of delay, and by 18 ps between the two flops of each
-synchronizer. The passing run has 157 hold buffers.
+with a buffer share of 100 %. In the first run, at 40 % with a share of 60
+%, the rows were full after 32 hold buffers and hold missed on every output,
+by up to 394.8 ps at ``BC`` on ``rx_rst_n[2]``, whose minimum output delay
+of −400 ps asks for about 450 ps of delay, and by 18 ps between the two
+flops of each synchronizer. The routed netlist of the release tree has 165
+hold buffers, 157 from the two repairs after the clock tree and 8 from the
+repair after global routing.
 
-The tag tracker passes on the tree of commit 9bbb271 at a core utilization
-of 18 %, with its smallest margin in hold at ``BC`` between its registers
-(+14.2 ps) and +33.4 ps of setup at ``WC``, on a port path. Its 88 ``fakeregfile_128x64``
-macros (the records, both arrival mark arrays, the free list and the four
-deadline queues) are placed as the receive buffer's, in five columns of back
-to back pairs with channels of 51.3 µm.
+The tag tracker passes at a core utilization of 18 %, with its smallest
+margin in hold at ``BC`` into the write data of a deadline queue's macro
+(+9.4 ps) and +33.5 ps of setup at ``WC``, from the input ``update`` into a
+deadline queue. Its 88 ``fakeregfile_128x64`` macros (the records, both
+arrival mark arrays, the free list and the four deadline queues) are placed
+as the receive buffer's, in five columns of back to back pairs with channels
+of 51.4 µm.
 
 Its earlier runs, on the trees of commits ae065c1 to 5ec0de1, left 2,068 to
 4,405 router violations at 18 % to 40 % and had no timing after routing. In
@@ -1095,38 +1114,40 @@ tracker on by M5 tracks until no line of the pattern falls inside its pins
 which moved the second and fourth columns by 96 nm. The placements of the
 other units are unchanged.
 
-Four runs were made with that placement. The first, on a tree with the
-readies of the tracker from registers that was not committed, routed with no
-violation and missed setup at ``WC`` by 60.0 ps, on paths from the input
-``step_cycle`` through the deadline check into the adders of the deadline
-queues, and hold at ``BC`` by 1.8 ps, into the write address of a deadline
-queue's macro. The second, on the tree of commit 14db177, which registers
-the step record at the input and lets the hold repairs keep 30 ps in hand
-for this unit, routed with no violation, met hold at both corners and missed
-setup at ``WC`` by 21.3 ps on 66 endpoints: from ``epoch`` through the
-deadline check into the deadline queues (−21.3 ps), from ``ctrl`` into the
-deadline check (−6.7 ps), from ``cycle_closed`` into the cycle counters
-(−6.4 ps) and from ``now_ns`` into the deadline check (−1.7 ps). The third, on
-the tree of commit 688d0f0, takes the epoch and the timeouts of the deadline
-check and the closed events through registers as well (see "Tag tracker",
-Deadlines and Cycles and banks) and passed, with +29.4 ps of setup at ``WC``
-and +8.4 ps of hold at ``BC``. The fourth, in the table, on the tree of
-commit 9bbb271, whose tracker writes out the owner checks that functions had
-read outside their arguments (which synthesis follows and simulation does
-not), passes as well.
+Four runs were made with that placement before the release tree. The first,
+on a tree with the readies of the tracker from registers that was not
+committed, routed with no violation and missed setup at ``WC`` by 60.0 ps,
+on paths from the input ``step_cycle`` through the deadline check into the
+adders of the deadline queues, and hold at ``BC`` by 1.8 ps, into the write
+address of a deadline queue's macro. The second, on the tree of commit
+14db177, which registers the step record at the input and lets the hold
+repairs keep 30 ps in hand for this unit, routed with no violation, met hold
+at both corners and missed setup at ``WC`` by 21.3 ps on 66 endpoints: from
+``epoch`` through the deadline check into the deadline queues (−21.3 ps),
+from ``ctrl`` into the deadline check (−6.7 ps), from ``cycle_closed`` into
+the cycle counters (−6.4 ps) and from ``now_ns`` into the deadline check
+(−1.7 ps). The third, on the tree of commit 688d0f0, takes the epoch and the
+timeouts of the deadline check and the closed events through registers as
+well (see "Tag tracker", Deadlines and Cycles and banks) and passed, with
++29.4 ps of setup at ``WC`` and +8.4 ps of hold at ``BC``. The fourth, on
+the tree of commit 9bbb271, whose tracker writes out the owner checks that
+functions had read outside their arguments (which synthesis follows and
+simulation does not), passed as well, with +33.4 ps of setup at ``WC`` and
++14.2 ps of hold at ``BC``. The run on the release tree, in the table, keeps
+that placement.
 
 The return pieces pass at a core utilization of 32 %, their four
-``fakeregfile_128x64`` macros placed in back-to-back pairs, with +16.2 ps of
-hold at ``BC`` as the smallest margin. Two runs, on the trees of commits
-ec522e9 and e50e414, which differ only in a comment, gave the same figures,
-and the table holds the second. The unit had passed at 40 % with the macro
-placer on the tree of commit e27b220. With the steady time of the
-forwarder's wait (trees of commits e956bf3 and 5ec0de1) the router left 507
-violations at 40 %, 182 at 32 % and 302 at 25 %, where every slack at both
-corners was positive. Two runs of the unchanged unit at 32 % on the tree of
-commit 9f8ae7d gave the same 182 (69 shorts, 66 metal spacing and 47
-end-of-line keep-outs). All of them lay within 0.1 µm of the pin edge of one
-macro (``u_store``, row 2), 175 on M4 and 7 on M5. Of these, 109 were
+``fakeregfile_128x64`` macros placed in back-to-back pairs, with +16.5 ps of
+hold at ``BC`` as the smallest margin. Two earlier runs, on the trees of
+commits ec522e9 and e50e414, which differ only in a comment, gave the same
+figures as each other, with +16.2 ps of hold at ``BC``. The unit had passed
+at 40 % with the macro placer on the tree of commit e27b220. With the steady
+time of the forwarder's wait (trees of commits e956bf3 and 5ec0de1) the
+router left 507 violations at 40 %, 182 at 32 % and 302 at 25 %, where every
+slack at both corners was positive. Two runs of the unchanged unit at 32 %
+on the tree of commit 9f8ae7d gave the same 182 (69 shorts, 66 metal spacing
+and 47 end-of-line keep-outs). All of them lay within 0.1 µm of the pin edge
+of one macro (``u_store``, row 2), 175 on M4 and 7 on M5. Of these, 109 were
 against the macro's own supply rails and 66 against the macro itself, and
 global routing had reported no overflow. The macro placer had set the pin
 centres of that macro 2 nm from an M5 track, where a via dropped onto a pin
@@ -1134,11 +1155,11 @@ meets the rails that end 24 nm from it, and those of the other three 5 nm
 and 20 nm from one. The paired placement puts every pin halfway between two
 M5 tracks, here in one column of two pairs with channels of 40.7 µm. At 40 %
 (the tree of commit ec522e9 with that one setting changed, not committed) it
-makes two columns with channels of 17.7 µm, and the router left 3
-violations at one pin of row 0 (a short with the macro's VDD rail, and a
-metal spacing and an end-of-line spacing fault against the macro), so
-``syn/config.mk`` keeps 32 %. The runs of the earlier trees at 40 % and
-25 % were not run again, and their violations were not located.
+makes two columns with channels of 17.7 µm, and the router left 3 violations
+at one pin of row 0 (a short with the macro's VDD rail, and a metal spacing
+and an end-of-line spacing fault against the macro), so ``syn/config.mk``
+keeps 32 %. The runs of the earlier trees at 40 % and 25 % were not run
+again, and their violations were not located.
 
 The first runs of the four register groups and of the tag allocator, at a
 core utilization of 40 % and a buffer share of 60 %, missed hold at ``BC`` on
@@ -1148,50 +1169,48 @@ edge of its die held, at 40 % and at 20 %. These units now have a core
 utilization of 20 % (12 % for the tag allocator) and a buffer share of 100 %.
 
 The receive buffer passes at a core utilization of 22 % with its smallest
-margin in hold at ``BC`` between its registers (+12.6 ps). On the tree of
-commit 7d62700, which adds the window of a transmit reset, the router left
-69 spacing faults at 25 %, at the pin edges of two macro columns. On the
-tree of commit cffa7c2, at 25 %, every path into its 72 macros (64
-``fakeram7_256x32`` of the frame buffer and 8 ``fakeregfile_128x64`` of the
-forward queue) met setup at ``WC`` with 104.2 ps to spare, the read address
-of the frame buffer among them, which is the worst net of the block netlist
-before buffering. Timed in one mode for both corners (tree of commit
-a52fa21), the same placement missed hold at ``BC`` on its outputs by up to
-118.5 ps. ``read_ready`` is driven from 40 registers and from no input port,
-so the path from ``mac_word`` to ``read_ready`` of earlier trees is gone.
+margin in hold at ``BC`` into the write address of a macro of its forward
+queue (+11.8 ps). On the tree of commit 7d62700, which adds the window of a
+transmit reset, the router left 69 spacing faults at 25 %, at the pin edges
+of two macro columns. On the tree of commit cffa7c2, at 25 %, every path
+into its 72 macros (64 ``fakeram7_256x32`` of the frame buffer and 8
+``fakeregfile_128x64`` of the forward queue) met setup at ``WC`` with
+104.2 ps to spare, the read address of the frame buffer among them, which is
+the worst net of the block netlist before buffering. Timed in one mode for
+both corners (tree of commit a52fa21), the same placement missed hold at
+``BC`` on its outputs by up to 118.5 ps. ``read_ready`` is driven from 40
+registers and from no input port, so the path from ``mac_word`` to
+``read_ready`` of earlier trees is gone.
 
-The frame builder passes with its smallest margin in hold at ``BC`` into the
-write address of its frame store (+9.1 ps). Its latest path at ``WC`` runs
-from the age of a launch count conversion to the output ``launch`` (+102.6
-ps). On the tree of commit 9490204 it missed setup by 331.4 ps at ``WC`` and
-194.6 ps at ``BC``, from the input ``epoch`` to the output ``launch``,
-because each copy's ``bdc_launch_count`` marked the count valid and chose it
-by comparing ``epoch`` with its registered copy in the same cycle. The count
-and its mark now come from flops. The first run with that RTL, on the tree of
-commit b31443d at 35 %, met every clock (+109.9 ps setup at ``WC``, +5.4 ps
-hold at ``BC``) but left 3 router violations at the write data pin
-``wdata_in[13]`` of one macro of the frame store, against its VSS rail on M4.
-The router had set a via from M5 on the pin. A second run at 32 % left 17 at
-the pin edges of four macros, with 5 shorts, so that run has no timing after
-routing. The run in the table keeps M5 clear for 0.1 µm on each side of the
-pin edges (see Layout) and routes with no violation. On the tree of commit
-ba99dd2, timed in one mode for both corners at a core utilization of 40 %,
-the path from ``epoch`` missed by 422.5 ps, and at 40 % with a mode for each
-corner the router left 33 violations at the pin edges of three register
-files.
+The frame builder passes with its smallest margin in hold at ``BC`` between
+two stages of its egress time conversion (+13.4 ps). Its latest path at
+``WC`` runs from the age of a launch count conversion to the output
+``launch`` (+95.7 ps). On the tree of commit 9490204 it missed setup by
+331.4 ps at ``WC`` and 194.6 ps at ``BC``, from the input ``epoch`` to the
+output ``launch``, because each copy's ``bdc_launch_count`` marked the count
+valid and chose it by comparing ``epoch`` with its registered copy in the
+same cycle. The count and its mark now come from flops. The first run with
+that RTL, on the tree of commit b31443d at 35 %, met every clock (+109.9 ps
+setup at ``WC``, +5.4 ps hold at ``BC``) but left 3 router violations at the
+write data pin ``wdata_in[13]`` of one macro of the frame store, against its
+VSS rail on M4. The router had set a via from M5 on the pin. A second run at
+32 % left 17 at the pin edges of four macros, with 5 shorts, so that run has
+no timing after routing. The run in the table keeps M5 clear for 0.1 µm on
+each side of the pin edges (see Layout) and routes with no violation. On the
+tree of commit ba99dd2, timed in one mode for both corners at a core
+utilization of 40 %, the path from ``epoch`` missed by 422.5 ps, and at 40 %
+with a mode for each corner the router left 33 violations at the pin edges
+of three register files.
 
 The scheduler passes at a core utilization of 30 % with its smallest margin
-in hold at ``WC`` between its registers (+8.0 ps). Its first run on the
-present RTL, on the tree of commit e005466 at 35 %, met both corners at
-global routing (worst setup +46.6 ps), but the router left 3 violations at
-one pin of one of its 37 ``fakeregfile_128x64`` macros
+in hold at ``WC``, from the input ``tx_map`` into its registers (+8.0 ps).
+Its first run on its present RTL, on the tree of commit e005466 at 35 %, met
+both corners at global routing (worst setup +46.6 ps), but the router left 3
+violations at one pin of one of its 37 ``fakeregfile_128x64`` macros
 (``u_table.g_desc_copy[0]``, row 3), a short and two spacing faults against
 the macro's own VDD rail on M4, and the extraction of the final report
 refused the short, so that run has no timing after routing. At 40 % on the
 tree of commit ba99dd2 the router left 16 violations at the pin edges.
-
-Every unit passes on the tree given for it above. The units were laid out
-on different trees, and the table says which.
 
 Equivalence
 -----------
@@ -1205,81 +1224,124 @@ clock crossings are not checked (``control_rule: off``), because each unit
 with more than one clock needs that setting. Only exit status 0 passes, and a
 run that reaches its wall budget fails.
 
-.. list-table:: Routed netlists against the RTL, measured by ``make equivalence``
+.. list-table:: Routed netlists of the release tree against the RTL, measured by ``make equivalence``
    :header-rows: 1
-   :widths: 30 70
+   :widths: 22 58 20
 
    * - Unit
      - Result
+     - Wall time, peak memory
    * - ``bdc_mac``
-     - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk``, ``gmii_rx_clk``,
-       routed netlist of commit c6af54b
+     - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk``,
+       ``gmii_rx_clk``, routed netlist of the release tree
+     - 7.8 s, 587 MB
    * - ``bdc_timebase``
      - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk`` and the four
-       bits of ``gmii_rx_clk``, routed netlist of commit 3f176be
-   * - ``bdc_sync_io``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit 1d6601a
-   * - ``bdc_return_pieces``
-     - proved equal (exit 0), clock ``clk``, its 4 macros compared at their
-       pins, routed netlist of commit e50e414
+       bits of ``gmii_rx_clk``, routed netlist of the release tree
+     - 15.2 s, 880 MB
    * - ``bdc_servo``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit d200d24
-   * - ``bdc_regs_dc``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit 3927872
-   * - ``bdc_dc_engine_alloc``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
-   * - ``bdc_regs_red``, ``bdc_regs_servo``, ``bdc_regs_dma``
-     - each proved equal (exit 0), clock ``clk``, routed netlists of commit
-       e27b220
-   * - ``bdc_regs_sync``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit 039914f
-   * - ``bdc_image_port``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit f667909
-   * - ``bdc_image_mem``
-     - proved equal (exit 0), clock ``clk``, its 64 macros compared at their
-       pins, routed netlist of commit 859b229
-   * - ``bdc_redundancy``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3
-   * - ``bdc_dma``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3
-   * - ``bdc_regs``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit 039914f
+     - proved equal (exit 0), clock ``clk``, routed netlist of the release
+       tree
+     - 1.8 s, 240 MB
+   * - ``bdc_sync_io``
+     - proved equal (exit 0), clock ``clk``, routed netlist of the release
+       tree
+     - 7.0 s, 600 MB
    * - ``bdc_rx_buffer``
      - proved equal (exit 0), clock ``clk``, its 72 macros compared at their
-       pins, routed netlist of commit e956bf3
-   * - ``bdc_redundancy_gate``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3
+       pins, routed netlist of the release tree
+     - 2.8 s, 350 MB
+   * - ``bdc_image_mem``
+     - proved equal (exit 0), clock ``clk``, its 64 macros compared at their
+       pins, routed netlist of the release tree
+     - 18.2 s, 1,063 MB
    * - ``bdc_tx_mux``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit e956bf3
-   * - ``bdc_sched``
-     - proved equal (exit 0), clock ``clk``, its 37 macros compared at their
-       pins, routed netlist of commit 19aa2b6
-   * - ``bdc_frame_builder``
-     - proved equal (exit 0), clock ``clk``, its 16 macros compared at their
-       pins, routed netlist of commit 5193848
+     - proved equal (exit 0), clock ``clk``, routed netlist of the release
+       tree
+     - 3.4 s, 374 MB
    * - ``bdc_return_proc``
      - proved equal (exit 0), clock ``clk``, its 32 macros compared at their
-       pins, routed netlist of commit db4b14a
-   * - ``bdc_dc_engine``
-     - proved equal (exit 0), clock ``clk``, its 10 macros compared at their
-       pins, routed netlist of commit abff88c
-   * - ``bdc_ring_status``
-     - proved equal (exit 0), clock ``clk``, routed netlist of commit ccd5679
-   * - ``bdc_resets``
-     - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk`` and the four
-       bits of ``gmii_rx_clk``, routed netlist of commit ccd5679
+       pins, routed netlist of the release tree
+     - 180.4 s, 1,924 MB
+   * - ``bdc_return_pieces``
+     - proved equal (exit 0), clock ``clk``, its 4 macros compared at their
+       pins, routed netlist of the release tree
+     - 9.7 s, 569 MB
    * - ``bdc_tag_tracker``
      - proved equal (exit 0), clock ``clk``, its 88 macros compared at their
-       pins, routed netlist of commit 9bbb271 (and of commit 688d0f0)
+       pins, routed netlist of the release tree
+     - 13.3 s, 824 MB
+   * - ``bdc_frame_builder``
+     - proved equal (exit 0), clock ``clk``, its 16 macros compared at their
+       pins, routed netlist of the release tree
+     - 20.7 s, 1,021 MB
+   * - ``bdc_sched``
+     - proved equal (exit 0), clock ``clk``, its 37 macros compared at their
+       pins, routed netlist of the release tree
+     - 24.1 s, 1,159 MB
+   * - ``bdc_image_port``
+     - proved equal (exit 0), clock ``clk``, routed netlist of the release
+       tree
+     - 5.3 s, 518 MB
+   * - ``bdc_regs``
+     - proved equal (exit 0), clock ``clk``, routed netlist of the release
+       tree
+     - 20.9 s, 988 MB
+   * - ``bdc_regs_sync``
+     - proved equal (exit 0), clock ``clk``, routed netlist of the release
+       tree
+     - 1.2 s, 194 MB
+   * - ``bdc_regs_red``
+     - proved equal (exit 0), clock ``clk``, routed netlist of the release
+       tree
+     - 0.5 s, 171 MB
+   * - ``bdc_regs_servo``
+     - proved equal (exit 0), clock ``clk``, routed netlist of the release
+       tree
+     - 0.8 s, 204 MB
+   * - ``bdc_regs_dc``
+     - proved equal (exit 0), clock ``clk``, routed netlist of the release
+       tree
+     - 0.7 s, 176 MB
+   * - ``bdc_regs_dma``
+     - proved equal (exit 0), clock ``clk``, routed netlist of the release
+       tree
+     - 0.7 s, 181 MB
+   * - ``bdc_dma``
+     - proved equal (exit 0), clock ``clk``, its 16 macros compared at their
+       pins, routed netlist of the release tree
+     - 33.5 s, 1,475 MB
+   * - ``bdc_redundancy``
+     - proved equal (exit 0), clock ``clk``, routed netlist of the release
+       tree
+     - 4.7 s, 400 MB
+   * - ``bdc_redundancy_gate``
+     - proved equal (exit 0), clock ``clk``, routed netlist of the release
+       tree
+     - 1.1 s, 203 MB
+   * - ``bdc_dc_engine``
+     - proved equal (exit 0), clock ``clk``, its 10 macros compared at their
+       pins, routed netlist of the release tree
+     - 17.1 s, 750 MB
+   * - ``bdc_dc_engine_alloc``
+     - proved equal (exit 0), clock ``clk``, routed netlist of the release
+       tree
+     - 0.7 s, 174 MB
+   * - ``bdc_ring_status``
+     - proved equal (exit 0), clock ``clk``, routed netlist of the release
+       tree
+     - 1.4 s, 240 MB
+   * - ``bdc_resets``
+     - proved equal (exit 0), clocks ``clk``, ``gmii_tx_clk`` and the four
+       bits of ``gmii_rx_clk``, routed netlist of the release tree
+     - 0.6 s, 154 MB
 
-Each run used one thread (``EQUIV_THREADS=1``) for the netlists of commits
-e27b220, 3927872, d200d24 and f667909, two (``EQUIV_THREADS=2``)
-for those of commits 1d6601a, 0cc9093, 859b229, 8610aac, 19aa2b6, 5193848,
-c6af54b, ee91017, af114fe, e956bf3, 5ec0de1, db4b14a, abff88c, ccd5679, 039914f, 688d0f0 and 9bbb271, and
-four (the default) for the time base, whose proof took 19 seconds of wall
-time and 0.9 GB. The sync unit's netlist took 9 seconds and 0.6 GB. The
-tag tracker's proof took 21 seconds of wall time on the netlist of commit
-9bbb271 and 28 seconds on that of commit 688d0f0.
+Every proof ran with two threads (``EQUIV_THREADS=2``) on the routed netlist
+of its run in Layout results, in the clone that laid the unit out. The wall
+time and the peak resident memory are those that the checker reports for the
+proof. The proofs ran on the eight-core machine of the layouts, at times
+beside the layouts of another clone, so their wall times are those of a
+shared machine.
 
 Gate level
 ----------

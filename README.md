@@ -110,9 +110,9 @@ failed one bounded proof at its time limit.
 | Break sweep: cycles lost at healing | 0 over 32 healings | 0 | `make test TEST="top_break_sweep top_break_sweep_2"` (four-state, seed 1) |
 | Single breaks on a 256-node ring whose table needs pieces (segments 18, 162 and 202) | no cycle flagged, the next cycle complete, position after 0.59, 0.79 and 1.05 cycles, with 3, 6 and 6 pieces forwarded | 1 cycle, position within 2 cycles | `make test TEST="top_break_pieces_long_1 top_break_pieces_long_2 top_break_pieces_long_3"` (four-state, seed 1) |
 | Break sweep with healing on that ring, six breaks | at most 1 cycle flagged per break, none passed as good, the next cycle complete after every break, no cycle lost at healing; position within 2.39 cycles at worst, read every 2 µs. On the six-node ring of the same test one flagged frame passed as good after one break (the test fails, see "Known issues") | as above | `make test TEST=top_break_sweep_pieces` (four-state, seed 1) |
-| Block synthesis at the slow corner, every unit in it | 826,086 cells, 199,163 registers, 382,816 µm²; the estimate of the layout meets 2,083 ps with 66 ps to spare, on the upper-half sum of a DMA stamp's time conversion, with the block built for 97 % of the period; the netlist before buffering is −1,781 ps, on unbuffered macro addresses. Tree of commit af07d0e | 480 MHz | `make synth` (15 minutes of processor time, 4.7 GB) |
-| Layout unit by unit, slow and fast corner | Every unit passes on its latest run. A plain `make pnr` on the tree of commit 94a75cc passed 25 of 26 units and failed the tag tracker, which then changed. On the tree of commit 2dc8359, the RTL of this release, 13 units pass, the changed ones among them, and the DMA had not finished; the other units were last laid out on earlier trees, listed in "Known issues", Layout | every net routed, no router DRC violation, no negative slack | `make pnr` |
-| Routed netlists against the RTL | proved equal: every unit, each on the routed netlist of the commit given in "Synthesis", Equivalence; on the tree of commit 2dc8359 six of them were proved again. Registers are matched freely, and crossings and clock glitches are not checked | each routed netlist proved | `make equivalence` |
+| Block synthesis at the slow corner, every unit in it | 826,086 cells, 199,163 registers, 382,816 µm²; the estimate of the layout meets 2,083 ps with 66 ps to spare, on the upper-half sum of a DMA stamp's time conversion, with the block built for 97 % of the period; the netlist before buffering is −1,781 ps, on unbuffered macro addresses. Trees of commits af07d0e and 668ccea | 480 MHz | `make synth` (15 minutes of processor time, 4.7 GB) |
+| Layout unit by unit, slow and fast corner | all 26 units of `PNR_UNITS` pass on the RTL of this release (tree of commit 2dc8359, laid out from clean clones with the same RTL, constraints and layout settings), each corner timed in a mode of its own | every net routed, no router DRC violation, no negative slack | `make pnr` |
+| Routed netlists against the RTL | proved equal: the routed netlist of every unit of those layouts. Registers are matched freely, and crossings and clock glitches are not checked | each routed netlist proved | `make equivalence` |
 | Block netlist from unknown state, four-state simulator | `top_smoke` passes with every control output known after reset, and `top_launch` passes with 396 frames on both rings at once, all within 3.825 ns of their offsets (netlist of commit e956bf3); `top_loop` and `top_loop1` passed on an earlier netlist | one test with frames on both rings | `make gate-level` (seed 1; `GATE_TEST=top_launch` for the second) |
 | Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) and cover points | 97.8 % of line points and 97.2 % of branch points, 38 of 38 cover points hit by a passing run (`.ci/run` on the tree of commit e956bf3, without the acyclic gate testbench's Verilator runs, see "Known issues", CI time) | 90 % each, every cover point hit | `make ci`, coverage step |
 
