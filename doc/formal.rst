@@ -407,3 +407,8 @@ run of the check with its assumptions reached a late drop in step 8, a late
 drop followed by the first word of a frame at the MAC in step 12, and step
 19, so the assumptions leave traces over the whole depth. These runs were
 made with ``sby`` directly.
+
+In ``.ci/run`` on the tree of commit 0ef1ee0, with every other run of
+``make ci`` beside them, ``bdc_tx_gate_words`` passed in 190 s,
+``bdc_tx_gate`` in 354 s, ``bdc_tag_tracker`` (no failure to depth 24) in
+362 s and ``bdc_tag_turn`` in 7 s.

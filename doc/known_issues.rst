@@ -222,33 +222,24 @@ Targets
        within 0.55 cycles, no cycle is lost at any of the 32 healings and
        ``RED_BREAKS`` and ``RED_HEALS`` count exactly.
    * - CI time
-     - Not met, and the last run failed. ``.ci/run`` on a clean clone of the
-       tree of commit 2dc8359, the RTL of this release, ended with 575 passed
-       and 1 failed after 117 minutes (7,017 s) of wall time on 8 cores,
-       against the aim of half an hour and near the two-hour limit. Layouts
-       ran beside it until its proofs started and were then held. The
-       failure is the bounded proof ``bdc_tx_gate_words``, stopped at its
-       1,800 s limit while checking step 19 of 20, which counts as a
-       failure. Lint (37), elaboration (17), the tests (485, with the nine
-       known failing runs as recorded), coverage (97.8 % of lines, 97.3 % of
-       branches, 38 of 38 cover points), the 32 mutants and the other three
-       proofs passed. On the tree of commit e956bf3 the same proof took
-       1,765 s of its limit in CI and 1,066 s alone, because the gate's
-       busy-until time moved into steady time. On a machine loaded with
-       about 13 runnable jobs on 8 cores it also stopped at the limit, and
-       with a limit of 3,000 s it ended in 2,788 s with the differences of
-       the gate built in halves and timed out without them, so the halves
-       do not slow it. With the solver Yices it reached step 16 in 8
-       minutes against 11.6 minutes in CI and was stopped there, not
-       finished. The proof needs a smaller model or a faster engine to fit
-       its limit in CI. The long four-state tests
-       number 26 (the DC measurements, which span the 2^24 ns rate baseline,
-       and the break, healing, break-order and pieces sweep tests), all of
-       them started first, and on a machine with 2 cores they alone would
-       take about two and a half hours, past the two-hour limit. The
-       Verilator top-level testbench was not profiled. Coverage is counted
-       in the Verilator builds and runs of ``make test`` and reported by the
-       ``coverage`` step of ``make ci``, so it needs no second build or run.
+     - Not met. ``.ci/run`` on a clean clone of the tree of commit 0ef1ee0,
+       with an empty home folder, ended with 576 passed and 0 failed after
+       92 minutes (5,495 s) of wall time on 8 cores, against the aim of half
+       an hour and within the two-hour limit. ``make synth`` ran beside it
+       for its first 8.4 minutes. Lint (37), elaboration (17), the tests
+       (485, with the nine known failing runs as recorded), coverage (97.8 %
+       of lines, 97.3 % of branches, 38 of 38 cover points), the 32 mutants
+       and the four proofs passed. The bounded proof ``bdc_tx_gate_words``
+       took 190 s of its 1,800 s limit, after it had reached the limit in
+       the run before on the same RTL ("Formal proofs", Results). The long
+       four-state tests number 26 (the DC measurements, which span the
+       2^24 ns rate baseline, and the break, healing, break-order and pieces
+       sweep tests), all of them started first, and on a machine with 2
+       cores they alone would take about two and a half hours, past the
+       two-hour limit. The Verilator top-level testbench was not profiled.
+       Coverage is counted in the Verilator builds and runs of ``make test``
+       and reported by the ``coverage`` step of ``make ci``, so it needs no
+       second build or run.
    * - 480 MHz
      - Met by the estimate of ``make synth`` on the trees of commits
        af07d0e and 668ccea (66 ps to spare, "Synthesis", Results) and by the

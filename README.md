@@ -80,8 +80,8 @@ AXI. The specification is in `doc/` (start with `doc/index.rst`).
 
 `doc/known_issues.rst` lists what is missing, every failing test and every
 target not met or not measured. The block is not released: not every feature
-is fully built, "Known issues" lists failing tests, and the last `.ci/run`
-failed one bounded proof at its time limit.
+is fully built and "Known issues" lists failing tests. The last `.ci/run`
+(tree of commit 0ef1ee0) passed, in 92 minutes on 8 cores.
 
 ## Measured results
 
@@ -114,7 +114,7 @@ failed one bounded proof at its time limit.
 | Layout unit by unit, slow and fast corner | all 26 units of `PNR_UNITS` pass on the RTL of this release (tree of commit 2dc8359, laid out from clean clones with the same RTL, constraints and layout settings), each corner timed in a mode of its own | every net routed, no router DRC violation, no negative slack | `make pnr` |
 | Routed netlists against the RTL | proved equal: the routed netlist of every unit of those layouts. Registers are matched freely, and crossings and clock glitches are not checked | each routed netlist proved | `make equivalence` |
 | Block netlist from unknown state, four-state simulator | `top_smoke` passes with every control output known after reset, and `top_launch` passes with 396 frames on both rings at once, all within 3.825 ns of their offsets (netlist of commit e956bf3); `top_loop` and `top_loop1` passed on an earlier netlist | one test with frames on both rings | `make gate-level` (seed 1; `GATE_TEST=top_launch` for the second) |
-| Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) and cover points | 97.8 % of line points and 97.2 % of branch points, 38 of 38 cover points hit by a passing run (`.ci/run` on the tree of commit e956bf3, without the acyclic gate testbench's Verilator runs, see "Known issues", CI time) | 90 % each, every cover point hit | `make ci`, coverage step |
+| Line and branch coverage of the RTL (files of `rtl/bdc_top.f`) and cover points | 97.76 % of line points and 97.25 % of branch points, 38 of 38 cover points hit by a passing run (`.ci/run` on the tree of commit 0ef1ee0) | 90 % each, every cover point hit | `make ci`, coverage step |
 
 The delay and sync figures above come from the tree with every unit built,
 including the DC engine's healing part (`make ci`, seed 1). After
